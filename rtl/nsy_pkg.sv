@@ -1,0 +1,421 @@
+package nsy_pkg;
+
+  // converter and sample domain
+  localparam int unsigned ADC_LANES = 4;
+  localparam int unsigned ADC_W = 8;
+  localparam int unsigned SMP_PER_BEAT = 16;
+  localparam int unsigned ADC_DATA_W = ADC_LANES * SMP_PER_BEAT * ADC_W;
+  localparam int unsigned SMP_W = 10;
+  localparam int unsigned TAG_W = 16;
+  localparam int unsigned DIDX_W = 8;
+  localparam int unsigned DEC_LOG2_W = 3;
+  localparam int unsigned DEC_LOG2_MAX = 6;
+
+  // symbol domain
+  localparam int unsigned T2_PER_BEAT = 16;
+  localparam int unsigned SYM_PER_BEAT = 8;
+  localparam int unsigned SYM_W = 10;
+  localparam int unsigned STREAMS = 2;
+  localparam int unsigned SIDX_W = 4;
+  localparam int unsigned MU_W = 16;
+  localparam int unsigned PHASE_W = 16;
+  localparam int unsigned NCO_W = 32;
+
+  // frame
+  localparam int unsigned PREAMBLE_LEN = 64;
+  localparam int unsigned FRAME_LEN_MIN = 1024;
+  localparam int unsigned FRAME_LEN_MAX = 262144;
+  localparam int unsigned FLEN_W = 19;
+  localparam int unsigned POS_W = 18;
+  localparam int unsigned FNUM_W = 32;
+  localparam int unsigned PSPC_W = 13;
+  localparam int unsigned PILOT_SPACING_MIN = 16;
+  localparam int unsigned PILOT_SPACING_MAX = 4096;
+  localparam int unsigned PRBS_W = 15;
+  localparam logic [63:0] PATTERN_A_RESET = 64'h9e1a_6a80_fd12_38de;
+  localparam logic [63:0] PATTERN_B_RESET = 64'hb245_ce68_5845_4075;
+  localparam logic [PRBS_W-1:0] PRBS_SEED_X = 15'h0001;
+  localparam logic [PRBS_W-1:0] PRBS_SEED_Y = 15'h5555;
+
+  // soft output
+  localparam int unsigned LLR_W = 6;
+  localparam int unsigned LLR_PER_BEAT = 32;
+  localparam int unsigned AXIS_DATA_W = LLR_W * LLR_PER_BEAT;
+  localparam int unsigned AXIS_USER_W = 2 + FNUM_W;
+  localparam int unsigned NCW_W = 15;
+  localparam int unsigned NCW_MIN = 32;
+  localparam int unsigned NCW_MAX = 16384;
+  localparam int unsigned LLR_FIFO_DEPTH = 16384;
+
+  // registers and stamps
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned TIME_W = 64;
+  localparam int unsigned STAMP_FRAC_W = 16;
+
+  typedef enum logic [1:0] {
+    MODE_SP_BPSK = 2'd0,
+    MODE_SP_QPSK = 2'd1,
+    MODE_DP_BPSK = 2'd2,
+    MODE_DP_QPSK = 2'd3
+  } mode_e;
+
+  typedef enum logic [1:0] {
+    CLS_IDLE     = 2'd0,
+    CLS_PREAMBLE = 2'd1,
+    CLS_PILOT    = 2'd2,
+    CLS_PAYLOAD  = 2'd3
+  } sym_class_e;
+
+  typedef enum logic [1:0] {
+    FSY_SEARCH = 2'd0,
+    FSY_VERIFY = 2'd1,
+    FSY_LOCK   = 2'd2,
+    FSY_HOLD   = 2'd3
+  } fsy_state_e;
+
+  typedef enum logic [3:0] {
+    SUP_IDLE     = 4'd0,
+    SUP_AGC      = 4'd1,
+    SUP_SWEEP    = 4'd2,
+    SUP_TIMING   = 4'd3,
+    SUP_CMA      = 4'd4,
+    SUP_CARRIER  = 4'd5,
+    SUP_FRAME    = 4'd6,
+    SUP_TRACK    = 4'd7,
+    SUP_HOLDOVER = 4'd8
+  } sup_state_e;
+
+  typedef struct packed {
+    logic signed [SMP_W-1:0] im;
+    logic signed [SMP_W-1:0] re;
+  } cplx_t;
+
+  // sample beat
+  typedef struct packed {
+    logic fade;
+    logic marker;
+    logic [TAG_W-1:0] tag;
+    logic [DIDX_W-1:0] didx;
+  } smp_side_t;
+
+  typedef struct packed {
+    smp_side_t side;
+    cplx_t [SMP_PER_BEAT-1:0] y;
+    cplx_t [SMP_PER_BEAT-1:0] x;
+  } smp_beat_t;
+
+  // symbol domain sideband, timing fields belong to symbol 0
+  typedef struct packed {
+    logic fade;
+    logic marker;
+    logic slip;
+    logic [SYM_PER_BEAT-1:0] erase;
+    logic [TAG_W-1:0] tag;
+    logic [DIDX_W-1:0] didx;
+    logic [SIDX_W-1:0] sidx;
+    logic [MU_W-1:0] mu;
+  } sym_side_t;
+
+  typedef struct packed {
+    sym_side_t side;
+    cplx_t [T2_PER_BEAT-1:0] y;
+    cplx_t [T2_PER_BEAT-1:0] x;
+  } t2_beat_t;
+
+  typedef struct packed {
+    sym_side_t side;
+    cplx_t [SYM_PER_BEAT-1:0] y;
+    cplx_t [SYM_PER_BEAT-1:0] x;
+  } sym_beat_t;
+
+  // framed symbol beat
+  typedef struct packed {
+    logic tentative;
+    logic [FNUM_W-1:0] fnum;
+    logic [POS_W-1:0] pos;
+    sym_class_e [SYM_PER_BEAT-1:0] cls;
+  } frm_side_t;
+
+  typedef struct packed {
+    frm_side_t frm;
+    sym_beat_t sym;
+  } frm_beat_t;
+
+  // soft output beat
+  typedef struct packed {
+    logic last;
+    logic [FNUM_W-1:0] fnum;
+    logic erasure;
+    logic cw_start;
+    logic signed [LLR_PER_BEAT-1:0][LLR_W-1:0] llr;
+  } llr_beat_t;
+
+  // fade window, onset and end as converter-beat tags
+  typedef struct packed {
+    logic active;
+    logic [TAG_W-1:0] onset;
+    logic ended;
+    logic [TAG_W-1:0] finish;
+  } fade_t;
+
+  function automatic logic tag_after(input logic [TAG_W-1:0] tag, input logic [TAG_W-1:0] ref_tag);
+    logic [TAG_W-1:0] diff;
+    diff = tag - ref_tag;
+    return ~diff[TAG_W-1];
+  endfunction
+
+  function automatic logic tag_in_fade(input fade_t fade, input logic [TAG_W-1:0] tag);
+    return fade.active && tag_after(tag, fade.onset) && !(fade.ended && tag_after(tag, fade.finish));
+  endfunction
+
+  // nsy_ain
+  typedef struct packed {
+    logic [ADC_LANES-1:0][5:0] deskew;
+    logic [3:0] dc_shift;
+    logic [STREAMS-1:0][15:0] iq_gain;
+    logic [STREAMS-1:0][15:0] iq_phase;
+    logic agc_en;
+    logic [15:0] agc_target;
+    logic [3:0] agc_attack;
+    logic [3:0] agc_decay;
+  } ain_cfg_t;
+
+  typedef struct packed {
+    logic flush;
+    logic hold;
+  } ain_ctl_t;
+
+  typedef struct packed {
+    logic power_valid;
+    logic [TAG_W-1:0] power_tag;
+    logic [23:0] power;
+    logic [15:0] agc_gain;
+    logic agc_locked;
+  } ain_sts_t;
+
+  // nsy_ddc
+  typedef struct packed {
+    logic [DEC_LOG2_W-1:0] dec_log2;
+  } ddc_cfg_t;
+
+  typedef struct packed {
+    logic flush;
+    logic freq_load;
+    logic [NCO_W-1:0] freq;
+  } ddc_ctl_t;
+
+  typedef struct packed {
+    logic beat_valid;
+    logic [DIDX_W-1:0] beat_didx;
+    logic [TAG_W-1:0] beat_tag;
+    logic [NCO_W-1:0] freq;
+  } ddc_sts_t;
+
+  // nsy_pol
+  typedef struct packed {
+    logic [3:0] acc_log2;
+    logic [3:0] lpf_shift;
+    logic [15:0] alpha_min;
+  } pol_cfg_t;
+
+  typedef struct packed {
+    logic flush;
+    logic freeze;
+  } pol_ctl_t;
+
+  typedef struct packed {
+    logic [15:0] alpha;
+    logic [PHASE_W-1:0] phi;
+    logic phi_frozen;
+    logic lag_valid;
+    logic signed [31:0] lag_re;
+    logic signed [31:0] lag_im;
+  } pol_sts_t;
+
+  // nsy_tr
+  typedef struct packed {
+    logic [NCO_W-1:0] step_nominal;
+    logic [4:0] kp_acq;
+    logic [4:0] ki_acq;
+    logic [4:0] kp_trk;
+    logic [4:0] ki_trk;
+    logic [4:0] lw_shift;
+  } tr_cfg_t;
+
+  typedef struct packed {
+    logic flush;
+    logic track;
+    logic holdover;
+  } tr_ctl_t;
+
+  typedef struct packed {
+    logic [NCO_W-1:0] step;
+    logic [NCO_W-1:0] step_long;
+    logic step_long_valid;
+    logic [15:0] ted_power;
+    logic slip;
+  } tr_sts_t;
+
+  // nsy_eq
+  typedef struct packed {
+    logic [4:0] cma_step;
+    logic [3:0] cma_decim;
+    logic [4:0] dd_step;
+    logic [3:0] dd_decim;
+  } eq_cfg_t;
+
+  typedef struct packed {
+    logic flush;
+    logic cma_en;
+    logic dd_en;
+    logic freeze;
+  } eq_ctl_t;
+
+  typedef struct packed {
+    logic [15:0] dispersion;
+    logic dispersion_valid;
+  } eq_sts_t;
+
+  typedef struct packed {
+    logic valid;
+    logic swap;
+    logic [1:0] delay_x;
+    logic [1:0] delay_y;
+  } eq_map_t;
+
+  // nsy_cfe
+  typedef struct packed {
+    logic [3:0] win_log2;
+    logic [3:0] lpf_shift;
+    logic [4:0] kf;
+    logic [4:0] kr;
+  } cfe_cfg_t;
+
+  typedef struct packed {
+    logic flush;
+    logic loop_en;
+    logic holdover;
+    logic [NCO_W-1:0] front_step;
+  } cfe_ctl_t;
+
+  typedef struct packed {
+    logic freq_valid;
+    logic signed [NCO_W-1:0] freq;
+    logic [15:0] variance;
+  } cfe_sts_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [PHASE_W-1:0] phase;
+  } cfe_eq_phase_t;
+
+  // nsy_cpe
+  typedef struct packed {
+    logic [7:0] win_len;
+    logic pilots_on;
+    logic [PSPC_W-1:0] pilot_spacing;
+  } cpe_cfg_t;
+
+  typedef struct packed {
+    logic flush;
+  } cpe_ctl_t;
+
+  typedef struct packed {
+    logic [15:0] vv_mag;
+    logic slip;
+  } cpe_sts_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [STREAMS-1:0][PHASE_W-1:0] phase;
+  } cpe_eq_phase_t;
+
+  // nsy_fsy
+  typedef struct packed {
+    logic [FLEN_W-1:0] frame_len;
+    logic [7:0] thresh_mult;
+    logic [3:0] verify_win;
+    logic [63:0] pattern_a;
+    logic [63:0] pattern_b;
+    logic pilots_on;
+    logic [PSPC_W-1:0] pilot_spacing;
+  } fsy_cfg_t;
+
+  typedef struct packed {
+    logic flush;
+    logic hold;
+  } fsy_ctl_t;
+
+  typedef struct packed {
+    fsy_state_e state;
+    logic locked;
+    logic [FNUM_W-1:0] fnum;
+    logic frame_start;
+    logic [TAG_W-1:0] start_tag;
+    logic [DIDX_W-1:0] start_didx;
+    logic [SIDX_W-1:0] start_sidx;
+    logic [MU_W-1:0] start_mu;
+  } fsy_sts_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [STREAMS-1:0][1:0] quadrant;
+  } fsy_cpe_amb_t;
+
+  typedef struct packed {
+    logic locked;
+    logic [FNUM_W-1:0] fnum;
+    logic [POS_W-1:0] pos;
+  } fsy_cpe_timing_t;
+
+  // nsy_llr
+  typedef struct packed {
+    logic [NCW_W-1:0] n_cw;
+    logic [3:0] noise_shift;
+  } llr_cfg_t;
+
+  typedef struct packed {
+    logic flush;
+  } llr_ctl_t;
+
+  typedef struct packed {
+    logic [15:0] snr;
+    logic [31:0] drop_count;
+    logic [31:0] discard_count;
+    logic [31:0] cw_count;
+  } llr_sts_t;
+
+  // nsy_sup
+  typedef struct packed {
+    logic [15:0] fade_thresh;
+    logic [15:0] fade_hyst;
+    logic [23:0] holdover_max;
+    logic [23:0] step_timeout;
+  } sup_cfg_t;
+
+  typedef struct packed {
+    sup_state_e state;
+    logic fade;
+    logic [31:0] fade_count;
+    logic [31:0] relock_count;
+  } sup_sts_t;
+
+  // register file outputs
+  typedef struct packed {
+    mode_e mode;
+    logic retune;
+    ain_cfg_t ain;
+    ddc_cfg_t ddc;
+    logic [NCO_W-1:0] nco_freq;
+    pol_cfg_t pol;
+    tr_cfg_t tr;
+    eq_cfg_t eq;
+    cfe_cfg_t cfe;
+    cpe_cfg_t cpe;
+    fsy_cfg_t fsy;
+    llr_cfg_t llr;
+    sup_cfg_t sup;
+  } nsy_cfg_t;
+
+endpackage
