@@ -209,12 +209,14 @@ package nsy_pkg;
     logic beat_valid;
     logic [DIDX_W-1:0] beat_didx;
     logic [TAG_W-1:0] beat_tag;
+    logic [23:0] beat_power;
     logic [NCO_W-1:0] freq;
   } ddc_sts_t;
 
   // nsy_pol
   typedef struct packed {
     logic [3:0] acc_log2;
+    logic [1:0] acc_stride;
     logic [3:0] lpf_shift;
     logic [15:0] alpha_min;
   } pol_cfg_t;
@@ -236,6 +238,7 @@ package nsy_pkg;
   // nsy_tr
   typedef struct packed {
     logic [NCO_W-1:0] step_nominal;
+    logic [18:0] step_recip;
     logic [4:0] kp_acq;
     logic [4:0] ki_acq;
     logic [4:0] kp_trk;
@@ -255,12 +258,15 @@ package nsy_pkg;
     logic step_long_valid;
     logic [15:0] ted_power;
     logic slip;
+    logic [31:0] slip_count;
+    logic full;
   } tr_sts_t;
 
   // nsy_eq
   typedef struct packed {
     logic [4:0] cma_step;
     logic [3:0] cma_decim;
+    logic [2:0] cma_lane;
     logic [4:0] dd_step;
     logic [3:0] dd_decim;
   } eq_cfg_t;
@@ -270,6 +276,7 @@ package nsy_pkg;
     logic cma_en;
     logic dd_en;
     logic freeze;
+    logic ortho;
   } eq_ctl_t;
 
   typedef struct packed {
@@ -290,6 +297,7 @@ package nsy_pkg;
     logic [3:0] lpf_shift;
     logic [4:0] kf;
     logic [4:0] kr;
+    logic [19:0] front_scale;
   } cfe_cfg_t;
 
   typedef struct packed {
@@ -308,6 +316,7 @@ package nsy_pkg;
   typedef struct packed {
     logic valid;
     logic [PHASE_W-1:0] phase;
+    logic [PHASE_W-1:0] step;
   } cfe_eq_phase_t;
 
   // nsy_cpe
@@ -324,6 +333,8 @@ package nsy_pkg;
   typedef struct packed {
     logic [15:0] vv_mag;
     logic slip;
+    logic resolved;
+    logic [15:0] slip_count;
   } cpe_sts_t;
 
   typedef struct packed {
@@ -340,6 +351,8 @@ package nsy_pkg;
     logic [63:0] pattern_b;
     logic pilots_on;
     logic [PSPC_W-1:0] pilot_spacing;
+    logic [3:0] miss_limit;
+    logic [5:0] map_lead;
   } fsy_cfg_t;
 
   typedef struct packed {
@@ -356,6 +369,8 @@ package nsy_pkg;
     logic [DIDX_W-1:0] start_didx;
     logic [SIDX_W-1:0] start_sidx;
     logic [MU_W-1:0] start_mu;
+    logic [2:0] start_lane;
+    logic degenerate;
   } fsy_sts_t;
 
   typedef struct packed {
@@ -373,6 +388,8 @@ package nsy_pkg;
   typedef struct packed {
     logic [NCW_W-1:0] n_cw;
     logic [3:0] noise_shift;
+    logic pilots_on;
+    logic [PSPC_W-1:0] pilot_spacing;
   } llr_cfg_t;
 
   typedef struct packed {
@@ -388,17 +405,53 @@ package nsy_pkg;
 
   // nsy_sup
   typedef struct packed {
+    logic acq_en;
+    logic sweep_en;
+    logic [5:0] loss_mask;
+    logic [7:0] lock_dwell;
+    logic [7:0] unlock_dwell;
+    logic [19:0] agc_timeout;
+    logic [19:0] sweep_timeout;
+    logic [19:0] timing_timeout;
+    logic [19:0] cma_timeout;
+    logic [19:0] carrier_timeout;
+    logic [19:0] frame_timeout;
+    logic [15:0] timing_thresh;
+    logic [15:0] cma_thresh;
+    logic [15:0] freq_thresh;
+    logic [15:0] vv_thresh;
+    logic [NCO_W-1:0] sweep_step;
+    logic [NCO_W-1:0] sweep_span;
+    logic [15:0] sweep_tol;
+    logic [3:0] sweep_settle;
     logic [15:0] fade_thresh;
     logic [15:0] fade_hyst;
+    logic [3:0] fade_win;
+    logic [4:0] fade_ref_shift;
     logic [23:0] holdover_max;
-    logic [23:0] step_timeout;
   } sup_cfg_t;
 
   typedef struct packed {
     sup_state_e state;
+    logic [5:0] locks;
     logic fade;
+    logic [NCO_W-1:0] sweep_offset;
+    logic [NCO_W-1:0] freq_report;
     logic [31:0] fade_count;
     logic [31:0] relock_count;
+    logic [31:0] loss_count;
+    logic [31:0] timeout_count;
+    logic [FNUM_W-1:0] stamp_frame;
+    logic [TIME_W-1:0] stamp_time;
+    logic [SIDX_W-1:0] stamp_sidx;
+    logic [MU_W-1:0] stamp_frac;
+    logic ev_lock;
+    logic ev_loss;
+    logic ev_fade_on;
+    logic ev_fade_off;
+    logic ev_expire;
+    logic ev_timeout;
+    logic ev_stamp;
   } sup_sts_t;
 
   // register file outputs

@@ -4,7 +4,10 @@ module nsy_rst_sync (
   output logic rst_sync_n
 );
 
+  // the synchronizer output is the asynchronous reset of the whole block
+  /* verilator lint_off SYNCASYNCNET */
   logic [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   // assert asynchronously, release after two clock edges
   always_ff @(posedge clk or negedge rst_n) begin

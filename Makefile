@@ -1,0 +1,55 @@
+BUILD ?= build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+RTL_DIR := rtl
+TOP_F := $(RTL_DIR)/nsy_top.f
+JOBS ?= $(shell nproc)
+
+# each unit test fragment appends its phony target to UNIT_TESTS
+UNIT_TESTS :=
+TOP_TESTS :=
+
+.PHONY: all lint lint-verilator lint-slang elab test test-list mutants mutants-draw
+
+all: lint elab test
+
+include $(sort $(wildcard dv/*/unit.mk dv/model/tests/*/unit.mk))
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall --top-module nsy_top -F $(TOP_F)
+	$(VERILATOR) --lint-only -Wall --top-module nsy_top -DNSY_ASAP7_MACROS -F $(RTL_DIR)/nsy_top_asap7.f
+
+# slang's default warning set, with warnings as errors
+lint-slang:
+	$(SLANG) --top nsy_top --error-limit=50 -Werror -F $(TOP_F)
+	$(SLANG) --top nsy_top --error-limit=50 -Werror -DNSY_ASAP7_MACROS -F $(RTL_DIR)/nsy_top_asap7.f
+
+elab:
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp ELAB_DIR=$(BUILD)/elab $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+test-list:
+	@echo $(UNIT_TESTS) $(TOP_TESTS)
+
+test:
+	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build $(BUILD) --known dv/known_failing.txt $(UNIT_TESTS) $(TOP_TESTS)
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --table dv/mutants/mutants.tsv --jobs $(JOBS)
+
+# layout, outside CI: make synth DESIGN=nsy_tr, make pnr DESIGN=nsy_tr
+DESIGN ?= nsy_top
+FLOW_HOME ?= /opt/orfs/flow
+FLOW_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk NSY_ROOT=$(CURDIR) \
+	DESIGN_NAME=$(DESIGN) WORK_HOME=$(CURDIR)/$(BUILD)/flow/$(DESIGN) NUM_CORES=$(JOBS)
+
+.PHONY: synth pnr
+synth:
+	$(MAKE) $(FLOW_ARGS) synth
+
+pnr:
+	$(MAKE) $(FLOW_ARGS)

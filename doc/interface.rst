@@ -1,0 +1,381 @@
+Interface
+=========
+
+Nisyros-DSP (``nsy_top``) is a single-clock receive chain. Converter words
+enter ``nsy_ain`` and pass through ``nsy_ddc``, ``nsy_pol``, ``nsy_tr``,
+``nsy_eq``, ``nsy_cfe``, ``nsy_cpe``, ``nsy_fsy`` and ``nsy_llr``, which
+delivers 6-bit LLRs on an AXI4-Stream master. ``nsy_sup`` sequences
+acquisition, fades and retunes. ``nsy_csr`` holds the APB4 registers and
+interrupts. Each unit is specified in its own chapter under ``doc/units``.
+The register map is in ``doc/registers.rst``.
+
+Ports
+-----
+
+All ports are synchronous to the rising edge of ``clk`` (450 MHz nominal).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock.
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous active-low reset. Released internally through a
+       two-stage synchronizer.
+   * - ``adc_valid``
+     - in
+     - 1
+     - All four lane words in ``adc_data`` are valid this cycle.
+   * - ``adc_data``
+     - in
+     - 512
+     - Lanes XI, XQ, YI and YQ (lane index 0 to 3), 16 samples each, two's
+       complement. Lane ``L`` sample ``s`` is ``adc_data[128L + 8s +: 8]``.
+       Sample 0 is the earliest.
+   * - ``time_in``
+     - in
+     - 64
+     - System time, sampled every cycle. Its units are the system's own.
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - AXI4-Stream valid.
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - AXI4-Stream ready.
+   * - ``m_axis_tdata``
+     - out
+     - 192
+     - 32 LLRs of 6 bits. LLR ``i`` is ``tdata[6i +: 6]``. LLR 0 is the first
+       in the bit stream.
+   * - ``m_axis_tuser``
+     - out
+     - 34
+     - Bit 0 is codeword start, bit 1 is set when the beat holds at least one
+       erased LLR, bits 33 to 2 are the frame number.
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Last beat of a codeword.
+   * - ``paddr``
+     - in
+     - 16
+     - APB4 byte address. Registers are 32-bit and word aligned.
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control.
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data.
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 write byte strobes.
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection. Accepted and ignored.
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data.
+   * - ``pready``
+     - out
+     - 1
+     - APB4 ready. Low while the block is in reset.
+   * - ``pslverr``
+     - out
+     - 1
+     - APB4 error, on an unmapped address or an illegal access.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, the OR of the enabled interrupt causes.
+   * - ``freq_report_valid``
+     - out
+     - 1
+     - ``freq_report`` holds a new value.
+   * - ``freq_report``
+     - out
+     - 32
+     - Residual carrier offset, signed, in cycles per converter sample times
+       2^32, for laser retuning.
+   * - ``stamp_valid``
+     - out
+     - 1
+     - One pulse per delivered frame boundary.
+   * - ``stamp_frame``
+     - out
+     - 32
+     - Frame number of the stamped frame.
+   * - ``stamp_time``
+     - out
+     - 64
+     - ``time_in`` of the DDC-output beat that held the frame's first symbol.
+   * - ``stamp_frac``
+     - out
+     - 16
+     - Fractional timing phase (mu) of the frame's first symbol, in units of
+       2^-16 of a DDC-output sample.
+
+Reset
+-----
+
+``rst_n`` is the only reset and resets the whole block, including every
+register. It is asserted asynchronously and released two clock edges after
+its rising edge. While the synchronized reset is asserted, no port accepts a
+transfer: ``pready``, ``m_axis_tvalid``, ``irq``, ``freq_report_valid`` and
+``stamp_valid`` are low, and ``adc_valid`` is ignored. A converter word and an
+APB access presented in the first cycle after the synchronized reset is
+released are both accepted. A reset in the middle of traffic discards every
+beat in flight and every codeword in the output FIFO.
+
+A flush, issued by ``nsy_sup`` on a retune or a loss of lock, clears datapath
+and loop state in every unit without touching the registers. Codewords
+already admitted to the output FIFO are still delivered after a flush.
+
+Converter input
+---------------
+
+There is no backpressure at the input. A word is taken on each cycle with
+``adc_valid`` high. The rate of valid words may be anything up to one per
+cycle. Every unit advances only on valid beats, so the results do not depend
+on the gaps between words.
+
+AXI4-Stream output
+------------------
+
+The output follows AXI4-Stream. Once ``m_axis_tvalid`` is high it stays high
+and ``tdata``, ``tuser`` and ``tlast`` stay stable until the beat is taken
+with ``m_axis_tready`` high. Every codeword starts on a new beat with tuser
+bit 0 set and ends on a beat with ``tlast`` set. A codeword of ``N_cw`` LLRs
+is ``N_cw / 32`` beats.
+
+The output FIFO holds 16,384 LLRs. A codeword becomes visible to the output
+only when its last beat has been written. If the FIFO fills while a codeword
+is being written, that whole codeword is dropped and counted, and the output
+never carries a partial codeword. A stall of any length therefore never
+stops the datapath.
+
+APB4 slave
+----------
+
+Every access completes with zero wait states once reset has been released.
+An access to an unmapped address, a write to a read-only register and a
+read of a write-only command register complete with ``pslverr`` high. A
+failed write changes nothing and a failed read returns zero. ``pstrb``
+selects the bytes written. ``pprot`` is ignored. Register classes and the
+moment each setting takes effect are given in ``doc/registers.rst``.
+
+When a register write and a hardware update meet on the same register in the
+same cycle (for example clearing an interrupt status bit while its cause is
+set again), the hardware update wins, so no event is lost.
+
+Beats
+-----
+
+Beats travel between units as packed structs defined in ``nsy_pkg``. Inside a
+beat, element 0 of every sample or symbol array is the earliest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Beat
+     - Type
+     - Contents
+   * - Sample beat
+     - ``smp_beat_t``
+     - 16 complex samples of 10 bits per rail for each of X and Y, with the
+       sample sideband.
+   * - T/2 beat
+     - ``t2_beat_t``
+     - 16 T/2-spaced samples per stream (8 symbols) from ``nsy_tr`` to
+       ``nsy_eq``. Even elements are symbol centres.
+   * - Symbol beat
+     - ``sym_beat_t``
+     - 8 complex symbols per stream, with the symbol sideband.
+   * - Framed beat
+     - ``frm_beat_t``
+     - A symbol beat with frame number, symbol position of element 0 in the
+       frame, a class per element and the tentative flag.
+
+.. list-table:: Sample sideband ``smp_side_t``
+   :header-rows: 1
+   :widths: 15 10 75
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``fade``
+     - 1
+     - The beat lies inside a fade window reported by ``nsy_sup``.
+   * - ``marker``
+     - 1
+     - The front NCO frequency changed on this beat.
+   * - ``tag``
+     - 16
+     - Converter-beat tag. ``nsy_ain`` counts valid converter beats from reset
+       or flush, modulo 2^16.
+   * - ``didx``
+     - 8
+     - DDC-output beat index, counted by ``nsy_ddc`` modulo 256.
+
+.. list-table:: Symbol sideband ``sym_side_t``
+   :header-rows: 1
+   :widths: 15 10 75
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``fade``
+     - 1
+     - As in the sample sideband.
+   * - ``marker``
+     - 1
+     - As in the sample sideband.
+   * - ``slip``
+     - 1
+     - 8 symbols were discarded just before this beat by the slip gate of
+       ``nsy_tr``.
+   * - ``erase``
+     - 8
+     - Per element, the symbol carries no usable information (unresolved
+       phase, fade) and its LLRs are zero.
+   * - ``tag``
+     - 16
+     - Converter-beat tag of the input beat holding symbol 0.
+   * - ``didx``
+     - 8
+     - DDC-output beat index holding symbol 0.
+   * - ``sidx``
+     - 4
+     - Sample index of symbol 0 within that DDC-output beat.
+   * - ``mu``
+     - 16
+     - Fractional timing phase of symbol 0.
+
+Fade windows
+------------
+
+``nsy_sup`` reports a fade as a window of converter-beat tags
+(``fade_t``: ``active``, ``onset``, ``ended``, ``finish``). A beat with tag
+``t`` is faded when ``active`` is set, ``t - onset`` taken modulo 2^16 is
+below 2^15, and not (``ended`` is set and ``t - finish`` modulo 2^16 is below
+2^15). Each unit evaluates this test as a beat passes, so beats that left
+earlier units before the decision are still marked.
+
+Arithmetic conventions
+----------------------
+
+Phases are unsigned 16-bit fractions of a turn (2^16 is 2π). Numerically
+controlled oscillators are 32-bit. A rounded right shift by ``k`` adds
+2^(k-1) and then shifts arithmetically. Saturation to ``W`` bits is symmetric,
+to ±(2^(W-1) - 1). A unit chapter states where it departs from these rules.
+
+Frame format
+------------
+
+A frame is ``F`` symbols long, any length from 1,024 to 262,144. Symbols 0
+to 63 are the preamble. With pilots on at spacing ``P`` (16 to 4,096),
+symbol ``64 + kP`` is a pilot for every ``k >= 0`` inside the frame. Every
+other symbol is payload.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Definition
+   * - Preamble
+     - Symbol ``k`` carries bit ``k`` of the 64-bit pattern. SP modes send
+       pattern A. DP modes send pattern A on X and pattern B on Y.
+   * - Pattern A reset value
+     - ``64'h9e1a_6a80_fd12_38de``
+   * - Pattern B reset value
+     - ``64'hb245_ce68_5845_4075``
+   * - Pilot bits
+     - PRBS-15, x^15 + x^14 + 1, in Fibonacci form, restarted at every frame.
+       Stream X starts from seed ``15'h0001`` and stream Y from ``15'h5555``.
+       The output bit is the last stage, and the register shifts once per
+       pilot.
+   * - Bit to symbol
+     - Bit 0 maps to +1 and bit 1 to -1. BPSK uses the real axis. QPSK
+       preamble and pilot symbols use the diagonal, (1 + j)/√2 times that
+       sign.
+   * - Payload bits
+     - BPSK carries one bit per symbol on I. QPSK carries two bits per
+       symbol, the first on I and the second on Q, each mapped as above (Gray
+       mapping). In DP modes, for each symbol time the bit stream takes the
+       bits of X and then the bits of Y.
+
+The preamble patterns were chosen by a seeded search
+(``dv/scripts/preamble_search.py``) for a peak aperiodic autocorrelation
+sidelobe of 7 for each pattern and a peak cross-correlation of 14 between
+them.
+
+Soft output
+-----------
+
+An LLR is the rounded and saturated value of log(P(b = 0) / P(b = 1)) scaled
+as ``nsy_llr`` specifies, so a positive LLR favours bit 0. LLRs are 6-bit
+two's complement, saturated to ±31. Zero marks an erasure. Erased, unresolved,
+faded and slipped symbols give zero LLRs.
+
+The payload LLRs of a frame, in bit-stream order, are cut into codewords of
+``N_cw`` LLRs (a multiple of 32, from 32 to 16,384), starting at the frame's
+first payload LLR. LLRs left over at the end of a frame are discarded and
+counted. Every output beat belongs to one codeword and carries the frame
+number of that codeword. A frame lost to a fade is still delivered, as
+codewords of zero LLRs with the frame's own number.
+
+Modes
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Mode
+     - Code
+     - Streams
+   * - SP-BPSK
+     - 0
+     - One polarization combined by ``nsy_pol`` onto stream X. Stream Y
+       carries zeros from ``nsy_pol`` on.
+   * - SP-QPSK
+     - 1
+     - As SP-BPSK.
+   * - DP-BPSK
+     - 2
+     - X and Y pass ``nsy_pol`` unchanged and are separated by ``nsy_eq``.
+   * - DP-QPSK
+     - 3
+     - As DP-BPSK.
+
+The decimation ``D = 2^n`` (``n`` = 0 to 6) is chosen so that ``nsy_tr`` sees
+2 to 4 samples per symbol. The symbol rate range is therefore 1.8 to 3.6
+GBaud at ``D = 1``, halving with each step of ``n`` down to 28.125 MBaud at
+``D = 64``.
+
+Capacity limit
+--------------
+
+The chain carries at most one 8-symbol beat per clock, which is 3.6 GBaud at
+450 MHz. A transmitter at 3.6 GBaud whose clock runs fast of the receiver's
+exceeds that. ``nsy_tr`` then discards exactly 8 symbols through its slip gate
+whenever its repacker reaches the high-water mark, sets ``slip`` on the next
+beat, and the symbols become erasures. At +50 ppm this is about one beat in
+20,000, or 5·10^-5 of the symbols.

@@ -1,0 +1,270 @@
+Registers
+=========
+
+The block has one APB4 register space of 32-bit words at word-aligned byte
+offsets. The register table ``sw/nsy_regs.yaml`` is the source of this map and
+of the software header ``sw/nsy_regs.h``, which ``sw/gen_regs_header.py``
+generates from it. The slave is described in the nsy_csr chapter.
+
+Register classes
+----------------
+
+Every register belongs to one class, which sets when a write takes effect.
+Offsets count from the start of the block.
+
+==========  ======================================================================
+Class       Takes effect
+==========  ======================================================================
+control     In the clock after the write completes. Includes the interrupt
+            registers and the commands.
+mode        At the next retune. A write goes to a pending copy, which is what a
+            read returns. ``COMMAND.RETUNE`` copies every pending mode register to
+            the active one, which drives the units from the third clock after
+            the command completes, the first clock of the flush that nsy_sup
+            then issues before it reacquires with the new values.
+tunable     In the clock after the write completes. Shadowing to the next frame
+            boundary is reserved (``SHADOW`` area) and not implemented.
+status      Read only. The value is sampled in the setup phase of the read.
+==========  ======================================================================
+
+Address map
+-----------
+
+==============  ==============================================  ===========
+Range           Contents                                        Status
+==============  ==============================================  ===========
+0x0000-0x00FF   control, interrupts, identification             implemented
+0x0100-0x01FF   mode registers                                  implemented
+0x0200-0x02FF   tunables                                        implemented
+0x0300-0x03FF   tunable shadow control (``SHADOW``)             reserved
+0x0400-0x04FF   status and statistics                           implemented
+0x0800-0x08FF   capture control (``CAPTURE_CTRL``)              reserved
+0x1000-0x1FFF   equalizer tap window (``EQ_TAPS``)              reserved
+0x8000-0xFFFF   capture SRAM, 8,192 samples (``CAPTURE_RAM``)   reserved
+==============  ==============================================  ===========
+
+An address with no register, including every reserved area, is unmapped and an
+access there completes with ``pslverr``. ``paddr[1:0]`` is ignored.
+
+Access types
+------------
+
+======  ======================================================================
+Access  Behaviour
+======  ======================================================================
+ro      Read returns the value. A write fails with ``pslverr`` and changes
+        nothing.
+rw      Read returns the stored value with zeros outside the fields. A write
+        updates the bytes selected by ``pstrb``, and bits outside the fields are
+        dropped.
+wo      A write acts on the bytes selected by ``pstrb``. A read fails with
+        ``pslverr`` and returns zero.
+w1c     Read returns the value. A write clears each field bit written as one in
+        a byte selected by ``pstrb``. A cause that is set in the same clock wins.
+======  ======================================================================
+
+Register tables
+---------------
+
+The column "Field of the struct" names the field of ``csr_all_cfg``
+(``nsy_cfg_t``) that a register field drives, or the status field that it
+reads.
+
+Control and interrupt registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======  ==========  ======  ========  =====  ==========  =========================================  =============================================
+Offset  Register    Access  Field     Bits   Reset       Field of the struct                        Meaning
+======  ==========  ======  ========  =====  ==========  =========================================  =============================================
+0x000   ID          ro      VALUE     31:0   0x4E535944                                             block identifier, ASCII NSYD
+0x004   VERSION     ro      MINOR     15:0   0                                                      register map version
+                            MAJOR     31:16  1
+0x008   CTRL        rw      ACQ_EN    0      1           ``sup.acq_en``                             acquisition enabled, held in flush when clear
+                            SWEEP_EN  1      1           ``sup.sweep_en``                           run the front NCO sweep step
+0x00C   COMMAND     wo      RETUNE    0      0           ``retune``                                 apply the mode registers, flush and reacquire
+0x010   IRQ_STATUS  w1c     LOCK      0      0           ``sup_csr_sts.ev_lock``                    frame lock reached
+                            LOSS      1      0           ``sup_csr_sts.ev_loss``                    lock lost, reacquiring
+                            FADE_ON   2      0           ``sup_csr_sts.ev_fade_on``                 fade onset
+                            FADE_OFF  3      0           ``sup_csr_sts.ev_fade_off``                fade end
+                            EXPIRE    4      0           ``sup_csr_sts.ev_expire``                  holdover maximum reached
+                            TIMEOUT   5      0           ``sup_csr_sts.ev_timeout``                 acquisition step timeout
+                            STAMP     6      0           ``sup_csr_sts.ev_stamp``                   frame stamp taken
+                            CW_DROP   7      0           ``llr_sup_sts.drop_count``                 codeword dropped
+                            SLIP      8      0           ``tr_sup_sts.slip``, ``cpe_sup_sts.slip``  timing or phase slip
+0x014   IRQ_ENABLE  rw      LOCK      0      0                                                      interrupt enables, same bits as IRQ_STATUS
+                            LOSS      1      0
+                            FADE_ON   2      0
+                            FADE_OFF  3      0
+                            EXPIRE    4      0
+                            TIMEOUT   5      0
+                            STAMP     6      0
+                            CW_DROP   7      0
+                            SLIP      8      0
+======  ==========  ======  ========  =====  ==========  =========================================  =============================================
+
+Mode registers
+~~~~~~~~~~~~~~
+
+======  ===============  ======  ========  =====  ==========  ===================================================================  =============================================================
+Offset  Register         Access  Field     Bits   Reset       Field of the struct                                                  Meaning
+======  ===============  ======  ========  =====  ==========  ===================================================================  =============================================================
+0x100   MODE             rw      MODE      1:0    0           ``mode``                                                             0 SP-BPSK, 1 SP-QPSK, 2 DP-BPSK, 3 DP-QPSK
+                                 DEC_LOG2  10:8   0           ``ddc.dec_log2``                                                     decimation 2^n
+0x104   NCO_FREQ         rw      FREQ      31:0   0           ``nco_freq``                                                         front NCO frequency, cycles per converter sample x 2^32
+0x108   TR_STEP          rw      STEP      31:0   0x80000000  ``tr.step_nominal``                                                  nominal timing NCO step, symbols per DDC-output sample x 2^32
+0x10C   FRAME_LEN        rw      LEN       18:0   0x400       ``fsy.frame_len``                                                    frame length in symbols
+0x110   PILOT            rw      EN        0      0           ``cpe.pilots_on``, ``fsy.pilots_on``, ``llr.pilots_on``              pilots, for nsy_cpe, nsy_fsy and nsy_llr together
+                                 SPACING   28:16  0x40        ``cpe.pilot_spacing``, ``fsy.pilot_spacing``, ``llr.pilot_spacing``
+0x114   PATTERN_A_LO     rw      BITS      31:0   0xFD1238DE  ``fsy.pattern_a[31:0]``                                              preamble pattern A, bits 31 to 0
+0x118   PATTERN_A_HI     rw      BITS      31:0   0x9E1A6A80  ``fsy.pattern_a[63:32]``                                             preamble pattern A, bits 63 to 32
+0x11C   PATTERN_B_LO     rw      BITS      31:0   0x58454075  ``fsy.pattern_b[31:0]``                                              preamble pattern B, bits 31 to 0
+0x120   PATTERN_B_HI     rw      BITS      31:0   0xB245CE68  ``fsy.pattern_b[63:32]``                                             preamble pattern B, bits 63 to 32
+0x124   LLR_NCW          rw      NCW       14:0   0x4000      ``llr.n_cw``                                                         codeword length in LLRs, a multiple of 32
+0x128   TR_STEP_RECIP    rw      RECIP     18:0   0x20000     ``tr.step_recip``                                                    round(2^48 / TR_STEP), computed by software
+0x12C   CFE_FRONT_SCALE  rw      SCALE     19:0   0x1000      ``cfe.front_scale``                                                  converter samples per symbol, 11 fraction bits
+======  ===============  ======  ========  =====  ==========  ===================================================================  =============================================================
+
+Tunable registers
+~~~~~~~~~~~~~~~~~
+
+======  ===============  ======  ============  =====  ==========  =======================  ==================================================================
+Offset  Register         Access  Field         Bits   Reset       Field of the struct      Meaning
+======  ===============  ======  ============  =====  ==========  =======================  ==================================================================
+0x200   AIN_DESKEW       rw      XI            5:0    0           ``ain.deskew[0]``        lane deskew in samples
+                                 XQ            13:8   0           ``ain.deskew[1]``
+                                 YI            21:16  0           ``ain.deskew[2]``
+                                 YQ            29:24  0           ``ain.deskew[3]``
+0x204   AIN_IQ_GAIN      rw      X             15:0   0x4000      ``ain.iq_gain[0]``       I/Q gain correction per polarization
+                                 Y             31:16  0x4000      ``ain.iq_gain[1]``
+0x208   AIN_IQ_PHASE     rw      X             15:0   0           ``ain.iq_phase[0]``      I/Q phase correction per polarization
+                                 Y             31:16  0           ``ain.iq_phase[1]``
+0x20C   AIN_AGC          rw      EN            0      1           ``ain.agc_en``           DC removal and AGC
+                                 DC_SHIFT      7:4    0xA         ``ain.dc_shift``
+                                 ATTACK        11:8   4           ``ain.agc_attack``
+                                 DECAY         15:12  0xA         ``ain.agc_decay``
+                                 TARGET        31:16  0x2000      ``ain.agc_target``
+0x210   POL              rw      ACC_LOG2      3:0    4           ``pol.acc_log2``         polarization combiner estimators
+                                 LPF_SHIFT     7:4    6           ``pol.lpf_shift``
+                                 ACC_STRIDE    9:8    0           ``pol.acc_stride``
+                                 ALPHA_MIN     31:16  0x800       ``pol.alpha_min``
+0x214   TR_ACQ           rw      KP            4:0    9           ``tr.kp_acq``            timing loop acquisition gains and long-window shift
+                                 KI            12:8   0x15        ``tr.ki_acq``
+                                 LW_SHIFT      20:16  0xE         ``tr.lw_shift``
+0x218   TR_TRK           rw      KP            4:0    0xC         ``tr.kp_trk``            timing loop tracking gains
+                                 KI            12:8   0x1B        ``tr.ki_trk``
+0x21C   EQ               rw      CMA_STEP      4:0    5           ``eq.cma_step``          equalizer adaptation
+                                 CMA_DECIM     11:8   0           ``eq.cma_decim``
+                                 CMA_LANE      14:12  0           ``eq.cma_lane``
+                                 DD_STEP       20:16  0xA         ``eq.dd_step``
+                                 DD_DECIM      27:24  0           ``eq.dd_decim``
+0x220   CFE              rw      WIN_LOG2      3:0    5           ``cfe.win_log2``         carrier frequency loop
+                                 LPF_SHIFT     7:4    1           ``cfe.lpf_shift``
+                                 KF            12:8   2           ``cfe.kf``
+                                 KR            20:16  6           ``cfe.kr``
+0x224   CPE              rw      WIN_LEN       7:0    0x20        ``cpe.win_len``          carrier phase estimator
+0x228   FSY              rw      THRESH_MULT   7:0    0x60        ``fsy.thresh_mult``      frame synchronizer
+                                 VERIFY_WIN    11:8   2           ``fsy.verify_win``
+                                 MISS_LIMIT    15:12  4           ``fsy.miss_limit``
+                                 MAP_LEAD      21:16  0x10        ``fsy.map_lead``
+0x22C   LLR              rw      NOISE_SHIFT   3:0    5           ``llr.noise_shift``      soft demapper
+0x280   SUP_LOCK         rw      LOCK_DWELL    7:0    0x10        ``sup.lock_dwell``       lock detector dwell times in ticks and loss mask
+                                 UNLOCK_DWELL  15:8   0x40        ``sup.unlock_dwell``
+                                 LOSS_MASK     21:16  0x20        ``sup.loss_mask``
+0x284   SUP_TMO_AGC      rw      TICKS         19:0   0x100       ``sup.agc_timeout``      AGC step timeout in ticks, zero disables
+0x288   SUP_TMO_SWEEP    rw      TICKS         19:0   0x800       ``sup.sweep_timeout``    sweep step timeout in ticks, zero disables
+0x28C   SUP_TMO_TIMING   rw      TICKS         19:0   0x800       ``sup.timing_timeout``   timing step timeout in ticks, zero disables
+0x290   SUP_TMO_CMA      rw      TICKS         19:0   0x800       ``sup.cma_timeout``      CMA step timeout in ticks, zero disables
+0x294   SUP_TMO_CARRIER  rw      TICKS         19:0   0x800       ``sup.carrier_timeout``  carrier step timeout in ticks, zero disables
+0x298   SUP_TMO_FRAME    rw      TICKS         19:0   0x10000     ``sup.frame_timeout``    frame search step timeout in ticks, zero disables
+0x29C   SUP_THR_LOOP     rw      TIMING        15:0   0x4000      ``sup.timing_thresh``    timing and CMA lock thresholds
+                                 CMA           31:16  0x800       ``sup.cma_thresh``
+0x2A0   SUP_THR_CARRIER  rw      FREQ          15:0   0x1000      ``sup.freq_thresh``      frequency variance and VV magnitude lock thresholds
+                                 VV            31:16  0x1000      ``sup.vv_thresh``
+0x2A4   SUP_SWEEP_STEP   rw      STEP          31:0   0x4000000   ``sup.sweep_step``       sweep step, cycles per converter sample x 2^32
+0x2A8   SUP_SWEEP_SPAN   rw      SPAN          31:0   0x20000000  ``sup.sweep_span``       largest sweep offset, cycles per converter sample x 2^32
+0x2AC   SUP_SWEEP        rw      TOL           15:0   0x1937      ``sup.sweep_tol``        sweep in-range tolerance and settle count
+                                 SETTLE        19:16  2           ``sup.sweep_settle``
+0x2B0   SUP_FADE         rw      THRESH        15:0   0x3333      ``sup.fade_thresh``      fade onset level and hysteresis, fractions of the reference x 2^16
+                                 HYST          31:16  0x2000      ``sup.fade_hyst``
+0x2B4   SUP_FADE_WIN     rw      WIN           3:0    8           ``sup.fade_win``         fade detection window and reference time constant
+                                 REF_SHIFT     12:8   0xA         ``sup.fade_ref_shift``
+0x2B8   SUP_HOLDOVER     rw      MAX           23:0   0x40000     ``sup.holdover_max``     holdover maximum in ticks, zero disables
+======  ===============  ======  ============  =====  ==========  =======================  ==================================================================
+
+Status registers
+~~~~~~~~~~~~~~~~
+
+======  =================  ======  ================  =====  =====  =================================  ============================================================================
+Offset  Register           Access  Field             Bits   Reset  Field of the struct                Meaning
+======  =================  ======  ================  =====  =====  =================================  ============================================================================
+0x400   SUP_STATE          ro      STATE             3:0    0      ``sup_csr_sts.state``              sequencer state, fade and lock flags
+                                   FADE              4      0      ``sup_csr_sts.fade``
+                                   LOCKS             13:8   0      ``sup_csr_sts.locks``
+0x404   SUP_FADE_COUNT     ro      COUNT             31:0   0      ``sup_csr_sts.fade_count``         fades detected
+0x408   SUP_RELOCK_COUNT   ro      COUNT             31:0   0      ``sup_csr_sts.relock_count``       returns to tracking
+0x40C   SUP_LOSS_COUNT     ro      COUNT             31:0   0      ``sup_csr_sts.loss_count``         losses of lock
+0x410   SUP_TIMEOUT_COUNT  ro      COUNT             31:0   0      ``sup_csr_sts.timeout_count``      acquisition step timeouts
+0x414   SUP_SWEEP_OFFSET   ro      OFFSET            31:0   0      ``sup_csr_sts.sweep_offset``       sweep offset added to NCO_FREQ
+0x418   SUP_FREQ_REPORT    ro      FREQ              31:0   0      ``sup_csr_sts.freq_report``        last residual carrier offset, cycles per converter sample x 2^32
+0x41C   STAMP_FRAME        ro      FRAME             31:0   0      ``sup_csr_sts.stamp_frame``        frame number of the last stamp
+0x420   STAMP_TIME_LO      ro      TIME              31:0   0      ``sup_csr_sts.stamp_time[31:0]``   last stamp time, bits 31 to 0, a read holds the upper half for STAMP_TIME_HI
+0x424   STAMP_TIME_HI      ro      TIME              31:0   0      ``sup_csr_sts.stamp_time[63:32]``  last stamp time, bits 63 to 32, as held by the last STAMP_TIME_LO read
+0x428   STAMP_FRAC         ro      MU                15:0   0      ``sup_csr_sts.stamp_frac``         last stamp mu and sample index
+                                   SIDX              19:16  0      ``sup_csr_sts.stamp_sidx``
+0x440   AIN_POWER          ro      POWER             23:0   0      ``ain_sup_sts.power``              converter-rate power
+0x444   AIN_AGC_STATUS     ro      GAIN              15:0   0      ``ain_sup_sts.agc_gain``           AGC gain and lock
+                                   LOCKED            16     0      ``ain_sup_sts.agc_locked``
+0x448   DDC_FREQ           ro      FREQ              31:0   0      ``ddc_sup_sts.freq``               front NCO frequency in use
+0x44C   POL_EST            ro      ALPHA             15:0   0      ``pol_sup_sts.alpha``              combiner alpha and phi
+                                   PHI               31:16  0      ``pol_sup_sts.phi``
+0x450   POL_FLAGS          ro      PHI_FROZEN        0      0      ``pol_sup_sts.phi_frozen``         combiner flags
+0x454   POL_LAG_RE         ro      VALUE             31:0   0      ``pol_sup_sts.lag_re``             lag-one autocorrelation, real part
+0x458   POL_LAG_IM         ro      VALUE             31:0   0      ``pol_sup_sts.lag_im``             lag-one autocorrelation, imaginary part
+0x45C   TR_STEP_NOW        ro      STEP              31:0   0      ``tr_sup_sts.step``                timing NCO step in use
+0x460   TR_STEP_LONG       ro      STEP              31:0   0      ``tr_sup_sts.step_long``           long-window timing NCO step
+0x464   TR_STATUS          ro      TED_POWER         15:0   0      ``tr_sup_sts.ted_power``           timing detector power, long-window validity and repacker fill
+                                   STEP_LONG_VALID   16     0      ``tr_sup_sts.step_long_valid``
+                                   FULL              17     0      ``tr_sup_sts.full``
+0x468   EQ_STATUS          ro      DISPERSION        15:0   0      ``eq_sup_sts.dispersion``          CMA dispersion
+                                   DISPERSION_VALID  16     0      ``eq_sup_sts.dispersion_valid``
+0x46C   CFE_FREQ           ro      FREQ              31:0   0      ``cfe_sup_sts.freq``               carrier residual, cycles per symbol x 2^32
+0x470   CFE_STATUS         ro      VARIANCE          15:0   0      ``cfe_sup_sts.variance``           carrier frequency variance
+                                   FREQ_VALID        16     0      ``cfe_sup_sts.freq_valid``
+0x474   CPE_STATUS         ro      VV_MAG            15:0   0      ``cpe_sup_sts.vv_mag``             Viterbi-Viterbi magnitude and phase resolution
+                                   RESOLVED          16     0      ``cpe_sup_sts.resolved``
+0x478   FSY_STATUS         ro      STATE             1:0    0      ``fsy_sup_sts.state``              flywheel state, lock and degenerate equalizer
+                                   LOCKED            4      0      ``fsy_sup_sts.locked``
+                                   DEGENERATE        5      0      ``fsy_sup_sts.degenerate``
+0x47C   FSY_FNUM           ro      FNUM              31:0   0      ``fsy_sup_sts.fnum``               current frame number
+0x480   LLR_SNR            ro      SNR               15:0   0      ``llr_sup_sts.snr``                SNR estimate
+0x484   LLR_DROP_COUNT     ro      COUNT             31:0   0      ``llr_sup_sts.drop_count``         codewords dropped at the output FIFO
+0x488   LLR_DISCARD_COUNT  ro      COUNT             31:0   0      ``llr_sup_sts.discard_count``      LLRs discarded at frame ends
+0x48C   LLR_CW_COUNT       ro      COUNT             31:0   0      ``llr_sup_sts.cw_count``           codewords delivered
+0x490   TR_SLIP_COUNT      ro      COUNT             31:0   0      ``tr_sup_sts.slip_count``          slip drops since reset or flush
+0x494   CPE_SLIP_COUNT     ro      COUNT             15:0   0      ``cpe_sup_sts.slip_count``         cycle slips corrected
+0x498   DDC_POWER          ro      POWER             23:0   0      ``ddc_sup_sts.beat_power``         power of the latest DDC-output beat
+======  =================  ======  ================  =====  =====  =================================  ============================================================================
+
+Notes
+-----
+
+Interrupt causes are set from one-clock events of nsy_sup, except ``CW_DROP``,
+which is set in a clock in which ``llr_sup_sts.drop_count`` differs from its
+value in the previous clock (never in the first clock after reset), and ``SLIP``, which is set in every clock in which
+``tr_sup_sts.slip`` or ``cpe_sup_sts.slip`` is high. ``irq`` is high while any
+bit of ``IRQ_STATUS`` is set together with its ``IRQ_ENABLE`` bit, so it rises
+two clocks after the clock of the cause or after the clock that completes the
+enabling write.
+
+A read of ``STAMP_TIME_LO`` holds bits 63 to 32 of the same stamp, and a read of
+``STAMP_TIME_HI`` returns the held value, so a read of the two in that order is
+consistent. ``STAMP_TIME_HI`` reads zero until ``STAMP_TIME_LO`` has been read.
+
+``PILOT`` drives the pilot fields of nsy_cpe, nsy_fsy and nsy_llr, so they can
+never disagree. The pattern registers hold the preamble patterns as 64-bit
+values split into halves.
+
+Register reset values for the unit tunables are starting points. The unit
+chapters give the useful range of each field. The reset column of a status
+field other than ``ID`` and ``VERSION`` is the value with every source at its
+own reset value, since a status register shows its source as it is.

@@ -1,0 +1,361 @@
+nsy_cfe
+=======
+
+nsy_cfe removes the carrier frequency offset left after the front NCO. A 32-bit
+derotator NCO rotates the 8 symbols of each stream on every beat. An M-th power
+differential estimator (M = 2 for BPSK, M = 4 for QPSK) measures the residual
+frequency of the derotated symbols over a window of beats, a first-order
+smoother filters the measurement, and a second-order loop (frequency and
+Doppler rate) closes on the NCO. The unambiguous range is ±Rs/4 for BPSK and
+±Rs/8 for QPSK. The NCO phase of every output beat is passed to nsy_eq, and
+the NCO frequency is reported to nsy_sup.
+
+In DP modes one NCO serves both streams and the estimator sums over both. In SP
+modes stream Y is derotated like stream X, but only stream X feeds the
+estimator.
+
+Ports
+-----
+
+=================  =========  ===================  ==============================================
+Port               Direction  Type                 Meaning
+=================  =========  ===================  ==============================================
+``clk``            in         logic                450 MHz clock
+``rst_n``          in         logic                asynchronous reset, active low
+``csr_cfe_mode``   in         ``mode_e``           SP/DP BPSK/QPSK mode
+``csr_cfe_cfg``    in         ``cfe_cfg_t``        window, smoother, loop gains, front-step scale
+``sup_cfe_ctl``    in         ``cfe_ctl_t``        flush, loop enable, holdover, front-NCO step
+``sup_cfe_fade``   in         ``fade_t``           fade window as converter-beat tags
+``eq_cfe_valid``   in         logic                input beat valid
+``eq_cfe_beat``    in         ``sym_beat_t``       8 symbols per stream
+``cfe_cpe_valid``  out        logic                output beat valid
+``cfe_cpe_beat``   out        ``sym_beat_t``       8 derotated symbols per stream
+``cfe_eq_phase``   out        ``cfe_eq_phase_t``   NCO phase of symbol 0 of the output beat
+``cfe_sup_sts``    out        ``cfe_sts_t``        NCO frequency and estimator spread
+=================  =========  ===================  ==============================================
+
+Fields
+------
+
+===============================  =====  ==============================================================
+Field                            Width  Meaning
+===============================  =====  ==============================================================
+``cfe_cfg_t.win_log2``           4      estimator window W = 2^min(max(win_log2, 2), 10) beats
+``cfe_cfg_t.lpf_shift``          4      smoother shift l, 0 to 15 (0 passes the measurement)
+``cfe_cfg_t.kf``                 5      frequency gain shift, 0 to 31
+``cfe_cfg_t.kr``                 5      rate gain shift, 0 to 30, and 31 turns the rate term off
+``cfe_cfg_t.front_scale``        20     converter samples per symbol, unsigned, 11 fraction bits
+``cfe_ctl_t.flush``              1      clear datapath and loop state while asserted
+``cfe_ctl_t.loop_en``            1      loop updates frequency and rate
+``cfe_ctl_t.holdover``           1      estimator stopped, frequency follows the rate term
+``cfe_ctl_t.front_step``         32     signed change of the front NCO step on a marked beat,
+                                        cycles per converter sample times 2^32
+``cfe_sts_t.freq_valid``         1      at least one loop update has been applied since the flush
+``cfe_sts_t.freq``               32     NCO frequency f, signed, cycles per symbol times 2^32
+``cfe_sts_t.variance``           16     smoothed deviation of the raw estimate from the smoothed one
+``cfe_eq_phase_t.valid``         1      equal to ``cfe_cpe_valid``
+``cfe_eq_phase_t.phase``         16     NCO phase of symbol 0 of the output beat, 2^16 = 2π
+``cfe_eq_phase_t.step``          16     NCO phase step per symbol of the output beat, 2^16 = 2π
+===============================  =====  ==============================================================
+
+``freq`` is in cycles per symbol. nsy_sup converts it to the top-level
+``freq_report`` (cycles per converter sample) with the timing step of nsy_tr
+and the decimation. ``front_scale`` goes the other way and is programmed by
+software, which knows the decimation D and the samples per symbol at the
+nsy_tr input. It is their product, the number of converter samples per symbol,
+with 11 fraction bits (4,096 at 2 converter samples per symbol).
+
+Number formats
+--------------
+
+All values are two's complement unless marked unsigned. Shifts written ``>>``
+are arithmetic (floor) shifts. ``rnd(v, k)`` is ``(v + 2^(k-1)) >> k`` for
+k >= 1 and ``v`` for k = 0. ``sat(v, W)`` clamps v to [-(2^(W-1)-1),
+2^(W-1)-1]. ``mod`` returns a value in [0, m). ``wrapB(v)`` reduces v modulo
+2^B into [-2^(B-1), 2^(B-1)).
+
+=======================  ===================  =================================================
+Quantity                 Format               Notes
+=======================  ===================  =================================================
+input symbol             10 bits per rail     -512 is accepted
+output symbol            10 bits per rail     saturated to ±511
+frequency register F     40 bits              wraps, F / 2^40 cycles per symbol
+NCO frequency f          32 bits              F >> 8 taken modulo 2^32
+NCO phase Θ              32 bits unsigned     wraps, Θ / 2^32 cycles
+derotator phase          10 bits unsigned     2^10 = 2π
+sine table               12 bits              amplitude 2047
+estimator power w        16 bits per rail     nominal modulus 4,096 for input modulus 256
+differential d           24 bits per rail     exact after its rounding, cannot overflow
+beat sum B               28 bits per rail     exact
+window sum A             40 bits per rail     exact
+CORDIC angle             18 bits              2^18 = 2π
+smoother s, rate r       40 bits              2^-40 cycles per symbol, r wraps
+variance V               16 bits unsigned
+=======================  ===================  =================================================
+
+Beats
+-----
+
+A beat is accepted in a clock cycle in which ``eq_cfe_valid`` is asserted and
+``sup_cfe_ctl.flush`` is low. Accepted beats are numbered n = 0, 1, 2, ... from
+the first accepted beat after the last flush or reset. Every register of the
+unit advances only in cycles in which a beat is accepted, so all timing in this
+document is counted in accepted beats. Beat n carries x_n[0..7] and
+y_n[0..7].
+
+The fade flag of beat n is ``side.fade | tag_in_fade(sup_cfe_fade, side.tag)``,
+evaluated with ``sup_cfe_fade`` as it is in the cycle beat n is accepted. Beat n
+is excluded from estimation when its fade flag is set or
+``sup_cfe_ctl.holdover`` is high in the cycle it is accepted.
+
+Derotator
+---------
+
+The frequency register F (40 bits) and the phase register Θ (32 bits) are zero
+after reset and flush. For each accepted beat n, in order:
+
+1. If beat n carries ``side.marker``, the front-NCO step is converted to the
+   symbol rate and removed from F on this same beat::
+
+     g_n = rnd(front_step * front_scale, 11) mod 2^32
+     F = (F - g_n * 2^8) mod 2^40
+
+   ``front_step`` is signed and ``front_scale`` unsigned, both taken in the
+   cycle beat n is accepted. The product is exact (52 bits) before rounding.
+
+2. If a loop update U is scheduled for beat n (see `Loop`_), F = (F + U) mod
+   2^40.
+
+3. The beat frequency is f_n = floor(F / 2^8) mod 2^32. The phase of symbol k
+   (k = 0 to 7) is φ_n[k] = (Θ_n + k * f_n) mod 2^32, where Θ_n is the value of
+   Θ before this beat. Then Θ = (Θ + 8 * f_n) mod 2^32.
+
+4. Each symbol of both streams is rotated by -φ_n[k]. The derotator phase is
+   p = ((φ + 2^21) mod 2^32) >> 22, a 10-bit index, split into quadrant
+   h = p >> 8 and offset i = p mod 256. With the sine table S,
+
+   =====  ==============  ==============
+   h      c               s
+   =====  ==============  ==============
+   0      S[256 - i]      S[i]
+   1      -S[i]           S[256 - i]
+   2      -S[256 - i]     -S[i]
+   3      S[i]            -S[256 - i]
+   =====  ==============  ==============
+
+   and for an input symbol (a, b) the output symbol is::
+
+     a' = sat(rnd(a*c + b*s, 11), 10)
+     b' = sat(rnd(b*c - a*s, 11), 10)
+
+The sine table has 257 entries S[i] = floor(2047 * sin(π i / 512) + 0.5) for
+i = 0 to 256.
+
+Output beat n carries the derotated symbols of beat n and the sideband of beat
+n with ``fade`` replaced by the fade flag of beat n. ``cfe_cpe_valid`` is
+asserted in the cycle after beat n+9 is accepted, for every n >= 0, and the
+beat stays on ``cfe_cpe_beat`` until the next output beat. In the same cycle
+``cfe_eq_phase`` carries ``phase = floor((Θ_n + 2^15) / 2^16) mod 2^16`` and
+``step = floor((f_n + 2^15) / 2^16) mod 2^16`` of that output beat.
+
+Estimator
+---------
+
+The estimator works on the derotated symbols z = (a, b) of output beat n.
+
+M-th power, for each symbol, with q the exact square::
+
+  qr = a*a - b*b
+  qi = 2*a*b
+  BPSK:  w = (rnd(qr, 4), rnd(qi, 4))
+  QPSK:  u = (rnd(qr, 7), rnd(qi, 7))
+         w = (sat(rnd(ur*ur - ui*ui, 6), 16), sat(rnd(2*ur*ui, 6), 16))
+
+Differential, for symbol k of stream X (and of stream Y in DP modes), with
+w_prev the w of the previous symbol of the same stream (symbol k-1, or symbol 7
+of beat n-1 for k = 0, and zero for k = 0 of beat 0)::
+
+  dr = rnd(wr*wr_prev + wi*wi_prev, 8)
+  di = rnd(wi*wr_prev - wr*wi_prev, 8)
+
+The beat sum B_n is the exact sum of (dr, di) over the 8 symbols of stream X in
+SP modes, and over the 16 symbols of both streams in DP modes. The previous
+symbol is taken from beat n-1 even when beat n-1 was excluded.
+
+Windows are consecutive runs of W accepted beats. Window m holds beats mW to
+mW + W - 1 and closes with its last beat c = mW + W - 1. Its sum A is the exact
+sum of B_n over the beats of the window. A window is clean when none of its
+beats is excluded.
+
+Angle of a closed window. Let L be the bit length of
+``max(ca, ci)``, where ca = Ar if Ar >= 0 and -Ar - 1 otherwise, and likewise
+ci from Ai (L = 0 when both are zero). With sh = max(0, L - 15), the CORDIC
+input is x0 = Ar >> sh, y0 = Ai >> sh, both in [-2^15, 2^15 - 1].
+
+The CORDIC runs in vectoring mode with 18-bit angles:
+
+1. If x0 < 0 then x = -x0, y = -y0, z = 2^17, else x = x0, y = y0, z = 0.
+2. For i = 0 to 15, from the values of the previous step: if y >= 0 then
+   x += y >> i, y -= x >> i, z += T_i, else x -= y >> i, y += x >> i,
+   z -= T_i.
+3. The angle is wrap18(z). It is 0 when x0 = y0 = 0.
+
+T_i = floor(2^18 * atan(2^-i) / (2π) + 0.5), which gives T_0 to T_15 =
+32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163, 81, 41, 20, 10, 5, 3, 1.
+No intermediate value overflows 19 bits.
+
+The raw estimate is e = angle * 2^21 for BPSK and angle * 2^20 for QPSK, the
+residual frequency in units of 2^-40 cycles per symbol (angle / M in turns).
+
+Loop
+----
+
+The smoother s, rate r, variance V and the freq_valid flag are zero after reset
+and flush. When window m closes with beat c, the following runs once, in window
+order, with ``loop_en`` taken in the cycle beat c is accepted:
+
+============================  =================================================
+Case                          Update
+============================  =================================================
+clean, ``loop_en`` high       V, s, r as below, U = rnd(s, kf) + r
+clean, ``loop_en`` low        V and s as below, r unchanged, U = 0
+not clean, ``loop_en`` high   U = r (the frequency follows the held rate)
+not clean, ``loop_en`` low    U = 0
+============================  =================================================
+
+with, in this order::
+
+  dev = min(floor(|e - s| / 2^14), 65535)
+  V   = V + rnd(dev - V, 4)
+  s   = s + rnd(e - s, l)
+  r   = wrap40(r + rnd(s, kr))          (r unchanged when kr = 31)
+
+The update U is scheduled for beat c + 33, so the first beat derotated with the
+new frequency is beat c + 33. The loop latency is 33 beats from the last beat
+of a window to the first beat that carries its correction. The window sum
+including beat c is formed 18 beats after beat c is accepted, and F changes 19
+beats after that (at most 24), in the stage that is 4 beats behind the input.
+``freq_valid`` becomes 1 with the first update from a clean window with
+``loop_en`` high.
+
+Note that e is measured on beats derotated with frequencies up to 33 beats old,
+so the loop sees a delay of one window plus 33 beats. Two gear settings are
+intended, both with W = 32 beats (``win_log2`` = 5, 256 symbols per stream) and
+l = 1. Acquisition uses kf = 2 and kr = 6, which in a loop model with this
+delay settles from an offset of Rs/16 to within 10^-4 cycles per symbol in
+about 2,300 beats. Tracking uses kf = 4 and kr = 9, which in the same model
+halves the frequency noise. The differential estimator is noisy at moderate
+SNR, and in the unit testbench at 13 dB the residual frequency with tracking
+gains was 1·10^-4 to 3·10^-4 cycles per symbol rms, which nsy_cpe absorbs.
+Shifts kf below 1 and kr below 4 are not recommended at W = 32. The gains may
+be changed while the loop runs. Windows shorter than 4 beats are not supported
+because the smoother and variance registers take two beats to update.
+
+Holdover
+--------
+
+In holdover (``holdover`` high, or faded beats) the estimator windows are not
+clean, so s, r and V stay as they were and each window close adds r to F. The
+frequency therefore keeps the Doppler rate that was last measured. Marked beats
+still remove the front-NCO step.
+
+Status
+------
+
+``cfe_sup_sts`` changes with each output beat and describes that beat: ``freq``
+is f_n of output beat n, interpreted as signed, and ``freq_valid`` and
+``variance`` are the values after every update scheduled for beats up to and
+including beat n (an update scheduled for beat c + 33 changes V and
+``freq_valid`` from output beat c + 33 on). All three are zero after reset and
+flush. ``variance`` is in units of 2^-26 cycles per symbol. It is a mean
+absolute deviation, not a variance.
+
+Control timing
+--------------
+
+=========================  ======================================================
+Input                      Takes effect
+=========================  ======================================================
+``csr_cfe_mode``           change only with a flush
+``win_log2``               change only with a flush
+``lpf_shift``, ``kf``,     loop update of the window closing with beat c, sampled
+``kr``                     with beat c + 30
+``front_scale``            marked beat n, sampled with beat n
+``flush``                  every cycle, level
+``loop_en``                window closing with beat c, sampled with beat c
+``holdover``               beat n, sampled with beat n
+``front_step``             marked beat n, sampled with beat n
+``sup_cfe_fade``           fade flag of beat n, sampled with beat n
+=========================  ======================================================
+
+While ``flush`` is high no beat is accepted, and F, Θ, the estimator history,
+the window count and sum, pending updates, s, r, V, ``freq_valid`` and the
+pipeline valid bits return to zero. The CSR configuration is not touched.
+
+Latency
+-------
+
+===========================================  ==============================================
+Path                                         Latency
+===========================================  ==============================================
+input beat n to output beat n                9 beats (emitted after beat n+9 is accepted)
+window close (last beat c) to change of F    applied to beat c + 33
+window sum closed to change of F             19 beats
+marker to change of F                        0 beats (the marked beat itself)
+``cfe_eq_phase``                             with the output beat
+===========================================  ==============================================
+
+Each pipeline stage holds at most one 16x16 multiply, one add of up to 42 bits
+with a shift, or two adder levels of up to 33 bits. The CORDIC runs two
+iterations per stage. The front-step product is formed from the two 16-bit
+halves of ``front_step``. Lane phases are formed from f by shifts and one add
+each, and the only recurrences are the adds of F, Θ, the window sum and the
+loop registers.
+
+Verification
+------------
+
+The SystemVerilog testbench in ``dv/cfe`` (run with Verilator and
+``--assert``) drives the unit from a fixed-seed generator and checks the
+reported frequency and the output symbols against floating-point expectations
+computed from the stimulus. Valid is applied with gaps. The bound checker
+``nsy_cfe_chk`` runs in every case.
+
+The symbols have modulus 256 and, where noise is added, Gaussian noise of 40 LSB
+rms per rail (13 dB). Acquisition gains are used for the first 3,000 beats and
+tracking gains after that. Errors are taken against the true frequency of each
+output beat.
+
+=================  ====================================================================
+Case               Checks
+=================  ====================================================================
+zero_offset        SP-QPSK without offset or noise: first output after 10 beats,
+                   output within 1 LSB of the input and ``cfe_eq_phase`` zero before
+                   the first update, the rotation between input and output matches
+                   ``cfe_eq_phase`` within 0.02 rad, frequency within 10^-5
+offset_qpsk        SP-QPSK at +Rs/16 (half the range): from beat 6,000 the frequency
+                   error is below 6·10^-4 rms and 2·10^-4 mean, ``freq_valid`` set
+offset_bpsk        SP-BPSK at -Rs/8 (half the range), same tolerances
+doppler_ramp       DP-QPSK, ramp from -0.02 to +0.02 cycles per symbol over 20,000
+                   beats: from beat 4,000 the error is below 6·10^-4 rms, 2·10^-4
+                   mean and 3·10^-3 peak, and below 6·10^-4 rms within 500 beats
+                   of the zero crossing
+marker             front-NCO step of 2^20 at ``front_scale`` 6.0 on beat 5,005: the
+                   reported frequency changes on exactly that beat by the scaled
+                   step, and the error stays below 6·10^-4 rms afterwards
+holdover           ramp of 2·10^-7 cycles per symbol per symbol, noise 20 LSB,
+                   holdover from beat 8,000 to 11,000: the frequency keeps moving
+                   by at least half the ramp and ends within 10^-3
+fade               as holdover, with the beats of tags 8,000 to 10,999 faded through
+                   ``sup_cfe_fade``: fade bit on exactly those output beats, the
+                   frequency keeps moving, and the loop tracks again afterwards
+flush              a flush returns the status and the frequency register to zero
+=================  ====================================================================
+
+Checker assertions:
+
+- ``cfe_cpe_valid`` is only asserted in the cycle after an accepted beat.
+- ``cfe_eq_phase.valid`` equals ``cfe_cpe_valid``.
+- Output symbols lie within ±511.
+- No output is valid until ten beats have been accepted after a flush.
+- F does not change in a cycle without an accepted beat.

@@ -1,0 +1,377 @@
+nsy_cpe
+=======
+
+nsy_cpe removes the carrier phase left after nsy_cfe. For each stream a
+Viterbi-Viterbi estimator raises every symbol to the M-th power (M = 2 for
+BPSK, M = 4 for QPSK) and sums a window of N symbols centred on the symbol,
+where N is programmable from 8 to 128. The window sums come from running prefix
+sums formed once per beat, so no serial loop over symbols exists. The angle of
+each sum, divided by M, is unwrapped by multiples of 2π/M, and each symbol is
+derotated by its own estimate. A final stage applies the M-fold ambiguity
+correction handed over by nsy_fsy and marks symbols unresolved until then. A
+causal estimate over the newest symbols is sent to nsy_eq.
+
+Both streams are processed alike. In SP modes stream Y carries zeros, and only
+stream X contributes to the slip status.
+
+Ports
+-----
+
+==================  =========  ======================  ================================================
+Port                Direction  Type                    Meaning
+==================  =========  ======================  ================================================
+``clk``             in         logic                   450 MHz clock
+``rst_n``           in         logic                   asynchronous reset, active low
+``csr_cpe_mode``    in         ``mode_e``              SP/DP BPSK/QPSK mode
+``csr_cpe_cfg``     in         ``cpe_cfg_t``           window length, pilot settings
+``sup_cpe_ctl``     in         ``cpe_ctl_t``           flush
+``sup_cpe_fade``    in         ``fade_t``              fade window as converter-beat tags
+``cfe_cpe_valid``   in         logic                   input beat valid
+``cfe_cpe_beat``    in         ``sym_beat_t``          8 symbols per stream
+``fsy_cpe_amb``     in         ``fsy_cpe_amb_t``       ambiguity hand-over from nsy_fsy
+``fsy_cpe_timing``  in         ``fsy_cpe_timing_t``    frame position of the beat in the final stage
+``cpe_fsy_valid``   out        logic                   output beat valid
+``cpe_fsy_beat``    out        ``sym_beat_t``          8 derotated symbols per stream
+``cpe_eq_phase``    out        ``cpe_eq_phase_t``      causal phase estimate per stream
+``cpe_sup_sts``     out        ``cpe_sts_t``           estimator magnitude, slip, resolution
+==================  =========  ======================  ================================================
+
+Fields
+------
+
+================================  =====  ==========================================================
+Field                             Width  Meaning
+================================  =====  ==========================================================
+``cpe_cfg_t.win_len``             8      window length N = min(max(win_len, 8), 128) symbols
+``cpe_cfg_t.pilots_on``           1      reserved for pilot-aided correction, no effect
+``cpe_cfg_t.pilot_spacing``       13     reserved for pilot-aided correction, no effect
+``cpe_ctl_t.flush``               1      clear datapath and estimator state while asserted
+``cpe_sts_t.vv_mag``              16     window magnitude of stream X, symbol 0 of the output beat
+``cpe_sts_t.slip``                1      the output beat was flagged as a slip
+``cpe_sts_t.resolved``            1      the output beat is resolved
+``cpe_sts_t.slip_count``          16     beats flagged as a slip since the flush, wraps
+``cpe_eq_phase_t.valid``          1      a new causal estimate
+``cpe_eq_phase_t.phase``          2x16   causal estimate per stream, 2^16 = 2π
+``fsy_cpe_amb_t.valid``           1      hand-over pulse (driven by nsy_fsy)
+``fsy_cpe_amb_t.quadrant``        2x2    rotation per stream in units of π/2 (driven by nsy_fsy)
+``fsy_cpe_timing_t``              51     locked, frame number, position (driven by nsy_fsy)
+================================  =====  ==========================================================
+
+Number formats
+--------------
+
+Values are two's complement unless marked unsigned. ``>>``, ``rnd(v, k)``,
+``sat(v, W)`` and ``wrapB(v)`` are as defined in the nsy_cfe chapter: floor
+shift, round half up, symmetric saturation, and reduction modulo 2^B into
+[-2^(B-1), 2^(B-1)).
+
+=======================  ===================  =================================================
+Quantity                 Format               Notes
+=======================  ===================  =================================================
+input symbol             10 bits per rail     -512 is accepted
+output symbol            10 bits per rail     saturated to ±511
+power w                  16 bits per rail     nominal modulus 4,096 for input modulus 256
+prefix sum P             23 bits per rail     wraps, differences are exact
+window sum S             23 bits per rail     exact, each rail below 2^22 in magnitude
+CORDIC angle             16 bits              2^16 = 2π
+estimate θ               16 bits              in [-2^15/M, 2^15/M]
+unwrapped phase φ        16 bits unsigned     wraps, 2^16 = 2π
+derotator phase          10 bits unsigned     2^10 = 2π
+sine table               12 bits              amplitude 2047
+=======================  ===================  =================================================
+
+Beats
+-----
+
+A beat is accepted in a clock cycle in which ``cfe_cpe_valid`` is asserted and
+``sup_cpe_ctl.flush`` is low. Accepted beats are numbered n = 0, 1, 2, ... from
+the first accepted beat after the last flush or reset, and every register
+advances only on accepted beats. Symbol k of beat n has symbol index
+m = 8n + k. The fade flag of beat n is
+``side.fade | tag_in_fade(sup_cpe_fade, side.tag)``, evaluated with
+``sup_cpe_fade`` as it is in the cycle beat n is accepted.
+
+Estimator
+---------
+
+For every symbol z = (a, b) of each stream, the power w is formed exactly as in
+nsy_cfe::
+
+  qr = a*a - b*b
+  qi = 2*a*b
+  BPSK:  w = (rnd(qr, 4), rnd(qi, 4))
+  QPSK:  u = (rnd(qr, 7), rnd(qi, 7))
+         w = (sat(rnd(ur*ur - ui*ui, 6), 16), sat(rnd(2*ur*ui, 6), 16))
+
+w[m] is taken as zero for m < 0. With h = floor(N/2), the window of symbol m
+covers symbols m - h to m + N - 1 - h, and its sum is::
+
+  S[m] = w[m - h] + ... + w[m + N - 1 - h]
+
+computed exactly per component. For even N the window is centred half a symbol
+before symbol m. The hardware forms the 23-bit prefix sum P of each stream once
+per beat (the within-beat prefix of 8 values added to the sum at the end of the
+previous beat) and takes S as the difference of two prefix values read from a
+delay line of 32 beats, so the result equals the direct sum.
+
+Angle. With L the bit length of ``max(ca, ci)``, where ca = Sr if Sr >= 0 and
+-Sr - 1 otherwise (ci likewise from Si, and L = 0 when both are zero), and
+sh = max(0, L - 15), the CORDIC input is x0 = Sr >> sh, y0 = Si >> sh. The
+CORDIC runs in vectoring mode with 16-bit angles:
+
+1. If x0 < 0 then x = -x0, y = -y0, z = 2^15, else x = x0, y = y0, z = 0.
+2. For i = 0 to 13, from the values of the previous step: if y >= 0 then
+   x += y >> i, y -= x >> i, z += T_i, else x -= y >> i, y += x >> i,
+   z -= T_i.
+3. The angle is wrap16(z). It is 0 when x0 = y0 = 0.
+
+T_i = floor(2^16 * atan(2^-i) / (2π) + 0.5), which gives T_0 to T_13 = 8192,
+4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1. No intermediate value
+overflows 19 bits.
+
+The estimate of symbol m is θ[m] = (g + 1) >> 1 for BPSK and (g + 2) >> 2
+for QPSK, where g is the angle taken as signed for BPSK, and
+wrap16(angle + 2^15) for QPSK, because the fourth power of a QPSK point on the
+diagonals has angle π.
+
+Unwrapping
+----------
+
+Let B = 15 for BPSK and B = 14 for QPSK, so 2^B is the step 2π/M. Per stream,
+with θ[-1] = 0 and φ[-1] = 0::
+
+  δ[m] = wrapB(θ[m] - θ[m - 1])          (0 when beat of m is faded)
+  φ[m] = (φ[m - 1] + δ[m]) mod 2^16
+
+A faded beat therefore holds φ, while θ[m] is still recorded. The only
+recurrence is the sum at the end of each beat, one add per beat, and the
+within-beat values come from a prefix sum of the 8 δ values.
+
+A slip is flagged for beat n of a stream when the unwrapped phase of symbol 7
+moves by π/M or more from the previous beat::
+
+  D = δ[8n] + ... + δ[8n + 7]            (exact)
+  slip = |D| >= 2^(B-1)
+
+The beat's slip flag is that of stream X, ORed with stream Y in DP modes.
+
+Derotation
+----------
+
+Each symbol (a, b) is rotated by -φ[m]. The derotator phase is
+p = ((φ + 2^5) mod 2^16) >> 6, and c, s and the output follow the nsy_cfe
+chapter (same quadrant table and the same 257-entry sine table
+S[i] = floor(2047 * sin(π i / 512) + 0.5))::
+
+  a' = sat(rnd(a*c + b*s, 11), 10)
+  b' = sat(rnd(b*c - a*s, 11), 10)
+
+Ambiguity and resolution
+------------------------
+
+Output beat n carries the rotated symbols of beat n and the sideband of input
+beat n, with ``fade`` replaced by the fade flag of beat n and ``erase`` as
+given below. It is formed in the cycle beat n + 34 is accepted and emitted
+(``cpe_fsy_valid`` high) in the next cycle.
+
+The final stage holds a rotation q (2 bits per stream), a resolved flag and a
+pending hand-over, all zero after reset and flush. A hand-over starts in the
+first cycle t of a pulse on ``fsy_cpe_amb.valid`` (the bit is high in t and
+was low in t - 1), with the quadrants present in t. It applies to the second
+beat that nsy_cpe emits in cycle t or later, and to every later beat. The
+first of these beats is the one on the output in cycle t when
+``cpe_fsy_valid`` is high in t, and otherwise the next beat emitted. The
+length of the pulse does not matter, and a new hand-over that starts while one
+is pending replaces it.
+
+When output beat n is formed:
+
+- If beat n is faded, resolved is cleared and a pending hand-over is
+  discarded.
+- Otherwise, if a hand-over applies to beat n, q[s] = (q[s] + quadrant[s])
+  mod 4 for both streams, and resolved is set.
+
+Beat n then uses the updated q and resolved. Each symbol (a', b') of stream s
+is rotated by -q[s]·π/2:
+
+=====  ==================
+q      output
+=====  ==================
+0      (a', b')
+1      (b', -a')
+2      (-a', -b')
+3      (-b', a')
+=====  ==================
+
+The erase bits of the output beat are the input erase bits ORed with all ones
+when resolved is clear. Symbols are therefore unresolved after reset, after a
+flush and from every faded beat on, until the next hand-over.
+
+The quadrant is the residual rotation that nsy_fsy measured on the symbols it
+received, which already carry the rotation q, so q accumulates. After a flush
+q is zero and the first hand-over sets it directly. For BPSK nsy_fsy reports
+0 or 2 (the preamble sign).
+
+Hand-over with nsy_fsy
+----------------------
+
+nsy_fsy finds the preamble only after its last symbol (frame position 63) has
+passed nsy_cpe. It holds the beats it receives until its preamble decision,
+rotates the held symbols from frame position 64 on by the detected quadrant
+itself, and then hands the quadrant over. nsy_fsy raises
+``fsy_cpe_amb.valid`` after the edge on which it accepts its input beat s + 6
+and holds it until the edge on which it accepts beat s + 7. The beat emitted
+in the first cycle of the pulse, or else the next one, is then s + 7, so
+nsy_cpe rotates and resolves beat s + 8 and every later beat, and nsy_fsy
+rotates its output beats s - 1 to s + 7. No symbol is rotated by both units,
+at every rate of valid beats. The same rule applies to a hand-over after a
+fade. In the cold-start case with F = 4,096 and P = 4,096 (QPSK), the pilot at
+frame position 64 is among the beats held and rotated by nsy_fsy, so the
+first frame is not lost.
+
+nsy_cpe resolves only on a hand-over. nsy_fsy therefore makes one at every
+detection in search and at the first preamble hit after a fade, with all
+quadrants zero when no rotation is needed. A hand-over with zero quadrants
+leaves q unchanged and only sets resolved.
+
+The beats that nsy_fsy rotates itself arrive with the unresolved marking in
+their erase bits, and nsy_fsy clears it for the symbols it corrects. Erase
+bits are zero at the input of nsy_cpe in this chain (nsy_tr emits zero and
+nsy_eq and nsy_cfe pass them unchanged), so clearing them loses no earlier
+erasure, and faded beats stay marked by their fade bit.
+
+Pilot stage
+-----------
+
+``fsy_cpe_timing`` gives the frame position of symbol 0 of the second beat
+that nsy_cpe emits in the same cycle or later, the first beat that a
+hand-over starting in that cycle would reach. Pilot-aided correction is not
+built. It will take its place in
+the final stage, after the ambiguity rotation, and ``pilots_on`` and
+``pilot_spacing`` have no effect until then.
+
+Causal estimate
+---------------
+
+``cpe_eq_phase`` carries, per stream, an estimate that uses no symbol after the
+end of its window, for the decision-directed update in nsy_eq. With
+K = ceil(N/8) beats, the window of beat n is the 8K symbols of beats n - K + 1
+to n (w = 0 before beat 0)::
+
+  Sc[n] = w[8(n - K + 1)] + ... + w[8n + 7]
+
+Its angle is taken with the normalization and CORDIC above and rounded to the
+estimate θc exactly as θ. ``phase[s]`` is θc mod 2^16, wrapped to
+[-π/M, π/M] and not unwrapped, which a decision-directed error does not need.
+
+``cpe_eq_phase.valid`` is asserted in the cycle after beat n + 18 is accepted
+and then carries the estimate of beat n. The newest symbol used (symbol 7 of
+beat n) is 144 symbols older than symbol 7 of the newest accepted beat, and the
+window centre lies a further 4K - 0.5 symbols back.
+
+Status
+------
+
+``cpe_sup_sts`` changes with each output beat and describes that beat:
+``vv_mag = min(65535, (|Sr| + |Si|) >> 7)`` for symbol 0 of stream X,
+``slip`` is the slip flag of the beat, ``slip_count`` counts beats with the
+slip flag set since the flush (modulo 2^16, the beat included), and
+``resolved`` is the flag used for the beat. All fields are zero after reset
+and flush.
+
+Control timing
+--------------
+
+=====================  =========================================================
+Input                  Takes effect
+=====================  =========================================================
+``csr_cpe_mode``       change only with a flush
+``win_len``            change only with a flush
+``pilots_on``,         no effect
+``pilot_spacing``
+``flush``              every cycle, level
+``sup_cpe_fade``       fade flag of beat n, sampled with beat n
+``fsy_cpe_amb``        second beat emitted in or after the first cycle of a pulse
+``fsy_cpe_timing``     no effect
+=====================  =========================================================
+
+While ``flush`` is high no beat is accepted, and the prefix sums, the delay
+line fill, θ and φ history, q, resolved, the pending hand-over, the slip count
+and the pipeline valid bits return to zero. The CSR configuration is not
+touched.
+
+Latency
+-------
+
+==================================  ==============================================
+Path                                Latency
+==================================  ==============================================
+input beat n to output beat n       34 beats (emitted after beat n+34 is accepted)
+causal estimate of beat n           18 beats (after beat n+18 is accepted)
+unwrap recurrence                   1 beat
+hand-over pulse to output           second beat emitted in or after the first pulse cycle
+==================================  ==============================================
+
+The window of symbol m reaches at most 63 symbols ahead, and the symbols wait
+9 beats behind the prefix sums, so the latency does not depend on N. The unit
+has no feedback loop other than the unwrap recurrence. Each pipeline stage
+holds at most one 16x16 multiply or two adder levels up to 23 bits. The CORDIC
+runs two iterations per stage, and there are 16 CORDICs for the centred
+estimates and two for the causal ones. The delay lines of prefix sums and of
+symbols use ``nsy_ram_1r1w`` (32 entries).
+
+Verification
+------------
+
+The SystemVerilog testbench in ``dv/cpe`` (run with Verilator and
+``--assert``) drives the unit from a fixed-seed generator with valid applied
+with gaps, and plays the part of nsy_fsy with one-cycle hand-over pulses whose
+quadrant it derives from the true carrier phase. Expected values come from
+the transmitted symbols and phases in floating point. Symbols have modulus
+256, and the phase error of an output block is the angle of the mean of
+out·conj(data) over 64 symbols. The bound checker ``nsy_cpe_chk`` runs in
+every case.
+
+=================  ====================================================================
+Case               Checks
+=================  ====================================================================
+fixed_phase        SP-QPSK at 1.2 rad, noise 40 LSB, N = 64: first output after 35
+                   beats, beats before the hand-over erased and rotated by 90
+                   degrees, resolved from the second beat emitted after the pulse,
+                   then every block within 0.05 rad, fewer than 10 symbol errors,
+                   no slip
+phase_ramp         DP-QPSK, 2·10^-4 cycles per symbol (8 turns over 40,000 symbols),
+                   noise 30 LSB: both streams within 0.05 rad per block, fewer than
+                   10 symbol errors, no slip
+bpsk_phase         SP-BPSK at 2.0 rad, noise 40 LSB, sign hand-over (quadrant 2):
+                   within 0.05 rad, fewer than 10 symbol errors
+quadrant           quadrants 0 to 3, pulses on a valid beat and in a gap: rotation
+                   applied from the second beat emitted after the pulse, resolved
+                   from that beat
+fade               a faded beat clears resolved and sets all erase bits from that
+                   beat on, and carries the fade bit
+window             phase step of 0.4 rad without noise, N = 8, 37 and 128: output
+                   against the centred estimate computed from its definition, within
+                   0.02 rad over 400 symbols around the step
+fast_phase         SP-QPSK without noise at 0.02 cycles per symbol, N = 9: every beat
+                   flagged as a slip (the phase moves 1.0 rad per beat), the unwrapped
+                   phase still follows within 0.05 rad per block
+causal             DP-QPSK at 0.3 and -0.6 rad: first estimate after 19 beats, one per
+                   beat, within 0.05 rad of the true phase modulo π/2
+flush              a flush returns the status and resolved to zero
+=================  ====================================================================
+
+A second testbench in the same folder (target ``test-carrier``) runs nsy_cfe
+and nsy_cpe back to back on SP-QPSK with a carrier offset of 0.03 cycles per
+symbol, a random-walk phase noise of 0.01 rad per symbol and Gaussian noise of
+30 LSB per rail, with the nsy_cfe gears switched at beat 3,000 and a hand-over
+at beat 5,000. From output beat 5,100 on it requires fewer than 10 symbol
+errors in about 55,000 symbols and no erased symbol.
+
+Checker assertions:
+
+- ``cpe_fsy_valid`` is only asserted in the cycle after an accepted beat.
+- Output symbols lie within ±511.
+- The unwrapped phase of symbol 7 of each stream moves by less than π/M
+  between consecutive beats unless the slip flag of that stream is set.
+- The erase bits of an output beat are all set while resolved is clear.

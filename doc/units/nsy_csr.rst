@@ -1,0 +1,170 @@
+nsy_csr
+=======
+
+nsy_csr is the APB4 slave of the block. It holds every programmable setting
+of the datapath units and of nsy_sup, drives them as one packed struct
+(``csr_all_cfg``, type ``nsy_cfg_t``), returns the status and statistics of
+every unit, and collects interrupt causes into a level interrupt. The
+register map, with offsets, fields, reset values and the struct field that
+each register field drives, is given in the register chapter
+(``doc/registers.rst``) and in the table ``sw/nsy_regs.yaml`` behind it.
+
+Settings are stored as 32-bit words. Each field of ``nsy_cfg_t`` is a slice of
+one word, so every output field is a flop with no logic behind it. Mode words
+have a pending and an active copy, all other words a single copy. The capture
+SRAM, the equalizer tap window and tunable shadows are reserved in the map
+and not implemented.
+
+Ports
+-----
+
+=================  =====  =================  ===========================================
+Port               Dir    Type               Meaning
+=================  =====  =================  ===========================================
+``clk``            in     logic              450 MHz clock
+``rst_n``          in     logic              asynchronous reset, active low
+``paddr``          in     logic [15:0]       byte address, bits 1 and 0 ignored
+``psel``           in     logic              select
+``penable``        in     logic              access phase
+``pwrite``         in     logic              write when high
+``pwdata``         in     logic [31:0]       write data
+``pstrb``          in     logic [3:0]        write byte strobes
+``pprot``          in     logic [2:0]        protection, accepted and ignored
+``prdata``         out    logic [31:0]       read data
+``pready``         out    logic              transfer completes
+``pslverr``        out    logic              transfer failed
+``irq``            out    logic              level interrupt
+``csr_all_cfg``    out    ``nsy_cfg_t``      every setting, and the ``retune`` pulse
+``ain_sup_sts``    in     ``ain_sts_t``      unit status, read through the status
+...                                          registers
+``llr_sup_sts``    in     ``llr_sts_t``
+``sup_csr_sts``    in     ``sup_sts_t``      sequencer status, statistics and events
+=================  =====  =================  ===========================================
+
+APB transfers
+-------------
+
+Every transfer takes a setup clock and one access clock, with no wait state.
+In each clock in which ``psel`` is high and ``pready`` is low, the slave
+decodes ``paddr`` and ``pwrite``, samples the read value and the error flag
+into registers and raises ``pready`` for the next clock. A transfer completes
+in the clock in which ``psel``, ``penable`` and ``pready`` are all high.
+``prdata`` and ``pslverr`` are valid in that clock, a write is applied at its
+end, and ``pready`` is low again in the next clock. ``pready`` is therefore
+high only in access clocks. ``pwdata`` and ``pstrb`` are taken in the
+completing clock, and ``pprot`` is never looked at.
+
+A transfer fails, with ``pslverr`` high in its completing clock, on any of:
+
+- an address with no register, which includes every reserved area,
+- a write to a read-only register,
+- a read of the write-only ``COMMAND`` register.
+
+A failed write changes nothing and a failed read returns zero. ``prdata`` is
+zero in every clock that does not complete a read.
+
+A write is visible to a read whose setup clock follows the write's completing
+clock, so back-to-back transfers see each other in order. A status value is
+the one present in the clock before the completing clock. When a write to
+``IRQ_STATUS`` and a new interrupt cause meet in one clock, the cause wins and
+the bit stays set.
+
+Effect of a write
+-----------------
+
+A write to a control or tunable register changes ``csr_all_cfg`` in the clock
+after the completing clock. A write to a mode register changes only the
+pending copy. A write of one to ``COMMAND.RETUNE`` (with ``pstrb[0]`` set)
+raises ``csr_all_cfg.retune`` for exactly the clock after the completing
+clock, and every pending mode word is copied to its active copy at the end of
+the clock after the pulse. The new mode fields therefore appear on
+``csr_all_cfg`` three clocks after the completing clock, which is the first
+clock in which nsy_sup holds every flush high, so no unit sees a mode change
+outside a flush. A mode write that completes in the clock of the copy stays
+pending for the next retune. nsy_sup then
+reacquires. The datapath units sample the fields on their own beats as their
+chapters state.
+
+Interrupts
+----------
+
+``IRQ_STATUS`` collects the causes listed in the register chapter. A cause
+sets its bit at the end of the clock in which it is seen, and a write of one
+clears it. ``irq`` is a register, high in the clock after any bit of
+``IRQ_STATUS`` and its bit of ``IRQ_ENABLE`` are both set.
+
+Reset
+-----
+
+Reset sets every register to its reset value (pending and active copies
+alike), clears ``IRQ_STATUS``, ``irq``, ``retune`` and the ``STAMP_TIME_HI``
+hold register, and holds ``pready`` low. The first clock after reset is a
+valid setup clock, so a transfer that starts there completes in the second
+clock.
+
+A transfer caught by reset in its access phase is held with ``pready`` low
+during reset. If the master keeps it going, the slave treats the first clock
+after reset as a wait state, in which it decodes the transfer afresh, and
+completes it in the second clock against the reset values. This is the only
+wait state the slave ever inserts.
+
+Adding a field
+--------------
+
+A new field of a unit's ``*_cfg_t`` takes one line in the field map of
+``nsy_csr`` (the struct field taken from a slice of a word) and one row in the
+register table, plus the word's mask and reset value if it shares a word, or
+one line in the word list if it needs a new word. The csr testbench reads the
+struct bodies in ``nsy_pkg.sv`` and fails if any field of ``nsy_cfg_t`` has no
+register.
+
+Timing
+------
+
+The read path is a decoder and an AND-OR multiplexer over all register words,
+registered in the setup clock, so it has a full clock before ``prdata``. The
+write path is a decoded enable per word. ``csr_all_cfg`` comes straight from
+flops.
+
+Verification
+------------
+
+The testbench in ``dv/csr`` takes addresses, reset values, field masks and
+access types from the generated header, so the hand-written register file is
+checked against the register table. The APB protocol checker
+``dv/checkers/nsy_csr_chk.sv`` is bound to the slave in every test.
+
+================================  ================================================
+Case                              Checks
+================================  ================================================
+reset values                      every readable register reads its table reset
+read and write masks              all-ones and all-zeros writes read back as the
+                                  field mask and zero, for every rw register
+byte strobes                      each single-byte ``pstrb`` changes only its byte
+field map                         a write of a register field appears on its
+                                  ``csr_all_cfg`` field and nowhere else
+mode class and retune             a mode write is invisible on ``csr_all_cfg``
+                                  until ``RETUNE``, then appears two clocks
+                                  after a one-clock ``retune``
+errors                            ``pslverr`` on unmapped and reserved addresses,
+                                  on a write to a read-only register and on a read
+                                  of ``COMMAND``, with nothing changed
+interrupts                        causes set status bits, write-one-to-clear,
+                                  enable gates ``irq``, a cause in the clearing
+                                  clock wins
+status                            each status register returns its driven field,
+                                  ``STAMP_TIME`` halves are consistent
+back to back                      a read whose setup clock follows a write's
+                                  completing clock returns the written value
+random traffic                    400 reads and writes with random strobes
+                                  against a register model
+first clock after reset           a transfer whose setup clock is the first clock
+                                  after reset completes with zero wait states
+reset in mid-access               ``pready`` stays low during reset, the transfer
+                                  completes after reset with one wait state
+================================  ================================================
+
+The checker asserts that ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` stay
+stable from the setup clock to completion, that ``penable`` follows a setup
+clock, that ``pready`` is low during reset and outside access clocks, and that
+``pslverr`` and ``prdata`` are zero outside completing clocks.

@@ -1,0 +1,272 @@
+nsy_ddc
+=======
+
+nsy_ddc moves the signal to baseband and lowers the sample rate to suit the
+symbol rate. A 32-bit front NCO at the converter rate rotates all 16 samples
+of both streams on every beat (32 rotations per clock, 16 phases shared by X
+and Y). Behind the mixer sit six decimating halfband stages. For a
+decimation D = 2^n (n = 0 to 6) the first n stages are used and the others
+are bypassed. A gearbox repacks the decimated samples into 16-sample beats, so
+later units always see full beats at 1/D of the input beat rate. The unit
+numbers its output beats (``didx``), carries the converter-beat tag, marks
+frequency changes and reports the power of every output beat to nsy_sup,
+which detects fades on it when the symbol rate is low.
+
+Ports
+-----
+
+==================  =========  ==================  ===============================================
+Port                Direction  Type                Meaning
+==================  =========  ==================  ===============================================
+``clk``             in         logic               450 MHz clock
+``rst_n``           in         logic               asynchronous reset, active low
+``csr_ddc_cfg``     in         ``ddc_cfg_t``       decimation
+``sup_ddc_ctl``     in         ``ddc_ctl_t``       flush and front NCO frequency
+``sup_ddc_fade``    in         ``fade_t``          fade window as converter-beat tags
+``ain_ddc_valid``   in         logic               input beat valid
+``ain_ddc_beat``    in         ``smp_beat_t``      16 samples per stream at the converter rate
+``ddc_pol_valid``   out        logic               output beat valid
+``ddc_pol_beat``    out        ``smp_beat_t``      16 decimated samples per stream
+``ddc_sup_sts``     out        ``ddc_sts_t``       output beat log entry, power and frequency
+==================  =========  ==================  ===============================================
+
+Fields
+------
+
+==============================  =====  ==================================================================
+Field                           Width  Meaning
+==============================  =====  ==================================================================
+``ddc_cfg_t.dec_log2``          3      n, decimation D = 2^n, values 7 act as 6
+``ddc_ctl_t.flush``             1      clear datapath state, the frequency register is kept
+``ddc_ctl_t.freq_load``         1      load ``freq`` into the front NCO
+``ddc_ctl_t.freq``              32     NCO frequency F, 2^32 = converter sample rate
+``ddc_sts_t.beat_valid``        1      one-cycle pulse, a new output beat entry is presented
+``ddc_sts_t.beat_didx``         8      ``didx`` of that output beat
+``ddc_sts_t.beat_tag``          16     ``tag`` of that output beat
+``ddc_sts_t.beat_power``        24     power of that output beat, unsigned
+``ddc_sts_t.freq``              32     frequency register F
+==============================  =====  ==================================================================
+
+``dec_log2`` is static during a run and must be changed only together with a
+flush.
+
+Number formats
+--------------
+
+All values are two's complement unless marked unsigned. ``>>`` is an
+arithmetic (floor) shift. ``rnd(v, k)`` is ``(v + 2^(k-1)) >> k`` for k >= 1
+and ``v`` for k = 0. ``sat(v, W)`` clamps v to [-(2^(W-1)-1), 2^(W-1)-1].
+
+====================  ======================  =============================================
+Quantity              Format                  Notes
+====================  ======================  =============================================
+input sample          10 bits per rail        ``cplx_t``
+NCO phase             32 bits unsigned        2^32 = 2*pi, wraps
+table value           12 bits                 2047 = 1.0
+mixer output          14 bits per rail        value = v / 8 input LSB, cannot saturate
+halfband sample       14 bits per rail        value = v / 8 input LSB, saturated
+halfband coefficient  16 bits                 32768 = 1.0
+output sample         10 bits per rail        ``SMP_W``, saturated to +-511
+beat power            24 bits unsigned        exact
+====================  ======================  =============================================
+
+Beats
+-----
+
+An input beat is accepted in a cycle in which ``ain_ddc_valid`` is high and
+``sup_ddc_ctl.flush`` is low. Accepted beats are numbered k = 0, 1, 2, ...
+from the first accepted beat after the last flush or reset. Every register
+advances only in cycles in which a beat is accepted, so all timing is counted
+in accepted input beats. A control value "arriving with beat k" is the value
+present in the cycle in which beat k is accepted. Sample i = 16k + s of the
+converter-rate stream is sample s of input beat k, and every sequence below
+is zero for negative indices (after reset and after a flush).
+
+Front NCO
+---------
+
+The NCO holds the frequency register F (0 after reset, kept by flush), a
+table of its multiples s*F mod 2^32 for s = 0 to 15 that is loaded together
+with F, and the phase accumulator P (0 after reset and flush). When
+``freq_load`` arriving with beat k is set, F takes ``freq`` and the new value
+applies from beat k+1 on. With F(k) the frequency that applies to beat k,
+
+  P(0) = 0, P(k+1) = P(k) + 16 * F(k) mod 2^32
+
+  theta(16k + s) = P(k) + s * F(k) mod 2^32.
+
+A frequency for which 16 * F exceeds 2^32 makes the phase wrap more than once
+within one clock, which the per-sample phases handle without special cases.
+
+The phase is rounded to 10 bits, p = floor((theta + 2^21) / 2^22) mod 1024. The
+quarter-wave table holds
+
+  Q[i] = round(2047 * sin(2*pi*i/1024)), i = 0 to 256,
+
+and with q = p >> 8 and i = p mod 256 the sine and cosine are
+
+=====  ==============  =========
+q      sinv(p)         quadrant
+=====  ==============  =========
+0      Q[i]            0 to 90
+1      Q[256 - i]      90 to 180
+2      -Q[i]           180 to 270
+3      -Q[256 - i]     270 to 360
+=====  ==============  =========
+
+  cosv(p) = sinv((p + 256) mod 1024).
+
+The mixer multiplies each sample a + jb (10-bit rails) by e^(-j*theta):
+
+  re = sat(rnd(a * cosv(p) + b * sinv(p), 8), 14)
+
+  im = sat(rnd(b * cosv(p) - a * sinv(p), 8), 14)
+
+X and Y sample s of beat k share the phase theta(16k + s). A positive F moves
+a tone at +F/2^32 times the converter sample rate to DC. The products and sum
+are exact and the result stays within +-5792, so the saturation never acts.
+
+Halfband stages
+---------------
+
+All six stages use the same 15-tap halfband filter, generated by the
+committed script ``dv/scripts/gen_front_tables.py`` into
+``rtl/nsy_ddc_coef_pkg.sv``. The taps at odd distance t = 2u - 1 from the
+centre are c_u, the centre tap is 16384 (0.5) and the other taps are zero:
+
+=====  ==========
+u      c_u
+=====  ==========
+1      10044
+2      -2475
+3      744
+4      -121
+=====  ==========
+
+The taps are a Kaiser-windowed sinc (beta 4.1, chosen for the best stopband
+after quantization) quantized to 2^-15 with c_1 adjusted so that the DC gain
+is exactly 1 (2 * (c_1 + c_2 + c_3 + c_4) + 16384 = 32768).
+
+================================================  =================
+Property (f relative to the stage input rate)     Value
+================================================  =================
+passband ripple, 0 <= f <= 0.15                   0.053 dB peak to peak
+stopband rejection, 0.35 <= f <= 0.5              50.1 dB
+gain at f = 0.25                                  -6.02 dB
+================================================  =================
+
+Stage r (r = 1 to 6) maps its input sequence x to its output sequence
+
+  w(m) = 16384 * x(2m - 6) + sum over u = 1..4 of c_u * (x(2m - 6 - (2u-1)) + x(2m - 6 + (2u-1)))
+
+  y(m) = sat(rnd(w(m), 15), 14)
+
+so output m uses inputs 2m - 13 to 2m + 1 and is formed when input 2m + 1
+is available. The sum is exact (at most 33 bits). The input of stage 1 is the
+mixer output, indexed by the converter sample index. The input of stage r+1
+is the output of stage r. Stage r takes 2^(5-r) samples per input beat for
+r <= 4 (16, 8, 4, 2), stage 5 takes one sample per input beat and stage 6
+one sample every two input beats.
+
+Gearbox and output scaling
+--------------------------
+
+With n = min(``dec_log2``, 6), the decimated sequence z is the output of
+stage n, or the mixer output for n = 0. The gearbox scales it to 10 bits with
+a gain of 2^floor(n/2), which keeps the power of white noise at the output
+near its input value:
+
+  o(m) = sat(rnd(z(m), 3 - floor(n/2)), 10)
+
+Output beat j (j = 0, 1, ...) carries o(16j) to o(16j + 15) as sample 0 to
+15 on each stream. Sample o(16j) is formed during input beat b_j and the
+last sample o(16j + 15) during input beat e_j:
+
+  b_j = j * D + o_n with o_n = 0 for n <= 4, 1 for n = 5, 3 for n = 6
+
+  e_j = (j + 1) * D - 1.
+
+Sideband and timing
+-------------------
+
+Output beat j is presented with ``ddc_pol_valid`` high for one cycle, the
+cycle after input beat e_j + 6 + 4n is accepted. The latency, from the input
+beat that completes an output beat to that output beat, is therefore 7 + 4n
+beats (7 at D = 1, 31 at D = 64).
+
+========  ============================================================================
+Field     Value on output beat j
+========  ============================================================================
+didx      j mod 256
+tag       tag of input beat b_j
+marker    set when a ``freq_load`` arrived with an input beat k with b_(j-1) < k+1 <= b_j
+fade      ``tag_in_fade(fade, tag)`` with the window arriving with beat e_j + 6 + 4n
+========  ============================================================================
+
+For j = 0 the marker condition is k + 1 <= b_0. Because the new frequency
+applies from beat k+1, the marked output beat is the first whose sample 0 was
+formed on or after the first input beat mixed with the new frequency. The
+filter memory still holds samples mixed with the old frequency for up to
+13 stage-n input samples.
+
+Beat log and power
+------------------
+
+The power of output beat j is
+
+  B(j) = sum over the 16 samples and both streams of re^2 + im^2
+
+(at most 64 * 511^2 = 16,711,744). In the cycle after input beat
+e_j + 9 + 4n is accepted, ``beat_valid`` is high for one cycle with
+``beat_didx``, ``beat_tag`` and ``beat_power`` of output beat j. nsy_sup
+keeps its 256-entry time log indexed by ``beat_didx`` and runs the fade
+detector on ``beat_power``. At 28.125 MBaud a 10 dB fade changes the
+converter-rate power by only 1.6 %, but at D = 64 it changes the power of
+the decimated beat by most of the signal power.
+
+Flush and reset
+---------------
+
+``flush`` acts in every cycle in which it is high, and the beat of that cycle
+is dropped. It clears the phase accumulator, the filter histories, the
+decimation phases, the gearbox, the output beat counter, the pending marker
+and every valid bit. Reset also clears F and its multiples.
+
+Latency and loops
+-----------------
+
+===================  ===========  ==============================================
+Path                 Beats        Notes
+===================  ===========  ==============================================
+mixer                5
+halfband stage       4 per stage  only the n used stages
+gearbox              2
+datapath             7 + 4n       from input beat e_j to output beat j
+beat power status    10 + 4n      from input beat e_j to ``beat_valid``
+===================  ===========  ==============================================
+
+The unit has no feedback loop. The frequency register is written by nsy_sup,
+which closes the front-NCO sweep loop through nsy_pol's lag-one correlation.
+
+Verification
+------------
+
+The directed testbench in dv/ddc compares every output beat and status entry
+with an independent reference written from this chapter (a Python model of
+the NCO, the halfband chain and the gearbox).
+
+================================  =============================================================
+Case                              Check
+================================  =============================================================
+D = 1, 2, 4, 8, 16, 32, 64        bit-exact output beats, sideband, latency and beat log for
+                                  random input with random gaps between input beats
+frequency change                  new F from the next beat, marker on the stated output beat
+                                  (inside every D case)
+``dec_log2`` = 7                  acts as 6
+front NCO phase wrap              F = 0x2A000000 (16 F = 2.625 turns per clock) on a DC input,
+                                  phase step between output samples within 0.02 rad of F
+passband and stopband at D = 2    tone at 0.1 of the input rate within 0.1 dB, tone at 0.42
+                                  rejected by more than 45 dB
+flush                             didx and decimation phase restart
+committed tables                  the generator output equals the committed packages
+================================  =============================================================

@@ -1,0 +1,467 @@
+nsy_eq
+======
+
+nsy_eq is the polarization and channel equalizer of the receive chain. It is a
+2x2 butterfly of four complex FIR filters (hxx, hxy, hyx, hyy) with 7 T/2-spaced
+taps each, computing 8 output symbols per stream on every beat. The taps adapt
+by the constant modulus algorithm (CMA) on a programmable decimated subset of
+symbols. In SP modes only the hxx filter runs. A stream map behind the
+butterfly exchanges the two output streams and delays either by up to two
+symbols on request from nsy_fsy. The unit reports a smoothed CMA dispersion to
+the lock detector in nsy_sup.
+
+Decision-directed LMS, the SNR-scaled step, tap read and load, and the DP-BPSK
+separation step are later additions. Their place in the structure is described
+in `Later additions`_. Everything else in this document is built.
+
+Ports
+-----
+
+=================  =========  ==================  =================================================
+Port               Direction  Type                Meaning
+=================  =========  ==================  =================================================
+``clk``            in         logic               450 MHz clock
+``rst_n``          in         logic               asynchronous reset, active low
+``csr_eq_mode``    in         ``mode_e``          SP/DP BPSK/QPSK mode
+``csr_eq_cfg``     in         ``eq_cfg_t``        CMA step, decimation and lane
+``sup_eq_ctl``     in         ``eq_ctl_t``        flush, CMA enable, freeze, orthogonal reload
+``sup_eq_fade``    in         ``fade_t``          fade window as converter-beat tags
+``tr_eq_valid``    in         logic               input beat valid
+``tr_eq_beat``     in         ``t2_beat_t``       16 T/2 samples per stream, even index on a symbol centre
+``fsy_eq_map``     in         ``eq_map_t``        stream map request
+``cfe_eq_phase``   in         ``cfe_eq_phase_t``  carrier NCO phase (not used yet)
+``cpe_eq_phase``   in         ``cpe_eq_phase_t``  causal Viterbi-Viterbi phase (not used yet)
+``llr_eq_snr``     in         logic [15:0]        SNR estimate (not used yet)
+``eq_cfe_valid``   out        logic               output beat valid
+``eq_cfe_beat``    out        ``sym_beat_t``      8 symbols per stream
+``eq_sup_sts``     out        ``eq_sts_t``        dispersion estimate
+=================  =========  ==================  =================================================
+
+Fields
+------
+
+==============================  =====  ============================================================
+Field                           Width  Meaning
+==============================  =====  ============================================================
+``eq_cfg_t.cma_step``           5      CMA step exponent s, the update is scaled by 2^-s
+``eq_cfg_t.cma_decim``          4      selected windows have an index that is a multiple of 2^cma_decim
+``eq_cfg_t.cma_lane``           3      symbol lane (0 to 7) used in a selected window
+``eq_cfg_t.dd_step``            5      reserved for DD-LMS, no effect
+``eq_cfg_t.dd_decim``           4      reserved for DD-LMS, no effect
+``eq_ctl_t.flush``              1      clear datapath and loop state while asserted
+``eq_ctl_t.cma_en``             1      CMA updates enabled
+``eq_ctl_t.dd_en``              1      reserved for DD-LMS, no effect
+``eq_ctl_t.freeze``             1      tap updates discarded while asserted
+``eq_ctl_t.ortho``              1      reload the Y row orthogonal to the X row
+``eq_sts_t.dispersion``         16     smoothed CMA dispersion, 4096 = 1.0
+``eq_sts_t.dispersion_valid``   1      at least 256 dispersion samples since the last flush
+==============================  =====  ============================================================
+
+Number formats
+--------------
+
+All values are two's complement unless marked unsigned. Shifts written ``>>``
+are arithmetic (floor) shifts. ``rnd(v, k)`` is ``(v + 2^(k-1)) >> k`` for
+k >= 1 and ``v`` for k = 0 (round half up). ``sat(v, W)`` clamps v to
+[-(2^(W-1)-1), 2^(W-1)-1].
+
+==================  ====================  ========================================
+Quantity            Format                Notes
+==================  ====================  ========================================
+input sample        10 bits per rail      ``cplx_t``, -512 is accepted
+tap accumulator     24 bits per rail      value = acc / 2^21, range +-(2^23-1)
+tap coefficient     12 bits per rail      c = acc >> 12, value = c / 2^9
+FIR sum             26 bits per rail      exact, cannot overflow
+output symbol       10 bits per rail      saturated to +-511
+R2                  constant 65536        target modulus 256 output LSB
+d (modulus error)   14 bits               range [-7136, 1024]
+e (CMA error)       16 bits per rail      range [-14244, 14244]
+g (gradient)        25 bits per rail      exact, cannot overflow
+dispersion state    22 bits unsigned
+==================  ====================  ========================================
+
+The coefficient is the accumulator truncated by 12 bits (a floor, not a
+rounding, which is a deviation from the rounding rule). The unity tap is
+acc = 2^21, so c = 512. The accumulator keeps 12 more fractional bits than
+the coefficient, so small steps still accumulate. A tap spans a gain of almost
++-4, which covers input symbol amplitudes from about 64 to 511 LSB at the
+converged output modulus of 256.
+
+Beats and windows
+-----------------
+
+A beat is accepted in a clock cycle in which ``tr_eq_valid`` is asserted and
+``sup_eq_ctl.flush`` is low. Accepted beats are numbered n = 0, 1, 2, ... from
+the first accepted beat after the last flush or reset. Every register of the
+unit advances only in cycles in which a beat is accepted, so all timing in this
+document is counted in accepted beats. Input beat n carries samples X_n[0..15]
+and Y_n[0..15], where sample 2k is the centre of symbol k (k = 0 to 7).
+
+Window j (j >= 0) computes the 8 output symbols of input beat j. It holds 21
+samples per stream
+
+  W[0..2] = samples 13, 14, 15 of beat j-1,
+  W[3..18] = samples 0 to 15 of beat j,
+  W[19..20] = samples 0 and 1 of beat j+1,
+
+so window j is complete when beat j+1 is accepted. Samples of beats before
+beat 0 are zero. Symbol k of window j is centred on W[2k+3], and its tap
+vector is w_i = W[2k+i] for tap i = 0 to 6. Tap 3 is the centre tap, tap 0
+multiplies the earliest sample.
+
+The Y sample history advances only on DP beats, which are beats accepted while
+the mode is DP. On an SP beat the Y samples are discarded and the history keeps
+its content. This matters only when the mode changes without a flush, which a
+retune never does.
+
+Butterfly
+---------
+
+For each symbol k of window j and each rail, with coefficients c taken from the
+tap set H(j) defined in `Tap state`_::
+
+  SX = sum_{i=0..6} cxx[i]*wx_i + cxy[i]*wy_i
+  SY = sum_{i=0..6} cyx[i]*wx_i + cyy[i]*wy_i
+  A[k] = sat(rnd(SX, 9), 10)
+  B[k] = sat(rnd(SY, 9), 10)
+
+The complex product of coefficient (cr, ci) and sample (sr, si) is
+(cr*sr - ci*si) + j(cr*si + ci*sr). The sums are exact (at most 26 bits), and
+real and imaginary rails are rounded and saturated separately. A is the raw X
+row output and B the raw Y row output, before the stream map.
+
+In SP modes the window's hxy terms are left out of SX, B is zero and the Y
+row is neither computed nor adapted. The registers of the hxy, hyx and hyy
+branches, the Y sample history and the Y error path are disabled on SP beats,
+so they do not toggle.
+
+The mode of window j is the mode sampled in the cycle beat j+1 is accepted (DP
+for ``MODE_DP_BPSK`` and ``MODE_DP_QPSK``).
+
+CMA update
+----------
+
+Window j is selected for adaptation when ``(j mod 2^cma_decim) = 0``. In a
+selected window one symbol, lane L = ``cma_lane``, is used. Its error is
+computed per row from the row output y (A[L] for the X row, B[L] for the Y
+row)::
+
+  d   = (R2 + 32 - (yr*yr + yi*yi)) >> 6
+  er  = rnd(yr * d, 8)
+  ei  = rnd(yi * d, 8)
+
+which is ``e = y (R2 - |y|^2)`` scaled by 2^-14. For each tap i and input stream
+with sample w_i = (wr, wi) of lane L, the gradient is g = e * conj(w_i)::
+
+  gr = er*wr + ei*wi
+  gi = ei*wr - er*wi
+
+and the accumulator change is delta = rnd(g, s) per rail with s =
+``cma_step``. The X row error updates hxx (with wx_i) and hxy (with wy_i). The
+Y row error updates hyx (with wx_i) and hyy (with wy_i). Each accumulator rail
+becomes ``sat(acc + delta, 24)``. An update from an SP window changes hxx only.
+
+An update from window j exists when all of these hold:
+
+- window j is selected,
+- ``cma_en`` was high in the cycle beat j+1 was accepted,
+- none of beats j and j+1 is faded or carries ``slip``.
+
+``cma_step``, ``cma_decim`` and ``cma_lane`` are also taken from the cycle beat
+j+1 was accepted. The update is applied with beat j+10 unless ``freeze`` is
+high in the cycle beat j+10 is accepted, in which case it is discarded.
+
+For a normalized output y/256 and input samples near 256 LSB, the step in
+floating point is mu = 2^-(s+3). With one update per beat and the 9-beat loop
+delay, s = 0 is unstable. In runs of the reference model on the unit
+testbench channel (DP-QPSK, RRC pulses with roll-off 0.25, symbol-centre
+amplitude 170 LSB, random polarization, four seeds), steps s = 1 to 6 brought
+the dispersion below 200 within 1,200 beats at ``cma_decim`` = 0 and s = 8
+within 4,600 beats. s = 4 to 6 are the recommended acquisition steps. Each
+step of ``cma_decim`` halves the update rate, so it must be matched by a smaller
+s for the same acquisition time.
+
+Tap state
+---------
+
+The tap state is the 4 x 7 complex accumulators. Reset and flush set the
+centre taps of hxx and hyy to unity (acc = 2^21 + j0) and every other tap to
+zero, which is the identity in every mode. The Y row is then orthogonal to the
+X row in the sense below.
+
+When ``ortho`` is high in the cycle beat n is accepted, the Y row is loaded
+from the X row as it was before beat n (before the X row update applied with
+beat n)::
+
+  hyy[i] = conj(hxx[6-i])
+  hyx[i] = -conj(hxy[6-i])
+
+This makes the Y row the para-unitary complement of the X row, so the two rows
+cannot converge on one polarization. nsy_sup asserts it when nsy_fsy reports a
+degenerate equalizer. An update for the Y row applied with the same beat is
+discarded, the X row update is applied as usual.
+
+The tap set H(j) used by window j is the accumulator state after beat j+1,
+that is after the updates applied with beats up to j+1. The update from window
+j is therefore first used by window j+9.
+
+A bit-exact model processes every accepted beat n in this order:
+
+1. Evaluate the fade flag of beat n and append it to the history.
+2. Apply the pending update from window n-10, if any and ``freeze`` is low.
+   If ``ortho`` is high, the Y row instead takes the reload computed from the
+   X row before this step.
+3. Form window n-1 (if n >= 1) with the controls sampled with beat n and
+   compute A and B with the current taps.
+4. Compute the update from window n-1 and queue it for beat n+9.
+5. Update the dispersion state with the sample from window n-9.
+6. Load a pending map request that applies from beat n, run the stream map
+   on window n-6 and emit output beat n-6 in the next cycle.
+
+CMA loop latency
+----------------
+
+=====  ============================  ==========================================
+Beat   Stage                         Operation on window j
+=====  ============================  ==========================================
+j+1    window                        window registered, controls sampled
+j+2    multiply                      28 complex tap products per symbol and row
+j+3    sum 1                         two adder levels
+j+4    sum 2                         two adder levels, row sums SX, SY
+j+5    round                         A, B rounded and saturated
+j+6    modulus                       d for lane L
+j+7    error                         e
+j+8    gradient                      g for 28 taps
+j+9    step                          delta = rnd(g, s)
+j+10   accumulate                    taps updated
+j+11   multiply                      window j+9 uses the new taps
+=====  ============================  ==========================================
+
+The CMA loop latency, from the window whose output gives the error to the
+first window whose output uses the updated taps, is 9 beats.
+
+Dispersion
+----------
+
+The dispersion sample of a window is taken whenever the window is selected and
+neither beat j nor beat j+1 is faded or carries ``slip``, independent of
+``cma_en`` and ``freeze``. Per row, p = min(rnd(d*d, 8), 65535) from the d of
+lane L. For an SP window the sample is p of the X row, for a DP window it is
+rnd(p_X + p_Y, 1).
+
+The state S (22 bits unsigned, zero after flush) is updated with beat j+9::
+
+  S = S - rnd(S, 6) + p
+
+and ``dispersion`` = S >> 6 (truncated) from the cycle after that beat.
+``dispersion_valid`` is set once 256 samples have entered S since the last
+flush. The value approximates ``4096 E[(|y|^2/R2 - 1)^2]``, so 4096 means a mean
+squared modulus error of 1.0. A converged DP-QPSK output without noise and ISI
+gives a value close to 0.
+
+Stream map
+----------
+
+The map works on the raw outputs A and B of windows, with the last two
+symbols of the previous window (zero after flush) kept per raw stream::
+
+  extA = { Aprev[6], Aprev[7], A[0], ..., A[7] }
+  extB = { Bprev[6], Bprev[7], B[0], ..., B[7] }
+  X[k] = ext(swap ? B : A)[k + 2 - dx]
+  Y[k] = ext(swap ? A : B)[k + 2 - dy]
+
+with dx = min(delay_x, 2) and dy = min(delay_y, 2). Delaying a raw stream
+keeps its symbols contiguous, so a change in delay repeats or drops symbols
+once. In SP windows the map is the identity and Y is zero.
+
+A request is the rise of ``fsy_eq_map.valid`` (high in cycle t, low in cycle
+t-1, flush cycles included, so valid held across a flush makes no request).
+Its fields (swap, delay_x, delay_y) are taken in cycle t and apply from
+the fifth beat accepted after cycle t-4: the output beat emitted in the cycle
+after that acceptance, and every later one, use the new map. Beats accepted
+before a flush are not counted, so after a flush in cycles t-3 to t-1 the map
+applies from the fifth beat accepted after the flush. The valid stream reaches
+nsy_fsy three cycles after it reaches this unit (one registered hop each in
+nsy_eq, nsy_cfe and nsy_cpe), so the switching beat is a fixed number of beats
+after the beat nsy_fsy accepted in cycle t-1, whatever the beat rate. A new
+request replaces one that has not yet applied. Holding ``valid`` high for
+more than one cycle has no further effect. Flush and reset set the identity
+map and drop a pending request, and a request that rises in a flush cycle is
+ignored.
+
+Output beat
+-----------
+
+Output beat j carries X[0..7] and Y[0..7] of window j and the sideband of input
+beat j with ``fade`` replaced by the fade flag of beat j. ``eq_cfe_valid`` is
+asserted in the cycle after beat j+6 is accepted, for every j >= 0, and the
+beat stays on ``eq_cfe_beat`` until the next output beat.
+
+Fades, slips and flush
+----------------------
+
+The fade flag of beat n is ``side.fade | tag_in_fade(sup_eq_fade, side.tag)``,
+evaluated with ``sup_eq_fade`` as it is in the cycle beat n is accepted. A
+window touching a faded or slipped beat (j or j+1) gives no CMA update and no
+dispersion sample. The taps keep their values and the outputs keep flowing.
+
+While ``flush`` is high no beat is accepted, the sample histories, pipeline
+valid bits, pending updates, stream map and map history, window count and
+dispersion state return to their reset values and the taps to the identity.
+The CSR configuration is not touched.
+
+Control timing
+--------------
+
+=================  ==========================================================
+Input              Takes effect
+=================  ==========================================================
+``csr_eq_mode``    window j, sampled with beat j+1; change only with a flush
+``cma_step``       update of window j, sampled with beat j+1
+``cma_decim``      selection of window j, sampled with beat j+1
+``cma_lane``       lane of window j, sampled with beat j+1
+``cma_en``         update of window j, sampled with beat j+1
+``freeze``         updates applied with beat n, sampled with beat n
+``ortho``          Y row reload with beat n, sampled with beat n
+``flush``          every cycle, level
+``sup_eq_fade``    fade flag of beat n, sampled with beat n
+``fsy_eq_map``     from the fifth beat accepted after cycle t-4 (rise in cycle t)
+=================  ==========================================================
+
+Latency
+-------
+
+=================================  =========================================
+Path                               Latency
+=================================  =========================================
+input beat j to output beat j      6 beats (emitted after beat j+6 is accepted)
+CMA loop                           9 beats
+dispersion sample to status        S updated with beat j+9
+=================================  =========================================
+
+Each stage holds one multiply or one multi-operand sum. The complex tap product
+uses three multiplies, k1 = sr(cr + ci), k2 = cr(si - sr) and k3 = ci(sr + si),
+with the coefficient sums formed once per tap and the sample sums once per
+window sample. The multiply stage registers k1, k2 and k3, the first sum stage
+adds k1 - k3 (real) and k1 + k2 (imaginary) over taps 0 to 3 and 4 to 6, and
+the second sum stage adds the two partial sums of the own and the cross
+branch. The result equals the four-multiply form of the Butterfly section
+exactly. The variable step shift and the saturating accumulation are separate
+stages.
+
+A synthesis of one symbol slice (``nsy_eq_sym``) with the project flow
+settings, timed at the slow corner before placement, gave about 95,000 cells
+and a worst register-to-register path of 1.35 ns against the 2.22 ns period.
+The whole unit, eight slices and the adaptation path, has not been
+synthesized.
+
+Structure
+---------
+
+==================  ==========================================================
+Module              Contents
+==================  ==========================================================
+``nsy_eq``          beat acceptance, fade flags, sample history, window
+                    controls, lane selection for the update
+``nsy_eq_sym``      one symbol of both rows: products, sums, rounding
+``nsy_eq_err``      modulus error d and CMA error e of one row
+``nsy_eq_taps``     gradient, step, tap accumulators, freeze and ortho reload
+``nsy_eq_disp``     dispersion samples and smoothing
+``nsy_eq_map``      stream map, request timing and output register
+``nsy_eq_pkg``      widths, formats and arithmetic functions
+==================  ==========================================================
+
+Later additions
+---------------
+
+The following are not built. They take their place in the update path, which
+adds a per-row error from a second source ahead of the gradient stage.
+
+Decision-directed LMS
+  After carrier lock, a DD error replaces the CMA error on windows selected by
+  ``dd_decim`` and the DD lane. The symbol is derotated by the cfe NCO phase of
+  that symbol plus the newest causal Viterbi-Viterbi estimate from nsy_cpe, a
+  decision is taken, and the error is rotated back before the gradient. The
+  estimate is chosen so that the loop stays within 24 beats, and its age in
+  symbols will be stated here with the build.
+
+SNR-scaled step
+  The DD step is ``dd_step`` scaled by a LUT on ``llr_eq_snr``. It is zero in
+  fades and when frozen.
+
+Tap read and load
+  A snapshot of the accumulators is read through the CSR tap window, and a
+  staging buffer written through the same window is applied to the taps on a
+  beat boundary.
+
+DP-BPSK separation
+  In DP-BPSK an ordinary polarization state can leave the outputs mixed. With
+  bits x and y of +-1, X = (x + jy)/sqrt(2) and Y = (x - jy)/sqrt(2) are both of
+  constant modulus, so the CMA error is zero, while X^2 = jxy and Y^2 = -jxy are
+  zero-mean and the M = 2 frequency and phase estimators fail. A separation
+  step will therefore run after CMA convergence and before carrier lock. Per
+  row it maximizes ``|Q|^2`` with ``Q = E[y[n]^2 conj(y[n-1])^2]``, the lag-one
+  second-power statistic, which is insensitive to the frequency offset, has
+  magnitude R2^2 for a separated BPSK output and zero for the mixed state. With
+  Q smoothed over selected pairs of adjacent symbols, its stochastic gradient
+  adds ``nu (conj(Q) y[n]^2 conj(y[n-1]) conj(w[n-1]) + Q y[n-1]^2 conj(y[n])
+  conj(w[n]))`` to the row update, where w[n] is the tap vector of symbol n.
+  Because the mixed state is a stationary point, the step starts from the
+  orthogonal reload of a slightly rotated X row. The preambles (pattern A on
+  X, B on Y) serve as the fallback, through the degenerate report of nsy_fsy
+  and the ``ortho`` reload.
+
+Verification
+------------
+
+The unit testbench in ``dv/eq`` (target ``test-eq``) drives the unit from C++
+with fixed seeds and compares every output beat and the status, bit for bit,
+with a reference model written from this document. Beats are offered with
+random idle cycles, so every case also checks that the results depend on beats
+and not on cycles. The bound checker ``nsy_eq_chk`` is active in every case.
+
+=============  =====================================================================
+Case           Checks
+=============  =====================================================================
+identity       initial taps pass the centre samples unchanged in all four modes,
+               checked against the input samples directly
+fir_sp         SP-QPSK adapting for 2,500 beats, then frozen. While frozen a repeated
+               input beat must give identical output beats
+fir_dp         the same in DP-QPSK
+converge       DP-QPSK through a unitary Jones matrix, RRC pulses and noise, three
+               random states and one close to an exchange of X and Y, 5,000 beats
+               at s = 6 with the lane rotating. The dispersion must be valid and
+               below 100, and each output must correlate with one transmitted
+               polarization with magnitude above 0.9 (crossed for the fourth)
+fade           fade windows by tag, upstream fade bits and slips during adaptation,
+               output fade bits checked against the tags
+decim_lane     ``cma_decim``, ``cma_lane``, ``cma_step`` (0 to 31) and ``cma_en``
+               changed every 50 beats, then 1,000 beats at s = 0, which is unstable
+               and must drive some tap updates into saturation
+ortho          orthogonal reload from an adapted X row, also together with freeze
+map            exchange and delays 0 to 3, requests held one to three cycles in
+               idle and beat cycles, with beats in every cycle, at 0.6 and at 0.15
+               per cycle
+flush          flush in mid-stream with a map request pending or held across it, no
+               output for the first six beats after it
+loop_latency   a single update from window 0 on a constant input must first change
+               window 9
+sp_gating      SP-BPSK and SP-QPSK with a live Y input, Y output zero
+=============  =====================================================================
+
+DP-BPSK in the mixed state (X = (x + jy)/sqrt(2), Y = (x - jy)/sqrt(2)) is a
+case of the test plan for the separation step and is not run yet, because the
+step is not built.
+
+The checker asserts that:
+
+- ``eq_cfe_valid`` follows an accepted beat and is low after a flush cycle,
+- output symbols lie within +-511 and Y is zero for SP windows,
+- tap accumulators lie within +-(2^23-1),
+- the taps do not change in a cycle without an accepted beat, or with
+  ``freeze`` high and ``ortho`` low, unless ``flush`` is high,
+- a flush leaves the identity taps,
+- SP beats leave the Y sample history and the hyy products unchanged, and the
+  hxy, hyx and hyy taps change only with a DP update, ``ortho`` or ``flush``,
+- the map register changes only on a request or a flush, and a flush leaves
+  the identity map.

@@ -1,0 +1,599 @@
+nsy_fsy
+=======
+
+``nsy_fsy`` finds the preamble in the symbol stream from ``nsy_cpe``, runs a
+frame flywheel over frames of any length from 1,024 to 262,144 symbols, and
+tags every symbol with its frame number, position and class before passing it
+to ``nsy_llr``. It also reports the preamble's phase ambiguity to ``nsy_cpe``,
+the stream map to ``nsy_eq``, and frame starts to ``nsy_sup``.
+
+The unit is a fixed-latency pipeline of valid-qualified beats. Every register
+advances only when ``cpe_fsy_valid`` is high, so all timing below is counted
+in input beats. Input beats are numbered ``n = 0, 1, 2, ...`` from the first
+beat accepted after reset or after a flush. The global index of lane ``i`` of
+beat ``n`` is ``g = 8n + i``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 20 52
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``
+     - in
+     - logic
+     - Clock.
+   * - ``rst_n``
+     - in
+     - logic
+     - Asynchronous active-low reset.
+   * - ``csr_fsy_mode``
+     - in
+     - ``mode_e``
+     - Modulation and polarization mode.
+   * - ``csr_fsy_cfg``
+     - in
+     - ``fsy_cfg_t``
+     - Configuration, see below.
+   * - ``sup_fsy_ctl``
+     - in
+     - ``fsy_ctl_t``
+     - Flush and hold.
+   * - ``sup_fsy_fade``
+     - in
+     - ``fade_t``
+     - Fade window as converter-beat tags.
+   * - ``cpe_fsy_valid``
+     - in
+     - logic
+     - Input beat valid.
+   * - ``cpe_fsy_beat``
+     - in
+     - ``sym_beat_t``
+     - 8 symbols per stream with the symbol sideband.
+   * - ``fsy_llr_valid``
+     - out
+     - logic
+     - Output beat valid, high for one cycle per beat.
+   * - ``fsy_llr_beat``
+     - out
+     - ``frm_beat_t``
+     - Framed beat.
+   * - ``fsy_cpe_amb``
+     - out
+     - ``fsy_cpe_amb_t``
+     - Quadrant hand-over to ``nsy_cpe``.
+   * - ``fsy_cpe_timing``
+     - out
+     - ``fsy_cpe_timing_t``
+     - Frame timing for the final stage of ``nsy_cpe``.
+   * - ``fsy_eq_map``
+     - out
+     - ``eq_map_t``
+     - Stream map request to ``nsy_eq``.
+   * - ``fsy_sup_sts``
+     - out
+     - ``fsy_sts_t``
+     - Status and frame-start events.
+
+Configuration and control
+-------------------------
+
+The configuration fields are used as they are on every beat. Software changes
+them only while ``sup_fsy_ctl.flush`` is held, and the model treats them as
+constant between flushes.
+
+.. list-table:: ``fsy_cfg_t``
+   :header-rows: 1
+   :widths: 18 8 12 62
+
+   * - Field
+     - Width
+     - Reset
+     - Meaning
+   * - ``frame_len``
+     - 19
+     - 1,024
+     - Frame length ``F`` in symbols, 1,024 to 262,144.
+   * - ``thresh_mult``
+     - 8
+     - 0x60
+     - Detection threshold ``K`` as a multiple of the noise estimate,
+       unsigned with 4 fractional bits (0x60 is 6.0).
+   * - ``verify_win``
+     - 4
+     - 2
+     - Window half-width ``W`` in symbols for checking a preamble around
+       its expected position.
+   * - ``pattern_a``
+     - 64
+     - ``PATTERN_A_RESET``
+     - Preamble pattern A.
+   * - ``pattern_b``
+     - 64
+     - ``PATTERN_B_RESET``
+     - Preamble pattern B.
+   * - ``pilots_on``
+     - 1
+     - 0
+     - Pilots are present.
+   * - ``pilot_spacing``
+     - 13
+     - 64
+     - Pilot spacing ``P``, 16 to 4,096.
+   * - ``miss_limit``
+     - 4
+     - 4
+     - Consecutive missed preambles that return the flywheel to search. A
+       value of 0 acts as 1.
+   * - ``map_lead``
+     - 6
+     - 16
+     - ``L_map``, the number of beats from the beat on which
+       ``fsy_eq_map.valid`` rises to the first beat at this unit's input that
+       carries the new map. It is fixed by the pipeline latencies of
+       ``nsy_eq``, ``nsy_cfe`` and ``nsy_cpe``.
+
+.. list-table:: ``fsy_ctl_t``
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``flush``
+     - 1
+     - While high, every state of the unit is held at its reset value and
+       input beats are dropped. Beat numbering restarts at 0 with the first
+       beat after the flush.
+   * - ``hold``
+     - 1
+     - Sampled with each input beat. A beat accepted while ``hold`` is high is
+       quiet (see below), so preamble checks and searches that include it are
+       skipped while the flywheel keeps counting.
+
+Beat flags
+----------
+
+Each input beat ``n`` is given two flags on acceptance.
+
+* ``fade(n)`` is ``side.fade`` OR ``tag_in_fade(sup_fsy_fade, side.tag)``,
+  evaluated with the value of ``sup_fsy_fade`` in the accepting cycle. The
+  output beat carries this value in ``side.fade``.
+* ``quiet(n)`` is ``fade(n)`` OR ``side.slip`` OR ``sup_fsy_ctl.hold``.
+
+``run(n)`` is the number of consecutive non-quiet beats ending with beat
+``n``, counted from the flush (a quiet beat sets it to 0). Step ``s`` is
+*clean* when ``run(s) >= 11``, so that no beat of the correlation windows of
+that step is quiet.
+
+Correlators
+-----------
+
+The correlators use the sign bits of the raw input symbols. For stream ``u``
+and global index ``g``, ``hr_u(g)`` is 1 when the real part is negative and
+``hi_u(g)`` is 1 when the imaginary part is negative. The correlation with a
+64-bit pattern ``Π`` of the window ending at index ``e`` is
+
+.. code-block:: none
+
+   cr = 64 - 2 * popcount_k( hr_u(e - 63 + k) XOR Π[k] ),   k = 0..63
+   ci = 64 - 2 * popcount_k( hi_u(e - 63 + k) XOR Π[k] )
+
+so ``cr`` and ``ci`` lie in -64 to 64. The metric and quadrant do not depend
+on an inversion or a rotation of the preamble by a multiple of 90 degrees.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 24 30
+
+   * - Mode
+     - Metric ``M``
+     - ``M_min``
+     - Quadrant ``q``
+   * - BPSK
+     - ``|cr|``, 0 to 64
+     - 32
+     - 2 if ``cr < 0``, else 0
+   * - QPSK
+     - ``|cr| + |ci|``, 0 to 128
+     - 64
+     - ``(cr<0, ci<0)``: (0,0) gives 0, (1,0) gives 1, (1,1) gives 2,
+       (0,1) gives 3
+
+Quadrant ``q`` means that the received preamble is the transmitted one
+multiplied by ``j^q``. It is undone by a multiplication by ``j^-q``.
+
+Step ``s`` is the processing of input beat ``s``. It evaluates the windows
+that end in the previous beat, at ``e_j = 8(s-1) + j`` for ``j = 0..7``, and
+tags beat ``b = s - 1``. For each lane ``j``:
+
+* ``MAX(j)`` is the pattern A metric on stream X at ``e_j``, and in DP modes
+  ``MAY(j)`` is the pattern A metric on stream Y at ``e_j``.
+* In DP modes, pattern B metrics on both streams are formed at ``e_j + d``
+  for ``d = -2..2``. Beat ``s`` is used for ``d > 0``.
+
+Noise estimate and detection
+----------------------------
+
+The noise estimate ``acc`` is an unsigned 15-bit value, reset to 0. With
+``S_s`` the sum of ``MAX(j)`` over the 8 lanes of step ``s`` (0 to 1,024), a
+clean step updates it as
+
+.. code-block:: none
+
+   d       = 16 * S_s - acc                       (signed)
+   acc_s   = acc_(s-1) + ((d + 8) >>> 4)
+
+and a step that is not clean keeps ``acc_s = acc_(s-1)``. ``acc`` is about
+128 times the mean lane metric. The loop latency is one beat. The threshold
+used by step ``s`` is formed four steps back, ``T_s = acc_(s-4) * K``, with
+``acc`` taken as 0 before step 0. Step ``s`` is *warm* when at least 64 of the
+steps 0 to ``s`` were clean.
+
+Lane ``j`` of stream ``u`` detects in step ``s`` when the step is clean and
+warm, ``M >= M_min`` and ``M * 2048 > T_s``.
+
+In SP modes the candidate of lane ``j`` is the stream X pattern A result. In
+DP modes the candidate stream is Y when ``MAY(j) > MAX(j)`` and X otherwise,
+and the lane's candidate detects when that stream detects. The lane is
+*degenerate* when both streams detect pattern A.
+
+The best candidate of a set of lanes is the detecting lane with the largest
+metric. Ties go to the lowest lane in the step and, across steps, to the
+earlier step.
+
+Pattern B check (DP)
+--------------------
+
+For a chosen candidate on stream ``a`` at ``e``, pattern B is looked for on
+the other stream ``o`` at ``e + d``. The offsets are tried in the order 0,
+-1, +1, -2, +2, and the first with the largest B metric wins. B is *found*
+when that metric is at least ``M_min``. The quadrant of stream ``o`` is the
+quadrant of that B correlation. When B is not found the quadrant of stream
+``o`` is reported as 0.
+
+The relative map is ``swap = (a is Y)`` and offset ``d``. Stream ``o``'s
+preamble ends ``d`` symbols after stream ``a``'s. The map that aligns them
+delays the A stream by ``max(d, 0)`` and the B stream by ``max(-d, 0)``. The
+relative map is the identity when ``swap`` is 0 and ``d`` is 0.
+
+Flywheel
+--------
+
+The flywheel has the states ``FSY_SEARCH``, ``FSY_VERIFY``, ``FSY_LOCK`` and
+``FSY_HOLD``. Outside search it holds ``P``, the position in the frame of
+lane 0 of the next beat to tag, and ``fnum``, its frame number. ``fnum``
+resets to 0xFFFF_FFFF so that the first frame is numbered 0.
+
+Position counting
+~~~~~~~~~~~~~~~~~
+
+At step ``s``, before tagging beat ``b = s - 1``, a beat with ``side.slip``
+set first advances ``P`` by 8, because 8 symbols were dropped ahead of it.
+After tagging, ``P`` advances by ``8 + Δ``, where ``Δ`` is a position step
+from this step (0 unless stated below). Every advance that reaches ``F`` wraps
+by subtracting ``F`` once and increments ``fnum``. Positions are counted by
+addition only, so the flywheel wraps exactly once per ``F`` symbols whether a
+signal is present or not.
+
+Tags
+~~~~
+
+Lane ``i`` of a beat tagged at position ``P`` has position ``q_i = P + i``,
+or ``P + i - F`` when that reaches ``F`` (the lane then belongs to frame
+``fnum + 1``). Its class is
+
+* ``CLS_PREAMBLE`` for ``q_i < 64``,
+* ``CLS_PILOT`` when ``pilots_on`` is set and ``(q_i - 64) mod P_s == 0``
+  with ``q_i >= 64``, where ``P_s`` is ``pilot_spacing``,
+* ``CLS_PAYLOAD`` otherwise.
+
+The beat's ``frm.pos`` is ``P`` and ``frm.fnum`` is the frame number of lane
+0. ``frm.tentative`` is set when the state at the start of the step is
+``FSY_VERIFY`` or the step makes a detection in search. In search every lane
+is ``CLS_IDLE``, ``frm.pos`` is 0 and ``frm.fnum`` is the current ``fnum``.
+
+Search
+~~~~~~
+
+In ``FSY_SEARCH`` the best candidate of the 8 lanes is taken. When it exists
+at lane ``j`` the unit delivers the frame at once.
+
+* ``fnum`` increments and the state becomes ``FSY_VERIFY``.
+* Beat ``b`` is tagged with ``frm.pos = 63 - j`` and the new ``fnum``. Lanes
+  0 to ``j`` are ``CLS_IDLE``, and lanes ``j + 1`` to 7 are classed by
+  position, so lane ``j + 1`` is position 64.
+* ``P`` for the next beat is ``71 - j``.
+* The preamble of this frame counts as checked.
+* A hand-over of quadrant and map follows, as below.
+
+Preamble checks
+~~~~~~~~~~~~~~~
+
+In the other states the preamble of each frame is checked in the window of
+lanes whose position ``q_i`` (in the current frame) lies in
+``63 - W`` to ``63 + W``. The best candidate over the window is kept. The
+window is *blind* when any of its steps is not clean. The window closes in the
+first step of the frame whose beat does not wrap and has ``P + 7 >= 63 + W``.
+The outcome of a window that closes in step ``s_c`` is decided in step
+``s_c + 3``, which is the *decision step*. The beats tagged in between keep
+the old state and positions. The outcomes are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - State
+     - Hit
+     - Miss
+     - Blind
+   * - ``FSY_VERIFY``
+     - ``FSY_LOCK``
+     - ``FSY_SEARCH``
+     - no change
+   * - ``FSY_LOCK``
+     - ``FSY_LOCK``, misses = 0
+     - ``FSY_HOLD``, misses = 1
+     - no change
+   * - ``FSY_HOLD``
+     - ``FSY_LOCK``, misses = 0
+     - misses + 1
+     - no change
+
+A miss in ``FSY_LOCK`` or ``FSY_HOLD`` that brings misses to ``miss_limit``
+returns the state to ``FSY_SEARCH``. On a hit at position ``q`` the decision
+step applies ``Δ = 63 - q``. A hit also makes the hand-over below. The beat
+tagged in the step that changes the state to search keeps its tags, and later
+beats are ``CLS_IDLE``.
+
+Pilot alignment check
+~~~~~~~~~~~~~~~~~~~~~
+
+With pilots on, a fade can leave the symbol timing one symbol off. In
+``FSY_LOCK`` or ``FSY_HOLD`` a step whose beat ``b`` is not faded while beat
+``b - 1`` was faded arms a check of the next 8 pilot lanes, starting with beat
+``b``. For each pilot at global index ``g`` the expected pilot sign is
+``a = +1`` for pilot bit 0 and ``-1`` for bit 1, and for ``o = -1, 0, +1``
+the sums ``ur(o) += a * sgn(re_X(g + o))`` and ``ui(o) += a * sgn(im_X(g + o))``
+are taken on the raw input symbols of stream X, with ``sgn(v) = +1`` for
+``v >= 0`` and -1 otherwise. The metric is ``|ur(o)|`` for BPSK and
+``|ur(o)| + |ui(o)|`` for QPSK.
+
+After the step ``s_p`` that tags the 8th pilot, the better of ``o = -1`` and
+``o = +1`` (-1 on a tie) is chosen. When its metric is larger than the metric
+at ``o = 0`` and at least 6 (BPSK) or 12 (QPSK), step ``s_p + 4`` applies
+``Δ = -o``. The check is dropped without effect when, in a step from the
+arming step to ``s_p + 4``, the tagged beat is faded or slipped, a preamble
+hit is decided, or the state returns to ``FSY_SEARCH``. A check stays busy up
+to and including step ``s_p + 4`` (or the step that drops it), and a new check
+can be armed from the following step.
+
+The pilot bits come from a PRBS-15 register ``r[14:0]`` (stage 1 is bit 0,
+stage 15 is bit 14). The pilot bit is ``r[14]``, and after each ``CLS_PILOT``
+lane tagged by the unit the register shifts as
+``r = {r[13:0], r[14] ^ r[13]}``. In a step whose position advance wraps, the
+register is loaded with ``PRBS_SEED_X`` after that beat's pilot shift. A
+detection in search loads the seed before tagging its beat.
+
+Frame start events
+~~~~~~~~~~~~~~~~~~
+
+``fsy_sup_sts.frame_start`` is raised for the step that tags the beat holding
+symbol 0 of a frame.
+
+* After a detection in search, symbol 0 is at ``8b + j - 63``, which is lane
+  ``j + 1`` of beat ``b - 8`` (or lane 0 of beat ``b - 7`` when ``j = 7``).
+* Outside search, it is lane ``F - P`` of a beat with ``P + 7 >= F``, and lane
+  0 of a beat whose lane 0 has a new frame number when the previous tagged
+  beat did not raise the event (this covers ``P = 0`` and a slip advance over
+  the frame boundary).
+
+``start_lane`` is that lane and ``start_tag``, ``start_didx``, ``start_sidx``
+and ``start_mu`` are the sideband of the beat holding it. ``nsy_sup`` adds the
+lane offset to the timing of symbol 0 of that beat.
+
+Quadrant and map hand-over
+--------------------------
+
+On cold start the preamble is known only after symbol 63, so the first pilot
+has passed ``nsy_cpe`` unresolved. The unit therefore applies the correction
+itself to the delayed symbols and hands it over to ``nsy_cpe`` and ``nsy_eq``
+a fixed number of beats later.
+
+A hand-over is made at every detection in search, and at a preamble hit
+decided at step ``s`` when a quadrant is nonzero or when a beat tagged since
+the previous hand-over was faded. ``nsy_cpe`` resolves its streams only on a
+hand-over, so one is made even when every quadrant is zero. It reports a
+quadrant per stream (the A candidate's quadrant for its stream, the B quadrant
+for the other stream in DP modes, 0 for stream Y in SP modes and 0 when B is
+not found). For a hand-over decided at step ``s``:
+
+* ``fsy_cpe_amb.valid`` is high for one beat, from the edge that accepts
+  input beat ``s + 6`` to the edge that accepts beat ``s + 7``, with
+  ``quadrant[u]`` for stream ``u``. ``nsy_cpe`` applies ``j^-q`` to every
+  beat that reaches this unit's input as beat ``s + 8`` or later, and to no
+  earlier beat. This is the beat described by ``fsy_cpe_timing`` in the same
+  cycle.
+* This unit applies the same correction to its output beats ``s - 1`` to
+  ``s + 7`` and clears their ``side.erase`` bits, because ``nsy_cpe`` marked
+  those symbols unresolved.
+
+In DP modes, at every detection or hit where B is found, the lane is not
+degenerate and the relative map is not the identity:
+
+* ``fsy_eq_map`` is loaded with the new absolute map, ``valid`` is high for
+  the same beat as above, and the map fields hold their value afterwards.
+  ``nsy_eq`` swaps its output streams when ``swap`` is set and then delays
+  output stream X by ``delay_x`` and Y by ``delay_y`` symbols. It applies the
+  map to every beat that reaches this unit's input as beat ``s + 6 + L_map``
+  or later.
+* This unit applies the relative map to its output beats ``s - 1`` to
+  ``s + 5 + L_map``.
+
+The absolute map is composed from the map last requested (identity after
+reset or flush). With the current map ``(sw, dx, dy)`` and a relative map
+``(swap, d)``, the new swap is ``sw XOR swap``. The new A stream (output X)
+gets the current delay of the stream on which A was seen plus ``max(d, 0)``,
+and the new B stream (output Y) the current delay of the other stream plus
+``max(-d, 0)``. The smaller of the two is then subtracted from both, and each
+is limited to 3.
+
+Output correction
+~~~~~~~~~~~~~~~~~
+
+For output beat ``b`` and output stream ``t`` (0 is X), when the map
+correction is active the source stream is ``u = swap ? 1 - t : t`` and the
+source index is ``g = 8b + i - dly_t``, with ``dly_0 = max(d, 0)`` and
+``dly_1 = max(-d, 0)``. A source index in beat ``b - 1`` takes that beat's raw
+symbol. Otherwise ``u = t`` and ``g = 8b + i``. When the quadrant correction
+is active the source symbol of stream ``u`` is multiplied by ``j^-q_u``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - ``q``
+     - re out
+     - im out
+   * - 0
+     - re
+     - im
+   * - 1
+     - im
+     - -re
+   * - 2
+     - -re
+     - -im
+   * - 3
+     - -im
+     - re
+
+Negation saturates, so -(-512) gives 511. Output ``side.erase[i]`` is the OR
+of the erase bits of the two source symbols of lane ``i``, or 0 while the
+quadrant correction is active. All other sideband fields are those of beat
+``b``, with ``fade`` as defined above.
+
+DP degenerate equalizer
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``fsy_sup_sts.degenerate`` takes the degenerate flag of the chosen lane at
+every detection and hit, and holds it until the next one. When it is set no
+map is requested.
+
+Timing to nsy_cpe
+-----------------
+
+``fsy_cpe_timing`` changes on each accepted beat. After the edge that accepts
+input beat ``t`` it describes beat ``t + 2``, the beat in ``nsy_cpe``'s final
+stage. ``nsy_cpe`` places its final stage so that exactly 2 valid beats lie
+between it and this unit's input. The value is formed from the flywheel state
+after step ``t - 7``, whose ``P`` and ``fnum`` belong to beat ``t - 7`` and
+include the slip advance of beat ``t - 7`` itself. The reported position is
+``P + 72``, wrapped once at ``F`` with ``fnum`` incremented on a wrap, and it
+does not include slips of later beats or steps not yet decided.
+``locked`` is high when that state is not ``FSY_SEARCH``. In search ``pos``
+and ``fnum`` are 0.
+
+Status
+------
+
+.. list-table:: ``fsy_sts_t``
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``state``
+     - 2
+     - Flywheel state after the latest step.
+   * - ``locked``
+     - 1
+     - State is ``FSY_LOCK`` or ``FSY_HOLD``.
+   * - ``fnum``
+     - 32
+     - Frame number of lane 0 of the latest tagged beat.
+   * - ``frame_start``
+     - 1
+     - High for one beat, from the edge of the step that tags the beat
+       holding symbol 0.
+   * - ``start_tag``, ``start_didx``, ``start_sidx``, ``start_mu``
+     - 16, 8, 4, 16
+     - Sideband of the beat holding symbol 0.
+   * - ``start_lane``
+     - 3
+     - Lane of symbol 0 in that beat.
+   * - ``degenerate``
+     - 1
+     - Pattern A was found on both streams at the last detection or hit.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Path
+     - Beats
+   * - Input beat ``b`` to output beat ``b``
+     - 8 (presented after the edge accepting beat ``b + 8``)
+   * - Input beat ``s`` to step ``s`` (tags, events, status)
+     - 6
+   * - Noise estimate loop
+     - 1
+   * - Estimate to threshold use
+     - 4 (``T_s`` uses ``acc_(s-4)``)
+   * - Flywheel loop
+     - 1
+   * - ``fsy_cpe_timing`` lead over the input
+     - 2
+
+The first 8 beats after reset or a flush produce no output. Events of step
+``s`` appear after the edge that accepts input beat ``s + 6``.
+
+Verification
+------------
+
+The testbench in ``dv/fsy`` drives symbol beats built from the frame format,
+with its own reference of positions, classes, frame numbers and transmitted
+signs. Between the hand-over pulse and the beat it names, the testbench plays
+the part of ``nsy_cpe`` and applies the reported quadrant from beat ``s + 8``.
+The checker ``dv/checkers/nsy_fsy_chk.sv`` asserts that the flywheel wraps
+every ``F`` symbols while it runs without steps or slips, that positions stay
+inside the frame, that search tags nothing, that the state moves only on steps
+and that hand-over pulses last one beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Checks
+   * - F = 1,024, SP-BPSK with noise
+     - Detection within two frames, first frame tentative and later frames
+       not, tags and frame numbers of every framed lane, payload signs, every
+       frame start on a true frame boundary, and the number of frame starts
+       equal to the frame boundaries passed.
+   * - F = 1,027, pilots at spacing 16, valid in about two of three cycles
+     - As above with a frame length that is not a multiple of 8, pilot classes
+       and gaps between beats.
+   * - F = 262,144, three frames
+     - Acquisition and wrap at the longest frame.
+   * - Signal removed after lock
+     - Holdover keeps the tags and wraps on the true boundaries, then the
+       flywheel returns to search.
+   * - Inverted SP-BPSK preamble, SP-QPSK rotated by 90 degrees
+     - Quadrant 2 and 1 reported on ``fsy_cpe_amb``, payload signs right from
+       the first delivered frame on.
+   * - A symbol lost in a fade, pilots at spacing 16, SP-BPSK and SP-QPSK
+     - The pilot alignment check steps the position and the tags agree with
+       the transmitted frame again after 40 beats.
+
+DP stream mapping is covered by the model comparison, not by this testbench.

@@ -1,0 +1,405 @@
+nsy_llr
+=======
+
+``nsy_llr`` turns the framed symbols from ``nsy_fsy`` into 6-bit LLRs, places
+the payload LLRs of each frame by frame position, cuts them into codewords of
+``N_cw`` LLRs and delivers whole codewords on a 192-bit AXI4-Stream through a
+16,384-LLR store-and-forward FIFO. It also estimates the noise that scales the
+LLRs and reports the SNR to ``nsy_eq`` and ``nsy_sup``.
+
+The LLR path is a fixed-latency pipeline of valid-qualified beats. Its
+registers advance only when ``fsy_llr_valid`` is high, and input beats are
+numbered ``n = 0, 1, 2, ...`` from the first beat after reset or a flush. The
+FIFO and the AXI4-Stream side run on every clock.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 20 52
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``
+     - in
+     - logic
+     - Clock.
+   * - ``rst_n``
+     - in
+     - logic
+     - Asynchronous active-low reset.
+   * - ``csr_llr_mode``
+     - in
+     - ``mode_e``
+     - Modulation and polarization mode.
+   * - ``csr_llr_cfg``
+     - in
+     - ``llr_cfg_t``
+     - Configuration, see below.
+   * - ``sup_llr_ctl``
+     - in
+     - ``llr_ctl_t``
+     - Flush.
+   * - ``fsy_llr_valid``
+     - in
+     - logic
+     - Input beat valid.
+   * - ``fsy_llr_beat``
+     - in
+     - ``frm_beat_t``
+     - Framed beat.
+   * - ``m_axis_tvalid``
+     - out
+     - logic
+     - AXI4-Stream valid. Low in reset.
+   * - ``m_axis_tready``
+     - in
+     - logic
+     - AXI4-Stream ready.
+   * - ``m_axis_tdata``
+     - out
+     - [191:0]
+     - LLR ``i`` in bits ``6i+5`` to ``6i``. LLR 0 is first in the bit stream.
+   * - ``m_axis_tuser``
+     - out
+     - [33:0]
+     - Bit 0 codeword start, bit 1 erasure in this beat, bits 33 to 2 frame
+       number.
+   * - ``m_axis_tlast``
+     - out
+     - logic
+     - Last beat of a codeword.
+   * - ``llr_eq_snr``
+     - out
+     - [15:0]
+     - SNR estimate, unsigned with 8 fractional bits.
+   * - ``llr_sup_sts``
+     - out
+     - ``llr_sts_t``
+     - Status and counters.
+
+Configuration
+-------------
+
+The configuration is static between flushes. ``pilots_on`` and
+``pilot_spacing`` must hold the same values as in ``nsy_fsy``.
+
+.. list-table:: ``llr_cfg_t``
+   :header-rows: 1
+   :widths: 18 8 12 62
+
+   * - Field
+     - Width
+     - Reset
+     - Meaning
+   * - ``n_cw``
+     - 15
+     - 16,384
+     - Codeword length ``N_cw`` in LLRs, a multiple of 32 from 32 to 16,384.
+   * - ``noise_shift``
+     - 4
+     - 5
+     - Scale exponent ``s``. One LLR step is ``2^(4-s)`` in natural-log
+       units, so the reset value gives 0.5.
+   * - ``pilots_on``
+     - 1
+     - 0
+     - Pilots are present.
+   * - ``pilot_spacing``
+     - 13
+     - 64
+     - Pilot spacing ``P``, 16 to 4,096.
+
+``sup_llr_ctl.flush`` closes the open codeword with erasures (as for an early
+frame end) in its first cycle, and while it is high holds the LLR path, the
+noise estimate and the frame tracking at their reset values and drops input
+beats. Input beat ``n`` is placed when beat ``n + 4`` is accepted, so the last
+four beats accepted before a flush are never placed and the flush closes the
+codeword as it stood. Codewords already committed to the FIFO and the
+codeword closed by the flush are still delivered. The counters are cleared
+only by reset.
+
+Bits and rails
+--------------
+
+Each symbol gives ``B`` LLRs, one per rail, in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Mode
+     - ``B``
+     - Rails per symbol
+   * - SP-BPSK
+     - 1
+     - X re
+   * - SP-QPSK
+     - 2
+     - X re, X im
+   * - DP-BPSK
+     - 2
+     - X re, Y re
+   * - DP-QPSK
+     - 4
+     - X re, X im, Y re, Y im
+
+A beat has ``R = 8B`` rail values ``y`` (10-bit signed).
+
+Noise estimate
+--------------
+
+A beat *qualifies* when ``side.fade`` is clear and ``side.erase`` is all
+zero. Every qualifying beat adds its ``R`` rail values to two sums,
+``S1 = Σ|y|`` and ``S2 = Σy²``. After 64 qualifying beats the block holds
+``N = 64R = 2^L`` values (``L`` is 9, 10, 10 or 11 by mode) and the estimate
+is formed, then both sums restart from zero.
+
+.. code-block:: none
+
+   A4  = (S1 + 2^(L-5)) >> (L-4)          mean |y|, 4 fractional bits
+   P8  = (S2 + 2^(L-9)) >> (L-8)          mean y², 8 fractional bits
+   V8  = max(P8 - A4², 1)                 noise variance, 8 fractional bits
+
+``V8`` is the mean squared decision error about the nearest of ``±A``. Its
+reciprocal comes from a table. With ``k`` the index of the most significant
+one of ``V8`` (0 to 26), the mantissa is ``m = V8 << (7-k)`` for ``k < 7``
+and ``m = V8 >> (k-7)`` (truncated) otherwise, so ``m`` is 128 to 255, and
+
+.. code-block:: none
+
+   recip[m] = floor((2^15 + floor(m/2)) / m)     129 to 256, 9 bits
+   Gm       = A4 * recip[m]                       22 bits
+   kg       = index of the most significant one of Gm
+   Gn       = Gm >> (kg - 11)  if kg >= 11, else Gm << (11 - kg)
+   e        = k + 18 - kg - s, limited to 0..23
+   snr      = (A4² * recip[m] + 2^(k-1)) >> k    (no rounding term for k = 0)
+
+``Gn`` is a 12-bit mantissa (2,048 to 4,095). When ``Gm`` is 0 the gain is 0
+and every LLR is 0. ``snr`` is ``A²/σ²`` with 8 fractional bits, limited to
+65,535, and drives ``llr_eq_snr`` and ``llr_sup_sts.snr``.
+
+A block whose 64th qualifying beat is input beat ``n`` loads the new gain and
+SNR for input beats ``n + 12`` onward. Until the first block completes after
+reset or a flush there is no estimate, every LLR is 0 and ``snr`` is 0.
+
+LLR
+---
+
+For a rail value ``y`` and the current gain, ``x = y * Gn`` (22-bit signed)
+and
+
+.. code-block:: none
+
+   e = 0:   llr = 0 if y = 0, else +31 or -31 by the sign of y
+   e > 0:   llr = sat31((x + 2^(e-1)) >>> e)
+
+where ``sat31`` limits to -31 to +31. This is ``2Ay/σ²`` scaled by
+``2^(s-4)``. A symbol's LLRs are forced to 0 when its lane's ``side.erase``
+bit is set, when ``side.fade`` is set, or when there is no estimate. A slip
+flag on a beat means that 8 symbols were lost before it, and ``nsy_fsy`` has
+already advanced the beat's position over them, so the lost payload is filled
+by the position rules below.
+
+Frame placement
+---------------
+
+Only ``CLS_PAYLOAD`` symbols give LLRs. Lanes are taken in order. The
+position of lane ``i`` is ``frm.pos + i`` and its frame is ``frm.fnum``, which
+holds for every ``CLS_PILOT`` and ``CLS_PAYLOAD`` lane. A position ``x`` is a
+payload position when ``x >= 64`` and not (``pilots_on`` and
+``(x - 64) mod P == 0``).
+
+The unit is in one of three modes: ``IDLE``, ``RUN`` (placing frame ``fc``)
+or ``DISCARD`` (dropping the rest of frame ``fc``). In ``RUN`` it holds the
+next expected position ``p_exp``, the index ``k`` of the next payload LLR of
+the frame, and the flag ``pre`` that a preamble lane was seen. Each lane is
+handled as follows.
+
+* ``CLS_IDLE``: in ``RUN`` the frame ends early. In every mode, ``DISCARD``
+  included, the mode becomes ``IDLE``.
+* ``CLS_PREAMBLE``: sets ``pre``.
+* ``CLS_PILOT`` or ``CLS_PAYLOAD`` of frame ``f``, when the mode is ``IDLE``
+  or ``f`` differs from ``fc``: in ``RUN`` the frame ends, normally when
+  ``pre`` is set and ``f = fc + 1``, and early otherwise. Frame ``f`` then
+  starts with ``fc = f``, ``p_exp = 64``, ``k = 0``, ``pre`` clear and mode
+  ``RUN``, and the lane is handled as below.
+* ``CLS_PILOT`` or ``CLS_PAYLOAD`` of frame ``fc`` at position ``p``, in
+  ``RUN``:
+
+  * ``p < p_exp``: the position repeats and the lane is ignored.
+  * ``p - p_exp > 16``: the open codeword is closed with erasures and the mode
+    becomes ``DISCARD``. The lane's LLRs count as discarded.
+  * otherwise a zero LLR is placed for each rail of every payload position
+    from ``p_exp`` to ``p - 1``. A ``CLS_PAYLOAD`` lane then places its ``B``
+    LLRs. ``p_exp`` becomes ``p + 1``.
+
+* ``CLS_PAYLOAD`` of frame ``fc`` in ``DISCARD``: its ``B`` LLRs count as
+  discarded.
+
+The RTL applies these rules a beat at a time and relies on the beats that
+``nsy_fsy`` produces: a beat holds at most one frame change, its idle lanes
+come before or after all of its pilot and payload lanes, and a preamble lane
+never follows the first payload lane of a new frame in the same beat.
+
+Codewords
+---------
+
+Placed LLRs take frame indices ``k = 0, 1, 2, ...``. Codeword ``c`` of the
+frame is indices ``c*N_cw`` to ``(c+1)*N_cw - 1``, and a codeword is *open*
+from its first placed LLR. An open codeword is committed when its last index
+is placed. Every codeword starts a new beat and is ``N_cw / 32`` beats long,
+with LLR ``k mod 32`` of a beat at ``tdata[6(k mod 32) +: 6]``.
+
+* A normal frame end discards the open codeword. Its placed LLRs count in
+  ``discard_count``.
+* An early frame end, a skip over 16 positions and a flush close the open
+  codeword with erasures. Its missing LLRs are 0 and it is committed.
+
+The erasure bit of an output beat is set when any of its LLRs was forced to 0,
+placed as a skip fill, or added when a codeword was closed. An LLR that rounds
+to 0 from a small rail value does not set it.
+
+FIFO
+----
+
+Committed codewords are held in a FIFO of 512 beats of 32 LLRs in
+``nsy_ram_1r1w`` (512 words of 236 bits: 192 LLR bits, the frame number, the
+codeword start, last and erasure flags, and a 9-bit count of closing zero
+beats). A write buffer of 8 beats sits ahead of the array. A codeword is
+written as it arrives and becomes visible to the reader only when its last
+beat is written. The beats added when a codeword is closed with erasures are
+not stored. The word holding the last placed LLR carries their count and the
+reader produces them.
+
+The write buffer holds 8 beats of 32 LLRs, aligned to the codeword grid. A
+placed beat opens the buffer beats that its LLRs reach. When the open beats
+would bring the buffer above 8 (counting a partly filled beat), because the
+array is full and the reader has not freed space, every codeword that the
+beat's LLRs touch is dropped. Their beats leave the write buffer, the array
+write pointer returns to the start of the open codeword if that codeword had
+reached the array, and the LLRs up to the end of the last touched codeword
+are not stored. Placement resumes with the codeword after it. A reader
+therefore never sees a partial codeword and the datapath never waits.
+
+A dropped codeword adds 1 to ``drop_count`` when its last index passes, or
+when it is closed early. When a normal frame end cuts it, it was the frame's
+leftover, so its placed LLRs count in ``discard_count`` instead.
+
+The cycle rules, which decide which codewords a stall drops, are these.
+Edges are clock edges, and a value "before edge E" is the value registered on
+an earlier edge.
+
+* Input beat ``n`` is placed on the edge that accepts beat ``n + 4`` (the
+  flush close on the first edge with flush high). The overflow test counts the
+  write buffer as it stands before that edge, so a move into the array on the
+  same edge is not counted.
+* The writer moves the oldest complete buffer beat into the array on edge
+  ``W`` when the words written before ``W``, less the reads issued before
+  ``W`` and less one more if a read is issued on ``W``, number fewer than
+  512. It does not move a beat on an edge whose placement removes the beats of
+  a dropped or discarded codeword.
+* A word with the last flag written on edge ``E`` commits its codeword, and
+  the first read of it can be issued on edge ``E + 1``.
+* The reader issues a read on edge ``R`` when a committed word is unread and
+  the reads issued on edge ``R - 1`` plus the words waiting before ``R``
+  number fewer than 3. The word of a read on edge ``R`` is waiting from edge
+  ``R + 1`` on.
+* The output register loads on every edge where it is empty or its beat is
+  taken (``tvalid`` and ``tready`` before the edge). It loads the next closing
+  zero beat if one is due, else the oldest word waiting before the edge, else
+  it becomes empty. A codeword committed on edge ``E`` into an idle FIFO is
+  therefore on the output after edge ``E + 3``.
+
+The write buffer lets codewords of 16,384 LLRs run back to back at 32 LLRs per
+clock with ``m_axis_tready`` held high. The reader starts on a committed
+codeword while the next one fills the buffer.
+
+AXI4-Stream
+-----------
+
+``m_axis_tvalid`` is low in reset. Once raised it stays high, with
+``tdata``, ``tuser`` and ``tlast`` stable, until the beat is taken with
+``m_axis_tready`` high. ``tuser`` bit 0 is set on the first beat of a
+codeword, ``tlast`` on its last beat, and bits 33 to 2 carry the codeword's
+frame number on every beat.
+
+Status
+------
+
+.. list-table:: ``llr_sts_t``
+   :header-rows: 1
+   :widths: 20 8 72
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``snr``
+     - 16
+     - Same as ``llr_eq_snr``.
+   * - ``drop_count``
+     - 32
+     - Codewords dropped because the FIFO was full, modulo 2^32.
+   * - ``discard_count``
+     - 32
+     - Payload LLRs discarded at normal frame ends and in ``DISCARD``, modulo
+       2^32.
+   * - ``cw_count``
+     - 32
+     - Codewords committed to the FIFO, modulo 2^32.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Path
+     - Beats or cycles
+   * - Input beat ``n`` to placement of its LLRs
+     - 4 beats
+   * - Block end to gain use
+     - 12 beats
+   * - Placement of the last LLR to the first beat of the codeword on the AXI
+     - at least 4 cycles with an empty FIFO (write, read, buffer, output
+       register)
+
+There is no feedback loop in the LLR path.
+
+Verification
+------------
+
+The testbench in ``dv/llr`` drives framed beats as ``nsy_fsy`` tags them and
+computes the expected codewords with its own reference of the noise estimate,
+the LLR scaling, the placement and the cutting, written from this chapter.
+Delivered codewords must be the reference sequence in order with whole
+codewords missing, and the missing count must equal the change of
+``drop_count``. The checker ``dv/checkers/nsy_llr_chk.sv`` asserts that no
+transfer is offered in reset, that ``tvalid``, ``tdata``, ``tuser`` and
+``tlast`` hold while stalled, that only a codeword's first beat carries the
+start flag, and the write buffer and FIFO pointer bounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Checks
+   * - N_cw = 16,384, DP-QPSK, F = 262,144, one beat per clock, tready high
+     - The 63 codewords of a frame back to back with no drops, every codeword
+       equal to the reference, leftover counted.
+   * - SP-QPSK, F = 1,027, pilots at 16, erasures, one symbol step forward and
+       one back, a slip
+     - Zero LLRs for skipped payload, repeats ignored, no drops.
+   * - SP-BPSK, pilots at 32, N_cw = 256, idle beats after two frames
+     - Leftover discarded and counted, early end closed with erasures.
+   * - DP-QPSK, N_cw = 1,024, tready low in about one cycle of four
+     - Drops counted exactly, delivered codewords intact.
+   * - DP-QPSK, N_cw = 2,048, tready low for 2,500 cycles
+     - Whole codewords dropped and counted, no partial codeword.
+   * - DP-BPSK, N_cw = 4,096, flush inside a codeword
+     - The open codeword completes with erasures and is delivered.

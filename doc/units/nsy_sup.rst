@@ -1,0 +1,579 @@
+nsy_sup
+=======
+
+nsy_sup steers the receive chain. It runs the acquisition sequence from a
+flush, watches one lock detector per loop, flushes and reacquires on a step
+timeout, a loss of lock or a retune, detects fades from the DDC-output power
+and reports them as windows of converter-beat tags, holds the loops over a
+fade for a programmable maximum time, steps the front NCO in a coarse
+frequency sweep, converts the carrier residual of nsy_cfe for laser retuning,
+stamps each frame start with the system time, and keeps the statistics
+counters.
+
+nsy_sup is control logic and runs on every clock. Its lock detectors, step
+timers and holdover timer count DDC-output beats (ticks), its fade detector
+counts power samples, and everything else is stated in clocks. Every output
+except the time log is a register.
+
+Ports
+-----
+
+=======================  =====  =================  ===============================================
+Port                     Dir    Type               Meaning
+=======================  =====  =================  ===============================================
+``clk``                  in     logic              450 MHz clock
+``rst_n``                in     logic              asynchronous reset, active low
+``time_in``              in     logic [63:0]       system time, sampled every clock
+``csr_sup_cfg``          in     ``nsy_cfg_t``      the whole register set
+``ain_sup_sts``          in     ``ain_sts_t``      AGC lock, converter-rate power
+``ddc_sup_sts``          in     ``ddc_sts_t``      DDC-output beat strobe, index, tag and power
+``pol_sup_sts``          in     ``pol_sts_t``      lag-one autocorrelation for the sweep
+``tr_sup_sts``           in     ``tr_sts_t``       NCO step and TED power
+``eq_sup_sts``           in     ``eq_sts_t``       CMA dispersion
+``cfe_sup_sts``          in     ``cfe_sts_t``      residual frequency and its variance
+``cpe_sup_sts``          in     ``cpe_sts_t``      Viterbi-Viterbi magnitude
+``fsy_sup_sts``          in     ``fsy_sts_t``      frame lock, frame start and its position
+``llr_sup_sts``          in     ``llr_sts_t``      not used by nsy_sup
+``sup_dp_fade``          out    ``fade_t``         fade window, broadcast to every unit
+``sup_ain_ctl`` ...      out    ``*_ctl_t``        one control struct per datapath unit
+``sup_llr_ctl``
+``sup_csr_sts``          out    ``sup_sts_t``      state, lock flags, statistics, events
+``freq_report_valid``    out    logic              ``freq_report`` holds a new value
+``freq_report``          out    logic [31:0]       residual carrier offset, cycles per converter
+                                                   sample x 2^32, signed
+``stamp_valid``          out    logic              one clock per frame start
+``stamp_frame``          out    logic [31:0]       frame number of the stamped frame
+``stamp_time``           out    logic [63:0]       logged ``time_in`` of the frame's first beat
+``stamp_frac``           out    logic [15:0]       mu of the frame's first symbol
+=======================  =====  =================  ===============================================
+
+Configuration fields
+--------------------
+
+nsy_sup reads ``csr_sup_cfg.sup`` (``sup_cfg_t``), ``csr_sup_cfg.retune``,
+``csr_sup_cfg.nco_freq``, ``csr_sup_cfg.ddc.dec_log2`` and
+``csr_sup_cfg.tr.step_recip``. Every field is used as it stands in the clock
+that uses it. Register addresses
+and reset values are in the register map. Timeouts and the holdover maximum
+count ticks. A timeout or holdover maximum of zero disables it.
+
+=====================  =====  ==================================================
+Field                  Width  Meaning
+=====================  =====  ==================================================
+``acq_en``             1      acquisition enabled, otherwise held in flush
+``sweep_en``           1      run the sweep step, otherwise skip it
+``loss_mask``          6      lock flags whose loss in TRACK restarts acquisition
+``lock_dwell``         8      ticks a condition must hold to set a lock flag
+``unlock_dwell``       8      ticks a condition must fail to clear a lock flag
+``agc_timeout``        20     AGC step timeout
+``sweep_timeout``      20     sweep step timeout
+``timing_timeout``     20     timing step timeout
+``cma_timeout``        20     CMA step timeout
+``carrier_timeout``    20     carrier step timeout
+``frame_timeout``      20     frame search step timeout
+``timing_thresh``      16     timing lock when ``ted_power`` is at most this
+``cma_thresh``         16     CMA lock when ``dispersion`` is at most this
+``freq_thresh``        16     frequency lock when ``variance`` is at most this
+``vv_thresh``          16     VV lock when ``vv_mag`` is at least this
+``sweep_step``         32     front NCO step of the sweep, cycles per converter
+                              sample x 2^32
+``sweep_span``         32     largest sweep offset magnitude, same unit
+``sweep_tol``          16     in-range limit, tangent of the lag angle x 2^16
+``sweep_settle``       4      lag estimates discarded after a step
+``fade_thresh``        16     onset level as a fraction of the reference x 2^16
+``fade_hyst``          16     end level above the onset level, same unit
+``fade_win``           4      detection window in power samples (0 acts as 1)
+``fade_ref_shift``     5      reference time constant, 2^shift samples
+``holdover_max``       24     ticks of fade after which lock is lost
+=====================  =====  ==================================================
+
+Lock flags are numbered as in ``sup_sts_t.locks`` and ``loss_mask``: bit 0 AGC,
+bit 1 timing, bit 2 CMA, bit 3 frequency, bit 4 VV, bit 5 frame.
+
+Sequencer
+---------
+
+The sequencer has the states of ``sup_state_e``. It leaves reset in
+``SUP_IDLE``, which asserts flush for exactly 256 clocks, and then enters
+``SUP_AGC``. Each acquisition state waits for its lock condition, and the
+loops of later steps run concurrently wherever they do not depend on an
+earlier lock. One transition is taken per clock.
+
+==================  ===============================================  ==================
+State               Leaves when                                      Next state
+==================  ===============================================  ==================
+``SUP_IDLE``        256 clocks have passed and ``acq_en`` is set     ``SUP_AGC``
+``SUP_AGC``         AGC flag set                                     ``SUP_SWEEP`` if
+                                                                     ``sweep_en``, else
+                                                                     ``SUP_TIMING``
+``SUP_SWEEP``       an in-range sweep evaluation                     ``SUP_TIMING``
+``SUP_TIMING``      timing flag set                                  ``SUP_CMA``
+``SUP_CMA``         CMA flag set                                     ``SUP_CARRIER``
+``SUP_CARRIER``     frequency and VV flags both set                  ``SUP_FRAME``
+``SUP_FRAME``       frame flag set                                   ``SUP_TRACK``
+``SUP_TRACK``       fade in effect                                   ``SUP_HOLDOVER``
+``SUP_HOLDOVER``    fade no longer in effect                         ``SUP_TRACK``
+==================  ===============================================  ==================
+
+A restart sends the sequencer to ``SUP_IDLE`` from any state, which flushes
+every datapath unit and begins the sequence again. Restart causes, in priority
+order:
+
+1. ``retune`` high (a one-clock pulse from nsy_csr, which applies the new mode
+   registers two clocks later, in the first clock of the flush).
+2. ``acq_en`` low. The sequencer stays in ``SUP_IDLE`` with flush asserted
+   until ``acq_en`` is set, and then flushes for 256 more clocks.
+3. Holdover expiry, in any state but ``SUP_IDLE``.
+4. Loss of lock, in ``SUP_TRACK`` while no fade is in effect: a lock flag
+   selected by ``loss_mask`` is clear. A fade in effect moves ``SUP_TRACK`` to
+   ``SUP_HOLDOVER`` instead.
+5. Step timeout, in ``SUP_AGC`` to ``SUP_FRAME``.
+
+A state change to the next acquisition state takes precedence over a timeout
+of the same clock. Causes 3 and 4 count in ``loss_count`` and raise
+``ev_loss``, cause 3 also raises ``ev_expire``, and cause 5 counts in
+``timeout_count`` and raises ``ev_timeout``. A retune clears nothing but the
+sequencer, the sweep offset, the fade window and the lock flags. Registers and
+statistics are untouched by a restart.
+
+Step timer
+~~~~~~~~~~
+
+Each of ``SUP_AGC`` to ``SUP_FRAME`` has a step timer, set to zero on entry.
+A tick in clock c is counted in clock c + 3 for the state then held by the
+state register, provided the state register did not hold ``SUP_IDLE`` in any
+of clocks c to c + 2 and no fade is in effect in clock c + 3. A counted tick
+makes the timer t + 1, and if the state's timeout is nonzero and t + 1 is at
+least the timeout, the sequencer restarts in that clock. A fade pauses the
+timer.
+
+Controls per state
+~~~~~~~~~~~~~~~~~~
+
+Every flush output (``sup_*_ctl.flush``) is high exactly while the state
+register holds ``SUP_IDLE``, one clock later. A unit clears its state on every
+clock in which its flush is high, whether or not a beat is valid, because the
+units upstream of it are flushed too and deliver no beats.
+
+=================  ======  ======  ======  ======  ======  =======  ======  ======
+Control            IDLE    AGC     SWEEP   TIMING  CMA     CARRIER  FRAME   TRACK
+=================  ======  ======  ======  ======  ======  =======  ======  ======
+``tr.track``       0       0       0       0       1       1        1       1
+``eq.cma_en``      0       0       0       1       1       1        0       0
+``eq.dd_en``       0       0       0       0       0       0        1       1
+``cfe.loop_en``    0       0       0       0       1       1        1       1
+=================  ======  ======  ======  ======  ======  =======  ======  ======
+
+``SUP_HOLDOVER`` drives the ``SUP_TRACK`` values and in addition sets
+``ain.hold``, ``pol.freeze``, ``tr.holdover``, ``eq.freeze``, ``cfe.holdover``
+and ``fsy.hold``, which are low in every other state. Units mark and hold on
+faded beats by the tag test, so these levels only add the holdover behaviour
+that needs the sequencer's view, and they release when the sequencer leaves
+``SUP_HOLDOVER``.
+
+``eq.ortho`` reinitializes a degenerate DP equalizer. It is high for exactly
+256 clocks, from the clock after a clock in which ``fsy.degenerate`` is high
+and was low in the clock before (or the state register held ``SUP_IDLE`` in the
+clock before). It is low while the state register holds ``SUP_IDLE``. The length
+covers at least one nsy_eq beat at every decimation, and a repeated reload
+within it is harmless.
+
+Timing runs from the start of ``SUP_AGC`` with acquisition gains and switches
+to tracking gains at timing lock. CMA runs concurrently with timing, and the
+carrier loop with CMA convergence. DD-LMS replaces CMA at carrier lock.
+
+Control timing
+~~~~~~~~~~~~~~
+
+A tick is a clock with ``ddc_sup_sts.beat_valid`` high. The detectors and the
+sequencer form a fixed pipeline, so a decision is always seen at the same
+distance from the tick that caused it.
+
+==========================================  ================================
+Event in clock c                            First clock with the result
+==========================================  ================================
+tick, status fields sampled                 c
+lock flag updated by that tick              c + 3
+sequencer state updated by that tick        c + 4
+ctl outputs, ``sup_csr_sts.state`` updated  c + 5
+``retune`` high                             state c + 1, flush c + 2
+``acq_en`` low                              state c + 1, flush c + 2
+sweep lag estimate (``lag_valid``)          in-range decision at c + 5,
+                                            step in ``freq``, ``freq_load``
+                                            and ``front_step`` at c + 8
+new residual taken                          ``freq_report_valid`` at c + 6
+``fsy_sup_sts.frame_start``                 ``stamp_valid`` at c + 4
+==========================================  ================================
+
+Each unit applies a control from the first of its own beats accepted at or
+after the clock in which the control changes, as its own chapter states.
+
+Lock detectors
+--------------
+
+Each detector turns a condition, evaluated once per tick from the status
+fields sampled in the tick clock, into a lock flag with separate dwell times
+for setting and clearing. Where a status has a valid qualifier, nsy_sup keeps
+the value from the last clock in which the qualifier was high, and the
+condition is false until the qualifier has been seen once since the last
+flush.
+
+=========  ==================================================================
+Flag       Condition
+=========  ==================================================================
+AGC        ``ain.agc_locked``
+timing     ``tr.ted_power <= timing_thresh``
+CMA        held ``eq.dispersion <= cma_thresh`` (qualifier ``dispersion_valid``)
+frequency  held ``cfe.variance <= freq_thresh`` (qualifier ``freq_valid``)
+VV         ``cpe.vv_mag >= vv_thresh``
+frame      ``fsy.locked``
+=========  ==================================================================
+
+The flag f and its counter n (8 bits) update on each tick from the condition
+x: if x equals f, n becomes 0. Otherwise, with d = ``lock_dwell`` when f is
+clear and d = ``unlock_dwell`` when f is set, f becomes x and n becomes 0 if
+n + 1 >= d, and n becomes n + 1 if not. A dwell of 0 or 1 therefore follows
+the condition on the next tick. Flags and counters are held clear while the
+state register holds ``SUP_IDLE``, and a tick in clock c updates them (in
+clock c + 2) only if the state register holds another state in clocks c, c + 1
+and c + 2. Thresholds are sampled one clock after the tick.
+
+Acquisition budget
+------------------
+
+The first good frame must arrive within two frame periods plus 65,536
+symbols of the end of the flush. The symbols before frame search are allotted
+as follows.
+
+=================================================  =======
+Step                                               Symbols
+=================================================  =======
+AGC                                                2,048
+sweep                                              16,384
+timing and CMA, concurrent                         16,384
+carrier (frequency and VV lock)                    16,384
+pipeline latency, DDC output to nsy_fsy            2,048
+lock dwell, six detectors at the reset dwell       2,048
+total                                              55,296
+=================================================  =======
+
+The remaining 10,240 symbols are margin. Frame search then finds a preamble
+within one frame period and delivers that frame at once.
+
+Timeouts count ticks, and one tick is 16 DDC-output samples, which is 16/S
+symbols at S samples per symbol. The reset values of the timeouts are the
+allotment at S = 2 (8 symbols per tick). At S = 4 software doubles them to keep
+the same allotment in symbols.
+
+=====================  ===========  ==========================================
+Timeout                Reset value  Symbols at S = 2
+=====================  ===========  ==========================================
+``agc_timeout``        256          2,048
+``sweep_timeout``      2,048        16,384
+``timing_timeout``     2,048        16,384, shared with CMA
+``cma_timeout``        2,048        16,384 after timing lock
+``carrier_timeout``    2,048        16,384
+``frame_timeout``      65,536       524,288, two frames of the largest length
+=====================  ===========  ==========================================
+
+Front NCO and sweep
+-------------------
+
+``sup_ddc_ctl.freq`` is always ``nco_freq + sweep_offset`` modulo 2^32, one
+clock after those values. ``freq_load`` is high in the first clock after flush
+falls, and it stays high in each following clock as long as ``ddc_sup_sts.freq``
+in the clock before differed from ``freq``, because nsy_ddc takes a load only
+with an accepted input beat and the converter input may have gaps. Repeating
+the same frequency at the start of acquisition is harmless, since nsy_cfe was
+just flushed and ``front_step`` is zero. A sweep step pulses ``freq_load`` for
+one clock only, in the clock in which the step appears on ``freq``, so that
+nsy_cfe compensates it once. A sweep load lost to an input gap is made good by
+the next step, which loads the whole frequency. ``sup_cfe_ctl.front_step``
+holds the signed change of ``freq`` made by the latest sweep step and is zero
+after a flush. ``sweep_offset`` is zero after a flush.
+
+The sweep runs only in ``SUP_SWEEP``. It evaluates each lag-one
+autocorrelation estimate of nsy_pol, ``L = lag_re + j lag_im``, taken in a clock
+with ``lag_valid`` high. The estimate is in range when::
+
+  lag_re > 0  and  |lag_im| * 2^16 <= lag_re * sweep_tol
+
+with both products exact (the magnitude of ``lag_im`` as a 32-bit unsigned
+value). A settle counter is loaded with ``sweep_settle`` in every clock in
+which the state register does not hold ``SUP_SWEEP``. Each evaluation
+then does one of the following:
+
+1. If the settle counter is nonzero, it is decremented and the estimate is
+   discarded. An estimate whose decision falls in the clock after a step
+   decision is discarded without counting, so that every step starts from the
+   offset left by the previous one.
+2. Else, if the estimate is in range, the sequencer enters ``SUP_TIMING``.
+3. Else the offset steps to o' = o + ``sweep_step`` if ``lag_im >= 0`` or to
+   o' = o - ``sweep_step`` if not, clamped to [-``sweep_span``,
+   +``sweep_span``] as signed 32-bit values. ``front_step`` becomes o' - o, the
+   settle counter is reloaded, and ``freq_load`` is pulsed.
+
+``sweep_tol`` is taken two clocks after the ``lag_valid`` clock, and
+``sweep_step`` and ``sweep_span`` in the clock of the step decision.
+
+nsy_ddc mixes by exp(-j 2 pi freq n / 2^32) and nsy_pol forms L as the sum
+of z[n] conj(z[n-1]), so a positive residual gives a positive ``lag_im`` and is
+removed by raising ``freq``. A sweep that does not converge is ended by
+``sweep_timeout``. The sweep is a coarse step search of acquisition only, and
+it never moves the front NCO in the other states.
+
+The in-range window spans 2 atan(``sweep_tol`` / 2^16) of lag angle, and one
+step moves the lag angle by 2 pi ``sweep_step`` 2^n / 2^32 at decimation 2^n.
+The step must be smaller than the window, or the sweep can jump across it.
+The reset values (a step of Rs/32 and a window of about Rs/32 either side at
+D = 1 and 2 samples per symbol) meet this.
+
+Frequency report
+----------------
+
+A new residual is taken in each clock in which ``cfe.freq_valid`` is high and
+either ``cfe.freq`` differs from its value in the previous clock or
+``freq_valid`` was low in the previous clock. nsy_sup then takes
+F = ``cfe.freq`` (signed 32-bit, cycles per symbol x 2^32), S = ``tr.step``
+(unsigned 32-bit, symbols per DDC-output sample x 2^32) and
+n = ``ddc.dec_log2`` from that clock and reports::
+
+  freq_report = (F * S + 2^(31+n)) >>> (32 + n)
+
+with the 64-bit product exact and the result taken to 32 bits, which cannot
+overflow because S < 2^32. This is the residual in cycles per converter sample
+x 2^32 with round-half-up. ``freq_report_valid`` is high for one clock 6
+clocks after the clock in which the residual was taken, and ``freq_report``
+holds its value until the next report. ``sup_csr_sts.freq_report`` carries
+the same value.
+
+Fade detection
+--------------
+
+The detector works on the power of each DDC-output beat
+(``ddc_sup_sts.beat_power``, 24-bit unsigned, with ``beat_tag``), because at
+low symbol rates the converter-rate power is dominated by out-of-band noise
+and cannot see a fade. It is enabled in ``SUP_TIMING`` to ``SUP_HOLDOVER``
+and cleared in the other states, so AGC settling and the sweep never look like
+a fade.
+
+The detector is a pipeline of four power samples. Sample k is captured with
+the reference R (32-bit unsigned, 8 fractional bits) as it stands in the clock
+of its arrival, and it is decided in the clock in which sample k+4 arrives. R
+is therefore the reference after the decision of sample k-5, and zero for the
+samples captured before the first decision. The samples are numbered from 0
+at the first DDC-output beat after the detector is enabled. With
+p = ``beat_power``, r = R >> 8 (24 bits), th = ``fade_thresh`` and
+hy = ``fade_hyst``::
+
+  low  = p * 2^16 <  r * th
+  high = p * 2^16 >= r * (th + hy)      (th + hy as a 17-bit sum)
+
+For sample k, th is taken in the clock in which sample k+1 arrives and
+th + hy is the sum registered from the values of the clock before, so a
+change of either field reaches the end level one clock after it reaches the
+onset level.
+
+The decision of sample k, with its tag t and N = max(``fade_win``, 1), with
+``fade_win`` and ``fade_ref_shift`` taken in the clock of the decision:
+
+1. If R has not been initialized since the detector was enabled, R becomes
+   p * 2^8 and no other step is taken.
+2. If no fade is open (``active`` clear or ``ended`` set), a run of consecutive
+   low samples is counted. The tag of its first sample is kept. When the run
+   reaches N, the fade opens: ``active`` is set, ``ended`` is cleared,
+   ``onset`` becomes the kept tag, ``ev_fade_on`` is raised and ``fade_count``
+   increments. A fade that opens while an ended window is still held keeps the
+   earlier ``onset``, so the window is reopened rather than replaced.
+3. If a fade is open, a run of consecutive high samples is counted in the same
+   way, and when it reaches N, ``ended`` is set, ``finish`` becomes the kept
+   tag and ``ev_fade_off`` is raised.
+4. A sample that does not continue a run resets the run to zero.
+5. R is updated only when no fade is open after this decision and the sample
+   is not low::
+
+     R' = R - (R >> s) + ((p * 2^8) >> s)        s = fade_ref_shift
+
+   Both shifts truncate (a deviation from the rounding rule, which keeps the
+   update to one add and one subtract per clock).
+6. In a decision that neither opens nor ends a fade, the window is kept
+   inside the tag range. While a fade is open and (t - ``onset``) mod 2^16 is
+   in [2^14, 2^15),
+   ``onset`` becomes t - 2^14, so a fade longer than the tag range keeps every
+   beat in flight inside the window. When ``ended`` is set and
+   (t - ``finish``) mod 2^16 is in [2^14, 2^15), the window is closed
+   (``active`` and ``ended`` cleared), since no beat of the fade is still in
+   flight.
+
+A fade is in effect while ``active`` is set and ``ended`` is clear, which is
+``sup_csr_sts.fade``. ``sup_dp_fade`` changes in the clock after the decision.
+The window reaches the units with the decision latency of N + 4 power samples
+plus one clock, and every unit marks the faded beats from the tags, so beats
+that passed before the decision are still marked downstream. Beats between an
+earlier ``finish`` and a reopening decision can be seen unfaded by upstream
+units and faded by downstream units.
+
+Holdover
+~~~~~~~~
+
+The holdover timer counts ticks while a fade is in effect, counted as for the
+step timer but in every state other than ``SUP_IDLE``, and is cleared in any
+clock in which no fade is in effect. If ``holdover_max`` is nonzero and the
+timer reaches it, lock is declared lost and the sequence restarts. In ``SUP_TRACK`` a fade moves the
+sequencer to ``SUP_HOLDOVER``, and the end of the fade returns it to
+``SUP_TRACK`` and counts in ``relock_count``.
+
+Frame stamps
+------------
+
+A time log of 256 entries of 64 bits (``nsy_ram_1r1w``) is written in the
+clock after each tick, at address ``beat_didx``, with the ``time_in`` of the
+tick clock.
+
+nsy_fsy reports a frame start with the sideband of the beat that holds the
+frame's first symbol (``start_didx``, ``start_sidx``, ``start_mu``) and the lane
+L of that symbol (``start_lane``). The sideband describes lane 0, so nsy_sup
+moves it by L symbols, using ``tr.step_recip`` (DDC-output samples per symbol
+x 2^16) as the symbol spacing::
+
+  pos   = start_sidx * 2^16 + start_mu + L * step_recip      (22 bits, exact)
+  didx  = (start_didx + (pos >> 20)) mod 256
+  sidx  = (pos >> 16) mod 16
+  mu    = pos mod 2^16
+
+The nominal spacing is used, so the error is L times the relative clock
+offset of a symbol (below 0.003 samples at 100 ppm). The log is read at didx
+two clocks after the ``frame_start`` clock, and the stamp outputs are loaded
+in the clock after that::
+
+  stamp_time  = log[didx]
+  stamp_frac  = mu
+  stamp_frame = fsy.fnum
+
+``stamp_valid`` is high for one clock, 4 clocks after the ``frame_start``
+clock, and ``ev_stamp`` with it. The stamp outputs hold until the next stamp.
+``sup_csr_sts`` carries the last stamp and its sidx. The entry must be written
+before it is read and not overwritten, which the chain guarantees because a
+frame start comes at least two clocks after the DDC-output beat of its first
+symbol and fewer than 256 ticks after it. Stamps are made in every state. The
+log is not reset.
+
+Statistics and events
+---------------------
+
+Counters are 32-bit, wrap, and are cleared only by reset.
+
+==================  ============================================================
+Counter             Counts
+==================  ============================================================
+``fade_count``      fade openings
+``relock_count``    entries to ``SUP_TRACK`` other than the first after a reset
+                    or retune
+``loss_count``      restarts by loss of lock or holdover expiry
+``timeout_count``   restarts by a step timeout
+==================  ============================================================
+
+=====================  =====  ======================================================
+``sup_sts_t`` field    Width  Meaning
+=====================  =====  ======================================================
+``state``              4      sequencer state, as on the ctl outputs
+``locks``              6      lock flags, one clock after the detectors
+``fade``               1      a fade is in effect
+``sweep_offset``       32     sweep offset added to ``nco_freq``
+``freq_report``        32     last ``freq_report``
+``fade_count`` ...     32     counters above
+``stamp_frame``        32     last stamp
+``stamp_time``         64     last stamp
+``stamp_sidx``         4      sample index of the last stamped symbol
+``stamp_frac``         16     mu of the last stamped symbol
+``ev_*``               1      one-clock events
+=====================  =====  ======================================================
+
+The ``ev_*`` fields of ``sup_sts_t`` are one-clock pulses for the interrupt
+status of nsy_csr. ``ev_lock``, ``ev_loss``, ``ev_expire`` and ``ev_timeout``
+are high in the first clock in which the state register holds the new state,
+one clock before ``sup_csr_sts.state`` shows it. ``ev_fade_on`` and
+``ev_fade_off`` are high in the clock after ``sup_dp_fade`` changes, and
+``ev_stamp`` with ``stamp_valid``: ``ev_lock`` on entry to ``SUP_TRACK`` from ``SUP_FRAME``,
+``ev_loss``, ``ev_expire`` and ``ev_timeout`` on the restarts above,
+``ev_fade_on`` and ``ev_fade_off`` on the fade decisions and ``ev_stamp`` with
+``stamp_valid``.
+
+Reset
+-----
+
+Reset clears every control register: state ``SUP_IDLE`` with the flush counter
+at 256, all flush outputs high, the other ctl fields low, ``sup_dp_fade``
+zero, lock flags, timers, counters and stamp outputs zero. The state register
+holds ``SUP_IDLE`` in the first 256 clocks after reset ends, so the flush
+outputs stay high for the first 257 clocks (the reset value, then the 256
+clocks that follow the state register) and ``SUP_AGC`` appears on the ctl
+outputs in clock 257, counting the first clock after reset as clock 0. The
+time log keeps its content.
+
+Verification
+------------
+
+The testbench in ``dv/sup`` drives the status structs directly and checks the
+outputs against expectations computed in the testbench from this chapter.
+
+=================================  =============================================
+Case                               Checks
+=================================  =============================================
+reset and first flush              flush outputs high for exactly 257 clocks
+                                   after reset, then ``SUP_AGC`` and
+                                   ``freq_load`` with ``freq = nco_freq`` until
+                                   the NCO reports it, also with random input
+                                   gaps after a retune
+dwell                              the AGC flag moves the state exactly 5 clocks
+                                   after the ``lock_dwell``-th tick that sees
+                                   the lock
+sweep                              settle estimates discarded, steps in the
+                                   direction of ``lag_im``, ``freq_load`` 8 clocks
+                                   after the estimate, clamp at the span,
+                                   ``front_step``, exit when in range
+full sequence                      each step entered in order as the driven
+                                   status meets its condition, controls per
+                                   state, carrier waiting for both flags,
+                                   ``ev_lock``, all lock flags
+loss of lock                       frame lock dropped in ``SUP_TRACK`` restarts
+                                   exactly after ``unlock_dwell`` ticks,
+                                   ``loss_count``, a flush of 256 clocks, sweep
+                                   offset cleared, reacquisition and
+                                   ``relock_count``
+qualifier                          after a flush the CMA flag waits for
+                                   ``dispersion_valid`` and then uses the held
+                                   value
+retune                             flush on the second clock after the pulse,
+                                   reacquisition to ``SUP_TRACK`` without reset,
+                                   no relock counted
+step timeout                       restart exactly when the timeout-th tick is
+                                   counted, ``timeout_count``
+fade and holdover                  onset and finish tags of the first window
+                                   beat, ``SUP_HOLDOVER`` controls and return,
+                                   ``fade_count``, ``relock_count``, window
+                                   edges by ``tag_in_fade``
+reopened fade                      a second fade before the window closes keeps
+                                   ``onset`` and counts in ``fade_count``
+long fade                          a fade of 44,800 converter beats keeps the
+                                   newest beat and one 12,000 beats older inside
+                                   the window
+holdover expiry                    restart after ``holdover_max`` ticks, counted
+                                   as a loss, window cleared
+frequency report                   300 residuals against the formula with a
+                                   128-bit product, including the extremes of
+                                   F and S, report 6 clocks after the residual
+time log stamps                    300 frame starts at one beat per clock and
+                                   one per three clocks, random lane, sidx, mu
+                                   and ``step_recip``, against a log kept by the
+                                   testbench, 4 clocks after the frame start
+acquisition disabled and reset     flush held while ``acq_en`` is low, 257
+                                   clocks after it is set, reset in mid-run
+=================================  =============================================
+
+The bound checker ``dv/checkers/nsy_sup_chk.sv`` asserts in every test that all
+flush outputs are equal and high in reset, that no loop is enabled during a
+flush, that ``cma_en`` and ``dd_en`` are exclusive, that ``freq_load`` is a
+held only with a stable frequency and never during flush, that ``ended`` implies ``active`` and
+``fade`` follows the window, that the holdover levels move together, and that
+the event pulses and reset values are as stated.

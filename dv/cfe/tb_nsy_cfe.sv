@@ -1,0 +1,414 @@
+module tb_nsy_cfe;
+  import nsy_pkg::*;
+
+  localparam int MAX_BEATS = 24000;
+  localparam real TWO_PI = 6.283185307179586;
+  localparam real AMPLITUDE = 256.0;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  mode_e mode;
+  cfe_cfg_t cfg;
+  cfe_ctl_t ctl;
+  fade_t fade;
+  logic in_valid;
+  sym_beat_t in_beat;
+  logic out_valid;
+  sym_beat_t out_beat;
+  cfe_eq_phase_t eq_phase;
+  cfe_sts_t sts;
+
+  nsy_cfe dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .csr_cfe_mode (mode),
+      .csr_cfe_cfg  (cfg),
+      .sup_cfe_ctl  (ctl),
+      .sup_cfe_fade (fade),
+      .eq_cfe_valid (in_valid),
+      .eq_cfe_beat  (in_beat),
+      .cfe_cpe_valid(out_valid),
+      .cfe_cpe_beat (out_beat),
+      .cfe_eq_phase (eq_phase),
+      .cfe_sup_sts  (sts)
+  );
+
+  always #5 clk = ~clk;
+
+  int passed = 0;
+  int failed = 0;
+  longint unsigned rng_state = 64'h2545_f491_4f6c_dd1d;
+
+  // stimulus and recorded outputs
+  real true_freq[MAX_BEATS];
+  sym_beat_t sent[MAX_BEATS];
+  real seen_freq[MAX_BEATS];
+  logic seen_locked[MAX_BEATS];
+  logic [15:0] seen_variance[MAX_BEATS];
+  sym_beat_t seen_beat[MAX_BEATS];
+  logic [PHASE_W-1:0] seen_phase[MAX_BEATS];
+  int out_count;
+  int first_out_after;
+  int accepted;
+  int taken;
+
+  function automatic longint unsigned next_random();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state;
+  endfunction
+
+  function automatic real uniform();
+    return (real'(next_random() >> 11) + 0.5) / 9007199254740992.0;
+  endfunction
+
+  function automatic real gaussian();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(TWO_PI * uniform());
+  endfunction
+
+  function automatic logic signed [SYM_W-1:0] quantize(input real value);
+    real rounded;
+    rounded = (value >= 0.0) ? $floor(value + 0.5) : -$floor(-value + 0.5);
+    if (rounded > 511.0) rounded = 511.0;
+    if (rounded < -511.0) rounded = -511.0;
+    return SYM_W'($rtoi(rounded));
+  endfunction
+
+  task automatic check(input bit condition, input string name);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endtask
+
+  // beats taken by the unit, counted at the clock edge
+  always @(posedge clk) begin
+    if (rst_n && in_valid && !ctl.flush) taken++;
+  end
+
+  // output recorder
+  always @(negedge clk) begin
+    if (rst_n && out_valid) begin
+      if (out_count < MAX_BEATS) begin
+        seen_freq[out_count] = real'($signed(sts.freq)) / 4294967296.0;
+        seen_locked[out_count] = sts.freq_valid;
+        seen_variance[out_count] = sts.variance;
+        seen_beat[out_count] = out_beat;
+        seen_phase[out_count] = eq_phase.phase;
+      end
+      if (out_count == 0) first_out_after = taken;
+      out_count++;
+    end
+  end
+
+  task automatic do_flush();
+    @(negedge clk);
+    ctl.flush = 1'b1;
+    in_valid  = 1'b0;
+    @(negedge clk);
+    @(negedge clk);
+    ctl.flush = 1'b0;
+    out_count = 0;
+    accepted = 0;
+    taken = 0;
+    first_out_after = -1;
+  endtask
+
+  // one case: carrier ramp, noise, optional marker step and holdover window
+  task automatic run_stream(input int beats, input bit qpsk, input real freq_start,
+                            input real freq_rate, input real sigma, input int marker_beat,
+                            input logic [31:0] front_step, input int hold_from, input int hold_to,
+                            input int track_from);
+    real phase_x;
+    real phase_y;
+    real freq;
+    real step_cycles;
+    phase_x = 0.3;
+    phase_y = -1.1;
+    freq = freq_start;
+    step_cycles = 0.0;
+    for (int beat = 0; beat < beats; beat++) begin
+      sym_beat_t value;
+      value = '0;
+      if (beat == marker_beat) begin
+        step_cycles = real'($signed(front_step)) * real'(cfg.front_scale) / 2048.0 / 4294967296.0;
+        freq = freq - step_cycles;
+      end
+      true_freq[beat] = freq + freq_rate * 3.5;
+      for (int lane = 0; lane < SYM_PER_BEAT; lane++) begin
+        real data_re;
+        real data_im;
+        real rot_re;
+        real rot_im;
+        if (qpsk) begin
+          data_re = (next_random() & 1) ? AMPLITUDE / $sqrt(2.0) : -AMPLITUDE / $sqrt(2.0);
+          data_im = (next_random() & 1) ? AMPLITUDE / $sqrt(2.0) : -AMPLITUDE / $sqrt(2.0);
+        end else begin
+          data_re = (next_random() & 1) ? AMPLITUDE : -AMPLITUDE;
+          data_im = 0.0;
+        end
+        rot_re = data_re * $cos(phase_x) - data_im * $sin(phase_x);
+        rot_im = data_re * $sin(phase_x) + data_im * $cos(phase_x);
+        value.x[lane].re = quantize(rot_re + sigma * gaussian());
+        value.x[lane].im = quantize(rot_im + sigma * gaussian());
+        if (mode == MODE_DP_QPSK || mode == MODE_DP_BPSK) begin
+          if (qpsk) begin
+            data_re = (next_random() & 1) ? AMPLITUDE / $sqrt(2.0) : -AMPLITUDE / $sqrt(2.0);
+            data_im = (next_random() & 1) ? AMPLITUDE / $sqrt(2.0) : -AMPLITUDE / $sqrt(2.0);
+          end else begin
+            data_re = (next_random() & 1) ? AMPLITUDE : -AMPLITUDE;
+            data_im = 0.0;
+          end
+          rot_re = data_re * $cos(phase_y) - data_im * $sin(phase_y);
+          rot_im = data_re * $sin(phase_y) + data_im * $cos(phase_y);
+          value.y[lane].re = quantize(rot_re + sigma * gaussian());
+          value.y[lane].im = quantize(rot_im + sigma * gaussian());
+        end
+        phase_x = phase_x + TWO_PI * freq;
+        phase_y = phase_y + TWO_PI * freq;
+        freq = freq + freq_rate;
+      end
+      value.side.tag = 16'(beat);
+      value.side.marker = (beat == marker_beat);
+      sent[beat] = value;
+
+      // random gaps
+      while ((next_random() & 3) == 0) begin
+        @(negedge clk);
+        in_valid = 1'b0;
+      end
+      @(negedge clk);
+      in_valid = 1'b1;
+      in_beat = value;
+      ctl.front_step = (beat == marker_beat) ? front_step : 32'd0;
+      ctl.holdover = (beat >= hold_from) && (beat < hold_to);
+      cfg.kf = (beat >= track_from) ? 5'd4 : 5'd2;
+      cfg.kr = (beat >= track_from) ? 5'd9 : 5'd6;
+      accepted++;
+    end
+    @(negedge clk);
+    in_valid = 1'b0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  function automatic real rms_error(input int from, input int to);
+    real total;
+    total = 0.0;
+    for (int beat = from; beat < to; beat++) begin
+      total += (seen_freq[beat] - true_freq[beat]) ** 2;
+    end
+    return $sqrt(total / real'(to - from));
+  endfunction
+
+  function automatic real mean_error(input int from, input int to);
+    real total;
+    total = 0.0;
+    for (int beat = from; beat < to; beat++) total += seen_freq[beat] - true_freq[beat];
+    return total / real'(to - from);
+  endfunction
+
+  function automatic real max_error(input int from, input int to);
+    real worst;
+    worst = 0.0;
+    for (int beat = from; beat < to; beat++) begin
+      real error;
+      error = seen_freq[beat] - true_freq[beat];
+      if (error < 0.0) error = -error;
+      if (error > worst) worst = error;
+    end
+    return worst;
+  endfunction
+
+  initial begin
+    mode = MODE_SP_QPSK;
+    cfg = '0;
+    cfg.win_log2 = 4'd5;
+    cfg.lpf_shift = 4'd1;
+    cfg.kf = 5'd2;
+    cfg.kr = 5'd6;
+    cfg.front_scale = 20'd4096;
+    ctl = '0;
+    ctl.loop_en = 1'b1;
+    fade = '0;
+    in_valid = 1'b0;
+    in_beat = '0;
+    out_count = 0;
+    accepted = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // zero_offset: no offset and no noise, output follows input
+    begin
+      int  worst;
+      real rotation_worst;
+      do_flush();
+      run_stream(2000, 1'b1, 0.0, 0.0, 0.0, -1, 0, -1, -1, 0);
+      check(out_count == 2000 - 9, "zero_offset output count");
+      check(first_out_after == 10, "zero_offset first output after ten beats");
+      worst = 0;
+      for (int beat = 0; beat < 64; beat++) begin
+        for (int lane = 0; lane < SYM_PER_BEAT; lane++) begin
+          int dev;
+          dev = int'(seen_beat[beat].x[lane].re) - int'(sent[beat].x[lane].re);
+          if (dev < 0) dev = -dev;
+          if (dev > worst) worst = dev;
+          dev = int'(seen_beat[beat].x[lane].im) - int'(sent[beat].x[lane].im);
+          if (dev < 0) dev = -dev;
+          if (dev > worst) worst = dev;
+        end
+        check(seen_phase[beat] == '0, "zero_offset eq phase zero before the first update");
+      end
+      check(worst <= 1, "zero_offset symbols within 1 LSB before the first update");
+      rotation_worst = 0.0;
+      for (int beat = 0; beat < out_count; beat++) begin
+        real angle_in;
+        real angle_out;
+        real reported;
+        real dev;
+        angle_in = $atan2(real'(sent[beat].x[0].im), real'(sent[beat].x[0].re));
+        angle_out = $atan2(real'(seen_beat[beat].x[0].im), real'(seen_beat[beat].x[0].re));
+        reported = TWO_PI * real'($signed(seen_phase[beat])) / 65536.0;
+        dev = angle_in - angle_out - reported;
+        while (dev > TWO_PI / 2.0) dev -= TWO_PI;
+        while (dev < -TWO_PI / 2.0) dev += TWO_PI;
+        if (dev < 0.0) dev = -dev;
+        if (dev > rotation_worst) rotation_worst = dev;
+      end
+      $display("zero_offset: worst symbol error %0d, worst rotation against eq phase %f rad",
+               worst, rotation_worst);
+      check(rotation_worst < 0.02, "zero_offset rotation matches cfe_eq_phase within 0.02 rad");
+      check(max_error(0, out_count) < 1.0e-5, "zero_offset frequency within 1e-5");
+    end
+
+    // offset_qpsk: +Rs/16, half the QPSK range
+    begin
+      real rms;
+      real mean;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      run_stream(9000, 1'b1, 1.0 / 16.0, 0.0, 40.0, -1, 0, -1, -1, 3000);
+      rms  = rms_error(6000, out_count);
+      mean = mean_error(6000, out_count);
+      $display("offset_qpsk: rms %e mean %e max %e cycles per symbol", rms, mean, max_error(
+               6000, out_count));
+      check(rms < 6.0e-4, "offset_qpsk rms frequency error below 6e-4");
+      check(mean < 2.0e-4 && mean > -2.0e-4, "offset_qpsk mean frequency error below 2e-4");
+      check(seen_locked[out_count-1] == 1'b1, "offset_qpsk freq_valid");
+      // first window closes with beat 31 and updates beat 64, where |e| / 2^14 saturates dev
+      check(seen_variance[63] == 16'd0 && seen_variance[64] == 16'd4096,
+            "offset_qpsk variance after the first update");
+      check(!seen_locked[63] && seen_locked[64], "offset_qpsk freq_valid from the first update");
+    end
+
+    // offset_bpsk: -Rs/8, half the BPSK range
+    begin
+      real rms;
+      real mean;
+      do_flush();
+      mode = MODE_SP_BPSK;
+      run_stream(9000, 1'b0, -1.0 / 8.0, 0.0, 40.0, -1, 0, -1, -1, 3000);
+      rms  = rms_error(6000, out_count);
+      mean = mean_error(6000, out_count);
+      $display("offset_bpsk: rms %e mean %e max %e cycles per symbol", rms, mean, max_error(
+               6000, out_count));
+      check(rms < 6.0e-4, "offset_bpsk rms frequency error below 6e-4");
+      check(mean < 2.0e-4 && mean > -2.0e-4, "offset_bpsk mean frequency error below 2e-4");
+    end
+
+    // doppler_ramp: -0.02 to +0.02 cycles per symbol through zero, DP-QPSK
+    begin
+      real rms;
+      real rate;
+      int  zero_beat;
+      do_flush();
+      mode = MODE_DP_QPSK;
+      rate = 0.04 / (20000.0 * 8.0);
+      run_stream(20000, 1'b1, -0.02, rate, 40.0, -1, 0, -1, -1, 3000);
+      rms = rms_error(4000, out_count);
+      $display("doppler_ramp: rms %e mean %e max %e cycles per symbol", rms, mean_error(
+               4000, out_count), max_error(4000, out_count));
+      check(rms < 6.0e-4, "doppler_ramp rms tracking error below 6e-4");
+      check(mean_error(4000, out_count) < 2.0e-4 && mean_error(4000, out_count) > -2.0e-4,
+            "doppler_ramp mean tracking error below 2e-4");
+      check(max_error(4000, out_count) < 3.0e-3, "doppler_ramp no excursion above 3e-3");
+      zero_beat = -1;
+      for (int beat = 1; beat < out_count; beat++) begin
+        if (true_freq[beat-1] < 0.0 && true_freq[beat] >= 0.0) zero_beat = beat;
+      end
+      check(rms_error(zero_beat - 500, zero_beat + 500) < 6.0e-4,
+            "doppler_ramp tracks through zero");
+    end
+
+    // marker: front-NCO step removed on the marked beat
+    begin
+      real jump;
+      real expected;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      cfg.front_scale = 20'd12288;
+      run_stream(8000, 1'b1, 0.01, 0.0, 40.0, 5005, 32'h0010_0000, -1, -1, 3000);
+      jump = seen_freq[5005] - seen_freq[5004];
+      expected = -real'(32'h0010_0000) * 6.0 / 4294967296.0;
+      $display("marker: jump %e expected %e, rms after %e", jump, expected, rms_error(5005,
+                                                                                      out_count));
+      check(jump > expected - 1.0e-9 && jump < expected + 1.0e-9, "marker step on the marked beat");
+      check(rms_error(5005, out_count) < 6.0e-4, "marker loop stays locked");
+      cfg.front_scale = 20'd4096;
+    end
+
+    // holdover: frequency follows the held rate
+    begin
+      real rate;
+      real moved;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      rate = 2.0e-7;
+      run_stream(12000, 1'b1, -0.005, rate, 20.0, -1, 0, 8000, 11000, 3000);
+      moved = seen_freq[10990] - seen_freq[8040];
+      $display("holdover: error at end %e, frequency moved %e, ramp moved %e",
+               seen_freq[10990] - true_freq[10990], moved, true_freq[10990] - true_freq[8040]);
+      check(max_error(10900, 11000) < 1.0e-3, "holdover error within 1e-3 at the end");
+      check(moved > 0.5 * (true_freq[10990] - true_freq[8040]), "holdover frequency keeps moving");
+    end
+
+    // fade: faded beats hold the estimator like holdover and carry the fade bit
+    begin
+      real moved;
+      int  fade_wrong;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      fade.active = 1'b1;
+      fade.onset = 16'd8000;
+      fade.ended = 1'b1;
+      fade.finish = 16'd11000;
+      run_stream(12000, 1'b1, -0.005, 2.0e-7, 20.0, -1, 0, -1, -1, 3000);
+      fade = '0;
+      moved = seen_freq[10990] - seen_freq[8040];
+      fade_wrong = 0;
+      for (int beat = 0; beat < out_count; beat++) begin
+        if (seen_beat[beat].side.fade != (beat >= 8000 && beat < 11000)) fade_wrong++;
+      end
+      $display("fade: error at end %e, frequency moved %e", seen_freq[10990] - true_freq[10990],
+               moved);
+      check(fade_wrong == 0, "fade bit set on exactly the faded beats");
+      check(max_error(10900, 11000) < 1.0e-3, "fade error within 1e-3 at the end");
+      check(moved > 0.5 * (true_freq[10990] - true_freq[8040]), "fade frequency keeps moving");
+      check(rms_error(11500, out_count) < 6.0e-4, "fade loop tracks again after the fade");
+    end
+
+    // flush: state back to reset values
+    begin
+      do_flush();
+      @(negedge clk);
+      check(sts.freq == '0 && sts.freq_valid == 1'b0, "flush clears status");
+      check(dut.freq_q == '0, "flush clears frequency register");
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish(0);
+  end
+
+endmodule

@@ -1,0 +1,89 @@
+module nsy_cpe_chk
+  import nsy_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    cfe_cpe_valid,
+    input cpe_ctl_t                sup_cpe_ctl,
+    input logic                    cpe_fsy_valid,
+    input sym_beat_t               cpe_fsy_beat,
+    input cpe_sts_t                cpe_sup_sts,
+    input logic      [        5:0] count_q,
+    input logic                    mode_qpsk,
+    input logic      [PHASE_W-1:0] unwrap_last  [STREAMS],
+    input logic      [STREAMS-1:0] unwrap_slip
+);
+
+  localparam int signed SYM_MAX = 2 ** (SYM_W - 1) - 1;
+  localparam logic [5:0] LAST_AGE = 6'd31;
+
+  logic beat_en;
+  logic symbols_in_range;
+  logic have_previous_q;
+  logic [PHASE_W-1:0] previous_q[STREAMS];
+  logic [STREAMS-1:0] move_ok;
+
+  assign beat_en = cfe_cpe_valid && !sup_cpe_ctl.flush;
+
+  always_comb begin
+    symbols_in_range = 1'b1;
+    for (int lane = 0; lane < SYM_PER_BEAT; lane++) begin
+      if (cpe_fsy_beat.x[lane].re < -SYM_MAX || cpe_fsy_beat.x[lane].im < -SYM_MAX
+          || cpe_fsy_beat.y[lane].re < -SYM_MAX || cpe_fsy_beat.y[lane].im < -SYM_MAX) begin
+        symbols_in_range = 1'b0;
+      end
+    end
+  end
+
+  // unwrapped phase of symbol 7, beat to beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      have_previous_q <= 1'b0;
+      for (int stream = 0; stream < STREAMS; stream++) previous_q[stream] <= '0;
+    end else if (sup_cpe_ctl.flush) begin
+      have_previous_q <= 1'b0;
+    end else if (beat_en && count_q > LAST_AGE) begin
+      have_previous_q <= 1'b1;
+      for (int stream = 0; stream < STREAMS; stream++) previous_q[stream] <= unwrap_last[stream];
+    end
+  end
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      logic signed [PHASE_W-1:0] move;
+      move = $signed(unwrap_last[stream] - previous_q[stream]);
+      if (mode_qpsk) move_ok[stream] = (move < 16'sd8192) && (move > -16'sd8192);
+      else move_ok[stream] = (move < 16'sd16384) && (move > -16'sd16384);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (beat_en && count_q > LAST_AGE && have_previous_q) |-> (move_ok[0] || unwrap_slip[0]));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (beat_en && count_q > LAST_AGE && have_previous_q) |-> (move_ok[1] || unwrap_slip[1]));
+
+  // output only after an accepted beat
+  assert property (@(posedge clk) disable iff (!rst_n) cpe_fsy_valid |-> $past(beat_en));
+
+  assert property (@(posedge clk) disable iff (!rst_n) cpe_fsy_valid |-> symbols_in_range);
+
+  // unresolved beats are erased
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cpe_fsy_valid && !cpe_sup_sts.resolved) |-> (&cpe_fsy_beat.side.erase));
+
+endmodule
+
+bind nsy_cpe nsy_cpe_chk u_nsy_cpe_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cfe_cpe_valid(cfe_cpe_valid),
+    .sup_cpe_ctl  (sup_cpe_ctl),
+    .cpe_fsy_valid(cpe_fsy_valid),
+    .cpe_fsy_beat (cpe_fsy_beat),
+    .cpe_sup_sts  (cpe_sup_sts),
+    .count_q      (count_q),
+    .mode_qpsk    (mode_qpsk),
+    .unwrap_last  (unwrap_last),
+    .unwrap_slip  (unwrap_slip)
+);

@@ -1,0 +1,83 @@
+module nsy_csr_chk
+  import nsy_pkg::*;
+(
+    // verilator lint_off UNUSEDSIGNAL
+    // the checker watches only some fields of each struct
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic     [  APB_ADDR_W-1:0] paddr,
+    input logic                        psel,
+    input logic                        penable,
+    input logic                        pwrite,
+    input logic     [  APB_DATA_W-1:0] pwdata,
+    input logic     [APB_DATA_W/8-1:0] pstrb,
+    input logic     [  APB_DATA_W-1:0] prdata,
+    input logic                        pready,
+    input logic                        pslverr,
+    input logic                        irq,
+    input nsy_cfg_t                    csr_all_cfg
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  logic pending;
+
+  assign pending = psel && !(penable && pready);
+
+  // no transfer accepted in reset
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready);
+
+  a_irq_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !irq);
+
+  // master holds the transfer until it completes
+  a_stable_request :
+  assert property (@(posedge clk) disable iff (!rst_n) pending |=> psel && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+
+  a_access_follows_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
+
+  // slave answers only in access clocks, with no wait state after a setup clock
+  a_ready_only_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
+
+  a_zero_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> pready);
+
+  a_error_with_ready :
+  assert property (@(posedge clk) pslverr |-> pready);
+
+  a_rdata_idle :
+  assert property (@(posedge clk) !(psel && penable && pready && !pwrite) |-> prdata == '0);
+
+  a_retune_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_all_cfg.retune |=> !csr_all_cfg.retune);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({pready, pslverr, irq, prdata}));
+
+endmodule
+
+bind nsy_csr nsy_csr_chk u_nsy_csr_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .paddr      (paddr),
+    .psel       (psel),
+    .penable    (penable),
+    .pwrite     (pwrite),
+    .pwdata     (pwdata),
+    .pstrb      (pstrb),
+    .prdata     (prdata),
+    .pready     (pready),
+    .pslverr    (pslverr),
+    .irq        (irq),
+    .csr_all_cfg(csr_all_cfg)
+);

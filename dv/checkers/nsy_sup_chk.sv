@@ -1,0 +1,106 @@
+module nsy_sup_chk
+  import nsy_pkg::*;
+(
+    // verilator lint_off UNUSEDSIGNAL
+    // the checker watches only some fields of each struct
+    input logic     clk,
+    input logic     rst_n,
+    input fade_t    sup_dp_fade,
+    input ain_ctl_t sup_ain_ctl,
+    input ddc_ctl_t sup_ddc_ctl,
+    input pol_ctl_t sup_pol_ctl,
+    input tr_ctl_t  sup_tr_ctl,
+    input eq_ctl_t  sup_eq_ctl,
+    input cfe_ctl_t sup_cfe_ctl,
+    input cpe_ctl_t sup_cpe_ctl,
+    input fsy_ctl_t sup_fsy_ctl,
+    input llr_ctl_t sup_llr_ctl,
+    input sup_sts_t sup_csr_sts,
+    input logic     stamp_valid,
+    input logic     freq_report_valid
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  logic [8:0] flushes;
+
+  assign flushes = {
+    sup_ain_ctl.flush,
+    sup_ddc_ctl.flush,
+    sup_pol_ctl.flush,
+    sup_tr_ctl.flush,
+    sup_eq_ctl.flush,
+    sup_cfe_ctl.flush,
+    sup_cpe_ctl.flush,
+    sup_fsy_ctl.flush,
+    sup_llr_ctl.flush
+  };
+
+  // one flush for every unit
+  a_flush_together :
+  assert property (@(posedge clk) disable iff (!rst_n) flushes == '0 || flushes == '1);
+
+  a_flush_in_reset :
+  assert property (@(posedge clk) !rst_n |-> flushes == '1);
+
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) sup_csr_sts.state <= SUP_HOLDOVER);
+
+  a_flush_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sup_ddc_ctl.flush |-> !sup_eq_ctl.cma_en && !sup_eq_ctl.dd_en && !sup_cfe_ctl.loop_en);
+
+  a_cma_dd_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sup_eq_ctl.cma_en && sup_eq_ctl.dd_en));
+
+  // a repeated load asks for the same frequency
+  a_load_repeat :
+  assert property (@(posedge clk) disable iff (!rst_n) sup_ddc_ctl.freq_load && $past(
+      sup_ddc_ctl.freq_load
+  ) |-> $stable(
+      sup_ddc_ctl.freq
+  ));
+
+  a_load_outside_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) sup_ddc_ctl.freq_load |-> !sup_ddc_ctl.flush);
+
+  a_fade_ended_active :
+  assert property (@(posedge clk) disable iff (!rst_n) sup_dp_fade.ended |-> sup_dp_fade.active);
+
+  a_fade_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sup_csr_sts.fade == (sup_dp_fade.active && !sup_dp_fade.ended));
+
+  a_holds_in_holdover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sup_tr_ctl.holdover |-> sup_cfe_ctl.holdover && sup_eq_ctl.freeze && sup_ain_ctl.hold
+        && sup_pol_ctl.freeze && sup_fsy_ctl.hold);
+
+  a_events_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sup_csr_sts.ev_loss || sup_csr_sts.ev_timeout |=> !sup_csr_sts.ev_loss && !sup_csr_sts.ev_timeout);
+
+  a_expire_is_loss :
+  assert property (@(posedge clk) disable iff (!rst_n) sup_csr_sts.ev_expire |-> sup_csr_sts.ev_loss);
+
+  a_outputs_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !stamp_valid && !freq_report_valid);
+
+endmodule
+
+bind nsy_sup nsy_sup_chk u_nsy_sup_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .sup_dp_fade      (sup_dp_fade),
+    .sup_ain_ctl      (sup_ain_ctl),
+    .sup_ddc_ctl      (sup_ddc_ctl),
+    .sup_pol_ctl      (sup_pol_ctl),
+    .sup_tr_ctl       (sup_tr_ctl),
+    .sup_eq_ctl       (sup_eq_ctl),
+    .sup_cfe_ctl      (sup_cfe_ctl),
+    .sup_cpe_ctl      (sup_cpe_ctl),
+    .sup_fsy_ctl      (sup_fsy_ctl),
+    .sup_llr_ctl      (sup_llr_ctl),
+    .sup_csr_sts      (sup_csr_sts),
+    .stamp_valid      (stamp_valid),
+    .freq_report_valid(freq_report_valid)
+);

@@ -1,0 +1,573 @@
+module tb_nsy_cpe;
+  import nsy_pkg::*;
+
+  localparam int MAX_BEATS = 20000;
+  localparam real TWO_PI = 6.283185307179586;
+  localparam real AMPLITUDE = 256.0;
+  localparam int LATENCY = 34;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  mode_e mode;
+  cpe_cfg_t cfg;
+  cpe_ctl_t ctl;
+  fade_t fade;
+  logic in_valid;
+  sym_beat_t in_beat;
+  fsy_cpe_amb_t amb;
+  fsy_cpe_timing_t timing;
+  logic out_valid;
+  sym_beat_t out_beat;
+  cpe_eq_phase_t eq_phase;
+  cpe_sts_t sts;
+
+  nsy_cpe dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .csr_cpe_mode  (mode),
+      .csr_cpe_cfg   (cfg),
+      .sup_cpe_ctl   (ctl),
+      .sup_cpe_fade  (fade),
+      .cfe_cpe_valid (in_valid),
+      .cfe_cpe_beat  (in_beat),
+      .fsy_cpe_amb   (amb),
+      .fsy_cpe_timing(timing),
+      .cpe_fsy_valid (out_valid),
+      .cpe_fsy_beat  (out_beat),
+      .cpe_eq_phase  (eq_phase),
+      .cpe_sup_sts   (sts)
+  );
+
+  always #5 clk = ~clk;
+
+  int passed = 0;
+  int failed = 0;
+  longint unsigned rng_state = 64'h9e37_79b9_7f4a_7c15;
+  longint cycle = 0;
+
+  // stimulus, truth and recorded outputs
+  real true_phase[STREAMS][MAX_BEATS*SYM_PER_BEAT];
+  real data_re[STREAMS][MAX_BEATS*SYM_PER_BEAT];
+  real data_im[STREAMS][MAX_BEATS*SYM_PER_BEAT];
+  sym_beat_t seen_beat[MAX_BEATS];
+  longint seen_cycle[MAX_BEATS];
+  logic seen_resolved[MAX_BEATS];
+  logic seen_slip[MAX_BEATS];
+  logic [PHASE_W-1:0] causal_phase[STREAMS][MAX_BEATS];
+  int out_count;
+  int causal_count;
+  int accepted;
+  int taken;
+  int first_out_after;
+  int first_causal_after;
+
+  // case settings
+  real phase_start[STREAMS];
+  real phase_freq;
+  real phase_step;
+  int step_symbol;
+  real sigma;
+  bit use_qpsk;
+  int fade_beat;
+  int pulse_beat;
+  logic [STREAMS-1:0][1:0] pulse_quadrant;
+  longint pulse_cycle;
+  bit pulse_in_gap;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // beats taken by the unit, counted at the clock edge
+  always @(posedge clk) begin
+    if (rst_n && in_valid && !ctl.flush) taken++;
+  end
+
+  function automatic longint unsigned next_random();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state;
+  endfunction
+
+  function automatic real uniform();
+    return (real'(next_random() >> 11) + 0.5) / 9007199254740992.0;
+  endfunction
+
+  function automatic real gaussian();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(TWO_PI * uniform());
+  endfunction
+
+  function automatic logic signed [SYM_W-1:0] quantize(input real value);
+    real rounded;
+    rounded = (value >= 0.0) ? $floor(value + 0.5) : -$floor(-value + 0.5);
+    if (rounded > 511.0) rounded = 511.0;
+    if (rounded < -511.0) rounded = -511.0;
+    return SYM_W'($rtoi(rounded));
+  endfunction
+
+  function automatic real wrap_angle(input real value, input real period);
+    real result;
+    result = value;
+    while (result >= period / 2.0) result -= period;
+    while (result < -period / 2.0) result += period;
+    return result;
+  endfunction
+
+  task automatic check(input bit condition, input string name);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endtask
+
+  // recorders
+  always @(negedge clk) begin
+    if (rst_n && out_valid) begin
+      if (out_count < MAX_BEATS) begin
+        seen_beat[out_count] = out_beat;
+        seen_cycle[out_count] = cycle;
+        seen_resolved[out_count] = sts.resolved;
+        seen_slip[out_count] = sts.slip;
+      end
+      if (out_count == 0) first_out_after = taken;
+      out_count++;
+    end
+    if (rst_n && eq_phase.valid) begin
+      if (causal_count < MAX_BEATS) begin
+        causal_phase[0][causal_count] = eq_phase.phase[0];
+        causal_phase[1][causal_count] = eq_phase.phase[1];
+      end
+      if (causal_count == 0) first_causal_after = taken;
+      causal_count++;
+    end
+  end
+
+  task automatic do_flush();
+    @(negedge clk);
+    ctl.flush = 1'b1;
+    in_valid = 1'b0;
+    amb = '0;
+    fade = '0;
+    @(negedge clk);
+    @(negedge clk);
+    ctl.flush = 1'b0;
+    out_count = 0;
+    causal_count = 0;
+    accepted = 0;
+    taken = 0;
+    first_out_after = -1;
+    first_causal_after = -1;
+    fade_beat = -1;
+    pulse_beat = -1;
+    pulse_cycle = -1;
+    pulse_in_gap = 1'b0;
+    phase_freq = 0.0;
+    phase_step = 0.0;
+    step_symbol = 1 << 30;
+  endtask
+
+  function automatic real phase_of(input int stream, input int symbol);
+    return phase_start[stream] + TWO_PI * phase_freq * real'(symbol)
+        + ((symbol >= step_symbol) ? phase_step : 0.0);
+  endfunction
+
+  task automatic present(input sym_beat_t value, input int beat);
+    while ((next_random() & 3) == 0) begin
+      @(negedge clk);
+      in_valid  = 1'b0;
+      amb.valid = 1'b0;
+      if (beat == pulse_beat && pulse_in_gap && pulse_cycle < 0) begin
+        amb.valid = 1'b1;
+        amb.quadrant = pulse_quadrant;
+        pulse_cycle = cycle;
+      end
+    end
+    @(negedge clk);
+    in_valid  = 1'b1;
+    in_beat   = value;
+    amb.valid = 1'b0;
+    if (beat == pulse_beat && pulse_cycle < 0) begin
+      amb.valid = 1'b1;
+      amb.quadrant = pulse_quadrant;
+      pulse_cycle = cycle;
+    end
+    accepted++;
+  endtask
+
+  task automatic run_stream(input int beats);
+    for (int beat = 0; beat < beats; beat++) begin
+      sym_beat_t value;
+      value = '0;
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (stream == 0 || mode == MODE_DP_QPSK || mode == MODE_DP_BPSK) begin
+          for (int lane = 0; lane < SYM_PER_BEAT; lane++) begin
+            int symbol;
+            real phase;
+            real rot_re;
+            real rot_im;
+            cplx_t point;
+            symbol = beat * SYM_PER_BEAT + lane;
+            if (use_qpsk) begin
+              data_re[stream][symbol] = (next_random() & 1) ? 1.0 : -1.0;
+              data_im[stream][symbol] = (next_random() & 1) ? 1.0 : -1.0;
+            end else begin
+              data_re[stream][symbol] = (next_random() & 1) ? $sqrt(2.0) : -$sqrt(2.0);
+              data_im[stream][symbol] = 0.0;
+            end
+            phase = phase_of(stream, symbol);
+            true_phase[stream][symbol] = phase;
+            rot_re = AMPLITUDE / $sqrt(2.0) *
+                (data_re[stream][symbol] * $cos(phase) - data_im[stream][symbol] * $sin(phase));
+            rot_im = AMPLITUDE / $sqrt(2.0) *
+                (data_re[stream][symbol] * $sin(phase) + data_im[stream][symbol] * $cos(phase));
+            point.re = quantize(rot_re + sigma * gaussian());
+            point.im = quantize(rot_im + sigma * gaussian());
+            if (stream == 0) value.x[lane] = point;
+            else value.y[lane] = point;
+          end
+        end
+      end
+      value.side.tag   = 16'(beat);
+      value.side.erase = '0;
+      if (beat == fade_beat) begin
+        fade.active = 1'b1;
+        fade.onset  = 16'(beat);
+        fade.ended  = 1'b1;
+        fade.finish = 16'(beat + 1);
+      end
+      present(value, beat);
+    end
+    @(negedge clk);
+    in_valid  = 1'b0;
+    amb.valid = 1'b0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // residual rotation of an output symbol against the sent data, in radians
+  function automatic real residual(input int stream, input int symbol);
+    cplx_t point;
+    real   out_re;
+    real   out_im;
+    real   prod_re;
+    real   prod_im;
+    point = (stream == 0) ? seen_beat[symbol/SYM_PER_BEAT].x[symbol%SYM_PER_BEAT]
+                          : seen_beat[symbol/SYM_PER_BEAT].y[symbol%SYM_PER_BEAT];
+    out_re = real'(point.re);
+    out_im = real'(point.im);
+    prod_re = out_re * data_re[stream][symbol] + out_im * data_im[stream][symbol];
+    prod_im = out_im * data_re[stream][symbol] - out_re * data_im[stream][symbol];
+    return $atan2(prod_im, prod_re);
+  endfunction
+
+  // mean residual over a block of 64 symbols, worst block in a range of beats
+  function automatic real worst_block(input int stream, input int from_beat, input int to_beat,
+                                      input real offset);
+    real worst;
+    worst = 0.0;
+    for (
+        int block = from_beat * SYM_PER_BEAT; block + 64 <= to_beat * SYM_PER_BEAT; block += 64
+    ) begin
+      real sum_re;
+      real sum_im;
+      real angle;
+      sum_re = 0.0;
+      sum_im = 0.0;
+      for (int symbol = block; symbol < block + 64; symbol++) begin
+        real value;
+        value = residual(stream, symbol) - offset;
+        sum_re += $cos(value);
+        sum_im += $sin(value);
+      end
+      angle = $atan2(sum_im, sum_re);
+      if (angle < 0.0) angle = -angle;
+      if (angle > worst) worst = angle;
+    end
+    return worst;
+  endfunction
+
+  function automatic int symbol_errors(input int stream, input int from_beat, input int to_beat,
+                                       input real offset);
+    int errors;
+    errors = 0;
+    for (int symbol = from_beat * SYM_PER_BEAT; symbol < to_beat * SYM_PER_BEAT; symbol++) begin
+      real value;
+      value = wrap_angle(residual(stream, symbol) - offset, TWO_PI);
+      if (use_qpsk ? (value > TWO_PI / 8.0 || value < -TWO_PI / 8.0)
+                   : (value > TWO_PI / 4.0 || value < -TWO_PI / 4.0)) begin
+        errors++;
+      end
+    end
+    return errors;
+  endfunction
+
+  // second beat emitted in or after the pulse cycle
+  function automatic int first_rotated();
+    int count;
+    count = 0;
+    for (int beat = 0; beat < out_count; beat++) begin
+      if (seen_cycle[beat] >= pulse_cycle) begin
+        count++;
+        if (count == 2) return beat;
+      end
+    end
+    return -1;
+  endfunction
+
+  // quadrant nsy_fsy would report, from the true phase and the principal estimate
+  function automatic logic [1:0] expected_quadrant(input real phase);
+    real step;
+    step = use_qpsk ? TWO_PI / 4.0 : TWO_PI / 2.0;
+    return 2'($rtoi($floor(phase / step + 0.5)) * (use_qpsk ? 1 : 2));
+  endfunction
+
+  initial begin
+    mode = MODE_SP_QPSK;
+    cfg = '0;
+    cfg.win_len = 8'd64;
+    ctl = '0;
+    fade = '0;
+    amb = '0;
+    timing = '0;
+    in_valid = 1'b0;
+    in_beat = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // fixed_phase: SP-QPSK at 1.2 rad, hand-over of quadrant 1 on beat 600
+    begin
+      int early_wrong;
+      int late_wrong;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      use_qpsk = 1'b1;
+      sigma = 40.0;
+      phase_start[0] = 1.2;
+      phase_start[1] = 0.0;
+      pulse_beat = 600;
+      pulse_quadrant = '0;
+      pulse_quadrant[0] = expected_quadrant(1.2);
+      run_stream(2000);
+      check(first_out_after == LATENCY + 1, "fixed_phase first output after 35 beats");
+      check(out_count == 2000 - LATENCY, "fixed_phase output count");
+      early_wrong = 0;
+      late_wrong  = 0;
+      for (int beat = 0; beat < out_count; beat++) begin
+        if (beat < first_rotated()) begin
+          if (seen_resolved[beat] || seen_beat[beat].side.erase != '1) early_wrong++;
+        end else begin
+          if (!seen_resolved[beat] || seen_beat[beat].side.erase != '0) late_wrong++;
+        end
+      end
+      check(early_wrong == 0, "fixed_phase erased up to the hand-over");
+      check(late_wrong == 0, "fixed_phase resolved after the hand-over");
+      $display("fixed_phase: first rotated beat %0d, pulse with input beat %0d", first_rotated(),
+               pulse_beat);
+      check(seen_resolved[first_rotated()] && !seen_resolved[first_rotated()-1],
+            "fixed_phase resolved from the second beat emitted after the pulse");
+      check(worst_block(0, first_rotated(), first_rotated() + 8, 0.0) < 0.1,
+            "fixed_phase first rotated beat carries the quadrant");
+      check(worst_block(0, first_rotated() - 8, first_rotated(), TWO_PI / 4.0) < 0.1,
+            "fixed_phase beats before it do not");
+      $display("fixed_phase: worst block %f rad, symbol errors %0d", worst_block(
+               0, pulse_beat, out_count, 0.0), symbol_errors(0, pulse_beat, out_count, 0.0));
+      check(worst_block(0, pulse_beat, out_count, 0.0) < 0.05,
+            "fixed_phase block phase within 0.05");
+      check(symbol_errors(0, pulse_beat, out_count, 0.0) < 10, "fixed_phase symbol errors");
+      check(worst_block(0, 20, pulse_beat - LATENCY - 1, TWO_PI / 4.0) < 0.05,
+            "fixed_phase unrotated by the quadrant before the hand-over");
+      check(sts.slip_count == 0, "fixed_phase no slip");
+    end
+
+    // phase_ramp: DP-QPSK, 2e-4 cycles per symbol over 40,000 symbols per stream
+    begin
+      do_flush();
+      mode = MODE_DP_QPSK;
+      use_qpsk = 1'b1;
+      sigma = 30.0;
+      phase_start[0] = 0.1;
+      phase_start[1] = -0.5;
+      phase_freq = 2.0e-4;
+      pulse_beat = 100;
+      pulse_quadrant[0] = expected_quadrant(0.1);
+      pulse_quadrant[1] = expected_quadrant(-0.5);
+      run_stream(5000);
+      $display("phase_ramp: worst block %f %f rad, errors %0d %0d, slips %0d", worst_block(
+               0, 200, out_count, 0.0), worst_block(1, 200, out_count, 0.0), symbol_errors(
+               0, 200, out_count, 0.0), symbol_errors(1, 200, out_count, 0.0), sts.slip_count);
+      check(worst_block(0, 200, out_count, 0.0) < 0.05, "phase_ramp stream X within 0.05 rad");
+      check(worst_block(1, 200, out_count, 0.0) < 0.05, "phase_ramp stream Y within 0.05 rad");
+      check(symbol_errors(0, 200, out_count, 0.0) < 10, "phase_ramp stream X symbol errors");
+      check(symbol_errors(1, 200, out_count, 0.0) < 10, "phase_ramp stream Y symbol errors");
+      check(sts.slip_count == 0, "phase_ramp no slip");
+    end
+
+    // bpsk_phase: SP-BPSK at 2.0 rad, sign hand-over
+    begin
+      do_flush();
+      mode = MODE_SP_BPSK;
+      use_qpsk = 1'b0;
+      sigma = 40.0;
+      phase_start[0] = 2.0;
+      pulse_beat = 300;
+      pulse_quadrant = '0;
+      pulse_quadrant[0] = expected_quadrant(2.0);
+      run_stream(1500);
+      $display("bpsk_phase: quadrant %0d, worst block %f rad, errors %0d", pulse_quadrant[0],
+               worst_block(0, pulse_beat, out_count, 0.0), symbol_errors(0, pulse_beat, out_count,
+                                                                         0.0));
+      check(pulse_quadrant[0] == 2'd2, "bpsk_phase reported sign");
+      check(worst_block(0, pulse_beat, out_count, 0.0) < 0.05, "bpsk_phase within 0.05 rad");
+      check(symbol_errors(0, pulse_beat, out_count, 0.0) < 10, "bpsk_phase symbol errors");
+    end
+
+    // quadrant: every rotation, hand-over in a gap, accumulation
+    for (int quadrant = 0; quadrant < 4; quadrant++) begin
+      do_flush();
+      mode = MODE_SP_QPSK;
+      use_qpsk = 1'b1;
+      sigma = 20.0;
+      phase_start[0] = 0.2;
+      pulse_beat = 200;
+      pulse_in_gap = (quadrant % 2 == 1);
+      pulse_quadrant = '0;
+      pulse_quadrant[0] = 2'(quadrant);
+      run_stream(600);
+      check(worst_block(0, pulse_beat, out_count, -TWO_PI / 4.0 * real'(quadrant)) < 0.05,
+            $sformatf("quadrant %0d rotation applied", quadrant));
+      check(first_rotated() == pulse_beat - LATENCY || first_rotated() == pulse_beat - LATENCY + 1,
+            $sformatf("quadrant %0d first rotated beat near the pulse", quadrant));
+      check(seen_resolved[first_rotated()] && !seen_resolved[first_rotated()-1], $sformatf(
+            "quadrant %0d resolved from the first rotated beat", quadrant));
+    end
+
+    // fade: a faded beat clears resolved until the next hand-over
+    begin
+      int erased_wrong;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      use_qpsk = 1'b1;
+      sigma = 20.0;
+      phase_start[0] = 0.2;
+      pulse_beat = 100;
+      pulse_quadrant = '0;
+      fade_beat = 400;
+      run_stream(800);
+      erased_wrong = 0;
+      for (int beat = 100; beat < out_count; beat++) begin
+        if (beat < fade_beat && seen_beat[beat].side.erase != '0) erased_wrong++;
+        if (beat >= fade_beat && (seen_beat[beat].side.erase != '1 || seen_resolved[beat])) begin
+          erased_wrong++;
+        end
+      end
+      check(erased_wrong == 0, "fade erases from the faded beat on");
+      check(seen_beat[fade_beat].side.fade == 1'b1, "fade flag on the faded beat");
+      check(seen_beat[fade_beat+1].side.fade == 1'b0, "fade flag only on the faded beat");
+    end
+
+    // window: centring against a phase step without noise, three window lengths
+    for (int length_index = 0; length_index < 3; length_index++) begin
+      int  length;
+      real worst;
+      length = (length_index == 0) ? 8 : (length_index == 1) ? 37 : 128;
+      do_flush();
+      cfg.win_len = 8'(length);
+      mode = MODE_SP_QPSK;
+      use_qpsk = 1'b1;
+      sigma = 0.0;
+      phase_start[0] = 0.2;
+      phase_step = 0.4;
+      step_symbol = 4003;
+      run_stream(1000);
+      worst = 0.0;
+      for (int symbol = 3800; symbol < 4200; symbol++) begin
+        int  half;
+        real sum_re;
+        real sum_im;
+        real estimate;
+        real error;
+        half   = length / 2;
+        sum_re = 0.0;
+        sum_im = 0.0;
+        for (int index = symbol - half; index <= symbol + length - 1 - half; index++) begin
+          sum_re += $cos(4.0 * phase_of(0, index));
+          sum_im += $sin(4.0 * phase_of(0, index));
+        end
+        estimate = $atan2(sum_im, sum_re) / 4.0;
+        error = wrap_angle(residual(0, symbol) - (true_phase[0][symbol] - estimate), TWO_PI);
+        if (error < 0.0) error = -error;
+        if (error > worst) worst = error;
+      end
+      $display("window %0d: worst error against the centred estimate %f rad", length, worst);
+      check(worst < 0.02, $sformatf("window %0d centred on the symbol", length));
+    end
+    cfg.win_len = 8'd64;
+
+    // fast_phase: phase moving more than pi/4 per beat is flagged as a slip
+    begin
+      int flagged;
+      do_flush();
+      // odd length, so the window is centred exactly on the symbol
+      cfg.win_len = 8'd9;
+      mode = MODE_SP_QPSK;
+      use_qpsk = 1'b1;
+      sigma = 0.0;
+      phase_start[0] = 0.1;
+      phase_freq = 0.02;
+      pulse_beat = 100;
+      pulse_quadrant = '0;
+      run_stream(600);
+      flagged = 0;
+      for (int beat = 20; beat < out_count; beat++) if (seen_slip[beat]) flagged++;
+      $display("fast_phase: %0d of %0d beats flagged, slip_count %0d, worst block %f rad", flagged,
+               out_count - 20, sts.slip_count, worst_block(0, 200, out_count, 0.0));
+      check(flagged == out_count - 20, "fast_phase every beat flagged");
+      check(worst_block(0, 200, out_count, 0.0) < 0.05, "fast_phase unwrap keeps tracking");
+      cfg.win_len = 8'd64;
+    end
+
+    // causal: trailing estimate timing and value
+    begin
+      real worst;
+      do_flush();
+      mode = MODE_DP_QPSK;
+      use_qpsk = 1'b1;
+      sigma = 20.0;
+      phase_start[0] = 0.3;
+      phase_start[1] = -0.6;
+      run_stream(400);
+      $display("causal: first estimate after %0d beats, %0d estimates", first_causal_after,
+               causal_count);
+      check(first_causal_after == 19, "causal first estimate after 19 beats");
+      check(causal_count == 400 - 18, "causal estimate count");
+      worst = 0.0;
+      for (int beat = 8; beat < causal_count; beat++) begin
+        for (int stream = 0; stream < STREAMS; stream++) begin
+          real error;
+          error = wrap_angle(
+              TWO_PI * real'($signed(
+                  causal_phase[stream][beat]
+              )) / 65536.0 - phase_start[stream],
+              TWO_PI / 4.0
+          );
+          if (error < 0.0) error = -error;
+          if (error > worst) worst = error;
+        end
+      end
+      $display("causal: worst error %f rad", worst);
+      check(worst < 0.05, "causal estimate within 0.05 rad");
+    end
+
+    // flush: reset state
+    begin
+      do_flush();
+      @(negedge clk);
+      check(sts == '0, "flush clears status");
+      check(dut.resolved_q == 1'b0, "flush clears resolved");
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish(0);
+  end
+
+endmodule

@@ -1,0 +1,30 @@
+DDC_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+DDC_ROOT := $(abspath $(DDC_DIR)/../..)
+BUILD ?= build
+RTL_DIR ?= rtl
+DDC_BUILD := $(abspath $(BUILD))/ddc
+
+DDC_SOURCES := \
+	$(RTL_DIR)/nsy_pkg.sv \
+	-F $(RTL_DIR)/nsy_ddc.f \
+	$(DDC_ROOT)/dv/checkers/nsy_ddc_chk.sv
+
+DDC_VFLAGS := --cc --exe --build --assert -Wall -Wno-UNUSEDPARAM \
+	--top-module nsy_ddc -Mdir $(DDC_BUILD)/obj \
+	-CFLAGS "-O0 -std=c++17 -I$(DDC_DIR)" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+
+UNIT_TESTS += test-ddc
+
+.PHONY: test-ddc test-ddc-tables
+test-ddc: test-ddc-tables
+	mkdir -p $(DDC_BUILD)
+	verilator $(DDC_VFLAGS) $(DDC_SOURCES) $(DDC_DIR)/tb_ddc.cpp
+	$(DDC_BUILD)/obj/Vnsy_ddc
+
+# the committed tables must match their generator
+test-ddc-tables:
+	mkdir -p $(DDC_BUILD)/tables
+	python3 $(DDC_ROOT)/dv/scripts/gen_front_tables.py --out $(DDC_BUILD)/tables
+	diff -q $(DDC_BUILD)/tables/nsy_ddc_coef_pkg.sv $(RTL_DIR)/nsy_ddc_coef_pkg.sv \
+		&& diff -q $(DDC_BUILD)/tables/nsy_pol_lut_pkg.sv $(RTL_DIR)/nsy_pol_lut_pkg.sv \
+		&& echo "1 passed, 0 failed" || (echo "0 passed, 1 failed"; exit 1)

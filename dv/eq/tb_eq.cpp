@@ -1,0 +1,725 @@
+#include <cmath>
+#include <complex>
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vnsy_eq.h"
+#include "eq_ref.h"
+#include "verilated.h"
+
+using eqref::BeatIn;
+using eqref::BeatOut;
+using eqref::Cplx;
+using eqref::Ctl;
+using cd = std::complex<double>;
+
+namespace {
+
+// packed field positions, lsb first
+constexpr int kSmpW = 10;
+constexpr int kCplxW = 2 * kSmpW;
+constexpr int kSideMu = 0;
+constexpr int kSideSidx = 16;
+constexpr int kSideDidx = 20;
+constexpr int kSideTag = 28;
+constexpr int kSideErase = 44;
+constexpr int kSideSlip = 52;
+constexpr int kSideMarker = 53;
+constexpr int kSideFade = 54;
+constexpr int kSideW = 55;
+constexpr int kT2SideLsb = 2 * 16 * kCplxW;
+constexpr int kSymSideLsb = 2 * 8 * kCplxW;
+
+template <typename W>
+void put(W& words, int lsb, int width, uint64_t value) {
+  for (int b = 0; b < width; b++) {
+    const int bit = lsb + b;
+    uint32_t& word = words[bit / 32];
+    const uint32_t mask = 1u << (bit % 32);
+    if ((value >> b) & 1) word |= mask;
+    else word &= ~mask;
+  }
+}
+
+template <typename W>
+uint64_t get(const W& words, int lsb, int width) {
+  uint64_t value = 0;
+  for (int b = 0; b < width; b++) {
+    const int bit = lsb + b;
+    if ((words[bit / 32] >> (bit % 32)) & 1) value |= uint64_t(1) << b;
+  }
+  return value;
+}
+
+int64_t sext(uint64_t v, int width) {
+  const uint64_t sign = uint64_t(1) << (width - 1);
+  return int64_t((v ^ sign) - sign);
+}
+
+struct Config {
+  int mode = 3;  // MODE_DP_QPSK
+  int cma_step = 6;
+  int cma_decim = 0;
+  int cma_lane = 0;
+  bool flush = false;
+  bool cma_en = false;
+  bool freeze = false;
+  bool ortho = false;
+  eqref::Fade fade;
+  bool map_valid = false;
+  bool map_swap = false;
+  int map_dx = 0;
+  int map_dy = 0;
+};
+
+struct Result {
+  long checks = 0;
+  long errors = 0;
+  void check(bool ok, const char* what, long beat) {
+    checks++;
+    if (!ok) {
+      if (errors < 10) std::printf("  mismatch: %s at output %ld\n", what, beat);
+      errors++;
+    }
+  }
+};
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng_(seed) {
+    ctx_ = std::make_unique<VerilatedContext>();
+    top_ = std::make_unique<Vnsy_eq>(ctx_.get());
+    top_->clk = 0;
+    top_->rst_n = 1;
+    top_->tr_eq_valid = 0;
+    drive();
+    top_->eval();
+    top_->rst_n = 0;
+    top_->eval();
+    for (int i = 0; i < 2; i++) {
+      top_->clk = 1;
+      top_->eval();
+      top_->clk = 0;
+      top_->eval();
+    }
+    top_->rst_n = 1;
+    top_->eval();
+  }
+  ~Bench() { top_->final(); }
+
+  Config cfg;
+  Result res;
+  eqref::Model model;
+  std::vector<BeatOut> outputs;
+  std::vector<BeatIn> accepted;
+  double valid_rate = 0.6;
+
+  bool dp() const { return cfg.mode >= 2; }
+
+  // one clock; returns true if a beat was accepted
+  bool cycle(const BeatIn* beat) {
+    const bool valid = beat != nullptr;
+    top_->tr_eq_valid = valid;
+    if (valid) pack_beat(*beat);
+    drive();
+    top_->eval();
+    const bool accept = valid && !cfg.flush;
+
+    top_->clk = 1;
+    top_->eval();
+
+    // a map request counts from its rising cycle
+    const bool map_rise = cfg.map_valid && !prev_map_valid_;
+    prev_map_valid_ = cfg.map_valid;
+
+    std::optional<BeatOut> expect;
+    if (cfg.flush) {
+      model.flush();
+      accept_cycles_.clear();
+    } else {
+      if (map_rise) {
+        long before = 0;
+        for (long c : accept_cycles_) before += c <= cycles_ - 4 ? 1 : 0;
+        model.map_schedule(before + 4, cfg.map_swap, cfg.map_dx, cfg.map_dy);
+      }
+      if (accept) {
+        Ctl ctl;
+        ctl.dp = dp();
+        ctl.cma_en = cfg.cma_en;
+        ctl.freeze = cfg.freeze;
+        ctl.ortho = cfg.ortho;
+        ctl.step = cfg.cma_step;
+        ctl.decim = cfg.cma_decim;
+        ctl.lane = cfg.cma_lane;
+        ctl.fade = cfg.fade;
+        expect = model.step(*beat, ctl);
+        accepted.push_back(*beat);
+        accept_cycles_.push_back(cycles_);
+      }
+    }
+
+    const long index = long(outputs.size());
+    res.check(bool(top_->eq_cfe_valid) == expect.has_value(), "output valid", index);
+    if (top_->eq_cfe_valid && expect) {
+      BeatOut seen = unpack_out();
+      bool same = seen.side == expect->side;
+      res.check(same, "output sideband", index);
+      for (int k = 0; k < 8; k++) {
+        res.check(seen.x[k] == expect->x[k], "output x", index);
+        res.check(seen.y[k] == expect->y[k], "output y", index);
+      }
+      outputs.push_back(seen);
+    }
+    const uint64_t sts = top_->eq_sup_sts;
+    res.check(uint32_t((sts >> 1) & 0xffff) == model.dispersion(), "dispersion", index);
+    res.check(bool(sts & 1) == model.dispersion_valid(), "dispersion valid", index);
+
+    top_->clk = 0;
+    top_->eval();
+    ctx_->timeInc(1);
+    cycles_++;
+    return accept;
+  }
+
+  // offer a beat with random idle cycles ahead of it
+  void send(const BeatIn& beat) {
+    while (uniform() > valid_rate) cycle(nullptr);
+    cycle(&beat);
+  }
+
+  void idle(int n) {
+    for (int i = 0; i < n; i++) cycle(nullptr);
+  }
+
+  double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
+  std::mt19937& rng() { return rng_; }
+  uint32_t dispersion() const { return uint32_t((top_->eq_sup_sts >> 1) & 0xffff); }
+  bool dispersion_valid() const { return top_->eq_sup_sts & 1; }
+
+ private:
+  void drive() {
+    top_->csr_eq_mode = cfg.mode;
+    uint32_t c = 0;
+    c |= uint32_t(cfg.cma_step & 31) << 16;
+    c |= uint32_t(cfg.cma_decim & 15) << 12;
+    c |= uint32_t(cfg.cma_lane & 7) << 9;
+    top_->csr_eq_cfg = c;
+    top_->sup_eq_ctl = (cfg.flush << 4) | (cfg.cma_en << 3) | (cfg.freeze << 1) | (cfg.ortho << 0);
+    uint64_t f = 0;
+    f |= uint64_t(cfg.fade.active) << 33;
+    f |= uint64_t(cfg.fade.onset & 0xffff) << 17;
+    f |= uint64_t(cfg.fade.ended) << 16;
+    f |= uint64_t(cfg.fade.finish & 0xffff);
+    top_->sup_eq_fade = f;
+    top_->fsy_eq_map = (cfg.map_valid << 5) | (cfg.map_swap << 4) | ((cfg.map_dx & 3) << 2) | (cfg.map_dy & 3);
+    top_->cfe_eq_phase = 0;
+    top_->cpe_eq_phase = 0;
+    top_->llr_eq_snr = 0;
+  }
+
+  void pack_beat(const BeatIn& b) {
+    auto& w = top_->tr_eq_beat;
+    for (int i = 0; i < 16; i++) {
+      put(w, i * kCplxW, kSmpW, uint64_t(b.x[i].re));
+      put(w, i * kCplxW + kSmpW, kSmpW, uint64_t(b.x[i].im));
+      put(w, (16 + i) * kCplxW, kSmpW, uint64_t(b.y[i].re));
+      put(w, (16 + i) * kCplxW + kSmpW, kSmpW, uint64_t(b.y[i].im));
+    }
+    const int s = kT2SideLsb;
+    put(w, s + kSideMu, 16, b.side.mu);
+    put(w, s + kSideSidx, 4, b.side.sidx);
+    put(w, s + kSideDidx, 8, b.side.didx);
+    put(w, s + kSideTag, 16, b.side.tag);
+    put(w, s + kSideErase, 8, b.side.erase);
+    put(w, s + kSideSlip, 1, b.side.slip);
+    put(w, s + kSideMarker, 1, b.side.marker);
+    put(w, s + kSideFade, 1, b.side.fade);
+  }
+
+  BeatOut unpack_out() {
+    const auto& w = top_->eq_cfe_beat;
+    BeatOut o;
+    for (int i = 0; i < 8; i++) {
+      o.x[i].re = sext(get(w, i * kCplxW, kSmpW), kSmpW);
+      o.x[i].im = sext(get(w, i * kCplxW + kSmpW, kSmpW), kSmpW);
+      o.y[i].re = sext(get(w, (8 + i) * kCplxW, kSmpW), kSmpW);
+      o.y[i].im = sext(get(w, (8 + i) * kCplxW + kSmpW, kSmpW), kSmpW);
+    }
+    const int s = kSymSideLsb;
+    o.side.mu = uint32_t(get(w, s + kSideMu, 16));
+    o.side.sidx = uint32_t(get(w, s + kSideSidx, 4));
+    o.side.didx = uint32_t(get(w, s + kSideDidx, 8));
+    o.side.tag = uint32_t(get(w, s + kSideTag, 16));
+    o.side.erase = uint32_t(get(w, s + kSideErase, 8));
+    o.side.slip = get(w, s + kSideSlip, 1);
+    o.side.marker = get(w, s + kSideMarker, 1);
+    o.side.fade = get(w, s + kSideFade, 1);
+    return o;
+  }
+
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vnsy_eq> top_;
+  std::mt19937 rng_;
+  long cycles_ = 0;
+  bool prev_map_valid_ = false;
+  std::vector<long> accept_cycles_;
+};
+
+// channel: pulse-shaped symbols, Jones matrix, noise, 10-bit samples
+struct Channel {
+  std::mt19937 rng;
+  bool dp = true;
+  bool qpsk = true;
+  double amplitude = 170.0;
+  double noise_rms = 0.0;
+  double rolloff = 0.25;
+  cd jones[2][2] = {{1.0, 0.0}, {0.0, 1.0}};
+  std::vector<cd> sym_x, sym_y;
+  std::vector<double> pulse;
+  int span = 6;
+  long next_beat = 0;
+  uint32_t tag = 0;
+
+  explicit Channel(uint32_t seed) : rng(seed) {
+    for (int i = -2 * span; i <= 2 * span; i++) pulse.push_back(rrc(i * 0.5));
+  }
+
+  double rrc(double t) const {
+    const double b = rolloff;
+    const double pi = M_PI;
+    if (std::fabs(t) < 1e-9) return 1.0 - b + 4.0 * b / pi;
+    if (std::fabs(std::fabs(t) - 1.0 / (4.0 * b)) < 1e-9) {
+      return b / std::sqrt(2.0) * ((1 + 2 / pi) * std::sin(pi / (4 * b)) + (1 - 2 / pi) * std::cos(pi / (4 * b)));
+    }
+    return (std::sin(pi * t * (1 - b)) + 4 * b * t * std::cos(pi * t * (1 + b))) /
+           (pi * t * (1 - (4 * b * t) * (4 * b * t)));
+  }
+
+  // a negative theta draws a uniformly distributed state
+  void random_jones(double theta_fixed = -1.0) {
+    std::uniform_real_distribution<double> u(0.0, 1.0);
+    const double theta_drawn = std::acos(std::sqrt(u(rng)));
+    const double theta = theta_fixed >= 0.0 ? theta_fixed : theta_drawn;
+    const double phi = 2 * M_PI * u(rng);
+    const double psi = 2 * M_PI * u(rng);
+    const double common = 2 * M_PI * u(rng);
+    const cd a = std::polar(std::cos(theta), phi);
+    const cd b = std::polar(std::sin(theta), psi);
+    const cd g = std::polar(1.0, common);
+    jones[0][0] = g * a;
+    jones[0][1] = g * b;
+    jones[1][0] = -g * std::conj(b);
+    jones[1][1] = g * std::conj(a);
+  }
+
+  cd symbol() {
+    const int bits = int(rng() & 3);
+    const double r = (bits & 1) ? 1.0 : -1.0;
+    const double i = (bits & 2) ? 1.0 : -1.0;
+    if (!qpsk) return {r, 0.0};
+    return {r / std::sqrt(2.0), i / std::sqrt(2.0)};
+  }
+
+  cd shaped(const std::vector<cd>& syms, long sample) {
+    // sample index 2k is the centre of symbol k
+    cd acc = 0.0;
+    for (int i = -2 * span; i <= 2 * span; i++) {
+      const long idx2 = sample - i;
+      if (idx2 % 2 != 0) continue;
+      const long k = idx2 / 2;
+      if (k < 0 || k >= long(syms.size())) continue;
+      acc += syms[k] * pulse[i + 2 * span];
+    }
+    return acc;
+  }
+
+  static int64_t quantize(double v) {
+    long q = std::lround(v);
+    if (q > 511) q = 511;
+    if (q < -511) q = -511;
+    return q;
+  }
+
+  BeatIn beat() {
+    const long first_sym = next_beat * 8;
+    while (long(sym_x.size()) < first_sym + 8 + span + 2) {
+      sym_x.push_back(symbol());
+      sym_y.push_back(dp ? symbol() : cd(0.0));
+    }
+    std::normal_distribution<double> nd(0.0, noise_rms);
+    BeatIn b;
+    for (int i = 0; i < 16; i++) {
+      const long s = next_beat * 16 + i;
+      const cd tx = shaped(sym_x, s);
+      const cd ty = shaped(sym_y, s);
+      cd rx = jones[0][0] * tx + jones[0][1] * ty;
+      cd ry = jones[1][0] * tx + jones[1][1] * ty;
+      if (noise_rms > 0) {
+        rx += cd(nd(rng), nd(rng));
+        ry += cd(nd(rng), nd(rng));
+      }
+      b.x[i] = {quantize(amplitude * rx.real()), quantize(amplitude * rx.imag())};
+      b.y[i] = {quantize(amplitude * ry.real()), quantize(amplitude * ry.imag())};
+    }
+    b.side.tag = tag & 0xffff;
+    b.side.didx = uint32_t(next_beat & 0xff);
+    b.side.mu = uint32_t((next_beat * 977) & 0xffff);
+    b.side.sidx = uint32_t(next_beat & 0xf);
+    b.side.erase = uint32_t((next_beat * 37) & 0xff);
+    b.side.marker = (next_beat % 13) == 0;
+    tag += 1;
+    next_beat++;
+    return b;
+  }
+};
+
+BeatIn random_beat(std::mt19937& rng, int range) {
+  std::uniform_int_distribution<int> d(-range, range);
+  BeatIn b;
+  for (int i = 0; i < 16; i++) {
+    b.x[i] = {d(rng), d(rng)};
+    b.y[i] = {d(rng), d(rng)};
+  }
+  b.side.tag = rng() & 0xffff;
+  b.side.mu = rng() & 0xffff;
+  b.side.didx = rng() & 0xff;
+  b.side.erase = rng() & 0xff;
+  return b;
+}
+
+// normalized correlation of an output stream with a transmit stream at a lag
+double correlation(const std::vector<BeatOut>& out, bool stream_y, const std::vector<cd>& tx, long from,
+                   int lag) {
+  cd cross = 0.0;
+  double po = 0.0, pt = 0.0;
+  for (long j = from; j < long(out.size()); j++) {
+    for (int k = 0; k < 8; k++) {
+      const long s = j * 8 + k + lag;
+      if (s < 0 || s >= long(tx.size())) continue;
+      const Cplx& c = stream_y ? out[j].y[k] : out[j].x[k];
+      const cd o(double(c.re), double(c.im));
+      cross += o * std::conj(tx[s]);
+      po += std::norm(o);
+      pt += std::norm(tx[s]);
+    }
+  }
+  if (po <= 0 || pt <= 0) return 0.0;
+  return std::abs(cross) / std::sqrt(po * pt);
+}
+
+// cases
+
+bool case_identity(long& checks) {
+  bool ok = true;
+  for (int mode = 0; mode < 4; mode++) {
+    Bench b(11 + mode);
+    b.cfg.mode = mode;
+    std::mt19937 rng(100 + mode);
+    for (int i = 0; i < 400; i++) b.send(random_beat(rng, 511));
+    b.idle(3);
+    // centre samples pass unchanged, checked from the inputs directly
+    for (size_t j = 0; j < b.outputs.size(); j++) {
+      for (int k = 0; k < 8; k++) {
+        b.res.check(b.outputs[j].x[k] == b.accepted[j].x[2 * k], "identity x", long(j));
+        const Cplx want_y = mode >= 2 ? b.accepted[j].y[2 * k] : Cplx{};
+        b.res.check(b.outputs[j].y[k] == want_y, "identity y", long(j));
+      }
+    }
+    b.res.check(b.outputs.size() == 400 - 6, "output count", 0);
+    checks += b.res.checks;
+    ok = ok && b.res.errors == 0;
+  }
+  return ok;
+}
+
+bool run_adapt_freeze(bool dp, long& checks) {
+  Bench b(dp ? 21 : 22);
+  Channel ch(dp ? 31 : 32);
+  ch.dp = dp;
+  ch.random_jones();
+  ch.noise_rms = 0.05;
+  b.cfg.mode = dp ? 3 : 1;
+  b.cfg.cma_en = true;
+  b.cfg.cma_step = 6;
+  for (int i = 0; i < 2500; i++) b.send(ch.beat());
+  b.cfg.freeze = true;
+  // repeat one beat while frozen, so every output after the pipeline fills is identical
+  const BeatIn still = ch.beat();
+  for (int i = 0; i < 1500; i++) b.send(i < 1000 ? ch.beat() : still);
+  const size_t last = b.outputs.size() - 1;
+  for (size_t j = last - 400; j < last; j++) {
+    for (int k = 0; k < 8; k++) {
+      b.res.check(b.outputs[j].x[k] == b.outputs[last].x[k], "frozen repeat x", long(j));
+      b.res.check(b.outputs[j].y[k] == b.outputs[last].y[k], "frozen repeat y", long(j));
+    }
+  }
+  checks += b.res.checks;
+  return b.res.errors == 0;
+}
+
+bool case_fir_sp(long& checks) { return run_adapt_freeze(false, checks); }
+bool case_fir_dp(long& checks) { return run_adapt_freeze(true, checks); }
+
+constexpr uint32_t kDispersionBound = 100;
+
+bool case_converge(long& checks) {
+  bool ok = true;
+  // the last state is close to an exchange of X and Y, so CMA pairs them crossed
+  const std::vector<std::pair<uint32_t, double>> states = {{101u, -1.0}, {202u, -1.0}, {303u, -1.0}, {404u, 1.35}};
+  for (const auto& [seed, theta] : states) {
+    Bench b(seed);
+    Channel ch(seed + 7);
+    ch.random_jones(theta);
+    ch.noise_rms = 0.03;
+    b.cfg.mode = 3;
+    b.cfg.cma_en = true;
+    b.cfg.cma_step = 6;
+    b.valid_rate = 0.8;
+    for (int i = 0; i < 5000; i++) {
+      b.cfg.cma_lane = i & 7;
+      b.send(ch.beat());
+    }
+    const uint32_t disp = b.dispersion();
+    std::printf("  seed %u: dispersion %u (bound %u)\n", seed, disp, kDispersionBound);
+    b.res.check(b.dispersion_valid(), "dispersion valid", 0);
+    b.res.check(disp < kDispersionBound, "dispersion bound", 0);
+    // each output carries one transmit polarization
+    const long from = long(b.outputs.size()) - 1000;
+    double best[2][2] = {{0, 0}, {0, 0}};
+    for (int o = 0; o < 2; o++) {
+      for (int lag = -2; lag <= 2; lag++) {
+        best[o][0] = std::max(best[o][0], correlation(b.outputs, o == 1, ch.sym_x, from, lag));
+        best[o][1] = std::max(best[o][1], correlation(b.outputs, o == 1, ch.sym_y, from, lag));
+      }
+    }
+    std::printf("  seed %u: |rho| X/x %.3f X/y %.3f Y/x %.3f Y/y %.3f\n", seed, best[0][0], best[0][1], best[1][0],
+                best[1][1]);
+    const bool straight = best[0][0] > 0.9 && best[1][1] > 0.9;
+    const bool crossed = best[0][1] > 0.9 && best[1][0] > 0.9;
+    b.res.check(straight || crossed, "polarization separation", 0);
+    if (theta >= 0.0) b.res.check(crossed, "crossed pairing", 0);
+    checks += b.res.checks;
+    ok = ok && b.res.errors == 0;
+  }
+  return ok;
+}
+
+bool case_fade(long& checks) {
+  Bench b(41);
+  Channel ch(42);
+  ch.random_jones();
+  b.cfg.mode = 3;
+  b.cfg.cma_en = true;
+  b.cfg.cma_step = 6;
+  std::mt19937 rng(43);
+  for (int i = 0; i < 3000; i++) {
+    BeatIn beat = ch.beat();
+    if (i % 97 == 5) beat.side.slip = true;
+    if (i % 211 == 17) beat.side.fade = true;
+    if (i == 600) b.cfg.fade = {true, 700, false, 0};
+    if (i == 900) b.cfg.fade = {true, 700, true, 800};
+    if (i == 2000) b.cfg.fade = {true, 2100, true, 2300};
+    b.send(beat);
+  }
+  b.idle(2);
+  // fade flags follow the tags of the window beats
+  for (size_t j = 0; j < b.outputs.size(); j++) {
+    const uint32_t tag = b.accepted[j].side.tag;
+    bool want = b.accepted[j].side.fade;
+    want = want || (tag >= 700 && tag < 800) || (tag >= 2100 && tag < 2300);
+    b.res.check(!want || b.outputs[j].side.fade, "fade flag", long(j));
+  }
+  checks += b.res.checks;
+  return b.res.errors == 0;
+}
+
+bool case_decim_lane(long& checks) {
+  Bench b(51);
+  Channel ch(52);
+  ch.random_jones();
+  ch.noise_rms = 0.05;
+  b.cfg.mode = 3;
+  b.cfg.cma_en = true;
+  std::mt19937 rng(53);
+  for (int i = 0; i < 3400; i++) {
+    if (i % 50 == 0) {
+      b.cfg.cma_decim = int(rng() % 4);
+      b.cfg.cma_lane = int(rng() % 8);
+      // now and then an extreme step, to reach tap saturation and the all-shifted-out case
+      const int extreme[] = {0, 1, 24, 25, 26, 31};
+      b.cfg.cma_step = (rng() % 4 == 0) ? extreme[rng() % 6] : 3 + int(rng() % 9);
+      b.cfg.cma_en = (rng() % 5) != 0;
+    }
+    if (i == 2000) b.cfg.cma_decim = 15;
+    // step 0 is unstable and drives the taps into saturation
+    if (i >= 2400) {
+      b.cfg.cma_en = true;
+      b.cfg.cma_decim = 0;
+      b.cfg.cma_step = 0;
+    }
+    b.send(ch.beat());
+  }
+  std::printf("  saturating tap updates: %ld\n", b.model.tap_saturations());
+  b.res.check(b.model.tap_saturations() > 0, "tap saturation reached", 0);
+  checks += b.res.checks;
+  return b.res.errors == 0;
+}
+
+bool case_ortho(long& checks) {
+  Bench b(61);
+  Channel ch(62);
+  ch.random_jones();
+  b.cfg.mode = 3;
+  b.cfg.cma_en = true;
+  b.cfg.cma_step = 6;
+  for (int i = 0; i < 3000; i++) {
+    b.cfg.ortho = (i == 1500) || (i == 2200) || (i == 2201);
+    b.cfg.freeze = (i == 2201);
+    b.send(ch.beat());
+  }
+  checks += b.res.checks;
+  return b.res.errors == 0;
+}
+
+bool case_map(long& checks) {
+  Bench b(71);
+  Channel ch(72);
+  ch.random_jones();
+  b.cfg.mode = 3;
+  b.cfg.cma_en = true;
+  b.cfg.cma_step = 6;
+  std::mt19937 rng(73);
+  for (int i = 0; i < 2500; i++) {
+    // dense, medium and sparse beats, the switching beat must not depend on the rate
+    b.valid_rate = i < 1200 ? 1.0 : (i < 1900 ? 0.6 : 0.15);
+    if (i > 500 && rng() % 40 == 0) {
+      b.cfg.map_valid = true;
+      b.cfg.map_swap = rng() & 1;
+      b.cfg.map_dx = int(rng() % 4);
+      b.cfg.map_dy = int(rng() % 4);
+      // hold the request for one to three cycles, with or without beats
+      const int hold = 1 + int(rng() % 3);
+      for (int h = 0; h < hold; h++) {
+        if (rng() & 1) {
+          b.cycle(nullptr);
+        } else {
+          const BeatIn beat = ch.beat();
+          b.cycle(&beat);
+        }
+      }
+      b.cfg.map_valid = false;
+      if (rng() & 1) b.cycle(nullptr);
+    }
+    b.send(ch.beat());
+  }
+  checks += b.res.checks;
+  return b.res.errors == 0;
+}
+
+bool case_flush(long& checks) {
+  Bench b(81);
+  Channel ch(82);
+  ch.random_jones();
+  b.cfg.mode = 3;
+  b.cfg.cma_en = true;
+  b.cfg.cma_step = 6;
+  for (int round = 0; round < 3; round++) {
+    const size_t before = b.outputs.size();
+    for (int i = 0; i < 800; i++) {
+      b.send(ch.beat());
+      if (i < 6) b.res.check(b.outputs.size() == before, "no output before the pipeline fills", long(i));
+    }
+    // a pending request is dropped by the flush, and one held across it never rises
+    b.cfg.map_valid = true;
+    b.cfg.map_swap = true;
+    b.cycle(nullptr);
+    b.cfg.map_valid = round == 1;
+    b.cfg.flush = true;
+    const BeatIn dropped = ch.beat();
+    b.cycle(&dropped);
+    b.cycle(nullptr);
+    b.cfg.flush = false;
+    b.cycle(nullptr);
+    b.cfg.map_valid = false;
+  }
+  checks += b.res.checks;
+  return b.res.errors == 0;
+}
+
+bool case_loop_latency(long& checks) {
+  Bench b(91);
+  b.cfg.mode = 1;
+  b.cfg.cma_en = true;
+  b.cfg.cma_step = 0;
+  b.cfg.cma_decim = 15;
+  b.valid_rate = 0.3;
+  BeatIn still;
+  for (int i = 0; i < 16; i++) still.x[i] = {100, -40};
+  for (int i = 0; i < 40; i++) b.send(still);
+  // only window 0 adapts, windows 1 on see the same samples until the update lands
+  int first_change = -1;
+  for (size_t j = 2; j < b.outputs.size(); j++) {
+    if (!(b.outputs[j].x[0] == b.outputs[1].x[0])) {
+      first_change = int(j);
+      break;
+    }
+  }
+  std::printf("  first window using the update: %d\n", first_change);
+  b.res.check(first_change == 9, "cma loop latency", first_change);
+  checks += b.res.checks;
+  return b.res.errors == 0;
+}
+
+bool case_sp_gating(long& checks) {
+  bool ok = true;
+  for (int mode = 0; mode < 2; mode++) {
+    Bench b(95 + mode);
+    Channel ch(97 + mode);
+    ch.dp = true;
+    ch.qpsk = mode == 1;
+    ch.random_jones();
+    b.cfg.mode = mode;
+    b.cfg.cma_en = true;
+    b.cfg.cma_step = 6;
+    for (int i = 0; i < 1500; i++) b.send(ch.beat());
+    for (const auto& o : b.outputs) {
+      for (int k = 0; k < 8; k++) b.res.check(o.y[k] == Cplx{}, "sp y zero", 0);
+    }
+    checks += b.res.checks;
+    ok = ok && b.res.errors == 0;
+  }
+  return ok;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  const std::string only = argc > 1 && argv[1][0] != '+' ? argv[1] : "";
+  struct Case {
+    const char* name;
+    std::function<bool(long&)> run;
+  };
+  const std::vector<Case> cases = {
+      {"identity", case_identity},   {"fir_sp", case_fir_sp},         {"fir_dp", case_fir_dp},
+      {"converge", case_converge},   {"fade", case_fade},             {"decim_lane", case_decim_lane},
+      {"ortho", case_ortho},         {"map", case_map},               {"flush", case_flush},
+      {"loop_latency", case_loop_latency}, {"sp_gating", case_sp_gating},
+  };
+  int passed = 0, failed = 0;
+  for (const auto& c : cases) {
+    if (!only.empty() && only != c.name) continue;
+    long checks = 0;
+    const bool ok = c.run(checks);
+    std::printf("%-14s %s (%ld checks)\n", c.name, ok ? "pass" : "FAIL", checks);
+    if (ok && checks > 0) passed++;
+    else failed++;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,443 @@
+module tb_fsy;
+  import nsy_pkg::*;
+
+  localparam int AMP_BPSK = 100;
+  localparam int AMP_QPSK = 71;
+  localparam int NOISE = 24;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  mode_e mode;
+  fsy_cfg_t cfg;
+  fsy_ctl_t ctl;
+  fade_t fade;
+  logic in_valid;
+  sym_beat_t in_beat;
+  logic out_valid;
+  frm_beat_t out_beat;
+  fsy_cpe_amb_t amb;
+  fsy_cpe_timing_t timing;
+  eq_map_t eq_map;
+  fsy_sts_t sts;
+
+  nsy_fsy u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .csr_fsy_mode  (mode),
+      .csr_fsy_cfg   (cfg),
+      .sup_fsy_ctl   (ctl),
+      .sup_fsy_fade  (fade),
+      .cpe_fsy_valid (in_valid),
+      .cpe_fsy_beat  (in_beat),
+      .fsy_llr_valid (out_valid),
+      .fsy_llr_beat  (out_beat),
+      .fsy_cpe_amb   (amb),
+      .fsy_cpe_timing(timing),
+      .fsy_eq_map    (eq_map),
+      .fsy_sup_sts   (sts)
+  );
+
+  int passed = 0;
+  int failed = 0;
+
+  // scenario settings
+  int frame_len;
+  int pilot_spacing_int;
+  int first_start;
+  int chan_quadrant;
+  int nosig_from;
+  int lost_at;
+  int fade_from;
+  int fade_len;
+  int sparse;
+  int qpsk;
+  bit pilot_bits[];
+
+  // emulated nsy_cpe ambiguity correction
+  int fix_quadrant;
+  longint fix_from;
+  int fix_quadrant_next;
+
+  // scenario results
+  longint beats_in;
+  longint beats_out;
+  int err_tags;
+  int err_symbols;
+  int err_starts;
+  int err_tentative;
+  int framed_beats;
+  int first_frame;
+  int fnum_offset;
+  bit fnum_known;
+  int start_events;
+  int amb_pulses;
+  int amb_quadrant;
+  int search_after_loss;
+  longint last_state_beat;
+  fsy_state_e prev_state;
+  longint first_event;
+  longint last_event;
+
+  function automatic int unsigned hash(input longint g, input int salt);
+    int unsigned h;
+    h = 32'(g) * 32'h9e37_79b1 ^ 32'(salt) * 32'h85eb_ca6b;
+    h = h ^ (h >> 15);
+    h = h * 32'h2c1b_3c6d;
+    h = h ^ (h >> 12);
+    return h;
+  endfunction
+
+  function automatic int class_of(input int pos);
+    if (pos < PREAMBLE_LEN) return int'(CLS_PREAMBLE);
+    if (cfg.pilots_on && ((pos - 64) % pilot_spacing_int) == 0) return int'(CLS_PILOT);
+    return int'(CLS_PAYLOAD);
+  endfunction
+
+  // transmitted signs of rails re and im, +1 for bit 0
+  task automatic tx_signs(input longint g, output int sign_re, output int sign_im);
+    int pos;
+    int bit_re;
+    int bit_im;
+    bit_re = int'(hash(g, 1) & 1);
+    bit_im = int'(hash(g, 2) & 1);
+    if (g >= first_start) begin
+      pos = int'((g - first_start) % frame_len);
+      if (pos < PREAMBLE_LEN) begin
+        bit_re = int'(cfg.pattern_a[pos]);
+        bit_im = bit_re;
+      end else if (class_of(pos) == int'(CLS_PILOT)) begin
+        bit_re = int'(pilot_bits[(pos-64)/pilot_spacing_int]);
+        bit_im = bit_re;
+      end
+    end
+    sign_re = bit_re ? -1 : 1;
+    sign_im = bit_im ? -1 : 1;
+  endtask
+
+  function automatic int noise(input longint g, input int salt);
+    return int'(hash(g, salt) % (2 * NOISE + 1)) - NOISE;
+  endfunction
+
+  task automatic make_beat(input longint n, output sym_beat_t beat);
+    int quadrant;
+    beat = '0;
+    quadrant = (n >= fix_from) ? (chan_quadrant - fix_quadrant_next) & 3 :
+        (chan_quadrant - fix_quadrant) & 3;
+    for (int i = 0; i < SYM_PER_BEAT; i++) begin
+      longint g;
+      int sign_re;
+      int sign_im;
+      int re;
+      int im;
+      int rot_re;
+      int rot_im;
+      g = 8 * n + i;
+      if (lost_at >= 0 && n >= lost_at) g = g + 1;
+      tx_signs(g, sign_re, sign_im);
+      if (nosig_from >= 0 && n >= nosig_from) begin
+        re = noise(g, 3);
+        im = noise(g, 4);
+      end else if (qpsk != 0) begin
+        re = AMP_QPSK * sign_re + noise(g, 3);
+        im = AMP_QPSK * sign_im + noise(g, 4);
+      end else begin
+        re = AMP_BPSK * sign_re + noise(g, 3);
+        im = noise(g, 4);
+      end
+      unique case (quadrant)
+        1: begin
+          rot_re = -im;
+          rot_im = re;
+        end
+        2: begin
+          rot_re = -re;
+          rot_im = -im;
+        end
+        3: begin
+          rot_re = im;
+          rot_im = -re;
+        end
+        default: begin
+          rot_re = re;
+          rot_im = im;
+        end
+      endcase
+      beat.x[i].re = SYM_W'(rot_re);
+      beat.x[i].im = SYM_W'(rot_im);
+    end
+    beat.side.tag  = TAG_W'(n);
+    beat.side.fade = (fade_len > 0 && n >= fade_from && n < fade_from + fade_len);
+    beat.side.didx = DIDX_W'(n);
+  endtask
+
+  // output checks against the transmitted frame structure
+  task automatic check_output();
+    longint b;
+    b = beats_out;
+    beats_out++;
+    for (int i = 0; i < SYM_PER_BEAT; i++) begin
+      longint g;
+      int cls;
+      int pos;
+      int frame;
+      int true_pos;
+      int true_frame;
+      int sign_re;
+      int sign_im;
+      g = 8 * b + i;
+      if (lost_at >= 0 && b >= lost_at) begin
+        g = g + 1;
+        if (b < lost_at + 40) continue;
+      end
+      cls = int'(out_beat.frm.cls[i]);
+      if (cls == int'(CLS_IDLE)) continue;
+      pos   = int'(out_beat.frm.pos) + i;
+      frame = int'(out_beat.frm.fnum);
+      if (pos >= frame_len) begin
+        pos -= frame_len;
+        frame++;
+      end
+      if (g < first_start) begin
+        err_tags++;
+        continue;
+      end
+      true_pos   = int'((g - first_start) % frame_len);
+      true_frame = int'((g - first_start) / frame_len);
+      if (!fnum_known) begin
+        fnum_known  = 1'b1;
+        fnum_offset = frame - true_frame;
+        first_frame = true_frame;
+      end
+      if (pos != true_pos || frame - true_frame != fnum_offset || cls != class_of(true_pos)) begin
+        if (err_tags < 5) begin
+          $display("tag error beat %0d lane %0d: pos %0d/%0d frame %0d/%0d cls %0d/%0d", b, i, pos,
+                   true_pos, frame, true_frame, cls, class_of(true_pos));
+        end
+        err_tags++;
+      end
+      if (true_frame == first_frame && !out_beat.frm.tentative) err_tentative++;
+      if (true_frame >= first_frame + 2 && out_beat.frm.tentative) err_tentative++;
+      if (cls == int'(CLS_PAYLOAD) && (nosig_from < 0 || b < nosig_from)) begin
+        tx_signs(g, sign_re, sign_im);
+        if ((out_beat.sym.x[i].re < 0) != (sign_re < 0)) err_symbols++;
+        if (qpsk != 0 && ((out_beat.sym.x[i].im < 0) != (sign_im < 0))) err_symbols++;
+      end
+    end
+    if (out_beat.frm.cls != '0) framed_beats++;
+  endtask
+
+  task automatic check_events();
+    longint t;
+    longint b;
+    longint index;
+    t = beats_in - 1;
+    b = t - 7;
+    if (sts.frame_start) begin
+      start_events++;
+      if (sts.state == FSY_VERIFY && prev_state == FSY_SEARCH) begin
+        index = (sts.start_lane != 0) ? 8 * (b - 8) + longint'(sts.start_lane) : 8 * (b - 7);
+      end else begin
+        index = 8 * b + longint'(sts.start_lane);
+      end
+      if (lost_at >= 0 && index >= 8 * longint'(lost_at)) index = index + 1;
+      if (lost_at >= 0 && index >= 8 * longint'(lost_at) && index < 8 * longint'(lost_at + 40)) begin
+        // the flywheel realigns only after the pilot check
+      end else if (index < first_start || ((index - first_start) % frame_len) != 0) begin
+        if (err_starts < 5) $display("frame start at symbol %0d is not a frame boundary", index);
+        err_starts++;
+      end
+      if (first_event < 0) first_event = index;
+      last_event = index;
+    end
+    prev_state = sts.state;
+    if (amb.valid) begin
+      amb_pulses++;
+      if (amb_pulses == 1) amb_quadrant = int'(amb.quadrant[0]);
+      fix_quadrant = fix_quadrant_next;
+      fix_quadrant_next = (fix_quadrant_next + int'(amb.quadrant[0])) & 3;
+      fix_from = t + 2;
+    end
+    if (sts.state == FSY_SEARCH && fnum_known) search_after_loss = 1;
+  endtask
+
+  task automatic run_beats(input longint count);
+    longint sent;
+    longint cycle;
+    sent  = 0;
+    cycle = 0;
+    while (sent < count) begin
+      @(negedge clk);
+      if (in_valid) begin
+        beats_in++;
+        check_events();
+      end
+      if (out_valid) check_output();
+      cycle++;
+      if (sparse != 0 && (hash(cycle, 9) % 3) == 0) begin
+        in_valid = 1'b0;
+      end else begin
+        in_valid = 1'b1;
+        make_beat(beats_in, in_beat);
+        sent++;
+      end
+    end
+    @(negedge clk);
+    if (in_valid) begin
+      beats_in++;
+      check_events();
+    end
+    if (out_valid) check_output();
+    in_valid = 1'b0;
+  endtask
+
+  task automatic expect_check(input string name, input bit ok);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endtask
+
+  task automatic start_scenario(input int length, input int offset, input mode_e scenario_mode,
+                                input int quadrant, input bit pilots, input int spacing);
+    int unsigned r;
+    mode = scenario_mode;
+    qpsk = (scenario_mode == MODE_SP_QPSK || scenario_mode == MODE_DP_QPSK) ? 1 : 0;
+    frame_len = length;
+    first_start = offset;
+    chan_quadrant = quadrant;
+    nosig_from = -1;
+    lost_at = -1;
+    fade_from = 0;
+    fade_len = 0;
+    sparse = 0;
+    cfg.frame_len = FLEN_W'(length);
+    cfg.pilots_on = pilots;
+    cfg.pilot_spacing = PSPC_W'(spacing);
+    pilot_spacing_int = spacing;
+    pilot_bits = new[length / 16 + 2];
+    r = 32'(PRBS_SEED_X);
+    foreach (pilot_bits[k]) begin
+      pilot_bits[k] = r[14];
+      r = {17'd0, r[13:0], r[14] ^ r[13]};
+    end
+    fix_quadrant = 0;
+    fix_quadrant_next = 0;
+    fix_from = 0;
+    beats_in = 0;
+    beats_out = 0;
+    err_tags = 0;
+    err_symbols = 0;
+    err_starts = 0;
+    err_tentative = 0;
+    framed_beats = 0;
+    first_frame = 0;
+    fnum_offset = 0;
+    fnum_known = 1'b0;
+    start_events = 0;
+    amb_pulses = 0;
+    amb_quadrant = 0;
+    search_after_loss = 0;
+    last_state_beat = 0;
+    prev_state = FSY_SEARCH;
+    first_event = -1;
+    last_event = -1;
+    @(negedge clk);
+    ctl.flush = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    ctl.flush = 1'b0;
+  endtask
+
+  task automatic finish_scenario(input string name, input int frames_min, input bit want_amb,
+                                 input int want_quadrant);
+    expect_check({name, " detected"}, fnum_known && first_frame <= 2);
+    expect_check({name, " tags"}, err_tags == 0 && framed_beats > 0);
+    expect_check({name, " symbols"}, err_symbols == 0);
+    expect_check({name, " frame starts"}, err_starts == 0 && start_events >= frames_min);
+    // one flywheel wrap per frame length, none missing and none extra
+    if (lost_at < 0) begin
+      expect_check({name, " wrap count"},
+                   first_event >= 0 && (last_event - first_event) / frame_len + 1 == start_events);
+    end
+    expect_check({name, " tentative"}, err_tentative == 0);
+    expect_check(
+        {name, " hand-over quadrant"},
+        amb_pulses >= 1 && amb_quadrant == want_quadrant && (want_amb || want_quadrant == 0));
+    $display("%s: framed beats %0d, starts %0d, tag errors %0d, symbol errors %0d, amb %0d", name,
+             framed_beats, start_events, err_tags, err_symbols, amb_pulses);
+  endtask
+
+  initial begin
+    mode = MODE_SP_BPSK;
+    cfg = '0;
+    cfg.thresh_mult = 8'h60;
+    cfg.verify_win = 4'd2;
+    cfg.pattern_a = PATTERN_A_RESET;
+    cfg.pattern_b = PATTERN_B_RESET;
+    cfg.miss_limit = 4'd3;
+    cfg.map_lead = 6'd16;
+    ctl = '0;
+    fade = '0;
+    in_valid = 1'b0;
+    in_beat = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // frame length 1024
+    start_scenario(1024, 299, MODE_SP_BPSK, 0, 1'b0, 64);
+    run_beats(128 * 8);
+    finish_scenario("f1024", 4, 1'b0, 0);
+
+    // frame length 1027 with pilots and sparse beats
+    start_scenario(1027, 517, MODE_SP_BPSK, 0, 1'b1, 16);
+    sparse = 1;
+    run_beats(1027);
+    finish_scenario("f1027 pilots sparse", 4, 1'b0, 0);
+
+    // longest frame, three frames
+    start_scenario(262144, 1203, MODE_SP_BPSK, 0, 1'b1, 4096);
+    run_beats(32768 * 3 + 400);
+    finish_scenario("f262144", 2, 1'b0, 0);
+
+    // inverted preamble
+    start_scenario(1024, 333, MODE_SP_BPSK, 2, 1'b1, 64);
+    run_beats(128 * 6);
+    finish_scenario("inverted", 3, 1'b1, 2);
+
+    // qpsk rotated by 90 degrees
+    start_scenario(1027, 100, MODE_SP_QPSK, 1, 1'b1, 32);
+    run_beats(1027);
+    finish_scenario("qpsk rotated", 4, 1'b1, 1);
+
+    // signal lost after lock, holdover then search
+    start_scenario(1024, 299, MODE_SP_BPSK, 0, 1'b0, 64);
+    nosig_from = 128 * 5;
+    run_beats(128 * 12);
+    finish_scenario("holdover", 4, 1'b0, 0);
+    expect_check("holdover search", search_after_loss == 1);
+
+    // a symbol lost in a fade, realigned by the pilots
+    start_scenario(1024, 299, MODE_SP_BPSK, 0, 1'b1, 16);
+    fade_from = 128 * 4 + 20;
+    fade_len  = 6;
+    lost_at   = fade_from + 2;
+    run_beats(128 * 6);
+    finish_scenario("pilot realign bpsk", 4, 1'b0, 0);
+
+    start_scenario(1024, 299, MODE_SP_QPSK, 0, 1'b1, 16);
+    fade_from = 128 * 4 + 20;
+    fade_len  = 6;
+    lost_at   = fade_from + 2;
+    run_beats(128 * 6);
+    finish_scenario("pilot realign qpsk", 4, 1'b0, 0);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

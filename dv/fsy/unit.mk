@@ -1,0 +1,18 @@
+FSY_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+FSY_ROOT := $(abspath $(FSY_DIR)/../..)
+FSY_BUILD := $(BUILD)/fsy
+RTL_DIR ?= rtl
+FSY_RTL := $(abspath $(RTL_DIR))
+
+UNIT_TESTS += test-fsy
+
+.PHONY: test-fsy
+test-fsy:
+	mkdir -p $(FSY_BUILD)
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_fsy \
+	  -Mdir $(FSY_BUILD)/obj -o Vtb_fsy \
+	  $(FSY_RTL)/nsy_pkg.sv \
+	  $(addprefix $(FSY_RTL)/,$(shell cat $(FSY_RTL)/nsy_fsy.f)) \
+	  $(FSY_ROOT)/dv/checkers/nsy_fsy_chk.sv $(FSY_ROOT)/dv/fsy/tb_fsy.sv > $(FSY_BUILD)/build.log
+	$(FSY_BUILD)/obj/Vtb_fsy | tee $(FSY_BUILD)/run.log
+	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(FSY_BUILD)/run.log | tail -n 1 | grep -Eq ' 0 failed$$'

@@ -1,0 +1,622 @@
+module tb_llr;
+  import nsy_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  mode_e mode;
+  llr_cfg_t cfg;
+  llr_ctl_t ctl;
+  logic in_valid;
+  frm_beat_t in_beat;
+  logic tvalid;
+  logic tready;
+  logic [AXIS_DATA_W-1:0] tdata;
+  logic [AXIS_USER_W-1:0] tuser;
+  logic tlast;
+  logic [15:0] snr;
+  llr_sts_t sts;
+
+  nsy_llr u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .csr_llr_mode (mode),
+      .csr_llr_cfg  (cfg),
+      .sup_llr_ctl  (ctl),
+      .fsy_llr_valid(in_valid),
+      .fsy_llr_beat (in_beat),
+      .m_axis_tvalid(tvalid),
+      .m_axis_tready(tready),
+      .m_axis_tdata (tdata),
+      .m_axis_tuser (tuser),
+      .m_axis_tlast (tlast),
+      .llr_eq_snr   (snr),
+      .llr_sup_sts  (sts)
+  );
+
+  int passed = 0;
+  int failed = 0;
+  longint drop_base;
+  longint discard_base;
+
+  // reference codewords, one beat is {tlast, tuser, tdata}
+  typedef logic [AXIS_DATA_W+AXIS_USER_W:0] out_word_t;
+  typedef out_word_t codeword_t[$];
+  codeword_t exp_cw[$];
+  codeword_t got_cw[$];
+  out_word_t got_cur[$];
+
+  // scenario settings
+  int frame_len;
+  int spacing;
+  int pilots;
+  int bits;
+  int ncw;
+  int erase_rate;
+  int ready_mode;
+  int stall_from;
+  int stall_len;
+  longint cycle;
+
+  // reference estimator
+  longint ref_beat;
+  int ref_qual;
+  longint ref_s1;
+  longint ref_s2;
+  bit ref_est_valid;
+  longint ref_gain;
+  int ref_shift;
+  bit pend_valid[$];
+  longint pend_from[$];
+  longint pend_gain[$];
+  int pend_shift[$];
+
+  // reference placement
+  int ref_mode;
+  longint ref_fc;
+  longint ref_pexp;
+  longint ref_k;
+  bit ref_pre;
+  int cw_llr[$];
+  bit cw_forced[$];
+  longint cw_fnum;
+  longint ref_discard;
+
+  function automatic int unsigned hash(input longint g, input int salt);
+    int unsigned h;
+    h = 32'(g) * 32'h9e37_79b1 ^ 32'(salt) * 32'h85eb_ca6b;
+    h = h ^ (h >> 15);
+    h = h * 32'h2c1b_3c6d;
+    h = h ^ (h >> 12);
+    return h;
+  endfunction
+
+  function automatic bit is_payload_pos(input longint x);
+    if (x < 64) return 0;
+    if (pilots != 0 && ((x - 64) % spacing) == 0) return 0;
+    return 1;
+  endfunction
+
+  function automatic int msb(input longint value);
+    int index;
+    index = 0;
+    for (int b = 0; b < 40; b++) begin
+      if (value[b]) index = b;
+    end
+    return index;
+  endfunction
+
+  // estimator and gain written from the specification
+  task automatic ref_estimate(input frm_beat_t beat);
+    int log_n;
+    longint a4;
+    longint p8;
+    longint v8;
+    longint m;
+    longint recip;
+    longint gm;
+    int k;
+    int kg;
+    longint gn;
+    int e;
+    if (beat.sym.side.fade || beat.sym.side.erase != 0) return;
+    for (int i = 0; i < 8; i++) begin
+      int values[4];
+      values[0] = beat.sym.x[i].re;
+      values[1] = beat.sym.x[i].im;
+      values[2] = beat.sym.y[i].re;
+      values[3] = beat.sym.y[i].im;
+      for (int r = 0; r < 4; r++) begin
+        bit on;
+        on = (r == 0) || (r == 1 && bits != 1 && mode != MODE_DP_BPSK) ||
+            (r == 2 && (mode == MODE_DP_BPSK || mode == MODE_DP_QPSK)) ||
+            (r == 3 && mode == MODE_DP_QPSK);
+        if (on) begin
+          ref_s1 += (values[r] < 0) ? -values[r] : values[r];
+          ref_s2 += values[r] * values[r];
+        end
+      end
+    end
+    ref_qual++;
+    if (ref_qual < 64) return;
+    log_n = 9 + ((bits == 1) ? 0 : (bits == 2) ? 1 : 2);
+    a4 = (ref_s1 + (64'd1 << (log_n - 5))) >> (log_n - 4);
+    p8 = (ref_s2 + (64'd1 << (log_n - 9))) >> (log_n - 8);
+    v8 = p8 - a4 * a4;
+    if (v8 < 1) v8 = 1;
+    k = msb(v8);
+    m = (k < 7) ? (v8 << (7 - k)) : (v8 >> (k - 7));
+    recip = ((64'd1 << 15) + m / 2) / m;
+    gm = a4 * recip;
+    kg = msb(gm);
+    gn = (kg >= 11) ? (gm >> (kg - 11)) : (gm << (11 - kg));
+    if (gm == 0) gn = 0;
+    e = k + 18 - kg - int'(cfg.noise_shift);
+    if (e < 0) e = 0;
+    if (e > 23) e = 23;
+    pend_valid.push_back(1);
+    pend_from.push_back(ref_beat + 12);
+    pend_gain.push_back(gn);
+    pend_shift.push_back(e);
+    ref_qual = 0;
+    ref_s1   = 0;
+    ref_s2   = 0;
+  endtask
+
+  function automatic int ref_llr(input int y);
+    longint x;
+    longint r;
+    if (ref_shift == 0) return (y == 0) ? 0 : (y < 0 ? -31 : 31);
+    x = longint'(y) * ref_gain;
+    r = (x + (64'sd1 <<< (ref_shift - 1))) >>> ref_shift;
+    if (r > 31) r = 31;
+    if (r < -31) r = -31;
+    return int'(r);
+  endfunction
+
+  task automatic emit_codeword();
+    codeword_t cw;
+    for (int b = 0; b < ncw / 32; b++) begin
+      out_word_t word;
+      bit erasure;
+      word = '0;
+      erasure = 0;
+      for (int s = 0; s < 32; s++) begin
+        word[6*s+:6] = 6'(cw_llr[32*b+s]);
+        erasure |= cw_forced[32*b+s];
+      end
+      word[AXIS_DATA_W] = (b == 0);
+      word[AXIS_DATA_W+1] = erasure;
+      word[AXIS_DATA_W+2+:32] = 32'(cw_fnum);
+      word[AXIS_DATA_W+AXIS_USER_W] = (b == ncw / 32 - 1);
+      cw.push_back(word);
+    end
+    exp_cw.push_back(cw);
+    cw_llr.delete();
+    cw_forced.delete();
+  endtask
+
+  task automatic discard_codeword();
+    ref_discard += cw_llr.size();
+    cw_llr.delete();
+    cw_forced.delete();
+  endtask
+
+  // lane by lane placement written from the specification
+  task automatic ref_beat_in(input frm_beat_t beat);
+    while (pend_valid.size() > 0 && pend_from[0] <= ref_beat) begin
+      ref_est_valid = 1;
+      ref_gain = pend_gain[0];
+      ref_shift = pend_shift[0];
+      void'(pend_valid.pop_front());
+      void'(pend_from.pop_front());
+      void'(pend_gain.pop_front());
+      void'(pend_shift.pop_front());
+    end
+    for (int i = 0; i < 8; i++) begin
+      sym_class_e cls;
+      longint p;
+      longint f;
+      bit do_close;
+      bit do_discard;
+      int values[$];
+      bit forced_flags[$];
+      cls = beat.frm.cls[i];
+      p = longint'(beat.frm.pos) + i;
+      f = longint'(beat.frm.fnum);
+      do_close = 0;
+      do_discard = 0;
+      if (cls == CLS_IDLE) begin
+        do_close = (ref_mode == 1);
+        ref_mode = 0;
+      end else if (cls == CLS_PREAMBLE) begin
+        ref_pre = 1;
+      end else begin
+        if (ref_mode == 0 || f != ref_fc) begin
+          if (ref_mode == 1) begin
+            if (ref_pre && f == ((ref_fc + 1) & 64'hffff_ffff)) do_discard = 1;
+            else do_close = 1;
+          end
+          ref_fc   = f;
+          ref_pexp = 64;
+          ref_pre  = 0;
+          ref_mode = 1;
+        end
+        if (ref_mode == 2) begin
+          if (cls == CLS_PAYLOAD) ref_discard += bits;
+        end else if (p >= ref_pexp && p - ref_pexp > 16) begin
+          do_close = 1;
+          ref_mode = 2;
+          if (cls == CLS_PAYLOAD) ref_discard += bits;
+        end else if (p >= ref_pexp) begin
+          for (longint x = ref_pexp; x < p; x++) begin
+            if (is_payload_pos(x)) begin
+              for (int t = 0; t < bits; t++) begin
+                values.push_back(0);
+                forced_flags.push_back(1);
+              end
+            end
+          end
+          if (cls == CLS_PAYLOAD) begin
+            int rails  [4];
+            bit forced;
+            forced   = beat.sym.side.erase[i] || beat.sym.side.fade || !ref_est_valid;
+            rails[0] = beat.sym.x[i].re;
+            rails[1] = (mode == MODE_DP_BPSK) ? int'(beat.sym.y[i].re) : int'(beat.sym.x[i].im);
+            rails[2] = beat.sym.y[i].re;
+            rails[3] = beat.sym.y[i].im;
+            for (int t = 0; t < bits; t++) begin
+              values.push_back(forced ? 0 : ref_llr(rails[t]));
+              forced_flags.push_back(forced);
+            end
+          end
+          ref_pexp = p + 1;
+        end
+      end
+      if (do_discard) discard_codeword();
+      if (do_close) begin
+        while (cw_llr.size() > 0 && cw_llr.size() < ncw) begin
+          cw_llr.push_back(0);
+          cw_forced.push_back(1);
+        end
+      end
+      foreach (values[v]) begin
+        if (cw_llr.size() == 0) cw_fnum = ref_fc;
+        cw_llr.push_back(values[v]);
+        cw_forced.push_back(forced_flags[v]);
+        if (cw_llr.size() == ncw) emit_codeword();
+      end
+      if (cw_llr.size() == ncw) emit_codeword();
+    end
+    ref_estimate(beat);
+    ref_beat++;
+  endtask
+
+  task automatic ref_flush();
+    flush_close = 1;
+    ref_mode = 0;
+    ref_pre = 0;
+    ref_beat = 0;
+    ref_qual = 0;
+    ref_s1 = 0;
+    ref_s2 = 0;
+    ref_est_valid = 0;
+    pend_valid.delete();
+    pend_from.delete();
+    pend_gain.delete();
+    pend_shift.delete();
+  endtask
+
+  // stimulus state, as nsy_fsy would tag the beats
+  longint gen_pos;
+  longint gen_fnum;
+  longint gen_g;
+  bit gen_framed;
+
+  task automatic make_beat(input int idle_lanes, input int step, input bit slip, input bit fade,
+                           output frm_beat_t beat);
+    beat = '0;
+    if (slip) gen_pos += 8;
+    if (gen_pos >= frame_len) begin
+      gen_pos -= frame_len;
+      gen_fnum++;
+    end
+    beat.frm.pos = POS_W'(gen_pos);
+    beat.frm.fnum = FNUM_W'(gen_fnum);
+    beat.sym.side.slip = slip;
+    beat.sym.side.fade = fade;
+    for (int i = 0; i < 8; i++) begin
+      longint q;
+      q = gen_pos + i;
+      if (!gen_framed || i < idle_lanes) begin
+        beat.frm.cls[i] = CLS_IDLE;
+      end else if (q >= frame_len) begin
+        beat.frm.cls[i] = CLS_PREAMBLE;
+      end else if (q < 64) begin
+        beat.frm.cls[i] = CLS_PREAMBLE;
+      end else if (pilots != 0 && ((q - 64) % spacing) == 0) begin
+        beat.frm.cls[i] = CLS_PILOT;
+      end else begin
+        beat.frm.cls[i] = CLS_PAYLOAD;
+      end
+      beat.sym.x[i].re = SYM_W'(int'(hash(gen_g + i, 1) % 301) - 150);
+      beat.sym.x[i].im = SYM_W'(int'(hash(gen_g + i, 2) % 301) - 150);
+      beat.sym.y[i].re = SYM_W'(int'(hash(gen_g + i, 3) % 301) - 150);
+      beat.sym.y[i].im = SYM_W'(int'(hash(gen_g + i, 4) % 301) - 150);
+      if (erase_rate != 0 && (hash(gen_g + i, 5) % erase_rate) == 0) beat.sym.side.erase[i] = 1'b1;
+    end
+    gen_g += 8;
+    gen_pos += 8 + step;
+  endtask
+
+  // handshake of the coming edge, taken at the falling edge before it
+  task automatic collect();
+    if (tvalid && tready) begin
+      got_cur.push_back({tlast, tuser, tdata});
+      if (tlast) begin
+        got_cw.push_back(got_cur);
+        got_cur.delete();
+      end
+    end
+    cycle++;
+  endtask
+
+  function automatic logic ready_now();
+    if (ready_mode == 1) return (hash(cycle, 7) % 4) != 0;
+    if (ready_mode == 2) return !(cycle >= stall_from && cycle < stall_from + stall_len);
+    return 1'b1;
+  endfunction
+
+  // the llr path places a beat when the fourth beat after it arrives
+  frm_beat_t ref_queue[$];
+
+  task automatic drive(input frm_beat_t beat);
+    @(negedge clk);
+    in_valid = 1'b1;
+    in_beat  = beat;
+    tready   = ready_now();
+    collect();
+    ref_queue.push_back(beat);
+    ref_kick = !ref_kick;
+  endtask
+
+  bit ref_kick = 0;
+  bit flush_close = 0;
+
+  always @(ref_kick or flush_close) begin
+    if (flush_close) begin
+      while (cw_llr.size() > 0 && cw_llr.size() < ncw) begin
+        cw_llr.push_back(0);
+        cw_forced.push_back(1);
+      end
+      if (cw_llr.size() == ncw) emit_codeword();
+      flush_close = 0;
+    end
+    while (ref_queue.size() > 4) ref_beat_in(ref_queue.pop_front());
+  end
+
+  task automatic drain(input int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      in_valid = 1'b0;
+      tready   = ready_now();
+      collect();
+    end
+  endtask
+
+  task automatic run_frame_beats(input longint count, input int step_at, input int step,
+                                 input int slip_at);
+    for (longint n = 0; n < count; n++) begin
+      frm_beat_t beat;
+      make_beat(0, (n == step_at) ? step : 0, n == slip_at, 1'b0, beat);
+      drive(beat);
+    end
+  endtask
+
+  task automatic start(input mode_e scenario_mode, input int length, input int pilot_on,
+                       input int pilot_spacing, input int codeword, input int erase);
+    mode = scenario_mode;
+    bits = (scenario_mode == MODE_SP_BPSK) ? 1 : (scenario_mode == MODE_DP_QPSK) ? 4 : 2;
+    frame_len = length;
+    pilots = pilot_on;
+    spacing = pilot_spacing;
+    ncw = codeword;
+    erase_rate = erase;
+    cfg.n_cw = NCW_W'(codeword);
+    cfg.pilots_on = pilot_on[0];
+    cfg.pilot_spacing = PSPC_W'(pilot_spacing);
+    ready_mode = 0;
+    exp_cw.delete();
+    got_cw.delete();
+    got_cur.delete();
+    ref_discard = 0;
+    ref_fc = 0;
+    ref_k = 0;
+    ref_pexp = 64;
+    cw_llr.delete();
+    cw_forced.delete();
+    @(negedge clk);
+    in_valid  = 1'b0;
+    ctl.flush = 1'b1;
+    ref_queue.delete();
+    ref_flush();
+    exp_cw.delete();
+    ref_discard = 0;
+    drain(3);
+    ctl.flush = 1'b0;
+    got_cw.delete();
+    got_cur.delete();
+    drop_base = longint'(sts.drop_count);
+    discard_base = longint'(sts.discard_count);
+    gen_pos = 0;
+    gen_fnum = 40;
+    gen_g = 0;
+    gen_framed = 0;
+  endtask
+
+  // detection beat as nsy_fsy delivers it, lane j holds symbol 63
+  task automatic acquire(input int lead_beats, input int lane);
+    frm_beat_t beat;
+    for (int n = 0; n < lead_beats; n++) begin
+      make_beat(0, 0, 1'b0, 1'b0, beat);
+      drive(beat);
+    end
+    gen_framed = 1;
+    gen_pos = 63 - lane;
+    make_beat(lane + 1, 0, 1'b0, 1'b0, beat);
+    drive(beat);
+  endtask
+
+  task automatic idle_tail(input int count);
+    frm_beat_t beat;
+    gen_framed = 0;
+    for (int n = 0; n < count; n++) begin
+      make_beat(0, 0, 1'b0, 1'b0, beat);
+      drive(beat);
+    end
+  endtask
+
+  // delivered codewords are the reference with whole codewords missing
+  task automatic compare(input string name, input int expect_drops, input int check_discard);
+    int skipped;
+    int mismatch;
+    int got_index;
+    int exp_index;
+    skipped   = 0;
+    mismatch  = 0;
+    exp_index = 0;
+    for (got_index = 0; got_index < got_cw.size(); got_index++) begin
+      bit found;
+      found = 0;
+      while (exp_index < exp_cw.size() && !found) begin
+        if (exp_cw[exp_index] == got_cw[got_index]) begin
+          found = 1;
+        end else begin
+          skipped++;
+        end
+        exp_index++;
+      end
+      if (!found) begin
+        mismatch++;
+        if (mismatch < 3) begin
+          $display("%s: delivered codeword %0d matches no reference codeword", name, got_index);
+          if (got_index < exp_cw.size()) begin
+            for (int b = 0; b < got_cw[got_index].size() && b < exp_cw[got_index].size(); b++) begin
+              if (got_cw[got_index][b] != exp_cw[got_index][b]) begin
+                $display("  beat %0d got %h", b, got_cw[got_index][b]);
+                $display("  beat %0d exp %h", b, exp_cw[got_index][b]);
+                break;
+              end
+            end
+          end
+        end
+      end
+    end
+    skipped += exp_cw.size() - exp_index;
+    $display("%s: reference %0d, delivered %0d, skipped %0d, drops %0d, discard %0d/%0d", name,
+             exp_cw.size(), got_cw.size(), skipped, longint'(sts.drop_count) - drop_base,
+             longint'(sts.discard_count) - discard_base, ref_discard);
+    expect_check({name, " codewords"}, mismatch == 0 && got_cw.size() > 0 && got_cur.size() == 0);
+    if (expect_drops == 0) begin
+      expect_check({name, " no drops"}, skipped == 0 && longint'(sts.drop_count) == drop_base);
+    end else begin
+      expect_check({name, " drops counted"},
+                   skipped > 0 && skipped == longint'(sts.drop_count) - drop_base);
+    end
+    if (check_discard != 0) begin
+      expect_check({name, " discard count"},
+                   longint'(sts.discard_count) - discard_base == ref_discard);
+    end
+  endtask
+
+  task automatic expect_check(input string name, input bit ok);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endtask
+
+  initial begin
+    mode = MODE_SP_BPSK;
+    cfg = '0;
+    cfg.noise_shift = 4'd5;
+    ctl = '0;
+    in_valid = 1'b0;
+    in_beat = '0;
+    tready = 1'b1;
+    cycle = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // back to back codewords of 16384 llrs at 32 llrs per clock
+    start(MODE_DP_QPSK, 262144, 0, 64, 16384, 0);
+    acquire(80, 5);
+    run_frame_beats(32768 + 64, -1, 0, -1);
+    idle_tail(8);
+    drain(1200);
+    compare("ncw16384 back to back", 0, 1);
+
+    // positions stepped forward and back, slip, erasures and pilots
+    start(MODE_SP_QPSK, 1027, 1, 16, 64, 40);
+    acquire(80, 2);
+    run_frame_beats(128 * 3, 200, 1, 300);
+    run_frame_beats(128 * 2, 60, -1, -1);
+    idle_tail(8);
+    drain(300);
+    compare("steps and slip", 0, 0);
+
+    // early frame end closes with erasures, leftovers discarded and counted
+    start(MODE_SP_BPSK, 1024, 1, 32, 256, 0);
+    acquire(80, 7);
+    run_frame_beats(128 * 2 + 50, -1, 0, -1);
+    idle_tail(8);
+    drain(300);
+    compare("frame ends", 0, 1);
+
+    // random backpressure
+    start(MODE_DP_QPSK, 4096, 1, 64, 1024, 50);
+    ready_mode = 1;
+    acquire(80, 0);
+    run_frame_beats(512 * 6, -1, 0, -1);
+    idle_tail(8);
+    drain(3000);
+    compare("random backpressure", 1, 0);
+
+    // stall longer than the fifo
+    start(MODE_DP_QPSK, 8192, 0, 64, 2048, 0);
+    ready_mode = 2;
+    stall_from = int'(cycle) + 400;
+    stall_len  = 2500;
+    acquire(80, 3);
+    run_frame_beats(1024 * 3, -1, 0, -1);
+    idle_tail(8);
+    drain(3000);
+    compare("long stall", 1, 0);
+
+    // flush in a codeword
+    start(MODE_DP_BPSK, 2048, 0, 64, 4096, 0);
+    acquire(80, 4);
+    run_frame_beats(400, -1, 0, -1);
+    @(negedge clk);
+    in_valid  = 1'b0;
+    ctl.flush = 1'b1;
+    ref_queue.delete();
+    ref_flush();
+    collect();
+    drain(4);
+    ctl.flush = 1'b0;
+    drain(600);
+    compare("flush", 0, 0);
+    expect_check("flush erasure",
+                 got_cw.size() > 0 &&
+                 got_cw[got_cw.size()-1][got_cw[got_cw.size()-1].size()-1][AXIS_DATA_W+1]);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,230 @@
+#include "nsy_model_cfe.h"
+
+#include <cmath>
+#include <cstdlib>
+
+namespace nsy_model {
+
+const std::array<int32_t, 257>& sine_table() {
+  static const std::array<int32_t, 257> table = [] {
+    std::array<int32_t, 257> values{};
+    for (int i = 0; i <= 256; ++i)
+      values[i] = static_cast<int32_t>(std::floor(2047.0 * std::sin(M_PI * i / 512.0) + 0.5));
+    return values;
+  }();
+  return table;
+}
+
+MPower mth_power(const Cplx& z, bool qpsk) {
+  const int64_t a = z.re;
+  const int64_t b = z.im;
+  const int64_t qr = a * a - b * b;
+  const int64_t qi = 2 * a * b;
+  MPower w;
+  if (!qpsk) {
+    w.re = rnd(qr, 4);
+    w.im = rnd(qi, 4);
+  } else {
+    const int64_t ur = rnd(qr, 7);
+    const int64_t ui = rnd(qi, 7);
+    w.re = sat(rnd(ur * ur - ui * ui, 6), 16);
+    w.im = sat(rnd(2 * ur * ui, 6), 16);
+  }
+  return w;
+}
+
+int64_t cordic_angle(int64_t sum_re, int64_t sum_im, unsigned angle_bits, unsigned iterations) {
+  // normalize to 16 bits by the larger one's-complement magnitude
+  const uint64_t ca = static_cast<uint64_t>(sum_re >= 0 ? sum_re : -sum_re - 1);
+  const uint64_t ci = static_cast<uint64_t>(sum_im >= 0 ? sum_im : -sum_im - 1);
+  const uint64_t larger = ca > ci ? ca : ci;
+  unsigned length = 0;
+  while (length < 64 && (larger >> length) != 0) ++length;
+  const unsigned shift = length > 15 ? length - 15 : 0;
+  const int64_t x0 = sum_re >> shift;
+  const int64_t y0 = sum_im >> shift;
+  if (x0 == 0 && y0 == 0) return 0;
+
+  int64_t x = x0;
+  int64_t y = y0;
+  int64_t z = 0;
+  if (x0 < 0) {
+    x = -x0;
+    y = -y0;
+    z = int64_t{1} << (angle_bits - 1);
+  }
+  for (unsigned i = 0; i < iterations; ++i) {
+    const int64_t step =
+        static_cast<int64_t>(std::floor(std::ldexp(std::atan(std::ldexp(1.0, -static_cast<int>(i))) / (2.0 * M_PI),
+                                                   static_cast<int>(angle_bits)) +
+                                        0.5));
+    const int64_t xs = x >> i;
+    const int64_t ys = y >> i;
+    if (y >= 0) {
+      x += ys;
+      y -= xs;
+      z += step;
+    } else {
+      x -= ys;
+      y += xs;
+      z -= step;
+    }
+  }
+  return wrap(z, angle_bits);
+}
+
+Cplx derotate(const Cplx& z, unsigned phase10) {
+  const std::array<int32_t, 257>& table = sine_table();
+  const unsigned quadrant = (phase10 >> 8) & 3;
+  const unsigned offset = phase10 & 255;
+  int64_t c = 0;
+  int64_t s = 0;
+  switch (quadrant) {
+    case 0:
+      c = table[256 - offset];
+      s = table[offset];
+      break;
+    case 1:
+      c = -table[offset];
+      s = table[256 - offset];
+      break;
+    case 2:
+      c = -table[256 - offset];
+      s = -table[offset];
+      break;
+    default:
+      c = table[offset];
+      s = -table[256 - offset];
+      break;
+  }
+  const int64_t a = z.re;
+  const int64_t b = z.im;
+  Cplx out;
+  out.re = static_cast<int16_t>(sat(rnd(a * c + b * s, 11), 10));
+  out.im = static_cast<int16_t>(sat(rnd(b * c - a * s, 11), 10));
+  return out;
+}
+
+void Cfe::reset() {
+  beat_ = 0;
+  freq_ = 0;
+  theta_ = 0;
+  prev_ = {};
+  window_fill_ = 0;
+  sum_re_ = 0;
+  sum_im_ = 0;
+  window_clean_ = true;
+  smooth_ = 0;
+  rate_ = 0;
+  variance_ = 0;
+  freq_valid_ = false;
+  variance_loop_ = 0;
+  freq_valid_loop_ = false;
+  closes_.clear();
+  updates_.clear();
+}
+
+void Cfe::run_loop(const Close& close, const CfeCfg& cfg) {
+  constexpr uint64_t mask40 = (uint64_t{1} << 40) - 1;
+  Update update{close.beat + 33, 0, variance_loop_, freq_valid_loop_};
+  if (close.clean) {
+    const int64_t diff = close.estimate - smooth_;
+    const int64_t magnitude = diff < 0 ? -diff : diff;
+    const int64_t dev = std::min<int64_t>(magnitude >> 14, 65535);
+    variance_loop_ = static_cast<uint16_t>(variance_loop_ + rnd(dev - variance_loop_, 4));
+    smooth_ = smooth_ + rnd(close.estimate - smooth_, cfg.lpf_shift);
+    if (close.loop_en) {
+      if (cfg.kr != 31) rate_ = wrap(rate_ + rnd(smooth_, cfg.kr), 40);
+      update.add = static_cast<uint64_t>(rnd(smooth_, cfg.kf) + rate_) & mask40;
+      freq_valid_loop_ = true;
+    }
+  } else if (close.loop_en) {
+    update.add = static_cast<uint64_t>(rate_) & mask40;
+  }
+  update.variance = variance_loop_;
+  update.freq_valid = freq_valid_loop_;
+  updates_.push_back(update);
+}
+
+Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl& ctl, const Fade& fade) {
+  constexpr uint64_t mask40 = (uint64_t{1} << 40) - 1;
+  const uint64_t n = beat_;
+  const bool faded = in.side.fade || tag_in_fade(fade, in.side.tag);
+  const bool excluded = faded || ctl.holdover;
+  const bool qpsk = mode_qpsk(mode);
+  const bool dual = mode_dp(mode);
+
+  // loop updates of windows closed 30 beats ago, with this beat's gains
+  while (!closes_.empty() && closes_.front().beat + 30 == n) {
+    run_loop(closes_.front(), cfg);
+    closes_.pop_front();
+  }
+
+  // front step removal on a marked beat
+  if (in.side.marker) {
+    const int64_t product = static_cast<int64_t>(static_cast<int32_t>(ctl.front_step)) *
+                            static_cast<int64_t>(cfg.front_scale & 0xfffffu);
+    const uint64_t g = static_cast<uint64_t>(rnd(product, 11)) & 0xffffffffu;
+    freq_ = (freq_ - (g << 8)) & mask40;
+  }
+
+  // scheduled loop update
+  while (!updates_.empty() && updates_.front().beat == n) {
+    freq_ = (freq_ + updates_.front().add) & mask40;
+    variance_ = updates_.front().variance;
+    freq_valid_ = updates_.front().freq_valid;
+    updates_.pop_front();
+  }
+
+  // derotation
+  const uint32_t f = static_cast<uint32_t>(freq_ >> 8);
+  Out out;
+  out.beat = in;
+  out.beat.side.fade = faded;
+  out.phase.valid = true;
+  out.phase.phase = static_cast<uint16_t>((uint64_t{theta_} + 0x8000u) >> 16);
+  out.phase.step = static_cast<uint16_t>((uint64_t{f} + 0x8000u) >> 16);
+  for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
+    const uint32_t phi = theta_ + k * f;
+    const unsigned p = static_cast<unsigned>((phi + (uint32_t{1} << 21)) >> 22);
+    out.beat.x[k] = derotate(in.x[k], p);
+    out.beat.y[k] = derotate(in.y[k], p);
+  }
+  theta_ += 8 * f;
+  out.sts.freq = static_cast<int32_t>(f);
+  out.sts.freq_valid = freq_valid_;
+  out.sts.variance = variance_;
+
+  // differential M-th power estimator
+  int64_t beat_re = 0;
+  int64_t beat_im = 0;
+  for (unsigned stream = 0; stream < (dual ? 2u : 1u); ++stream) {
+    const std::array<Cplx, SYM_PER_BEAT>& z = stream == 0 ? out.beat.x : out.beat.y;
+    for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
+      const MPower w = mth_power(z[k], qpsk);
+      const MPower& p = prev_[stream];
+      beat_re += rnd(w.re * p.re + w.im * p.im, 8);
+      beat_im += rnd(w.im * p.re - w.re * p.im, 8);
+      prev_[stream] = w;
+    }
+  }
+  sum_re_ += beat_re;
+  sum_im_ += beat_im;
+  if (excluded) window_clean_ = false;
+
+  const unsigned win_log2 = cfg.win_log2 < 2 ? 2u : (cfg.win_log2 > 10 ? 10u : cfg.win_log2);
+  if (++window_fill_ == (1u << win_log2)) {
+    const int64_t angle = cordic_angle(sum_re_, sum_im_, 18, 16);
+    const int64_t estimate = angle * (qpsk ? (int64_t{1} << 20) : (int64_t{1} << 21));
+    closes_.push_back({n, estimate, window_clean_, ctl.loop_en});
+    window_fill_ = 0;
+    sum_re_ = 0;
+    sum_im_ = 0;
+    window_clean_ = true;
+  }
+
+  ++beat_;
+  return out;
+}
+
+}  // namespace nsy_model

@@ -1,0 +1,113 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+
+#include "nsy_model_beats.h"
+#include "nsy_model_math.h"
+
+namespace nsy_model {
+
+// M-th power of a symbol, 16 bits per rail
+struct MPower {
+  int64_t re = 0;
+  int64_t im = 0;
+};
+
+MPower mth_power(const Cplx& z, bool qpsk);
+
+// vectoring CORDIC on a normalized sum, angle of angle_bits with 2^angle_bits a turn
+int64_t cordic_angle(int64_t sum_re, int64_t sum_im, unsigned angle_bits, unsigned iterations);
+
+// rotation of a symbol by minus the 10-bit derotator phase p
+Cplx derotate(const Cplx& z, unsigned phase10);
+
+const std::array<int32_t, 257>& sine_table();
+
+struct CfeCfg {
+  uint8_t win_log2 = 5;
+  uint8_t lpf_shift = 1;
+  uint8_t kf = 2;
+  uint8_t kr = 6;
+  uint32_t front_scale = 4096;
+};
+
+struct CfeCtl {
+  bool flush = false;
+  bool loop_en = false;
+  bool holdover = false;
+  uint32_t front_step = 0;
+};
+
+struct CfeSts {
+  bool freq_valid = false;
+  int32_t freq = 0;
+  uint16_t variance = 0;
+  bool operator==(const CfeSts& other) const {
+    return freq_valid == other.freq_valid && freq == other.freq && variance == other.variance;
+  }
+};
+
+struct CfePhase {
+  bool valid = false;
+  uint16_t phase = 0;
+  uint16_t step = 0;
+  bool operator==(const CfePhase& other) const {
+    return valid == other.valid && phase == other.phase && step == other.step;
+  }
+};
+
+class Cfe {
+ public:
+  struct Out {
+    SymBeat beat;
+    CfePhase phase;
+    CfeSts sts;
+  };
+
+  Cfe() { reset(); }
+
+  void reset();
+
+  // one accepted beat, returns output beat n of input beat n
+  Out step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl& ctl, const Fade& fade);
+
+  uint64_t beats() const { return beat_; }
+  uint64_t freq_register() const { return freq_; }
+
+ private:
+  struct Close {
+    uint64_t beat;
+    int64_t estimate;
+    bool clean;
+    bool loop_en;
+  };
+  struct Update {
+    uint64_t beat;
+    uint64_t add;
+    uint16_t variance;
+    bool freq_valid;
+  };
+
+  void run_loop(const Close& close, const CfeCfg& cfg);
+
+  uint64_t beat_ = 0;
+  uint64_t freq_ = 0;
+  uint32_t theta_ = 0;
+  std::array<MPower, STREAMS> prev_{};
+  uint32_t window_fill_ = 0;
+  int64_t sum_re_ = 0;
+  int64_t sum_im_ = 0;
+  bool window_clean_ = true;
+  int64_t smooth_ = 0;
+  int64_t rate_ = 0;
+  uint16_t variance_ = 0;
+  bool freq_valid_ = false;
+  uint16_t variance_loop_ = 0;
+  bool freq_valid_loop_ = false;
+  std::deque<Close> closes_;
+  std::deque<Update> updates_;
+};
+
+}  // namespace nsy_model

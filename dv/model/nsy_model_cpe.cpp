@@ -1,0 +1,174 @@
+#include "nsy_model_cpe.h"
+
+namespace nsy_model {
+
+namespace {
+
+int16_t negate_sat(int16_t value) { return static_cast<int16_t>(value == -512 ? 511 : -value); }
+
+unsigned window_len(const CpeCfg& cfg) {
+  return cfg.win_len < 8 ? 8u : (cfg.win_len > 128 ? 128u : cfg.win_len);
+}
+
+// the fourth power of a diagonal QPSK point has angle pi, removed before the division
+int64_t estimate(int64_t angle, bool qpsk) {
+  return qpsk ? (wrap(angle + (int64_t{1} << 15), 16) + 2) >> 2 : (angle + 1) >> 1;
+}
+
+}  // namespace
+
+void Cpe::reset() {
+  beats_.clear();
+  faded_.clear();
+  for (std::vector<MPower>& prefix : prefix_) prefix.assign(1, MPower{});
+  theta_ = {};
+  phi_ = {};
+  quadrant_ = {};
+  resolved_ = false;
+  pending_ = false;
+  pending_beat_ = 0;
+  pending_quadrant_ = {};
+  slip_count_ = 0;
+  formed_ = 0;
+  formed_now_ = false;
+}
+
+// a pulse starting in this cycle applies from the second output beat emitted in or
+// after it, and the beat formed in the previous cycle is the one emitted now
+void Cpe::cycle(const FsyCpeAmb& amb) {
+  const bool emitted_now = formed_now_;
+  formed_now_ = false;
+  const bool start = amb.valid && !amb_before_;
+  amb_before_ = amb.valid;
+  if (!start) return;
+  pending_ = true;
+  pending_beat_ = formed_ - (emitted_now ? 1 : 0) + 1;
+  pending_quadrant_ = amb.quadrant;
+}
+
+// sum of w over symbol indices first to last, zero before symbol 0
+MPower Cpe::sum(unsigned stream, int64_t first, int64_t last) const {
+  const std::vector<MPower>& prefix = prefix_[stream];
+  const int64_t lo = first < 0 ? 0 : first;
+  const int64_t hi = last + 1 < 0 ? 0 : last + 1;
+  MPower total;
+  if (hi <= lo) return total;
+  total.re = prefix[static_cast<size_t>(hi)].re - prefix[static_cast<size_t>(lo)].re;
+  total.im = prefix[static_cast<size_t>(hi)].im - prefix[static_cast<size_t>(lo)].im;
+  return total;
+}
+
+Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
+  const bool qpsk = mode_qpsk(mode);
+  const unsigned bits = qpsk ? 14 : 15;
+  const int64_t len = window_len(cfg);
+  const int64_t half = len / 2;
+  const bool faded = faded_[n];
+  const SymBeat& in = beats_[n];
+
+  Out out;
+  out.beat = in;
+  out.beat.side.fade = faded;
+  bool slip = false;
+  for (unsigned stream = 0; stream < STREAMS; ++stream) {
+    int64_t beat_delta = 0;
+    for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
+      const int64_t m = static_cast<int64_t>(8 * n + k);
+      const MPower s = sum(stream, m - half, m + len - 1 - half);
+      const int64_t theta = estimate(cordic_angle(s.re, s.im, 16, 14), qpsk);
+      const int64_t delta = faded ? 0 : wrap(theta - theta_[stream], bits);
+      theta_[stream] = theta;
+      beat_delta += delta;
+      phi_[stream] = static_cast<uint16_t>(phi_[stream] + delta);
+      const unsigned p = static_cast<unsigned>(((phi_[stream] + 32u) & 0xffffu) >> 6);
+      const Cplx& z = stream == 0 ? in.x[k] : in.y[k];
+      (stream == 0 ? out.beat.x[k] : out.beat.y[k]) = derotate(z, p);
+      if (stream == 0 && k == 0) {
+        const int64_t magnitude = (s.re < 0 ? -s.re : s.re) + (s.im < 0 ? -s.im : s.im);
+        const int64_t scaled = magnitude >> 7;
+        out.sts.vv_mag = static_cast<uint16_t>(scaled > 65535 ? 65535 : scaled);
+      }
+    }
+    const int64_t limit = int64_t{1} << (bits - 1);
+    const bool stream_slip = beat_delta >= limit || beat_delta <= -limit;
+    if (stream == 0 || mode_dp(mode)) slip = slip || stream_slip;
+  }
+
+  // ambiguity stage
+  if (faded) {
+    resolved_ = false;
+    pending_ = false;
+  } else if (pending_ && n >= pending_beat_) {
+    for (unsigned stream = 0; stream < STREAMS; ++stream)
+      quadrant_[stream] = static_cast<uint8_t>((quadrant_[stream] + pending_quadrant_[stream]) & 3);
+    resolved_ = true;
+    pending_ = false;
+  }
+  for (unsigned stream = 0; stream < STREAMS; ++stream) {
+    std::array<Cplx, SYM_PER_BEAT>& lanes = stream == 0 ? out.beat.x : out.beat.y;
+    for (Cplx& z : lanes) {
+      const Cplx a = z;
+      switch (quadrant_[stream]) {
+        case 1:
+          z.re = a.im;
+          z.im = negate_sat(a.re);
+          break;
+        case 2:
+          z.re = negate_sat(a.re);
+          z.im = negate_sat(a.im);
+          break;
+        case 3:
+          z.re = negate_sat(a.im);
+          z.im = a.re;
+          break;
+        default:
+          break;
+      }
+    }
+  }
+  if (!resolved_) out.beat.side.erase = 0xff;
+
+  if (slip) ++slip_count_;
+  out.sts.slip = slip;
+  out.sts.resolved = resolved_;
+  out.sts.slip_count = slip_count_;
+  return out;
+}
+
+void Cpe::step(const SymBeat& in, Mode mode, const CpeCfg& cfg, const Fade& fade, bool& out_valid, Out& out,
+               bool& causal_valid, Causal& causal) {
+  const bool qpsk = mode_qpsk(mode);
+  beats_.push_back(in);
+  faded_.push_back(in.side.fade || tag_in_fade(fade, in.side.tag));
+  for (unsigned stream = 0; stream < STREAMS; ++stream) {
+    const std::array<Cplx, SYM_PER_BEAT>& lanes = stream == 0 ? in.x : in.y;
+    for (const Cplx& z : lanes) {
+      const MPower w = mth_power(z, qpsk);
+      MPower next = prefix_[stream].back();
+      next.re += w.re;
+      next.im += w.im;
+      prefix_[stream].push_back(next);
+    }
+  }
+  const uint64_t j = beats_.size() - 1;
+
+  // causal estimate over the newest K beats
+  causal_valid = j >= CAUSAL_LATENCY;
+  if (causal_valid) {
+    const int64_t n = static_cast<int64_t>(j - CAUSAL_LATENCY);
+    const int64_t k_beats = (window_len(cfg) + 7) / 8;
+    for (unsigned stream = 0; stream < STREAMS; ++stream) {
+      const MPower s = sum(stream, 8 * (n - k_beats + 1), 8 * n + 7);
+      causal.phase[stream] = static_cast<uint16_t>(estimate(cordic_angle(s.re, s.im, 16, 14), qpsk));
+    }
+  }
+
+  out_valid = j >= LATENCY;
+  if (out_valid) {
+    out = finish(j - LATENCY, mode, cfg);
+    ++formed_;
+    formed_now_ = true;
+  }
+}
+
+}  // namespace nsy_model

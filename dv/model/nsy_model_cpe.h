@@ -1,0 +1,78 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+#include "nsy_model_beats.h"
+#include "nsy_model_cfe.h"
+
+namespace nsy_model {
+
+struct CpeCfg {
+  uint8_t win_len = 64;
+  bool pilots_on = false;
+  uint16_t pilot_spacing = 64;
+};
+
+struct CpeSts {
+  uint16_t vv_mag = 0;
+  bool slip = false;
+  bool resolved = false;
+  uint16_t slip_count = 0;
+  bool operator==(const CpeSts& other) const {
+    return vv_mag == other.vv_mag && slip == other.slip && resolved == other.resolved &&
+           slip_count == other.slip_count;
+  }
+};
+
+class Cpe {
+ public:
+  static constexpr unsigned LATENCY = 34;
+  static constexpr unsigned CAUSAL_LATENCY = 18;
+
+  struct Out {
+    SymBeat beat;
+    CpeSts sts;
+  };
+
+  struct Causal {
+    std::array<uint16_t, STREAMS> phase{};
+  };
+
+  Cpe() { reset(); }
+
+  // state after a flush, the pulse history of fsy_cpe_amb is kept
+  void reset();
+
+  // every cycle, ahead of step for a beat accepted in the same cycle
+  void cycle(const FsyCpeAmb& amb);
+
+  // one accepted beat j, fills output beat j - 34 and the causal estimate of beat j - 18
+  void step(const SymBeat& in, Mode mode, const CpeCfg& cfg, const Fade& fade, bool& out_valid, Out& out,
+            bool& causal_valid, Causal& causal);
+
+  uint64_t beats() const { return beats_.size(); }
+  uint16_t unwrapped(unsigned stream) const { return phi_[stream]; }
+
+ private:
+  MPower sum(unsigned stream, int64_t first, int64_t last) const;
+  Out finish(uint64_t n, Mode mode, const CpeCfg& cfg);
+
+  std::vector<SymBeat> beats_;
+  std::vector<bool> faded_;
+  std::array<std::vector<MPower>, STREAMS> prefix_;
+  std::array<int64_t, STREAMS> theta_{};
+  std::array<uint16_t, STREAMS> phi_{};
+  std::array<uint8_t, STREAMS> quadrant_{};
+  bool resolved_ = false;
+  bool pending_ = false;
+  uint64_t pending_beat_ = 0;
+  std::array<uint8_t, STREAMS> pending_quadrant_{};
+  uint64_t formed_ = 0;
+  bool formed_now_ = false;
+  bool amb_before_ = false;
+  uint16_t slip_count_ = 0;
+};
+
+}  // namespace nsy_model

@@ -1,0 +1,200 @@
+#include "nsy_model_ddc.h"
+
+#include <algorithm>
+#include <cmath>
+
+#include "nsy_model_math.h"
+
+namespace nsy_model {
+
+namespace {
+
+const std::array<int32_t, 257>& quarter_table() {
+  static const std::array<int32_t, 257> table = [] {
+    std::array<int32_t, 257> values{};
+    const double pi = 3.14159265358979323846;
+    for (unsigned index = 0; index <= 256; ++index) {
+      values[index] =
+          static_cast<int32_t>(std::lround(2047.0 * std::sin(2.0 * pi * index / 1024.0)));
+    }
+    return values;
+  }();
+  return table;
+}
+
+int32_t halfband_rail(const std::array<int32_t, 15>& x) {
+  // x[0] is input 2m-13 and x[14] is input 2m+1, the centre x[7] is input 2m-6
+  int64_t sum = int64_t{Ddc::CENTRE} * x[7];
+  for (unsigned u = 1; u <= 4; ++u) {
+    const unsigned distance = 2 * u - 1;
+    sum += int64_t{Ddc::COEF[u - 1]} * (int64_t{x[7 - distance]} + x[7 + distance]);
+  }
+  return static_cast<int32_t>(sat(rnd(sum, 15), 14));
+}
+
+}  // namespace
+
+constexpr std::array<int32_t, 4> Ddc::COEF;
+
+Ddc::Ddc() {
+  table_ = quarter_table();
+  reset();
+}
+
+int32_t Ddc::sine(unsigned phase) {
+  const auto& table = quarter_table();
+  const unsigned quadrant = (phase >> 8) & 3;
+  const unsigned index = phase & 255;
+  switch (quadrant) {
+    case 0:
+      return table[index];
+    case 1:
+      return table[256 - index];
+    case 2:
+      return -table[index];
+    default:
+      return -table[256 - index];
+  }
+}
+
+unsigned Ddc::phase_index(uint32_t theta) {
+  return static_cast<unsigned>(((uint64_t{theta} + (uint64_t{1} << 21)) >> 22) & 1023);
+}
+
+void Ddc::reset() {
+  freq_ = 0;
+  flush();
+}
+
+void Ddc::flush() {
+  phase_ = 0;
+  beat_ = 0;
+  for (Halfband& stage : stages_) stage = Halfband{};
+  gear_count_ = 0;
+  gear_beat_ = SmpBeat{};
+  start_beat_ = 0;
+  previous_start_ = -1;
+  loads_.clear();
+  pending_.clear();
+  status_ = DdcSts{};
+  status_.freq = freq_;
+}
+
+bool Ddc::Halfband::push(const Pair& in, Pair& out) {
+  for (unsigned index = 0; index + 1 < HALFBAND_TAPS; ++index) history[index] = history[index + 1];
+  history[HALFBAND_TAPS - 1] = in;
+  ++count;
+  if (count % 2 != 0) return false;
+  std::array<int32_t, 15> rail{};
+  for (unsigned index = 0; index < HALFBAND_TAPS; ++index) rail[index] = history[index].x_re;
+  out.x_re = halfband_rail(rail);
+  for (unsigned index = 0; index < HALFBAND_TAPS; ++index) rail[index] = history[index].x_im;
+  out.x_im = halfband_rail(rail);
+  for (unsigned index = 0; index < HALFBAND_TAPS; ++index) rail[index] = history[index].y_re;
+  out.y_re = halfband_rail(rail);
+  for (unsigned index = 0; index < HALFBAND_TAPS; ++index) rail[index] = history[index].y_im;
+  out.y_im = halfband_rail(rail);
+  return true;
+}
+
+void Ddc::gearbox(const Pair& sample, unsigned n, uint16_t tag) {
+  const unsigned shift = 3 - n / 2;
+  const unsigned slot = static_cast<unsigned>(gear_count_ % SMP_PER_BEAT);
+  if (slot == 0) {
+    gear_beat_ = SmpBeat{};
+    start_beat_ = beat_;
+    gear_beat_.side.tag = tag;
+    gear_beat_.side.didx = static_cast<uint8_t>(gear_count_ / SMP_PER_BEAT);
+    // a load applying from beat k+1 marks the beat with b(j-1) < k+1 <= b(j)
+    bool marker = false;
+    while (!loads_.empty() && loads_.front() <= start_beat_) {
+      if (loads_.front() > previous_start_) marker = true;
+      loads_.pop_front();
+    }
+    gear_beat_.side.marker = marker;
+    previous_start_ = start_beat_;
+  }
+  gear_beat_.x[slot].re = static_cast<int16_t>(sat(rnd(sample.x_re, shift), SMP_W));
+  gear_beat_.x[slot].im = static_cast<int16_t>(sat(rnd(sample.x_im, shift), SMP_W));
+  gear_beat_.y[slot].re = static_cast<int16_t>(sat(rnd(sample.y_re, shift), SMP_W));
+  gear_beat_.y[slot].im = static_cast<int16_t>(sat(rnd(sample.y_im, shift), SMP_W));
+  ++gear_count_;
+  if (slot == SMP_PER_BEAT - 1) {
+    Pending pending;
+    pending.emit_beat = beat_ + 6 + 4 * static_cast<long>(n);
+    pending.status_beat = beat_ + 9 + 4 * static_cast<long>(n);
+    pending.beat = gear_beat_;
+    uint32_t power = 0;
+    for (unsigned s = 0; s < SMP_PER_BEAT; ++s) {
+      const Cplx& x = gear_beat_.x[s];
+      const Cplx& y = gear_beat_.y[s];
+      power += static_cast<uint32_t>(x.re * x.re + x.im * x.im + y.re * y.re + y.im * y.im);
+    }
+    pending.power = power;
+    pending_.push_back(pending);
+  }
+}
+
+bool Ddc::step(const SmpBeat& in, const DdcCfg& cfg, const DdcCtl& ctl, const Fade& fade,
+               SmpBeat& out) {
+  const unsigned n = std::min<unsigned>(cfg.dec_log2, 6);
+  const uint32_t freq = freq_;
+
+  // mixer and halfband chain, sample by sample
+  for (unsigned s = 0; s < SMP_PER_BEAT; ++s) {
+    const uint32_t theta = phase_ + s * freq;
+    const unsigned p = phase_index(theta);
+    const int64_t c = cosine(p);
+    const int64_t sn = sine(p);
+    Pair mixed;
+    mixed.x_re = static_cast<int32_t>(sat(rnd(in.x[s].re * c + in.x[s].im * sn, 8), 14));
+    mixed.x_im = static_cast<int32_t>(sat(rnd(in.x[s].im * c - in.x[s].re * sn, 8), 14));
+    mixed.y_re = static_cast<int32_t>(sat(rnd(in.y[s].re * c + in.y[s].im * sn, 8), 14));
+    mixed.y_im = static_cast<int32_t>(sat(rnd(in.y[s].im * c - in.y[s].re * sn, 8), 14));
+
+    Pair sample = mixed;
+    bool present = true;
+    for (unsigned stage = 0; stage < n && present; ++stage) {
+      Pair next;
+      present = stages_[stage].push(sample, next);
+      sample = next;
+    }
+    if (present) gearbox(sample, n, in.side.tag);
+  }
+  phase_ += SMP_PER_BEAT * freq;
+
+  // a new frequency applies from the next beat
+  if (ctl.freq_load) {
+    freq_ = ctl.freq;
+    loads_.push_back(beat_ + 1);
+  }
+
+  bool emitted = false;
+  for (const Pending& pending : pending_) {
+    if (pending.emit_beat == beat_) {
+      out = pending.beat;
+      out.side.fade = tag_in_fade(fade, out.side.tag);
+      emitted = true;
+    }
+  }
+
+  status_.beat_valid = false;
+  for (const Pending& pending : pending_) {
+    if (pending.status_beat == beat_) {
+      status_.beat_valid = true;
+      status_.beat_didx = pending.beat.side.didx;
+      status_.beat_tag = pending.beat.side.tag;
+      status_.beat_power = pending.power;
+    }
+  }
+  while (!pending_.empty() && pending_.front().status_beat <= beat_ &&
+         pending_.front().emit_beat <= beat_) {
+    pending_.pop_front();
+  }
+  status_.freq = freq_;
+
+  ++beat_;
+  return emitted;
+}
+
+}  // namespace nsy_model

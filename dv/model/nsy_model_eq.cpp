@@ -1,0 +1,287 @@
+#include "nsy_model_eq.h"
+
+#include <algorithm>
+
+#include "nsy_model_math.h"
+
+namespace nsy_model {
+
+namespace {
+
+int64_t coefficient(int32_t acc) { return shr(acc, Eq::COEF_SHIFT); }
+
+}  // namespace
+
+void Eq::reset() {
+  flush();
+  request_previous_ = false;
+}
+
+void Eq::flush() {
+  for (auto& filter : taps_) filter.fill(Acc{});
+  taps_[HXX][3].re = UNITY;
+  taps_[HYY][3].re = UNITY;
+  beat_ = 0;
+  for (auto& beat : x_history_) beat.fill(Cplx{});
+  for (auto& beat : y_history_) beat.fill(Cplx{});
+  flags_.clear();
+  updates_.clear();
+  samples_.clear();
+  windows_.clear();
+  a_prev_.fill(Cplx{});
+  b_prev_.fill(Cplx{});
+  map_ = EqMap{};
+  request_pending_ = false;
+  request_remaining_ = 0;
+  accepted_history_.clear();
+  dispersion_ = 0;
+  dispersion_count_ = 0;
+}
+
+void Eq::apply_updates(const EqCtl& ctl) {
+  const std::array<Acc, TAPS> x_before = taps_[HXX];
+  const std::array<Acc, TAPS> xy_before = taps_[HXY];
+
+  while (!updates_.empty() && updates_.front().apply_beat <= beat_) {
+    const Update update = updates_.front();
+    updates_.pop_front();
+    if (update.apply_beat != beat_ || ctl.freeze) continue;
+    for (unsigned filter = 0; filter < FILTERS; ++filter) {
+      const bool x_filter = filter == HXX || filter == HXY;
+      if (x_filter ? !update.x_row : !update.y_row) continue;
+      if (!x_filter && ctl.ortho) continue;
+      for (unsigned tap = 0; tap < TAPS; ++tap) {
+        Acc& acc = taps_[filter][tap];
+        acc.re = static_cast<int32_t>(sat(int64_t{acc.re} + update.delta[filter][tap].re, ACC_W));
+        acc.im = static_cast<int32_t>(sat(int64_t{acc.im} + update.delta[filter][tap].im, ACC_W));
+      }
+    }
+  }
+
+  // reload from the x row as it was before this beat
+  if (ctl.ortho) {
+    for (unsigned tap = 0; tap < TAPS; ++tap) {
+      const Acc& xx = x_before[TAPS - 1 - tap];
+      const Acc& xy = xy_before[TAPS - 1 - tap];
+      taps_[HYY][tap] = Acc{xx.re, -xx.im};
+      taps_[HYX][tap] = Acc{-xy.re, xy.im};
+    }
+  }
+}
+
+Eq::Window Eq::compute_window(const std::array<Cplx, WINDOW>& wx,
+                              const std::array<Cplx, WINDOW>& wy, bool dp) const {
+  Window window;
+  window.dp = dp;
+  for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
+    int64_t sx_re = 0;
+    int64_t sx_im = 0;
+    int64_t sy_re = 0;
+    int64_t sy_im = 0;
+    for (unsigned tap = 0; tap < TAPS; ++tap) {
+      const Cplx& x = wx[2 * k + tap];
+      const Cplx& y = wy[2 * k + tap];
+      const int64_t xx_re = coefficient(taps_[HXX][tap].re);
+      const int64_t xx_im = coefficient(taps_[HXX][tap].im);
+      sx_re += xx_re * x.re - xx_im * x.im;
+      sx_im += xx_re * x.im + xx_im * x.re;
+      if (!dp) continue;
+      const int64_t xy_re = coefficient(taps_[HXY][tap].re);
+      const int64_t xy_im = coefficient(taps_[HXY][tap].im);
+      const int64_t yx_re = coefficient(taps_[HYX][tap].re);
+      const int64_t yx_im = coefficient(taps_[HYX][tap].im);
+      const int64_t yy_re = coefficient(taps_[HYY][tap].re);
+      const int64_t yy_im = coefficient(taps_[HYY][tap].im);
+      sx_re += xy_re * y.re - xy_im * y.im;
+      sx_im += xy_re * y.im + xy_im * y.re;
+      sy_re += yx_re * x.re - yx_im * x.im + yy_re * y.re - yy_im * y.im;
+      sy_im += yx_re * x.im + yx_im * x.re + yy_re * y.im + yy_im * y.re;
+    }
+    window.a[k].re = static_cast<int16_t>(sat(rnd(sx_re, SUM_SHIFT), SYM_W));
+    window.a[k].im = static_cast<int16_t>(sat(rnd(sx_im, SUM_SHIFT), SYM_W));
+    if (dp) {
+      window.b[k].re = static_cast<int16_t>(sat(rnd(sy_re, SUM_SHIFT), SYM_W));
+      window.b[k].im = static_cast<int16_t>(sat(rnd(sy_im, SUM_SHIFT), SYM_W));
+    }
+  }
+  return window;
+}
+
+bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, const Fade& fade,
+              SymBeat& out) {
+  const bool dp = mode_dp(mode);
+
+  // fade flag and sample history
+  Flags flags;
+  flags.fade = in.side.fade || tag_in_fade(fade, in.side.tag);
+  flags.slip = in.side.slip;
+  flags.side = in.side;
+  flags_.push_back(flags);
+  while (flags_.size() > OUTPUT_LATENCY + 2) flags_.pop_front();
+
+  x_history_[2] = x_history_[1];
+  x_history_[1] = x_history_[0];
+  x_history_[0] = in.x;
+  if (dp) {
+    y_history_[2] = y_history_[1];
+    y_history_[1] = y_history_[0];
+    y_history_[0] = in.y;
+  }
+
+  // pending update and orthogonal reload
+  apply_updates(ctl);
+
+  // window n-1
+  if (beat_ >= 1) {
+    const long j = beat_ - 1;
+    std::array<Cplx, WINDOW> wx{};
+    std::array<Cplx, WINDOW> wy{};
+    for (unsigned index = 0; index < 3; ++index) {
+      wx[index] = x_history_[2][13 + index];
+      wy[index] = y_history_[2][13 + index];
+      wx[19 + index] = x_history_[0][index];
+      wy[19 + index] = y_history_[0][index];
+    }
+    for (unsigned index = 0; index < T2_PER_BEAT; ++index) {
+      wx[3 + index] = x_history_[1][index];
+      wy[3 + index] = y_history_[1][index];
+    }
+    const Window window = compute_window(wx, wy, dp);
+    windows_.push_back(window);
+
+    const Flags& beat_j = flags_[flags_.size() - 2];
+    const bool clean = !beat_j.fade && !beat_j.slip && !flags.fade && !flags.slip;
+    const bool selected = (j & ((1L << cfg.cma_decim) - 1)) == 0;
+    const unsigned lane = cfg.cma_lane & 7u;
+
+    // cma error per row from lane L
+    int64_t d_row[2] = {0, 0};
+    int64_t er_row[2] = {0, 0};
+    int64_t ei_row[2] = {0, 0};
+    for (unsigned row = 0; row < (dp ? 2u : 1u); ++row) {
+      const Cplx& y = row == 0 ? window.a[lane] : window.b[lane];
+      const int64_t d = shr(R2 + 32 - (int64_t{y.re} * y.re + int64_t{y.im} * y.im), 6);
+      d_row[row] = d;
+      er_row[row] = rnd(y.re * d, 8);
+      ei_row[row] = rnd(y.im * d, 8);
+    }
+
+    if (selected && clean && ctl.cma_en) {
+      Update update;
+      update.apply_beat = j + UPDATE_DELAY;
+      update.x_row = true;
+      update.y_row = dp;
+      for (unsigned filter = 0; filter < FILTERS; ++filter) {
+        const unsigned row = filter / 2;
+        const bool from_y = (filter % 2) != 0;
+        if (!dp && filter != HXX) continue;
+        for (unsigned tap = 0; tap < TAPS; ++tap) {
+          const Cplx& w = from_y ? wy[2 * lane + tap] : wx[2 * lane + tap];
+          const int64_t gr = er_row[row] * w.re + ei_row[row] * w.im;
+          const int64_t gi = ei_row[row] * w.re - er_row[row] * w.im;
+          update.delta[filter][tap].re = static_cast<int32_t>(rnd(gr, cfg.cma_step));
+          update.delta[filter][tap].im = static_cast<int32_t>(rnd(gi, cfg.cma_step));
+        }
+      }
+      updates_.push_back(update);
+    }
+
+    // dispersion sample for beat j+9
+    if (selected && clean) {
+      uint32_t p[2];
+      for (unsigned row = 0; row < 2; ++row) {
+        p[row] = static_cast<uint32_t>(std::min<int64_t>(rnd(d_row[row] * d_row[row], 8), 65535));
+      }
+      Sample sample;
+      sample.apply_beat = j + DISPERSION_DELAY;
+      sample.value = dp ? static_cast<uint32_t>(rnd(int64_t{p[0]} + p[1], 1)) : p[0];
+      samples_.push_back(sample);
+    }
+  }
+
+  // dispersion state
+  while (!samples_.empty() && samples_.front().apply_beat <= beat_) {
+    const Sample sample = samples_.front();
+    samples_.pop_front();
+    if (sample.apply_beat != beat_) continue;
+    const int64_t state = dispersion_;
+    dispersion_ = static_cast<uint32_t>(mask_bits(state - rnd(state, 6) + sample.value, 22));
+    if (dispersion_count_ < 256) ++dispersion_count_;
+  }
+
+  // a pending map request applies from its fifth beat
+  if (request_pending_ && --request_remaining_ == 0) {
+    map_ = request_;
+    request_pending_ = false;
+  }
+
+  // stream map on window n-6
+  bool emitted = false;
+  if (beat_ >= static_cast<long>(OUTPUT_LATENCY)) {
+    const Window window = windows_.front();
+    windows_.pop_front();
+    const Flags& source = flags_[flags_.size() - 1 - OUTPUT_LATENCY];
+
+    std::array<Cplx, SYM_PER_BEAT + 2> ext_a{};
+    std::array<Cplx, SYM_PER_BEAT + 2> ext_b{};
+    ext_a[0] = a_prev_[0];
+    ext_a[1] = a_prev_[1];
+    ext_b[0] = b_prev_[0];
+    ext_b[1] = b_prev_[1];
+    for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
+      ext_a[k + 2] = window.a[k];
+      ext_b[k + 2] = window.b[k];
+    }
+
+    out = SymBeat{};
+    out.side = source.side;
+    out.side.fade = source.fade;
+    if (window.dp) {
+      const unsigned dx = std::min<unsigned>(map_.delay_x, 2);
+      const unsigned dy = std::min<unsigned>(map_.delay_y, 2);
+      const auto& to_x = map_.swap ? ext_b : ext_a;
+      const auto& to_y = map_.swap ? ext_a : ext_b;
+      for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
+        out.x[k] = to_x[k + 2 - dx];
+        out.y[k] = to_y[k + 2 - dy];
+      }
+    } else {
+      for (unsigned k = 0; k < SYM_PER_BEAT; ++k) out.x[k] = window.a[k];
+    }
+    a_prev_ = {window.a[6], window.a[7]};
+    b_prev_ = {window.b[6], window.b[7]};
+    emitted = true;
+  }
+
+  ++beat_;
+  return emitted;
+}
+
+void Eq::map_cycle(const EqMap& request, bool accepted, bool flushed) {
+  // a request is a rise of valid, counted from the beats of the three cycles before it
+  const bool rise = request.valid && !request_previous_;
+  request_previous_ = request.valid;
+  if (flushed) {
+    accepted_history_.clear();
+    return;
+  }
+  if (rise) {
+    unsigned counted = accepted ? 1 : 0;
+    for (bool earlier : accepted_history_) counted += earlier ? 1 : 0;
+    request_ = request;
+    request_.valid = false;
+    request_remaining_ = MAP_BEATS - counted;
+    request_pending_ = true;
+  }
+  accepted_history_.push_back(accepted);
+  while (accepted_history_.size() > 3) accepted_history_.pop_front();
+}
+
+EqSts Eq::status() const {
+  EqSts sts;
+  sts.dispersion = static_cast<uint16_t>(dispersion_ >> 6);
+  sts.dispersion_valid = dispersion_count_ >= 256;
+  return sts;
+}
+
+}  // namespace nsy_model

@@ -1,0 +1,464 @@
+#include "nsy_model_fsy.h"
+
+#include <algorithm>
+
+namespace nsy_model {
+
+namespace {
+
+SymClass position_class(uint32_t q, const FsyCfg& cfg) {
+  if (q < PREAMBLE_LEN) return SymClass::preamble;
+  if (cfg.pilots_on && cfg.pilot_spacing != 0 && (q - PREAMBLE_LEN) % cfg.pilot_spacing == 0)
+    return SymClass::pilot;
+  return SymClass::payload;
+}
+
+int16_t negate_sat(int16_t value) { return static_cast<int16_t>(value == -512 ? 511 : -value); }
+
+Cplx rotate_back(const Cplx& z, unsigned quadrant) {
+  Cplx out = z;
+  switch (quadrant & 3) {
+    case 1:
+      out.re = z.im;
+      out.im = negate_sat(z.re);
+      break;
+    case 2:
+      out.re = negate_sat(z.re);
+      out.im = negate_sat(z.im);
+      break;
+    case 3:
+      out.re = negate_sat(z.im);
+      out.im = z.re;
+      break;
+    default:
+      break;
+  }
+  return out;
+}
+
+}  // namespace
+
+void Fsy::reset() {
+  raw_.clear();
+  faded_.clear();
+  for (auto& stream : words_)
+    for (auto& rail : stream) rail.clear();
+  acc_hist_.clear();
+  acc_ = 0;
+  run_ = 0;
+  clean_steps_ = 0;
+  fly_ = Flywheel{};
+  fly_hist_.clear();
+  misses_ = 0;
+  checked_ = false;
+  window_blind_ = false;
+  window_best_ = Candidate{};
+  decisions_.clear();
+  prev_lane0_fnum_ = 0;
+  prev_tagged_ = false;
+  prev_raised_ = false;
+  degenerate_ = false;
+  start_ = FsySts{};
+  map_ = EqMap{};
+  corrections_.clear();
+  prbs_ = PRBS_SEED_X;
+  check_ = PilotCheck{};
+  faded_since_handover_ = false;
+}
+
+uint32_t Fsy::corr_metric(unsigned stream, int64_t end, uint64_t pattern, bool qpsk, uint8_t& quadrant) const {
+  const uint64_t word_re = end < 0 ? 0 : words_[stream][0][static_cast<size_t>(end)];
+  const uint64_t word_im = end < 0 ? 0 : words_[stream][1][static_cast<size_t>(end)];
+  const int cr = 64 - 2 * __builtin_popcountll(word_re ^ pattern);
+  const int ci = 64 - 2 * __builtin_popcountll(word_im ^ pattern);
+  if (!qpsk) {
+    quadrant = cr < 0 ? 2 : 0;
+    return static_cast<uint32_t>(cr < 0 ? -cr : cr);
+  }
+  const bool neg_r = cr < 0;
+  const bool neg_i = ci < 0;
+  quadrant = !neg_r && !neg_i ? 0 : (neg_r && !neg_i ? 1 : (neg_r && neg_i ? 2 : 3));
+  return static_cast<uint32_t>((cr < 0 ? -cr : cr) + (ci < 0 ? -ci : ci));
+}
+
+void Fsy::advance(uint32_t amount, const FsyCfg& cfg) {
+  fly_.pos += amount;
+  if (fly_.pos >= cfg.frame_len) {
+    prbs_ = PRBS_SEED_X;
+    fly_.pos -= cfg.frame_len;
+    ++fly_.fnum;
+    checked_ = false;
+    window_blind_ = false;
+    window_best_ = Candidate{};
+  }
+}
+
+void Fsy::handover(uint64_t s, const Candidate& cand, bool quadrant_pulse, Mode mode, const FsyCfg& cfg,
+                   Step& result) {
+  std::array<uint8_t, STREAMS> quadrant = cand.quadrant;
+  if (!mode_dp(mode)) quadrant[1] = 0;
+  if (quadrant_pulse || quadrant[0] != 0 || quadrant[1] != 0) {
+    faded_since_handover_ = false;
+    result.amb.valid = true;
+    result.amb.quadrant = quadrant;
+    Correction correction;
+    correction.first = s - 1;
+    correction.last = s + 7;
+    correction.map = false;
+    correction.quadrant = quadrant;
+    corrections_.push_back(correction);
+  }
+  const bool swap = cand.stream == 1;
+  if (mode_dp(mode) && cand.b_found && !cand.degenerate && (swap || cand.d != 0)) {
+    const int delay_a = cand.stream == 0 ? map_.delay_x : map_.delay_y;
+    const int delay_o = cand.stream == 0 ? map_.delay_y : map_.delay_x;
+    int new_x = delay_a + std::max(cand.d, 0);
+    int new_y = delay_o + std::max(-cand.d, 0);
+    const int smaller = std::min(new_x, new_y);
+    new_x = std::min(new_x - smaller, 3);
+    new_y = std::min(new_y - smaller, 3);
+    map_.swap = map_.swap != swap;
+    map_.delay_x = static_cast<uint8_t>(new_x);
+    map_.delay_y = static_cast<uint8_t>(new_y);
+    map_.valid = true;
+    result.map = map_;
+    Correction correction;
+    correction.first = s - 1;
+    correction.last = s + 5 + cfg.map_lead;
+    correction.map = true;
+    correction.swap = swap;
+    correction.d = cand.d;
+    corrections_.push_back(correction);
+  }
+}
+
+void Fsy::shift_prbs() {
+  const uint16_t feedback = static_cast<uint16_t>(((prbs_ >> 14) ^ (prbs_ >> 13)) & 1);
+  prbs_ = static_cast<uint16_t>(((prbs_ << 1) | feedback) & 0x7fff);
+}
+
+FrmBeat Fsy::output(uint64_t b, const FrmSide& tags) const {
+  const Correction* quad = nullptr;
+  const Correction* map = nullptr;
+  for (const Correction& correction : corrections_) {
+    if (b < correction.first || b > correction.last) continue;
+    (correction.map ? map : quad) = &correction;
+  }
+  FrmBeat out;
+  out.frm = tags;
+  out.sym = raw_[b];
+  out.sym.side.fade = faded_[b];
+  uint8_t erase = 0;
+  for (unsigned t = 0; t < STREAMS; ++t) {
+    for (unsigned i = 0; i < SYM_PER_BEAT; ++i) {
+      unsigned u = t;
+      int64_t g = static_cast<int64_t>(8 * b + i);
+      if (map) {
+        u = map->swap ? 1 - t : t;
+        g -= t == 0 ? std::max(map->d, 0) : std::max(-map->d, 0);
+      }
+      const SymBeat& source = raw_[static_cast<size_t>(g / 8)];
+      const unsigned lane = static_cast<unsigned>(g % 8);
+      Cplx z = u == 0 ? source.x[lane] : source.y[lane];
+      if (quad) z = rotate_back(z, quad->quadrant[u]);
+      (t == 0 ? out.sym.x[i] : out.sym.y[i]) = z;
+      if (!quad && ((source.side.erase >> lane) & 1)) erase |= static_cast<uint8_t>(1u << i);
+    }
+  }
+  out.sym.side.erase = erase;
+  return out;
+}
+
+Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl, const Fade& fade) {
+  const uint64_t s = raw_.size();
+  const bool qpsk = mode_qpsk(mode);
+  const bool dual = mode_dp(mode);
+  const uint32_t frame_len = cfg.frame_len;
+  const uint32_t win = cfg.verify_win;
+  const unsigned miss_limit = cfg.miss_limit == 0 ? 1u : cfg.miss_limit;
+
+  // beat flags and sign history
+  raw_.push_back(in);
+  const bool faded = in.side.fade || tag_in_fade(fade, in.side.tag);
+  faded_.push_back(faded);
+  const bool quiet = faded || in.side.slip || ctl.hold;
+  run_ = quiet ? 0 : run_ + 1;
+  const bool clean = run_ >= 11;
+  if (clean && clean_steps_ < 64) ++clean_steps_;
+  const bool warm = clean_steps_ >= 64;
+  for (unsigned stream = 0; stream < STREAMS; ++stream) {
+    for (unsigned rail = 0; rail < 2; ++rail) {
+      std::vector<uint64_t>& words = words_[stream][rail];
+      for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
+        const Cplx& z = stream == 0 ? in.x[k] : in.y[k];
+        const int value = rail == 0 ? z.re : z.im;
+        const uint64_t previous = words.empty() ? 0 : words.back();
+        words.push_back((previous >> 1) | (uint64_t{value < 0} << 63));
+      }
+    }
+  }
+
+  Step result;
+  result.map = map_;
+  result.map.valid = false;
+  if (s == 0) {
+    acc_hist_.push_back(acc_);
+    fly_hist_.push_back(fly_);
+    result.sts.state = fly_.state;
+    result.sts.fnum = fly_.fnum;
+    return result;
+  }
+
+  // correlations of the windows ending in beat s - 1
+  const uint32_t m_min = qpsk ? 64 : 32;
+  const uint64_t threshold = uint64_t{s >= 4 ? acc_hist_[s - 4] : 0u} * cfg.thresh_mult;
+  auto detects = [&](uint32_t metric) {
+    return clean && warm && metric >= m_min && uint64_t{metric} * 2048 > threshold;
+  };
+  std::array<Candidate, SYM_PER_BEAT> cand{};
+  uint32_t sum_x = 0;
+  for (unsigned j = 0; j < SYM_PER_BEAT; ++j) {
+    const int64_t e = static_cast<int64_t>(8 * (s - 1) + j);
+    uint8_t q_x = 0;
+    uint8_t q_y = 0;
+    const uint32_t m_x = corr_metric(0, e, cfg.pattern_a, qpsk, q_x);
+    const uint32_t m_y = dual ? corr_metric(1, e, cfg.pattern_a, qpsk, q_y) : 0;
+    sum_x += m_x;
+    Candidate& c = cand[j];
+    c.lane = j;
+    c.stream = dual && m_y > m_x ? 1 : 0;
+    c.metric = c.stream ? m_y : m_x;
+    c.valid = detects(c.metric);
+    c.degenerate = dual && detects(m_x) && detects(m_y);
+    c.quadrant[c.stream] = c.stream ? q_y : q_x;
+    if (dual) {
+      const unsigned other = 1 - c.stream;
+      static const int order[5] = {0, -1, 1, -2, 2};
+      uint32_t best = 0;
+      bool first = true;
+      uint8_t q_b = 0;
+      for (int d : order) {
+        uint8_t q = 0;
+        const uint32_t m = corr_metric(other, e + d, cfg.pattern_b, qpsk, q);
+        if (first || m > best) {
+          best = m;
+          c.d = d;
+          q_b = q;
+          first = false;
+        }
+      }
+      c.b_found = best >= m_min;
+      c.quadrant[other] = c.b_found ? q_b : 0;
+    }
+  }
+
+  // noise estimate
+  if (clean) {
+    const int64_t d = 16 * int64_t{sum_x} - acc_;
+    acc_ = static_cast<uint32_t>(static_cast<int64_t>(acc_) + ((d + 8) >> 4)) & 0x7fffu;
+  }
+  acc_hist_.push_back(acc_);
+
+  // tagging of beat b
+  const uint64_t b = s - 1;
+  if (faded_[b]) faded_since_handover_ = true;
+  FrmSide tags;
+  bool raise = false;
+  uint64_t start_beat = b;
+  unsigned start_lane = 0;
+  const FsyState state_start = fly_.state;
+  if (state_start == FsyState::search) {
+    Candidate best;
+    for (const Candidate& c : cand)
+      if (c.valid && (!best.valid || c.metric > best.metric)) best = c;
+    tags.fnum = fly_.fnum;
+    if (best.valid) {
+      const unsigned j = best.lane;
+      ++fly_.fnum;
+      fly_.state = FsyState::verify;
+      misses_ = 0;
+      tags.fnum = fly_.fnum;
+      tags.pos = 63 - j;
+      tags.tentative = true;
+      for (unsigned i = 0; i < SYM_PER_BEAT; ++i)
+        tags.cls[i] = i <= j ? SymClass::idle : position_class(63 - j + i, cfg);
+      fly_.pos = 71 - j;
+      prbs_ = PRBS_SEED_X;
+      for (unsigned i = j + 1; i < SYM_PER_BEAT; ++i)
+        if (tags.cls[i] == SymClass::pilot) shift_prbs();
+      checked_ = true;
+      window_blind_ = false;
+      window_best_ = Candidate{};
+      decisions_.clear();
+      raise = true;
+      start_beat = j == 7 ? b - 7 : b - 8;
+      start_lane = j == 7 ? 0 : j + 1;
+      handover(s, best, true, mode, cfg, result);
+      degenerate_ = best.degenerate;
+    }
+  } else {
+    if (raw_[b].side.slip) advance(8, cfg);
+    const uint32_t p = fly_.pos;
+    tags.pos = p;
+    tags.fnum = fly_.fnum;
+    tags.tentative = state_start == FsyState::verify;
+    for (unsigned i = 0; i < SYM_PER_BEAT; ++i) {
+      uint32_t q = p + i;
+      if (q >= frame_len) q -= frame_len;
+      tags.cls[i] = position_class(q, cfg);
+    }
+
+    // pilot bits, and the alignment check armed when a fade ends
+    const bool check_state = state_start == FsyState::lock || state_start == FsyState::hold;
+    if (!check_.active && cfg.pilots_on && check_state && b >= 1 && !faded_[b] && faded_[b - 1]) {
+      check_ = PilotCheck{};
+      check_.active = true;
+      check_.arm_step = s;
+    }
+    if (check_.active && (faded_[b] || raw_[b].side.slip)) check_ = PilotCheck{};
+    for (unsigned i = 0; i < SYM_PER_BEAT; ++i) {
+      if (tags.cls[i] != SymClass::pilot) continue;
+      const int sign = (prbs_ >> 14) & 1 ? -1 : 1;
+      shift_prbs();
+      if (!check_.active || check_.decided) continue;
+      const int64_t g = static_cast<int64_t>(8 * b + i);
+      for (int o = -1; o <= 1; ++o) {
+        const int64_t index = g + o;
+        if (index < 0) continue;
+        const Cplx& z = raw_[static_cast<size_t>(index / 8)].x[static_cast<size_t>(index % 8)];
+        check_.sum_re[o + 1] += sign * (z.re >= 0 ? 1 : -1);
+        check_.sum_im[o + 1] += sign * (z.im >= 0 ? 1 : -1);
+      }
+      if (++check_.count == 8) {
+        auto metric = [&](int o) {
+          const int64_t r = check_.sum_re[o + 1] < 0 ? -check_.sum_re[o + 1] : check_.sum_re[o + 1];
+          const int64_t m = check_.sum_im[o + 1] < 0 ? -check_.sum_im[o + 1] : check_.sum_im[o + 1];
+          return qpsk ? r + m : r;
+        };
+        // the check stays busy up to step s_p + 4 whether or not it moves the flywheel
+        const int o = metric(-1) >= metric(1) ? -1 : 1;
+        check_.decided = true;
+        check_.apply_step = s + 4;
+        check_.delta = metric(o) > metric(0) && metric(o) >= (qpsk ? 12 : 6) ? -o : 0;
+      }
+    }
+
+    // frame start events
+    if (p + 7 >= frame_len) {
+      raise = true;
+      start_lane = frame_len - p;
+    } else if (prev_tagged_ && fly_.fnum != prev_lane0_fnum_ && !prev_raised_) {
+      raise = true;
+      start_lane = 0;
+    }
+
+    // preamble check window of this frame
+    if (!checked_) {
+      bool in_window = false;
+      for (unsigned i = 0; i < SYM_PER_BEAT; ++i) {
+        const uint32_t q = p + i;
+        if (q >= frame_len || q + win < 63 || q > 63 + win) continue;
+        in_window = true;
+        const Candidate& c = cand[i];
+        if (c.valid && (!window_best_.valid || c.metric > window_best_.metric)) {
+          window_best_ = c;
+          window_best_.pos = q;
+        }
+      }
+      if (in_window && !clean) window_blind_ = true;
+      if (p + 7 < frame_len && p + 7 >= 63 + win) {
+        decisions_.push_back({s + 3, window_best_.valid, window_blind_, window_best_});
+        checked_ = true;
+        window_blind_ = false;
+        window_best_ = Candidate{};
+      }
+    }
+
+    // decision of a window closed three steps ago
+    int64_t delta = 0;
+    bool hit_now = false;
+    for (auto it = decisions_.begin(); it != decisions_.end();) {
+      if (it->step != s) {
+        ++it;
+        continue;
+      }
+      if (it->hit) {
+        hit_now = true;
+        fly_.state = FsyState::lock;
+        misses_ = 0;
+        delta = 63 - static_cast<int64_t>(it->best.pos);
+        handover(s, it->best, faded_since_handover_, mode, cfg, result);
+        degenerate_ = it->best.degenerate;
+      } else if (!it->blind) {
+        if (fly_.state == FsyState::verify) {
+          fly_.state = FsyState::search;
+        } else {
+          misses_ = fly_.state == FsyState::lock ? 1 : misses_ + 1;
+          fly_.state = misses_ >= miss_limit ? FsyState::search : FsyState::hold;
+        }
+      }
+      it = decisions_.erase(it);
+    }
+    if (fly_.state == FsyState::search) decisions_.clear();
+
+    // a preamble hit or a return to search drops the pilot check
+    if (check_.active && (hit_now || fly_.state == FsyState::search)) check_ = PilotCheck{};
+    if (check_.active && check_.decided && check_.apply_step == s) {
+      delta = check_.delta;
+      check_ = PilotCheck{};
+    }
+
+    advance(static_cast<uint32_t>(8 + delta), cfg);
+  }
+
+  if (raise) {
+    const SymSide& side = raw_[start_beat].side;
+    start_.start_tag = side.tag;
+    start_.start_didx = side.didx;
+    start_.start_sidx = side.sidx;
+    start_.start_mu = side.mu;
+    start_.start_lane = static_cast<uint8_t>(start_lane);
+  }
+  prev_tagged_ = true;
+  prev_lane0_fnum_ = tags.fnum;
+  prev_raised_ = raise;
+
+  result.sts = start_;
+  result.sts.state = fly_.state;
+  result.sts.locked = fly_.state == FsyState::lock || fly_.state == FsyState::hold;
+  result.sts.fnum = tags.fnum;
+  result.sts.frame_start = raise;
+  result.sts.degenerate = degenerate_;
+  result.has_output = true;
+  result.out = output(b, tags);
+  fly_hist_.push_back(fly_);
+  return result;
+}
+
+FsyCpeTiming Fsy::timing(uint64_t t, const FsyCfg& cfg) const {
+  FsyCpeTiming timing;
+  if (t < 7 || t - 7 >= fly_hist_.size()) return timing;
+  const Flywheel& fly = fly_hist_[t - 7];
+  if (fly.state == FsyState::search) return timing;
+  timing.locked = true;
+  timing.pos = fly.pos;
+  timing.fnum = fly.fnum;
+
+  // the position of beat t - 7 includes its own slip advance, read from "whose P and fnum
+  // belong to beat t - 7", while slips of later beats are not included
+  if (raw_[t - 7].side.slip) {
+    timing.pos += 8;
+    if (timing.pos >= cfg.frame_len) {
+      timing.pos -= cfg.frame_len;
+      ++timing.fnum;
+    }
+  }
+  timing.pos += 72;
+  if (timing.pos >= cfg.frame_len) {
+    timing.pos -= cfg.frame_len;
+    ++timing.fnum;
+  }
+  return timing;
+}
+
+}  // namespace nsy_model

@@ -1,0 +1,145 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+#include "nsy_model_beats.h"
+
+namespace nsy_model {
+
+enum class FsyState : uint8_t { search = 0, verify = 1, lock = 2, hold = 3 };
+
+struct FsyCfg {
+  uint32_t frame_len = 1024;
+  uint8_t thresh_mult = 0x60;
+  uint8_t verify_win = 2;
+  uint64_t pattern_a = PATTERN_A_RESET;
+  uint64_t pattern_b = PATTERN_B_RESET;
+  bool pilots_on = false;
+  uint16_t pilot_spacing = 64;
+  uint8_t miss_limit = 4;
+  uint8_t map_lead = 16;
+};
+
+struct FsyCtl {
+  bool flush = false;
+  bool hold = false;
+};
+
+struct FsySts {
+  FsyState state = FsyState::search;
+  bool locked = false;
+  uint32_t fnum = 0xffffffffu;
+  bool frame_start = false;
+  uint16_t start_tag = 0;
+  uint8_t start_didx = 0;
+  uint8_t start_sidx = 0;
+  uint16_t start_mu = 0;
+  uint8_t start_lane = 0;
+  bool degenerate = false;
+};
+
+class Fsy {
+ public:
+  static constexpr unsigned STEP_LATENCY = 6;
+  static constexpr unsigned OUTPUT_LATENCY = 8;
+
+  // results of step s, shown after the edge accepting beat s + 6 (output beat s - 1 one beat later)
+  struct Step {
+    FsySts sts;
+    FsyCpeAmb amb;
+    EqMap map;
+    bool has_output = false;
+    FrmBeat out;
+  };
+
+  Fsy() { reset(); }
+
+  void reset();
+
+  // one accepted beat s, runs step s
+  Step step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl, const Fade& fade);
+
+  // fsy_cpe_timing after the edge that accepts beat t, from the state after step t - 7
+  FsyCpeTiming timing(uint64_t t, const FsyCfg& cfg) const;
+
+  uint64_t beats() const { return raw_.size(); }
+
+ private:
+  struct Candidate {
+    bool valid = false;
+    unsigned lane = 0;
+    uint32_t metric = 0;
+    uint32_t pos = 0;
+    unsigned stream = 0;
+    std::array<uint8_t, STREAMS> quadrant{};
+    bool b_found = false;
+    int d = 0;
+    bool degenerate = false;
+  };
+  struct Decision {
+    uint64_t step;
+    bool hit;
+    bool blind;
+    Candidate best;
+  };
+  struct Correction {
+    uint64_t first;
+    uint64_t last;
+    bool map;
+    std::array<uint8_t, STREAMS> quadrant{};
+    bool swap = false;
+    int d = 0;
+  };
+  struct PilotCheck {
+    bool active = false;
+    bool decided = false;
+    uint64_t arm_step = 0;
+    uint64_t apply_step = 0;
+    unsigned count = 0;
+    int delta = 0;
+    std::array<int64_t, 3> sum_re{};
+    std::array<int64_t, 3> sum_im{};
+  };
+  struct Flywheel {
+    FsyState state = FsyState::search;
+    uint32_t pos = 0;
+    uint32_t fnum = 0xffffffffu;
+  };
+
+  uint32_t corr_metric(unsigned stream, int64_t end, uint64_t pattern, bool qpsk, uint8_t& quadrant) const;
+  void advance(uint32_t amount, const FsyCfg& cfg);
+  void handover(uint64_t s, const Candidate& cand, bool quadrant_pulse, Mode mode, const FsyCfg& cfg,
+                Step& result);
+  FrmBeat output(uint64_t b, const FrmSide& tags) const;
+  void shift_prbs();
+
+  std::vector<SymBeat> raw_;
+  std::vector<bool> faded_;
+  std::array<std::array<std::vector<uint64_t>, 2>, STREAMS> words_;
+  std::vector<uint32_t> acc_hist_;
+  uint32_t acc_ = 0;
+  uint32_t run_ = 0;
+  uint32_t clean_steps_ = 0;
+
+  Flywheel fly_;
+  std::vector<Flywheel> fly_hist_;
+  unsigned misses_ = 0;
+  bool checked_ = false;
+  bool window_blind_ = false;
+  Candidate window_best_;
+  std::vector<Decision> decisions_;
+  uint32_t prev_lane0_fnum_ = 0;
+  bool prev_tagged_ = false;
+  bool prev_raised_ = false;
+  bool degenerate_ = false;
+  FsySts start_;
+  EqMap map_;
+  std::vector<Correction> corrections_;
+  uint16_t prbs_ = PRBS_SEED_X;
+  PilotCheck check_;
+  bool faded_since_handover_ = false;
+};
+
+}  // namespace nsy_model

@@ -1,0 +1,178 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <set>
+#include <vector>
+
+#include "nsy_model_beats.h"
+
+namespace nsy_model {
+
+struct LlrCfg {
+  uint16_t n_cw = 16384;
+  uint8_t noise_shift = 5;
+  bool pilots_on = false;
+  uint16_t pilot_spacing = 64;
+};
+
+struct LlrSts {
+  uint16_t snr = 0;
+  uint32_t drop_count = 0;
+  uint32_t discard_count = 0;
+  uint32_t cw_count = 0;
+};
+
+using Codeword = std::vector<LlrBeat>;
+
+// what one cycle's placement did to the codeword grid, for the FIFO model
+struct LlrEvents {
+  struct Beat {
+    uint64_t cw;
+    unsigned beat;
+  };
+  struct Last {
+    uint64_t cw;
+    unsigned beat;
+    unsigned zeros;
+  };
+  std::vector<Beat> reached;
+  std::vector<Beat> completed;
+  std::vector<Last> last;
+  std::vector<uint64_t> cut;
+  void clear() {
+    reached.clear();
+    completed.clear();
+    last.clear();
+    cut.clear();
+  }
+};
+
+// LLR path, frame placement and codeword cutting; the reference sequence holds every
+// committed codeword, and a FIFO drop removes whole codewords from it
+class Llr {
+ public:
+  static constexpr unsigned PLACE_LATENCY = 4;
+  static constexpr unsigned GAIN_LATENCY = 12;
+
+  struct Gain {
+    bool valid = false;
+    uint32_t mantissa = 0;
+    unsigned shift = 0;
+    uint16_t snr = 0;
+  };
+
+  Llr() { reset(); }
+
+  // reset clears the counters as well
+  void reset();
+
+  // first cycle of a flush, with the configuration then in force
+  void flush(const LlrCfg& cfg);
+
+  // one accepted beat
+  void step(const FrmBeat& in, Mode mode, const LlrCfg& cfg);
+
+  static Gain estimate(uint64_t sum_abs, uint64_t sum_sq, unsigned log2_count, unsigned noise_shift);
+  static int8_t llr(int value, const Gain& gain);
+
+  std::deque<Codeword>& codewords() { return codewords_; }
+  std::deque<uint64_t>& codeword_ids() { return codeword_ids_; }
+  const LlrEvents& events() const { return events_; }
+  uint64_t committed() const { return committed_; }
+  uint32_t discard_count() const { return discard_count_; }
+  const std::vector<uint16_t>& snr_history() const { return snr_history_; }
+  uint16_t snr() const { return gain_.snr; }
+
+ private:
+  struct Lane {
+    SymClass cls;
+    uint32_t pos;
+    uint32_t fnum;
+    unsigned count;
+    std::array<int8_t, 4> llr;
+    std::array<bool, 4> forced;
+  };
+  struct Pending {
+    std::array<Lane, SYM_PER_BEAT> lanes;
+  };
+  enum class Track { idle, run, discard };
+
+  void place_lane(const Lane& lane, const LlrCfg& cfg);
+  void put(int8_t value, bool erased, const LlrCfg& cfg);
+  void close_open(const LlrCfg& cfg);
+  void end_frame(bool normal, const LlrCfg& cfg);
+  bool payload_position(uint32_t pos, const LlrCfg& cfg) const;
+
+  uint64_t beat_ = 0;
+  uint64_t sum_abs_ = 0;
+  uint64_t sum_sq_ = 0;
+  unsigned qualified_ = 0;
+  Gain gain_;
+  std::deque<std::pair<uint64_t, Gain>> gain_queue_;
+  std::deque<Pending> pipe_;
+
+  Track track_ = Track::idle;
+  uint32_t frame_ = 0;
+  uint32_t expected_ = 0;
+  uint64_t index_ = 0;
+  bool preamble_seen_ = false;
+  unsigned bits_ = 1;
+
+  std::vector<int8_t> open_llr_;
+  std::vector<bool> open_erased_;
+  uint32_t open_frame_ = 0;
+
+  std::deque<Codeword> codewords_;
+  uint64_t committed_ = 0;
+  uint32_t discard_count_ = 0;
+  std::vector<uint16_t> snr_history_;
+  std::deque<uint64_t> codeword_ids_;
+  uint64_t next_cw_ = 0;
+  uint64_t open_cw_ = 0;
+  LlrEvents events_;
+};
+
+// store-and-forward FIFO at cycle level: write buffer of 8 beats, array of 512 words,
+// reader with up to 3 words in flight or waiting and one output register
+class LlrFifo {
+ public:
+  static constexpr unsigned BUFFER_BEATS = 8;
+  static constexpr unsigned ARRAY_WORDS = 512;
+  static constexpr unsigned READ_AHEAD = 3;
+
+  // one clock cycle with this cycle's placement (null when nothing was placed)
+  void cycle(const LlrEvents* events, bool ready);
+
+  bool dropped(uint64_t cw) const { return dropped_.count(cw) != 0; }
+  bool valid() const { return out_valid_; }
+
+ private:
+  struct Entry {
+    uint64_t cw;
+    unsigned beat;
+    bool complete;
+    bool last;
+    unsigned zeros;
+  };
+  struct Word {
+    uint64_t cw;
+    unsigned zeros;
+  };
+
+  bool forget(uint64_t cw);
+
+  std::deque<Entry> buffer_;
+  std::set<uint64_t> dropped_;
+  uint64_t writing_cw_ = 0;
+  std::vector<Word> writing_;
+  std::deque<Word> committed_;
+  unsigned held_ = 0;
+  std::vector<Word> in_flight_;
+  std::deque<Word> waiting_;
+  bool out_valid_ = false;
+  unsigned zeros_pending_ = 0;
+};
+
+}  // namespace nsy_model

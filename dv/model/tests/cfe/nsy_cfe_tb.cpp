@@ -1,0 +1,370 @@
+#include <cmath>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <string>
+
+#include "Vnsy_cfe_cmp_wrap.h"
+#include "nsy_cmp_util.h"
+#include "nsy_model_beats.h"
+#include "nsy_model_cfe.h"
+#include "verilated.h"
+
+using namespace nsy_model;
+
+namespace {
+
+constexpr unsigned kLatency = 9;
+
+struct Stimulus {
+  bool valid = false;
+  bool flush = false;
+  SymBeat beat;
+  CfeCtl ctl;
+  CfeCfg cfg;
+  Fade fade;
+};
+
+struct Case {
+  std::string name;
+  Mode mode;
+  uint64_t seed;
+  uint64_t beats;
+  double gap;
+  // fills beat n (valid, flush and the rest) for the cycle
+  std::function<void(uint64_t n, uint64_t cycle, nsy_cmp::Random&, Stimulus&)> drive;
+  // model-side check after the run, empty message when it holds
+  std::function<std::string(const std::vector<Cfe::Out>&)> sanity;
+};
+
+int16_t clamp10(double v) {
+  long r = std::lround(v);
+  return static_cast<int16_t>(r > 511 ? 511 : (r < -512 ? -512 : r));
+}
+
+// carrier-rotated constellation symbols of modulus 256
+class SymbolSource {
+ public:
+  SymbolSource(bool qpsk, double freq, double ramp_per_beat, double sigma)
+      : qpsk_(qpsk), freq_(freq), ramp_(ramp_per_beat), sigma_(sigma) {}
+
+  void fill(nsy_cmp::Random& random, std::array<Cplx, SYM_PER_BEAT>& x, std::array<Cplx, SYM_PER_BEAT>& y,
+            bool dual) {
+    for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
+      for (unsigned stream = 0; stream < 2; ++stream) {
+        double re = 0.0;
+        double im = 0.0;
+        if (stream == 0 || dual) {
+          if (qpsk_) {
+            re = (random.bits(1) ? -1.0 : 1.0) * 181.02;
+            im = (random.bits(1) ? -1.0 : 1.0) * 181.02;
+          } else {
+            re = random.bits(1) ? -256.0 : 256.0;
+          }
+          const double c = std::cos(2.0 * M_PI * phase_);
+          const double s = std::sin(2.0 * M_PI * phase_);
+          const double rr = re * c - im * s + sigma_ * random.normal();
+          const double ri = re * s + im * c + sigma_ * random.normal();
+          re = rr;
+          im = ri;
+        }
+        Cplx& z = stream == 0 ? x[k] : y[k];
+        z.re = clamp10(re);
+        z.im = clamp10(im);
+      }
+      phase_ += freq_;
+      phase_ -= std::floor(phase_);
+    }
+    freq_ += ramp_;
+  }
+
+  double freq() const { return freq_; }
+
+ private:
+  bool qpsk_;
+  double freq_;
+  double ramp_;
+  double sigma_;
+  double phase_ = 0.0;
+};
+
+std::string describe(const Cfe::Out& want, const SymBeat& beat, const CfePhase& phase) {
+  std::string diff = first_diff(want.beat, beat);
+  if (!diff.empty()) return diff;
+  if (!(want.phase == phase)) {
+    return "cfe_eq_phase expected valid " + std::to_string(want.phase.valid) + " phase " +
+           std::to_string(want.phase.phase) + " step " + std::to_string(want.phase.step) + " seen valid " +
+           std::to_string(phase.valid) + " phase " + std::to_string(phase.phase) + " step " +
+           std::to_string(phase.step);
+  }
+  return std::string();
+}
+
+std::string describe_sts(const Cfe::Out& want, const CfeSts& sts) {
+  if (!(want.sts == sts)) {
+    return "cfe_sup_sts expected freq_valid " + std::to_string(want.sts.freq_valid) + " freq " +
+           std::to_string(want.sts.freq) + " variance " + std::to_string(want.sts.variance) + " seen freq_valid " +
+           std::to_string(sts.freq_valid) + " freq " + std::to_string(sts.freq) + " variance " +
+           std::to_string(sts.variance);
+  }
+  return std::string();
+}
+
+struct Result {
+  std::string beats;
+  std::string status;
+};
+
+// runs one case from reset, the beat comparison stops at its first mismatch and the
+// status comparison keeps its own first mismatch
+Result run_case(const Case& test, std::vector<Cfe::Out>& history) {
+  VerilatedContext context;
+  auto dut = std::make_unique<Vnsy_cfe_cmp_wrap>(&context);
+  Result result;
+  nsy_cmp::Random random(test.seed);
+  Cfe model;
+  std::deque<Cfe::Out> expected;
+  uint64_t accepted = 0;
+
+  dut->clk = 0;
+  dut->rst_n = 0;
+  dut->eq_cfe_valid = 0;
+  dut->eval();
+  for (int i = 0; i < 4; ++i) {
+    dut->clk = 1;
+    dut->eval();
+    dut->clk = 0;
+    dut->eval();
+  }
+  dut->rst_n = 1;
+  dut->eval();
+
+  uint64_t cycle = 0;
+  Stimulus stim;
+  while (accepted < test.beats) {
+    stim.valid = random.uniform() >= test.gap;
+    stim.flush = false;
+    test.drive(accepted, cycle, random, stim);
+
+    dut->cfg_mode = static_cast<uint8_t>(test.mode);
+    dut->cfg_win_log2 = stim.cfg.win_log2;
+    dut->cfg_lpf_shift = stim.cfg.lpf_shift;
+    dut->cfg_kf = stim.cfg.kf;
+    dut->cfg_kr = stim.cfg.kr;
+    dut->cfg_front_scale = stim.cfg.front_scale;
+    CfeCtl ctl = stim.ctl;
+    ctl.flush = stim.flush;
+    dut->ctl_flush = ctl.flush;
+    dut->ctl_loop_en = ctl.loop_en;
+    dut->ctl_holdover = ctl.holdover;
+    dut->ctl_front_step = ctl.front_step;
+    to_port(stim.fade, dut->sup_cfe_fade);
+    dut->eq_cfe_valid = stim.valid;
+    to_port(stim.beat, dut->eq_cfe_beat);
+    dut->eval();
+
+    const bool take = stim.valid && !stim.flush;
+    if (stim.flush) {
+      model.reset();
+      expected.clear();
+    }
+    if (take) {
+      expected.push_back(model.step(stim.beat, test.mode, stim.cfg, ctl, stim.fade));
+      history.push_back(expected.back());
+      ++accepted;
+    }
+
+    dut->clk = 1;
+    dut->eval();
+    context.timeInc(1);
+
+    CfePhase phase;
+    phase.valid = dut->phase_valid;
+    phase.phase = dut->phase_phase;
+    phase.step = dut->phase_step;
+    CfeSts sts;
+    sts.freq_valid = dut->sts_freq_valid;
+    sts.freq = static_cast<int32_t>(dut->sts_freq);
+    sts.variance = dut->sts_variance;
+    if (result.beats.empty() && phase.valid != static_cast<bool>(dut->cfe_cpe_valid)) {
+      result.beats = "cycle " + std::to_string(cycle) + ": cfe_eq_phase.valid differs from cfe_cpe_valid";
+    }
+    const bool due = take && model.beats() > kLatency;
+    if (result.beats.empty() && dut->cfe_cpe_valid != due) {
+      result.beats = "cycle " + std::to_string(cycle) + " beat " + std::to_string(model.beats()) +
+                     ": cfe_cpe_valid " + std::to_string(dut->cfe_cpe_valid) + ", expected " + std::to_string(due);
+    }
+    if (due) {
+      const Cfe::Out want = expected.front();
+      expected.pop_front();
+      const uint64_t index = model.beats() - 1 - kLatency;
+      const std::string diff = describe(want, from_port<SymBeat>(dut->cfe_cpe_beat), phase);
+      if (result.beats.empty() && !diff.empty())
+        result.beats = "output beat " + std::to_string(index) + " (counted from reset or flush): " + diff;
+      const std::string sts_diff = describe_sts(want, sts);
+      if (result.status.empty() && !sts_diff.empty())
+        result.status = "output beat " + std::to_string(index) + " (counted from reset or flush): " + sts_diff;
+    }
+
+    dut->clk = 0;
+    dut->eval();
+    context.timeInc(1);
+    ++cycle;
+  }
+  dut->final();
+  return result;
+}
+
+CfeCfg acquisition_cfg() {
+  CfeCfg cfg;
+  cfg.win_log2 = 5;
+  cfg.lpf_shift = 1;
+  cfg.kf = 2;
+  cfg.kr = 6;
+  cfg.front_scale = 4096;
+  return cfg;
+}
+
+std::string settle_check(const std::vector<Cfe::Out>& history, uint64_t from, double target, double tolerance) {
+  double worst = 0.0;
+  for (uint64_t n = from; n < history.size(); ++n) {
+    double f = history[n].sts.freq / 4294967296.0;
+    worst = std::max(worst, std::fabs(f - target));
+  }
+  if (worst < tolerance) return std::string();
+  char text[120];
+  std::snprintf(text, sizeof(text), "model frequency error %.3g cycles per symbol after beat %llu", worst,
+                static_cast<unsigned long long>(from));
+  return text;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  nsy_cmp::Tally tally;
+  std::vector<Case> cases;
+
+  // half the QPSK range, Es/N0 about 20 dB
+  {
+    auto source = std::make_shared<SymbolSource>(true, 1.0 / 16.0, 0.0, 18.0);
+    cases.push_back({"offset_qpsk", Mode::sp_qpsk, 101, 4000, 0.3,
+                     [source](uint64_t n, uint64_t, nsy_cmp::Random& random, Stimulus& stim) {
+                       stim.cfg = acquisition_cfg();
+                       stim.ctl.loop_en = true;
+                       if (!stim.valid) return;
+                       source->fill(random, stim.beat.x, stim.beat.y, false);
+                       stim.beat.side.tag = static_cast<uint16_t>(n);
+                     },
+                     [](const std::vector<Cfe::Out>& h) { return settle_check(h, 3000, 1.0 / 16.0, 2e-4); }});
+  }
+
+  // half the BPSK range, negative
+  {
+    auto source = std::make_shared<SymbolSource>(false, -1.0 / 8.0, 0.0, 18.0);
+    cases.push_back({"offset_bpsk", Mode::sp_bpsk, 102, 4000, 0.2,
+                     [source](uint64_t n, uint64_t, nsy_cmp::Random& random, Stimulus& stim) {
+                       stim.cfg = acquisition_cfg();
+                       stim.ctl.loop_en = true;
+                       if (!stim.valid) return;
+                       source->fill(random, stim.beat.x, stim.beat.y, false);
+                       stim.beat.side.tag = static_cast<uint16_t>(n);
+                     },
+                     [](const std::vector<Cfe::Out>& h) { return settle_check(h, 3000, -1.0 / 8.0, 2e-4); }});
+  }
+
+  // DP-QPSK ramp from -0.02 to +0.02 cycles per symbol through zero
+  {
+    const double ramp = 3e-6;
+    auto source = std::make_shared<SymbolSource>(true, -0.02, ramp, 12.0);
+    cases.push_back({"doppler_ramp", Mode::dp_qpsk, 103, 13334, 0.1,
+                     [source](uint64_t n, uint64_t, nsy_cmp::Random& random, Stimulus& stim) {
+                       stim.cfg = acquisition_cfg();
+                       stim.ctl.loop_en = true;
+                       if (!stim.valid) return;
+                       source->fill(random, stim.beat.x, stim.beat.y, true);
+                       stim.beat.side.tag = static_cast<uint16_t>(n);
+                     },
+                     [ramp](const std::vector<Cfe::Out>& h) {
+                       double worst = 0.0;
+                       for (uint64_t n = 3000; n < h.size(); ++n) {
+                         // f_n corrects the symbols of beat n, whose carrier advanced n ramp steps
+                         double truth = -0.02 + ramp * static_cast<double>(n);
+                         worst = std::max(worst, std::fabs(h[n].sts.freq / 4294967296.0 - truth));
+                       }
+                       if (worst < 5e-4) return std::string();
+                       return "model ramp tracking error " + std::to_string(worst);
+                     }});
+  }
+
+  // random settings, markers, fades, holdover, loop enable and a flush
+  for (int round = 0; round < 8; ++round) {
+    struct State {
+      CfeCfg cfg;
+      Fade fade;
+      uint64_t flush_at;
+      bool flushed = false;
+    };
+    auto state = std::make_shared<State>();
+    nsy_cmp::Random setup(200 + round);
+    state->cfg.win_log2 = static_cast<uint8_t>(setup.bits(4));
+    state->cfg.lpf_shift = static_cast<uint8_t>(setup.bits(4));
+    state->cfg.kf = static_cast<uint8_t>(setup.range(0, 31));
+    state->cfg.kr = static_cast<uint8_t>(round % 3 == 0 ? 31 : setup.range(0, 30));
+    state->cfg.front_scale = static_cast<uint32_t>(setup.bits(20));
+    state->fade.active = true;
+    state->fade.onset = static_cast<uint16_t>(setup.range(500, 900));
+    state->fade.ended = true;
+    state->fade.finish = static_cast<uint16_t>(state->fade.onset + setup.range(10, 200));
+    state->flush_at = static_cast<uint64_t>(setup.range(1500, 2000));
+    Mode mode = static_cast<Mode>((round + 3) % 4);
+    cases.push_back({"random_" + std::to_string(round), mode, 300 + static_cast<uint64_t>(round), 3000, 0.25,
+                     [state](uint64_t n, uint64_t, nsy_cmp::Random& random, Stimulus& stim) {
+                       stim.cfg = state->cfg;
+                       stim.fade = state->fade;
+                       if (!state->flushed && n == state->flush_at) {
+                         stim.flush = true;
+                         state->flushed = true;
+                       }
+                       if (random.bits(6) == 0) stim.ctl.loop_en = !stim.ctl.loop_en;
+                       if (random.bits(7) == 0) stim.ctl.holdover = !stim.ctl.holdover;
+                       stim.ctl.front_step = static_cast<uint32_t>(random.bits(32));
+                       if ((n & 63) == 0 && random.bits(2) == 0) {
+                         stim.cfg.kf = static_cast<uint8_t>(random.range(0, 31));
+                         stim.cfg.lpf_shift = static_cast<uint8_t>(random.bits(4));
+                         state->cfg = stim.cfg;
+                       }
+                       if (!stim.valid) return;
+                       for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
+                         stim.beat.x[k].re = static_cast<int16_t>(random.range(-512, 511));
+                         stim.beat.x[k].im = static_cast<int16_t>(random.range(-512, 511));
+                         stim.beat.y[k].re = static_cast<int16_t>(random.range(-512, 511));
+                         stim.beat.y[k].im = static_cast<int16_t>(random.range(-512, 511));
+                       }
+                       stim.beat.side.tag = static_cast<uint16_t>(n);
+                       stim.beat.side.didx = static_cast<uint8_t>(random.bits(8));
+                       stim.beat.side.sidx = static_cast<uint8_t>(random.bits(4));
+                       stim.beat.side.mu = static_cast<uint16_t>(random.bits(16));
+                       stim.beat.side.erase = static_cast<uint8_t>(random.bits(8));
+                       stim.beat.side.slip = random.bits(5) == 0;
+                       stim.beat.side.fade = random.bits(6) == 0;
+                       stim.beat.side.marker = random.bits(4) == 0;
+                     },
+                     nullptr});
+  }
+
+  for (const Case& test : cases) {
+    std::vector<Cfe::Out> history;
+    const Result result = run_case(test, history);
+    const std::string label = "nsy_cfe " + test.name + " seed " + std::to_string(test.seed);
+    tally.check(result.beats.empty(), label + " beats: " + result.beats);
+    tally.check(result.status.empty(), label + " status: " + result.status);
+    if (result.beats.empty()) std::printf("PASS %s, %zu beats\n", label.c_str(), history.size());
+    if (test.sanity) {
+      const std::string sanity = test.sanity(history);
+      tally.check(sanity.empty(), "nsy_cfe model " + test.name + ": " + sanity);
+    }
+  }
+  return tally.finish();
+}

@@ -1,0 +1,343 @@
+#include <cmath>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <string>
+
+#include "Vnsy_cpe_cmp_wrap.h"
+#include "nsy_cmp_util.h"
+#include "nsy_model_beats.h"
+#include "nsy_model_cpe.h"
+#include "verilated.h"
+
+using namespace nsy_model;
+
+namespace {
+
+struct Stimulus {
+  bool valid = false;
+  bool flush = false;
+  SymBeat beat;
+  CpeCfg cfg;
+  Fade fade;
+  FsyCpeAmb amb;
+};
+
+struct Case {
+  std::string name;
+  Mode mode;
+  uint64_t seed;
+  uint64_t beats;
+  double gap;
+  std::function<void(uint64_t n, nsy_cmp::Random&, Stimulus&)> drive;
+  std::function<std::string(const std::vector<Cpe::Out>&)> sanity;
+};
+
+int16_t clamp10(double v) {
+  long r = std::lround(v);
+  return static_cast<int16_t>(r > 511 ? 511 : (r < -512 ? -512 : r));
+}
+
+// constellation symbols of modulus 256 under a slowly turning carrier phase
+class SymbolSource {
+ public:
+  SymbolSource(bool qpsk, double phase, double step, double sigma)
+      : qpsk_(qpsk), phase_(phase), step_(step), sigma_(sigma) {}
+
+  void fill(nsy_cmp::Random& random, SymBeat& beat, bool dual) {
+    for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
+      for (unsigned stream = 0; stream < 2; ++stream) {
+        double re = 0.0;
+        double im = 0.0;
+        if (stream == 0 || dual) {
+          if (qpsk_) {
+            re = (random.bits(1) ? -1.0 : 1.0) * 181.02;
+            im = (random.bits(1) ? -1.0 : 1.0) * 181.02;
+          } else {
+            re = random.bits(1) ? -256.0 : 256.0;
+          }
+          const double c = std::cos(phase_);
+          const double s = std::sin(phase_);
+          const double rr = re * c - im * s + sigma_ * random.normal();
+          const double ri = re * s + im * c + sigma_ * random.normal();
+          re = rr;
+          im = ri;
+        }
+        Cplx& z = stream == 0 ? beat.x[k] : beat.y[k];
+        z.re = clamp10(re);
+        z.im = clamp10(im);
+      }
+      phase_ += step_;
+    }
+  }
+
+ private:
+  bool qpsk_;
+  double phase_;
+  double step_;
+  double sigma_;
+};
+
+struct Result {
+  std::string beats;
+  std::string status;
+  std::string causal;
+};
+
+std::string sts_text(const CpeSts& sts) {
+  return "vv_mag " + std::to_string(sts.vv_mag) + " slip " + std::to_string(sts.slip) + " resolved " +
+         std::to_string(sts.resolved) + " slip_count " + std::to_string(sts.slip_count);
+}
+
+Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
+  VerilatedContext context;
+  auto dut = std::make_unique<Vnsy_cpe_cmp_wrap>(&context);
+  nsy_cmp::Random random(test.seed);
+  Cpe model;
+  Result result;
+
+  dut->clk = 0;
+  dut->rst_n = 0;
+  dut->cfe_cpe_valid = 0;
+  dut->eval();
+  for (int i = 0; i < 4; ++i) {
+    dut->clk = 1;
+    dut->eval();
+    dut->clk = 0;
+    dut->eval();
+  }
+  dut->rst_n = 1;
+  dut->eval();
+
+  uint64_t cycle = 0;
+  uint64_t accepted = 0;
+  Stimulus stim;
+  while (accepted < test.beats) {
+    stim.valid = random.uniform() >= test.gap;
+    stim.flush = false;
+    stim.amb.valid = false;
+    test.drive(accepted, random, stim);
+
+    dut->cfg_mode = static_cast<uint8_t>(test.mode);
+    dut->cfg_win_len = stim.cfg.win_len;
+    dut->cfg_pilots_on = stim.cfg.pilots_on;
+    dut->cfg_pilot_spacing = stim.cfg.pilot_spacing;
+    dut->ctl_flush = stim.flush;
+    to_port(stim.fade, dut->sup_cpe_fade);
+    dut->cfe_cpe_valid = stim.valid;
+    to_port(stim.beat, dut->cfe_cpe_beat);
+    dut->amb_valid = stim.amb.valid;
+    dut->amb_quadrant_x = stim.amb.quadrant[0];
+    dut->amb_quadrant_y = stim.amb.quadrant[1];
+    dut->timing_locked = random.bits(1);
+    dut->timing_fnum = static_cast<uint32_t>(random.bits(32));
+    dut->timing_pos = static_cast<uint32_t>(random.bits(18));
+    dut->eval();
+
+    const bool take = stim.valid && !stim.flush;
+    model.cycle(stim.amb);
+    if (stim.flush) model.reset();
+    bool out_valid = false;
+    bool causal_valid = false;
+    Cpe::Out out;
+    Cpe::Causal causal;
+    if (take) {
+      model.step(stim.beat, test.mode, stim.cfg, stim.fade, out_valid, out, causal_valid, causal);
+      if (out_valid) history.push_back(out);
+      ++accepted;
+    }
+
+    dut->clk = 1;
+    dut->eval();
+    context.timeInc(1);
+
+    const std::string where = "cycle " + std::to_string(cycle) + " input beat " +
+                              std::to_string(model.beats() - 1) + " (counted from reset or flush)";
+    if (result.beats.empty() && static_cast<bool>(dut->cpe_fsy_valid) != out_valid) {
+      result.beats = where + ": cpe_fsy_valid " + std::to_string(dut->cpe_fsy_valid) + ", expected " +
+                     std::to_string(out_valid);
+    }
+    if (out_valid) {
+      const std::string diff = first_diff(out.beat, from_port<SymBeat>(dut->cpe_fsy_beat));
+      if (result.beats.empty() && !diff.empty())
+        result.beats = where + ", output beat " + std::to_string(model.beats() - 1 - Cpe::LATENCY) + ": " + diff;
+      CpeSts sts;
+      sts.vv_mag = dut->sts_vv_mag;
+      sts.slip = dut->sts_slip;
+      sts.resolved = dut->sts_resolved;
+      sts.slip_count = dut->sts_slip_count;
+      if (result.status.empty() && !(sts == out.sts)) {
+        result.status = where + ", output beat " + std::to_string(model.beats() - 1 - Cpe::LATENCY) +
+                        ": cpe_sup_sts expected " + sts_text(out.sts) + " seen " + sts_text(sts);
+      }
+    }
+    if (result.causal.empty()) {
+      if (static_cast<bool>(dut->phase_valid) != causal_valid) {
+        result.causal = where + ": cpe_eq_phase.valid " + std::to_string(dut->phase_valid) + ", expected " +
+                        std::to_string(causal_valid);
+      } else if (causal_valid && (dut->phase_x != causal.phase[0] || dut->phase_y != causal.phase[1])) {
+        result.causal = where + ", estimate of beat " + std::to_string(model.beats() - 1 - Cpe::CAUSAL_LATENCY) +
+                        ": cpe_eq_phase expected " + std::to_string(causal.phase[0]) + "/" +
+                        std::to_string(causal.phase[1]) + " seen " + std::to_string(dut->phase_x) + "/" +
+                        std::to_string(dut->phase_y);
+      }
+    }
+
+    dut->clk = 0;
+    dut->eval();
+    context.timeInc(1);
+    ++cycle;
+  }
+  dut->final();
+  return result;
+}
+
+// hand-over pulses at random cycles, about one in a given number
+void random_handover(nsy_cmp::Random& random, Stimulus& stim, unsigned one_in, bool qpsk) {
+  if (random.range(0, one_in - 1) != 0) return;
+  stim.amb.valid = true;
+  stim.amb.quadrant[0] = static_cast<uint8_t>(qpsk ? random.bits(2) : 2 * random.bits(1));
+  stim.amb.quadrant[1] = static_cast<uint8_t>(qpsk ? random.bits(2) : 2 * random.bits(1));
+}
+
+// outputs settle near the constellation once resolved, and no slip is flagged
+std::string settled(const std::vector<Cpe::Out>& history, bool qpsk, double limit) {
+  double error = 0.0;
+  size_t count = 0;
+  unsigned slips = 0;
+  for (size_t n = 20; n < history.size(); ++n) {
+    slips += history[n].sts.slip;
+    for (const Cplx& z : history[n].beat.x) {
+      const double angle = std::atan2(z.im, z.re);
+      const double order = qpsk ? 4.0 : 2.0;
+      const double offset = qpsk ? M_PI / 4.0 : 0.0;
+      double e = std::remainder(angle - offset, 2.0 * M_PI / order);
+      error += e * e;
+      ++count;
+    }
+  }
+  const double rms = std::sqrt(error / static_cast<double>(count));
+  if (slips == 0 && rms < limit) return std::string();
+  return "model slips " + std::to_string(slips) + ", rms phase error " + std::to_string(rms) + " rad";
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  nsy_cmp::Tally tally;
+  std::vector<Case> cases;
+
+  {
+    auto source = std::make_shared<SymbolSource>(true, 0.3, 0.0, 16.0);
+    cases.push_back({"win8_fixed_phase", Mode::sp_qpsk, 401, 2500, 0.3,
+                     [source](uint64_t n, nsy_cmp::Random& random, Stimulus& stim) {
+                       stim.cfg.win_len = 8;
+                       random_handover(random, stim, 400, true);
+                       if (!stim.valid) return;
+                       source->fill(random, stim.beat, false);
+                       stim.beat.side.tag = static_cast<uint16_t>(n);
+                     },
+                     [](const std::vector<Cpe::Out>& h) { return settled(h, true, 0.12); }});
+  }
+  {
+    // about three turns over the run
+    auto source = std::make_shared<SymbolSource>(true, -1.0, 2.0 * M_PI * 1.5e-4, 10.0);
+    cases.push_back({"win128_unwrap_dp", Mode::dp_qpsk, 402, 2600, 0.2,
+                     [source](uint64_t n, nsy_cmp::Random& random, Stimulus& stim) {
+                       stim.cfg.win_len = 128;
+                       random_handover(random, stim, 300, true);
+                       if (!stim.valid) return;
+                       source->fill(random, stim.beat, true);
+                       stim.beat.side.tag = static_cast<uint16_t>(n);
+                     },
+                     [](const std::vector<Cpe::Out>& h) { return settled(h, true, 0.08); }});
+  }
+  {
+    auto source = std::make_shared<SymbolSource>(false, 0.3, -2.0 * M_PI * 1e-4, 20.0);
+    cases.push_back({"bpsk_sign", Mode::sp_bpsk, 403, 2000, 0.3,
+                     [source](uint64_t n, nsy_cmp::Random& random, Stimulus& stim) {
+                       stim.cfg.win_len = 64;
+                       random_handover(random, stim, 300, false);
+                       if (!stim.valid) return;
+                       source->fill(random, stim.beat, false);
+                       stim.beat.side.tag = static_cast<uint16_t>(n);
+                     },
+                     [](const std::vector<Cpe::Out>& h) { return settled(h, false, 0.1); }});
+  }
+  {
+    // quadrant hand-overs every few beats, fades and a flush
+    struct State {
+      Fade fade;
+      uint64_t flush_at = 1200;
+      bool flushed = false;
+    };
+    auto state = std::make_shared<State>();
+    state->fade.active = true;
+    state->fade.onset = 700;
+    state->fade.ended = true;
+    state->fade.finish = 760;
+    auto source = std::make_shared<SymbolSource>(true, 2.0, 2.0 * M_PI * 3e-4, 30.0);
+    cases.push_back({"quadrant_fade_flush", Mode::dp_qpsk, 404, 2500, 0.4,
+                     [source, state](uint64_t n, nsy_cmp::Random& random, Stimulus& stim) {
+                       stim.cfg.win_len = 33;
+                       stim.fade = state->fade;
+                       random_handover(random, stim, 20, true);
+                       if (!state->flushed && n == state->flush_at) {
+                         stim.flush = true;
+                         state->flushed = true;
+                       }
+                       if (!stim.valid) return;
+                       source->fill(random, stim.beat, true);
+                       stim.beat.side.tag = static_cast<uint16_t>(n);
+                       stim.beat.side.fade = random.bits(7) == 0;
+                       stim.beat.side.erase = random.bits(3) == 0 ? static_cast<uint8_t>(random.bits(8)) : 0;
+                     },
+                     nullptr});
+  }
+  for (int round = 0; round < 6; ++round) {
+    const Mode mode = static_cast<Mode>((round + 2) % 4);
+    cases.push_back({"random_" + std::to_string(round), mode, 410 + static_cast<uint64_t>(round), 1500, 0.25,
+                     [round, mode](uint64_t n, nsy_cmp::Random& random, Stimulus& stim) {
+                       stim.cfg.win_len = static_cast<uint8_t>(round == 0 ? 5 : (round == 1 ? 200 : 8 + 24 * round));
+                       stim.cfg.pilots_on = random.bits(1);
+                       stim.cfg.pilot_spacing = static_cast<uint16_t>(random.bits(13));
+                       stim.fade.active = true;
+                       stim.fade.onset = 300;
+                       stim.fade.ended = false;
+                       random_handover(random, stim, 50, mode_qpsk(mode));
+                       if (!stim.valid) return;
+                       for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
+                         stim.beat.x[k].re = static_cast<int16_t>(random.range(-512, 511));
+                         stim.beat.x[k].im = static_cast<int16_t>(random.range(-512, 511));
+                         stim.beat.y[k].re = static_cast<int16_t>(random.range(-512, 511));
+                         stim.beat.y[k].im = static_cast<int16_t>(random.range(-512, 511));
+                       }
+                       stim.beat.side.tag = static_cast<uint16_t>(n % 400 + 100 * round);
+                       stim.beat.side.didx = static_cast<uint8_t>(random.bits(8));
+                       stim.beat.side.sidx = static_cast<uint8_t>(random.bits(4));
+                       stim.beat.side.mu = static_cast<uint16_t>(random.bits(16));
+                       stim.beat.side.erase = static_cast<uint8_t>(random.bits(8));
+                       stim.beat.side.slip = random.bits(5) == 0;
+                       stim.beat.side.marker = random.bits(5) == 0;
+                       stim.beat.side.fade = random.bits(6) == 0;
+                     },
+                     nullptr});
+  }
+
+  for (const Case& test : cases) {
+    std::vector<Cpe::Out> history;
+    const Result result = run_case(test, history);
+    const std::string label = "nsy_cpe " + test.name + " seed " + std::to_string(test.seed);
+    tally.check(result.beats.empty(), label + " beats: " + result.beats);
+    tally.check(result.status.empty(), label + " status: " + result.status);
+    tally.check(result.causal.empty(), label + " causal estimate: " + result.causal);
+    if (result.beats.empty()) std::printf("PASS %s, %zu output beats\n", label.c_str(), history.size());
+    if (test.sanity) {
+      const std::string sanity = test.sanity(history);
+      tally.check(sanity.empty(), "nsy_cpe model " + test.name + ": " + sanity);
+    }
+  }
+  return tally.finish();
+}

@@ -1,0 +1,74 @@
+// control structs are assembled by field name so the harness does not depend on their bit order
+module nsy_eq_cmp_wrap
+  import nsy_pkg::*;
+(
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic          [ 1:0] mode,
+    input  logic          [ 7:0] cfg_cma_step,
+    input  logic          [ 7:0] cfg_cma_decim,
+    input  logic          [ 7:0] cfg_cma_lane,
+    input  logic          [ 7:0] cfg_dd_step,
+    input  logic          [ 7:0] cfg_dd_decim,
+    input  logic                 ctl_flush,
+    input  logic                 ctl_cma_en,
+    input  logic                 ctl_dd_en,
+    input  logic                 ctl_freeze,
+    input  logic                 ctl_ortho,
+    input  fade_t                sup_eq_fade,
+    input  logic                 tr_eq_valid,
+    input  t2_beat_t             tr_eq_beat,
+    input  eq_map_t              fsy_eq_map,
+    input  cfe_eq_phase_t        cfe_eq_phase,
+    input  cpe_eq_phase_t        cpe_eq_phase,
+    input  logic          [15:0] llr_eq_snr,
+    output logic                 eq_cfe_valid,
+    output sym_beat_t            eq_cfe_beat,
+    output logic          [15:0] sts_dispersion,
+    output logic                 sts_dispersion_valid
+);
+
+  eq_cfg_t csr_eq_cfg;
+  eq_ctl_t sup_eq_ctl;
+  eq_sts_t eq_sup_sts;
+
+  always_comb begin
+    csr_eq_cfg = '0;
+    csr_eq_cfg.cma_step = cfg_cma_step[4:0];
+    csr_eq_cfg.cma_decim = cfg_cma_decim[3:0];
+    csr_eq_cfg.cma_lane = cfg_cma_lane[2:0];
+    csr_eq_cfg.dd_step = cfg_dd_step[4:0];
+    csr_eq_cfg.dd_decim = cfg_dd_decim[3:0];
+  end
+
+  always_comb begin
+    sup_eq_ctl = '0;
+    sup_eq_ctl.flush = ctl_flush;
+    sup_eq_ctl.cma_en = ctl_cma_en;
+    sup_eq_ctl.dd_en = ctl_dd_en;
+    sup_eq_ctl.freeze = ctl_freeze;
+    sup_eq_ctl.ortho = ctl_ortho;
+  end
+
+  assign sts_dispersion = eq_sup_sts.dispersion;
+  assign sts_dispersion_valid = eq_sup_sts.dispersion_valid;
+
+  nsy_eq u_eq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .csr_eq_mode (mode_e'(mode)),
+      .csr_eq_cfg  (csr_eq_cfg),
+      .sup_eq_ctl  (sup_eq_ctl),
+      .sup_eq_fade (sup_eq_fade),
+      .tr_eq_valid (tr_eq_valid),
+      .tr_eq_beat  (tr_eq_beat),
+      .fsy_eq_map  (fsy_eq_map),
+      .cfe_eq_phase(cfe_eq_phase),
+      .cpe_eq_phase(cpe_eq_phase),
+      .llr_eq_snr  (llr_eq_snr),
+      .eq_cfe_valid(eq_cfe_valid),
+      .eq_cfe_beat (eq_cfe_beat),
+      .eq_sup_sts  (eq_sup_sts)
+  );
+
+endmodule

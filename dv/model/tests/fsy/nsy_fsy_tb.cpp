@@ -1,0 +1,540 @@
+#include <cmath>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <string>
+
+#include "Vnsy_fsy_cmp_wrap.h"
+#include "nsy_cmp_util.h"
+#include "nsy_model_beats.h"
+#include "nsy_model_fsy.h"
+#include "nsy_tx.h"
+#include "verilated.h"
+
+using namespace nsy_model;
+
+namespace {
+
+int16_t clamp10(double v) {
+  long r = std::lround(v);
+  return static_cast<int16_t>(r > 511 ? 511 : (r < -512 ? -512 : r));
+}
+
+struct SourceConfig {
+  Mode mode = Mode::sp_bpsk;
+  uint32_t frame_len = 1024;
+  bool pilots_on = false;
+  uint16_t pilot_spacing = 64;
+  double sigma = 40.0;
+  unsigned quadrant = 0;
+  bool swap = false;
+  unsigned y_delay = 0;
+  unsigned x_delay = 0;
+  uint64_t skip = 0;
+  uint64_t signal_until = UINT64_MAX;
+  uint64_t signal_back = UINT64_MAX;
+  unsigned slip_one_in = 0;
+  uint64_t fade_from = UINT64_MAX;
+  uint64_t fade_to = 0;
+  int shift_in_fade = 0;
+  bool same_on_y = false;
+};
+
+// transmitted frames as received symbols, with the frame position of every stream X symbol
+class FrameSource {
+ public:
+  explicit FrameSource(const SourceConfig& cfg) : cfg_(cfg), tx_(make_tx(cfg)) {
+    for (uint64_t k = 0; k < cfg.skip; ++k) tx_.next();
+  }
+
+  void fill(nsy_cmp::Random& random, uint64_t beat, SymBeat& out) {
+    out = SymBeat{};
+    out.side.tag = static_cast<uint16_t>(beat);
+    out.side.didx = static_cast<uint8_t>(beat * 3);
+    out.side.sidx = static_cast<uint8_t>(beat % 16);
+    out.side.mu = static_cast<uint16_t>(beat * 4099);
+    if (cfg_.slip_one_in && beat > 200 && random.range(0, cfg_.slip_one_in - 1) == 0) {
+      for (int k = 0; k < 8; ++k) tx_.next();
+      out.side.slip = true;
+    }
+    const bool signal = beat < cfg_.signal_until || beat >= cfg_.signal_back;
+    const bool faded = beat >= cfg_.fade_from && beat < cfg_.fade_to;
+    out.side.fade = faded;
+
+    // timing moves by one symbol inside the fade
+    if (faded && beat == cfg_.fade_from + 1) {
+      if (cfg_.shift_in_fade > 0) tx_.next();
+      if (cfg_.shift_in_fade < 0) repeat_ = true;
+    }
+    const bool dual = mode_dp(cfg_.mode);
+    for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
+      const nsy_env::TxSymbol sym = repeat_ ? truth_.back() : tx_.next();
+      repeat_ = false;
+      truth_.push_back(sym);
+      std::complex<double> x = cfg_.swap ? sym.y : sym.x;
+      std::complex<double> y = cfg_.same_on_y ? sym.x : (cfg_.swap ? sym.x : sym.y);
+      delay_.push_back(y);
+      y = delay_.size() > cfg_.y_delay ? delay_.front() : std::complex<double>(0.0, 0.0);
+      if (delay_.size() > cfg_.y_delay) delay_.pop_front();
+      delay_x_.push_back(x);
+      x = delay_x_.size() > cfg_.x_delay ? delay_x_.front() : std::complex<double>(0.0, 0.0);
+      if (delay_x_.size() > cfg_.x_delay) delay_x_.pop_front();
+      const std::complex<double> turn = std::pow(std::complex<double>(0.0, 1.0), cfg_.quadrant);
+      x *= 256.0 * turn;
+      y *= 256.0 * turn;
+      if (!signal) x = y = 0.0;
+      out.x[k].re = clamp10(x.real() + cfg_.sigma * random.normal());
+      out.x[k].im = clamp10(x.imag() + cfg_.sigma * random.normal());
+      if (dual) {
+        out.y[k].re = clamp10(y.real() + cfg_.sigma * random.normal());
+        out.y[k].im = clamp10(y.imag() + cfg_.sigma * random.normal());
+      }
+    }
+  }
+
+  const nsy_env::TxSymbol& truth(uint64_t g) const { return truth_[g]; }
+
+ private:
+  static nsy_env::Transmitter make_tx(const SourceConfig& cfg) {
+    nsy_env::TxConfig tx;
+    tx.mode = static_cast<nsy_env::Mode>(static_cast<unsigned>(cfg.mode));
+    tx.frame_len = cfg.frame_len;
+    tx.pilots_on = cfg.pilots_on;
+    tx.pilot_spacing = cfg.pilot_spacing;
+    tx.payload_seed = 77;
+    return nsy_env::Transmitter(tx);
+  }
+
+  SourceConfig cfg_;
+  nsy_env::Transmitter tx_;
+  std::deque<std::complex<double>> delay_;
+  std::deque<std::complex<double>> delay_x_;
+  std::vector<nsy_env::TxSymbol> truth_;
+  bool repeat_ = false;
+};
+
+struct Case {
+  std::string name;
+  uint64_t seed;
+  uint64_t beats;
+  double gap;
+  SourceConfig source;
+  FsyCfg cfg;
+  uint64_t flush_at = UINT64_MAX;
+  unsigned hold_one_in = 0;
+  Fade fade;
+  FsyState want_final = FsyState::lock;
+  unsigned want_quadrant = 0;
+  bool want_hold = false;
+};
+
+struct Result {
+  std::string beats;
+  std::string status;
+  std::string handover;
+  std::string timing;
+  std::string truth;
+  FsyState final_state = FsyState::search;
+  unsigned handovers = 0;
+  unsigned quadrant_seen = 0;
+  uint64_t locked_beats = 0;
+  uint64_t truth_checked = 0;
+  unsigned states_seen = 0;
+};
+
+std::string sts_text(const FsySts& sts) {
+  return "state " + std::to_string(static_cast<int>(sts.state)) + " locked " + std::to_string(sts.locked) +
+         " fnum " + std::to_string(sts.fnum) + " frame_start " + std::to_string(sts.frame_start) + " lane " +
+         std::to_string(sts.start_lane) + " tag " + std::to_string(sts.start_tag) + " didx " +
+         std::to_string(sts.start_didx) + " sidx " + std::to_string(sts.start_sidx) + " mu " +
+         std::to_string(sts.start_mu) + " degenerate " + std::to_string(sts.degenerate);
+}
+
+bool sts_equal(const FsySts& a, const FsySts& b) {
+  if (a.state != b.state || a.locked != b.locked || a.fnum != b.fnum || a.frame_start != b.frame_start ||
+      a.degenerate != b.degenerate)
+    return false;
+  if (!a.frame_start) return true;
+  return a.start_tag == b.start_tag && a.start_didx == b.start_didx && a.start_sidx == b.start_sidx &&
+         a.start_mu == b.start_mu && a.start_lane == b.start_lane;
+}
+
+Result run_case(const Case& test) {
+  VerilatedContext context;
+  auto dut = std::make_unique<Vnsy_fsy_cmp_wrap>(&context);
+  nsy_cmp::Random random(test.seed);
+  FrameSource source(test.source);
+  Fsy model;
+  std::vector<Fsy::Step> steps;
+  Result result;
+
+  dut->clk = 0;
+  dut->rst_n = 0;
+  dut->cpe_fsy_valid = 0;
+  dut->eval();
+  for (int i = 0; i < 4; ++i) {
+    dut->clk = 1;
+    dut->eval();
+    dut->clk = 0;
+    dut->eval();
+  }
+  dut->rst_n = 1;
+  dut->eval();
+
+  const FsyCfg& cfg = test.cfg;
+  dut->cfg_mode = static_cast<uint8_t>(test.source.mode);
+  dut->cfg_frame_len = cfg.frame_len;
+  dut->cfg_thresh_mult = cfg.thresh_mult;
+  dut->cfg_verify_win = cfg.verify_win;
+  dut->cfg_pattern_a = cfg.pattern_a;
+  dut->cfg_pattern_b = cfg.pattern_b;
+  dut->cfg_pilots_on = cfg.pilots_on;
+  dut->cfg_pilot_spacing = cfg.pilot_spacing;
+  dut->cfg_miss_limit = cfg.miss_limit;
+  dut->cfg_map_lead = cfg.map_lead;
+  to_port(test.fade, dut->sup_fsy_fade);
+
+  uint64_t cycle = 0;
+  uint64_t produced = 0;
+  uint64_t first_beat = 0;
+  bool flushed = false;
+  SymBeat beat;
+  bool have_beat = false;
+  while (produced < test.beats) {
+    const bool valid = random.uniform() >= test.gap;
+    const bool flush = !flushed && produced == test.flush_at;
+    FsyCtl ctl;
+    ctl.flush = flush;
+    ctl.hold = test.hold_one_in && random.range(0, test.hold_one_in - 1) == 0;
+    if (valid && !have_beat) {
+      source.fill(random, produced, beat);
+      have_beat = true;
+    }
+    dut->ctl_flush = ctl.flush;
+    dut->ctl_hold = ctl.hold;
+    dut->cpe_fsy_valid = valid;
+    to_port(beat, dut->cpe_fsy_beat);
+    dut->eval();
+
+    const bool take = valid && !flush;
+    if (flush) {
+      flushed = true;
+      model.reset();
+      steps.clear();
+      first_beat = produced;
+    }
+    if (take) {
+      steps.push_back(model.step(beat, test.source.mode, cfg, ctl, test.fade));
+      have_beat = false;
+      ++produced;
+    }
+
+    dut->clk = 1;
+    dut->eval();
+    context.timeInc(1);
+
+    if (take) {
+      const uint64_t t = model.beats() - 1;
+      const std::string where = "input beat " + std::to_string(t) + " (counted from reset or flush)";
+      const bool out_due = t >= Fsy::OUTPUT_LATENCY;
+      if (result.beats.empty() && static_cast<bool>(dut->fsy_llr_valid) != out_due) {
+        result.beats = where + ": fsy_llr_valid " + std::to_string(dut->fsy_llr_valid) + ", expected " +
+                       std::to_string(out_due);
+      }
+      if (out_due) {
+        const Fsy::Step& step = steps[t - 7];
+        const FrmBeat seen = from_port<FrmBeat>(dut->fsy_llr_beat);
+        const std::string diff = first_diff(step.out, seen);
+        if (result.beats.empty() && !diff.empty())
+          result.beats = where + ", output beat " + std::to_string(t - 8) + ": " + diff;
+        // the model's tags against the transmitted frame positions once locked
+        const FrmSide& tags = step.out.frm;
+        const uint64_t b = t - 8 + first_beat;
+        const FsyState state = steps[t - 7].sts.state;
+        if (result.truth.empty() && test.want_final != FsyState::search && 10 * b >= 7 * test.beats &&
+            (state == FsyState::verify || state == FsyState::lock)) {
+          // stream A is transmitted X, received on Y when swapped and then delayed
+          const uint64_t shift = test.source.swap ? test.source.y_delay : test.source.x_delay;
+          for (unsigned i = 0; i < SYM_PER_BEAT && result.truth.empty(); ++i) {
+            if (tags.cls[i] == SymClass::idle) continue;
+            const nsy_env::TxSymbol& sym = source.truth(8 * b + i - shift);
+            uint32_t q = tags.pos + i;
+            if (q >= cfg.frame_len) q -= cfg.frame_len;
+            ++result.truth_checked;
+            if (q != sym.pos || static_cast<unsigned>(tags.cls[i]) != static_cast<unsigned>(sym.cls)) {
+              result.truth = "output beat " + std::to_string(t - 8) + " lane " + std::to_string(i) +
+                             ": model position " + std::to_string(q) + " class " +
+                             std::to_string(static_cast<int>(tags.cls[i])) + ", transmitted " +
+                             std::to_string(sym.pos) + " class " + std::to_string(static_cast<int>(sym.cls));
+            }
+          }
+        }
+      }
+      if (t >= Fsy::STEP_LATENCY) {
+        const Fsy::Step& step = steps[t - Fsy::STEP_LATENCY];
+        FsySts sts;
+        sts.state = static_cast<FsyState>(dut->sts_state);
+        sts.locked = dut->sts_locked;
+        sts.fnum = dut->sts_fnum;
+        sts.frame_start = dut->sts_frame_start;
+        sts.start_tag = dut->sts_start_tag;
+        sts.start_didx = dut->sts_start_didx;
+        sts.start_sidx = dut->sts_start_sidx;
+        sts.start_mu = dut->sts_start_mu;
+        sts.start_lane = dut->sts_start_lane;
+        sts.degenerate = dut->sts_degenerate;
+        if (result.status.empty() && !sts_equal(step.sts, sts))
+          result.status = where + ", step " + std::to_string(t - 6) + ": fsy_sup_sts expected " +
+                          sts_text(step.sts) + " seen " + sts_text(sts);
+        const bool amb_ok = dut->amb_valid == step.amb.valid &&
+                            (!step.amb.valid || (dut->amb_quadrant_x == step.amb.quadrant[0] &&
+                                                 dut->amb_quadrant_y == step.amb.quadrant[1]));
+        const bool map_ok = dut->map_valid == step.map.valid && dut->map_swap == step.map.swap &&
+                            dut->map_delay_x == step.map.delay_x && dut->map_delay_y == step.map.delay_y;
+        if (result.handover.empty() && (!amb_ok || !map_ok)) {
+          result.handover = where + ", step " + std::to_string(t - 6) + ": amb expected " +
+                            std::to_string(step.amb.valid) + " q " + std::to_string(step.amb.quadrant[0]) + "/" +
+                            std::to_string(step.amb.quadrant[1]) + " seen " + std::to_string(dut->amb_valid) +
+                            " q " + std::to_string(dut->amb_quadrant_x) + "/" + std::to_string(dut->amb_quadrant_y) +
+                            ", map expected " + std::to_string(step.map.valid) + " " +
+                            std::to_string(step.map.swap) + " " + std::to_string(step.map.delay_x) + " " +
+                            std::to_string(step.map.delay_y) + " seen " + std::to_string(dut->map_valid) + " " +
+                            std::to_string(dut->map_swap) + " " + std::to_string(dut->map_delay_x) + " " +
+                            std::to_string(dut->map_delay_y);
+        }
+        if (step.amb.valid) {
+          ++result.handovers;
+          result.quadrant_seen = step.amb.quadrant[0];
+        }
+        result.final_state = step.sts.state;
+        result.states_seen |= 1u << static_cast<unsigned>(step.sts.state);
+        if (step.sts.locked) ++result.locked_beats;
+      }
+      const FsyCpeTiming want = model.timing(t, cfg);
+      if (result.timing.empty() &&
+          (dut->timing_locked != want.locked || dut->timing_fnum != want.fnum || dut->timing_pos != want.pos)) {
+        result.timing = where + ": fsy_cpe_timing expected " + std::to_string(want.locked) + " " +
+                        std::to_string(want.fnum) + " " + std::to_string(want.pos) + " seen " +
+                        std::to_string(dut->timing_locked) + " " + std::to_string(dut->timing_fnum) + " " +
+                        std::to_string(dut->timing_pos);
+      }
+    } else if (result.beats.empty() && dut->fsy_llr_valid) {
+      result.beats = "cycle " + std::to_string(cycle) + ": fsy_llr_valid without an accepted beat";
+    }
+
+    dut->clk = 0;
+    dut->eval();
+    context.timeInc(1);
+    ++cycle;
+  }
+  dut->final();
+  return result;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  nsy_cmp::Tally tally;
+  std::vector<Case> cases;
+
+  {
+    Case c{"f1024_sp_bpsk", 501, 2200, 0.2, {}, {}};
+    c.source.mode = Mode::sp_bpsk;
+    c.source.sigma = 60.0;
+    c.source.skip = 300;
+    c.source.pilots_on = true;
+    c.cfg.pilots_on = true;
+    c.cfg.verify_win = 15;
+    c.cfg.thresh_mult = 0x50;
+    cases.push_back(c);
+  }
+  {
+    Case c{"f1027_sp_qpsk_slip_hold", 502, 2600, 0.3, {}, {}};
+    c.source.mode = Mode::sp_qpsk;
+    c.source.frame_len = 1027;
+    c.source.sigma = 40.0;
+    c.source.skip = 1000;
+    c.source.pilots_on = true;
+    c.source.pilot_spacing = 100;
+    c.source.slip_one_in = 700;
+    c.cfg.frame_len = 1027;
+    c.cfg.verify_win = 7;
+    c.cfg.pilots_on = true;
+    c.cfg.pilot_spacing = 100;
+    c.hold_one_in = 500;
+    cases.push_back(c);
+  }
+  {
+    Case c{"f262144_short", 503, 33800, 0.05, {}, {}};
+    c.source.mode = Mode::sp_qpsk;
+    c.source.frame_len = 262144;
+    c.source.sigma = 40.0;
+    c.source.skip = 262144 - 2000;
+    c.cfg.frame_len = 262144;
+    cases.push_back(c);
+  }
+  {
+    // one symbol lost inside a fade while locked, found again from the pilots
+    Case c{"pilot_realign_bpsk", 508, 3200, 0.2, {}, {}};
+    c.source.mode = Mode::sp_bpsk;
+    c.source.sigma = 50.0;
+    c.source.skip = 400;
+    c.source.pilots_on = true;
+    c.source.pilot_spacing = 16;
+    c.source.fade_from = 1000;
+    c.source.fade_to = 1006;
+    c.source.shift_in_fade = 1;
+    c.cfg.pilots_on = true;
+    c.cfg.pilot_spacing = 16;
+    cases.push_back(c);
+  }
+  {
+    Case c{"pilot_realign_qpsk", 509, 3200, 0.2, {}, {}};
+    c.source.mode = Mode::sp_qpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 400;
+    c.source.pilots_on = true;
+    c.source.pilot_spacing = 32;
+    c.source.fade_from = 1500;
+    c.source.fade_to = 1503;
+    c.source.shift_in_fade = -1;
+    c.cfg.pilots_on = true;
+    c.cfg.pilot_spacing = 32;
+    cases.push_back(c);
+  }
+  {
+    // pattern A on both streams, so no map is requested, and a fade window by tag
+    Case c{"dp_degenerate_fade", 510, 3000, 0.2, {}, {}};
+    c.source.mode = Mode::dp_bpsk;
+    c.source.sigma = 50.0;
+    c.source.skip = 600;
+    c.source.same_on_y = true;
+    c.fade.active = true;
+    c.fade.onset = 1400;
+    c.fade.ended = true;
+    c.fade.finish = 1460;
+    cases.push_back(c);
+  }
+  {
+    // the pilot at position 64 is among the beats rotated by this unit on cold start
+    Case c{"f4096_p4096_rotated", 511, 1700, 0.2, {}, {}};
+    c.source.mode = Mode::sp_qpsk;
+    c.source.frame_len = 4096;
+    c.source.pilots_on = true;
+    c.source.pilot_spacing = 4096;
+    c.source.quadrant = 2;
+    c.source.sigma = 40.0;
+    c.source.skip = 3000;
+    c.cfg.frame_len = 4096;
+    c.cfg.pilots_on = true;
+    c.cfg.pilot_spacing = 4096;
+    c.want_quadrant = 2;
+    cases.push_back(c);
+  }
+  {
+    // pattern B two symbols behind pattern A, no swap
+    Case c{"dp_offset2_qpsk", 512, 2500, 0.2, {}, {}};
+    c.source.mode = Mode::dp_qpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 500;
+    c.source.y_delay = 2;
+    cases.push_back(c);
+  }
+  {
+    // two frames without signal hold the flywheel, which locks again on its return
+    Case c{"signal_gap_hold", 513, 3000, 0.2, {}, {}};
+    c.source.mode = Mode::sp_bpsk;
+    c.source.sigma = 50.0;
+    c.source.skip = 800;
+    c.source.signal_until = 800;
+    c.source.signal_back = 1056;
+    c.cfg.miss_limit = 4;
+    c.want_hold = true;
+    cases.push_back(c);
+  }
+  {
+    // the two halves of the swapped and delayed case on their own
+    Case c{"dp_swap_only", 514, 2000, 0.2, {}, {}};
+    c.source.mode = Mode::dp_qpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 300;
+    c.source.swap = true;
+    cases.push_back(c);
+  }
+  {
+    Case c{"dp_x_late_bpsk", 515, 2000, 0.2, {}, {}};
+    c.source.mode = Mode::dp_bpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 300;
+    c.source.x_delay = 1;
+    cases.push_back(c);
+  }
+  {
+    Case c{"signal_removed", 504, 2600, 0.2, {}, {}};
+    c.source.mode = Mode::sp_bpsk;
+    c.source.sigma = 50.0;
+    c.source.skip = 500;
+    c.source.signal_until = 700;
+    c.cfg.miss_limit = 0;
+    c.want_final = FsyState::search;
+    cases.push_back(c);
+  }
+  {
+    Case c{"inverted_bpsk", 505, 1800, 0.2, {}, {}};
+    c.source.mode = Mode::sp_bpsk;
+    c.source.quadrant = 2;
+    c.source.sigma = 50.0;
+    c.source.skip = 100;
+    c.want_quadrant = 2;
+    cases.push_back(c);
+  }
+  {
+    Case c{"rotated_qpsk", 506, 1800, 0.2, {}, {}};
+    c.source.mode = Mode::sp_qpsk;
+    c.source.quadrant = 1;
+    c.source.sigma = 40.0;
+    c.source.skip = 700;
+    c.want_quadrant = 1;
+    cases.push_back(c);
+  }
+  {
+    Case c{"dp_swap_delay_flush", 507, 3000, 0.2, {}, {}};
+    c.source.mode = Mode::dp_qpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 200;
+    c.source.swap = true;
+    c.source.y_delay = 1;
+    c.source.quadrant = 3;
+    c.flush_at = 900;
+    c.want_quadrant = 3;
+    cases.push_back(c);
+  }
+
+  for (const Case& test : cases) {
+    const Result result = run_case(test);
+    const std::string label = "nsy_fsy " + test.name + " seed " + std::to_string(test.seed);
+    tally.check(result.beats.empty(), label + " beats: " + result.beats);
+    tally.check(result.status.empty(), label + " status: " + result.status);
+    tally.check(result.handover.empty(), label + " hand-over: " + result.handover);
+    tally.check(result.timing.empty(), label + " timing: " + result.timing);
+    if (test.want_final != FsyState::search)
+      tally.check(result.truth.empty() && result.truth_checked > 0,
+                  label + " model against the transmitted frame: " +
+                      (result.truth_checked ? result.truth : std::string("no lane checked")));
+    const bool reached = result.final_state == test.want_final && result.locked_beats > 0;
+    tally.check(reached, label + " model final state " + std::to_string(static_cast<int>(result.final_state)) +
+                             " after " + std::to_string(result.locked_beats) + " locked steps, expected state " +
+                             std::to_string(static_cast<int>(test.want_final)));
+    if (test.want_quadrant)
+      tally.check(result.handovers > 0 && result.quadrant_seen == test.want_quadrant,
+                  label + " model quadrant " + std::to_string(result.quadrant_seen) + ", expected " +
+                      std::to_string(test.want_quadrant));
+    if (test.want_hold)
+      tally.check((result.states_seen >> static_cast<unsigned>(FsyState::hold)) & 1,
+                  label + " model never reached FSY_HOLD");
+    if (result.beats.empty()) std::printf("PASS %s beats\n", label.c_str());
+  }
+  return tally.finish();
+}

@@ -1,0 +1,116 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the RTL and run its catching test.
+
+These are deliberate test bugs. Each one is applied to a private copy of rtl/,
+never to the product. A mutant counts as killed only when its test reports a
+failed check or an assertion; a build error or a wall-clock time-out is not a
+kill.
+"""
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+CLOSING = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed")
+ASSERTION = re.compile(r"Assertion failed|watchdog|MISMATCH|%Error: .*\$stop", re.IGNORECASE)
+
+
+def load(path):
+    with open(path) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def apply(row, work):
+    rtl_copy = os.path.join(work, "rtl")
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    os.makedirs(work)
+    shutil.copytree("rtl", rtl_copy)
+    shutil.copytree("syn", os.path.join(work, "syn"))
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return None
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    return rtl_copy
+
+
+def run(row, build, timeout):
+    work = os.path.abspath(os.path.join(build, row["id"]))
+    rtl_copy = apply(row, work)
+    if rtl_copy is None:
+        return row, "line-gone", ""
+    lint = subprocess.run(["verilator", "--lint-only", "--top-module", "nsy_top", "-F",
+                           os.path.join(rtl_copy, "nsy_top.f")], capture_output=True, text=True)
+    if lint.returncode != 0:
+        return row, "no-build", lint.stderr[-400:]
+    log_path = os.path.join(work, "test.log")
+    verdict = "survived"
+    for test in row["test"].split():
+        with open(log_path, "a") as log:
+            try:
+                proc = subprocess.run(["make", "--no-print-directory", test, "RTL_DIR=" + rtl_copy,
+                                       "BUILD=" + os.path.join(work, "build")],
+                                      stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+                code = proc.returncode
+            except subprocess.TimeoutExpired:
+                code = None
+        with open(log_path, errors="replace") as log:
+            text = log.read()
+        failed = sum(int(m.group(2)) for m in map(CLOSING.match, text.splitlines()) if m)
+        if code is None:
+            verdict = "timeout"
+        elif failed or ASSERTION.search(text):
+            verdict = "killed"
+            break
+        elif code != 0:
+            verdict = "error"
+    return row, verdict, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--enabled", default="dv/mutants/enabled.txt")
+    parser.add_argument("--waived", default="dv/mutants/waived.txt")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    rows = load(args.table)
+    enabled = set()
+    if os.path.exists(args.enabled):
+        with open(args.enabled) as handle:
+            enabled = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    waived = set()
+    if os.path.exists(args.waived):
+        with open(args.waived) as handle:
+            waived = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    selected = [row for row in rows if row["unit"] in enabled]
+    print("%d of %d mutants belong to units in CI" % (len(selected), len(rows)))
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for row, verdict, detail in pool.map(lambda r: run(r, args.build, args.timeout), selected):
+            results.append((row, verdict))
+            print("%-4s %-5s %-9s %-9s %s:%s  %s" % (row["id"], row["unit"], verdict, row["operator"],
+                                                    row["file"], row["line"], row["test"]), flush=True)
+
+    killed = sum(1 for _, v in results if v == "killed")
+    bad = [row["id"] for row, v in results if v != "killed" and row["id"] not in waived]
+    print("%d passed, %d failed" % (killed, len(results) - killed))
+    return 1 if bad or not results else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

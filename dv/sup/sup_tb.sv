@@ -1,0 +1,615 @@
+module sup_tb;
+  import nsy_pkg::*;
+
+  localparam int unsigned FLUSH_CLOCKS = 256;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic [TIME_W-1:0] time_in = '0;
+  nsy_cfg_t cfg;
+  ain_sts_t ain_sts = '0;
+  ddc_sts_t ddc_sts = '0;
+  pol_sts_t pol_sts = '0;
+  tr_sts_t tr_sts = '0;
+  eq_sts_t eq_sts = '0;
+  cfe_sts_t cfe_sts = '0;
+  cpe_sts_t cpe_sts = '0;
+  fsy_sts_t fsy_sts = '0;
+  llr_sts_t llr_sts = '0;
+  fade_t fade;
+  ain_ctl_t ain_ctl;
+  ddc_ctl_t ddc_ctl;
+  pol_ctl_t pol_ctl;
+  tr_ctl_t tr_ctl;
+  eq_ctl_t eq_ctl;
+  cfe_ctl_t cfe_ctl;
+  cpe_ctl_t cpe_ctl;
+  fsy_ctl_t fsy_ctl;
+  llr_ctl_t llr_ctl;
+  sup_sts_t sts;
+  logic freq_report_valid;
+  logic [NCO_W-1:0] freq_report;
+  logic stamp_valid;
+  logic [FNUM_W-1:0] stamp_frame;
+  logic [TIME_W-1:0] stamp_time;
+  logic [STAMP_FRAC_W-1:0] stamp_frac;
+
+  int passed = 0;
+  int failed = 0;
+
+  // clock count, ticks and the log the testbench keeps
+  longint cyc = 0;
+  int tick_period = 2;
+  int tick_phase = 0;
+  logic [TAG_W-1:0] tag_step = 16'd4;
+  logic [23:0] power_level = 24'd1_000_000;
+  longint tick_clock[$];
+  logic [TIME_W-1:0] time_log[256];
+  longint log_clock[256];
+  longint change_clock = 0;
+  sup_state_e last_state = SUP_IDLE;
+  longint lag_clock = 0;
+  longint load_clock = 0;
+  bit ddc_gaps = 1'b0;
+  int load_run = 0;
+
+  always #1 clk = ~clk;
+
+  nsy_sup dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .time_in          (time_in),
+      .csr_sup_cfg      (cfg),
+      .ain_sup_sts      (ain_sts),
+      .ddc_sup_sts      (ddc_sts),
+      .pol_sup_sts      (pol_sts),
+      .tr_sup_sts       (tr_sts),
+      .eq_sup_sts       (eq_sts),
+      .cfe_sup_sts      (cfe_sts),
+      .cpe_sup_sts      (cpe_sts),
+      .fsy_sup_sts      (fsy_sts),
+      .llr_sup_sts      (llr_sts),
+      .sup_dp_fade      (fade),
+      .sup_ain_ctl      (ain_ctl),
+      .sup_ddc_ctl      (ddc_ctl),
+      .sup_pol_ctl      (pol_ctl),
+      .sup_tr_ctl       (tr_ctl),
+      .sup_eq_ctl       (eq_ctl),
+      .sup_cfe_ctl      (cfe_ctl),
+      .sup_cpe_ctl      (cpe_ctl),
+      .sup_fsy_ctl      (fsy_ctl),
+      .sup_llr_ctl      (llr_ctl),
+      .sup_csr_sts      (sts),
+      .freq_report_valid(freq_report_valid),
+      .freq_report      (freq_report),
+      .stamp_valid      (stamp_valid),
+      .stamp_frame      (stamp_frame),
+      .stamp_time       (stamp_time),
+      .stamp_frac       (stamp_frac)
+  );
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL at clock %0d: %s", cyc, what);
+    end
+  endfunction
+
+  // clock numbering: clock n ends at the n-th rising edge after reset
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cyc <= cyc + 1;
+      if (sts.state != last_state) begin
+        change_clock = cyc;
+        last_state   = sts.state;
+      end
+      if (ddc_ctl.freq_load) begin
+        load_clock = cyc;
+        load_run++;
+        if (!ddc_gaps || $urandom_range(3) == 0) ddc_sts.freq <= ddc_ctl.freq;
+      end
+      if (ddc_sts.beat_valid) begin
+        tick_clock.push_back(cyc);
+        time_log[ddc_sts.beat_didx]  = time_in;
+        log_clock[ddc_sts.beat_didx] = cyc;
+      end
+    end
+  end
+
+  // DDC-output beats and system time
+  always @(negedge clk) begin
+    time_in <= time_in + 64'd3 + 64'($urandom_range(2));
+    if (rst_n) begin
+      if (ddc_sts.beat_valid) begin
+        ddc_sts.beat_didx <= ddc_sts.beat_didx + 1'b1;
+        ddc_sts.beat_tag  <= ddc_sts.beat_tag + tag_step;
+      end
+      tick_phase <= (tick_phase + 1) % tick_period;
+      ddc_sts.beat_valid <= (tick_phase == 0);
+      ddc_sts.beat_power <= power_level;
+    end
+  end
+
+  task automatic clocks(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic wait_state(input sup_state_e state, input int limit, input string what);
+    int n;
+    n = 0;
+    while (sts.state != state && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+    check(sts.state == state, $sformatf("%s: reached %s", what, state.name()));
+  endtask
+
+  // first clock in which the reported state differs from now
+  task automatic next_change(output longint when);
+    longint now;
+    now = cyc;
+    while (change_clock <= now) @(negedge clk);
+    when = change_clock;
+  endtask
+
+  task automatic all_unlocked();
+    ain_sts.agc_locked = 1'b0;
+    tr_sts.ted_power = 16'hFFFF;
+    eq_sts.dispersion = 16'hFFFF;
+    eq_sts.dispersion_valid = 1'b1;
+    cfe_sts.variance = 16'hFFFF;
+    cfe_sts.freq_valid = 1'b1;
+    cpe_sts.vv_mag = 16'h0000;
+    fsy_sts.locked = 1'b0;
+  endtask
+
+  task automatic lag(input logic signed [31:0] re, input logic signed [31:0] im);
+    @(negedge clk);
+    pol_sts.lag_valid = 1'b1;
+    lag_clock = cyc;
+    pol_sts.lag_re = re;
+    pol_sts.lag_im = im;
+    @(negedge clk);
+    pol_sts.lag_valid = 1'b0;
+  endtask
+
+  task automatic retune();
+    @(negedge clk);
+    cfg.retune = 1'b1;
+    @(negedge clk);
+    cfg.retune = 1'b0;
+  endtask
+
+  task automatic check_controls(input string what, input bit track, input bit cma, input bit dd,
+                                input bit loop, input bit hold);
+    check(
+        !ddc_ctl.flush && tr_ctl.track == track && eq_ctl.cma_en == cma && eq_ctl.dd_en == dd
+          && cfe_ctl.loop_en == loop && tr_ctl.holdover == hold && cfe_ctl.holdover == hold
+          && ain_ctl.hold == hold && pol_ctl.freeze == hold && eq_ctl.freeze == hold
+          && fsy_ctl.hold == hold,
+        {"controls in ", what});
+  endtask
+
+  // drive every step to lock and reach tracking
+  task automatic acquire(input string what);
+    wait_state(SUP_AGC, 2000, what);
+    ain_sts.agc_locked = 1'b1;
+    if (cfg.sup.sweep_en) begin
+      wait_state(SUP_SWEEP, 200, what);
+      repeat (4) lag(32'sd1000, 32'sd0);
+    end
+    wait_state(SUP_TIMING, 200, what);
+    tr_sts.ted_power = 16'd10;
+    wait_state(SUP_CMA, 200, what);
+    eq_sts.dispersion = 16'd10;
+    wait_state(SUP_CARRIER, 200, what);
+    cfe_sts.variance = 16'd10;
+    cpe_sts.vv_mag   = 16'hF000;
+    wait_state(SUP_FRAME, 200, what);
+    fsy_sts.locked = 1'b1;
+    wait_state(SUP_TRACK, 200, what);
+  endtask
+
+  // reference of the frequency report
+  function automatic logic [31:0] expect_report(input logic [31:0] f, input logic [31:0] s,
+                                                input int n);
+    logic signed [127:0] product;
+    product = 128'($signed(f)) * $signed({96'd0, s});
+    product = product + (128'sd1 <<< (31 + n));
+    product = product >>> (32 + n);
+    return product[31:0];
+  endfunction
+
+  initial begin
+    longint start;
+    longint when;
+    longint expect_clock;
+    int flush_count;
+    int ticks_seen;
+    logic [31:0] offset;
+    logic [31:0] f_in;
+    logic [31:0] s_in;
+    int n_in;
+    logic [TAG_W-1:0] first_tag;
+    int unsigned didx;
+    int unsigned lane;
+    logic [21:0] pos;
+    logic [31:0] relock_before;
+
+    rst_n = 1'b0;
+    void'($urandom(32'h5eed_50b1));
+    cfg = '0;
+    cfg.nco_freq = 32'h1234_5678;
+    cfg.tr.step_recip = 19'd131072;
+    cfg.sup.acq_en = 1'b1;
+    cfg.sup.sweep_en = 1'b1;
+    cfg.sup.loss_mask = 6'b100000;
+    cfg.sup.lock_dwell = 8'd4;
+    cfg.sup.unlock_dwell = 8'd3;
+    cfg.sup.timing_thresh = 16'd100;
+    cfg.sup.cma_thresh = 16'd100;
+    cfg.sup.freq_thresh = 16'd100;
+    cfg.sup.vv_thresh = 16'h8000;
+    cfg.sup.sweep_step = 32'd1000;
+    cfg.sup.sweep_span = 32'd2500;
+    cfg.sup.sweep_tol = 16'h1000;
+    cfg.sup.sweep_settle = 4'd1;
+    cfg.sup.fade_thresh = 16'h3333;
+    cfg.sup.fade_hyst = 16'h2000;
+    cfg.sup.fade_win = 4'd6;
+    cfg.sup.fade_ref_shift = 5'd6;
+    all_unlocked();
+
+    // reset and the first flush
+    clocks(5);
+    check(ddc_ctl.flush && !stamp_valid && !freq_report_valid, "outputs in reset");
+    rst_n = 1'b1;
+    flush_count = 0;
+    @(posedge clk);
+    while (ddc_ctl.flush) begin
+      flush_count++;
+      @(posedge clk);
+    end
+    check(flush_count == FLUSH_CLOCKS + 1, $sformatf(
+          "flush after reset lasted %0d clocks", flush_count));
+    check(ddc_ctl.freq_load && ddc_ctl.freq == cfg.nco_freq, "front NCO load after the flush");
+    check(sts.state == SUP_AGC, "AGC after the flush");
+    load_run = 0;
+    clocks(6);
+    check(load_run == 2, $sformatf("initial load lasted %0d clocks, expected 2", load_run));
+    check(ddc_sts.freq == cfg.nco_freq, "front NCO reports the load");
+    check_controls("AGC", 0, 0, 0, 0, 0);
+
+    // lock dwell: the flag sets on the fourth tick that sees the lock
+    @(negedge clk);
+    ain_sts.agc_locked = 1'b1;
+    start = cyc;
+    next_change(when);
+    ticks_seen   = 0;
+    expect_clock = -1;
+    foreach (tick_clock[i]) begin
+      if (tick_clock[i] >= start) begin
+        ticks_seen++;
+        if (ticks_seen == 4) expect_clock = tick_clock[i] + 5;
+      end
+    end
+    check(when == expect_clock, $sformatf(
+          "AGC lock seen in clock %0d, expected %0d", when, expect_clock));
+    check(sts.state == SUP_SWEEP, "sweep after AGC lock");
+    check(sts.locks[0], "AGC lock flag");
+
+    // sweep steps, clamp and exit
+    lag(32'sd1000, 32'sd5000);
+    clocks(10);
+    check(sts.sweep_offset == 0, "settle estimate discarded");
+    lag(32'sd1000, 32'sd5000);
+    clocks(10);
+    check(load_clock - lag_clock == 8, $sformatf(
+          "sweep load %0d clocks after the estimate", load_clock - lag_clock));
+    check(ddc_ctl.freq == cfg.nco_freq + 32'd1000 && cfe_ctl.front_step == 32'd1000,
+          "first sweep step");
+    clocks(2);
+    lag(32'sd1000, 32'sd5000);
+    clocks(12);
+    check(sts.sweep_offset == 32'd1000, "estimate after a step is a settle");
+    lag(32'sd1000, 32'sd5000);
+    clocks(12);
+    check(sts.sweep_offset == 32'd2000 && cfe_ctl.front_step == 32'd1000, "second sweep step");
+    lag(32'sd1000, 32'sd5000);
+    clocks(12);
+    lag(32'sd1000, 32'sd5000);
+    clocks(12);
+    check(sts.sweep_offset == 32'd2500 && cfe_ctl.front_step == 32'd500, "clamp at the span");
+    lag(-32'sd1000, -32'sd10);
+    clocks(12);
+    lag(32'sd1000, -32'sd300);
+    clocks(12);
+    check(sts.sweep_offset == 32'd1500 && cfe_ctl.front_step == -32'sd1000,
+          "step down on a negative lag");
+    check(ddc_ctl.freq == cfg.nco_freq + 32'd1500, "NCO follows the sweep");
+    check(sts.state == SUP_SWEEP, "still sweeping");
+    lag(32'sd1000, 32'sd0);
+    clocks(12);
+    lag(32'sd100000, -32'sd6000);
+    clocks(12);
+    check(sts.state == SUP_TIMING, "in-range estimate ends the sweep");
+    check(sts.sweep_offset == 32'd1500, "offset kept after the sweep");
+    check_controls("TIMING", 0, 1, 0, 0, 0);
+
+    // remaining steps in order
+    tr_sts.ted_power = 16'd10;
+    wait_state(SUP_CMA, 100, "timing lock");
+    check_controls("CMA", 1, 1, 0, 1, 0);
+    eq_sts.dispersion = 16'd10;
+    wait_state(SUP_CARRIER, 100, "CMA lock");
+    check_controls("CARRIER", 1, 1, 0, 1, 0);
+    cfe_sts.variance = 16'd10;
+    clocks(60);
+    check(sts.state == SUP_CARRIER, "carrier waits for the VV lock");
+    cpe_sts.vv_mag = 16'hF000;
+    wait_state(SUP_FRAME, 100, "carrier lock");
+    check_controls("FRAME", 1, 0, 1, 1, 0);
+    fsy_sts.locked = 1'b1;
+    while (!sts.ev_lock && sts.state != SUP_TRACK) @(negedge clk);
+    check(sts.ev_lock || sts.state == SUP_TRACK, "lock event");
+    wait_state(SUP_TRACK, 20, "frame lock");
+    check_controls("TRACK", 1, 0, 1, 1, 0);
+    check(sts.relock_count == 0 && sts.loss_count == 0, "counters after first lock");
+    check(sts.locks == 6'b111111, "all lock flags");
+
+    // loss of frame lock restarts after the unlock dwell
+    @(negedge clk);
+    fsy_sts.locked = 1'b0;
+    eq_sts.dispersion_valid = 1'b0;
+    start = cyc;
+    next_change(when);
+    ticks_seen = 0;
+    foreach (tick_clock[i]) begin
+      if (tick_clock[i] >= start) begin
+        ticks_seen++;
+        if (ticks_seen == 3) expect_clock = tick_clock[i] + 5;
+      end
+    end
+    check(when == expect_clock, $sformatf("loss seen in clock %0d, expected %0d", when, expect_clock
+          ));
+    check(sts.state == SUP_IDLE && sts.loss_count == 1, "restart on loss of lock");
+    flush_count = 0;
+    while (!ddc_ctl.flush) @(posedge clk);
+    while (ddc_ctl.flush) begin
+      flush_count++;
+      @(posedge clk);
+    end
+    check(flush_count == FLUSH_CLOCKS, $sformatf("flush after loss lasted %0d clocks", flush_count
+          ));
+    check(sts.sweep_offset == 0, "sweep offset cleared by the flush");
+    // the CMA condition waits for its qualifier after a flush
+    wait_state(SUP_SWEEP, 2000, "reacquisition after loss");
+    repeat (4) lag(32'sd1000, 32'sd0);
+    wait_state(SUP_CMA, 200, "timing lock kept");
+    clocks(100);
+    check(sts.state == SUP_CMA, "CMA flag waits for dispersion_valid");
+    eq_sts.dispersion_valid = 1'b1;
+    @(negedge clk);
+    eq_sts.dispersion_valid = 1'b0;
+    wait_state(SUP_CARRIER, 200, "held dispersion");
+    eq_sts.dispersion_valid = 1'b1;
+    wait_state(SUP_FRAME, 200, "carrier lock kept");
+    fsy_sts.locked = 1'b1;
+    wait_state(SUP_TRACK, 200, "frame lock after loss");
+    check(sts.relock_count == 1, "relock counted");
+
+    // retune flushes two clocks after the pulse and reacquires
+    @(negedge clk);
+    cfg.retune = 1'b1;
+    cfg.mode = MODE_DP_QPSK;
+    start = cyc;
+    @(negedge clk);
+    cfg.retune = 1'b0;
+    while (!ddc_ctl.flush) @(negedge clk);
+    check(cyc - start == 2, $sformatf("retune flush after %0d clocks", cyc - start));
+    all_unlocked();
+    cfg.nco_freq = 32'h0ABC_DEF0;
+    ddc_gaps = 1'b1;
+    while (ddc_ctl.flush) @(negedge clk);
+    load_run = 0;
+    while (ddc_ctl.freq_load) @(negedge clk);
+    check(ddc_sts.freq == cfg.nco_freq && load_run >= 1, $sformatf(
+          "initial load held for %0d clocks until the NCO took it", load_run));
+    ddc_gaps = 1'b0;
+    acquire("reacquisition after retune");
+    check(sts.relock_count == 1 && sts.loss_count == 1, "retune counts no relock");
+
+    // step timeout
+    cfg.sup.agc_timeout = 20'd20;
+    all_unlocked();
+    retune();
+    wait_state(SUP_AGC, 400, "AGC before timeout");
+    start = cyc;
+    next_change(when);
+    ticks_seen = 0;
+    foreach (tick_clock[i]) begin
+      if (tick_clock[i] + 1 >= start) begin
+        ticks_seen++;
+        if (ticks_seen == 20) expect_clock = tick_clock[i] + 5;
+      end
+    end
+    check(when == expect_clock, $sformatf("timeout in clock %0d, expected %0d", when, expect_clock
+          ));
+    check(sts.state == SUP_IDLE && sts.timeout_count == 1, "restart on timeout");
+    cfg.sup.agc_timeout = 20'd0;
+    cfg.sup.sweep_en = 1'b0;
+    acquire("acquisition without sweep");
+
+    // fade onset and end by tag, holdover and return
+    clocks(200);
+    relock_before = sts.relock_count;
+    @(negedge clk);
+    while (!ddc_sts.beat_valid) @(negedge clk);
+    power_level = 24'd1000;
+    @(negedge clk);
+    first_tag = ddc_sts.beat_tag;
+    while (!fade.active) @(negedge clk);
+    check(fade.onset == first_tag && !fade.ended, $sformatf(
+          "onset tag 0x%04x, expected 0x%04x", fade.onset, first_tag));
+    check(
+        fade.onset == ddc_sts.beat_tag - 16'(tag_step * (6 + 4 - 1)) ||
+          fade.onset == ddc_sts.beat_tag - 16'(tag_step * (6 + 4)),
+        "onset decided 4 beats late");
+    wait_state(SUP_HOLDOVER, 20, "fade onset");
+    check_controls("HOLDOVER", 1, 0, 1, 1, 1);
+    check(sts.fade && sts.fade_count == 1, "fade counted");
+    clocks(100);
+    while (!ddc_sts.beat_valid) @(negedge clk);
+    power_level = 24'd400_000;
+    @(negedge clk);
+    first_tag = ddc_sts.beat_tag;
+    while (!fade.ended) @(negedge clk);
+    check(fade.finish == first_tag, $sformatf(
+          "finish tag 0x%04x, expected 0x%04x", fade.finish, first_tag));
+    wait_state(SUP_TRACK, 20, "fade end");
+    check(sts.relock_count == relock_before + 1, "return from holdover counted");
+    check(nsy_pkg::tag_in_fade(fade, first_tag - 16'd1) && !nsy_pkg::tag_in_fade(fade, first_tag),
+          "window edges");
+
+    // a second fade before the window closes reopens it
+    first_tag = fade.onset;
+    clocks(20);
+    power_level = 24'd1000;
+    while (fade.ended) @(negedge clk);
+    check(fade.active && fade.onset == first_tag, "window reopened with its onset");
+    clocks(2);
+    check(sts.fade_count == 2, "reopening counted as a fade");
+    power_level = 24'd400_000;
+    while (!fade.ended) @(negedge clk);
+    wait_state(SUP_TRACK, 20, "second fade end");
+
+    // a fade longer than the tag range keeps the beats in flight faded
+    power_level = 24'd1_000_000;
+    tag_step = 16'd64;
+    clocks(600);
+    check(!fade.active, "window closed after the end");
+    while (!ddc_sts.beat_valid) @(negedge clk);
+    power_level = 24'd1000;
+    while (!fade.active) @(negedge clk);
+    clocks(500);
+    for (int n = 0; n < 1400; n++) begin
+      @(negedge clk);
+      if (!nsy_pkg::tag_in_fade(
+              fade, ddc_sts.beat_tag
+          ) || !nsy_pkg::tag_in_fade(
+              fade, ddc_sts.beat_tag - 16'd12000
+          )) begin
+        check(1'b0, "beat in flight left the long fade");
+        break;
+      end
+    end
+    check(sts.state == SUP_HOLDOVER, "long fade held");
+
+    // holdover expiry
+    cfg.sup.holdover_max = 24'd10;
+    wait_state(SUP_IDLE, 100, "holdover expiry");
+    check(sts.loss_count == 2, "expiry counted as a loss");
+    check(!fade.active, "window cleared by the restart");
+    cfg.sup.holdover_max = 24'd0;
+    tag_step = 16'd4;
+    power_level = 24'd1_000_000;
+
+    // frequency report
+    for (int n = 0; n < 300; n++) begin
+      f_in = $urandom;
+      s_in = (n % 3 == 0) ? $urandom : 32'h4000_0000 + ($urandom & 32'h7FFF_FFFF);
+      n_in = $urandom_range(6);
+      if (n < 4) begin
+        f_in = (n % 2 == 0) ? 32'h8000_0000 : 32'h7FFF_FFFF;
+        s_in = 32'hFFFF_FFFF;
+      end
+      if (f_in == cfe_sts.freq) f_in = ~f_in;
+      @(negedge clk);
+      cfe_sts.freq_valid = 1'b1;
+      cfe_sts.freq = f_in;
+      tr_sts.step = s_in;
+      cfg.ddc.dec_log2 = 3'(n_in);
+      start = cyc;
+      @(negedge clk);
+      cfg.ddc.dec_log2 = 3'($urandom);
+      tr_sts.step = $urandom;
+      while (!freq_report_valid && cyc - start < 20) @(negedge clk);
+      check(cyc - start == 6, "report 6 clocks after the residual");
+      check(freq_report == expect_report(f_in, s_in, n_in), $sformatf(
+            "report of F=0x%08x S=0x%08x n=%0d is 0x%08x, expected 0x%08x",
+            f_in,
+            s_in,
+            n_in,
+            freq_report,
+            expect_report(
+                f_in, s_in, n_in
+            )
+            ));
+      check(sts.freq_report == freq_report, "report in the status");
+    end
+
+    // time log stamps at one beat per clock and at one per three
+    for (int rate = 0; rate < 2; rate++) begin
+      @(negedge clk);
+      tick_period = (rate == 0) ? 1 : 3;
+      clocks(600);
+      for (int n = 0; n < 150; n++) begin
+        clocks($urandom_range(5));
+        @(negedge clk);
+        didx = (ddc_sts.beat_didx - 4 - $urandom_range(100)) & 8'hFF;
+        lane = $urandom_range(7);
+        fsy_sts.frame_start = 1'b1;
+        fsy_sts.start_didx = 8'(didx);
+        fsy_sts.start_sidx = 4'($urandom);
+        fsy_sts.start_mu = 16'($urandom);
+        fsy_sts.start_lane = 3'(lane);
+        fsy_sts.fnum = $urandom;
+        cfg.tr.step_recip = 19'd131072 + 19'($urandom_range(131072));
+        pos = 22'({fsy_sts.start_sidx, fsy_sts.start_mu}) + 22'(lane) * 22'(cfg.tr.step_recip);
+        start = cyc;
+        @(negedge clk);
+        fsy_sts.frame_start = 1'b0;
+        while (!stamp_valid && cyc - start < 20) @(negedge clk);
+        check(cyc - start == 4, "stamp 4 clocks after the frame start");
+        didx = (didx + 32'(pos[21:20])) & 8'hFF;
+        check(
+            stamp_time == time_log[didx] && stamp_frac == pos[15:0] && stamp_frame == fsy_sts.fnum,
+            $sformatf("stamp of beat %0d", didx));
+        check(sts.stamp_time == stamp_time && sts.stamp_sidx == pos[19:16] && sts.ev_stamp,
+              "stamp in the status");
+      end
+    end
+
+    // acquisition disabled holds the flush
+    cfg.sup.acq_en = 1'b0;
+    clocks(400);
+    check(ddc_ctl.flush && sts.state == SUP_IDLE, "held in flush while disabled");
+    cfg.sup.acq_en = 1'b1;
+    flush_count = 0;
+    @(posedge clk);
+    while (ddc_ctl.flush) begin
+      flush_count++;
+      @(posedge clk);
+    end
+    check(flush_count == FLUSH_CLOCKS + 1, $sformatf(
+          "flush after enable lasted %0d clocks", flush_count));
+
+    // reset in mid-acquisition
+    clocks(30);
+    rst_n = 1'b0;
+    clocks(3);
+    check(ddc_ctl.flush && sts.state == SUP_IDLE && !fade.active && sts.fade_count == 0,
+          "reset clears the sequencer");
+    rst_n = 1'b1;
+    clocks(10);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "sup test failed");
+    end
+    $finish;
+  end
+
+endmodule

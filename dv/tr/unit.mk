@@ -1,0 +1,31 @@
+BUILD ?= build
+RTL_DIR ?= rtl
+TR_BUILD := $(BUILD)/tr
+TR_RTL := $(RTL_DIR)/nsy_pkg.sv $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_DIR)/nsy_tr.f))
+TR_TB := dv/tr/tb_tr_top.sv dv/checkers/nsy_tr_chk.sv
+TR_BIN := $(TR_BUILD)/obj/Vtb_tr_top
+
+UNIT_TESTS += test-tr
+
+.PHONY: test-tr formal-tr lint-tr
+
+# the checker samples rst_n in disable iff as well as in its own async resets
+$(TR_BIN): $(TR_RTL) $(TR_TB) dv/tr/tb_tr.cpp
+	@mkdir -p $(TR_BUILD)
+	verilator --cc --exe --build -j 4 --assert -O2 -Wall -Wno-fatal -Wno-SYNCASYNCNET \
+	  --x-assign unique --x-initial unique dv/tr/lint.vlt \
+	  --top-module tb_tr_top --Mdir $(TR_BUILD)/obj \
+	  -CFLAGS "-O2 -std=c++17" $(TR_RTL) $(TR_TB) $(abspath dv/tr/tb_tr.cpp) \
+	  > $(TR_BUILD)/verilate.log 2>&1 || (tail -40 $(TR_BUILD)/verilate.log; exit 1)
+
+test-tr: $(TR_BIN)
+	$(TR_BIN) all
+
+lint-tr:
+	verilator --lint-only -Wall dv/tr/lint.vlt $(TR_RTL) --top-module nsy_tr
+	slang $(TR_RTL) --top nsy_tr
+
+formal-tr:
+	@mkdir -p $(TR_BUILD)
+	sed 's|^rtl/|$(RTL_DIR)/|' dv/tr/repack.sby > $(TR_BUILD)/repack.sby
+	TMPDIR=/tmp sby -f -d $(TR_BUILD)/repack $(TR_BUILD)/repack.sby

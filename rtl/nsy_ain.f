@@ -1,0 +1,2 @@
+nsy_ain_agc.sv
+nsy_ain.sv

@@ -1,0 +1,262 @@
+module nsy_ain_agc
+  import nsy_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    csr_agc_en,
+    input  logic        [     15:0] csr_agc_target,
+    input  logic        [      3:0] csr_agc_attack,
+    input  logic        [      3:0] csr_agc_decay,
+    input  logic                    sup_agc_flush,
+    input  logic                    sup_agc_hold,
+    input  fade_t                   sup_agc_fade,
+    input  logic                    ain_agc_accept,
+    input  logic                    ain_agc_wr_valid,
+    input  logic        [TAG_W-1:0] ain_agc_wr_tag,
+    input  logic                    ain_agc_valid,
+    input  logic        [TAG_W-1:0] ain_agc_tag,
+    input  logic signed [SMP_W-1:0] ain_agc_smp     [ADC_LANES][SMP_PER_BEAT],
+    output logic        [     15:0] agc_ain_gain,
+    output ain_sts_t                agc_sup_sts
+);
+
+  localparam int unsigned GAIN_W = 16;
+  localparam logic [GAIN_W-1:0] GAIN_UNITY = 16'd4096;
+  localparam logic [GAIN_W-1:0] GAIN_MIN = 16'd64;
+  localparam logic [GAIN_W-1:0] GAIN_MAX = 16'hffff;
+  localparam int unsigned HIST_DEPTH = 2048;
+  localparam int unsigned HIST_ADDR_W = $clog2(HIST_DEPTH);
+  localparam int unsigned HIST_PACK = 4;
+  localparam int unsigned HIST_LANE_W = $clog2(HIST_PACK);
+  localparam int unsigned HIST_WORDS = HIST_DEPTH / HIST_PACK;
+  localparam int unsigned HIST_WORD_W = HIST_PACK * GAIN_W;
+  localparam int unsigned SQ_W = 2 * SMP_W - 2;
+  localparam int unsigned RAILS = ADC_LANES * SMP_PER_BEAT;
+  localparam int unsigned POWER_W = 24;
+  localparam int unsigned AGE_W = 10;
+  localparam logic [AGE_W-1:0] AGE_MAX = '1;
+
+  // power pipeline
+  logic [4:1] power_valid_q;
+  logic [TAG_W-1:0] power_tag_q[4:1];
+  logic [SQ_W-1:0] power_sq_p1_q[RAILS];
+  logic [SQ_W+1:0] power_sum_p2_q[RAILS/4];
+  logic [SQ_W+3:0] power_sum_p3_q[RAILS/16];
+  logic [POWER_W-1:0] power_p4_q;
+  logic power_above_p4_q;
+  logic power_below_p4_q;
+  logic power_pulse_q;
+
+  logic [GAIN_W-1:0] gain_q;
+  logic [GAIN_W-1:0] gain_attack_step;
+  logic [GAIN_W-1:0] gain_decay_step;
+  logic [GAIN_W:0] gain_attack;
+  logic [GAIN_W:0] gain_decay;
+  logic [POWER_W-1:0] power_target;
+  logic [POWER_W-1:0] power_total;
+  logic gain_update;
+  logic gain_held;
+
+  logic [AGE_W-1:0] attack_age_q;
+
+  logic fade_active_prev_q;
+  logic restore_request;
+  logic restore_in_range;
+  logic restore_pending_q;
+  logic [TAG_W-1:0] restore_delta;
+  logic [HIST_ADDR_W-1:0] hist_count_q;
+  logic hist_wr_en;
+  logic hist_word_wr_en;
+  logic [HIST_WORD_W-1:0] hist_wr_word;
+  logic hist_rd_en;
+  logic [TAG_W-1:0] hist_rd_tag;
+  logic [HIST_WORD_W-1:0] hist_rd_word;
+  logic [GAIN_W-1:0] hist_pack_q[HIST_PACK-1];
+  logic [HIST_LANE_W-1:0] restore_lane_q;
+  logic restore_from_pack_q;
+  logic [GAIN_W-1:0] restore_pack_gain_q;
+  logic [GAIN_W-1:0] restore_gain;
+
+  function automatic logic [GAIN_W-1:0] gain_step(input logic [GAIN_W-1:0] gain,
+                                                  input logic [3:0] shift);
+    logic [GAIN_W:0] rounded;
+    if (shift == 4'd0) begin
+      rounded = {1'b0, gain};
+    end else begin
+      rounded = ({1'b0, gain} + ((GAIN_W + 1)'(1) << (shift - 4'd1))) >> shift;
+    end
+    return (rounded == '0) ? GAIN_W'(1) : rounded[GAIN_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_valid_q <= '0;
+    end else if (sup_agc_flush) begin
+      power_valid_q <= '0;
+    end else if (ain_agc_accept) begin
+      power_valid_q <= {power_valid_q[3:1], ain_agc_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ain_agc_accept) begin
+      power_tag_q[1] <= ain_agc_tag;
+      for (int stage = 2; stage <= 4; stage++) begin
+        power_tag_q[stage] <= power_tag_q[stage-1];
+      end
+    end
+  end
+
+  assign power_total = POWER_W'(power_sum_p3_q[0]) + POWER_W'(power_sum_p3_q[1])
+      + POWER_W'(power_sum_p3_q[2]) + POWER_W'(power_sum_p3_q[3]);
+
+  // squares, then a four-way tree per stage
+  always_ff @(posedge clk) begin
+    if (ain_agc_accept) begin
+      for (int lane = 0; lane < ADC_LANES; lane++) begin
+        for (int smp = 0; smp < SMP_PER_BEAT; smp++) begin
+          power_sq_p1_q[lane*SMP_PER_BEAT+smp] <= SQ_W'(ain_agc_smp[lane][smp] * ain_agc_smp[lane][smp]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ain_agc_accept) begin
+      for (int idx = 0; idx < RAILS / 4; idx++) begin
+        power_sum_p2_q[idx] <= (SQ_W + 2)'(power_sq_p1_q[4*idx]) + (SQ_W + 2)'(power_sq_p1_q[4*idx+1])
+                             + (SQ_W + 2)'(power_sq_p1_q[4*idx+2]) + (SQ_W + 2)'(power_sq_p1_q[4*idx+3]);
+      end
+      for (int idx = 0; idx < RAILS / 16; idx++) begin
+        power_sum_p3_q[idx] <= (SQ_W + 4)'(power_sum_p2_q[4*idx]) + (SQ_W + 4)'(power_sum_p2_q[4*idx+1])
+                             + (SQ_W + 4)'(power_sum_p2_q[4*idx+2]) + (SQ_W + 4)'(power_sum_p2_q[4*idx+3]);
+      end
+      power_p4_q <= power_total;
+      power_above_p4_q <= power_total > power_target;
+      power_below_p4_q <= power_total < power_target;
+    end
+  end
+
+  // gain update
+  assign power_target = {csr_agc_target, 8'h00};
+  assign gain_attack_step = gain_step(gain_q, csr_agc_attack);
+  assign gain_decay_step = gain_step(gain_q, csr_agc_decay);
+  assign gain_attack = {1'b0, gain_q} - {1'b0, gain_attack_step};
+  assign gain_decay = {1'b0, gain_q} + {1'b0, gain_decay_step};
+  assign gain_held = sup_agc_hold || tag_in_fade(sup_agc_fade, power_tag_q[4]);
+  assign gain_update = ain_agc_accept && power_valid_q[4] && csr_agc_en && !gain_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_q <= GAIN_UNITY;
+    end else if (sup_agc_flush) begin
+      gain_q <= GAIN_UNITY;
+    end else if (ain_agc_accept && restore_pending_q) begin
+      gain_q <= restore_gain;
+    end else if (gain_update) begin
+      if (power_above_p4_q) begin
+        gain_q <= (gain_attack[GAIN_W] || gain_attack[GAIN_W-1:0] < GAIN_MIN) ? GAIN_MIN : gain_attack[GAIN_W-1:0];
+      end else if (power_below_p4_q) begin
+        gain_q <= gain_decay[GAIN_W] ? GAIN_MAX : gain_decay[GAIN_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      attack_age_q <= AGE_MAX;
+    end else if (sup_agc_flush) begin
+      attack_age_q <= AGE_MAX;
+    end else if (gain_update && !restore_pending_q) begin
+      if (power_above_p4_q) begin
+        attack_age_q <= '0;
+      end else if (attack_age_q != AGE_MAX) begin
+        attack_age_q <= attack_age_q + 1'b1;
+      end
+    end
+  end
+
+  // gain history for fade restore
+  assign hist_wr_en = ain_agc_accept && ain_agc_wr_valid;
+  assign restore_request = ain_agc_accept && csr_agc_en && sup_agc_fade.active && !fade_active_prev_q;
+  assign restore_delta = ain_agc_wr_tag - sup_agc_fade.onset + 1'b1;
+  assign restore_in_range = (restore_delta != '0) && (restore_delta < TAG_W'(HIST_DEPTH))
+      && (restore_delta <= TAG_W'(hist_count_q));
+  assign hist_rd_en = restore_request && restore_in_range;
+  assign hist_rd_tag = sup_agc_fade.onset - 1'b1;
+
+  // four gains per word, the word of the group being filled waits in flops
+  assign hist_word_wr_en = hist_wr_en && (ain_agc_wr_tag[HIST_LANE_W-1:0] == '1);
+  assign hist_wr_word = {gain_q, hist_pack_q[2], hist_pack_q[1], hist_pack_q[0]};
+
+  always_ff @(posedge clk) begin
+    if (hist_wr_en && ain_agc_wr_tag[HIST_LANE_W-1:0] != '1) begin
+      hist_pack_q[ain_agc_wr_tag[HIST_LANE_W-1:0]] <= gain_q;
+    end
+  end
+
+  // a gain of the unfinished group is not in the ram yet
+  always_ff @(posedge clk) begin
+    if (hist_rd_en) begin
+      restore_lane_q <= hist_rd_tag[HIST_LANE_W-1:0];
+      restore_from_pack_q <= hist_rd_tag[TAG_W-1:HIST_LANE_W] == ain_agc_wr_tag[TAG_W-1:HIST_LANE_W];
+      restore_pack_gain_q <= hist_pack_q[hist_rd_tag[HIST_LANE_W-1:0]];
+    end
+  end
+
+  assign restore_gain = restore_from_pack_q ? restore_pack_gain_q : hist_rd_word[restore_lane_q*GAIN_W+:GAIN_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fade_active_prev_q <= 1'b0;
+      restore_pending_q <= 1'b0;
+      hist_count_q <= '0;
+    end else if (sup_agc_flush) begin
+      fade_active_prev_q <= 1'b0;
+      restore_pending_q <= 1'b0;
+      hist_count_q <= '0;
+    end else if (ain_agc_accept) begin
+      fade_active_prev_q <= sup_agc_fade.active;
+      restore_pending_q  <= hist_rd_en;
+      if (ain_agc_wr_valid && hist_count_q != '1) begin
+        hist_count_q <= hist_count_q + 1'b1;
+      end
+    end
+  end
+
+  nsy_ram_1r1w #(
+      .DEPTH(HIST_WORDS),
+      .WIDTH(HIST_WORD_W)
+  ) u_gain_hist (
+      .clk    (clk),
+      .wr_en  (hist_word_wr_en),
+      .wr_addr(ain_agc_wr_tag[HIST_ADDR_W-1:HIST_LANE_W]),
+      .wr_data(hist_wr_word),
+      .rd_en  (hist_rd_en),
+      .rd_addr(hist_rd_tag[HIST_ADDR_W-1:HIST_LANE_W]),
+      .rd_data(hist_rd_word)
+  );
+
+  // status
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_pulse_q <= 1'b0;
+    end else if (sup_agc_flush) begin
+      power_pulse_q <= 1'b0;
+    end else begin
+      power_pulse_q <= ain_agc_accept && power_valid_q[3];
+    end
+  end
+
+  assign agc_ain_gain = gain_q;
+
+  always_comb begin
+    agc_sup_sts = '0;
+    agc_sup_sts.power_valid = power_pulse_q;
+    agc_sup_sts.power_tag = power_tag_q[4];
+    agc_sup_sts.power = power_p4_q;
+    agc_sup_sts.agc_gain = gain_q;
+    agc_sup_sts.agc_locked = (attack_age_q != AGE_MAX) && (gain_q != GAIN_MIN) && (gain_q != GAIN_MAX);
+  end
+
+endmodule

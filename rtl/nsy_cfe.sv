@@ -1,0 +1,427 @@
+module nsy_cfe
+  import nsy_pkg::*;
+(
+    input  logic          clk,
+    input  logic          rst_n,
+    input  mode_e         csr_cfe_mode,
+    input  cfe_cfg_t      csr_cfe_cfg,
+    input  cfe_ctl_t      sup_cfe_ctl,
+    input  fade_t         sup_cfe_fade,
+    input  logic          eq_cfe_valid,
+    input  sym_beat_t     eq_cfe_beat,
+    output logic          cfe_cpe_valid,
+    output sym_beat_t     cfe_cpe_beat,
+    output cfe_eq_phase_t cfe_eq_phase,
+    output cfe_sts_t      cfe_sup_sts
+);
+
+  localparam int unsigned FREQ_W = 40;
+  localparam int unsigned FRAC_W = FREQ_W - NCO_W;
+  localparam int unsigned SCALE_W = 20;
+  localparam int unsigned LUT_PHASE_W = 10;
+  localparam int unsigned COUNT_W = 6;
+  localparam int unsigned OUT_AGE = 9;
+  localparam int unsigned SUM_AGE = 17;
+  localparam int unsigned CORDIC_STAGES = 11;
+  localparam logic [NCO_W:0] PHASE_ROUND = 33'd32768;
+  localparam logic [NCO_W-1:0] LUT_ROUND = 32'd2097152;
+
+  logic beat_en;
+  logic flush;
+  logic mode_qpsk;
+  logic mode_dp;
+  logic [COUNT_W-1:0] count_q;
+
+  sym_beat_t beat_a0;
+  logic marker_a0;
+  logic excluded_a0;
+  logic loop_en_a0;
+  logic [NCO_W-1:0] front_step_a0;
+  logic [SCALE_W-1:0] front_scale_a0;
+
+  sym_beat_t beat_a1;
+  logic marker_a1;
+  logic signed [37:0] step_low_a1;
+  logic signed [36:0] step_high_a1;
+  // only the rounded 32 bits of the product are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [52:0] step_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sym_beat_t beat_a2;
+  logic marker_a2;
+  logic [NCO_W-1:0] step_a2;
+
+  sym_beat_t beat_a3;
+  logic signed [FREQ_W-1:0] delta_a3;
+  logic update_a3;
+  logic locked_a3;
+  logic [15:0] variance_a3;
+
+  logic signed [FREQ_W-1:0] freq_q;
+  logic signed [FREQ_W-1:0] freq_next;
+  logic locked_q;
+  logic [15:0] variance_q;
+  sym_beat_t beat_a4;
+  logic [NCO_W-1:0] freq_a4;
+
+  logic [NCO_W-1:0] theta_q;
+  sym_beat_t beat_a5;
+  logic [NCO_W-1:0] theta_a5;
+  logic [NCO_W-1:0] multiple_a5[SYM_PER_BEAT];
+  logic [NCO_W-1:0] freq_a5;
+  logic [PHASE_W-1:0] eq_phase_a5;
+  logic [PHASE_W-1:0] eq_step_a5;
+  logic locked_a5;
+  logic [15:0] variance_a5;
+  logic [NCO_W-1:0] phase_sum[SYM_PER_BEAT];
+  // rounded to the upper 16 bits, modulo 2^16
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NCO_W:0] eq_phase_round;
+  logic [NCO_W:0] eq_step_round;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cplx_t [SYM_PER_BEAT-1:0] x_a6;
+  cplx_t [SYM_PER_BEAT-1:0] y_a6;
+  logic [LUT_PHASE_W-1:0] phase_a6[SYM_PER_BEAT];
+
+  sym_side_t side_q[6:OUT_AGE];
+  logic [NCO_W-1:0] freq_q_age[6:OUT_AGE];
+  logic [PHASE_W-1:0] eq_phase_q[6:OUT_AGE];
+  logic [PHASE_W-1:0] eq_step_q[6:OUT_AGE];
+  logic locked_q_age[6:OUT_AGE];
+  logic [15:0] variance_q_age[6:OUT_AGE];
+
+  cplx_t [SYM_PER_BEAT-1:0] rot_x;
+  cplx_t [SYM_PER_BEAT-1:0] rot_y;
+  sym_beat_t beat_a9;
+
+  logic excluded_q[1:SUM_AGE];
+  logic loop_en_q[1:SUM_AGE];
+
+  logic close_valid;
+  logic close_clean;
+  logic close_loop_en;
+  logic signed [39:0] close_re;
+  logic signed [39:0] close_im;
+  logic [17:0] tick_angle;
+  logic tick_valid_q[CORDIC_STAGES];
+  logic tick_clean_q[CORDIC_STAGES];
+  logic tick_loop_en_q[CORDIC_STAGES];
+
+  logic update_valid;
+  logic update_locked;
+  logic signed [FREQ_W-1:0] update_value;
+  logic [15:0] update_variance;
+
+  function automatic logic age_valid(input logic [COUNT_W-1:0] count,
+                                     input logic [COUNT_W-1:0] age);
+    return count > age;
+  endfunction
+
+  assign flush = sup_cfe_ctl.flush;
+  assign beat_en = eq_cfe_valid && !flush;
+  assign mode_qpsk = (csr_cfe_mode == MODE_SP_QPSK) || (csr_cfe_mode == MODE_DP_QPSK);
+  assign mode_dp = (csr_cfe_mode == MODE_DP_BPSK) || (csr_cfe_mode == MODE_DP_QPSK);
+
+  // accepted beats since flush
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (flush) begin
+      count_q <= '0;
+    end else if (beat_en && (count_q != '1)) begin
+      count_q <= count_q + 1'b1;
+    end
+  end
+
+  // input
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      beat_a0 <= eq_cfe_beat;
+      beat_a0.side.fade <= eq_cfe_beat.side.fade || tag_in_fade(sup_cfe_fade, eq_cfe_beat.side.tag);
+      marker_a0 <= eq_cfe_beat.side.marker;
+      excluded_a0 <= eq_cfe_beat.side.fade || tag_in_fade(
+          sup_cfe_fade, eq_cfe_beat.side.tag
+      ) || sup_cfe_ctl.holdover;
+      loop_en_a0 <= sup_cfe_ctl.loop_en;
+      front_step_a0 <= sup_cfe_ctl.front_step;
+      front_scale_a0 <= csr_cfe_cfg.front_scale;
+    end
+  end
+
+  // front step at the symbol rate
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      beat_a1 <= beat_a0;
+      marker_a1 <= marker_a0 && age_valid(count_q, COUNT_W'(0));
+      step_low_a1 <= 38'($signed(
+          {1'b0, front_step_a0[15:0]}
+      )) * 38'($signed(
+          {1'b0, front_scale_a0}
+      ));
+      step_high_a1 <= 37'($signed(front_step_a0[31:16])) * 37'($signed({1'b0, front_scale_a0}));
+    end
+  end
+
+  assign step_sum = (53'(step_high_a1) <<< 16) + 53'(step_low_a1) + 53'(1024);
+
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      beat_a2   <= beat_a1;
+      marker_a2 <= marker_a1;
+      step_a2   <= step_sum[42:11];
+    end
+  end
+
+  // frequency change of this beat
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      beat_a3 <= beat_a2;
+      delta_a3 <= (update_valid ? update_value : 40'sd0) - (marker_a2 ? $signed(
+          {step_a2, 8'd0}
+      ) : 40'sd0);
+      update_a3 <= update_valid;
+      locked_a3 <= update_locked;
+      variance_a3 <= update_variance;
+    end
+  end
+
+  // frequency register
+  assign freq_next = freq_q + delta_a3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_q <= '0;
+      locked_q <= 1'b0;
+      variance_q <= '0;
+    end else if (flush) begin
+      freq_q <= '0;
+      locked_q <= 1'b0;
+      variance_q <= '0;
+    end else if (beat_en && age_valid(count_q, COUNT_W'(3))) begin
+      freq_q <= freq_next;
+      if (update_a3) begin
+        locked_q   <= locked_q || locked_a3;
+        variance_q <= variance_a3;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      beat_a4 <= beat_a3;
+      freq_a4 <= freq_next[FREQ_W-1:FRAC_W];
+    end
+  end
+
+  // symbol-0 phase recurrence and lane multiples
+  assign eq_phase_round = {1'b0, theta_q} + PHASE_ROUND;
+  assign eq_step_round  = {1'b0, freq_a4} + PHASE_ROUND;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      theta_q <= '0;
+    end else if (flush) begin
+      theta_q <= '0;
+    end else if (beat_en && age_valid(count_q, COUNT_W'(4))) begin
+      theta_q <= theta_q + (freq_a4 << 3);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      beat_a5 <= beat_a4;
+      theta_a5 <= theta_q + LUT_ROUND;
+      multiple_a5[0] <= '0;
+      multiple_a5[1] <= freq_a4;
+      multiple_a5[2] <= freq_a4 << 1;
+      multiple_a5[3] <= (freq_a4 << 1) + freq_a4;
+      multiple_a5[4] <= freq_a4 << 2;
+      multiple_a5[5] <= (freq_a4 << 2) + freq_a4;
+      multiple_a5[6] <= (freq_a4 << 2) + (freq_a4 << 1);
+      multiple_a5[7] <= (freq_a4 << 3) - freq_a4;
+      freq_a5 <= freq_a4;
+      eq_phase_a5 <= eq_phase_round[NCO_W-1:PHASE_W];
+      eq_step_a5 <= eq_step_round[NCO_W-1:PHASE_W];
+      locked_a5 <= locked_q;
+      variance_a5 <= variance_q;
+    end
+  end
+
+  // lane phases
+  for (genvar lane = 0; lane < SYM_PER_BEAT; lane++) begin : g_phase
+    assign phase_sum[lane] = theta_a5 + multiple_a5[lane];
+
+    always_ff @(posedge clk) begin
+      if (beat_en) begin
+        phase_a6[lane] <= phase_sum[lane][NCO_W-1:NCO_W-LUT_PHASE_W];
+      end
+    end
+  end
+
+  // derotation
+  for (genvar lane = 0; lane < SYM_PER_BEAT; lane++) begin : g_rot
+    nsy_rot u_rot_x (
+        .clk      (clk),
+        .beat_en  (beat_en),
+        .rot_phase(phase_a6[lane]),
+        .rot_sym  (x_a6[lane]),
+        .rot_out  (rot_x[lane])
+    );
+
+    nsy_rot u_rot_y (
+        .clk      (clk),
+        .beat_en  (beat_en),
+        .rot_phase(phase_a6[lane]),
+        .rot_sym  (y_a6[lane]),
+        .rot_out  (rot_y[lane])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      x_a6 <= beat_a5.x;
+      y_a6 <= beat_a5.y;
+      side_q[6] <= beat_a5.side;
+      freq_q_age[6] <= freq_a5;
+      eq_phase_q[6] <= eq_phase_a5;
+      eq_step_q[6] <= eq_step_a5;
+      locked_q_age[6] <= locked_a5;
+      variance_q_age[6] <= variance_a5;
+      for (int unsigned age = 7; age <= OUT_AGE; age++) begin
+        side_q[age] <= side_q[age-1];
+        freq_q_age[age] <= freq_q_age[age-1];
+        eq_phase_q[age] <= eq_phase_q[age-1];
+        eq_step_q[age] <= eq_step_q[age-1];
+        locked_q_age[age] <= locked_q_age[age-1];
+        variance_q_age[age] <= variance_q_age[age-1];
+      end
+    end
+  end
+
+  always_comb begin
+    beat_a9.x = rot_x;
+    beat_a9.y = rot_y;
+    beat_a9.side = side_q[OUT_AGE];
+  end
+
+  // output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfe_cpe_valid <= 1'b0;
+    end else begin
+      cfe_cpe_valid <= beat_en && age_valid(count_q, COUNT_W'(OUT_AGE - 1));
+    end
+  end
+
+  assign cfe_cpe_beat = beat_a9;
+  assign cfe_eq_phase.valid = cfe_cpe_valid;
+  assign cfe_eq_phase.phase = eq_phase_q[OUT_AGE];
+  assign cfe_eq_phase.step = eq_step_q[OUT_AGE];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfe_sup_sts <= '0;
+    end else if (flush) begin
+      cfe_sup_sts <= '0;
+    end else if (beat_en && age_valid(count_q, COUNT_W'(OUT_AGE - 1))) begin
+      cfe_sup_sts.freq <= $signed(freq_q_age[OUT_AGE-1]);
+      cfe_sup_sts.freq_valid <= locked_q_age[OUT_AGE-1];
+      cfe_sup_sts.variance <= variance_q_age[OUT_AGE-1];
+    end
+  end
+
+  // estimator flags by age
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      excluded_q[1] <= excluded_a0;
+      loop_en_q[1]  <= loop_en_a0;
+      for (int unsigned age = 2; age <= SUM_AGE; age++) begin
+        excluded_q[age] <= excluded_q[age-1];
+        loop_en_q[age]  <= loop_en_q[age-1];
+      end
+    end
+  end
+
+  nsy_cfe_est u_est (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .beat_en      (beat_en),
+      .flush        (flush),
+      .mode_qpsk    (mode_qpsk),
+      .mode_dp      (mode_dp),
+      .win_log2     (csr_cfe_cfg.win_log2),
+      .est_x        (rot_x),
+      .est_y        (rot_y),
+      .power_valid  (age_valid(count_q, COUNT_W'(13))),
+      .sum_valid    (age_valid(count_q, COUNT_W'(SUM_AGE))),
+      .sum_excluded (excluded_q[SUM_AGE]),
+      .sum_loop_en  (loop_en_q[SUM_AGE]),
+      .close_valid  (close_valid),
+      .close_clean  (close_clean),
+      .close_loop_en(close_loop_en),
+      .close_re     (close_re),
+      .close_im     (close_im)
+  );
+
+  // window angle
+  nsy_cfe_cordic #(
+      .IN_W(40)
+  ) u_cordic (
+      .clk      (clk),
+      .beat_en  (beat_en),
+      .vec_re   (close_re),
+      .vec_im   (close_im),
+      .vec_angle(tick_angle)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned stage = 0; stage < CORDIC_STAGES; stage++) begin
+        tick_valid_q[stage] <= 1'b0;
+      end
+    end else if (flush) begin
+      for (int unsigned stage = 0; stage < CORDIC_STAGES; stage++) begin
+        tick_valid_q[stage] <= 1'b0;
+      end
+    end else if (beat_en) begin
+      tick_valid_q[0] <= close_valid;
+      for (int unsigned stage = 1; stage < CORDIC_STAGES; stage++) begin
+        tick_valid_q[stage] <= tick_valid_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      tick_clean_q[0]   <= close_clean;
+      tick_loop_en_q[0] <= close_loop_en;
+      for (int unsigned stage = 1; stage < CORDIC_STAGES; stage++) begin
+        tick_clean_q[stage]   <= tick_clean_q[stage-1];
+        tick_loop_en_q[stage] <= tick_loop_en_q[stage-1];
+      end
+    end
+  end
+
+  // loop filter
+  nsy_cfe_loop u_loop (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .beat_en        (beat_en),
+      .flush          (flush),
+      .mode_qpsk      (mode_qpsk),
+      .lpf_shift      (csr_cfe_cfg.lpf_shift),
+      .kf             (csr_cfe_cfg.kf),
+      .kr             (csr_cfe_cfg.kr),
+      .tick_valid     (tick_valid_q[CORDIC_STAGES-1]),
+      .tick_clean     (tick_clean_q[CORDIC_STAGES-1]),
+      .tick_loop_en   (tick_loop_en_q[CORDIC_STAGES-1]),
+      .tick_angle     (tick_angle),
+      .update_valid   (update_valid),
+      .update_locked  (update_locked),
+      .update_value   (update_value),
+      .update_variance(update_variance)
+  );
+
+endmodule

@@ -1,0 +1,208 @@
+module nsy_cfe_est
+  import nsy_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           beat_en,
+    input  logic                           flush,
+    input  logic                           mode_qpsk,
+    input  logic                           mode_dp,
+    input  logic        [             3:0] win_log2,
+    input  cplx_t       [SYM_PER_BEAT-1:0] est_x,
+    input  cplx_t       [SYM_PER_BEAT-1:0] est_y,
+    input  logic                           power_valid,
+    input  logic                           sum_valid,
+    input  logic                           sum_excluded,
+    input  logic                           sum_loop_en,
+    output logic                           close_valid,
+    output logic                           close_clean,
+    output logic                           close_loop_en,
+    output logic signed [            39:0] close_re,
+    output logic signed [            39:0] close_im
+);
+
+  localparam int unsigned LANES = STREAMS * SYM_PER_BEAT;
+  localparam int unsigned PROD_W = 32;
+  localparam int unsigned DIFF_W = 24;
+  localparam int unsigned PART_W = DIFF_W + 2;
+  localparam int unsigned BEAT_W = DIFF_W + 4;
+  localparam int unsigned ACC_W = 40;
+  localparam int unsigned WIN_W = 10;
+
+  logic signed [15:0] power_re_a13[LANES];
+  logic signed [15:0] power_im_a13[LANES];
+  logic signed [15:0] last_re_q[STREAMS];
+  logic signed [15:0] last_im_q[STREAMS];
+  logic signed [PROD_W-1:0] rr_a14[LANES];
+  logic signed [PROD_W-1:0] ii_a14[LANES];
+  logic signed [PROD_W-1:0] ir_a14[LANES];
+  logic signed [PROD_W-1:0] ri_a14[LANES];
+  logic signed [DIFF_W-1:0] diff_re_a15[LANES];
+  logic signed [DIFF_W-1:0] diff_im_a15[LANES];
+  logic signed [PART_W-1:0] part_re_a16[4];
+  logic signed [PART_W-1:0] part_im_a16[4];
+  logic signed [BEAT_W-1:0] beat_re_a17;
+  logic signed [BEAT_W-1:0] beat_im_a17;
+  logic signed [ACC_W-1:0] acc_re_q;
+  logic signed [ACC_W-1:0] acc_im_q;
+  logic signed [ACC_W-1:0] acc_re_next;
+  logic signed [ACC_W-1:0] acc_im_next;
+  logic dirty_q;
+  logic [WIN_W-1:0] count_q;
+  logic [WIN_W-1:0] count_last;
+  logic [3:0] win_eff;
+  logic window_last;
+
+  // m-th power per symbol
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_power
+    nsy_mpower u_power (
+        .clk      (clk),
+        .beat_en  (beat_en),
+        .mode_qpsk(mode_qpsk),
+        .power_sym(lane < SYM_PER_BEAT ? est_x[lane%SYM_PER_BEAT] : est_y[lane%SYM_PER_BEAT]),
+        .power_re (power_re_a13[lane]),
+        .power_im (power_im_a13[lane])
+    );
+  end
+
+  // previous symbol across beats
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned stream = 0; stream < STREAMS; stream++) begin
+        last_re_q[stream] <= '0;
+        last_im_q[stream] <= '0;
+      end
+    end else if (flush) begin
+      for (int unsigned stream = 0; stream < STREAMS; stream++) begin
+        last_re_q[stream] <= '0;
+        last_im_q[stream] <= '0;
+      end
+    end else if (beat_en && power_valid) begin
+      for (int unsigned stream = 0; stream < STREAMS; stream++) begin
+        last_re_q[stream] <= power_re_a13[stream*SYM_PER_BEAT+SYM_PER_BEAT-1];
+        last_im_q[stream] <= power_im_a13[stream*SYM_PER_BEAT+SYM_PER_BEAT-1];
+      end
+    end
+  end
+
+  // differential products
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_diff
+    localparam int unsigned STREAM = lane / SYM_PER_BEAT;
+    logic signed [15:0] prev_re;
+    logic signed [15:0] prev_im;
+    logic signed [PROD_W:0] sum_re;
+    logic signed [PROD_W:0] sum_im;
+    // the rounded difference fits 24 bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [PROD_W:0] round_re;
+    logic signed [PROD_W:0] round_im;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    if (lane % SYM_PER_BEAT == 0) begin : g_first
+      assign prev_re = last_re_q[STREAM];
+      assign prev_im = last_im_q[STREAM];
+    end else begin : g_inner
+      assign prev_re = power_re_a13[lane-1];
+      assign prev_im = power_im_a13[lane-1];
+    end
+
+    always_ff @(posedge clk) begin
+      if (beat_en) begin
+        rr_a14[lane] <= power_re_a13[lane] * prev_re;
+        ii_a14[lane] <= power_im_a13[lane] * prev_im;
+        ir_a14[lane] <= power_im_a13[lane] * prev_re;
+        ri_a14[lane] <= power_re_a13[lane] * prev_im;
+      end
+    end
+
+    assign sum_re   = (PROD_W + 1)'(rr_a14[lane]) + (PROD_W + 1)'(ii_a14[lane]);
+    assign sum_im   = (PROD_W + 1)'(ir_a14[lane]) - (PROD_W + 1)'(ri_a14[lane]);
+    assign round_re = (sum_re + (PROD_W + 1)'(128)) >>> 8;
+    assign round_im = (sum_im + (PROD_W + 1)'(128)) >>> 8;
+
+    always_ff @(posedge clk) begin
+      if (beat_en) begin
+        if (STREAM == 0 || mode_dp) begin
+          diff_re_a15[lane] <= $signed(round_re[DIFF_W-1:0]);
+          diff_im_a15[lane] <= $signed(round_im[DIFF_W-1:0]);
+        end else begin
+          diff_re_a15[lane] <= '0;
+          diff_im_a15[lane] <= '0;
+        end
+      end
+    end
+  end
+
+  // beat sum
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      for (int unsigned group = 0; group < 4; group++) begin
+        part_re_a16[group] <= PART_W'(diff_re_a15[4*group]) + PART_W'(diff_re_a15[4*group+1])
+            + PART_W'(diff_re_a15[4*group+2]) + PART_W'(diff_re_a15[4*group+3]);
+        part_im_a16[group] <= PART_W'(diff_im_a15[4*group]) + PART_W'(diff_im_a15[4*group+1])
+            + PART_W'(diff_im_a15[4*group+2]) + PART_W'(diff_im_a15[4*group+3]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      beat_re_a17 <= BEAT_W'(part_re_a16[0]) + BEAT_W'(part_re_a16[1]) + BEAT_W'(part_re_a16[2])
+          + BEAT_W'(part_re_a16[3]);
+      beat_im_a17 <= BEAT_W'(part_im_a16[0]) + BEAT_W'(part_im_a16[1]) + BEAT_W'(part_im_a16[2])
+          + BEAT_W'(part_im_a16[3]);
+    end
+  end
+
+  // window
+  assign win_eff = (win_log2 < 4'd2) ? 4'd2 : (win_log2 > 4'd10) ? 4'd10 : win_log2;
+  assign count_last = (WIN_W'(1'b1) << win_eff) - WIN_W'(1'b1);
+  assign window_last = (count_q == count_last);
+  assign acc_re_next = acc_re_q + ACC_W'(beat_re_a17);
+  assign acc_im_next = acc_im_q + ACC_W'(beat_im_a17);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+      dirty_q <= 1'b0;
+      acc_re_q <= '0;
+      acc_im_q <= '0;
+      close_valid <= 1'b0;
+      close_clean <= 1'b0;
+      close_loop_en <= 1'b0;
+    end else if (flush) begin
+      count_q <= '0;
+      dirty_q <= 1'b0;
+      acc_re_q <= '0;
+      acc_im_q <= '0;
+      close_valid <= 1'b0;
+      close_clean <= 1'b0;
+      close_loop_en <= 1'b0;
+    end else if (beat_en) begin
+      close_valid   <= sum_valid && window_last;
+      close_clean   <= !(dirty_q || sum_excluded);
+      close_loop_en <= sum_loop_en;
+      if (sum_valid) begin
+        if (window_last) begin
+          count_q  <= '0;
+          dirty_q  <= 1'b0;
+          acc_re_q <= '0;
+          acc_im_q <= '0;
+        end else begin
+          count_q  <= count_q + 1'b1;
+          dirty_q  <= dirty_q || sum_excluded;
+          acc_re_q <= acc_re_next;
+          acc_im_q <= acc_im_next;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      close_re <= acc_re_next;
+      close_im <= acc_im_next;
+    end
+  end
+
+endmodule

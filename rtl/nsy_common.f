@@ -1,0 +1,3 @@
+nsy_sincos.sv
+nsy_mpower.sv
+nsy_rot.sv

@@ -1,0 +1,4 @@
+nsy_cpe_prefix.sv
+nsy_cpe_cordic.sv
+nsy_cpe_unwrap.sv
+nsy_cpe.sv

@@ -1,0 +1,1 @@
+nsy_csr.sv

@@ -1,0 +1,548 @@
+module nsy_csr
+  import nsy_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic     [  APB_ADDR_W-1:0] paddr,
+    input  logic                        psel,
+    input  logic                        penable,
+    input  logic                        pwrite,
+    input  logic     [  APB_DATA_W-1:0] pwdata,
+    input  logic     [APB_DATA_W/8-1:0] pstrb,
+    input  logic     [             2:0] pprot,
+    output logic     [  APB_DATA_W-1:0] prdata,
+    output logic                        pready,
+    output logic                        pslverr,
+    output logic                        irq,
+    output nsy_cfg_t                    csr_all_cfg,
+    // status fields that no register shows are left unread
+    // verilator lint_off UNUSEDSIGNAL
+    input  ain_sts_t                    ain_sup_sts,
+    input  ddc_sts_t                    ddc_sup_sts,
+    input  pol_sts_t                    pol_sup_sts,
+    input  tr_sts_t                     tr_sup_sts,
+    input  eq_sts_t                     eq_sup_sts,
+    input  cfe_sts_t                    cfe_sup_sts,
+    input  cpe_sts_t                    cpe_sup_sts,
+    input  fsy_sts_t                    fsy_sup_sts,
+    input  llr_sts_t                    llr_sup_sts,
+    input  sup_sts_t                    sup_csr_sts
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  localparam int unsigned WORD_W = APB_DATA_W;
+  localparam int unsigned STRB_W = APB_DATA_W / 8;
+  localparam int unsigned IRQ_W = 9;
+  localparam logic [WORD_W-1:0] BLOCK_ID = 32'h4E53_5944;
+  localparam logic [WORD_W-1:0] BLOCK_VERSION = 32'h0001_0000;
+  localparam logic [APB_ADDR_W-1:0] COMMAND_ADDR = 16'h000C;
+  localparam logic [APB_ADDR_W-1:0] IRQ_STATUS_ADDR = 16'h0010;
+
+  // stored words, in any order
+  typedef enum int unsigned {
+    W_CTRL,
+    W_IRQ_ENABLE,
+    W_MODE,
+    W_NCO_FREQ,
+    W_TR_STEP,
+    W_FRAME_LEN,
+    W_PILOT,
+    W_PATTERN_A_LO,
+    W_PATTERN_A_HI,
+    W_PATTERN_B_LO,
+    W_PATTERN_B_HI,
+    W_LLR_NCW,
+    W_TR_STEP_RECIP,
+    W_CFE_FRONT_SCALE,
+    W_AIN_DESKEW,
+    W_AIN_IQ_GAIN,
+    W_AIN_IQ_PHASE,
+    W_AIN_AGC,
+    W_POL,
+    W_TR_ACQ,
+    W_TR_TRK,
+    W_EQ,
+    W_CFE,
+    W_CPE,
+    W_FSY,
+    W_LLR,
+    W_SUP_LOCK,
+    W_SUP_TMO_AGC,
+    W_SUP_TMO_SWEEP,
+    W_SUP_TMO_TIMING,
+    W_SUP_TMO_CMA,
+    W_SUP_TMO_CARRIER,
+    W_SUP_TMO_FRAME,
+    W_SUP_THR_LOOP,
+    W_SUP_THR_CARRIER,
+    W_SUP_SWEEP_STEP,
+    W_SUP_SWEEP_SPAN,
+    W_SUP_SWEEP,
+    W_SUP_FADE,
+    W_SUP_FADE_WIN,
+    W_SUP_HOLDOVER,
+    CFG_WORDS
+  } cfg_index_e;
+
+  // status words, in any order
+  typedef enum int unsigned {
+    S_ID,
+    S_VERSION,
+    S_SUP_STATE,
+    S_SUP_FADE_COUNT,
+    S_SUP_RELOCK_COUNT,
+    S_SUP_LOSS_COUNT,
+    S_SUP_TIMEOUT_COUNT,
+    S_SUP_SWEEP_OFFSET,
+    S_SUP_FREQ_REPORT,
+    S_STAMP_FRAME,
+    S_STAMP_TIME_LO,
+    S_STAMP_TIME_HI,
+    S_STAMP_FRAC,
+    S_AIN_POWER,
+    S_AIN_AGC_STATUS,
+    S_DDC_FREQ,
+    S_POL_EST,
+    S_POL_FLAGS,
+    S_POL_LAG_RE,
+    S_POL_LAG_IM,
+    S_TR_STEP_NOW,
+    S_TR_STEP_LONG,
+    S_TR_STATUS,
+    S_EQ_STATUS,
+    S_CFE_FREQ,
+    S_CFE_STATUS,
+    S_CPE_STATUS,
+    S_FSY_STATUS,
+    S_FSY_FNUM,
+    S_LLR_SNR,
+    S_LLR_DROP_COUNT,
+    S_LLR_DISCARD_COUNT,
+    S_LLR_CW_COUNT,
+    S_TR_SLIP_COUNT,
+    S_CPE_SLIP_COUNT,
+    S_DDC_POWER,
+    STS_WORDS
+  } sts_index_e;
+
+  localparam int CFG_N = int'(CFG_WORDS);
+  localparam int STS_N = int'(STS_WORDS);
+
+  typedef struct packed {
+    logic [APB_ADDR_W-1:0] addr;
+    logic mode;
+    logic [WORD_W-1:0] mask;
+    logic [WORD_W-1:0] reset;
+  } cfg_word_t;
+
+  // address, mode class, field mask and reset value of each stored word
+  function automatic cfg_word_t cfg_word(input cfg_index_e index);
+    case (index)
+      W_CTRL: return '{16'h0008, 1'b0, 32'h0000_0003, 32'h0000_0003};
+      W_IRQ_ENABLE: return '{16'h0014, 1'b0, 32'h0000_01FF, 32'h0000_0000};
+      W_MODE: return '{16'h0100, 1'b1, 32'h0000_0703, 32'h0000_0000};
+      W_NCO_FREQ: return '{16'h0104, 1'b1, 32'hFFFF_FFFF, 32'h0000_0000};
+      W_TR_STEP: return '{16'h0108, 1'b1, 32'hFFFF_FFFF, 32'h8000_0000};
+      W_FRAME_LEN: return '{16'h010C, 1'b1, 32'h0007_FFFF, 32'h0000_0400};
+      W_PILOT: return '{16'h0110, 1'b1, 32'h1FFF_0001, 32'h0040_0000};
+      W_PATTERN_A_LO: return '{16'h0114, 1'b1, 32'hFFFF_FFFF, PATTERN_A_RESET[31:0]};
+      W_PATTERN_A_HI: return '{16'h0118, 1'b1, 32'hFFFF_FFFF, PATTERN_A_RESET[63:32]};
+      W_PATTERN_B_LO: return '{16'h011C, 1'b1, 32'hFFFF_FFFF, PATTERN_B_RESET[31:0]};
+      W_PATTERN_B_HI: return '{16'h0120, 1'b1, 32'hFFFF_FFFF, PATTERN_B_RESET[63:32]};
+      W_LLR_NCW: return '{16'h0124, 1'b1, 32'h0000_7FFF, 32'h0000_4000};
+      W_TR_STEP_RECIP: return '{16'h0128, 1'b1, 32'h0007_FFFF, 32'h0002_0000};
+      W_CFE_FRONT_SCALE: return '{16'h012C, 1'b1, 32'h000F_FFFF, 32'h0000_1000};
+      W_AIN_DESKEW: return '{16'h0200, 1'b0, 32'h3F3F_3F3F, 32'h0000_0000};
+      W_AIN_IQ_GAIN: return '{16'h0204, 1'b0, 32'hFFFF_FFFF, 32'h4000_4000};
+      W_AIN_IQ_PHASE: return '{16'h0208, 1'b0, 32'hFFFF_FFFF, 32'h0000_0000};
+      W_AIN_AGC: return '{16'h020C, 1'b0, 32'hFFFF_FFF1, 32'h2000_A4A1};
+      W_POL: return '{16'h0210, 1'b0, 32'hFFFF_03FF, 32'h0800_0064};
+      W_TR_ACQ: return '{16'h0214, 1'b0, 32'h001F_1F1F, 32'h000E_1509};
+      W_TR_TRK: return '{16'h0218, 1'b0, 32'h0000_1F1F, 32'h0000_1B0C};
+      W_EQ: return '{16'h021C, 1'b0, 32'h0F1F_7F1F, 32'h000A_0005};
+      W_CFE: return '{16'h0220, 1'b0, 32'h001F_1FFF, 32'h0006_0215};
+      W_CPE: return '{16'h0224, 1'b0, 32'h0000_00FF, 32'h0000_0020};
+      W_FSY: return '{16'h0228, 1'b0, 32'h003F_FFFF, 32'h0010_4260};
+      W_LLR: return '{16'h022C, 1'b0, 32'h0000_000F, 32'h0000_0005};
+      W_SUP_LOCK: return '{16'h0280, 1'b0, 32'h003F_FFFF, 32'h0020_4010};
+      W_SUP_TMO_AGC: return '{16'h0284, 1'b0, 32'h000F_FFFF, 32'h0000_0100};
+      W_SUP_TMO_SWEEP: return '{16'h0288, 1'b0, 32'h000F_FFFF, 32'h0000_0800};
+      W_SUP_TMO_TIMING: return '{16'h028C, 1'b0, 32'h000F_FFFF, 32'h0000_0800};
+      W_SUP_TMO_CMA: return '{16'h0290, 1'b0, 32'h000F_FFFF, 32'h0000_0800};
+      W_SUP_TMO_CARRIER: return '{16'h0294, 1'b0, 32'h000F_FFFF, 32'h0000_0800};
+      W_SUP_TMO_FRAME: return '{16'h0298, 1'b0, 32'h000F_FFFF, 32'h0001_0000};
+      W_SUP_THR_LOOP: return '{16'h029C, 1'b0, 32'hFFFF_FFFF, 32'h0800_4000};
+      W_SUP_THR_CARRIER: return '{16'h02A0, 1'b0, 32'hFFFF_FFFF, 32'h1000_1000};
+      W_SUP_SWEEP_STEP: return '{16'h02A4, 1'b0, 32'hFFFF_FFFF, 32'h0400_0000};
+      W_SUP_SWEEP_SPAN: return '{16'h02A8, 1'b0, 32'hFFFF_FFFF, 32'h2000_0000};
+      W_SUP_SWEEP: return '{16'h02AC, 1'b0, 32'h000F_FFFF, 32'h0002_1937};
+      W_SUP_FADE: return '{16'h02B0, 1'b0, 32'hFFFF_FFFF, 32'h2000_3333};
+      W_SUP_FADE_WIN: return '{16'h02B4, 1'b0, 32'h0000_1F0F, 32'h0000_0A08};
+      W_SUP_HOLDOVER: return '{16'h02B8, 1'b0, 32'h00FF_FFFF, 32'h0004_0000};
+      CFG_WORDS: return '0;
+      default: return '0;
+    endcase
+  endfunction
+
+  // address of each status word
+  function automatic logic [APB_ADDR_W-1:0] sts_addr(input sts_index_e index);
+    case (index)
+      S_ID: return 16'h0000;
+      S_VERSION: return 16'h0004;
+      S_SUP_STATE: return 16'h0400;
+      S_SUP_FADE_COUNT: return 16'h0404;
+      S_SUP_RELOCK_COUNT: return 16'h0408;
+      S_SUP_LOSS_COUNT: return 16'h040C;
+      S_SUP_TIMEOUT_COUNT: return 16'h0410;
+      S_SUP_SWEEP_OFFSET: return 16'h0414;
+      S_SUP_FREQ_REPORT: return 16'h0418;
+      S_STAMP_FRAME: return 16'h041C;
+      S_STAMP_TIME_LO: return 16'h0420;
+      S_STAMP_TIME_HI: return 16'h0424;
+      S_STAMP_FRAC: return 16'h0428;
+      S_AIN_POWER: return 16'h0440;
+      S_AIN_AGC_STATUS: return 16'h0444;
+      S_DDC_FREQ: return 16'h0448;
+      S_POL_EST: return 16'h044C;
+      S_POL_FLAGS: return 16'h0450;
+      S_POL_LAG_RE: return 16'h0454;
+      S_POL_LAG_IM: return 16'h0458;
+      S_TR_STEP_NOW: return 16'h045C;
+      S_TR_STEP_LONG: return 16'h0460;
+      S_TR_STATUS: return 16'h0464;
+      S_EQ_STATUS: return 16'h0468;
+      S_CFE_FREQ: return 16'h046C;
+      S_CFE_STATUS: return 16'h0470;
+      S_CPE_STATUS: return 16'h0474;
+      S_FSY_STATUS: return 16'h0478;
+      S_FSY_FNUM: return 16'h047C;
+      S_LLR_SNR: return 16'h0480;
+      S_LLR_DROP_COUNT: return 16'h0484;
+      S_LLR_DISCARD_COUNT: return 16'h0488;
+      S_LLR_CW_COUNT: return 16'h048C;
+      S_TR_SLIP_COUNT: return 16'h0490;
+      S_CPE_SLIP_COUNT: return 16'h0494;
+      S_DDC_POWER: return 16'h0498;
+      STS_WORDS: return 16'hFFFF;
+      default: return 16'hFFFF;
+    endcase
+  endfunction
+
+  logic [WORD_W-1:0] cfg_pend_q[CFG_N];
+  // verilator lint_off UNUSEDSIGNAL
+  // bits outside the field masks are constant zero and never mapped
+  logic [WORD_W-1:0] cfg_act[CFG_N];
+  // verilator lint_on UNUSEDSIGNAL
+  logic [WORD_W-1:0] sts_word[STS_N];
+  logic apb_unused;
+  logic [APB_ADDR_W-1:0] apb_word_addr;
+
+  logic [CFG_N-1:0] apb_cfg_hit;
+  logic [STS_N-1:0] apb_sts_hit;
+  logic apb_cmd_hit;
+  logic apb_irq_hit;
+  logic apb_mapped;
+  logic apb_error;
+  logic [WORD_W-1:0] apb_read_word;
+  logic apb_capture;
+  logic apb_done;
+  logic apb_write_ok;
+  logic [WORD_W-1:0] apb_byte_mask;
+
+  logic apb_ready_q;
+  logic apb_error_q;
+  logic [WORD_W-1:0] apb_rdata_q;
+  logic [CFG_N-1:0] apb_cfg_hit_q;
+  logic apb_cmd_hit_q;
+  logic apb_irq_hit_q;
+  logic apb_stamp_lo_hit_q;
+  logic [WORD_W-1:0] apb_stamp_hi_q;
+  logic [WORD_W-1:0] csr_stamp_hold_q;
+
+  logic csr_retune_d;
+  logic csr_retune_q;
+  logic csr_apply_q;
+  logic [IRQ_W-1:0] irq_cause;
+  logic [IRQ_W-1:0] irq_clear;
+  logic [IRQ_W-1:0] irq_status_q;
+  logic irq_q;
+  logic [31:0] llr_drop_count_q;
+  logic llr_drop_seen_q;
+
+  // setup decode
+  always_comb begin
+    apb_read_word = '0;
+    for (int i = 0; i < CFG_N; i++) begin
+      apb_cfg_hit[i] = apb_word_addr == cfg_word(cfg_index_e'(i)).addr;
+      apb_read_word  = apb_read_word | (apb_cfg_hit[i] ? cfg_pend_q[i] : '0);
+    end
+    for (int i = 0; i < STS_N; i++) begin
+      apb_sts_hit[i] = apb_word_addr == sts_addr(sts_index_e'(i));
+      apb_read_word  = apb_read_word | (apb_sts_hit[i] ? sts_word[i] : '0);
+    end
+    apb_cmd_hit = apb_word_addr == COMMAND_ADDR;
+    apb_irq_hit = apb_word_addr == IRQ_STATUS_ADDR;
+    apb_read_word = apb_read_word | (apb_irq_hit ? WORD_W'(irq_status_q) : '0);
+    apb_mapped = |apb_cfg_hit || |apb_sts_hit || apb_cmd_hit || apb_irq_hit;
+    apb_error = !apb_mapped || (pwrite && |apb_sts_hit) || (!pwrite && apb_cmd_hit);
+  end
+
+  // protection and byte offset are ignored
+  assign apb_unused = ^{pprot, paddr[1:0]};
+  assign apb_word_addr = {paddr[APB_ADDR_W-1:2], 2'b00};
+
+  assign apb_capture = psel && !apb_ready_q;
+  assign apb_done = psel && penable && apb_ready_q;
+  assign apb_write_ok = apb_done && pwrite && !apb_error_q;
+
+  always_comb begin
+    for (int unsigned b = 0; b < STRB_W; b++) begin
+      apb_byte_mask[8*b+:8] = {8{pstrb[b]}};
+    end
+  end
+
+  // transfer state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_ready_q <= 1'b0;
+    end else begin
+      apb_ready_q <= apb_capture;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_error_q <= 1'b0;
+      apb_rdata_q <= '0;
+      apb_cfg_hit_q <= '0;
+      apb_cmd_hit_q <= 1'b0;
+      apb_irq_hit_q <= 1'b0;
+      apb_stamp_lo_hit_q <= 1'b0;
+      apb_stamp_hi_q <= '0;
+    end else if (apb_capture) begin
+      apb_error_q <= apb_error;
+      apb_rdata_q <= (apb_error || pwrite) ? '0 : apb_read_word;
+      apb_cfg_hit_q <= apb_cfg_hit;
+      apb_cmd_hit_q <= apb_cmd_hit;
+      apb_irq_hit_q <= apb_irq_hit;
+      apb_stamp_lo_hit_q <= apb_sts_hit[S_STAMP_TIME_LO];
+      apb_stamp_hi_q <= sup_csr_sts.stamp_time[63:32];
+    end
+  end
+
+  assign pready  = apb_ready_q;
+  assign prdata  = apb_ready_q ? apb_rdata_q : '0;
+  assign pslverr = apb_ready_q && apb_error_q;
+
+  // stored words
+  for (genvar i = 0; i < CFG_N; i++) begin : g_word
+    localparam cfg_word_t Word = cfg_word(cfg_index_e'(i));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cfg_pend_q[i] <= Word.reset;
+      end else if (apb_write_ok && apb_cfg_hit_q[i]) begin
+        cfg_pend_q[i] <= ((cfg_pend_q[i] & ~apb_byte_mask) | (pwdata & apb_byte_mask)) & Word.mask;
+      end
+    end
+
+    if (Word.mode) begin : g_mode
+      logic [WORD_W-1:0] act_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          act_q <= Word.reset;
+        end else if (csr_apply_q) begin
+          act_q <= cfg_pend_q[i];
+        end
+      end
+
+      assign cfg_act[i] = act_q;
+    end else begin : g_direct
+      assign cfg_act[i] = cfg_pend_q[i];
+    end
+  end
+
+  // retune command, the mode words follow two clocks later with the flush
+  assign csr_retune_d = apb_write_ok && apb_cmd_hit_q && pstrb[0] && pwdata[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_retune_q <= 1'b0;
+      csr_apply_q  <= 1'b0;
+    end else begin
+      csr_retune_q <= csr_retune_d;
+      csr_apply_q  <= csr_retune_q;
+    end
+  end
+
+  // stamp time upper half
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_stamp_hold_q <= '0;
+    end else if (apb_done && !pwrite && apb_stamp_lo_hit_q) begin
+      csr_stamp_hold_q <= apb_stamp_hi_q;
+    end
+  end
+
+  // interrupts
+  assign irq_cause = {
+    tr_sup_sts.slip || cpe_sup_sts.slip,
+    llr_drop_seen_q && (llr_sup_sts.drop_count != llr_drop_count_q),
+    sup_csr_sts.ev_stamp,
+    sup_csr_sts.ev_timeout,
+    sup_csr_sts.ev_expire,
+    sup_csr_sts.ev_fade_off,
+    sup_csr_sts.ev_fade_on,
+    sup_csr_sts.ev_loss,
+    sup_csr_sts.ev_lock
+  };
+  assign irq_clear = (apb_write_ok && apb_irq_hit_q) ? (pwdata[IRQ_W-1:0] & apb_byte_mask[IRQ_W-1:0]) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_drop_count_q <= '0;
+      llr_drop_seen_q <= 1'b0;
+      irq_status_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      llr_drop_count_q <= llr_sup_sts.drop_count;
+      llr_drop_seen_q <= 1'b1;
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_cause;
+      irq_q <= |(irq_status_q & cfg_act[W_IRQ_ENABLE][IRQ_W-1:0]);
+    end
+  end
+
+  assign irq = irq_q;
+
+  // status words
+  always_comb begin
+    for (int i = 0; i < STS_N; i++) begin
+      sts_word[i] = '0;
+    end
+    sts_word[S_ID] = BLOCK_ID;
+    sts_word[S_VERSION] = BLOCK_VERSION;
+    sts_word[S_SUP_STATE] = {18'd0, sup_csr_sts.locks, 3'd0, sup_csr_sts.fade, sup_csr_sts.state};
+    sts_word[S_SUP_FADE_COUNT] = sup_csr_sts.fade_count;
+    sts_word[S_SUP_RELOCK_COUNT] = sup_csr_sts.relock_count;
+    sts_word[S_SUP_LOSS_COUNT] = sup_csr_sts.loss_count;
+    sts_word[S_SUP_TIMEOUT_COUNT] = sup_csr_sts.timeout_count;
+    sts_word[S_SUP_SWEEP_OFFSET] = sup_csr_sts.sweep_offset;
+    sts_word[S_SUP_FREQ_REPORT] = sup_csr_sts.freq_report;
+    sts_word[S_STAMP_FRAME] = sup_csr_sts.stamp_frame;
+    sts_word[S_STAMP_TIME_LO] = sup_csr_sts.stamp_time[31:0];
+    sts_word[S_STAMP_TIME_HI] = csr_stamp_hold_q;
+    sts_word[S_STAMP_FRAC] = {12'd0, sup_csr_sts.stamp_sidx, sup_csr_sts.stamp_frac};
+    sts_word[S_AIN_POWER] = {8'd0, ain_sup_sts.power};
+    sts_word[S_AIN_AGC_STATUS] = {15'd0, ain_sup_sts.agc_locked, ain_sup_sts.agc_gain};
+    sts_word[S_DDC_FREQ] = ddc_sup_sts.freq;
+    sts_word[S_POL_EST] = {pol_sup_sts.phi, pol_sup_sts.alpha};
+    sts_word[S_POL_FLAGS] = {31'd0, pol_sup_sts.phi_frozen};
+    sts_word[S_POL_LAG_RE] = unsigned'(pol_sup_sts.lag_re);
+    sts_word[S_POL_LAG_IM] = unsigned'(pol_sup_sts.lag_im);
+    sts_word[S_TR_STEP_NOW] = tr_sup_sts.step;
+    sts_word[S_TR_STEP_LONG] = tr_sup_sts.step_long;
+    sts_word[S_TR_STATUS] = {
+      14'd0, tr_sup_sts.full, tr_sup_sts.step_long_valid, tr_sup_sts.ted_power
+    };
+    sts_word[S_EQ_STATUS] = {15'd0, eq_sup_sts.dispersion_valid, eq_sup_sts.dispersion};
+    sts_word[S_CFE_FREQ] = unsigned'(cfe_sup_sts.freq);
+    sts_word[S_CFE_STATUS] = {15'd0, cfe_sup_sts.freq_valid, cfe_sup_sts.variance};
+    sts_word[S_CPE_STATUS] = {15'd0, cpe_sup_sts.resolved, cpe_sup_sts.vv_mag};
+    sts_word[S_FSY_STATUS] = {
+      26'd0, fsy_sup_sts.degenerate, fsy_sup_sts.locked, 2'd0, fsy_sup_sts.state
+    };
+    sts_word[S_FSY_FNUM] = fsy_sup_sts.fnum;
+    sts_word[S_LLR_SNR] = {16'd0, llr_sup_sts.snr};
+    sts_word[S_LLR_DROP_COUNT] = llr_sup_sts.drop_count;
+    sts_word[S_LLR_DISCARD_COUNT] = llr_sup_sts.discard_count;
+    sts_word[S_LLR_CW_COUNT] = llr_sup_sts.cw_count;
+    sts_word[S_TR_SLIP_COUNT] = tr_sup_sts.slip_count;
+    sts_word[S_CPE_SLIP_COUNT] = {16'd0, cpe_sup_sts.slip_count};
+    sts_word[S_DDC_POWER] = {8'd0, ddc_sup_sts.beat_power};
+  end
+
+  // field map
+  always_comb begin
+    csr_all_cfg = '0;
+    csr_all_cfg.retune = csr_retune_q;
+    csr_all_cfg.mode = mode_e'(cfg_act[W_MODE][1:0]);
+    csr_all_cfg.ddc.dec_log2 = cfg_act[W_MODE][10:8];
+    csr_all_cfg.nco_freq = cfg_act[W_NCO_FREQ];
+    csr_all_cfg.tr.step_nominal = cfg_act[W_TR_STEP];
+    csr_all_cfg.fsy.frame_len = cfg_act[W_FRAME_LEN][18:0];
+    csr_all_cfg.cpe.pilots_on = cfg_act[W_PILOT][0];
+    csr_all_cfg.fsy.pilots_on = cfg_act[W_PILOT][0];
+    csr_all_cfg.llr.pilots_on = cfg_act[W_PILOT][0];
+    csr_all_cfg.cpe.pilot_spacing = cfg_act[W_PILOT][28:16];
+    csr_all_cfg.fsy.pilot_spacing = cfg_act[W_PILOT][28:16];
+    csr_all_cfg.llr.pilot_spacing = cfg_act[W_PILOT][28:16];
+    csr_all_cfg.fsy.pattern_a = {cfg_act[W_PATTERN_A_HI], cfg_act[W_PATTERN_A_LO]};
+    csr_all_cfg.fsy.pattern_b = {cfg_act[W_PATTERN_B_HI], cfg_act[W_PATTERN_B_LO]};
+    csr_all_cfg.llr.n_cw = cfg_act[W_LLR_NCW][14:0];
+    csr_all_cfg.tr.step_recip = cfg_act[W_TR_STEP_RECIP][18:0];
+    csr_all_cfg.cfe.front_scale = cfg_act[W_CFE_FRONT_SCALE][19:0];
+    csr_all_cfg.ain.deskew[0] = cfg_act[W_AIN_DESKEW][5:0];
+    csr_all_cfg.ain.deskew[1] = cfg_act[W_AIN_DESKEW][13:8];
+    csr_all_cfg.ain.deskew[2] = cfg_act[W_AIN_DESKEW][21:16];
+    csr_all_cfg.ain.deskew[3] = cfg_act[W_AIN_DESKEW][29:24];
+    csr_all_cfg.ain.iq_gain[0] = cfg_act[W_AIN_IQ_GAIN][15:0];
+    csr_all_cfg.ain.iq_gain[1] = cfg_act[W_AIN_IQ_GAIN][31:16];
+    csr_all_cfg.ain.iq_phase[0] = cfg_act[W_AIN_IQ_PHASE][15:0];
+    csr_all_cfg.ain.iq_phase[1] = cfg_act[W_AIN_IQ_PHASE][31:16];
+    csr_all_cfg.ain.agc_en = cfg_act[W_AIN_AGC][0];
+    csr_all_cfg.ain.dc_shift = cfg_act[W_AIN_AGC][7:4];
+    csr_all_cfg.ain.agc_attack = cfg_act[W_AIN_AGC][11:8];
+    csr_all_cfg.ain.agc_decay = cfg_act[W_AIN_AGC][15:12];
+    csr_all_cfg.ain.agc_target = cfg_act[W_AIN_AGC][31:16];
+    csr_all_cfg.pol.acc_log2 = cfg_act[W_POL][3:0];
+    csr_all_cfg.pol.lpf_shift = cfg_act[W_POL][7:4];
+    csr_all_cfg.pol.acc_stride = cfg_act[W_POL][9:8];
+    csr_all_cfg.pol.alpha_min = cfg_act[W_POL][31:16];
+    csr_all_cfg.tr.kp_acq = cfg_act[W_TR_ACQ][4:0];
+    csr_all_cfg.tr.ki_acq = cfg_act[W_TR_ACQ][12:8];
+    csr_all_cfg.tr.lw_shift = cfg_act[W_TR_ACQ][20:16];
+    csr_all_cfg.tr.kp_trk = cfg_act[W_TR_TRK][4:0];
+    csr_all_cfg.tr.ki_trk = cfg_act[W_TR_TRK][12:8];
+    csr_all_cfg.eq.cma_step = cfg_act[W_EQ][4:0];
+    csr_all_cfg.eq.cma_decim = cfg_act[W_EQ][11:8];
+    csr_all_cfg.eq.cma_lane = cfg_act[W_EQ][14:12];
+    csr_all_cfg.eq.dd_step = cfg_act[W_EQ][20:16];
+    csr_all_cfg.eq.dd_decim = cfg_act[W_EQ][27:24];
+    csr_all_cfg.cfe.win_log2 = cfg_act[W_CFE][3:0];
+    csr_all_cfg.cfe.lpf_shift = cfg_act[W_CFE][7:4];
+    csr_all_cfg.cfe.kf = cfg_act[W_CFE][12:8];
+    csr_all_cfg.cfe.kr = cfg_act[W_CFE][20:16];
+    csr_all_cfg.cpe.win_len = cfg_act[W_CPE][7:0];
+    csr_all_cfg.fsy.thresh_mult = cfg_act[W_FSY][7:0];
+    csr_all_cfg.fsy.verify_win = cfg_act[W_FSY][11:8];
+    csr_all_cfg.fsy.miss_limit = cfg_act[W_FSY][15:12];
+    csr_all_cfg.fsy.map_lead = cfg_act[W_FSY][21:16];
+    csr_all_cfg.llr.noise_shift = cfg_act[W_LLR][3:0];
+    csr_all_cfg.sup.acq_en = cfg_act[W_CTRL][0];
+    csr_all_cfg.sup.sweep_en = cfg_act[W_CTRL][1];
+    csr_all_cfg.sup.lock_dwell = cfg_act[W_SUP_LOCK][7:0];
+    csr_all_cfg.sup.unlock_dwell = cfg_act[W_SUP_LOCK][15:8];
+    csr_all_cfg.sup.loss_mask = cfg_act[W_SUP_LOCK][21:16];
+    csr_all_cfg.sup.agc_timeout = cfg_act[W_SUP_TMO_AGC][19:0];
+    csr_all_cfg.sup.sweep_timeout = cfg_act[W_SUP_TMO_SWEEP][19:0];
+    csr_all_cfg.sup.timing_timeout = cfg_act[W_SUP_TMO_TIMING][19:0];
+    csr_all_cfg.sup.cma_timeout = cfg_act[W_SUP_TMO_CMA][19:0];
+    csr_all_cfg.sup.carrier_timeout = cfg_act[W_SUP_TMO_CARRIER][19:0];
+    csr_all_cfg.sup.frame_timeout = cfg_act[W_SUP_TMO_FRAME][19:0];
+    csr_all_cfg.sup.timing_thresh = cfg_act[W_SUP_THR_LOOP][15:0];
+    csr_all_cfg.sup.cma_thresh = cfg_act[W_SUP_THR_LOOP][31:16];
+    csr_all_cfg.sup.freq_thresh = cfg_act[W_SUP_THR_CARRIER][15:0];
+    csr_all_cfg.sup.vv_thresh = cfg_act[W_SUP_THR_CARRIER][31:16];
+    csr_all_cfg.sup.sweep_step = cfg_act[W_SUP_SWEEP_STEP];
+    csr_all_cfg.sup.sweep_span = cfg_act[W_SUP_SWEEP_SPAN];
+    csr_all_cfg.sup.sweep_tol = cfg_act[W_SUP_SWEEP][15:0];
+    csr_all_cfg.sup.sweep_settle = cfg_act[W_SUP_SWEEP][19:16];
+    csr_all_cfg.sup.fade_thresh = cfg_act[W_SUP_FADE][15:0];
+    csr_all_cfg.sup.fade_hyst = cfg_act[W_SUP_FADE][31:16];
+    csr_all_cfg.sup.fade_win = cfg_act[W_SUP_FADE_WIN][3:0];
+    csr_all_cfg.sup.fade_ref_shift = cfg_act[W_SUP_FADE_WIN][12:8];
+    csr_all_cfg.sup.holdover_max = cfg_act[W_SUP_HOLDOVER][23:0];
+  end
+
+endmodule

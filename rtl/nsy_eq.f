@@ -1,0 +1,7 @@
+nsy_eq_pkg.sv
+nsy_eq_sym.sv
+nsy_eq_err.sv
+nsy_eq_taps.sv
+nsy_eq_disp.sv
+nsy_eq_map.sv
+nsy_eq.sv

@@ -1,0 +1,177 @@
+package nsy_eq_pkg;
+
+  import nsy_pkg::*;
+
+  // butterfly geometry
+  localparam int unsigned TAPS = 7;
+  localparam int unsigned CENTRE_TAP = 3;
+  localparam int unsigned HEAD = 2;
+  localparam int unsigned TAIL = 3;
+  localparam int unsigned WIN_LEN = TAIL + T2_PER_BEAT + HEAD;
+  localparam int unsigned LANE_W = $clog2(SYM_PER_BEAT);
+
+  // arithmetic widths
+  localparam int unsigned ACC_W = 24;
+  localparam int unsigned COEF_W = 12;
+  localparam int unsigned ACC_DROP = ACC_W - COEF_W;
+  localparam int unsigned PROD_W = SMP_W + COEF_W + 1;
+  localparam int unsigned PAIR_W = PROD_W + 2;
+  localparam int unsigned SUM_W = 26;
+  localparam int unsigned OUT_SHIFT = 9;
+  localparam int unsigned MOD_W = 14;
+  localparam int unsigned MOD_SHIFT = 6;
+  localparam int unsigned ERR_W = 16;
+  localparam int unsigned ERR_SHIFT = 8;
+  localparam int unsigned GRAD_W = 25;
+  localparam int unsigned STEP_W = 5;
+  localparam int unsigned DISP_W = 16;
+  localparam int unsigned DISP_STATE_W = 22;
+  localparam int unsigned DISP_SHIFT = 6;
+  localparam int unsigned DISP_SQ_SHIFT = 8;
+  localparam int unsigned DISP_COUNT_W = 9;
+  localparam int unsigned WIN_COUNT_W = 15;
+
+  localparam int signed R2 = 65536;
+  localparam logic signed [ACC_W-1:0] ACC_UNITY = ACC_W'(1 << 21);
+  localparam logic signed [ACC_W-1:0] ACC_MAX = ACC_W'((1 << (ACC_W - 1)) - 1);
+  localparam logic signed [SYM_W-1:0] SYM_MAX = SYM_W'((1 << (SYM_W - 1)) - 1);
+
+  typedef struct packed {
+    logic signed [ACC_W-1:0] im;
+    logic signed [ACC_W-1:0] re;
+  } acc_t;
+
+  // coefficient with the sum of its rails for the three-multiply product
+  typedef struct packed {
+    logic signed [COEF_W:0]   sum;
+    logic signed [COEF_W-1:0] im;
+    logic signed [COEF_W-1:0] re;
+  } coef_t;
+
+  // sample with its rail sum and difference
+  typedef struct packed {
+    logic signed [SMP_W:0]   diff;
+    logic signed [SMP_W:0]   sum;
+    logic signed [SMP_W-1:0] re;
+  } term_t;
+
+  // the three products of one complex tap product
+  typedef struct packed {
+    logic signed [PROD_W-1:0] k3;
+    logic signed [PROD_W-1:0] k2;
+    logic signed [PROD_W-1:0] k1;
+  } gauss_t;
+
+
+  typedef struct packed {
+    logic signed [ERR_W-1:0] im;
+    logic signed [ERR_W-1:0] re;
+  } err_t;
+
+  typedef struct packed {
+    logic signed [GRAD_W-1:0] im;
+    logic signed [GRAD_W-1:0] re;
+  } grad_t;
+
+  // four branches of one tap set
+  typedef struct packed {
+    acc_t [TAPS-1:0] yy;
+    acc_t [TAPS-1:0] yx;
+    acc_t [TAPS-1:0] xy;
+    acc_t [TAPS-1:0] xx;
+  } taps_t;
+
+  typedef struct packed {
+    coef_t [TAPS-1:0] yy;
+    coef_t [TAPS-1:0] yx;
+    coef_t [TAPS-1:0] xy;
+    coef_t [TAPS-1:0] xx;
+  } coefs_t;
+
+  typedef struct packed {
+    logic swap;
+    logic [1:0] delay_x;
+    logic [1:0] delay_y;
+  } map_t;
+
+  function automatic logic signed [SYM_W-1:0] round_sat_sym(input logic signed [SUM_W-1:0] sum);
+    logic signed [SUM_W-1:0] rounded;
+    rounded = (sum + SUM_W'(1 << (OUT_SHIFT - 1))) >>> OUT_SHIFT;
+    if (rounded > SUM_W'(SYM_MAX)) return SYM_MAX;
+    if (rounded < -SUM_W'(SYM_MAX)) return -SYM_MAX;
+    return rounded[SYM_W-1:0];
+  endfunction
+
+  function automatic logic signed [ACC_W-1:0] acc_add(input logic signed [ACC_W-1:0] acc,
+                                                      input logic signed [GRAD_W-1:0] delta);
+    logic signed [ACC_W+1:0] value;
+    value = (ACC_W + 2)'(acc) + (ACC_W + 2)'(delta);
+    if (value > (ACC_W + 2)'(ACC_MAX)) return ACC_MAX;
+    if (value < -(ACC_W + 2)'(ACC_MAX)) return -ACC_MAX;
+    return value[ACC_W-1:0];
+  endfunction
+
+  function automatic coef_t coef_of(input acc_t acc);
+    coef_t coef;
+    coef.re  = acc.re[ACC_W-1:ACC_DROP];
+    coef.im  = acc.im[ACC_W-1:ACC_DROP];
+    coef.sum = (COEF_W + 1)'(coef.re) + (COEF_W + 1)'(coef.im);
+    return coef;
+  endfunction
+
+  function automatic term_t term_of(input cplx_t sample);
+    term_t term;
+    term.re   = sample.re;
+    term.sum  = (SMP_W + 1)'(sample.re) + (SMP_W + 1)'(sample.im);
+    term.diff = (SMP_W + 1)'(sample.im) - (SMP_W + 1)'(sample.re);
+    return term;
+  endfunction
+
+  function automatic acc_t acc_conj(input acc_t acc);
+    acc_t result;
+    result.re = acc.re;
+    result.im = -acc.im;
+    return result;
+  endfunction
+
+  function automatic acc_t acc_neg_conj(input acc_t acc);
+    acc_t result;
+    result.re = -acc.re;
+    result.im = acc.im;
+    return result;
+  endfunction
+
+  function automatic taps_t taps_identity();
+    taps_t taps;
+    taps = '0;
+    taps.xx[CENTRE_TAP].re = ACC_UNITY;
+    taps.yy[CENTRE_TAP].re = ACC_UNITY;
+    return taps;
+  endfunction
+
+  // c * s as k1 - k3 (real) and k1 + k2 (imaginary)
+  function automatic gauss_t coef_mul(input coef_t coef, input term_t term);
+    gauss_t prod;
+    prod.k1 = PROD_W'(term.re) * PROD_W'(coef.sum);
+    prod.k2 = PROD_W'(coef.re) * PROD_W'(term.diff);
+    prod.k3 = PROD_W'(coef.im) * PROD_W'(term.sum);
+    return prod;
+  endfunction
+
+  // gradient e * conj(w)
+  function automatic grad_t grad_mul(input err_t err, input cplx_t sample);
+    logic signed [GRAD_W-1:0] err_re;
+    logic signed [GRAD_W-1:0] err_im;
+    logic signed [GRAD_W-1:0] sample_re;
+    logic signed [GRAD_W-1:0] sample_im;
+    grad_t grad;
+    err_re = GRAD_W'(err.re);
+    err_im = GRAD_W'(err.im);
+    sample_re = GRAD_W'(sample.re);
+    sample_im = GRAD_W'(sample.im);
+    grad.re = err_re * sample_re + err_im * sample_im;
+    grad.im = err_im * sample_re - err_re * sample_im;
+    return grad;
+  endfunction
+
+endpackage

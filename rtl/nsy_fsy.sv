@@ -1,0 +1,264 @@
+module nsy_fsy
+  import nsy_pkg::*;
+(
+    input  logic            clk,
+    input  logic            rst_n,
+    input  mode_e           csr_fsy_mode,
+    input  fsy_cfg_t        csr_fsy_cfg,
+    input  fsy_ctl_t        sup_fsy_ctl,
+    input  fade_t           sup_fsy_fade,
+    input  logic            cpe_fsy_valid,
+    input  sym_beat_t       cpe_fsy_beat,
+    output logic            fsy_llr_valid,
+    output frm_beat_t       fsy_llr_beat,
+    output fsy_cpe_amb_t    fsy_cpe_amb,
+    output fsy_cpe_timing_t fsy_cpe_timing,
+    output eq_map_t         fsy_eq_map,
+    output fsy_sts_t        fsy_sup_sts
+);
+
+  localparam int unsigned DELAY = 7;
+  localparam int unsigned SIDE_BACK = 8;
+  localparam int unsigned METRIC_W = 8;
+  localparam int unsigned A_ENDS = 8;
+  localparam int unsigned B_ENDS = 12;
+  localparam int unsigned CLEAN_RUN = 11;
+  localparam int unsigned WARM_STEPS = 64;
+
+  logic flush;
+  logic beat_en;
+  logic qpsk;
+  logic dual;
+
+  assign flush = sup_fsy_ctl.flush;
+  assign beat_en = cpe_fsy_valid && !flush;
+  assign qpsk = (csr_fsy_mode == MODE_SP_QPSK) || (csr_fsy_mode == MODE_DP_QPSK);
+  assign dual = (csr_fsy_mode == MODE_DP_BPSK) || (csr_fsy_mode == MODE_DP_QPSK);
+
+  // beat flags on acceptance
+  logic in_fade;
+  logic in_quiet;
+  sym_beat_t in_beat;
+
+  always_comb begin
+    in_fade = cpe_fsy_beat.side.fade || tag_in_fade(sup_fsy_fade, cpe_fsy_beat.side.tag);
+    in_quiet = in_fade || cpe_fsy_beat.side.slip || sup_fsy_ctl.hold;
+    in_beat = cpe_fsy_beat;
+    in_beat.side.fade = in_fade;
+  end
+
+  // beat count, clean run and warm-up
+  logic [3:0] count_q;
+  logic [3:0] run_q;
+  logic [6:0] warm_count_q;
+  logic [3:0] run_next;
+  logic [6:0] warm_next;
+  logic [3:0] clean_pipe_q;
+  logic [3:0] warm_pipe_q;
+  logic step_en;
+  logic out_en;
+
+  assign run_next = in_quiet ? 4'd0 : ((run_q == 4'd15) ? run_q : run_q + 4'd1);
+  assign warm_next = (run_next >= 4'(CLEAN_RUN) && warm_count_q != 7'(WARM_STEPS)) ?
+      warm_count_q + 7'd1 : warm_count_q;
+  assign step_en = beat_en && (count_q >= 4'd6);
+  assign out_en = (count_q >= 4'd8);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+      run_q <= '0;
+      warm_count_q <= '0;
+      clean_pipe_q <= '0;
+      warm_pipe_q <= '0;
+    end else if (flush) begin
+      count_q <= '0;
+      run_q <= '0;
+      warm_count_q <= '0;
+      clean_pipe_q <= '0;
+      warm_pipe_q <= '0;
+    end else if (beat_en) begin
+      if (count_q != 4'd15) begin
+        count_q <= count_q + 4'd1;
+      end
+      run_q <= run_next;
+      warm_count_q <= warm_next;
+      clean_pipe_q <= {clean_pipe_q[2:0], run_next >= 4'(CLEAN_RUN)};
+      warm_pipe_q <= {warm_pipe_q[2:0], warm_next == 7'(WARM_STEPS)};
+    end
+  end
+
+  // delay line, stage k holds beat n - k after beat n
+  sym_beat_t [DELAY-1:0] delay_q;
+  sym_side_t [SIDE_BACK-1:0] side_back_q;
+
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      delay_q[0] <= in_beat;
+      for (int k = 1; k < DELAY; k++) begin
+        delay_q[k] <= delay_q[k-1];
+      end
+      side_back_q[0] <= delay_q[DELAY-1].side;
+      for (int k = 1; k < SIDE_BACK; k++) begin
+        side_back_q[k] <= side_back_q[k-1];
+      end
+    end
+  end
+
+  // correlators
+  logic [A_ENDS-1:0][METRIC_W-1:0] corr_det_ax_s3;
+  logic [A_ENDS-1:0][METRIC_W-1:0] corr_det_ay_s3;
+  logic [A_ENDS-1:0][1:0] corr_det_qax_s3;
+  logic [A_ENDS-1:0][1:0] corr_det_qay_s3;
+  logic [B_ENDS-1:0][METRIC_W-1:0] corr_det_bx_s3;
+  logic [B_ENDS-1:0][METRIC_W-1:0] corr_det_by_s3;
+  logic [B_ENDS-1:0][1:0] corr_det_qbx_s3;
+  logic [B_ENDS-1:0][1:0] corr_det_qby_s3;
+
+  nsy_fsy_corr u_corr (
+      .clk            (clk),
+      .beat_en        (beat_en),
+      .qpsk           (qpsk),
+      .pattern_a      (csr_fsy_cfg.pattern_a),
+      .pattern_b      (csr_fsy_cfg.pattern_b),
+      .in_x           (in_beat.x),
+      .in_y           (in_beat.y),
+      .corr_det_ax_s3 (corr_det_ax_s3),
+      .corr_det_ay_s3 (corr_det_ay_s3),
+      .corr_det_qax_s3(corr_det_qax_s3),
+      .corr_det_qay_s3(corr_det_qay_s3),
+      .corr_det_bx_s3 (corr_det_bx_s3),
+      .corr_det_by_s3 (corr_det_by_s3),
+      .corr_det_qbx_s3(corr_det_qbx_s3),
+      .corr_det_qby_s3(corr_det_qby_s3)
+  );
+
+  // detection
+  logic det_fly_clean_s5;
+  logic [SYM_PER_BEAT-1:0] det_fly_cand_s5;
+  logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] det_fly_metric_s5;
+  logic [SYM_PER_BEAT-1:0][1:0] det_fly_qa_s5;
+  logic [SYM_PER_BEAT-1:0] det_fly_sel_y_s5;
+  logic [SYM_PER_BEAT-1:0] det_fly_b_found_s5;
+  logic [SYM_PER_BEAT-1:0][2:0] det_fly_b_offset_s5;
+  logic [SYM_PER_BEAT-1:0][1:0] det_fly_qb_s5;
+  logic [SYM_PER_BEAT-1:0] det_fly_degen_s5;
+  logic det_fly_best_valid_s5;
+  logic [2:0] det_fly_best_lane_s5;
+  logic [14:0] det_noise_acc;
+
+  nsy_fsy_det u_det (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .flush                (flush),
+      .beat_en              (beat_en),
+      .qpsk                 (qpsk),
+      .dual                 (dual),
+      .thresh_mult          (csr_fsy_cfg.thresh_mult),
+      .clean_s3             (clean_pipe_q[3]),
+      .warm_s3              (warm_pipe_q[3]),
+      .corr_det_ax_s3       (corr_det_ax_s3),
+      .corr_det_ay_s3       (corr_det_ay_s3),
+      .corr_det_qax_s3      (corr_det_qax_s3),
+      .corr_det_qay_s3      (corr_det_qay_s3),
+      .corr_det_bx_s3       (corr_det_bx_s3),
+      .corr_det_by_s3       (corr_det_by_s3),
+      .corr_det_qbx_s3      (corr_det_qbx_s3),
+      .corr_det_qby_s3      (corr_det_qby_s3),
+      .det_fly_clean_s5     (det_fly_clean_s5),
+      .det_fly_cand_s5      (det_fly_cand_s5),
+      .det_fly_metric_s5    (det_fly_metric_s5),
+      .det_fly_qa_s5        (det_fly_qa_s5),
+      .det_fly_sel_y_s5     (det_fly_sel_y_s5),
+      .det_fly_b_found_s5   (det_fly_b_found_s5),
+      .det_fly_b_offset_s5  (det_fly_b_offset_s5),
+      .det_fly_qb_s5        (det_fly_qb_s5),
+      .det_fly_degen_s5     (det_fly_degen_s5),
+      .det_fly_best_valid_s5(det_fly_best_valid_s5),
+      .det_fly_best_lane_s5 (det_fly_best_lane_s5),
+      .det_noise_acc        (det_noise_acc)
+  );
+
+  // flywheel
+  frm_side_t fly_out_frm;
+  logic fly_out_rot_on;
+  logic [STREAMS-1:0][1:0] fly_out_rot_quadrant;
+  logic fly_out_map_on;
+  logic fly_out_map_swap;
+  logic signed [2:0] fly_out_map_offset;
+  logic out_join_fade;
+  cplx_t [SYM_PER_BEAT-1:0] out_join_x;
+  cplx_t out_join_prev_x;
+
+  nsy_fsy_fly u_fly (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .flush                (flush),
+      .beat_en              (beat_en),
+      .step_en              (step_en),
+      .qpsk                 (qpsk),
+      .dual                 (dual),
+      .frame_len            (csr_fsy_cfg.frame_len),
+      .verify_win           (csr_fsy_cfg.verify_win),
+      .pilots_on            (csr_fsy_cfg.pilots_on),
+      .spacing              (csr_fsy_cfg.pilot_spacing),
+      .miss_limit_cfg       (csr_fsy_cfg.miss_limit),
+      .map_lead             (csr_fsy_cfg.map_lead),
+      .det_fly_clean_s5     (det_fly_clean_s5),
+      .det_fly_cand_s5      (det_fly_cand_s5),
+      .det_fly_metric_s5    (det_fly_metric_s5),
+      .det_fly_qa_s5        (det_fly_qa_s5),
+      .det_fly_sel_y_s5     (det_fly_sel_y_s5),
+      .det_fly_b_found_s5   (det_fly_b_found_s5),
+      .det_fly_b_offset_s5  (det_fly_b_offset_s5),
+      .det_fly_qb_s5        (det_fly_qb_s5),
+      .det_fly_degen_s5     (det_fly_degen_s5),
+      .det_fly_best_valid_s5(det_fly_best_valid_s5),
+      .det_fly_best_lane_s5 (det_fly_best_lane_s5),
+      .dly_fly_fade_prev    (out_join_fade),
+      .dly_fly_fade         (delay_q[DELAY-1].side.fade),
+      .dly_fly_slip         (delay_q[DELAY-1].side.slip),
+      .dly_fly_slip_next    (delay_q[DELAY-2].side.slip),
+      .dly_fly_side         (delay_q[DELAY-1].side),
+      .dly_fly_side_back7   (side_back_q[6]),
+      .dly_fly_side_back8   (side_back_q[7]),
+      .dly_fly_x_prev       (out_join_prev_x),
+      .dly_fly_x_cur        (out_join_x),
+      .dly_fly_x_next       (delay_q[DELAY-1].x[0]),
+      .fly_out_frm          (fly_out_frm),
+      .fly_out_rot_on       (fly_out_rot_on),
+      .fly_out_rot_quadrant (fly_out_rot_quadrant),
+      .fly_out_map_on       (fly_out_map_on),
+      .fly_out_map_swap     (fly_out_map_swap),
+      .fly_out_map_offset   (fly_out_map_offset),
+      .fsy_cpe_amb          (fsy_cpe_amb),
+      .fsy_cpe_timing       (fsy_cpe_timing),
+      .fsy_eq_map           (fsy_eq_map),
+      .fsy_sup_sts          (fsy_sup_sts)
+  );
+
+  // join, correction and output
+  nsy_fsy_out u_out (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .flush               (flush),
+      .beat_en             (beat_en),
+      .out_en              (out_en),
+      .dly_out_beat        (delay_q[DELAY-1]),
+      .fly_out_frm         (fly_out_frm),
+      .fly_out_rot_on      (fly_out_rot_on),
+      .fly_out_rot_quadrant(fly_out_rot_quadrant),
+      .fly_out_map_on      (fly_out_map_on),
+      .fly_out_map_swap    (fly_out_map_swap),
+      .fly_out_map_offset  (fly_out_map_offset),
+      .out_join_fade       (out_join_fade),
+      .out_join_x          (out_join_x),
+      .out_join_prev_x     (out_join_prev_x),
+      .fsy_llr_valid       (fsy_llr_valid),
+      .fsy_llr_beat        (fsy_llr_beat)
+  );
+
+  logic unused_ok;
+  assign unused_ok = ^det_noise_acc;
+
+endmodule

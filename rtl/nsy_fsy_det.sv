@@ -1,0 +1,231 @@
+module nsy_fsy_det
+  import nsy_pkg::*;
+#(
+    localparam int unsigned A_ENDS = 8,
+    localparam int unsigned B_ENDS = 12,
+    localparam int unsigned METRIC_W = 8,
+    localparam int unsigned ACC_W = 15,
+    localparam int unsigned THR_W = 23
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  flush,
+    input  logic                                  beat_en,
+    input  logic                                  qpsk,
+    input  logic                                  dual,
+    input  logic [             7:0]               thresh_mult,
+    input  logic                                  clean_s3,
+    input  logic                                  warm_s3,
+    input  logic [      A_ENDS-1:0][METRIC_W-1:0] corr_det_ax_s3,
+    input  logic [      A_ENDS-1:0][METRIC_W-1:0] corr_det_ay_s3,
+    input  logic [      A_ENDS-1:0][         1:0] corr_det_qax_s3,
+    input  logic [      A_ENDS-1:0][         1:0] corr_det_qay_s3,
+    input  logic [      B_ENDS-1:0][METRIC_W-1:0] corr_det_bx_s3,
+    input  logic [      B_ENDS-1:0][METRIC_W-1:0] corr_det_by_s3,
+    input  logic [      B_ENDS-1:0][         1:0] corr_det_qbx_s3,
+    input  logic [      B_ENDS-1:0][         1:0] corr_det_qby_s3,
+    output logic                                  det_fly_clean_s5,
+    output logic [SYM_PER_BEAT-1:0]               det_fly_cand_s5,
+    output logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] det_fly_metric_s5,
+    output logic [SYM_PER_BEAT-1:0][         1:0] det_fly_qa_s5,
+    output logic [SYM_PER_BEAT-1:0]               det_fly_sel_y_s5,
+    output logic [SYM_PER_BEAT-1:0]               det_fly_b_found_s5,
+    output logic [SYM_PER_BEAT-1:0][         2:0] det_fly_b_offset_s5,
+    output logic [SYM_PER_BEAT-1:0][         1:0] det_fly_qb_s5,
+    output logic [SYM_PER_BEAT-1:0]               det_fly_degen_s5,
+    output logic                                  det_fly_best_valid_s5,
+    output logic [             2:0]               det_fly_best_lane_s5,
+    output logic [       ACC_W-1:0]               det_noise_acc
+);
+
+  logic [METRIC_W-1:0] metric_min;
+  assign metric_min = qpsk ? METRIC_W'(64) : METRIC_W'(32);
+
+  // noise estimate and threshold
+  logic [ACC_W-1:0] acc_q;
+  logic [THR_W-1:0] thr_q;
+  logic [10:0] noise_sum_s5_q;
+
+  // s4 detection flags, stream choice, pattern b search
+  logic clean_s4_q;
+  logic [SYM_PER_BEAT-1:0] det_x_s4_q;
+  logic [SYM_PER_BEAT-1:0] det_y_s4_q;
+  logic [SYM_PER_BEAT-1:0] sel_y_s4_q;
+  logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] ax_s4_q;
+  logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] ay_s4_q;
+  logic [SYM_PER_BEAT-1:0][1:0] qax_s4_q;
+  logic [SYM_PER_BEAT-1:0][1:0] qay_s4_q;
+  logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] bx_best_s4_q;
+  logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] by_best_s4_q;
+  logic [SYM_PER_BEAT-1:0][2:0] bx_offset_s4_q;
+  logic [SYM_PER_BEAT-1:0][2:0] by_offset_s4_q;
+  logic [SYM_PER_BEAT-1:0][1:0] qbx_s4_q;
+  logic [SYM_PER_BEAT-1:0][1:0] qby_s4_q;
+  logic [3:0][8:0] pair_sum_s4_q;
+
+  logic [SYM_PER_BEAT-1:0] det_x;
+  logic [SYM_PER_BEAT-1:0] det_y;
+  logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] bx_best;
+  logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] by_best;
+  logic [SYM_PER_BEAT-1:0][2:0] bx_offset;
+  logic [SYM_PER_BEAT-1:0][2:0] by_offset;
+  logic [SYM_PER_BEAT-1:0][1:0] qbx;
+  logic [SYM_PER_BEAT-1:0][1:0] qby;
+
+  always_comb begin
+    for (int j = 0; j < SYM_PER_BEAT; j++) begin
+      det_x[j] = clean_s3 && warm_s3 && (corr_det_ax_s3[j] >= metric_min) &&
+          (24'({corr_det_ax_s3[j], 11'd0}) > 24'(thr_q));
+      det_y[j] = dual && clean_s3 && warm_s3 && (corr_det_ay_s3[j] >= metric_min) &&
+          (24'({corr_det_ay_s3[j], 11'd0}) > 24'(thr_q));
+    end
+  end
+
+  // offsets tried in the order 0, -1, +1, -2, +2, the first largest wins
+  always_comb begin
+    for (int j = 0; j < SYM_PER_BEAT; j++) begin
+      bx_best[j] = corr_det_bx_s3[j+2];
+      by_best[j] = corr_det_by_s3[j+2];
+      bx_offset[j] = 3'd0;
+      by_offset[j] = 3'd0;
+      qbx[j] = corr_det_qbx_s3[j+2];
+      qby[j] = corr_det_qby_s3[j+2];
+      for (int k = 1; k < 5; k++) begin
+        logic [2:0] offset;
+        logic [3:0] index;
+        unique case (k)
+          1: offset = 3'b111;
+          2: offset = 3'b001;
+          3: offset = 3'b110;
+          default: offset = 3'b010;
+        endcase
+        index = 4'(j + 2) + {offset[2], offset};
+        if (corr_det_bx_s3[index] > bx_best[j]) begin
+          bx_best[j] = corr_det_bx_s3[index];
+          bx_offset[j] = offset;
+          qbx[j] = corr_det_qbx_s3[index];
+        end
+        if (corr_det_by_s3[index] > by_best[j]) begin
+          by_best[j] = corr_det_by_s3[index];
+          by_offset[j] = offset;
+          qby[j] = corr_det_qby_s3[index];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_s4_q <= 1'b0;
+    end else if (flush) begin
+      clean_s4_q <= 1'b0;
+    end else if (beat_en) begin
+      clean_s4_q <= clean_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      det_x_s4_q <= det_x;
+      det_y_s4_q <= det_y;
+      ax_s4_q <= corr_det_ax_s3;
+      ay_s4_q <= corr_det_ay_s3;
+      qax_s4_q <= corr_det_qax_s3;
+      qay_s4_q <= corr_det_qay_s3;
+      bx_best_s4_q <= bx_best;
+      by_best_s4_q <= by_best;
+      bx_offset_s4_q <= bx_offset;
+      by_offset_s4_q <= by_offset;
+      qbx_s4_q <= qbx;
+      qby_s4_q <= qby;
+      for (int j = 0; j < SYM_PER_BEAT; j++) begin
+        sel_y_s4_q[j] <= dual && (corr_det_ay_s3[j] > corr_det_ax_s3[j]);
+      end
+      for (int k = 0; k < 4; k++) begin
+        pair_sum_s4_q[k] <= 9'(corr_det_ax_s3[2*k]) + 9'(corr_det_ax_s3[2*k+1]);
+      end
+    end
+  end
+
+  // s5 candidate per lane and best lane of the step
+  logic [SYM_PER_BEAT-1:0] cand;
+  logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] cand_metric;
+  logic best_valid;
+  logic [2:0] best_lane;
+  logic [METRIC_W-1:0] best_metric;
+
+  always_comb begin
+    for (int j = 0; j < SYM_PER_BEAT; j++) begin
+      cand[j] = sel_y_s4_q[j] ? det_y_s4_q[j] : det_x_s4_q[j];
+      cand_metric[j] = sel_y_s4_q[j] ? ay_s4_q[j] : ax_s4_q[j];
+    end
+    best_valid  = 1'b0;
+    best_lane   = 3'd0;
+    best_metric = '0;
+    for (int j = 0; j < SYM_PER_BEAT; j++) begin
+      if (cand[j] && (!best_valid || cand_metric[j] > best_metric)) begin
+        best_valid  = 1'b1;
+        best_lane   = 3'(j);
+        best_metric = cand_metric[j];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_fly_clean_s5 <= 1'b0;
+      det_fly_cand_s5 <= '0;
+      det_fly_best_valid_s5 <= 1'b0;
+    end else if (flush) begin
+      det_fly_clean_s5 <= 1'b0;
+      det_fly_cand_s5 <= '0;
+      det_fly_best_valid_s5 <= 1'b0;
+    end else if (beat_en) begin
+      det_fly_clean_s5 <= clean_s4_q;
+      det_fly_cand_s5 <= cand;
+      det_fly_best_valid_s5 <= best_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      det_fly_metric_s5 <= cand_metric;
+      det_fly_best_lane_s5 <= best_lane;
+      noise_sum_s5_q <= 11'(pair_sum_s4_q[0]) + 11'(pair_sum_s4_q[1]) +
+          11'(pair_sum_s4_q[2]) + 11'(pair_sum_s4_q[3]);
+      for (int j = 0; j < SYM_PER_BEAT; j++) begin
+        det_fly_sel_y_s5[j] <= sel_y_s4_q[j];
+        det_fly_qa_s5[j] <= sel_y_s4_q[j] ? qay_s4_q[j] : qax_s4_q[j];
+        det_fly_b_found_s5[j] <= dual &&
+            ((sel_y_s4_q[j] ? bx_best_s4_q[j] : by_best_s4_q[j]) >= metric_min);
+        det_fly_b_offset_s5[j] <= sel_y_s4_q[j] ? bx_offset_s4_q[j] : by_offset_s4_q[j];
+        det_fly_qb_s5[j] <= sel_y_s4_q[j] ? qbx_s4_q[j] : qby_s4_q[j];
+        det_fly_degen_s5[j] <= dual && det_x_s4_q[j] && det_y_s4_q[j];
+      end
+    end
+  end
+
+  // noise loop, one beat
+  logic signed [ACC_W+1:0] noise_diff;
+  logic signed [ACC_W+1:0] noise_step;
+  assign noise_diff = $signed({2'b00, noise_sum_s5_q, 4'd8}) - $signed({2'b00, acc_q});
+  assign noise_step = noise_diff >>> 4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q <= '0;
+      thr_q <= '0;
+    end else if (flush) begin
+      acc_q <= '0;
+      thr_q <= '0;
+    end else if (beat_en) begin
+      if (det_fly_clean_s5) begin
+        acc_q <= ACC_W'($signed({2'b00, acc_q}) + noise_step);
+      end
+      thr_q <= THR_W'(acc_q) * THR_W'(thresh_mult);
+    end
+  end
+
+  assign det_noise_acc = acc_q;
+
+endmodule

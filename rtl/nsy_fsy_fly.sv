@@ -1,0 +1,588 @@
+module nsy_fsy_fly
+  import nsy_pkg::*;
+  import nsy_fsy_pkg::*;
+#(
+    localparam int unsigned METRIC_W = 8
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              flush,
+    input logic              beat_en,
+    input logic              step_en,
+    input logic              qpsk,
+    input logic              dual,
+    input logic [FLEN_W-1:0] frame_len,
+    input logic [       3:0] verify_win,
+    input logic              pilots_on,
+    input logic [PSPC_W-1:0] spacing,
+    input logic [       3:0] miss_limit_cfg,
+    input logic [       5:0] map_lead,
+
+    // step candidates
+    input logic                                  det_fly_clean_s5,
+    input logic [SYM_PER_BEAT-1:0]               det_fly_cand_s5,
+    input logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] det_fly_metric_s5,
+    input logic [SYM_PER_BEAT-1:0][         1:0] det_fly_qa_s5,
+    input logic [SYM_PER_BEAT-1:0]               det_fly_sel_y_s5,
+    input logic [SYM_PER_BEAT-1:0]               det_fly_b_found_s5,
+    input logic [SYM_PER_BEAT-1:0][         2:0] det_fly_b_offset_s5,
+    input logic [SYM_PER_BEAT-1:0][         1:0] det_fly_qb_s5,
+    input logic [SYM_PER_BEAT-1:0]               det_fly_degen_s5,
+    input logic                                  det_fly_best_valid_s5,
+    input logic [             2:0]               det_fly_best_lane_s5,
+
+    // delay line around the tagged beat
+    input logic                         dly_fly_fade_prev,
+    input logic                         dly_fly_fade,
+    input logic                         dly_fly_slip,
+    input logic                         dly_fly_slip_next,
+    input sym_side_t                    dly_fly_side,
+    input sym_side_t                    dly_fly_side_back7,
+    input sym_side_t                    dly_fly_side_back8,
+    input cplx_t                        dly_fly_x_prev,
+    input cplx_t     [SYM_PER_BEAT-1:0] dly_fly_x_cur,
+    input cplx_t                        dly_fly_x_next,
+
+    // tags and output correction
+    output frm_side_t                      fly_out_frm,
+    output logic                           fly_out_rot_on,
+    output logic        [STREAMS-1:0][1:0] fly_out_rot_quadrant,
+    output logic                           fly_out_map_on,
+    output logic                           fly_out_map_swap,
+    output logic signed [        2:0]      fly_out_map_offset,
+
+    output fsy_cpe_amb_t    fsy_cpe_amb,
+    output fsy_cpe_timing_t fsy_cpe_timing,
+    output eq_map_t         fsy_eq_map,
+    output fsy_sts_t        fsy_sup_sts
+);
+
+  localparam int unsigned DIST_W = PSPC_W + 2;
+  localparam int unsigned ADV_W = 7;
+  localparam int unsigned REM_W = FLEN_W + 2;
+
+
+  logic [3:0] miss_limit;
+  logic [6:0] win_lo;
+  logic [6:0] win_hi;
+
+  assign miss_limit = (miss_limit_cfg == 4'd0) ? 4'd1 : miss_limit_cfg;
+  assign win_lo = 7'd63 - 7'(verify_win);
+  assign win_hi = 7'd63 + 7'(verify_win);
+
+  // flywheel state
+  fsy_state_e state_q;
+  logic [POS_W-1:0] pos_q;
+  logic [FLEN_W-1:0] rem_q;
+  logic [FNUM_W-1:0] fnum_q;
+  logic [DIST_W-1:0] dist_q;
+  logic [PRBS_W-1:0] prbs_q;
+  logic closed_q;
+  logic [3:0] misses_q;
+  logic [FNUM_W-1:0] prev_fnum_q;
+  logic prev_wrap_fire_q;
+
+  // window decision, applied in the step after it is registered
+  logic dec_valid_q;
+  win_outcome_e dec_outcome_q;
+  logic signed [5:0] dec_delta_q;
+  cand_info_t dec_info_q;
+
+  // pilot check decision
+  logic pil_dec_valid_q;
+  logic signed [1:0] pil_dec_delta_q;
+
+  cand_info_t [SYM_PER_BEAT-1:0] lane_info;
+
+  always_comb begin
+    for (int i = 0; i < SYM_PER_BEAT; i++) begin
+      lane_info[i].qa = det_fly_qa_s5[i];
+      lane_info[i].sel_y = det_fly_sel_y_s5[i];
+      lane_info[i].b_found = det_fly_b_found_s5[i];
+      lane_info[i].b_offset = det_fly_b_offset_s5[i];
+      lane_info[i].qb = det_fly_qb_s5[i];
+      lane_info[i].degen = det_fly_degen_s5[i];
+    end
+  end
+
+  // step decisions
+  logic framed;
+  logic detect;
+  logic [2:0] det_lane;
+  logic hit;
+  logic kill;
+  logic pil_apply;
+  logic signed [5:0] delta;
+  fsy_state_e state_next;
+  logic [3:0] misses_next;
+  logic to_search;
+
+  assign framed = (state_q != FSY_SEARCH);
+  assign detect = !framed && det_fly_best_valid_s5;
+  assign det_lane = det_fly_best_lane_s5;
+  assign hit = framed && dec_valid_q && (dec_outcome_q == WIN_HIT);
+
+  always_comb begin
+    state_next  = state_q;
+    misses_next = misses_q;
+    if (detect) begin
+      state_next  = FSY_VERIFY;
+      misses_next = '0;
+    end else if (framed && dec_valid_q) begin
+      unique case (dec_outcome_q)
+        WIN_HIT: begin
+          state_next  = FSY_LOCK;
+          misses_next = '0;
+        end
+        WIN_MISS: begin
+          if (state_q == FSY_VERIFY) begin
+            state_next = FSY_SEARCH;
+          end else begin
+            misses_next = misses_q + 4'd1;
+            state_next  = (misses_q + 4'd1 >= miss_limit) ? FSY_SEARCH : FSY_HOLD;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign to_search = framed && (state_next == FSY_SEARCH);
+  assign kill = framed && (hit || to_search || dly_fly_fade || dly_fly_slip);
+  assign pil_apply = framed && pil_dec_valid_q && !kill;
+  assign delta = hit ? dec_delta_q : (pil_apply ? 6'(pil_dec_delta_q) : 6'sd0);
+
+  // tags of the beat
+  frm_side_t tag;
+  logic [SYM_PER_BEAT-1:0] lane_wrap;
+  logic [SYM_PER_BEAT-1:0] lane_pilot;
+  logic pilot_in_beat;
+  logic [2:0] pilot_lane;
+
+  always_comb begin
+    tag.tentative = 1'b0;
+    tag.fnum = fnum_q;
+    tag.pos = '0;
+    lane_wrap = '0;
+    lane_pilot = '0;
+    for (int i = 0; i < SYM_PER_BEAT; i++) begin
+      tag.cls[i] = CLS_IDLE;
+    end
+    if (detect) begin
+      tag.tentative = 1'b1;
+      tag.fnum = fnum_q + 1'b1;
+      tag.pos = POS_W'(63 - det_lane);
+      for (int i = 0; i < SYM_PER_BEAT; i++) begin
+        if (i > int'(det_lane)) begin
+          lane_pilot[i] = pilots_on && (i == int'(det_lane) + 1);
+          tag.cls[i] = lane_pilot[i] ? CLS_PILOT : CLS_PAYLOAD;
+        end
+      end
+    end else if (framed) begin
+      tag.tentative = (state_q == FSY_VERIFY);
+      tag.pos = pos_q;
+      for (int i = 0; i < SYM_PER_BEAT; i++) begin
+        lane_wrap[i] = (FLEN_W'(i) >= rem_q);
+        lane_pilot[i] = pilots_on && !lane_wrap[i] && (pos_q + POS_W'(i) >= POS_W'(64)) &&
+            (dist_q == DIST_W'(i));
+        if (lane_wrap[i] || (pos_q + POS_W'(i) < POS_W'(64))) begin
+          tag.cls[i] = CLS_PREAMBLE;
+        end else if (lane_pilot[i]) begin
+          tag.cls[i] = CLS_PILOT;
+        end else begin
+          tag.cls[i] = CLS_PAYLOAD;
+        end
+      end
+    end
+    pilot_in_beat = |lane_pilot;
+    pilot_lane = '0;
+    for (int i = 0; i < SYM_PER_BEAT; i++) begin
+      if (lane_pilot[i]) begin
+        pilot_lane = 3'(i);
+      end
+    end
+  end
+
+  // position advance with one wrap
+  logic signed [ADV_W-1:0] advance;
+  logic signed [REM_W-1:0] rem_trial;
+  logic wrap;
+  logic [POS_W-1:0] pos_next;
+  logic [FLEN_W-1:0] rem_next;
+  logic [FNUM_W-1:0] fnum_next;
+  logic [DIST_W-1:0] dist_next;
+  logic [PRBS_W-1:0] prbs_next;
+  logic closed_next;
+  logic close_now;
+
+  function automatic logic [PRBS_W-1:0] prbs_shift(input logic [PRBS_W-1:0] value);
+    return {value[PRBS_W-2:0], value[PRBS_W-1] ^ value[PRBS_W-2]};
+  endfunction
+
+  assign advance = ADV_W'(8) + ADV_W'(delta) + (dly_fly_slip_next ? ADV_W'(8) : ADV_W'(0));
+  assign rem_trial = $signed({2'b00, rem_q}) - REM_W'(advance);
+  assign wrap = (rem_trial <= 0);
+  assign close_now = framed && !closed_q && (rem_q > FLEN_W'(7)) &&
+      (pos_q + POS_W'(7) >= POS_W'(win_hi));
+
+  always_comb begin
+    logic signed [DIST_W:0] dist_trial;
+    logic [POS_W:0] pilot_before;
+    pos_next = pos_q;
+    rem_next = rem_q;
+    fnum_next = fnum_q;
+    dist_next = dist_q;
+    prbs_next = prbs_q;
+    closed_next = closed_q;
+    dist_trial = '0;
+    pilot_before = '0;
+    if (detect) begin
+      pos_next = POS_W'(71 - det_lane);
+      rem_next = frame_len - FLEN_W'(71 - det_lane);
+      fnum_next = fnum_q + 1'b1;
+      dist_next = (det_lane == 3'd7) ? '0 : DIST_W'(spacing) + DIST_W'(det_lane) - DIST_W'(7);
+      prbs_next = (pilots_on && det_lane != 3'd7) ? prbs_shift(PRBS_SEED_X) : PRBS_SEED_X;
+      closed_next = 1'b1;
+    end else if (framed) begin
+      prbs_next   = pilot_in_beat ? prbs_shift(prbs_q) : prbs_q;
+      closed_next = closed_q || close_now;
+      if (wrap) begin
+        pos_next = POS_W'(-rem_trial);
+        rem_next = FLEN_W'(rem_trial + $signed({2'b00, frame_len}));
+        fnum_next = fnum_q + 1'b1;
+        dist_next = DIST_W'(64) - DIST_W'(POS_W'(-rem_trial));
+        prbs_next = PRBS_SEED_X;
+        closed_next = 1'b0;
+      end else begin
+        pos_next   = POS_W'($signed({1'b0, pos_q}) + (POS_W + 1)'(advance));
+        rem_next   = FLEN_W'(rem_trial);
+        dist_trial = $signed({1'b0, dist_q}) - (DIST_W + 1)'(advance);
+        if (dist_trial < 0) begin
+          dist_trial = dist_trial + $signed({3'b000, spacing});
+        end
+        if (dist_trial < 0) begin
+          dist_trial = dist_trial + $signed({3'b000, spacing});
+        end
+        pilot_before = (POS_W + 1)'(pos_q) + (POS_W + 1)'(dist_q) - (POS_W + 1)'(spacing);
+        if ((dist_trial >= $signed(
+                {3'b000, spacing}
+            )) && (pilot_before >= (POS_W + 1)'(64)) &&
+                (pilot_before < (POS_W + 1)'(1) << POS_W)) begin
+          dist_trial = dist_trial - $signed({3'b000, spacing});
+        end
+        dist_next = DIST_W'(dist_trial);
+      end
+    end
+  end
+
+  // frame start event
+  logic fire;
+  logic fire_wrap;
+  logic [2:0] fire_lane;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the timing fields of the sideband are reported
+  sym_side_t fire_side;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    fire = 1'b0;
+    fire_wrap = 1'b0;
+    fire_lane = '0;
+    fire_side = dly_fly_side;
+    if (detect) begin
+      fire = 1'b1;
+      fire_lane = (det_lane == 3'd7) ? 3'd0 : det_lane + 3'd1;
+      fire_side = (det_lane == 3'd7) ? dly_fly_side_back7 : dly_fly_side_back8;
+    end else if (framed) begin
+      fire_wrap = (rem_q <= FLEN_W'(7));
+      if (fire_wrap) begin
+        fire = 1'b1;
+        fire_lane = rem_q[2:0];
+      end else if ((fnum_q != prev_fnum_q) && !prev_wrap_fire_q) begin
+        fire = 1'b1;
+      end
+    end
+  end
+
+  // hand-over contents
+  logic handover;
+  cand_info_t handover_info;
+  logic [STREAMS-1:0][1:0] handover_quadrant;
+  logic handover_rot;
+  logic handover_map;
+
+  // every detection and every hit with a rotation or after a fade hands over
+  logic faded_since_q;
+
+  assign handover_info = detect ? lane_info[det_lane] : dec_info_q;
+  assign handover = detect || (hit && (handover_quadrant != '0 || faded_since_q));
+
+  always_comb begin
+    logic [1:0] other_q;
+    other_q = (dual && handover_info.b_found) ? handover_info.qb : 2'd0;
+    if (handover_info.sel_y) begin
+      handover_quadrant[1] = handover_info.qa;
+      handover_quadrant[0] = other_q;
+    end else begin
+      handover_quadrant[0] = handover_info.qa;
+      handover_quadrant[1] = other_q;
+    end
+  end
+
+  assign handover_rot = handover;
+  assign handover_map = (detect || hit) && dual && handover_info.b_found && !handover_info.degen &&
+      (handover_info.sel_y || handover_info.b_offset != 3'd0);
+
+  // absolute map composition
+  logic map_swap_q;
+  logic [1:0] map_delay_x_q;
+  logic [1:0] map_delay_y_q;
+  logic map_swap_new;
+  logic [1:0] map_delay_x_new;
+  logic [1:0] map_delay_y_new;
+
+  always_comb begin
+    logic [2:0] delay_a;
+    logic [2:0] delay_b;
+    logic [2:0] delay_min;
+    logic signed [2:0] offset;
+    offset  = handover_info.b_offset;
+    delay_a = 3'(handover_info.sel_y ? map_delay_y_q : map_delay_x_q);
+    delay_b = 3'(handover_info.sel_y ? map_delay_x_q : map_delay_y_q);
+    if (offset > 0) begin
+      delay_a = delay_a + 3'(offset);
+    end else begin
+      delay_b = delay_b + 3'(-offset);
+    end
+    delay_min = (delay_a < delay_b) ? delay_a : delay_b;
+    delay_a = delay_a - delay_min;
+    delay_b = delay_b - delay_min;
+    map_swap_new = map_swap_q ^ handover_info.sel_y;
+    map_delay_x_new = (delay_a > 3'd3) ? 2'd3 : delay_a[1:0];
+    map_delay_y_new = (delay_b > 3'd3) ? 2'd3 : delay_b[1:0];
+  end
+
+  // flywheel registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= FSY_SEARCH;
+      pos_q <= '0;
+      rem_q <= FLEN_W'(FRAME_LEN_MIN);
+      fnum_q <= '1;
+      dist_q <= '0;
+      prbs_q <= PRBS_SEED_X;
+      closed_q <= 1'b0;
+      misses_q <= '0;
+      prev_fnum_q <= '1;
+      prev_wrap_fire_q <= 1'b0;
+    end else if (flush) begin
+      state_q <= FSY_SEARCH;
+      pos_q <= '0;
+      rem_q <= FLEN_W'(FRAME_LEN_MIN);
+      fnum_q <= '1;
+      dist_q <= '0;
+      prbs_q <= PRBS_SEED_X;
+      closed_q <= 1'b0;
+      misses_q <= '0;
+      prev_fnum_q <= '1;
+      prev_wrap_fire_q <= 1'b0;
+    end else if (step_en) begin
+      state_q <= state_next;
+      pos_q <= pos_next;
+      rem_q <= rem_next;
+      fnum_q <= fnum_next;
+      dist_q <= dist_next;
+      prbs_q <= prbs_next;
+      closed_q <= closed_next;
+      misses_q <= misses_next;
+      prev_fnum_q <= tag.fnum;
+      prev_wrap_fire_q <= fire_wrap;
+    end
+  end
+
+  // preamble window, s6 masks
+  logic [SYM_PER_BEAT-1:0] win_mask;
+
+  always_comb begin
+    for (int i = 0; i < SYM_PER_BEAT; i++) begin
+      win_mask[i] = framed && !closed_q && !lane_wrap[i] &&
+          (pos_q + POS_W'(i) >= POS_W'(win_lo)) && (pos_q + POS_W'(i) <= POS_W'(win_hi));
+    end
+  end
+
+  nsy_fsy_win u_win (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .step_en        (step_en),
+      .fly_win_mask   (win_mask),
+      .fly_win_cand   (det_fly_cand_s5),
+      .fly_win_metric (det_fly_metric_s5),
+      .fly_win_info   (lane_info),
+      .fly_win_pos    (pos_q[6:0]),
+      .fly_win_clean  (det_fly_clean_s5),
+      .fly_win_close  (close_now),
+      .win_fly_valid  (dec_valid_q),
+      .win_fly_outcome(dec_outcome_q),
+      .win_fly_delta  (dec_delta_q),
+      .win_fly_info   (dec_info_q)
+  );
+
+  // pilot alignment check
+  nsy_fsy_pil u_pil (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .step_en(step_en),
+      .qpsk(qpsk),
+      .fly_pil_arm_ok (((state_q == FSY_LOCK) || (state_q == FSY_HOLD)) && pilots_on &&
+                     !dly_fly_fade && dly_fly_fade_prev),
+      .fly_pil_kill(kill),
+      .fly_pil_present(framed && pilot_in_beat),
+      .fly_pil_lane(pilot_lane),
+      .fly_pil_bit(prbs_q[PRBS_W-1]),
+      .dly_pil_x_prev(dly_fly_x_prev),
+      .dly_pil_x_cur(dly_fly_x_cur),
+      .dly_pil_x_next(dly_fly_x_next),
+      .pil_fly_valid(pil_dec_valid_q),
+      .pil_fly_delta(pil_dec_delta_q)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      faded_since_q <= 1'b0;
+    end else if (flush) begin
+      faded_since_q <= 1'b0;
+    end else if (step_en) begin
+      if (handover) begin
+        faded_since_q <= 1'b0;
+      end else if (framed && dly_fly_fade) begin
+        faded_since_q <= 1'b1;
+      end
+    end
+  end
+
+  // tag register for the join stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fly_out_frm <= '0;
+    end else if (flush) begin
+      fly_out_frm <= '0;
+    end else if (beat_en) begin
+      fly_out_frm <= step_en ? tag : '0;
+    end
+  end
+
+  // output correction windows, counted in output beats
+  logic [3:0] rot_left_q;
+  logic [6:0] map_left_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_left_q <= '0;
+      map_left_q <= '0;
+      fly_out_rot_quadrant <= '0;
+      fly_out_map_swap <= 1'b0;
+      fly_out_map_offset <= '0;
+      map_swap_q <= 1'b0;
+      map_delay_x_q <= '0;
+      map_delay_y_q <= '0;
+      fsy_cpe_amb <= '0;
+      fsy_eq_map <= '0;
+    end else if (flush) begin
+      rot_left_q <= '0;
+      map_left_q <= '0;
+      fly_out_rot_quadrant <= '0;
+      fly_out_map_swap <= 1'b0;
+      fly_out_map_offset <= '0;
+      map_swap_q <= 1'b0;
+      map_delay_x_q <= '0;
+      map_delay_y_q <= '0;
+      fsy_cpe_amb <= '0;
+      fsy_eq_map <= '0;
+    end else if (beat_en) begin
+      fsy_cpe_amb.valid <= 1'b0;
+      fsy_eq_map.valid  <= 1'b0;
+      if (rot_left_q != '0) begin
+        rot_left_q <= rot_left_q - 4'd1;
+      end
+      if (map_left_q != '0) begin
+        map_left_q <= map_left_q - 7'd1;
+      end
+      if (step_en && handover_rot) begin
+        rot_left_q <= 4'd9;
+        fly_out_rot_quadrant <= handover_quadrant;
+        fsy_cpe_amb.valid <= 1'b1;
+        fsy_cpe_amb.quadrant <= handover_quadrant;
+      end
+      if (step_en && handover_map) begin
+        map_left_q <= 7'd7 + 7'(map_lead);
+        fly_out_map_swap <= handover_info.sel_y;
+        fly_out_map_offset <= handover_info.b_offset;
+        map_swap_q <= map_swap_new;
+        map_delay_x_q <= map_delay_x_new;
+        map_delay_y_q <= map_delay_y_new;
+        fsy_eq_map.valid <= 1'b1;
+        fsy_eq_map.swap <= map_swap_new;
+        fsy_eq_map.delay_x <= map_delay_x_new;
+        fsy_eq_map.delay_y <= map_delay_y_new;
+      end
+    end
+  end
+
+  assign fly_out_rot_on = (rot_left_q != '0);
+  assign fly_out_map_on = (map_left_q != '0);
+
+  // status
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsy_sup_sts <= '0;
+      fsy_sup_sts.state <= FSY_SEARCH;
+      fsy_sup_sts.fnum <= '1;
+    end else if (flush) begin
+      fsy_sup_sts <= '0;
+      fsy_sup_sts.state <= FSY_SEARCH;
+      fsy_sup_sts.fnum <= '1;
+    end else if (beat_en) begin
+      fsy_sup_sts.frame_start <= step_en && fire;
+      if (step_en) begin
+        fsy_sup_sts.state  <= state_next;
+        fsy_sup_sts.locked <= (state_next == FSY_LOCK) || (state_next == FSY_HOLD);
+        fsy_sup_sts.fnum   <= tag.fnum;
+        if (fire) begin
+          fsy_sup_sts.start_tag  <= fire_side.tag;
+          fsy_sup_sts.start_didx <= fire_side.didx;
+          fsy_sup_sts.start_sidx <= fire_side.sidx;
+          fsy_sup_sts.start_mu   <= fire_side.mu;
+          fsy_sup_sts.start_lane <= fire_lane;
+        end
+        if (handover) begin
+          fsy_sup_sts.degenerate <= handover_info.degen;
+        end
+      end
+    end
+  end
+
+  // timing for the final stage of nsy_cpe, 9 beats ahead of the flywheel
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsy_cpe_timing <= '0;
+    end else if (flush) begin
+      fsy_cpe_timing <= '0;
+    end else if (beat_en) begin
+      if (!framed) begin
+        fsy_cpe_timing <= '0;
+      end else if (rem_q <= FLEN_W'(72)) begin
+        fsy_cpe_timing.locked <= 1'b1;
+        fsy_cpe_timing.pos <= POS_W'(FLEN_W'(72) - rem_q);
+        fsy_cpe_timing.fnum <= fnum_q + 1'b1;
+      end else begin
+        fsy_cpe_timing.locked <= 1'b1;
+        fsy_cpe_timing.pos <= pos_q + POS_W'(72);
+        fsy_cpe_timing.fnum <= fnum_q;
+      end
+    end
+  end
+
+endmodule

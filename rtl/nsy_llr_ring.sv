@@ -1,0 +1,512 @@
+module nsy_llr_ring
+  import nsy_pkg::*;
+#(
+    localparam int unsigned RING = 8,
+    localparam int unsigned RING_PTR_W = 4,
+    localparam int unsigned FIFO_PTR_W = 10,
+    localparam int unsigned PAD_W = 9,
+    localparam int unsigned WORD_W = AXIS_DATA_W + FNUM_W + PAD_W + 3
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               flush,
+    input  logic                               beat_en,
+    input  logic [       NCW_W-1:0]            n_cw,
+    input  logic                               frame_place_valid_l3,
+    input  logic                               frame_place_close_before_l3,
+    input  logic                               frame_place_discard_before_l3,
+    input  logic                               frame_place_start_l3,
+    input  logic                               frame_place_close_after_l3,
+    input  logic [             6:0]            frame_place_zeros_l3,
+    input  logic [             5:0]            frame_place_count_l3,
+    input  logic [      FNUM_W-1:0]            frame_place_fnum_l3,
+    input  logic [LLR_PER_BEAT-1:0][LLR_W-1:0] frame_place_llr_l3,
+    input  logic [LLR_PER_BEAT-1:0]            frame_place_forced_l3,
+    input  logic [             5:0]            frame_place_discard_l3,
+    input  logic [  FIFO_PTR_W-1:0]            fifo_ring_rd_next,
+    output logic                               ring_fifo_wr_en,
+    output logic [  FIFO_PTR_W-2:0]            ring_fifo_wr_addr,
+    output logic [      WORD_W-1:0]            ring_fifo_wr_data,
+    output logic [  FIFO_PTR_W-1:0]            ring_fifo_commit,
+    output logic [            31:0]            ring_drop_count,
+    output logic [            31:0]            ring_discard_count,
+    output logic [            31:0]            ring_cw_count
+);
+
+  localparam int unsigned SPAN = 4;
+  localparam int unsigned SLOTS = SPAN * LLR_PER_BEAT;
+  localparam int unsigned BIC_W = 9;
+  localparam int unsigned IC_W = NCW_W;
+  localparam int unsigned FIFO_DEPTH = LLR_FIFO_DEPTH / LLR_PER_BEAT;
+
+  typedef struct packed {
+    logic [PAD_W-1:0] pad;
+    logic [FNUM_W-1:0] fnum;
+    logic erasure;
+    logic last;
+    logic cw_start;
+    logic [LLR_PER_BEAT-1:0][LLR_W-1:0] llr;
+  } entry_t;
+
+  // grid beats per codeword
+  logic [BIC_W:0] beats_per_cw;
+  assign beats_per_cw = (BIC_W + 1)'(n_cw >> 5);
+
+  entry_t [RING-1:0] ring_q;
+  logic [RING_PTR_W-1:0] head_q;
+  logic [RING_PTR_W-1:0] fill_ptr_q;
+  logic alloc_q;
+  logic [4:0] fill_q;
+  logic [BIC_W-1:0] bic_q;
+  logic [IC_W-1:0] drop_left_q;
+  logic [3:0] cwid_q;
+  logic [RING_PTR_W-1:0] cw_first_q;
+  logic [FNUM_W-1:0] fnum_q;
+
+  logic [FIFO_PTR_W-1:0] wr_ptr_q;
+  logic [FIFO_PTR_W-1:0] cw_addr_q;
+
+  logic flush_q;
+  logic flush_close;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush;
+    end
+  end
+
+  assign flush_close = flush && !flush_q;
+
+  // placement of one beat
+  logic act;
+  entry_t [RING-1:0] ring_next;
+  logic [RING_PTR_W-1:0] fill_ptr_next;
+  logic alloc_next;
+  logic [4:0] fill_next;
+  logic [BIC_W-1:0] bic_next;
+  logic [IC_W-1:0] drop_left_next;
+  logic [3:0] cwid_next;
+  logic [RING_PTR_W-1:0] cw_first_next;
+  logic [FNUM_W-1:0] fnum_next;
+  logic rewind_ram;
+  logic rewound;
+  logic [31:0] drop_add;
+  logic [31:0] discard_add;
+
+  assign act = (beat_en && frame_place_valid_l3) || flush_close;
+
+  function automatic logic [BIC_W-1:0] bic_add(input logic [BIC_W-1:0] bic, input logic [2:0] add,
+                                               input logic [BIC_W:0] total);
+    logic [BIC_W+2:0] value;
+    value = (BIC_W + 3)'(bic) + (BIC_W + 3)'(add);
+    for (int k = 0; k < SPAN; k++) begin
+      if (value >= (BIC_W + 3)'(total)) begin
+        value = value - (BIC_W + 3)'(total);
+      end
+    end
+    return BIC_W'(value);
+  endfunction
+
+  // placed llrs shifted to fill positions, zero fill marked forced
+  logic [SLOTS-1:0][LLR_W-1:0] shifted_llr;
+  logic [SLOTS-1:0] shifted_forced;
+  logic [6:0] data_offset;
+
+  always_comb begin
+    logic [SLOTS-1:0][LLR_W-1:0] value;
+    logic [SLOTS-1:0] forced;
+    logic [SLOTS-1:0] present;
+    value   = '0;
+    forced  = '0;
+    present = '0;
+    for (int s = 0; s < LLR_PER_BEAT; s++) begin
+      value[s]   = frame_place_llr_l3[s];
+      forced[s]  = frame_place_forced_l3[s];
+      present[s] = (6'(s) < frame_place_count_l3);
+    end
+    for (int b = 0; b < 7; b++) begin
+      if (data_offset[b]) begin
+        value   = value << (LLR_W * (1 << b));
+        forced  = forced << (1 << b);
+        present = present << (1 << b);
+      end
+    end
+    for (int q = 0; q < SLOTS; q++) begin
+      shifted_llr[q] = present[q] ? value[q] : '0;
+      shifted_forced[q] = present[q] ? forced[q] : 1'b1;
+    end
+  end
+
+  // the open codeword has reached the array once the writer took its first beat
+  logic open_in_ram_q;
+  logic in_ram_q;
+  logic in_ram_b;
+
+  assign in_ram_q = open_in_ram_q;
+
+  // the open codeword at each phase of the beat
+  logic [IC_W-1:0] ic_head;
+  logic open_head;
+  logic phase_a;
+  logic discard_a;
+  logic close_a;
+  logic close_a_mark;
+  logic close_a_new;
+  logic close_a_drop;
+  logic [RING_PTR_W-1:0] ptr_a;
+  logic rewind_a;
+
+  assign ic_head = IC_W'({bic_q, fill_q});
+  assign open_head = (ic_head != '0) && (drop_left_q == '0);
+  assign phase_a = flush_close || frame_place_close_before_l3 || frame_place_discard_before_l3;
+  assign discard_a = act && !flush_close && frame_place_discard_before_l3 && open_head;
+  assign close_a = act && (flush_close || frame_place_close_before_l3) && open_head && !discard_a;
+  assign close_a_mark = close_a && alloc_q;
+  assign close_a_new = close_a && !alloc_q && (fill_ptr_q - head_q < RING_PTR_W'(RING));
+  assign close_a_drop = close_a && !close_a_mark && !close_a_new;
+  assign rewind_a = discard_a || close_a_drop;
+
+  // state at the start of the placement
+  logic [4:0] fill_b0;
+  logic [BIC_W-1:0] bic_b0;
+  logic alloc_b0;
+  logic [IC_W-1:0] drop_left_b0;
+  logic [FNUM_W-1:0] fnum_b0;
+  logic reset_position;
+
+  assign reset_position = phase_a || frame_place_start_l3;
+  assign fill_b0 = reset_position ? '0 : fill_q;
+  assign bic_b0 = reset_position ? '0 : bic_q;
+  assign alloc_b0 = reset_position ? 1'b0 : alloc_q;
+  assign drop_left_b0 = reset_position ? '0 : drop_left_q;
+  assign fnum_b0 = (!flush_close && frame_place_start_l3) ? frame_place_fnum_l3 : fnum_q;
+
+  always_comb begin
+    if (rewind_a) begin
+      ptr_a = in_ram_q ? head_q : cw_first_q;
+    end else if (close_a_mark || close_a_new) begin
+      ptr_a = fill_ptr_q + 1'b1;
+    end else begin
+      ptr_a = fill_ptr_q;
+    end
+  end
+
+  // llrs sit after the skip zeros from the fill position at the beat's head
+  assign data_offset = 7'(fill_b0) + frame_place_zeros_l3;
+
+  // placement range in fill positions of the next four grid beats
+  logic place;
+  logic [7:0] total;
+  logic [7:0] drop_now;
+  logic [7:0] start_fill;
+  logic [7:0] end_fill;
+  logic [1:0] first_rel;
+  logic [1:0] last_rel;
+  logic [2:0] new_allocs;
+  logic [RING_PTR_W-1:0] used_b0;
+  logic overflow;
+  logic [IC_W-1:0] ic_b0;
+  logic [SPAN-1:0][BIC_W-1:0] bic_rel;
+  logic [SPAN-1:0][3:0] cwid_rel;
+  logic [SPAN-1:0] erasure_rel;
+
+  always_comb begin
+    total = 8'(frame_place_zeros_l3) + 8'(frame_place_count_l3);
+    drop_now = (IC_W'(total) < drop_left_b0) ? total : 8'(drop_left_b0);
+    start_fill = 8'(fill_b0) + drop_now;
+    end_fill = 8'(fill_b0) + total;
+    place = act && !flush_close && (end_fill > start_fill);
+    first_rel = 2'(start_fill >> 5);
+    last_rel = 2'((end_fill - 8'd1) >> 5);
+    new_allocs = 3'(last_rel - first_rel) + 3'd1 - 3'((first_rel == 2'd0) && alloc_b0);
+    used_b0 = ptr_a - head_q + RING_PTR_W'(alloc_b0);
+    overflow = place && (5'(used_b0) + 5'(new_allocs) > 5'(RING));
+    ic_b0 = IC_W'({bic_b0, fill_b0});
+    for (int r = 0; r < SPAN; r++) begin
+      bic_rel[r] = bic_add(bic_b0, 3'(r), beats_per_cw);
+    end
+    for (int r = 0; r < SPAN; r++) begin
+      erasure_rel[r] = 1'b0;
+      for (int s = 0; s < LLR_PER_BEAT; s++) begin
+        if (8'(32 * r + s) >= start_fill && 8'(32 * r + s) < end_fill) begin
+          erasure_rel[r] = erasure_rel[r] || shifted_forced[32*r+s];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [3:0] cwid_run;
+    cwid_run = cwid_q;
+    for (int r = 0; r < SPAN; r++) begin
+      if (2'(r) >= first_rel && bic_rel[r] == '0 && !(r == 0 && alloc_b0)) begin
+        cwid_run = cwid_run + 4'd1;
+      end
+      cwid_rel[r] = cwid_run;
+    end
+  end
+
+  // dropped codewords and the llrs still to drop
+  logic [31:0] dropped;
+  logic [IC_W-1:0] drop_rest;
+  logic rewind_b;
+
+  always_comb begin
+    dropped = 32'd1;
+    for (int r = 1; r < SPAN; r++) begin
+      if (2'(r) > first_rel && 2'(r) <= last_rel && bic_rel[r] == '0) begin
+        dropped = dropped + 32'd1;
+      end
+    end
+    drop_rest = IC_W'(32 * (int'(last_rel) + 1) - int'(end_fill) +
+        32 * (int'(beats_per_cw) - 1 - int'(bic_rel[last_rel])));
+    rewind_b = overflow && (drop_now == '0) && (ic_b0 != '0);
+  end
+
+  // state after the placement
+  logic [RING_PTR_W-1:0] ptr_b;
+  logic alloc_b;
+  logic [4:0] fill_b;
+  logic [BIC_W-1:0] bic_b;
+  logic [IC_W-1:0] drop_left_b;
+  logic [3:0] cwid_b;
+  logic [RING_PTR_W-1:0] cw_first_b;
+  logic [RING_PTR_W-1:0] ptr_rewind_b;
+
+  assign ptr_rewind_b = in_ram_q ? head_q : cw_first_q;
+
+  always_comb begin
+    ptr_b = ptr_a;
+    alloc_b = alloc_b0;
+    cwid_b = cwid_q;
+    cw_first_b = cw_first_q;
+    fill_b = fill_b0;
+    bic_b = bic_b0;
+    drop_left_b = drop_left_b0;
+    if (act && !flush_close) begin
+      fill_b = end_fill[4:0];
+      bic_b = bic_add(bic_b0, end_fill[7:5], beats_per_cw);
+      drop_left_b = drop_left_b0 - IC_W'(drop_now);
+      if (overflow) begin
+        alloc_b = 1'b0;
+        drop_left_b = drop_rest;
+        if (rewind_b) begin
+          ptr_b = ptr_rewind_b;
+        end
+      end else if (place) begin
+        ptr_b   = ptr_a + RING_PTR_W'(last_rel - first_rel) + RING_PTR_W'(end_fill[4:0] == 5'd0);
+        alloc_b = (end_fill[4:0] != 5'd0);
+        cwid_b  = cwid_rel[last_rel];
+        for (int r = 0; r < SPAN; r++) begin
+          if (2'(r) >= first_rel && 2'(r) <= last_rel && bic_rel[r] == '0 &&
+              !(r == 0 && alloc_b0)) begin
+            cw_first_b = ptr_a + RING_PTR_W'(2'(r) - first_rel);
+          end
+        end
+      end
+    end
+  end
+
+  assign in_ram_b = open_in_ram_q && (cwid_b == cwid_q);
+
+  // close after the beat
+  logic [IC_W-1:0] ic_c;
+  logic close_c;
+  logic close_c_mark;
+  logic close_c_new;
+  logic close_c_drop;
+  logic [RING_PTR_W-1:0] ptr_c;
+
+  assign ic_c = IC_W'({bic_b, fill_b});
+  assign close_c = act && !flush_close && frame_place_close_after_l3 && (ic_c != '0) &&
+      (drop_left_b == '0);
+  assign close_c_mark = close_c && alloc_b;
+  assign close_c_new = close_c && !alloc_b && (ptr_b - head_q < RING_PTR_W'(RING));
+  assign close_c_drop = close_c && !close_c_mark && !close_c_new;
+
+  always_comb begin
+    if (close_c_drop) begin
+      ptr_c = in_ram_b ? head_q : cw_first_b;
+    end else if (close_c_mark || close_c_new) begin
+      ptr_c = ptr_b + 1'b1;
+    end else begin
+      ptr_c = ptr_b;
+    end
+  end
+
+  // a codeword being dropped is counted when it ends or is closed, a frame leftover is not
+  logic close_after_any;
+  logic pending_a;
+  logic pending_done_b;
+  logic pending_c;
+
+  assign close_after_any = act && !flush_close && frame_place_close_after_l3;
+  assign pending_a = act && phase_a && (drop_left_q != '0);
+  assign pending_done_b = act && !flush_close && (drop_left_b0 != '0) &&
+      (IC_W'(drop_now) == drop_left_b0);
+  assign pending_c = close_after_any && (drop_left_b != '0);
+
+  // next state
+  assign fill_ptr_next = ptr_c;
+  assign alloc_next = close_after_any ? 1'b0 : alloc_b;
+  assign fill_next = close_after_any ? '0 : fill_b;
+  assign bic_next = close_after_any ? '0 : bic_b;
+  assign drop_left_next = close_after_any ? '0 : drop_left_b;
+  assign cwid_next = cwid_b;
+  assign cw_first_next = cw_first_b;
+  assign fnum_next = fnum_b0;
+  assign rewound = rewind_a || rewind_b || close_c_drop;
+  assign rewind_ram = ((rewind_a || rewind_b) && in_ram_q) || (close_c_drop && in_ram_b);
+  assign drop_add = (overflow ? dropped - 32'(drop_rest != '0) : 32'd0) + 32'(close_a_drop) +
+      32'(close_c_drop) + 32'(pending_a && !frame_place_discard_before_l3) +
+      32'(pending_a && flush_close && frame_place_discard_before_l3) + 32'(pending_done_b) +
+      32'(pending_c);
+  assign discard_add = (act && !flush_close ? 32'(frame_place_discard_l3) : 32'd0) +
+      (discard_a ? 32'(ic_head) : 32'd0) +
+      (pending_a && !flush_close && frame_place_discard_before_l3 ? 32'(ic_head) : 32'd0);
+
+  // entry updates with fixed indices
+  always_comb begin
+    for (int e = 0; e < RING; e++) begin
+      logic [2:0] offset_a;
+      logic [2:0] offset_b;
+      logic [2:0] offset_c;
+      logic [1:0] rel;
+      ring_next[e] = ring_q[e];
+      offset_a = 3'(RING_PTR_W'(e) - fill_ptr_q);
+      offset_b = 3'(RING_PTR_W'(e) - ptr_a);
+      offset_c = 3'(RING_PTR_W'(e) - ptr_b);
+
+      // close before the beat
+      if (close_a_mark && offset_a == 3'd0) begin
+        ring_next[e].last = 1'b1;
+        ring_next[e].erasure = 1'b1;
+        ring_next[e].pad = PAD_W'(beats_per_cw - 1'b1 - (BIC_W + 1)'(bic_q));
+      end
+      if (close_a_new && offset_a == 3'd0) begin
+        ring_next[e].llr = '0;
+        ring_next[e].fnum = fnum_q;
+        ring_next[e].erasure = 1'b1;
+        ring_next[e].cw_start = 1'b0;
+        ring_next[e].last = 1'b1;
+        ring_next[e].pad = PAD_W'(beats_per_cw - 1'b1 - (BIC_W + 1)'(bic_q));
+      end
+
+      // placement
+      rel = 2'(offset_b) + first_rel;
+      if (place && !overflow && offset_b <= 3'(last_rel - first_rel)) begin
+        if (!(rel == 2'd0 && alloc_b0)) begin
+          ring_next[e].llr = '0;
+          ring_next[e].pad = '0;
+          ring_next[e].fnum = fnum_b0;
+          ring_next[e].erasure = 1'b0;
+          ring_next[e].cw_start = (bic_rel[rel] == '0);
+          ring_next[e].last = (bic_rel[rel] == BIC_W'(beats_per_cw - 1'b1));
+        end
+        for (int s = 0; s < LLR_PER_BEAT; s++) begin
+          if ({rel, 5'(s)} >= 7'(start_fill) && {1'b0, rel, 5'(s)} < end_fill) begin
+            ring_next[e].llr[s] = shifted_llr[{rel, 5'(s)}];
+          end
+        end
+        ring_next[e].erasure = ring_next[e].erasure || erasure_rel[rel];
+      end
+
+      // close after the beat
+      if (close_c_mark && offset_c == 3'd0) begin
+        ring_next[e].last = 1'b1;
+        ring_next[e].erasure = 1'b1;
+        ring_next[e].pad = PAD_W'(beats_per_cw - 1'b1 - (BIC_W + 1)'(bic_b));
+      end
+      if (close_c_new && offset_c == 3'd0) begin
+        ring_next[e].llr = '0;
+        ring_next[e].fnum = fnum_b0;
+        ring_next[e].erasure = 1'b1;
+        ring_next[e].cw_start = 1'b0;
+        ring_next[e].last = 1'b1;
+        ring_next[e].pad = PAD_W'(beats_per_cw - 1'b1 - (BIC_W + 1)'(bic_b));
+      end
+    end
+  end
+
+  // array writer, blocked in a cycle that rewinds
+  logic push;
+  logic [FIFO_PTR_W-1:0] space_used;
+  entry_t head_entry;
+
+  assign head_entry = ring_q[head_q[2:0]];
+  assign space_used = wr_ptr_q - fifo_ring_rd_next;
+  assign push = (head_q != fill_ptr_q) && (space_used < FIFO_PTR_W'(FIFO_DEPTH)) &&
+      !(act && rewound);
+
+  assign ring_fifo_wr_en = push;
+  assign ring_fifo_wr_addr = wr_ptr_q[FIFO_PTR_W-2:0];
+  assign ring_fifo_wr_data = {
+    head_entry.pad,
+    head_entry.fnum,
+    head_entry.erasure,
+    head_entry.last,
+    head_entry.cw_start,
+    head_entry.llr
+  };
+
+  always_ff @(posedge clk) begin
+    if (act) begin
+      ring_q <= ring_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+      fill_ptr_q <= '0;
+      alloc_q <= 1'b0;
+      fill_q <= '0;
+      bic_q <= '0;
+      drop_left_q <= '0;
+      cwid_q <= '0;
+      cw_first_q <= '0;
+      fnum_q <= '0;
+      wr_ptr_q <= '0;
+      cw_addr_q <= '0;
+      open_in_ram_q <= 1'b0;
+      ring_fifo_commit <= '0;
+      ring_drop_count <= '0;
+      ring_discard_count <= '0;
+      ring_cw_count <= '0;
+    end else begin
+      if (act) begin
+        fill_ptr_q <= fill_ptr_next;
+        alloc_q <= alloc_next;
+        fill_q <= fill_next;
+        bic_q <= bic_next;
+        drop_left_q <= drop_left_next;
+        cwid_q <= cwid_next;
+        cw_first_q <= cw_first_next;
+        fnum_q <= fnum_next;
+        ring_drop_count <= ring_drop_count + drop_add;
+        ring_discard_count <= ring_discard_count + discard_add;
+      end
+      if (act && (rewound || phase_a || close_after_any || cwid_next != cwid_q)) begin
+        open_in_ram_q <= 1'b0;
+      end else if (push && head_q == cw_first_q && head_entry.cw_start && !head_entry.last) begin
+        open_in_ram_q <= 1'b1;
+      end
+      if (push) begin
+        head_q   <= head_q + 1'b1;
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+        if (head_entry.cw_start) begin
+          cw_addr_q <= wr_ptr_q;
+        end
+        if (head_entry.last) begin
+          ring_fifo_commit <= wr_ptr_q + 1'b1;
+          ring_cw_count <= ring_cw_count + 32'd1;
+        end
+      end else if (act && rewind_ram) begin
+        wr_ptr_q <= cw_addr_q;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,216 @@
+module nsy_sup
+  import nsy_pkg::*;
+  import nsy_sup_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic     [      TIME_W-1:0] time_in,
+    input  nsy_cfg_t                    csr_sup_cfg,
+    // status fields that no detector reads are left unread
+    // verilator lint_off UNUSEDSIGNAL
+    input  ain_sts_t                    ain_sup_sts,
+    input  ddc_sts_t                    ddc_sup_sts,
+    input  pol_sts_t                    pol_sup_sts,
+    input  tr_sts_t                     tr_sup_sts,
+    input  eq_sts_t                     eq_sup_sts,
+    input  cfe_sts_t                    cfe_sup_sts,
+    input  cpe_sts_t                    cpe_sup_sts,
+    input  fsy_sts_t                    fsy_sup_sts,
+    input  llr_sts_t                    llr_sup_sts,
+    // verilator lint_on UNUSEDSIGNAL
+    output fade_t                       sup_dp_fade,
+    output ain_ctl_t                    sup_ain_ctl,
+    output ddc_ctl_t                    sup_ddc_ctl,
+    output pol_ctl_t                    sup_pol_ctl,
+    output tr_ctl_t                     sup_tr_ctl,
+    output eq_ctl_t                     sup_eq_ctl,
+    output cfe_ctl_t                    sup_cfe_ctl,
+    output cpe_ctl_t                    sup_cpe_ctl,
+    output fsy_ctl_t                    sup_fsy_ctl,
+    output llr_ctl_t                    sup_llr_ctl,
+    output sup_sts_t                    sup_csr_sts,
+    output logic                        freq_report_valid,
+    output logic     [       NCO_W-1:0] freq_report,
+    output logic                        stamp_valid,
+    output logic     [      FNUM_W-1:0] stamp_frame,
+    output logic     [      TIME_W-1:0] stamp_time,
+    output logic     [STAMP_FRAC_W-1:0] stamp_frac
+);
+
+  logic [LOCK_FLAGS-1:0] lock_seq_flags;
+  logic lock_seq_tick;
+  logic sweep_seq_done;
+  logic [NCO_W-1:0] sweep_seq_offset;
+  logic [NCO_W-1:0] sweep_seq_front_step;
+  logic sweep_seq_load;
+  logic fade_seq_open;
+  logic fade_seq_onset;
+  logic fade_seq_end;
+  logic seq_idle;
+  logic seq_sweep_active;
+  logic seq_fade_enable;
+  sup_state_e seq_sts_state;
+  logic [LOCK_FLAGS-1:0] seq_sts_locks;
+  logic seq_sts_fade;
+  logic [31:0] seq_sts_fade_count;
+  logic [31:0] seq_sts_relock_count;
+  logic [31:0] seq_sts_loss_count;
+  logic [31:0] seq_sts_timeout_count;
+  logic seq_sts_ev_lock;
+  logic seq_sts_ev_loss;
+  logic seq_sts_ev_fade_on;
+  logic seq_sts_ev_fade_off;
+  logic seq_sts_ev_expire;
+  logic seq_sts_ev_timeout;
+  logic [SIDX_W-1:0] stamp_sidx;
+  logic sts_unused;
+
+  // nsy_llr status is shown by the registers only
+  assign sts_unused = ^llr_sup_sts;
+
+  nsy_sup_lock u_lock (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .seq_lock_clear          (seq_idle),
+      .ddc_lock_tick           (ddc_sup_sts.beat_valid),
+      .csr_lock_cfg            (csr_sup_cfg.sup),
+      .ain_lock_agc            (ain_sup_sts.agc_locked),
+      .tr_lock_ted_power       (tr_sup_sts.ted_power),
+      .eq_lock_dispersion      (eq_sup_sts.dispersion),
+      .eq_lock_dispersion_valid(eq_sup_sts.dispersion_valid),
+      .cfe_lock_variance       (cfe_sup_sts.variance),
+      .cfe_lock_variance_valid (cfe_sup_sts.freq_valid),
+      .cpe_lock_vv_mag         (cpe_sup_sts.vv_mag),
+      .fsy_lock_locked         (fsy_sup_sts.locked),
+      .lock_seq_flags          (lock_seq_flags),
+      .lock_seq_tick           (lock_seq_tick)
+  );
+
+  nsy_sup_sweep u_sweep (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_sweep_clear     (seq_idle),
+      .seq_sweep_active    (seq_sweep_active),
+      .csr_sweep_cfg       (csr_sup_cfg.sup),
+      .pol_sweep_valid     (pol_sup_sts.lag_valid),
+      .pol_sweep_lag_re    (pol_sup_sts.lag_re),
+      .pol_sweep_lag_im    (pol_sup_sts.lag_im),
+      .sweep_seq_done      (sweep_seq_done),
+      .sweep_seq_offset    (sweep_seq_offset),
+      .sweep_seq_front_step(sweep_seq_front_step),
+      .sweep_seq_load      (sweep_seq_load)
+  );
+
+  nsy_sup_fade u_fade (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_fade_enable(seq_fade_enable),
+      .csr_fade_cfg   (csr_sup_cfg.sup),
+      .ddc_fade_valid (ddc_sup_sts.beat_valid),
+      .ddc_fade_power (ddc_sup_sts.beat_power),
+      .ddc_fade_tag   (ddc_sup_sts.beat_tag),
+      .fade_dp_window (sup_dp_fade),
+      .fade_seq_open  (fade_seq_open),
+      .fade_seq_onset (fade_seq_onset),
+      .fade_seq_end   (fade_seq_end)
+  );
+
+  nsy_sup_seq u_seq (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .csr_seq_cfg          (csr_sup_cfg),
+      .lock_seq_flags       (lock_seq_flags),
+      .lock_seq_tick        (lock_seq_tick),
+      .sweep_seq_done       (sweep_seq_done),
+      .sweep_seq_offset     (sweep_seq_offset),
+      .sweep_seq_front_step (sweep_seq_front_step),
+      .sweep_seq_load       (sweep_seq_load),
+      .fade_seq_open        (fade_seq_open),
+      .fade_seq_onset       (fade_seq_onset),
+      .fade_seq_end         (fade_seq_end),
+      .fsy_seq_degenerate   (fsy_sup_sts.degenerate),
+      .ddc_seq_freq         (ddc_sup_sts.freq),
+      .seq_idle             (seq_idle),
+      .seq_sweep_active     (seq_sweep_active),
+      .seq_fade_enable      (seq_fade_enable),
+      .sup_ain_ctl          (sup_ain_ctl),
+      .sup_ddc_ctl          (sup_ddc_ctl),
+      .sup_pol_ctl          (sup_pol_ctl),
+      .sup_tr_ctl           (sup_tr_ctl),
+      .sup_eq_ctl           (sup_eq_ctl),
+      .sup_cfe_ctl          (sup_cfe_ctl),
+      .sup_cpe_ctl          (sup_cpe_ctl),
+      .sup_fsy_ctl          (sup_fsy_ctl),
+      .sup_llr_ctl          (sup_llr_ctl),
+      .seq_sts_state        (seq_sts_state),
+      .seq_sts_locks        (seq_sts_locks),
+      .seq_sts_fade         (seq_sts_fade),
+      .seq_sts_fade_count   (seq_sts_fade_count),
+      .seq_sts_relock_count (seq_sts_relock_count),
+      .seq_sts_loss_count   (seq_sts_loss_count),
+      .seq_sts_timeout_count(seq_sts_timeout_count),
+      .seq_sts_ev_lock      (seq_sts_ev_lock),
+      .seq_sts_ev_loss      (seq_sts_ev_loss),
+      .seq_sts_ev_fade_on   (seq_sts_ev_fade_on),
+      .seq_sts_ev_fade_off  (seq_sts_ev_fade_off),
+      .seq_sts_ev_expire    (seq_sts_ev_expire),
+      .seq_sts_ev_timeout   (seq_sts_ev_timeout)
+  );
+
+  nsy_sup_freq u_freq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfe_freq_valid   (cfe_sup_sts.freq_valid),
+      .cfe_freq_residual(cfe_sup_sts.freq),
+      .tr_freq_step     (tr_sup_sts.step),
+      .csr_freq_dec_log2(csr_sup_cfg.ddc.dec_log2),
+      .freq_report_valid(freq_report_valid),
+      .freq_report      (freq_report)
+  );
+
+  nsy_sup_stamp u_stamp (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .time_in        (time_in),
+      .ddc_stamp_valid(ddc_sup_sts.beat_valid),
+      .ddc_stamp_didx (ddc_sup_sts.beat_didx),
+      .fsy_stamp_start(fsy_sup_sts.frame_start),
+      .fsy_stamp_didx (fsy_sup_sts.start_didx),
+      .fsy_stamp_sidx (fsy_sup_sts.start_sidx),
+      .fsy_stamp_mu   (fsy_sup_sts.start_mu),
+      .fsy_stamp_fnum (fsy_sup_sts.fnum),
+      .fsy_stamp_lane (fsy_sup_sts.start_lane),
+      .csr_stamp_recip(csr_sup_cfg.tr.step_recip),
+      .stamp_valid    (stamp_valid),
+      .stamp_frame    (stamp_frame),
+      .stamp_time     (stamp_time),
+      .stamp_frac     (stamp_frac),
+      .stamp_sidx     (stamp_sidx)
+  );
+
+  // status to the registers
+  always_comb begin
+    sup_csr_sts = '0;
+    sup_csr_sts.state = seq_sts_state;
+    sup_csr_sts.locks = seq_sts_locks;
+    sup_csr_sts.fade = seq_sts_fade;
+    sup_csr_sts.sweep_offset = sweep_seq_offset;
+    sup_csr_sts.freq_report = freq_report;
+    sup_csr_sts.fade_count = seq_sts_fade_count;
+    sup_csr_sts.relock_count = seq_sts_relock_count;
+    sup_csr_sts.loss_count = seq_sts_loss_count;
+    sup_csr_sts.timeout_count = seq_sts_timeout_count;
+    sup_csr_sts.stamp_frame = stamp_frame;
+    sup_csr_sts.stamp_time = stamp_time;
+    sup_csr_sts.stamp_sidx = stamp_sidx;
+    sup_csr_sts.stamp_frac = stamp_frac;
+    sup_csr_sts.ev_lock = seq_sts_ev_lock;
+    sup_csr_sts.ev_loss = seq_sts_ev_loss;
+    sup_csr_sts.ev_fade_on = seq_sts_ev_fade_on;
+    sup_csr_sts.ev_fade_off = seq_sts_ev_fade_off;
+    sup_csr_sts.ev_expire = seq_sts_ev_expire;
+    sup_csr_sts.ev_timeout = seq_sts_ev_timeout;
+    sup_csr_sts.ev_stamp = stamp_valid;
+  end
+
+endmodule

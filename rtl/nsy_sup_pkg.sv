@@ -1,0 +1,17 @@
+package nsy_sup_pkg;
+
+  // lock flag numbering, shared with sup_sts_t.locks and sup_cfg_t.loss_mask
+  localparam int unsigned LOCK_FLAGS = 6;
+  localparam int unsigned LOCK_AGC = 0;
+  localparam int unsigned LOCK_TIMING = 1;
+  localparam int unsigned LOCK_CMA = 2;
+  localparam int unsigned LOCK_FREQ = 3;
+  localparam int unsigned LOCK_VV = 4;
+  localparam int unsigned LOCK_FRAME = 5;
+
+  localparam int unsigned FLUSH_CLOCKS = 256;
+  localparam int unsigned TIMEOUT_W = 20;
+  localparam int unsigned HOLDOVER_W = 24;
+  localparam int unsigned POWER_W = 24;
+
+endpackage

@@ -1,0 +1,28 @@
+# OpenROAD flow on ASAP7, one unit or the whole top per run (DESIGN_NAME)
+export PLATFORM = asap7
+export DESIGN_NAME ?= nsy_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_FILES = $(shell $(NSY_ROOT)/syn/expand_f.py $(NSY_ROOT)/rtl/nsy_top_asap7.f)
+export VERILOG_DEFINES = -DNSY_ASAP7_MACROS
+export SDC_FILE = $(NSY_ROOT)/syn/constraint.sdc
+
+# adders stay as parallel prefix structures
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55

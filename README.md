@@ -1,0 +1,64 @@
+# Nisyros-DSP
+
+Nisyros-DSP is the receive DSP block of a coherent free-space optical
+terminal. It takes four 8-bit converter lanes at 16 samples per clock,
+handles single- and dual-polarization BPSK and QPSK from 28.125 MBaud to
+3.6 GBaud on one 450 MHz clock, and delivers 6-bit LLRs on a 192-bit
+AXI4-Stream. It is written in SystemVerilog for the ASAP7 flow.
+
+```
+ adc words ─► ain ─► ddc ─► pol ─► tr ─► eq ─► cfe ─► cpe ─► fsy ─► llr ─► AXI4-Stream
+               ▲       ▲     │      │     ▲      │      ▲      │      │
+               └───────┴─────┴──────┴─ sup ◄─────┴──────┴──────┘      │
+                            APB4 ─► csr (registers, irq) ◄────────────┘
+```
+
+## Features
+
+- Per-lane deskew, DC removal, I/Q correction and one common AGC (`nsy_ain`).
+- Front NCO with 32 rotations per clock and six run-time halfband stages for
+  decimation 1 to 64 (`nsy_ddc`).
+- Maximum-ratio polarization combining in SP modes (`nsy_pol`).
+- Gardner timing recovery with cubic Farrow interpolators, a lossless
+  repacker and holdover from a long-window frequency (`nsy_tr`).
+- 2x2 butterfly equalizer with 7 T/2-spaced taps and CMA (`nsy_eq`).
+- M-th power frequency estimation with a Doppler-rate loop (`nsy_cfe`) and
+  Viterbi-Viterbi phase estimation with unwrapping (`nsy_cpe`).
+- Preamble correlators and a frame flywheel (`nsy_fsy`).
+- Noise-scaled 6-bit LLRs, codeword cutting and a 16,384-LLR store-and-forward
+  FIFO that drops whole codewords under a long stall (`nsy_llr`).
+- Acquisition sequencer (`nsy_sup`) and APB4 registers (`nsy_csr`), with the
+  register header `sw/nsy_regs.h` generated from `sw/nsy_regs.yaml`.
+
+The specification is in `doc/` (reStructuredText), starting at
+`doc/interface.rst`. Missing features and failing tests are listed in
+`doc/known_issues.rst`.
+
+## Build and test
+
+The test command is
+
+```
+make lint elab test
+```
+
+`bash .ci/run` installs what the checks need and runs the same three targets.
+The checks use Verilator 5.052, slang, Yosys with read_slang, g++ and
+Python 3 with NumPy and SciPy.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the simulation build and on the ASAP7 macro build |
+| `make elab` | Yosys elaboration of `nsy_top`, failing on any latch, combinational loop, undriven or multiply driven net |
+| `make test` | every unit, model-comparison and top-level test, in parallel |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, for the units listed in `dv/mutants/enabled.txt` |
+| `make synth DESIGN=nsy_tr` | OpenROAD flow synthesis of one unit on ASAP7 (not run in CI) |
+| `make pnr DESIGN=nsy_tr` | OpenROAD flow to a routed unit on ASAP7 (not run in CI) |
+
+## Measured results
+
+Only results that were measured are listed, each with the target that
+measured it.
+
+| Result | Value | Target |
+|---|---|---|
