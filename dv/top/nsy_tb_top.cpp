@@ -29,12 +29,15 @@ struct Score {
 class Bench {
  public:
   explicit Bench(uint64_t seed) : rng_(seed), top_(new Vnsy_top(&context_)), apb_(*top_, [this] { tick(); }) {
+    // power-on reset, a falling edge before the first clock edge
     top_->clk = 0;
     top_->rst_n = 1;
     top_->adc_valid = 0;
     top_->m_axis_tready = 0;
     top_->time_in = 0;
     apb_.idle();
+    top_->eval();
+    top_->rst_n = 0;
     top_->eval();
   }
 
