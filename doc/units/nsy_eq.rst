@@ -349,11 +349,13 @@ branch. The result equals the four-multiply form of the Butterfly section
 exactly. The variable step shift and the saturating accumulation are separate
 stages.
 
-A synthesis of one symbol slice (``nsy_eq_sym``) with the project flow
-settings, timed at the slow corner before placement, gave about 95,000 cells
-and a worst register-to-register path of 1.35 ns against the 2.22 ns period.
-The whole unit, eight slices and the adaptation path, has not been
-synthesized.
+Synthesis with the project flow settings, timed at the slow corner before
+placement, gave about 95,000 cells and a worst register-to-register path of
+1.35 ns for one symbol slice (``nsy_eq_sym``), and about 160,000 cells and
+1.6 ns for the adaptation path (``nsy_eq_taps``), against the 2.22 ns period.
+The whole unit has not been synthesized. From these figures it is near
+0.95 million cells, dominated by the 8 x 28 tap products and the 28
+full-precision tap updates per beat.
 
 Structure
 ---------
