@@ -141,7 +141,7 @@ Offset  Register         Access  Field         Bits   Reset       Field of the s
 0x20C   AIN_AGC          rw      EN            0      1           ``ain.agc_en``           DC removal and AGC
                                  DC_SHIFT      7:4    0xA         ``ain.dc_shift``
                                  ATTACK        11:8   4           ``ain.agc_attack``
-                                 DECAY         15:12  0xA         ``ain.agc_decay``
+                                 DECAY         15:12  7           ``ain.agc_decay``
                                  TARGET        31:16  0x2000      ``ain.agc_target``
 0x210   POL              rw      ACC_LOG2      3:0    4           ``pol.acc_log2``         polarization combiner estimators
                                  LPF_SHIFT     7:4    6           ``pol.lpf_shift``
@@ -170,7 +170,7 @@ Offset  Register         Access  Field         Bits   Reset       Field of the s
 0x280   SUP_LOCK         rw      LOCK_DWELL    7:0    0x10        ``sup.lock_dwell``       lock detector dwell times in ticks and loss mask
                                  UNLOCK_DWELL  15:8   0x40        ``sup.unlock_dwell``
                                  LOSS_MASK     21:16  0x20        ``sup.loss_mask``
-0x284   SUP_TMO_AGC      rw      TICKS         19:0   0x100       ``sup.agc_timeout``      AGC step timeout in ticks, zero disables
+0x284   SUP_TMO_AGC      rw      TICKS         19:0   0x200       ``sup.agc_timeout``      AGC step timeout in ticks, zero disables
 0x288   SUP_TMO_SWEEP    rw      TICKS         19:0   0x800       ``sup.sweep_timeout``    sweep step timeout in ticks, zero disables
 0x28C   SUP_TMO_TIMING   rw      TICKS         19:0   0x800       ``sup.timing_timeout``   timing step timeout in ticks, zero disables
 0x290   SUP_TMO_CMA      rw      TICKS         19:0   0x800       ``sup.cma_timeout``      CMA step timeout in ticks, zero disables
@@ -178,8 +178,8 @@ Offset  Register         Access  Field         Bits   Reset       Field of the s
 0x298   SUP_TMO_FRAME    rw      TICKS         19:0   0x10000     ``sup.frame_timeout``    frame search step timeout in ticks, zero disables
 0x29C   SUP_THR_LOOP     rw      TIMING        15:0   0x4000      ``sup.timing_thresh``    timing and CMA lock thresholds
                                  CMA           31:16  0x800       ``sup.cma_thresh``
-0x2A0   SUP_THR_CARRIER  rw      FREQ          15:0   0x1000      ``sup.freq_thresh``      frequency variance and VV magnitude lock thresholds
-                                 VV            31:16  0x1000      ``sup.vv_thresh``
+0x2A0   SUP_THR_CARRIER  rw      FREQ          15:0   0xFFFF      ``sup.freq_thresh``      frequency variance and VV magnitude lock thresholds
+                                 VV            31:16  0x200       ``sup.vv_thresh``
 0x2A4   SUP_SWEEP_STEP   rw      STEP          31:0   0x4000000   ``sup.sweep_step``       sweep step, cycles per converter sample x 2^32
 0x2A8   SUP_SWEEP_SPAN   rw      SPAN          31:0   0x20000000  ``sup.sweep_span``       largest sweep offset, cycles per converter sample x 2^32
 0x2AC   SUP_SWEEP        rw      TOL           15:0   0x1937      ``sup.sweep_tol``        sweep in-range tolerance and settle count

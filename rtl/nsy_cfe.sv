@@ -32,6 +32,7 @@ module nsy_cfe
   logic mode_dp;
   logic [COUNT_W-1:0] count_q;
 
+  logic fade_in;
   sym_beat_t beat_a0;
   logic marker_a0;
   logic excluded_a0;
@@ -41,6 +42,9 @@ module nsy_cfe
 
   sym_beat_t beat_a1;
   logic marker_a1;
+  logic signed [16:0] step_low_operand;
+  logic signed [15:0] step_high_operand;
+  logic signed [SCALE_W:0] scale_operand;
   logic signed [37:0] step_low_a1;
   logic signed [36:0] step_high_a1;
   // only the rounded 32 bits of the product are kept
@@ -53,6 +57,8 @@ module nsy_cfe
   logic [NCO_W-1:0] step_a2;
 
   sym_beat_t beat_a3;
+  logic signed [FREQ_W-1:0] update_term;
+  logic signed [FREQ_W-1:0] marker_term;
   logic signed [FREQ_W-1:0] delta_a3;
   logic update_a3;
   logic locked_a3;
@@ -136,14 +142,14 @@ module nsy_cfe
   end
 
   // input
+  assign fade_in = eq_cfe_beat.side.fade || tag_in_fade(sup_cfe_fade, eq_cfe_beat.side.tag);
+
   always_ff @(posedge clk) begin
     if (beat_en) begin
       beat_a0 <= eq_cfe_beat;
-      beat_a0.side.fade <= eq_cfe_beat.side.fade || tag_in_fade(sup_cfe_fade, eq_cfe_beat.side.tag);
+      beat_a0.side.fade <= fade_in;
       marker_a0 <= eq_cfe_beat.side.marker;
-      excluded_a0 <= eq_cfe_beat.side.fade || tag_in_fade(
-          sup_cfe_fade, eq_cfe_beat.side.tag
-      ) || sup_cfe_ctl.holdover;
+      excluded_a0 <= fade_in || sup_cfe_ctl.holdover;
       loop_en_a0 <= sup_cfe_ctl.loop_en;
       front_step_a0 <= sup_cfe_ctl.front_step;
       front_scale_a0 <= csr_cfe_cfg.front_scale;
@@ -151,16 +157,16 @@ module nsy_cfe
   end
 
   // front step at the symbol rate
+  assign step_low_operand = $signed({1'b0, front_step_a0[15:0]});
+  assign step_high_operand = $signed(front_step_a0[31:16]);
+  assign scale_operand = $signed({1'b0, front_scale_a0});
+
   always_ff @(posedge clk) begin
     if (beat_en) begin
       beat_a1 <= beat_a0;
       marker_a1 <= marker_a0 && age_valid(count_q, COUNT_W'(0));
-      step_low_a1 <= 38'($signed(
-          {1'b0, front_step_a0[15:0]}
-      )) * 38'($signed(
-          {1'b0, front_scale_a0}
-      ));
-      step_high_a1 <= 37'($signed(front_step_a0[31:16])) * 37'($signed({1'b0, front_scale_a0}));
+      step_low_a1 <= 38'(step_low_operand) * 38'(scale_operand);
+      step_high_a1 <= 37'(step_high_operand) * 37'(scale_operand);
     end
   end
 
@@ -175,12 +181,13 @@ module nsy_cfe
   end
 
   // frequency change of this beat
+  assign update_term = update_valid ? update_value : 40'sd0;
+  assign marker_term = marker_a2 ? $signed({step_a2, 8'd0}) : 40'sd0;
+
   always_ff @(posedge clk) begin
     if (beat_en) begin
       beat_a3 <= beat_a2;
-      delta_a3 <= (update_valid ? update_value : 40'sd0) - (marker_a2 ? $signed(
-          {step_a2, 8'd0}
-      ) : 40'sd0);
+      delta_a3 <= update_term - marker_term;
       update_a3 <= update_valid;
       locked_a3 <= update_locked;
       variance_a3 <= update_variance;

@@ -155,7 +155,7 @@ module nsy_csr
       W_AIN_DESKEW: return '{16'h0200, 1'b0, 32'h3F3F_3F3F, 32'h0000_0000};
       W_AIN_IQ_GAIN: return '{16'h0204, 1'b0, 32'hFFFF_FFFF, 32'h4000_4000};
       W_AIN_IQ_PHASE: return '{16'h0208, 1'b0, 32'hFFFF_FFFF, 32'h0000_0000};
-      W_AIN_AGC: return '{16'h020C, 1'b0, 32'hFFFF_FFF1, 32'h2000_A4A1};
+      W_AIN_AGC: return '{16'h020C, 1'b0, 32'hFFFF_FFF1, 32'h2000_74A1};
       W_POL: return '{16'h0210, 1'b0, 32'hFFFF_03FF, 32'h0800_0064};
       W_TR_ACQ: return '{16'h0214, 1'b0, 32'h001F_1F1F, 32'h000E_1509};
       W_TR_TRK: return '{16'h0218, 1'b0, 32'h0000_1F1F, 32'h0000_1B0C};
@@ -165,14 +165,14 @@ module nsy_csr
       W_FSY: return '{16'h0228, 1'b0, 32'h003F_FFFF, 32'h0010_4260};
       W_LLR: return '{16'h022C, 1'b0, 32'h0000_000F, 32'h0000_0005};
       W_SUP_LOCK: return '{16'h0280, 1'b0, 32'h003F_FFFF, 32'h0020_4010};
-      W_SUP_TMO_AGC: return '{16'h0284, 1'b0, 32'h000F_FFFF, 32'h0000_0100};
+      W_SUP_TMO_AGC: return '{16'h0284, 1'b0, 32'h000F_FFFF, 32'h0000_0200};
       W_SUP_TMO_SWEEP: return '{16'h0288, 1'b0, 32'h000F_FFFF, 32'h0000_0800};
       W_SUP_TMO_TIMING: return '{16'h028C, 1'b0, 32'h000F_FFFF, 32'h0000_0800};
       W_SUP_TMO_CMA: return '{16'h0290, 1'b0, 32'h000F_FFFF, 32'h0000_0800};
       W_SUP_TMO_CARRIER: return '{16'h0294, 1'b0, 32'h000F_FFFF, 32'h0000_0800};
       W_SUP_TMO_FRAME: return '{16'h0298, 1'b0, 32'h000F_FFFF, 32'h0001_0000};
       W_SUP_THR_LOOP: return '{16'h029C, 1'b0, 32'hFFFF_FFFF, 32'h0800_4000};
-      W_SUP_THR_CARRIER: return '{16'h02A0, 1'b0, 32'hFFFF_FFFF, 32'h1000_1000};
+      W_SUP_THR_CARRIER: return '{16'h02A0, 1'b0, 32'hFFFF_FFFF, 32'h0200_FFFF};
       W_SUP_SWEEP_STEP: return '{16'h02A4, 1'b0, 32'hFFFF_FFFF, 32'h0400_0000};
       W_SUP_SWEEP_SPAN: return '{16'h02A8, 1'b0, 32'hFFFF_FFFF, 32'h2000_0000};
       W_SUP_SWEEP: return '{16'h02AC, 1'b0, 32'h000F_FFFF, 32'h0002_1937};

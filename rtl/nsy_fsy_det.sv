@@ -1,5 +1,6 @@
 module nsy_fsy_det
   import nsy_pkg::*;
+  import nsy_fsy_pkg::*;
 #(
     localparam int unsigned A_ENDS = 8,
     localparam int unsigned B_ENDS = 12,
@@ -150,25 +151,21 @@ module nsy_fsy_det
   // s5 candidate per lane and best lane of the step
   logic [SYM_PER_BEAT-1:0] cand;
   logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] cand_metric;
+  // verilator lint_off UNUSEDSIGNAL
+  // the search needs only the lane of the best candidate
+  best_t best;
+  // verilator lint_on UNUSEDSIGNAL
   logic best_valid;
   logic [2:0] best_lane;
-  logic [METRIC_W-1:0] best_metric;
 
   always_comb begin
     for (int j = 0; j < SYM_PER_BEAT; j++) begin
       cand[j] = sel_y_s4_q[j] ? det_y_s4_q[j] : det_x_s4_q[j];
       cand_metric[j] = sel_y_s4_q[j] ? ay_s4_q[j] : ax_s4_q[j];
     end
-    best_valid  = 1'b0;
-    best_lane   = 3'd0;
-    best_metric = '0;
-    for (int j = 0; j < SYM_PER_BEAT; j++) begin
-      if (cand[j] && (!best_valid || cand_metric[j] > best_metric)) begin
-        best_valid  = 1'b1;
-        best_lane   = 3'(j);
-        best_metric = cand_metric[j];
-      end
-    end
+    best = best_of8(cand, cand_metric);
+    best_valid = best.valid;
+    best_lane = best.lane;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

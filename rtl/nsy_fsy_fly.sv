@@ -226,17 +226,38 @@ module nsy_fsy_fly
   assign close_now = framed && !closed_q && (rem_q > FLEN_W'(7)) &&
       (pos_q + POS_W'(7) >= POS_W'(win_hi));
 
+  // distance to the next pilot, the candidates are formed in parallel
+  logic signed [DIST_W+1:0] dist_base;
+  logic signed [DIST_W+1:0] dist_plus;
+  logic signed [DIST_W+1:0] dist_plus2;
+  logic signed [DIST_W+1:0] dist_minus;
+  logic pilot_behind;
+  logic [DIST_W-1:0] dist_step;
+
+  assign dist_base = $signed({2'b00, dist_q}) - (DIST_W + 2)'(advance);
+  assign dist_plus = dist_base + $signed((DIST_W + 2)'(spacing));
+  assign dist_plus2 = dist_base + $signed((DIST_W + 2)'({spacing, 1'b0}));
+  assign dist_minus = dist_base - $signed((DIST_W + 2)'(spacing));
+  assign pilot_behind = ((POS_W + 1)'(pos_q) + (POS_W + 1)'(dist_q) >=
+      (POS_W + 1)'(spacing) + (POS_W + 1)'(64));
+
   always_comb begin
-    logic signed [DIST_W:0] dist_trial;
-    logic [POS_W:0] pilot_before;
+    if (dist_base < 0) begin
+      dist_step = DIST_W'((dist_plus < 0) ? dist_plus2 : dist_plus);
+    end else if (dist_minus >= 0 && pilot_behind) begin
+      dist_step = DIST_W'(dist_minus);
+    end else begin
+      dist_step = DIST_W'(dist_base);
+    end
+  end
+
+  always_comb begin
     pos_next = pos_q;
     rem_next = rem_q;
     fnum_next = fnum_q;
     dist_next = dist_q;
     prbs_next = prbs_q;
     closed_next = closed_q;
-    dist_trial = '0;
-    pilot_before = '0;
     if (detect) begin
       pos_next = POS_W'(71 - det_lane);
       rem_next = frame_len - FLEN_W'(71 - det_lane);
@@ -255,23 +276,9 @@ module nsy_fsy_fly
         prbs_next = PRBS_SEED_X;
         closed_next = 1'b0;
       end else begin
-        pos_next   = POS_W'($signed({1'b0, pos_q}) + (POS_W + 1)'(advance));
-        rem_next   = FLEN_W'(rem_trial);
-        dist_trial = $signed({1'b0, dist_q}) - (DIST_W + 1)'(advance);
-        if (dist_trial < 0) begin
-          dist_trial = dist_trial + $signed({3'b000, spacing});
-        end
-        if (dist_trial < 0) begin
-          dist_trial = dist_trial + $signed({3'b000, spacing});
-        end
-        pilot_before = (POS_W + 1)'(pos_q) + (POS_W + 1)'(dist_q) - (POS_W + 1)'(spacing);
-        if ((dist_trial >= $signed(
-                {3'b000, spacing}
-            )) && (pilot_before >= (POS_W + 1)'(64)) &&
-                (pilot_before < (POS_W + 1)'(1) << POS_W)) begin
-          dist_trial = dist_trial - $signed({3'b000, spacing});
-        end
-        dist_next = DIST_W'(dist_trial);
+        pos_next  = POS_W'($signed({1'b0, pos_q}) + (POS_W + 1)'(advance));
+        rem_next  = FLEN_W'(rem_trial);
+        dist_next = dist_step;
       end
     end
   end

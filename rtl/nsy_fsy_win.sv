@@ -62,17 +62,13 @@ module nsy_fsy_win
   logic [2:0] step_best_lane;
   logic [METRIC_W-1:0] step_best_metric;
 
+  best_t step_best;
+
   always_comb begin
-    step_best_valid  = 1'b0;
-    step_best_lane   = '0;
-    step_best_metric = '0;
-    for (int i = 0; i < SYM_PER_BEAT; i++) begin
-      if (win7_valid_q[i] && (!step_best_valid || win7_metric_q[i] > step_best_metric)) begin
-        step_best_valid  = 1'b1;
-        step_best_lane   = 3'(i);
-        step_best_metric = win7_metric_q[i];
-      end
-    end
+    step_best = best_of8(win7_valid_q, win7_metric_q);
+    step_best_valid = step_best.valid;
+    step_best_lane = step_best.lane;
+    step_best_metric = step_best.metric;
   end
 
   logic win8_valid_q;

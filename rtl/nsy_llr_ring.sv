@@ -92,21 +92,29 @@ module nsy_llr_ring
   logic [FNUM_W-1:0] fnum_next;
   logic rewind_ram;
   logic rewound;
-  logic [31:0] drop_add;
   logic [31:0] discard_add;
 
   assign act = (beat_en && frame_place_valid_l3) || flush_close;
 
+  // the step is at most 3 grid beats, so at most two codeword lengths wrap
   function automatic logic [BIC_W-1:0] bic_add(input logic [BIC_W-1:0] bic, input logic [2:0] add,
                                                input logic [BIC_W:0] total);
-    logic [BIC_W+2:0] value;
-    value = (BIC_W + 3)'(bic) + (BIC_W + 3)'(add);
-    for (int k = 0; k < SPAN; k++) begin
-      if (value >= (BIC_W + 3)'(total)) begin
-        value = value - (BIC_W + 3)'(total);
-      end
+    logic signed [BIC_W+2:0] sum;
+    logic signed [BIC_W+2:0] less_one;
+    logic signed [BIC_W+2:0] less_two;
+    sum = (BIC_W + 3)'(bic) + (BIC_W + 3)'(add);
+    less_one = sum - (BIC_W + 3)'(total);
+    less_two = sum - (BIC_W + 3)'({total, 1'b0});
+    if (total == (BIC_W + 1)'(1)) begin
+      return '0;
     end
-    return BIC_W'(value);
+    if (less_two >= 0) begin
+      return BIC_W'(less_two);
+    end
+    if (less_one >= 0) begin
+      return BIC_W'(less_one);
+    end
+    return BIC_W'(sum);
   endfunction
 
   // placed llrs shifted to fill positions, zero fill marked forced
@@ -359,10 +367,6 @@ module nsy_llr_ring
   assign fnum_next = fnum_b0;
   assign rewound = rewind_a || rewind_b || close_c_drop;
   assign rewind_ram = ((rewind_a || rewind_b) && in_ram_q) || (close_c_drop && in_ram_b);
-  assign drop_add = (overflow ? dropped - 32'(drop_rest != '0) : 32'd0) + 32'(close_a_drop) +
-      32'(close_c_drop) + 32'(pending_a && !frame_place_discard_before_l3) +
-      32'(pending_a && flush_close && frame_place_discard_before_l3) + 32'(pending_done_b) +
-      32'(pending_c);
   assign discard_add = (act && !flush_close ? 32'(frame_place_discard_l3) : 32'd0) +
       (discard_a ? 32'(ic_head) : 32'd0) +
       (pending_a && !flush_close && frame_place_discard_before_l3 ? 32'(ic_head) : 32'd0);
@@ -430,6 +434,36 @@ module nsy_llr_ring
     end
   end
 
+  // counters take their terms one cycle late to keep the sums off the placement path
+  logic [2:0] drop_terms_q;
+  logic [2:0] dropped_q;
+  logic overflow_q;
+  logic rest_q;
+  logic [31:0] discard_add_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_terms_q <= '0;
+      dropped_q <= '0;
+      overflow_q <= 1'b0;
+      rest_q <= 1'b0;
+      discard_add_q <= '0;
+      ring_drop_count <= '0;
+      ring_discard_count <= '0;
+    end else begin
+      drop_terms_q <= act ? 3'(close_a_drop) + 3'(close_c_drop) +
+          3'(pending_a && (!frame_place_discard_before_l3 || flush_close)) +
+          3'(pending_done_b) + 3'(pending_c) : 3'd0;
+      dropped_q <= 3'(dropped);
+      overflow_q <= act && overflow;
+      rest_q <= (drop_rest != '0);
+      discard_add_q <= act ? discard_add : 32'd0;
+      ring_drop_count <= ring_drop_count + 32'(drop_terms_q) +
+          (overflow_q ? 32'(dropped_q) - 32'(rest_q) : 32'd0);
+      ring_discard_count <= ring_discard_count + discard_add_q;
+    end
+  end
+
   // array writer, blocked in a cycle that rewinds
   logic push;
   logic [FIFO_PTR_W-1:0] space_used;
@@ -472,8 +506,6 @@ module nsy_llr_ring
       cw_addr_q <= '0;
       open_in_ram_q <= 1'b0;
       ring_fifo_commit <= '0;
-      ring_drop_count <= '0;
-      ring_discard_count <= '0;
       ring_cw_count <= '0;
     end else begin
       if (act) begin
@@ -485,8 +517,7 @@ module nsy_llr_ring
         cwid_q <= cwid_next;
         cw_first_q <= cw_first_next;
         fnum_q <= fnum_next;
-        ring_drop_count <= ring_drop_count + drop_add;
-        ring_discard_count <= ring_discard_count + discard_add;
+
       end
       if (act && (rewound || phase_a || close_after_any || cwid_next != cwid_q)) begin
         open_in_ram_q <= 1'b0;

@@ -29,8 +29,10 @@ module nsy_mpower
   logic signed [15:0] bpsk_im_s2;
   logic signed [U_W-1:0] half_re_s2;
   logic signed [U_W-1:0] half_im_s2;
-  logic signed [U_W:0] sum_u;
-  logic signed [U_W:0] diff_u;
+  logic signed [U_W-1:0] half_re_short;
+  logic signed [U_W-1:0] half_im_short;
+  logic signed [U_W:0] sum_u_s2;
+  logic signed [U_W:0] diff_u_s2;
   logic signed [P_W-1:0] fourth_re_s3;
   logic signed [P_W-1:0] fourth_im_s3;
   logic signed [15:0] bpsk_re_s3;
@@ -61,22 +63,26 @@ module nsy_mpower
   assign half_re = (square_re_s1 + SQ_W'(64)) >>> 7;
   assign half_im = (square_im_s1 + SQ_W'(64)) >>> 7;
 
+  assign half_re_short = $signed(half_re[U_W-1:0]);
+  assign half_im_short = $signed(half_im[U_W-1:0]);
+
+  // the sum and difference for the fourth power are formed here, so the next
+  // stage holds the multiply alone
   always_ff @(posedge clk) begin
     if (beat_en) begin
       bpsk_re_s2 <= $signed(bpsk_re[15:0]);
       bpsk_im_s2 <= $signed(bpsk_im[15:0]);
-      half_re_s2 <= $signed(half_re[U_W-1:0]);
-      half_im_s2 <= $signed(half_im[U_W-1:0]);
+      half_re_s2 <= half_re_short;
+      half_im_s2 <= half_im_short;
+      sum_u_s2   <= (U_W + 1)'(half_re_short) + (U_W + 1)'(half_im_short);
+      diff_u_s2  <= (U_W + 1)'(half_re_short) - (U_W + 1)'(half_im_short);
     end
   end
 
   // fourth power
-  assign sum_u  = (U_W + 1)'(half_re_s2) + (U_W + 1)'(half_im_s2);
-  assign diff_u = (U_W + 1)'(half_re_s2) - (U_W + 1)'(half_im_s2);
-
   always_ff @(posedge clk) begin
     if (beat_en) begin
-      fourth_re_s3 <= P_W'(sum_u * diff_u);
+      fourth_re_s3 <= P_W'(sum_u_s2 * diff_u_s2);
       fourth_im_s3 <= P_W'(half_re_s2 * half_im_s2) <<< 1;
       bpsk_re_s3   <= bpsk_re_s2;
       bpsk_im_s3   <= bpsk_im_s2;

@@ -86,6 +86,7 @@ module nsy_sup_seq
   logic ev_timeout_q;
 
   logic ctl_flush_q;
+  logic ctl_llr_flush_q;
   logic ctl_freq_load_q;
   logic initial_load_q;
   logic initial_load;
@@ -273,6 +274,7 @@ module nsy_sup_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_flush_q <= 1'b1;
+      ctl_llr_flush_q <= 1'b1;
       ctl_freq_load_q <= 1'b0;
       initial_load_q <= 1'b0;
       ctl_freq_q <= '0;
@@ -286,6 +288,7 @@ module nsy_sup_seq
       sts_locks_q <= '0;
     end else begin
       ctl_flush_q <= state_q == SUP_IDLE;
+      ctl_llr_flush_q <= state_q inside {SUP_IDLE, SUP_AGC, SUP_SWEEP, SUP_TIMING, SUP_CMA, SUP_CARRIER};
       ctl_freq_load_q <= initial_load || sweep_seq_load;
       initial_load_q <= initial_load;
       ctl_freq_q <= csr_seq_cfg.nco_freq + sweep_seq_offset;
@@ -367,7 +370,7 @@ module nsy_sup_seq
     sup_fsy_ctl.hold = ctl_hold_q;
 
     sup_llr_ctl = '0;
-    sup_llr_ctl.flush = ctl_flush_q;
+    sup_llr_ctl.flush = ctl_llr_flush_q;
   end
 
   assign seq_idle = state_q == SUP_IDLE;

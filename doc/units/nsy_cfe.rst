@@ -312,6 +312,11 @@ halves of ``front_step``. Lane phases are formed from f by shifts and one add
 each, and the only recurrences are the adds of F, Θ, the window sum and the
 loop registers.
 
+The submodules for the M-th power, the derotator, the estimator, the CORDIC
+and the loop filter were synthesized alone with the ASAP7 flow at the slow
+corner, without placement. Their register-to-register paths close at 2.22 ns
+with at least 0.35 ns of slack. The unit as a whole has not been synthesized.
+
 Verification
 ------------
 

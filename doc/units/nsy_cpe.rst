@@ -243,12 +243,11 @@ erasure, and faded beats stay marked by their fade bit.
 Pilot stage
 -----------
 
-``fsy_cpe_timing`` gives the frame position of symbol 0 of the second beat
-that nsy_cpe emits in the same cycle or later, the first beat that a
-hand-over starting in that cycle would reach. Pilot-aided correction is not
-built. It will take its place in
-the final stage, after the ambiguity rotation, and ``pilots_on`` and
-``pilot_spacing`` have no effect until then.
+``fsy_cpe_timing`` gives the frame position of symbol 0 of the second beat that
+nsy_cpe emits in the same cycle or later, the first beat that a hand-over
+starting in that cycle would reach. Pilot-aided correction is not built. It
+will take its place in the final stage, after the ambiguity rotation, and
+``pilots_on`` and ``pilot_spacing`` have no effect until then.
 
 Causal estimate
 ---------------
@@ -319,6 +318,13 @@ holds at most one 16x16 multiply or two adder levels up to 23 bits. The CORDIC
 runs two iterations per stage, and there are 16 CORDICs for the centred
 estimates and two for the causal ones. The delay lines of prefix sums and of
 symbols use ``nsy_ram_1r1w`` (32 entries).
+
+The M-th power, derotator, CORDIC, unwrap and prefix submodules (the last
+with the ASAP7 register-file macros behind ``nsy_ram_1r1w``) were synthesized
+alone with the ASAP7 flow at the slow corner, without placement. Their
+register-to-register paths, including those through the macros, close at
+2.22 ns with at least 0.75 ns of slack. The unit as a whole has not been
+synthesized.
 
 Verification
 ------------

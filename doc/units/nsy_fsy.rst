@@ -133,11 +133,13 @@ constant between flushes.
        value of 0 acts as 1.
    * - ``map_lead``
      - 6
-     - 16
+     - 48
      - ``L_map``, the number of beats from the beat on which
        ``fsy_eq_map.valid`` rises to the first beat at this unit's input that
-       carries the new map. It is fixed by the pipeline latencies of
-       ``nsy_eq``, ``nsy_cfe`` and ``nsy_cpe``.
+       carries the new map. It follows from the pipeline latencies of
+       ``nsy_eq``, ``nsy_cfe`` and ``nsy_cpe`` (6, 9 and 34 beats) and from
+       ``nsy_eq`` applying a request from the fifth beat it accepts after the
+       cycle three cycles before the rise, which gives 48.
 
 .. list-table:: ``fsy_ctl_t``
    :header-rows: 1
@@ -348,7 +350,7 @@ the old state and positions. The outcomes are:
 
 A miss in ``FSY_LOCK`` or ``FSY_HOLD`` that brings misses to ``miss_limit``
 returns the state to ``FSY_SEARCH``. On a hit at position ``q`` the decision
-step applies ``Δ = 63 - q``. A hit also makes the hand-over below. The beat
+step applies ``Δ = 63 - q``. A hit can also make a hand-over, as below. The beat
 tagged in the step that changes the state to search keeps its tags, and later
 beats are ``CLS_IDLE``.
 
@@ -563,8 +565,9 @@ Verification
 
 The testbench in ``dv/fsy`` drives symbol beats built from the frame format,
 with its own reference of positions, classes, frame numbers and transmitted
-signs. Between the hand-over pulse and the beat it names, the testbench plays
-the part of ``nsy_cpe`` and applies the reported quadrant from beat ``s + 8``.
+signs. The testbench plays the part of ``nsy_cpe`` and ``nsy_eq``: it applies
+a reported quadrant from beat ``s + 8`` and a requested map from ``L_map``
+beats after the pulse.
 The checker ``dv/checkers/nsy_fsy_chk.sv`` asserts that the flywheel wraps
 every ``F`` symbols while it runs without steps or slips, that positions stay
 inside the frame, that search tags nothing, that the state moves only on steps
@@ -595,5 +598,7 @@ and that hand-over pulses last one beat.
    * - A symbol lost in a fade, pilots at spacing 16, SP-BPSK and SP-QPSK
      - The pilot alignment check steps the position and the tags agree with
        the transmitted frame again after 40 beats.
-
-DP stream mapping is covered by the model comparison, not by this testbench.
+   * - DP-QPSK with the two streams crossed, pilots at spacing 32
+     - One map request with ``swap`` set and no delay, applied by the
+       testbench ``L_map`` beats after the pulse, and both output streams
+       carry the right signs from the first delivered frame on.

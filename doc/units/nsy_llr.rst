@@ -300,13 +300,19 @@ an earlier edge.
 * The writer moves the oldest complete buffer beat into the array on edge
   ``W`` when the words written before ``W``, less the reads issued before
   ``W`` and less one more if a read is issued on ``W``, number fewer than
-  512. It does not move a beat on an edge whose placement removes the beats of
-  a dropped or discarded codeword.
+  512. It does not move a beat on an edge on which an open codeword (one that
+  holds placed LLRs) is dropped or discarded, wherever its beats are (write
+  buffer, array or both).
 * A word with the last flag written on edge ``E`` commits its codeword, and
-  the first read of it can be issued on edge ``E + 1``.
+  the first read of it can be issued on edge ``E + 1``. The last flag is
+  always set in the write buffer, before the word is moved: a close marks the
+  partly filled beat, or, on a beat boundary, adds a zero beat that carries
+  the flag. A beat completed or closed on edge ``P`` can be moved from edge
+  ``P + 1`` on.
 * The reader issues a read on edge ``R`` when a committed word is unread and
   the reads issued on edge ``R - 1`` plus the words waiting before ``R``
-  number fewer than 3. The word of a read on edge ``R`` is waiting from edge
+  number fewer than 3. A word that the output register takes on edge ``R``
+  still counts as waiting for this test. The word of a read on edge ``R`` is waiting from edge
   ``R + 1`` on.
 * The output register loads on every edge where it is empty or its beat is
   taken (``tvalid`` and ``tready`` before the edge). It loads the next closing
@@ -351,6 +357,9 @@ Status
      - 32
      - Codewords committed to the FIFO, modulo 2^32.
 
+``cw_count`` changes on the edge that commits. ``drop_count`` and
+``discard_count`` change one edge after the placement edge of their event.
+
 Latency
 -------
 
@@ -368,7 +377,8 @@ Latency
      - at least 4 cycles with an empty FIFO (write, read, buffer, output
        register)
 
-There is no feedback loop in the LLR path.
+The noise estimate has no feedback. The placement state (fill position, codeword
+position and write buffer pointers) closes its loop in one beat.
 
 Verification
 ------------

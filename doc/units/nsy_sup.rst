@@ -150,10 +150,15 @@ timer.
 Controls per state
 ~~~~~~~~~~~~~~~~~~
 
-Every flush output (``sup_*_ctl.flush``) is high exactly while the state
-register holds ``SUP_IDLE``, one clock later. A unit clears its state on every
-clock in which its flush is high, whether or not a beat is valid, because the
-units upstream of it are flushed too and deliver no beats.
+Every flush output (``sup_*_ctl.flush``) except that of nsy_llr is high
+exactly while the state register holds ``SUP_IDLE``, one clock later. A unit
+clears its state on every clock in which its flush is high, whether or not a
+beat is valid, because the units upstream of it are flushed too and deliver no
+beats. ``llr.flush`` is also high in ``SUP_AGC`` to ``SUP_CARRIER``, so no
+codeword leaves the block before carrier lock. Codewords delivered in
+``SUP_FRAME``, while frame lock is confirmed and DD-LMS and the phase
+resolution settle, can still carry decision errors. Output is reliable from
+``ev_lock`` (entry to ``SUP_TRACK``) on.
 
 =================  ======  ======  ======  ======  ======  =======  ======  ======
 Control            IDLE    AGC     SWEEP   TIMING  CMA     CARRIER  FRAME   TRACK
@@ -162,6 +167,7 @@ Control            IDLE    AGC     SWEEP   TIMING  CMA     CARRIER  FRAME   TRAC
 ``eq.cma_en``      0       0       0       1       1       1        0       0
 ``eq.dd_en``       0       0       0       0       0       0        1       1
 ``cfe.loop_en``    0       0       0       0       1       1        1       1
+``llr.flush``      1       1       1       1       1       1        0       0
 =================  ======  ======  ======  ======  ======  =======  ======  ======
 
 ``SUP_HOLDOVER`` drives the ``SUP_TRACK`` values and in addition sets
@@ -238,6 +244,14 @@ state register holds ``SUP_IDLE``, and a tick in clock c updates them (in
 clock c + 2) only if the state register holds another state in clocks c, c + 1
 and c + 2. Thresholds are sampled one clock after the tick.
 
+The reset thresholds follow the status scales of the units. ``vv_thresh`` is
+512, half of the VV magnitude of a clean window at the reset ``win_len`` of 32
+symbols and the nsy_eq output modulus of 256 (1,024). ``freq_thresh`` is
+0xFFFF, so the frequency flag follows ``freq_valid`` alone, because the
+``variance`` of nsy_cfe at low SNR overlaps its values at high SNR and gives
+no useful lock test at a fixed threshold. Carrier lock then rests on the VV
+flag.
+
 Acquisition budget
 ------------------
 
@@ -248,16 +262,16 @@ as follows.
 =================================================  =======
 Step                                               Symbols
 =================================================  =======
-AGC                                                2,048
+AGC                                                4,096
 sweep                                              16,384
 timing and CMA, concurrent                         16,384
 carrier (frequency and VV lock)                    16,384
 pipeline latency, DDC output to nsy_fsy            2,048
 lock dwell, six detectors at the reset dwell       2,048
-total                                              55,296
+total                                              57,344
 =================================================  =======
 
-The remaining 10,240 symbols are margin. Frame search then finds a preamble
+The remaining 8,192 symbols are margin. Frame search then finds a preamble
 within one frame period and delivers that frame at once.
 
 Timeouts count ticks, and one tick is 16 DDC-output samples, which is 16/S
@@ -268,7 +282,7 @@ the same allotment in symbols.
 =====================  ===========  ==========================================
 Timeout                Reset value  Symbols at S = 2
 =====================  ===========  ==========================================
-``agc_timeout``        256          2,048
+``agc_timeout``        512          4,096
 ``sweep_timeout``      2,048        16,384
 ``timing_timeout``     2,048        16,384, shared with CMA
 ``cma_timeout``        2,048        16,384 after timing lock
@@ -572,7 +586,8 @@ acquisition disabled and reset     flush held while ``acq_en`` is low, 257
 =================================  =============================================
 
 The bound checker ``dv/checkers/nsy_sup_chk.sv`` asserts in every test that all
-flush outputs are equal and high in reset, that no loop is enabled during a
+flush outputs but that of nsy_llr are equal and high in reset, that nsy_llr is
+flushed whenever the others are, that no loop is enabled during a
 flush, that ``cma_en`` and ``dd_en`` are exclusive, that ``freq_load`` is a
 held only with a stable frequency and never during flush, that ``ended`` implies ``active`` and
 ``fade`` follows the window, that the holdover levels move together, and that

@@ -541,8 +541,10 @@ detector, loop filter, long window, slip gate and the repacker with its full
 88-bit slots) was synthesized alone with Yosys and the ABC speed script on the
 ASAP7 RVT cells at the slow corner and timed with OpenSTA before placement at
 2,222 ps. The worst register-to-register slack was 759 ps (detector). The
-glue in nsy_tr (tap select, markers, output beat) and the placed design have
-not been timed yet. A T/2 sample leaves at the earliest with the
+logic of nsy_tr itself, timed with the submodules removed and 30 % of the
+period as input and output delay, had 1,084 ps slack (output beat). That run
+dropped the tap select, which only feeds the interpolators, so the tap select
+and the placed design have not been timed. A T/2 sample leaves at the earliest with the
 repacker step at beat w+15, 14 beats after the newest input beat it depends
 on, and later by the beats it waits in the repacker (at most two). The Gardner
 loop latency is 20 beats.
@@ -634,4 +636,8 @@ equals the next expected number (no loss, duplicate or reorder), that the fill
 equals the words held, that a beat is emitted exactly when 16 (here 4) words
 are available and that the held words are the next ones in order. The
 environment assumes at most five words per beat and no overflow, which the
-slip gate guarantees.
+slip gate guarantees. A second run checks that guarantee: the slip gate and
+the repacker together, at four lanes with any count of up to five outputs per
+beat, never offer the repacker more than its 12 slots. That check is a bounded
+model check of 40 beats from reset (the largest reachable fill, 8, is reached
+within 8 beats); k-induction did not close without further invariants.

@@ -23,12 +23,13 @@ module nsy_csr_chk
 
   assign pending = psel && !(penable && pready);
 
-  // no transfer accepted in reset
+  // no transfer accepted in reset, checked from the second reset clock because
+  // the first may follow a reset that began without an edge
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !pready);
 
   a_irq_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !irq);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !irq);
 
   // master holds the transfer until it completes
   a_stable_request :

@@ -21,7 +21,7 @@ module nsy_sup_chk
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  logic [8:0] flushes;
+  logic [7:0] flushes;
 
   assign flushes = {
     sup_ain_ctl.flush,
@@ -31,16 +31,23 @@ module nsy_sup_chk
     sup_eq_ctl.flush,
     sup_cfe_ctl.flush,
     sup_cpe_ctl.flush,
-    sup_fsy_ctl.flush,
-    sup_llr_ctl.flush
+    sup_fsy_ctl.flush
   };
 
   // one flush for every unit
   a_flush_together :
   assert property (@(posedge clk) disable iff (!rst_n) flushes == '0 || flushes == '1);
 
+  // reset values from the second reset clock, the first may follow a reset without an edge
+  // nsy_llr stays flushed until carrier lock
+  a_llr_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) sup_ddc_ctl.flush |-> sup_llr_ctl.flush);
+
+  a_llr_flush_in_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> sup_llr_ctl.flush);
+
   a_flush_in_reset :
-  assert property (@(posedge clk) !rst_n |-> flushes == '1);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> flushes == '1);
 
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n) sup_csr_sts.state <= SUP_HOLDOVER);
@@ -83,7 +90,7 @@ module nsy_sup_chk
   assert property (@(posedge clk) disable iff (!rst_n) sup_csr_sts.ev_expire |-> sup_csr_sts.ev_loss);
 
   a_outputs_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !stamp_valid && !freq_report_valid);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !stamp_valid && !freq_report_valid);
 
 endmodule
 

@@ -8,6 +8,7 @@ UNIT_TESTS += test-csr
 test-csr:
 	mkdir -p $(CSR_BUILD)
 	$(PYTHON) sw/gen_regs_header.py --check sw/nsy_regs.yaml sw/nsy_regs.h
+	$(CC) -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c sw/nsy_regs.h
 	$(PYTHON) dv/csr/gen_csr_expect.py sw/nsy_regs.yaml $(RTL_DIR)/nsy_pkg.sv $(CSR_BUILD)/csr_expect.svh
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module csr_tb \
 	  -Mdir $(CSR_BUILD)/obj -I$(CSR_BUILD) -CFLAGS -I$(CURDIR)/sw -CFLAGS -O0 \

@@ -55,6 +55,12 @@ module tb_fsy;
   int sparse;
   int qpsk;
   bit pilot_bits[];
+  bit pilot_bits_y[];
+  int dual;
+  int chan_cross;
+  longint map_from;
+  int map_swap;
+  int map_pulses;
 
   // emulated nsy_cpe ambiguity correction
   int fix_quadrant;
@@ -97,19 +103,21 @@ module tb_fsy;
   endfunction
 
   // transmitted signs of rails re and im, +1 for bit 0
-  task automatic tx_signs(input longint g, output int sign_re, output int sign_im);
+  task automatic tx_signs(input longint g, input int stream, output int sign_re,
+                          output int sign_im);
     int pos;
     int bit_re;
     int bit_im;
-    bit_re = int'(hash(g, 1) & 1);
-    bit_im = int'(hash(g, 2) & 1);
+    bit_re = int'(hash(g, 1 + 10 * stream) & 1);
+    bit_im = int'(hash(g, 2 + 10 * stream) & 1);
     if (g >= first_start) begin
       pos = int'((g - first_start) % frame_len);
       if (pos < PREAMBLE_LEN) begin
-        bit_re = int'(cfg.pattern_a[pos]);
+        bit_re = (stream == 0) ? int'(cfg.pattern_a[pos]) : int'(cfg.pattern_b[pos]);
         bit_im = bit_re;
       end else if (class_of(pos) == int'(CLS_PILOT)) begin
-        bit_re = int'(pilot_bits[(pos-64)/pilot_spacing_int]);
+        bit_re = (stream == 0) ? int'(pilot_bits[(pos-64)/pilot_spacing_int]) :
+            int'(pilot_bits_y[(pos-64)/pilot_spacing_int]);
         bit_im = bit_re;
       end
     end
@@ -126,17 +134,24 @@ module tb_fsy;
     beat = '0;
     quadrant = (n >= fix_from) ? (chan_quadrant - fix_quadrant_next) & 3 :
         (chan_quadrant - fix_quadrant) & 3;
-    for (int i = 0; i < SYM_PER_BEAT; i++) begin
+    for (int k = 0; k < 2 * SYM_PER_BEAT; k++) begin
       longint g;
+      int i;
+      int stream;
+      int out_y;
       int sign_re;
       int sign_im;
       int re;
       int im;
       int rot_re;
       int rot_im;
+      i = k % SYM_PER_BEAT;
+      stream = k / SYM_PER_BEAT;
+      if (stream == 1 && dual == 0) continue;
+      out_y = stream ^ (chan_cross ^ ((n >= map_from) ? map_swap : 0));
       g = 8 * n + i;
       if (lost_at >= 0 && n >= lost_at) g = g + 1;
-      tx_signs(g, sign_re, sign_im);
+      tx_signs(g, stream, sign_re, sign_im);
       if (nosig_from >= 0 && n >= nosig_from) begin
         re = noise(g, 3);
         im = noise(g, 4);
@@ -165,8 +180,13 @@ module tb_fsy;
           rot_im = im;
         end
       endcase
-      beat.x[i].re = SYM_W'(rot_re);
-      beat.x[i].im = SYM_W'(rot_im);
+      if (out_y != 0) begin
+        beat.y[i].re = SYM_W'(rot_re);
+        beat.y[i].im = SYM_W'(rot_im);
+      end else begin
+        beat.x[i].re = SYM_W'(rot_re);
+        beat.x[i].im = SYM_W'(rot_im);
+      end
     end
     beat.side.tag  = TAG_W'(n);
     beat.side.fade = (fade_len > 0 && n >= fade_from && n < fade_from + fade_len);
@@ -221,9 +241,14 @@ module tb_fsy;
       if (true_frame == first_frame && !out_beat.frm.tentative) err_tentative++;
       if (true_frame >= first_frame + 2 && out_beat.frm.tentative) err_tentative++;
       if (cls == int'(CLS_PAYLOAD) && (nosig_from < 0 || b < nosig_from)) begin
-        tx_signs(g, sign_re, sign_im);
+        tx_signs(g, 0, sign_re, sign_im);
         if ((out_beat.sym.x[i].re < 0) != (sign_re < 0)) err_symbols++;
         if (qpsk != 0 && ((out_beat.sym.x[i].im < 0) != (sign_im < 0))) err_symbols++;
+        if (dual != 0) begin
+          tx_signs(g, 1, sign_re, sign_im);
+          if ((out_beat.sym.y[i].re < 0) != (sign_re < 0)) err_symbols++;
+          if (qpsk != 0 && ((out_beat.sym.y[i].im < 0) != (sign_im < 0))) err_symbols++;
+        end
       end
     end
     if (out_beat.frm.cls != '0) framed_beats++;
@@ -259,6 +284,11 @@ module tb_fsy;
       fix_quadrant = fix_quadrant_next;
       fix_quadrant_next = (fix_quadrant_next + int'(amb.quadrant[0])) & 3;
       fix_from = t + 2;
+    end
+    if (eq_map.valid) begin
+      map_pulses++;
+      map_swap = int'(eq_map.swap);
+      map_from = t + longint'(cfg.map_lead);
     end
     if (sts.state == FSY_SEARCH && fnum_known) search_after_loss = 1;
   endtask
@@ -307,6 +337,11 @@ module tb_fsy;
     int unsigned r;
     mode = scenario_mode;
     qpsk = (scenario_mode == MODE_SP_QPSK || scenario_mode == MODE_DP_QPSK) ? 1 : 0;
+    dual = (scenario_mode == MODE_DP_BPSK || scenario_mode == MODE_DP_QPSK) ? 1 : 0;
+    chan_cross = 0;
+    map_from = 64'h7fff_ffff_ffff;
+    map_swap = 0;
+    map_pulses = 0;
     frame_len = length;
     first_start = offset;
     chan_quadrant = quadrant;
@@ -320,9 +355,15 @@ module tb_fsy;
     cfg.pilot_spacing = PSPC_W'(spacing);
     pilot_spacing_int = spacing;
     pilot_bits = new[length / 16 + 2];
+    pilot_bits_y = new[length / 16 + 2];
     r = 32'(PRBS_SEED_X);
     foreach (pilot_bits[k]) begin
       pilot_bits[k] = r[14];
+      r = {17'd0, r[13:0], r[14] ^ r[13]};
+    end
+    r = 32'(PRBS_SEED_Y);
+    foreach (pilot_bits_y[k]) begin
+      pilot_bits_y[k] = r[14];
       r = {17'd0, r[13:0], r[14] ^ r[13]};
     end
     fix_quadrant = 0;
@@ -420,6 +461,15 @@ module tb_fsy;
     run_beats(128 * 12);
     finish_scenario("holdover", 4, 1'b0, 0);
     expect_check("holdover search", search_after_loss == 1);
+
+    // dp streams crossed, the map request swaps them back
+    start_scenario(1024, 299, MODE_DP_QPSK, 0, 1'b1, 32);
+    chan_cross = 1;
+    run_beats(128 * 6);
+    finish_scenario("dp crossed", 4, 1'b0, 0);
+    expect_check("dp crossed map",
+                 map_pulses == 1 && map_swap == 1 && eq_map.delay_x == 0 &&
+                 eq_map.delay_y == 0 && sts.degenerate == 1'b0);
 
     // a symbol lost in a fade, realigned by the pilots
     start_scenario(1024, 299, MODE_SP_BPSK, 0, 1'b1, 16);

@@ -10,7 +10,7 @@ UNIT_TESTS += test-fsy
 test-fsy:
 	mkdir -p $(FSY_BUILD)
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_fsy \
-	  -Mdir $(FSY_BUILD)/obj -o Vtb_fsy \
+	  -CFLAGS -O1 -Mdir $(FSY_BUILD)/obj -o Vtb_fsy \
 	  $(FSY_RTL)/nsy_pkg.sv \
 	  $(addprefix $(FSY_RTL)/,$(shell cat $(FSY_RTL)/nsy_fsy.f)) \
 	  $(FSY_ROOT)/dv/checkers/nsy_fsy_chk.sv $(FSY_ROOT)/dv/fsy/tb_fsy.sv > $(FSY_BUILD)/build.log

@@ -10,7 +10,7 @@ UNIT_TESTS += test-llr
 test-llr:
 	mkdir -p $(LLR_BUILD)
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_llr \
-	  -Mdir $(LLR_BUILD)/obj -o Vtb_llr \
+	  -CFLAGS -O1 -Mdir $(LLR_BUILD)/obj -o Vtb_llr \
 	  $(LLR_RTL)/nsy_pkg.sv $(LLR_RTL)/nsy_ram_1r1w.sv \
 	  $(addprefix $(LLR_RTL)/,$(shell cat $(LLR_RTL)/nsy_llr.f)) \
 	  $(LLR_ROOT)/dv/checkers/nsy_llr_chk.sv $(LLR_ROOT)/dv/llr/tb_llr.sv > $(LLR_BUILD)/build.log

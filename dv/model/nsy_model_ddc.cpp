@@ -36,10 +36,7 @@ int32_t halfband_rail(const std::array<int32_t, 15>& x) {
 
 constexpr std::array<int32_t, 4> Ddc::COEF;
 
-Ddc::Ddc() {
-  table_ = quarter_table();
-  reset();
-}
+Ddc::Ddc() { reset(); }
 
 int32_t Ddc::sine(unsigned phase) {
   const auto& table = quarter_table();

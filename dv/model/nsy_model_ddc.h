@@ -81,7 +81,6 @@ class Ddc {
 
   void gearbox(const Pair& sample, unsigned n, uint16_t tag);
 
-  std::array<int32_t, 257> table_{};
   uint32_t freq_ = 0;
   uint32_t phase_ = 0;
   long beat_ = 0;

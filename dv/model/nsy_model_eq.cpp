@@ -52,8 +52,11 @@ void Eq::apply_updates(const EqCtl& ctl) {
       if (!x_filter && ctl.ortho) continue;
       for (unsigned tap = 0; tap < TAPS; ++tap) {
         Acc& acc = taps_[filter][tap];
-        acc.re = static_cast<int32_t>(sat(int64_t{acc.re} + update.delta[filter][tap].re, ACC_W));
-        acc.im = static_cast<int32_t>(sat(int64_t{acc.im} + update.delta[filter][tap].im, ACC_W));
+        const int64_t re = int64_t{acc.re} + update.delta[filter][tap].re;
+        const int64_t im = int64_t{acc.im} + update.delta[filter][tap].im;
+        acc.re = static_cast<int32_t>(sat(re, ACC_W));
+        acc.im = static_cast<int32_t>(sat(im, ACC_W));
+        if (acc.re != re || acc.im != im) ++saturations_;
       }
     }
   }
@@ -139,6 +142,8 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     for (unsigned index = 0; index < 3; ++index) {
       wx[index] = x_history_[2][13 + index];
       wy[index] = y_history_[2][13 + index];
+    }
+    for (unsigned index = 0; index < 2; ++index) {
       wx[19 + index] = x_history_[0][index];
       wy[19 + index] = y_history_[0][index];
     }

@@ -33,7 +33,7 @@ class Eq {
  public:
   static constexpr unsigned TAPS = 7;
   static constexpr unsigned FILTERS = 4;
-  static constexpr unsigned WINDOW = 22;
+  static constexpr unsigned WINDOW = 21;
   static constexpr unsigned OUTPUT_LATENCY = 6;
   static constexpr unsigned UPDATE_DELAY = 10;
   static constexpr unsigned DISPERSION_DELAY = 9;
@@ -69,6 +69,7 @@ class Eq {
   EqSts status() const;
   const TapSet& taps() const { return taps_; }
   long beats() const { return beat_; }
+  long saturations() const { return saturations_; }
 
  private:
   struct Update {
@@ -116,6 +117,7 @@ class Eq {
   EqMap request_{};
   std::deque<bool> accepted_history_;
   uint32_t dispersion_ = 0;
+  long saturations_ = 0;
   unsigned dispersion_count_ = 0;
 };
 

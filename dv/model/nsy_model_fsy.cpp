@@ -444,8 +444,7 @@ FsyCpeTiming Fsy::timing(uint64_t t, const FsyCfg& cfg) const {
   timing.pos = fly.pos;
   timing.fnum = fly.fnum;
 
-  // the position of beat t - 7 includes its own slip advance, read from "whose P and fnum
-  // belong to beat t - 7", while slips of later beats are not included
+  // the position of beat t - 7 includes its own slip advance, later slips are not seen yet
   if (raw_[t - 7].side.slip) {
     timing.pos += 8;
     if (timing.pos >= cfg.frame_len) {

@@ -19,7 +19,7 @@ struct FsyCfg {
   bool pilots_on = false;
   uint16_t pilot_spacing = 64;
   uint8_t miss_limit = 4;
-  uint8_t map_lead = 16;
+  uint8_t map_lead = 48;
 };
 
 struct FsyCtl {

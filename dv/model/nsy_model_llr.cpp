@@ -255,21 +255,19 @@ void Llr::step(const FrmBeat& in, Mode mode, const LlrCfg& cfg) {
   }
 }
 
-bool LlrFifo::forget(uint64_t cw) {
-  const size_t before = buffer_.size();
+void LlrFifo::forget(uint64_t cw) {
   for (auto it = buffer_.begin(); it != buffer_.end();) it = it->cw == cw ? buffer_.erase(it) : it + 1;
-  bool removed = buffer_.size() != before;
   if (writing_cw_ == cw && !writing_.empty()) {
     held_ -= static_cast<unsigned>(writing_.size());
     writing_.clear();
-    removed = true;
   }
-  return removed;
 }
 
 void LlrFifo::cycle(const LlrEvents* events, bool ready) {
   const bool taken = out_valid_ && ready;
   bool dropping = false;
+  const bool commit_due = commit_next_;
+  commit_next_ = false;
 
   // the writer sees the buffer as registered at the start of the cycle
   const bool movable = !buffer_.empty() && buffer_.front().complete;
@@ -277,18 +275,28 @@ void LlrFifo::cycle(const LlrEvents* events, bool ready) {
 
   // placement, checked against the buffer as it stood at the start of the cycle
   if (events) {
-    for (uint64_t cw : events->cut) dropping = forget(cw) || dropping;
+    // a cut or a drop of a codeword that already held LLRs stops the writer for the edge
+    for (uint64_t cw : events->cut) {
+      forget(cw);
+      dropping = true;
+    }
     std::vector<uint64_t> touched;
+    bool touched_open = false;
     unsigned opened = 0;
     for (const LlrEvents::Beat& key : events->reached) {
       if (dropped_.count(key.cw)) continue;
-      if (touched.empty() || touched.back() != key.cw) touched.push_back(key.cw);
+      if (touched.empty() || touched.back() != key.cw) {
+        touched.push_back(key.cw);
+        bool held_before = writing_cw_ == key.cw && !writing_.empty();
+        for (const Entry& entry : buffer_) held_before = held_before || entry.cw == key.cw;
+        touched_open = touched_open || held_before;
+      }
       bool present = false;
       for (const Entry& entry : buffer_) present = present || (entry.cw == key.cw && entry.beat == key.beat);
       if (!present) ++opened;
     }
     if (buffer_.size() + opened > BUFFER_BEATS) {
-      dropping = true;
+      dropping = dropping || touched_open;
       for (uint64_t cw : touched) {
         forget(cw);
         dropped_.insert(cw);
@@ -314,11 +322,11 @@ void LlrFifo::cycle(const LlrEvents* events, bool ready) {
           found = true;
         }
       }
-      // the last stored word already sits in the array when a close falls on a beat boundary
+      // the last stored word already sits in the array when a close falls on a beat
+      // boundary, so the codeword commits on the next edge
       if (!found && writing_cw_ == last.cw && !writing_.empty()) {
         writing_.back().zeros = last.zeros;
-        for (const Word& word : writing_) committed_.push_back(word);
-        writing_.clear();
+        commit_next_ = true;
       }
     }
   }
@@ -329,6 +337,13 @@ void LlrFifo::cycle(const LlrEvents* events, bool ready) {
     issued.push_back(committed_.front());
     committed_.pop_front();
     --held_;
+  }
+
+  // commit from a late last flag
+  if (commit_due) {
+    for (const Word& word : writing_) committed_.push_back(word);
+    writing_.clear();
+    ++commits_;
   }
 
   // writer moves the oldest complete beat
@@ -342,9 +357,14 @@ void LlrFifo::cycle(const LlrEvents* events, bool ready) {
     }
     writing_.push_back({entry.cw, entry.zeros});
     ++held_;
-    if (entry.last) {
+
+    // a last flag set on the same edge as the move reaches the word one edge later
+    if (front.last) {
       for (const Word& word : writing_) committed_.push_back(word);
       writing_.clear();
+      ++commits_;
+    } else if (entry.last) {
+      commit_next_ = true;
     }
   }
 

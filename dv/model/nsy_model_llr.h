@@ -49,8 +49,8 @@ struct LlrEvents {
   }
 };
 
-// LLR path, frame placement and codeword cutting; the reference sequence holds every
-// committed codeword, and a FIFO drop removes whole codewords from it
+// LLR path, frame placement and codeword cutting. The reference sequence holds every
+// committed codeword, and LlrFifo names the ones a stall drops from it.
 class Llr {
  public:
   static constexpr unsigned PLACE_LATENCY = 4;
@@ -146,6 +146,7 @@ class LlrFifo {
   void cycle(const LlrEvents* events, bool ready);
 
   bool dropped(uint64_t cw) const { return dropped_.count(cw) != 0; }
+  uint64_t commits() const { return commits_; }
   bool valid() const { return out_valid_; }
 
  private:
@@ -161,7 +162,7 @@ class LlrFifo {
     unsigned zeros;
   };
 
-  bool forget(uint64_t cw);
+  void forget(uint64_t cw);
 
   std::deque<Entry> buffer_;
   std::set<uint64_t> dropped_;
@@ -173,6 +174,8 @@ class LlrFifo {
   std::deque<Word> waiting_;
   bool out_valid_ = false;
   unsigned zeros_pending_ = 0;
+  uint64_t commits_ = 0;
+  bool commit_next_ = false;
 };
 
 }  // namespace nsy_model

@@ -170,7 +170,6 @@ bool Pol::step(const SmpBeat& in, Mode mode, const PolCfg& cfg, const PolCtl& ct
     if (n % window_length == 0) {
       window_ = Window{};
       window_.started = true;
-      window_.first = n;
       window_.discarded = load_now;
     }
     if (tag_in_fade(fade, source.side.tag)) window_.masked = true;
@@ -209,6 +208,7 @@ bool Pol::step(const SmpBeat& in, Mode mode, const PolCfg& cfg, const PolCtl& ct
       const int64_t alpha = rnd(c * c, 15);
       const int64_t beta = rnd(s * s, 15);
       estimate.frozen = std::min(alpha, beta) < cfg.alpha_min;
+      last_weaker_ = static_cast<uint16_t>(std::min(alpha, beta));
     }
     if (k == estimate.last + APPLY_DELAY) {
       theta_ = estimate.theta;

@@ -73,6 +73,8 @@ class Pol {
   long estimates() const { return estimates_; }
   long restores() const { return restores_; }
   long frozen_estimates() const { return frozen_estimates_; }
+  // min(alpha_n, beta_n) of the newest estimate
+  uint16_t last_weaker() const { return last_weaker_; }
 
  private:
   struct Entry {
@@ -85,7 +87,6 @@ class Pol {
 
   struct Window {
     bool started = false;
-    long first = 0;
     std::array<int64_t, 4> sums{};
     bool masked = false;
     bool discarded = false;
@@ -130,6 +131,7 @@ class Pol {
   long estimates_ = 0;
   long restores_ = 0;
   long frozen_estimates_ = 0;
+  uint16_t last_weaker_ = 0;
 };
 
 }  // namespace nsy_model

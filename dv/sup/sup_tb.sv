@@ -185,7 +185,7 @@ module sup_tb;
   task automatic check_controls(input string what, input bit track, input bit cma, input bit dd,
                                 input bit loop, input bit hold);
     check(
-        !ddc_ctl.flush && tr_ctl.track == track && eq_ctl.cma_en == cma && eq_ctl.dd_en == dd
+        !ddc_ctl.flush && llr_ctl.flush == !dd && tr_ctl.track == track && eq_ctl.cma_en == cma && eq_ctl.dd_en == dd
           && cfe_ctl.loop_en == loop && tr_ctl.holdover == hold && cfe_ctl.holdover == hold
           && ain_ctl.hold == hold && pol_ctl.freeze == hold && eq_ctl.freeze == hold
           && fsy_ctl.hold == hold,

@@ -5,16 +5,28 @@ VERILATOR ?= verilator
 TOP_OBJ := $(BUILD)/top
 TOP_BIN := $(TOP_OBJ)/Vnsy_top
 TOP_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
+TOP_BENCH_SV := dv/top/nsy_tb_top_probe.sv
+TOP_BENCH_CPP := dv/top/nsy_tb_top.cpp dv/top/nsy_tb_chain.cpp
+TOP_MODEL_CPP := $(addprefix dv/model/nsy_model_,ain.cpp ddc.cpp pol.cpp tr.cpp eq.cpp cfe.cpp cpe.cpp fsy.cpp llr.cpp top.cpp)
+TOP_ENV_CPP := dv/env/nsy_tx.cpp dv/env/nsy_channel.cpp
+TOP_HEADERS := $(wildcard dv/top/*.h dv/model/*.h dv/env/*.h) dv/model/tests/common/nsy_cmp_util.h sw/nsy_regs.h
 TOP_FLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module nsy_top -O2 \
-	-CFLAGS "-O1 -std=c++17 -I$(CURDIR)/sw -I$(CURDIR)/dv/top"
+	-CFLAGS "-O1 -std=c++17 -I$(CURDIR)/sw -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/model/tests/common -I$(CURDIR)/dv/env"
 
-TOP_TESTS += test-top-reset
+TOP_TESTS += test-top-reset test-top-chain
 
-$(TOP_BIN): $(shell syn/expand_f.py $(RTL_DIR)/nsy_top.f 2>/dev/null) $(TOP_CHECKERS) dv/top/nsy_tb_top.cpp dv/top/nsy_tb_apb.h sw/nsy_regs.h
+# the probe is bound into nsy_top for the testbench only, and the lock keeps the
+# parallel test runner from building the shared binary twice at once
+$(TOP_BIN): $(shell syn/expand_f.py $(RTL_DIR)/nsy_top.f 2>/dev/null) $(TOP_CHECKERS) $(TOP_BENCH_SV) $(TOP_BENCH_CPP) \
+	$(TOP_MODEL_CPP) $(TOP_ENV_CPP) $(TOP_HEADERS) dv/top/unit.mk
 	mkdir -p $(TOP_OBJ)
-	$(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) -F $(RTL_DIR)/nsy_top.f $(TOP_CHECKERS) $(CURDIR)/dv/top/nsy_tb_top.cpp -o Vnsy_top
+	flock $(TOP_OBJ)/.build.lock $(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) -F $(RTL_DIR)/nsy_top.f $(TOP_CHECKERS) $(TOP_BENCH_SV) \
+	  $(addprefix $(CURDIR)/,$(TOP_BENCH_CPP) $(TOP_MODEL_CPP) $(TOP_ENV_CPP)) -o Vnsy_top
 
-.PHONY: test-top-reset
+.PHONY: test-top-reset test-top-chain
 test-top-reset: $(TOP_BIN)
 	$(TOP_BIN) reset 1 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-chain: $(TOP_BIN)
+	$(TOP_BIN) chain 11 +verilator+rand+reset+2 +verilator+seed+7

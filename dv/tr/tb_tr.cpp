@@ -226,7 +226,12 @@ int run_open(const char *name, long double sps, long double ppm, int beats, int 
   h.signal = sig;
   h.gap = gap;
   h.top->holdover = 1;
-  for (int b = 0; b < beats; b++) h.send_beat();
+  int full_beats = 0;
+  for (int b = 0; b < beats; b++) {
+    h.send_beat();
+    full_beats += h.top->sts_full;
+  }
+  sc.check(full_beats == 0, "repacker never full at or below 16 outputs per beat", full_beats, 0);
   long long expected_beats = (long long)((beats - 16) * 16.0L * 2 / sps / 16) - 2;
   sc.check((long long)h.outs.size() >= expected_beats, "output beat count", h.outs.size(),
            expected_beats);
@@ -315,7 +320,12 @@ int case_slip(Score &sc) {
   h.signal = ramp;
   h.top->holdover = 1;
   const int beats = 600;
-  for (int b = 0; b < beats; b++) h.send_beat();
+  int full_beats = 0;
+  for (int b = 0; b < beats; b++) {
+    h.send_beat();
+    full_beats += h.top->sts_full;
+  }
+  sc.check(full_beats > 0, "repacker full seen", full_beats, 0);
   long long slips = 0;
   for (auto &o : h.outs) slips += o.slip;
   check_open_loop(h, step, sc, 2, true);

@@ -28,4 +28,6 @@ lint-tr:
 formal-tr:
 	@mkdir -p $(TR_BUILD)
 	sed 's|^rtl/|$(RTL_DIR)/|' dv/tr/repack.sby > $(TR_BUILD)/repack.sby
+	sed 's|^rtl/|$(RTL_DIR)/|' dv/tr/gate.sby > $(TR_BUILD)/gate.sby
 	TMPDIR=/tmp sby -f -d $(TR_BUILD)/repack $(TR_BUILD)/repack.sby
+	TMPDIR=/tmp sby -f -d $(TR_BUILD)/gate $(TR_BUILD)/gate.sby

@@ -38,6 +38,8 @@ struct Case {
   double density = 0.7;
   bool waveform = true;
   bool full_scale = false;
+  // alternating +-pattern on every lane instead of a waveform, zero when unused
+  int pattern = 0;
   nsy_cmp::WaveConfig wave;
   Controls controls;
   Hook hook;
@@ -68,7 +70,11 @@ class Stimulus {
     const Controls& controls = input.controls;
     for (unsigned s = 0; s < SMP_PER_BEAT; ++s) {
       // the waveform advances only on valid cycles so the unit sees it unbroken
-      if (test_.waveform && input.valid) {
+      if (test_.pattern != 0) {
+        for (unsigned lane = 0; lane < ADC_LANES; ++lane) {
+          input.in.lane[lane][s] = static_cast<int8_t>(s % 2 == 0 ? test_.pattern : -test_.pattern);
+        }
+      } else if (test_.waveform && input.valid) {
         Complex x;
         Complex y;
         wave_.next(x, y);
@@ -387,6 +393,35 @@ int main(int argc, char** argv) {
                   early, late);
       if (early * 100 > before * 160) return "gain rose faster than the decay shift allows";
       if (late < before * 2) return "gain did not recover 6 dB";
+      return "";
+    };
+    cases.push_back(test);
+  }
+
+  // a beat power exactly at the target leaves the gain alone, above and below it moves
+  for (int target : {64, 63, 65}) {
+    Case test;
+    test.name = "agc_power_at_target_" + std::to_string(target);
+    test.seed = 135;
+    test.beats = 300;
+    test.pattern = 16;
+    test.controls.cfg.agc_en = true;
+    test.controls.cfg.agc_target = static_cast<uint16_t>(target);
+    test.controls.cfg.agc_attack = 2;
+    test.controls.cfg.agc_decay = 4;
+    test.expect_gains = [target](const std::vector<uint32_t>& gains) -> std::string {
+      // every beat has power 64 * 16^2 = 16384 = 64 * 256 at unity gain, so the first update
+      // holds, attacks or decays
+      uint32_t first = 4096;
+      for (uint32_t gain : gains) {
+        if (gain != 4096) {
+          first = gain;
+          break;
+        }
+      }
+      if (target == 64 && first != 4096) return "gain moved at the target";
+      if (target == 63 && first >= 4096) return "gain did not attack first";
+      if (target == 65 && first <= 4096) return "gain did not decay first";
       return "";
     };
     cases.push_back(test);

@@ -3,29 +3,29 @@
 module nsy_cfe_cmp_wrap
   import nsy_pkg::*;
 (
-  input  logic                      clk,
-  input  logic                      rst_n,
-  input  logic [               1:0] cfg_mode,
-  input  logic [               3:0] cfg_win_log2,
-  input  logic [               3:0] cfg_lpf_shift,
-  input  logic [               4:0] cfg_kf,
-  input  logic [               4:0] cfg_kr,
-  input  logic [              19:0] cfg_front_scale,
-  input  logic                      ctl_flush,
-  input  logic                      ctl_loop_en,
-  input  logic                      ctl_holdover,
-  input  logic [         NCO_W-1:0] ctl_front_step,
-  input  fade_t                     sup_cfe_fade,
-  input  logic                      eq_cfe_valid,
-  input  sym_beat_t                 eq_cfe_beat,
-  output logic                      cfe_cpe_valid,
-  output sym_beat_t                 cfe_cpe_beat,
-  output logic                      phase_valid,
-  output logic [       PHASE_W-1:0] phase_phase,
-  output logic [       PHASE_W-1:0] phase_step,
-  output logic                      sts_freq_valid,
-  output logic [         NCO_W-1:0] sts_freq,
-  output logic [              15:0] sts_variance
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic      [        1:0] cfg_mode,
+    input  logic      [        3:0] cfg_win_log2,
+    input  logic      [        3:0] cfg_lpf_shift,
+    input  logic      [        4:0] cfg_kf,
+    input  logic      [        4:0] cfg_kr,
+    input  logic      [       19:0] cfg_front_scale,
+    input  logic                    ctl_flush,
+    input  logic                    ctl_loop_en,
+    input  logic                    ctl_holdover,
+    input  logic      [  NCO_W-1:0] ctl_front_step,
+    input  fade_t                   sup_cfe_fade,
+    input  logic                    eq_cfe_valid,
+    input  sym_beat_t               eq_cfe_beat,
+    output logic                    cfe_cpe_valid,
+    output sym_beat_t               cfe_cpe_beat,
+    output logic                    phase_valid,
+    output logic      [PHASE_W-1:0] phase_phase,
+    output logic      [PHASE_W-1:0] phase_step,
+    output logic                    sts_freq_valid,
+    output logic      [  NCO_W-1:0] sts_freq,
+    output logic      [       15:0] sts_variance
 );
 
   cfe_cfg_t csr_cfe_cfg;
@@ -58,18 +58,18 @@ module nsy_cfe_cmp_wrap
   assign sts_variance = cfe_sup_sts.variance;
 
   nsy_cfe u_cfe (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .csr_cfe_mode (mode_e'(cfg_mode)),
-    .csr_cfe_cfg  (csr_cfe_cfg),
-    .sup_cfe_ctl  (sup_cfe_ctl),
-    .sup_cfe_fade (sup_cfe_fade),
-    .eq_cfe_valid (eq_cfe_valid),
-    .eq_cfe_beat  (eq_cfe_beat),
-    .cfe_cpe_valid(cfe_cpe_valid),
-    .cfe_cpe_beat (cfe_cpe_beat),
-    .cfe_eq_phase (cfe_eq_phase),
-    .cfe_sup_sts  (cfe_sup_sts)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .csr_cfe_mode (mode_e'(cfg_mode)),
+      .csr_cfe_cfg  (csr_cfe_cfg),
+      .sup_cfe_ctl  (sup_cfe_ctl),
+      .sup_cfe_fade (sup_cfe_fade),
+      .eq_cfe_valid (eq_cfe_valid),
+      .eq_cfe_beat  (eq_cfe_beat),
+      .cfe_cpe_valid(cfe_cpe_valid),
+      .cfe_cpe_beat (cfe_cpe_beat),
+      .cfe_eq_phase (cfe_eq_phase),
+      .cfe_sup_sts  (cfe_sup_sts)
   );
 
 endmodule

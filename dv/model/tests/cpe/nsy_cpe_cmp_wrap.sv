@@ -3,31 +3,31 @@
 module nsy_cpe_cmp_wrap
   import nsy_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  logic [           1:0] cfg_mode,
-  input  logic [           7:0] cfg_win_len,
-  input  logic                  cfg_pilots_on,
-  input  logic [    PSPC_W-1:0] cfg_pilot_spacing,
-  input  logic                  ctl_flush,
-  input  fade_t                 sup_cpe_fade,
-  input  logic                  cfe_cpe_valid,
-  input  sym_beat_t             cfe_cpe_beat,
-  input  logic                  amb_valid,
-  input  logic [           1:0] amb_quadrant_x,
-  input  logic [           1:0] amb_quadrant_y,
-  input  logic                  timing_locked,
-  input  logic [    FNUM_W-1:0] timing_fnum,
-  input  logic [     POS_W-1:0] timing_pos,
-  output logic                  cpe_fsy_valid,
-  output sym_beat_t             cpe_fsy_beat,
-  output logic                  phase_valid,
-  output logic [   PHASE_W-1:0] phase_x,
-  output logic [   PHASE_W-1:0] phase_y,
-  output logic [          15:0] sts_vv_mag,
-  output logic                  sts_slip,
-  output logic                  sts_resolved,
-  output logic [          15:0] sts_slip_count
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic      [        1:0] cfg_mode,
+    input  logic      [        7:0] cfg_win_len,
+    input  logic                    cfg_pilots_on,
+    input  logic      [ PSPC_W-1:0] cfg_pilot_spacing,
+    input  logic                    ctl_flush,
+    input  fade_t                   sup_cpe_fade,
+    input  logic                    cfe_cpe_valid,
+    input  sym_beat_t               cfe_cpe_beat,
+    input  logic                    amb_valid,
+    input  logic      [        1:0] amb_quadrant_x,
+    input  logic      [        1:0] amb_quadrant_y,
+    input  logic                    timing_locked,
+    input  logic      [ FNUM_W-1:0] timing_fnum,
+    input  logic      [  POS_W-1:0] timing_pos,
+    output logic                    cpe_fsy_valid,
+    output sym_beat_t               cpe_fsy_beat,
+    output logic                    phase_valid,
+    output logic      [PHASE_W-1:0] phase_x,
+    output logic      [PHASE_W-1:0] phase_y,
+    output logic      [       15:0] sts_vv_mag,
+    output logic                    sts_slip,
+    output logic                    sts_resolved,
+    output logic      [       15:0] sts_slip_count
 );
 
   cpe_cfg_t csr_cpe_cfg;
@@ -69,20 +69,20 @@ module nsy_cpe_cmp_wrap
   assign sts_slip_count = cpe_sup_sts.slip_count;
 
   nsy_cpe u_cpe (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .csr_cpe_mode  (mode_e'(cfg_mode)),
-    .csr_cpe_cfg   (csr_cpe_cfg),
-    .sup_cpe_ctl   (sup_cpe_ctl),
-    .sup_cpe_fade  (sup_cpe_fade),
-    .cfe_cpe_valid (cfe_cpe_valid),
-    .cfe_cpe_beat  (cfe_cpe_beat),
-    .fsy_cpe_amb   (fsy_cpe_amb),
-    .fsy_cpe_timing(fsy_cpe_timing),
-    .cpe_fsy_valid (cpe_fsy_valid),
-    .cpe_fsy_beat  (cpe_fsy_beat),
-    .cpe_eq_phase  (cpe_eq_phase),
-    .cpe_sup_sts   (cpe_sup_sts)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .csr_cpe_mode  (mode_e'(cfg_mode)),
+      .csr_cpe_cfg   (csr_cpe_cfg),
+      .sup_cpe_ctl   (sup_cpe_ctl),
+      .sup_cpe_fade  (sup_cpe_fade),
+      .cfe_cpe_valid (cfe_cpe_valid),
+      .cfe_cpe_beat  (cfe_cpe_beat),
+      .fsy_cpe_amb   (fsy_cpe_amb),
+      .fsy_cpe_timing(fsy_cpe_timing),
+      .cpe_fsy_valid (cpe_fsy_valid),
+      .cpe_fsy_beat  (cpe_fsy_beat),
+      .cpe_eq_phase  (cpe_eq_phase),
+      .cpe_sup_sts   (cpe_sup_sts)
   );
 
 endmodule

@@ -272,6 +272,8 @@ int main(int argc, char** argv) {
       Fade fade;
       uint64_t flush_at = 1200;
       bool flushed = false;
+      unsigned pulse_left = 0;
+      std::array<uint8_t, STREAMS> quadrant{};
     };
     auto state = std::make_shared<State>();
     state->fade.active = true;
@@ -283,7 +285,18 @@ int main(int argc, char** argv) {
                      [source, state](uint64_t n, nsy_cmp::Random& random, Stimulus& stim) {
                        stim.cfg.win_len = 33;
                        stim.fade = state->fade;
-                       random_handover(random, stim, 20, true);
+                       // pulses of one to five cycles, the length must not matter
+                       if (state->pulse_left > 0) {
+                         --state->pulse_left;
+                         stim.amb.valid = true;
+                         stim.amb.quadrant = state->quadrant;
+                       } else {
+                         random_handover(random, stim, 20, true);
+                         if (stim.amb.valid) {
+                           state->pulse_left = static_cast<unsigned>(random.range(0, 4));
+                           state->quadrant = stim.amb.quadrant;
+                         }
+                       }
                        if (!state->flushed && n == state->flush_at) {
                          stim.flush = true;
                          state->flushed = true;

@@ -38,6 +38,7 @@ struct Case {
   Controls controls;
   Hook hook;
   double dispersion_bound = -1.0;
+  bool expect_saturation = false;
 };
 
 struct CycleInput {
@@ -123,10 +124,16 @@ void check_model(nsy_cmp::Tally& tally, const Case& test) {
     }
   }
   const EqSts sts = model.status();
-  std::printf("model %s: dispersion %u\n", test.name.c_str(), sts.dispersion);
-  tally.check(sts.dispersion_valid && sts.dispersion <= test.dispersion_bound,
-              "eq " + test.name + ": model dispersion " + std::to_string(sts.dispersion) +
-                  " above bound " + std::to_string(test.dispersion_bound));
+  std::printf("     %s model: dispersion %u, %ld saturated tap updates\n", test.name.c_str(),
+              sts.dispersion, model.saturations());
+  if (test.dispersion_bound >= 0.0) {
+    tally.check(sts.dispersion_valid && sts.dispersion <= test.dispersion_bound,
+                "eq " + test.name + ": model dispersion " + std::to_string(sts.dispersion) +
+                    " above bound " + std::to_string(test.dispersion_bound));
+  }
+  if (test.expect_saturation) {
+    tally.check(model.saturations() > 0, "eq " + test.name + ": model taps never saturated");
+  }
 }
 
 class Bench {
@@ -423,6 +430,20 @@ int main(int argc, char** argv) {
     cases.push_back(test);
   }
 
+  // step 0 is unstable and drives tap updates into saturation
+  {
+    Case test;
+    test.name = "unstable_step0";
+    test.seed = 88;
+    test.beats = 1000;
+    test.wave = dp_wave(0.9, 0.2, 0.1);
+    test.controls.mode = Mode::dp_qpsk;
+    test.controls.cfg.cma_step = 0;
+    test.controls.ctl.cma_en = true;
+    test.expect_saturation = true;
+    cases.push_back(test);
+  }
+
   // random settings and controls, every step size and decimation
   for (int index = 0; index < 4; ++index) {
     nsy_cmp::Random pick(90 + index);
@@ -472,7 +493,7 @@ int main(int argc, char** argv) {
   const char* only = std::getenv("NSY_CMP_CASE");
   for (const Case& test : cases) {
     if (only != nullptr && test.name != only) continue;
-    if (test.dispersion_bound >= 0.0) check_model(tally, test);
+    if (test.dispersion_bound >= 0.0 || test.expect_saturation) check_model(tally, test);
     bench.run(tally, test);
   }
   return tally.finish();

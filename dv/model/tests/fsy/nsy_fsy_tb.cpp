@@ -469,6 +469,7 @@ int main(int argc, char** argv) {
     c.source.sigma = 40.0;
     c.source.skip = 300;
     c.source.x_delay = 1;
+    c.cfg.map_lead = 20;
     cases.push_back(c);
   }
   {

@@ -135,6 +135,7 @@ struct Result {
   std::string snr;
   std::string fifo;
   std::string fifo_valid;
+  std::string counters_by_edge;
   uint64_t delivered = 0;
   uint64_t drops = 0;
   uint64_t kept_in_stall = 0;
@@ -177,6 +178,10 @@ Result run_case(const Case& test) {
   Codeword current;
   std::deque<uint64_t> commit_cycle;
   LlrFifo fifo;
+  uint64_t model_drops = 0;
+  std::vector<uint64_t> drops_after;
+  std::vector<uint64_t> discards_after;
+  std::vector<uint64_t> commits_after;
   std::deque<uint64_t> exact_ids;
   uint64_t predicted_drops = 0;
   FrmBeat beat;
@@ -211,6 +216,19 @@ Result run_case(const Case& test) {
     seen.erasure = (dut->m_axis_tuser >> 1) & 1;
     seen.fnum = static_cast<uint32_t>(dut->m_axis_tuser >> 2);
     seen.last = dut->m_axis_tlast;
+    // cw_count moves on the commit edge, drop_count and discard_count two edges after placement
+    if (result.counters_by_edge.empty() && cycle >= 3) {
+      const uint64_t want_drops = drops_after[cycle - 2];
+      const uint64_t want_discards = discards_after[cycle - 2];
+      const uint64_t want_commits = commits_after[cycle - 1];
+      if (dut->sts_drop_count != want_drops || dut->sts_discard_count != want_discards ||
+          dut->sts_cw_count != want_commits)
+        result.counters_by_edge = "cycle " + std::to_string(cycle) + ": drop/discard/cw counts " +
+                                  std::to_string(dut->sts_drop_count) + "/" + std::to_string(dut->sts_discard_count) +
+                                  "/" + std::to_string(dut->sts_cw_count) + ", expected " +
+                                  std::to_string(want_drops) + "/" + std::to_string(want_discards) + "/" +
+                                  std::to_string(want_commits);
+    }
     if (result.fifo_valid.empty() && static_cast<bool>(dut->m_axis_tvalid) != fifo.valid())
       result.fifo_valid = "cycle " + std::to_string(cycle) + ": m_axis_tvalid " +
                           std::to_string(dut->m_axis_tvalid) + ", the FIFO model gives " +
@@ -285,6 +303,11 @@ Result run_case(const Case& test) {
       ++produced;
     }
     fifo.cycle(placed ? &model.events() : nullptr, ready);
+    if (placed)
+      for (const LlrEvents::Last& last : model.events().last) model_drops += fifo.dropped(last.cw);
+    drops_after.push_back(model_drops);
+    discards_after.push_back(model.discard_count());
+    commits_after.push_back(fifo.commits());
     for (size_t i = before; i < model.codewords().size(); ++i) exact_ids.push_back(model.codeword_ids()[i]);
     while (commit_cycle.size() < model.codewords().size()) commit_cycle.push_back(cycle);
 
@@ -399,6 +422,21 @@ int main(int argc, char** argv) {
   }
 
   {
+    // a flush while the FIFO is full and the output stalled, with early ends and skips
+    Case c{"flush_while_stalled", 606, 6000, 0.1, {}, {}, nullptr};
+    c.source.mode = Mode::dp_qpsk;
+    c.source.frame_len = 3000;
+    c.source.perturb_one_in = 60;
+    c.source.erase_one_in = 40;
+    c.cfg.n_cw = 256;
+    c.ready = [](uint64_t cycle, nsy_cmp::Random& random) {
+      return (cycle < 2000 || cycle > 3200) && random.uniform() < 0.8;
+    };
+    c.flush_cycle = 2600;
+    c.expect_drop = true;
+    cases.push_back(c);
+  }
+  {
     // shift 15 leaves e at 0, so every LLR is a hard decision of full weight
     Case c{"hard_decisions", 605, 3000, 0.3, {}, {}, nullptr};
     c.source.mode = Mode::dp_bpsk;
@@ -419,6 +457,7 @@ int main(int argc, char** argv) {
     tally.check(result.snr.empty(), label + " snr: " + result.snr);
     tally.check(result.fifo_valid.empty(), label + " FIFO cycle model, output timing: " + result.fifo_valid);
     tally.check(result.fifo.empty(), label + " FIFO cycle model, dropped codewords: " + result.fifo);
+    tally.check(result.counters_by_edge.empty(), label + " FIFO cycle model, counters: " + result.counters_by_edge);
     if (test.source.sigma > 0.0) {
       // the estimate against the stimulus, A^2 / sigma^2 with 8 fraction bits
       const double amp = mode_qpsk(test.source.mode) ? 181.0 : 256.0;

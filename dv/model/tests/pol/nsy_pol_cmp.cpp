@@ -497,6 +497,36 @@ int main(int argc, char** argv) {
     cases.push_back(test);
   }
 
+  // a steady tone, with alpha_min set to exactly the weaker weight the estimate settles on, so
+  // the freeze compare meets its boundary
+  {
+    Case test;
+    test.name = "freeze_boundary";
+    test.seed = 375;
+    test.source = Source::tone;
+    test.tone = 0.02;
+    test.alpha = 0.3;
+    test.phi_deg = 250.0;
+    test.amplitude = 250.0;
+    test.controls.mode = Mode::sp_qpsk;
+    test.controls.cfg.acc_log2 = 5;
+    test.controls.cfg.lpf_shift = 0;
+    Stimulus stimulus(test);
+    Pol probe;
+    SmpBeat out;
+    for (long beat = 0; beat < test.beats;) {
+      const CycleInput input = stimulus.next(beat);
+      if (!input.valid) continue;
+      probe.step(input.in, test.controls.mode, test.controls.cfg, test.controls.ctl, Fade{}, out);
+      ++beat;
+    }
+    test.controls.cfg.alpha_min = probe.last_weaker();
+    std::printf("     freeze_boundary: alpha_min %u\n", test.controls.cfg.alpha_min);
+    test.expect_alpha = 0.3;
+    test.expect_phi_deg = 250.0;
+    cases.push_back(test);
+  }
+
   // random settings and controls
   for (int index = 0; index < 4; ++index) {
     nsy_cmp::Random pick(380 + index);

@@ -459,7 +459,8 @@ int main(int argc, char** argv) {
     test.hook = [](long beat, nsy_cmp::Random&, Controls&, Controls& controls, SmpBeat& in) {
       controls.ctl.track = beat >= 800;
       controls.ctl.holdover = (beat >= 3400 && beat < 3700) || (beat >= 5800 && beat < 6000);
-      in.side.fade = beat >= 5790 && beat < 5800;
+      // a short fade restarts the long window once
+      in.side.fade = (beat >= 5790 && beat < 5800) || (beat >= 1500 && beat < 1503);
       controls.fade.active = beat >= 5800;
       controls.fade.onset = static_cast<uint16_t>(in.side.tag - 200);
     };

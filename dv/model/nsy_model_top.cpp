@@ -1,0 +1,198 @@
+#include "nsy_model_top.h"
+
+namespace nsy_model {
+
+const char* top_unit_name(unsigned unit) {
+  static const char* const names[TOP_UNITS] = {"nsy_ain", "nsy_ddc", "nsy_pol", "nsy_tr", "nsy_eq",
+                                               "nsy_cfe", "nsy_cpe", "nsy_fsy", "nsy_llr"};
+  return unit < TOP_UNITS ? names[unit] : "none";
+}
+
+void Top::reset() {
+  ain_.reset();
+  ddc_.reset();
+  pol_.reset();
+  tr_.reset();
+  eq_.reset();
+  cfe_.reset();
+  cpe_.reset();
+  fsy_.reset();
+  llr_.reset();
+  ain_link_.clear();
+  ddc_link_.clear();
+  pol_link_.clear();
+  tr_link_.clear();
+  eq_link_.clear();
+  cfe_link_.clear();
+  cpe_link_.clear();
+  fsy_link_.clear();
+  ain_expected.clear();
+  ddc_expected.clear();
+  pol_expected.clear();
+  tr_expected.clear();
+  eq_expected.clear();
+  cfe_expected.clear();
+  cpe_expected.clear();
+  fsy_expected.clear();
+  starved_unit_ = TOP_UNITS;
+  starved_text_.clear();
+}
+
+template <class Beat>
+bool Top::take(std::deque<Beat>& link, unsigned unit, Beat& beat) {
+  if (link.empty()) {
+    if (starved_unit_ == TOP_UNITS) {
+      starved_unit_ = unit;
+      starved_text_ = std::string(top_unit_name(unit)) + " took a beat in cycle " + std::to_string(cycle_) +
+                      " that the model of " + top_unit_name(unit - 1) + " never produced";
+    }
+    return false;
+  }
+  beat = link.front();
+  link.pop_front();
+  return true;
+}
+
+// a flushed unit drops the beats still inside it, so the model outputs not yet
+// delivered downstream are dropped with them
+void Top::flush_unit(unsigned unit, const TopControls& controls) {
+  switch (unit) {
+    case top_ain:
+      ain_.reset();
+      ain_link_.clear();
+      ain_expected.clear();
+      break;
+    case top_ddc:
+      ddc_.flush();
+      ddc_link_.clear();
+      ddc_expected.clear();
+      break;
+    case top_pol:
+      pol_.reset();
+      pol_link_.clear();
+      pol_expected.clear();
+      break;
+    case top_tr:
+      tr_.reset();
+      tr_link_.clear();
+      tr_expected.clear();
+      break;
+    case top_eq:
+      eq_.flush();
+      eq_link_.clear();
+      eq_expected.clear();
+      break;
+    case top_cfe:
+      cfe_.reset();
+      cfe_link_.clear();
+      cfe_expected.clear();
+      break;
+    case top_cpe:
+      cpe_.reset();
+      cpe_link_.clear();
+      cpe_expected.clear();
+      break;
+    case top_fsy:
+      fsy_.reset();
+      fsy_link_.clear();
+      fsy_expected.clear();
+      break;
+    case top_llr:
+      llr_.flush(controls.llr_cfg);
+      break;
+    default:
+      break;
+  }
+}
+
+void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& input_valid, const AdcBeat& adc) {
+  const Mode mode = controls.mode;
+  const bool flush[TOP_UNITS] = {controls.ain_ctl.flush, controls.ddc_ctl.flush, controls.pol_ctl.flush,
+                                 controls.tr_ctl.flush,  controls.eq_ctl.flush,  controls.cfe_ctl.flush,
+                                 controls.cpe_flush,     controls.fsy_ctl.flush, controls.llr_flush};
+
+  // inputs are taken before any flush clears a link
+  SmpBeat smp;
+  T2Beat t2;
+  SymBeat sym;
+  bool have[TOP_UNITS] = {};
+  SmpBeat ddc_in;
+  SmpBeat pol_in;
+  SmpBeat tr_in;
+  T2Beat eq_in;
+  SymBeat cfe_in;
+  SymBeat cpe_in;
+  SymBeat fsy_in;
+  FrmBeat llr_in;
+  have[top_ain] = input_valid[top_ain];
+  if (input_valid[top_ddc]) have[top_ddc] = take(ain_link_, top_ddc, ddc_in);
+  if (input_valid[top_pol]) have[top_pol] = take(ddc_link_, top_pol, pol_in);
+  if (input_valid[top_tr]) have[top_tr] = take(pol_link_, top_tr, tr_in);
+  if (input_valid[top_eq]) have[top_eq] = take(tr_link_, top_eq, eq_in);
+  if (input_valid[top_cfe]) have[top_cfe] = take(eq_link_, top_cfe, cfe_in);
+  if (input_valid[top_cpe]) have[top_cpe] = take(cfe_link_, top_cpe, cpe_in);
+  if (input_valid[top_fsy]) have[top_fsy] = take(cpe_link_, top_fsy, fsy_in);
+  if (input_valid[top_llr]) have[top_llr] = take(fsy_link_, top_llr, llr_in);
+
+  // nsy_cpe keeps its fsy_cpe_amb history over a flush, so it sees this cycle's first
+  for (unsigned unit = 0; unit < TOP_UNITS; ++unit) {
+    if (flush[unit] && unit != top_cpe) flush_unit(unit, controls);
+  }
+
+  if (have[top_ain] && !flush[top_ain] && ain_.step(adc, controls.ain_cfg, controls.ain_ctl, controls.fade, smp)) {
+    ain_link_.push_back(smp);
+    ain_expected.push_back(smp);
+  }
+  if (have[top_ddc] && !flush[top_ddc] &&
+      ddc_.step(ddc_in, controls.ddc_cfg, controls.ddc_ctl, controls.fade, smp)) {
+    ddc_link_.push_back(smp);
+    ddc_expected.push_back(smp);
+  }
+  if (have[top_pol] && !flush[top_pol] &&
+      pol_.step(pol_in, mode, controls.pol_cfg, controls.pol_ctl, controls.fade, smp)) {
+    pol_link_.push_back(smp);
+    pol_expected.push_back(smp);
+  }
+  if (have[top_tr] && !flush[top_tr] && tr_.step(tr_in, mode, controls.tr_cfg, controls.tr_ctl, controls.fade, t2)) {
+    tr_link_.push_back(t2);
+    tr_expected.push_back(t2);
+  }
+  if (have[top_eq] && !flush[top_eq] && eq_.step(eq_in, mode, controls.eq_cfg, controls.eq_ctl, controls.fade, sym)) {
+    eq_link_.push_back(sym);
+    eq_expected.push_back(sym);
+  }
+  eq_.map_cycle(controls.eq_map, input_valid[top_eq] && !flush[top_eq], flush[top_eq]);
+
+  if (have[top_cfe] && !flush[top_cfe]) {
+    const Cfe::Out out = cfe_.step(cfe_in, mode, controls.cfe_cfg, controls.cfe_ctl, controls.fade);
+    cfe_link_.push_back(out.beat);
+    cfe_expected.push_back(out.beat);
+  }
+
+  cpe_.cycle(controls.cpe_amb);
+  if (flush[top_cpe]) flush_unit(top_cpe, controls);
+  if (have[top_cpe] && !flush[top_cpe]) {
+    bool out_valid = false;
+    bool causal_valid = false;
+    Cpe::Out out;
+    Cpe::Causal causal;
+    cpe_.step(cpe_in, mode, controls.cpe_cfg, controls.fade, out_valid, out, causal_valid, causal);
+    if (out_valid) {
+      cpe_link_.push_back(out.beat);
+      cpe_expected.push_back(out.beat);
+    }
+  }
+
+  if (have[top_fsy] && !flush[top_fsy]) {
+    const Fsy::Step step = fsy_.step(fsy_in, mode, controls.fsy_cfg, controls.fsy_ctl, controls.fade);
+    if (step.has_output) {
+      fsy_link_.push_back(step.out);
+      fsy_expected.push_back(step.out);
+    }
+  }
+
+  if (have[top_llr] && !flush[top_llr]) llr_.step(llr_in, mode, controls.llr_cfg);
+  ++cycle_;
+}
+
+}  // namespace nsy_model

@@ -1,0 +1,110 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <string>
+
+#include "nsy_model_ain.h"
+#include "nsy_model_beats.h"
+#include "nsy_model_cfe.h"
+#include "nsy_model_cpe.h"
+#include "nsy_model_ddc.h"
+#include "nsy_model_eq.h"
+#include "nsy_model_fsy.h"
+#include "nsy_model_llr.h"
+#include "nsy_model_pol.h"
+#include "nsy_model_tr.h"
+
+namespace nsy_model {
+
+enum TopUnit : unsigned { top_ain, top_ddc, top_pol, top_tr, top_eq, top_cfe, top_cpe, top_fsy, top_llr, TOP_UNITS };
+
+const char* top_unit_name(unsigned unit);
+
+// settings and controls present at the unit ports in one clock cycle
+struct TopControls {
+  Mode mode = Mode::sp_bpsk;
+  Fade fade;
+  AinCfg ain_cfg;
+  AinCtl ain_ctl;
+  DdcCfg ddc_cfg;
+  DdcCtl ddc_ctl;
+  PolCfg pol_cfg;
+  PolCtl pol_ctl;
+  TrCfg tr_cfg;
+  TrCtl tr_ctl;
+  EqCfg eq_cfg;
+  EqCtl eq_ctl;
+  EqMap eq_map;
+  CfeCfg cfe_cfg;
+  CfeCtl cfe_ctl;
+  CpeCfg cpe_cfg;
+  bool cpe_flush = false;
+  FsyCpeAmb cpe_amb;
+  FsyCfg fsy_cfg;
+  FsyCtl fsy_ctl;
+  LlrCfg llr_cfg;
+  bool llr_flush = false;
+};
+
+// The unit models chained as in nsy_top. A unit steps in the cycles in which the
+// block delivers a beat to its input, on the beat its upstream model produced, so
+// the first unit whose model output departs from the block names itself.
+class Top {
+ public:
+  Top() { reset(); }
+
+  void reset();
+
+  // one clock cycle, with the input valid of every unit in that cycle
+  void cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& input_valid, const AdcBeat& adc);
+
+  // expected output beats of each unit, oldest first, for the caller to drain
+  std::deque<SmpBeat> ain_expected;
+  std::deque<SmpBeat> ddc_expected;
+  std::deque<SmpBeat> pol_expected;
+  std::deque<T2Beat> tr_expected;
+  std::deque<SymBeat> eq_expected;
+  std::deque<SymBeat> cfe_expected;
+  std::deque<SymBeat> cpe_expected;
+  std::deque<FrmBeat> fsy_expected;
+
+  // committed codewords in order
+  std::deque<Codeword>& codewords() { return llr_.codewords(); }
+
+  // first unit that was handed a beat its upstream model never produced
+  bool starved() const { return starved_unit_ < TOP_UNITS; }
+  std::string starved_text() const { return starved_text_; }
+
+ private:
+  template <class Beat>
+  bool take(std::deque<Beat>& link, unsigned unit, Beat& beat);
+
+  void flush_unit(unsigned unit, const TopControls& controls);
+
+  Ain ain_;
+  Ddc ddc_;
+  Pol pol_;
+  Tr tr_;
+  Eq eq_;
+  Cfe cfe_;
+  Cpe cpe_;
+  Fsy fsy_;
+  Llr llr_;
+
+  std::deque<SmpBeat> ain_link_;
+  std::deque<SmpBeat> ddc_link_;
+  std::deque<SmpBeat> pol_link_;
+  std::deque<T2Beat> tr_link_;
+  std::deque<SymBeat> eq_link_;
+  std::deque<SymBeat> cfe_link_;
+  std::deque<SymBeat> cpe_link_;
+  std::deque<FrmBeat> fsy_link_;
+
+  uint64_t cycle_ = 0;
+  unsigned starved_unit_ = TOP_UNITS;
+  std::string starved_text_;
+};
+
+}  // namespace nsy_model

@@ -1,0 +1,274 @@
+// testbench view of the unit boundaries inside nsy_top, bound in the chain build only
+module nsy_tb_top_probe
+  import nsy_pkg::*;
+(
+    input logic rst_sync_n,
+    input nsy_cfg_t csr_all_cfg,
+    input fade_t sup_dp_fade,
+    input ain_ctl_t sup_ain_ctl,
+    input ddc_ctl_t sup_ddc_ctl,
+    input pol_ctl_t sup_pol_ctl,
+    input tr_ctl_t sup_tr_ctl,
+    input eq_ctl_t sup_eq_ctl,
+    input cfe_ctl_t sup_cfe_ctl,
+    input cpe_ctl_t sup_cpe_ctl,
+    input fsy_ctl_t sup_fsy_ctl,
+    input llr_ctl_t sup_llr_ctl,
+    input logic ain_ddc_valid,
+    input smp_beat_t ain_ddc_beat,
+    input logic ddc_pol_valid,
+    input smp_beat_t ddc_pol_beat,
+    input logic pol_tr_valid,
+    input smp_beat_t pol_tr_beat,
+    input logic tr_eq_valid,
+    input t2_beat_t tr_eq_beat,
+    input logic eq_cfe_valid,
+    input sym_beat_t eq_cfe_beat,
+    input logic cfe_cpe_valid,
+    input sym_beat_t cfe_cpe_beat,
+    input logic cpe_fsy_valid,
+    input sym_beat_t cpe_fsy_beat,
+    input logic fsy_llr_valid,
+    input frm_beat_t fsy_llr_beat,
+    input eq_map_t fsy_eq_map,
+    input fsy_cpe_amb_t fsy_cpe_amb,
+    input sup_sts_t sup_csr_sts,
+    input fsy_sts_t fsy_sup_sts,
+    input llr_sts_t llr_sup_sts
+);
+
+  logic probe_rst_sync_n  /*verilator public_flat_rd*/;
+
+  assign probe_rst_sync_n = rst_sync_n;
+
+  // unit boundaries
+  logic probe_ain_valid  /*verilator public_flat_rd*/;
+  logic [$bits(smp_beat_t)-1:0] probe_ain_beat  /*verilator public_flat_rd*/;
+  logic probe_ddc_valid  /*verilator public_flat_rd*/;
+  logic [$bits(smp_beat_t)-1:0] probe_ddc_beat  /*verilator public_flat_rd*/;
+  logic probe_pol_valid  /*verilator public_flat_rd*/;
+  logic [$bits(smp_beat_t)-1:0] probe_pol_beat  /*verilator public_flat_rd*/;
+  logic probe_tr_valid  /*verilator public_flat_rd*/;
+  logic [$bits(t2_beat_t)-1:0] probe_tr_beat  /*verilator public_flat_rd*/;
+  logic probe_eq_valid  /*verilator public_flat_rd*/;
+  logic [$bits(sym_beat_t)-1:0] probe_eq_beat  /*verilator public_flat_rd*/;
+  logic probe_cfe_valid  /*verilator public_flat_rd*/;
+  logic [$bits(sym_beat_t)-1:0] probe_cfe_beat  /*verilator public_flat_rd*/;
+  logic probe_cpe_valid  /*verilator public_flat_rd*/;
+  logic [$bits(sym_beat_t)-1:0] probe_cpe_beat  /*verilator public_flat_rd*/;
+  logic probe_fsy_valid  /*verilator public_flat_rd*/;
+  logic [$bits(frm_beat_t)-1:0] probe_fsy_beat  /*verilator public_flat_rd*/;
+
+  assign probe_ain_valid = ain_ddc_valid;
+  assign probe_ain_beat  = ain_ddc_beat;
+  assign probe_ddc_valid = ddc_pol_valid;
+  assign probe_ddc_beat  = ddc_pol_beat;
+  assign probe_pol_valid = pol_tr_valid;
+  assign probe_pol_beat  = pol_tr_beat;
+  assign probe_tr_valid  = tr_eq_valid;
+  assign probe_tr_beat   = tr_eq_beat;
+  assign probe_eq_valid  = eq_cfe_valid;
+  assign probe_eq_beat   = eq_cfe_beat;
+  assign probe_cfe_valid = cfe_cpe_valid;
+  assign probe_cfe_beat  = cfe_cpe_beat;
+  assign probe_cpe_valid = cpe_fsy_valid;
+  assign probe_cpe_beat  = cpe_fsy_beat;
+  assign probe_fsy_valid = fsy_llr_valid;
+  assign probe_fsy_beat  = fsy_llr_beat;
+
+  // side structs in their packed layout
+  logic [$bits(fade_t)-1:0] probe_fade  /*verilator public_flat_rd*/;
+  logic [$bits(eq_map_t)-1:0] probe_eq_map  /*verilator public_flat_rd*/;
+  logic [$bits(fsy_cpe_amb_t)-1:0] probe_cpe_amb  /*verilator public_flat_rd*/;
+
+  assign probe_fade    = sup_dp_fade;
+  assign probe_eq_map  = fsy_eq_map;
+  assign probe_cpe_amb = fsy_cpe_amb;
+
+  // mode and ain
+  logic [1:0] probe_mode  /*verilator public_flat_rd*/;
+  logic [5:0] probe_ain_deskew[ADC_LANES]  /*verilator public_flat_rd*/;
+  logic [3:0] probe_ain_dc_shift  /*verilator public_flat_rd*/;
+  logic [15:0] probe_ain_iq_gain[STREAMS]  /*verilator public_flat_rd*/;
+  logic [15:0] probe_ain_iq_phase[STREAMS]  /*verilator public_flat_rd*/;
+  logic probe_ain_agc_en  /*verilator public_flat_rd*/;
+  logic [15:0] probe_ain_agc_target  /*verilator public_flat_rd*/;
+  logic [3:0] probe_ain_agc_attack  /*verilator public_flat_rd*/;
+  logic [3:0] probe_ain_agc_decay  /*verilator public_flat_rd*/;
+  logic probe_ain_flush  /*verilator public_flat_rd*/;
+  logic probe_ain_hold  /*verilator public_flat_rd*/;
+
+  assign probe_mode = csr_all_cfg.mode;
+  for (genvar lane = 0; lane < ADC_LANES; lane++) begin : g_lane
+    assign probe_ain_deskew[lane] = csr_all_cfg.ain.deskew[lane];
+  end
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
+    assign probe_ain_iq_gain[stream]  = csr_all_cfg.ain.iq_gain[stream];
+    assign probe_ain_iq_phase[stream] = csr_all_cfg.ain.iq_phase[stream];
+  end
+  assign probe_ain_dc_shift   = csr_all_cfg.ain.dc_shift;
+  assign probe_ain_agc_en     = csr_all_cfg.ain.agc_en;
+  assign probe_ain_agc_target = csr_all_cfg.ain.agc_target;
+  assign probe_ain_agc_attack = csr_all_cfg.ain.agc_attack;
+  assign probe_ain_agc_decay  = csr_all_cfg.ain.agc_decay;
+  assign probe_ain_flush      = sup_ain_ctl.flush;
+  assign probe_ain_hold       = sup_ain_ctl.hold;
+
+  // ddc
+  logic [DEC_LOG2_W-1:0] probe_ddc_dec_log2  /*verilator public_flat_rd*/;
+  logic probe_ddc_flush  /*verilator public_flat_rd*/;
+  logic probe_ddc_freq_load  /*verilator public_flat_rd*/;
+  logic [NCO_W-1:0] probe_ddc_freq  /*verilator public_flat_rd*/;
+
+  assign probe_ddc_dec_log2  = csr_all_cfg.ddc.dec_log2;
+  assign probe_ddc_flush     = sup_ddc_ctl.flush;
+  assign probe_ddc_freq_load = sup_ddc_ctl.freq_load;
+  assign probe_ddc_freq      = sup_ddc_ctl.freq;
+
+  // pol
+  logic [3:0] probe_pol_acc_log2  /*verilator public_flat_rd*/;
+  logic [1:0] probe_pol_acc_stride  /*verilator public_flat_rd*/;
+  logic [3:0] probe_pol_lpf_shift  /*verilator public_flat_rd*/;
+  logic [15:0] probe_pol_alpha_min  /*verilator public_flat_rd*/;
+  logic probe_pol_flush  /*verilator public_flat_rd*/;
+  logic probe_pol_freeze  /*verilator public_flat_rd*/;
+
+  assign probe_pol_acc_log2   = csr_all_cfg.pol.acc_log2;
+  assign probe_pol_acc_stride = csr_all_cfg.pol.acc_stride;
+  assign probe_pol_lpf_shift  = csr_all_cfg.pol.lpf_shift;
+  assign probe_pol_alpha_min  = csr_all_cfg.pol.alpha_min;
+  assign probe_pol_flush      = sup_pol_ctl.flush;
+  assign probe_pol_freeze     = sup_pol_ctl.freeze;
+
+  // tr
+  logic [NCO_W-1:0] probe_tr_step_nominal  /*verilator public_flat_rd*/;
+  logic [18:0] probe_tr_step_recip  /*verilator public_flat_rd*/;
+  logic [4:0] probe_tr_kp_acq  /*verilator public_flat_rd*/;
+  logic [4:0] probe_tr_ki_acq  /*verilator public_flat_rd*/;
+  logic [4:0] probe_tr_kp_trk  /*verilator public_flat_rd*/;
+  logic [4:0] probe_tr_ki_trk  /*verilator public_flat_rd*/;
+  logic [4:0] probe_tr_lw_shift  /*verilator public_flat_rd*/;
+  logic probe_tr_flush  /*verilator public_flat_rd*/;
+  logic probe_tr_track  /*verilator public_flat_rd*/;
+  logic probe_tr_holdover  /*verilator public_flat_rd*/;
+
+  assign probe_tr_step_nominal = csr_all_cfg.tr.step_nominal;
+  assign probe_tr_step_recip   = csr_all_cfg.tr.step_recip;
+  assign probe_tr_kp_acq       = csr_all_cfg.tr.kp_acq;
+  assign probe_tr_ki_acq       = csr_all_cfg.tr.ki_acq;
+  assign probe_tr_kp_trk       = csr_all_cfg.tr.kp_trk;
+  assign probe_tr_ki_trk       = csr_all_cfg.tr.ki_trk;
+  assign probe_tr_lw_shift     = csr_all_cfg.tr.lw_shift;
+  assign probe_tr_flush        = sup_tr_ctl.flush;
+  assign probe_tr_track        = sup_tr_ctl.track;
+  assign probe_tr_holdover     = sup_tr_ctl.holdover;
+
+  // eq
+  logic [4:0] probe_eq_cma_step  /*verilator public_flat_rd*/;
+  logic [3:0] probe_eq_cma_decim  /*verilator public_flat_rd*/;
+  logic [2:0] probe_eq_cma_lane  /*verilator public_flat_rd*/;
+  logic [4:0] probe_eq_dd_step  /*verilator public_flat_rd*/;
+  logic [3:0] probe_eq_dd_decim  /*verilator public_flat_rd*/;
+  logic probe_eq_flush  /*verilator public_flat_rd*/;
+  logic probe_eq_cma_en  /*verilator public_flat_rd*/;
+  logic probe_eq_dd_en  /*verilator public_flat_rd*/;
+  logic probe_eq_freeze  /*verilator public_flat_rd*/;
+  logic probe_eq_ortho  /*verilator public_flat_rd*/;
+
+  assign probe_eq_cma_step  = csr_all_cfg.eq.cma_step;
+  assign probe_eq_cma_decim = csr_all_cfg.eq.cma_decim;
+  assign probe_eq_cma_lane  = csr_all_cfg.eq.cma_lane;
+  assign probe_eq_dd_step   = csr_all_cfg.eq.dd_step;
+  assign probe_eq_dd_decim  = csr_all_cfg.eq.dd_decim;
+  assign probe_eq_flush     = sup_eq_ctl.flush;
+  assign probe_eq_cma_en    = sup_eq_ctl.cma_en;
+  assign probe_eq_dd_en     = sup_eq_ctl.dd_en;
+  assign probe_eq_freeze    = sup_eq_ctl.freeze;
+  assign probe_eq_ortho     = sup_eq_ctl.ortho;
+
+  // cfe
+  logic [3:0] probe_cfe_win_log2  /*verilator public_flat_rd*/;
+  logic [3:0] probe_cfe_lpf_shift  /*verilator public_flat_rd*/;
+  logic [4:0] probe_cfe_kf  /*verilator public_flat_rd*/;
+  logic [4:0] probe_cfe_kr  /*verilator public_flat_rd*/;
+  logic [19:0] probe_cfe_front_scale  /*verilator public_flat_rd*/;
+  logic probe_cfe_flush  /*verilator public_flat_rd*/;
+  logic probe_cfe_loop_en  /*verilator public_flat_rd*/;
+  logic probe_cfe_holdover  /*verilator public_flat_rd*/;
+  logic [NCO_W-1:0] probe_cfe_front_step  /*verilator public_flat_rd*/;
+
+  assign probe_cfe_win_log2    = csr_all_cfg.cfe.win_log2;
+  assign probe_cfe_lpf_shift   = csr_all_cfg.cfe.lpf_shift;
+  assign probe_cfe_kf          = csr_all_cfg.cfe.kf;
+  assign probe_cfe_kr          = csr_all_cfg.cfe.kr;
+  assign probe_cfe_front_scale = csr_all_cfg.cfe.front_scale;
+  assign probe_cfe_flush       = sup_cfe_ctl.flush;
+  assign probe_cfe_loop_en     = sup_cfe_ctl.loop_en;
+  assign probe_cfe_holdover    = sup_cfe_ctl.holdover;
+  assign probe_cfe_front_step  = sup_cfe_ctl.front_step;
+
+  // cpe
+  logic [7:0] probe_cpe_win_len  /*verilator public_flat_rd*/;
+  logic probe_cpe_pilots_on  /*verilator public_flat_rd*/;
+  logic [PSPC_W-1:0] probe_cpe_pilot_spacing  /*verilator public_flat_rd*/;
+  logic probe_cpe_flush  /*verilator public_flat_rd*/;
+
+  assign probe_cpe_win_len       = csr_all_cfg.cpe.win_len;
+  assign probe_cpe_pilots_on     = csr_all_cfg.cpe.pilots_on;
+  assign probe_cpe_pilot_spacing = csr_all_cfg.cpe.pilot_spacing;
+  assign probe_cpe_flush         = sup_cpe_ctl.flush;
+
+  // fsy
+  logic [FLEN_W-1:0] probe_fsy_frame_len  /*verilator public_flat_rd*/;
+  logic [7:0] probe_fsy_thresh_mult  /*verilator public_flat_rd*/;
+  logic [3:0] probe_fsy_verify_win  /*verilator public_flat_rd*/;
+  logic [63:0] probe_fsy_pattern_a  /*verilator public_flat_rd*/;
+  logic [63:0] probe_fsy_pattern_b  /*verilator public_flat_rd*/;
+  logic probe_fsy_pilots_on  /*verilator public_flat_rd*/;
+  logic [PSPC_W-1:0] probe_fsy_pilot_spacing  /*verilator public_flat_rd*/;
+  logic [3:0] probe_fsy_miss_limit  /*verilator public_flat_rd*/;
+  logic [5:0] probe_fsy_map_lead  /*verilator public_flat_rd*/;
+  logic probe_fsy_flush  /*verilator public_flat_rd*/;
+  logic probe_fsy_hold  /*verilator public_flat_rd*/;
+
+  assign probe_fsy_frame_len     = csr_all_cfg.fsy.frame_len;
+  assign probe_fsy_thresh_mult   = csr_all_cfg.fsy.thresh_mult;
+  assign probe_fsy_verify_win    = csr_all_cfg.fsy.verify_win;
+  assign probe_fsy_pattern_a     = csr_all_cfg.fsy.pattern_a;
+  assign probe_fsy_pattern_b     = csr_all_cfg.fsy.pattern_b;
+  assign probe_fsy_pilots_on     = csr_all_cfg.fsy.pilots_on;
+  assign probe_fsy_pilot_spacing = csr_all_cfg.fsy.pilot_spacing;
+  assign probe_fsy_miss_limit    = csr_all_cfg.fsy.miss_limit;
+  assign probe_fsy_map_lead      = csr_all_cfg.fsy.map_lead;
+  assign probe_fsy_flush         = sup_fsy_ctl.flush;
+  assign probe_fsy_hold          = sup_fsy_ctl.hold;
+
+  // llr
+  logic [NCW_W-1:0] probe_llr_n_cw  /*verilator public_flat_rd*/;
+  logic [3:0] probe_llr_noise_shift  /*verilator public_flat_rd*/;
+  logic probe_llr_pilots_on  /*verilator public_flat_rd*/;
+  logic [PSPC_W-1:0] probe_llr_pilot_spacing  /*verilator public_flat_rd*/;
+  logic probe_llr_flush  /*verilator public_flat_rd*/;
+
+  assign probe_llr_n_cw          = csr_all_cfg.llr.n_cw;
+  assign probe_llr_noise_shift   = csr_all_cfg.llr.noise_shift;
+  assign probe_llr_pilots_on     = csr_all_cfg.llr.pilots_on;
+  assign probe_llr_pilot_spacing = csr_all_cfg.llr.pilot_spacing;
+  assign probe_llr_flush         = sup_llr_ctl.flush;
+
+  // status
+  logic [3:0] probe_sup_state  /*verilator public_flat_rd*/;
+  logic [5:0] probe_sup_locks  /*verilator public_flat_rd*/;
+  logic probe_fsy_locked  /*verilator public_flat_rd*/;
+  logic [FNUM_W-1:0] probe_fsy_fnum  /*verilator public_flat_rd*/;
+  logic [31:0] probe_llr_drop_count  /*verilator public_flat_rd*/;
+
+  assign probe_sup_state      = sup_csr_sts.state;
+  assign probe_sup_locks      = sup_csr_sts.locks;
+  assign probe_fsy_locked     = fsy_sup_sts.locked;
+  assign probe_fsy_fnum       = fsy_sup_sts.fnum;
+  assign probe_llr_drop_count = llr_sup_sts.drop_count;
+
+endmodule
+
+bind nsy_top nsy_tb_top_probe u_tb_probe (.*);
