@@ -23,19 +23,27 @@ package nsy_pkg;
 
   // frame
   localparam int unsigned PREAMBLE_LEN = 64;
+  // programmable ranges, checked by testbenches and software rather than by logic
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned FRAME_LEN_MIN = 1024;
   localparam int unsigned FRAME_LEN_MAX = 262144;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned FLEN_W = 19;
   localparam int unsigned POS_W = 18;
   localparam int unsigned FNUM_W = 32;
   localparam int unsigned PSPC_W = 13;
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned PILOT_SPACING_MIN = 16;
   localparam int unsigned PILOT_SPACING_MAX = 4096;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned PRBS_W = 15;
   localparam logic [63:0] PATTERN_A_RESET = 64'h9e1a_6a80_fd12_38de;
   localparam logic [63:0] PATTERN_B_RESET = 64'hb245_ce68_5845_4075;
   localparam logic [PRBS_W-1:0] PRBS_SEED_X = 15'h0001;
+  // the stream Y pilot sequence has no user until pilot-aided correction in DP modes
+  /* verilator lint_off UNUSEDPARAM */
   localparam logic [PRBS_W-1:0] PRBS_SEED_Y = 15'h5555;
+  /* verilator lint_on UNUSEDPARAM */
 
   // soft output
   localparam int unsigned LLR_W = 6;
@@ -43,8 +51,10 @@ package nsy_pkg;
   localparam int unsigned AXIS_DATA_W = LLR_W * LLR_PER_BEAT;
   localparam int unsigned AXIS_USER_W = 2 + FNUM_W;
   localparam int unsigned NCW_W = 15;
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned NCW_MIN = 32;
   localparam int unsigned NCW_MAX = 16384;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned LLR_FIFO_DEPTH = 16384;
 
   // registers and stamps
