@@ -118,3 +118,67 @@ design.
        erase and count them.
      - Acceptance 3 at 3.6 GBaud and +50 ppm, and the formal proof of the
        repacker (not yet run).
+
+Second review
+-------------
+
+A second reading of the plan against the requirements gave the cases below.
+Nothing was run for them at the time. Each row says how the design now
+stands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 13
+     - DP-BPSK with a unitary polarization state that mixes the streams as
+       (x + jy)/√2 and (x - jy)/√2. Both outputs already have constant
+       modulus, so CMA does not move, and the squared signals have zero
+       mean, so neither carrier estimator finds a tone.
+     - high
+     - A separation step before carrier lock that forces real outputs, as
+       the ``nsy_eq`` chapter states. Not built yet.
+     - DP-BPSK mixed-state case in the ``nsy_eq`` test plan (not yet run).
+   * - 14
+     - SP-BPSK at 28.125 MBaud, 3 dB above the BER 1e-3 point. A 10 dB fade
+       moves the converter-rate power by 1.6 %, below the spread of a short
+       measurement, so the fade is never detected.
+     - high
+     - ``nsy_ddc`` reports the power of every decimated output beat, and
+       ``nsy_sup`` detects fades on it with its window counted in DDC-output
+       beats. The gain and combiner histories cover the longer decision time.
+     - ``test-sup`` fade onset and end by tag, ``test-ain`` and ``test-pol``
+       fade restore cases. The 28.125 MBaud fade run is not yet run.
+   * - 15
+     - QPSK with F = 4,096 and P = 4,096. On cold start the preamble is
+       known only after its last symbol, when the only pilot of the frame has
+       already passed the pilot stage, so the first frame stays unresolved.
+     - medium
+     - ``nsy_fsy`` holds symbols in a short delay line until its preamble
+       decision, corrects the quadrant and stream map there from symbol 64
+       on, and hands the correction to ``nsy_cpe`` and ``nsy_eq`` on a marked
+       beat.
+     - ``cmp-fsy`` cold-start cases with the pilot at position 64, and
+       ``test-fsy`` tentative first frame.
+   * - 16
+     - SP-BPSK at BER 1e-3 with all signal in Y. Noise in the power
+       accumulators makes the plain ratio estimate α = 0.27, which costs
+       1.39 dB and keeps min(α, 1 - α) above any useful freeze threshold.
+     - high
+     - α = (1 + D/√(D² + 4C²))/2 with D = Σ|X|² - Σ|Y|² and C = |Σ Y·X*|,
+       through the existing tables.
+     - ``test-pol`` noise-bias case (α = 0.00015 measured) and ``cmp-pol``.
+   * - 17
+     - BPSK at 2.5 GBaud, F = 262,144, a 0.8 ms fade. The frame position is
+       stepped by one symbol after the fade, and LLRs cut by count shift by
+       one place for the rest of the frame.
+     - medium
+     - ``nsy_llr`` places LLRs by frame position, inserts zero LLRs for
+       skipped payload positions, discards repeated ones and completes a
+       shortened frame's last codeword with erasures.
+     - ``test-llr`` position steps and slip, and ``cmp-llr``.
