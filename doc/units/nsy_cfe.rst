@@ -312,10 +312,10 @@ halves of ``front_step``. Lane phases are formed from f by shifts and one add
 each, and the only recurrences are the adds of F, Θ, the window sum and the
 loop registers.
 
-The submodules for the M-th power, the derotator, the estimator, the CORDIC
-and the loop filter were synthesized alone with the ASAP7 flow at the slow
-corner, without placement. Their register-to-register paths close at 2.22 ns
-with at least 0.35 ns of slack. The unit as a whole has not been synthesized.
+The unit was synthesized with the ASAP7 flow at the slow corner, without
+placement. Every path closes at 2.22 ns with at least 0.45 ns of slack, the
+worst being the differential products and the first squaring stage of the
+estimator. Placement and routing have not been run.
 
 Verification
 ------------

@@ -74,7 +74,6 @@ class Cfe {
   Out step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl& ctl, const Fade& fade);
 
   uint64_t beats() const { return beat_; }
-  uint64_t freq_register() const { return freq_; }
 
  private:
   struct Close {

@@ -53,7 +53,6 @@ class Cpe {
             bool& causal_valid, Causal& causal);
 
   uint64_t beats() const { return beats_.size(); }
-  uint16_t unwrapped(unsigned stream) const { return phi_[stream]; }
 
  private:
   MPower sum(unsigned stream, int64_t first, int64_t last) const;

@@ -35,7 +35,6 @@ void Llr::reset() {
   events_.clear();
   committed_ = 0;
   discard_count_ = 0;
-  snr_history_.clear();
 }
 
 void Llr::flush(const LlrCfg& cfg) {
@@ -132,16 +131,19 @@ void Llr::put(int8_t value, bool erased, const LlrCfg& cfg) {
   open_erased_.clear();
 }
 
-// the closing zero beats are produced by the reader, only the partly filled beat is stored
+// the closing zero beats are produced by the reader, the buffer gets the last flag on the
+// partly filled beat, or on one added zero beat when the close falls on a beat boundary
 void Llr::close_open(const LlrCfg& cfg) {
   if (open_llr_.empty()) return;
   const unsigned placed = static_cast<unsigned>(open_llr_.size());
-  const unsigned stored = (placed + LLR_PER_BEAT - 1) / LLR_PER_BEAT;
+  const unsigned stored = placed / LLR_PER_BEAT + 1;
+  const uint64_t cw = open_cw_;
   const LlrEvents saved = events_;
   while (!open_llr_.empty()) put(0, true, cfg);
   events_ = saved;
-  if (placed % LLR_PER_BEAT != 0) events_.completed.push_back({open_cw_, stored - 1});
-  events_.last.push_back({open_cw_, stored - 1, cfg.n_cw / LLR_PER_BEAT - stored});
+  if (placed % LLR_PER_BEAT == 0) events_.reached.push_back({cw, stored - 1});
+  events_.completed.push_back({cw, stored - 1});
+  events_.last.push_back({cw, stored - 1, cfg.n_cw / LLR_PER_BEAT - stored});
 }
 
 void Llr::end_frame(bool normal, const LlrCfg& cfg) {
@@ -201,7 +203,6 @@ void Llr::step(const FrmBeat& in, Mode mode, const LlrCfg& cfg) {
   events_.clear();
   while (!gain_queue_.empty() && gain_queue_.front().first <= n) {
     gain_ = gain_queue_.front().second;
-    snr_history_.push_back(gain_.snr);
     gain_queue_.pop_front();
   }
 
@@ -266,8 +267,6 @@ void LlrFifo::forget(uint64_t cw) {
 void LlrFifo::cycle(const LlrEvents* events, bool ready) {
   const bool taken = out_valid_ && ready;
   bool dropping = false;
-  const bool commit_due = commit_next_;
-  commit_next_ = false;
 
   // the writer sees the buffer as registered at the start of the cycle
   const bool movable = !buffer_.empty() && buffer_.front().complete;
@@ -277,6 +276,7 @@ void LlrFifo::cycle(const LlrEvents* events, bool ready) {
   if (events) {
     // a cut or a drop of a codeword that already held LLRs stops the writer for the edge
     for (uint64_t cw : events->cut) {
+      if (dropped_.count(cw)) continue;
       forget(cw);
       dropping = true;
     }
@@ -314,19 +314,11 @@ void LlrFifo::cycle(const LlrEvents* events, bool ready) {
         if (entry.cw == key.cw && entry.beat == key.beat) entry.complete = true;
     for (const LlrEvents::Last& last : events->last) {
       if (dropped_.count(last.cw)) continue;
-      bool found = false;
       for (Entry& entry : buffer_) {
         if (entry.cw == last.cw && entry.beat == last.beat) {
           entry.last = true;
           entry.zeros = last.zeros;
-          found = true;
         }
-      }
-      // the last stored word already sits in the array when a close falls on a beat
-      // boundary, so the codeword commits on the next edge
-      if (!found && writing_cw_ == last.cw && !writing_.empty()) {
-        writing_.back().zeros = last.zeros;
-        commit_next_ = true;
       }
     }
   }
@@ -337,13 +329,6 @@ void LlrFifo::cycle(const LlrEvents* events, bool ready) {
     issued.push_back(committed_.front());
     committed_.pop_front();
     --held_;
-  }
-
-  // commit from a late last flag
-  if (commit_due) {
-    for (const Word& word : writing_) committed_.push_back(word);
-    writing_.clear();
-    ++commits_;
   }
 
   // writer moves the oldest complete beat
@@ -358,13 +343,10 @@ void LlrFifo::cycle(const LlrEvents* events, bool ready) {
     writing_.push_back({entry.cw, entry.zeros});
     ++held_;
 
-    // a last flag set on the same edge as the move reaches the word one edge later
-    if (front.last) {
+    if (entry.last) {
       for (const Word& word : writing_) committed_.push_back(word);
       writing_.clear();
       ++commits_;
-    } else if (entry.last) {
-      commit_next_ = true;
     }
   }
 

@@ -82,7 +82,6 @@ class Llr {
   const LlrEvents& events() const { return events_; }
   uint64_t committed() const { return committed_; }
   uint32_t discard_count() const { return discard_count_; }
-  const std::vector<uint16_t>& snr_history() const { return snr_history_; }
   uint16_t snr() const { return gain_.snr; }
 
  private:
@@ -127,7 +126,6 @@ class Llr {
   std::deque<Codeword> codewords_;
   uint64_t committed_ = 0;
   uint32_t discard_count_ = 0;
-  std::vector<uint16_t> snr_history_;
   std::deque<uint64_t> codeword_ids_;
   uint64_t next_cw_ = 0;
   uint64_t open_cw_ = 0;
@@ -175,7 +173,6 @@ class LlrFifo {
   bool out_valid_ = false;
   unsigned zeros_pending_ = 0;
   uint64_t commits_ = 0;
-  bool commit_next_ = false;
 };
 
 }  // namespace nsy_model

@@ -120,7 +120,7 @@ inline int16_t quantize(double value, unsigned width) {
   return static_cast<int16_t>(nsy_model::sat(static_cast<int64_t>(std::lround(value)), width));
 }
 
-// a valid pattern with gaps, at least one valid cycle in every few
+// valid cycles at a given density, the rest are gaps
 class Gaps {
  public:
   Gaps(uint64_t seed, double density) : random_(seed), density_(density) {}
