@@ -172,7 +172,7 @@ stops the datapath.
 APB4 slave
 ----------
 
-Every access completes with zero wait states once reset has been released.
+Every access completes with zero wait states once reset has been released. A transfer whose access phase is under way when reset is released takes one wait state.
 An access to an unmapped address, a write to a read-only register and a
 read of a write-only command register complete with ``pslverr`` high. A
 failed write changes nothing and a failed read returns zero. ``pstrb``
@@ -276,6 +276,14 @@ Fade windows
 below 2^15, and not (``ended`` is set and ``t - finish`` modulo 2^16 is below
 2^15). Each unit evaluates this test as a beat passes, so beats that left
 earlier units before the decision are still marked.
+
+The test orders tags only within half the tag range, 32,768 converter beats.
+A fade can last far longer, so while a fade is active and not ended,
+``nsy_sup`` moves ``onset`` forward whenever the newest converter tag is
+24,576 or more beats after it, to 16,384 beats before the newest tag. Every
+beat still in flight is less than 16,384 converter beats older than the
+newest one (the longest path, at D = 64, is about 8,400), so it still tests
+as faded.
 
 Arithmetic conventions
 ----------------------

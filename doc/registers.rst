@@ -165,7 +165,7 @@ Offset  Register         Access  Field         Bits   Reset       Field of the s
 0x228   FSY              rw      THRESH_MULT   7:0    0x60        ``fsy.thresh_mult``      frame synchronizer
                                  VERIFY_WIN    11:8   2           ``fsy.verify_win``
                                  MISS_LIMIT    15:12  4           ``fsy.miss_limit``
-                                 MAP_LEAD      21:16  0x10        ``fsy.map_lead``
+                                 MAP_LEAD      21:16  0x30        ``fsy.map_lead``
 0x22C   LLR              rw      NOISE_SHIFT   3:0    5           ``llr.noise_shift``      soft demapper
 0x280   SUP_LOCK         rw      LOCK_DWELL    7:0    0x10        ``sup.lock_dwell``       lock detector dwell times in ticks and loss mask
                                  UNLOCK_DWELL  15:8   0x40        ``sup.unlock_dwell``

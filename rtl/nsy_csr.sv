@@ -162,7 +162,7 @@ module nsy_csr
       W_EQ: return '{16'h021C, 1'b0, 32'h0F1F_7F1F, 32'h000A_0005};
       W_CFE: return '{16'h0220, 1'b0, 32'h001F_1FFF, 32'h0006_0215};
       W_CPE: return '{16'h0224, 1'b0, 32'h0000_00FF, 32'h0000_0020};
-      W_FSY: return '{16'h0228, 1'b0, 32'h003F_FFFF, 32'h0010_4260};
+      W_FSY: return '{16'h0228, 1'b0, 32'h003F_FFFF, 32'h0030_4260};
       W_LLR: return '{16'h022C, 1'b0, 32'h0000_000F, 32'h0000_0005};
       W_SUP_LOCK: return '{16'h0280, 1'b0, 32'h003F_FFFF, 32'h0020_4010};
       W_SUP_TMO_AGC: return '{16'h0284, 1'b0, 32'h000F_FFFF, 32'h0000_0200};

@@ -65,7 +65,7 @@ module nsy_sup_fade
   logic ending;
   logic open_after;
   // verilator lint_off UNUSEDSIGNAL
-  // only the top two bits of the tag distances are tested
+  // only the top bits of the tag distances are tested
   logic [TAG_W-1:0] onset_age;
   logic [TAG_W-1:0] finish_age;
   // verilator lint_on UNUSEDSIGNAL
@@ -194,7 +194,7 @@ module nsy_sup_fade
         end else if (ending) begin
           window_q.ended  <= 1'b1;
           window_q.finish <= first_tag;
-        end else if (open_now && onset_age[TAG_W-1:TAG_W-2] == 2'b01) begin
+        end else if (open_now && onset_age[TAG_W-1:TAG_W-3] == 3'b011) begin
           window_q.onset <= s4_tag_q - TAG_QUARTER;
         end else if (window_q.active && window_q.ended && finish_age[TAG_W-1:TAG_W-2] == 2'b01) begin
           window_q.active <= 1'b0;

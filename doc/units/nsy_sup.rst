@@ -412,9 +412,12 @@ The decision of sample k, with its tag t and N = max(``fade_win``, 1), with
    update to one add and one subtract per clock).
 6. In a decision that neither opens nor ends a fade, the window is kept
    inside the tag range. While a fade is open and (t - ``onset``) mod 2^16 is
-   in [2^14, 2^15),
-   ``onset`` becomes t - 2^14, so a fade longer than the tag range keeps every
-   beat in flight inside the window. When ``ended`` is set and
+   in [24,576, 32,768), ``onset`` becomes t - 16,384. This is the rule of the
+   interface chapter with t, the tag of the decided DDC-output beat, standing
+   for the newest converter tag. t lags the newest tag at nsy_ain by the
+   nsy_ddc latency and four DDC-output beats, under 1,000 converter beats at
+   D = 64, so the newest beat stays within 32,768 of ``onset`` and every beat
+   in flight stays after it. When ``ended`` is set and
    (t - ``finish``) mod 2^16 is in [2^14, 2^15), the window is closed
    (``active`` and ``ended`` cleared), since no beat of the fade is still in
    flight.
@@ -569,9 +572,9 @@ fade and holdover                  onset and finish tags of the first window
                                    edges by ``tag_in_fade``
 reopened fade                      a second fade before the window closes keeps
                                    ``onset`` and counts in ``fade_count``
-long fade                          a fade of 44,800 converter beats keeps the
-                                   newest beat and one 12,000 beats older inside
-                                   the window
+long fade                          a fade of about 60,000 converter beats keeps
+                                   the newest beat and one 16,000 beats older
+                                   inside the window
 holdover expiry                    restart after ``holdover_max`` ticks, counted
                                    as a loss, window cleared
 frequency report                   300 residuals against the formula with a

@@ -499,7 +499,7 @@ module sup_tb;
       if (!nsy_pkg::tag_in_fade(
               fade, ddc_sts.beat_tag
           ) || !nsy_pkg::tag_in_fade(
-              fade, ddc_sts.beat_tag - 16'd12000
+              fade, ddc_sts.beat_tag - 16'd16000
           )) begin
         check(1'b0, "beat in flight left the long fade");
         break;
