@@ -3,8 +3,62 @@ Known issues
 
 Each line names a missing feature, a failing test or a missed target, with
 the reason. Tests listed here still run in ``make test`` and are reported as
-known failures. The list of failing make targets is kept in
-``dv/known_failing.txt``.
+known failures. The make targets among them are kept, with the same reasons,
+in ``dv/known_failing.txt``.
+
+Missed targets and failing tests
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - SP-BPSK implementation loss 3.93 dB against the target of 1.0 dB
+       (``make accept``)
+     - The bit-accurate models match the RTL at every unit and the
+       floating-point chain reaches 0.26 dB, so the loss lies in the specified
+       arithmetic or algorithms. The cause is not yet isolated.
+   * - ``test-top-chain`` sees bit errors at Es/N0 = 12 dB
+     - 150 decision errors in 68,005 after the first acquisition, 65 of them
+       while tracking, and 6 after the reset. At 16 and 30 dB there are none.
+       The same loss as above is the likely cause.
+   * - Fades, DP-QPSK, other decimations and 3.6 GBaud are not run at the top
+     - The chain test covers SP-BPSK at 2.5 GBaud only. Acceptance 2 and 3 and
+       the DP-QPSK part of acceptance 1 have no run yet.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Decision-directed LMS, SNR-scaled step and tap read and load in
+       ``nsy_eq``
+     - The structure leaves room for them and the ``nsy_eq`` chapter states
+       them as later additions. CMA alone runs after acquisition.
+   * - DP-BPSK separation step
+     - A unitary polarization state can leave both CMA outputs mixed with
+       constant modulus. The rule is stated in the ``nsy_eq`` chapter and the
+       case is in its test plan, not yet run.
+   * - Pilot-aided ambiguity and cycle-slip correction in ``nsy_cpe``
+     - The final stage knows pilot positions from ``nsy_fsy`` but corrects
+       only from the preamble hand-over.
+   * - Slip deferral out of the preamble
+     - ``nsy_tr`` has no frame position. The rule is stated in its chapter.
+   * - Tunable shadows, capture SRAM and equalizer tap window in ``nsy_csr``
+     - Their address ranges are reserved and return ``pslverr``.
+   * - Coverage and mutation of every unit in one CI stage, and formal proofs
+       in CI
+     - ``make formal-tr`` proves the repacker but runs outside CI. Coverage is
+       not measured.
+
+Limits and weaknesses
+---------------------
 
 .. list-table::
    :header-rows: 1
@@ -16,3 +70,19 @@ known failures. The list of failing make targets is kept in
      - The chain carries at most 8 symbols per clock. Above that rate the
        slip gate of ``nsy_tr`` erases 8 symbols at a time (about 5·10^-5 of
        the symbols at +50 ppm). This is a limit of the architecture.
+   * - Area well over the estimate
+     - Module synthesis puts ``nsy_eq`` at about 0.95 million cells and the 68
+       interpolator rails of ``nsy_tr`` at 350,000 to 410,000, against an
+       estimate of 450,000 to 600,000 for the whole block. The full design has
+       not been synthesized.
+   * - Timing on ASAP7 only checked per module
+     - ``nsy_eq``, ``nsy_tr``, ``nsy_sup`` and ``nsy_csr`` submodules met
+       2,222 ps at the slow corner before placement. ``nsy_fsy`` and
+       ``nsy_llr`` were only estimated in logic levels. ``make synth`` and
+       ``make pnr`` have not been run.
+   * - A codeword cut by a slip at a frame end
+     - It is discarded as leftover instead of being completed with erasures,
+       because ``nsy_llr`` does not know the frame length.
+   * - Model comparison at the top takes nsy_sup and nsy_csr outputs from the
+       design
+     - There is no bit-accurate model of nsy_sup and nsy_csr yet.

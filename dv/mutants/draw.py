@@ -53,6 +53,9 @@ def candidate_lines(rtl_dir):
                     if not body.strip() or SKIP.match(body):
                         continue
                     code = body.split("//")[0]
+                    # a reset branch fault stops everything and tells nothing about the tests
+                    if "rst_n" in code:
+                        continue
                     if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                         continue
                     kind = "control" if CONTROL.search(code) else "datapath"

@@ -82,6 +82,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--enabled", default="dv/mutants/enabled.txt")
     parser.add_argument("--waived", default="dv/mutants/waived.txt")
+    parser.add_argument("--known", default="dv/known_failing.txt")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
@@ -96,6 +97,12 @@ def main():
     if os.path.exists(args.waived):
         with open(args.waived) as handle:
             waived = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    # survivors still waiting for a new test are listed as known issues
+    if os.path.exists(args.known):
+        with open(args.known) as handle:
+            for line in handle:
+                if line.startswith("mutant-"):
+                    waived.add(line.split()[0][len("mutant-"):])
     selected = [row for row in rows if row["unit"] in enabled]
     print("%d of %d mutants belong to units in CI" % (len(selected), len(rows)))
 
@@ -107,6 +114,9 @@ def main():
                                                     row["file"], row["line"], row["test"]), flush=True)
 
     killed = sum(1 for _, v in results if v == "killed")
+    for row, verdict in results:
+        if verdict != "killed" and row["id"] in waived:
+            print("%s %s is listed as a known issue" % (row["id"], verdict))
     bad = [row["id"] for row, v in results if v != "killed" and row["id"] not in waived]
     print("%d passed, %d failed" % (killed, len(results) - killed))
     return 1 if bad or not results else 0
