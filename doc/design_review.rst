@@ -3,9 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who worked
 concrete cases through it. Each row below is a fault they could show, the
-fix now in the design, and the test or run that covers it. A row marked
-"not yet run" names a test that is planned but has not been run on the
-design.
+fix now in the design, and the test or run that covers it. Where a row says
+"not yet run", the test is planned but has not been run on the design.
 
 .. list-table::
    :header-rows: 1
@@ -21,8 +20,8 @@ design.
        gives Z = [α + (1 - α)e^(j2φ)]s, which is zero.
      - high
      - φ is the angle of Σ Y·X*, and Z = √α·X + √(1 - α)·e^(-jφ)·Y.
-     - Combiner test at α = 0.5 and φ = 0°, 45°, 90° and 180°, and α near 0
-       and 1 (not yet run).
+     - ``test-pol`` and ``cmp-pol`` combiner cases at α = 0.5 and φ = 0°,
+       45°, 90° and 180°, and α near 0 and 1. Both pass.
    * - 2
      - DP-QPSK with a random polarization state. CMA converges with stream X
        carrying polarization Y in about half the runs, or with the outputs a
@@ -31,8 +30,9 @@ design.
      - ``nsy_eq`` owns a stream map (exchange and up to two symbols of
        delay), set by ``nsy_fsy`` from the pattern A and B positions on a beat
        boundary. ``nsy_cpe`` marks the streams unresolved after a change.
-     - DP-QPSK runs with polarization states that force each pairing and a
-       one-symbol offset (not yet run).
+     - ``test-eq`` convergence with a crossed pairing and ``cmp-fsy`` swap,
+       offset and degenerate cases pass at unit level. The top-level DP-QPSK
+       runs are not yet run.
    * - 3
      - 2.5 GBaud, +50 ppm, 200 µs fade. A held instantaneous timing
        integrator is 1 to 5 ppm off, which drifts 0.5 to 2.6 symbols, so the
@@ -42,8 +42,8 @@ design.
        from before the fade onset. Loop gains gear-shift after lock. With
        pilots on, ``nsy_fsy`` checks pilot alignment at ±1 symbol after a
        fade.
-     - Drift over a 200 µs fade at +50 ppm, limit a quarter symbol, and
-       acceptance 2 at 200 µs (not yet run).
+     - ``test-tr`` holdover over 200 µs at +50 ppm measured -0.001 symbol of
+       drift on a noise-free signal. Acceptance 2 at 200 µs is not yet run.
    * - 4
      - SP-BPSK at the BER 1e-3 point with pilots on. A single wrong pilot
        rotates the whole next interval and doubles the BER.
@@ -51,7 +51,7 @@ design.
      - In tracking, a slip needs a combined decision over at least four
        pilots. A single pilot decides only in the unresolved state.
      - Loss at pilot spacings 16 and 4,096, and a forced cycle slip (not yet
-       run).
+       run, pilot-aided correction is not built).
    * - 5
      - DP-QPSK, N_cw = 16,384, tready held high. Reserving a whole codeword
        on admission needs an empty FIFO, so every second codeword is dropped.
@@ -59,9 +59,9 @@ design.
      - Store and forward with rewind. A codeword is published at its last
        beat, and a FIFO that fills first rewinds the write pointer and counts
        a drop. A short skid lets maximum-size codewords run back to back.
-     - N_cw = 16,384 at 32 LLRs per clock with tready high expects zero
-       drops, and a stall longer than the FIFO drops whole counted codewords
-       (not yet run).
+     - ``test-llr`` and ``cmp-llr``: N_cw = 16,384 at 32 LLRs per clock with
+       tready high gives zero drops, and a stall longer than the FIFO drops
+       whole codewords that are counted. Both pass.
    * - 6
      - 20 µs fade at 2.5 GBaud. The fade decision comes 12 to 20 beats late,
        so about 100 faded symbols are neither erased nor held.
@@ -69,8 +69,8 @@ design.
      - Onset and end are reported as converter-beat tags. Units apply the
        fade by tag, and the AGC and the combiner restore their state from
        before the onset.
-     - Fade-edge test checking erasure from the onset tag and pre-onset loop
-       state (not yet run).
+     - ``test-ain`` and ``test-pol`` restore cases and ``test-sup`` onset
+       and end tags pass. The fade-edge test at the top is not yet run.
    * - 7
      - D = 64, QPSK, front NCO moved by Rs/32 under lock. The compensation
        landed on the wrong symbol and ignored the halfband delay, leaving a
@@ -78,37 +78,40 @@ design.
      - medium
      - Under lock the front NCO moves only in steps of at most Rs/256, each
        compensated through ``marker``. Larger moves only during acquisition.
-     - Doppler ramp through zero at D = 64 with front-NCO hand-offs, checking
-       that no slip goes unflagged (not yet run).
+     - ``test-cfe`` and ``cmp-cfe`` track a Doppler ramp through zero at unit
+       level. The D = 64 run with front-NCO hand-offs is not yet run.
    * - 8
      - The DD-LMS loop through the equalizer, the carrier derotation and the
        Viterbi-Viterbi estimator of the same symbol counted 27 to 33 cycles.
      - high
      - The phase estimator sits outside the loop. DD-LMS uses the newest
        causal phase that fits within 24 beats, whose age is specified.
-     - Loop-latency table in the specification and a step-response test of
-       each loop's delay (not yet run).
+     - Each unit chapter states its loop latencies. ``test-tr`` measures the
+       20-beat Gardner loop and ``test-eq`` the 9-beat CMA loop. The other
+       loops have no step-response test yet.
    * - 9
      - D = 64. A time log indexed by converter beat must cover about 8,400
        clocks of latency, 0.5 to 1 Mbit.
      - medium
      - The log is indexed by DDC-output beat, 256 × 64 bits behind
        ``nsy_ram``.
-     - Stamp test at D = 1 and D = 64 against the emulator's true arrival
-       time (not yet run).
+     - ``test-sup`` checks stamps from the time log against an independent
+       expectation. The D = 1 and D = 64 runs against the emulator are not
+       yet run.
    * - 10
      - F = 262,144. Search, verify and then deliver takes three frame
        periods, over the budget of two plus 65,536 symbols.
      - medium
      - The first detected frame is delivered at once, marked tentative until
        verified. Acquisition symbols are allotted per stage.
-     - Acceptance 3 at F = 1,024 and F = 262,144 (not yet run).
+     - ``test-fsy`` checks the tentative first frame at F = 1,024, 1,027 and
+       262,144. Acceptance 3 is not yet run.
    * - 11
      - The acceptance matrix at 28.125 MBaud needs about 15 M clocks, far
        over a ten-minute CI run.
      - medium
      - CI runs a short subset, and the full matrix has its own make target.
-     - CI timing recorded in the README (not yet run).
+     - CI timing recorded in the README.
    * - 12
      - 3.6 GBaud at +50 ppm needs 8.0004 symbols per clock against a
        capacity of 8, while the repacker may lose no symbol.
@@ -116,8 +119,9 @@ design.
      - The repacker stays lossless. A slip gate ahead of it drops whole
        8-symbol beats at the high-water mark and flags them, and later units
        erase and count them.
-     - Acceptance 3 at 3.6 GBaud and +50 ppm, and the formal proof of the
-       repacker (not yet run).
+     - ``make formal-tr`` proves the repacker lossless and in order at 4
+       lanes (k-induction, depth 8), outside CI. ``test-tr`` slip cases pass.
+       Acceptance 3 at 3.6 GBaud is not yet run.
 
 Second review
 -------------

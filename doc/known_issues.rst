@@ -15,11 +15,14 @@ Missed targets and failing tests
 
    * - Item
      - Reason
-   * - SP-BPSK implementation loss 3.93 dB against the target of 1.0 dB
+   * - SP-BPSK implementation loss 1.26 dB against the target of 1.0 dB
        (``make accept``)
-     - The bit-accurate models match the RTL at every unit and the
-       floating-point chain reaches 0.26 dB, so the loss lies in the specified
-       arithmetic or algorithms. The cause is not yet isolated.
+     - The floating-point chain reaches 0.26 dB. Model runs attribute about
+       0.25 dB to AGC gain ripple while tracking, 0.37 dB to the lack of a
+       filter ahead of the T/2 resampling at D = 1, and 0.3 dB to the 7-tap
+       CMA equalizer against a long least-squares filter. The RTL points
+       below 8 dB are also cut short at 100 errors by the first frames after
+       tracking starts.
    * - ``test-top-chain`` sees bit errors at Es/N0 = 12 dB
      - 150 decision errors in 68,005 after the first acquisition, 65 of them
        while tracking, and 6 after the reset. At 16 and 30 dB there are none.
@@ -86,3 +89,15 @@ Limits and weaknesses
    * - Model comparison at the top takes nsy_sup and nsy_csr outputs from the
        design
      - There is no bit-accurate model of nsy_sup and nsy_csr yet.
+   * - Equalizer tracking uses CMA
+     - Until decision-directed LMS is built, ``dd_en`` runs CMA with its own
+       step and decimation, as the ``nsy_eq`` chapter states.
+   * - A DP stream-map change is not signalled to ``nsy_cpe``
+     - Its per-stream quadrant and unwrap state stay with the old stream
+       until the next hand-over from ``nsy_fsy``.
+   * - Carrier loop gains are not gear-shifted
+     - ``nsy_cfe`` needs kf = 2, kr = 6 to acquire and kf = 4, kr = 9 to track,
+       but they are register fields and nothing switches them.
+   * - ``nsy_cpe`` RAMs waste register-file area
+     - Three 32-deep memories map onto 30 tiles of 128 x 64, three quarters
+       unused, because the wrapper tiles by the macro's full depth.

@@ -89,7 +89,7 @@ def main():
     parser.add_argument("--known", default="dv/known_failing.txt")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=600)
     args = parser.parse_args()
 
     rows = load(args.table)

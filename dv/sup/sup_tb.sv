@@ -612,4 +612,12 @@ module sup_tb;
     $finish;
   end
 
+  // cycle watchdog, the full run takes about 11,000 clocks
+  initial begin
+    repeat (200000) @(posedge clk);
+    $display("watchdog: no end after 200000 clocks");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "sup test hung");
+  end
+
 endmodule

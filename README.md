@@ -39,10 +39,10 @@ The specification is in `doc/` (reStructuredText), starting at
 The test command is
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
 
-`bash .ci/run` installs what the checks need and runs the same three targets.
+`bash .ci/run` installs what the checks need and runs the same four targets.
 The checks use Verilator 5.052, slang, Yosys with read_slang, g++ and
 Python 3 with NumPy and SciPy.
 
@@ -58,7 +58,20 @@ Python 3 with NumPy and SciPy.
 ## Measured results
 
 Only results that were measured are listed, each with the target that
-measured it.
+measured it. Targets are those of the requirements.
 
-| Result | Value | Target |
-|---|---|---|
+| Result | Value | Target | Make target |
+|---|---|---|---|
+| SP-BPSK implementation loss at BER 1e-3, 2.5 GBaud, +50 ppm, carrier Rs/8, 300 kHz per laser, random polarization | 1.26 dB (missed) | at most 1.0 dB | `make accept` |
+| Same conditions, NumPy floating-point receiver | 0.26 dB | | `make accept` |
+| Halfband passband loss and stopband rejection | 0.005 dB, 51.4 dB | | `make test-ddc` |
+| Timing holdover drift over 200 µs at +50 ppm, noise-free | -0.001 symbol | a quarter symbol | `make test-tr` |
+| Repacker lossless and in order at 4 lanes | proved, k-induction depth 8 | | `make formal-tr` |
+| Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
+| `make lint elab test` wall time on 8 cores | 5 min 16 s | ten minutes | `bash .ci/run` |
+
+The RTL acceptance points below 8 dB stopped at 100 errors within the
+first 8,192 bits, so the RTL figure is dominated by the first frames after
+tracking starts. DP-QPSK loss, fade recovery and cold acquisition at the other
+rates have not been run. The full list of what is missing is in
+`doc/known_issues.rst`.
