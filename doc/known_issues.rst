@@ -23,10 +23,10 @@ Missed targets and failing tests
        CMA equalizer against a long least-squares filter. The RTL points
        below 8 dB are also cut short at 100 errors by the first frames after
        tracking starts.
-   * - ``test-top-chain`` sees bit errors at Es/N0 = 12 dB
-     - 150 decision errors in 68,005 after the first acquisition, 65 of them
-       while tracking, and 6 after the reset. At 16 and 30 dB there are none.
-       The same loss as above is the likely cause.
+   * - ``test-top-chain`` sees decision errors at Es/N0 = 12 dB
+     - 93 errors in 68,032 decisions. 92 are in codewords delivered while
+       ``nsy_sup`` is still in ``SUP_FRAME``, before the loops are locked, and
+       carry nonzero LLRs. One falls after lock. The test requires zero.
    * - Fades, DP-QPSK, other decimations and 3.6 GBaud are not run at the top
      - The chain test covers SP-BPSK at 2.5 GBaud only. Acceptance 2 and 3 and
        the DP-QPSK part of acceptance 1 have no run yet.

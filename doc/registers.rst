@@ -155,7 +155,7 @@ Offset  Register         Access  Field         Bits   Reset       Field of the s
 0x21C   EQ               rw      CMA_STEP      4:0    5           ``eq.cma_step``          equalizer adaptation
                                  CMA_DECIM     11:8   0           ``eq.cma_decim``
                                  CMA_LANE      14:12  0           ``eq.cma_lane``
-                                 DD_STEP       20:16  0xA         ``eq.dd_step``
+                                 DD_STEP       20:16  7           ``eq.dd_step``
                                  DD_DECIM      27:24  0           ``eq.dd_decim``
 0x220   CFE              rw      WIN_LOG2      3:0    5           ``cfe.win_log2``         carrier frequency loop
                                  LPF_SHIFT     7:4    1           ``cfe.lpf_shift``

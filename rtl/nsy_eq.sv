@@ -5,11 +5,8 @@ module nsy_eq
     input  logic                 clk,
     input  logic                 rst_n,
     input  mode_e                csr_eq_mode,
-    // verilator lint_off UNUSEDSIGNAL
-    // the decision-directed fields are reserved
     input  eq_cfg_t              csr_eq_cfg,
     input  eq_ctl_t              sup_eq_ctl,
-    // verilator lint_on UNUSEDSIGNAL
     input  fade_t                sup_eq_fade,
     input  logic                 tr_eq_valid,
     input  t2_beat_t             tr_eq_beat,
@@ -51,7 +48,11 @@ module nsy_eq
   logic valid_b1;
 
   logic [WIN_COUNT_W-1:0] win_count_q;
+  logic win_track;
+  logic [DECIM_W-1:0] win_decim;
+  logic [STEP_W-1:0] win_step;
   logic win_selected;
+  logic win_update_selected;
   logic win_held;
   win_ctl_t ctl_next;
 
@@ -157,16 +158,21 @@ module nsy_eq
   end
 
   // window selection and controls, sampled with the beat that completes the window
+  assign win_track = sup_eq_ctl.dd_en && !sup_eq_ctl.cma_en;
+  assign win_decim = win_track ? csr_eq_cfg.dd_decim : csr_eq_cfg.cma_decim;
+  assign win_step = win_track ? csr_eq_cfg.dd_step : csr_eq_cfg.cma_step;
   assign win_selected = (win_count_q & ((WIN_COUNT_W'(1) << csr_eq_cfg.cma_decim) - 1'b1)) == '0;
+  assign win_update_selected = (win_count_q & ((WIN_COUNT_W'(1) << win_decim) - 1'b1)) == '0;
   assign win_held = beat_fade || side_b1.fade || tr_eq_beat.side.slip || side_b1.slip;
 
   always_comb begin
     ctl_next.valid = valid_b1;
     ctl_next.dp = beat_dp;
-    ctl_next.update = valid_b1 && win_selected && !win_held && sup_eq_ctl.cma_en;
+    ctl_next.update = valid_b1 && win_update_selected && !win_held &&
+        (sup_eq_ctl.cma_en || sup_eq_ctl.dd_en);
     ctl_next.sample = valid_b1 && win_selected && !win_held;
     ctl_next.lane = csr_eq_cfg.cma_lane;
-    ctl_next.step = csr_eq_cfg.cma_step;
+    ctl_next.step = win_step;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -24,6 +24,7 @@ package nsy_eq_pkg;
   localparam int unsigned ERR_SHIFT = 8;
   localparam int unsigned GRAD_W = 25;
   localparam int unsigned STEP_W = 5;
+  localparam int unsigned DECIM_W = 4;
   localparam int unsigned DISP_W = 16;
   localparam int unsigned DISP_STATE_W = 22;
   localparam int unsigned DISP_SHIFT = 6;

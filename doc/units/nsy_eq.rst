@@ -5,14 +5,17 @@ nsy_eq is the polarization and channel equalizer of the receive chain. It is a
 2x2 butterfly of four complex FIR filters (hxx, hxy, hyx, hyy) with 7 T/2-spaced
 taps each, computing 8 output symbols per stream on every beat. The taps adapt
 by the constant modulus algorithm (CMA) on a programmable decimated subset of
-symbols. In SP modes only the hxx filter runs. A stream map behind the
+symbols, with one step and decimation for acquisition and another for
+tracking. In SP modes only the hxx filter runs. A stream map behind the
 butterfly exchanges the two output streams and delays either by up to two
 symbols on request from nsy_fsy. The unit reports a smoothed CMA dispersion to
 the lock detector in nsy_sup.
 
 Decision-directed LMS, the SNR-scaled step, tap read and load, and the DP-BPSK
 separation step are later additions. Their place in the structure is described
-in `Later additions`_. Everything else in this document is built.
+in `Later additions`_. Everything else in this document is built. Until
+decision-directed LMS is built, ``dd_en`` selects the CMA tracking setting
+described in `CMA update`_.
 
 Ports
 -----
@@ -23,8 +26,8 @@ Port               Direction  Type                Meaning
 ``clk``            in         logic               450 MHz clock
 ``rst_n``          in         logic               asynchronous reset, active low
 ``csr_eq_mode``    in         ``mode_e``          SP/DP BPSK/QPSK mode
-``csr_eq_cfg``     in         ``eq_cfg_t``        CMA step, decimation and lane
-``sup_eq_ctl``     in         ``eq_ctl_t``        flush, CMA enable, freeze, orthogonal reload
+``csr_eq_cfg``     in         ``eq_cfg_t``        adaptation steps, decimations and lane
+``sup_eq_ctl``     in         ``eq_ctl_t``        flush, adaptation enables, freeze, ortho reload
 ``sup_eq_fade``    in         ``fade_t``          fade window as converter-beat tags
 ``tr_eq_valid``    in         logic               input beat valid
 ``tr_eq_beat``     in         ``t2_beat_t``       16 T/2 samples per stream, even index on a symbol centre
@@ -43,14 +46,14 @@ Fields
 ==============================  =====  ============================================================
 Field                           Width  Meaning
 ==============================  =====  ============================================================
-``eq_cfg_t.cma_step``           5      CMA step exponent s, the update is scaled by 2^-s
+``eq_cfg_t.cma_step``           5      acquisition step exponent s, the update is scaled by 2^-s
 ``eq_cfg_t.cma_decim``          4      selected windows have an index that is a multiple of 2^cma_decim
 ``eq_cfg_t.cma_lane``           3      symbol lane (0 to 7) used in a selected window
-``eq_cfg_t.dd_step``            5      reserved for DD-LMS, no effect
-``eq_cfg_t.dd_decim``           4      reserved for DD-LMS, no effect
+``eq_cfg_t.dd_step``            5      tracking step exponent, used as s while tracking
+``eq_cfg_t.dd_decim``           4      tracking decimation, used as D while tracking
 ``eq_ctl_t.flush``              1      clear datapath and loop state while asserted
-``eq_ctl_t.cma_en``             1      CMA updates enabled
-``eq_ctl_t.dd_en``              1      reserved for DD-LMS, no effect
+``eq_ctl_t.cma_en``             1      CMA updates with the acquisition setting enabled
+``eq_ctl_t.dd_en``              1      CMA updates with the tracking setting enabled
 ``eq_ctl_t.freeze``             1      tap updates discarded while asserted
 ``eq_ctl_t.ortho``              1      reload the Y row orthogonal to the X row
 ``eq_sts_t.dispersion``         16     smoothed CMA dispersion, 4096 = 1.0
@@ -141,10 +144,22 @@ for ``MODE_DP_BPSK`` and ``MODE_DP_QPSK``).
 CMA update
 ----------
 
-Window j is selected for adaptation when ``(j mod 2^cma_decim) = 0``. In a
-selected window one symbol, lane L = ``cma_lane``, is used. Its error is
-computed per row from the row output y (A[L] for the X row, B[L] for the Y
-row)::
+The update runs with one of two settings. Acquisition applies while ``cma_en``
+is high, tracking while ``dd_en`` is high and ``cma_en`` is low. Tracking is the
+same CMA update with ``dd_step`` and ``dd_decim`` in place of ``cma_step`` and
+``cma_decim``, and with the same lane ``cma_lane``. When both enables are high,
+``cma_en`` takes precedence and the acquisition setting applies; nsy_sup never
+sets both. The step s and the decimation D of window j are::
+
+  s = cma_en ? cma_step  : dd_step
+  D = cma_en ? cma_decim : dd_decim
+
+Window j is selected when ``(j mod 2^cma_decim) = 0`` and selected for update
+when ``(j mod 2^D) = 0``. The two are the same in acquisition. Selection
+governs the dispersion sample, selection for update governs the update. In a
+window selected for update one symbol, lane L = ``cma_lane``, is used. Its
+error is computed per row from the row output y (A[L] for the X row, B[L] for
+the Y row)::
 
   d   = (R2 + 32 - (yr*yr + yi*yi)) >> 6
   er  = rnd(yr * d, 8)
@@ -156,20 +171,24 @@ with sample w_i = (wr, wi) of lane L, the gradient is g = e * conj(w_i)::
   gr = er*wr + ei*wi
   gi = ei*wr - er*wi
 
-and the accumulator change is delta = rnd(g, s) per rail with s =
-``cma_step``. The X row error updates hxx (with wx_i) and hxy (with wy_i). The
-Y row error updates hyx (with wx_i) and hyy (with wy_i). Each accumulator rail
-becomes ``sat(acc + delta, 24)``. An update from an SP window changes hxx only.
+and the accumulator change is delta = rnd(g, s) per rail with s as above. The
+X row error updates hxx (with wx_i) and hxy (with wy_i). The Y row error
+updates hyx (with wx_i) and hyy (with wy_i). Each accumulator rail becomes
+``sat(acc + delta, 24)``. An update from an SP window changes hxx only.
 
 An update from window j exists when all of these hold:
 
-- window j is selected,
-- ``cma_en`` was high in the cycle beat j+1 was accepted,
+- window j is selected for update,
+- ``cma_en`` or ``dd_en`` was high in the cycle beat j+1 was accepted,
 - none of beats j and j+1 is faded or carries ``slip``.
 
-``cma_step``, ``cma_decim`` and ``cma_lane`` are also taken from the cycle beat
-j+1 was accepted. The update is applied with beat j+10 unless ``freeze`` is
-high in the cycle beat j+10 is accepted, in which case it is discarded.
+``cma_en``, ``dd_en``, ``cma_step``, ``cma_decim``, ``dd_step``, ``dd_decim``
+and ``cma_lane`` are all taken from the cycle beat j+1 was accepted, so a change
+of setting first applies to the update from the window completed by the next
+accepted beat. The update is applied with beat j+10 unless ``freeze`` is high
+in the cycle beat j+10 is accepted, in which case it is discarded. Error,
+rounding, saturation, freeze, fades, slips, the ortho reload and the loop
+latency are the same in both settings.
 
 For a normalized output y/256 and input samples near 256 LSB, the step in
 floating point is mu = 2^-(s+3). With one update per beat and the 9-beat loop
@@ -179,7 +198,10 @@ amplitude 170 LSB, random polarization, four seeds), steps s = 1 to 6 brought
 the dispersion below 200 within 1,200 beats at ``cma_decim`` = 0 and s = 8
 within 4,600 beats. s = 4 to 6 are the recommended acquisition steps. Each
 step of ``cma_decim`` halves the update rate, so it must be matched by a smaller
-s for the same acquisition time.
+s for the same acquisition time. The tracking setting continues the
+convergence after acquisition with less gradient noise. ``dd_step`` = 7 at
+``dd_decim`` = 0 is recommended. A tracking step of s = 5 causes phase slips in
+SP-BPSK at the 1e-3 bit error rate point, and s = 10 follows too slowly.
 
 Tap state
 ---------
@@ -243,9 +265,9 @@ first window whose output uses the updated taps, is 9 beats.
 Dispersion
 ----------
 
-The dispersion sample of a window is taken whenever the window is selected and
-neither beat j nor beat j+1 is faded or carries ``slip``, independent of
-``cma_en`` and ``freeze``. Per row, p = min(rnd(d*d, 8), 65535) from the d of
+The dispersion sample of a window is taken whenever the window is selected
+(by ``cma_decim`` in either setting) and neither beat j nor beat j+1 is faded
+or carries ``slip``, independent of ``cma_en``, ``dd_en`` and ``freeze``. Per row, p = min(rnd(d*d, 8), 65535) from the d of
 lane L. For an SP window the sample is p of the X row, for a DP window it is
 rnd(p_X + p_Y, 1).
 
@@ -321,6 +343,9 @@ Input              Takes effect
 ``cma_decim``      selection of window j, sampled with beat j+1
 ``cma_lane``       lane of window j, sampled with beat j+1
 ``cma_en``         update of window j, sampled with beat j+1
+``dd_step``        update of window j, sampled with beat j+1
+``dd_decim``       selection for update of window j, sampled with beat j+1
+``dd_en``          update of window j, sampled with beat j+1
 ``freeze``         updates applied with beat n, sampled with beat n
 ``ortho``          Y row reload with beat n, sampled with beat n
 ``flush``          every cycle, level
@@ -364,7 +389,8 @@ Structure
 Module              Contents
 ==================  ==========================================================
 ``nsy_eq``          beat acceptance, fade flags, sample history, window
-                    controls, lane selection for the update
+                    controls, adaptation setting, lane selection for the
+                    update
 ``nsy_eq_sym``      one symbol of both rows: products, sums, rounding
 ``nsy_eq_err``      modulus error d and CMA error e of one row
 ``nsy_eq_taps``     gradient, step, tap accumulators, freeze and ortho reload
@@ -440,6 +466,12 @@ fade           fade windows by tag, upstream fade bits and slips during adaptati
 decim_lane     ``cma_decim``, ``cma_lane``, ``cma_step`` (0 to 31) and ``cma_en``
                changed every 50 beats, then 1,000 beats at s = 0, which is unstable
                and must drive some tap updates into saturation
+track          SP-QPSK and DP-QPSK, 1,600 beats of acquisition at s = 5, then 3,000
+               beats of tracking (``cma_en`` low, ``dd_en`` high) with ``cma_step`` = 0
+               and ``cma_decim`` = 2, ``dd_step``, ``dd_decim`` and ``cma_lane``
+               changed every 50 beats for the first 1,500. The taps must keep
+               adapting and the dispersion must fall. Then 600 beats with both
+               enables high, where the acquisition setting must apply
 ortho          orthogonal reload from an adapted X row, also together with freeze
 map            exchange and delays 0 to 3, requests held one to three cycles in
                idle and beat cycles, with beats in every cycle, at 0.6 and at 0.15

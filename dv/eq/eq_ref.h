@@ -55,11 +55,14 @@ struct BeatIn {
 struct Ctl {
   bool dp = false;
   bool cma_en = false;
+  bool dd_en = false;
   bool freeze = false;
   bool ortho = false;
   int step = 0;
   int decim = 0;
   int lane = 0;
+  int dd_step = 0;
+  int dd_decim = 0;
   Fade fade;
 };
 
@@ -222,10 +225,14 @@ class Model {
         w.b[k] = ctl.dp ? Cplx{sat(rnd(sy.re, 9), kSymMax), sat(rnd(sy.im, 9), kSymMax)} : Cplx{};
       }
 
+      // tracking setting unless cma_en is high
+      const int s = ctl.cma_en ? ctl.step : ctl.dd_step;
+      const int d = ctl.cma_en ? ctl.decim : ctl.dd_decim;
       const bool selected = (m & ((int64_t(1) << ctl.decim) - 1)) == 0;
+      const bool update_selected = (m & ((int64_t(1) << d) - 1)) == 0;
       const bool held = fade_hist_.front() || fade_hist_.back() || slip_hist_.front() || slip_hist_.back();
       const bool sample = selected && !held;
-      const bool update = sample && ctl.cma_en;
+      const bool update = update_selected && !held && (ctl.cma_en || ctl.dd_en);
       const int lane = ctl.lane;
       const int64_t dx = modulus(w.a[lane]);
       const int64_t dy = modulus(w.b[lane]);
@@ -238,10 +245,10 @@ class Model {
         for (int i = 0; i < kTaps; i++) {
           const Cplx sxi = wx[2 * lane + i];
           const Cplx syi = wy[2 * lane + i];
-          p.delta[XX][i] = delta(ex, sxi, ctl.step);
-          p.delta[XY][i] = delta(ex, syi, ctl.step);
-          p.delta[YX][i] = delta(ey, sxi, ctl.step);
-          p.delta[YY][i] = delta(ey, syi, ctl.step);
+          p.delta[XX][i] = delta(ex, sxi, s);
+          p.delta[XY][i] = delta(ex, syi, s);
+          p.delta[YX][i] = delta(ey, sxi, s);
+          p.delta[YY][i] = delta(ey, syi, s);
         }
         pending_.push_back(p);
       }

@@ -66,8 +66,11 @@ struct Config {
   int cma_step = 6;
   int cma_decim = 0;
   int cma_lane = 0;
+  int dd_step = 7;
+  int dd_decim = 0;
   bool flush = false;
   bool cma_en = false;
+  bool dd_en = false;
   bool freeze = false;
   bool ortho = false;
   eqref::Fade fade;
@@ -151,11 +154,14 @@ class Bench {
         Ctl ctl;
         ctl.dp = dp();
         ctl.cma_en = cfg.cma_en;
+        ctl.dd_en = cfg.dd_en;
         ctl.freeze = cfg.freeze;
         ctl.ortho = cfg.ortho;
         ctl.step = cfg.cma_step;
         ctl.decim = cfg.cma_decim;
         ctl.lane = cfg.cma_lane;
+        ctl.dd_step = cfg.dd_step;
+        ctl.dd_decim = cfg.dd_decim;
         ctl.fade = cfg.fade;
         expect = model.step(*beat, ctl);
         accepted.push_back(*beat);
@@ -208,8 +214,11 @@ class Bench {
     c |= uint32_t(cfg.cma_step & 31) << 16;
     c |= uint32_t(cfg.cma_decim & 15) << 12;
     c |= uint32_t(cfg.cma_lane & 7) << 9;
+    c |= uint32_t(cfg.dd_step & 31) << 4;
+    c |= uint32_t(cfg.dd_decim & 15);
     top_->csr_eq_cfg = c;
-    top_->sup_eq_ctl = (cfg.flush << 4) | (cfg.cma_en << 3) | (cfg.freeze << 1) | (cfg.ortho << 0);
+    top_->sup_eq_ctl =
+        (cfg.flush << 4) | (cfg.cma_en << 3) | (cfg.dd_en << 2) | (cfg.freeze << 1) | (cfg.ortho << 0);
     uint64_t f = 0;
     f |= uint64_t(cfg.fade.active) << 33;
     f |= uint64_t(cfg.fade.onset & 0xffff) << 17;
@@ -570,6 +579,61 @@ bool case_decim_lane(long& checks) {
   return b.res.errors == 0;
 }
 
+// acquisition, then tracking with its own step and decimation, then both enables high
+bool case_track(long& checks) {
+  bool ok = true;
+  for (int dp = 0; dp < 2; dp++) {
+    Bench b(111 + dp);
+    Channel ch(113 + dp);
+    ch.dp = dp == 1;
+    ch.random_jones();
+    ch.noise_rms = 0.05;
+    b.cfg.mode = dp ? 3 : 1;
+    b.cfg.cma_en = true;
+    b.cfg.cma_step = 5;
+    for (int i = 0; i < 1600; i++) b.send(ch.beat());
+    const uint32_t disp_acq = b.dispersion();
+    const eqref::Taps taps_acq = b.model.taps();
+
+    // the acquisition setting is made unusable, so only the tracking setting keeps the taps stable
+    std::mt19937 rng(115 + dp);
+    b.cfg.cma_en = false;
+    b.cfg.dd_en = true;
+    b.cfg.cma_step = 0;
+    b.cfg.cma_decim = 2;
+    for (int i = 0; i < 3000; i++) {
+      if (i % 50 == 0 && i < 1500) {
+        b.cfg.dd_step = 6 + int(rng() % 4);
+        b.cfg.dd_decim = int(rng() % 4);
+        b.cfg.cma_lane = int(rng() % 8);
+      }
+      if (i == 1500) {
+        b.cfg.dd_step = 7;
+        b.cfg.dd_decim = 0;
+      }
+      b.send(ch.beat());
+    }
+    const uint32_t disp_trk = b.dispersion();
+    const eqref::Taps taps_trk = b.model.taps();
+    std::printf("  %s: dispersion %u after acquisition, %u after tracking\n", dp ? "dp" : "sp", disp_acq,
+                disp_trk);
+    b.res.check(!(taps_trk == taps_acq), "taps adapt while tracking", 0);
+    b.res.check(disp_trk < disp_acq, "tracking continues convergence", 0);
+
+    // both enables high, the acquisition setting applies
+    b.cfg.cma_en = true;
+    b.cfg.cma_step = 9;
+    b.cfg.cma_decim = 1;
+    b.cfg.dd_step = 2;
+    b.cfg.dd_decim = 3;
+    for (int i = 0; i < 600; i++) b.send(ch.beat());
+    b.res.check(b.model.tap_saturations() == 0, "no saturation", 0);
+    checks += b.res.checks;
+    ok = ok && b.res.errors == 0;
+  }
+  return ok;
+}
+
 bool case_ortho(long& checks) {
   Bench b(61);
   Channel ch(62);
@@ -708,7 +772,7 @@ int main(int argc, char** argv) {
   const std::vector<Case> cases = {
       {"identity", case_identity},   {"fir_sp", case_fir_sp},         {"fir_dp", case_fir_dp},
       {"converge", case_converge},   {"fade", case_fade},             {"decim_lane", case_decim_lane},
-      {"ortho", case_ortho},         {"map", case_map},               {"flush", case_flush},
+      {"track", case_track},         {"ortho", case_ortho},         {"map", case_map},               {"flush", case_flush},
       {"loop_latency", case_loop_latency}, {"sp_gating", case_sp_gating},
   };
   int passed = 0, failed = 0;

@@ -156,8 +156,14 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
 
     const Flags& beat_j = flags_[flags_.size() - 2];
     const bool clean = !beat_j.fade && !beat_j.slip && !flags.fade && !flags.slip;
-    const bool selected = (j & ((1L << cfg.cma_decim) - 1)) == 0;
+    const bool selected = (j & ((1L << (cfg.cma_decim & 15u)) - 1)) == 0;
     const unsigned lane = cfg.cma_lane & 7u;
+
+    // acquisition setting wins when both enables are high
+    const bool adapt = ctl.cma_en || ctl.dd_en;
+    const unsigned step = (ctl.cma_en ? cfg.cma_step : cfg.dd_step) & 31u;
+    const unsigned decim = (ctl.cma_en ? cfg.cma_decim : cfg.dd_decim) & 15u;
+    const bool selected_update = (j & ((1L << decim) - 1)) == 0;
 
     // cma error per row from lane L
     int64_t d_row[2] = {0, 0};
@@ -171,7 +177,7 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
       ei_row[row] = rnd(y.im * d, 8);
     }
 
-    if (selected && clean && ctl.cma_en) {
+    if (selected_update && clean && adapt) {
       Update update;
       update.apply_beat = j + UPDATE_DELAY;
       update.x_row = true;
@@ -184,8 +190,8 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
           const Cplx& w = from_y ? wy[2 * lane + tap] : wx[2 * lane + tap];
           const int64_t gr = er_row[row] * w.re + ei_row[row] * w.im;
           const int64_t gi = ei_row[row] * w.re - er_row[row] * w.im;
-          update.delta[filter][tap].re = static_cast<int32_t>(rnd(gr, cfg.cma_step));
-          update.delta[filter][tap].im = static_cast<int32_t>(rnd(gi, cfg.cma_step));
+          update.delta[filter][tap].re = static_cast<int32_t>(rnd(gr, step));
+          update.delta[filter][tap].im = static_cast<int32_t>(rnd(gi, step));
         }
       }
       updates_.push_back(update);

@@ -4,6 +4,7 @@
 #include <functional>
 #include <memory>
 #include <string>
+#include <vector>
 
 #include "Vnsy_eq_cmp_wrap.h"
 #include "nsy_cmp_signal.h"
@@ -39,6 +40,9 @@ struct Case {
   Hook hook;
   double dispersion_bound = -1.0;
   bool expect_saturation = false;
+  // a second setting of the controls that the model must follow with identical output beats
+  std::function<void(Controls&)> equivalent;
+  bool equivalent_status = false;
 };
 
 struct CycleInput {
@@ -134,6 +138,75 @@ void check_model(nsy_cmp::Tally& tally, const Case& test) {
   if (test.expect_saturation) {
     tally.check(model.saturations() > 0, "eq " + test.name + ": model taps never saturated");
   }
+}
+
+// output beats and status after every beat
+struct ModelRun {
+  std::vector<SymBeat> beats;
+  std::vector<EqSts> status;
+};
+
+ModelRun run_model(const Case& test, const std::function<void(Controls&)>& transform) {
+  Stimulus stimulus(test);
+  Eq model;
+  ModelRun run;
+  SymBeat out;
+  long beat = 0;
+  while (beat < test.beats) {
+    CycleInput input = stimulus.next(beat);
+    if (transform) transform(input.controls);
+    if (input.controls.ctl.flush) {
+      model.flush();
+      continue;
+    }
+    if (input.valid) {
+      if (model.step(input.in, input.controls.mode, input.controls.cfg, input.controls.ctl,
+                     input.controls.fade, out)) {
+        run.beats.push_back(out);
+      }
+      run.status.push_back(model.status());
+      ++beat;
+    }
+  }
+  return run;
+}
+
+// the tracking setting is the acquisition update with the dd fields, so both runs must agree
+void check_equivalent(nsy_cmp::Tally& tally, const Case& test) {
+  const ModelRun given = run_model(test, nullptr);
+  const ModelRun other = run_model(test, test.equivalent);
+  std::string error;
+  if (given.beats.size() != other.beats.size()) error = "beat counts differ";
+  for (std::size_t index = 0; index < given.beats.size() && error.empty(); ++index) {
+    const std::string diff = first_diff(given.beats[index], other.beats[index]);
+    if (!diff.empty()) error = "beat " + std::to_string(index) + " field " + diff;
+  }
+  for (std::size_t index = 0; test.equivalent_status && index < given.status.size() && error.empty();
+       ++index) {
+    if (given.status[index].dispersion != other.status[index].dispersion ||
+        given.status[index].dispersion_valid != other.status[index].dispersion_valid) {
+      error = "dispersion after beat " + std::to_string(index) + " " +
+              std::to_string(given.status[index].dispersion) + " against " +
+              std::to_string(other.status[index].dispersion);
+    }
+  }
+  if (error.empty()) {
+    std::printf("ok   eq %s model equivalence: %zu beats\n", test.name.c_str(),
+                given.beats.size());
+    tally.pass();
+  } else {
+    tally.fail("eq " + test.name + " model equivalence: " + error);
+  }
+}
+
+// tracking written as acquisition, both enables written as acquisition alone
+void as_acquisition(Controls& controls) {
+  if (!controls.ctl.cma_en && controls.ctl.dd_en) {
+    controls.ctl.cma_en = true;
+    controls.cfg.cma_step = controls.cfg.dd_step;
+    controls.cfg.cma_decim = controls.cfg.dd_decim;
+  }
+  controls.ctl.dd_en = false;
 }
 
 class Bench {
@@ -489,11 +562,146 @@ int main(int argc, char** argv) {
     cases.push_back(test);
   }
 
+  // acquisition, then tracking with one setting
+  struct Track {
+    const char* name;
+    uint64_t seed;
+    Mode mode;
+    uint8_t dd_step;
+    uint8_t dd_decim;
+  };
+  for (const Track& track : {Track{"track_sp", 111, Mode::sp_qpsk, 7, 0},
+                             Track{"track_dp", 112, Mode::dp_qpsk, 7, 0},
+                             Track{"track_dp_slow", 113, Mode::dp_qpsk, 10, 2},
+                             Track{"track_dp_fast", 114, Mode::dp_qpsk, 5, 1}}) {
+    Case test;
+    test.name = track.name;
+    test.seed = track.seed;
+    test.beats = 3500;
+    test.wave = mode_dp(track.mode) ? dp_wave(1.3, 0.8, 0.15) : dp_wave(0.2, 0.0, 0.0);
+    test.wave.dual = mode_dp(track.mode);
+    test.controls.mode = track.mode;
+    test.controls.cfg.cma_step = 5;
+    test.controls.cfg.dd_step = track.dd_step;
+    test.controls.cfg.dd_decim = track.dd_decim;
+    test.controls.ctl.cma_en = true;
+    // in tracking the acquisition fields take values that would diverge if they were used
+    test.hook = [](long beat, nsy_cmp::Random&, Controls&, Controls& controls, T2Beat&) {
+      controls.cfg.cma_lane = static_cast<uint8_t>((beat / 89) % 8);
+      if (beat < 1500) return;
+      controls.ctl.cma_en = false;
+      controls.ctl.dd_en = true;
+      controls.cfg.cma_step = 0;
+      controls.cfg.cma_decim = 3;
+    };
+    test.dispersion_bound = mode_dp(track.mode) ? 700 : 600;
+    test.equivalent = as_acquisition;
+    cases.push_back(test);
+  }
+
+  // tracking step and decimation changed under traffic, acquisition fields differing
+  for (Mode mode : {Mode::sp_qpsk, Mode::dp_qpsk}) {
+    Case test;
+    test.name = std::string("track_settings_") + (mode_dp(mode) ? "dp" : "sp");
+    test.seed = 121 + static_cast<int>(mode);
+    test.beats = 3500;
+    test.density = 0.6;
+    test.wave = mode_dp(mode) ? dp_wave(0.4, 2.5, -0.2) : dp_wave(0.1, 0.0, 0.0);
+    test.wave.dual = mode_dp(mode);
+    test.controls.mode = mode;
+    test.controls.cfg.cma_step = 5;
+    test.controls.ctl.cma_en = true;
+    test.hook = [](long beat, nsy_cmp::Random& random, Controls& held, Controls& controls,
+                   T2Beat&) {
+      controls.cfg.cma_lane = static_cast<uint8_t>((beat / 71) % 8);
+      if (beat < 1200) return;
+      if (beat % 50 == 0) {
+        held.cfg.dd_step = static_cast<uint8_t>(random.range(6, 11));
+        held.cfg.dd_decim = static_cast<uint8_t>(random.range(0, 4));
+        held.cfg.cma_step = static_cast<uint8_t>(random.range(0, 3));
+        held.cfg.cma_decim = static_cast<uint8_t>(random.range(0, 15));
+      }
+      controls.cfg.dd_step = held.cfg.dd_step;
+      controls.cfg.dd_decim = held.cfg.dd_decim;
+      controls.cfg.cma_step = held.cfg.cma_step;
+      controls.cfg.cma_decim = held.cfg.cma_decim;
+      controls.ctl.cma_en = false;
+      controls.ctl.dd_en = true;
+    };
+    test.dispersion_bound = 700;
+    test.equivalent = as_acquisition;
+    cases.push_back(test);
+  }
+
+  // acquisition, tracking, both and neither, switched every few beats in any cycle
+  {
+    Case test;
+    test.name = "track_switch";
+    test.seed = 131;
+    test.beats = 3000;
+    test.density = 0.5;
+    test.wave = dp_wave(2.1, 0.5, 0.25);
+    test.controls.mode = Mode::dp_qpsk;
+    test.controls.cfg.cma_step = 5;
+    test.controls.ctl.cma_en = true;
+    test.hook = [](long beat, nsy_cmp::Random& random, Controls& held, Controls& controls,
+                   T2Beat&) {
+      if (beat < 800) return;
+      if ((beat - 800) % 7 == 0) {
+        const uint64_t setting = random.bits(3);
+        held.ctl.cma_en = setting == 0 || setting == 1 || setting == 6;
+        held.ctl.dd_en = setting >= 2 && setting != 7;
+      }
+      if ((beat - 800) % 61 == 0) {
+        held.cfg.cma_step = static_cast<uint8_t>(random.range(5, 8));
+        held.cfg.cma_decim = static_cast<uint8_t>(random.range(0, 2));
+        held.cfg.cma_lane = static_cast<uint8_t>(random.range(0, 7));
+        held.cfg.dd_step = static_cast<uint8_t>(random.range(6, 9));
+        held.cfg.dd_decim = static_cast<uint8_t>(random.range(0, 3));
+      }
+      controls.cfg = held.cfg;
+      controls.ctl.cma_en = held.ctl.cma_en;
+      controls.ctl.dd_en = held.ctl.dd_en;
+      controls.ctl.freeze = beat % 400 < 20;
+    };
+    test.dispersion_bound = 700;
+    test.equivalent = as_acquisition;
+    cases.push_back(test);
+  }
+
+  // both enables high, the acquisition setting applies
+  {
+    Case test;
+    test.name = "track_both";
+    test.seed = 141;
+    test.beats = 3000;
+    test.wave = dp_wave(0.9, 1.7, 0.05);
+    test.controls.mode = Mode::dp_qpsk;
+    test.controls.cfg.cma_step = 5;
+    test.controls.cfg.dd_step = 1;
+    test.controls.cfg.dd_decim = 3;
+    test.controls.ctl.cma_en = true;
+    test.controls.ctl.dd_en = true;
+    test.hook = [](long beat, nsy_cmp::Random&, Controls&, Controls& controls, T2Beat&) {
+      if (beat < 1200) return;
+      controls.cfg.cma_step = 8;
+      controls.cfg.cma_decim = 1;
+      controls.cfg.cma_lane = 5;
+      controls.cfg.dd_step = 2;
+      controls.cfg.dd_decim = 0;
+    };
+    test.dispersion_bound = 700;
+    test.equivalent = as_acquisition;
+    test.equivalent_status = true;
+    cases.push_back(test);
+  }
+
   // NSY_CMP_CASE selects one case by name when debugging
   const char* only = std::getenv("NSY_CMP_CASE");
   for (const Case& test : cases) {
     if (only != nullptr && test.name != only) continue;
     if (test.dispersion_bound >= 0.0 || test.expect_saturation) check_model(tally, test);
+    if (test.equivalent) check_equivalent(tally, test);
     bench.run(tally, test);
   }
   return tally.finish();
