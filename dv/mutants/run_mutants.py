@@ -36,11 +36,11 @@ def apply(row, work):
         lines = handle.readlines()
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # the line may have moved, it is gone only when no single line matches
+        # the line may have moved, take the nearest line with the same text
         matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return None
-        index = matches[0]
+        index = min(matches, key=lambda number: abs(number - index))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
