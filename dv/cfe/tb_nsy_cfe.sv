@@ -407,6 +407,25 @@ module tb_nsy_cfe;
       check(dut.freq_q == '0, "flush clears frequency register");
     end
 
+    // reset_restart: reset mid-stream, then a clean stream without a flush; the first
+    // stream ends on a window close, so the loop stages hold live stale state at reset
+    begin
+      do_flush();
+      mode = MODE_SP_QPSK;
+      run_stream(1505, 1'b1, 1.0 / 16.0, 0.0, 40.0, -1, 0, -1, -1, 0);
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      out_count = 0;
+      accepted = 0;
+      taken = 0;
+      first_out_after = -1;
+      run_stream(200, 1'b1, 0.0, 0.0, 0.0, -1, 0, -1, -1, 0);
+      check(out_count == 200 - 9, "reset_restart output count");
+      check(max_error(0, out_count) < 1.0e-5, "reset_restart frequency within 1e-5");
+    end
+
     $display("%0d passed, %0d failed", passed, failed);
     $finish(0);
   end

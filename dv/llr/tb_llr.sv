@@ -415,6 +415,8 @@ module tb_llr;
     end
   endtask
 
+  bit start_by_reset = 0;
+
   task automatic start(input mode_e scenario_mode, input int length, input int pilot_on,
                        input int pilot_spacing, input int codeword, input int erase);
     mode = scenario_mode;
@@ -438,13 +440,18 @@ module tb_llr;
     cw_llr.delete();
     cw_forced.delete();
     @(negedge clk);
-    in_valid  = 1'b0;
-    ctl.flush = 1'b1;
+    in_valid = 1'b0;
+    if (start_by_reset) begin
+      rst_n = 1'b0;
+    end else begin
+      ctl.flush = 1'b1;
+    end
     ref_queue.delete();
     ref_flush();
     exp_cw.delete();
     ref_discard = 0;
     drain(3);
+    rst_n = 1'b1;
     ctl.flush = 1'b0;
     got_cw.delete();
     got_cur.delete();
@@ -614,6 +621,19 @@ module tb_llr;
     expect_check("flush erasure",
                  got_cw.size() > 0 &&
                  got_cw[got_cw.size()-1][got_cw[got_cw.size()-1].size()-1][AXIS_DATA_W+1]);
+
+    // reset in a codeword, the next scenario starts without a flush
+    start(MODE_DP_BPSK, 2048, 0, 64, 4096, 0);
+    acquire(80, 4);
+    run_frame_beats(400, -1, 0, -1);
+    start_by_reset = 1;
+    start(MODE_DP_BPSK, 2048, 0, 64, 4096, 0);
+    start_by_reset = 0;
+    acquire(80, 4);
+    run_frame_beats(256 * 3, -1, 0, -1);
+    idle_tail(8);
+    drain(600);
+    compare("reset restart", 0, 1);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
