@@ -27,6 +27,10 @@ Missed targets and failing tests
      - 93 errors in 68,032 decisions. 92 are in codewords delivered while
        ``nsy_sup`` is still in ``SUP_FRAME``, before the loops are locked, and
        carry nonzero LLRs. One falls after lock. The test requires zero.
+   * - Surviving mutants M02, M19, M25, M26 and M31 (``make mutants``)
+     - M02 needs a repacker fill pattern that no test reaches yet. The other
+       four are argued equivalent by hand but not yet proved with eqy. M04 and
+       M17 are waived as equivalent in ``dv/mutants/waived.txt``.
    * - Fades, DP-QPSK, other decimations and 3.6 GBaud are not run at the top
      - The chain test covers SP-BPSK at 2.5 GBaud only. Acceptance 2 and 3 and
        the DP-QPSK part of acceptance 1 have no run yet.
