@@ -102,6 +102,11 @@ Limits and weaknesses
    * - Carrier loop gains are not gear-shifted
      - ``nsy_cfe`` needs kf = 2, kr = 6 to acquire and kf = 4, kr = 9 to track,
        but they are register fields and nothing switches them.
+   * - Repeated RTL
+     - ``nsy_cfe_cordic`` and ``nsy_cpe_cordic`` are the same vectoring CORDIC
+       at two widths, and the quarter-wave sine table of ``nsy_ddc`` repeats the
+       one in ``nsy_sincos``. Each pair should become one parameterized module
+       or one table.
    * - ``nsy_cpe`` RAMs waste register-file area
      - Three 32-deep memories map onto 30 tiles of 128 x 64, three quarters
        unused, because the wrapper tiles by the macro's full depth.
