@@ -180,10 +180,29 @@ bracket it, and the loss is its distance from the BPSK theory
 script prints a list of misses, including bracketing points with fewer than
 100 errors.
 
+Unit tests and mutants
+----------------------
+
+Every unit has a testbench of its own under ``dv/<unit>`` (target
+``test-<unit>``), whose expected values come from a reference written from the
+unit chapter inside the testbench. Every datapath unit also has a comparison
+against its C++ model under ``dv/model/tests`` (target ``cmp-<unit>``).
+``test-carrier`` runs nsy_cfe and nsy_cpe back to back, ``cmp-front`` chains
+nsy_ain to nsy_eq on the channel emulator, and ``test-env`` checks the
+emulator. ``make formal-tr`` proves the nsy_tr repacker with SymbiYosys
+outside CI.
+
+``make mutants`` applies each deliberate test bug of ``dv/mutants/mutants.tsv``
+to a copy of the RTL and runs the tests listed for it (see
+``dv/mutants/README.rst``). A test failure or an assertion kills a mutant. A
+build error or a time-out does not. Survivors that still need a new test or
+a proof are listed in ``dv/known_failing.txt`` and ``doc/known_issues.rst``.
+
 Results
 -------
 
-Results at this revision, in a scratch build folder.
+Results at this revision, from ``bash .ci/run`` in a clean clone and from
+``make accept``.
 
 .. list-table::
    :header-rows: 1
@@ -191,20 +210,23 @@ Results at this revision, in a scratch build folder.
 
    * - Target
      - Result
+   * - Unit tests and model comparisons
+     - All 24 pass.
    * - ``test-top-reset``
-     - Fails at the first clock edge on ``a_flush_in_reset`` of the nsy_sup
-       checker, before any check of the test runs.
+     - Passes (177 checks).
    * - ``test-top-chain``
-     - Fails. Every unit output matches its model over both acquisitions,
-       the AXI4-Stream rules and frame numbering hold and frame lock is
-       reached twice. The failures are the checker assertion above and bit
-       errors: codewords delivered before SUP_TRACK carry wrong decisions, and
-       in SUP_TRACK 65 errors occurred in 67,048 decisions.
+     - Fails, listed as a known issue. Every unit output matches its model
+       over both acquisitions, the AXI4-Stream rules and frame numbering hold
+       and frame lock is reached twice. The failure is the decision count:
+       93 errors in 68,032 decisions, 92 of them in codewords delivered before
+       SUP_TRACK and one while tracking.
+   * - ``mutants``
+     - 23 of 30 killed. M04 and M17 are waived as equivalent. M02, M19, M25,
+       M26 and M31 survive and are listed.
    * - ``accept`` (full)
      - The RTL misses the loss target and the floating-point chain meets it.
-       Each bracketing point had at least 100 errors. The RTL points below
-       9 dB stopped at 100 errors within a few thousand bits and are not
-       monotonic. They all lie above BER 1e-3 and do not enter the crossing.
+       The RTL points below 8 dB stopped at 100 errors within the first
+       8,192 bits after tracking starts.
 
 .. list-table::
    :header-rows: 1
@@ -215,17 +237,14 @@ Results at this revision, in a scratch build folder.
      - Loss
      - Against the 1.0 dB target
    * - RTL
-     - 10.72 dB
-     - 3.93 dB
+     - 8.05 dB
+     - 1.26 dB
      - missed
    * - Floating-point chain
      - 7.05 dB
      - 0.26 dB
      - met
 
-``make accept ACCEPT_MODE=short`` measured 3.85 dB for the RTL and 0.29 dB for
-the floating-point chain, whose upper bracketing point had only 74 errors, so
-the short mode is a quick look and not a measurement to the 100-error rule.
-
 DP-QPSK acceptance (target 1.5 dB), fades, Doppler, slips at 3.6 GBaud and
-the other decimations have not been run at the top level.
+the other decimations have not been run at the top level. Coverage is not
+measured.

@@ -120,7 +120,7 @@ def main():
     killed = sum(1 for _, v in results if v == "killed")
     for row, verdict in results:
         if verdict != "killed" and row["id"] in waived:
-            print("%s %s is listed as a known issue" % (row["id"], verdict))
+            print("%s %s is waived or listed as a known issue" % (row["id"], verdict))
     bad = [row["id"] for row, v in results if v != "killed" and row["id"] not in waived]
     print("%d passed, %d failed" % (killed, len(results) - killed))
     return 1 if bad or not results else 0

@@ -68,7 +68,9 @@ measured it. Targets are those of the requirements.
 | Timing holdover drift over 200 µs at +50 ppm, noise-free | -0.001 symbol | a quarter symbol | `make test-tr` |
 | Repacker lossless and in order at 4 lanes | proved, k-induction depth 8 | | `make formal-tr` |
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
-| `make lint elab test` wall time on 8 cores | 5 min 16 s | ten minutes | `bash .ci/run` |
+| Tests passing | 25 of 26 targets, `test-top-chain` a listed known failure | | `make test` |
+| Mutants killed | 23 of 30, 2 waived as equivalent, 5 listed | | `make mutants` |
+| `make lint elab test mutants` wall time on 8 cores, clean clone | 9 min 55 s | ten minutes | `bash .ci/run` |
 
 The RTL acceptance points below 8 dB stopped at 100 errors within the
 first 8,192 bits, so the RTL figure is dominated by the first frames after
