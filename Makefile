@@ -48,8 +48,15 @@ FLOW_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk NSY_ROOT=$(CUR
 	DESIGN_NAME=$(DESIGN) WORK_HOME=$(CURDIR)/$(BUILD)/flow/$(DESIGN) NUM_CORES=$(JOBS)
 
 .PHONY: synth pnr
+SYNTH_RESULTS = $(CURDIR)/$(BUILD)/flow/$(DESIGN)/results/asap7/$(DESIGN)/base
+
+# flow synthesis, then cells and the worst setup paths before placement
 synth:
 	$(MAKE) $(FLOW_ARGS) synth
+	LIB_FILES="$$($(MAKE) -s $(FLOW_ARGS) print-LIB_FILES | sed 's/^LIB_FILES: //')" \
+	  RESULTS_DIR=$(SYNTH_RESULTS) DESIGN_NAME=$(DESIGN) \
+	  sta -no_splash -exit syn/synth_timing.tcl 2>&1 | grep -v "^Warning" | tee $(BUILD)/flow/$(DESIGN)/synth_timing.txt
+	grep -A3 "Chip area for module '.$(DESIGN)'" $(BUILD)/flow/$(DESIGN)/reports/asap7/$(DESIGN)/base/synth_stat.txt
 
 pnr:
 	$(MAKE) $(FLOW_ARGS)
