@@ -82,6 +82,7 @@ Offset  Register    Access  Field     Bits   Reset       Field of the struct    
 0x008   CTRL        rw      ACQ_EN    0      1           ``sup.acq_en``                             acquisition enabled, held in flush when clear
                             SWEEP_EN  1      1           ``sup.sweep_en``                           run the front NCO sweep step
 0x00C   COMMAND     wo      RETUNE    0      0           ``retune``                                 apply the mode registers, flush and reacquire
+                            SNAPSHOT  1      0           ``stats_snapshot``                         copy the statistics counters to the ``STAT_*`` registers and restart them
 0x010   IRQ_STATUS  w1c     LOCK      0      0           ``sup_csr_sts.ev_lock``                    frame lock reached
                             LOSS      1      0           ``sup_csr_sts.ev_loss``                    lock lost, reacquiring
                             FADE_ON   2      0           ``sup_csr_sts.ev_fade_on``                 fade onset

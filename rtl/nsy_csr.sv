@@ -261,6 +261,8 @@ module nsy_csr
 
   logic csr_retune_d;
   logic csr_retune_q;
+  logic csr_snapshot_d;
+  logic csr_snapshot_q;
   logic csr_apply_q;
   logic [IRQ_W-1:0] irq_cause;
   logic [IRQ_W-1:0] irq_clear;
@@ -376,6 +378,17 @@ module nsy_csr
     end
   end
 
+  // statistics snapshot command
+  assign csr_snapshot_d = apb_write_ok && apb_cmd_hit_q && pstrb[0] && pwdata[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_snapshot_q <= 1'b0;
+    end else begin
+      csr_snapshot_q <= csr_snapshot_d;
+    end
+  end
+
   // stamp time upper half
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -466,6 +479,7 @@ module nsy_csr
   always_comb begin
     csr_all_cfg = '0;
     csr_all_cfg.retune = csr_retune_q;
+    csr_all_cfg.stats_snapshot = csr_snapshot_q;
     csr_all_cfg.mode = mode_e'(cfg_act[W_MODE][1:0]);
     csr_all_cfg.ddc.dec_log2 = cfg_act[W_MODE][10:8];
     csr_all_cfg.nco_freq = cfg_act[W_NCO_FREQ];

@@ -205,5 +205,7 @@ module nsy_llr
   assign llr_sup_sts.drop_count = ring_drop_count;
   assign llr_sup_sts.discard_count = ring_discard_count;
   assign llr_sup_sts.cw_count = ring_cw_count;
+  assign llr_sup_sts.erased_frame_count = '0;
+  assign llr_sup_sts.erased_symbol_count = '0;
 
 endmodule

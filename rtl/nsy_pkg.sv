@@ -411,6 +411,9 @@ package nsy_pkg;
     logic [31:0] drop_count;
     logic [31:0] discard_count;
     logic [31:0] cw_count;
+    // running counts of frames delivered wholly as erasures and of erased payload symbols
+    logic [31:0] erased_frame_count;
+    logic [31:0] erased_symbol_count;
   } llr_sts_t;
 
   // nsy_sup
@@ -462,12 +465,24 @@ package nsy_pkg;
     logic ev_expire;
     logic ev_timeout;
     logic ev_stamp;
+    logic ev_reacq;
+    // statistics snapshot
+    logic [31:0] stat_frames;
+    logic [31:0] stat_erased_frames;
+    logic [31:0] stat_erased_symbols;
+    logic [31:0] stat_cw_drops;
+    logic [31:0] stat_cycle_slips;
+    logic [31:0] stat_fades;
+    logic [31:0] stat_reacqs;
+    logic [31:0] stat_timeouts;
+    logic [31:0] stat_gate_drops;
   } sup_sts_t;
 
   // register file outputs
   typedef struct packed {
     mode_e mode;
     logic retune;
+    logic stats_snapshot;
     ain_cfg_t ain;
     ddc_cfg_t ddc;
     logic [NCO_W-1:0] nco_freq;

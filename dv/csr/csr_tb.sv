@@ -182,6 +182,7 @@ module csr_tb;
     nsy_cfg_t cfg;
     cfg = expect_cfg(act);
     cfg.retune = csr_all_cfg.retune;
+    cfg.stats_snapshot = csr_all_cfg.stats_snapshot;
     return cfg;
   endfunction
 

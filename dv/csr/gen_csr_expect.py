@@ -64,7 +64,7 @@ def main():
     for reg in table["registers"]:
         for field in reg["fields"]:
             for target in (field.get("target") or "").split():
-                if target == "retune":
+                if target in ("retune", "stats_snapshot"):
                     targets.add(target)
                     continue
                 targets.add(re.sub(r"\[.*\]", "", target))
