@@ -16,9 +16,11 @@ module nsy_eq
     input  cfe_eq_phase_t        cfe_eq_phase,
     input  cpe_eq_phase_t        cpe_eq_phase,
     input  logic          [15:0] llr_eq_snr,
+    input  eq_tap_req_t          csr_eq_tap,
     // verilator lint_on UNUSEDSIGNAL
     output logic                 eq_cfe_valid,
     output sym_beat_t            eq_cfe_beat,
+    output eq_tap_rsp_t          eq_csr_tap,
     output eq_sts_t              eq_sup_sts
 );
 
@@ -331,6 +333,10 @@ module nsy_eq
       .tap_all_taps     (tap_all_taps),
       .tap_sym_coefs    (tap_sym_coefs)
   );
+
+  assign eq_csr_tap = '0;
+  assign eq_sup_sts.dd_active = 1'b0;
+  assign eq_sup_sts.dd_step = '0;
 
   // dispersion
   nsy_eq_disp u_disp (

@@ -292,7 +292,28 @@ package nsy_pkg;
   typedef struct packed {
     logic [15:0] dispersion;
     logic dispersion_valid;
+    logic dd_active;
+    logic [4:0] dd_step;
   } eq_sts_t;
+
+  // equalizer tap window, tap index 7b + i for branch b = xx, xy, yx, yy and tap i
+  localparam int unsigned EQ_TAP_INDEX_W = 5;
+  localparam int unsigned EQ_TAP_W = 24;
+
+  typedef struct packed {
+    logic snap;
+    logic load;
+    logic [1:0] write;
+    logic [EQ_TAP_INDEX_W-1:0] index;
+    logic signed [EQ_TAP_W-1:0] data_im;
+    logic signed [EQ_TAP_W-1:0] data_re;
+  } eq_tap_req_t;
+
+  typedef struct packed {
+    logic load_pending;
+    logic signed [EQ_TAP_W-1:0] data_im;
+    logic signed [EQ_TAP_W-1:0] data_re;
+  } eq_tap_rsp_t;
 
   typedef struct packed {
     logic valid;

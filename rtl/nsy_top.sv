@@ -86,6 +86,11 @@ module nsy_top
   cfe_eq_phase_t cfe_eq_phase;
   cpe_eq_phase_t cpe_eq_phase;
   logic [15:0] llr_eq_snr;
+  eq_tap_req_t csr_eq_tap;
+  // verilator lint_off UNUSEDSIGNAL
+  // the register file has no tap window port yet
+  eq_tap_rsp_t eq_csr_tap;
+  // verilator lint_on UNUSEDSIGNAL
   fsy_cpe_amb_t fsy_cpe_amb;
   fsy_cpe_timing_t fsy_cpe_timing;
 
@@ -93,6 +98,7 @@ module nsy_top
 
   assign csr_all_mode = csr_all_cfg.mode;
   assign m_axis_tuser = llr_axis_tuser;
+  assign csr_eq_tap = '0;
 
   nsy_rst_sync u_rst_sync (
     .clk       (clk),
@@ -167,8 +173,10 @@ module nsy_top
     .cfe_eq_phase(cfe_eq_phase),
     .cpe_eq_phase(cpe_eq_phase),
     .llr_eq_snr  (llr_eq_snr),
+    .csr_eq_tap  (csr_eq_tap),
     .eq_cfe_valid(eq_cfe_valid),
     .eq_cfe_beat (eq_cfe_beat),
+    .eq_csr_tap  (eq_csr_tap),
     .eq_sup_sts  (eq_sup_sts)
   );
 

@@ -34,6 +34,10 @@ constexpr int kSideFade = 54;
 constexpr int kSideW = 55;
 constexpr int kT2SideLsb = 2 * 16 * kCplxW;
 constexpr int kSymSideLsb = 2 * 8 * kCplxW;
+constexpr int kStsDdStep = 0;
+constexpr int kStsDdActive = 5;
+constexpr int kStsDispersionValid = 6;
+constexpr int kStsDispersion = 7;
 
 template <typename W>
 void put(W& words, int lsb, int width, uint64_t value) {
@@ -182,8 +186,8 @@ class Bench {
       outputs.push_back(seen);
     }
     const uint64_t sts = top_->eq_sup_sts;
-    res.check(uint32_t((sts >> 1) & 0xffff) == model.dispersion(), "dispersion", index);
-    res.check(bool(sts & 1) == model.dispersion_valid(), "dispersion valid", index);
+    res.check(uint32_t((sts >> kStsDispersion) & 0xffff) == model.dispersion(), "dispersion", index);
+    res.check(bool((sts >> kStsDispersionValid) & 1) == model.dispersion_valid(), "dispersion valid", index);
 
     top_->clk = 0;
     top_->eval();
@@ -204,8 +208,8 @@ class Bench {
 
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
   std::mt19937& rng() { return rng_; }
-  uint32_t dispersion() const { return uint32_t((top_->eq_sup_sts >> 1) & 0xffff); }
-  bool dispersion_valid() const { return top_->eq_sup_sts & 1; }
+  uint32_t dispersion() const { return uint32_t((top_->eq_sup_sts >> kStsDispersion) & 0xffff); }
+  bool dispersion_valid() const { return (top_->eq_sup_sts >> kStsDispersionValid) & 1; }
 
  private:
   void drive() {
