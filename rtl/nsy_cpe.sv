@@ -16,6 +16,7 @@ module nsy_cpe
     // the frame timing is for pilot-aided correction, which is not built yet
     /* verilator lint_off UNUSEDSIGNAL */
     input  fsy_cpe_timing_t fsy_cpe_timing,
+    input  fsy_cpe_ref_t    fsy_cpe_ref,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic            cpe_fsy_valid,
     output sym_beat_t       cpe_fsy_beat,

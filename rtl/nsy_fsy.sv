@@ -13,6 +13,8 @@ module nsy_fsy
     output frm_beat_t       fsy_llr_beat,
     output fsy_cpe_amb_t    fsy_cpe_amb,
     output fsy_cpe_timing_t fsy_cpe_timing,
+    output fsy_cpe_ref_t    fsy_cpe_ref,
+    output logic            fsy_tr_defer,
     output eq_map_t         fsy_eq_map,
     output fsy_sts_t        fsy_sup_sts
 );
@@ -257,6 +259,9 @@ module nsy_fsy
       .fsy_llr_valid       (fsy_llr_valid),
       .fsy_llr_beat        (fsy_llr_beat)
   );
+
+  assign fsy_cpe_ref = '0;
+  assign fsy_tr_defer = 1'b0;
 
   logic unused_ok;
   assign unused_ok = ^det_noise_acc;

@@ -37,6 +37,7 @@ package nsy_pkg;
   localparam int unsigned PILOT_SPACING_MAX = 4096;
   /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned PRBS_W = 15;
+  localparam int unsigned PILOT_W = SYM_W + 1;
   localparam logic [63:0] PATTERN_A_RESET = 64'h9e1a_6a80_fd12_38de;
   localparam logic [63:0] PATTERN_B_RESET = 64'hb245_ce68_5845_4075;
   localparam logic [PRBS_W-1:0] PRBS_SEED_X = 15'h0001;
@@ -393,6 +394,19 @@ package nsy_pkg;
     logic [FNUM_W-1:0] fnum;
     logic [POS_W-1:0] pos;
   } fsy_cpe_timing_t;
+
+  // pilot times conjugate reference, one pilot per stream and beat at most
+  typedef struct packed {
+    logic present;
+    logic signed [PILOT_W-1:0] im;
+    logic signed [PILOT_W-1:0] re;
+  } pilot_prod_t;
+
+  typedef struct packed {
+    logic pilot;
+    logic map;
+    pilot_prod_t [STREAMS-1:0] prod;
+  } fsy_cpe_ref_t;
 
   // nsy_llr
   typedef struct packed {

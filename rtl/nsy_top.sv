@@ -88,6 +88,8 @@ module nsy_top
   logic [15:0] llr_eq_snr;
   fsy_cpe_amb_t fsy_cpe_amb;
   fsy_cpe_timing_t fsy_cpe_timing;
+  fsy_cpe_ref_t fsy_cpe_ref;
+  logic fsy_tr_defer;
 
   logic [AXIS_USER_W-1:0] llr_axis_tuser;
 
@@ -147,6 +149,7 @@ module nsy_top
     .csr_tr_cfg  (csr_all_cfg.tr),
     .sup_tr_ctl  (sup_tr_ctl),
     .sup_tr_fade (sup_dp_fade),
+    .fsy_tr_defer(fsy_tr_defer),
     .pol_tr_valid(pol_tr_valid),
     .pol_tr_beat (pol_tr_beat),
     .tr_eq_valid (tr_eq_valid),
@@ -198,6 +201,7 @@ module nsy_top
     .cfe_cpe_beat  (cfe_cpe_beat),
     .fsy_cpe_amb   (fsy_cpe_amb),
     .fsy_cpe_timing(fsy_cpe_timing),
+    .fsy_cpe_ref   (fsy_cpe_ref),
     .cpe_fsy_valid (cpe_fsy_valid),
     .cpe_fsy_beat  (cpe_fsy_beat),
     .cpe_eq_phase  (cpe_eq_phase),
@@ -217,6 +221,8 @@ module nsy_top
     .fsy_llr_beat  (fsy_llr_beat),
     .fsy_cpe_amb   (fsy_cpe_amb),
     .fsy_cpe_timing(fsy_cpe_timing),
+    .fsy_cpe_ref   (fsy_cpe_ref),
+    .fsy_tr_defer  (fsy_tr_defer),
     .fsy_eq_map    (fsy_eq_map),
     .fsy_sup_sts   (fsy_sup_sts)
   );
