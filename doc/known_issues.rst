@@ -99,9 +99,6 @@ Limits and weaknesses
    * - A DP stream-map change is not signalled to ``nsy_cpe``
      - Its per-stream quadrant and unwrap state stay with the old stream
        until the next hand-over from ``nsy_fsy``.
-   * - Carrier loop gains are not gear-shifted
-     - ``nsy_cfe`` needs kf = 2, kr = 6 to acquire and kf = 4, kr = 9 to track,
-       but they are register fields and nothing switches them.
    * - Repeated RTL
      - ``nsy_cfe_cordic`` and ``nsy_cpe_cordic`` are the same vectoring CORDIC
        at two widths, and the quarter-wave sine table of ``nsy_ddc`` repeats the

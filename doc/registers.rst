@@ -159,8 +159,10 @@ Offset  Register         Access  Field         Bits   Reset       Field of the s
                                  DD_DECIM      27:24  0           ``eq.dd_decim``
 0x220   CFE              rw      WIN_LOG2      3:0    5           ``cfe.win_log2``         carrier frequency loop
                                  LPF_SHIFT     7:4    1           ``cfe.lpf_shift``
-                                 KF            12:8   2           ``cfe.kf``
-                                 KR            20:16  6           ``cfe.kr``
+                                 KF_ACQ        12:8   2           ``cfe.kf_acq``
+                                 KR_ACQ        17:13  6           ``cfe.kr_acq``
+                                 KF_TRK        22:18  4           ``cfe.kf_trk``
+                                 KR_TRK        27:23  9           ``cfe.kr_trk``
 0x224   CPE              rw      WIN_LEN       7:0    0x20        ``cpe.win_len``          carrier phase estimator
 0x228   FSY              rw      THRESH_MULT   7:0    0x60        ``fsy.thresh_mult``      frame synchronizer
                                  VERIFY_WIN    11:8   2           ``fsy.verify_win``

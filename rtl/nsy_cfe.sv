@@ -116,6 +116,8 @@ module nsy_cfe
   logic tick_loop_en_q[CORDIC_STAGES];
 
   logic update_valid;
+  logic [4:0] gain_kf;
+  logic [4:0] gain_kr;
   logic update_locked;
   logic signed [FREQ_W-1:0] update_value;
   logic [15:0] update_variance;
@@ -412,6 +414,9 @@ module nsy_cfe
   end
 
   // loop filter
+  assign gain_kf = sup_cfe_ctl.track ? csr_cfe_cfg.kf_trk : csr_cfe_cfg.kf_acq;
+  assign gain_kr = sup_cfe_ctl.track ? csr_cfe_cfg.kr_trk : csr_cfe_cfg.kr_acq;
+
   nsy_cfe_loop u_loop (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -419,8 +424,8 @@ module nsy_cfe
       .flush          (flush),
       .mode_qpsk      (mode_qpsk),
       .lpf_shift      (csr_cfe_cfg.lpf_shift),
-      .kf             (csr_cfe_cfg.kf),
-      .kr             (csr_cfe_cfg.kr),
+      .kf             (gain_kf),
+      .kr             (gain_kr),
       .tick_valid     (tick_valid_q[CORDIC_STAGES-1]),
       .tick_clean     (tick_clean_q[CORDIC_STAGES-1]),
       .tick_loop_en   (tick_loop_en_q[CORDIC_STAGES-1]),

@@ -160,7 +160,7 @@ module nsy_csr
       W_TR_ACQ: return '{16'h0214, 1'b0, 32'h001F_1F1F, 32'h000E_1509};
       W_TR_TRK: return '{16'h0218, 1'b0, 32'h0000_1F1F, 32'h0000_1B0C};
       W_EQ: return '{16'h021C, 1'b0, 32'h0F1F_7F1F, 32'h0007_0005};
-      W_CFE: return '{16'h0220, 1'b0, 32'h001F_1FFF, 32'h0006_0215};
+      W_CFE: return '{16'h0220, 1'b0, 32'h0FFF_FFFF, 32'h0490_C215};
       W_CPE: return '{16'h0224, 1'b0, 32'h0000_00FF, 32'h0000_0020};
       W_FSY: return '{16'h0228, 1'b0, 32'h003F_FFFF, 32'h0030_4260};
       W_LLR: return '{16'h022C, 1'b0, 32'h0000_000F, 32'h0000_0005};
@@ -511,8 +511,10 @@ module nsy_csr
     csr_all_cfg.eq.dd_decim = cfg_act[W_EQ][27:24];
     csr_all_cfg.cfe.win_log2 = cfg_act[W_CFE][3:0];
     csr_all_cfg.cfe.lpf_shift = cfg_act[W_CFE][7:4];
-    csr_all_cfg.cfe.kf = cfg_act[W_CFE][12:8];
-    csr_all_cfg.cfe.kr = cfg_act[W_CFE][20:16];
+    csr_all_cfg.cfe.kf_acq = cfg_act[W_CFE][12:8];
+    csr_all_cfg.cfe.kr_acq = cfg_act[W_CFE][17:13];
+    csr_all_cfg.cfe.kf_trk = cfg_act[W_CFE][22:18];
+    csr_all_cfg.cfe.kr_trk = cfg_act[W_CFE][27:23];
     csr_all_cfg.cpe.win_len = cfg_act[W_CPE][7:0];
     csr_all_cfg.fsy.thresh_mult = cfg_act[W_FSY][7:0];
     csr_all_cfg.fsy.verify_win = cfg_act[W_FSY][11:8];

@@ -305,14 +305,17 @@ package nsy_pkg;
   typedef struct packed {
     logic [3:0] win_log2;
     logic [3:0] lpf_shift;
-    logic [4:0] kf;
-    logic [4:0] kr;
+    logic [4:0] kf_acq;
+    logic [4:0] kr_acq;
+    logic [4:0] kf_trk;
+    logic [4:0] kr_trk;
     logic [19:0] front_scale;
   } cfe_cfg_t;
 
   typedef struct packed {
     logic flush;
     logic loop_en;
+    logic track;
     logic holdover;
     logic [NCO_W-1:0] front_step;
   } cfe_ctl_t;

@@ -24,7 +24,7 @@ Port               Direction  Type                 Meaning
 ``rst_n``          in         logic                asynchronous reset, active low
 ``csr_cfe_mode``   in         ``mode_e``           SP/DP BPSK/QPSK mode
 ``csr_cfe_cfg``    in         ``cfe_cfg_t``        window, smoother, loop gains, front-step scale
-``sup_cfe_ctl``    in         ``cfe_ctl_t``        flush, loop enable, holdover, front-NCO step
+``sup_cfe_ctl``    in         ``cfe_ctl_t``        flush, loop enable, gear, holdover, front-NCO step
 ``sup_cfe_fade``   in         ``fade_t``           fade window as converter-beat tags
 ``eq_cfe_valid``   in         logic                input beat valid
 ``eq_cfe_beat``    in         ``sym_beat_t``       8 symbols per stream
@@ -42,11 +42,15 @@ Field                            Width  Meaning
 ===============================  =====  ==============================================================
 ``cfe_cfg_t.win_log2``           4      estimator window W = 2^min(max(win_log2, 2), 10) beats
 ``cfe_cfg_t.lpf_shift``          4      smoother shift l, 0 to 15 (0 passes the measurement)
-``cfe_cfg_t.kf``                 5      frequency gain shift, 0 to 31
-``cfe_cfg_t.kr``                 5      rate gain shift, 0 to 30, and 31 turns the rate term off
+``cfe_cfg_t.kf_acq``             5      frequency gain shift kf while ``track`` is low, 0 to 31
+``cfe_cfg_t.kr_acq``             5      rate gain shift kr while ``track`` is low, 0 to 30, and 31
+                                        turns the rate term off
+``cfe_cfg_t.kf_trk``             5      frequency gain shift kf while ``track`` is high
+``cfe_cfg_t.kr_trk``             5      rate gain shift kr while ``track`` is high
 ``cfe_cfg_t.front_scale``        20     converter samples per symbol, unsigned, 11 fraction bits
 ``cfe_ctl_t.flush``              1      clear datapath and loop state while asserted
 ``cfe_ctl_t.loop_en``            1      loop updates frequency and rate
+``cfe_ctl_t.track``              1      selects the tracking gains
 ``cfe_ctl_t.holdover``           1      estimator stopped, frequency follows the rate term
 ``cfe_ctl_t.front_step``         32     signed change of the front NCO step on a marked beat,
                                         cycles per converter sample times 2^32
@@ -278,8 +282,8 @@ Input                      Takes effect
 =========================  ======================================================
 ``csr_cfe_mode``           change only with a flush
 ``win_log2``               change only with a flush
-``lpf_shift``, ``kf``,     loop update of the window closing with beat c, sampled
-``kr``                     with beat c + 30
+``lpf_shift``, gains,      loop update of the window closing with beat c, sampled
+``track``                  with beat c + 30
 ``front_scale``            marked beat n, sampled with beat n
 ``flush``                  every cycle, level
 ``loop_en``                window closing with beat c, sampled with beat c

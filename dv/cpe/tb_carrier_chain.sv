@@ -142,8 +142,10 @@ module tb_carrier_chain;
     cfe_cfg = '0;
     cfe_cfg.win_log2 = 4'd5;
     cfe_cfg.lpf_shift = 4'd1;
-    cfe_cfg.kf = 5'd2;
-    cfe_cfg.kr = 5'd6;
+    cfe_cfg.kf_acq = 5'd2;
+    cfe_cfg.kr_acq = 5'd6;
+    cfe_cfg.kf_trk = 5'd4;
+    cfe_cfg.kr_trk = 5'd9;
     cfe_cfg.front_scale = 20'd4096;
     cfe_ctl = '0;
     cfe_ctl.loop_en = 1'b1;
@@ -163,8 +165,7 @@ module tb_carrier_chain;
       sym_beat_t value;
       value = '0;
       if (beat == 3000) begin
-        cfe_cfg.kf = 5'd4;
-        cfe_cfg.kr = 5'd9;
+        cfe_ctl.track = 1'b1;
       end
       for (int lane = 0; lane < SYM_PER_BEAT; lane++) begin
         int symbol;

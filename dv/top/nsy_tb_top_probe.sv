@@ -199,8 +199,8 @@ module nsy_tb_top_probe
 
   assign probe_cfe_win_log2    = csr_all_cfg.cfe.win_log2;
   assign probe_cfe_lpf_shift   = csr_all_cfg.cfe.lpf_shift;
-  assign probe_cfe_kf          = csr_all_cfg.cfe.kf;
-  assign probe_cfe_kr          = csr_all_cfg.cfe.kr;
+  assign probe_cfe_kf          = sup_cfe_ctl.track ? csr_all_cfg.cfe.kf_trk : csr_all_cfg.cfe.kf_acq;
+  assign probe_cfe_kr          = sup_cfe_ctl.track ? csr_all_cfg.cfe.kr_trk : csr_all_cfg.cfe.kr_acq;
   assign probe_cfe_front_scale = csr_all_cfg.cfe.front_scale;
   assign probe_cfe_flush       = sup_cfe_ctl.flush;
   assign probe_cfe_loop_en     = sup_cfe_ctl.loop_en;

@@ -37,8 +37,8 @@ module nsy_cfe_cmp_wrap
     csr_cfe_cfg = '0;
     csr_cfe_cfg.win_log2 = cfg_win_log2;
     csr_cfe_cfg.lpf_shift = cfg_lpf_shift;
-    csr_cfe_cfg.kf = cfg_kf;
-    csr_cfe_cfg.kr = cfg_kr;
+    csr_cfe_cfg.kf_acq = cfg_kf;
+    csr_cfe_cfg.kr_acq = cfg_kr;
     csr_cfe_cfg.front_scale = cfg_front_scale;
   end
 
