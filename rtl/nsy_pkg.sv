@@ -442,6 +442,7 @@ package nsy_pkg;
 
   typedef struct packed {
     logic flush;
+    logic erase;
   } llr_ctl_t;
 
   typedef struct packed {
