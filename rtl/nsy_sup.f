@@ -5,4 +5,5 @@ nsy_sup_fade.sv
 nsy_sup_seq.sv
 nsy_sup_freq.sv
 nsy_sup_stamp.sv
+nsy_sup_stats.sv
 nsy_sup.sv

@@ -62,16 +62,14 @@ module nsy_sup
   logic seq_sts_ev_fade_off;
   logic seq_sts_ev_expire;
   logic seq_sts_ev_timeout;
+  logic seq_sts_ev_reacq;
+  logic [STATS-1:0][STAT_W-1:0] stats_sts_snapshot;
   logic [SIDX_W-1:0] stamp_sidx;
-  logic sts_unused;
-
-  // nsy_llr status is shown by the registers only
-  assign sts_unused = ^llr_sup_sts;
-
   nsy_sup_lock u_lock (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .seq_lock_clear          (seq_idle),
+      .fade_lock_hold          (fade_seq_open),
       .ddc_lock_tick           (ddc_sup_sts.beat_valid),
       .csr_lock_cfg            (csr_sup_cfg.sup),
       .ain_lock_agc            (ain_sup_sts.agc_locked),
@@ -154,7 +152,8 @@ module nsy_sup
       .seq_sts_ev_fade_on   (seq_sts_ev_fade_on),
       .seq_sts_ev_fade_off  (seq_sts_ev_fade_off),
       .seq_sts_ev_expire    (seq_sts_ev_expire),
-      .seq_sts_ev_timeout   (seq_sts_ev_timeout)
+      .seq_sts_ev_timeout   (seq_sts_ev_timeout),
+      .seq_sts_ev_reacq     (seq_sts_ev_reacq)
   );
 
   nsy_sup_freq u_freq (
@@ -188,6 +187,22 @@ module nsy_sup
       .stamp_sidx     (stamp_sidx)
   );
 
+  nsy_sup_stats u_stats (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .csr_stats_snapshot      (csr_sup_cfg.stats_snapshot),
+      .fsy_stats_frame         (fsy_sup_sts.frame_start),
+      .llr_stats_erased_frames (llr_sup_sts.erased_frame_count),
+      .llr_stats_erased_symbols(llr_sup_sts.erased_symbol_count),
+      .llr_stats_drops         (llr_sup_sts.drop_count),
+      .cpe_stats_slip          (cpe_sup_sts.slip),
+      .seq_stats_fade          (seq_sts_ev_fade_on),
+      .seq_stats_reacq         (seq_sts_ev_reacq),
+      .seq_stats_timeout       (seq_sts_ev_timeout),
+      .tr_stats_slip           (tr_sup_sts.slip),
+      .stats_sts_snapshot      (stats_sts_snapshot)
+  );
+
   // status to the registers
   always_comb begin
     sup_csr_sts = '0;
@@ -211,6 +226,16 @@ module nsy_sup
     sup_csr_sts.ev_expire = seq_sts_ev_expire;
     sup_csr_sts.ev_timeout = seq_sts_ev_timeout;
     sup_csr_sts.ev_stamp = stamp_valid;
+    sup_csr_sts.ev_reacq = seq_sts_ev_reacq;
+    sup_csr_sts.stat_frames = stats_sts_snapshot[STAT_FRAMES];
+    sup_csr_sts.stat_erased_frames = stats_sts_snapshot[STAT_ERASED_FRAMES];
+    sup_csr_sts.stat_erased_symbols = stats_sts_snapshot[STAT_ERASED_SYMBOLS];
+    sup_csr_sts.stat_cw_drops = stats_sts_snapshot[STAT_CW_DROPS];
+    sup_csr_sts.stat_cycle_slips = stats_sts_snapshot[STAT_CYCLE_SLIPS];
+    sup_csr_sts.stat_fades = stats_sts_snapshot[STAT_FADES];
+    sup_csr_sts.stat_reacqs = stats_sts_snapshot[STAT_REACQS];
+    sup_csr_sts.stat_timeouts = stats_sts_snapshot[STAT_TIMEOUTS];
+    sup_csr_sts.stat_gate_drops = stats_sts_snapshot[STAT_GATE_DROPS];
   end
 
 endmodule

@@ -5,6 +5,7 @@ module nsy_sup_lock
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      seq_lock_clear,
+    input  logic                      fade_lock_hold,
     input  logic                      ddc_lock_tick,
     // verilator lint_off UNUSEDSIGNAL
     // each block reads its own fields of the configuration
@@ -117,7 +118,7 @@ module nsy_sup_lock
     end
   end
 
-  // dwell counters
+  // dwell counters, frozen while a fade is in effect so that faded status never moves a flag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick_s3_q <= 1'b0;
@@ -140,7 +141,7 @@ module nsy_sup_lock
       end else if (seq_lock_clear) begin
         flag_q[f]  <= 1'b0;
         dwell_q[f] <= '0;
-      end else if (tick_s2_q) begin
+      end else if (tick_s2_q && !fade_lock_hold) begin
         if (cond_s2_q[f] == flag_q[f]) begin
           dwell_q[f] <= '0;
         end else if (dwell_next >= {1'b0, dwell_limit}) begin

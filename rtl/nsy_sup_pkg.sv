@@ -14,4 +14,17 @@ package nsy_sup_pkg;
   localparam int unsigned HOLDOVER_W = 24;
   localparam int unsigned POWER_W = 24;
 
+  // statistics counters, in register order
+  localparam int unsigned STATS = 9;
+  localparam int unsigned STAT_W = 32;
+  localparam int unsigned STAT_FRAMES = 0;
+  localparam int unsigned STAT_ERASED_FRAMES = 1;
+  localparam int unsigned STAT_ERASED_SYMBOLS = 2;
+  localparam int unsigned STAT_CW_DROPS = 3;
+  localparam int unsigned STAT_CYCLE_SLIPS = 4;
+  localparam int unsigned STAT_FADES = 5;
+  localparam int unsigned STAT_REACQS = 6;
+  localparam int unsigned STAT_TIMEOUTS = 7;
+  localparam int unsigned STAT_GATE_DROPS = 8;
+
 endpackage

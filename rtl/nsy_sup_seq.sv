@@ -43,7 +43,8 @@ module nsy_sup_seq
     output logic                        seq_sts_ev_fade_on,
     output logic                        seq_sts_ev_fade_off,
     output logic                        seq_sts_ev_expire,
-    output logic                        seq_sts_ev_timeout
+    output logic                        seq_sts_ev_timeout,
+    output logic                        seq_sts_ev_reacq
 );
 
   localparam int unsigned FLUSH_W = $clog2(FLUSH_CLOCKS);
@@ -84,6 +85,8 @@ module nsy_sup_seq
   logic ev_fade_off_q;
   logic ev_expire_q;
   logic ev_timeout_q;
+  logic ev_reacq_q;
+  logic own_restart;
 
   logic ctl_flush_q;
   logic ctl_llr_flush_q;
@@ -236,6 +239,8 @@ module nsy_sup_seq
   end
 
   // statistics and events
+  assign own_restart = restart && !csr_seq_cfg.retune && cfg.acq_en;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fade_count_q <= '0;
@@ -248,11 +253,13 @@ module nsy_sup_seq
       ev_fade_off_q <= 1'b0;
       ev_expire_q <= 1'b0;
       ev_timeout_q <= 1'b0;
+      ev_reacq_q <= 1'b0;
     end else begin
       ev_lock_q <= enter_track && (state_q == SUP_FRAME);
       ev_loss_q <= restart && !csr_seq_cfg.retune && cfg.acq_en && (expire || loss);
       ev_expire_q <= restart && !csr_seq_cfg.retune && cfg.acq_en && expire;
       ev_timeout_q <= restart && !csr_seq_cfg.retune && cfg.acq_en && !expire && !loss;
+      ev_reacq_q <= own_restart;
       ev_fade_on_q <= fade_seq_onset;
       ev_fade_off_q <= fade_seq_end;
       if (fade_seq_onset) begin
@@ -390,5 +397,6 @@ module nsy_sup_seq
   assign seq_sts_ev_fade_off = ev_fade_off_q;
   assign seq_sts_ev_expire = ev_expire_q;
   assign seq_sts_ev_timeout = ev_timeout_q;
+  assign seq_sts_ev_reacq = ev_reacq_q;
 
 endmodule

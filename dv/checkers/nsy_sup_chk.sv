@@ -89,6 +89,19 @@ module nsy_sup_chk
   a_expire_is_loss :
   assert property (@(posedge clk) disable iff (!rst_n) sup_csr_sts.ev_expire |-> sup_csr_sts.ev_loss);
 
+  a_reacq_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sup_csr_sts.ev_reacq == (sup_csr_sts.ev_loss || sup_csr_sts.ev_timeout));
+
+  // a gear returns to acquisition only through a flush
+  a_timing_gear_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(sup_tr_ctl.track) && !sup_tr_ctl.track |-> sup_tr_ctl.flush);
+
+  a_eq_gear_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(sup_eq_ctl.dd_en) && !sup_eq_ctl.dd_en |-> sup_tr_ctl.flush);
+
   a_outputs_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !stamp_valid && !freq_report_valid);
 

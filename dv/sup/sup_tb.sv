@@ -53,6 +53,22 @@ module sup_tb;
   bit ddc_gaps = 1'b0;
   int load_run = 0;
 
+  // gear changes seen on the controls
+  longint track_rise_clock = -1;
+  longint dd_rise_clock = -1;
+  longint track_fall_clock = -1;
+  logic track_prev = 1'b0;
+  logic dd_prev = 1'b0;
+
+  // statistics model: counts since the last snapshot and the expected snapshot
+  localparam int STAT_N = 9;
+  longint unsigned stat_acc[STAT_N];
+  longint unsigned stat_expect[STAT_N];
+  logic [31:0] llr_prev_frames = '0;
+  logic [31:0] llr_prev_symbols = '0;
+  logic [31:0] llr_prev_drops = '0;
+  int snapshots_taken = 0;
+
   always #1 clk = ~clk;
 
   nsy_sup dut (
@@ -110,6 +126,12 @@ module sup_tb;
         load_run++;
         if (!ddc_gaps || $urandom_range(3) == 0) ddc_sts.freq <= ddc_ctl.freq;
       end
+      if (tr_ctl.track && !track_prev) track_rise_clock = cyc;
+      if (!tr_ctl.track && track_prev) track_fall_clock = cyc;
+      if (eq_ctl.dd_en && !dd_prev) dd_rise_clock = cyc;
+      track_prev = tr_ctl.track;
+      dd_prev = eq_ctl.dd_en;
+      stat_step();
       if (ddc_sts.beat_valid) begin
         tick_clock.push_back(cyc);
         time_log[ddc_sts.beat_didx]  = time_in;
@@ -131,6 +153,62 @@ module sup_tb;
       ddc_sts.beat_power <= power_level;
     end
   end
+
+  function automatic longint unsigned saturate(input longint unsigned value);
+    return (value > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : value;
+  endfunction
+
+  // events of this clock go to the next interval when a snapshot is taken in it
+  function automatic void stat_step();
+    longint unsigned events[STAT_N];
+    events[0] = 64'(fsy_sts.frame_start);
+    events[1] = 64'(32'(llr_sts.erased_frame_count - llr_prev_frames));
+    events[2] = 64'(32'(llr_sts.erased_symbol_count - llr_prev_symbols));
+    events[3] = 64'(32'(llr_sts.drop_count - llr_prev_drops));
+    events[4] = 64'(cpe_sts.slip);
+    events[5] = 64'(sts.ev_fade_on);
+    events[6] = 64'(sts.ev_loss || sts.ev_timeout);
+    events[7] = 64'(sts.ev_timeout);
+    events[8] = 64'(tr_sts.slip);
+    llr_prev_frames  = llr_sts.erased_frame_count;
+    llr_prev_symbols = llr_sts.erased_symbol_count;
+    llr_prev_drops   = llr_sts.drop_count;
+    for (int i = 0; i < STAT_N; i++) begin
+      if (cfg.stats_snapshot) begin
+        stat_expect[i] = stat_acc[i];
+        stat_acc[i] = events[i];
+      end else begin
+        stat_acc[i] = saturate(stat_acc[i] + events[i]);
+      end
+    end
+    if (cfg.stats_snapshot) snapshots_taken++;
+  endfunction
+
+  task automatic check_stats(input string what);
+    logic [31:0] seen[STAT_N];
+    seen = '{
+        sts.stat_frames,
+        sts.stat_erased_frames,
+        sts.stat_erased_symbols,
+        sts.stat_cw_drops,
+        sts.stat_cycle_slips,
+        sts.stat_fades,
+        sts.stat_reacqs,
+        sts.stat_timeouts,
+        sts.stat_gate_drops
+    };
+    for (int i = 0; i < STAT_N; i++) begin
+      check(64'(seen[i]) == stat_expect[i], $sformatf(
+            "%s: statistic %0d is %0d, expected %0d", what, i, seen[i], stat_expect[i]));
+    end
+  endtask
+
+  task automatic snapshot();
+    @(negedge clk);
+    cfg.stats_snapshot = 1'b1;
+    @(negedge clk);
+    cfg.stats_snapshot = 1'b0;
+  endtask
 
   task automatic clocks(input int n);
     repeat (n) @(negedge clk);
@@ -342,6 +420,9 @@ module sup_tb;
     tr_sts.ted_power = 16'd10;
     wait_state(SUP_CMA, 100, "timing lock");
     check_controls("CMA", 1, 1, 0, 1, 0);
+    @(negedge clk);
+    check(track_rise_clock == change_clock, $sformatf(
+          "timing gear in clock %0d, state in clock %0d", track_rise_clock, change_clock));
     eq_sts.dispersion = 16'd10;
     wait_state(SUP_CARRIER, 100, "CMA lock");
     check_controls("CARRIER", 1, 1, 0, 1, 0);
@@ -351,6 +432,9 @@ module sup_tb;
     cpe_sts.vv_mag = 16'hF000;
     wait_state(SUP_FRAME, 100, "carrier lock");
     check_controls("FRAME", 1, 0, 1, 1, 0);
+    @(negedge clk);
+    check(dd_rise_clock == change_clock, $sformatf(
+          "equalizer handover in clock %0d, state in clock %0d", dd_rise_clock, change_clock));
     fsy_sts.locked = 1'b1;
     while (!sts.ev_lock && sts.state != SUP_TRACK) @(negedge clk);
     check(sts.ev_lock || sts.state == SUP_TRACK, "lock event");
@@ -375,6 +459,7 @@ module sup_tb;
     check(when == expect_clock, $sformatf("loss seen in clock %0d, expected %0d", when, expect_clock
           ));
     check(sts.state == SUP_IDLE && sts.loss_count == 1, "restart on loss of lock");
+    check(!tr_ctl.track && !eq_ctl.dd_en && ddc_ctl.flush, "gears back to acquisition with the flush");
     flush_count = 0;
     while (!ddc_ctl.flush) @(posedge clk);
     while (ddc_ctl.flush) begin
@@ -383,6 +468,8 @@ module sup_tb;
     end
     check(flush_count == FLUSH_CLOCKS, $sformatf("flush after loss lasted %0d clocks", flush_count
           ));
+    check(track_fall_clock == when, $sformatf(
+          "timing gear back in clock %0d, restart in clock %0d", track_fall_clock, when));
     check(sts.sweep_offset == 0, "sweep offset cleared by the flush");
     // the CMA condition waits for its qualifier after a flush
     wait_state(SUP_SWEEP, 2000, "reacquisition after loss");
@@ -460,7 +547,14 @@ module sup_tb;
     wait_state(SUP_HOLDOVER, 20, "fade onset");
     check_controls("HOLDOVER", 1, 0, 1, 1, 1);
     check(sts.fade && sts.fade_count == 1, "fade counted");
+    fsy_sts.locked = 1'b0;
+    cpe_sts.vv_mag = 16'd0;
+    tr_sts.ted_power = 16'hFFFF;
     clocks(100);
+    check(sts.locks == 6'b111111 && sts.state == SUP_HOLDOVER, "lock flags held in the fade");
+    fsy_sts.locked = 1'b1;
+    cpe_sts.vv_mag = 16'hF000;
+    tr_sts.ted_power = 16'd10;
     while (!ddc_sts.beat_valid) @(negedge clk);
     power_level = 24'd400_000;
     @(negedge clk);
@@ -581,6 +675,52 @@ module sup_tb;
               "stamp in the status");
       end
     end
+
+    // statistics snapshots against the model
+    snapshot();
+    @(negedge clk);
+    check(snapshots_taken == 1, "one snapshot");
+    check_stats("snapshot since reset");
+    check(stat_expect[5] == 64'(sts.fade_count) && stat_expect[7] == 64'(sts.timeout_count)
+            && stat_expect[6] == 64'(sts.loss_count + sts.timeout_count),
+          "snapshot agrees with the running counters");
+    check(stat_expect[5] >= 2 && stat_expect[6] >= 3 && stat_expect[0] >= 300,
+          "events reached the statistics");
+    for (int n = 0; n < 40; n++) begin
+      for (int k = 0; k < 30; k++) begin
+        @(negedge clk);
+        fsy_sts.frame_start = ($urandom_range(3) == 0);
+        cpe_sts.slip = ($urandom_range(4) == 0);
+        tr_sts.slip = ($urandom_range(5) == 0);
+        if ($urandom_range(2) == 0) llr_sts.erased_frame_count += 32'($urandom_range(1));
+        if ($urandom_range(1) == 0) llr_sts.erased_symbol_count += 32'($urandom_range(16));
+        if ($urandom_range(6) == 0) llr_sts.drop_count += 32'($urandom_range(3));
+        cfg.stats_snapshot = (k == 29) || ($urandom_range(20) == 0);
+      end
+      @(negedge clk);
+      fsy_sts.frame_start = 1'b0;
+      cpe_sts.slip = 1'b0;
+      tr_sts.slip = 1'b0;
+      cfg.stats_snapshot = 1'b0;
+      check_stats("random events");
+    end
+    snapshot();
+    @(negedge clk);
+    check_stats("quiet interval");
+    check(sts.stat_frames == 0 && sts.stat_cw_drops == 0, "counters restart after a snapshot");
+    for (int n = 0; n < 3; n++) begin
+      @(negedge clk);
+      llr_sts.drop_count += 32'h9000_0000;
+      llr_sts.erased_symbol_count += 32'h7FFF_FFFF;
+    end
+    clocks(3);
+    snapshot();
+    @(negedge clk);
+    check_stats("saturation");
+    check(sts.stat_cw_drops == 32'hFFFF_FFFF, "drop counter saturates");
+    snapshot();
+    @(negedge clk);
+    check(sts.stat_cw_drops == 0, "saturated counter restarts after a snapshot");
 
     // acquisition disabled holds the flush
     cfg.sup.acq_en = 1'b0;
