@@ -32,7 +32,7 @@ module nsy_csr
 
   localparam int unsigned WORD_W = APB_DATA_W;
   localparam int unsigned STRB_W = APB_DATA_W / 8;
-  localparam int unsigned IRQ_W = 9;
+  localparam int unsigned IRQ_W = 10;
   localparam logic [WORD_W-1:0] BLOCK_ID = 32'h4E53_5944;
   localparam logic [WORD_W-1:0] BLOCK_VERSION = 32'h0001_0000;
   localparam logic [APB_ADDR_W-1:0] COMMAND_ADDR = 16'h000C;
@@ -122,6 +122,15 @@ module nsy_csr
     S_TR_SLIP_COUNT,
     S_CPE_SLIP_COUNT,
     S_DDC_POWER,
+    S_STAT_FRAMES,
+    S_STAT_ERASED_FRAMES,
+    S_STAT_ERASED_SYMBOLS,
+    S_STAT_CW_DROPS,
+    S_STAT_CYCLE_SLIPS,
+    S_STAT_FADES,
+    S_STAT_REACQS,
+    S_STAT_TIMEOUTS,
+    S_STAT_GATE_DROPS,
     STS_WORDS
   } sts_index_e;
 
@@ -139,17 +148,17 @@ module nsy_csr
   function automatic cfg_word_t cfg_word(input cfg_index_e index);
     case (index)
       W_CTRL: return '{16'h0008, 1'b0, 32'h0000_0003, 32'h0000_0003};
-      W_IRQ_ENABLE: return '{16'h0014, 1'b0, 32'h0000_01FF, 32'h0000_0000};
+      W_IRQ_ENABLE: return '{16'h0014, 1'b0, 32'h0000_03FF, 32'h0000_0000};
       W_MODE: return '{16'h0100, 1'b1, 32'h0000_0703, 32'h0000_0000};
       W_NCO_FREQ: return '{16'h0104, 1'b1, 32'hFFFF_FFFF, 32'h0000_0000};
       W_TR_STEP: return '{16'h0108, 1'b1, 32'hFFFF_FFFF, 32'h8000_0000};
-      W_FRAME_LEN: return '{16'h010C, 1'b1, 32'h0007_FFFF, 32'h0000_0400};
-      W_PILOT: return '{16'h0110, 1'b1, 32'h1FFF_0001, 32'h0040_0000};
+      W_FRAME_LEN: return '{16'h010C, 1'b0, 32'h0007_FFFF, 32'h0000_0400};
+      W_PILOT: return '{16'h0110, 1'b0, 32'h1FFF_0001, 32'h0040_0000};
       W_PATTERN_A_LO: return '{16'h0114, 1'b1, 32'hFFFF_FFFF, PATTERN_A_RESET[31:0]};
       W_PATTERN_A_HI: return '{16'h0118, 1'b1, 32'hFFFF_FFFF, PATTERN_A_RESET[63:32]};
       W_PATTERN_B_LO: return '{16'h011C, 1'b1, 32'hFFFF_FFFF, PATTERN_B_RESET[31:0]};
       W_PATTERN_B_HI: return '{16'h0120, 1'b1, 32'hFFFF_FFFF, PATTERN_B_RESET[63:32]};
-      W_LLR_NCW: return '{16'h0124, 1'b1, 32'h0000_7FFF, 32'h0000_4000};
+      W_LLR_NCW: return '{16'h0124, 1'b0, 32'h0000_7FFF, 32'h0000_4000};
       W_TR_STEP_RECIP: return '{16'h0128, 1'b1, 32'h0007_FFFF, 32'h0002_0000};
       W_CFE_FRONT_SCALE: return '{16'h012C, 1'b1, 32'h000F_FFFF, 32'h0000_1000};
       W_AIN_DESKEW: return '{16'h0200, 1'b0, 32'h3F3F_3F3F, 32'h0000_0000};
@@ -223,6 +232,15 @@ module nsy_csr
       S_TR_SLIP_COUNT: return 16'h0490;
       S_CPE_SLIP_COUNT: return 16'h0494;
       S_DDC_POWER: return 16'h0498;
+      S_STAT_FRAMES: return 16'h04A0;
+      S_STAT_ERASED_FRAMES: return 16'h04A4;
+      S_STAT_ERASED_SYMBOLS: return 16'h04A8;
+      S_STAT_CW_DROPS: return 16'h04AC;
+      S_STAT_CYCLE_SLIPS: return 16'h04B0;
+      S_STAT_FADES: return 16'h04B4;
+      S_STAT_REACQS: return 16'h04B8;
+      S_STAT_TIMEOUTS: return 16'h04BC;
+      S_STAT_GATE_DROPS: return 16'h04C0;
       STS_WORDS: return 16'hFFFF;
       default: return 16'hFFFF;
     endcase
@@ -264,6 +282,7 @@ module nsy_csr
   logic csr_snapshot_d;
   logic csr_snapshot_q;
   logic csr_apply_q;
+  logic csr_tunable_apply;
   logic [IRQ_W-1:0] irq_cause;
   logic [IRQ_W-1:0] irq_clear;
   logic [IRQ_W-1:0] irq_status_q;
@@ -360,10 +379,25 @@ module nsy_csr
       end
 
       assign cfg_act[i] = act_q;
-    end else begin : g_direct
+    end else if (i == W_CTRL || i == W_IRQ_ENABLE) begin : g_direct
       assign cfg_act[i] = cfg_pend_q[i];
+    end else begin : g_shadow
+      logic [WORD_W-1:0] act_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          act_q <= Word.reset;
+        end else if (csr_tunable_apply) begin
+          act_q <= cfg_pend_q[i];
+        end
+      end
+
+      assign cfg_act[i] = act_q;
     end
   end
+
+  // tunables move at a frame start, or in every clock while the flywheel is not locked
+  assign csr_tunable_apply = !fsy_sup_sts.locked || fsy_sup_sts.frame_start;
 
   // retune command, the mode words follow two clocks later with the flush
   assign csr_retune_d = apb_write_ok && apb_cmd_hit_q && pstrb[0] && pwdata[0];
@@ -378,8 +412,9 @@ module nsy_csr
     end
   end
 
-  // statistics snapshot command
-  assign csr_snapshot_d = apb_write_ok && apb_cmd_hit_q && pstrb[0] && pwdata[1];
+  // statistics snapshot, decoded in the setup clock so that it is taken at the end of the
+  // completing clock and a read set up in the next clock already sees it
+  assign csr_snapshot_d = apb_capture && pwrite && apb_cmd_hit && pstrb[0] && pwdata[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -400,6 +435,7 @@ module nsy_csr
 
   // interrupts
   assign irq_cause = {
+    sup_csr_sts.ev_reacq,
     tr_sup_sts.slip || cpe_sup_sts.slip,
     llr_drop_seen_q && (llr_sup_sts.drop_count != llr_drop_count_q),
     sup_csr_sts.ev_stamp,
@@ -473,6 +509,15 @@ module nsy_csr
     sts_word[S_TR_SLIP_COUNT] = tr_sup_sts.slip_count;
     sts_word[S_CPE_SLIP_COUNT] = {16'd0, cpe_sup_sts.slip_count};
     sts_word[S_DDC_POWER] = {8'd0, ddc_sup_sts.beat_power};
+    sts_word[S_STAT_FRAMES] = sup_csr_sts.stat_frames;
+    sts_word[S_STAT_ERASED_FRAMES] = sup_csr_sts.stat_erased_frames;
+    sts_word[S_STAT_ERASED_SYMBOLS] = sup_csr_sts.stat_erased_symbols;
+    sts_word[S_STAT_CW_DROPS] = sup_csr_sts.stat_cw_drops;
+    sts_word[S_STAT_CYCLE_SLIPS] = sup_csr_sts.stat_cycle_slips;
+    sts_word[S_STAT_FADES] = sup_csr_sts.stat_fades;
+    sts_word[S_STAT_REACQS] = sup_csr_sts.stat_reacqs;
+    sts_word[S_STAT_TIMEOUTS] = sup_csr_sts.stat_timeouts;
+    sts_word[S_STAT_GATE_DROPS] = sup_csr_sts.stat_gate_drops;
   end
 
   // field map

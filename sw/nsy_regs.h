@@ -73,7 +73,7 @@
 /* interrupt causes, write one to clear, w1c, control */
 #define NSY_IRQ_STATUS_OFFSET 0x0010u
 #define NSY_IRQ_STATUS_RESET 0x00000000u
-#define NSY_IRQ_STATUS_MASK 0x000001ffu
+#define NSY_IRQ_STATUS_MASK 0x000003ffu
 #define NSY_IRQ_STATUS_LOCK_SHIFT 0
 #define NSY_IRQ_STATUS_LOCK_WIDTH 1
 #define NSY_IRQ_STATUS_LOCK_MASK 0x00000001u
@@ -101,11 +101,14 @@
 #define NSY_IRQ_STATUS_SLIP_SHIFT 8
 #define NSY_IRQ_STATUS_SLIP_WIDTH 1
 #define NSY_IRQ_STATUS_SLIP_MASK 0x00000100u
+#define NSY_IRQ_STATUS_REACQ_SHIFT 9
+#define NSY_IRQ_STATUS_REACQ_WIDTH 1
+#define NSY_IRQ_STATUS_REACQ_MASK 0x00000200u
 
 /* interrupt enables, same bits as IRQ_STATUS, rw, control */
 #define NSY_IRQ_ENABLE_OFFSET 0x0014u
 #define NSY_IRQ_ENABLE_RESET 0x00000000u
-#define NSY_IRQ_ENABLE_MASK 0x000001ffu
+#define NSY_IRQ_ENABLE_MASK 0x000003ffu
 #define NSY_IRQ_ENABLE_LOCK_SHIFT 0
 #define NSY_IRQ_ENABLE_LOCK_WIDTH 1
 #define NSY_IRQ_ENABLE_LOCK_MASK 0x00000001u
@@ -133,6 +136,9 @@
 #define NSY_IRQ_ENABLE_SLIP_SHIFT 8
 #define NSY_IRQ_ENABLE_SLIP_WIDTH 1
 #define NSY_IRQ_ENABLE_SLIP_MASK 0x00000100u
+#define NSY_IRQ_ENABLE_REACQ_SHIFT 9
+#define NSY_IRQ_ENABLE_REACQ_WIDTH 1
+#define NSY_IRQ_ENABLE_REACQ_MASK 0x00000200u
 
 /* modulation and decimation, rw, mode */
 #define NSY_MODE_OFFSET 0x0100u
@@ -161,7 +167,7 @@
 #define NSY_TR_STEP_STEP_WIDTH 32
 #define NSY_TR_STEP_STEP_MASK 0xffffffffu
 
-/* frame length in symbols, rw, mode */
+/* frame length in symbols, rw, tunable */
 #define NSY_FRAME_LEN_OFFSET 0x010cu
 #define NSY_FRAME_LEN_RESET 0x00000400u
 #define NSY_FRAME_LEN_MASK 0x0007ffffu
@@ -169,7 +175,7 @@
 #define NSY_FRAME_LEN_LEN_WIDTH 19
 #define NSY_FRAME_LEN_LEN_MASK 0x0007ffffu
 
-/* pilots, for nsy_cpe, nsy_fsy and nsy_llr together, rw, mode */
+/* pilots, for nsy_cpe, nsy_fsy and nsy_llr together, rw, tunable */
 #define NSY_PILOT_OFFSET 0x0110u
 #define NSY_PILOT_RESET 0x00400000u
 #define NSY_PILOT_MASK 0x1fff0001u
@@ -212,7 +218,7 @@
 #define NSY_PATTERN_B_HI_BITS_WIDTH 32
 #define NSY_PATTERN_B_HI_BITS_MASK 0xffffffffu
 
-/* codeword length in LLRs, a multiple of 32, rw, mode */
+/* codeword length in LLRs, a multiple of 32, rw, tunable */
 #define NSY_LLR_NCW_OFFSET 0x0124u
 #define NSY_LLR_NCW_RESET 0x00004000u
 #define NSY_LLR_NCW_MASK 0x00007fffu
@@ -856,6 +862,78 @@
 #define NSY_DDC_POWER_POWER_WIDTH 24
 #define NSY_DDC_POWER_POWER_MASK 0x00ffffffu
 
+/* frame starts reported by nsy_fsy, in the last snapshot, ro, status */
+#define NSY_STAT_FRAMES_OFFSET 0x04a0u
+#define NSY_STAT_FRAMES_RESET 0x00000000u
+#define NSY_STAT_FRAMES_MASK 0xffffffffu
+#define NSY_STAT_FRAMES_COUNT_SHIFT 0
+#define NSY_STAT_FRAMES_COUNT_WIDTH 32
+#define NSY_STAT_FRAMES_COUNT_MASK 0xffffffffu
+
+/* frames delivered wholly as erasures, in the last snapshot, ro, status */
+#define NSY_STAT_ERASED_FRAMES_OFFSET 0x04a4u
+#define NSY_STAT_ERASED_FRAMES_RESET 0x00000000u
+#define NSY_STAT_ERASED_FRAMES_MASK 0xffffffffu
+#define NSY_STAT_ERASED_FRAMES_COUNT_SHIFT 0
+#define NSY_STAT_ERASED_FRAMES_COUNT_WIDTH 32
+#define NSY_STAT_ERASED_FRAMES_COUNT_MASK 0xffffffffu
+
+/* payload symbols delivered as erasures, in the last snapshot, ro, status */
+#define NSY_STAT_ERASED_SYMBOLS_OFFSET 0x04a8u
+#define NSY_STAT_ERASED_SYMBOLS_RESET 0x00000000u
+#define NSY_STAT_ERASED_SYMBOLS_MASK 0xffffffffu
+#define NSY_STAT_ERASED_SYMBOLS_COUNT_SHIFT 0
+#define NSY_STAT_ERASED_SYMBOLS_COUNT_WIDTH 32
+#define NSY_STAT_ERASED_SYMBOLS_COUNT_MASK 0xffffffffu
+
+/* codewords dropped at the output FIFO, in the last snapshot, ro, status */
+#define NSY_STAT_CW_DROPS_OFFSET 0x04acu
+#define NSY_STAT_CW_DROPS_RESET 0x00000000u
+#define NSY_STAT_CW_DROPS_MASK 0xffffffffu
+#define NSY_STAT_CW_DROPS_COUNT_SHIFT 0
+#define NSY_STAT_CW_DROPS_COUNT_WIDTH 32
+#define NSY_STAT_CW_DROPS_COUNT_MASK 0xffffffffu
+
+/* cycle slips corrected by nsy_cpe, in the last snapshot, ro, status */
+#define NSY_STAT_CYCLE_SLIPS_OFFSET 0x04b0u
+#define NSY_STAT_CYCLE_SLIPS_RESET 0x00000000u
+#define NSY_STAT_CYCLE_SLIPS_MASK 0xffffffffu
+#define NSY_STAT_CYCLE_SLIPS_COUNT_SHIFT 0
+#define NSY_STAT_CYCLE_SLIPS_COUNT_WIDTH 32
+#define NSY_STAT_CYCLE_SLIPS_COUNT_MASK 0xffffffffu
+
+/* fade openings, in the last snapshot, ro, status */
+#define NSY_STAT_FADES_OFFSET 0x04b4u
+#define NSY_STAT_FADES_RESET 0x00000000u
+#define NSY_STAT_FADES_MASK 0xffffffffu
+#define NSY_STAT_FADES_COUNT_SHIFT 0
+#define NSY_STAT_FADES_COUNT_WIDTH 32
+#define NSY_STAT_FADES_COUNT_MASK 0xffffffffu
+
+/* restarts of acquisition by loss of lock, holdover expiry or a step timeout, in the last snapshot, ro, status */
+#define NSY_STAT_REACQS_OFFSET 0x04b8u
+#define NSY_STAT_REACQS_RESET 0x00000000u
+#define NSY_STAT_REACQS_MASK 0xffffffffu
+#define NSY_STAT_REACQS_COUNT_SHIFT 0
+#define NSY_STAT_REACQS_COUNT_WIDTH 32
+#define NSY_STAT_REACQS_COUNT_MASK 0xffffffffu
+
+/* restarts of acquisition by a step timeout, in the last snapshot, ro, status */
+#define NSY_STAT_TIMEOUTS_OFFSET 0x04bcu
+#define NSY_STAT_TIMEOUTS_RESET 0x00000000u
+#define NSY_STAT_TIMEOUTS_MASK 0xffffffffu
+#define NSY_STAT_TIMEOUTS_COUNT_SHIFT 0
+#define NSY_STAT_TIMEOUTS_COUNT_WIDTH 32
+#define NSY_STAT_TIMEOUTS_COUNT_MASK 0xffffffffu
+
+/* beats flagged by the slip gate of nsy_tr, in the last snapshot, ro, status */
+#define NSY_STAT_GATE_DROPS_OFFSET 0x04c0u
+#define NSY_STAT_GATE_DROPS_RESET 0x00000000u
+#define NSY_STAT_GATE_DROPS_MASK 0xffffffffu
+#define NSY_STAT_GATE_DROPS_COUNT_SHIFT 0
+#define NSY_STAT_GATE_DROPS_COUNT_WIDTH 32
+#define NSY_STAT_GATE_DROPS_COUNT_MASK 0xffffffffu
+
 typedef struct {
   const char *name;
   uint32_t offset;
@@ -870,18 +948,18 @@ static const nsy_reg_info_t nsy_reg_table[] = {
   {"VERSION", 0x0004u, 0x00010000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
   {"CTRL", 0x0008u, 0x00000003u, 0x00000003u, NSY_ACCESS_RW, NSY_CLASS_CONTROL},
   {"COMMAND", 0x000cu, 0x00000000u, 0x00000003u, NSY_ACCESS_WO, NSY_CLASS_CONTROL},
-  {"IRQ_STATUS", 0x0010u, 0x00000000u, 0x000001ffu, NSY_ACCESS_W1C, NSY_CLASS_CONTROL},
-  {"IRQ_ENABLE", 0x0014u, 0x00000000u, 0x000001ffu, NSY_ACCESS_RW, NSY_CLASS_CONTROL},
+  {"IRQ_STATUS", 0x0010u, 0x00000000u, 0x000003ffu, NSY_ACCESS_W1C, NSY_CLASS_CONTROL},
+  {"IRQ_ENABLE", 0x0014u, 0x00000000u, 0x000003ffu, NSY_ACCESS_RW, NSY_CLASS_CONTROL},
   {"MODE", 0x0100u, 0x00000000u, 0x00000703u, NSY_ACCESS_RW, NSY_CLASS_MODE},
   {"NCO_FREQ", 0x0104u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
   {"TR_STEP", 0x0108u, 0x80000000u, 0xffffffffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
-  {"FRAME_LEN", 0x010cu, 0x00000400u, 0x0007ffffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
-  {"PILOT", 0x0110u, 0x00400000u, 0x1fff0001u, NSY_ACCESS_RW, NSY_CLASS_MODE},
+  {"FRAME_LEN", 0x010cu, 0x00000400u, 0x0007ffffu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
+  {"PILOT", 0x0110u, 0x00400000u, 0x1fff0001u, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
   {"PATTERN_A_LO", 0x0114u, 0xfd1238deu, 0xffffffffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
   {"PATTERN_A_HI", 0x0118u, 0x9e1a6a80u, 0xffffffffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
   {"PATTERN_B_LO", 0x011cu, 0x58454075u, 0xffffffffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
   {"PATTERN_B_HI", 0x0120u, 0xb245ce68u, 0xffffffffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
-  {"LLR_NCW", 0x0124u, 0x00004000u, 0x00007fffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
+  {"LLR_NCW", 0x0124u, 0x00004000u, 0x00007fffu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
   {"TR_STEP_RECIP", 0x0128u, 0x00020000u, 0x0007ffffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
   {"CFE_FRONT_SCALE", 0x012cu, 0x00001000u, 0x000fffffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
   {"AIN_DESKEW", 0x0200u, 0x00000000u, 0x3f3f3f3fu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
@@ -945,6 +1023,15 @@ static const nsy_reg_info_t nsy_reg_table[] = {
   {"TR_SLIP_COUNT", 0x0490u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
   {"CPE_SLIP_COUNT", 0x0494u, 0x00000000u, 0x0000ffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
   {"DDC_POWER", 0x0498u, 0x00000000u, 0x00ffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
+  {"STAT_FRAMES", 0x04a0u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
+  {"STAT_ERASED_FRAMES", 0x04a4u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
+  {"STAT_ERASED_SYMBOLS", 0x04a8u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
+  {"STAT_CW_DROPS", 0x04acu, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
+  {"STAT_CYCLE_SLIPS", 0x04b0u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
+  {"STAT_FADES", 0x04b4u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
+  {"STAT_REACQS", 0x04b8u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
+  {"STAT_TIMEOUTS", 0x04bcu, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
+  {"STAT_GATE_DROPS", 0x04c0u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
 };
 
 typedef struct {
@@ -960,7 +1047,7 @@ static const nsy_reserved_info_t nsy_reserved_table[] = {
   {"CAPTURE_RAM", 0x8000u, 0x8000u},
 };
 
-#define NSY_REG_COUNT 79
+#define NSY_REG_COUNT 88
 #define NSY_RESERVED_COUNT 4
 
 #endif

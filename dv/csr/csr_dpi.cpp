@@ -16,6 +16,8 @@ extern "C" int access_rw() { return NSY_ACCESS_RW; }
 extern "C" int access_wo() { return NSY_ACCESS_WO; }
 extern "C" int access_w1c() { return NSY_ACCESS_W1C; }
 extern "C" int class_mode() { return NSY_CLASS_MODE; }
+extern "C" int class_tunable() { return NSY_CLASS_TUNABLE; }
+extern "C" int class_control() { return NSY_CLASS_CONTROL; }
 extern "C" int block_id() { return static_cast<int>(NSY_BLOCK_ID); }
 extern "C" int offset_command() { return NSY_COMMAND_OFFSET; }
 extern "C" int offset_irq_status() { return NSY_IRQ_STATUS_OFFSET; }

@@ -16,6 +16,8 @@ module csr_tb;
   import "DPI-C" function int access_wo();
   import "DPI-C" function int access_w1c();
   import "DPI-C" function int class_mode();
+  import "DPI-C" function int class_tunable();
+  import "DPI-C" function int class_control();
   import "DPI-C" function int block_id();
   import "DPI-C" function int offset_command();
   import "DPI-C" function int offset_irq_status();
@@ -61,6 +63,17 @@ module csr_tb;
   int unsigned ro_list[$];
 
   always #1 clk = ~clk;
+
+  // completing clocks and snapshot pulses, numbered alike
+  longint tb_clock = 0;
+  longint done_clock = -1;
+  longint snapshot_clock = -1;
+
+  always @(posedge clk) begin
+    if (psel && penable && pready) done_clock = tb_clock;
+    if (csr_all_cfg.stats_snapshot) snapshot_clock = tb_clock;
+    tb_clock++;
+  end
 
   nsy_csr dut (
       .clk        (clk),
@@ -219,8 +232,27 @@ module csr_tb;
     sup_csr_sts.ev_expire = 1'b0;
     sup_csr_sts.ev_timeout = 1'b0;
     sup_csr_sts.ev_stamp = 1'b0;
+    sup_csr_sts.ev_reacq = 1'b0;
     tr_sup_sts.slip = 1'b0;
     cpe_sup_sts.slip = 1'b0;
+  endtask
+
+  function automatic int class_of(input int unsigned addr);
+    for (int i = 0; i < reg_count(); i++) begin
+      if (reg_offset(i) == int'(addr)) return reg_class(i);
+    end
+    return -1;
+  endfunction
+
+  // the model's active copies of every tunable follow their pending copies
+  task automatic apply_tunables();
+    foreach (pend[addr]) begin
+      if (class_of(addr) == class_tunable()) act[addr] = pend[addr];
+    end
+  endtask
+
+  task automatic clocks(input int n);
+    repeat (n) @(negedge clk);
   endtask
 
   task automatic model_reset();
@@ -252,7 +284,8 @@ module csr_tb;
       5: sup_csr_sts.ev_timeout = 1'b1;
       6: sup_csr_sts.ev_stamp = 1'b1;
       7: llr_sup_sts.drop_count = llr_sup_sts.drop_count + 1;
-      default: tr_sup_sts.slip = 1'b1;
+      8: tr_sup_sts.slip = 1'b1;
+      default: sup_csr_sts.ev_reacq = 1'b1;
     endcase
     @(negedge clk);
     sup_csr_sts.ev_lock = 1'b0;
@@ -262,6 +295,7 @@ module csr_tb;
     sup_csr_sts.ev_expire = 1'b0;
     sup_csr_sts.ev_timeout = 1'b0;
     sup_csr_sts.ev_stamp = 1'b0;
+    sup_csr_sts.ev_reacq = 1'b0;
     tr_sup_sts.slip = 1'b0;
   endtask
 
@@ -353,7 +387,7 @@ module csr_tb;
       end
     end
 
-    // tunables apply at once, mode registers wait for the retune
+    // tunables apply two clocks after the write while unlocked, mode registers wait for the retune
     foreach (rw_list[k]) begin
       addr = rw_list[k];
       reg_write(addr, $urandom, 4'hF, 1'b0);
@@ -365,6 +399,7 @@ module csr_tb;
         end
       end
     end
+    clocks(2);
     check_cfg("before retune");
     check(!csr_all_cfg.retune, "retune before the command");
 
@@ -384,6 +419,77 @@ module csr_tb;
     retune();
     @(negedge clk);
     check_cfg("two clocks after the retune pulse");
+
+    // tunables wait for a frame start while the flywheel is locked
+    @(negedge clk);
+    fsy_sup_sts.locked = 1'b1;
+    foreach (rw_list[k]) begin
+      reg_write(rw_list[k], $urandom, 4'hF, 1'b0);
+      if (class_of(rw_list[k]) == class_control()) act[rw_list[k]] = pend[rw_list[k]];
+    end
+    clocks(20);
+    check_cfg("locked, before the frame start");
+    @(negedge clk);
+    fsy_sup_sts.frame_start = 1'b1;
+    @(negedge clk);
+    fsy_sup_sts.frame_start = 1'b0;
+    apply_tunables();
+    check_cfg("in the clock after the frame start");
+
+    // a write completing in the clock of a frame start waits for the next one
+    addr = 16'h0220;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 16'(addr);
+    pwdata = ~pend[addr];
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    fsy_sup_sts.frame_start = 1'b1;
+    @(posedge clk);
+    check(pready, "ready for the write at the frame start");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    fsy_sup_sts.frame_start = 1'b0;
+    pend[addr] = ~pend[addr] & mask[addr];
+    clocks(10);
+    check_cfg("write in the frame start clock");
+    read_expect(addr, pend[addr], "pending copy of a write in the frame start clock");
+    @(negedge clk);
+    fsy_sup_sts.frame_start = 1'b1;
+    @(negedge clk);
+    fsy_sup_sts.frame_start = 1'b0;
+    apply_tunables();
+    check_cfg("next frame start");
+
+    // unlocked, a tunable moves two clocks after the completing clock and a control one,
+    // and reg_write returns in the clock after the completing clock
+    fsy_sup_sts.locked = 1'b0;
+    clocks(2);
+    apply_tunables();
+    check_cfg("unlocked");
+    reg_write(addr, ~pend[addr], 4'hF, 1'b0);
+    check_cfg("tunable one clock after the completing clock");
+    @(negedge clk);
+    act[addr] = pend[addr];
+    check_cfg("tunable two clocks after the completing clock");
+    reg_write(offset_irq_enable(), 32'h155, 4'hF, 1'b0);
+    act[offset_irq_enable()] = pend[offset_irq_enable()];
+    check_cfg("control one clock after the completing clock");
+
+    // snapshot command is high in its own completing clock only
+    reg_write(cmd_addr, 32'h2, 4'h2, 1'b0);
+    check(snapshot_clock == -1, "snapshot without its strobe");
+    reg_write(cmd_addr, 32'h2, 4'h1, 1'b0);
+    check(snapshot_clock == done_clock, $sformatf(
+          "snapshot in clock %0d, command completed in clock %0d", snapshot_clock, done_clock));
+    check(!csr_all_cfg.stats_snapshot && !csr_all_cfg.retune, "snapshot longer than one clock");
+    clocks(3);
+    check(snapshot_clock == done_clock, "one snapshot pulse");
+    check_cfg("after the snapshot");
 
     // failed transfers change nothing
     for (int r = 0; r < reserved_count(); r++) begin
@@ -411,17 +517,17 @@ module csr_tb;
 
     // interrupts
     reg_write(offset_irq_enable(), 32'h0, 4'hF, 1'b0);
-    for (int b = 0; b < 9; b++) begin
+    for (int b = 0; b < 10; b++) begin
       pulse_cause(b);
     end
-    read_expect(irq_addr, 32'h1FF, "every cause");
+    read_expect(irq_addr, 32'h3FF, "every cause");
     check(!irq, "irq while disabled");
-    reg_write(offset_irq_enable(), 32'h1FF, 4'hF, 1'b0);
+    reg_write(offset_irq_enable(), 32'h3FF, 4'hF, 1'b0);
     @(negedge clk);
     check(irq, "irq two clocks after enabling");
-    reg_write(irq_addr, 32'h0000_010F, 4'h1, 1'b0);
-    read_expect(irq_addr, 32'h1F0, "clear of the strobed byte");
-    reg_write(irq_addr, 32'h0000_01F0, 4'h3, 1'b0);
+    reg_write(irq_addr, 32'h0000_030F, 4'h1, 1'b0);
+    read_expect(irq_addr, 32'h3F0, "clear of the strobed byte");
+    reg_write(irq_addr, 32'h0000_03F0, 4'h3, 1'b0);
     read_expect(irq_addr, 32'h0, "clear of two bytes");
     @(negedge clk);
     check(!irq, "irq after clearing");
@@ -469,7 +575,8 @@ module csr_tb;
         end
       end
     end
-    reg_write(irq_addr, 32'h1FF, 4'h3, 1'b0);
+    reg_write(irq_addr, 32'h3FF, 4'h3, 1'b0);
+    fsy_sup_sts = '0;
 
     stamp_a = {$urandom, $urandom};
     stamp_b = {$urandom, $urandom};
