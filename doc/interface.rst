@@ -183,6 +183,20 @@ When a register write and a hardware update meet on the same register in the
 same cycle (for example clearing an interrupt status bit while its cause is
 set again), the hardware update wins, so no event is lost.
 
+A tunable register takes effect at a frame boundary: its new value reaches
+the units in the cycle after the next frame start that ``nsy_fsy`` reports, or
+two cycles after the write completes while ``nsy_fsy`` has no frame lock. A
+tunable write that completes in the same cycle as a frame start is not taken
+by that frame start. It stays pending, reads back at once, and takes effect at
+the following frame start. Tunables written between two frame starts take
+effect together. Mode registers wait for ``COMMAND.RETUNE``.
+
+``COMMAND.SNAPSHOT`` copies the nine statistics counters of ``nsy_sup`` into
+the ``STAT_*`` registers at the end of the cycle in which the write completes
+and restarts the counters, so one snapshot is a consistent set, an event is
+counted in exactly one snapshot, and the next read already returns the new
+set.
+
 Beats
 -----
 

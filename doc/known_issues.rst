@@ -57,8 +57,14 @@ Features not built
        only from the preamble hand-over.
    * - Slip deferral out of the preamble
      - ``nsy_tr`` has no frame position. The rule is stated in its chapter.
-   * - Tunable shadows, capture SRAM and equalizer tap window in ``nsy_csr``
-     - Their address ranges are reserved and return ``pslverr``.
+   * - Capture SRAM and equalizer tap window in ``nsy_csr``, and the capture
+       done interrupt
+     - Their address ranges are reserved and return ``pslverr``. The interrupt
+       has no cause and no bit until the capture SRAM exists.
+   * - Erased-frame and erased-symbol counts of ``nsy_llr``
+     - ``llr_sts_t.erased_frame_count`` and ``erased_symbol_count`` are driven
+       as zero, so ``STAT_ERASED_FRAMES`` and ``STAT_ERASED_SYMBOLS`` read zero.
+       ``nsy_llr`` is to drive them as running counts from reset.
    * - Coverage and mutation of every unit in one CI stage, and formal proofs
        in CI
      - ``make formal-tr`` proves the repacker but runs outside CI. Coverage is
@@ -101,7 +107,22 @@ Limits and weaknesses
        until the next hand-over from ``nsy_fsy``.
    * - Carrier loop gains are not gear-shifted
      - ``nsy_cfe`` needs kf = 2, kr = 6 to acquire and kf = 4, kr = 9 to track,
-       but they are register fields and nothing switches them.
+       but they are register fields and nothing switches them. ``nsy_sup`` is
+       to drive the gear from carrier lock once ``cfe_ctl_t`` carries it.
+   * - Tunables applied at a frame start are tested only at ``nsy_csr``
+     - ``FRAME_LEN``, ``PILOT``, ``LLR_NCW`` and the estimator windows now
+       change under frame lock. Whether ``nsy_fsy``, ``nsy_cpe`` and ``nsy_llr``
+       take such a change cleanly at a frame boundary has not been run at the
+       top.
+   * - Frame numbering restarts after a holdover expiry
+     - The restart flushes ``nsy_fsy``, which numbers the first frame after
+       reacquisition 0, so numbers are continuous only through fades within
+       ``holdover_max``.
+   * - Lock flags held through a fade need a long enough ``unlock_dwell``
+     - A flag selected by ``loss_mask`` still sees faded status for the
+       pipeline latency after the end decision. The reset dwell of 64 ticks
+       has not been compared with the latency to ``nsy_cpe`` at every
+       decimation.
    * - Repeated RTL
      - ``nsy_cfe_cordic`` and ``nsy_cpe_cordic`` are the same vectoring CORDIC
        at two widths, and the quarter-wave sine table of ``nsy_ddc`` repeats the

@@ -22,8 +22,12 @@ mode        At the next retune. A write goes to a pending copy, which is what a
             the active one, which drives the units from the third clock after
             the command completes, the first clock of the flush that nsy_sup
             then issues before it reacquires with the new values.
-tunable     In the clock after the write completes. Shadowing to the next frame
-            boundary is reserved (``SHADOW`` area) and not implemented.
+tunable     At a frame boundary. A write goes to a pending copy, which is what a
+            read returns. The active copy is loaded at the end of every clock
+            in which ``fsy_sup_sts.frame_start`` is high or
+            ``fsy_sup_sts.locked`` is low, so without frame lock a write takes
+            effect two clocks after it completes. A write that completes in the
+            clock of a frame start waits for the next one.
 status      Read only. The value is sampled in the setup phase of the read.
 ==========  ======================================================================
 
@@ -36,7 +40,7 @@ Range           Contents                                        Status
 0x0000-0x00FF   control, interrupts, identification             implemented
 0x0100-0x01FF   mode registers                                  implemented
 0x0200-0x02FF   tunables                                        implemented
-0x0300-0x03FF   tunable shadow control (``SHADOW``)             reserved
+0x0300-0x03FF   tunable shadow control (``SHADOW``)             reserved, unused
 0x0400-0x04FF   status and statistics                           implemented
 0x0800-0x08FF   capture control (``CAPTURE_CTRL``)              reserved
 0x1000-0x1FFF   equalizer tap window (``EQ_TAPS``)              reserved
@@ -92,6 +96,7 @@ Offset  Register    Access  Field     Bits   Reset       Field of the struct    
                             STAMP     6      0           ``sup_csr_sts.ev_stamp``                   frame stamp taken
                             CW_DROP   7      0           ``llr_sup_sts.drop_count``                 codeword dropped
                             SLIP      8      0           ``tr_sup_sts.slip``, ``cpe_sup_sts.slip``  timing or phase slip
+                            REACQ     9      0           ``sup_csr_sts.ev_reacq``                   acquisition restarted by loss of lock, holdover expiry or a step timeout
 0x014   IRQ_ENABLE  rw      LOCK      0      0                                                      interrupt enables, same bits as IRQ_STATUS
                             LOSS      1      0
                             FADE_ON   2      0
@@ -101,10 +106,14 @@ Offset  Register    Access  Field     Bits   Reset       Field of the struct    
                             STAMP     6      0
                             CW_DROP   7      0
                             SLIP      8      0
+                            REACQ     9      0
 ======  ==========  ======  ========  =====  ==========  =========================================  =============================================
 
 Mode registers
 ~~~~~~~~~~~~~~
+
+``FRAME_LEN``, ``PILOT`` and ``LLR_NCW`` sit in the mode range but belong to the
+tunable class. Every other register of this table is of the mode class.
 
 ======  ===============  ======  ========  =====  ==========  ===================================================================  =============================================================
 Offset  Register         Access  Field     Bits   Reset       Field of the struct                                                  Meaning
@@ -245,6 +254,31 @@ Offset  Register           Access  Field             Bits   Reset  Field of the 
 0x494   CPE_SLIP_COUNT     ro      COUNT             15:0   0      ``cpe_sup_sts.slip_count``         cycle slips corrected
 0x498   DDC_POWER          ro      POWER             23:0   0      ``ddc_sup_sts.beat_power``         power of the latest DDC-output beat
 ======  =================  ======  ================  =====  =====  =================================  ============================================================================
+
+Statistics registers
+~~~~~~~~~~~~~~~~~~~~
+
+Each register returns the last snapshot of a statistics counter of nsy_sup.
+A write of ``COMMAND.SNAPSHOT`` copies all nine live counters in the
+completing clock of the write and restarts them from zero, so the nine
+registers always hold one consistent set, and a read whose setup clock
+follows the completing clock already returns the new set. A live counter
+saturates at 0xFFFFFFFF and stays there until the next snapshot. Reset clears
+the counters and the snapshots. A flush or retune does not.
+
+======  ===================  ======  =====  =====  =====  ===================================  ============================================================
+Offset  Register             Access  Field  Bits   Reset  Field of the struct                  Meaning
+======  ===================  ======  =====  =====  =====  ===================================  ============================================================
+0x4A0   STAT_FRAMES          ro      COUNT  31:0   0      ``sup_csr_sts.stat_frames``          frame starts reported by nsy_fsy
+0x4A4   STAT_ERASED_FRAMES   ro      COUNT  31:0   0      ``sup_csr_sts.stat_erased_frames``   frames delivered wholly as erasures
+0x4A8   STAT_ERASED_SYMBOLS  ro      COUNT  31:0   0      ``sup_csr_sts.stat_erased_symbols``  payload symbols delivered as erasures
+0x4AC   STAT_CW_DROPS        ro      COUNT  31:0   0      ``sup_csr_sts.stat_cw_drops``        codewords dropped at the output FIFO
+0x4B0   STAT_CYCLE_SLIPS     ro      COUNT  31:0   0      ``sup_csr_sts.stat_cycle_slips``     cycle slips corrected by nsy_cpe
+0x4B4   STAT_FADES           ro      COUNT  31:0   0      ``sup_csr_sts.stat_fades``           fade openings
+0x4B8   STAT_REACQS          ro      COUNT  31:0   0      ``sup_csr_sts.stat_reacqs``          restarts by loss of lock, holdover expiry or a step timeout
+0x4BC   STAT_TIMEOUTS        ro      COUNT  31:0   0      ``sup_csr_sts.stat_timeouts``        restarts by a step timeout
+0x4C0   STAT_GATE_DROPS      ro      COUNT  31:0   0      ``sup_csr_sts.stat_gate_drops``      beats flagged by the slip gate of nsy_tr
+======  ===================  ======  =====  =====  =====  ===================================  ============================================================
 
 Notes
 -----

@@ -10,9 +10,9 @@ each register field drives, is given in the register chapter
 (``doc/registers.rst``) and in the table ``sw/nsy_regs.yaml`` behind it.
 
 Settings are stored as 32-bit words. Each field of ``nsy_cfg_t`` is a slice of
-one word, so every output field is a flop with no logic behind it. Mode words
-have a pending and an active copy, all other words a single copy. The capture
-SRAM, the equalizer tap window and tunable shadows are reserved in the map
+one word, so every output field is a flop with no logic behind it. Mode and
+tunable words have a pending and an active copy, and control words a single
+copy. The capture SRAM and the equalizer tap window are reserved in the map
 and not implemented.
 
 Ports
@@ -72,9 +72,24 @@ the bit stays set.
 Effect of a write
 -----------------
 
-A write to a control or tunable register changes ``csr_all_cfg`` in the clock
-after the completing clock. A write to a mode register changes only the
-pending copy. A write of one to ``COMMAND.RETUNE`` (with ``pstrb[0]`` set)
+A write to a control register changes ``csr_all_cfg`` in the clock after the
+completing clock. A write to a mode or tunable register changes only the
+pending copy, which is what a read returns.
+
+The active copy of every tunable word is loaded from its pending copy at the
+end of each clock in which ``fsy_sup_sts.locked`` is low or
+``fsy_sup_sts.frame_start`` is high. While nsy_fsy has no frame lock, a tunable
+write therefore reaches ``csr_all_cfg`` two clocks after its completing clock.
+Under frame lock it reaches ``csr_all_cfg`` in the clock after the first frame
+start reported after its completing clock, and every tunable written in
+between changes in that same clock. A write that completes in the clock of a
+frame start misses that frame start and waits for the next one. The units
+sample the new values on their own beats as their chapters state, so nsy_fsy
+and nsy_llr see a change at the start of a frame, while the units ahead of
+nsy_fsy, which carry no frame timing, see it at the beat they hold at that
+time. A change that needs a flush (mode, decimation, symbol rate and the other
+mode registers) waits for ``COMMAND.RETUNE`` instead.
+ A write of one to ``COMMAND.RETUNE`` (with ``pstrb[0]`` set)
 raises ``csr_all_cfg.retune`` for exactly the clock after the completing
 clock, and every pending mode word is copied to its active copy at the end of
 the clock after the pulse. The new mode fields therefore appear on
@@ -85,10 +100,18 @@ pending for the next retune. nsy_sup then
 reacquires. The datapath units sample the fields on their own beats as their
 chapters state.
 
+``COMMAND.SNAPSHOT`` is decoded in the setup clock of the write, so
+``csr_all_cfg.stats_snapshot`` is high for exactly the completing clock, and
+nsy_sup copies its statistics at the end of that clock. A read whose setup
+clock follows the completing clock returns the new snapshot. A write of both
+command bits raises ``retune`` and ``stats_snapshot`` in their own clocks. A
+snapshot write caught by reset in its access phase takes no snapshot during
+reset and is decoded afresh when it completes after reset.
+
 Interrupts
 ----------
 
-``IRQ_STATUS`` collects the causes listed in the register chapter. A cause
+``IRQ_STATUS`` collects the ten causes listed in the register chapter. A cause
 sets its bit at the end of the clock in which it is seen, and a write of one
 clears it. ``irq`` is a register, high in the clock after any bit of
 ``IRQ_STATUS`` and its bit of ``IRQ_ENABLE`` are both set.
@@ -146,6 +169,16 @@ field map                         a write of a register field appears on its
 mode class and retune             a mode write is invisible on ``csr_all_cfg``
                                   until ``RETUNE``, then appears two clocks
                                   after a one-clock ``retune``
+tunable shadows                   with frame lock, every tunable waits for a
+                                  frame start and appears in the clock after
+                                  it while control words apply at once, a write
+                                  in the clock of a frame start waits for the
+                                  next one, and without frame lock a tunable
+                                  appears exactly two clocks and a control word
+                                  one clock after the completing clock
+snapshot command                  ``stats_snapshot`` high in exactly the
+                                  completing clock of the command, not without
+                                  ``pstrb[0]``, one clock long
 errors                            ``pslverr`` on unmapped and reserved addresses,
                                   on a write to a read-only register and on a read
                                   of ``COMMAND``, with nothing changed

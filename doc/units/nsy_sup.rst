@@ -33,7 +33,7 @@ Port                     Dir    Type               Meaning
 ``cfe_sup_sts``          in     ``cfe_sts_t``      residual frequency and its variance
 ``cpe_sup_sts``          in     ``cpe_sts_t``      Viterbi-Viterbi magnitude
 ``fsy_sup_sts``          in     ``fsy_sts_t``      frame lock, frame start and its position
-``llr_sup_sts``          in     ``llr_sts_t``      not used by nsy_sup
+``llr_sup_sts``          in     ``llr_sts_t``      dropped codewords and erasures for the statistics
 ``sup_dp_fade``          out    ``fade_t``         fade window, broadcast to every unit
 ``sup_ain_ctl`` ...      out    ``*_ctl_t``        one control struct per datapath unit
 ``sup_llr_ctl``
@@ -51,8 +51,8 @@ Configuration fields
 --------------------
 
 nsy_sup reads ``csr_sup_cfg.sup`` (``sup_cfg_t``), ``csr_sup_cfg.retune``,
-``csr_sup_cfg.nco_freq``, ``csr_sup_cfg.ddc.dec_log2`` and
-``csr_sup_cfg.tr.step_recip``. Every field is used as it stands in the clock
+``csr_sup_cfg.stats_snapshot``, ``csr_sup_cfg.nco_freq``,
+``csr_sup_cfg.ddc.dec_log2`` and ``csr_sup_cfg.tr.step_recip``. Every field is used as it stands in the clock
 that uses it. Register addresses
 and reset values are in the register map. Timeouts and the holdover maximum
 count ticks. A timeout or holdover maximum of zero disables it.
@@ -184,9 +184,42 @@ clock before). It is low while the state register holds ``SUP_IDLE``. The length
 covers at least one nsy_eq beat at every decimation, and a repeated reload
 within it is harmless.
 
-Timing runs from the start of ``SUP_AGC`` with acquisition gains and switches
-to tracking gains at timing lock. CMA runs concurrently with timing, and the
-carrier loop with CMA convergence. DD-LMS replaces CMA at carrier lock.
+Gear shifting
+~~~~~~~~~~~~~
+
+Each adaptive loop has an acquisition and a tracking setting, both held in
+registers, and nsy_sup selects between them, so no register write is needed
+between acquisition and tracking. A loop changes to its tracking setting when
+its lock detector sets its flag in the acquisition step that waits for it, and
+returns to the acquisition setting only through a flush, that is on
+reacquisition (a restart) or a retune. ``SUP_HOLDOVER`` keeps the tracking
+settings. A flag that clears in ``SUP_TRACK`` does not change a gear, and if the
+flag is selected by ``loss_mask`` the restart that follows returns the gear.
+
+=========  ======================  ========================  ===================================
+Loop       Acquisition setting     Tracking setting          Changes to tracking
+=========  ======================  ========================  ===================================
+nsy_tr     ``kp_acq``, ``ki_acq``  ``kp_trk``, ``ki_trk``    timing flag set in ``SUP_TIMING``,
+           (``tr.track`` low)      (``tr.track`` high)       with the entry to ``SUP_CMA``
+nsy_eq     ``cma_step``,           ``dd_step``,              frequency and VV flags both set in
+           ``cma_decim``           ``dd_decim``              ``SUP_CARRIER``, with the entry to
+           (``eq.cma_en`` high)    (``eq.dd_en`` high)       ``SUP_FRAME``
+=========  ======================  ========================  ===================================
+
+If the tick that completes the lock condition is in clock c, the state
+register takes the next step in clock c + 4 and the gear control changes in
+clock c + 5, the same clock in which ``sup_csr_sts.state`` shows the new state.
+``eq.cma_en`` falls and ``eq.dd_en`` rises in the same clock. On a restart the
+gear controls return to the acquisition values in the first clock of the
+flush. nsy_tr samples ``track`` with each accepted beat and uses it for the
+loop update of the next beat, and nsy_eq applies ``cma_en`` and ``dd_en`` from
+its first beat accepted at or after the clock of the change, as their chapters
+state. CMA runs concurrently with timing and the carrier loop starts with CMA
+convergence (``cfe.loop_en``).
+
+The carrier frequency loop of nsy_cfe has a single gain setting (``kf``,
+``kr``) and no gear input yet. Its gear is to follow ``eq.dd_en``, tracking
+from carrier lock, once ``cfe_ctl_t`` carries it.
 
 Control timing
 ~~~~~~~~~~~~~~
@@ -239,7 +272,12 @@ The flag f and its counter n (8 bits) update on each tick from the condition
 x: if x equals f, n becomes 0. Otherwise, with d = ``lock_dwell`` when f is
 clear and d = ``unlock_dwell`` when f is set, f becomes x and n becomes 0 if
 n + 1 >= d, and n becomes n + 1 if not. A dwell of 0 or 1 therefore follows
-the condition on the next tick. Flags and counters are held clear while the
+the condition on the next tick. A tick in clock c leaves every flag and counter
+unchanged if a fade is in effect in clock c + 2, so the status of faded beats
+never sets or clears a flag. After a fade ends a flag clears only after
+``unlock_dwell`` failing ticks, so ``unlock_dwell`` must exceed the latency in
+ticks from the DDC output to the status of the slowest selected detector for
+the end of a fade not to count as a loss. Flags and counters are held clear while the
 state register holds ``SUP_IDLE``, and a tick in clock c updates them (in
 clock c + 2) only if the state register holds another state in clocks c, c + 1
 and c + 2. Thresholds are sampled one clock after the tick.
@@ -440,6 +478,48 @@ timer reaches it, lock is declared lost and the sequence restarts. In ``SUP_TRAC
 sequencer to ``SUP_HOLDOVER``, and the end of the fade returns it to
 ``SUP_TRACK`` and counts in ``relock_count``.
 
+Outcomes of a fade
+~~~~~~~~~~~~~~~~~~
+
+A fade in ``SUP_TRACK`` that ends within ``holdover_max`` ticks is ridden
+through. The units hold their loops on the faded beats, the flywheel of nsy_fsy
+keeps counting, the frames of the fade are delivered as erasures with their
+own numbers, and the frame numbering is continuous. The lock flags keep their
+values for the whole fade.
+
+A fade longer than ``holdover_max`` restarts the sequence in the clock in which
+the holdover timer reaches the limit. ``ev_loss``, ``ev_expire`` and
+``ev_reacq`` are raised, ``loss_count`` counts, and the fade window is cleared.
+The flush completes an open codeword with erasures in nsy_llr, and codewords
+already in the output FIFO are still delivered. The flush also restarts the
+frame numbering of nsy_fsy, so the first frame after reacquisition is numbered
+0 and the numbers are not continuous across an expiry. The ``EXPIRE``
+interrupt and the frame stamps let software bridge the gap.
+
+A complete loss of signal is a fade like a 10 dB drop. The onset test holds for
+any power below the onset level, zero included, and the reference is not
+updated while the fade is open. If the loss outlasts ``holdover_max``, the
+sequence restarts. The fade detector is disabled in ``SUP_AGC`` and
+``SUP_SWEEP``, so the acquisition that follows sees no fade there, and each
+step that cannot lock ends by its timeout, which restarts the sequence and
+counts in ``timeout_count``, until the signal returns. A step whose timeout is
+zero waits for the signal instead.
+
+A fade that starts during acquisition is handled by step:
+
+- In ``SUP_IDLE``, ``SUP_AGC`` and ``SUP_SWEEP`` no fade is detected. The step
+  waits for its lock condition and ends by its timeout if the fade lasts.
+- In ``SUP_TIMING`` to ``SUP_FRAME`` the window opens as in tracking and every
+  unit marks the faded beats. The sequencer stays in its state, because the
+  frozen lock flags cannot complete a step and the step timer pauses. The
+  holdover levels stay low, since they belong to ``SUP_HOLDOVER`` only. The
+  holdover timer counts, and if it reaches ``holdover_max`` the sequence
+  restarts, counted as a loss and an expiry although lock was not reached.
+
+If the converter words stop (no ``adc_valid``), no DDC-output beat arrives.
+The detector, the lock flags and every timer then stand still, and the
+sequencer resumes where it stood when the words return.
+
 Frame stamps
 ------------
 
@@ -478,7 +558,7 @@ log is not reset.
 Statistics and events
 ---------------------
 
-Counters are 32-bit, wrap, and are cleared only by reset.
+The running counters below are 32-bit, wrap, and are cleared only by reset.
 
 ==================  ============================================================
 Counter             Counts
@@ -490,6 +570,45 @@ Counter             Counts
 ``timeout_count``   restarts by a step timeout
 ==================  ============================================================
 
+The statistics are a second set of nine 32-bit counters, read as one
+consistent snapshot. Each has a live counter that saturates at 2^32 - 1 and a
+snapshot register.
+
+=======================  ==================================================  ===========================
+Statistic                Counts                                              Source
+=======================  ==================================================  ===========================
+``stat_frames``          frame starts reported by nsy_fsy, delivered or not  ``fsy.frame_start``
+``stat_erased_frames``   frames delivered wholly as erasures                 ``llr.erased_frame_count``
+``stat_erased_symbols``  payload symbols delivered as erasures               ``llr.erased_symbol_count``
+``stat_cw_drops``        codewords dropped at the output FIFO                ``llr.drop_count``
+``stat_cycle_slips``     cycle slips corrected by nsy_cpe                    ``cpe.slip``
+``stat_fades``           fade openings                                       ``ev_fade_on``
+``stat_reacqs``          restarts by loss of lock, holdover expiry or a      ``ev_reacq``
+                         step timeout
+``stat_timeouts``        restarts by a step timeout                          ``ev_timeout``
+``stat_gate_drops``      beats flagged by the slip gate of nsy_tr            ``tr.slip``
+=======================  ==================================================  ===========================
+
+A one-bit source adds one for each clock in which it is high. A 32-bit source
+is a running count of nsy_llr, and its increase from one clock to the next,
+taken modulo 2^32, is added. Such a source must count from reset and never be
+cleared by a flush. An event of clock c is added to the live counter at the
+end of clock c + 1, and a sum past 2^32 - 1 leaves the counter at 2^32 - 1.
+
+``stats_snapshot`` is high for one clock, the completing clock of a write of
+``COMMAND.SNAPSHOT``. At the end of that clock every live counter, with the
+addition of that clock included, is copied to its snapshot register and the
+live counter restarts from zero. A snapshot therefore holds the events of the
+clocks from the clock before the previous snapshot to the clock before this
+one, every event is counted in exactly one snapshot, and all nine values come
+from the same clock. The snapshot registers appear in ``sup_csr_sts.stat_*``
+from the clock after the snapshot and hold until the next one. Reset clears the
+live counters and the snapshots. A flush, a retune and a restart leave them
+alone.
+
+nsy_llr drives ``erased_frame_count`` and ``erased_symbol_count`` as zero in
+this release, so those two statistics read zero.
+
 =====================  =====  ======================================================
 ``sup_sts_t`` field    Width  Meaning
 =====================  =====  ======================================================
@@ -498,7 +617,8 @@ Counter             Counts
 ``fade``               1      a fade is in effect
 ``sweep_offset``       32     sweep offset added to ``nco_freq``
 ``freq_report``        32     last ``freq_report``
-``fade_count`` ...     32     counters above
+``fade_count`` ...     32     running counters above
+``stat_*``             32     statistics snapshot
 ``stamp_frame``        32     last stamp
 ``stamp_time``         64     last stamp
 ``stamp_sidx``         4      sample index of the last stamped symbol
@@ -514,7 +634,8 @@ one clock before ``sup_csr_sts.state`` shows it. ``ev_fade_on`` and
 ``ev_stamp`` with ``stamp_valid``: ``ev_lock`` on entry to ``SUP_TRACK`` from ``SUP_FRAME``,
 ``ev_loss``, ``ev_expire`` and ``ev_timeout`` on the restarts above,
 ``ev_fade_on`` and ``ev_fade_off`` on the fade decisions and ``ev_stamp`` with
-``stamp_valid``.
+``stamp_valid``. ``ev_reacq`` is high with ``ev_loss`` or ``ev_timeout``, on
+every restart that nsy_sup makes on its own.
 
 Reset
 -----
@@ -584,14 +705,30 @@ time log stamps                    300 frame starts at one beat per clock and
                                    one per three clocks, random lane, sidx, mu
                                    and ``step_recip``, against a log kept by the
                                    testbench, 4 clocks after the frame start
+statistics                         a snapshot after the earlier cases against
+                                   the running counters, 40 intervals of random
+                                   frame starts, slips and running-count
+                                   increases with snapshots at random clocks,
+                                   restart from zero, saturation of two
+                                   counters, all against a model kept by the
+                                   testbench from the events of each clock
 acquisition disabled and reset     flush held while ``acq_en`` is low, 257
                                    clocks after it is set, reset in mid-run
 =================================  =============================================
+
+Within the full sequence and loss cases, the testbench also checks that
+``tr.track`` rises and ``eq.dd_en`` rises in exactly the clock in which the
+state shows ``SUP_CMA`` and ``SUP_FRAME``, and that ``tr.track`` falls in the
+first clock of the restart flush. Within the fade case it drops the timing,
+VV and frame conditions for 100 clocks of the fade and checks that every lock
+flag stays set and the sequencer returns to ``SUP_TRACK`` without a loss.
 
 The bound checker ``dv/checkers/nsy_sup_chk.sv`` asserts in every test that all
 flush outputs but that of nsy_llr are equal and high in reset, that nsy_llr is
 flushed whenever the others are, that no loop is enabled during a
 flush, that ``cma_en`` and ``dd_en`` are exclusive, that ``freq_load`` is a
 held only with a stable frequency and never during flush, that ``ended`` implies ``active`` and
-``fade`` follows the window, that the holdover levels move together, and that
-the event pulses and reset values are as stated.
+``fade`` follows the window, that the holdover levels move together, that
+``ev_reacq`` is high exactly with ``ev_loss`` or ``ev_timeout``, that
+``tr.track`` and ``eq.dd_en`` fall only with a flush, and that the event
+pulses and reset values are as stated.
