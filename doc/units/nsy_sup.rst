@@ -698,6 +698,16 @@ long fade                          a fade of about 60,000 converter beats keeps
                                    inside the window
 holdover expiry                    restart after ``holdover_max`` ticks, counted
                                    as a loss, window cleared
+fades in acquisition               no window in ``SUP_AGC`` at zero power, a fade
+                                   in ``SUP_CMA`` holds the state, the step timer
+                                   and the CMA flag for 400 clocks with the CMA
+                                   condition met and the holdover levels low,
+                                   then CMA lock after the end, and a fade in
+                                   ``SUP_CARRIER`` past ``holdover_max`` restarts
+                                   as a loss
+loss of signal                     zero power in ``SUP_TRACK`` opens a fade,
+                                   enters ``SUP_HOLDOVER`` and restarts after
+                                   ``holdover_max``
 frequency report                   300 residuals against the formula with a
                                    128-bit product, including the extremes of
                                    F and S, report 6 clocks after the residual

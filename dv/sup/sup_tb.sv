@@ -610,6 +610,55 @@ module sup_tb;
     tag_step = 16'd4;
     power_level = 24'd1_000_000;
 
+    // no fade is detected in SUP_AGC
+    all_unlocked();
+    wait_state(SUP_AGC, 2000, "AGC for the fade cases");
+    power_level = 24'd0;
+    clocks(200);
+    check(!fade.active && sts.state == SUP_AGC && sts.fade_count == 3, "no fade in SUP_AGC");
+    power_level = 24'd1_000_000;
+    ain_sts.agc_locked = 1'b1;
+
+    // a fade in SUP_CMA holds the step, its timer and the lock flags
+    wait_state(SUP_TIMING, 200, "timing for the fade case");
+    clocks(100);
+    tr_sts.ted_power = 16'd10;
+    wait_state(SUP_CMA, 200, "CMA for the fade case");
+    relock_before = sts.timeout_count;
+    cfg.sup.cma_timeout = 20'd40;
+    power_level = 24'd1000;
+    while (!fade.active) @(negedge clk);
+    eq_sts.dispersion = 16'd10;
+    clocks(400);
+    check(sts.state == SUP_CMA && !sts.locks[2] && sts.timeout_count == relock_before,
+          "step, timer and CMA flag held in a fade");
+    check(!tr_ctl.holdover && !eq_ctl.freeze && tr_ctl.track && eq_ctl.cma_en,
+          "acquisition controls in a fade");
+    power_level = 24'd1_000_000;
+    wait_state(SUP_CARRIER, 200, "CMA lock after the fade");
+    check(sts.timeout_count == relock_before, "no timeout across the fade");
+    cfg.sup.cma_timeout = 20'd0;
+
+    // a fade in acquisition longer than the holdover maximum restarts
+    relock_before = sts.loss_count;
+    cfg.sup.holdover_max = 24'd30;
+    power_level = 24'd1000;
+    wait_state(SUP_IDLE, 400, "expiry in acquisition");
+    check(sts.loss_count == relock_before + 1, "expiry in acquisition counted as a loss");
+    power_level = 24'd1_000_000;
+
+    // a complete loss of signal in tracking is a fade and expires
+    acquire("tracking for the loss of signal");
+    clocks(100);
+    relock_before = sts.loss_count;
+    power_level = 24'd0;
+    wait_state(SUP_HOLDOVER, 200, "loss of signal seen as a fade");
+    while (sts.state == SUP_HOLDOVER) @(negedge clk);
+    check(sts.state == SUP_IDLE && sts.loss_count == relock_before + 1,
+          "loss of signal restarts after the holdover maximum");
+    cfg.sup.holdover_max = 24'd0;
+    power_level = 24'd1_000_000;
+
     // frequency report
     for (int n = 0; n < 300; n++) begin
       f_in = $urandom;
@@ -706,8 +755,12 @@ module sup_tb;
     end
     snapshot();
     @(negedge clk);
+    check_stats("interval after the random events");
+    snapshot();
+    @(negedge clk);
     check_stats("quiet interval");
-    check(sts.stat_frames == 0 && sts.stat_cw_drops == 0, "counters restart after a snapshot");
+    check(sts.stat_frames == 0 && sts.stat_cw_drops == 0 && sts.stat_cycle_slips == 0
+            && sts.stat_gate_drops == 0, "counters restart after a snapshot");
     for (int n = 0; n < 3; n++) begin
       @(negedge clk);
       llr_sts.drop_count += 32'h9000_0000;
