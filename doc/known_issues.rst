@@ -105,10 +105,6 @@ Limits and weaknesses
    * - A DP stream-map change is not signalled to ``nsy_cpe``
      - Its per-stream quadrant and unwrap state stay with the old stream
        until the next hand-over from ``nsy_fsy``.
-   * - Carrier loop gains are not gear-shifted
-     - ``nsy_cfe`` needs kf = 2, kr = 6 to acquire and kf = 4, kr = 9 to track,
-       but they are register fields and nothing switches them. ``nsy_sup`` is
-       to drive the gear from carrier lock once ``cfe_ctl_t`` carries it.
    * - Tunables applied at a frame start are tested only at ``nsy_csr``
      - ``FRAME_LEN``, ``PILOT``, ``LLR_NCW`` and the estimator windows now
        change under frame lock. Whether ``nsy_fsy``, ``nsy_cpe`` and ``nsy_llr``
