@@ -216,8 +216,8 @@ clock c + 5, the same clock in which ``sup_csr_sts.state`` shows the new state.
 clock. On a restart the
 gear controls return to the acquisition values in the first clock of the
 flush. nsy_tr samples ``track`` with each accepted beat and uses it for the
-loop update of the next beat, nsy_eq applies ``cma_en`` and ``dd_en`` from
-its first beat accepted at or after the clock of the change, and nsy_cfe
+loop update of the next beat, nsy_eq applies ``cma_en`` and ``dd_en`` to the
+update of window j, sampled with beat j + 1, and nsy_cfe
 applies ``track`` to the loop update of the window closing with beat c, sampled
 with beat c + 30, as their chapters state. CMA runs concurrently with timing and the carrier loop starts with CMA
 convergence (``cfe.loop_en``).
