@@ -1,1 +1,2 @@
+nsy_csr_capture.sv
 nsy_csr.sv

@@ -26,17 +26,26 @@ module nsy_csr
     input  cpe_sts_t                    cpe_sup_sts,
     input  fsy_sts_t                    fsy_sup_sts,
     input  llr_sts_t                    llr_sup_sts,
-    input  sup_sts_t                    sup_csr_sts
+    input  sup_sts_t                    sup_csr_sts,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                        ain_csr_valid,
+    input  smp_beat_t                   ain_csr_beat,
+    input  logic                        ddc_csr_valid,
+    input  smp_beat_t                   ddc_csr_beat,
+    input  logic                        pol_csr_valid,
+    input  smp_beat_t                   pol_csr_beat,
+    input  logic                        tr_csr_valid,
+    input  t2_beat_t                    tr_csr_beat
 );
 
   localparam int unsigned WORD_W = APB_DATA_W;
   localparam int unsigned STRB_W = APB_DATA_W / 8;
-  localparam int unsigned IRQ_W = 10;
+  localparam int unsigned IRQ_W = 11;
   localparam logic [WORD_W-1:0] BLOCK_ID = 32'h4E53_5944;
   localparam logic [WORD_W-1:0] BLOCK_VERSION = 32'h0001_0000;
   localparam logic [APB_ADDR_W-1:0] COMMAND_ADDR = 16'h000C;
   localparam logic [APB_ADDR_W-1:0] IRQ_STATUS_ADDR = 16'h0010;
+  localparam int unsigned CAPTURE_INDEX_W = 13;
 
   // stored words, in any order
   typedef enum int unsigned {
@@ -81,6 +90,7 @@ module nsy_csr
     W_SUP_FADE,
     W_SUP_FADE_WIN,
     W_SUP_HOLDOVER,
+    W_CAPTURE_CTRL,
     CFG_WORDS
   } cfg_index_e;
 
@@ -131,6 +141,7 @@ module nsy_csr
     S_STAT_REACQS,
     S_STAT_TIMEOUTS,
     S_STAT_GATE_DROPS,
+    S_CAPTURE_STATUS,
     STS_WORDS
   } sts_index_e;
 
@@ -148,7 +159,7 @@ module nsy_csr
   function automatic cfg_word_t cfg_word(input cfg_index_e index);
     case (index)
       W_CTRL: return '{16'h0008, 1'b0, 32'h0000_0003, 32'h0000_0003};
-      W_IRQ_ENABLE: return '{16'h0014, 1'b0, 32'h0000_03FF, 32'h0000_0000};
+      W_IRQ_ENABLE: return '{16'h0014, 1'b0, 32'h0000_07FF, 32'h0000_0000};
       W_MODE: return '{16'h0100, 1'b1, 32'h0000_0703, 32'h0000_0000};
       W_NCO_FREQ: return '{16'h0104, 1'b1, 32'hFFFF_FFFF, 32'h0000_0000};
       W_TR_STEP: return '{16'h0108, 1'b1, 32'hFFFF_FFFF, 32'h8000_0000};
@@ -188,6 +199,7 @@ module nsy_csr
       W_SUP_FADE: return '{16'h02B0, 1'b0, 32'hFFFF_FFFF, 32'h2000_3333};
       W_SUP_FADE_WIN: return '{16'h02B4, 1'b0, 32'h0000_1F0F, 32'h0000_0A08};
       W_SUP_HOLDOVER: return '{16'h02B8, 1'b0, 32'h00FF_FFFF, 32'h0004_0000};
+      W_CAPTURE_CTRL: return '{16'h0800, 1'b0, 32'h01FF_0313, 32'h0100_0000};
       CFG_WORDS: return '0;
       default: return '0;
     endcase
@@ -241,6 +253,7 @@ module nsy_csr
       S_STAT_REACQS: return 16'h04B8;
       S_STAT_TIMEOUTS: return 16'h04BC;
       S_STAT_GATE_DROPS: return 16'h04C0;
+      S_CAPTURE_STATUS: return 16'h0804;
       STS_WORDS: return 16'hFFFF;
       default: return 16'hFFFF;
     endcase
@@ -281,6 +294,16 @@ module nsy_csr
   logic csr_retune_q;
   logic csr_snapshot_d;
   logic csr_snapshot_q;
+  logic csr_arm_q;
+  logic csr_trigger_q;
+  logic apb_ram_hit;
+  logic apb_ram_hit_q;
+  logic capture_read;
+  logic [31:0] capture_rdata;
+  logic capture_busy;
+  logic [1:0] capture_state;
+  logic [CAPTURE_INDEX_W-1:0] capture_start;
+  logic capture_done;
   logic csr_apply_q;
   logic csr_tunable_apply;
   logic [IRQ_W-1:0] irq_cause;
@@ -303,9 +326,11 @@ module nsy_csr
     end
     apb_cmd_hit = apb_word_addr == COMMAND_ADDR;
     apb_irq_hit = apb_word_addr == IRQ_STATUS_ADDR;
+    apb_ram_hit = paddr[APB_ADDR_W-1];
     apb_read_word = apb_read_word | (apb_irq_hit ? WORD_W'(irq_status_q) : '0);
-    apb_mapped = |apb_cfg_hit || |apb_sts_hit || apb_cmd_hit || apb_irq_hit;
-    apb_error = !apb_mapped || (pwrite && |apb_sts_hit) || (!pwrite && apb_cmd_hit);
+    apb_mapped = |apb_cfg_hit || |apb_sts_hit || apb_cmd_hit || apb_irq_hit || apb_ram_hit;
+    apb_error = !apb_mapped || (pwrite && |apb_sts_hit) || (!pwrite && apb_cmd_hit)
+        || (apb_ram_hit && (pwrite || capture_busy));
   end
 
   // protection and byte offset are ignored
@@ -338,6 +363,7 @@ module nsy_csr
       apb_cfg_hit_q <= '0;
       apb_cmd_hit_q <= 1'b0;
       apb_irq_hit_q <= 1'b0;
+      apb_ram_hit_q <= 1'b0;
       apb_stamp_lo_hit_q <= 1'b0;
       apb_stamp_hi_q <= '0;
     end else if (apb_capture) begin
@@ -346,13 +372,15 @@ module nsy_csr
       apb_cfg_hit_q <= apb_cfg_hit;
       apb_cmd_hit_q <= apb_cmd_hit;
       apb_irq_hit_q <= apb_irq_hit;
+      apb_ram_hit_q <= apb_ram_hit;
       apb_stamp_lo_hit_q <= apb_sts_hit[S_STAMP_TIME_LO];
       apb_stamp_hi_q <= sup_csr_sts.stamp_time[63:32];
     end
   end
 
   assign pready  = apb_ready_q;
-  assign prdata  = apb_ready_q ? apb_rdata_q : '0;
+  // a capture read takes the RAM output in the access clock
+  assign prdata = !apb_ready_q ? '0 : (apb_ram_hit_q && !apb_error_q) ? capture_rdata : apb_rdata_q;
   assign pslverr = apb_ready_q && apb_error_q;
 
   // stored words
@@ -379,7 +407,7 @@ module nsy_csr
       end
 
       assign cfg_act[i] = act_q;
-    end else if (i == W_CTRL || i == W_IRQ_ENABLE) begin : g_direct
+    end else if (i == W_CTRL || i == W_IRQ_ENABLE || i == W_CAPTURE_CTRL) begin : g_direct
       assign cfg_act[i] = cfg_pend_q[i];
     end else begin : g_shadow
       logic [WORD_W-1:0] act_q;
@@ -424,6 +452,48 @@ module nsy_csr
     end
   end
 
+  // capture commands, one clock after the completing clock like the retune
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_arm_q <= 1'b0;
+      csr_trigger_q <= 1'b0;
+    end else begin
+      csr_arm_q <= apb_write_ok && apb_cmd_hit_q && pstrb[0] && pwdata[2];
+      csr_trigger_q <= apb_write_ok && apb_cmd_hit_q && pstrb[0] && pwdata[3];
+    end
+  end
+
+  assign capture_read = apb_capture && apb_ram_hit && !pwrite && !capture_busy;
+
+  nsy_csr_capture u_capture (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ain_capture_valid  (ain_csr_valid),
+      .ain_capture_beat   (ain_csr_beat),
+      .ddc_capture_valid  (ddc_csr_valid),
+      .ddc_capture_beat   (ddc_csr_beat),
+      .pol_capture_valid  (pol_csr_valid),
+      .pol_capture_beat   (pol_csr_beat),
+      .tr_capture_valid   (tr_csr_valid),
+      .tr_capture_beat    (tr_csr_beat),
+      .csr_capture_tap    (cfg_act[W_CAPTURE_CTRL][1:0]),
+      .csr_capture_stream (cfg_act[W_CAPTURE_CTRL][4]),
+      .csr_capture_pre    (cfg_act[W_CAPTURE_CTRL][24:16]),
+      .csr_capture_fade_en(cfg_act[W_CAPTURE_CTRL][8]),
+      .csr_capture_loss_en(cfg_act[W_CAPTURE_CTRL][9]),
+      .csr_capture_arm    (csr_arm_q),
+      .csr_capture_trigger(csr_trigger_q),
+      .sup_capture_fade   (sup_csr_sts.ev_fade_on),
+      .sup_capture_loss   (sup_csr_sts.ev_loss),
+      .csr_capture_read   (capture_read),
+      .csr_capture_index  (paddr[CAPTURE_INDEX_W+1:2]),
+      .capture_csr_rdata  (capture_rdata),
+      .capture_csr_busy   (capture_busy),
+      .capture_csr_state  (capture_state),
+      .capture_csr_start  (capture_start),
+      .capture_csr_done   (capture_done)
+  );
+
   // stamp time upper half
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -435,6 +505,7 @@ module nsy_csr
 
   // interrupts
   assign irq_cause = {
+    capture_done,
     sup_csr_sts.ev_reacq,
     tr_sup_sts.slip || cpe_sup_sts.slip,
     llr_drop_seen_q && (llr_sup_sts.drop_count != llr_drop_count_q),
@@ -518,6 +589,7 @@ module nsy_csr
     sts_word[S_STAT_REACQS] = sup_csr_sts.stat_reacqs;
     sts_word[S_STAT_TIMEOUTS] = sup_csr_sts.stat_timeouts;
     sts_word[S_STAT_GATE_DROPS] = sup_csr_sts.stat_gate_drops;
+    sts_word[S_CAPTURE_STATUS] = {3'd0, capture_start, 14'd0, capture_state};
   end
 
   // field map

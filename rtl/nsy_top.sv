@@ -309,7 +309,15 @@ module nsy_top
     .cpe_sup_sts(cpe_sup_sts),
     .fsy_sup_sts(fsy_sup_sts),
     .llr_sup_sts(llr_sup_sts),
-    .sup_csr_sts(sup_csr_sts)
+    .sup_csr_sts(sup_csr_sts),
+    .ain_csr_valid(ain_ddc_valid),
+    .ain_csr_beat(ain_ddc_beat),
+    .ddc_csr_valid(ddc_pol_valid),
+    .ddc_csr_beat(ddc_pol_beat),
+    .pol_csr_valid(pol_tr_valid),
+    .pol_csr_beat(pol_tr_beat),
+    .tr_csr_valid(tr_eq_valid),
+    .tr_csr_beat(tr_eq_beat)
   );
 
 endmodule

@@ -57,10 +57,10 @@ def check(table):
             used |= mask
             if field["reset"] >> field["width"]:
                 fail("%s.%s: reset does not fit" % (reg["name"], field["name"]))
-    for area in table["reserved"]:
+    for area in table["reserved"] + table.get("windows", []):
         for offset, name in offsets.items():
             if area["base"] <= offset < area["base"] + area["size"]:
-                fail("%s lies in reserved %s" % (name, area["name"]))
+                fail("%s lies in %s" % (name, area["name"]))
 
 
 def reg_mask(reg):
@@ -97,6 +97,10 @@ def render(table, table_path):
     lines.append("")
     for area in table["reserved"]:
         lines.append("/* reserved: %s */" % area["desc"])
+        lines.append("#define %s_%s_BASE 0x%04xu" % (block, area["name"], area["base"]))
+        lines.append("#define %s_%s_SIZE 0x%04xu" % (block, area["name"], area["size"]))
+    for area in table.get("windows", []):
+        lines.append("/* window: %s, %s */" % (area["desc"], area["access"]))
         lines.append("#define %s_%s_BASE 0x%04xu" % (block, area["name"], area["base"]))
         lines.append("#define %s_%s_SIZE 0x%04xu" % (block, area["name"], area["size"]))
     lines.append("")

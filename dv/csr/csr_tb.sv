@@ -52,6 +52,14 @@ module csr_tb;
   fsy_sts_t fsy_sup_sts = '0;
   llr_sts_t llr_sup_sts = '0;
   sup_sts_t sup_csr_sts = '0;
+  logic ain_csr_valid = 1'b0;
+  smp_beat_t ain_csr_beat = '0;
+  logic ddc_csr_valid = 1'b0;
+  smp_beat_t ddc_csr_beat = '0;
+  logic pol_csr_valid = 1'b0;
+  smp_beat_t pol_csr_beat = '0;
+  logic tr_csr_valid = 1'b0;
+  t2_beat_t tr_csr_beat = '0;
 
   int passed = 0;
   int failed = 0;
@@ -69,10 +77,66 @@ module csr_tb;
   longint done_clock = -1;
   longint snapshot_clock = -1;
 
+  // capture taps: random beats, and the selected samples with their clocks
+  localparam int unsigned CAPTURE_BASE = 32'h8000;
+  localparam int unsigned CAPTURE_CTRL = 32'h0800;
+  localparam int unsigned CAPTURE_STATUS = 32'h0804;
+  bit taps_on = 1'b0;
+  int tap_sel = 0;
+  bit tap_stream = 1'b0;
+  logic [SMP_PER_BEAT*20-1:0] tap_line[$];
+  longint tap_clock[$];
+
+  function automatic logic [SMP_PER_BEAT*20-1:0] line_of(input cplx_t [SMP_PER_BEAT-1:0] x,
+                                                        input cplx_t [SMP_PER_BEAT-1:0] y);
+    return tap_stream ? y : x;
+  endfunction
+
   always @(posedge clk) begin
     if (psel && penable && pready) done_clock = tb_clock;
     if (csr_all_cfg.stats_snapshot) snapshot_clock = tb_clock;
+    case (tap_sel)
+      0: if (ain_csr_valid) begin
+        tap_line.push_back(line_of(ain_csr_beat.x, ain_csr_beat.y));
+        tap_clock.push_back(tb_clock);
+      end
+      1: if (ddc_csr_valid) begin
+        tap_line.push_back(line_of(ddc_csr_beat.x, ddc_csr_beat.y));
+        tap_clock.push_back(tb_clock);
+      end
+      2: if (pol_csr_valid) begin
+        tap_line.push_back(line_of(pol_csr_beat.x, pol_csr_beat.y));
+        tap_clock.push_back(tb_clock);
+      end
+      default: if (tr_csr_valid) begin
+        tap_line.push_back(line_of(tr_csr_beat.x, tr_csr_beat.y));
+        tap_clock.push_back(tb_clock);
+      end
+    endcase
     tb_clock++;
+  end
+
+  always @(negedge clk) begin
+    logic [1023:0] bits;
+    if (taps_on) begin
+      bits = random_bits();
+      ain_csr_beat <= bits[$bits(smp_beat_t)-1:0];
+      ain_csr_valid <= ($urandom_range(3) != 0);
+      bits = random_bits();
+      ddc_csr_beat <= bits[$bits(smp_beat_t)-1:0];
+      ddc_csr_valid <= ($urandom_range(3) != 0);
+      bits = random_bits();
+      pol_csr_beat <= bits[$bits(smp_beat_t)-1:0];
+      pol_csr_valid <= ($urandom_range(3) != 0);
+      bits = random_bits();
+      tr_csr_beat <= bits[$bits(t2_beat_t)-1:0];
+      tr_csr_valid <= ($urandom_range(3) != 0);
+    end else begin
+      ain_csr_valid <= 1'b0;
+      ddc_csr_valid <= 1'b0;
+      pol_csr_valid <= 1'b0;
+      tr_csr_valid  <= 1'b0;
+    end
   end
 
   nsy_csr dut (
@@ -99,7 +163,15 @@ module csr_tb;
       .cpe_sup_sts(cpe_sup_sts),
       .fsy_sup_sts(fsy_sup_sts),
       .llr_sup_sts(llr_sup_sts),
-      .sup_csr_sts(sup_csr_sts)
+      .sup_csr_sts(sup_csr_sts),
+      .ain_csr_valid(ain_csr_valid),
+      .ain_csr_beat(ain_csr_beat),
+      .ddc_csr_valid(ddc_csr_valid),
+      .ddc_csr_beat(ddc_csr_beat),
+      .pol_csr_valid(pol_csr_valid),
+      .pol_csr_beat(pol_csr_beat),
+      .tr_csr_valid(tr_csr_valid),
+      .tr_csr_beat(tr_csr_beat)
   );
 
   function automatic void check(input bit ok, input string what);
@@ -185,6 +257,7 @@ module csr_tb;
   endtask
 
   function automatic bit is_mapped(input int unsigned addr);
+    if (addr >= CAPTURE_BASE) return 1'b1;
     for (int i = 0; i < reg_count(); i++) begin
       if (reg_offset(i) == int'(addr)) return 1'b1;
     end
@@ -253,6 +326,88 @@ module csr_tb;
 
   task automatic clocks(input int n);
     repeat (n) @(negedge clk);
+  endtask
+
+  // one capture, checked against the tap samples seen by the testbench
+  task automatic run_capture(input int tap, input bit stream, input int pre, input int trigger_kind,
+                             input int reads, inout int rows_total);
+    logic [31:0] rdata;
+    logic [31:0] ctrl;
+    longint arm_clock;
+    longint trigger_clock;
+    int index_arm;
+    int index_trigger;
+    int pre_seen;
+    int pre_used;
+    int first;
+    int start;
+    int n;
+    int i;
+    logic [19:0] sample;
+
+    tap_sel = tap;
+    tap_stream = stream;
+    ctrl = 32'(tap) | (32'(stream) << 4) | (32'(trigger_kind == 1) << 8) | (32'(pre) << 16);
+    reg_write(CAPTURE_CTRL, ctrl, 4'hF, 1'b0);
+    reg_write(offset_command(), 32'h4, 4'h1, 1'b0);
+    arm_clock = done_clock + 1;
+    clocks(60 + $urandom_range(500));
+    reg_read(CAPTURE_STATUS, rdata, 1'b0);
+    check(rdata[1:0] == 2'd1, "capture armed");
+    reg_read(CAPTURE_BASE + 4 * $urandom_range(8191), rdata, 1'b1);
+    reg_write(CAPTURE_BASE + 4 * $urandom_range(8191), $urandom, 4'hF, 1'b1);
+
+    if (trigger_kind == 1) begin
+      @(negedge clk);
+      sup_csr_sts.ev_fade_on = 1'b1;
+      trigger_clock = tb_clock;
+      @(negedge clk);
+      sup_csr_sts.ev_fade_on = 1'b0;
+    end else begin
+      if (trigger_kind == 2) begin
+        @(negedge clk);
+        sup_csr_sts.ev_loss = 1'b1;
+        @(negedge clk);
+        sup_csr_sts.ev_loss = 1'b0;
+        clocks(4);
+        reg_read(CAPTURE_STATUS, rdata, 1'b0);
+        check(rdata[1:0] == 2'd1, "a disabled loss trigger leaves the capture armed");
+      end
+      reg_write(offset_command(), 32'h8, 4'h1, 1'b0);
+      trigger_clock = done_clock + 1;
+    end
+
+    n = 0;
+    rdata = '0;
+    while (rdata[1:0] != 2'd3 && n < 400) begin
+      reg_read(CAPTURE_STATUS, rdata, 1'b0);
+      n++;
+    end
+    check(rdata[1:0] == 2'd3, "capture done");
+
+    index_arm = 0;
+    while (tap_clock[index_arm] < arm_clock) index_arm++;
+    index_trigger = index_arm;
+    while (tap_clock[index_trigger] < trigger_clock) index_trigger++;
+    pre_seen = index_trigger - index_arm;
+    pre_used = (pre_seen < pre) ? pre_seen : pre;
+    first = index_trigger - pre_used;
+    start = ((rows_total + pre_seen - pre_used) % 512) * 16;
+    rows_total += pre_seen + 512 - pre_used;
+    check(rdata[28:16] == 13'(start), $sformatf(
+          "capture start %0d, expected %0d", rdata[28:16], start));
+
+    reg_read(offset_irq_status(), rdata, 1'b0);
+    check(rdata[10], "capture done interrupt");
+    reg_write(offset_irq_status(), 32'h400, 4'h2, 1'b0);
+
+    for (int r = 0; r < reads; r++) begin
+      i = (reads >= 8192) ? r : $urandom_range(8191);
+      sample = tap_line[first+i/16][(i%16)*20+:20];
+      read_expect(CAPTURE_BASE + 4 * ((start + i) % 8192),
+                  {{6{sample[19]}}, sample[19:10], {6{sample[9]}}, sample[9:0]},
+                  $sformatf("capture sample %0d", i));
+    end
   endtask
 
   task automatic model_reset();
@@ -558,7 +713,7 @@ module csr_tb;
     for (int round = 0; round < 3; round++) begin
       randomize_status();
       foreach (ro_list[k]) begin
-        if (ro_list[k] != offset_stamp_hi()) begin
+        if (ro_list[k] != offset_stamp_hi() && ro_list[k] != CAPTURE_STATUS) begin
           read_expect(ro_list[k], expect_sts(
                       ro_list[k],
                       ain_sup_sts,
@@ -586,6 +741,20 @@ module csr_tb;
     read_expect(offset_stamp_hi(), stamp_a[63:32], "stamp high held");
     read_expect(offset_stamp_lo(), stamp_b[31:0], "next stamp low");
     read_expect(offset_stamp_hi(), stamp_b[63:32], "next stamp high");
+
+    // capture: every tap, software, fade and pre-trigger limits
+    begin
+      int rows_total;
+      rows_total = 0;
+      read_expect(CAPTURE_STATUS, 32'h0, "capture idle after reset");
+      taps_on = 1'b1;
+      run_capture(1, 1'b1, 100, 0, 8192, rows_total);
+      run_capture(3, 1'b0, 0, 1, 400, rows_total);
+      run_capture(0, 1'b1, 511, 2, 400, rows_total);
+      run_capture(2, 1'b0, 37, 1, 400, rows_total);
+      taps_on = 1'b0;
+      reg_write(CAPTURE_BASE, 32'h1, 4'hF, 1'b1);
+    end
 
     // back to back write and read
     addr = rw_list[rw_list.size()-1];
