@@ -173,8 +173,10 @@ APB4 slave
 ----------
 
 Every access completes with zero wait states once reset has been released. A transfer whose access phase is under way when reset is released takes one wait state.
-An access to an unmapped address, a write to a read-only register and a
-read of a write-only command register complete with ``pslverr`` high. A
+An access to an unmapped address, a write to a read-only register or to the
+capture window, a read of a write-only command register and a read of the
+capture window while a capture is armed or triggered complete with
+``pslverr`` high. A
 failed write changes nothing and a failed read returns zero. ``pstrb``
 selects the bytes written. ``pprot`` is ignored. Register classes and the
 moment each setting takes effect are given in ``doc/registers.rst``.

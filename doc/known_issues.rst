@@ -57,10 +57,12 @@ Features not built
        only from the preamble hand-over.
    * - Slip deferral out of the preamble
      - ``nsy_tr`` has no frame position. The rule is stated in its chapter.
-   * - Capture SRAM and equalizer tap window in ``nsy_csr``, and the capture
-       done interrupt
-     - Their address ranges are reserved and return ``pslverr``. The interrupt
-       has no cause and no bit until the capture SRAM exists.
+   * - Equalizer tap window in ``nsy_csr``
+     - Its address range is reserved and returns ``pslverr``.
+   * - Capture taps in the symbol domain
+     - The capture SRAM taps the sample-domain beats of ``nsy_ain``,
+       ``nsy_ddc``, ``nsy_pol`` and ``nsy_tr`` only. It has no tap after
+       ``nsy_eq``.
    * - Erased-frame and erased-symbol counts of ``nsy_llr``
      - ``llr_sts_t.erased_frame_count`` and ``erased_symbol_count`` are driven
        as zero, so ``STAT_ERASED_FRAMES`` and ``STAT_ERASED_SYMBOLS`` read zero.
@@ -110,6 +112,10 @@ Limits and weaknesses
        change under frame lock. Whether ``nsy_fsy``, ``nsy_cpe`` and ``nsy_llr``
        take such a change cleanly at a frame boundary has not been run at the
        top.
+   * - Capture SRAM wastes macro area
+     - Its 512 x 320 bits map onto nine 2,048 x 39 fakeram tiles, three
+       quarters unused, because the wrapper tiles by the macro's full depth.
+       Synthesis has not been run with it.
    * - Frame numbering restarts after a holdover expiry
      - The restart flushes ``nsy_fsy``, which numbers the first frame after
        reacquisition 0, so numbers are continuous only through fades within

@@ -42,9 +42,9 @@ Range           Contents                                        Status
 0x0200-0x02FF   tunables                                        implemented
 0x0300-0x03FF   tunable shadow control (``SHADOW``)             reserved, unused
 0x0400-0x04FF   status and statistics                           implemented
-0x0800-0x08FF   capture control (``CAPTURE_CTRL``)              reserved
+0x0800-0x08FF   capture control (``CAPTURE_CTRL``)              implemented
 0x1000-0x1FFF   equalizer tap window (``EQ_TAPS``)              reserved
-0x8000-0xFFFF   capture SRAM, 8,192 samples (``CAPTURE_RAM``)   reserved
+0x8000-0xFFFF   capture SRAM, 8,192 samples (``CAPTURE_RAM``)   implemented
 ==============  ==============================================  ===========
 
 An address with no register, including every reserved area, is unmapped and an
@@ -87,6 +87,8 @@ Offset  Register    Access  Field     Bits   Reset       Field of the struct    
                             SWEEP_EN  1      1           ``sup.sweep_en``                           run the front NCO sweep step
 0x00C   COMMAND     wo      RETUNE    0      0           ``retune``                                 apply the mode registers, flush and reacquire
                             SNAPSHOT  1      0           ``stats_snapshot``                         copy the statistics counters to the ``STAT_*`` registers and restart them
+                            ARM       2      0                                                      arm the capture
+                            TRIGGER   3      0                                                      trigger an armed capture
 0x010   IRQ_STATUS  w1c     LOCK      0      0           ``sup_csr_sts.ev_lock``                    frame lock reached
                             LOSS      1      0           ``sup_csr_sts.ev_loss``                    lock lost, reacquiring
                             FADE_ON   2      0           ``sup_csr_sts.ev_fade_on``                 fade onset
@@ -97,6 +99,7 @@ Offset  Register    Access  Field     Bits   Reset       Field of the struct    
                             CW_DROP   7      0           ``llr_sup_sts.drop_count``                 codeword dropped
                             SLIP      8      0           ``tr_sup_sts.slip``, ``cpe_sup_sts.slip``  timing or phase slip
                             REACQ     9      0           ``sup_csr_sts.ev_reacq``                   acquisition restarted by loss of lock, holdover expiry or a step timeout
+                            CAPTURE   10     0                                                      capture done
 0x014   IRQ_ENABLE  rw      LOCK      0      0                                                      interrupt enables, same bits as IRQ_STATUS
                             LOSS      1      0
                             FADE_ON   2      0
@@ -107,6 +110,7 @@ Offset  Register    Access  Field     Bits   Reset       Field of the struct    
                             CW_DROP   7      0
                             SLIP      8      0
                             REACQ     9      0
+                            CAPTURE   10     0
 ======  ==========  ======  ========  =====  ==========  =========================================  =============================================
 
 Mode registers
@@ -281,6 +285,30 @@ Offset  Register             Access  Field  Bits   Reset  Field of the struct   
 0x4BC   STAT_TIMEOUTS        ro      COUNT  31:0   0      ``sup_csr_sts.stat_timeouts``        restarts by a step timeout
 0x4C0   STAT_GATE_DROPS      ro      COUNT  31:0   0      ``sup_csr_sts.stat_gate_drops``      beats flagged by the slip gate of nsy_tr
 ======  ===================  ======  =====  =====  =====  ===================================  ============================================================
+
+Capture registers
+~~~~~~~~~~~~~~~~~
+
+======  ==============  ======  =========  =====  =====  ======================================================
+Offset  Register        Access  Field      Bits   Reset  Meaning
+======  ==============  ======  =========  =====  =====  ======================================================
+0x800   CAPTURE_CTRL    rw      TAP        1:0    0      tap point: 0 nsy_ain, 1 nsy_ddc, 2 nsy_pol, 3 nsy_tr
+                                STREAM     4      0      0 stream X, 1 stream Y
+                                TRIG_FADE  8      0      a fade onset (``sup_csr_sts.ev_fade_on``) triggers
+                                TRIG_LOSS  9      0      a loss of lock (``sup_csr_sts.ev_loss``) triggers
+                                PRE        24:16  0x100  pre-trigger depth in rows of 16 samples
+0x804   CAPTURE_STATUS  ro      STATE      1:0    0      0 idle, 1 armed, 2 triggered, 3 done
+                                START      28:16  0      ``CAPTURE_RAM`` index of the oldest sample of the last
+                                                         triggered capture
+======  ==============  ======  =========  =====  =====  ======================================================
+
+``CAPTURE_CTRL`` is of the control class and takes effect in the clock after
+the write. ``CAPTURE_RAM`` is a read-only window of 8,192 words at
+0x8000-0xFFFF. Word i holds sample i of the capture SRAM, with the real part
+sign-extended in bits 15 to 0 and the imaginary part sign-extended in bits 31
+to 16. A write to the window fails with ``pslverr``, and so does a read while
+the capture is armed or triggered, which returns zero. The capture SRAM is not
+cleared by reset. The behaviour is described in the nsy_csr chapter.
 
 Notes
 -----

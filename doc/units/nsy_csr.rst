@@ -12,8 +12,7 @@ each register field drives, is given in the register chapter
 Settings are stored as 32-bit words. Each field of ``nsy_cfg_t`` is a slice of
 one word, so every output field is a flop with no logic behind it. Mode and
 tunable words have a pending and an active copy, and control words a single
-copy. The capture SRAM and the equalizer tap window are reserved in the map
-and not implemented.
+copy. The equalizer tap window is reserved in the map and not implemented.
 
 Ports
 -----
@@ -39,6 +38,14 @@ Port               Dir    Type               Meaning
 ...                                          registers
 ``llr_sup_sts``    in     ``llr_sts_t``
 ``sup_csr_sts``    in     ``sup_sts_t``      sequencer status, statistics and events
+``ain_csr_valid``  in     logic              capture tap 0, the output beats of nsy_ain
+``ain_csr_beat``   in     ``smp_beat_t``
+``ddc_csr_valid``  in     logic              capture tap 1, the output beats of nsy_ddc
+``ddc_csr_beat``   in     ``smp_beat_t``
+``pol_csr_valid``  in     logic              capture tap 2, the output beats of nsy_pol
+``pol_csr_beat``   in     ``smp_beat_t``
+``tr_csr_valid``   in     logic              capture tap 3, the output beats of nsy_tr
+``tr_csr_beat``    in     ``t2_beat_t``
 =================  =====  =================  ===========================================
 
 APB transfers
@@ -58,7 +65,9 @@ A transfer fails, with ``pslverr`` high in its completing clock, on any of:
 
 - an address with no register, which includes every reserved area,
 - a write to a read-only register,
-- a read of the write-only ``COMMAND`` register.
+- a read of the write-only ``COMMAND`` register,
+- a write to ``CAPTURE_RAM``, and a read of it while the capture is armed or
+  triggered.
 
 A failed write changes nothing and a failed read returns zero. ``prdata`` is
 zero in every clock that does not complete a read.
@@ -89,7 +98,8 @@ and nsy_llr see a change at the start of a frame, while the units ahead of
 nsy_fsy, which carry no frame timing, see it at the beat they hold at that
 time. A change that needs a flush (mode, decimation, symbol rate and the other
 mode registers) waits for ``COMMAND.RETUNE`` instead.
- A write of one to ``COMMAND.RETUNE`` (with ``pstrb[0]`` set)
+
+A write of one to ``COMMAND.RETUNE`` (with ``pstrb[0]`` set)
 raises ``csr_all_cfg.retune`` for exactly the clock after the completing
 clock, and every pending mode word is copied to its active copy at the end of
 the clock after the pulse. The new mode fields therefore appear on
@@ -111,17 +121,56 @@ reset and is decoded afresh when it completes after reset.
 Interrupts
 ----------
 
-``IRQ_STATUS`` collects the ten causes listed in the register chapter. A cause
+``IRQ_STATUS`` collects the eleven causes listed in the register chapter. A cause
 sets its bit at the end of the clock in which it is seen, and a write of one
 clears it. ``irq`` is a register, high in the clock after any bit of
 ``IRQ_STATUS`` and its bit of ``IRQ_ENABLE`` are both set.
+
+Capture
+-------
+
+The capture SRAM holds 8,192 complex samples of one stream of one tap point,
+as 512 rows of 16 samples, one row per tap beat, in a single-port
+``nsy_ram_sp`` of 512 x 320 bits. ``CAPTURE_CTRL.TAP`` and ``STREAM`` select the
+beats and the stream. Only the sample arrays are kept, at 10 bits per rail, and
+every valid tap beat fills one row, so the capture keeps up at one beat per
+clock.
+
+A tap beat presented in clock c is written in clock c + 1 if the capture is
+armed or triggered in that clock. ``COMMAND.ARM`` arms the capture in the clock
+after its completing clock (clock A), so the first row written is the tap beat
+of clock A. Rows are written in a ring, continuing from the row after the last
+one written, and the rows written since the arm are counted up to 512. A
+trigger in clock T moves the capture to triggered. The rows of the tap beats of
+clocks A to T - 1 are the pre-trigger rows, and the capture keeps the newest
+p = min(``PRE``, rows written) of them. It then writes 512 - p more rows, from
+the tap beat of clock T on, and stops in the done state, which raises the
+``CAPTURE`` interrupt cause for one clock. ``CAPTURE_STATUS.START`` is set at
+the trigger to 16 times the ring row of the oldest kept row, so sample k of the
+capture (k = 0 being the oldest) is ``CAPTURE_RAM`` word (``START`` + k) mod
+8,192.
+
+A trigger is ``COMMAND.TRIGGER`` (in the clock after its completing clock),
+``sup_csr_sts.ev_fade_on`` with ``TRIG_FADE`` set, or ``sup_csr_sts.ev_loss``
+with ``TRIG_LOSS`` set. Triggers count only while armed, and an arm in the same
+clock as a trigger wins. An arm while triggered or done starts a new capture.
+
+The RAM is written only while armed or triggered, and the slave reads it only
+in the other states. A read of ``CAPTURE_RAM`` issues the RAM read in its setup
+clock and drives ``prdata`` from the RAM output in its access clock. A read
+while the capture is armed or triggered fails with ``pslverr`` and returns
+zero, and so does every write to the window. An arm that meets a read in its
+setup clock does not disturb the read, because the first write comes a clock
+later. A change of ``TAP`` or ``STREAM`` while armed changes the beats captured
+from the next tap beat on.
 
 Reset
 -----
 
 Reset sets every register to its reset value (pending and active copies
 alike), clears ``IRQ_STATUS``, ``irq``, ``retune`` and the ``STAMP_TIME_HI``
-hold register, and holds ``pready`` low. The first clock after reset is a
+hold register, returns the capture to idle with its ring position at row 0, and
+holds ``pready`` low. The capture SRAM keeps its content. The first clock after reset is a
 valid setup clock, so a transfer that starts there completes in the second
 clock.
 
@@ -179,6 +228,18 @@ tunable shadows                   with frame lock, every tunable waits for a
 snapshot command                  ``stats_snapshot`` high in exactly the
                                   completing clock of the command, not without
                                   ``pstrb[0]``, one clock long
+capture                           four captures with random tap beats at about
+                                  three beats in four clocks: tap 1 stream Y
+                                  with a software trigger and a pre-trigger of
+                                  100 rows, all 8,192 samples read back; tap 3
+                                  with a fade trigger and no pre-trigger; tap 0
+                                  with a disabled loss trigger that must not
+                                  fire, then a software trigger with a
+                                  pre-trigger of 511 rows; tap 2 with a fade
+                                  trigger; each with ``START``, the done state
+                                  and interrupt, a failing read and write while
+                                  armed, and 400 random samples against the
+                                  beats seen by the testbench
 errors                            ``pslverr`` on unmapped and reserved addresses,
                                   on a write to a read-only register and on a read
                                   of ``COMMAND``, with nothing changed
