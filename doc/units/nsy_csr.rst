@@ -261,4 +261,7 @@ reset in mid-access               ``pready`` stays low during reset, the transfe
 The checker asserts that ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` stay
 stable from the setup clock to completion, that ``penable`` follows a setup
 clock, that ``pready`` is low during reset and outside access clocks, and that
-``pslverr`` and ``prdata`` are zero outside completing clocks.
+``pslverr`` and ``prdata`` are zero outside completing clocks. A second checker, bound to the capture block, asserts that
+the capture RAM is never read and written in one clock, that it is read only
+while the capture is idle or done, and that the done pulse lasts one clock and
+comes with the done state.

@@ -82,3 +82,38 @@ bind nsy_csr nsy_csr_chk u_nsy_csr_chk (
     .irq        (irq),
     .csr_all_cfg(csr_all_cfg)
 );
+
+module nsy_csr_capture_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       write,
+    input logic       csr_capture_read,
+    input logic       capture_csr_busy,
+    input logic       capture_csr_done,
+    input logic [1:0] capture_csr_state
+);
+
+  // one RAM port, never read and written in one clock
+  a_port_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(write && csr_capture_read));
+
+  a_read_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_capture_read |-> !capture_csr_busy);
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_csr_done |=> !capture_csr_done);
+
+  a_done_state :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_csr_done |-> capture_csr_state == 2'd3);
+
+endmodule
+
+bind nsy_csr_capture nsy_csr_capture_chk u_nsy_csr_capture_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .write            (write),
+    .csr_capture_read (csr_capture_read),
+    .capture_csr_busy (capture_csr_busy),
+    .capture_csr_done (capture_csr_done),
+    .capture_csr_state(capture_csr_state)
+);
