@@ -11,6 +11,7 @@
 
 int run_chain(uint64_t seed);
 int run_ber(int argc, char** argv);
+int run_range(int argc, char** argv);
 
 namespace {
 
@@ -122,6 +123,7 @@ int main(int argc, char** argv) {
   if (test == "reset") return run_reset(seed);
   if (test == "chain") return run_chain(seed);
   if (test == "ber") return run_ber(argc, argv);
+  if (test.rfind("range-", 0) == 0) return run_range(argc, argv);
   std::printf("unknown test %s\n0 passed, 1 failed\n", test.c_str());
   return 1;
 }

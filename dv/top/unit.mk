@@ -6,7 +6,7 @@ TOP_OBJ := $(BUILD)/top
 TOP_BIN := $(TOP_OBJ)/Vnsy_top
 TOP_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 TOP_BENCH_SV := dv/top/nsy_tb_top_probe.sv
-TOP_BENCH_CPP := dv/top/nsy_tb_top.cpp dv/top/nsy_tb_chain.cpp
+TOP_BENCH_CPP := dv/top/nsy_tb_top.cpp dv/top/nsy_tb_chain.cpp dv/top/nsy_tb_range.cpp
 TOP_MODEL_CPP := $(addprefix dv/model/nsy_model_,ain.cpp ddc.cpp pol.cpp tr.cpp eq.cpp cfe.cpp cpe.cpp fsy.cpp llr.cpp top.cpp)
 TOP_ENV_CPP := dv/env/nsy_tx.cpp dv/env/nsy_channel.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h dv/model/*.h dv/env/*.h) dv/model/tests/common/nsy_cmp_util.h sw/nsy_regs.h
@@ -30,3 +30,51 @@ test-top-reset: $(TOP_BIN)
 
 test-top-chain: $(TOP_BIN)
 	$(TOP_BIN) chain 11 +verilator+rand+reset+2 +verilator+seed+7
+
+# run-time range: decimation bands, slip gate, retunes and NCO corners
+TOP_TESTS += test-top-range-dec64 test-top-range-slip-fast test-top-range-slip-slow test-top-range-retune \
+	test-top-range-wrap
+RANGE_LONG := test-top-range-dec2 test-top-range-dec4 test-top-range-dec8 test-top-range-dec16 test-top-range-dec32 \
+	test-top-range-doppler test-top-range-acquire
+
+.PHONY: test-top-range-dec64 test-top-range-slip-fast test-top-range-slip-slow test-top-range-retune \
+	test-top-range-wrap range-long $(RANGE_LONG)
+test-top-range-dec64: $(TOP_BIN)
+	$(TOP_BIN) range-dec 6 3 600000 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-dec2: $(TOP_BIN)
+	$(TOP_BIN) range-dec 1 3 400000 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-dec4: $(TOP_BIN)
+	$(TOP_BIN) range-dec 2 3 400000 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-dec8: $(TOP_BIN)
+	$(TOP_BIN) range-dec 3 3 400000 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-dec16: $(TOP_BIN)
+	$(TOP_BIN) range-dec 4 3 400000 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-dec32: $(TOP_BIN)
+	$(TOP_BIN) range-dec 5 3 400000 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-slip-fast: $(TOP_BIN)
+	$(TOP_BIN) range-slip 50 5 90000 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-slip-slow: $(TOP_BIN)
+	$(TOP_BIN) range-slip -50 5 90000 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-retune: $(TOP_BIN)
+	$(TOP_BIN) range-retune 9 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-wrap: $(TOP_BIN)
+	$(TOP_BIN) range-wrap 13 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-doppler: $(TOP_BIN)
+	$(TOP_BIN) range-doppler 17 3000 4500 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-acquire: $(TOP_BIN)
+	$(TOP_BIN) range-acquire 21 0 8 +verilator+rand+reset+2 +verilator+seed+7
+
+# outside CI, listed in doc/verification.rst
+range-long: $(TOP_BIN)
+	status=0; for target in $(RANGE_LONG); do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status

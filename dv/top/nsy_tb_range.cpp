@@ -1,0 +1,1105 @@
+#include <chrono>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vnsy_top___024root.h"
+#include "nsy_channel.h"
+#include "nsy_cmp_util.h"
+#include "nsy_model_top.h"
+#include "nsy_regs.h"
+#include "nsy_tb_bench.h"
+#include "nsy_tx.h"
+
+using namespace nsy_model;
+
+#define PROBE(name) (top_.rootp->nsy_top__DOT__u_tb_probe__DOT__probe_##name)
+
+namespace {
+
+constexpr uint32_t kSupTrack = 7;
+constexpr double kReferenceRate = 2.5e9;
+
+struct RangeSetup {
+  bool compare_models = true;
+  double symbol_rate = 2.5e9;
+  unsigned dec_log2 = 0;
+  uint32_t frame_len = 1024;
+  uint32_t n_cw = 256;
+  double esn0_db = 12.0;
+  double ppm = 50.0;
+  double carrier_hz = 2.5e9 / 8.0;
+  double doppler_hz_per_s = 0.0;
+  double nco_hz = 0.0;
+  double linewidth_hz = 300e3;
+  double density = 0.9;
+  double ready = 0.75;
+  uint32_t freq_thresh = 0xffff;
+  uint32_t vv_thresh = 0x200;
+  uint64_t seed = 1;
+};
+
+int64_t to_signed(uint64_t value, unsigned width) {
+  return static_cast<int64_t>(value << (64 - width)) >> (64 - width);
+}
+
+double elapsed(std::chrono::steady_clock::time_point start) {
+  return std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+}
+
+// one transmitter and its settings, from a cold start or a retune to the next retune
+struct Epoch {
+  RangeSetup setup;
+  std::unique_ptr<nsy_env::Transmitter> tx;
+  uint64_t start_beats = 0;
+  uint64_t start_cycle = 0;
+  bool offset_valid = false;
+  long frame_offset = 0;
+  bool fnum_valid = false;
+  uint32_t first_fnum = 0;
+  uint32_t current_fnum = 0;
+  uint32_t cw_index = 0;
+  unsigned frames_complete = 0;
+  long codewords = 0;
+  long track_errors = 0;
+  long track_bits = 0;
+  // first frame delivered whole and without a wrong decision, in converter beats from the start
+  bool good_frame = false;
+  uint64_t good_beats = 0;
+  uint64_t good_cycle = 0;
+  struct FrameTally {
+    uint32_t codewords = 0;
+    long errors = 0;
+    long zeros = 0;
+  };
+  std::map<uint32_t, FrameTally> frames;
+  // last codeword delivered, for the flush rule at the next retune
+  long last_tail_zeros = 0;
+  bool last_tail_flagged = true;
+  bool last_full = true;
+};
+
+class RangeChain {
+ public:
+  RangeChain(const RangeSetup& setup, Bench& bench)
+      : bench_(bench),
+        top_(bench.top()),
+        rng_(setup.seed ^ 0x5a5a),
+        ain_board_("nsy_ain"),
+        ddc_board_("nsy_ddc"),
+        pol_board_("nsy_pol"),
+        tr_board_("nsy_tr"),
+        eq_board_("nsy_eq"),
+        cfe_board_("nsy_cfe"),
+        cpe_board_("nsy_cpe"),
+        fsy_board_("nsy_fsy"),
+        llr_board_("nsy_llr") {
+    start_epoch(setup);
+    bench_.set_driver([this] { drive(); });
+    bench_.set_monitor([this] { monitor(); });
+  }
+
+  // a new transmitter and channel from this cycle on
+  void start_epoch(const RangeSetup& setup) {
+    auto epoch = std::make_unique<Epoch>();
+    epoch->setup = setup;
+    nsy_env::TxConfig tx_config;
+    tx_config.mode = nsy_env::Mode::SpBpsk;
+    tx_config.frame_len = setup.frame_len;
+    tx_config.pilots_on = false;
+    tx_config.payload_seed = static_cast<uint32_t>(setup.seed + epochs_.size() * 7919) | 1u;
+    epoch->tx = std::make_unique<nsy_env::Transmitter>(tx_config);
+    epoch->start_beats = adc_beats_;
+    epoch->start_cycle = bench_.cycle();
+    nsy_env::ChannelConfig config;
+    config.symbol_rate = setup.symbol_rate;
+    config.clock_ppm = setup.ppm;
+    config.carrier_hz = setup.carrier_hz;
+    config.doppler_hz_per_s = setup.doppler_hz_per_s;
+    config.tx_linewidth_hz = setup.linewidth_hz;
+    config.lo_linewidth_hz = setup.linewidth_hz;
+    config.random_pol = true;
+    config.esn0_db = setup.esn0_db;
+    config.seed = setup.seed + epochs_.size();
+    channel_ = std::make_unique<nsy_env::Channel>(config, *epoch->tx);
+    epochs_.push_back(std::move(epoch));
+  }
+
+  // mode registers, pending until the next retune
+  bool program_mode(const RangeSetup& setup) {
+    const double sps = nsy_env::kConverterRate / setup.symbol_rate;
+    const double sps_ddc = sps / static_cast<double>(1u << setup.dec_log2);
+    const uint32_t step = static_cast<uint32_t>(std::llround(4294967296.0 / sps_ddc));
+    const uint32_t recip = static_cast<uint32_t>(std::llround(281474976710656.0 / step));
+    const uint32_t scale = static_cast<uint32_t>(std::llround(sps * 2048.0));
+    const int64_t nco = std::llround(setup.nco_hz / nsy_env::kConverterRate * 4294967296.0);
+    ApbMaster<Vnsy_top>& apb = bench_.apb();
+    bool ok = true;
+    ok &= apb.write(NSY_MODE_OFFSET, (0u << NSY_MODE_MODE_SHIFT) | (setup.dec_log2 << NSY_MODE_DEC_LOG2_SHIFT));
+    ok &= apb.write(NSY_NCO_FREQ_OFFSET, static_cast<uint32_t>(nco));
+    ok &= apb.write(NSY_TR_STEP_OFFSET, step);
+    ok &= apb.write(NSY_TR_STEP_RECIP_OFFSET, recip);
+    ok &= apb.write(NSY_CFE_FRONT_SCALE_OFFSET, scale);
+    return ok;
+  }
+
+  // tunable and supervisor settings
+  bool program_rest(const RangeSetup& setup) {
+    // the reset sweep step and span are sized for 2.5 GBaud, so both follow the rate
+    const double rate_scale = setup.symbol_rate / kReferenceRate;
+    const uint32_t sweep_step = static_cast<uint32_t>(std::llround(NSY_SUP_SWEEP_STEP_RESET * rate_scale));
+    const uint32_t sweep_span = static_cast<uint32_t>(std::llround(NSY_SUP_SWEEP_SPAN_RESET * rate_scale));
+    ApbMaster<Vnsy_top>& apb = bench_.apb();
+    bool ok = true;
+    ok &= apb.write(NSY_FRAME_LEN_OFFSET, setup.frame_len << NSY_FRAME_LEN_LEN_SHIFT);
+    ok &= apb.write(NSY_PILOT_OFFSET, NSY_PILOT_RESET & ~NSY_PILOT_EN_MASK);
+    ok &= apb.write(NSY_LLR_NCW_OFFSET, setup.n_cw << NSY_LLR_NCW_NCW_SHIFT);
+    // The converter runs about 15 dB below the AGC target, which the reset decay shift
+    // cannot close within the reset AGC timeout, so the decay is shortened.
+    ok &= apb.write(NSY_AIN_AGC_OFFSET, (1u << NSY_AIN_AGC_EN_SHIFT) | (0xAu << NSY_AIN_AGC_DC_SHIFT_SHIFT) |
+                                            (4u << NSY_AIN_AGC_ATTACK_SHIFT) | (7u << NSY_AIN_AGC_DECAY_SHIFT) |
+                                            (0x2000u << NSY_AIN_AGC_TARGET_SHIFT));
+    // The reset carrier thresholds cannot be met in SP-BPSK, as in the chain test.
+    ok &= apb.write(NSY_SUP_THR_CARRIER_OFFSET, (setup.freq_thresh << NSY_SUP_THR_CARRIER_FREQ_SHIFT) |
+                                                    (setup.vv_thresh << NSY_SUP_THR_CARRIER_VV_SHIFT));
+    ok &= apb.write(NSY_SUP_SWEEP_STEP_OFFSET, sweep_step);
+    ok &= apb.write(NSY_SUP_SWEEP_SPAN_OFFSET, sweep_span);
+    ok &= apb.write(NSY_IRQ_ENABLE_OFFSET, NSY_IRQ_ENABLE_LOCK_MASK | NSY_IRQ_ENABLE_LOSS_MASK);
+    return ok;
+  }
+
+  // cold start: reset, registers, retune
+  bool cold(const RangeSetup& setup) {
+    top_.rst_n = 0;
+    for (int cycle = 0; cycle < 8; ++cycle) bench_.tick();
+    top_.rst_n = 1;
+    epochs_.back()->start_beats = adc_beats_;
+    epochs_.back()->start_cycle = bench_.cycle();
+    bool ok = program_mode(setup);
+    ok &= program_rest(setup);
+    ok &= bench_.apb().write(NSY_COMMAND_OFFSET, NSY_COMMAND_RETUNE_MASK);
+    return ok;
+  }
+
+  // New settings under traffic. The transmitter changes with the retune command, and the
+  // tunables follow it so that none takes effect at a frame start of the old stream.
+  bool retune(const RangeSetup& setup) {
+    start_epoch(setup);
+    bool ok = bench_.apb().write(NSY_COMMAND_OFFSET, NSY_COMMAND_RETUNE_MASK);
+    ok &= program_rest(setup);
+    return ok;
+  }
+
+  uint32_t read(uint32_t offset) {
+    uint32_t value = 0;
+    if (!bench_.apb().read(offset, value)) ++apb_failures_;
+    return value;
+  }
+
+  template <class Stop>
+  void run_until(long max_cycles, Stop stop) {
+    const long start = static_cast<long>(bench_.cycle());
+    while (static_cast<long>(bench_.cycle()) - start < max_cycles && !stop()) {
+      bench_.tick();
+      if (report_every_ && bench_.cycle() % report_every_ == 0) status_line();
+    }
+  }
+
+  void status_line() {
+    const Epoch& epoch = *epochs_.back();
+    const uint32_t state = read(NSY_SUP_STATE_OFFSET);
+    const int32_t front = static_cast<int32_t>(read(NSY_DDC_FREQ_OFFSET));
+    const int32_t residual = static_cast<int32_t>(read(NSY_CFE_FREQ_OFFSET));
+    std::printf("     cycle %7llu: sup state %u locks 0x%02x, front %.2f MHz, cfe %.2f MHz, codewords %ld, frames %u, "
+                "bit errors %ld\n",
+                static_cast<unsigned long long>(bench_.cycle()), state & NSY_SUP_STATE_STATE_MASK,
+                (state & NSY_SUP_STATE_LOCKS_MASK) >> NSY_SUP_STATE_LOCKS_SHIFT,
+                front / 4294967296.0 * nsy_env::kConverterRate / 1e6,
+                residual / 4294967296.0 * epoch.setup.symbol_rate / 1e6, epoch.codewords, epoch.frames_complete,
+                bit_errors_);
+  }
+
+  bool tracking() const { return PROBE(sup_state) == kSupTrack; }
+  Epoch& epoch() { return *epochs_.back(); }
+  Epoch& epoch(std::size_t index) { return *epochs_[index]; }
+  std::size_t epochs() const { return epochs_.size(); }
+  std::size_t output_epoch() const { return out_epoch_; }
+
+  // frame position of the beat nsy_fsy hands to nsy_llr in this cycle, if any
+  bool fsy_pos(uint32_t& pos) const {
+    if (!fsy_valid_now_) return false;
+    pos = fsy_pos_now_;
+    return true;
+  }
+
+  // symbols of the current epoch's rate sent since its start, from the converter beats taken
+  double symbols_since(const Epoch& epoch, uint64_t beats) const {
+    const double sps = nsy_env::kConverterRate / epoch.setup.symbol_rate;
+    return static_cast<double>(beats - epoch.start_beats) * nsy_env::kSamplesPerBeat / sps;
+  }
+
+  void finish_models(nsy_cmp::Tally& tally) {
+    std::printf(
+        "     model comparison: each unit model takes the cfg, ctl and fade values that nsy_csr and nsy_sup\n"
+        "     present at its ports and the cross-unit feedback nets of the block. Data inputs are chained.\n");
+    owed(ain_board_, model_.ain_expected, tally);
+    owed(ddc_board_, model_.ddc_expected, tally);
+    owed(pol_board_, model_.pol_expected, tally);
+    owed(tr_board_, model_.tr_expected, tally);
+    owed(eq_board_, model_.eq_expected, tally);
+    owed(cfe_board_, model_.cfe_expected, tally);
+    owed(cpe_board_, model_.cpe_expected, tally);
+    owed(fsy_board_, model_.fsy_expected, tally);
+    if (model_.codewords().size() > 4)
+      llr_board_.error(std::to_string(model_.codewords().size()) + " model codewords never delivered at the end");
+    llr_board_.finish(tally);
+    if (model_.starved()) tally.fail("model chain: " + model_.starved_text());
+  }
+
+  void report_every(uint64_t cycles) { report_every_ = cycles; }
+  long bit_errors() const { return bit_errors_; }
+  long bits_compared() const { return bits_compared_; }
+  long track_errors() const { return track_errors_; }
+  long track_bits() const { return track_bits_; }
+  long track_zeros() const { return track_zeros_; }
+  int apb_failures() const { return apb_failures_; }
+  long stream_errors() const { return stream_errors_; }
+  long frame_errors() const { return frame_errors_; }
+  long numbering_errors() const { return numbering_errors_; }
+  uint64_t adc_beats() const { return adc_beats_; }
+  const std::vector<uint64_t>& slips() const { return slip_beats_; }
+  const std::vector<bool>& slips_tracking() const { return slip_tracking_; }
+  uint64_t last_axis_cycle() const { return last_axis_cycle_; }
+
+ private:
+  void drive() {
+    const double density = epochs_.back()->setup.density;
+    const bool valid = uniform() < density;
+    top_.adc_valid = valid;
+    if (valid) {
+      ++adc_beats_;
+      channel_->next_beat(adc_beat_);
+      uint32_t words[nsy_env::kAdcWords];
+      nsy_env::Channel::pack(adc_beat_, words);
+      for (int word = 0; word < nsy_env::kAdcWords; ++word) top_.adc_data[word] = words[word];
+    }
+    top_.m_axis_tready = uniform() < epochs_.back()->setup.ready;
+  }
+
+  double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
+
+  template <class Beat, class Port>
+  void seen(nsy_cmp::Scoreboard<Beat>& board, std::deque<Beat>& expected, bool valid, const Port& port) {
+    if (!valid) return;
+    if (!expected.empty()) {
+      board.expect(expected.front());
+      expected.pop_front();
+    }
+    board.seen(from_port<Beat>(port));
+  }
+
+  template <class Beat>
+  void owed(nsy_cmp::Scoreboard<Beat>& board, const std::deque<Beat>& expected, nsy_cmp::Tally& tally) {
+    const std::size_t in_flight = 64;
+    if (expected.size() > in_flight)
+      board.error(std::to_string(expected.size()) + " model beats never seen from the block at the end");
+    board.finish(tally);
+  }
+
+
+  TopControls controls() const {
+    TopControls c;
+    c.mode = static_cast<Mode>(PROBE(mode));
+    c.fade = from_port<Fade>(PROBE(fade));
+    for (unsigned lane = 0; lane < ADC_LANES; ++lane) c.ain_cfg.deskew[lane] = PROBE(ain_deskew)[lane];
+    c.ain_cfg.dc_shift = PROBE(ain_dc_shift);
+    for (unsigned stream = 0; stream < STREAMS; ++stream) {
+      c.ain_cfg.iq_gain[stream] = static_cast<int16_t>(PROBE(ain_iq_gain)[stream]);
+      c.ain_cfg.iq_phase[stream] = static_cast<int16_t>(PROBE(ain_iq_phase)[stream]);
+    }
+    c.ain_cfg.agc_en = PROBE(ain_agc_en);
+    c.ain_cfg.agc_target = PROBE(ain_agc_target);
+    c.ain_cfg.agc_attack = PROBE(ain_agc_attack);
+    c.ain_cfg.agc_decay = PROBE(ain_agc_decay);
+    c.ain_ctl.flush = PROBE(ain_flush);
+    c.ain_ctl.hold = PROBE(ain_hold);
+
+    c.ddc_cfg.dec_log2 = PROBE(ddc_dec_log2);
+    c.ddc_ctl.flush = PROBE(ddc_flush);
+    c.ddc_ctl.freq_load = PROBE(ddc_freq_load);
+    c.ddc_ctl.freq = PROBE(ddc_freq);
+
+    c.pol_cfg.acc_log2 = PROBE(pol_acc_log2);
+    c.pol_cfg.acc_stride = PROBE(pol_acc_stride);
+    c.pol_cfg.lpf_shift = PROBE(pol_lpf_shift);
+    c.pol_cfg.alpha_min = PROBE(pol_alpha_min);
+    c.pol_ctl.flush = PROBE(pol_flush);
+    c.pol_ctl.freeze = PROBE(pol_freeze);
+
+    c.tr_cfg.step_nominal = PROBE(tr_step_nominal);
+    c.tr_cfg.step_recip = PROBE(tr_step_recip);
+    c.tr_cfg.kp_acq = PROBE(tr_kp_acq);
+    c.tr_cfg.ki_acq = PROBE(tr_ki_acq);
+    c.tr_cfg.kp_trk = PROBE(tr_kp_trk);
+    c.tr_cfg.ki_trk = PROBE(tr_ki_trk);
+    c.tr_cfg.lw_shift = PROBE(tr_lw_shift);
+    c.tr_ctl.flush = PROBE(tr_flush);
+    c.tr_ctl.track = PROBE(tr_track);
+    c.tr_ctl.holdover = PROBE(tr_holdover);
+
+    c.eq_cfg.cma_step = PROBE(eq_cma_step);
+    c.eq_cfg.cma_decim = PROBE(eq_cma_decim);
+    c.eq_cfg.cma_lane = PROBE(eq_cma_lane);
+    c.eq_cfg.dd_step = PROBE(eq_dd_step);
+    c.eq_cfg.dd_decim = PROBE(eq_dd_decim);
+    c.eq_ctl.flush = PROBE(eq_flush);
+    c.eq_ctl.cma_en = PROBE(eq_cma_en);
+    c.eq_ctl.dd_en = PROBE(eq_dd_en);
+    c.eq_ctl.freeze = PROBE(eq_freeze);
+    c.eq_ctl.ortho = PROBE(eq_ortho);
+    c.eq_map = from_port<EqMap>(PROBE(eq_map));
+
+    c.cfe_cfg.win_log2 = PROBE(cfe_win_log2);
+    c.cfe_cfg.lpf_shift = PROBE(cfe_lpf_shift);
+    c.cfe_cfg.kf = PROBE(cfe_kf);
+    c.cfe_cfg.kr = PROBE(cfe_kr);
+    c.cfe_cfg.front_scale = PROBE(cfe_front_scale);
+    c.cfe_ctl.flush = PROBE(cfe_flush);
+    c.cfe_ctl.loop_en = PROBE(cfe_loop_en);
+    c.cfe_ctl.holdover = PROBE(cfe_holdover);
+    c.cfe_ctl.front_step = PROBE(cfe_front_step);
+
+    c.cpe_cfg.win_len = PROBE(cpe_win_len);
+    c.cpe_cfg.pilots_on = PROBE(cpe_pilots_on);
+    c.cpe_cfg.pilot_spacing = PROBE(cpe_pilot_spacing);
+    c.cpe_flush = PROBE(cpe_flush);
+    c.cpe_amb = from_port<FsyCpeAmb>(PROBE(cpe_amb));
+
+    c.fsy_cfg.frame_len = PROBE(fsy_frame_len);
+    c.fsy_cfg.thresh_mult = PROBE(fsy_thresh_mult);
+    c.fsy_cfg.verify_win = PROBE(fsy_verify_win);
+    c.fsy_cfg.pattern_a = PROBE(fsy_pattern_a);
+    c.fsy_cfg.pattern_b = PROBE(fsy_pattern_b);
+    c.fsy_cfg.pilots_on = PROBE(fsy_pilots_on);
+    c.fsy_cfg.pilot_spacing = PROBE(fsy_pilot_spacing);
+    c.fsy_cfg.miss_limit = PROBE(fsy_miss_limit);
+    c.fsy_cfg.map_lead = PROBE(fsy_map_lead);
+    c.fsy_ctl.flush = PROBE(fsy_flush);
+    c.fsy_ctl.hold = PROBE(fsy_hold);
+
+    c.llr_cfg.n_cw = PROBE(llr_n_cw);
+    c.llr_cfg.noise_shift = PROBE(llr_noise_shift);
+    c.llr_cfg.pilots_on = PROBE(llr_pilots_on);
+    c.llr_cfg.pilot_spacing = PROBE(llr_pilot_spacing);
+    c.llr_flush = PROBE(llr_flush);
+    return c;
+  }
+
+  // every cycle before the edge, with the values the units sample at that edge
+  void monitor() {
+    const bool in_reset = !PROBE(rst_sync_n);
+    fsy_valid_now_ = !in_reset && PROBE(fsy_valid);
+    FrmBeat frm;
+    if (fsy_valid_now_) {
+      frm = from_port<FrmBeat>(PROBE(fsy_beat));
+      fsy_pos_now_ = frm.frm.pos;
+    }
+    if (!in_reset && PROBE(tr_valid)) {
+      const T2Beat beat = from_port<T2Beat>(PROBE(tr_beat));
+      if (beat.side.slip) {
+        slip_beats_.push_back(adc_beats_);
+        slip_tracking_.push_back(tracking());
+      }
+    }
+    axis_monitor();
+    if (!epochs_.back()->setup.compare_models) return;
+    if (in_reset) {
+      model_.reset();
+      return;
+    }
+
+    // rtl unit outputs against the model beats already produced
+    seen(ain_board_, model_.ain_expected, PROBE(ain_valid), PROBE(ain_beat));
+    seen(ddc_board_, model_.ddc_expected, PROBE(ddc_valid), PROBE(ddc_beat));
+    seen(pol_board_, model_.pol_expected, PROBE(pol_valid), PROBE(pol_beat));
+    seen(tr_board_, model_.tr_expected, PROBE(tr_valid), PROBE(tr_beat));
+    seen(eq_board_, model_.eq_expected, PROBE(eq_valid), PROBE(eq_beat));
+    seen(cfe_board_, model_.cfe_expected, PROBE(cfe_valid), PROBE(cfe_beat));
+    seen(cpe_board_, model_.cpe_expected, PROBE(cpe_valid), PROBE(cpe_beat));
+    seen(fsy_board_, model_.fsy_expected, PROBE(fsy_valid), PROBE(fsy_beat));
+
+    std::array<bool, TOP_UNITS> input_valid{};
+    input_valid[top_ain] = top_.adc_valid;
+    input_valid[top_ddc] = PROBE(ain_valid);
+    input_valid[top_pol] = PROBE(ddc_valid);
+    input_valid[top_tr] = PROBE(pol_valid);
+    input_valid[top_eq] = PROBE(tr_valid);
+    input_valid[top_cfe] = PROBE(eq_valid);
+    input_valid[top_cpe] = PROBE(cfe_valid);
+    input_valid[top_fsy] = PROBE(cpe_valid);
+    input_valid[top_llr] = PROBE(fsy_valid);
+    AdcBeat adc;
+    if (top_.adc_valid) adc = from_port<AdcBeat>(top_.adc_data);
+    model_.cycle(controls(), input_valid, adc);
+  }
+
+  // codewords as the sink takes them
+  void axis_monitor() {
+    if (!top_.m_axis_tvalid || !top_.m_axis_tready || !PROBE(rst_sync_n)) return;
+    last_axis_cycle_ = bench_.cycle();
+    LlrBeat beat;
+    for (unsigned i = 0; i < LLR_PER_BEAT; ++i) {
+      const unsigned bit = LLR_W * i;
+      uint32_t raw = 0;
+      for (unsigned k = 0; k < LLR_W; ++k) raw |= ((top_.m_axis_tdata[(bit + k) / 32] >> ((bit + k) % 32)) & 1u) << k;
+      beat.llr[i] = static_cast<int8_t>(to_signed(raw, LLR_W));
+    }
+    beat.cw_start = top_.m_axis_tuser & 1u;
+    beat.erasure = (top_.m_axis_tuser >> 1) & 1u;
+    beat.fnum = static_cast<uint32_t>(top_.m_axis_tuser >> 2);
+    beat.last = top_.m_axis_tlast;
+
+    if (partial_.empty() != beat.cw_start) stream_error("codeword start flag out of place");
+    if (partial_.empty()) cw_epoch_ = epoch_for(beat.fnum);
+    const uint32_t beats_per_cw = epochs_[cw_epoch_]->setup.n_cw / LLR_PER_BEAT;
+    if (!partial_.empty() && beat.fnum != partial_.front().fnum) stream_error("frame number changed inside a codeword");
+    bool erased = false;
+    for (int8_t llr : beat.llr) erased |= llr == 0;
+    if (beat.erasure && !erased) stream_error("tuser erasure bit set on a beat without a zero LLR");
+    partial_.push_back(beat);
+    if (partial_.size() > beats_per_cw) stream_error("codeword longer than N_cw without tlast");
+    if (!beat.last) return;
+    if (partial_.size() != beats_per_cw) stream_error("tlast before the end of the codeword");
+    codeword(partial_, cw_epoch_);
+    partial_.clear();
+  }
+
+  // The output moves on to the next epoch at the first codeword whose frame number does not
+  // continue the current epoch, because the retune flush restarts the numbering.
+  std::size_t epoch_for(uint32_t fnum) {
+    Epoch& current = *epochs_[out_epoch_];
+    if (out_epoch_ + 1 < epochs_.size() && current.fnum_valid && fnum != current.current_fnum &&
+        fnum != current.current_fnum + 1) {
+      const Epoch& next = *epochs_[out_epoch_ + 1];
+      cuts_.push_back({current.last_tail_zeros, current.last_tail_flagged, current.last_full,
+                       epochs_[out_epoch_]->setup.n_cw, fnum,
+                       symbols_since(next, adc_beats_) / static_cast<double>(next.setup.frame_len)});
+      if (!early_.empty()) std::printf("     %zu unmatched codewords left at the end of an epoch\n", early_.size());
+      early_.clear();
+      ++out_epoch_;
+    }
+    return out_epoch_;
+  }
+
+  void stream_error(const char* what) {
+    if (stream_errors_++ < 5)
+      std::printf("FAIL: AXI4-Stream codeword rule at cycle %llu: %s\n", static_cast<unsigned long long>(bench_.cycle()),
+                  what);
+  }
+
+  void codeword(const Codeword& cw, std::size_t index) {
+    Epoch& e = *epochs_[index];
+    ++e.codewords;
+    const uint32_t fnum = cw.front().fnum;
+    const uint32_t per_frame = e.tx->codewords_per_frame(e.setup.n_cw);
+
+    // frame numbers continuous within an epoch, codewords counted within each frame
+    if (!e.fnum_valid) e.first_fnum = fnum;
+    if (e.fnum_valid && fnum != e.current_fnum) {
+      if (fnum != e.current_fnum + 1) {
+        ++numbering_errors_;
+        frame_error("frame number jumped from " + std::to_string(e.current_fnum) + " to " + std::to_string(fnum));
+      }
+      if (e.offset_valid && e.cw_index == per_frame) ++e.frames_complete;
+      else if (e.offset_valid) frame_error("frame " + std::to_string(e.current_fnum) + " delivered " +
+                                           std::to_string(e.cw_index) + " codewords");
+      e.cw_index = 0;
+    }
+    e.current_fnum = fnum;
+    e.fnum_valid = true;
+    const uint32_t cw_index = e.cw_index++;
+
+    // trailing erasures, for the flush rule
+    std::vector<int> llrs;
+    for (const LlrBeat& beat : cw)
+      for (int8_t llr : beat.llr) llrs.push_back(llr);
+    long tail = 0;
+    while (tail < static_cast<long>(llrs.size()) && llrs[llrs.size() - 1 - tail] == 0) ++tail;
+    bool flagged = true;
+    for (std::size_t beat = 0; beat < cw.size(); ++beat)
+      if ((beat + 1) * LLR_PER_BEAT > llrs.size() - tail && !cw[beat].erasure) flagged = false;
+    e.last_tail_zeros = tail;
+    e.last_tail_flagged = flagged;
+    e.last_full = cw.size() == e.setup.n_cw / LLR_PER_BEAT && cw.back().last;
+
+    if (e.setup.compare_models) compare_codeword(cw);
+
+    // hard decisions of the non-erased LLRs against the transmitted bits
+    const bool tracking_now = index + 1 < epochs_.size() || PROBE(sup_state) == kSupTrack;
+    if (!e.offset_valid) {
+      long best_errors = -1;
+      long best_offset = 0;
+      for (uint32_t frame = 0; frame + 1 < e.tx->frames_started(); ++frame) {
+        const long errors = count_errors(e, llrs, frame, cw_index, nullptr);
+        if (errors >= 0 && (best_errors < 0 || errors < best_errors)) {
+          best_errors = errors;
+          best_offset = static_cast<long>(frame) - static_cast<long>(fnum);
+        }
+      }
+      long decided = 0;
+      for (int llr : llrs) decided += llr != 0;
+      if (best_errors < 0 || decided < static_cast<long>(e.setup.n_cw) / 2 || best_errors > decided / 8) {
+        early_.push_back({fnum, cw_index, llrs, tracking_now});
+        return;
+      }
+      e.frame_offset = best_offset;
+      e.offset_valid = true;
+      std::printf("     first matched codeword of epoch %zu: frame %u index %u is transmitted frame %ld, "
+                  "%zu earlier codewords\n",
+                  index, fnum, cw_index, static_cast<long>(fnum) + e.frame_offset, early_.size());
+      for (const Early& early : early_) check_bits(e, early.fnum, early.index, early.llrs, early.tracking);
+      early_.clear();
+    }
+    check_bits(e, fnum, cw_index, llrs, tracking_now);
+  }
+
+  void check_bits(Epoch& e, uint32_t fnum, uint32_t index, const std::vector<int>& llrs, bool tracking_now) {
+    const long frame = static_cast<long>(fnum) + e.frame_offset;
+    long compared = 0;
+    const long errors = frame >= 0 ? count_errors(e, llrs, static_cast<uint32_t>(frame), index, &compared) : -1;
+    if (errors < 0) {
+      frame_error("codeword " + std::to_string(index) + " of frame " + std::to_string(fnum) +
+                  " has no transmitted counterpart");
+      return;
+    }
+    if (errors > 0 && error_reports_++ < 5)
+      std::printf("     %ld bit errors in codeword %u of frame %u (transmitted frame %ld)%s\n", errors, index, fnum,
+                  frame, tracking_now ? " in SUP_TRACK" : "");
+    const long zeros = static_cast<long>(llrs.size()) - compared;
+    bit_errors_ += errors;
+    bits_compared_ += compared;
+    if (tracking_now) {
+      e.track_errors += errors;
+      e.track_bits += compared;
+      track_errors_ += errors;
+      track_bits_ += compared;
+      track_zeros_ += zeros;
+    }
+
+    // first frame delivered whole, every decision right and at most 1 % erased
+    Epoch::FrameTally& tally = e.frames[fnum];
+    ++tally.codewords;
+    tally.errors += errors;
+    tally.zeros += zeros;
+    const uint32_t per_frame = e.tx->codewords_per_frame(e.setup.n_cw);
+    if (!e.good_frame && tally.codewords == per_frame && tally.errors == 0 &&
+        tally.zeros * 100 <= static_cast<long>(per_frame * e.setup.n_cw)) {
+      e.good_frame = true;
+      e.good_beats = adc_beats_;
+      e.good_cycle = bench_.cycle();
+    }
+  }
+
+  long count_errors(const Epoch& e, const std::vector<int>& llrs, uint32_t frame, uint32_t index,
+                    long* compared) const {
+    const uint32_t n_cw = e.setup.n_cw;
+    if (frame >= e.tx->frames_started() || index >= e.tx->codewords_per_frame(n_cw)) return -1;
+    if (e.tx->frame_bits(frame).size() < (index + 1) * static_cast<size_t>(n_cw)) return -1;
+    const std::vector<uint8_t> bits = e.tx->codeword_bits(frame, n_cw, index);
+    long errors = 0;
+    long count = 0;
+    for (size_t i = 0; i < llrs.size() && i < bits.size(); ++i) {
+      if (llrs[i] == 0) continue;
+      ++count;
+      errors += (llrs[i] < 0) != (bits[i] != 0);
+    }
+    if (compared) *compared = count;
+    return errors;
+  }
+
+  void frame_error(const std::string& what) {
+    if (frame_errors_++ < 5) std::printf("FAIL: %s\n", what.c_str());
+  }
+
+  // delivered codewords follow the model's committed codewords, dropped ones skipped
+  void compare_codeword(const Codeword& cw) {
+    std::deque<Codeword>& reference = model_.codewords();
+    if (reference.empty()) {
+      llr_board_.error("codeword delivered with none committed by the model");
+      return;
+    }
+    std::size_t skip = 0;
+    while (skip < reference.size() && !(reference[skip] == cw)) ++skip;
+    if (skip == reference.size()) skip = 0;
+    const uint32_t drops = PROBE(llr_drop_count);
+    if (skip > 0 && drops_seen_ + skip > drops) llr_board_.error("codewords skipped without a drop at the output FIFO");
+    drops_seen_ += static_cast<uint32_t>(skip);
+    const Codeword& want = reference[skip];
+    for (std::size_t beat = 0; beat < cw.size(); ++beat) {
+      if (beat < want.size()) llr_board_.expect(want[beat]);
+      llr_board_.seen(cw[beat]);
+    }
+    reference.erase(reference.begin(), reference.begin() + static_cast<std::ptrdiff_t>(skip) + 1);
+  }
+
+  struct Early {
+    uint32_t fnum;
+    uint32_t index;
+    std::vector<int> llrs;
+    bool tracking;
+  };
+
+ public:
+  // the last codeword of an epoch as delivered, and the first frame number after it
+  struct Cut {
+    long tail_zeros;
+    bool tail_flagged;
+    bool full;
+    uint32_t n_cw;
+    uint32_t next_fnum;
+    double frames_elapsed;
+  };
+  const std::vector<Cut>& cuts() const { return cuts_; }
+
+ private:
+  Bench& bench_;
+  Vnsy_top& top_;
+  std::mt19937_64 rng_;
+  std::vector<std::unique_ptr<Epoch>> epochs_;
+  std::unique_ptr<nsy_env::Channel> channel_;
+  nsy_env::AdcBeat adc_beat_{};
+  Top model_;
+  nsy_cmp::Scoreboard<SmpBeat> ain_board_;
+  nsy_cmp::Scoreboard<SmpBeat> ddc_board_;
+  nsy_cmp::Scoreboard<SmpBeat> pol_board_;
+  nsy_cmp::Scoreboard<T2Beat> tr_board_;
+  nsy_cmp::Scoreboard<SymBeat> eq_board_;
+  nsy_cmp::Scoreboard<SymBeat> cfe_board_;
+  nsy_cmp::Scoreboard<SymBeat> cpe_board_;
+  nsy_cmp::Scoreboard<FrmBeat> fsy_board_;
+  nsy_cmp::Scoreboard<LlrBeat> llr_board_;
+
+  uint64_t adc_beats_ = 0;
+  bool fsy_valid_now_ = false;
+  uint32_t fsy_pos_now_ = 0;
+  std::vector<uint64_t> slip_beats_;
+  std::vector<bool> slip_tracking_;
+  Codeword partial_;
+  std::size_t cw_epoch_ = 0;
+  std::size_t out_epoch_ = 0;
+  std::vector<Cut> cuts_;
+  long bit_errors_ = 0;
+  long bits_compared_ = 0;
+  long track_errors_ = 0;
+  long track_bits_ = 0;
+  long track_zeros_ = 0;
+  long stream_errors_ = 0;
+  long frame_errors_ = 0;
+  long numbering_errors_ = 0;
+  uint32_t drops_seen_ = 0;
+  std::vector<Early> early_;
+  long error_reports_ = 0;
+  int apb_failures_ = 0;
+  uint64_t report_every_ = 0;
+  uint64_t last_axis_cycle_ = 0;
+};
+
+// sps at nsy_tr for the rate of each decimation band, 2 to 4 and none at an exact band edge
+constexpr double kBandSps[7] = {4.0, 3.0, 2.5, 3.5, 2.25, 3.75, 4.0};
+
+double band_rate(unsigned dec_log2) {
+  return nsy_env::kConverterRate / (static_cast<double>(1u << dec_log2) * kBandSps[dec_log2]);
+}
+
+// a random clock offset within +-50 ppm and carrier offset within +-Rs/5, from the seed
+RangeSetup random_setup(uint64_t seed, double rate, unsigned dec_log2) {
+  RangeSetup setup;
+  std::mt19937_64 rng(seed * 0x9e3779b97f4a7c15ULL + dec_log2);
+  std::uniform_real_distribution<double> unit(-1.0, 1.0);
+  setup.seed = seed;
+  setup.symbol_rate = rate;
+  setup.dec_log2 = dec_log2;
+  setup.ppm = 50.0 * unit(rng);
+  setup.carrier_hz = rate / 5.0 * unit(rng);
+  return setup;
+}
+
+// acquisition limit of the requirements, in symbols
+double acquisition_limit(const RangeSetup& setup) { return 2.0 * setup.frame_len + 65536.0; }
+
+// cycles to cover the acquisition limit at the setup's rate and converter word density
+long limit_cycles(const RangeSetup& setup) {
+  const double sps = nsy_env::kConverterRate / setup.symbol_rate;
+  return static_cast<long>(acquisition_limit(setup) * sps / nsy_env::kSamplesPerBeat / setup.density);
+}
+
+void describe(const RangeSetup& setup, const char* what) {
+  std::printf("     %s: SP-BPSK %.4g MBaud, D = %u (%.3f samples per symbol at nsy_tr), %+.1f ppm, carrier %+.3f MHz "
+              "(%+.3f Rs)%s, Es/N0 %.1f dB, frame %u, N_cw %u\n",
+              what, setup.symbol_rate / 1e6, 1u << setup.dec_log2,
+              nsy_env::kConverterRate / setup.symbol_rate / (1u << setup.dec_log2), setup.ppm, setup.carrier_hz / 1e6,
+              setup.carrier_hz / setup.symbol_rate, setup.doppler_hz_per_s != 0.0 ? " ramping" : "", setup.esn0_db,
+              setup.frame_len, setup.n_cw);
+}
+
+// first good frame of the current epoch against the limit, printed either way
+bool acquisition_figure(RangeChain& chain, Score* score) {
+  Epoch& e = chain.epoch();
+  const double limit = acquisition_limit(e.setup);
+  char text[240];
+  if (!e.good_frame) {
+    std::snprintf(text, sizeof(text),
+                  "MISS: no good frame within %.0f symbols of the start (limit %.0f symbols) at %.4g MBaud, D = %u",
+                  chain.symbols_since(e, chain.adc_beats()), limit, e.setup.symbol_rate / 1e6, 1u << e.setup.dec_log2);
+    std::printf("     %s\n", text);
+    if (score) score->check(false, text);
+    return false;
+  }
+  const double symbols = chain.symbols_since(e, e.good_beats);
+  const bool met = symbols <= limit;
+  std::snprintf(text, sizeof(text),
+                "%sfirst good frame %.0f symbols (%.1f us, %llu cycles) after the start at %.4g MBaud, D = %u, "
+                "limit %.0f symbols",
+                met ? "" : "MISS: ", symbols, symbols / e.setup.symbol_rate * 1e6,
+                static_cast<unsigned long long>(e.good_cycle - e.start_cycle), e.setup.symbol_rate / 1e6,
+                1u << e.setup.dec_log2, limit);
+  std::printf("     %s\n", text);
+  if (score) score->check(met, text);
+  return met;
+}
+
+void check_lock(RangeChain& chain, Score& score, unsigned frames_wanted, const char* when) {
+  const uint32_t fsy = chain.read(NSY_FSY_STATUS_OFFSET);
+  const uint32_t state = chain.read(NSY_SUP_STATE_OFFSET);
+  char text[200];
+  std::snprintf(text, sizeof(text), "%s: frame lock, FSY_STATUS 0x%08x, SUP_STATE 0x%08x", when, fsy, state);
+  std::printf("     %s\n", text);
+  score.check((fsy & NSY_FSY_STATUS_LOCKED_MASK) && (state & NSY_SUP_STATE_STATE_MASK) == kSupTrack, text);
+  std::snprintf(text, sizeof(text), "%s: %u whole frames delivered and matched (at least %u), %ld codewords", when,
+                chain.epoch().frames_complete, frames_wanted, chain.epoch().codewords);
+  std::printf("     %s\n", text);
+  score.check(chain.epoch().frames_complete >= frames_wanted, text);
+}
+
+void check_decisions(RangeChain& chain, Score& score) {
+  char text[200];
+  std::snprintf(text, sizeof(text), "bit errors in SUP_TRACK %ld in %ld hard decisions (%ld zero LLRs); %ld in %ld overall",
+                chain.track_errors(), chain.track_bits(), chain.track_zeros(), chain.bit_errors(),
+                chain.bits_compared());
+  std::printf("     %s\n", text);
+  score.check(chain.track_bits() > 0 && chain.track_errors() == 0, text);
+}
+
+void check_common(RangeChain& chain, Bench& bench, Score& score, nsy_cmp::Tally* tally) {
+  if (tally) chain.finish_models(*tally);
+  score.check(bench.axis_errors() == 0, "AXI4-Stream beats stay stable while stalled");
+  score.check(chain.stream_errors() == 0, "AXI4-Stream codeword start, tlast and length");
+  score.check(chain.frame_errors() == 0, "frame numbers continuous with whole frames of codewords");
+  score.check(chain.apb_failures() == 0, "every status read completed");
+  char text[120];
+  std::snprintf(text, sizeof(text), "bound checker assertions: %d cycles with a failure", bench.assertion_failures());
+  score.check(bench.assertion_failures() == 0, text);
+}
+
+int finish(Score& score, nsy_cmp::Tally& tally, Bench& bench, std::chrono::steady_clock::time_point start) {
+  std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}
+
+// one rate of a decimation band from cold: range-dec LOG2 SEED [MAX_CYCLES]
+int run_dec(unsigned dec_log2, uint64_t seed, long max_cycles) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  RangeSetup setup = random_setup(seed, band_rate(dec_log2), dec_log2);
+  describe(setup, "from cold");
+  Bench bench(seed, false);
+  RangeChain chain(setup, bench);
+  chain.report_every(max_cycles / 20);
+  score.check(chain.cold(setup), "APB programming of mode and settings");
+  chain.run_until(max_cycles, [&] { return chain.tracking() && chain.epoch().frames_complete >= 3; });
+  check_lock(chain, score, 3, "after acquisition");
+  check_decisions(chain, score);
+  acquisition_figure(chain, nullptr);
+  check_common(chain, bench, score, &tally);
+  return finish(score, tally, bench, start);
+}
+
+// 3.6 GBaud at +-50 ppm, slip gate drops counted against the rate: range-slip PPM SEED CYCLES
+int run_slip(double ppm, uint64_t seed, long cycles) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  RangeSetup setup = random_setup(seed, 3.6e9, 0);
+  setup.ppm = ppm;
+  setup.density = 1.0;
+  describe(setup, "slip gate");
+  Bench bench(seed, false);
+  RangeChain chain(setup, bench);
+  chain.report_every(20000);
+  score.check(chain.cold(setup), "APB programming of mode and settings");
+  chain.run_until(120000, [&] { return chain.tracking() && chain.epoch().frames_complete >= 2; });
+  check_lock(chain, score, 2, "after acquisition");
+  const uint64_t from_beats = chain.adc_beats();
+  const std::size_t from_slips = chain.slips().size();
+  chain.run_until(cycles, [] { return false; });
+  check_lock(chain, score, 2, "at the end");
+  const uint64_t beats = chain.adc_beats() - from_beats;
+
+  // drops flagged at the nsy_tr output and counted in the registers
+  const uint32_t slip_count = chain.read(NSY_TR_SLIP_COUNT_OFFSET);
+  bench.apb().write(NSY_COMMAND_OFFSET, NSY_COMMAND_SNAPSHOT_MASK);
+  const uint32_t gate_drops = chain.read(NSY_STAT_GATE_DROPS_OFFSET);
+  const long flagged = static_cast<long>(chain.slips().size());
+  const long flagged_after = flagged - static_cast<long>(from_slips);
+  char text[240];
+  std::snprintf(text, sizeof(text), "slip flags at the nsy_tr output %ld (%ld after lock over %llu converter beats), "
+                "TR_SLIP_COUNT %u, STAT_GATE_DROPS %u",
+                flagged, flagged_after, static_cast<unsigned long long>(beats), slip_count, gate_drops);
+  std::printf("     %s\n", text);
+
+  // one 16-sample drop each time the excess of T/2 outputs reaches 16 slots
+  const double excess = 16.0 * ppm * 1e-6;
+  if (ppm > 0.0) {
+    const double interval = 16.0 / excess;
+    const double expected = static_cast<double>(beats) / interval;
+    std::printf("     expected one drop in %.0f converter beats, %.2f over the tracking run\n", interval, expected);
+    score.check(flagged_after >= std::floor(expected) - 1 && flagged_after <= std::ceil(expected) + 1, text);
+    std::vector<uint64_t> tracked;
+    for (std::size_t i = 0; i < chain.slips().size(); ++i)
+      if (chain.slips_tracking()[i] && chain.slips()[i] >= from_beats) tracked.push_back(chain.slips()[i]);
+    if (tracked.size() >= 2) {
+      const double mean = static_cast<double>(tracked.back() - tracked.front()) / static_cast<double>(tracked.size() - 1);
+      std::snprintf(text, sizeof(text), "mean spacing of %zu drops in SUP_TRACK %.0f converter beats, %.0f +-5 %%",
+                    tracked.size(), mean, interval);
+      std::printf("     %s\n", text);
+      score.check(std::fabs(mean - interval) <= 0.05 * interval, text);
+    } else {
+      std::snprintf(text, sizeof(text), "%zu drops in SUP_TRACK, at least 2 needed to measure their spacing",
+                    tracked.size());
+      score.check(false, text);
+    }
+    std::snprintf(text, sizeof(text), "TR_SLIP_COUNT %u and STAT_GATE_DROPS %u against %ld flags", slip_count,
+                  gate_drops, flagged);
+    score.check(slip_count >= flagged && slip_count <= flagged + 1 && gate_drops >= flagged &&
+                    gate_drops <= flagged + 1,
+                text);
+    std::snprintf(text, sizeof(text), "slipped symbols erased: %ld zero LLRs in SUP_TRACK with %zu drops",
+                  chain.track_zeros(), tracked.size());
+    score.check(tracked.empty() || chain.track_zeros() >= 8, text);
+  } else {
+    score.check(flagged == 0 && slip_count == 0 && gate_drops == 0, text);
+  }
+  check_decisions(chain, score);
+  check_common(chain, bench, score, &tally);
+  return finish(score, tally, bench, start);
+}
+
+// retunes under traffic, each cutting a codeword: range-retune SEED
+int run_retune(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  RangeSetup first;
+  first.seed = seed;
+  first.ppm = 30.0;
+  RangeSetup format = first;
+  format.frame_len = 2048;
+  format.n_cw = 512;
+  format.carrier_hz = -first.symbol_rate / 6.0;
+  RangeSetup rate = format;
+  rate.symbol_rate = 2.0e9;
+  rate.ppm = -40.0;
+  rate.carrier_hz = rate.symbol_rate / 7.0;
+  RangeSetup decimation = rate;
+  decimation.symbol_rate = band_rate(1);
+  decimation.dec_log2 = 1;
+  decimation.carrier_hz = -decimation.symbol_rate / 5.5;
+  decimation.frame_len = 1024;
+  decimation.n_cw = 256;
+  struct Step {
+    const char* name;
+    RangeSetup setup;
+  };
+  const std::vector<Step> steps = {{"frame length and codeword length", format},
+                                   {"symbol rate", rate},
+                                   {"decimation and symbol rate", decimation}};
+  describe(first, "from cold");
+  Bench bench(seed, false);
+  RangeChain chain(first, bench);
+  chain.report_every(10000);
+  score.check(chain.cold(first), "APB programming of mode and settings");
+  chain.run_until(60000, [&] { return chain.tracking() && chain.epoch().frames_complete >= 3; });
+  check_lock(chain, score, 3, "after the cold acquisition");
+
+  for (const Step& step : steps) {
+    // the retune lands inside the first codeword of a frame
+    const uint32_t n_cw = chain.epoch().setup.n_cw;
+    uint32_t pos = 0;
+    describe(step.setup, "retune to");
+    score.check(chain.program_mode(step.setup), "APB programming of the pending mode registers");
+    chain.run_until(20000, [&] { return chain.tracking() && chain.fsy_pos(pos) && pos >= 96 && pos < 64 + n_cw / 2; });
+    std::printf("     retune of the %s with nsy_fsy at frame position %u\n", step.name, pos);
+    const std::size_t cuts_before = chain.cuts().size();
+    score.check(chain.retune(step.setup), "APB programming of the retune");
+    const uint64_t retune_cycle = bench.cycle();
+    chain.run_until(120000, [&] { return chain.tracking() && chain.epoch().frames_complete >= 2; });
+    char text[240];
+    std::snprintf(text, sizeof(text), "after the retune of the %s", step.name);
+    check_lock(chain, score, 2, text);
+    std::snprintf(text, sizeof(text), "output flowing after the retune of the %s: last beat taken %llu cycles before the end",
+                  step.name, static_cast<unsigned long long>(bench.cycle() - chain.last_axis_cycle()));
+    score.check(chain.last_axis_cycle() > retune_cycle && bench.cycle() - chain.last_axis_cycle() < 2000, text);
+    if (chain.cuts().size() == cuts_before) {
+      std::snprintf(text, sizeof(text), "retune of the %s: the output never moved on to the new frame numbering",
+                    step.name);
+      score.check(false, text);
+      continue;
+    }
+    const RangeChain::Cut& cut = chain.cuts().back();
+    std::snprintf(text, sizeof(text), "retune of the %s: codeword open at the flush delivered with %u LLRs and tlast, "
+                  "%ld trailing zero LLRs (at least 32), erasure bit on their beats",
+                  step.name, cut.n_cw, cut.tail_zeros);
+    std::printf("     %s%s\n", text, cut.full && cut.tail_flagged ? "" : " - not so");
+    score.check(cut.full && cut.tail_zeros >= 32 && cut.tail_flagged, text);
+    // the flush restarts the numbering at 0, so the first number delivered counts the frames
+    // that nsy_fsy numbered before nsy_llr left its flush
+    std::snprintf(text, sizeof(text), "retune of the %s: frame numbering restarted, first number %u with %.1f frames "
+                  "transmitted since the retune", step.name, cut.next_fnum, cut.frames_elapsed);
+    std::printf("     %s\n", text);
+    score.check(cut.next_fnum <= cut.frames_elapsed, text);
+    std::snprintf(text, sizeof(text), "after the retune of the %s: %ld bit errors in SUP_TRACK in %ld hard decisions",
+                  step.name, chain.epoch().track_errors, chain.epoch().track_bits);
+    std::printf("     %s\n", text);
+    acquisition_figure(chain, nullptr);
+  }
+  char text[80];
+  std::snprintf(text, sizeof(text), "frame number jumps within an epoch: %ld", chain.numbering_errors());
+  score.check(chain.numbering_errors() == 0, text);
+  check_decisions(chain, score);
+  check_common(chain, bench, score, &tally);
+  return finish(score, tally, bench, start);
+}
+
+// front NCO above two turns per clock and nsy_tr at 4 samples per symbol: range-wrap SEED
+int run_wrap(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  RangeSetup setup = random_setup(seed, band_rate(0), 0);
+  setup.nco_hz = 1.0e9;
+  setup.carrier_hz += setup.nco_hz;
+  describe(setup, "NCO wrap");
+  std::printf("     NCO_FREQ %.1f MHz, %.2f turns of the front NCO per clock, %.1f turns of the nsy_tr NCO per clock\n",
+              setup.nco_hz / 1e6, 16.0 * setup.nco_hz / nsy_env::kConverterRate,
+              16.0 * setup.symbol_rate / nsy_env::kConverterRate);
+  Bench bench(seed, false);
+  RangeChain chain(setup, bench);
+  chain.report_every(10000);
+  score.check(chain.cold(setup), "APB programming of mode and settings");
+  chain.run_until(80000, [&] { return chain.tracking() && chain.epoch().frames_complete >= 3; });
+  check_lock(chain, score, 3, "after acquisition");
+  check_decisions(chain, score);
+  acquisition_figure(chain, nullptr);
+  check_common(chain, bench, score, &tally);
+  return finish(score, tally, bench, start);
+}
+
+// a carrier ramp through zero in tracking at 28.125 MBaud, D = 64: range-doppler SEED CROSS_US END_US
+int run_doppler(uint64_t seed, double cross_us, double end_us) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  RangeSetup setup = random_setup(seed, band_rate(6), 6);
+  // 2e-6 cycles per symbol squared, the steepest ramp of the nsy_cfe test plan
+  setup.doppler_hz_per_s = 2e-6 * setup.symbol_rate * setup.symbol_rate;
+  setup.carrier_hz = -setup.doppler_hz_per_s * cross_us * 1e-6;
+  describe(setup, "Doppler ramp");
+  std::printf("     ramp %.4g Hz/s through zero at %.0f us, run to %.0f us\n", setup.doppler_hz_per_s, cross_us, end_us);
+  Bench bench(seed, false);
+  RangeChain chain(setup, bench);
+  chain.report_every(50000);
+  score.check(chain.cold(setup), "APB programming of mode and settings");
+  auto time_us = [&] { return static_cast<double>(chain.adc_beats()) * nsy_env::kSamplesPerBeat / nsy_env::kConverterRate * 1e6; };
+  const long cycle_limit = static_cast<long>(end_us * 1e-6 * nsy_env::kConverterRate / nsy_env::kSamplesPerBeat / setup.density) + 1000;
+  chain.run_until(cycle_limit, [&] { return chain.tracking() && chain.epoch().frames_complete >= 1; });
+  const double lock_us = time_us();
+  char text[200];
+  std::snprintf(text, sizeof(text), "SUP_TRACK with a whole frame at %.0f us, before the zero crossing at %.0f us", lock_us,
+                cross_us);
+  std::printf("     %s\n", text);
+  score.check(chain.tracking() && lock_us < cross_us, text);
+  long untracked = 0;
+  chain.run_until(cycle_limit, [&] {
+    untracked += !chain.tracking();
+    return time_us() >= end_us;
+  });
+  std::snprintf(text, sizeof(text), "SUP_TRACK held through the crossing: %ld cycles outside it", untracked);
+  std::printf("     %s\n", text);
+  score.check(untracked == 0, text);
+  const unsigned frames_wanted = static_cast<unsigned>((end_us - lock_us) * 1e-6 * setup.symbol_rate / setup.frame_len) - 2;
+  check_lock(chain, score, frames_wanted, "at the end");
+  check_decisions(chain, score);
+  check_common(chain, bench, score, &tally);
+  return finish(score, tally, bench, start);
+}
+
+// acceptance 3, cold acquisition at every rate point: range-acquire SEED [FIRST LAST]
+int run_acquire(uint64_t seed, unsigned first, unsigned last) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  struct Point {
+    double rate;
+    unsigned dec_log2;
+  };
+  std::vector<Point> points = {{3.6e9, 0}, {2.5e9, 0}};
+  for (unsigned n = 0; n <= 6; ++n) points.push_back({band_rate(n), n});
+  long misses = 0;
+  for (unsigned index = first; index <= last && index < points.size(); ++index) {
+    const auto point_start = std::chrono::steady_clock::now();
+    RangeSetup setup = random_setup(seed + index, points[index].rate, points[index].dec_log2);
+    // the extremes of the range, signs alternating
+    setup.ppm = index % 2 ? -50.0 : 50.0;
+    setup.carrier_hz = (index / 2) % 2 ? -setup.symbol_rate / 5.0 : setup.symbol_rate / 5.0;
+    setup.compare_models = false;
+    setup.density = 1.0;
+    char label[40];
+    std::snprintf(label, sizeof(label), "point %u", index);
+    describe(setup, label);
+    Bench bench(seed + index, false);
+    RangeChain chain(setup, bench);
+    score.check(chain.cold(setup), "APB programming of mode and settings");
+    const long cycles = limit_cycles(setup) * 3 / 2;
+    chain.run_until(cycles, [&] { return chain.epoch().good_frame; });
+    if (!acquisition_figure(chain, &score)) ++misses;
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(point_start));
+  }
+  std::printf("     %ld misses, %.1f s\n", misses, elapsed(start));
+  return score.finish();
+}
+
+}  // namespace
+
+int run_range(int argc, char** argv) {
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
+  const std::string test = argc > 1 ? argv[1] : "";
+  auto number = [&](int index, double otherwise) { return argc > index ? std::atof(argv[index]) : otherwise; };
+  auto seed_at = [&](int index) { return argc > index ? std::strtoull(argv[index], nullptr, 0) : 1ull; };
+  if (test == "range-dec") return run_dec(static_cast<unsigned>(number(2, 6)), seed_at(3), static_cast<long>(number(4, 400000)));
+  if (test == "range-slip") return run_slip(number(2, 50.0), seed_at(3), static_cast<long>(number(4, 90000)));
+  if (test == "range-retune") return run_retune(seed_at(2));
+  if (test == "range-wrap") return run_wrap(seed_at(2));
+  if (test == "range-doppler") return run_doppler(seed_at(2), number(3, 3000.0), number(4, 4500.0));
+  if (test == "range-acquire")
+    return run_acquire(seed_at(2), static_cast<unsigned>(number(3, 0)), static_cast<unsigned>(number(4, 8)));
+  std::printf("unknown test %s\n0 passed, 1 failed\n", test.c_str());
+  return 1;
+}
