@@ -70,6 +70,19 @@ Test targets
      - Acceptance 1, SP-BPSK implementation loss at BER 1e-3, through the RTL
        and through the floating-point chain. ``ACCEPT_MODE=short`` runs fewer
        points and bits.
+   * - ``test-top-range-dec64``, ``test-top-range-slip-fast``,
+       ``test-top-range-slip-slow``, ``test-top-range-retune``,
+       ``test-top-range-wrap``
+     - CI
+     - Run-time range: 28.125 MBaud at D = 64, the slip gate at 3.6 GBaud,
+       retunes under traffic and NCO wrap. See Range tests.
+   * - ``range-long``
+     - outside CI
+     - One rate in each of the bands D = 2 to 32
+       (``test-top-range-dec2`` to ``test-top-range-dec32``), a Doppler ramp
+       through zero at D = 64 (``test-top-range-doppler``) and cold
+       acquisition over the rate range (``test-top-range-acquire``,
+       acceptance 3).
 
 Chain test
 ~~~~~~~~~~
@@ -152,6 +165,110 @@ therefore does not check nsy_sup or nsy_csr themselves, nor the feedback
 values (``cfe_eq_phase``, ``cpe_eq_phase``, ``llr_eq_snr``,
 ``fsy_cpe_timing``) as seen by the receiving unit. The output of
 ``test-top-chain`` states this limit.
+
+Range tests
+~~~~~~~~~~~
+
+The range tests (``dv/top/nsy_tb_range.cpp``) reuse the settings of the chain
+test except for the rate, decimation, offsets and frame format below. The
+timing NCO step, its reciprocal and ``CFE_FRONT_SCALE`` follow from the
+symbol rate and decimation, and ``SUP_SWEEP_STEP`` and ``SUP_SWEEP_SPAN`` are
+scaled from their reset values by the symbol rate over 2.5 GBaud. Clock and
+carrier offsets are drawn from the seed within ±50 ppm and ±Rs/5 unless
+stated. Each rate in a decimation band is chosen for 2 to 4 samples per
+symbol at nsy_tr and is never at a band edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 16 60
+
+   * - D
+     - Symbol rate
+     - Samples per symbol at nsy_tr
+     - Run by
+   * - 1
+     - 1.8 GBaud
+     - 4
+     - ``test-top-range-wrap``, ``test-top-range-acquire``
+   * - 2
+     - 1.2 GBaud
+     - 3
+     - ``test-top-range-dec2``, ``test-top-range-retune``
+   * - 4
+     - 720 MBaud
+     - 2.5
+     - ``test-top-range-dec4``
+   * - 8
+     - 257.14 MBaud
+     - 3.5
+     - ``test-top-range-dec8``
+   * - 16
+     - 200 MBaud
+     - 2.25
+     - ``test-top-range-dec16``
+   * - 32
+     - 60 MBaud
+     - 3.75
+     - ``test-top-range-dec32``
+   * - 64
+     - 28.125 MBaud
+     - 4
+     - ``test-top-range-dec64``, ``test-top-range-doppler``
+
+Every range test compares each unit's output beats and the delivered
+codewords with the chained models, applies the AXI4-Stream and frame-number
+rules of the chain test, and compares the hard decision of every nonzero LLR
+with the transmitted bit. The decision bound is zero errors among the
+codewords delivered while ``SUP_STATE`` is ``SUP_TRACK``, from which the
+``nsy_sup`` chapter declares the output reliable. Errors before
+``SUP_TRACK`` are printed and not bounded.
+
+* The decimation tests (``test-top-range-decN``) start from cold and
+  require frame lock and three whole matched frames. ``test-top-range-dec64``
+  stops at 300,000 clocks, which covers the acquisition to ``SUP_TRACK``
+  seen at about 180,000 clocks and three frames of about 18,000 clocks.
+* The slip tests run 3.6 GBaud from cold with a converter word in every
+  clock, ``test-top-range-slip-fast`` at +50 ppm and
+  ``test-top-range-slip-slow`` at -50 ppm, for 90,000 clocks after two
+  frames in ``SUP_TRACK``. At +50 ppm the excess of T/2 outputs is
+  16 · 5·10^-5 slots per converter beat, so one 16-sample drop is due every
+  20,000 converter beats. The test requires the number of ``slip`` flags at
+  the nsy_tr output over the run to be within one of that rate, the mean
+  spacing of the drops in ``SUP_TRACK`` to be within 5 % of 20,000 beats,
+  ``TR_SLIP_COUNT`` and ``STAT_GATE_DROPS`` (after ``COMMAND.SNAPSHOT``) to
+  match the flags, zero LLRs in ``SUP_TRACK`` and no decision error, so the
+  frames stay aligned across every drop. At -50 ppm the flags and both
+  counters must stay at zero.
+* ``test-top-range-retune`` acquires 2.5 GBaud, then retunes three times
+  under traffic: to a frame of 2,048 symbols with ``N_cw`` = 512, to
+  2.0 GBaud, and to D = 2 at 1.2 GBaud. The mode registers are written
+  first and ``COMMAND.RETUNE`` is issued, with the transmitter switching in
+  the same clock, while nsy_fsy hands a beat at frame position 96 to
+  ``64 + N_cw/2`` to nsy_llr, so the flush falls inside a codeword. The
+  tunables follow the command. After each retune the test requires
+  reacquisition with two whole frames, output beats taken in the last
+  2,000 clocks, the codeword open at the flush delivered at its old
+  ``N_cw`` with ``tlast``, at least 32 trailing zero LLRs and the erasure
+  bit on their beats, and a new frame numbering whose first number is not
+  above the number of frames sent since the retune.
+* ``test-top-range-wrap`` runs 1.8 GBaud at D = 1 (4 samples per symbol,
+  four turns of the nsy_tr NCO per clock) with ``NCO_FREQ`` at 1 GHz
+  (2.22 turns of the front NCO per clock) and the carrier 1 GHz plus an
+  offset within ±Rs/5.
+* ``test-top-range-doppler`` runs 28.125 MBaud at D = 64 with a carrier ramp
+  of 2·10^-6 cycles per symbol squared that passes zero 600 µs after the
+  start, and requires ``SUP_TRACK`` before the crossing, held without a
+  break to 900 µs, and every frame after lock whole and without a decision
+  error.
+* ``test-top-range-acquire`` runs acceptance 3 at 3.6 GBaud, 2.5 GBaud and
+  the seven band rates above, each from cold with the offsets at the limits
+  (±50 ppm and ±Rs/5, signs alternating), converter words in every clock and
+  no model comparison. The figure is the number of symbols sent from the
+  release of reset to the delivery of the last codeword of the first frame
+  whose codewords are all delivered, without a wrong decision and with at
+  most 1 % zero LLRs. The limit is two frames plus 65,536 symbols, 67,584
+  symbols for the 1,024-symbol frame. Each run stops at 1.5 times the limit,
+  and every miss is printed.
 
 Acceptance
 ----------

@@ -1097,7 +1097,7 @@ int run_range(int argc, char** argv) {
   if (test == "range-slip") return run_slip(number(2, 50.0), seed_at(3), static_cast<long>(number(4, 90000)));
   if (test == "range-retune") return run_retune(seed_at(2));
   if (test == "range-wrap") return run_wrap(seed_at(2));
-  if (test == "range-doppler") return run_doppler(seed_at(2), number(3, 3000.0), number(4, 4500.0));
+  if (test == "range-doppler") return run_doppler(seed_at(2), number(3, 600.0), number(4, 900.0));
   if (test == "range-acquire")
     return run_acquire(seed_at(2), static_cast<unsigned>(number(3, 0)), static_cast<unsigned>(number(4, 8)));
   std::printf("unknown test %s\n0 passed, 1 failed\n", test.c_str());

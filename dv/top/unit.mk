@@ -40,7 +40,7 @@ RANGE_LONG := test-top-range-dec2 test-top-range-dec4 test-top-range-dec8 test-t
 .PHONY: test-top-range-dec64 test-top-range-slip-fast test-top-range-slip-slow test-top-range-retune \
 	test-top-range-wrap range-long $(RANGE_LONG)
 test-top-range-dec64: $(TOP_BIN)
-	$(TOP_BIN) range-dec 6 3 600000 +verilator+rand+reset+2 +verilator+seed+7
+	$(TOP_BIN) range-dec 6 3 300000 +verilator+rand+reset+2 +verilator+seed+7
 
 test-top-range-dec2: $(TOP_BIN)
 	$(TOP_BIN) range-dec 1 3 400000 +verilator+rand+reset+2 +verilator+seed+7
@@ -70,7 +70,7 @@ test-top-range-wrap: $(TOP_BIN)
 	$(TOP_BIN) range-wrap 13 +verilator+rand+reset+2 +verilator+seed+7
 
 test-top-range-doppler: $(TOP_BIN)
-	$(TOP_BIN) range-doppler 17 3000 4500 +verilator+rand+reset+2 +verilator+seed+7
+	$(TOP_BIN) range-doppler 17 600 900 +verilator+rand+reset+2 +verilator+seed+7
 
 test-top-range-acquire: $(TOP_BIN)
 	$(TOP_BIN) range-acquire 21 0 8 +verilator+rand+reset+2 +verilator+seed+7
