@@ -93,7 +93,15 @@ Channel::Channel(const ChannelConfig& cfg, Transmitter& tx)
 
   // random Jones matrix and rotation axis
   Random pol_rng(cfg.seed * 4 + 4);
-  if (cfg.random_pol) {
+  if (cfg.set_pol) {
+    pol_base_[0][0] = cfg.pol_matrix[0];
+    pol_base_[0][1] = cfg.pol_matrix[1];
+    pol_base_[1][0] = cfg.pol_matrix[2];
+    pol_base_[1][1] = cfg.pol_matrix[3];
+    pol_axis_[0] = 1.0;
+    pol_axis_[1] = 0.0;
+    pol_axis_[2] = 0.0;
+  } else if (cfg.random_pol) {
     double q[4];
     double norm = 0.0;
     for (double& v : q) {
@@ -216,6 +224,8 @@ RxSample Channel::next_sample() {
   // carrier offset, Doppler ramp and local oscillator phase
   double carrier = 2.0 * M_PI * (cfg_.carrier_hz * time + 0.5 * cfg_.doppler_hz_per_s * time * time) +
                    cfg_.carrier_phase - lo_phase_;
+  for (const PhaseJump& jump : cfg_.phase_jumps)
+    if (time >= jump.start_s) carrier += jump.radians;
   std::complex<double> beat_note = std::polar(1.0, carrier);
   for (int p = 0; p < 2; ++p) {
     out.clean[p] = rx[p] * beat_note;

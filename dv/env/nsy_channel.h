@@ -38,6 +38,12 @@ struct Fade {
   double depth_db;
 };
 
+// carrier phase step at a time, kept from then on
+struct PhaseJump {
+  double start_s;
+  double radians;
+};
+
 struct ChannelConfig {
   double symbol_rate = 2.5e9;
   // transmit symbol clock against nominal, and the transmit symbol index at the first sample
@@ -52,10 +58,14 @@ struct ChannelConfig {
   double tx_linewidth_hz = 0.0;
   double lo_linewidth_hz = 0.0;
   bool random_pol = false;
+  // fixed Jones matrix instead of the identity or a random one
+  bool set_pol = false;
+  std::array<std::complex<double>, 4> pol_matrix{1.0, 0.0, 0.0, 1.0};
   double pol_rate = 0.0;  // rad/s about a random Stokes axis
   // per polarization, infinite for no noise
   double esn0_db = std::numeric_limits<double>::infinity();
   std::vector<Fade> fades;
+  std::vector<PhaseJump> phase_jumps;
   // converter RMS in LSB, averaged over the four lanes
   double rms_lsb = 32.0;
   uint64_t seed = 1;
@@ -91,6 +101,15 @@ class Channel {
   uint64_t samples() const { return sample_; }
   const TxSymbol* symbol(uint64_t index) const;
   bool in_fade(double time) const;
+
+  // events added while running, in channel time
+  void add_fade(const Fade& fade) { cfg_.fades.push_back(fade); }
+  void add_phase_jump(const PhaseJump& jump) { cfg_.phase_jumps.push_back(jump); }
+  double time() const { return static_cast<double>(sample_) / kConverterRate; }
+  double symbol_rate() const { return tx_rate_; }
+
+  // receive time of the centre of transmitted symbol index
+  double symbol_time(double index) const { return (index - cfg_.start_symbol) / tx_rate_; }
 
  private:
   double pulse(double t) const;

@@ -474,6 +474,43 @@ void test_packing() {
         "fade window by time and symbol lookup at the current sample");
 }
 
+void test_phase_jump_and_fixed_pol() {
+  TxConfig tx_cfg;
+  tx_cfg.mode = Mode::DpQpsk;
+  ChannelConfig ch;
+  ch.carrier_hz = 2e8;
+  ch.tx_linewidth_hz = 1e5;
+  Capture plain = run(tx_cfg, ch, 400);
+  ChannelConfig jumped = ch;
+  const double at = 200.0 * kSamplesPerBeat / kConverterRate;
+  jumped.phase_jumps = {{at, M_PI / 2.0}};
+  Capture jump = run(tx_cfg, jumped, 400);
+
+  // identical before the jump, a quarter turn after it
+  double before = 0.0;
+  double after = 0.0;
+  for (size_t i = 0; i < plain.samples.size(); ++i) {
+    for (int pol = 0; pol < 2; ++pol) {
+      const cplx want = plain.samples[i].time >= at ? plain.samples[i].clean[pol] * cplx(0.0, 1.0)
+                                                    : plain.samples[i].clean[pol];
+      (plain.samples[i].time >= at ? after : before) += std::abs(jump.samples[i].clean[pol] - want);
+    }
+  }
+  check(before < 1e-9 && after < 1e-9, "phase jump of pi/2 from its time on only", "%.2g before, %.2g after", before,
+        after);
+
+  // a fixed matrix that swaps the polarizations
+  ChannelConfig swapped = ch;
+  swapped.set_pol = true;
+  swapped.pol_matrix = {0.0, 1.0, 1.0, 0.0};
+  Capture swap = run(tx_cfg, swapped, 100);
+  double diff = 0.0;
+  for (size_t i = 0; i < plain.samples.size() && i < swap.samples.size(); ++i)
+    diff += std::abs(swap.samples[i].clean[0] - plain.samples[i].clean[1]) +
+            std::abs(swap.samples[i].clean[1] - plain.samples[i].clean[0]);
+  check(diff < 1e-9, "fixed Jones matrix swapping X and Y", "%.2g", diff);
+}
+
 }  // namespace
 
 int main() {
@@ -485,6 +522,7 @@ int main() {
   test_phase_noise();
   test_polarization_and_fade();
   test_packing();
+  test_phase_jump_and_fixed_pol();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
