@@ -1,4 +1,8 @@
+#include <array>
 #include <chrono>
+#include <complex>
+#include <functional>
+#include <limits>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -22,15 +26,27 @@ using namespace nsy_model;
 namespace {
 
 constexpr double kSymbolRate = 2.5e9;
-constexpr uint32_t kFrameLen = 1024;
 constexpr uint32_t kCodeword = 256;
 constexpr uint32_t kSupTrack = 7;
 
 struct ChainSetup {
   bool compare_models = true;
+  nsy_env::Mode mode = nsy_env::Mode::SpBpsk;
+  double symbol_rate = kSymbolRate;
+  unsigned dec_log2 = 0;
+  uint32_t frame_len = 1024;
+  bool pilots_on = false;
+  uint32_t pilot_spacing = 64;
   double esn0_db = 12.0;
   double ppm = 50.0;
   double carrier_hz = kSymbolRate / 8.0;
+  double doppler_hz_per_s = 0.0;
+  double pol_rate = 0.0;
+  bool set_pol = false;
+  std::array<std::complex<double>, 4> pol_matrix{1.0, 0.0, 0.0, 1.0};
+  // SUP_FADE and SUP_FADE_WIN, reset values unless set
+  uint32_t sup_fade = NSY_SUP_FADE_RESET;
+  uint32_t sup_fade_win = NSY_SUP_FADE_WIN_RESET;
   double linewidth_hz = 300e3;
   double density = 0.9;
   double ready = 0.75;
@@ -42,6 +58,17 @@ struct ChainSetup {
 int64_t to_signed(uint64_t value, unsigned width) {
   return static_cast<int64_t>(value << (64 - width)) >> (64 - width);
 }
+
+unsigned mode_code(nsy_env::Mode mode) { return static_cast<unsigned>(mode); }
+
+// a delivered codeword as the sink took it
+struct Delivered {
+  uint32_t fnum;
+  uint32_t index;
+  std::vector<int> llrs;
+  uint64_t cycle;
+  bool tracking;
+};
 
 class Chain {
  public:
@@ -67,19 +94,24 @@ class Chain {
 
   // mode and settings through the register map, applied by a retune
   bool program() {
-    const double sps = nsy_env::kConverterRate / kSymbolRate;
-    const uint32_t step = static_cast<uint32_t>(std::llround(4294967296.0 / sps));
+    const double sps = nsy_env::kConverterRate / setup_.symbol_rate;
+    const double sps_ddc = sps / static_cast<double>(1u << setup_.dec_log2);
+    const uint32_t step = static_cast<uint32_t>(std::llround(4294967296.0 / sps_ddc));
     const uint32_t recip = static_cast<uint32_t>(std::llround(281474976710656.0 / step));
     const uint32_t scale = static_cast<uint32_t>(std::llround(sps * 2048.0));
     ApbMaster<Vnsy_top>& apb = bench_.apb();
     bool ok = true;
-    ok &= apb.write(NSY_MODE_OFFSET, (0u << NSY_MODE_MODE_SHIFT) | (0u << NSY_MODE_DEC_LOG2_SHIFT));
+    ok &= apb.write(NSY_MODE_OFFSET,
+                    (mode_code(setup_.mode) << NSY_MODE_MODE_SHIFT) | (setup_.dec_log2 << NSY_MODE_DEC_LOG2_SHIFT));
     ok &= apb.write(NSY_NCO_FREQ_OFFSET, 0);
     ok &= apb.write(NSY_TR_STEP_OFFSET, step);
     ok &= apb.write(NSY_TR_STEP_RECIP_OFFSET, recip);
     ok &= apb.write(NSY_CFE_FRONT_SCALE_OFFSET, scale);
-    ok &= apb.write(NSY_FRAME_LEN_OFFSET, kFrameLen << NSY_FRAME_LEN_LEN_SHIFT);
-    ok &= apb.write(NSY_PILOT_OFFSET, NSY_PILOT_RESET & ~NSY_PILOT_EN_MASK);
+    ok &= apb.write(NSY_FRAME_LEN_OFFSET, setup_.frame_len << NSY_FRAME_LEN_LEN_SHIFT);
+    ok &= apb.write(NSY_PILOT_OFFSET, (setup_.pilots_on ? NSY_PILOT_EN_MASK : 0u) |
+                                          (setup_.pilot_spacing << NSY_PILOT_SPACING_SHIFT));
+    if (setup_.sup_fade != NSY_SUP_FADE_RESET) ok &= apb.write(NSY_SUP_FADE_OFFSET, setup_.sup_fade);
+    if (setup_.sup_fade_win != NSY_SUP_FADE_WIN_RESET) ok &= apb.write(NSY_SUP_FADE_WIN_OFFSET, setup_.sup_fade_win);
     ok &= apb.write(NSY_LLR_NCW_OFFSET, kCodeword << NSY_LLR_NCW_NCW_SHIFT);
     // The converter runs about 15 dB below the AGC target, which the reset decay shift
     // cannot close within the reset AGC timeout, so the decay is shortened.
@@ -109,22 +141,25 @@ class Chain {
            (frames_complete_ < frames_wanted || static_cast<long>(bench_.cycle()) - start < min_cycles) &&
            !(stop_errors_ > 0 && track_errors_ >= stop_errors_) && !(stop_bits_ > 0 && track_bits_ >= stop_bits_)) {
       bench_.tick();
-      if (bench_.cycle() % report_every_ == 0) {
-        const uint32_t state = read(NSY_SUP_STATE_OFFSET);
-        const int32_t front = static_cast<int32_t>(read(NSY_DDC_FREQ_OFFSET));
-        const int32_t residual = static_cast<int32_t>(read(NSY_CFE_FREQ_OFFSET));
-        const uint32_t cfe = read(NSY_CFE_STATUS_OFFSET);
-        const uint32_t cpe = read(NSY_CPE_STATUS_OFFSET);
-        std::printf("     cycle %6llu: sup state %u locks 0x%02x, front %.1f MHz, cfe %.1f MHz var %u, vv %u%s, "
-                    "codewords %ld, frames %u, bit errors %ld\n",
-                    static_cast<unsigned long long>(bench_.cycle()), state & NSY_SUP_STATE_STATE_MASK,
-                    (state & NSY_SUP_STATE_LOCKS_MASK) >> NSY_SUP_STATE_LOCKS_SHIFT,
-                    front / 4294967296.0 * nsy_env::kConverterRate / 1e6, residual / 4294967296.0 * kSymbolRate / 1e6,
-                    cfe & NSY_CFE_STATUS_VARIANCE_MASK, cpe & NSY_CPE_STATUS_VV_MAG_MASK,
-                    (cpe & NSY_CPE_STATUS_RESOLVED_MASK) ? " resolved" : "", codewords_, frames_complete_,
-                    bit_errors_);
-      }
+      if (bench_.cycle() % report_every_ == 0) status_line();
     }
+  }
+
+  void status_line() {
+    const uint32_t state = read(NSY_SUP_STATE_OFFSET);
+    const int32_t front = static_cast<int32_t>(read(NSY_DDC_FREQ_OFFSET));
+    const int32_t residual = static_cast<int32_t>(read(NSY_CFE_FREQ_OFFSET));
+    const uint32_t cfe = read(NSY_CFE_STATUS_OFFSET);
+    const uint32_t cpe = read(NSY_CPE_STATUS_OFFSET);
+    std::printf("     cycle %6llu: sup state %u locks 0x%02x, front %.1f MHz, cfe %.1f MHz var %u, vv %u%s, "
+                "codewords %ld, frames %u, bit errors %ld\n",
+                static_cast<unsigned long long>(bench_.cycle()), state & NSY_SUP_STATE_STATE_MASK,
+                (state & NSY_SUP_STATE_LOCKS_MASK) >> NSY_SUP_STATE_LOCKS_SHIFT,
+                front / 4294967296.0 * nsy_env::kConverterRate / 1e6,
+                residual / 4294967296.0 * setup_.symbol_rate / 1e6,
+                cfe & NSY_CFE_STATUS_VARIANCE_MASK, cpe & NSY_CPE_STATUS_VV_MAG_MASK,
+                (cpe & NSY_CPE_STATUS_RESOLVED_MASK) ? " resolved" : "", codewords_, frames_complete_,
+                bit_errors_);
   }
 
   // reset asserted between clock edges with the chain running
@@ -155,6 +190,7 @@ class Chain {
     frames_complete_ = 0;
     partial_.clear();
     early_.clear();
+    delivered_.clear();
     bit_errors_ = 0;
     bits_compared_ = 0;
     erased_ = 0;
@@ -206,6 +242,50 @@ class Chain {
 
   void report_every(uint64_t cycles) { report_every_ = cycles; }
 
+  // runs until done() holds, checked every 64 cycles, or max_cycles pass
+  bool run_until(const std::function<bool()>& done, long max_cycles) {
+    const long start = static_cast<long>(bench_.cycle());
+    while (static_cast<long>(bench_.cycle()) - start < max_cycles) {
+      bench_.tick();
+      if (bench_.cycle() % report_every_ == 0) status_line();
+      if (bench_.cycle() % 64 == 0 && done()) return true;
+    }
+    return false;
+  }
+
+  nsy_env::Channel& channel() { return channel_; }
+  void stall(bool on) { stalled_ = on; }
+  long frames_cut() const { return frames_cut_; }
+  const nsy_env::Transmitter& tx() const { return tx_; }
+  const std::vector<Delivered>& delivered() const { return delivered_; }
+  bool aligned() const { return frame_offset_valid_; }
+  long frame_offset() const { return frame_offset_; }
+  unsigned frames_complete() const { return frames_complete_; }
+  bool tracking() const { return PROBE(sup_state) == kSupTrack; }
+  const ChainSetup& setup() const { return setup_; }
+
+  // transmitted symbol index of every LLR of a codeword of transmitted frame frame
+  std::vector<uint64_t> llr_symbols(uint32_t frame, uint32_t index) const {
+    if (payload_pos_.empty()) {
+      for (uint32_t pos = 0; pos < setup_.frame_len; ++pos)
+        if (nsy_env::symbol_class(pos, setup_.pilots_on, setup_.pilot_spacing) == nsy_env::SymClass::Payload)
+          payload_pos_.push_back(pos);
+    }
+    const uint32_t per_symbol = nsy_env::bits_per_symbol_time(setup_.mode);
+    std::vector<uint64_t> out(kCodeword);
+    for (uint32_t k = 0; k < kCodeword; ++k) {
+      const uint32_t payload = (index * kCodeword + k) / per_symbol;
+      out[k] = static_cast<uint64_t>(frame) * setup_.frame_len + payload_pos_.at(payload);
+    }
+    return out;
+  }
+
+  std::vector<uint8_t> transmitted(uint32_t frame, uint32_t index) const {
+    if (frame >= tx_.frames_started() || index >= tx_.codewords_per_frame(kCodeword)) return {};
+    if (tx_.frame_bits(frame).size() < (index + 1) * static_cast<size_t>(kCodeword)) return {};
+    return tx_.codeword_bits(frame, kCodeword, index);
+  }
+
   void stop_at(long errors, long bits) {
     stop_errors_ = errors;
     stop_bits_ = bits;
@@ -223,16 +303,21 @@ class Chain {
  private:
   nsy_env::TxConfig tx_config() const {
     nsy_env::TxConfig config;
-    config.mode = nsy_env::Mode::SpBpsk;
-    config.frame_len = kFrameLen;
-    config.pilots_on = false;
+    config.mode = setup_.mode;
+    config.frame_len = setup_.frame_len;
+    config.pilots_on = setup_.pilots_on;
+    config.pilot_spacing = setup_.pilot_spacing;
     config.payload_seed = static_cast<uint32_t>(setup_.seed) | 1u;
     return config;
   }
 
   nsy_env::ChannelConfig channel_config() const {
     nsy_env::ChannelConfig config;
-    config.symbol_rate = kSymbolRate;
+    config.symbol_rate = setup_.symbol_rate;
+    config.doppler_hz_per_s = setup_.doppler_hz_per_s;
+    config.pol_rate = setup_.pol_rate;
+    config.set_pol = setup_.set_pol;
+    config.pol_matrix = setup_.pol_matrix;
     config.clock_ppm = setup_.ppm;
     config.carrier_hz = setup_.carrier_hz;
     config.tx_linewidth_hz = setup_.linewidth_hz;
@@ -253,7 +338,7 @@ class Chain {
       nsy_env::Channel::pack(adc_beat_, words);
       for (int word = 0; word < nsy_env::kAdcWords; ++word) top_.adc_data[word] = words[word];
     }
-    top_.m_axis_tready = uniform() < setup_.ready;
+    top_.m_axis_tready = !stalled_ && uniform() < setup_.ready;
   }
 
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
@@ -440,17 +525,24 @@ class Chain {
     ++codewords_;
     const uint32_t fnum = cw.front().fnum;
 
-    // frame numbers continuous, codewords counted within each frame
+    // Frame numbers continuous, codewords counted within each frame. Once the output FIFO
+    // has dropped codewords, gaps are expected and a codeword's index is found by its bits.
+    const bool dropped = PROBE(llr_drop_count) != 0;
     if (current_fnum_valid_ && fnum != current_fnum_) {
-      if (fnum != current_fnum_ + 1) frame_error("frame number jumped from " + std::to_string(current_fnum_) + " to " +
-                                                 std::to_string(fnum));
+      if (dropped) {
+        if (fnum != current_fnum_ + 1 || cw_index_ != tx_.codewords_per_frame(kCodeword)) ++frames_cut_;
+      } else if (fnum != current_fnum_ + 1) {
+        frame_error("frame number jumped from " + std::to_string(current_fnum_) + " to " + std::to_string(fnum));
+      }
       if (frame_offset_valid_ && cw_index_ == tx_.codewords_per_frame(kCodeword)) ++frames_complete_;
-      else if (frame_offset_valid_) frame_error("frame " + std::to_string(current_fnum_) + " delivered " +
-                                                std::to_string(cw_index_) + " codewords");
+      else if (frame_offset_valid_ && !dropped)
+        frame_error("frame " + std::to_string(current_fnum_) + " delivered " + std::to_string(cw_index_) +
+                    " codewords");
       cw_index_ = 0;
     }
     current_fnum_ = fnum;
     current_fnum_valid_ = true;
+    if (dropped && frame_offset_valid_) cw_index_ = best_index(cw, fnum);
     const uint32_t index = cw_index_++;
 
     if (setup_.compare_models) compare_codeword(cw);
@@ -460,6 +552,7 @@ class Chain {
     std::vector<int> llrs;
     for (const LlrBeat& beat : cw)
       for (int8_t llr : beat.llr) llrs.push_back(llr);
+    delivered_.push_back({fnum, index, llrs, bench_.cycle(), tracking});
     if (!frame_offset_valid_) {
       long best_errors = -1;
       long best_offset = 0;
@@ -484,6 +577,23 @@ class Chain {
       early_.clear();
     }
     check_bits(fnum, index, llrs, tracking);
+  }
+
+  uint32_t best_index(const Codeword& cw, uint32_t fnum) const {
+    std::vector<int> llrs;
+    for (const LlrBeat& beat : cw)
+      for (int8_t llr : beat.llr) llrs.push_back(llr);
+    const long frame = static_cast<long>(fnum) + frame_offset_;
+    long best = -1;
+    uint32_t best_at = cw_index_;
+    for (uint32_t index = 0; frame >= 0 && index < tx_.codewords_per_frame(kCodeword); ++index) {
+      const long errors = count_errors(llrs, static_cast<uint32_t>(frame), index, nullptr);
+      if (errors >= 0 && (best < 0 || errors < best)) {
+        best = errors;
+        best_at = index;
+      }
+    }
+    return best_at;
   }
 
   void check_bits(uint32_t fnum, uint32_t index, const std::vector<int>& llrs, bool tracking) {
@@ -589,7 +699,12 @@ class Chain {
   long stream_errors_ = 0;
   long frame_errors_ = 0;
   uint32_t drops_seen_ = 0;
+  uint32_t drops_at_codeword_ = 0;
+  long frames_cut_ = 0;
+  bool stalled_ = false;
   std::vector<Early> early_;
+  std::vector<Delivered> delivered_;
+  mutable std::vector<uint32_t> payload_pos_;
   long error_reports_ = 0;
   long track_errors_ = 0;
   long track_bits_ = 0;
@@ -608,6 +723,12 @@ void overrides(ChainSetup& setup) {
   if (const char* value = std::getenv("NSY_CHAIN_LINEWIDTH_HZ")) setup.linewidth_hz = std::atof(value);
   if (const char* value = std::getenv("NSY_CHAIN_FREQ_THRESH")) setup.freq_thresh = std::strtoul(value, nullptr, 0);
   if (const char* value = std::getenv("NSY_CHAIN_VV_THRESH")) setup.vv_thresh = std::strtoul(value, nullptr, 0);
+  if (const char* value = std::getenv("NSY_CHAIN_SUP_FADE")) setup.sup_fade = std::strtoul(value, nullptr, 0);
+  if (const char* value = std::getenv("NSY_CHAIN_PILOTS")) {
+    setup.pilot_spacing = std::strtoul(value, nullptr, 0);
+    setup.pilots_on = setup.pilot_spacing != 0;
+    if (!setup.pilots_on) setup.pilot_spacing = 64;
+  }
 }
 
 }  // namespace
@@ -623,7 +744,7 @@ int run_chain(uint64_t seed) {
       "     SP-BPSK 2.5 GBaud from cold: %+.0f ppm, carrier %.1f MHz (Rs/8 at the default, BPSK estimator range Rs/4), "
       "linewidth %.0f kHz per laser, random polarization, Es/N0 %.1f dB, frame %u, N_cw %u,\n"
       "     AGC decay 7, carrier lock thresholds FREQ 0x%x VV 0x%x\n",
-      setup.ppm, setup.carrier_hz / 1e6, setup.linewidth_hz / 1e3, setup.esn0_db, kFrameLen, kCodeword,
+      setup.ppm, setup.carrier_hz / 1e6, setup.linewidth_hz / 1e3, setup.esn0_db, setup.frame_len, kCodeword,
       setup.freq_thresh, setup.vv_thresh);
   {
     Bench bench(seed, false);
@@ -687,5 +808,587 @@ int run_ber(int argc, char** argv) {
               chain.track_zeros(), bits ? errors / static_cast<double>(bits) : 1.0,
               static_cast<unsigned long long>(bench.cycle()));
   score.check(bits > 0, "hard decisions compared in SUP_TRACK");
+  return score.finish();
+}
+
+namespace {
+
+constexpr double kLossDb = std::numeric_limits<double>::infinity();
+// a single LLR can round to zero, an erased symbol beat gives at least this many in a row
+constexpr int kErasedRun = 4;
+
+struct Counts {
+  long llrs = 0;
+  long zeros = 0;
+  long errors = 0;
+  // a zero LLR counted as half an error, as in the acceptance runs
+  double ber() const { return llrs ? (static_cast<double>(errors) + 0.5 * static_cast<double>(zeros)) / llrs : 1.0; }
+};
+
+// every LLR of the aligned codewords with the receive time of its symbol and its transmitted bit
+void each_llr(const Chain& chain, const std::function<void(double, int, int)>& visit) {
+  if (!chain.aligned()) return;
+  const nsy_env::Channel& channel = const_cast<Chain&>(chain).channel();
+  for (const Delivered& cw : chain.delivered()) {
+    const long frame = static_cast<long>(cw.fnum) + chain.frame_offset();
+    if (frame < 0) continue;
+    const std::vector<uint8_t> bits = chain.transmitted(static_cast<uint32_t>(frame), cw.index);
+    if (bits.empty()) continue;
+    const std::vector<uint64_t> symbols = chain.llr_symbols(static_cast<uint32_t>(frame), cw.index);
+    for (std::size_t k = 0; k < cw.llrs.size() && k < bits.size(); ++k)
+      visit(channel.symbol_time(static_cast<double>(symbols[k])), cw.llrs[k], bits[k]);
+  }
+}
+
+void count(Counts& counts, int llr, int bit) {
+  ++counts.llrs;
+  if (llr == 0) ++counts.zeros;
+  else counts.errors += (llr < 0) != (bit != 0);
+}
+
+// decisions that match neither the transmitted codeword nor its inverse
+long misframed(const Chain& chain, double from) {
+  long bad = 0;
+  if (!chain.aligned()) return 0;
+  const nsy_env::Channel& channel = const_cast<Chain&>(chain).channel();
+  for (const Delivered& cw : chain.delivered()) {
+    const long frame = static_cast<long>(cw.fnum) + chain.frame_offset();
+    if (frame < 0) continue;
+    const std::vector<uint8_t> bits = chain.transmitted(static_cast<uint32_t>(frame), cw.index);
+    if (bits.empty()) continue;
+    const std::vector<uint64_t> symbols = chain.llr_symbols(static_cast<uint32_t>(frame), cw.index);
+    if (channel.symbol_time(static_cast<double>(symbols.front())) < from) continue;
+    Counts counts;
+    for (std::size_t k = 0; k < cw.llrs.size(); ++k) count(counts, cw.llrs[k], bits[k]);
+    const long decided = counts.llrs - counts.zeros;
+    if (decided >= 64 && counts.errors > decided / 5 && counts.errors < decided * 4 / 5) {
+      if (bad < 3) std::printf("     misframed codeword %u of frame %u, %ld errors in %ld\n", cw.index, cw.fnum,
+                               counts.errors, decided);
+      ++bad;
+    }
+  }
+  return bad;
+}
+
+void acquire(Chain& chain, Bench& bench, Score& score, long max_cycles, unsigned frames) {
+  bench.top().rst_n = 0;
+  for (int cycle = 0; cycle < 8; ++cycle) bench.tick();
+  bench.top().rst_n = 1;
+  score.check(chain.program(), "APB programming of mode and settings");
+  const bool locked = chain.run_until(
+      [&] { return chain.tracking() && chain.aligned() && chain.frames_complete() >= frames; }, max_cycles);
+  char text[160];
+  std::snprintf(text, sizeof(text), "SUP_TRACK with %u whole frames matched within %ld cycles (cycle %llu)", frames,
+                max_cycles, static_cast<unsigned long long>(bench.cycle()));
+  std::printf("     %s\n", text);
+  score.check(locked, text);
+}
+
+void run_to_time(Chain& chain, double until) {
+  chain.run_until([&] { return chain.channel().time() >= until; }, 2000000);
+}
+
+void common_finish(Score& score, nsy_cmp::Tally& tally, Bench& bench, Chain& chain, double from) {
+  if (chain.setup().compare_models) chain.finish_models(tally);
+  score.check(bench.axis_errors() == 0, "AXI4-Stream beats stay stable while stalled");
+  score.check(chain.stream_errors() == 0, "AXI4-Stream codeword start, tlast and length");
+  score.check(chain.frame_errors() == 0, "frame numbers continuous with whole frames of codewords");
+  const long bad = misframed(chain, from);
+  char text[120];
+  std::snprintf(text, sizeof(text), "%ld misframed codewords", bad);
+  score.check(bad == 0, text);
+  score.check(chain.apb_failures() == 0, "every status read completed");
+  std::snprintf(text, sizeof(text), "bound checker assertions: %d cycles with a failure", bench.assertion_failures());
+  score.check(bench.assertion_failures() == 0, text);
+}
+
+void check_ber(Score& score, const Counts& counts, double bound, long min_llrs, const char* what) {
+  char text[200];
+  std::snprintf(text, sizeof(text), "%s: BER %.2e (%ld errors, %ld zero LLRs in %ld), bound %.0e", what,
+                counts.ber(), counts.errors, counts.zeros, counts.llrs, bound);
+  std::printf("     %s\n", text);
+  score.check(counts.llrs >= min_llrs && counts.ber() < bound, text);
+}
+
+double elapsed(std::chrono::steady_clock::time_point start) {
+  return std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+}
+
+// fade timing from the detector rules: power samples of 16 DDC-output samples,
+// decided N + 4 samples after their arrival, and a tag per 8-symbol beat
+struct FadeRules {
+  double sample_s;
+  double latency_s;
+  double early_s;
+  explicit FadeRules(const ChainSetup& setup) {
+    const unsigned window = std::max(1u, setup.sup_fade_win & NSY_SUP_FADE_WIN_WIN_MASK);
+    sample_s = 16.0 * static_cast<double>(1u << setup.dec_log2) / nsy_env::kConverterRate;
+    const double tag_s = 16.0 / setup.symbol_rate;
+    latency_s = (window + 4 + 2) * sample_s + tag_s;
+    early_s = 2.0 * sample_s + tag_s;
+  }
+};
+
+// erasure span and recovery around each fade; resume is where decisions are due again
+void check_fades(Score& score, Chain& chain, const std::vector<nsy_env::Fade>& fades,
+                 const std::vector<double>& resume, double from, double until, bool ber_windows) {
+  const ChainSetup& setup = chain.setup();
+  const FadeRules rules(setup);
+  const double rs = setup.symbol_rate;
+  const double pilot_s = (setup.pilots_on ? setup.pilot_spacing : 0) / rs;
+  std::vector<long> kept(fades.size(), 0);
+  std::vector<long> inside(fades.size(), 0);
+  std::vector<double> first_zero(fades.size(), 1.0);
+  std::vector<double> last_zero(fades.size(), -1.0);
+  std::vector<Counts> after(fades.size());
+  std::vector<Counts> resumed(fades.size());
+  Counts before;
+  long stray = 0;
+  double stray_time = 0.0;
+  int run = 0;
+  each_llr(chain, [&](double t, int llr, int bit) {
+    run = llr == 0 ? run + 1 : 0;
+    if (t < from || t >= until) return;
+    bool clean = true;
+    for (std::size_t i = 0; i < fades.size(); ++i) {
+      const double start = fades[i].start_s;
+      const double end = start + fades[i].length_s;
+      if (t >= start - rules.early_s && t < resume[i]) clean = false;
+      const double later = i + 1 < fades.size() ? fades[i + 1].start_s - rules.early_s : until;
+      if (t >= start - rules.early_s && t < later && llr == 0) {
+        first_zero[i] = std::min(first_zero[i], t - start);
+        last_zero[i] = std::max(last_zero[i], t - end);
+      }
+      if (t >= start + rules.latency_s && t < end) {
+        ++inside[i];
+        if (llr != 0) ++kept[i];
+      }
+      const double next = i + 1 < fades.size() ? fades[i + 1].start_s - rules.early_s : until;
+      if (t >= end + (8192.0 / rs + pilot_s) && t < next) count(after[i], llr, bit);
+      if (t >= resume[i] && t < next) count(resumed[i], llr, bit);
+    }
+    if (t < fades.front().start_s - rules.early_s) count(before, llr, bit);
+    if (clean && run == kErasedRun) {
+      if (stray++ == 0) stray_time = t;
+    }
+  });
+
+  char text[240];
+  for (std::size_t i = 0; i < fades.size(); ++i) {
+    std::printf("     fade %zu (%.1f dB, %.1f us): zero LLRs from %+.0f symbols of its start to %+.0f symbols of "
+                "its end, decisions due %.0f symbols after its end\n",
+                i + 1, fades[i].depth_db, fades[i].length_s * 1e6, first_zero[i] * rs, last_zero[i] * rs,
+                (resume[i] - fades[i].start_s - fades[i].length_s) * rs);
+    std::snprintf(text, sizeof(text),
+                  "fade %zu: %ld of %ld LLRs from %.0f symbols after its start to its end are not erased", i + 1,
+                  kept[i], inside[i], rules.latency_s * rs);
+    score.check(inside[i] > 0 && kept[i] == 0, text);
+    std::snprintf(text, sizeof(text), "fade %zu: from the decisions due after it", i + 1);
+    check_ber(score, resumed[i], 1e-2, 1024, text);
+    if (ber_windows) {
+      std::snprintf(text, sizeof(text), "fade %zu: from 8,192 symbols plus one pilot interval after its end",
+                    i + 1);
+      check_ber(score, after[i], 1e-2, 4096, text);
+    }
+  }
+  std::snprintf(text, sizeof(text),
+                "%ld runs of zero LLRs outside the fades and their recovery spans (first %.2f us after the fades were "
+                "set)",
+                stray, stray ? (stray_time - from) * 1e6 : 0.0);
+  score.check(stray == 0, text);
+  check_ber(score, before, 1e-2, 4096, "tracking before the first fade");
+}
+
+// first payload symbol of the first frame whose preamble starts at or after time
+double next_frame_payload(const Chain& chain, double time) {
+  const nsy_env::Channel& channel = const_cast<Chain&>(chain).channel();
+  const uint32_t frame_len = chain.setup().frame_len;
+  uint64_t frame = static_cast<uint64_t>(std::max(0.0, time * channel.symbol_rate()) / frame_len);
+  while (channel.symbol_time(static_cast<double>(frame * frame_len)) < time) ++frame;
+  return channel.symbol_time(static_cast<double>(frame * frame_len + nsy_env::kPreambleLen) - 0.5);
+}
+
+uint32_t read_reg(Chain& chain, uint32_t offset) { return chain.read(offset); }
+
+ChainSetup fade_setup(uint64_t seed) {
+  ChainSetup setup;
+  setup.seed = seed;
+  // 3 dB above the BER 1e-3 point of 8.05 dB measured by make accept
+  setup.esn0_db = 11.0;
+  setup.pilots_on = true;
+  setup.pilot_spacing = 64;
+  // A 10 dB fade at this Es/N0 leaves about 0.38 of the beat power, above the
+  // reset onset level of 0.2, so the onset is set to 0.5 and the end to 0.625.
+  setup.sup_fade = (0x8000u << NSY_SUP_FADE_THRESH_SHIFT) | (0x2000u << NSY_SUP_FADE_HYST_SHIFT);
+  return setup;
+}
+
+}  // namespace
+
+// fade ride-through at 2.5 GBaud: 10 dB and then complete loss, 20 us each
+int run_fade(uint64_t seed, bool pilot_resume) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup = fade_setup(seed);
+  overrides(setup);
+  std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, pilots at %u, fades of 10 dB and of complete loss, decisions "
+              "due %s\n",
+              setup.esn0_db, setup.pilot_spacing,
+              pilot_resume ? "one pilot interval after each fade" : "from the first preamble after each fade");
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    acquire(chain, bench, score, 80000, 2);
+    const uint32_t fades_before = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET);
+    bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_MASK);
+
+    const double from = chain.channel().time();
+    const double length = 20e-6;
+    std::vector<nsy_env::Fade> fades = {{from + 4e-6, length, 10.0}, {from + 4e-6 + length + 12e-6, length, kLossDb}};
+    for (const nsy_env::Fade& fade : fades) chain.channel().add_fade(fade);
+    const double until = fades.back().start_s + length + 12e-6;
+    run_to_time(chain, until + 2e-6);
+
+    const FadeRules rules(setup);
+    std::vector<double> resume;
+    for (const nsy_env::Fade& fade : fades) {
+      const double end = fade.start_s + fade.length_s + rules.latency_s;
+      resume.push_back(pilot_resume ? end + (setup.pilot_spacing + 16.0) / setup.symbol_rate
+                                    : next_frame_payload(chain, end));
+    }
+    check_fades(score, chain, fades, resume, from, until, true);
+
+    const uint32_t fades_after = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET);
+    const uint32_t irq = read_reg(chain, NSY_IRQ_STATUS_OFFSET);
+    char text[160];
+    std::snprintf(text, sizeof(text), "SUP_FADE_COUNT went from %u to %u, two fades", fades_before, fades_after);
+    score.check(fades_after - fades_before == 2, text);
+    std::snprintf(text, sizeof(text), "IRQ_STATUS 0x%03x has FADE_ON and FADE_OFF, no LOSS", irq);
+    score.check((irq & NSY_IRQ_STATUS_FADE_ON_MASK) && (irq & NSY_IRQ_STATUS_FADE_OFF_MASK) &&
+                    !(irq & NSY_IRQ_STATUS_LOSS_MASK),
+                text);
+    score.check(chain.tracking(), "back in SUP_TRACK after the fades");
+    common_finish(score, tally, bench, chain, from);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}
+
+// a 10 dB fade of 500 symbols at 28.125 MBaud, D = 64
+int run_fade_slow(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup = fade_setup(seed);
+  setup.symbol_rate = 28.125e6;
+  setup.dec_log2 = 6;
+  setup.carrier_hz = setup.symbol_rate / 8.0;
+  overrides(setup);
+  std::printf("     SP-BPSK 28.125 MBaud, D = 64, Es/N0 %.1f dB, pilots at %u, one 10 dB fade of 500 symbols\n",
+              setup.esn0_db, setup.pilot_spacing);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    chain.report_every(20000);
+    acquire(chain, bench, score, 600000, 2);
+    const uint32_t fades_before = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET);
+    const double from = chain.channel().time();
+    std::vector<nsy_env::Fade> fades = {{from + 100.0 / setup.symbol_rate, 500.0 / setup.symbol_rate, 10.0}};
+    chain.channel().add_fade(fades.front());
+    const FadeRules rules(setup);
+    const double end = fades.front().start_s + fades.front().length_s + rules.latency_s;
+    std::vector<double> resume = {next_frame_payload(chain, end)};
+    const double until = resume.front() + 600.0 / setup.symbol_rate;
+    run_to_time(chain, until + 100.0 / setup.symbol_rate);
+    check_fades(score, chain, fades, resume, from, until, false);
+    const uint32_t fades_after = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET);
+    char text[160];
+    std::snprintf(text, sizeof(text), "SUP_FADE_COUNT went from %u to %u, one fade", fades_before, fades_after);
+    score.check(fades_after - fades_before == 1, text);
+    common_finish(score, tally, bench, chain, from);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}
+
+namespace {
+
+uint32_t frame_at(const Chain& chain, double time) {
+  const nsy_env::Channel& channel = const_cast<Chain&>(chain).channel();
+  return static_cast<uint32_t>(time * channel.symbol_rate() / chain.setup().frame_len);
+}
+
+}  // namespace
+
+// a forced carrier phase jump in tracking, corrected from the pilots
+int run_jump(uint64_t seed, nsy_env::Mode mode, double radians) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup;
+  setup.seed = seed;
+  setup.mode = mode;
+  setup.pilots_on = true;
+  setup.pilot_spacing = 64;
+  // inside the QPSK estimator range of Rs/8, which the jump does not test
+  if (nsy_env::is_qpsk(mode)) setup.carrier_hz = setup.symbol_rate / 16.0;
+  overrides(setup);
+  std::printf("     %s 2.5 GBaud, Es/N0 %.1f dB, pilots at %u, carrier phase jump of %.3f rad in tracking\n",
+              nsy_env::is_qpsk(mode) ? "SP-QPSK" : "SP-BPSK", setup.esn0_db, setup.pilot_spacing, radians);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    acquire(chain, bench, score, 80000, 2);
+    bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_MASK);
+    const uint32_t slips_before = read_reg(chain, NSY_CPE_SLIP_COUNT_OFFSET);
+
+    // the jump at payload position 100 of a frame two frames ahead
+    nsy_env::Channel& channel = chain.channel();
+    const double from = channel.time();
+    const uint32_t frame = frame_at(chain, from) + 2;
+    const double rs = setup.symbol_rate;
+    const double jump = channel.symbol_time(static_cast<double>(frame) * setup.frame_len + 100.0);
+    channel.add_phase_jump({jump, radians});
+    const double until = channel.symbol_time(static_cast<double>(frame + 5) * setup.frame_len);
+    run_to_time(chain, until + 2e-6);
+
+    // within four pilots, with 16 symbols for the beat that holds the fourth
+    const double corrected = jump + (4.0 * setup.pilot_spacing + 16.0) / rs;
+    Counts before;
+    Counts after;
+    Counts between;
+    each_llr(chain, [&](double t, int llr, int bit) {
+      if (t >= from && t < jump - 16.0 / rs) count(before, llr, bit);
+      if (t >= jump && t < corrected) count(between, llr, bit);
+      if (t >= corrected && t < until) count(after, llr, bit);
+    });
+    std::printf("     between the jump and the fourth pilot: %ld errors, %ld zero LLRs in %ld\n", between.errors,
+                between.zeros, between.llrs);
+    check_ber(score, before, 1e-3, 1024, "tracking before the jump");
+    check_ber(score, after, 1e-2, 1024, "from four pilots after the jump for four frames");
+    const uint32_t slips_after = read_reg(chain, NSY_CPE_SLIP_COUNT_OFFSET);
+    const uint32_t irq = read_reg(chain, NSY_IRQ_STATUS_OFFSET);
+    char text[160];
+    std::snprintf(text, sizeof(text), "CPE_SLIP_COUNT went from %u to %u, the corrected slip counted", slips_before,
+                  slips_after);
+    score.check(((slips_after - slips_before) & 0xffff) >= 1, text);
+    std::snprintf(text, sizeof(text), "IRQ_STATUS 0x%03x has SLIP and no LOSS", irq);
+    score.check((irq & NSY_IRQ_STATUS_SLIP_MASK) && !(irq & NSY_IRQ_STATUS_LOSS_MASK), text);
+    score.check(chain.tracking(), "still in SUP_TRACK");
+    common_finish(score, tally, bench, chain, from);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}
+
+// a phase jump of pi inside a complete loss, found from the inverted preamble after it
+int run_slip_in_fade(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup = fade_setup(seed);
+  setup.esn0_db = 12.0;
+  setup.pilots_on = false;
+  overrides(setup);
+  std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, pilots off, phase jump of pi inside a 4 us loss of signal\n",
+              setup.esn0_db);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    acquire(chain, bench, score, 80000, 2);
+    nsy_env::Channel& channel = chain.channel();
+    const double from = channel.time();
+    std::vector<nsy_env::Fade> fades = {{from + 3e-6, 4e-6, kLossDb}};
+    channel.add_fade(fades.front());
+    channel.add_phase_jump({from + 5e-6, M_PI});
+    const FadeRules rules(setup);
+    std::vector<double> resume = {next_frame_payload(chain, from + 7e-6 + rules.latency_s)};
+    const double until = from + 7e-6 + 8192.0 / setup.symbol_rate + 4e-6;
+    run_to_time(chain, until + 2e-6);
+    check_fades(score, chain, fades, resume, from, until, true);
+    score.check(chain.tracking(), "back in SUP_TRACK after the fade");
+    common_finish(score, tally, bench, chain, from);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}
+
+// chain from cold with a given mode, polarization and pilots; BER bound from the loss target
+int run_mode_chain(uint64_t seed, const ChainSetup& base, const char* title, double loss_db) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup = base;
+  setup.seed = seed;
+  overrides(setup);
+  std::printf("     %s: %+.0f ppm, carrier %.1f MHz, Es/N0 %.1f dB, pilots %s, frame %u\n", title, setup.ppm,
+              setup.carrier_hz / 1e6, setup.esn0_db, setup.pilots_on ? std::to_string(setup.pilot_spacing).c_str() : "off",
+              setup.frame_len);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    acquire(chain, bench, score, 120000, 2);
+    const double from = chain.channel().time();
+    const double until = from + 6.0 * setup.frame_len / setup.symbol_rate;
+    run_to_time(chain, until + 2e-6);
+    Counts counts;
+    long erased = 0;
+    int run = 0;
+    each_llr(chain, [&](double t, int llr, int bit) {
+      run = llr == 0 ? run + 1 : 0;
+      if (t < from || t >= until) return;
+      count(counts, llr, bit);
+      erased += run == kErasedRun;
+    });
+
+    // bit error probability at the Es/N0 less the loss target, with room for the count
+    const double esn0 = std::pow(10.0, (setup.esn0_db - loss_db) / 10.0);
+    const double q = nsy_env::is_qpsk(setup.mode) ? std::sqrt(esn0) : std::sqrt(2.0 * esn0);
+    const double expected = 0.5 * std::erfc(q / std::sqrt(2.0));
+    const double bound = std::min(1e-2, std::max(3.0 * expected, 10.0 / std::max<long>(counts.llrs, 1)));
+    check_ber(score, counts, bound, 4096, "six frames in tracking");
+    char text[120];
+    std::snprintf(text, sizeof(text), "%ld runs of %d or more zero LLRs in tracking", erased, kErasedRun);
+    score.check(erased == 0, text);
+    score.check(chain.tracking(), "still in SUP_TRACK");
+    common_finish(score, tally, bench, chain, from);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}
+
+int run_dual(uint64_t seed, nsy_env::Mode mode) {
+  ChainSetup setup;
+  setup.mode = mode;
+  setup.pol_rate = 2.0 * M_PI * 20e3;
+  const bool qpsk = nsy_env::is_qpsk(mode);
+  return run_mode_chain(seed, setup, qpsk ? "DP-QPSK 2.5 GBaud from cold, random rotating polarization"
+                                          : "DP-BPSK 2.5 GBaud from cold, random rotating polarization",
+                        qpsk ? 1.5 : 1.0);
+}
+
+// DP-BPSK received as (x + jy)/sqrt2 and (x - jy)/sqrt2
+int run_dual_mixed(uint64_t seed) {
+  ChainSetup setup;
+  setup.mode = nsy_env::Mode::DpBpsk;
+  setup.set_pol = true;
+  const double h = M_SQRT1_2;
+  setup.pol_matrix = {std::complex<double>(h, 0.0), std::complex<double>(0.0, h), std::complex<double>(h, 0.0),
+                      std::complex<double>(0.0, -h)};
+  return run_mode_chain(seed, setup, "DP-BPSK 2.5 GBaud, unitary state (x + jy)/sqrt2, (x - jy)/sqrt2", 1.0);
+}
+
+// DP-QPSK with X and Y swapped by the channel
+int run_dual_swap(uint64_t seed) {
+  ChainSetup setup;
+  setup.mode = nsy_env::Mode::DpQpsk;
+  setup.set_pol = true;
+  setup.pol_matrix = {0.0, 1.0, 1.0, 0.0};
+  return run_mode_chain(seed, setup, "DP-QPSK 2.5 GBaud, streams swapped", 1.5);
+}
+
+// SP-BPSK with nearly all the signal in X (alpha near 1) or in Y (alpha near 0)
+int run_alpha(uint64_t seed, bool in_y) {
+  ChainSetup setup;
+  setup.set_pol = true;
+  const double angle = in_y ? M_PI / 2.0 - 0.05 : 0.05;
+  setup.pol_matrix = {std::cos(angle), -std::sin(angle), std::sin(angle), std::cos(angle)};
+  return run_mode_chain(seed, setup, in_y ? "SP-BPSK 2.5 GBaud, signal in Y (alpha near 0)"
+                                          : "SP-BPSK 2.5 GBaud, signal in X (alpha near 1)",
+                        1.0);
+}
+
+// SP-BPSK with pilots at a given spacing
+int run_pilots(uint64_t seed, uint32_t spacing) {
+  ChainSetup setup;
+  setup.pilots_on = spacing != 0;
+  setup.pilot_spacing = spacing ? spacing : 64;
+  setup.frame_len = spacing > 1024 ? 8192 : 1024;
+  return run_mode_chain(seed, setup, "SP-BPSK 2.5 GBaud from cold", 1.0);
+}
+
+// a sink stall longer than the output FIFO, then the stream again; interrupts raised and cleared
+int run_stall(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup;
+  setup.seed = seed;
+  overrides(setup);
+  std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, m_axis_tready low for 20,000 cycles in tracking\n", setup.esn0_db);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    Vnsy_top& top = bench.top();
+    acquire(chain, bench, score, 80000, 2);
+
+    // LOCK is enabled by the programming, a write without strobes leaves it set
+    char text[160];
+    uint32_t irq = read_reg(chain, NSY_IRQ_STATUS_OFFSET);
+    std::snprintf(text, sizeof(text), "IRQ_STATUS 0x%03x has LOCK and irq is high", irq);
+    score.check((irq & NSY_IRQ_STATUS_LOCK_MASK) && top.irq, text);
+    bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_LOCK_MASK, 0x0);
+    irq = read_reg(chain, NSY_IRQ_STATUS_OFFSET);
+    score.check(irq & NSY_IRQ_STATUS_LOCK_MASK, "IRQ_STATUS.LOCK kept by a write with no byte strobe");
+    bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_MASK, 0x3);
+    bench.tick();
+    bench.tick();
+    irq = read_reg(chain, NSY_IRQ_STATUS_OFFSET);
+    const uint32_t enable = read_reg(chain, NSY_IRQ_ENABLE_OFFSET);
+    std::snprintf(text, sizeof(text), "IRQ_STATUS 0x%03x cleared by a write of ones, irq %d with IRQ_ENABLE 0x%03x", irq,
+                  top.irq, enable);
+    score.check((irq & enable) == 0 && !top.irq, text);
+    bench.apb().write(NSY_IRQ_ENABLE_OFFSET, enable | NSY_IRQ_ENABLE_CW_DROP_MASK);
+
+    // stall, then release
+    const uint32_t drops_before = read_reg(chain, NSY_LLR_DROP_COUNT_OFFSET);
+    chain.stall(true);
+    chain.run_until([] { return false; }, 20000);
+    const bool high_in_stall = top.irq;
+    chain.stall(false);
+    const uint64_t released = bench.cycle();
+    const double from = chain.channel().time();
+    const double until = from + 8.0 * setup.frame_len / setup.symbol_rate;
+    run_to_time(chain, until + 2e-6);
+    const uint32_t drops_after = read_reg(chain, NSY_LLR_DROP_COUNT_OFFSET);
+    irq = read_reg(chain, NSY_IRQ_STATUS_OFFSET);
+    std::snprintf(text, sizeof(text), "LLR_DROP_COUNT went from %u to %u in the stall", drops_before, drops_after);
+    std::printf("     %s\n", text);
+    score.check(drops_after > drops_before, text);
+    std::snprintf(text, sizeof(text), "IRQ_STATUS 0x%03x has CW_DROP and irq rose in the stall", irq);
+    score.check((irq & NSY_IRQ_STATUS_CW_DROP_MASK) && high_in_stall, text);
+    bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_CW_DROP_MASK);
+    irq = read_reg(chain, NSY_IRQ_STATUS_OFFSET);
+    score.check(!(irq & NSY_IRQ_STATUS_CW_DROP_MASK), "IRQ_STATUS.CW_DROP cleared by a write of one");
+
+    // the stream resumes with whole codewords that match the transmitted bits
+    long after_release = 0;
+    for (const Delivered& cw : chain.delivered()) after_release += cw.cycle > released;
+    std::snprintf(text, sizeof(text), "%ld codewords delivered after the stall, %ld frames cut by drops", after_release,
+                  chain.frames_cut());
+    std::printf("     %s\n", text);
+    score.check(after_release >= 8 * 3, text);
+    Counts counts;
+    each_llr(chain, [&](double t, int llr, int bit) {
+      if (t >= from && t < until) count(counts, llr, bit);
+    });
+    check_ber(score, counts, 1e-3, 4096, "after the stall");
+    score.check(chain.tracking(), "still in SUP_TRACK");
+    common_finish(score, tally, bench, chain, from);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
   return score.finish();
 }

@@ -1,3 +1,4 @@
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -8,9 +9,20 @@
 
 #include "nsy_regs.h"
 #include "nsy_tb_bench.h"
+#include "nsy_tx.h"
 
 int run_chain(uint64_t seed);
 int run_ber(int argc, char** argv);
+int run_fade(uint64_t seed, bool pilot_resume);
+int run_fade_slow(uint64_t seed);
+int run_jump(uint64_t seed, nsy_env::Mode mode, double radians);
+int run_slip_in_fade(uint64_t seed);
+int run_dual(uint64_t seed, nsy_env::Mode mode);
+int run_dual_mixed(uint64_t seed);
+int run_dual_swap(uint64_t seed);
+int run_alpha(uint64_t seed, bool in_y);
+int run_pilots(uint64_t seed, uint32_t spacing);
+int run_stall(uint64_t seed);
 
 namespace {
 
@@ -113,6 +125,111 @@ int run_reset(uint64_t seed) {
   return score.failed ? 1 : 0;
 }
 
+// register model from the register table
+class RegisterModel {
+ public:
+  RegisterModel() { reset(); }
+
+  void reset() {
+    for (int index = 0; index < NSY_REG_COUNT; ++index) value_[index] = nsy_reg_table[index].reset;
+  }
+
+  int find(uint32_t addr) const {
+    for (int index = 0; index < NSY_REG_COUNT; ++index)
+      if (nsy_reg_table[index].offset == (addr & ~3u)) return index;
+    return -1;
+  }
+
+  // expected pslverr, and the read value when it can be known
+  bool expect(bool write, uint32_t addr, uint32_t data, uint32_t strb, uint32_t& read, bool& known) {
+    known = true;
+    read = 0;
+    const int index = find(addr);
+    if (index < 0) return true;
+    const nsy_reg_info_t& reg = nsy_reg_table[index];
+    uint32_t bytes = 0;
+    for (int byte = 0; byte < 4; ++byte)
+      if (strb & (1u << byte)) bytes |= 0xffu << (8 * byte);
+    switch (reg.access) {
+      case NSY_ACCESS_RO:
+        if (write) return true;
+        // only the constant identification registers are predictable
+        known = reg.reg_class != NSY_CLASS_STATUS || reg.offset == NSY_ID_OFFSET || reg.offset == NSY_VERSION_OFFSET;
+        read = value_[index];
+        return false;
+      case NSY_ACCESS_WO:
+        return !write;
+      case NSY_ACCESS_W1C:
+        // no cause can be raised without converter words, so the status stays clear
+        if (write) value_[index] &= ~(data & bytes & reg.mask);
+        read = value_[index];
+        return false;
+      default:
+        if (write) value_[index] = ((value_[index] & ~bytes) | (data & bytes)) & reg.mask;
+        read = value_[index];
+        return false;
+    }
+  }
+
+ private:
+  uint32_t value_[NSY_REG_COUNT];
+};
+
+// random APB traffic with a fixed seed against the register model, no converter words
+int run_registers(uint64_t seed) {
+  Score score;
+  Bench bench(seed);
+  std::mt19937 rng(static_cast<uint32_t>(seed));
+  hold_reset(bench, score, 8);
+  bench.top().rst_n = 1;
+  RegisterModel model;
+  int mismatches = 0;
+  int error_mismatches = 0;
+  int slow = 0;
+  int counts[4] = {};
+  for (int transfer = 0; transfer < 4000; ++transfer) {
+    uint32_t addr;
+    if (rng() % 4 == 0) {
+      addr = rng() & 0xffffu;
+      if (model.find(addr) >= 0) addr = 0x0300u | (addr & 0xffu);
+    } else {
+      addr = nsy_reg_table[rng() % NSY_REG_COUNT].offset | (rng() & 3u);
+    }
+    const bool write = rng() & 1;
+    uint32_t data = rng();
+    const uint32_t strb = write ? rng() & 0xfu : 0;
+    const uint32_t prot = rng() & 7u;
+    // a retune flushes and reacquires, which is harmless without converter words
+    uint32_t want = 0;
+    bool known = true;
+    const bool want_error = model.expect(write, addr, data, strb, want, known);
+    const bool ok = bench.apb().transfer(write, addr, data, strb, 8, prot);
+    ++counts[(write ? 2 : 0) + (want_error ? 1 : 0)];
+    if (bench.apb().timed_out() || bench.apb().waits() != 0) {
+      if (slow++ < 5)
+        std::printf("FAIL: transfer %d, %s 0x%04x, %d wait states%s\n", transfer, write ? "write" : "read", addr,
+                    bench.apb().waits(), bench.apb().timed_out() ? ", no pready" : "");
+    }
+    if (ok == want_error) {
+      if (error_mismatches++ < 5)
+        std::printf("FAIL: %s 0x%04x strb 0x%x prot %u: pslverr %d, expected %d\n", write ? "write" : "read", addr, strb,
+                    prot, !ok, want_error);
+    }
+    if (!write && known && data != want) {
+      if (mismatches++ < 5)
+        std::printf("FAIL: read 0x%04x returned 0x%08x, model 0x%08x\n", addr, data, want);
+    }
+  }
+  std::printf("     4000 transfers: %d good reads, %d failing reads, %d good writes, %d failing writes\n", counts[0],
+              counts[1], counts[2], counts[3]);
+  score.check(error_mismatches == 0, "pslverr as the register table gives it, pprot ignored");
+  score.check(mismatches == 0, "read values as the register model gives them");
+  score.check(slow == 0, "every transfer completes with no wait state");
+  score.check(counts[1] > 100 && counts[3] > 100 && counts[0] > 100 && counts[2] > 100, "every kind of transfer drawn");
+  score.check(bench.assertion_failures() == 0, "bound checker assertions");
+  return score.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -122,6 +239,24 @@ int main(int argc, char** argv) {
   if (test == "reset") return run_reset(seed);
   if (test == "chain") return run_chain(seed);
   if (test == "ber") return run_ber(argc, argv);
+  if (test == "registers") return run_registers(seed);
+  if (test == "fade") return run_fade(seed, false);
+  if (test == "fade-pilot") return run_fade(seed, true);
+  if (test == "fade-slow") return run_fade_slow(seed);
+  if (test == "jump-bpsk-pi") return run_jump(seed, nsy_env::Mode::SpBpsk, M_PI);
+  if (test == "jump-qpsk-half-pi") return run_jump(seed, nsy_env::Mode::SpQpsk, M_PI / 2.0);
+  if (test == "jump-qpsk-pi") return run_jump(seed, nsy_env::Mode::SpQpsk, M_PI);
+  if (test == "slip-in-fade") return run_slip_in_fade(seed);
+  if (test == "dp-qpsk") return run_dual(seed, nsy_env::Mode::DpQpsk);
+  if (test == "dp-bpsk") return run_dual(seed, nsy_env::Mode::DpBpsk);
+  if (test == "dp-bpsk-mixed") return run_dual_mixed(seed);
+  if (test == "dp-swap") return run_dual_swap(seed);
+  if (test == "alpha-x") return run_alpha(seed, false);
+  if (test == "alpha-y") return run_alpha(seed, true);
+  if (test == "pilots-off") return run_pilots(seed, 0);
+  if (test == "pilots-16") return run_pilots(seed, 16);
+  if (test == "pilots-4096") return run_pilots(seed, 4096);
+  if (test == "stall") return run_stall(seed);
   std::printf("unknown test %s\n0 passed, 1 failed\n", test.c_str());
   return 1;
 }

@@ -14,7 +14,25 @@ TOP_FLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-initial uniq
 	-Wno-fatal -Wno-lint -Wno-style --top-module nsy_top -O2 \
 	-CFLAGS "-O1 -std=c++17 -I$(CURDIR)/sw -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/model/tests/common -I$(CURDIR)/dv/env"
 
-TOP_TESTS += test-top-reset test-top-chain
+# test-top-fade-slow runs outside CI, see doc/verification.rst
+TOP_TESTS += test-top-reset test-top-chain \
+	test-top-fade \
+	test-top-fade-pilot \
+	test-top-jump-bpsk-pi \
+	test-top-jump-qpsk-half-pi \
+	test-top-jump-qpsk-pi \
+	test-top-slip-in-fade \
+	test-top-dp-qpsk \
+	test-top-dp-bpsk \
+	test-top-dp-bpsk-mixed \
+	test-top-dp-swap \
+	test-top-alpha-x \
+	test-top-alpha-y \
+	test-top-pilots-off \
+	test-top-pilots-16 \
+	test-top-pilots-4096 \
+	test-top-registers \
+	test-top-stall
 
 # the probe is bound into nsy_top for the testbench only, and the lock keeps the
 # parallel test runner from building the shared binary twice at once
@@ -24,9 +42,64 @@ $(TOP_BIN): $(shell syn/expand_f.py $(RTL_DIR)/nsy_top.f 2>/dev/null) $(TOP_CHEC
 	flock $(TOP_OBJ)/.build.lock $(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) -F $(RTL_DIR)/nsy_top.f $(TOP_CHECKERS) $(TOP_BENCH_SV) \
 	  $(addprefix $(CURDIR)/,$(TOP_BENCH_CPP) $(TOP_MODEL_CPP) $(TOP_ENV_CPP)) -o Vnsy_top
 
-.PHONY: test-top-reset test-top-chain
+.PHONY: test-top-reset test-top-chain test-top-fade test-top-fade-pilot test-top-fade-slow test-top-jump-bpsk-pi test-top-jump-qpsk-half-pi test-top-jump-qpsk-pi test-top-slip-in-fade test-top-dp-qpsk test-top-dp-bpsk test-top-dp-bpsk-mixed test-top-dp-swap test-top-alpha-x test-top-alpha-y test-top-pilots-off test-top-pilots-16 test-top-pilots-4096 test-top-registers test-top-stall
 test-top-reset: $(TOP_BIN)
 	$(TOP_BIN) reset 1 +verilator+rand+reset+2 +verilator+seed+7
 
 test-top-chain: $(TOP_BIN)
 	$(TOP_BIN) chain 11 +verilator+rand+reset+2 +verilator+seed+7
+
+
+test-top-fade: $(TOP_BIN)
+	$(TOP_BIN) fade 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-fade-pilot: $(TOP_BIN)
+	$(TOP_BIN) fade-pilot 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-fade-slow: $(TOP_BIN)
+	$(TOP_BIN) fade-slow 5 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-jump-bpsk-pi: $(TOP_BIN)
+	$(TOP_BIN) jump-bpsk-pi 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-jump-qpsk-half-pi: $(TOP_BIN)
+	$(TOP_BIN) jump-qpsk-half-pi 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-jump-qpsk-pi: $(TOP_BIN)
+	$(TOP_BIN) jump-qpsk-pi 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-slip-in-fade: $(TOP_BIN)
+	$(TOP_BIN) slip-in-fade 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-dp-qpsk: $(TOP_BIN)
+	$(TOP_BIN) dp-qpsk 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-dp-bpsk: $(TOP_BIN)
+	$(TOP_BIN) dp-bpsk 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-dp-bpsk-mixed: $(TOP_BIN)
+	$(TOP_BIN) dp-bpsk-mixed 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-dp-swap: $(TOP_BIN)
+	$(TOP_BIN) dp-swap 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-alpha-x: $(TOP_BIN)
+	$(TOP_BIN) alpha-x 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-alpha-y: $(TOP_BIN)
+	$(TOP_BIN) alpha-y 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-pilots-off: $(TOP_BIN)
+	$(TOP_BIN) pilots-off 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-pilots-16: $(TOP_BIN)
+	$(TOP_BIN) pilots-16 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-pilots-4096: $(TOP_BIN)
+	$(TOP_BIN) pilots-4096 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-registers: $(TOP_BIN)
+	$(TOP_BIN) registers 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-stall: $(TOP_BIN)
+	$(TOP_BIN) stall 3 +verilator+rand+reset+2 +verilator+seed+7
