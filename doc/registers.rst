@@ -82,6 +82,7 @@ Offset  Register    Access  Field     Bits   Reset       Field of the struct    
 0x008   CTRL        rw      ACQ_EN    0      1           ``sup.acq_en``                             acquisition enabled, held in flush when clear
                             SWEEP_EN  1      1           ``sup.sweep_en``                           run the front NCO sweep step
 0x00C   COMMAND     wo      RETUNE    0      0           ``retune``                                 apply the mode registers, flush and reacquire
+                            SNAPSHOT  1      0           ``stats_snapshot``                         copy the statistics counters to the ``STAT_*`` registers and restart them
 0x010   IRQ_STATUS  w1c     LOCK      0      0           ``sup_csr_sts.ev_lock``                    frame lock reached
                             LOSS      1      0           ``sup_csr_sts.ev_loss``                    lock lost, reacquiring
                             FADE_ON   2      0           ``sup_csr_sts.ev_fade_on``                 fade onset
@@ -159,8 +160,10 @@ Offset  Register         Access  Field         Bits   Reset       Field of the s
                                  DD_DECIM      27:24  0           ``eq.dd_decim``
 0x220   CFE              rw      WIN_LOG2      3:0    5           ``cfe.win_log2``         carrier frequency loop
                                  LPF_SHIFT     7:4    1           ``cfe.lpf_shift``
-                                 KF            12:8   2           ``cfe.kf``
-                                 KR            20:16  6           ``cfe.kr``
+                                 KF_ACQ        12:8   2           ``cfe.kf_acq``
+                                 KR_ACQ        17:13  6           ``cfe.kr_acq``
+                                 KF_TRK        22:18  4           ``cfe.kf_trk``
+                                 KR_TRK        27:23  9           ``cfe.kr_trk``
 0x224   CPE              rw      WIN_LEN       7:0    0x20        ``cpe.win_len``          carrier phase estimator
 0x228   FSY              rw      THRESH_MULT   7:0    0x60        ``fsy.thresh_mult``      frame synchronizer
                                  VERIFY_WIN    11:8   2           ``fsy.verify_win``

@@ -86,13 +86,21 @@ module nsy_top
   cfe_eq_phase_t cfe_eq_phase;
   cpe_eq_phase_t cpe_eq_phase;
   logic [15:0] llr_eq_snr;
+  eq_tap_req_t csr_eq_tap;
+  // verilator lint_off UNUSEDSIGNAL
+  // the register file has no tap window port yet
+  eq_tap_rsp_t eq_csr_tap;
+  // verilator lint_on UNUSEDSIGNAL
   fsy_cpe_amb_t fsy_cpe_amb;
   fsy_cpe_timing_t fsy_cpe_timing;
+  fsy_cpe_ref_t fsy_cpe_ref;
+  logic fsy_tr_defer;
 
   logic [AXIS_USER_W-1:0] llr_axis_tuser;
 
   assign csr_all_mode = csr_all_cfg.mode;
   assign m_axis_tuser = llr_axis_tuser;
+  assign csr_eq_tap = '0;
 
   nsy_rst_sync u_rst_sync (
     .clk       (clk),
@@ -147,6 +155,7 @@ module nsy_top
     .csr_tr_cfg  (csr_all_cfg.tr),
     .sup_tr_ctl  (sup_tr_ctl),
     .sup_tr_fade (sup_dp_fade),
+    .fsy_tr_defer(fsy_tr_defer),
     .pol_tr_valid(pol_tr_valid),
     .pol_tr_beat (pol_tr_beat),
     .tr_eq_valid (tr_eq_valid),
@@ -167,8 +176,10 @@ module nsy_top
     .cfe_eq_phase(cfe_eq_phase),
     .cpe_eq_phase(cpe_eq_phase),
     .llr_eq_snr  (llr_eq_snr),
+    .csr_eq_tap  (csr_eq_tap),
     .eq_cfe_valid(eq_cfe_valid),
     .eq_cfe_beat (eq_cfe_beat),
+    .eq_csr_tap  (eq_csr_tap),
     .eq_sup_sts  (eq_sup_sts)
   );
 
@@ -198,6 +209,7 @@ module nsy_top
     .cfe_cpe_beat  (cfe_cpe_beat),
     .fsy_cpe_amb   (fsy_cpe_amb),
     .fsy_cpe_timing(fsy_cpe_timing),
+    .fsy_cpe_ref   (fsy_cpe_ref),
     .cpe_fsy_valid (cpe_fsy_valid),
     .cpe_fsy_beat  (cpe_fsy_beat),
     .cpe_eq_phase  (cpe_eq_phase),
@@ -217,6 +229,8 @@ module nsy_top
     .fsy_llr_beat  (fsy_llr_beat),
     .fsy_cpe_amb   (fsy_cpe_amb),
     .fsy_cpe_timing(fsy_cpe_timing),
+    .fsy_cpe_ref   (fsy_cpe_ref),
+    .fsy_tr_defer  (fsy_tr_defer),
     .fsy_eq_map    (fsy_eq_map),
     .fsy_sup_sts   (fsy_sup_sts)
   );
