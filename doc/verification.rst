@@ -65,6 +65,63 @@ Test targets
      - CI
      - SP-BPSK acquisition from cold on the channel emulator, then a reset in
        traffic and a second acquisition. Details below.
+   * - ``test-top-fade``, ``test-top-fade-pilot``
+     - CI
+     - Fade ride-through, described below.
+   * - ``test-top-fade-slow``
+     - outside CI
+     - SP-BPSK at 28.125 MBaud (D = 64) from cold, one 10 dB fade of 500
+       symbols detected and erased, with the erasure and numbering checks of
+       ``test-top-fade``.
+   * - ``test-top-jump-bpsk-pi``, ``test-top-jump-qpsk-half-pi``,
+       ``test-top-jump-qpsk-pi``
+     - CI
+     - A carrier phase jump of π (SP-BPSK) or of π/2 and π (SP-QPSK) at
+       frame position 100 in tracking, pilots at 64. Decisions before the
+       jump have a BER below 1e-3, and from four pilot intervals plus 16
+       symbols after the jump, for four frames, a BER below 1e-2.
+       ``CPE_SLIP_COUNT`` counts the corrected slip and ``IRQ_STATUS.SLIP`` is
+       set. The QPSK runs use a carrier offset of Rs/16.
+   * - ``test-top-slip-in-fade``
+     - CI
+     - SP-BPSK, pilots off, a phase jump of π in the middle of a 4 µs loss of
+       signal. The first preamble after the fade correlates inverted, and the
+       fade checks below apply with decisions due from that frame's payload.
+   * - ``test-top-dp-qpsk``, ``test-top-dp-bpsk``
+     - CI
+     - Dual polarization from cold at 2.5 GBaud, +50 ppm, Rs/8, random
+       polarization rotating at 2π·20 krad/s, Es/N0 12 dB. Six frames in
+       tracking must have a BER below three times that of the Es/N0 less the
+       loss target (1.5 dB for QPSK, 1.0 dB for BPSK), and no run of four
+       or more zero LLRs.
+   * - ``test-top-dp-bpsk-mixed``, ``test-top-dp-swap``
+     - CI
+     - As above with a fixed polarization state: DP-BPSK received as
+       (x + jy)/√2 and (x - jy)/√2, and DP-QPSK with X and Y swapped.
+   * - ``test-top-alpha-x``, ``test-top-alpha-y``
+     - CI
+     - As above in SP-BPSK with the signal 0.05 rad from X or from Y.
+   * - ``test-top-pilots-off``, ``test-top-pilots-16``,
+       ``test-top-pilots-4096``
+     - CI
+     - As above in SP-BPSK with pilots off, at 16 (frame 1,024) and at 4,096
+       (frame 8,192).
+   * - ``test-top-registers``
+     - CI
+     - 4,000 random APB transfers from a fixed seed, with random ``pstrb`` and
+       ``pprot``, a quarter of them to unmapped addresses, against a register
+       model built from ``nsy_reg_table`` in ``sw/nsy_regs.h``. ``pslverr``,
+       every predictable read value and zero wait states are checked.
+       Status registers other than ``ID`` and ``VERSION`` are checked for
+       ``pslverr`` only.
+   * - ``test-top-stall``
+     - CI
+     - ``IRQ_STATUS`` W1C with and without byte strobes and the ``irq`` pin,
+       then ``m_axis_tready`` low for 20,000 cycles in tracking.
+       ``LLR_DROP_COUNT`` must rise with ``IRQ_STATUS.CW_DROP``, delivered
+       codewords must stay whole and match the model's committed codewords
+       (skipping only counted drops), and eight frames after the release
+       must have a BER below 1e-3.
    * - ``accept``
      - outside CI
      - Acceptance 1, SP-BPSK implementation loss at BER 1e-3, through the RTL
@@ -132,6 +189,41 @@ The environment variables ``NSY_CHAIN_CARRIER_HZ``, ``NSY_CHAIN_PPM``,
 ``NSY_CHAIN_ESN0_DB``, ``NSY_CHAIN_LINEWIDTH_HZ``, ``NSY_CHAIN_FREQ_THRESH`` and
 ``NSY_CHAIN_VV_THRESH`` override the channel and thresholds for diagnosis.
 CI sets none of them.
+
+Fade ride-through
+~~~~~~~~~~~~~~~~~
+
+The fade tests run SP-BPSK at 2.5 GBaud with the chain test's channel at
+Es/N0 11 dB, 3 dB above the BER 1e-3 point measured by ``make accept``, with
+pilots at 64. ``SUP_FADE`` is set to an onset level of 0.5 and an end level
+of 0.625 of the reference, because a 10 dB fade at this Es/N0 leaves about
+0.38 of the DDC-output beat power, above the reset onset level of 0.2. After
+two whole frames in SUP_TRACK the channel applies a 10 dB fade of 20 µs and,
+12 µs after it, a complete loss of signal of 20 µs.
+
+The detection latency L is N + 6 power samples (N = ``SUP_FADE_WIN.WIN``,
+four samples of decision pipeline, one for the partially faded beat and one
+for the output clock) plus 16 symbols for the tag of an 8-symbol beat. The
+early margin is two power samples plus 16 symbols. Every LLR is placed at the
+receive time of its transmitted symbol, and the test fails on any of the
+following.
+
+* An LLR from L after a fade starts to its end is not zero.
+* A run of four or more zero LLRs lies outside the span from the early
+  margin before a fade to the point where decisions are due again. A single
+  zero can be a rounded LLR and is not counted.
+* The BER, with a zero LLR counted as half an error, exceeds 1e-2 from the
+  point where decisions are due to the next fade, from 8,192 symbols plus one
+  pilot interval after each fade, or before the first fade.
+* ``SUP_FADE_COUNT`` does not rise by exactly two, ``IRQ_STATUS`` lacks
+  FADE_ON or FADE_OFF or has LOSS, the sequencer is not back in SUP_TRACK,
+  or any check of the chain test on numbering, stream rules, misframed
+  codewords and the models fails.
+
+In ``test-top-fade`` decisions are due from the payload of the first frame
+whose preamble starts L after the fade ends, because ``nsy_cpe`` resolves only
+on a preamble hand-over. In ``test-top-fade-pilot`` they are due one pilot
+interval plus 16 symbols after L, as pilot-aided resolution would give.
 
 Model comparison
 ~~~~~~~~~~~~~~~~

@@ -70,7 +70,8 @@ double rrc(double t, double rolloff) {
 Channel::Channel(const ChannelConfig& cfg, Transmitter& tx)
     : cfg_(cfg), tx_(tx), noise_rng_(cfg.seed * 4 + 1), tx_phase_rng_(cfg.seed * 4 + 2),
       lo_phase_rng_(cfg.seed * 4 + 3) {
-  if (cfg.symbol_rate <= 0.0 || cfg.span < 2 || cfg.span % 2) throw std::invalid_argument("channel");
+  if (cfg.symbol_rate <= 0.0 || cfg.span < 2 || cfg.span % 2 || cfg.y_delay < 0 || cfg.y_delay > 1)
+    throw std::invalid_argument("channel");
   tx_rate_ = cfg.symbol_rate * (1.0 + cfg.clock_ppm * 1e-6);
 
   // pulse table over the span, linear interpolation between points
@@ -199,7 +200,13 @@ RxSample Channel::next_sample() {
       const TxSymbol& sym = window_[static_cast<size_t>(k - window_base_)];
       double g = pulse(u - static_cast<double>(k));
       field[0] += g * sym.x;
-      field[1] += g * sym.y;
+      if (cfg_.y_delay == 0) field[1] += g * sym.y;
+    }
+
+    // the window keeps one symbol before first, which a delay of one needs
+    for (int64_t k = std::max<int64_t>(first - cfg_.y_delay, window_base_); cfg_.y_delay && k <= last; ++k) {
+      const TxSymbol& sym = window_[static_cast<size_t>(k - window_base_)];
+      field[1] += pulse(u - static_cast<double>(k + cfg_.y_delay)) * sym.y;
     }
   }
 

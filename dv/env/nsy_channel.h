@@ -52,6 +52,8 @@ struct ChannelConfig {
   double rolloff = 0.25;
   // pulse truncated to this many symbols, centred
   int span = 32;
+  // Y sent this many symbols after X, 0 or 1
+  int y_delay = 0;
   double carrier_hz = 0.0;
   double doppler_hz_per_s = 0.0;
   double carrier_phase = 0.0;  // rad

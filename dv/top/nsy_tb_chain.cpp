@@ -42,11 +42,13 @@ struct ChainSetup {
   double carrier_hz = kSymbolRate / 8.0;
   double doppler_hz_per_s = 0.0;
   double pol_rate = 0.0;
+  int y_delay = 0;
   bool set_pol = false;
   std::array<std::complex<double>, 4> pol_matrix{1.0, 0.0, 0.0, 1.0};
   // SUP_FADE and SUP_FADE_WIN, reset values unless set
   uint32_t sup_fade = NSY_SUP_FADE_RESET;
   uint32_t sup_fade_win = NSY_SUP_FADE_WIN_RESET;
+  uint32_t cfe = NSY_CFE_RESET;
   double linewidth_hz = 300e3;
   double density = 0.9;
   double ready = 0.75;
@@ -123,6 +125,7 @@ class Chain {
     // criterion is opened fully because its noise floor at 12 dB is far above any usable value.
     ok &= apb.write(NSY_SUP_THR_CARRIER_OFFSET, (setup_.freq_thresh << NSY_SUP_THR_CARRIER_FREQ_SHIFT) |
                                                     (setup_.vv_thresh << NSY_SUP_THR_CARRIER_VV_SHIFT));
+    if (setup_.cfe != NSY_CFE_RESET) ok &= apb.write(NSY_CFE_OFFSET, setup_.cfe);
     ok &= apb.write(NSY_IRQ_ENABLE_OFFSET, NSY_IRQ_ENABLE_LOCK_MASK | NSY_IRQ_ENABLE_LOSS_MASK);
     ok &= apb.write(NSY_COMMAND_OFFSET, NSY_COMMAND_RETUNE_MASK);
     return ok;
@@ -316,6 +319,7 @@ class Chain {
     config.symbol_rate = setup_.symbol_rate;
     config.doppler_hz_per_s = setup_.doppler_hz_per_s;
     config.pol_rate = setup_.pol_rate;
+    config.y_delay = setup_.y_delay;
     config.set_pol = setup_.set_pol;
     config.pol_matrix = setup_.pol_matrix;
     config.clock_ppm = setup_.ppm;
@@ -723,6 +727,7 @@ void overrides(ChainSetup& setup) {
   if (const char* value = std::getenv("NSY_CHAIN_LINEWIDTH_HZ")) setup.linewidth_hz = std::atof(value);
   if (const char* value = std::getenv("NSY_CHAIN_FREQ_THRESH")) setup.freq_thresh = std::strtoul(value, nullptr, 0);
   if (const char* value = std::getenv("NSY_CHAIN_VV_THRESH")) setup.vv_thresh = std::strtoul(value, nullptr, 0);
+  if (const char* value = std::getenv("NSY_CHAIN_CFE")) setup.cfe = std::strtoul(value, nullptr, 0);
   if (const char* value = std::getenv("NSY_CHAIN_SUP_FADE")) setup.sup_fade = std::strtoul(value, nullptr, 0);
   if (const char* value = std::getenv("NSY_CHAIN_PILOTS")) {
     setup.pilot_spacing = std::strtoul(value, nullptr, 0);
@@ -812,6 +817,17 @@ int run_ber(int argc, char** argv) {
 }
 
 namespace {
+
+// The reset tracking gains of the carrier loop (KF_TRK 4, KR_TRK 9) lose lock
+// within a few frames of SUP_TRACK, which test-top-chain shows. These tests keep
+// the acquisition gains in tracking so that they reach the feature they test.
+ChainSetup feature_setup() {
+  ChainSetup setup;
+  setup.cfe = (NSY_CFE_RESET & ~(NSY_CFE_KF_TRK_MASK | NSY_CFE_KR_TRK_MASK)) |
+              (((NSY_CFE_RESET & NSY_CFE_KF_ACQ_MASK) >> NSY_CFE_KF_ACQ_SHIFT) << NSY_CFE_KF_TRK_SHIFT) |
+              (((NSY_CFE_RESET & NSY_CFE_KR_ACQ_MASK) >> NSY_CFE_KR_ACQ_SHIFT) << NSY_CFE_KR_TRK_SHIFT);
+  return setup;
+}
 
 constexpr double kLossDb = std::numeric_limits<double>::infinity();
 // a single LLR can round to zero, an erased symbol beat gives at least this many in a row
@@ -1011,7 +1027,7 @@ double next_frame_payload(const Chain& chain, double time) {
 uint32_t read_reg(Chain& chain, uint32_t offset) { return chain.read(offset); }
 
 ChainSetup fade_setup(uint64_t seed) {
-  ChainSetup setup;
+  ChainSetup setup = feature_setup();
   setup.seed = seed;
   // 3 dB above the BER 1e-3 point of 8.05 dB measured by make accept
   setup.esn0_db = 11.0;
@@ -1130,7 +1146,7 @@ int run_jump(uint64_t seed, nsy_env::Mode mode, double radians) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
-  ChainSetup setup;
+  ChainSetup setup = feature_setup();
   setup.seed = seed;
   setup.mode = mode;
   setup.pilots_on = true;
@@ -1269,7 +1285,7 @@ int run_mode_chain(uint64_t seed, const ChainSetup& base, const char* title, dou
 }
 
 int run_dual(uint64_t seed, nsy_env::Mode mode) {
-  ChainSetup setup;
+  ChainSetup setup = feature_setup();
   setup.mode = mode;
   setup.pol_rate = 2.0 * M_PI * 20e3;
   const bool qpsk = nsy_env::is_qpsk(mode);
@@ -1280,7 +1296,7 @@ int run_dual(uint64_t seed, nsy_env::Mode mode) {
 
 // DP-BPSK received as (x + jy)/sqrt2 and (x - jy)/sqrt2
 int run_dual_mixed(uint64_t seed) {
-  ChainSetup setup;
+  ChainSetup setup = feature_setup();
   setup.mode = nsy_env::Mode::DpBpsk;
   setup.set_pol = true;
   const double h = M_SQRT1_2;
@@ -1291,7 +1307,7 @@ int run_dual_mixed(uint64_t seed) {
 
 // DP-QPSK with X and Y swapped by the channel
 int run_dual_swap(uint64_t seed) {
-  ChainSetup setup;
+  ChainSetup setup = feature_setup();
   setup.mode = nsy_env::Mode::DpQpsk;
   setup.set_pol = true;
   setup.pol_matrix = {0.0, 1.0, 1.0, 0.0};
@@ -1300,7 +1316,7 @@ int run_dual_swap(uint64_t seed) {
 
 // SP-BPSK with nearly all the signal in X (alpha near 1) or in Y (alpha near 0)
 int run_alpha(uint64_t seed, bool in_y) {
-  ChainSetup setup;
+  ChainSetup setup = feature_setup();
   setup.set_pol = true;
   const double angle = in_y ? M_PI / 2.0 - 0.05 : 0.05;
   setup.pol_matrix = {std::cos(angle), -std::sin(angle), std::sin(angle), std::cos(angle)};
@@ -1311,7 +1327,7 @@ int run_alpha(uint64_t seed, bool in_y) {
 
 // SP-BPSK with pilots at a given spacing
 int run_pilots(uint64_t seed, uint32_t spacing) {
-  ChainSetup setup;
+  ChainSetup setup = feature_setup();
   setup.pilots_on = spacing != 0;
   setup.pilot_spacing = spacing ? spacing : 64;
   setup.frame_len = spacing > 1024 ? 8192 : 1024;
@@ -1323,7 +1339,7 @@ int run_stall(uint64_t seed) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
-  ChainSetup setup;
+  ChainSetup setup = feature_setup();
   setup.seed = seed;
   overrides(setup);
   std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, m_axis_tready low for 20,000 cycles in tracking\n", setup.esn0_db);
@@ -1384,6 +1400,80 @@ int run_stall(uint64_t seed) {
       if (t >= from && t < until) count(counts, llr, bit);
     });
     check_ber(score, counts, 1e-3, 4096, "after the stall");
+    score.check(chain.tracking(), "still in SUP_TRACK");
+    common_finish(score, tally, bench, chain, from);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}
+
+// DP-QPSK with Y one symbol behind X
+int run_dual_offset(uint64_t seed) {
+  ChainSetup setup = feature_setup();
+  setup.mode = nsy_env::Mode::DpQpsk;
+  setup.y_delay = 1;
+  return run_mode_chain(seed, setup, "DP-QPSK 2.5 GBaud, Y one symbol after X", 1.5);
+}
+
+// a carrier ramp through zero in tracking, with the reported residual following it
+int run_doppler(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup = feature_setup();
+  setup.seed = seed;
+  // 2e-6 cycles per symbol squared, the steepest ramp of the nsy_cfe test plan,
+  // through zero 15 us after the start
+  setup.doppler_hz_per_s = 2e-6 * setup.symbol_rate * setup.symbol_rate;
+  setup.carrier_hz = -setup.doppler_hz_per_s * 15e-6;
+  overrides(setup);
+  std::printf("     SP-BPSK 2.5 GBaud, carrier %.1f MHz ramping at %.3g Hz/s, Es/N0 %.1f dB\n", setup.carrier_hz / 1e6,
+              setup.doppler_hz_per_s, setup.esn0_db);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    acquire(chain, bench, score, 80000, 2);
+    const double from = chain.channel().time();
+    const double until = 30e-6;
+    long reports = 0;
+    long off = 0;
+    double worst = 0.0;
+    bool crossed_low = false;
+    bool crossed_high = false;
+    // the report lags the carrier by the chain latency, well under 1 us
+    const double lag = 0.5e-6;
+    const double tolerance = setup.symbol_rate / 100.0;
+    chain.run_until(
+        [&] {
+          const double now = chain.channel().time();
+          if (now >= until) return true;
+          if (!chain.tracking()) return false;
+          const int32_t report = static_cast<int32_t>(read_reg(chain, NSY_SUP_FREQ_REPORT_OFFSET));
+          const int32_t front = static_cast<int32_t>(read_reg(chain, NSY_DDC_FREQ_OFFSET));
+          const double seen = (static_cast<double>(report) + front) / 4294967296.0 * nsy_env::kConverterRate;
+          const double want = setup.carrier_hz + setup.doppler_hz_per_s * (now - lag);
+          ++reports;
+          worst = std::max(worst, std::fabs(seen - want));
+          off += std::fabs(seen - want) > tolerance;
+          crossed_low |= want < -tolerance;
+          crossed_high |= want > tolerance;
+          return false;
+        },
+        200000);
+    char text[200];
+    std::snprintf(text, sizeof(text),
+                  "SUP_FREQ_REPORT plus DDC_FREQ within %.0f MHz of the carrier in %ld of %ld reads, worst %.1f MHz",
+                  tolerance / 1e6, reports - off, reports, worst / 1e6);
+    std::printf("     %s\n", text);
+    score.check(reports > 20 && off == 0, text);
+    score.check(crossed_low && crossed_high, "the reads span the carrier from below to above zero");
+    Counts counts;
+    each_llr(chain, [&](double t, int llr, int bit) {
+      if (t >= from && t < until) count(counts, llr, bit);
+    });
+    check_ber(score, counts, 1e-2, 4096, "across the ramp");
     score.check(chain.tracking(), "still in SUP_TRACK");
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));

@@ -23,6 +23,8 @@ int run_dual_swap(uint64_t seed);
 int run_alpha(uint64_t seed, bool in_y);
 int run_pilots(uint64_t seed, uint32_t spacing);
 int run_stall(uint64_t seed);
+int run_dual_offset(uint64_t seed);
+int run_doppler(uint64_t seed);
 
 namespace {
 
@@ -182,6 +184,9 @@ int run_registers(uint64_t seed) {
   std::mt19937 rng(static_cast<uint32_t>(seed));
   hold_reset(bench, score, 8);
   bench.top().rst_n = 1;
+
+  // the access in the first cycle after release is in the reset test
+  for (int cycle = 0; cycle < 4; ++cycle) bench.tick();
   RegisterModel model;
   int mismatches = 0;
   int error_mismatches = 0;
@@ -257,6 +262,8 @@ int main(int argc, char** argv) {
   if (test == "pilots-16") return run_pilots(seed, 16);
   if (test == "pilots-4096") return run_pilots(seed, 4096);
   if (test == "stall") return run_stall(seed);
+  if (test == "dp-offset") return run_dual_offset(seed);
+  if (test == "doppler") return run_doppler(seed);
   std::printf("unknown test %s\n0 passed, 1 failed\n", test.c_str());
   return 1;
 }

@@ -509,6 +509,29 @@ void test_phase_jump_and_fixed_pol() {
     diff += std::abs(swap.samples[i].clean[0] - plain.samples[i].clean[1]) +
             std::abs(swap.samples[i].clean[1] - plain.samples[i].clean[0]);
   check(diff < 1e-9, "fixed Jones matrix swapping X and Y", "%.2g", diff);
+
+  // Y one symbol late: the same field as Y of one symbol period earlier
+  ChannelConfig late = ch;
+  late.y_delay = 1;
+  late.carrier_hz = 0.0;
+  late.tx_linewidth_hz = 0.0;
+  ChannelConfig on_time = late;
+  on_time.y_delay = 0;
+  const double sps = kConverterRate / ch.symbol_rate;
+  Capture delayed = run(tx_cfg, late, 200);
+  Capture reference = run(tx_cfg, on_time, 200);
+  double worst = 0.0;
+  double x_diff = 0.0;
+  for (size_t i = 400; i < delayed.samples.size(); ++i) {
+    // 2.88 samples per symbol, so compare at an interpolated earlier time
+    const double back = static_cast<double>(i) - sps;
+    const size_t lo = static_cast<size_t>(std::floor(back));
+    const double frac = back - static_cast<double>(lo);
+    const cplx want = reference.samples[lo].clean[1] * (1.0 - frac) + reference.samples[lo + 1].clean[1] * frac;
+    worst = std::max(worst, std::abs(delayed.samples[i].clean[1] - want));
+    x_diff += std::abs(delayed.samples[i].clean[0] - reference.samples[i].clean[0]);
+  }
+  check(worst < 0.15 && x_diff < 1e-9, "Y one symbol after X, X unchanged", "%.3f worst Y, %.2g X", worst, x_diff);
 }
 
 }  // namespace
