@@ -100,6 +100,11 @@ TxSymbol Transmitter::next() {
     }
   }
 
+  if (sym.cls != SymClass::Payload && inverted_.count(index_)) {
+    sym.x = -sym.x;
+    sym.y = -sym.y;
+  }
+
   ++index_;
   if (++pos_ == cfg_.frame_len) {
     pos_ = 0;

@@ -2,6 +2,7 @@
 
 #include <complex>
 #include <cstdint>
+#include <set>
 #include <vector>
 
 namespace nsy_env {
@@ -88,6 +89,9 @@ class Transmitter {
   TxSymbol next();
 
   const TxConfig& config() const { return cfg_; }
+
+  // sends the known symbol at this index with the wrong sign, as a pilot lost to noise
+  void invert(uint64_t index) { inverted_.insert(index); }
   uint64_t symbols_sent() const { return index_; }
 
   // payload bits of a frame in bit-stream order, kept from the first frame on
@@ -111,6 +115,7 @@ class Transmitter {
   uint32_t frame_ = 0;
   uint64_t index_ = 0;
   std::vector<std::vector<uint8_t>> bits_;
+  std::set<uint64_t> inverted_;
 };
 
 }  // namespace nsy_env

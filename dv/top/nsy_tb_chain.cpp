@@ -49,6 +49,8 @@ struct ChainSetup {
   uint32_t sup_fade = NSY_SUP_FADE_RESET;
   uint32_t sup_fade_win = NSY_SUP_FADE_WIN_RESET;
   uint32_t cfe = NSY_CFE_RESET;
+  uint32_t sweep_step = NSY_SUP_SWEEP_STEP_RESET;
+  uint32_t sweep_span = NSY_SUP_SWEEP_SPAN_RESET;
   double linewidth_hz = 300e3;
   double density = 0.9;
   double ready = 0.75;
@@ -126,6 +128,8 @@ class Chain {
     ok &= apb.write(NSY_SUP_THR_CARRIER_OFFSET, (setup_.freq_thresh << NSY_SUP_THR_CARRIER_FREQ_SHIFT) |
                                                     (setup_.vv_thresh << NSY_SUP_THR_CARRIER_VV_SHIFT));
     if (setup_.cfe != NSY_CFE_RESET) ok &= apb.write(NSY_CFE_OFFSET, setup_.cfe);
+    if (setup_.sweep_step != NSY_SUP_SWEEP_STEP_RESET) ok &= apb.write(NSY_SUP_SWEEP_STEP_OFFSET, setup_.sweep_step);
+    if (setup_.sweep_span != NSY_SUP_SWEEP_SPAN_RESET) ok &= apb.write(NSY_SUP_SWEEP_SPAN_OFFSET, setup_.sweep_span);
     ok &= apb.write(NSY_IRQ_ENABLE_OFFSET, NSY_IRQ_ENABLE_LOCK_MASK | NSY_IRQ_ENABLE_LOSS_MASK);
     ok &= apb.write(NSY_COMMAND_OFFSET, NSY_COMMAND_RETUNE_MASK);
     return ok;
@@ -260,6 +264,7 @@ class Chain {
   void stall(bool on) { stalled_ = on; }
   long frames_cut() const { return frames_cut_; }
   const nsy_env::Transmitter& tx() const { return tx_; }
+  nsy_env::Transmitter& transmitter() { return tx_; }
   const std::vector<Delivered>& delivered() const { return delivered_; }
   bool aligned() const { return frame_offset_valid_; }
   long frame_offset() const { return frame_offset_; }
@@ -1041,26 +1046,26 @@ ChainSetup fade_setup(uint64_t seed) {
 
 }  // namespace
 
-// fade ride-through at 2.5 GBaud: 10 dB and then complete loss, 20 us each
-int run_fade(uint64_t seed, bool pilot_resume) {
+// fade ride-through at 2.5 GBaud: 10 dB and then complete loss
+int run_fade(uint64_t seed, bool pilot_resume, double length) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
   ChainSetup setup = fade_setup(seed);
   overrides(setup);
-  std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, pilots at %u, fades of 10 dB and of complete loss, decisions "
-              "due %s\n",
-              setup.esn0_db, setup.pilot_spacing,
+  std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, pilots at %u, fades of 10 dB and of complete loss of %.0f us, "
+              "decisions due %s\n",
+              setup.esn0_db, setup.pilot_spacing, length * 1e6,
               pilot_resume ? "one pilot interval after each fade" : "from the first preamble after each fade");
   {
     Bench bench(seed, false);
     Chain chain(setup, bench);
+    chain.report_every(length > 50e-6 ? 20000 : 2000);
     acquire(chain, bench, score, 80000, 2);
     const uint32_t fades_before = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET);
     bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_MASK);
 
     const double from = chain.channel().time();
-    const double length = 20e-6;
     std::vector<nsy_env::Fade> fades = {{from + 4e-6, length, 10.0}, {from + 4e-6 + length + 12e-6, length, kLossDb}};
     for (const nsy_env::Fade& fade : fades) chain.channel().add_fade(fade);
     const double until = fades.back().start_s + length + 12e-6;
@@ -1102,6 +1107,10 @@ int run_fade_slow(uint64_t seed) {
   setup.symbol_rate = 28.125e6;
   setup.dec_log2 = 6;
   setup.carrier_hz = setup.symbol_rate / 8.0;
+  // the reset sweep step and span are sized for 2.5 GBaud, so both are scaled to the rate
+  const double scale = setup.symbol_rate / kSymbolRate;
+  setup.sweep_step = static_cast<uint32_t>(std::llround(NSY_SUP_SWEEP_STEP_RESET * scale));
+  setup.sweep_span = static_cast<uint32_t>(std::llround(NSY_SUP_SWEEP_SPAN_RESET * scale));
   overrides(setup);
   std::printf("     SP-BPSK 28.125 MBaud, D = 64, Es/N0 %.1f dB, pilots at %u, one 10 dB fade of 500 symbols\n",
               setup.esn0_db, setup.pilot_spacing);
@@ -1474,6 +1483,49 @@ int run_doppler(uint64_t seed) {
       if (t >= from && t < until) count(counts, llr, bit);
     });
     check_ber(score, counts, 1e-2, 4096, "across the ramp");
+    score.check(chain.tracking(), "still in SUP_TRACK");
+    common_finish(score, tally, bench, chain, from);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}
+
+// one pilot received with the wrong sign in tracking
+int run_noisy_pilot(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup = feature_setup();
+  setup.seed = seed;
+  setup.pilots_on = true;
+  setup.pilot_spacing = 64;
+  overrides(setup);
+  std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, pilots at %u, one pilot inverted in tracking\n", setup.esn0_db,
+              setup.pilot_spacing);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    acquire(chain, bench, score, 80000, 2);
+    nsy_env::Channel& channel = chain.channel();
+    const double from = channel.time();
+    const uint32_t frame = frame_at(chain, from) + 2;
+    const double pilot = static_cast<double>(frame) * setup.frame_len + nsy_env::kPreambleLen + 4.0 * setup.pilot_spacing;
+    chain.transmitter().invert(static_cast<uint64_t>(pilot));
+    const double rs = setup.symbol_rate;
+    const double until = channel.symbol_time(static_cast<double>(frame + 3) * setup.frame_len);
+    run_to_time(chain, until + 2e-6);
+    Counts interval;
+    Counts all;
+    each_llr(chain, [&](double t, int llr, int bit) {
+      if (t < from || t >= until) return;
+      count(all, llr, bit);
+      const double symbols = (t - channel.symbol_time(pilot)) * rs;
+      if (symbols > 0.0 && symbols < 2.0 * setup.pilot_spacing) count(interval, llr, bit);
+    });
+    check_ber(score, interval, 1e-2, 64, "two pilot intervals after the inverted pilot");
+    check_ber(score, all, 1e-3, 4096, "three frames around it");
     score.check(chain.tracking(), "still in SUP_TRACK");
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));

@@ -532,6 +532,26 @@ void test_phase_jump_and_fixed_pol() {
     x_diff += std::abs(delayed.samples[i].clean[0] - reference.samples[i].clean[0]);
   }
   check(worst < 0.15 && x_diff < 1e-9, "Y one symbol after X, X unchanged", "%.3f worst Y, %.2g X", worst, x_diff);
+
+  // one inverted pilot, payload and other pilots untouched
+  TxConfig piloted;
+  piloted.mode = Mode::SpBpsk;
+  piloted.frame_len = 1024;
+  piloted.pilot_spacing = 64;
+  Transmitter plain_tx(piloted);
+  Transmitter hit_tx(piloted);
+  hit_tx.invert(1024 + 64 + 128);
+  int differ = 0;
+  bool right_place = true;
+  for (int k = 0; k < 3 * 1024; ++k) {
+    const TxSymbol a = plain_tx.next();
+    const TxSymbol b = hit_tx.next();
+    if (std::abs(a.x - b.x) > 1e-12) {
+      ++differ;
+      right_place &= a.index == 1024 + 64 + 128 && a.cls == SymClass::Pilot && std::abs(a.x + b.x) < 1e-12;
+    }
+  }
+  check(differ == 1 && right_place, "one pilot sent inverted at its index");
 }
 
 }  // namespace
