@@ -24,16 +24,63 @@ Missed targets and failing tests
        below 8 dB are also cut short at 100 errors by the first frames after
        tracking starts.
    * - ``test-top-chain`` sees decision errors at Es/N0 = 12 dB
-     - 93 errors in 68,032 decisions. 92 are in codewords delivered while
-       ``nsy_sup`` is still in ``SUP_FRAME``, before the loops are locked, and
-       carry nonzero LLRs. One falls after lock. The test requires zero.
+     - With the reset carrier tracking gains, 10,297 errors in 21,346
+       decisions and frame lock lost after SUP_TRACK (see the row on
+       tracking gains). With tracking gains equal to the acquisition gains,
+       513 errors in 67,134 decisions, almost all in the first frames after
+       lock. The test requires zero.
    * - Surviving mutants M02, M19, M25, M26 and M31 (``make mutants``)
      - M02 needs a repacker fill pattern that no test reaches yet. The other
        four are argued equivalent by hand but not yet proved with eqy. M04 and
        M17 are waived as equivalent in ``dv/mutants/waived.txt``.
-   * - Fades, DP-QPSK, other decimations and 3.6 GBaud are not run at the top
-     - The chain test covers SP-BPSK at 2.5 GBaud only. Acceptance 2 and 3 and
-       the DP-QPSK part of acceptance 1 have no run yet.
+   * - Fades at the requirement's 200 µs, other decimations and 3.6 GBaud
+       are not run in CI at the top
+     - ``test-top-fade-long`` (200 µs) and ``test-top-fade-slow`` (D = 64)
+       run outside CI. Acceptance 3 has no run yet.
+   * - Carrier tracking gains at reset
+     - With ``CFE.KF_TRK`` 4 and ``KR_TRK`` 9, ``test-top-chain`` loses
+       carrier lock within a few frames of SUP_TRACK (BER about 0.5, frame
+       numbers restart). With both set to the acquisition gains it holds. The
+       feature tests use the acquisition gains for this reason.
+   * - ``test-top-fade`` and ``test-top-fade-pilot``
+     - At Es/N0 11 dB the 10 dB fade is only partly marked (28,882 of 55,553
+       LLRs inside it are not zero), carrier lock is lost in it and frame
+       numbers restart from 0. The specification wants the fade erased,
+       numbering kept and BER below 1e-2 after 8,192 symbols plus one pilot
+       interval. At 14 dB the fades are ridden through.
+   * - ``test-top-jump-bpsk-pi``
+     - A phase jump of π in tracking is not corrected from the pilots (BER
+       0.14 from four pilots after it, up to the next preamble) and
+       ``CPE_SLIP_COUNT`` does not count it, because pilot-aided correction in
+       ``nsy_cpe`` is not built.
+   * - ``test-top-jump-qpsk-half-pi`` and ``test-top-jump-qpsk-pi``
+     - SP-QPSK at Es/N0 12 dB already delivers whole codewords inverted in
+       tracking before the jump (BER 0.5, 37 codewords match neither the bits
+       nor their inverse), and the jump is not corrected from the pilots.
+   * - ``test-top-dp-qpsk``, ``test-top-dp-swap``
+     - DP-QPSK in tracking has a BER of 0.2 with a rotating random
+       polarization and 1.4·10^-3 with swapped streams, against a bound of
+       10^-3 from the 1.5 dB loss target, with codewords that match no
+       transmitted bits.
+   * - ``test-top-dp-bpsk-mixed``
+     - DP-BPSK in the unitary state (x + jy)/√2, (x - jy)/√2 never reaches
+       SUP_TRACK in 120,000 cycles, because the separation step is not built.
+   * - ``test-top-dp-offset``
+     - DP-QPSK with Y one symbol after X never reaches SUP_TRACK in 120,000
+       cycles. The specification wants the offset resolved from patterns A
+       and B.
+   * - ``test-top-fade-slow`` (outside CI)
+     - SP-BPSK at 28.125 MBaud (D = 64) reaches SUP_TRACK after about
+       140,000 cycles, but its codewords match no transmitted frame and lock
+       is lost, so no frame is aligned within 600,000 cycles and the fade is
+       never placed on a tracking receiver.
+   * - ``test-top-fade-long`` (outside CI)
+     - As ``test-top-fade`` with fades of 200 µs: the 10 dB fade is only
+       partly marked, lock is lost and frame numbers restart.
+   * - ``test-top-noisy-pilot`` passes without exercising its rule
+     - The pilots have no effect in ``nsy_cpe`` yet, so an inverted pilot
+       cannot rotate an interval. The test will bite once pilot-aided
+       correction is built.
 
 Features not built
 ------------------

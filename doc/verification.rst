@@ -68,11 +68,15 @@ Test targets
    * - ``test-top-fade``, ``test-top-fade-pilot``
      - CI
      - Fade ride-through, described below.
+   * - ``test-top-fade-long``
+     - outside CI
+     - As ``test-top-fade`` with fades of 200 µs.
    * - ``test-top-fade-slow``
      - outside CI
      - SP-BPSK at 28.125 MBaud (D = 64) from cold, one 10 dB fade of 500
        symbols detected and erased, with the erasure and numbering checks of
-       ``test-top-fade``.
+       ``test-top-fade``. ``SUP_SWEEP_STEP`` and ``SUP_SWEEP_SPAN`` are scaled
+       from their reset values by the symbol rate over 2.5 GBaud.
    * - ``test-top-jump-bpsk-pi``, ``test-top-jump-qpsk-half-pi``,
        ``test-top-jump-qpsk-pi``
      - CI
@@ -94,10 +98,25 @@ Test targets
        tracking must have a BER below three times that of the Es/N0 less the
        loss target (1.5 dB for QPSK, 1.0 dB for BPSK), and no run of four
        or more zero LLRs.
-   * - ``test-top-dp-bpsk-mixed``, ``test-top-dp-swap``
+   * - ``test-top-dp-bpsk-mixed``, ``test-top-dp-swap``, ``test-top-dp-offset``
      - CI
      - As above with a fixed polarization state: DP-BPSK received as
-       (x + jy)/√2 and (x - jy)/√2, and DP-QPSK with X and Y swapped.
+       (x + jy)/√2 and (x - jy)/√2, DP-QPSK with X and Y swapped, and DP-QPSK
+       with Y sent one symbol after X.
+   * - ``test-top-doppler``
+     - CI
+     - SP-BPSK with a carrier ramp of 2·10^-6 cycles per symbol squared
+       (1.25·10^13 Hz/s), the steepest of the ``nsy_cfe`` test plan, through
+       zero 15 µs after the start. While in SUP_TRACK, ``SUP_FREQ_REPORT``
+       plus ``DDC_FREQ`` must stay within Rs/100 of the carrier 0.5 µs
+       earlier, and the BER across the ramp must be below 1e-2. The
+       specification gives no largest Doppler rate.
+   * - ``test-top-noisy-pilot``
+     - CI
+     - SP-BPSK, pilots at 64, the fifth pilot of a frame sent with the wrong
+       sign in tracking. The two pilot intervals after it must have a BER
+       below 1e-2 and six frames around it below 1e-3. Without pilot-aided
+       correction in ``nsy_cpe`` this cannot fail on the present RTL.
    * - ``test-top-alpha-x``, ``test-top-alpha-y``
      - CI
      - As above in SP-BPSK with the signal 0.05 rad from X or from Y.
@@ -189,6 +208,24 @@ The environment variables ``NSY_CHAIN_CARRIER_HZ``, ``NSY_CHAIN_PPM``,
 ``NSY_CHAIN_ESN0_DB``, ``NSY_CHAIN_LINEWIDTH_HZ``, ``NSY_CHAIN_FREQ_THRESH`` and
 ``NSY_CHAIN_VV_THRESH`` override the channel and thresholds for diagnosis.
 CI sets none of them.
+
+Feature tests
+~~~~~~~~~~~~~
+
+The tests above other than ``test-top-reset``, ``test-top-chain`` and
+``test-top-registers`` start from the chain test's settings and channel and
+compare every unit with its model in the same way. They differ from it in
+one tunable. ``CFE.KF_TRK`` and ``CFE.KR_TRK`` are set to the acquisition
+gains (2 and 6), because with the reset tracking gains (4 and 9) the carrier
+loop loses lock within a few frames of SUP_TRACK, which ``test-top-chain``
+shows. Each test finds its frame alignment as the chain test does, places
+every LLR at the receive time of its transmitted symbol, and fails on the
+chain test's stream, numbering and model checks and on any codeword whose
+decisions match neither the transmitted bits nor their inverse (between 20 %
+and 80 % errors).
+Codewords delivered after the frame numbering breaks are left out of the
+timing and BER checks, because their alignment to the transmitter is unknown,
+and the break itself fails the test.
 
 Fade ride-through
 ~~~~~~~~~~~~~~~~~
@@ -308,10 +345,21 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
      - Passes (177 checks).
    * - ``test-top-chain``
      - Fails, listed as a known issue. Every unit output matches its model
-       over both acquisitions, the AXI4-Stream rules and frame numbering hold
-       and frame lock is reached twice. The failure is the decision count:
-       93 errors in 68,032 decisions, 92 of them in codewords delivered before
-       SUP_TRACK and one while tracking.
+       over both acquisitions and the AXI4-Stream rules hold, but with the
+       reset carrier tracking gains lock is lost after SUP_TRACK, frame
+       numbers restart and 10,297 of 21,346 decisions are wrong.
+   * - Top-level feature tests (run alone with ``make <target>``, seed 3)
+     - Pass: ``test-top-registers`` (4,000 transfers), ``test-top-stall``,
+       ``test-top-slip-in-fade``, ``test-top-doppler`` (worst report error
+       11.2 MHz), ``test-top-noisy-pilot``, ``test-top-dp-bpsk``,
+       ``test-top-alpha-x``, ``test-top-alpha-y`` and
+       ``test-top-pilots-off``, ``-16`` and ``-4096``. Fail, listed as known
+       issues: ``test-top-fade``, ``test-top-fade-pilot``, the three
+       ``test-top-jump`` targets, ``test-top-dp-qpsk``, ``test-top-dp-swap``,
+       ``test-top-dp-bpsk-mixed`` and ``test-top-dp-offset``. The longest,
+       ``test-top-dp-offset``, simulates 120,000 cycles in about 65 s.
+   * - ``test-top-fade-slow``, ``test-top-fade-long`` (outside CI)
+     - Both fail, listed as known issues.
    * - ``mutants``
      - 23 of 30 killed. M04 and M17 are waived as equivalent. M02, M19, M25,
        M26 and M31 survive and are listed.

@@ -72,6 +72,8 @@ struct Delivered {
   std::vector<int> llrs;
   uint64_t cycle;
   bool tracking;
+  // delivered after the frame numbering broke, so its alignment is unknown
+  bool after_break;
 };
 
 class Chain {
@@ -198,6 +200,7 @@ class Chain {
     partial_.clear();
     early_.clear();
     delivered_.clear();
+    numbering_broken_ = false;
     bit_errors_ = 0;
     bits_compared_ = 0;
     erased_ = 0;
@@ -542,6 +545,7 @@ class Chain {
         if (fnum != current_fnum_ + 1 || cw_index_ != tx_.codewords_per_frame(kCodeword)) ++frames_cut_;
       } else if (fnum != current_fnum_ + 1) {
         frame_error("frame number jumped from " + std::to_string(current_fnum_) + " to " + std::to_string(fnum));
+        numbering_broken_ = true;
       }
       if (frame_offset_valid_ && cw_index_ == tx_.codewords_per_frame(kCodeword)) ++frames_complete_;
       else if (frame_offset_valid_ && !dropped)
@@ -561,7 +565,7 @@ class Chain {
     std::vector<int> llrs;
     for (const LlrBeat& beat : cw)
       for (int8_t llr : beat.llr) llrs.push_back(llr);
-    delivered_.push_back({fnum, index, llrs, bench_.cycle(), tracking});
+    delivered_.push_back({fnum, index, llrs, bench_.cycle(), tracking, numbering_broken_});
     if (!frame_offset_valid_) {
       long best_errors = -1;
       long best_offset = 0;
@@ -711,6 +715,7 @@ class Chain {
   uint32_t drops_at_codeword_ = 0;
   long frames_cut_ = 0;
   bool stalled_ = false;
+  bool numbering_broken_ = false;
   std::vector<Early> early_;
   std::vector<Delivered> delivered_;
   mutable std::vector<uint32_t> payload_pos_;
@@ -852,7 +857,7 @@ void each_llr(const Chain& chain, const std::function<void(double, int, int)>& v
   const nsy_env::Channel& channel = const_cast<Chain&>(chain).channel();
   for (const Delivered& cw : chain.delivered()) {
     const long frame = static_cast<long>(cw.fnum) + chain.frame_offset();
-    if (frame < 0) continue;
+    if (frame < 0 || cw.after_break) continue;
     const std::vector<uint8_t> bits = chain.transmitted(static_cast<uint32_t>(frame), cw.index);
     if (bits.empty()) continue;
     const std::vector<uint64_t> symbols = chain.llr_symbols(static_cast<uint32_t>(frame), cw.index);
@@ -874,7 +879,7 @@ long misframed(const Chain& chain, double from) {
   const nsy_env::Channel& channel = const_cast<Chain&>(chain).channel();
   for (const Delivered& cw : chain.delivered()) {
     const long frame = static_cast<long>(cw.fnum) + chain.frame_offset();
-    if (frame < 0) continue;
+    if (frame < 0 || cw.after_break) continue;
     const std::vector<uint8_t> bits = chain.transmitted(static_cast<uint32_t>(frame), cw.index);
     if (bits.empty()) continue;
     const std::vector<uint64_t> symbols = chain.llr_symbols(static_cast<uint32_t>(frame), cw.index);
@@ -1514,7 +1519,7 @@ int run_noisy_pilot(uint64_t seed) {
     const double pilot = static_cast<double>(frame) * setup.frame_len + nsy_env::kPreambleLen + 4.0 * setup.pilot_spacing;
     chain.transmitter().invert(static_cast<uint64_t>(pilot));
     const double rs = setup.symbol_rate;
-    const double until = channel.symbol_time(static_cast<double>(frame + 3) * setup.frame_len);
+    const double until = channel.symbol_time(static_cast<double>(frame + 6) * setup.frame_len);
     run_to_time(chain, until + 2e-6);
     Counts interval;
     Counts all;
@@ -1525,7 +1530,7 @@ int run_noisy_pilot(uint64_t seed) {
       if (symbols > 0.0 && symbols < 2.0 * setup.pilot_spacing) count(interval, llr, bit);
     });
     check_ber(score, interval, 1e-2, 64, "two pilot intervals after the inverted pilot");
-    check_ber(score, all, 1e-3, 4096, "three frames around it");
+    check_ber(score, all, 1e-3, 4096, "six frames around it");
     score.check(chain.tracking(), "still in SUP_TRACK");
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
