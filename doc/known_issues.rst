@@ -43,9 +43,10 @@ Missed targets and failing tests
        numbers restart). With both set to the acquisition gains it holds. The
        feature tests use the acquisition gains for this reason.
    * - ``test-top-fade`` and ``test-top-fade-pilot``
-     - At Es/N0 11 dB the 10 dB fade is only partly marked (28,882 of 55,553
-       LLRs inside it are not zero), carrier lock is lost in it and frame
-       numbers restart from 0. The specification wants the fade erased,
+     - At Es/N0 11 dB the 10 dB fade is mostly not marked (13,307 of the
+       13,995 LLRs inside it that were delivered before the numbering broke
+       are not zero), carrier lock is lost in it, 35 codewords match no
+       transmitted bits and frame numbers restart from 1. The specification wants the fade erased,
        numbering kept and BER below 1e-2 after 8,192 symbols plus one pilot
        interval. At 14 dB the fades are ridden through.
    * - ``test-top-jump-bpsk-pi``
