@@ -46,9 +46,11 @@ Missed targets and failing tests
      - At Es/N0 11 dB the 10 dB fade is mostly not marked (13,307 of the
        13,995 LLRs inside it that were delivered before the numbering broke
        are not zero), carrier lock is lost in it, 35 codewords match no
-       transmitted bits and frame numbers restart from 1. The specification wants the fade erased,
-       numbering kept and BER below 1e-2 after 8,192 symbols plus one pilot
-       interval. At 14 dB the fades are ridden through.
+       transmitted bits and frame numbers restart from 1. The specification
+       wants the fade erased, numbering kept and BER below 1e-2 after 8,192
+       symbols plus one pilot interval. At 14 dB (``NSY_CHAIN_ESN0_DB=14``)
+       both fades are ridden through with numbering kept, and the one failure
+       left is a run of zero LLRs about 425 symbols before the second fade.
    * - ``test-top-jump-bpsk-pi``
      - A phase jump of π in tracking is not corrected from the pilots (BER
        0.14 from four pilots after it, up to the next preamble) and
