@@ -127,12 +127,15 @@ Test targets
        (frame 8,192).
    * - ``test-top-registers``
      - CI
-     - 4,000 random APB transfers from a fixed seed, with random ``pstrb`` and
-       ``pprot``, a quarter of them to unmapped addresses, against a register
+     - 4,000 random APB transfers from a fixed seed, without converter
+       words, with random ``pstrb`` and ``pprot``, a quarter of them to
+       unmapped addresses and an eighth to ``CAPTURE_RAM``, against a register
        model built from ``nsy_reg_table`` in ``sw/nsy_regs.h``. ``pslverr``,
-       every predictable read value and zero wait states are checked.
-       Status registers other than ``ID`` and ``VERSION`` are checked for
-       ``pslverr`` only.
+       every predictable read value and zero wait states are checked. The
+       model follows ``COMMAND.ARM`` and ``TRIGGER`` for the state of the
+       capture, which fails window reads while armed or triggered and is
+       read back in ``CAPTURE_STATUS.STATE``. Other status registers and the
+       window contents are checked for ``pslverr`` only.
    * - ``test-top-stall``
      - CI
      - ``IRQ_STATUS`` W1C with and without byte strobes and the ``irq`` pin,

@@ -135,6 +135,7 @@ class RegisterModel {
 
   void reset() {
     for (int index = 0; index < NSY_REG_COUNT; ++index) value_[index] = nsy_reg_table[index].reset;
+    capture_ = kIdle;
   }
 
   int find(uint32_t addr) const {
@@ -143,24 +144,39 @@ class RegisterModel {
     return -1;
   }
 
-  // expected pslverr, and the read value when it can be known
-  bool expect(bool write, uint32_t addr, uint32_t data, uint32_t strb, uint32_t& read, bool& known) {
-    known = true;
+  // expected pslverr, and the bits of the read value that can be known
+  bool expect(bool write, uint32_t addr, uint32_t data, uint32_t strb, uint32_t& read, uint32_t& known) {
+    known = ~0u;
     read = 0;
-    const int index = find(addr);
-    if (index < 0) return true;
-    const nsy_reg_info_t& reg = nsy_reg_table[index];
     uint32_t bytes = 0;
     for (int byte = 0; byte < 4; ++byte)
       if (strb & (1u << byte)) bytes |= 0xffu << (8 * byte);
+
+    // the capture window, never written, read only while idle or done, never cleared
+    if (addr >= NSY_CAPTURE_RAM_BASE && addr < NSY_CAPTURE_RAM_BASE + NSY_CAPTURE_RAM_SIZE) {
+      const bool busy = capture_ == kArmed || capture_ == kTriggered;
+      if (!write && !busy) known = 0;
+      return write || busy;
+    }
+    const int index = find(addr);
+    if (index < 0) return true;
+    const nsy_reg_info_t& reg = nsy_reg_table[index];
     switch (reg.access) {
       case NSY_ACCESS_RO:
         if (write) return true;
-        // only the constant identification registers are predictable
-        known = reg.reg_class != NSY_CLASS_STATUS || reg.offset == NSY_ID_OFFSET || reg.offset == NSY_VERSION_OFFSET;
-        read = value_[index];
+        // identification is constant, and the capture state follows the commands
+        // because no tap beat arrives without converter words
+        known = 0;
+        if (reg.reg_class != NSY_CLASS_STATUS || reg.offset == NSY_ID_OFFSET || reg.offset == NSY_VERSION_OFFSET)
+          known = ~0u;
+        if (reg.offset == NSY_CAPTURE_STATUS_OFFSET) known = NSY_CAPTURE_STATUS_STATE_MASK;
+        read = reg.offset == NSY_CAPTURE_STATUS_OFFSET ? static_cast<uint32_t>(capture_) : value_[index];
         return false;
       case NSY_ACCESS_WO:
+        if (write && reg.offset == NSY_COMMAND_OFFSET && (strb & 1u)) {
+          if (data & NSY_COMMAND_ARM_MASK) capture_ = kArmed;
+          else if ((data & NSY_COMMAND_TRIGGER_MASK) && capture_ == kArmed) capture_ = kTriggered;
+        }
         return !write;
       case NSY_ACCESS_W1C:
         // no cause can be raised without converter words, so the status stays clear
@@ -175,7 +191,9 @@ class RegisterModel {
   }
 
  private:
+  enum Capture { kIdle = 0, kArmed = 1, kTriggered = 2 };
   uint32_t value_[NSY_REG_COUNT];
+  Capture capture_ = kIdle;
 };
 
 // random APB traffic with a fixed seed against the register model, no converter words
@@ -195,9 +213,12 @@ int run_registers(uint64_t seed) {
   int counts[4] = {};
   for (int transfer = 0; transfer < 4000; ++transfer) {
     uint32_t addr;
-    if (rng() % 4 == 0) {
-      addr = rng() & 0xffffu;
+    const uint32_t pick = rng() % 8;
+    if (pick < 2) {
+      addr = rng() & 0x7fffu;
       if (model.find(addr) >= 0) addr = 0x0300u | (addr & 0xffu);
+    } else if (pick == 2) {
+      addr = NSY_CAPTURE_RAM_BASE | (rng() & 0x7fffu);
     } else {
       addr = nsy_reg_table[rng() % NSY_REG_COUNT].offset | (rng() & 3u);
     }
@@ -207,7 +228,7 @@ int run_registers(uint64_t seed) {
     const uint32_t prot = rng() & 7u;
     // a retune flushes and reacquires, which is harmless without converter words
     uint32_t want = 0;
-    bool known = true;
+    uint32_t known = ~0u;
     const bool want_error = model.expect(write, addr, data, strb, want, known);
     const bool ok = bench.apb().transfer(write, addr, data, strb, 8, prot);
     ++counts[(write ? 2 : 0) + (want_error ? 1 : 0)];
@@ -221,7 +242,7 @@ int run_registers(uint64_t seed) {
         std::printf("FAIL: %s 0x%04x strb 0x%x prot %u: pslverr %d, expected %d\n", write ? "write" : "read", addr, strb,
                     prot, !ok, want_error);
     }
-    if (!write && known && data != want) {
+    if (!write && ((data ^ want) & known)) {
       if (mismatches++ < 5)
         std::printf("FAIL: read 0x%04x returned 0x%08x, model 0x%08x\n", addr, data, want);
     }
