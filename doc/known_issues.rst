@@ -24,11 +24,13 @@ Missed targets and failing tests
        below 8 dB are also cut short at 100 errors by the first frames after
        tracking starts.
    * - ``test-top-chain`` sees decision errors at Es/N0 = 12 dB
-     - With the reset carrier tracking gains, 10,297 errors in 21,346
-       decisions and frame lock lost after SUP_TRACK (see the row on
-       tracking gains). With tracking gains equal to the acquisition gains,
-       513 errors in 67,134 decisions, almost all in the first frames after
-       lock. The test requires zero.
+     - With the reset carrier tracking gains the first acquisition keeps
+       frame lock, but 28,512 of 57,286 decisions are wrong (115 to 149 of
+       256 per codeword from the third frame on) and one frame delivers a
+       single codeword. The second acquisition, after the reset in traffic,
+       has no errors in 55,466 decisions. With tracking gains equal to the
+       acquisition gains the counts are 513 in 67,134 and 103 in 67,777,
+       almost all in the first frames after lock. The test requires zero.
    * - Surviving mutants M02, M19, M25, M26 and M31 (``make mutants``)
      - M02 needs a repacker fill pattern that no test reaches yet. The other
        four are argued equivalent by hand but not yet proved with eqy. M04 and
@@ -38,10 +40,10 @@ Missed targets and failing tests
      - ``test-top-fade-long`` (200 µs) and ``test-top-fade-slow`` (D = 64)
        run outside CI. Acceptance 3 has no run yet.
    * - Carrier tracking gains at reset
-     - With ``CFE.KF_TRK`` 4 and ``KR_TRK`` 9, ``test-top-chain`` loses
-       carrier lock within a few frames of SUP_TRACK (BER about 0.5, frame
-       numbers restart). With both set to the acquisition gains it holds. The
-       feature tests use the acquisition gains for this reason.
+     - With ``CFE.KF_TRK`` 4 and ``KR_TRK`` 9, about half the decisions of
+       ``test-top-chain`` in SUP_TRACK are wrong. With both set to the
+       acquisition gains (2 and 6) it tracks. The feature tests use the
+       acquisition gains for this reason.
    * - ``test-top-fade`` and ``test-top-fade-pilot``
      - At Es/N0 11 dB the 10 dB fade is mostly not marked (13,307 of the
        13,995 LLRs inside it that were delivered before the numbering broke

@@ -219,9 +219,8 @@ The tests above other than ``test-top-reset``, ``test-top-chain`` and
 ``test-top-registers`` start from the chain test's settings and channel and
 compare every unit with its model in the same way. They differ from it in
 one tunable. ``CFE.KF_TRK`` and ``CFE.KR_TRK`` are set to the acquisition
-gains (2 and 6), because with the reset tracking gains (4 and 9) the carrier
-loop loses lock within a few frames of SUP_TRACK, which ``test-top-chain``
-shows. Each test finds its frame alignment as the chain test does, places
+gains (2 and 6), because with the reset tracking gains (4 and 9) about half
+the decisions in SUP_TRACK are wrong, which ``test-top-chain`` shows. Each test finds its frame alignment as the chain test does, places
 every LLR at the receive time of its transmitted symbol, and fails on the
 chain test's stream, numbering and model checks and on any codeword whose
 decisions match neither the transmitted bits nor their inverse (between 20 %
@@ -349,8 +348,8 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
    * - ``test-top-chain``
      - Fails, listed as a known issue. Every unit output matches its model
        over both acquisitions and the AXI4-Stream rules hold, but with the
-       reset carrier tracking gains lock is lost after SUP_TRACK, frame
-       numbers restart and 10,297 of 21,346 decisions are wrong.
+       reset carrier tracking gains 28,512 of 57,286 decisions of the first
+       acquisition are wrong.
    * - Top-level feature tests (run alone with ``make <target>``, seed 3)
      - Pass: ``test-top-registers`` (4,000 transfers), ``test-top-stall``,
        ``test-top-slip-in-fade``, ``test-top-doppler`` (worst report error
@@ -360,7 +359,7 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        issues: ``test-top-fade``, ``test-top-fade-pilot``, the three
        ``test-top-jump`` targets, ``test-top-dp-qpsk``, ``test-top-dp-swap``,
        ``test-top-dp-bpsk-mixed`` and ``test-top-dp-offset``. The longest,
-       ``test-top-dp-offset``, simulates 120,000 cycles in about 65 s.
+       ``test-top-dp-offset``, simulates 120,000 cycles in about 70 s.
    * - ``test-top-fade-slow``, ``test-top-fade-long`` (outside CI)
      - Both fail, listed as known issues.
    * - ``mutants``

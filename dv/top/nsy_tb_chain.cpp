@@ -828,9 +828,9 @@ int run_ber(int argc, char** argv) {
 
 namespace {
 
-// The reset tracking gains of the carrier loop (KF_TRK 4, KR_TRK 9) lose lock
-// within a few frames of SUP_TRACK, which test-top-chain shows. These tests keep
-// the acquisition gains in tracking so that they reach the feature they test.
+// With the reset tracking gains of the carrier loop (KF_TRK 4, KR_TRK 9) about
+// half the decisions in SUP_TRACK are wrong, which test-top-chain shows. These tests
+// keep the acquisition gains in tracking so that they reach the feature they test.
 ChainSetup feature_setup() {
   ChainSetup setup;
   setup.cfe = (NSY_CFE_RESET & ~(NSY_CFE_KF_TRK_MASK | NSY_CFE_KR_TRK_MASK)) |
