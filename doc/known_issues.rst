@@ -86,6 +86,34 @@ Missed targets and failing tests
      - The pilots have no effect in ``nsy_cpe`` yet, so an inverted pilot
        cannot rotate an interval. The test will bite once pilot-aided
        correction is built.
+   * - ``test-top-range-dec64``
+     - SP-BPSK at 28.125 MBaud (D = 64, +46.7 ppm, carrier +0.096 Rs)
+       reaches SUP_TRACK after about 180,000 cycles, but none of its 22
+       delivered codewords matches a transmitted codeword within 1/8 of its
+       decisions, so no frame is aligned within 300,000 cycles. The test
+       wants three whole frames without a decision error in SUP_TRACK.
+   * - ``test-top-range-wrap``
+     - At 1.8 GBaud (D = 1, 4 samples per symbol at nsy_tr) with
+       ``NCO_FREQ`` at 1 GHz, 168 of 2,268 decisions in SUP_TRACK are wrong,
+       growing from 4 to 15 per codeword over the first three frames. The
+       same seed without the NCO offset gives 38 of 2,281, so 1.8 GBaud
+       fails without the wrap too. The ``nsy_sup`` chapter declares the
+       output reliable from SUP_TRACK, and the test requires zero.
+   * - ``test-top-range-dec2``, ``-dec16`` and ``-dec32`` (outside CI)
+     - Decisions wrong in SUP_TRACK: 2 of 1,790 at 1.2 GBaud (D = 2), 468
+       of 2,560 at 200 MBaud (D = 16) and 858 of 2,303 at 60 MBaud
+       (D = 32). The test requires zero.
+   * - ``test-top-range-doppler`` (outside CI)
+     - At 28.125 MBaud (D = 64) SUP_TRACK with a whole frame is reached only
+       at 650 µs, after the zero crossing of the ramp at 600 µs, and the
+       codewords delivered in it carry up to 176 of 256 wrong decisions, as
+       in ``test-top-range-dec64``. The crossing is therefore not exercised
+       on a tracking receiver.
+   * - Slip erasure count
+     - ``test-top-range-slip-fast`` requires at least 8 zero LLRs in
+       SUP_TRACK when drops occur and no decision error, but does not check
+       that each drop landing in the payload gives exactly 8 zero LLRs in
+       the place of the dropped symbols.
 
 Features not built
 ------------------

@@ -304,7 +304,11 @@ The range tests (``dv/top/nsy_tb_range.cpp``) reuse the settings of the chain
 test except for the rate, decimation, offsets and frame format below. The
 timing NCO step, its reciprocal and ``CFE_FRONT_SCALE`` follow from the
 symbol rate and decimation, and ``SUP_SWEEP_STEP`` and ``SUP_SWEEP_SPAN`` are
-scaled from their reset values by the symbol rate over 2.5 GBaud. Clock and
+scaled from their reset values by the symbol rate over 2.5 GBaud.
+``CFE.KF_TRK`` and ``KR_TRK`` are set to the acquisition gains, as in the
+feature tests, because the reset tracking gains lose the carrier in
+``SUP_TRACK`` (see ``doc/known_issues.rst``). The environment variable
+``NSY_RANGE_RESET_GAINS`` keeps the reset gains for diagnosis. Clock and
 carrier offsets are drawn from the seed within ±50 ppm and ±Rs/5 unless
 stated. Each rate in a decimation band is chosen for 2 to 4 samples per
 symbol at nsy_tr and is never at a band edge.

@@ -42,6 +42,7 @@ struct RangeSetup {
   double ready = 0.75;
   uint32_t freq_thresh = 0xffff;
   uint32_t vv_thresh = 0x200;
+  bool acquisition_gains = true;
   uint64_t seed = 1;
 };
 
@@ -168,6 +169,12 @@ class RangeChain {
     // The reset carrier thresholds cannot be met in SP-BPSK, as in the chain test.
     ok &= apb.write(NSY_SUP_THR_CARRIER_OFFSET, (setup.freq_thresh << NSY_SUP_THR_CARRIER_FREQ_SHIFT) |
                                                     (setup.vv_thresh << NSY_SUP_THR_CARRIER_VV_SHIFT));
+    // The reset carrier tracking gains lose the carrier in SUP_TRACK, a listed issue, so the
+    // tracking gains are set to the acquisition gains as in the feature tests.
+    const uint32_t cfe = (NSY_CFE_RESET & ~(NSY_CFE_KF_TRK_MASK | NSY_CFE_KR_TRK_MASK)) |
+                         (((NSY_CFE_RESET & NSY_CFE_KF_ACQ_MASK) >> NSY_CFE_KF_ACQ_SHIFT) << NSY_CFE_KF_TRK_SHIFT) |
+                         (((NSY_CFE_RESET & NSY_CFE_KR_ACQ_MASK) >> NSY_CFE_KR_ACQ_SHIFT) << NSY_CFE_KR_TRK_SHIFT);
+    if (setup.acquisition_gains) ok &= apb.write(NSY_CFE_OFFSET, cfe);
     ok &= apb.write(NSY_SUP_SWEEP_STEP_OFFSET, sweep_step);
     ok &= apb.write(NSY_SUP_SWEEP_SPAN_OFFSET, sweep_span);
     ok &= apb.write(NSY_IRQ_ENABLE_OFFSET, NSY_IRQ_ENABLE_LOCK_MASK | NSY_IRQ_ENABLE_LOSS_MASK);
@@ -555,6 +562,9 @@ class RangeChain {
       long decided = 0;
       for (int llr : llrs) decided += llr != 0;
       if (best_errors < 0 || decided < static_cast<long>(e.setup.n_cw) / 2 || best_errors > decided / 8) {
+        if (unmatched_reports_++ < 4)
+          std::printf("     codeword %u of frame %u matches no transmitted codeword: best %ld errors in %ld decisions%s\n",
+                      cw_index, fnum, best_errors, decided, tracking_now ? " in SUP_TRACK" : "");
         early_.push_back({fnum, cw_index, llrs, tracking_now});
         return;
       }
@@ -705,10 +715,13 @@ class RangeChain {
   uint32_t drops_seen_ = 0;
   std::vector<Early> early_;
   long error_reports_ = 0;
+  long unmatched_reports_ = 0;
   int apb_failures_ = 0;
   uint64_t report_every_ = 0;
   uint64_t last_axis_cycle_ = 0;
 };
+
+bool reset_gains = false;
 
 // sps at nsy_tr for the rate of each decimation band, 2 to 4 and none at an exact band edge
 constexpr double kBandSps[7] = {4.0, 3.0, 2.5, 3.5, 2.25, 3.75, 4.0};
@@ -727,6 +740,7 @@ RangeSetup random_setup(uint64_t seed, double rate, unsigned dec_log2) {
   setup.dec_log2 = dec_log2;
   setup.ppm = 50.0 * unit(rng);
   setup.carrier_hz = rate / 5.0 * unit(rng);
+  setup.acquisition_gains = !reset_gains;
   return setup;
 }
 
@@ -910,6 +924,7 @@ int run_retune(uint64_t seed) {
   nsy_cmp::Tally tally;
   RangeSetup first;
   first.seed = seed;
+  first.acquisition_gains = !reset_gains;
   first.ppm = 30.0;
   RangeSetup format = first;
   format.frame_len = 2048;
@@ -1090,6 +1105,8 @@ int run_acquire(uint64_t seed, unsigned first, unsigned last) {
 
 int run_range(int argc, char** argv) {
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
+  // diagnosis only: the reset carrier tracking gains
+  if (std::getenv("NSY_RANGE_RESET_GAINS")) reset_gains = true;
   const std::string test = argc > 1 ? argv[1] : "";
   auto number = [&](int index, double otherwise) { return argc > index ? std::atof(argv[index]) : otherwise; };
   auto seed_at = [&](int index) { return argc > index ? std::strtoull(argv[index], nullptr, 0) : 1ull; };
