@@ -90,8 +90,10 @@ Missed targets and failing tests
      - SP-BPSK at 28.125 MBaud (D = 64, +46.7 ppm, carrier +0.096 Rs)
        reaches SUP_TRACK after about 180,000 cycles, but none of its 22
        delivered codewords matches a transmitted codeword within 1/8 of its
-       decisions, so no frame is aligned within 300,000 cycles. The test
-       wants three whole frames without a decision error in SUP_TRACK.
+       decisions (the best match of the first one in SUP_TRACK has 119
+       errors in 255, neither the bits nor their inverse), so no frame is
+       aligned within 300,000 cycles. The test wants three whole frames
+       without a decision error in SUP_TRACK.
    * - ``test-top-range-wrap``
      - At 1.8 GBaud (D = 1, 4 samples per symbol at nsy_tr) with
        ``NCO_FREQ`` at 1 GHz, 168 of 2,268 decisions in SUP_TRACK are wrong,
@@ -105,10 +107,16 @@ Missed targets and failing tests
        (D = 32). The test requires zero.
    * - ``test-top-range-doppler`` (outside CI)
      - At 28.125 MBaud (D = 64) SUP_TRACK with a whole frame is reached only
-       at 650 µs, after the zero crossing of the ramp at 600 µs, and the
-       codewords delivered in it carry up to 176 of 256 wrong decisions, as
-       in ``test-top-range-dec64``. The crossing is therefore not exercised
-       on a tracking receiver.
+       at 650 µs, after the zero crossing of the ramp at 600 µs. It is then
+       held to 900 µs, but 5,086 of 10,721 decisions in it are wrong, as in
+       ``test-top-range-dec64``. The crossing is therefore not exercised on
+       a tracking receiver.
+   * - Cold acquisition missed at 60 MBaud (D = 32) and 28.125 MBaud
+       (D = 64) (``test-top-range-acquire``, outside CI)
+     - At -50 ppm and -Rs/5 (D = 32) and at +50 ppm and +Rs/5 (D = 64) no
+       frame is delivered whole and without a wrong decision within 1.5 times
+       the limit of 67,584 symbols. The other seven rate points meet the
+       limit with 11,731 to 15,803 symbols.
    * - Slip erasure count
      - ``test-top-range-slip-fast`` requires at least 8 zero LLRs in
        SUP_TRACK when drops occur and no decision error, but does not check

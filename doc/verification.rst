@@ -483,6 +483,21 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        ``test-top-dp-offset``, simulates 120,000 cycles in about 70 s.
    * - ``test-top-fade-slow``, ``test-top-fade-long`` (outside CI)
      - Both fail, listed as known issues.
+   * - Range tests in CI (run alone with ``make <target>``)
+     - Pass: ``test-top-range-slip-fast`` (4 drops over 90,004 converter
+       beats against 4.5 due, mean spacing 20,003 beats, ``TR_SLIP_COUNT`` and
+       ``STAT_GATE_DROPS`` 4, 24 zero LLRs and no decision error in 541,160
+       in SUP_TRACK), ``test-top-range-slip-slow`` (no drop, no error in
+       540,928) and ``test-top-range-retune`` (40 checks, three retunes each
+       cutting a codeword, no error in 10,325 decisions in SUP_TRACK). Fail,
+       listed as known issues: ``test-top-range-dec64`` and
+       ``test-top-range-wrap``. The longest, ``test-top-range-dec64``, uses
+       38 s of processor time for 300,000 cycles.
+   * - ``range-long`` (outside CI)
+     - ``test-top-range-dec4`` and ``test-top-range-dec8`` pass.
+       ``test-top-range-dec2``, ``-dec16``, ``-dec32`` and
+       ``test-top-range-doppler`` fail, listed as known issues.
+       ``test-top-range-acquire`` gives the figures below.
    * - ``mutants``
      - 23 of 30 killed. M04 and M17 are waived as equivalent. M02, M19, M25,
        M26 and M31 survive and are listed.
@@ -508,6 +523,73 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
      - 0.26 dB
      - met
 
-DP-QPSK acceptance (target 1.5 dB), fades, Doppler, slips at 3.6 GBaud and
-the other decimations have not been run at the top level. Coverage is not
-measured.
+Acceptance 3 from ``test-top-range-acquire`` (seed 21, SP-BPSK, Es/N0
+12 dB, frame 1,024 symbols, limit 67,584 symbols from the release of reset).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 12 14 20 30
+
+   * - Symbol rate
+     - D
+     - Clock offset
+     - Carrier offset
+     - First good frame
+     - Against the limit
+   * - 3.6 GBaud
+     - 1
+     - +50 ppm
+     - +Rs/5
+     - 14,976 symbols
+     - met
+   * - 2.5 GBaud
+     - 1
+     - -50 ppm
+     - +Rs/5
+     - 12,822 symbols
+     - met
+   * - 1.8 GBaud
+     - 1
+     - +50 ppm
+     - -Rs/5
+     - 12,764 symbols
+     - met
+   * - 1.2 GBaud
+     - 2
+     - -50 ppm
+     - -Rs/5
+     - 13,789 symbols
+     - met
+   * - 720 MBaud
+     - 4
+     - +50 ppm
+     - +Rs/5
+     - 11,731 symbols
+     - met
+   * - 257.14 MBaud
+     - 8
+     - -50 ppm
+     - +Rs/5
+     - 14,738 symbols
+     - met
+   * - 200 MBaud
+     - 16
+     - +50 ppm
+     - -Rs/5
+     - 15,803 symbols
+     - met
+   * - 60 MBaud
+     - 32
+     - -50 ppm
+     - -Rs/5
+     - none
+     - missed, no good frame within 101,380 symbols
+   * - 28.125 MBaud
+     - 64
+     - +50 ppm
+     - +Rs/5
+     - none
+     - missed, no good frame within 101,378 symbols
+
+DP-QPSK acceptance (target 1.5 dB) has not been run at the top level.
+Coverage is not measured.
