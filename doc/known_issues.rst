@@ -35,10 +35,11 @@ Missed targets and failing tests
      - M02 needs a repacker fill pattern that no test reaches yet. The other
        four are argued equivalent by hand but not yet proved with eqy. M04 and
        M17 are waived as equivalent in ``dv/mutants/waived.txt``.
-   * - Fades at the requirement's 200 µs, other decimations and 3.6 GBaud
-       are not run in CI at the top
-     - ``test-top-fade-long`` (200 µs) and ``test-top-fade-slow`` (D = 64)
-       run outside CI. Acceptance 3 has no run yet.
+   * - Fades at the requirement's 200 µs and decimations other than 1 and
+       64 are not run in CI at the top
+     - ``test-top-fade-long`` (200 µs), ``test-top-fade-slow`` (D = 64) and
+       the decimation bands D = 2 to 32 (``make range-long``) run outside CI.
+       Acceptance 3 runs outside CI in ``test-top-range-acquire``.
    * - Carrier tracking gains at reset
      - With ``CFE.KF_TRK`` 4 and ``KR_TRK`` 9, about half the decisions of
        ``test-top-chain`` in SUP_TRACK are wrong. With both set to the
