@@ -385,7 +385,8 @@ codewords delivered while ``SUP_STATE`` is ``SUP_TRACK``, from which the
   2,000 clocks, the codeword open at the flush delivered at its old
   ``N_cw`` with ``tlast``, at least 32 trailing zero LLRs and the erasure
   bit on their beats, and a new frame numbering whose first number is not
-  above the number of frames sent since the retune.
+  above the number of frames sent since the retune. The modulation stays
+  SP-BPSK, so a retune between modulation formats is not run.
 * ``test-top-range-wrap`` runs 1.8 GBaud at D = 1 (4 samples per symbol,
   four turns of the nsy_tr NCO per clock) with ``NCO_FREQ`` at 1 GHz
   (2.22 turns of the front NCO per clock) and the carrier 1 GHz plus an
@@ -497,7 +498,10 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
      - ``test-top-range-dec4`` and ``test-top-range-dec8`` pass.
        ``test-top-range-dec2``, ``-dec16``, ``-dec32`` and
        ``test-top-range-doppler`` fail, listed as known issues.
-       ``test-top-range-acquire`` gives the figures below.
+       ``test-top-range-acquire`` gives the figures below. Its points were
+       run as two invocations of the binary (points 0 to 7 and point 8)
+       with the arguments of the make target, which gives the same runs
+       because each point has its own seed and bench.
    * - ``mutants``
      - 23 of 30 killed. M04 and M17 are waived as equivalent. M02, M19, M25,
        M26 and M31 survive and are listed.
