@@ -107,6 +107,15 @@ Limits and weaknesses
    * - A DP stream-map change is not signalled to ``nsy_cpe``
      - Its per-stream quadrant and unwrap state stay with the old stream
        until the next hand-over from ``nsy_fsy``.
+   * - Carrier loop gains are not gear-shifted
+     - ``nsy_sup`` holds ``cfe.track`` low. In ``test-top-chain`` a switch to
+       the tracking gains at carrier lock (entry to ``SUP_FRAME``) misaligned
+       the first frames after acquisition (2 failed checks, 28,512 bit errors
+       in 57,286 decisions before the reset in traffic, none after it), a
+       switch at the entry to ``SUP_CMA`` gave 6 failed checks and one at the
+       entry to ``SUP_TRACK`` 4, while the acquisition gains alone give the
+       listed 93 errors. The cause in ``nsy_cfe`` or downstream has not been
+       found.
    * - Tunables applied at a frame start are tested only at ``nsy_csr``
      - ``FRAME_LEN``, ``PILOT``, ``LLR_NCW`` and the estimator windows now
        change under frame lock. Whether ``nsy_fsy``, ``nsy_cpe`` and ``nsy_llr``

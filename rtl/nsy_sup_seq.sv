@@ -98,7 +98,6 @@ module nsy_sup_seq
   logic ctl_track_q;
   logic ctl_cma_q;
   logic ctl_dd_q;
-  logic ctl_carrier_track_q;
   logic ctl_loop_q;
   logic ctl_hold_q;
   logic degenerate_q;
@@ -290,7 +289,6 @@ module nsy_sup_seq
       ctl_track_q <= 1'b0;
       ctl_cma_q <= 1'b0;
       ctl_dd_q <= 1'b0;
-      ctl_carrier_track_q <= 1'b0;
       ctl_loop_q <= 1'b0;
       ctl_hold_q <= 1'b0;
       sts_state_q <= SUP_IDLE;
@@ -305,7 +303,6 @@ module nsy_sup_seq
       ctl_track_q <= state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
       ctl_cma_q <= state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER};
       ctl_dd_q <= state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
-      ctl_carrier_track_q <= state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
       ctl_loop_q <= state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
       ctl_hold_q <= state_q == SUP_HOLDOVER;
       sts_state_q <= state_q;
@@ -369,7 +366,9 @@ module nsy_sup_seq
     sup_cfe_ctl = '0;
     sup_cfe_ctl.flush = ctl_flush_q;
     sup_cfe_ctl.loop_en = ctl_loop_q;
-    sup_cfe_ctl.track = ctl_carrier_track_q;
+    // held in the acquisition gear, because the tracking gains taken at carrier lock
+    // misaligned the first frames after acquisition
+    sup_cfe_ctl.track = 1'b0;
     sup_cfe_ctl.holdover = ctl_hold_q;
     sup_cfe_ctl.front_step = ctl_front_step_q;
 

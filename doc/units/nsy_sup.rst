@@ -167,7 +167,7 @@ Control            IDLE    AGC     SWEEP   TIMING  CMA     CARRIER  FRAME   TRAC
 ``eq.cma_en``      0       0       0       1       1       1        0       0
 ``eq.dd_en``       0       0       0       0       0       0        1       1
 ``cfe.loop_en``    0       0       0       0       1       1        1       1
-``cfe.track``      0       0       0       0       0       0        1       1
+``cfe.track``      0       0       0       0       0       0        0       0
 ``llr.flush``      1       1       1       1       1       1        0       0
 =================  ======  ======  ======  ======  ======  =======  ======  ======
 
@@ -205,21 +205,26 @@ nsy_tr     ``kp_acq``, ``ki_acq``  ``kp_trk``, ``ki_trk``    timing flag set in 
 nsy_eq     ``cma_step``,           ``dd_step``,              frequency and VV flags both set in
            ``cma_decim``           ``dd_decim``              ``SUP_CARRIER``, with the entry to
            (``eq.cma_en`` high)    (``eq.dd_en`` high)       ``SUP_FRAME``
-nsy_cfe    ``kf_acq``, ``kr_acq``  ``kf_trk``, ``kr_trk``    as nsy_eq, at carrier lock
+nsy_cfe    ``kf_acq``, ``kr_acq``  ``kf_trk``, ``kr_trk``    never, ``cfe.track`` is held low
            (``cfe.track`` low)     (``cfe.track`` high)
 =========  ======================  ========================  ===================================
 
 If the tick that completes the lock condition is in clock c, the state
 register takes the next step in clock c + 4 and the gear control changes in
 clock c + 5, the same clock in which ``sup_csr_sts.state`` shows the new state.
-``eq.cma_en`` falls and ``eq.dd_en`` and ``cfe.track`` rise in the same
-clock. On a restart the
+``eq.cma_en`` falls and ``eq.dd_en`` rises in the same clock. On a restart the
 gear controls return to the acquisition values in the first clock of the
 flush. nsy_tr samples ``track`` with each accepted beat and uses it for the
-loop update of the next beat, nsy_eq applies ``cma_en`` and ``dd_en`` to the
-update of window j, sampled with beat j + 1, and nsy_cfe
-applies ``track`` to the loop update of the window closing with beat c, sampled
-with beat c + 30, as their chapters state. CMA runs concurrently with timing and the carrier loop starts with CMA
+loop update of the next beat, and nsy_eq applies ``cma_en`` and ``dd_en`` to
+the update of window j, sampled with beat j + 1, as their chapters state.
+
+The carrier loop of nsy_cfe stays at its acquisition gains. Its gear was
+intended to change with the equalizer at carrier lock, but in
+``test-top-chain`` (SP-BPSK, 2.5 GBaud, Es/N0 12 dB) that switch left the
+first frames after acquisition misaligned, and so did a switch at the entry
+to ``SUP_CMA`` or ``SUP_TRACK``, while the acquisition gains alone reproduce the
+listed result of that test. ``cfe.track`` is therefore low in every state
+until the cause is found. CMA runs concurrently with timing and the carrier loop starts with CMA
 convergence (``cfe.loop_en``).
 
 Control timing
@@ -729,10 +734,11 @@ acquisition disabled and reset     flush held while ``acq_en`` is low, 257
 
 Within the full sequence and loss cases, the testbench also checks that
 ``tr.track`` rises in exactly the clock in which the state shows ``SUP_CMA``,
-``eq.dd_en`` and ``cfe.track`` in the clock in which it shows ``SUP_FRAME``, and
-that ``tr.track`` falls in the first clock of the restart flush. Within the fade case it drops the timing,
-VV and frame conditions for 100 clocks of the fade and checks that every lock
-flag stays set and the sequencer returns to ``SUP_TRACK`` without a loss.
+``eq.dd_en`` in the clock in which it shows ``SUP_FRAME``, that ``tr.track``
+falls in the first clock of the restart flush, and that ``cfe.track`` stays
+low. Within the fade case it drops the timing, VV and frame conditions for 100
+clocks of the fade and checks that every lock flag stays set and the sequencer
+returns to ``SUP_TRACK`` without a loss.
 
 The bound checker ``dv/checkers/nsy_sup_chk.sv`` asserts in every test that all
 flush outputs but that of nsy_llr are equal and high in reset, that nsy_llr is
@@ -741,6 +747,5 @@ flush, that ``cma_en`` and ``dd_en`` are exclusive, that ``freq_load`` is a
 held only with a stable frequency and never during flush, that ``ended`` implies ``active`` and
 ``fade`` follows the window, that the holdover levels move together, that
 ``ev_reacq`` is high exactly with ``ev_loss`` or ``ev_timeout``, that
-``tr.track``, ``eq.dd_en`` and ``cfe.track`` fall only with a flush, that
-``cfe.track`` equals ``eq.dd_en``, and that the event
+``tr.track`` and ``eq.dd_en`` fall only with a flush, and that the event
 pulses and reset values are as stated.

@@ -56,8 +56,6 @@ module sup_tb;
   // gear changes seen on the controls
   longint track_rise_clock = -1;
   longint dd_rise_clock = -1;
-  longint carrier_rise_clock = -1;
-  logic carrier_prev = 1'b0;
   longint track_fall_clock = -1;
   logic track_prev = 1'b0;
   logic dd_prev = 1'b0;
@@ -131,8 +129,6 @@ module sup_tb;
       if (tr_ctl.track && !track_prev) track_rise_clock = cyc;
       if (!tr_ctl.track && track_prev) track_fall_clock = cyc;
       if (eq_ctl.dd_en && !dd_prev) dd_rise_clock = cyc;
-      if (cfe_ctl.track && !carrier_prev) carrier_rise_clock = cyc;
-      carrier_prev = cfe_ctl.track;
       track_prev = tr_ctl.track;
       dd_prev = eq_ctl.dd_en;
       stat_step();
@@ -267,7 +263,7 @@ module sup_tb;
   task automatic check_controls(input string what, input bit track, input bit cma, input bit dd,
                                 input bit loop, input bit hold);
     check(
-        !ddc_ctl.flush && llr_ctl.flush == !dd && tr_ctl.track == track && eq_ctl.cma_en == cma && eq_ctl.dd_en == dd && cfe_ctl.track == dd
+        !ddc_ctl.flush && llr_ctl.flush == !dd && tr_ctl.track == track && eq_ctl.cma_en == cma && eq_ctl.dd_en == dd && !cfe_ctl.track
           && cfe_ctl.loop_en == loop && tr_ctl.holdover == hold && cfe_ctl.holdover == hold
           && ain_ctl.hold == hold && pol_ctl.freeze == hold && eq_ctl.freeze == hold
           && fsy_ctl.hold == hold,
@@ -439,8 +435,7 @@ module sup_tb;
     @(negedge clk);
     check(dd_rise_clock == change_clock, $sformatf(
           "equalizer handover in clock %0d, state in clock %0d", dd_rise_clock, change_clock));
-    check(carrier_rise_clock == change_clock, $sformatf(
-          "carrier gear in clock %0d, state in clock %0d", carrier_rise_clock, change_clock));
+
     fsy_sts.locked = 1'b1;
     while (!sts.ev_lock && sts.state != SUP_TRACK) @(negedge clk);
     check(sts.ev_lock || sts.state == SUP_TRACK, "lock event");
@@ -465,7 +460,7 @@ module sup_tb;
     check(when == expect_clock, $sformatf("loss seen in clock %0d, expected %0d", when, expect_clock
           ));
     check(sts.state == SUP_IDLE && sts.loss_count == 1, "restart on loss of lock");
-    check(!tr_ctl.track && !eq_ctl.dd_en && !cfe_ctl.track && ddc_ctl.flush,
+    check(!tr_ctl.track && !eq_ctl.dd_en && ddc_ctl.flush,
           "gears back to acquisition with the flush");
     flush_count = 0;
     while (!ddc_ctl.flush) @(posedge clk);
