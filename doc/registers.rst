@@ -316,8 +316,8 @@ Notes
 Interrupt causes are set from one-clock events of nsy_sup, except ``CW_DROP``,
 which is set in a clock in which ``llr_sup_sts.drop_count`` differs from its
 value in the previous clock (never in the first clock after reset), and ``SLIP``, which is set in every clock in which
-``tr_sup_sts.slip`` or ``cpe_sup_sts.slip`` is high. ``CAPTURE`` is set in the
-clock in which a capture writes its last row and enters the done state. ``irq`` is high while any
+``tr_sup_sts.slip`` or ``cpe_sup_sts.slip`` is high. ``CAPTURE`` is set at the
+end of the clock that follows the write of the last row of a capture. ``irq`` is high while any
 bit of ``IRQ_STATUS`` is set together with its ``IRQ_ENABLE`` bit, so it rises
 two clocks after the clock of the cause or after the clock that completes the
 enabling write.
