@@ -186,7 +186,8 @@ same cycle (for example clearing an interrupt status bit while its cause is
 set again), the hardware update wins, so no event is lost.
 
 A tunable register takes effect at a frame boundary: its new value reaches
-the units in the cycle after the next frame start that ``nsy_fsy`` reports, or
+the units in the cycle after the next rise of ``frame_start`` that ``nsy_fsy``
+reports, or
 two cycles after the write completes while ``nsy_fsy`` has no frame lock. A
 tunable write that completes in the same cycle as a frame start is not taken
 by that frame start. It stays pending, reads back at once, and takes effect at

@@ -24,7 +24,7 @@ mode        At the next retune. A write goes to a pending copy, which is what a
             then issues before it reacquires with the new values.
 tunable     At a frame boundary. A write goes to a pending copy, which is what a
             read returns. The active copy is loaded at the end of every clock
-            in which ``fsy_sup_sts.frame_start`` is high or
+            in which ``fsy_sup_sts.frame_start`` rises or
             ``fsy_sup_sts.locked`` is low, so without frame lock a write takes
             effect two clocks after it completes. A write that completes in the
             clock of a frame start waits for the next one.
@@ -115,9 +115,6 @@ Offset  Register    Access  Field     Bits   Reset       Field of the struct    
 
 Mode registers
 ~~~~~~~~~~~~~~
-
-``FRAME_LEN``, ``PILOT`` and ``LLR_NCW`` sit in the mode range but belong to the
-tunable class. Every other register of this table is of the mode class.
 
 ======  ===============  ======  ========  =====  ==========  ===================================================================  =============================================================
 Offset  Register         Access  Field     Bits   Reset       Field of the struct                                                  Meaning
@@ -279,7 +276,7 @@ Offset  Register             Access  Field  Bits   Reset  Field of the struct   
 0x4A4   STAT_ERASED_FRAMES   ro      COUNT  31:0   0      ``sup_csr_sts.stat_erased_frames``   frames delivered wholly as erasures
 0x4A8   STAT_ERASED_SYMBOLS  ro      COUNT  31:0   0      ``sup_csr_sts.stat_erased_symbols``  payload symbols delivered as erasures
 0x4AC   STAT_CW_DROPS        ro      COUNT  31:0   0      ``sup_csr_sts.stat_cw_drops``        codewords dropped at the output FIFO
-0x4B0   STAT_CYCLE_SLIPS     ro      COUNT  31:0   0      ``sup_csr_sts.stat_cycle_slips``     cycle slips corrected by nsy_cpe
+0x4B0   STAT_CYCLE_SLIPS     ro      COUNT  31:0   0      ``sup_csr_sts.stat_cycle_slips``     beats flagged as a phase slip by nsy_cpe
 0x4B4   STAT_FADES           ro      COUNT  31:0   0      ``sup_csr_sts.stat_fades``           fade openings
 0x4B8   STAT_REACQS          ro      COUNT  31:0   0      ``sup_csr_sts.stat_reacqs``          restarts by loss of lock, holdover expiry or a step timeout
 0x4BC   STAT_TIMEOUTS        ro      COUNT  31:0   0      ``sup_csr_sts.stat_timeouts``        restarts by a step timeout

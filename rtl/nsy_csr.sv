@@ -163,13 +163,13 @@ module nsy_csr
       W_MODE: return '{16'h0100, 1'b1, 32'h0000_0703, 32'h0000_0000};
       W_NCO_FREQ: return '{16'h0104, 1'b1, 32'hFFFF_FFFF, 32'h0000_0000};
       W_TR_STEP: return '{16'h0108, 1'b1, 32'hFFFF_FFFF, 32'h8000_0000};
-      W_FRAME_LEN: return '{16'h010C, 1'b0, 32'h0007_FFFF, 32'h0000_0400};
-      W_PILOT: return '{16'h0110, 1'b0, 32'h1FFF_0001, 32'h0040_0000};
+      W_FRAME_LEN: return '{16'h010C, 1'b1, 32'h0007_FFFF, 32'h0000_0400};
+      W_PILOT: return '{16'h0110, 1'b1, 32'h1FFF_0001, 32'h0040_0000};
       W_PATTERN_A_LO: return '{16'h0114, 1'b1, 32'hFFFF_FFFF, PATTERN_A_RESET[31:0]};
       W_PATTERN_A_HI: return '{16'h0118, 1'b1, 32'hFFFF_FFFF, PATTERN_A_RESET[63:32]};
       W_PATTERN_B_LO: return '{16'h011C, 1'b1, 32'hFFFF_FFFF, PATTERN_B_RESET[31:0]};
       W_PATTERN_B_HI: return '{16'h0120, 1'b1, 32'hFFFF_FFFF, PATTERN_B_RESET[63:32]};
-      W_LLR_NCW: return '{16'h0124, 1'b0, 32'h0000_7FFF, 32'h0000_4000};
+      W_LLR_NCW: return '{16'h0124, 1'b1, 32'h0000_7FFF, 32'h0000_4000};
       W_TR_STEP_RECIP: return '{16'h0128, 1'b1, 32'h0007_FFFF, 32'h0002_0000};
       W_CFE_FRONT_SCALE: return '{16'h012C, 1'b1, 32'h000F_FFFF, 32'h0000_1000};
       W_AIN_DESKEW: return '{16'h0200, 1'b0, 32'h3F3F_3F3F, 32'h0000_0000};
@@ -306,6 +306,7 @@ module nsy_csr
   logic capture_done;
   logic csr_apply_q;
   logic csr_tunable_apply;
+  logic fsy_frame_start_q;
   logic [IRQ_W-1:0] irq_cause;
   logic [IRQ_W-1:0] irq_clear;
   logic [IRQ_W-1:0] irq_status_q;
@@ -424,8 +425,17 @@ module nsy_csr
     end
   end
 
-  // tunables move at a frame start, or in every clock while the flywheel is not locked
-  assign csr_tunable_apply = !fsy_sup_sts.locked || fsy_sup_sts.frame_start;
+  // tunables move at the rise of a frame start, held for a whole beat, or in every
+  // clock while the flywheel is not locked
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsy_frame_start_q <= 1'b0;
+    end else begin
+      fsy_frame_start_q <= fsy_sup_sts.frame_start;
+    end
+  end
+
+  assign csr_tunable_apply = !fsy_sup_sts.locked || (fsy_sup_sts.frame_start && !fsy_frame_start_q);
 
   // retune command, the mode words follow two clocks later with the flush
   assign csr_retune_d = apb_write_ok && apb_cmd_hit_q && pstrb[0] && pwdata[0];

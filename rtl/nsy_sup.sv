@@ -39,6 +39,7 @@ module nsy_sup
 
   logic [LOCK_FLAGS-1:0] lock_seq_flags;
   logic lock_seq_tick;
+  logic lock_seq_frozen;
   logic sweep_seq_done;
   logic [NCO_W-1:0] sweep_seq_offset;
   logic [NCO_W-1:0] sweep_seq_front_step;
@@ -64,6 +65,19 @@ module nsy_sup
   logic seq_sts_ev_timeout;
   logic seq_sts_ev_reacq;
   logic [STATS-1:0][STAT_W-1:0] stats_sts_snapshot;
+  logic fsy_frame_start_q;
+  logic fsy_frame_rise;
+
+  // frame_start is held for a whole beat, so a frame is taken at its rise
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsy_frame_start_q <= 1'b0;
+    end else begin
+      fsy_frame_start_q <= fsy_sup_sts.frame_start;
+    end
+  end
+
+  assign fsy_frame_rise = fsy_sup_sts.frame_start && !fsy_frame_start_q;
   logic [SIDX_W-1:0] stamp_sidx;
   nsy_sup_lock u_lock (
       .clk                     (clk),
@@ -81,7 +95,8 @@ module nsy_sup
       .cpe_lock_vv_mag         (cpe_sup_sts.vv_mag),
       .fsy_lock_locked         (fsy_sup_sts.locked),
       .lock_seq_flags          (lock_seq_flags),
-      .lock_seq_tick           (lock_seq_tick)
+      .lock_seq_tick           (lock_seq_tick),
+      .lock_seq_frozen         (lock_seq_frozen)
   );
 
   nsy_sup_sweep u_sweep (
@@ -119,6 +134,7 @@ module nsy_sup
       .csr_seq_cfg          (csr_sup_cfg),
       .lock_seq_flags       (lock_seq_flags),
       .lock_seq_tick        (lock_seq_tick),
+      .lock_seq_frozen      (lock_seq_frozen),
       .sweep_seq_done       (sweep_seq_done),
       .sweep_seq_offset     (sweep_seq_offset),
       .sweep_seq_front_step (sweep_seq_front_step),
@@ -173,7 +189,7 @@ module nsy_sup
       .time_in        (time_in),
       .ddc_stamp_valid(ddc_sup_sts.beat_valid),
       .ddc_stamp_didx (ddc_sup_sts.beat_didx),
-      .fsy_stamp_start(fsy_sup_sts.frame_start),
+      .fsy_stamp_start(fsy_frame_rise),
       .fsy_stamp_didx (fsy_sup_sts.start_didx),
       .fsy_stamp_sidx (fsy_sup_sts.start_sidx),
       .fsy_stamp_mu   (fsy_sup_sts.start_mu),
@@ -191,11 +207,12 @@ module nsy_sup
       .clk                     (clk),
       .rst_n                   (rst_n),
       .csr_stats_snapshot      (csr_sup_cfg.stats_snapshot),
-      .fsy_stats_frame         (fsy_sup_sts.frame_start),
+      .fsy_stats_frame         (fsy_frame_rise),
       .llr_stats_erased_frames (llr_sup_sts.erased_frame_count),
       .llr_stats_erased_symbols(llr_sup_sts.erased_symbol_count),
       .llr_stats_drops         (llr_sup_sts.drop_count),
-      .cpe_stats_slip          (cpe_sup_sts.slip),
+      .cpe_stats_slips         (cpe_sup_sts.slip_count),
+      .seq_stats_flush         (sup_cpe_ctl.flush),
       .seq_stats_fade          (seq_sts_ev_fade_on),
       .seq_stats_reacq         (seq_sts_ev_reacq),
       .seq_stats_timeout       (seq_sts_ev_timeout),

@@ -194,7 +194,7 @@ module nsy_sup_fade
         end else if (ending) begin
           window_q.ended  <= 1'b1;
           window_q.finish <= first_tag;
-        end else if (open_now && onset_age[TAG_W-1:TAG_W-3] == 3'b011) begin
+        end else if (window_q.active && onset_age[TAG_W-1:TAG_W-3] == 3'b011) begin
           window_q.onset <= s4_tag_q - TAG_QUARTER;
         end else if (window_q.active && window_q.ended && finish_age[TAG_W-1:TAG_W-2] == 2'b01) begin
           window_q.active <= 1'b0;

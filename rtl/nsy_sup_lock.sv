@@ -20,10 +20,12 @@ module nsy_sup_lock
     input  logic     [          15:0] cpe_lock_vv_mag,
     input  logic                      fsy_lock_locked,
     output logic     [LOCK_FLAGS-1:0] lock_seq_flags,
-    output logic                      lock_seq_tick
+    output logic                      lock_seq_tick,
+    output logic                      lock_seq_frozen
 );
 
   localparam int unsigned DWELL_W = 8;
+  localparam int unsigned GUARD_W = $clog2(FADE_GUARD_TICKS + 1);
 
   logic [15:0] disp_hold_q;
   logic disp_seen_q;
@@ -48,6 +50,8 @@ module nsy_sup_lock
   logic [LOCK_FLAGS-1:0] cond_s2_q;
 
   logic tick_s3_q;
+  logic [GUARD_W-1:0] guard_q;
+  logic freeze;
   logic [LOCK_FLAGS-1:0] flag_q;
   logic [LOCK_FLAGS-1:0][DWELL_W-1:0] dwell_q;
 
@@ -127,6 +131,22 @@ module nsy_sup_lock
     end
   end
 
+  // faded beats still reach the detectors after the end decision, so the freeze
+  // outlasts the fade by a fixed number of ticks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_q <= '0;
+    end else if (seq_lock_clear) begin
+      guard_q <= '0;
+    end else if (fade_lock_hold) begin
+      guard_q <= GUARD_W'(FADE_GUARD_TICKS);
+    end else if (tick_s2_q && guard_q != '0) begin
+      guard_q <= guard_q - 1'b1;
+    end
+  end
+
+  assign freeze = fade_lock_hold || (guard_q != '0);
+
   for (genvar f = 0; f < LOCK_FLAGS; f++) begin : g_flag
     logic [DWELL_W-1:0] dwell_limit;
     logic [  DWELL_W:0] dwell_next;
@@ -141,7 +161,7 @@ module nsy_sup_lock
       end else if (seq_lock_clear) begin
         flag_q[f]  <= 1'b0;
         dwell_q[f] <= '0;
-      end else if (tick_s2_q && !fade_lock_hold) begin
+      end else if (tick_s2_q && !freeze) begin
         if (cond_s2_q[f] == flag_q[f]) begin
           dwell_q[f] <= '0;
         end else if (dwell_next >= {1'b0, dwell_limit}) begin
@@ -156,5 +176,6 @@ module nsy_sup_lock
 
   assign lock_seq_flags = flag_q;
   assign lock_seq_tick  = tick_s3_q;
+  assign lock_seq_frozen = freeze;
 
 endmodule

@@ -13,6 +13,7 @@ package nsy_sup_pkg;
   localparam int unsigned TIMEOUT_W = 20;
   localparam int unsigned HOLDOVER_W = 24;
   localparam int unsigned POWER_W = 24;
+  localparam int unsigned FADE_GUARD_TICKS = 256;
 
   // statistics counters, in register order
   localparam int unsigned STATS = 9;
@@ -26,5 +27,6 @@ package nsy_sup_pkg;
   localparam int unsigned STAT_REACQS = 6;
   localparam int unsigned STAT_TIMEOUTS = 7;
   localparam int unsigned STAT_GATE_DROPS = 8;
+  localparam int unsigned CPE_SLIP_W = 16;
 
 endpackage

@@ -10,6 +10,7 @@ module nsy_sup_seq
     // verilator lint_on UNUSEDSIGNAL
     input  logic       [LOCK_FLAGS-1:0] lock_seq_flags,
     input  logic                        lock_seq_tick,
+    input  logic                        lock_seq_frozen,
     input  logic                        sweep_seq_done,
     input  logic       [     NCO_W-1:0] sweep_seq_offset,
     input  logic       [     NCO_W-1:0] sweep_seq_front_step,
@@ -159,7 +160,7 @@ module nsy_sup_seq
     endcase
   end
 
-  assign step_count = acquiring && lock_seq_tick && !fade_seq_open;
+  assign step_count = acquiring && lock_seq_tick && !lock_seq_frozen;
   assign step_next = {1'b0, step_timer_q} + 1'b1;
   assign step_timeout = step_count && (timeout != '0) && (step_next >= {1'b0, timeout});
 

@@ -9,7 +9,8 @@ module nsy_sup_stats
     input  logic     [          STAT_W-1:0]       llr_stats_erased_frames,
     input  logic     [          STAT_W-1:0]       llr_stats_erased_symbols,
     input  logic     [          STAT_W-1:0]       llr_stats_drops,
-    input  logic                                  cpe_stats_slip,
+    input  logic     [          CPE_SLIP_W-1:0]   cpe_stats_slips,
+    input  logic                                  seq_stats_flush,
     input  logic                                  seq_stats_fade,
     input  logic                                  seq_stats_reacq,
     input  logic                                  seq_stats_timeout,
@@ -20,6 +21,7 @@ module nsy_sup_stats
   logic [STAT_W-1:0] erased_frames_prev_q;
   logic [STAT_W-1:0] erased_symbols_prev_q;
   logic [STAT_W-1:0] drops_prev_q;
+  logic [CPE_SLIP_W-1:0] slips_prev_q;
   logic [STATS-1:0][STAT_W-1:0] increment;
   logic [STATS-1:0][STAT_W-1:0] increment_q;
   logic [STATS-1:0][STAT_W-1:0] live_q;
@@ -32,7 +34,7 @@ module nsy_sup_stats
     increment[STAT_ERASED_FRAMES] = llr_stats_erased_frames - erased_frames_prev_q;
     increment[STAT_ERASED_SYMBOLS] = llr_stats_erased_symbols - erased_symbols_prev_q;
     increment[STAT_CW_DROPS] = llr_stats_drops - drops_prev_q;
-    increment[STAT_CYCLE_SLIPS] = STAT_W'(cpe_stats_slip);
+    increment[STAT_CYCLE_SLIPS] = STAT_W'(CPE_SLIP_W'(cpe_stats_slips - slips_prev_q));
     increment[STAT_FADES] = STAT_W'(seq_stats_fade);
     increment[STAT_REACQS] = STAT_W'(seq_stats_reacq);
     increment[STAT_TIMEOUTS] = STAT_W'(seq_stats_timeout);
@@ -44,11 +46,14 @@ module nsy_sup_stats
       erased_frames_prev_q <= '0;
       erased_symbols_prev_q <= '0;
       drops_prev_q <= '0;
+      slips_prev_q <= '0;
       increment_q <= '0;
     end else begin
       erased_frames_prev_q <= llr_stats_erased_frames;
       erased_symbols_prev_q <= llr_stats_erased_symbols;
       drops_prev_q <= llr_stats_drops;
+      // nsy_cpe clears its count with the flush
+      slips_prev_q <= seq_stats_flush ? '0 : cpe_stats_slips;
       increment_q <= increment;
     end
   end

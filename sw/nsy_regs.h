@@ -176,7 +176,7 @@
 #define NSY_TR_STEP_STEP_WIDTH 32
 #define NSY_TR_STEP_STEP_MASK 0xffffffffu
 
-/* frame length in symbols, rw, tunable */
+/* frame length in symbols, rw, mode */
 #define NSY_FRAME_LEN_OFFSET 0x010cu
 #define NSY_FRAME_LEN_RESET 0x00000400u
 #define NSY_FRAME_LEN_MASK 0x0007ffffu
@@ -184,7 +184,7 @@
 #define NSY_FRAME_LEN_LEN_WIDTH 19
 #define NSY_FRAME_LEN_LEN_MASK 0x0007ffffu
 
-/* pilots, for nsy_cpe, nsy_fsy and nsy_llr together, rw, tunable */
+/* pilots, for nsy_cpe, nsy_fsy and nsy_llr together, rw, mode */
 #define NSY_PILOT_OFFSET 0x0110u
 #define NSY_PILOT_RESET 0x00400000u
 #define NSY_PILOT_MASK 0x1fff0001u
@@ -227,7 +227,7 @@
 #define NSY_PATTERN_B_HI_BITS_WIDTH 32
 #define NSY_PATTERN_B_HI_BITS_MASK 0xffffffffu
 
-/* codeword length in LLRs, a multiple of 32, rw, tunable */
+/* codeword length in LLRs, a multiple of 32, rw, mode */
 #define NSY_LLR_NCW_OFFSET 0x0124u
 #define NSY_LLR_NCW_RESET 0x00004000u
 #define NSY_LLR_NCW_MASK 0x00007fffu
@@ -909,7 +909,7 @@
 #define NSY_STAT_CW_DROPS_COUNT_WIDTH 32
 #define NSY_STAT_CW_DROPS_COUNT_MASK 0xffffffffu
 
-/* cycle slips corrected by nsy_cpe, in the last snapshot, ro, status */
+/* beats flagged as a phase slip by nsy_cpe, in the last snapshot, ro, status */
 #define NSY_STAT_CYCLE_SLIPS_OFFSET 0x04b0u
 #define NSY_STAT_CYCLE_SLIPS_RESET 0x00000000u
 #define NSY_STAT_CYCLE_SLIPS_MASK 0xffffffffu
@@ -999,13 +999,13 @@ static const nsy_reg_info_t nsy_reg_table[] = {
   {"MODE", 0x0100u, 0x00000000u, 0x00000703u, NSY_ACCESS_RW, NSY_CLASS_MODE},
   {"NCO_FREQ", 0x0104u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
   {"TR_STEP", 0x0108u, 0x80000000u, 0xffffffffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
-  {"FRAME_LEN", 0x010cu, 0x00000400u, 0x0007ffffu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
-  {"PILOT", 0x0110u, 0x00400000u, 0x1fff0001u, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
+  {"FRAME_LEN", 0x010cu, 0x00000400u, 0x0007ffffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
+  {"PILOT", 0x0110u, 0x00400000u, 0x1fff0001u, NSY_ACCESS_RW, NSY_CLASS_MODE},
   {"PATTERN_A_LO", 0x0114u, 0xfd1238deu, 0xffffffffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
   {"PATTERN_A_HI", 0x0118u, 0x9e1a6a80u, 0xffffffffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
   {"PATTERN_B_LO", 0x011cu, 0x58454075u, 0xffffffffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
   {"PATTERN_B_HI", 0x0120u, 0xb245ce68u, 0xffffffffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
-  {"LLR_NCW", 0x0124u, 0x00004000u, 0x00007fffu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
+  {"LLR_NCW", 0x0124u, 0x00004000u, 0x00007fffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
   {"TR_STEP_RECIP", 0x0128u, 0x00020000u, 0x0007ffffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
   {"CFE_FRONT_SCALE", 0x012cu, 0x00001000u, 0x000fffffu, NSY_ACCESS_RW, NSY_CLASS_MODE},
   {"AIN_DESKEW", 0x0200u, 0x00000000u, 0x3f3f3f3fu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},

@@ -87,17 +87,21 @@ pending copy, which is what a read returns.
 
 The active copy of every tunable word is loaded from its pending copy at the
 end of each clock in which ``fsy_sup_sts.locked`` is low or
-``fsy_sup_sts.frame_start`` is high. While nsy_fsy has no frame lock, a tunable
+``fsy_sup_sts.frame_start`` rises (it is high and was low in the clock
+before). nsy_fsy holds ``frame_start`` for a whole beat, so the rise is the
+frame start clock. While nsy_fsy has no frame lock, a tunable
 write therefore reaches ``csr_all_cfg`` two clocks after its completing clock.
 Under frame lock it reaches ``csr_all_cfg`` in the clock after the first frame
 start reported after its completing clock, and every tunable written in
 between changes in that same clock. A write that completes in the clock of a
-frame start misses that frame start and waits for the next one. The units
-sample the new values on their own beats as their chapters state, so nsy_fsy
-and nsy_llr see a change at the start of a frame, while the units ahead of
-nsy_fsy, which carry no frame timing, see it at the beat they hold at that
-time. A change that needs a flush (mode, decimation, symbol rate and the other
-mode registers) waits for ``COMMAND.RETUNE`` instead.
+frame start misses that frame start and waits for the next one, and so does a
+write that completes while ``frame_start`` stays high after its rise. The
+units sample the new values on their own beats as their chapters state, and
+the units ahead of nsy_fsy, which carry no frame timing, see a change at the
+beat they hold at that time. A change that needs a flush (mode, decimation,
+symbol rate and the other mode registers) waits for ``COMMAND.RETUNE``
+instead. Frame length, pilots and the codeword length are mode registers,
+because nsy_fsy, nsy_cpe and nsy_llr take them as static between flushes.
 
 A write of one to ``COMMAND.RETUNE`` (with ``pstrb[0]`` set)
 raises ``csr_all_cfg.retune`` for exactly the clock after the completing
@@ -222,7 +226,9 @@ tunable shadows                   with frame lock, every tunable waits for a
                                   frame start and appears in the clock after
                                   it while control words apply at once, a write
                                   in the clock of a frame start waits for the
-                                  next one, and without frame lock a tunable
+                                  next one, a frame start held for five clocks
+                                  applies once at its rise, and without frame
+                                  lock a tunable
                                   appears exactly two clocks and a control word
                                   one clock after the completing clock
 snapshot command                  ``stats_snapshot`` high in exactly the

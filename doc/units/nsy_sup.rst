@@ -142,10 +142,11 @@ Step timer
 Each of ``SUP_AGC`` to ``SUP_FRAME`` has a step timer, set to zero on entry.
 A tick in clock c is counted in clock c + 3 for the state then held by the
 state register, provided the state register did not hold ``SUP_IDLE`` in any
-of clocks c to c + 2 and no fade is in effect in clock c + 3. A counted tick
-makes the timer t + 1, and if the state's timeout is nonzero and t + 1 is at
-least the timeout, the sequencer restarts in that clock. A fade pauses the
-timer.
+of clocks c to c + 2 and the lock flags are not frozen in clock c + 3 (see
+the lock detectors). A counted tick makes the timer t + 1, and if the state's
+timeout is nonzero and t + 1 is at least the timeout, the sequencer restarts
+in that clock. A fade and the guard after it pause the timer. The timer
+saturates at 2^20 - 1.
 
 Controls per state
 ~~~~~~~~~~~~~~~~~~
@@ -247,7 +248,7 @@ sweep lag estimate (``lag_valid``)          in-range decision at c + 5,
                                             step in ``freq``, ``freq_load``
                                             and ``front_step`` at c + 8
 new residual taken                          ``freq_report_valid`` at c + 6
-``fsy_sup_sts.frame_start``                 ``stamp_valid`` at c + 4
+``fsy_sup_sts.frame_start`` rises           ``stamp_valid`` at c + 4
 ==========================================  ================================
 
 Each unit applies a control from the first of its own beats accepted at or
@@ -279,11 +280,12 @@ x: if x equals f, n becomes 0. Otherwise, with d = ``lock_dwell`` when f is
 clear and d = ``unlock_dwell`` when f is set, f becomes x and n becomes 0 if
 n + 1 >= d, and n becomes n + 1 if not. A dwell of 0 or 1 therefore follows
 the condition on the next tick. A tick in clock c leaves every flag and counter
-unchanged if a fade is in effect in clock c + 2, so the status of faded beats
-never sets or clears a flag. After a fade ends a flag clears only after
-``unlock_dwell`` failing ticks, so ``unlock_dwell`` must exceed the latency in
-ticks from the DDC output to the status of the slowest selected detector for
-the end of a fade not to count as a loss. Flags and counters are held clear while the
+unchanged if the flags are frozen in clock c + 2. They are frozen while a fade
+is in effect and for a guard of 256 ticks after it, counted on the ticks that
+would update the flags, because beats of the fade still reach the detectors
+after the end decision. The guard covers the latency from the DDC output to
+the VV status of nsy_cpe at 4 samples per symbol (about 120 ticks), so the
+status of faded beats never sets or clears a flag. Flags and counters are held clear while the
 state register holds ``SUP_IDLE``, and a tick in clock c updates them (in
 clock c + 2) only if the state register holds another state in clocks c, c + 1
 and c + 2. Thresholds are sampled one clock after the tick.
@@ -455,7 +457,8 @@ The decision of sample k, with its tag t and N = max(``fade_win``, 1), with
    Both shifts truncate (a deviation from the rounding rule, which keeps the
    update to one add and one subtract per clock).
 6. In a decision that neither opens nor ends a fade, the window is kept
-   inside the tag range. While a fade is open and (t - ``onset``) mod 2^16 is
+   inside the tag range. While ``active`` is set, whether or not ``ended``
+   is, and (t - ``onset``) mod 2^16 is
    in [24,576, 32,768), ``onset`` becomes t - 16,384. This is the rule of the
    interface chapter with t, the tag of the decided DDC-output beat, standing
    for the newest converter tag. t lags the newest tag at nsy_ain by the
@@ -477,10 +480,14 @@ units and faded by downstream units.
 Holdover
 ~~~~~~~~
 
-The holdover timer counts ticks while a fade is in effect, counted as for the
-step timer but in every state other than ``SUP_IDLE``, and is cleared in any
-clock in which no fade is in effect. If ``holdover_max`` is nonzero and the
-timer reaches it, lock is declared lost and the sequence restarts. In ``SUP_TRACK`` a fade moves the
+The holdover timer counts ticks while a fade is in effect. A tick in clock c
+is counted in clock c + 3 if a fade is in effect then and the state register
+holds a state other than ``SUP_IDLE``. The timer is cleared in any clock in
+which no fade is in effect and saturates at 2^24 - 1. If ``holdover_max`` is
+nonzero and a counted tick makes the timer t + 1 with t + 1 at least
+``holdover_max``, lock is declared lost and the sequence restarts in that
+clock. Lowering ``holdover_max`` below the timer during a fade therefore
+restarts on the next counted tick. In ``SUP_TRACK`` a fade moves the
 sequencer to ``SUP_HOLDOVER``, and the end of the fade returns it to
 ``SUP_TRACK`` and counts in ``relock_count``.
 
@@ -491,7 +498,7 @@ A fade in ``SUP_TRACK`` that ends within ``holdover_max`` ticks is ridden
 through. The units hold their loops on the faded beats, the flywheel of nsy_fsy
 keeps counting, the frames of the fade are delivered as erasures with their
 own numbers, and the frame numbering is continuous. The lock flags keep their
-values for the whole fade.
+values for the whole fade and the guard after it.
 
 A fade longer than ``holdover_max`` restarts the sequence in the clock in which
 the holdover timer reaches the limit. ``ev_loss``, ``ev_expire`` and
@@ -516,8 +523,11 @@ A fade that starts during acquisition is handled by step:
 - In ``SUP_IDLE``, ``SUP_AGC`` and ``SUP_SWEEP`` no fade is detected. The step
   waits for its lock condition and ends by its timeout if the fade lasts.
 - In ``SUP_TIMING`` to ``SUP_FRAME`` the window opens as in tracking and every
-  unit marks the faded beats. The sequencer stays in its state, because the
-  frozen lock flags cannot complete a step and the step timer pauses. The
+  unit marks the faded beats. The frozen lock flags cannot complete a step and
+  the step timer pauses, so the sequencer stays in its state, except that a
+  step whose lock flags were all set before the freeze still advances, as
+  when a tick completes the timing flag three clocks before the fade takes
+  effect and the CMA flag is already set. The
   holdover levels stay low, since they belong to ``SUP_HOLDOVER`` only. The
   holdover timer counts, and if it reaches ``holdover_max`` the sequence
   restarts, counted as a loss and an expiry although lock was not reached.
@@ -533,7 +543,10 @@ A time log of 256 entries of 64 bits (``nsy_ram_1r1w``) is written in the
 clock after each tick, at address ``beat_didx``, with the ``time_in`` of the
 tick clock.
 
-nsy_fsy reports a frame start with the sideband of the beat that holds the
+nsy_fsy holds ``frame_start`` high for one of its beats, which can be several
+clocks, so nsy_sup takes a frame start in the clock in which ``frame_start``
+rises (the frame start clock). Frame starts are at least 128 beats apart, so
+two never merge. nsy_fsy reports a frame start with the sideband of the beat that holds the
 frame's first symbol (``start_didx``, ``start_sidx``, ``start_mu``) and the lane
 L of that symbol (``start_lane``). The sideband describes lane 0, so nsy_sup
 moves it by L symbols, using ``tr.step_recip`` (DDC-output samples per symbol
@@ -546,15 +559,15 @@ x 2^16) as the symbol spacing::
 
 The nominal spacing is used, so the error is L times the relative clock
 offset of a symbol (below 0.003 samples at 100 ppm). The log is read at didx
-two clocks after the ``frame_start`` clock, and the stamp outputs are loaded
+two clocks after the frame start clock, and the stamp outputs are loaded
 in the clock after that::
 
   stamp_time  = log[didx]
   stamp_frac  = mu
   stamp_frame = fsy.fnum
 
-``stamp_valid`` is high for one clock, 4 clocks after the ``frame_start``
-clock, and ``ev_stamp`` with it. The stamp outputs hold until the next stamp.
+``stamp_valid`` is high for one clock, 4 clocks after the frame start clock,
+and ``ev_stamp`` with it. The stamp outputs hold until the next stamp.
 ``sup_csr_sts`` carries the last stamp and its sidx. The entry must be written
 before it is read and not overwritten, which the chain guarantees because a
 frame start comes at least two clocks after the DDC-output beat of its first
@@ -583,11 +596,11 @@ snapshot register.
 =======================  ==================================================  ===========================
 Statistic                Counts                                              Source
 =======================  ==================================================  ===========================
-``stat_frames``          frame starts reported by nsy_fsy, delivered or not  ``fsy.frame_start``
+``stat_frames``          frame starts reported by nsy_fsy, delivered or not  ``fsy.frame_start`` rise
 ``stat_erased_frames``   frames delivered wholly as erasures                 ``llr.erased_frame_count``
 ``stat_erased_symbols``  payload symbols delivered as erasures               ``llr.erased_symbol_count``
 ``stat_cw_drops``        codewords dropped at the output FIFO                ``llr.drop_count``
-``stat_cycle_slips``     cycle slips corrected by nsy_cpe                    ``cpe.slip``
+``stat_cycle_slips``     beats flagged as a phase slip by nsy_cpe            ``cpe.slip_count``
 ``stat_fades``           fade openings                                       ``ev_fade_on``
 ``stat_reacqs``          restarts by loss of lock, holdover expiry or a      ``ev_reacq``
                          step timeout
@@ -595,18 +608,20 @@ Statistic                Counts                                              Sou
 ``stat_gate_drops``      beats flagged by the slip gate of nsy_tr            ``tr.slip``
 =======================  ==================================================  ===========================
 
-A one-bit source adds one for each clock in which it is high. A 32-bit source
-is a running count of nsy_llr, and its increase from one clock to the next,
-taken modulo 2^32, is added. Such a source must count from reset and never be
-cleared by a flush. An event of clock c is added to the live counter at the
+A frame adds one in its frame start clock. ``tr.slip``, ``ev_fade_on``,
+``ev_reacq`` and ``ev_timeout`` are high for one clock per event and add one
+for each clock in which they are high. A running count adds its increase from
+one clock to the next. The counts of nsy_llr are taken modulo 2^32 and must
+count from reset and never be cleared by a flush. ``cpe.slip_count`` is taken
+modulo 2^16, and its previous value is taken as zero after every clock in
+which ``cpe.flush`` is high, because nsy_cpe clears it with the flush. An event of clock c is added to the live counter at the
 end of clock c + 1, and a sum past 2^32 - 1 leaves the counter at 2^32 - 1.
 
 ``stats_snapshot`` is high for one clock, the completing clock of a write of
 ``COMMAND.SNAPSHOT``. At the end of that clock every live counter, with the
 addition of that clock included, is copied to its snapshot register and the
 live counter restarts from zero. A snapshot therefore holds the events of the
-clocks from the clock before the previous snapshot to the clock before this
-one, every event is counted in exactly one snapshot, and all nine values come
+clocks from the clock of the previous snapshot to the clock before this one, every event is counted in exactly one snapshot, and all nine values come
 from the same clock. The snapshot registers appear in ``sup_csr_sts.stat_*``
 from the clock after the snapshot and hold until the next one. Reset clears the
 live counters and the snapshots. A flush, a retune and a restart leave them
@@ -702,6 +717,10 @@ reopened fade                      a second fade before the window closes keeps
 long fade                          a fade of about 60,000 converter beats keeps
                                    the newest beat and one 16,000 beats older
                                    inside the window
+reopened long fade                 after the long fade ends, a second fade
+                                   about 15,000 converter beats after
+                                   ``finish`` reopens the window, and the newest
+                                   beat tests as faded for 600 clocks
 holdover expiry                    restart after ``holdover_max`` ticks, counted
                                    as a loss, window cleared
 fades in acquisition               no window in ``SUP_AGC`` at zero power, a fade
@@ -723,11 +742,14 @@ time log stamps                    300 frame starts at one beat per clock and
                                    testbench, 4 clocks after the frame start
 statistics                         a snapshot after the earlier cases against
                                    the running counters, 40 intervals of random
-                                   frame starts, slips and running-count
+                                   frame starts (held for one or more clocks),
+                                   slip counts and running-count
                                    increases with snapshots at random clocks,
                                    restart from zero, saturation of two
-                                   counters, all against a model kept by the
-                                   testbench from the events of each clock
+                                   counters, a frame start held for 12 clocks
+                                   counted once and stamped once, all against a
+                                   model kept by the testbench from the events
+                                   of each clock
 acquisition disabled and reset     flush held while ``acq_en`` is low, 257
                                    clocks after it is set, reset in mid-run
 =================================  =============================================
@@ -738,7 +760,8 @@ Within the full sequence and loss cases, the testbench also checks that
 falls in the first clock of the restart flush, and that ``cfe.track`` stays
 low. Within the fade case it drops the timing, VV and frame conditions for 100
 clocks of the fade and checks that every lock flag stays set and the sequencer
-returns to ``SUP_TRACK`` without a loss.
+returns to ``SUP_TRACK`` without a loss, and it keeps the frame condition
+failing for 150 clocks after the return, inside the guard, without a loss.
 
 The bound checker ``dv/checkers/nsy_sup_chk.sv`` asserts in every test that all
 flush outputs but that of nsy_llr are equal and high in reset, that nsy_llr is

@@ -620,6 +620,22 @@ module csr_tb;
     apply_tunables();
     check_cfg("next frame start");
 
+    // a frame start held for several clocks applies once, at its rise
+    addr = 16'h0224;
+    @(negedge clk);
+    fsy_sup_sts.frame_start = 1'b1;
+    reg_write(addr, ~pend[addr], 4'hF, 1'b0);
+    clocks(3);
+    fsy_sup_sts.frame_start = 1'b0;
+    clocks(2);
+    check_cfg("write during a held frame start");
+    @(negedge clk);
+    fsy_sup_sts.frame_start = 1'b1;
+    @(negedge clk);
+    fsy_sup_sts.frame_start = 1'b0;
+    apply_tunables();
+    check_cfg("rise after a held frame start");
+
     // unlocked, a tunable moves two clocks after the completing clock and a control one,
     // and reg_write returns in the clock after the completing clock
     fsy_sup_sts.locked = 1'b0;

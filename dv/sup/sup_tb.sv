@@ -67,6 +67,8 @@ module sup_tb;
   logic [31:0] llr_prev_frames = '0;
   logic [31:0] llr_prev_symbols = '0;
   logic [31:0] llr_prev_drops = '0;
+  logic frame_prev = 1'b0;
+  logic [15:0] cpe_prev_slips = '0;
   int snapshots_taken = 0;
 
   always #1 clk = ~clk;
@@ -161,11 +163,11 @@ module sup_tb;
   // events of this clock go to the next interval when a snapshot is taken in it
   function automatic void stat_step();
     longint unsigned events[STAT_N];
-    events[0] = 64'(fsy_sts.frame_start);
+    events[0] = 64'(fsy_sts.frame_start && !frame_prev);
     events[1] = 64'(32'(llr_sts.erased_frame_count - llr_prev_frames));
     events[2] = 64'(32'(llr_sts.erased_symbol_count - llr_prev_symbols));
     events[3] = 64'(32'(llr_sts.drop_count - llr_prev_drops));
-    events[4] = 64'(cpe_sts.slip);
+    events[4] = 64'(16'(cpe_sts.slip_count - cpe_prev_slips));
     events[5] = 64'(sts.ev_fade_on);
     events[6] = 64'(sts.ev_loss || sts.ev_timeout);
     events[7] = 64'(sts.ev_timeout);
@@ -173,6 +175,8 @@ module sup_tb;
     llr_prev_frames  = llr_sts.erased_frame_count;
     llr_prev_symbols = llr_sts.erased_symbol_count;
     llr_prev_drops   = llr_sts.drop_count;
+    frame_prev       = fsy_sts.frame_start;
+    cpe_prev_slips   = cpe_ctl.flush ? 16'd0 : cpe_sts.slip_count;
     for (int i = 0; i < STAT_N; i++) begin
       if (cfg.stats_snapshot) begin
         stat_expect[i] = stat_acc[i];
@@ -554,7 +558,6 @@ module sup_tb;
     tr_sts.ted_power = 16'hFFFF;
     clocks(100);
     check(sts.locks == 6'b111111 && sts.state == SUP_HOLDOVER, "lock flags held in the fade");
-    fsy_sts.locked = 1'b1;
     cpe_sts.vv_mag = 16'hF000;
     tr_sts.ted_power = 16'd10;
     while (!ddc_sts.beat_valid) @(negedge clk);
@@ -566,6 +569,9 @@ module sup_tb;
           "finish tag 0x%04x, expected 0x%04x", fade.finish, first_tag));
     wait_state(SUP_TRACK, 20, "fade end");
     check(sts.relock_count == relock_before + 1, "return from holdover counted");
+    clocks(150);
+    check(sts.state == SUP_TRACK && sts.locks[5], "frame flag held in the guard after the fade");
+    fsy_sts.locked = 1'b1;
     check(nsy_pkg::tag_in_fade(fade, first_tag - 16'd1) && !nsy_pkg::tag_in_fade(fade, first_tag),
           "window edges");
 
@@ -603,6 +609,23 @@ module sup_tb;
     end
     check(sts.state == SUP_HOLDOVER, "long fade held");
 
+    // a fade reopened after a long fade marks the newest beats
+    power_level = 24'd1_000_000;
+    while (!fade.ended) @(negedge clk);
+    first_tag = fade.finish;
+    while (16'(ddc_sts.beat_tag - first_tag) < 16'd15000) @(negedge clk);
+    power_level = 24'd1000;
+    while (fade.ended) @(negedge clk);
+    check(fade.active, "long fade reopened");
+    for (int n = 0; n < 600; n++) begin
+      @(negedge clk);
+      if (!nsy_pkg::tag_in_fade(fade, ddc_sts.beat_tag)) begin
+        check(1'b0, $sformatf("newest beat 0x%04x outside the reopened window from 0x%04x",
+                              ddc_sts.beat_tag, fade.onset));
+        break;
+      end
+    end
+
     // holdover expiry
     cfg.sup.holdover_max = 24'd10;
     wait_state(SUP_IDLE, 100, "holdover expiry");
@@ -615,9 +638,11 @@ module sup_tb;
     // no fade is detected in SUP_AGC
     all_unlocked();
     wait_state(SUP_AGC, 2000, "AGC for the fade cases");
+    relock_before = sts.fade_count;
     power_level = 24'd0;
     clocks(200);
-    check(!fade.active && sts.state == SUP_AGC && sts.fade_count == 3, "no fade in SUP_AGC");
+    check(!fade.active && sts.state == SUP_AGC && sts.fade_count == relock_before,
+          "no fade in SUP_AGC");
     power_level = 24'd1_000_000;
     ain_sts.agc_locked = 1'b1;
 
@@ -637,7 +662,7 @@ module sup_tb;
     check(!tr_ctl.holdover && !eq_ctl.freeze && tr_ctl.track && eq_ctl.cma_en,
           "acquisition controls in a fade");
     power_level = 24'd1_000_000;
-    wait_state(SUP_CARRIER, 200, "CMA lock after the fade");
+    wait_state(SUP_CARRIER, 1500, "CMA lock after the fade and its guard");
     check(sts.timeout_count == relock_before, "no timeout across the fade");
     cfg.sup.cma_timeout = 20'd0;
 
@@ -741,7 +766,7 @@ module sup_tb;
       for (int k = 0; k < 30; k++) begin
         @(negedge clk);
         fsy_sts.frame_start = ($urandom_range(3) == 0);
-        cpe_sts.slip = ($urandom_range(4) == 0);
+        if ($urandom_range(4) == 0) cpe_sts.slip_count += 16'($urandom_range(2));
         tr_sts.slip = ($urandom_range(5) == 0);
         if ($urandom_range(2) == 0) llr_sts.erased_frame_count += 32'($urandom_range(1));
         if ($urandom_range(1) == 0) llr_sts.erased_symbol_count += 32'($urandom_range(16));
@@ -750,7 +775,6 @@ module sup_tb;
       end
       @(negedge clk);
       fsy_sts.frame_start = 1'b0;
-      cpe_sts.slip = 1'b0;
       tr_sts.slip = 1'b0;
       cfg.stats_snapshot = 1'b0;
       check_stats("random events");
@@ -763,6 +787,23 @@ module sup_tb;
     check_stats("quiet interval");
     check(sts.stat_frames == 0 && sts.stat_cw_drops == 0 && sts.stat_cycle_slips == 0
             && sts.stat_gate_drops == 0, "counters restart after a snapshot");
+
+    // a frame start held for several clocks is one frame and one stamp
+    snapshot();
+    ticks_seen = 0;
+    @(negedge clk);
+    fsy_sts.frame_start = 1'b1;
+    for (int n = 0; n < 12; n++) begin
+      @(negedge clk);
+      if (stamp_valid) ticks_seen++;
+    end
+    fsy_sts.frame_start = 1'b0;
+    clocks(6);
+    snapshot();
+    @(negedge clk);
+    check(sts.stat_frames == 1 && ticks_seen == 1, $sformatf(
+          "held frame start counted %0d times, stamped %0d times", sts.stat_frames, ticks_seen));
+    check_stats("held frame start");
     for (int n = 0; n < 3; n++) begin
       @(negedge clk);
       llr_sts.drop_count += 32'h9000_0000;
