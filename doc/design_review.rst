@@ -186,3 +186,78 @@ stands.
        skipped payload positions, discards repeated ones and completes a
        shortened frame's last codeword with erasures.
      - ``test-llr`` position steps and slip, and ``cmp-llr``.
+
+Supervisor and register review
+------------------------------
+
+The gear shifting, fade outcomes and statistics of nsy_sup, and the tunable
+shadows, snapshot and capture of nsy_csr, were reviewed from their chapters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A 200 µs fade at D = 1, then a second fade 8,193 to 16,383 converter
+       beats after ``finish``. The reopened window keeps an ``onset`` more
+       than 32,768 beats old, so no unit marks the new fade.
+     - high
+     - ``onset`` is moved forward while ``active`` is set, whether or not
+       ``ended`` is, so it stays inside the tag range while the ended window
+       is held.
+     - ``test-sup`` reopened long fade.
+   * - 2
+     - ``frame_start`` and ``cpe.slip`` are held for a whole beat, up to 128
+       clocks at 28.125 MBaud. Counting them per clock gave up to 128 frames,
+       stamps and slips for one event, and a tunable write in such a beat was
+       loaded at that same frame start.
+     - high
+     - Frames, stamps and the tunable load are taken at the rise of
+       ``frame_start`` (frame starts are at least 128 beats apart). Phase
+       slips are counted from the increase of ``cpe.slip_count``, restarted
+       at each flush, and the statistic is named for beats flagged as a slip.
+       ``tr.slip`` is already one clock per beat.
+     - ``test-sup`` held frame start and statistics with slip counts,
+       ``test-csr`` held frame start. No top-level run at 28.125 MBaud yet.
+   * - 3
+     - 4 samples per symbol, ``LOSS_MASK`` with VV. Faded VV status reaches
+       nsy_sup about 100 ticks after the end decision, past ``unlock_dwell``
+       of 64, so every fade ends in a loss of lock.
+     - medium
+     - The lock flags and step timers stay frozen for a guard of 256 ticks
+       after each fade.
+     - ``test-sup`` frame condition failing for 150 clocks after a fade
+       without a loss. No top-level run at 4 samples per symbol yet.
+   * - 4
+     - An ``LLR_NCW`` change applied at fsy's frame start is taken by nsy_llr
+       for the tail of the previous frame, and a codeword is lost.
+     - medium
+     - ``FRAME_LEN``, ``PILOT`` and ``LLR_NCW`` stay mode registers, changed
+       only by a retune, until the units latch them at their own frame
+       starts.
+     - ``test-csr`` register classes from the table.
+   * - 5
+     - ``holdover_max`` lowered below the running holdover timer during a
+       fade. "Reaches" left open whether it expires at once or never.
+     - medium
+     - The chapter states expiry when t + 1 is at least ``holdover_max`` and
+       saturating timers, which is what the design does.
+     - ``test-sup`` holdover expiry with the limit set during a long fade.
+   * - 6
+     - The snapshot interval was stated from the clock before the previous
+       snapshot, which would count one clock twice.
+     - noted
+     - Restated as from the clock of the previous snapshot to the clock
+       before this one.
+     - ``test-sup`` statistics model.
+   * - 7
+     - A step whose flags were set before a fade still advances during the
+       fade, against the chapter's sentence.
+     - noted
+     - The sentence states the exception.
+     - Not covered by a directed case.

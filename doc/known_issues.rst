@@ -116,11 +116,14 @@ Limits and weaknesses
        entry to ``SUP_TRACK`` 4, while the acquisition gains alone give the
        listed 93 errors. The cause in ``nsy_cfe`` or downstream has not been
        found.
+   * - Frame length, pilots and codeword length change only by a retune
+     - ``FRAME_LEN``, ``PILOT`` and ``LLR_NCW`` are mode registers, because
+       ``nsy_fsy``, ``nsy_cpe`` and ``nsy_llr`` take them as static between
+       flushes. They can become tunables once those units latch them at their
+       own frame starts.
    * - Tunables applied at a frame start are tested only at ``nsy_csr``
-     - ``FRAME_LEN``, ``PILOT``, ``LLR_NCW`` and the estimator windows now
-       change under frame lock. Whether ``nsy_fsy``, ``nsy_cpe`` and ``nsy_llr``
-       take such a change cleanly at a frame boundary has not been run at the
-       top.
+     - Whether the units take a change of estimator windows, gains and
+       thresholds cleanly under frame lock has not been run at the top.
    * - Capture SRAM wastes macro area
      - Its 512 x 320 bits map onto nine 2,048 x 39 fakeram tiles, three
        quarters unused, because the wrapper tiles by the macro's full depth.
@@ -129,11 +132,11 @@ Limits and weaknesses
      - The restart flushes ``nsy_fsy``, which numbers the first frame after
        reacquisition 0, so numbers are continuous only through fades within
        ``holdover_max``.
-   * - Lock flags held through a fade need a long enough ``unlock_dwell``
-     - A flag selected by ``loss_mask`` still sees faded status for the
-       pipeline latency after the end decision. The reset dwell of 64 ticks
-       has not been compared with the latency to ``nsy_cpe`` at every
-       decimation.
+   * - The 256-tick lock guard after a fade rests on an estimate
+     - The latency from the DDC output to the VV status at 4 samples per
+       symbol was estimated at about 120 ticks from the unit latency tables,
+       not measured. The guard also delays the detection of a real loss of
+       lock that follows a fade by 256 ticks.
    * - Repeated RTL
      - ``nsy_cfe_cordic`` and ``nsy_cpe_cordic`` are the same vectoring CORDIC
        at two widths, and the quarter-wave sine table of ``nsy_ddc`` repeats the
