@@ -65,6 +65,85 @@ Test targets
      - CI
      - SP-BPSK acquisition from cold on the channel emulator, then a reset in
        traffic and a second acquisition. Details below.
+   * - ``test-top-fade``, ``test-top-fade-pilot``
+     - CI
+     - Fade ride-through, described below.
+   * - ``test-top-fade-long``
+     - outside CI
+     - As ``test-top-fade`` with fades of 200 µs.
+   * - ``test-top-fade-slow``
+     - outside CI
+     - SP-BPSK at 28.125 MBaud (D = 64) from cold, one 10 dB fade of 500
+       symbols detected and erased, with the erasure and numbering checks of
+       ``test-top-fade``. ``SUP_SWEEP_STEP`` and ``SUP_SWEEP_SPAN`` are scaled
+       from their reset values by the symbol rate over 2.5 GBaud.
+   * - ``test-top-jump-bpsk-pi``, ``test-top-jump-qpsk-half-pi``,
+       ``test-top-jump-qpsk-pi``
+     - CI
+     - A carrier phase jump of π (SP-BPSK) or of π/2 and π (SP-QPSK) at
+       frame position 100 in tracking, pilots at 64. Decisions before the
+       jump have a BER below 1e-3, and from four pilot intervals plus 16
+       symbols after the jump, for four frames, a BER below 1e-2.
+       ``CPE_SLIP_COUNT`` counts the corrected slip and ``IRQ_STATUS.SLIP`` is
+       set. The QPSK runs use a carrier offset of Rs/16.
+   * - ``test-top-slip-in-fade``
+     - CI
+     - SP-BPSK, pilots off, a phase jump of π in the middle of a 4 µs loss of
+       signal. The first preamble after the fade correlates inverted, and the
+       fade checks below apply with decisions due from that frame's payload.
+   * - ``test-top-dp-qpsk``, ``test-top-dp-bpsk``
+     - CI
+     - Dual polarization from cold at 2.5 GBaud, +50 ppm, Rs/8, random
+       polarization rotating at 2π·20 krad/s, Es/N0 12 dB. Six frames in
+       tracking must have a BER below three times that of the Es/N0 less the
+       loss target (1.5 dB for QPSK, 1.0 dB for BPSK), and no run of four
+       or more zero LLRs.
+   * - ``test-top-dp-bpsk-mixed``, ``test-top-dp-swap``, ``test-top-dp-offset``
+     - CI
+     - As above with a fixed polarization state: DP-BPSK received as
+       (x + jy)/√2 and (x - jy)/√2, DP-QPSK with X and Y swapped, and DP-QPSK
+       with Y sent one symbol after X.
+   * - ``test-top-doppler``
+     - CI
+     - SP-BPSK with a carrier ramp of 2·10^-6 cycles per symbol squared
+       (1.25·10^13 Hz/s), the steepest of the ``nsy_cfe`` test plan, through
+       zero 15 µs after the start. While in SUP_TRACK, ``SUP_FREQ_REPORT``
+       plus ``DDC_FREQ`` must stay within Rs/100 of the carrier 0.5 µs
+       earlier, and the BER across the ramp must be below 1e-2. The
+       specification gives no largest Doppler rate.
+   * - ``test-top-noisy-pilot``
+     - CI
+     - SP-BPSK, pilots at 64, the fifth pilot of a frame sent with the wrong
+       sign in tracking. The two pilot intervals after it must have a BER
+       below 1e-2 and six frames around it below 1e-3. Without pilot-aided
+       correction in ``nsy_cpe`` this cannot fail on the present RTL.
+   * - ``test-top-alpha-x``, ``test-top-alpha-y``
+     - CI
+     - As above in SP-BPSK with the signal 0.05 rad from X or from Y.
+   * - ``test-top-pilots-off``, ``test-top-pilots-16``,
+       ``test-top-pilots-4096``
+     - CI
+     - As above in SP-BPSK with pilots off, at 16 (frame 1,024) and at 4,096
+       (frame 8,192).
+   * - ``test-top-registers``
+     - CI
+     - 4,000 random APB transfers from a fixed seed, without converter
+       words, with random ``pstrb`` and ``pprot``, a quarter of them to
+       unmapped addresses and an eighth to ``CAPTURE_RAM``, against a register
+       model built from ``nsy_reg_table`` in ``sw/nsy_regs.h``. ``pslverr``,
+       every predictable read value and zero wait states are checked. The
+       model follows ``COMMAND.ARM`` and ``TRIGGER`` for the state of the
+       capture, which fails window reads while armed or triggered and is
+       read back in ``CAPTURE_STATUS.STATE``. Other status registers and the
+       window contents are checked for ``pslverr`` only.
+   * - ``test-top-stall``
+     - CI
+     - ``IRQ_STATUS`` W1C with and without byte strobes and the ``irq`` pin,
+       then ``m_axis_tready`` low for 20,000 cycles in tracking.
+       ``LLR_DROP_COUNT`` must rise with ``IRQ_STATUS.CW_DROP``, delivered
+       codewords must stay whole and match the model's committed codewords
+       (skipping only counted drops), and eight frames after the release
+       must have a BER below 1e-3.
    * - ``accept``
      - outside CI
      - Acceptance 1, SP-BPSK implementation loss at BER 1e-3, through the RTL
@@ -132,6 +211,58 @@ The environment variables ``NSY_CHAIN_CARRIER_HZ``, ``NSY_CHAIN_PPM``,
 ``NSY_CHAIN_ESN0_DB``, ``NSY_CHAIN_LINEWIDTH_HZ``, ``NSY_CHAIN_FREQ_THRESH`` and
 ``NSY_CHAIN_VV_THRESH`` override the channel and thresholds for diagnosis.
 CI sets none of them.
+
+Feature tests
+~~~~~~~~~~~~~
+
+The tests above other than ``test-top-reset``, ``test-top-chain`` and
+``test-top-registers`` start from the chain test's settings and channel and
+compare every unit with its model in the same way. They differ from it in
+one tunable. ``CFE.KF_TRK`` and ``CFE.KR_TRK`` are set to the acquisition
+gains (2 and 6), because with the reset tracking gains (4 and 9) about half
+the decisions in SUP_TRACK are wrong, which ``test-top-chain`` shows. Each test finds its frame alignment as the chain test does, places
+every LLR at the receive time of its transmitted symbol, and fails on the
+chain test's stream, numbering and model checks and on any codeword whose
+decisions match neither the transmitted bits nor their inverse (between 20 %
+and 80 % errors).
+Codewords delivered after the frame numbering breaks are left out of the
+timing and BER checks, because their alignment to the transmitter is unknown,
+and the break itself fails the test.
+
+Fade ride-through
+~~~~~~~~~~~~~~~~~
+
+The fade tests run SP-BPSK at 2.5 GBaud with the chain test's channel at
+Es/N0 11 dB, 3 dB above the BER 1e-3 point measured by ``make accept``, with
+pilots at 64. ``SUP_FADE`` is set to an onset level of 0.5 and an end level
+of 0.625 of the reference, because a 10 dB fade at this Es/N0 leaves about
+0.38 of the DDC-output beat power, above the reset onset level of 0.2. After
+two whole frames in SUP_TRACK the channel applies a 10 dB fade of 20 µs and,
+12 µs after it, a complete loss of signal of 20 µs.
+
+The detection latency L is N + 6 power samples (N = ``SUP_FADE_WIN.WIN``,
+four samples of decision pipeline, one for the partially faded beat and one
+for the output clock) plus 16 symbols for the tag of an 8-symbol beat. The
+early margin is two power samples plus 16 symbols. Every LLR is placed at the
+receive time of its transmitted symbol, and the test fails on any of the
+following.
+
+* An LLR from L after a fade starts to its end is not zero.
+* A run of four or more zero LLRs lies outside the span from the early
+  margin before a fade to the point where decisions are due again. A single
+  zero can be a rounded LLR and is not counted.
+* The BER, with a zero LLR counted as half an error, exceeds 1e-2 from the
+  point where decisions are due to the next fade, from 8,192 symbols plus one
+  pilot interval after each fade, or before the first fade.
+* ``SUP_FADE_COUNT`` does not rise by exactly two, ``IRQ_STATUS`` lacks
+  FADE_ON or FADE_OFF or has LOSS, the sequencer is not back in SUP_TRACK,
+  or any check of the chain test on numbering, stream rules, misframed
+  codewords and the models fails.
+
+In ``test-top-fade`` decisions are due from the payload of the first frame
+whose preamble starts L after the fade ends, because ``nsy_cpe`` resolves only
+on a preamble hand-over. In ``test-top-fade-pilot`` they are due one pilot
+interval plus 16 symbols after L, as pilot-aided resolution would give.
 
 Model comparison
 ~~~~~~~~~~~~~~~~
@@ -216,10 +347,21 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
      - Passes (177 checks).
    * - ``test-top-chain``
      - Fails, listed as a known issue. Every unit output matches its model
-       over both acquisitions, the AXI4-Stream rules and frame numbering hold
-       and frame lock is reached twice. The failure is the decision count:
-       93 errors in 68,032 decisions, 92 of them in codewords delivered before
-       SUP_TRACK and one while tracking.
+       over both acquisitions and the AXI4-Stream rules hold, but with the
+       reset carrier tracking gains 28,512 of 57,286 decisions of the first
+       acquisition are wrong.
+   * - Top-level feature tests (run alone with ``make <target>``, seed 3)
+     - Pass: ``test-top-registers`` (4,000 transfers), ``test-top-stall``,
+       ``test-top-slip-in-fade``, ``test-top-doppler`` (worst report error
+       11.2 MHz), ``test-top-noisy-pilot``, ``test-top-dp-bpsk``,
+       ``test-top-alpha-x``, ``test-top-alpha-y`` and
+       ``test-top-pilots-off``, ``-16`` and ``-4096``. Fail, listed as known
+       issues: ``test-top-fade``, ``test-top-fade-pilot``, the three
+       ``test-top-jump`` targets, ``test-top-dp-qpsk``, ``test-top-dp-swap``,
+       ``test-top-dp-bpsk-mixed`` and ``test-top-dp-offset``. The longest,
+       ``test-top-dp-offset``, simulates 120,000 cycles in about 70 s.
+   * - ``test-top-fade-slow``, ``test-top-fade-long`` (outside CI)
+     - Both fail, listed as known issues.
    * - ``mutants``
      - 23 of 30 killed. M04 and M17 are waived as equivalent. M02, M19, M25,
        M26 and M31 survive and are listed.
