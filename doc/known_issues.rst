@@ -24,13 +24,12 @@ Missed targets and failing tests
        below 8 dB are also cut short at 100 errors by the first frames after
        tracking starts.
    * - ``test-top-chain`` sees decision errors at Es/N0 = 12 dB
-     - With the reset carrier tracking gains the first acquisition keeps
-       frame lock, but 28,512 of 57,286 decisions are wrong (115 to 149 of
-       256 per codeword from the third frame on) and one frame delivers a
-       single codeword. The second acquisition, after the reset in traffic,
-       has no errors in 55,466 decisions. With tracking gains equal to the
-       acquisition gains the counts are 513 in 67,134 and 103 in 67,777,
-       almost all in the first frames after lock. The test requires zero.
+     - ``nsy_sup`` holds the carrier loop in its acquisition gear. The test
+       then sees 93 errors in 68,032 decisions, 92 of them in codewords
+       delivered in SUP_FRAME before the loops are locked and one after lock,
+       and none after the reset in traffic. With the tracking gains taken at
+       carrier lock, 28,512 of 57,286 decisions were wrong. The test requires
+       zero.
    * - Surviving mutants M02, M19, M25, M26 and M31 (``make mutants``)
      - M02 needs a repacker fill pattern that no test reaches yet. The other
        four are argued equivalent by hand but not yet proved with eqy. M04 and
@@ -40,10 +39,11 @@ Missed targets and failing tests
      - ``test-top-fade-long`` (200 µs) and ``test-top-fade-slow`` (D = 64)
        run outside CI. Acceptance 3 has no run yet.
    * - Carrier tracking gains at reset
-     - With ``CFE.KF_TRK`` 4 and ``KR_TRK`` 9, about half the decisions of
-       ``test-top-chain`` in SUP_TRACK are wrong. With both set to the
+     - With ``CFE.KF_TRK`` 4 and ``KR_TRK`` 9 in use, about half the decisions
+       of ``test-top-chain`` in SUP_TRACK were wrong. With both set to the
        acquisition gains (2 and 6) it tracks. The feature tests use the
-       acquisition gains for this reason.
+       acquisition gains for this reason, and ``nsy_sup`` no longer selects
+       the tracking gains.
    * - ``test-top-fade`` and ``test-top-fade-pilot``
      - At Es/N0 11 dB the 10 dB fade is mostly not marked (13,307 of the
        13,995 LLRs inside it that were delivered before the numbering broke
