@@ -330,8 +330,8 @@ module nsy_csr
     apb_ram_hit = paddr[APB_ADDR_W-1];
     apb_read_word = apb_read_word | (apb_irq_hit ? WORD_W'(irq_status_q) : '0);
     apb_mapped = |apb_cfg_hit || |apb_sts_hit || apb_cmd_hit || apb_irq_hit || apb_ram_hit;
-    apb_error = !apb_mapped || (pwrite && |apb_sts_hit) || (!pwrite && apb_cmd_hit)
-        || (apb_ram_hit && (pwrite || capture_busy));
+    apb_error = !apb_mapped || (pwrite && |apb_sts_hit) || (!pwrite && apb_cmd_hit);
+    apb_error = apb_error || (apb_ram_hit && (pwrite || capture_busy));
   end
 
   // protection and byte offset are ignored
