@@ -24,13 +24,12 @@ Missed targets and failing tests
        below 8 dB are also cut short at 100 errors by the first frames after
        tracking starts.
    * - ``test-top-chain`` sees decision errors at Es/N0 = 12 dB
-     - With the reset carrier tracking gains the first acquisition keeps
-       frame lock, but 28,512 of 57,286 decisions are wrong (115 to 149 of
-       256 per codeword from the third frame on) and one frame delivers a
-       single codeword. The second acquisition, after the reset in traffic,
-       has no errors in 55,466 decisions. With tracking gains equal to the
-       acquisition gains the counts are 513 in 67,134 and 103 in 67,777,
-       almost all in the first frames after lock. The test requires zero.
+     - ``nsy_sup`` holds the carrier loop in its acquisition gear. The test
+       then sees 93 errors in 68,032 decisions, 92 of them in codewords
+       delivered in SUP_FRAME before the loops are locked and one after lock,
+       and none after the reset in traffic. With the tracking gains taken at
+       carrier lock, 28,512 of 57,286 decisions were wrong. The test requires
+       zero.
    * - Surviving mutants M02, M19, M25, M26 and M31 (``make mutants``)
      - M02 needs a repacker fill pattern that no test reaches yet. The other
        four are argued equivalent by hand but not yet proved with eqy. M04 and
@@ -41,10 +40,11 @@ Missed targets and failing tests
        the decimation bands D = 2 to 32 (``make range-long``) run outside CI.
        Acceptance 3 runs outside CI in ``test-top-range-acquire``.
    * - Carrier tracking gains at reset
-     - With ``CFE.KF_TRK`` 4 and ``KR_TRK`` 9, about half the decisions of
-       ``test-top-chain`` in SUP_TRACK are wrong. With both set to the
+     - With ``CFE.KF_TRK`` 4 and ``KR_TRK`` 9 in use, about half the decisions
+       of ``test-top-chain`` in SUP_TRACK were wrong. With both set to the
        acquisition gains (2 and 6) it tracks. The feature tests use the
-       acquisition gains for this reason.
+       acquisition gains for this reason, and ``nsy_sup`` no longer selects
+       the tracking gains.
    * - ``test-top-fade`` and ``test-top-fade-pilot``
      - At Es/N0 11 dB the 10 dB fade is mostly not marked (13,307 of the
        13,995 LLRs inside it that were delivered before the numbering broke
@@ -196,11 +196,23 @@ Limits and weaknesses
    * - A DP stream-map change is not signalled to ``nsy_cpe``
      - Its per-stream quadrant and unwrap state stay with the old stream
        until the next hand-over from ``nsy_fsy``.
+   * - Carrier loop gains are not gear-shifted
+     - ``nsy_sup`` holds ``cfe.track`` low. In ``test-top-chain`` a switch to
+       the tracking gains at carrier lock (entry to ``SUP_FRAME``) misaligned
+       the first frames after acquisition (2 failed checks, 28,512 bit errors
+       in 57,286 decisions before the reset in traffic, none after it), a
+       switch at the entry to ``SUP_CMA`` gave 6 failed checks and one at the
+       entry to ``SUP_TRACK`` 4, while the acquisition gains alone give the
+       listed 93 errors. The cause in ``nsy_cfe`` or downstream has not been
+       found.
+   * - Frame length, pilots and codeword length change only by a retune
+     - ``FRAME_LEN``, ``PILOT`` and ``LLR_NCW`` are mode registers, because
+       ``nsy_fsy``, ``nsy_cpe`` and ``nsy_llr`` take them as static between
+       flushes. They can become tunables once those units latch them at their
+       own frame starts.
    * - Tunables applied at a frame start are tested only at ``nsy_csr``
-     - ``FRAME_LEN``, ``PILOT``, ``LLR_NCW`` and the estimator windows now
-       change under frame lock. Whether ``nsy_fsy``, ``nsy_cpe`` and ``nsy_llr``
-       take such a change cleanly at a frame boundary has not been run at the
-       top.
+     - Whether the units take a change of estimator windows, gains and
+       thresholds cleanly under frame lock has not been run at the top.
    * - Capture SRAM wastes macro area
      - Its 512 x 320 bits map onto nine 2,048 x 39 fakeram tiles, three
        quarters unused, because the wrapper tiles by the macro's full depth.
@@ -209,11 +221,11 @@ Limits and weaknesses
      - The restart flushes ``nsy_fsy``, which numbers the first frame after
        reacquisition 0, so numbers are continuous only through fades within
        ``holdover_max``.
-   * - Lock flags held through a fade need a long enough ``unlock_dwell``
-     - A flag selected by ``loss_mask`` still sees faded status for the
-       pipeline latency after the end decision. The reset dwell of 64 ticks
-       has not been compared with the latency to ``nsy_cpe`` at every
-       decimation.
+   * - The 256-tick lock guard after a fade rests on an estimate
+     - The latency from the DDC output to the VV status at 4 samples per
+       symbol was estimated at about 120 ticks from the unit latency tables,
+       not measured. The guard also delays the detection of a real loss of
+       lock that follows a fade by 256 ticks.
    * - Repeated RTL
      - ``nsy_cfe_cordic`` and ``nsy_cpe_cordic`` are the same vectoring CORDIC
        at two widths, and the quarter-wave sine table of ``nsy_ddc`` repeats the

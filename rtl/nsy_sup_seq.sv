@@ -10,6 +10,7 @@ module nsy_sup_seq
     // verilator lint_on UNUSEDSIGNAL
     input  logic       [LOCK_FLAGS-1:0] lock_seq_flags,
     input  logic                        lock_seq_tick,
+    input  logic                        lock_seq_frozen,
     input  logic                        sweep_seq_done,
     input  logic       [     NCO_W-1:0] sweep_seq_offset,
     input  logic       [     NCO_W-1:0] sweep_seq_front_step,
@@ -98,7 +99,6 @@ module nsy_sup_seq
   logic ctl_track_q;
   logic ctl_cma_q;
   logic ctl_dd_q;
-  logic ctl_carrier_track_q;
   logic ctl_loop_q;
   logic ctl_hold_q;
   logic degenerate_q;
@@ -160,7 +160,7 @@ module nsy_sup_seq
     endcase
   end
 
-  assign step_count = acquiring && lock_seq_tick && !fade_seq_open;
+  assign step_count = acquiring && lock_seq_tick && !lock_seq_frozen;
   assign step_next = {1'b0, step_timer_q} + 1'b1;
   assign step_timeout = step_count && (timeout != '0) && (step_next >= {1'b0, timeout});
 
@@ -290,7 +290,6 @@ module nsy_sup_seq
       ctl_track_q <= 1'b0;
       ctl_cma_q <= 1'b0;
       ctl_dd_q <= 1'b0;
-      ctl_carrier_track_q <= 1'b0;
       ctl_loop_q <= 1'b0;
       ctl_hold_q <= 1'b0;
       sts_state_q <= SUP_IDLE;
@@ -305,7 +304,6 @@ module nsy_sup_seq
       ctl_track_q <= state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
       ctl_cma_q <= state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER};
       ctl_dd_q <= state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
-      ctl_carrier_track_q <= state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
       ctl_loop_q <= state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
       ctl_hold_q <= state_q == SUP_HOLDOVER;
       sts_state_q <= state_q;
@@ -369,7 +367,9 @@ module nsy_sup_seq
     sup_cfe_ctl = '0;
     sup_cfe_ctl.flush = ctl_flush_q;
     sup_cfe_ctl.loop_en = ctl_loop_q;
-    sup_cfe_ctl.track = ctl_carrier_track_q;
+    // held in the acquisition gear, because the tracking gains taken at carrier lock
+    // misaligned the first frames after acquisition
+    sup_cfe_ctl.track = 1'b0;
     sup_cfe_ctl.holdover = ctl_hold_q;
     sup_cfe_ctl.front_step = ctl_front_step_q;
 
