@@ -157,7 +157,7 @@ i = 0 to 256.
 
 Output beat n carries the derotated symbols of beat n and the sideband of beat
 n with ``fade`` replaced by the fade flag of beat n. ``cfe_cpe_valid`` is
-asserted in the cycle after beat n+9 is accepted, for every n >= 0, and the
+asserted in the cycle after beat n+5 is accepted, for every n >= 0, and the
 beat stays on ``cfe_cpe_beat`` until the next output beat. In the same cycle
 ``cfe_eq_phase`` carries ``phase = floor((Θ_n + 2^15) / 2^16) mod 2^16`` and
 ``step = floor((f_n + 2^15) / 2^16) mod 2^16`` of that output beat.
@@ -234,26 +234,83 @@ with, in this order::
   s   = s + rnd(e - s, l)
   r   = wrap40(r + rnd(s, kr))          (r unchanged when kr = 31)
 
-The update U is scheduled for beat c + 33, so the first beat derotated with the
-new frequency is beat c + 33. The loop latency is 33 beats from the last beat
-of a window to the first beat that carries its correction. The window sum
-including beat c is formed 18 beats after beat c is accepted, and F changes 19
-beats after that (at most 24), in the stage that is 4 beats behind the input.
-``freq_valid`` becomes 1 with the first update from a clean window with
-``loop_en`` high.
+The update U is scheduled for beat c + 23, so the first beat derotated with the
+new frequency is beat c + 23. The loop latency is 23 beats from the last beat
+of a window to the first beat that carries its correction, within the limit of
+24 cycles for every feedback loop. The rate term has the same latency, because
+r and U are formed in the same step and U carries the new r. In holdover the
+held rate is added with the same latency. Note that e is measured on beats
+derotated with frequencies up to 23 beats old, so the loop sees a delay of one
+window plus 23 beats. ``freq_valid`` becomes 1 with the
+first update from a clean window with ``loop_en`` high.
 
-Note that e is measured on beats derotated with frequencies up to 33 beats old,
-so the loop sees a delay of one window plus 33 beats. Two gear settings are
-intended, both with W = 32 beats (``win_log2`` = 5, 256 symbols per stream) and
-l = 1. Acquisition uses kf = 2 and kr = 6, which in a loop model with this
-delay settles from an offset of Rs/16 to within 10^-4 cycles per symbol in
-about 2,300 beats. Tracking uses kf = 4 and kr = 9, which in the same model
-halves the frequency noise. The differential estimator is noisy at moderate
-SNR, and in the unit testbench at 13 dB the residual frequency with tracking
-gains was 1·10^-4 to 3·10^-4 cycles per symbol rms, which nsy_cpe absorbs.
-Shifts kf below 1 and kr below 4 are not recommended at W = 32. The gains may
-be changed while the loop runs. Windows shorter than 4 beats are not supported
-because the smoother and variance registers take two beats to update.
+Loop schedule, in beats after beat c is accepted (stage k holds beat c in the
+cycle after beat c + k is accepted):
+
+=====  ============================================================
+Stage  Step
+=====  ============================================================
+0      beat c registered with its flags
+2      beat frequency f_c, which carries an update scheduled for c
+3      symbol phases, top 10 bits
+4      sine and cosine
+5      derotated symbols (output beat c)
+9      M-th powers w
+10     differentials d
+11     beat sum B_c
+12     window sum A, window closed
+13     CORDIC normalization
+14     half plane and iterations 0 and 1
+21     CORDIC angle, after two iterations per stage from stage 15
+22     e - s, with ``lpf_shift``, gains and ``track`` sampled
+23     s, deviation from e - s
+24     U, r and V, applied to the beat that reaches stage 1, beat c + 23
+=====  ============================================================
+
+Gears
+-----
+
+Two gear settings are intended, both with W = 32 beats (``win_log2`` = 5, 256
+symbols per stream) and l = 1. ``sup_cfe_ctl.track`` selects them. While it is
+low, kf = ``kf_acq`` and kr = ``kr_acq``; while it is high, kf = ``kf_trk`` and
+kr = ``kr_trk``. The pair in use for the window closing with beat c is the one
+selected in the cycle in which beat c + 22 is accepted, so a change of
+``track`` takes effect from the first window whose last beat is accepted at
+least 22 beats later. The gains may be changed while the loop runs.
+
+=============  ==  ==  =================================================
+Gear           kf  kr  Loop model at latency 23, W = 32, l = 1
+=============  ==  ==  =================================================
+acquisition    2   6   settles from Rs/16 to within 10^-4 cycles per
+                       symbol in 2,230 beats, overshoot 30 %
+tracking       4   9   frequency noise 0.49 times that of acquisition
+=============  ==  ==  =================================================
+
+The loop model (``dv/cfe/loop_gains.py``) is the linear window-rate model of
+this section with the 23-beat delay. The delay is short against the window
+and the smoother, so these gains behave as they did at longer delays. The
+faster pair kf = 2, kr = 5 settles in 1,370 beats but overshoots by 49 % and is
+not used. Shifts kf below 1 and kr below 4 are not recommended at W = 32.
+
+The differential estimator is noisy at moderate SNR, and in the unit testbench
+at 13 dB the residual frequency with tracking gains is 1·10^-4 to 3·10^-4
+cycles per symbol rms, which nsy_cpe absorbs. Windows shorter than 4 beats are
+not supported because the smoother and variance registers take two beats to
+update.
+
+Doppler rate
+------------
+
+The loop is specified for Doppler rates up to 2.5·10^-7 cycles per symbol per
+symbol (198 MHz/s at 28.125 MBaud, and more at higher symbol rates, since the
+rate in hertz per second scales with the square of the symbol rate). The loop
+is of type 2, so a steady ramp leaves no mean error. The frequency advances
+once per window, which leaves a staircase error of about 124 times the rate
+per symbol, 3·10^-5 cycles per symbol at the largest rate. A rate that starts
+abruptly at the largest rate gives a peak error of 7.4·10^-4 cycles per symbol
+with tracking gains in the loop model. A ramp through zero is not a special
+case for the loop, and ``freq`` changes sign at the crossing because it is
+the signed NCO frequency.
 
 Holdover
 --------
@@ -269,7 +326,7 @@ Status
 ``cfe_sup_sts`` changes with each output beat and describes that beat: ``freq``
 is f_n of output beat n, interpreted as signed, and ``freq_valid`` and
 ``variance`` are the values after every update scheduled for beats up to and
-including beat n (an update scheduled for beat c + 33 changes V and
+including beat n (an update scheduled for beat c + 23 changes V and
 ``freq_valid`` from output beat c + 33 on). All three are zero after reset and
 flush. ``variance`` is in units of 2^-26 cycles per symbol. It is a mean
 absolute deviation, not a variance.
@@ -283,7 +340,7 @@ Input                      Takes effect
 ``csr_cfe_mode``           change only with a flush
 ``win_log2``               change only with a flush
 ``lpf_shift``, gains,      loop update of the window closing with beat c, sampled
-``track``                  with beat c + 30
+``track``                  with beat c + 22
 ``front_scale``            marked beat n, sampled with beat n
 ``flush``                  every cycle, level
 ``loop_en``                window closing with beat c, sampled with beat c
@@ -302,24 +359,40 @@ Latency
 ===========================================  ==============================================
 Path                                         Latency
 ===========================================  ==============================================
-input beat n to output beat n                9 beats (emitted after beat n+9 is accepted)
-window close (last beat c) to change of F    applied to beat c + 33
-window sum closed to change of F             19 beats
+input beat n to output beat n                5 beats (emitted after beat n+5 is accepted)
+window close (last beat c) to change of F    applied to beat c + 23 (loop latency 23)
+window sum closed to change of F             12 beats
+rate and holdover terms                      applied to beat c + 23
 marker to change of F                        0 beats (the marked beat itself)
 ``cfe_eq_phase``                             with the output beat
 ===========================================  ==============================================
 
-Each pipeline stage holds at most one 16x16 multiply, one add of up to 42 bits
-with a shift, or two adder levels of up to 33 bits. The CORDIC runs two
-iterations per stage. The front-step product is formed from the two 16-bit
-halves of ``front_step``. Lane phases are formed from f by shifts and one add
-each, and the only recurrences are the adds of F, Θ, the window sum and the
-loop registers.
+Each pipeline stage holds at most one 16x16 multiply, one carry-save sum
+closed by a single carry-propagate add (no deeper than the multiply), one
+add of up to 41 bits after a shift, or two adder levels of up to 21 bits.
+The stages that reach the loop latency of 23 are placed as follows.
 
-The unit was synthesized with the ASAP7 flow at the slow corner, without
-placement. Every path closes at 2.22 ns with at least 0.45 ns of slack, the
-worst being the differential products and the first squaring stage of the
-estimator. Placement and routing have not been run.
+- The front-step product is formed from the two 16-bit halves of
+  ``front_step``. Its rounding is split so that F takes g_n without a
+  separate add, since rnd(h * 2^16 + q, 11) = h * 2^5 + (q >> 11) + bit 10
+  of q for the signed high half h and unsigned low half q. F then adds U and
+  the three marker terms in one carry-save sum at stage 1.
+- The symbol phases are Θ plus a multiple of f formed from at most two
+  shifted copies, plus the rounding constant, in one carry-save sum.
+- The sine and cosine are looked up in one stage, and a' and b' are each one
+  sum of two 10x12 products with the rounding constant, then saturated.
+- The differential d of each symbol is one sum of two 16x16 products with
+  the rounding constant, and the beat sum B adds the 16 differentials in one
+  carry-save sum.
+- The CORDIC normalizes in one stage (leading-bit search and shift). The next
+  stage folds the half-plane negation into iteration 0 as carry-in terms and
+  runs iteration 1, and the remaining 14 iterations run two per stage.
+- The smoother uses rnd(v, k) = (v >> k) + bit k-1 of v, so s + rnd(e - s, l)
+  is one add with a carry-in. U = r + (s >> kf) + (s >> kr) plus the two
+  rounding bits is one carry-save sum, and r is updated in parallel.
+
+The only recurrences are the adds of F, Θ, the window sum and the loop
+registers. No synthesis run of this pipeline has been made yet.
 
 Verification
 ------------
@@ -338,7 +411,7 @@ output beat.
 =================  ====================================================================
 Case               Checks
 =================  ====================================================================
-zero_offset        SP-QPSK without offset or noise: first output after 10 beats,
+zero_offset        SP-QPSK without offset or noise: first output after 6 beats,
                    output within 1 LSB of the input and ``cfe_eq_phase`` zero before
                    the first update, the rotation between input and output matches
                    ``cfe_eq_phase`` within 0.02 rad, frequency within 10^-5
@@ -358,13 +431,34 @@ holdover           ramp of 2·10^-7 cycles per symbol per symbol, noise 20 LSB,
 fade               as holdover, with the beats of tags 8,000 to 10,999 faded through
                    ``sup_cfe_fade``: fade bit on exactly those output beats, the
                    frequency keeps moving, and the loop tracks again afterwards
+ramp_zero          SP-BPSK, ramp at the largest Doppler rate, 2.5·10^-7 cycles per
+                   symbol per symbol, from -0.01 to +0.01 cycles per symbol: from beat
+                   4,000 the error of ``freq`` is below 6·10^-4 rms and 3·10^-3 peak,
+                   below 6·10^-4 rms within 500 beats of the crossing, and ``freq``
+                   has the sign of the true frequency wherever that exceeds 2·10^-3
 flush              a flush returns the status and the frequency register to zero
 =================  ====================================================================
+
+The loop latency is measured from the RTL by a second testbench
+(``dv/cfe/tb_cfe_latency.sv``) without noise. It finds the first output beat
+whose ``freq`` differs from the one before and subtracts the last beat of the
+window whose update it is. The test fails when the latency exceeds 24 beats
+or differs from one update to the next.
+
+==========================  =======================================================
+Target                      Case
+==========================  =======================================================
+``test-cfe-latency``        frequency path: offset of 0.01 cycles per symbol from
+                            beat 0 at W = 8, 32 and 64 beats, every update of the
+                            first windows
+``test-cfe-rate-latency``   rate path: kf = 31, so only rnd(s, kr) + r reaches F,
+                            then holdover, where each window adds the held r
+==========================  =======================================================
 
 Checker assertions:
 
 - ``cfe_cpe_valid`` is only asserted in the cycle after an accepted beat.
 - ``cfe_eq_phase.valid`` equals ``cfe_cpe_valid``.
 - Output symbols lie within ±511.
-- No output is valid until ten beats have been accepted after a flush.
+- No output is valid until six beats have been accepted after a flush.
 - F does not change in a cycle without an accepted beat.
