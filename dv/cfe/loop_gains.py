@@ -1,0 +1,51 @@
+#!/usr/bin/env python3
+"""Linear window-rate model of the nsy_cfe loop, used to choose the gear gains.
+
+Usage: loop_gains.py [--latency N]
+
+Each window of W beats measures the mean residual frequency of its beats,
+the smoother, rate and update follow the nsy_cfe chapter without rounding,
+and the update reaches the beat that is the loop latency after the window's
+last beat.
+"""
+import argparse
+
+import numpy as np
+
+
+def run(kf, kr, latency, window=32, lpf=1, beats=8000, offset=1 / 16, rate=0.0, noise=0.0, seed=1):
+    rng = np.random.default_rng(seed)
+    update = np.zeros(beats + latency + window)
+    smooth = 0.0
+    drift = 0.0
+    freq = 0.0
+    error = np.zeros(beats)
+    for beat in range(beats):
+        freq += update[beat]
+        error[beat] = offset + rate * 8 * beat - freq
+        if beat % window == window - 1:
+            estimate = error[beat - window + 1:beat + 1].mean() + noise * rng.standard_normal()
+            smooth += (estimate - smooth) / 2**lpf
+            drift += smooth / 2**kr
+            update[beat + latency] += smooth / 2**kf + drift
+    return error
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--latency", type=int, default=23)
+    args = parser.parse_args()
+    print("kf kr  settle  overshoot  noise_rms  ramp_peak")
+    for kf, kr in ((1, 5), (1, 6), (2, 5), (2, 6), (2, 7), (3, 7), (3, 8), (4, 8), (4, 9), (5, 10)):
+        step = run(kf, kr, args.latency)
+        outside = np.flatnonzero(np.abs(step) > 1e-4)
+        settle = outside[-1] + 1 if len(outside) else 0
+        overshoot = -step.min() / (1 / 16)
+        noisy = run(kf, kr, args.latency, offset=0.0, noise=1e-3, beats=40000)
+        ramp = run(kf, kr, args.latency, offset=0.0, rate=2.5e-7, beats=40000)
+        print("%2d %2d  %6d  %8.2f  %9.2e  %9.2e" % (kf, kr, settle, overshoot, noisy[4000:].std(),
+                                                      np.abs(ramp).max()))
+
+
+if __name__ == "__main__":
+    main()
