@@ -1,3 +1,4 @@
 nsy_sincos.sv
 nsy_mpower.sv
 nsy_rot.sv
+nsy_cordic.sv

@@ -1,4 +1,3 @@
 nsy_cpe_prefix.sv
-nsy_cpe_cordic.sv
 nsy_cpe_unwrap.sv
 nsy_cpe.sv

@@ -170,8 +170,10 @@ module nsy_cpe
 
   // angles
   for (genvar lane = 0; lane < LANES; lane++) begin : g_cordic
-    nsy_cpe_cordic #(
-        .IN_W(SUM_W)
+    nsy_cordic #(
+        .IN_W (SUM_W),
+        .ANG_W(16),
+        .ITER (14)
     ) u_cordic (
         .clk      (clk),
         .beat_en  (beat_en),
@@ -182,8 +184,10 @@ module nsy_cpe
   end
 
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_causal
-    nsy_cpe_cordic #(
-        .IN_W(SUM_W)
+    nsy_cordic #(
+        .IN_W (SUM_W),
+        .ANG_W(16),
+        .ITER (14)
     ) u_cordic (
         .clk      (clk),
         .beat_en  (beat_en),
