@@ -1,3 +1,4 @@
+nsy_sine_pkg.sv
 nsy_sincos.sv
 nsy_mpower.sv
 nsy_rot.sv

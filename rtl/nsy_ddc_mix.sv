@@ -1,6 +1,6 @@
 module nsy_ddc_mix
   import nsy_pkg::*;
-  import nsy_ddc_coef_pkg::*;
+  import nsy_sine_pkg::*;
 #(
     parameter int unsigned DATA_W = 14,
     parameter int unsigned SIDE_W = TAG_W + 1
@@ -21,7 +21,7 @@ module nsy_ddc_mix
 
   localparam int unsigned PIDX_W = 10;
   localparam int unsigned QIDX_W = 9;
-  localparam int unsigned TABLE_W = DDC_QSIN_W + 1;
+  localparam int unsigned TABLE_W = SINE_QUARTER_W + 1;
   localparam int unsigned PROD_W = SMP_W + TABLE_W - 1;
   localparam int unsigned SUM_W = PROD_W + 1;
   localparam int unsigned MIX_SHIFT = 8;
@@ -150,8 +150,8 @@ module nsy_ddc_mix
       for (int smp = 0; smp < SMP_PER_BEAT; smp++) begin
         logic signed [TABLE_W-1:0] sin_mag;
         logic signed [TABLE_W-1:0] cos_mag;
-        sin_mag = TABLE_W'(DDC_QSIN[sin_idx_m2_q[smp]]);
-        cos_mag = TABLE_W'(DDC_QSIN[cos_idx_m2_q[smp]]);
+        sin_mag = TABLE_W'(SINE_QUARTER[sin_idx_m2_q[smp]]);
+        cos_mag = TABLE_W'(SINE_QUARTER[cos_idx_m2_q[smp]]);
         sin_m3_q[smp] <= sin_neg_m2_q[smp] ? -sin_mag : sin_mag;
         cos_m3_q[smp] <= cos_neg_m2_q[smp] ? -cos_mag : cos_mag;
       end

@@ -6,6 +6,7 @@ DDC_BUILD := $(abspath $(BUILD))/ddc
 
 DDC_SOURCES := \
 	$(RTL_DIR)/nsy_pkg.sv \
+	$(RTL_DIR)/nsy_sine_pkg.sv \
 	-F $(RTL_DIR)/nsy_ddc.f \
 	$(DDC_ROOT)/dv/checkers/nsy_ddc_chk.sv
 
@@ -26,5 +27,6 @@ test-ddc-tables:
 	mkdir -p $(DDC_BUILD)/tables
 	python3 $(DDC_ROOT)/dv/scripts/gen_front_tables.py --out $(DDC_BUILD)/tables
 	diff -q $(DDC_BUILD)/tables/nsy_ddc_coef_pkg.sv $(RTL_DIR)/nsy_ddc_coef_pkg.sv \
+		&& diff -q $(DDC_BUILD)/tables/nsy_sine_pkg.sv $(RTL_DIR)/nsy_sine_pkg.sv \
 		&& diff -q $(DDC_BUILD)/tables/nsy_pol_lut_pkg.sv $(RTL_DIR)/nsy_pol_lut_pkg.sv \
 		&& echo "1 passed, 0 failed" || (echo "0 passed, 1 failed"; exit 1)
