@@ -99,11 +99,15 @@ Limits and weaknesses
    * - A DP stream-map change is not signalled to ``nsy_cpe``
      - Its per-stream quadrant and unwrap state stay with the old stream
        until the next hand-over from ``nsy_fsy``.
-   * - Repeated RTL
-     - ``nsy_cfe_cordic`` and ``nsy_cpe_cordic`` are the same vectoring CORDIC
-       at two widths, and the quarter-wave sine table of ``nsy_ddc`` repeats the
-       one in ``nsy_sincos``. Each pair should become one parameterized module
-       or one table.
+   * - ``cmp-cfe`` fails until the model takes the 23-beat schedule
+     - The ``nsy_cfe`` chapter moved the output to 5 beats, the loop update to
+       beat c + 23 and the gain sampling to beat c + 22. The RTL follows it,
+       and the C++ model still has the 9, 33 and 30 beat schedule.
+   * - The ``nsy_cfe`` pipeline has not been synthesized
+     - The stage contents that give the 23-beat loop (carry-save sums in the
+       frequency register, the lane phases, the beat sum and the loop update,
+       sums of two products in the derotator and the differentials) are argued
+       against a 16x16 multiply, not yet timed at 2.22 ns.
    * - ``nsy_cpe`` RAMs waste register-file area
      - Three 32-deep memories map onto 30 tiles of 128 x 64, three quarters
        unused, because the wrapper tiles by the macro's full depth.

@@ -1,4 +1,3 @@
 nsy_cfe_est.sv
-nsy_cfe_cordic.sv
 nsy_cfe_loop.sv
 nsy_cfe.sv

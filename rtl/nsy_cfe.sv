@@ -20,9 +20,11 @@ module nsy_cfe
   localparam int unsigned SCALE_W = 20;
   localparam int unsigned LUT_PHASE_W = 10;
   localparam int unsigned COUNT_W = 6;
-  localparam int unsigned OUT_AGE = 9;
-  localparam int unsigned SUM_AGE = 17;
-  localparam int unsigned CORDIC_STAGES = 11;
+  localparam int unsigned PHASE_AGE = 3;
+  localparam int unsigned OUT_AGE = 5;
+  localparam int unsigned POWER_AGE = 9;
+  localparam int unsigned SUM_AGE = 11;
+  localparam int unsigned CORDIC_STAGES = 9;
   localparam logic [NCO_W:0] PHASE_ROUND = 33'd32768;
   localparam logic [NCO_W-1:0] LUT_ROUND = 32'd2097152;
 
@@ -45,62 +47,43 @@ module nsy_cfe
   logic signed [16:0] step_low_operand;
   logic signed [15:0] step_high_operand;
   logic signed [SCALE_W:0] scale_operand;
-  logic signed [37:0] step_low_a1;
+  logic [37:0] step_low_a1;
   logic signed [36:0] step_high_a1;
-  // only the rounded 32 bits of the product are kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [52:0] step_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  sym_beat_t beat_a2;
-  logic marker_a2;
-  logic [NCO_W-1:0] step_a2;
-
-  sym_beat_t beat_a3;
   logic signed [FREQ_W-1:0] update_term;
+  logic signed [FREQ_W-1:0] marker_high;
+  logic signed [FREQ_W-1:0] marker_low;
+  logic signed [FREQ_W-1:0] marker_round;
   logic signed [FREQ_W-1:0] marker_term;
-  logic signed [FREQ_W-1:0] delta_a3;
-  logic update_a3;
-  logic locked_a3;
-  logic [15:0] variance_a3;
-
   logic signed [FREQ_W-1:0] freq_q;
   logic signed [FREQ_W-1:0] freq_next;
   logic locked_q;
   logic [15:0] variance_q;
-  sym_beat_t beat_a4;
-  logic [NCO_W-1:0] freq_a4;
+  sym_beat_t beat_a2;
+  logic [NCO_W-1:0] freq_a2;
 
   logic [NCO_W-1:0] theta_q;
-  sym_beat_t beat_a5;
-  logic [NCO_W-1:0] theta_a5;
-  logic [NCO_W-1:0] multiple_a5[SYM_PER_BEAT];
-  logic [NCO_W-1:0] freq_a5;
-  logic [PHASE_W-1:0] eq_phase_a5;
-  logic [PHASE_W-1:0] eq_step_a5;
-  logic locked_a5;
-  logic [15:0] variance_a5;
+  logic [NCO_W-1:0] multiple[SYM_PER_BEAT];
   logic [NCO_W-1:0] phase_sum[SYM_PER_BEAT];
+  logic [LUT_PHASE_W-1:0] phase_a3[SYM_PER_BEAT];
+  cplx_t [SYM_PER_BEAT-1:0] x_a3;
+  cplx_t [SYM_PER_BEAT-1:0] y_a3;
   // rounded to the upper 16 bits, modulo 2^16
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NCO_W:0] eq_phase_round;
   logic [NCO_W:0] eq_step_round;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  cplx_t [SYM_PER_BEAT-1:0] x_a6;
-  cplx_t [SYM_PER_BEAT-1:0] y_a6;
-  logic [LUT_PHASE_W-1:0] phase_a6[SYM_PER_BEAT];
-
-  sym_side_t side_q[6:OUT_AGE];
-  logic [NCO_W-1:0] freq_q_age[6:OUT_AGE];
-  logic [PHASE_W-1:0] eq_phase_q[6:OUT_AGE];
-  logic [PHASE_W-1:0] eq_step_q[6:OUT_AGE];
-  logic locked_q_age[6:OUT_AGE];
-  logic [15:0] variance_q_age[6:OUT_AGE];
+  sym_side_t side_q[PHASE_AGE:OUT_AGE];
+  logic [NCO_W-1:0] freq_q_age[PHASE_AGE:OUT_AGE];
+  logic [PHASE_W-1:0] eq_phase_q[PHASE_AGE:OUT_AGE];
+  logic [PHASE_W-1:0] eq_step_q[PHASE_AGE:OUT_AGE];
+  logic locked_q_age[PHASE_AGE:OUT_AGE];
+  logic [15:0] variance_q_age[PHASE_AGE:OUT_AGE];
 
   cplx_t [SYM_PER_BEAT-1:0] rot_x;
   cplx_t [SYM_PER_BEAT-1:0] rot_y;
-  sym_beat_t beat_a9;
+  sym_beat_t beat_a5;
 
   logic excluded_q[1:SUM_AGE];
   logic loop_en_q[1:SUM_AGE];
@@ -115,9 +98,9 @@ module nsy_cfe
   logic tick_clean_q[CORDIC_STAGES];
   logic tick_loop_en_q[CORDIC_STAGES];
 
-  logic update_valid;
   logic [4:0] gain_kf;
   logic [4:0] gain_kr;
+  logic update_valid;
   logic update_locked;
   logic signed [FREQ_W-1:0] update_value;
   logic [15:0] update_variance;
@@ -167,37 +150,21 @@ module nsy_cfe
     if (beat_en) begin
       beat_a1 <= beat_a0;
       marker_a1 <= marker_a0 && age_valid(count_q, COUNT_W'(0));
-      step_low_a1 <= 38'(step_low_operand) * 38'(scale_operand);
+      step_low_a1 <= $unsigned(38'(step_low_operand) * 38'(scale_operand));
       step_high_a1 <= 37'(step_high_operand) * 37'(scale_operand);
     end
   end
 
-  assign step_sum = (53'(step_high_a1) <<< 16) + 53'(step_low_a1) + 53'(1024);
-
-  always_ff @(posedge clk) begin
-    if (beat_en) begin
-      beat_a2   <= beat_a1;
-      marker_a2 <= marker_a1;
-      step_a2   <= step_sum[42:11];
-    end
-  end
-
-  // frequency change of this beat
+  // The rounded step g = rnd(high * 2^16 + low, 11) is high * 2^5 + (low >> 11)
+  // plus bit 10 of low, so F takes its three terms and U in one carry-save sum.
   assign update_term = update_valid ? update_value : 40'sd0;
-  assign marker_term = marker_a2 ? $signed({step_a2, 8'd0}) : 40'sd0;
-
-  always_ff @(posedge clk) begin
-    if (beat_en) begin
-      beat_a3 <= beat_a2;
-      delta_a3 <= update_term - marker_term;
-      update_a3 <= update_valid;
-      locked_a3 <= update_locked;
-      variance_a3 <= update_variance;
-    end
-  end
+  assign marker_high = FREQ_W'(step_high_a1) <<< 13;
+  assign marker_low = $signed(FREQ_W'(step_low_a1 >> 11) << FRAC_W);
+  assign marker_round = $signed(FREQ_W'(step_low_a1[10]) << FRAC_W);
+  assign marker_term = marker_a1 ? marker_high + marker_low + marker_round : 40'sd0;
 
   // frequency register
-  assign freq_next = freq_q + delta_a3;
+  assign freq_next = freq_q + update_term - marker_term;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -208,97 +175,67 @@ module nsy_cfe
       freq_q <= '0;
       locked_q <= 1'b0;
       variance_q <= '0;
-    end else if (beat_en && age_valid(count_q, COUNT_W'(3))) begin
+    end else if (beat_en && age_valid(count_q, COUNT_W'(1))) begin
       freq_q <= freq_next;
-      if (update_a3) begin
-        locked_q   <= locked_q || locked_a3;
-        variance_q <= variance_a3;
+      if (update_valid) begin
+        locked_q   <= locked_q || update_locked;
+        variance_q <= update_variance;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (beat_en) begin
-      beat_a4 <= beat_a3;
-      freq_a4 <= freq_next[FREQ_W-1:FRAC_W];
+      beat_a2 <= beat_a1;
+      freq_a2 <= freq_next[FREQ_W-1:FRAC_W];
     end
   end
 
-  // symbol-0 phase recurrence and lane multiples
+  // symbol-0 phase recurrence
   assign eq_phase_round = {1'b0, theta_q} + PHASE_ROUND;
-  assign eq_step_round  = {1'b0, freq_a4} + PHASE_ROUND;
+  assign eq_step_round  = {1'b0, freq_a2} + PHASE_ROUND;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       theta_q <= '0;
     end else if (flush) begin
       theta_q <= '0;
-    end else if (beat_en && age_valid(count_q, COUNT_W'(4))) begin
-      theta_q <= theta_q + (freq_a4 << 3);
+    end else if (beat_en && age_valid(count_q, COUNT_W'(2))) begin
+      theta_q <= theta_q + (freq_a2 << 3);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (beat_en) begin
-      beat_a5 <= beat_a4;
-      theta_a5 <= theta_q + LUT_ROUND;
-      multiple_a5[0] <= '0;
-      multiple_a5[1] <= freq_a4;
-      multiple_a5[2] <= freq_a4 << 1;
-      multiple_a5[3] <= (freq_a4 << 1) + freq_a4;
-      multiple_a5[4] <= freq_a4 << 2;
-      multiple_a5[5] <= (freq_a4 << 2) + freq_a4;
-      multiple_a5[6] <= (freq_a4 << 2) + (freq_a4 << 1);
-      multiple_a5[7] <= (freq_a4 << 3) - freq_a4;
-      freq_a5 <= freq_a4;
-      eq_phase_a5 <= eq_phase_round[NCO_W-1:PHASE_W];
-      eq_step_a5 <= eq_step_round[NCO_W-1:PHASE_W];
-      locked_a5 <= locked_q;
-      variance_a5 <= variance_q;
-    end
-  end
+  // lane phases, theta plus at most two shifted copies of f
+  assign multiple[0] = '0;
+  assign multiple[1] = freq_a2;
+  assign multiple[2] = freq_a2 << 1;
+  assign multiple[3] = (freq_a2 << 1) + freq_a2;
+  assign multiple[4] = freq_a2 << 2;
+  assign multiple[5] = (freq_a2 << 2) + freq_a2;
+  assign multiple[6] = (freq_a2 << 2) + (freq_a2 << 1);
+  assign multiple[7] = (freq_a2 << 3) - freq_a2;
 
-  // lane phases
   for (genvar lane = 0; lane < SYM_PER_BEAT; lane++) begin : g_phase
-    assign phase_sum[lane] = theta_a5 + multiple_a5[lane];
+    assign phase_sum[lane] = theta_q + LUT_ROUND + multiple[lane];
 
     always_ff @(posedge clk) begin
       if (beat_en) begin
-        phase_a6[lane] <= phase_sum[lane][NCO_W-1:NCO_W-LUT_PHASE_W];
+        phase_a3[lane] <= phase_sum[lane][NCO_W-1:NCO_W-LUT_PHASE_W];
       end
     end
   end
 
-  // derotation
-  for (genvar lane = 0; lane < SYM_PER_BEAT; lane++) begin : g_rot
-    nsy_rot u_rot_x (
-        .clk      (clk),
-        .beat_en  (beat_en),
-        .rot_phase(phase_a6[lane]),
-        .rot_sym  (x_a6[lane]),
-        .rot_out  (rot_x[lane])
-    );
-
-    nsy_rot u_rot_y (
-        .clk      (clk),
-        .beat_en  (beat_en),
-        .rot_phase(phase_a6[lane]),
-        .rot_sym  (y_a6[lane]),
-        .rot_out  (rot_y[lane])
-    );
-  end
-
   always_ff @(posedge clk) begin
     if (beat_en) begin
-      x_a6 <= beat_a5.x;
-      y_a6 <= beat_a5.y;
-      side_q[6] <= beat_a5.side;
-      freq_q_age[6] <= freq_a5;
-      eq_phase_q[6] <= eq_phase_a5;
-      eq_step_q[6] <= eq_step_a5;
-      locked_q_age[6] <= locked_a5;
-      variance_q_age[6] <= variance_a5;
-      for (int unsigned age = 7; age <= OUT_AGE; age++) begin
+      x_a3 <= beat_a2.x;
+      y_a3 <= beat_a2.y;
+      side_q[PHASE_AGE] <= beat_a2.side;
+      freq_q_age[PHASE_AGE] <= freq_a2;
+      eq_phase_q[PHASE_AGE] <= eq_phase_round[NCO_W-1:PHASE_W];
+      eq_step_q[PHASE_AGE] <= eq_step_round[NCO_W-1:PHASE_W];
+      locked_q_age[PHASE_AGE] <= locked_q;
+      variance_q_age[PHASE_AGE] <= variance_q;
+      for (int unsigned age = PHASE_AGE + 1; age <= OUT_AGE; age++) begin
         side_q[age] <= side_q[age-1];
         freq_q_age[age] <= freq_q_age[age-1];
         eq_phase_q[age] <= eq_phase_q[age-1];
@@ -309,10 +246,33 @@ module nsy_cfe
     end
   end
 
+  // derotation
+  for (genvar lane = 0; lane < SYM_PER_BEAT; lane++) begin : g_rot
+    nsy_rot #(
+        .COMPACT(1'b1)
+    ) u_rot_x (
+        .clk      (clk),
+        .beat_en  (beat_en),
+        .rot_phase(phase_a3[lane]),
+        .rot_sym  (x_a3[lane]),
+        .rot_out  (rot_x[lane])
+    );
+
+    nsy_rot #(
+        .COMPACT(1'b1)
+    ) u_rot_y (
+        .clk      (clk),
+        .beat_en  (beat_en),
+        .rot_phase(phase_a3[lane]),
+        .rot_sym  (y_a3[lane]),
+        .rot_out  (rot_y[lane])
+    );
+  end
+
   always_comb begin
-    beat_a9.x = rot_x;
-    beat_a9.y = rot_y;
-    beat_a9.side = side_q[OUT_AGE];
+    beat_a5.x = rot_x;
+    beat_a5.y = rot_y;
+    beat_a5.side = side_q[OUT_AGE];
   end
 
   // output
@@ -324,7 +284,7 @@ module nsy_cfe
     end
   end
 
-  assign cfe_cpe_beat = beat_a9;
+  assign cfe_cpe_beat = beat_a5;
   assign cfe_eq_phase.valid = cfe_cpe_valid;
   assign cfe_eq_phase.phase = eq_phase_q[OUT_AGE];
   assign cfe_eq_phase.step = eq_step_q[OUT_AGE];
@@ -363,7 +323,7 @@ module nsy_cfe
       .win_log2     (csr_cfe_cfg.win_log2),
       .est_x        (rot_x),
       .est_y        (rot_y),
-      .power_valid  (age_valid(count_q, COUNT_W'(13))),
+      .power_valid  (age_valid(count_q, COUNT_W'(POWER_AGE))),
       .sum_valid    (age_valid(count_q, COUNT_W'(SUM_AGE))),
       .sum_excluded (excluded_q[SUM_AGE]),
       .sum_loop_en  (loop_en_q[SUM_AGE]),
@@ -375,8 +335,11 @@ module nsy_cfe
   );
 
   // window angle
-  nsy_cfe_cordic #(
-      .IN_W(40)
+  nsy_cordic #(
+      .IN_W   (40),
+      .ANG_W  (18),
+      .ITER   (16),
+      .COMPACT(1'b1)
   ) u_cordic (
       .clk      (clk),
       .beat_en  (beat_en),

@@ -24,25 +24,20 @@ module nsy_cfe_est
   localparam int unsigned LANES = STREAMS * SYM_PER_BEAT;
   localparam int unsigned PROD_W = 32;
   localparam int unsigned DIFF_W = 24;
-  localparam int unsigned PART_W = DIFF_W + 2;
   localparam int unsigned BEAT_W = DIFF_W + 4;
   localparam int unsigned ACC_W = 40;
   localparam int unsigned WIN_W = 10;
 
-  logic signed [15:0] power_re_a13[LANES];
-  logic signed [15:0] power_im_a13[LANES];
+  logic signed [15:0] power_re_a9[LANES];
+  logic signed [15:0] power_im_a9[LANES];
   logic signed [15:0] last_re_q[STREAMS];
   logic signed [15:0] last_im_q[STREAMS];
-  logic signed [PROD_W-1:0] rr_a14[LANES];
-  logic signed [PROD_W-1:0] ii_a14[LANES];
-  logic signed [PROD_W-1:0] ir_a14[LANES];
-  logic signed [PROD_W-1:0] ri_a14[LANES];
-  logic signed [DIFF_W-1:0] diff_re_a15[LANES];
-  logic signed [DIFF_W-1:0] diff_im_a15[LANES];
-  logic signed [PART_W-1:0] part_re_a16[4];
-  logic signed [PART_W-1:0] part_im_a16[4];
-  logic signed [BEAT_W-1:0] beat_re_a17;
-  logic signed [BEAT_W-1:0] beat_im_a17;
+  logic signed [DIFF_W-1:0] diff_re_a10[LANES];
+  logic signed [DIFF_W-1:0] diff_im_a10[LANES];
+  logic signed [BEAT_W-1:0] beat_re_sum;
+  logic signed [BEAT_W-1:0] beat_im_sum;
+  logic signed [BEAT_W-1:0] beat_re_a11;
+  logic signed [BEAT_W-1:0] beat_im_a11;
   logic signed [ACC_W-1:0] acc_re_q;
   logic signed [ACC_W-1:0] acc_im_q;
   logic signed [ACC_W-1:0] acc_re_next;
@@ -60,8 +55,8 @@ module nsy_cfe_est
         .beat_en  (beat_en),
         .mode_qpsk(mode_qpsk),
         .power_sym(lane < SYM_PER_BEAT ? est_x[lane%SYM_PER_BEAT] : est_y[lane%SYM_PER_BEAT]),
-        .power_re (power_re_a13[lane]),
-        .power_im (power_im_a13[lane])
+        .power_re (power_re_a9[lane]),
+        .power_im (power_im_a9[lane])
     );
   end
 
@@ -79,8 +74,8 @@ module nsy_cfe_est
       end
     end else if (beat_en && power_valid) begin
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin
-        last_re_q[stream] <= power_re_a13[stream*SYM_PER_BEAT+SYM_PER_BEAT-1];
-        last_im_q[stream] <= power_im_a13[stream*SYM_PER_BEAT+SYM_PER_BEAT-1];
+        last_re_q[stream] <= power_re_a9[stream*SYM_PER_BEAT+SYM_PER_BEAT-1];
+        last_im_q[stream] <= power_im_a9[stream*SYM_PER_BEAT+SYM_PER_BEAT-1];
       end
     end
   end
@@ -102,55 +97,45 @@ module nsy_cfe_est
       assign prev_re = last_re_q[STREAM];
       assign prev_im = last_im_q[STREAM];
     end else begin : g_inner
-      assign prev_re = power_re_a13[lane-1];
-      assign prev_im = power_im_a13[lane-1];
+      assign prev_re = power_re_a9[lane-1];
+      assign prev_im = power_im_a9[lane-1];
     end
 
-    always_ff @(posedge clk) begin
-      if (beat_en) begin
-        rr_a14[lane] <= power_re_a13[lane] * prev_re;
-        ii_a14[lane] <= power_im_a13[lane] * prev_im;
-        ir_a14[lane] <= power_im_a13[lane] * prev_re;
-        ri_a14[lane] <= power_re_a13[lane] * prev_im;
-      end
-    end
-
-    assign sum_re   = (PROD_W + 1)'(rr_a14[lane]) + (PROD_W + 1)'(ii_a14[lane]);
-    assign sum_im   = (PROD_W + 1)'(ir_a14[lane]) - (PROD_W + 1)'(ri_a14[lane]);
+    // each differential is one sum of two products with its rounding constant
+    assign sum_re = (PROD_W + 1)'(power_re_a9[lane]) * (PROD_W + 1)'(prev_re)
+        + (PROD_W + 1)'(power_im_a9[lane]) * (PROD_W + 1)'(prev_im);
+    assign sum_im = (PROD_W + 1)'(power_im_a9[lane]) * (PROD_W + 1)'(prev_re)
+        - (PROD_W + 1)'(power_re_a9[lane]) * (PROD_W + 1)'(prev_im);
     assign round_re = (sum_re + (PROD_W + 1)'(128)) >>> 8;
     assign round_im = (sum_im + (PROD_W + 1)'(128)) >>> 8;
 
     always_ff @(posedge clk) begin
       if (beat_en) begin
         if (STREAM == 0 || mode_dp) begin
-          diff_re_a15[lane] <= $signed(round_re[DIFF_W-1:0]);
-          diff_im_a15[lane] <= $signed(round_im[DIFF_W-1:0]);
+          diff_re_a10[lane] <= $signed(round_re[DIFF_W-1:0]);
+          diff_im_a10[lane] <= $signed(round_im[DIFF_W-1:0]);
         end else begin
-          diff_re_a15[lane] <= '0;
-          diff_im_a15[lane] <= '0;
+          diff_re_a10[lane] <= '0;
+          diff_im_a10[lane] <= '0;
         end
       end
     end
   end
 
-  // beat sum
-  always_ff @(posedge clk) begin
-    if (beat_en) begin
-      for (int unsigned group = 0; group < 4; group++) begin
-        part_re_a16[group] <= PART_W'(diff_re_a15[4*group]) + PART_W'(diff_re_a15[4*group+1])
-            + PART_W'(diff_re_a15[4*group+2]) + PART_W'(diff_re_a15[4*group+3]);
-        part_im_a16[group] <= PART_W'(diff_im_a15[4*group]) + PART_W'(diff_im_a15[4*group+1])
-            + PART_W'(diff_im_a15[4*group+2]) + PART_W'(diff_im_a15[4*group+3]);
-      end
+  // beat sum, one carry-save sum of the 16 differentials
+  always_comb begin
+    beat_re_sum = '0;
+    beat_im_sum = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      beat_re_sum = beat_re_sum + BEAT_W'(diff_re_a10[lane]);
+      beat_im_sum = beat_im_sum + BEAT_W'(diff_im_a10[lane]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (beat_en) begin
-      beat_re_a17 <= BEAT_W'(part_re_a16[0]) + BEAT_W'(part_re_a16[1]) + BEAT_W'(part_re_a16[2])
-          + BEAT_W'(part_re_a16[3]);
-      beat_im_a17 <= BEAT_W'(part_im_a16[0]) + BEAT_W'(part_im_a16[1]) + BEAT_W'(part_im_a16[2])
-          + BEAT_W'(part_im_a16[3]);
+      beat_re_a11 <= beat_re_sum;
+      beat_im_a11 <= beat_im_sum;
     end
   end
 
@@ -158,8 +143,8 @@ module nsy_cfe_est
   assign win_eff = (win_log2 < 4'd2) ? 4'd2 : (win_log2 > 4'd10) ? 4'd10 : win_log2;
   assign count_last = (WIN_W'(1'b1) << win_eff) - WIN_W'(1'b1);
   assign window_last = (count_q == count_last);
-  assign acc_re_next = acc_re_q + ACC_W'(beat_re_a17);
-  assign acc_im_next = acc_im_q + ACC_W'(beat_im_a17);
+  assign acc_re_next = acc_re_q + ACC_W'(beat_re_a11);
+  assign acc_im_next = acc_im_q + ACC_W'(beat_im_a11);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

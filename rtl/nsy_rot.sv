@@ -1,6 +1,8 @@
 module nsy_rot
   import nsy_pkg::*;
-(
+#(
+    parameter bit COMPACT = 1'b0
+) (
     input  logic        clk,
     input  logic        beat_en,
     input  logic  [9:0] rot_phase,
@@ -18,10 +20,6 @@ module nsy_rot
   logic signed [LUT_W-1:0] cos_s1;
   logic signed [LUT_W-1:0] sin_s1;
   cplx_t sym_s1;
-  logic signed [PROD_W-1:0] re_cos_s2;
-  logic signed [PROD_W-1:0] im_sin_s2;
-  logic signed [PROD_W-1:0] im_cos_s2;
-  logic signed [PROD_W-1:0] re_sin_s2;
   logic signed [PROD_W:0] sum_re;
   logic signed [PROD_W:0] sum_im;
   logic signed [PROD_W:0] round_re;
@@ -49,18 +47,32 @@ module nsy_rot
   end
 
   // products
-  always_ff @(posedge clk) begin
-    if (beat_en) begin
-      re_cos_s2 <= PROD_W'(sym_s1.re) * PROD_W'(cos_s1);
-      im_sin_s2 <= PROD_W'(sym_s1.im) * PROD_W'(sin_s1);
-      im_cos_s2 <= PROD_W'(sym_s1.im) * PROD_W'(cos_s1);
-      re_sin_s2 <= PROD_W'(sym_s1.re) * PROD_W'(sin_s1);
+  if (!COMPACT) begin : g_products
+    logic signed [PROD_W-1:0] re_cos_s2;
+    logic signed [PROD_W-1:0] im_sin_s2;
+    logic signed [PROD_W-1:0] im_cos_s2;
+    logic signed [PROD_W-1:0] re_sin_s2;
+
+    always_ff @(posedge clk) begin
+      if (beat_en) begin
+        re_cos_s2 <= PROD_W'(sym_s1.re) * PROD_W'(cos_s1);
+        im_sin_s2 <= PROD_W'(sym_s1.im) * PROD_W'(sin_s1);
+        im_cos_s2 <= PROD_W'(sym_s1.im) * PROD_W'(cos_s1);
+        re_sin_s2 <= PROD_W'(sym_s1.re) * PROD_W'(sin_s1);
+      end
     end
+
+    assign sum_re = (PROD_W + 1)'(re_cos_s2) + (PROD_W + 1)'(im_sin_s2);
+    assign sum_im = (PROD_W + 1)'(im_cos_s2) - (PROD_W + 1)'(re_sin_s2);
+  end else begin : g_products
+    // each output is one sum of two products, no deeper than a 16x16 multiply
+    assign sum_re = (PROD_W + 1)'(sym_s1.re) * (PROD_W + 1)'(cos_s1)
+        + (PROD_W + 1)'(sym_s1.im) * (PROD_W + 1)'(sin_s1);
+    assign sum_im = (PROD_W + 1)'(sym_s1.im) * (PROD_W + 1)'(cos_s1)
+        - (PROD_W + 1)'(sym_s1.re) * (PROD_W + 1)'(sin_s1);
   end
 
   // round and saturate
-  assign sum_re   = (PROD_W + 1)'(re_cos_s2) + (PROD_W + 1)'(im_sin_s2);
-  assign sum_im   = (PROD_W + 1)'(im_cos_s2) - (PROD_W + 1)'(re_sin_s2);
   assign round_re = (sum_re + (PROD_W + 1)'(2 ** (ROT_SHIFT - 1))) >>> ROT_SHIFT;
   assign round_im = (sum_im + (PROD_W + 1)'(2 ** (ROT_SHIFT - 1))) >>> ROT_SHIFT;
 

@@ -327,7 +327,7 @@ Status
 is f_n of output beat n, interpreted as signed, and ``freq_valid`` and
 ``variance`` are the values after every update scheduled for beats up to and
 including beat n (an update scheduled for beat c + 23 changes V and
-``freq_valid`` from output beat c + 33 on). All three are zero after reset and
+``freq_valid`` from output beat c + 23 on). All three are zero after reset and
 flush. ``variance`` is in units of 2^-26 cycles per symbol. It is a mean
 absolute deviation, not a variance.
 

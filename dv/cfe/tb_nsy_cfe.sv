@@ -2,6 +2,8 @@ module tb_nsy_cfe;
   import nsy_pkg::*;
 
   localparam int MAX_BEATS = 24000;
+  localparam int OUT_LATENCY = 5;
+  localparam int LOOP_LATENCY = 23;
   localparam real TWO_PI = 6.283185307179586;
   localparam real AMPLITUDE = 256.0;
 
@@ -247,8 +249,8 @@ module tb_nsy_cfe;
       real rotation_worst;
       do_flush();
       run_stream(2000, 1'b1, 0.0, 0.0, 0.0, -1, 0, -1, -1, 0);
-      check(out_count == 2000 - 9, "zero_offset output count");
-      check(first_out_after == 10, "zero_offset first output after ten beats");
+      check(out_count == 2000 - OUT_LATENCY, "zero_offset output count");
+      check(first_out_after == OUT_LATENCY + 1, "zero_offset first output after six beats");
       worst = 0;
       for (int beat = 0; beat < 64; beat++) begin
         for (int lane = 0; lane < SYM_PER_BEAT; lane++) begin
@@ -298,10 +300,11 @@ module tb_nsy_cfe;
       check(rms < 6.0e-4, "offset_qpsk rms frequency error below 6e-4");
       check(mean < 2.0e-4 && mean > -2.0e-4, "offset_qpsk mean frequency error below 2e-4");
       check(seen_locked[out_count-1] == 1'b1, "offset_qpsk freq_valid");
-      // first window closes with beat 31 and updates beat 64, where |e| / 2^14 saturates dev
-      check(seen_variance[63] == 16'd0 && seen_variance[64] == 16'd4096,
+      // first window closes with beat 31 and updates beat 54, where |e| / 2^14 saturates dev
+      check(seen_variance[31+LOOP_LATENCY-1] == 16'd0 && seen_variance[31+LOOP_LATENCY] == 16'd4096,
             "offset_qpsk variance after the first update");
-      check(!seen_locked[63] && seen_locked[64], "offset_qpsk freq_valid from the first update");
+      check(!seen_locked[31+LOOP_LATENCY-1] && seen_locked[31+LOOP_LATENCY],
+            "offset_qpsk freq_valid from the first update");
     end
 
     // offset_bpsk: -Rs/8, half the BPSK range
@@ -341,6 +344,35 @@ module tb_nsy_cfe;
       end
       check(rms_error(zero_beat - 500, zero_beat + 500) < 6.0e-4,
             "doppler_ramp tracks through zero");
+    end
+
+    // ramp_zero: largest Doppler rate through zero, SP-BPSK
+    begin
+      real rate;
+      int  zero_beat;
+      int  wrong_sign;
+      do_flush();
+      mode = MODE_SP_BPSK;
+      rate = 2.5e-7;
+      run_stream(10000, 1'b0, -0.01, rate, 40.0, -1, 0, -1, -1, 3000);
+      $display("ramp_zero: rms %e mean %e max %e cycles per symbol", rms_error(4000, out_count),
+               mean_error(4000, out_count), max_error(4000, out_count));
+      check(rms_error(4000, out_count) < 6.0e-4, "ramp_zero rms tracking error below 6e-4");
+      check(max_error(4000, out_count) < 3.0e-3, "ramp_zero no excursion above 3e-3");
+      zero_beat = -1;
+      for (int beat = 1; beat < out_count; beat++) begin
+        if (true_freq[beat-1] < 0.0 && true_freq[beat] >= 0.0) zero_beat = beat;
+      end
+      check(zero_beat > 4500 && zero_beat < out_count - 500, "ramp_zero crosses zero in the run");
+      check(rms_error(zero_beat - 500, zero_beat + 500) < 6.0e-4, "ramp_zero tracks through zero");
+      wrong_sign = 0;
+      for (int beat = 4000; beat < out_count; beat++) begin
+        if ((true_freq[beat] > 2.0e-3 && seen_freq[beat] <= 0.0)
+            || (true_freq[beat] < -2.0e-3 && seen_freq[beat] >= 0.0)) begin
+          wrong_sign++;
+        end
+      end
+      check(wrong_sign == 0, "ramp_zero reported frequency has the sign of the true one");
     end
 
     // marker: front-NCO step removed on the marked beat
@@ -423,7 +455,7 @@ module tb_nsy_cfe;
       taken = 0;
       first_out_after = -1;
       run_stream(200, 1'b1, 0.0, 0.0, 0.0, -1, 0, -1, -1, 0);
-      check(out_count == 200 - 9, "reset_restart output count");
+      check(out_count == 200 - OUT_LATENCY, "reset_restart output count");
       check(max_error(0, out_count) < 1.0e-5, "reset_restart frequency within 1e-5");
     end
 
