@@ -24,3 +24,27 @@ test-cfe:
 	$(CFE_BUILD)/obj/Vtb_nsy_cfe +verilator+quiet | tee $(CFE_BUILD)/run.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CFE_BUILD)/run.log | tail -n 1 \
 	  | grep -Eq '^[0-9]+ passed, 0 failed$$'
+
+# loop latency measured from the RTL, frequency and rate paths
+CFE_LATENCY_SOURCES := \
+	$(RTL_DIR)/nsy_pkg.sv \
+	-F $(RTL_DIR)/nsy_common.f \
+	-F $(RTL_DIR)/nsy_cfe.f \
+	$(CFE_DIR)/../checkers/nsy_cfe_chk.sv \
+	$(CFE_DIR)/tb_cfe_latency.sv
+
+UNIT_TESTS += test-cfe-latency test-cfe-rate-latency
+
+.PHONY: test-cfe-latency test-cfe-rate-latency
+test-cfe-latency: CFE_LATENCY_PATH = freq
+test-cfe-rate-latency: CFE_LATENCY_PATH = rate
+test-cfe-latency test-cfe-rate-latency:
+	mkdir -p $(CFE_BUILD)/latency-$(CFE_LATENCY_PATH)
+	verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_cfe_latency \
+	  -Mdir $(CFE_BUILD)/latency-$(CFE_LATENCY_PATH)/obj -o Vtb_cfe_latency \
+	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	  $(CFE_LATENCY_SOURCES) > $(CFE_BUILD)/latency-$(CFE_LATENCY_PATH)/build.log
+	$(CFE_BUILD)/latency-$(CFE_LATENCY_PATH)/obj/Vtb_cfe_latency +verilator+quiet \
+	  +path=$(CFE_LATENCY_PATH) | tee $(CFE_BUILD)/latency-$(CFE_LATENCY_PATH)/run.log
+	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CFE_BUILD)/latency-$(CFE_LATENCY_PATH)/run.log \
+	  | tail -n 1 | grep -Eq '^[0-9]+ passed, 0 failed$$'
