@@ -7,7 +7,20 @@ module nsy_sincos
 );
 
   localparam int unsigned OFFSET_W = 8;
-  localparam logic signed [11:0] SINE_TOP = 12'(SINE_QUARTER[SINE_QUARTER_LEN-1]);
+  localparam int unsigned ROWS = 2 ** OFFSET_W;
+  localparam logic signed [11:0] SINE_TOP = 12'(SINE_QUARTER[ROWS]);
+
+  typedef logic [SINE_QUARTER_W-1:0] sine_rows_t[ROWS];
+
+  // Read entries 0 to 255 only, with sin(pi/2) taken from the last entry
+  // outside the lookup, so that the table maps to a 256-row ROM.
+  function automatic sine_rows_t sine_rows();
+    sine_rows_t rows;
+    for (int unsigned row = 0; row < ROWS; row++) rows[row] = SINE_QUARTER[row];
+    return rows;
+  endfunction
+
+  localparam sine_rows_t SINE_ROWS = sine_rows();
 
   logic [1:0] quadrant;
   logic [OFFSET_W-1:0] offset;
@@ -16,14 +29,8 @@ module nsy_sincos
 
   assign quadrant = rot_phase[9:8];
   assign offset = rot_phase[7:0];
-  // an 8-bit index reaches entries 0 to 255 only
-  /* verilator lint_off WIDTHEXPAND */
-  assign sine_near = $signed({1'b0, SINE_QUARTER[offset]});
-
-  // Take sin(pi/2) from the last entry outside the lookup, so that every read
-  // has an 8-bit index and the table maps to 256 rows.
-  assign sine_far = (offset == '0) ? SINE_TOP : $signed({1'b0, SINE_QUARTER[OFFSET_W'(0)-offset]});
-  /* verilator lint_on WIDTHEXPAND */
+  assign sine_near = $signed({1'b0, SINE_ROWS[offset]});
+  assign sine_far = (offset == '0) ? SINE_TOP : $signed({1'b0, SINE_ROWS[OFFSET_W'(0)-offset]});
 
   always_comb begin
     case (quadrant)
