@@ -21,7 +21,8 @@ module nsy_cfe
   localparam int unsigned LUT_PHASE_W = 10;
   localparam int unsigned COUNT_W = 6;
   localparam int unsigned PHASE_AGE = 3;
-  localparam int unsigned OUT_AGE = 5;
+  localparam int unsigned ROT_AGE = 5;
+  localparam int unsigned OUT_AGE = 9;
   localparam int unsigned POWER_AGE = 9;
   localparam int unsigned SUM_AGE = 11;
   localparam int unsigned CORDIC_STAGES = 9;
@@ -63,6 +64,7 @@ module nsy_cfe
   logic [NCO_W-1:0] freq_a2;
 
   logic [NCO_W-1:0] theta_q;
+  logic [NCO_W-1:0] slip_advance;
   logic [NCO_W-1:0] multiple[SYM_PER_BEAT];
   logic [NCO_W-1:0] phase_sum[SYM_PER_BEAT];
   logic [LUT_PHASE_W-1:0] phase_a3[SYM_PER_BEAT];
@@ -83,9 +85,12 @@ module nsy_cfe
 
   cplx_t [SYM_PER_BEAT-1:0] rot_x;
   cplx_t [SYM_PER_BEAT-1:0] rot_y;
-  sym_beat_t beat_a5;
+  cplx_t [SYM_PER_BEAT-1:0] out_x_q[ROT_AGE+1:OUT_AGE];
+  cplx_t [SYM_PER_BEAT-1:0] out_y_q[ROT_AGE+1:OUT_AGE];
+  sym_beat_t beat_a9;
 
   logic excluded_q[1:SUM_AGE];
+  logic slip_q[1:POWER_AGE];
   logic loop_en_q[1:SUM_AGE];
 
   logic close_valid;
@@ -191,8 +196,9 @@ module nsy_cfe
     end
   end
 
-  // symbol-0 phase recurrence
-  assign eq_phase_round = {1'b0, theta_q} + PHASE_ROUND;
+  // symbol-0 phase recurrence, with the 8 symbols dropped ahead of a slip
+  assign slip_advance   = beat_a2.side.slip ? (freq_a2 << 3) : '0;
+  assign eq_phase_round = {1'b0, theta_q} + {1'b0, slip_advance} + PHASE_ROUND;
   assign eq_step_round  = {1'b0, freq_a2} + PHASE_ROUND;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -201,7 +207,7 @@ module nsy_cfe
     end else if (flush) begin
       theta_q <= '0;
     end else if (beat_en && age_valid(count_q, COUNT_W'(2))) begin
-      theta_q <= theta_q + (freq_a2 << 3);
+      theta_q <= theta_q + slip_advance + (freq_a2 << 3);
     end
   end
 
@@ -216,7 +222,7 @@ module nsy_cfe
   assign multiple[7] = (freq_a2 << 3) - freq_a2;
 
   for (genvar lane = 0; lane < SYM_PER_BEAT; lane++) begin : g_phase
-    assign phase_sum[lane] = theta_q + LUT_ROUND + multiple[lane];
+    assign phase_sum[lane] = theta_q + slip_advance + LUT_ROUND + multiple[lane];
 
     always_ff @(posedge clk) begin
       if (beat_en) begin
@@ -269,10 +275,23 @@ module nsy_cfe
     );
   end
 
+  // The estimator takes the symbols at stage 5, and the output waits four more
+  // beats so that the unit latency stays at the 9 beats nsy_eq and nsy_fsy count.
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      out_x_q[ROT_AGE+1] <= rot_x;
+      out_y_q[ROT_AGE+1] <= rot_y;
+      for (int unsigned age = ROT_AGE + 2; age <= OUT_AGE; age++) begin
+        out_x_q[age] <= out_x_q[age-1];
+        out_y_q[age] <= out_y_q[age-1];
+      end
+    end
+  end
+
   always_comb begin
-    beat_a5.x = rot_x;
-    beat_a5.y = rot_y;
-    beat_a5.side = side_q[OUT_AGE];
+    beat_a9.x = out_x_q[OUT_AGE];
+    beat_a9.y = out_y_q[OUT_AGE];
+    beat_a9.side = side_q[OUT_AGE];
   end
 
   // output
@@ -284,7 +303,7 @@ module nsy_cfe
     end
   end
 
-  assign cfe_cpe_beat = beat_a5;
+  assign cfe_cpe_beat = beat_a9;
   assign cfe_eq_phase.valid = cfe_cpe_valid;
   assign cfe_eq_phase.phase = eq_phase_q[OUT_AGE];
   assign cfe_eq_phase.step = eq_step_q[OUT_AGE];
@@ -313,6 +332,15 @@ module nsy_cfe
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      slip_q[1] <= beat_a0.side.slip;
+      for (int unsigned age = 2; age <= POWER_AGE; age++) begin
+        slip_q[age] <= slip_q[age-1];
+      end
+    end
+  end
+
   nsy_cfe_est u_est (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -324,6 +352,7 @@ module nsy_cfe
       .est_x        (rot_x),
       .est_y        (rot_y),
       .power_valid  (age_valid(count_q, COUNT_W'(POWER_AGE))),
+      .power_slip   (slip_q[POWER_AGE]),
       .sum_valid    (age_valid(count_q, COUNT_W'(SUM_AGE))),
       .sum_excluded (excluded_q[SUM_AGE]),
       .sum_loop_en  (loop_en_q[SUM_AGE]),

@@ -11,6 +11,7 @@ module nsy_cfe_est
     input  cplx_t       [SYM_PER_BEAT-1:0] est_x,
     input  cplx_t       [SYM_PER_BEAT-1:0] est_y,
     input  logic                           power_valid,
+    input  logic                           power_slip,
     input  logic                           sum_valid,
     input  logic                           sum_excluded,
     input  logic                           sum_loop_en,
@@ -93,9 +94,10 @@ module nsy_cfe_est
     logic signed [PROD_W:0] round_im;
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // symbol 0 of a slipped beat has no neighbour, so its differential is zero
     if (lane % SYM_PER_BEAT == 0) begin : g_first
-      assign prev_re = last_re_q[STREAM];
-      assign prev_im = last_im_q[STREAM];
+      assign prev_re = power_slip ? '0 : last_re_q[STREAM];
+      assign prev_im = power_slip ? '0 : last_im_q[STREAM];
     end else begin : g_inner
       assign prev_re = power_re_a9[lane-1];
       assign prev_im = power_im_a9[lane-1];

@@ -131,8 +131,11 @@ after reset and flush. For each accepted beat n, in order:
    2^40.
 
 3. The beat frequency is f_n = floor(F / 2^8) mod 2^32. The phase of symbol k
-   (k = 0 to 7) is φ_n[k] = (Θ_n + k * f_n) mod 2^32, where Θ_n is the value of
-   Θ before this beat. Then Θ = (Θ + 8 * f_n) mod 2^32.
+   (k = 0 to 7) is φ_n[k] = (Θ_n + (j + k) * f_n) mod 2^32, where Θ_n is the
+   value of Θ before this beat, j = 8 if beat n carries ``side.slip`` and j = 0
+   otherwise. Then Θ = (Θ + (j + 8) * f_n) mod 2^32. A slip stands for the 8
+   symbols that nsy_tr dropped ahead of the flagged beat, so the NCO advances
+   over them.
 
 4. Each symbol of both streams is rotated by -φ_n[k]. The derotator phase is
    p = ((φ + 2^21) mod 2^32) >> 22, a 10-bit index, split into quadrant
@@ -157,10 +160,14 @@ i = 0 to 256.
 
 Output beat n carries the derotated symbols of beat n and the sideband of beat
 n with ``fade`` replaced by the fade flag of beat n. ``cfe_cpe_valid`` is
-asserted in the cycle after beat n+5 is accepted, for every n >= 0, and the
+asserted in the cycle after beat n+9 is accepted, for every n >= 0, and the
 beat stays on ``cfe_cpe_beat`` until the next output beat. In the same cycle
-``cfe_eq_phase`` carries ``phase = floor((Θ_n + 2^15) / 2^16) mod 2^16`` and
+``cfe_eq_phase`` carries ``phase = floor((φ_n[0] + 2^15) / 2^16) mod 2^16`` and
 ``step = floor((f_n + 2^15) / 2^16) mod 2^16`` of that output beat.
+
+The estimator takes the derotated symbols 5 beats after the input beat. The
+output beat is held 4 beats longer, so that the unit latency stays at the 9
+beats that nsy_eq (phase pulse lookup) and nsy_fsy (``map_lead``) count on.
 
 Estimator
 ---------
@@ -177,7 +184,8 @@ M-th power, for each symbol, with q the exact square::
 
 Differential, for symbol k of stream X (and of stream Y in DP modes), with
 w_prev the w of the previous symbol of the same stream (symbol k-1, or symbol 7
-of beat n-1 for k = 0, and zero for k = 0 of beat 0)::
+of beat n-1 for k = 0, and zero for k = 0 of beat 0 and of a beat that
+carries ``side.slip``)::
 
   dr = rnd(wr*wr_prev + wi*wi_prev, 8)
   di = rnd(wi*wr_prev - wr*wi_prev, 8)
@@ -254,8 +262,8 @@ Stage  Step
 2      beat frequency f_c, which carries an update scheduled for c
 3      symbol phases, top 10 bits
 4      sine and cosine
-5      derotated symbols (output beat c)
-9      M-th powers w
+5      derotated symbols, taken by the estimator
+9      M-th powers w, and output beat c
 10     differentials d
 11     beat sum B_c
 12     window sum A, window closed
@@ -291,6 +299,20 @@ this section with the 23-beat delay. The delay is short against the window
 and the smoother, so these gains behave as they did at longer delays. The
 faster pair kf = 2, kr = 5 settles in 1,370 beats but overshoots by 49 % and is
 not used. Shifts kf below 1 and kr below 4 are not recommended at W = 32.
+
+The shifts act once per window, so they must grow for shorter windows. With
+the W = 32 gains the loop model overshoots by 91 % at W = 8 and diverges at
+W = 4. Adding 5 - ``win_log2`` to kf and twice that to kr keeps the loop as it
+is at W = 32:
+
+=====  ==============  ==============  ========================================
+W      acquisition     tracking        loop model, acquisition from Rs/16
+=====  ==============  ==============  ========================================
+4      kf 5, kr 12     kf 7, kr 15     2,170 beats, overshoot 16 %
+8      kf 4, kr 10     kf 6, kr 13     2,180 beats, overshoot 17 %
+16     kf 3, kr 8      kf 5, kr 11     2,200 beats, overshoot 20 %
+32     kf 2, kr 6      kf 4, kr 9      2,230 beats, overshoot 30 %
+=====  ==============  ==============  ========================================
 
 The differential estimator is noisy at moderate SNR, and in the unit testbench
 at 13 dB the residual frequency with tracking gains is 1·10^-4 to 3·10^-4
@@ -359,7 +381,7 @@ Latency
 ===========================================  ==============================================
 Path                                         Latency
 ===========================================  ==============================================
-input beat n to output beat n                5 beats (emitted after beat n+5 is accepted)
+input beat n to output beat n                9 beats (emitted after beat n+9 is accepted)
 window close (last beat c) to change of F    applied to beat c + 23 (loop latency 23)
 window sum closed to change of F             12 beats
 rate and holdover terms                      applied to beat c + 23
@@ -378,7 +400,8 @@ The stages that reach the loop latency of 23 are placed as follows.
   of q for the signed high half h and unsigned low half q. F then adds U and
   the three marker terms in one carry-save sum at stage 1.
 - The symbol phases are Θ plus a multiple of f formed from at most two
-  shifted copies, plus the rounding constant, in one carry-save sum.
+  shifted copies, the slip advance 8 f and the rounding constant, in one
+  carry-save sum.
 - The sine and cosine are looked up in one stage, and a' and b' are each one
   sum of two 10x12 products with the rounding constant, then saturated.
 - The differential d of each symbol is one sum of two 16x16 products with
@@ -411,7 +434,7 @@ output beat.
 =================  ====================================================================
 Case               Checks
 =================  ====================================================================
-zero_offset        SP-QPSK without offset or noise: first output after 6 beats,
+zero_offset        SP-QPSK without offset or noise: first output after 10 beats,
                    output within 1 LSB of the input and ``cfe_eq_phase`` zero before
                    the first update, the rotation between input and output matches
                    ``cfe_eq_phase`` within 0.02 rad, frequency within 10^-5
@@ -436,6 +459,10 @@ ramp_zero          SP-BPSK, ramp at the largest Doppler rate, 2.5·10^-7 cycles 
                    4,000 the error of ``freq`` is below 6·10^-4 rms and 3·10^-3 peak,
                    below 6·10^-4 rms within 500 beats of the crossing, and ``freq``
                    has the sign of the true frequency wherever that exceeds 2·10^-3
+slip               SP-QPSK at 0.03 cycles per symbol without noise, 8 symbols dropped
+                   ahead of beat 5,000, which carries ``side.slip``: the carrier phase
+                   against the derotation phase moves by less than 0.1 rad across the
+                   slip (0.24 cycles, 1.51 rad, if the NCO did not advance)
 flush              a flush returns the status and the frequency register to zero
 =================  ====================================================================
 
@@ -449,8 +476,8 @@ or differs from one update to the next.
 Target                      Case
 ==========================  =======================================================
 ``test-cfe-latency``        frequency path: offset of 0.01 cycles per symbol from
-                            beat 0 at W = 8, 32 and 64 beats, every update of the
-                            first windows
+                            beat 0 at W = 8, 32 and 64 beats with acquisition gains
+                            scaled to the window, every update of the first windows
 ``test-cfe-rate-latency``   rate path: kf = 31, so only rnd(s, kr) + r reaches F,
                             then holdover, where each window adds the held r
 ==========================  =======================================================
@@ -460,5 +487,5 @@ Checker assertions:
 - ``cfe_cpe_valid`` is only asserted in the cycle after an accepted beat.
 - ``cfe_eq_phase.valid`` equals ``cfe_cpe_valid``.
 - Output symbols lie within ±511.
-- No output is valid until six beats have been accepted after a flush.
+- No output is valid until ten beats have been accepted after a flush.
 - F does not change in a cycle without an accepted beat.

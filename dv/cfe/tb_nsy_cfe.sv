@@ -2,7 +2,7 @@ module tb_nsy_cfe;
   import nsy_pkg::*;
 
   localparam int MAX_BEATS = 24000;
-  localparam int OUT_LATENCY = 5;
+  localparam int OUT_LATENCY = 9;
   localparam int LOOP_LATENCY = 23;
   localparam real TWO_PI = 6.283185307179586;
   localparam real AMPLITUDE = 256.0;
@@ -43,6 +43,7 @@ module tb_nsy_cfe;
 
   // stimulus and recorded outputs
   real true_freq[MAX_BEATS];
+  real true_phase[MAX_BEATS];
   sym_beat_t sent[MAX_BEATS];
   real seen_freq[MAX_BEATS];
   logic seen_locked[MAX_BEATS];
@@ -123,7 +124,7 @@ module tb_nsy_cfe;
   task automatic run_stream(input int beats, input bit qpsk, input real freq_start,
                             input real freq_rate, input real sigma, input int marker_beat,
                             input logic [31:0] front_step, input int hold_from, input int hold_to,
-                            input int track_from);
+                            input int track_from, input int slip_beat = -1);
     real phase_x;
     real phase_y;
     real freq;
@@ -139,7 +140,16 @@ module tb_nsy_cfe;
         step_cycles = real'($signed(front_step)) * real'(cfg.front_scale) / 2048.0 / 4294967296.0;
         freq = freq - step_cycles;
       end
-      true_freq[beat] = freq + freq_rate * 3.5;
+      // a slip drops the 8 symbols ahead of the flagged beat
+      if (beat == slip_beat) begin
+        for (int lane = 0; lane < SYM_PER_BEAT; lane++) begin
+          phase_x = phase_x + TWO_PI * freq;
+          phase_y = phase_y + TWO_PI * freq;
+          freq = freq + freq_rate;
+        end
+      end
+      true_freq[beat]  = freq + freq_rate * 3.5;
+      true_phase[beat] = phase_x;
       for (int lane = 0; lane < SYM_PER_BEAT; lane++) begin
         real data_re;
         real data_im;
@@ -175,6 +185,7 @@ module tb_nsy_cfe;
       end
       value.side.tag = 16'(beat);
       value.side.marker = (beat == marker_beat);
+      value.side.slip = (beat == slip_beat);
       sent[beat] = value;
 
       // random gaps
@@ -250,7 +261,7 @@ module tb_nsy_cfe;
       do_flush();
       run_stream(2000, 1'b1, 0.0, 0.0, 0.0, -1, 0, -1, -1, 0);
       check(out_count == 2000 - OUT_LATENCY, "zero_offset output count");
-      check(first_out_after == OUT_LATENCY + 1, "zero_offset first output after six beats");
+      check(first_out_after == OUT_LATENCY + 1, "zero_offset first output after ten beats");
       worst = 0;
       for (int beat = 0; beat < 64; beat++) begin
         for (int lane = 0; lane < SYM_PER_BEAT; lane++) begin
@@ -373,6 +384,38 @@ module tb_nsy_cfe;
         end
       end
       check(wrong_sign == 0, "ramp_zero reported frequency has the sign of the true one");
+    end
+
+    // slip: the NCO counts the 8 symbols dropped ahead of a flagged beat
+    begin
+      real residual[MAX_BEATS];
+      real before_mean;
+      real after_mean;
+      real step;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      run_stream(6000, 1'b1, 0.03, 0.0, 0.0, -1, 0, -1, -1, 3000, 5000);
+      for (int beat = 4980; beat < 5020; beat++) begin
+        real rotation;
+        rotation = $atan2(real'(sent[beat].x[0].im), real'(sent[beat].x[0].re))
+            - $atan2(real'(seen_beat[beat].x[0].im), real'(seen_beat[beat].x[0].re));
+        residual[beat] = true_phase[beat] - rotation;
+      end
+      // relative to the first beat, so that the means do not straddle a wrap
+      for (int beat = 4981; beat < 5020; beat++) begin
+        residual[beat] = residual[beat] - residual[4980];
+        residual[beat] = residual[beat] - TWO_PI * $floor(residual[beat] / TWO_PI + 0.5);
+      end
+      before_mean = 0.0;
+      after_mean  = 0.0;
+      for (int beat = 0; beat < 16; beat++) begin
+        before_mean += residual[4984+beat] / 16.0;
+        after_mean  += residual[5000+beat] / 16.0;
+      end
+      step = after_mean - before_mean;
+      step = step - TWO_PI * $floor(step / TWO_PI + 0.5);
+      $display("slip: carrier against derotation moves by %f rad at the slip", step);
+      check(step < 0.1 && step > -0.1, "slip derotation phase continuous across the slip");
     end
 
     // marker: front-NCO step removed on the marked beat

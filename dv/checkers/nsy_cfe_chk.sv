@@ -37,7 +37,7 @@ module nsy_cfe_chk
   assert property (@(posedge clk) disable iff (!rst_n) cfe_cpe_valid |-> symbols_in_range);
 
   // pipeline fill after flush
-  assert property (@(posedge clk) disable iff (!rst_n) cfe_cpe_valid |-> $past(count_q) >= 6'd5);
+  assert property (@(posedge clk) disable iff (!rst_n) cfe_cpe_valid |-> $past(count_q) >= 6'd9);
 
   // frequency register moves only with a beat
   assert property (@(posedge clk) disable iff (!rst_n) (!beat_en && !sup_cfe_ctl.flush) |=> $stable(
