@@ -189,3 +189,65 @@ stands.
        skipped payload positions, discards repeated ones and completes a
        shortened frame's last codeword with erasures.
      - ``test-llr`` position steps and slip, and ``cmp-llr``.
+
+Carrier loop at 23 beats
+------------------------
+
+The ``nsy_cfe`` chapter with the 23-beat loop was reviewed before its RTL was
+finished. The rows below are the cases found and how the design now stands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 18
+     - DP-QPSK at 2.5 GBaud, Es/N0 12.8 dB, tracking gains, a 200 µs fade
+       (1,953 windows). Each holdover window adds the held rate r, whose
+       noise (5.8·10^-6 cycles per symbol per window in the loop model)
+       walks F by about 1.1·10^-2 cycles per symbol, beyond what
+       ``nsy_cpe`` can absorb.
+     - high
+     - Not fixed. A holdover rate measured over a long baseline (the F
+       difference over 1,024 windows with the front steps removed) is the
+       intended fix and needs its own review. Listed in the known issues.
+     - None yet. A 62,500-beat holdover at 12.8 dB with a rate of 0 and of
+       2.5·10^-7 is the planned test.
+   * - 19
+     - The output latency moved from 9 to 5 beats, while ``nsy_eq`` (phase
+       pulse lookup) and ``nsy_fsy`` (``map_lead`` of 48) count 9, so DD-LMS
+       would find no phase pulse and a map change would swap 4 beats twice.
+     - high
+     - The output waits 4 beats after the estimator tap, so the unit latency
+       stays 9 beats and the loop stays at 23.
+     - ``test-cfe`` zero_offset checks the first output after 10 beats, and
+       the checker asserts no output before 9 accepted beats.
+   * - 20
+     - ``win_log2`` = 2 (W = 4) with the reset gains kf = 2, kr = 6. The
+       23-beat delay is nearly six windows and the loop diverges.
+     - medium
+     - The chapter gives gains per window length (add 5 - ``win_log2`` to kf
+       and twice that to kr), which keep the W = 32 behaviour in the loop
+       model. The unit does not scale the gains itself.
+     - ``dv/cfe/loop_gains.py`` model runs. ``test-cfe-latency`` uses the
+       table's gains at W = 8, 32 and 64. No closed-loop RTL run at W = 4.
+   * - 21
+     - 3.6 GBaud at +50 ppm with a residual of 0.03 cycles per symbol. A beat
+       flagged ``slip`` follows 8 dropped symbols, the NCO did not advance
+       over them, and the 86° step is read by ``nsy_cpe`` as -4° with a
+       wrong quadrant.
+     - medium
+     - A slipped beat advances the phase by 8 f before its symbols and Θ by
+       16 f, and its symbol-0 differential is zero.
+     - ``test-cfe`` slip case.
+   * - 22
+     - The Status section gave c + 23 in its rule and c + 33 in the example,
+       so the model and the RTL could disagree for 10 beats per update.
+     - medium
+     - The example now reads c + 23.
+     - ``test-cfe`` offset_qpsk checks ``freq_valid`` and V from output beat
+       c + 23.

@@ -100,9 +100,17 @@ Limits and weaknesses
      - Its per-stream quadrant and unwrap state stay with the old stream
        until the next hand-over from ``nsy_fsy``.
    * - ``cmp-cfe`` fails until the model takes the 23-beat schedule
-     - The ``nsy_cfe`` chapter moved the output to 5 beats, the loop update to
-       beat c + 23 and the gain sampling to beat c + 22. The RTL follows it,
-       and the C++ model still has the 9, 33 and 30 beat schedule.
+     - The ``nsy_cfe`` chapter moved the loop update to beat c + 23 and the
+       gain sampling to beat c + 22, and a slipped beat now advances the NCO
+       over the dropped symbols. The RTL follows it, and the C++ model still
+       has the 33 and 30 beat schedule.
+   * - The held carrier rate walks F during long fades
+     - In holdover each window adds the last rate r, whose noise in tracking
+       integrates over a 200 µs fade to about 10^-2 cycles per symbol at
+       12.8 dB. A rate measured over a long baseline is not built yet.
+   * - ``nsy_cfe`` gains are not scaled with the window
+     - The reset gains suit W = 32. Shorter windows need the larger shifts in
+       the chapter's table, and W = 4 with the reset gains diverges.
    * - The ``nsy_cfe`` pipeline has not been synthesized
      - The stage contents that give the 23-beat loop (carry-save sums in the
        frequency register, the lane phases, the beat sum and the loop update,
