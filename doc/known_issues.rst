@@ -104,6 +104,16 @@ Limits and weaknesses
        gain sampling to beat c + 22, and a slipped beat now advances the NCO
        over the dropped symbols. The RTL follows it, and the C++ model still
        has the 33 and 30 beat schedule.
+   * - Mutant M11 is killed only by ``cmp-cfe``
+     - A window counter that restarts at all ones makes 33-beat windows,
+       which ``test-cfe`` tolerates. While ``cmp-cfe`` fails for the model
+       schedule, a kill of M11 by ``cmp-cfe`` proves nothing.
+   * - ``test-top-chain`` with the 23-beat carrier loop
+     - The model comparisons of ``nsy_cfe`` and the units after it fail
+       until the model takes the new schedule. The first acquisition of the
+       run, with the tracking carrier gains from carrier lock, delivers
+       frames with half of the bits wrong (28,523 of 57,287), and the run
+       after the reset has none.
    * - The held carrier rate walks F during long fades
      - In holdover each window adds the last rate r, whose noise in tracking
        integrates over a 200 µs fade to about 10^-2 cycles per symbol at
