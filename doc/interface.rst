@@ -173,8 +173,10 @@ APB4 slave
 ----------
 
 Every access completes with zero wait states once reset has been released. A transfer whose access phase is under way when reset is released takes one wait state.
-An access to an unmapped address, a write to a read-only register and a
-read of a write-only command register complete with ``pslverr`` high. A
+An access to an unmapped address, a write to a read-only register or to the
+capture window, a read of a write-only command register and a read of the
+capture window while a capture is armed or triggered complete with
+``pslverr`` high. A
 failed write changes nothing and a failed read returns zero. ``pstrb``
 selects the bytes written. ``pprot`` is ignored. Register classes and the
 moment each setting takes effect are given in ``doc/registers.rst``.
@@ -182,6 +184,20 @@ moment each setting takes effect are given in ``doc/registers.rst``.
 When a register write and a hardware update meet on the same register in the
 same cycle (for example clearing an interrupt status bit while its cause is
 set again), the hardware update wins, so no event is lost.
+
+A tunable register takes effect at a frame boundary: its new value reaches
+the units in the cycle after the next frame start that ``nsy_fsy`` reports, or
+two cycles after the write completes while ``nsy_fsy`` has no frame lock. A
+tunable write that completes in the same cycle as a frame start is not taken
+by that frame start. It stays pending, reads back at once, and takes effect at
+the following frame start. Tunables written between two frame starts take
+effect together. Mode registers wait for ``COMMAND.RETUNE``.
+
+``COMMAND.SNAPSHOT`` copies the nine statistics counters of ``nsy_sup`` into
+the ``STAT_*`` registers at the end of the cycle in which the write completes
+and restarts the counters, so one snapshot is a consistent set, an event is
+counted in exactly one snapshot, and the next read already returns the new
+set.
 
 Beats
 -----
