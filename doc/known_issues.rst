@@ -173,7 +173,10 @@ Limits and weaknesses
        until the model takes the new schedule. The first acquisition of the
        run, with the tracking carrier gains from carrier lock, delivers
        frames with half of the bits wrong (28,523 of 57,287), and the run
-       after the reset has none.
+       after the reset has none. With ``track`` held low the same run has 82
+       and 93 bit errors. Carrier lock is taken on ``freq_valid`` alone while
+       the carrier frequency is still about twice its final value, so the
+       tracking gains slow the rest of the pull-in.
    * - The held carrier rate walks F during long fades
      - In holdover each window adds the last rate r, whose noise in tracking
        integrates over a 200 µs fade to about 10^-2 cycles per symbol at
