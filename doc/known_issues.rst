@@ -210,6 +210,36 @@ Limits and weaknesses
        ``nsy_fsy``, ``nsy_cpe`` and ``nsy_llr`` take them as static between
        flushes. They can become tunables once those units latch them at their
        own frame starts.
+   * - ``cmp-cfe`` fails until the model takes the 23-beat schedule
+     - The ``nsy_cfe`` chapter moved the loop update to beat c + 23 and the
+       gain sampling to beat c + 22, and a slipped beat now advances the NCO
+       over the dropped symbols. The RTL follows it, and the C++ model still
+       has the 33 and 30 beat schedule.
+   * - Mutant M11 is killed only by ``cmp-cfe``
+     - A window counter that restarts at all ones makes 33-beat windows,
+       which ``test-cfe`` tolerates. While ``cmp-cfe`` fails for the model
+       schedule, a kill of M11 by ``cmp-cfe`` proves nothing.
+   * - ``test-top-chain`` with the 23-beat carrier loop
+     - The model comparisons of ``nsy_cfe`` and the units after it fail
+       until the model takes the new schedule. The first acquisition of the
+       run, with the tracking carrier gains from carrier lock, delivers
+       frames with half of the bits wrong (28,523 of 57,287), and the run
+       after the reset has none. With ``track`` held low the same run has 82
+       and 93 bit errors. Carrier lock is taken on ``freq_valid`` alone while
+       the carrier frequency is still about twice its final value, so the
+       tracking gains slow the rest of the pull-in.
+   * - The held carrier rate walks F during long fades
+     - In holdover each window adds the last rate r, whose noise in tracking
+       integrates over a 200 µs fade to about 10^-2 cycles per symbol at
+       12.8 dB. A rate measured over a long baseline is not built yet.
+   * - ``nsy_cfe`` gains are not scaled with the window
+     - The reset gains suit W = 32. Shorter windows need the larger shifts in
+       the chapter's table, and W = 4 with the reset gains diverges.
+   * - The ``nsy_cfe`` pipeline has not been synthesized
+     - The stage contents that give the 23-beat loop (carry-save sums in the
+       frequency register, the lane phases, the beat sum and the loop update,
+       sums of two products in the derotator and the differentials) are argued
+       against a 16x16 multiply, not yet timed at 2.22 ns.
    * - Tunables applied at a frame start are tested only at ``nsy_csr``
      - Whether the units take a change of estimator windows, gains and
        thresholds cleanly under frame lock has not been run at the top.
@@ -226,11 +256,6 @@ Limits and weaknesses
        symbol was estimated at about 120 ticks from the unit latency tables,
        not measured. The guard also delays the detection of a real loss of
        lock that follows a fade by 256 ticks.
-   * - Repeated RTL
-     - ``nsy_cfe_cordic`` and ``nsy_cpe_cordic`` are the same vectoring CORDIC
-       at two widths, and the quarter-wave sine table of ``nsy_ddc`` repeats the
-       one in ``nsy_sincos``. Each pair should become one parameterized module
-       or one table.
    * - ``nsy_cpe`` RAMs waste register-file area
      - Three 32-deep memories map onto 30 tiles of 128 x 64, three quarters
        unused, because the wrapper tiles by the macro's full depth.
