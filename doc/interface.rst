@@ -387,3 +387,23 @@ exceeds that. ``nsy_tr`` then discards exactly 8 symbols through its slip gate
 whenever its repacker reaches the high-water mark, sets ``slip`` on the next
 beat, and the symbols become erasures. At +50 ppm this is about one beat in
 20,000, or 5·10^-5 of the symbols.
+
+While the frame is locked, ``nsy_fsy`` tells the slip gate when the beat it
+would cut lands within 128 symbols of a preamble (``fsy_tr_defer``), and the
+gate defers the drop until that zone has passed unless the repacker fill
+would exceed its bound. A drop therefore does not blind a preamble check at
+rates up to +50 ppm.
+
+Phase references
+----------------
+
+``nsy_cpe`` takes the absolute carrier phase from the preamble and, with
+pilots on, from every pilot. ``nsy_fsy`` reports each tagged pilot to
+``nsy_cpe`` as the product of the received symbol and its conjugate
+reference (``fsy_cpe_ref_t``). One pilot resolves the phase after
+acquisition, a fade or a stream exchange. While tracking, a cycle slip is
+corrected only from the sum of four pilots, on a beat that carries the slip
+flag of ``cpe_sts_t`` and is counted in ``slip_count``. Symbols between a slip
+and its correction keep the wrong rotation, and symbols from a fade or a
+stream exchange to the next resolution are erased. The ``nsy_cpe`` chapter
+gives the rule.

@@ -7,9 +7,11 @@ BPSK, M = 4 for QPSK) and sums a window of N symbols centred on the symbol,
 where N is programmable from 8 to 128. The window sums come from running prefix
 sums formed once per beat, so no serial loop over symbols exists. The angle of
 each sum, divided by M, is unwrapped by multiples of 2π/M, and each symbol is
-derotated by its own estimate. A final stage applies the M-fold ambiguity
-correction handed over by nsy_fsy and marks symbols unresolved until then. A
-causal estimate over the newest symbols is sent to nsy_eq.
+derotated by its own estimate. A final stage resolves the M-fold ambiguity
+from the preamble quadrant handed over by nsy_fsy and from the pilot reports
+of nsy_fsy, corrects cycle slips from the pilots, and marks symbols
+unresolved until the phase is known. A causal estimate over the newest
+symbols is sent to nsy_eq.
 
 Both streams are processed alike. In SP modes stream Y carries zeros, and only
 stream X contributes to the slip status.
@@ -30,6 +32,7 @@ Port                Direction  Type                    Meaning
 ``cfe_cpe_beat``    in         ``sym_beat_t``          8 symbols per stream
 ``fsy_cpe_amb``     in         ``fsy_cpe_amb_t``       ambiguity hand-over from nsy_fsy
 ``fsy_cpe_timing``  in         ``fsy_cpe_timing_t``    frame position of the beat in the final stage
+``fsy_cpe_ref``     in         ``fsy_cpe_ref_t``       pilot reports and stream-map boundary
 ``cpe_fsy_valid``   out        logic                   output beat valid
 ``cpe_fsy_beat``    out        ``sym_beat_t``          8 derotated symbols per stream
 ``cpe_eq_phase``    out        ``cpe_eq_phase_t``      causal phase estimate per stream
@@ -43,11 +46,11 @@ Fields
 Field                             Width  Meaning
 ================================  =====  ==========================================================
 ``cpe_cfg_t.win_len``             8      window length N = min(max(win_len, 8), 128) symbols
-``cpe_cfg_t.pilots_on``           1      reserved for pilot-aided correction, no effect
-``cpe_cfg_t.pilot_spacing``       13     reserved for pilot-aided correction, no effect
+``cpe_cfg_t.pilots_on``           1      pilot reports are taken only while set
+``cpe_cfg_t.pilot_spacing``       13     not used, nsy_fsy places the pilots
 ``cpe_ctl_t.flush``               1      clear datapath and estimator state while asserted
 ``cpe_sts_t.vv_mag``              16     window magnitude of stream X, symbol 0 of the output beat
-``cpe_sts_t.slip``                1      the output beat was flagged as a slip
+``cpe_sts_t.slip``                1      the output beat carries the slip flag
 ``cpe_sts_t.resolved``            1      the output beat is resolved
 ``cpe_sts_t.slip_count``          16     beats flagged as a slip since the flush, wraps
 ``cpe_eq_phase_t.valid``          1      a new causal estimate
@@ -55,6 +58,10 @@ Field                             Width  Meaning
 ``fsy_cpe_amb_t.valid``           1      hand-over pulse (driven by nsy_fsy)
 ``fsy_cpe_amb_t.quadrant``        2x2    rotation per stream in units of π/2 (driven by nsy_fsy)
 ``fsy_cpe_timing_t``              51     locked, frame number, position (driven by nsy_fsy)
+``fsy_cpe_ref_t.pilot``           1      a pilot report (driven by nsy_fsy)
+``fsy_cpe_ref_t.map``             1      stream-map boundary (driven by nsy_fsy)
+``fsy_cpe_ref_t.prod[s].present`` 1      stream s has a pilot in the reported beat
+``fsy_cpe_ref_t.prod[s].re, im``  2x11   pilot times conjugate reference, stream s
 ================================  =====  ==========================================================
 
 Number formats
@@ -188,10 +195,16 @@ When output beat n is formed:
 
 - If beat n is faded, resolved is cleared and a pending hand-over is
   discarded.
-- Otherwise, if a hand-over applies to beat n, q[s] = (q[s] + quadrant[s])
-  mod 4 for both streams, and resolved is set.
+- Otherwise, if a hand-over applies to beat n,
+  q[s] = (h[s] + quadrant[s]) mod 4 for both streams, where h is the
+  rotation used for output beat n - 16 (zero when fewer than 16 beats have
+  been formed since the flush), and resolved is set.
 
-Beat n then uses the updated q and resolved. Each symbol (a', b') of stream s
+Beat n then uses the updated q and resolved. The rotation of beat n - 16 is
+taken because the quadrant was measured on a preamble that lay in that beat or
+around it. A pilot correction applied after the preamble is thereby
+superseded and not counted twice. The pilot section below extends this list
+with the map boundary and the pilot decisions. Each symbol (a', b') of stream s
 is rotated by -q[s]·π/2:
 
 =====  ==================
@@ -211,6 +224,14 @@ The quadrant is the residual rotation that nsy_fsy measured on the symbols it
 received, which already carry the rotation q, so q accumulates. After a flush
 q is zero and the first hand-over sets it directly. For BPSK nsy_fsy reports
 0 or 2 (the preamble sign).
+
+For a hand-over decided at nsy_fsy step s, beat n - 16 is beat s - 8. It
+holds preamble symbols for every preamble hit with W up to 15 and for every
+detection in search except one at lane 7, whose preamble starts in beat
+s - 7. A rotation change applied exactly on beat s - 7 is then counted
+twice. nsy_fsy also rotates its own output beats s - 1 to s + 7 by the
+quadrant, so when a pilot correction was applied in those beats, they carry
+both rotations until beat s + 8.
 
 Hand-over with nsy_fsy
 ----------------------
@@ -240,14 +261,116 @@ bits are zero at the input of nsy_cpe in this chain (nsy_tr emits zero and
 nsy_eq and nsy_cfe pass them unchanged), so clearing them loses no earlier
 erasure, and faded beats stay marked by their fade bit.
 
-Pilot stage
------------
+Pilot-aided correction
+----------------------
 
-``fsy_cpe_timing`` gives the frame position of symbol 0 of the second beat that
-nsy_cpe emits in the same cycle or later, the first beat that a hand-over
-starting in that cycle would reach. Pilot-aided correction is not built. It
-will take its place in the final stage, after the ambiguity rotation, and
-``pilots_on`` and ``pilot_spacing`` have no effect until then.
+Pilots sit at frame positions 64 + kP with the PRBS of the interface
+chapter. nsy_fsy tags them, and for every tagged pilot beat it sends a report
+with the product of the received pilot symbol and the conjugate of its
+reference, per stream, as seen on the output of this unit. nsy_cpe turns the
+reports into quadrant decisions. The same rule serves both cases: while the
+stream is unresolved a single report decides, and while it is resolved a
+slip is corrected only from the sum of the last four reports, so one noisy
+pilot cannot rotate an interval.
+
+Report timing. ``fsy_cpe_ref`` is read in every cycle in which
+``cpe_fsy_valid`` is high, and a report read with output beat n - 1 is
+*taken with* beat n, the next beat formed. nsy_fsy shows the report of its
+input beat b from the edge on which it accepts beat b + 8 to the edge on which
+it accepts beat b + 9, so the report of output beat b is taken with beat
+n = b + 10. ``fsy_cpe_ref.map`` is read in the same way, and a map boundary
+read with beat n - 1 applies to beat n.
+
+Product. With σ = +1 for pilot bit 0 and -1 for bit 1, and (a, b) the
+symbol of lane i of output beat b, nsy_fsy reports
+p = (σ·a, σ·b) for BPSK and p = (σ·(a + b), σ·(b - a)) for QPSK, which is the
+symbol times the conjugate of (1 + j)σ. Values are 11 bits.
+
+Sector. For a vector v = (vr, vi), sector(v) is, for QPSK, 1 if vi > |vr|,
+2 if -vr > |vi|, 3 if -vi > |vr|, and 0 otherwise (ties give 0). For BPSK it
+is 2 if vr < 0 and 0 otherwise. A sector d means that the stream is rotated
+by d·π/2 too little, and the decision adds d to q.
+
+State. Besides q and resolved, the final stage holds per stream a window of
+at most four compensated products, a flag anchored (the stream has been
+resolved since the last flush or map boundary), a decision d per stream
+with a valid bit, the count since of beats since the last barrier
+(saturating at 10), and the rotations used for the last 16 output beats. All
+of these are zero after reset and flush.
+
+Every output beat n is formed in this order, after the fade and hand-over
+rules above:
+
+1. A faded beat n also clears the windows.
+2. A hand-over applied to beat n also clears the windows.
+3. Otherwise, if a map boundary applies to beat n, resolved and anchored are
+   cleared and the windows are cleared.
+4. Otherwise, if the decision is valid, q[s] = (q[s] + d[s]) mod 4 for
+   each stream, resolved is set, and the windows are cleared.
+
+The decision is then cleared in every case, so it lives for one beat.
+since becomes 0 on a faded beat and on a map boundary, and otherwise
+min(since + 1, 10). The slip flag of beat n is set when anchored was set before beat n and q changed on beat n in either
+stream, or when the unwrap flags the beat (see Unwrapping). anchored is then
+set if resolved is set.
+
+A report taken with beat n is then used when ``pilots_on`` is set, beat n is
+not faded, since = 10 after the steps above, and the report carries a pilot
+for stream X (and for stream Y in DP modes). Its product of stream s is
+compensated for rotations applied since the reported beat,
+p' = p · j^-(q[s] - q_(n-10)[s]), where q_(n-10) is the rotation used for beat
+n - 10.
+
+- While resolved is clear, d[s] = sector(p'[s]) for every stream and the
+  decision is made valid. It applies to beat n + 1, which resolves the
+  stream even when d is zero.
+- While resolved is set, p' is appended to the window of each stream, and
+  the oldest entry is dropped when the window already holds four. When the
+  window holds four entries, d[s] = sector(sum of the window), and the
+  decision is made valid when d is nonzero in either stream. It applies to
+  beat n + 1.
+
+A decision is discarded when beat n + 1 is faded or takes a hand-over or a
+map boundary. The correcting beat n + 1 carries the slip flag when the
+stream was anchored and counts in ``slip_count``. No beat is erased by a pilot
+correction. The symbols between a slip and its correction keep the wrong
+rotation, and the symbols from a fade or a map boundary to the next
+resolution are erased as unresolved.
+
+Barriers. A report of a beat before the last faded beat or map boundary is
+dropped (since < 10), and so is any report in the first 10 beats after a
+flush. Reports of beats before a hand-over or a pilot correction are kept and
+compensated, because the reported symbols carry a known rotation.
+
+Correction delay. The report of beat b is decided with beat b + 10 and the
+correction applies to beat b + 11. Without noise a phase jump of π (BPSK)
+or of π/2 or π (QPSK) after a resolved interval moves the sum of four
+reports out of sector 0 with the third report after the jump, so the
+correction applies at most 11 beats after the third pilot. A π/2 jump gives
+a tie (sector 0) after two reports. With noise the fourth report decides
+when the third does not.
+
+Pilot spacing. At P = 16 a report arrives every second beat (every beat
+after a slip drop of nsy_tr) and four pilots span 48 symbols. At P = 4,096 a
+frame of F symbols carries floor((F - 65) / 4,096) + 1 pilots, so four pilots
+span at least 12,288 symbols and may cross frames. A preamble hit with a
+nonzero quadrant (the nsy_fsy chapter) then usually corrects a slip first,
+and the hand-over clears the windows. With pilots off nsy_fsy sends no
+report, and the phase is resolved and slips are corrected only by hand-overs:
+at every detection, and at every preamble hit with a nonzero quadrant, after
+a fade or after a swap of the stream map.
+
+Stream map. When nsy_fsy moves the stream map of nsy_eq so that the streams
+are exchanged, the boundary beat is the first beat at the input of nsy_fsy
+with the new map. From that beat the streams are unresolved and erased until
+the next decision or hand-over, because the window sums and the unwrap have
+run across the exchange and the phase is known only modulo 2π/M. The first
+report after the boundary (pilots on) or the next hand-over (pilots off)
+resolves both streams. An exchange does not count as a slip.
+
+``fsy_cpe_timing`` gives the frame position of symbol 0 of the second beat
+that nsy_cpe emits in the same cycle or later. It is not used by the final
+stage, because nsy_fsy places the pilots itself.
 
 Causal estimate
 ---------------
@@ -278,6 +401,12 @@ slip flag set since the flush (modulo 2^16, the beat included), and
 ``resolved`` is the flag used for the beat. All fields are zero after reset
 and flush.
 
+The slip flag of a beat is set when the unwrap flags it or when a hand-over
+or a pilot decision changes q on it while the stream is anchored. The output
+phase of a stream, Φ = φ[8n + 7] + q·2^14 (16 bits), therefore moves by less
+than π/M from one resolved beat to the next unless the later beat carries the
+slip flag. A beat with resolved clear has no defined output phase.
+
 Control timing
 --------------
 
@@ -286,17 +415,19 @@ Input                  Takes effect
 =====================  =========================================================
 ``csr_cpe_mode``       change only with a flush
 ``win_len``            change only with a flush
-``pilots_on``,         no effect
-``pilot_spacing``
+``pilots_on``          change only with a flush
+``pilot_spacing``      no effect
 ``flush``              every cycle, level
 ``sup_cpe_fade``       fade flag of beat n, sampled with beat n
 ``fsy_cpe_amb``        second beat emitted in or after the first cycle of a pulse
 ``fsy_cpe_timing``     no effect
+``fsy_cpe_ref``        read with each output beat, taken with the next beat formed
 =====================  =========================================================
 
 While ``flush`` is high no beat is accepted, and the prefix sums, the delay
-line fill, θ and φ history, q, resolved, the pending hand-over, the slip count
-and the pipeline valid bits return to zero. The CSR configuration is not
+line fill, θ and φ history, q, resolved, anchored, the pending hand-over, the
+pilot windows, the decision, since, the rotation history, the slip count and
+the pipeline valid bits return to zero. The CSR configuration is not
 touched.
 
 Latency
@@ -309,11 +440,16 @@ input beat n to output beat n       34 beats (emitted after beat n+34 is accepte
 causal estimate of beat n           18 beats (after beat n+18 is accepted)
 unwrap recurrence                   1 beat
 hand-over pulse to output           second beat emitted in or after the first pulse cycle
+pilot report of beat b              decided with beat b + 10, applied to beat b + 11
+map boundary read with beat n - 1   applied to beat n
 ==================================  ==============================================
 
 The window of symbol m reaches at most 63 symbols ahead, and the symbols wait
-9 beats behind the prefix sums, so the latency does not depend on N. The unit
-has no feedback loop other than the unwrap recurrence. Each pipeline stage
+9 beats behind the prefix sums, so the latency does not depend on N. Besides the
+unwrap recurrence, the pilot reports close a loop through nsy_fsy of 11
+beats, from output beat b to the correction on beat b + 11. It has no gain.
+The reports are compensated for every rotation applied within those 11 beats,
+so the latency causes no double correction. Each pipeline stage
 holds at most one 16x16 multiply or two adder levels up to 23 bits. The CORDIC
 runs two iterations per stage, and there are 16 CORDICs for the centred
 estimates and two for the causal ones. The delay lines of prefix sums and of
@@ -365,7 +501,30 @@ fast_phase         SP-QPSK without noise at 0.02 cycles per symbol, N = 9: every
 causal             DP-QPSK at 0.3 and -0.6 rad: first estimate after 19 beats, one per
                    beat, within 0.05 rad of the true phase modulo π/2
 flush              a flush returns the status and resolved to zero
+pilot_jump         SP-BPSK (jump of π), SP-QPSK (jumps of π/2 and π) and DP-QPSK (π/2
+                   on stream Y only), resolved by a hand-over, pilots at P = 16 with
+                   reports formed by the testbench from the output symbols as
+                   nsy_fsy forms them: the correction applies within 11 beats of the
+                   fourth pilot after the jump, on a beat with the slip flag, the
+                   slip count rises by one, and the blocks after it are within
+                   0.05 rad
+pilot_noisy        SP-QPSK at P = 16 with one report rotated by π/2 and one by π
+                   (at least four reports apart): no correction, no slip flag
+pilot_resolve      SP-QPSK at P = 64, a fade, then the first report after the fade
+                   resolves the stream with its own quadrant from the beat after the
+                   decision, and the beat carries the slip flag when the quadrant
+                   changed
+pilot_spacing      SP-BPSK jump of π with pilots off (no report, no correction,
+                   until a hand-over corrects it on a flagged beat), P = 4,096 (one
+                   report every 512 beats, corrected after the fourth), and P = 16
+                   with pilots_on clear in nsy_cpe (reports ignored)
+map_boundary       DP-QPSK, a map boundary sets resolved to zero and erases from that
+                   beat, drops reports of earlier beats and the next report resolves
 =================  ====================================================================
+
+The testbench computes the expected beat of every decision from this chapter
+(report of beat b decided with beat b + 10) and the expected quadrant from the
+true phase it applied, not from the unit.
 
 A second testbench in the same folder (target ``test-carrier``) runs nsy_cfe
 and nsy_cpe back to back on SP-QPSK with a carrier offset of 0.03 cycles per
@@ -380,4 +539,7 @@ Checker assertions:
 - Output symbols lie within ±511.
 - The unwrapped phase of symbol 7 of each stream moves by less than π/M
   between consecutive beats unless the slip flag of that stream is set.
+- At the output, Φ = φ[8n + 7] + q·2^14 of each stream moves by less than
+  π/M between consecutive resolved beats unless the later beat carries the
+  slip flag.
 - The erase bits of an output beat are all set while resolved is clear.

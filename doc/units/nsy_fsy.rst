@@ -4,8 +4,10 @@ nsy_fsy
 ``nsy_fsy`` finds the preamble in the symbol stream from ``nsy_cpe``, runs a
 frame flywheel over frames of any length from 1,024 to 262,144 symbols, and
 tags every symbol with its frame number, position and class before passing it
-to ``nsy_llr``. It also reports the preamble's phase ambiguity to ``nsy_cpe``,
-the stream map to ``nsy_eq``, and frame starts to ``nsy_sup``.
+to ``nsy_llr``. It also reports the preamble's phase ambiguity, the pilots and the
+stream-map boundary to ``nsy_cpe``, the stream map to ``nsy_eq``, the
+preamble zone to the slip gate of ``nsy_tr``, and frame starts to
+``nsy_sup``.
 
 The unit is a fixed-latency pipeline of valid-qualified beats. Every register
 advances only when ``cpe_fsy_valid`` is high, so all timing below is counted
@@ -72,6 +74,14 @@ Ports
      - out
      - ``fsy_cpe_timing_t``
      - Frame timing for the final stage of ``nsy_cpe``.
+   * - ``fsy_cpe_ref``
+     - out
+     - ``fsy_cpe_ref_t``
+     - Pilot reports and stream-map boundary to ``nsy_cpe``.
+   * - ``fsy_tr_defer``
+     - out
+     - logic
+     - Preamble zone ahead, the slip gate of ``nsy_tr`` defers a drop.
    * - ``fsy_eq_map``
      - out
      - ``eq_map_t``
@@ -409,8 +419,9 @@ itself to the delayed symbols and hands it over to ``nsy_cpe`` and ``nsy_eq``
 a fixed number of beats later.
 
 A hand-over is made at every detection in search, and at a preamble hit
-decided at step ``s`` when a quadrant is nonzero or when a beat tagged since
-the previous hand-over was faded. ``nsy_cpe`` resolves its streams only on a
+decided at step ``s`` when a quadrant is nonzero, when a beat tagged since
+the previous hand-over was faded, or when a map request that exchanges the
+streams was made in the step of the previous hand-over or since. ``nsy_cpe`` resolves its streams only on a
 hand-over, so one is made even when every quadrant is zero. It reports a
 quadrant per stream (the A candidate's quadrant for its stream, the B quadrant
 for the other stream in DP modes, 0 for stream Y in SP modes and 0 when B is
@@ -480,6 +491,60 @@ Negation saturates, so -(-512) gives 511. Output ``side.erase[i]`` is the OR
 of the erase bits of the two source symbols of lane ``i``, or 0 while the
 quadrant correction is active. All other sideband fields are those of beat
 ``b``, with ``fade`` as defined above.
+
+Map boundary to nsy_cpe
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A map request made at step ``s`` with ``swap`` set in the relative map
+(pattern A seen on stream Y) exchanges the streams from beat
+``s + 6 + L_map`` on, the boundary beat. ``fsy_cpe_ref.map`` is high from the
+edge that accepts input beat ``s + 4 + L_map`` to the edge that accepts beat
+``s + 5 + L_map``, so that ``nsy_cpe`` applies it to the boundary beat. This
+needs ``L_map`` of at least 3. A request without an exchange raises no
+boundary, because each stream keeps its own phase. A new request before the
+boundary of an earlier one replaces it.
+
+Pilot reports
+~~~~~~~~~~~~~
+
+A second PRBS register ``r_y`` runs exactly like ``r`` but is loaded with
+``PRBS_SEED_Y``. The pilot bit of a lane is the register's last stage at the
+time the lane is tagged (the seed's last stage for the pilot of a detection
+beat).
+
+The report of input beat ``b`` is formed with output beat ``b`` and shown on
+``fsy_cpe_ref`` from the edge that accepts input beat ``b + 8`` to the edge
+that accepts beat ``b + 9``. ``pilot`` is set when the tags of ``b`` are not
+tentative, a lane ``i`` of ``b`` is ``CLS_PILOT``, ``fade(b)`` is clear and
+the map correction is not active for output beat ``b``. Otherwise the whole
+report is zero. For stream X, and for stream Y in DP modes, ``present`` is
+set and, with ``(a, c)`` the input symbol of lane ``i`` as received from
+``nsy_cpe`` (before this unit's own correction) and ``σ = +1`` for pilot bit
+0 and -1 for bit 1:
+
+.. code-block:: none
+
+   BPSK:  re = σ·a,        im = σ·c
+   QPSK:  re = σ·(a + c),  im = σ·(c - a)
+
+each saturated to -1,023 to 1,023. Stream Y uses ``r_y``. In SP modes stream
+Y is not present. ``map`` is independent of ``pilot`` and both can be set.
+
+Preamble zone to nsy_tr
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``fsy_tr_defer`` changes on each step. After the edge of step ``s`` it is
+high when the state after the step is ``FSY_LOCK`` or ``FSY_HOLD`` and the
+position ``z = P + 456`` (``z - F`` when that reaches ``F``), with ``P`` the
+position after the step, lies in ``F - 128`` to ``F - 1`` or in 0 to 127.
+456 symbols are the 57 beats by which the beat that ``nsy_tr`` emits in the
+same cycle leads beat ``s``: 49 beats through ``nsy_eq``, ``nsy_cfe`` and
+``nsy_cpe``, 7 in this unit and one register. The zone covers the preamble,
+the verification window and the 11 beats of clean run that the window needs,
+with 3 beats of margin for the repacker fill between the drop and the beat
+that carries ``slip``. The slip gate defers the start of a drop while the
+flag is high, within the bound stated in the ``nsy_tr`` chapter. The zone
+does not include the position steps of steps not yet decided.
 
 DP degenerate equalizer
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -556,6 +621,8 @@ Latency
      - 1
    * - ``fsy_cpe_timing`` lead over the input
      - 2
+   * - Input beat ``b`` to its pilot report
+     - 8 (shown after the edge accepting beat ``b + 8``)
 
 The first 8 beats after reset or a flush produce no output. Events of step
 ``s`` appear after the edge that accepts input beat ``s + 6``.
@@ -602,3 +669,15 @@ and that hand-over pulses last one beat.
      - One map request with ``swap`` set and no delay, applied by the
        testbench ``L_map`` beats after the pulse, and both output streams
        carry the right signs from the first delivered frame on.
+   * - Pilot reports, SP-BPSK, SP-QPSK and DP-QPSK, pilots at spacing 16 and
+       4,096
+     - Every non-tentative pilot lane gives exactly one report, on the beat
+       stated above, with the product the testbench computes from the
+       symbol it sent and its own PRBS for both streams. No report in search,
+       while tentative, on faded beats or with pilots off.
+   * - Map boundary, DP-QPSK with the streams crossed
+     - ``fsy_cpe_ref.map`` is shown with the beat before the boundary beat,
+       and the next preamble hit makes a hand-over.
+   * - Preamble zone
+     - ``fsy_tr_defer`` is high exactly while the position 57 beats ahead
+       lies in the zone, against the testbench's own frame count.

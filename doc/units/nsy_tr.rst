@@ -422,8 +422,22 @@ repacker reaches 24 slots. At 3.6 GBaud with +50 ppm this is one slip in about
 that the nominal rate is above 2 × (1 + 10^-4) samples per symbol at every D
 above 1, taking 4 sps rather than 2 at an exact band edge, so that slips occur
 only at the top rate. When the frame is locked a slip must not start inside
-the preamble. nsy_tr has no frame position yet and does not defer slips, which
-is a known limitation.
+the preamble. nsy_tr has no frame position, so nsy_fsy computes it and raises
+``fsy_tr_defer`` while the beat that nsy_tr emits lies in a zone around the
+preamble (the nsy_fsy chapter gives the zone).
+
+The gate keeps a copy ``fill_c`` of the repacker fill, updated on every beat
+from the gate's survivors of the previous beat exactly as the repacker
+updates ``fill``, so ``full`` equals ``fill_c >= 24``. In the armed branch of
+the gate a drop starts only when ``lo < n`` and not
+(``fsy_tr_defer`` and ``fill_c <= 28``), with ``fsy_tr_defer`` as it is in the
+cycle of the gate's beat. While the flag is high, ``armed`` stays set and the
+drop waits. The fill grows by at most one slot per beat, so a drop that was
+deferred starts at ``fill_c`` of at most 30 and ``fill + m`` stays within 47,
+and the repacker still loses nothing. At 3.6 GBaud and +50 ppm the fill
+grows by one slot in about 1,250 beats, so the 32-beat zone is always left
+before the bound is reached. A faster fill overrides the deferral, and the
+drop then lands in the zone as before.
 
 Long-window frequency and holdover
 ----------------------------------
