@@ -4,7 +4,7 @@ module nsy_cpe
     input  logic            clk,
     input  logic            rst_n,
     input  mode_e           csr_cpe_mode,
-    // pilots_on and pilot_spacing are reserved for pilot-aided correction
+    // pilot_spacing is not used, nsy_fsy places the pilots
     /* verilator lint_off UNUSEDSIGNAL */
     input  cpe_cfg_t        csr_cpe_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -13,11 +13,11 @@ module nsy_cpe
     input  logic            cfe_cpe_valid,
     input  sym_beat_t       cfe_cpe_beat,
     input  fsy_cpe_amb_t    fsy_cpe_amb,
-    // the frame timing is for pilot-aided correction, which is not built yet
+    // the final stage takes pilots from fsy_cpe_ref, not from the frame timing
     /* verilator lint_off UNUSEDSIGNAL */
     input  fsy_cpe_timing_t fsy_cpe_timing,
-    input  fsy_cpe_ref_t    fsy_cpe_ref,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  fsy_cpe_ref_t    fsy_cpe_ref,
     output logic            cpe_fsy_valid,
     output sym_beat_t       cpe_fsy_beat,
     output cpe_eq_phase_t   cpe_eq_phase,
@@ -35,6 +35,10 @@ module nsy_cpe
   localparam int unsigned OUT_AGE = 34;
   localparam int unsigned CAUSAL_AGE = 18;
   localparam int unsigned VV_AGE = 18;
+  localparam int unsigned HISTORY = 16;
+  localparam int unsigned REPORT_AGE = 10;
+  localparam int unsigned WINDOW = 4;
+  localparam int unsigned SUM_PILOT_W = PILOT_W + 2;
 
   logic beat_en;
   logic flush;
@@ -85,6 +89,38 @@ module nsy_cpe
   logic [STREAMS-1:0][1:0] handover_quadrant;
   logic [1:0] quadrant_next[STREAMS];
   logic resolved_next;
+  logic [STREAMS-1:0][1:0] quadrant_history_q[HISTORY];
+  logic anchored_q;
+  logic anchored_next;
+  logic [3:0] since_q;
+  logic [3:0] since_next;
+  logic map_now;
+  logic clear_windows;
+  logic decision_apply;
+  logic [1:0] decision_rotation[STREAMS];
+  logic turned;
+  logic slip_next;
+  fsy_cpe_ref_t ref_q;
+  fsy_cpe_ref_t ref_now;
+  logic report_take;
+  logic report_a_q;
+  logic report_single_a_q;
+  pilot_prod_t [STREAMS-1:0] report_prod_a_q;
+  logic [STREAMS-1:0][1:0] report_turn_a_q;
+  logic signed [PILOT_W-1:0] window_re_q[STREAMS][WINDOW-1];
+  logic signed [PILOT_W-1:0] window_im_q[STREAMS][WINDOW-1];
+  logic [2:0] window_count_q;
+  logic decision_valid_q;
+  logic decision_single_q;
+  logic [1:0] sector_last_q[STREAMS];
+  logic [1:0] sector_now[STREAMS];
+  logic [STREAMS-1:0] confirmed;
+  logic signed [SUM_PILOT_W-1:0] decision_re_q[STREAMS];
+  logic signed [SUM_PILOT_W-1:0] decision_im_q[STREAMS];
+  // observed by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PHASE_W-1:0] phase_last_q[31:33][STREAMS];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic out_step;
   logic eq_valid_q;
   logic [STREAMS-1:0][PHASE_W-1:0] eq_phase_q;
@@ -97,6 +133,47 @@ module nsy_cpe
   function automatic cplx_t rotate_quadrant(input cplx_t value, input logic [1:0] quadrant);
     cplx_t result;
     case (quadrant)
+      2'd0: result = value;
+      2'd1: begin
+        result.re = value.im;
+        result.im = -value.re;
+      end
+      2'd2: begin
+        result.re = -value.re;
+        result.im = -value.im;
+      end
+      default: begin
+        result.re = -value.im;
+        result.im = value.re;
+      end
+    endcase
+    return result;
+  endfunction
+
+  // quadrant of a summed pilot product, ties stay in quadrant 0
+  function automatic logic [1:0] sector(input logic signed [SUM_PILOT_W-1:0] value_re,
+                                        input logic signed [SUM_PILOT_W-1:0] value_im,
+                                        input logic qpsk);
+    logic [SUM_PILOT_W:0] abs_re;
+    logic [SUM_PILOT_W:0] abs_im;
+    abs_re = value_re[SUM_PILOT_W-1] ? (SUM_PILOT_W + 1)'(-value_re) : (SUM_PILOT_W + 1)'(value_re);
+    abs_im = value_im[SUM_PILOT_W-1] ? (SUM_PILOT_W + 1)'(-value_im) : (SUM_PILOT_W + 1)'(value_im);
+    if (!qpsk) begin
+      return value_re[SUM_PILOT_W-1] ? 2'd2 : 2'd0;
+    end else if (!value_im[SUM_PILOT_W-1] && (abs_im > abs_re)) begin
+      return 2'd1;
+    end else if (value_re[SUM_PILOT_W-1] && (abs_re > abs_im)) begin
+      return 2'd2;
+    end else if (value_im[SUM_PILOT_W-1] && (abs_im > abs_re)) begin
+      return 2'd3;
+    end
+    return 2'd0;
+  endfunction
+
+  function automatic pilot_prod_t turn_product(input pilot_prod_t value, input logic [1:0] turn);
+    pilot_prod_t result;
+    result = value;
+    case (turn)
       2'd0: result = value;
       2'd1: begin
         result.re = value.im;
@@ -280,6 +357,10 @@ module nsy_cpe
   always_ff @(posedge clk) begin
     if (beat_en) begin
       side_q[31]   <= beat_a30.side;
+      phase_last_q[31][0] <= unwrap_phase[SYM_PER_BEAT-1];
+      phase_last_q[31][1] <= unwrap_phase[LANES-1];
+      phase_last_q[32] <= phase_last_q[31];
+      phase_last_q[33] <= phase_last_q[32];
       side_q[32]   <= side_q[31];
       side_q[33]   <= side_q[32];
       slip_q[32]   <= unwrap_slip[0] || (mode_dp && unwrap_slip[1]);
@@ -305,20 +386,74 @@ module nsy_cpe
     end
   end
 
+  // pilot reports, read with the previous output beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_q <= '0;
+    end else if (flush) begin
+      ref_q <= '0;
+    end else if (cpe_fsy_valid) begin
+      ref_q <= fsy_cpe_ref;
+    end
+  end
+
+  assign ref_now = cpe_fsy_valid ? fsy_cpe_ref : ref_q;
+  assign map_now = ref_now.map;
+
+  // pilot decision of the window or single report registered two beats back
+  // a window acts only when two evaluations in a row agree on a nonzero sector
+  always_comb begin
+    for (int unsigned stream = 0; stream < STREAMS; stream++) begin
+      sector_now[stream] = sector(decision_re_q[stream], decision_im_q[stream], mode_qpsk);
+      confirmed[stream] = (sector_now[stream] != 2'd0) &&
+          (sector_now[stream] == sector_last_q[stream]);
+      decision_rotation[stream] = (decision_single_q || confirmed[stream]) ?
+          sector_now[stream] : 2'd0;
+    end
+  end
+
+  assign turned = |confirmed;
+  assign decision_apply = decision_valid_q && (decision_single_q || turned);
+
+  // ordered updates of the final stage for the beat being formed
   always_comb begin
     for (int unsigned stream = 0; stream < STREAMS; stream++) begin
       quadrant_next[stream] = quadrant_q[stream];
     end
     resolved_next = resolved_q;
+    anchored_next = anchored_q;
+    clear_windows = 1'b0;
     if (side_q[33].fade) begin
       resolved_next = 1'b0;
+      clear_windows = 1'b1;
     end else if (handover && !handover_skip) begin
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin
-        quadrant_next[stream] = quadrant_q[stream] + handover_quadrant[stream];
+        quadrant_next[stream] = quadrant_history_q[HISTORY-1][stream] + handover_quadrant[stream];
       end
       resolved_next = 1'b1;
+      clear_windows = 1'b1;
+    end else if (map_now) begin
+      resolved_next = 1'b0;
+      anchored_next = 1'b0;
+      clear_windows = 1'b1;
+    end else if (decision_apply) begin
+      for (int unsigned stream = 0; stream < STREAMS; stream++) begin
+        quadrant_next[stream] = quadrant_q[stream] + decision_rotation[stream];
+      end
+      resolved_next = 1'b1;
+      clear_windows = 1'b1;
     end
+    if (resolved_next) anchored_next = 1'b1;
+    since_next = (side_q[33].fade || (map_now && !(handover && !handover_skip))) ? 4'd0 :
+        ((since_q == 4'(REPORT_AGE)) ? since_q : since_q + 4'd1);
+    slip_next = slip_q[33] ||
+        (anchored_q && ((quadrant_next[0] != quadrant_q[0]) || (quadrant_next[1] != quadrant_q[1])));
   end
+
+  // report taken with this beat, belongs to the beat formed REPORT_AGE beats back
+  assign report_take = csr_cpe_cfg.pilots_on && ref_now.pilot && !side_q[33].fade &&
+      (since_next == 4'(REPORT_AGE)) && ref_now.prod[0].present &&
+      (!mode_dp || ref_now.prod[1].present);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,29 +461,132 @@ module nsy_cpe
         quadrant_q[stream] <= '0;
       end
       resolved_q <= 1'b0;
+      anchored_q <= 1'b0;
+      since_q <= '0;
       pending_q <= 1'b0;
       pending_skip_q <= 1'b0;
       pending_quadrant_q <= '0;
+      for (int unsigned age = 0; age < HISTORY; age++) quadrant_history_q[age] <= '0;
     end else if (flush) begin
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin
         quadrant_q[stream] <= '0;
       end
       resolved_q <= 1'b0;
+      anchored_q <= 1'b0;
+      since_q <= '0;
       pending_q <= 1'b0;
       pending_skip_q <= 1'b0;
       pending_quadrant_q <= '0;
+      for (int unsigned age = 0; age < HISTORY; age++) quadrant_history_q[age] <= '0;
     end else if (out_step) begin
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin
         quadrant_q[stream] <= quadrant_next[stream];
       end
       resolved_q <= resolved_next;
+      anchored_q <= anchored_next;
+      since_q <= since_next;
       pending_q <= handover && handover_skip && !side_q[33].fade;
       pending_skip_q <= 1'b0;
       pending_quadrant_q <= handover_quadrant;
+      quadrant_history_q[0] <= {quadrant_next[1], quadrant_next[0]};
+      for (int unsigned age = 1; age < HISTORY; age++) begin
+        quadrant_history_q[age] <= quadrant_history_q[age-1];
+      end
     end else if (amb_rise) begin
       pending_q <= 1'b1;
       pending_skip_q <= !cpe_fsy_valid;
       pending_quadrant_q <= fsy_cpe_amb.quadrant;
+    end
+  end
+
+  // pilot stage a, the report with its rotation since the reported beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_a_q <= 1'b0;
+      report_single_a_q <= 1'b0;
+      report_prod_a_q <= '0;
+      report_turn_a_q <= '0;
+    end else if (flush) begin
+      report_a_q <= 1'b0;
+      report_single_a_q <= 1'b0;
+      report_prod_a_q <= '0;
+      report_turn_a_q <= '0;
+    end else if (out_step) begin
+      report_a_q <= report_take;
+      report_single_a_q <= !resolved_next;
+      report_prod_a_q <= ref_now.prod;
+      for (int unsigned stream = 0; stream < STREAMS; stream++) begin
+        report_turn_a_q[stream] <= quadrant_next[stream] -
+            quadrant_history_q[REPORT_AGE-1][stream];
+      end
+    end
+  end
+
+  // pilot stage b, window of four products or a single one while unresolved
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_count_q <= '0;
+      decision_valid_q <= 1'b0;
+      decision_single_q <= 1'b0;
+      for (int unsigned stream = 0; stream < STREAMS; stream++) begin
+        sector_last_q[stream] <= 2'd0;
+        decision_re_q[stream] <= '0;
+        decision_im_q[stream] <= '0;
+        for (int unsigned entry = 0; entry < WINDOW - 1; entry++) begin
+          window_re_q[stream][entry] <= '0;
+          window_im_q[stream][entry] <= '0;
+        end
+      end
+    end else if (flush) begin
+      window_count_q <= '0;
+      decision_valid_q <= 1'b0;
+      decision_single_q <= 1'b0;
+      for (int unsigned stream = 0; stream < STREAMS; stream++) begin
+        sector_last_q[stream] <= 2'd0;
+        decision_re_q[stream] <= '0;
+        decision_im_q[stream] <= '0;
+        for (int unsigned entry = 0; entry < WINDOW - 1; entry++) begin
+          window_re_q[stream][entry] <= '0;
+          window_im_q[stream][entry] <= '0;
+        end
+      end
+    end else if (out_step) begin
+      decision_valid_q <= 1'b0;
+      for (int unsigned stream = 0; stream < STREAMS; stream++) begin
+        if (clear_windows) begin
+          sector_last_q[stream] <= 2'd0;
+        end else if (decision_valid_q && !decision_single_q) begin
+          sector_last_q[stream] <= sector_now[stream];
+        end
+      end
+      if (clear_windows) begin
+        window_count_q <= '0;
+      end else if (report_a_q) begin
+        for (int unsigned stream = 0; stream < STREAMS; stream++) begin
+          pilot_prod_t turned_prod;
+          turned_prod = turn_product(report_prod_a_q[stream], report_turn_a_q[stream]);
+          decision_re_q[stream] <= report_single_a_q ? SUM_PILOT_W'(turned_prod.re) :
+              SUM_PILOT_W'(window_re_q[stream][0]) + SUM_PILOT_W'(window_re_q[stream][1]) +
+              SUM_PILOT_W'(window_re_q[stream][2]) + SUM_PILOT_W'(turned_prod.re);
+          decision_im_q[stream] <= report_single_a_q ? SUM_PILOT_W'(turned_prod.im) :
+              SUM_PILOT_W'(window_im_q[stream][0]) + SUM_PILOT_W'(window_im_q[stream][1]) +
+              SUM_PILOT_W'(window_im_q[stream][2]) + SUM_PILOT_W'(turned_prod.im);
+          window_re_q[stream][0] <= window_re_q[stream][1];
+          window_re_q[stream][1] <= window_re_q[stream][2];
+          window_re_q[stream][2] <= turned_prod.re;
+          window_im_q[stream][0] <= window_im_q[stream][1];
+          window_im_q[stream][1] <= window_im_q[stream][2];
+          window_im_q[stream][2] <= turned_prod.im;
+        end
+        if (report_single_a_q) begin
+          decision_valid_q  <= 1'b1;
+          decision_single_q <= 1'b1;
+        end else begin
+          decision_valid_q  <= (window_count_q >= 3'(WINDOW - 1));
+          decision_single_q <= 1'b0;
+          if (window_count_q != 3'(WINDOW)) window_count_q <= window_count_q + 3'd1;
+        end
+      end
     end
   end
 
@@ -375,9 +613,9 @@ module nsy_cpe
       cpe_fsy_valid <= out_step;
       if (out_step) begin
         cpe_sup_sts.vv_mag <= vv_q[33];
-        cpe_sup_sts.slip <= slip_q[33];
+        cpe_sup_sts.slip <= slip_next;
         cpe_sup_sts.resolved <= resolved_next;
-        cpe_sup_sts.slip_count <= cpe_sup_sts.slip_count + 16'(slip_q[33]);
+        cpe_sup_sts.slip_count <= cpe_sup_sts.slip_count + 16'(slip_next);
       end
     end
   end

@@ -292,11 +292,12 @@ is 2 if vr < 0 and 0 otherwise. A sector d means that the stream is rotated
 by d·π/2 too little, and the decision adds d to q.
 
 State. Besides q and resolved, the final stage holds per stream a window of
-at most four compensated products, a flag anchored (the stream has been
-resolved since the last flush or map boundary), a decision d per stream
-with a valid bit, the count since of beats since the last barrier
-(saturating at 10), and the rotations used for the last 16 output beats. All
-of these are zero after reset and flush.
+at most four compensated products and the sector e of its last evaluation, a
+flag anchored (set while the unit has been resolved since the last flush or
+map boundary), a decision d per stream with a valid bit, the count since of
+beats since the last barrier (saturating at 10), and the rotations used for
+the last 16 output beats. All of these are zero after reset and flush, and
+clearing the windows also sets e to zero.
 
 Every output beat n is formed in this order, after the fade and hand-over
 rules above:
@@ -314,24 +315,28 @@ min(since + 1, 10). The slip flag of beat n is set when anchored was set before 
 stream, or when the unwrap flags the beat (see Unwrapping). anchored is then
 set if resolved is set.
 
-A report taken with beat n is then used when ``pilots_on`` is set, beat n is
-not faded, since = 10 after the steps above, and the report carries a pilot
-for stream X (and for stream Y in DP modes). Its product of stream s is
-compensated for rotations applied since the reported beat,
-p' = p · j^-(q[s] - q_(n-10)[s]), where q_(n-10) is the rotation used for beat
-n - 10.
+A report taken with beat n is used when ``pilots_on`` is set, beat n is
+not faded, since = 10 after the steps of beat n, and the report carries a
+pilot for stream X (and for stream Y in DP modes). Its product of stream s is
+compensated for the rotations applied since the reported beat,
+p' = p · j^-(q[s] - q_(n-10)[s]), where q is the rotation of beat n and
+q_(n-10) the rotation used for beat n - 10. The report is then held for one
+beat and dropped if beat n + 1 clears the windows (steps 1 to 4). Otherwise,
+with resolved as it was for beat n:
 
-- While resolved is clear, d[s] = sector(p'[s]) for every stream and the
-  decision is made valid. It applies to beat n + 1, which resolves the
-  stream even when d is zero.
-- While resolved is set, p' is appended to the window of each stream, and
+- While resolved was clear, d[s] = sector(p'[s]) for every stream and the
+  decision is made valid. It applies to beat n + 2, which resolves the
+  streams even when d is zero.
+- While resolved was set, p' is appended to the window of each stream, and
   the oldest entry is dropped when the window already holds four. When the
-  window holds four entries, d[s] = sector(sum of the window), and the
-  decision is made valid when d is nonzero in either stream. It applies to
-  beat n + 1.
+  window holds four entries it is evaluated: the new sector is
+  e'[s] = sector(sum of the window). A stream whose e'[s] is nonzero and equal
+  to the e[s] of the previous evaluation is confirmed. The decision is made
+  valid when a stream is confirmed, with d[s] = e'[s] for confirmed streams
+  and 0 for the others, and it applies to beat n + 2. Then e = e'.
 
-A decision is discarded when beat n + 1 is faded or takes a hand-over or a
-map boundary. The correcting beat n + 1 carries the slip flag when the
+A decision is discarded when beat n + 2 is faded or takes a hand-over or a
+map boundary. The correcting beat n + 2 carries the slip flag when the
 stream was anchored and counts in ``slip_count``. No beat is erased by a pilot
 correction. The symbols between a slip and its correction keep the wrong
 rotation, and the symbols from a fade or a map boundary to the next
@@ -342,13 +347,16 @@ dropped (since < 10), and so is any report in the first 10 beats after a
 flush. Reports of beats before a hand-over or a pilot correction are kept and
 compensated, because the reported symbols carry a known rotation.
 
-Correction delay. The report of beat b is decided with beat b + 10 and the
-correction applies to beat b + 11. Without noise a phase jump of π (BPSK)
-or of π/2 or π (QPSK) after a resolved interval moves the sum of four
-reports out of sector 0 with the third report after the jump, so the
-correction applies at most 11 beats after the third pilot. A π/2 jump gives
-a tie (sector 0) after two reports. With noise the fourth report decides
-when the third does not.
+Correction delay. The report of beat b is taken with beat b + 10, evaluated
+with beat b + 11, and its correction applies to beat b + 12. Without noise a
+phase jump of π (BPSK) or of π/2 or π (QPSK) after a resolved interval moves
+the sum of four reports out of sector 0 with the third report after the
+jump and keeps it in the same sector with the fourth, so the correction
+applies with the fourth pilot after the jump at the latest, 12 beats after
+its beat. The second report gives a tie (a sum near zero for π, on the
+diagonal for π/2) whose sector is left to noise, and confirmation keeps that
+sector from acting alone. One wrong pilot among four leaves the sum in
+sector 0 for every jump size.
 
 Pilot spacing. At P = 16 a report arrives every second beat (every beat
 after a slip drop of nsy_tr) and four pilots span 48 symbols. At P = 4,096 a
@@ -440,15 +448,16 @@ input beat n to output beat n       34 beats (emitted after beat n+34 is accepte
 causal estimate of beat n           18 beats (after beat n+18 is accepted)
 unwrap recurrence                   1 beat
 hand-over pulse to output           second beat emitted in or after the first pulse cycle
-pilot report of beat b              decided with beat b + 10, applied to beat b + 11
+pilot report of beat b              taken with beat b + 10, applied to beat b + 12
 map boundary read with beat n - 1   applied to beat n
 ==================================  ==============================================
 
 The window of symbol m reaches at most 63 symbols ahead, and the symbols wait
 9 beats behind the prefix sums, so the latency does not depend on N. Besides the
 unwrap recurrence, the pilot reports close a loop through nsy_fsy of 11
-beats, from output beat b to the correction on beat b + 11. It has no gain.
-The reports are compensated for every rotation applied within those 11 beats,
+beats, from output beat b to the correction on beat b + 12, 12 beats in all.
+It has no gain. The reports are compensated for every rotation applied within
+those beats,
 so the latency causes no double correction. Each pipeline stage
 holds at most one 16x16 multiply or two adder levels up to 23 bits. The CORDIC
 runs two iterations per stage, and there are 16 CORDICs for the centred
@@ -502,18 +511,19 @@ causal             DP-QPSK at 0.3 and -0.6 rad: first estimate after 19 beats, o
                    beat, within 0.05 rad of the true phase modulo π/2
 flush              a flush returns the status and resolved to zero
 pilot_jump         SP-BPSK (jump of π), SP-QPSK (jumps of π/2 and π) and DP-QPSK (π/2
-                   on stream Y only), resolved by a hand-over, pilots at P = 16 with
+                   on stream Y only), resolved by the first report, pilots at P = 16 with
                    reports formed by the testbench from the output symbols as
-                   nsy_fsy forms them: the correction applies within 11 beats of the
-                   fourth pilot after the jump, on a beat with the slip flag, the
-                   slip count rises by one, and the blocks after it are within
-                   0.05 rad
-pilot_noisy        SP-QPSK at P = 16 with one report rotated by π/2 and one by π
-                   (at least four reports apart): no correction, no slip flag
-pilot_resolve      SP-QPSK at P = 64, a fade, then the first report after the fade
-                   resolves the stream with its own quadrant from the beat after the
-                   decision, and the beat carries the slip flag when the quadrant
-                   changed
+                   nsy_fsy forms them: the correction applies 12 beats after the beat
+                   of the third or of the fourth pilot after the jump, on a beat with
+                   the slip flag, the slip count rises by one, and the blocks after it
+                   are within 0.05 rad
+pilot_noisy        SP-QPSK at P = 16 with one report rotated by π/2 and one by π, and
+                   SP-BPSK with two reports rotated by π (five reports apart): no
+                   correction, no slip flag
+pilot_resolve      SP-QPSK at P = 64, a fade, a jump of π/2 inside the fade, then the
+                   first report after the fade resolves the stream with its own
+                   quadrant 12 beats after the pilot, erased until then, and the
+                   resolving beat carries the slip flag
 pilot_spacing      SP-BPSK jump of π with pilots off (no report, no correction,
                    until a hand-over corrects it on a flagged beat), P = 4,096 (one
                    report every 512 beats, corrected after the fourth), and P = 16
@@ -523,7 +533,7 @@ map_boundary       DP-QPSK, a map boundary sets resolved to zero and erases from
 =================  ====================================================================
 
 The testbench computes the expected beat of every decision from this chapter
-(report of beat b decided with beat b + 10) and the expected quadrant from the
+(report of beat b applied to beat b + 12) and the expected quadrant from the
 true phase it applied, not from the unit.
 
 A second testbench in the same folder (target ``test-carrier``) runs nsy_cfe

@@ -11,7 +11,12 @@ module nsy_cpe_chk
     input logic      [        5:0] count_q,
     input logic                    mode_qpsk,
     input logic      [PHASE_W-1:0] unwrap_last  [STREAMS],
-    input logic      [STREAMS-1:0] unwrap_slip
+    input logic      [STREAMS-1:0] unwrap_slip,
+    input logic                    out_step,
+    input logic                    resolved_next,
+    input logic      [        1:0] quadrant_next[STREAMS],
+    input logic      [PHASE_W-1:0] phase_last   [STREAMS],
+    input logic                    slip_next
 );
 
   localparam int signed SYM_MAX = 2 ** (SYM_W - 1) - 1;
@@ -63,6 +68,37 @@ module nsy_cpe_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (beat_en && count_q > LAST_AGE && have_previous_q) |-> (move_ok[1] || unwrap_slip[1]));
 
+  // output phase with the quadrant, resolved beat to resolved beat
+  logic out_previous_q;
+  logic [PHASE_W-1:0] out_phase_q[STREAMS];
+  logic [PHASE_W-1:0] out_phase[STREAMS];
+  logic [STREAMS-1:0] out_move_ok;
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      logic signed [PHASE_W-1:0] move;
+      out_phase[stream] = phase_last[stream] + {quadrant_next[stream], 14'd0};
+      move = $signed(out_phase[stream] - out_phase_q[stream]);
+      if (mode_qpsk) out_move_ok[stream] = (move < 16'sd8192) && (move > -16'sd8192);
+      else out_move_ok[stream] = (move < 16'sd16384) && (move > -16'sd16384);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_previous_q <= 1'b0;
+      for (int stream = 0; stream < STREAMS; stream++) out_phase_q[stream] <= '0;
+    end else if (sup_cpe_ctl.flush) begin
+      out_previous_q <= 1'b0;
+    end else if (out_step) begin
+      out_previous_q <= resolved_next;
+      for (int stream = 0; stream < STREAMS; stream++) out_phase_q[stream] <= out_phase[stream];
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_step && out_previous_q && resolved_next) |-> (&out_move_ok || slip_next));
+
   // output only after an accepted beat
   assert property (@(posedge clk) disable iff (!rst_n) cpe_fsy_valid |-> $past(beat_en));
 
@@ -85,5 +121,10 @@ bind nsy_cpe nsy_cpe_chk u_nsy_cpe_chk (
     .count_q      (count_q),
     .mode_qpsk    (mode_qpsk),
     .unwrap_last  (unwrap_last),
-    .unwrap_slip  (unwrap_slip)
+    .unwrap_slip  (unwrap_slip),
+    .out_step     (out_step),
+    .resolved_next(resolved_next),
+    .quadrant_next(quadrant_next),
+    .phase_last   (phase_last_q[33]),
+    .slip_next    (slip_next)
 );

@@ -16,6 +16,7 @@ module tb_nsy_cpe;
   sym_beat_t in_beat;
   fsy_cpe_amb_t amb;
   fsy_cpe_timing_t timing;
+  fsy_cpe_ref_t ref_in;
   logic out_valid;
   sym_beat_t out_beat;
   cpe_eq_phase_t eq_phase;
@@ -32,6 +33,7 @@ module tb_nsy_cpe;
       .cfe_cpe_beat  (in_beat),
       .fsy_cpe_amb   (amb),
       .fsy_cpe_timing(timing),
+      .fsy_cpe_ref   (ref_in),
       .cpe_fsy_valid (out_valid),
       .cpe_fsy_beat  (out_beat),
       .cpe_eq_phase  (eq_phase),
@@ -73,6 +75,19 @@ module tb_nsy_cpe;
   logic [STREAMS-1:0][1:0] pulse_quadrant;
   longint pulse_cycle;
   bit pulse_in_gap;
+  int pulse_beat2;
+  logic [STREAMS-1:0][1:0] pulse_quadrant2;
+  real step_gain[STREAMS];
+  int fade_last;
+  bit pilots_tb;
+  int pilot_spacing_tb;
+  int pilot_first;
+  int noisy_beat[2];
+  int noisy_turn[2];
+  int map_beat;
+  int swap_beat;
+  int ref_seen;
+  bit ref_update_pending;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -165,11 +180,29 @@ module tb_nsy_cpe;
     phase_freq = 0.0;
     phase_step = 0.0;
     step_symbol = 1 << 30;
+    pulse_beat2 = -1;
+    pulse_quadrant2 = '0;
+    step_gain[0] = 1.0;
+    step_gain[1] = 1.0;
+    fade_last = -1;
+    pilots_tb = 1'b0;
+    pilot_spacing_tb = 16;
+    pilot_first = 5;
+    noisy_beat[0] = -1;
+    noisy_beat[1] = -1;
+    noisy_turn[0] = 0;
+    noisy_turn[1] = 0;
+    map_beat = -1;
+    swap_beat = 1 << 30;
+    ref_seen = 0;
+    ref_update_pending = 1'b0;
+    ref_in = '0;
+    cfg.pilots_on = 1'b0;
   endtask
 
   function automatic real phase_of(input int stream, input int symbol);
     return phase_start[stream] + TWO_PI * phase_freq * real'(symbol)
-        + ((symbol >= step_symbol) ? phase_step : 0.0);
+        + ((symbol >= step_symbol) ? phase_step * step_gain[stream] : 0.0);
   endfunction
 
   task automatic present(input sym_beat_t value, input int beat);
@@ -187,6 +220,10 @@ module tb_nsy_cpe;
     in_valid  = 1'b1;
     in_beat   = value;
     amb.valid = 1'b0;
+    if (beat == pulse_beat2) begin
+      amb.valid = 1'b1;
+      amb.quadrant = pulse_quadrant2;
+    end
     if (beat == pulse_beat && pulse_cycle < 0) begin
       amb.valid = 1'b1;
       amb.quadrant = pulse_quadrant;
@@ -211,11 +248,14 @@ module tb_nsy_cpe;
             if (use_qpsk) begin
               data_re[stream][symbol] = (next_random() & 1) ? 1.0 : -1.0;
               data_im[stream][symbol] = (next_random() & 1) ? 1.0 : -1.0;
+              // pilots sit on the diagonal
+              if (is_pilot(symbol)) data_im[stream][symbol] = data_re[stream][symbol];
             end else begin
               data_re[stream][symbol] = (next_random() & 1) ? $sqrt(2.0) : -$sqrt(2.0);
               data_im[stream][symbol] = 0.0;
             end
-            phase = phase_of(stream, symbol);
+            // an exchanged map carries the other stream's phase from swap_beat on
+            phase = phase_of((beat >= swap_beat) ? 1 - stream : stream, symbol);
             true_phase[stream][symbol] = phase;
             rot_re = AMPLITUDE / $sqrt(2.0) *
                 (data_re[stream][symbol] * $cos(phase) - data_im[stream][symbol] * $sin(phase));
@@ -234,7 +274,7 @@ module tb_nsy_cpe;
         fade.active = 1'b1;
         fade.onset  = 16'(beat);
         fade.ended  = 1'b1;
-        fade.finish = 16'(beat + 1);
+        fade.finish = 16'((fade_last >= fade_beat) ? fade_last + 1 : beat + 1);
       end
       present(value, beat);
     end
@@ -243,6 +283,101 @@ module tb_nsy_cpe;
     amb.valid = 1'b0;
     repeat (4) @(negedge clk);
   endtask
+
+  function automatic bit is_pilot(input int symbol);
+    return pilots_tb && symbol >= pilot_first && ((symbol - pilot_first) % pilot_spacing_tb) == 0;
+  endfunction
+
+  function automatic bit beat_faded(input int beat);
+    return beat == fade_beat || (beat > fade_beat && beat <= fade_last);
+  endfunction
+
+  function automatic logic signed [PILOT_W-1:0] saturate_pilot(input int value);
+    if (value > 1023) return 11'sd1023;
+    if (value < -1023) return -11'sd1023;
+    return PILOT_W'(value);
+  endfunction
+
+  // report of output beat b as nsy_fsy forms it, from the symbol seen and the sent pilot
+  function automatic fsy_cpe_ref_t make_report(input int beat);
+    fsy_cpe_ref_t report;
+    report = '0;
+    if (beat < 0 || beat_faded(beat)) return report;
+    for (int lane = 0; lane < SYM_PER_BEAT; lane++) begin
+      int symbol;
+      symbol = beat * SYM_PER_BEAT + lane;
+      if (is_pilot(symbol)) begin
+        report.pilot = 1'b1;
+        for (int stream = 0; stream < STREAMS; stream++) begin
+          if (stream == 0 || mode == MODE_DP_QPSK || mode == MODE_DP_BPSK) begin
+            cplx_t point;
+            int sign;
+            int value_re;
+            int value_im;
+            point = (stream == 0) ? seen_beat[beat].x[lane] : seen_beat[beat].y[lane];
+            sign = (data_re[stream][symbol] > 0.0) ? 1 : -1;
+            if (use_qpsk) begin
+              value_re = sign * (int'(point.re) + int'(point.im));
+              value_im = sign * (int'(point.im) - int'(point.re));
+            end else begin
+              value_re = sign * int'(point.re);
+              value_im = sign * int'(point.im);
+            end
+            // a wrong pilot, turned by noisy_turn quarter turns
+            for (int index = 0; index < 2; index++) begin
+              if (beat == noisy_beat[index]) begin
+                for (int turn = 0; turn < noisy_turn[index]; turn++) begin
+                  int keep;
+                  keep = value_re;
+                  value_re = -value_im;
+                  value_im = keep;
+                end
+              end
+            end
+            report.prod[stream].present = 1'b1;
+            report.prod[stream].re = saturate_pilot(value_re);
+            report.prod[stream].im = saturate_pilot(value_im);
+          end
+        end
+      end
+    end
+    return report;
+  endfunction
+
+  // nsy_fsy side: after accepting beat j it shows the report of beat j - 8
+  always @(negedge clk) begin
+    if (rst_n && !ctl.flush) begin
+      if (ref_update_pending) begin
+        ref_in = make_report(ref_seen - 1 - 8);
+        ref_in.map = (map_beat >= 0) && (ref_seen - 1 == map_beat - 2);
+        ref_update_pending = 1'b0;
+      end
+      if (out_valid) begin
+        ref_seen++;
+        ref_update_pending = 1'b1;
+      end
+    end
+  end
+
+  // beats of the pilots at or after a symbol
+  function automatic int pilot_beat_after(input int symbol, input int index);
+    int first;
+    first = (symbol <= pilot_first) ? pilot_first :
+        pilot_first + ((symbol - pilot_first + pilot_spacing_tb - 1) / pilot_spacing_tb) * pilot_spacing_tb;
+    return (first + index * pilot_spacing_tb) / SYM_PER_BEAT;
+  endfunction
+
+  function automatic int first_slip_from(input int beat);
+    for (int index = beat; index < out_count; index++) if (seen_slip[index]) return index;
+    return -1;
+  endfunction
+
+  function automatic int slips_from(input int beat);
+    int count;
+    count = 0;
+    for (int index = beat; index < out_count; index++) if (seen_slip[index]) count++;
+    return count;
+  endfunction
 
   // residual rotation of an output symbol against the sent data, in radians
   function automatic real residual(input int stream, input int symbol);
@@ -556,6 +691,232 @@ module tb_nsy_cpe;
       end
       $display("causal: worst error %f rad", worst);
       check(worst < 0.05, "causal estimate within 0.05 rad");
+    end
+
+    // pilot_jump: a jump by a multiple of 2pi/M while tracking, corrected from four pilots
+    for (int jump_case = 0; jump_case < 4; jump_case++) begin
+      int  step_beat;
+      int  hit;
+      real jump;
+      int  third;
+      int  fourth;
+      int  corrected;
+      do_flush();
+      cfg.pilots_on = 1'b1;
+      pilots_tb = 1'b1;
+      pilot_spacing_tb = 16;
+      sigma = 20.0;
+      phase_start[0] = 0.9;
+      phase_start[1] = -2.2;
+      case (jump_case)
+        0: begin
+          mode = MODE_SP_BPSK;
+          use_qpsk = 1'b0;
+          jump = TWO_PI / 2.0;
+          hit = 0;
+        end
+        1: begin
+          mode = MODE_SP_QPSK;
+          use_qpsk = 1'b1;
+          jump = TWO_PI / 4.0;
+          hit = 0;
+        end
+        2: begin
+          mode = MODE_SP_QPSK;
+          use_qpsk = 1'b1;
+          jump = TWO_PI / 2.0;
+          hit = 0;
+        end
+        default: begin
+          mode = MODE_DP_QPSK;
+          use_qpsk = 1'b1;
+          jump = TWO_PI / 4.0;
+          hit = 1;
+          step_gain[0] = 0.0;
+        end
+      endcase
+      step_beat = 400;
+      step_symbol = step_beat * SYM_PER_BEAT + 3;
+      phase_step = jump;
+      run_stream(700);
+      third = pilot_beat_after(step_symbol, 2);
+      fourth = pilot_beat_after(step_symbol, 3);
+      corrected = first_slip_from(0);
+      $display("pilot_jump %0d: corrected on beat %0d, third pilot in beat %0d, fourth in %0d",
+               jump_case, corrected, third, fourth);
+      check(seen_resolved[12] && !seen_resolved[11],
+            $sformatf("pilot_jump %0d first report resolves beat 12", jump_case));
+      check(corrected == third + 12 || corrected == fourth + 12,
+            $sformatf("pilot_jump %0d corrected with the third or fourth pilot", jump_case));
+      check(sts.slip_count == 1, $sformatf("pilot_jump %0d one slip counted", jump_case));
+      check(worst_block(hit, 16, step_beat, 0.0) < 0.05,
+            $sformatf("pilot_jump %0d right before the jump", jump_case));
+      check(worst_block(hit, step_beat + 1, corrected, jump) < 0.1,
+            $sformatf("pilot_jump %0d turned by the jump until the correction", jump_case));
+      check(worst_block(hit, corrected, out_count, 0.0) < 0.05,
+            $sformatf("pilot_jump %0d right after the correction", jump_case));
+      if (hit == 1) begin
+        check(worst_block(0, 16, out_count, 0.0) < 0.05, "pilot_jump stream X untouched");
+      end
+    end
+
+    // pilot_noisy: single wrong pilots never turn a resolved interval
+    for (int noisy_case = 0; noisy_case < 2; noisy_case++) begin
+      do_flush();
+      mode = (noisy_case == 0) ? MODE_SP_QPSK : MODE_SP_BPSK;
+      use_qpsk = (noisy_case == 0);
+      cfg.pilots_on = 1'b1;
+      pilots_tb = 1'b1;
+      pilot_spacing_tb = 16;
+      sigma = 20.0;
+      phase_start[0] = 0.7;
+      noisy_beat[0] = pilot_beat_after(200 * SYM_PER_BEAT, 0);
+      noisy_turn[0] = (noisy_case == 0) ? 1 : 2;
+      noisy_beat[1] = pilot_beat_after(200 * SYM_PER_BEAT, 5);
+      noisy_turn[1] = 2;
+      run_stream(500);
+      check(sts.slip_count == 0, $sformatf("pilot_noisy %0d no slip", noisy_case));
+      check(worst_block(0, 16, out_count, 0.0) < 0.05,
+            $sformatf("pilot_noisy %0d interval not turned", noisy_case));
+    end
+
+    // pilot_resolve: a quarter turn inside a fade, the first pilot after it resolves
+    begin
+      int first_pilot;
+      int resolve;
+      int wrong;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      use_qpsk = 1'b1;
+      cfg.pilots_on = 1'b1;
+      pilots_tb = 1'b1;
+      pilot_spacing_tb = 64;
+      sigma = 20.0;
+      phase_start[0] = 0.4;
+      fade_beat = 300;
+      fade_last = 302;
+      step_symbol = 301 * SYM_PER_BEAT;
+      phase_step = TWO_PI / 4.0;
+      run_stream(600);
+      first_pilot = pilot_beat_after((fade_last + 1) * SYM_PER_BEAT, 0);
+      resolve = first_pilot + 12;
+      wrong = 0;
+      for (int beat = fade_beat; beat < resolve; beat++) begin
+        if (seen_resolved[beat] || seen_beat[beat].side.erase != '1) wrong++;
+      end
+      $display("pilot_resolve: pilot in beat %0d, resolved from beat %0d", first_pilot, resolve);
+      check(wrong == 0, "pilot_resolve erased from the fade to the resolution");
+      check(seen_resolved[resolve] && seen_beat[resolve].side.erase == '0,
+            "pilot_resolve resolved 12 beats after the pilot");
+      check(seen_slip[resolve] && sts.slip_count == 1, "pilot_resolve slip flagged and counted");
+      check(worst_block(0, resolve, out_count, 0.0) < 0.05, "pilot_resolve right after");
+    end
+
+    // pilot_spacing: pilots off with hand-overs only
+    begin
+      int corrected;
+      do_flush();
+      mode = MODE_SP_BPSK;
+      use_qpsk = 1'b0;
+      cfg.pilots_on = 1'b1;
+      sigma = 20.0;
+      phase_start[0] = 2.0;
+      pulse_beat = 100;
+      pulse_quadrant = '0;
+      pulse_quadrant[0] = expected_quadrant(2.0);
+      step_symbol = 300 * SYM_PER_BEAT + 1;
+      phase_step = TWO_PI / 2.0;
+      pulse_beat2 = 500;
+      pulse_quadrant2 = '0;
+      pulse_quadrant2[0] = 2'd2;
+      run_stream(800);
+      corrected = first_slip_from(0);
+      $display("pilot_spacing off: corrected on beat %0d", corrected);
+      check(sts.slip_count == 1, "pilot_spacing off one slip counted");
+      check(corrected == pulse_beat2 - LATENCY || corrected == pulse_beat2 - LATENCY + 1,
+            "pilot_spacing off corrected by the hand-over");
+      check(worst_block(0, 301, corrected, TWO_PI / 2.0) < 0.1,
+            "pilot_spacing off turned until the hand-over");
+      check(worst_block(0, corrected, out_count, 0.0) < 0.05, "pilot_spacing off right after");
+    end
+
+    // pilot_spacing: 4,096
+    begin
+      int third;
+      int fourth;
+      int corrected;
+      do_flush();
+      mode = MODE_SP_BPSK;
+      use_qpsk = 1'b0;
+      cfg.pilots_on = 1'b1;
+      pilots_tb = 1'b1;
+      pilot_spacing_tb = 4096;
+      sigma = 20.0;
+      phase_start[0] = 1.0;
+      step_symbol = 700 * SYM_PER_BEAT + 5;
+      phase_step = TWO_PI / 2.0;
+      run_stream(2700);
+      third = pilot_beat_after(step_symbol, 2);
+      fourth = pilot_beat_after(step_symbol, 3);
+      corrected = first_slip_from(0);
+      $display("pilot_spacing 4096: corrected on beat %0d, third pilot %0d, fourth %0d", corrected,
+               third, fourth);
+      check(seen_resolved[12] && !seen_resolved[11], "pilot_spacing 4096 first report resolves");
+      check(corrected == third + 12 || corrected == fourth + 12,
+            "pilot_spacing 4096 corrected with the third or fourth pilot");
+      check(sts.slip_count == 1, "pilot_spacing 4096 one slip counted");
+      check(worst_block(0, corrected, out_count, 0.0) < 0.05, "pilot_spacing 4096 right after");
+    end
+
+    // pilot_spacing: 16 with pilots_on clear in the unit
+    begin
+      int resolved_beats;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      use_qpsk = 1'b1;
+      cfg.pilots_on = 1'b0;
+      pilots_tb = 1'b1;
+      pilot_spacing_tb = 16;
+      sigma = 20.0;
+      phase_start[0] = 0.4;
+      run_stream(300);
+      resolved_beats = 0;
+      for (int beat = 0; beat < out_count; beat++) if (seen_resolved[beat]) resolved_beats++;
+      check(resolved_beats == 0 && sts.slip_count == 0, "pilot_spacing reports ignored");
+    end
+
+    // map_boundary: exchanged streams are unresolved until the next report after the boundary
+    begin
+      int first_pilot;
+      int resolve;
+      int wrong;
+      do_flush();
+      mode = MODE_DP_QPSK;
+      use_qpsk = 1'b1;
+      cfg.pilots_on = 1'b1;
+      pilots_tb = 1'b1;
+      pilot_spacing_tb = 16;
+      sigma = 20.0;
+      phase_start[0] = 0.5;
+      phase_start[1] = -1.9;
+      map_beat = 300;
+      swap_beat = 300;
+      run_stream(600);
+      first_pilot = pilot_beat_after(map_beat * SYM_PER_BEAT, 0);
+      resolve = first_pilot + 12;
+      wrong = 0;
+      for (int beat = map_beat; beat < resolve; beat++) begin
+        if (seen_resolved[beat] || seen_beat[beat].side.erase != '1) wrong++;
+      end
+      $display("map_boundary: pilot in beat %0d, resolved from beat %0d", first_pilot, resolve);
+      check(seen_resolved[map_beat-1], "map_boundary resolved before the boundary");
+      check(wrong == 0, "map_boundary erased from the boundary to the resolution");
+      check(seen_resolved[resolve], "map_boundary resolved by the first report after it");
+      check(sts.slip_count == 0, "map_boundary no slip counted");
+      check(worst_block(0, 16, map_beat - 8, 0.0) < 0.05, "map_boundary stream X before");
+      check(worst_block(1, 16, map_beat - 8, 0.0) < 0.05, "map_boundary stream Y before");
+      check(worst_block(0, resolve, out_count, 0.0) < 0.05, "map_boundary stream X after");
+      check(worst_block(1, resolve, out_count, 0.0) < 0.05, "map_boundary stream Y after");
     end
 
     // flush: reset state
