@@ -5,4 +5,5 @@ nsy_fsy_win.sv
 nsy_fsy_pil.sv
 nsy_fsy_fly.sv
 nsy_fsy_out.sv
+nsy_fsy_rep.sv
 nsy_fsy.sv

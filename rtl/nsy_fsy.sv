@@ -183,6 +183,9 @@ module nsy_fsy
 
   // flywheel
   frm_side_t fly_out_frm;
+  logic [STREAMS-1:0] fly_rep_bit;
+  logic fly_rep_map;
+  sym_beat_t out_rep_beat;
   logic fly_out_rot_on;
   logic [STREAMS-1:0][1:0] fly_out_rot_quadrant;
   logic fly_out_map_on;
@@ -228,6 +231,9 @@ module nsy_fsy
       .dly_fly_x_cur        (out_join_x),
       .dly_fly_x_next       (delay_q[DELAY-1].x[0]),
       .fly_out_frm          (fly_out_frm),
+      .fly_rep_bit          (fly_rep_bit),
+      .fly_rep_map          (fly_rep_map),
+      .fsy_tr_defer         (fsy_tr_defer),
       .fly_out_rot_on       (fly_out_rot_on),
       .fly_out_rot_quadrant (fly_out_rot_quadrant),
       .fly_out_map_on       (fly_out_map_on),
@@ -256,12 +262,26 @@ module nsy_fsy
       .out_join_fade       (out_join_fade),
       .out_join_x          (out_join_x),
       .out_join_prev_x     (out_join_prev_x),
+      .out_rep_beat        (out_rep_beat),
       .fsy_llr_valid       (fsy_llr_valid),
       .fsy_llr_beat        (fsy_llr_beat)
   );
 
-  assign fsy_cpe_ref = '0;
-  assign fsy_tr_defer = 1'b0;
+  // pilot reports and map boundary to nsy_cpe
+  nsy_fsy_rep u_rep (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .beat_en       (beat_en),
+      .qpsk          (qpsk),
+      .dual          (dual),
+      .fly_rep_frm   (fly_out_frm),
+      .fly_rep_bit   (fly_rep_bit),
+      .fly_rep_map_on(fly_out_map_on),
+      .fly_rep_map   (fly_rep_map),
+      .out_rep_beat  (out_rep_beat),
+      .fsy_cpe_ref   (fsy_cpe_ref)
+  );
 
   logic unused_ok;
   assign unused_ok = ^det_noise_acc;

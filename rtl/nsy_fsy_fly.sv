@@ -45,6 +45,9 @@ module nsy_fsy_fly
 
     // tags and output correction
     output frm_side_t                      fly_out_frm,
+    output logic        [     STREAMS-1:0] fly_rep_bit,
+    output logic                           fly_rep_map,
+    output logic                           fsy_tr_defer,
     output logic                           fly_out_rot_on,
     output logic        [STREAMS-1:0][1:0] fly_out_rot_quadrant,
     output logic                           fly_out_map_on,
@@ -60,6 +63,9 @@ module nsy_fsy_fly
   localparam int unsigned DIST_W = PSPC_W + 2;
   localparam int unsigned ADV_W = 7;
   localparam int unsigned REM_W = FLEN_W + 2;
+  localparam int unsigned TR_LEAD = 456;
+  localparam int unsigned ZONE = 128;
+  localparam int unsigned AHEAD_W = FLEN_W + 1;
 
 
   logic [3:0] miss_limit;
@@ -77,6 +83,7 @@ module nsy_fsy_fly
   logic [FNUM_W-1:0] fnum_q;
   logic [DIST_W-1:0] dist_q;
   logic [PRBS_W-1:0] prbs_q;
+  logic [PRBS_W-1:0] prbs_y_q;
   logic closed_q;
   logic [3:0] misses_q;
   logic [FNUM_W-1:0] prev_fnum_q;
@@ -213,6 +220,7 @@ module nsy_fsy_fly
   logic [FNUM_W-1:0] fnum_next;
   logic [DIST_W-1:0] dist_next;
   logic [PRBS_W-1:0] prbs_next;
+  logic [PRBS_W-1:0] prbs_y_next;
   logic closed_next;
   logic close_now;
 
@@ -257,6 +265,7 @@ module nsy_fsy_fly
     fnum_next = fnum_q;
     dist_next = dist_q;
     prbs_next = prbs_q;
+    prbs_y_next = prbs_y_q;
     closed_next = closed_q;
     if (detect) begin
       pos_next = POS_W'(71 - det_lane);
@@ -264,9 +273,11 @@ module nsy_fsy_fly
       fnum_next = fnum_q + 1'b1;
       dist_next = (det_lane == 3'd7) ? '0 : DIST_W'(spacing) + DIST_W'(det_lane) - DIST_W'(7);
       prbs_next = (pilots_on && det_lane != 3'd7) ? prbs_shift(PRBS_SEED_X) : PRBS_SEED_X;
+      prbs_y_next = (pilots_on && det_lane != 3'd7) ? prbs_shift(PRBS_SEED_Y) : PRBS_SEED_Y;
       closed_next = 1'b1;
     end else if (framed) begin
       prbs_next   = pilot_in_beat ? prbs_shift(prbs_q) : prbs_q;
+      prbs_y_next = pilot_in_beat ? prbs_shift(prbs_y_q) : prbs_y_q;
       closed_next = closed_q || close_now;
       if (wrap) begin
         pos_next = POS_W'(-rem_trial);
@@ -274,6 +285,7 @@ module nsy_fsy_fly
         fnum_next = fnum_q + 1'b1;
         dist_next = DIST_W'(64) - DIST_W'(POS_W'(-rem_trial));
         prbs_next = PRBS_SEED_X;
+        prbs_y_next = PRBS_SEED_Y;
         closed_next = 1'b0;
       end else begin
         pos_next  = POS_W'($signed({1'b0, pos_q}) + (POS_W + 1)'(advance));
@@ -379,6 +391,7 @@ module nsy_fsy_fly
       fnum_q <= '1;
       dist_q <= '0;
       prbs_q <= PRBS_SEED_X;
+      prbs_y_q <= PRBS_SEED_Y;
       closed_q <= 1'b0;
       misses_q <= '0;
       prev_fnum_q <= '1;
@@ -390,6 +403,7 @@ module nsy_fsy_fly
       fnum_q <= '1;
       dist_q <= '0;
       prbs_q <= PRBS_SEED_X;
+      prbs_y_q <= PRBS_SEED_Y;
       closed_q <= 1'b0;
       misses_q <= '0;
       prev_fnum_q <= '1;
@@ -401,6 +415,7 @@ module nsy_fsy_fly
       fnum_q <= fnum_next;
       dist_q <= dist_next;
       prbs_q <= prbs_next;
+      prbs_y_q <= prbs_y_next;
       closed_q <= closed_next;
       misses_q <= misses_next;
       prev_fnum_q <= tag.fnum;
@@ -462,7 +477,10 @@ module nsy_fsy_fly
     end else if (flush) begin
       faded_since_q <= 1'b0;
     end else if (step_en) begin
-      if (handover) begin
+      // an exchange of the streams leaves nsy_cpe unresolved from its boundary on
+      if (handover_map && handover_info.sel_y) begin
+        faded_since_q <= 1'b1;
+      end else if (handover) begin
         faded_since_q <= 1'b0;
       end else if (framed && dly_fly_fade) begin
         faded_since_q <= 1'b1;
@@ -478,6 +496,18 @@ module nsy_fsy_fly
       fly_out_frm <= '0;
     end else if (beat_en) begin
       fly_out_frm <= step_en ? tag : '0;
+    end
+  end
+
+  // pilot bits of the tagged beat, the seed's for the pilot of a detection beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fly_rep_bit <= '0;
+    end else if (flush) begin
+      fly_rep_bit <= '0;
+    end else if (beat_en) begin
+      fly_rep_bit[0] <= detect ? PRBS_SEED_X[PRBS_W-1] : prbs_q[PRBS_W-1];
+      fly_rep_bit[1] <= detect ? PRBS_SEED_Y[PRBS_W-1] : prbs_y_q[PRBS_W-1];
     end
   end
 
@@ -535,6 +565,36 @@ module nsy_fsy_fly
         fsy_eq_map.delay_x <= map_delay_x_new;
         fsy_eq_map.delay_y <= map_delay_y_new;
       end
+    end
+  end
+
+  // map boundary to nsy_cpe, shown with the beat before the first beat of the new map
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fly_rep_map <= 1'b0;
+    end else if (flush) begin
+      fly_rep_map <= 1'b0;
+    end else if (beat_en) begin
+      fly_rep_map <= (map_left_q == 7'd11) && fly_out_map_swap && !(step_en && handover_map);
+    end
+  end
+
+  // preamble zone for the slip gate of nsy_tr, TR_LEAD symbols ahead of the next tagged beat
+  logic [AHEAD_W-1:0] ahead;
+  logic [AHEAD_W-1:0] ahead_wrapped;
+
+  assign ahead = AHEAD_W'(pos_next) + AHEAD_W'(TR_LEAD);
+  assign ahead_wrapped = (ahead >= AHEAD_W'(frame_len)) ? ahead - AHEAD_W'(frame_len) : ahead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsy_tr_defer <= 1'b0;
+    end else if (flush) begin
+      fsy_tr_defer <= 1'b0;
+    end else if (step_en) begin
+      fsy_tr_defer <= ((state_next == FSY_LOCK) || (state_next == FSY_HOLD)) &&
+          ((ahead_wrapped + AHEAD_W'(ZONE) >= AHEAD_W'(frame_len)) ||
+           (ahead_wrapped < AHEAD_W'(ZONE)));
     end
   end
 

@@ -16,6 +16,7 @@ module nsy_fsy_out
     output logic                                out_join_fade,
     output cplx_t       [SYM_PER_BEAT-1:0]      out_join_x,
     output cplx_t                               out_join_prev_x,
+    output sym_beat_t                           out_rep_beat,
     output logic                                fsy_llr_valid,
     output frm_beat_t                           fsy_llr_beat
 );
@@ -35,6 +36,7 @@ module nsy_fsy_out
   assign out_join_fade = join_q.side.fade;
   assign out_join_x = join_q.x;
   assign out_join_prev_x = join_prev_q.x[SYM_PER_BEAT-1];
+  assign out_rep_beat = join_q;
 
   function automatic logic signed [SYM_W-1:0] negate(input logic signed [SYM_W-1:0] value);
     return (value == -SYM_MAX - 1) ? SYM_MAX : -value;

@@ -500,7 +500,7 @@ A map request made at step ``s`` with ``swap`` set in the relative map
 ``s + 6 + L_map`` on, the boundary beat. ``fsy_cpe_ref.map`` is high from the
 edge that accepts input beat ``s + 4 + L_map`` to the edge that accepts beat
 ``s + 5 + L_map``, so that ``nsy_cpe`` applies it to the boundary beat. This
-needs ``L_map`` of at least 3. A request without an exchange raises no
+needs ``L_map`` of at least 4. A request without an exchange raises no
 boundary, because each stream keeps its own phase. A new request before the
 boundary of an earlier one replaces it.
 

@@ -10,6 +10,7 @@ module nsy_cpe_chk
     input cpe_sts_t                cpe_sup_sts,
     input logic      [        5:0] count_q,
     input logic                    mode_qpsk,
+    input logic                    mode_dp,
     input logic      [PHASE_W-1:0] unwrap_last  [STREAMS],
     input logic      [STREAMS-1:0] unwrap_slip,
     input logic                    out_step,
@@ -97,7 +98,8 @@ module nsy_cpe_chk
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      (out_step && out_previous_q && resolved_next) |-> (&out_move_ok || slip_next));
+      (out_step && out_previous_q && resolved_next) |->
+      ((out_move_ok[0] && (out_move_ok[1] || !mode_dp)) || slip_next));
 
   // output only after an accepted beat
   assert property (@(posedge clk) disable iff (!rst_n) cpe_fsy_valid |-> $past(beat_en));
@@ -120,6 +122,7 @@ bind nsy_cpe nsy_cpe_chk u_nsy_cpe_chk (
     .cpe_sup_sts  (cpe_sup_sts),
     .count_q      (count_q),
     .mode_qpsk    (mode_qpsk),
+    .mode_dp      (mode_dp),
     .unwrap_last  (unwrap_last),
     .unwrap_slip  (unwrap_slip),
     .out_step     (out_step),

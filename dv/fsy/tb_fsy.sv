@@ -22,6 +22,8 @@ module tb_fsy;
   fsy_cpe_timing_t timing;
   eq_map_t eq_map;
   fsy_sts_t sts;
+  fsy_cpe_ref_t ref_out;
+  logic defer;
 
   nsy_fsy u_dut (
       .clk           (clk),
@@ -36,6 +38,8 @@ module tb_fsy;
       .fsy_llr_beat  (out_beat),
       .fsy_cpe_amb   (amb),
       .fsy_cpe_timing(timing),
+      .fsy_cpe_ref   (ref_out),
+      .fsy_tr_defer  (defer),
       .fsy_eq_map    (eq_map),
       .fsy_sup_sts   (sts)
   );
@@ -86,6 +90,18 @@ module tb_fsy;
   fsy_state_e prev_state;
   longint first_event;
   longint last_event;
+
+  // pilot reports, map boundary and preamble zone
+  sym_beat_t sent_beat[longint];
+  bit check_ref;
+  int reports_seen;
+  int reports_checked;
+  int err_reports;
+  int boundaries_seen;
+  int err_boundary;
+  longint map_at;
+  int defer_beats;
+  int err_defer;
 
   function automatic int unsigned hash(input longint g, input int salt);
     int unsigned h;
@@ -254,6 +270,92 @@ module tb_fsy;
     if (out_beat.frm.cls != '0) framed_beats++;
   endtask
 
+  function automatic int saturate_pilot(input int value);
+    if (value > 1023) return 1023;
+    if (value < -1023) return -1023;
+    return value;
+  endfunction
+
+  // report of input beat b, expected from the transmitted frame and the symbols sent
+  task automatic check_report(input longint b);
+    int lane;
+    int frame;
+    int index;
+    bit faded;
+    lane  = -1;
+    frame = -1;
+    index = 0;
+    for (int i = 0; i < SYM_PER_BEAT; i++) begin
+      longint g;
+      int pos;
+      g = 8 * b + i;
+      if (g >= first_start) begin
+        pos = int'((g - first_start) % frame_len);
+        if (class_of(pos) == int'(CLS_PILOT)) begin
+          lane  = i;
+          frame = int'((g - first_start) / frame_len);
+          index = (pos - 64) / pilot_spacing_int;
+        end
+      end
+    end
+    faded = (fade_len > 0 && b >= fade_from && b < fade_from + fade_len);
+    if (ref_out.pilot) reports_seen++;
+    if (!fnum_known || frame < 0 || frame <= first_frame || faded) begin
+      if (ref_out.pilot && (!fnum_known || frame <= first_frame || faded)) begin
+        if (err_reports < 5) $display("report for beat %0d not expected", b);
+        err_reports++;
+      end
+    end else if (frame >= first_frame + 2) begin
+      reports_checked++;
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        cplx_t point;
+        int sign;
+        int want_re;
+        int want_im;
+        bit want_present;
+        want_present = (stream == 0) || (dual != 0);
+        point = (stream == 0) ? sent_beat[b].x[lane] : sent_beat[b].y[lane];
+        sign = ((stream == 0) ? pilot_bits[index] : pilot_bits_y[index]) ? -1 : 1;
+        if (qpsk != 0) begin
+          want_re = saturate_pilot(sign * (int'(point.re) + int'(point.im)));
+          want_im = saturate_pilot(sign * (int'(point.im) - int'(point.re)));
+        end else begin
+          want_re = sign * int'(point.re);
+          want_im = sign * int'(point.im);
+        end
+        if (!want_present) begin
+          want_re = 0;
+          want_im = 0;
+        end
+        if (!ref_out.pilot || ref_out.prod[stream].present != want_present ||
+            int'(ref_out.prod[stream].re) != want_re || int'(ref_out.prod[stream].im) != want_im) begin
+          if (err_reports < 5) begin
+            $display("report of beat %0d stream %0d: pilot %0d present %0d (%0d, %0d), want (%0d, %0d)",
+                     b, stream, ref_out.pilot, ref_out.prod[stream].present,
+                     ref_out.prod[stream].re, ref_out.prod[stream].im, want_re, want_im);
+          end
+          err_reports++;
+        end
+      end
+    end
+  endtask
+
+  // preamble zone expected from the true position of the beat tagged next
+  task automatic check_defer(input longint t);
+    bit want;
+    longint z;
+    want = 1'b0;
+    if ((sts.state == FSY_LOCK || sts.state == FSY_HOLD) && 8 * (t - 6) >= first_start) begin
+      z = (8 * (t - 6) - first_start + 456) % frame_len;
+      want = (z >= frame_len - 128) || (z < 128);
+    end
+    if (defer) defer_beats++;
+    if (defer != want) begin
+      if (err_defer < 5) $display("defer after beat %0d: %0d, want %0d", t, defer, want);
+      err_defer++;
+    end
+  endtask
+
   task automatic check_events();
     longint t;
     longint b;
@@ -278,6 +380,15 @@ module tb_fsy;
       last_event = index;
     end
     prev_state = sts.state;
+    if (check_ref) begin
+      if (t >= 8) check_report(t - 8);
+      check_defer(t);
+      if (ref_out.map) boundaries_seen++;
+      if (ref_out.map != (map_at >= 0 && t == map_at + longint'(cfg.map_lead) - 2)) begin
+        if (err_boundary < 3) $display("map boundary after beat %0d: %0d, request after beat %0d", t, ref_out.map, map_at);
+        err_boundary++;
+      end
+    end
     if (amb.valid) begin
       amb_pulses++;
       if (amb_pulses == 1) amb_quadrant = int'(amb.quadrant[0]);
@@ -289,6 +400,7 @@ module tb_fsy;
       map_pulses++;
       map_swap = int'(eq_map.swap);
       map_from = t + longint'(cfg.map_lead);
+      map_at = eq_map.swap ? t : -1;
     end
     if (sts.state == FSY_SEARCH && fnum_known) search_after_loss = 1;
   endtask
@@ -311,6 +423,7 @@ module tb_fsy;
       end else begin
         in_valid = 1'b1;
         make_beat(beats_in, in_beat);
+        sent_beat[beats_in] = in_beat;
         sent++;
       end
     end
@@ -387,11 +500,29 @@ module tb_fsy;
     prev_state = FSY_SEARCH;
     first_event = -1;
     last_event = -1;
+    sent_beat.delete();
+    check_ref = 1'b0;
+    reports_seen = 0;
+    reports_checked = 0;
+    err_reports = 0;
+    boundaries_seen = 0;
+    err_boundary = 0;
+    map_at = -1;
+    defer_beats = 0;
+    err_defer = 0;
     @(negedge clk);
     ctl.flush = 1'b1;
     @(negedge clk);
     @(negedge clk);
     ctl.flush = 1'b0;
+  endtask
+
+  task automatic check_pilots(input string name, input bit pilots);
+    expect_check({name, " pilot reports"}, err_reports == 0 &&
+                 (pilots ? reports_checked > 0 : reports_seen == 0));
+    expect_check({name, " preamble zone"}, err_defer == 0 && defer_beats > 0);
+    $display("%s: reports %0d, checked %0d, zone beats %0d", name, reports_seen, reports_checked,
+             defer_beats);
   endtask
 
   task automatic finish_scenario(input string name, input int frames_min, input bit want_amb,
@@ -431,19 +562,25 @@ module tb_fsy;
 
     // frame length 1024
     start_scenario(1024, 299, MODE_SP_BPSK, 0, 1'b0, 64);
+    check_ref = 1'b1;
     run_beats(128 * 8);
     finish_scenario("f1024", 4, 1'b0, 0);
+    check_pilots("f1024 pilots off", 1'b0);
 
     // frame length 1027 with pilots and sparse beats
     start_scenario(1027, 517, MODE_SP_BPSK, 0, 1'b1, 16);
     sparse = 1;
+    check_ref = 1'b1;
     run_beats(1027);
     finish_scenario("f1027 pilots sparse", 4, 1'b0, 0);
+    check_pilots("f1027 pilots sparse", 1'b1);
 
     // longest frame, three frames
     start_scenario(262144, 1203, MODE_SP_BPSK, 0, 1'b1, 4096);
+    check_ref = 1'b1;
     run_beats(32768 * 3 + 400);
     finish_scenario("f262144", 2, 1'b0, 0);
+    check_pilots("f262144", 1'b1);
 
     // inverted preamble
     start_scenario(1024, 333, MODE_SP_BPSK, 2, 1'b1, 64);
@@ -452,8 +589,10 @@ module tb_fsy;
 
     // qpsk rotated by 90 degrees
     start_scenario(1027, 100, MODE_SP_QPSK, 1, 1'b1, 32);
+    check_ref = 1'b1;
     run_beats(1027);
     finish_scenario("qpsk rotated", 4, 1'b1, 1);
+    check_pilots("qpsk rotated", 1'b1);
 
     // signal lost after lock, holdover then search
     start_scenario(1024, 299, MODE_SP_BPSK, 0, 1'b0, 64);
@@ -465,8 +604,12 @@ module tb_fsy;
     // dp streams crossed, the map request swaps them back
     start_scenario(1024, 299, MODE_DP_QPSK, 0, 1'b1, 32);
     chan_cross = 1;
+    check_ref = 1'b1;
     run_beats(128 * 6);
     finish_scenario("dp crossed", 4, 1'b0, 0);
+    check_pilots("dp crossed", 1'b1);
+    expect_check("dp crossed map boundary", boundaries_seen == 1 && err_boundary == 0);
+    expect_check("dp crossed hand-over at the next hit", amb_pulses >= 2);
     expect_check("dp crossed map",
                  map_pulses == 1 && map_swap == 1 && eq_map.delay_x == 0 &&
                  eq_map.delay_y == 0 && sts.degenerate == 1'b0);
