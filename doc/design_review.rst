@@ -186,3 +186,74 @@ stands.
        skipped payload positions, discards repeated ones and completes a
        shortened frame's last codeword with erasures.
      - ``test-llr`` position steps and slip, and ``cmp-llr``.
+
+Carrier phase references
+------------------------
+
+The pilot-aided correction of ``nsy_cpe``, the pilot reports and stream
+exchange boundary of ``nsy_fsy`` and the slip deferral of ``nsy_tr`` changed
+the flows between units and were reviewed the same way before their RTL was
+final.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C1
+     - SP-BPSK, P = 16, F = 1,024, a π slip in a fade that ends 12 beats
+       before the preamble end. The first report (pilot at F - 16) resolves
+       ``nsy_cpe`` with the right rotation on beat s - 3, and the inverted
+       preamble then makes ``nsy_fsy`` rotate its output beats s - 1 to
+       s + 7 once more, so 72 payload symbols leave inverted and not erased.
+       The same happens with the pilot at 64 at large W, and in tracking at
+       P = 4,096.
+     - high
+     - ``nsy_fsy`` sends no report for a beat starting at frame position
+       F - 72 or later or below 56 + W, so no pilot correction can land on
+       the beats s - 7 to s + 7 of a preamble hand-over.
+     - ``test-fsy`` checks every report against the zone. A chained test of
+       ``nsy_cpe`` and ``nsy_fsy`` with the fade ending 10 to 13 beats before
+       the preamble is not yet run.
+   * - C2
+     - 3.6 GBaud, +50 ppm, P = 16. A slip drop over a pilot position, or a
+       position step Δ across one, leaves the pilot PRBS of ``nsy_fsy`` one
+       pilot off for the rest of the frame, and reports with random signs
+       make ``nsy_cpe`` rotate the stream about every eight beats.
+     - high
+     - After a slip advance or a nonzero Δ the pilot bits are not trusted,
+       and no report is sent, until the registers reload at the next frame
+       wrap or detection.
+     - Not yet run: the ``test-fsy`` pilot realignment cases do not check
+       reports.
+   * - C3
+     - DP-QPSK, N = 128, stream exchange at beat B. The last 64 symbols
+       before B are estimated on windows half in the other stream (up to
+       π/8 off) and are still marked resolved, and the first report after B
+       is decided on a mixed window.
+     - noted
+     - None in the RTL. The ``nsy_cpe`` chapter states the limit, and a
+       wrong single decision is corrected by the windows of four reports
+       that follow.
+     - ``test-cpe`` map_boundary (N = 64) checks resolution from the first
+       report after B.
+   * - C4
+     - The preamble zone flag closes a loop through ``nsy_tr``, ``nsy_eq``,
+       ``nsy_cfe``, ``nsy_cpe`` and ``nsy_fsy`` of 57 beats, over the 24-cycle
+       limit, and no latency table stated it.
+     - noted
+     - The ``nsy_fsy`` latency table states the loop. It has no gain, and a
+       drop in flight shifts the zone by 8 symbols against about 35 of
+       margin. It is listed in the known issues against the 24-cycle rule.
+     - ``test-fsy`` preamble zone and ``test-gate-defer``.
+   * - C5
+     - The ``nsy_cpe`` chapter claimed that for a detection at lane 7 the
+       preamble starts in beat s - 7. It starts at lane 0 of beat s - 8, so
+       the stated double count does not happen.
+     - noted
+     - Sentence removed.
+     - Chapter text only.

@@ -52,11 +52,6 @@ Features not built
      - A unitary polarization state can leave both CMA outputs mixed with
        constant modulus. The rule is stated in the ``nsy_eq`` chapter and the
        case is in its test plan, not yet run.
-   * - Pilot-aided ambiguity and cycle-slip correction in ``nsy_cpe``
-     - The final stage knows pilot positions from ``nsy_fsy`` but corrects
-       only from the preamble hand-over.
-   * - Slip deferral out of the preamble
-     - ``nsy_tr`` has no frame position. The rule is stated in its chapter.
    * - Tunable shadows, capture SRAM and equalizer tap window in ``nsy_csr``
      - Their address ranges are reserved and return ``pslverr``.
    * - Coverage and mutation of every unit in one CI stage, and formal proofs
@@ -96,9 +91,33 @@ Limits and weaknesses
    * - Equalizer tracking uses CMA
      - Until decision-directed LMS is built, ``dd_en`` runs CMA with its own
        step and decimation, as the ``nsy_eq`` chapter states.
-   * - A DP stream-map change is not signalled to ``nsy_cpe``
-     - Its per-stream quadrant and unwrap state stay with the old stream
-       until the next hand-over from ``nsy_fsy``.
+   * - A DP stream exchange leaves ``nsy_cpe`` unresolved
+     - ``nsy_fsy`` signals the boundary and ``nsy_cpe`` erases both streams
+       from it until the next pilot report or hand-over, because its unwrap
+       state does not move with the stream. With pilots off that can be up
+       to one frame. The 64 symbols before the boundary at N = 128 are not
+       erased and can be up to π/8 off.
+   * - ``cmp-cpe`` and ``cmp-fsy`` fail against the present model
+     - The ``nsy_cpe`` and ``nsy_fsy`` chapters changed (hand-over from the
+       rotation of beat n - 16, slip flag on a rotation change while
+       anchored, pilot reports, map boundary, hand-over after a stream
+       exchange). The C++ model follows the chapters separately.
+   * - The preamble zone loop is 57 beats long
+     - ``fsy_tr_defer`` is formed from frame positions that a slip drop
+       reaches 57 beats later, over the 24-cycle limit for feedback loops.
+       The loop has no gain and its zone has margin for a drop in flight.
+   * - Pilot reports after a fade that shifts the symbol timing
+     - Until the pilot alignment check of ``nsy_fsy`` steps the position,
+       reports are taken on the symbol next to the pilot, so ``nsy_cpe`` can
+       resolve or correct a stream wrongly until the next preamble hand-over.
+   * - Double rotation across a preamble hand-over is covered by rule only
+     - The report zone of ``nsy_fsy`` keeps pilot corrections off the beats
+       that ``nsy_fsy`` rotates itself. No chained test of ``nsy_cpe`` and
+       ``nsy_fsy`` runs the fade cases of that rule, and the PRBS trust rule
+       after a slip drop or position step has no test.
+   * - Timing of the ``nsy_cpe`` pilot decision
+     - The sector decision, the quadrant update and the output rotation sit
+       in one cycle of the final stage. They have not been synthesized.
    * - Carrier loop gains are not gear-shifted
      - ``nsy_cfe`` needs kf = 2, kr = 6 to acquire and kf = 4, kr = 9 to track,
        but they are register fields and nothing switches them.

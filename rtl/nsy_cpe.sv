@@ -170,6 +170,11 @@ module nsy_cpe
     return 2'd0;
   endfunction
 
+  function automatic logic signed [PILOT_W-1:0] negate_pilot(
+      input logic signed [PILOT_W-1:0] value);
+    return (value == {1'b1, {(PILOT_W - 1) {1'b0}}}) ? {1'b0, {(PILOT_W - 1) {1'b1}}} : -value;
+  endfunction
+
   function automatic pilot_prod_t turn_product(input pilot_prod_t value, input logic [1:0] turn);
     pilot_prod_t result;
     result = value;
@@ -177,14 +182,14 @@ module nsy_cpe
       2'd0: result = value;
       2'd1: begin
         result.re = value.im;
-        result.im = -value.re;
+        result.im = negate_pilot(value.re);
       end
       2'd2: begin
-        result.re = -value.re;
-        result.im = -value.im;
+        result.re = negate_pilot(value.re);
+        result.im = negate_pilot(value.im);
       end
       default: begin
-        result.re = -value.im;
+        result.re = negate_pilot(value.im);
         result.im = value.re;
       end
     endcase

@@ -184,6 +184,7 @@ module nsy_fsy
   // flywheel
   frm_side_t fly_out_frm;
   logic [STREAMS-1:0] fly_rep_bit;
+  logic fly_rep_doubt;
   logic fly_rep_map;
   sym_beat_t out_rep_beat;
   logic fly_out_rot_on;
@@ -232,6 +233,7 @@ module nsy_fsy
       .dly_fly_x_next       (delay_q[DELAY-1].x[0]),
       .fly_out_frm          (fly_out_frm),
       .fly_rep_bit          (fly_rep_bit),
+      .fly_rep_doubt        (fly_rep_doubt),
       .fly_rep_map          (fly_rep_map),
       .fsy_tr_defer         (fsy_tr_defer),
       .fly_out_rot_on       (fly_out_rot_on),
@@ -275,8 +277,11 @@ module nsy_fsy
       .beat_en       (beat_en),
       .qpsk          (qpsk),
       .dual          (dual),
+      .frame_len     (csr_fsy_cfg.frame_len),
+      .verify_win    (csr_fsy_cfg.verify_win),
       .fly_rep_frm   (fly_out_frm),
       .fly_rep_bit   (fly_rep_bit),
+      .fly_rep_doubt (fly_rep_doubt),
       .fly_rep_map_on(fly_out_map_on),
       .fly_rep_map   (fly_rep_map),
       .out_rep_beat  (out_rep_beat),

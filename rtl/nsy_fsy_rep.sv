@@ -7,8 +7,11 @@ module nsy_fsy_rep
     input  logic                     beat_en,
     input  logic                     qpsk,
     input  logic                     dual,
+    input  logic       [ FLEN_W-1:0] frame_len,
+    input  logic       [        3:0] verify_win,
     input  frm_side_t                fly_rep_frm,
     input  logic       [STREAMS-1:0] fly_rep_bit,
+    input  logic                     fly_rep_doubt,
     input  logic                     fly_rep_map_on,
     input  logic                     fly_rep_map,
     input  sym_beat_t                out_rep_beat,
@@ -17,6 +20,8 @@ module nsy_fsy_rep
 
   localparam int unsigned WIDE_W = PILOT_W + 2;
   localparam int signed PILOT_MAX = 2 ** (PILOT_W - 1) - 1;
+  localparam int unsigned ZONE_BEFORE = 72;
+  localparam int unsigned ZONE_AFTER = 56;
 
   function automatic logic signed [PILOT_W-1:0] saturate(input logic signed [WIDE_W-1:0] value);
     if (value > WIDE_W'(PILOT_MAX)) return PILOT_W'(PILOT_MAX);
@@ -39,6 +44,13 @@ module nsy_fsy_rep
     end
   end
 
+  // a correction from a pilot in this zone could land in the span that the
+  // next preamble hand-over rotates here as well
+  logic in_zone;
+
+  assign in_zone = ({1'b0, fly_rep_frm.pos} + (POS_W + 1)'(ZONE_BEFORE) >= (POS_W + 1)'(frame_len)) ||
+      (fly_rep_frm.pos < POS_W'(ZONE_AFTER) + POS_W'(verify_win));
+
   // symbol times the conjugate of its reference
   fsy_cpe_ref_t report;
 
@@ -46,7 +58,7 @@ module nsy_fsy_rep
     report = '0;
     report.map = fly_rep_map;
     report.pilot = pilot_found && !fly_rep_frm.tentative && !out_rep_beat.side.fade &&
-        !fly_rep_map_on;
+        !fly_rep_map_on && !fly_rep_doubt && !in_zone;
     for (int stream = 0; stream < STREAMS; stream++) begin
       cplx_t symbol;
       logic signed [WIDE_W-1:0] value_re;

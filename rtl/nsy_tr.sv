@@ -7,10 +7,7 @@ module nsy_tr
     input  tr_cfg_t   csr_tr_cfg,
     input  tr_ctl_t   sup_tr_ctl,
     input  fade_t     sup_tr_fade,
-    // preamble zone from nsy_fsy, not used by the slip gate yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic      fsy_tr_defer,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic      pol_tr_valid,
     input  smp_beat_t pol_tr_beat,
     output logic      tr_eq_valid,
@@ -424,6 +421,7 @@ module nsy_tr
       .in_word    (gate_in_word),
       .in_marker  (gate_in_marker),
       .repack_full(repack_full),
+      .defer      (fsy_tr_defer),
       .out_count  (gate_repack_count),
       .out_word   (gate_repack_word),
       .out_marker (gate_repack_marker),

@@ -11,6 +11,7 @@ module nsy_tr_gate #(
     input  logic [            LANES:0][WORD_W-1:0] in_word,
     input  logic [            LANES:0]             in_marker,
     input  logic                                   repack_full,
+    input  logic                                   defer,
     output logic [$clog2(LANES+2)-1:0]             out_count,
     output logic [            LANES:0][WORD_W-1:0] out_word,
     output logic [            LANES:0]             out_marker,
@@ -22,6 +23,11 @@ module nsy_tr_gate #(
   localparam int unsigned IN_LANES = LANES + 1;
   localparam int unsigned CNT_W = $clog2(LANES + 2);
   localparam int unsigned PHASE_BITS = $clog2(LANES);
+  localparam int unsigned DEPTH = 3 * LANES;
+  localparam int unsigned FILL_W = $clog2(DEPTH + 1);
+  localparam int unsigned SUM_W = $clog2(DEPTH + IN_LANES + 1);
+  // a deferred drop still starts before the repacker can overflow
+  localparam int unsigned DEFER_FILL = 3 * LANES / 2 + LANES / 4;
 
   logic armed, cool;
   logic [CNT_W-1:0] remaining;
@@ -29,6 +35,9 @@ module nsy_tr_gate #(
   logic pend_slip, pend_marker;
 
   logic [CNT_W-1:0] count;
+  logic [FILL_W-1:0] fill_copy_q;
+  logic [SUM_W-1:0] fill_total;
+  logic hold_off;
   logic [CNT_W-1:0] drop_lo, drop_cnt, survivors;
   logic drop_start, drop_done, slip_drop;
   logic armed_next;
@@ -41,6 +50,20 @@ module nsy_tr_gate #(
   logic [IN_LANES-1:0] packed_marker, packed_slip;
 
   assign count = in_live ? in_count : '0;
+
+  // copy of the repacker fill, fed with the survivors it takes one beat later
+  assign fill_total = SUM_W'(fill_copy_q) + SUM_W'(out_count);
+  assign hold_off = defer && (fill_copy_q <= FILL_W'(DEFER_FILL));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_copy_q <= '0;
+    end else if (flush) begin
+      fill_copy_q <= '0;
+    end else if (beat_en) begin
+      fill_copy_q <= FILL_W'((fill_total >= SUM_W'(LANES)) ? fill_total - SUM_W'(LANES) : fill_total);
+    end
+  end
 
   // drop decision
   always_comb begin
@@ -57,7 +80,7 @@ module nsy_tr_gate #(
       remaining_next = remaining - drop_cnt;
       drop_done = remaining_next == '0;
       slip_drop = 1'b1;
-    end else if (armed) begin
+    end else if (armed && !hold_off) begin
       drop_lo = CNT_W'(PHASE_BITS'(LANES - phase));
       if (drop_lo < count) begin
         span = (CNT_W + 1)'(count - drop_lo);

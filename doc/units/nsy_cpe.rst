@@ -227,11 +227,10 @@ q is zero and the first hand-over sets it directly. For BPSK nsy_fsy reports
 
 For a hand-over decided at nsy_fsy step s, beat n - 16 is beat s - 8. It
 holds preamble symbols for every preamble hit with W up to 15 and for every
-detection in search except one at lane 7, whose preamble starts in beat
-s - 7. A rotation change applied exactly on beat s - 7 is then counted
-twice. nsy_fsy also rotates its own output beats s - 1 to s + 7 by the
-quadrant, so when a pilot correction was applied in those beats, they carry
-both rotations until beat s + 8.
+detection in search. nsy_fsy also rotates its own output beats s - 1 to
+s + 7 by the quadrant. A pilot correction applied to one of the beats s - 7
+to s + 7 would therefore be counted twice on those beats, and nsy_fsy sends
+no report that could lead to one (the report zone in the nsy_fsy chapter).
 
 Hand-over with nsy_fsy
 ----------------------
@@ -284,7 +283,9 @@ read with beat n - 1 applies to beat n.
 Product. With σ = +1 for pilot bit 0 and -1 for bit 1, and (a, b) the
 symbol of lane i of output beat b, nsy_fsy reports
 p = (σ·a, σ·b) for BPSK and p = (σ·(a + b), σ·(b - a)) for QPSK, which is the
-symbol times the conjugate of (1 + j)σ. Values are 11 bits.
+symbol times the conjugate of (1 + j)σ. Values are 11 bits, saturated by
+nsy_fsy to -1,023 to 1,023. nsy_cpe accepts -1,024 as well, and every
+negation in its compensation saturates, so -(-1,024) gives 1,023.
 
 Sector. For a vector v = (vr, vi), sector(v) is, for QPSK, 1 if vi > |vr|,
 2 if -vr > |vi|, 3 if -vi > |vr|, and 0 otherwise (ties give 0). For BPSK it
@@ -310,8 +311,10 @@ rules above:
    each stream, resolved is set, and the windows are cleared.
 
 The decision is then cleared in every case, so it lives for one beat.
-since becomes 0 on a faded beat and on a map boundary, and otherwise
-min(since + 1, 10). The slip flag of beat n is set when anchored was set before beat n and q changed on beat n in either
+since becomes 0 on a faded beat and on a beat that takes step 3, and
+otherwise min(since + 1, 10). A map boundary that meets a fade or a
+hand-over on the same beat is dropped (step 3 is not taken, anchored stays
+and since is not cleared by it). The slip flag of beat n is set when anchored was set before beat n and q changed on beat n in either
 stream, or when the unwrap flags the beat (see Unwrapping). anchored is then
 set if resolved is set.
 
@@ -375,6 +378,13 @@ the next decision or hand-over, because the window sums and the unwrap have
 run across the exchange and the phase is known only modulo 2π/M. The first
 report after the boundary (pilots on) or the next hand-over (pilots off)
 resolves both streams. An exchange does not count as a slip.
+
+The centred windows of the last h = floor(N/2) symbols before the boundary
+already reach into the exchanged stream. Those symbols are still marked
+resolved, and for N = 128 their phase can be off by up to π/8 near the
+boundary. The first report after the boundary can likewise be decided on a
+window that is half mixed. A wrong single decision there is corrected by the
+windows of four reports that follow.
 
 ``fsy_cpe_timing`` gives the frame position of symbol 0 of the second beat
 that nsy_cpe emits in the same cycle or later. It is not used by the final
@@ -549,7 +559,7 @@ Checker assertions:
 - Output symbols lie within ±511.
 - The unwrapped phase of symbol 7 of each stream moves by less than π/M
   between consecutive beats unless the slip flag of that stream is set.
-- At the output, Φ = φ[8n + 7] + q·2^14 of each stream moves by less than
-  π/M between consecutive resolved beats unless the later beat carries the
-  slip flag.
+- At the output, Φ = φ[8n + 7] + q·2^14 of stream X (and of stream Y in DP
+  modes) moves by less than π/M between consecutive resolved beats unless the
+  later beat carries the slip flag.
 - The erase bits of an output beat are all set while resolved is clear.

@@ -515,9 +515,26 @@ beat).
 The report of input beat ``b`` is formed with output beat ``b`` and shown on
 ``fsy_cpe_ref`` from the edge that accepts input beat ``b + 8`` to the edge
 that accepts beat ``b + 9``. ``pilot`` is set when the tags of ``b`` are not
-tentative, a lane ``i`` of ``b`` is ``CLS_PILOT``, ``fade(b)`` is clear and
-the map correction is not active for output beat ``b``. Otherwise the whole
-report is zero. For stream X, and for stream Y in DP modes, ``present`` is
+tentative, a lane ``i`` of ``b`` is ``CLS_PILOT``, ``fade(b)`` is clear,
+the map correction is not active for output beat ``b``, the pilot bits are
+trusted, and ``frm.pos`` of ``b`` lies outside the report zone. Otherwise
+``pilot`` and ``prod`` are zero.
+
+Report zone. With ``p = frm.pos``, the zone is ``p >= F - 72`` or
+``p < 56 + W``. ``nsy_cpe`` applies a correction from the report of beat
+``b`` to beat ``b + 12``. From a beat in the zone that could be one of the
+beats ``s - 7`` to ``s + 7`` of a hand-over made at the next preamble, which
+this unit rotates itself and ``nsy_cpe`` measured from beat ``s - 8``, so the
+correction would be applied twice. Pilots in the last 72 symbols of a frame
+are therefore never reported, and neither is the pilot at position 64 when
+its beat starts below ``56 + W``.
+
+Trusted bits. ``r`` and ``r_y`` shift once per tagged pilot lane. A slip
+advance or a position step ``Δ`` can pass a pilot position without tagging
+it, or tag one twice, so after any step with a slip advance or a nonzero
+``Δ`` the bits are not trusted until the registers reload at the next frame
+wrap or detection. The first beat tagged after that step is the first without
+trust. For stream X, and for stream Y in DP modes, ``present`` is
 set and, with ``(a, c)`` the input symbol of lane ``i`` as received from
 ``nsy_cpe`` (before this unit's own correction) and ``σ = +1`` for pilot bit
 0 and -1 for bit 1:
@@ -545,6 +562,12 @@ with 3 beats of margin for the repacker fill between the drop and the beat
 that carries ``slip``. The slip gate defers the start of a drop while the
 flag is high, within the bound stated in the ``nsy_tr`` chapter. The zone
 does not include the position steps of steps not yet decided.
+
+The flag closes a loop of 57 beats: a drop moves ``P`` by 8 when its beat
+reaches this unit, and ``P`` forms the flag. The loop has no gain and acts
+only on the start of a drop. A drop in flight shifts the zone by 8 symbols
+against a margin of about 35 symbols on each side. It is over the 24-cycle
+limit for feedback loops, which the known-issues list records.
 
 DP degenerate equalizer
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -623,6 +646,10 @@ Latency
      - 2
    * - Input beat ``b`` to its pilot report
      - 8 (shown after the edge accepting beat ``b + 8``)
+   * - Pilot loop through ``nsy_cpe`` (report of beat ``b`` to its correction)
+     - 12
+   * - Preamble zone loop through ``nsy_tr`` (drop to ``P`` to the flag)
+     - 57
 
 The first 8 beats after reset or a flush produce no output. Events of step
 ``s`` appear after the edge that accepts input beat ``s + 6``.
@@ -671,13 +698,22 @@ and that hand-over pulses last one beat.
        carry the right signs from the first delivered frame on.
    * - Pilot reports, SP-BPSK, SP-QPSK and DP-QPSK, pilots at spacing 16 and
        4,096
-     - Every non-tentative pilot lane gives exactly one report, on the beat
-       stated above, with the product the testbench computes from the
-       symbol it sent and its own PRBS for both streams. No report in search,
-       while tentative, on faded beats or with pilots off.
+     - Every non-tentative pilot lane outside the report zone gives exactly
+       one report, on the beat stated above, with the product the testbench
+       computes from the symbol it sent and its own PRBS for both streams. No
+       report in search, while tentative, in the zone, on faded beats or with
+       pilots off.
    * - Map boundary, DP-QPSK with the streams crossed
      - ``fsy_cpe_ref.map`` is shown with the beat before the boundary beat,
        and the next preamble hit makes a hand-over.
    * - Preamble zone
      - ``fsy_tr_defer`` is high exactly while the position 57 beats ahead
        lies in the zone, against the testbench's own frame count.
+   * - Slip gate deferral (``make test-gate-defer``, ``nsy_tr_gate`` with
+       ``nsy_tr_repack``)
+     - With slow fill growth and a 32-beat zone every 100 beats no drop
+       starts in the zone. With fast growth and the zone always high, drops
+       still start, and none while the fill copy is at most 28. In every run
+       the samples leave in order with gaps of exactly one drop on a slip
+       word, the gate's fill copy equals the repacker fill, and the fill
+       stays at most 31.

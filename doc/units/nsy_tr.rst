@@ -437,7 +437,8 @@ deferred starts at ``fill_c`` of at most 30 and ``fill + m`` stays within 47,
 and the repacker still loses nothing. At 3.6 GBaud and +50 ppm the fill
 grows by one slot in about 1,250 beats, so the 32-beat zone is always left
 before the bound is reached. A faster fill overrides the deferral, and the
-drop then lands in the zone as before.
+drop then lands in the zone as before. The deferral is checked by ``make
+test-gate-defer``, whose cases the nsy_fsy chapter lists.
 
 Long-window frequency and holdover
 ----------------------------------

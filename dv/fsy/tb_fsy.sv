@@ -299,6 +299,12 @@ module tb_fsy;
       end
     end
     faded = (fade_len > 0 && b >= fade_from && b < fade_from + fade_len);
+    // no report from the 72 symbols before a preamble to position 56 + W
+    if (8 * b >= first_start) begin
+      int start;
+      start = int'((8 * b - first_start) % frame_len);
+      if (start >= frame_len - 72 || start < 56 + int'(cfg.verify_win)) faded = 1'b1;
+    end
     if (ref_out.pilot) reports_seen++;
     if (!fnum_known || frame < 0 || frame <= first_frame || faded) begin
       if (ref_out.pilot && (!fnum_known || frame <= first_frame || faded)) begin

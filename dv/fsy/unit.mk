@@ -16,3 +16,16 @@ test-fsy:
 	  $(FSY_ROOT)/dv/checkers/nsy_fsy_chk.sv $(FSY_ROOT)/dv/fsy/tb_fsy.sv > $(FSY_BUILD)/build.log
 	$(FSY_BUILD)/obj/Vtb_fsy | tee $(FSY_BUILD)/run.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(FSY_BUILD)/run.log | tail -n 1 | grep -Eq ' 0 failed$$'
+
+# slip gate of nsy_tr with the preamble zone from nsy_fsy
+UNIT_TESTS += test-gate-defer
+
+.PHONY: test-gate-defer
+test-gate-defer:
+	mkdir -p $(FSY_BUILD)/gate
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_gate_defer \
+	  -Mdir $(FSY_BUILD)/gate/obj -o Vtb_gate_defer \
+	  $(FSY_RTL)/nsy_pkg.sv $(FSY_RTL)/nsy_tr_gate.sv $(FSY_RTL)/nsy_tr_repack.sv \
+	  $(FSY_ROOT)/dv/fsy/tb_gate_defer.sv > $(FSY_BUILD)/gate/build.log
+	$(FSY_BUILD)/gate/obj/Vtb_gate_defer | tee $(FSY_BUILD)/gate/run.log
+	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(FSY_BUILD)/gate/run.log | tail -n 1 | grep -Eq ' 0 failed$$'
