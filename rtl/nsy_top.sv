@@ -86,6 +86,11 @@ module nsy_top
   cfe_eq_phase_t cfe_eq_phase;
   cpe_eq_phase_t cpe_eq_phase;
   logic [15:0] llr_eq_snr;
+  eq_tap_req_t csr_eq_tap;
+  // verilator lint_off UNUSEDSIGNAL
+  // the register file has no tap window port yet
+  eq_tap_rsp_t eq_csr_tap;
+  // verilator lint_on UNUSEDSIGNAL
   fsy_cpe_amb_t fsy_cpe_amb;
   fsy_cpe_timing_t fsy_cpe_timing;
   fsy_cpe_ref_t fsy_cpe_ref;
@@ -95,6 +100,7 @@ module nsy_top
 
   assign csr_all_mode = csr_all_cfg.mode;
   assign m_axis_tuser = llr_axis_tuser;
+  assign csr_eq_tap = '0;
 
   nsy_rst_sync u_rst_sync (
     .clk       (clk),
@@ -170,8 +176,10 @@ module nsy_top
     .cfe_eq_phase(cfe_eq_phase),
     .cpe_eq_phase(cpe_eq_phase),
     .llr_eq_snr  (llr_eq_snr),
+    .csr_eq_tap  (csr_eq_tap),
     .eq_cfe_valid(eq_cfe_valid),
     .eq_cfe_beat (eq_cfe_beat),
+    .eq_csr_tap  (eq_csr_tap),
     .eq_sup_sts  (eq_sup_sts)
   );
 
@@ -301,7 +309,15 @@ module nsy_top
     .cpe_sup_sts(cpe_sup_sts),
     .fsy_sup_sts(fsy_sup_sts),
     .llr_sup_sts(llr_sup_sts),
-    .sup_csr_sts(sup_csr_sts)
+    .sup_csr_sts(sup_csr_sts),
+    .ain_csr_valid(ain_ddc_valid),
+    .ain_csr_beat(ain_ddc_beat),
+    .ddc_csr_valid(ddc_pol_valid),
+    .ddc_csr_beat(ddc_pol_beat),
+    .pol_csr_valid(pol_tr_valid),
+    .pol_csr_beat(pol_tr_beat),
+    .tr_csr_valid(tr_eq_valid),
+    .tr_csr_beat(tr_eq_beat)
   );
 
 endmodule

@@ -16,6 +16,8 @@ module csr_tb;
   import "DPI-C" function int access_wo();
   import "DPI-C" function int access_w1c();
   import "DPI-C" function int class_mode();
+  import "DPI-C" function int class_tunable();
+  import "DPI-C" function int class_control();
   import "DPI-C" function int block_id();
   import "DPI-C" function int offset_command();
   import "DPI-C" function int offset_irq_status();
@@ -50,6 +52,14 @@ module csr_tb;
   fsy_sts_t fsy_sup_sts = '0;
   llr_sts_t llr_sup_sts = '0;
   sup_sts_t sup_csr_sts = '0;
+  logic ain_csr_valid = 1'b0;
+  smp_beat_t ain_csr_beat = '0;
+  logic ddc_csr_valid = 1'b0;
+  smp_beat_t ddc_csr_beat = '0;
+  logic pol_csr_valid = 1'b0;
+  smp_beat_t pol_csr_beat = '0;
+  logic tr_csr_valid = 1'b0;
+  t2_beat_t tr_csr_beat = '0;
 
   int passed = 0;
   int failed = 0;
@@ -61,6 +71,73 @@ module csr_tb;
   int unsigned ro_list[$];
 
   always #1 clk = ~clk;
+
+  // completing clocks and snapshot pulses, numbered alike
+  longint tb_clock = 0;
+  longint done_clock = -1;
+  longint snapshot_clock = -1;
+
+  // capture taps: random beats, and the selected samples with their clocks
+  localparam int unsigned CAPTURE_BASE = 32'h8000;
+  localparam int unsigned CAPTURE_CTRL = 32'h0800;
+  localparam int unsigned CAPTURE_STATUS = 32'h0804;
+  bit taps_on = 1'b0;
+  int tap_sel = 0;
+  bit tap_stream = 1'b0;
+  logic [SMP_PER_BEAT*20-1:0] tap_line[$];
+  longint tap_clock[$];
+
+  function automatic logic [SMP_PER_BEAT*20-1:0] line_of(input cplx_t [SMP_PER_BEAT-1:0] x,
+                                                        input cplx_t [SMP_PER_BEAT-1:0] y);
+    return tap_stream ? y : x;
+  endfunction
+
+  always @(posedge clk) begin
+    if (psel && penable && pready) done_clock = tb_clock;
+    if (csr_all_cfg.stats_snapshot) snapshot_clock = tb_clock;
+    case (tap_sel)
+      0: if (ain_csr_valid) begin
+        tap_line.push_back(line_of(ain_csr_beat.x, ain_csr_beat.y));
+        tap_clock.push_back(tb_clock);
+      end
+      1: if (ddc_csr_valid) begin
+        tap_line.push_back(line_of(ddc_csr_beat.x, ddc_csr_beat.y));
+        tap_clock.push_back(tb_clock);
+      end
+      2: if (pol_csr_valid) begin
+        tap_line.push_back(line_of(pol_csr_beat.x, pol_csr_beat.y));
+        tap_clock.push_back(tb_clock);
+      end
+      default: if (tr_csr_valid) begin
+        tap_line.push_back(line_of(tr_csr_beat.x, tr_csr_beat.y));
+        tap_clock.push_back(tb_clock);
+      end
+    endcase
+    tb_clock++;
+  end
+
+  always @(negedge clk) begin
+    logic [1023:0] bits;
+    if (taps_on) begin
+      bits = random_bits();
+      ain_csr_beat <= bits[$bits(smp_beat_t)-1:0];
+      ain_csr_valid <= ($urandom_range(3) != 0);
+      bits = random_bits();
+      ddc_csr_beat <= bits[$bits(smp_beat_t)-1:0];
+      ddc_csr_valid <= ($urandom_range(3) != 0);
+      bits = random_bits();
+      pol_csr_beat <= bits[$bits(smp_beat_t)-1:0];
+      pol_csr_valid <= ($urandom_range(3) != 0);
+      bits = random_bits();
+      tr_csr_beat <= bits[$bits(t2_beat_t)-1:0];
+      tr_csr_valid <= ($urandom_range(3) != 0);
+    end else begin
+      ain_csr_valid <= 1'b0;
+      ddc_csr_valid <= 1'b0;
+      pol_csr_valid <= 1'b0;
+      tr_csr_valid  <= 1'b0;
+    end
+  end
 
   nsy_csr dut (
       .clk        (clk),
@@ -86,7 +163,15 @@ module csr_tb;
       .cpe_sup_sts(cpe_sup_sts),
       .fsy_sup_sts(fsy_sup_sts),
       .llr_sup_sts(llr_sup_sts),
-      .sup_csr_sts(sup_csr_sts)
+      .sup_csr_sts(sup_csr_sts),
+      .ain_csr_valid(ain_csr_valid),
+      .ain_csr_beat(ain_csr_beat),
+      .ddc_csr_valid(ddc_csr_valid),
+      .ddc_csr_beat(ddc_csr_beat),
+      .pol_csr_valid(pol_csr_valid),
+      .pol_csr_beat(pol_csr_beat),
+      .tr_csr_valid(tr_csr_valid),
+      .tr_csr_beat(tr_csr_beat)
   );
 
   function automatic void check(input bit ok, input string what);
@@ -172,6 +257,7 @@ module csr_tb;
   endtask
 
   function automatic bit is_mapped(input int unsigned addr);
+    if (addr >= CAPTURE_BASE) return 1'b1;
     for (int i = 0; i < reg_count(); i++) begin
       if (reg_offset(i) == int'(addr)) return 1'b1;
     end
@@ -182,6 +268,7 @@ module csr_tb;
     nsy_cfg_t cfg;
     cfg = expect_cfg(act);
     cfg.retune = csr_all_cfg.retune;
+    cfg.stats_snapshot = csr_all_cfg.stats_snapshot;
     return cfg;
   endfunction
 
@@ -218,8 +305,109 @@ module csr_tb;
     sup_csr_sts.ev_expire = 1'b0;
     sup_csr_sts.ev_timeout = 1'b0;
     sup_csr_sts.ev_stamp = 1'b0;
+    sup_csr_sts.ev_reacq = 1'b0;
     tr_sup_sts.slip = 1'b0;
     cpe_sup_sts.slip = 1'b0;
+  endtask
+
+  function automatic int class_of(input int unsigned addr);
+    for (int i = 0; i < reg_count(); i++) begin
+      if (reg_offset(i) == int'(addr)) return reg_class(i);
+    end
+    return -1;
+  endfunction
+
+  // the model's active copies of every tunable follow their pending copies
+  task automatic apply_tunables();
+    foreach (pend[addr]) begin
+      if (class_of(addr) == class_tunable()) act[addr] = pend[addr];
+    end
+  endtask
+
+  task automatic clocks(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // one capture, checked against the tap samples seen by the testbench
+  task automatic run_capture(input int tap, input bit stream, input int pre, input int trigger_kind,
+                             input int reads, inout int rows_total);
+    logic [31:0] rdata;
+    logic [31:0] ctrl;
+    longint arm_clock;
+    longint trigger_clock;
+    int index_arm;
+    int index_trigger;
+    int pre_seen;
+    int pre_used;
+    int first;
+    int start;
+    int n;
+    int i;
+    logic [19:0] sample;
+
+    tap_sel = tap;
+    tap_stream = stream;
+    ctrl = 32'(tap) | (32'(stream) << 4) | (32'(trigger_kind == 1) << 8) | (32'(pre) << 16);
+    reg_write(CAPTURE_CTRL, ctrl, 4'hF, 1'b0);
+    reg_write(offset_command(), 32'h4, 4'h1, 1'b0);
+    arm_clock = done_clock + 1;
+    clocks(60 + $urandom_range(500));
+    reg_read(CAPTURE_STATUS, rdata, 1'b0);
+    check(rdata[1:0] == 2'd1, "capture armed");
+    reg_read(CAPTURE_BASE + 4 * $urandom_range(8191), rdata, 1'b1);
+    reg_write(CAPTURE_BASE + 4 * $urandom_range(8191), $urandom, 4'hF, 1'b1);
+
+    if (trigger_kind == 1) begin
+      @(negedge clk);
+      sup_csr_sts.ev_fade_on = 1'b1;
+      trigger_clock = tb_clock;
+      @(negedge clk);
+      sup_csr_sts.ev_fade_on = 1'b0;
+    end else begin
+      if (trigger_kind == 2) begin
+        @(negedge clk);
+        sup_csr_sts.ev_loss = 1'b1;
+        @(negedge clk);
+        sup_csr_sts.ev_loss = 1'b0;
+        clocks(4);
+        reg_read(CAPTURE_STATUS, rdata, 1'b0);
+        check(rdata[1:0] == 2'd1, "a disabled loss trigger leaves the capture armed");
+      end
+      reg_write(offset_command(), 32'h8, 4'h1, 1'b0);
+      trigger_clock = done_clock + 1;
+    end
+
+    n = 0;
+    rdata = '0;
+    while (rdata[1:0] != 2'd3 && n < 400) begin
+      reg_read(CAPTURE_STATUS, rdata, 1'b0);
+      n++;
+    end
+    check(rdata[1:0] == 2'd3, "capture done");
+
+    index_arm = 0;
+    while (tap_clock[index_arm] < arm_clock) index_arm++;
+    index_trigger = index_arm;
+    while (tap_clock[index_trigger] < trigger_clock) index_trigger++;
+    pre_seen = index_trigger - index_arm;
+    pre_used = (pre_seen < pre) ? pre_seen : pre;
+    first = index_trigger - pre_used;
+    start = ((rows_total + pre_seen - pre_used) % 512) * 16;
+    rows_total += pre_seen + 512 - pre_used;
+    check(rdata[28:16] == 13'(start), $sformatf(
+          "capture start %0d, expected %0d", rdata[28:16], start));
+
+    reg_read(offset_irq_status(), rdata, 1'b0);
+    check(rdata[10], "capture done interrupt");
+    reg_write(offset_irq_status(), 32'h400, 4'h2, 1'b0);
+
+    for (int r = 0; r < reads; r++) begin
+      i = (reads >= 8192) ? r : $urandom_range(8191);
+      sample = tap_line[first+i/16][(i%16)*20+:20];
+      read_expect(CAPTURE_BASE + 4 * ((start + i) % 8192),
+                  {{6{sample[19]}}, sample[19:10], {6{sample[9]}}, sample[9:0]},
+                  $sformatf("capture sample %0d", i));
+    end
   endtask
 
   task automatic model_reset();
@@ -251,7 +439,8 @@ module csr_tb;
       5: sup_csr_sts.ev_timeout = 1'b1;
       6: sup_csr_sts.ev_stamp = 1'b1;
       7: llr_sup_sts.drop_count = llr_sup_sts.drop_count + 1;
-      default: tr_sup_sts.slip = 1'b1;
+      8: tr_sup_sts.slip = 1'b1;
+      default: sup_csr_sts.ev_reacq = 1'b1;
     endcase
     @(negedge clk);
     sup_csr_sts.ev_lock = 1'b0;
@@ -261,6 +450,7 @@ module csr_tb;
     sup_csr_sts.ev_expire = 1'b0;
     sup_csr_sts.ev_timeout = 1'b0;
     sup_csr_sts.ev_stamp = 1'b0;
+    sup_csr_sts.ev_reacq = 1'b0;
     tr_sup_sts.slip = 1'b0;
   endtask
 
@@ -352,7 +542,7 @@ module csr_tb;
       end
     end
 
-    // tunables apply at once, mode registers wait for the retune
+    // tunables apply two clocks after the write while unlocked, mode registers wait for the retune
     foreach (rw_list[k]) begin
       addr = rw_list[k];
       reg_write(addr, $urandom, 4'hF, 1'b0);
@@ -364,6 +554,7 @@ module csr_tb;
         end
       end
     end
+    clocks(2);
     check_cfg("before retune");
     check(!csr_all_cfg.retune, "retune before the command");
 
@@ -383,6 +574,77 @@ module csr_tb;
     retune();
     @(negedge clk);
     check_cfg("two clocks after the retune pulse");
+
+    // tunables wait for a frame start while the flywheel is locked
+    @(negedge clk);
+    fsy_sup_sts.locked = 1'b1;
+    foreach (rw_list[k]) begin
+      reg_write(rw_list[k], $urandom, 4'hF, 1'b0);
+      if (class_of(rw_list[k]) == class_control()) act[rw_list[k]] = pend[rw_list[k]];
+    end
+    clocks(20);
+    check_cfg("locked, before the frame start");
+    @(negedge clk);
+    fsy_sup_sts.frame_start = 1'b1;
+    @(negedge clk);
+    fsy_sup_sts.frame_start = 1'b0;
+    apply_tunables();
+    check_cfg("in the clock after the frame start");
+
+    // a write completing in the clock of a frame start waits for the next one
+    addr = 16'h0220;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 16'(addr);
+    pwdata = ~pend[addr];
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    fsy_sup_sts.frame_start = 1'b1;
+    @(posedge clk);
+    check(pready, "ready for the write at the frame start");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    fsy_sup_sts.frame_start = 1'b0;
+    pend[addr] = ~pend[addr] & mask[addr];
+    clocks(10);
+    check_cfg("write in the frame start clock");
+    read_expect(addr, pend[addr], "pending copy of a write in the frame start clock");
+    @(negedge clk);
+    fsy_sup_sts.frame_start = 1'b1;
+    @(negedge clk);
+    fsy_sup_sts.frame_start = 1'b0;
+    apply_tunables();
+    check_cfg("next frame start");
+
+    // unlocked, a tunable moves two clocks after the completing clock and a control one,
+    // and reg_write returns in the clock after the completing clock
+    fsy_sup_sts.locked = 1'b0;
+    clocks(2);
+    apply_tunables();
+    check_cfg("unlocked");
+    reg_write(addr, ~pend[addr], 4'hF, 1'b0);
+    check_cfg("tunable one clock after the completing clock");
+    @(negedge clk);
+    act[addr] = pend[addr];
+    check_cfg("tunable two clocks after the completing clock");
+    reg_write(offset_irq_enable(), 32'h155, 4'hF, 1'b0);
+    act[offset_irq_enable()] = pend[offset_irq_enable()];
+    check_cfg("control one clock after the completing clock");
+
+    // snapshot command is high in its own completing clock only
+    reg_write(cmd_addr, 32'h2, 4'h2, 1'b0);
+    check(snapshot_clock == -1, "snapshot without its strobe");
+    reg_write(cmd_addr, 32'h2, 4'h1, 1'b0);
+    check(snapshot_clock == done_clock, $sformatf(
+          "snapshot in clock %0d, command completed in clock %0d", snapshot_clock, done_clock));
+    check(!csr_all_cfg.stats_snapshot && !csr_all_cfg.retune, "snapshot longer than one clock");
+    clocks(3);
+    check(snapshot_clock == done_clock, "one snapshot pulse");
+    check_cfg("after the snapshot");
 
     // failed transfers change nothing
     for (int r = 0; r < reserved_count(); r++) begin
@@ -410,17 +672,17 @@ module csr_tb;
 
     // interrupts
     reg_write(offset_irq_enable(), 32'h0, 4'hF, 1'b0);
-    for (int b = 0; b < 9; b++) begin
+    for (int b = 0; b < 10; b++) begin
       pulse_cause(b);
     end
-    read_expect(irq_addr, 32'h1FF, "every cause");
+    read_expect(irq_addr, 32'h3FF, "every cause");
     check(!irq, "irq while disabled");
-    reg_write(offset_irq_enable(), 32'h1FF, 4'hF, 1'b0);
+    reg_write(offset_irq_enable(), 32'h3FF, 4'hF, 1'b0);
     @(negedge clk);
     check(irq, "irq two clocks after enabling");
-    reg_write(irq_addr, 32'h0000_010F, 4'h1, 1'b0);
-    read_expect(irq_addr, 32'h1F0, "clear of the strobed byte");
-    reg_write(irq_addr, 32'h0000_01F0, 4'h3, 1'b0);
+    reg_write(irq_addr, 32'h0000_030F, 4'h1, 1'b0);
+    read_expect(irq_addr, 32'h3F0, "clear of the strobed byte");
+    reg_write(irq_addr, 32'h0000_03F0, 4'h3, 1'b0);
     read_expect(irq_addr, 32'h0, "clear of two bytes");
     @(negedge clk);
     check(!irq, "irq after clearing");
@@ -451,7 +713,7 @@ module csr_tb;
     for (int round = 0; round < 3; round++) begin
       randomize_status();
       foreach (ro_list[k]) begin
-        if (ro_list[k] != offset_stamp_hi()) begin
+        if (ro_list[k] != offset_stamp_hi() && ro_list[k] != CAPTURE_STATUS) begin
           read_expect(ro_list[k], expect_sts(
                       ro_list[k],
                       ain_sup_sts,
@@ -468,7 +730,8 @@ module csr_tb;
         end
       end
     end
-    reg_write(irq_addr, 32'h1FF, 4'h3, 1'b0);
+    reg_write(irq_addr, 32'h3FF, 4'h3, 1'b0);
+    fsy_sup_sts = '0;
 
     stamp_a = {$urandom, $urandom};
     stamp_b = {$urandom, $urandom};
@@ -478,6 +741,20 @@ module csr_tb;
     read_expect(offset_stamp_hi(), stamp_a[63:32], "stamp high held");
     read_expect(offset_stamp_lo(), stamp_b[31:0], "next stamp low");
     read_expect(offset_stamp_hi(), stamp_b[63:32], "next stamp high");
+
+    // capture: every tap, software, fade and pre-trigger limits
+    begin
+      int rows_total;
+      rows_total = 0;
+      read_expect(CAPTURE_STATUS, 32'h0, "capture idle after reset");
+      taps_on = 1'b1;
+      run_capture(1, 1'b1, 100, 0, 8192, rows_total);
+      run_capture(3, 1'b0, 0, 1, 400, rows_total);
+      run_capture(0, 1'b1, 511, 2, 400, rows_total);
+      run_capture(2, 1'b0, 37, 1, 400, rows_total);
+      taps_on = 1'b0;
+      reg_write(CAPTURE_BASE, 32'h1, 4'hF, 1'b1);
+    end
 
     // back to back write and read
     addr = rw_list[rw_list.size()-1];
