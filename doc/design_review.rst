@@ -216,9 +216,10 @@ final.
      - ``nsy_fsy`` sends no report for a beat starting at frame position
        F - 72 or later or below 56 + W, so no pilot correction can land on
        the beats s - 7 to s + 7 of a preamble hand-over.
-     - ``test-fsy`` checks every report against the zone. A chained test of
-       ``nsy_cpe`` and ``nsy_fsy`` with the fade ending 10 to 13 beats before
-       the preamble is not yet run.
+     - ``test-fsy`` checks every report against the zone. ``test-cpe-fsy``
+       runs the fade ending 10 to 13 beats before the preamble end (and 30,
+       and with pilots off) and passes. With the zone removed it shows 68
+       inverted payload symbols that are not erased.
    * - C2
      - 3.6 GBaud, +50 ppm, P = 16. A slip drop over a pilot position, or a
        position step Δ across one, leaves the pilot PRBS of ``nsy_fsy`` one
@@ -228,8 +229,9 @@ final.
      - After a slip advance or a nonzero Δ the pilot bits are not trusted,
        and no report is sent, until the registers reload at the next frame
        wrap or detection.
-     - Not yet run: the ``test-fsy`` pilot realignment cases do not check
-       reports.
+     - ``test-fsy`` pilot realignment cases (a symbol lost in a fade and a
+       step of Δ = -1) require no report from the step to the frame wrap and
+       reports again after it. A slip drop over a pilot is not run.
    * - C3
      - DP-QPSK, N = 128, stream exchange at beat B. The last 64 symbols
        before B are estimated on windows half in the other stream (up to

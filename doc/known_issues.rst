@@ -118,11 +118,9 @@ Limits and weaknesses
      - Until the pilot alignment check of ``nsy_fsy`` steps the position,
        reports are taken on the symbol next to the pilot, so ``nsy_cpe`` can
        resolve or correct a stream wrongly until the next preamble hand-over.
-   * - Double rotation across a preamble hand-over is covered by rule only
-     - The report zone of ``nsy_fsy`` keeps pilot corrections off the beats
-       that ``nsy_fsy`` rotates itself. No chained test of ``nsy_cpe`` and
-       ``nsy_fsy`` runs the fade cases of that rule, and the PRBS trust rule
-       after a slip drop or position step has no test.
+   * - PRBS trust after a slip drop is not run
+     - ``test-fsy`` checks the rule after a position step only. No test drops
+       8 symbols over a pilot.
    * - Timing of the ``nsy_cpe`` pilot decision
      - The sector decision, the quadrant update and the output rotation sit
        in one cycle of the final stage. They have not been synthesized.

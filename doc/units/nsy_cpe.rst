@@ -364,7 +364,9 @@ sector 0 for every jump size.
 Pilot spacing. At P = 16 a report arrives every second beat (every beat
 after a slip drop of nsy_tr) and four pilots span 48 symbols. At P = 4,096 a
 frame of F symbols carries floor((F - 65) / 4,096) + 1 pilots, so four pilots
-span at least 12,288 symbols and may cross frames. A preamble hit with a
+span at least 12,288 symbols and may cross frames. nsy_fsy reports only the
+pilots outside its report zone (the last 72 symbols of a frame, and the
+pilot at 64 when its beat starts below 56 + W). A preamble hit with a
 nonzero quadrant (the nsy_fsy chapter) then usually corrects a slip first,
 and the hand-over clears the windows. With pilots off nsy_fsy sends no
 report, and the phase is resolved and slips are corrected only by hand-overs:
@@ -541,6 +543,14 @@ pilot_spacing      SP-BPSK jump of π with pilots off (no report, no correction,
 map_boundary       DP-QPSK, a map boundary sets resolved to zero and erases from that
                    beat, drops reports of earlier beats and the next report resolves
 =================  ====================================================================
+
+A third testbench (target ``test-cpe-fsy``) runs nsy_cpe and nsy_fsy back to
+back on SP-BPSK and SP-QPSK frames of 1,024 symbols with pilots at P = 16 and
+with pilots off, valid with gaps. The carrier jumps by π (BPSK) or π/2
+(QPSK) inside a four-beat fade that ends 10 to 13 or 30 beats before the end
+of the fifth preamble. It requires that no payload symbol leaves nsy_fsy
+with a wrong sign unless it is erased, that the last frame is resolved again,
+and that the slip is counted once.
 
 The testbench computes the expected beat of every decision from this chapter
 (report of beat b applied to beat b + 12) and the expected quadrant from the

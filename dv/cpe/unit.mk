@@ -50,3 +50,24 @@ test-carrier:
 	$(BUILD)/carrier/obj/Vtb_carrier_chain +verilator+quiet | tee $(BUILD)/carrier/run.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/carrier/run.log | tail -n 1 \
 	  | grep -Eq '^[0-9]+ passed, 0 failed$$'
+
+# nsy_cpe and nsy_fsy back to back, a phase slip inside a fade before a preamble
+CPE_FSY_SOURCES := \
+	$(RTL_DIR)/nsy_pkg.sv \
+	$(RTL_DIR)/nsy_ram_1r1w.sv \
+	-F $(RTL_DIR)/nsy_common.f \
+	-F $(RTL_DIR)/nsy_cpe.f \
+	$(addprefix $(RTL_DIR)/,$(shell cat $(RTL_DIR)/nsy_fsy.f)) \
+	$(CPE_DIR)/../checkers/nsy_cpe_chk.sv \
+	$(CPE_DIR)/../checkers/nsy_fsy_chk.sv \
+	$(CPE_DIR)/tb_cpe_fsy.sv
+
+UNIT_TESTS += test-cpe-fsy
+
+.PHONY: test-cpe-fsy
+test-cpe-fsy:
+	mkdir -p $(BUILD)/cpe_fsy
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_cpe_fsy \
+	  -Mdir $(BUILD)/cpe_fsy/obj -o Vtb_cpe_fsy -CFLAGS -O1 $(CPE_FSY_SOURCES) > $(BUILD)/cpe_fsy/build.log
+	$(BUILD)/cpe_fsy/obj/Vtb_cpe_fsy | tee $(BUILD)/cpe_fsy/run.log
+	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/cpe_fsy/run.log | tail -n 1 | grep -Eq ' 0 failed$$'

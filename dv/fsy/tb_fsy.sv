@@ -102,6 +102,8 @@ module tb_fsy;
   longint map_at;
   int defer_beats;
   int err_defer;
+  int err_trust;
+  int reports_resumed;
 
   function automatic int unsigned hash(input longint g, input int salt);
     int unsigned h;
@@ -386,6 +388,14 @@ module tb_fsy;
       last_event = index;
     end
     prev_state = sts.state;
+    // after the realigning step no report until the frame wraps, then again
+    if (lost_at >= 0 && t >= 8) begin
+      longint wrap_beat;
+      wrap_beat = (first_start + ((8 * longint'(lost_at + 40) - first_start) / frame_len + 1) *
+                   frame_len) / 8;
+      if (ref_out.pilot && t - 8 >= lost_at + 40 && t - 8 < wrap_beat) err_trust++;
+      if (ref_out.pilot && t - 8 > wrap_beat) reports_resumed++;
+    end
     if (check_ref) begin
       if (t >= 8) check_report(t - 8);
       check_defer(t);
@@ -516,6 +526,8 @@ module tb_fsy;
     map_at = -1;
     defer_beats = 0;
     err_defer = 0;
+    err_trust = 0;
+    reports_resumed = 0;
     @(negedge clk);
     ctl.flush = 1'b1;
     @(negedge clk);
@@ -627,6 +639,7 @@ module tb_fsy;
     lost_at   = fade_from + 2;
     run_beats(128 * 6);
     finish_scenario("pilot realign bpsk", 4, 1'b0, 0);
+    expect_check("pilot realign bpsk no report until the wrap", err_trust == 0 && reports_resumed > 0);
 
     start_scenario(1024, 299, MODE_SP_QPSK, 0, 1'b1, 16);
     fade_from = 128 * 4 + 20;
@@ -634,6 +647,7 @@ module tb_fsy;
     lost_at   = fade_from + 2;
     run_beats(128 * 6);
     finish_scenario("pilot realign qpsk", 4, 1'b0, 0);
+    expect_check("pilot realign qpsk no report until the wrap", err_trust == 0 && reports_resumed > 0);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
