@@ -568,7 +568,10 @@ module nsy_cpe
         window_count_q <= '0;
       end else if (report_a_q) begin
         for (int unsigned stream = 0; stream < STREAMS; stream++) begin
+          // the present bit of the compensated product is not needed
+          /* verilator lint_off UNUSEDSIGNAL */
           pilot_prod_t turned_prod;
+          /* verilator lint_on UNUSEDSIGNAL */
           turned_prod = turn_product(report_prod_a_q[stream], report_turn_a_q[stream]);
           decision_re_q[stream] <= report_single_a_q ? SUM_PILOT_W'(turned_prod.re) :
               SUM_PILOT_W'(window_re_q[stream][0]) + SUM_PILOT_W'(window_re_q[stream][1]) +

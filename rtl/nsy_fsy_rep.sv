@@ -9,7 +9,10 @@ module nsy_fsy_rep
     input  logic                     dual,
     input  logic       [ FLEN_W-1:0] frame_len,
     input  logic       [        3:0] verify_win,
+    // the frame number of the tags is not needed for a report
+    /* verilator lint_off UNUSEDSIGNAL */
     input  frm_side_t                fly_rep_frm,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [STREAMS-1:0] fly_rep_bit,
     input  logic                     fly_rep_doubt,
     input  logic                     fly_rep_map_on,
