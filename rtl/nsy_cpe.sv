@@ -528,6 +528,20 @@ module nsy_cpe
   end
 
   // pilot stage b, window of four products or a single one while unresolved
+  logic signed [PILOT_W-1:0] turned_re[STREAMS];
+  logic signed [PILOT_W-1:0] turned_im[STREAMS];
+
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_turn
+    // the present bit of the compensated product is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    pilot_prod_t turned_prod;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign turned_prod = turn_product(report_prod_a_q[stream], report_turn_a_q[stream]);
+    assign turned_re[stream] = turned_prod.re;
+    assign turned_im[stream] = turned_prod.im;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_count_q <= '0;
@@ -568,23 +582,18 @@ module nsy_cpe
         window_count_q <= '0;
       end else if (report_a_q) begin
         for (int unsigned stream = 0; stream < STREAMS; stream++) begin
-          // the present bit of the compensated product is not needed
-          /* verilator lint_off UNUSEDSIGNAL */
-          pilot_prod_t turned_prod;
-          /* verilator lint_on UNUSEDSIGNAL */
-          turned_prod = turn_product(report_prod_a_q[stream], report_turn_a_q[stream]);
-          decision_re_q[stream] <= report_single_a_q ? SUM_PILOT_W'(turned_prod.re) :
+          decision_re_q[stream] <= report_single_a_q ? SUM_PILOT_W'(turned_re[stream]) :
               SUM_PILOT_W'(window_re_q[stream][0]) + SUM_PILOT_W'(window_re_q[stream][1]) +
-              SUM_PILOT_W'(window_re_q[stream][2]) + SUM_PILOT_W'(turned_prod.re);
-          decision_im_q[stream] <= report_single_a_q ? SUM_PILOT_W'(turned_prod.im) :
+              SUM_PILOT_W'(window_re_q[stream][2]) + SUM_PILOT_W'(turned_re[stream]);
+          decision_im_q[stream] <= report_single_a_q ? SUM_PILOT_W'(turned_im[stream]) :
               SUM_PILOT_W'(window_im_q[stream][0]) + SUM_PILOT_W'(window_im_q[stream][1]) +
-              SUM_PILOT_W'(window_im_q[stream][2]) + SUM_PILOT_W'(turned_prod.im);
+              SUM_PILOT_W'(window_im_q[stream][2]) + SUM_PILOT_W'(turned_im[stream]);
           window_re_q[stream][0] <= window_re_q[stream][1];
           window_re_q[stream][1] <= window_re_q[stream][2];
-          window_re_q[stream][2] <= turned_prod.re;
+          window_re_q[stream][2] <= turned_re[stream];
           window_im_q[stream][0] <= window_im_q[stream][1];
           window_im_q[stream][1] <= window_im_q[stream][2];
-          window_im_q[stream][2] <= turned_prod.im;
+          window_im_q[stream][2] <= turned_im[stream];
         end
         if (report_single_a_q) begin
           decision_valid_q  <= 1'b1;
