@@ -26,8 +26,11 @@ module nsy_tr_gate #(
   localparam int unsigned DEPTH = 3 * LANES;
   localparam int unsigned FILL_W = $clog2(DEPTH + 1);
   localparam int unsigned SUM_W = $clog2(DEPTH + IN_LANES + 1);
-  // a deferred drop still starts before the repacker can overflow
-  localparam int unsigned DEFER_FILL = 3 * LANES / 2 + LANES / 4;
+  // a deferred drop still starts before the repacker can overflow, which at
+  // small lane counts leaves no room to defer at all
+  localparam int unsigned DEFER_WANT = 3 * LANES / 2 + LANES / 4;
+  localparam int unsigned DEFER_SAFE = 2 * LANES - 3;
+  localparam int unsigned DEFER_FILL = (DEFER_WANT < DEFER_SAFE) ? DEFER_WANT : DEFER_SAFE;
 
   logic armed, cool;
   logic [CNT_W-1:0] remaining;
