@@ -24,16 +24,105 @@ Missed targets and failing tests
        below 8 dB are also cut short at 100 errors by the first frames after
        tracking starts.
    * - ``test-top-chain`` sees decision errors at Es/N0 = 12 dB
-     - 93 errors in 68,032 decisions. 92 are in codewords delivered while
-       ``nsy_sup`` is still in ``SUP_FRAME``, before the loops are locked, and
-       carry nonzero LLRs. One falls after lock. The test requires zero.
+     - With the reset carrier tracking gains the first acquisition keeps
+       frame lock, but 28,512 of 57,286 decisions are wrong (115 to 149 of
+       256 per codeword from the third frame on) and one frame delivers a
+       single codeword. The second acquisition, after the reset in traffic,
+       has no errors in 55,466 decisions. With tracking gains equal to the
+       acquisition gains the counts are 513 in 67,134 and 103 in 67,777,
+       almost all in the first frames after lock. The test requires zero.
    * - Surviving mutants M02, M19, M25, M26 and M31 (``make mutants``)
      - M02 needs a repacker fill pattern that no test reaches yet. The other
        four are argued equivalent by hand but not yet proved with eqy. M04 and
        M17 are waived as equivalent in ``dv/mutants/waived.txt``.
-   * - Fades, DP-QPSK, other decimations and 3.6 GBaud are not run at the top
-     - The chain test covers SP-BPSK at 2.5 GBaud only. Acceptance 2 and 3 and
-       the DP-QPSK part of acceptance 1 have no run yet.
+   * - Fades at the requirement's 200 µs and decimations other than 1 and
+       64 are not run in CI at the top
+     - ``test-top-fade-long`` (200 µs), ``test-top-fade-slow`` (D = 64) and
+       the decimation bands D = 2 to 32 (``make range-long``) run outside CI.
+       Acceptance 3 runs outside CI in ``test-top-range-acquire``.
+   * - Carrier tracking gains at reset
+     - With ``CFE.KF_TRK`` 4 and ``KR_TRK`` 9, about half the decisions of
+       ``test-top-chain`` in SUP_TRACK are wrong. With both set to the
+       acquisition gains (2 and 6) it tracks. The feature tests use the
+       acquisition gains for this reason.
+   * - ``test-top-fade`` and ``test-top-fade-pilot``
+     - At Es/N0 11 dB the 10 dB fade is mostly not marked (13,307 of the
+       13,995 LLRs inside it that were delivered before the numbering broke
+       are not zero), carrier lock is lost in it, 35 codewords match no
+       transmitted bits and frame numbers restart from 1. The specification
+       wants the fade erased, numbering kept and BER below 1e-2 after 8,192
+       symbols plus one pilot interval. At 14 dB (``NSY_CHAIN_ESN0_DB=14``)
+       both fades are ridden through with numbering kept, and the one failure
+       left is a run of zero LLRs about 425 symbols before the second fade.
+   * - ``test-top-jump-bpsk-pi``
+     - A phase jump of π in tracking is not corrected from the pilots (BER
+       0.14 from four pilots after it, up to the next preamble) and
+       ``CPE_SLIP_COUNT`` does not count it, because pilot-aided correction in
+       ``nsy_cpe`` is not built.
+   * - ``test-top-jump-qpsk-half-pi`` and ``test-top-jump-qpsk-pi``
+     - SP-QPSK at Es/N0 12 dB already delivers whole codewords inverted in
+       tracking before the jump (BER 0.5, 37 codewords match neither the bits
+       nor their inverse), and the jump is not corrected from the pilots.
+   * - ``test-top-dp-qpsk``, ``test-top-dp-swap``
+     - DP-QPSK in tracking has a BER of 0.2 with a rotating random
+       polarization and 1.4·10^-3 with swapped streams, against a bound of
+       10^-3 from the 1.5 dB loss target, with codewords that match no
+       transmitted bits.
+   * - ``test-top-dp-bpsk-mixed``
+     - DP-BPSK in the unitary state (x + jy)/√2, (x - jy)/√2 never reaches
+       SUP_TRACK in 120,000 cycles, because the separation step is not built.
+   * - ``test-top-dp-offset``
+     - DP-QPSK with Y one symbol after X never reaches SUP_TRACK in 120,000
+       cycles. The specification wants the offset resolved from patterns A
+       and B.
+   * - ``test-top-fade-slow`` (outside CI)
+     - SP-BPSK at 28.125 MBaud (D = 64) reaches SUP_TRACK after about
+       140,000 cycles, but its codewords match no transmitted frame and lock
+       is lost, so no frame is aligned within 600,000 cycles and the fade is
+       never placed on a tracking receiver.
+   * - ``test-top-fade-long`` (outside CI)
+     - As ``test-top-fade`` with fades of 200 µs: the 10 dB fade is only
+       partly marked, lock is lost and frame numbers restart.
+   * - ``test-top-noisy-pilot`` passes without exercising its rule
+     - The pilots have no effect in ``nsy_cpe`` yet, so an inverted pilot
+       cannot rotate an interval. The test will bite once pilot-aided
+       correction is built.
+   * - ``test-top-range-dec64``
+     - SP-BPSK at 28.125 MBaud (D = 64, +46.7 ppm, carrier +0.096 Rs)
+       reaches SUP_TRACK after about 180,000 cycles, but none of its 22
+       delivered codewords matches a transmitted codeword within 1/8 of its
+       decisions (the best match of the first one in SUP_TRACK has 119
+       errors in 255, neither the bits nor their inverse), so no frame is
+       aligned within 300,000 cycles. The test wants three whole frames
+       without a decision error in SUP_TRACK.
+   * - ``test-top-range-wrap``
+     - At 1.8 GBaud (D = 1, 4 samples per symbol at nsy_tr) with
+       ``NCO_FREQ`` at 1 GHz, 168 of 2,268 decisions in SUP_TRACK are wrong,
+       growing from 4 to 15 per codeword over the first three frames. The
+       same seed without the NCO offset gives 38 of 2,281, so 1.8 GBaud
+       fails without the wrap too. The ``nsy_sup`` chapter declares the
+       output reliable from SUP_TRACK, and the test requires zero.
+   * - ``test-top-range-dec2``, ``-dec16`` and ``-dec32`` (outside CI)
+     - Decisions wrong in SUP_TRACK: 2 of 1,790 at 1.2 GBaud (D = 2), 468
+       of 2,560 at 200 MBaud (D = 16) and 858 of 2,303 at 60 MBaud
+       (D = 32). The test requires zero.
+   * - ``test-top-range-doppler`` (outside CI)
+     - At 28.125 MBaud (D = 64) SUP_TRACK with a whole frame is reached only
+       at 650 µs, after the zero crossing of the ramp at 600 µs. It is then
+       held to 900 µs, but 5,086 of 10,721 decisions in it are wrong, as in
+       ``test-top-range-dec64``. The crossing is therefore not exercised on
+       a tracking receiver.
+   * - Cold acquisition missed at 60 MBaud (D = 32) and 28.125 MBaud
+       (D = 64) (``test-top-range-acquire``, outside CI)
+     - At -50 ppm and -Rs/5 (D = 32) and at +50 ppm and +Rs/5 (D = 64) no
+       frame is delivered whole and without a wrong decision within 1.5 times
+       the limit of 67,584 symbols. The other seven rate points meet the
+       limit with 11,731 to 15,803 symbols.
+   * - Slip erasure count
+     - ``test-top-range-slip-fast`` requires at least 8 zero LLRs in
+       SUP_TRACK when drops occur and no decision error, but does not check
+       that each drop landing in the payload gives exactly 8 zero LLRs in
+       the place of the dropped symbols.
 
 Features not built
 ------------------

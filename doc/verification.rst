@@ -65,11 +65,103 @@ Test targets
      - CI
      - SP-BPSK acquisition from cold on the channel emulator, then a reset in
        traffic and a second acquisition. Details below.
+   * - ``test-top-fade``, ``test-top-fade-pilot``
+     - CI
+     - Fade ride-through, described below.
+   * - ``test-top-fade-long``
+     - outside CI
+     - As ``test-top-fade`` with fades of 200 µs.
+   * - ``test-top-fade-slow``
+     - outside CI
+     - SP-BPSK at 28.125 MBaud (D = 64) from cold, one 10 dB fade of 500
+       symbols detected and erased, with the erasure and numbering checks of
+       ``test-top-fade``. ``SUP_SWEEP_STEP`` and ``SUP_SWEEP_SPAN`` are scaled
+       from their reset values by the symbol rate over 2.5 GBaud.
+   * - ``test-top-jump-bpsk-pi``, ``test-top-jump-qpsk-half-pi``,
+       ``test-top-jump-qpsk-pi``
+     - CI
+     - A carrier phase jump of π (SP-BPSK) or of π/2 and π (SP-QPSK) at
+       frame position 100 in tracking, pilots at 64. Decisions before the
+       jump have a BER below 1e-3, and from four pilot intervals plus 16
+       symbols after the jump, for four frames, a BER below 1e-2.
+       ``CPE_SLIP_COUNT`` counts the corrected slip and ``IRQ_STATUS.SLIP`` is
+       set. The QPSK runs use a carrier offset of Rs/16.
+   * - ``test-top-slip-in-fade``
+     - CI
+     - SP-BPSK, pilots off, a phase jump of π in the middle of a 4 µs loss of
+       signal. The first preamble after the fade correlates inverted, and the
+       fade checks below apply with decisions due from that frame's payload.
+   * - ``test-top-dp-qpsk``, ``test-top-dp-bpsk``
+     - CI
+     - Dual polarization from cold at 2.5 GBaud, +50 ppm, Rs/8, random
+       polarization rotating at 2π·20 krad/s, Es/N0 12 dB. Six frames in
+       tracking must have a BER below three times that of the Es/N0 less the
+       loss target (1.5 dB for QPSK, 1.0 dB for BPSK), and no run of four
+       or more zero LLRs.
+   * - ``test-top-dp-bpsk-mixed``, ``test-top-dp-swap``, ``test-top-dp-offset``
+     - CI
+     - As above with a fixed polarization state: DP-BPSK received as
+       (x + jy)/√2 and (x - jy)/√2, DP-QPSK with X and Y swapped, and DP-QPSK
+       with Y sent one symbol after X.
+   * - ``test-top-doppler``
+     - CI
+     - SP-BPSK with a carrier ramp of 2·10^-6 cycles per symbol squared
+       (1.25·10^13 Hz/s), the steepest of the ``nsy_cfe`` test plan, through
+       zero 15 µs after the start. While in SUP_TRACK, ``SUP_FREQ_REPORT``
+       plus ``DDC_FREQ`` must stay within Rs/100 of the carrier 0.5 µs
+       earlier, and the BER across the ramp must be below 1e-2. The
+       specification gives no largest Doppler rate.
+   * - ``test-top-noisy-pilot``
+     - CI
+     - SP-BPSK, pilots at 64, the fifth pilot of a frame sent with the wrong
+       sign in tracking. The two pilot intervals after it must have a BER
+       below 1e-2 and six frames around it below 1e-3. Without pilot-aided
+       correction in ``nsy_cpe`` this cannot fail on the present RTL.
+   * - ``test-top-alpha-x``, ``test-top-alpha-y``
+     - CI
+     - As above in SP-BPSK with the signal 0.05 rad from X or from Y.
+   * - ``test-top-pilots-off``, ``test-top-pilots-16``,
+       ``test-top-pilots-4096``
+     - CI
+     - As above in SP-BPSK with pilots off, at 16 (frame 1,024) and at 4,096
+       (frame 8,192).
+   * - ``test-top-registers``
+     - CI
+     - 4,000 random APB transfers from a fixed seed, without converter
+       words, with random ``pstrb`` and ``pprot``, a quarter of them to
+       unmapped addresses and an eighth to ``CAPTURE_RAM``, against a register
+       model built from ``nsy_reg_table`` in ``sw/nsy_regs.h``. ``pslverr``,
+       every predictable read value and zero wait states are checked. The
+       model follows ``COMMAND.ARM`` and ``TRIGGER`` for the state of the
+       capture, which fails window reads while armed or triggered and is
+       read back in ``CAPTURE_STATUS.STATE``. Other status registers and the
+       window contents are checked for ``pslverr`` only.
+   * - ``test-top-stall``
+     - CI
+     - ``IRQ_STATUS`` W1C with and without byte strobes and the ``irq`` pin,
+       then ``m_axis_tready`` low for 20,000 cycles in tracking.
+       ``LLR_DROP_COUNT`` must rise with ``IRQ_STATUS.CW_DROP``, delivered
+       codewords must stay whole and match the model's committed codewords
+       (skipping only counted drops), and eight frames after the release
+       must have a BER below 1e-3.
    * - ``accept``
      - outside CI
      - Acceptance 1, SP-BPSK implementation loss at BER 1e-3, through the RTL
        and through the floating-point chain. ``ACCEPT_MODE=short`` runs fewer
        points and bits.
+   * - ``test-top-range-dec64``, ``test-top-range-slip-fast``,
+       ``test-top-range-slip-slow``, ``test-top-range-retune``,
+       ``test-top-range-wrap``
+     - CI
+     - Run-time range: 28.125 MBaud at D = 64, the slip gate at 3.6 GBaud,
+       retunes under traffic and NCO wrap. See Range tests.
+   * - ``range-long``
+     - outside CI
+     - One rate in each of the bands D = 2 to 32
+       (``test-top-range-dec2`` to ``test-top-range-dec32``), a Doppler ramp
+       through zero at D = 64 (``test-top-range-doppler``) and cold
+       acquisition over the rate range (``test-top-range-acquire``,
+       acceptance 3).
 
 Chain test
 ~~~~~~~~~~
@@ -133,6 +225,58 @@ The environment variables ``NSY_CHAIN_CARRIER_HZ``, ``NSY_CHAIN_PPM``,
 ``NSY_CHAIN_VV_THRESH`` override the channel and thresholds for diagnosis.
 CI sets none of them.
 
+Feature tests
+~~~~~~~~~~~~~
+
+The tests above other than ``test-top-reset``, ``test-top-chain`` and
+``test-top-registers`` start from the chain test's settings and channel and
+compare every unit with its model in the same way. They differ from it in
+one tunable. ``CFE.KF_TRK`` and ``CFE.KR_TRK`` are set to the acquisition
+gains (2 and 6), because with the reset tracking gains (4 and 9) about half
+the decisions in SUP_TRACK are wrong, which ``test-top-chain`` shows. Each test finds its frame alignment as the chain test does, places
+every LLR at the receive time of its transmitted symbol, and fails on the
+chain test's stream, numbering and model checks and on any codeword whose
+decisions match neither the transmitted bits nor their inverse (between 20 %
+and 80 % errors).
+Codewords delivered after the frame numbering breaks are left out of the
+timing and BER checks, because their alignment to the transmitter is unknown,
+and the break itself fails the test.
+
+Fade ride-through
+~~~~~~~~~~~~~~~~~
+
+The fade tests run SP-BPSK at 2.5 GBaud with the chain test's channel at
+Es/N0 11 dB, 3 dB above the BER 1e-3 point measured by ``make accept``, with
+pilots at 64. ``SUP_FADE`` is set to an onset level of 0.5 and an end level
+of 0.625 of the reference, because a 10 dB fade at this Es/N0 leaves about
+0.38 of the DDC-output beat power, above the reset onset level of 0.2. After
+two whole frames in SUP_TRACK the channel applies a 10 dB fade of 20 µs and,
+12 µs after it, a complete loss of signal of 20 µs.
+
+The detection latency L is N + 6 power samples (N = ``SUP_FADE_WIN.WIN``,
+four samples of decision pipeline, one for the partially faded beat and one
+for the output clock) plus 16 symbols for the tag of an 8-symbol beat. The
+early margin is two power samples plus 16 symbols. Every LLR is placed at the
+receive time of its transmitted symbol, and the test fails on any of the
+following.
+
+* An LLR from L after a fade starts to its end is not zero.
+* A run of four or more zero LLRs lies outside the span from the early
+  margin before a fade to the point where decisions are due again. A single
+  zero can be a rounded LLR and is not counted.
+* The BER, with a zero LLR counted as half an error, exceeds 1e-2 from the
+  point where decisions are due to the next fade, from 8,192 symbols plus one
+  pilot interval after each fade, or before the first fade.
+* ``SUP_FADE_COUNT`` does not rise by exactly two, ``IRQ_STATUS`` lacks
+  FADE_ON or FADE_OFF or has LOSS, the sequencer is not back in SUP_TRACK,
+  or any check of the chain test on numbering, stream rules, misframed
+  codewords and the models fails.
+
+In ``test-top-fade`` decisions are due from the payload of the first frame
+whose preamble starts L after the fade ends, because ``nsy_cpe`` resolves only
+on a preamble hand-over. In ``test-top-fade-pilot`` they are due one pilot
+interval plus 16 symbols after L, as pilot-aided resolution would give.
+
 Model comparison
 ~~~~~~~~~~~~~~~~
 
@@ -152,6 +296,115 @@ therefore does not check nsy_sup or nsy_csr themselves, nor the feedback
 values (``cfe_eq_phase``, ``cpe_eq_phase``, ``llr_eq_snr``,
 ``fsy_cpe_timing``) as seen by the receiving unit. The output of
 ``test-top-chain`` states this limit.
+
+Range tests
+~~~~~~~~~~~
+
+The range tests (``dv/top/nsy_tb_range.cpp``) reuse the settings of the chain
+test except for the rate, decimation, offsets and frame format below. The
+timing NCO step, its reciprocal and ``CFE_FRONT_SCALE`` follow from the
+symbol rate and decimation, and ``SUP_SWEEP_STEP`` and ``SUP_SWEEP_SPAN`` are
+scaled from their reset values by the symbol rate over 2.5 GBaud.
+``CFE.KF_TRK`` and ``KR_TRK`` are set to the acquisition gains, as in the
+feature tests, because the reset tracking gains lose the carrier in
+``SUP_TRACK`` (see ``doc/known_issues.rst``). The environment variable
+``NSY_RANGE_RESET_GAINS`` keeps the reset gains for diagnosis. Clock and
+carrier offsets are drawn from the seed within ±50 ppm and ±Rs/5 unless
+stated. Each rate in a decimation band is chosen for 2 to 4 samples per
+symbol at nsy_tr and is never at a band edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 16 60
+
+   * - D
+     - Symbol rate
+     - Samples per symbol at nsy_tr
+     - Run by
+   * - 1
+     - 1.8 GBaud
+     - 4
+     - ``test-top-range-wrap``, ``test-top-range-acquire``
+   * - 2
+     - 1.2 GBaud
+     - 3
+     - ``test-top-range-dec2``, ``test-top-range-retune``
+   * - 4
+     - 720 MBaud
+     - 2.5
+     - ``test-top-range-dec4``
+   * - 8
+     - 257.14 MBaud
+     - 3.5
+     - ``test-top-range-dec8``
+   * - 16
+     - 200 MBaud
+     - 2.25
+     - ``test-top-range-dec16``
+   * - 32
+     - 60 MBaud
+     - 3.75
+     - ``test-top-range-dec32``
+   * - 64
+     - 28.125 MBaud
+     - 4
+     - ``test-top-range-dec64``, ``test-top-range-doppler``
+
+Every range test compares each unit's output beats and the delivered
+codewords with the chained models, applies the AXI4-Stream and frame-number
+rules of the chain test, and compares the hard decision of every nonzero LLR
+with the transmitted bit. The decision bound is zero errors among the
+codewords delivered while ``SUP_STATE`` is ``SUP_TRACK``, from which the
+``nsy_sup`` chapter declares the output reliable. Errors before
+``SUP_TRACK`` are printed and not bounded.
+
+* The decimation tests (``test-top-range-decN``) start from cold and
+  require frame lock and three whole matched frames. ``test-top-range-dec64``
+  stops at 300,000 clocks, which covers the acquisition to ``SUP_TRACK``
+  seen at about 180,000 clocks and three frames of about 18,000 clocks.
+* The slip tests run 3.6 GBaud from cold with a converter word in every
+  clock, ``test-top-range-slip-fast`` at +50 ppm and
+  ``test-top-range-slip-slow`` at -50 ppm, for 90,000 clocks after two
+  frames in ``SUP_TRACK``. At +50 ppm the excess of T/2 outputs is
+  16 · 5·10^-5 slots per converter beat, so one 16-sample drop is due every
+  20,000 converter beats. The test requires the number of ``slip`` flags at
+  the nsy_tr output over the run to be within one of that rate, the mean
+  spacing of the drops in ``SUP_TRACK`` to be within 5 % of 20,000 beats,
+  ``TR_SLIP_COUNT`` and ``STAT_GATE_DROPS`` (after ``COMMAND.SNAPSHOT``) to
+  match the flags, zero LLRs in ``SUP_TRACK`` and no decision error, so the
+  frames stay aligned across every drop. At -50 ppm the flags and both
+  counters must stay at zero.
+* ``test-top-range-retune`` acquires 2.5 GBaud, then retunes three times
+  under traffic: to a frame of 2,048 symbols with ``N_cw`` = 512, to
+  2.0 GBaud, and to D = 2 at 1.2 GBaud. The mode registers are written
+  first and ``COMMAND.RETUNE`` is issued, with the transmitter switching in
+  the same clock, while nsy_fsy hands a beat at frame position 96 to
+  ``64 + N_cw/2`` to nsy_llr, so the flush falls inside a codeword. The
+  tunables follow the command. After each retune the test requires
+  reacquisition with two whole frames, output beats taken in the last
+  2,000 clocks, the codeword open at the flush delivered at its old
+  ``N_cw`` with ``tlast``, at least 32 trailing zero LLRs and the erasure
+  bit on their beats, and a new frame numbering whose first number is not
+  above the number of frames sent since the retune. The modulation stays
+  SP-BPSK, so a retune between modulation formats is not run.
+* ``test-top-range-wrap`` runs 1.8 GBaud at D = 1 (4 samples per symbol,
+  four turns of the nsy_tr NCO per clock) with ``NCO_FREQ`` at 1 GHz
+  (2.22 turns of the front NCO per clock) and the carrier 1 GHz plus an
+  offset within ±Rs/5.
+* ``test-top-range-doppler`` runs 28.125 MBaud at D = 64 with a carrier ramp
+  of 2·10^-6 cycles per symbol squared that passes zero 600 µs after the
+  start, and requires ``SUP_TRACK`` before the crossing, held without a
+  break to 900 µs, and every frame after lock whole and without a decision
+  error.
+* ``test-top-range-acquire`` runs acceptance 3 at 3.6 GBaud, 2.5 GBaud and
+  the seven band rates above, each from cold with the offsets at the limits
+  (±50 ppm and ±Rs/5, signs alternating), converter words in every clock and
+  no model comparison. The figure is the number of symbols sent from the
+  release of reset to the delivery of the last codeword of the first frame
+  whose codewords are all delivered, without a wrong decision and with at
+  most 1 % zero LLRs. The limit is two frames plus 65,536 symbols, 67,584
+  symbols for the 1,024-symbol frame. Each run stops at 1.5 times the limit,
+  and every miss is printed.
 
 Acceptance
 ----------
@@ -216,10 +469,39 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
      - Passes (177 checks).
    * - ``test-top-chain``
      - Fails, listed as a known issue. Every unit output matches its model
-       over both acquisitions, the AXI4-Stream rules and frame numbering hold
-       and frame lock is reached twice. The failure is the decision count:
-       93 errors in 68,032 decisions, 92 of them in codewords delivered before
-       SUP_TRACK and one while tracking.
+       over both acquisitions and the AXI4-Stream rules hold, but with the
+       reset carrier tracking gains 28,512 of 57,286 decisions of the first
+       acquisition are wrong.
+   * - Top-level feature tests (run alone with ``make <target>``, seed 3)
+     - Pass: ``test-top-registers`` (4,000 transfers), ``test-top-stall``,
+       ``test-top-slip-in-fade``, ``test-top-doppler`` (worst report error
+       11.2 MHz), ``test-top-noisy-pilot``, ``test-top-dp-bpsk``,
+       ``test-top-alpha-x``, ``test-top-alpha-y`` and
+       ``test-top-pilots-off``, ``-16`` and ``-4096``. Fail, listed as known
+       issues: ``test-top-fade``, ``test-top-fade-pilot``, the three
+       ``test-top-jump`` targets, ``test-top-dp-qpsk``, ``test-top-dp-swap``,
+       ``test-top-dp-bpsk-mixed`` and ``test-top-dp-offset``. The longest,
+       ``test-top-dp-offset``, simulates 120,000 cycles in about 70 s.
+   * - ``test-top-fade-slow``, ``test-top-fade-long`` (outside CI)
+     - Both fail, listed as known issues.
+   * - Range tests in CI (run alone with ``make <target>``)
+     - Pass: ``test-top-range-slip-fast`` (4 drops over 90,004 converter
+       beats against 4.5 due, mean spacing 20,003 beats, ``TR_SLIP_COUNT`` and
+       ``STAT_GATE_DROPS`` 4, 24 zero LLRs and no decision error in 541,160
+       in SUP_TRACK), ``test-top-range-slip-slow`` (no drop, no error in
+       540,928) and ``test-top-range-retune`` (40 checks, three retunes each
+       cutting a codeword, no error in 10,325 decisions in SUP_TRACK). Fail,
+       listed as known issues: ``test-top-range-dec64`` and
+       ``test-top-range-wrap``. The longest, ``test-top-range-dec64``, uses
+       38 s of processor time for 300,000 cycles.
+   * - ``range-long`` (outside CI)
+     - ``test-top-range-dec4`` and ``test-top-range-dec8`` pass.
+       ``test-top-range-dec2``, ``-dec16``, ``-dec32`` and
+       ``test-top-range-doppler`` fail, listed as known issues.
+       ``test-top-range-acquire`` gives the figures below. Its points were
+       run as two invocations of the binary (points 0 to 7 and point 8)
+       with the arguments of the make target, which gives the same runs
+       because each point has its own seed and bench.
    * - ``mutants``
      - 23 of 30 killed. M04 and M17 are waived as equivalent. M02, M19, M25,
        M26 and M31 survive and are listed.
@@ -245,6 +527,73 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
      - 0.26 dB
      - met
 
-DP-QPSK acceptance (target 1.5 dB), fades, Doppler, slips at 3.6 GBaud and
-the other decimations have not been run at the top level. Coverage is not
-measured.
+Acceptance 3 from ``test-top-range-acquire`` (seed 21, SP-BPSK, Es/N0
+12 dB, frame 1,024 symbols, limit 67,584 symbols from the release of reset).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 12 14 20 30
+
+   * - Symbol rate
+     - D
+     - Clock offset
+     - Carrier offset
+     - First good frame
+     - Against the limit
+   * - 3.6 GBaud
+     - 1
+     - +50 ppm
+     - +Rs/5
+     - 14,976 symbols
+     - met
+   * - 2.5 GBaud
+     - 1
+     - -50 ppm
+     - +Rs/5
+     - 12,822 symbols
+     - met
+   * - 1.8 GBaud
+     - 1
+     - +50 ppm
+     - -Rs/5
+     - 12,764 symbols
+     - met
+   * - 1.2 GBaud
+     - 2
+     - -50 ppm
+     - -Rs/5
+     - 13,789 symbols
+     - met
+   * - 720 MBaud
+     - 4
+     - +50 ppm
+     - +Rs/5
+     - 11,731 symbols
+     - met
+   * - 257.14 MBaud
+     - 8
+     - -50 ppm
+     - +Rs/5
+     - 14,738 symbols
+     - met
+   * - 200 MBaud
+     - 16
+     - +50 ppm
+     - -Rs/5
+     - 15,803 symbols
+     - met
+   * - 60 MBaud
+     - 32
+     - -50 ppm
+     - -Rs/5
+     - none
+     - missed, no good frame within 101,380 symbols
+   * - 28.125 MBaud
+     - 64
+     - +50 ppm
+     - +Rs/5
+     - none
+     - missed, no good frame within 101,378 symbols
+
+DP-QPSK acceptance (target 1.5 dB) has not been run at the top level.
+Coverage is not measured.

@@ -70,7 +70,8 @@ double rrc(double t, double rolloff) {
 Channel::Channel(const ChannelConfig& cfg, Transmitter& tx)
     : cfg_(cfg), tx_(tx), noise_rng_(cfg.seed * 4 + 1), tx_phase_rng_(cfg.seed * 4 + 2),
       lo_phase_rng_(cfg.seed * 4 + 3) {
-  if (cfg.symbol_rate <= 0.0 || cfg.span < 2 || cfg.span % 2) throw std::invalid_argument("channel");
+  if (cfg.symbol_rate <= 0.0 || cfg.span < 2 || cfg.span % 2 || cfg.y_delay < 0 || cfg.y_delay > 1)
+    throw std::invalid_argument("channel");
   tx_rate_ = cfg.symbol_rate * (1.0 + cfg.clock_ppm * 1e-6);
 
   // pulse table over the span, linear interpolation between points
@@ -93,7 +94,15 @@ Channel::Channel(const ChannelConfig& cfg, Transmitter& tx)
 
   // random Jones matrix and rotation axis
   Random pol_rng(cfg.seed * 4 + 4);
-  if (cfg.random_pol) {
+  if (cfg.set_pol) {
+    pol_base_[0][0] = cfg.pol_matrix[0];
+    pol_base_[0][1] = cfg.pol_matrix[1];
+    pol_base_[1][0] = cfg.pol_matrix[2];
+    pol_base_[1][1] = cfg.pol_matrix[3];
+    pol_axis_[0] = 1.0;
+    pol_axis_[1] = 0.0;
+    pol_axis_[2] = 0.0;
+  } else if (cfg.random_pol) {
     double q[4];
     double norm = 0.0;
     for (double& v : q) {
@@ -191,7 +200,13 @@ RxSample Channel::next_sample() {
       const TxSymbol& sym = window_[static_cast<size_t>(k - window_base_)];
       double g = pulse(u - static_cast<double>(k));
       field[0] += g * sym.x;
-      field[1] += g * sym.y;
+      if (cfg_.y_delay == 0) field[1] += g * sym.y;
+    }
+
+    // the window keeps one symbol before first, which a delay of one needs
+    for (int64_t k = std::max<int64_t>(first - cfg_.y_delay, window_base_); cfg_.y_delay && k <= last; ++k) {
+      const TxSymbol& sym = window_[static_cast<size_t>(k - window_base_)];
+      field[1] += pulse(u - static_cast<double>(k + cfg_.y_delay)) * sym.y;
     }
   }
 
@@ -216,6 +231,8 @@ RxSample Channel::next_sample() {
   // carrier offset, Doppler ramp and local oscillator phase
   double carrier = 2.0 * M_PI * (cfg_.carrier_hz * time + 0.5 * cfg_.doppler_hz_per_s * time * time) +
                    cfg_.carrier_phase - lo_phase_;
+  for (const PhaseJump& jump : cfg_.phase_jumps)
+    if (time >= jump.start_s) carrier += jump.radians;
   std::complex<double> beat_note = std::polar(1.0, carrier);
   for (int p = 0; p < 2; ++p) {
     out.clean[p] = rx[p] * beat_note;

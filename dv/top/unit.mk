@@ -6,7 +6,7 @@ TOP_OBJ := $(BUILD)/top
 TOP_BIN := $(TOP_OBJ)/Vnsy_top
 TOP_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 TOP_BENCH_SV := dv/top/nsy_tb_top_probe.sv
-TOP_BENCH_CPP := dv/top/nsy_tb_top.cpp dv/top/nsy_tb_chain.cpp
+TOP_BENCH_CPP := dv/top/nsy_tb_top.cpp dv/top/nsy_tb_chain.cpp dv/top/nsy_tb_range.cpp
 TOP_MODEL_CPP := $(addprefix dv/model/nsy_model_,ain.cpp ddc.cpp pol.cpp tr.cpp eq.cpp cfe.cpp cpe.cpp fsy.cpp llr.cpp top.cpp)
 TOP_ENV_CPP := dv/env/nsy_tx.cpp dv/env/nsy_channel.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h dv/model/*.h dv/env/*.h) dv/model/tests/common/nsy_cmp_util.h sw/nsy_regs.h
@@ -14,7 +14,28 @@ TOP_FLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-initial uniq
 	-Wno-fatal -Wno-lint -Wno-style --top-module nsy_top -O2 \
 	-CFLAGS "-O1 -std=c++17 -I$(CURDIR)/sw -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/model/tests/common -I$(CURDIR)/dv/env"
 
-TOP_TESTS += test-top-reset test-top-chain
+# test-top-fade-slow and test-top-fade-long run outside CI, see doc/verification.rst
+TOP_TESTS += test-top-reset test-top-chain \
+	test-top-fade \
+	test-top-fade-pilot \
+	test-top-jump-bpsk-pi \
+	test-top-jump-qpsk-half-pi \
+	test-top-jump-qpsk-pi \
+	test-top-slip-in-fade \
+	test-top-dp-qpsk \
+	test-top-dp-bpsk \
+	test-top-dp-bpsk-mixed \
+	test-top-dp-swap \
+	test-top-dp-offset \
+	test-top-doppler \
+	test-top-noisy-pilot \
+	test-top-alpha-x \
+	test-top-alpha-y \
+	test-top-pilots-off \
+	test-top-pilots-16 \
+	test-top-pilots-4096 \
+	test-top-registers \
+	test-top-stall
 
 # the probe is bound into nsy_top for the testbench only, and the lock keeps the
 # parallel test runner from building the shared binary twice at once
@@ -24,9 +45,124 @@ $(TOP_BIN): $(shell syn/expand_f.py $(RTL_DIR)/nsy_top.f 2>/dev/null) $(TOP_CHEC
 	flock $(TOP_OBJ)/.build.lock $(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) -F $(RTL_DIR)/nsy_top.f $(TOP_CHECKERS) $(TOP_BENCH_SV) \
 	  $(addprefix $(CURDIR)/,$(TOP_BENCH_CPP) $(TOP_MODEL_CPP) $(TOP_ENV_CPP)) -o Vnsy_top
 
-.PHONY: test-top-reset test-top-chain
+.PHONY: test-top-reset test-top-chain test-top-fade test-top-fade-pilot test-top-fade-slow test-top-jump-bpsk-pi test-top-jump-qpsk-half-pi test-top-jump-qpsk-pi test-top-slip-in-fade test-top-dp-qpsk test-top-dp-bpsk test-top-dp-bpsk-mixed test-top-dp-swap test-top-dp-offset test-top-doppler test-top-noisy-pilot test-top-fade-long test-top-alpha-x test-top-alpha-y test-top-pilots-off test-top-pilots-16 test-top-pilots-4096 test-top-registers test-top-stall
 test-top-reset: $(TOP_BIN)
 	$(TOP_BIN) reset 1 +verilator+rand+reset+2 +verilator+seed+7
 
 test-top-chain: $(TOP_BIN)
 	$(TOP_BIN) chain 11 +verilator+rand+reset+2 +verilator+seed+7
+
+
+test-top-fade: $(TOP_BIN)
+	$(TOP_BIN) fade 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-fade-pilot: $(TOP_BIN)
+	$(TOP_BIN) fade-pilot 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-fade-slow: $(TOP_BIN)
+	$(TOP_BIN) fade-slow 5 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-jump-bpsk-pi: $(TOP_BIN)
+	$(TOP_BIN) jump-bpsk-pi 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-jump-qpsk-half-pi: $(TOP_BIN)
+	$(TOP_BIN) jump-qpsk-half-pi 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-jump-qpsk-pi: $(TOP_BIN)
+	$(TOP_BIN) jump-qpsk-pi 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-slip-in-fade: $(TOP_BIN)
+	$(TOP_BIN) slip-in-fade 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-dp-qpsk: $(TOP_BIN)
+	$(TOP_BIN) dp-qpsk 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-dp-bpsk: $(TOP_BIN)
+	$(TOP_BIN) dp-bpsk 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-dp-bpsk-mixed: $(TOP_BIN)
+	$(TOP_BIN) dp-bpsk-mixed 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-dp-swap: $(TOP_BIN)
+	$(TOP_BIN) dp-swap 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-alpha-x: $(TOP_BIN)
+	$(TOP_BIN) alpha-x 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-alpha-y: $(TOP_BIN)
+	$(TOP_BIN) alpha-y 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-pilots-off: $(TOP_BIN)
+	$(TOP_BIN) pilots-off 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-pilots-16: $(TOP_BIN)
+	$(TOP_BIN) pilots-16 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-pilots-4096: $(TOP_BIN)
+	$(TOP_BIN) pilots-4096 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-registers: $(TOP_BIN)
+	$(TOP_BIN) registers 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-stall: $(TOP_BIN)
+	$(TOP_BIN) stall 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-dp-offset: $(TOP_BIN)
+	$(TOP_BIN) dp-offset 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-doppler: $(TOP_BIN)
+	$(TOP_BIN) doppler 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-noisy-pilot: $(TOP_BIN)
+	$(TOP_BIN) noisy-pilot 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-fade-long: $(TOP_BIN)
+	$(TOP_BIN) fade-long 3 +verilator+rand+reset+2 +verilator+seed+7
+
+# run-time range: decimation bands, slip gate, retunes and NCO corners
+TOP_TESTS += test-top-range-dec64 test-top-range-slip-fast test-top-range-slip-slow test-top-range-retune \
+	test-top-range-wrap
+RANGE_LONG := test-top-range-dec2 test-top-range-dec4 test-top-range-dec8 test-top-range-dec16 test-top-range-dec32 \
+	test-top-range-doppler test-top-range-acquire
+
+.PHONY: test-top-range-dec64 test-top-range-slip-fast test-top-range-slip-slow test-top-range-retune \
+	test-top-range-wrap range-long $(RANGE_LONG)
+test-top-range-dec64: $(TOP_BIN)
+	$(TOP_BIN) range-dec 6 3 300000 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-dec2: $(TOP_BIN)
+	$(TOP_BIN) range-dec 1 3 400000 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-dec4: $(TOP_BIN)
+	$(TOP_BIN) range-dec 2 3 400000 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-dec8: $(TOP_BIN)
+	$(TOP_BIN) range-dec 3 3 400000 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-dec16: $(TOP_BIN)
+	$(TOP_BIN) range-dec 4 3 400000 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-dec32: $(TOP_BIN)
+	$(TOP_BIN) range-dec 5 3 400000 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-slip-fast: $(TOP_BIN)
+	$(TOP_BIN) range-slip 50 5 90000 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-slip-slow: $(TOP_BIN)
+	$(TOP_BIN) range-slip -50 5 90000 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-retune: $(TOP_BIN)
+	$(TOP_BIN) range-retune 9 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-wrap: $(TOP_BIN)
+	$(TOP_BIN) range-wrap 13 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-doppler: $(TOP_BIN)
+	$(TOP_BIN) range-doppler 17 600 900 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-acquire: $(TOP_BIN)
+	$(TOP_BIN) range-acquire 21 0 8 +verilator+rand+reset+2 +verilator+seed+7
+
+# outside CI, listed in doc/verification.rst
+range-long: $(TOP_BIN)
+	status=0; for target in $(RANGE_LONG); do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
