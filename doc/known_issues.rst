@@ -55,10 +55,13 @@ Missed targets and failing tests
        both fades are ridden through with numbering kept, and the one failure
        left is a run of zero LLRs about 425 symbols before the second fade.
    * - ``test-top-jump-bpsk-pi``
-     - A phase jump of π in tracking is not corrected from the pilots (BER
-       0.14 from four pilots after it, up to the next preamble) and
-       ``CPE_SLIP_COUNT`` does not count it, because pilot-aided correction in
-       ``nsy_cpe`` is not built.
+     - The π jump is corrected from the pilots, but the BER from four pilots
+       after it is 1.16·10^-2 (41 errors in 3,536) against 10^-2. The
+       correction applies 12 beats (96 symbols) after the beat of its
+       deciding pilot, which at P = 64 is 1.5 pilot intervals, and the
+       symbols in between keep the inversion. The unit models of ``nsy_cpe``,
+       ``nsy_fsy`` and ``nsy_llr`` still differ from the design there because
+       they do not yet follow the pilot rules.
    * - ``test-top-jump-qpsk-half-pi`` and ``test-top-jump-qpsk-pi``
      - SP-QPSK at Es/N0 12 dB already delivers whole codewords inverted in
        tracking before the jump (BER 0.5, 37 codewords match neither the bits
@@ -83,10 +86,6 @@ Missed targets and failing tests
    * - ``test-top-fade-long`` (outside CI)
      - As ``test-top-fade`` with fades of 200 µs: the 10 dB fade is only
        partly marked, lock is lost and frame numbers restart.
-   * - ``test-top-noisy-pilot`` passes without exercising its rule
-     - The pilots have no effect in ``nsy_cpe`` yet, so an inverted pilot
-       cannot rotate an interval. The test will bite once pilot-aided
-       correction is built.
    * - ``test-top-range-dec64``
      - SP-BPSK at 28.125 MBaud (D = 64, +46.7 ppm, carrier +0.096 Rs)
        reaches SUP_TRACK after about 180,000 cycles, but none of its 22
