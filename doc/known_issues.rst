@@ -55,10 +55,13 @@ Missed targets and failing tests
        both fades are ridden through with numbering kept, and the one failure
        left is a run of zero LLRs about 425 symbols before the second fade.
    * - ``test-top-jump-bpsk-pi``
-     - A phase jump of π in tracking is not corrected from the pilots (BER
-       0.14 from four pilots after it, up to the next preamble) and
-       ``CPE_SLIP_COUNT`` does not count it, because pilot-aided correction in
-       ``nsy_cpe`` is not built.
+     - The π jump is corrected from the pilots, but the BER from four pilots
+       after it is 1.16·10^-2 (41 errors in 3,536) against 10^-2. The
+       correction applies 12 beats (96 symbols) after the beat of its
+       deciding pilot, which at P = 64 is 1.5 pilot intervals, and the
+       symbols in between keep the inversion. The unit models of ``nsy_cpe``,
+       ``nsy_fsy`` and ``nsy_llr`` still differ from the design there because
+       they do not yet follow the pilot rules.
    * - ``test-top-jump-qpsk-half-pi`` and ``test-top-jump-qpsk-pi``
      - SP-QPSK at Es/N0 12 dB already delivers whole codewords inverted in
        tracking before the jump (BER 0.5, 37 codewords match neither the bits
@@ -83,10 +86,6 @@ Missed targets and failing tests
    * - ``test-top-fade-long`` (outside CI)
      - As ``test-top-fade`` with fades of 200 µs: the 10 dB fade is only
        partly marked, lock is lost and frame numbers restart.
-   * - ``test-top-noisy-pilot`` passes without exercising its rule
-     - The pilots have no effect in ``nsy_cpe`` yet, so an inverted pilot
-       cannot rotate an interval. The test will bite once pilot-aided
-       correction is built.
    * - ``test-top-range-dec64``
      - SP-BPSK at 28.125 MBaud (D = 64, +46.7 ppm, carrier +0.096 Rs)
        reaches SUP_TRACK after about 180,000 cycles, but none of its 22
@@ -141,11 +140,6 @@ Features not built
      - A unitary polarization state can leave both CMA outputs mixed with
        constant modulus. The rule is stated in the ``nsy_eq`` chapter and the
        case is in its test plan, not yet run.
-   * - Pilot-aided ambiguity and cycle-slip correction in ``nsy_cpe``
-     - The final stage knows pilot positions from ``nsy_fsy`` but corrects
-       only from the preamble hand-over.
-   * - Slip deferral out of the preamble
-     - ``nsy_tr`` has no frame position. The rule is stated in its chapter.
    * - Equalizer tap window in ``nsy_csr``
      - Its address range is reserved and returns ``pslverr``.
    * - Capture taps in the symbol domain
@@ -193,9 +187,6 @@ Limits and weaknesses
    * - Equalizer tracking uses CMA
      - Until decision-directed LMS is built, ``dd_en`` runs CMA with its own
        step and decimation, as the ``nsy_eq`` chapter states.
-   * - A DP stream-map change is not signalled to ``nsy_cpe``
-     - Its per-stream quadrant and unwrap state stay with the old stream
-       until the next hand-over from ``nsy_fsy``.
    * - Carrier loop gains are not gear-shifted
      - ``nsy_sup`` holds ``cfe.track`` low. In ``test-top-chain`` a switch to
        the tracking gains at carrier lock (entry to ``SUP_FRAME``) misaligned
@@ -240,6 +231,31 @@ Limits and weaknesses
        frequency register, the lane phases, the beat sum and the loop update,
        sums of two products in the derotator and the differentials) are argued
        against a 16x16 multiply, not yet timed at 2.22 ns.
+   * - A DP stream exchange leaves ``nsy_cpe`` unresolved
+     - ``nsy_fsy`` signals the boundary and ``nsy_cpe`` erases both streams
+       from it until the next pilot report or hand-over, because its unwrap
+       state does not move with the stream. With pilots off that can be up
+       to one frame. The 64 symbols before the boundary at N = 128 are not
+       erased and can be up to π/8 off.
+   * - ``cmp-cpe`` and ``cmp-fsy`` fail against the present model
+     - The ``nsy_cpe`` and ``nsy_fsy`` chapters changed (hand-over from the
+       rotation of beat n - 16, slip flag on a rotation change while
+       anchored, pilot reports, map boundary, hand-over after a stream
+       exchange). The C++ model follows the chapters separately.
+   * - The preamble zone loop is 57 beats long
+     - ``fsy_tr_defer`` is formed from frame positions that a slip drop
+       reaches 57 beats later, over the 24-cycle limit for feedback loops.
+       The loop has no gain and its zone has margin for a drop in flight.
+   * - Pilot reports after a fade that shifts the symbol timing
+     - Until the pilot alignment check of ``nsy_fsy`` steps the position,
+       reports are taken on the symbol next to the pilot, so ``nsy_cpe`` can
+       resolve or correct a stream wrongly until the next preamble hand-over.
+   * - PRBS trust after a slip drop is not run
+     - ``test-fsy`` checks the rule after a position step only. No test drops
+       8 symbols over a pilot.
+   * - Timing of the ``nsy_cpe`` pilot decision
+     - The sector decision, the quadrant update and the output rotation sit
+       in one cycle of the final stage. They have not been synthesized.
    * - Tunables applied at a frame start are tested only at ``nsy_csr``
      - Whether the units take a change of estimator windows, gains and
        thresholds cleanly under frame lock has not been run at the top.
