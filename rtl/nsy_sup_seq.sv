@@ -87,6 +87,7 @@ module nsy_sup_seq
 
   logic ctl_flush_q;
   logic ctl_llr_flush_q;
+  logic ctl_llr_erase_q;
   logic ctl_freq_load_q;
   logic initial_load_q;
   logic initial_load;
@@ -275,6 +276,7 @@ module nsy_sup_seq
     if (!rst_n) begin
       ctl_flush_q <= 1'b1;
       ctl_llr_flush_q <= 1'b1;
+      ctl_llr_erase_q <= 1'b1;
       ctl_freq_load_q <= 1'b0;
       initial_load_q <= 1'b0;
       ctl_freq_q <= '0;
@@ -289,6 +291,8 @@ module nsy_sup_seq
     end else begin
       ctl_flush_q <= state_q == SUP_IDLE;
       ctl_llr_flush_q <= state_q inside {SUP_IDLE, SUP_AGC, SUP_SWEEP, SUP_TIMING, SUP_CMA, SUP_CARRIER};
+      // symbols leave nsy_llr as erasures while a loop they depend on is not locked
+      ctl_llr_erase_q <= !(&lock_seq_flags[LOCK_VV:LOCK_AGC]);
       ctl_freq_load_q <= initial_load || sweep_seq_load;
       initial_load_q <= initial_load;
       ctl_freq_q <= csr_seq_cfg.nco_freq + sweep_seq_offset;
@@ -372,6 +376,7 @@ module nsy_sup_seq
 
     sup_llr_ctl = '0;
     sup_llr_ctl.flush = ctl_llr_flush_q;
+    sup_llr_ctl.erase = ctl_llr_erase_q;
   end
 
   assign seq_idle = state_q == SUP_IDLE;

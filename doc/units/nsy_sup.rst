@@ -155,10 +155,17 @@ exactly while the state register holds ``SUP_IDLE``, one clock later. A unit
 clears its state on every clock in which its flush is high, whether or not a
 beat is valid, because the units upstream of it are flushed too and deliver no
 beats. ``llr.flush`` is also high in ``SUP_AGC`` to ``SUP_CARRIER``, so no
-codeword leaves the block before carrier lock. Codewords delivered in
-``SUP_FRAME``, while frame lock is confirmed and DD-LMS and the phase
-resolution settle, can still carry decision errors. Output is reliable from
-``ev_lock`` (entry to ``SUP_TRACK``) on.
+codeword leaves the block before carrier lock.
+
+``llr.erase`` is high while any of the lock flags AGC, timing, CMA, frequency
+and VV (bits 0 to 4) is clear, in every state, and high in reset. It is
+registered from the flags in the same clock as ``sup_csr_sts.locks``. nsy_llr
+delivers every symbol that it accepts while ``llr.erase`` is high as an
+erasure. The frame delivered in ``SUP_FRAME`` (the first, tentative frame)
+therefore carries LLRs only while those loops are locked, and a flag that
+drops in any later state stops the LLRs until the loop locks again. A flag
+clears only after ``unlock_dwell`` ticks of a failed condition, so the symbols
+of up to that many ticks ahead of a loss still carry LLRs.
 
 =================  ======  ======  ======  ======  ======  =======  ======  ======
 Control            IDLE    AGC     SWEEP   TIMING  CMA     CARRIER  FRAME   TRACK
@@ -168,9 +175,11 @@ Control            IDLE    AGC     SWEEP   TIMING  CMA     CARRIER  FRAME   TRAC
 ``eq.dd_en``       0       0       0       0       0       0        1       1
 ``cfe.loop_en``    0       0       0       0       1       1        1       1
 ``llr.flush``      1       1       1       1       1       1        0       0
+``llr.erase``      1       flags   flags   flags   flags   flags    flags   flags
 =================  ======  ======  ======  ======  ======  =======  ======  ======
 
-``SUP_HOLDOVER`` drives the ``SUP_TRACK`` values and in addition sets
+In the ``llr.erase`` row, "flags" means high while any of lock flags 0 to 4 is
+clear. ``SUP_HOLDOVER`` drives the ``SUP_TRACK`` values and in addition sets
 ``ain.hold``, ``pol.freeze``, ``tr.holdover``, ``eq.freeze``, ``cfe.holdover``
 and ``fsy.hold``, which are low in every other state. Units mark and hold on
 faded beats by the tag test, so these levels only add the holdover behaviour
