@@ -50,9 +50,11 @@ module nsy_llr
     end
   end
 
+  // a beat accepted while erase is high is taken as if all its erase bits were set
   always_ff @(posedge clk) begin
     if (beat_en) begin
       in_beat_l0_q <= fsy_llr_beat;
+      in_beat_l0_q.sym.side.erase <= fsy_llr_beat.sym.side.erase | {SYM_PER_BEAT{sup_llr_ctl.erase}};
     end
   end
 

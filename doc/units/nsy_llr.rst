@@ -42,7 +42,7 @@ Ports
    * - ``sup_llr_ctl``
      - in
      - ``llr_ctl_t``
-     - Flush.
+     - Flush and erase.
    * - ``fsy_llr_valid``
      - in
      - logic
@@ -122,6 +122,14 @@ codeword as it stood. Codewords already committed to the FIFO and the
 codeword closed by the flush are still delivered. The counters are cleared
 only by reset.
 
+``sup_llr_ctl.erase`` is sampled with each accepted input beat. A beat
+accepted while it is high is handled from then on as if all eight of its
+``side.erase`` bits were set, so all its symbols give zero LLRs that set the
+erasure bit of their output beats, and the beat does not qualify for the noise
+estimate. Its lanes are still placed by frame position, so its frame and
+codewords are delivered as usual. ``nsy_sup`` holds ``erase`` high while any
+loop that the symbols depend on is not locked.
+
 Bits and rails
 --------------
 
@@ -153,7 +161,7 @@ Noise estimate
 --------------
 
 A beat *qualifies* when ``side.fade`` is clear and ``side.erase`` is all
-zero. Every qualifying beat adds its ``R`` rail values to two sums,
+zero (after the erase control is applied). Every qualifying beat adds its ``R`` rail values to two sums,
 ``S1 = Σ|y|`` and ``S2 = Σy²``. After 64 qualifying beats the block holds
 ``N = 64R = 2^L`` values (``L`` is 9, 10, 10 or 11 by mode) and the estimate
 is formed, then both sums restart from zero.
@@ -199,7 +207,8 @@ and
 
 where ``sat31`` limits to -31 to +31. This is ``2Ay/σ²`` scaled by
 ``2^(s-4)``. A symbol's LLRs are forced to 0 when its lane's ``side.erase``
-bit is set, when ``side.fade`` is set, or when there is no estimate. A slip
+bit is set, when ``side.fade`` is set, when its beat was accepted with
+``sup_llr_ctl.erase`` high, or when there is no estimate. A slip
 flag on a beat means that 8 symbols were lost before it, and ``nsy_fsy`` has
 already advanced the beat's position over them, so the lost payload is filled
 by the position rules below.
@@ -407,6 +416,10 @@ start flag, and the write buffer and FIFO pointer bounds.
      - Zero LLRs for skipped payload, repeats ignored, no drops.
    * - SP-BPSK, pilots at 32, N_cw = 256, idle beats after two frames
      - Leftover discarded and counted, early end closed with erasures.
+   * - SP-BPSK, N_cw = 256, erase control high over the first frame and 15
+       beats of the third
+     - Erased codewords delivered whole with their frame numbers, the noise
+       estimate taken from the other beats.
    * - DP-QPSK, N_cw = 1,024, tready low in about one cycle of four
      - Drops counted exactly, delivered codewords intact.
    * - DP-QPSK, N_cw = 2,048, tready low for 2,500 cycles

@@ -376,13 +376,17 @@ module tb_llr;
     @(negedge clk);
     in_valid = 1'b1;
     in_beat  = beat;
+    ctl.erase = drive_erase;
     tready   = ready_now();
     collect();
+    // a beat taken with the erase control high counts as wholly erased
+    if (ctl.erase) beat.sym.side.erase = '1;
     ref_queue.push_back(beat);
     ref_kick = !ref_kick;
   endtask
 
   bit ref_kick = 0;
+  bit drive_erase = 0;
   bit flush_close = 0;
 
   always @(ref_kick or flush_close) begin
@@ -413,6 +417,17 @@ module tb_llr;
       make_beat(0, (n == step_at) ? step : 0, n == slip_at, 1'b0, beat);
       drive(beat);
     end
+  endtask
+
+  // erase control high over beats [from, to) of the run, counted from its first beat
+  task automatic run_erase_beats(input longint count, input longint from, input longint to);
+    for (longint n = 0; n < count; n++) begin
+      frm_beat_t beat;
+      make_beat(0, 0, 1'b0, 1'b0, beat);
+      drive_erase = (n >= from && n < to);
+      drive(beat);
+    end
+    drive_erase = 1'b0;
   endtask
 
   bit start_by_reset = 0;
@@ -583,6 +598,29 @@ module tb_llr;
     idle_tail(8);
     drain(300);
     compare("frame ends", 0, 1);
+
+    // erase control over the first frame and again inside the third, erased codewords
+    // delivered with their frame numbers and the noise estimate taken only from the rest
+    start(MODE_SP_BPSK, 1024, 0, 64, 256, 0);
+    drive_erase = 1'b1;
+    acquire(80, 5);
+    run_erase_beats(128 * 4, 0, 140);
+    run_erase_beats(128, 30, 45);
+    idle_tail(8);
+    drain(300);
+    compare("erase control", 0, 1);
+    begin
+      int erased_cw;
+      erased_cw = 0;
+      foreach (got_cw[c]) begin
+        bit all_zero;
+        all_zero = 1;
+        foreach (got_cw[c][b]) all_zero &= (got_cw[c][b][AXIS_DATA_W-1:0] == '0) &&
+            got_cw[c][b][AXIS_DATA_W+1];
+        erased_cw += all_zero;
+      end
+      expect_check("erase control: the first frame leaves as erasures", erased_cw >= 3);
+    end
 
     // random backpressure
     start(MODE_DP_QPSK, 4096, 1, 64, 1024, 50);
