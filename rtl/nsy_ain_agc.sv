@@ -35,6 +35,10 @@ module nsy_ain_agc
   localparam int unsigned POWER_W = 24;
   localparam int unsigned AGE_W = 10;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
+  // tracking gear: steps 2^-GEAR_SHIFT of the acquisition steps after TRACK_RUN locked updates
+  localparam int unsigned GEAR_SHIFT = 4;
+  localparam int unsigned RUN_W = 8;
+  localparam logic [RUN_W-1:0] TRACK_RUN = '1;
 
   // power pipeline
   logic [4:1] power_valid_q;
@@ -45,6 +49,8 @@ module nsy_ain_agc
   logic [POWER_W-1:0] power_p4_q;
   logic power_above_p4_q;
   logic power_below_p4_q;
+  logic power_over_p4_q;
+  logic power_under_p4_q;
   logic power_pulse_q;
 
   logic [GAIN_W-1:0] gain_q;
@@ -58,6 +64,11 @@ module nsy_ain_agc
   logic gain_held;
 
   logic [AGE_W-1:0] attack_age_q;
+  logic [RUN_W-1:0] lock_run_q;
+  logic agc_locked;
+  logic gear_track;
+  logic [3:0] attack_shift;
+  logic [3:0] decay_shift;
 
   logic fade_active_prev_q;
   logic restore_request;
@@ -134,13 +145,26 @@ module nsy_ain_agc
       power_p4_q <= power_total;
       power_above_p4_q <= power_total > power_target;
       power_below_p4_q <= power_total < power_target;
+      power_over_p4_q <= {1'b0, power_total} > {power_target, 1'b0};
+      power_under_p4_q <= {power_total, 2'b00} < {2'b00, power_target};
     end
   end
 
   // gain update
   assign power_target = {csr_agc_target, 8'h00};
-  assign gain_attack_step = gain_step(gain_q, csr_agc_attack);
-  assign gain_decay_step = gain_step(gain_q, csr_agc_decay);
+  // the tracking gear keeps the ratio of the two steps, and an overload above twice the
+  // target or an underload below a quarter of it still takes the acquisition step
+  function automatic logic [3:0] gear_step_shift(input logic [3:0] shift);
+    logic [4:0] sum;
+    sum = 5'(shift) + 5'(GEAR_SHIFT);
+    return sum[4] ? 4'd15 : sum[3:0];
+  endfunction
+
+  assign gear_track = lock_run_q == TRACK_RUN;
+  assign attack_shift = (gear_track && !power_over_p4_q) ? gear_step_shift(csr_agc_attack) : csr_agc_attack;
+  assign decay_shift = (gear_track && !power_under_p4_q) ? gear_step_shift(csr_agc_decay) : csr_agc_decay;
+  assign gain_attack_step = gain_step(gain_q, attack_shift);
+  assign gain_decay_step = gain_step(gain_q, decay_shift);
   assign gain_attack = {1'b0, gain_q} - {1'b0, gain_attack_step};
   assign gain_decay = {1'b0, gain_q} + {1'b0, gain_decay_step};
   assign gain_held = sup_agc_hold || tag_in_fade(sup_agc_fade, power_tag_q[4]);
@@ -172,6 +196,23 @@ module nsy_ain_agc
         attack_age_q <= '0;
       end else if (attack_age_q != AGE_MAX) begin
         attack_age_q <= attack_age_q + 1'b1;
+      end
+    end
+  end
+
+  // locked updates in a row, saturating; a full run selects the tracking gear
+  assign agc_locked = (attack_age_q != AGE_MAX) && (gain_q != GAIN_MIN) && (gain_q != GAIN_MAX);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_run_q <= '0;
+    end else if (sup_agc_flush) begin
+      lock_run_q <= '0;
+    end else if (gain_update && !restore_pending_q) begin
+      if (!agc_locked) begin
+        lock_run_q <= '0;
+      end else if (lock_run_q != TRACK_RUN) begin
+        lock_run_q <= lock_run_q + 1'b1;
       end
     end
   end
@@ -256,7 +297,7 @@ module nsy_ain_agc
     agc_sup_sts.power_tag = power_tag_q[4];
     agc_sup_sts.power = power_p4_q;
     agc_sup_sts.agc_gain = gain_q;
-    agc_sup_sts.agc_locked = (attack_age_q != AGE_MAX) && (gain_q != GAIN_MIN) && (gain_q != GAIN_MAX);
+    agc_sup_sts.agc_locked = agc_locked;
   end
 
 endmodule

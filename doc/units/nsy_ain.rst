@@ -185,16 +185,34 @@ Condition (checked in this order)           New gain
 ``agc_en`` low                              G
 ``hold`` set                                G
 beat n-7 faded by the window of beat n+4    G
-P > T                                       max(G - max(1, rnd(G, a)), 64)
-P < T                                       min(G + max(1, rnd(G, d)), 65535)
+P > T                                       max(G - max(1, rnd(G, a')), 64)
+P < T                                       min(G + max(1, rnd(G, d')), 65535)
 P = T                                       G
 ==========================================  ===========================================
 
-with T = ``agc_target`` * 256, a = ``agc_attack`` and d = ``agc_decay``.
+with T = ``agc_target`` * 256 and the shifts a' and d' of the gear below.
 ``hold``, the fade window and ``agc_en`` are the values arriving with beat
 n+4. A short attack shift (fast attack) and a long decay shift (slow decay)
 make the loop follow the peaks of the beat power: in steady state about
 2^(a-d) of the beats exceed T.
+
+The loop has two gears. In the acquisition gear a' = a = ``agc_attack`` and
+d' = d = ``agc_decay``. Because each attack acts on the power only 7 beats
+later, a run of attacks overshoots, and in this gear the gain ripples by
+about a quarter of its value in steady state. The loop therefore moves to a
+tracking gear once it has settled. In the tracking gear both steps are 16
+times smaller, a' = min(a + 4, 15) and d' = min(d + 4, 15), which keeps their
+ratio and so the level the loop settles to. An overload (P > 2T) still takes
+the acquisition attack a' = a and an underload (4P < T) the acquisition decay
+d' = d, so a large power step is followed at the acquisition speed.
+
+The gear is set by a run counter R (8 bits), cleared by reset and flush. Each
+applied update (rows 4 to 6 of the table) makes R = min(R + 1, 255) when
+``agc_locked`` is high before the update and R = 0 when it is low. The
+update uses the tracking gear when R = 255 before it. A restore load leaves R
+unchanged. The gear therefore returns to acquisition after a flush and
+whenever the loop loses ``agc_locked``, for example when no attack has been
+taken for 1023 updates after the power fell.
 
 ``agc_locked`` is high when the gain is not at either limit (64 or 65535) and
 an attack step was taken within the last 1023 updates. An attack age counter
@@ -267,7 +285,7 @@ Path                Beats     Notes
 datapath            7         input beat n to output beat n
 beat power status   11        input beat n to ``power`` of beat n
 DC mean loop        1         gain 2^-dc_shift
-AGC loop            7         step 2^-a of G on attack, 2^-d of G on decay
+AGC loop            7         step 2^-a' of G on attack, 2^-d' of G on decay
 fade restore        2         request with beat k, load with beat k+1
 ==================  ========  ================================================
 
@@ -288,6 +306,12 @@ AGC attack                    gain falls by more than 3x within 40 beats of an 1
 AGC decay                     gain rises by less than 25 % within 40 beats of a 12 dB drop and
                               recovers later
 AGC loop latency              the first loud beat n first lowers the gain of beat n+7
+AGC step response             noise input until the tracking gear is set, then a 12 dB step.
+                              Peak-to-peak gain ripple over 1000 beats in tracking is below
+                              8 % and a third of the ripple over 200 beats in acquisition,
+                              and the first gain change after the step (a fast attack of more
+                              than 6 %) comes at most 7 beats after it, the stated loop
+                              latency, and at most 24
 AGC hold and fade restore     gain restored to the value of the beat before the onset and held
                               through the fade, fade bits by tag
 ============================  ===================================================================

@@ -124,15 +124,22 @@ class Model {
       if (!held) {
         uint64_t p = powers_[k - 11];
         uint64_t target = uint64_t(cfg_.agc_target) * 256;
+        // tracking gear after 255 locked updates in a row, steps 2^-4 of the acquisition steps
+        // except the attack above twice the target and the decay below a quarter of it
+        const bool locked = age_ < 1023 && gain_ != 64 && gain_ != 65535;
+        const bool track = run_ == 255;
+        const unsigned attack = track && p <= 2 * target ? gear(cfg_.agc_attack) : cfg_.agc_attack;
+        const unsigned decay = track && 4 * p >= target ? gear(cfg_.agc_decay) : cfg_.agc_decay;
+        run_ = locked ? (run_ < 255 ? run_ + 1 : 255) : 0;
         if (p > target) {
-          int64_t st = rnd(gain_, cfg_.agc_attack);
+          int64_t st = rnd(gain_, attack);
           if (st < 1) st = 1;
           int64_t g = int64_t(gain_) - st;
           gain_ = unsigned(g < 64 ? 64 : g);
           age_ = 0;
         } else {
           if (p < target) {
-            int64_t st = rnd(gain_, cfg_.agc_decay);
+            int64_t st = rnd(gain_, decay);
             if (st < 1) st = 1;
             int64_t g = int64_t(gain_) + st;
             gain_ = unsigned(g > 65535 ? 65535 : g);
@@ -172,12 +179,14 @@ class Model {
   }
 
   unsigned gain() const { return gain_; }
+  bool tracking() const { return run_ == 255; }
   // gain that applied to beat m
   unsigned gain_of(int64_t m) const { return gain_of_[m]; }
   int64_t beats() const { return k_; }
 
  private:
   static uint16_t tag(int64_t k) { return uint16_t(k); }
+  static unsigned gear(unsigned shift) { return shift + 4 > 15 ? 15 : shift + 4; }
 
   Cfg cfg_;
   int64_t k_ = 0;
@@ -190,6 +199,7 @@ class Model {
   int64_t mean_[4] = {0, 0, 0, 0};
   unsigned gain_ = 4096;
   unsigned age_ = 1023;
+  unsigned run_ = 0;
   bool fade_prev_ = false;
   bool restore_pending_ = false;
   unsigned restore_value_ = 0;

@@ -304,6 +304,53 @@ int main(int argc, char** argv) {
                 "loop latency: the first loud beat (600) lowers the gain of beat 607");
   }
 
+  // step response: the gain settles, the loop moves to its tracking gear, and a 12 dB step
+  // is answered by the first fast attack on the gain of the stated loop latency
+  {
+    const int kStatedLatency = 7;  // doc/units/nsy_ain.rst, AGC loop
+    const size_t step_at = 2500;
+    Cfg cfg;
+    cfg.agc_en = true;
+    cfg.agc_target = 400;
+    cfg.agc_attack = 3;
+    cfg.agc_decay = 8;
+    auto amp = [&](size_t k) { return k < step_at ? 12.0 : 48.0; };
+    Stim st = noise(rng, step_at + 200, amp, no_offset);
+    Trace tr = bench.run("agc step response", cfg, st, 0.2);
+    // gain of beat m is the register after beat m + 4
+    auto gain_of = [&](size_t m) { return double(tr.gain[m + 4]); };
+    // ripple over the last 1000 beats before the step, in the tracking gear, against the
+    // first 300 beats after the first attack, in the acquisition gear
+    size_t first_attack = 0;
+    for (size_t m = 1; m + 4 < step_at && !first_attack; ++m)
+      if (gain_of(m) < gain_of(m - 1)) first_attack = m;
+    auto spread = [&](size_t from, size_t to) {
+      double lo = 1e9, hi = 0, sum = 0;
+      for (size_t m = from; m < to; ++m) {
+        lo = std::min(lo, gain_of(m));
+        hi = std::max(hi, gain_of(m));
+        sum += gain_of(m);
+      }
+      return (hi - lo) / (sum / double(to - from));
+    };
+    const double acq = spread(first_attack, first_attack + 200);
+    const double trk = spread(step_at - 1000, step_at);
+    char text[160];
+    std::snprintf(text, sizeof(text),
+                  "agc ripple: peak to peak %.1f %% in tracking against %.1f %% in acquisition", 100 * trk,
+                  100 * acq);
+    std::printf("     %s\n", text);
+    bench.check(first_attack > 0 && trk < acq / 3 && trk < 0.08, text);
+    // first beat whose gain is lowered by a fast attack (2^-3, more than 6 %)
+    int latency = -1;
+    for (size_t m = step_at; m + 4 < tr.gain.size() && latency < 0; ++m)
+      if (gain_of(m) < gain_of(m - 1) * 0.94) latency = int(m - step_at);
+    std::snprintf(text, sizeof(text), "agc loop latency: %d beats from the power step to the first gain change (stated %d, limit 24)",
+                  latency, kStatedLatency);
+    std::printf("     %s\n", text);
+    bench.check(latency > 0 && latency <= kStatedLatency && latency <= 24, text);
+  }
+
   // symmetric saturation: the gain climbs on a quiet input, then a loud burst clips
   {
     Cfg cfg;
