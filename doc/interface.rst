@@ -349,7 +349,9 @@ symbols carry LLRs only if those loops are locked.
 The payload LLRs of a frame, in bit-stream order, are cut into codewords of
 ``N_cw`` LLRs (a multiple of 32, from 32 to 16,384), starting at the frame's
 first payload LLR. LLRs left over at the end of a frame are discarded and
-counted. Every output beat belongs to one codeword and carries the frame
+counted. Payload symbols lost to a slip, including a slip over the end of a
+frame, give zero LLRs in their places, so a codeword cut by a slip is
+completed with erasures. Every output beat belongs to one codeword and carries the frame
 number of that codeword. A frame lost to a fade is still delivered, as
 codewords of zero LLRs with the frame's own number.
 

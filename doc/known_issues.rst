@@ -87,9 +87,6 @@ Limits and weaknesses
        2,222 ps at the slow corner before placement. ``nsy_fsy`` and
        ``nsy_llr`` were only estimated in logic levels. ``make synth`` and
        ``make pnr`` have not been run.
-   * - A codeword cut by a slip at a frame end
-     - It is discarded as leftover instead of being completed with erasures,
-       because ``nsy_llr`` does not know the frame length.
    * - Model comparison at the top takes nsy_sup and nsy_csr outputs from the
        design
      - There is no bit-accurate model of nsy_sup and nsy_csr yet.

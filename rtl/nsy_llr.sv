@@ -111,6 +111,17 @@ module nsy_llr
       .est_snr            (est_snr)
   );
 
+  // slip flag alongside the llr pipeline
+  logic slip_l1_q;
+  logic slip_l2_q;
+
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      slip_l1_q <= in_beat_l0_q.sym.side.slip;
+      slip_l2_q <= slip_l1_q;
+    end
+  end
+
   // frame placement
   logic frame_place_valid_l3;
   logic frame_place_close_before_l3;
@@ -133,6 +144,7 @@ module nsy_llr
       .pilots_on                    (csr_llr_cfg.pilots_on),
       .spacing                      (csr_llr_cfg.pilot_spacing),
       .calc_frame_valid_l2          (calc_frame_valid_l2),
+      .calc_frame_slip_l2           (slip_l2_q),
       .calc_frame_side_l2           (calc_frame_side_l2),
       .calc_frame_llr_l2            (calc_frame_llr_l2),
       .calc_frame_forced_l2         (calc_frame_forced_l2),

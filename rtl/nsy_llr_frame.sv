@@ -9,6 +9,7 @@ module nsy_llr_frame
     input  logic                                               pilots_on,
     input  logic      [      PSPC_W-1:0]                       spacing,
     input  logic                                               calc_frame_valid_l2,
+    input  logic                                               calc_frame_slip_l2,
     // verilator lint_off UNUSEDSIGNAL
     // tentative frames are placed like verified ones
     input  frm_side_t                                          calc_frame_side_l2,
@@ -175,6 +176,22 @@ module nsy_llr_frame
     end
   end
 
+  // a slip over a frame end took the last 8 - pos symbols of frame fc, which are
+  // filled with zeros so that a codeword cut there is completed
+  logic tail;
+  logic [3:0] tail_len;
+  logic [PEXP_W-1:0] tail_end;
+  logic tail_pilot;
+  logic [3:0] tail_payload;
+
+  assign tail = calc_frame_valid_l2 && calc_frame_slip_l2 && (mode_q == TRACK_RUN) &&
+      (calc_frame_side_l2.cls[0] == CLS_PREAMBLE) && (calc_frame_side_l2.fnum == fc_q + 1'b1) &&
+      (calc_frame_side_l2.pos < POS_W'(SYM_PER_BEAT));
+  assign tail_len = 4'(SYM_PER_BEAT) - 4'(calc_frame_side_l2.pos);
+  assign tail_end = pexp_q + PEXP_W'(tail_len);
+  assign tail_pilot = pilots_on && (pilot_next_q < tail_end);
+  assign tail_payload = tail_len - 4'(tail_pilot);
+
   // placement request
   logic place_run;
   logic place_discard_lanes;
@@ -208,7 +225,13 @@ module nsy_llr_frame
       frame_place_discard_before_l3 <= end_normal;
       frame_place_start_l3 <= start;
       frame_place_close_after_l3 <= calc_frame_valid_l2 && idle_after;
-      frame_place_zeros_l3 <= place_run ? 7'((skip - PEXP_W'(skip_pilot)) << bits_log2) : '0;
+      if (place_run) begin
+        frame_place_zeros_l3 <= 7'((skip - PEXP_W'(skip_pilot)) << bits_log2);
+      end else if (tail) begin
+        frame_place_zeros_l3 <= 7'(tail_payload) << bits_log2;
+      end else begin
+        frame_place_zeros_l3 <= '0;
+      end
       frame_place_count_l3 <= place_run ? 6'(payload_count << bits_log2) : '0;
       frame_place_discard_l3 <= place_discard_lanes ? 6'(payload_count << bits_log2) : '0;
     end
@@ -251,6 +274,11 @@ module nsy_llr_frame
       if (run_after && any_accepted && !large_skip) begin
         pexp_q <= next_pos;
         pilot_next_q <= pilot_after;
+      end else if (tail) begin
+        pexp_q <= tail_end;
+        if (tail_pilot) begin
+          pilot_next_q <= pilot_next_q + PEXP_W'(spacing);
+        end
       end else if (start) begin
         pexp_q <= pexp_use;
         pilot_next_q <= pilot_use;

@@ -249,6 +249,18 @@ handled as follows.
 * ``CLS_PAYLOAD`` of frame ``fc`` in ``DISCARD``: its ``B`` LLRs count as
   discarded.
 
+A slip can take the last symbols of a frame together with the first symbols
+of the next. ``nsy_fsy`` then tags the slipped beat with the next frame's
+number and a position ``frm.pos`` below 8, and its lanes are all preamble
+lanes. When a beat has ``side.slip`` set, lane 0 of class ``CLS_PREAMBLE``,
+``frm.fnum = fc + 1``, ``frm.pos < 8`` and the mode is ``RUN``, the slip took
+the last ``8 - frm.pos`` symbols of frame ``fc``. Before its lanes are
+handled, a zero LLR is placed for each rail of every payload position from
+``p_exp`` to ``p_exp + 7 - frm.pos``, and ``p_exp`` becomes
+``p_exp + 8 - frm.pos``. A codeword cut by the slip is thereby completed with
+erasures and committed, and the LLRs past the frame's last whole codeword
+remain the leftover that the frame end discards.
+
 The RTL applies these rules a beat at a time and relies on the beats that
 ``nsy_fsy`` produces: a beat holds at most one frame change, its idle lanes
 come before or after all of its pilot and payload lanes, and a preamble lane
@@ -263,8 +275,9 @@ from its first placed LLR. An open codeword is committed when its last index
 is placed. Every codeword starts a new beat and is ``N_cw / 32`` beats long,
 with LLR ``k mod 32`` of a beat at ``tdata[6(k mod 32) +: 6]``.
 
-* A normal frame end discards the open codeword. Its placed LLRs count in
-  ``discard_count``.
+* A normal frame end discards the open codeword, which is the frame's
+  leftover. Its placed LLRs count in ``discard_count``. A codeword cut by a
+  slip over the frame end has already been completed by the rule above.
 * An early frame end, a skip over 16 positions and a flush close the open
   codeword with erasures. Its missing LLRs are 0 and it is committed.
 
@@ -416,6 +429,11 @@ start flag, and the write buffer and FIFO pointer bounds.
      - Zero LLRs for skipped payload, repeats ignored, no drops.
    * - SP-BPSK, pilots at 32, N_cw = 256, idle beats after two frames
      - Leftover discarded and counted, early end closed with erasures.
+   * - SP-BPSK, F = 1,024, N_cw = 960, a slip over the last 5 symbols of
+       the first frame, and SP-QPSK, F = 1,027, pilots at 16, N_cw = 64, a
+       slip over the last 8 symbols
+     - The codeword cut at the frame end is completed with erasures and
+       delivered, the leftover discarded and counted.
    * - SP-BPSK, N_cw = 256, erase control high over the first frame and 15
        beats of the third
      - Erased codewords delivered whole with their frame numbers, the noise

@@ -215,6 +215,23 @@ module tb_llr;
       void'(pend_gain.pop_front());
       void'(pend_shift.pop_front());
     end
+    // a slip over the frame end: zeros for the lost tail of the frame
+    if (ref_mode == 1 && beat.sym.side.slip && beat.frm.cls[0] == CLS_PREAMBLE &&
+        longint'(beat.frm.fnum) == ((ref_fc + 1) & 64'hffff_ffff) && beat.frm.pos < 8) begin
+      longint tail_end;
+      tail_end = ref_pexp + 8 - longint'(beat.frm.pos);
+      for (longint x = ref_pexp; x < tail_end; x++) begin
+        if (is_payload_pos(x)) begin
+          for (int t = 0; t < bits; t++) begin
+            if (cw_llr.size() == 0) cw_fnum = ref_fc;
+            cw_llr.push_back(0);
+            cw_forced.push_back(1);
+            if (cw_llr.size() == ncw) emit_codeword();
+          end
+        end
+      end
+      ref_pexp = tail_end;
+    end
     for (int i = 0; i < 8; i++) begin
       sym_class_e cls;
       longint p;
@@ -621,6 +638,24 @@ module tb_llr;
       end
       expect_check("erase control: the first frame leaves as erasures", erased_cw >= 3);
     end
+
+    // slips over frame ends: the codeword that fills the payload of a frame exactly is cut by
+    // the loss of its last 5 symbols and completed with erasures, and with pilots and QPSK a
+    // slip over the last 8 symbols cuts the last codeword of the frame
+    start(MODE_SP_BPSK, 1024, 0, 64, 960, 0);
+    acquire(80, 4);
+    run_frame_beats(128 * 3, -1, 0, 119);
+    idle_tail(8);
+    drain(300);
+    compare("slip at a frame end", 0, 1);
+    expect_check("slip at a frame end: the cut frame delivers its codeword",
+                 got_cw.size() == 4 && got_cw[0][got_cw[0].size()-1][AXIS_DATA_W+1]);
+    start(MODE_SP_QPSK, 1027, 1, 16, 64, 0);
+    acquire(80, 4);
+    run_frame_beats(128 * 3, -1, 0, 119);
+    idle_tail(8);
+    drain(300);
+    compare("slip at a frame end with pilots", 0, 1);
 
     // random backpressure
     start(MODE_DP_QPSK, 4096, 1, 64, 1024, 50);
