@@ -87,6 +87,12 @@ Limits and weaknesses
        2,222 ps at the slow corner before placement. ``nsy_fsy`` and
        ``nsy_llr`` were only estimated in logic levels. ``make synth`` and
        ``make pnr`` have not been run.
+   * - The rest of a frame after a position skip of more than 16 symbols, or
+       after an early frame end
+     - ``nsy_llr`` closes the open codeword with erasures and drops the
+       frame's later codewords, so that frame is delivered short. A skip that
+       large needs a preamble step near the largest ``verify_win`` together
+       with a slip, and an early end needs the flywheel to return to search.
    * - Model comparison at the top takes nsy_sup and nsy_csr outputs from the
        design
      - There is no bit-accurate model of nsy_sup and nsy_csr yet.

@@ -249,6 +249,10 @@ handled as follows.
 * ``CLS_PAYLOAD`` of frame ``fc`` in ``DISCARD``: its ``B`` LLRs count as
   discarded.
 
+Faded and erased lanes are placed like the others with zero LLRs, so a frame
+lost whole in a fade is delivered as codewords of erasures under its own frame
+number, as long as ``nsy_fsy`` keeps its flywheel through the fade.
+
 A slip can take the last symbols of a frame together with the first symbols
 of the next. ``nsy_fsy`` then tags the slipped beat with the next frame's
 number and a position ``frm.pos`` below 8, and its lanes are all preamble
@@ -438,6 +442,10 @@ start flag, and the write buffer and FIFO pointer bounds.
        beats of the third
      - Erased codewords delivered whole with their frame numbers, the noise
        estimate taken from the other beats.
+   * - SP-BPSK, N_cw = 256, a fade of 150 beats over a whole frame with
+       unresolved symbols 20 beats past it
+     - Every frame delivered with its three codewords and continuous frame
+       numbers, the frame inside the fade as erasures.
    * - DP-QPSK, N_cw = 1,024, tready low in about one cycle of four
      - Drops counted exactly, delivered codewords intact.
    * - DP-QPSK, N_cw = 2,048, tready low for 2,500 cycles

@@ -436,6 +436,17 @@ module tb_llr;
     end
   endtask
 
+  // fade flag over beats [from, to) and unresolved erase bits until beat to + unresolved
+  task automatic run_fade_beats(input longint count, input longint from, input longint to,
+                                input longint unresolved);
+    for (longint n = 0; n < count; n++) begin
+      frm_beat_t beat;
+      make_beat(0, 0, 1'b0, n >= from && n < to, beat);
+      if (n >= from && n < to + unresolved) beat.sym.side.erase = '1;
+      drive(beat);
+    end
+  endtask
+
   // erase control high over beats [from, to) of the run, counted from its first beat
   task automatic run_erase_beats(input longint count, input longint from, input longint to);
     for (longint n = 0; n < count; n++) begin
@@ -656,6 +667,47 @@ module tb_llr;
     idle_tail(8);
     drain(300);
     compare("slip at a frame end with pilots", 0, 1);
+
+    // a fade over more than a whole frame: every frame delivered whole, the lost frame as
+    // erasures under its own number, and frame numbers continuous
+    start(MODE_SP_BPSK, 1024, 0, 64, 256, 0);
+    acquire(80, 6);
+    run_fade_beats(128 * 5, 240, 390, 20);
+    idle_tail(8);
+    drain(300);
+    compare("frame lost in a fade", 0, 1);
+    begin
+      longint first_fnum;
+      int per_frame[longint];
+      bit continuous;
+      bit lost_erased;
+      continuous = 1;
+      lost_erased = 0;
+      first_fnum = longint'(got_cw[0][0][AXIS_DATA_W+2+:32]);
+      foreach (got_cw[c]) begin
+        longint fnum;
+        fnum = longint'(got_cw[c][0][AXIS_DATA_W+2+:32]);
+        if (c > 0 && fnum != longint'(got_cw[c-1][0][AXIS_DATA_W+2+:32]) &&
+            fnum != longint'(got_cw[c-1][0][AXIS_DATA_W+2+:32]) + 1) continuous = 0;
+        if (per_frame.exists(fnum)) per_frame[fnum]++;
+        else per_frame[fnum] = 1;
+      end
+      // frame first_fnum + 2 lies wholly inside the fade
+      if (per_frame.exists(first_fnum + 2) && per_frame[first_fnum + 2] == 3) begin
+        lost_erased = 1;
+        foreach (got_cw[c]) begin
+          if (longint'(got_cw[c][0][AXIS_DATA_W+2+:32]) == first_fnum + 2) begin
+            foreach (got_cw[c][b]) lost_erased &= (got_cw[c][b][AXIS_DATA_W-1:0] == '0) &&
+                got_cw[c][b][AXIS_DATA_W+1];
+          end
+        end
+      end
+      expect_check("frame lost in a fade: frame numbers continuous", continuous);
+      expect_check("frame lost in a fade: every frame of three codewords up to the last",
+                   per_frame.size() == 6 && per_frame[first_fnum] == 3 && per_frame[first_fnum + 1] == 3 &&
+                   per_frame[first_fnum + 3] == 3 && per_frame[first_fnum + 4] == 3);
+      expect_check("frame lost in a fade: the lost frame delivered as erasures", lost_erased);
+    end
 
     // random backpressure
     start(MODE_DP_QPSK, 4096, 1, 64, 1024, 50);
