@@ -161,9 +161,15 @@ Acceptance
 Both receivers see the channel of the chain test at a range of Es/N0.
 
 * The RTL runs in the ``ber`` mode of the harness, which acquires as the
-  chain test does and counts the decisions of codewords delivered while
-  nsy_sup is in SUP_TRACK, a zero LLR as half an error, until 100 errors or a
-  bit limit.
+  chain test does and counts errors in steady tracking only. A codeword is
+  counted when nsy_sup is in SUP_TRACK as it is delivered and its frame number
+  is at least 16 above that of the first codeword delivered in SUP_TRACK, so
+  the 16 frames (16,384 symbols) after the first verified preamble are left
+  for the loops to settle in their tracking gears. The decisions of the
+  counted codewords are compared with the transmitted bits, a zero LLR as half
+  an error, until 100 errors or a bit limit (2,000,000 bits or 1,500,000
+  clocks in the full mode). A bracketing point with fewer than 100 errors is
+  reported as a miss.
 * The floating-point chain combines the polarizations on the principal
   eigenvector (MRC), removes a coarse carrier offset from the line of the
   squared signal, applies an RRC matched filter, recovers timing with a

@@ -18,6 +18,8 @@ import nsy_float_rx  # noqa: E402
 TARGET_BER = 1e-3
 TARGET_LOSS_DB = 1.0
 MIN_ERRORS = 100
+# frames skipped after the first frame delivered in SUP_TRACK, so errors are counted in steady tracking
+SETTLE_FRAMES = 16
 SYMBOL_RATE = 2.5e9
 SAMPLES_PER_SYMBOL = nsy_float_rx.CONVERTER_RATE / SYMBOL_RATE
 
@@ -59,7 +61,7 @@ def float_point(args, esn0_db, symbols):
 
 def rtl_point(args, esn0_db, max_bits, max_cycles):
     result = subprocess.run([args.rtl, "ber", str(args.seed), f"{esn0_db}", str(MIN_ERRORS), str(max_bits),
-                             str(max_cycles)], capture_output=True, text=True)
+                             str(max_cycles), str(SETTLE_FRAMES)], capture_output=True, text=True)
     match = re.search(r"ber esn0_db \S+ bits (\d+) errors (\S+) zero_llrs (\d+)", result.stdout)
     if not match:
         return 0.0, 0
@@ -103,6 +105,8 @@ def main():
     reference = theory_esn0(TARGET_BER, ber_bpsk)
     print(f"acceptance 1, SP-BPSK 2.5 GBaud, {args.mode} mode: +50 ppm, carrier Rs/8, 300 kHz per laser, "
           f"random polarization, frame 1024")
+    print(f"RTL errors counted in SUP_TRACK from the {SETTLE_FRAMES}th frame after the first frame delivered "
+          f"there, until {MIN_ERRORS} errors or the bit limit")
     print(f"theory: BER {TARGET_BER:g} at Es/N0 {reference:.2f} dB (BPSK), "
           f"{theory_esn0(TARGET_BER, ber_qpsk):.2f} dB (QPSK per bit)")
 

@@ -161,6 +161,7 @@ class Chain {
     track_errors_ = 0;
     track_bits_ = 0;
     track_zeros_ = 0;
+    track_start_valid_ = false;
   }
 
   void finish(Score& score, unsigned frames_wanted, bool after_reset) {
@@ -205,6 +206,8 @@ class Chain {
   }
 
   void report_every(uint64_t cycles) { report_every_ = cycles; }
+
+  void settle_frames(long frames) { settle_frames_ = frames; }
 
   void stop_at(long errors, long bits) {
     stop_errors_ = errors;
@@ -456,7 +459,15 @@ class Chain {
     if (setup_.compare_models) compare_codeword(cw);
 
     // hard decisions of the non-erased LLRs against the transmitted bits
-    const bool tracking = PROBE(sup_state) == kSupTrack;
+    // steady tracking: in SUP_TRACK and at least settle_frames_ frames after the first frame
+    // delivered there, so the loops have settled in their tracking gears
+    bool tracking = PROBE(sup_state) == kSupTrack;
+    if (tracking && !track_start_valid_) {
+      track_start_valid_ = true;
+      track_start_fnum_ = fnum;
+    }
+    if (tracking && static_cast<int64_t>(fnum) - static_cast<int64_t>(track_start_fnum_) < settle_frames_)
+      tracking = false;
     std::vector<int> llrs;
     for (const LlrBeat& beat : cw)
       for (int8_t llr : beat.llr) llrs.push_back(llr);
@@ -596,6 +607,9 @@ class Chain {
   long track_zeros_ = 0;
   int apb_failures_ = 0;
   long stop_errors_ = 0;
+  long settle_frames_ = 0;
+  bool track_start_valid_ = false;
+  uint32_t track_start_fnum_ = 0;
   long stop_bits_ = 0;
   uint64_t report_every_ = 2000;
 };
@@ -659,7 +673,8 @@ int run_chain(uint64_t seed) {
   return score.finish();
 }
 
-// BER of the hard decisions after lock: ber SEED ESN0_DB MIN_ERRORS MAX_BITS MAX_CYCLES
+// BER of the hard decisions in steady tracking:
+// ber SEED ESN0_DB MIN_ERRORS MAX_BITS MAX_CYCLES SETTLE_FRAMES
 int run_ber(int argc, char** argv) {
   Score score;
   ChainSetup setup;
@@ -670,17 +685,19 @@ int run_ber(int argc, char** argv) {
   const long min_errors = argc > 4 ? std::atol(argv[4]) : 100;
   const long max_bits = argc > 5 ? std::atol(argv[5]) : 2000000;
   const long max_cycles = argc > 6 ? std::atol(argv[6]) : 2000000;
+  const long settle = argc > 7 ? std::atol(argv[7]) : 0;
   Bench bench(setup.seed, false);
   Chain chain(setup, bench);
   bench.top().rst_n = 0;
   for (int cycle = 0; cycle < 8; ++cycle) bench.tick();
   bench.top().rst_n = 1;
   score.check(chain.program(), "APB programming of mode and settings");
+  chain.settle_frames(settle);
   chain.stop_at(min_errors, max_bits);
   chain.report_every(50000);
   chain.run(0, max_cycles, 0xffffffffu);
 
-  // in SUP_TRACK only, a zero LLR counted as half an error
+  // in steady tracking only, a zero LLR counted as half an error
   const long bits = chain.track_bits() + chain.track_zeros();
   const double errors = static_cast<double>(chain.track_errors()) + 0.5 * static_cast<double>(chain.track_zeros());
   std::printf("ber esn0_db %.3f bits %ld errors %.1f zero_llrs %ld ber %.6e cycles %llu\n", setup.esn0_db, bits, errors,
