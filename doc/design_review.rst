@@ -87,8 +87,11 @@ fix now in the design, and the test or run that covers it. Where a row says
      - The phase estimator sits outside the loop. DD-LMS uses the newest
        causal phase that fits within 24 beats, whose age is specified.
      - Each unit chapter states its loop latencies. ``test-tr`` measures the
-       20-beat Gardner loop and ``test-eq`` the 9-beat CMA loop. The other
-       loops have no step-response test yet.
+       20-beat Gardner loop and ``test-eq`` the 9-beat CMA loop. ``test-ain``
+       (AGC step response case) measures the AGC loop from a 12 dB power step
+       to the first gain change and fails above the 7 beats of the
+       ``nsy_ain`` chapter or above 24. The other loops have no step-response
+       test yet.
    * - 9
      - D = 64. A time log indexed by converter beat must cover about 8,400
        clocks of latency, 0.5 to 1 Mbit.
