@@ -341,10 +341,10 @@ An LLR is the rounded and saturated value of log(P(b = 0) / P(b = 1)) scaled
 as ``nsy_llr`` specifies, so a positive LLR favours bit 0. LLRs are 6-bit
 two's complement, saturated to ±31. Zero marks an erasure. Erased, unresolved,
 faded and slipped symbols give zero LLRs. So does every symbol that reaches
-``nsy_llr`` while any of the AGC, timing, CMA, frequency and VV lock flags of
-``nsy_sup`` is clear, so no LLR is taken from a loop that is not locked. The
-first detected frame is still delivered at once, marked tentative, and its
-symbols carry LLRs only if those loops are locked.
+``nsy_llr`` while any of the timing, CMA, frequency and VV lock flags of
+``nsy_sup`` is clear. The first detected frame is still delivered at once,
+and its symbols carry LLRs only if those flags are set. The flags describe
+earlier symbols than the ones they erase, as the ``nsy_sup`` chapter states.
 
 The payload LLRs of a frame, in bit-stream order, are cut into codewords of
 ``N_cw`` LLRs (a multiple of 32, from 32 to 16,384), starting at the frame's

@@ -291,8 +291,9 @@ module nsy_sup_seq
     end else begin
       ctl_flush_q <= state_q == SUP_IDLE;
       ctl_llr_flush_q <= state_q inside {SUP_IDLE, SUP_AGC, SUP_SWEEP, SUP_TIMING, SUP_CMA, SUP_CARRIER};
-      // symbols leave nsy_llr as erasures while a loop they depend on is not locked
-      ctl_llr_erase_q <= !(&lock_seq_flags[LOCK_VV:LOCK_AGC]);
+      // symbols leave nsy_llr as erasures while a loop they depend on is not locked; the
+      // units behind the agc normalize, so a gain at its limit erases nothing
+      ctl_llr_erase_q <= !(&lock_seq_flags[LOCK_VV:LOCK_TIMING]);
       ctl_freq_load_q <= initial_load || sweep_seq_load;
       initial_load_q <= initial_load;
       ctl_freq_q <= csr_seq_cfg.nco_freq + sweep_seq_offset;

@@ -157,15 +157,26 @@ beat is valid, because the units upstream of it are flushed too and deliver no
 beats. ``llr.flush`` is also high in ``SUP_AGC`` to ``SUP_CARRIER``, so no
 codeword leaves the block before carrier lock.
 
-``llr.erase`` is high while any of the lock flags AGC, timing, CMA, frequency
-and VV (bits 0 to 4) is clear, in every state, and high in reset. It is
-registered from the flags in the same clock as ``sup_csr_sts.locks``. nsy_llr
-delivers every symbol that it accepts while ``llr.erase`` is high as an
-erasure. The frame delivered in ``SUP_FRAME`` (the first, tentative frame)
-therefore carries LLRs only while those loops are locked, and a flag that
-drops in any later state stops the LLRs until the loop locks again. A flag
-clears only after ``unlock_dwell`` ticks of a failed condition, so the symbols
-of up to that many ticks ahead of a loss still carry LLRs.
+``llr.erase`` is high while any of the lock flags timing, CMA, frequency and
+VV (bits 1 to 4) is clear, in every state, and high in reset. The AGC flag is
+left out because the units behind nsy_ain normalize the level, so a gain held
+at a limit does not make the symbols unusable. ``llr.erase`` is registered
+from the flags in the same clock as ``sup_csr_sts.locks``. nsy_llr delivers
+every symbol that it accepts while ``llr.erase`` is high as an erasure. The
+frame delivered in ``SUP_FRAME`` (the first, tentative frame) therefore
+carries LLRs only while those loops are locked, and a flag that drops in any
+later state stops the LLRs until the loop locks again.
+
+The level is not aligned with the symbols that a flag describes. A flag clears
+only after ``unlock_dwell`` ticks of a failed condition and sets again after
+``lock_dwell`` ticks, and a symbol reaches nsy_llr some 14 ticks (VV) to about
+110 ticks (AGC) after the status that describes it was sampled, at D = 1 and
+2.88 samples per symbol. Symbols taken while a loop was unlocked can therefore
+still carry LLRs, and some taken just before a loss are erased. Codewords
+delivered in ``SUP_FRAME`` can also carry decision errors when the flags are
+set before the loops have settled, for example when the VV condition holds
+for ``lock_dwell`` ticks while the carrier frequency sweeps through its final
+value.
 
 =================  ======  ======  ======  ======  ======  =======  ======  ======
 Control            IDLE    AGC     SWEEP   TIMING  CMA     CARRIER  FRAME   TRACK
