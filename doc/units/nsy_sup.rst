@@ -170,7 +170,7 @@ later state stops the LLRs until the loop locks again.
 The level is not aligned with the symbols that a flag describes. A flag clears
 only after ``unlock_dwell`` ticks of a failed condition and sets again after
 ``lock_dwell`` ticks, and a symbol reaches nsy_llr some 14 ticks (VV) to about
-110 ticks (AGC) after the status that describes it was sampled, at D = 1 and
+80 ticks (timing) after the status that describes it was sampled, at D = 1 and
 2.88 samples per symbol. Symbols taken while a loop was unlocked can therefore
 still carry LLRs, and some taken just before a loss are erased. Codewords
 delivered in ``SUP_FRAME`` can also carry decision errors when the flags are
@@ -185,6 +185,7 @@ Control            IDLE    AGC     SWEEP   TIMING  CMA     CARRIER  FRAME   TRAC
 ``eq.cma_en``      0       0       0       1       1       1        0       0
 ``eq.dd_en``       0       0       0       0       0       0        1       1
 ``cfe.loop_en``    0       0       0       0       1       1        1       1
+``cfe.track``      0       0       0       0       0       0        1       1
 ``llr.flush``      1       1       1       1       1       1        0       0
 ``llr.erase``      1       flags   flags   flags   flags   flags    flags   flags
 =================  ======  ======  ======  ======  ======  =======  ======  ======
