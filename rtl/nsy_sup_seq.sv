@@ -364,7 +364,7 @@ module nsy_sup_seq
     sup_cfe_ctl = '0;
     sup_cfe_ctl.flush = ctl_flush_q;
     sup_cfe_ctl.loop_en = ctl_loop_q;
-    sup_cfe_ctl.track = ctl_track_q;
+    sup_cfe_ctl.track = ctl_dd_q;
     sup_cfe_ctl.holdover = ctl_hold_q;
     sup_cfe_ctl.front_step = ctl_front_step_q;
 
