@@ -200,7 +200,7 @@ module nsy_ain_agc
     end
   end
 
-  // locked updates in a row, saturating; a full run selects the tracking gear
+  // locked updates in a row without an underload, saturating; a full run selects the tracking gear
   assign agc_locked = (attack_age_q != AGE_MAX) && (gain_q != GAIN_MIN) && (gain_q != GAIN_MAX);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -209,7 +209,7 @@ module nsy_ain_agc
     end else if (sup_agc_flush) begin
       lock_run_q <= '0;
     end else if (gain_update && !restore_pending_q) begin
-      if (!agc_locked) begin
+      if (!agc_locked || power_under_p4_q) begin
         lock_run_q <= '0;
       end else if (lock_run_q != TRACK_RUN) begin
         lock_run_q <= lock_run_q + 1'b1;

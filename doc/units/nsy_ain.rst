@@ -208,11 +208,18 @@ d' = d, so a large power step is followed at the acquisition speed.
 
 The gear is set by a run counter R (8 bits), cleared by reset and flush. Each
 applied update (rows 4 to 6 of the table) makes R = min(R + 1, 255) when
-``agc_locked`` is high before the update and R = 0 when it is low. The
-update uses the tracking gear when R = 255 before it. A restore load leaves R
-unchanged. The gear therefore returns to acquisition after a flush and
-whenever the loop loses ``agc_locked``, for example when no attack has been
-taken for 1023 updates after the power fell.
+``agc_locked`` is high before the update and the power is not an underload
+(4P >= T), and R = 0 otherwise. The update uses the tracking gear when
+R = 255 before it. A restore load leaves R unchanged. The loop thus needs 255
+updates in a row without a beat at a quarter of the target or less, so a gain
+still far below its settled value, whose peaks may already exceed T, keeps
+the acquisition gear. The gear returns to acquisition after a flush, on an
+underload and whenever the loop loses ``agc_locked``, for example when no
+attack has been taken for 1023 updates after the power fell.
+
+The ratio of the two steps, and with it the settled level, is kept only while
+a + 4 and d + 4 are at most 15 and rnd(G, d') is at least 1, so ``agc_attack``
+and ``agc_decay`` should stay at or below 11 when the tracking gear is used.
 
 ``agc_locked`` is high when the gain is not at either limit (64 or 65535) and
 an attack step was taken within the last 1023 updates. An attack age counter
