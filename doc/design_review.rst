@@ -189,3 +189,78 @@ stands.
        skipped payload positions, discards repeated ones and completes a
        shortened frame's last codeword with erasures.
      - ``test-llr`` position steps and slip, and ``cmp-llr``.
+
+Erase control and AGC tracking gear
+-----------------------------------
+
+The erase control from ``nsy_sup`` to ``nsy_llr`` and the AGC tracking gear
+were reviewed from their chapter text. Each row is a finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 18
+     - A timing failure of 100 ticks at D = 1. The flag clears after 64 ticks
+       and the status describes symbols about 80 ticks ahead of ``nsy_llr``,
+       so 16 ticks of good symbols are erased and the last 64 unlocked ticks
+       carry LLRs.
+     - medium
+     - None yet. The ``nsy_sup`` chapter states the lag, and the known issues
+       list it. An unlock window in converter-beat tags, as for fades, would
+       align the erasure with the data.
+     - Not yet run.
+   * - 19
+     - The AGC gain pinned at its limit in SUP_TRACK after a slow level
+       decline clears the AGC flag and erased every codeword with no restart
+       and no event.
+     - medium
+     - The AGC flag is left out of the erase set, because the later units
+       normalize the level.
+     - Not yet run at the top.
+   * - 20
+     - All five flags are set at SUP_FRAME entry, so the erase acts on the
+       tentative frame only when a flag drops there.
+     - medium
+     - The caution that SUP_FRAME codewords can carry decision errors when
+       the flags set before the loops have settled is back in the ``nsy_sup``
+       chapter. In the chain test the VV flag drops in SUP_FRAME and the 92
+       errors of the tentative frame are erased.
+     - ``test-top-chain``: no decision error in either acquisition.
+   * - 21
+     - The tentative mark of the first frame is not visible at any port.
+     - medium
+     - The claim is removed from the interface chapter and the gap is listed
+       as a known issue.
+     - None.
+   * - 22
+     - At D = 1 the acceptance-2 fade (10 dB at 3 dB above the BER 1e-3
+       point) leaves the total power at 0.25 to 0.44 of the reference, above
+       the reset onset level of 0.2, so no fade opens and the AGC is not held.
+     - high
+     - None in this change. The fade threshold belongs to ``nsy_sup`` and its
+       register reset value.
+     - Not yet run.
+   * - 23
+     - With ``agc_attack`` or ``agc_decay`` above 11, or a decay step that
+       floors at 1, the tracking gear does not keep the ratio of the steps,
+       and the settled level moves.
+     - noted
+     - The ``nsy_ain`` chapter states the range (both shifts at most 11) in
+       which the ratio holds.
+     - None.
+   * - 24
+     - A signal whose peaks exceed the target while its mean is still far
+       below sets ``agc_locked`` early, and the gear moved to tracking with
+       the gain far below its settled value.
+     - medium
+     - The run counter also restarts on an underload (4P < T), so the gear
+       waits for 255 updates without one.
+     - ``test-ain`` step response, and the ``cmp-ain`` case of the model
+       owner once the model follows.
+

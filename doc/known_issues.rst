@@ -17,16 +17,40 @@ Missed targets and failing tests
      - Reason
    * - SP-BPSK implementation loss 1.26 dB against the target of 1.0 dB
        (``make accept``)
-     - The floating-point chain reaches 0.26 dB. Model runs attribute about
+     - The floating-point chain reaches 0.26 dB. Model runs attributed about
        0.25 dB to AGC gain ripple while tracking, 0.37 dB to the lack of a
        filter ahead of the T/2 resampling at D = 1, and 0.3 dB to the 7-tap
-       CMA equalizer against a long least-squares filter. The RTL points
-       below 8 dB are also cut short at 100 errors by the first frames after
-       tracking starts.
-   * - ``test-top-chain`` sees decision errors at Es/N0 = 12 dB
-     - 93 errors in 68,032 decisions. 92 are in codewords delivered while
-       ``nsy_sup`` is still in ``SUP_FRAME``, before the loops are locked, and
-       carry nonzero LLRs. One falls after lock. The test requires zero.
+       CMA equalizer against a long least-squares filter. The 1.26 dB figure
+       was measured before the AGC tracking gear (ripple now 4.5 % peak to
+       peak against 27.6 % in ``test-ain``) and with the old counting, which
+       cut the points below 8 dB short at 100 errors in the first frames after
+       tracking starts. The filter at D = 1 is not built. ``make accept`` has
+       not been run with the steady-tracking count of ``doc/verification.rst``.
+       In ``test-top-chain`` the RTL symbols in tracking at Es/N0 = 12 dB
+       showed A²/2σ² = 10.5 dB, and 0.27 % of the T/2 rails at the ``nsy_tr``
+       output reached ±511 at the reset AGC target.
+   * - ``test-top-chain`` unit model comparisons
+     - The decision checks pass (no error in either acquisition when run on
+       the branch with the carrier gear fix of ``nsy_sup``), but the
+       ``nsy_ain`` model does not yet have the AGC tracking gear, so every
+       unit comparison from ``nsy_ain`` on differs once the gear is set, and
+       the ``nsy_llr`` model does not yet have the erase control. Both follow
+       from the chapters.
+   * - ``cmp-ain``
+     - The ``nsy_ain`` model does not yet have the AGC tracking gear of the
+       chapter. The unit test ``test-ain`` checks the gear against its own
+       reference and passes.
+   * - The ``nsy_llr`` erase level lags the symbols that the lock flags
+       describe
+     - A flag clears after ``unlock_dwell`` ticks and the statuses describe
+       symbols 14 to about 80 ticks ahead of ``nsy_llr``, so symbols taken
+       while a loop was unlocked can still carry LLRs and some taken before a
+       loss are erased. The lock flags can also be set before the loops have
+       settled. An unlock window reported in converter-beat tags, as for
+       fades, would align the erasure with the data. Not built.
+   * - The tentative mark of the first frame is not at the output
+     - ``frm.tentative`` reaches ``nsy_llr`` but no ``tuser`` bit or register
+       carries it, so a falsely detected first frame cannot be told apart.
    * - Surviving mutants M02, M19, M25, M26 and M31 (``make mutants``)
      - M02 needs a repacker fill pattern that no test reaches yet. The other
        four are argued equivalent by hand but not yet proved with eqy. M04 and
