@@ -15,20 +15,11 @@ Missed targets and failing tests
 
    * - Item
      - Reason
-   * - SP-BPSK implementation loss 1.26 dB against the target of 1.0 dB
-       (``make accept``)
-     - The floating-point chain reaches 0.26 dB. Model runs attributed about
-       0.25 dB to AGC gain ripple while tracking, 0.37 dB to the lack of a
-       filter ahead of the T/2 resampling at D = 1, and 0.3 dB to the 7-tap
-       CMA equalizer against a long least-squares filter. The 1.26 dB figure
-       was measured before the AGC tracking gear (ripple now 4.5 % peak to
-       peak against 27.6 % in ``test-ain``) and with the old counting, which
-       cut the points below 8 dB short at 100 errors in the first frames after
-       tracking starts. The filter at D = 1 is not built. ``make accept`` has
-       not been run with the steady-tracking count of ``doc/verification.rst``.
-       In ``test-top-chain`` the RTL symbols in tracking at Es/N0 = 12 dB
-       showed A²/2σ² = 10.5 dB, and 0.27 % of the T/2 rails at the ``nsy_tr``
-       output reached ±511 at the reset AGC target.
+   * - No filter ahead of the T/2 resampling at D = 1
+     - Model runs attributed about 0.37 dB of the SP-BPSK loss to it. The
+       loss target is met without it (0.79 dB, ``make accept``), and the
+       filter is not built. At the reset AGC target 0.27 % of the T/2 rails at
+       the ``nsy_tr`` output reached ±511 in ``test-top-chain``.
    * - ``test-top-chain`` unit model comparisons
      - The decision checks pass (no error in either acquisition when run on
        the branch with the carrier gear fix of ``nsy_sup``), but the

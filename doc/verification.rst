@@ -221,18 +221,18 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
    * - ``test-top-reset``
      - Passes (177 checks).
    * - ``test-top-chain``
-     - Fails, listed as a known issue. Every unit output matches its model
-       over both acquisitions, the AXI4-Stream rules and frame numbering hold
-       and frame lock is reached twice. The failure is the decision count:
-       93 errors in 68,032 decisions, 92 of them in codewords delivered before
-       SUP_TRACK and one while tracking.
+     - Fails, listed as a known issue. No decision error in 55,345 and
+       55,296 decisions of the two acquisitions, the AXI4-Stream rules and
+       frame numbering hold and frame lock is reached twice. The unit model
+       comparisons differ from ``nsy_ain`` on, because the ``nsy_ain`` and
+       ``nsy_llr`` models do not yet have the AGC tracking gear and the erase
+       control.
    * - ``mutants``
      - 23 of 30 killed. M04 and M17 are waived as equivalent. M02, M19, M25,
        M26 and M31 survive and are listed.
    * - ``accept`` (full)
-     - The RTL misses the loss target and the floating-point chain meets it.
-       The RTL points below 8 dB stopped at 100 errors within the first
-       8,192 bits after tracking starts.
+     - Both receivers meet the loss target. The RTL points at 7.0, 7.5 and
+       8.0 dB counted 117, 117.5 and 118.5 errors in steady tracking.
 
 .. list-table::
    :header-rows: 1
@@ -243,9 +243,9 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
      - Loss
      - Against the 1.0 dB target
    * - RTL
-     - 8.05 dB
-     - 1.26 dB
-     - missed
+     - 7.58 dB
+     - 0.79 dB
+     - met
    * - Floating-point chain
      - 7.05 dB
      - 0.26 dB
