@@ -217,7 +217,9 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
    * - Target
      - Result
    * - Unit tests and model comparisons
-     - All 24 pass.
+     - ``test-ain``, ``test-llr`` and ``cmp-llr`` pass. ``cmp-ain`` fails
+       until the ``nsy_ain`` model has the AGC tracking gear, and is listed.
+       The others were not re-run at this revision.
    * - ``test-top-reset``
      - Passes (177 checks).
    * - ``test-top-chain``

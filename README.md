@@ -70,7 +70,7 @@ measured it. Targets are those of the requirements.
 | Timing holdover drift over 200 µs at +50 ppm, noise-free | -0.001 symbol | a quarter symbol | `make test-tr` |
 | Repacker lossless and in order at 4 lanes | proved, k-induction depth 8 | | `make formal-tr` |
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
-| Tests passing | 25 of 26 targets, `test-top-chain` a listed known failure | | `make test` |
+| Tests passing | 25 of 26 targets at the previous revision. At this revision `test-ain`, `test-llr` and `cmp-llr` pass, and `cmp-ain` and `test-top-chain` are listed known failures until the models follow; the whole of `make test` was not re-run | | `make test` |
 | Mutants killed | 23 of 30, 2 waived as equivalent, 5 listed | | `make mutants` |
 | `make lint elab test mutants` wall time on 8 cores, clean clone | 9 min 55 s | ten minutes | `bash .ci/run` |
 
