@@ -474,6 +474,86 @@ void test_packing() {
         "fade window by time and symbol lookup at the current sample");
 }
 
+void test_phase_jump_and_fixed_pol() {
+  TxConfig tx_cfg;
+  tx_cfg.mode = Mode::DpQpsk;
+  ChannelConfig ch;
+  ch.carrier_hz = 2e8;
+  ch.tx_linewidth_hz = 1e5;
+  Capture plain = run(tx_cfg, ch, 400);
+  ChannelConfig jumped = ch;
+  const double at = 200.0 * kSamplesPerBeat / kConverterRate;
+  jumped.phase_jumps = {{at, M_PI / 2.0}};
+  Capture jump = run(tx_cfg, jumped, 400);
+
+  // identical before the jump, a quarter turn after it
+  double before = 0.0;
+  double after = 0.0;
+  for (size_t i = 0; i < plain.samples.size(); ++i) {
+    for (int pol = 0; pol < 2; ++pol) {
+      const cplx want = plain.samples[i].time >= at ? plain.samples[i].clean[pol] * cplx(0.0, 1.0)
+                                                    : plain.samples[i].clean[pol];
+      (plain.samples[i].time >= at ? after : before) += std::abs(jump.samples[i].clean[pol] - want);
+    }
+  }
+  check(before < 1e-9 && after < 1e-9, "phase jump of pi/2 from its time on only", "%.2g before, %.2g after", before,
+        after);
+
+  // a fixed matrix that swaps the polarizations
+  ChannelConfig swapped = ch;
+  swapped.set_pol = true;
+  swapped.pol_matrix = {0.0, 1.0, 1.0, 0.0};
+  Capture swap = run(tx_cfg, swapped, 100);
+  double diff = 0.0;
+  for (size_t i = 0; i < plain.samples.size() && i < swap.samples.size(); ++i)
+    diff += std::abs(swap.samples[i].clean[0] - plain.samples[i].clean[1]) +
+            std::abs(swap.samples[i].clean[1] - plain.samples[i].clean[0]);
+  check(diff < 1e-9, "fixed Jones matrix swapping X and Y", "%.2g", diff);
+
+  // Y one symbol late: the same field as Y of one symbol period earlier
+  ChannelConfig late = ch;
+  late.y_delay = 1;
+  late.carrier_hz = 0.0;
+  late.tx_linewidth_hz = 0.0;
+  ChannelConfig on_time = late;
+  on_time.y_delay = 0;
+  const double sps = kConverterRate / ch.symbol_rate;
+  Capture delayed = run(tx_cfg, late, 200);
+  Capture reference = run(tx_cfg, on_time, 200);
+  double worst = 0.0;
+  double x_diff = 0.0;
+  for (size_t i = 400; i < delayed.samples.size(); ++i) {
+    // 2.88 samples per symbol, so compare at an interpolated earlier time
+    const double back = static_cast<double>(i) - sps;
+    const size_t lo = static_cast<size_t>(std::floor(back));
+    const double frac = back - static_cast<double>(lo);
+    const cplx want = reference.samples[lo].clean[1] * (1.0 - frac) + reference.samples[lo + 1].clean[1] * frac;
+    worst = std::max(worst, std::abs(delayed.samples[i].clean[1] - want));
+    x_diff += std::abs(delayed.samples[i].clean[0] - reference.samples[i].clean[0]);
+  }
+  check(worst < 0.15 && x_diff < 1e-9, "Y one symbol after X, X unchanged", "%.3f worst Y, %.2g X", worst, x_diff);
+
+  // one inverted pilot, payload and other pilots untouched
+  TxConfig piloted;
+  piloted.mode = Mode::SpBpsk;
+  piloted.frame_len = 1024;
+  piloted.pilot_spacing = 64;
+  Transmitter plain_tx(piloted);
+  Transmitter hit_tx(piloted);
+  hit_tx.invert(1024 + 64 + 128);
+  int differ = 0;
+  bool right_place = true;
+  for (int k = 0; k < 3 * 1024; ++k) {
+    const TxSymbol a = plain_tx.next();
+    const TxSymbol b = hit_tx.next();
+    if (std::abs(a.x - b.x) > 1e-12) {
+      ++differ;
+      right_place &= a.index == 1024 + 64 + 128 && a.cls == SymClass::Pilot && std::abs(a.x + b.x) < 1e-12;
+    }
+  }
+  check(differ == 1 && right_place, "one pilot sent inverted at its index");
+}
+
 }  // namespace
 
 int main() {
@@ -485,6 +565,7 @@ int main() {
   test_phase_noise();
   test_polarization_and_fade();
   test_packing();
+  test_phase_jump_and_fixed_pol();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
