@@ -21,16 +21,16 @@ Missed targets and failing tests
        filter is not built. At the reset AGC target 0.27 % of the T/2 rails at
        the ``nsy_tr`` output reached ±511 in ``test-top-chain``.
    * - ``test-top-chain`` unit model comparisons
-     - The decision checks pass (no error in either acquisition when run on
-       the branch with the carrier gear fix of ``nsy_sup``), but the
-       ``nsy_ain`` model does not yet have the AGC tracking gear, so every
-       unit comparison from ``nsy_ain`` on differs once the gear is set, and
-       the ``nsy_llr`` model does not yet have the erase control. Both follow
+     - The decision checks pass, with no error in 55,345 and 55,296
+       decisions of the two acquisitions. The ``nsy_ain`` model does not yet
+       restart the AGC gear run counter on an underload, so every unit
+       comparison from ``nsy_ain`` on differs once the gear is set, and the
+       ``nsy_llr`` model does not yet have the erase control. Both follow
        from the chapters.
    * - ``cmp-ain``
-     - The ``nsy_ain`` model does not yet have the AGC tracking gear of the
-       chapter. The unit test ``test-ain`` checks the gear against its own
-       reference and passes.
+     - The ``nsy_ain`` model does not yet restart the AGC gear run counter on
+       an underload (``agc_decay`` case, 2 of 48 checks fail). The unit test
+       ``test-ain`` checks the rule against its own reference and passes.
    * - The ``nsy_llr`` erase level lags the symbols that the lock flags
        describe
      - A flag clears after ``unlock_dwell`` ticks and the statuses describe

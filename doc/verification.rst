@@ -349,7 +349,8 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
      - Result
    * - Unit tests and model comparisons
      - ``test-ain``, ``test-llr`` and ``cmp-llr`` pass. ``cmp-ain`` fails
-       until the ``nsy_ain`` model has the AGC tracking gear, and is listed.
+       (2 of 48) until the ``nsy_ain`` model restarts the AGC gear run on an
+       underload, and is listed.
        The others were not re-run at this revision.
    * - ``test-top-reset``
      - Passes (177 checks).
@@ -357,9 +358,9 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
      - Fails, listed as a known issue. No decision error in 55,345 and
        55,296 decisions of the two acquisitions, the AXI4-Stream rules and
        frame numbering hold and frame lock is reached twice. The unit model
-       comparisons differ from ``nsy_ain`` on, because the ``nsy_ain`` and
-       ``nsy_llr`` models do not yet have the AGC tracking gear and the erase
-       control.
+       comparisons differ from ``nsy_ain`` on, because the ``nsy_ain`` model
+       does not yet restart the AGC gear run on an underload and the
+       ``nsy_llr`` model does not yet have the erase control.
    * - Top-level feature tests (run alone with ``make <target>``, seed 3,
        before the AGC tracking gear and the ``nsy_llr`` erase control)
      - Pass: ``test-top-registers`` (4,000 transfers), ``test-top-stall``,
