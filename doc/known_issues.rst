@@ -15,21 +15,33 @@ Missed targets and failing tests
 
    * - Item
      - Reason
-   * - SP-BPSK implementation loss 1.26 dB against the target of 1.0 dB
-       (``make accept``)
-     - The floating-point chain reaches 0.26 dB. Model runs attribute about
-       0.25 dB to AGC gain ripple while tracking, 0.37 dB to the lack of a
-       filter ahead of the T/2 resampling at D = 1, and 0.3 dB to the 7-tap
-       CMA equalizer against a long least-squares filter. The RTL points
-       below 8 dB are also cut short at 100 errors by the first frames after
-       tracking starts.
-   * - ``test-top-chain`` sees decision errors at Es/N0 = 12 dB
-     - ``nsy_sup`` holds the carrier loop in its acquisition gear. The test
-       then sees 93 errors in 68,032 decisions, 92 of them in codewords
-       delivered in SUP_FRAME before the loops are locked and one after lock,
-       and none after the reset in traffic. With the tracking gains taken at
-       carrier lock, 28,512 of 57,286 decisions were wrong. The test requires
-       zero.
+   * - No filter ahead of the T/2 resampling at D = 1
+     - Model runs attributed about 0.37 dB of the SP-BPSK loss to it. The
+       loss target is met without it (0.79 dB, ``make accept``), and the
+       filter is not built. At the reset AGC target 0.27 % of the T/2 rails at
+       the ``nsy_tr`` output reached ±511 in ``test-top-chain``.
+   * - ``test-top-chain`` unit model comparisons
+     - The decision checks pass, with no error in 55,345 and 55,296
+       decisions of the two acquisitions. The ``nsy_ain`` model does not yet
+       restart the AGC gear run counter on an underload, so every unit
+       comparison from ``nsy_ain`` on differs once the gear is set, and the
+       ``nsy_llr`` model does not yet have the erase control. Both follow
+       from the chapters.
+   * - ``cmp-ain``
+     - The ``nsy_ain`` model does not yet restart the AGC gear run counter on
+       an underload (``agc_decay`` case, 2 of 48 checks fail). The unit test
+       ``test-ain`` checks the rule against its own reference and passes.
+   * - The ``nsy_llr`` erase level lags the symbols that the lock flags
+       describe
+     - A flag clears after ``unlock_dwell`` ticks and the statuses describe
+       symbols 14 to about 80 ticks ahead of ``nsy_llr``, so symbols taken
+       while a loop was unlocked can still carry LLRs and some taken before a
+       loss are erased. The lock flags can also be set before the loops have
+       settled. An unlock window reported in converter-beat tags, as for
+       fades, would align the erasure with the data. Not built.
+   * - The tentative mark of the first frame is not at the output
+     - ``frm.tentative`` reaches ``nsy_llr`` but no ``tuser`` bit or register
+       carries it, so a falsely detected first frame cannot be told apart.
    * - Surviving mutants M02, M19, M25, M26 and M31 (``make mutants``)
      - M02 needs a repacker fill pattern that no test reaches yet. The other
        four are argued equivalent by hand but not yet proved with eqy. M04 and
@@ -178,9 +190,12 @@ Limits and weaknesses
        2,222 ps at the slow corner before placement. ``nsy_fsy`` and
        ``nsy_llr`` were only estimated in logic levels. ``make synth`` and
        ``make pnr`` have not been run.
-   * - A codeword cut by a slip at a frame end
-     - It is discarded as leftover instead of being completed with erasures,
-       because ``nsy_llr`` does not know the frame length.
+   * - The rest of a frame after a position skip of more than 16 symbols, or
+       after an early frame end
+     - ``nsy_llr`` closes the open codeword with erasures and drops the
+       frame's later codewords, so that frame is delivered short. A skip that
+       large needs a preamble step near the largest ``verify_win`` together
+       with a slip, and an early end needs the flywheel to return to search.
    * - Model comparison at the top takes nsy_sup and nsy_csr outputs from the
        design
      - There is no bit-accurate model of nsy_sup and nsy_csr yet.

@@ -42,7 +42,7 @@ Ports
    * - ``sup_llr_ctl``
      - in
      - ``llr_ctl_t``
-     - Flush.
+     - Flush and erase.
    * - ``fsy_llr_valid``
      - in
      - logic
@@ -122,6 +122,14 @@ codeword as it stood. Codewords already committed to the FIFO and the
 codeword closed by the flush are still delivered. The counters are cleared
 only by reset.
 
+``sup_llr_ctl.erase`` is sampled with each accepted input beat. A beat
+accepted while it is high is handled from then on as if all eight of its
+``side.erase`` bits were set, so all its symbols give zero LLRs that set the
+erasure bit of their output beats, and the beat does not qualify for the noise
+estimate. Its lanes are still placed by frame position, so its frame and
+codewords are delivered as usual. ``nsy_sup`` holds ``erase`` high while any
+loop that the symbols depend on is not locked.
+
 Bits and rails
 --------------
 
@@ -153,7 +161,7 @@ Noise estimate
 --------------
 
 A beat *qualifies* when ``side.fade`` is clear and ``side.erase`` is all
-zero. Every qualifying beat adds its ``R`` rail values to two sums,
+zero (after the erase control is applied). Every qualifying beat adds its ``R`` rail values to two sums,
 ``S1 = Σ|y|`` and ``S2 = Σy²``. After 64 qualifying beats the block holds
 ``N = 64R = 2^L`` values (``L`` is 9, 10, 10 or 11 by mode) and the estimate
 is formed, then both sums restart from zero.
@@ -199,7 +207,8 @@ and
 
 where ``sat31`` limits to -31 to +31. This is ``2Ay/σ²`` scaled by
 ``2^(s-4)``. A symbol's LLRs are forced to 0 when its lane's ``side.erase``
-bit is set, when ``side.fade`` is set, or when there is no estimate. A slip
+bit is set, when ``side.fade`` is set, when its beat was accepted with
+``sup_llr_ctl.erase`` high, or when there is no estimate. A slip
 flag on a beat means that 8 symbols were lost before it, and ``nsy_fsy`` has
 already advanced the beat's position over them, so the lost payload is filled
 by the position rules below.
@@ -240,6 +249,22 @@ handled as follows.
 * ``CLS_PAYLOAD`` of frame ``fc`` in ``DISCARD``: its ``B`` LLRs count as
   discarded.
 
+Faded and erased lanes are placed like the others with zero LLRs, so a frame
+lost whole in a fade is delivered as codewords of erasures under its own frame
+number, as long as ``nsy_fsy`` keeps its flywheel through the fade.
+
+A slip can take the last symbols of a frame together with the first symbols
+of the next. ``nsy_fsy`` then tags the slipped beat with the next frame's
+number and a position ``frm.pos`` below 8, and its lanes are all preamble
+lanes. When a beat has ``side.slip`` set, lane 0 of class ``CLS_PREAMBLE``,
+``frm.fnum = fc + 1``, ``frm.pos < 8`` and the mode is ``RUN``, the slip took
+the last ``8 - frm.pos`` symbols of frame ``fc``. Before its lanes are
+handled, a zero LLR is placed for each rail of every payload position from
+``p_exp`` to ``p_exp + 7 - frm.pos``, and ``p_exp`` becomes
+``p_exp + 8 - frm.pos``. A codeword cut by the slip is thereby completed with
+erasures and committed, and the LLRs past the frame's last whole codeword
+remain the leftover that the frame end discards.
+
 The RTL applies these rules a beat at a time and relies on the beats that
 ``nsy_fsy`` produces: a beat holds at most one frame change, its idle lanes
 come before or after all of its pilot and payload lanes, and a preamble lane
@@ -254,8 +279,9 @@ from its first placed LLR. An open codeword is committed when its last index
 is placed. Every codeword starts a new beat and is ``N_cw / 32`` beats long,
 with LLR ``k mod 32`` of a beat at ``tdata[6(k mod 32) +: 6]``.
 
-* A normal frame end discards the open codeword. Its placed LLRs count in
-  ``discard_count``.
+* A normal frame end discards the open codeword, which is the frame's
+  leftover. Its placed LLRs count in ``discard_count``. A codeword cut by a
+  slip over the frame end has already been completed by the rule above.
 * An early frame end, a skip over 16 positions and a flush close the open
   codeword with erasures. Its missing LLRs are 0 and it is committed.
 
@@ -407,6 +433,19 @@ start flag, and the write buffer and FIFO pointer bounds.
      - Zero LLRs for skipped payload, repeats ignored, no drops.
    * - SP-BPSK, pilots at 32, N_cw = 256, idle beats after two frames
      - Leftover discarded and counted, early end closed with erasures.
+   * - SP-BPSK, F = 1,024, N_cw = 960, a slip over the last 5 symbols of
+       the first frame, and SP-QPSK, F = 1,027, pilots at 16, N_cw = 64, a
+       slip over the last 8 symbols
+     - The codeword cut at the frame end is completed with erasures and
+       delivered, the leftover discarded and counted.
+   * - SP-BPSK, N_cw = 256, erase control high over the first frame and 15
+       beats of the third
+     - Erased codewords delivered whole with their frame numbers, the noise
+       estimate taken from the other beats.
+   * - SP-BPSK, N_cw = 256, a fade of 150 beats over a whole frame with
+       unresolved symbols 20 beats past it
+     - Every frame delivered with its three codewords and continuous frame
+       numbers, the frame inside the fade as erasures.
    * - DP-QPSK, N_cw = 1,024, tready low in about one cycle of four
      - Drops counted exactly, delivered codewords intact.
    * - DP-QPSK, N_cw = 2,048, tready low for 2,500 cycles

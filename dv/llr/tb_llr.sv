@@ -215,6 +215,23 @@ module tb_llr;
       void'(pend_gain.pop_front());
       void'(pend_shift.pop_front());
     end
+    // a slip over the frame end: zeros for the lost tail of the frame
+    if (ref_mode == 1 && beat.sym.side.slip && beat.frm.cls[0] == CLS_PREAMBLE &&
+        longint'(beat.frm.fnum) == ((ref_fc + 1) & 64'hffff_ffff) && beat.frm.pos < 8) begin
+      longint tail_end;
+      tail_end = ref_pexp + 8 - longint'(beat.frm.pos);
+      for (longint x = ref_pexp; x < tail_end; x++) begin
+        if (is_payload_pos(x)) begin
+          for (int t = 0; t < bits; t++) begin
+            if (cw_llr.size() == 0) cw_fnum = ref_fc;
+            cw_llr.push_back(0);
+            cw_forced.push_back(1);
+            if (cw_llr.size() == ncw) emit_codeword();
+          end
+        end
+      end
+      ref_pexp = tail_end;
+    end
     for (int i = 0; i < 8; i++) begin
       sym_class_e cls;
       longint p;
@@ -376,13 +393,17 @@ module tb_llr;
     @(negedge clk);
     in_valid = 1'b1;
     in_beat  = beat;
+    ctl.erase = drive_erase;
     tready   = ready_now();
     collect();
+    // a beat taken with the erase control high counts as wholly erased
+    if (ctl.erase) beat.sym.side.erase = '1;
     ref_queue.push_back(beat);
     ref_kick = !ref_kick;
   endtask
 
   bit ref_kick = 0;
+  bit drive_erase = 0;
   bit flush_close = 0;
 
   always @(ref_kick or flush_close) begin
@@ -413,6 +434,28 @@ module tb_llr;
       make_beat(0, (n == step_at) ? step : 0, n == slip_at, 1'b0, beat);
       drive(beat);
     end
+  endtask
+
+  // fade flag over beats [from, to) and unresolved erase bits until beat to + unresolved
+  task automatic run_fade_beats(input longint count, input longint from, input longint to,
+                                input longint unresolved);
+    for (longint n = 0; n < count; n++) begin
+      frm_beat_t beat;
+      make_beat(0, 0, 1'b0, n >= from && n < to, beat);
+      if (n >= from && n < to + unresolved) beat.sym.side.erase = '1;
+      drive(beat);
+    end
+  endtask
+
+  // erase control high over beats [from, to) of the run, counted from its first beat
+  task automatic run_erase_beats(input longint count, input longint from, input longint to);
+    for (longint n = 0; n < count; n++) begin
+      frm_beat_t beat;
+      make_beat(0, 0, 1'b0, 1'b0, beat);
+      drive_erase = (n >= from && n < to);
+      drive(beat);
+    end
+    drive_erase = 1'b0;
   endtask
 
   bit start_by_reset = 0;
@@ -583,6 +626,88 @@ module tb_llr;
     idle_tail(8);
     drain(300);
     compare("frame ends", 0, 1);
+
+    // erase control over the first frame and again inside the third, erased codewords
+    // delivered with their frame numbers and the noise estimate taken only from the rest
+    start(MODE_SP_BPSK, 1024, 0, 64, 256, 0);
+    drive_erase = 1'b1;
+    acquire(80, 5);
+    run_erase_beats(128 * 4, 0, 140);
+    run_erase_beats(128, 30, 45);
+    idle_tail(8);
+    drain(300);
+    compare("erase control", 0, 1);
+    begin
+      int erased_cw;
+      erased_cw = 0;
+      foreach (got_cw[c]) begin
+        bit all_zero;
+        all_zero = 1;
+        foreach (got_cw[c][b]) all_zero &= (got_cw[c][b][AXIS_DATA_W-1:0] == '0) &&
+            got_cw[c][b][AXIS_DATA_W+1];
+        erased_cw += all_zero;
+      end
+      expect_check("erase control: the first frame leaves as erasures", erased_cw >= 3);
+    end
+
+    // slips over frame ends: the codeword that fills the payload of a frame exactly is cut by
+    // the loss of its last 5 symbols and completed with erasures, and with pilots and QPSK a
+    // slip over the last 8 symbols cuts the last codeword of the frame
+    start(MODE_SP_BPSK, 1024, 0, 64, 960, 0);
+    acquire(80, 4);
+    run_frame_beats(128 * 3, -1, 0, 119);
+    idle_tail(8);
+    drain(300);
+    compare("slip at a frame end", 0, 1);
+    expect_check("slip at a frame end: the cut frame delivers its codeword",
+                 got_cw.size() == 4 && got_cw[0][got_cw[0].size()-1][AXIS_DATA_W+1]);
+    start(MODE_SP_QPSK, 1027, 1, 16, 64, 0);
+    acquire(80, 4);
+    run_frame_beats(128 * 3, -1, 0, 119);
+    idle_tail(8);
+    drain(300);
+    compare("slip at a frame end with pilots", 0, 1);
+
+    // a fade over more than a whole frame: every frame delivered whole, the lost frame as
+    // erasures under its own number, and frame numbers continuous
+    start(MODE_SP_BPSK, 1024, 0, 64, 256, 0);
+    acquire(80, 6);
+    run_fade_beats(128 * 5, 240, 390, 20);
+    idle_tail(8);
+    drain(300);
+    compare("frame lost in a fade", 0, 1);
+    begin
+      longint first_fnum;
+      int per_frame[longint];
+      bit continuous;
+      bit lost_erased;
+      continuous = 1;
+      lost_erased = 0;
+      first_fnum = longint'(got_cw[0][0][AXIS_DATA_W+2+:32]);
+      foreach (got_cw[c]) begin
+        longint fnum;
+        fnum = longint'(got_cw[c][0][AXIS_DATA_W+2+:32]);
+        if (c > 0 && fnum != longint'(got_cw[c-1][0][AXIS_DATA_W+2+:32]) &&
+            fnum != longint'(got_cw[c-1][0][AXIS_DATA_W+2+:32]) + 1) continuous = 0;
+        if (per_frame.exists(fnum)) per_frame[fnum]++;
+        else per_frame[fnum] = 1;
+      end
+      // frame first_fnum + 2 lies wholly inside the fade
+      if (per_frame.exists(first_fnum + 2) && per_frame[first_fnum + 2] == 3) begin
+        lost_erased = 1;
+        foreach (got_cw[c]) begin
+          if (longint'(got_cw[c][0][AXIS_DATA_W+2+:32]) == first_fnum + 2) begin
+            foreach (got_cw[c][b]) lost_erased &= (got_cw[c][b][AXIS_DATA_W-1:0] == '0) &&
+                got_cw[c][b][AXIS_DATA_W+1];
+          end
+        end
+      end
+      expect_check("frame lost in a fade: frame numbers continuous", continuous);
+      expect_check("frame lost in a fade: every frame of three codewords up to the last",
+                   per_frame.size() == 6 && per_frame[first_fnum] == 3 && per_frame[first_fnum + 1] == 3 &&
+                   per_frame[first_fnum + 3] == 3 && per_frame[first_fnum + 4] == 3);
+      expect_check("frame lost in a fade: the lost frame delivered as erasures", lost_erased);
+    end
 
     // random backpressure
     start(MODE_DP_QPSK, 4096, 1, 64, 1024, 50);
