@@ -183,6 +183,29 @@ When a register write and a hardware update meet on the same register in the
 same cycle (for example clearing an interrupt status bit while its cause is
 set again), the hardware update wins, so no event is lost.
 
+Equalizer tap window
+--------------------
+
+nsy_eq offers the taps to the register file through ``csr_eq_tap``
+(``eq_tap_req_t``) and ``eq_csr_tap`` (``eq_tap_rsp_t``). Reads come from a
+snapshot of all 28 taps taken in one cycle, so a read is consistent while
+adaptation runs. Writes go to a staging buffer, and a load copies all 28
+staging entries into the taps with one beat. Where requests meet:
+
+- A load and an adaptation update applied with the same beat: the load wins.
+  That update and the updates still in flight from windows computed with the
+  earlier taps (those queued for the next 8 beats) are discarded.
+- A load and ``ortho`` with the same beat: the load wins for both rows.
+- A pending load and a flush: the flush sets the identity taps and drops the
+  load. The staging buffer keeps its content.
+- A snapshot in a cycle that also accepts a beat or flushes: the snapshot
+  takes the taps as they were before that beat or flush.
+- A staging write in the cycle a load is applied: the load takes the entry
+  before the write.
+
+The register file does not connect the window yet, and ``nsy_top`` ties
+``csr_eq_tap`` to zero.
+
 Beats
 -----
 

@@ -5,17 +5,18 @@ nsy_eq is the polarization and channel equalizer of the receive chain. It is a
 2x2 butterfly of four complex FIR filters (hxx, hxy, hyx, hyy) with 7 T/2-spaced
 taps each, computing 8 output symbols per stream on every beat. The taps adapt
 by the constant modulus algorithm (CMA) on a programmable decimated subset of
-symbols, with one step and decimation for acquisition and another for
-tracking. In SP modes only the hxx filter runs. A stream map behind the
-butterfly exchanges the two output streams and delays either by up to two
-symbols on request from nsy_fsy. The unit reports a smoothed CMA dispersion to
-the lock detector in nsy_sup.
+symbols during acquisition. After carrier lock they adapt by decision-directed
+LMS, with decisions taken on symbols derotated by the carrier phase that nsy_cfe
+and nsy_cpe feed back, and with a step that scales with the SNR estimate of
+nsy_llr. Both updates share one gradient, step and accumulation datapath. In SP
+modes only the hxx filter runs. A stream map behind the butterfly exchanges the
+two output streams and delays either by up to two symbols on request from
+nsy_fsy. The unit reports a smoothed CMA dispersion to the lock detector in
+nsy_sup, and the taps can be read through a snapshot and loaded through a
+staging buffer.
 
-Decision-directed LMS, the SNR-scaled step, tap read and load, and the DP-BPSK
-separation step are later additions. Their place in the structure is described
-in `Later additions`_. Everything else in this document is built. Until
-decision-directed LMS is built, ``dd_en`` selects the CMA tracking setting
-described in `CMA update`_.
+The DP-BPSK separation step and the detection of degenerate convergence inside
+the unit are not built. Their place is described in `Later additions`_.
 
 Ports
 -----
@@ -32,12 +33,14 @@ Port               Direction  Type                Meaning
 ``tr_eq_valid``    in         logic               input beat valid
 ``tr_eq_beat``     in         ``t2_beat_t``       16 T/2 samples per stream, even index on a symbol centre
 ``fsy_eq_map``     in         ``eq_map_t``        stream map request
-``cfe_eq_phase``   in         ``cfe_eq_phase_t``  carrier NCO phase (not used yet)
-``cpe_eq_phase``   in         ``cpe_eq_phase_t``  causal Viterbi-Viterbi phase (not used yet)
-``llr_eq_snr``     in         logic [15:0]        SNR estimate (not used yet)
+``cfe_eq_phase``   in         ``cfe_eq_phase_t``  NCO phase and step of each nsy_cfe output beat
+``cpe_eq_phase``   in         ``cpe_eq_phase_t``  causal Viterbi-Viterbi phase per stream
+``llr_eq_snr``     in         logic [15:0]        SNR estimate, 8 fraction bits
+``csr_eq_tap``     in         ``eq_tap_req_t``    tap window request
 ``eq_cfe_valid``   out        logic               output beat valid
 ``eq_cfe_beat``    out        ``sym_beat_t``      8 symbols per stream
-``eq_sup_sts``     out        ``eq_sts_t``        dispersion estimate
+``eq_csr_tap``     out        ``eq_tap_rsp_t``    tap window read data and load state
+``eq_sup_sts``     out        ``eq_sts_t``        dispersion estimate and DD state
 =================  =========  ==================  =================================================
 
 Fields
@@ -49,15 +52,27 @@ Field                           Width  Meaning
 ``eq_cfg_t.cma_step``           5      acquisition step exponent s, the update is scaled by 2^-s
 ``eq_cfg_t.cma_decim``          4      selected windows have an index that is a multiple of 2^cma_decim
 ``eq_cfg_t.cma_lane``           3      symbol lane (0 to 7) used in a selected window
-``eq_cfg_t.dd_step``            5      tracking step exponent, used as s while tracking
-``eq_cfg_t.dd_decim``           4      tracking decimation, used as D while tracking
+``eq_cfg_t.dd_step``            5      base DD step exponent, scaled by the SNR table
+``eq_cfg_t.dd_decim``           4      DD decimation, used as D in the DD setting
 ``eq_ctl_t.flush``              1      clear datapath and loop state while asserted
-``eq_ctl_t.cma_en``             1      CMA updates with the acquisition setting enabled
-``eq_ctl_t.dd_en``              1      CMA updates with the tracking setting enabled
+``eq_ctl_t.cma_en``             1      CMA updates enabled
+``eq_ctl_t.dd_en``              1      decision-directed updates enabled while ``cma_en`` is low
 ``eq_ctl_t.freeze``             1      tap updates discarded while asserted
 ``eq_ctl_t.ortho``              1      reload the Y row orthogonal to the X row
 ``eq_sts_t.dispersion``         16     smoothed CMA dispersion, 4096 = 1.0
 ``eq_sts_t.dispersion_valid``   1      at least 256 dispersion samples since the last flush
+``eq_sts_t.dd_active``          1      the newest window selected for update gave a DD update
+``eq_sts_t.dd_step``            5      SNR-scaled step of the newest window selected for update
+                                       in the DD setting
+``eq_tap_req_t.snap``           1      copy the taps into the snapshot in this cycle
+``eq_tap_req_t.load``           1      request a load of the staging buffer into the taps
+``eq_tap_req_t.write``          2      write ``data_re`` (bit 0) and ``data_im`` (bit 1) into
+                                       staging entry ``index`` in this cycle
+``eq_tap_req_t.index``          5      tap index 7b + i for branch b (0 to 3 for hxx, hxy, hyx,
+                                       hyy) and tap i, 28 to 31 unused
+``eq_tap_req_t.data_re/im``     24     accumulator value to write
+``eq_tap_rsp_t.data_re/im``     24     snapshot entry ``index`` of this cycle, zero for 28 to 31
+``eq_tap_rsp_t.load_pending``   1      a load has been requested and has not been applied yet
 ==============================  =====  ============================================================
 
 Number formats
@@ -141,54 +156,74 @@ so they do not toggle.
 The mode of window j is the mode sampled in the cycle beat j+1 is accepted (DP
 for ``MODE_DP_BPSK`` and ``MODE_DP_QPSK``).
 
-CMA update
-----------
+Adaptation settings
+-------------------
 
-The update runs with one of two settings. Acquisition applies while ``cma_en``
-is high, tracking while ``dd_en`` is high and ``cma_en`` is low. Tracking is the
-same CMA update with ``dd_step`` and ``dd_decim`` in place of ``cma_step`` and
-``cma_decim``, and with the same lane ``cma_lane``. When both enables are high,
-``cma_en`` takes precedence and the acquisition setting applies; nsy_sup never
-sets both. The step s and the decimation D of window j are::
+The taps adapt in one of two settings. The CMA setting applies while ``cma_en``
+is high, the DD setting while ``dd_en`` is high and ``cma_en`` is low. When both
+are high, ``cma_en`` takes precedence. The step s and the decimation D of
+window j are::
 
-  s = cma_en ? cma_step  : dd_step
+  s = cma_en ? cma_step  : min(dd_step + t(snr), 31)
   D = cma_en ? cma_decim : dd_decim
 
-Window j is selected when ``(j mod 2^cma_decim) = 0`` and selected for update
-when ``(j mod 2^D) = 0``. The two are the same in acquisition. Selection
-governs the dispersion sample, selection for update governs the update. In a
-window selected for update one symbol, lane L = ``cma_lane``, is used. Its
-error is computed per row from the row output y (A[L] for the X row, B[L] for
-the Y row)::
+where t is the SNR table of `SNR-scaled step`_. Window j is selected when
+``(j mod 2^cma_decim) = 0`` and selected for update when ``(j mod 2^D) = 0``.
+Selection governs the dispersion sample, selection for update governs the
+update. In a window selected for update one symbol, lane L = ``cma_lane``, is
+used in either setting. Each row gives an error e from its output y (A[L] for
+the X row, B[L] for the Y row), by the CMA rule below in the CMA setting and by
+the decision-directed rule of `Decision-directed error`_ in the DD setting.
+
+The gradient, step and accumulation are the same for both errors. For each tap
+i and input stream with sample w_i = (wr, wi) of lane L, the gradient is
+g = e * conj(w_i)::
+
+  gr = er*wr + ei*wi
+  gi = ei*wr - er*wi
+
+and the accumulator change is delta = rnd(g, s) per rail. The X row error
+updates hxx (with wx_i) and hxy (with wy_i). The Y row error updates hyx (with
+wx_i) and hyy (with wy_i). Each accumulator rail becomes
+``sat(acc + delta, 24)``. An update from an SP window changes hxx only.
+
+CMA error
+---------
+
+Per row::
 
   d   = (R2 + 32 - (yr*yr + yi*yi)) >> 6
   er  = rnd(yr * d, 8)
   ei  = rnd(yi * d, 8)
 
-which is ``e = y (R2 - |y|^2)`` scaled by 2^-14. For each tap i and input stream
-with sample w_i = (wr, wi) of lane L, the gradient is g = e * conj(w_i)::
-
-  gr = er*wr + ei*wi
-  gi = ei*wr - er*wi
-
-and the accumulator change is delta = rnd(g, s) per rail with s as above. The
-X row error updates hxx (with wx_i) and hxy (with wy_i). The Y row error
-updates hyx (with wx_i) and hyy (with wy_i). Each accumulator rail becomes
-``sat(acc + delta, 24)``. An update from an SP window changes hxx only.
+which is ``e = y (R2 - |y|^2)`` scaled by 2^-14.
 
 An update from window j exists when all of these hold:
 
 - window j is selected for update,
 - ``cma_en`` or ``dd_en`` was high in the cycle beat j+1 was accepted,
-- none of beats j and j+1 is faded or carries ``slip``.
+- none of beats j and j+1 is faded or carries ``slip``,
+- in the DD setting, window j is not held (`DD hold`_) and both carrier phases
+  of `Carrier phase`_ are available,
+- no load of the staging buffer is applied with beats j+2 to j+10
+  (`Tap window`_).
 
-``cma_en``, ``dd_en``, ``cma_step``, ``cma_decim``, ``dd_step``, ``dd_decim``
-and ``cma_lane`` are all taken from the cycle beat j+1 was accepted, so a change
-of setting first applies to the update from the window completed by the next
-accepted beat. The update is applied with beat j+10 unless ``freeze`` is high
-in the cycle beat j+10 is accepted, in which case it is discarded. Error,
-rounding, saturation, freeze, fades, slips, the ortho reload and the loop
-latency are the same in both settings.
+``cma_en``, ``dd_en``, ``cma_step``, ``cma_decim``, ``dd_step``, ``dd_decim``,
+``cma_lane``, ``llr_eq_snr`` and the mode are all taken from the cycle beat j+1
+was accepted, so a change of setting first applies to the update from the
+window completed by the next accepted beat. The update is applied with beat
+j+10 unless ``freeze`` is high in the cycle beat j+10 is accepted, in which
+case it is discarded. Rounding, saturation,
+freeze, fades, slips, the ortho reload and the loop latency are the same in
+both settings.
+
+With beat j+7, for every window j selected for update while ``cma_en`` or
+``dd_en`` is high, ``dd_active`` is set if window j gives a DD update and
+cleared otherwise. In the DD setting ``dd_step`` of the status takes the step s
+of window j with the same beat. Both are zero after reset and flush.
+
+Step and stability
+------------------
 
 For a normalized output y/256 and input samples near 256 LSB, the step in
 floating point is mu = 2^-(s+3). With one update per beat and the 9-beat loop
@@ -198,10 +233,144 @@ amplitude 170 LSB, random polarization, four seeds), steps s = 1 to 6 brought
 the dispersion below 200 within 1,200 beats at ``cma_decim`` = 0 and s = 8
 within 4,600 beats. s = 4 to 6 are the recommended acquisition steps. Each
 step of ``cma_decim`` halves the update rate, so it must be matched by a smaller
-s for the same acquisition time. The tracking setting continues the
-convergence after acquisition with less gradient noise. ``dd_step`` = 7 at
-``dd_decim`` = 0 is recommended. A tracking step of s = 5 causes phase slips in
-SP-BPSK at the 1e-3 bit error rate point, and s = 10 follows too slowly.
+s for the same acquisition time.
+
+The DD error is scaled by 8 so that, for a small radial error of a converged
+symbol, it equals the CMA error of the same symbol, and a DD step s has the
+same loop gain as a CMA step s. The DD loop has the same 9-beat delay as the
+CMA loop, so the same stability limit applies. ``dd_step`` = 7 at
+``dd_decim`` = 0 is recommended, which gives s = 7 to 11 through the SNR table.
+
+Decision-directed error
+-----------------------
+
+Each row output y of lane L is compared with the decision on y derotated by the
+carrier phase θ of its row (`Carrier phase`_), and the error is formed in the
+frame of y, so the rotation back costs no multiply::
+
+  p       = ((θ + 2^5) mod 2^16) >> 6
+  (c, s)  = T(p)
+  zr      = yr*c + yi*s
+  zi      = yi*c - yr*s
+
+T is the quadrant table of the nsy_cfe chapter on its 257-entry sine table
+(amplitude 2047), and (zr, zi) is y rotated by -θ, exact and unscaled. The
+decision point P is rotated by +θ into the frame of y::
+
+  BPSK:  (u, v) = T(p)
+  QPSK:  (u, v) = T((p + 128) mod 1024)
+  a      = (rnd(u, 3), rnd(v, 3))
+
+  BPSK:  P = a if zr >= 0, -a otherwise
+  QPSK:  P = a            if zr >= 0 and zi >= 0
+         P = (-ai, ar)    if zr < 0 and zi >= 0
+         P = -a           if zr < 0 and zi < 0
+         P = (ai, -ar)    if zr >= 0 and zi < 0
+
+  er = 8 * (Pr - yr)
+  ei = 8 * (Pi - yi)
+
+P has modulus 256, the converged output modulus, at the angle θ (BPSK on the
+real axis) or θ + π/4 (QPSK on the diagonals) plus a multiple of the decision.
+The constellation follows the mode sampled with beat j+1 (BPSK for
+``MODE_SP_BPSK`` and ``MODE_DP_BPSK``). The error rails lie within
+±8·(256 + 511), inside the 16-bit error format.
+
+Carrier phase
+-------------
+
+The phase that derotates row output y of window j is the nsy_cfe NCO phase of
+the symbol that y becomes, extrapolated from an earlier nsy_cfe output beat,
+plus the newest causal nsy_cpe estimate of the stream that y becomes.
+
+Every cycle with ``cfe_eq_phase.valid`` high is a cfe pulse, and the pulses
+after a flush are numbered k = 0, 1, 2, ... in order. Pulse k carries phase
+P_k and step S_k of nsy_cfe output beat k, which is window k of this unit,
+because nsy_sup flushes both units together. cpe pulses are numbered the same
+way and pulse k carries the causal estimates C_k[0] (stream X) and C_k[1]
+(stream Y) of window k. For window j the unit uses cfe pulse j-15 and cpe
+pulse j-33::
+
+  θ = (P + (120 + m) * S + C[r]) mod 2^16
+
+where P and S come from cfe pulse j-15 and C from cpe pulse j-33. r is the
+output stream and m the symbol position that y takes in the output beat after
+the stream map: for the X row r = swap and m = L + min(swap ? delay_y :
+delay_x, 2), for the Y row r = 1 - swap and m = L + min(swap ? delay_x :
+delay_y, 2), with the map as it is in the cycle beat j+1 is accepted. In SP
+windows r = 0 and m = L.
+
+The unit keeps the 3 newest cfe pulses and the 4 newest cpe pulses. Pulse j-15
+is looked up in the cycle beat j+3 is accepted and pulse j-33 in the cycle beat
+j+4 is accepted. It is available when it arrived in an earlier cycle and is
+still among those kept, and j >= 15 (j >= 33) holds. In the chain cfe pulse k
+arrives two cycles after beat k+15 is accepted and cpe pulse k three cycles
+after beat k+33 is accepted. At one beat per cycle this is the cycle of beat
+k+17 and k+36, which the lookups just follow, and at lower beat rates the pulse
+arrives at most 2 (cfe) or 3 (cpe) pulses ahead of its lookup, so both are
+always available after the first 33 windows.
+
+Phase ages
+
+==================  ======================================================
+Source              Age at the symbol decided (symbol position m of window j)
+==================  ======================================================
+nsy_cfe NCO phase   15 beats, extrapolated over 120 + m symbols with S
+nsy_cpe estimate    newest symbol 257 + m symbols older, window centre a further
+                    4K - 0.5 symbols older (K = ceil(N/8) beats)
+==================  ======================================================
+
+The extrapolation error from a change of the NCO frequency within 15 beats is
+below 10^-2 rad in tracking. The age of the nsy_cpe estimate adds the laser
+phase drift over about 260 + 4K symbols to the decision phase. It is outside
+the loop and does not enter the loop latency.
+
+DD hold
+-------
+
+A DD hold counter (6 bits, zero after reset and flush) is loaded with 49 with
+every accepted beat that carries ``marker``, ``slip`` or a set fade flag, or
+with which a stream-map change is applied, and otherwise counts down to zero
+with every accepted beat. Window j is held when that counter is not zero in the
+cycle beat j+1 is accepted, or beat j+1 itself loads it. A held window gives no
+DD update. This covers every window whose extrapolated NCO phase spans a front
+NCO step or a slip, or whose nsy_cpe window contains a faded beat or symbols of
+the other stream.
+
+SNR-scaled step
+---------------
+
+The DD step is ``dd_step`` plus t(snr), with snr = ``llr_eq_snr`` taken in the
+cycle beat j+1 is accepted and clamped to 31:
+
+=================  ===============  =====
+``llr_eq_snr``     Es/N0            t
+=================  ===============  =====
+4096 and above     12.0 dB and up   0
+2048 to 4095       9.0 to 12.0 dB   1
+1024 to 2047       6.0 to 9.0 dB    2
+512 to 1023        3.0 to 6.0 dB    3
+0 to 511           below 3.0 dB     4
+=================  ===============  =====
+
+An SNR of 0 means no estimate yet and takes the smallest step. At the
+uncoded 10^-3 point (about 6.8 dB for BPSK and 9.8 dB for QPSK) ``dd_step`` = 7
+gives s = 9 and s = 8. The step is zero (no update) in fades, on slipped beats
+and while frozen, as for CMA.
+
+Handover from CMA
+-----------------
+
+nsy_sup holds ``cma_en`` high in ``SUP_TIMING``, ``SUP_CMA`` and
+``SUP_CARRIER``, and ``dd_en`` high in ``SUP_FRAME``, ``SUP_TRACK`` and
+``SUP_HOLDOVER`` (where ``freeze`` is also high). It passes from
+``SUP_CARRIER`` to ``SUP_FRAME`` when the frequency-variance and VV-magnitude
+lock detectors both report lock, so the switch from the CMA error to the DD
+error happens on one beat, the first window sampled with ``dd_en`` high, with
+the taps that CMA reached. The first DD updates use the phases that nsy_cfe
+and nsy_cpe produced under CMA, which is why carrier lock must come first.
+The dispersion keeps its CMA meaning in both settings.
+
 
 Tap state
 ---------
@@ -223,6 +392,10 @@ cannot converge on one polarization. nsy_sup asserts it when nsy_fsy reports a
 degenerate equalizer. An update for the Y row applied with the same beat is
 discarded, the X row update is applied as usual.
 
+A load from the staging buffer (`Tap window`_) applied with beat n replaces all
+28 accumulators with the staging entries, and takes precedence over the update
+and the ortho reload of that beat.
+
 The tap set H(j) used by window j is the accumulator state after beat j+1,
 that is after the updates applied with beats up to j+1. The update from window
 j is therefore first used by window j+9.
@@ -232,35 +405,47 @@ A bit-exact model processes every accepted beat n in this order:
 1. Evaluate the fade flag of beat n and append it to the history.
 2. Apply the pending update from window n-10, if any and ``freeze`` is low.
    If ``ortho`` is high, the Y row instead takes the reload computed from the
-   X row before this step.
-3. Form window n-1 (if n >= 1) with the controls sampled with beat n and
-   compute A and B with the current taps.
-4. Compute the update from window n-1 and queue it for beat n+9.
+   X row before this step. If a load applies with beat n, all taps instead
+   take the staging entries and the updates queued for beats n+1 to n+8 are
+   dropped.
+3. Form window n-1 (if n >= 1) with the controls and the stream map sampled
+   with beat n and compute A and B with the current taps. Update the DD hold
+   counter with beat n.
+4. Compute the update from window n-1, with the carrier phases of windows n-16
+   (cfe) and n-34 (cpe) in the DD setting, and queue it for beat n+9. Set
+   ``dd_active`` and the status ``dd_step`` from it for beat n+6.
 5. Update the dispersion state with the sample from window n-9.
 6. Load a pending map request that applies from beat n, run the stream map
    on window n-6 and emit output beat n-6 in the next cycle.
 
-CMA loop latency
-----------------
+Loop latency
+------------
 
 =====  ============================  ==========================================
 Beat   Stage                         Operation on window j
 =====  ============================  ==========================================
-j+1    window                        window registered, controls sampled
+j+1    window                        window registered, controls and map
+                                     sampled, DD hold evaluated
 j+2    multiply                      28 complex tap products per symbol and row
-j+3    sum 1                         two adder levels
-j+4    sum 2                         two adder levels, row sums SX, SY
-j+5    round                         A, B rounded and saturated
-j+6    modulus                       d for lane L
-j+7    error                         e
+j+3    sum 1                         two adder levels, cfe pulse j-15 looked up
+                                     and extrapolated per row
+j+4    sum 2                         two adder levels, row sums SX, SY, cpe
+                                     pulse j-33 added, θ per row
+j+5    round                         A, B rounded and saturated, T(p) and the
+                                     decision points a per row
+j+6    modulus                       lane L selected, d (CMA) or the rotation
+                                     products zr, zi (DD)
+j+7    error                         e, CMA or DD, and the status
 j+8    gradient                      g for 28 taps
 j+9    step                          delta = rnd(g, s)
 j+10   accumulate                    taps updated
 j+11   multiply                      window j+9 uses the new taps
 =====  ============================  ==========================================
 
-The CMA loop latency, from the window whose output gives the error to the
-first window whose output uses the updated taps, is 9 beats.
+The loop latency, from the window whose output gives the error to the first
+window whose output uses the updated taps, is 9 beats in both settings, within
+the 24-beat limit. The phase lookups run beside the butterfly and add nothing
+to the loop. The test case ``dd_latency`` measures it from a step.
 
 Dispersion
 ----------
@@ -332,6 +517,45 @@ valid bits, pending updates, stream map and map history, window count and
 dispersion state return to their reset values and the taps to the identity.
 The CSR configuration is not touched.
 
+Tap window
+----------
+
+The tap window lets software read the taps while they adapt and replace all of
+them at once. It has two banks of 28 accumulators, indexed 7b + i for branch b
+(hxx, hxy, hyx, hyy) and tap i:
+
+- The snapshot is copied from the accumulators in every cycle with
+  ``csr_eq_tap.snap`` high. It takes the state of that cycle, after the beats
+  accepted in earlier cycles, so all 28 entries come from one beat.
+  ``eq_csr_tap.data_re`` and ``data_im`` show entry ``index`` of the snapshot
+  in the same cycle, and zero for indices 28 to 31. Adaptation never writes
+  the snapshot.
+- The staging buffer is written per rail in every cycle with a ``write`` bit
+  set, at ``index`` (28 to 31 are ignored). It is zero after reset and is not
+  cleared by a flush.
+
+A cycle with ``load`` high makes a load pending, shown on ``load_pending`` from
+the next cycle. The load is applied with the first beat accepted in a later
+cycle. With that beat all 28 accumulators take the staging entries as they are
+in that cycle, the pending flag clears, and updates in flight from windows
+computed with the earlier taps are discarded (see `Tap state`_). Further load
+cycles while a load is pending have no additional effect.
+
+==========================================  =====================================================
+Meeting                                     Outcome
+==========================================  =====================================================
+load and an update applied with one beat    the load wins, the update and those queued for the
+                                            next 8 beats are discarded
+load and ``ortho`` with one beat            the load wins for both rows
+load and ``freeze`` with one beat           the load is applied, freeze only discards updates
+load pending and ``flush``                  the flush sets the identity taps and drops the load,
+                                            the staging buffer keeps its content
+snapshot and an accepted beat in one cycle  the snapshot takes the taps before that beat
+snapshot and ``flush`` in one cycle         the snapshot takes the taps before the flush
+write and load apply in one cycle           the load takes the entry before the write
+write and read of one index                 independent, the read shows the snapshot
+==========================================  =====================================================
+
 Control timing
 --------------
 
@@ -351,6 +575,10 @@ Input              Takes effect
 ``flush``          every cycle, level
 ``sup_eq_fade``    fade flag of beat n, sampled with beat n
 ``fsy_eq_map``     from the fifth beat accepted after cycle t-4 (rise in cycle t)
+``llr_eq_snr``     DD step of window j, sampled with beat j+1
+``cfe_eq_phase``   pulse k is window k, looked up for window k+15 with beat k+18
+``cpe_eq_phase``   pulse k is window k, looked up for window k+33 with beat k+37
+``csr_eq_tap``     snap and write in the cycle, load with the next accepted beat
 =================  ==========================================================
 
 Latency
@@ -360,8 +588,9 @@ Latency
 Path                               Latency
 =================================  =========================================
 input beat j to output beat j      6 beats (emitted after beat j+6 is accepted)
-CMA loop                           9 beats
+CMA and DD loop                    9 beats
 dispersion sample to status        S updated with beat j+9
+``dd_active``, ``dd_step``         with beat j+7
 =================================  =========================================
 
 Each stage holds one multiply or one multi-operand sum. The complex tap product
@@ -382,6 +611,17 @@ The whole unit has not been synthesized. From these figures it is near
 0.95 million cells, dominated by the 8 x 28 tap products and the 28
 full-precision tap updates per beat.
 
+The decision-directed error adds per row a phase adder chain, two table
+lookups and four 10 x 12 products, and the tap window adds two banks of 28 x
+48 flops. The gradient, step and accumulation of the CMA update are shared.
+The adaptation path is larger than its job needs: at ``dd_decim`` or
+``cma_decim`` above 0 the 112 gradient products and 56 step shifters still run
+at the full beat rate, and time-sharing them over 2 to 4 beats would cut
+``nsy_eq_taps`` by about half at one more beat of loop latency per step of
+sharing. The 26-bit row sums and the 13-bit coefficient rail sums are exact,
+and 24-bit accumulators with 12 guard bits are wider than a step of s >= 4
+needs.
+
 Structure
 ---------
 
@@ -392,7 +632,12 @@ Module              Contents
                     controls, adaptation setting, lane selection for the
                     update
 ``nsy_eq_sym``      one symbol of both rows: products, sums, rounding
-``nsy_eq_err``      modulus error d and CMA error e of one row
+``nsy_eq_err``      lane selection, modulus error d, CMA error e, DD decision
+                    and DD error of one row
+``nsy_eq_phase``    cfe and cpe pulse histories, phase extrapolation, θ and
+                    decision points per row, DD hold counter
+``nsy_eq_win``      snapshot, staging buffer and load request of the tap
+                    window
 ``nsy_eq_taps``     gradient, step, tap accumulators, freeze and ortho reload
 ``nsy_eq_disp``     dispersion samples and smoothing
 ``nsy_eq_map``      stream map, request timing and output register
@@ -402,25 +647,7 @@ Module              Contents
 Later additions
 ---------------
 
-The following are not built. They take their place in the update path, which
-adds a per-row error from a second source ahead of the gradient stage.
-
-Decision-directed LMS
-  After carrier lock, a DD error replaces the CMA error on windows selected by
-  ``dd_decim`` and the DD lane. The symbol is derotated by the cfe NCO phase of
-  that symbol plus the newest causal Viterbi-Viterbi estimate from nsy_cpe, a
-  decision is taken, and the error is rotated back before the gradient. The
-  estimate is chosen so that the loop stays within 24 beats, and its age in
-  symbols will be stated here with the build.
-
-SNR-scaled step
-  The DD step is ``dd_step`` scaled by a LUT on ``llr_eq_snr``. It is zero in
-  fades and when frozen.
-
-Tap read and load
-  A snapshot of the accumulators is read through the CSR tap window, and a
-  staging buffer written through the same window is applied to the taps on a
-  beat boundary.
+The following are not built.
 
 DP-BPSK separation
   In DP-BPSK an ordinary polarization state can leave the outputs mixed. With
@@ -438,6 +665,13 @@ DP-BPSK separation
   orthogonal reload of a slightly rotated X row. The preambles (pattern A on
   X, B on Y) serve as the fallback, through the degenerate report of nsy_fsy
   and the ``ortho`` reload.
+
+Degenerate detection in the unit
+  Both rows converging on one polarization is detected today only by nsy_fsy
+  (pattern A on both streams), which makes nsy_sup assert ``ortho``. A
+  detector in the unit would smooth the row cross-correlation E[A conj(B)] at
+  lags -1, 0 and 1 and restart the Y row from the orthogonal reload when its
+  magnitude exceeds half of R2.
 
 Verification
 ------------
@@ -466,26 +700,46 @@ fade           fade windows by tag, upstream fade bits and slips during adaptati
 decim_lane     ``cma_decim``, ``cma_lane``, ``cma_step`` (0 to 31) and ``cma_en``
                changed every 50 beats, then 1,000 beats at s = 0, which is unstable
                and must drive some tap updates into saturation
-track          SP-QPSK and DP-QPSK, 1,600 beats of acquisition at s = 5, then 3,000
-               beats of tracking (``cma_en`` low, ``dd_en`` high) with ``cma_step`` = 0
-               and ``cma_decim`` = 2, ``dd_step``, ``dd_decim`` and ``cma_lane``
-               changed every 50 beats for the first 1,500. The taps must keep
-               adapting and the dispersion must fall. Then 600 beats with both
-               enables high, where the acquisition setting must apply
+track          SP-QPSK and DP-QPSK, 1,600 beats of CMA at s = 5, then 3,000 beats in
+               the DD setting with a carrier offset and phase walk, carrier phase
+               pulses from a testbench model of nsy_cfe and nsy_cpe at their chain
+               timing, ``dd_step``, ``dd_decim``, ``cma_lane`` and the SNR changed
+               every 50 beats for the first 1,500. DD updates must be applied, and
+               then 600 beats with both enables high, where the CMA setting must
+               apply
+dd_converge    SP-BPSK and DP-QPSK through a unitary Jones matrix, RRC pulses, noise,
+               a carrier offset of 1/64 cycle per symbol and a phase walk, CMA for
+               2,000 beats and DD for 4,000. Over the last 1,000 beats every
+               derotated decision must be right and the mean squared decision error
+               must be below that of CMA alone continued on the same input
+dd_latency     DD setting, one update from one window on a constant input: the first
+               window whose output changes must follow by 9 windows, and the case
+               fails above 24
+snr_step       ``llr_eq_snr`` stepped across every boundary of the SNR table, with
+               ``dd_step`` 0, 7 and 30: the status step must follow the table and
+               clamp at 31
+dd_hold        markers, slips, faded beats and map changes during DD updates: the
+               held windows and the freeze in fades and on slips checked bit for bit
+tap_window     snapshot during adaptation compared with the reference taps of that
+               cycle, staging writes of every index and rail, loads during CMA and
+               DD updates, together with ``ortho`` and ``freeze``, and a pending
+               load dropped by a flush
 ortho          orthogonal reload from an adapted X row, also together with freeze
 map            exchange and delays 0 to 3, requests held one to three cycles in
                idle and beat cycles, with beats in every cycle, at 0.6 and at 0.15
                per cycle
 flush          flush in mid-stream with a map request pending or held across it, no
                output for the first six beats after it
-loop_latency   a single update from window 0 on a constant input must first change
-               window 9
+loop_latency   a single CMA update from window 0 on a constant input must first
+               change window 9
 sp_gating      SP-BPSK and SP-QPSK with a live Y input, Y output zero
 =============  =====================================================================
 
-DP-BPSK in the mixed state (X = (x + jy)/sqrt(2), Y = (x - jy)/sqrt(2)) is a
-case of the test plan for the separation step and is not run yet, because the
-step is not built.
+Every case also checks the cfe and cpe pulse histories: pulses are sent at
+random points inside the window that the chain allows, so an off-by-one in the
+lookup changes the decisions. DP-BPSK in the mixed state (X = (x + jy)/sqrt(2),
+Y = (x - jy)/sqrt(2)) and degenerate convergence are cases of the test plan for
+the separation step and are not run, because the step is not built.
 
 The checker asserts that:
 
@@ -493,7 +747,10 @@ The checker asserts that:
 - output symbols lie within +-511 and Y is zero for SP windows,
 - tap accumulators lie within +-(2^23-1),
 - the taps do not change in a cycle without an accepted beat, or with
-  ``freeze`` high and ``ortho`` low, unless ``flush`` is high,
+  ``freeze`` high and ``ortho`` low, unless ``flush`` is high or a load is
+  applied,
+- the snapshot changes only in a cycle with ``snap`` high, and a load is
+  applied only with an accepted beat while ``load_pending`` is set,
 - a flush leaves the identity taps,
 - SP beats leave the Y sample history and the hyy products unchanged, and the
   hxy, hyx and hyy taps change only with a DP update, ``ortho`` or ``flush``,
