@@ -12,12 +12,12 @@ module nsy_eq
     input  t2_beat_t             tr_eq_beat,
     input  eq_map_t              fsy_eq_map,
     // verilator lint_off UNUSEDSIGNAL
-    // carrier phases and SNR are for decision-directed adaptation
+    // the cfe pulse uses phase, step and valid only, and the cpe pulse phase and valid
     input  cfe_eq_phase_t        cfe_eq_phase,
     input  cpe_eq_phase_t        cpe_eq_phase,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic          [15:0] llr_eq_snr,
     input  eq_tap_req_t          csr_eq_tap,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                 eq_cfe_valid,
     output sym_beat_t            eq_cfe_beat,
     output eq_tap_rsp_t          eq_csr_tap,
@@ -28,8 +28,14 @@ module nsy_eq
   typedef struct packed {
     logic valid;
     logic dp;
+    logic qpsk;
+    logic dd;
+    logic chosen;
     logic update;
     logic sample;
+    logic swap;
+    logic [SYM_POS_W-1:0] pos_x;
+    logic [SYM_POS_W-1:0] pos_y;
     logic [LANE_W-1:0] lane;
     logic [STEP_W-1:0] step;
   } win_ctl_t;
@@ -56,6 +62,23 @@ module nsy_eq
   logic win_selected;
   logic win_update_selected;
   logic win_held;
+  logic win_enabled;
+  logic [STEP_W-1:0] win_dd_step;
+  logic hold_trigger;
+  logic dd_held;
+  logic [DD_HOLD_W-1:0] dd_hold_q;
+  map_t map_now;
+  logic map_apply;
+  logic [1:0] map_delay_x;
+  logic [1:0] map_delay_y;
+  logic phase_cfe_ok;
+  logic phase_cpe_ok;
+  rot_t rot_x_r;
+  rot_t rot_y_r;
+  logic tap_load;
+  taps_t tap_staging;
+  logic dd_active_q;
+  logic [STEP_W-1:0] dd_step_q;
   win_ctl_t ctl_next;
 
   win_ctl_t ctl_a;
@@ -65,7 +88,7 @@ module nsy_eq
   win_ctl_t ctl_r;
   win_ctl_t ctl_e1;
   // verilator lint_off UNUSEDSIGNAL
-  // sample and lane are no longer needed after the error stage
+  // only update, dp and step are used after the error stage
   win_ctl_t ctl_e2;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -100,10 +123,7 @@ module nsy_eq
   err_t err_x_e2;
   err_t err_y_e2;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // the tap state is read by the bound checker only
   taps_t tap_all_taps;
-  // verilator lint_on UNUSEDSIGNAL
   coefs_t tap_sym_coefs;
 
   // accepted beat
@@ -161,18 +181,49 @@ module nsy_eq
 
   // window selection and controls, sampled with the beat that completes the window
   assign win_track = sup_eq_ctl.dd_en && !sup_eq_ctl.cma_en;
+  assign win_dd_step = snr_step(csr_eq_cfg.dd_step, llr_eq_snr);
   assign win_decim = win_track ? csr_eq_cfg.dd_decim : csr_eq_cfg.cma_decim;
-  assign win_step = win_track ? csr_eq_cfg.dd_step : csr_eq_cfg.cma_step;
+  assign win_step = win_track ? win_dd_step : csr_eq_cfg.cma_step;
   assign win_selected = (win_count_q & ((WIN_COUNT_W'(1) << csr_eq_cfg.cma_decim) - 1'b1)) == '0;
   assign win_update_selected = (win_count_q & ((WIN_COUNT_W'(1) << win_decim) - 1'b1)) == '0;
   assign win_held = beat_fade || side_b1.fade || tr_eq_beat.side.slip || side_b1.slip;
+  assign win_enabled = sup_eq_ctl.cma_en || sup_eq_ctl.dd_en;
+
+  // DD hold after markers, slips, fades and map changes
+  assign hold_trigger = tr_eq_beat.side.marker || tr_eq_beat.side.slip || beat_fade || map_apply;
+  assign dd_held = hold_trigger || (dd_hold_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dd_hold_q <= '0;
+    end else if (sup_eq_ctl.flush) begin
+      dd_hold_q <= '0;
+    end else if (win_all_advance) begin
+      if (hold_trigger) dd_hold_q <= DD_HOLD_W'(DD_HOLD_LOAD);
+      else if (dd_hold_q != '0) dd_hold_q <= dd_hold_q - 1'b1;
+    end
+  end
+
+  // output stream and position of each row's lane symbol
+  assign map_delay_x = (map_now.delay_x > 2'd2) ? 2'd2 : map_now.delay_x;
+  assign map_delay_y = (map_now.delay_y > 2'd2) ? 2'd2 : map_now.delay_y;
 
   always_comb begin
     ctl_next.valid = valid_b1;
     ctl_next.dp = beat_dp;
-    ctl_next.update = valid_b1 && win_update_selected && !win_held &&
-        (sup_eq_ctl.cma_en || sup_eq_ctl.dd_en);
+    ctl_next.qpsk = (csr_eq_mode == MODE_SP_QPSK) || (csr_eq_mode == MODE_DP_QPSK);
+    ctl_next.dd = win_track;
+    ctl_next.chosen = valid_b1 && win_update_selected && win_enabled;
+    ctl_next.update = valid_b1 && win_update_selected && !win_held && win_enabled &&
+        !(win_track && dd_held);
     ctl_next.sample = valid_b1 && win_selected && !win_held;
+    ctl_next.swap = beat_dp && map_now.swap;
+    ctl_next.pos_x = SYM_POS_W'(csr_eq_cfg.cma_lane);
+    ctl_next.pos_y = SYM_POS_W'(csr_eq_cfg.cma_lane);
+    if (beat_dp) begin
+      ctl_next.pos_x = SYM_POS_W'(csr_eq_cfg.cma_lane) + SYM_POS_W'(map_now.swap ? map_delay_y : map_delay_x);
+      ctl_next.pos_y = SYM_POS_W'(csr_eq_cfg.cma_lane) + SYM_POS_W'(map_now.swap ? map_delay_x : map_delay_y);
+    end
     ctl_next.lane = csr_eq_cfg.cma_lane;
     ctl_next.step = win_step;
   end
@@ -213,8 +264,31 @@ module nsy_eq
       ctl_r  <= ctl_t2;
       ctl_e1 <= ctl_r;
       ctl_e2 <= ctl_e1;
+      ctl_m.update <= ctl_a.update && !tap_load;
+      ctl_t1.update <= ctl_m.update && !tap_load && !(ctl_m.dd && !phase_cfe_ok);
+      ctl_t2.update <= ctl_t1.update && !tap_load && !(ctl_t1.dd && !phase_cpe_ok);
+      ctl_r.update <= ctl_t2.update && !tap_load;
+      ctl_e1.update <= ctl_r.update && !tap_load;
+      ctl_e2.update <= ctl_e1.update && !tap_load;
     end
   end
+
+  // DD status from the windows selected for update
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dd_active_q <= 1'b0;
+      dd_step_q <= '0;
+    end else if (sup_eq_ctl.flush) begin
+      dd_active_q <= 1'b0;
+      dd_step_q <= '0;
+    end else if (win_all_advance && ctl_e1.chosen) begin
+      dd_active_q <= ctl_e1.update && ctl_e1.dd;
+      if (ctl_e1.dd) dd_step_q <= ctl_e1.step;
+    end
+  end
+
+  assign eq_sup_sts.dd_active = dd_active_q;
+  assign eq_sup_sts.dd_step = dd_step_q;
 
   // sideband pipeline
   always_ff @(posedge clk) begin
@@ -299,6 +373,10 @@ module nsy_eq
       .win_err_use_r  (ctl_r.update || ctl_r.sample),
       .win_err_use_e1 (ctl_e1.update),
       .win_err_lane_r (ctl_r.lane),
+      .win_err_dd_r   (ctl_r.update && ctl_r.dd),
+      .win_err_dd_e1  (ctl_e1.dd),
+      .win_err_qpsk_e1(ctl_e1.qpsk),
+      .phase_err_rot_r(rot_x_r),
       .sym_err_row_r  (sym_x_r),
       .err_disp_mod_e1(mod_x_e1),
       .err_tap_err_e2 (err_x_e2)
@@ -310,6 +388,10 @@ module nsy_eq
       .win_err_use_r  ((ctl_r.update || ctl_r.sample) && ctl_r.dp),
       .win_err_use_e1 (ctl_e1.update && ctl_e1.dp),
       .win_err_lane_r (ctl_r.lane),
+      .win_err_dd_r   (ctl_r.update && ctl_r.dd && ctl_r.dp),
+      .win_err_dd_e1  (ctl_e1.dd),
+      .win_err_qpsk_e1(ctl_e1.qpsk),
+      .phase_err_rot_r(rot_y_r),
       .sym_err_row_r  (sym_y_r),
       .err_disp_mod_e1(mod_y_e1),
       .err_tap_err_e2 (err_y_e2)
@@ -322,6 +404,8 @@ module nsy_eq
       .sup_tap_flush    (sup_eq_ctl.flush),
       .sup_tap_freeze   (sup_eq_ctl.freeze),
       .sup_tap_ortho    (sup_eq_ctl.ortho && win_all_advance),
+      .win_tap_load     (tap_load),
+      .win_tap_staging  (tap_staging),
       .win_tap_advance  (win_all_advance),
       .win_tap_update_e2(ctl_e2.update),
       .win_tap_dp_e2    (ctl_e2.dp),
@@ -334,9 +418,39 @@ module nsy_eq
       .tap_sym_coefs    (tap_sym_coefs)
   );
 
-  assign eq_csr_tap = '0;
-  assign eq_sup_sts.dd_active = 1'b0;
-  assign eq_sup_sts.dd_step = '0;
+  // carrier phase for decisions
+  nsy_eq_phase u_phase (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .sup_phase_flush   (sup_eq_ctl.flush),
+      .win_phase_advance (win_all_advance),
+      .cfe_phase_pulse   (cfe_eq_phase),
+      .cpe_phase_pulse   (cpe_eq_phase),
+      .win_phase_count   (win_count_q),
+      .win_phase_valid_m (ctl_m.valid),
+      .win_phase_swap_m  (ctl_m.swap),
+      .win_phase_pos_x_m (ctl_m.pos_x),
+      .win_phase_pos_y_m (ctl_m.pos_y),
+      .win_phase_valid_t1(ctl_t1.valid),
+      .win_phase_qpsk_t2 (ctl_t2.qpsk),
+      .phase_win_cfe_ok  (phase_cfe_ok),
+      .phase_win_cpe_ok  (phase_cpe_ok),
+      .phase_err_x_r     (rot_x_r),
+      .phase_err_y_r     (rot_y_r)
+  );
+
+  // tap window
+  nsy_eq_win u_win (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sup_win_flush   (sup_eq_ctl.flush),
+      .win_tap_advance (win_all_advance),
+      .csr_win_request (csr_eq_tap),
+      .tap_win_taps    (tap_all_taps),
+      .win_tap_load    (tap_load),
+      .win_tap_staging (tap_staging),
+      .win_csr_response(eq_csr_tap)
+  );
 
   // dispersion
   nsy_eq_disp u_disp (
@@ -362,6 +476,8 @@ module nsy_eq
       .win_map_valid_r(ctl_r.valid),
       .win_map_dp_r   (ctl_r.dp),
       .win_map_side_r (side_r),
+      .map_win_map    (map_now),
+      .map_win_apply  (map_apply),
       .sym_map_x_r    (sym_x_r),
       .sym_map_y_r    (sym_y_r),
       .map_cfe_valid  (eq_cfe_valid),

@@ -7,6 +7,10 @@ module nsy_eq_err
     input  logic                           win_err_use_r,
     input  logic                           win_err_use_e1,
     input  logic        [      LANE_W-1:0] win_err_lane_r,
+    input  logic                           win_err_dd_r,
+    input  logic                           win_err_dd_e1,
+    input  logic                           win_err_qpsk_e1,
+    input  rot_t                           phase_err_rot_r,
     input  cplx_t       [SYM_PER_BEAT-1:0] sym_err_row_r,
     output logic signed [       MOD_W-1:0] err_disp_mod_e1,
     output err_t                           err_tap_err_e2
@@ -16,6 +20,18 @@ module nsy_eq_err
   localparam int unsigned ERR_PROD_W = SYM_W + MOD_W;
 
   cplx_t sym_e1;
+  logic signed [ROT_W-1:0] re_cos_e1;
+  logic signed [ROT_W-1:0] im_sin_e1;
+  logic signed [ROT_W-1:0] im_cos_e1;
+  logic signed [ROT_W-1:0] re_sin_e1;
+  logic signed [SYM_W-1:0] point_re_e1;
+  logic signed [SYM_W-1:0] point_im_e1;
+  logic signed [ROT_W:0] derot_re;
+  logic signed [ROT_W:0] derot_im;
+  logic signed [SYM_W-1:0] decide_re;
+  logic signed [SYM_W-1:0] decide_im;
+  err_t dd_err;
+  err_t cma_err;
 
   // modulus error
   function automatic logic signed [MOD_W-1:0] modulus_error(input cplx_t sym);
@@ -43,10 +59,50 @@ module nsy_eq_err
     end
   end
 
+  // derotation products of the lane symbol
+  always_ff @(posedge clk) begin
+    if (win_err_advance && win_err_use_r && win_err_dd_r) begin
+      re_cos_e1 <= ROT_W'(sym_err_row_r[win_err_lane_r].re) * ROT_W'(phase_err_rot_r.cos);
+      im_sin_e1 <= ROT_W'(sym_err_row_r[win_err_lane_r].im) * ROT_W'(phase_err_rot_r.sin);
+      im_cos_e1 <= ROT_W'(sym_err_row_r[win_err_lane_r].im) * ROT_W'(phase_err_rot_r.cos);
+      re_sin_e1 <= ROT_W'(sym_err_row_r[win_err_lane_r].re) * ROT_W'(phase_err_rot_r.sin);
+      point_re_e1 <= phase_err_rot_r.point_re;
+      point_im_e1 <= phase_err_rot_r.point_im;
+    end
+  end
+
+  // decision, taken in the derotated frame and applied in the frame of the symbol
+  assign derot_re = (ROT_W + 1)'(re_cos_e1) + (ROT_W + 1)'(im_sin_e1);
+  assign derot_im = (ROT_W + 1)'(im_cos_e1) - (ROT_W + 1)'(re_sin_e1);
+
+  always_comb begin
+    decide_re = point_re_e1;
+    decide_im = point_im_e1;
+    if (!win_err_qpsk_e1) begin
+      if (derot_re < 0) begin
+        decide_re = -point_re_e1;
+        decide_im = -point_im_e1;
+      end
+    end else if (derot_re < 0 && derot_im >= 0) begin
+      decide_re = -point_im_e1;
+      decide_im = point_re_e1;
+    end else if (derot_re < 0) begin
+      decide_re = -point_re_e1;
+      decide_im = -point_im_e1;
+    end else if (derot_im < 0) begin
+      decide_re = point_im_e1;
+      decide_im = -point_re_e1;
+    end
+  end
+
+  assign dd_err.re = (ERR_W'(decide_re) - ERR_W'(sym_e1.re)) <<< DD_ERR_SHIFT;
+  assign dd_err.im = (ERR_W'(decide_im) - ERR_W'(sym_e1.im)) <<< DD_ERR_SHIFT;
+  assign cma_err.re = scale_error(sym_e1.re, err_disp_mod_e1);
+  assign cma_err.im = scale_error(sym_e1.im, err_disp_mod_e1);
+
   always_ff @(posedge clk) begin
     if (win_err_advance && win_err_use_e1) begin
-      err_tap_err_e2.re <= scale_error(sym_e1.re, err_disp_mod_e1);
-      err_tap_err_e2.im <= scale_error(sym_e1.im, err_disp_mod_e1);
+      err_tap_err_e2 <= win_err_dd_e1 ? dd_err : cma_err;
     end
   end
 

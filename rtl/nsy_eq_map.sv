@@ -10,6 +10,8 @@ module nsy_eq_map
     input  logic                         win_map_valid_r,
     input  logic                         win_map_dp_r,
     input  sym_side_t                    win_map_side_r,
+    output map_t                         map_win_map,
+    output logic                         map_win_apply,
     input  cplx_t     [SYM_PER_BEAT-1:0] sym_map_x_r,
     input  cplx_t     [SYM_PER_BEAT-1:0] sym_map_y_r,
     output logic                         map_cfe_valid,
@@ -47,6 +49,8 @@ module nsy_eq_map
   assign wait_init = WAIT_W'(LEAD) - WAIT_W'($countones(accept_hist_q)) - WAIT_W'(win_map_advance);
   assign apply_now = pend_q && (pend_wait_q == WAIT_W'(1));
   assign map_use = apply_now ? map_pend_q : map_q;
+  assign map_win_map = map_q;
+  assign map_win_apply = win_map_advance && apply_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

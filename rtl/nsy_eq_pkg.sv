@@ -32,6 +32,27 @@ package nsy_eq_pkg;
   localparam int unsigned DISP_COUNT_W = 9;
   localparam int unsigned WIN_COUNT_W = 15;
 
+  // decision-directed error
+  localparam int unsigned LUT_W = 12;
+  localparam int unsigned LUT_PHASE_W = 10;
+  localparam int unsigned ROT_W = SYM_W + LUT_W;
+  localparam int unsigned POINT_SHIFT = 3;
+  localparam int unsigned DD_ERR_SHIFT = 3;
+  localparam int unsigned PHASE_ROUND = 32;
+  localparam int unsigned DIAGONAL = 128;
+  localparam int unsigned SYM_POS_W = 4;
+  localparam int unsigned CFE_AGE = 15;
+  localparam int unsigned CPE_AGE = 33;
+  localparam int unsigned CFE_KEEP = 3;
+  localparam int unsigned CPE_KEEP = 4;
+  localparam int unsigned PHASE_START_W = 6;
+  localparam int unsigned DD_HOLD_W = 6;
+  localparam int unsigned DD_HOLD_LOAD = 49;
+  localparam int unsigned STEP_MAX = 31;
+
+  // tap window
+  localparam int unsigned TAP_COUNT = 4 * TAPS;
+
   localparam int signed R2 = 65536;
   localparam logic signed [ACC_W-1:0] ACC_UNITY = ACC_W'(1 << 21);
   localparam logic signed [ACC_W-1:0] ACC_MAX = ACC_W'((1 << (ACC_W - 1)) - 1);
@@ -94,6 +115,29 @@ package nsy_eq_pkg;
     logic [1:0] delay_x;
     logic [1:0] delay_y;
   } map_t;
+
+  // derotation values and decision point of one row
+  typedef struct packed {
+    logic signed [SYM_W-1:0] point_im;
+    logic signed [SYM_W-1:0] point_re;
+    logic signed [LUT_W-1:0] sin;
+    logic signed [LUT_W-1:0] cos;
+  } rot_t;
+
+  // SNR table, t = 0 from 12 dB up to t = 4 below 3 dB
+  function automatic logic [STEP_W-1:0] snr_step(input logic [STEP_W-1:0] base,
+                                                 input logic [15:0] snr);
+    logic [STEP_W:0] offset;
+    logic [STEP_W:0] total;
+    if (snr >= 16'd4096) offset = '0;
+    else if (snr >= 16'd2048) offset = (STEP_W + 1)'(1);
+    else if (snr >= 16'd1024) offset = (STEP_W + 1)'(2);
+    else if (snr >= 16'd512) offset = (STEP_W + 1)'(3);
+    else offset = (STEP_W + 1)'(4);
+    total = (STEP_W + 1)'(base) + offset;
+    if (total > (STEP_W + 1)'(STEP_MAX)) return STEP_W'(STEP_MAX);
+    return total[STEP_W-1:0];
+  endfunction
 
   function automatic logic signed [SYM_W-1:0] round_sat_sym(input logic signed [SUM_W-1:0] sum);
     logic signed [SUM_W-1:0] rounded;

@@ -7,6 +7,8 @@ module nsy_eq_taps
     input  logic                sup_tap_flush,
     input  logic                sup_tap_freeze,
     input  logic                sup_tap_ortho,
+    input  logic                win_tap_load,
+    input  taps_t               win_tap_staging,
     input  logic                win_tap_advance,
     input  logic                win_tap_update_e2,
     input  logic                win_tap_dp_e2,
@@ -80,10 +82,10 @@ module nsy_eq_taps
       update_u2 <= 1'b0;
       dp_u2 <= 1'b0;
     end else if (win_tap_advance) begin
-      update_u1 <= win_tap_update_e2;
+      update_u1 <= win_tap_update_e2 && !win_tap_load;
       dp_u1 <= win_tap_dp_e2;
       step_u1 <= win_tap_step_e2;
-      update_u2 <= update_u1;
+      update_u2 <= update_u1 && !win_tap_load;
       dp_u2 <= dp_u1;
     end
   end
@@ -144,6 +146,7 @@ module nsy_eq_taps
         taps_next.yx[i] = acc_neg_conj(taps_q.xy[TAPS-1-i]);
       end
     end
+    if (win_tap_load) taps_next = win_tap_staging;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -22,7 +22,12 @@ module nsy_eq_chk
     input logic                      win_dp_a,
     input gauss_t [        TAPS-1:0] prod_yy_m,
     input logic                      map_apply_now,
-    input map_t                      map_q
+    input map_t                      map_q,
+    input logic                      tap_load,
+    input logic                      tap_snap,
+    input logic                      load_pending,
+    input acc_t   [   TAP_COUNT-1:0] snapshot_q,
+    input logic   [  DD_HOLD_W-1:0] dd_hold_q
 );
 
   function automatic logic symbols_in_range(input cplx_t [SYM_PER_BEAT-1:0] symbols);
@@ -77,7 +82,7 @@ module nsy_eq_chk
 
   a_freeze_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !sup_flush && (!win_all_advance || (sup_freeze && !sup_ortho))
+    !sup_flush && !tap_load && (!win_all_advance || (sup_freeze && !sup_ortho))
     |=> $stable(
       tap_all_taps
   ));
@@ -97,7 +102,7 @@ module nsy_eq_chk
 
   a_sp_y_taps :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !sup_flush && !sup_ortho && !win_dp_u2
+    !sup_flush && !sup_ortho && !tap_load && !win_dp_u2
     |=> $stable(
       tap_all_taps.xy
   ) && $stable(
@@ -119,6 +124,20 @@ module nsy_eq_chk
 
   a_map_flush :
   assert property (@(posedge clk) disable iff (!rst_n) sup_flush |=> map_q == '0);
+
+  // tap window
+  a_load_on_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) tap_load |-> win_all_advance && load_pending);
+
+  a_load_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) tap_load && !sup_flush |=> !load_pending);
+
+  a_snapshot_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !tap_snap |=> $stable(snapshot_q));
+
+  // DD hold counter
+  a_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) dd_hold_q <= DD_HOLD_W'(DD_HOLD_LOAD));
 
   // verilator lint_on SYNCASYNCNET
 
@@ -145,5 +164,10 @@ bind nsy_eq nsy_eq_chk u_nsy_eq_chk (
     .win_dp_a       (ctl_a.dp),
     .prod_yy_m      (g_sym[0].u_sym.prod_yy_m),
     .map_apply_now  (u_map.apply_now),
-    .map_q          (u_map.map_q)
+    .map_q          (u_map.map_q),
+    .tap_load       (tap_load),
+    .tap_snap       (csr_eq_tap.snap),
+    .load_pending   (u_win.pending_q),
+    .snapshot_q     (u_win.snapshot_q),
+    .dd_hold_q      (dd_hold_q)
 );

@@ -2,9 +2,11 @@
 #pragma once
 
 #include <array>
+#include <cmath>
 #include <cstdint>
 #include <deque>
 #include <optional>
+#include <vector>
 
 namespace eqref {
 
@@ -54,6 +56,13 @@ struct BeatIn {
 // controls as sampled in the cycle the beat is accepted
 struct Ctl {
   bool dp = false;
+  bool qpsk = false;
+  int snr = 0;
+  // carrier pulses that arrived in cycles before this one
+  long cfe_count = 0;
+  long cpe_count = 0;
+  // load of the staging buffer applied with this beat
+  bool load = false;
   bool cma_en = false;
   bool dd_en = false;
   bool freeze = false;
@@ -103,6 +112,14 @@ class Model {
   void flush() {
     n_ = 0;
     taps_ = identity();
+    cfe_.clear();
+    cpe_.clear();
+    cand_.clear();
+    done_.clear();
+    counts_.clear();
+    hold_ = 0;
+    dd_active_ = false;
+    dd_step_ = 0;
     xb1_ = {};
     xb2_ = {};
     xb3_ = {};
@@ -132,6 +149,10 @@ class Model {
     return t;
   }
 
+  void cfe_pulse(uint32_t phase, uint32_t step) { cfe_.push_back({phase & 0xffff, step & 0xffff}); }
+  void cpe_pulse(uint32_t x, uint32_t y) { cpe_.push_back({x & 0xffff, y & 0xffff}); }
+  void set_staging(const Taps& t) { staging_ = t; }
+
   // a request that takes effect on accepted beat number apply_beat, counted from 0 after the flush
   void map_schedule(int64_t apply_beat, bool swap, int dx, int dy) {
     map_pending_ = true;
@@ -155,6 +176,9 @@ class Model {
       slip_hist_.pop_front();
     }
     if (side_hist_.size() > 2) side_hist_.pop_front();
+
+    // status from window n-7, before a load of this beat
+    status(n - 7);
 
     // tap update from window n-10, then the orthogonal reload
     Taps old = taps_;
@@ -180,6 +204,20 @@ class Model {
         taps_[YX][i] = {-old[XY][kTaps - 1 - i].re, old[XY][kTaps - 1 - i].im};
       }
     }
+    if (ctl.load) {
+      taps_ = staging_;
+      pending_.clear();
+      for (auto& c : cand_) c.killed = true;
+      for (auto& c : done_) c.killed = true;
+    }
+    counts_.push_back({ctl.cfe_count, ctl.cpe_count});
+
+    // DD hold, with a map change applied with this beat
+    const bool map_apply = map_pending_ && map_apply_beat_ == n;
+    const bool trigger = in.side.marker || in.side.slip || side.fade || map_apply;
+    const bool dd_held = trigger || hold_ != 0;
+    if (trigger) hold_ = 49;
+    else if (hold_ != 0) hold_--;
 
     // sample history, Y only on DP beats
     xb3_ = {xb2_[13], xb2_[14], xb2_[15]};
@@ -225,33 +263,39 @@ class Model {
         w.b[k] = ctl.dp ? Cplx{sat(rnd(sy.re, 9), kSymMax), sat(rnd(sy.im, 9), kSymMax)} : Cplx{};
       }
 
-      // tracking setting unless cma_en is high
-      const int s = ctl.cma_en ? ctl.step : ctl.dd_step;
+      // DD setting unless cma_en is high
+      const bool dd = ctl.dd_en && !ctl.cma_en;
+      const int s = ctl.cma_en ? ctl.step : std::min(ctl.dd_step + snr_offset(ctl.snr), 31);
       const int d = ctl.cma_en ? ctl.decim : ctl.dd_decim;
       const bool selected = (m & ((int64_t(1) << ctl.decim) - 1)) == 0;
       const bool update_selected = (m & ((int64_t(1) << d) - 1)) == 0;
       const bool held = fade_hist_.front() || fade_hist_.back() || slip_hist_.front() || slip_hist_.back();
       const bool sample = selected && !held;
-      const bool update = update_selected && !held && (ctl.cma_en || ctl.dd_en);
+      const bool enabled = ctl.cma_en || ctl.dd_en;
+      const bool update = update_selected && !held && enabled && !(dd && dd_held);
       const int lane = ctl.lane;
       const int64_t dx = modulus(w.a[lane]);
       const int64_t dy = modulus(w.b[lane]);
-      if (update) {
-        Pending p;
-        p.apply_beat = m + 10;
-        p.dp = ctl.dp;
-        const Cplx ex = error(w.a[lane], dx);
-        const Cplx ey = error(w.b[lane], dy);
-        for (int i = 0; i < kTaps; i++) {
-          const Cplx sxi = wx[2 * lane + i];
-          const Cplx syi = wy[2 * lane + i];
-          p.delta[XX][i] = delta(ex, sxi, s);
-          p.delta[XY][i] = delta(ex, syi, s);
-          p.delta[YX][i] = delta(ey, sxi, s);
-          p.delta[YY][i] = delta(ey, syi, s);
-        }
-        pending_.push_back(p);
+      Cand c;
+      c.m = m;
+      c.dp = ctl.dp;
+      c.qpsk = ctl.qpsk;
+      c.dd = dd;
+      c.chosen = update_selected && enabled;
+      c.update = update;
+      c.step = s;
+      c.ya = w.a[lane];
+      c.yb = w.b[lane];
+      const int ddx = map_dx_ > 2 ? 2 : map_dx_;
+      const int ddy = map_dy_ > 2 ? 2 : map_dy_;
+      c.swap = ctl.dp && map_swap_;
+      c.pos_a = lane + (ctl.dp ? (map_swap_ ? ddy : ddx) : 0);
+      c.pos_b = lane + (ctl.dp ? (map_swap_ ? ddx : ddy) : 0);
+      for (int i = 0; i < kTaps; i++) {
+        c.wx[i] = wx[2 * lane + i];
+        c.wy[i] = wy[2 * lane + i];
       }
+      cand_.push_back(c);
       if (sample) {
         int64_t px = power(dx);
         int64_t p = ctl.dp ? rnd(px + power(dy), 1) : px;
@@ -259,6 +303,9 @@ class Model {
       }
       windows_.push_back(w);
     }
+
+    // updates from window n-4, whose phase lookups were made with beats n-1 and n
+    finalize(n - 4);
 
     // dispersion
     if (!disp_pending_.empty() && disp_pending_.front().first == n) {
@@ -310,6 +357,9 @@ class Model {
     return out;
   }
 
+  bool dd_active() const { return dd_active_; }
+  int dd_step() const { return dd_step_; }
+  long dd_updates() const { return dd_updates_; }
   uint32_t dispersion() const { return uint32_t(disp_state_ >> 6); }
   bool dispersion_valid() const { return disp_count_ >= 256; }
   const Taps& taps() const { return taps_; }
@@ -320,6 +370,16 @@ class Model {
     int64_t apply_beat = 0;
     bool dp = false;
     std::array<std::array<Cplx, kTaps>, 4> delta{};
+  };
+
+  struct Cand {
+    int64_t m = 0;
+    bool dp = false, qpsk = false, dd = false, chosen = false, update = false, killed = false;
+    bool swap = false;
+    int pos_a = 0, pos_b = 0;
+    int step = 0;
+    Cplx ya, yb, ea, eb;
+    std::array<Cplx, kTaps> wx{}, wy{};
   };
 
   struct Window {
@@ -346,6 +406,109 @@ class Model {
     return {rnd(gr, s), rnd(gi, s)};
   }
 
+  static int snr_offset(int snr) {
+    if (snr >= 4096) return 0;
+    if (snr >= 2048) return 1;
+    if (snr >= 1024) return 2;
+    if (snr >= 512) return 3;
+    return 4;
+  }
+
+  // quadrant table on the 257-entry sine table of amplitude 2047
+  static std::pair<int64_t, int64_t> table(int p) {
+    static std::array<int64_t, 257> sine = [] {
+      std::array<int64_t, 257> t{};
+      for (int i = 0; i <= 256; i++) t[i] = int64_t(std::floor(2047.0 * std::sin(M_PI * i / 512.0) + 0.5));
+      return t;
+    }();
+    const int h = (p >> 8) & 3;
+    const int i = p & 255;
+    switch (h) {
+      case 0: return {sine[256 - i], sine[i]};
+      case 1: return {-sine[i], sine[256 - i]};
+      case 2: return {-sine[256 - i], -sine[i]};
+      default: return {sine[i], -sine[256 - i]};
+    }
+  }
+
+  static Cplx dd_error(const Cplx& y, uint32_t theta, bool qpsk) {
+    const int p = int(((theta + 32) & 0xffff) >> 6);
+    const auto [c, s] = table(p);
+    const int64_t zr = y.re * c + y.im * s;
+    const int64_t zi = y.im * c - y.re * s;
+    const auto [u, v] = table(qpsk ? (p + 128) & 1023 : p);
+    const Cplx a{rnd(u, 3), rnd(v, 3)};
+    Cplx pt;
+    if (!qpsk) {
+      pt = zr >= 0 ? a : Cplx{-a.re, -a.im};
+    } else if (zr >= 0 && zi >= 0) {
+      pt = a;
+    } else if (zr < 0 && zi >= 0) {
+      pt = {-a.im, a.re};
+    } else if (zr < 0) {
+      pt = {-a.re, -a.im};
+    } else {
+      pt = {a.im, -a.re};
+    }
+    return {8 * (pt.re - y.re), 8 * (pt.im - y.im)};
+  }
+
+  void finalize(int64_t j) {
+    if (j < 0) return;
+    while (!cand_.empty() && cand_.front().m < j) cand_.pop_front();
+    if (cand_.empty() || cand_.front().m != j) return;
+    Cand& c = cand_.front();
+    if (c.update && c.dd && !c.killed) {
+      // cfe pulse j-15 looked up with beat j+3, cpe pulse j-33 with beat j+4
+      const long cfe_count = counts_[size_t(j + 3)].first;
+      const long cpe_count = counts_[size_t(j + 4)].second;
+      const long cfe_lag = cfe_count - 1 - (j - 15);
+      const long cpe_lag = cpe_count - 1 - (j - 33);
+      const bool cfe_ok = j >= 15 && cfe_lag >= 0 && cfe_lag < 3;
+      const bool cpe_ok = j >= 33 && cpe_lag >= 0 && cpe_lag < 4;
+      if (!cfe_ok || !cpe_ok) {
+        c.update = false;
+      } else {
+        const auto& f = cfe_[size_t(j - 15)];
+        const auto& v = cpe_[size_t(j - 33)];
+        const uint32_t ta = uint32_t(f.first + (120 + c.pos_a) * f.second + (c.swap ? v.second : v.first)) & 0xffff;
+        const uint32_t tb = uint32_t(f.first + (120 + c.pos_b) * f.second + (c.swap ? v.first : v.second)) & 0xffff;
+        c.ea = dd_error(c.ya, ta, c.qpsk);
+        c.eb = dd_error(c.yb, tb, c.qpsk);
+      }
+    } else if (c.update && !c.dd) {
+      c.ea = error(c.ya, modulus(c.ya));
+      c.eb = error(c.yb, modulus(c.yb));
+    }
+    if (c.update && !c.killed) {
+      Pending p;
+      p.apply_beat = j + 10;
+      p.dp = c.dp;
+      for (int i = 0; i < kTaps; i++) {
+        p.delta[XX][i] = delta(c.ea, c.wx[i], c.step);
+        p.delta[XY][i] = delta(c.ea, c.wy[i], c.step);
+        p.delta[YX][i] = delta(c.eb, c.wx[i], c.step);
+        p.delta[YY][i] = delta(c.eb, c.wy[i], c.step);
+      }
+      pending_.push_back(p);
+      if (c.dd) dd_updates_++;
+    }
+    done_.push_back(c);
+    cand_.pop_front();
+  }
+
+  // status of window j with beat j+7, counting loads up to beat j+6
+  void status(int64_t j) {
+    while (!done_.empty() && done_.front().m < j) done_.pop_front();
+    if (done_.empty() || done_.front().m != j) return;
+    const Cand& c = done_.front();
+    if (c.chosen) {
+      dd_active_ = c.update && c.dd && !c.killed;
+      if (c.dd) dd_step_ = c.step;
+    }
+    done_.pop_front();
+  }
+
   static int64_t power(int64_t d) {
     const int64_t p = rnd(d * d, 8);
     return p > 65535 ? 65535 : p;
@@ -353,6 +516,14 @@ class Model {
 
   int64_t n_ = 0;
   Taps taps_{};
+  Taps staging_{};
+  std::vector<std::pair<uint32_t, uint32_t>> cfe_, cpe_;
+  std::deque<Cand> cand_, done_;
+  std::vector<std::pair<long, long>> counts_;
+  int hold_ = 0;
+  bool dd_active_ = false;
+  int dd_step_ = 0;
+  long dd_updates_ = 0;
   std::array<Cplx, kT2> xb1_{}, xb2_{}, yb1_{}, yb2_{};
   std::array<Cplx, 3> xb3_{}, yb3_{};
   std::deque<bool> fade_hist_, slip_hist_;

@@ -2,6 +2,7 @@
 #include <complex>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <functional>
 #include <memory>
 #include <random>
@@ -38,6 +39,12 @@ constexpr int kStsDdStep = 0;
 constexpr int kStsDdActive = 5;
 constexpr int kStsDispersionValid = 6;
 constexpr int kStsDispersion = 7;
+constexpr int kTapIndex = 48;
+constexpr int kTapWrite = 53;
+constexpr int kTapLoad = 55;
+constexpr int kTapSnap = 56;
+constexpr int kTapPending = 48;
+constexpr int kPulseValid = 32;
 
 template <typename W>
 void put(W& words, int lsb, int width, uint64_t value) {
@@ -82,7 +89,20 @@ struct Config {
   bool map_swap = false;
   int map_dx = 0;
   int map_dy = 0;
+  int snr = 0;
+  // tap window request of the cycle
+  bool snap = false;
+  bool load = false;
+  int write = 0;
+  int index = 0;
+  int64_t data_re = 0;
+  int64_t data_im = 0;
 };
+
+int64_t tap_word(const eqref::Taps& t, int index, bool im) {
+  const Cplx& c = t[index / 7][index % 7];
+  return im ? c.im : c.re;
+}
 
 struct Result {
   long checks = 0;
@@ -126,6 +146,20 @@ class Bench {
   std::vector<BeatIn> accepted;
   double valid_rate = 0.6;
 
+  // carrier pulses from testbench models of nsy_cfe (locked NCO) and nsy_cpe (causal VV)
+  bool pulses = false;
+  uint32_t carrier_step = 0;
+  uint32_t nco_offset = 0;
+  int vv_beats = 4;
+  long pulse_jitter_seed = 0;
+  eqref::Taps staging{};
+  eqref::Taps snapshot{};
+  long read_checks = 0;
+
+  uint32_t nco_phase(long window, int lane) const {
+    return uint32_t(nco_offset + uint32_t(window * 8 + lane) * carrier_step);
+  }
+
   bool dp() const { return cfg.mode >= 2; }
 
   // one clock; returns true if a beat was accepted
@@ -134,8 +168,52 @@ class Bench {
     top_->tr_eq_valid = valid;
     if (valid) pack_beat(*beat);
     drive();
+
+    // carrier pulses due in this cycle
+    uint64_t cfe_word = 0, cpe_word = 0;
+    bool cfe_now = false, cpe_now = false;
+    std::pair<uint32_t, uint32_t> cfe_value{}, cpe_value{};
+    if (!cfe_due_.empty() && cfe_due_.front().first == cycles_) {
+      const long k = cfe_due_.front().second;
+      cfe_due_.pop_front();
+      const uint32_t theta = nco_phase(k, 0);
+      cfe_value = {((theta + 0x8000u) >> 16) & 0xffff, ((carrier_step + 0x8000u) >> 16) & 0xffff};
+      cfe_word = (uint64_t(1) << kPulseValid) | (uint64_t(cfe_value.first) << 16) | cfe_value.second;
+      cfe_now = true;
+    }
+    if (!cpe_due_.empty() && cpe_due_.front().first == cycles_) {
+      const long k = cpe_due_.front().second;
+      cpe_due_.pop_front();
+      cpe_value = {vv_estimate(k, false), vv_estimate(k, true)};
+      cpe_word = (uint64_t(1) << kPulseValid) | (uint64_t(cpe_value.second) << 16) | cpe_value.first;
+      cpe_now = true;
+    }
+    top_->cfe_eq_phase = cfe_word;
+    top_->cpe_eq_phase = cpe_word;
+
+    // tap window request
+    uint64_t req = 0;
+    req |= uint64_t(cfg.data_re & 0xffffff);
+    req |= uint64_t(cfg.data_im & 0xffffff) << 24;
+    req |= uint64_t(cfg.index & 31) << kTapIndex;
+    req |= uint64_t(cfg.write & 3) << kTapWrite;
+    req |= uint64_t(cfg.load) << kTapLoad;
+    req |= uint64_t(cfg.snap) << kTapSnap;
+    top_->csr_eq_tap = req;
     top_->eval();
     const bool accept = valid && !cfg.flush;
+
+    // read port shows the snapshot of earlier cycles
+    {
+      const uint64_t rsp = top_->eq_csr_tap;
+      const int64_t want_re = cfg.index < 28 ? tap_word(snapshot, cfg.index, false) : 0;
+      const int64_t want_im = cfg.index < 28 ? tap_word(snapshot, cfg.index, true) : 0;
+      res.check(sext(rsp & 0xffffff, 24) == want_re, "snapshot read re", long(outputs.size()));
+      res.check(sext((rsp >> 24) & 0xffffff, 24) == want_im, "snapshot read im", long(outputs.size()));
+      res.check(bool((rsp >> kTapPending) & 1) == load_pending_, "load pending", long(outputs.size()));
+      read_checks++;
+    }
+    if (cfg.snap) snapshot = model.taps();
 
     top_->clk = 1;
     top_->eval();
@@ -145,10 +223,23 @@ class Bench {
     prev_map_valid_ = cfg.map_valid;
 
     std::optional<BeatOut> expect;
+    bool load_now = false;
     if (cfg.flush) {
       model.flush();
       accept_cycles_.clear();
+      cfe_due_.clear();
+      cpe_due_.clear();
+      cfe_sent_ = 0;
+      cpe_sent_ = 0;
+      load_pending_ = false;
     } else {
+      if (accept && load_pending_) {
+        load_now = true;
+        load_pending_ = false;
+        model.set_staging(staging);
+      } else if (cfg.load) {
+        load_pending_ = true;
+      }
       if (map_rise) {
         long before = 0;
         for (long c : accept_cycles_) before += c <= cycles_ - 4 ? 1 : 0;
@@ -167,10 +258,34 @@ class Bench {
         ctl.dd_step = cfg.dd_step;
         ctl.dd_decim = cfg.dd_decim;
         ctl.fade = cfg.fade;
+        ctl.qpsk = cfg.mode == 1 || cfg.mode == 3;
+        ctl.snr = cfg.snr;
+        ctl.cfe_count = cfe_sent_;
+        ctl.cpe_count = cpe_sent_;
+        ctl.load = load_now;
         expect = model.step(*beat, ctl);
         accepted.push_back(*beat);
         accept_cycles_.push_back(cycles_);
+        if (pulses) schedule(long(accepted_since_flush_), cycles_);
+        accepted_since_flush_++;
       }
+    }
+    if (cfg.flush) accepted_since_flush_ = 0;
+    if (!cfg.flush) {
+      if (cfe_now) {
+        model.cfe_pulse(cfe_value.first, cfe_value.second);
+        cfe_sent_++;
+      }
+      if (cpe_now) {
+        model.cpe_pulse(cpe_value.first, cpe_value.second);
+        cpe_sent_++;
+      }
+    }
+    // staging write of the cycle, after a load of the same cycle
+    if (cfg.index < 28) {
+      Cplx& t = staging[cfg.index / 7][cfg.index % 7];
+      if (cfg.write & 1) t.re = cfg.data_re;
+      if (cfg.write & 2) t.im = cfg.data_im;
     }
 
     const long index = long(outputs.size());
@@ -188,6 +303,8 @@ class Bench {
     const uint64_t sts = top_->eq_sup_sts;
     res.check(uint32_t((sts >> kStsDispersion) & 0xffff) == model.dispersion(), "dispersion", index);
     res.check(bool((sts >> kStsDispersionValid) & 1) == model.dispersion_valid(), "dispersion valid", index);
+    res.check(bool((sts >> kStsDdActive) & 1) == model.dd_active(), "dd active", index);
+    res.check(int((sts >> kStsDdStep) & 31) == model.dd_step(), "dd step", index);
 
     top_->clk = 0;
     top_->eval();
@@ -209,6 +326,7 @@ class Bench {
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
   std::mt19937& rng() { return rng_; }
   uint32_t dispersion() const { return uint32_t((top_->eq_sup_sts >> kStsDispersion) & 0xffff); }
+  int dd_step_status() const { return int((top_->eq_sup_sts >> kStsDdStep) & 31); }
   bool dispersion_valid() const { return (top_->eq_sup_sts >> kStsDispersionValid) & 1; }
 
  private:
@@ -230,10 +348,49 @@ class Bench {
     f |= uint64_t(cfg.fade.finish & 0xffff);
     top_->sup_eq_fade = f;
     top_->fsy_eq_map = (cfg.map_valid << 5) | (cfg.map_swap << 4) | ((cfg.map_dx & 3) << 2) | (cfg.map_dy & 3);
-    top_->cfe_eq_phase = 0;
-    top_->cpe_eq_phase = 0;
-    top_->llr_eq_snr = 0;
+    top_->llr_eq_snr = cfg.snr & 0xffff;
   }
+
+  // cfe pulse k two cycles after beat k+15, cpe pulse k three cycles after beat k+33, each
+  // one cycle earlier at random, in order and one per cycle
+  void schedule(long beat, long cycle) {
+    const long cfe_k = beat - 15;
+    const long cpe_k = beat - 33;
+    if (cfe_k >= 0) {
+      long at = cycle + 1 + long(jitter_() % 2);
+      if (!cfe_due_.empty()) at = std::max(at, cfe_due_.back().first + 1);
+      else at = std::max(at, last_cfe_ + 1);
+      last_cfe_ = at;
+      cfe_due_.push_back({at, cfe_k});
+    }
+    if (cpe_k >= 0) {
+      long at = cycle + 1 + long(jitter_() % 3);
+      if (!cpe_due_.empty()) at = std::max(at, cpe_due_.back().first + 1);
+      else at = std::max(at, last_cpe_ + 1);
+      last_cpe_ = at;
+      cpe_due_.push_back({at, cpe_k});
+    }
+  }
+
+ public:
+  // causal VV estimate of window k on the outputs derotated by the NCO, wrapped to +-pi/M
+  uint32_t vv_estimate(long k, bool stream_y) const {
+    const bool qpsk = cfg.mode == 1 || cfg.mode == 3;
+    cd sum = 0.0;
+    for (long j = k - vv_beats + 1; j <= k; j++) {
+      if (j < 0 || j >= long(outputs.size())) continue;
+      for (int l = 0; l < 8; l++) {
+        const Cplx& c = stream_y ? outputs[j].y[l] : outputs[j].x[l];
+        const double phi = 2 * M_PI * double(nco_phase(j, l)) / 4294967296.0;
+        const cd z = cd(double(c.re), double(c.im)) * std::polar(1.0, -phi);
+        sum += qpsk ? -(z * z * z * z) : z * z;
+      }
+    }
+    const double theta = std::abs(sum) > 0 ? std::arg(sum) / (qpsk ? 4.0 : 2.0) : 0.0;
+    return uint32_t(std::lround(theta / (2 * M_PI) * 65536.0)) & 0xffff;
+  }
+
+ private:
 
   void pack_beat(const BeatIn& b) {
     auto& w = top_->tr_eq_beat;
@@ -281,6 +438,12 @@ class Bench {
   long cycles_ = 0;
   bool prev_map_valid_ = false;
   std::vector<long> accept_cycles_;
+  std::deque<std::pair<long, long>> cfe_due_, cpe_due_;
+  long cfe_sent_ = 0, cpe_sent_ = 0;
+  long last_cfe_ = -1, last_cpe_ = -1;
+  long accepted_since_flush_ = 0;
+  bool load_pending_ = false;
+  std::mt19937 jitter_{12345};
 };
 
 // channel: pulse-shaped symbols, Jones matrix, noise, 10-bit samples
@@ -297,6 +460,10 @@ struct Channel {
   int span = 6;
   long next_beat = 0;
   uint32_t tag = 0;
+  bool markers = true;
+  uint32_t carrier_step = 0;
+  double walk_rms = 0.0;
+  double walk = 0.0;
 
   explicit Channel(uint32_t seed) : rng(seed) {
     for (int i = -2 * span; i <= 2 * span; i++) pulse.push_back(rrc(i * 0.5));
@@ -365,13 +532,18 @@ struct Channel {
       sym_y.push_back(dp ? symbol() : cd(0.0));
     }
     std::normal_distribution<double> nd(0.0, noise_rms);
+    std::normal_distribution<double> wd(0.0, walk_rms);
     BeatIn b;
     for (int i = 0; i < 16; i++) {
       const long s = next_beat * 16 + i;
       const cd tx = shaped(sym_x, s);
       const cd ty = shaped(sym_y, s);
-      cd rx = jones[0][0] * tx + jones[0][1] * ty;
-      cd ry = jones[1][0] * tx + jones[1][1] * ty;
+      // carrier at half a symbol per sample, phase walk once per symbol
+      if (walk_rms > 0 && (i & 1) == 0) walk += wd(rng);
+      const double turns = double(carrier_step) / 4294967296.0 * (double(s) / 2.0);
+      const cd rot = std::polar(1.0, 2 * M_PI * (turns - std::floor(turns)) + walk);
+      cd rx = rot * (jones[0][0] * tx + jones[0][1] * ty);
+      cd ry = rot * (jones[1][0] * tx + jones[1][1] * ty);
       if (noise_rms > 0) {
         rx += cd(nd(rng), nd(rng));
         ry += cd(nd(rng), nd(rng));
@@ -384,7 +556,7 @@ struct Channel {
     b.side.mu = uint32_t((next_beat * 977) & 0xffff);
     b.side.sidx = uint32_t(next_beat & 0xf);
     b.side.erase = uint32_t((next_beat * 37) & 0xff);
-    b.side.marker = (next_beat % 13) == 0;
+    b.side.marker = markers && (next_beat % 13) == 0;
     tag += 1;
     next_beat++;
     return b;
@@ -584,6 +756,69 @@ bool case_decim_lane(long& checks) {
 }
 
 // acquisition, then tracking with its own step and decimation, then both enables high
+// decision errors of one output stream against one transmit stream, best lag and rotation,
+// with the outputs derotated by the NCO and the testbench VV estimate
+long decision_errors(const Bench& b, bool stream_y, const std::vector<cd>& tx, long from, bool qpsk) {
+  const int turns = qpsk ? 4 : 2;
+  long best = -1;
+  for (int lag = -2; lag <= 2; lag++) {
+    for (int q = 0; q < turns; q++) {
+      long errors = 0;
+      const cd amb = std::polar(1.0, 2 * M_PI * q / turns);
+      // the causal estimate is wrapped to +-pi/M, so it is unwrapped here across windows
+      double prev = 0.0;
+      for (long j = from; j < long(b.outputs.size()); j++) {
+        double vv = 2 * M_PI * double(int16_t(b.vv_estimate(j, stream_y))) / 65536.0;
+        if (j > from) {
+          const double period = 2 * M_PI / turns;
+          vv += period * std::round((prev - vv) / period);
+        }
+        prev = vv;
+        for (int k = 0; k < 8; k++) {
+          const long idx = j * 8 + k + lag;
+          if (idx < 0 || idx >= long(tx.size())) continue;
+          const Cplx& c = stream_y ? b.outputs[j].y[k] : b.outputs[j].x[k];
+          const double phi = 2 * M_PI * double(b.nco_phase(j, k)) / 4294967296.0 + vv;
+          const cd z = cd(double(c.re), double(c.im)) * std::polar(1.0, -phi) * amb;
+          const cd t = tx[idx];
+          const bool ok_re = (z.real() >= 0) == (t.real() >= 0);
+          const bool ok_im = !qpsk || ((z.imag() >= 0) == (t.imag() >= 0));
+          if (!(ok_re && ok_im)) errors++;
+        }
+      }
+      if (best < 0 || errors < best) best = errors;
+    }
+  }
+  return best;
+}
+
+// mean squared distance of the derotated outputs to their decisions, relative to 256^2
+double decision_mse(const Bench& b, bool stream_y, long from, bool qpsk) {
+  double sum = 0.0;
+  long count = 0;
+  for (long j = from; j < long(b.outputs.size()); j++) {
+    const double vv = 2 * M_PI * double(int16_t(b.vv_estimate(j, stream_y))) / 65536.0;
+    for (int k = 0; k < 8; k++) {
+      const Cplx& c = stream_y ? b.outputs[j].y[k] : b.outputs[j].x[k];
+      const double phi = 2 * M_PI * double(b.nco_phase(j, k)) / 4294967296.0 + vv;
+      const cd z = cd(double(c.re), double(c.im)) * std::polar(1.0, -phi);
+      cd d;
+      if (qpsk) d = cd(z.real() >= 0 ? 181.0 : -181.0, z.imag() >= 0 ? 181.0 : -181.0);
+      else d = cd(z.real() >= 0 ? 256.0 : -256.0, 0.0);
+      sum += std::norm(z - d);
+      count++;
+    }
+  }
+  return count ? sum / count / 65536.0 : 1.0;
+}
+
+void carrier_setup(Bench& b, Channel& ch, uint32_t step) {
+  ch.markers = false;
+  ch.carrier_step = step;
+  b.carrier_step = step;
+  b.pulses = true;
+}
+
 bool case_track(long& checks) {
   bool ok = true;
   for (int dp = 0; dp < 2; dp++) {
@@ -592,14 +827,16 @@ bool case_track(long& checks) {
     ch.dp = dp == 1;
     ch.random_jones();
     ch.noise_rms = 0.05;
+    ch.walk_rms = 0.002;
+    carrier_setup(b, ch, 0x01000000u);
     b.cfg.mode = dp ? 3 : 1;
     b.cfg.cma_en = true;
     b.cfg.cma_step = 5;
+    b.cfg.snr = 3000;
     for (int i = 0; i < 1600; i++) b.send(ch.beat());
-    const uint32_t disp_acq = b.dispersion();
     const eqref::Taps taps_acq = b.model.taps();
 
-    // the acquisition setting is made unusable, so only the tracking setting keeps the taps stable
+    // the CMA setting is made unusable, so only DD updates keep the taps stable
     std::mt19937 rng(115 + dp);
     b.cfg.cma_en = false;
     b.cfg.dd_en = true;
@@ -607,35 +844,257 @@ bool case_track(long& checks) {
     b.cfg.cma_decim = 2;
     for (int i = 0; i < 3000; i++) {
       if (i % 50 == 0 && i < 1500) {
-        b.cfg.dd_step = 6 + int(rng() % 4);
+        b.cfg.dd_step = 5 + int(rng() % 4);
         b.cfg.dd_decim = int(rng() % 4);
         b.cfg.cma_lane = int(rng() % 8);
+        b.cfg.snr = int(rng() % 6000);
       }
       if (i == 1500) {
         b.cfg.dd_step = 7;
         b.cfg.dd_decim = 0;
+        b.cfg.snr = 5000;
       }
       b.send(ch.beat());
     }
-    const uint32_t disp_trk = b.dispersion();
-    const eqref::Taps taps_trk = b.model.taps();
-    std::printf("  %s: dispersion %u after acquisition, %u after tracking\n", dp ? "dp" : "sp", disp_acq,
-                disp_trk);
-    b.res.check(!(taps_trk == taps_acq), "taps adapt while tracking", 0);
-    b.res.check(disp_trk < disp_acq, "tracking continues convergence", 0);
+    const long dd_updates = b.model.dd_updates();
+    const long from = long(b.outputs.size()) - 500;
+    const double mse = decision_mse(b, false, from, true);
+    std::printf("  %s: %ld DD updates, decision mse %.4f\n", dp ? "dp" : "sp", dd_updates, mse);
+    b.res.check(dd_updates > 1000, "DD updates applied", 0);
+    b.res.check(!(b.model.taps() == taps_acq), "taps adapt in the DD setting", 0);
+    b.res.check(b.model.dd_active(), "dd active", 0);
 
-    // both enables high, the acquisition setting applies
+    // both enables high, the CMA setting applies
     b.cfg.cma_en = true;
     b.cfg.cma_step = 9;
     b.cfg.cma_decim = 1;
     b.cfg.dd_step = 2;
     b.cfg.dd_decim = 3;
     for (int i = 0; i < 600; i++) b.send(ch.beat());
+    b.res.check(!b.model.dd_active(), "dd inactive with cma_en", 0);
     b.res.check(b.model.tap_saturations() == 0, "no saturation", 0);
     checks += b.res.checks;
     ok = ok && b.res.errors == 0;
   }
   return ok;
+}
+
+bool case_dd_converge(long& checks) {
+  bool ok = true;
+  for (int dp = 0; dp < 2; dp++) {
+    const bool qpsk = dp == 1;
+    double mse[2] = {0, 0};
+    long errors[2] = {0, 0};
+    // run 0 switches to DD, run 1 continues CMA on the same input
+    for (int run = 0; run < 2; run++) {
+      Bench b(121 + dp);
+      Channel ch(123 + dp);
+      ch.dp = dp == 1;
+      ch.qpsk = qpsk;
+      ch.random_jones();
+      ch.noise_rms = 0.08;
+      ch.walk_rms = 0.002;
+      carrier_setup(b, ch, 0x04000000u);
+      b.cfg.mode = dp ? 3 : 0;
+      b.cfg.cma_en = true;
+      b.cfg.cma_step = 6;
+      b.cfg.dd_step = 7;
+      b.cfg.snr = 4500;
+      b.valid_rate = 0.8;
+      for (int i = 0; i < 6000; i++) {
+        if (i == 2000 && run == 0) {
+          b.cfg.cma_en = false;
+          b.cfg.dd_en = true;
+        }
+        b.send(ch.beat());
+      }
+      const long from = long(b.outputs.size()) - 1000;
+      mse[run] = decision_mse(b, false, from, qpsk);
+      errors[run] = decision_errors(b, false, ch.sym_x, from, qpsk) + decision_errors(b, false, ch.sym_y, from, qpsk);
+      if (dp) {
+        mse[run] = 0.5 * (mse[run] + decision_mse(b, true, from, qpsk));
+        // one transmit stream per output, so the better pairing counts
+        const long straight = decision_errors(b, false, ch.sym_x, from, qpsk) + decision_errors(b, true, ch.sym_y, from, qpsk);
+        const long crossed = decision_errors(b, false, ch.sym_y, from, qpsk) + decision_errors(b, true, ch.sym_x, from, qpsk);
+        errors[run] = std::min(straight, crossed);
+      } else {
+        errors[run] = decision_errors(b, false, ch.sym_x, from, qpsk);
+      }
+      if (run == 0) b.res.check(b.model.dd_updates() > 2000, "DD updates applied", 0);
+      checks += b.res.checks;
+      ok = ok && b.res.errors == 0;
+    }
+    std::printf("  %s: decision mse %.4f with DD, %.4f with CMA only, errors %ld and %ld\n",
+                qpsk ? "dp-qpsk" : "sp-bpsk", mse[0], mse[1], errors[0], errors[1]);
+    checks += 2;
+    ok = ok && errors[0] == 0 && mse[0] < mse[1];
+  }
+  return ok;
+}
+
+bool case_dd_latency(long& checks) {
+  Bench b(131);
+  b.cfg.mode = 1;
+  b.pulses = true;
+  b.cfg.dd_en = true;
+  b.cfg.dd_step = 0;
+  b.cfg.dd_decim = 6;
+  b.cfg.snr = 5000;
+  b.valid_rate = 0.3;
+  BeatIn still;
+  for (int i = 0; i < 16; i++) still.x[i] = {100, -40};
+  for (int i = 0; i < 100; i++) b.send(still);
+  // window 64 is the first one selected with both phases available
+  int first_change = -1;
+  for (size_t j = 65; j < b.outputs.size(); j++) {
+    if (!(b.outputs[j].x[0] == b.outputs[64].x[0])) {
+      first_change = int(j);
+      break;
+    }
+  }
+  const int latency = first_change - 64;
+  std::printf("  DD loop latency: %d windows (limit 24)\n", latency);
+  b.res.check(b.outputs[64].x[0] == b.outputs[1].x[0], "no update before window 64", 0);
+  b.res.check(first_change > 0 && latency <= 24, "dd loop latency within 24", latency);
+  b.res.check(latency == 9, "dd loop latency as specified", latency);
+  checks += b.res.checks;
+  return b.res.errors == 0;
+}
+
+int snr_offset(int snr) {
+  if (snr >= 4096) return 0;
+  if (snr >= 2048) return 1;
+  if (snr >= 1024) return 2;
+  if (snr >= 512) return 3;
+  return 4;
+}
+
+bool case_snr_step(long& checks) {
+  Bench b(141);
+  Channel ch(142);
+  ch.random_jones();
+  ch.noise_rms = 0.05;
+  carrier_setup(b, ch, 0);
+  b.cfg.mode = 3;
+  b.cfg.cma_en = true;
+  b.cfg.cma_step = 6;
+  for (int i = 0; i < 800; i++) b.send(ch.beat());
+  b.cfg.cma_en = false;
+  b.cfg.dd_en = true;
+  const int snrs[] = {0, 511, 512, 1023, 1024, 2047, 2048, 4095, 4096, 65535, 300};
+  for (int base : {7, 0, 30, 28}) {
+    b.cfg.dd_step = base;
+    for (int snr : snrs) {
+      b.cfg.snr = snr;
+      for (int i = 0; i < 20; i++) b.send(ch.beat());
+      const int want = std::min(base + snr_offset(snr), 31);
+      b.res.check(b.dd_step_status() == want, "snr step table", snr);
+    }
+    b.cfg.dd_step = 7;
+    b.cfg.snr = 4500;
+    for (int i = 0; i < 100; i++) b.send(ch.beat());
+  }
+  checks += b.res.checks;
+  return b.res.errors == 0;
+}
+
+bool case_dd_hold(long& checks) {
+  Bench b(151);
+  Channel ch(152);
+  ch.random_jones();
+  ch.noise_rms = 0.05;
+  carrier_setup(b, ch, 0x00800000u);
+  b.cfg.mode = 3;
+  b.cfg.cma_en = true;
+  b.cfg.cma_step = 6;
+  b.cfg.snr = 4500;
+  for (int i = 0; i < 1500; i++) b.send(ch.beat());
+  b.cfg.cma_en = false;
+  b.cfg.dd_en = true;
+  const long before = b.model.dd_updates();
+  std::mt19937 rng(153);
+  long quiet_from = -1;
+  for (int i = 0; i < 3000; i++) {
+    BeatIn beat = ch.beat();
+    if (i % 301 == 40) beat.side.marker = true;
+    if (i % 401 == 90) beat.side.slip = true;
+    if (i % 503 == 150) beat.side.fade = true;
+    if (i == 1200) b.cfg.fade = {true, uint32_t(beat.side.tag + 5), true, uint32_t(beat.side.tag + 60)};
+    if (i % 353 == 200) {
+      b.cfg.map_valid = true;
+      b.cfg.map_swap = rng() & 1;
+      b.cfg.map_dx = int(rng() % 3);
+      b.cfg.map_dy = int(rng() % 3);
+    } else {
+      b.cfg.map_valid = false;
+    }
+    if (i == 2900) quiet_from = b.model.dd_updates();
+    b.send(beat);
+  }
+  const long during = b.model.dd_updates() - before;
+  std::printf("  %ld DD updates over 3,000 beats with holds\n", during);
+  b.res.check(during > 500 && during < 3000 - 400, "some windows held, others updated", 0);
+  b.res.check(quiet_from >= 0, "reached the end", 0);
+  checks += b.res.checks;
+  return b.res.errors == 0;
+}
+
+bool case_tap_window(long& checks) {
+  Bench b(161);
+  Channel ch(162);
+  ch.random_jones();
+  ch.noise_rms = 0.05;
+  carrier_setup(b, ch, 0x00400000u);
+  b.cfg.mode = 3;
+  b.cfg.cma_en = true;
+  b.cfg.cma_step = 6;
+  b.cfg.snr = 4500;
+  std::mt19937 rng(163);
+  std::uniform_int_distribution<int> acc(-(1 << 22), (1 << 22));
+  long loads = 0;
+  for (int i = 0; i < 5000; i++) {
+    if (i == 2500) {
+      b.cfg.cma_en = false;
+      b.cfg.dd_en = true;
+    }
+    b.cfg.snap = rng() % 7 == 0;
+    b.cfg.index = int(rng() % 32);
+    b.cfg.write = int(rng() % 4);
+    b.cfg.data_re = acc(rng);
+    b.cfg.data_im = acc(rng);
+    // loads of an identity-like set, so adaptation goes on from sane taps
+    if (i % 400 == 399) {
+      for (int k = 0; k < 28; k++) {
+        b.cfg.index = k;
+        b.cfg.write = 3;
+        const eqref::Taps& now = b.model.taps();
+        b.cfg.data_re = now[k / 7][k % 7].re + (rng() % 64) - 32;
+        b.cfg.data_im = now[k / 7][k % 7].im + (rng() % 64) - 32;
+        b.cfg.load = k == 27;
+        b.cycle(nullptr);
+      }
+      b.cfg.load = false;
+      b.cfg.write = 0;
+      loads++;
+    }
+    // loads land with beats 400k, together with ortho or with freeze in turn
+    b.cfg.ortho = i % 800 == 0;
+    b.cfg.freeze = i % 800 == 400 || i % 400 == 1;
+    if (i % 1000 == 777) {
+      b.cfg.load = true;
+      b.cycle(nullptr);
+      b.cfg.load = false;
+      b.cfg.flush = true;
+      b.cycle(nullptr);
+      b.cfg.flush = false;
+    }
+    b.send(ch.beat());
+    b.cfg.write = 0;
+  }
+  std::printf("  %ld loads, %ld read checks\n", loads, b.read_checks);
+  b.res.check(loads >= 12, "loads made", 0);
+  checks += b.res.checks;
+  return b.res.errors == 0;
 }
 
 bool case_ortho(long& checks) {
@@ -778,6 +1237,8 @@ int main(int argc, char** argv) {
       {"converge", case_converge},   {"fade", case_fade},             {"decim_lane", case_decim_lane},
       {"track", case_track},         {"ortho", case_ortho},         {"map", case_map},               {"flush", case_flush},
       {"loop_latency", case_loop_latency}, {"sp_gating", case_sp_gating},
+      {"dd_converge", case_dd_converge}, {"dd_latency", case_dd_latency}, {"snr_step", case_snr_step},
+      {"dd_hold", case_dd_hold},         {"tap_window", case_tap_window},
   };
   int passed = 0, failed = 0;
   for (const auto& c : cases) {

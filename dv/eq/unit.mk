@@ -5,6 +5,7 @@ EQ_BUILD := $(BUILD)/eq
 
 EQ_SOURCES := \
 	$(RTL_DIR)/nsy_pkg.sv \
+	-F $(RTL_DIR)/nsy_common.f \
 	-F $(RTL_DIR)/nsy_eq.f \
 	$(EQ_DIR)/../checkers/nsy_eq_chk.sv
 
