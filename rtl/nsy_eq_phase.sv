@@ -121,12 +121,12 @@ module nsy_eq_phase
   // cfe pulse j-15 for window j in the cycle of beat j+3, where the window count is j+2
   assign cfe_lag = cfe_count_q + CFE_LAG_BASE - win_phase_count;
   assign phase_win_cfe_ok = (start_q >= CFE_START) && (cfe_lag < WIN_COUNT_W'(CFE_KEEP));
-  assign cfe_pick = cfe_hist_q[cfe_lag[1:0]];
+  assign cfe_pick = cfe_hist_q[cfe_lag[2:0]];
 
   // cpe pulse j-33 for window j in the cycle of beat j+4, where the window count is j+3
   assign cpe_lag = cpe_count_q + CPE_LAG_BASE - win_phase_count;
   assign phase_win_cpe_ok = (start_q >= CPE_START) && (cpe_lag < WIN_COUNT_W'(CPE_KEEP));
-  assign cpe_pick = cpe_hist_q[cpe_lag[1:0]];
+  assign cpe_pick = cpe_hist_q[cpe_lag[2:0]];
 
   // NCO phase extrapolated to the output position of each row
   always_ff @(posedge clk) begin

@@ -218,9 +218,12 @@ freeze, fades, slips, the ortho reload and the loop latency are the same in
 both settings.
 
 With beat j+7, for every window j selected for update while ``cma_en`` or
-``dd_en`` is high, ``dd_active`` is set if window j gives a DD update and
-cleared otherwise. In the DD setting ``dd_step`` of the status takes the step s
-of window j with the same beat. Both are zero after reset and flush.
+``dd_en`` is high, ``dd_active`` is set if window j is in the DD setting and
+still has an update, and cleared otherwise. Still has an update means every
+condition above holds except that loads applied with beats j+7 to j+10 and
+``freeze`` are not taken into account. In the DD setting ``dd_step`` of the
+status takes the step s of window j with the same beat. Both are zero after
+reset and flush.
 
 Step and stability
 ------------------
@@ -300,15 +303,18 @@ delay_x, 2), for the Y row r = 1 - swap and m = L + min(swap ? delay_x :
 delay_y, 2), with the map as it is in the cycle beat j+1 is accepted. In SP
 windows r = 0 and m = L.
 
-The unit keeps the 3 newest cfe pulses and the 4 newest cpe pulses. Pulse j-15
+The unit keeps the 8 newest cfe pulses and the 8 newest cpe pulses. Pulse j-15
 is looked up in the cycle beat j+3 is accepted and pulse j-33 in the cycle beat
 j+4 is accepted. It is available when it arrived in an earlier cycle and is
-still among those kept, and j >= 15 (j >= 33) holds. In the chain cfe pulse k
-arrives two cycles after beat k+15 is accepted and cpe pulse k three cycles
-after beat k+33 is accepted. At one beat per cycle this is the cycle of beat
-k+17 and k+36, which the lookups just follow, and at lower beat rates the pulse
-arrives at most 2 (cfe) or 3 (cpe) pulses ahead of its lookup, so both are
-always available after the first 33 windows.
+still among those kept, and j >= 15 (j >= 33) holds. With the present 9-beat
+nsy_cfe latency, cfe pulse k arrives two cycles after beat k+15 is accepted and
+cpe pulse k three cycles after beat k+33 is accepted. At one beat per cycle this
+is the cycle of beat k+17 and k+36, which the lookups just follow, and at lower
+beat rates a pulse arrives at most 2 (cfe) or 3 (cpe) pulses ahead of its
+lookup. The 5-beat nsy_cfe schedule brings both 4 beats earlier, which the 8
+kept pulses still cover, so both phases are available after the first 33
+windows with either schedule. The ages below are those of the lookups and do
+not shrink with the faster schedule.
 
 Phase ages
 

@@ -464,8 +464,8 @@ class Model {
       const long cpe_count = counts_[size_t(j + 4)].second;
       const long cfe_lag = cfe_count - 1 - (j - 15);
       const long cpe_lag = cpe_count - 1 - (j - 33);
-      const bool cfe_ok = j >= 15 && cfe_lag >= 0 && cfe_lag < 3;
-      const bool cpe_ok = j >= 33 && cpe_lag >= 0 && cpe_lag < 4;
+      const bool cfe_ok = j >= 15 && cfe_lag >= 0 && cfe_lag < 8;
+      const bool cpe_ok = j >= 33 && cpe_lag >= 0 && cpe_lag < 8;
       if (!cfe_ok || !cpe_ok) {
         c.update = false;
       } else {

@@ -151,6 +151,8 @@ class Bench {
   uint32_t carrier_step = 0;
   uint32_t nco_offset = 0;
   int vv_beats = 4;
+  // beats by which the pulses come earlier than with the present nsy_cfe schedule
+  int pulse_lead = 0;
   long pulse_jitter_seed = 0;
   eqref::Taps staging{};
   eqref::Taps snapshot{};
@@ -352,10 +354,11 @@ class Bench {
   }
 
   // cfe pulse k two cycles after beat k+15, cpe pulse k three cycles after beat k+33, each
-  // one cycle earlier at random, in order and one per cycle
+  // one cycle earlier at random, in order and one per cycle, and pulse_lead beats earlier
+  // for the five-beat nsy_cfe schedule
   void schedule(long beat, long cycle) {
-    const long cfe_k = beat - 15;
-    const long cpe_k = beat - 33;
+    const long cfe_k = beat - 15 + pulse_lead;
+    const long cpe_k = beat - 33 + pulse_lead;
     if (cfe_k >= 0) {
       long at = cycle + 1 + long(jitter_() % 2);
       if (!cfe_due_.empty()) at = std::max(at, cfe_due_.back().first + 1);
@@ -829,6 +832,7 @@ bool case_track(long& checks) {
     ch.noise_rms = 0.05;
     ch.walk_rms = 0.002;
     carrier_setup(b, ch, 0x01000000u);
+    b.pulse_lead = dp ? 4 : 0;
     b.cfg.mode = dp ? 3 : 1;
     b.cfg.cma_en = true;
     b.cfg.cma_step = 5;
@@ -1004,6 +1008,7 @@ bool case_dd_hold(long& checks) {
   ch.random_jones();
   ch.noise_rms = 0.05;
   carrier_setup(b, ch, 0x00800000u);
+  b.pulse_lead = 4;
   b.cfg.mode = 3;
   b.cfg.cma_en = true;
   b.cfg.cma_step = 6;
@@ -1045,6 +1050,7 @@ bool case_tap_window(long& checks) {
   ch.random_jones();
   ch.noise_rms = 0.05;
   carrier_setup(b, ch, 0x00400000u);
+  b.pulse_lead = 2;
   b.cfg.mode = 3;
   b.cfg.cma_en = true;
   b.cfg.cma_step = 6;
