@@ -72,7 +72,6 @@ module nsy_eq
   logic [1:0] map_delay_x;
   logic [1:0] map_delay_y;
   logic phase_cfe_ok;
-  logic phase_cpe_ok;
   rot_t rot_x_r;
   rot_t rot_y_r;
   logic tap_load;
@@ -122,6 +121,8 @@ module nsy_eq
   logic signed [MOD_W-1:0] mod_y_e1;
   err_t err_x_e2;
   err_t err_y_e2;
+  logic signed [TRACK_W-1:0] track_x_e1;
+  logic signed [TRACK_W-1:0] track_y_e1;
 
   taps_t tap_all_taps;
   coefs_t tap_sym_coefs;
@@ -266,7 +267,7 @@ module nsy_eq
       ctl_e2 <= ctl_e1;
       ctl_m.update <= ctl_a.update && !tap_load;
       ctl_t1.update <= ctl_m.update && !tap_load && !(ctl_m.dd && !phase_cfe_ok);
-      ctl_t2.update <= ctl_t1.update && !tap_load && !(ctl_t1.dd && !phase_cpe_ok);
+      ctl_t2.update <= ctl_t1.update && !tap_load;
       ctl_r.update <= ctl_t2.update && !tap_load;
       ctl_e1.update <= ctl_r.update && !tap_load;
       ctl_e2.update <= ctl_e1.update && !tap_load;
@@ -379,6 +380,7 @@ module nsy_eq
       .phase_err_rot_r(rot_x_r),
       .sym_err_row_r  (sym_x_r),
       .err_disp_mod_e1(mod_x_e1),
+      .err_phase_track_e1(track_x_e1),
       .err_tap_err_e2 (err_x_e2)
   );
 
@@ -394,6 +396,7 @@ module nsy_eq
       .phase_err_rot_r(rot_y_r),
       .sym_err_row_r  (sym_y_r),
       .err_disp_mod_e1(mod_y_e1),
+      .err_phase_track_e1(track_y_e1),
       .err_tap_err_e2 (err_y_e2)
   );
 
@@ -432,9 +435,13 @@ module nsy_eq
       .win_phase_pos_x_m (ctl_m.pos_x),
       .win_phase_pos_y_m (ctl_m.pos_y),
       .win_phase_valid_t1(ctl_t1.valid),
+      .win_phase_dd_t1   (ctl_t1.dd),
       .win_phase_qpsk_t2 (ctl_t2.qpsk),
+      .win_phase_track_x_e1(ctl_e1.update && ctl_e1.dd),
+      .win_phase_track_y_e1(ctl_e1.update && ctl_e1.dd && ctl_e1.dp),
+      .err_phase_track_x_e1(track_x_e1),
+      .err_phase_track_y_e1(track_y_e1),
       .phase_win_cfe_ok  (phase_cfe_ok),
-      .phase_win_cpe_ok  (phase_cpe_ok),
       .phase_err_x_r     (rot_x_r),
       .phase_err_y_r     (rot_y_r)
   );

@@ -13,6 +13,7 @@ module nsy_eq_err
     input  rot_t                           phase_err_rot_r,
     input  cplx_t       [SYM_PER_BEAT-1:0] sym_err_row_r,
     output logic signed [       MOD_W-1:0] err_disp_mod_e1,
+    output logic signed [     TRACK_W-1:0] err_phase_track_e1,
     output err_t                           err_tap_err_e2
 );
 
@@ -32,6 +33,8 @@ module nsy_eq_err
   logic signed [SYM_W-1:0] decide_im;
   err_t dd_err;
   err_t cma_err;
+  logic signed [TRACK_W:0] detect;
+  logic signed [TRACK_W-1:0] detect_rounded;
 
   // modulus error
   function automatic logic signed [MOD_W-1:0] modulus_error(input cplx_t sym);
@@ -94,6 +97,17 @@ module nsy_eq_err
       decide_im = -point_re_e1;
     end
   end
+
+  // phase detector Im(z conj(sign(z))), rounded into the tracker step
+  always_comb begin
+    detect = derot_re < 0 ? -(TRACK_W + 1)'(derot_im) : (TRACK_W + 1)'(derot_im);
+    if (win_err_qpsk_e1) begin
+      detect = detect - (derot_im < 0 ? -(TRACK_W + 1)'(derot_re) : (TRACK_W + 1)'(derot_re));
+    end
+    detect_rounded = TRACK_W'((detect + (TRACK_W + 1)'(1 << (TRACK_SHIFT - 1))) >>> TRACK_SHIFT);
+  end
+
+  assign err_phase_track_e1 = detect_rounded;
 
   assign dd_err.re = (ERR_W'(decide_re) - ERR_W'(sym_e1.re)) <<< DD_ERR_SHIFT;
   assign dd_err.im = (ERR_W'(decide_im) - ERR_W'(sym_e1.im)) <<< DD_ERR_SHIFT;

@@ -14,9 +14,13 @@ module nsy_eq_phase
     input  logic [      SYM_POS_W-1:0] win_phase_pos_x_m,
     input  logic [      SYM_POS_W-1:0] win_phase_pos_y_m,
     input  logic                   win_phase_valid_t1,
+    input  logic                   win_phase_dd_t1,
     input  logic                   win_phase_qpsk_t2,
+    input  logic                   win_phase_track_x_e1,
+    input  logic                   win_phase_track_y_e1,
+    input  logic signed [TRACK_W-1:0] err_phase_track_x_e1,
+    input  logic signed [TRACK_W-1:0] err_phase_track_y_e1,
     output logic                   phase_win_cfe_ok,
-    output logic                   phase_win_cpe_ok,
     output rot_t                   phase_err_x_r,
     output rot_t                   phase_err_y_r
 );
@@ -41,12 +45,16 @@ module nsy_eq_phase
 
   logic [WIN_COUNT_W-1:0] cfe_lag;
   logic [WIN_COUNT_W-1:0] cpe_lag;
+  logic cpe_ok;
+  logic track_load;
   cfe_entry_t cfe_pick;
   logic [STREAMS-1:0][PHASE_W-1:0] cpe_pick;
 
   logic [PHASE_W-1:0] ext_x_t1;
   logic [PHASE_W-1:0] ext_y_t1;
   logic swap_t1;
+  logic [TRACK_W-1:0] track_x_q;
+  logic [TRACK_W-1:0] track_y_q;
   logic [PHASE_W-1:0] theta_x_t2;
   logic [PHASE_W-1:0] theta_y_t2;
 
@@ -125,7 +133,7 @@ module nsy_eq_phase
 
   // cpe pulse j-33 for window j in the cycle of beat j+4, where the window count is j+3
   assign cpe_lag = cpe_count_q + CPE_LAG_BASE - win_phase_count;
-  assign phase_win_cpe_ok = (start_q >= CPE_START) && (cpe_lag < WIN_COUNT_W'(CPE_KEEP));
+  assign cpe_ok = (start_q >= CPE_START) && (cpe_lag < WIN_COUNT_W'(CPE_KEEP));
   assign cpe_pick = cpe_hist_q[cpe_lag[2:0]];
 
   // NCO phase extrapolated to the output position of each row
@@ -137,11 +145,33 @@ module nsy_eq_phase
     end
   end
 
-  // causal phase of the output stream of each row
+  // residual phase per row, loaded from the causal estimate outside the DD setting and
+  // adapted from the decisions of DD windows
+  assign track_load = win_phase_valid_t1 && !win_phase_dd_t1 && cpe_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_x_q <= '0;
+      track_y_q <= '0;
+    end else if (sup_phase_flush) begin
+      track_x_q <= '0;
+      track_y_q <= '0;
+    end else if (win_phase_advance) begin
+      if (track_load) begin
+        track_x_q <= {cpe_pick[swap_t1], (TRACK_W - PHASE_W)'(0)};
+        track_y_q <= {cpe_pick[!swap_t1], (TRACK_W - PHASE_W)'(0)};
+      end else begin
+        if (win_phase_track_x_e1) track_x_q <= track_x_q + err_phase_track_x_e1;
+        if (win_phase_track_y_e1) track_y_q <= track_y_q + err_phase_track_y_e1;
+      end
+    end
+  end
+
+  // decision phase of each row
   always_ff @(posedge clk) begin
     if (win_phase_advance && win_phase_valid_t1) begin
-      theta_x_t2 <= ext_x_t1 + cpe_pick[swap_t1];
-      theta_y_t2 <= ext_y_t1 + cpe_pick[!swap_t1];
+      theta_x_t2 <= ext_x_t1 + track_x_q[TRACK_W-1-:PHASE_W];
+      theta_y_t2 <= ext_y_t1 + track_y_q[TRACK_W-1-:PHASE_W];
     end
   end
 

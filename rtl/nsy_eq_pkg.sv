@@ -49,6 +49,8 @@ package nsy_eq_pkg;
   localparam int unsigned DD_HOLD_W = 6;
   localparam int unsigned DD_HOLD_LOAD = 49;
   localparam int unsigned STEP_MAX = 31;
+  localparam int unsigned TRACK_W = 24;
+  localparam int unsigned TRACK_SHIFT = 1;
 
   // tap window
   localparam int unsigned TAP_COUNT = 4 * TAPS;

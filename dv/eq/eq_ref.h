@@ -118,6 +118,7 @@ class Model {
     done_.clear();
     counts_.clear();
     hold_ = 0;
+    track_a_ = track_b_ = track_next_a_ = track_next_b_ = 0;
     dd_active_ = false;
     dd_step_ = 0;
     xb1_ = {};
@@ -304,8 +305,19 @@ class Model {
       windows_.push_back(w);
     }
 
-    // updates from window n-4, whose phase lookups were made with beats n-1 and n
+    // updates from window n-4, whose phase lookups were made with beats n-1 and n, then the
+    // tracker steps of window n-7, which the lookups of this beat do not see yet
+    track_load_ = false;
     finalize(n - 4);
+    if (track_load_) {
+      track_a_ = track_load_a_;
+      track_b_ = track_load_b_;
+    } else {
+      track_a_ = (track_a_ + track_next_a_) & 0xffffff;
+      track_b_ = (track_b_ + track_next_b_) & 0xffffff;
+    }
+    track_next_a_ = 0;
+    track_next_b_ = 0;
 
     // dispersion
     if (!disp_pending_.empty() && disp_pending_.front().first == n) {
@@ -379,6 +391,7 @@ class Model {
     int pos_a = 0, pos_b = 0;
     int step = 0;
     Cplx ya, yb, ea, eb;
+    int64_t track_a = 0, track_b = 0;
     std::array<Cplx, kTaps> wx{}, wy{};
   };
 
@@ -431,11 +444,15 @@ class Model {
     }
   }
 
-  static Cplx dd_error(const Cplx& y, uint32_t theta, bool qpsk) {
+  static Cplx dd_error(const Cplx& y, uint32_t theta, bool qpsk, int64_t& track) {
     const int p = int(((theta + 32) & 0xffff) >> 6);
     const auto [c, s] = table(p);
     const int64_t zr = y.re * c + y.im * s;
     const int64_t zi = y.im * c - y.re * s;
+    // phase detector Im(z conj(sign(z))) and the tracker step
+    int64_t detect = zr >= 0 ? zi : -zi;
+    if (qpsk) detect -= zi >= 0 ? zr : -zr;
+    track = rnd(detect, 1);
     const auto [u, v] = table(qpsk ? (p + 128) & 1023 : p);
     const Cplx a{rnd(u, 3), rnd(v, 3)};
     Cplx pt;
@@ -458,23 +475,28 @@ class Model {
     while (!cand_.empty() && cand_.front().m < j) cand_.pop_front();
     if (cand_.empty() || cand_.front().m != j) return;
     Cand& c = cand_.front();
+    // cfe pulse j-15 looked up with beat j+3, cpe pulse j-33 with beat j+4
+    const long cfe_count = counts_[size_t(j + 3)].first;
+    const long cpe_count = counts_[size_t(j + 4)].second;
+    const long cfe_lag = cfe_count - 1 - (j - 15);
+    const long cpe_lag = cpe_count - 1 - (j - 33);
+    const bool cfe_ok = j >= 15 && cfe_lag >= 0 && cfe_lag < 8;
+    const bool cpe_ok = j >= 33 && cpe_lag >= 0 && cpe_lag < 8;
+    if (!c.dd && cpe_ok) {
+      const auto& v = cpe_[size_t(j - 33)];
+      track_load_ = true;
+      track_load_a_ = int64_t(c.swap ? v.second : v.first) << 8;
+      track_load_b_ = int64_t(c.swap ? v.first : v.second) << 8;
+    }
     if (c.update && c.dd && !c.killed) {
-      // cfe pulse j-15 looked up with beat j+3, cpe pulse j-33 with beat j+4
-      const long cfe_count = counts_[size_t(j + 3)].first;
-      const long cpe_count = counts_[size_t(j + 4)].second;
-      const long cfe_lag = cfe_count - 1 - (j - 15);
-      const long cpe_lag = cpe_count - 1 - (j - 33);
-      const bool cfe_ok = j >= 15 && cfe_lag >= 0 && cfe_lag < 8;
-      const bool cpe_ok = j >= 33 && cpe_lag >= 0 && cpe_lag < 8;
-      if (!cfe_ok || !cpe_ok) {
+      if (!cfe_ok) {
         c.update = false;
       } else {
         const auto& f = cfe_[size_t(j - 15)];
-        const auto& v = cpe_[size_t(j - 33)];
-        const uint32_t ta = uint32_t(f.first + (120 + c.pos_a) * f.second + (c.swap ? v.second : v.first)) & 0xffff;
-        const uint32_t tb = uint32_t(f.first + (120 + c.pos_b) * f.second + (c.swap ? v.first : v.second)) & 0xffff;
-        c.ea = dd_error(c.ya, ta, c.qpsk);
-        c.eb = dd_error(c.yb, tb, c.qpsk);
+        const uint32_t ta = uint32_t(f.first + (120 + c.pos_a) * f.second + (track_a_ >> 8)) & 0xffff;
+        const uint32_t tb = uint32_t(f.first + (120 + c.pos_b) * f.second + (track_b_ >> 8)) & 0xffff;
+        c.ea = dd_error(c.ya, ta, c.qpsk, c.track_a);
+        c.eb = dd_error(c.yb, tb, c.qpsk, c.track_b);
       }
     } else if (c.update && !c.dd) {
       c.ea = error(c.ya, modulus(c.ya));
@@ -506,6 +528,10 @@ class Model {
       dd_active_ = c.update && c.dd && !c.killed;
       if (c.dd) dd_step_ = c.step;
     }
+    if (c.update && c.dd && !c.killed) {
+      track_next_a_ += c.track_a;
+      if (c.dp) track_next_b_ += c.track_b;
+    }
     done_.pop_front();
   }
 
@@ -521,6 +547,9 @@ class Model {
   std::deque<Cand> cand_, done_;
   std::vector<std::pair<long, long>> counts_;
   int hold_ = 0;
+  int64_t track_a_ = 0, track_b_ = 0, track_next_a_ = 0, track_next_b_ = 0;
+  bool track_load_ = false;
+  int64_t track_load_a_ = 0, track_load_b_ = 0;
   bool dd_active_ = false;
   int dd_step_ = 0;
   long dd_updates_ = 0;

@@ -377,10 +377,11 @@ class Bench {
 
  public:
   // causal VV estimate of window k on the outputs derotated by the NCO, wrapped to +-pi/M
-  uint32_t vv_estimate(long k, bool stream_y) const {
+  uint32_t vv_estimate(long k, bool stream_y, bool centred = false) const {
     const bool qpsk = cfg.mode == 1 || cfg.mode == 3;
     cd sum = 0.0;
-    for (long j = k - vv_beats + 1; j <= k; j++) {
+    const long last = centred ? k + vv_beats / 2 : k;
+    for (long j = last - vv_beats + 1; j <= last; j++) {
       if (j < 0 || j >= long(outputs.size())) continue;
       for (int l = 0; l < 8; l++) {
         const Cplx& c = stream_y ? outputs[j].y[l] : outputs[j].x[l];
@@ -761,7 +762,8 @@ bool case_decim_lane(long& checks) {
 // acquisition, then tracking with its own step and decimation, then both enables high
 // decision errors of one output stream against one transmit stream, best lag and rotation,
 // with the outputs derotated by the NCO and the testbench VV estimate
-long decision_errors(const Bench& b, bool stream_y, const std::vector<cd>& tx, long from, bool qpsk) {
+long decision_errors(const Bench& b, bool stream_y, const std::vector<cd>& tx, long from, bool qpsk,
+                     bool centred = false) {
   const int turns = qpsk ? 4 : 2;
   long best = -1;
   for (int lag = -2; lag <= 2; lag++) {
@@ -771,7 +773,7 @@ long decision_errors(const Bench& b, bool stream_y, const std::vector<cd>& tx, l
       // the causal estimate is wrapped to +-pi/M, so it is unwrapped here across windows
       double prev = 0.0;
       for (long j = from; j < long(b.outputs.size()); j++) {
-        double vv = 2 * M_PI * double(int16_t(b.vv_estimate(j, stream_y))) / 65536.0;
+        double vv = 2 * M_PI * double(int16_t(b.vv_estimate(j, stream_y, centred))) / 65536.0;
         if (j > from) {
           const double period = 2 * M_PI / turns;
           vv += period * std::round((prev - vv) / period);
@@ -936,6 +938,48 @@ bool case_dd_converge(long& checks) {
   return ok;
 }
 
+// acceptance linewidth, 2 x 300 kHz at 2.5 GBaud, DP-QPSK at 9.8 dB, scored with a centred
+// testbench VV phase so that both runs see the same reference
+bool case_dd_linewidth(long& checks) {
+  long errors[2] = {0, 0};
+  long total = 0;
+  for (int run = 0; run < 2; run++) {
+    Bench b(171);
+    Channel ch(173);
+    ch.random_jones();
+    ch.noise_rms = 0.229;
+    ch.walk_rms = std::sqrt(2 * M_PI * 600e3 / 2.5e9);
+    carrier_setup(b, ch, 0x02000000u);
+    b.cfg.mode = 3;
+    b.cfg.cma_en = true;
+    b.cfg.cma_step = 6;
+    b.cfg.dd_step = 7;
+    b.cfg.snr = 2445;
+    b.valid_rate = 0.8;
+    for (int i = 0; i < 6000; i++) {
+      if (i == 2000 && run == 0) {
+        b.cfg.cma_en = false;
+        b.cfg.dd_en = true;
+      }
+      b.send(ch.beat());
+    }
+    const long from = long(b.outputs.size()) - 3000;
+    const long straight = decision_errors(b, false, ch.sym_x, from, true, true) +
+                          decision_errors(b, true, ch.sym_y, from, true, true);
+    const long crossed = decision_errors(b, false, ch.sym_y, from, true, true) +
+                         decision_errors(b, true, ch.sym_x, from, true, true);
+    errors[run] = std::min(straight, crossed);
+    total = 2 * 8 * 3000;
+    if (run == 0) b.res.check(b.model.dd_updates() > 2000, "DD updates applied", 0);
+    checks += b.res.checks;
+    if (b.res.errors) return false;
+  }
+  std::printf("  decision errors %ld with DD, %ld with CMA only, of %ld\n", errors[0], errors[1], total);
+  // no worse than CMA alone within three standard deviations of the CMA count
+  checks++;
+  return double(errors[0]) <= double(errors[1]) + 3.0 * std::sqrt(double(errors[1]) + 1.0);
+}
+
 bool case_dd_latency(long& checks) {
   Bench b(131);
   b.cfg.mode = 1;
@@ -1086,12 +1130,16 @@ bool case_tap_window(long& checks) {
     // loads land with beats 400k, together with ortho or with freeze in turn
     b.cfg.ortho = i % 800 == 0;
     b.cfg.freeze = i % 800 == 400 || i % 400 == 1;
+    // a pending load dropped by a flush, and a load requested in a flush cycle ignored
     if (i % 1000 == 777) {
       b.cfg.load = true;
       b.cycle(nullptr);
       b.cfg.load = false;
       b.cfg.flush = true;
       b.cycle(nullptr);
+      b.cfg.load = true;
+      b.cycle(nullptr);
+      b.cfg.load = false;
       b.cfg.flush = false;
     }
     b.send(ch.beat());
@@ -1245,6 +1293,7 @@ int main(int argc, char** argv) {
       {"loop_latency", case_loop_latency}, {"sp_gating", case_sp_gating},
       {"dd_converge", case_dd_converge}, {"dd_latency", case_dd_latency}, {"snr_step", case_snr_step},
       {"dd_hold", case_dd_hold},         {"tap_window", case_tap_window},
+      {"dd_linewidth", case_dd_linewidth},
   };
   int passed = 0, failed = 0;
   for (const auto& c : cases) {
