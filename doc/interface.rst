@@ -197,7 +197,8 @@ staging entries into the taps with one beat. Where requests meet:
   earlier taps (those queued for the next 8 beats) are discarded.
 - A load and ``ortho`` with the same beat: the load wins for both rows.
 - A pending load and a flush: the flush sets the identity taps and drops the
-  load. The staging buffer keeps its content.
+  load. The staging buffer keeps its content. A load requested in a flush
+  cycle is ignored.
 - A snapshot in a cycle that also accepts a beat or flushes: the snapshot
   takes the taps as they were before that beat or flush.
 - A staging write in the cycle a load is applied: the load takes the entry

@@ -55,6 +55,8 @@ module nsy_eq_phase
   logic swap_t1;
   logic [TRACK_W-1:0] track_x_q;
   logic [TRACK_W-1:0] track_y_q;
+  logic signed [TRACK_W-1:0] drift_x_q;
+  logic signed [TRACK_W-1:0] drift_y_q;
   logic [PHASE_W-1:0] theta_x_t2;
   logic [PHASE_W-1:0] theta_y_t2;
 
@@ -76,6 +78,11 @@ module nsy_eq_phase
     logic [EXTRA_W-1:0] symbols;
     symbols = EXTRA_W'(8 * CFE_AGE) + EXTRA_W'(pos);
     return entry.phase + PHASE_W'(entry.step * PHASE_W'(symbols));
+  endfunction
+
+  // second integrator input, the proportional step scaled down by 2^6 with rounding
+  function automatic logic signed [TRACK_W-1:0] drift_step(input logic signed [TRACK_W-1:0] step);
+    return (step + TRACK_W'(1 << (TRACK_FREQ_SHIFT - 1))) >>> TRACK_FREQ_SHIFT;
   endfunction
 
   function automatic logic [LUT_PHASE_W-1:0] lut_index(input logic [PHASE_W-1:0] theta);
@@ -153,16 +160,28 @@ module nsy_eq_phase
     if (!rst_n) begin
       track_x_q <= '0;
       track_y_q <= '0;
+      drift_x_q <= '0;
+      drift_y_q <= '0;
     end else if (sup_phase_flush) begin
       track_x_q <= '0;
       track_y_q <= '0;
+      drift_x_q <= '0;
+      drift_y_q <= '0;
     end else if (win_phase_advance) begin
       if (track_load) begin
         track_x_q <= {cpe_pick[swap_t1], (TRACK_W - PHASE_W)'(0)};
         track_y_q <= {cpe_pick[!swap_t1], (TRACK_W - PHASE_W)'(0)};
+        drift_x_q <= '0;
+        drift_y_q <= '0;
       end else begin
-        if (win_phase_track_x_e1) track_x_q <= track_x_q + err_phase_track_x_e1;
-        if (win_phase_track_y_e1) track_y_q <= track_y_q + err_phase_track_y_e1;
+        if (win_phase_track_x_e1) begin
+          track_x_q <= track_x_q + err_phase_track_x_e1 + drift_x_q;
+          drift_x_q <= drift_x_q + drift_step(err_phase_track_x_e1);
+        end
+        if (win_phase_track_y_e1) begin
+          track_y_q <= track_y_q + err_phase_track_y_e1 + drift_y_q;
+          drift_y_q <= drift_y_q + drift_step(err_phase_track_y_e1);
+        end
       end
     end
   end

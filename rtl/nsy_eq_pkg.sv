@@ -51,6 +51,7 @@ package nsy_eq_pkg;
   localparam int unsigned STEP_MAX = 31;
   localparam int unsigned TRACK_W = 24;
   localparam int unsigned TRACK_SHIFT = 1;
+  localparam int unsigned TRACK_FREQ_SHIFT = 6;
 
   // tap window
   localparam int unsigned TAP_COUNT = 4 * TAPS;

@@ -203,8 +203,8 @@ An update from window j exists when all of these hold:
 - window j is selected for update,
 - ``cma_en`` or ``dd_en`` was high in the cycle beat j+1 was accepted,
 - none of beats j and j+1 is faded or carries ``slip``,
-- in the DD setting, window j is not held (`DD hold`_) and both carrier phases
-  of `Carrier phase`_ are available,
+- in the DD setting, window j is not held (`DD hold`_) and its cfe pulse
+  (`Carrier phase`_) is available,
 - no load of the staging buffer is applied with beats j+2 to j+10
   (`Tap window`_).
 
@@ -241,7 +241,11 @@ s for the same acquisition time.
 The DD error is scaled by 8 so that, for a small radial error of a converged
 symbol, it equals the CMA error of the same symbol, and a DD step s has the
 same loop gain as a CMA step s. The DD loop has the same 9-beat delay as the
-CMA loop, so the same stability limit applies. ``dd_step`` = 7 at
+CMA loop, so the radial mode has the same stability limit. The residual phase
+tracker and the common phase of the taps both act on the tangential part of
+the error, so their gains add on that mode. By a root estimate of the two
+delayed integrators (4 and 9 beats, tracker gain up to 0.14) that mode needs
+s >= 3, which no test has checked at its limit. ``dd_step`` = 7 at
 ``dd_decim`` = 0 is recommended, which gives s = 7 to 11 through the SNR table.
 
 Decision-directed error
@@ -284,52 +288,91 @@ Carrier phase
 
 The phase that derotates row output y of window j is the nsy_cfe NCO phase of
 the symbol that y becomes, extrapolated from an earlier nsy_cfe output beat,
-plus the newest causal nsy_cpe estimate of the stream that y becomes.
+plus a residual phase ψ of the row. ψ starts from the newest causal nsy_cpe
+estimate of the stream that y becomes and in the DD setting follows the row's
+own decisions (`Residual phase tracker`_).
 
 Every cycle with ``cfe_eq_phase.valid`` high is a cfe pulse, and the pulses
 after a flush are numbered k = 0, 1, 2, ... in order. Pulse k carries phase
 P_k and step S_k of nsy_cfe output beat k, which is window k of this unit,
 because nsy_sup flushes both units together. cpe pulses are numbered the same
 way and pulse k carries the causal estimates C_k[0] (stream X) and C_k[1]
-(stream Y) of window k. For window j the unit uses cfe pulse j-15 and cpe
-pulse j-33::
+(stream Y) of window k. For window j the unit uses cfe pulse j-15::
 
-  θ = (P + (120 + m) * S + C[r]) mod 2^16
+  θ = (P + (120 + m) * S + (ψ >> 8)) mod 2^16
 
-where P and S come from cfe pulse j-15 and C from cpe pulse j-33. r is the
-output stream and m the symbol position that y takes in the output beat after
-the stream map: for the X row r = swap and m = L + min(swap ? delay_y :
-delay_x, 2), for the Y row r = 1 - swap and m = L + min(swap ? delay_x :
-delay_y, 2), with the map as it is in the cycle beat j+1 is accepted. In SP
-windows r = 0 and m = L.
+where P and S come from cfe pulse j-15 and ψ is the residual phase of the
+row as it is in the cycle beat j+4 is accepted. m is the symbol position that
+y takes in the output beat after the stream map: m = L + min(swap ? delay_y :
+delay_x, 2) for the X row and m = L + min(swap ? delay_x : delay_y, 2) for the
+Y row, with the map as it is in the cycle beat j+1 is accepted. In SP windows
+m = L. The output stream r that y becomes is swap for the X row and 1 - swap
+for the Y row (0 in SP windows).
 
-The unit keeps the 8 newest cfe pulses and the 8 newest cpe pulses. Pulse j-15
-is looked up in the cycle beat j+3 is accepted and pulse j-33 in the cycle beat
-j+4 is accepted. It is available when it arrived in an earlier cycle and is
-still among those kept, and j >= 15 (j >= 33) holds. With the present 9-beat
-nsy_cfe latency, cfe pulse k arrives two cycles after beat k+15 is accepted and
-cpe pulse k three cycles after beat k+33 is accepted. At one beat per cycle this
-is the cycle of beat k+17 and k+36, which the lookups just follow, and at lower
-beat rates a pulse arrives at most 2 (cfe) or 3 (cpe) pulses ahead of its
-lookup. The 5-beat nsy_cfe schedule brings both 4 beats earlier, which the 8
-kept pulses still cover, so both phases are available after the first 33
-windows with either schedule. The ages below are those of the lookups and do
-not shrink with the faster schedule.
-
-Phase ages
+The unit keeps the 8 newest cfe pulses and the 8 newest cpe pulses. cfe pulse
+j-15 is looked up in the cycle beat j+3 is accepted and cpe pulse j-33 in the
+cycle beat j+4 is accepted. A pulse is available when it arrived in an earlier
+cycle and is still among those kept, and j >= 15 (j >= 33) holds. With the
+present 9-beat nsy_cfe latency, cfe pulse k arrives two cycles after beat k+15
+is accepted and cpe pulse k three cycles after beat k+33 is accepted. At one
+beat per cycle this is the cycle of beat k+17 and k+36, which the lookups just
+follow, and at lower beat rates a pulse arrives at most 2 (cfe) or 3 (cpe)
+pulses ahead of its lookup. The 5-beat nsy_cfe schedule brings both 4 beats
+earlier, which the 8 kept pulses still cover. The ages below are those of the
+lookups and do not shrink with the faster schedule.
 
 ==================  ======================================================
 Source              Age at the symbol decided (symbol position m of window j)
 ==================  ======================================================
 nsy_cfe NCO phase   15 beats, extrapolated over 120 + m symbols with S
 nsy_cpe estimate    newest symbol 257 + m symbols older, window centre a further
-                    4K - 0.5 symbols older (K = ceil(N/8) beats)
+                    4K - 0.5 symbols older (K = ceil(N/8) beats), used only as
+                    the starting value of ψ at the handover
+ψ                   adapted with beat j'+7 from window j' = j - 4 and earlier
 ==================  ======================================================
 
-The extrapolation error from a change of the NCO frequency within 15 beats is
-below 10^-2 rad in tracking. The age of the nsy_cpe estimate adds the laser
-phase drift over about 260 + 4K symbols to the decision phase. It is outside
-the loop and does not enter the loop latency.
+A change of the NCO frequency within the 15 beats of extrapolation shifts the
+phase by up to 0.1 rad on the windows after a loop update of nsy_cfe in
+tracking. The tracker removes this with its own time constant.
+
+Residual phase tracker
+----------------------
+
+Each row keeps a residual phase ψ (24 bits unsigned, 2^24 = 2π, zero after
+reset and flush). With beat j+4, for every window j that is not in the DD
+setting and whose cpe pulse j-33 is available, ψ of the X row is loaded with
+C[r]·2^8 of the X row and ψ of the Y row likewise. The load then follows the
+channel phase through CMA and carrier acquisition, so ψ holds the newest
+causal estimate when the DD setting begins.
+
+In the DD setting ψ is not loaded. For every window j that is in the DD
+setting and still has an update with beat j+7 (as for ``dd_active``), each row
+adapts ψ with beat j+7 from the rotation products (zr, zi) of its DD error::
+
+  BPSK:  q = (zr >= 0 ? zi : -zi)
+  QPSK:  q = (zr >= 0 ? zi : -zi) - (zi >= 0 ? zr : -zr)
+  ψ = (ψ + rnd(q, 1)) mod 2^24
+
+The Y row adapts only in DP windows. A load with beat j+4 takes precedence over
+an adaptation with the same beat, which happens only when the DD setting ends.
+
+The tracker is needed because the causal estimate is more than 260 symbols
+old. At the acceptance linewidth (2 x 300 kHz at 2.5 GBaud) the laser phase
+drifts by 0.6 rad rms over that age, and a DD error on that phase has a large
+tangential part. The taps follow it by rotating their common phase, nsy_cpe
+measures that rotation 33 beats later and feeds it back, which closes a
+42-beat loop on the common tap phase with no restoring force. With ψ taken
+from the row's own decisions the DD error has no mean tangential part, and the
+nsy_cpe estimate does not enter θ in the DD setting, so that loop does not
+exist.
+
+q is Im(z conj(sign(z))), which for a symbol of modulus 256 at a phase error ε
+is about 2^19 ε (BPSK) and 2^19.5 ε (QPSK), so the gain is about 0.10 (BPSK)
+and 0.14 (QPSK) of the phase error per update. The tracker sees the update of
+window j in the phase of window j+4, a loop latency of 4 beats. At one update
+per beat this first-order loop has a phase margin of about 67 degrees (BPSK)
+and 58 degrees (QPSK) and a time constant of 7 to 10 beats, against a laser
+phase drift of about 0.11 rad rms per beat at the acceptance linewidth.
 
 DD hold
 -------
@@ -339,9 +382,10 @@ every accepted beat that carries ``marker``, ``slip`` or a set fade flag, or
 with which a stream-map change is applied, and otherwise counts down to zero
 with every accepted beat. Window j is held when that counter is not zero in the
 cycle beat j+1 is accepted, or beat j+1 itself loads it. A held window gives no
-DD update. This covers every window whose extrapolated NCO phase spans a front
-NCO step or a slip, or whose nsy_cpe window contains a faded beat or symbols of
-the other stream.
+DD update and does not adapt ψ. The 15-beat extrapolation of the NCO phase
+needs 16 beats after a front NCO step or a slip. The hold is longer so that
+the taps and ψ also rest for the nsy_cpe latency and window after a fade or a
+map change, whose symbols nsy_cfe and nsy_cpe see late.
 
 SNR-scaled step
 ---------------
@@ -408,18 +452,23 @@ j is therefore first used by window j+9.
 
 A bit-exact model processes every accepted beat n in this order:
 
-1. Evaluate the fade flag of beat n and append it to the history.
+1. Set ``dd_active`` and the status ``dd_step`` from window n-7, and note
+   its tracker steps. Evaluate the fade flag of beat n and append it to the
+   history.
 2. Apply the pending update from window n-10, if any and ``freeze`` is low.
    If ``ortho`` is high, the Y row instead takes the reload computed from the
    X row before this step. If a load applies with beat n, all taps instead
-   take the staging entries and the updates queued for beats n+1 to n+8 are
-   dropped.
+   take the staging entries, the updates queued for beats n+1 to n+8 are
+   dropped and windows n-9 to n-2 lose their updates.
 3. Form window n-1 (if n >= 1) with the controls and the stream map sampled
    with beat n and compute A and B with the current taps. Update the DD hold
    counter with beat n.
-4. Compute the update from window n-1, with the carrier phases of windows n-16
-   (cfe) and n-34 (cpe) in the DD setting, and queue it for beat n+9. Set
-   ``dd_active`` and the status ``dd_step`` from it for beat n+6.
+4. In the CMA setting, compute the update from window n-1 and queue it for
+   beat n+9. In the DD setting, complete the update from window n-4 with
+   cfe pulse n-19 (if available with beat n-1) and the current ψ, and queue
+   it for beat n+6. If window n-4 is not in the DD setting and cpe pulse
+   n-37 is available with beat n, load ψ from it. Otherwise add the tracker
+   steps noted in step 1 to ψ.
 5. Update the dispersion state with the sample from window n-9.
 6. Load a pending map request that applies from beat n, run the stream map
    on window n-6 and emit output beat n-6 in the next cycle.
@@ -435,13 +484,14 @@ j+1    window                        window registered, controls and map
 j+2    multiply                      28 complex tap products per symbol and row
 j+3    sum 1                         two adder levels, cfe pulse j-15 looked up
                                      and extrapolated per row
-j+4    sum 2                         two adder levels, row sums SX, SY, cpe
-                                     pulse j-33 added, θ per row
+j+4    sum 2                         two adder levels, row sums SX, SY, ψ
+                                     added, θ per row, cpe pulse j-33 loaded
+                                     into ψ outside the DD setting
 j+5    round                         A, B rounded and saturated, T(p) and the
                                      decision points a per row
 j+6    modulus                       lane L selected, d (CMA) or the rotation
                                      products zr, zi (DD)
-j+7    error                         e, CMA or DD, and the status
+j+7    error                         e, CMA or DD, the status and the ψ update
 j+8    gradient                      g for 28 taps
 j+9    step                          delta = rnd(g, s)
 j+10   accumulate                    taps updated
@@ -451,7 +501,9 @@ j+11   multiply                      window j+9 uses the new taps
 The loop latency, from the window whose output gives the error to the first
 window whose output uses the updated taps, is 9 beats in both settings, within
 the 24-beat limit. The phase lookups run beside the butterfly and add nothing
-to the loop. The test case ``dd_latency`` measures it from a step.
+to the loop. The test case ``dd_latency`` measures it from a step. The
+residual phase tracker updates ψ with beat j+7 and the lookup of window j+4
+adds it with beat j+8, a loop latency of 4 beats.
 
 Dispersion
 ----------
@@ -550,6 +602,7 @@ cycles while a load is pending have no additional effect.
 ==========================================  =====================================================
 Meeting                                     Outcome
 ==========================================  =====================================================
+load in a flush cycle                       ignored, no load is pending after the flush
 load and an update applied with one beat    the load wins, the update and those queued for the
                                             next 8 beats are discarded
 load and ``ortho`` with one beat            the load wins for both rows
@@ -583,7 +636,7 @@ Input              Takes effect
 ``fsy_eq_map``     from the fifth beat accepted after cycle t-4 (rise in cycle t)
 ``llr_eq_snr``     DD step of window j, sampled with beat j+1
 ``cfe_eq_phase``   pulse k is window k, looked up for window k+15 with beat k+18
-``cpe_eq_phase``   pulse k is window k, looked up for window k+33 with beat k+37
+``cpe_eq_phase``   pulse k is window k, loaded into ψ for window k+33 with beat k+37
 ``csr_eq_tap``     snap and write in the cycle, load with the next accepted beat
 =================  ==========================================================
 
@@ -595,6 +648,7 @@ Path                               Latency
 =================================  =========================================
 input beat j to output beat j      6 beats (emitted after beat j+6 is accepted)
 CMA and DD loop                    9 beats
+residual phase tracker             4 beats
 dispersion sample to status        S updated with beat j+9
 ``dd_active``, ``dd_step``         with beat j+7
 =================================  =========================================
@@ -635,13 +689,12 @@ Structure
 Module              Contents
 ==================  ==========================================================
 ``nsy_eq``          beat acceptance, fade flags, sample history, window
-                    controls, adaptation setting, lane selection for the
-                    update
+                    controls, adaptation setting, SNR table, DD hold counter
 ``nsy_eq_sym``      one symbol of both rows: products, sums, rounding
 ``nsy_eq_err``      lane selection, modulus error d, CMA error e, DD decision
                     and DD error of one row
-``nsy_eq_phase``    cfe and cpe pulse histories, phase extrapolation, θ and
-                    decision points per row, DD hold counter
+``nsy_eq_phase``    cfe and cpe pulse histories, phase extrapolation, residual
+                    phase tracker, θ and decision points per row
 ``nsy_eq_win``      snapshot, staging buffer and load request of the tap
                     window
 ``nsy_eq_taps``     gradient, step, tap accumulators, freeze and ortho reload
@@ -726,10 +779,15 @@ snr_step       ``llr_eq_snr`` stepped across every boundary of the SNR table, wi
                clamp at 31
 dd_hold        markers, slips, faded beats and map changes during DD updates: the
                held windows and the freeze in fades and on slips checked bit for bit
+dd_linewidth   DP-QPSK at 9.8 dB with the acceptance laser phase walk (2 x 300 kHz
+               at 2.5 GBaud), CMA for 2,000 beats, then DD or CMA for 4,000 on the
+               same input. Over the last 3,000 beats the DD run must not make more
+               decision errors than CMA alone plus three standard deviations of the
+               CMA count, scored with a centred testbench VV phase
 tap_window     snapshot during adaptation compared with the reference taps of that
                cycle, staging writes of every index and rail, loads during CMA and
                DD updates, together with ``ortho`` and ``freeze``, and a pending
-               load dropped by a flush
+               load dropped by a flush, and a load requested in a flush cycle
 ortho          orthogonal reload from an adapted X row, also together with freeze
 map            exchange and delays 0 to 3, requests held one to three cycles in
                idle and beat cycles, with beats in every cycle, at 0.6 and at 0.15

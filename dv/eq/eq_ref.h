@@ -119,6 +119,8 @@ class Model {
     counts_.clear();
     hold_ = 0;
     track_a_ = track_b_ = track_next_a_ = track_next_b_ = 0;
+    drift_a_ = drift_b_ = 0;
+    track_step_a_ = track_step_b_ = false;
     dd_active_ = false;
     dd_step_ = 0;
     xb1_ = {};
@@ -312,10 +314,20 @@ class Model {
     if (track_load_) {
       track_a_ = track_load_a_;
       track_b_ = track_load_b_;
+      drift_a_ = 0;
+      drift_b_ = 0;
     } else {
-      track_a_ = (track_a_ + track_next_a_) & 0xffffff;
-      track_b_ = (track_b_ + track_next_b_) & 0xffffff;
+      // the second integrator uses its value before this step
+      if (track_step_a_) {
+        track_a_ = (track_a_ + track_next_a_ + drift_a_) & 0xffffff;
+        drift_a_ = wrap24(drift_a_ + rnd(track_next_a_, 6));
+      }
+      if (track_step_b_) {
+        track_b_ = (track_b_ + track_next_b_ + drift_b_) & 0xffffff;
+        drift_b_ = wrap24(drift_b_ + rnd(track_next_b_, 6));
+      }
     }
+    track_step_a_ = track_step_b_ = false;
     track_next_a_ = 0;
     track_next_b_ = 0;
 
@@ -529,8 +541,12 @@ class Model {
       if (c.dd) dd_step_ = c.step;
     }
     if (c.update && c.dd && !c.killed) {
-      track_next_a_ += c.track_a;
-      if (c.dp) track_next_b_ += c.track_b;
+      track_step_a_ = true;
+      track_next_a_ = c.track_a;
+      if (c.dp) {
+        track_step_b_ = true;
+        track_next_b_ = c.track_b;
+      }
     }
     done_.pop_front();
   }
@@ -549,6 +565,12 @@ class Model {
   int hold_ = 0;
   int64_t track_a_ = 0, track_b_ = 0, track_next_a_ = 0, track_next_b_ = 0;
   bool track_load_ = false;
+  bool track_step_a_ = false, track_step_b_ = false;
+  int64_t drift_a_ = 0, drift_b_ = 0;
+  static int64_t wrap24(int64_t v) {
+    v &= 0xffffff;
+    return v >= 0x800000 ? v - 0x1000000 : v;
+  }
   int64_t track_load_a_ = 0, track_load_b_ = 0;
   bool dd_active_ = false;
   int dd_step_ = 0;
