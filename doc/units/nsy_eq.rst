@@ -338,10 +338,11 @@ tracking. The tracker removes this with its own time constant.
 Residual phase tracker
 ----------------------
 
-Each row keeps a residual phase ψ (24 bits unsigned, 2^24 = 2π, zero after
-reset and flush). With beat j+4, for every window j that is not in the DD
-setting and whose cpe pulse j-33 is available, ψ of the X row is loaded with
-C[r]·2^8 of the X row and ψ of the Y row likewise. The load then follows the
+Each row keeps a residual phase ψ (24 bits unsigned, 2^24 = 2π) and a drift ν
+(24 bits, two's complement, same unit per update), both zero after reset and
+flush. With beat j+4, for every window j that is not in the DD setting and
+whose cpe pulse j-33 is available, ψ of the X row is loaded with C[r]·2^8 of
+the X row and ψ of the Y row likewise, and ν of both rows is cleared. The load then follows the
 channel phase through CMA and carrier acquisition, so ψ holds the newest
 causal estimate when the DD setting begins.
 
@@ -351,8 +352,11 @@ adapts ψ with beat j+7 from the rotation products (zr, zi) of its DD error::
 
   BPSK:  q = (zr >= 0 ? zi : -zi)
   QPSK:  q = (zr >= 0 ? zi : -zi) - (zi >= 0 ? zr : -zr)
-  ψ = (ψ + rnd(q, 1)) mod 2^24
+  u = rnd(q, 1)
+  ψ = (ψ + u + ν) mod 2^24
+  ν = wrap24(ν + rnd(u, 6))
 
+with ν taken before its own update in the first line.
 The Y row adapts only in DP windows. A load with beat j+4 takes precedence over
 an adaptation with the same beat, which happens only when the DD setting ends.
 
@@ -366,13 +370,24 @@ from the row's own decisions the DD error has no mean tangential part, and the
 nsy_cpe estimate does not enter θ in the DD setting, so that loop does not
 exist.
 
+The drift ν makes the tracker second order. A first-order tracker leaves a
+static phase error when the NCO frequency of nsy_cfe differs from the
+frequency of the row output, and that error is a mean tangential DD error
+which turns the taps until the output frequency meets the NCO frequency.
+nsy_cfe measures on the same output, so the two would then follow each other
+and the taps would integrate the frequency noise of nsy_cfe. With ν the mean
+error is zero at any constant frequency difference.
+
 q is Im(z conj(sign(z))), which for a symbol of modulus 256 at a phase error ε
-is about 2^19 ε (BPSK) and 2^19.5 ε (QPSK), so the gain is about 0.10 (BPSK)
-and 0.14 (QPSK) of the phase error per update. The tracker sees the update of
-window j in the phase of window j+4, a loop latency of 4 beats. At one update
-per beat this first-order loop has a phase margin of about 67 degrees (BPSK)
-and 58 degrees (QPSK) and a time constant of 7 to 10 beats, against a laser
-phase drift of about 0.11 rad rms per beat at the acceptance linewidth.
+is about 2^19 ε (BPSK) and 2^19.5 ε (QPSK), so the proportional gain is about
+0.10 (BPSK) and 0.14 (QPSK) of the phase error per update, and the drift gain
+64 times smaller. The tracker sees the update of window j in the phase of
+window j+4, a loop latency of 4 beats. At one update per beat the proportional
+path alone has a phase margin of about 67 degrees (BPSK) and 58 degrees
+(QPSK) and a time constant of 7 to 10 beats, against a laser phase drift of
+about 0.11 rad rms per beat at the acceptance linewidth. The drift path, with
+a gain below a quarter of the square of the proportional gain, lowers that
+margin by a few degrees.
 
 DD hold
 -------
