@@ -31,6 +31,7 @@ module nsy_eq
     logic qpsk;
     logic dd;
     logic chosen;
+    logic track;
     logic update;
     logic sample;
     logic swap;
@@ -67,6 +68,8 @@ module nsy_eq
   logic hold_trigger;
   logic dd_held;
   logic [DD_HOLD_W-1:0] dd_hold_q;
+  logic [DD_SETTLE_W-1:0] dd_settle_q;
+  logic dd_settle;
   map_t map_now;
   logic map_apply;
   logic [1:0] map_delay_x;
@@ -205,6 +208,20 @@ module nsy_eq
     end
   end
 
+  // the tracker settles alone over the first windows of the DD setting
+  assign dd_settle = dd_settle_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dd_settle_q <= DD_SETTLE_W'(DD_SETTLE_LOAD);
+    end else if (sup_eq_ctl.flush) begin
+      dd_settle_q <= DD_SETTLE_W'(DD_SETTLE_LOAD);
+    end else if (win_all_advance) begin
+      if (!win_track) dd_settle_q <= DD_SETTLE_W'(DD_SETTLE_LOAD);
+      else if (dd_settle) dd_settle_q <= dd_settle_q - 1'b1;
+    end
+  end
+
   // output stream and position of each row's lane symbol
   assign map_delay_x = (map_now.delay_x > 2'd2) ? 2'd2 : map_now.delay_x;
   assign map_delay_y = (map_now.delay_y > 2'd2) ? 2'd2 : map_now.delay_y;
@@ -215,8 +232,10 @@ module nsy_eq
     ctl_next.qpsk = (csr_eq_mode == MODE_SP_QPSK) || (csr_eq_mode == MODE_DP_QPSK);
     ctl_next.dd = win_track;
     ctl_next.chosen = valid_b1 && win_update_selected && win_enabled;
+    ctl_next.track = valid_b1 && win_update_selected && !win_held && win_enabled && win_track &&
+        !dd_held;
     ctl_next.update = valid_b1 && win_update_selected && !win_held && win_enabled &&
-        !(win_track && dd_held);
+        !(win_track && (dd_held || dd_settle));
     ctl_next.sample = valid_b1 && win_selected && !win_held;
     ctl_next.swap = beat_dp && map_now.swap;
     ctl_next.pos_x = SYM_POS_W'(csr_eq_cfg.cma_lane);
@@ -271,6 +290,12 @@ module nsy_eq
       ctl_r.update <= ctl_t2.update && !tap_load;
       ctl_e1.update <= ctl_r.update && !tap_load;
       ctl_e2.update <= ctl_e1.update && !tap_load;
+      ctl_m.track <= ctl_a.track && !tap_load;
+      ctl_t1.track <= ctl_m.track && !tap_load && phase_cfe_ok;
+      ctl_t2.track <= ctl_t1.track && !tap_load;
+      ctl_r.track <= ctl_t2.track && !tap_load;
+      ctl_e1.track <= ctl_r.track && !tap_load;
+      ctl_e2.track <= ctl_e1.track && !tap_load;
     end
   end
 
@@ -371,10 +396,10 @@ module nsy_eq
   nsy_eq_err u_err_x (
       .clk            (clk),
       .win_err_advance(win_all_advance),
-      .win_err_use_r  (ctl_r.update || ctl_r.sample),
+      .win_err_use_r  (ctl_r.update || ctl_r.sample || ctl_r.track),
       .win_err_use_e1 (ctl_e1.update),
       .win_err_lane_r (ctl_r.lane),
-      .win_err_dd_r   (ctl_r.update && ctl_r.dd),
+      .win_err_dd_r   (ctl_r.track),
       .win_err_dd_e1  (ctl_e1.dd),
       .win_err_qpsk_e1(ctl_e1.qpsk),
       .phase_err_rot_r(rot_x_r),
@@ -387,10 +412,10 @@ module nsy_eq
   nsy_eq_err u_err_y (
       .clk            (clk),
       .win_err_advance(win_all_advance),
-      .win_err_use_r  ((ctl_r.update || ctl_r.sample) && ctl_r.dp),
+      .win_err_use_r  ((ctl_r.update || ctl_r.sample || ctl_r.track) && ctl_r.dp),
       .win_err_use_e1 (ctl_e1.update && ctl_e1.dp),
       .win_err_lane_r (ctl_r.lane),
-      .win_err_dd_r   (ctl_r.update && ctl_r.dd && ctl_r.dp),
+      .win_err_dd_r   (ctl_r.track && ctl_r.dp),
       .win_err_dd_e1  (ctl_e1.dd),
       .win_err_qpsk_e1(ctl_e1.qpsk),
       .phase_err_rot_r(rot_y_r),
@@ -437,8 +462,8 @@ module nsy_eq
       .win_phase_valid_t1(ctl_t1.valid),
       .win_phase_dd_t1   (ctl_t1.dd),
       .win_phase_qpsk_t2 (ctl_t2.qpsk),
-      .win_phase_track_x_e1(ctl_e1.update && ctl_e1.dd),
-      .win_phase_track_y_e1(ctl_e1.update && ctl_e1.dd && ctl_e1.dp),
+      .win_phase_track_x_e1(ctl_e1.track),
+      .win_phase_track_y_e1(ctl_e1.track && ctl_e1.dp),
       .err_phase_track_x_e1(track_x_e1),
       .err_phase_track_y_e1(track_y_e1),
       .phase_win_cfe_ok  (phase_cfe_ok),

@@ -48,6 +48,8 @@ package nsy_eq_pkg;
   localparam int unsigned PHASE_START_W = 6;
   localparam int unsigned DD_HOLD_W = 6;
   localparam int unsigned DD_HOLD_LOAD = 49;
+  localparam int unsigned DD_SETTLE_W = 7;
+  localparam int unsigned DD_SETTLE_LOAD = 64;
   localparam int unsigned STEP_MAX = 31;
   localparam int unsigned TRACK_W = 24;
   localparam int unsigned TRACK_SHIFT = 1;

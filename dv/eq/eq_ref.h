@@ -118,6 +118,7 @@ class Model {
     done_.clear();
     counts_.clear();
     hold_ = 0;
+    settle_ = 64;
     track_a_ = track_b_ = track_next_a_ = track_next_b_ = 0;
     drift_a_ = drift_b_ = 0;
     track_step_a_ = track_step_b_ = false;
@@ -219,6 +220,9 @@ class Model {
     const bool map_apply = map_pending_ && map_apply_beat_ == n;
     const bool trigger = in.side.marker || in.side.slip || side.fade || map_apply;
     const bool dd_held = trigger || hold_ != 0;
+    const bool settling = settle_ != 0;
+    if (!(ctl.dd_en && !ctl.cma_en)) settle_ = 64;
+    else if (settle_ != 0) settle_--;
     if (trigger) hold_ = 49;
     else if (hold_ != 0) hold_--;
 
@@ -275,7 +279,8 @@ class Model {
       const bool held = fade_hist_.front() || fade_hist_.back() || slip_hist_.front() || slip_hist_.back();
       const bool sample = selected && !held;
       const bool enabled = ctl.cma_en || ctl.dd_en;
-      const bool update = update_selected && !held && enabled && !(dd && dd_held);
+      const bool track = update_selected && !held && enabled && dd && !dd_held;
+      const bool update = update_selected && !held && enabled && !(dd && (dd_held || settling));
       const int lane = ctl.lane;
       const int64_t dx = modulus(w.a[lane]);
       const int64_t dy = modulus(w.b[lane]);
@@ -286,6 +291,7 @@ class Model {
       c.dd = dd;
       c.chosen = update_selected && enabled;
       c.update = update;
+      c.track = track;
       c.step = s;
       c.ya = w.a[lane];
       c.yb = w.b[lane];
@@ -398,7 +404,7 @@ class Model {
 
   struct Cand {
     int64_t m = 0;
-    bool dp = false, qpsk = false, dd = false, chosen = false, update = false, killed = false;
+    bool dp = false, qpsk = false, dd = false, chosen = false, update = false, track = false, killed = false;
     bool swap = false;
     int pos_a = 0, pos_b = 0;
     int step = 0;
@@ -500,9 +506,10 @@ class Model {
       track_load_a_ = int64_t(c.swap ? v.second : v.first) << 8;
       track_load_b_ = int64_t(c.swap ? v.first : v.second) << 8;
     }
-    if (c.update && c.dd && !c.killed) {
+    if (c.track && !c.killed) {
       if (!cfe_ok) {
         c.update = false;
+        c.track = false;
       } else {
         const auto& f = cfe_[size_t(j - 15)];
         const uint32_t ta = uint32_t(f.first + (120 + c.pos_a) * f.second + (track_a_ >> 8)) & 0xffff;
@@ -540,7 +547,7 @@ class Model {
       dd_active_ = c.update && c.dd && !c.killed;
       if (c.dd) dd_step_ = c.step;
     }
-    if (c.update && c.dd && !c.killed) {
+    if (c.track && !c.killed) {
       track_step_a_ = true;
       track_next_a_ = c.track_a;
       if (c.dp) {
@@ -563,6 +570,7 @@ class Model {
   std::deque<Cand> cand_, done_;
   std::vector<std::pair<long, long>> counts_;
   int hold_ = 0;
+  int settle_ = 64;
   int64_t track_a_ = 0, track_b_ = 0, track_next_a_ = 0, track_next_b_ = 0;
   bool track_load_ = false;
   bool track_step_a_ = false, track_step_b_ = false;
