@@ -171,6 +171,7 @@ Offset  Register         Access  Field         Bits   Reset       Field of the s
                                  CMA_LANE      14:12  0           ``eq.cma_lane``
                                  DD_STEP       20:16  7           ``eq.dd_step``
                                  DD_DECIM      27:24  0           ``eq.dd_decim``
+                                 DD_LMS        28     0           ``eq.dd_lms``
 0x220   CFE              rw      WIN_LOG2      3:0    5           ``cfe.win_log2``         carrier frequency loop
                                  LPF_SHIFT     7:4    1           ``cfe.lpf_shift``
                                  KF_ACQ        12:8   2           ``cfe.kf_acq``

@@ -179,7 +179,7 @@ module nsy_csr
       W_POL: return '{16'h0210, 1'b0, 32'hFFFF_03FF, 32'h0800_0064};
       W_TR_ACQ: return '{16'h0214, 1'b0, 32'h001F_1F1F, 32'h000E_1509};
       W_TR_TRK: return '{16'h0218, 1'b0, 32'h0000_1F1F, 32'h0000_1B0C};
-      W_EQ: return '{16'h021C, 1'b0, 32'h0F1F_7F1F, 32'h0007_0005};
+      W_EQ: return '{16'h021C, 1'b0, 32'h1F1F_7F1F, 32'h0007_0005};
       W_CFE: return '{16'h0220, 1'b0, 32'h0FFF_FFFF, 32'h0490_C215};
       W_CPE: return '{16'h0224, 1'b0, 32'h0000_00FF, 32'h0000_0020};
       W_FSY: return '{16'h0228, 1'b0, 32'h003F_FFFF, 32'h0030_4260};
@@ -640,6 +640,7 @@ module nsy_csr
     csr_all_cfg.eq.cma_lane = cfg_act[W_EQ][14:12];
     csr_all_cfg.eq.dd_step = cfg_act[W_EQ][20:16];
     csr_all_cfg.eq.dd_decim = cfg_act[W_EQ][27:24];
+    csr_all_cfg.eq.dd_lms = cfg_act[W_EQ][28];
     csr_all_cfg.cfe.win_log2 = cfg_act[W_CFE][3:0];
     csr_all_cfg.cfe.lpf_shift = cfg_act[W_CFE][7:4];
     csr_all_cfg.cfe.kf_acq = cfg_act[W_CFE][12:8];

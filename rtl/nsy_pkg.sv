@@ -275,6 +275,7 @@ package nsy_pkg;
 
   // nsy_eq
   typedef struct packed {
+    logic dd_lms;
     logic [4:0] cma_step;
     logic [3:0] cma_decim;
     logic [2:0] cma_lane;

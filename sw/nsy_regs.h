@@ -355,7 +355,7 @@
 /* equalizer adaptation, rw, tunable */
 #define NSY_EQ_OFFSET 0x021cu
 #define NSY_EQ_RESET 0x00070005u
-#define NSY_EQ_MASK 0x0f1f7f1fu
+#define NSY_EQ_MASK 0x1f1f7f1fu
 #define NSY_EQ_CMA_STEP_SHIFT 0
 #define NSY_EQ_CMA_STEP_WIDTH 5
 #define NSY_EQ_CMA_STEP_MASK 0x0000001fu
@@ -371,6 +371,9 @@
 #define NSY_EQ_DD_DECIM_SHIFT 24
 #define NSY_EQ_DD_DECIM_WIDTH 4
 #define NSY_EQ_DD_DECIM_MASK 0x0f000000u
+#define NSY_EQ_DD_LMS_SHIFT 28
+#define NSY_EQ_DD_LMS_WIDTH 1
+#define NSY_EQ_DD_LMS_MASK 0x10000000u
 
 /* carrier frequency loop, rw, tunable */
 #define NSY_CFE_OFFSET 0x0220u
@@ -1015,7 +1018,7 @@ static const nsy_reg_info_t nsy_reg_table[] = {
   {"POL", 0x0210u, 0x08000064u, 0xffff03ffu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
   {"TR_ACQ", 0x0214u, 0x000e1509u, 0x001f1f1fu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
   {"TR_TRK", 0x0218u, 0x00001b0cu, 0x00001f1fu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
-  {"EQ", 0x021cu, 0x00070005u, 0x0f1f7f1fu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
+  {"EQ", 0x021cu, 0x00070005u, 0x1f1f7f1fu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
   {"CFE", 0x0220u, 0x0490c215u, 0x0fffffffu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
   {"CPE", 0x0224u, 0x00000020u, 0x000000ffu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
   {"FSY", 0x0228u, 0x00304260u, 0x003fffffu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
