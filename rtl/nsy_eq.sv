@@ -58,6 +58,7 @@ module nsy_eq
 
   logic [WIN_COUNT_W-1:0] win_count_q;
   logic win_track;
+  logic win_dd;
   logic [DECIM_W-1:0] win_decim;
   logic [STEP_W-1:0] win_step;
   logic win_selected;
@@ -185,7 +186,8 @@ module nsy_eq
 
   // window selection and controls, sampled with the beat that completes the window
   assign win_track = sup_eq_ctl.dd_en && !sup_eq_ctl.cma_en;
-  assign win_dd_step = snr_step(csr_eq_cfg.dd_step, llr_eq_snr);
+  assign win_dd = win_track && csr_eq_cfg.dd_lms;
+  assign win_dd_step = csr_eq_cfg.dd_lms ? snr_step(csr_eq_cfg.dd_step, llr_eq_snr) : csr_eq_cfg.dd_step;
   assign win_decim = win_track ? csr_eq_cfg.dd_decim : csr_eq_cfg.cma_decim;
   assign win_step = win_track ? win_dd_step : csr_eq_cfg.cma_step;
   assign win_selected = (win_count_q & ((WIN_COUNT_W'(1) << csr_eq_cfg.cma_decim) - 1'b1)) == '0;
@@ -217,7 +219,7 @@ module nsy_eq
     end else if (sup_eq_ctl.flush) begin
       dd_settle_q <= DD_SETTLE_W'(DD_SETTLE_LOAD);
     end else if (win_all_advance) begin
-      if (!win_track) dd_settle_q <= DD_SETTLE_W'(DD_SETTLE_LOAD);
+      if (!win_dd) dd_settle_q <= DD_SETTLE_W'(DD_SETTLE_LOAD);
       else if (dd_settle) dd_settle_q <= dd_settle_q - 1'b1;
     end
   end
@@ -230,12 +232,12 @@ module nsy_eq
     ctl_next.valid = valid_b1;
     ctl_next.dp = beat_dp;
     ctl_next.qpsk = (csr_eq_mode == MODE_SP_QPSK) || (csr_eq_mode == MODE_DP_QPSK);
-    ctl_next.dd = win_track;
+    ctl_next.dd = win_dd;
     ctl_next.chosen = valid_b1 && win_update_selected && win_enabled;
-    ctl_next.track = valid_b1 && win_update_selected && !win_held && win_enabled && win_track &&
+    ctl_next.track = valid_b1 && win_update_selected && !win_held && win_enabled && win_dd &&
         !dd_held;
     ctl_next.update = valid_b1 && win_update_selected && !win_held && win_enabled &&
-        !(win_track && (dd_held || dd_settle));
+        !(win_dd && (dd_held || dd_settle));
     ctl_next.sample = valid_b1 && win_selected && !win_held;
     ctl_next.swap = beat_dp && map_now.swap;
     ctl_next.pos_x = SYM_POS_W'(csr_eq_cfg.cma_lane);

@@ -203,8 +203,8 @@ An update from window j exists when all of these hold:
 - window j is selected for update,
 - ``cma_en`` or ``dd_en`` was high in the cycle beat j+1 was accepted,
 - none of beats j and j+1 is faded or carries ``slip``,
-- in the DD setting, window j is not held (`DD hold`_) and its cfe pulse
-  (`Carrier phase`_) is available,
+- in the DD setting, window j is neither held nor settling (`DD hold`_)
+  and its cfe pulse (`Carrier phase`_) is available,
 - no load of the staging buffer is applied with beats j+2 to j+10
   (`Tap window`_).
 
@@ -346,8 +346,9 @@ the X row and ψ of the Y row likewise, and ν of both rows is cleared. The load
 channel phase through CMA and carrier acquisition, so ψ holds the newest
 causal estimate when the DD setting begins.
 
-In the DD setting ψ is not loaded. For every window j that is in the DD
-setting and still has an update with beat j+7 (as for ``dd_active``), each row
+In the DD setting ψ is not loaded. For every window j in the DD setting that
+still has an update with beat j+7 (as for ``dd_active``) or is settling with
+its cfe pulse available and no load applied with beats j+2 to j+6, each row
 adapts ψ with beat j+7 from the rotation products (zr, zi) of its DD error::
 
   BPSK:  q = (zr >= 0 ? zi : -zi)
@@ -392,6 +393,16 @@ margin by a few degrees.
 DD hold
 -------
 
+A DD settle counter (7 bits, 64 after reset and flush) is loaded with 64 with
+every accepted beat in the CMA setting or with both enables low, and otherwise
+counts down to zero with every accepted beat. A window in the DD setting that
+is selected for update, is not held and finds the counter not zero in the
+cycle beat j+1 is accepted is settling. A settling window adapts ψ as a DD
+window would but gives no tap update, so that over the first 64 windows of
+the DD setting the tracker learns the phase and frequency of the row output
+before the taps follow its decisions. Without it the first DD updates after
+the handover push the taps with the phase error of the starting value.
+
 A DD hold counter (6 bits, zero after reset and flush) is loaded with 49 with
 every accepted beat that carries ``marker``, ``slip`` or a set fade flag, or
 with which a stream-map change is applied, and otherwise counts down to zero
@@ -430,12 +441,12 @@ nsy_sup holds ``cma_en`` high in ``SUP_TIMING``, ``SUP_CMA`` and
 ``SUP_CARRIER``, and ``dd_en`` high in ``SUP_FRAME``, ``SUP_TRACK`` and
 ``SUP_HOLDOVER`` (where ``freeze`` is also high). It passes from
 ``SUP_CARRIER`` to ``SUP_FRAME`` when the frequency-variance and VV-magnitude
-lock detectors both report lock, so the switch from the CMA error to the DD
-error happens on one beat, the first window sampled with ``dd_en`` high, with
-the taps that CMA reached. The first DD updates use the phases that nsy_cfe
-and nsy_cpe produced under CMA, which is why carrier lock must come first.
-The dispersion keeps its CMA meaning in both settings.
-
+lock detectors both report lock. CMA updates stop with the first window
+sampled with ``dd_en`` high, the residual phase tracker starts from the newest
+causal nsy_cpe estimate and settles over 64 windows, and the DD updates then
+continue from the taps that CMA reached. Carrier lock must come first because
+the extrapolated NCO phase and the starting value of ψ come from nsy_cfe and
+nsy_cpe. The dispersion keeps its CMA meaning in both settings.
 
 Tap state
 ---------
@@ -477,7 +488,7 @@ A bit-exact model processes every accepted beat n in this order:
    dropped and windows n-9 to n-2 lose their updates.
 3. Form window n-1 (if n >= 1) with the controls and the stream map sampled
    with beat n and compute A and B with the current taps. Update the DD hold
-   counter with beat n.
+   and settle counters with beat n.
 4. In the CMA setting, compute the update from window n-1 and queue it for
    beat n+9. In the DD setting, complete the update from window n-4 with
    cfe pulse n-19 (if available with beat n-1) and the current ψ, and queue
@@ -786,9 +797,9 @@ dd_converge    SP-BPSK and DP-QPSK through a unitary Jones matrix, RRC pulses, n
                2,000 beats and DD for 4,000. Over the last 1,000 beats every
                derotated decision must be right and the mean squared decision error
                must be below that of CMA alone continued on the same input
-dd_latency     DD setting, one update from one window on a constant input: the first
-               window whose output changes must follow by 9 windows, and the case
-               fails above 24
+dd_latency     DD setting, one update from window 64 (the first selected after the
+               settle) on a constant input: the first window whose output changes
+               must follow by 9 windows, and the case fails above 24
 snr_step       ``llr_eq_snr`` stepped across every boundary of the SNR table, with
                ``dd_step`` 0, 7 and 30: the status step must follow the table and
                clamp at 31

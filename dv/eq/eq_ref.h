@@ -65,6 +65,7 @@ struct Ctl {
   bool load = false;
   bool cma_en = false;
   bool dd_en = false;
+  bool dd_lms = false;
   bool freeze = false;
   bool ortho = false;
   int step = 0;
@@ -221,7 +222,7 @@ class Model {
     const bool trigger = in.side.marker || in.side.slip || side.fade || map_apply;
     const bool dd_held = trigger || hold_ != 0;
     const bool settling = settle_ != 0;
-    if (!(ctl.dd_en && !ctl.cma_en)) settle_ = 64;
+    if (!(ctl.dd_en && !ctl.cma_en && ctl.dd_lms)) settle_ = 64;
     else if (settle_ != 0) settle_--;
     if (trigger) hold_ = 49;
     else if (hold_ != 0) hold_--;
@@ -271,8 +272,9 @@ class Model {
       }
 
       // DD setting unless cma_en is high
-      const bool dd = ctl.dd_en && !ctl.cma_en;
-      const int s = ctl.cma_en ? ctl.step : std::min(ctl.dd_step + snr_offset(ctl.snr), 31);
+      const bool dd = ctl.dd_en && !ctl.cma_en && ctl.dd_lms;
+      const int dd_s = ctl.dd_lms ? std::min(ctl.dd_step + snr_offset(ctl.snr), 31) : ctl.dd_step;
+      const int s = ctl.cma_en ? ctl.step : dd_s;
       const int d = ctl.cma_en ? ctl.decim : ctl.dd_decim;
       const bool selected = (m & ((int64_t(1) << ctl.decim) - 1)) == 0;
       const bool update_selected = (m & ((int64_t(1) << d) - 1)) == 0;

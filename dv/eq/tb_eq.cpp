@@ -79,6 +79,7 @@ struct Config {
   int cma_lane = 0;
   int dd_step = 7;
   int dd_decim = 0;
+  bool dd_lms = false;
   bool flush = false;
   bool cma_en = false;
   bool dd_en = false;
@@ -259,6 +260,7 @@ class Bench {
         ctl.lane = cfg.cma_lane;
         ctl.dd_step = cfg.dd_step;
         ctl.dd_decim = cfg.dd_decim;
+        ctl.dd_lms = cfg.dd_lms;
         ctl.fade = cfg.fade;
         ctl.qpsk = cfg.mode == 1 || cfg.mode == 3;
         ctl.snr = cfg.snr;
@@ -340,6 +342,7 @@ class Bench {
     c |= uint32_t(cfg.cma_lane & 7) << 9;
     c |= uint32_t(cfg.dd_step & 31) << 4;
     c |= uint32_t(cfg.dd_decim & 15);
+    c |= uint32_t(cfg.dd_lms) << 21;
     top_->csr_eq_cfg = c;
     top_->sup_eq_ctl =
         (cfg.flush << 4) | (cfg.cma_en << 3) | (cfg.dd_en << 2) | (cfg.freeze << 1) | (cfg.ortho << 0);
@@ -818,6 +821,7 @@ double decision_mse(const Bench& b, bool stream_y, long from, bool qpsk) {
 }
 
 void carrier_setup(Bench& b, Channel& ch, uint32_t step) {
+  b.cfg.dd_lms = true;
   ch.markers = false;
   ch.carrier_step = step;
   b.carrier_step = step;
@@ -878,6 +882,61 @@ bool case_track(long& checks) {
     b.cfg.dd_decim = 3;
     for (int i = 0; i < 600; i++) b.send(ch.beat());
     b.res.check(!b.model.dd_active(), "dd inactive with cma_en", 0);
+    b.res.check(b.model.tap_saturations() == 0, "no saturation", 0);
+    checks += b.res.checks;
+    ok = ok && b.res.errors == 0;
+  }
+  return ok;
+}
+
+// dd_en with dd_lms low keeps the CMA tracking setting
+bool case_cma_track(long& checks) {
+  bool ok = true;
+  for (int dp = 0; dp < 2; dp++) {
+    Bench b(111 + dp);
+    Channel ch(113 + dp);
+    ch.dp = dp == 1;
+    ch.random_jones();
+    ch.noise_rms = 0.05;
+    b.cfg.mode = dp ? 3 : 1;
+    b.cfg.cma_en = true;
+    b.cfg.cma_step = 5;
+    for (int i = 0; i < 1600; i++) b.send(ch.beat());
+    const uint32_t disp_acq = b.dispersion();
+    const eqref::Taps taps_acq = b.model.taps();
+
+    // the acquisition setting is made unusable, so only the tracking setting keeps the taps stable
+    std::mt19937 rng(115 + dp);
+    b.cfg.cma_en = false;
+    b.cfg.dd_en = true;
+    b.cfg.cma_step = 0;
+    b.cfg.cma_decim = 2;
+    for (int i = 0; i < 3000; i++) {
+      if (i % 50 == 0 && i < 1500) {
+        b.cfg.dd_step = 6 + int(rng() % 4);
+        b.cfg.dd_decim = int(rng() % 4);
+        b.cfg.cma_lane = int(rng() % 8);
+      }
+      if (i == 1500) {
+        b.cfg.dd_step = 7;
+        b.cfg.dd_decim = 0;
+      }
+      b.send(ch.beat());
+    }
+    const uint32_t disp_trk = b.dispersion();
+    const eqref::Taps taps_trk = b.model.taps();
+    std::printf("  %s: dispersion %u after acquisition, %u after tracking\n", dp ? "dp" : "sp", disp_acq,
+                disp_trk);
+    b.res.check(!(taps_trk == taps_acq), "taps adapt while tracking", 0);
+    b.res.check(disp_trk < disp_acq, "tracking continues convergence", 0);
+
+    // both enables high, the acquisition setting applies
+    b.cfg.cma_en = true;
+    b.cfg.cma_step = 9;
+    b.cfg.cma_decim = 1;
+    b.cfg.dd_step = 2;
+    b.cfg.dd_decim = 3;
+    for (int i = 0; i < 600; i++) b.send(ch.beat());
     b.res.check(b.model.tap_saturations() == 0, "no saturation", 0);
     checks += b.res.checks;
     ok = ok && b.res.errors == 0;
@@ -984,6 +1043,7 @@ bool case_dd_latency(long& checks) {
   Bench b(131);
   b.cfg.mode = 1;
   b.pulses = true;
+  b.cfg.dd_lms = true;
   b.cfg.dd_en = true;
   b.cfg.dd_step = 0;
   b.cfg.dd_decim = 6;
@@ -1293,7 +1353,7 @@ int main(int argc, char** argv) {
       {"loop_latency", case_loop_latency}, {"sp_gating", case_sp_gating},
       {"dd_converge", case_dd_converge}, {"dd_latency", case_dd_latency}, {"snr_step", case_snr_step},
       {"dd_hold", case_dd_hold},         {"tap_window", case_tap_window},
-      {"dd_linewidth", case_dd_linewidth},
+      {"dd_linewidth", case_dd_linewidth}, {"cma_track", case_cma_track},
   };
   int passed = 0, failed = 0;
   for (const auto& c : cases) {
