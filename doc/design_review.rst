@@ -186,3 +186,62 @@ stands.
        skipped payload positions, discards repeated ones and completes a
        shortened frame's last codeword with erasures.
      - ``test-llr`` position steps and slip, and ``cmp-llr``.
+
+Equalizer decision-directed LMS
+-------------------------------
+
+The ``nsy_eq`` chapter for decision-directed LMS, the SNR-scaled step and the
+tap window was reviewed before its RTL was merged. The rows are numbered E1
+onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - E1
+     - DP-QPSK at 9.8 dB and SP-BPSK at 6.8 dB, 2.5 GBaud, 2 x 300 kHz. The
+       decision phase took the ``nsy_cpe`` causal estimate, whose newest symbol
+       is about 260 symbols old, so 11 % (QPSK) and 2.5 % (BPSK) of the
+       decisions were wrong and the tangential error dominated the update.
+     - high
+     - Each row keeps a residual phase that follows its own decisions, a
+       second-order tracker with a 4-beat loop. The causal estimate only sets
+       its starting value outside the DD setting, and the tracker settles
+       alone over the first 64 DD windows.
+     - ``test-eq`` ``dd_linewidth`` at the acceptance linewidth (DD 8 and
+       CMA 7 decision errors of 48,000, within the stated tolerance), and
+       ``dd_converge``. The chain test with DD-LMS is still worse than CMA
+       tracking, so ``dd_lms`` resets to CMA tracking (known issue).
+   * - E2
+     - The common phase of the taps rotates the output, ``nsy_cpe`` returns
+       that rotation 33 windows later, and the DD error closes a 42-beat loop
+       on the common tap phase that is unstable above a gain of 0.072,
+       inside the allowed steps.
+     - medium
+     - The causal estimate no longer enters the decision phase in the DD
+       setting, so that path is gone. The chapter states the remaining
+       tracker loop (4 beats) and the root estimate s >= 3 for the tangential
+       mode.
+     - Not tested at the step limit. ``dd_latency`` measures the 9-beat tap
+       loop from a step.
+   * - E3
+     - With the 5-beat ``nsy_cfe`` schedule, cfe pulse j-15 and cpe pulse
+       j-33 had left the 3- and 4-entry histories when looked up, so no DD
+       update was ever made.
+     - high
+     - Both histories keep 8 pulses, which covers the 9-beat and the 5-beat
+       schedule at every beat rate. The lookup ages stay at 15 and 33 beats.
+     - ``test-eq`` ``track``, ``dd_hold`` and ``tap_window`` send the pulses
+       up to 4 beats early. A top-level check that ``dd_active`` rises after
+       ``SUP_FRAME`` is not written.
+   * - E4
+     - A load requested in the cycle of a flush had no stated outcome.
+     - noted
+     - The load is ignored, stated in the chapter and in
+       ``doc/interface.rst``.
+     - ``test-eq`` ``tap_window`` requests a load in a flush cycle.

@@ -44,14 +44,12 @@ Features not built
 
    * - Item
      - Reason
-   * - Decision-directed LMS, SNR-scaled step and tap read and load in
-       ``nsy_eq``
-     - The structure leaves room for them and the ``nsy_eq`` chapter states
-       them as later additions. CMA alone runs after acquisition.
-   * - DP-BPSK separation step
+   * - DP-BPSK separation step and degenerate detection in ``nsy_eq``
      - A unitary polarization state can leave both CMA outputs mixed with
-       constant modulus. The rule is stated in the ``nsy_eq`` chapter and the
-       case is in its test plan, not yet run.
+       constant modulus. The separation rule is stated in the ``nsy_eq``
+       chapter and the mixed-state and degenerate cases are in its test plan,
+       not run. Degenerate convergence is still caught only by ``nsy_fsy`` and
+       the ``ortho`` reload from ``nsy_sup``.
    * - Pilot-aided ambiguity and cycle-slip correction in ``nsy_cpe``
      - The final stage knows pilot positions from ``nsy_fsy`` but corrects
        only from the preamble hand-over.
@@ -101,9 +99,19 @@ Limits and weaknesses
    * - Model comparison at the top takes nsy_sup and nsy_csr outputs from the
        design
      - There is no bit-accurate model of nsy_sup and nsy_csr yet.
-   * - Equalizer tracking uses CMA
-     - Until decision-directed LMS is built, ``dd_en`` runs CMA with its own
-       step and decimation, as the ``nsy_eq`` chapter states.
+   * - Equalizer tracking uses CMA by default
+     - DD-LMS is built and selected by ``EQ.DD_LMS``, which resets to 0 (CMA
+       tracking). In ``test-top-chain`` runs with DD-LMS as the tracking
+       setting it made 5 to 34 decision errors after lock against 1 with CMA
+       tracking, mostly right after the handover, and once drifted in
+       frequency together with ``nsy_cfe`` and lost the frames. Only unit
+       tests (``test-eq``) run DD-LMS.
+   * - DD-LMS phase references are old
+     - The extrapolated ``nsy_cfe`` phase is 15 beats old and the ``nsy_cpe``
+       estimate that starts the residual phase tracker 33 beats, also with the
+       5-beat ``nsy_cfe`` schedule, which would allow 11 and 29. The stability
+       of the tangential mode below a DD step of 3 is a root estimate and is
+       not tested.
    * - A DP stream-map change is not signalled to ``nsy_cpe``
      - Its per-stream quadrant and unwrap state stay with the old stream
        until the next hand-over from ``nsy_fsy``.

@@ -52,11 +52,12 @@ Field                           Width  Meaning
 ``eq_cfg_t.cma_step``           5      acquisition step exponent s, the update is scaled by 2^-s
 ``eq_cfg_t.cma_decim``          4      selected windows have an index that is a multiple of 2^cma_decim
 ``eq_cfg_t.cma_lane``           3      symbol lane (0 to 7) used in a selected window
-``eq_cfg_t.dd_step``            5      base DD step exponent, scaled by the SNR table
-``eq_cfg_t.dd_decim``           4      DD decimation, used as D in the DD setting
+``eq_cfg_t.dd_step``            5      tracking step exponent, scaled by the SNR table in the DD setting
+``eq_cfg_t.dd_decim``           4      tracking decimation, used as D in the tracking setting
+``eq_cfg_t.dd_lms``             1      the tracking setting is DD-LMS (set) or CMA (clear)
 ``eq_ctl_t.flush``              1      clear datapath and loop state while asserted
 ``eq_ctl_t.cma_en``             1      CMA updates enabled
-``eq_ctl_t.dd_en``              1      decision-directed updates enabled while ``cma_en`` is low
+``eq_ctl_t.dd_en``              1      tracking updates enabled while ``cma_en`` is low
 ``eq_ctl_t.freeze``             1      tap updates discarded while asserted
 ``eq_ctl_t.ortho``              1      reload the Y row orthogonal to the X row
 ``eq_sts_t.dispersion``         16     smoothed CMA dispersion, 4096 = 1.0
@@ -159,21 +160,26 @@ for ``MODE_DP_BPSK`` and ``MODE_DP_QPSK``).
 Adaptation settings
 -------------------
 
-The taps adapt in one of two settings. The CMA setting applies while ``cma_en``
-is high, the DD setting while ``dd_en`` is high and ``cma_en`` is low. When both
-are high, ``cma_en`` takes precedence. The step s and the decimation D of
-window j are::
+The taps adapt in one of three settings. The CMA setting applies while
+``cma_en`` is high. While ``dd_en`` is high and ``cma_en`` is low, the tracking
+setting applies, which is the DD setting when ``dd_lms`` is set and the CMA
+tracking setting when it is clear. When both enables are high, ``cma_en`` takes
+precedence. The step s and the decimation D of window j are::
 
-  s = cma_en ? cma_step  : min(dd_step + t(snr), 31)
+  s = cma_en ? cma_step  : (dd_lms ? min(dd_step + t(snr), 31) : dd_step)
   D = cma_en ? cma_decim : dd_decim
 
-where t is the SNR table of `SNR-scaled step`_. Window j is selected when
+where t is the SNR table of `SNR-scaled step`_. The CMA tracking setting is
+the CMA update at the tracking step and decimation. It is the reset choice,
+because the decision-directed update has not yet matched it in the chain test
+(see `Verification`_). Window j is selected when
 ``(j mod 2^cma_decim) = 0`` and selected for update when ``(j mod 2^D) = 0``.
 Selection governs the dispersion sample, selection for update governs the
 update. In a window selected for update one symbol, lane L = ``cma_lane``, is
 used in either setting. Each row gives an error e from its output y (A[L] for
-the X row, B[L] for the Y row), by the CMA rule below in the CMA setting and by
-the decision-directed rule of `Decision-directed error`_ in the DD setting.
+the X row, B[L] for the Y row), by the CMA rule below in the CMA and CMA
+tracking settings and by the decision-directed rule of
+`Decision-directed error`_ in the DD setting.
 
 The gradient, step and accumulation are the same for both errors. For each tap
 i and input stream with sample w_i = (wr, wi) of lane L, the gradient is
@@ -437,7 +443,9 @@ and while frozen, as for CMA.
 Handover from CMA
 -----------------
 
-nsy_sup holds ``cma_en`` high in ``SUP_TIMING``, ``SUP_CMA`` and
+The setting that follows CMA is chosen by ``dd_lms``. With ``dd_lms`` clear
+CMA continues at the tracking step, and with it set the handover below
+applies. nsy_sup holds ``cma_en`` high in ``SUP_TIMING``, ``SUP_CMA`` and
 ``SUP_CARRIER``, and ``dd_en`` high in ``SUP_FRAME``, ``SUP_TRACK`` and
 ``SUP_HOLDOVER`` (where ``freeze`` is also high). It passes from
 ``SUP_CARRIER`` to ``SUP_FRAME`` when the frequency-variance and VV-magnitude
@@ -655,6 +663,7 @@ Input              Takes effect
 ``dd_step``        update of window j, sampled with beat j+1
 ``dd_decim``       selection for update of window j, sampled with beat j+1
 ``dd_en``          update of window j, sampled with beat j+1
+``dd_lms``         update of window j, sampled with beat j+1
 ``freeze``         updates applied with beat n, sampled with beat n
 ``ortho``          Y row reload with beat n, sampled with beat n
 ``flush``          every cycle, level
@@ -792,6 +801,11 @@ track          SP-QPSK and DP-QPSK, 1,600 beats of CMA at s = 5, then 3,000 beat
                every 50 beats for the first 1,500. DD updates must be applied, and
                then 600 beats with both enables high, where the CMA setting must
                apply
+cma_track      SP-QPSK and DP-QPSK, 1,600 beats of CMA at s = 5, then 3,000 beats of
+               the CMA tracking setting (``dd_lms`` clear) with ``cma_step`` = 0 and
+               ``cma_decim`` = 2, ``dd_step``, ``dd_decim`` and ``cma_lane`` changed
+               every 50 beats for the first 1,500. The taps must keep adapting and
+               the dispersion must fall
 dd_converge    SP-BPSK and DP-QPSK through a unitary Jones matrix, RRC pulses, noise,
                a carrier offset of 1/64 cycle per symbol and a phase walk, CMA for
                2,000 beats and DD for 4,000. Over the last 1,000 beats every
@@ -824,6 +838,15 @@ loop_latency   a single CMA update from window 0 on a constant input must first
                change window 9
 sp_gating      SP-BPSK and SP-QPSK with a live Y input, Y output zero
 =============  =====================================================================
+
+The chain test ``test-top-chain`` (SP-BPSK, 2.5 GBaud, Es/N0 12 dB, 2 x 300 kHz)
+runs with ``dd_lms`` at its reset value, the CMA tracking setting. Runs of the
+same test with DD-LMS as the tracking setting gave 5 to 34 decision errors
+after lock over its two acquisitions, against 1 with CMA tracking, most of
+them in the first frames after the handover. With the gear-shifted carrier
+loop gains the DD setting also drifted in frequency together with nsy_cfe in
+one acquisition and lost the frames. DD-LMS is therefore not the reset choice
+until it is shown in the chain.
 
 Every case also checks the cfe and cpe pulse histories: pulses are sent at
 random points inside the window that the chain allows, so an off-by-one in the
