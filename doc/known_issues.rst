@@ -103,9 +103,9 @@ Limits and weaknesses
      - DD-LMS is built and selected by ``EQ.DD_LMS``, which resets to 0 (CMA
        tracking). In ``test-top-chain`` runs with DD-LMS as the tracking
        setting it made 5 to 34 decision errors after lock against 1 with CMA
-       tracking, mostly right after the handover, and once drifted in
-       frequency together with ``nsy_cfe`` and lost the frames. Only unit
-       tests (``test-eq``) run DD-LMS.
+       tracking, mostly right after the handover, and with the gear-shifted
+       carrier gains it once drifted in frequency together with ``nsy_cfe``
+       (9,600 errors against 0). Only unit tests (``test-eq``) run DD-LMS.
    * - DD-LMS phase references are old
      - The extrapolated ``nsy_cfe`` phase is 15 beats old and the ``nsy_cpe``
        estimate that starts the residual phase tracker 33 beats, also with the

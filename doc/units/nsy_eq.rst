@@ -840,13 +840,15 @@ sp_gating      SP-BPSK and SP-QPSK with a live Y input, Y output zero
 =============  =====================================================================
 
 The chain test ``test-top-chain`` (SP-BPSK, 2.5 GBaud, Es/N0 12 dB, 2 x 300 kHz)
-runs with ``dd_lms`` at its reset value, the CMA tracking setting. Runs of the
-same test with DD-LMS as the tracking setting gave 5 to 34 decision errors
-after lock over its two acquisitions, against 1 with CMA tracking, most of
-them in the first frames after the handover. With the gear-shifted carrier
-loop gains the DD setting also drifted in frequency together with nsy_cfe in
-one acquisition and lost the frames. DD-LMS is therefore not the reset choice
-until it is shown in the chain.
+runs with ``dd_lms`` at its reset value, the CMA tracking setting, and then
+gives the same result as the unit without DD-LMS. Runs of the same test with
+DD-LMS as the tracking setting gave, before the gear-shifted carrier loop
+gains, 5 to 34 decision errors after lock over its two acquisitions against 1
+with CMA tracking, most of them in the first frames after the handover. With
+the gear-shifted gains the DD run made 29 errors after lock in the first
+acquisition (CMA tracking 28,083, from an inverted stream) but drifted in
+frequency together with nsy_cfe in the second and made 9,600 (CMA tracking 0).
+DD-LMS is therefore not the reset choice until it is shown in the chain.
 
 Every case also checks the cfe and cpe pulse histories: pulses are sent at
 random points inside the window that the chain allows, so an off-by-one in the
