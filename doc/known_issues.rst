@@ -144,14 +144,12 @@ Features not built
 
    * - Item
      - Reason
-   * - Decision-directed LMS, SNR-scaled step and tap read and load in
-       ``nsy_eq``
-     - The structure leaves room for them and the ``nsy_eq`` chapter states
-       them as later additions. CMA alone runs after acquisition.
-   * - DP-BPSK separation step
+   * - DP-BPSK separation step and degenerate detection in ``nsy_eq``
      - A unitary polarization state can leave both CMA outputs mixed with
-       constant modulus. The rule is stated in the ``nsy_eq`` chapter and the
-       case is in its test plan, not yet run.
+       constant modulus. The separation rule is stated in the ``nsy_eq``
+       chapter and the mixed-state and degenerate cases are in its test plan,
+       not run. Degenerate convergence is still caught only by ``nsy_fsy`` and
+       the ``ortho`` reload from ``nsy_sup``.
    * - Equalizer tap window in ``nsy_csr``
      - Its address range is reserved and returns ``pslverr``.
    * - Capture taps in the symbol domain
@@ -199,9 +197,6 @@ Limits and weaknesses
    * - Model comparison at the top takes nsy_sup and nsy_csr outputs from the
        design
      - There is no bit-accurate model of nsy_sup and nsy_csr yet.
-   * - Equalizer tracking uses CMA
-     - Until decision-directed LMS is built, ``dd_en`` runs CMA with its own
-       step and decimation, as the ``nsy_eq`` chapter states.
    * - Carrier loop gains are not gear-shifted
      - ``nsy_sup`` holds ``cfe.track`` low. In ``test-top-chain`` a switch to
        the tracking gains at carrier lock (entry to ``SUP_FRAME``) misaligned
@@ -271,6 +266,19 @@ Limits and weaknesses
    * - Timing of the ``nsy_cpe`` pilot decision
      - The sector decision, the quadrant update and the output rotation sit
        in one cycle of the final stage. They have not been synthesized.
+   * - Equalizer tracking uses CMA by default
+     - DD-LMS is built and selected by ``EQ.DD_LMS``, which resets to 0 (CMA
+       tracking). In ``test-top-chain`` runs with DD-LMS as the tracking
+       setting it made 5 to 34 decision errors after lock against 1 with CMA
+       tracking, mostly right after the handover, and with the gear-shifted
+       carrier gains it once drifted in frequency together with ``nsy_cfe``
+       (9,600 errors against 0). Only unit tests (``test-eq``) run DD-LMS.
+   * - DD-LMS phase references are old
+     - The extrapolated ``nsy_cfe`` phase is 15 beats old and the ``nsy_cpe``
+       estimate that starts the residual phase tracker 33 beats, also with the
+       5-beat ``nsy_cfe`` schedule, which would allow 11 and 29. The stability
+       of the tangential mode below a DD step of 3 is a root estimate and is
+       not tested.
    * - Tunables applied at a frame start are tested only at ``nsy_csr``
      - Whether the units take a change of estimator windows, gains and
        thresholds cleanly under frame lock has not been run at the top.
