@@ -24,5 +24,9 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# constant tables of 257 entries are inferred as 512-row read-only memories and
+# map to logic; every RAM over 4,096 bits is a macro behind the nsy_ram wrappers
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
