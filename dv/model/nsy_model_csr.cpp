@@ -1,0 +1,315 @@
+#include "nsy_model_csr.h"
+
+#include <algorithm>
+#include <cstring>
+
+namespace nsy_model {
+
+namespace {
+
+using regs::Access;
+using regs::Class;
+
+uint64_t width_mask(unsigned width) { return width >= 64 ? ~uint64_t{0} : (uint64_t{1} << width) - 1; }
+
+uint32_t byte_mask(unsigned strb) {
+  uint32_t mask = 0;
+  for (unsigned byte = 0; byte < 4; ++byte) {
+    if (strb >> byte & 1) mask |= uint32_t{0xFF} << (8 * byte);
+  }
+  return mask;
+}
+
+int register_named(const char* name) {
+  for (unsigned index = 0; index < regs::REGISTER_COUNT; ++index) {
+    if (std::strcmp(regs::registers[index].name, name) == 0) return static_cast<int>(index);
+  }
+  return -1;
+}
+
+int source_named(const std::string& name) {
+  for (unsigned index = 0; index < regs::SOURCE_COUNT; ++index) {
+    if (name == regs::sources[index]) return static_cast<int>(index);
+  }
+  return -1;
+}
+
+int target_named(const std::string& name) {
+  for (unsigned index = 0; index < regs::TARGET_COUNT; ++index) {
+    if (name == regs::targets[index]) return static_cast<int>(index);
+  }
+  return -1;
+}
+
+// registers with behaviour beyond their access type
+const int irq_status_index = register_named("IRQ_STATUS");
+const int irq_enable_index = register_named("IRQ_ENABLE");
+const int stamp_low_index = register_named("STAMP_TIME_LO");
+const int stamp_high_index = register_named("STAMP_TIME_HI");
+const int retune_target = target_named("retune");
+
+}  // namespace
+
+int Csr::decode(uint32_t addr) {
+  const uint32_t offset = addr & 0xFFFCu;
+  for (unsigned index = 0; index < regs::REGISTER_COUNT; ++index) {
+    if (regs::registers[index].offset == offset) return static_cast<int>(index);
+  }
+  return -1;
+}
+
+void Csr::reset() {
+  words_.assign(regs::REGISTER_COUNT, 0);
+  for (unsigned index = 0; index < regs::REGISTER_COUNT; ++index) words_[index] = regs::registers[index].reset;
+  active_ = words_;
+  pulses_written_.assign(regs::REGISTER_COUNT, 0);
+  sources_.resize(regs::SOURCE_COUNT, 0);
+  pulses_.assign(regs::SOURCE_COUNT, 0);
+  previous_.assign(regs::SOURCE_COUNT, 0);
+  previous_valid_ = false;
+
+  pready_ = false;
+  error_ = false;
+  write_index_ = -1;
+  read_data_ = 0;
+  stamp_hold_ = 0;
+  irq_ = false;
+  copy_ = false;
+}
+
+uint32_t Csr::field_bits(const regs::Field& field, uint32_t word) const {
+  return static_cast<uint32_t>((word >> field.lsb) & width_mask(field.width));
+}
+
+uint32_t Csr::read_value(int index) const {
+  const regs::Register& reg = regs::registers[index];
+  if (reg.access != Access::ro) return words_[index] & reg.mask;
+  if (index == stamp_high_index) return stamp_hold_;
+
+  uint32_t value = 0;
+  for (unsigned n = 0; n < reg.field_count; ++n) {
+    const regs::Field& field = regs::fields[reg.first_field + n];
+    uint64_t bits = field.reset;
+    if (field.source_count > 0) {
+      bits = 0;
+      for (unsigned s = 0; s < field.source_count; ++s) bits |= source_now(field.sources[s].index) >> field.sources[s].low;
+    }
+    value |= static_cast<uint32_t>(bits & width_mask(field.width)) << field.lsb;
+  }
+  return value;
+}
+
+// interrupt causes of this clock at their IRQ_STATUS bit positions
+uint32_t Csr::causes() const {
+  if (irq_status_index < 0) return 0;
+  const regs::Register& reg = regs::registers[irq_status_index];
+  uint32_t value = 0;
+  for (unsigned n = 0; n < reg.field_count; ++n) {
+    const regs::Field& field = regs::fields[reg.first_field + n];
+    bool cause = false;
+    for (unsigned s = 0; s < field.source_count; ++s) {
+      const unsigned index = field.sources[s].index;
+
+      // a counter raises its cause when it moves, never in the first clock after reset
+      if (regs::source_wide[index]) {
+        cause |= previous_valid_ && source_now(index) != previous_[index];
+      } else {
+        cause |= (source_now(index) >> field.sources[s].low & 1) != 0;
+      }
+    }
+    if (cause) value |= static_cast<uint32_t>(width_mask(field.width)) << field.lsb;
+  }
+  return value & reg.mask;
+}
+
+ApbOut Csr::outputs(const ApbIn& in) const {
+  ApbOut out;
+  out.pready = pready_;
+  const bool complete = in.psel && in.penable && pready_;
+  out.pslverr = complete && error_;
+  out.prdata = complete && !in.pwrite ? read_data_ : 0;
+  return out;
+}
+
+bool Csr::retune() const { return retune_target >= 0 && cfg(static_cast<unsigned>(retune_target)) != 0; }
+
+void Csr::clock(const ApbIn& in) {
+  const bool complete = in.psel && in.penable && pready_;
+  const bool setup = in.psel && !pready_;
+  const std::vector<uint32_t> old_words = words_;
+  const bool retune_now = retune();
+
+  // setup clock, or the wait state after a reset: decode and sample
+  bool next_error = error_;
+  uint32_t next_data = read_data_;
+  int next_index = write_index_;
+  uint32_t next_hold = stamp_hold_;
+  if (setup) {
+    const int index = decode(in.paddr);
+    const Access access = index < 0 ? Access::ro : regs::registers[index].access;
+    next_error = index < 0 || (in.pwrite && access == Access::ro) || (!in.pwrite && access == Access::wo);
+    next_data = !in.pwrite && !next_error ? read_value(index) : 0;
+    next_index = next_error ? -1 : index;
+    if (!in.pwrite && !next_error && index == stamp_low_index && stamp_high_index >= 0) {
+      next_hold = static_cast<uint32_t>(
+          (source_now(regs::fields[regs::registers[stamp_high_index].first_field].sources[0].index) >>
+           regs::fields[regs::registers[stamp_high_index].first_field].sources[0].low) &
+          0xFFFFFFFFu);
+    }
+  }
+
+  // completing write
+  std::fill(pulses_written_.begin(), pulses_written_.end(), 0);
+  uint32_t cleared = 0;
+  if (complete && in.pwrite && !error_ && write_index_ >= 0) {
+    const regs::Register& reg = regs::registers[write_index_];
+    const uint32_t strobed = in.pwdata & byte_mask(in.pstrb) & reg.mask;
+    switch (reg.access) {
+      case Access::rw:
+        words_[write_index_] = ((old_words[write_index_] & ~byte_mask(in.pstrb)) | strobed) & reg.mask;
+        break;
+      case Access::w1c:
+        if (write_index_ == irq_status_index) cleared = strobed;
+        else words_[write_index_] = old_words[write_index_] & ~strobed;
+        break;
+      case Access::wo:
+        pulses_written_[write_index_] = strobed;
+        break;
+      case Access::ro:
+        break;
+    }
+  }
+
+  // interrupt causes win over a clearing write in the same clock
+  if (irq_status_index >= 0) {
+    words_[irq_status_index] = (old_words[irq_status_index] & ~cleared) | causes();
+    irq_ = irq_enable_index >= 0 && (old_words[irq_status_index] & old_words[irq_enable_index]) != 0;
+  }
+
+  // the pending mode words are copied at the end of the clock after the retune pulse
+  if (copy_) {
+    for (unsigned index = 0; index < regs::REGISTER_COUNT; ++index) {
+      if (regs::registers[index].reg_class == Class::mode) active_[index] = old_words[index];
+    }
+  }
+  copy_ = retune_now;
+
+  for (unsigned index = 0; index < regs::SOURCE_COUNT; ++index) previous_[index] = source_now(index);
+  previous_valid_ = true;
+  std::fill(pulses_.begin(), pulses_.end(), 0);
+
+  pready_ = setup;
+  error_ = next_error;
+  read_data_ = next_data;
+  write_index_ = next_index;
+  stamp_hold_ = next_hold;
+}
+
+bool Csr::write(uint32_t addr, uint32_t data, unsigned strb, unsigned prot) {
+  ApbIn in;
+  in.psel = true;
+  in.pwrite = true;
+  in.paddr = addr;
+  in.pwdata = data;
+  in.pstrb = strb;
+  in.pprot = prot;
+  clock(in);
+  in.penable = true;
+  const ApbOut out = outputs(in);
+  clock(in);
+  return out.pslverr;
+}
+
+ApbResult Csr::read(uint32_t addr, unsigned prot) {
+  ApbIn in;
+  in.psel = true;
+  in.paddr = addr;
+  in.pprot = prot;
+  clock(in);
+  in.penable = true;
+  const ApbOut out = outputs(in);
+  clock(in);
+  return ApbResult{out.prdata, out.pslverr};
+}
+
+void Csr::idle(unsigned clocks) {
+  for (unsigned n = 0; n < clocks; ++n) clock(ApbIn{});
+}
+
+bool Csr::set_source(const std::string& name, uint64_t value) {
+  const int index = source_named(name);
+  if (index < 0) return false;
+  sources_[index] = value;
+  return true;
+}
+
+bool Csr::pulse(const std::string& name, uint64_t value) {
+  const int index = source_named(name);
+  if (index < 0) return false;
+  pulses_[index] = value;
+  return true;
+}
+
+bool Csr::set_status(uint32_t offset, uint32_t value) {
+  const int index = decode(offset);
+  if (index < 0 || regs::registers[index].access != Access::ro) return false;
+  const regs::Register& reg = regs::registers[index];
+  bool any = false;
+  for (unsigned n = 0; n < reg.field_count; ++n) {
+    const regs::Field& field = regs::fields[reg.first_field + n];
+    for (unsigned s = 0; s < field.source_count; ++s) {
+      const uint64_t mask = width_mask(field.width) << field.sources[s].low;
+      const uint64_t bits = static_cast<uint64_t>(field_bits(field, value)) << field.sources[s].low;
+      sources_[field.sources[s].index] = (sources_[field.sources[s].index] & ~mask) | bits;
+      any = true;
+    }
+  }
+  return any;
+}
+
+uint64_t Csr::cfg(unsigned target_index) const {
+  for (unsigned index = 0; index < regs::REGISTER_COUNT; ++index) {
+    const regs::Register& reg = regs::registers[index];
+    for (unsigned n = 0; n < reg.field_count; ++n) {
+      const regs::Field& field = regs::fields[reg.first_field + n];
+      for (unsigned t = 0; t < field.target_count; ++t) {
+        if (field.targets[t] != target_index) continue;
+        uint32_t word = words_[index];
+        if (reg.reg_class == Class::mode) word = active_[index];
+        if (reg.access == Access::wo) word = pulses_written_[index];
+        return field_bits(field, word);
+      }
+    }
+  }
+  return 0;
+}
+
+uint64_t Csr::cfg(const std::string& target) const {
+  const int exact = target_named(target);
+  if (exact >= 0) return cfg(static_cast<unsigned>(exact));
+
+  // a field split over several words, as name[msb:lsb] parts
+  uint64_t value = 0;
+  const std::string prefix = target + "[";
+  for (unsigned index = 0; index < regs::TARGET_COUNT; ++index) {
+    const std::string name = regs::targets[index];
+    if (name.compare(0, prefix.size(), prefix) != 0) continue;
+    const size_t colon = name.find(':', prefix.size());
+    if (colon == std::string::npos) continue;
+    const unsigned low = static_cast<unsigned>(std::stoul(name.substr(colon + 1)));
+    if (low < 64) value |= cfg(index) << low;
+  }
+  return value;
+}
+
+uint32_t Csr::stored(uint32_t offset) const {
+  const int index = decode(offset);
+  return index < 0 ? 0 : words_[index];
+}
+
+uint32_t Csr::active(uint32_t offset) const {
+  const int index = decode(offset);
+  return index < 0 ? 0 : active_[index];
+}
+
+}  // namespace nsy_model

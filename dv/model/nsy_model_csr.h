@@ -1,0 +1,101 @@
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "nsy_model_regs.h"
+
+namespace nsy_model {
+
+// APB slave inputs in one clock
+struct ApbIn {
+  bool psel = false;
+  bool penable = false;
+  bool pwrite = false;
+  uint32_t paddr = 0;
+  uint32_t pwdata = 0;
+  unsigned pstrb = 0;
+  unsigned pprot = 0;
+};
+
+// registered outputs; prdata and pslverr as seen in a completing clock
+struct ApbOut {
+  bool pready = false;
+  bool pslverr = false;
+  uint32_t prdata = 0;
+};
+
+struct ApbResult {
+  uint32_t data = 0;
+  bool pslverr = false;
+};
+
+// Register model of nsy_csr, driven by the tables generated from sw/nsy_regs.yaml.
+// clock() is one clock edge with the APB inputs and the status sources of that
+// clock; write() and read() run a whole transfer (setup and access clock).
+class Csr {
+ public:
+  Csr() { reset(); }
+
+  void reset();
+
+  // outputs in the current clock for the given APB inputs
+  ApbOut outputs(const ApbIn& in) const;
+  bool irq() const { return irq_; }
+  bool retune() const;
+
+  // end of the current clock
+  void clock(const ApbIn& in);
+
+  // transfers with the sources held as set; prot is ignored like pprot
+  bool write(uint32_t addr, uint32_t data, unsigned strb = 0xF, unsigned prot = 0);
+  ApbResult read(uint32_t addr, unsigned prot = 0);
+  void idle(unsigned clocks = 1);
+
+  // status sources by struct field name ("sup_csr_sts.state", "llr_sup_sts.drop_count"),
+  // held until changed; pulse() sets a source for the next clock only
+  bool set_source(const std::string& name, uint64_t value);
+  bool pulse(const std::string& name, uint64_t value = 1);
+  void set_source(unsigned index, uint64_t value) { sources_[index] = value; }
+  uint64_t source(unsigned index) const { return sources_[index]; }
+
+  // writes a status register's fields into their sources, false for a non-status offset
+  bool set_status(uint32_t offset, uint32_t value);
+
+  // csr_all_cfg field by the target name of the table ("sup.acq_en", "ain.deskew[2]",
+  // "fsy.pattern_a[63:32]"), or a whole multi-word field ("fsy.pattern_a")
+  uint64_t cfg(const std::string& target) const;
+  uint64_t cfg(unsigned target_index) const;
+
+  // register contents: the stored word (pending copy of a mode register) and the active copy
+  uint32_t stored(uint32_t offset) const;
+  uint32_t active(uint32_t offset) const;
+
+  // register index of a byte address, or -1 when unmapped
+  static int decode(uint32_t addr);
+
+ private:
+  uint32_t read_value(int index) const;
+  uint32_t field_bits(const regs::Field& field, uint32_t word) const;
+  uint64_t source_now(unsigned index) const { return sources_[index] | pulses_[index]; }
+  uint32_t causes() const;
+
+  std::vector<uint32_t> words_;
+  std::vector<uint32_t> active_;
+  std::vector<uint64_t> sources_;
+  std::vector<uint64_t> pulses_;
+  std::vector<uint64_t> previous_;
+  bool previous_valid_ = false;
+
+  bool pready_ = false;
+  bool error_ = false;
+  int write_index_ = -1;
+  uint32_t read_data_ = 0;
+  uint32_t stamp_hold_ = 0;
+  bool irq_ = false;
+  bool copy_ = false;
+  std::vector<uint32_t> pulses_written_;
+};
+
+}  // namespace nsy_model

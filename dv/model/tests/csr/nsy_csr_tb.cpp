@@ -1,0 +1,451 @@
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vnsy_csr_cmp_wrap.h"
+#include "nsy_cmp_util.h"
+#include "nsy_model_csr.h"
+#include "verilated.h"
+
+using namespace nsy_model;
+
+namespace {
+
+constexpr unsigned NOISE_WORDS = 2048 / 32;
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+struct Transfer {
+  bool write = false;
+  uint32_t addr = 0;
+  uint32_t data = 0;
+  unsigned strb = 0xF;
+  unsigned prot = 0;
+  unsigned gap = 0;
+  bool back_to_back = false;
+};
+
+std::string transfer_text(const Transfer& transfer) {
+  const int index = Csr::decode(transfer.addr);
+  const std::string name = index < 0 ? "unmapped" : regs::registers[index].name;
+  if (!transfer.write) return "read " + hex(transfer.addr) + " (" + name + ")";
+  return "write " + hex(transfer.addr) + " (" + name + ") data " + hex(transfer.data) + " strb " +
+         hex(transfer.strb);
+}
+
+// status and event stimulus of one clock
+struct Sources {
+  bool renew = false;
+  std::vector<bool> flags;
+};
+
+struct Case {
+  std::string name;
+  uint64_t seed;
+  unsigned transfers;
+  std::function<Transfer(nsy_cmp::Random&, unsigned)> next_transfer;
+  std::function<void(nsy_cmp::Random&, uint64_t, Sources&)> next_sources;
+  double reset_chance = 0.0;
+};
+
+class Bench {
+ public:
+  std::string run(const Case& test) {
+    dut_.reset();
+    context_ = std::make_unique<VerilatedContext>();
+    context_->fatalOnError(false);
+    dut_ = std::make_unique<Vnsy_csr_cmp_wrap>(context_.get());
+    nsy_cmp::Random random(test.seed);
+    Csr model;
+    error_.clear();
+
+    noise_.assign(NOISE_WORDS, 0);
+    flags_.assign(regs::SOURCE_COUNT, false);
+    idle_inputs();
+    dut_->rst_n = 0;
+    for (int n = 0; n < 3; ++n) edge();
+    dut_->rst_n = 1;
+    model.reset();
+
+    unsigned issued = 0;
+    uint64_t clock = 0;
+    Transfer transfer;
+    enum class Phase { idle, setup, access } phase = Phase::idle;
+    unsigned gap = 0;
+    unsigned reset_clocks = 0;
+
+    while (error_.empty() && (issued < test.transfers || phase != Phase::idle)) {
+      // master
+      if (phase == Phase::idle && gap == 0 && issued < test.transfers) {
+        transfer = test.next_transfer(random, issued);
+        ++issued;
+        phase = Phase::setup;
+      }
+      ApbIn in;
+      if (phase == Phase::idle) {
+        // outside a transfer the bus carries junk
+        in.paddr = static_cast<uint32_t>(random.bits(16));
+        in.pwrite = random.bits(1);
+        in.pwdata = static_cast<uint32_t>(random.bits(32));
+        in.pstrb = static_cast<unsigned>(random.bits(4));
+        if (gap > 0) --gap;
+      } else {
+        in.psel = true;
+        in.penable = phase == Phase::access;
+        in.pwrite = transfer.write;
+        in.paddr = transfer.addr;
+        in.pwdata = transfer.data;
+        in.pstrb = transfer.strb;
+        in.pprot = transfer.prot;
+      }
+
+      // reset, possibly in the middle of a transfer
+      if (reset_clocks == 0 && test.reset_chance > 0.0 && random.uniform() < test.reset_chance)
+        reset_clocks = static_cast<unsigned>(random.range(1, 3));
+      dut_->rst_n = reset_clocks == 0;
+      if (reset_clocks > 0) model.reset();
+
+      Sources sources;
+      sources.flags.assign(regs::SOURCE_COUNT, false);
+      test.next_sources(random, clock, sources);
+      if (sources.renew) {
+        for (auto& word : noise_) word = static_cast<uint32_t>(random.bits(32));
+      }
+      flags_ = sources.flags;
+
+      drive(in);
+      dut_->clk = 0;
+      dut_->eval();
+      for (unsigned index = 0; index < regs::SOURCE_COUNT; ++index) model.set_source(index, rtl_source(index));
+
+      const std::string where = "clock " + std::to_string(clock) + " (" + transfer_text(transfer) + ")";
+      compare(model, in, where);
+
+      const bool complete = in.psel && in.penable && dut_->pready;
+      if (reset_clocks == 0) model.clock(in);
+      edge_high();
+      if (context_->gotError()) {
+        error_ = where + ": bound checker assertion failed";
+        context_->gotError(false);
+      }
+      if (reset_clocks > 0) {
+        --reset_clocks;
+      } else if (phase == Phase::setup) {
+        phase = Phase::access;
+      } else if (complete) {
+        phase = Phase::idle;
+        gap = transfer.back_to_back ? 0 : transfer.gap;
+      }
+      ++clock;
+    }
+    dut_->final();
+    return error_;
+  }
+
+ private:
+  void idle_inputs() {
+    dut_->psel = 0;
+    dut_->penable = 0;
+    dut_->pwrite = 0;
+    dut_->paddr = 0;
+    dut_->pwdata = 0;
+    dut_->pstrb = 0;
+    dut_->pprot = 0;
+    drive_sources();
+  }
+
+  void drive(const ApbIn& in) {
+    dut_->psel = in.psel;
+    dut_->penable = in.penable;
+    dut_->pwrite = in.pwrite;
+    dut_->paddr = in.paddr & 0xFFFF;
+    dut_->pwdata = in.pwdata;
+    dut_->pstrb = in.pstrb;
+    dut_->pprot = in.pprot;
+    drive_sources();
+  }
+
+  void drive_sources() {
+    for (unsigned word = 0; word < NOISE_WORDS; ++word) dut_->sts_noise[word] = noise_[word];
+    for (unsigned index = 0; index < regs::SOURCE_COUNT; ++index) set_bit(dut_->cmp_flags, index, flags_[index]);
+  }
+
+  template <class Port>
+  static void set_bit(Port& port, unsigned index, bool value) {
+    if constexpr (std::is_integral_v<Port>) {
+      if (value) port |= Port{1} << index;
+      else port &= ~(Port{1} << index);
+    } else {
+      if (value) port[index / 32] |= 1u << (index % 32);
+      else port[index / 32] &= ~(1u << (index % 32));
+    }
+  }
+
+  uint64_t rtl_source(unsigned index) const {
+    return uint64_t{dut_->cmp_sources[2 * index]} | uint64_t{dut_->cmp_sources[2 * index + 1]} << 32;
+  }
+
+  uint64_t rtl_target(unsigned index) const {
+    return uint64_t{dut_->cmp_targets[2 * index]} | uint64_t{dut_->cmp_targets[2 * index + 1]} << 32;
+  }
+
+  void edge() {
+    dut_->clk = 0;
+    dut_->eval();
+    edge_high();
+  }
+
+  void edge_high() {
+    dut_->clk = 1;
+    dut_->eval();
+    context_->timeInc(1);
+  }
+
+  void compare(const Csr& model, const ApbIn& in, const std::string& where) {
+    if (!error_.empty()) return;
+    const ApbOut out = model.outputs(in);
+    auto check = [&](const std::string& name, uint64_t expected, uint64_t seen) {
+      if (error_.empty() && expected != seen)
+        error_ = where + ": " + name + " expected " + hex(expected) + " seen " + hex(seen);
+    };
+    check("pready", out.pready, dut_->pready);
+    check("pslverr", out.pslverr, dut_->pslverr);
+    check("prdata", out.prdata, dut_->prdata);
+    check("irq", model.irq(), dut_->irq);
+    for (unsigned index = 0; index < regs::TARGET_COUNT; ++index)
+      check(std::string("csr_all_cfg.") + regs::targets[index], model.cfg(index), rtl_target(index));
+  }
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vnsy_csr_cmp_wrap> dut_;
+  std::vector<uint32_t> noise_;
+  std::vector<bool> flags_;
+  std::string error_;
+};
+
+int register_named(const char* name) {
+  for (unsigned index = 0; index < regs::REGISTER_COUNT; ++index) {
+    if (std::string(name) == regs::registers[index].name) return static_cast<int>(index);
+  }
+  return -1;
+}
+
+uint32_t offset_of(const char* name) {
+  const int index = register_named(name);
+  if (index < 0) {
+    std::printf("FAIL register %s is not in the table\n", name);
+    std::exit(1);
+  }
+  return regs::registers[index].offset;
+}
+
+// address mix: registers of the table, a few favoured ones, reserved areas and anything
+uint32_t random_address(nsy_cmp::Random& random, const std::vector<uint32_t>& favoured, double favoured_share) {
+  const double pick = random.uniform();
+  uint32_t addr;
+  if (pick < favoured_share && !favoured.empty()) {
+    addr = favoured[random.range(0, static_cast<int64_t>(favoured.size()) - 1)];
+  } else if (pick < 0.8) {
+    addr = regs::registers[random.range(0, regs::REGISTER_COUNT - 1)].offset;
+  } else if (pick < 0.9) {
+    const regs::Reserved& area = regs::reserved[random.range(0, regs::RESERVED_COUNT - 1)];
+    addr = area.base + static_cast<uint32_t>(random.range(0, area.size - 1));
+  } else {
+    addr = static_cast<uint32_t>(random.bits(16));
+  }
+  return (addr & ~3u) | static_cast<uint32_t>(random.bits(2));
+}
+
+uint32_t random_data(nsy_cmp::Random& random) {
+  switch (random.range(0, 5)) {
+    case 0:
+      return 0;
+    case 1:
+      return 0xFFFFFFFFu;
+    default:
+      return static_cast<uint32_t>(random.bits(32));
+  }
+}
+
+unsigned random_strobe(nsy_cmp::Random& random) {
+  switch (random.range(0, 3)) {
+    case 0:
+      return static_cast<unsigned>(random.bits(4));
+    case 1:
+      return 1u << random.range(0, 3);
+    default:
+      return 0xF;
+  }
+}
+
+Transfer random_transfer(nsy_cmp::Random& random, const std::vector<uint32_t>& favoured, double favoured_share,
+                         double back_to_back) {
+  Transfer transfer;
+  transfer.addr = random_address(random, favoured, favoured_share);
+  transfer.write = random.bits(1);
+  transfer.data = random_data(random);
+  transfer.strb = random_strobe(random);
+  transfer.prot = static_cast<unsigned>(random.bits(3));
+  transfer.back_to_back = random.uniform() < back_to_back;
+  transfer.gap = static_cast<unsigned>(random.range(0, 3));
+  return transfer;
+}
+
+// wide status renewed now and then, events rare, level flags random
+std::function<void(nsy_cmp::Random&, uint64_t, Sources&)> status_drive(double renew, double event) {
+  return [renew, event](nsy_cmp::Random& random, uint64_t, Sources& sources) {
+    sources.renew = random.uniform() < renew;
+    for (unsigned index = 0; index < regs::SOURCE_COUNT; ++index) {
+      if (regs::source_wide[index]) continue;
+      const std::string name = regs::sources[index];
+      const bool is_event = name.find(".ev_") != std::string::npos || name.find(".slip") != std::string::npos;
+      sources.flags[index] = random.uniform() < (is_event ? event : 0.5);
+    }
+  };
+}
+
+std::vector<uint32_t> offsets(std::initializer_list<const char*> names) {
+  std::vector<uint32_t> list;
+  for (const char* name : names) list.push_back(offset_of(name));
+  return list;
+}
+
+std::vector<uint32_t> mode_offsets() {
+  std::vector<uint32_t> list;
+  for (unsigned index = 0; index < regs::REGISTER_COUNT; ++index) {
+    if (regs::registers[index].reg_class == regs::Class::mode) list.push_back(regs::registers[index].offset);
+  }
+  return list;
+}
+
+// model alone against the timing sentences of the nsy_csr chapter
+void chapter_timing(nsy_cmp::Tally& tally) {
+  Csr model;
+  const uint32_t irq_status = offset_of("IRQ_STATUS");
+  const uint32_t irq_enable = offset_of("IRQ_ENABLE");
+
+  // cause to irq in two clocks, the enabling write to irq in two clocks
+  model.write(irq_enable, regs::registers[register_named("IRQ_ENABLE")].mask);
+  model.pulse("sup_csr_sts.ev_lock");
+  model.idle();
+  bool timing = !model.irq();
+  model.idle();
+  timing = timing && model.irq();
+  tally.check(timing, "chapter_timing: irq not two clocks after the cause");
+
+  ApbResult status = model.read(irq_status);
+  tally.check(status.data == 1 && !status.pslverr, "chapter_timing: IRQ_STATUS after ev_lock reads " + hex(status.data));
+
+  // write one to clear, a cause in the clearing clock wins
+  ApbIn in;
+  in.psel = true;
+  in.pwrite = true;
+  in.paddr = irq_status;
+  in.pwdata = 1;
+  in.pstrb = 0xF;
+  model.clock(in);
+  in.penable = true;
+  model.pulse("sup_csr_sts.ev_lock");
+  model.clock(in);
+  tally.check(model.stored(irq_status) == 1, "chapter_timing: a cause in the clearing clock lost");
+  model.write(irq_status, 1);
+  tally.check(model.stored(irq_status) == 0, "chapter_timing: write one did not clear");
+
+  // mode fields three clocks after the RETUNE write, a write in the copy clock stays pending
+  const uint32_t mode = offset_of("MODE");
+  model.write(mode, 3);
+  tally.check(model.cfg("mode") == 0 && model.read(mode).data == 3, "chapter_timing: a mode write reached csr_all_cfg");
+  model.write(offset_of("COMMAND"), 1);
+  bool pulse = model.retune();
+  model.idle();
+  pulse = pulse && !model.retune() && model.cfg("mode") == 0;
+  model.write(mode, 1);
+  tally.check(pulse && model.cfg("mode") == 3, "chapter_timing: retune pulse or mode copy out of place");
+  tally.check(model.read(mode).data == 1 && model.cfg("mode") == 3,
+              "chapter_timing: a mode write in the copy clock was not left pending");
+
+  // errors
+  tally.check(model.read(offset_of("COMMAND")).pslverr, "chapter_timing: COMMAND read did not fail");
+  tally.check(model.write(offset_of("ID"), 0), "chapter_timing: ID write did not fail");
+  tally.check(model.read(regs::reserved[0].base).pslverr, "chapter_timing: reserved read did not fail");
+
+  // STAMP_TIME halves from one stamp
+  model.set_source("sup_csr_sts.stamp_time", 0x1111222233334444ull);
+  const uint32_t low = model.read(offset_of("STAMP_TIME_LO")).data;
+  model.set_source("sup_csr_sts.stamp_time", 0x5555666677778888ull);
+  const uint32_t high = model.read(offset_of("STAMP_TIME_HI")).data;
+  tally.check(low == 0x33334444u && high == 0x11112222u, "chapter_timing: STAMP_TIME halves not held");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  nsy_cmp::Tally tally;
+  const char* only = std::getenv("NSY_CMP_CASE");
+
+  const std::vector<uint32_t> interrupt = offsets({"IRQ_STATUS", "IRQ_ENABLE"});
+  const std::vector<uint32_t> stamp = offsets({"STAMP_TIME_LO", "STAMP_TIME_HI", "STAMP_FRAME"});
+  std::vector<uint32_t> retune = mode_offsets();
+  for (int n = 0; n < 4; ++n) retune.push_back(offset_of("COMMAND"));
+
+  std::vector<Case> cases;
+  cases.push_back({"reset_values", 1, regs::REGISTER_COUNT,
+                   [](nsy_cmp::Random&, unsigned n) {
+                     Transfer transfer;
+                     transfer.addr = regs::registers[n].offset;
+                     return transfer;
+                   },
+                   [](nsy_cmp::Random&, uint64_t, Sources&) {}});
+  for (uint64_t seed : {11, 12, 13}) {
+    cases.push_back({"random_traffic_" + std::to_string(seed), seed, 3000,
+                     [](nsy_cmp::Random& random, unsigned) { return random_transfer(random, {}, 0.0, 0.5); },
+                     status_drive(0.1, 0.01)});
+  }
+  cases.push_back({"interrupts", 21, 3000,
+                   [interrupt](nsy_cmp::Random& random, unsigned) {
+                     Transfer transfer = random_transfer(random, interrupt, 0.7, 0.7);
+                     if (random.bits(1)) transfer.data = static_cast<uint32_t>(random.bits(32)) & 0x1FFu;
+                     return transfer;
+                   },
+                   status_drive(0.2, 0.05)});
+  cases.push_back({"retune", 31, 3000,
+                   [retune](nsy_cmp::Random& random, unsigned) {
+                     Transfer transfer = random_transfer(random, retune, 0.8, 0.8);
+                     if (transfer.write && random.bits(1)) transfer.data |= 1;
+                     return transfer;
+                   },
+                   status_drive(0.05, 0.01)});
+  cases.push_back({"status_every_clock", 41, 2000,
+                   [stamp](nsy_cmp::Random& random, unsigned) {
+                     Transfer transfer = random_transfer(random, stamp, 0.5, 0.9);
+                     transfer.write = random.uniform() < 0.1;
+                     return transfer;
+                   },
+                   status_drive(1.0, 0.02)});
+  cases.push_back({"reset_in_transfer", 51, 3000,
+                   [](nsy_cmp::Random& random, unsigned) { return random_transfer(random, {}, 0.0, 0.6); },
+                   status_drive(0.1, 0.02), 0.01});
+
+  Bench bench;
+  for (const Case& test : cases) {
+    if (only && test.name != only) continue;
+    const std::string error = bench.run(test);
+    if (error.empty()) {
+      std::printf("PASS %s\n", test.name.c_str());
+      tally.pass();
+    } else {
+      tally.fail(test.name + ": " + error);
+    }
+  }
+  if (!only || std::string(only) == "chapter_timing") chapter_timing(tally);
+  return tally.finish();
+}
