@@ -37,6 +37,7 @@ package nsy_pkg;
   localparam int unsigned PILOT_SPACING_MAX = 4096;
   /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned PRBS_W = 15;
+  localparam int unsigned PILOT_W = SYM_W + 1;
   localparam logic [63:0] PATTERN_A_RESET = 64'h9e1a_6a80_fd12_38de;
   localparam logic [63:0] PATTERN_B_RESET = 64'hb245_ce68_5845_4075;
   localparam logic [PRBS_W-1:0] PRBS_SEED_X = 15'h0001;
@@ -292,7 +293,28 @@ package nsy_pkg;
   typedef struct packed {
     logic [15:0] dispersion;
     logic dispersion_valid;
+    logic dd_active;
+    logic [4:0] dd_step;
   } eq_sts_t;
+
+  // equalizer tap window, tap index 7b + i for branch b = xx, xy, yx, yy and tap i
+  localparam int unsigned EQ_TAP_INDEX_W = 5;
+  localparam int unsigned EQ_TAP_W = 24;
+
+  typedef struct packed {
+    logic snap;
+    logic load;
+    logic [1:0] write;
+    logic [EQ_TAP_INDEX_W-1:0] index;
+    logic signed [EQ_TAP_W-1:0] data_im;
+    logic signed [EQ_TAP_W-1:0] data_re;
+  } eq_tap_req_t;
+
+  typedef struct packed {
+    logic load_pending;
+    logic signed [EQ_TAP_W-1:0] data_im;
+    logic signed [EQ_TAP_W-1:0] data_re;
+  } eq_tap_rsp_t;
 
   typedef struct packed {
     logic valid;
@@ -305,14 +327,17 @@ package nsy_pkg;
   typedef struct packed {
     logic [3:0] win_log2;
     logic [3:0] lpf_shift;
-    logic [4:0] kf;
-    logic [4:0] kr;
+    logic [4:0] kf_acq;
+    logic [4:0] kr_acq;
+    logic [4:0] kf_trk;
+    logic [4:0] kr_trk;
     logic [19:0] front_scale;
   } cfe_cfg_t;
 
   typedef struct packed {
     logic flush;
     logic loop_en;
+    logic track;
     logic holdover;
     logic [NCO_W-1:0] front_step;
   } cfe_ctl_t;
@@ -394,6 +419,19 @@ package nsy_pkg;
     logic [POS_W-1:0] pos;
   } fsy_cpe_timing_t;
 
+  // pilot times conjugate reference, one pilot per stream and beat at most
+  typedef struct packed {
+    logic present;
+    logic signed [PILOT_W-1:0] im;
+    logic signed [PILOT_W-1:0] re;
+  } pilot_prod_t;
+
+  typedef struct packed {
+    logic pilot;
+    logic map;
+    pilot_prod_t [STREAMS-1:0] prod;
+  } fsy_cpe_ref_t;
+
   // nsy_llr
   typedef struct packed {
     logic [NCW_W-1:0] n_cw;
@@ -411,6 +449,9 @@ package nsy_pkg;
     logic [31:0] drop_count;
     logic [31:0] discard_count;
     logic [31:0] cw_count;
+    // running counts of frames delivered wholly as erasures and of erased payload symbols
+    logic [31:0] erased_frame_count;
+    logic [31:0] erased_symbol_count;
   } llr_sts_t;
 
   // nsy_sup
@@ -462,12 +503,24 @@ package nsy_pkg;
     logic ev_expire;
     logic ev_timeout;
     logic ev_stamp;
+    logic ev_reacq;
+    // statistics snapshot
+    logic [31:0] stat_frames;
+    logic [31:0] stat_erased_frames;
+    logic [31:0] stat_erased_symbols;
+    logic [31:0] stat_cw_drops;
+    logic [31:0] stat_cycle_slips;
+    logic [31:0] stat_fades;
+    logic [31:0] stat_reacqs;
+    logic [31:0] stat_timeouts;
+    logic [31:0] stat_gate_drops;
   } sup_sts_t;
 
   // register file outputs
   typedef struct packed {
     mode_e mode;
     logic retune;
+    logic stats_snapshot;
     ain_cfg_t ain;
     ddc_cfg_t ddc;
     logic [NCO_W-1:0] nco_freq;
