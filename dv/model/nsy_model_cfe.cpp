@@ -124,8 +124,10 @@ void Cfe::reset() {
   updates_.clear();
 }
 
-void Cfe::run_loop(const Close& close, const CfeCfg& cfg) {
+void Cfe::run_loop(const Close& close, const CfeCfg& cfg, bool track) {
   constexpr uint64_t mask40 = (uint64_t{1} << 40) - 1;
+  const unsigned kf = track ? cfg.kf_trk : cfg.kf_acq;
+  const unsigned kr = track ? cfg.kr_trk : cfg.kr_acq;
   Update update{close.beat + 33, 0, variance_loop_, freq_valid_loop_};
   if (close.clean) {
     const int64_t diff = close.estimate - smooth_;
@@ -134,8 +136,8 @@ void Cfe::run_loop(const Close& close, const CfeCfg& cfg) {
     variance_loop_ = static_cast<uint16_t>(variance_loop_ + rnd(dev - variance_loop_, 4));
     smooth_ = smooth_ + rnd(close.estimate - smooth_, cfg.lpf_shift);
     if (close.loop_en) {
-      if (cfg.kr != 31) rate_ = wrap(rate_ + rnd(smooth_, cfg.kr), 40);
-      update.add = static_cast<uint64_t>(rnd(smooth_, cfg.kf) + rate_) & mask40;
+      if (kr != 31) rate_ = wrap(rate_ + rnd(smooth_, kr), 40);
+      update.add = static_cast<uint64_t>(rnd(smooth_, kf) + rate_) & mask40;
       freq_valid_loop_ = true;
     }
   } else if (close.loop_en) {
@@ -154,9 +156,9 @@ Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl
   const bool qpsk = mode_qpsk(mode);
   const bool dual = mode_dp(mode);
 
-  // loop updates of windows closed 30 beats ago, with this beat's gains
+  // loop updates of windows closed 30 beats ago, with this beat's gains and gear
   while (!closes_.empty() && closes_.front().beat + 30 == n) {
-    run_loop(closes_.front(), cfg);
+    run_loop(closes_.front(), cfg, ctl.track);
     closes_.pop_front();
   }
 

@@ -25,17 +25,28 @@ Cplx derotate(const Cplx& z, unsigned phase10);
 
 const std::array<int32_t, 257>& sine_table();
 
+// kf and kr are the acquisition gains under their names from before the gear
+// shift, so a caller that selects the gain itself and leaves track low still works
 struct CfeCfg {
   uint8_t win_log2 = 5;
   uint8_t lpf_shift = 1;
-  uint8_t kf = 2;
-  uint8_t kr = 6;
+  union {
+    uint8_t kf_acq = 2;
+    uint8_t kf;
+  };
+  union {
+    uint8_t kr_acq = 6;
+    uint8_t kr;
+  };
+  uint8_t kf_trk = 4;
+  uint8_t kr_trk = 9;
   uint32_t front_scale = 4096;
 };
 
 struct CfeCtl {
   bool flush = false;
   bool loop_en = false;
+  bool track = false;
   bool holdover = false;
   uint32_t front_step = 0;
 };
@@ -89,7 +100,7 @@ class Cfe {
     bool freq_valid;
   };
 
-  void run_loop(const Close& close, const CfeCfg& cfg);
+  void run_loop(const Close& close, const CfeCfg& cfg, bool track);
 
   uint64_t beat_ = 0;
   uint64_t freq_ = 0;

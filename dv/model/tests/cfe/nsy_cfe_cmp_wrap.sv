@@ -8,11 +8,14 @@ module nsy_cfe_cmp_wrap
     input  logic      [        1:0] cfg_mode,
     input  logic      [        3:0] cfg_win_log2,
     input  logic      [        3:0] cfg_lpf_shift,
-    input  logic      [        4:0] cfg_kf,
-    input  logic      [        4:0] cfg_kr,
+    input  logic      [        4:0] cfg_kf_acq,
+    input  logic      [        4:0] cfg_kr_acq,
+    input  logic      [        4:0] cfg_kf_trk,
+    input  logic      [        4:0] cfg_kr_trk,
     input  logic      [       19:0] cfg_front_scale,
     input  logic                    ctl_flush,
     input  logic                    ctl_loop_en,
+    input  logic                    ctl_track,
     input  logic                    ctl_holdover,
     input  logic      [  NCO_W-1:0] ctl_front_step,
     input  fade_t                   sup_cfe_fade,
@@ -37,8 +40,10 @@ module nsy_cfe_cmp_wrap
     csr_cfe_cfg = '0;
     csr_cfe_cfg.win_log2 = cfg_win_log2;
     csr_cfe_cfg.lpf_shift = cfg_lpf_shift;
-    csr_cfe_cfg.kf_acq = cfg_kf;
-    csr_cfe_cfg.kr_acq = cfg_kr;
+    csr_cfe_cfg.kf_acq = cfg_kf_acq;
+    csr_cfe_cfg.kr_acq = cfg_kr_acq;
+    csr_cfe_cfg.kf_trk = cfg_kf_trk;
+    csr_cfe_cfg.kr_trk = cfg_kr_trk;
     csr_cfe_cfg.front_scale = cfg_front_scale;
   end
 
@@ -46,6 +51,7 @@ module nsy_cfe_cmp_wrap
     sup_cfe_ctl = '0;
     sup_cfe_ctl.flush = ctl_flush;
     sup_cfe_ctl.loop_en = ctl_loop_en;
+    sup_cfe_ctl.track = ctl_track;
     sup_cfe_ctl.holdover = ctl_holdover;
     sup_cfe_ctl.front_step = ctl_front_step;
   end

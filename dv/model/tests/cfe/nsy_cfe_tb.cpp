@@ -150,13 +150,16 @@ Result run_case(const Case& test, std::vector<Cfe::Out>& history) {
     dut->cfg_mode = static_cast<uint8_t>(test.mode);
     dut->cfg_win_log2 = stim.cfg.win_log2;
     dut->cfg_lpf_shift = stim.cfg.lpf_shift;
-    dut->cfg_kf = stim.cfg.kf;
-    dut->cfg_kr = stim.cfg.kr;
+    dut->cfg_kf_acq = stim.cfg.kf_acq;
+    dut->cfg_kr_acq = stim.cfg.kr_acq;
+    dut->cfg_kf_trk = stim.cfg.kf_trk;
+    dut->cfg_kr_trk = stim.cfg.kr_trk;
     dut->cfg_front_scale = stim.cfg.front_scale;
     CfeCtl ctl = stim.ctl;
     ctl.flush = stim.flush;
     dut->ctl_flush = ctl.flush;
     dut->ctl_loop_en = ctl.loop_en;
+    dut->ctl_track = ctl.track;
     dut->ctl_holdover = ctl.holdover;
     dut->ctl_front_step = ctl.front_step;
     to_port(stim.fade, dut->sup_cfe_fade);
@@ -220,8 +223,10 @@ CfeCfg acquisition_cfg() {
   CfeCfg cfg;
   cfg.win_log2 = 5;
   cfg.lpf_shift = 1;
-  cfg.kf = 2;
-  cfg.kr = 6;
+  cfg.kf_acq = 2;
+  cfg.kr_acq = 6;
+  cfg.kf_trk = 4;
+  cfg.kr_trk = 9;
   cfg.front_scale = 4096;
   return cfg;
 }
@@ -298,6 +303,22 @@ int main(int argc, char** argv) {
                      }});
   }
 
+  // acquisition gains, then the tracking gains from beat 1500 on, whose jitter
+  // is below the 2.5e-4 that the acquisition gains leave at this offset
+  {
+    auto source = std::make_shared<SymbolSource>(true, 1.0 / 32.0, 0.0, 18.0);
+    cases.push_back({"gear_shift", Mode::sp_qpsk, 104, 6000, 0.3,
+                     [source](uint64_t n, uint64_t, nsy_cmp::Random& random, Stimulus& stim) {
+                       stim.cfg = acquisition_cfg();
+                       stim.ctl.loop_en = true;
+                       stim.ctl.track = n >= 1500;
+                       if (!stim.valid) return;
+                       source->fill(random, stim.beat.x, stim.beat.y, false);
+                       stim.beat.side.tag = static_cast<uint16_t>(n);
+                     },
+                     [](const std::vector<Cfe::Out>& h) { return settle_check(h, 4500, 1.0 / 32.0, 2e-4); }});
+  }
+
   // random settings, markers, fades, holdover, loop enable and a flush
   for (int round = 0; round < 8; ++round) {
     struct State {
@@ -310,8 +331,10 @@ int main(int argc, char** argv) {
     nsy_cmp::Random setup(200 + round);
     state->cfg.win_log2 = static_cast<uint8_t>(setup.bits(4));
     state->cfg.lpf_shift = static_cast<uint8_t>(setup.bits(4));
-    state->cfg.kf = static_cast<uint8_t>(setup.range(0, 31));
-    state->cfg.kr = static_cast<uint8_t>(round % 3 == 0 ? 31 : setup.range(0, 30));
+    state->cfg.kf_acq = static_cast<uint8_t>(setup.range(0, 31));
+    state->cfg.kr_acq = static_cast<uint8_t>(round % 3 == 0 ? 31 : setup.range(0, 30));
+    state->cfg.kf_trk = static_cast<uint8_t>(setup.range(0, 31));
+    state->cfg.kr_trk = static_cast<uint8_t>(round % 3 == 1 ? 31 : setup.range(0, 30));
     state->cfg.front_scale = static_cast<uint32_t>(setup.bits(20));
     state->fade.active = true;
     state->fade.onset = static_cast<uint16_t>(setup.range(500, 900));
@@ -329,9 +352,11 @@ int main(int argc, char** argv) {
                        }
                        if (random.bits(6) == 0) stim.ctl.loop_en = !stim.ctl.loop_en;
                        if (random.bits(7) == 0) stim.ctl.holdover = !stim.ctl.holdover;
+                       if (random.bits(6) == 0) stim.ctl.track = !stim.ctl.track;
                        stim.ctl.front_step = static_cast<uint32_t>(random.bits(32));
                        if ((n & 63) == 0 && random.bits(2) == 0) {
-                         stim.cfg.kf = static_cast<uint8_t>(random.range(0, 31));
+                         stim.cfg.kf_acq = static_cast<uint8_t>(random.range(0, 31));
+                         stim.cfg.kr_trk = static_cast<uint8_t>(random.range(0, 31));
                          stim.cfg.lpf_shift = static_cast<uint8_t>(random.bits(4));
                          state->cfg = stim.cfg;
                        }
