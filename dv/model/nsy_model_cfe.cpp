@@ -128,7 +128,7 @@ void Cfe::run_loop(const Close& close, const CfeCfg& cfg, bool track) {
   constexpr uint64_t mask40 = (uint64_t{1} << 40) - 1;
   const unsigned kf = track ? cfg.kf_trk : cfg.kf_acq;
   const unsigned kr = track ? cfg.kr_trk : cfg.kr_acq;
-  Update update{close.beat + 33, 0, variance_loop_, freq_valid_loop_};
+  Update update{close.beat + LOOP_LATENCY, 0, variance_loop_, freq_valid_loop_};
   if (close.clean) {
     const int64_t diff = close.estimate - smooth_;
     const int64_t magnitude = diff < 0 ? -diff : diff;
@@ -156,8 +156,8 @@ Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl
   const bool qpsk = mode_qpsk(mode);
   const bool dual = mode_dp(mode);
 
-  // loop updates of windows closed 30 beats ago, with this beat's gains and gear
-  while (!closes_.empty() && closes_.front().beat + 30 == n) {
+  // loop updates of earlier windows, with this beat's gains and gear
+  while (!closes_.empty() && closes_.front().beat + GAIN_DELAY == n) {
     run_loop(closes_.front(), cfg, ctl.track);
     closes_.pop_front();
   }

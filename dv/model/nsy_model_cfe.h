@@ -77,6 +77,12 @@ class Cfe {
     CfeSts sts;
   };
 
+  // output beat n leaves after beat n + LATENCY, the update of a window closing with
+  // beat c reaches beat c + LOOP_LATENCY, with the gains of beat c + GAIN_DELAY
+  static constexpr unsigned LATENCY = 9;
+  static constexpr unsigned LOOP_LATENCY = 33;
+  static constexpr unsigned GAIN_DELAY = 30;
+
   Cfe() { reset(); }
 
   void reset();

@@ -15,7 +15,7 @@ using namespace nsy_model;
 
 namespace {
 
-constexpr unsigned kLatency = 9;
+constexpr unsigned kLatency = Cfe::LATENCY;
 
 struct Stimulus {
   bool valid = false;
