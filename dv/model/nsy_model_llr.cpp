@@ -198,7 +198,11 @@ void Llr::place_lane(const Lane& lane, const LlrCfg& cfg) {
   expected_ = lane.pos + 1;
 }
 
-void Llr::step(const FrmBeat& in, Mode mode, const LlrCfg& cfg) {
+void Llr::step(const FrmBeat& accepted, Mode mode, const LlrCfg& cfg, bool erase) {
+  // the erase control acts as if every erase bit of the beat were set
+  FrmBeat in = accepted;
+  if (erase) in.sym.side.erase = 0xff;
+
   const uint64_t n = beat_++;
   events_.clear();
   while (!gain_queue_.empty() && gain_queue_.front().first <= n) {

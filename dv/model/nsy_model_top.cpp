@@ -191,7 +191,7 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     }
   }
 
-  if (have[top_llr] && !flush[top_llr]) llr_.step(llr_in, mode, controls.llr_cfg);
+  if (have[top_llr] && !flush[top_llr]) llr_.step(llr_in, mode, controls.llr_cfg, controls.llr_erase);
   ++cycle_;
 }
 
