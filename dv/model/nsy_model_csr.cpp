@@ -47,6 +47,43 @@ const int irq_enable_index = register_named("IRQ_ENABLE");
 const int stamp_low_index = register_named("STAMP_TIME_LO");
 const int stamp_high_index = register_named("STAMP_TIME_HI");
 const int retune_target = target_named("retune");
+const int snapshot_target = target_named("stats_snapshot");
+const int locked_source = source_named("fsy_sup_sts.locked");
+const int frame_start_source = source_named("fsy_sup_sts.frame_start");
+
+const regs::Field* field_named(int index, const char* name) {
+  if (index < 0) return nullptr;
+  const regs::Register& reg = regs::registers[index];
+  for (unsigned n = 0; n < reg.field_count; ++n) {
+    if (std::strcmp(regs::fields[reg.first_field + n].name, name) == 0) return &regs::fields[reg.first_field + n];
+  }
+  return nullptr;
+}
+
+uint32_t field_value(const regs::Field* field, uint32_t word) {
+  if (field == nullptr) return 0;
+  return static_cast<uint32_t>((word >> field->lsb) & ((uint64_t{1} << field->width) - 1));
+}
+
+const int command_index = register_named("COMMAND");
+const int capture_ctrl_index = register_named("CAPTURE_CTRL");
+const int ev_fade_on_source = source_named("sup_csr_sts.ev_fade_on");
+const int ev_loss_source = source_named("sup_csr_sts.ev_loss");
+
+bool shadowed(const regs::Register& reg) { return reg.reg_class == Class::mode || reg.reg_class == Class::tunable; }
+
+// field of a wo register that drives the given target, or null
+const regs::Field* command_field(int index, int target) {
+  if (index < 0 || index >= static_cast<int>(regs::REGISTER_COUNT) || target < 0 || regs::registers[index].access != Access::wo) return nullptr;
+  const regs::Register& reg = regs::registers[index];
+  for (unsigned n = 0; n < reg.field_count; ++n) {
+    const regs::Field& field = regs::fields[reg.first_field + n];
+    for (unsigned t = 0; t < field.target_count; ++t) {
+      if (static_cast<int>(field.targets[t]) == target) return &field;
+    }
+  }
+  return nullptr;
+}
 
 }  // namespace
 
@@ -54,6 +91,11 @@ int Csr::decode(uint32_t addr) {
   const uint32_t offset = addr & 0xFFFCu;
   for (unsigned index = 0; index < regs::REGISTER_COUNT; ++index) {
     if (regs::registers[index].offset == offset) return static_cast<int>(index);
+  }
+  for (unsigned index = 0; index < regs::WINDOW_COUNT; ++index) {
+    const regs::Window& window = regs::windows[index];
+    if (offset >= window.base && offset - window.base < window.size)
+      return static_cast<int>(regs::REGISTER_COUNT + index);
   }
   return -1;
 }
@@ -75,6 +117,18 @@ void Csr::reset() {
   stamp_hold_ = 0;
   irq_ = false;
   copy_ = false;
+  snapshot_ = false;
+  read_known_ = true;
+
+  // the capture RAM keeps its content
+  taps_ = {};
+  capture_state_ = 0;
+  capture_done_ = false;
+  row_pending_ = false;
+  ring_next_ = 0;
+  rows_armed_ = 0;
+  rows_left_ = 0;
+  capture_start_ = 0;
 }
 
 uint32_t Csr::field_bits(const regs::Field& field, uint32_t word) const {
@@ -82,6 +136,7 @@ uint32_t Csr::field_bits(const regs::Field& field, uint32_t word) const {
 }
 
 uint32_t Csr::read_value(int index) const {
+  if (index >= static_cast<int>(regs::REGISTER_COUNT)) return 0;
   const regs::Register& reg = regs::registers[index];
   if (reg.access != Access::ro) return words_[index] & reg.mask;
   if (index == stamp_high_index) return stamp_hold_;
@@ -90,7 +145,9 @@ uint32_t Csr::read_value(int index) const {
   for (unsigned n = 0; n < reg.field_count; ++n) {
     const regs::Field& field = regs::fields[reg.first_field + n];
     uint64_t bits = field.reset;
-    if (field.source_count > 0) {
+    if (std::strcmp(field.internal, "capture") == 0) {
+      bits = std::strcmp(field.name, "START") == 0 ? capture_start_ : capture_state_;
+    } else if (field.source_count > 0) {
       bits = 0;
       for (unsigned s = 0; s < field.source_count; ++s) bits |= source_now(field.sources[s].index) >> field.sources[s].low;
     }
@@ -106,7 +163,7 @@ uint32_t Csr::causes() const {
   uint32_t value = 0;
   for (unsigned n = 0; n < reg.field_count; ++n) {
     const regs::Field& field = regs::fields[reg.first_field + n];
-    bool cause = false;
+    bool cause = std::strcmp(field.internal, "capture") == 0 && capture_done_;
     for (unsigned s = 0; s < field.source_count; ++s) {
       const unsigned index = field.sources[s].index;
 
@@ -128,12 +185,14 @@ ApbOut Csr::outputs(const ApbIn& in) const {
   const bool complete = in.psel && in.penable && pready_;
   out.pslverr = complete && error_;
   out.prdata = complete && !in.pwrite ? read_data_ : 0;
+  out.known = !(complete && !in.pwrite) || read_known_;
   return out;
 }
 
 bool Csr::retune() const { return retune_target >= 0 && cfg(static_cast<unsigned>(retune_target)) != 0; }
 
 void Csr::clock(const ApbIn& in) {
+  const std::vector<uint32_t> pulses_now = pulses_written_;
   const bool complete = in.psel && in.penable && pready_;
   const bool setup = in.psel && !pready_;
   const std::vector<uint32_t> old_words = words_;
@@ -144,17 +203,41 @@ void Csr::clock(const ApbIn& in) {
   uint32_t next_data = read_data_;
   int next_index = write_index_;
   uint32_t next_hold = stamp_hold_;
+  bool next_snapshot = false;
+  bool next_known = read_known_;
   if (setup) {
     const int index = decode(in.paddr);
+    next_known = true;
+    if (index >= static_cast<int>(regs::REGISTER_COUNT)) {
+      // capture RAM window, read only and only while no capture runs
+      const regs::Window& window = regs::windows[index - regs::REGISTER_COUNT];
+      next_error = in.pwrite || window.access != Access::ro || capture_state_ == 1 || capture_state_ == 2;
+      next_data = 0;
+      if (!next_error) {
+        const uint32_t word = ((in.paddr & 0xFFFCu) - window.base) / 4;
+        const CaptureSample& sample = ram_[(word / 16) % 512][word % 16];
+        next_data = (static_cast<uint32_t>(static_cast<uint16_t>(sample.im)) << 16) | static_cast<uint16_t>(sample.re);
+        next_known = ram_known_[(word / 16) % 512];
+      }
+      next_index = -1;
+    } else {
     const Access access = index < 0 ? Access::ro : regs::registers[index].access;
     next_error = index < 0 || (in.pwrite && access == Access::ro) || (!in.pwrite && access == Access::wo);
     next_data = !in.pwrite && !next_error ? read_value(index) : 0;
     next_index = next_error ? -1 : index;
+
+    // the snapshot command is decoded here, so it is high in the completing clock
+    const regs::Field* snapshot = command_field(index, snapshot_target);
+    if (in.pwrite && !next_error && snapshot != nullptr) {
+      const uint32_t mask = static_cast<uint32_t>(width_mask(snapshot->width)) << snapshot->lsb;
+      next_snapshot = (in.pwdata & byte_mask(in.pstrb) & mask) != 0;
+    }
     if (!in.pwrite && !next_error && index == stamp_low_index && stamp_high_index >= 0) {
       next_hold = static_cast<uint32_t>(
           (source_now(regs::fields[regs::registers[stamp_high_index].first_field].sources[0].index) >>
            regs::fields[regs::registers[stamp_high_index].first_field].sources[0].low) &
           0xFFFFFFFFu);
+    }
     }
   }
 
@@ -194,6 +277,15 @@ void Csr::clock(const ApbIn& in) {
   }
   copy_ = retune_now;
 
+  // pending tunables are copied at a frame start, and in every clock without frame lock
+  const bool unlocked = locked_source < 0 || (source_now(locked_source) & 1) == 0;
+  const bool frame_start = frame_start_source >= 0 && (source_now(frame_start_source) & 1) != 0;
+  if (unlocked || frame_start) {
+    for (unsigned index = 0; index < regs::REGISTER_COUNT; ++index) {
+      if (regs::registers[index].reg_class == Class::tunable) active_[index] = old_words[index];
+    }
+  }
+
   for (unsigned index = 0; index < regs::SOURCE_COUNT; ++index) previous_[index] = source_now(index);
   previous_valid_ = true;
   std::fill(pulses_.begin(), pulses_.end(), 0);
@@ -203,6 +295,58 @@ void Csr::clock(const ApbIn& in) {
   read_data_ = next_data;
   write_index_ = next_index;
   stamp_hold_ = next_hold;
+  snapshot_ = next_snapshot;
+  read_known_ = next_known;
+
+  capture_clock(command_index >= 0 ? pulses_now[command_index] : 0, true);
+  taps_ = {};
+}
+
+// capture state at the end of the clock: write the row latched in the clock before,
+// take arm and trigger, latch the selected tap beat
+void Csr::capture_clock(uint32_t command, bool) {
+  const uint32_t control = capture_ctrl_index >= 0 ? words_[capture_ctrl_index] : 0;
+  unsigned next_state = capture_state_;
+  bool done = false;
+
+  if (row_pending_ && (capture_state_ == 1 || capture_state_ == 2)) {
+    ram_[ring_next_] = row_;
+    ram_known_[ring_next_] = true;
+    ring_next_ = (ring_next_ + 1) % 512;
+    if (capture_state_ == 1) {
+      rows_armed_ = std::min(rows_armed_ + 1, 512u);
+    } else if (rows_left_ > 0 && --rows_left_ == 0) {
+      next_state = 3;
+      done = true;
+    }
+  }
+
+  const regs::Field* arm_field = field_named(command_index, "ARM");
+  const regs::Field* trigger_field = field_named(command_index, "TRIGGER");
+  const bool arm = field_value(arm_field, command) != 0;
+  bool trigger = field_value(trigger_field, command) != 0;
+  if (field_value(field_named(capture_ctrl_index, "TRIG_FADE"), control) && ev_fade_on_source >= 0)
+    trigger = trigger || (source_now(ev_fade_on_source) & 1) != 0;
+  if (field_value(field_named(capture_ctrl_index, "TRIG_LOSS"), control) && ev_loss_source >= 0)
+    trigger = trigger || (source_now(ev_loss_source) & 1) != 0;
+  if (arm) {
+    next_state = 1;
+    rows_armed_ = 0;
+    done = false;
+  } else if (trigger && capture_state_ == 1) {
+    const unsigned pre = field_value(field_named(capture_ctrl_index, "PRE"), control);
+    const unsigned kept = std::min(pre, rows_armed_);
+    capture_start_ = 16 * ((ring_next_ + 512 - kept) % 512);
+    rows_left_ = 512 - kept;
+    next_state = 2;
+  }
+
+  const TapBeat& beat = taps_[field_value(field_named(capture_ctrl_index, "TAP"), control) & 3u];
+  row_pending_ = beat.valid;
+  row_ = field_value(field_named(capture_ctrl_index, "STREAM"), control) ? beat.y : beat.x;
+
+  capture_done_ = done;
+  capture_state_ = next_state;
 }
 
 bool Csr::write(uint32_t addr, uint32_t data, unsigned strb, unsigned prot) {
@@ -252,7 +396,8 @@ bool Csr::pulse(const std::string& name, uint64_t value) {
 
 bool Csr::set_status(uint32_t offset, uint32_t value) {
   const int index = decode(offset);
-  if (index < 0 || regs::registers[index].access != Access::ro) return false;
+  if (index < 0 || index >= static_cast<int>(regs::REGISTER_COUNT) || regs::registers[index].access != Access::ro)
+    return false;
   const regs::Register& reg = regs::registers[index];
   bool any = false;
   for (unsigned n = 0; n < reg.field_count; ++n) {
@@ -274,8 +419,9 @@ uint64_t Csr::cfg(unsigned target_index) const {
       const regs::Field& field = regs::fields[reg.first_field + n];
       for (unsigned t = 0; t < field.target_count; ++t) {
         if (field.targets[t] != target_index) continue;
+        if (static_cast<int>(target_index) == snapshot_target) return snapshot_;
         uint32_t word = words_[index];
-        if (reg.reg_class == Class::mode) word = active_[index];
+        if (shadowed(reg)) word = active_[index];
         if (reg.access == Access::wo) word = pulses_written_[index];
         return field_bits(field, word);
       }
@@ -304,12 +450,12 @@ uint64_t Csr::cfg(const std::string& target) const {
 
 uint32_t Csr::stored(uint32_t offset) const {
   const int index = decode(offset);
-  return index < 0 ? 0 : words_[index];
+  return index < 0 || index >= static_cast<int>(regs::REGISTER_COUNT) ? 0 : words_[index];
 }
 
 uint32_t Csr::active(uint32_t offset) const {
   const int index = decode(offset);
-  return index < 0 ? 0 : active_[index];
+  return index < 0 || index >= static_cast<int>(regs::REGISTER_COUNT) ? 0 : active_[index];
 }
 
 }  // namespace nsy_model

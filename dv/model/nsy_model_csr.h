@@ -1,5 +1,6 @@
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <string>
 #include <vector>
@@ -24,6 +25,20 @@ struct ApbOut {
   bool pready = false;
   bool pslverr = false;
   uint32_t prdata = 0;
+  // false for a read of a capture RAM word never written since the model started
+  bool known = true;
+};
+
+// a beat at one capture tap point, the sample arrays only
+struct CaptureSample {
+  int16_t re = 0;
+  int16_t im = 0;
+};
+
+struct TapBeat {
+  bool valid = false;
+  std::array<CaptureSample, 16> x{};
+  std::array<CaptureSample, 16> y{};
 };
 
 struct ApbResult {
@@ -60,6 +75,10 @@ class Csr {
   void set_source(unsigned index, uint64_t value) { sources_[index] = value; }
   uint64_t source(unsigned index) const { return sources_[index]; }
 
+  // capture tap beats of the current clock (0 nsy_ain, 1 nsy_ddc, 2 nsy_pol, 3 nsy_tr), cleared by clock()
+  void set_tap(unsigned tap, const TapBeat& beat) { taps_[tap & 3u] = beat; }
+  unsigned capture_state() const { return capture_state_; }
+
   // writes a status register's fields into their sources, false for a non-status offset
   bool set_status(uint32_t offset, uint32_t value);
 
@@ -72,7 +91,7 @@ class Csr {
   uint32_t stored(uint32_t offset) const;
   uint32_t active(uint32_t offset) const;
 
-  // register index of a byte address, or -1 when unmapped
+  // register index of a byte address, REGISTER_COUNT + w for window w, or -1 when unmapped
   static int decode(uint32_t addr);
 
  private:
@@ -80,6 +99,7 @@ class Csr {
   uint32_t field_bits(const regs::Field& field, uint32_t word) const;
   uint64_t source_now(unsigned index) const { return sources_[index] | pulses_[index]; }
   uint32_t causes() const;
+  void capture_clock(uint32_t arm_trigger, bool armed_now);
 
   std::vector<uint32_t> words_;
   std::vector<uint32_t> active_;
@@ -95,6 +115,21 @@ class Csr {
   uint32_t stamp_hold_ = 0;
   bool irq_ = false;
   bool copy_ = false;
+  bool snapshot_ = false;
+  bool read_known_ = true;
+
+  // capture
+  std::array<TapBeat, 4> taps_{};
+  unsigned capture_state_ = 0;
+  bool capture_done_ = false;
+  bool row_pending_ = false;
+  std::array<CaptureSample, 16> row_{};
+  unsigned ring_next_ = 0;
+  unsigned rows_armed_ = 0;
+  unsigned rows_left_ = 0;
+  unsigned capture_start_ = 0;
+  std::vector<std::array<CaptureSample, 16>> ram_ = std::vector<std::array<CaptureSample, 16>>(512);
+  std::vector<bool> ram_known_ = std::vector<bool>(512, false);
   std::vector<uint32_t> pulses_written_;
 };
 

@@ -5,7 +5,7 @@
 module nsy_csr_cmp_wrap
   import nsy_pkg::*;
 #(
-    parameter int unsigned NOISE_W = 2048
+    parameter int unsigned NOISE_W = 4096
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
@@ -22,6 +22,8 @@ module nsy_csr_cmp_wrap
     output logic                                        irq,
     input  logic     [     NOISE_W-1:0]                 sts_noise,
     input  logic     [`NSY_CSR_CMP_SOURCES-1:0]         cmp_flags,
+    input  logic     [                   3:0]         tap_valid,
+    output logic     [3:0][1:0][15:0][1:0][15:0]      cmp_taps,
     output logic     [`NSY_CSR_CMP_SOURCES-1:0][63:0]   cmp_sources,
     output logic     [`NSY_CSR_CMP_TARGETS-1:0][63:0]   cmp_targets
 );
@@ -36,7 +38,11 @@ module nsy_csr_cmp_wrap
   localparam int unsigned FSY_AT = CPE_AT + $bits(cpe_sts_t);
   localparam int unsigned LLR_AT = FSY_AT + $bits(fsy_sts_t);
   localparam int unsigned SUP_AT = LLR_AT + $bits(llr_sts_t);
-  localparam int unsigned NOISE_END = SUP_AT + $bits(sup_sts_t);
+  localparam int unsigned AIN_TAP_AT = SUP_AT + $bits(sup_sts_t);
+  localparam int unsigned DDC_TAP_AT = AIN_TAP_AT + $bits(smp_beat_t);
+  localparam int unsigned POL_TAP_AT = DDC_TAP_AT + $bits(smp_beat_t);
+  localparam int unsigned TR_TAP_AT = POL_TAP_AT + $bits(smp_beat_t);
+  localparam int unsigned NOISE_END = TR_TAP_AT + $bits(t2_beat_t);
 
   if (NOISE_END > NOISE_W) begin : g_noise_short
     $error("status structs need %0d random bits, NOISE_W is %0d", NOISE_END, NOISE_W);
@@ -53,6 +59,29 @@ module nsy_csr_cmp_wrap
   fsy_sts_t fsy_sup_sts;
   llr_sts_t llr_sup_sts;
   sup_sts_t sup_csr_sts;
+  smp_beat_t ain_csr_beat;
+  smp_beat_t ddc_csr_beat;
+  smp_beat_t pol_csr_beat;
+  t2_beat_t tr_csr_beat;
+
+  // capture taps and their sample arrays, sign-extended, for the model
+  assign ain_csr_beat = sts_noise[AIN_TAP_AT+:$bits(smp_beat_t)];
+  assign ddc_csr_beat = sts_noise[DDC_TAP_AT+:$bits(smp_beat_t)];
+  assign pol_csr_beat = sts_noise[POL_TAP_AT+:$bits(smp_beat_t)];
+  assign tr_csr_beat = sts_noise[TR_TAP_AT+:$bits(t2_beat_t)];
+
+  always_comb begin
+    for (int sample = 0; sample < 16; sample++) begin
+      cmp_taps[0][0][sample] = {16'(ain_csr_beat.x[sample].im), 16'(ain_csr_beat.x[sample].re)};
+      cmp_taps[0][1][sample] = {16'(ain_csr_beat.y[sample].im), 16'(ain_csr_beat.y[sample].re)};
+      cmp_taps[1][0][sample] = {16'(ddc_csr_beat.x[sample].im), 16'(ddc_csr_beat.x[sample].re)};
+      cmp_taps[1][1][sample] = {16'(ddc_csr_beat.y[sample].im), 16'(ddc_csr_beat.y[sample].re)};
+      cmp_taps[2][0][sample] = {16'(pol_csr_beat.x[sample].im), 16'(pol_csr_beat.x[sample].re)};
+      cmp_taps[2][1][sample] = {16'(pol_csr_beat.y[sample].im), 16'(pol_csr_beat.y[sample].re)};
+      cmp_taps[3][0][sample] = {16'(tr_csr_beat.x[sample].im), 16'(tr_csr_beat.x[sample].re)};
+      cmp_taps[3][1][sample] = {16'(tr_csr_beat.y[sample].im), 16'(tr_csr_beat.y[sample].re)};
+    end
+  end
 
   always_comb begin
     ain_sup_sts = sts_noise[AIN_AT+:$bits(ain_sts_t)];
@@ -92,7 +121,15 @@ module nsy_csr_cmp_wrap
       .cpe_sup_sts,
       .fsy_sup_sts,
       .llr_sup_sts,
-      .sup_csr_sts
+      .sup_csr_sts,
+      .ain_csr_valid(tap_valid[0]),
+      .ain_csr_beat,
+      .ddc_csr_valid(tap_valid[1]),
+      .ddc_csr_beat,
+      .pol_csr_valid(tap_valid[2]),
+      .pol_csr_beat,
+      .tr_csr_valid (tap_valid[3]),
+      .tr_csr_beat
   );
 
 `include "nsy_csr_cmp_fields.svh"

@@ -3,6 +3,7 @@
 #include <deque>
 #include <functional>
 #include <memory>
+#include <type_traits>
 #include <string>
 #include <vector>
 
@@ -15,7 +16,7 @@ using namespace nsy_model;
 
 namespace {
 
-constexpr unsigned NOISE_WORDS = 2048 / 32;
+constexpr unsigned NOISE_WORDS = 4096 / 32;
 
 std::string hex(uint64_t value) {
   char text[24];
@@ -35,7 +36,10 @@ struct Transfer {
 
 std::string transfer_text(const Transfer& transfer) {
   const int index = Csr::decode(transfer.addr);
-  const std::string name = index < 0 ? "unmapped" : regs::registers[index].name;
+  const std::string name = index < 0 ? "unmapped"
+                           : index >= static_cast<int>(regs::REGISTER_COUNT)
+                               ? regs::windows[index - regs::REGISTER_COUNT].name
+                               : regs::registers[index].name;
   if (!transfer.write) return "read " + hex(transfer.addr) + " (" + name + ")";
   return "write " + hex(transfer.addr) + " (" + name + ") data " + hex(transfer.data) + " strb " +
          hex(transfer.strb);
@@ -45,6 +49,7 @@ std::string transfer_text(const Transfer& transfer) {
 struct Sources {
   bool renew = false;
   std::vector<bool> flags;
+  unsigned tap_valid = 0;
 };
 
 struct Case {
@@ -120,11 +125,13 @@ class Bench {
         for (auto& word : noise_) word = static_cast<uint32_t>(random.bits(32));
       }
       flags_ = sources.flags;
+      dut_->tap_valid = sources.tap_valid;
 
       drive(in);
       dut_->clk = 0;
       dut_->eval();
       for (unsigned index = 0; index < regs::SOURCE_COUNT; ++index) model.set_source(index, rtl_source(index));
+      for (unsigned tap = 0; tap < 4; ++tap) model.set_tap(tap, rtl_tap(tap, (sources.tap_valid >> tap) & 1));
 
       const std::string where = "clock " + std::to_string(clock) + " (" + transfer_text(transfer) + ")";
       compare(model, in, where);
@@ -193,6 +200,20 @@ class Bench {
     return uint64_t{dut_->cmp_sources[2 * index]} | uint64_t{dut_->cmp_sources[2 * index + 1]} << 32;
   }
 
+  TapBeat rtl_tap(unsigned tap, bool valid) const {
+    TapBeat beat;
+    beat.valid = valid;
+    for (unsigned stream = 0; stream < 2; ++stream) {
+      for (unsigned sample = 0; sample < 16; ++sample) {
+        const uint32_t word = dut_->cmp_taps[(tap * 2 + stream) * 16 + sample];
+        CaptureSample& out = stream == 0 ? beat.x[sample] : beat.y[sample];
+        out.re = static_cast<int16_t>(word & 0xFFFF);
+        out.im = static_cast<int16_t>(word >> 16);
+      }
+    }
+    return beat;
+  }
+
   uint64_t rtl_target(unsigned index) const {
     return uint64_t{dut_->cmp_targets[2 * index]} | uint64_t{dut_->cmp_targets[2 * index + 1]} << 32;
   }
@@ -218,7 +239,7 @@ class Bench {
     };
     check("pready", out.pready, dut_->pready);
     check("pslverr", out.pslverr, dut_->pslverr);
-    check("prdata", out.prdata, dut_->prdata);
+    if (out.known) check("prdata", out.prdata, dut_->prdata);
     check("irq", model.irq(), dut_->irq);
     for (unsigned index = 0; index < regs::TARGET_COUNT; ++index)
       check(std::string("csr_all_cfg.") + regs::targets[index], model.cfg(index), rtl_target(index));
@@ -294,20 +315,35 @@ Transfer random_transfer(nsy_cmp::Random& random, const std::vector<uint32_t>& f
   transfer.data = random_data(random);
   transfer.strb = random_strobe(random);
   transfer.prot = static_cast<unsigned>(random.bits(3));
+
+  // the capture is armed only in its own case
+  const int index = Csr::decode(transfer.addr);
+  if (index >= 0 && index < static_cast<int>(regs::REGISTER_COUNT) &&
+      std::string(regs::registers[index].name) == "COMMAND")
+    transfer.data &= ~0xCu;
   transfer.back_to_back = random.uniform() < back_to_back;
   transfer.gap = static_cast<unsigned>(random.range(0, 3));
   return transfer;
 }
 
-// wide status renewed now and then, events rare, level flags random
+// wide status renewed now and then, events and frame starts rare, frame lock
+// held for long stretches, other flags random
 std::function<void(nsy_cmp::Random&, uint64_t, Sources&)> status_drive(double renew, double event) {
-  return [renew, event](nsy_cmp::Random& random, uint64_t, Sources& sources) {
+  auto locked = std::make_shared<bool>(false);
+  return [renew, event, locked](nsy_cmp::Random& random, uint64_t, Sources& sources) {
     sources.renew = random.uniform() < renew;
+    if (random.uniform() < 0.01) *locked = !*locked;
+    sources.tap_valid = static_cast<unsigned>(random.bits(4));
     for (unsigned index = 0; index < regs::SOURCE_COUNT; ++index) {
       if (regs::source_wide[index]) continue;
       const std::string name = regs::sources[index];
-      const bool is_event = name.find(".ev_") != std::string::npos || name.find(".slip") != std::string::npos;
-      sources.flags[index] = random.uniform() < (is_event ? event : 0.5);
+      const bool is_event = name.find(".ev_") != std::string::npos || name.find(".slip") != std::string::npos ||
+                            name == "fsy_sup_sts.frame_start";
+      if (name == "fsy_sup_sts.locked") {
+        sources.flags[index] = *locked;
+      } else {
+        sources.flags[index] = random.uniform() < (is_event ? event : 0.5);
+      }
     }
   };
 }
@@ -325,6 +361,8 @@ std::vector<uint32_t> mode_offsets() {
   }
   return list;
 }
+
+uint32_t random_word(int n) { return static_cast<uint32_t>((n * 2654435761u) % 8192) * 4; }
 
 // model alone against the timing sentences of the nsy_csr chapter
 void chapter_timing(nsy_cmp::Tally& tally) {
@@ -376,6 +414,56 @@ void chapter_timing(nsy_cmp::Tally& tally) {
   tally.check(model.read(offset_of("COMMAND")).pslverr, "chapter_timing: COMMAND read did not fail");
   tally.check(model.write(offset_of("ID"), 0), "chapter_timing: ID write did not fail");
   tally.check(model.read(regs::reserved[0].base).pslverr, "chapter_timing: reserved read did not fail");
+
+  // tunables wait for a frame start under frame lock, and apply two clocks after
+  // the write without it
+  const uint32_t cpe = offset_of("CPE");
+  model.set_source("fsy_sup_sts.locked", 1);
+  model.write(cpe, 0x11);
+  model.idle(20);
+  bool shadow = model.cfg("cpe.win_len") == 0x20 && model.read(cpe).data == 0x11;
+  model.pulse("fsy_sup_sts.frame_start");
+  model.idle();
+  shadow = shadow && model.cfg("cpe.win_len") == 0x11;
+  tally.check(shadow, "chapter_timing: tunable not held to the frame start");
+
+  in = ApbIn();
+  in.psel = true;
+  in.pwrite = true;
+  in.paddr = cpe;
+  in.pwdata = 0x22;
+  in.pstrb = 0xF;
+  model.clock(in);
+  in.penable = true;
+  model.pulse("fsy_sup_sts.frame_start");
+  model.clock(in);
+  model.idle(3);
+  shadow = model.cfg("cpe.win_len") == 0x11;
+  model.pulse("fsy_sup_sts.frame_start");
+  model.idle();
+  tally.check(shadow && model.cfg("cpe.win_len") == 0x22,
+              "chapter_timing: a tunable write in the clock of a frame start did not wait for the next");
+
+  model.set_source("fsy_sup_sts.locked", 0);
+  model.write(cpe, 0x33);
+  shadow = model.cfg("cpe.win_len") == 0x22;
+  model.idle();
+  tally.check(shadow && model.cfg("cpe.win_len") == 0x33, "chapter_timing: unlocked tunable not two clocks after the write");
+
+  // the snapshot command is high in the completing clock only
+  if (model.cfg("stats_snapshot") == 0) {
+    in = ApbIn();
+    in.psel = true;
+    in.pwrite = true;
+    in.paddr = offset_of("COMMAND");
+    in.pwdata = 2;
+    in.pstrb = 0x1;
+    model.clock(in);
+    in.penable = true;
+    const bool during = model.cfg("stats_snapshot") == 1;
+    model.clock(in);
+    tally.check(during && model.cfg("stats_snapshot") == 0, "chapter_timing: snapshot not in the completing clock alone");
+  }
 
   // STAMP_TIME halves from one stamp
   model.set_source("sup_csr_sts.stamp_time", 0x1111222233334444ull);
@@ -431,13 +519,30 @@ int main(int argc, char** argv) {
                      return transfer;
                    },
                    status_drive(1.0, 0.02)});
+  {
+    std::vector<uint32_t> capture = offsets({"COMMAND", "CAPTURE_CTRL", "CAPTURE_STATUS", "IRQ_STATUS"});
+    for (int n = 0; n < 4; ++n) capture.push_back(regs::windows[0].base + static_cast<uint32_t>(random_word(n)));
+    cases.push_back({"capture", 61, 4000,
+                     [capture](nsy_cmp::Random& random, unsigned) {
+                       Transfer transfer = random_transfer(random, capture, 0.7, 0.5);
+                       if (Csr::decode(transfer.addr) >= static_cast<int>(regs::REGISTER_COUNT))
+                         transfer.addr = regs::windows[0].base + static_cast<uint32_t>(random.range(0, 8191)) * 4;
+                       if (transfer.write && transfer.addr == offset_of("COMMAND"))
+                         transfer.data = random.bits(3) == 0 ? 0x4 : (random.bits(2) == 0 ? 0x8 : transfer.data & ~0xCu);
+                       if (transfer.write && transfer.addr == offset_of("CAPTURE_CTRL"))
+                         transfer.data = static_cast<uint32_t>(random.bits(32)) & 0x01F0FFFFu;
+                       return transfer;
+                     },
+                     status_drive(0.05, 0.002)});
+  }
   cases.push_back({"reset_in_transfer", 51, 3000,
                    [](nsy_cmp::Random& random, unsigned) { return random_transfer(random, {}, 0.0, 0.6); },
                    status_drive(0.1, 0.02), 0.01});
 
   Bench bench;
+  // the capture case runs in its own target, cmp-csr-capture
   for (const Case& test : cases) {
-    if (only && test.name != only) continue;
+    if (only ? test.name != only : test.name == "capture") continue;
     const std::string error = bench.run(test);
     if (error.empty()) {
       std::printf("PASS %s\n", test.name.c_str());
