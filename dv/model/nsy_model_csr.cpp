@@ -298,14 +298,14 @@ void Csr::clock(const ApbIn& in) {
   snapshot_ = next_snapshot;
   read_known_ = next_known;
 
-  capture_clock(command_index >= 0 ? pulses_now[command_index] : 0, true);
+  capture_clock(command_index >= 0 ? pulses_now[command_index] : 0,
+                capture_ctrl_index >= 0 ? old_words[capture_ctrl_index] : 0);
   taps_ = {};
 }
 
-// capture state at the end of the clock: write the row latched in the clock before,
-// take arm and trigger, latch the selected tap beat
-void Csr::capture_clock(uint32_t command, bool) {
-  const uint32_t control = capture_ctrl_index >= 0 ? words_[capture_ctrl_index] : 0;
+// capture state at the end of the clock, with the capture control of this clock: write
+// the row latched in the clock before, take arm and trigger, latch the selected tap beat
+void Csr::capture_clock(uint32_t command, uint32_t control) {
   unsigned next_state = capture_state_;
   bool done = false;
 

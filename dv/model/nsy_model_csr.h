@@ -99,7 +99,7 @@ class Csr {
   uint32_t field_bits(const regs::Field& field, uint32_t word) const;
   uint64_t source_now(unsigned index) const { return sources_[index] | pulses_[index]; }
   uint32_t causes() const;
-  void capture_clock(uint32_t arm_trigger, bool armed_now);
+  void capture_clock(uint32_t command, uint32_t control);
 
   std::vector<uint32_t> words_;
   std::vector<uint32_t> active_;

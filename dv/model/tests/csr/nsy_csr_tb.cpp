@@ -315,12 +315,6 @@ Transfer random_transfer(nsy_cmp::Random& random, const std::vector<uint32_t>& f
   transfer.data = random_data(random);
   transfer.strb = random_strobe(random);
   transfer.prot = static_cast<unsigned>(random.bits(3));
-
-  // the capture is armed only in its own case
-  const int index = Csr::decode(transfer.addr);
-  if (index >= 0 && index < static_cast<int>(regs::REGISTER_COUNT) &&
-      std::string(regs::registers[index].name) == "COMMAND")
-    transfer.data &= ~0xCu;
   transfer.back_to_back = random.uniform() < back_to_back;
   transfer.gap = static_cast<unsigned>(random.range(0, 3));
   return transfer;
@@ -540,9 +534,8 @@ int main(int argc, char** argv) {
                    status_drive(0.1, 0.02), 0.01});
 
   Bench bench;
-  // the capture case runs in its own target, cmp-csr-capture
   for (const Case& test : cases) {
-    if (only ? test.name != only : test.name == "capture") continue;
+    if (only && test.name != only) continue;
     const std::string error = bench.run(test);
     if (error.empty()) {
       std::printf("PASS %s\n", test.name.c_str());
