@@ -152,7 +152,9 @@ Limits and weaknesses
        because ``nsy_llr`` does not know the frame length.
    * - Model comparison at the top takes nsy_sup and nsy_csr outputs from the
        design
-     - There is no bit-accurate model of nsy_sup and nsy_csr yet.
+     - There is no model of nsy_sup. The register model of nsy_csr
+       (``dv/model/nsy_model_csr.h``, checked by ``cmp-csr``) is not yet used
+       by the top-level test.
    * - Equalizer tracking uses CMA
      - Until decision-directed LMS is built, ``dd_en`` runs CMA with its own
        step and decimation, as the ``nsy_eq`` chapter states.
