@@ -196,7 +196,9 @@ Limits and weaknesses
        with a slip, and an early end needs the flywheel to return to search.
    * - Model comparison at the top takes nsy_sup and nsy_csr outputs from the
        design
-     - There is no bit-accurate model of nsy_sup and nsy_csr yet.
+     - There is no model of nsy_sup. The register model of nsy_csr
+       (``dv/model/nsy_model_csr.h``, checked by ``cmp-csr``) is not yet used
+       by the top-level test.
    * - Carrier loop gains are not gear-shifted
      - ``nsy_sup`` holds ``cfe.track`` low. In ``test-top-chain`` a switch to
        the tracking gains at carrier lock (entry to ``SUP_FRAME``) misaligned
