@@ -15,6 +15,17 @@ int64_t estimate(int64_t angle, bool qpsk) {
   return qpsk ? (wrap(angle + (int64_t{1} << 15), 16) + 2) >> 2 : (angle + 1) >> 1;
 }
 
+// quarter turns that a vector lies away from the reference, ties give 0
+uint8_t sector(int64_t re, int64_t im, bool qpsk) {
+  if (!qpsk) return re < 0 ? 2 : 0;
+  const int64_t mag_re = re < 0 ? -re : re;
+  const int64_t mag_im = im < 0 ? -im : im;
+  if (im > mag_re) return 1;
+  if (-re > mag_im) return 2;
+  if (-im > mag_re) return 3;
+  return 0;
+}
+
 }  // namespace
 
 void Cpe::reset() {
@@ -31,13 +42,33 @@ void Cpe::reset() {
   slip_count_ = 0;
   formed_ = 0;
   formed_now_ = false;
+
+  ref_read_ = FsyCpeRef();
+  rotations_.clear();
+  clear_windows();
+  anchored_ = false;
+  decision_ = false;
+  decision_quadrant_ = {};
+  since_ = 0;
+  held_ = false;
+  held_resolved_ = false;
+  held_product_ = {};
+}
+
+void Cpe::clear_windows() {
+  for (std::deque<Vector>& window : window_) window.clear();
+  sector_ = {};
 }
 
 // a pulse starting in this cycle applies from the second output beat emitted in or
 // after it, and the beat formed in the previous cycle is the one emitted now
-void Cpe::cycle(const FsyCpeAmb& amb) {
+void Cpe::cycle(const FsyCpeAmb& amb, const FsyCpeRef& ref) {
   const bool emitted_now = formed_now_;
   formed_now_ = false;
+
+  // the report read with an output beat is taken with the next beat formed
+  if (emitted_now) ref_read_ = ref;
+
   const bool start = amb.valid && !amb_before_;
   amb_before_ = amb.valid;
   if (!start) return;
@@ -94,16 +125,43 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
     if (stream == 0 || mode_dp(mode)) slip = slip || stream_slip;
   }
 
-  // ambiguity stage
+  // ambiguity stage, steps 1 to 4 of the pilot section
+  const FsyCpeRef ref = ref_read_;
+  ref_read_ = FsyCpeRef();
+  const std::array<uint8_t, STREAMS> quadrant_before = quadrant_;
+  const bool anchored_before = anchored_;
+  bool cleared = false;
   if (faded) {
     resolved_ = false;
     pending_ = false;
+    cleared = true;
   } else if (pending_ && n >= pending_beat_) {
-    for (unsigned stream = 0; stream < STREAMS; ++stream)
-      quadrant_[stream] = static_cast<uint8_t>((quadrant_[stream] + pending_quadrant_[stream]) & 3);
+    for (unsigned stream = 0; stream < STREAMS; ++stream) {
+      const uint8_t base = n >= 16 ? rotations_[n - 16][stream] : 0;
+      quadrant_[stream] = static_cast<uint8_t>((base + pending_quadrant_[stream]) & 3);
+    }
     resolved_ = true;
     pending_ = false;
+    cleared = true;
+  } else if (ref.map) {
+    resolved_ = false;
+    anchored_ = false;
+    cleared = true;
+  } else if (decision_) {
+    for (unsigned stream = 0; stream < STREAMS; ++stream)
+      quadrant_[stream] = static_cast<uint8_t>((quadrant_[stream] + decision_quadrant_[stream]) & 3);
+    resolved_ = true;
+    cleared = true;
   }
+  if (cleared) clear_windows();
+  decision_ = false;
+  since_ = faded || ref.map ? 0 : (since_ + 1 < 10 ? since_ + 1 : 10);
+  if (anchored_before && quadrant_ != quadrant_before) slip = true;
+  if (resolved_) anchored_ = true;
+  rotations_.push_back(quadrant_);
+
+  pilot_stage(n, ref, mode, cfg, faded, cleared);
+
   for (unsigned stream = 0; stream < STREAMS; ++stream) {
     std::array<Cplx, SYM_PER_BEAT>& lanes = stream == 0 ? out.beat.x : out.beat.y;
     for (Cplx& z : lanes) {
@@ -133,6 +191,69 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
   out.sts.resolved = resolved_;
   out.sts.slip_count = slip_count_;
   return out;
+}
+
+void Cpe::pilot_stage(uint64_t n, const FsyCpeRef& ref, Mode mode, const CpeCfg& cfg, bool faded, bool cleared) {
+  const bool qpsk = mode_qpsk(mode);
+
+  // the report held from the previous beat, dropped when this beat cleared the windows
+  if (held_ && !cleared) {
+    if (!held_resolved_) {
+      for (unsigned stream = 0; stream < STREAMS; ++stream)
+        decision_quadrant_[stream] = sector(held_product_[stream].re, held_product_[stream].im, qpsk);
+      decision_ = true;
+    } else {
+      for (unsigned stream = 0; stream < STREAMS; ++stream) {
+        window_[stream].push_back(held_product_[stream]);
+        if (window_[stream].size() > 4) window_[stream].pop_front();
+      }
+      if (window_[0].size() == 4) {
+        bool confirmed = false;
+        for (unsigned stream = 0; stream < STREAMS; ++stream) {
+          Vector total;
+          for (const Vector& product : window_[stream]) {
+            total.re += product.re;
+            total.im += product.im;
+          }
+          const uint8_t next = sector(total.re, total.im, qpsk);
+          const bool same = next != 0 && next == sector_[stream];
+          decision_quadrant_[stream] = same ? next : 0;
+          confirmed = confirmed || same;
+          sector_[stream] = next;
+        }
+        decision_ = confirmed;
+      }
+    }
+  }
+  held_ = false;
+
+  // the report taken with this beat, turned back by the rotations since its beat
+  const bool carried = ref.pilot && ref.prod[0].present && (!mode_dp(mode) || ref.prod[1].present);
+  if (!cfg.pilots_on || faded || since_ != 10 || !carried) return;
+  for (unsigned stream = 0; stream < STREAMS; ++stream) {
+    const uint8_t then = n >= 10 ? rotations_[n - 10][stream] : 0;
+    const unsigned turns = static_cast<unsigned>((quadrant_[stream] - then) & 3);
+    const int64_t re = ref.prod[stream].re;
+    const int64_t im = ref.prod[stream].im;
+    Vector product;
+    switch (turns) {
+      case 1:
+        product = {im, -re};
+        break;
+      case 2:
+        product = {-re, -im};
+        break;
+      case 3:
+        product = {-im, re};
+        break;
+      default:
+        product = {re, im};
+        break;
+    }
+    held_product_[stream] = product;
+  }
+  held_ = true;
+  held_resolved_ = resolved_;
 }
 
 void Cpe::step(const SymBeat& in, Mode mode, const CpeCfg& cfg, const Fade& fade, bool& out_valid, Out& out,

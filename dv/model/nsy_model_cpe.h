@@ -2,6 +2,7 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <vector>
 
 #include "nsy_model_beats.h"
@@ -13,6 +14,20 @@ struct CpeCfg {
   uint8_t win_len = 64;
   bool pilots_on = false;
   uint16_t pilot_spacing = 64;
+};
+
+// pilot times conjugate reference of one stream, 11-bit values
+struct PilotProduct {
+  bool present = false;
+  int16_t re = 0;
+  int16_t im = 0;
+};
+
+// fsy_cpe_ref_t: a pilot report and the stream-map boundary
+struct FsyCpeRef {
+  bool pilot = false;
+  bool map = false;
+  std::array<PilotProduct, STREAMS> prod{};
 };
 
 struct CpeSts {
@@ -46,7 +61,7 @@ class Cpe {
   void reset();
 
   // every cycle, ahead of step for a beat accepted in the same cycle
-  void cycle(const FsyCpeAmb& amb);
+  void cycle(const FsyCpeAmb& amb, const FsyCpeRef& ref = FsyCpeRef());
 
   // one accepted beat j, fills output beat j - 34 and the causal estimate of beat j - 18
   void step(const SymBeat& in, Mode mode, const CpeCfg& cfg, const Fade& fade, bool& out_valid, Out& out,
@@ -55,8 +70,15 @@ class Cpe {
   uint64_t beats() const { return beats_.size(); }
 
  private:
+  struct Vector {
+    int64_t re = 0;
+    int64_t im = 0;
+  };
+
   MPower sum(unsigned stream, int64_t first, int64_t last) const;
   Out finish(uint64_t n, Mode mode, const CpeCfg& cfg);
+  void clear_windows();
+  void pilot_stage(uint64_t n, const FsyCpeRef& ref, Mode mode, const CpeCfg& cfg, bool faded, bool cleared);
 
   std::vector<SymBeat> beats_;
   std::vector<bool> faded_;
@@ -72,6 +94,19 @@ class Cpe {
   bool formed_now_ = false;
   bool amb_before_ = false;
   uint16_t slip_count_ = 0;
+
+  // pilot-aided correction
+  FsyCpeRef ref_read_;
+  std::deque<std::array<uint8_t, STREAMS>> rotations_;
+  std::array<std::deque<Vector>, STREAMS> window_;
+  std::array<uint8_t, STREAMS> sector_{};
+  bool anchored_ = false;
+  bool decision_ = false;
+  std::array<uint8_t, STREAMS> decision_quadrant_{};
+  unsigned since_ = 0;
+  bool held_ = false;
+  bool held_resolved_ = false;
+  std::array<Vector, STREAMS> held_product_{};
 };
 
 }  // namespace nsy_model

@@ -19,6 +19,14 @@ module nsy_cpe_cmp_wrap
     input  logic                    timing_locked,
     input  logic      [ FNUM_W-1:0] timing_fnum,
     input  logic      [  POS_W-1:0] timing_pos,
+    input  logic                    ref_pilot,
+    input  logic                    ref_map,
+    input  logic                    ref_present_x,
+    input  logic      [PILOT_W-1:0] ref_re_x,
+    input  logic      [PILOT_W-1:0] ref_im_x,
+    input  logic                    ref_present_y,
+    input  logic      [PILOT_W-1:0] ref_re_y,
+    input  logic      [PILOT_W-1:0] ref_im_y,
     output logic                    cpe_fsy_valid,
     output sym_beat_t               cpe_fsy_beat,
     output logic                    phase_valid,
@@ -34,6 +42,7 @@ module nsy_cpe_cmp_wrap
   cpe_ctl_t sup_cpe_ctl;
   fsy_cpe_amb_t fsy_cpe_amb;
   fsy_cpe_timing_t fsy_cpe_timing;
+  fsy_cpe_ref_t fsy_cpe_ref;
   cpe_eq_phase_t cpe_eq_phase;
   cpe_sts_t cpe_sup_sts;
 
@@ -60,6 +69,18 @@ module nsy_cpe_cmp_wrap
     fsy_cpe_timing.pos = timing_pos;
   end
 
+  always_comb begin
+    fsy_cpe_ref = '0;
+    fsy_cpe_ref.pilot = ref_pilot;
+    fsy_cpe_ref.map = ref_map;
+    fsy_cpe_ref.prod[0].present = ref_present_x;
+    fsy_cpe_ref.prod[0].re = ref_re_x;
+    fsy_cpe_ref.prod[0].im = ref_im_x;
+    fsy_cpe_ref.prod[1].present = ref_present_y;
+    fsy_cpe_ref.prod[1].re = ref_re_y;
+    fsy_cpe_ref.prod[1].im = ref_im_y;
+  end
+
   assign phase_valid = cpe_eq_phase.valid;
   assign phase_x = cpe_eq_phase.phase[0];
   assign phase_y = cpe_eq_phase.phase[1];
@@ -79,6 +100,7 @@ module nsy_cpe_cmp_wrap
       .cfe_cpe_beat  (cfe_cpe_beat),
       .fsy_cpe_amb   (fsy_cpe_amb),
       .fsy_cpe_timing(fsy_cpe_timing),
+      .fsy_cpe_ref   (fsy_cpe_ref),
       .cpe_fsy_valid (cpe_fsy_valid),
       .cpe_fsy_beat  (cpe_fsy_beat),
       .cpe_eq_phase  (cpe_eq_phase),

@@ -32,6 +32,8 @@ struct Case {
   double gap;
   std::function<void(uint64_t n, nsy_cmp::Random&, Stimulus&)> drive;
   std::function<std::string(const std::vector<Cpe::Out>&)> sanity;
+  // fsy_cpe_ref of the cycle, given whether a beat is on the output and the beats so far
+  std::function<FsyCpeRef(bool emitting, const std::vector<Cpe::Out>&, nsy_cmp::Random&)> report = nullptr;
 };
 
 int16_t clamp10(double v) {
@@ -45,13 +47,19 @@ class SymbolSource {
   SymbolSource(bool qpsk, double phase, double step, double sigma)
       : qpsk_(qpsk), phase_(phase), step_(step), sigma_(sigma) {}
 
-  void fill(nsy_cmp::Random& random, SymBeat& beat, bool dual) {
+  void jump(double radians) { phase_ += radians; }
+
+  // with pilot set, lane 0 of both streams carries the pilot symbol of sign +1
+  void fill(nsy_cmp::Random& random, SymBeat& beat, bool dual, bool pilot = false) {
     for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
       for (unsigned stream = 0; stream < 2; ++stream) {
         double re = 0.0;
         double im = 0.0;
         if (stream == 0 || dual) {
-          if (qpsk_) {
+          if (pilot && k == 0) {
+            re = qpsk_ ? 181.02 : 256.0;
+            im = qpsk_ ? 181.02 : 0.0;
+          } else if (qpsk_) {
             re = (random.bits(1) ? -1.0 : 1.0) * 181.02;
             im = (random.bits(1) ? -1.0 : 1.0) * 181.02;
           } else {
@@ -133,10 +141,20 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
     dut->timing_locked = random.bits(1);
     dut->timing_fnum = static_cast<uint32_t>(random.bits(32));
     dut->timing_pos = static_cast<uint32_t>(random.bits(18));
+    FsyCpeRef ref;
+    if (test.report) ref = test.report(dut->cpe_fsy_valid, history, random);
+    dut->ref_pilot = ref.pilot;
+    dut->ref_map = ref.map;
+    dut->ref_present_x = ref.prod[0].present;
+    dut->ref_re_x = static_cast<uint16_t>(ref.prod[0].re) & 0x7ff;
+    dut->ref_im_x = static_cast<uint16_t>(ref.prod[0].im) & 0x7ff;
+    dut->ref_present_y = ref.prod[1].present;
+    dut->ref_re_y = static_cast<uint16_t>(ref.prod[1].re) & 0x7ff;
+    dut->ref_im_y = static_cast<uint16_t>(ref.prod[1].im) & 0x7ff;
     dut->eval();
 
     const bool take = stim.valid && !stim.flush;
-    model.cycle(stim.amb);
+    model.cycle(stim.amb, ref);
     if (stim.flush) model.reset();
     bool out_valid = false;
     bool causal_valid = false;
@@ -194,11 +212,65 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
 }
 
 // hand-over pulses at random cycles, about one in a given number
-void random_handover(nsy_cmp::Random& random, Stimulus& stim, unsigned one_in, bool qpsk) {
+void random_handover(nsy_cmp::Random& random, Stimulus& stim, unsigned one_in, bool qpsk, bool zero = false) {
   if (random.range(0, one_in - 1) != 0) return;
   stim.amb.valid = true;
+  if (zero) return;
   stim.amb.quadrant[0] = static_cast<uint8_t>(qpsk ? random.bits(2) : 2 * random.bits(1));
   stim.amb.quadrant[1] = static_cast<uint8_t>(qpsk ? random.bits(2) : 2 * random.bits(1));
+}
+
+// random reports in the cycles with an output beat, junk in the others
+FsyCpeRef random_report(bool emitting, nsy_cmp::Random& random, double pilot, double map) {
+  FsyCpeRef ref;
+  ref.pilot = emitting ? random.uniform() < pilot : random.bits(1);
+  ref.map = emitting ? random.uniform() < map : random.bits(1);
+  for (PilotProduct& prod : ref.prod) {
+    prod.present = random.uniform() < 0.9;
+    prod.re = static_cast<int16_t>(random.range(-1024, 1023));
+    prod.im = static_cast<int16_t>(random.range(-1024, 1023));
+  }
+  return ref;
+}
+
+// reports as nsy_fsy forms them from lane 0 of the even output beats, which carry
+// the pilot symbol of sign +1; the report of beat b comes with output beat b + 9
+FsyCpeRef pilot_report(bool emitting, const std::vector<Cpe::Out>& history, bool qpsk) {
+  FsyCpeRef ref;
+  if (!emitting || history.size() < 10) return ref;
+  const size_t b = history.size() - 10;
+  if (b % 2 != 0) return ref;
+  ref.pilot = true;
+  for (unsigned stream = 0; stream < STREAMS; ++stream) {
+    const Cplx& z = stream == 0 ? history[b].beat.x[0] : history[b].beat.y[0];
+    ref.prod[stream].present = true;
+    ref.prod[stream].re = static_cast<int16_t>(qpsk ? z.re + z.im : z.re);
+    ref.prod[stream].im = static_cast<int16_t>(qpsk ? z.im - z.re : z.im);
+  }
+  return ref;
+}
+
+// after a phase jump: one slip within the correction delay, pilots back in sector 0
+std::string corrected(const std::vector<Cpe::Out>& history, size_t jump, bool qpsk, bool dual) {
+  unsigned slips = 0;
+  size_t slip_at = 0;
+  for (size_t n = 40; n < history.size(); ++n) {
+    if (history[n].sts.slip) {
+      ++slips;
+      slip_at = n;
+    }
+  }
+  if (slips != 1 || slip_at < jump || slip_at > jump + 24)
+    return "model slips " + std::to_string(slips) + ", last at beat " + std::to_string(slip_at);
+  for (size_t n = slip_at + 2 - slip_at % 2; n < history.size(); n += 2) {
+    for (unsigned stream = 0; stream < (dual ? 2u : 1u); ++stream) {
+      const Cplx& z = stream == 0 ? history[n].beat.x[0] : history[n].beat.y[0];
+      const double angle = std::atan2(z.im, z.re) - (qpsk ? M_PI / 4.0 : 0.0);
+      if (std::fabs(std::remainder(angle, 2.0 * M_PI)) > M_PI / 4.0 || !history[n].sts.resolved)
+        return "model pilot of beat " + std::to_string(n) + " off by " + std::to_string(angle) + " rad";
+    }
+  }
+  return std::string();
 }
 
 // outputs settle near the constellation once resolved, and no slip is flagged
@@ -234,7 +306,7 @@ int main(int argc, char** argv) {
     cases.push_back({"win8_fixed_phase", Mode::sp_qpsk, 401, 2500, 0.3,
                      [source](uint64_t n, nsy_cmp::Random& random, Stimulus& stim) {
                        stim.cfg.win_len = 8;
-                       random_handover(random, stim, 400, true);
+                       random_handover(random, stim, 400, true, true);
                        if (!stim.valid) return;
                        source->fill(random, stim.beat, false);
                        stim.beat.side.tag = static_cast<uint16_t>(n);
@@ -247,7 +319,7 @@ int main(int argc, char** argv) {
     cases.push_back({"win128_unwrap_dp", Mode::dp_qpsk, 402, 2600, 0.2,
                      [source](uint64_t n, nsy_cmp::Random& random, Stimulus& stim) {
                        stim.cfg.win_len = 128;
-                       random_handover(random, stim, 300, true);
+                       random_handover(random, stim, 300, true, true);
                        if (!stim.valid) return;
                        source->fill(random, stim.beat, true);
                        stim.beat.side.tag = static_cast<uint16_t>(n);
@@ -259,7 +331,7 @@ int main(int argc, char** argv) {
     cases.push_back({"bpsk_sign", Mode::sp_bpsk, 403, 2000, 0.3,
                      [source](uint64_t n, nsy_cmp::Random& random, Stimulus& stim) {
                        stim.cfg.win_len = 64;
-                       random_handover(random, stim, 300, false);
+                       random_handover(random, stim, 300, false, true);
                        if (!stim.valid) return;
                        source->fill(random, stim.beat, false);
                        stim.beat.side.tag = static_cast<uint16_t>(n);
@@ -321,11 +393,13 @@ int main(int argc, char** argv) {
                        stim.fade.ended = false;
                        random_handover(random, stim, 50, mode_qpsk(mode));
                        if (!stim.valid) return;
+                       // stream Y carries zeros in SP modes
                        for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
+                         const bool dual = mode_dp(mode);
                          stim.beat.x[k].re = static_cast<int16_t>(random.range(-512, 511));
                          stim.beat.x[k].im = static_cast<int16_t>(random.range(-512, 511));
-                         stim.beat.y[k].re = static_cast<int16_t>(random.range(-512, 511));
-                         stim.beat.y[k].im = static_cast<int16_t>(random.range(-512, 511));
+                         stim.beat.y[k].re = static_cast<int16_t>(dual ? random.range(-512, 511) : 0);
+                         stim.beat.y[k].im = static_cast<int16_t>(dual ? random.range(-512, 511) : 0);
                        }
                        stim.beat.side.tag = static_cast<uint16_t>(n % 400 + 100 * round);
                        stim.beat.side.didx = static_cast<uint8_t>(random.bits(8));
@@ -336,7 +410,67 @@ int main(int argc, char** argv) {
                        stim.beat.side.marker = random.bits(5) == 0;
                        stim.beat.side.fade = random.bits(6) == 0;
                      },
-                     nullptr});
+                     nullptr,
+                     [round](bool emitting, const std::vector<Cpe::Out>&, nsy_cmp::Random& random) {
+                       return random_report(emitting, random, round % 2 ? 0.9 : 0.5, 0.01);
+                     }});
+  }
+
+  // random reports on every output beat with pilots on, hand-overs, map boundaries and fades
+  for (int round = 0; round < 4; ++round) {
+    const Mode mode = static_cast<Mode>(round);
+    auto source = std::make_shared<SymbolSource>(mode_qpsk(mode), 0.2 * round, 2.0 * M_PI * 1e-4, 25.0);
+    cases.push_back({"pilot_random_" + std::to_string(round), mode, 430 + static_cast<uint64_t>(round), 2000, 0.3,
+                     [source, mode](uint64_t n, nsy_cmp::Random& random, Stimulus& stim) {
+                       stim.cfg.win_len = 32;
+                       stim.cfg.pilots_on = true;
+                       random_handover(random, stim, 150, mode_qpsk(mode));
+                       if (!stim.valid) return;
+                       source->fill(random, stim.beat, mode_dp(mode));
+                       stim.beat.side.tag = static_cast<uint16_t>(n);
+                       stim.beat.side.fade = random.range(0, 299) == 0;
+                     },
+                     nullptr,
+                     [](bool emitting, const std::vector<Cpe::Out>&, nsy_cmp::Random& random) {
+                       FsyCpeRef ref = random_report(emitting, random, 0.6, 0.004);
+                       // a run of reports in one sector now and then, so windows confirm
+                       if (emitting && ref.pilot && random.bits(1)) {
+                         for (PilotProduct& prod : ref.prod) {
+                           prod.re = static_cast<int16_t>(-300 - random.range(0, 50));
+                           prod.im = static_cast<int16_t>(random.range(-100, 100));
+                         }
+                       }
+                       return ref;
+                     }});
+  }
+
+  // a phase jump that the M-th power cannot see, corrected from the pilots
+  struct Jump {
+    std::string name;
+    Mode mode;
+    double radians;
+  };
+  for (const Jump& jump : {Jump{"pilot_jump_bpsk", Mode::sp_bpsk, M_PI}, Jump{"pilot_jump_qpsk", Mode::sp_qpsk, M_PI / 2},
+                           Jump{"pilot_jump_qpsk_pi", Mode::sp_qpsk, M_PI},
+                           Jump{"pilot_jump_dp", Mode::dp_qpsk, -M_PI / 2}}) {
+    const bool qpsk = mode_qpsk(jump.mode);
+    const bool dual = mode_dp(jump.mode);
+    auto source = std::make_shared<SymbolSource>(qpsk, 0.4, 0.0, 12.0);
+    const uint64_t at = 600;
+    const double radians = jump.radians;
+    cases.push_back({jump.name, jump.mode, 440, 1200, 0.2,
+                     [source, at, radians, dual](uint64_t n, nsy_cmp::Random& random, Stimulus& stim) {
+                       stim.cfg.win_len = 32;
+                       stim.cfg.pilots_on = true;
+                       if (!stim.valid) return;
+                       if (n == at) source->jump(radians);
+                       source->fill(random, stim.beat, dual, n % 2 == 0);
+                       stim.beat.side.tag = static_cast<uint16_t>(n);
+                     },
+                     [at, qpsk, dual](const std::vector<Cpe::Out>& h) { return corrected(h, at, qpsk, dual); },
+                     [qpsk](bool emitting, const std::vector<Cpe::Out>& history, nsy_cmp::Random&) {
+                       return pilot_report(emitting, history, qpsk);
+                     }});
   }
 
   for (const Case& test : cases) {
