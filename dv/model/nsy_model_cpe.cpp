@@ -15,6 +15,9 @@ int64_t estimate(int64_t angle, bool qpsk) {
   return qpsk ? (wrap(angle + (int64_t{1} << 15), 16) + 2) >> 2 : (angle + 1) >> 1;
 }
 
+// saturating negation of an 11-bit product, -(-1024) gives 1023
+int64_t negate11(int64_t value) { return value == -1024 ? 1023 : -value; }
+
 // quarter turns that a vector lies away from the reference, ties give 0
 uint8_t sector(int64_t re, int64_t im, bool qpsk) {
   if (!qpsk) return re < 0 ? 2 : 0;
@@ -131,6 +134,7 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
   const std::array<uint8_t, STREAMS> quadrant_before = quadrant_;
   const bool anchored_before = anchored_;
   bool cleared = false;
+  bool map_taken = false;
   if (faded) {
     resolved_ = false;
     pending_ = false;
@@ -147,6 +151,7 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
     resolved_ = false;
     anchored_ = false;
     cleared = true;
+    map_taken = true;
   } else if (decision_) {
     for (unsigned stream = 0; stream < STREAMS; ++stream)
       quadrant_[stream] = static_cast<uint8_t>((quadrant_[stream] + decision_quadrant_[stream]) & 3);
@@ -155,7 +160,7 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
   }
   if (cleared) clear_windows();
   decision_ = false;
-  since_ = faded || ref.map ? 0 : (since_ + 1 < 10 ? since_ + 1 : 10);
+  since_ = faded || map_taken ? 0 : (since_ + 1 < 10 ? since_ + 1 : 10);
   if (anchored_before && quadrant_ != quadrant_before) slip = true;
   if (resolved_) anchored_ = true;
   rotations_.push_back(quadrant_);
@@ -238,13 +243,13 @@ void Cpe::pilot_stage(uint64_t n, const FsyCpeRef& ref, Mode mode, const CpeCfg&
     Vector product;
     switch (turns) {
       case 1:
-        product = {im, -re};
+        product = {im, negate11(re)};
         break;
       case 2:
-        product = {-re, -im};
+        product = {negate11(re), negate11(im)};
         break;
       case 3:
-        product = {-im, re};
+        product = {negate11(im), re};
         break;
       default:
         product = {re, im};
