@@ -215,6 +215,7 @@ void Llr::step(const FrmBeat& accepted, Mode mode, const LlrCfg& cfg, bool erase
   const bool dual = mode_dp(mode);
   const unsigned count = (qpsk ? 2u : 1u) * (dual ? 2u : 1u);
   Pending pending;
+  pending.slip = in.sym.side.slip;
   uint64_t sum_abs = 0;
   uint64_t sum_sq = 0;
   for (unsigned i = 0; i < SYM_PER_BEAT; ++i) {
@@ -255,7 +256,19 @@ void Llr::step(const FrmBeat& accepted, Mode mode, const LlrCfg& cfg, bool erase
 
   pipe_.push_back(pending);
   if (pipe_.size() > PLACE_LATENCY) {
-    for (const Lane& lane : pipe_.front().lanes) place_lane(lane, cfg);
+    const Pending& beat = pipe_.front();
+
+    // a slip over the frame end: erasures for the slipped tail of the frame
+    const Lane& first = beat.lanes[0];
+    if (beat.slip && first.cls == SymClass::preamble && track_ == Track::run && first.fnum == frame_ + 1 &&
+        first.pos < SYM_PER_BEAT) {
+      for (uint32_t q = expected_; q <= expected_ + 7 - first.pos; ++q)
+        if (payload_position(q, cfg))
+          for (unsigned r = 0; r < first.count; ++r) put(0, true, cfg);
+      expected_ += SYM_PER_BEAT - first.pos;
+    }
+
+    for (const Lane& lane : beat.lanes) place_lane(lane, cfg);
     pipe_.pop_front();
   }
 }

@@ -95,6 +95,7 @@ class Llr {
   };
   struct Pending {
     std::array<Lane, SYM_PER_BEAT> lanes;
+    bool slip = false;
   };
   enum class Track { idle, run, discard };
 

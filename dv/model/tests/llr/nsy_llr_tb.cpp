@@ -27,6 +27,8 @@ struct SourceConfig {
   double sigma = 60.0;
   unsigned perturb_one_in = 0;
   unsigned erase_one_in = 0;
+  // a slip over the frame end on about one in this many beats that would straddle it
+  unsigned end_slip_one_in = 0;
 };
 
 // framed beats as nsy_fsy tags them, with position steps, slips, early ends and erasures
@@ -61,6 +63,14 @@ class TagSource {
         pos_ = 64 - static_cast<int64_t>(random.range(1, 7));
       }
       return;
+    }
+
+    // a slip that takes the tail of the frame and the start of the next, as nsy_fsy tags it
+    if (cfg_.end_slip_one_in && pos_ < cfg_.frame_len && pos_ + 8 > cfg_.frame_len &&
+        random.range(0, cfg_.end_slip_one_in - 1) == 0) {
+      pos_ = pos_ + 8 - cfg_.frame_len;
+      ++frame_;
+      out.sym.side.slip = true;
     }
 
     // position perturbations as the flywheel makes them
@@ -122,6 +132,8 @@ struct Case {
   bool expect_drop = false;
   uint64_t stall_from = UINT64_MAX;
   uint64_t stall_to = 0;
+  // sup_llr_ctl.erase for the cycle, given the beats accepted so far
+  std::function<bool(uint64_t produced, nsy_cmp::Random&)> erase = nullptr;
 };
 
 std::string beat_text(const LlrBeat& beat) {
@@ -198,7 +210,9 @@ Result run_case(const Case& test) {
       source.fill(random, beat);
       have_beat = true;
     }
+    const bool erase = test.erase ? test.erase(produced, random) : false;
     dut->ctl_flush = flush;
+    dut->ctl_erase = erase;
     dut->fsy_llr_valid = valid;
     to_port(beat, dut->fsy_llr_beat);
     dut->m_axis_tready = ready;
@@ -297,7 +311,7 @@ Result run_case(const Case& test) {
       placed = true;
     }
     if (valid && !flush) {
-      model.step(beat, test.source.mode, test.cfg);
+      model.step(beat, test.source.mode, test.cfg, erase);
       placed = true;
       have_beat = false;
       ++produced;
@@ -396,6 +410,33 @@ int main(int argc, char** argv) {
     c.cfg.pilot_spacing = c.source.pilot_spacing;
     const double ready_share = 0.25 + 0.1 * round;
     c.ready = [ready_share](uint64_t, nsy_cmp::Random& random) { return random.uniform() < ready_share; };
+    c.erase = [](uint64_t, nsy_cmp::Random& random) { return random.range(0, 19) == 0; };
+    cases.push_back(c);
+  }
+  // slips over the frame end, SP-BPSK with F = 1,024 and SP-QPSK with F = 1,027 and pilots
+  for (unsigned round = 0; round < 2; ++round) {
+    Case c{"end_slip_" + std::to_string(round), 606 + round, 4000, 0.1, {}, {}, nullptr};
+    c.source.mode = round == 0 ? Mode::sp_bpsk : Mode::sp_qpsk;
+    c.source.frame_len = round == 0 ? 1024 : 1027;
+    c.source.pilots_on = round == 1;
+    c.source.pilot_spacing = 16;
+    c.source.end_slip_one_in = 2;
+    c.cfg.n_cw = round == 0 ? 960 : 64;
+    c.cfg.pilots_on = c.source.pilots_on;
+    c.cfg.pilot_spacing = c.source.pilot_spacing;
+    c.ready = [](uint64_t, nsy_cmp::Random&) { return true; };
+    c.expect_no_drop = true;
+    cases.push_back(c);
+  }
+  // erase control over the first frame and 15 beats of the third
+  {
+    Case c{"erase_control", 605, 3000, 0.1, {}, {}, nullptr};
+    c.source.mode = Mode::sp_bpsk;
+    c.source.frame_len = 1024;
+    c.cfg.n_cw = 256;
+    c.ready = [](uint64_t, nsy_cmp::Random&) { return true; };
+    c.erase = [](uint64_t produced, nsy_cmp::Random&) { return produced < 16 || (produced >= 150 && produced < 165); };
+    c.expect_no_drop = true;
     cases.push_back(c);
   }
   {
