@@ -13,6 +13,7 @@ void Ain::reset() {
   for (Stage& stage : stage_) stage = Stage{};
   gain_ = GAIN_UNITY;
   age_ = AGE_MAX;
+  run_ = 0;
   previous_active_ = false;
   restore_pending_ = false;
   restore_beat_ = 0;
@@ -28,15 +29,23 @@ uint32_t Ain::update_gain(uint32_t power, const AinCfg& cfg, const AinCtl& ctl, 
   if (tag_in_fade(fade, static_cast<uint16_t>(faded_beat))) return gain_;
   const int64_t gain = gain_;
   const int64_t target = int64_t{cfg.agc_target} * 256;
+
+  // gear from the run of locked updates before this one
+  const bool tracking = run_ == RUN_MAX;
+  const bool locked = age_ < AGE_MAX && gain_ > GAIN_MIN && gain_ < GAIN_MAX;
+  run_ = locked ? std::min(run_ + 1, RUN_MAX) : 0;
+  const bool overload = int64_t{power} > 2 * target;
+  const bool underload = 4 * int64_t{power} < target;
+  const unsigned attack = tracking && !overload ? std::min(cfg.agc_attack + 4u, 15u) : cfg.agc_attack;
+  const unsigned decay = tracking && !underload ? std::min(cfg.agc_decay + 4u, 15u) : cfg.agc_decay;
+
   if (power > target) {
     age_ = 0;
-    return static_cast<uint32_t>(
-        std::max<int64_t>(gain - std::max<int64_t>(1, rnd(gain, cfg.agc_attack)), GAIN_MIN));
+    return static_cast<uint32_t>(std::max<int64_t>(gain - std::max<int64_t>(1, rnd(gain, attack)), GAIN_MIN));
   }
   if (age_ < AGE_MAX) ++age_;
   if (power < target) {
-    return static_cast<uint32_t>(
-        std::min<int64_t>(gain + std::max<int64_t>(1, rnd(gain, cfg.agc_decay)), GAIN_MAX));
+    return static_cast<uint32_t>(std::min<int64_t>(gain + std::max<int64_t>(1, rnd(gain, decay)), GAIN_MAX));
   }
   return gain_;
 }

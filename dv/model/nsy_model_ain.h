@@ -58,6 +58,7 @@ class Ain {
   static constexpr uint32_t GAIN_MIN = 64;
   static constexpr uint32_t GAIN_MAX = 65535;
   static constexpr unsigned AGE_MAX = 1023;
+  static constexpr unsigned RUN_MAX = 255;
   static constexpr unsigned HISTORY = 2048;
 
   Ain() { reset(); }
@@ -105,6 +106,7 @@ class Ain {
   std::array<Stage, LATENCY - 1> stage_{};
   uint32_t gain_ = GAIN_UNITY;
   unsigned age_ = AGE_MAX;
+  unsigned run_ = 0;
   bool previous_active_ = false;
   bool restore_pending_ = false;
   long restore_beat_ = 0;
