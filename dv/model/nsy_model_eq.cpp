@@ -1,6 +1,7 @@
 #include "nsy_model_eq.h"
 
 #include <algorithm>
+#include <cmath>
 
 #include "nsy_model_math.h"
 
@@ -9,6 +10,49 @@ namespace nsy_model {
 namespace {
 
 int64_t coefficient(int32_t acc) { return shr(acc, Eq::COEF_SHIFT); }
+
+// quadrant table of the nsy_cfe chapter on the 257-entry sine table of amplitude 2047
+const std::array<int32_t, 257>& sine() {
+  static const std::array<int32_t, 257> table = [] {
+    std::array<int32_t, 257> values{};
+    for (unsigned i = 0; i <= 256; ++i)
+      values[i] = static_cast<int32_t>(std::floor(2047.0 * std::sin(3.14159265358979323846 * i / 512.0) + 0.5));
+    return values;
+  }();
+  return table;
+}
+
+void turn(unsigned p, int64_t& c, int64_t& s) {
+  const std::array<int32_t, 257>& table = sine();
+  const unsigned i = p & 255u;
+  switch ((p >> 8) & 3u) {
+    case 0:
+      c = table[256 - i];
+      s = table[i];
+      break;
+    case 1:
+      c = -table[i];
+      s = table[256 - i];
+      break;
+    case 2:
+      c = -table[256 - i];
+      s = -table[i];
+      break;
+    default:
+      c = table[i];
+      s = -table[256 - i];
+      break;
+  }
+}
+
+// step offset from the SNR estimate, 8 fraction bits
+unsigned snr_offset(uint16_t snr) {
+  if (snr >= 4096) return 0;
+  if (snr >= 2048) return 1;
+  if (snr >= 1024) return 2;
+  if (snr >= 512) return 3;
+  return 4;
+}
 
 }  // namespace
 
@@ -36,6 +80,155 @@ void Eq::flush() {
   accepted_history_.clear();
   dispersion_ = 0;
   dispersion_count_ = 0;
+  hold_ = 0;
+  dd_windows_.clear();
+  cfe_pulses_.clear();
+  cpe_pulses_.clear();
+  cfe_count_ = 0;
+  cpe_count_ = 0;
+  status_events_.clear();
+  window_records_.clear();
+  adaptations_.clear();
+  psi_ = {};
+  drift_ = {};
+  dd_active_ = false;
+  dd_step_ = 0;
+}
+
+void Eq::add_status(const StatusEvent& event) {
+  auto at = status_events_.end();
+  while (at != status_events_.begin() && std::prev(at)->beat > event.beat) --at;
+  status_events_.insert(at, event);
+}
+
+void Eq::queue_update(const Update& update) {
+  auto at = updates_.end();
+  while (at != updates_.begin() && std::prev(at)->apply_beat > update.apply_beat) --at;
+  updates_.insert(at, update);
+}
+
+Eq::Update Eq::gradient_update(long j, bool dp, unsigned lane, unsigned step, const std::array<Cplx, WINDOW>& wx,
+                               const std::array<Cplx, WINDOW>& wy, const int64_t (&er)[2],
+                               const int64_t (&ei)[2]) const {
+  Update update;
+  update.apply_beat = j + UPDATE_DELAY;
+  update.x_row = true;
+  update.y_row = dp;
+  for (unsigned filter = 0; filter < FILTERS; ++filter) {
+    const unsigned row = filter / 2;
+    const bool from_y = (filter % 2) != 0;
+    if (!dp && filter != HXX) continue;
+    for (unsigned tap = 0; tap < TAPS; ++tap) {
+      const Cplx& w = from_y ? wy[2 * lane + tap] : wx[2 * lane + tap];
+      const int64_t gr = er[row] * w.re + ei[row] * w.im;
+      const int64_t gi = ei[row] * w.re - er[row] * w.im;
+      update.delta[filter][tap].re = static_cast<int32_t>(rnd(gr, step));
+      update.delta[filter][tap].im = static_cast<int32_t>(rnd(gi, step));
+    }
+  }
+  return update;
+}
+
+// decision on y turned back by its carrier phase, error formed in the frame of y
+void Eq::finish_dd(DdWindow& window) {
+  const bool exists = window.exists && window.cfe_found;
+  add_status({window.j + static_cast<long>(STATUS_DELAY), exists, true, static_cast<uint8_t>(window.step)});
+  if (!exists) return;
+  ++dd_updates_;
+
+  Adaptation adaptation;
+  adaptation.beat = window.j + static_cast<long>(STATUS_DELAY);
+  adaptation.dp = window.dp;
+  adaptation.qpsk = window.qpsk;
+  int64_t er[2] = {0, 0};
+  int64_t ei[2] = {0, 0};
+  for (unsigned row = 0; row < (window.dp ? 2u : 1u); ++row) {
+    const uint32_t theta =
+        (uint32_t{window.cfe_phase} + (120u + window.position[row]) * uint32_t{window.cfe_step} + (psi_[row] >> 8)) &
+        0xffffu;
+    const unsigned p = ((theta + 32u) & 0xffffu) >> 6;
+    int64_t c = 0;
+    int64_t s = 0;
+    turn(p, c, s);
+    const Cplx& y = window.y[row];
+    const int64_t zr = y.re * c + y.im * s;
+    const int64_t zi = y.im * c - y.re * s;
+    int64_t u = 0;
+    int64_t v = 0;
+    turn(window.qpsk ? ((p + 128u) & 1023u) : p, u, v);
+    const int64_t ar = rnd(u, 3);
+    const int64_t ai = rnd(v, 3);
+    int64_t pr = ar;
+    int64_t pi = ai;
+    if (!window.qpsk) {
+      if (zr < 0) {
+        pr = -ar;
+        pi = -ai;
+      }
+    } else if (zr < 0 && zi >= 0) {
+      pr = -ai;
+      pi = ar;
+    } else if (zr < 0 && zi < 0) {
+      pr = -ar;
+      pi = -ai;
+    } else if (zr >= 0 && zi < 0) {
+      pr = ai;
+      pi = -ar;
+    }
+    er[row] = 8 * (pr - y.re);
+    ei[row] = 8 * (pi - y.im);
+    adaptation.zr[row] = zr;
+    adaptation.zi[row] = zi;
+  }
+  adaptations_.push_back(adaptation);
+  queue_update(gradient_update(window.j, window.dp, window.lane, window.step, window.wx, window.wy, er, ei));
+}
+
+// residual phase of each row: loaded from the cpe pulse of window j-33 with beat j+4
+// outside the DD setting, adapted with beat j+7 from the DD rotation products
+void Eq::track_phase() {
+  bool loaded = false;
+  while (!window_records_.empty() && window_records_.front().j + 4 <= beat_) {
+    const WindowRecord record = window_records_.front();
+    window_records_.pop_front();
+    if (record.j + 4 != beat_ || record.dd || record.j < static_cast<long>(CPE_AGE)) continue;
+    for (const Pulse& pulse : cpe_pulses_) {
+      if (pulse.index != record.j - static_cast<long>(CPE_AGE)) continue;
+      for (unsigned row = 0; row < STREAMS; ++row) {
+        psi_[row] = static_cast<uint32_t>(pulse.streams[record.stream[row]]) << 8;
+        drift_[row] = 0;
+      }
+      loaded = true;
+    }
+  }
+
+  while (!adaptations_.empty() && adaptations_.front().beat <= beat_) {
+    const Adaptation adaptation = adaptations_.front();
+    adaptations_.pop_front();
+    if (adaptation.beat != beat_ || loaded) continue;
+    for (unsigned row = 0; row < (adaptation.dp ? 2u : 1u); ++row) {
+      const int64_t zr = adaptation.zr[row];
+      const int64_t zi = adaptation.zi[row];
+      int64_t q = zr >= 0 ? zi : -zi;
+      if (adaptation.qpsk) q -= zi >= 0 ? zr : -zr;
+      const int64_t u = rnd(q, 1);
+      const int64_t drift = drift_[row];
+      psi_[row] = static_cast<uint32_t>((int64_t{psi_[row]} + u + drift) & ((int64_t{1} << PHASE_W) - 1));
+      drift_[row] = static_cast<int32_t>(wrap(drift + rnd(u, 6), PHASE_W));
+    }
+  }
+}
+
+void Eq::phase_cycle(const EqPhaseIn& phase, bool flushed) {
+  if (flushed) return;
+  if (phase.cfe_valid) {
+    cfe_pulses_.push_back({cfe_count_++, phase.cfe_phase, phase.cfe_step, {}});
+    if (cfe_pulses_.size() > PULSES_KEPT) cfe_pulses_.pop_front();
+  }
+  if (phase.cpe_valid) {
+    cpe_pulses_.push_back({cpe_count_++, 0, 0, phase.cpe_phase});
+    if (cpe_pulses_.size() > PULSES_KEPT) cpe_pulses_.pop_front();
+  }
 }
 
 void Eq::apply_updates(const EqCtl& ctl) {
@@ -134,6 +327,23 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
   // pending update and orthogonal reload
   apply_updates(ctl);
 
+  // carrier phase lookups, cfe pulse j-15 with beat j+3 and cpe pulse j-33 with beat j+4
+  for (DdWindow& window : dd_windows_) {
+    if (window.j + 3 != beat_ || window.j < static_cast<long>(CFE_AGE)) continue;
+    for (const Pulse& pulse : cfe_pulses_) {
+      if (pulse.index != window.j - static_cast<long>(CFE_AGE)) continue;
+      window.cfe_found = true;
+      window.cfe_phase = pulse.phase;
+      window.cfe_step = pulse.step;
+    }
+  }
+  while (!dd_windows_.empty() && dd_windows_.front().j + 4 <= beat_) {
+    DdWindow window = dd_windows_.front();
+    dd_windows_.pop_front();
+    finish_dd(window);
+  }
+  track_phase();
+
   // window n-1
   if (beat_ >= 1) {
     const long j = beat_ - 1;
@@ -159,9 +369,17 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     const bool selected = (j & ((1L << (cfg.cma_decim & 15u)) - 1)) == 0;
     const unsigned lane = cfg.cma_lane & 7u;
 
+    // DD hold, loaded by a marker, slip, fade or an applied map change on this beat
+    const bool map_now = request_pending_ && request_remaining_ == 1;
+    const bool hold_load = in.side.marker || flags.slip || flags.fade || map_now;
+    const bool held = hold_ != 0 || hold_load;
+    hold_ = hold_load ? HOLD_LOAD : (hold_ > 0 ? hold_ - 1 : 0);
+
     // acquisition setting wins when both enables are high
     const bool adapt = ctl.cma_en || ctl.dd_en;
-    const unsigned step = (ctl.cma_en ? cfg.cma_step : cfg.dd_step) & 31u;
+    const bool dd = !ctl.cma_en && ctl.dd_en;
+    const unsigned step =
+        ctl.cma_en ? (cfg.cma_step & 31u) : std::min((cfg.dd_step & 31u) + snr_offset(snr_), 31u);
     const unsigned decim = (ctl.cma_en ? cfg.cma_decim : cfg.dd_decim) & 15u;
     const bool selected_update = (j & ((1L << decim) - 1)) == 0;
 
@@ -177,24 +395,36 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
       ei_row[row] = rnd(y.im * d, 8);
     }
 
-    if (selected_update && clean && adapt) {
-      Update update;
-      update.apply_beat = j + UPDATE_DELAY;
-      update.x_row = true;
-      update.y_row = dp;
-      for (unsigned filter = 0; filter < FILTERS; ++filter) {
-        const unsigned row = filter / 2;
-        const bool from_y = (filter % 2) != 0;
-        if (!dp && filter != HXX) continue;
-        for (unsigned tap = 0; tap < TAPS; ++tap) {
-          const Cplx& w = from_y ? wy[2 * lane + tap] : wx[2 * lane + tap];
-          const int64_t gr = er_row[row] * w.re + ei_row[row] * w.im;
-          const int64_t gi = ei_row[row] * w.re - er_row[row] * w.im;
-          update.delta[filter][tap].re = static_cast<int32_t>(rnd(gr, step));
-          update.delta[filter][tap].im = static_cast<int32_t>(rnd(gi, step));
-        }
+    WindowRecord record;
+    record.j = j;
+    record.dd = dd;
+    if (dp) record.stream = {map_.swap ? 1u : 0u, map_.swap ? 0u : 1u};
+    window_records_.push_back(record);
+
+    if (selected_update && adapt && !dd) {
+      if (clean) queue_update(gradient_update(j, dp, lane, step, wx, wy, er_row, ei_row));
+      add_status({j + static_cast<long>(STATUS_DELAY), false, false, 0});
+    } else if (selected_update && dd) {
+      DdWindow pending;
+      pending.j = j;
+      pending.dp = dp;
+      pending.qpsk = mode_qpsk(mode);
+      pending.lane = lane;
+      pending.step = step;
+      pending.exists = clean && !held;
+      pending.y = {window.a[lane], window.b[lane]};
+      const unsigned dx = std::min<unsigned>(map_.delay_x, 2);
+      const unsigned dy = std::min<unsigned>(map_.delay_y, 2);
+      if (dp) {
+        pending.stream = {map_.swap ? 1u : 0u, map_.swap ? 0u : 1u};
+        pending.position = {lane + (map_.swap ? dy : dx), lane + (map_.swap ? dx : dy)};
+      } else {
+        pending.stream = {0u, 0u};
+        pending.position = {lane, lane};
       }
-      updates_.push_back(update);
+      pending.wx = wx;
+      pending.wy = wy;
+      dd_windows_.push_back(pending);
     }
 
     // dispersion sample for beat j+9
@@ -264,6 +494,15 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     emitted = true;
   }
 
+  // dd status of windows selected for update, with beat j+7
+  while (!status_events_.empty() && status_events_.front().beat <= beat_) {
+    const StatusEvent event = status_events_.front();
+    status_events_.pop_front();
+    if (event.beat != beat_) continue;
+    dd_active_ = event.active;
+    if (event.dd) dd_step_ = event.step;
+  }
+
   ++beat_;
   return emitted;
 }
@@ -292,6 +531,8 @@ EqSts Eq::status() const {
   EqSts sts;
   sts.dispersion = static_cast<uint16_t>(dispersion_ >> 6);
   sts.dispersion_valid = dispersion_count_ >= 256;
+  sts.dd_active = dd_active_;
+  sts.dd_step = dd_step_;
   return sts;
 }
 

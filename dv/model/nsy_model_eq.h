@@ -27,6 +27,17 @@ struct EqCtl {
 struct EqSts {
   uint16_t dispersion = 0;
   bool dispersion_valid = false;
+  bool dd_active = false;
+  uint8_t dd_step = 0;
+};
+
+// carrier phase pulses of one cycle from nsy_cfe and nsy_cpe
+struct EqPhaseIn {
+  bool cfe_valid = false;
+  uint16_t cfe_phase = 0;
+  uint16_t cfe_step = 0;
+  bool cpe_valid = false;
+  std::array<uint16_t, STREAMS> cpe_phase{};
 };
 
 class Eq {
@@ -43,6 +54,12 @@ class Eq {
   static constexpr int64_t R2 = 65536;
   static constexpr int32_t UNITY = 1 << 21;
   static constexpr unsigned ACC_W = 24;
+  static constexpr unsigned CFE_AGE = 15;
+  static constexpr unsigned CPE_AGE = 33;
+  static constexpr unsigned PULSES_KEPT = 8;
+  static constexpr unsigned HOLD_LOAD = 49;
+  static constexpr unsigned STATUS_DELAY = 7;
+  static constexpr unsigned PHASE_W = 24;
 
   enum Filter { HXX = 0, HXY = 1, HYX = 2, HYY = 3 };
 
@@ -66,10 +83,18 @@ class Eq {
   // cycle accepted a beat or flushed
   void map_cycle(const EqMap& request, bool accepted, bool flushed);
 
+  // carrier phase pulses, once per clock cycle after any step of that cycle, so a pulse
+  // is only looked up from the next cycle on
+  void phase_cycle(const EqPhaseIn& phase, bool flushed);
+
+  // llr_eq_snr of the cycle, ahead of a step in that cycle
+  void set_snr(uint16_t snr) { snr_ = snr; }
+
   EqSts status() const;
   const TapSet& taps() const { return taps_; }
   long beats() const { return beat_; }
   long saturations() const { return saturations_; }
+  long dd_updates() const { return dd_updates_; }
 
  private:
   struct Update {
@@ -96,7 +121,61 @@ class Eq {
     SymSide side;
   };
 
+  // a DD window waiting for its carrier phases
+  struct DdWindow {
+    long j = 0;
+    bool dp = false;
+    bool qpsk = false;
+    unsigned lane = 0;
+    unsigned step = 0;
+    bool exists = false;
+    std::array<Cplx, STREAMS> y{};
+    std::array<unsigned, STREAMS> stream{};
+    std::array<unsigned, STREAMS> position{};
+    std::array<Cplx, WINDOW> wx{};
+    std::array<Cplx, WINDOW> wy{};
+    bool cfe_found = false;
+    uint16_t cfe_phase = 0;
+    uint16_t cfe_step = 0;
+  };
+
+  struct Pulse {
+    long index = 0;
+    uint16_t phase = 0;
+    uint16_t step = 0;
+    std::array<uint16_t, STREAMS> streams{};
+  };
+
+  // every window, for the residual phase load with beat j+4
+  struct WindowRecord {
+    long j = 0;
+    bool dd = false;
+    std::array<unsigned, STREAMS> stream{};
+  };
+
+  // a residual phase adaptation with beat j+7
+  struct Adaptation {
+    long beat = 0;
+    bool dp = false;
+    bool qpsk = false;
+    std::array<int64_t, STREAMS> zr{};
+    std::array<int64_t, STREAMS> zi{};
+  };
+
+  struct StatusEvent {
+    long beat = 0;
+    bool active = false;
+    bool dd = false;
+    uint8_t step = 0;
+  };
+
   void apply_updates(const EqCtl& ctl);
+  void queue_update(const Update& update);
+  void add_status(const StatusEvent& event);
+  Update gradient_update(long j, bool dp, unsigned lane, unsigned step, const std::array<Cplx, WINDOW>& wx,
+                         const std::array<Cplx, WINDOW>& wy, const int64_t (&er)[2], const int64_t (&ei)[2]) const;
+  void finish_dd(DdWindow& window);
+  void track_phase();
   Window compute_window(const std::array<Cplx, WINDOW>& wx, const std::array<Cplx, WINDOW>& wy,
                         bool dp) const;
 
@@ -119,6 +198,23 @@ class Eq {
   uint32_t dispersion_ = 0;
   long saturations_ = 0;
   unsigned dispersion_count_ = 0;
+
+  // decision-directed setting
+  uint16_t snr_ = 0;
+  long dd_updates_ = 0;
+  unsigned hold_ = 0;
+  std::deque<DdWindow> dd_windows_;
+  std::deque<Pulse> cfe_pulses_;
+  std::deque<Pulse> cpe_pulses_;
+  long cfe_count_ = 0;
+  long cpe_count_ = 0;
+  std::deque<StatusEvent> status_events_;
+  std::deque<WindowRecord> window_records_;
+  std::deque<Adaptation> adaptations_;
+  std::array<uint32_t, STREAMS> psi_{};
+  std::array<int32_t, STREAMS> drift_{};
+  bool dd_active_ = false;
+  uint8_t dd_step_ = 0;
 };
 
 }  // namespace nsy_model

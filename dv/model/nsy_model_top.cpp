@@ -157,11 +157,13 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     tr_link_.push_back(t2);
     tr_expected.push_back(t2);
   }
+  eq_.set_snr(controls.eq_snr);
   if (have[top_eq] && !flush[top_eq] && eq_.step(eq_in, mode, controls.eq_cfg, controls.eq_ctl, controls.fade, sym)) {
     eq_link_.push_back(sym);
     eq_expected.push_back(sym);
   }
   eq_.map_cycle(controls.eq_map, input_valid[top_eq] && !flush[top_eq], flush[top_eq]);
+  eq_.phase_cycle(controls.eq_phase, flush[top_eq]);
 
   if (have[top_cfe] && !flush[top_cfe]) {
     const Cfe::Out out = cfe_.step(cfe_in, mode, controls.cfe_cfg, controls.cfe_ctl, controls.fade);

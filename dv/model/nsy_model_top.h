@@ -37,6 +37,8 @@ struct TopControls {
   EqCfg eq_cfg;
   EqCtl eq_ctl;
   EqMap eq_map;
+  EqPhaseIn eq_phase;
+  uint16_t eq_snr = 0;
   CfeCfg cfe_cfg;
   CfeCtl cfe_ctl;
   CpeCfg cpe_cfg;

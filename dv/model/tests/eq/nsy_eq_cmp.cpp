@@ -23,6 +23,73 @@ struct Controls {
   EqCtl ctl;
   Fade fade;
   EqMap map;
+  uint16_t snr = 0;
+};
+
+enum class Phases { none, zero, random };
+
+// carrier phase pulses as nsy_cfe and nsy_cpe send them: window k from cfe two cycles
+// after beat k+15 is accepted and from cpe three cycles after beat k+33, at most one of
+// each per cycle, now and then a few cycles late so that a lookup misses it
+class PulseSource {
+ public:
+  PulseSource(Phases phases, uint64_t seed) : phases_(phases), random_(seed) {}
+
+  void flush() {
+    accepted_ = 0;
+    cfe_.clear();
+    cpe_.clear();
+  }
+
+  void accepted(long cycle) {
+    const long k = accepted_++;
+    if (phases_ == Phases::none) return;
+    if (k >= 15) {
+      EqPhaseIn pulse;
+      pulse.cfe_valid = true;
+      pulse.cfe_phase = phases_ == Phases::random ? static_cast<uint16_t>(random_.bits(16)) : 0;
+      pulse.cfe_step = phases_ == Phases::random ? static_cast<uint16_t>(random_.bits(16)) : 0;
+      cfe_.push_back({later(cfe_, cycle + 2), pulse});
+    }
+    if (k >= 33) {
+      EqPhaseIn pulse;
+      pulse.cpe_valid = true;
+      if (phases_ == Phases::random)
+        pulse.cpe_phase = {static_cast<uint16_t>(random_.bits(16)), static_cast<uint16_t>(random_.bits(16))};
+      cpe_.push_back({later(cpe_, cycle + 3), pulse});
+    }
+  }
+
+  long later(const std::deque<std::pair<long, EqPhaseIn>>& queue, long due) {
+    if (random_.range(0, 49) == 0) due += random_.range(1, 6);
+    if (!queue.empty() && due <= queue.back().first) due = queue.back().first + 1;
+    return due;
+  }
+
+  EqPhaseIn at(long cycle) {
+    EqPhaseIn in;
+    if (!cfe_.empty() && cfe_.front().first == cycle) {
+      in.cfe_valid = true;
+      in.cfe_phase = cfe_.front().second.cfe_phase;
+      in.cfe_step = cfe_.front().second.cfe_step;
+      cfe_.pop_front();
+    } else if (phases_ == Phases::random) {
+      in.cfe_phase = static_cast<uint16_t>(random_.bits(16));
+    }
+    if (!cpe_.empty() && cpe_.front().first == cycle) {
+      in.cpe_valid = true;
+      in.cpe_phase = cpe_.front().second.cpe_phase;
+      cpe_.pop_front();
+    }
+    return in;
+  }
+
+ private:
+  Phases phases_;
+  nsy_cmp::Random random_;
+  long accepted_ = 0;
+  std::deque<std::pair<long, EqPhaseIn>> cfe_;
+  std::deque<std::pair<long, EqPhaseIn>> cpe_;
 };
 
 // held carries state a hook keeps from beat to beat
@@ -43,6 +110,7 @@ struct Case {
   // a second setting of the controls that the model must follow with identical output beats
   std::function<void(Controls&)> equivalent;
   bool equivalent_status = false;
+  Phases phases = Phases::none;
 };
 
 struct CycleInput {
@@ -112,24 +180,33 @@ class Stimulus {
 // the reference alone, so its convergence is checked whatever the rtl does
 void check_model(nsy_cmp::Tally& tally, const Case& test) {
   Stimulus stimulus(test);
+  PulseSource pulses(test.phases, test.seed ^ 0x5eed);
   Eq model;
   SymBeat out;
   long beat = 0;
+  long cycle = 0;
   while (beat < test.beats) {
     const CycleInput input = stimulus.next(beat);
+    const EqPhaseIn phase = pulses.at(cycle);
     if (input.controls.ctl.flush) {
       model.flush();
+      pulses.flush();
+      ++cycle;
       continue;
     }
+    model.set_snr(input.controls.snr);
     if (input.valid) {
       model.step(input.in, input.controls.mode, input.controls.cfg, input.controls.ctl,
                  input.controls.fade, out);
+      pulses.accepted(cycle);
       ++beat;
     }
+    model.phase_cycle(phase, false);
+    ++cycle;
   }
   const EqSts sts = model.status();
-  std::printf("     %s model: dispersion %u, %ld saturated tap updates\n", test.name.c_str(),
-              sts.dispersion, model.saturations());
+  std::printf("     %s model: dispersion %u, %ld saturated tap updates, %ld DD updates\n", test.name.c_str(),
+              sts.dispersion, model.saturations(), model.dd_updates());
   if (test.dispersion_bound >= 0.0) {
     tally.check(sts.dispersion_valid && sts.dispersion <= test.dispersion_bound,
                 "eq " + test.name + ": model dispersion " + std::to_string(sts.dispersion) +
@@ -199,14 +276,9 @@ void check_equivalent(nsy_cmp::Tally& tally, const Case& test) {
   }
 }
 
-// tracking written as acquisition, both enables written as acquisition alone
+// both enables written as acquisition alone
 void as_acquisition(Controls& controls) {
-  if (!controls.ctl.cma_en && controls.ctl.dd_en) {
-    controls.ctl.cma_en = true;
-    controls.cfg.cma_step = controls.cfg.dd_step;
-    controls.cfg.cma_decim = controls.cfg.dd_decim;
-  }
-  controls.ctl.dd_en = false;
+  if (controls.ctl.cma_en) controls.ctl.dd_en = false;
 }
 
 class Bench {
@@ -238,17 +310,25 @@ class Bench {
     top_->ctl_ortho = controls.ctl.ortho;
     to_port(controls.fade, top_->sup_eq_fade);
     to_port(controls.map, top_->fsy_eq_map);
-    top_->cfe_eq_phase = 0;
-    top_->cpe_eq_phase = 0;
-    top_->llr_eq_snr = 0;
+    top_->llr_eq_snr = controls.snr;
     top_->tr_eq_valid = valid;
     to_port(beat, top_->tr_eq_beat);
+  }
+
+  void drive_phase(const EqPhaseIn& phase) {
+    top_->cfe_valid = phase.cfe_valid;
+    top_->cfe_phase = phase.cfe_phase;
+    top_->cfe_step = phase.cfe_step;
+    top_->cpe_valid = phase.cpe_valid;
+    top_->cpe_phase_x = phase.cpe_phase[0];
+    top_->cpe_phase_y = phase.cpe_phase[1];
   }
 
   void run(nsy_cmp::Tally& tally, const Case& test) {
     nsy_cmp::Scoreboard<SymBeat> board("eq " + test.name);
     nsy_cmp::FirstError status("eq " + test.name + " status");
     Stimulus stimulus(test);
+    PulseSource pulses(test.phases, test.seed ^ 0x5eed);
     Eq model;
 
     // start every case from a flush
@@ -265,7 +345,9 @@ class Bench {
       const bool valid = input.valid;
       const T2Beat& in = input.in;
       controls = input.controls;
+      const EqPhaseIn phase = pulses.at(cycle);
       drive(controls, valid, in);
+      drive_phase(phase);
       clock();
       if (asserted_) {
         board.error("cycle " + std::to_string(cycle) + " after input beat " + std::to_string(beat) +
@@ -278,11 +360,17 @@ class Bench {
       if (controls.ctl.flush) {
         model.flush();
         model.map_cycle(controls.map, false, true);
+        model.phase_cycle(phase, true);
+        pulses.flush();
       } else {
-        if (valid)
+        model.set_snr(controls.snr);
+        if (valid) {
           emitted =
               model.step(in, controls.mode, controls.cfg, controls.ctl, controls.fade, expected);
+          pulses.accepted(cycle);
+        }
         model.map_cycle(controls.map, valid, false);
+        model.phase_cycle(phase, false);
       }
       if (emitted) board.expect(expected);
 
@@ -302,10 +390,16 @@ class Bench {
                      std::to_string(sts.dispersion) + "/" + std::to_string(sts.dispersion_valid) +
                      " seen " + std::to_string(top_->sts_dispersion) + "/" +
                      std::to_string(top_->sts_dispersion_valid));
+      } else if (top_->sts_dd_active != sts.dd_active || top_->sts_dd_step != sts.dd_step) {
+        status.error("cycle " + std::to_string(cycle) + " after input beat " + std::to_string(beat) +
+                     " dd_active/dd_step expected " + std::to_string(sts.dd_active) + "/" +
+                     std::to_string(sts.dd_step) + " seen " + std::to_string(top_->sts_dd_active) + "/" +
+                     std::to_string(top_->sts_dd_step));
       }
       if (valid && !controls.ctl.flush) ++beat;
       ++cycle;
     }
+    std::printf("     %s: %ld DD updates in the model\n", test.name.c_str(), model.dd_updates());
     board.finish(tally, Eq::OUTPUT_LATENCY);
     status.finish(tally);
   }
@@ -522,6 +616,7 @@ int main(int argc, char** argv) {
     nsy_cmp::Random pick(90 + index);
     Case test;
     test.name = "random_cfg" + std::to_string(index);
+    test.phases = Phases::random;
     test.seed = 95 + index;
     test.beats = 1500;
     test.density = 0.5 + 0.5 * pick.uniform();
@@ -539,7 +634,7 @@ int main(int argc, char** argv) {
         held.cfg.dd_decim = static_cast<uint8_t>(random.bits(4));
         held.ctl.cma_en = random.bits(2) != 0;
         held.ctl.dd_en = random.bits(1) != 0;
-        held.fade.active = random.bits(2) == 0;
+        held.fade.active = random.bits(3) == 0;
         held.fade.onset = static_cast<uint16_t>(in.side.tag + random.range(-50, 50));
         held.fade.ended = random.bits(1) != 0;
         held.fade.finish = static_cast<uint16_t>(held.fade.onset + random.range(0, 100));
@@ -550,9 +645,11 @@ int main(int argc, char** argv) {
       controls.ctl.freeze = random.bits(4) == 0;
       controls.ctl.ortho = random.bits(6) == 0;
       controls.fade = held.fade;
-      in.side.slip = random.bits(7) == 0;
-      in.side.fade = random.bits(7) == 0;
-      if (random.bits(5) == 0) {
+      controls.snr = static_cast<uint16_t>(random.bits(13));
+      in.side.slip = random.bits(9) == 0;
+      in.side.fade = random.bits(9) == 0;
+      in.side.marker = random.bits(8) == 0;
+      if (random.bits(8) == 0) {
         controls.map.valid = true;
         controls.map.swap = random.bits(1) != 0;
         controls.map.delay_x = static_cast<uint8_t>(random.bits(2));
@@ -586,7 +683,8 @@ int main(int argc, char** argv) {
     test.controls.cfg.dd_decim = track.dd_decim;
     test.controls.ctl.cma_en = true;
     // in tracking the acquisition fields take values that would diverge if they were used
-    test.hook = [](long beat, nsy_cmp::Random&, Controls&, Controls& controls, T2Beat&) {
+    test.hook = [](long beat, nsy_cmp::Random& random, Controls&, Controls& controls, T2Beat& in) {
+      in.side.marker = random.bits(10) == 0;
       controls.cfg.cma_lane = static_cast<uint8_t>((beat / 89) % 8);
       if (beat < 1500) return;
       controls.ctl.cma_en = false;
@@ -595,7 +693,8 @@ int main(int argc, char** argv) {
       controls.cfg.cma_decim = 3;
     };
     test.dispersion_bound = mode_dp(track.mode) ? 700 : 600;
-    test.equivalent = as_acquisition;
+    test.phases = Phases::zero;
+    test.controls.snr = 4096;
     cases.push_back(test);
   }
 
@@ -612,7 +711,8 @@ int main(int argc, char** argv) {
     test.controls.cfg.cma_step = 5;
     test.controls.ctl.cma_en = true;
     test.hook = [](long beat, nsy_cmp::Random& random, Controls& held, Controls& controls,
-                   T2Beat&) {
+                   T2Beat& in) {
+      in.side.marker = random.bits(10) == 0;
       controls.cfg.cma_lane = static_cast<uint8_t>((beat / 71) % 8);
       if (beat < 1200) return;
       if (beat % 50 == 0) {
@@ -629,7 +729,8 @@ int main(int argc, char** argv) {
       controls.ctl.dd_en = true;
     };
     test.dispersion_bound = 700;
-    test.equivalent = as_acquisition;
+    test.phases = Phases::zero;
+    test.controls.snr = 2500;
     cases.push_back(test);
   }
 
@@ -645,7 +746,8 @@ int main(int argc, char** argv) {
     test.controls.cfg.cma_step = 5;
     test.controls.ctl.cma_en = true;
     test.hook = [](long beat, nsy_cmp::Random& random, Controls& held, Controls& controls,
-                   T2Beat&) {
+                   T2Beat& in) {
+      in.side.marker = random.bits(10) == 0;
       if (beat < 800) return;
       if ((beat - 800) % 7 == 0) {
         const uint64_t setting = random.bits(3);
@@ -663,9 +765,10 @@ int main(int argc, char** argv) {
       controls.ctl.cma_en = held.ctl.cma_en;
       controls.ctl.dd_en = held.ctl.dd_en;
       controls.ctl.freeze = beat % 400 < 20;
+      controls.snr = static_cast<uint16_t>(random.bits(13));
     };
     test.dispersion_bound = 700;
-    test.equivalent = as_acquisition;
+    test.phases = Phases::zero;
     cases.push_back(test);
   }
 

@@ -19,18 +19,42 @@ module nsy_eq_cmp_wrap
     input  logic                 tr_eq_valid,
     input  t2_beat_t             tr_eq_beat,
     input  eq_map_t              fsy_eq_map,
-    input  cfe_eq_phase_t        cfe_eq_phase,
-    input  cpe_eq_phase_t        cpe_eq_phase,
+    input  logic                 cfe_valid,
+    input  logic          [15:0] cfe_phase,
+    input  logic          [15:0] cfe_step,
+    input  logic                 cpe_valid,
+    input  logic          [15:0] cpe_phase_x,
+    input  logic          [15:0] cpe_phase_y,
     input  logic          [15:0] llr_eq_snr,
     output logic                 eq_cfe_valid,
     output sym_beat_t            eq_cfe_beat,
     output logic          [15:0] sts_dispersion,
-    output logic                 sts_dispersion_valid
+    output logic                 sts_dispersion_valid,
+    output logic                 sts_dd_active,
+    output logic          [ 4:0] sts_dd_step
 );
 
   eq_cfg_t csr_eq_cfg;
   eq_ctl_t sup_eq_ctl;
   eq_sts_t eq_sup_sts;
+  cfe_eq_phase_t cfe_eq_phase;
+  cpe_eq_phase_t cpe_eq_phase;
+  eq_tap_req_t csr_eq_tap;
+  eq_tap_rsp_t eq_csr_tap;
+
+  // the tap window is not driven, so no load ever applies
+  assign csr_eq_tap = '0;
+
+  always_comb begin
+    cfe_eq_phase = '0;
+    cfe_eq_phase.valid = cfe_valid;
+    cfe_eq_phase.phase = cfe_phase;
+    cfe_eq_phase.step = cfe_step;
+    cpe_eq_phase = '0;
+    cpe_eq_phase.valid = cpe_valid;
+    cpe_eq_phase.phase[0] = cpe_phase_x;
+    cpe_eq_phase.phase[1] = cpe_phase_y;
+  end
 
   always_comb begin
     csr_eq_cfg = '0;
@@ -52,6 +76,8 @@ module nsy_eq_cmp_wrap
 
   assign sts_dispersion = eq_sup_sts.dispersion;
   assign sts_dispersion_valid = eq_sup_sts.dispersion_valid;
+  assign sts_dd_active = eq_sup_sts.dd_active;
+  assign sts_dd_step = eq_sup_sts.dd_step;
 
   nsy_eq u_eq (
       .clk         (clk),
@@ -66,6 +92,8 @@ module nsy_eq_cmp_wrap
       .cfe_eq_phase(cfe_eq_phase),
       .cpe_eq_phase(cpe_eq_phase),
       .llr_eq_snr  (llr_eq_snr),
+      .csr_eq_tap  (csr_eq_tap),
+      .eq_csr_tap  (eq_csr_tap),
       .eq_cfe_valid(eq_cfe_valid),
       .eq_cfe_beat (eq_cfe_beat),
       .eq_sup_sts  (eq_sup_sts)

@@ -183,6 +183,7 @@ module nsy_front_cmp_wrap
       .ctl_track(tr_ctl_track),
       .ctl_holdover(tr_ctl_holdover),
       .sup_tr_fade(fade),
+      .fsy_tr_defer(1'b0),
       .pol_tr_valid(pol_tr_valid),
       .pol_tr_beat(pol_tr_beat),
       .tr_eq_valid(tr_eq_valid),
@@ -214,13 +215,19 @@ module nsy_front_cmp_wrap
       .tr_eq_valid(tr_eq_valid),
       .tr_eq_beat(tr_eq_beat),
       .fsy_eq_map(eq_fsy_eq_map),
-      .cfe_eq_phase(eq_cfe_eq_phase),
-      .cpe_eq_phase(eq_cpe_eq_phase),
+      .cfe_valid(eq_cfe_eq_phase.valid),
+      .cfe_phase(eq_cfe_eq_phase.phase),
+      .cfe_step(eq_cfe_eq_phase.step),
+      .cpe_valid(eq_cpe_eq_phase.valid),
+      .cpe_phase_x(eq_cpe_eq_phase.phase[0]),
+      .cpe_phase_y(eq_cpe_eq_phase.phase[1]),
       .llr_eq_snr(eq_llr_eq_snr),
       .eq_cfe_valid(eq_cfe_valid),
       .eq_cfe_beat(eq_cfe_beat),
       .sts_dispersion(eq_sts_dispersion),
-      .sts_dispersion_valid(eq_sts_dispersion_valid)
+      .sts_dispersion_valid(eq_sts_dispersion_valid),
+      .sts_dd_active(),
+      .sts_dd_step()
   );
 
 endmodule
