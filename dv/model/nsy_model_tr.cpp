@@ -85,7 +85,9 @@ void Tr::gate(std::vector<Slot>& slots, std::vector<Slot>& survivors) {
     done = remaining_ == 0;
   } else if (armed_) {
     lo = (16 - gate_phase_) % 16;
-    if (lo < n) {
+
+    // a drop waits while nsy_fsy marks the preamble zone, unless the fill is high
+    if (lo < n && !(defer_ && fill_ <= DEFER_FILL)) {
       cnt = std::min(16u, n - lo);
       remaining_ = 16 - cnt;
       start = true;

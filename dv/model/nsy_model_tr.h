@@ -42,6 +42,7 @@ class Tr {
   static constexpr unsigned GATE_DELAY = 14;
   static constexpr unsigned REPACK_DEPTH = 48;
   static constexpr unsigned FULL_LEVEL = 24;
+  static constexpr unsigned DEFER_FILL = 28;
 
   // one T/2 output between the interpolator and the repacker
   struct Slot {
@@ -71,6 +72,9 @@ class Tr {
   void reset();
 
   // one accepted beat with the controls of its cycle, true when an output beat follows
+  // fsy_tr_defer of the cycle, ahead of a step in that cycle
+  void set_defer(bool defer) { defer_ = defer; }
+
   bool step(const SmpBeat& in, Mode mode, const TrCfg& cfg, const TrCtl& ctl, const Fade& fade,
             T2Beat& out);
 
@@ -142,6 +146,7 @@ class Tr {
   bool gated_valid_ = false;
   std::vector<Slot> buffer_;
   unsigned fill_ = 0;
+  bool defer_ = false;
   bool full_ = false;
 
   // long window

@@ -22,6 +22,7 @@ struct Controls {
   TrCfg cfg;
   TrCtl ctl;
   Fade fade;
+  bool defer = false;
 };
 
 // held carries state a hook keeps from beat to beat
@@ -143,6 +144,7 @@ void check_model(nsy_cmp::Tally& tally, const Case& test) {
       continue;
     }
     if (!input.valid) continue;
+    model.set_defer(input.controls.defer);
     if (model.step(input.in, input.controls.mode, input.controls.cfg, input.controls.ctl,
                    input.controls.fade, out)) {
       ++outputs;
@@ -216,6 +218,7 @@ class Bench {
     top_->ctl_track = controls.ctl.track;
     top_->ctl_holdover = controls.ctl.holdover;
     to_port(controls.fade, top_->sup_tr_fade);
+    top_->fsy_tr_defer = controls.defer;
     top_->pol_tr_valid = valid;
     to_port(beat, top_->pol_tr_beat);
   }
@@ -277,6 +280,7 @@ class Bench {
         model.reset();
         sts = model.idle_status();
       } else if (input.valid) {
+        model.set_defer(controls.defer);
         emitted = model.step(input.in, controls.mode, controls.cfg, controls.ctl, controls.fade,
                              expected);
         sts = model.status();
@@ -382,6 +386,26 @@ int main(int argc, char** argv) {
     test.controls.mode = Mode::dp_qpsk;
     test.controls.cfg = config_for(2.88, true);
     test.expect_lock = true;
+    cases.push_back(test);
+  }
+
+  // as above with a preamble zone of 32 beats in every 150, so drops wait for its end
+  {
+    Case test;
+    test.name = "open_slip_defer";
+    test.seed = 421;
+    test.beats = 1500;
+    test.density = 1.0;
+    test.sps = 1.88;
+    test.wave = shaped(true, false);
+    test.controls.mode = Mode::dp_bpsk;
+    test.controls.cfg = config_for(1.88, true);
+    test.controls.ctl.holdover = true;
+    test.expect_max_outputs = 17;
+    test.expect_slips = true;
+    test.hook = [](long beat, nsy_cmp::Random&, Controls&, Controls& controls, SmpBeat&) {
+      controls.defer = beat % 150 < 32;
+    };
     cases.push_back(test);
   }
 
