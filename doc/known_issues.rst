@@ -31,6 +31,22 @@ Missed targets and failing tests
      - M02 needs a repacker fill pattern that no test reaches yet. The other
        four are argued equivalent by hand but not yet proved with eqy. M04 and
        M17 are waived as equivalent in ``dv/mutants/waived.txt``.
+   * - ``cmp-cfe``, ``cmp-cpe``, ``cmp-llr``, ``cmp-ain``, ``cmp-eq`` and
+       ``cmp-tr`` fail against the RTL of this branch
+     - The models follow the unit chapters of the branches that change those
+       units (23-beat carrier loop, pilot-aided correction, erase control and
+       slips over a frame end, AGC gears, decision-directed LMS, slip
+       deferral), whose RTL is not merged yet. Against the RTL of those branches the comparisons
+       pass except for the two items below.
+   * - ``cmp-ain`` model check of case ``agc_attack``
+     - The tracking gear starts after 255 updates with ``agc_locked``, which
+       one attack on a peak sets long before the loop has settled, so the
+       gain reaches its level about 16 times slower than the chapter's
+       "once it has settled" intends.
+   * - ``cmp-eq`` case ``random_cfg1`` against the decision-directed RTL
+     - The model and the RTL give different DD errors for a row whose symbol
+       position m is 8 or 9 (lane 6 or 7 with a stream delay), which the
+       chapter allows.
    * - Fades, DP-QPSK, other decimations and 3.6 GBaud are not run at the top
      - The chain test covers SP-BPSK at 2.5 GBaud only. Acceptance 2 and 3 and
        the DP-QPSK part of acceptance 1 have no run yet.
@@ -100,7 +116,9 @@ Limits and weaknesses
        because ``nsy_llr`` does not know the frame length.
    * - Model comparison at the top takes nsy_sup and nsy_csr outputs from the
        design
-     - There is no bit-accurate model of nsy_sup and nsy_csr yet.
+     - There is no model of nsy_sup. The register model of nsy_csr
+       (``dv/model/nsy_model_csr.h``, checked by ``cmp-csr``) is not yet used
+       by the top-level test.
    * - Equalizer tracking uses CMA
      - Until decision-directed LMS is built, ``dd_en`` runs CMA with its own
        step and decimation, as the ``nsy_eq`` chapter states.
