@@ -183,16 +183,18 @@ Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl
   Out out;
   out.beat = in;
   out.beat.side.fade = faded;
+  // a slipped beat follows 8 dropped symbols, so the phase advances over them
+  const uint32_t advance = in.side.slip ? 8u : 0u;
   out.phase.valid = true;
-  out.phase.phase = static_cast<uint16_t>((uint64_t{theta_} + 0x8000u) >> 16);
+  out.phase.phase = static_cast<uint16_t>((uint64_t{static_cast<uint32_t>(theta_ + advance * f)} + 0x8000u) >> 16);
   out.phase.step = static_cast<uint16_t>((uint64_t{f} + 0x8000u) >> 16);
   for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
-    const uint32_t phi = theta_ + k * f;
+    const uint32_t phi = theta_ + (advance + k) * f;
     const unsigned p = static_cast<unsigned>((phi + (uint32_t{1} << 21)) >> 22);
     out.beat.x[k] = derotate(in.x[k], p);
     out.beat.y[k] = derotate(in.y[k], p);
   }
-  theta_ += 8 * f;
+  theta_ += (advance + 8) * f;
   out.sts.freq = static_cast<int32_t>(f);
   out.sts.freq_valid = freq_valid_;
   out.sts.variance = variance_;
@@ -202,6 +204,7 @@ Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl
   int64_t beat_im = 0;
   for (unsigned stream = 0; stream < (dual ? 2u : 1u); ++stream) {
     const std::array<Cplx, SYM_PER_BEAT>& z = stream == 0 ? out.beat.x : out.beat.y;
+    if (in.side.slip) prev_[stream] = MPower{};
     for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
       const MPower w = mth_power(z[k], qpsk);
       const MPower& p = prev_[stream];

@@ -79,7 +79,7 @@ class Cfe {
 
   // output beat n leaves after beat n + LATENCY, the update of a window closing with
   // beat c reaches beat c + LOOP_LATENCY, with the gains of beat c + GAIN_DELAY
-  static constexpr unsigned LATENCY = 5;
+  static constexpr unsigned LATENCY = 9;
   static constexpr unsigned LOOP_LATENCY = 23;
   static constexpr unsigned GAIN_DELAY = 22;
 
