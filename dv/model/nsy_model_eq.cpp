@@ -1,6 +1,7 @@
 #include "nsy_model_eq.h"
 
 #include <algorithm>
+#include <cmath>
 
 #include "nsy_model_math.h"
 
@@ -10,11 +11,61 @@ namespace {
 
 int64_t coefficient(int32_t acc) { return shr(acc, Eq::COEF_SHIFT); }
 
+const std::array<int32_t, 257>& sine() {
+  static const std::array<int32_t, 257> table = [] {
+    std::array<int32_t, 257> values{};
+    for (unsigned i = 0; i <= 256; ++i) {
+      values[i] = static_cast<int32_t>(std::floor(2047.0 * std::sin(M_PI * i / 512.0) + 0.5));
+    }
+    return values;
+  }();
+  return table;
+}
+
+// quadrant lookup on a 10-bit phase
+void rotation(unsigned phase, int64_t& c, int64_t& s) {
+  const auto& table = sine();
+  const unsigned offset = phase & 255u;
+  switch ((phase >> 8) & 3u) {
+    case 0:
+      c = table[256 - offset];
+      s = table[offset];
+      break;
+    case 1:
+      c = -table[offset];
+      s = table[256 - offset];
+      break;
+    case 2:
+      c = -table[256 - offset];
+      s = -table[offset];
+      break;
+    default:
+      c = table[offset];
+      s = -table[256 - offset];
+      break;
+  }
+}
+
+unsigned snr_shift(uint16_t snr) {
+  if (snr >= 4096) return 0;
+  if (snr >= 2048) return 1;
+  if (snr >= 1024) return 2;
+  if (snr >= 512) return 3;
+  return 4;
+}
+
+bool same_map(const EqMap& a, const EqMap& b) {
+  return a.swap == b.swap && a.delay_x == b.delay_x && a.delay_y == b.delay_y;
+}
+
 }  // namespace
 
 void Eq::reset() {
   flush();
   request_previous_ = false;
+  snapshot_.fill(Acc{});
+  staging_.fill(Acc{});
+  pending_at_start_ = false;
 }
 
 void Eq::flush() {
@@ -36,6 +87,63 @@ void Eq::flush() {
   accepted_history_.clear();
   dispersion_ = 0;
   dispersion_count_ = 0;
+  adapts_.clear();
+  psi_.fill(0);
+  nu_.fill(0);
+  hold_ = 0;
+  settle_ = SETTLE_BEATS;
+  dd_active_ = false;
+  dd_step_ = 0;
+  cfe_pulses_.clear();
+  cpe_pulses_.clear();
+  cfe_count_ = 0;
+  cpe_count_ = 0;
+  load_pending_ = false;
+  load_beats_.clear();
+}
+
+void Eq::cycle_begin(const EqTapReq& tap, uint16_t snr) {
+  snr_ = snr;
+  pending_at_start_ = load_pending_;
+  if (tap.snap) {
+    for (unsigned index = 0; index < ENTRIES; ++index) {
+      snapshot_[index] = taps_[index / TAPS][index % TAPS];
+    }
+  }
+}
+
+void Eq::cycle_end(const EqCfePhase& cfe, const EqCpePhase& cpe, const EqTapReq& tap,
+                   bool flushed) {
+  // staging writes land after a load of the same cycle took the entries
+  if (tap.index < ENTRIES) {
+    if (tap.write & 1u) staging_[tap.index].re = static_cast<int32_t>(wrap(tap.data_re, ACC_W));
+    if (tap.write & 2u) staging_[tap.index].im = static_cast<int32_t>(wrap(tap.data_im, ACC_W));
+  }
+  if (flushed) return;
+  if (tap.load && !pending_at_start_) load_pending_ = true;
+
+  if (cfe.valid) {
+    cfe_pulses_.push_back(Pulse{cfe_count_++, cfe, EqCpePhase{}});
+    while (cfe_pulses_.size() > PULSES_KEPT) cfe_pulses_.pop_front();
+  }
+  if (cpe.valid) {
+    cpe_pulses_.push_back(Pulse{cpe_count_++, EqCfePhase{}, cpe});
+    while (cpe_pulses_.size() > PULSES_KEPT) cpe_pulses_.pop_front();
+  }
+}
+
+bool Eq::load_between(long first, long last) const {
+  for (long beat : load_beats_) {
+    if (beat >= first && beat <= last) return true;
+  }
+  return false;
+}
+
+// every condition of an update except loads from beat j+7 on and freeze
+bool Eq::has_update(const Adapt& adapt) const {
+  if (!adapt.selected_update || !adapt.enabled || !adapt.clean) return false;
+  if (adapt.dd && (adapt.held || adapt.settling || !adapt.cfe_available)) return false;
+  return !load_between(adapt.window + 2, adapt.window + 6);
 }
 
 void Eq::apply_updates(const EqCtl& ctl) {
@@ -46,6 +154,7 @@ void Eq::apply_updates(const EqCtl& ctl) {
     const Update update = updates_.front();
     updates_.pop_front();
     if (update.apply_beat != beat_ || ctl.freeze) continue;
+    if (load_between(update.window + 2, update.apply_beat)) continue;
     for (unsigned filter = 0; filter < FILTERS; ++filter) {
       const bool x_filter = filter == HXX || filter == HXY;
       if (x_filter ? !update.x_row : !update.y_row) continue;
@@ -69,6 +178,79 @@ void Eq::apply_updates(const EqCtl& ctl) {
       taps_[HYY][tap] = Acc{xx.re, -xx.im};
       taps_[HYX][tap] = Acc{-xy.re, xy.im};
     }
+  }
+}
+
+Eq::Update Eq::make_update(const Adapt& adapt, const std::array<int64_t, 2>& er,
+                           const std::array<int64_t, 2>& ei) const {
+  Update update;
+  update.window = adapt.window;
+  update.apply_beat = adapt.window + UPDATE_DELAY;
+  update.x_row = true;
+  update.y_row = adapt.dp;
+  for (unsigned filter = 0; filter < FILTERS; ++filter) {
+    const unsigned row = filter / 2;
+    const bool from_y = (filter % 2) != 0;
+    if (!adapt.dp && filter != HXX) continue;
+    for (unsigned tap = 0; tap < TAPS; ++tap) {
+      const Cplx& w = from_y ? adapt.wy[tap] : adapt.wx[tap];
+      const int64_t gr = er[row] * w.re + ei[row] * w.im;
+      const int64_t gi = ei[row] * w.re - er[row] * w.im;
+      update.delta[filter][tap].re = static_cast<int32_t>(rnd(gr, adapt.step));
+      update.delta[filter][tap].im = static_cast<int32_t>(rnd(gi, adapt.step));
+    }
+  }
+  return update;
+}
+
+// decision on y derotated by its row phase, error in the frame of y
+void Eq::complete_dd(Adapt& adapt) {
+  std::array<int64_t, 2> er{};
+  std::array<int64_t, 2> ei{};
+  for (unsigned row = 0; row < (adapt.dp ? 2u : 1u); ++row) {
+    const uint32_t theta = (uint32_t{adapt.cfe_phase} +
+                            (120u + adapt.position[row]) * uint32_t{adapt.cfe_step} +
+                            (psi_[row] >> 8)) & 0xffffu;
+    const unsigned phase = ((theta + 32u) & 0xffffu) >> 6;
+    int64_t c = 0;
+    int64_t s = 0;
+    rotation(phase, c, s);
+    const Cplx& y = adapt.y[row];
+    const int64_t zr = y.re * c + y.im * s;
+    const int64_t zi = y.im * c - y.re * s;
+    adapt.zr[row] = zr;
+    adapt.zi[row] = zi;
+
+    int64_t u = 0;
+    int64_t v = 0;
+    rotation(adapt.bpsk ? phase : (phase + 128u) & 1023u, u, v);
+    const int64_t ar = rnd(u, 3);
+    const int64_t ai = rnd(v, 3);
+    int64_t pr = ar;
+    int64_t pi = ai;
+    if (adapt.bpsk) {
+      if (zr < 0) {
+        pr = -ar;
+        pi = -ai;
+      }
+    } else if (zr < 0 && zi >= 0) {
+      pr = -ai;
+      pi = ar;
+    } else if (zr < 0) {
+      pr = -ar;
+      pi = -ai;
+    } else if (zi < 0) {
+      pr = ai;
+      pi = -ar;
+    }
+    er[row] = 8 * (pr - y.re);
+    ei[row] = 8 * (pi - y.im);
+  }
+  adapt.dd_done = true;
+  // loads are checked when the update is applied
+  if (adapt.selected_update && adapt.enabled && adapt.clean && !adapt.held && !adapt.settling &&
+      adapt.cfe_available) {
+    updates_.push_back(make_update(adapt, er, ei));
   }
 }
 
@@ -114,6 +296,24 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
               SymBeat& out) {
   const bool dp = mode_dp(mode);
 
+  // status and tracker steps from window n-7
+  while (!adapts_.empty() && adapts_.front().window < beat_ - 7) adapts_.pop_front();
+  bool tracker = false;
+  Adapt tracked;
+  if (!adapts_.empty() && adapts_.front().window == beat_ - 7) {
+    tracked = adapts_.front();
+    adapts_.pop_front();
+    const bool update = has_update(tracked);
+    if (tracked.selected_update && tracked.enabled) {
+      dd_active_ = tracked.dd && update;
+      if (tracked.dd) dd_step_ = static_cast<uint8_t>(tracked.step);
+    }
+    const bool settled = tracked.dd && tracked.selected_update && !tracked.held &&
+                         tracked.settling && tracked.cfe_available &&
+                         !load_between(tracked.window + 2, tracked.window + 6);
+    tracker = tracked.dd && tracked.dd_done && (update || settled);
+  }
+
   // fade flag and sample history
   Flags flags;
   flags.fade = in.side.fade || tag_in_fade(fade, in.side.tag);
@@ -131,8 +331,31 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     y_history_[0] = in.y;
   }
 
-  // pending update and orthogonal reload
-  apply_updates(ctl);
+  // pending update and orthogonal reload, or a load of the staging buffer
+  if (load_pending_) {
+    load_pending_ = false;
+    load_beats_.push_back(beat_);
+    while (load_beats_.size() > 16) load_beats_.pop_front();
+    while (!updates_.empty() && updates_.front().apply_beat <= beat_) updates_.pop_front();
+    for (unsigned index = 0; index < ENTRIES; ++index) {
+      taps_[index / TAPS][index % TAPS] = staging_[index];
+    }
+  } else {
+    apply_updates(ctl);
+  }
+
+  // a map request applied with this beat loads the hold counter
+  const bool map_change =
+      request_pending_ && request_remaining_ == 1 && !same_map(request_, map_);
+  const bool hold_load = in.side.marker || flags.slip || flags.fade || map_change;
+  const bool held = hold_ != 0 || hold_load;
+  const bool settle_nonzero = settle_ != 0;
+  hold_ = hold_load ? HOLD_BEATS : (hold_ == 0 ? 0 : hold_ - 1);
+  if (ctl.cma_en || !ctl.dd_en) {
+    settle_ = SETTLE_BEATS;
+  } else if (settle_ != 0) {
+    --settle_;
+  }
 
   // window n-1
   if (beat_ >= 1) {
@@ -160,42 +383,49 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     const unsigned lane = cfg.cma_lane & 7u;
 
     // acquisition setting wins when both enables are high
-    const bool adapt = ctl.cma_en || ctl.dd_en;
-    const unsigned step = (ctl.cma_en ? cfg.cma_step : cfg.dd_step) & 31u;
+    Adapt adapt;
+    adapt.window = j;
+    adapt.dp = dp;
+    adapt.bpsk = !mode_qpsk(mode);
+    adapt.enabled = ctl.cma_en || ctl.dd_en;
+    adapt.dd = !ctl.cma_en && ctl.dd_en;
     const unsigned decim = (ctl.cma_en ? cfg.cma_decim : cfg.dd_decim) & 15u;
-    const bool selected_update = (j & ((1L << decim) - 1)) == 0;
+    adapt.selected_update = (j & ((1L << decim) - 1)) == 0;
+    adapt.clean = clean;
+    adapt.held = held;
+    adapt.settling = adapt.dd && adapt.selected_update && !held && settle_nonzero;
+    adapt.lane = lane;
+    adapt.step = ctl.cma_en ? (cfg.cma_step & 31u)
+                            : std::min(31u, (cfg.dd_step & 31u) + snr_shift(snr_));
+    const unsigned dx = std::min<unsigned>(map_.delay_x, 2);
+    const unsigned dy = std::min<unsigned>(map_.delay_y, 2);
+    adapt.position[0] = dp ? lane + (map_.swap ? dy : dx) : lane;
+    adapt.position[1] = dp ? lane + (map_.swap ? dx : dy) : lane;
+    adapt.stream[0] = dp && map_.swap ? 1 : 0;
+    adapt.stream[1] = dp && !map_.swap ? 1 : 0;
+    for (unsigned tap = 0; tap < TAPS; ++tap) {
+      adapt.wx[tap] = wx[2 * lane + tap];
+      adapt.wy[tap] = wy[2 * lane + tap];
+    }
+    adapt.y[0] = window.a[lane];
+    adapt.y[1] = window.b[lane];
 
     // cma error per row from lane L
-    int64_t d_row[2] = {0, 0};
-    int64_t er_row[2] = {0, 0};
-    int64_t ei_row[2] = {0, 0};
+    std::array<int64_t, 2> d_row{};
+    std::array<int64_t, 2> er_row{};
+    std::array<int64_t, 2> ei_row{};
     for (unsigned row = 0; row < (dp ? 2u : 1u); ++row) {
-      const Cplx& y = row == 0 ? window.a[lane] : window.b[lane];
+      const Cplx& y = adapt.y[row];
       const int64_t d = shr(R2 + 32 - (int64_t{y.re} * y.re + int64_t{y.im} * y.im), 6);
       d_row[row] = d;
       er_row[row] = rnd(y.re * d, 8);
       ei_row[row] = rnd(y.im * d, 8);
     }
 
-    if (selected_update && clean && adapt) {
-      Update update;
-      update.apply_beat = j + UPDATE_DELAY;
-      update.x_row = true;
-      update.y_row = dp;
-      for (unsigned filter = 0; filter < FILTERS; ++filter) {
-        const unsigned row = filter / 2;
-        const bool from_y = (filter % 2) != 0;
-        if (!dp && filter != HXX) continue;
-        for (unsigned tap = 0; tap < TAPS; ++tap) {
-          const Cplx& w = from_y ? wy[2 * lane + tap] : wx[2 * lane + tap];
-          const int64_t gr = er_row[row] * w.re + ei_row[row] * w.im;
-          const int64_t gi = ei_row[row] * w.re - er_row[row] * w.im;
-          update.delta[filter][tap].re = static_cast<int32_t>(rnd(gr, step));
-          update.delta[filter][tap].im = static_cast<int32_t>(rnd(gi, step));
-        }
-      }
-      updates_.push_back(update);
+    if (adapt.enabled && !adapt.dd && adapt.selected_update && clean) {
+      updates_.push_back(make_update(adapt, er_row, ei_row));
     }
+    adapts_.push_back(adapt);
 
     // dispersion sample for beat j+9
     if (selected && clean) {
@@ -207,6 +437,48 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
       sample.apply_beat = j + DISPERSION_DELAY;
       sample.value = dp ? static_cast<uint32_t>(rnd(int64_t{p[0]} + p[1], 1)) : p[0];
       samples_.push_back(sample);
+    }
+  }
+
+  // cfe lookup for window n-3, dd completion and psi for window n-4
+  for (Adapt& adapt : adapts_) {
+    if (adapt.window == beat_ - 3) {
+      const long pulse = adapt.window - CFE_AGE;
+      for (const Pulse& kept : cfe_pulses_) {
+        if (pulse >= 0 && kept.index == pulse) {
+          adapt.cfe_available = true;
+          adapt.cfe_phase = kept.cfe.phase;
+          adapt.cfe_step = kept.cfe.step;
+        }
+      }
+    }
+    if (adapt.window != beat_ - 4) continue;
+    if (adapt.dd && adapt.cfe_available) complete_dd(adapt);
+
+    const long pulse = adapt.window - CPE_AGE;
+    const Pulse* source = nullptr;
+    for (const Pulse& kept : cpe_pulses_) {
+      if (pulse >= 0 && kept.index == pulse) source = &kept;
+    }
+    if (!adapt.dd && source != nullptr) {
+      for (unsigned row = 0; row < 2; ++row) {
+        psi_[row] = static_cast<uint32_t>(source->cpe.phase[adapt.stream[row]]) << 8;
+        nu_[row] = 0;
+      }
+      tracker = false;
+    }
+  }
+
+  // residual phase tracker from window n-7
+  if (tracker) {
+    for (unsigned row = 0; row < (tracked.dp ? 2u : 1u); ++row) {
+      const int64_t zr = tracked.zr[row];
+      const int64_t zi = tracked.zi[row];
+      int64_t q = zr >= 0 ? zi : -zi;
+      if (!tracked.bpsk) q -= zi >= 0 ? zr : -zr;
+      const int64_t u = rnd(q, 1);
+      psi_[row] = static_cast<uint32_t>(mask_bits(int64_t{psi_[row]} + u + nu_[row], 24));
+      nu_[row] = static_cast<int32_t>(wrap(int64_t{nu_[row]} + rnd(u, 6), 24));
     }
   }
 
@@ -292,7 +564,19 @@ EqSts Eq::status() const {
   EqSts sts;
   sts.dispersion = static_cast<uint16_t>(dispersion_ >> 6);
   sts.dispersion_valid = dispersion_count_ >= 256;
+  sts.dd_active = dd_active_;
+  sts.dd_step = dd_step_;
   return sts;
+}
+
+EqTapRsp Eq::tap_response(unsigned index) const {
+  EqTapRsp rsp;
+  rsp.load_pending = load_pending_;
+  if (index < ENTRIES) {
+    rsp.data_re = snapshot_[index].re;
+    rsp.data_im = snapshot_[index].im;
+  }
+  return rsp;
 }
 
 }  // namespace nsy_model

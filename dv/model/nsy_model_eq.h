@@ -27,6 +27,34 @@ struct EqCtl {
 struct EqSts {
   uint16_t dispersion = 0;
   bool dispersion_valid = false;
+  bool dd_active = false;
+  uint8_t dd_step = 0;
+};
+
+struct EqCfePhase {
+  bool valid = false;
+  uint16_t phase = 0;
+  uint16_t step = 0;
+};
+
+struct EqCpePhase {
+  bool valid = false;
+  std::array<uint16_t, 2> phase{};
+};
+
+struct EqTapReq {
+  bool snap = false;
+  bool load = false;
+  uint8_t write = 0;
+  uint8_t index = 0;
+  int32_t data_re = 0;
+  int32_t data_im = 0;
+};
+
+struct EqTapRsp {
+  bool load_pending = false;
+  int32_t data_re = 0;
+  int32_t data_im = 0;
 };
 
 class Eq {
@@ -43,6 +71,12 @@ class Eq {
   static constexpr int64_t R2 = 65536;
   static constexpr int32_t UNITY = 1 << 21;
   static constexpr unsigned ACC_W = 24;
+  static constexpr unsigned ENTRIES = TAPS * FILTERS;
+  static constexpr unsigned PULSES_KEPT = 8;
+  static constexpr long CFE_AGE = 15;
+  static constexpr long CPE_AGE = 33;
+  static constexpr unsigned HOLD_BEATS = 49;
+  static constexpr unsigned SETTLE_BEATS = 64;
 
   enum Filter { HXX = 0, HXY = 1, HYX = 2, HYY = 3 };
 
@@ -54,9 +88,17 @@ class Eq {
 
   Eq() { reset(); }
 
-  // state after reset, and after a flush, which keeps only the request edge detector
+  // state after reset, and after a flush, which keeps the request edge detector, the snapshot
+  // and the staging buffer
   void reset();
   void flush();
+
+  // start of every clock cycle, before any step or flush of that cycle
+  void cycle_begin(const EqTapReq& tap, uint16_t snr);
+
+  // end of every clock cycle, after any step of that cycle
+  void cycle_end(const EqCfePhase& cfe, const EqCpePhase& cpe, const EqTapReq& tap,
+                 bool flushed);
 
   // one accepted beat with the controls of its cycle, true when output beat n-6 follows
   bool step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, const Fade& fade,
@@ -67,6 +109,7 @@ class Eq {
   void map_cycle(const EqMap& request, bool accepted, bool flushed);
 
   EqSts status() const;
+  EqTapRsp tap_response(unsigned index) const;
   const TapSet& taps() const { return taps_; }
   long beats() const { return beat_; }
   long saturations() const { return saturations_; }
@@ -74,6 +117,7 @@ class Eq {
  private:
   struct Update {
     long apply_beat = 0;
+    long window = 0;
     bool x_row = false;
     bool y_row = false;
     std::array<std::array<Acc, TAPS>, FILTERS> delta{};
@@ -90,6 +134,38 @@ class Eq {
     std::array<Cplx, SYM_PER_BEAT> b{};
   };
 
+  // window controls and dd state carried from beat j+1 to beat j+7
+  struct Adapt {
+    long window = 0;
+    bool dp = false;
+    bool bpsk = false;
+    bool enabled = false;
+    bool dd = false;
+    bool selected_update = false;
+    bool clean = false;
+    bool held = false;
+    bool settling = false;
+    unsigned lane = 0;
+    unsigned step = 0;
+    std::array<unsigned, 2> position{};
+    std::array<unsigned, 2> stream{};
+    std::array<Cplx, TAPS> wx{};
+    std::array<Cplx, TAPS> wy{};
+    std::array<Cplx, 2> y{};
+    bool cfe_available = false;
+    uint16_t cfe_phase = 0;
+    uint16_t cfe_step = 0;
+    bool dd_done = false;
+    std::array<int64_t, 2> zr{};
+    std::array<int64_t, 2> zi{};
+  };
+
+  struct Pulse {
+    long index = 0;
+    EqCfePhase cfe;
+    EqCpePhase cpe;
+  };
+
   struct Flags {
     bool fade = false;
     bool slip = false;
@@ -97,6 +173,11 @@ class Eq {
   };
 
   void apply_updates(const EqCtl& ctl);
+  bool load_between(long first, long last) const;
+  void complete_dd(Adapt& adapt);
+  Update make_update(const Adapt& adapt, const std::array<int64_t, 2>& er,
+                     const std::array<int64_t, 2>& ei) const;
+  bool has_update(const Adapt& adapt) const;
   Window compute_window(const std::array<Cplx, WINDOW>& wx, const std::array<Cplx, WINDOW>& wy,
                         bool dp) const;
 
@@ -119,6 +200,27 @@ class Eq {
   uint32_t dispersion_ = 0;
   long saturations_ = 0;
   unsigned dispersion_count_ = 0;
+
+  // dd setting
+  uint16_t snr_ = 0;
+  std::deque<Adapt> adapts_;
+  std::array<uint32_t, 2> psi_{};
+  std::array<int32_t, 2> nu_{};
+  unsigned hold_ = 0;
+  unsigned settle_ = SETTLE_BEATS;
+  bool dd_active_ = false;
+  uint8_t dd_step_ = 0;
+  std::deque<Pulse> cfe_pulses_;
+  std::deque<Pulse> cpe_pulses_;
+  long cfe_count_ = 0;
+  long cpe_count_ = 0;
+
+  // tap window
+  std::array<Acc, ENTRIES> snapshot_{};
+  std::array<Acc, ENTRIES> staging_{};
+  bool load_pending_ = false;
+  bool pending_at_start_ = false;
+  std::deque<long> load_beats_;
 };
 
 }  // namespace nsy_model

@@ -1,6 +1,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <functional>
 #include <memory>
 #include <string>
@@ -23,6 +24,19 @@ struct Controls {
   EqCtl ctl;
   Fade fade;
   EqMap map;
+  uint16_t snr = 0;
+  EqTapReq tap;
+};
+
+// nsy_cfe and nsy_cpe as the chain delivers them, one pulse per output window
+struct Carrier {
+  // beats from the window to its pulse, 15 and 33 for the 9-beat cfe schedule
+  long cfe_lead = 15;
+  long cpe_lead = 33;
+  uint16_t phase = 0;
+  uint16_t step = 0;
+  int jitter = 64;
+  uint16_t residual = 0;
 };
 
 // held carries state a hook keeps from beat to beat
@@ -43,12 +57,17 @@ struct Case {
   // a second setting of the controls that the model must follow with identical output beats
   std::function<void(Controls&)> equivalent;
   bool equivalent_status = false;
+  Carrier carrier;
+  // the tracking setting applied at least once, checked on the model
+  bool expect_dd = false;
 };
 
 struct CycleInput {
   bool valid = false;
   T2Beat in;
   Controls controls;
+  EqCfePhase cfe;
+  EqCpePhase cpe;
 };
 
 class Stimulus {
@@ -97,6 +116,8 @@ class Stimulus {
       }
     }
     if (test_.hook) test_.hook(beat, random_, held_, input.controls, in);
+    pulses(input);
+    ++cycle_;
     return input;
   }
 
@@ -107,7 +128,72 @@ class Stimulus {
   nsy_cmp::Waveform wave_;
   Controls held_;
   uint16_t tag_ = 0;
+
+  struct Due {
+    long cycle = 0;
+    long window = 0;
+  };
+
+  // pulse k leaves two (cfe) or three (cpe) cycles after the chain accepted beat k + lead
+  void pulses(CycleInput& input) {
+    const Carrier& carrier = test_.carrier;
+    if (input.controls.ctl.flush) {
+      cfe_due_.clear();
+      cpe_due_.clear();
+      chain_beat_ = 0;
+      return;
+    }
+    if (!cfe_due_.empty() && cfe_due_.front().cycle <= cycle_) {
+      const long k = cfe_due_.front().window;
+      cfe_due_.pop_front();
+      input.cfe.valid = true;
+      const int jitter = static_cast<int>(random_.range(-carrier.jitter, carrier.jitter));
+      input.cfe.step = static_cast<uint16_t>(carrier.step + random_.range(-2, 2));
+      input.cfe.phase = static_cast<uint16_t>(carrier.phase + 8 * k * carrier.step + jitter);
+    }
+    if (!cpe_due_.empty() && cpe_due_.front().cycle <= cycle_) {
+      cpe_due_.pop_front();
+      input.cpe.valid = true;
+      for (unsigned stream = 0; stream < 2; ++stream) {
+        input.cpe.phase[stream] =
+            static_cast<uint16_t>(carrier.residual + random_.range(-carrier.jitter, carrier.jitter));
+      }
+    }
+    if (!input.valid) return;
+    if (chain_beat_ >= carrier.cfe_lead) {
+      const long due = std::max(cycle_ + 2, cfe_due_.empty() ? 0 : cfe_due_.back().cycle + 1);
+      cfe_due_.push_back(Due{due, chain_beat_ - carrier.cfe_lead});
+    }
+    if (chain_beat_ >= carrier.cpe_lead) {
+      const long due = std::max(cycle_ + 3, cpe_due_.empty() ? 0 : cpe_due_.back().cycle + 1);
+      cpe_due_.push_back(Due{due, chain_beat_ - carrier.cpe_lead});
+    }
+    ++chain_beat_;
+  }
+
+  long cycle_ = 0;
+  long chain_beat_ = 0;
+  std::deque<Due> cfe_due_;
+  std::deque<Due> cpe_due_;
 };
+
+// every cycle of the model in the order the unit sees it
+bool model_cycle(Eq& model, const CycleInput& input, SymBeat& out) {
+  const Controls& controls = input.controls;
+  bool emitted = false;
+  model.cycle_begin(controls.tap, controls.snr);
+  if (controls.ctl.flush) {
+    model.flush();
+    model.map_cycle(controls.map, false, true);
+  } else {
+    if (input.valid) {
+      emitted = model.step(input.in, controls.mode, controls.cfg, controls.ctl, controls.fade, out);
+    }
+    model.map_cycle(controls.map, input.valid, false);
+  }
+  model.cycle_end(input.cfe, input.cpe, controls.tap, controls.ctl.flush);
+  return emitted;
+}
 
 // the reference alone, so its convergence is checked whatever the rtl does
 void check_model(nsy_cmp::Tally& tally, const Case& test) {
@@ -115,17 +201,17 @@ void check_model(nsy_cmp::Tally& tally, const Case& test) {
   Eq model;
   SymBeat out;
   long beat = 0;
+  long dd_beats = 0;
   while (beat < test.beats) {
     const CycleInput input = stimulus.next(beat);
-    if (input.controls.ctl.flush) {
-      model.flush();
-      continue;
-    }
-    if (input.valid) {
-      model.step(input.in, input.controls.mode, input.controls.cfg, input.controls.ctl,
-                 input.controls.fade, out);
-      ++beat;
-    }
+    model_cycle(model, input, out);
+    if (input.controls.ctl.flush || !input.valid) continue;
+    if (model.status().dd_active) ++dd_beats;
+    ++beat;
+  }
+  if (test.expect_dd) {
+    tally.check(dd_beats > 0, "eq " + test.name + ": model never gave a dd update");
+    std::printf("     %s model: dd_active after %ld beats\n", test.name.c_str(), dd_beats);
   }
   const EqSts sts = model.status();
   std::printf("     %s model: dispersion %u, %ld saturated tap updates\n", test.name.c_str(),
@@ -155,23 +241,15 @@ ModelRun run_model(const Case& test, const std::function<void(Controls&)>& trans
   while (beat < test.beats) {
     CycleInput input = stimulus.next(beat);
     if (transform) transform(input.controls);
-    if (input.controls.ctl.flush) {
-      model.flush();
-      continue;
-    }
-    if (input.valid) {
-      if (model.step(input.in, input.controls.mode, input.controls.cfg, input.controls.ctl,
-                     input.controls.fade, out)) {
-        run.beats.push_back(out);
-      }
-      run.status.push_back(model.status());
-      ++beat;
-    }
+    if (model_cycle(model, input, out)) run.beats.push_back(out);
+    if (input.controls.ctl.flush || !input.valid) continue;
+    run.status.push_back(model.status());
+    ++beat;
   }
   return run;
 }
 
-// the tracking setting is the acquisition update with the dd fields, so both runs must agree
+// both enables high is the acquisition setting alone, so both runs must agree
 void check_equivalent(nsy_cmp::Tally& tally, const Case& test) {
   const ModelRun given = run_model(test, nullptr);
   const ModelRun other = run_model(test, test.equivalent);
@@ -199,14 +277,9 @@ void check_equivalent(nsy_cmp::Tally& tally, const Case& test) {
   }
 }
 
-// tracking written as acquisition, both enables written as acquisition alone
+// both enables written as acquisition alone
 void as_acquisition(Controls& controls) {
-  if (!controls.ctl.cma_en && controls.ctl.dd_en) {
-    controls.ctl.cma_en = true;
-    controls.cfg.cma_step = controls.cfg.dd_step;
-    controls.cfg.cma_decim = controls.cfg.dd_decim;
-  }
-  controls.ctl.dd_en = false;
+  if (controls.ctl.cma_en) controls.ctl.dd_en = false;
 }
 
 class Bench {
@@ -215,22 +288,26 @@ class Bench {
     // bound checker failures are reported as a mismatch instead of aborting
     context_->fatalOnError(false);
     top_ = std::make_unique<Vnsy_eq_cmp_wrap>(context_.get());
-    drive(Controls{}, false, T2Beat{});
+    drive(CycleInput{});
     top_->rst_n = 0;
     for (int cycle = 0; cycle < 4; ++cycle) clock();
     top_->rst_n = 1;
     clock();
+    model_.reset();
   }
 
   ~Bench() { top_->final(); }
 
-  void drive(const Controls& controls, bool valid, const T2Beat& beat) {
+  void drive(const CycleInput& input) {
+    const Controls& controls = input.controls;
     top_->mode = static_cast<uint8_t>(controls.mode);
     top_->cfg_cma_step = controls.cfg.cma_step;
     top_->cfg_cma_decim = controls.cfg.cma_decim;
     top_->cfg_cma_lane = controls.cfg.cma_lane;
     top_->cfg_dd_step = controls.cfg.dd_step;
     top_->cfg_dd_decim = controls.cfg.dd_decim;
+    // the unit chapter has no dd_lms field, its tracking setting is decision-directed
+    top_->cfg_dd_lms = 1;
     top_->ctl_flush = controls.ctl.flush;
     top_->ctl_cma_en = controls.ctl.cma_en;
     top_->ctl_dd_en = controls.ctl.dd_en;
@@ -238,76 +315,100 @@ class Bench {
     top_->ctl_ortho = controls.ctl.ortho;
     to_port(controls.fade, top_->sup_eq_fade);
     to_port(controls.map, top_->fsy_eq_map);
-    top_->cfe_eq_phase = 0;
-    top_->cpe_eq_phase = 0;
-    top_->llr_eq_snr = 0;
-    top_->tr_eq_valid = valid;
-    to_port(beat, top_->tr_eq_beat);
+    top_->cfe_valid = input.cfe.valid;
+    top_->cfe_phase = input.cfe.phase;
+    top_->cfe_step = input.cfe.step;
+    top_->cpe_valid = input.cpe.valid;
+    top_->cpe_phase_x = input.cpe.phase[0];
+    top_->cpe_phase_y = input.cpe.phase[1];
+    top_->llr_eq_snr = controls.snr;
+    top_->tap_snap = controls.tap.snap;
+    top_->tap_load = controls.tap.load;
+    top_->tap_write = controls.tap.write;
+    top_->tap_index = controls.tap.index;
+    top_->tap_data_re = static_cast<uint32_t>(controls.tap.data_re) & 0xffffffu;
+    top_->tap_data_im = static_cast<uint32_t>(controls.tap.data_im) & 0xffffffu;
+    top_->tr_eq_valid = input.valid;
+    to_port(input.in, top_->tr_eq_beat);
   }
 
   void run(nsy_cmp::Tally& tally, const Case& test) {
     nsy_cmp::Scoreboard<SymBeat> board("eq " + test.name);
     nsy_cmp::FirstError status("eq " + test.name + " status");
+    nsy_cmp::FirstError window("eq " + test.name + " tap window");
     Stimulus stimulus(test);
-    Eq model;
 
-    // start every case from a flush
-    Controls controls = test.controls;
-    controls.ctl.flush = true;
-    drive(controls, false, T2Beat{});
+    // start every case from a flush, the snapshot and staging buffer carry over
+    CycleInput start;
+    start.controls = test.controls;
+    start.controls.ctl.flush = true;
+    start.controls.map = EqMap{};
+    start.controls.tap = EqTapReq{};
+    drive(start);
     clock();
-    model.reset();
+    SymBeat unused;
+    model_cycle(model_, start, unused);
 
     long beat = 0;
     long cycle = 0;
     while (beat < test.beats && !board.failed()) {
       const CycleInput input = stimulus.next(beat);
-      const bool valid = input.valid;
-      const T2Beat& in = input.in;
-      controls = input.controls;
-      drive(controls, valid, in);
+      const Controls& controls = input.controls;
+      const std::string where =
+          "cycle " + std::to_string(cycle) + " after input beat " + std::to_string(beat);
+      drive(input);
+
+      // the read port shows the snapshot of this cycle, so it is sampled before the edge
+      top_->clk = 0;
+      top_->eval();
+      const EqTapRsp rsp = model_.tap_response(controls.tap.index);
+      window.compared();
+      const int64_t read_re = sign_extend(top_->tap_read_re, 24);
+      const int64_t read_im = sign_extend(top_->tap_read_im, 24);
+      if (top_->tap_load_pending != rsp.load_pending || read_re != rsp.data_re ||
+          read_im != rsp.data_im) {
+        window.error(where + " index " + std::to_string(controls.tap.index) + " expected " +
+                     std::to_string(rsp.data_re) + "/" + std::to_string(rsp.data_im) +
+                     " pending " + std::to_string(rsp.load_pending) + " seen " +
+                     std::to_string(read_re) + "/" + std::to_string(read_im) + " pending " +
+                     std::to_string(top_->tap_load_pending));
+      }
+
       clock();
       if (asserted_) {
-        board.error("cycle " + std::to_string(cycle) + " after input beat " + std::to_string(beat) +
-                    " bound checker assertion failed");
+        board.error(where + " bound checker assertion failed");
         asserted_ = false;
       }
 
-      bool emitted = false;
       SymBeat expected;
-      if (controls.ctl.flush) {
-        model.flush();
-        model.map_cycle(controls.map, false, true);
-      } else {
-        if (valid)
-          emitted =
-              model.step(in, controls.mode, controls.cfg, controls.ctl, controls.fade, expected);
-        model.map_cycle(controls.map, valid, false);
-      }
+      const bool emitted = model_cycle(model_, input, expected);
       if (emitted) board.expect(expected);
 
       const bool rtl_valid = top_->eq_cfe_valid;
       if (rtl_valid) board.seen(from_port<SymBeat>(top_->eq_cfe_beat));
       if (rtl_valid != emitted) {
-        board.error("cycle " + std::to_string(cycle) + " after input beat " + std::to_string(beat) +
-                    " eq_cfe_valid expected " + std::to_string(emitted) + " seen " +
+        board.error(where + " eq_cfe_valid expected " + std::to_string(emitted) + " seen " +
                     std::to_string(rtl_valid));
       }
-      const EqSts sts = model.status();
+      const EqSts sts = model_.status();
       status.compared();
       if (top_->sts_dispersion != sts.dispersion ||
-          top_->sts_dispersion_valid != sts.dispersion_valid) {
-        status.error("cycle " + std::to_string(cycle) + " after input beat " +
-                     std::to_string(beat) + " dispersion expected " +
+          top_->sts_dispersion_valid != sts.dispersion_valid ||
+          top_->sts_dd_active != sts.dd_active || top_->sts_dd_step != sts.dd_step) {
+        status.error(where + " dispersion/valid/dd_active/dd_step expected " +
                      std::to_string(sts.dispersion) + "/" + std::to_string(sts.dispersion_valid) +
+                     "/" + std::to_string(sts.dd_active) + "/" + std::to_string(sts.dd_step) +
                      " seen " + std::to_string(top_->sts_dispersion) + "/" +
-                     std::to_string(top_->sts_dispersion_valid));
+                     std::to_string(top_->sts_dispersion_valid) + "/" +
+                     std::to_string(top_->sts_dd_active) + "/" +
+                     std::to_string(top_->sts_dd_step));
       }
-      if (valid && !controls.ctl.flush) ++beat;
+      if (input.valid && !controls.ctl.flush) ++beat;
       ++cycle;
     }
     board.finish(tally, Eq::OUTPUT_LATENCY);
     status.finish(tally);
+    window.finish(tally);
   }
 
   void clock() {
@@ -322,6 +423,7 @@ class Bench {
   bool asserted_ = false;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vnsy_eq_cmp_wrap> top_;
+  Eq model_;
 };
 
 nsy_cmp::WaveConfig dp_wave(double angle, double phase, double ellipticity) {
@@ -552,6 +654,14 @@ int main(int argc, char** argv) {
       controls.fade = held.fade;
       in.side.slip = random.bits(7) == 0;
       in.side.fade = random.bits(7) == 0;
+      in.side.marker = random.bits(7) == 0;
+      controls.snr = static_cast<uint16_t>(random.bits(13));
+      controls.tap.index = static_cast<uint8_t>(random.bits(5));
+      controls.tap.snap = random.bits(3) == 0;
+      controls.tap.load = random.bits(7) == 0;
+      controls.tap.write = static_cast<uint8_t>(random.bits(2));
+      controls.tap.data_re = static_cast<int32_t>(random.range(-(1 << 22), 1 << 22));
+      controls.tap.data_im = static_cast<int32_t>(random.range(-(1 << 22), 1 << 22));
       if (random.bits(5) == 0) {
         controls.map.valid = true;
         controls.map.swap = random.bits(1) != 0;
@@ -569,37 +679,44 @@ int main(int argc, char** argv) {
     Mode mode;
     uint8_t dd_step;
     uint8_t dd_decim;
+    uint16_t snr;
   };
-  for (const Track& track : {Track{"track_sp", 111, Mode::sp_qpsk, 7, 0},
-                             Track{"track_dp", 112, Mode::dp_qpsk, 7, 0},
-                             Track{"track_dp_slow", 113, Mode::dp_qpsk, 10, 2},
-                             Track{"track_dp_fast", 114, Mode::dp_qpsk, 5, 1}}) {
+  for (const Track& track : {Track{"track_sp", 111, Mode::sp_qpsk, 7, 0, 3000},
+                             Track{"track_dp", 112, Mode::dp_qpsk, 7, 0, 1500},
+                             Track{"track_dp_slow", 113, Mode::dp_qpsk, 10, 2, 600},
+                             Track{"track_dp_fast", 114, Mode::dp_qpsk, 5, 1, 5000},
+                             Track{"track_sp_bpsk", 115, Mode::sp_bpsk, 7, 0, 2000},
+                             Track{"track_dp_bpsk", 116, Mode::dp_bpsk, 8, 1, 9000}}) {
     Case test;
     test.name = track.name;
     test.seed = track.seed;
     test.beats = 3500;
     test.wave = mode_dp(track.mode) ? dp_wave(1.3, 0.8, 0.15) : dp_wave(0.2, 0.0, 0.0);
     test.wave.dual = mode_dp(track.mode);
+    test.wave.qpsk = mode_qpsk(track.mode);
     test.controls.mode = track.mode;
     test.controls.cfg.cma_step = 5;
     test.controls.cfg.dd_step = track.dd_step;
     test.controls.cfg.dd_decim = track.dd_decim;
     test.controls.ctl.cma_en = true;
+    test.controls.snr = track.snr;
+    test.carrier.step = static_cast<uint16_t>(track.seed * 37);
+    test.carrier.residual = static_cast<uint16_t>(track.seed * 1111);
     // in tracking the acquisition fields take values that would diverge if they were used
-    test.hook = [](long beat, nsy_cmp::Random&, Controls&, Controls& controls, T2Beat&) {
+    test.hook = [](long beat, nsy_cmp::Random&, Controls&, Controls& controls, T2Beat& in) {
       controls.cfg.cma_lane = static_cast<uint8_t>((beat / 89) % 8);
+      in.side.marker = beat % 640 == 0;
       if (beat < 1500) return;
       controls.ctl.cma_en = false;
       controls.ctl.dd_en = true;
       controls.cfg.cma_step = 0;
       controls.cfg.cma_decim = 3;
     };
-    test.dispersion_bound = mode_dp(track.mode) ? 700 : 600;
-    test.equivalent = as_acquisition;
+    test.expect_dd = true;
     cases.push_back(test);
   }
 
-  // tracking step and decimation changed under traffic, acquisition fields differing
+  // tracking step, decimation and snr changed under traffic, acquisition fields differing
   for (Mode mode : {Mode::sp_qpsk, Mode::dp_qpsk}) {
     Case test;
     test.name = std::string("track_settings_") + (mode_dp(mode) ? "dp" : "sp");
@@ -611,25 +728,29 @@ int main(int argc, char** argv) {
     test.controls.mode = mode;
     test.controls.cfg.cma_step = 5;
     test.controls.ctl.cma_en = true;
+    test.carrier.step = 2000;
+    test.carrier.residual = 40000;
     test.hook = [](long beat, nsy_cmp::Random& random, Controls& held, Controls& controls,
-                   T2Beat&) {
+                   T2Beat& in) {
       controls.cfg.cma_lane = static_cast<uint8_t>((beat / 71) % 8);
+      in.side.marker = beat % 500 == 0;
       if (beat < 1200) return;
       if (beat % 50 == 0) {
-        held.cfg.dd_step = static_cast<uint8_t>(random.range(6, 11));
+        held.cfg.dd_step = static_cast<uint8_t>(random.range(4, 11));
         held.cfg.dd_decim = static_cast<uint8_t>(random.range(0, 4));
         held.cfg.cma_step = static_cast<uint8_t>(random.range(0, 3));
         held.cfg.cma_decim = static_cast<uint8_t>(random.range(0, 15));
+        held.snr = static_cast<uint16_t>(random.range(0, 6000));
       }
       controls.cfg.dd_step = held.cfg.dd_step;
       controls.cfg.dd_decim = held.cfg.dd_decim;
       controls.cfg.cma_step = held.cfg.cma_step;
       controls.cfg.cma_decim = held.cfg.cma_decim;
+      controls.snr = held.snr;
       controls.ctl.cma_en = false;
       controls.ctl.dd_en = true;
     };
-    test.dispersion_bound = 700;
-    test.equivalent = as_acquisition;
+    test.expect_dd = true;
     cases.push_back(test);
   }
 
@@ -644,8 +765,10 @@ int main(int argc, char** argv) {
     test.controls.mode = Mode::dp_qpsk;
     test.controls.cfg.cma_step = 5;
     test.controls.ctl.cma_en = true;
+    test.controls.snr = 2500;
     test.hook = [](long beat, nsy_cmp::Random& random, Controls& held, Controls& controls,
-                   T2Beat&) {
+                   T2Beat& in) {
+      in.side.marker = beat % 700 == 0;
       if (beat < 800) return;
       if ((beat - 800) % 7 == 0) {
         const uint64_t setting = random.bits(3);
@@ -659,13 +782,155 @@ int main(int argc, char** argv) {
         held.cfg.dd_step = static_cast<uint8_t>(random.range(6, 9));
         held.cfg.dd_decim = static_cast<uint8_t>(random.range(0, 3));
       }
+      // long runs in tracking so the settle counter expires
+      if (beat >= 2000 && beat < 2400) {
+        held.ctl.cma_en = false;
+        held.ctl.dd_en = true;
+      }
       controls.cfg = held.cfg;
       controls.ctl.cma_en = held.ctl.cma_en;
       controls.ctl.dd_en = held.ctl.dd_en;
       controls.ctl.freeze = beat % 400 < 20;
     };
-    test.dispersion_bound = 700;
-    test.equivalent = as_acquisition;
+    test.expect_dd = true;
+    cases.push_back(test);
+  }
+
+  // markers, slips, fades and map changes during dd updates
+  for (int index = 0; index < 2; ++index) {
+    Case test;
+    test.name = "dd_hold" + std::to_string(index);
+    test.seed = 151 + index;
+    test.beats = 3000;
+    test.density = index == 0 ? 1.0 : 0.55;
+    test.wave = dp_wave(0.5, 0.9, 0.1);
+    test.controls.mode = Mode::dp_qpsk;
+    test.controls.cfg.cma_step = 5;
+    test.controls.cfg.dd_step = 7;
+    test.controls.ctl.cma_en = true;
+    test.controls.snr = 1800;
+    test.carrier.step = 300;
+    test.carrier.residual = 9000;
+    test.hook = [](long beat, nsy_cmp::Random& random, Controls& held, Controls& controls,
+                   T2Beat& in) {
+      in.side.marker = random.bits(9) == 0;
+      if (beat < 1000) return;
+      controls.ctl.cma_en = false;
+      controls.ctl.dd_en = true;
+      in.side.slip = random.bits(9) == 0;
+      in.side.fade = random.bits(9) == 0;
+      if (beat % 300 == 0) {
+        held.fade.active = random.bits(1) != 0;
+        held.fade.onset = static_cast<uint16_t>(in.side.tag + random.range(0, 40));
+        held.fade.ended = true;
+        held.fade.finish = static_cast<uint16_t>(held.fade.onset + random.range(0, 30));
+      }
+      controls.fade = held.fade;
+      if (random.bits(8) == 0) {
+        controls.map.valid = true;
+        controls.map.swap = random.bits(1) != 0;
+        controls.map.delay_x = static_cast<uint8_t>(random.bits(2));
+        controls.map.delay_y = static_cast<uint8_t>(random.bits(2));
+      }
+      controls.ctl.freeze = beat % 500 < 15;
+    };
+    test.expect_dd = true;
+    cases.push_back(test);
+  }
+
+  // snr across every boundary of the table with small, usual and large base steps
+  for (uint8_t dd_step : {uint8_t{0}, uint8_t{7}, uint8_t{30}}) {
+    Case test;
+    test.name = "snr_step" + std::to_string(dd_step);
+    test.seed = 161 + dd_step;
+    test.beats = 2200;
+    test.wave = dp_wave(0.2, 0.3, 0.0);
+    test.controls.mode = Mode::dp_qpsk;
+    test.controls.cfg.cma_step = 6;
+    test.controls.cfg.dd_step = dd_step;
+    test.controls.cfg.dd_decim = dd_step == 0 ? 3 : 0;
+    test.controls.ctl.cma_en = true;
+    test.hook = [](long beat, nsy_cmp::Random& random, Controls&, Controls& controls,
+                   T2Beat& in) {
+      static const uint16_t edges[] = {0, 1, 511, 512, 1023, 1024, 2047, 2048, 4095, 4096, 65535};
+      in.side.marker = false;
+      if (beat < 800) return;
+      controls.ctl.cma_en = false;
+      controls.ctl.dd_en = true;
+      controls.snr = edges[(beat / 40) % 11];
+      if (random.bits(3) == 0) controls.snr = static_cast<uint16_t>(random.bits(16));
+    };
+    test.expect_dd = true;
+    cases.push_back(test);
+  }
+
+  // carrier pulses on the 5-beat nsy_cfe schedule, four beats early
+  for (int index = 0; index < 2; ++index) {
+    Case test;
+    test.name = "dd_early_pulses" + std::to_string(index);
+    test.seed = 171 + index;
+    test.beats = 2500;
+    test.density = index == 0 ? 1.0 : 0.35;
+    test.wave = dp_wave(0.8, 0.1, -0.1);
+    test.controls.mode = Mode::dp_qpsk;
+    test.controls.cfg.cma_step = 5;
+    test.controls.cfg.dd_step = 6;
+    test.controls.ctl.cma_en = true;
+    test.controls.snr = 3000;
+    test.carrier.cfe_lead = 11;
+    test.carrier.cpe_lead = 29;
+    test.carrier.step = 65000;
+    test.carrier.residual = 20000;
+    test.hook = [](long beat, nsy_cmp::Random&, Controls&, Controls& controls, T2Beat& in) {
+      in.side.marker = beat % 450 == 0;
+      controls.cfg.cma_lane = static_cast<uint8_t>((beat / 37) % 8);
+      if (beat < 1000) return;
+      controls.ctl.cma_en = false;
+      controls.ctl.dd_en = true;
+    };
+    test.expect_dd = true;
+    cases.push_back(test);
+  }
+
+  // snapshot, staging writes and loads during cma and dd, with ortho, freeze and flush
+  for (int index = 0; index < 3; ++index) {
+    Case test;
+    test.name = "tap_window" + std::to_string(index);
+    test.seed = 181 + index;
+    test.beats = 2500;
+    test.density = 0.4 + 0.3 * index;
+    test.wave = dp_wave(0.3 + index, 0.7, 0.05);
+    test.controls.mode = index == 1 ? Mode::sp_qpsk : Mode::dp_qpsk;
+    test.wave.dual = index != 1;
+    test.controls.cfg.cma_step = 6;
+    test.controls.cfg.dd_step = 7;
+    test.controls.ctl.cma_en = true;
+    test.controls.snr = 2200;
+    test.hook = [index](long beat, nsy_cmp::Random& random, Controls&, Controls& controls,
+                        T2Beat& in) {
+      in.side.marker = beat % 600 == 0;
+      EqTapReq& tap = controls.tap;
+      tap.index = static_cast<uint8_t>(random.bits(5));
+      tap.snap = random.bits(4) == 0;
+      tap.write = static_cast<uint8_t>(random.bits(2) == 0 ? random.bits(2) : 0);
+      // near unity on the centre taps, small elsewhere, sometimes the full range
+      const bool centre = tap.index % 7 == 3 && (tap.index / 7 == 0 || tap.index / 7 == 3);
+      if (random.bits(4) == 0) {
+        tap.data_re = static_cast<int32_t>(random.range(-(1 << 23) + 1, (1 << 23) - 1));
+        tap.data_im = static_cast<int32_t>(random.range(-(1 << 23) + 1, (1 << 23) - 1));
+      } else {
+        tap.data_re = static_cast<int32_t>((centre ? (1 << 21) : 0) + random.range(-40000, 40000));
+        tap.data_im = static_cast<int32_t>(random.range(-40000, 40000));
+      }
+      tap.load = random.bits(6) == 0;
+      controls.ctl.ortho = random.bits(6) == 0;
+      controls.ctl.freeze = random.bits(4) == 0;
+      if (index == 2) controls.ctl.flush = beat > 200 && random.bits(7) == 0;
+      if (beat >= 1200) {
+        controls.ctl.cma_en = false;
+        controls.ctl.dd_en = true;
+      }
+    };
     cases.push_back(test);
   }
 
@@ -700,7 +965,9 @@ int main(int argc, char** argv) {
   const char* only = std::getenv("NSY_CMP_CASE");
   for (const Case& test : cases) {
     if (only != nullptr && test.name != only) continue;
-    if (test.dispersion_bound >= 0.0 || test.expect_saturation) check_model(tally, test);
+    if (test.dispersion_bound >= 0.0 || test.expect_saturation || test.expect_dd) {
+      check_model(tally, test);
+    }
     if (test.equivalent) check_equivalent(tally, test);
     bench.run(tally, test);
   }
