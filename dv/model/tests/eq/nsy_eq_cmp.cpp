@@ -826,11 +826,12 @@ int main(int argc, char** argv) {
         held.fade.finish = static_cast<uint16_t>(held.fade.onset + random.range(0, 30));
       }
       controls.fade = held.fade;
+      // repeated requests often leave the map as it is
       if (random.bits(8) == 0) {
         controls.map.valid = true;
         controls.map.swap = random.bits(1) != 0;
-        controls.map.delay_x = static_cast<uint8_t>(random.bits(2));
-        controls.map.delay_y = static_cast<uint8_t>(random.bits(2));
+        controls.map.delay_x = static_cast<uint8_t>(random.bits(2) == 0 ? random.bits(2) : 0);
+        controls.map.delay_y = static_cast<uint8_t>(random.bits(2) == 0 ? random.bits(2) : 0);
       }
       controls.ctl.freeze = beat % 500 < 15;
     };
