@@ -388,15 +388,20 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     adapt.dp = dp;
     adapt.bpsk = !mode_qpsk(mode);
     adapt.enabled = ctl.cma_en || ctl.dd_en;
-    adapt.dd = !ctl.cma_en && ctl.dd_en;
+    adapt.dd = !ctl.cma_en && ctl.dd_en && cfg.dd_lms;
     const unsigned decim = (ctl.cma_en ? cfg.cma_decim : cfg.dd_decim) & 15u;
     adapt.selected_update = (j & ((1L << decim) - 1)) == 0;
     adapt.clean = clean;
     adapt.held = held;
     adapt.settling = adapt.dd && adapt.selected_update && !held && settle_nonzero;
     adapt.lane = lane;
-    adapt.step = ctl.cma_en ? (cfg.cma_step & 31u)
-                            : std::min(31u, (cfg.dd_step & 31u) + snr_shift(snr_));
+    if (ctl.cma_en) {
+      adapt.step = cfg.cma_step & 31u;
+    } else if (cfg.dd_lms) {
+      adapt.step = std::min(31u, (cfg.dd_step & 31u) + snr_shift(snr_));
+    } else {
+      adapt.step = cfg.dd_step & 31u;
+    }
     const unsigned dx = std::min<unsigned>(map_.delay_x, 2);
     const unsigned dy = std::min<unsigned>(map_.delay_y, 2);
     adapt.position[0] = dp ? lane + (map_.swap ? dy : dx) : lane;

@@ -14,6 +14,7 @@ struct EqCfg {
   uint8_t cma_lane = 0;
   uint8_t dd_step = 0;
   uint8_t dd_decim = 0;
+  bool dd_lms = false;
 };
 
 struct EqCtl {

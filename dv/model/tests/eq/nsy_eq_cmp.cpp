@@ -277,8 +277,13 @@ void check_equivalent(nsy_cmp::Tally& tally, const Case& test) {
   }
 }
 
-// both enables written as acquisition alone
+// both enables written as acquisition alone, cma tracking written as acquisition
 void as_acquisition(Controls& controls) {
+  if (!controls.ctl.cma_en && controls.ctl.dd_en && !controls.cfg.dd_lms) {
+    controls.ctl.cma_en = true;
+    controls.cfg.cma_step = controls.cfg.dd_step;
+    controls.cfg.cma_decim = controls.cfg.dd_decim;
+  }
   if (controls.ctl.cma_en) controls.ctl.dd_en = false;
 }
 
@@ -306,8 +311,7 @@ class Bench {
     top_->cfg_cma_lane = controls.cfg.cma_lane;
     top_->cfg_dd_step = controls.cfg.dd_step;
     top_->cfg_dd_decim = controls.cfg.dd_decim;
-    // the unit chapter has no dd_lms field, its tracking setting is decision-directed
-    top_->cfg_dd_lms = 1;
+    top_->cfg_dd_lms = controls.cfg.dd_lms;
     top_->ctl_flush = controls.ctl.flush;
     top_->ctl_cma_en = controls.ctl.cma_en;
     top_->ctl_dd_en = controls.ctl.dd_en;
@@ -689,6 +693,7 @@ int main(int argc, char** argv) {
                              Track{"track_dp_bpsk", 116, Mode::dp_bpsk, 8, 1, 9000}}) {
     Case test;
     test.name = track.name;
+    test.controls.cfg.dd_lms = true;
     test.seed = track.seed;
     test.beats = 3500;
     test.wave = mode_dp(track.mode) ? dp_wave(1.3, 0.8, 0.15) : dp_wave(0.2, 0.0, 0.0);
@@ -720,6 +725,7 @@ int main(int argc, char** argv) {
   for (Mode mode : {Mode::sp_qpsk, Mode::dp_qpsk}) {
     Case test;
     test.name = std::string("track_settings_") + (mode_dp(mode) ? "dp" : "sp");
+    test.controls.cfg.dd_lms = true;
     test.seed = 121 + static_cast<int>(mode);
     test.beats = 3500;
     test.density = 0.6;
@@ -758,6 +764,7 @@ int main(int argc, char** argv) {
   {
     Case test;
     test.name = "track_switch";
+    test.controls.cfg.dd_lms = true;
     test.seed = 131;
     test.beats = 3000;
     test.density = 0.5;
@@ -788,6 +795,7 @@ int main(int argc, char** argv) {
         held.ctl.dd_en = true;
       }
       controls.cfg = held.cfg;
+      controls.cfg.dd_lms = true;
       controls.ctl.cma_en = held.ctl.cma_en;
       controls.ctl.dd_en = held.ctl.dd_en;
       controls.ctl.freeze = beat % 400 < 20;
@@ -800,6 +808,7 @@ int main(int argc, char** argv) {
   for (int index = 0; index < 2; ++index) {
     Case test;
     test.name = "dd_hold" + std::to_string(index);
+    test.controls.cfg.dd_lms = true;
     test.seed = 151 + index;
     test.beats = 3000;
     test.density = index == 0 ? 1.0 : 0.55;
@@ -843,6 +852,7 @@ int main(int argc, char** argv) {
   for (uint8_t dd_step : {uint8_t{0}, uint8_t{7}, uint8_t{30}}) {
     Case test;
     test.name = "snr_step" + std::to_string(dd_step);
+    test.controls.cfg.dd_lms = true;
     test.seed = 161 + dd_step;
     test.beats = 2200;
     test.wave = dp_wave(0.2, 0.3, 0.0);
@@ -869,6 +879,7 @@ int main(int argc, char** argv) {
   for (int index = 0; index < 2; ++index) {
     Case test;
     test.name = "dd_early_pulses" + std::to_string(index);
+    test.controls.cfg.dd_lms = true;
     test.seed = 171 + index;
     test.beats = 2500;
     test.density = index == 0 ? 1.0 : 0.35;
@@ -897,6 +908,7 @@ int main(int argc, char** argv) {
   for (int index = 0; index < 3; ++index) {
     Case test;
     test.name = "tap_window" + std::to_string(index);
+    test.controls.cfg.dd_lms = true;
     test.seed = 181 + index;
     test.beats = 2500;
     test.density = 0.4 + 0.3 * index;
@@ -932,6 +944,90 @@ int main(int argc, char** argv) {
         controls.ctl.dd_en = true;
       }
     };
+    cases.push_back(test);
+  }
+
+  // cma tracking at the tracking step, acquisition fields set to values that would diverge
+  for (Mode mode : {Mode::sp_qpsk, Mode::dp_qpsk}) {
+    Case test;
+    test.name = std::string("cma_track_") + (mode_dp(mode) ? "dp" : "sp");
+    test.seed = 191 + static_cast<int>(mode);
+    test.beats = 3500;
+    test.density = 0.7;
+    test.wave = mode_dp(mode) ? dp_wave(1.1, 0.4, 0.1) : dp_wave(0.3, 0.0, 0.0);
+    test.wave.dual = mode_dp(mode);
+    test.controls.mode = mode;
+    test.controls.cfg.cma_step = 5;
+    test.controls.ctl.cma_en = true;
+    test.controls.snr = 700;
+    test.hook = [](long beat, nsy_cmp::Random& random, Controls& held, Controls& controls,
+                   T2Beat&) {
+      if (beat < 1600) return;
+      if (beat % 50 == 0) {
+        held.cfg.dd_step = static_cast<uint8_t>(random.range(5, 9));
+        held.cfg.dd_decim = static_cast<uint8_t>(random.range(0, 3));
+        held.cfg.cma_lane = static_cast<uint8_t>(random.range(0, 7));
+      }
+      controls.cfg.dd_step = held.cfg.dd_step;
+      controls.cfg.dd_decim = held.cfg.dd_decim;
+      controls.cfg.cma_lane = held.cfg.cma_lane;
+      controls.cfg.cma_step = 0;
+      controls.cfg.cma_decim = 2;
+      controls.ctl.cma_en = false;
+      controls.ctl.dd_en = true;
+    };
+    test.dispersion_bound = 700;
+    test.equivalent = as_acquisition;
+    cases.push_back(test);
+  }
+
+  // dd_lms switched while tracking, both tracking settings meeting the settle and hold
+  {
+    Case test;
+    test.name = "dd_lms_switch";
+    test.seed = 195;
+    test.beats = 3500;
+    test.density = 0.6;
+    test.wave = dp_wave(0.6, 1.9, 0.0);
+    test.controls.mode = Mode::dp_qpsk;
+    test.controls.cfg.cma_step = 5;
+    test.controls.cfg.dd_step = 7;
+    test.controls.ctl.cma_en = true;
+    test.controls.snr = 2600;
+    test.hook = [](long beat, nsy_cmp::Random& random, Controls& held, Controls& controls,
+                   T2Beat& in) {
+      in.side.marker = random.bits(8) == 0;
+      if (beat < 1000) return;
+      if (beat == 1000) held.cfg.dd_lms = true;
+      if (beat >= 1500 && beat % 150 == 0) held.cfg.dd_lms = random.bits(2) != 0;
+      controls.cfg.dd_lms = held.cfg.dd_lms;
+      controls.ctl.cma_en = beat % 1000 < 40;
+      controls.ctl.dd_en = true;
+    };
+    test.expect_dd = true;
+    cases.push_back(test);
+  }
+
+  // cma tracking before the dd setting, the settle counter at the switch
+  {
+    Case test;
+    test.name = "dd_lms_settle";
+    test.seed = 196;
+    test.beats = 2500;
+    test.wave = dp_wave(1.6, 0.2, -0.05);
+    test.controls.mode = Mode::dp_qpsk;
+    test.controls.cfg.cma_step = 5;
+    test.controls.cfg.dd_step = 7;
+    test.controls.ctl.cma_en = true;
+    test.controls.snr = 2600;
+    test.hook = [](long beat, nsy_cmp::Random&, Controls&, Controls& controls, T2Beat& in) {
+      in.side.marker = beat % 800 == 0;
+      if (beat < 1000) return;
+      controls.ctl.cma_en = false;
+      controls.ctl.dd_en = true;
+      controls.cfg.dd_lms = beat >= 1030;
+    };
+    test.expect_dd = true;
     cases.push_back(test);
   }
 
