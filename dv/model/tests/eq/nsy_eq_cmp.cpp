@@ -981,10 +981,10 @@ int main(int argc, char** argv) {
     cases.push_back(test);
   }
 
-  // dd_lms switched while tracking, both tracking settings meeting the settle and hold
-  {
+  // dd_lms switched while tracking, per beat or also in idle cycles around the beat
+  for (int index = 0; index < 2; ++index) {
     Case test;
-    test.name = "dd_lms_switch";
+    test.name = index == 0 ? "dd_lms_switch" : "dd_lms_idle";
     test.seed = 195;
     test.beats = 3500;
     test.density = 0.6;
@@ -994,12 +994,16 @@ int main(int argc, char** argv) {
     test.controls.cfg.dd_step = 7;
     test.controls.ctl.cma_en = true;
     test.controls.snr = 2600;
-    test.hook = [](long beat, nsy_cmp::Random& random, Controls& held, Controls& controls,
-                   T2Beat& in) {
+    auto last = std::make_shared<long>(-1);
+    test.hook = [index, last](long beat, nsy_cmp::Random& random, Controls& held,
+                              Controls& controls, T2Beat& in) {
       in.side.marker = random.bits(8) == 0;
       if (beat < 1000) return;
       if (beat == 1000) held.cfg.dd_lms = true;
-      if (beat >= 1500 && beat % 150 == 0) held.cfg.dd_lms = random.bits(2) != 0;
+      if (beat >= 1500 && beat % 150 == 0 && (index == 1 || *last != beat)) {
+        held.cfg.dd_lms = random.bits(2) != 0;
+        *last = beat;
+      }
       controls.cfg.dd_lms = held.cfg.dd_lms;
       controls.ctl.cma_en = beat % 1000 < 40;
       controls.ctl.dd_en = true;
