@@ -998,6 +998,8 @@ int main(int argc, char** argv) {
     test.hook = [index, last](long beat, nsy_cmp::Random& random, Controls& held,
                               Controls& controls, T2Beat& in) {
       in.side.marker = random.bits(8) == 0;
+      controls.tap.snap = random.bits(1) != 0;
+      controls.tap.index = static_cast<uint8_t>(random.bits(5));
       if (beat < 1000) return;
       if (beat == 1000) held.cfg.dd_lms = true;
       if (beat >= 1500 && beat % 150 == 0 && (index == 1 || *last != beat)) {
