@@ -132,6 +132,13 @@ void Eq::cycle_end(const EqCfePhase& cfe, const EqCpePhase& cpe, const EqTapReq&
   }
 }
 
+// dd updates are queued three beats after cma ones, so the queue is kept in apply order
+void Eq::queue_update(const Update& update) {
+  auto place = updates_.end();
+  while (place != updates_.begin() && std::prev(place)->apply_beat > update.apply_beat) --place;
+  updates_.insert(place, update);
+}
+
 bool Eq::load_between(long first, long last) const {
   for (long beat : load_beats_) {
     if (beat >= first && beat <= last) return true;
@@ -250,7 +257,7 @@ void Eq::complete_dd(Adapt& adapt) {
   // loads are checked when the update is applied
   if (adapt.selected_update && adapt.enabled && adapt.clean && !adapt.held && !adapt.settling &&
       adapt.cfe_available) {
-    updates_.push_back(make_update(adapt, er, ei));
+    queue_update(make_update(adapt, er, ei));
   }
 }
 
@@ -428,7 +435,7 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     }
 
     if (adapt.enabled && !adapt.dd && adapt.selected_update && clean) {
-      updates_.push_back(make_update(adapt, er_row, ei_row));
+      queue_update(make_update(adapt, er_row, ei_row));
     }
     adapts_.push_back(adapt);
 

@@ -174,6 +174,7 @@ class Eq {
   };
 
   void apply_updates(const EqCtl& ctl);
+  void queue_update(const Update& update);
   bool load_between(long first, long last) const;
   void complete_dd(Adapt& adapt);
   Update make_update(const Adapt& adapt, const std::array<int64_t, 2>& er,

@@ -342,15 +342,21 @@ class Bench {
     nsy_cmp::FirstError window("eq " + test.name + " tap window");
     Stimulus stimulus(test);
 
-    // start every case from a flush, the snapshot and staging buffer carry over
+    // start every case from a flush, the staging buffer carries over
     CycleInput start;
     start.controls = test.controls;
     start.controls.ctl.flush = true;
     start.controls.map = EqMap{};
     start.controls.tap = EqTapReq{};
+    SymBeat unused;
     drive(start);
     clock();
-    SymBeat unused;
+    model_cycle(model_, start, unused);
+
+    // a second flush cycle snaps the identity taps, so a case that stopped early leaves no trace
+    start.controls.tap.snap = true;
+    drive(start);
+    clock();
     model_cycle(model_, start, unused);
 
     long beat = 0;
