@@ -24,16 +24,68 @@ Missed targets and failing tests
        below 8 dB are also cut short at 100 errors by the first frames after
        tracking starts.
    * - ``test-top-chain`` sees decision errors at Es/N0 = 12 dB
-     - 93 errors in 68,032 decisions. 92 are in codewords delivered while
-       ``nsy_sup`` is still in ``SUP_FRAME``, before the loops are locked, and
-       carry nonzero LLRs. One falls after lock. The test requires zero.
+     - With the reset carrier tracking gains the first acquisition keeps
+       frame lock, but 28,512 of 57,286 decisions are wrong (115 to 149 of
+       256 per codeword from the third frame on) and one frame delivers a
+       single codeword. The second acquisition, after the reset in traffic,
+       has no errors in 55,466 decisions. With tracking gains equal to the
+       acquisition gains the counts are 513 in 67,134 and 103 in 67,777,
+       almost all in the first frames after lock. The test requires zero.
    * - Surviving mutants M02, M19, M25, M26 and M31 (``make mutants``)
      - M02 needs a repacker fill pattern that no test reaches yet. The other
        four are argued equivalent by hand but not yet proved with eqy. M04 and
        M17 are waived as equivalent in ``dv/mutants/waived.txt``.
-   * - Fades, DP-QPSK, other decimations and 3.6 GBaud are not run at the top
-     - The chain test covers SP-BPSK at 2.5 GBaud only. Acceptance 2 and 3 and
-       the DP-QPSK part of acceptance 1 have no run yet.
+   * - Fades at the requirement's 200 µs, other decimations and 3.6 GBaud
+       are not run in CI at the top
+     - ``test-top-fade-long`` (200 µs) and ``test-top-fade-slow`` (D = 64)
+       run outside CI. Acceptance 3 has no run yet.
+   * - Carrier tracking gains at reset
+     - With ``CFE.KF_TRK`` 4 and ``KR_TRK`` 9, about half the decisions of
+       ``test-top-chain`` in SUP_TRACK are wrong. With both set to the
+       acquisition gains (2 and 6) it tracks. The feature tests use the
+       acquisition gains for this reason.
+   * - ``test-top-fade`` and ``test-top-fade-pilot``
+     - At Es/N0 11 dB the 10 dB fade is mostly not marked (13,307 of the
+       13,995 LLRs inside it that were delivered before the numbering broke
+       are not zero), carrier lock is lost in it, 35 codewords match no
+       transmitted bits and frame numbers restart from 1. The specification
+       wants the fade erased, numbering kept and BER below 1e-2 after 8,192
+       symbols plus one pilot interval. At 14 dB (``NSY_CHAIN_ESN0_DB=14``)
+       both fades are ridden through with numbering kept, and the one failure
+       left is a run of zero LLRs about 425 symbols before the second fade.
+   * - ``test-top-jump-bpsk-pi``
+     - A phase jump of π in tracking is not corrected from the pilots (BER
+       0.14 from four pilots after it, up to the next preamble) and
+       ``CPE_SLIP_COUNT`` does not count it, because pilot-aided correction in
+       ``nsy_cpe`` is not built.
+   * - ``test-top-jump-qpsk-half-pi`` and ``test-top-jump-qpsk-pi``
+     - SP-QPSK at Es/N0 12 dB already delivers whole codewords inverted in
+       tracking before the jump (BER 0.5, 37 codewords match neither the bits
+       nor their inverse), and the jump is not corrected from the pilots.
+   * - ``test-top-dp-qpsk``, ``test-top-dp-swap``
+     - DP-QPSK in tracking has a BER of 0.2 with a rotating random
+       polarization and 1.4·10^-3 with swapped streams, against a bound of
+       10^-3 from the 1.5 dB loss target, with codewords that match no
+       transmitted bits.
+   * - ``test-top-dp-bpsk-mixed``
+     - DP-BPSK in the unitary state (x + jy)/√2, (x - jy)/√2 never reaches
+       SUP_TRACK in 120,000 cycles, because the separation step is not built.
+   * - ``test-top-dp-offset``
+     - DP-QPSK with Y one symbol after X never reaches SUP_TRACK in 120,000
+       cycles. The specification wants the offset resolved from patterns A
+       and B.
+   * - ``test-top-fade-slow`` (outside CI)
+     - SP-BPSK at 28.125 MBaud (D = 64) reaches SUP_TRACK after about
+       140,000 cycles, but its codewords match no transmitted frame and lock
+       is lost, so no frame is aligned within 600,000 cycles and the fade is
+       never placed on a tracking receiver.
+   * - ``test-top-fade-long`` (outside CI)
+     - As ``test-top-fade`` with fades of 200 µs: the 10 dB fade is only
+       partly marked, lock is lost and frame numbers restart.
+   * - ``test-top-noisy-pilot`` passes without exercising its rule
+     - The pilots have no effect in ``nsy_cpe`` yet, so an inverted pilot
+       cannot rotate an interval. The test will bite once pilot-aided
+       correction is built.
 
 Features not built
 ------------------
@@ -103,9 +155,9 @@ Limits and weaknesses
      - DD-LMS is built and selected by ``EQ.DD_LMS``, which resets to 0 (CMA
        tracking). In ``test-top-chain`` runs with DD-LMS as the tracking
        setting it made 5 to 34 decision errors after lock against 1 with CMA
-       tracking, mostly right after the handover, and once drifted in
-       frequency together with ``nsy_cfe`` and lost the frames. Only unit
-       tests (``test-eq``) run DD-LMS.
+       tracking, mostly right after the handover, and with the gear-shifted
+       carrier gains it once drifted in frequency together with ``nsy_cfe``
+       (9,600 errors against 0). Only unit tests (``test-eq``) run DD-LMS.
    * - DD-LMS phase references are old
      - The extrapolated ``nsy_cfe`` phase is 15 beats old and the ``nsy_cpe``
        estimate that starts the residual phase tracker 33 beats, also with the
