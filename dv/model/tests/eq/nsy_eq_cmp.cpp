@@ -641,6 +641,10 @@ int main(int argc, char** argv) {
     test.wave.qpsk = pick.bits(1) != 0;
     test.wave.amplitude = 60.0 + 300.0 * pick.uniform();
     test.controls.mode = static_cast<Mode>(pick.bits(2));
+    test.carrier.phase = static_cast<uint16_t>(pick.bits(16));
+    test.carrier.step = static_cast<uint16_t>(pick.bits(16));
+    test.carrier.residual = static_cast<uint16_t>(pick.bits(16));
+    test.carrier.jitter = 4000;
     test.hook = [](long beat, nsy_cmp::Random& random, Controls& held, Controls& controls,
                    T2Beat& in) {
       if (beat % 53 == 0) {
@@ -649,6 +653,7 @@ int main(int argc, char** argv) {
         held.cfg.cma_lane = static_cast<uint8_t>(random.bits(3));
         held.cfg.dd_step = static_cast<uint8_t>(random.bits(5));
         held.cfg.dd_decim = static_cast<uint8_t>(random.bits(4));
+        held.cfg.dd_lms = random.bits(2) != 0;
         held.ctl.cma_en = random.bits(2) != 0;
         held.ctl.dd_en = random.bits(1) != 0;
         held.fade.active = random.bits(2) == 0;
