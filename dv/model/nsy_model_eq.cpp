@@ -351,13 +351,14 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     apply_updates(ctl);
   }
 
-  // a map request applied with this beat loads the hold counter
+  // only a request that changes the map loads the hold counter, one that repeats it does not
   const bool map_change =
       request_pending_ && request_remaining_ == 1 && !same_map(request_, map_);
   const bool hold_load = in.side.marker || flags.slip || flags.fade || map_change;
   const bool held = hold_ != 0 || hold_load;
   const bool settle_nonzero = settle_ != 0;
   hold_ = hold_load ? HOLD_BEATS : (hold_ == 0 ? 0 : hold_ - 1);
+  // the cma tracking setting is not the cma setting, so the settle counter runs down in it
   if (ctl.cma_en || !ctl.dd_en) {
     settle_ = SETTLE_BEATS;
   } else if (settle_ != 0) {
