@@ -11,42 +11,42 @@ namespace {
 
 int64_t coefficient(int32_t acc) { return shr(acc, Eq::COEF_SHIFT); }
 
-// quadrant table of the nsy_cfe chapter on the 257-entry sine table of amplitude 2047
 const std::array<int32_t, 257>& sine() {
   static const std::array<int32_t, 257> table = [] {
     std::array<int32_t, 257> values{};
-    for (unsigned i = 0; i <= 256; ++i)
-      values[i] = static_cast<int32_t>(std::floor(2047.0 * std::sin(3.14159265358979323846 * i / 512.0) + 0.5));
+    for (unsigned i = 0; i <= 256; ++i) {
+      values[i] = static_cast<int32_t>(std::floor(2047.0 * std::sin(M_PI * i / 512.0) + 0.5));
+    }
     return values;
   }();
   return table;
 }
 
-void turn(unsigned p, int64_t& c, int64_t& s) {
-  const std::array<int32_t, 257>& table = sine();
-  const unsigned i = p & 255u;
-  switch ((p >> 8) & 3u) {
+// quadrant lookup on a 10-bit phase
+void rotation(unsigned phase, int64_t& c, int64_t& s) {
+  const auto& table = sine();
+  const unsigned offset = phase & 255u;
+  switch ((phase >> 8) & 3u) {
     case 0:
-      c = table[256 - i];
-      s = table[i];
+      c = table[256 - offset];
+      s = table[offset];
       break;
     case 1:
-      c = -table[i];
-      s = table[256 - i];
+      c = -table[offset];
+      s = table[256 - offset];
       break;
     case 2:
-      c = -table[256 - i];
-      s = -table[i];
+      c = -table[256 - offset];
+      s = -table[offset];
       break;
     default:
-      c = table[i];
-      s = -table[256 - i];
+      c = table[offset];
+      s = -table[256 - offset];
       break;
   }
 }
 
-// step offset from the SNR estimate, 8 fraction bits
-unsigned snr_offset(uint16_t snr) {
+unsigned snr_shift(uint16_t snr) {
   if (snr >= 4096) return 0;
   if (snr >= 2048) return 1;
   if (snr >= 1024) return 2;
@@ -54,11 +54,18 @@ unsigned snr_offset(uint16_t snr) {
   return 4;
 }
 
+bool same_map(const EqMap& a, const EqMap& b) {
+  return a.swap == b.swap && a.delay_x == b.delay_x && a.delay_y == b.delay_y;
+}
+
 }  // namespace
 
 void Eq::reset() {
   flush();
   request_previous_ = false;
+  snapshot_.fill(Acc{});
+  staging_.fill(Acc{});
+  pending_at_start_ = false;
 }
 
 void Eq::flush() {
@@ -80,155 +87,70 @@ void Eq::flush() {
   accepted_history_.clear();
   dispersion_ = 0;
   dispersion_count_ = 0;
+  adapts_.clear();
+  psi_.fill(0);
+  nu_.fill(0);
   hold_ = 0;
-  dd_windows_.clear();
+  settle_ = SETTLE_BEATS;
+  dd_active_ = false;
+  dd_step_ = 0;
   cfe_pulses_.clear();
   cpe_pulses_.clear();
   cfe_count_ = 0;
   cpe_count_ = 0;
-  status_events_.clear();
-  window_records_.clear();
-  adaptations_.clear();
-  psi_ = {};
-  drift_ = {};
-  dd_active_ = false;
-  dd_step_ = 0;
+  load_pending_ = false;
+  load_beats_.clear();
 }
 
-void Eq::add_status(const StatusEvent& event) {
-  auto at = status_events_.end();
-  while (at != status_events_.begin() && std::prev(at)->beat > event.beat) --at;
-  status_events_.insert(at, event);
-}
-
-void Eq::queue_update(const Update& update) {
-  auto at = updates_.end();
-  while (at != updates_.begin() && std::prev(at)->apply_beat > update.apply_beat) --at;
-  updates_.insert(at, update);
-}
-
-Eq::Update Eq::gradient_update(long j, bool dp, unsigned lane, unsigned step, const std::array<Cplx, WINDOW>& wx,
-                               const std::array<Cplx, WINDOW>& wy, const int64_t (&er)[2],
-                               const int64_t (&ei)[2]) const {
-  Update update;
-  update.apply_beat = j + UPDATE_DELAY;
-  update.x_row = true;
-  update.y_row = dp;
-  for (unsigned filter = 0; filter < FILTERS; ++filter) {
-    const unsigned row = filter / 2;
-    const bool from_y = (filter % 2) != 0;
-    if (!dp && filter != HXX) continue;
-    for (unsigned tap = 0; tap < TAPS; ++tap) {
-      const Cplx& w = from_y ? wy[2 * lane + tap] : wx[2 * lane + tap];
-      const int64_t gr = er[row] * w.re + ei[row] * w.im;
-      const int64_t gi = ei[row] * w.re - er[row] * w.im;
-      update.delta[filter][tap].re = static_cast<int32_t>(rnd(gr, step));
-      update.delta[filter][tap].im = static_cast<int32_t>(rnd(gi, step));
-    }
-  }
-  return update;
-}
-
-// decision on y turned back by its carrier phase, error formed in the frame of y
-void Eq::finish_dd(DdWindow& window) {
-  const bool exists = window.exists && window.cfe_found;
-  add_status({window.j + static_cast<long>(STATUS_DELAY), exists, true, static_cast<uint8_t>(window.step)});
-  if (!exists) return;
-  ++dd_updates_;
-
-  Adaptation adaptation;
-  adaptation.beat = window.j + static_cast<long>(STATUS_DELAY);
-  adaptation.dp = window.dp;
-  adaptation.qpsk = window.qpsk;
-  int64_t er[2] = {0, 0};
-  int64_t ei[2] = {0, 0};
-  for (unsigned row = 0; row < (window.dp ? 2u : 1u); ++row) {
-    const uint32_t theta =
-        (uint32_t{window.cfe_phase} + (120u + window.position[row]) * uint32_t{window.cfe_step} + (psi_[row] >> 8)) &
-        0xffffu;
-    const unsigned p = ((theta + 32u) & 0xffffu) >> 6;
-    int64_t c = 0;
-    int64_t s = 0;
-    turn(p, c, s);
-    const Cplx& y = window.y[row];
-    const int64_t zr = y.re * c + y.im * s;
-    const int64_t zi = y.im * c - y.re * s;
-    int64_t u = 0;
-    int64_t v = 0;
-    turn(window.qpsk ? ((p + 128u) & 1023u) : p, u, v);
-    const int64_t ar = rnd(u, 3);
-    const int64_t ai = rnd(v, 3);
-    int64_t pr = ar;
-    int64_t pi = ai;
-    if (!window.qpsk) {
-      if (zr < 0) {
-        pr = -ar;
-        pi = -ai;
-      }
-    } else if (zr < 0 && zi >= 0) {
-      pr = -ai;
-      pi = ar;
-    } else if (zr < 0 && zi < 0) {
-      pr = -ar;
-      pi = -ai;
-    } else if (zr >= 0 && zi < 0) {
-      pr = ai;
-      pi = -ar;
-    }
-    er[row] = 8 * (pr - y.re);
-    ei[row] = 8 * (pi - y.im);
-    adaptation.zr[row] = zr;
-    adaptation.zi[row] = zi;
-  }
-  adaptations_.push_back(adaptation);
-  queue_update(gradient_update(window.j, window.dp, window.lane, window.step, window.wx, window.wy, er, ei));
-}
-
-// residual phase of each row: loaded from the cpe pulse of window j-33 with beat j+4
-// outside the DD setting, adapted with beat j+7 from the DD rotation products
-void Eq::track_phase() {
-  bool loaded = false;
-  while (!window_records_.empty() && window_records_.front().j + 4 <= beat_) {
-    const WindowRecord record = window_records_.front();
-    window_records_.pop_front();
-    if (record.j + 4 != beat_ || record.dd || record.j < static_cast<long>(CPE_AGE)) continue;
-    for (const Pulse& pulse : cpe_pulses_) {
-      if (pulse.index != record.j - static_cast<long>(CPE_AGE)) continue;
-      for (unsigned row = 0; row < STREAMS; ++row) {
-        psi_[row] = static_cast<uint32_t>(pulse.streams[record.stream[row]]) << 8;
-        drift_[row] = 0;
-      }
-      loaded = true;
-    }
-  }
-
-  while (!adaptations_.empty() && adaptations_.front().beat <= beat_) {
-    const Adaptation adaptation = adaptations_.front();
-    adaptations_.pop_front();
-    if (adaptation.beat != beat_ || loaded) continue;
-    for (unsigned row = 0; row < (adaptation.dp ? 2u : 1u); ++row) {
-      const int64_t zr = adaptation.zr[row];
-      const int64_t zi = adaptation.zi[row];
-      int64_t q = zr >= 0 ? zi : -zi;
-      if (adaptation.qpsk) q -= zi >= 0 ? zr : -zr;
-      const int64_t u = rnd(q, 1);
-      const int64_t drift = drift_[row];
-      psi_[row] = static_cast<uint32_t>((int64_t{psi_[row]} + u + drift) & ((int64_t{1} << PHASE_W) - 1));
-      drift_[row] = static_cast<int32_t>(wrap(drift + rnd(u, 6), PHASE_W));
+void Eq::cycle_begin(const EqTapReq& tap, uint16_t snr) {
+  snr_ = snr;
+  pending_at_start_ = load_pending_;
+  if (tap.snap) {
+    for (unsigned index = 0; index < ENTRIES; ++index) {
+      snapshot_[index] = taps_[index / TAPS][index % TAPS];
     }
   }
 }
 
-void Eq::phase_cycle(const EqPhaseIn& phase, bool flushed) {
+void Eq::cycle_end(const EqCfePhase& cfe, const EqCpePhase& cpe, const EqTapReq& tap,
+                   bool flushed) {
+  // staging writes land after a load of the same cycle took the entries
+  if (tap.index < ENTRIES) {
+    if (tap.write & 1u) staging_[tap.index].re = static_cast<int32_t>(wrap(tap.data_re, ACC_W));
+    if (tap.write & 2u) staging_[tap.index].im = static_cast<int32_t>(wrap(tap.data_im, ACC_W));
+  }
   if (flushed) return;
-  if (phase.cfe_valid) {
-    cfe_pulses_.push_back({cfe_count_++, phase.cfe_phase, phase.cfe_step, {}});
-    if (cfe_pulses_.size() > PULSES_KEPT) cfe_pulses_.pop_front();
+  if (tap.load && !pending_at_start_) load_pending_ = true;
+
+  if (cfe.valid) {
+    cfe_pulses_.push_back(Pulse{cfe_count_++, cfe, EqCpePhase{}});
+    while (cfe_pulses_.size() > PULSES_KEPT) cfe_pulses_.pop_front();
   }
-  if (phase.cpe_valid) {
-    cpe_pulses_.push_back({cpe_count_++, 0, 0, phase.cpe_phase});
-    if (cpe_pulses_.size() > PULSES_KEPT) cpe_pulses_.pop_front();
+  if (cpe.valid) {
+    cpe_pulses_.push_back(Pulse{cpe_count_++, EqCfePhase{}, cpe});
+    while (cpe_pulses_.size() > PULSES_KEPT) cpe_pulses_.pop_front();
   }
+}
+
+// dd updates are queued three beats after cma ones, so the queue is kept in apply order
+void Eq::queue_update(const Update& update) {
+  auto place = updates_.end();
+  while (place != updates_.begin() && std::prev(place)->apply_beat > update.apply_beat) --place;
+  updates_.insert(place, update);
+}
+
+bool Eq::load_between(long first, long last) const {
+  for (long beat : load_beats_) {
+    if (beat >= first && beat <= last) return true;
+  }
+  return false;
+}
+
+// every condition of an update except loads from beat j+7 on and freeze
+bool Eq::has_update(const Adapt& adapt) const {
+  if (!adapt.selected_update || !adapt.enabled || !adapt.clean) return false;
+  if (adapt.dd && (adapt.held || adapt.settling || !adapt.cfe_available)) return false;
+  return !load_between(adapt.window + 2, adapt.window + 6);
 }
 
 void Eq::apply_updates(const EqCtl& ctl) {
@@ -239,6 +161,7 @@ void Eq::apply_updates(const EqCtl& ctl) {
     const Update update = updates_.front();
     updates_.pop_front();
     if (update.apply_beat != beat_ || ctl.freeze) continue;
+    if (load_between(update.window + 2, update.apply_beat)) continue;
     for (unsigned filter = 0; filter < FILTERS; ++filter) {
       const bool x_filter = filter == HXX || filter == HXY;
       if (x_filter ? !update.x_row : !update.y_row) continue;
@@ -262,6 +185,79 @@ void Eq::apply_updates(const EqCtl& ctl) {
       taps_[HYY][tap] = Acc{xx.re, -xx.im};
       taps_[HYX][tap] = Acc{-xy.re, xy.im};
     }
+  }
+}
+
+Eq::Update Eq::make_update(const Adapt& adapt, const std::array<int64_t, 2>& er,
+                           const std::array<int64_t, 2>& ei) const {
+  Update update;
+  update.window = adapt.window;
+  update.apply_beat = adapt.window + UPDATE_DELAY;
+  update.x_row = true;
+  update.y_row = adapt.dp;
+  for (unsigned filter = 0; filter < FILTERS; ++filter) {
+    const unsigned row = filter / 2;
+    const bool from_y = (filter % 2) != 0;
+    if (!adapt.dp && filter != HXX) continue;
+    for (unsigned tap = 0; tap < TAPS; ++tap) {
+      const Cplx& w = from_y ? adapt.wy[tap] : adapt.wx[tap];
+      const int64_t gr = er[row] * w.re + ei[row] * w.im;
+      const int64_t gi = ei[row] * w.re - er[row] * w.im;
+      update.delta[filter][tap].re = static_cast<int32_t>(rnd(gr, adapt.step));
+      update.delta[filter][tap].im = static_cast<int32_t>(rnd(gi, adapt.step));
+    }
+  }
+  return update;
+}
+
+// decision on y derotated by its row phase, error in the frame of y
+void Eq::complete_dd(Adapt& adapt) {
+  std::array<int64_t, 2> er{};
+  std::array<int64_t, 2> ei{};
+  for (unsigned row = 0; row < (adapt.dp ? 2u : 1u); ++row) {
+    const uint32_t theta = (uint32_t{adapt.cfe_phase} +
+                            (120u + adapt.position[row]) * uint32_t{adapt.cfe_step} +
+                            (psi_[row] >> 8)) & 0xffffu;
+    const unsigned phase = ((theta + 32u) & 0xffffu) >> 6;
+    int64_t c = 0;
+    int64_t s = 0;
+    rotation(phase, c, s);
+    const Cplx& y = adapt.y[row];
+    const int64_t zr = y.re * c + y.im * s;
+    const int64_t zi = y.im * c - y.re * s;
+    adapt.zr[row] = zr;
+    adapt.zi[row] = zi;
+
+    int64_t u = 0;
+    int64_t v = 0;
+    rotation(adapt.bpsk ? phase : (phase + 128u) & 1023u, u, v);
+    const int64_t ar = rnd(u, 3);
+    const int64_t ai = rnd(v, 3);
+    int64_t pr = ar;
+    int64_t pi = ai;
+    if (adapt.bpsk) {
+      if (zr < 0) {
+        pr = -ar;
+        pi = -ai;
+      }
+    } else if (zr < 0 && zi >= 0) {
+      pr = -ai;
+      pi = ar;
+    } else if (zr < 0) {
+      pr = -ar;
+      pi = -ai;
+    } else if (zi < 0) {
+      pr = ai;
+      pi = -ar;
+    }
+    er[row] = 8 * (pr - y.re);
+    ei[row] = 8 * (pi - y.im);
+  }
+  adapt.dd_done = true;
+  // loads are checked when the update is applied
+  if (adapt.selected_update && adapt.enabled && adapt.clean && !adapt.held && !adapt.settling &&
+      adapt.cfe_available) {
+    queue_update(make_update(adapt, er, ei));
   }
 }
 
@@ -307,6 +303,24 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
               SymBeat& out) {
   const bool dp = mode_dp(mode);
 
+  // status and tracker steps from window n-7
+  while (!adapts_.empty() && adapts_.front().window < beat_ - 7) adapts_.pop_front();
+  bool tracker = false;
+  Adapt tracked;
+  if (!adapts_.empty() && adapts_.front().window == beat_ - 7) {
+    tracked = adapts_.front();
+    adapts_.pop_front();
+    const bool update = has_update(tracked);
+    if (tracked.selected_update && tracked.enabled) {
+      dd_active_ = tracked.dd && update;
+      if (tracked.dd) dd_step_ = static_cast<uint8_t>(tracked.step);
+    }
+    const bool settled = tracked.dd && tracked.selected_update && !tracked.held &&
+                         tracked.settling && tracked.cfe_available &&
+                         !load_between(tracked.window + 2, tracked.window + 6);
+    tracker = tracked.dd && tracked.dd_done && (update || settled);
+  }
+
   // fade flag and sample history
   Flags flags;
   flags.fade = in.side.fade || tag_in_fade(fade, in.side.tag);
@@ -324,25 +338,32 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     y_history_[0] = in.y;
   }
 
-  // pending update and orthogonal reload
-  apply_updates(ctl);
-
-  // carrier phase lookups, cfe pulse j-15 with beat j+3 and cpe pulse j-33 with beat j+4
-  for (DdWindow& window : dd_windows_) {
-    if (window.j + 3 != beat_ || window.j < static_cast<long>(CFE_AGE)) continue;
-    for (const Pulse& pulse : cfe_pulses_) {
-      if (pulse.index != window.j - static_cast<long>(CFE_AGE)) continue;
-      window.cfe_found = true;
-      window.cfe_phase = pulse.phase;
-      window.cfe_step = pulse.step;
+  // pending update and orthogonal reload, or a load of the staging buffer
+  if (load_pending_) {
+    load_pending_ = false;
+    load_beats_.push_back(beat_);
+    while (load_beats_.size() > 16) load_beats_.pop_front();
+    while (!updates_.empty() && updates_.front().apply_beat <= beat_) updates_.pop_front();
+    for (unsigned index = 0; index < ENTRIES; ++index) {
+      taps_[index / TAPS][index % TAPS] = staging_[index];
     }
+  } else {
+    apply_updates(ctl);
   }
-  while (!dd_windows_.empty() && dd_windows_.front().j + 4 <= beat_) {
-    DdWindow window = dd_windows_.front();
-    dd_windows_.pop_front();
-    finish_dd(window);
+
+  // only a request that changes the map loads the hold counter, one that repeats it does not
+  const bool map_change =
+      request_pending_ && request_remaining_ == 1 && !same_map(request_, map_);
+  const bool hold_load = in.side.marker || flags.slip || flags.fade || map_change;
+  const bool held = hold_ != 0 || hold_load;
+  const bool settle_nonzero = settle_ != 0;
+  hold_ = hold_load ? HOLD_BEATS : (hold_ == 0 ? 0 : hold_ - 1);
+  // the cma tracking setting is not the cma setting, so the settle counter runs down in it
+  if (ctl.cma_en || !ctl.dd_en) {
+    settle_ = SETTLE_BEATS;
+  } else if (settle_ != 0) {
+    --settle_;
   }
-  track_phase();
 
   // window n-1
   if (beat_ >= 1) {
@@ -369,63 +390,55 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     const bool selected = (j & ((1L << (cfg.cma_decim & 15u)) - 1)) == 0;
     const unsigned lane = cfg.cma_lane & 7u;
 
-    // DD hold, loaded by a marker, slip, fade or an applied map change on this beat
-    const bool map_now = request_pending_ && request_remaining_ == 1;
-    const bool hold_load = in.side.marker || flags.slip || flags.fade || map_now;
-    const bool held = hold_ != 0 || hold_load;
-    hold_ = hold_load ? HOLD_LOAD : (hold_ > 0 ? hold_ - 1 : 0);
-
     // acquisition setting wins when both enables are high
-    const bool adapt = ctl.cma_en || ctl.dd_en;
-    const bool dd = !ctl.cma_en && ctl.dd_en;
-    const unsigned step =
-        ctl.cma_en ? (cfg.cma_step & 31u) : std::min((cfg.dd_step & 31u) + snr_offset(snr_), 31u);
+    Adapt adapt;
+    adapt.window = j;
+    adapt.dp = dp;
+    adapt.bpsk = !mode_qpsk(mode);
+    adapt.enabled = ctl.cma_en || ctl.dd_en;
+    adapt.dd = !ctl.cma_en && ctl.dd_en && cfg.dd_lms;
     const unsigned decim = (ctl.cma_en ? cfg.cma_decim : cfg.dd_decim) & 15u;
-    const bool selected_update = (j & ((1L << decim) - 1)) == 0;
+    adapt.selected_update = (j & ((1L << decim) - 1)) == 0;
+    adapt.clean = clean;
+    adapt.held = held;
+    adapt.settling = adapt.dd && adapt.selected_update && !held && settle_nonzero;
+    adapt.lane = lane;
+    if (ctl.cma_en) {
+      adapt.step = cfg.cma_step & 31u;
+    } else if (cfg.dd_lms) {
+      adapt.step = std::min(31u, (cfg.dd_step & 31u) + snr_shift(snr_));
+    } else {
+      adapt.step = cfg.dd_step & 31u;
+    }
+    const unsigned dx = std::min<unsigned>(map_.delay_x, 2);
+    const unsigned dy = std::min<unsigned>(map_.delay_y, 2);
+    adapt.position[0] = dp ? lane + (map_.swap ? dy : dx) : lane;
+    adapt.position[1] = dp ? lane + (map_.swap ? dx : dy) : lane;
+    adapt.stream[0] = dp && map_.swap ? 1 : 0;
+    adapt.stream[1] = dp && !map_.swap ? 1 : 0;
+    for (unsigned tap = 0; tap < TAPS; ++tap) {
+      adapt.wx[tap] = wx[2 * lane + tap];
+      adapt.wy[tap] = wy[2 * lane + tap];
+    }
+    adapt.y[0] = window.a[lane];
+    adapt.y[1] = window.b[lane];
 
     // cma error per row from lane L
-    int64_t d_row[2] = {0, 0};
-    int64_t er_row[2] = {0, 0};
-    int64_t ei_row[2] = {0, 0};
+    std::array<int64_t, 2> d_row{};
+    std::array<int64_t, 2> er_row{};
+    std::array<int64_t, 2> ei_row{};
     for (unsigned row = 0; row < (dp ? 2u : 1u); ++row) {
-      const Cplx& y = row == 0 ? window.a[lane] : window.b[lane];
+      const Cplx& y = adapt.y[row];
       const int64_t d = shr(R2 + 32 - (int64_t{y.re} * y.re + int64_t{y.im} * y.im), 6);
       d_row[row] = d;
       er_row[row] = rnd(y.re * d, 8);
       ei_row[row] = rnd(y.im * d, 8);
     }
 
-    WindowRecord record;
-    record.j = j;
-    record.dd = dd;
-    if (dp) record.stream = {map_.swap ? 1u : 0u, map_.swap ? 0u : 1u};
-    window_records_.push_back(record);
-
-    if (selected_update && adapt && !dd) {
-      if (clean) queue_update(gradient_update(j, dp, lane, step, wx, wy, er_row, ei_row));
-      add_status({j + static_cast<long>(STATUS_DELAY), false, false, 0});
-    } else if (selected_update && dd) {
-      DdWindow pending;
-      pending.j = j;
-      pending.dp = dp;
-      pending.qpsk = mode_qpsk(mode);
-      pending.lane = lane;
-      pending.step = step;
-      pending.exists = clean && !held;
-      pending.y = {window.a[lane], window.b[lane]};
-      const unsigned dx = std::min<unsigned>(map_.delay_x, 2);
-      const unsigned dy = std::min<unsigned>(map_.delay_y, 2);
-      if (dp) {
-        pending.stream = {map_.swap ? 1u : 0u, map_.swap ? 0u : 1u};
-        pending.position = {lane + (map_.swap ? dy : dx), lane + (map_.swap ? dx : dy)};
-      } else {
-        pending.stream = {0u, 0u};
-        pending.position = {lane, lane};
-      }
-      pending.wx = wx;
-      pending.wy = wy;
-      dd_windows_.push_back(pending);
+    if (adapt.enabled && !adapt.dd && adapt.selected_update && clean) {
+      queue_update(make_update(adapt, er_row, ei_row));
     }
+    adapts_.push_back(adapt);
 
     // dispersion sample for beat j+9
     if (selected && clean) {
@@ -437,6 +450,48 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
       sample.apply_beat = j + DISPERSION_DELAY;
       sample.value = dp ? static_cast<uint32_t>(rnd(int64_t{p[0]} + p[1], 1)) : p[0];
       samples_.push_back(sample);
+    }
+  }
+
+  // cfe lookup for window n-3, dd completion and psi for window n-4
+  for (Adapt& adapt : adapts_) {
+    if (adapt.window == beat_ - 3) {
+      const long pulse = adapt.window - CFE_AGE;
+      for (const Pulse& kept : cfe_pulses_) {
+        if (pulse >= 0 && kept.index == pulse) {
+          adapt.cfe_available = true;
+          adapt.cfe_phase = kept.cfe.phase;
+          adapt.cfe_step = kept.cfe.step;
+        }
+      }
+    }
+    if (adapt.window != beat_ - 4) continue;
+    if (adapt.dd && adapt.cfe_available) complete_dd(adapt);
+
+    const long pulse = adapt.window - CPE_AGE;
+    const Pulse* source = nullptr;
+    for (const Pulse& kept : cpe_pulses_) {
+      if (pulse >= 0 && kept.index == pulse) source = &kept;
+    }
+    if (!adapt.dd && source != nullptr) {
+      for (unsigned row = 0; row < 2; ++row) {
+        psi_[row] = static_cast<uint32_t>(source->cpe.phase[adapt.stream[row]]) << 8;
+        nu_[row] = 0;
+      }
+      tracker = false;
+    }
+  }
+
+  // residual phase tracker from window n-7
+  if (tracker) {
+    for (unsigned row = 0; row < (tracked.dp ? 2u : 1u); ++row) {
+      const int64_t zr = tracked.zr[row];
+      const int64_t zi = tracked.zi[row];
+      int64_t q = zr >= 0 ? zi : -zi;
+      if (!tracked.bpsk) q -= zi >= 0 ? zr : -zr;
+      const int64_t u = rnd(q, 1);
+      psi_[row] = static_cast<uint32_t>(mask_bits(int64_t{psi_[row]} + u + nu_[row], 24));
+      nu_[row] = static_cast<int32_t>(wrap(int64_t{nu_[row]} + rnd(u, 6), 24));
     }
   }
 
@@ -494,15 +549,6 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     emitted = true;
   }
 
-  // dd status of windows selected for update, with beat j+7
-  while (!status_events_.empty() && status_events_.front().beat <= beat_) {
-    const StatusEvent event = status_events_.front();
-    status_events_.pop_front();
-    if (event.beat != beat_) continue;
-    dd_active_ = event.active;
-    if (event.dd) dd_step_ = event.step;
-  }
-
   ++beat_;
   return emitted;
 }
@@ -534,6 +580,16 @@ EqSts Eq::status() const {
   sts.dd_active = dd_active_;
   sts.dd_step = dd_step_;
   return sts;
+}
+
+EqTapRsp Eq::tap_response(unsigned index) const {
+  EqTapRsp rsp;
+  rsp.load_pending = load_pending_;
+  if (index < ENTRIES) {
+    rsp.data_re = snapshot_[index].re;
+    rsp.data_im = snapshot_[index].im;
+  }
+  return rsp;
 }
 
 }  // namespace nsy_model
