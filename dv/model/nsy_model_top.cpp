@@ -111,6 +111,8 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
                                  controls.tr_ctl.flush,  controls.eq_ctl.flush,  controls.cfe_ctl.flush,
                                  controls.cpe_flush,     controls.fsy_ctl.flush, controls.llr_flush};
 
+  eq_.cycle_begin(controls.eq_tap, controls.eq_snr);
+
   // inputs are taken before any flush clears a link
   SmpBeat smp;
   T2Beat t2;
@@ -157,13 +159,12 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     tr_link_.push_back(t2);
     tr_expected.push_back(t2);
   }
-  eq_.set_snr(controls.eq_snr);
   if (have[top_eq] && !flush[top_eq] && eq_.step(eq_in, mode, controls.eq_cfg, controls.eq_ctl, controls.fade, sym)) {
     eq_link_.push_back(sym);
     eq_expected.push_back(sym);
   }
   eq_.map_cycle(controls.eq_map, input_valid[top_eq] && !flush[top_eq], flush[top_eq]);
-  eq_.phase_cycle(controls.eq_phase, flush[top_eq]);
+  eq_.cycle_end(controls.eq_cfe_phase, controls.eq_cpe_phase, controls.eq_tap, flush[top_eq]);
 
   if (have[top_cfe] && !flush[top_cfe]) {
     const Cfe::Out out = cfe_.step(cfe_in, mode, controls.cfe_cfg, controls.cfe_ctl, controls.fade);

@@ -37,7 +37,9 @@ struct TopControls {
   EqCfg eq_cfg;
   EqCtl eq_ctl;
   EqMap eq_map;
-  EqPhaseIn eq_phase;
+  EqCfePhase eq_cfe_phase;
+  EqCpePhase eq_cpe_phase;
+  EqTapReq eq_tap;
   uint16_t eq_snr = 0;
   CfeCfg cfe_cfg;
   CfeCtl cfe_ctl;
