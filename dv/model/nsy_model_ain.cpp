@@ -33,9 +33,9 @@ uint32_t Ain::update_gain(uint32_t power, const AinCfg& cfg, const AinCtl& ctl, 
   // gear from the run of locked updates before this one
   const bool tracking = run_ == RUN_MAX;
   const bool locked = age_ < AGE_MAX && gain_ > GAIN_MIN && gain_ < GAIN_MAX;
-  run_ = locked ? std::min(run_ + 1, RUN_MAX) : 0;
   const bool overload = int64_t{power} > 2 * target;
   const bool underload = 4 * int64_t{power} < target;
+  run_ = locked && !underload ? std::min(run_ + 1, RUN_MAX) : 0;
   const unsigned attack = tracking && !overload ? std::min(cfg.agc_attack + 4u, 15u) : cfg.agc_attack;
   const unsigned decay = tracking && !underload ? std::min(cfg.agc_decay + 4u, 15u) : cfg.agc_decay;
 

@@ -462,6 +462,7 @@ class Chain {
     c.llr_cfg.pilots_on = PROBE(llr_pilots_on);
     c.llr_cfg.pilot_spacing = PROBE(llr_pilot_spacing);
     c.llr_flush = PROBE(llr_flush);
+    c.llr_erase = PROBE(llr_erase);
     return c;
   }
 
