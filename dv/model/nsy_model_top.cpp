@@ -155,6 +155,7 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     pol_link_.push_back(smp);
     pol_expected.push_back(smp);
   }
+  tr_.set_defer(controls.tr_defer);
   if (have[top_tr] && !flush[top_tr] && tr_.step(tr_in, mode, controls.tr_cfg, controls.tr_ctl, controls.fade, t2)) {
     tr_link_.push_back(t2);
     tr_expected.push_back(t2);
@@ -172,7 +173,7 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     cfe_expected.push_back(out.beat);
   }
 
-  cpe_.cycle(controls.cpe_amb);
+  cpe_.cycle(controls.cpe_amb, controls.cpe_ref);
   if (flush[top_cpe]) flush_unit(top_cpe, controls);
   if (have[top_cpe] && !flush[top_cpe]) {
     bool out_valid = false;

@@ -46,6 +46,8 @@ struct TopControls {
   CpeCfg cpe_cfg;
   bool cpe_flush = false;
   FsyCpeAmb cpe_amb;
+  FsyCpeRef cpe_ref;
+  bool tr_defer = false;
   FsyCfg fsy_cfg;
   FsyCtl fsy_ctl;
   LlrCfg llr_cfg;

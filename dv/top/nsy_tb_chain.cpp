@@ -444,6 +444,15 @@ class Chain {
     c.cpe_cfg.pilot_spacing = PROBE(cpe_pilot_spacing);
     c.cpe_flush = PROBE(cpe_flush);
     c.cpe_amb = from_port<FsyCpeAmb>(PROBE(cpe_amb));
+    c.cpe_ref.pilot = PROBE(cpe_ref_pilot);
+    c.cpe_ref.map = PROBE(cpe_ref_map);
+    c.cpe_ref.prod[0].present = PROBE(cpe_ref_present) & 1;
+    c.cpe_ref.prod[0].re = static_cast<int16_t>(PROBE(cpe_ref_x_re));
+    c.cpe_ref.prod[0].im = static_cast<int16_t>(PROBE(cpe_ref_x_im));
+    c.cpe_ref.prod[1].present = (PROBE(cpe_ref_present) >> 1) & 1;
+    c.cpe_ref.prod[1].re = static_cast<int16_t>(PROBE(cpe_ref_y_re));
+    c.cpe_ref.prod[1].im = static_cast<int16_t>(PROBE(cpe_ref_y_im));
+    c.tr_defer = PROBE(tr_defer);
 
     c.fsy_cfg.frame_len = PROBE(fsy_frame_len);
     c.fsy_cfg.thresh_mult = PROBE(fsy_thresh_mult);

@@ -147,6 +147,9 @@ class RangeChain {
     ok &= apb.write(NSY_TR_STEP_OFFSET, step);
     ok &= apb.write(NSY_TR_STEP_RECIP_OFFSET, recip);
     ok &= apb.write(NSY_CFE_FRONT_SCALE_OFFSET, scale);
+    ok &= apb.write(NSY_FRAME_LEN_OFFSET, setup.frame_len << NSY_FRAME_LEN_LEN_SHIFT);
+    ok &= apb.write(NSY_PILOT_OFFSET, NSY_PILOT_RESET & ~NSY_PILOT_EN_MASK);
+    ok &= apb.write(NSY_LLR_NCW_OFFSET, setup.n_cw << NSY_LLR_NCW_NCW_SHIFT);
     return ok;
   }
 
@@ -158,9 +161,6 @@ class RangeChain {
     const uint32_t sweep_span = static_cast<uint32_t>(std::llround(NSY_SUP_SWEEP_SPAN_RESET * rate_scale));
     ApbMaster<Vnsy_top>& apb = bench_.apb();
     bool ok = true;
-    ok &= apb.write(NSY_FRAME_LEN_OFFSET, setup.frame_len << NSY_FRAME_LEN_LEN_SHIFT);
-    ok &= apb.write(NSY_PILOT_OFFSET, NSY_PILOT_RESET & ~NSY_PILOT_EN_MASK);
-    ok &= apb.write(NSY_LLR_NCW_OFFSET, setup.n_cw << NSY_LLR_NCW_NCW_SHIFT);
     // The converter runs about 15 dB below the AGC target, which the reset decay shift
     // cannot close within the reset AGC timeout, so the decay is shortened.
     ok &= apb.write(NSY_AIN_AGC_OFFSET, (1u << NSY_AIN_AGC_EN_SHIFT) | (0xAu << NSY_AIN_AGC_DC_SHIFT_SHIFT) |
@@ -194,11 +194,13 @@ class RangeChain {
     return ok;
   }
 
-  // New settings under traffic. The transmitter changes with the retune command, and the
-  // tunables follow it so that none takes effect at a frame start of the old stream.
+  // New settings under traffic. The mode registers are written ahead of the retune command,
+  // the transmitter changes with it, and the tunables follow it so that none takes effect at
+  // a frame start of the old stream.
   bool retune(const RangeSetup& setup) {
     start_epoch(setup);
-    bool ok = bench_.apb().write(NSY_COMMAND_OFFSET, NSY_COMMAND_RETUNE_MASK);
+    bool ok = program_mode(setup);
+    ok &= bench_.apb().write(NSY_COMMAND_OFFSET, NSY_COMMAND_RETUNE_MASK);
     ok &= program_rest(setup);
     return ok;
   }
@@ -387,6 +389,15 @@ class RangeChain {
     c.cpe_cfg.pilot_spacing = PROBE(cpe_pilot_spacing);
     c.cpe_flush = PROBE(cpe_flush);
     c.cpe_amb = from_port<FsyCpeAmb>(PROBE(cpe_amb));
+    c.cpe_ref.pilot = PROBE(cpe_ref_pilot);
+    c.cpe_ref.map = PROBE(cpe_ref_map);
+    c.cpe_ref.prod[0].present = PROBE(cpe_ref_present) & 1;
+    c.cpe_ref.prod[0].re = static_cast<int16_t>(PROBE(cpe_ref_x_re));
+    c.cpe_ref.prod[0].im = static_cast<int16_t>(PROBE(cpe_ref_x_im));
+    c.cpe_ref.prod[1].present = (PROBE(cpe_ref_present) >> 1) & 1;
+    c.cpe_ref.prod[1].re = static_cast<int16_t>(PROBE(cpe_ref_y_re));
+    c.cpe_ref.prod[1].im = static_cast<int16_t>(PROBE(cpe_ref_y_im));
+    c.tr_defer = PROBE(tr_defer);
 
     c.fsy_cfg.frame_len = PROBE(fsy_frame_len);
     c.fsy_cfg.thresh_mult = PROBE(fsy_thresh_mult);

@@ -32,6 +32,8 @@ module nsy_tb_top_probe
     input frm_beat_t fsy_llr_beat,
     input eq_map_t fsy_eq_map,
     input fsy_cpe_amb_t fsy_cpe_amb,
+    input fsy_cpe_ref_t fsy_cpe_ref,
+    input logic fsy_tr_defer,
     input sup_sts_t sup_csr_sts,
     input fsy_sts_t fsy_sup_sts,
     input llr_sts_t llr_sup_sts
@@ -84,6 +86,24 @@ module nsy_tb_top_probe
   assign probe_fade    = sup_dp_fade;
   assign probe_eq_map  = fsy_eq_map;
   assign probe_cpe_amb = fsy_cpe_amb;
+
+  // pilot reports and preamble zone, fed back to the models of nsy_cpe and nsy_tr
+  logic probe_cpe_ref_pilot  /*verilator public_flat_rd*/;
+  logic probe_cpe_ref_map  /*verilator public_flat_rd*/;
+  logic [1:0] probe_cpe_ref_present  /*verilator public_flat_rd*/;
+  logic [15:0] probe_cpe_ref_x_re  /*verilator public_flat_rd*/;
+  logic [15:0] probe_cpe_ref_x_im  /*verilator public_flat_rd*/;
+  logic [15:0] probe_cpe_ref_y_re  /*verilator public_flat_rd*/;
+  logic [15:0] probe_cpe_ref_y_im  /*verilator public_flat_rd*/;
+  logic probe_tr_defer  /*verilator public_flat_rd*/;
+  assign probe_cpe_ref_pilot = fsy_cpe_ref.pilot;
+  assign probe_cpe_ref_map = fsy_cpe_ref.map;
+  assign probe_cpe_ref_present = {fsy_cpe_ref.prod[1].present, fsy_cpe_ref.prod[0].present};
+  assign probe_cpe_ref_x_re = 16'(fsy_cpe_ref.prod[0].re);
+  assign probe_cpe_ref_x_im = 16'(fsy_cpe_ref.prod[0].im);
+  assign probe_cpe_ref_y_re = 16'(fsy_cpe_ref.prod[1].re);
+  assign probe_cpe_ref_y_im = 16'(fsy_cpe_ref.prod[1].im);
+  assign probe_tr_defer = fsy_tr_defer;
 
   // mode and ain
   logic [1:0] probe_mode  /*verilator public_flat_rd*/;
