@@ -55,7 +55,7 @@ synth:
 	$(MAKE) $(FLOW_ARGS) synth
 	LIB_FILES="$$($(MAKE) -s $(FLOW_ARGS) print-LIB_FILES | sed 's/^LIB_FILES: //')" \
 	  RESULTS_DIR=$(SYNTH_RESULTS) DESIGN_NAME=$(DESIGN) \
-	  sta -no_splash -exit syn/synth_timing.tcl 2>&1 | grep -v "^Warning" | tee $(BUILD)/flow/$(DESIGN)/synth_timing.txt
+	  sta -no_splash -exit syn/synth_timing.tcl 2>&1 | grep -v -i "^\\[\?warning" | tee $(BUILD)/flow/$(DESIGN)/synth_timing.txt
 	grep -A3 "Chip area for module '.$(DESIGN)'" $(BUILD)/flow/$(DESIGN)/reports/asap7/$(DESIGN)/base/synth_stat.txt
 
 pnr:

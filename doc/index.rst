@@ -17,6 +17,7 @@ Nisyros-DSP
    units/nsy_llr
    units/nsy_sup
    units/nsy_csr
+   implementation
    verification
    design_review
    known_issues

@@ -20,17 +20,12 @@ Missed targets and failing tests
        loss target is met without it (0.79 dB, ``make accept``), and the
        filter is not built. At the reset AGC target 0.27 % of the T/2 rails at
        the ``nsy_tr`` output reached ±511 in ``test-top-chain``.
-   * - ``test-top-chain`` unit model comparisons
-     - The decision checks pass, with no error in 55,345 and 55,296
-       decisions of the two acquisitions. The ``nsy_ain`` model does not yet
-       restart the AGC gear run counter on an underload, so every unit
-       comparison from ``nsy_ain`` on differs once the gear is set, and the
-       ``nsy_llr`` model does not yet have the erase control. Both follow
-       from the chapters.
-   * - ``cmp-ain``
-     - The ``nsy_ain`` model does not yet restart the AGC gear run counter on
-       an underload (``agc_decay`` case, 2 of 48 checks fail). The unit test
-       ``test-ain`` checks the rule against its own reference and passes.
+   * - ``test-top-chain`` sees one decision error
+     - Every unit's output matches its model over both acquisitions, and one
+       hard decision of 67,016 is wrong at Es/N0 = 12 dB, in a codeword
+       delivered in SUP_FRAME. The test requires zero. At 12 dB theory gives
+       about 10^-8, so the error comes from the implementation (clipping of
+       the T/2 rails at the reset AGC target is one candidate).
    * - The ``nsy_llr`` erase level lags the symbols that the lock flags
        describe
      - A flag clears after ``unlock_dwell`` ticks and the statuses describe
@@ -44,8 +39,29 @@ Missed targets and failing tests
        carries it, so a falsely detected first frame cannot be told apart.
    * - Surviving mutants M02, M19, M25, M26 and M31 (``make mutants``)
      - M02 needs a repacker fill pattern that no test reaches yet. The other
-       four are argued equivalent by hand but not yet proved with eqy. M04 and
-       M17 are waived as equivalent in ``dv/mutants/waived.txt``.
+       four are argued equivalent by hand but not proved with eqy:
+       ``dv/mutants/prove_equivalent.py`` runs the proof, and a run on M31
+       split the unit into 4,445 partitions and had proved about a thousand
+       of them after 25 minutes on a loaded machine before it was stopped.
+       M04 and M17 are waived as equivalent in ``dv/mutants/waived.txt``.
+   * - ``cmp-eq``, two readings of the ``nsy_eq`` chapter
+     - The RTL starts the DD hold on every applied stream-map request, and
+       the chapter says with a stream-map change. The RTL restarts the settle
+       counter while ``dd_lms`` is clear, and the chapter only in the CMA
+       setting or with both enables low. The model follows the chapter, and
+       13 of 162 checks fail. With both readings changed to the RTL's, the
+       model passes all 162, so the chapter must settle them.
+   * - ``test-top-range-retune``
+     - Around the retune of the frame length and codeword length the block
+       delivers codewords longer than N_cw without ``tlast``, and a frame
+       number jumps inside one epoch. The test now writes the frame length,
+       pilot and codeword registers ahead of the retune command, as their
+       mode class requires. Not investigated further.
+   * - Register-to-register path in ``nsy_pol`` fails timing
+     - ``make synth DESIGN=nsy_pol`` gives -314 ps from ``step_q`` to the
+       low-pass register ``filt_q`` in ``nsy_pol_est``, where the error is
+       shifted by ``lpf_shift`` and added in one stage. The update needs a
+       second stage. See the implementation chapter for the other units.
    * - Fades at the requirement's 200 µs and decimations other than 1 and
        64 are not run in CI at the top
      - ``test-top-fade-long`` (200 µs), ``test-top-fade-slow`` (D = 64) and
@@ -58,22 +74,11 @@ Missed targets and failing tests
        acquisition gains for this reason, and ``nsy_sup`` no longer selects
        the tracking gains.
    * - ``test-top-fade`` and ``test-top-fade-pilot``
-     - At Es/N0 11 dB the 10 dB fade is mostly not marked (13,307 of the
-       13,995 LLRs inside it that were delivered before the numbering broke
-       are not zero), carrier lock is lost in it, 35 codewords match no
-       transmitted bits and frame numbers restart from 1. The specification
-       wants the fade erased, numbering kept and BER below 1e-2 after 8,192
-       symbols plus one pilot interval. At 14 dB (``NSY_CHAIN_ESN0_DB=14``)
-       both fades are ridden through with numbering kept, and the one failure
-       left is a run of zero LLRs about 425 symbols before the second fade.
-   * - ``test-top-jump-bpsk-pi``
-     - The π jump is corrected from the pilots, but the BER from four pilots
-       after it is 1.16·10^-2 (41 errors in 3,536) against 10^-2. The
-       correction applies 12 beats (96 symbols) after the beat of its
-       deciding pilot, which at P = 64 is 1.5 pilot intervals, and the
-       symbols in between keep the inversion. The unit models of ``nsy_cpe``,
-       ``nsy_fsy`` and ``nsy_llr`` still differ from the design there because
-       they do not yet follow the pilot rules.
+     - At Es/N0 11 dB with the fade detector set to an onset level of 0.5, the
+       BER over the decisions due after the first fade is 2.7·10^-2 against
+       10^-2 within 8,192 symbols plus one pilot interval, one run of zero
+       LLRs falls outside the fades and their recovery spans, and 3
+       codewords are misframed.
    * - ``test-top-jump-qpsk-half-pi`` and ``test-top-jump-qpsk-pi``
      - SP-QPSK at Es/N0 12 dB already delivers whole codewords inverted in
        tracking before the jump (BER 0.5, 37 codewords match neither the bits
@@ -179,15 +184,22 @@ Limits and weaknesses
        slip gate of ``nsy_tr`` erases 8 symbols at a time (about 5·10^-5 of
        the symbols at +50 ppm). This is a limit of the architecture.
    * - Area well over the estimate
-     - Module synthesis puts ``nsy_eq`` at about 0.95 million cells and the 68
-       interpolator rails of ``nsy_tr`` at 350,000 to 410,000, against an
-       estimate of 450,000 to 600,000 for the whole block. The full design has
-       not been synthesized.
-   * - Timing on ASAP7 only checked per module
-     - ``nsy_eq``, ``nsy_tr``, ``nsy_sup`` and ``nsy_csr`` submodules met
-       2,222 ps at the slow corner before placement. ``nsy_fsy`` and
-       ``nsy_llr`` were only estimated in logic levels. ``make synth`` and
-       ``make pnr`` have not been run.
+     - Unit synthesis gives 230,044 cells for ``nsy_ain``, 284,968 for
+       ``nsy_pol`` and 306,726 for ``nsy_cfe`` (before its 23-beat loop), and
+       earlier module runs put ``nsy_eq`` near 0.95 million and the
+       interpolators of ``nsy_tr`` at 350,000 to 410,000, against an estimate
+       of 450,000 to 600,000 for the whole block. The equalizer's 112
+       gradient products run at the full beat rate even when decimated.
+   * - ``cmp-fsy`` fails against the present model
+     - The ``nsy_fsy`` chapter hands the quadrant over after a stream exchange
+       and adds pilot reports, the map boundary and the preamble zone. The
+       model has none of them, and ``dp_swap_only`` fails (1 of 94 checks).
+   * - Timing on ASAP7 checked for five units only
+     - ``nsy_csr``, ``nsy_sup``, ``nsy_ain``, ``nsy_pol`` and ``nsy_cfe`` were
+       synthesized and timed before placement (implementation chapter).
+       ``nsy_ddc``, ``nsy_tr``, ``nsy_eq``, ``nsy_cpe``, ``nsy_fsy`` and
+       ``nsy_llr`` were not, and the whole top was not. ``make pnr`` has not
+       been run.
    * - The rest of a frame after a position skip of more than 16 symbols, or
        after an early frame end
      - ``nsy_llr`` closes the open codeword with erasures and drops the
@@ -213,24 +225,6 @@ Limits and weaknesses
        ``nsy_fsy``, ``nsy_cpe`` and ``nsy_llr`` take them as static between
        flushes. They can become tunables once those units latch them at their
        own frame starts.
-   * - ``cmp-cfe`` fails until the model takes the 23-beat schedule
-     - The ``nsy_cfe`` chapter moved the loop update to beat c + 23 and the
-       gain sampling to beat c + 22, and a slipped beat now advances the NCO
-       over the dropped symbols. The RTL follows it, and the C++ model still
-       has the 33 and 30 beat schedule.
-   * - Mutant M11 is killed only by ``cmp-cfe``
-     - A window counter that restarts at all ones makes 33-beat windows,
-       which ``test-cfe`` tolerates. While ``cmp-cfe`` fails for the model
-       schedule, a kill of M11 by ``cmp-cfe`` proves nothing.
-   * - ``test-top-chain`` with the 23-beat carrier loop
-     - The model comparisons of ``nsy_cfe`` and the units after it fail
-       until the model takes the new schedule. The first acquisition of the
-       run, with the tracking carrier gains from carrier lock, delivers
-       frames with half of the bits wrong (28,523 of 57,287), and the run
-       after the reset has none. With ``track`` held low the same run has 82
-       and 93 bit errors. Carrier lock is taken on ``freq_valid`` alone while
-       the carrier frequency is still about twice its final value, so the
-       tracking gains slow the rest of the pull-in.
    * - The held carrier rate walks F during long fades
      - In holdover each window adds the last rate r, whose noise in tracking
        integrates over a 200 µs fade to about 10^-2 cycles per symbol at
@@ -249,11 +243,6 @@ Limits and weaknesses
        state does not move with the stream. With pilots off that can be up
        to one frame. The 64 symbols before the boundary at N = 128 are not
        erased and can be up to π/8 off.
-   * - ``cmp-cpe`` and ``cmp-fsy`` fail against the present model
-     - The ``nsy_cpe`` and ``nsy_fsy`` chapters changed (hand-over from the
-       rotation of beat n - 16, slip flag on a rotation change while
-       anchored, pilot reports, map boundary, hand-over after a stream
-       exchange). The C++ model follows the chapters separately.
    * - The preamble zone loop is 57 beats long
      - ``fsy_tr_defer`` is formed from frame positions that a slip drop
        reaches 57 beats later, over the 24-cycle limit for feedback loops.

@@ -48,7 +48,7 @@ def apply(row, work):
     return rtl_copy
 
 
-def run(row, build, timeout):
+def run(row, build, timeout, failing):
     work = os.path.abspath(os.path.join(build, row["id"]))
     rtl_copy = apply(row, work)
     if rtl_copy is None:
@@ -59,7 +59,8 @@ def run(row, build, timeout):
         return row, "no-build", lint.stderr[-400:]
     log_path = os.path.join(work, "test.log")
     verdict = "survived"
-    for test in row["test"].split():
+    # a test that fails without the mutant proves nothing, so it is not run
+    for test in [name for name in row["test"].split() if name not in failing]:
         with open(log_path, "a") as log:
             try:
                 proc = subprocess.run(["make", "--no-print-directory", test, "RTL_DIR=" + rtl_copy,
@@ -101,18 +102,22 @@ def main():
     if os.path.exists(args.waived):
         with open(args.waived) as handle:
             waived = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
-    # survivors still waiting for a new test are listed as known issues
+    # survivors still waiting for a new test are listed as known issues, with the
+    # known failing tests
+    failing = set()
     if os.path.exists(args.known):
         with open(args.known) as handle:
             for line in handle:
                 if line.startswith("mutant-"):
                     waived.add(line.split()[0][len("mutant-"):])
+                elif line.strip() and not line.startswith("#"):
+                    failing.add(line.split()[0])
     selected = [row for row in rows if row["unit"] in enabled]
     print("%d of %d mutants belong to units in CI" % (len(selected), len(rows)))
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, verdict, detail in pool.map(lambda r: run(r, args.build, args.timeout), selected):
+        for row, verdict, detail in pool.map(lambda r: run(r, args.build, args.timeout, failing), selected):
             results.append((row, verdict))
             print("%-4s %-5s %-9s %-9s %s:%s  %s" % (row["id"], row["unit"], verdict, row["operator"],
                                                     row["file"], row["line"], row["test"]), flush=True)

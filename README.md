@@ -57,26 +57,31 @@ Python 3 with NumPy and SciPy.
 
 ## Measured results
 
-Only results that were measured are listed, each with the target that
+Only results that were measured are listed, each with the make target that
 measured it. Targets are those of the requirements.
 
 | Result | Value | Target | Make target |
 |---|---|---|---|
-| SP-BPSK implementation loss at BER 1e-3, 2.5 GBaud, +50 ppm, carrier Rs/8, 300 kHz per laser, random polarization, counted in steady tracking | 0.79 dB (met, at least 117 errors per point) | at most 1.0 dB | `make accept` |
+| SP-BPSK implementation loss at BER 1e-3, 2.5 GBaud, +50 ppm, carrier Rs/8, 300 kHz per laser, random polarization, counted in steady tracking | 0.94 dB (met, at least 108 errors per point) | at most 1.0 dB | `make accept` |
 | Same conditions, NumPy floating-point receiver | 0.26 dB | | `make accept` |
-| AGC gain ripple in the tracking gear, peak to peak over 1,000 beats of noise | 4.5 % (27.6 % in the acquisition gear) | | `make test-ain` |
+| Carrier frequency loop latency, window close to the first corrected beat | 23 beats at W = 8, 32 and 64 | at most 24 | `make test-cfe-latency` |
+| Decision-directed LMS loop latency | 9 beats | at most 24 | `make test-eq` |
 | AGC loop latency, 12 dB power step to the first gain change | 7 beats | at most 24 | `make test-ain` |
+| AGC gain ripple in the tracking gear, peak to peak over 1,000 beats of noise | 4.5 % (27.6 % in the acquisition gear) | | `make test-ain` |
+| Slip-gate drops at 3.6 GBaud, +50 ppm | 4 in 90,004 converter beats, mean spacing 20,003 beats | about one per 20,000 beats | `make test-top-range-slip-fast` |
+| Slip-gate drops at 3.6 GBaud, -50 ppm | none | none | `make test-top-range-slip-slow` |
 | Halfband passband loss and stopband rejection | 0.005 dB, 51.4 dB | | `make test-ddc` |
 | Timing holdover drift over 200 µs at +50 ppm, noise-free | -0.001 symbol | a quarter symbol | `make test-tr` |
 | Repacker lossless and in order at 4 lanes | proved, k-induction depth 8 | | `make formal-tr` |
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
-| Tests passing | 25 of 26 targets at the previous revision. At this revision `test-ain`, `test-llr` and `cmp-llr` pass, and `cmp-ain` and `test-top-chain` are listed known failures until the models follow; the whole of `make test` was not re-run | | `make test` |
-| Mutants killed | 23 of 30, 2 waived as equivalent, 5 listed | | `make mutants` |
-| `make lint elab test mutants` wall time on 8 cores, clean clone | 9 min 55 s | ten minutes | `bash .ci/run` |
+| Cold acquisition, first good frame (acceptance 3) | met at 3.6, 2.5, 1.8 and 1.2 GBaud, 720, 257 and 200 MBaud; missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64) | two frame periods plus 65,536 symbols | `make test-top-range-acquire` |
+| Unit synthesis on ASAP7, slow corner, before placement | 5 of 11 units; `nsy_pol` fails by 314 ps register to register | 2,222 ps | `make synth DESIGN=<unit>` |
 
-`make accept` counts RTL errors in steady tracking only, from the 16th frame
-after the first frame delivered in SUP_TRACK (see `doc/verification.rst`).
-The earlier figure of 1.26 dB counted from the first frames after tracking
-started and was taken before the AGC tracking gear. DP-QPSK loss, fade recovery and cold acquisition at the other
-rates have not been run. The full list of what is missing is in
-`doc/known_issues.rst`.
+The acceptance 3 figures were taken before the carrier, phase, equalizer and
+AGC changes of this revision were merged and have not been repeated. The
+synthesis figures per unit, with the RTL revision each was taken from, are in
+the implementation chapter of `doc/`. `make accept` counts RTL errors in
+steady tracking only, from the 16th frame after the first frame delivered in
+SUP_TRACK (see `doc/verification.rst`). DP-QPSK loss and fade recovery
+(acceptance 2) have not been measured. Failing tests, missing features and
+missed targets are listed in `doc/known_issues.rst`.
