@@ -37,9 +37,17 @@ Missed targets and failing tests
    * - The tentative mark of the first frame is not at the output
      - ``frm.tentative`` reaches ``nsy_llr`` but no ``tuser`` bit or register
        carries it, so a falsely detected first frame cannot be told apart.
-   * - Surviving mutants M02, M19, M25, M26 and M31 (``make mutants``)
-     - M02 needs a repacker fill pattern that no test reaches yet. The other
-       four are argued equivalent by hand but not proved with eqy:
+   * - CI wall time over the ten-minute aim
+     - ``bash .ci/run`` took 25 minutes on 8 cores while three synthesis runs
+       shared the machine. ``make mutants`` took about 13 minutes of it,
+       because ``test-fsy`` and ``test-llr`` run for several minutes per
+       mutant.
+   * - Surviving mutants M02, M19, M20, M25, M26 and M31 (``make mutants``)
+     - M02 needs a repacker fill pattern that no test reaches yet. M20, the
+       reset value of the step timer of ``nsy_sup_seq``, survives
+       ``test-sup`` since the supervisor's fade and gear changes and has not
+       been analysed. The other four are argued equivalent by hand but not
+       proved with eqy:
        ``dv/mutants/prove_equivalent.py`` runs the proof, and a run on M31
        split the unit into 4,445 partitions and had proved about a thousand
        of them after 25 minutes on a loaded machine before it was stopped.
