@@ -38,7 +38,7 @@ Missed targets and failing tests
      - ``frm.tentative`` reaches ``nsy_llr`` but no ``tuser`` bit or register
        carries it, so a falsely detected first frame cannot be told apart.
    * - CI wall time over the ten-minute aim
-     - ``bash .ci/run`` took 25 minutes on 8 cores while three synthesis runs
+     - ``bash .ci/run`` took 26 minutes on 8 cores while three synthesis runs
        shared the machine. ``make mutants`` took about 13 minutes of it,
        because ``test-fsy`` and ``test-llr`` run for several minutes per
        mutant.

@@ -77,7 +77,7 @@ measured it. Targets are those of the requirements.
 | Cold acquisition, first good frame (acceptance 3) | met at 3.6, 2.5, 1.8 and 1.2 GBaud, 720, 257 and 200 MBaud; missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64) | two frame periods plus 65,536 symbols | `make test-top-range-acquire` |
 | Tests | 42 of 56 targets pass, 14 are listed known failures | | `make test` |
 | Mutants killed | 20 of 28, 2 waived as equivalent (M04, M17), 6 survivors listed (M02, M19, M20, M25, M26, M31) | | `make mutants` |
-| `make lint elab test mutants` wall time on 8 cores, clean clone, with three synthesis runs sharing the machine | 25 min 2 s | ten minutes | `bash .ci/run` |
+| `make lint elab test mutants` wall time on 8 cores, clean clone, with three synthesis runs sharing the machine | 26 min 19 s | ten minutes | `bash .ci/run` |
 | Unit synthesis on ASAP7, slow corner, before placement | 5 of 11 units; `nsy_pol` fails by 314 ps register to register | 2,222 ps | `make synth DESIGN=<unit>` |
 
 The acceptance 3 figures were taken before the carrier, phase, equalizer and
