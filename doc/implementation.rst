@@ -50,7 +50,7 @@ nsy_cfe    before      306,726   none                  +466           +466 ps, d
 nsy_ddc    -           -         -                     -              not run to completion
 nsy_tr     -           -         -                     -              not run
 nsy_eq     -           -         -                     -              not run to completion
-nsy_cpe    -           -         -                     -              not run to completion
+nsy_cpe    before      459,873   30 fakeregfile_128x64 -268           +493 ps, inside the CORDIC
 nsy_fsy    -           -         -                     -              not run
 nsy_llr    -           -         -                     -              not run
 =========  ==========  ========  ====================  =============  ========================================
@@ -58,9 +58,9 @@ nsy_llr    -           -         -                     -              not run
 "Before" is the RTL as it stood before the 23-beat carrier loop, the AGC
 tracking gear, the pilot-aided correction, decision-directed LMS, the capture
 SRAM and the RAM wrapper rule above. "Current" is the RTL of this release.
-The ``nsy_ain`` figure of -1.7 ps is a path from its configuration port, which
-the 30 % port budget makes fail and which starts at a ``nsy_csr`` register at
-the top. The ``nsy_pol`` failure is a real one: the low-pass update shifts the
+The ``nsy_ain`` figure of -1.7 ps and the ``nsy_cpe`` figure of -268 ps are
+paths from a unit port, which the 30 % port budget makes fail and which start
+at a register of the neighbouring unit at the top. The ``nsy_pol`` failure is a real one: the low-pass update shifts the
 error by ``lpf_shift`` and adds it to the filter register in one stage. Both
 are listed in the known issues with the figures that the architecture
 estimates (450,000 to 600,000 cells for the whole block).

@@ -193,7 +193,8 @@ Limits and weaknesses
        the symbols at +50 ppm). This is a limit of the architecture.
    * - Area well over the estimate
      - Unit synthesis gives 230,044 cells for ``nsy_ain``, 284,968 for
-       ``nsy_pol`` and 306,726 for ``nsy_cfe`` (before its 23-beat loop), and
+       ``nsy_pol``, 306,726 for ``nsy_cfe`` (before its 23-beat loop) and
+       459,873 for ``nsy_cpe`` (before its pilot stage), and
        earlier module runs put ``nsy_eq`` near 0.95 million and the
        interpolators of ``nsy_tr`` at 350,000 to 410,000, against an estimate
        of 450,000 to 600,000 for the whole block. The equalizer's 112
@@ -202,10 +203,10 @@ Limits and weaknesses
      - The ``nsy_fsy`` chapter hands the quadrant over after a stream exchange
        and adds pilot reports, the map boundary and the preamble zone. The
        model has none of them, and ``dp_swap_only`` fails (1 of 94 checks).
-   * - Timing on ASAP7 checked for five units only
-     - ``nsy_csr``, ``nsy_sup``, ``nsy_ain``, ``nsy_pol`` and ``nsy_cfe`` were
-       synthesized and timed before placement (implementation chapter).
-       ``nsy_ddc``, ``nsy_tr``, ``nsy_eq``, ``nsy_cpe``, ``nsy_fsy`` and
+   * - Timing on ASAP7 checked for six units only
+     - ``nsy_csr``, ``nsy_sup``, ``nsy_ain``, ``nsy_pol``, ``nsy_cfe`` and
+       ``nsy_cpe`` were synthesized and timed before placement
+       (implementation chapter). ``nsy_ddc``, ``nsy_tr``, ``nsy_eq``, ``nsy_fsy`` and
        ``nsy_llr`` were not, and the whole top was not. ``make pnr`` has not
        been run.
    * - The rest of a frame after a position skip of more than 16 symbols, or

@@ -78,7 +78,7 @@ measured it. Targets are those of the requirements.
 | Tests | 42 of 56 targets pass, 14 are listed known failures | | `make test` |
 | Mutants killed | 20 of 28, 2 waived as equivalent (M04, M17), 6 survivors listed (M02, M19, M20, M25, M26, M31) | | `make mutants` |
 | `make lint elab test mutants` wall time on 8 cores, clean clone, with three synthesis runs sharing the machine | 26 min 19 s | ten minutes | `bash .ci/run` |
-| Unit synthesis on ASAP7, slow corner, before placement | 5 of 11 units; `nsy_pol` fails by 314 ps register to register | 2,222 ps | `make synth DESIGN=<unit>` |
+| Unit synthesis on ASAP7, slow corner, before placement | 6 of 11 units; `nsy_pol` fails by 314 ps register to register | 2,222 ps | `make synth DESIGN=<unit>` |
 
 The acceptance 3 figures were taken before the carrier, phase, equalizer and
 AGC changes of this revision were merged and have not been repeated. The
