@@ -221,8 +221,15 @@ staging entries into the taps with one beat. Where requests meet:
 - A staging write in the cycle a load is applied: the load takes the entry
   before the write.
 
-The register file does not connect the window yet, and ``nsy_top`` ties
-``csr_eq_tap`` to zero.
+Software reaches the window through ``EQ_TAPS``, ``COMMAND.TAP_SNAP``,
+``COMMAND.TAP_LOAD`` and ``EQ_TAP_STATUS`` (register chapter). A snapshot
+command is taken in the clock after the write completes, so a read set up
+after the command returns the new snapshot. A load command raises the request
+in the clock after the write completes, and the load is applied with the first
+beat that nsy_eq accepts after that clock. A retune or a loss of lock flushes
+nsy_eq and drops a pending load. ``EQ_TAP_STATUS.LOAD_PENDING`` reads zero
+after an applied and after a dropped load alike, so software that may have met
+a flush checks the taps with a snapshot.
 
 Beats
 -----

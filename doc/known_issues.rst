@@ -163,8 +163,6 @@ Features not built
        chapter and the mixed-state and degenerate cases are in its test plan,
        not run. Degenerate convergence is still caught only by ``nsy_fsy`` and
        the ``ortho`` reload from ``nsy_sup``.
-   * - Equalizer tap window in ``nsy_csr``
-     - Its address range is reserved and returns ``pslverr``.
    * - Capture taps in the symbol domain
      - The capture SRAM taps the sample-domain beats of ``nsy_ain``,
        ``nsy_ddc``, ``nsy_pol`` and ``nsy_tr`` only. It has no tap after

@@ -43,7 +43,7 @@ Range           Contents                                        Status
 0x0300-0x03FF   tunable shadow control (``SHADOW``)             reserved, unused
 0x0400-0x04FF   status and statistics                           implemented
 0x0800-0x08FF   capture control (``CAPTURE_CTRL``)              implemented
-0x1000-0x1FFF   equalizer tap window (``EQ_TAPS``)              reserved
+0x1000-0x10FF   equalizer tap window (``EQ_TAPS``)              implemented
 0x8000-0xFFFF   capture SRAM, 8,192 samples (``CAPTURE_RAM``)   implemented
 ==============  ==============================================  ===========
 
@@ -89,6 +89,8 @@ Offset  Register    Access  Field     Bits   Reset       Field of the struct    
                             SNAPSHOT  1      0           ``stats_snapshot``                         copy the statistics counters to the ``STAT_*`` registers and restart them
                             ARM       2      0                                                      arm the capture
                             TRIGGER   3      0                                                      trigger an armed capture
+                            TAP_SNAP  4      0           ``csr_eq_tap.snap``                        copy the equalizer taps into the snapshot
+                            TAP_LOAD  5      0           ``csr_eq_tap.load``                        load the staging buffer into the equalizer taps
 0x010   IRQ_STATUS  w1c     LOCK      0      0           ``sup_csr_sts.ev_lock``                    frame lock reached
                             LOSS      1      0           ``sup_csr_sts.ev_loss``                    lock lost, reacquiring
                             FADE_ON   2      0           ``sup_csr_sts.ev_fade_on``                 fade onset
@@ -257,6 +259,7 @@ Offset  Register           Access  Field             Bits   Reset  Field of the 
 0x490   TR_SLIP_COUNT      ro      COUNT             31:0   0      ``tr_sup_sts.slip_count``          slip drops since reset or flush
 0x494   CPE_SLIP_COUNT     ro      COUNT             15:0   0      ``cpe_sup_sts.slip_count``         cycle slips corrected
 0x498   DDC_POWER          ro      POWER             23:0   0      ``ddc_sup_sts.beat_power``         power of the latest DDC-output beat
+0x49C   EQ_TAP_STATUS      ro      LOAD_PENDING      0      0      ``eq_csr_tap.load_pending``        a tap load is requested and not yet applied or dropped
 ======  =================  ======  ================  =====  =====  =================================  ============================================================================
 
 Statistics registers
@@ -307,6 +310,34 @@ sign-extended in bits 15 to 0 and the imaginary part sign-extended in bits 31
 to 16. A write to the window fails with ``pslverr``, and so does a read while
 the capture is armed or triggered, which returns zero. The capture SRAM is not
 cleared by reset. The behaviour is described in the nsy_csr chapter.
+
+Equalizer tap window
+~~~~~~~~~~~~~~~~~~~~
+
+``EQ_TAPS`` holds two words for each of the 28 complex tap accumulators of
+nsy_eq. Tap i of branch b (0 hxx, 1 hxy, 2 hyx, 3 hyy) has index 7b + i, and
+its real and imaginary parts are at the offsets below. The value is the 24-bit
+accumulator (unity is 0x200000).
+
+===============  ======  =====  ===================================================
+Offset           Access  Bits   Meaning
+===============  ======  =====  ===================================================
+0x1000 + 8n      rw      23:0   real part of tap n, 0 to 27
+0x1004 + 8n      rw      23:0   imaginary part of tap n, 0 to 27
+0x10E0-0x10FF    rw             indices 28 to 31, read zero, writes ignored
+===============  ======  =====  ===================================================
+
+A read returns the snapshot entry, sign-extended to 32 bits. The snapshot is
+taken by ``COMMAND.TAP_SNAP`` and holds all 28 taps of one clock, so the words
+read after one snapshot are consistent while the taps adapt. A write goes to
+the staging buffer of nsy_eq, and bits 31 to 24 are dropped. A write must set
+``pstrb[2:0]``. A write that leaves any of these strobes low fails with
+``pslverr`` and changes nothing. ``pstrb[3]`` is ignored. ``COMMAND.TAP_LOAD``
+copies the whole staging buffer into the taps with the next beat that nsy_eq
+accepts, and ``EQ_TAP_STATUS.LOAD_PENDING`` reads one from the clock of the
+command until that beat. A flush drops a pending load, which
+``LOAD_PENDING`` does not tell apart from an applied one. The meetings of a
+load with adaptation and flushes are given in the interface chapter.
 
 Notes
 -----

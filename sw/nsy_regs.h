@@ -19,9 +19,9 @@
 /* reserved: tunable shadow control */
 #define NSY_SHADOW_BASE 0x0300u
 #define NSY_SHADOW_SIZE 0x0100u
-/* reserved: equalizer tap window */
+/* window: equalizer taps, reads the snapshot and writes the staging buffer, rw */
 #define NSY_EQ_TAPS_BASE 0x1000u
-#define NSY_EQ_TAPS_SIZE 0x1000u
+#define NSY_EQ_TAPS_SIZE 0x0100u
 /* window: capture SRAM, 8192 samples, ro */
 #define NSY_CAPTURE_RAM_BASE 0x8000u
 #define NSY_CAPTURE_RAM_SIZE 0x8000u
@@ -59,7 +59,7 @@
 /* commands, a read fails, wo, control */
 #define NSY_COMMAND_OFFSET 0x000cu
 #define NSY_COMMAND_RESET 0x00000000u
-#define NSY_COMMAND_MASK 0x0000000fu
+#define NSY_COMMAND_MASK 0x0000003fu
 #define NSY_COMMAND_RETUNE_SHIFT 0
 #define NSY_COMMAND_RETUNE_WIDTH 1
 #define NSY_COMMAND_RETUNE_MASK 0x00000001u
@@ -72,6 +72,12 @@
 #define NSY_COMMAND_TRIGGER_SHIFT 3
 #define NSY_COMMAND_TRIGGER_WIDTH 1
 #define NSY_COMMAND_TRIGGER_MASK 0x00000008u
+#define NSY_COMMAND_TAP_SNAP_SHIFT 4
+#define NSY_COMMAND_TAP_SNAP_WIDTH 1
+#define NSY_COMMAND_TAP_SNAP_MASK 0x00000010u
+#define NSY_COMMAND_TAP_LOAD_SHIFT 5
+#define NSY_COMMAND_TAP_LOAD_WIDTH 1
+#define NSY_COMMAND_TAP_LOAD_MASK 0x00000020u
 
 /* interrupt causes, write one to clear, w1c, control */
 #define NSY_IRQ_STATUS_OFFSET 0x0010u
@@ -880,6 +886,14 @@
 #define NSY_DDC_POWER_POWER_WIDTH 24
 #define NSY_DDC_POWER_POWER_MASK 0x00ffffffu
 
+/* equalizer tap window state, ro, status */
+#define NSY_EQ_TAP_STATUS_OFFSET 0x049cu
+#define NSY_EQ_TAP_STATUS_RESET 0x00000000u
+#define NSY_EQ_TAP_STATUS_MASK 0x00000001u
+#define NSY_EQ_TAP_STATUS_LOAD_PENDING_SHIFT 0
+#define NSY_EQ_TAP_STATUS_LOAD_PENDING_WIDTH 1
+#define NSY_EQ_TAP_STATUS_LOAD_PENDING_MASK 0x00000001u
+
 /* frame starts reported by nsy_fsy, in the last snapshot, ro, status */
 #define NSY_STAT_FRAMES_OFFSET 0x04a0u
 #define NSY_STAT_FRAMES_RESET 0x00000000u
@@ -996,7 +1010,7 @@ static const nsy_reg_info_t nsy_reg_table[] = {
   {"ID", 0x0000u, 0x4e535944u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
   {"VERSION", 0x0004u, 0x00010000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
   {"CTRL", 0x0008u, 0x00000003u, 0x00000003u, NSY_ACCESS_RW, NSY_CLASS_CONTROL},
-  {"COMMAND", 0x000cu, 0x00000000u, 0x0000000fu, NSY_ACCESS_WO, NSY_CLASS_CONTROL},
+  {"COMMAND", 0x000cu, 0x00000000u, 0x0000003fu, NSY_ACCESS_WO, NSY_CLASS_CONTROL},
   {"IRQ_STATUS", 0x0010u, 0x00000000u, 0x000007ffu, NSY_ACCESS_W1C, NSY_CLASS_CONTROL},
   {"IRQ_ENABLE", 0x0014u, 0x00000000u, 0x000007ffu, NSY_ACCESS_RW, NSY_CLASS_CONTROL},
   {"MODE", 0x0100u, 0x00000000u, 0x00000703u, NSY_ACCESS_RW, NSY_CLASS_MODE},
@@ -1072,6 +1086,7 @@ static const nsy_reg_info_t nsy_reg_table[] = {
   {"TR_SLIP_COUNT", 0x0490u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
   {"CPE_SLIP_COUNT", 0x0494u, 0x00000000u, 0x0000ffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
   {"DDC_POWER", 0x0498u, 0x00000000u, 0x00ffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
+  {"EQ_TAP_STATUS", 0x049cu, 0x00000000u, 0x00000001u, NSY_ACCESS_RO, NSY_CLASS_STATUS},
   {"STAT_FRAMES", 0x04a0u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
   {"STAT_ERASED_FRAMES", 0x04a4u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
   {"STAT_ERASED_SYMBOLS", 0x04a8u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
@@ -1093,10 +1108,9 @@ typedef struct {
 
 static const nsy_reserved_info_t nsy_reserved_table[] = {
   {"SHADOW", 0x0300u, 0x0100u},
-  {"EQ_TAPS", 0x1000u, 0x1000u},
 };
 
-#define NSY_REG_COUNT 90
-#define NSY_RESERVED_COUNT 2
+#define NSY_REG_COUNT 91
+#define NSY_RESERVED_COUNT 1
 
 #endif

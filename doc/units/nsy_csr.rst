@@ -12,7 +12,8 @@ each register field drives, is given in the register chapter
 Settings are stored as 32-bit words. Each field of ``nsy_cfg_t`` is a slice of
 one word, so every output field is a flop with no logic behind it. Mode and
 tunable words have a pending and an active copy, and control words a single
-copy. The equalizer tap window is reserved in the map and not implemented.
+copy. The equalizer tap window passes reads and writes to the snapshot and
+staging buffer of nsy_eq.
 
 Ports
 -----
@@ -46,6 +47,8 @@ Port               Dir    Type               Meaning
 ``pol_csr_beat``   in     ``smp_beat_t``
 ``tr_csr_valid``   in     logic              capture tap 3, the output beats of nsy_tr
 ``tr_csr_beat``    in     ``t2_beat_t``
+``csr_eq_tap``     out    ``eq_tap_req_t``   equalizer tap window request
+``eq_csr_tap``     in     ``eq_tap_rsp_t``   tap snapshot entry and load state
 =================  =====  =================  ===========================================
 
 APB transfers
@@ -68,6 +71,7 @@ A transfer fails, with ``pslverr`` high in its completing clock, on any of:
 - a read of the write-only ``COMMAND`` register,
 - a write to ``CAPTURE_RAM``, and a read of it while the capture is armed or
   triggered.
+- a write to ``EQ_TAPS`` with any of ``pstrb[2:0]`` low.
 
 A failed write changes nothing and a failed read returns zero. ``prdata`` is
 zero in every clock that does not complete a read.
@@ -168,13 +172,33 @@ setup clock does not disturb the read, because the first write comes a clock
 later. A change of ``TAP`` or ``STREAM`` while armed changes the beats captured
 from the next tap beat on.
 
+Equalizer tap window
+--------------------
+
+An access to ``EQ_TAPS`` loads ``csr_eq_tap.index`` (``paddr[7:3]``) and the
+rail (``paddr[2]``) into registers in its setup clock. A read takes
+``eq_csr_tap.data_re`` or ``data_im`` in its access clock and returns it
+sign-extended, in the way a capture read takes the RAM output. A write that
+completes in clock c drives ``csr_eq_tap.write`` for its rail, with
+``pwdata[23:0]`` on both data fields, in clock c + 1, so the staging entry
+changes at the end of c + 1. ``COMMAND.TAP_SNAP`` and ``TAP_LOAD`` raise
+``csr_eq_tap.snap`` and ``load`` for the clock after the completing clock, as
+``ARM`` does. A snapshot is therefore taken before any read set up after the
+command, and every staging write completed before a load command is in the
+load.
+
+``EQ_TAP_STATUS.LOAD_PENDING`` is ``eq_csr_tap.load_pending`` or'ed with the
+``load`` pulse, because nsy_eq shows a load as pending only from the clock
+after the pulse. A status read set up in the clock after the command would
+otherwise miss it.
+
 Reset
 -----
 
 Reset sets every register to its reset value (pending and active copies
 alike), clears ``IRQ_STATUS``, ``irq``, ``retune`` and the ``STAMP_TIME_HI``
-hold register, returns the capture to idle with its ring position at row 0, and
-holds ``pready`` low. The capture SRAM keeps its content. The first clock after reset is a
+hold register, returns the capture to idle with its ring position at row 0, clears the tap
+window request, and holds ``pready`` low. The capture SRAM keeps its content. The first clock after reset is a
 valid setup clock, so a transfer that starts there completes in the second
 clock.
 
@@ -258,6 +282,17 @@ back to back                      a read whose setup clock follows a write's
                                   completing clock returns the written value
 random traffic                    400 reads and writes with random strobes
                                   against a register model
+tap window                        a read of every word returns the snapshot
+                                  entry that the testbench drives for the index
+                                  on ``csr_eq_tap``, sign-extended, zero for
+                                  indices 28 to 31; a write appears on
+                                  ``csr_eq_tap`` for one clock after the
+                                  completing clock with its rail, index and
+                                  data; ``TAP_SNAP`` and ``TAP_LOAD`` pulse
+                                  for one clock after the completing clock; a
+                                  write with a low ``pstrb[2:0]`` bit fails;
+                                  ``LOAD_PENDING`` follows the pulse and
+                                  ``load_pending``
 first clock after reset           a transfer whose setup clock is the first clock
                                   after reset completes with zero wait states
 reset in mid-access               ``pready`` stays low during reset, the transfer
@@ -267,7 +302,9 @@ reset in mid-access               ``pready`` stays low during reset, the transfe
 The checker asserts that ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` stay
 stable from the setup clock to completion, that ``penable`` follows a setup
 clock, that ``pready`` is low during reset and outside access clocks, and that
-``pslverr`` and ``prdata`` are zero outside completing clocks. A second checker, bound to the capture block, asserts that
+``pslverr`` and ``prdata`` are zero outside completing clocks. It also asserts that the
+tap window ``snap``, ``load`` and ``write`` fields each last one clock and
+that ``write`` never sets both rails. A second checker, bound to the capture block, asserts that
 the capture RAM is never read and written in one clock, that it is read only
 while the capture is idle or done, and that the done pulse lasts one clock and
 comes with the done state.

@@ -90,7 +90,7 @@ def main():
         for field in reg["fields"]:
             source = field.get("source", "")
             hi = field["lsb"] + field["width"] - 1
-            if source == "capture":
+            if source in ("capture", "tap_window"):
                 lines.append("      word[%d:%d] = 'x;" % (hi, field["lsb"]))
             elif source == "constant":
                 lines.append("      word[%d:%d] = %d'h%x;" % (hi, field["lsb"], field["width"], field["reset"]))
