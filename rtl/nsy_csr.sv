@@ -1,41 +1,43 @@
 module nsy_csr
   import nsy_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic     [  APB_ADDR_W-1:0] paddr,
-    input  logic                        psel,
-    input  logic                        penable,
-    input  logic                        pwrite,
-    input  logic     [  APB_DATA_W-1:0] pwdata,
-    input  logic     [APB_DATA_W/8-1:0] pstrb,
-    input  logic     [             2:0] pprot,
-    output logic     [  APB_DATA_W-1:0] prdata,
-    output logic                        pready,
-    output logic                        pslverr,
-    output logic                        irq,
-    output nsy_cfg_t                    csr_all_cfg,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic        [  APB_ADDR_W-1:0] paddr,
+    input  logic                           psel,
+    input  logic                           penable,
+    input  logic                           pwrite,
+    input  logic        [  APB_DATA_W-1:0] pwdata,
+    input  logic        [APB_DATA_W/8-1:0] pstrb,
+    input  logic        [             2:0] pprot,
+    output logic        [  APB_DATA_W-1:0] prdata,
+    output logic                           pready,
+    output logic                           pslverr,
+    output logic                           irq,
+    output nsy_cfg_t                       csr_all_cfg,
     // status fields that no register shows are left unread
     // verilator lint_off UNUSEDSIGNAL
-    input  ain_sts_t                    ain_sup_sts,
-    input  ddc_sts_t                    ddc_sup_sts,
-    input  pol_sts_t                    pol_sup_sts,
-    input  tr_sts_t                     tr_sup_sts,
-    input  eq_sts_t                     eq_sup_sts,
-    input  cfe_sts_t                    cfe_sup_sts,
-    input  cpe_sts_t                    cpe_sup_sts,
-    input  fsy_sts_t                    fsy_sup_sts,
-    input  llr_sts_t                    llr_sup_sts,
-    input  sup_sts_t                    sup_csr_sts,
+    input  ain_sts_t                       ain_sup_sts,
+    input  ddc_sts_t                       ddc_sup_sts,
+    input  pol_sts_t                       pol_sup_sts,
+    input  tr_sts_t                        tr_sup_sts,
+    input  eq_sts_t                        eq_sup_sts,
+    input  cfe_sts_t                       cfe_sup_sts,
+    input  cpe_sts_t                       cpe_sup_sts,
+    input  fsy_sts_t                       fsy_sup_sts,
+    input  llr_sts_t                       llr_sup_sts,
+    input  sup_sts_t                       sup_csr_sts,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                        ain_csr_valid,
-    input  smp_beat_t                   ain_csr_beat,
-    input  logic                        ddc_csr_valid,
-    input  smp_beat_t                   ddc_csr_beat,
-    input  logic                        pol_csr_valid,
-    input  smp_beat_t                   pol_csr_beat,
-    input  logic                        tr_csr_valid,
-    input  t2_beat_t                    tr_csr_beat
+    input  logic                           ain_csr_valid,
+    input  smp_beat_t                      ain_csr_beat,
+    input  logic                           ddc_csr_valid,
+    input  smp_beat_t                      ddc_csr_beat,
+    input  logic                           pol_csr_valid,
+    input  smp_beat_t                      pol_csr_beat,
+    input  logic                           tr_csr_valid,
+    input  t2_beat_t                       tr_csr_beat,
+    output eq_tap_req_t                    csr_eq_tap,
+    input  eq_tap_rsp_t                    eq_csr_tap
 );
 
   localparam int unsigned WORD_W = APB_DATA_W;
@@ -46,6 +48,8 @@ module nsy_csr
   localparam logic [APB_ADDR_W-1:0] COMMAND_ADDR = 16'h000C;
   localparam logic [APB_ADDR_W-1:0] IRQ_STATUS_ADDR = 16'h0010;
   localparam int unsigned CAPTURE_INDEX_W = 13;
+  localparam logic [7:0] TAPS_PAGE = 8'h10;
+  localparam int unsigned TAPS_STRB_W = EQ_TAP_W / 8;
 
   // stored words, in any order
   typedef enum int unsigned {
@@ -132,6 +136,7 @@ module nsy_csr
     S_TR_SLIP_COUNT,
     S_CPE_SLIP_COUNT,
     S_DDC_POWER,
+    S_EQ_TAP_STATUS,
     S_STAT_FRAMES,
     S_STAT_ERASED_FRAMES,
     S_STAT_ERASED_SYMBOLS,
@@ -244,6 +249,7 @@ module nsy_csr
       S_TR_SLIP_COUNT: return 16'h0490;
       S_CPE_SLIP_COUNT: return 16'h0494;
       S_DDC_POWER: return 16'h0498;
+      S_EQ_TAP_STATUS: return 16'h049C;
       S_STAT_FRAMES: return 16'h04A0;
       S_STAT_ERASED_FRAMES: return 16'h04A4;
       S_STAT_ERASED_SYMBOLS: return 16'h04A8;
@@ -304,6 +310,10 @@ module nsy_csr
   logic [1:0] capture_state;
   logic [CAPTURE_INDEX_W-1:0] capture_start;
   logic capture_done;
+  logic apb_taps_hit;
+  logic apb_taps_hit_q;
+  logic [WORD_W-1:0] taps_rdata;
+  logic taps_pending;
   logic csr_apply_q;
   logic csr_tunable_apply;
   logic fsy_frame_start_q;
@@ -328,10 +338,13 @@ module nsy_csr
     apb_cmd_hit = apb_word_addr == COMMAND_ADDR;
     apb_irq_hit = apb_word_addr == IRQ_STATUS_ADDR;
     apb_ram_hit = paddr[APB_ADDR_W-1];
+    apb_taps_hit = apb_word_addr[APB_ADDR_W-1:8] == TAPS_PAGE;
     apb_read_word = apb_read_word | (apb_irq_hit ? WORD_W'(irq_status_q) : '0);
     apb_mapped = |apb_cfg_hit || |apb_sts_hit || apb_cmd_hit || apb_irq_hit || apb_ram_hit;
+    apb_mapped = apb_mapped || apb_taps_hit;
     apb_error = !apb_mapped || (pwrite && |apb_sts_hit) || (!pwrite && apb_cmd_hit);
     apb_error = apb_error || (apb_ram_hit && (pwrite || capture_busy));
+    apb_error = apb_error || (apb_taps_hit && pwrite && !(&pstrb[TAPS_STRB_W-1:0]));
   end
 
   // protection and byte offset are ignored
@@ -365,6 +378,7 @@ module nsy_csr
       apb_cmd_hit_q <= 1'b0;
       apb_irq_hit_q <= 1'b0;
       apb_ram_hit_q <= 1'b0;
+      apb_taps_hit_q <= 1'b0;
       apb_stamp_lo_hit_q <= 1'b0;
       apb_stamp_hi_q <= '0;
     end else if (apb_capture) begin
@@ -374,14 +388,25 @@ module nsy_csr
       apb_cmd_hit_q <= apb_cmd_hit;
       apb_irq_hit_q <= apb_irq_hit;
       apb_ram_hit_q <= apb_ram_hit;
+      apb_taps_hit_q <= apb_taps_hit;
       apb_stamp_lo_hit_q <= apb_sts_hit[S_STAMP_TIME_LO];
       apb_stamp_hi_q <= sup_csr_sts.stamp_time[63:32];
     end
   end
 
-  assign pready  = apb_ready_q;
-  // a capture read takes the RAM output in the access clock
-  assign prdata = !apb_ready_q ? '0 : (apb_ram_hit_q && !apb_error_q) ? capture_rdata : apb_rdata_q;
+  assign pready = apb_ready_q;
+  // capture and tap reads take their data in the access clock
+  always_comb begin
+    prdata = apb_rdata_q;
+    if (!apb_ready_q) begin
+      prdata = '0;
+    end else if (apb_ram_hit_q && !apb_error_q) begin
+      prdata = capture_rdata;
+    end else if (apb_taps_hit_q && !pwrite) begin
+      prdata = taps_rdata;
+    end
+  end
+
   assign pslverr = apb_ready_q && apb_error_q;
 
   // stored words
@@ -504,6 +529,23 @@ module nsy_csr
       .capture_csr_done   (capture_done)
   );
 
+  // equalizer tap window
+  nsy_csr_taps u_taps (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .apb_taps_setup  (apb_capture && apb_taps_hit),
+      .apb_taps_index  (paddr[EQ_TAP_INDEX_W+2:3]),
+      .apb_taps_rail   (paddr[2]),
+      .apb_taps_write  (apb_write_ok && apb_taps_hit_q),
+      .apb_taps_wdata  (pwdata[EQ_TAP_W-1:0]),
+      .apb_taps_snap   (apb_write_ok && apb_cmd_hit_q && pstrb[0] && pwdata[4]),
+      .apb_taps_load   (apb_write_ok && apb_cmd_hit_q && pstrb[0] && pwdata[5]),
+      .eq_taps_response(eq_csr_tap),
+      .taps_eq_request (csr_eq_tap),
+      .taps_apb_rdata  (taps_rdata),
+      .taps_apb_pending(taps_pending)
+  );
+
   // stamp time upper half
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -590,6 +632,7 @@ module nsy_csr
     sts_word[S_TR_SLIP_COUNT] = tr_sup_sts.slip_count;
     sts_word[S_CPE_SLIP_COUNT] = {16'd0, cpe_sup_sts.slip_count};
     sts_word[S_DDC_POWER] = {8'd0, ddc_sup_sts.beat_power};
+    sts_word[S_EQ_TAP_STATUS] = {31'd0, taps_pending};
     sts_word[S_STAT_FRAMES] = sup_csr_sts.stat_frames;
     sts_word[S_STAT_ERASED_FRAMES] = sup_csr_sts.stat_erased_frames;
     sts_word[S_STAT_ERASED_SYMBOLS] = sup_csr_sts.stat_erased_symbols;

@@ -87,10 +87,7 @@ module nsy_top
   cpe_eq_phase_t cpe_eq_phase;
   logic [15:0] llr_eq_snr;
   eq_tap_req_t csr_eq_tap;
-  // verilator lint_off UNUSEDSIGNAL
-  // the register file has no tap window port yet
   eq_tap_rsp_t eq_csr_tap;
-  // verilator lint_on UNUSEDSIGNAL
   fsy_cpe_amb_t fsy_cpe_amb;
   fsy_cpe_timing_t fsy_cpe_timing;
   fsy_cpe_ref_t fsy_cpe_ref;
@@ -100,7 +97,6 @@ module nsy_top
 
   assign csr_all_mode = csr_all_cfg.mode;
   assign m_axis_tuser = llr_axis_tuser;
-  assign csr_eq_tap = '0;
 
   nsy_rst_sync u_rst_sync (
     .clk       (clk),
@@ -317,7 +313,9 @@ module nsy_top
     .pol_csr_valid(pol_tr_valid),
     .pol_csr_beat(pol_tr_beat),
     .tr_csr_valid(tr_eq_valid),
-    .tr_csr_beat(tr_eq_beat)
+    .tr_csr_beat(tr_eq_beat),
+    .csr_eq_tap(csr_eq_tap),
+    .eq_csr_tap(eq_csr_tap)
   );
 
 endmodule

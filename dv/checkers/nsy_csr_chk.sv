@@ -15,7 +15,8 @@ module nsy_csr_chk
     input logic                        pready,
     input logic                        pslverr,
     input logic                        irq,
-    input nsy_cfg_t                    csr_all_cfg
+    input nsy_cfg_t                    csr_all_cfg,
+    input eq_tap_req_t                 csr_eq_tap
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -62,6 +63,19 @@ module nsy_csr_chk
   a_retune_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) csr_all_cfg.retune |=> !csr_all_cfg.retune);
 
+  // tap window requests, one clock each and one rail per write
+  a_tap_snap_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_eq_tap.snap |=> !csr_eq_tap.snap);
+
+  a_tap_load_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_eq_tap.load |=> !csr_eq_tap.load);
+
+  a_tap_write_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) |csr_eq_tap.write |=> csr_eq_tap.write == '0);
+
+  a_tap_write_rail :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_eq_tap.write != 2'b11);
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({pready, pslverr, irq, prdata}));
 
@@ -80,7 +94,8 @@ bind nsy_csr nsy_csr_chk u_nsy_csr_chk (
     .pready     (pready),
     .pslverr    (pslverr),
     .irq        (irq),
-    .csr_all_cfg(csr_all_cfg)
+    .csr_all_cfg(csr_all_cfg),
+    .csr_eq_tap (csr_eq_tap)
 );
 
 module nsy_csr_capture_chk (

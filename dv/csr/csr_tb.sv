@@ -60,6 +60,8 @@ module csr_tb;
   smp_beat_t pol_csr_beat = '0;
   logic tr_csr_valid = 1'b0;
   t2_beat_t tr_csr_beat = '0;
+  eq_tap_req_t csr_eq_tap;
+  eq_tap_rsp_t eq_csr_tap;
 
   int passed = 0;
   int failed = 0;
@@ -76,6 +78,41 @@ module csr_tb;
   longint tb_clock = 0;
   longint done_clock = -1;
   longint snapshot_clock = -1;
+
+  // equalizer tap window: the testbench answers as nsy_eq and logs the requests
+  localparam int unsigned TAPS_BASE = 32'h1000;
+  localparam int unsigned TAP_STATUS = 32'h049C;
+  logic [31:0] tap_seed = 32'h1234_5678;
+  bit tap_pending = 1'b0;
+  longint tap_snap_clock[$];
+  longint tap_load_clock[$];
+  longint tap_write_clock[$];
+  eq_tap_req_t tap_write_request[$];
+
+  function automatic logic [EQ_TAP_W-1:0] tap_word(input int unsigned index, input bit rail);
+    logic [31:0] mix;
+    mix = tap_seed ^ (index * 32'h9E37_79B1) ^ (rail ? 32'h5BD1_E995 : 32'h0);
+    mix = mix ^ (mix >> 13);
+    return mix[EQ_TAP_W-1:0];
+  endfunction
+
+  always_comb begin
+    eq_csr_tap = '0;
+    eq_csr_tap.load_pending = tap_pending;
+    if (csr_eq_tap.index < 5'd28) begin
+      eq_csr_tap.data_re = tap_word(csr_eq_tap.index, 1'b0);
+      eq_csr_tap.data_im = tap_word(csr_eq_tap.index, 1'b1);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (csr_eq_tap.snap) tap_snap_clock.push_back(tb_clock);
+    if (csr_eq_tap.load) tap_load_clock.push_back(tb_clock);
+    if (csr_eq_tap.write != '0) begin
+      tap_write_clock.push_back(tb_clock);
+      tap_write_request.push_back(csr_eq_tap);
+    end
+  end
 
   // capture taps: random beats, and the selected samples with their clocks
   localparam int unsigned CAPTURE_BASE = 32'h8000;
@@ -171,7 +208,9 @@ module csr_tb;
       .pol_csr_valid(pol_csr_valid),
       .pol_csr_beat(pol_csr_beat),
       .tr_csr_valid(tr_csr_valid),
-      .tr_csr_beat(tr_csr_beat)
+      .tr_csr_beat(tr_csr_beat),
+      .csr_eq_tap(csr_eq_tap),
+      .eq_csr_tap(eq_csr_tap)
   );
 
   function automatic void check(input bit ok, input string what);
@@ -258,6 +297,7 @@ module csr_tb;
 
   function automatic bit is_mapped(input int unsigned addr);
     if (addr >= CAPTURE_BASE) return 1'b1;
+    if (addr >= TAPS_BASE && addr < TAPS_BASE + 32'h100) return 1'b1;
     for (int i = 0; i < reg_count(); i++) begin
       if (reg_offset(i) == int'(addr)) return 1'b1;
     end
@@ -729,7 +769,8 @@ module csr_tb;
     for (int round = 0; round < 3; round++) begin
       randomize_status();
       foreach (ro_list[k]) begin
-        if (ro_list[k] != offset_stamp_hi() && ro_list[k] != CAPTURE_STATUS) begin
+        if (ro_list[k] != offset_stamp_hi() && ro_list[k] != CAPTURE_STATUS &&
+            ro_list[k] != TAP_STATUS) begin
           read_expect(ro_list[k], expect_sts(
                       ro_list[k],
                       ain_sup_sts,
@@ -771,6 +812,97 @@ module csr_tb;
       taps_on = 1'b0;
       reg_write(CAPTURE_BASE, 32'h1, 4'hF, 1'b1);
     end
+
+    // tap window reads, the snapshot entry of the index, sign-extended
+    for (int round = 0; round < 2; round++) begin
+      tap_seed = $urandom;
+      for (int unsigned n = 0; n < 32; n++) begin
+        for (int rail = 0; rail < 2; rail++) begin
+          logic [31:0] want;
+          want = n < 28 ? 32'(signed'(tap_word(n, rail[0]))) : 32'h0;
+          read_expect(TAPS_BASE + 8 * n + 4 * rail, want, "tap window read");
+        end
+      end
+    end
+    check(tap_write_clock.size() == 0 && tap_snap_clock.size() == 0 && tap_load_clock.size() == 0,
+          "tap window reads raise no request");
+
+    // tap window writes, one clock after the completing clock with rail, index and data
+    for (int n = 0; n < 200; n++) begin
+      int unsigned index;
+      bit rail;
+      logic [31:0] data;
+      logic [3:0] strb;
+      bit good;
+      index = $urandom_range(31);
+      rail = 1'($urandom);
+      data = $urandom;
+      strb = 4'($urandom);
+      good = &strb[2:0];
+      reg_write(TAPS_BASE + 8 * index + 4 * rail, data, strb, !good);
+      @(negedge clk);
+      if (good) begin
+        check(tap_write_clock.size() == 1, $sformatf("tap write %0d raised %0d write requests", n,
+                                                     tap_write_clock.size()));
+        if (tap_write_clock.size() == 1) begin
+          eq_tap_req_t request;
+          request = tap_write_request[0];
+          check(tap_write_clock[0] == done_clock + 1, "tap write request in the clock after completion");
+          check(request.write == (rail ? 2'b10 : 2'b01) && request.index == 5'(index) &&
+                request.data_re == data[EQ_TAP_W-1:0] && request.data_im == data[EQ_TAP_W-1:0] &&
+                !request.snap && !request.load,
+                $sformatf("tap write request for index %0d rail %0d data 0x%08x", index, rail, data));
+        end
+      end else begin
+        check(tap_write_clock.size() == 0, "a tap write without pstrb[2:0] raises no request");
+      end
+      tap_write_clock.delete();
+      tap_write_request.delete();
+    end
+
+    // snapshot and load commands, one clock after the completing clock
+    reg_write(offset_command(), 32'h10, 4'h1, 1'b0);
+    @(negedge clk);
+    check(tap_snap_clock.size() == 1 && tap_snap_clock[0] == done_clock + 1 && tap_load_clock.size() == 0,
+          "TAP_SNAP pulses once in the clock after completion");
+    tap_snap_clock.delete();
+    reg_write(offset_command(), 32'h20, 4'h1, 1'b0);
+    @(negedge clk);
+    check(tap_load_clock.size() == 1 && tap_load_clock[0] == done_clock + 1 && tap_snap_clock.size() == 0,
+          "TAP_LOAD pulses once in the clock after completion");
+    tap_load_clock.delete();
+    reg_write(offset_command(), 32'h30, 4'h2, 1'b0);
+    @(negedge clk);
+    check(tap_load_clock.size() == 0 && tap_snap_clock.size() == 0, "tap commands need pstrb[0]");
+
+    // load pending, from the request itself and then from nsy_eq
+    read_expect(TAP_STATUS, 32'h0, "no load pending");
+    tap_pending = 1'b1;
+    read_expect(TAP_STATUS, 32'h1, "load pending from nsy_eq");
+    tap_pending = 1'b0;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 16'(offset_command());
+    pwdata = 32'h20;
+    pstrb = 4'h1;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 16'(TAP_STATUS);
+    pstrb   = 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    check(pready && prdata == 32'h1, "LOAD_PENDING in a read set up in the clock of the load request");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    read_expect(TAP_STATUS, 32'h0, "LOAD_PENDING follows nsy_eq after the request");
+    tap_load_clock.delete();
 
     // back to back write and read
     addr = rw_list[rw_list.size()-1];
