@@ -144,7 +144,10 @@ beat in flight and every codeword in the output FIFO.
 
 A flush, issued by ``nsy_sup`` on a retune or a loss of lock, clears datapath
 and loop state in every unit without touching the registers. Codewords
-already admitted to the output FIFO are still delivered after a flush.
+already admitted to the output FIFO are still delivered after a flush. The
+codeword open when the flush begins is completed with erasures to the length
+it was opened with, even when the retune changes ``LLR_NCW``, and is delivered
+with ``tlast``.
 
 Converter input
 ---------------

@@ -314,6 +314,7 @@ module nsy_csr
   logic apb_taps_hit_q;
   logic [WORD_W-1:0] taps_rdata;
   logic taps_pending;
+  logic csr_apply_wait_q;
   logic csr_apply_q;
   logic csr_tunable_apply;
   logic fsy_frame_start_q;
@@ -462,16 +463,19 @@ module nsy_csr
 
   assign csr_tunable_apply = !fsy_sup_sts.locked || (fsy_sup_sts.frame_start && !fsy_frame_start_q);
 
-  // retune command, the mode words follow two clocks later with the flush
+  // Retune command. The mode words change one clock after the flush begins, because
+  // nsy_llr closes its open codeword in the first flush clock with the old codeword length.
   assign csr_retune_d = apb_write_ok && apb_cmd_hit_q && pstrb[0] && pwdata[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_retune_q <= 1'b0;
-      csr_apply_q  <= 1'b0;
+      csr_apply_wait_q <= 1'b0;
+      csr_apply_q <= 1'b0;
     end else begin
       csr_retune_q <= csr_retune_d;
-      csr_apply_q  <= csr_retune_q;
+      csr_apply_wait_q <= csr_retune_q;
+      csr_apply_q <= csr_apply_wait_q;
     end
   end
 

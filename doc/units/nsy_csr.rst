@@ -110,10 +110,13 @@ because nsy_fsy, nsy_cpe and nsy_llr take them as static between flushes.
 A write of one to ``COMMAND.RETUNE`` (with ``pstrb[0]`` set)
 raises ``csr_all_cfg.retune`` for exactly the clock after the completing
 clock, and every pending mode word is copied to its active copy at the end of
-the clock after the pulse. The new mode fields therefore appear on
-``csr_all_cfg`` three clocks after the completing clock, which is the first
+the second clock after the pulse. The new mode fields therefore appear on
+``csr_all_cfg`` four clocks after the completing clock, which is the second
 clock in which nsy_sup holds every flush high, so no unit sees a mode change
-outside a flush. A mode write that completes in the clock of the copy stays
+outside a flush. The first flush clock still carries the old fields because
+nsy_llr closes its open codeword with erasures in that clock, and the codeword
+must keep the length ``LLR_NCW`` gave it when it was opened. The flush lasts
+256 clocks. A mode write that completes in the clock of the copy stays
 pending for the next retune. nsy_sup then
 reacquires. The datapath units sample the fields on their own beats as their
 chapters state.
@@ -244,7 +247,7 @@ byte strobes                      each single-byte ``pstrb`` changes only its by
 field map                         a write of a register field appears on its
                                   ``csr_all_cfg`` field and nowhere else
 mode class and retune             a mode write is invisible on ``csr_all_cfg``
-                                  until ``RETUNE``, then appears two clocks
+                                  until ``RETUNE``, then appears three clocks
                                   after a one-clock ``retune``
 tunable shadows                   with frame lock, every tunable waits for a
                                   frame start and appears in the clock after

@@ -120,7 +120,7 @@ every datapath unit and begins the sequence again. Restart causes, in priority
 order:
 
 1. ``retune`` high (a one-clock pulse from nsy_csr, which applies the new mode
-   registers two clocks later, in the first clock of the flush).
+   registers three clocks later, in the second clock of the flush).
 2. ``acq_en`` low. The sequencer stays in ``SUP_IDLE`` with flush asserted
    until ``acq_en`` is set, and then flushes for 256 more clocks.
 3. Holdover expiry, in any state but ``SUP_IDLE``.

@@ -611,9 +611,11 @@ module csr_tb;
     @(negedge clk);
     check(!csr_all_cfg.retune, "retune pulse longer than one clock");
     check_cfg("in the clock after the retune pulse");
-    retune();
     @(negedge clk);
     check_cfg("two clocks after the retune pulse");
+    retune();
+    @(negedge clk);
+    check_cfg("three clocks after the retune pulse");
 
     // tunables wait for a frame start while the flywheel is locked
     @(negedge clk);

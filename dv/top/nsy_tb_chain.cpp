@@ -51,6 +51,8 @@ struct ChainSetup {
   uint32_t cfe = NSY_CFE_RESET;
   uint32_t sweep_step = NSY_SUP_SWEEP_STEP_RESET;
   uint32_t sweep_span = NSY_SUP_SWEEP_SPAN_RESET;
+  uint32_t sup_sweep = NSY_SUP_SWEEP_RESET;
+  uint32_t sweep_timeout = NSY_SUP_TMO_SWEEP_RESET;
   double linewidth_hz = 300e3;
   double density = 0.9;
   double ready = 0.75;
@@ -132,6 +134,9 @@ class Chain {
     if (setup_.cfe != NSY_CFE_RESET) ok &= apb.write(NSY_CFE_OFFSET, setup_.cfe);
     if (setup_.sweep_step != NSY_SUP_SWEEP_STEP_RESET) ok &= apb.write(NSY_SUP_SWEEP_STEP_OFFSET, setup_.sweep_step);
     if (setup_.sweep_span != NSY_SUP_SWEEP_SPAN_RESET) ok &= apb.write(NSY_SUP_SWEEP_SPAN_OFFSET, setup_.sweep_span);
+    if (setup_.sup_sweep != NSY_SUP_SWEEP_RESET) ok &= apb.write(NSY_SUP_SWEEP_OFFSET, setup_.sup_sweep);
+    if (setup_.sweep_timeout != NSY_SUP_TMO_SWEEP_RESET)
+      ok &= apb.write(NSY_SUP_TMO_SWEEP_OFFSET, setup_.sweep_timeout);
     ok &= apb.write(NSY_IRQ_ENABLE_OFFSET, NSY_IRQ_ENABLE_LOCK_MASK | NSY_IRQ_ENABLE_LOSS_MASK);
     ok &= apb.write(NSY_COMMAND_OFFSET, NSY_COMMAND_RETUNE_MASK);
     return ok;
@@ -276,6 +281,8 @@ class Chain {
   long frame_offset() const { return frame_offset_; }
   unsigned frames_complete() const { return frames_complete_; }
   bool tracking() const { return PROBE(sup_state) == kSupTrack; }
+  unsigned sup_state() const { return PROBE(sup_state); }
+  long eq_inputs() const { return eq_inputs_; }
   const ChainSetup& setup() const { return setup_; }
 
   // transmitted symbol index of every LLR of a codeword of transmitted frame frame
@@ -383,6 +390,7 @@ class Chain {
     if (!in_reset && top_.adc_valid && !seen_release_) first_word_taken_ = true;
     seen_release_ = !in_reset;
     axis_monitor();
+    if (!in_reset && PROBE(tr_valid)) ++eq_inputs_;
     if (!setup_.compare_models) return;
     if (in_reset) {
       model_.reset();
@@ -653,6 +661,7 @@ class Chain {
   uint32_t track_start_fnum_ = 0;
   long stop_bits_ = 0;
   uint64_t report_every_ = 2000;
+  long eq_inputs_ = 0;
 };
 
 // diagnostic overrides of the channel and thresholds, unused in CI
@@ -1343,6 +1352,177 @@ int run_stall(uint64_t seed) {
       if (t >= from && t < until) count(counts, llr, bit);
     });
     check_ber(score, counts, 1e-3, 4096, "after the stall");
+    score.check(chain.tracking(), "still in SUP_TRACK");
+    common_finish(score, tally, bench, chain, from);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}
+
+namespace {
+
+constexpr unsigned kSupSweep = 2;
+constexpr unsigned kTapEntries = 28;
+constexpr unsigned kTapWindowEntries = 32;
+constexpr int32_t kTapUnity = 1 << 21;
+
+struct TapValue {
+  int32_t re = 0;
+  int32_t im = 0;
+};
+
+using TapSet = std::array<TapValue, kTapEntries>;
+
+// reset and flush value: unity centre taps of hxx and hyy
+TapSet identity_taps() {
+  TapSet taps{};
+  taps[0 * 7 + 3].re = kTapUnity;
+  taps[3 * 7 + 3].re = kTapUnity;
+  return taps;
+}
+
+uint32_t tap_offset(unsigned index, bool imag) { return NSY_EQ_TAPS_BASE + 8u * index + (imag ? 4u : 0u); }
+
+bool write_taps(Chain& chain, Bench& bench, const TapSet& taps) {
+  bool ok = true;
+  for (unsigned index = 0; index < kTapEntries; ++index) {
+    ok &= bench.apb().write(tap_offset(index, false), static_cast<uint32_t>(taps[index].re));
+    ok &= bench.apb().write(tap_offset(index, true), static_cast<uint32_t>(taps[index].im));
+  }
+  (void)chain;
+  return ok;
+}
+
+// snapshot command, then every word of the window; false if a word is not sign-extended or
+// an unused entry is not zero
+bool snapshot_taps(Chain& chain, Bench& bench, TapSet& taps) {
+  bool ok = bench.apb().write(NSY_COMMAND_OFFSET, NSY_COMMAND_TAP_SNAP_MASK);
+  for (unsigned index = 0; index < kTapWindowEntries; ++index) {
+    for (int rail = 0; rail < 2; ++rail) {
+      const uint32_t word = read_reg(chain, tap_offset(index, rail != 0));
+      const int32_t value = static_cast<int32_t>(word);
+      if (index >= kTapEntries) {
+        ok &= word == 0;
+        continue;
+      }
+      ok &= value >= -(1 << 23) && value < (1 << 23);
+      (rail ? taps[index].im : taps[index].re) = value;
+    }
+  }
+  return ok;
+}
+
+int tap_differences(const TapSet& a, const TapSet& b, char* text, std::size_t size) {
+  int differ = 0;
+  for (unsigned index = 0; index < kTapEntries; ++index) {
+    if (a[index].re == b[index].re && a[index].im == b[index].im) continue;
+    if (differ++ == 0)
+      std::snprintf(text, size, "entry %u reads (%d, %d), expected (%d, %d)", index, a[index].re, a[index].im,
+                    b[index].re, b[index].im);
+  }
+  return differ;
+}
+
+// load command, then LOAD_PENDING from the read set up right after it until it clears
+bool load_taps(Chain& chain, Bench& bench, Score& score, const char* when) {
+  const long beats_before = chain.eq_inputs();
+  bool ok = bench.apb().write(NSY_COMMAND_OFFSET, NSY_COMMAND_TAP_LOAD_MASK);
+  const bool pending_first = read_reg(chain, NSY_EQ_TAP_STATUS_OFFSET) & NSY_EQ_TAP_STATUS_LOAD_PENDING_MASK;
+  bool cleared = false;
+  for (int poll = 0; poll < 256 && !cleared; ++poll)
+    cleared = !(read_reg(chain, NSY_EQ_TAP_STATUS_OFFSET) & NSY_EQ_TAP_STATUS_LOAD_PENDING_MASK);
+  char text[200];
+  std::snprintf(text, sizeof(text), "%s: LOAD_PENDING read %d right after TAP_LOAD and cleared %s, %ld beats into nsy_eq",
+                when, pending_first, cleared ? "within 256 reads" : "never", chain.eq_inputs() - beats_before);
+  std::printf("     %s\n", text);
+  score.check(ok && pending_first && cleared && chain.eq_inputs() > beats_before, text);
+  return ok;
+}
+
+}  // namespace
+
+// equalizer tap window under traffic: a load and a snapshot while the sequencer is held in the
+// sweep step, where nsy_eq takes beats with adaptation off, then acquisition and a load of the
+// adapted taps in tracking, with every unit model compared throughout
+int run_taps(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup = feature_setup();
+  setup.seed = seed;
+  overrides(setup);
+  // a zero tolerance with the timeout off keeps the sweep from ever finding the carrier
+  setup.sup_sweep = NSY_SUP_SWEEP_RESET & ~NSY_SUP_SWEEP_TOL_MASK;
+  setup.sweep_timeout = 0;
+  std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, tap load and snapshot held in SUP_SWEEP, then in tracking\n",
+              setup.esn0_db);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    std::mt19937 rng(static_cast<uint32_t>(seed) ^ 0x7a9u);
+    char text[240];
+    bench.top().rst_n = 0;
+    for (int cycle = 0; cycle < 8; ++cycle) bench.tick();
+    bench.top().rst_n = 1;
+    score.check(chain.program(), "APB programming of mode and settings");
+
+    // held in the sweep step with beats flowing
+    const bool held = chain.run_until([&] { return chain.sup_state() == kSupSweep; }, 40000);
+    const long beats_held = chain.eq_inputs();
+    chain.run_until([] { return false; }, 3000);
+    std::snprintf(text, sizeof(text), "SUP_SWEEP reached and held, %ld beats into nsy_eq in 3,000 cycles",
+                  chain.eq_inputs() - beats_held);
+    std::printf("     %s\n", text);
+    score.check(held && chain.sup_state() == kSupSweep && chain.eq_inputs() - beats_held > 1000, text);
+
+    // the flush of the retune left the identity taps
+    TapSet read{};
+    bool ok = snapshot_taps(chain, bench, read);
+    int differ = tap_differences(read, identity_taps(), text, sizeof(text));
+    score.check(ok && differ == 0, differ ? text : "snapshot before any load holds the identity taps");
+
+    // a load of the identity with small random offsets, one failing write in between
+    TapSet loaded = identity_taps();
+    std::uniform_int_distribution<int32_t> offset(-(1 << 14), 1 << 14);
+    for (TapValue& tap : loaded) {
+      tap.re += offset(rng);
+      tap.im += offset(rng);
+    }
+    score.check(write_taps(chain, bench, loaded), "staging writes of all 28 taps");
+    score.check(!bench.apb().write(tap_offset(5, false), 0x00123456u, 0x3), "a tap write without pstrb[2] fails");
+    load_taps(chain, bench, score, "in SUP_SWEEP");
+    ok = snapshot_taps(chain, bench, read);
+    differ = tap_differences(read, loaded, text, sizeof(text));
+    score.check(ok && differ == 0, differ ? text : "snapshot after the load holds the loaded taps");
+    score.check(chain.sup_state() == kSupSweep, "still in SUP_SWEEP, so no update touched the taps");
+
+    // acquisition, which may restart and flush the loaded taps
+    bench.apb().write(NSY_SUP_SWEEP_OFFSET, NSY_SUP_SWEEP_RESET);
+    bench.apb().write(NSY_SUP_TMO_SWEEP_OFFSET, NSY_SUP_TMO_SWEEP_RESET);
+    const bool locked = chain.run_until(
+        [&] { return chain.tracking() && chain.aligned() && chain.frames_complete() >= 2; }, 100000);
+    std::snprintf(text, sizeof(text), "SUP_TRACK with 2 whole frames matched after the load (cycle %llu)",
+                  static_cast<unsigned long long>(bench.cycle()));
+    std::printf("     %s\n", text);
+    score.check(locked, text);
+
+    // the adapted taps read back and loaded again while DD adaptation runs
+    ok = snapshot_taps(chain, bench, read);
+    differ = tap_differences(read, loaded, text, sizeof(text));
+    std::printf("     snapshot in tracking: %d of 28 entries moved from the loaded values\n", differ);
+    score.check(ok && differ > 0, "snapshot in tracking shows the adapted taps");
+    score.check(write_taps(chain, bench, read), "staging writes of the adapted taps");
+    const double from = chain.channel().time();
+    load_taps(chain, bench, score, "in SUP_TRACK");
+    const double until = from + 8.0 * setup.frame_len / setup.symbol_rate;
+    run_to_time(chain, until + 2e-6);
+    Counts counts;
+    each_llr(chain, [&](double t, int llr, int bit) {
+      if (t >= from && t < until) count(counts, llr, bit);
+    });
+    check_ber(score, counts, 1e-3, 4096, "after the load in tracking");
     score.check(chain.tracking(), "still in SUP_TRACK");
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));

@@ -61,6 +61,12 @@ inline TopControls probe_controls(const Vnsy_top& top_) {
   c.eq_ctl.freeze = PROBE(eq_freeze);
   c.eq_ctl.ortho = PROBE(eq_ortho);
   c.eq_map = from_port<EqMap>(PROBE(eq_map));
+  c.eq_tap.snap = PROBE(eq_tap_snap);
+  c.eq_tap.load = PROBE(eq_tap_load);
+  c.eq_tap.write = PROBE(eq_tap_write);
+  c.eq_tap.index = PROBE(eq_tap_index);
+  c.eq_tap.data_re = static_cast<int32_t>(static_cast<uint32_t>(PROBE(eq_tap_data_re)) << 8) >> 8;
+  c.eq_tap.data_im = static_cast<int32_t>(static_cast<uint32_t>(PROBE(eq_tap_data_im)) << 8) >> 8;
 
   c.cfe_cfg.win_log2 = PROBE(cfe_win_log2);
   c.cfe_cfg.lpf_shift = PROBE(cfe_lpf_shift);

@@ -23,6 +23,7 @@ int run_dual_swap(uint64_t seed);
 int run_alpha(uint64_t seed, bool in_y);
 int run_pilots(uint64_t seed, uint32_t spacing);
 int run_stall(uint64_t seed);
+int run_taps(uint64_t seed);
 int run_dual_offset(uint64_t seed);
 int run_doppler(uint64_t seed);
 int run_noisy_pilot(uint64_t seed);
@@ -137,6 +138,9 @@ class RegisterModel {
   void reset() {
     for (int index = 0; index < NSY_REG_COUNT; ++index) value_[index] = nsy_reg_table[index].reset;
     capture_ = kIdle;
+    snapped_ = false;
+    before_command_ = kIdle;
+    after_command_ = false;
   }
 
   int find(uint32_t addr) const {
@@ -153,11 +157,25 @@ class RegisterModel {
     for (int byte = 0; byte < 4; ++byte)
       if (strb & (1u << byte)) bytes |= 0xffu << (8 * byte);
 
+    // A capture command acts in the clock after it completes, which is the setup clock of the
+    // next transfer, so that transfer still sees the capture state from before the command.
+    const Capture seen = after_command_ ? before_command_ : capture_;
+    after_command_ = false;
+
     // the capture window, never written, read only while idle or done, never cleared
     if (addr >= NSY_CAPTURE_RAM_BASE && addr < NSY_CAPTURE_RAM_BASE + NSY_CAPTURE_RAM_SIZE) {
-      const bool busy = capture_ == kArmed || capture_ == kTriggered;
+      const bool busy = seen == kArmed || seen == kTriggered;
       if (!write && !busy) known = 0;
       return write || busy;
+    }
+    // The tap snapshot reads zero until the first TAP_SNAP and the identity taps from then on,
+    // because no beat reaches nsy_eq to apply a load or an update.
+    if (addr >= NSY_EQ_TAPS_BASE && addr < NSY_EQ_TAPS_BASE + NSY_EQ_TAPS_SIZE) {
+      if (write) return (strb & 0x7u) != 0x7u;
+      const uint32_t entry = (addr - NSY_EQ_TAPS_BASE) / 8;
+      const bool imag = addr & 4u;
+      read = (snapped_ && !imag && (entry == 3 || entry == 24)) ? (1u << 21) : 0;
+      return false;
     }
     const int index = find(addr);
     if (index < 0) return true;
@@ -171,10 +189,13 @@ class RegisterModel {
         if (reg.reg_class != NSY_CLASS_STATUS || reg.offset == NSY_ID_OFFSET || reg.offset == NSY_VERSION_OFFSET)
           known = ~0u;
         if (reg.offset == NSY_CAPTURE_STATUS_OFFSET) known = NSY_CAPTURE_STATUS_STATE_MASK;
-        read = reg.offset == NSY_CAPTURE_STATUS_OFFSET ? static_cast<uint32_t>(capture_) : value_[index];
+        read = reg.offset == NSY_CAPTURE_STATUS_OFFSET ? static_cast<uint32_t>(seen) : value_[index];
         return false;
       case NSY_ACCESS_WO:
         if (write && reg.offset == NSY_COMMAND_OFFSET && (strb & 1u)) {
+          before_command_ = capture_;
+          after_command_ = true;
+          if (data & NSY_COMMAND_TAP_SNAP_MASK) snapped_ = true;
           if (data & NSY_COMMAND_ARM_MASK) capture_ = kArmed;
           else if ((data & NSY_COMMAND_TRIGGER_MASK) && capture_ == kArmed) capture_ = kTriggered;
         }
@@ -195,6 +216,9 @@ class RegisterModel {
   enum Capture { kIdle = 0, kArmed = 1, kTriggered = 2 };
   uint32_t value_[NSY_REG_COUNT];
   Capture capture_ = kIdle;
+  bool snapped_ = false;
+  Capture before_command_ = kIdle;
+  bool after_command_ = false;
 };
 
 // random APB traffic with a fixed seed against the register model, no converter words
@@ -214,12 +238,14 @@ int run_registers(uint64_t seed) {
   int counts[4] = {};
   for (int transfer = 0; transfer < 4000; ++transfer) {
     uint32_t addr;
-    const uint32_t pick = rng() % 8;
+    const uint32_t pick = rng() % 9;
     if (pick < 2) {
       addr = rng() & 0x7fffu;
       if (model.find(addr) >= 0) addr = 0x0300u | (addr & 0xffu);
     } else if (pick == 2) {
       addr = NSY_CAPTURE_RAM_BASE | (rng() & 0x7fffu);
+    } else if (pick == 8) {
+      addr = NSY_EQ_TAPS_BASE | (rng() & 0xffu);
     } else {
       addr = nsy_reg_table[rng() % NSY_REG_COUNT].offset | (rng() & 3u);
     }
@@ -287,6 +313,7 @@ int main(int argc, char** argv) {
   if (test == "pilots-16") return run_pilots(seed, 16);
   if (test == "pilots-4096") return run_pilots(seed, 4096);
   if (test == "stall") return run_stall(seed);
+  if (test == "taps") return run_taps(seed);
   if (test == "dp-offset") return run_dual_offset(seed);
   if (test == "doppler") return run_doppler(seed);
   if (test.rfind("range-", 0) == 0) return run_range(argc, argv);

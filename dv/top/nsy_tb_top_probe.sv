@@ -31,6 +31,7 @@ module nsy_tb_top_probe
     input logic fsy_llr_valid,
     input frm_beat_t fsy_llr_beat,
     input eq_map_t fsy_eq_map,
+    input eq_tap_req_t csr_eq_tap,
     input fsy_cpe_amb_t fsy_cpe_amb,
     input fsy_cpe_ref_t fsy_cpe_ref,
     input logic fsy_tr_defer,
@@ -205,6 +206,21 @@ module nsy_tb_top_probe
   assign probe_eq_dd_en     = sup_eq_ctl.dd_en;
   assign probe_eq_freeze    = sup_eq_ctl.freeze;
   assign probe_eq_ortho     = sup_eq_ctl.ortho;
+
+  // eq tap window
+  logic probe_eq_tap_snap  /*verilator public_flat_rd*/;
+  logic probe_eq_tap_load  /*verilator public_flat_rd*/;
+  logic [1:0] probe_eq_tap_write  /*verilator public_flat_rd*/;
+  logic [EQ_TAP_INDEX_W-1:0] probe_eq_tap_index  /*verilator public_flat_rd*/;
+  logic [EQ_TAP_W-1:0] probe_eq_tap_data_re  /*verilator public_flat_rd*/;
+  logic [EQ_TAP_W-1:0] probe_eq_tap_data_im  /*verilator public_flat_rd*/;
+
+  assign probe_eq_tap_snap    = csr_eq_tap.snap;
+  assign probe_eq_tap_load    = csr_eq_tap.load;
+  assign probe_eq_tap_write   = csr_eq_tap.write;
+  assign probe_eq_tap_index   = csr_eq_tap.index;
+  assign probe_eq_tap_data_re = csr_eq_tap.data_re;
+  assign probe_eq_tap_data_im = csr_eq_tap.data_im;
 
   // cfe
   logic [3:0] probe_cfe_win_log2  /*verilator public_flat_rd*/;
