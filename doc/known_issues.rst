@@ -60,11 +60,13 @@ Missed targets and failing tests
        13 of 162 checks fail. With both readings changed to the RTL's, the
        model passes all 162, so the chapter must settle them.
    * - ``test-top-range-retune``
-     - Around the retune of the frame length and codeword length the block
-       delivers codewords longer than N_cw without ``tlast``, and a frame
-       number jumps inside one epoch. The test now writes the frame length,
-       pilot and codeword registers ahead of the retune command, as their
-       mode class requires. Not investigated further.
+     - 19 decision errors in 12,547 hard decisions in SUP_TRACK, where the
+       test requires none. 18 of them are in the first codeword delivered in
+       SUP_TRACK after the retune of the frame length (2.5 GBaud, frame
+       2,048), and every unit model comparison passes, so the loops are still
+       settling when the sequencer declares tracking. The codeword rules,
+       the cut codewords and the frame numbering pass since the mode words
+       change in the second flush clock.
    * - Register-to-register path in ``nsy_pol`` fails timing
      - ``make synth DESIGN=nsy_pol`` gives -314 ps from ``step_q`` to the
        low-pass register ``filt_q`` in ``nsy_pol_est``, where the error is

@@ -128,14 +128,18 @@ Test targets
    * - ``test-top-registers``
      - CI
      - 4,000 random APB transfers from a fixed seed, without converter
-       words, with random ``pstrb`` and ``pprot``, a quarter of them to
-       unmapped addresses and an eighth to ``CAPTURE_RAM``, against a register
-       model built from ``nsy_reg_table`` in ``sw/nsy_regs.h``. ``pslverr``,
-       every predictable read value and zero wait states are checked. The
-       model follows ``COMMAND.ARM`` and ``TRIGGER`` for the state of the
-       capture, which fails window reads while armed or triggered and is
-       read back in ``CAPTURE_STATUS.STATE``. Other status registers and the
-       window contents are checked for ``pslverr`` only.
+       words, with random ``pstrb`` and ``pprot``, two ninths of them to
+       unmapped addresses, a ninth to ``CAPTURE_RAM`` and a ninth to
+       ``EQ_TAPS``, against a register model built from ``nsy_reg_table`` in
+       ``sw/nsy_regs.h``. ``pslverr``, every predictable read value and zero
+       wait states are checked. The model follows ``COMMAND.ARM`` and
+       ``TRIGGER`` for the state of the capture, which fails window reads
+       while armed or triggered and is read back in ``CAPTURE_STATUS.STATE``.
+       A command acts in the setup clock of the next transfer, which still
+       sees the state from before it. The tap snapshot reads zero until the
+       first ``TAP_SNAP`` and the identity taps after it, because no beat
+       reaches nsy_eq. Other status registers and the capture window contents
+       are checked for ``pslverr`` only.
    * - ``test-top-stall``
      - CI
      - ``IRQ_STATUS`` W1C with and without byte strobes and the ``irq`` pin,
@@ -144,6 +148,21 @@ Test targets
        codewords must stay whole and match the model's committed codewords
        (skipping only counted drops), and eight frames after the release
        must have a BER below 1e-3.
+   * - ``test-top-taps``
+     - CI
+     - SP-BPSK at 2.5 GBaud with the sequencer held in ``SUP_SWEEP`` (sweep
+       tolerance zero, timeout off), where nsy_eq takes beats with both
+       adaptations off. A snapshot must read the identity taps, then 28
+       random taps near the identity are written and loaded, and a second
+       snapshot must read them exactly. A write without ``pstrb[2]`` must
+       fail. ``LOAD_PENDING`` must read one in the transfer right after
+       ``TAP_LOAD`` and clear after a beat. The sweep is then released, and
+       in tracking the adapted taps are read and loaded again under DD
+       adaptation, after which eight frames must have a BER below 1e-3. The
+       tap requests are fed to the nsy_eq model, so every unit output is
+       compared with the models across both loads. A snapshot taken while
+       adaptation runs is not compared with the model, because the top model
+       does not expose the nsy_eq snapshot.
    * - ``accept``
      - outside CI
      - Acceptance 1, SP-BPSK implementation loss at BER 1e-3, through the RTL
@@ -501,10 +520,10 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        beats against 4.5 due, mean spacing 20,003 beats, ``TR_SLIP_COUNT`` and
        ``STAT_GATE_DROPS`` 4, 24 zero LLRs and no decision error in 541,160
        in SUP_TRACK), ``test-top-range-slip-slow`` (no drop, no error in
-       540,928) and ``test-top-range-retune`` (40 checks, three retunes each
-       cutting a codeword, no error in 10,325 decisions in SUP_TRACK). Fail,
-       listed as known issues: ``test-top-range-dec64`` and
-       ``test-top-range-wrap``. The longest, ``test-top-range-dec64``, uses
+       540,928). Fail, listed as known issues: ``test-top-range-dec64``,
+       ``test-top-range-wrap`` and ``test-top-range-retune`` (39 of 40
+       checks, three retunes each cutting a codeword, 19 decision errors in
+       12,547 in SUP_TRACK). The longest, ``test-top-range-dec64``, uses
        38 s of processor time for 300,000 cycles.
    * - ``range-long`` (outside CI)
      - ``test-top-range-dec4`` and ``test-top-range-dec8`` pass.

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <chrono>
 #include <cmath>
 #include <cstdint>
@@ -286,6 +287,20 @@ class RangeChain {
   const std::vector<bool>& slips_tracking() const { return slip_tracking_; }
   uint64_t last_axis_cycle() const { return last_axis_cycle_; }
 
+  // a frame stamp as the ports gave it, with the DDC-output beat whose log time it carries
+  struct Stamp {
+    uint32_t frame;
+    uint64_t time;
+    uint32_t sidx;
+    uint32_t frac;
+    long beat;
+    bool tracking;
+    uint64_t cycle;
+    uint64_t flushes;
+  };
+  const std::vector<Stamp>& stamps() const { return stamps_; }
+  const nsy_env::Channel& channel() const { return *channel_; }
+
  private:
   void drive() {
     const double density = epochs_.back()->setup.density;
@@ -339,6 +354,7 @@ class RangeChain {
       }
     }
     axis_monitor();
+    stamp_monitor(in_reset);
     if (!epochs_.back()->setup.compare_models) return;
     if (in_reset) {
       model_.reset();
@@ -368,6 +384,36 @@ class RangeChain {
     AdcBeat adc;
     if (top_.adc_valid) adc = from_port<AdcBeat>(top_.adc_data);
     model_.cycle(probe_controls(top_), input_valid, adc);
+  }
+
+  // Output beat j of nsy_ddc enters the time log in the clock after its input beat
+  // (j + 1) * D - 1 + 9 + 4n is accepted, input beats counted from the flush, so the
+  // bench can tell which beat a stamp time belongs to from the input beats alone.
+  void stamp_monitor(bool in_reset) {
+    const unsigned dec_log2 = PROBE(ddc_dec_log2);
+    const uint64_t now = bench_.cycle();
+    if (in_reset || PROBE(ddc_flush)) {
+      if (ddc_inputs_ != 0) ++flushes_;
+      ddc_inputs_ = 0;
+      log_times_.clear();
+    } else if (PROBE(ain_valid)) {
+      const uint64_t delay = 9 + 4 * dec_log2;
+      const uint64_t count = ++ddc_inputs_;
+      const uint64_t dec = 1u << dec_log2;
+      if (count >= delay + dec && (count - delay) % dec == 0) log_times_[now + 1] = static_cast<long>((count - delay) / dec - 1);
+    }
+    if (in_reset || !top_.stamp_valid) return;
+    Stamp stamp;
+    stamp.frame = top_.stamp_frame;
+    stamp.time = top_.stamp_time;
+    stamp.sidx = PROBE(stamp_sidx);
+    stamp.frac = top_.stamp_frac;
+    const auto found = log_times_.find(stamp.time);
+    stamp.beat = found == log_times_.end() ? -1 : found->second;
+    stamp.tracking = tracking();
+    stamp.cycle = now;
+    stamp.flushes = flushes_;
+    stamps_.push_back(stamp);
   }
 
   // codewords as the sink takes them
@@ -633,6 +679,10 @@ class RangeChain {
   int apb_failures_ = 0;
   uint64_t report_every_ = 0;
   uint64_t last_axis_cycle_ = 0;
+  uint64_t ddc_inputs_ = 0;
+  std::map<uint64_t, long> log_times_;
+  std::vector<Stamp> stamps_;
+  uint64_t flushes_ = 0;
 };
 
 bool reset_gains = false;
@@ -827,6 +877,88 @@ int run_slip(double ppm, uint64_t seed, long cycles) {
     score.check(flagged == 0 && slip_count == 0 && gate_drops == 0, text);
   }
   check_decisions(chain, score);
+  check_common(chain, bench, score, &tally);
+  return finish(score, tally, bench, start);
+}
+
+// frame stamps against the bench's time_in: range-stamps LOG2 SEED CYCLES
+int run_stamps(unsigned dec_log2, uint64_t seed, long max_cycles) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  RangeSetup setup = random_setup(seed, band_rate(dec_log2), dec_log2);
+  describe(setup, "frame stamps");
+  Bench bench(seed, false);
+  RangeChain chain(setup, bench);
+  chain.report_every(max_cycles / 20);
+  score.check(chain.cold(setup), "APB programming of mode and settings");
+  const auto tracked = [&] {
+    long count = 0;
+    for (const RangeChain::Stamp& stamp : chain.stamps()) count += stamp.tracking;
+    return count;
+  };
+  chain.run_until(max_cycles, [&] { return tracked() >= 8; });
+  char text[240];
+
+  // the registers hold the last stamp, read before the next one arrives
+  const std::size_t before = chain.stamps().size();
+  chain.run_until(max_cycles, [&] { return chain.stamps().size() > before; });
+  const bool fresh = chain.stamps().size() > before;
+  const uint32_t frame_reg = chain.read(NSY_STAMP_FRAME_OFFSET);
+  const uint32_t time_lo = chain.read(NSY_STAMP_TIME_LO_OFFSET);
+  const uint32_t time_hi = chain.read(NSY_STAMP_TIME_HI_OFFSET);
+  const uint32_t frac_reg = chain.read(NSY_STAMP_FRAC_OFFSET);
+  const bool unchanged = chain.stamps().size() == before + 1;
+  if (fresh && unchanged) {
+    const RangeChain::Stamp& last = chain.stamps().back();
+    const uint64_t time_reg = (static_cast<uint64_t>(time_hi) << 32) | time_lo;
+    const uint32_t frac_want = (last.sidx << NSY_STAMP_FRAC_SIDX_SHIFT) | (last.frac << NSY_STAMP_FRAC_MU_SHIFT);
+    std::snprintf(text, sizeof(text),
+                  "stamp registers: frame %u time %llu frac 0x%05x, ports frame %u time %llu sidx %u mu 0x%04x", frame_reg,
+                  static_cast<unsigned long long>(time_reg), frac_reg, last.frame,
+                  static_cast<unsigned long long>(last.time), last.sidx, last.frac);
+    std::printf("     %s\n", text);
+    score.check(frame_reg == last.frame && time_reg == last.time && frac_reg == frac_want, text);
+  } else {
+    score.check(false, "stamp registers read between two stamps");
+  }
+
+  // every stamp carries the log time of one nsy_ddc output beat
+  long unmatched = 0;
+  for (const RangeChain::Stamp& stamp : chain.stamps()) unmatched += stamp.beat < 0;
+  std::snprintf(text, sizeof(text), "%ld of %zu stamps carry a time_in at which no nsy_ddc output beat entered the log",
+                unmatched, chain.stamps().size());
+  std::printf("     %s\n", text);
+  score.check(!chain.stamps().empty() && unmatched == 0, text);
+
+  // Consecutive frames in tracking are one frame of the channel's symbol clock apart, in
+  // DDC-output samples counted as 16 per beat, plus sidx and mu.
+  const double dec = static_cast<double>(1u << dec_log2);
+  const nsy_env::Channel& channel = chain.channel();
+  const double want = (channel.symbol_time(setup.frame_len) - channel.symbol_time(0)) * nsy_env::kConverterRate / dec;
+  long pairs = 0;
+  long breaks = 0;
+  double worst = 0.0;
+  const std::vector<RangeChain::Stamp>& stamps = chain.stamps();
+  for (std::size_t i = 1; i < stamps.size(); ++i) {
+    const RangeChain::Stamp& a = stamps[i - 1];
+    const RangeChain::Stamp& b = stamps[i];
+    if (!a.tracking || !b.tracking || a.flushes != b.flushes || a.beat < 0 || b.beat < 0) continue;
+    if (b.frame != a.frame + 1) {
+      ++breaks;
+      continue;
+    }
+    const double pos_a = 16.0 * a.beat + a.sidx + a.frac / 65536.0;
+    const double pos_b = 16.0 * b.beat + b.sidx + b.frac / 65536.0;
+    worst = std::max(worst, std::fabs(pos_b - pos_a - want));
+    ++pairs;
+  }
+  std::snprintf(text, sizeof(text),
+                "%ld pairs of consecutive stamps in SUP_TRACK, spacing %.3f DDC-output samples, worst error %.3f "
+                "(bound 0.25), %ld frame number breaks",
+                pairs, want, worst, breaks);
+  std::printf("     %s\n", text);
+  score.check(pairs >= 6 && worst <= 0.25 && breaks == 0, text);
   check_common(chain, bench, score, &tally);
   return finish(score, tally, bench, start);
 }
@@ -1027,6 +1159,8 @@ int run_range(int argc, char** argv) {
   if (test == "range-dec") return run_dec(static_cast<unsigned>(number(2, 6)), seed_at(3), static_cast<long>(number(4, 400000)));
   if (test == "range-slip") return run_slip(number(2, 50.0), seed_at(3), static_cast<long>(number(4, 90000)));
   if (test == "range-retune") return run_retune(seed_at(2));
+  if (test == "range-stamps")
+    return run_stamps(static_cast<unsigned>(number(2, 0)), seed_at(3), static_cast<long>(number(4, 200000)));
   if (test == "range-wrap") return run_wrap(seed_at(2));
   if (test == "range-doppler") return run_doppler(seed_at(2), number(3, 600.0), number(4, 900.0));
   if (test == "range-acquire")

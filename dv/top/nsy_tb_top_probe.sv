@@ -307,6 +307,10 @@ module nsy_tb_top_probe
   assign probe_fsy_fnum       = fsy_sup_sts.fnum;
   assign probe_llr_drop_count = llr_sup_sts.drop_count;
 
+  logic [SIDX_W-1:0] probe_stamp_sidx  /*verilator public_flat_rd*/;
+
+  assign probe_stamp_sidx = sup_csr_sts.stamp_sidx;
+
 endmodule
 
 bind nsy_top nsy_tb_top_probe u_tb_probe (.*);
