@@ -535,3 +535,67 @@ onwards.
      - The load is ignored, stated in the chapter and in
        ``doc/interface.rst``.
      - ``test-eq`` ``tap_window`` requests a load in a flush cycle.
+   * - W1
+     - ``EQ_TAPS`` was declared rw, but a read returns the snapshot and not
+       the word written, against the rw rule and the back-to-back rule.
+     - medium
+     - The window has its own access type ``snapshot`` in the register table
+       and the register chapter, and the staging buffer is stated as
+       write-only.
+     - ``test-top-registers`` models the window reads and writes.
+   * - W2
+     - A staging write of 0x800000 loads -2^23, outside the accumulator range
+       of nsy_eq.
+     - medium
+     - nsy_csr writes -2^23 as -(2^23 - 1), stated in the register chapter.
+     - ``test-csr`` tap window case with 0x00800000 and 0xFF800000.
+   * - W3
+     - The snapshot had no stated reset value.
+     - medium
+     - The register chapter states that the snapshot reads zero after reset
+       and keeps its content over a flush, as nsy_eq resets and holds it.
+     - ``test-top-registers`` reads zero before the first ``TAP_SNAP``.
+   * - W4
+     - A tap read caught by reset in its access phase could present index 0
+       after reset.
+     - medium
+     - The index is loaded in every clock in which the transfer is decoded,
+       which includes the wait state after reset, now stated.
+     - ``test-csr`` reset in the access phase of a tap read.
+   * - W5
+     - ``LOAD_PENDING`` could not tell an applied load from a dropped one, and
+       read one for a request in a flush clock.
+     - medium
+     - ``EQ_TAP_STATUS.LOAD_DROPPED``, set in nsy_csr from the nsy_eq flush,
+       cleared by the next ``TAP_LOAD``. ``LOAD_PENDING`` ignores a request
+       in a flush clock.
+     - ``test-csr`` flush cases, ``test-top-taps`` checks ``LOAD_DROPPED``
+       low after each applied load.
+   * - W6
+     - Staging writes while a load is pending changed the load.
+     - medium
+     - Such writes fail with ``pslverr``.
+     - ``test-csr`` write while pending.
+   * - W7
+     - The interface chapter did not list the ``EQ_TAPS`` strobe rule, and
+       the window ends were not checked.
+     - medium
+     - The rule is in the interface chapter for every index, and 0x10FC and
+       0x1100 are in the ``test-csr`` tap window case.
+     - ``test-csr``.
+   * - W8
+     - The tap read path runs from nsy_csr through the nsy_eq snapshot
+       multiplexer to ``prdata`` unregistered, and the Timing section said
+       otherwise.
+     - medium
+     - The Timing section states the path and its constraint. The
+       place-and-route constraints do not cover it yet (known issue).
+     - Not run.
+   * - W9
+     - The nsy_eq meetings of a load changed on the DP-BPSK branch (9 beats,
+       detector reload).
+     - at merge
+     - The register chapter refers to the nsy_eq chapter and the interface
+       bullets for the meetings and does not repeat them, so the nsy_eq
+       branch text applies after the merge.
+     - Not run.

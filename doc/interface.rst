@@ -177,9 +177,10 @@ APB4 slave
 
 Every access completes with zero wait states once reset has been released. A transfer whose access phase is under way when reset is released takes one wait state.
 An access to an unmapped address, a write to a read-only register or to the
-capture window, a read of a write-only command register and a read of the
-capture window while a capture is armed or triggered complete with
-``pslverr`` high. A
+capture window, a read of a write-only command register, a read of the
+capture window while a capture is armed or triggered, and a write to the
+equalizer tap window that leaves any of ``pstrb[2:0]`` low or meets a pending
+load complete with ``pslverr`` high. A
 failed write changes nothing and a failed read returns zero. ``pstrb``
 selects the bytes written. ``pprot`` is ignored. Register classes and the
 moment each setting takes effect are given in ``doc/registers.rst``.
@@ -230,9 +231,10 @@ command is taken in the clock after the write completes, so a read set up
 after the command returns the new snapshot. A load command raises the request
 in the clock after the write completes, and the load is applied with the first
 beat that nsy_eq accepts after that clock. A retune or a loss of lock flushes
-nsy_eq and drops a pending load. ``EQ_TAP_STATUS.LOAD_PENDING`` reads zero
-after an applied and after a dropped load alike, so software that may have met
-a flush checks the taps with a snapshot.
+nsy_eq and drops a pending load, which sets ``EQ_TAP_STATUS.LOAD_DROPPED``.
+Staging writes fail with ``pslverr`` while a load is pending, and so does a
+staging write that leaves any of ``pstrb[2:0]`` low, at every index of the
+window.
 
 Beats
 -----

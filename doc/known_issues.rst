@@ -298,3 +298,21 @@ Limits and weaknesses
    * - ``nsy_cpe`` RAMs waste register-file area
      - Three 32-deep memories map onto 30 tiles of 128 x 64, three quarters
        unused, because the wrapper tiles by the macro's full depth.
+   * - Tap window read path without a place-and-route constraint
+     - A tap window read runs from the index register in ``nsy_csr`` through
+       the snapshot multiplexer of ``nsy_eq`` to ``prdata`` in one clock. The
+       nsy_csr chapter states the path, but the constraints of the layout
+       flow do not give it the output delay of the APB master yet.
+   * - Tap snapshot under adaptation not compared with the model
+     - ``test-top-taps`` compares snapshots with loaded values only while
+       adaptation is off. The snapshot taken in tracking is loaded back and
+       the unit outputs are compared with the models, but its words are not
+       compared with the nsy_eq model, whose snapshot the top model does not
+       expose.
+   * - Frame stamps checked relative to each other
+     - ``test-top-range-stamps-d1`` and ``-d64`` check that every stamp time
+       is the ``time_in`` of a DDC-output beat entering the time log, and
+       that consecutive stamps lie one frame of the channel's symbol clock
+       apart. An error of whole beats or samples common to every stamp would
+       pass, because the absolute group delay from the converter to the
+       interpolator is not computed by the bench.

@@ -67,6 +67,9 @@ w1c     Read returns the value. A write clears each field bit written as one in
         a byte selected by ``pstrb``. A cause that is set in the same clock wins.
 ======  ======================================================================
 
+The equalizer tap window has a fifth access type, ``snapshot``, described with
+the window.
+
 Register tables
 ---------------
 
@@ -260,6 +263,7 @@ Offset  Register           Access  Field             Bits   Reset  Field of the 
 0x494   CPE_SLIP_COUNT     ro      COUNT             15:0   0      ``cpe_sup_sts.slip_count``         cycle slips corrected
 0x498   DDC_POWER          ro      POWER             23:0   0      ``ddc_sup_sts.beat_power``         power of the latest DDC-output beat
 0x49C   EQ_TAP_STATUS      ro      LOAD_PENDING      0      0      ``eq_csr_tap.load_pending``        a tap load is requested and not yet applied or dropped
+                                   LOAD_DROPPED      1      0      ``sup_eq_ctl.flush``               the last tap load was dropped by a flush
 ======  =================  ======  ================  =====  =====  =================================  ============================================================================
 
 Statistics registers
@@ -319,25 +323,39 @@ nsy_eq. Tap i of branch b (0 hxx, 1 hxy, 2 hyx, 3 hyy) has index 7b + i, and
 its real and imaginary parts are at the offsets below. The value is the 24-bit
 accumulator (unity is 0x200000).
 
-===============  ======  =====  ===================================================
-Offset           Access  Bits   Meaning
-===============  ======  =====  ===================================================
-0x1000 + 8n      rw      23:0   real part of tap n, 0 to 27
-0x1004 + 8n      rw      23:0   imaginary part of tap n, 0 to 27
-0x10E0-0x10FF    rw             indices 28 to 31, read zero, writes ignored
-===============  ======  =====  ===================================================
+The window has its own access type, because a read and a write reach two
+different buffers. A read returns the snapshot entry and a write goes to the
+staging buffer, which cannot be read back.
+
+===============  ========  =====  ===================================================
+Offset           Access    Bits   Meaning
+===============  ========  =====  ===================================================
+0x1000 + 8n      snapshot  23:0   real part of tap n, 0 to 27
+0x1004 + 8n      snapshot  23:0   imaginary part of tap n, 0 to 27
+0x10E0-0x10FF    snapshot         indices 28 to 31, read zero, writes ignored
+===============  ========  =====  ===================================================
 
 A read returns the snapshot entry, sign-extended to 32 bits. The snapshot is
 taken by ``COMMAND.TAP_SNAP`` and holds all 28 taps of one clock, so the words
-read after one snapshot are consistent while the taps adapt. A write goes to
-the staging buffer of nsy_eq, and bits 31 to 24 are dropped. A write must set
-``pstrb[2:0]``. A write that leaves any of these strobes low fails with
-``pslverr`` and changes nothing. ``pstrb[3]`` is ignored. ``COMMAND.TAP_LOAD``
-copies the whole staging buffer into the taps with the next beat that nsy_eq
-accepts, and ``EQ_TAP_STATUS.LOAD_PENDING`` reads one from the clock of the
-command until that beat. A flush drops a pending load, which
-``LOAD_PENDING`` does not tell apart from an applied one. The meetings of a
-load with adaptation and flushes are given in the interface chapter.
+read after one snapshot are consistent while the taps adapt. The snapshot
+reads zero after reset, and a flush leaves it alone, so a read after a retune
+returns the taps from before the flush until the next ``TAP_SNAP``.
+
+A write goes to the staging buffer of nsy_eq, and bits 31 to 24 are dropped.
+The value 0x800000 (-2^23) lies outside the accumulator range and is written
+as 0x800001. A write must set ``pstrb[2:0]``, and ``pstrb[3]`` is ignored. The
+same rules hold for indices 28 to 31. A write fails with ``pslverr`` and
+changes nothing if it leaves any of ``pstrb[2:0]`` low or if
+``EQ_TAP_STATUS.LOAD_PENDING`` reads one, because nsy_eq takes the staging
+entries only when the load is applied.
+
+``COMMAND.TAP_LOAD`` copies the whole staging buffer into the taps with the
+next beat that nsy_eq accepts. ``LOAD_PENDING`` reads one from the clock after
+the command until that beat. A flush drops a pending load, and so does a flush
+in the clock of the command. Either sets ``LOAD_DROPPED``, which stays set
+until the next ``TAP_LOAD``, so a load has been applied when ``LOAD_PENDING``
+and ``LOAD_DROPPED`` both read zero. The meetings of a load with adaptation
+are given in the nsy_eq chapter and the interface chapter.
 
 Notes
 -----

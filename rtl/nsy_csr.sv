@@ -37,7 +37,8 @@ module nsy_csr
     input  logic                           tr_csr_valid,
     input  t2_beat_t                       tr_csr_beat,
     output eq_tap_req_t                    csr_eq_tap,
-    input  eq_tap_rsp_t                    eq_csr_tap
+    input  eq_tap_rsp_t                    eq_csr_tap,
+    input  logic                           sup_csr_eq_flush
 );
 
   localparam int unsigned WORD_W = APB_DATA_W;
@@ -314,6 +315,7 @@ module nsy_csr
   logic apb_taps_hit_q;
   logic [WORD_W-1:0] taps_rdata;
   logic taps_pending;
+  logic taps_dropped;
   logic csr_apply_wait_q;
   logic csr_apply_q;
   logic csr_tunable_apply;
@@ -346,6 +348,7 @@ module nsy_csr
     apb_error = !apb_mapped || (pwrite && |apb_sts_hit) || (!pwrite && apb_cmd_hit);
     apb_error = apb_error || (apb_ram_hit && (pwrite || capture_busy));
     apb_error = apb_error || (apb_taps_hit && pwrite && !(&pstrb[TAPS_STRB_W-1:0]));
+    apb_error = apb_error || (apb_taps_hit && pwrite && taps_pending);
   end
 
   // protection and byte offset are ignored
@@ -545,9 +548,11 @@ module nsy_csr
       .apb_taps_snap   (apb_write_ok && apb_cmd_hit_q && pstrb[0] && pwdata[4]),
       .apb_taps_load   (apb_write_ok && apb_cmd_hit_q && pstrb[0] && pwdata[5]),
       .eq_taps_response(eq_csr_tap),
+      .sup_taps_flush  (sup_csr_eq_flush),
       .taps_eq_request (csr_eq_tap),
       .taps_apb_rdata  (taps_rdata),
-      .taps_apb_pending(taps_pending)
+      .taps_apb_pending(taps_pending),
+      .taps_apb_dropped(taps_dropped)
   );
 
   // stamp time upper half
@@ -636,7 +641,7 @@ module nsy_csr
     sts_word[S_TR_SLIP_COUNT] = tr_sup_sts.slip_count;
     sts_word[S_CPE_SLIP_COUNT] = {16'd0, cpe_sup_sts.slip_count};
     sts_word[S_DDC_POWER] = {8'd0, ddc_sup_sts.beat_power};
-    sts_word[S_EQ_TAP_STATUS] = {31'd0, taps_pending};
+    sts_word[S_EQ_TAP_STATUS] = {30'd0, taps_dropped, taps_pending};
     sts_word[S_STAT_FRAMES] = sup_csr_sts.stat_frames;
     sts_word[S_STAT_ERASED_FRAMES] = sup_csr_sts.stat_erased_frames;
     sts_word[S_STAT_ERASED_SYMBOLS] = sup_csr_sts.stat_erased_symbols;

@@ -315,7 +315,8 @@ module nsy_top
     .tr_csr_valid(tr_eq_valid),
     .tr_csr_beat(tr_eq_beat),
     .csr_eq_tap(csr_eq_tap),
-    .eq_csr_tap(eq_csr_tap)
+    .eq_csr_tap(eq_csr_tap),
+    .sup_csr_eq_flush(sup_eq_ctl.flush)
   );
 
 endmodule

@@ -19,7 +19,7 @@
 /* reserved: tunable shadow control */
 #define NSY_SHADOW_BASE 0x0300u
 #define NSY_SHADOW_SIZE 0x0100u
-/* window: equalizer taps, reads the snapshot and writes the staging buffer, rw */
+/* window: equalizer taps, reads the snapshot and writes the staging buffer, snapshot */
 #define NSY_EQ_TAPS_BASE 0x1000u
 #define NSY_EQ_TAPS_SIZE 0x0100u
 /* window: capture SRAM, 8192 samples, ro */
@@ -889,10 +889,13 @@
 /* equalizer tap window state, ro, status */
 #define NSY_EQ_TAP_STATUS_OFFSET 0x049cu
 #define NSY_EQ_TAP_STATUS_RESET 0x00000000u
-#define NSY_EQ_TAP_STATUS_MASK 0x00000001u
+#define NSY_EQ_TAP_STATUS_MASK 0x00000003u
 #define NSY_EQ_TAP_STATUS_LOAD_PENDING_SHIFT 0
 #define NSY_EQ_TAP_STATUS_LOAD_PENDING_WIDTH 1
 #define NSY_EQ_TAP_STATUS_LOAD_PENDING_MASK 0x00000001u
+#define NSY_EQ_TAP_STATUS_LOAD_DROPPED_SHIFT 1
+#define NSY_EQ_TAP_STATUS_LOAD_DROPPED_WIDTH 1
+#define NSY_EQ_TAP_STATUS_LOAD_DROPPED_MASK 0x00000002u
 
 /* frame starts reported by nsy_fsy, in the last snapshot, ro, status */
 #define NSY_STAT_FRAMES_OFFSET 0x04a0u
@@ -1086,7 +1089,7 @@ static const nsy_reg_info_t nsy_reg_table[] = {
   {"TR_SLIP_COUNT", 0x0490u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
   {"CPE_SLIP_COUNT", 0x0494u, 0x00000000u, 0x0000ffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
   {"DDC_POWER", 0x0498u, 0x00000000u, 0x00ffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
-  {"EQ_TAP_STATUS", 0x049cu, 0x00000000u, 0x00000001u, NSY_ACCESS_RO, NSY_CLASS_STATUS},
+  {"EQ_TAP_STATUS", 0x049cu, 0x00000000u, 0x00000003u, NSY_ACCESS_RO, NSY_CLASS_STATUS},
   {"STAT_FRAMES", 0x04a0u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
   {"STAT_ERASED_FRAMES", 0x04a4u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
   {"STAT_ERASED_SYMBOLS", 0x04a8u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},

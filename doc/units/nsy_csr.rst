@@ -49,6 +49,7 @@ Port               Dir    Type               Meaning
 ``tr_csr_beat``    in     ``t2_beat_t``
 ``csr_eq_tap``     out    ``eq_tap_req_t``   equalizer tap window request
 ``eq_csr_tap``     in     ``eq_tap_rsp_t``   tap snapshot entry and load state
+``sup_csr_eq_flush`` in   logic              the flush of nsy_eq (``sup_eq_ctl.flush``)
 =================  =====  =================  ===========================================
 
 APB transfers
@@ -71,7 +72,8 @@ A transfer fails, with ``pslverr`` high in its completing clock, on any of:
 - a read of the write-only ``COMMAND`` register,
 - a write to ``CAPTURE_RAM``, and a read of it while the capture is armed or
   triggered.
-- a write to ``EQ_TAPS`` with any of ``pstrb[2:0]`` low.
+- a write to ``EQ_TAPS`` with any of ``pstrb[2:0]`` low, or while
+  ``EQ_TAP_STATUS.LOAD_PENDING`` reads one.
 
 A failed write changes nothing and a failed read returns zero. ``prdata`` is
 zero in every clock that does not complete a read.
@@ -179,7 +181,8 @@ Equalizer tap window
 --------------------
 
 An access to ``EQ_TAPS`` loads ``csr_eq_tap.index`` (``paddr[7:3]``) and the
-rail (``paddr[2]``) into registers in its setup clock. A read takes
+rail (``paddr[2]``) into registers in every clock in which it is decoded, that
+is its setup clock and the wait state after a reset. A read takes
 ``eq_csr_tap.data_re`` or ``data_im`` in its access clock and returns it
 sign-extended, in the way a capture read takes the RAM output. A write that
 completes in clock c drives ``csr_eq_tap.write`` for its rail, with
@@ -191,9 +194,13 @@ command, and every staging write completed before a load command is in the
 load.
 
 ``EQ_TAP_STATUS.LOAD_PENDING`` is ``eq_csr_tap.load_pending`` or'ed with the
-``load`` pulse, because nsy_eq shows a load as pending only from the clock
-after the pulse. A status read set up in the clock after the command would
-otherwise miss it.
+``load`` pulse outside a flush clock, because nsy_eq shows a load as pending
+only from the clock after the pulse and ignores a pulse in a flush clock. A
+status read set up in the clock after the command would otherwise miss it.
+``LOAD_DROPPED`` is set at the end of every clock in which
+``sup_csr_eq_flush`` is high while a load is pending or requested, and
+cleared by the next ``load`` pulse outside a flush clock. The pending status
+also blocks staging writes, which fail while it reads one.
 
 Reset
 -----
@@ -228,6 +235,14 @@ The read path is a decoder and an AND-OR multiplexer over all register words,
 registered in the setup clock, so it has a full clock before ``prdata``. The
 write path is a decoded enable per word. ``csr_all_cfg`` comes straight from
 flops.
+
+Two read paths are not registered in nsy_csr and reach ``prdata`` in the
+access clock: the capture RAM output, and the tap window entry, which runs
+from the index register in nsy_csr through the 32-way snapshot multiplexer of
+nsy_eq and the sign extension back to ``prdata``. Both must be constrained as
+paths from a register to the ``prdata`` output with the output delay of the
+APB master. The place-and-route constraints do not cover the tap window path
+yet (see the known issues).
 
 Verification
 ------------
@@ -293,13 +308,21 @@ tap window                        a read of every word returns the snapshot
                                   completing clock with its rail, index and
                                   data; ``TAP_SNAP`` and ``TAP_LOAD`` pulse
                                   for one clock after the completing clock; a
-                                  write with a low ``pstrb[2:0]`` bit fails;
+                                  write with a low ``pstrb[2:0]`` bit or while
+                                  a load is pending fails; 0x00800000 and
+                                  0xFF800000 are written as 0x800001;
+                                  0x10FC is mapped and 0x1100 fails;
                                   ``LOAD_PENDING`` follows the pulse and
-                                  ``load_pending``
+                                  ``load_pending``, but not a pulse in a flush
+                                  clock; ``LOAD_DROPPED`` is set by a flush
+                                  meeting a pending or requested load and
+                                  cleared by the next request
 first clock after reset           a transfer whose setup clock is the first clock
                                   after reset completes with zero wait states
 reset in mid-access               ``pready`` stays low during reset, the transfer
-                                  completes after reset with one wait state
+                                  completes after reset with one wait state, and
+                                  a tap window read returns the entry of its own
+                                  index
 ================================  ================================================
 
 The checker asserts that ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` stay

@@ -84,6 +84,7 @@ module csr_tb;
   localparam int unsigned TAP_STATUS = 32'h049C;
   logic [31:0] tap_seed = 32'h1234_5678;
   bit tap_pending = 1'b0;
+  logic tap_flush = 1'b0;
   longint tap_snap_clock[$];
   longint tap_load_clock[$];
   longint tap_write_clock[$];
@@ -210,7 +211,8 @@ module csr_tb;
       .tr_csr_valid(tr_csr_valid),
       .tr_csr_beat(tr_csr_beat),
       .csr_eq_tap(csr_eq_tap),
-      .eq_csr_tap(eq_csr_tap)
+      .eq_csr_tap(eq_csr_tap),
+      .sup_csr_eq_flush(tap_flush)
   );
 
   function automatic void check(input bit ok, input string what);
@@ -906,6 +908,67 @@ module csr_tb;
     read_expect(TAP_STATUS, 32'h0, "LOAD_PENDING follows nsy_eq after the request");
     tap_load_clock.delete();
 
+    // staging writes fail while a load is pending
+    tap_pending = 1'b1;
+    reg_write(TAPS_BASE + 8, 32'h0000_1234, 4'hF, 1'b1);
+    @(negedge clk);
+    check(tap_write_clock.size() == 0, "a tap write while a load is pending raises no request");
+    tap_pending = 1'b0;
+
+    // a flush meeting a pending load sets LOAD_DROPPED until the next load request
+    tap_pending = 1'b1;
+    @(negedge clk);
+    tap_flush = 1'b1;
+    @(negedge clk);
+    tap_flush   = 1'b0;
+    tap_pending = 1'b0;
+    read_expect(TAP_STATUS, 32'h2, "LOAD_DROPPED after a flush met a pending load");
+    reg_write(offset_command(), 32'h20, 4'h1, 1'b0);
+    read_expect(TAP_STATUS, 32'h0, "LOAD_DROPPED cleared by the next load request");
+
+    // a load request in a flush clock is dropped and never reads as pending
+    tap_flush = 1'b1;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 16'(offset_command());
+    pwdata = 32'h20;
+    pstrb = 4'h1;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 16'(TAP_STATUS);
+    pstrb   = 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    check(pready && prdata == 32'h0, "LOAD_PENDING stays low for a load request in a flush clock");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    tap_flush = 1'b0;
+    read_expect(TAP_STATUS, 32'h2, "LOAD_DROPPED after a load request in a flush clock");
+    tap_load_clock.delete();
+
+    // -2^23 is taken as -(2^23 - 1), and the window ends at 0x10FF
+    for (int k = 0; k < 2; k++) begin
+      logic [31:0] data;
+      data = k == 0 ? 32'h0080_0000 : 32'hFF80_0000;
+      reg_write(TAPS_BASE + 4, data, 4'hF, 1'b0);
+      @(negedge clk);
+      check(tap_write_request.size() == 1 && tap_write_request[0].data_im == 24'h80_0001,
+            $sformatf("tap write of 0x%08x saturates to -(2^23 - 1)", data));
+      tap_write_clock.delete();
+      tap_write_request.delete();
+    end
+    reg_write(TAPS_BASE + 32'hFC, 32'h1, 4'hF, 1'b0);
+    reg_write(TAPS_BASE + 32'h100, 32'h1, 4'hF, 1'b1);
+    tap_write_clock.delete();
+    tap_write_request.delete();
+
     // back to back write and read
     addr = rw_list[rw_list.size()-1];
     @(negedge clk);
@@ -981,6 +1044,28 @@ module csr_tb;
     end
     check_cfg("after reset in an access");
     read_expect(irq_addr, 32'h0, "interrupt status after reset");
+
+    // reset in the access phase of a tap window read, the index is taken again after reset
+    tap_seed = $urandom;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = 16'(TAPS_BASE + 8 * 5);
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    @(posedge clk);
+    check(!pready, "ready in reset during a tap read");
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    check(!pready, "wait state after reset in a tap read");
+    @(posedge clk);
+    check(pready && prdata == 32'(signed'(tap_word(5, 1'b0))), "tap read completes after reset with its index");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
 
     // reset in the access phase of a read
     @(negedge clk);

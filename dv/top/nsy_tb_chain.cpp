@@ -1433,11 +1433,13 @@ bool load_taps(Chain& chain, Bench& bench, Score& score, const char* when) {
   bool cleared = false;
   for (int poll = 0; poll < 256 && !cleared; ++poll)
     cleared = !(read_reg(chain, NSY_EQ_TAP_STATUS_OFFSET) & NSY_EQ_TAP_STATUS_LOAD_PENDING_MASK);
+  const bool dropped = read_reg(chain, NSY_EQ_TAP_STATUS_OFFSET) & NSY_EQ_TAP_STATUS_LOAD_DROPPED_MASK;
   char text[200];
-  std::snprintf(text, sizeof(text), "%s: LOAD_PENDING read %d right after TAP_LOAD and cleared %s, %ld beats into nsy_eq",
-                when, pending_first, cleared ? "within 256 reads" : "never", chain.eq_inputs() - beats_before);
+  std::snprintf(text, sizeof(text),
+                "%s: LOAD_PENDING read %d right after TAP_LOAD and cleared %s, LOAD_DROPPED %d, %ld beats into nsy_eq",
+                when, pending_first, cleared ? "within 256 reads" : "never", dropped, chain.eq_inputs() - beats_before);
   std::printf("     %s\n", text);
-  score.check(ok && pending_first && cleared && chain.eq_inputs() > beats_before, text);
+  score.check(ok && pending_first && cleared && !dropped && chain.eq_inputs() > beats_before, text);
   return ok;
 }
 

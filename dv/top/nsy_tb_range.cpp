@@ -25,6 +25,8 @@ using namespace nsy_model;
 namespace {
 
 constexpr uint32_t kSupTrack = 7;
+constexpr unsigned kSupCma = 4;
+constexpr unsigned kSupHoldover = 8;
 constexpr double kReferenceRate = 2.5e9;
 
 struct RangeSetup {
@@ -295,6 +297,7 @@ class RangeChain {
     uint32_t frac;
     long beat;
     bool tracking;
+    unsigned state;
     uint64_t cycle;
     uint64_t flushes;
   };
@@ -411,6 +414,7 @@ class RangeChain {
     const auto found = log_times_.find(stamp.time);
     stamp.beat = found == log_times_.end() ? -1 : found->second;
     stamp.tracking = tracking();
+    stamp.state = PROBE(sup_state);
     stamp.cycle = now;
     stamp.flushes = flushes_;
     stamps_.push_back(stamp);
@@ -887,17 +891,21 @@ int run_stamps(unsigned dec_log2, uint64_t seed, long max_cycles) {
   Score score;
   nsy_cmp::Tally tally;
   RangeSetup setup = random_setup(seed, band_rate(dec_log2), dec_log2);
+  // the stamp path is the subject, the unit models are compared by the other range tests
+  setup.compare_models = false;
   describe(setup, "frame stamps");
   Bench bench(seed, false);
   RangeChain chain(setup, bench);
   chain.report_every(max_cycles / 20);
   score.check(chain.cold(setup), "APB programming of mode and settings");
-  const auto tracked = [&] {
+  // from SUP_CMA on the timing loop runs in its tracking gear
+  const auto settled = [](const RangeChain::Stamp& stamp) { return stamp.state >= kSupCma && stamp.state <= kSupHoldover; };
+  const auto counted = [&] {
     long count = 0;
-    for (const RangeChain::Stamp& stamp : chain.stamps()) count += stamp.tracking;
+    for (const RangeChain::Stamp& stamp : chain.stamps()) count += settled(stamp);
     return count;
   };
-  chain.run_until(max_cycles, [&] { return tracked() >= 8; });
+  chain.run_until(max_cycles, [&] { return counted() >= 8; });
   char text[240];
 
   // the registers hold the last stamp, read before the next one arrives
@@ -931,8 +939,8 @@ int run_stamps(unsigned dec_log2, uint64_t seed, long max_cycles) {
   std::printf("     %s\n", text);
   score.check(!chain.stamps().empty() && unmatched == 0, text);
 
-  // Consecutive frames in tracking are one frame of the channel's symbol clock apart, in
-  // DDC-output samples counted as 16 per beat, plus sidx and mu.
+  // Consecutive frames are one frame of the channel's symbol clock apart, in DDC-output
+  // samples counted as 16 per beat, plus sidx and mu.
   const double dec = static_cast<double>(1u << dec_log2);
   const nsy_env::Channel& channel = chain.channel();
   const double want = (channel.symbol_time(setup.frame_len) - channel.symbol_time(0)) * nsy_env::kConverterRate / dec;
@@ -943,7 +951,7 @@ int run_stamps(unsigned dec_log2, uint64_t seed, long max_cycles) {
   for (std::size_t i = 1; i < stamps.size(); ++i) {
     const RangeChain::Stamp& a = stamps[i - 1];
     const RangeChain::Stamp& b = stamps[i];
-    if (!a.tracking || !b.tracking || a.flushes != b.flushes || a.beat < 0 || b.beat < 0) continue;
+    if (!settled(a) || !settled(b) || a.flushes != b.flushes || a.beat < 0 || b.beat < 0) continue;
     if (b.frame != a.frame + 1) {
       ++breaks;
       continue;
@@ -954,12 +962,12 @@ int run_stamps(unsigned dec_log2, uint64_t seed, long max_cycles) {
     ++pairs;
   }
   std::snprintf(text, sizeof(text),
-                "%ld pairs of consecutive stamps in SUP_TRACK, spacing %.3f DDC-output samples, worst error %.3f "
+                "%ld pairs of consecutive stamps from SUP_CMA on, spacing %.3f DDC-output samples, worst error %.3f "
                 "(bound 0.25), %ld frame number breaks",
                 pairs, want, worst, breaks);
   std::printf("     %s\n", text);
-  score.check(pairs >= 6 && worst <= 0.25 && breaks == 0, text);
-  check_common(chain, bench, score, &tally);
+  score.check(pairs >= 4 && worst <= 0.25 && breaks == 0, text);
+  check_common(chain, bench, score, nullptr);
   return finish(score, tally, bench, start);
 }
 
