@@ -174,6 +174,18 @@ Test targets
      - CI
      - Run-time range: 28.125 MBaud at D = 64, the slip gate at 3.6 GBaud,
        retunes under traffic and NCO wrap. See Range tests.
+   * - ``test-top-range-stamps-d1``, ``test-top-range-stamps-d64``
+     - CI
+     - Frame stamps at 1.8 GBaud with D = 1 and at 28.125 MBaud with D = 64
+       (seed 3, random clock and carrier offsets), without the unit model
+       comparison. The bench numbers the output beats of nsy_ddc from its
+       input beats as the nsy_ddc chapter places them in the time log, and
+       every stamp time must be the ``time_in`` of one of them. Consecutive
+       stamps under frame lock from ``SUP_CMA`` on must have consecutive
+       frame numbers and lie one frame of the channel's symbol clock apart,
+       counting 16 DDC-output samples per beat plus ``sidx`` and mu, within
+       0.25 samples, over at least four pairs. The ``STAMP_*`` registers read
+       right after a stamp must equal the stamp ports.
    * - ``range-long``
      - outside CI
      - One rate in each of the bands D = 2 to 32

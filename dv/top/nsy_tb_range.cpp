@@ -298,6 +298,7 @@ class RangeChain {
     long beat;
     bool tracking;
     unsigned state;
+    bool locked;
     uint64_t cycle;
     uint64_t flushes;
   };
@@ -415,6 +416,7 @@ class RangeChain {
     stamp.beat = found == log_times_.end() ? -1 : found->second;
     stamp.tracking = tracking();
     stamp.state = PROBE(sup_state);
+    stamp.locked = PROBE(fsy_locked);
     stamp.cycle = now;
     stamp.flushes = flushes_;
     stamps_.push_back(stamp);
@@ -898,8 +900,11 @@ int run_stamps(unsigned dec_log2, uint64_t seed, long max_cycles) {
   RangeChain chain(setup, bench);
   chain.report_every(max_cycles / 20);
   score.check(chain.cold(setup), "APB programming of mode and settings");
-  // from SUP_CMA on the timing loop runs in its tracking gear
-  const auto settled = [](const RangeChain::Stamp& stamp) { return stamp.state >= kSupCma && stamp.state <= kSupHoldover; };
+  // Under frame lock the flywheel places the frame starts, and from SUP_CMA on the timing
+  // loop runs in its tracking gear.
+  const auto settled = [](const RangeChain::Stamp& stamp) {
+    return stamp.locked && stamp.state >= kSupCma && stamp.state <= kSupHoldover;
+  };
   const auto counted = [&] {
     long count = 0;
     for (const RangeChain::Stamp& stamp : chain.stamps()) count += settled(stamp);
@@ -948,6 +953,10 @@ int run_stamps(unsigned dec_log2, uint64_t seed, long max_cycles) {
   long breaks = 0;
   double worst = 0.0;
   const std::vector<RangeChain::Stamp>& stamps = chain.stamps();
+  for (const RangeChain::Stamp& stamp : stamps)
+    std::printf("     stamp at cycle %llu: sup state %u%s, frame %u, time %llu (beat %ld), sidx %u, mu 0x%04x\n",
+                static_cast<unsigned long long>(stamp.cycle), stamp.state, stamp.locked ? " frame lock" : "", stamp.frame,
+                static_cast<unsigned long long>(stamp.time), stamp.beat, stamp.sidx, stamp.frac);
   for (std::size_t i = 1; i < stamps.size(); ++i) {
     const RangeChain::Stamp& a = stamps[i - 1];
     const RangeChain::Stamp& b = stamps[i];
@@ -962,7 +971,7 @@ int run_stamps(unsigned dec_log2, uint64_t seed, long max_cycles) {
     ++pairs;
   }
   std::snprintf(text, sizeof(text),
-                "%ld pairs of consecutive stamps from SUP_CMA on, spacing %.3f DDC-output samples, worst error %.3f "
+                "%ld pairs of consecutive stamps under frame lock from SUP_CMA on, spacing %.3f DDC-output samples, worst error %.3f "
                 "(bound 0.25), %ld frame number breaks",
                 pairs, want, worst, breaks);
   std::printf("     %s\n", text);
