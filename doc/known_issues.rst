@@ -67,6 +67,13 @@ Missed targets and failing tests
        settling when the sequencer declares tracking. The codeword rules,
        the cut codewords and the frame numbering pass since the mode words
        change in the second flush clock.
+   * - ``test-top-range-stamps-d64``
+     - At 28.125 MBaud with D = 64 (seed 3) the sequencer never leaves
+       ``SUP_CARRIER`` with frame lock within 400,000 cycles, so no pair of
+       stamps under frame lock can be compared. The 9 stamps taken all carry
+       the ``time_in`` of a DDC-output beat of the time log, and the
+       ``STAMP_*`` registers equal the stamp ports. The acquisition at
+       D = 64 is the subject of ``test-top-range-dec64``.
    * - Register-to-register path in ``nsy_pol`` fails timing
      - ``make synth DESIGN=nsy_pol`` gives -314 ps from ``step_q`` to the
        low-pass register ``filt_q`` in ``nsy_pol_est``, where the error is

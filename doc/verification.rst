@@ -537,6 +537,16 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        checks, three retunes each cutting a codeword, 19 decision errors in
        12,547 in SUP_TRACK). The longest, ``test-top-range-dec64``, uses
        38 s of processor time for 300,000 cycles.
+   * - Register, tap window and stamp tests (run alone, after the tap window
+       and the retune timing change)
+     - Pass: ``test-csr`` (34,465 checks), ``test-sup`` (2,321),
+       ``test-top-reset`` (181), ``test-top-registers`` (4,000 transfers, 16
+       tap window writes left unchecked for ``pslverr`` because a load may be
+       pending), ``test-top-taps`` (29), ``test-top-stall`` (26) and
+       ``test-top-range-stamps-d1`` (11 stamps, 8 pairs, worst spacing error
+       0.063 DDC-output samples). Fail, listed as known issues:
+       ``test-top-range-retune`` (39 of 40) and
+       ``test-top-range-stamps-d64`` (no frame lock, no pair compared).
    * - ``range-long`` (outside CI)
      - ``test-top-range-dec4`` and ``test-top-range-dec8`` pass.
        ``test-top-range-dec2``, ``-dec16``, ``-dec32`` and
