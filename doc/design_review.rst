@@ -588,8 +588,8 @@ onwards.
        multiplexer to ``prdata`` unregistered, and the Timing section said
        otherwise.
      - medium
-     - The Timing section states the path and its constraint. The
-       place-and-route constraints do not cover it yet (known issue).
+     - The Timing section states the path and the output delay that
+       constrains it. It has not been timed (known issue).
      - Not run.
    * - W9
      - The nsy_eq meetings of a load changed on the DP-BPSK branch (9 beats,

@@ -305,11 +305,12 @@ Limits and weaknesses
    * - ``nsy_cpe`` RAMs waste register-file area
      - Three 32-deep memories map onto 30 tiles of 128 x 64, three quarters
        unused, because the wrapper tiles by the macro's full depth.
-   * - Tap window read path without a place-and-route constraint
+   * - Tap window read path not timed
      - A tap window read runs from the index register in ``nsy_csr`` through
-       the snapshot multiplexer of ``nsy_eq`` to ``prdata`` in one clock. The
-       nsy_csr chapter states the path, but the constraints of the layout
-       flow do not give it the output delay of the APB master yet.
+       the snapshot multiplexer of ``nsy_eq`` to ``prdata`` in one clock.
+       ``syn/constraint.sdc`` constrains it with the output delay of every
+       output, but no synthesis of ``nsy_top`` has timed it, and ``nsy_eq``
+       is laid out on its own.
    * - Tap snapshot under adaptation not compared with the model
      - ``test-top-taps`` compares snapshots with loaded values only while
        adaptation is off. The snapshot taken in tracking is loaded back and

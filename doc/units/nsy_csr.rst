@@ -239,10 +239,10 @@ flops.
 Two read paths are not registered in nsy_csr and reach ``prdata`` in the
 access clock: the capture RAM output, and the tap window entry, which runs
 from the index register in nsy_csr through the 32-way snapshot multiplexer of
-nsy_eq and the sign extension back to ``prdata``. Both must be constrained as
-paths from a register to the ``prdata`` output with the output delay of the
-APB master. The place-and-route constraints do not cover the tap window path
-yet (see the known issues).
+nsy_eq and the sign extension back to ``prdata``. Both are register to
+output paths, which ``syn/constraint.sdc`` gives 70 % of the clock through
+the output delay set on every output. The tap window path has not been timed
+(see the known issues).
 
 Verification
 ------------
