@@ -94,12 +94,13 @@ module nsy_sup_stamp
     end
   end
 
-  // move from symbol 0 of the beat to the frame's first symbol
+  // Move from symbol 0 of the beat to the frame's first symbol. The flywheel reports the
+  // frame number of lane 0, which belongs to the previous frame unless the frame starts there.
   always_ff @(posedge clk) begin
     if (start_s1_q) begin
       didx_s2_q <= didx_s1_q;
       pos_s2_q  <= OFFSET_W'({sidx_s1_q, mu_s1_q}) + OFFSET_W'(lane_s1_q) * OFFSET_W'(recip_s1_q);
-      fnum_s2_q <= fnum_s1_q;
+      fnum_s2_q <= fnum_s1_q + FNUM_W'(lane_s1_q != '0);
     end
   end
 

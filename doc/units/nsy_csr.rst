@@ -18,39 +18,39 @@ staging buffer of nsy_eq.
 Ports
 -----
 
-=================  =====  =================  ===========================================
-Port               Dir    Type               Meaning
-=================  =====  =================  ===========================================
-``clk``            in     logic              450 MHz clock
-``rst_n``          in     logic              asynchronous reset, active low
-``paddr``          in     logic [15:0]       byte address, bits 1 and 0 ignored
-``psel``           in     logic              select
-``penable``        in     logic              access phase
-``pwrite``         in     logic              write when high
-``pwdata``         in     logic [31:0]       write data
-``pstrb``          in     logic [3:0]        write byte strobes
-``pprot``          in     logic [2:0]        protection, accepted and ignored
-``prdata``         out    logic [31:0]       read data
-``pready``         out    logic              transfer completes
-``pslverr``        out    logic              transfer failed
-``irq``            out    logic              level interrupt
-``csr_all_cfg``    out    ``nsy_cfg_t``      every setting, and the ``retune`` pulse
-``ain_sup_sts``    in     ``ain_sts_t``      unit status, read through the status
-...                                          registers
-``llr_sup_sts``    in     ``llr_sts_t``
-``sup_csr_sts``    in     ``sup_sts_t``      sequencer status, statistics and events
-``ain_csr_valid``  in     logic              capture tap 0, the output beats of nsy_ain
-``ain_csr_beat``   in     ``smp_beat_t``
-``ddc_csr_valid``  in     logic              capture tap 1, the output beats of nsy_ddc
-``ddc_csr_beat``   in     ``smp_beat_t``
-``pol_csr_valid``  in     logic              capture tap 2, the output beats of nsy_pol
-``pol_csr_beat``   in     ``smp_beat_t``
-``tr_csr_valid``   in     logic              capture tap 3, the output beats of nsy_tr
-``tr_csr_beat``    in     ``t2_beat_t``
-``csr_eq_tap``     out    ``eq_tap_req_t``   equalizer tap window request
-``eq_csr_tap``     in     ``eq_tap_rsp_t``   tap snapshot entry and load state
-``sup_csr_eq_flush`` in   logic              the flush of nsy_eq (``sup_eq_ctl.flush``)
-=================  =====  =================  ===========================================
+======================  =====  =================  ===========================================
+Port                    Dir    Type               Meaning
+======================  =====  =================  ===========================================
+``clk``                 in     logic              450 MHz clock
+``rst_n``               in     logic              asynchronous reset, active low
+``paddr``               in     logic [15:0]       byte address, bits 1 and 0 ignored
+``psel``                in     logic              select
+``penable``             in     logic              access phase
+``pwrite``              in     logic              write when high
+``pwdata``              in     logic [31:0]       write data
+``pstrb``               in     logic [3:0]        write byte strobes
+``pprot``               in     logic [2:0]        protection, accepted and ignored
+``prdata``              out    logic [31:0]       read data
+``pready``              out    logic              transfer completes
+``pslverr``             out    logic              transfer failed
+``irq``                 out    logic              level interrupt
+``csr_all_cfg``         out    ``nsy_cfg_t``      every setting, and the ``retune`` pulse
+``ain_sup_sts``         in     ``ain_sts_t``      unit status, read through the status
+...                                               registers
+``llr_sup_sts``         in     ``llr_sts_t``
+``sup_csr_sts``         in     ``sup_sts_t``      sequencer status, statistics and events
+``ain_csr_valid``       in     logic              capture tap 0, the output beats of nsy_ain
+``ain_csr_beat``        in     ``smp_beat_t``
+``ddc_csr_valid``       in     logic              capture tap 1, the output beats of nsy_ddc
+``ddc_csr_beat``        in     ``smp_beat_t``
+``pol_csr_valid``       in     logic              capture tap 2, the output beats of nsy_pol
+``pol_csr_beat``        in     ``smp_beat_t``
+``tr_csr_valid``        in     logic              capture tap 3, the output beats of nsy_tr
+``tr_csr_beat``         in     ``t2_beat_t``
+``csr_eq_tap``          out    ``eq_tap_req_t``   equalizer tap window request
+``eq_csr_tap``          in     ``eq_tap_rsp_t``   tap snapshot entry and load state
+``sup_csr_eq_flush``    in     logic              the flush of nsy_eq (``sup_eq_ctl.flush``)
+======================  =====  =================  ===========================================
 
 APB transfers
 -------------

@@ -584,7 +584,11 @@ in the clock after that::
 
   stamp_time  = log[didx]
   stamp_frac  = mu
-  stamp_frame = fsy.fnum
+  stamp_frame = fsy.fnum + (L != 0)
+
+``fsy.fnum`` is the frame number of lane 0 of the beat, which belongs to the
+previous frame unless the frame starts in lane 0, so one is added for any
+other lane.
 
 ``stamp_valid`` is high for one clock, 4 clocks after the frame start clock,
 and ``ev_stamp`` with it. The stamp outputs hold until the next stamp.

@@ -745,7 +745,8 @@ module sup_tb;
         check(cyc - start == 4, "stamp 4 clocks after the frame start");
         didx = (didx + 32'(pos[21:20])) & 8'hFF;
         check(
-            stamp_time == time_log[didx] && stamp_frac == pos[15:0] && stamp_frame == fsy_sts.fnum,
+            stamp_time == time_log[didx] && stamp_frac == pos[15:0] &&
+            stamp_frame == fsy_sts.fnum + (lane != 0 ? 32'd1 : 32'd0),
             $sformatf("stamp of beat %0d", didx));
         check(sts.stamp_time == stamp_time && sts.stamp_sidx == pos[19:16] && sts.ev_stamp,
               "stamp in the status");

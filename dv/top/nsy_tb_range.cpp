@@ -299,6 +299,7 @@ class RangeChain {
     bool tracking;
     unsigned state;
     bool locked;
+    double sample;
     uint64_t cycle;
     uint64_t flushes;
   };
@@ -312,6 +313,7 @@ class RangeChain {
     top_.adc_valid = valid;
     if (valid) {
       ++adc_beats_;
+      beat_sample_ = channel_->samples();
       channel_->next_beat(adc_beat_);
       uint32_t words[nsy_env::kAdcWords];
       nsy_env::Channel::pack(adc_beat_, words);
@@ -396,6 +398,11 @@ class RangeChain {
   void stamp_monitor(bool in_reset) {
     const unsigned dec_log2 = PROBE(ddc_dec_log2);
     const uint64_t now = bench_.cycle();
+    if (in_reset || PROBE(ain_flush)) {
+      ain_samples_.clear();
+    } else if (top_.adc_valid) {
+      ain_samples_.push_back(beat_sample_);
+    }
     if (in_reset || PROBE(ddc_flush)) {
       if (ddc_inputs_ != 0) ++flushes_;
       ddc_inputs_ = 0;
@@ -414,6 +421,10 @@ class RangeChain {
     stamp.frac = top_.stamp_frac;
     const auto found = log_times_.find(stamp.time);
     stamp.beat = found == log_times_.end() ? -1 : found->second;
+    // without decimation, DDC-output beat j holds converter beat j after the flush
+    stamp.sample = -1.0;
+    if (dec_log2 == 0 && stamp.beat >= 0 && static_cast<std::size_t>(stamp.beat) < ain_samples_.size())
+      stamp.sample = static_cast<double>(ain_samples_[stamp.beat]) + stamp.sidx + stamp.frac / 65536.0;
     stamp.tracking = tracking();
     stamp.state = PROBE(sup_state);
     stamp.locked = PROBE(fsy_locked);
@@ -686,6 +697,8 @@ class RangeChain {
   uint64_t report_every_ = 0;
   uint64_t last_axis_cycle_ = 0;
   uint64_t ddc_inputs_ = 0;
+  uint64_t beat_sample_ = 0;
+  std::vector<uint64_t> ain_samples_;
   std::map<uint64_t, long> log_times_;
   std::vector<Stamp> stamps_;
   uint64_t flushes_ = 0;
@@ -976,6 +989,30 @@ int run_stamps(unsigned dec_log2, uint64_t seed, long max_cycles) {
                 pairs, want, worst, breaks);
   std::printf("     %s\n", text);
   score.check(pairs >= 4 && worst <= 0.25 && breaks == 0, text);
+
+  // without decimation, the stamped point against the centre of the frame's first symbol
+  if (dec_log2 == 0 && chain.epoch().offset_valid) {
+    double low = 1e9;
+    double high = -1e9;
+    long counted_stamps = 0;
+    for (const RangeChain::Stamp& stamp : stamps) {
+      if (!settled(stamp) || stamp.sample < 0.0) continue;
+      const double frame = static_cast<double>(stamp.frame) + chain.epoch().frame_offset;
+      const double centre = channel.symbol_time(frame * setup.frame_len) * nsy_env::kConverterRate;
+      low = std::min(low, stamp.sample - centre);
+      high = std::max(high, stamp.sample - centre);
+      ++counted_stamps;
+    }
+    // a wrong beat, sidx or frame number is off by at least one sample
+    std::snprintf(text, sizeof(text),
+                  "stamped point minus the centre of the frame's first symbol over %ld stamps under frame lock: "
+                  "%.3f to %.3f converter samples (bound 0.5)",
+                  counted_stamps, low, high);
+    std::printf("     %s\n", text);
+    score.check(counted_stamps >= 4 && low >= -0.5 && high <= 0.5, text);
+  } else if (dec_log2 == 0) {
+    score.check(false, "no codeword aligned, so the stamped point cannot be compared with the symbol centre");
+  }
   check_common(chain, bench, score, nullptr);
   return finish(score, tally, bench, start);
 }
