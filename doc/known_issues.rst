@@ -317,10 +317,10 @@ Limits and weaknesses
        the unit outputs are compared with the models, but its words are not
        compared with the nsy_eq model, whose snapshot the top model does not
        expose.
-   * - Frame stamps checked relative to each other
-     - ``test-top-range-stamps-d1`` and ``-d64`` check that every stamp time
-       is the ``time_in`` of a DDC-output beat entering the time log, and
-       that consecutive stamps lie one frame of the channel's symbol clock
-       apart. An error of whole beats or samples common to every stamp would
-       pass, because the absolute group delay from the converter to the
-       interpolator is not computed by the bench.
+   * - Frame stamps at D > 1 checked relative to each other
+     - At D = 1 the stamped point is compared with the symbol centre. At
+       D = 64 the bench checks only that every stamp time is the ``time_in``
+       of a DDC-output beat entering the time log and that consecutive stamps
+       lie one frame apart, so an error of whole samples common to every
+       stamp would pass, because the bench does not compute the group delay
+       of the halfband stages.

@@ -184,8 +184,12 @@ Test targets
        stamps under frame lock from ``SUP_CMA`` on must have consecutive
        frame numbers and lie one frame of the channel's symbol clock apart,
        counting 16 DDC-output samples per beat plus ``sidx`` and mu, within
-       0.25 samples, over at least four pairs. The ``STAMP_*`` registers read
-       right after a stamp must equal the stamp ports.
+       0.25 samples, over at least four pairs. At D = 1 the stamped point,
+       taken from the converter beat that the stamped DDC-output beat
+       carries, must lie within 0.5 converter samples of the centre of the
+       first symbol of the frame that the stamp names, with the frame found
+       by matching codewords to the transmitted bits. The ``STAMP_*``
+       registers read right after a stamp must equal the stamp ports.
    * - ``range-long``
      - outside CI
      - One rate in each of the bands D = 2 to 32
@@ -544,7 +548,8 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        tap window writes left unchecked for ``pslverr`` because a load may be
        pending), ``test-top-taps`` (29), ``test-top-stall`` (26) and
        ``test-top-range-stamps-d1`` (11 stamps, 8 pairs, worst spacing error
-       0.063 DDC-output samples). Fail, listed as known issues:
+       0.063 DDC-output samples, stamped points -0.302 to -0.068 converter
+       samples from the symbol centre). Fail, listed as known issues:
        ``test-top-range-retune`` (39 of 40) and
        ``test-top-range-stamps-d64`` (no frame lock, no pair compared).
    * - ``range-long`` (outside CI)
