@@ -763,7 +763,9 @@ frequency report                   300 residuals against the formula with a
 time log stamps                    300 frame starts at one beat per clock and
                                    one per three clocks, random lane, sidx, mu
                                    and ``step_recip``, against a log kept by the
-                                   testbench, 4 clocks after the frame start
+                                   testbench, 4 clocks after the frame start,
+                                   with the frame number one above ``fnum``
+                                   for a lane other than 0
 statistics                         a snapshot after the earlier cases against
                                    the running counters, 40 intervals of random
                                    frame starts (held for one or more clocks),
