@@ -599,3 +599,36 @@ onwards.
        bullets for the meetings and does not repeat them, so the nsy_eq
        branch text applies after the merge.
      - Not run.
+   * - R1
+     - With the mode copy moved one clock later, a mode write completing
+       back to back after ``COMMAND.RETUNE`` joined that retune.
+     - medium
+     - The pending words are copied to a stage in the clock after the pulse
+       and to the active copy a clock later, so such a write waits for the
+       next retune, as before.
+     - ``test-csr`` mode writes completing two and three clocks after the
+       command.
+   * - R2
+     - The nsy_llr chapter does not say which ``N_cw`` the flush close uses.
+     - medium
+     - The nsy_csr chapter states that the first flush clock carries the old
+       fields. The nsy_llr chapter is not changed on this branch.
+     - ``test-top-range-retune`` cut codewords.
+   * - R3
+     - The interface promised delivery of the codeword open at a flush even
+       when it is being dropped at the FIFO.
+     - medium
+     - The interface sentence names the exception.
+     - Not run.
+   * - R4
+     - A retune flush meeting a frame's leftover delivers it as a codeword.
+     - medium
+     - Stated in the interface chapter and listed as a known issue of
+       ``nsy_llr``.
+     - Not run.
+   * - R5
+     - The clock in which a stamp takes ``step_recip`` was not stated.
+     - note
+     - The nsy_sup chapter states the frame start clock, and that a frame
+       start in the first flush clock of a retune uses the old value.
+     - Not run.

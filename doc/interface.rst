@@ -147,7 +147,10 @@ and loop state in every unit without touching the registers. Codewords
 already admitted to the output FIFO are still delivered after a flush. The
 codeword open when the flush begins is completed with erasures to the length
 it was opened with, even when the retune changes ``LLR_NCW``, and is delivered
-with ``tlast``.
+with ``tlast``, unless it is being dropped at the output FIFO, in which case it
+counts in the dropped codewords. A flush that meets the leftover of a frame
+(the LLRs past its last whole codeword) closes and delivers it the same way,
+where a frame end would discard it. This is a known issue.
 
 Converter input
 ---------------

@@ -74,6 +74,13 @@ Missed targets and failing tests
        the ``time_in`` of a DDC-output beat of the time log, and the
        ``STAMP_*`` registers equal the stamp ports. The acquisition at
        D = 64 is the subject of ``test-top-range-dec64``.
+   * - A retune flush meeting a frame's leftover delivers it
+     - ``nsy_llr`` closes the open codeword in the first flush clock with
+       erasures. When the flush meets the leftover of a frame, which a frame
+       end would discard, the leftover is delivered as a codeword of mostly
+       erasures that the transmitter never sent. The close could test the
+       frame's last payload index with the old settings and discard instead.
+       ``test-top-range-retune`` never retunes inside a leftover.
    * - Register-to-register path in ``nsy_pol`` fails timing
      - ``make synth DESIGN=nsy_pol`` gives -314 ps from ``step_q`` to the
        low-pass register ``filt_q`` in ``nsy_pol_est``, where the error is

@@ -21,7 +21,8 @@ mode        At the next retune. A write goes to a pending copy, which is what a
             read returns. ``COMMAND.RETUNE`` copies every pending mode register to
             the active one, which drives the units from the fourth clock after
             the command completes, the second clock of the flush that nsy_sup
-            then issues before it reacquires with the new values.
+            then issues before it reacquires with the new values. A mode write
+            that completes after the command waits for the next retune.
 tunable     At a frame boundary. A write goes to a pending copy, which is what a
             read returns. The active copy is loaded at the end of every clock
             in which ``fsy_sup_sts.frame_start`` rises or

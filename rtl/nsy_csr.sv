@@ -426,13 +426,23 @@ module nsy_csr
     end
 
     if (Word.mode) begin : g_mode
+      logic [WORD_W-1:0] stage_q;
       logic [WORD_W-1:0] act_q;
+
+      // taken in the clock after the pulse, so a later write waits for the next retune
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          stage_q <= Word.reset;
+        end else if (csr_apply_wait_q) begin
+          stage_q <= cfg_pend_q[i];
+        end
+      end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           act_q <= Word.reset;
         end else if (csr_apply_q) begin
-          act_q <= cfg_pend_q[i];
+          act_q <= stage_q;
         end
       end
 

@@ -578,7 +578,10 @@ x 2^16) as the symbol spacing::
   mu    = pos mod 2^16
 
 The nominal spacing is used, so the error is L times the relative clock
-offset of a symbol (below 0.003 samples at 100 ppm). The log is read at didx
+offset of a symbol (below 0.003 samples at 100 ppm). The start fields and
+``step_recip`` are taken in the frame start clock. A frame start that rises in
+the first clock of a retune flush is stamped like any other, with the old
+``step_recip``, because the new mode fields reach nsy_sup a clock later. The log is read at didx
 two clocks after the frame start clock, and the stamp outputs are loaded
 in the clock after that::
 

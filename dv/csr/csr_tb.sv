@@ -619,6 +619,42 @@ module csr_tb;
     @(negedge clk);
     check_cfg("three clocks after the retune pulse");
 
+    // a mode write completing in the second clock after the retune command, back to back
+    // with it, waits for the next retune, and so does one completing a clock later
+    begin
+      int unsigned ncw_addr;
+      logic [31:0] first_value;
+      ncw_addr = 32'h0124;
+      first_value = 32'h0000_0200;
+      reg_write(ncw_addr, first_value, 4'hF, 1'b0);
+      @(negedge clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b1;
+      paddr = 16'(cmd_addr);
+      pwdata = 32'h1;
+      pstrb = 4'h1;
+      @(negedge clk);
+      penable = 1'b1;
+      @(negedge clk);
+      penable = 1'b0;
+      paddr   = 16'(ncw_addr);
+      pwdata  = 32'h0000_0800;
+      pstrb   = 4'hF;
+      @(negedge clk);
+      penable = 1'b1;
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+      retune();
+      act[ncw_addr] = first_value;
+      pend[ncw_addr] = 32'h0000_0800;
+      reg_write(ncw_addr, 32'h0000_1000, 4'hF, 1'b0);
+      repeat (4) @(negedge clk);
+      check_cfg("mode writes right after a retune wait for the next one");
+      read_expect(ncw_addr, 32'h0000_1000, "the later mode write is pending");
+    end
+
     // tunables wait for a frame start while the flywheel is locked
     @(negedge clk);
     fsy_sup_sts.locked = 1'b1;
