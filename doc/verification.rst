@@ -543,7 +543,7 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        38 s of processor time for 300,000 cycles.
    * - Register, tap window and stamp tests (run alone, after the tap window
        and the retune timing change)
-     - Pass: ``test-csr`` (34,465 checks), ``test-sup`` (2,321),
+     - Pass: ``test-csr`` (34,473 checks), ``test-sup`` (2,321),
        ``test-top-reset`` (181), ``test-top-registers`` (4,000 transfers, 16
        tap window writes left unchecked for ``pslverr`` because a load may be
        pending), ``test-top-taps`` (29), ``test-top-stall`` (26) and
