@@ -7,7 +7,8 @@ of both streams on every beat (32 rotations per clock, 16 phases shared by X
 and Y). Behind the mixer sit six decimating halfband stages. For a
 decimation D = 2^n (n = 0 to 6) the first n stages are used and the others
 are bypassed. A gearbox repacks the decimated samples into 16-sample beats, so
-later units always see full beats at 1/D of the input beat rate. The unit
+later units always see full beats at 1/D of the input beat rate, and a limiter
+loop keeps their level at or below the level at D = 1. The unit
 numbers its output beats (``didx``), carries the converter-beat tag, marks
 frequency changes and reports the power of every output beat to nsy_sup,
 which detects fades on it when the symbol rate is low.
@@ -174,9 +175,49 @@ Gearbox and output scaling
 With n = min(``dec_log2``, 6), the decimated sequence z is the output of
 stage n, or the mixer output for n = 0. The gearbox scales it to 10 bits with
 a gain of 2^floor(n/2), which keeps the power of white noise at the output
-near its input value:
+near its input value, and with the level gain L(k) described below:
 
-  o(m) = sat(rnd(z(m), 3 - floor(n/2)), 10)
+  o(m) = sat(rnd(z(m) * L(k), 14 - floor(n/2)), 10)
+
+where k is the input beat during which o(m) is formed. L = 2048 is unity, so
+at n = 0, where L is held at 2048, the output is rnd(z(m), 3) as before.
+
+Output level
+------------
+
+The nsy_ain AGC sets the power at the converter rate, where a narrow signal
+is mostly noise. After decimation the noise falls by D and the signal does
+not, so the fixed gain alone lifts the output of a clean signal at high
+decimation well above the D = 1 level (at Es/N0 = 12 dB and 4 samples per
+symbol at D = 64, about 2.1 times in amplitude). The rails then clip and the
+detector gain of nsy_tr grows with the square of the level. A limiter loop
+on the output beat power keeps the level at or below the D = 1 level.
+
+L is unsigned, 12 bits, 2048 after reset and flush, and held at 2048 for
+n = 0. For n >= 1 it is updated once per output beat, from the power B(j)
+of output beat j (see Beat log and power), with the limiter target
+T_L = 2^21, the reset value of the nsy_ain target (``agc_target`` = 0x2000
+times 256):
+
+==========================================  ==========================================
+Condition (checked in this order)           New L
+==========================================  ==========================================
+output beat j faded (its ``fade`` bit)      L
+B(j) > T_L                                  max(L - max(1, L >> 6), 64)
+B(j) < T_L                                  min(L + max(1, L >> 9), 2048)
+B(j) = T_L                                  L
+==========================================  ==========================================
+
+The register is written when input beat e_j + 10 + 4n is accepted, the
+beat after the one that presents the beat log entry of output beat j. The
+new value applies to the samples formed during input beat e_j + 6 and later,
+which reach the scaling step after that write, so L(k) is the value from the
+newest output beat j with e_j + 6 <= k. Like the nsy_ain loop, the short attack and long
+decay follow the peaks, and in steady state about 1/8 of the output beats
+exceed T_L. L never exceeds unity, so the loop only attenuates, and a weak
+or noisy signal keeps the fixed gain. The loop is held on faded beats, and
+during the fade decision delay its decay raises L by at most 4 % at D = 64
+(20 output beats), so the beat power still shows the fade to nsy_sup.
 
 Output beat j (j = 0, 1, ...) carries o(16j) to o(16j + 15) as sample 0 to
 15 on each stream. Sample o(16j) is formed during input beat b_j and the
@@ -230,7 +271,7 @@ Flush and reset
 ``flush`` acts in every cycle in which it is high, and the beat of that cycle
 is dropped. It clears the phase accumulator, the filter histories, the
 decimation phases, the gearbox, the output beat counter, the pending marker
-and every valid bit. Reset also clears F and its multiples.
+and every valid bit, and sets L to 2048. Reset also clears F and its multiples.
 
 Latency and loops
 -----------------
@@ -243,10 +284,15 @@ halfband stage       4 per stage  only the n used stages
 gearbox              2
 datapath             7 + 4n       from input beat e_j to output beat j
 beat power status    10 + 4n      from input beat e_j to ``beat_valid``
+level limiter loop   6            from input beat e_j to the first samples
+                                  scaled with the new L (n >= 1)
 ===================  ===========  ==============================================
 
-The unit has no feedback loop. The frequency register is written by nsy_sup,
-which closes the front-NCO sweep loop through nsy_pol's lag-one correlation.
+The level limiter is the only loop inside the unit. Its latency is 6
+beats, from the input beat that completes output beat j to the first input
+beat whose samples are scaled with the L that output beat j sets. The frequency
+register is written by nsy_sup, which closes the front-NCO sweep loop
+through nsy_pol's lag-one correlation.
 
 Verification
 ------------
@@ -268,5 +314,8 @@ front NCO phase wrap              F = 0x2A000000 (16 F = 2.625 turns per clock) 
 passband and stopband at D = 2    tone at 0.1 of the input rate within 0.1 dB, tone at 0.42
                                   rejected by more than 45 dB
 flush                             didx and decimation phase restart
+level limiter                     a clean tone at D = 16 and D = 64 that starts above T_L,
+                                  every output sample and L against the reference, and L
+                                  held over a faded span
 committed tables                  the generator output equals the committed packages
 ================================  =============================================================
