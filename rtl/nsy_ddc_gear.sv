@@ -27,11 +27,22 @@ module nsy_ddc_gear
   localparam int unsigned RAILS = 4 * SMP_PER_BEAT;
   localparam int unsigned SQ_W = 2 * SMP_W - 2;
   localparam int unsigned POWER_W = 24;
+  localparam int unsigned LEVEL_W = 12;
+  localparam int unsigned LEVEL_ONE = 2048;
+  localparam int unsigned LEVEL_MIN = 64;
+  localparam int unsigned LEVEL_TARGET = 2 ** 21;
+  localparam int unsigned LEVEL_ATTACK = 6;
+  localparam int unsigned LEVEL_DECAY = 9;
+  localparam int unsigned LEVEL_LOG2 = 11;
+  localparam int unsigned SCALE_SHIFT_W = 4;
+  localparam int unsigned PRODUCT_W = DATA_W + LEVEL_W + 1;
+  localparam int unsigned LEVEL_LANES = SMP_PER_BEAT / 2;
 
   typedef logic signed [SMP_W-1:0] smp_t;
 
   logic [DEC_LOG2_W-1:0] dec_log2;
   logic [1:0] scale_shift;
+  logic [SCALE_SHIFT_W-1:0] level_shift;
   logic [FILL_POS_W-1:0] chunk_len;
 
   logic scale_valid_g1_q;
@@ -66,11 +77,16 @@ module nsy_ddc_gear
 
   logic [2:1] power_valid_q;
   logic [TAG_W-1:0] power_tag_q[3:1];
+  logic [3:1] power_fade_q;
   logic [DIDX_W-1:0] power_didx_q[3:1];
   logic [SQ_W-1:0] power_sq_p1_q[RAILS];
   logic [SQ_W+2:0] power_sum_p2_q[RAILS/8];
   logic [POWER_W-1:0] power_p3_q;
   logic power_pulse_q;
+
+  logic [LEVEL_W-1:0] level_q;
+  logic [LEVEL_W-1:0] level_next;
+  logic level_update_q;
 
   function automatic smp_t scale_sample(input logic signed [DATA_W-1:0] value,
                                         input logic [1:0] shift);
@@ -88,8 +104,24 @@ module nsy_ddc_gear
     return rounded[SMP_W-1:0];
   endfunction
 
+  function automatic smp_t level_sample(input logic signed [DATA_W-1:0] value,
+                                        input logic [LEVEL_W-1:0] level,
+                                        input logic [SCALE_SHIFT_W-1:0] shift);
+    logic signed [PRODUCT_W-1:0] product;
+    logic signed [PRODUCT_W-1:0] rounded;
+    product = PRODUCT_W'(value) * $signed({1'b0, level});
+    rounded = (product + (PRODUCT_W'(1) <<< (shift - 1'b1))) >>> shift;
+    if (rounded > $signed(PRODUCT_W'(2 ** (SMP_W - 1) - 1))) begin
+      return smp_t'(2 ** (SMP_W - 1) - 1);
+    end else if (rounded < -$signed(PRODUCT_W'(2 ** (SMP_W - 1) - 1))) begin
+      return -smp_t'(2 ** (SMP_W - 1) - 1);
+    end
+    return rounded[SMP_W-1:0];
+  endfunction
+
   assign dec_log2 = (ddc_gear_dec_log2 > DEC_LOG2_W'(DEC_LOG2_MAX)) ? DEC_LOG2_W'(DEC_LOG2_MAX) : ddc_gear_dec_log2;
   assign scale_shift = 2'd3 - 2'(dec_log2 >> 1);
+  assign level_shift = SCALE_SHIFT_W'(LEVEL_LOG2) + SCALE_SHIFT_W'(scale_shift);
   assign chunk_len = (dec_log2 >= DEC_LOG2_W'(4)) ? FILL_POS_W'(1) : FILL_POS_W'(SMP_PER_BEAT >> dec_log2);
 
   // g1, scale to the output width
@@ -110,7 +142,12 @@ module nsy_ddc_gear
     if (ddc_gear_accept) begin
       scale_side_g1_q <= hb_gear_side;
       for (int stream = 0; stream < STREAMS; stream++) begin
-        for (int smp = 0; smp < SMP_PER_BEAT; smp++) begin
+        // lanes from 8 up carry samples only at D = 1, where the level is unity
+        for (int smp = 0; smp < LEVEL_LANES; smp++) begin
+          scale_re_g1_q[stream][smp] <= level_sample(hb_gear_re[stream][smp], level_q, level_shift);
+          scale_im_g1_q[stream][smp] <= level_sample(hb_gear_im[stream][smp], level_q, level_shift);
+        end
+        for (int smp = LEVEL_LANES; smp < SMP_PER_BEAT; smp++) begin
           scale_re_g1_q[stream][smp] <= scale_sample(hb_gear_re[stream][smp], scale_shift);
           scale_im_g1_q[stream][smp] <= scale_sample(hb_gear_im[stream][smp], scale_shift);
         end
@@ -234,9 +271,11 @@ module nsy_ddc_gear
     if (ddc_gear_accept) begin
       power_tag_q[1]  <= out_tag_q;
       power_didx_q[1] <= out_didx_q;
+      power_fade_q[1] <= out_fade_q;
       for (int stage = 2; stage <= 3; stage++) begin
         power_tag_q[stage]  <= power_tag_q[stage-1];
         power_didx_q[stage] <= power_didx_q[stage-1];
+        power_fade_q[stage] <= power_fade_q[stage-1];
       end
       for (int stream = 0; stream < STREAMS; stream++) begin
         for (int smp = 0; smp < SMP_PER_BEAT; smp++) begin
@@ -270,6 +309,49 @@ module nsy_ddc_gear
       power_pulse_q <= 1'b0;
     end else begin
       power_pulse_q <= ddc_gear_accept && power_valid_q[2];
+    end
+  end
+
+  // level limiter, one update per output beat from its power
+  always_comb begin
+    level_next = level_q;
+    if (dec_log2 == '0) begin
+      level_next = LEVEL_W'(LEVEL_ONE);
+    end else if (power_fade_q[3]) begin
+      level_next = level_q;
+    end else if (power_p3_q > POWER_W'(LEVEL_TARGET)) begin
+      if (level_q >> LEVEL_ATTACK == '0) begin
+        level_next = level_q - 1'b1;
+      end else begin
+        level_next = level_q - (level_q >> LEVEL_ATTACK);
+      end
+      if (level_next < LEVEL_W'(LEVEL_MIN)) begin
+        level_next = LEVEL_W'(LEVEL_MIN);
+      end
+    end else if (power_p3_q < POWER_W'(LEVEL_TARGET)) begin
+      if (level_q >> LEVEL_DECAY == '0) begin
+        level_next = level_q + 1'b1;
+      end else begin
+        level_next = level_q + (level_q >> LEVEL_DECAY);
+      end
+      if (level_next > LEVEL_W'(LEVEL_ONE)) begin
+        level_next = LEVEL_W'(LEVEL_ONE);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_update_q <= 1'b0;
+      level_q <= LEVEL_W'(LEVEL_ONE);
+    end else if (ddc_gear_flush) begin
+      level_update_q <= 1'b0;
+      level_q <= LEVEL_W'(LEVEL_ONE);
+    end else if (ddc_gear_accept) begin
+      level_update_q <= power_valid_q[2];
+      if (level_update_q) begin
+        level_q <= level_next;
+      end
     end
   end
 

@@ -2,6 +2,7 @@
 
 // reference of nsy_ddc written from doc/units/nsy_ddc.rst
 
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <deque>
@@ -47,7 +48,8 @@ struct OutBeat {
 
 class Model {
  public:
-  Model(unsigned dec_log2, uint32_t freq) : n_(dec_log2 > 6 ? 6 : dec_log2), f_(freq) {
+  Model(unsigned dec_log2, uint32_t freq, const Fade& fade = Fade{})
+      : n_(dec_log2 > 6 ? 6 : dec_log2), f_(freq), fade_(fade) {
     for (int i = 0; i <= 256; ++i) qsin_[i] = std::lround(2047.0 * std::sin(2.0 * M_PI * i / 1024.0));
     hist_.assign(7, std::vector<std::deque<Cplx>>(2));
     count_.assign(7, 0);
@@ -86,6 +88,7 @@ class Model {
   }
 
   unsigned latency() const { return 7 + 4 * n_; }
+  int64_t lowest_level() const { return lowest_level_; }
   unsigned n() const { return n_; }
   uint32_t freq() const { return f_; }
 
@@ -137,18 +140,32 @@ class Model {
     push(r + 1, o, k);
   }
 
+  // level limiter: U of output beat j applies to samples formed from beat e_j + 6
+  int64_t level_update(int64_t level, uint32_t power, bool faded) const {
+    const int64_t target = int64_t{1} << 21;
+    if (n_ == 0) return 2048;
+    if (faded || power == target) return level;
+    if (power > target) return std::max<int64_t>(level - std::max<int64_t>(1, level >> 6), 64);
+    return std::min<int64_t>(level + std::max<int64_t>(1, level >> 9), 2048);
+  }
+
   void gear(const Cplx* z, uint64_t k) {
-    unsigned shift = 3 - n_ / 2;
+    unsigned shift = 14 - n_ / 2;
+    while (!levels_.empty() && levels_.front().first <= k) {
+      level_ = levels_.front().second;
+      levels_.pop_front();
+    }
+    lowest_level_ = std::min(lowest_level_, level_);
     uint64_t m = gcount_++;
     unsigned pos = m % 16;
     if (pos == 0) {
       cur_ = OutBeat{};
       first_k_ = k;
     }
-    cur_.x[pos].re = sat(rnd(z[0].re, shift), 10);
-    cur_.x[pos].im = sat(rnd(z[0].im, shift), 10);
-    cur_.y[pos].re = sat(rnd(z[1].re, shift), 10);
-    cur_.y[pos].im = sat(rnd(z[1].im, shift), 10);
+    cur_.x[pos].re = sat(rnd(z[0].re * level_, shift), 10);
+    cur_.x[pos].im = sat(rnd(z[0].im * level_, shift), 10);
+    cur_.y[pos].re = sat(rnd(z[1].re * level_, shift), 10);
+    cur_.y[pos].im = sat(rnd(z[1].im * level_, shift), 10);
     if (pos == 15) {
       uint64_t j = m / 16;
       cur_.tag = tags_[first_k_];
@@ -166,12 +183,19 @@ class Model {
         p += cur_.y[s].re * cur_.y[s].re + cur_.y[s].im * cur_.y[s].im;
       }
       cur_.power = (uint32_t)p;
+      chain_level_ = level_update(chain_level_, cur_.power, tag_in_fade(fade_, cur_.tag));
+      levels_.push_back({k + 6, chain_level_});
       done_.push_back(cur_);
     }
   }
 
   unsigned n_;
   uint32_t f_;
+  Fade fade_;
+  int64_t level_ = 2048;
+  int64_t chain_level_ = 2048;
+  int64_t lowest_level_ = 2048;
+  std::deque<std::pair<uint64_t, int64_t>> levels_;
   int64_t qsin_[257];
   uint32_t p_ = 0;
   uint64_t k_ = 0;

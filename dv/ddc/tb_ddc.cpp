@@ -61,6 +61,7 @@ struct Bench {
   uint32_t dut_freq = 0;
   bool fresh = true;
   int passed = 0;
+  int64_t lowest_level = 2048;
   int failed = 0;
 
   Bench() : ctx(new VerilatedContext), top(new Vnsy_ddc(ctx.get())) {
@@ -116,7 +117,7 @@ struct Bench {
     fresh = false;
     top->csr_ddc_cfg = n;
     top->sup_ddc_fade = fade_bits(fade);
-    ddc_ref::Model model(n, dut_freq);
+    ddc_ref::Model model(n, dut_freq, fade);
     size_t beats = in.load.size();
     std::deque<OutBeat> expect_out, expect_sts;
     std::vector<OutBeat> seen;
@@ -162,6 +163,7 @@ struct Bench {
     check(out_checks > 0 && sts_checks > 0, name + " output beats compared");
     check(get_bits(reinterpret_cast<const uint32_t*>(&top->ddc_sup_sts[0]), 0, 32) == model.freq(),
           name + " frequency status");
+    lowest_level = model.lowest_level();
     return seen;
   }
 
@@ -320,16 +322,37 @@ int main(int argc, char** argv) {
 
   // passband and stopband at D = 2 against the stated filter figures
   {
-    Bench::Input pass = tone_input(400, 0.1, 400.0);
-    double p_in = 400.0 * 400.0;
+    // below the level limiter target, so the fixed gain alone is measured
+    Bench::Input pass = tone_input(400, 0.1, 200.0);
+    double p_in = 200.0 * 200.0;
     double p_pass = stream_power(bench.run("tone 0.1", 1, pass, Fade{}, 0.0), 4);
-    Bench::Input stop = tone_input(400, 0.42, 400.0);
+    Bench::Input stop = tone_input(400, 0.42, 200.0);
     double p_stop = stream_power(bench.run("tone 0.42", 1, stop, Fade{}, 0.0), 4);
     double pass_db = 10.0 * std::log10(p_pass / p_in);
     double stop_db = 10.0 * std::log10((p_stop + 1e-3) / p_in);
     std::printf("D=2 tone at 0.1: %+.3f dB, tone at 0.42: %+.1f dB\n", pass_db, stop_db);
     bench.check(std::fabs(pass_db) < 0.1, "passband gain " + std::to_string(pass_db) + " dB");
     bench.check(stop_db < -45.0, "stopband gain " + std::to_string(stop_db) + " dB");
+  }
+
+  // level limiter on a clean tone far above its target, with a faded span at D = 64
+  for (unsigned n : {4u, 6u}) {
+    const size_t beats = 100 * (size_t{1} << n) + 40;
+    Bench::Input in = tone_input(beats, 0.1 / double(1u << n), 120.0);
+    Fade fade;
+    if (n == 6) {
+      fade.active = true;
+      fade.onset = uint16_t(0x7ff0 + beats / 2);
+      fade.ended = true;
+      fade.finish = uint16_t(0x7ff0 + beats / 2 + 10 * 64);
+    }
+    std::vector<OutBeat> out = bench.run("level D=" + std::to_string(1u << n), n, in, fade, 0.2);
+    const double first = stream_power(std::vector<OutBeat>(out.begin(), out.begin() + 4), 2);
+    const double last = stream_power(out, out.size() - 4);
+    std::printf("level D=%u: lowest L %lld, sample power %.0f after 2 beats and %.0f at the end\n", 1u << n,
+                static_cast<long long>(bench.lowest_level), first, last);
+    bench.check(bench.lowest_level < 1536 && last < first / 2, "level limiter reduces a clean tone at D=" +
+                                                                   std::to_string(1u << n));
   }
 
   // flush in the middle of a run restarts didx and the decimation phase
