@@ -8,7 +8,8 @@ DDC_SOURCES := \
 	$(RTL_DIR)/nsy_pkg.sv \
 	$(RTL_DIR)/nsy_sine_pkg.sv \
 	-F $(RTL_DIR)/nsy_ddc.f \
-	$(DDC_ROOT)/dv/checkers/nsy_ddc_chk.sv
+	$(DDC_ROOT)/dv/checkers/nsy_ddc_chk.sv \
+	$(DDC_ROOT)/dv/checkers/nsy_ddc_gear_chk.sv
 
 DDC_VFLAGS := --cc --exe --build --assert -Wall -Wno-UNUSEDPARAM \
 	--top-module nsy_ddc -Mdir $(DDC_BUILD)/obj \
