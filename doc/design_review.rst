@@ -535,3 +535,53 @@ onwards.
      - The load is ignored, stated in the chapter and in
        ``doc/interface.rst``.
      - ``test-eq`` ``tap_window`` requests a load in a flush cycle.
+   * - R1
+     - ``nsy_ddc`` level limiter, with the beat log taken after it. At D = 64
+       an upfade of 9.5 dB lets the limiter cut the level, and when the
+       upfade ends the beat power sits 7 dB under the detector reference, so
+       a fade opens. The limiter is held on faded beats, the power never
+       returns to the end level and the fade lasts until ``holdover_max``.
+       Without the sweep, acquisition at Es/N0 20 dB repeats the same cycle.
+     - blocks
+     - The beat log reports the power before the limiter (fixed gain only),
+       and the limiter uses the power of its own output. The detector no
+       longer sees L.
+     - ``test-ddc`` compares every beat log entry with the reference, which
+       takes the power before the limiter, including the limiter tone cases.
+       The two fade cases are not run at the top, since the channel models
+       only rectangular fades and no upfade.
+   * - R2
+     - The same limiter follows a fade with edges of 15 µs or longer at
+       D = 64 and hides it from the fade detector.
+     - should fix
+     - Removed by the fix of R1. The limiter was not made slower.
+     - As R1. A fade with ramped edges is not modelled.
+   * - R3
+     - T_L is fixed at 2^21 while ``agc_target`` is a register, so with
+       another target the decimated level differs from the D = 1 level.
+     - should fix
+     - Not fixed. The chapter states that T_L is the reset target and what
+       another target does. Taking ``agc_target`` into ``nsy_ddc`` needs a
+       new configuration field.
+     - None.
+   * - R4
+     - At Es/N0 9.8 dB and 4 samples per symbol at D = 64 a 10 dB fade lowers
+       the decimated beat power by only 4.4 dB, above the reset onset level
+       of -7 dB, with or without the limiter.
+     - noted
+     - Not part of the limiter. Listed in the known issues for the fade
+       detector settings.
+     - None.
+   * - R5
+     - The sample time k was given only for the first and last sample of an
+       output beat.
+     - noted
+     - The chapter gives k(m) = floor(m·D/16) + o_n.
+     - ``test-ddc`` reference.
+   * - R6
+     - The new loop was missing from the loop list.
+     - noted
+     - The ``nsy_ddc`` latency table and output level section state the
+       6-beat loop, its steps (2^-6 attack and 2^-9 decay per output beat)
+       and its hold on faded beats.
+     - None.

@@ -37,6 +37,9 @@ module nsy_ddc_gear
   localparam int unsigned SCALE_SHIFT_W = 4;
   localparam int unsigned PRODUCT_W = DATA_W + LEVEL_W + 1;
   localparam int unsigned LEVEL_LANES = SMP_PER_BEAT / 2;
+  localparam int unsigned VIEWS = 2;
+  localparam int unsigned VIEW_OUT = 0;
+  localparam int unsigned VIEW_FIXED = 1;
 
   typedef logic signed [SMP_W-1:0] smp_t;
 
@@ -48,14 +51,14 @@ module nsy_ddc_gear
   logic scale_valid_g1_q;
   logic scale_smp_valid_g1_q;
   logic [SIDE_W-1:0] scale_side_g1_q;
-  smp_t scale_re_g1_q[STREAMS][SMP_PER_BEAT];
-  smp_t scale_im_g1_q[STREAMS][SMP_PER_BEAT];
+  smp_t scale_re_g1_q[VIEWS][STREAMS][SMP_PER_BEAT];
+  smp_t scale_im_g1_q[VIEWS][STREAMS][SMP_PER_BEAT];
 
   logic [FILL_POS_W-1:0] fill_pos_q;
-  smp_t fill_re_q[STREAMS][SMP_PER_BEAT];
-  smp_t fill_im_q[STREAMS][SMP_PER_BEAT];
-  smp_t next_re[STREAMS][SMP_PER_BEAT];
-  smp_t next_im[STREAMS][SMP_PER_BEAT];
+  smp_t fill_re_q[VIEWS][STREAMS][SMP_PER_BEAT];
+  smp_t fill_im_q[VIEWS][STREAMS][SMP_PER_BEAT];
+  smp_t next_re[VIEWS][STREAMS][SMP_PER_BEAT];
+  smp_t next_im[VIEWS][STREAMS][SMP_PER_BEAT];
   logic fill_write;
   logic fill_first;
   logic fill_last;
@@ -65,8 +68,8 @@ module nsy_ddc_gear
   logic first_marker;
   logic chunk_load;
 
-  smp_t out_re_q[STREAMS][SMP_PER_BEAT];
-  smp_t out_im_q[STREAMS][SMP_PER_BEAT];
+  smp_t out_re_q[VIEWS][STREAMS][SMP_PER_BEAT];
+  smp_t out_im_q[VIEWS][STREAMS][SMP_PER_BEAT];
   logic [TAG_W-1:0] out_tag_q;
   logic [DIDX_W-1:0] out_didx_q;
   logic out_marker_q;
@@ -79,9 +82,9 @@ module nsy_ddc_gear
   logic [TAG_W-1:0] power_tag_q[3:1];
   logic [3:1] power_fade_q;
   logic [DIDX_W-1:0] power_didx_q[3:1];
-  logic [SQ_W-1:0] power_sq_p1_q[RAILS];
-  logic [SQ_W+2:0] power_sum_p2_q[RAILS/8];
-  logic [POWER_W-1:0] power_p3_q;
+  logic [SQ_W-1:0] power_sq_p1_q[VIEWS][RAILS];
+  logic [SQ_W+2:0] power_sum_p2_q[VIEWS][RAILS/8];
+  logic [POWER_W-1:0] power_p3_q[VIEWS];
   logic power_pulse_q;
 
   logic [LEVEL_W-1:0] level_q;
@@ -144,12 +147,28 @@ module nsy_ddc_gear
       for (int stream = 0; stream < STREAMS; stream++) begin
         // lanes from 8 up carry samples only at D = 1, where the level is unity
         for (int smp = 0; smp < LEVEL_LANES; smp++) begin
-          scale_re_g1_q[stream][smp] <= level_sample(hb_gear_re[stream][smp], level_q, level_shift);
-          scale_im_g1_q[stream][smp] <= level_sample(hb_gear_im[stream][smp], level_q, level_shift);
+          scale_re_g1_q[VIEW_OUT][stream][smp] <= level_sample(
+              hb_gear_re[stream][smp], level_q, level_shift
+          );
+          scale_im_g1_q[VIEW_OUT][stream][smp] <= level_sample(
+              hb_gear_im[stream][smp], level_q, level_shift
+          );
         end
         for (int smp = LEVEL_LANES; smp < SMP_PER_BEAT; smp++) begin
-          scale_re_g1_q[stream][smp] <= scale_sample(hb_gear_re[stream][smp], scale_shift);
-          scale_im_g1_q[stream][smp] <= scale_sample(hb_gear_im[stream][smp], scale_shift);
+          scale_re_g1_q[VIEW_OUT][stream][smp] <= scale_sample(
+              hb_gear_re[stream][smp], scale_shift
+          );
+          scale_im_g1_q[VIEW_OUT][stream][smp] <= scale_sample(
+              hb_gear_im[stream][smp], scale_shift
+          );
+        end
+        for (int smp = 0; smp < SMP_PER_BEAT; smp++) begin
+          scale_re_g1_q[VIEW_FIXED][stream][smp] <= scale_sample(
+              hb_gear_re[stream][smp], scale_shift
+          );
+          scale_im_g1_q[VIEW_FIXED][stream][smp] <= scale_sample(
+              hb_gear_im[stream][smp], scale_shift
+          );
         end
       end
     end
@@ -163,16 +182,18 @@ module nsy_ddc_gear
   assign first_marker = marker_pending_q || chunk_load;
 
   always_comb begin
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      for (int idx = 0; idx < SMP_PER_BEAT; idx++) begin
-        logic [FILL_POS_W-1:0] offset;
-        offset = FILL_POS_W'(idx) - fill_pos_q;
-        if (FILL_POS_W'(idx) >= fill_pos_q && offset < chunk_len) begin
-          next_re[stream][idx] = scale_re_g1_q[stream][offset[3:0]];
-          next_im[stream][idx] = scale_im_g1_q[stream][offset[3:0]];
-        end else begin
-          next_re[stream][idx] = fill_re_q[stream][idx];
-          next_im[stream][idx] = fill_im_q[stream][idx];
+    for (int view = 0; view < VIEWS; view++) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        for (int idx = 0; idx < SMP_PER_BEAT; idx++) begin
+          logic [FILL_POS_W-1:0] offset;
+          offset = FILL_POS_W'(idx) - fill_pos_q;
+          if (FILL_POS_W'(idx) >= fill_pos_q && offset < chunk_len) begin
+            next_re[view][stream][idx] = scale_re_g1_q[view][stream][offset[3:0]];
+            next_im[view][stream][idx] = scale_im_g1_q[view][stream][offset[3:0]];
+          end else begin
+            next_re[view][stream][idx] = fill_re_q[view][stream][idx];
+            next_im[view][stream][idx] = fill_im_q[view][stream][idx];
+          end
         end
       end
     end
@@ -249,14 +270,14 @@ module nsy_ddc_gear
     gear_pol_beat.side.tag = out_tag_q;
     gear_pol_beat.side.didx = out_didx_q;
     for (int smp = 0; smp < SMP_PER_BEAT; smp++) begin
-      gear_pol_beat.x[smp].re = out_re_q[0][smp];
-      gear_pol_beat.x[smp].im = out_im_q[0][smp];
-      gear_pol_beat.y[smp].re = out_re_q[1][smp];
-      gear_pol_beat.y[smp].im = out_im_q[1][smp];
+      gear_pol_beat.x[smp].re = out_re_q[VIEW_OUT][0][smp];
+      gear_pol_beat.x[smp].im = out_im_q[VIEW_OUT][0][smp];
+      gear_pol_beat.y[smp].re = out_re_q[VIEW_OUT][1][smp];
+      gear_pol_beat.y[smp].im = out_im_q[VIEW_OUT][1][smp];
     end
   end
 
-  // output beat power, advanced by input beats
+  // output beat power before and after the limiter, advanced by input beats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       power_valid_q <= '0;
@@ -277,27 +298,33 @@ module nsy_ddc_gear
         power_didx_q[stage] <= power_didx_q[stage-1];
         power_fade_q[stage] <= power_fade_q[stage-1];
       end
-      for (int stream = 0; stream < STREAMS; stream++) begin
-        for (int smp = 0; smp < SMP_PER_BEAT; smp++) begin
-          power_sq_p1_q[(2*stream)*SMP_PER_BEAT+smp] <= SQ_W'(out_re_q[stream][smp] * out_re_q[stream][smp]);
-          power_sq_p1_q[(2*stream+1)*SMP_PER_BEAT+smp] <= SQ_W'(out_im_q[stream][smp] * out_im_q[stream][smp]);
+      for (int view = 0; view < VIEWS; view++) begin
+        for (int stream = 0; stream < STREAMS; stream++) begin
+          for (int smp = 0; smp < SMP_PER_BEAT; smp++) begin
+            power_sq_p1_q[view][(2*stream)*SMP_PER_BEAT+smp] <= SQ_W'(
+                out_re_q[view][stream][smp] * out_re_q[view][stream][smp]
+            );
+            power_sq_p1_q[view][(2*stream+1)*SMP_PER_BEAT+smp] <= SQ_W'(
+                out_im_q[view][stream][smp] * out_im_q[view][stream][smp]
+            );
+          end
         end
-      end
-      for (int idx = 0; idx < RAILS / 8; idx++) begin
-        logic [SQ_W+2:0] group_sum;
-        group_sum = '0;
-        for (int part = 0; part < 8; part++) begin
-          group_sum = group_sum + (SQ_W + 3)'(power_sq_p1_q[8*idx+part]);
-        end
-        power_sum_p2_q[idx] <= group_sum;
-      end
-      begin
-        logic [POWER_W-1:0] beat_sum;
-        beat_sum = '0;
         for (int idx = 0; idx < RAILS / 8; idx++) begin
-          beat_sum = beat_sum + POWER_W'(power_sum_p2_q[idx]);
+          logic [SQ_W+2:0] group_sum;
+          group_sum = '0;
+          for (int part = 0; part < 8; part++) begin
+            group_sum = group_sum + (SQ_W + 3)'(power_sq_p1_q[view][8*idx+part]);
+          end
+          power_sum_p2_q[view][idx] <= group_sum;
         end
-        power_p3_q <= beat_sum;
+        begin
+          logic [POWER_W-1:0] beat_sum;
+          beat_sum = '0;
+          for (int idx = 0; idx < RAILS / 8; idx++) begin
+            beat_sum = beat_sum + POWER_W'(power_sum_p2_q[view][idx]);
+          end
+          power_p3_q[view] <= beat_sum;
+        end
       end
     end
   end
@@ -319,7 +346,7 @@ module nsy_ddc_gear
       level_next = LEVEL_W'(LEVEL_ONE);
     end else if (power_fade_q[3]) begin
       level_next = level_q;
-    end else if (power_p3_q > POWER_W'(LEVEL_TARGET)) begin
+    end else if (power_p3_q[VIEW_OUT] > POWER_W'(LEVEL_TARGET)) begin
       if (level_q >> LEVEL_ATTACK == '0) begin
         level_next = level_q - 1'b1;
       end else begin
@@ -328,7 +355,7 @@ module nsy_ddc_gear
       if (level_next < LEVEL_W'(LEVEL_MIN)) begin
         level_next = LEVEL_W'(LEVEL_MIN);
       end
-    end else if (power_p3_q < POWER_W'(LEVEL_TARGET)) begin
+    end else if (power_p3_q[VIEW_OUT] < POWER_W'(LEVEL_TARGET)) begin
       if (level_q >> LEVEL_DECAY == '0) begin
         level_next = level_q + 1'b1;
       end else begin
@@ -358,6 +385,7 @@ module nsy_ddc_gear
   assign gear_sts_valid = power_pulse_q;
   assign gear_sts_didx  = power_didx_q[3];
   assign gear_sts_tag   = power_tag_q[3];
-  assign gear_sts_power = power_p3_q;
+  // the fade detector watches the power before the limiter, so the limiter can neither open nor hide a fade
+  assign gear_sts_power = power_p3_q[VIEW_FIXED];
 
 endmodule

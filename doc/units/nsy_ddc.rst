@@ -182,6 +182,14 @@ near its input value, and with the level gain L(k) described below:
 where k is the input beat during which o(m) is formed. L = 2048 is unity, so
 at n = 0, where L is held at 2048, the output is rnd(z(m), 3) as before.
 
+Output beat j (j = 0, 1, ...) carries o(16j) to o(16j + 15) as sample 0 to
+15 on each stream. Sample o(16j) is formed during input beat b_j and the
+last sample o(16j + 15) during input beat e_j:
+
+  b_j = j * D + o_n with o_n = 0 for n <= 4, 1 for n = 5, 3 for n = 6
+
+  e_j = (j + 1) * D - 1.
+
 Output level
 ------------
 
@@ -191,41 +199,45 @@ not, so the fixed gain alone lifts the output of a clean signal at high
 decimation well above the D = 1 level (at Es/N0 = 12 dB and 4 samples per
 symbol at D = 64, about 2.1 times in amplitude). The rails then clip and the
 detector gain of nsy_tr grows with the square of the level. A limiter loop
-on the output beat power keeps the level at or below the D = 1 level.
+on the output beat power holds the level near the D = 1 level at the reset
+nsy_ain target.
 
 L is unsigned, 12 bits, 2048 after reset and flush, and held at 2048 for
-n = 0. For n >= 1 it is updated once per output beat, from the power B(j)
-of output beat j (see Beat log and power), with the limiter target
-T_L = 2^21, the reset value of the nsy_ain target (``agc_target`` = 0x2000
-times 256):
+n = 0. For n >= 1 it is updated once per output beat j from the power of
+that beat after the limiter,
+
+  B_L(j) = sum over the 16 samples and both streams of re^2 + im^2 of o,
+
+with the limiter target T_L = 2^21:
 
 ==========================================  ==========================================
 Condition (checked in this order)           New L
 ==========================================  ==========================================
 output beat j faded (its ``fade`` bit)      L
-B(j) > T_L                                  max(L - max(1, L >> 6), 64)
-B(j) < T_L                                  min(L + max(1, L >> 9), 2048)
-B(j) = T_L                                  L
+B_L(j) > T_L                                max(L - max(1, L >> 6), 64)
+B_L(j) < T_L                                min(L + max(1, L >> 9), 2048)
+B_L(j) = T_L                                L
 ==========================================  ==========================================
 
-The register is written when input beat e_j + 10 + 4n is accepted, the
-beat after the one that presents the beat log entry of output beat j. The
-new value applies to the samples formed during input beat e_j + 6 and later,
-which reach the scaling step after that write, so L(k) is the value from the
-newest output beat j with e_j + 6 <= k. Like the nsy_ain loop, the short attack and long
-decay follow the peaks, and in steady state about 1/8 of the output beats
-exceed T_L. L never exceeds unity, so the loop only attenuates, and a weak
-or noisy signal keeps the fixed gain. The loop is held on faded beats, and
-during the fade decision delay its decay raises L by at most 4 % at D = 64
-(20 output beats), so the beat power still shows the fade to nsy_sup.
+Sample o(m) is formed during input beat k(m) = floor(m * D / 16) + o_n, which
+gives b_j and e_j for the first and last sample of output beat j. The
+register is written when input beat e_j + 10 + 4n is accepted, the beat after
+the one that presents the beat log entry of output beat j. The new value
+applies to the samples formed during input beat e_j + 6 and later, which
+reach the scaling step after that write, so L(k) is the value set by the
+newest output beat j with e_j + 6 <= k. At D = 64 the value therefore
+changes inside the next output beat.
 
-Output beat j (j = 0, 1, ...) carries o(16j) to o(16j + 15) as sample 0 to
-15 on each stream. Sample o(16j) is formed during input beat b_j and the
-last sample o(16j + 15) during input beat e_j:
+Like the nsy_ain loop, the short attack and long decay follow the peaks, and
+in steady state about 1/8 of the output beats exceed T_L. L never exceeds
+unity, so the loop only attenuates, and a weak or noisy signal keeps the
+fixed gain. The loop is held on faded beats. The beat log reports the power
+before the limiter (see Beat log and power), so the limiter can neither open
+a fade in the nsy_sup detector nor hide one from it.
 
-  b_j = j * D + o_n with o_n = 0 for n <= 4, 1 for n = 5, 3 for n = 6
-
-  e_j = (j + 1) * D - 1.
+T_L is the reset value of the nsy_ain target (``agc_target`` = 0x2000 times
+256) and does not follow that register. With another ``agc_target`` the
+decimated level differs from the D = 1 level by the ratio of the two targets.
 
 Sideband and timing
 -------------------
@@ -253,9 +265,12 @@ filter memory still holds samples mixed with the old frequency for up to
 Beat log and power
 ------------------
 
-The power of output beat j is
+The power of output beat j is taken before the limiter, from the samples
+with the fixed gain alone, o'(m) = sat(rnd(z(m), 3 - floor(n/2)), 10):
 
-  B(j) = sum over the 16 samples and both streams of re^2 + im^2
+  B(j) = sum over the 16 samples and both streams of re^2 + im^2 of o'
+
+At n = 0, and wherever L = 2048, o' equals o.
 
 (at most 64 * 511^2 = 16,711,744). In the cycle after input beat
 e_j + 9 + 4n is accepted, ``beat_valid`` is high for one cycle with
@@ -315,7 +330,9 @@ passband and stopband at D = 2    tone at 0.1 of the input rate within 0.1 dB, t
                                   rejected by more than 45 dB
 flush                             didx and decimation phase restart
 level limiter                     a clean tone at D = 16 and D = 64 that starts above T_L,
-                                  every output sample and L against the reference, and L
-                                  held over a faded span
+                                  every output sample and beat log entry against the
+                                  reference through a faded span at D = 64, the lowest L
+                                  below 1536 and the final sample power below half the
+                                  first
 committed tables                  the generator output equals the committed packages
 ================================  =============================================================

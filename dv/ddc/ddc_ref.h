@@ -166,6 +166,11 @@ class Model {
     cur_.x[pos].im = sat(rnd(z[0].im * level_, shift), 10);
     cur_.y[pos].re = sat(rnd(z[1].re * level_, shift), 10);
     cur_.y[pos].im = sat(rnd(z[1].im * level_, shift), 10);
+    for (int st = 0; st < 2; ++st) {
+      const int64_t re = sat(rnd(z[st].re, 3 - n_ / 2), 10);
+      const int64_t im = sat(rnd(z[st].im, 3 - n_ / 2), 10);
+      fixed_power_ += static_cast<uint64_t>(re * re + im * im);
+    }
     if (pos == 15) {
       uint64_t j = m / 16;
       cur_.tag = tags_[first_k_];
@@ -182,8 +187,10 @@ class Model {
         p += cur_.x[s].re * cur_.x[s].re + cur_.x[s].im * cur_.x[s].im;
         p += cur_.y[s].re * cur_.y[s].re + cur_.y[s].im * cur_.y[s].im;
       }
-      cur_.power = (uint32_t)p;
-      chain_level_ = level_update(chain_level_, cur_.power, tag_in_fade(fade_, cur_.tag));
+      // the log reports the power before the limiter, the limiter uses its own output
+      cur_.power = (uint32_t)fixed_power_;
+      fixed_power_ = 0;
+      chain_level_ = level_update(chain_level_, (uint32_t)p, tag_in_fade(fade_, cur_.tag));
       levels_.push_back({k + 6, chain_level_});
       done_.push_back(cur_);
     }
@@ -195,6 +202,7 @@ class Model {
   int64_t level_ = 2048;
   int64_t chain_level_ = 2048;
   int64_t lowest_level_ = 2048;
+  uint64_t fixed_power_ = 0;
   std::deque<std::pair<uint64_t, int64_t>> levels_;
   int64_t qsin_[257];
   uint32_t p_ = 0;
