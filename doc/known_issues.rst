@@ -15,11 +15,18 @@ Missed targets and failing tests
 
    * - Item
      - Reason
-   * - No filter ahead of the T/2 resampling at D = 1
-     - Model runs attributed about 0.37 dB of the SP-BPSK loss to it. The
-       loss target is met without it (0.79 dB, ``make accept``), and the
-       filter is not built. At the reset AGC target 0.27 % of the T/2 rails at
-       the ``nsy_tr`` output reached ±511 in ``test-top-chain``.
+   * - No filter ahead of the T/2 resampling
+     - Model runs attributed about 0.37 dB of the SP-BPSK loss at 2.88
+       samples per symbol to it. The loss target is met without it (0.79 dB,
+       ``make accept``), and the filter is not built. At the reset AGC target
+       0.27 % of the T/2 rails at the ``nsy_tr`` output reached ±511 in
+       ``test-top-chain``. Near 4 samples per symbol the resampling folds the
+       noise between 1.375 Rs and 2 Rs onto the signal band, at D = 1 in
+       full and at D >= 2 above the last halfband passband. With zero
+       linewidth and the seed of ``test-top-range-wrap``, ``range-dec 0``
+       gave 30 wrong decisions of 23,024 in SUP_TRACK at 4 samples per
+       symbol (1.8 GBaud) against 4 of 23,296 at 2.88 (2.5 GBaud), both at
+       Es/N0 12 dB.
    * - ``test-top-chain`` sees one decision error
      - Every unit's output matches its model over both acquisitions, and one
        hard decision of 67,016 is wrong at Es/N0 = 12 dB, in a codeword
@@ -113,29 +120,65 @@ Missed targets and failing tests
        partly marked, lock is lost and frame numbers restart.
    * - ``test-top-range-dec64``
      - SP-BPSK at 28.125 MBaud (D = 64, +46.7 ppm, carrier +0.096 Rs)
-       reaches SUP_TRACK after about 180,000 cycles, but none of its 22
-       delivered codewords matches a transmitted codeword within 1/8 of its
-       decisions (the best match of the first one in SUP_TRACK has 119
-       errors in 255, neither the bits nor their inverse), so no frame is
-       aligned within 300,000 cycles. The test wants three whole frames
-       without a decision error in SUP_TRACK.
+       reaches SUP_TRACK and frame lock, but 2,688 of 5,358 decisions in it
+       are wrong and only two frames are matched within 300,000 cycles. The
+       cause is the laser phase noise of the test, 2 x 300 kHz, which at this
+       rate is Δν·Ts = 2.1·10^-2, a phase walk of about 1.0 rad rms per
+       8-symbol beat, beyond what Viterbi-Viterbi over windows of 8 or more
+       symbols can follow in BPSK. With the linewidth scaled to the
+       acceptance ratio (3,375 Hz per laser) the same seed matches three
+       frames with 1 wrong decision of 2,560 and its first good frame
+       after 8,560 symbols (``NSY_RANGE_LINEWIDTH_HZ``, see the verification
+       chapter). The remaining error is the noise folding at 4 samples per
+       symbol listed above. The ``nsy_ddc`` comparison also fails, see the
+       next row.
+   * - ``nsy_ddc`` model comparison at D >= 2
+     - The ``nsy_ddc`` chapter adds an output level limiter at D >= 2, built
+       in the RTL and in the ``test-ddc`` reference. The C++ model in
+       ``dv/model`` does not have it yet, so at D >= 2 the top-level
+       comparisons of ``nsy_ddc`` and of every unit behind it fail wherever
+       the limiter acts, which was the case in ``test-top-range-dec64``,
+       ``-dec4`` to ``-dec32`` and ``test-top-range-doppler``. The D = 2
+       step of ``test-top-range-retune`` and ``test-top-fade-slow`` (D = 64)
+       were not run with the limiter. D = 1 is unchanged bit for bit.
+   * - Fade detection at D = 64 near the acceptance SNR
+     - Found by reasoning in the review of the ``nsy_ddc`` level limiter, not
+       run. At Es/N0 9.8 dB and 4 samples per symbol a 10 dB fade lowers the
+       decimated beat power by about 4.4 dB and a total loss by about
+       5.3 dB, because noise is a large share of the decimated beat. The reset
+       onset level of ``nsy_sup`` is 0.2 (-7 dB), so neither opens a fade
+       window. An onset level per decimation band or a detector normalized
+       by the noise floor is needed.
    * - ``test-top-range-wrap``
      - At 1.8 GBaud (D = 1, 4 samples per symbol at nsy_tr) with
-       ``NCO_FREQ`` at 1 GHz, 168 of 2,268 decisions in SUP_TRACK are wrong,
-       growing from 4 to 15 per codeword over the first three frames. The
-       same seed without the NCO offset gives 38 of 2,281, so 1.8 GBaud
-       fails without the wrap too. The ``nsy_sup`` chapter declares the
-       output reliable from SUP_TRACK, and the test requires zero.
-   * - ``test-top-range-dec2``, ``-dec16`` and ``-dec32`` (outside CI)
-     - Decisions wrong in SUP_TRACK: 2 of 1,790 at 1.2 GBaud (D = 2), 468
-       of 2,560 at 200 MBaud (D = 16) and 858 of 2,303 at 60 MBaud
-       (D = 32). The test requires zero.
+       ``NCO_FREQ`` at 1 GHz, 128 of 2,259 decisions in SUP_TRACK are wrong,
+       growing from 3 to 9 per codeword over the first three frames, and
+       834 of 28,877 over 40 frames. The same seed without the NCO offset
+       fails as well. With zero linewidth it gives 3 of 2,292 and at
+       Es/N0 30 dB none, so the errors come from noise and phase noise, not
+       from the wrap. Part of the loss is the noise folding at 4 samples per
+       symbol (first row). Why the 2 x 300 kHz linewidth, Δν·Ts = 3.3·10^-4,
+       raises the errors about 20 times at 4 samples per symbol and not at
+       2.88 has not been found. The magnitude SNR of the centre samples at
+       the ``nsy_tr`` output, which carrier phase does not enter, drops from
+       9.3 to 7.9 dB with it. The test requires zero errors.
+   * - ``test-top-range-dec2`` to ``-dec32`` (outside CI)
+     - Decisions wrong in SUP_TRACK with the level limiter: 3 of 1,791 at
+       1.2 GBaud (D = 2), 2 of 2,558 at 720 MBaud (D = 4), none at
+       257 MBaud (D = 8), 692 of 1,792 at 200 MBaud (D = 16) and 7,136 of
+       13,806 at 60 MBaud (D = 32). Before the limiter the same seeds gave
+       2 of 1,790 at D = 2 and none at D = 4, and with seeds 5 and 7 at
+       D = 4 over ten frames 2 and 1 before and 1 and 0 after, so the few
+       errors at D = 2 and D = 4 vary with the acquisition. Before the
+       limiter the centre samples at D = 16 sat at the ±511 rails (mean
+       magnitude 511). At D = 16 and D = 32 the cause is laser phase noise
+       as in ``test-top-range-dec64`` (Δν·Ts = 3·10^-3 and 10^-2). With the
+       linewidth scaled to the acceptance ratio the same seeds give none of
+       2,560 at D = 16 and 3 of 2,309 at D = 32 (3.75 samples per symbol,
+       noise folding). The tests from D = 4 up also fail the ``nsy_ddc``
+       model comparison above, and D = 2 passed it. The test requires zero.
    * - ``test-top-range-doppler`` (outside CI)
-     - At 28.125 MBaud (D = 64) SUP_TRACK with a whole frame is reached only
-       at 650 µs, after the zero crossing of the ramp at 600 µs. It is then
-       held to 900 µs, but 5,086 of 10,721 decisions in it are wrong, as in
-       ``test-top-range-dec64``. The crossing is therefore not exercised on
-       a tracking receiver.
+     - DOPPLER_FIGURE
    * - Cold acquisition missed at 60 MBaud (D = 32) and 28.125 MBaud
        (D = 64) (``test-top-range-acquire``, outside CI)
      - At -50 ppm and -Rs/5 (D = 32) and at +50 ppm and +Rs/5 (D = 64) no

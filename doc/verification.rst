@@ -311,7 +311,39 @@ feature tests, because the reset tracking gains lose the carrier in
 ``NSY_RANGE_RESET_GAINS`` keeps the reset gains for diagnosis. Clock and
 carrier offsets are drawn from the seed within ±50 ppm and ±Rs/5 unless
 stated. Each rate in a decimation band is chosen for 2 to 4 samples per
-symbol at nsy_tr and is never at a band edge.
+symbol at nsy_tr and is never at a band edge. The laser linewidth is that
+of the chain test at every rate, so Δν·Ts grows from 2.4·10^-4 at
+2.5 GBaud to 2.1·10^-2 at 28.125 MBaud.
+
+Further environment variables change the range tests other than
+``range-retune`` for diagnosis. No make target sets them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Variable
+     - Effect
+   * - ``NSY_RANGE_LINEWIDTH_HZ``
+     - linewidth of each laser in Hz
+   * - ``NSY_RANGE_ESN0_DB``
+     - Es/N0 in dB
+   * - ``NSY_RANGE_SPS``
+     - samples per symbol at nsy_tr of every band rate
+   * - ``NSY_RANGE_FRAMES``
+     - whole frames that ``range-dec`` and ``range-wrap`` wait for
+       (3 otherwise)
+   * - ``NSY_RANGE_AGC_TARGET``
+     - ``AIN_AGC.TARGET`` (0x2000 otherwise)
+   * - ``NSY_RANGE_CPE_WINDOW``
+     - ``CPE.WIN_LEN``
+   * - ``NSY_RANGE_STAGE_SNR``
+     - prints, for ``range-dec``, the mean magnitude and magnitude SNR of
+       the X samples leaving nsy_tr (centres only), nsy_eq, nsy_cfe and
+       nsy_cpe in SUP_TRACK, and the BPSK decision SNR at nsy_cpe
+   * - ``NSY_RANGE_STAGE_BLOCKS``
+     - with ``NSY_RANGE_STAGE_SNR``, also prints the nsy_tr figures for
+       every 2,048 centre samples
 
 .. list-table::
    :header-rows: 1
@@ -505,11 +537,14 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        cutting a codeword, no error in 10,325 decisions in SUP_TRACK). Fail,
        listed as known issues: ``test-top-range-dec64`` and
        ``test-top-range-wrap``. The longest, ``test-top-range-dec64``, uses
-       38 s of processor time for 300,000 cycles.
+       38 s of processor time for 300,000 cycles. These figures predate the
+       ``nsy_ddc`` level limiter. With it, ``test-top-range-dec64`` and
+       ``test-top-range-wrap`` were run again and fail as listed, and the
+       other three were not run again.
    * - ``range-long`` (outside CI)
-     - ``test-top-range-dec4`` and ``test-top-range-dec8`` pass.
-       ``test-top-range-dec2``, ``-dec16``, ``-dec32`` and
-       ``test-top-range-doppler`` fail, listed as known issues.
+     - With the ``nsy_ddc`` level limiter every decimation test and
+       ``test-top-range-doppler`` fails, listed as known issues. Before it,
+       ``test-top-range-dec4`` and ``test-top-range-dec8`` passed.
        ``test-top-range-acquire`` gives the figures below. Its points were
        run as two invocations of the binary (points 0 to 7 and point 8)
        with the arguments of the make target, which gives the same runs

@@ -23,6 +23,17 @@ using namespace nsy_model;
 
 namespace {
 
+// diagnosis settings from the environment
+bool reset_gains = false;
+double linewidth_override = -1.0;
+double esn0_override = 0.0;
+unsigned frames_override = 0;
+double sps_override = 0.0;
+uint32_t agc_target = 0x2000;
+uint32_t cpe_window = 0;
+bool stage_snr = false;
+bool stage_blocks = false;
+
 constexpr uint32_t kSupTrack = 7;
 constexpr double kReferenceRate = 2.5e9;
 
@@ -165,7 +176,7 @@ class RangeChain {
     // cannot close within the reset AGC timeout, so the decay is shortened.
     ok &= apb.write(NSY_AIN_AGC_OFFSET, (1u << NSY_AIN_AGC_EN_SHIFT) | (0xAu << NSY_AIN_AGC_DC_SHIFT_SHIFT) |
                                             (4u << NSY_AIN_AGC_ATTACK_SHIFT) | (7u << NSY_AIN_AGC_DECAY_SHIFT) |
-                                            (0x2000u << NSY_AIN_AGC_TARGET_SHIFT));
+                                            (agc_target << NSY_AIN_AGC_TARGET_SHIFT));
     // The reset carrier thresholds cannot be met in SP-BPSK, as in the chain test.
     ok &= apb.write(NSY_SUP_THR_CARRIER_OFFSET, (setup.freq_thresh << NSY_SUP_THR_CARRIER_FREQ_SHIFT) |
                                                     (setup.vv_thresh << NSY_SUP_THR_CARRIER_VV_SHIFT));
@@ -178,6 +189,7 @@ class RangeChain {
     ok &= apb.write(NSY_SUP_SWEEP_STEP_OFFSET, sweep_step);
     ok &= apb.write(NSY_SUP_SWEEP_SPAN_OFFSET, sweep_span);
     ok &= apb.write(NSY_IRQ_ENABLE_OFFSET, NSY_IRQ_ENABLE_LOCK_MASK | NSY_IRQ_ENABLE_LOSS_MASK);
+    if (cpe_window) ok &= apb.write(NSY_CPE_OFFSET, (NSY_CPE_RESET & ~NSY_CPE_WIN_LEN_MASK) | cpe_window);
     return ok;
   }
 
@@ -339,6 +351,7 @@ class RangeChain {
       }
     }
     axis_monitor();
+    if (stage_snr && !in_reset && tracking()) stage_statistics();
     if (!epochs_.back()->setup.compare_models) return;
     if (in_reset) {
       model_.reset();
@@ -368,6 +381,72 @@ class RangeChain {
     AdcBeat adc;
     if (top_.adc_valid) adc = from_port<AdcBeat>(top_.adc_data);
     model_.cycle(probe_controls(top_), input_valid, adc);
+  }
+
+  // magnitude spread of the X samples of one stage in SUP_TRACK
+  struct StageTally {
+    double sum = 0.0;
+    double sum_sq = 0.0;
+    double err_sq = 0.0;
+    long count = 0;
+    void amplitude(const Cplx& value) {
+      const double magnitude = std::hypot(value.re, value.im);
+      sum += magnitude;
+      sum_sq += magnitude * magnitude;
+      ++count;
+    }
+    void report(const char* name) const {
+      if (!count) return;
+      const double mean = sum / count;
+      const double var = sum_sq / count - mean * mean;
+      std::printf("     stage %s: %ld samples, mean magnitude %.1f, magnitude snr %.2f dB", name, count, mean,
+                  10.0 * std::log10(mean * mean / var));
+      if (err_sq > 0.0) std::printf(", bpsk decision snr %.2f dB", 10.0 * std::log10(mean * mean / (err_sq / count)));
+      std::printf("\n");
+    }
+  };
+
+ public:
+  void stage_report() const {
+    tr_stage_.report("nsy_tr centres");
+    eq_stage_.report("nsy_eq");
+    cfe_stage_.report("nsy_cfe");
+    cpe_stage_.report("nsy_cpe");
+  }
+
+ private:
+  void stage_statistics() {
+    if (PROBE(tr_valid)) {
+      const T2Beat beat = from_port<T2Beat>(PROBE(tr_beat));
+      for (unsigned i = 0; i < T2_PER_BEAT; i += 2) {
+        tr_stage_.amplitude(beat.x[i]);
+        tr_block_.amplitude(beat.x[i]);
+      }
+      if (stage_blocks && tr_block_.count >= 2048) {
+        std::printf("     cycle %llu front 0x%08x mu %u: ", static_cast<unsigned long long>(bench_.cycle()),
+                    static_cast<unsigned>(PROBE(ddc_freq)), static_cast<unsigned>(beat.side.mu));
+        tr_block_.report("nsy_tr block");
+        tr_block_ = StageTally();
+      }
+    }
+    if (PROBE(eq_valid)) {
+      const SymBeat beat = from_port<SymBeat>(PROBE(eq_beat));
+      for (const Cplx& value : beat.x) eq_stage_.amplitude(value);
+    }
+    if (PROBE(cfe_valid)) {
+      const SymBeat beat = from_port<SymBeat>(PROBE(cfe_beat));
+      for (const Cplx& value : beat.x) cfe_stage_.amplitude(value);
+    }
+    if (PROBE(cpe_valid)) {
+      const SymBeat beat = from_port<SymBeat>(PROBE(cpe_beat));
+      for (const Cplx& value : beat.x) {
+        cpe_stage_.amplitude(value);
+        const double target = value.re >= 0 ? cpe_level_ : -cpe_level_;
+        cpe_stage_.err_sq += (value.re - target) * (value.re - target) + double(value.im) * value.im;
+        // slow estimate of the BPSK level
+        cpe_level_ += 0.001 * (std::fabs(double(value.re)) - cpe_level_);
+      }
+    }
   }
 
   // codewords as the sink takes them
@@ -633,15 +712,22 @@ class RangeChain {
   int apb_failures_ = 0;
   uint64_t report_every_ = 0;
   uint64_t last_axis_cycle_ = 0;
+  StageTally tr_stage_;
+  StageTally tr_block_;
+  StageTally eq_stage_;
+  StageTally cfe_stage_;
+  StageTally cpe_stage_;
+  double cpe_level_ = 100.0;
 };
 
-bool reset_gains = false;
+unsigned frames_wanted(unsigned otherwise) { return frames_override ? frames_override : otherwise; }
 
 // sps at nsy_tr for the rate of each decimation band, 2 to 4 and none at an exact band edge
 constexpr double kBandSps[7] = {4.0, 3.0, 2.5, 3.5, 2.25, 3.75, 4.0};
 
 double band_rate(unsigned dec_log2) {
-  return nsy_env::kConverterRate / (static_cast<double>(1u << dec_log2) * kBandSps[dec_log2]);
+  const double sps = sps_override > 0.0 ? sps_override : kBandSps[dec_log2];
+  return nsy_env::kConverterRate / (static_cast<double>(1u << dec_log2) * sps);
 }
 
 // a random clock offset within +-50 ppm and carrier offset within +-Rs/5, from the seed
@@ -655,6 +741,8 @@ RangeSetup random_setup(uint64_t seed, double rate, unsigned dec_log2) {
   setup.ppm = 50.0 * unit(rng);
   setup.carrier_hz = rate / 5.0 * unit(rng);
   setup.acquisition_gains = !reset_gains;
+  if (linewidth_override >= 0.0) setup.linewidth_hz = linewidth_override;
+  if (esn0_override > 0.0) setup.esn0_db = esn0_override;
   return setup;
 }
 
@@ -753,10 +841,11 @@ int run_dec(unsigned dec_log2, uint64_t seed, long max_cycles) {
   RangeChain chain(setup, bench);
   chain.report_every(max_cycles / 20);
   score.check(chain.cold(setup), "APB programming of mode and settings");
-  chain.run_until(max_cycles, [&] { return chain.tracking() && chain.epoch().frames_complete >= 3; });
+  chain.run_until(max_cycles, [&] { return chain.tracking() && chain.epoch().frames_complete >= frames_wanted(3); });
   check_lock(chain, score, 3, "after acquisition");
   check_decisions(chain, score);
   acquisition_figure(chain, nullptr);
+  chain.stage_report();
   check_common(chain, bench, score, &tally);
   return finish(score, tally, bench, start);
 }
@@ -934,7 +1023,7 @@ int run_wrap(uint64_t seed) {
   RangeChain chain(setup, bench);
   chain.report_every(10000);
   score.check(chain.cold(setup), "APB programming of mode and settings");
-  chain.run_until(80000, [&] { return chain.tracking() && chain.epoch().frames_complete >= 3; });
+  chain.run_until(80000, [&] { return chain.tracking() && chain.epoch().frames_complete >= frames_wanted(3); });
   check_lock(chain, score, 3, "after acquisition");
   check_decisions(chain, score);
   acquisition_figure(chain, nullptr);
@@ -1019,8 +1108,16 @@ int run_acquire(uint64_t seed, unsigned first, unsigned last) {
 
 int run_range(int argc, char** argv) {
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
-  // diagnosis only: the reset carrier tracking gains
+  // diagnosis only, see the verification chapter
   if (std::getenv("NSY_RANGE_RESET_GAINS")) reset_gains = true;
+  if (const char* value = std::getenv("NSY_RANGE_LINEWIDTH_HZ")) linewidth_override = std::atof(value);
+  if (const char* value = std::getenv("NSY_RANGE_ESN0_DB")) esn0_override = std::atof(value);
+  if (const char* value = std::getenv("NSY_RANGE_FRAMES")) frames_override = std::atoi(value);
+  if (const char* value = std::getenv("NSY_RANGE_SPS")) sps_override = std::atof(value);
+  if (std::getenv("NSY_RANGE_STAGE_SNR")) stage_snr = true;
+  if (std::getenv("NSY_RANGE_STAGE_BLOCKS")) stage_blocks = true;
+  if (const char* value = std::getenv("NSY_RANGE_AGC_TARGET")) agc_target = std::strtoul(value, nullptr, 0);
+  if (const char* value = std::getenv("NSY_RANGE_CPE_WINDOW")) cpe_window = std::strtoul(value, nullptr, 0);
   const std::string test = argc > 1 ? argv[1] : "";
   auto number = [&](int index, double otherwise) { return argc > index ? std::atof(argv[index]) : otherwise; };
   auto seed_at = [&](int index) { return argc > index ? std::strtoull(argv[index], nullptr, 0) : 1ull; };
