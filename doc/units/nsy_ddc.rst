@@ -8,7 +8,8 @@ and Y). Behind the mixer sit six decimating halfband stages. For a
 decimation D = 2^n (n = 0 to 6) the first n stages are used and the others
 are bypassed. A gearbox repacks the decimated samples into 16-sample beats, so
 later units always see full beats at 1/D of the input beat rate, and a limiter
-loop keeps their level at or below the level at D = 1. The unit
+loop keeps a clean decimated signal from rising above the level it has at
+D = 1. The unit
 numbers its output beats (``didx``), carries the converter-beat tag, marks
 frequency changes and reports the power of every output beat to nsy_sup,
 which detects fades on it when the symbol rate is low.
