@@ -71,7 +71,11 @@ Missed targets and failing tests
        delivers codewords longer than N_cw without ``tlast``, and a frame
        number jumps inside one epoch. The test now writes the frame length,
        pilot and codeword registers ahead of the retune command, as their
-       mode class requires. Not investigated further.
+       mode class requires. The codeword open at the flush ends in 397
+       zero LLRs at the first retune and 174 at the third, against the
+       codeword lengths of 256 and 512, and 19 of 12,547 decisions in
+       SUP_TRACK are wrong, 18 of them after the first retune. Not
+       investigated further.
    * - Register-to-register path in ``nsy_pol`` fails timing
      - ``make synth DESIGN=nsy_pol`` gives -314 ps from ``step_q`` to the
        low-pass register ``filt_q`` in ``nsy_pol_est``, where the error is
@@ -137,10 +141,12 @@ Missed targets and failing tests
        in the RTL and in the ``test-ddc`` reference. The C++ model in
        ``dv/model`` does not have it yet, so at D >= 2 the top-level
        comparisons of ``nsy_ddc`` and of every unit behind it fail wherever
-       the limiter acts, which was the case in ``test-top-range-dec64``,
-       ``-dec4`` to ``-dec32`` and ``test-top-range-doppler``. The D = 2
-       step of ``test-top-range-retune`` and ``test-top-fade-slow`` (D = 64)
-       were not run with the limiter. D = 1 is unchanged bit for bit.
+       the limiter acts, which was the case in ``test-top-range-dec64`` and
+       ``-dec4`` to ``-dec32``. In ``test-top-range-dec2`` and the D = 2
+       step of ``test-top-range-retune`` the comparisons passed.
+       ``test-top-fade-slow`` (D = 64) and ``test-top-range-doppler`` were
+       not run to the end with the limiter. D = 1 is unchanged bit for
+       bit.
    * - Fade detection at D = 64 near the acceptance SNR
      - Found by reasoning in the review of the ``nsy_ddc`` level limiter, not
        run. At Es/N0 9.8 dB and 4 samples per symbol a 10 dB fade lowers the

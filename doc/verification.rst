@@ -574,7 +574,9 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
      - met
 
 Acceptance 3 from ``test-top-range-acquire`` (seed 21, SP-BPSK, Es/N0
-12 dB, frame 1,024 symbols, limit 67,584 symbols from the release of reset).
+12 dB, 2 x 300 kHz linewidth, frame 1,024 symbols, limit 67,584 symbols from
+the release of reset). Points 3 to 8 (D >= 2) were run again with the
+``nsy_ddc`` level limiter, points 0 to 2 (D = 1, unchanged by it) were not.
 
 .. list-table::
    :header-rows: 1
@@ -614,7 +616,7 @@ Acceptance 3 from ``test-top-range-acquire`` (seed 21, SP-BPSK, Es/N0
      - 4
      - +50 ppm
      - +Rs/5
-     - 11,731 symbols
+     - 12,757 symbols
      - met
    * - 257.14 MBaud
      - 8
@@ -626,7 +628,7 @@ Acceptance 3 from ``test-top-range-acquire`` (seed 21, SP-BPSK, Es/N0
      - 16
      - +50 ppm
      - -Rs/5
-     - 15,803 symbols
+     - 16,827 symbols
      - met
    * - 60 MBaud
      - 32
