@@ -71,10 +71,9 @@ Missed targets and failing tests
        delivers codewords longer than N_cw without ``tlast``, and a frame
        number jumps inside one epoch. The test now writes the frame length,
        pilot and codeword registers ahead of the retune command, as their
-       mode class requires. The codeword open at the flush ends in 397
-       zero LLRs at the first retune and 174 at the third, against the
-       codeword lengths of 256 and 512, and 19 of 12,547 decisions in
-       SUP_TRACK are wrong, 18 of them after the first retune. Not
+       mode class requires. The checks of the codeword open at the flush
+       fail at the first and the third retune, and 19 of 12,547 decisions
+       in SUP_TRACK are wrong, 18 of them after the first retune. Not
        investigated further.
    * - Register-to-register path in ``nsy_pol`` fails timing
      - ``make synth DESIGN=nsy_pol`` gives -314 ps from ``step_q`` to the
