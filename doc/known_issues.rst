@@ -164,9 +164,11 @@ Missed targets and failing tests
        from the wrap. Part of the loss is the noise folding at 4 samples per
        symbol (first row). Why the 2 x 300 kHz linewidth, Δν·Ts = 3.3·10^-4,
        raises the errors about 20 times at 4 samples per symbol and not at
-       2.88 has not been found. The magnitude SNR of the centre samples at
-       the ``nsy_tr`` output, which carrier phase does not enter, drops from
-       9.3 to 7.9 dB with it. The test requires zero errors.
+       2.88 has not been found. In ``range-dec 0`` with the same seed the
+       magnitude SNR of the centre samples at the ``nsy_tr`` output, which
+       carrier phase does not enter, drops with it from 9.3 to 7.9 dB at 4
+       samples per symbol and only from 10.9 to 10.8 dB at 2.88. The test
+       requires zero errors.
    * - ``test-top-range-dec2`` to ``-dec32`` (outside CI)
      - Decisions wrong in SUP_TRACK with the level limiter: 3 of 1,791 at
        1.2 GBaud (D = 2), 2 of 2,558 at 720 MBaud (D = 4), none at

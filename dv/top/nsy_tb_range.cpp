@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <chrono>
 #include <cmath>
 #include <cstdint>
@@ -1063,7 +1064,8 @@ int run_doppler(uint64_t seed, double cross_us, double end_us) {
   std::snprintf(text, sizeof(text), "SUP_TRACK held through the crossing: %ld cycles outside it", untracked);
   std::printf("     %s\n", text);
   score.check(untracked == 0, text);
-  const unsigned frames_wanted = static_cast<unsigned>((end_us - lock_us) * 1e-6 * setup.symbol_rate / setup.frame_len) - 2;
+  const double frames_after_lock = (end_us - lock_us) * 1e-6 * setup.symbol_rate / setup.frame_len - 2.0;
+  const unsigned frames_wanted = static_cast<unsigned>(std::max(1.0, frames_after_lock));
   check_lock(chain, score, frames_wanted, "at the end");
   check_decisions(chain, score);
   check_common(chain, bench, score, &tally);
