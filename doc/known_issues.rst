@@ -140,12 +140,12 @@ Missed targets and failing tests
        in the RTL and in the ``test-ddc`` reference. The C++ model in
        ``dv/model`` does not have it yet, so at D >= 2 the top-level
        comparisons of ``nsy_ddc`` and of every unit behind it fail wherever
-       the limiter acts, which was the case in ``test-top-range-dec64`` and
-       ``-dec4`` to ``-dec32``. In ``test-top-range-dec2`` and the D = 2
-       step of ``test-top-range-retune`` the comparisons passed.
-       ``test-top-fade-slow`` (D = 64) and ``test-top-range-doppler`` were
-       not run to the end with the limiter. D = 1 is unchanged bit for
-       bit.
+       the limiter acts, which was the case in ``test-top-range-dec64``,
+       ``-dec4`` to ``-dec32`` and ``test-top-range-doppler``. In
+       ``test-top-range-dec2`` and the D = 2 step of
+       ``test-top-range-retune`` the comparisons passed.
+       ``test-top-fade-slow`` (D = 64) was not run with the limiter. D = 1
+       is unchanged bit for bit.
    * - Fade detection at D = 64 near the acceptance SNR
      - Found by reasoning in the review of the ``nsy_ddc`` level limiter, not
        run. At Es/N0 9.8 dB and 4 samples per symbol a 10 dB fade lowers the
@@ -185,7 +185,13 @@ Missed targets and failing tests
        noise folding). The tests from D = 4 up also fail the ``nsy_ddc``
        model comparison above, and D = 2 passed it. The test requires zero.
    * - ``test-top-range-doppler`` (outside CI)
-     - DOPPLER_FIGURE
+     - At 28.125 MBaud (D = 64) SUP_TRACK is reached between 150,000 and
+       200,000 cycles (300 to 400 µs), before the zero crossing of the ramp
+       at 600 µs, and held to 900 µs without a break. None of the 42
+       codewords delivered matches a transmitted codeword within 1/8 of its
+       decisions, as in ``test-top-range-dec64`` (laser phase noise), so no
+       frame is matched and the crossing is not judged on decisions. The
+       ``nsy_ddc`` model comparison fails as listed above.
    * - Cold acquisition missed at 60 MBaud (D = 32) and 28.125 MBaud
        (D = 64) (``test-top-range-acquire``, outside CI)
      - At -50 ppm and -Rs/5 (D = 32) and at +50 ppm and +Rs/5 (D = 64) no
