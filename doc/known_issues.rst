@@ -129,11 +129,10 @@ Missed targets and failing tests
        rate is Δν·Ts = 2.1·10^-2, a phase walk of about 1.0 rad rms per
        8-symbol beat, beyond what Viterbi-Viterbi over windows of 8 or more
        symbols can follow in BPSK. With the linewidth scaled to the
-       acceptance ratio (3,375 Hz per laser) the same seed matches three
-       frames with 1 wrong decision of 2,560 and its first good frame
-       after 8,560 symbols (``NSY_RANGE_LINEWIDTH_HZ``, see the verification
-       chapter). The remaining error is the noise folding at 4 samples per
-       symbol listed above. The ``nsy_ddc`` comparison also fails, see the
+       acceptance ratio (3,375 Hz per laser, ``test-top-range-dec64-narrow``)
+       the same seed matches three frames with 1 wrong decision of 2,560
+       and its first good frame after 8,560 symbols. The remaining error is
+       the noise folding at 4 samples per symbol listed above. The ``nsy_ddc`` comparison also fails, see the
        next row.
    * - ``nsy_ddc`` model comparison at D >= 2
      - The ``nsy_ddc`` chapter adds an output level limiter at D >= 2, built
@@ -141,7 +140,9 @@ Missed targets and failing tests
        ``dv/model`` does not have it yet, so at D >= 2 the top-level
        comparisons of ``nsy_ddc`` and of every unit behind it fail wherever
        the limiter acts, which was the case in ``test-top-range-dec64``,
-       ``-dec4`` to ``-dec32`` and ``test-top-range-doppler``. In
+       ``-dec4`` to ``-dec32``, the three ``-narrow`` tests and
+       ``test-top-range-doppler``. ``test-top-range-dec16-narrow`` fails
+       only these comparisons. In
        ``test-top-range-dec2`` and the D = 2 step of
        ``test-top-range-retune`` the comparisons passed.
        ``test-top-fade-slow`` (D = 64) was not run with the limiter. D = 1
@@ -181,7 +182,8 @@ Missed targets and failing tests
        magnitude 511). At D = 16 and D = 32 the cause is laser phase noise
        as in ``test-top-range-dec64`` (Δν·Ts = 3·10^-3 and 10^-2). With the
        linewidth scaled to the acceptance ratio the same seeds give none of
-       2,560 at D = 16 and 3 of 2,309 at D = 32 (3.75 samples per symbol,
+       2,560 at D = 16 (``test-top-range-dec16-narrow``) and 3 of 2,309 at
+       D = 32 (``test-top-range-dec32-narrow``, 3.75 samples per symbol,
        noise folding). The tests from D = 4 up also fail the ``nsy_ddc``
        model comparison above, and D = 2 passed it. The test requires zero.
    * - ``test-top-range-doppler`` (outside CI)
@@ -197,7 +199,11 @@ Missed targets and failing tests
      - At -50 ppm and -Rs/5 (D = 32) and at +50 ppm and +Rs/5 (D = 64) no
        frame is delivered whole and without a wrong decision within 1.5 times
        the limit of 67,584 symbols. The other seven rate points meet the
-       limit with 11,731 to 15,803 symbols.
+       limit with 12,757 to 16,827 symbols. The cause is the 2 x 300 kHz
+       laser phase noise at these rates, as in ``test-top-range-dec64``.
+       With ``NSY_RANGE_LINEWIDTH_HZ`` at 7,200 and 3,375 Hz (the acceptance
+       ratio to the symbol rate) the same points meet the limit with 10,623
+       and 11,634 symbols. Acceptance 3 states no linewidth.
    * - Slip erasure count
      - ``test-top-range-slip-fast`` requires at least 8 zero LLRs in
        SUP_TRACK when drops occur and no decision error, but does not check

@@ -158,7 +158,9 @@ Test targets
    * - ``range-long``
      - outside CI
      - One rate in each of the bands D = 2 to 32
-       (``test-top-range-dec2`` to ``test-top-range-dec32``), a Doppler ramp
+       (``test-top-range-dec2`` to ``test-top-range-dec32``), the bands
+       D = 16 to 64 with a narrower linewidth
+       (``test-top-range-dec16-narrow`` to ``-dec64-narrow``), a Doppler ramp
        through zero at D = 64 (``test-top-range-doppler``) and cold
        acquisition over the rate range (``test-top-range-acquire``,
        acceptance 3).
@@ -391,7 +393,12 @@ codewords delivered while ``SUP_STATE`` is ``SUP_TRACK``, from which the
 ``SUP_TRACK`` are printed and not bounded.
 
 * The decimation tests (``test-top-range-decN``) start from cold and
-  require frame lock and three whole matched frames. ``test-top-range-dec64``
+  require frame lock and three whole matched frames. The ``-narrow``
+  variants at D = 16, 32 and 64 run the same seeds with the linewidth of
+  each laser at 1.2·10^-4 of the symbol rate (24 kHz, 7.2 kHz and
+  3,375 Hz), the ratio of 300 kHz to 2.5 GBaud in the acceptance
+  conditions, which judges the decimated path apart from the phase noise
+  limit of the carrier recovery. ``test-top-range-dec64``
   stops at 300,000 clocks, which covers the acquisition to ``SUP_TRACK``
   seen at about 180,000 clocks and three frames of about 18,000 clocks.
 * The slip tests run 3.6 GBaud from cold with a converter word in every
@@ -543,8 +550,11 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        other three were not run again.
    * - ``range-long`` (outside CI)
      - With the ``nsy_ddc`` level limiter every decimation test and
-       ``test-top-range-doppler`` fails, listed as known issues. Before it,
-       ``test-top-range-dec4`` and ``test-top-range-dec8`` passed.
+       ``test-top-range-doppler`` fails, listed as known issues.
+       ``test-top-range-dec16-narrow`` makes no decision error and fails
+       only the ``nsy_ddc`` model comparison, which the model has yet to
+       follow. Before the limiter, ``test-top-range-dec4`` and
+       ``test-top-range-dec8`` passed.
        ``test-top-range-acquire`` gives the figures below. Its points were
        run as two invocations of the binary (points 0 to 7 and point 8)
        with the arguments of the make target, which gives the same runs
@@ -642,6 +652,10 @@ the release of reset). Points 3 to 8 (D >= 2) were run again with the
      - +Rs/5
      - none
      - missed, no good frame within 101,378 symbols
+
+With ``NSY_RANGE_LINEWIDTH_HZ`` at 7,200 Hz and 3,375 Hz, the linewidth at
+the acceptance ratio to the symbol rate, points 7 and 8 gave their first
+good frame after 10,623 and 11,634 symbols, within the limit.
 
 DP-QPSK acceptance (target 1.5 dB) has not been run at the top level.
 Coverage is not measured.

@@ -831,12 +831,15 @@ int finish(Score& score, nsy_cmp::Tally& tally, Bench& bench, std::chrono::stead
   return score.finish();
 }
 
-// one rate of a decimation band from cold: range-dec LOG2 SEED [MAX_CYCLES]
-int run_dec(unsigned dec_log2, uint64_t seed, long max_cycles) {
+// one rate of a decimation band from cold: range-dec LOG2 SEED [MAX_CYCLES [LINEWIDTH_HZ]]
+int run_dec(unsigned dec_log2, uint64_t seed, long max_cycles, double linewidth_hz) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
   RangeSetup setup = random_setup(seed, band_rate(dec_log2), dec_log2);
+  if (linewidth_hz >= 0.0) setup.linewidth_hz = linewidth_hz;
+  std::printf("     laser linewidth %.0f Hz each, %.2g of the symbol rate for both\n", setup.linewidth_hz,
+              2.0 * setup.linewidth_hz / setup.symbol_rate);
   describe(setup, "from cold");
   Bench bench(seed, false);
   RangeChain chain(setup, bench);
@@ -1123,7 +1126,10 @@ int run_range(int argc, char** argv) {
   const std::string test = argc > 1 ? argv[1] : "";
   auto number = [&](int index, double otherwise) { return argc > index ? std::atof(argv[index]) : otherwise; };
   auto seed_at = [&](int index) { return argc > index ? std::strtoull(argv[index], nullptr, 0) : 1ull; };
-  if (test == "range-dec") return run_dec(static_cast<unsigned>(number(2, 6)), seed_at(3), static_cast<long>(number(4, 400000)));
+  // an optional fifth argument sets the linewidth of each laser, ahead of the simulator's own arguments
+  const double linewidth = argc > 5 && argv[5][0] != '+' ? std::atof(argv[5]) : -1.0;
+  if (test == "range-dec")
+    return run_dec(static_cast<unsigned>(number(2, 6)), seed_at(3), static_cast<long>(number(4, 400000)), linewidth);
   if (test == "range-slip") return run_slip(number(2, 50.0), seed_at(3), static_cast<long>(number(4, 90000)));
   if (test == "range-retune") return run_retune(seed_at(2));
   if (test == "range-wrap") return run_wrap(seed_at(2));

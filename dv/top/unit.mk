@@ -123,6 +123,7 @@ test-top-fade-long: $(TOP_BIN)
 TOP_TESTS += test-top-range-dec64 test-top-range-slip-fast test-top-range-slip-slow test-top-range-retune \
 	test-top-range-wrap
 RANGE_LONG := test-top-range-dec2 test-top-range-dec4 test-top-range-dec8 test-top-range-dec16 test-top-range-dec32 \
+	test-top-range-dec16-narrow test-top-range-dec32-narrow test-top-range-dec64-narrow \
 	test-top-range-doppler test-top-range-acquire
 
 .PHONY: test-top-range-dec64 test-top-range-slip-fast test-top-range-slip-slow test-top-range-retune \
@@ -144,6 +145,16 @@ test-top-range-dec16: $(TOP_BIN)
 
 test-top-range-dec32: $(TOP_BIN)
 	$(TOP_BIN) range-dec 5 3 400000 +verilator+rand+reset+2 +verilator+seed+7
+
+# the decimated path with the linewidth at the ratio to the symbol rate of the acceptance conditions
+test-top-range-dec16-narrow: $(TOP_BIN)
+	$(TOP_BIN) range-dec 4 3 400000 24000 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-dec32-narrow: $(TOP_BIN)
+	$(TOP_BIN) range-dec 5 3 400000 7200 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-range-dec64-narrow: $(TOP_BIN)
+	$(TOP_BIN) range-dec 6 3 1200000 3375 +verilator+rand+reset+2 +verilator+seed+7
 
 test-top-range-slip-fast: $(TOP_BIN)
 	$(TOP_BIN) range-slip 50 5 90000 +verilator+rand+reset+2 +verilator+seed+7
