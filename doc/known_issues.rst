@@ -134,7 +134,7 @@ Missed targets and failing tests
        and its first good frame after 8,560 symbols. The remaining error is
        the noise folding at 4 samples per symbol listed above. The ``nsy_ddc`` comparison also fails, see the
        next row.
-   * - ``nsy_ddc`` model comparison at D >= 2
+   * - ``cmp-ddc`` and the ``nsy_ddc`` model comparison at D >= 2
      - The ``nsy_ddc`` chapter adds an output level limiter at D >= 2, built
        in the RTL and in the ``test-ddc`` reference. The C++ model in
        ``dv/model`` does not have it yet, so at D >= 2 the top-level
@@ -144,7 +144,9 @@ Missed targets and failing tests
        ``test-top-range-doppler``. ``test-top-range-dec16-narrow`` fails
        only these comparisons. In
        ``test-top-range-dec2`` and the D = 2 step of
-       ``test-top-range-retune`` the comparisons passed.
+       ``test-top-range-retune`` the comparisons passed. ``cmp-ddc``, which
+       runs the RTL against the model, fails 17 of 53 checks for the same
+       reason, and ``cmp-front`` (with a D = 2 case) still passes.
        ``test-top-fade-slow`` (D = 64) was not run with the limiter. D = 1
        is unchanged bit for bit.
    * - Fade detection at D = 64 near the acceptance SNR
