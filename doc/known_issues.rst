@@ -162,16 +162,15 @@ Missed targets and failing tests
        ``NCO_FREQ`` at 1 GHz, 128 of 2,259 decisions in SUP_TRACK are wrong,
        growing from 3 to 9 per codeword over the first three frames, and
        834 of 28,877 over 40 frames. The same seed without the NCO offset
-       fails as well. With zero linewidth it gives 3 of 2,292 and at
-       Es/N0 30 dB none, so the errors come from noise and phase noise, not
-       from the wrap. Part of the loss is the noise folding at 4 samples per
-       symbol (first row). Why the 2 x 300 kHz linewidth, Δν·Ts = 3.3·10^-4,
-       raises the errors about 20 times at 4 samples per symbol and not at
-       2.88 has not been found. In ``range-dec 0`` with the same seed the
-       magnitude SNR of the centre samples at the ``nsy_tr`` output, which
-       carrier phase does not enter, drops with it from 9.3 to 7.9 dB at 4
-       samples per symbol and only from 10.9 to 10.8 dB at 2.88. The test
-       requires zero errors.
+       fails as well, and at Es/N0 30 dB it makes no error, so the errors
+       come from noise, not from the wrap. In ``range-dec 0`` over 30 frames
+       at 4 samples per symbol the magnitude SNR of the centre samples at
+       the ``nsy_tr`` output varied from 7.4 to 9.3 dB between runs (zero
+       or 2 x 300 kHz linewidth, random or fixed polarization), with 30 to
+       819 wrong decisions, against 10.8 to 10.9 dB and 4 to 5 wrong at
+       2.88 samples per symbol. The drop of about 2 to 3 dB matches the noise
+       folding at 4 samples per symbol (first row). The spread between runs
+       has not been explained. The test requires zero errors.
    * - ``test-top-range-dec2`` to ``-dec32`` (outside CI)
      - Decisions wrong in SUP_TRACK with the level limiter: 3 of 1,791 at
        1.2 GBaud (D = 2), 2 of 2,558 at 720 MBaud (D = 4), none at

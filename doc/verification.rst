@@ -343,6 +343,8 @@ Further environment variables change the range tests other than
      - prints, for ``range-dec``, the mean magnitude and magnitude SNR of
        the X samples leaving nsy_tr (centres only), nsy_eq, nsy_cfe and
        nsy_cpe in SUP_TRACK, and the BPSK decision SNR at nsy_cpe
+   * - ``NSY_RANGE_FIXED_POL``
+     - identity polarization state instead of a random one
    * - ``NSY_RANGE_STAGE_BLOCKS``
      - with ``NSY_RANGE_STAGE_SNR``, also prints the nsy_tr figures for
        every 2,048 centre samples

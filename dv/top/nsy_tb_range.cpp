@@ -34,6 +34,7 @@ uint32_t agc_target = 0x2000;
 uint32_t cpe_window = 0;
 bool stage_snr = false;
 bool stage_blocks = false;
+bool fixed_pol = false;
 
 constexpr uint32_t kSupTrack = 7;
 constexpr double kReferenceRate = 2.5e9;
@@ -137,7 +138,7 @@ class RangeChain {
     config.doppler_hz_per_s = setup.doppler_hz_per_s;
     config.tx_linewidth_hz = setup.linewidth_hz;
     config.lo_linewidth_hz = setup.linewidth_hz;
-    config.random_pol = true;
+    config.random_pol = !fixed_pol;
     config.esn0_db = setup.esn0_db;
     config.seed = setup.seed + epochs_.size();
     channel_ = std::make_unique<nsy_env::Channel>(config, *epoch->tx);
@@ -1121,6 +1122,7 @@ int run_range(int argc, char** argv) {
   if (const char* value = std::getenv("NSY_RANGE_SPS")) sps_override = std::atof(value);
   if (std::getenv("NSY_RANGE_STAGE_SNR")) stage_snr = true;
   if (std::getenv("NSY_RANGE_STAGE_BLOCKS")) stage_blocks = true;
+  if (std::getenv("NSY_RANGE_FIXED_POL")) fixed_pol = true;
   if (const char* value = std::getenv("NSY_RANGE_AGC_TARGET")) agc_target = std::strtoul(value, nullptr, 0);
   if (const char* value = std::getenv("NSY_RANGE_CPE_WINDOW")) cpe_window = std::strtoul(value, nullptr, 0);
   const std::string test = argc > 1 ? argv[1] : "";
