@@ -147,8 +147,12 @@ Missed targets and failing tests
        ``test-top-range-retune`` the comparisons passed. ``cmp-ddc``, which
        runs the RTL against the model, fails 17 of 53 checks for the same
        reason, and ``cmp-front`` (with a D = 2 case) still passes.
-       ``test-top-fade-slow`` (D = 64) was not run with the limiter. D = 1
-       is unchanged bit for bit.
+       ``test-top-fade-slow`` (D = 64, 2 x 300 kHz) fails these comparisons
+       too, and with the limiter it no longer reaches SUP_TRACK within
+       600,000 cycles, where the same run without it reached SUP_TRACK near
+       320,000 cycles with codewords that match no transmitted frame. Whether
+       the limiter or the phase-noise-limited carrier acquisition decides
+       this has not been found. D = 1 is unchanged bit for bit.
    * - Fade detection at D = 64 near the acceptance SNR
      - Found by reasoning in the review of the ``nsy_ddc`` level limiter, not
        run. At Es/N0 9.8 dB and 4 samples per symbol a 10 dB fade lowers the
