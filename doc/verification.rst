@@ -193,7 +193,9 @@ Test targets
    * - ``range-long``
      - outside CI
      - One rate in each of the bands D = 2 to 32
-       (``test-top-range-dec2`` to ``test-top-range-dec32``), a Doppler ramp
+       (``test-top-range-dec2`` to ``test-top-range-dec32``), the bands
+       D = 16 to 64 with a narrower linewidth
+       (``test-top-range-dec16-narrow`` to ``-dec64-narrow``), a Doppler ramp
        through zero at D = 64 (``test-top-range-doppler``) and cold
        acquisition over the rate range (``test-top-range-acquire``,
        acceptance 3).
@@ -346,7 +348,41 @@ feature tests, because the reset tracking gains lose the carrier in
 ``NSY_RANGE_RESET_GAINS`` keeps the reset gains for diagnosis. Clock and
 carrier offsets are drawn from the seed within ±50 ppm and ±Rs/5 unless
 stated. Each rate in a decimation band is chosen for 2 to 4 samples per
-symbol at nsy_tr and is never at a band edge.
+symbol at nsy_tr and is never at a band edge. The laser linewidth is that
+of the chain test at every rate, so Δν·Ts grows from 2.4·10^-4 at
+2.5 GBaud to 2.1·10^-2 at 28.125 MBaud.
+
+Further environment variables change the range tests other than
+``range-retune`` for diagnosis. No make target sets them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Variable
+     - Effect
+   * - ``NSY_RANGE_LINEWIDTH_HZ``
+     - linewidth of each laser in Hz
+   * - ``NSY_RANGE_ESN0_DB``
+     - Es/N0 in dB
+   * - ``NSY_RANGE_SPS``
+     - samples per symbol at nsy_tr of every band rate
+   * - ``NSY_RANGE_FRAMES``
+     - whole frames that ``range-dec`` and ``range-wrap`` wait for
+       (3 otherwise)
+   * - ``NSY_RANGE_AGC_TARGET``
+     - ``AIN_AGC.TARGET`` (0x2000 otherwise)
+   * - ``NSY_RANGE_CPE_WINDOW``
+     - ``CPE.WIN_LEN``
+   * - ``NSY_RANGE_STAGE_SNR``
+     - prints, for ``range-dec``, the mean magnitude and magnitude SNR of
+       the X samples leaving nsy_tr (centres only), nsy_eq, nsy_cfe and
+       nsy_cpe in SUP_TRACK, and the BPSK decision SNR at nsy_cpe
+   * - ``NSY_RANGE_FIXED_POL``
+     - identity polarization state instead of a random one
+   * - ``NSY_RANGE_STAGE_BLOCKS``
+     - with ``NSY_RANGE_STAGE_SNR``, also prints the nsy_tr figures for
+       every 2,048 centre samples
 
 .. list-table::
    :header-rows: 1
@@ -394,7 +430,12 @@ codewords delivered while ``SUP_STATE`` is ``SUP_TRACK``, from which the
 ``SUP_TRACK`` are printed and not bounded.
 
 * The decimation tests (``test-top-range-decN``) start from cold and
-  require frame lock and three whole matched frames. ``test-top-range-dec64``
+  require frame lock and three whole matched frames. The ``-narrow``
+  variants at D = 16, 32 and 64 run the same seeds with the linewidth of
+  each laser at 1.2·10^-4 of the symbol rate (24 kHz, 7.2 kHz and
+  3,375 Hz), the ratio of 300 kHz to 2.5 GBaud in the acceptance
+  conditions, which judges the decimated path apart from the phase noise
+  limit of the carrier recovery. ``test-top-range-dec64``
   stops at 300,000 clocks, which covers the acquisition to ``SUP_TRACK``
   seen at about 180,000 clocks and three frames of about 18,000 clocks.
 * The slip tests run 3.6 GBaud from cold with a converter word in every
@@ -552,10 +593,21 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        samples from the symbol centre). Fail, listed as known issues:
        ``test-top-range-retune`` (39 of 40) and
        ``test-top-range-stamps-d64`` (no frame lock, no pair compared).
+       540,928) and ``test-top-range-retune`` (40 checks, three retunes each
+       cutting a codeword, no error in 10,325 decisions in SUP_TRACK). Fail,
+       listed as known issues: ``test-top-range-dec64`` and
+       ``test-top-range-wrap``. The longest, ``test-top-range-dec64``, uses
+       38 s of processor time for 300,000 cycles. These figures predate the
+       ``nsy_ddc`` level limiter. With it, ``test-top-range-dec64`` and
+       ``test-top-range-wrap`` were run again and fail as listed, and the
+       other three were not run again.
    * - ``range-long`` (outside CI)
-     - ``test-top-range-dec4`` and ``test-top-range-dec8`` pass.
-       ``test-top-range-dec2``, ``-dec16``, ``-dec32`` and
-       ``test-top-range-doppler`` fail, listed as known issues.
+     - With the ``nsy_ddc`` level limiter every decimation test and
+       ``test-top-range-doppler`` fails, listed as known issues.
+       ``test-top-range-dec16-narrow`` makes no decision error and fails
+       only the ``nsy_ddc`` model comparison, which the model has yet to
+       follow. Before the limiter, ``test-top-range-dec4`` and
+       ``test-top-range-dec8`` passed.
        ``test-top-range-acquire`` gives the figures below. Its points were
        run as two invocations of the binary (points 0 to 7 and point 8)
        with the arguments of the make target, which gives the same runs
@@ -585,7 +637,9 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
      - met
 
 Acceptance 3 from ``test-top-range-acquire`` (seed 21, SP-BPSK, Es/N0
-12 dB, frame 1,024 symbols, limit 67,584 symbols from the release of reset).
+12 dB, 2 x 300 kHz linewidth, frame 1,024 symbols, limit 67,584 symbols from
+the release of reset). Points 3 to 8 (D >= 2) were run again with the
+``nsy_ddc`` level limiter, points 0 to 2 (D = 1, unchanged by it) were not.
 
 .. list-table::
    :header-rows: 1
@@ -625,7 +679,7 @@ Acceptance 3 from ``test-top-range-acquire`` (seed 21, SP-BPSK, Es/N0
      - 4
      - +50 ppm
      - +Rs/5
-     - 11,731 symbols
+     - 12,757 symbols
      - met
    * - 257.14 MBaud
      - 8
@@ -637,7 +691,7 @@ Acceptance 3 from ``test-top-range-acquire`` (seed 21, SP-BPSK, Es/N0
      - 16
      - +50 ppm
      - -Rs/5
-     - 15,803 symbols
+     - 16,827 symbols
      - met
    * - 60 MBaud
      - 32
@@ -651,6 +705,10 @@ Acceptance 3 from ``test-top-range-acquire`` (seed 21, SP-BPSK, Es/N0
      - +Rs/5
      - none
      - missed, no good frame within 101,378 symbols
+
+With ``NSY_RANGE_LINEWIDTH_HZ`` at 7,200 Hz and 3,375 Hz, the linewidth at
+the acceptance ratio to the symbol rate, points 7 and 8 gave their first
+good frame after 10,623 and 11,634 symbols, within the limit.
 
 DP-QPSK acceptance (target 1.5 dB) has not been run at the top level.
 Coverage is not measured.

@@ -7,7 +7,9 @@ of both streams on every beat (32 rotations per clock, 16 phases shared by X
 and Y). Behind the mixer sit six decimating halfband stages. For a
 decimation D = 2^n (n = 0 to 6) the first n stages are used and the others
 are bypassed. A gearbox repacks the decimated samples into 16-sample beats, so
-later units always see full beats at 1/D of the input beat rate. The unit
+later units always see full beats at 1/D of the input beat rate, and a limiter
+loop keeps a clean decimated signal from rising above the level it has at
+D = 1. The unit
 numbers its output beats (``didx``), carries the converter-beat tag, marks
 frequency changes and reports the power of every output beat to nsy_sup,
 which detects fades on it when the symbol rate is low.
@@ -174,9 +176,12 @@ Gearbox and output scaling
 With n = min(``dec_log2``, 6), the decimated sequence z is the output of
 stage n, or the mixer output for n = 0. The gearbox scales it to 10 bits with
 a gain of 2^floor(n/2), which keeps the power of white noise at the output
-near its input value:
+near its input value, and with the level gain L(k) described below:
 
-  o(m) = sat(rnd(z(m), 3 - floor(n/2)), 10)
+  o(m) = sat(rnd(z(m) * L(k), 14 - floor(n/2)), 10)
+
+where k is the input beat during which o(m) is formed. L = 2048 is unity, so
+at n = 0, where L is held at 2048, the output is rnd(z(m), 3) as before.
 
 Output beat j (j = 0, 1, ...) carries o(16j) to o(16j + 15) as sample 0 to
 15 on each stream. Sample o(16j) is formed during input beat b_j and the
@@ -185,6 +190,55 @@ last sample o(16j + 15) during input beat e_j:
   b_j = j * D + o_n with o_n = 0 for n <= 4, 1 for n = 5, 3 for n = 6
 
   e_j = (j + 1) * D - 1.
+
+Output level
+------------
+
+The nsy_ain AGC sets the power at the converter rate, where a narrow signal
+is mostly noise. After decimation the noise falls by D and the signal does
+not, so the fixed gain alone lifts the output of a clean signal at high
+decimation well above the D = 1 level (at Es/N0 = 12 dB and 4 samples per
+symbol at D = 64, about 2.1 times in amplitude). The rails then clip and the
+detector gain of nsy_tr grows with the square of the level. A limiter loop
+on the output beat power holds the level near the D = 1 level at the reset
+nsy_ain target.
+
+L is unsigned, 12 bits, 2048 after reset and flush, and held at 2048 for
+n = 0. For n >= 1 it is updated once per output beat j from the power of
+that beat after the limiter,
+
+  B_L(j) = sum over the 16 samples and both streams of re^2 + im^2 of o,
+
+with the limiter target T_L = 2^21:
+
+==========================================  ==========================================
+Condition (checked in this order)           New L
+==========================================  ==========================================
+output beat j faded (its ``fade`` bit)      L
+B_L(j) > T_L                                max(L - max(1, L >> 6), 64)
+B_L(j) < T_L                                min(L + max(1, L >> 9), 2048)
+B_L(j) = T_L                                L
+==========================================  ==========================================
+
+Sample o(m) is formed during input beat k(m) = floor(m * D / 16) + o_n, which
+gives b_j and e_j for the first and last sample of output beat j. The
+register is written when input beat e_j + 10 + 4n is accepted, the beat after
+the one that presents the beat log entry of output beat j. The new value
+applies to the samples formed during input beat e_j + 6 and later, which
+reach the scaling step after that write, so L(k) is the value set by the
+newest output beat j with e_j + 6 <= k. At D = 64 the value therefore
+changes inside the next output beat.
+
+Like the nsy_ain loop, the short attack and long decay follow the peaks, and
+in steady state about 1/8 of the output beats exceed T_L. L never exceeds
+unity, so the loop only attenuates, and a weak or noisy signal keeps the
+fixed gain. The loop is held on faded beats. The beat log reports the power
+before the limiter (see Beat log and power), so the limiter can neither open
+a fade in the nsy_sup detector nor hide one from it.
+
+T_L is the reset value of the nsy_ain target (``agc_target`` = 0x2000 times
+256) and does not follow that register. With another ``agc_target`` the
+decimated level differs from the D = 1 level by the ratio of the two targets.
 
 Sideband and timing
 -------------------
@@ -212,9 +266,12 @@ filter memory still holds samples mixed with the old frequency for up to
 Beat log and power
 ------------------
 
-The power of output beat j is
+The power of output beat j is taken before the limiter, from the samples
+with the fixed gain alone, o'(m) = sat(rnd(z(m), 3 - floor(n/2)), 10):
 
-  B(j) = sum over the 16 samples and both streams of re^2 + im^2
+  B(j) = sum over the 16 samples and both streams of re^2 + im^2 of o'
+
+At n = 0, and wherever L = 2048, o' equals o.
 
 (at most 64 * 511^2 = 16,711,744). In the cycle after input beat
 e_j + 9 + 4n is accepted, ``beat_valid`` is high for one cycle with
@@ -230,7 +287,7 @@ Flush and reset
 ``flush`` acts in every cycle in which it is high, and the beat of that cycle
 is dropped. It clears the phase accumulator, the filter histories, the
 decimation phases, the gearbox, the output beat counter, the pending marker
-and every valid bit. Reset also clears F and its multiples.
+and every valid bit, and sets L to 2048. Reset also clears F and its multiples.
 
 Latency and loops
 -----------------
@@ -243,10 +300,15 @@ halfband stage       4 per stage  only the n used stages
 gearbox              2
 datapath             7 + 4n       from input beat e_j to output beat j
 beat power status    10 + 4n      from input beat e_j to ``beat_valid``
+level limiter loop   6            from input beat e_j to the first samples
+                                  scaled with the new L (n >= 1)
 ===================  ===========  ==============================================
 
-The unit has no feedback loop. The frequency register is written by nsy_sup,
-which closes the front-NCO sweep loop through nsy_pol's lag-one correlation.
+The level limiter is the only loop inside the unit. Its latency is 6
+beats, from the input beat that completes output beat j to the first input
+beat whose samples are scaled with the L that output beat j sets. The frequency
+register is written by nsy_sup, which closes the front-NCO sweep loop
+through nsy_pol's lag-one correlation.
 
 Verification
 ------------
@@ -268,5 +330,10 @@ front NCO phase wrap              F = 0x2A000000 (16 F = 2.625 turns per clock) 
 passband and stopband at D = 2    tone at 0.1 of the input rate within 0.1 dB, tone at 0.42
                                   rejected by more than 45 dB
 flush                             didx and decimation phase restart
+level limiter                     a clean tone at D = 16 and D = 64 that starts above T_L,
+                                  every output sample and beat log entry against the
+                                  reference through a faded span at D = 64, the lowest L
+                                  below 1536 and the final sample power below half the
+                                  first
 committed tables                  the generator output equals the committed packages
 ================================  =============================================================

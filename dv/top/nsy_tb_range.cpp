@@ -24,6 +24,18 @@ using namespace nsy_model;
 
 namespace {
 
+// diagnosis settings from the environment
+bool reset_gains = false;
+double linewidth_override = -1.0;
+double esn0_override = 0.0;
+unsigned frames_override = 0;
+double sps_override = 0.0;
+uint32_t agc_target = 0x2000;
+uint32_t cpe_window = 0;
+bool stage_snr = false;
+bool stage_blocks = false;
+bool fixed_pol = false;
+
 constexpr uint32_t kSupTrack = 7;
 constexpr unsigned kSupCma = 4;
 constexpr unsigned kSupHoldover = 8;
@@ -128,7 +140,7 @@ class RangeChain {
     config.doppler_hz_per_s = setup.doppler_hz_per_s;
     config.tx_linewidth_hz = setup.linewidth_hz;
     config.lo_linewidth_hz = setup.linewidth_hz;
-    config.random_pol = true;
+    config.random_pol = !fixed_pol;
     config.esn0_db = setup.esn0_db;
     config.seed = setup.seed + epochs_.size();
     channel_ = std::make_unique<nsy_env::Channel>(config, *epoch->tx);
@@ -168,7 +180,7 @@ class RangeChain {
     // cannot close within the reset AGC timeout, so the decay is shortened.
     ok &= apb.write(NSY_AIN_AGC_OFFSET, (1u << NSY_AIN_AGC_EN_SHIFT) | (0xAu << NSY_AIN_AGC_DC_SHIFT_SHIFT) |
                                             (4u << NSY_AIN_AGC_ATTACK_SHIFT) | (7u << NSY_AIN_AGC_DECAY_SHIFT) |
-                                            (0x2000u << NSY_AIN_AGC_TARGET_SHIFT));
+                                            (agc_target << NSY_AIN_AGC_TARGET_SHIFT));
     // The reset carrier thresholds cannot be met in SP-BPSK, as in the chain test.
     ok &= apb.write(NSY_SUP_THR_CARRIER_OFFSET, (setup.freq_thresh << NSY_SUP_THR_CARRIER_FREQ_SHIFT) |
                                                     (setup.vv_thresh << NSY_SUP_THR_CARRIER_VV_SHIFT));
@@ -181,6 +193,7 @@ class RangeChain {
     ok &= apb.write(NSY_SUP_SWEEP_STEP_OFFSET, sweep_step);
     ok &= apb.write(NSY_SUP_SWEEP_SPAN_OFFSET, sweep_span);
     ok &= apb.write(NSY_IRQ_ENABLE_OFFSET, NSY_IRQ_ENABLE_LOCK_MASK | NSY_IRQ_ENABLE_LOSS_MASK);
+    if (cpe_window) ok &= apb.write(NSY_CPE_OFFSET, (NSY_CPE_RESET & ~NSY_CPE_WIN_LEN_MASK) | cpe_window);
     return ok;
   }
 
@@ -361,6 +374,7 @@ class RangeChain {
     }
     axis_monitor();
     stamp_monitor(in_reset);
+    if (stage_snr && !in_reset && tracking()) stage_statistics();
     if (!epochs_.back()->setup.compare_models) return;
     if (in_reset) {
       model_.reset();
@@ -431,6 +445,70 @@ class RangeChain {
     stamp.cycle = now;
     stamp.flushes = flushes_;
     stamps_.push_back(stamp);
+  // magnitude spread of the X samples of one stage in SUP_TRACK
+  struct StageTally {
+    double sum = 0.0;
+    double sum_sq = 0.0;
+    double err_sq = 0.0;
+    long count = 0;
+    void amplitude(const Cplx& value) {
+      const double magnitude = std::hypot(value.re, value.im);
+      sum += magnitude;
+      sum_sq += magnitude * magnitude;
+      ++count;
+    }
+    void report(const char* name) const {
+      if (!count) return;
+      const double mean = sum / count;
+      const double var = sum_sq / count - mean * mean;
+      std::printf("     stage %s: %ld samples, mean magnitude %.1f, magnitude snr %.2f dB", name, count, mean,
+                  10.0 * std::log10(mean * mean / var));
+      if (err_sq > 0.0) std::printf(", bpsk decision snr %.2f dB", 10.0 * std::log10(mean * mean / (err_sq / count)));
+      std::printf("\n");
+    }
+  };
+
+ public:
+  void stage_report() const {
+    tr_stage_.report("nsy_tr centres");
+    eq_stage_.report("nsy_eq");
+    cfe_stage_.report("nsy_cfe");
+    cpe_stage_.report("nsy_cpe");
+  }
+
+ private:
+  void stage_statistics() {
+    if (PROBE(tr_valid)) {
+      const T2Beat beat = from_port<T2Beat>(PROBE(tr_beat));
+      for (unsigned i = 0; i < T2_PER_BEAT; i += 2) {
+        tr_stage_.amplitude(beat.x[i]);
+        tr_block_.amplitude(beat.x[i]);
+      }
+      if (stage_blocks && tr_block_.count >= 2048) {
+        std::printf("     cycle %llu front 0x%08x mu %u: ", static_cast<unsigned long long>(bench_.cycle()),
+                    static_cast<unsigned>(PROBE(ddc_freq)), static_cast<unsigned>(beat.side.mu));
+        tr_block_.report("nsy_tr block");
+        tr_block_ = StageTally();
+      }
+    }
+    if (PROBE(eq_valid)) {
+      const SymBeat beat = from_port<SymBeat>(PROBE(eq_beat));
+      for (const Cplx& value : beat.x) eq_stage_.amplitude(value);
+    }
+    if (PROBE(cfe_valid)) {
+      const SymBeat beat = from_port<SymBeat>(PROBE(cfe_beat));
+      for (const Cplx& value : beat.x) cfe_stage_.amplitude(value);
+    }
+    if (PROBE(cpe_valid)) {
+      const SymBeat beat = from_port<SymBeat>(PROBE(cpe_beat));
+      for (const Cplx& value : beat.x) {
+        cpe_stage_.amplitude(value);
+        const double target = value.re >= 0 ? cpe_level_ : -cpe_level_;
+        cpe_stage_.err_sq += (value.re - target) * (value.re - target) + double(value.im) * value.im;
+        // slow estimate of the BPSK level
+        cpe_level_ += 0.001 * (std::fabs(double(value.re)) - cpe_level_);
+      }
+    }
   }
 
   // codewords as the sink takes them
@@ -702,15 +780,22 @@ class RangeChain {
   std::map<uint64_t, long> log_times_;
   std::vector<Stamp> stamps_;
   uint64_t flushes_ = 0;
+  StageTally tr_stage_;
+  StageTally tr_block_;
+  StageTally eq_stage_;
+  StageTally cfe_stage_;
+  StageTally cpe_stage_;
+  double cpe_level_ = 100.0;
 };
 
-bool reset_gains = false;
+unsigned frames_wanted(unsigned otherwise) { return frames_override ? frames_override : otherwise; }
 
 // sps at nsy_tr for the rate of each decimation band, 2 to 4 and none at an exact band edge
 constexpr double kBandSps[7] = {4.0, 3.0, 2.5, 3.5, 2.25, 3.75, 4.0};
 
 double band_rate(unsigned dec_log2) {
-  return nsy_env::kConverterRate / (static_cast<double>(1u << dec_log2) * kBandSps[dec_log2]);
+  const double sps = sps_override > 0.0 ? sps_override : kBandSps[dec_log2];
+  return nsy_env::kConverterRate / (static_cast<double>(1u << dec_log2) * sps);
 }
 
 // a random clock offset within +-50 ppm and carrier offset within +-Rs/5, from the seed
@@ -724,6 +809,8 @@ RangeSetup random_setup(uint64_t seed, double rate, unsigned dec_log2) {
   setup.ppm = 50.0 * unit(rng);
   setup.carrier_hz = rate / 5.0 * unit(rng);
   setup.acquisition_gains = !reset_gains;
+  if (linewidth_override >= 0.0) setup.linewidth_hz = linewidth_override;
+  if (esn0_override > 0.0) setup.esn0_db = esn0_override;
   return setup;
 }
 
@@ -811,21 +898,25 @@ int finish(Score& score, nsy_cmp::Tally& tally, Bench& bench, std::chrono::stead
   return score.finish();
 }
 
-// one rate of a decimation band from cold: range-dec LOG2 SEED [MAX_CYCLES]
-int run_dec(unsigned dec_log2, uint64_t seed, long max_cycles) {
+// one rate of a decimation band from cold: range-dec LOG2 SEED [MAX_CYCLES [LINEWIDTH_HZ]]
+int run_dec(unsigned dec_log2, uint64_t seed, long max_cycles, double linewidth_hz) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
   RangeSetup setup = random_setup(seed, band_rate(dec_log2), dec_log2);
+  if (linewidth_hz >= 0.0) setup.linewidth_hz = linewidth_hz;
+  std::printf("     laser linewidth %.0f Hz each, %.2g of the symbol rate for both\n", setup.linewidth_hz,
+              2.0 * setup.linewidth_hz / setup.symbol_rate);
   describe(setup, "from cold");
   Bench bench(seed, false);
   RangeChain chain(setup, bench);
   chain.report_every(max_cycles / 20);
   score.check(chain.cold(setup), "APB programming of mode and settings");
-  chain.run_until(max_cycles, [&] { return chain.tracking() && chain.epoch().frames_complete >= 3; });
+  chain.run_until(max_cycles, [&] { return chain.tracking() && chain.epoch().frames_complete >= frames_wanted(3); });
   check_lock(chain, score, 3, "after acquisition");
   check_decisions(chain, score);
   acquisition_figure(chain, nullptr);
+  chain.stage_report();
   check_common(chain, bench, score, &tally);
   return finish(score, tally, bench, start);
 }
@@ -1120,7 +1211,7 @@ int run_wrap(uint64_t seed) {
   RangeChain chain(setup, bench);
   chain.report_every(10000);
   score.check(chain.cold(setup), "APB programming of mode and settings");
-  chain.run_until(80000, [&] { return chain.tracking() && chain.epoch().frames_complete >= 3; });
+  chain.run_until(80000, [&] { return chain.tracking() && chain.epoch().frames_complete >= frames_wanted(3); });
   check_lock(chain, score, 3, "after acquisition");
   check_decisions(chain, score);
   acquisition_figure(chain, nullptr);
@@ -1160,7 +1251,8 @@ int run_doppler(uint64_t seed, double cross_us, double end_us) {
   std::snprintf(text, sizeof(text), "SUP_TRACK held through the crossing: %ld cycles outside it", untracked);
   std::printf("     %s\n", text);
   score.check(untracked == 0, text);
-  const unsigned frames_wanted = static_cast<unsigned>((end_us - lock_us) * 1e-6 * setup.symbol_rate / setup.frame_len) - 2;
+  const double frames_after_lock = (end_us - lock_us) * 1e-6 * setup.symbol_rate / setup.frame_len - 2.0;
+  const unsigned frames_wanted = static_cast<unsigned>(std::max(1.0, frames_after_lock));
   check_lock(chain, score, frames_wanted, "at the end");
   check_decisions(chain, score);
   check_common(chain, bench, score, &tally);
@@ -1205,12 +1297,24 @@ int run_acquire(uint64_t seed, unsigned first, unsigned last) {
 
 int run_range(int argc, char** argv) {
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
-  // diagnosis only: the reset carrier tracking gains
+  // diagnosis only, see the verification chapter
   if (std::getenv("NSY_RANGE_RESET_GAINS")) reset_gains = true;
+  if (const char* value = std::getenv("NSY_RANGE_LINEWIDTH_HZ")) linewidth_override = std::atof(value);
+  if (const char* value = std::getenv("NSY_RANGE_ESN0_DB")) esn0_override = std::atof(value);
+  if (const char* value = std::getenv("NSY_RANGE_FRAMES")) frames_override = std::atoi(value);
+  if (const char* value = std::getenv("NSY_RANGE_SPS")) sps_override = std::atof(value);
+  if (std::getenv("NSY_RANGE_STAGE_SNR")) stage_snr = true;
+  if (std::getenv("NSY_RANGE_STAGE_BLOCKS")) stage_blocks = true;
+  if (std::getenv("NSY_RANGE_FIXED_POL")) fixed_pol = true;
+  if (const char* value = std::getenv("NSY_RANGE_AGC_TARGET")) agc_target = std::strtoul(value, nullptr, 0);
+  if (const char* value = std::getenv("NSY_RANGE_CPE_WINDOW")) cpe_window = std::strtoul(value, nullptr, 0);
   const std::string test = argc > 1 ? argv[1] : "";
   auto number = [&](int index, double otherwise) { return argc > index ? std::atof(argv[index]) : otherwise; };
   auto seed_at = [&](int index) { return argc > index ? std::strtoull(argv[index], nullptr, 0) : 1ull; };
-  if (test == "range-dec") return run_dec(static_cast<unsigned>(number(2, 6)), seed_at(3), static_cast<long>(number(4, 400000)));
+  // an optional fifth argument sets the linewidth of each laser, ahead of the simulator's own arguments
+  const double linewidth = argc > 5 && argv[5][0] != '+' ? std::atof(argv[5]) : -1.0;
+  if (test == "range-dec")
+    return run_dec(static_cast<unsigned>(number(2, 6)), seed_at(3), static_cast<long>(number(4, 400000)), linewidth);
   if (test == "range-slip") return run_slip(number(2, 50.0), seed_at(3), static_cast<long>(number(4, 90000)));
   if (test == "range-retune") return run_retune(seed_at(2));
   if (test == "range-stamps")
