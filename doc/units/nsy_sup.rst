@@ -192,12 +192,21 @@ Control            IDLE    AGC     SWEEP   TIMING  CMA     CARRIER  FRAME   TRAC
 =================  ======  ======  ======  ======  ======  =======  ======  ======
 
 In the ``llr.erase`` row, "flags" means high while any of lock flags 0 to 4 is
-clear. ``SUP_HOLDOVER`` drives the ``SUP_TRACK`` values and in addition sets
-``ain.hold``, ``pol.freeze``, ``tr.holdover``, ``eq.freeze``, ``cfe.holdover``
-and ``fsy.hold``, which are low in every other state. Units mark and hold on
-faded beats by the tag test, so these levels only add the holdover behaviour
-that needs the sequencer's view, and they release when the sequencer leaves
-``SUP_HOLDOVER``.
+clear. ``SUP_HOLDOVER`` drives the ``SUP_TRACK`` values, except that
+``cfe.loop_en`` is low, and in addition sets ``ain.hold``, ``pol.freeze``,
+``tr.holdover``, ``eq.freeze``, ``cfe.holdover`` and ``fsy.hold``, which are
+low in every other state. Units mark and hold on faded beats by the tag test,
+so these levels only add the holdover behaviour that needs the sequencer's
+view, and they release when the sequencer leaves ``SUP_HOLDOVER``.
+
+``cfe.loop_en`` is low in ``SUP_HOLDOVER`` so that nsy_cfe keeps its
+frequency instead of following the held rate. At the loop gains in use the
+rate term is dominated by noise, and with ``cfe.loop_en`` high it carried the
+frequency about 35 MHz away within a 20 µs fade at 2.5 GBaud
+(``test-top-fade``). The rate itself is kept and applies again after the
+fade, but a Doppler ramp is not followed through a fade. Windows with faded
+beats that close before ``SUP_HOLDOVER`` is entered or after it is left still
+add the held rate once each.
 
 ``eq.ortho`` reinitializes a degenerate DP equalizer. It is high for exactly
 256 clocks, from the clock after a clock in which ``fsy.degenerate`` is high
@@ -485,9 +494,13 @@ The decision of sample k, with its tag t and N = max(``fade_win``, 1), with
    nsy_ddc latency and four DDC-output beats, under 1,000 converter beats at
    D = 64, so the newest beat stays within 32,768 of ``onset`` and every beat
    in flight stays after it. When ``ended`` is set and
-   (t - ``finish``) mod 2^16 is in [2^14, 2^15), the window is closed
+   (t - ``finish``) mod 2^16 is in [H, 2^15), the window is closed
    (``active`` and ``ended`` cleared), since no beat of the fade is still in
-   flight.
+   flight. H is 2^min(9 + ``dec_log2``, 14) tags, which is 512 DDC-output
+   beats up to D = 32 and 256 at D = 64, with ``dec_log2`` taken in the clock
+   of the decision. A symbol beat spans at most 2D tags, so H covers at
+   least 128 symbol beats of latency between nsy_ddc and the last unit that
+   tests the tags (nsy_fsy).
 
 A fade is in effect while ``active`` is set and ``ended`` is clear, which is
 ``sup_csr_sts.fade``. ``sup_dp_fade`` changes in the clock after the decision.
@@ -495,7 +508,9 @@ The window reaches the units with the decision latency of N + 4 power samples
 plus one clock, and every unit marks the faded beats from the tags, so beats
 that passed before the decision are still marked downstream. Beats between an
 earlier ``finish`` and a reopening decision can be seen unfaded by upstream
-units and faded by downstream units.
+units and faded by downstream units. Because the ended window is held for H
+tags only, this can happen only for a second fade that starts within H tags
+of the first one's ``finish`` (about 2,800 symbols at 2.5 GBaud).
 
 Holdover
 ~~~~~~~~
@@ -734,11 +749,15 @@ fade and holdover                  onset and finish tags of the first window
                                    edges by ``tag_in_fade``
 reopened fade                      a second fade before the window closes keeps
                                    ``onset`` and counts in ``fade_count``
+window close                       at 4 tags per beat and ``dec_log2`` 2 the
+                                   ended window closes when the newest tag is
+                                   2,048 plus 4 to 6 beats past ``finish``, and a
+                                   fade after the close has its own ``onset``
 long fade                          a fade of about 60,000 converter beats keeps
                                    the newest beat and one 16,000 beats older
                                    inside the window
-reopened long fade                 after the long fade ends, a second fade
-                                   about 15,000 converter beats after
+reopened long fade                 at ``dec_log2`` 6, after the long fade ends,
+                                   a second fade about 15,000 converter beats after
                                    ``finish`` reopens the window, and the newest
                                    beat tests as faded for 600 clocks
 holdover expiry                    restart after ``holdover_max`` ticks, counted
