@@ -115,17 +115,18 @@ module nsy_sup
   );
 
   nsy_sup_fade u_fade (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .seq_fade_enable(seq_fade_enable),
-      .csr_fade_cfg   (csr_sup_cfg.sup),
-      .ddc_fade_valid (ddc_sup_sts.beat_valid),
-      .ddc_fade_power (ddc_sup_sts.beat_power),
-      .ddc_fade_tag   (ddc_sup_sts.beat_tag),
-      .fade_dp_window (sup_dp_fade),
-      .fade_seq_open  (fade_seq_open),
-      .fade_seq_onset (fade_seq_onset),
-      .fade_seq_end   (fade_seq_end)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .seq_fade_enable  (seq_fade_enable),
+      .csr_fade_cfg     (csr_sup_cfg.sup),
+      .csr_fade_dec_log2(csr_sup_cfg.ddc.dec_log2),
+      .ddc_fade_valid   (ddc_sup_sts.beat_valid),
+      .ddc_fade_power   (ddc_sup_sts.beat_power),
+      .ddc_fade_tag     (ddc_sup_sts.beat_tag),
+      .fade_dp_window   (sup_dp_fade),
+      .fade_seq_open    (fade_seq_open),
+      .fade_seq_onset   (fade_seq_onset),
+      .fade_seq_end     (fade_seq_end)
   );
 
   nsy_sup_seq u_seq (

@@ -2,20 +2,21 @@ module nsy_sup_fade
   import nsy_pkg::*;
   import nsy_sup_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   seq_fade_enable,
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      seq_fade_enable,
     // verilator lint_off UNUSEDSIGNAL
     // each block reads its own fields of the configuration
-    input  sup_cfg_t               csr_fade_cfg,
+    input  sup_cfg_t                  csr_fade_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                   ddc_fade_valid,
-    input  logic     [POWER_W-1:0] ddc_fade_power,
-    input  logic     [  TAG_W-1:0] ddc_fade_tag,
-    output fade_t                  fade_dp_window,
-    output logic                   fade_seq_open,
-    output logic                   fade_seq_onset,
-    output logic                   fade_seq_end
+    input  logic     [DEC_LOG2_W-1:0] csr_fade_dec_log2,
+    input  logic                      ddc_fade_valid,
+    input  logic     [   POWER_W-1:0] ddc_fade_power,
+    input  logic     [     TAG_W-1:0] ddc_fade_tag,
+    output fade_t                     fade_dp_window,
+    output logic                      fade_seq_open,
+    output logic                      fade_seq_onset,
+    output logic                      fade_seq_end
 );
 
   localparam int unsigned REF_W = POWER_W + 8;
@@ -24,6 +25,8 @@ module nsy_sup_fade
   localparam int unsigned LEVEL_W = POWER_W + TH_W + 1;
   localparam int unsigned PP_W = HALF_W + TH_W;
   localparam logic [TAG_W-1:0] TAG_QUARTER = TAG_W'(1) << (TAG_W - 2);
+  localparam int unsigned CLOSE_BASE_LOG2 = 9;
+  localparam int unsigned CLOSE_MAX_LOG2 = TAG_W - 2;
 
   logic advance;
 
@@ -53,6 +56,7 @@ module nsy_sup_fade
   logic s4_high_q;
 
   logic [TH_W:0] thresh_hi_q;
+  logic [TAG_W-1:0] close_age_q;
   logic decide;
   logic [LEVEL_W-1:0] power_scaled;
   logic is_low;
@@ -87,6 +91,17 @@ module nsy_sup_fade
       thresh_hi_q <= '0;
     end else begin
       thresh_hi_q <= {1'b0, csr_fade_cfg.fade_thresh} + {1'b0, csr_fade_cfg.fade_hyst};
+    end
+  end
+
+  // an ended window is held for 512 ddc-output beats, at most 2^14 tags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_age_q <= TAG_W'(1) << CLOSE_MAX_LOG2;
+    end else if (CLOSE_BASE_LOG2 + int'(csr_fade_dec_log2) >= CLOSE_MAX_LOG2) begin
+      close_age_q <= TAG_W'(1) << CLOSE_MAX_LOG2;
+    end else begin
+      close_age_q <= TAG_W'(1) << (CLOSE_BASE_LOG2 + int'(csr_fade_dec_log2));
     end
   end
 
@@ -196,7 +211,8 @@ module nsy_sup_fade
           window_q.finish <= first_tag;
         end else if (window_q.active && onset_age[TAG_W-1:TAG_W-3] == 3'b011) begin
           window_q.onset <= s4_tag_q - TAG_QUARTER;
-        end else if (window_q.active && window_q.ended && finish_age[TAG_W-1:TAG_W-2] == 2'b01) begin
+        end else if (window_q.active && window_q.ended && !finish_age[TAG_W-1] &&
+                     finish_age >= close_age_q) begin
           window_q.active <= 1'b0;
           window_q.ended  <= 1'b0;
         end

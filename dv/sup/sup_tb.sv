@@ -535,7 +535,8 @@ module sup_tb;
     cfg.sup.sweep_en = 1'b0;
     acquire("acquisition without sweep");
 
-    // fade onset and end by tag, holdover and return
+    // fade onset and end by tag, holdover and return, 4 tags per beat as at D = 4
+    cfg.ddc.dec_log2 = 3'd2;
     clocks(200);
     relock_before = sts.relock_count;
     @(negedge clk);
@@ -551,7 +552,7 @@ module sup_tb;
           fade.onset == ddc_sts.beat_tag - 16'(tag_step * (6 + 4)),
         "onset decided 4 beats late");
     wait_state(SUP_HOLDOVER, 20, "fade onset");
-    check_controls("HOLDOVER", 1, 0, 1, 1, 1);
+    check_controls("HOLDOVER", 1, 0, 1, 0, 1);
     check(sts.fade && sts.fade_count == 1, "fade counted");
     fsy_sts.locked = 1'b0;
     cpe_sts.vv_mag = 16'd0;
@@ -587,9 +588,31 @@ module sup_tb;
     while (!fade.ended) @(negedge clk);
     wait_state(SUP_TRACK, 20, "second fade end");
 
+    // the ended window closes 2^(9 + dec_log2) tags after its finish, with the
+    // decided sample four beats behind the newest
+    first_tag = fade.finish;
+    while (fade.active) @(negedge clk);
+    check(16'(ddc_sts.beat_tag - first_tag) >= 16'd2048 + 16'(tag_step * 4) &&
+            16'(ddc_sts.beat_tag - first_tag) <= 16'd2048 + 16'(tag_step * 6),
+          $sformatf("window closed %0d tags after its finish, expected 2048 behind 4 beats",
+                    16'(ddc_sts.beat_tag - first_tag)));
+
+    // a fade after the close opens its own window
+    while (!ddc_sts.beat_valid) @(negedge clk);
+    power_level = 24'd1000;
+    @(negedge clk);
+    first_tag = ddc_sts.beat_tag;
+    while (!fade.active) @(negedge clk);
+    check(fade.onset == first_tag && !fade.ended, $sformatf(
+          "new window onset 0x%04x, expected 0x%04x", fade.onset, first_tag));
+    power_level = 24'd400_000;
+    while (!fade.ended) @(negedge clk);
+    wait_state(SUP_TRACK, 20, "third fade end");
+
     // a fade longer than the tag range keeps the beats in flight faded
     power_level = 24'd1_000_000;
     tag_step = 16'd64;
+    cfg.ddc.dec_log2 = 3'd6;
     clocks(600);
     check(!fade.active, "window closed after the end");
     while (!ddc_sts.beat_valid) @(negedge clk);
@@ -633,6 +656,7 @@ module sup_tb;
     check(!fade.active, "window cleared by the restart");
     cfg.sup.holdover_max = 24'd0;
     tag_step = 16'd4;
+    cfg.ddc.dec_log2 = 3'd2;
     power_level = 24'd1_000_000;
 
     // no fade is detected in SUP_AGC
