@@ -533,8 +533,11 @@ Trusted bits. ``r`` and ``r_y`` shift once per tagged pilot lane. A slip
 advance or a position step ``Δ`` can pass a pilot position without tagging
 it, or tag one twice, so after any step with a slip advance or a nonzero
 ``Δ`` the bits are not trusted until the registers reload at the next frame
-wrap or detection. The first beat tagged after that step is the first without
-trust. For stream X, and for stream Y in DP modes, ``present`` is
+wrap or detection. After a step with a nonzero ``Δ`` the first beat tagged
+after that step is the first without trust. After a step with a slip advance
+the beat tagged in that step is already without trust, because the 8 dropped
+symbols ahead of it can hold a pilot for which the registers did not shift.
+For stream X, and for stream Y in DP modes, ``present`` is
 set and, with ``(a, c)`` the input symbol of lane ``i`` as received from
 ``nsy_cpe`` (before this unit's own correction) and ``σ = +1`` for pilot bit
 0 and -1 for bit 1:
