@@ -382,9 +382,29 @@ Status
    * - ``cw_count``
      - 32
      - Codewords committed to the FIFO, modulo 2^32.
+   * - ``erased_symbol_count``
+     - 32
+     - Erased payload symbols, modulo 2^32 (see below).
+   * - ``erased_frame_count``
+     - 32
+     - Frames placed wholly as erasures, modulo 2^32 (see below).
 
 ``cw_count`` changes on the edge that commits. ``drop_count`` and
 ``discard_count`` change one edge after the placement edge of their event.
+
+The erased counts run from reset and are not cleared by a flush.
+``erased_symbol_count`` counts payload symbols of one stream, so a DP lane
+counts two. It adds every payload position placed with LLRs forced to 0
+(``side.erase``, ``side.fade``, ``sup_llr_ctl.erase`` or no estimate) and
+every payload position filled by a skip or by a slip over a frame end. The
+zeros that close a codeword at an early frame end, a skip over 16 positions
+or a flush are not counted, and neither are discarded lanes.
+``erased_frame_count`` adds one when the placement of a frame ends (a lane
+of another frame starts one, an idle lane ends it, or a flush closes it),
+if at least one payload position of the frame was placed and every placed
+one was forced to 0 or filled. Both change one edge after the placement
+edge of their beat, and a frame closed by a flush counts one edge after the
+first edge with ``flush`` high.
 
 Latency
 -------
@@ -414,7 +434,8 @@ computes the expected codewords with its own reference of the noise estimate,
 the LLR scaling, the placement and the cutting, written from this chapter.
 Delivered codewords must be the reference sequence in order with whole
 codewords missing, and the missing count must equal the change of
-``drop_count``. The checker ``dv/checkers/nsy_llr_chk.sv`` asserts that no
+``drop_count``. The reference also counts erased symbols and frames, and
+each scenario compares them with the change of the two erased counts. The checker ``dv/checkers/nsy_llr_chk.sv`` asserts that no
 transfer is offered in reset, that ``tvalid``, ``tdata``, ``tuser`` and
 ``tlast`` hold while stalled, that only a codeword's first beat carries the
 start flag, and the write buffer and FIFO pointer bounds.
