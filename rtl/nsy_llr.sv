@@ -219,7 +219,21 @@ module nsy_llr
   assign llr_sup_sts.drop_count = ring_drop_count;
   assign llr_sup_sts.discard_count = ring_discard_count;
   assign llr_sup_sts.cw_count = ring_cw_count;
-  assign llr_sup_sts.erased_frame_count = '0;
-  assign llr_sup_sts.erased_symbol_count = '0;
+
+  nsy_llr_count u_count (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .flush                     (flush),
+      .beat_en                   (beat_en),
+      .qpsk                      (qpsk),
+      .frame_count_valid_l3      (frame_place_valid_l3),
+      .frame_count_start_l3      (frame_place_start_l3),
+      .frame_count_close_after_l3(frame_place_close_after_l3),
+      .frame_count_zeros_l3      (frame_place_zeros_l3),
+      .frame_count_placed_l3     (frame_place_count_l3),
+      .frame_count_forced_l3     (frame_place_forced_l3),
+      .count_sts_erased_frames   (llr_sup_sts.erased_frame_count),
+      .count_sts_erased_symbols  (llr_sup_sts.erased_symbol_count)
+  );
 
 endmodule

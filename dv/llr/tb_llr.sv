@@ -83,6 +83,13 @@ module tb_llr;
   bit cw_forced[$];
   longint cw_fnum;
   longint ref_discard;
+  // erased payload llrs and frames, with the state of the frame being placed
+  longint ref_erased_llrs;
+  longint ref_erased_frames;
+  bit ref_frame_placed;
+  bit ref_frame_live;
+  longint erased_symbols_base;
+  longint erased_frames_base;
 
   function automatic int unsigned hash(input longint g, input int salt);
     int unsigned h;
@@ -198,6 +205,12 @@ module tb_llr;
     cw_forced.delete();
   endtask
 
+  task automatic ref_frame_end();
+    if (ref_frame_placed && !ref_frame_live) ref_erased_frames++;
+    ref_frame_placed = 0;
+    ref_frame_live = 0;
+  endtask
+
   task automatic discard_codeword();
     ref_discard += cw_llr.size();
     cw_llr.delete();
@@ -222,6 +235,8 @@ module tb_llr;
       tail_end = ref_pexp + 8 - longint'(beat.frm.pos);
       for (longint x = ref_pexp; x < tail_end; x++) begin
         if (is_payload_pos(x)) begin
+          ref_erased_llrs += bits;
+          ref_frame_placed = 1;
           for (int t = 0; t < bits; t++) begin
             if (cw_llr.size() == 0) cw_fnum = ref_fc;
             cw_llr.push_back(0);
@@ -247,11 +262,13 @@ module tb_llr;
       do_discard = 0;
       if (cls == CLS_IDLE) begin
         do_close = (ref_mode == 1);
+        if (ref_mode != 0) ref_frame_end();
         ref_mode = 0;
       end else if (cls == CLS_PREAMBLE) begin
         ref_pre = 1;
       end else begin
         if (ref_mode == 0 || f != ref_fc) begin
+          if (ref_mode != 0) ref_frame_end();
           if (ref_mode == 1) begin
             if (ref_pre && f == ((ref_fc + 1) & 64'hffff_ffff)) do_discard = 1;
             else do_close = 1;
@@ -270,6 +287,8 @@ module tb_llr;
         end else if (p >= ref_pexp) begin
           for (longint x = ref_pexp; x < p; x++) begin
             if (is_payload_pos(x)) begin
+              ref_erased_llrs += bits;
+              ref_frame_placed = 1;
               for (int t = 0; t < bits; t++) begin
                 values.push_back(0);
                 forced_flags.push_back(1);
@@ -284,6 +303,9 @@ module tb_llr;
             rails[1] = (mode == MODE_DP_BPSK) ? int'(beat.sym.y[i].re) : int'(beat.sym.x[i].im);
             rails[2] = beat.sym.y[i].re;
             rails[3] = beat.sym.y[i].im;
+            ref_frame_placed = 1;
+            if (forced) ref_erased_llrs += bits;
+            else ref_frame_live = 1;
             for (int t = 0; t < bits; t++) begin
               values.push_back(forced ? 0 : ref_llr(rails[t]));
               forced_flags.push_back(forced);
@@ -312,6 +334,7 @@ module tb_llr;
   endtask
 
   task automatic ref_flush();
+    if (ref_mode != 0) ref_frame_end();
     flush_close = 1;
     ref_mode = 0;
     ref_pre = 0;
@@ -500,6 +523,12 @@ module tb_llr;
     got_cur.delete();
     drop_base = longint'(sts.drop_count);
     discard_base = longint'(sts.discard_count);
+    ref_erased_llrs = 0;
+    ref_erased_frames = 0;
+    ref_frame_placed = 0;
+    ref_frame_live = 0;
+    erased_symbols_base = longint'(sts.erased_symbol_count);
+    erased_frames_base = longint'(sts.erased_frame_count);
     gen_pos = 0;
     gen_fnum = 40;
     gen_g = 0;
@@ -578,6 +607,19 @@ module tb_llr;
     if (check_discard != 0) begin
       expect_check({name, " discard count"},
                    longint'(sts.discard_count) - discard_base == ref_discard);
+    end
+    begin
+      longint symbols;
+      longint frames;
+      longint expect_symbols;
+      symbols = (longint'(sts.erased_symbol_count) - erased_symbols_base) & 64'hffff_ffff;
+      frames = (longint'(sts.erased_frame_count) - erased_frames_base) & 64'hffff_ffff;
+      expect_symbols = (mode == MODE_SP_QPSK || mode == MODE_DP_QPSK) ? ref_erased_llrs / 2 :
+          ref_erased_llrs;
+      $display("%s: erased symbols %0d/%0d, erased frames %0d/%0d", name, symbols, expect_symbols,
+               frames, ref_erased_frames);
+      expect_check({name, " erased counts"},
+                   symbols == expect_symbols && frames == ref_erased_frames);
     end
   endtask
 
