@@ -192,21 +192,25 @@ Control            IDLE    AGC     SWEEP   TIMING  CMA     CARRIER  FRAME   TRAC
 =================  ======  ======  ======  ======  ======  =======  ======  ======
 
 In the ``llr.erase`` row, "flags" means high while any of lock flags 0 to 4 is
-clear. ``SUP_HOLDOVER`` drives the ``SUP_TRACK`` values, except that
+clear. ``cfe.loop_en`` is also low in every clock in which a fade is in
+effect. ``SUP_HOLDOVER`` drives the ``SUP_TRACK`` values, except that
 ``cfe.loop_en`` is low, and in addition sets ``ain.hold``, ``pol.freeze``,
 ``tr.holdover``, ``eq.freeze``, ``cfe.holdover`` and ``fsy.hold``, which are
 low in every other state. Units mark and hold on faded beats by the tag test,
 so these levels only add the holdover behaviour that needs the sequencer's
 view, and they release when the sequencer leaves ``SUP_HOLDOVER``.
 
-``cfe.loop_en`` is low in ``SUP_HOLDOVER`` so that nsy_cfe keeps its
-frequency instead of following the held rate. At the loop gains in use the
-rate term is dominated by noise, and with ``cfe.loop_en`` high it carried the
-frequency about 35 MHz away within a 20 µs fade at 2.5 GBaud
-(``test-top-fade``). The rate itself is kept and applies again after the
-fade, but a Doppler ramp is not followed through a fade. Windows with faded
-beats that close before ``SUP_HOLDOVER`` is entered or after it is left still
-add the held rate once each.
+``cfe.loop_en`` is held low during a fade, in acquisition as in tracking, so
+that nsy_cfe keeps its frequency instead of following the held rate. At the
+loop gains in use the rate term is dominated by noise, and with
+``cfe.loop_en`` high it carried the frequency about 35 MHz away within a
+20 µs fade at 2.5 GBaud (``test-top-fade``). The rate itself is kept and
+applies again after the fade, but a Doppler ramp is not followed through a
+fade (see the known issues for the bound). ``cfe.loop_en`` follows the fade
+decisions, so windows with faded beats that close before the onset decision
+or after the end decision still add the held rate once each. Their number is
+the latency from the DDC output to the nsy_cfe estimator, less the decision
+delay of N + 4 power samples, divided by the window length and rounded up.
 
 ``eq.ortho`` reinitializes a degenerate DP equalizer. It is high for exactly
 256 clocks, from the clock after a clock in which ``fsy.degenerate`` is high
@@ -496,11 +500,24 @@ The decision of sample k, with its tag t and N = max(``fade_win``, 1), with
    in flight stays after it. When ``ended`` is set and
    (t - ``finish``) mod 2^16 is in [H, 2^15), the window is closed
    (``active`` and ``ended`` cleared), since no beat of the fade is still in
-   flight. H is 2^min(9 + ``dec_log2``, 14) tags, which is 512 DDC-output
-   beats up to D = 32 and 256 at D = 64, with ``dec_log2`` taken in the clock
-   of the decision. A symbol beat spans at most 2D tags, so H covers at
-   least 128 symbol beats of latency between nsy_ddc and the last unit that
-   tests the tags (nsy_fsy).
+   flight. H is 2^(8 + ``dec_log2``) tags, which is 256 DDC-output beats at
+   every decimation, with ``dec_log2`` taken in the clock of the decision. A
+   symbol beat spans at most two DDC-output beats, so H covers 128 symbol
+   beats of latency between nsy_ddc and the last unit that tests the tags
+   (nsy_fsy).
+
+The beat power spans the whole DDC output band and both polarizations, so
+noise sets a floor under the ratio that a fade can reach. In SP modes with
+noise n relative to the signal power in that band, a fade of depth a (as a
+power ratio) gives p/r = (a + n)/(1 + n). At Es/N0 11 dB a 10 dB fade reads
+about 0.38 at D = 1 (2.88 samples per symbol) and about 0.45 at D = 64 (4
+samples per symbol at the DDC output). The reset levels are therefore an
+onset of 0.5625 (``fade_thresh`` 0x9000) and an end of 0.6875
+(``fade_hyst`` 0x2000), which leaves the 10 dB fade below the onset at both
+ends of the rate range and the unfaded signal, with its beat-to-beat spread,
+well above it. At a lower Es/N0 the floor rises. The mean ratio of a 10 dB
+fade at D = 1 reaches the onset level at Es/N0 7.4 dB, and the run of N low
+samples becomes unreliable before that.
 
 A fade is in effect while ``active`` is set and ``ended`` is clear, which is
 ``sup_csr_sts.fade``. ``sup_dp_fade`` changes in the clock after the decision.
@@ -509,8 +526,11 @@ plus one clock, and every unit marks the faded beats from the tags, so beats
 that passed before the decision are still marked downstream. Beats between an
 earlier ``finish`` and a reopening decision can be seen unfaded by upstream
 units and faded by downstream units. Because the ended window is held for H
-tags only, this can happen only for a second fade that starts within H tags
-of the first one's ``finish`` (about 2,800 symbols at 2.5 GBaud).
+tags only, this can happen only for a second fade that starts within H of
+the first one's ``finish``, which is 0.57 µs at D = 1 and doubles with each
+step of D up to 36 µs at D = 64. Such a second fade also keeps ``active``
+high, so nsy_ain and nsy_pol, which restore their state on a rise of
+``active``, keep the updates they made on its first N + 4 power samples.
 
 Holdover
 ~~~~~~~~
@@ -751,7 +771,7 @@ reopened fade                      a second fade before the window closes keeps
                                    ``onset`` and counts in ``fade_count``
 window close                       at 4 tags per beat and ``dec_log2`` 2 the
                                    ended window closes when the newest tag is
-                                   2,048 plus 4 to 6 beats past ``finish``, and a
+                                   1,024 plus 4 to 6 beats past ``finish``, and a
                                    fade after the close has its own ``onset``
 long fade                          a fade of about 60,000 converter beats keeps
                                    the newest beat and one 16,000 beats older
@@ -765,8 +785,9 @@ holdover expiry                    restart after ``holdover_max`` ticks, counted
 fades in acquisition               no window in ``SUP_AGC`` at zero power, a fade
                                    in ``SUP_CMA`` holds the state, the step timer
                                    and the CMA flag for 400 clocks with the CMA
-                                   condition met and the holdover levels low,
-                                   then CMA lock after the end, and a fade in
+                                   condition met, the holdover levels low and
+                                   ``cfe.loop_en`` low, then CMA lock after the
+                                   end, and a fade in
                                    ``SUP_CARRIER`` past ``holdover_max`` restarts
                                    as a loss
 loss of signal                     zero power in ``SUP_TRACK`` opens a fade,
