@@ -25,7 +25,7 @@ module nsy_sup_fade
   localparam int unsigned LEVEL_W = POWER_W + TH_W + 1;
   localparam int unsigned PP_W = HALF_W + TH_W;
   localparam logic [TAG_W-1:0] TAG_QUARTER = TAG_W'(1) << (TAG_W - 2);
-  localparam int unsigned CLOSE_BASE_LOG2 = 9;
+  localparam int unsigned CLOSE_BASE_LOG2 = 8;
   localparam int unsigned CLOSE_MAX_LOG2 = TAG_W - 2;
 
   logic advance;
@@ -94,7 +94,7 @@ module nsy_sup_fade
     end
   end
 
-  // an ended window is held for 512 ddc-output beats, at most 2^14 tags
+  // an ended window is held for 256 ddc-output beats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       close_age_q <= TAG_W'(1) << CLOSE_MAX_LOG2;

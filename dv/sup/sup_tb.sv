@@ -588,13 +588,13 @@ module sup_tb;
     while (!fade.ended) @(negedge clk);
     wait_state(SUP_TRACK, 20, "second fade end");
 
-    // the ended window closes 2^(9 + dec_log2) tags after its finish, with the
+    // the ended window closes 2^(8 + dec_log2) tags after its finish, with the
     // decided sample four beats behind the newest
     first_tag = fade.finish;
     while (fade.active) @(negedge clk);
-    check(16'(ddc_sts.beat_tag - first_tag) >= 16'd2048 + 16'(tag_step * 4) &&
-            16'(ddc_sts.beat_tag - first_tag) <= 16'd2048 + 16'(tag_step * 6),
-          $sformatf("window closed %0d tags after its finish, expected 2048 behind 4 beats",
+    check(16'(ddc_sts.beat_tag - first_tag) >= 16'd1024 + 16'(tag_step * 4) &&
+            16'(ddc_sts.beat_tag - first_tag) <= 16'd1024 + 16'(tag_step * 6),
+          $sformatf("window closed %0d tags after its finish, expected 1024 behind 4 beats",
                     16'(ddc_sts.beat_tag - first_tag)));
 
     // a fade after the close opens its own window
@@ -683,8 +683,8 @@ module sup_tb;
     clocks(400);
     check(sts.state == SUP_CMA && !sts.locks[2] && sts.timeout_count == relock_before,
           "step, timer and CMA flag held in a fade");
-    check(!tr_ctl.holdover && !eq_ctl.freeze && tr_ctl.track && eq_ctl.cma_en,
-          "acquisition controls in a fade");
+    check(!tr_ctl.holdover && !eq_ctl.freeze && tr_ctl.track && eq_ctl.cma_en && !cfe_ctl.loop_en,
+          "acquisition controls in a fade, carrier loop held");
     power_level = 24'd1_000_000;
     wait_state(SUP_CARRIER, 1500, "CMA lock after the fade and its guard");
     check(sts.timeout_count == relock_before, "no timeout across the fade");
