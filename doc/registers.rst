@@ -198,7 +198,7 @@ Offset  Register         Access  Field         Bits   Reset       Field of the s
 0x2A8   SUP_SWEEP_SPAN   rw      SPAN          31:0   0x20000000  ``sup.sweep_span``       largest sweep offset, cycles per converter sample x 2^32
 0x2AC   SUP_SWEEP        rw      TOL           15:0   0x1937      ``sup.sweep_tol``        sweep in-range tolerance and settle count
                                  SETTLE        19:16  2           ``sup.sweep_settle``
-0x2B0   SUP_FADE         rw      THRESH        15:0   0x3333      ``sup.fade_thresh``      fade onset level and hysteresis, fractions of the reference x 2^16
+0x2B0   SUP_FADE         rw      THRESH        15:0   0x9000      ``sup.fade_thresh``      fade onset level and hysteresis, fractions of the reference x 2^16
                                  HYST          31:16  0x2000      ``sup.fade_hyst``
 0x2B4   SUP_FADE_WIN     rw      WIN           3:0    8           ``sup.fade_win``         fade detection window and reference time constant
                                  REF_SHIFT     12:8   0xA         ``sup.fade_ref_shift``

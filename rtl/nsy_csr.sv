@@ -196,7 +196,7 @@ module nsy_csr
       W_SUP_SWEEP_STEP: return '{16'h02A4, 1'b0, 32'hFFFF_FFFF, 32'h0400_0000};
       W_SUP_SWEEP_SPAN: return '{16'h02A8, 1'b0, 32'hFFFF_FFFF, 32'h2000_0000};
       W_SUP_SWEEP: return '{16'h02AC, 1'b0, 32'h000F_FFFF, 32'h0002_1937};
-      W_SUP_FADE: return '{16'h02B0, 1'b0, 32'hFFFF_FFFF, 32'h2000_3333};
+      W_SUP_FADE: return '{16'h02B0, 1'b0, 32'hFFFF_FFFF, 32'h2000_9000};
       W_SUP_FADE_WIN: return '{16'h02B4, 1'b0, 32'h0000_1F0F, 32'h0000_0A08};
       W_SUP_HOLDOVER: return '{16'h02B8, 1'b0, 32'h00FF_FFFF, 32'h0004_0000};
       W_CAPTURE_CTRL: return '{16'h0800, 1'b0, 32'h01FF_0313, 32'h0100_0000};

@@ -544,7 +544,7 @@
 
 /* fade onset level and hysteresis, fractions of the reference x 2^16, rw, tunable */
 #define NSY_SUP_FADE_OFFSET 0x02b0u
-#define NSY_SUP_FADE_RESET 0x20003333u
+#define NSY_SUP_FADE_RESET 0x20009000u
 #define NSY_SUP_FADE_MASK 0xffffffffu
 #define NSY_SUP_FADE_THRESH_SHIFT 0
 #define NSY_SUP_FADE_THRESH_WIDTH 16
@@ -1035,7 +1035,7 @@ static const nsy_reg_info_t nsy_reg_table[] = {
   {"SUP_SWEEP_STEP", 0x02a4u, 0x04000000u, 0xffffffffu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
   {"SUP_SWEEP_SPAN", 0x02a8u, 0x20000000u, 0xffffffffu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
   {"SUP_SWEEP", 0x02acu, 0x00021937u, 0x000fffffu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
-  {"SUP_FADE", 0x02b0u, 0x20003333u, 0xffffffffu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
+  {"SUP_FADE", 0x02b0u, 0x20009000u, 0xffffffffu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
   {"SUP_FADE_WIN", 0x02b4u, 0x00000a08u, 0x00001f0fu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
   {"SUP_HOLDOVER", 0x02b8u, 0x00040000u, 0x00ffffffu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
   {"SUP_STATE", 0x0400u, 0x00000000u, 0x00003f1fu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
