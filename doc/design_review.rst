@@ -290,9 +290,11 @@ finished. The rows below are the cases found and how the design now stands.
        walks F by about 1.1·10^-2 cycles per symbol, beyond what
        ``nsy_cpe`` can absorb.
      - high
-     - Not fixed. A holdover rate measured over a long baseline (the F
-       difference over 1,024 windows with the front steps removed) is the
-       intended fix and needs its own review. Listed in the known issues.
+     - Partly. ``nsy_sup`` now holds ``cfe.loop_en`` low in fades, so F is
+       held and the rate noise no longer walks it (row F1). A holdover rate
+       measured over a long baseline (the F difference over 1,024 windows
+       with the front steps removed) is the intended fix for ramps and needs
+       its own review. Listed in the known issues.
      - None yet. A 62,500-beat holdover at 12.8 dB with a rate of 0 and of
        2.5·10^-7 is the planned test.
    * - 19
@@ -535,3 +537,63 @@ onwards.
      - The load is ignored, stated in the chapter and in
        ``doc/interface.rst``.
      - ``test-eq`` ``tap_window`` requests a load in a flush cycle.
+
+Carrier hold and window close in fades
+--------------------------------------
+
+The ``nsy_sup`` chapter change that holds the ``nsy_cfe`` frequency in a fade
+and closes an ended fade window after a time that scales with the decimation
+was reviewed from the chapter text. The rows are numbered F1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - F1
+     - A Doppler ramp at the specified rate of 2.5·10^-7 cycles per symbol
+       squared through a 2 ms fade at 28.125 MBaud leaves F 1.4·10^-2
+       cycles per symbol off when the frequency is held, beyond the
+       3.9·10^-3 that the QPSK phase estimator tolerates. The held noisy
+       rate fails the same way, so neither holdover follows a ramp.
+     - high
+     - Not fixed. The frequency is held, which removes the walk of the noisy
+       rate, and the long-baseline holdover rate of row 18 is still the
+       intended fix. The known issues state the bound.
+     - No test runs a ramp through a fade.
+   * - F2
+     - A fade in ``SUP_CMA``, ``SUP_CARRIER`` or ``SUP_FRAME`` kept
+       ``cfe.loop_en`` high, so each faded window added the noisy rate.
+     - should fix
+     - ``cfe.loop_en`` is low in every clock in which a fade is in effect,
+       in any state.
+     - ``test-sup`` checks ``cfe.loop_en`` low in a fade in ``SUP_CMA``.
+   * - F3
+     - Windows with faded beats that close after the end decision still add
+       the held rate.
+     - note
+     - The chapter states the number of such windows.
+     - Not measured.
+   * - F4
+     - The ``nsy_cfe`` chapter and the known issues still described a
+       holdover that follows the rate.
+     - should fix
+     - The known issues now list that a ramp is not followed. The
+       ``nsy_cfe`` chapter describes the unit for both levels of
+       ``loop_en`` and is left to its owner.
+     - Not applicable.
+   * - F5
+     - At D = 16 to 64 the ended window was held for 18 to 36 µs, so a
+       second fade soon after the first reopened it. The AGC and pol then
+       keep the updates of the second fade's first samples, and good beats
+       in flight are erased downstream.
+     - note
+     - The hold is 256 DDC-output beats at every decimation (0.57 µs at
+       D = 1, 36 µs at D = 64), and the chapter states the reopening and its
+       effects.
+     - ``test-sup`` checks the close at ``dec_log2`` 2 and a new onset after
+       it.
