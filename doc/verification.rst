@@ -76,7 +76,12 @@ Test targets
      - SP-BPSK at 28.125 MBaud (D = 64) from cold, one 10 dB fade of 500
        symbols detected and erased, with the erasure and numbering checks of
        ``test-top-fade``. ``SUP_SWEEP_STEP`` and ``SUP_SWEEP_SPAN`` are scaled
-       from their reset values by the symbol rate over 2.5 GBaud.
+       from their reset values by the symbol rate over 2.5 GBaud. Apart from
+       frame alignment, every ``nsy_fsy`` output beat received from L after
+       the fade start to its end must carry the fade bit, and no beat received
+       more than L before the start or after the end may carry it, with L as
+       below and the receive time of a beat taken from its converter-beat
+       tag.
    * - ``test-top-jump-bpsk-pi``, ``test-top-jump-qpsk-half-pi``,
        ``test-top-jump-qpsk-pi``
      - CI
@@ -247,10 +252,8 @@ Fade ride-through
 
 The fade tests run SP-BPSK at 2.5 GBaud with the chain test's channel at
 Es/N0 11 dB, 3 dB above the BER 1e-3 point measured by ``make accept``, with
-pilots at 64. ``SUP_FADE`` is set to an onset level of 0.5 and an end level
-of 0.625 of the reference, because a 10 dB fade at this Es/N0 leaves about
-0.38 of the DDC-output beat power, above the reset onset level of 0.2. After
-two whole frames in SUP_TRACK the channel applies a 10 dB fade of 20 µs and,
+pilots at 64, and with the fade detector at its reset settings. After two
+whole frames in SUP_TRACK the channel applies a 10 dB fade of 20 µs and,
 12 µs after it, a complete loss of signal of 20 µs.
 
 The detection latency L is N + 6 power samples (N = ``SUP_FADE_WIN.WIN``,

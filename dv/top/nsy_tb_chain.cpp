@@ -28,6 +28,7 @@ namespace {
 constexpr double kSymbolRate = 2.5e9;
 constexpr uint32_t kCodeword = 256;
 constexpr uint32_t kSupTrack = 7;
+constexpr uint32_t kSupHoldover = 8;
 
 struct ChainSetup {
   bool compare_models = true;
@@ -278,6 +279,18 @@ class Chain {
   bool tracking() const { return PROBE(sup_state) == kSupTrack; }
   const ChainSetup& setup() const { return setup_; }
 
+  // counts nsy_fsy output beats received in [from, to) without the fade bit, and beats
+  // marked outside that span widened by early on both sides
+  void watch_fade(double from, double to, double early) {
+    watch_fade_ = true;
+    watch_from_ = from;
+    watch_to_ = to;
+    watch_early_ = early;
+  }
+  long marks_due() const { return marks_due_; }
+  long marks_missed() const { return marks_missed_; }
+  long marks_stray() const { return marks_stray_; }
+
   // transmitted symbol index of every LLR of a codeword of transmitted frame frame
   std::vector<uint64_t> llr_symbols(uint32_t frame, uint32_t index) const {
     if (payload_pos_.empty()) {
@@ -383,6 +396,8 @@ class Chain {
     if (!in_reset && top_.adc_valid && !seen_release_) first_word_taken_ = true;
     seen_release_ = !in_reset;
     axis_monitor();
+    if (!in_reset) fade_marks();
+    if (trace_ && !in_reset) trace_beats();
     if (!setup_.compare_models) return;
     if (in_reset) {
       model_.reset();
@@ -653,6 +668,109 @@ class Chain {
   uint32_t track_start_fnum_ = 0;
   long stop_bits_ = 0;
   uint64_t report_every_ = 2000;
+
+  // receive time of every converter-beat tag, and the fade marks of the nsy_fsy output beats
+  std::vector<double> tag_time_ = std::vector<double>(1u << 16, -1.0);
+  uint32_t tag_count_ = 0;
+  bool watch_fade_ = false;
+  double watch_from_ = 0.0;
+  double watch_to_ = 0.0;
+  double watch_early_ = 0.0;
+  long marks_due_ = 0;
+  long marks_missed_ = 0;
+  long marks_stray_ = 0;
+
+  void fade_marks() {
+    if (PROBE(ain_flush)) {
+      tag_count_ = 0;
+    } else if (top_.adc_valid) {
+      tag_time_[tag_count_ & 0xffffu] = channel_.time() - 16.0 / nsy_env::kConverterRate;
+      ++tag_count_;
+    }
+    if (!watch_fade_ || !PROBE(fsy_valid)) return;
+    const FrmBeat beat = from_port<FrmBeat>(PROBE(fsy_beat));
+    const double t = tag_time_[beat.sym.side.tag];
+    if (t < 0.0) return;
+    if (t >= watch_from_ && t < watch_to_) {
+      ++marks_due_;
+      if (!beat.sym.side.fade) ++marks_missed_;
+    } else if (beat.sym.side.fade && (t < watch_from_ - watch_early_ || t >= watch_to_ + watch_early_)) {
+      ++marks_stray_;
+    }
+  }
+
+  bool trace_ = std::getenv("NSY_CHAIN_TRACE") != nullptr;
+  bool trace_started_ = false;
+  bool trace_fade_ = false;
+  bool trace_erase_ = false;
+  std::array<double, 3> trace_eq_{};
+  int trace_reports_ = 0;
+  std::array<double, 2> trace_cpe_{};
+  uint32_t trace_pos_ = 0;
+  uint32_t trace_state_ = 0;
+
+  // diagnostic trace with NSY_CHAIN_TRACE set: state changes, hand-overs, the pilot reports
+  // after a holdover, eq and cpe output levels, and position steps and fade and erase edges
+  // at the nsy_fsy output
+  void trace_beats() {
+    const uint32_t state = PROBE(sup_state);
+    if (state != trace_state_)
+      std::printf("     trace cycle %llu: sup state %u\n", static_cast<unsigned long long>(bench_.cycle()), state);
+    if (trace_state_ == kSupHoldover && state == kSupTrack) trace_reports_ = 16;
+    trace_state_ = state;
+    const uint32_t amb = PROBE(cpe_amb);
+    if (amb & 0x10u)
+      std::printf("     trace cycle %llu: hand-over quadrant x %u y %u\n", static_cast<unsigned long long>(bench_.cycle()),
+                  amb & 3u, (amb >> 2) & 3u);
+    if (trace_reports_ > 0 && PROBE(cpe_ref_pilot) && (PROBE(cpe_ref_present) & 1u)) {
+      --trace_reports_;
+      std::printf("     trace cycle %llu: pilot report x %d %+d\n", static_cast<unsigned long long>(bench_.cycle()),
+                  static_cast<int16_t>(PROBE(cpe_ref_x_re)), static_cast<int16_t>(PROBE(cpe_ref_x_im)));
+    }
+    if (PROBE(eq_valid)) {
+      const SymBeat eq = from_port<SymBeat>(PROBE(eq_beat));
+      for (const Cplx& x : eq.x) {
+        const double power = double(x.re) * x.re + double(x.im) * x.im;
+        trace_eq_[0] += power;
+        trace_eq_[1] += power * power;
+        trace_eq_[2] += 1.0;
+      }
+    }
+    if (PROBE(cpe_valid)) {
+      const SymBeat cpe = from_port<SymBeat>(PROBE(cpe_beat));
+      for (const Cplx& x : cpe.x) {
+        trace_cpe_[0] += std::abs(double(x.re));
+        trace_cpe_[1] += std::abs(double(x.im));
+      }
+    }
+    if (bench_.cycle() % 256 == 0 && trace_eq_[0] > 0) {
+      std::printf("     trace cycle %llu: eq power %.0f dispersion %.3f, cpe |re| %.1f |im| %.1f\n",
+                  static_cast<unsigned long long>(bench_.cycle()), trace_eq_[0] / trace_eq_[2],
+                  trace_eq_[1] * trace_eq_[2] / (trace_eq_[0] * trace_eq_[0]), trace_cpe_[0] / trace_eq_[2],
+                  trace_cpe_[1] / trace_eq_[2]);
+      trace_eq_ = {0.0, 0.0, 0.0};
+      trace_cpe_ = {0.0, 0.0};
+    }
+    if (!PROBE(fsy_valid)) return;
+    const FrmBeat beat = from_port<FrmBeat>(PROBE(fsy_beat));
+    const uint32_t expect = (trace_pos_ + 8) % setup_.frame_len;
+    if (trace_started_ && beat.frm.pos != expect && beat.frm.pos != 0)
+      std::printf("     trace cycle %llu: fsy pos %u after %u, frame %u, tag 0x%04x\n",
+                  static_cast<unsigned long long>(bench_.cycle()), beat.frm.pos, trace_pos_, beat.frm.fnum,
+                  beat.sym.side.tag);
+    if (beat.sym.side.fade != trace_fade_)
+      std::printf("     trace cycle %llu: fsy fade %d, frame %u pos %u, tag 0x%04x, erase 0x%02x\n",
+                  static_cast<unsigned long long>(bench_.cycle()), beat.sym.side.fade, beat.frm.fnum, beat.frm.pos,
+                  beat.sym.side.tag, beat.sym.side.erase);
+    if ((beat.sym.side.erase != 0) != trace_erase_)
+      std::printf("     trace cycle %llu: fsy erase 0x%02x, frame %u pos %u, fade %d\n",
+                  static_cast<unsigned long long>(bench_.cycle()), beat.sym.side.erase, beat.frm.fnum, beat.frm.pos,
+                  beat.sym.side.fade);
+    trace_erase_ = beat.sym.side.erase != 0;
+    trace_fade_ = beat.sym.side.fade;
+    trace_pos_ = beat.frm.pos;
+    trace_started_ = true;
+  }
 };
 
 // diagnostic overrides of the channel and thresholds, unused in CI
@@ -972,9 +1090,6 @@ ChainSetup fade_setup(uint64_t seed) {
   setup.esn0_db = 11.0;
   setup.pilots_on = true;
   setup.pilot_spacing = 64;
-  // A 10 dB fade at this Es/N0 leaves about 0.38 of the beat power, above the
-  // reset onset level of 0.2, so the onset is set to 0.5 and the end to 0.625.
-  setup.sup_fade = (0x8000u << NSY_SUP_FADE_THRESH_SHIFT) | (0x2000u << NSY_SUP_FADE_HYST_SHIFT);
   return setup;
 }
 
@@ -1058,6 +1173,8 @@ int run_fade_slow(uint64_t seed) {
     std::vector<nsy_env::Fade> fades = {{from + 100.0 / setup.symbol_rate, 500.0 / setup.symbol_rate, 10.0}};
     chain.channel().add_fade(fades.front());
     const FadeRules rules(setup);
+    chain.watch_fade(fades.front().start_s + rules.latency_s, fades.front().start_s + fades.front().length_s,
+                     rules.latency_s);
     const double end = fades.front().start_s + fades.front().length_s + rules.latency_s;
     std::vector<double> resume = {next_frame_payload(chain, end)};
     const double until = resume.front() + 600.0 / setup.symbol_rate;
@@ -1067,6 +1184,13 @@ int run_fade_slow(uint64_t seed) {
     char text[160];
     std::snprintf(text, sizeof(text), "SUP_FADE_COUNT went from %u to %u, one fade", fades_before, fades_after);
     score.check(fades_after - fades_before == 1, text);
+    // the detection and marking do not depend on frame alignment
+    std::snprintf(text, sizeof(text),
+                  "nsy_fsy output beats: %ld of %ld from %.0f symbols after the fade start to its end without the "
+                  "fade bit, %ld marked outside it",
+                  chain.marks_missed(), chain.marks_due(), rules.latency_s * setup.symbol_rate, chain.marks_stray());
+    std::printf("     %s\n", text);
+    score.check(chain.marks_due() > 0 && chain.marks_missed() == 0 && chain.marks_stray() == 0, text);
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
