@@ -82,11 +82,20 @@ Missed targets and failing tests
        acquisition gains for this reason, and ``nsy_sup`` no longer selects
        the tracking gains.
    * - ``test-top-fade`` and ``test-top-fade-pilot``
-     - At Es/N0 11 dB with the fade detector set to an onset level of 0.5, the
-       BER over the decisions due after the first fade is 2.7·10^-2 against
-       10^-2 within 8,192 symbols plus one pilot interval, one run of zero
-       LLRs falls outside the fades and their recovery spans, and 3
-       codewords are misframed.
+     - With the reset fade levels both fades are detected and erased, and the
+       10 dB fade is ridden through (no error in the decisions due after it).
+       After the complete loss the output of ``nsy_cpe`` is rotated, lock is
+       lost and reacquired, the frame numbers restart, the BER over the
+       decisions due after the loss is 0.44 (``test-top-fade``) and 0.46
+       (``-pilot``), and 12 codewords are misframed. The unwrapping of
+       ``nsy_cpe`` adds no step on faded beats but still records θ there, so
+       the phase change over a fade is lost and φ is left off θ by an
+       arbitrary angle that no pilot or preamble decision (multiples of
+       2π/M) can remove. With θ held over faded beats instead, in a build
+       kept outside the repository, both tests passed every check except the
+       ``nsy_cpe``, ``nsy_fsy`` and ``nsy_llr`` model comparisons, which follow
+       the present ``nsy_cpe`` chapter. The change belongs to that chapter and
+       its model.
    * - ``test-top-jump-qpsk-half-pi`` and ``test-top-jump-qpsk-pi``
      - SP-QPSK at Es/N0 12 dB already delivers whole codewords inverted in
        tracking before the jump (BER 0.5, 37 codewords match neither the bits
@@ -234,10 +243,19 @@ Limits and weaknesses
        ``nsy_fsy``, ``nsy_cpe`` and ``nsy_llr`` take them as static between
        flushes. They can become tunables once those units latch them at their
        own frame starts.
-   * - The held carrier rate walks F during long fades
-     - In holdover each window adds the last rate r, whose noise in tracking
-       integrates over a 200 µs fade to about 10^-2 cycles per symbol at
-       12.8 dB. A rate measured over a long baseline is not built yet.
+   * - A Doppler ramp is not followed through a fade
+     - ``nsy_sup`` holds ``cfe.loop_en`` low while a fade is in effect, so
+       ``nsy_cfe`` keeps its frequency instead of adding the rate r, whose
+       noise at the gains in use walked F by about 35 MHz in a 20 µs fade at
+       2.5 GBaud. A ramp that goes on through the fade leaves F behind by the
+       rate times the fade length, and recovery within one pilot interval
+       needs that product below about 3.9·10^-3 cycles per symbol for QPSK
+       and 7.8·10^-3 for BPSK (the VV window of 32 symbols). At the largest
+       specified rate of 2.5·10^-7 cycles per symbol squared that is about
+       15,600 QPSK symbols of fade (555 µs at 28.125 MBaud, 6 µs at
+       2.5 GBaud). A holdover rate measured over a long baseline before the
+       onset (the F difference over 1,024 windows with the front steps
+       removed) is not built. No test runs a ramp through a fade.
    * - ``nsy_cfe`` gains are not scaled with the window
      - The reset gains suit W = 32. Shorter windows need the larger shifts in
        the chapter's table, and W = 4 with the reset gains diverges.
