@@ -192,25 +192,20 @@ Control            IDLE    AGC     SWEEP   TIMING  CMA     CARRIER  FRAME   TRAC
 =================  ======  ======  ======  ======  ======  =======  ======  ======
 
 In the ``llr.erase`` row, "flags" means high while any of lock flags 0 to 4 is
-clear. ``cfe.loop_en`` is also low in every clock in which a fade is in
-effect. ``SUP_HOLDOVER`` drives the ``SUP_TRACK`` values, except that
-``cfe.loop_en`` is low, and in addition sets ``ain.hold``, ``pol.freeze``,
+clear. ``SUP_HOLDOVER`` drives the ``SUP_TRACK`` values and in addition sets
+``ain.hold``, ``pol.freeze``,
 ``tr.holdover``, ``eq.freeze``, ``cfe.holdover`` and ``fsy.hold``, which are
 low in every other state. Units mark and hold on faded beats by the tag test,
 so these levels only add the holdover behaviour that needs the sequencer's
 view, and they release when the sequencer leaves ``SUP_HOLDOVER``.
 
-``cfe.loop_en`` is held low during a fade, in acquisition as in tracking, so
-that nsy_cfe keeps its frequency instead of following the held rate. At the
-loop gains in use the rate term is dominated by noise, and with
-``cfe.loop_en`` high it carried the frequency about 35 MHz away within a
-20 µs fade at 2.5 GBaud (``test-top-fade``). The rate itself is kept and
-applies again after the fade, but a Doppler ramp is not followed through a
-fade (see the known issues for the bound). ``cfe.loop_en`` follows the fade
-decisions, so windows with faded beats that close before the onset decision
-or after the end decision still add the held rate once each. Their number is
-the latency from the DDC output to the nsy_cfe estimator, less the decision
-delay of N + 4 power samples, divided by the window length and rounded up.
+``cfe.loop_en`` stays high through a fade and in ``SUP_HOLDOVER``, so every
+window of nsy_cfe that is not clean adds its held rate h, the long-baseline
+mean of the rate, and a Doppler ramp is followed through the fade. The rate
+r itself is dominated by noise at the loop gains in use, and adding r instead
+carried the frequency about 35 MHz away within a 20 µs fade at 2.5 GBaud
+(``test-top-fade``). Because nsy_cfe marks its windows by the fade tags, a
+fade in acquisition (``SUP_CMA`` to ``SUP_FRAME``) adds h in the same way.
 
 ``eq.ortho`` reinitializes a degenerate DP equalizer. It is high for exactly
 256 clocks, from the clock after a clock in which ``fsy.degenerate`` is high
@@ -786,8 +781,8 @@ fades in acquisition               no window in ``SUP_AGC`` at zero power, a fad
                                    in ``SUP_CMA`` holds the state, the step timer
                                    and the CMA flag for 400 clocks with the CMA
                                    condition met, the holdover levels low and
-                                   ``cfe.loop_en`` low, then CMA lock after the
-                                   end, and a fade in
+                                   ``cfe.loop_en`` high, then CMA lock after
+                                   the end, and a fade in
                                    ``SUP_CARRIER`` past ``holdover_max`` restarts
                                    as a loss
 loss of signal                     zero power in ``SUP_TRACK`` opens a fade,
