@@ -309,7 +309,7 @@ module nsy_sup_seq
       ctl_track_q <= state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
       ctl_cma_q <= state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER};
       ctl_dd_q <= state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
-      ctl_loop_q <= (state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK}) && !fade_seq_open;
+      ctl_loop_q <= state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
       ctl_hold_q <= state_q == SUP_HOLDOVER;
       sts_state_q <= state_q;
       sts_locks_q <= lock_seq_flags;
