@@ -75,7 +75,8 @@ module nsy_cpe_unwrap
       for (int unsigned stream = 0; stream < STREAMS; stream++) theta_last_q[stream] <= '0;
     end else if (flush) begin
       for (int unsigned stream = 0; stream < STREAMS; stream++) theta_last_q[stream] <= '0;
-    end else if (beat_en && unwrap_valid) begin
+    end else if (beat_en && unwrap_valid && !unwrap_fade) begin
+      // a faded beat keeps the last estimate, so the first step after the fade bridges it
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin
         theta_last_q[stream] <= estimate[stream*SYM_PER_BEAT+SYM_PER_BEAT-1];
       end

@@ -147,12 +147,18 @@ Unwrapping
 Let B = 15 for BPSK and B = 14 for QPSK, so 2^B is the step 2π/M. Per stream,
 with θ[-1] = 0 and φ[-1] = 0::
 
-  δ[m] = wrapB(θ[m] - θ[m - 1])          (0 when beat of m is faded)
+  δ[m] = wrapB(θ[m] - θ[p(m)])           (0 when beat of m is faded)
   φ[m] = (φ[m - 1] + δ[m]) mod 2^16
 
-A faded beat therefore holds φ, while θ[m] is still recorded. The only
-recurrence is the sum at the end of each beat, one add per beat, and the
-within-beat values come from a prefix sum of the 8 δ values.
+where p(m) is the last symbol before m that lies in a beat that is not
+faded (m - 1 unless the beat of m - 1 is faded, and -1 when there is none).
+A faded beat holds φ, and its θ values are not used. The first symbol after
+a fade therefore takes the step from the last estimate before the fade, and
+φ stays congruent to θ modulo 2π/M across the fade. The phase walk over the
+fade is left as a multiple of 2π/M, which the next hand-over or pilot
+decision resolves. The only recurrence is the sum at the end of each beat,
+one add per beat, and the within-beat values come from a prefix sum of the
+8 δ values.
 
 A slip is flagged for beat n of a stream when the unwrapped phase of symbol 7
 moves by π/M or more from the previous beat::
@@ -540,6 +546,10 @@ pilot_spacing      SP-BPSK jump of π with pilots off (no report, no correction,
                    until a hand-over corrects it on a flagged beat), P = 4,096 (one
                    report every 512 beats, corrected after the fourth), and P = 16
                    with pilots_on clear in nsy_cpe (reports ignored)
+fade_walk          SP-QPSK at P = 64, a fade of 6 beats that carries noise only, with a
+                   phase step of 1 rad inside it: the first report after the fade
+                   resolves the stream 12 beats after its pilot, and from there the
+                   blocks are within 0.05 rad and fewer than 10 symbols are wrong
 map_boundary       DP-QPSK, a map boundary sets resolved to zero and erases from that
                    beat, drops reports of earlier beats and the next report resolves
 =================  ====================================================================

@@ -86,6 +86,7 @@ module tb_nsy_cpe;
   int noisy_turn[2];
   int map_beat;
   int swap_beat;
+  bit fade_silent;
   int ref_seen;
   bit ref_update_pending;
 
@@ -194,6 +195,7 @@ module tb_nsy_cpe;
     noisy_turn[1] = 0;
     map_beat = -1;
     swap_beat = 1 << 30;
+    fade_silent = 1'b0;
     ref_seen = 0;
     ref_update_pending = 1'b0;
     ref_in = '0;
@@ -261,6 +263,11 @@ module tb_nsy_cpe;
                 (data_re[stream][symbol] * $cos(phase) - data_im[stream][symbol] * $sin(phase));
             rot_im = AMPLITUDE / $sqrt(2.0) *
                 (data_re[stream][symbol] * $sin(phase) + data_im[stream][symbol] * $cos(phase));
+            // a silent fade carries noise only
+            if (fade_silent && beat_faded(beat)) begin
+              rot_re = 0.0;
+              rot_im = 0.0;
+            end
             point.re = quantize(rot_re + sigma * gaussian());
             point.im = quantize(rot_im + sigma * gaussian());
             if (stream == 0) value.x[lane] = point;
@@ -810,6 +817,36 @@ module tb_nsy_cpe;
             "pilot_resolve resolved 12 beats after the pilot");
       check(seen_slip[resolve] && sts.slip_count == 1, "pilot_resolve slip flagged and counted");
       check(worst_block(0, resolve, out_count, 0.0) < 0.05, "pilot_resolve right after");
+    end
+
+    // fade_walk: noise only in the fade and a phase step of 1 rad inside it, the unwrap
+    // bridges the fade and the first pilot after it resolves the quarter turn left over
+    begin
+      int first_pilot;
+      int resolve;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      use_qpsk = 1'b1;
+      cfg.pilots_on = 1'b1;
+      pilots_tb = 1'b1;
+      pilot_spacing_tb = 64;
+      sigma = 20.0;
+      phase_start[0] = 0.4;
+      fade_beat = 300;
+      fade_last = 305;
+      fade_silent = 1'b1;
+      step_symbol = 302 * SYM_PER_BEAT;
+      phase_step = 1.0;
+      run_stream(600);
+      first_pilot = pilot_beat_after((fade_last + 1) * SYM_PER_BEAT, 0);
+      resolve = first_pilot + 12;
+      $display("fade_walk: pilot in beat %0d, resolved from beat %0d, worst block %f", first_pilot,
+               resolve, worst_block(0, resolve, out_count, 0.0));
+      check(worst_block(0, 16, fade_beat - 8, 0.0) < 0.05, "fade_walk before the fade");
+      check(seen_resolved[resolve] && seen_beat[resolve].side.erase == '0,
+            "fade_walk resolved 12 beats after the pilot");
+      check(worst_block(0, resolve, out_count, 0.0) < 0.05, "fade_walk phase after the fade");
+      check(symbol_errors(0, resolve, out_count, 0.0) < 10, "fade_walk symbol errors after the fade");
     end
 
     // pilot_spacing: pilots off with hand-overs only
