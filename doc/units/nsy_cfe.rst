@@ -222,8 +222,8 @@ residual frequency in units of 2^-40 cycles per symbol (angle / M in turns).
 Loop
 ----
 
-The smoother s, rate r, variance V and the freq_valid flag are zero after reset
-and flush. When window m closes with beat c, the following runs once, in window
+The smoother s, rate r, held rate h, window count n, variance V and the
+freq_valid flag are zero after reset and flush. When window m closes with beat c, the following runs once, in window
 order, with ``loop_en`` taken in the cycle beat c is accepted:
 
 ============================  =================================================
@@ -231,7 +231,7 @@ Case                          Update
 ============================  =================================================
 clean, ``loop_en`` high       V, s, r as below, U = rnd(s, kf) + r
 clean, ``loop_en`` low        V and s as below, r unchanged, U = 0
-not clean, ``loop_en`` high   U = r (the frequency follows the held rate)
+not clean, ``loop_en`` high   U = h (the frequency follows the held rate)
 not clean, ``loop_en`` low    U = 0
 ============================  =================================================
 
@@ -242,12 +242,23 @@ with, in this order::
   s   = s + rnd(e - s, l)
   r   = wrap40(r + rnd(s, kr))          (r unchanged when kr = 31)
 
+A clean window with ``loop_en`` high then updates the held rate h, a mean of
+r over a long baseline::
+
+  n   = min(n + 1, 256)
+  h   = wrap40(h + rnd(wrap40(r - h), b))     with b = floor(log2(n))
+
+The first such window loads h with r (b = 0). The shift grows by one each
+time n doubles, so h starts as a short mean and becomes an exponential mean
+over 256 windows from the 256th window on.
+
 The update U is scheduled for beat c + 23, so the first beat derotated with the
 new frequency is beat c + 23. The loop latency is 23 beats from the last beat
 of a window to the first beat that carries its correction, within the limit of
 24 cycles for every feedback loop. The rate term has the same latency, because
-r and U are formed in the same step and U carries the new r. In holdover the
-held rate is added with the same latency. Note that e is measured on beats
+r and U are formed in the same step and U carries the new r. In holdover h
+is added with the same latency. h is updated two beats after r and is used
+only by a later window, which closes at least 4 beats later. Note that e is measured on beats
 derotated with frequencies up to 23 beats old, so the loop sees a delay of one
 window plus 23 beats. ``freq_valid`` becomes 1 with the
 first update from a clean window with ``loop_en`` high.
@@ -273,13 +284,17 @@ Stage  Step
 22     e - s, with ``lpf_shift``, gains and ``track`` sampled
 23     s, deviation from e - s
 24     U, r and V, applied to the beat that reaches stage 1, beat c + 23
+25     n, wrap40(r - h) and the shift b
+26     h
 =====  ============================================================
 
 Gears
 -----
 
-Two gear settings are intended, both with W = 32 beats (``win_log2`` = 5, 256
-symbols per stream) and l = 1. ``sup_cfe_ctl.track`` selects them. While it is
+Two gear settings are used, both with W = 32 beats (``win_log2`` = 5, 256
+symbols per stream) and l = 1. ``sup_cfe_ctl.track`` selects them. nsy_sup
+raises it after carrier lock, once the loop has run at the acquisition gains
+for a settle time, and lowers it with a flush (nsy_sup chapter). While it is
 low, kf = ``kf_acq`` and kr = ``kr_acq``; while it is high, kf = ``kf_trk`` and
 kr = ``kr_trk``. The pair in use for the window closing with beat c is the one
 selected in the cycle in which beat c + 22 is accepted, so a change of
@@ -338,9 +353,24 @@ Holdover
 --------
 
 In holdover (``holdover`` high, or faded beats) the estimator windows are not
-clean, so s, r and V stay as they were and each window close adds r to F. The
-frequency therefore keeps the Doppler rate that was last measured. Marked beats
-still remove the front-NCO step.
+clean, so s, r, h and V stay as they were and each window close adds h to F.
+The frequency therefore keeps the Doppler rate measured over the long
+baseline. Marked beats still remove the front-NCO step. After the holdover
+the loop resumes from its own r, which was not changed.
+
+The held rate is not r itself because r carries the estimator noise
+integrated by the loop. Held for a whole fade, that noise is added once per
+window, and the frequency walks in proportion to the fade length. In the
+loop model with a noise of 1.2·10^-3 cycles per symbol per window
+(SP-BPSK near Es/N0 11 dB), the standard deviation of r is 2.8·10^-5 cycles
+per symbol with the acquisition gains and 6.5·10^-6 with the tracking gains,
+and that of h is 8.0·10^-7 and 5.2·10^-7
+(``dv/cfe/loop_gains.py --holdover``). Over a fade of 20 µs at 2.5 GBaud
+(195 windows) that is a walk of 1.6·10^-4 cycles per symbol with h against
+5.4·10^-3 with r at the acquisition gains. The cost is a lag of h behind a
+changing rate of about 256 windows (65,536 symbols at W = 32), and a held
+rate that reflects the pull-in while fewer than about 256 windows have
+passed since the flush.
 
 Status
 ------

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Linear window-rate model of the nsy_cfe loop, used to choose the gear gains.
 
-Usage: loop_gains.py [--latency N]
+Usage: loop_gains.py [--latency N] [--holdover]
 
 Each window of W beats measures the mean residual frequency of its beats,
 the smoother, rate and update follow the nsy_cfe chapter without rounding,
@@ -31,10 +31,39 @@ def run(kf, kr, latency, window=32, lpf=1, beats=8000, offset=1 / 16, rate=0.0, 
     return error
 
 
+def held_rates(kf, kr, latency, noise, window=32, lpf=1, beats=400000, seed=1):
+    """Standard deviations of the rate r and of the held rate h in steady noise."""
+    rng = np.random.default_rng(seed)
+    update = np.zeros(beats + latency + window)
+    smooth = drift = held = freq = 0.0
+    count = 0
+    drifts = []
+    helds = []
+    for beat in range(beats):
+        freq += update[beat]
+        if beat % window == window - 1:
+            estimate = -freq + noise * rng.standard_normal()
+            smooth += (estimate - smooth) / 2**lpf
+            drift += smooth / 2**kr
+            update[beat + latency] += smooth / 2**kf + drift
+            count = min(count + 1, 256)
+            held += (drift - held) / 2**int(np.log2(count))
+            drifts.append(drift)
+            helds.append(held)
+    return np.std(drifts[300:]), np.std(helds[300:])
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--latency", type=int, default=23)
+    parser.add_argument("--holdover", action="store_true")
     args = parser.parse_args()
+    if args.holdover:
+        print("kf kr  rate_std   held_std   walk_195_rate  walk_195_held")
+        for kf, kr in ((2, 6), (4, 9)):
+            rate, held = held_rates(kf, kr, args.latency, 1.2e-3)
+            print("%2d %2d  %8.2e   %8.2e   %12.2e  %12.2e" % (kf, kr, rate, held, 195 * rate, 195 * held))
+        return
     print("kf kr  settle  overshoot  noise_rms  ramp_peak")
     for kf, kr in ((1, 5), (1, 6), (2, 5), (2, 6), (2, 7), (3, 7), (3, 8), (4, 8), (4, 9), (5, 10)):
         step = run(kf, kr, args.latency)
