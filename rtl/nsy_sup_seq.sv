@@ -98,6 +98,9 @@ module nsy_sup_seq
   logic [NCO_W-1:0] ctl_freq_q;
   logic [NCO_W-1:0] ctl_front_step_q;
   logic ctl_track_q;
+  logic ctl_cfe_track_q;
+  logic [CFE_SETTLE_W-1:0] cfe_settle_q;
+  logic cfe_settled;
   logic ctl_cma_q;
   logic ctl_dd_q;
   logic ctl_loop_q;
@@ -279,6 +282,21 @@ module nsy_sup_seq
     end
   end
 
+  // carrier loop settle time
+  // The tracking gains wait until the loop has run this long at its acquisition gains,
+  // because a rate term still carrying the pull-in transient would decay 8 times slower.
+  assign cfe_settled = &cfe_settle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfe_settle_q <= '0;
+    end else if (!ctl_loop_q) begin
+      cfe_settle_q <= '0;
+    end else if (lock_seq_tick && !cfe_settled) begin
+      cfe_settle_q <= cfe_settle_q + 1'b1;
+    end
+  end
+
   // registered controls
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,6 +308,7 @@ module nsy_sup_seq
       ctl_freq_q <= '0;
       ctl_front_step_q <= '0;
       ctl_track_q <= 1'b0;
+      ctl_cfe_track_q <= 1'b0;
       ctl_cma_q <= 1'b0;
       ctl_dd_q <= 1'b0;
       ctl_loop_q <= 1'b0;
@@ -307,6 +326,7 @@ module nsy_sup_seq
       ctl_freq_q <= csr_seq_cfg.nco_freq + sweep_seq_offset;
       ctl_front_step_q <= sweep_seq_front_step;
       ctl_track_q <= state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
+      ctl_cfe_track_q <= cfe_settled && (state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER});
       ctl_cma_q <= state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER};
       ctl_dd_q <= state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
       ctl_loop_q <= state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
@@ -372,9 +392,7 @@ module nsy_sup_seq
     sup_cfe_ctl = '0;
     sup_cfe_ctl.flush = ctl_flush_q;
     sup_cfe_ctl.loop_en = ctl_loop_q;
-    // held in the acquisition gear, because the tracking gains taken at carrier lock
-    // misaligned the first frames after acquisition
-    sup_cfe_ctl.track = 1'b0;
+    sup_cfe_ctl.track = ctl_cfe_track_q;
     sup_cfe_ctl.holdover = ctl_hold_q;
     sup_cfe_ctl.front_step = ctl_front_step_q;
 

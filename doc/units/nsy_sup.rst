@@ -186,13 +186,14 @@ Control            IDLE    AGC     SWEEP   TIMING  CMA     CARRIER  FRAME   TRAC
 ``eq.cma_en``      0       0       0       1       1       1        0       0
 ``eq.dd_en``       0       0       0       0       0       0        1       1
 ``cfe.loop_en``    0       0       0       0       1       1        1       1
-``cfe.track``      0       0       0       0       0       0        0       0
+``cfe.track``      0       0       0       0       0       0        settle   settle
 ``llr.flush``      1       1       1       1       1       1        0       0
 ``llr.erase``      1       flags   flags   flags   flags   flags    flags   flags
 =================  ======  ======  ======  ======  ======  =======  ======  ======
 
 In the ``llr.erase`` row, "flags" means high while any of lock flags 0 to 4 is
-clear. ``SUP_HOLDOVER`` drives the ``SUP_TRACK`` values and in addition sets
+clear. In the ``cfe.track`` row, "settle" means high once the carrier loop has
+run for its settle time (`Gear shifting`_). ``SUP_HOLDOVER`` drives the ``SUP_TRACK`` values and in addition sets
 ``ain.hold``, ``pol.freeze``, ``tr.holdover``, ``eq.freeze``, ``cfe.holdover``
 and ``fsy.hold``, which are low in every other state. Units mark and hold on
 faded beats by the tag test, so these levels only add the holdover behaviour
@@ -226,8 +227,9 @@ nsy_tr     ``kp_acq``, ``ki_acq``  ``kp_trk``, ``ki_trk``    timing flag set in 
 nsy_eq     ``cma_step``,           ``dd_step``,              frequency and VV flags both set in
            ``cma_decim``           ``dd_decim``              ``SUP_CARRIER``, with the entry to
            (``eq.cma_en`` high)    (``eq.dd_en`` high)       ``SUP_FRAME``
-nsy_cfe    ``kf_acq``, ``kr_acq``  ``kf_trk``, ``kr_trk``    never, ``cfe.track`` is held low
-           (``cfe.track`` low)     (``cfe.track`` high)
+nsy_cfe    ``kf_acq``, ``kr_acq``  ``kf_trk``, ``kr_trk``    frequency and VV flags both set in
+           (``cfe.track`` low)     (``cfe.track`` high)      ``SUP_CARRIER`` and the settle time
+                                                             reached, from ``SUP_FRAME`` on
 =========  ======================  ========================  ===================================
 
 If the tick that completes the lock condition is in clock c, the state
@@ -239,13 +241,23 @@ flush. nsy_tr samples ``track`` with each accepted beat and uses it for the
 loop update of the next beat, and nsy_eq applies ``cma_en`` and ``dd_en`` to
 the update of window j, sampled with beat j + 1, as their chapters state.
 
-The carrier loop of nsy_cfe stays at its acquisition gains. Its gear was
-intended to change with the equalizer at carrier lock, but in
-``test-top-chain`` (SP-BPSK, 2.5 GBaud, Es/N0 12 dB) that switch left the
-first frames after acquisition misaligned, and so did a switch at the entry
-to ``SUP_CMA`` or ``SUP_TRACK``, while the acquisition gains alone reproduce the
-listed result of that test. ``cfe.track`` is therefore low in every state
-until the cause is found. CMA runs concurrently with timing and the carrier loop starts with CMA
+The carrier loop changes gear only after a settle time. A settle counter
+counts ticks while ``cfe.loop_en`` is high and is cleared while it is low,
+so it restarts with every loop enable after a sweep step or a flush.
+``cfe.track`` is high in ``SUP_FRAME``, ``SUP_TRACK`` and ``SUP_HOLDOVER``
+once the counter has reached 4,095 ticks, which is 4,095 beats at 2 samples
+per symbol and 2,047 beats at 4. The VV flag that completes carrier lock can
+be set while the loop is still pulling in, and at that point its rate term
+holds part of the pull-in transient. With the tracking gains that rate term
+decays 8 times more slowly and the frequency error it leaves is 4 times
+larger. In ``test-top-dp-bpsk`` a gear change at the entry to ``SUP_FRAME``
+without the settle time lost carrier lock after a sweep step. The
+acquisition gains settle a step of Rs/16 in about 2,230 beats (nsy_cfe
+chapter), and the counter lets that transient end first. When the counter has already expired
+at carrier lock, the gear changes with the entry to ``SUP_FRAME``, in the
+same clock as ``eq.dd_en``.
+
+CMA runs concurrently with timing and the carrier loop starts with CMA
 convergence (``cfe.loop_en``).
 
 Control timing
@@ -777,8 +789,10 @@ acquisition disabled and reset     flush held while ``acq_en`` is low, 257
 Within the full sequence and loss cases, the testbench also checks that
 ``tr.track`` rises in exactly the clock in which the state shows ``SUP_CMA``,
 ``eq.dd_en`` in the clock in which it shows ``SUP_FRAME``, that ``tr.track``
-falls in the first clock of the restart flush, and that ``cfe.track`` stays
-low. Within the fade case it drops the timing, VV and frame conditions for 100
+falls in the first clock of the restart flush, that ``cfe.track`` is low
+until the loop has been enabled for 4,095 ticks (a margin of 4 ticks either
+side is left open), rises after that in ``SUP_TRACK`` and falls with the
+restart flush. Within the fade case it drops the timing, VV and frame conditions for 100
 clocks of the fade and checks that every lock flag stays set and the sequencer
 returns to ``SUP_TRACK`` without a loss, and it keeps the frame condition
 failing for 150 clocks after the return, inside the guard, without a loss.
@@ -790,5 +804,6 @@ flush, that ``cma_en`` and ``dd_en`` are exclusive, that ``freq_load`` is a
 held only with a stable frequency and never during flush, that ``ended`` implies ``active`` and
 ``fade`` follows the window, that the holdover levels move together, that
 ``ev_reacq`` is high exactly with ``ev_loss`` or ``ev_timeout``, that
-``tr.track`` and ``eq.dd_en`` fall only with a flush, and that the event
+``tr.track``, ``eq.dd_en`` and ``cfe.track`` fall only with a flush, that
+``cfe.track`` is high only with ``cfe.loop_en``, and that the event
 pulses and reset values are as stated.

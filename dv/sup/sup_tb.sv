@@ -60,6 +60,11 @@ module sup_tb;
   logic track_prev = 1'b0;
   logic dd_prev = 1'b0;
 
+  // carrier gear, ticks seen with the carrier loop enabled
+  localparam int CFE_SETTLE_TICKS = 4095;
+  localparam int CFE_SETTLE_SLACK = 4;
+  int loop_ticks = 0;
+
   // statistics model: counts since the last snapshot and the expected snapshot
   localparam int STAT_N = 9;
   longint unsigned stat_acc[STAT_N];
@@ -133,6 +138,8 @@ module sup_tb;
       if (eq_ctl.dd_en && !dd_prev) dd_rise_clock = cyc;
       track_prev = tr_ctl.track;
       dd_prev = eq_ctl.dd_en;
+      if (!cfe_ctl.loop_en) loop_ticks = 0;
+      else if (ddc_sts.beat_valid) loop_ticks++;
       stat_step();
       if (ddc_sts.beat_valid) begin
         tick_clock.push_back(cyc);
@@ -264,10 +271,19 @@ module sup_tb;
     cfg.retune = 1'b0;
   endtask
 
+  // the carrier gear is low before the settle time and high after it from SUP_FRAME on,
+  // and a few ticks of pipeline either side are left open
+  function automatic bit cfe_gear_ok();
+    if (loop_ticks + CFE_SETTLE_SLACK < CFE_SETTLE_TICKS) return !cfe_ctl.track;
+    if (loop_ticks > CFE_SETTLE_TICKS + CFE_SETTLE_SLACK)
+      return cfe_ctl.track == (sts.state inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER});
+    return 1'b1;
+  endfunction
+
   task automatic check_controls(input string what, input bit track, input bit cma, input bit dd,
                                 input bit loop, input bit hold);
     check(
-        !ddc_ctl.flush && llr_ctl.flush == !dd && tr_ctl.track == track && eq_ctl.cma_en == cma && eq_ctl.dd_en == dd && !cfe_ctl.track
+        !ddc_ctl.flush && llr_ctl.flush == !dd && tr_ctl.track == track && eq_ctl.cma_en == cma && eq_ctl.dd_en == dd && cfe_gear_ok()
           && cfe_ctl.loop_en == loop && tr_ctl.holdover == hold && cfe_ctl.holdover == hold
           && ain_ctl.hold == hold && pol_ctl.freeze == hold && eq_ctl.freeze == hold
           && fsy_ctl.hold == hold,
@@ -447,6 +463,11 @@ module sup_tb;
     check_controls("TRACK", 1, 0, 1, 1, 0);
     check(sts.relock_count == 0 && sts.loss_count == 0, "counters after first lock");
     check(sts.locks == 6'b111111, "all lock flags");
+    check(!cfe_ctl.track, "carrier loop still in its acquisition gear");
+    while (loop_ticks < CFE_SETTLE_TICKS + CFE_SETTLE_SLACK) @(negedge clk);
+    check(cfe_ctl.track && cfe_ctl.loop_en, $sformatf(
+          "carrier tracking gear after %0d ticks with the loop enabled", loop_ticks));
+    check_controls("TRACK", 1, 0, 1, 1, 0);
 
     // loss of frame lock restarts after the unlock dwell
     @(negedge clk);
@@ -464,7 +485,7 @@ module sup_tb;
     check(when == expect_clock, $sformatf("loss seen in clock %0d, expected %0d", when, expect_clock
           ));
     check(sts.state == SUP_IDLE && sts.loss_count == 1, "restart on loss of lock");
-    check(!tr_ctl.track && !eq_ctl.dd_en && ddc_ctl.flush,
+    check(!tr_ctl.track && !eq_ctl.dd_en && !cfe_ctl.track && ddc_ctl.flush,
           "gears back to acquisition with the flush");
     flush_count = 0;
     while (!ddc_ctl.flush) @(posedge clk);
