@@ -21,6 +21,8 @@ module nsy_cfe_loop (
   localparam int unsigned DIFF_W = LOOP_W + 1;
   localparam int unsigned VAR_W = 16;
   localparam logic [4:0] RATE_OFF = 5'd31;
+  localparam int unsigned COUNT_W = 9;
+  localparam logic [COUNT_W-1:0] COUNT_FULL = 9'd256;
 
   logic signed [LOOP_W-1:0] estimate;
   logic signed [LOOP_W-1:0] smooth_q;
@@ -54,6 +56,17 @@ module nsy_cfe_loop (
   logic signed [VAR_W:0] var_diff;
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [VAR_W:0] var_step;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [COUNT_W-1:0] count_q;
+  logic [COUNT_W-1:0] count_next;
+  logic [3:0] held_shift;
+  logic signed [LOOP_W-1:0] held_q;
+  logic held_valid_a25;
+  logic [3:0] held_shift_a25;
+  logic signed [LOOP_W-1:0] held_diff_a25;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [DIFF_W-1:0] held_step;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Rounding as a shift plus the last bit shifted out, which lets every
@@ -156,8 +169,52 @@ module nsy_cfe_loop (
       end else if (clean_a23) begin
         update_value <= rate_q + rate_step + freq_step;
       end else begin
-        update_value <= rate_q;
+        update_value <= held_q;
       end
+    end
+  end
+
+  // held rate, a mean of r whose shift grows as the window count doubles
+  assign count_next = (count_q == COUNT_FULL) ? COUNT_FULL : count_q + 1'b1;
+
+  always_comb begin
+    held_shift = '0;
+    for (int unsigned bit_index = 1; bit_index < COUNT_W; bit_index++) begin
+      if (count_next[bit_index]) held_shift = 4'(bit_index);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+      held_valid_a25 <= 1'b0;
+    end else if (flush) begin
+      count_q <= '0;
+      held_valid_a25 <= 1'b0;
+    end else if (beat_en) begin
+      held_valid_a25 <= update_valid && update_locked;
+      if (update_valid && update_locked) begin
+        count_q <= count_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      held_shift_a25 <= held_shift;
+      held_diff_a25  <= rate_q - held_q;
+    end
+  end
+
+  assign held_step = round_shift(DIFF_W'(held_diff_a25), {1'b0, held_shift_a25});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else if (flush) begin
+      held_q <= '0;
+    end else if (beat_en && held_valid_a25) begin
+      held_q <= held_q + LOOP_W'(held_step);
     end
   end
 

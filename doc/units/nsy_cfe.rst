@@ -481,6 +481,9 @@ marker             front-NCO step of 2^20 at ``front_scale`` 6.0 on beat 5,005: 
 holdover           ramp of 2·10^-7 cycles per symbol per symbol, noise 20 LSB,
                    holdover from beat 8,000 to 11,000: the frequency keeps moving
                    by at least half the ramp and ends within 10^-3
+holdover_noise     SP-BPSK without a ramp at noise 40 LSB and acquisition gains,
+                   holdover from beat 12,000 to 14,000: the held frequency moves by
+                   less than 2·10^-4 cycles per symbol
 fade               as holdover, with the beats of tags 8,000 to 10,999 faded through
                    ``sup_cfe_fade``: fade bit on exactly those output beats, the
                    frequency keeps moving, and the loop tracks again afterwards

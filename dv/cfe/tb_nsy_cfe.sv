@@ -450,6 +450,18 @@ module tb_nsy_cfe;
       check(moved > 0.5 * (true_freq[10990] - true_freq[8040]), "holdover frequency keeps moving");
     end
 
+    // holdover_noise: without a ramp the held rate is the long mean, near zero, where the
+    // last rate of the loop would carry its integrated noise
+    begin
+      real moved;
+      do_flush();
+      mode = MODE_SP_BPSK;
+      run_stream(14500, 1'b0, 0.01, 0.0, 40.0, -1, 0, 12000, 14000, 1 << 30);
+      moved = seen_freq[13990] - seen_freq[12040];
+      $display("holdover_noise: frequency moved %e over the holdover", moved);
+      check(moved < 2.0e-4 && moved > -2.0e-4, "holdover_noise held frequency within 2e-4");
+    end
+
     // fade: faded beats hold the estimator like holdover and carry the fade bit
     begin
       real moved;
