@@ -276,6 +276,7 @@ class Chain {
   long frame_offset() const { return frame_offset_; }
   unsigned frames_complete() const { return frames_complete_; }
   bool tracking() const { return PROBE(sup_state) == kSupTrack; }
+  bool carrier_gear() const { return PROBE(cfe_track); }
   const ChainSetup& setup() const { return setup_; }
 
   // transmitted symbol index of every LLR of a codeword of transmitted frame frame
@@ -801,8 +802,9 @@ void count(Counts& counts, int llr, int bit) {
   else counts.errors += (llr < 0) != (bit != 0);
 }
 
-// decisions that match neither the transmitted codeword nor its inverse
-long misframed(const Chain& chain, double from) {
+// decisions that match neither the transmitted codeword nor its inverse; codewords with a
+// symbol in [skip_from, skip_to) are left out, as a slip keeps its rotation until corrected
+long misframed(const Chain& chain, double from, double skip_from = 0.0, double skip_to = 0.0) {
   long bad = 0;
   if (!chain.aligned()) return 0;
   const nsy_env::Channel& channel = const_cast<Chain&>(chain).channel();
@@ -813,6 +815,9 @@ long misframed(const Chain& chain, double from) {
     if (bits.empty()) continue;
     const std::vector<uint64_t> symbols = chain.llr_symbols(static_cast<uint32_t>(frame), cw.index);
     if (channel.symbol_time(static_cast<double>(symbols.front())) < from) continue;
+    if (channel.symbol_time(static_cast<double>(symbols.back())) >= skip_from &&
+        channel.symbol_time(static_cast<double>(symbols.front())) < skip_to)
+      continue;
     Counts counts;
     for (std::size_t k = 0; k < cw.llrs.size(); ++k) count(counts, cw.llrs[k], bits[k]);
     const long decided = counts.llrs - counts.zeros;
@@ -843,12 +848,13 @@ void run_to_time(Chain& chain, double until) {
   chain.run_until([&] { return chain.channel().time() >= until; }, 2000000);
 }
 
-void common_finish(Score& score, nsy_cmp::Tally& tally, Bench& bench, Chain& chain, double from) {
+void common_finish(Score& score, nsy_cmp::Tally& tally, Bench& bench, Chain& chain, double from,
+                   double skip_from = 0.0, double skip_to = 0.0) {
   if (chain.setup().compare_models) chain.finish_models(tally);
   score.check(bench.axis_errors() == 0, "AXI4-Stream beats stay stable while stalled");
   score.check(chain.stream_errors() == 0, "AXI4-Stream codeword start, tlast and length");
   score.check(chain.frame_errors() == 0, "frame numbers continuous with whole frames of codewords");
-  const long bad = misframed(chain, from);
+  const long bad = misframed(chain, from, skip_from, skip_to);
   char text[120];
   std::snprintf(text, sizeof(text), "%ld misframed codewords", bad);
   score.check(bad == 0, text);
@@ -1089,7 +1095,8 @@ int run_jump(uint64_t seed, nsy_env::Mode mode, double radians) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
-  ChainSetup setup = feature_setup();
+  // the reset gains, with the carrier loop in its tracking gear before the jump
+  ChainSetup setup;
   setup.seed = seed;
   setup.mode = mode;
   setup.pilots_on = true;
@@ -1103,6 +1110,8 @@ int run_jump(uint64_t seed, nsy_env::Mode mode, double radians) {
     Bench bench(seed, false);
     Chain chain(setup, bench);
     acquire(chain, bench, score, 80000, 2);
+    chain.run_until([&] { return chain.carrier_gear(); }, 40000);
+    score.check(chain.carrier_gear() && chain.tracking(), "carrier loop in its tracking gear in SUP_TRACK");
     bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_MASK);
     const uint32_t slips_before = read_reg(chain, NSY_CPE_SLIP_COUNT_OFFSET);
 
@@ -1139,7 +1148,8 @@ int run_jump(uint64_t seed, nsy_env::Mode mode, double radians) {
     std::snprintf(text, sizeof(text), "IRQ_STATUS 0x%03x has SLIP and no LOSS", irq);
     score.check((irq & NSY_IRQ_STATUS_SLIP_MASK) && !(irq & NSY_IRQ_STATUS_LOSS_MASK), text);
     score.check(chain.tracking(), "still in SUP_TRACK");
-    common_finish(score, tally, bench, chain, from);
+    // a codeword that holds symbols between the jump and its correction is not a misframe
+    common_finish(score, tally, bench, chain, from, jump, corrected);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
   score.passed += tally.passed();

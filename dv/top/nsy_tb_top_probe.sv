@@ -215,6 +215,7 @@ module nsy_tb_top_probe
   logic probe_cfe_flush  /*verilator public_flat_rd*/;
   logic probe_cfe_loop_en  /*verilator public_flat_rd*/;
   logic probe_cfe_holdover  /*verilator public_flat_rd*/;
+  logic probe_cfe_track  /*verilator public_flat_rd*/;
   logic [NCO_W-1:0] probe_cfe_front_step  /*verilator public_flat_rd*/;
 
   assign probe_cfe_win_log2    = csr_all_cfg.cfe.win_log2;
@@ -225,6 +226,7 @@ module nsy_tb_top_probe
   assign probe_cfe_flush       = sup_cfe_ctl.flush;
   assign probe_cfe_loop_en     = sup_cfe_ctl.loop_en;
   assign probe_cfe_holdover    = sup_cfe_ctl.holdover;
+  assign probe_cfe_track       = sup_cfe_ctl.track;
   assign probe_cfe_front_step  = sup_cfe_ctl.front_step;
 
   // cpe
