@@ -83,7 +83,7 @@ Quantity                 Format               Notes
 =======================  ===================  =================================================
 input symbol             10 bits per rail     -512 is accepted
 output symbol            10 bits per rail     saturated to ±511
-frequency register F     40 bits              wraps, F / 2^40 cycles per symbol
+frequency register F     40 bits              F / 2^40 cycles per symbol, kept in range
 NCO frequency f          32 bits              F >> 8 taken modulo 2^32
 NCO phase Θ              32 bits unsigned     wraps, Θ / 2^32 cycles
 derotator phase          10 bits unsigned     2^10 = 2π
@@ -128,7 +128,10 @@ after reset and flush. For each accepted beat n, in order:
    cycle beat n is accepted. The product is exact (52 bits) before rounding.
 
 2. If a loop update U is scheduled for beat n (see `Loop`_), F = (F + U) mod
-   2^40.
+   2^40. F is then reduced to the unambiguous range of the estimator,
+   F = wrap39(F) for BPSK and F = wrap38(F) for QPSK, sign-extended to 40
+   bits. This step applies on every beat, with or without a marker or an
+   update.
 
 3. The beat frequency is f_n = floor(F / 2^8) mod 2^32. The phase of symbol k
    (k = 0 to 7) is φ_n[k] = (Θ_n + (j + k) * f_n) mod 2^32, where Θ_n is the
@@ -157,6 +160,14 @@ after reset and flush. For each accepted beat n, in order:
 
 The sine table has 257 entries S[i] = floor(2047 * sin(π i / 512) + 0.5) for
 i = 0 to 256.
+
+The reduction in step 2 keeps f within ±Rs/4 (BPSK) or ±Rs/8 (QPSK). The
+estimator sees the frequency only modulo Rs/2 or Rs/4, so without it the loop
+can also settle a whole period away, for example after a pull-in overshoot
+that follows a sweep step. Such a lock derotates every symbol by an extra π
+(BPSK) or π/2 (QPSK) per symbol, passes the VV lock, and its symbols cannot
+be resolved. In ``test-top-dp-qpsk`` the loop settled Rs/4 away in this way.
+The front NCO must bring the carrier into the range, as before.
 
 Output beat n carries the derotated symbols of beat n and the sideband of beat
 n with ``fade`` replaced by the fade flag of beat n. ``cfe_cpe_valid`` is
