@@ -290,11 +290,9 @@ finished. The rows below are the cases found and how the design now stands.
        walks F by about 1.1·10^-2 cycles per symbol, beyond what
        ``nsy_cpe`` can absorb.
      - high
-     - Partly. ``nsy_sup`` now holds ``cfe.loop_en`` low in fades, so F is
-       held and the rate noise no longer walks it (row F1). A holdover rate
-       measured over a long baseline (the F difference over 1,024 windows
-       with the front steps removed) is the intended fix for ramps and needs
-       its own review. Listed in the known issues.
+     - Not fixed. A holdover rate measured over a long baseline (the F
+       difference over 1,024 windows with the front steps removed) is the
+       intended fix and needs its own review. Listed in the known issues.
      - None yet. A 62,500-beat holdover at 12.8 dB with a rate of 0 and of
        2.5·10^-7 is the planned test.
    * - 19
@@ -541,9 +539,10 @@ onwards.
 Carrier hold and window close in fades
 --------------------------------------
 
-The ``nsy_sup`` chapter change that holds the ``nsy_cfe`` frequency in a fade
-and closes an ended fade window after a time that scales with the decimation
-was reviewed from the chapter text. The rows are numbered F1 onwards.
+A ``nsy_sup`` chapter change that held the ``nsy_cfe`` frequency in a fade by
+dropping ``cfe.loop_en``, and closed an ended fade window after a time that
+scales with the decimation, was reviewed from the chapter text. The rows are
+numbered F1 onwards.
 
 .. list-table::
    :header-rows: 1
@@ -559,32 +558,33 @@ was reviewed from the chapter text. The rows are numbered F1 onwards.
        squared through a 2 ms fade at 28.125 MBaud leaves F 1.4·10^-2
        cycles per symbol off when the frequency is held, beyond the
        3.9·10^-3 that the QPSK phase estimator tolerates. The held noisy
-       rate fails the same way, so neither holdover follows a ramp.
+       rate r fails the same way.
      - high
-     - Not fixed. The frequency is held, which removes the walk of the noisy
-       rate, and the long-baseline holdover rate of row 18 is still the
-       intended fix. The known issues state the bound.
-     - No test runs a ramp through a fade.
+     - ``nsy_cfe`` adds its held rate h, a long-baseline mean of r, in every
+       window that is not clean while ``cfe.loop_en`` is high, and
+       ``nsy_sup`` keeps ``cfe.loop_en`` high in fades and in
+       ``SUP_HOLDOVER`` as before the change.
+     - ``test-top-fade-doppler`` runs the fade test on a ramp of
+       2.5·10^-7 at 2.5 GBaud. No ramp is run through a fade at D = 64.
    * - F2
      - A fade in ``SUP_CMA``, ``SUP_CARRIER`` or ``SUP_FRAME`` kept
-       ``cfe.loop_en`` high, so each faded window added the noisy rate.
+       ``cfe.loop_en`` high, so each faded window added the noisy rate r.
      - should fix
-     - ``cfe.loop_en`` is low in every clock in which a fade is in effect,
-       in any state.
-     - ``test-sup`` checks ``cfe.loop_en`` low in a fade in ``SUP_CMA``.
+     - With h, a faded window adds h in any state.
+     - ``test-sup`` checks ``cfe.loop_en`` high in a fade in ``SUP_CMA``.
    * - F3
      - Windows with faded beats that close after the end decision still add
-       the held rate.
+       the rate.
      - note
-     - The chapter states the number of such windows.
+     - They add h, since ``nsy_cfe`` marks its windows by the fade tags and
+       ``cfe.loop_en`` does not change at the decisions.
      - Not measured.
    * - F4
-     - The ``nsy_cfe`` chapter and the known issues still described a
-       holdover that follows the rate.
+     - The ``nsy_cfe`` chapter and the known issues described a holdover
+       that follows the rate, and the ``nsy_sup`` chapter one that holds F.
      - should fix
-     - The known issues now list that a ramp is not followed. The
-       ``nsy_cfe`` chapter describes the unit for both levels of
-       ``loop_en`` and is left to its owner.
+     - Both chapters now describe h, and the ``nsy_sup`` chapter states that
+       ``cfe.loop_en`` stays high.
      - Not applicable.
    * - F5
      - At D = 16 to 64 the ended window was held for 18 to 36 µs, so a
