@@ -68,6 +68,12 @@ Test targets
    * - ``test-top-fade``, ``test-top-fade-pilot``
      - CI
      - Fade ride-through, described below.
+   * - ``test-top-fade-doppler``
+     - CI
+     - As ``test-top-fade-pilot`` on a carrier ramp of 2.5·10^-7 cycles per
+       symbol squared (1.56·10^12 Hz/s), the largest rate of the ``nsy_cfe``
+       chapter, so that the held rate of ``nsy_cfe`` must follow the ramp
+       through both fades.
    * - ``test-top-fade-long``
      - outside CI
      - As ``test-top-fade`` with fades of 200 µs.

@@ -1101,16 +1101,18 @@ ChainSetup fade_setup(uint64_t seed) {
 
 }  // namespace
 
-// fade ride-through at 2.5 GBaud: 10 dB and then complete loss
-int run_fade(uint64_t seed, bool pilot_resume, double length) {
+// fade ride-through at 2.5 GBaud: 10 dB and then complete loss, on a carrier ramp of
+// ramp cycles per symbol squared
+int run_fade(uint64_t seed, bool pilot_resume, double length, double ramp) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
   ChainSetup setup = fade_setup(seed);
+  setup.doppler_hz_per_s = ramp * setup.symbol_rate * setup.symbol_rate;
   overrides(setup);
-  std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, pilots at %u, fades of 10 dB and of complete loss of %.0f us, "
-              "decisions due %s\n",
-              setup.esn0_db, setup.pilot_spacing, length * 1e6,
+  std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, pilots at %u, carrier ramp %.3g Hz/s, fades of 10 dB and of "
+              "complete loss of %.0f us, decisions due %s\n",
+              setup.esn0_db, setup.pilot_spacing, setup.doppler_hz_per_s, length * 1e6,
               pilot_resume ? "one pilot interval after each fade" : "from the first preamble after each fade");
   {
     Bench bench(seed, false);

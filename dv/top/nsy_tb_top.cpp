@@ -13,7 +13,7 @@
 
 int run_chain(uint64_t seed);
 int run_ber(int argc, char** argv);
-int run_fade(uint64_t seed, bool pilot_resume, double length);
+int run_fade(uint64_t seed, bool pilot_resume, double length, double ramp);
 int run_fade_slow(uint64_t seed);
 int run_jump(uint64_t seed, nsy_env::Mode mode, double radians);
 int run_slip_in_fade(uint64_t seed);
@@ -268,9 +268,11 @@ int main(int argc, char** argv) {
   if (test == "chain") return run_chain(seed);
   if (test == "ber") return run_ber(argc, argv);
   if (test == "registers") return run_registers(seed);
-  if (test == "fade") return run_fade(seed, false, 20e-6);
-  if (test == "fade-pilot") return run_fade(seed, true, 20e-6);
-  if (test == "fade-long") return run_fade(seed, false, 200e-6);
+  if (test == "fade") return run_fade(seed, false, 20e-6, 0.0);
+  if (test == "fade-pilot") return run_fade(seed, true, 20e-6, 0.0);
+  if (test == "fade-long") return run_fade(seed, false, 200e-6, 0.0);
+  // the largest Doppler rate of the nsy_cfe chapter, 2.5e-7 cycles per symbol squared
+  if (test == "fade-doppler") return run_fade(seed, true, 20e-6, 2.5e-7);
   if (test == "noisy-pilot") return run_noisy_pilot(seed);
   if (test == "fade-slow") return run_fade_slow(seed);
   if (test == "jump-bpsk-pi") return run_jump(seed, nsy_env::Mode::SpBpsk, M_PI);
