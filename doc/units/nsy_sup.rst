@@ -200,13 +200,15 @@ low in every other state. Units mark and hold on faded beats by the tag test,
 so these levels only add the holdover behaviour that needs the sequencer's
 view, and they release when the sequencer leaves ``SUP_HOLDOVER``.
 
-``cfe.loop_en`` stays high through a fade and in ``SUP_HOLDOVER``, so every
-window of nsy_cfe that is not clean adds its held rate h, the long-baseline
-mean of the rate, and a Doppler ramp is followed through the fade. The rate
-r itself is dominated by noise at the loop gains in use, and adding r instead
-carried the frequency about 35 MHz away within a 20 µs fade at 2.5 GBaud
-(``test-top-fade``). Because nsy_cfe marks its windows by the fade tags, a
-fade in acquisition (``SUP_CMA`` to ``SUP_FRAME``) adds h in the same way.
+``cfe.loop_en`` is low in every clock that follows a clock with a fade in
+effect, in acquisition as in tracking, so nsy_cfe holds its frequency through
+the fade. The rate r is dominated by noise at the loop gains in use, and
+adding it in holdover carried the frequency about 35 MHz away within a 20 µs
+fade at 2.5 GBaud (``test-top-fade``). The held rate h of nsy_cfe, a mean of
+r, walked the frequency further in the same test (about 100 MHz in 4.4 µs),
+so it is not selected. A Doppler ramp is therefore not followed through a
+fade. Windows with faded beats that close before the onset decision or after
+the end decision still add their rate once each.
 
 ``eq.ortho`` reinitializes a degenerate DP equalizer. It is high for exactly
 256 clocks, from the clock after a clock in which ``fsy.degenerate`` is high
@@ -250,8 +252,11 @@ loop update of the next beat, and nsy_eq applies ``cma_en`` and ``dd_en`` to
 the update of window j, sampled with beat j + 1, as their chapters state.
 
 The carrier loop changes gear only after a settle time. A settle counter
-counts ticks while ``cfe.loop_en`` is high and is cleared while it is low,
-so it restarts with every loop enable after a sweep step or a flush.
+counts ticks while ``cfe.loop_en`` is high and is cleared in the states in
+which the sequencer keeps the loop off (``SUP_IDLE`` to ``SUP_TIMING``), so
+it restarts with every loop enable after a sweep step or a flush. While a
+fade holds ``cfe.loop_en`` low it stands still, and the gear stays as it
+was.
 ``cfe.track`` is high in ``SUP_FRAME``, ``SUP_TRACK`` and ``SUP_HOLDOVER``
 once the counter has reached 4,095 ticks, which is 4,095 beats at 2 samples
 per symbol and 2,047 beats at 4. The VV flag that completes carrier lock can
@@ -793,7 +798,7 @@ fades in acquisition               no window in ``SUP_AGC`` at zero power, a fad
                                    in ``SUP_CMA`` holds the state, the step timer
                                    and the CMA flag for 400 clocks with the CMA
                                    condition met, the holdover levels low and
-                                   ``cfe.loop_en`` high, then CMA lock after
+                                   ``cfe.loop_en`` low, then CMA lock after
                                    the end, and a fade in
                                    ``SUP_CARRIER`` past ``holdover_max`` restarts
                                    as a loss
