@@ -104,6 +104,7 @@ module nsy_sup_seq
   logic ctl_cma_q;
   logic ctl_dd_q;
   logic ctl_loop_q;
+  logic loop_state;
   logic ctl_hold_q;
   logic degenerate_q;
   logic [FLUSH_W-1:0] ortho_cnt_q;
@@ -285,14 +286,17 @@ module nsy_sup_seq
   // carrier loop settle time
   // The tracking gains wait until the loop has run this long at its acquisition gains,
   // because a rate term still carrying the pull-in transient would decay 8 times slower.
+  // The count stands still while a fade holds the loop and restarts only where the
+  // sequencer itself turns the loop off, so a fade does not drop the tracking gains.
   assign cfe_settled = &cfe_settle_q;
+  assign loop_state  = state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfe_settle_q <= '0;
-    end else if (!ctl_loop_q) begin
+    end else if (!loop_state) begin
       cfe_settle_q <= '0;
-    end else if (lock_seq_tick && !cfe_settled) begin
+    end else if (ctl_loop_q && lock_seq_tick && !cfe_settled) begin
       cfe_settle_q <= cfe_settle_q + 1'b1;
     end
   end
@@ -329,7 +333,7 @@ module nsy_sup_seq
       ctl_cfe_track_q <= cfe_settled && (state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER});
       ctl_cma_q <= state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER};
       ctl_dd_q <= state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
-      ctl_loop_q <= state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
+      ctl_loop_q <= loop_state && !fade_seq_open;
       ctl_hold_q <= state_q == SUP_HOLDOVER;
       sts_state_q <= state_q;
       sts_locks_q <= lock_seq_flags;

@@ -138,8 +138,8 @@ module sup_tb;
       if (eq_ctl.dd_en && !dd_prev) dd_rise_clock = cyc;
       track_prev = tr_ctl.track;
       dd_prev = eq_ctl.dd_en;
-      if (!cfe_ctl.loop_en) loop_ticks = 0;
-      else if (ddc_sts.beat_valid) loop_ticks++;
+      if (!(sts.state inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})) loop_ticks = 0;
+      else if (cfe_ctl.loop_en && ddc_sts.beat_valid) loop_ticks++;
       stat_step();
       if (ddc_sts.beat_valid) begin
         tick_clock.push_back(cyc);
@@ -573,7 +573,7 @@ module sup_tb;
           fade.onset == ddc_sts.beat_tag - 16'(tag_step * (6 + 4)),
         "onset decided 4 beats late");
     wait_state(SUP_HOLDOVER, 20, "fade onset");
-    check_controls("HOLDOVER", 1, 0, 1, 1, 1);
+    check_controls("HOLDOVER", 1, 0, 1, 0, 1);
     check(sts.fade && sts.fade_count == 1, "fade counted");
     fsy_sts.locked = 1'b0;
     cpe_sts.vv_mag = 16'd0;
@@ -704,8 +704,8 @@ module sup_tb;
     clocks(400);
     check(sts.state == SUP_CMA && !sts.locks[2] && sts.timeout_count == relock_before,
           "step, timer and CMA flag held in a fade");
-    check(!tr_ctl.holdover && !eq_ctl.freeze && tr_ctl.track && eq_ctl.cma_en && cfe_ctl.loop_en,
-          "acquisition controls in a fade, carrier loop on its held rate");
+    check(!tr_ctl.holdover && !eq_ctl.freeze && tr_ctl.track && eq_ctl.cma_en && !cfe_ctl.loop_en,
+          "acquisition controls in a fade, carrier loop held");
     power_level = 24'd1_000_000;
     wait_state(SUP_CARRIER, 1500, "CMA lock after the fade and its guard");
     check(sts.timeout_count == relock_before, "no timeout across the fade");
