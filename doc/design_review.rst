@@ -539,9 +539,9 @@ onwards.
 Carrier hold and window close in fades
 --------------------------------------
 
-A ``nsy_sup`` chapter change that held the ``nsy_cfe`` frequency in a fade by
-dropping ``cfe.loop_en``, and closed an ended fade window after a time that
-scales with the decimation, was reviewed from the chapter text. The rows are
+The ``nsy_sup`` chapter change that holds the ``nsy_cfe`` frequency in a fade
+by dropping ``cfe.loop_en``, and closes an ended fade window after a time
+that scales with the decimation, was reviewed from the chapter text. The rows are
 numbered F1 onwards.
 
 .. list-table::
@@ -560,31 +560,38 @@ numbered F1 onwards.
        3.9·10^-3 that the QPSK phase estimator tolerates. The held noisy
        rate r fails the same way.
      - high
-     - ``nsy_cfe`` adds its held rate h, a long-baseline mean of r, in every
-       window that is not clean while ``cfe.loop_en`` is high, and
-       ``nsy_sup`` keeps ``cfe.loop_en`` high in fades and in
-       ``SUP_HOLDOVER`` as before the change.
+     - Not fixed. Holding F stays the reset behaviour, because at physical
+       Doppler rates it is the better choice and it is safe in acquisition
+       and in trains of fades. The held rate h of ``nsy_cfe`` walked F by
+       about 100 MHz per 4.4 µs of holdover in ``test-top-fade-pilot`` and
+       is not selected. The known issues state the bound.
      - ``test-top-fade-doppler`` runs the fade test on a ramp of
-       2.5·10^-7 at 2.5 GBaud. No ramp is run through a fade at D = 64.
+       2.5·10^-7 at 2.5 GBaud and fails. No ramp is run through a fade at
+       D = 64.
    * - F2
      - A fade in ``SUP_CMA``, ``SUP_CARRIER`` or ``SUP_FRAME`` kept
        ``cfe.loop_en`` high, so each faded window added the noisy rate r.
      - should fix
-     - With h, a faded window adds h in any state.
-     - ``test-sup`` checks ``cfe.loop_en`` high in a fade in ``SUP_CMA``.
+     - ``cfe.loop_en`` is low after every clock with a fade in effect, in
+       any state. The carrier settle counter stands still meanwhile, so a
+       fade does not drop the tracking gear.
+     - ``test-sup`` checks ``cfe.loop_en`` low in a fade in ``SUP_CMA`` and
+       in ``SUP_HOLDOVER``, and the gear through the fades of its sequence.
    * - F3
      - Windows with faded beats that close after the end decision still add
        the rate.
      - note
-     - They add h, since ``nsy_cfe`` marks its windows by the fade tags and
-       ``cfe.loop_en`` does not change at the decisions.
+     - The chapter states it. Their number is the latency from the DDC
+       output to the ``nsy_cfe`` estimator, less the decision delay, over
+       the window length.
      - Not measured.
    * - F4
      - The ``nsy_cfe`` chapter and the known issues described a holdover
-       that follows the rate, and the ``nsy_sup`` chapter one that holds F.
+       that follows the rate.
      - should fix
-     - Both chapters now describe h, and the ``nsy_sup`` chapter states that
-       ``cfe.loop_en`` stays high.
+     - The ``nsy_sup`` chapter and the known issues state that F is held
+       and a ramp is not followed. The ``nsy_cfe`` chapter describes the
+       unit for both levels of ``loop_en`` and is left to its owner.
      - Not applicable.
    * - F5
      - At D = 16 to 64 the ended window was held for 18 to 36 µs, so a

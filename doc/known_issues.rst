@@ -253,9 +253,10 @@ Limits and weaknesses
        and 7.8·10^-3 for BPSK (the VV window of 32 symbols). At the largest
        specified rate of 2.5·10^-7 cycles per symbol squared that is about
        15,600 QPSK symbols of fade (555 µs at 28.125 MBaud, 6 µs at
-       2.5 GBaud). A holdover rate measured over a long baseline before the
-       onset (the F difference over 1,024 windows with the front steps
-       removed) is not built. No test runs a ramp through a fade.
+       2.5 GBaud). The held rate h of ``nsy_cfe``, a mean of r, is not
+       selected, because in ``test-top-fade-pilot`` it walked F by about
+       100 MHz per 4.4 µs of holdover. ``test-top-fade-doppler`` runs a ramp
+       through two fades and fails (see above).
    * - ``nsy_cfe`` gains are not scaled with the window
      - The reset gains suit W = 32. Shorter windows need the larger shifts in
        the chapter's table, and W = 4 with the reset gains diverges.
