@@ -254,9 +254,10 @@ the update of window j, sampled with beat j + 1, as their chapters state.
 The carrier loop changes gear only after a settle time. A settle counter
 counts ticks while ``cfe.loop_en`` is high and is cleared in the states in
 which the sequencer keeps the loop off (``SUP_IDLE`` to ``SUP_TIMING``), so
-it restarts with every loop enable after a sweep step or a flush. While a
-fade holds ``cfe.loop_en`` low it stands still, and the gear stays as it
-was.
+it restarts with every loop enable after a sweep step or a flush. It stands
+still while a fade holds ``cfe.loop_en`` low and in the lock guard after a
+fade, so a fade neither returns the gear nor completes the settle time while
+the loop pulls in again.
 ``cfe.track`` is high in ``SUP_FRAME``, ``SUP_TRACK`` and ``SUP_HOLDOVER``
 once the counter has reached 4,095 ticks, which is 4,095 beats at 2 samples
 per symbol and 2,047 beats at 4. The VV flag that completes carrier lock can
