@@ -286,8 +286,9 @@ module nsy_sup_seq
   // carrier loop settle time
   // The tracking gains wait until the loop has run this long at its acquisition gains,
   // because a rate term still carrying the pull-in transient would decay 8 times slower.
-  // The count stands still while a fade holds the loop and restarts only where the
-  // sequencer itself turns the loop off, so a fade does not drop the tracking gains.
+  // The count stands still in a fade and its guard and restarts only where the sequencer
+  // itself turns the loop off, so a fade neither drops the tracking gains nor completes
+  // the settle time while the loop pulls in again.
   assign cfe_settled = &cfe_settle_q;
   assign loop_state  = state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
 
@@ -296,7 +297,7 @@ module nsy_sup_seq
       cfe_settle_q <= '0;
     end else if (!loop_state) begin
       cfe_settle_q <= '0;
-    end else if (ctl_loop_q && lock_seq_tick && !cfe_settled) begin
+    end else if (ctl_loop_q && lock_seq_tick && !lock_seq_frozen && !cfe_settled) begin
       cfe_settle_q <= cfe_settle_q + 1'b1;
     end
   end

@@ -64,6 +64,8 @@ module sup_tb;
   localparam int CFE_SETTLE_TICKS = 4095;
   localparam int CFE_SETTLE_SLACK = 4;
   int loop_ticks = 0;
+  int guard_ticks = 0;
+  bit fade_prev = 0;
 
   // statistics model: counts since the last snapshot and the expected snapshot
   localparam int STAT_N = 9;
@@ -139,7 +141,11 @@ module sup_tb;
       track_prev = tr_ctl.track;
       dd_prev = eq_ctl.dd_en;
       if (!(sts.state inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})) loop_ticks = 0;
-      else if (cfe_ctl.loop_en && ddc_sts.beat_valid) loop_ticks++;
+      else if (cfe_ctl.loop_en && ddc_sts.beat_valid && !sts.fade && guard_ticks == 0) loop_ticks++;
+      // lock guard of 256 ticks after a fade, as nsy_sup_lock counts it
+      if (fade_prev && !sts.fade) guard_ticks = 256;
+      else if (ddc_sts.beat_valid && guard_ticks > 0) guard_ticks--;
+      fade_prev = sts.fade;
       stat_step();
       if (ddc_sts.beat_valid) begin
         tick_clock.push_back(cyc);
