@@ -81,21 +81,24 @@ Missed targets and failing tests
        acquisition gains (2 and 6) it tracks. The feature tests use the
        acquisition gains for this reason, and ``nsy_sup`` no longer selects
        the tracking gains.
-   * - ``test-top-fade`` and ``test-top-fade-pilot``
-     - With the reset fade levels both fades are detected and erased, and the
-       10 dB fade is ridden through (no error in the decisions due after it).
-       After the complete loss the output of ``nsy_cpe`` is rotated, lock is
-       lost and reacquired, the frame numbers restart, the BER over the
-       decisions due after the loss is 0.44 (``test-top-fade``) and 0.46
-       (``-pilot``), and 12 codewords are misframed. The unwrapping of
-       ``nsy_cpe`` adds no step on faded beats but still records θ there, so
-       the phase change over a fade is lost and φ is left off θ by an
-       arbitrary angle that no pilot or preamble decision (multiples of
-       2π/M) can remove. With θ held over faded beats instead, in a build
-       kept outside the repository, both tests passed every check except the
-       ``nsy_cpe``, ``nsy_fsy`` and ``nsy_llr`` model comparisons, which follow
-       the present ``nsy_cpe`` chapter. The change belongs to that chapter and
-       its model.
+   * - ``test-top-fade``, ``test-top-fade-pilot`` and
+       ``test-top-slip-in-fade``, model comparison only
+     - Every fade check passes: both fades are detected and erased, no zero
+       LLR lies outside the fades and their recovery spans, the BER over the
+       decisions due after the fades is at most 7.1·10^-4 and 0 from 8,192
+       symbols plus one pilot interval after them, no codeword is
+       misframed and the frame numbers are continuous. The ``nsy_cfe``,
+       ``nsy_cpe``, ``nsy_fsy`` and ``nsy_llr`` models depart from the block
+       at the first fade, because the ``nsy_cfe`` and ``nsy_cpe`` models do
+       not yet follow the chapter changes to the held rate, the frequency
+       range and the unwrapping across a fade.
+   * - ``test-top-fade-doppler``
+     - On a carrier ramp of 2.5·10^-7 cycles per symbol squared the BER over
+       the decisions due one pilot interval after the fades is 1.4·10^-2 and
+       1.3·10^-2 against 10^-2, and 3 codewords are misframed, because the
+       held frequency falls behind the ramp (see the Doppler row below). From
+       8,192 symbols plus one pilot interval after each fade the BER is 0.
+       The model comparisons fail as in ``test-top-fade``.
    * - ``test-top-jump-qpsk-half-pi`` and ``test-top-jump-qpsk-pi``
      - SP-QPSK at Es/N0 12 dB already delivers whole codewords inverted in
        tracking before the jump (BER 0.5, 37 codewords match neither the bits
