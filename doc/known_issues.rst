@@ -99,6 +99,11 @@ Missed targets and failing tests
        held frequency falls behind the ramp (see the Doppler row below). From
        8,192 symbols plus one pilot interval after each fade the BER is 0.
        The model comparisons fail as in ``test-top-fade``.
+   * - ``test-top-jump-bpsk-pi``
+     - Since the jump is placed once the carrier loop is in its tracking
+       gear, 940 LLRs are scored before it where the check needs 1,024 (no
+       error among them). The correction after the jump passes. Not
+       investigated further.
    * - ``test-top-jump-qpsk-half-pi`` and ``test-top-jump-qpsk-pi``
      - SP-QPSK at Es/N0 12 dB already delivers whole codewords inverted in
        tracking before the jump (BER 0.5, 37 codewords match neither the bits
@@ -116,13 +121,18 @@ Missed targets and failing tests
        cycles. The specification wants the offset resolved from patterns A
        and B.
    * - ``test-top-fade-slow`` (outside CI)
-     - SP-BPSK at 28.125 MBaud (D = 64) reaches SUP_TRACK after about
-       140,000 cycles, but its codewords match no transmitted frame and lock
-       is lost, so no frame is aligned within 600,000 cycles and the fade is
-       never placed on a tracking receiver.
+     - At 28.125 MBaud (D = 64) no frame is aligned within 600,000 cycles
+       (the D = 64 tracking of ``test-top-range-dec64``), so the LLR checks
+       cannot run. The fade is detected (``SUP_FADE_COUNT`` rises by one) and
+       all 54 ``nsy_fsy`` output beats received from L after the fade start
+       to its end carry the fade bit, with none marked outside the fade.
    * - ``test-top-fade-long`` (outside CI)
-     - As ``test-top-fade`` with fades of 200 µs: the 10 dB fade is only
-       partly marked, lock is lost and frame numbers restart.
+     - With fades of 200 µs both fades are detected and erased, the frame
+       numbers are continuous and the BER over the decisions due after the
+       fades is at most 8.5·10^-4. Two codewords of the frame that holds the
+       end of the 10 dB fade are delivered with 48 of 104 and 136 of 256
+       decisions wrong, before the decisions are due, so they count as
+       misframed. The model comparisons fail as in ``test-top-fade``.
    * - ``test-top-range-dec64``
      - SP-BPSK at 28.125 MBaud (D = 64, +46.7 ppm, carrier +0.096 Rs)
        reaches SUP_TRACK after about 180,000 cycles, but none of its 22

@@ -505,6 +505,16 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        ``test-top-dp-offset``, simulates 120,000 cycles in about 70 s.
    * - ``test-top-fade-slow``, ``test-top-fade-long`` (outside CI)
      - Both fail, listed as known issues.
+   * - Fade tests with the carrier frequency held in fades and the
+       ``nsy_cpe`` unwrap across fades (seed 3, 5 for ``-fade-slow``)
+     - Every fade check passes in ``test-top-fade``, ``test-top-fade-pilot``
+       and ``test-top-slip-in-fade``. The BER over the decisions due after
+       the fades is 4.9·10^-4 and 0 (``-fade``), 4.9·10^-4 and 7.1·10^-4
+       (``-fade-pilot``) and 9.2·10^-4 (``-slip-in-fade``), with zero LLRs
+       counted as half errors. All three fail only on the ``nsy_cfe`` to
+       ``nsy_llr`` model comparisons. ``test-top-fade-doppler``,
+       ``test-top-fade-long`` and ``test-top-fade-slow`` fail as the known
+       issues state.
    * - Range tests in CI (run alone with ``make <target>``)
      - Pass: ``test-top-range-slip-fast`` (4 drops over 90,004 converter
        beats against 4.5 due, mean spacing 20,003 beats, ``TR_SLIP_COUNT`` and
