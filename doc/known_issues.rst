@@ -191,10 +191,6 @@ Features not built
      - The capture SRAM taps the sample-domain beats of ``nsy_ain``,
        ``nsy_ddc``, ``nsy_pol`` and ``nsy_tr`` only. It has no tap after
        ``nsy_eq``.
-   * - Erased-frame and erased-symbol counts of ``nsy_llr``
-     - ``llr_sts_t.erased_frame_count`` and ``erased_symbol_count`` are driven
-       as zero, so ``STAT_ERASED_FRAMES`` and ``STAT_ERASED_SYMBOLS`` read zero.
-       ``nsy_llr`` is to drive them as running counts from reset.
    * - Coverage and mutation of every unit in one CI stage, and formal proofs
        in CI
      - ``make formal-tr`` proves the repacker but runs outside CI. Coverage is
