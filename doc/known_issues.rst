@@ -314,6 +314,12 @@ Limits and weaknesses
      - Its 512 x 320 bits map onto nine 2,048 x 39 fakeram tiles, three
        quarters unused, because the wrapper tiles by the macro's full depth.
        Synthesis has not been run with it.
+   * - ``freq_report`` during a fade
+     - ``nsy_sup`` keeps forming the residual frequency report from the
+       ``nsy_cfe`` frequency while that frequency is held, so software that
+       retunes the laser cannot tell a held value from a measured one.
+       Suppressing ``freq_report_valid`` while a fade is in effect, or a held
+       bit, is not built.
    * - Frame numbering restarts after a holdover expiry
      - The restart flushes ``nsy_fsy``, which numbers the first frame after
        reacquisition 0, so numbers are continuous only through fades within
