@@ -32,6 +32,7 @@ module nsy_llr_count
   logic live_q;
   logic add_valid_l4_q;
   logic [ERASED_W-1:0] add_llrs_l4_q;
+  logic [ERASED_W-1:0] add_symbols;
   logic [1:0] add_frames_l4_q;
   logic [31:0] erased_frames_q;
   logic [31:0] erased_symbols_q;
@@ -101,13 +102,15 @@ module nsy_llr_count
   end
 
   // running counts, never cleared by a flush
+  assign add_symbols = qpsk ? {1'b0, add_llrs_l4_q[ERASED_W-1:1]} : add_llrs_l4_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       erased_frames_q  <= '0;
       erased_symbols_q <= '0;
     end else if (add_valid_l4_q) begin
       erased_frames_q  <= erased_frames_q + 32'(add_frames_l4_q);
-      erased_symbols_q <= erased_symbols_q + 32'(qpsk ? add_llrs_l4_q >> 1 : add_llrs_l4_q);
+      erased_symbols_q <= erased_symbols_q + 32'(add_symbols);
     end
   end
 
