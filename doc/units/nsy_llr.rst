@@ -122,6 +122,14 @@ codeword as it stood. Codewords already committed to the FIFO and the
 codeword closed by the flush are still delivered. The counters are cleared
 only by reset.
 
+The close completes the codeword to the ``N_cw`` seen in the first flush
+clock. ``N_cw`` must therefore still hold the value with which the codeword
+was opened in that clock, which ``nsy_csr`` ensures for a retune by keeping
+the old mode fields in the first flush clock. The open codeword can also be
+the frame's leftover past its last whole codeword, which a normal frame end
+would discard. A flush that meets it delivers it as a codeword padded with
+erasures.
+
 ``sup_llr_ctl.erase`` is sampled with each accepted input beat. A beat
 accepted while it is high is handled from then on as if all eight of its
 ``side.erase`` bits were set, so all its symbols give zero LLRs that set the
