@@ -576,7 +576,7 @@ numbered F1 onwards.
        any state. The carrier settle counter stands still meanwhile, so a
        fade does not drop the tracking gear.
      - ``test-sup`` checks ``cfe.loop_en`` low in a fade in ``SUP_CMA`` and
-       in ``SUP_HOLDOVER``, and the gear through the fades of its sequence.
+       at the entry to ``SUP_HOLDOVER``, with the gear at that entry.
    * - F3
      - Windows with faded beats that close after the end decision still add
        the rate.
