@@ -682,3 +682,72 @@ onwards.
        6-beat loop, its steps (2^-6 attack and 2^-9 decay per output beat)
        and its hold on faded beats.
      - None.
+
+Carrier hold and window close in fades
+--------------------------------------
+
+The ``nsy_sup`` chapter change that holds the ``nsy_cfe`` frequency in a fade
+by dropping ``cfe.loop_en``, and closes an ended fade window after a time
+that scales with the decimation, was reviewed from the chapter text. The rows are
+numbered F1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - F1
+     - A Doppler ramp at the specified rate of 2.5·10^-7 cycles per symbol
+       squared through a 2 ms fade at 28.125 MBaud leaves F 1.4·10^-2
+       cycles per symbol off when the frequency is held, beyond the
+       3.9·10^-3 that the QPSK phase estimator tolerates. The held noisy
+       rate r fails the same way.
+     - high
+     - Not fixed. Holding F stays the reset behaviour, because at physical
+       Doppler rates it is the better choice and it is safe in acquisition
+       and in trains of fades. The held rate h of ``nsy_cfe`` walked F by
+       about 100 MHz per 4.4 µs of holdover in ``test-top-fade-pilot`` and
+       is not selected. The known issues state the bound.
+     - ``test-top-fade-doppler`` runs the fade test on a ramp of
+       2.5·10^-7 at 2.5 GBaud and fails. No ramp is run through a fade at
+       D = 64.
+   * - F2
+     - A fade in ``SUP_CMA``, ``SUP_CARRIER`` or ``SUP_FRAME`` kept
+       ``cfe.loop_en`` high, so each faded window added the noisy rate r.
+     - should fix
+     - ``cfe.loop_en`` is low after every clock with a fade in effect, in
+       any state. The carrier settle counter stands still meanwhile, so a
+       fade does not drop the tracking gear.
+     - ``test-sup`` checks ``cfe.loop_en`` low in a fade in ``SUP_CMA`` and
+       at the entry to ``SUP_HOLDOVER``, with the gear at that entry.
+   * - F3
+     - Windows with faded beats that close after the end decision still add
+       the rate.
+     - note
+     - The chapter states it. Their number is the latency from the DDC
+       output to the ``nsy_cfe`` estimator, less the decision delay, over
+       the window length.
+     - Not measured.
+   * - F4
+     - The ``nsy_cfe`` chapter and the known issues described a holdover
+       that follows the rate.
+     - should fix
+     - The ``nsy_sup`` chapter and the known issues state that F is held
+       and a ramp is not followed. The ``nsy_cfe`` chapter describes the
+       unit for both levels of ``loop_en`` and is left to its owner.
+     - Not applicable.
+   * - F5
+     - At D = 16 to 64 the ended window was held for 18 to 36 µs, so a
+       second fade soon after the first reopened it. The AGC and pol then
+       keep the updates of the second fade's first samples, and good beats
+       in flight are erased downstream.
+     - note
+     - The hold is 256 DDC-output beats at every decimation (0.57 µs at
+       D = 1, 36 µs at D = 64), and the chapter states the reopening and its
+       effects.
+     - ``test-sup`` checks the close at ``dec_log2`` 2 and a new onset after
+       it.

@@ -112,12 +112,29 @@ Missed targets and failing tests
        acquisition gains (2 and 6) it tracks. The feature tests use the
        acquisition gains for this reason, and ``nsy_sup`` no longer selects
        the tracking gains.
-   * - ``test-top-fade`` and ``test-top-fade-pilot``
-     - At Es/N0 11 dB with the fade detector set to an onset level of 0.5, the
-       BER over the decisions due after the first fade is 2.7·10^-2 against
-       10^-2 within 8,192 symbols plus one pilot interval, one run of zero
-       LLRs falls outside the fades and their recovery spans, and 3
-       codewords are misframed.
+   * - ``test-top-fade``, ``test-top-fade-pilot`` and
+       ``test-top-slip-in-fade``, model comparison only
+     - Every fade check passes: both fades are detected and erased, no zero
+       LLR lies outside the fades and their recovery spans, the BER over the
+       decisions due after the fades is at most 7.1·10^-4 and 0 from 8,192
+       symbols plus one pilot interval after them, no codeword is
+       misframed and the frame numbers are continuous. The ``nsy_cfe``,
+       ``nsy_cpe``, ``nsy_fsy`` and ``nsy_llr`` models depart from the block
+       at the first fade, because the ``nsy_cfe`` and ``nsy_cpe`` models do
+       not yet follow the chapter changes to the held rate, the frequency
+       range and the unwrapping across a fade.
+   * - ``test-top-fade-doppler``
+     - On a carrier ramp of 2.5·10^-7 cycles per symbol squared the BER over
+       the decisions due one pilot interval after the fades is 1.4·10^-2 and
+       1.3·10^-2 against 10^-2, and 3 codewords are misframed, because the
+       held frequency falls behind the ramp (see the Doppler row below). From
+       8,192 symbols plus one pilot interval after each fade the BER is 0.
+       The model comparisons fail as in ``test-top-fade``.
+   * - ``test-top-jump-bpsk-pi``
+     - Since the jump is placed once the carrier loop is in its tracking
+       gear, 940 LLRs are scored before it where the check needs 1,024 (no
+       error among them). The correction after the jump passes. Not
+       investigated further.
    * - ``test-top-jump-qpsk-half-pi`` and ``test-top-jump-qpsk-pi``
      - SP-QPSK at Es/N0 12 dB already delivers whole codewords inverted in
        tracking before the jump (BER 0.5, 37 codewords match neither the bits
@@ -135,13 +152,18 @@ Missed targets and failing tests
        cycles. The specification wants the offset resolved from patterns A
        and B.
    * - ``test-top-fade-slow`` (outside CI)
-     - SP-BPSK at 28.125 MBaud (D = 64) reaches SUP_TRACK after about
-       140,000 cycles, but its codewords match no transmitted frame and lock
-       is lost, so no frame is aligned within 600,000 cycles and the fade is
-       never placed on a tracking receiver.
+     - At 28.125 MBaud (D = 64) no frame is aligned within 600,000 cycles
+       (the D = 64 tracking of ``test-top-range-dec64``), so the LLR checks
+       cannot run. The fade is detected (``SUP_FADE_COUNT`` rises by one) and
+       all 54 ``nsy_fsy`` output beats received from L after the fade start
+       to its end carry the fade bit, with none marked outside the fade.
    * - ``test-top-fade-long`` (outside CI)
-     - As ``test-top-fade`` with fades of 200 µs: the 10 dB fade is only
-       partly marked, lock is lost and frame numbers restart.
+     - With fades of 200 µs both fades are detected and erased, the frame
+       numbers are continuous and the BER over the decisions due after the
+       fades is at most 8.5·10^-4. Two codewords of the frame that holds the
+       end of the 10 dB fade are delivered with 48 of 104 and 136 of 256
+       decisions wrong, before the decisions are due, so they count as
+       misframed. The model comparisons fail as in ``test-top-fade``.
    * - ``test-top-range-dec64``
      - SP-BPSK at 28.125 MBaud (D = 64, +46.7 ppm, carrier +0.096 Rs)
        reaches SUP_TRACK and frame lock, but 2,688 of 5,358 decisions in it
@@ -255,10 +277,6 @@ Features not built
      - The capture SRAM taps the sample-domain beats of ``nsy_ain``,
        ``nsy_ddc``, ``nsy_pol`` and ``nsy_tr`` only. It has no tap after
        ``nsy_eq``.
-   * - Erased-frame and erased-symbol counts of ``nsy_llr``
-     - ``llr_sts_t.erased_frame_count`` and ``erased_symbol_count`` are driven
-       as zero, so ``STAT_ERASED_FRAMES`` and ``STAT_ERASED_SYMBOLS`` read zero.
-       ``nsy_llr`` is to drive them as running counts from reset.
    * - Coverage and mutation of every unit in one CI stage, and formal proofs
        in CI
      - ``make formal-tr`` proves the repacker but runs outside CI. Coverage is
@@ -320,10 +338,20 @@ Limits and weaknesses
        ``nsy_fsy``, ``nsy_cpe`` and ``nsy_llr`` take them as static between
        flushes. They can become tunables once those units latch them at their
        own frame starts.
-   * - The held carrier rate walks F during long fades
-     - In holdover each window adds the last rate r, whose noise in tracking
-       integrates over a 200 µs fade to about 10^-2 cycles per symbol at
-       12.8 dB. A rate measured over a long baseline is not built yet.
+   * - A Doppler ramp is not followed through a fade
+     - ``nsy_sup`` holds ``cfe.loop_en`` low while a fade is in effect, so
+       ``nsy_cfe`` keeps its frequency instead of adding the rate r, whose
+       noise at the gains in use walked F by about 35 MHz in a 20 µs fade at
+       2.5 GBaud. A ramp that goes on through the fade leaves F behind by the
+       rate times the fade length, and recovery within one pilot interval
+       needs that product below about 3.9·10^-3 cycles per symbol for QPSK
+       and 7.8·10^-3 for BPSK (the VV window of 32 symbols). At the largest
+       specified rate of 2.5·10^-7 cycles per symbol squared that is about
+       15,600 QPSK symbols of fade (555 µs at 28.125 MBaud, 6 µs at
+       2.5 GBaud). The held rate h of ``nsy_cfe``, a mean of r, is not
+       selected, because in ``test-top-fade-pilot`` it walked F by about
+       100 MHz per 4.4 µs of holdover. ``test-top-fade-doppler`` runs a ramp
+       through two fades and fails (see above).
    * - ``nsy_cfe`` gains are not scaled with the window
      - The reset gains suit W = 32. Shorter windows need the larger shifts in
        the chapter's table, and W = 4 with the reset gains diverges.
@@ -372,6 +400,12 @@ Limits and weaknesses
      - Its 512 x 320 bits map onto nine 2,048 x 39 fakeram tiles, three
        quarters unused, because the wrapper tiles by the macro's full depth.
        Synthesis has not been run with it.
+   * - ``freq_report`` during a fade
+     - ``nsy_sup`` keeps forming the residual frequency report from the
+       ``nsy_cfe`` frequency while that frequency is held, so software that
+       retunes the laser cannot tell a held value from a measured one.
+       Suppressing ``freq_report_valid`` while a fade is in effect, or a held
+       bit, is not built.
    * - Frame numbering restarts after a holdover expiry
      - The restart flushes ``nsy_fsy``, which numbers the first frame after
        reacquisition 0, so numbers are continuous only through fades within

@@ -68,6 +68,12 @@ Test targets
    * - ``test-top-fade``, ``test-top-fade-pilot``
      - CI
      - Fade ride-through, described below.
+   * - ``test-top-fade-doppler``
+     - CI
+     - As ``test-top-fade-pilot`` on a carrier ramp of 2.5·10^-7 cycles per
+       symbol squared (1.56·10^12 Hz/s), the largest rate of the ``nsy_cfe``
+       chapter, so that the held rate of ``nsy_cfe`` must follow the ramp
+       through both fades.
    * - ``test-top-fade-long``
      - outside CI
      - As ``test-top-fade`` with fades of 200 µs.
@@ -76,7 +82,12 @@ Test targets
      - SP-BPSK at 28.125 MBaud (D = 64) from cold, one 10 dB fade of 500
        symbols detected and erased, with the erasure and numbering checks of
        ``test-top-fade``. ``SUP_SWEEP_STEP`` and ``SUP_SWEEP_SPAN`` are scaled
-       from their reset values by the symbol rate over 2.5 GBaud.
+       from their reset values by the symbol rate over 2.5 GBaud. Apart from
+       frame alignment, every ``nsy_fsy`` output beat received from L after
+       the fade start to its end must carry the fade bit, and no beat received
+       more than L before the start or after the end may carry it, with L as
+       below and the receive time of a beat taken from its converter-beat
+       tag.
    * - ``test-top-jump-bpsk-pi``, ``test-top-jump-qpsk-half-pi``,
        ``test-top-jump-qpsk-pi``
      - CI
@@ -284,10 +295,8 @@ Fade ride-through
 
 The fade tests run SP-BPSK at 2.5 GBaud with the chain test's channel at
 Es/N0 11 dB, 3 dB above the BER 1e-3 point measured by ``make accept``, with
-pilots at 64. ``SUP_FADE`` is set to an onset level of 0.5 and an end level
-of 0.625 of the reference, because a 10 dB fade at this Es/N0 leaves about
-0.38 of the DDC-output beat power, above the reset onset level of 0.2. After
-two whole frames in SUP_TRACK the channel applies a 10 dB fade of 20 µs and,
+pilots at 64, and with the fade detector at its reset settings. After two
+whole frames in SUP_TRACK the channel applies a 10 dB fade of 20 µs and,
 12 µs after it, a complete loss of signal of 20 µs.
 
 The detection latency L is N + 6 power samples (N = ``SUP_FADE_WIN.WIN``,
@@ -572,6 +581,16 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        ``test-top-dp-offset``, simulates 120,000 cycles in about 70 s.
    * - ``test-top-fade-slow``, ``test-top-fade-long`` (outside CI)
      - Both fail, listed as known issues.
+   * - Fade tests with the carrier frequency held in fades and the
+       ``nsy_cpe`` unwrap across fades (seed 3, 5 for ``-fade-slow``)
+     - Every fade check passes in ``test-top-fade``, ``test-top-fade-pilot``
+       and ``test-top-slip-in-fade``. The BER over the decisions due after
+       the fades is 4.9·10^-4 and 0 (``-fade``), 4.9·10^-4 and 7.1·10^-4
+       (``-fade-pilot``) and 9.2·10^-4 (``-slip-in-fade``), with zero LLRs
+       counted as half errors. All three fail only on the ``nsy_cfe`` to
+       ``nsy_llr`` model comparisons. ``test-top-fade-doppler``,
+       ``test-top-fade-long`` and ``test-top-fade-slow`` fail as the known
+       issues state.
    * - Range tests in CI (run alone with ``make <target>``)
      - Pass: ``test-top-range-slip-fast`` (4 drops over 90,004 converter
        beats against 4.5 due, mean spacing 20,003 beats, ``TR_SLIP_COUNT`` and

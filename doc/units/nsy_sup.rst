@@ -186,18 +186,29 @@ Control            IDLE    AGC     SWEEP   TIMING  CMA     CARRIER  FRAME   TRAC
 ``eq.cma_en``      0       0       0       1       1       1        0       0
 ``eq.dd_en``       0       0       0       0       0       0        1       1
 ``cfe.loop_en``    0       0       0       0       1       1        1       1
-``cfe.track``      0       0       0       0       0       0        0       0
+``cfe.track``      0       0       0       0       0       0        settle   settle
 ``llr.flush``      1       1       1       1       1       1        0       0
 ``llr.erase``      1       flags   flags   flags   flags   flags    flags   flags
 =================  ======  ======  ======  ======  ======  =======  ======  ======
 
 In the ``llr.erase`` row, "flags" means high while any of lock flags 0 to 4 is
-clear. ``SUP_HOLDOVER`` drives the ``SUP_TRACK`` values and in addition sets
-``ain.hold``, ``pol.freeze``, ``tr.holdover``, ``eq.freeze``, ``cfe.holdover``
-and ``fsy.hold``, which are low in every other state. Units mark and hold on
-faded beats by the tag test, so these levels only add the holdover behaviour
-that needs the sequencer's view, and they release when the sequencer leaves
-``SUP_HOLDOVER``.
+clear. In the ``cfe.track`` row, "settle" means high once the carrier loop has
+run for its settle time (`Gear shifting`_). ``SUP_HOLDOVER`` drives the
+``SUP_TRACK`` values and in addition sets ``ain.hold``, ``pol.freeze``,
+``tr.holdover``, ``eq.freeze``, ``cfe.holdover`` and ``fsy.hold``, which are
+low in every other state. Units mark and hold on faded beats by the tag test,
+so these levels only add the holdover behaviour that needs the sequencer's
+view, and they release when the sequencer leaves ``SUP_HOLDOVER``.
+
+``cfe.loop_en`` is low in every clock that follows a clock with a fade in
+effect, in acquisition as in tracking, so nsy_cfe holds its frequency through
+the fade. The rate r is dominated by noise at the loop gains in use, and
+adding it in holdover carried the frequency about 35 MHz away within a 20 µs
+fade at 2.5 GBaud (``test-top-fade``). The held rate h of nsy_cfe, a mean of
+r, walked the frequency further in the same test (about 100 MHz in 4.4 µs),
+so it is not selected. A Doppler ramp is therefore not followed through a
+fade. Windows with faded beats that close before the onset decision or after
+the end decision still add their rate once each.
 
 ``eq.ortho`` reinitializes a degenerate DP equalizer. It is high for exactly
 256 clocks, from the clock after a clock in which ``fsy.degenerate`` is high
@@ -226,8 +237,9 @@ nsy_tr     ``kp_acq``, ``ki_acq``  ``kp_trk``, ``ki_trk``    timing flag set in 
 nsy_eq     ``cma_step``,           ``dd_step``,              frequency and VV flags both set in
            ``cma_decim``           ``dd_decim``              ``SUP_CARRIER``, with the entry to
            (``eq.cma_en`` high)    (``eq.dd_en`` high)       ``SUP_FRAME``
-nsy_cfe    ``kf_acq``, ``kr_acq``  ``kf_trk``, ``kr_trk``    never, ``cfe.track`` is held low
-           (``cfe.track`` low)     (``cfe.track`` high)
+nsy_cfe    ``kf_acq``, ``kr_acq``  ``kf_trk``, ``kr_trk``    frequency and VV flags both set in
+           (``cfe.track`` low)     (``cfe.track`` high)      ``SUP_CARRIER`` and the settle time
+                                                             reached, from ``SUP_FRAME`` on
 =========  ======================  ========================  ===================================
 
 If the tick that completes the lock condition is in clock c, the state
@@ -239,13 +251,27 @@ flush. nsy_tr samples ``track`` with each accepted beat and uses it for the
 loop update of the next beat, and nsy_eq applies ``cma_en`` and ``dd_en`` to
 the update of window j, sampled with beat j + 1, as their chapters state.
 
-The carrier loop of nsy_cfe stays at its acquisition gains. Its gear was
-intended to change with the equalizer at carrier lock, but in
-``test-top-chain`` (SP-BPSK, 2.5 GBaud, Es/N0 12 dB) that switch left the
-first frames after acquisition misaligned, and so did a switch at the entry
-to ``SUP_CMA`` or ``SUP_TRACK``, while the acquisition gains alone reproduce the
-listed result of that test. ``cfe.track`` is therefore low in every state
-until the cause is found. CMA runs concurrently with timing and the carrier loop starts with CMA
+The carrier loop changes gear only after a settle time. A settle counter
+counts ticks while ``cfe.loop_en`` is high and is cleared in the states in
+which the sequencer keeps the loop off (``SUP_IDLE`` to ``SUP_TIMING``), so
+it restarts with every loop enable after a sweep step or a flush. It stands
+still while a fade holds ``cfe.loop_en`` low and in the lock guard after a
+fade, so a fade neither returns the gear nor completes the settle time while
+the loop pulls in again.
+``cfe.track`` is high in ``SUP_FRAME``, ``SUP_TRACK`` and ``SUP_HOLDOVER``
+once the counter has reached 4,095 ticks, which is 4,095 beats at 2 samples
+per symbol and 2,047 beats at 4. The VV flag that completes carrier lock can
+be set while the loop is still pulling in, and at that point its rate term
+holds part of the pull-in transient. With the tracking gains that rate term
+decays 8 times more slowly and the frequency error it leaves is 4 times
+larger. In ``test-top-dp-bpsk`` a gear change at the entry to ``SUP_FRAME``
+without the settle time lost carrier lock after a sweep step. The
+acquisition gains settle a step of Rs/16 in about 2,230 beats (nsy_cfe
+chapter), and the counter lets that transient end first. When the counter has already expired
+at carrier lock, the gear changes with the entry to ``SUP_FRAME``, in the
+same clock as ``eq.dd_en``.
+
+CMA runs concurrently with timing and the carrier loop starts with CMA
 convergence (``cfe.loop_en``).
 
 Control timing
@@ -485,9 +511,26 @@ The decision of sample k, with its tag t and N = max(``fade_win``, 1), with
    nsy_ddc latency and four DDC-output beats, under 1,000 converter beats at
    D = 64, so the newest beat stays within 32,768 of ``onset`` and every beat
    in flight stays after it. When ``ended`` is set and
-   (t - ``finish``) mod 2^16 is in [2^14, 2^15), the window is closed
+   (t - ``finish``) mod 2^16 is in [H, 2^15), the window is closed
    (``active`` and ``ended`` cleared), since no beat of the fade is still in
-   flight.
+   flight. H is 2^(8 + ``dec_log2``) tags, which is 256 DDC-output beats at
+   every decimation, with ``dec_log2`` taken in the clock of the decision. A
+   symbol beat spans at most two DDC-output beats, so H covers 128 symbol
+   beats of latency between nsy_ddc and the last unit that tests the tags
+   (nsy_fsy).
+
+The beat power spans the whole DDC output band and both polarizations, so
+noise sets a floor under the ratio that a fade can reach. In SP modes with
+noise n relative to the signal power in that band, a fade of depth a (as a
+power ratio) gives p/r = (a + n)/(1 + n). At Es/N0 11 dB a 10 dB fade reads
+about 0.38 at D = 1 (2.88 samples per symbol) and about 0.45 at D = 64 (4
+samples per symbol at the DDC output). The reset levels are therefore an
+onset of 0.5625 (``fade_thresh`` 0x9000) and an end of 0.6875
+(``fade_hyst`` 0x2000), which leaves the 10 dB fade below the onset at both
+ends of the rate range and the unfaded signal, with its beat-to-beat spread,
+well above it. At a lower Es/N0 the floor rises. The mean ratio of a 10 dB
+fade at D = 1 reaches the onset level at Es/N0 7.4 dB, and the run of N low
+samples becomes unreliable before that.
 
 A fade is in effect while ``active`` is set and ``ended`` is clear, which is
 ``sup_csr_sts.fade``. ``sup_dp_fade`` changes in the clock after the decision.
@@ -495,7 +538,12 @@ The window reaches the units with the decision latency of N + 4 power samples
 plus one clock, and every unit marks the faded beats from the tags, so beats
 that passed before the decision are still marked downstream. Beats between an
 earlier ``finish`` and a reopening decision can be seen unfaded by upstream
-units and faded by downstream units.
+units and faded by downstream units. Because the ended window is held for H
+tags only, this can happen only for a second fade that starts within H of
+the first one's ``finish``, which is 0.57 µs at D = 1 and doubles with each
+step of D up to 36 µs at D = 64. Such a second fade also keeps ``active``
+high, so nsy_ain and nsy_pol, which restore their state on a rise of
+``active``, keep the updates they made on its first N + 4 power samples.
 
 Holdover
 ~~~~~~~~
@@ -741,11 +789,15 @@ fade and holdover                  onset and finish tags of the first window
                                    edges by ``tag_in_fade``
 reopened fade                      a second fade before the window closes keeps
                                    ``onset`` and counts in ``fade_count``
+window close                       at 4 tags per beat and ``dec_log2`` 2 the
+                                   ended window closes when the newest tag is
+                                   1,024 plus 4 to 6 beats past ``finish``, and a
+                                   fade after the close has its own ``onset``
 long fade                          a fade of about 60,000 converter beats keeps
                                    the newest beat and one 16,000 beats older
                                    inside the window
-reopened long fade                 after the long fade ends, a second fade
-                                   about 15,000 converter beats after
+reopened long fade                 at ``dec_log2`` 6, after the long fade ends,
+                                   a second fade about 15,000 converter beats after
                                    ``finish`` reopens the window, and the newest
                                    beat tests as faded for 600 clocks
 holdover expiry                    restart after ``holdover_max`` ticks, counted
@@ -753,8 +805,9 @@ holdover expiry                    restart after ``holdover_max`` ticks, counted
 fades in acquisition               no window in ``SUP_AGC`` at zero power, a fade
                                    in ``SUP_CMA`` holds the state, the step timer
                                    and the CMA flag for 400 clocks with the CMA
-                                   condition met and the holdover levels low,
-                                   then CMA lock after the end, and a fade in
+                                   condition met, the holdover levels low and
+                                   ``cfe.loop_en`` low, then CMA lock after
+                                   the end, and a fade in
                                    ``SUP_CARRIER`` past ``holdover_max`` restarts
                                    as a loss
 loss of signal                     zero power in ``SUP_TRACK`` opens a fade,
@@ -786,8 +839,10 @@ acquisition disabled and reset     flush held while ``acq_en`` is low, 257
 Within the full sequence and loss cases, the testbench also checks that
 ``tr.track`` rises in exactly the clock in which the state shows ``SUP_CMA``,
 ``eq.dd_en`` in the clock in which it shows ``SUP_FRAME``, that ``tr.track``
-falls in the first clock of the restart flush, and that ``cfe.track`` stays
-low. Within the fade case it drops the timing, VV and frame conditions for 100
+falls in the first clock of the restart flush, that ``cfe.track`` is low
+until the loop has been enabled for 4,095 ticks (a margin of 4 ticks either
+side is left open), rises after that in ``SUP_TRACK`` and falls with the
+restart flush. Within the fade case it drops the timing, VV and frame conditions for 100
 clocks of the fade and checks that every lock flag stays set and the sequencer
 returns to ``SUP_TRACK`` without a loss, and it keeps the frame condition
 failing for 150 clocks after the return, inside the guard, without a loss.
@@ -799,5 +854,6 @@ flush, that ``cma_en`` and ``dd_en`` are exclusive, that ``freq_load`` is a
 held only with a stable frequency and never during flush, that ``ended`` implies ``active`` and
 ``fade`` follows the window, that the holdover levels move together, that
 ``ev_reacq`` is high exactly with ``ev_loss`` or ``ev_timeout``, that
-``tr.track`` and ``eq.dd_en`` fall only with a flush, and that the event
+``tr.track``, ``eq.dd_en`` and ``cfe.track`` fall only with a flush, that
+``cfe.track`` is high only with ``cfe.loop_en``, and that the event
 pulses and reset values are as stated.

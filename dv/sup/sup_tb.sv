@@ -60,6 +60,13 @@ module sup_tb;
   logic track_prev = 1'b0;
   logic dd_prev = 1'b0;
 
+  // carrier gear, ticks seen with the carrier loop enabled
+  localparam int CFE_SETTLE_TICKS = 4095;
+  localparam int CFE_SETTLE_SLACK = 4;
+  int loop_ticks = 0;
+  int guard_ticks = 0;
+  bit fade_prev = 0;
+
   // statistics model: counts since the last snapshot and the expected snapshot
   localparam int STAT_N = 9;
   longint unsigned stat_acc[STAT_N];
@@ -133,6 +140,12 @@ module sup_tb;
       if (eq_ctl.dd_en && !dd_prev) dd_rise_clock = cyc;
       track_prev = tr_ctl.track;
       dd_prev = eq_ctl.dd_en;
+      if (!(sts.state inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})) loop_ticks = 0;
+      else if (cfe_ctl.loop_en && ddc_sts.beat_valid && !sts.fade && guard_ticks == 0) loop_ticks++;
+      // lock guard of 256 ticks after a fade, as nsy_sup_lock counts it
+      if (fade_prev && !sts.fade) guard_ticks = 256;
+      else if (ddc_sts.beat_valid && guard_ticks > 0) guard_ticks--;
+      fade_prev = sts.fade;
       stat_step();
       if (ddc_sts.beat_valid) begin
         tick_clock.push_back(cyc);
@@ -264,10 +277,19 @@ module sup_tb;
     cfg.retune = 1'b0;
   endtask
 
+  // the carrier gear is low before the settle time and high after it from SUP_FRAME on,
+  // and a few ticks of pipeline either side are left open
+  function automatic bit cfe_gear_ok();
+    if (loop_ticks + CFE_SETTLE_SLACK < CFE_SETTLE_TICKS) return !cfe_ctl.track;
+    if (loop_ticks > CFE_SETTLE_TICKS + CFE_SETTLE_SLACK)
+      return cfe_ctl.track == (sts.state inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER});
+    return 1'b1;
+  endfunction
+
   task automatic check_controls(input string what, input bit track, input bit cma, input bit dd,
                                 input bit loop, input bit hold);
     check(
-        !ddc_ctl.flush && llr_ctl.flush == !dd && tr_ctl.track == track && eq_ctl.cma_en == cma && eq_ctl.dd_en == dd && !cfe_ctl.track
+        !ddc_ctl.flush && llr_ctl.flush == !dd && tr_ctl.track == track && eq_ctl.cma_en == cma && eq_ctl.dd_en == dd && cfe_gear_ok()
           && cfe_ctl.loop_en == loop && tr_ctl.holdover == hold && cfe_ctl.holdover == hold
           && ain_ctl.hold == hold && pol_ctl.freeze == hold && eq_ctl.freeze == hold
           && fsy_ctl.hold == hold,
@@ -447,6 +469,11 @@ module sup_tb;
     check_controls("TRACK", 1, 0, 1, 1, 0);
     check(sts.relock_count == 0 && sts.loss_count == 0, "counters after first lock");
     check(sts.locks == 6'b111111, "all lock flags");
+    check(!cfe_ctl.track, "carrier loop still in its acquisition gear");
+    while (loop_ticks < CFE_SETTLE_TICKS + CFE_SETTLE_SLACK) @(negedge clk);
+    check(cfe_ctl.track && cfe_ctl.loop_en, $sformatf(
+          "carrier tracking gear after %0d ticks with the loop enabled", loop_ticks));
+    check_controls("TRACK", 1, 0, 1, 1, 0);
 
     // loss of frame lock restarts after the unlock dwell
     @(negedge clk);
@@ -464,7 +491,7 @@ module sup_tb;
     check(when == expect_clock, $sformatf("loss seen in clock %0d, expected %0d", when, expect_clock
           ));
     check(sts.state == SUP_IDLE && sts.loss_count == 1, "restart on loss of lock");
-    check(!tr_ctl.track && !eq_ctl.dd_en && ddc_ctl.flush,
+    check(!tr_ctl.track && !eq_ctl.dd_en && !cfe_ctl.track && ddc_ctl.flush,
           "gears back to acquisition with the flush");
     flush_count = 0;
     while (!ddc_ctl.flush) @(posedge clk);
@@ -535,7 +562,8 @@ module sup_tb;
     cfg.sup.sweep_en = 1'b0;
     acquire("acquisition without sweep");
 
-    // fade onset and end by tag, holdover and return
+    // fade onset and end by tag, holdover and return, 4 tags per beat as at D = 4
+    cfg.ddc.dec_log2 = 3'd2;
     clocks(200);
     relock_before = sts.relock_count;
     @(negedge clk);
@@ -551,7 +579,7 @@ module sup_tb;
           fade.onset == ddc_sts.beat_tag - 16'(tag_step * (6 + 4)),
         "onset decided 4 beats late");
     wait_state(SUP_HOLDOVER, 20, "fade onset");
-    check_controls("HOLDOVER", 1, 0, 1, 1, 1);
+    check_controls("HOLDOVER", 1, 0, 1, 0, 1);
     check(sts.fade && sts.fade_count == 1, "fade counted");
     fsy_sts.locked = 1'b0;
     cpe_sts.vv_mag = 16'd0;
@@ -587,9 +615,31 @@ module sup_tb;
     while (!fade.ended) @(negedge clk);
     wait_state(SUP_TRACK, 20, "second fade end");
 
+    // the ended window closes 2^(8 + dec_log2) tags after its finish, with the
+    // decided sample four beats behind the newest
+    first_tag = fade.finish;
+    while (fade.active) @(negedge clk);
+    check(16'(ddc_sts.beat_tag - first_tag) >= 16'd1024 + 16'(tag_step * 4) &&
+            16'(ddc_sts.beat_tag - first_tag) <= 16'd1024 + 16'(tag_step * 6),
+          $sformatf("window closed %0d tags after its finish, expected 1024 behind 4 beats",
+                    16'(ddc_sts.beat_tag - first_tag)));
+
+    // a fade after the close opens its own window
+    while (!ddc_sts.beat_valid) @(negedge clk);
+    power_level = 24'd1000;
+    @(negedge clk);
+    first_tag = ddc_sts.beat_tag;
+    while (!fade.active) @(negedge clk);
+    check(fade.onset == first_tag && !fade.ended, $sformatf(
+          "new window onset 0x%04x, expected 0x%04x", fade.onset, first_tag));
+    power_level = 24'd400_000;
+    while (!fade.ended) @(negedge clk);
+    wait_state(SUP_TRACK, 20, "third fade end");
+
     // a fade longer than the tag range keeps the beats in flight faded
     power_level = 24'd1_000_000;
     tag_step = 16'd64;
+    cfg.ddc.dec_log2 = 3'd6;
     clocks(600);
     check(!fade.active, "window closed after the end");
     while (!ddc_sts.beat_valid) @(negedge clk);
@@ -633,6 +683,7 @@ module sup_tb;
     check(!fade.active, "window cleared by the restart");
     cfg.sup.holdover_max = 24'd0;
     tag_step = 16'd4;
+    cfg.ddc.dec_log2 = 3'd2;
     power_level = 24'd1_000_000;
 
     // no fade is detected in SUP_AGC
@@ -659,8 +710,8 @@ module sup_tb;
     clocks(400);
     check(sts.state == SUP_CMA && !sts.locks[2] && sts.timeout_count == relock_before,
           "step, timer and CMA flag held in a fade");
-    check(!tr_ctl.holdover && !eq_ctl.freeze && tr_ctl.track && eq_ctl.cma_en,
-          "acquisition controls in a fade");
+    check(!tr_ctl.holdover && !eq_ctl.freeze && tr_ctl.track && eq_ctl.cma_en && !cfe_ctl.loop_en,
+          "acquisition controls in a fade, carrier loop held");
     power_level = 24'd1_000_000;
     wait_state(SUP_CARRIER, 1500, "CMA lock after the fade and its guard");
     check(sts.timeout_count == relock_before, "no timeout across the fade");

@@ -28,6 +28,7 @@ namespace {
 constexpr double kSymbolRate = 2.5e9;
 constexpr uint32_t kCodeword = 256;
 constexpr uint32_t kSupTrack = 7;
+constexpr uint32_t kSupHoldover = 8;
 
 struct ChainSetup {
   bool compare_models = true;
@@ -283,7 +284,20 @@ class Chain {
   bool tracking() const { return PROBE(sup_state) == kSupTrack; }
   unsigned sup_state() const { return PROBE(sup_state); }
   long eq_inputs() const { return eq_inputs_; }
+  bool carrier_gear() const { return PROBE(cfe_track); }
   const ChainSetup& setup() const { return setup_; }
+
+  // counts nsy_fsy output beats received in [from, to) without the fade bit, and beats
+  // marked outside that span widened by early on both sides
+  void watch_fade(double from, double to, double early) {
+    watch_fade_ = true;
+    watch_from_ = from;
+    watch_to_ = to;
+    watch_early_ = early;
+  }
+  long marks_due() const { return marks_due_; }
+  long marks_missed() const { return marks_missed_; }
+  long marks_stray() const { return marks_stray_; }
 
   // transmitted symbol index of every LLR of a codeword of transmitted frame frame
   std::vector<uint64_t> llr_symbols(uint32_t frame, uint32_t index) const {
@@ -391,6 +405,8 @@ class Chain {
     seen_release_ = !in_reset;
     axis_monitor();
     if (!in_reset && PROBE(tr_valid)) ++eq_inputs_;
+    if (!in_reset) fade_marks();
+    if (trace_ && !in_reset) trace_beats();
     if (!setup_.compare_models) return;
     if (in_reset) {
       model_.reset();
@@ -662,6 +678,109 @@ class Chain {
   long stop_bits_ = 0;
   uint64_t report_every_ = 2000;
   long eq_inputs_ = 0;
+
+  // receive time of every converter-beat tag, and the fade marks of the nsy_fsy output beats
+  std::vector<double> tag_time_ = std::vector<double>(1u << 16, -1.0);
+  uint32_t tag_count_ = 0;
+  bool watch_fade_ = false;
+  double watch_from_ = 0.0;
+  double watch_to_ = 0.0;
+  double watch_early_ = 0.0;
+  long marks_due_ = 0;
+  long marks_missed_ = 0;
+  long marks_stray_ = 0;
+
+  void fade_marks() {
+    if (PROBE(ain_flush)) {
+      tag_count_ = 0;
+    } else if (top_.adc_valid) {
+      tag_time_[tag_count_ & 0xffffu] = channel_.time() - 16.0 / nsy_env::kConverterRate;
+      ++tag_count_;
+    }
+    if (!watch_fade_ || !PROBE(fsy_valid)) return;
+    const FrmBeat beat = from_port<FrmBeat>(PROBE(fsy_beat));
+    const double t = tag_time_[beat.sym.side.tag];
+    if (t < 0.0) return;
+    if (t >= watch_from_ && t < watch_to_) {
+      ++marks_due_;
+      if (!beat.sym.side.fade) ++marks_missed_;
+    } else if (beat.sym.side.fade && (t < watch_from_ - watch_early_ || t >= watch_to_ + watch_early_)) {
+      ++marks_stray_;
+    }
+  }
+
+  bool trace_ = std::getenv("NSY_CHAIN_TRACE") != nullptr;
+  bool trace_started_ = false;
+  bool trace_fade_ = false;
+  bool trace_erase_ = false;
+  std::array<double, 3> trace_eq_{};
+  int trace_reports_ = 0;
+  std::array<double, 2> trace_cpe_{};
+  uint32_t trace_pos_ = 0;
+  uint32_t trace_state_ = 0;
+
+  // diagnostic trace with NSY_CHAIN_TRACE set: state changes, hand-overs, the pilot reports
+  // after a holdover, eq and cpe output levels, and position steps and fade and erase edges
+  // at the nsy_fsy output
+  void trace_beats() {
+    const uint32_t state = PROBE(sup_state);
+    if (state != trace_state_)
+      std::printf("     trace cycle %llu: sup state %u\n", static_cast<unsigned long long>(bench_.cycle()), state);
+    if (trace_state_ == kSupHoldover && state == kSupTrack) trace_reports_ = 16;
+    trace_state_ = state;
+    const uint32_t amb = PROBE(cpe_amb);
+    if (amb & 0x10u)
+      std::printf("     trace cycle %llu: hand-over quadrant x %u y %u\n", static_cast<unsigned long long>(bench_.cycle()),
+                  amb & 3u, (amb >> 2) & 3u);
+    if (trace_reports_ > 0 && PROBE(cpe_ref_pilot) && (PROBE(cpe_ref_present) & 1u)) {
+      --trace_reports_;
+      std::printf("     trace cycle %llu: pilot report x %d %+d\n", static_cast<unsigned long long>(bench_.cycle()),
+                  static_cast<int16_t>(PROBE(cpe_ref_x_re)), static_cast<int16_t>(PROBE(cpe_ref_x_im)));
+    }
+    if (PROBE(eq_valid)) {
+      const SymBeat eq = from_port<SymBeat>(PROBE(eq_beat));
+      for (const Cplx& x : eq.x) {
+        const double power = double(x.re) * x.re + double(x.im) * x.im;
+        trace_eq_[0] += power;
+        trace_eq_[1] += power * power;
+        trace_eq_[2] += 1.0;
+      }
+    }
+    if (PROBE(cpe_valid)) {
+      const SymBeat cpe = from_port<SymBeat>(PROBE(cpe_beat));
+      for (const Cplx& x : cpe.x) {
+        trace_cpe_[0] += std::abs(double(x.re));
+        trace_cpe_[1] += std::abs(double(x.im));
+      }
+    }
+    if (bench_.cycle() % 256 == 0 && trace_eq_[0] > 0) {
+      std::printf("     trace cycle %llu: eq power %.0f dispersion %.3f, cpe |re| %.1f |im| %.1f\n",
+                  static_cast<unsigned long long>(bench_.cycle()), trace_eq_[0] / trace_eq_[2],
+                  trace_eq_[1] * trace_eq_[2] / (trace_eq_[0] * trace_eq_[0]), trace_cpe_[0] / trace_eq_[2],
+                  trace_cpe_[1] / trace_eq_[2]);
+      trace_eq_ = {0.0, 0.0, 0.0};
+      trace_cpe_ = {0.0, 0.0};
+    }
+    if (!PROBE(fsy_valid)) return;
+    const FrmBeat beat = from_port<FrmBeat>(PROBE(fsy_beat));
+    const uint32_t expect = (trace_pos_ + 8) % setup_.frame_len;
+    if (trace_started_ && beat.frm.pos != expect && beat.frm.pos != 0)
+      std::printf("     trace cycle %llu: fsy pos %u after %u, frame %u, tag 0x%04x\n",
+                  static_cast<unsigned long long>(bench_.cycle()), beat.frm.pos, trace_pos_, beat.frm.fnum,
+                  beat.sym.side.tag);
+    if (beat.sym.side.fade != trace_fade_)
+      std::printf("     trace cycle %llu: fsy fade %d, frame %u pos %u, tag 0x%04x, erase 0x%02x\n",
+                  static_cast<unsigned long long>(bench_.cycle()), beat.sym.side.fade, beat.frm.fnum, beat.frm.pos,
+                  beat.sym.side.tag, beat.sym.side.erase);
+    if ((beat.sym.side.erase != 0) != trace_erase_)
+      std::printf("     trace cycle %llu: fsy erase 0x%02x, frame %u pos %u, fade %d\n",
+                  static_cast<unsigned long long>(bench_.cycle()), beat.sym.side.erase, beat.frm.fnum, beat.frm.pos,
+                  beat.sym.side.fade);
+    trace_erase_ = beat.sym.side.erase != 0;
+    trace_fade_ = beat.sym.side.fade;
+    trace_pos_ = beat.frm.pos;
+    trace_started_ = true;
+  }
 };
 
 // diagnostic overrides of the channel and thresholds, unused in CI
@@ -810,8 +929,9 @@ void count(Counts& counts, int llr, int bit) {
   else counts.errors += (llr < 0) != (bit != 0);
 }
 
-// decisions that match neither the transmitted codeword nor its inverse
-long misframed(const Chain& chain, double from) {
+// decisions that match neither the transmitted codeword nor its inverse; codewords with a
+// symbol in [skip_from, skip_to) are left out, as a slip keeps its rotation until corrected
+long misframed(const Chain& chain, double from, double skip_from = 0.0, double skip_to = 0.0) {
   long bad = 0;
   if (!chain.aligned()) return 0;
   const nsy_env::Channel& channel = const_cast<Chain&>(chain).channel();
@@ -822,6 +942,9 @@ long misframed(const Chain& chain, double from) {
     if (bits.empty()) continue;
     const std::vector<uint64_t> symbols = chain.llr_symbols(static_cast<uint32_t>(frame), cw.index);
     if (channel.symbol_time(static_cast<double>(symbols.front())) < from) continue;
+    if (channel.symbol_time(static_cast<double>(symbols.back())) >= skip_from &&
+        channel.symbol_time(static_cast<double>(symbols.front())) < skip_to)
+      continue;
     Counts counts;
     for (std::size_t k = 0; k < cw.llrs.size(); ++k) count(counts, cw.llrs[k], bits[k]);
     const long decided = counts.llrs - counts.zeros;
@@ -852,12 +975,13 @@ void run_to_time(Chain& chain, double until) {
   chain.run_until([&] { return chain.channel().time() >= until; }, 2000000);
 }
 
-void common_finish(Score& score, nsy_cmp::Tally& tally, Bench& bench, Chain& chain, double from) {
+void common_finish(Score& score, nsy_cmp::Tally& tally, Bench& bench, Chain& chain, double from,
+                   double skip_from = 0.0, double skip_to = 0.0) {
   if (chain.setup().compare_models) chain.finish_models(tally);
   score.check(bench.axis_errors() == 0, "AXI4-Stream beats stay stable while stalled");
   score.check(chain.stream_errors() == 0, "AXI4-Stream codeword start, tlast and length");
   score.check(chain.frame_errors() == 0, "frame numbers continuous with whole frames of codewords");
-  const long bad = misframed(chain, from);
+  const long bad = misframed(chain, from, skip_from, skip_to);
   char text[120];
   std::snprintf(text, sizeof(text), "%ld misframed codewords", bad);
   score.check(bad == 0, text);
@@ -981,24 +1105,23 @@ ChainSetup fade_setup(uint64_t seed) {
   setup.esn0_db = 11.0;
   setup.pilots_on = true;
   setup.pilot_spacing = 64;
-  // A 10 dB fade at this Es/N0 leaves about 0.38 of the beat power, above the
-  // reset onset level of 0.2, so the onset is set to 0.5 and the end to 0.625.
-  setup.sup_fade = (0x8000u << NSY_SUP_FADE_THRESH_SHIFT) | (0x2000u << NSY_SUP_FADE_HYST_SHIFT);
   return setup;
 }
 
 }  // namespace
 
-// fade ride-through at 2.5 GBaud: 10 dB and then complete loss
-int run_fade(uint64_t seed, bool pilot_resume, double length) {
+// fade ride-through at 2.5 GBaud: 10 dB and then complete loss, on a carrier ramp of
+// ramp cycles per symbol squared
+int run_fade(uint64_t seed, bool pilot_resume, double length, double ramp) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
   ChainSetup setup = fade_setup(seed);
+  setup.doppler_hz_per_s = ramp * setup.symbol_rate * setup.symbol_rate;
   overrides(setup);
-  std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, pilots at %u, fades of 10 dB and of complete loss of %.0f us, "
-              "decisions due %s\n",
-              setup.esn0_db, setup.pilot_spacing, length * 1e6,
+  std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, pilots at %u, carrier ramp %.3g Hz/s, fades of 10 dB and of "
+              "complete loss of %.0f us, decisions due %s\n",
+              setup.esn0_db, setup.pilot_spacing, setup.doppler_hz_per_s, length * 1e6,
               pilot_resume ? "one pilot interval after each fade" : "from the first preamble after each fade");
   {
     Bench bench(seed, false);
@@ -1067,6 +1190,8 @@ int run_fade_slow(uint64_t seed) {
     std::vector<nsy_env::Fade> fades = {{from + 100.0 / setup.symbol_rate, 500.0 / setup.symbol_rate, 10.0}};
     chain.channel().add_fade(fades.front());
     const FadeRules rules(setup);
+    chain.watch_fade(fades.front().start_s + rules.latency_s, fades.front().start_s + fades.front().length_s,
+                     rules.latency_s);
     const double end = fades.front().start_s + fades.front().length_s + rules.latency_s;
     std::vector<double> resume = {next_frame_payload(chain, end)};
     const double until = resume.front() + 600.0 / setup.symbol_rate;
@@ -1076,6 +1201,13 @@ int run_fade_slow(uint64_t seed) {
     char text[160];
     std::snprintf(text, sizeof(text), "SUP_FADE_COUNT went from %u to %u, one fade", fades_before, fades_after);
     score.check(fades_after - fades_before == 1, text);
+    // the detection and marking do not depend on frame alignment
+    std::snprintf(text, sizeof(text),
+                  "nsy_fsy output beats: %ld of %ld from %.0f symbols after the fade start to its end without the "
+                  "fade bit, %ld marked outside it",
+                  chain.marks_missed(), chain.marks_due(), rules.latency_s * setup.symbol_rate, chain.marks_stray());
+    std::printf("     %s\n", text);
+    score.check(chain.marks_due() > 0 && chain.marks_missed() == 0 && chain.marks_stray() == 0, text);
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
@@ -1098,7 +1230,8 @@ int run_jump(uint64_t seed, nsy_env::Mode mode, double radians) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
-  ChainSetup setup = feature_setup();
+  // the reset gains, with the carrier loop in its tracking gear before the jump
+  ChainSetup setup;
   setup.seed = seed;
   setup.mode = mode;
   setup.pilots_on = true;
@@ -1112,6 +1245,8 @@ int run_jump(uint64_t seed, nsy_env::Mode mode, double radians) {
     Bench bench(seed, false);
     Chain chain(setup, bench);
     acquire(chain, bench, score, 80000, 2);
+    chain.run_until([&] { return chain.carrier_gear(); }, 40000);
+    score.check(chain.carrier_gear() && chain.tracking(), "carrier loop in its tracking gear in SUP_TRACK");
     bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_MASK);
     const uint32_t slips_before = read_reg(chain, NSY_CPE_SLIP_COUNT_OFFSET);
 
@@ -1148,7 +1283,8 @@ int run_jump(uint64_t seed, nsy_env::Mode mode, double radians) {
     std::snprintf(text, sizeof(text), "IRQ_STATUS 0x%03x has SLIP and no LOSS", irq);
     score.check((irq & NSY_IRQ_STATUS_SLIP_MASK) && !(irq & NSY_IRQ_STATUS_LOSS_MASK), text);
     score.check(chain.tracking(), "still in SUP_TRACK");
-    common_finish(score, tally, bench, chain, from);
+    // a codeword that holds symbols between the jump and its correction is not a misframe
+    common_finish(score, tally, bench, chain, from, jump, corrected);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
   score.passed += tally.passed();
