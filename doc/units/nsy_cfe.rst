@@ -242,7 +242,8 @@ Case                          Update
 ============================  =================================================
 clean, ``loop_en`` high       V, s, r as below, U = rnd(s, kf) + r
 clean, ``loop_en`` low        V and s as below, r unchanged, U = 0
-not clean, ``loop_en`` high   U = h (the frequency follows the held rate)
+not clean, ``loop_en`` high   U = h if n > 0, else U = r (the frequency
+                              follows the held rate)
 not clean, ``loop_en`` low    U = 0
 ============================  =================================================
 
@@ -254,14 +255,19 @@ with, in this order::
   r   = wrap40(r + rnd(s, kr))          (r unchanged when kr = 31)
 
 A clean window with ``loop_en`` high then updates the held rate h, a mean of
-r over a long baseline::
+r over a long baseline, when ``track`` was high for it (sampled with the
+gains). With ``track`` low it clears n instead::
 
   n   = min(n + 1, 256)
   h   = wrap40(h + rnd(wrap40(r - h), b))     with b = floor(log2(n))
 
 The first such window loads h with r (b = 0). The shift grows by one each
 time n doubles, so h starts as a short mean and becomes an exponential mean
-over 256 windows from the 256th window on.
+over 256 windows from the 256th window on. Only windows in the tracking gear
+enter h. nsy_sup raises ``track`` after the loop has settled, so the r of a
+pull-in, which can be many times any Doppler rate, never enters the mean.
+In the acquisition gear n is zero and a window that is not clean adds r, as
+the loop has no long baseline yet.
 
 The update U is scheduled for beat c + 23, so the first beat derotated with the
 new frequency is beat c + 23. The loop latency is 23 beats from the last beat
@@ -292,7 +298,8 @@ Stage  Step
 13     CORDIC normalization
 14     half plane and iterations 0 and 1
 21     CORDIC angle, after two iterations per stage from stage 15
-22     e - s, with ``lpf_shift``, gains and ``track`` sampled
+22     e - s, with ``lpf_shift``, gains and ``track`` sampled (``track`` also
+       for h)
 23     s, deviation from e - s
 24     U, r and V, applied to the beat that reaches stage 1, beat c + 23
 25     n, wrap40(r - h) and the shift b
@@ -364,12 +371,13 @@ Holdover
 --------
 
 In holdover (``holdover`` high, or faded beats) the estimator windows are not
-clean, so s, r, h and V stay as they were and each window close adds h to F.
-The frequency therefore keeps the Doppler rate measured over the long
-baseline. Marked beats still remove the front-NCO step. After the holdover
+clean, so s, r, h, n and V stay as they were and each window close adds h
+to F (r while n is zero). The frequency therefore keeps the Doppler rate
+measured over the long baseline. Marked beats still remove the front-NCO step. After the holdover
 the loop resumes from its own r, which was not changed.
 
-The held rate is not r itself because r carries the estimator noise
+In the tracking gear the held rate is not r itself, because r carries the
+estimator noise
 integrated by the loop. Held for a whole fade, that noise is added once per
 window, and the frequency walks in proportion to the fade length. In the
 loop model with a noise of 1.2·10^-3 cycles per symbol per window
@@ -379,9 +387,8 @@ and that of h is 8.0·10^-7 and 5.2·10^-7
 (``dv/cfe/loop_gains.py --holdover``). Over a fade of 20 µs at 2.5 GBaud
 (195 windows) that is a walk of 1.6·10^-4 cycles per symbol with h against
 5.4·10^-3 with r at the acquisition gains. The cost is a lag of h behind a
-changing rate of about 256 windows (65,536 symbols at W = 32), and a held
-rate that reflects the pull-in while fewer than about 256 windows have
-passed since the flush.
+changing rate of about 256 windows (65,536 symbols at W = 32), and a mean
+over fewer windows in the first 256 windows of the tracking gear.
 
 Status
 ------
@@ -492,9 +499,9 @@ marker             front-NCO step of 2^20 at ``front_scale`` 6.0 on beat 5,005: 
 holdover           ramp of 2·10^-7 cycles per symbol per symbol, noise 20 LSB,
                    holdover from beat 8,000 to 11,000: the frequency keeps moving
                    by at least half the ramp and ends within 10^-3
-holdover_noise     SP-BPSK without a ramp at noise 40 LSB and acquisition gains,
-                   holdover from beat 12,000 to 14,000: the held frequency moves by
-                   less than 2·10^-4 cycles per symbol
+holdover_noise     SP-BPSK without a ramp at noise 40 LSB, holdover from beat 12,000
+                   to 20,000: the held frequency moves by less than 3·10^-4 cycles
+                   per symbol
 fade               as holdover, with the beats of tags 8,000 to 10,999 faded through
                    ``sup_cfe_fade``: fade bit on exactly those output beats, the
                    frequency keeps moving, and the loop tracks again afterwards
@@ -523,7 +530,7 @@ Target                      Case
                             beat 0 at W = 8, 32 and 64 beats with acquisition gains
                             scaled to the window, every update of the first windows
 ``test-cfe-rate-latency``   rate path: kf = 31, so only rnd(s, kr) + r reaches F,
-                            then holdover, where each window adds the held r
+                            then holdover, where each window adds the held rate h
 ==========================  =======================================================
 
 Checker assertions:
