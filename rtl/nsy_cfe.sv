@@ -57,6 +57,7 @@ module nsy_cfe
   logic signed [FREQ_W-1:0] marker_round;
   logic signed [FREQ_W-1:0] marker_term;
   logic signed [FREQ_W-1:0] freq_q;
+  logic signed [FREQ_W-1:0] freq_sum;
   logic signed [FREQ_W-1:0] freq_next;
   logic locked_q;
   logic [15:0] variance_q;
@@ -168,8 +169,10 @@ module nsy_cfe
   assign marker_round = $signed(FREQ_W'(step_low_a1[10]) << FRAC_W);
   assign marker_term = marker_a1 ? marker_high + marker_low + marker_round : 40'sd0;
 
-  // frequency register
-  assign freq_next = freq_q + update_term - marker_term;
+  // frequency register, kept within the estimator range so that no alias can lock
+  assign freq_sum = freq_q + update_term - marker_term;
+  assign freq_next = mode_qpsk ? {{2{freq_sum[FREQ_W-3]}}, freq_sum[FREQ_W-3:0]}
+                               : {freq_sum[FREQ_W-2], freq_sum[FREQ_W-2:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,6 +421,7 @@ module nsy_cfe
       .lpf_shift      (csr_cfe_cfg.lpf_shift),
       .kf             (gain_kf),
       .kr             (gain_kr),
+      .track          (sup_cfe_ctl.track),
       .tick_valid     (tick_valid_q[CORDIC_STAGES-1]),
       .tick_clean     (tick_clean_q[CORDIC_STAGES-1]),
       .tick_loop_en   (tick_loop_en_q[CORDIC_STAGES-1]),

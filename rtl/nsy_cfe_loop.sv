@@ -7,6 +7,7 @@ module nsy_cfe_loop (
     input  logic        [ 3:0] lpf_shift,
     input  logic        [ 4:0] kf,
     input  logic        [ 4:0] kr,
+    input  logic               track,
     input  logic               tick_valid,
     input  logic               tick_clean,
     input  logic               tick_loop_en,
@@ -35,12 +36,15 @@ module nsy_cfe_loop (
   logic [3:0] lpf_a22;
   logic [4:0] kf_a22;
   logic [4:0] kr_a22;
+  logic track_a22;
   logic signed [DIFF_W-1:0] diff_a22;
   logic valid_a23;
   logic clean_a23;
   logic loop_en_a23;
   logic [4:0] kf_a23;
   logic [4:0] kr_a23;
+  logic track_a23;
+  logic update_tracking;
   logic [VAR_W-1:0] dev_a23;
 
   // the rounded step fits the smoother once wrapped to its width
@@ -108,6 +112,7 @@ module nsy_cfe_loop (
       lpf_a22 <= lpf_shift;
       kf_a22 <= kf;
       kr_a22 <= kr;
+      track_a22 <= track;
       diff_a22 <= DIFF_W'(estimate) - DIFF_W'(smooth_q);
     end
   end
@@ -133,6 +138,7 @@ module nsy_cfe_loop (
       loop_en_a23 <= loop_en_a22;
       kf_a23 <= kf_a22;
       kr_a23 <= kr_a22;
+      track_a23 <= track_a22;
       dev_a23 <= (diff_scaled > DIFF_W'(16'hffff)) ? 16'hffff : diff_scaled[VAR_W-1:0];
     end
   end
@@ -163,18 +169,22 @@ module nsy_cfe_loop (
   // frequency update, one carry-save sum of the rate and the two shifted smoothers
   always_ff @(posedge clk) begin
     if (beat_en) begin
-      update_locked <= valid_a23 && clean_a23 && loop_en_a23;
+      update_locked   <= valid_a23 && clean_a23 && loop_en_a23;
+      update_tracking <= track_a23;
       if (!loop_en_a23) begin
         update_value <= '0;
       end else if (clean_a23) begin
         update_value <= rate_q + rate_step + freq_step;
-      end else begin
+      end else if (count_q != '0) begin
         update_value <= held_q;
+      end else begin
+        update_value <= rate_q;
       end
     end
   end
 
-  // held rate, a mean of r whose shift grows as the window count doubles
+  // held rate, a mean of r over the tracking gear whose shift grows as the window count
+  // doubles; the acquisition gear restarts it, so the pull-in transient never enters it
   assign count_next = (count_q == COUNT_FULL) ? COUNT_FULL : count_q + 1'b1;
 
   always_comb begin
@@ -192,9 +202,9 @@ module nsy_cfe_loop (
       count_q <= '0;
       held_valid_a25 <= 1'b0;
     end else if (beat_en) begin
-      held_valid_a25 <= update_valid && update_locked;
+      held_valid_a25 <= update_valid && update_locked && update_tracking;
       if (update_valid && update_locked) begin
-        count_q <= count_next;
+        count_q <= update_tracking ? count_next : '0;
       end
     end
   end

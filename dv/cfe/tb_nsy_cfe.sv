@@ -456,10 +456,10 @@ module tb_nsy_cfe;
       real moved;
       do_flush();
       mode = MODE_SP_BPSK;
-      run_stream(14500, 1'b0, 0.01, 0.0, 40.0, -1, 0, 12000, 14000, 1 << 30);
-      moved = seen_freq[13990] - seen_freq[12040];
+      run_stream(20500, 1'b0, 0.01, 0.0, 40.0, -1, 0, 12000, 20000, 3000);
+      moved = seen_freq[19990] - seen_freq[12040];
       $display("holdover_noise: frequency moved %e over the holdover", moved);
-      check(moved < 2.0e-4 && moved > -2.0e-4, "holdover_noise held frequency within 2e-4");
+      check(moved < 3.0e-4 && moved > -3.0e-4, "holdover_noise held frequency within 3e-4");
     end
 
     // fade: faded beats hold the estimator like holdover and carry the fade bit

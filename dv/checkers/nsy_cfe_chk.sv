@@ -9,7 +9,8 @@ module nsy_cfe_chk
     input sym_beat_t            cfe_cpe_beat,
     input cfe_eq_phase_t        cfe_eq_phase,
     input logic          [ 5:0] count_q,
-    input logic signed   [39:0] freq_q
+    input logic signed   [39:0] freq_q,
+    input logic                 mode_qpsk
 );
 
   localparam int signed SYM_MAX = 2 ** (SYM_W - 1) - 1;
@@ -39,6 +40,13 @@ module nsy_cfe_chk
   // pipeline fill after flush
   assert property (@(posedge clk) disable iff (!rst_n) cfe_cpe_valid |-> $past(count_q) >= 6'd9);
 
+  // frequency register within the estimator range
+  assert property (@(posedge clk) disable iff (!rst_n) mode_qpsk |-> (freq_q[39:37] == '0
+      || freq_q[39:37] == '1));
+
+  assert property (@(posedge clk) disable iff (!rst_n) !mode_qpsk |-> (freq_q[39:38] == '0
+      || freq_q[39:38] == '1));
+
   // frequency register moves only with a beat
   assert property (@(posedge clk) disable iff (!rst_n) (!beat_en && !sup_cfe_ctl.flush) |=> $stable(
       freq_q
@@ -55,5 +63,6 @@ bind nsy_cfe nsy_cfe_chk u_nsy_cfe_chk (
     .cfe_cpe_beat (cfe_cpe_beat),
     .cfe_eq_phase (cfe_eq_phase),
     .count_q      (count_q),
-    .freq_q       (freq_q)
+    .freq_q       (freq_q),
+    .mode_qpsk    (mode_qpsk)
 );
