@@ -118,20 +118,24 @@ Derotator
 The frequency register F (40 bits) and the phase register Θ (32 bits) are zero
 after reset and flush. For each accepted beat n, in order:
 
-1. If beat n carries ``side.marker``, the front-NCO step is converted to the
-   symbol rate and removed from F on this same beat::
+1. If beat n carries ``side.marker`` and ``loop_en`` is high in the cycle
+   beat n is accepted, the front-NCO step is converted to the symbol rate and
+   removed from F on this same beat::
 
      g_n = rnd(front_step * front_scale, 11) mod 2^32
      F = (F - g_n * 2^8) mod 2^40
 
    ``front_step`` is signed and ``front_scale`` unsigned, both taken in the
    cycle beat n is accepted. The product is exact (52 bits) before rounding.
+   While the loop is off, F stays as it is and the front NCO acts alone, so
+   that the steps of a sweep are not undone in F before the loop starts.
 
 2. If a loop update U is scheduled for beat n (see `Loop`_), F = (F + U) mod
-   2^40. F is then reduced to the unambiguous range of the estimator,
-   F = wrap39(F) for BPSK and F = wrap38(F) for QPSK, sign-extended to 40
-   bits. This step applies on every beat, with or without a marker or an
-   update.
+   2^40. While ``track`` is low in the cycle beat n is accepted, F is then
+   reduced to the unambiguous range of the estimator, F = wrap39(F) for BPSK
+   and F = wrap38(F) for QPSK, sign-extended to 40 bits. The reduction
+   applies on every such beat, with or without a marker or an update. While
+   ``track`` is high, F is not reduced.
 
 3. The beat frequency is f_n = floor(F / 2^8) mod 2^32. The phase of symbol k
    (k = 0 to 7) is φ_n[k] = (Θ_n + (j + k) * f_n) mod 2^32, where Θ_n is the
@@ -161,13 +165,17 @@ after reset and flush. For each accepted beat n, in order:
 The sine table has 257 entries S[i] = floor(2047 * sin(π i / 512) + 0.5) for
 i = 0 to 256.
 
-The reduction in step 2 keeps f within ±Rs/4 (BPSK) or ±Rs/8 (QPSK). The
-estimator sees the frequency only modulo Rs/2 or Rs/4, so without it the loop
-can also settle a whole period away, for example after a pull-in overshoot
-that follows a sweep step. Such a lock derotates every symbol by an extra π
-(BPSK) or π/2 (QPSK) per symbol, passes the VV lock, and its symbols cannot
-be resolved. In ``test-top-dp-qpsk`` the loop settled Rs/4 away in this way.
-The front NCO must bring the carrier into the range, as before.
+The reduction in step 2 keeps f within ±Rs/4 (BPSK) or ±Rs/8 (QPSK) during
+pull-in. The estimator sees the frequency only modulo Rs/2 or Rs/4, so
+without it the loop can also settle a whole period away, for example after a
+pull-in overshoot. Such a lock derotates every symbol by an extra π (BPSK) or
+π/2 (QPSK) per symbol, passes the VV lock, and its symbols cannot be
+resolved. In ``test-top-dp-qpsk`` the loop settled Rs/4 away in this way,
+after sweep steps had been removed from F while the loop was off (step 1).
+In tracking the residual can move past the range edge with a Doppler ramp,
+and a reduction there would itself move the lock by a whole period, so F
+follows it unreduced. No unit yet hands a residual near the edge back to the
+front NCO.
 
 Output beat n carries the derotated symbols of beat n and the sideband of beat
 n with ``fade`` replaced by the fade flag of beat n. ``cfe_cpe_valid`` is
@@ -233,8 +241,8 @@ residual frequency in units of 2^-40 cycles per symbol (angle / M in turns).
 Loop
 ----
 
-The smoother s, rate r, held rate h, window count n, variance V and the
-freq_valid flag are zero after reset and flush. When window m closes with beat c, the following runs once, in window
+The smoother s, rate r, held rate h, window count n, quiet count q,
+variance V and the freq_valid flag are zero after reset and flush. When window m closes with beat c, the following runs once, in window
 order, with ``loop_en`` taken in the cycle beat c is accepted:
 
 ============================  =================================================
@@ -242,8 +250,8 @@ Case                          Update
 ============================  =================================================
 clean, ``loop_en`` high       V, s, r as below, U = rnd(s, kf) + r
 clean, ``loop_en`` low        V and s as below, r unchanged, U = 0
-not clean, ``loop_en`` high   U = h if n > 0, else U = r (the frequency
-                              follows the held rate)
+not clean, ``loop_en`` high   U = h if n = N, else U = 0 (the frequency
+                              follows the held rate once it is complete)
 not clean, ``loop_en`` low    U = 0
 ============================  =================================================
 
@@ -254,20 +262,28 @@ with, in this order::
   s   = s + rnd(e - s, l)
   r   = wrap40(r + rnd(s, kr))          (r unchanged when kr = 31)
 
-A clean window with ``loop_en`` high then updates the held rate h, a mean of
-r over a long baseline, when ``track`` was high for it (sampled with the
-gains). With ``track`` low it clears n instead::
+The held rate h is a mean of r over a baseline of N = 2^(13 - w) windows,
+where W = 2^w, which is 65,536 symbols per stream at every window length
+(N = 256 at W = 32). A window that is not clean with ``loop_en`` high sets
+q = N. A clean window with ``loop_en`` high then runs, with ``track`` as
+sampled with its gains:
 
-  n   = min(n + 1, 256)
-  h   = wrap40(h + rnd(wrap40(r - h), b))     with b = floor(log2(n))
+- ``track`` low: n = 0.
+- ``track`` high and q > 0: q = q - 1.
+- ``track`` high and q = 0::
 
-The first such window loads h with r (b = 0). The shift grows by one each
-time n doubles, so h starts as a short mean and becomes an exponential mean
-over 256 windows from the 256th window on. Only windows in the tracking gear
+    n   = min(n + 1, N)
+    h   = wrap40(h + rnd(wrap40(r - h), b))     with b = floor(log2(n))
+
+The first update loads h with r (b = 0). The shift grows by one each time n
+doubles, so h starts as a short mean and becomes an exponential mean over N
+windows once n = N, when h is complete. Only windows in the tracking gear
 enter h. nsy_sup raises ``track`` after the loop has settled, so the r of a
 pull-in, which can be many times any Doppler rate, never enters the mean.
-In the acquisition gear n is zero and a window that is not clean adds r, as
-the loop has no long baseline yet.
+After a window that is not clean, h and n wait for N clean windows, because
+the loop pulls in the error left by the holdover and that swing of r would
+otherwise enter h and be added again in the next fade. Until h is complete a
+window that is not clean adds nothing, and F is held.
 
 The update U is scheduled for beat c + 23, so the first beat derotated with the
 new frequency is beat c + 23. The loop latency is 23 beats from the last beat
@@ -302,7 +318,7 @@ Stage  Step
        for h)
 23     s, deviation from e - s
 24     U, r and V, applied to the beat that reaches stage 1, beat c + 23
-25     n, wrap40(r - h) and the shift b
+25     n, q, wrap40(r - h) and the shift b
 26     h
 =====  ============================================================
 
@@ -371,24 +387,31 @@ Holdover
 --------
 
 In holdover (``holdover`` high, or faded beats) the estimator windows are not
-clean, so s, r, h, n and V stay as they were and each window close adds h
-to F (r while n is zero). The frequency therefore keeps the Doppler rate
-measured over the long baseline. Marked beats still remove the front-NCO step. After the holdover
-the loop resumes from its own r, which was not changed.
+clean, so s, r, h, n and V stay as they were. Each window close adds h to F
+once h is complete, and nothing before that, so F is then held. The
+frequency keeps the Doppler rate measured over the long baseline, and after
+the holdover the loop resumes from its own r, which was not changed. Marked
+beats remove the front-NCO step only while ``loop_en`` is high.
 
 In the tracking gear the held rate is not r itself, because r carries the
-estimator noise
-integrated by the loop. Held for a whole fade, that noise is added once per
-window, and the frequency walks in proportion to the fade length. In the
-loop model with a noise of 1.2·10^-3 cycles per symbol per window
-(SP-BPSK near Es/N0 11 dB), the standard deviation of r is 2.8·10^-5 cycles
-per symbol with the acquisition gains and 6.5·10^-6 with the tracking gains,
-and that of h is 8.0·10^-7 and 5.2·10^-7
+estimator noise integrated by the loop. Held for a whole fade, that noise is
+added once per window, and the frequency walks in proportion to the fade
+length. In the loop model with a noise of 1.2·10^-3 cycles per symbol per
+window (SP-BPSK near Es/N0 11 dB), the standard deviation of r is
+2.8·10^-5 cycles per symbol with the acquisition gains and 6.5·10^-6 with
+the tracking gains, and that of h is 8.0·10^-7 and 5.2·10^-7
 (``dv/cfe/loop_gains.py --holdover``). Over a fade of 20 µs at 2.5 GBaud
 (195 windows) that is a walk of 1.6·10^-4 cycles per symbol with h against
 5.4·10^-3 with r at the acquisition gains. The cost is a lag of h behind a
-changing rate of about 256 windows (65,536 symbols at W = 32), and a mean
-over fewer windows in the first 256 windows of the tracking gear.
+changing rate of about N windows (65,536 symbols).
+
+Holding F instead of adding h is better where the real Doppler rate is
+small against the walk of h. The two are equal at a rate of about
+σ_h / (8W), about 2·10^-9 cycles per symbol squared with the tracking gains
+(12.5 GHz/s at 2.5 GBaud, 1.6 MHz/s at 28.125 MBaud). At high symbol rates
+and physical Doppler rates holding F is therefore the better choice, and at
+D = 32 and 64 adding h is. The unit always adds h once it is complete. A
+register that selects between the two is not built.
 
 Status
 ------
@@ -497,12 +520,13 @@ marker             front-NCO step of 2^20 at ``front_scale`` 6.0 on beat 5,005: 
                    reported frequency changes on exactly that beat by the scaled
                    step, and the error stays below 6·10^-4 rms afterwards
 holdover           ramp of 2·10^-7 cycles per symbol per symbol, noise 20 LSB,
-                   holdover from beat 8,000 to 11,000: the frequency keeps moving
-                   by at least half the ramp and ends within 10^-3
+                   tracking gains from beat 3,000, holdover from beat 12,000 to
+                   15,000 (h complete): the frequency keeps moving by at least half
+                   the ramp and ends within 10^-3
 holdover_noise     SP-BPSK without a ramp at noise 40 LSB, holdover from beat 12,000
                    to 20,000: the held frequency moves by less than 3·10^-4 cycles
                    per symbol
-fade               as holdover, with the beats of tags 8,000 to 10,999 faded through
+fade               as holdover, with the beats of tags 12,000 to 14,999 faded through
                    ``sup_cfe_fade``: fade bit on exactly those output beats, the
                    frequency keeps moving, and the loop tracks again afterwards
 ramp_zero          SP-BPSK, ramp at the largest Doppler rate, 2.5·10^-7 cycles per
@@ -530,7 +554,8 @@ Target                      Case
                             beat 0 at W = 8, 32 and 64 beats with acquisition gains
                             scaled to the window, every update of the first windows
 ``test-cfe-rate-latency``   rate path: kf = 31, so only rnd(s, kr) + r reaches F,
-                            then holdover, where each window adds the held rate h
+                            then holdover in the acquisition gear, where F is
+                            held on every beat of windows 10 to 15
 ==========================  =======================================================
 
 Checker assertions:

@@ -166,6 +166,10 @@ moves by π/M or more from the previous beat::
   D = δ[8n] + ... + δ[8n + 7]            (exact)
   slip = |D| >= 2^(B-1)
 
+The first beat that is not faded after a faded beat can be flagged, because
+its first step bridges the fade. The flag is kept there so that the unwrapped
+phase never moves by π/M or more between beats without one.
+
 The beat's slip flag is that of stream X, ORed with stream Y in DP modes.
 
 Derotation
@@ -550,6 +554,10 @@ fade_walk          SP-QPSK at P = 64, a fade of 6 beats that carries noise only,
                    phase step of 1 rad inside it: the first report after the fade
                    resolves the stream 12 beats after its pilot, and from there the
                    blocks are within 0.05 rad and fewer than 10 symbols are wrong
+laser_noise        SP-QPSK at Es/N0 12 dB (noise 45.5 LSB) with a Wiener phase walk of
+                   0.0388 rad per symbol (two 300 kHz lasers at 2.5 GBaud), N = 32,
+                   pilots at 64, 5,000 beats: fewer than 40 symbol errors after beat
+                   300, no slip, blocks within 0.15 rad
 map_boundary       DP-QPSK, a map boundary sets resolved to zero and erases from that
                    beat, drops reports of earlier beats and the next report resolves
 =================  ====================================================================

@@ -242,20 +242,22 @@ loop update of the next beat, and nsy_eq applies ``cma_en`` and ``dd_en`` to
 the update of window j, sampled with beat j + 1, as their chapters state.
 
 The carrier loop changes gear only after a settle time. A settle counter
-counts ticks while ``cfe.loop_en`` is high and is cleared while it is low,
-so it restarts with every loop enable after a sweep step or a flush.
-``cfe.track`` is high in ``SUP_FRAME``, ``SUP_TRACK`` and ``SUP_HOLDOVER``
-once the counter has reached 4,095 ticks, which is 4,095 beats at 2 samples
-per symbol and 2,047 beats at 4. The VV flag that completes carrier lock can
+counts the ticks with ``cfe.loop_en`` high on which the lock flags are not
+frozen, so the ticks of a fade and of the guard after it are not counted,
+since none of their windows is clean. The counter is cleared while the state
+register holds ``SUP_IDLE``, that is by every flush. ``cfe.track`` rises in
+``SUP_FRAME``, ``SUP_TRACK`` or ``SUP_HOLDOVER`` once the counter has
+reached 8,191 ticks, which is 8,191 beats at 2 samples per symbol and 4,095
+beats at 4, and then stays high until the flush. The VV flag that completes carrier lock can
 be set while the loop is still pulling in, and at that point its rate term
 holds part of the pull-in transient. With the tracking gains that rate term
 decays 8 times more slowly and the frequency error it leaves is 4 times
 larger. In ``test-top-dp-bpsk`` a gear change at the entry to ``SUP_FRAME``
 without the settle time lost carrier lock after a sweep step. The
 acquisition gains settle a step of Rs/16 in about 2,230 beats (nsy_cfe
-chapter), and the counter lets that transient end first. When the counter has already expired
-at carrier lock, the gear changes with the entry to ``SUP_FRAME``, in the
-same clock as ``eq.dd_en``.
+chapter), and the counter lets that transient end first at every sampling ratio. When the
+counter has already expired at carrier lock, the gear changes with the entry
+to ``SUP_FRAME``, in the same clock as ``eq.dd_en``.
 
 CMA runs concurrently with timing and the carrier loop starts with CMA
 convergence (``cfe.loop_en``).
@@ -790,9 +792,9 @@ Within the full sequence and loss cases, the testbench also checks that
 ``tr.track`` rises in exactly the clock in which the state shows ``SUP_CMA``,
 ``eq.dd_en`` in the clock in which it shows ``SUP_FRAME``, that ``tr.track``
 falls in the first clock of the restart flush, that ``cfe.track`` is low
-until the loop has been enabled for 4,095 ticks (a margin of 4 ticks either
-side is left open), rises after that in ``SUP_TRACK`` and falls with the
-restart flush. Within the fade case it drops the timing, VV and frame conditions for 100
+until the loop has been enabled for 8,191 ticks outside fades (a margin of
+300 ticks either side is left open, which covers the lock guard after a
+fade), rises after that in ``SUP_TRACK`` and falls with the restart flush. Within the fade case it drops the timing, VV and frame conditions for 100
 clocks of the fade and checks that every lock flag stays set and the sequencer
 returns to ``SUP_TRACK`` without a loss, and it keeps the frame condition
 failing for 150 clocks after the return, inside the guard, without a loss.
@@ -804,6 +806,5 @@ flush, that ``cma_en`` and ``dd_en`` are exclusive, that ``freq_load`` is a
 held only with a stable frequency and never during flush, that ``ended`` implies ``active`` and
 ``fade`` follows the window, that the holdover levels move together, that
 ``ev_reacq`` is high exactly with ``ev_loss`` or ``ev_timeout``, that
-``tr.track``, ``eq.dd_en`` and ``cfe.track`` fall only with a flush, that
-``cfe.track`` is high only with ``cfe.loop_en``, and that the event
+``tr.track``, ``eq.dd_en`` and ``cfe.track`` fall only with a flush, and that the event
 pulses and reset values are as stated.
