@@ -81,11 +81,15 @@ Test targets
        ``test-top-jump-qpsk-pi``
      - CI
      - A carrier phase jump of π (SP-BPSK) or of π/2 and π (SP-QPSK) at
-       frame position 100 in tracking, pilots at 64. Decisions before the
-       jump have a BER below 1e-3, and from four pilot intervals plus 16
-       symbols after the jump, for four frames, a BER below 1e-2.
-       ``CPE_SLIP_COUNT`` counts the corrected slip and ``IRQ_STATUS.SLIP`` is
-       set. The QPSK runs use a carrier offset of Rs/16.
+       frame position 100 in tracking, pilots at 64, with the reset carrier
+       gains. The jump is placed in the third frame after the carrier loop is
+       seen in its tracking gear (``cfe.track`` high) in ``SUP_TRACK``. Decisions before the jump have a BER below 1e-3,
+       and from four pilot intervals plus 16 symbols after the jump, for
+       four frames, a BER below 1e-2. ``CPE_SLIP_COUNT`` counts the
+       corrected slip and ``IRQ_STATUS.SLIP`` is set. Codewords with a symbol
+       between the jump and that point are left out of the misframe check,
+       because the symbols of a slip keep their rotation until the
+       correction. The QPSK runs use a carrier offset of Rs/16.
    * - ``test-top-slip-in-fade``
      - CI
      - SP-BPSK, pilots off, a phase jump of π in the middle of a 4 µs loss of

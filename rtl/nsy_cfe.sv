@@ -40,11 +40,13 @@ module nsy_cfe
   logic marker_a0;
   logic excluded_a0;
   logic loop_en_a0;
+  logic track_a0;
   logic [NCO_W-1:0] front_step_a0;
   logic [SCALE_W-1:0] front_scale_a0;
 
   sym_beat_t beat_a1;
   logic marker_a1;
+  logic track_a1;
   logic signed [16:0] step_low_operand;
   logic signed [15:0] step_high_operand;
   logic signed [SCALE_W:0] scale_operand;
@@ -142,6 +144,7 @@ module nsy_cfe
       marker_a0 <= eq_cfe_beat.side.marker;
       excluded_a0 <= fade_in || sup_cfe_ctl.holdover;
       loop_en_a0 <= sup_cfe_ctl.loop_en;
+      track_a0 <= sup_cfe_ctl.track;
       front_step_a0 <= sup_cfe_ctl.front_step;
       front_scale_a0 <= csr_cfe_cfg.front_scale;
     end
@@ -155,7 +158,9 @@ module nsy_cfe
   always_ff @(posedge clk) begin
     if (beat_en) begin
       beat_a1 <= beat_a0;
-      marker_a1 <= marker_a0 && age_valid(count_q, COUNT_W'(0));
+      // the front step is only compensated under the loop, so a sweep is not undone
+      marker_a1 <= marker_a0 && loop_en_a0 && age_valid(count_q, COUNT_W'(0));
+      track_a1 <= track_a0;
       step_low_a1 <= $unsigned(38'(step_low_operand) * 38'(scale_operand));
       step_high_a1 <= 37'(step_high_operand) * 37'(scale_operand);
     end
@@ -169,10 +174,18 @@ module nsy_cfe
   assign marker_round = $signed(FREQ_W'(step_low_a1[10]) << FRAC_W);
   assign marker_term = marker_a1 ? marker_high + marker_low + marker_round : 40'sd0;
 
-  // frequency register, kept within the estimator range so that no alias can lock
+  // frequency register, kept within the estimator range during pull-in so that no alias
+  // can lock; in tracking it follows the carrier past the range edge
   assign freq_sum = freq_q + update_term - marker_term;
-  assign freq_next = mode_qpsk ? {{2{freq_sum[FREQ_W-3]}}, freq_sum[FREQ_W-3:0]}
-                               : {freq_sum[FREQ_W-2], freq_sum[FREQ_W-2:0]};
+
+  always_comb begin
+    freq_next = freq_sum;
+    if (!track_a1 && mode_qpsk) begin
+      freq_next = {{2{freq_sum[FREQ_W-3]}}, freq_sum[FREQ_W-3:0]};
+    end else if (!track_a1) begin
+      freq_next = {freq_sum[FREQ_W-2], freq_sum[FREQ_W-2:0]};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,6 +431,7 @@ module nsy_cfe
       .beat_en        (beat_en),
       .flush          (flush),
       .mode_qpsk      (mode_qpsk),
+      .win_log2       (csr_cfe_cfg.win_log2),
       .lpf_shift      (csr_cfe_cfg.lpf_shift),
       .kf             (gain_kf),
       .kr             (gain_kr),

@@ -4,6 +4,7 @@ module nsy_cfe_loop (
     input  logic               beat_en,
     input  logic               flush,
     input  logic               mode_qpsk,
+    input  logic        [ 3:0] win_log2,
     input  logic        [ 3:0] lpf_shift,
     input  logic        [ 4:0] kf,
     input  logic        [ 4:0] kr,
@@ -22,8 +23,10 @@ module nsy_cfe_loop (
   localparam int unsigned DIFF_W = LOOP_W + 1;
   localparam int unsigned VAR_W = 16;
   localparam logic [4:0] RATE_OFF = 5'd31;
-  localparam int unsigned COUNT_W = 9;
-  localparam logic [COUNT_W-1:0] COUNT_FULL = 9'd256;
+  localparam int unsigned COUNT_W = 12;
+  localparam int unsigned SHIFT_W = 4;
+  // the held rate averages 2^16 symbols, 2^(13 - log2 W) windows
+  localparam int unsigned BASE_LOG2 = 13;
 
   logic signed [LOOP_W-1:0] estimate;
   logic signed [LOOP_W-1:0] smooth_q;
@@ -62,12 +65,18 @@ module nsy_cfe_loop (
   logic signed [VAR_W:0] var_step;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic [3:0] win_used;
+  logic [SHIFT_W-1:0] shift_cap;
+  logic [COUNT_W-1:0] count_full;
   logic [COUNT_W-1:0] count_q;
   logic [COUNT_W-1:0] count_next;
-  logic [3:0] held_shift;
+  logic [COUNT_W-1:0] quiet_q;
+  logic held_mature;
+  logic update_hold;
+  logic [SHIFT_W-1:0] held_shift;
   logic signed [LOOP_W-1:0] held_q;
   logic held_valid_a25;
-  logic [3:0] held_shift_a25;
+  logic [SHIFT_W-1:0] held_shift_a25;
   logic signed [LOOP_W-1:0] held_diff_a25;
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [DIFF_W-1:0] held_step;
@@ -170,41 +179,59 @@ module nsy_cfe_loop (
   always_ff @(posedge clk) begin
     if (beat_en) begin
       update_locked   <= valid_a23 && clean_a23 && loop_en_a23;
+      update_hold     <= valid_a23 && !clean_a23 && loop_en_a23;
       update_tracking <= track_a23;
       if (!loop_en_a23) begin
         update_value <= '0;
       end else if (clean_a23) begin
         update_value <= rate_q + rate_step + freq_step;
-      end else if (count_q != '0) begin
+      end else if (held_mature) begin
         update_value <= held_q;
       end else begin
-        update_value <= rate_q;
+        update_value <= '0;
       end
     end
   end
 
   // held rate, a mean of r over the tracking gear whose shift grows as the window count
   // doubles; the acquisition gear restarts it, so the pull-in transient never enters it
-  assign count_next = (count_q == COUNT_FULL) ? COUNT_FULL : count_q + 1'b1;
+  assign win_used = (win_log2 < 4'd2) ? 4'd2 : ((win_log2 > 4'd10) ? 4'd10 : win_log2);
+  assign shift_cap = SHIFT_W'(BASE_LOG2) - win_used;
+  assign count_full = COUNT_W'(1) << shift_cap;
+  assign count_next = (count_q == count_full) ? count_full : count_q + 1'b1;
+  assign held_mature = (count_q == count_full);
 
   always_comb begin
     held_shift = '0;
     for (int unsigned bit_index = 1; bit_index < COUNT_W; bit_index++) begin
-      if (count_next[bit_index]) held_shift = 4'(bit_index);
+      if (count_next[bit_index]) held_shift = SHIFT_W'(bit_index);
     end
   end
 
+  // The re-pull after a fade would enter the mean and be held again in the next fade, so
+  // h and n wait for the baseline length of clean windows after every window that is not.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
+      quiet_q <= '0;
       held_valid_a25 <= 1'b0;
     end else if (flush) begin
       count_q <= '0;
+      quiet_q <= '0;
       held_valid_a25 <= 1'b0;
     end else if (beat_en) begin
-      held_valid_a25 <= update_valid && update_locked && update_tracking;
-      if (update_valid && update_locked) begin
-        count_q <= update_tracking ? count_next : '0;
+      held_valid_a25 <= 1'b0;
+      if (update_valid && update_hold) begin
+        quiet_q <= count_full;
+      end else if (update_valid && update_locked) begin
+        if (!update_tracking) begin
+          count_q <= '0;
+        end else if (quiet_q != '0) begin
+          quiet_q <= quiet_q - 1'b1;
+        end else begin
+          count_q <= count_next;
+          held_valid_a25 <= 1'b1;
+        end
       end
     end
   end

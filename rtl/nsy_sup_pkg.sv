@@ -15,8 +15,8 @@ package nsy_sup_pkg;
   localparam int unsigned POWER_W = 24;
   localparam int unsigned FADE_GUARD_TICKS = 256;
   // ticks the carrier loop runs at its acquisition gains before its tracking gains,
-  // 4,095 ticks or 2,047 to 4,095 beats
-  localparam int unsigned CFE_SETTLE_W = 12;
+  // 8,191 ticks or 4,095 to 8,191 beats
+  localparam int unsigned CFE_SETTLE_W = 13;
 
   // statistics counters, in register order
   localparam int unsigned STATS = 9;

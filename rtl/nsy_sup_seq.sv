@@ -285,14 +285,15 @@ module nsy_sup_seq
   // carrier loop settle time
   // The tracking gains wait until the loop has run this long at its acquisition gains,
   // because a rate term still carrying the pull-in transient would decay 8 times slower.
+  // Ticks of a fade and its guard are not counted, since no window of theirs is clean.
   assign cfe_settled = &cfe_settle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfe_settle_q <= '0;
-    end else if (!ctl_loop_q) begin
+    end else if (state_q == SUP_IDLE) begin
       cfe_settle_q <= '0;
-    end else if (lock_seq_tick && !cfe_settled) begin
+    end else if (lock_seq_tick && ctl_loop_q && !lock_seq_frozen && !cfe_settled) begin
       cfe_settle_q <= cfe_settle_q + 1'b1;
     end
   end
@@ -326,7 +327,8 @@ module nsy_sup_seq
       ctl_freq_q <= csr_seq_cfg.nco_freq + sweep_seq_offset;
       ctl_front_step_q <= sweep_seq_front_step;
       ctl_track_q <= state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
-      ctl_cfe_track_q <= cfe_settled && (state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER});
+      ctl_cfe_track_q <= (state_q != SUP_IDLE) && (ctl_cfe_track_q
+          || (cfe_settled && (state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})));
       ctl_cma_q <= state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER};
       ctl_dd_q <= state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
       ctl_loop_q <= state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};

@@ -184,7 +184,6 @@ module tb_cfe_latency;
       // rate path: kf = 31 leaves only rnd(s, kr) + r in the update
       int latency;
       int changes[$];
-      logic signed [NCO_W-1:0] step_before;
       int hold_first;
       setup(5'd31, 5'd4, 4'd5);
       do_flush();
@@ -192,25 +191,15 @@ module tb_cfe_latency;
       run_beats(640, 2.0e-4, 320, 512);
       measure("rate", 32, 8, latency);
       void'(find_changes(changes));
-      // each holdover window adds the held rate, on its last beat plus the latency
+      // in the acquisition gear the held rate is not complete, so holdover holds F
       hold_first = 0;
       for (int window = 10; window < 16; window++) begin
         int due;
-        logic signed [NCO_W-1:0] step_now;
         due = 32 * window + 31 + latency;
-        check(due < out_count && seen_freq[due] != seen_freq[due-1], $sformatf(
-              "rate: holdover window %0d moves the frequency on beat %0d", window, due));
-        for (int beat = due - 31; beat < due && beat < out_count; beat++) begin
+        for (int beat = due - 31; beat <= due && beat < out_count; beat++) begin
           check(seen_freq[beat] == seen_freq[beat-1], $sformatf(
-                "rate: no move inside holdover window %0d on beat %0d", window, beat));
+                "rate: holdover window %0d holds the frequency on beat %0d", window, beat));
         end
-        step_now = $signed(seen_freq[due] - seen_freq[due-1]);
-        if (window > 10) begin
-          // F keeps 8 bits below the reported frequency, so its steps differ by one
-          check(step_now - step_before <= 1 && step_before - step_now <= 1 && step_now != 0,
-                $sformatf("rate: holdover window %0d adds the held rate", window));
-        end
-        step_before = step_now;
         hold_first++;
       end
       check(hold_first == 6, "rate: six holdover windows seen");

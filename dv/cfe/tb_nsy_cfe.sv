@@ -442,12 +442,12 @@ module tb_nsy_cfe;
       do_flush();
       mode = MODE_SP_QPSK;
       rate = 2.0e-7;
-      run_stream(12000, 1'b1, -0.005, rate, 20.0, -1, 0, 8000, 11000, 3000);
-      moved = seen_freq[10990] - seen_freq[8040];
+      run_stream(16000, 1'b1, -0.005, rate, 20.0, -1, 0, 12000, 15000, 3000);
+      moved = seen_freq[14990] - seen_freq[12040];
       $display("holdover: error at end %e, frequency moved %e, ramp moved %e",
-               seen_freq[10990] - true_freq[10990], moved, true_freq[10990] - true_freq[8040]);
-      check(max_error(10900, 11000) < 1.0e-3, "holdover error within 1e-3 at the end");
-      check(moved > 0.5 * (true_freq[10990] - true_freq[8040]), "holdover frequency keeps moving");
+               seen_freq[14990] - true_freq[14990], moved, true_freq[14990] - true_freq[12040]);
+      check(max_error(14900, 15000) < 1.0e-3, "holdover error within 1e-3 at the end");
+      check(moved > 0.5 * (true_freq[14990] - true_freq[12040]), "holdover frequency keeps moving");
     end
 
     // holdover_noise: without a ramp the held rate is the long mean, near zero, where the
@@ -469,22 +469,22 @@ module tb_nsy_cfe;
       do_flush();
       mode = MODE_SP_QPSK;
       fade.active = 1'b1;
-      fade.onset = 16'd8000;
+      fade.onset = 16'd12000;
       fade.ended = 1'b1;
-      fade.finish = 16'd11000;
-      run_stream(12000, 1'b1, -0.005, 2.0e-7, 20.0, -1, 0, -1, -1, 3000);
+      fade.finish = 16'd15000;
+      run_stream(16000, 1'b1, -0.005, 2.0e-7, 20.0, -1, 0, -1, -1, 3000);
       fade = '0;
-      moved = seen_freq[10990] - seen_freq[8040];
+      moved = seen_freq[14990] - seen_freq[12040];
       fade_wrong = 0;
       for (int beat = 0; beat < out_count; beat++) begin
-        if (seen_beat[beat].side.fade != (beat >= 8000 && beat < 11000)) fade_wrong++;
+        if (seen_beat[beat].side.fade != (beat >= 12000 && beat < 15000)) fade_wrong++;
       end
-      $display("fade: error at end %e, frequency moved %e", seen_freq[10990] - true_freq[10990],
+      $display("fade: error at end %e, frequency moved %e", seen_freq[14990] - true_freq[14990],
                moved);
       check(fade_wrong == 0, "fade bit set on exactly the faded beats");
-      check(max_error(10900, 11000) < 1.0e-3, "fade error within 1e-3 at the end");
-      check(moved > 0.5 * (true_freq[10990] - true_freq[8040]), "fade frequency keeps moving");
-      check(rms_error(11500, out_count) < 6.0e-4, "fade loop tracks again after the fade");
+      check(max_error(14900, 15000) < 1.0e-3, "fade error within 1e-3 at the end");
+      check(moved > 0.5 * (true_freq[14990] - true_freq[12040]), "fade frequency keeps moving");
+      check(rms_error(15500, out_count) < 6.0e-4, "fade loop tracks again after the fade");
     end
 
     // flush: state back to reset values

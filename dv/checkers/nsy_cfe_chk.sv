@@ -40,12 +40,12 @@ module nsy_cfe_chk
   // pipeline fill after flush
   assert property (@(posedge clk) disable iff (!rst_n) cfe_cpe_valid |-> $past(count_q) >= 6'd9);
 
-  // frequency register within the estimator range
-  assert property (@(posedge clk) disable iff (!rst_n) mode_qpsk |-> (freq_q[39:37] == '0
-      || freq_q[39:37] == '1));
+  // frequency register within the estimator range before the tracking gear
+  assert property (@(posedge clk) disable iff (!rst_n) !sup_cfe_ctl.track && mode_qpsk |-> (
+      freq_q[39:37] == '0 || freq_q[39:37] == '1));
 
-  assert property (@(posedge clk) disable iff (!rst_n) !mode_qpsk |-> (freq_q[39:38] == '0
-      || freq_q[39:38] == '1));
+  assert property (@(posedge clk) disable iff (!rst_n) !sup_cfe_ctl.track && !mode_qpsk |-> (
+      freq_q[39:38] == '0 || freq_q[39:38] == '1));
 
   // frequency register moves only with a beat
   assert property (@(posedge clk) disable iff (!rst_n) (!beat_en && !sup_cfe_ctl.flush) |=> $stable(

@@ -106,9 +106,6 @@ module nsy_sup_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     $past(sup_cfe_ctl.track) && !sup_cfe_ctl.track |-> sup_cfe_ctl.flush);
 
-  a_cfe_gear_with_loop :
-  assert property (@(posedge clk) disable iff (!rst_n) sup_cfe_ctl.track |-> sup_cfe_ctl.loop_en);
-
   a_outputs_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !stamp_valid && !freq_report_valid);
 

@@ -87,6 +87,8 @@ module tb_nsy_cpe;
   int map_beat;
   int swap_beat;
   bit fade_silent;
+  real walk_sigma;
+  real walk_phase[STREAMS];
   int ref_seen;
   bit ref_update_pending;
 
@@ -196,6 +198,9 @@ module tb_nsy_cpe;
     map_beat = -1;
     swap_beat = 1 << 30;
     fade_silent = 1'b0;
+    walk_sigma = 0.0;
+    walk_phase[0] = 0.0;
+    walk_phase[1] = 0.0;
     ref_seen = 0;
     ref_update_pending = 1'b0;
     ref_in = '0;
@@ -258,6 +263,8 @@ module tb_nsy_cpe;
             end
             // an exchanged map carries the other stream's phase from swap_beat on
             phase = phase_of((beat >= swap_beat) ? 1 - stream : stream, symbol);
+            walk_phase[stream] += walk_sigma * gaussian();
+            phase += walk_phase[stream];
             true_phase[stream][symbol] = phase;
             rot_re = AMPLITUDE / $sqrt(2.0) *
                 (data_re[stream][symbol] * $cos(phase) - data_im[stream][symbol] * $sin(phase));
@@ -847,6 +854,32 @@ module tb_nsy_cpe;
             "fade_walk resolved 12 beats after the pilot");
       check(worst_block(0, resolve, out_count, 0.0) < 0.05, "fade_walk phase after the fade");
       check(symbol_errors(0, resolve, out_count, 0.0) < 10, "fade_walk symbol errors after the fade");
+    end
+
+    // laser_noise: SP-QPSK at Es/N0 12 dB with the Wiener phase noise of two 300 kHz lasers
+    // at 2.5 GBaud, N = 32 and pilots at 64
+    begin
+      int errors;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      use_qpsk = 1'b1;
+      cfg.win_len = 8'd32;
+      cfg.pilots_on = 1'b1;
+      pilots_tb = 1'b1;
+      pilot_spacing_tb = 64;
+      sigma = 45.5;
+      walk_sigma = 0.0388;
+      phase_start[0] = 0.3;
+      pulse_beat = 100;
+      pulse_quadrant = '0;
+      run_stream(5000);
+      errors = symbol_errors(0, 300, out_count, 0.0);
+      $display("laser_noise: %0d symbol errors in %0d, slip count %0d, worst block %f", errors,
+               (out_count - 300) * SYM_PER_BEAT, sts.slip_count, worst_block(0, 300, out_count, 0.0));
+      check(errors < 40, "laser_noise fewer than 40 symbol errors");
+      check(sts.slip_count == 0, "laser_noise no slip");
+      check(worst_block(0, 300, out_count, 0.0) < 0.15, "laser_noise blocks within 0.15 rad");
+      cfg.win_len = 8'd64;
     end
 
     // pilot_spacing: pilots off with hand-overs only

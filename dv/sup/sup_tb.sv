@@ -60,9 +60,10 @@ module sup_tb;
   logic track_prev = 1'b0;
   logic dd_prev = 1'b0;
 
-  // carrier gear, ticks seen with the carrier loop enabled
-  localparam int CFE_SETTLE_TICKS = 4095;
-  localparam int CFE_SETTLE_SLACK = 4;
+  // carrier gear, ticks seen with the carrier loop enabled and no fade; the slack covers
+  // the pipeline and the lock guard after a fade, which the testbench does not count
+  localparam int CFE_SETTLE_TICKS = 8191;
+  localparam int CFE_SETTLE_SLACK = 300;
   int loop_ticks = 0;
 
   // statistics model: counts since the last snapshot and the expected snapshot
@@ -138,8 +139,8 @@ module sup_tb;
       if (eq_ctl.dd_en && !dd_prev) dd_rise_clock = cyc;
       track_prev = tr_ctl.track;
       dd_prev = eq_ctl.dd_en;
-      if (!cfe_ctl.loop_en) loop_ticks = 0;
-      else if (ddc_sts.beat_valid) loop_ticks++;
+      if (sts.state == SUP_IDLE) loop_ticks = 0;
+      else if (ddc_sts.beat_valid && cfe_ctl.loop_en && !sts.fade) loop_ticks++;
       stat_step();
       if (ddc_sts.beat_valid) begin
         tick_clock.push_back(cyc);
@@ -272,7 +273,7 @@ module sup_tb;
   endtask
 
   // the carrier gear is low before the settle time and high after it from SUP_FRAME on,
-  // and a few ticks of pipeline either side are left open
+  // with the slack either side left open
   function automatic bit cfe_gear_ok();
     if (loop_ticks + CFE_SETTLE_SLACK < CFE_SETTLE_TICKS) return !cfe_ctl.track;
     if (loop_ticks > CFE_SETTLE_TICKS + CFE_SETTLE_SLACK)

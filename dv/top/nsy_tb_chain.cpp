@@ -1115,10 +1115,10 @@ int run_jump(uint64_t seed, nsy_env::Mode mode, double radians) {
     bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_MASK);
     const uint32_t slips_before = read_reg(chain, NSY_CPE_SLIP_COUNT_OFFSET);
 
-    // the jump at payload position 100 of a frame two frames ahead
+    // the jump at payload position 100 of a frame three frames ahead
     nsy_env::Channel& channel = chain.channel();
     const double from = channel.time();
-    const uint32_t frame = frame_at(chain, from) + 2;
+    const uint32_t frame = frame_at(chain, from) + 3;
     const double rs = setup.symbol_rate;
     const double jump = channel.symbol_time(static_cast<double>(frame) * setup.frame_len + 100.0);
     channel.add_phase_jump({jump, radians});
