@@ -535,3 +535,105 @@ onwards.
      - The load is ignored, stated in the chapter and in
        ``doc/interface.rst``.
      - ``test-eq`` ``tap_window`` requests a load in a flush cycle.
+
+Held carrier rate, carrier gear and frequency range
+---------------------------------------------------
+
+The held rate of ``nsy_cfe``, the range reduction of its frequency register,
+the carrier gear of ``nsy_sup`` and the unwrap across fades in ``nsy_cpe``
+were reviewed from their chapters, with a window-rate model of the loop
+written independently of ``dv/cfe/loop_gains.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - H1
+     - A fade in the first 1,000 to 1,500 windows after the loop is enabled
+       adds an h that still holds the pull-in of r, which moves F by up to
+       0.6 cycles per symbol in a 20 µs fade.
+     - high
+     - Only windows in the tracking gear enter h, and a window that is not
+       clean adds h only once h is complete (n = N). Until then F is held.
+     - ``test-cfe`` ``holdover`` (ramp followed within 1 %) and
+       ``test-cfe-rate-latency`` (F held in the acquisition gear).
+   * - H2
+     - Back-to-back fades. The re-pull after one fade enters h and is added
+       again in the next fade, with a gain of up to 6.6 from one fade's end
+       error to the next.
+     - medium
+     - After every window that is not clean, h and n wait for N clean
+       windows.
+     - Not run at the top. No test has two fades within N windows.
+   * - H3
+     - At high symbol rates and physical Doppler rates the walk of h is
+       larger than the drift it compensates, and holding F is better.
+     - medium
+     - Not fixed. The crossover is stated in the chapter, and the missing
+       holdover-rate select is a known issue.
+     - ``test-cfe`` ``holdover_noise`` bounds the walk of h at 13 dB.
+   * - H4
+     - A baseline of 256 windows is only 8,192 symbols at W = 4, where the
+       walk of h reaches the QPSK tolerance.
+     - medium
+     - The baseline is N = 2^(13 - log2 W) windows, 65,536 symbols at every
+       W.
+     - Only W = 32 is run.
+   * - H5
+     - With F reduced to the estimator range in tracking, a residual that a
+       Doppler ramp carries past the edge locks a whole period away, with
+       no unit noticing.
+     - high
+     - The reduction applies only while ``track`` is low. In tracking F
+       follows the residual unreduced. The hand-back to the front NCO is not
+       built (known issue).
+     - The checker asserts the range before the tracking gear. A ramp past
+       the edge is not run.
+   * - H6
+     - Sweep steps are removed from F while the loop is off, so the loop
+       starts with the sweep undone. This gave the lock Rs/4 away in
+       ``test-top-dp-qpsk``.
+     - high
+     - Not fixed yet. With the marker compensated only while ``loop_en`` is
+       high, ``test-top-chain`` reached ``SUP_TRACK`` about 3,000 cycles
+       sooner, but carrier lock then came before the loop had settled and 19
+       decisions of the first frames in ``SUP_TRACK`` were wrong, and every
+       top-level model comparison failed until the models follow. The
+       change needs a carrier lock that waits for the loop as well (known
+       issue). The range reduction of H5 prevents the alias meanwhile.
+     - ``test-top-chain`` with the change (run once, not kept).
+   * - H7
+     - The settle counter of 4,095 ticks was shorter than the pull-in at 4
+       samples per symbol.
+     - medium
+     - 8,191 ticks, 4,095 beats at 4 samples per symbol.
+     - ``test-sup`` checks the rise after 8,191 ticks.
+   * - H8
+     - Fades in acquisition cleared or ran the settle counter, and a fade
+       could take the gear back.
+     - medium
+     - The counter counts only ticks on which the lock flags are not frozen,
+       is cleared only by the flush, and ``cfe.track`` is latched until the
+       flush.
+     - ``test-sup``, and the checker asserts that ``cfe.track`` falls only
+       with a flush.
+   * - H9
+     - Documents still said that the carrier gear is held low and that no
+       long-baseline rate is built. ``freq_report`` during holdover shows the
+       extrapolated F as if measured.
+     - low
+     - Documents updated. The ``freq_report`` point is a known issue.
+     - Not applicable.
+   * - H10
+     - The first beat after a fade can carry the unwrap slip flag although
+       the stream is unresolved there.
+     - note
+     - Kept. The correctness property of the requirements allows a phase
+       move of π/M or more only at a flagged slip, and the bridging step
+       can be that large.
+     - ``test-cpe`` ``fade_walk`` covers the bridging step.

@@ -75,12 +75,6 @@ Missed targets and failing tests
      - ``test-top-fade-long`` (200 µs), ``test-top-fade-slow`` (D = 64) and
        the decimation bands D = 2 to 32 (``make range-long``) run outside CI.
        Acceptance 3 runs outside CI in ``test-top-range-acquire``.
-   * - Carrier tracking gains at reset
-     - With ``CFE.KF_TRK`` 4 and ``KR_TRK`` 9 in use, about half the decisions
-       of ``test-top-chain`` in SUP_TRACK were wrong. With both set to the
-       acquisition gains (2 and 6) it tracks. The feature tests use the
-       acquisition gains for this reason, and ``nsy_sup`` no longer selects
-       the tracking gains.
    * - ``test-top-fade`` and ``test-top-fade-pilot``
      - At Es/N0 11 dB with the fade detector set to an onset level of 0.5, the
        BER over the decisions due after the first fade is 2.7·10^-2 against
@@ -220,27 +214,33 @@ Limits and weaknesses
      - There is no model of nsy_sup. The register model of nsy_csr
        (``dv/model/nsy_model_csr.h``, checked by ``cmp-csr``) is not yet used
        by the top-level test.
-   * - Carrier loop gains are not gear-shifted
-     - ``nsy_sup`` holds ``cfe.track`` low. In ``test-top-chain`` a switch to
-       the tracking gains at carrier lock (entry to ``SUP_FRAME``) misaligned
-       the first frames after acquisition (2 failed checks, 28,512 bit errors
-       in 57,286 decisions before the reset in traffic, none after it), a
-       switch at the entry to ``SUP_CMA`` gave 6 failed checks and one at the
-       entry to ``SUP_TRACK`` 4, while the acquisition gains alone give the
-       listed 93 errors. The cause in ``nsy_cfe`` or downstream has not been
-       found.
    * - Frame length, pilots and codeword length change only by a retune
      - ``FRAME_LEN``, ``PILOT`` and ``LLR_NCW`` are mode registers, because
        ``nsy_fsy``, ``nsy_cpe`` and ``nsy_llr`` take them as static between
        flushes. They can become tunables once those units latch them at their
        own frame starts.
-   * - The held carrier rate walks F during long fades
-     - In holdover each window adds the last rate r, whose noise in tracking
-       integrates over a 200 µs fade to about 10^-2 cycles per symbol at
-       12.8 dB. A rate measured over a long baseline is not built yet.
    * - ``nsy_cfe`` gains are not scaled with the window
      - The reset gains suit W = 32. Shorter windows need the larger shifts in
-       the chapter's table, and W = 4 with the reset gains diverges.
+       the chapter's table, and W = 4 with the reset gains diverges. The
+       baseline of the held rate is already set in symbols.
+   * - No holdover-rate select in ``nsy_cfe``
+     - Once the held rate h is complete, every window that is not clean adds
+       it. At high symbol rates and physical Doppler rates holding F would be
+       better (the nsy_cfe chapter gives the crossover). A register that
+       selects between the two is not built.
+   * - Front-NCO steps are undone in F while the carrier loop is off
+     - ``nsy_cfe`` removes every marked front-NCO step from F, also before
+       ``loop_en`` rises, so the initial load and the sweep steps are undone
+       and the loop pulls in the whole carrier offset. Compensating only
+       under the loop made acquisition in ``test-top-chain`` about 3,000
+       cycles faster, but carrier lock then came before the loop had settled
+       and 19 decisions in the first frames of ``SUP_TRACK`` were wrong. The
+       change waits for a carrier lock that also waits for the loop.
+   * - No hand-back of a carrier residual to the front NCO
+     - In tracking, F is no longer kept in the estimator range, so a Doppler
+       ramp can carry the residual past Rs/8 (QPSK) or Rs/4 (BPSK). Nothing
+       then moves the front NCO to bring it back, and ``freq_report`` keeps
+       reporting the extrapolated F during holdover as if it were measured.
    * - The ``nsy_cfe`` pipeline has not been synthesized
      - The stage contents that give the 23-beat loop (carry-save sums in the
        frequency register, the lane phases, the beat sum and the loop update,

@@ -158,8 +158,7 @@ module nsy_cfe
   always_ff @(posedge clk) begin
     if (beat_en) begin
       beat_a1 <= beat_a0;
-      // the front step is only compensated under the loop, so a sweep is not undone
-      marker_a1 <= marker_a0 && loop_en_a0 && age_valid(count_q, COUNT_W'(0));
+      marker_a1 <= marker_a0 && age_valid(count_q, COUNT_W'(0));
       track_a1 <= track_a0;
       step_low_a1 <= $unsigned(38'(step_low_operand) * 38'(scale_operand));
       step_high_a1 <= 37'(step_high_operand) * 37'(scale_operand);

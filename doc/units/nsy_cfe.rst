@@ -118,17 +118,17 @@ Derotator
 The frequency register F (40 bits) and the phase register Θ (32 bits) are zero
 after reset and flush. For each accepted beat n, in order:
 
-1. If beat n carries ``side.marker`` and ``loop_en`` is high in the cycle
-   beat n is accepted, the front-NCO step is converted to the symbol rate and
-   removed from F on this same beat::
+1. If beat n carries ``side.marker``, the front-NCO step is converted to the
+   symbol rate and removed from F on this same beat::
 
      g_n = rnd(front_step * front_scale, 11) mod 2^32
      F = (F - g_n * 2^8) mod 2^40
 
    ``front_step`` is signed and ``front_scale`` unsigned, both taken in the
    cycle beat n is accepted. The product is exact (52 bits) before rounding.
-   While the loop is off, F stays as it is and the front NCO acts alone, so
-   that the steps of a sweep are not undone in F before the loop starts.
+   This applies also while the loop is off, so the steps of a sweep and the
+   initial load of the front NCO are undone in F before the loop starts, and
+   the loop then pulls in the whole carrier offset (a known issue).
 
 2. If a loop update U is scheduled for beat n (see `Loop`_), F = (F + U) mod
    2^40. While ``track`` is low in the cycle beat n is accepted, F is then
@@ -391,7 +391,7 @@ clean, so s, r, h, n and V stay as they were. Each window close adds h to F
 once h is complete, and nothing before that, so F is then held. The
 frequency keeps the Doppler rate measured over the long baseline, and after
 the holdover the loop resumes from its own r, which was not changed. Marked
-beats remove the front-NCO step only while ``loop_en`` is high.
+beats still remove the front-NCO step.
 
 In the tracking gear the held rate is not r itself, because r carries the
 estimator noise integrated by the loop. Held for a whole fade, that noise is
@@ -523,9 +523,10 @@ holdover           ramp of 2·10^-7 cycles per symbol per symbol, noise 20 LSB,
                    tracking gains from beat 3,000, holdover from beat 12,000 to
                    15,000 (h complete): the frequency keeps moving by at least half
                    the ramp and ends within 10^-3
-holdover_noise     SP-BPSK without a ramp at noise 40 LSB, holdover from beat 12,000
-                   to 20,000: the held frequency moves by less than 3·10^-4 cycles
-                   per symbol
+holdover_noise     SP-BPSK without a ramp at noise 40 LSB, the acquisition gains in
+                   both gears (r at its noisiest), holdover from beat 12,000 to
+                   20,000: the held frequency moves by less than 6·10^-4 cycles per
+                   symbol
 fade               as holdover, with the beats of tags 12,000 to 14,999 faded through
                    ``sup_cfe_fade``: fade bit on exactly those output beats, the
                    frequency keeps moving, and the loop tracks again afterwards

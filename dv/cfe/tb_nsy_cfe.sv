@@ -456,10 +456,15 @@ module tb_nsy_cfe;
       real moved;
       do_flush();
       mode = MODE_SP_BPSK;
+      // the acquisition gains in both gears, where r is noisiest
+      cfg.kf_trk = 5'd2;
+      cfg.kr_trk = 5'd6;
       run_stream(20500, 1'b0, 0.01, 0.0, 40.0, -1, 0, 12000, 20000, 3000);
       moved = seen_freq[19990] - seen_freq[12040];
       $display("holdover_noise: frequency moved %e over the holdover", moved);
-      check(moved < 3.0e-4 && moved > -3.0e-4, "holdover_noise held frequency within 3e-4");
+      check(moved < 6.0e-4 && moved > -6.0e-4, "holdover_noise held frequency within 6e-4");
+      cfg.kf_trk = 5'd4;
+      cfg.kr_trk = 5'd9;
     end
 
     // fade: faded beats hold the estimator like holdover and carry the fade bit
