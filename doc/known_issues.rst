@@ -76,20 +76,39 @@ Missed targets and failing tests
        the decimation bands D = 2 to 32 (``make range-long``) run outside CI.
        Acceptance 3 runs outside CI in ``test-top-range-acquire``.
    * - ``test-top-fade`` and ``test-top-fade-pilot``
-     - At Es/N0 11 dB with the fade detector set to an onset level of 0.5, the
-       BER over the decisions due after the first fade is 2.7·10^-2 against
-       10^-2 within 8,192 symbols plus one pilot interval, one run of zero
-       LLRs falls outside the fades and their recovery spans, and 3
-       codewords are misframed.
+     - With the unwrap bridging the fade in ``nsy_cpe``, the BER after both
+       fades is within its bounds and no codeword is misframed. One run of
+       zero LLRs still falls outside the fades and their recovery spans, and
+       the ``nsy_cfe``, ``nsy_cpe``, ``nsy_fsy`` and ``nsy_llr`` model
+       comparisons fail from the first faded beat, because the models do not
+       yet follow the chapter changes of the unwrap and the held rate.
+   * - Top-level model comparisons after the carrier changes
+     - ``test-top-slip-in-fade`` passes every check except the model
+       comparisons, which fail from the first faded beat for the same
+       reason. ``test-top-dp-qpsk`` and ``test-top-dp-swap`` also fail their
+       ``nsy_cfe`` comparison where the range reduction acts.
+   * - ``cmp-cpe`` and ``cmp-cfe``
+     - The unit models do not yet follow the unwrap across fades
+       (``nsy_cpe``, 9 of 61 checks fail, all in cases with fades) and the
+       held rate and range reduction (``nsy_cfe``).
    * - ``test-top-jump-qpsk-half-pi`` and ``test-top-jump-qpsk-pi``
-     - SP-QPSK at Es/N0 12 dB already delivers whole codewords inverted in
-       tracking before the jump (BER 0.5, 37 codewords match neither the bits
-       nor their inverse), and the jump is not corrected from the pilots.
+     - The jumps are corrected from the pilots, and the BER from four pilots
+       after the jump is 2.4·10^-4 (π/2) and 1.2·10^-4 (π) against 10^-2. In
+       the tracking gear before the jump, SP-QPSK at Es/N0 12 dB has a BER of
+       2.4·10^-2 against 10^-3. With an earlier build of the same changes the
+       test passed before the jump at 13 and 14 dB, without laser phase
+       noise and with seed 5, and failed with seeds 3 and 7.
+       ``nsy_cpe`` alone at 12 dB with the same phase noise makes 7 symbol
+       errors in 37,328 and no slip (``test-cpe`` ``laser_noise``). The
+       fourth-power estimator of ``nsy_cfe`` has a noise of about 2.2·10^-3
+       cycles per symbol per window at 12 dB, and the frequency was seen 10
+       MHz (4·10^-3 cycles per symbol) off in the acquisition gear. The
+       cause of the remaining errors in tracking has not been found.
    * - ``test-top-dp-qpsk``, ``test-top-dp-swap``
-     - DP-QPSK in tracking has a BER of 0.2 with a rotating random
-       polarization and 1.4·10^-3 with swapped streams, against a bound of
-       10^-3 from the 1.5 dB loss target, with codewords that match no
-       transmitted bits.
+     - DP-QPSK in tracking has a BER of 1.5·10^-3 with a rotating random
+       polarization and 5.0·10^-2 with swapped streams, against a bound of
+       10^-3 from the 1.5 dB loss target. Before the range reduction of
+       ``nsy_cfe`` the loop locked Rs/4 away and the BER was 0.2.
    * - ``test-top-dp-bpsk-mixed``
      - DP-BPSK in the unitary state (x + jy)/√2, (x - jy)/√2 never reaches
        SUP_TRACK in 120,000 cycles, because the separation step is not built.

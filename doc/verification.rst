@@ -84,8 +84,10 @@ Test targets
        frame position 100 in tracking, pilots at 64, with the reset carrier
        gains. The jump is placed in the third frame after the carrier loop is
        seen in its tracking gear (``cfe.track`` high) in ``SUP_TRACK``. Decisions before the jump have a BER below 1e-3,
-       and from four pilot intervals plus 16 symbols after the jump, for
-       four frames, a BER below 1e-2. ``CPE_SLIP_COUNT`` counts the
+       and from four pilot intervals plus 104 symbols after the jump (the
+       beat that holds the fourth pilot and the 12 beats to the beat its
+       decision applies to in ``nsy_cpe``), for four frames, a BER below
+       1e-2. ``CPE_SLIP_COUNT`` counts the
        corrected slip and ``IRQ_STATUS.SLIP`` is set. Codewords with a symbol
        between the jump and that point are left out of the misframe check,
        because the symbols of a slip keep their rotation until the

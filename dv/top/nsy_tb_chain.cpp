@@ -1125,8 +1125,9 @@ int run_jump(uint64_t seed, nsy_env::Mode mode, double radians) {
     const double until = channel.symbol_time(static_cast<double>(frame + 5) * setup.frame_len);
     run_to_time(chain, until + 2e-6);
 
-    // within four pilots, with 16 symbols for the beat that holds the fourth
-    const double corrected = jump + (4.0 * setup.pilot_spacing + 16.0) / rs;
+    // within four pilots, with 8 symbols for the beat that holds the fourth and the 12 beats
+    // from a pilot's beat to the beat its decision applies to in nsy_cpe
+    const double corrected = jump + (4.0 * setup.pilot_spacing + 8.0 + 12.0 * 8.0) / rs;
     Counts before;
     Counts after;
     Counts between;
