@@ -17,6 +17,7 @@ module nsy_cfe_chk
 
   logic beat_en;
   logic symbols_in_range;
+  logic tracked_q;
 
   assign beat_en = eq_cfe_valid && !sup_cfe_ctl.flush;
 
@@ -40,11 +41,21 @@ module nsy_cfe_chk
   // pipeline fill after flush
   assert property (@(posedge clk) disable iff (!rst_n) cfe_cpe_valid |-> $past(count_q) >= 6'd9);
 
-  // frequency register within the estimator range before the tracking gear
-  assert property (@(posedge clk) disable iff (!rst_n) !sup_cfe_ctl.track && mode_qpsk |-> (
+  // frequency register within the estimator range until the tracking gear is first seen
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracked_q <= 1'b0;
+    end else if (sup_cfe_ctl.flush) begin
+      tracked_q <= 1'b0;
+    end else if (sup_cfe_ctl.track) begin
+      tracked_q <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !tracked_q && mode_qpsk |-> (
       freq_q[39:37] == '0 || freq_q[39:37] == '1));
 
-  assert property (@(posedge clk) disable iff (!rst_n) !sup_cfe_ctl.track && !mode_qpsk |-> (
+  assert property (@(posedge clk) disable iff (!rst_n) !tracked_q && !mode_qpsk |-> (
       freq_q[39:38] == '0 || freq_q[39:38] == '1));
 
   // frequency register moves only with a beat
