@@ -566,3 +566,5 @@ Checker assertions:
 - Output symbols lie within ±511.
 - No output is valid until ten beats have been accepted after a flush.
 - F does not change in a cycle without an accepted beat.
+- F lies within the estimator range (wrap39 or wrap38) until ``track`` is
+  first seen high after a flush.
