@@ -90,7 +90,8 @@ Missed targets and failing tests
    * - ``cmp-cpe`` and ``cmp-cfe``
      - The unit models do not yet follow the unwrap across fades
        (``nsy_cpe``, 9 of 61 checks fail, all in cases with fades) and the
-       held rate and range reduction (``nsy_cfe``).
+       held rate and range reduction (``nsy_cfe``, 16 of 28 checks fail, all
+       in the random cases, whose front steps carry F out of the range).
    * - ``test-top-jump-qpsk-half-pi`` and ``test-top-jump-qpsk-pi``
      - The jumps are corrected from the pilots, and the BER from four pilots
        after the jump is 2.4·10^-4 (π/2) and 1.2·10^-4 (π) against 10^-2. In
