@@ -242,8 +242,9 @@ Loop
 ----
 
 The smoother s, rate r, held rate h, window count n, quiet count q,
-variance V and the freq_valid flag are zero after reset and flush. When window m closes with beat c, the following runs once, in window
-order, with ``loop_en`` taken in the cycle beat c is accepted:
+variance V and the freq_valid flag are zero after reset and flush. When
+window m closes with beat c, the following runs once, in window order, with
+``loop_en`` taken in the cycle beat c is accepted:
 
 ============================  =================================================
 Case                          Update
@@ -291,9 +292,9 @@ of a window to the first beat that carries its correction, within the limit of
 24 cycles for every feedback loop. The rate term has the same latency, because
 r and U are formed in the same step and U carries the new r. In holdover h
 is added with the same latency. h is updated two beats after r and is used
-only by a later window, which closes at least 4 beats later. Note that e is measured on beats
-derotated with frequencies up to 23 beats old, so the loop sees a delay of one
-window plus 23 beats. ``freq_valid`` becomes 1 with the
+only by a later window, which closes at least 4 beats later. Note that e is
+measured on beats derotated with frequencies up to 23 beats old, so the loop
+sees a delay of one window plus 23 beats. ``freq_valid`` becomes 1 with the
 first update from a clean window with ``loop_en`` high.
 
 Loop schedule, in beats after beat c is accepted (stage k holds beat c in the
