@@ -248,14 +248,16 @@ since none of their windows is clean. The counter is cleared while the state
 register holds ``SUP_IDLE``, that is by every flush. ``cfe.track`` rises in
 ``SUP_FRAME``, ``SUP_TRACK`` or ``SUP_HOLDOVER`` once the counter has
 reached 8,191 ticks, which is 8,191 beats at 2 samples per symbol and 4,095
-beats at 4, and then stays high until the flush. The VV flag that completes carrier lock can
-be set while the loop is still pulling in, and at that point its rate term
-holds part of the pull-in transient. With the tracking gains that rate term
-decays 8 times more slowly and the frequency error it leaves is 4 times
-larger. In ``test-top-dp-bpsk`` a gear change at the entry to ``SUP_FRAME``
-without the settle time lost carrier lock after a sweep step. The
-acquisition gains settle a step of Rs/16 in about 2,230 beats (nsy_cfe
-chapter), and the counter lets that transient end first at every sampling ratio. When the
+beats at 4, and then stays high until the flush.
+
+The VV flag that completes carrier lock can be set while the loop is still
+pulling in, and at that point its rate term holds part of the pull-in
+transient. With the tracking gains that rate term decays 8 times more slowly
+and the frequency error it leaves is 4 times larger. In
+``test-top-dp-bpsk`` a gear change at the entry to ``SUP_FRAME`` without the
+settle time lost carrier lock after a sweep step. The acquisition gains
+settle a step of Rs/16 in about 2,230 beats (nsy_cfe chapter), and the
+counter lets that transient end first at every sampling ratio. When the
 counter has already expired at carrier lock, the gear changes with the entry
 to ``SUP_FRAME``, in the same clock as ``eq.dd_en``.
 
