@@ -17,7 +17,7 @@ Missed targets and failing tests
      - Reason
    * - No filter ahead of the T/2 resampling at D = 1
      - Model runs attributed about 0.37 dB of the SP-BPSK loss to it. The
-       loss target is met without it (0.79 dB, ``make accept``), and the
+       loss target is met without it (0.93 dB, ``make accept``), and the
        filter is not built. At the reset AGC target 0.27 % of the T/2 rails at
        the ``nsy_tr`` output reached ±511 in ``test-top-chain``.
    * - ``test-top-chain`` sees one decision error

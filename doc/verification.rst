@@ -524,8 +524,9 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
      - 23 of 30 killed. M04 and M17 are waived as equivalent. M02, M19, M25,
        M26 and M31 survive and are listed.
    * - ``accept`` (full)
-     - Both receivers meet the loss target. The RTL points at 7.0, 7.5 and
-       8.0 dB counted 117, 117.5 and 118.5 errors in steady tracking.
+     - Both receivers meet the loss target, with ``nsy_sup`` selecting the
+       carrier tracking gains after lock. The RTL points at 7.0, 7.5 and
+       8.0 dB counted 118, 107.5 and 117 errors in steady tracking.
 
 .. list-table::
    :header-rows: 1
@@ -536,8 +537,8 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
      - Loss
      - Against the 1.0 dB target
    * - RTL
-     - 7.58 dB
-     - 0.79 dB
+     - 7.72 dB
+     - 0.93 dB
      - met
    * - Floating-point chain
      - 7.05 dB
