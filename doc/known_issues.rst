@@ -103,8 +103,11 @@ Missed targets and failing tests
        errors in 37,328 and no slip (``test-cpe`` ``laser_noise``). The
        fourth-power estimator of ``nsy_cfe`` has a noise of about 2.2·10^-3
        cycles per symbol per window at 12 dB, and the frequency was seen 10
-       MHz (4·10^-3 cycles per symbol) off in the acquisition gear. The
-       cause of the remaining errors in tracking has not been found.
+       MHz (4·10^-3 cycles per symbol) off in the acquisition gear. With a
+       slower tracking gear (kf 5, kr 11) or with W = 64 and the scaled
+       gains, the BER before the π/2 jump was below 10^-3 for seeds 3 and 7,
+       but the BER after it then failed for one seed of each (1.05·10^-1 and
+       3.4·10^-2). The cause has not been found.
    * - ``test-top-dp-qpsk``, ``test-top-dp-swap``
      - DP-QPSK in tracking has a BER of 1.5·10^-3 with a rotating random
        polarization and 5.0·10^-2 with swapped streams, against a bound of
