@@ -117,9 +117,11 @@ Missed targets and failing tests
      - DP-BPSK in the unitary state (x + jy)/√2, (x - jy)/√2 never reaches
        SUP_TRACK in 120,000 cycles, because the separation step is not built.
    * - ``test-top-dp-offset``
-     - DP-QPSK with Y one symbol after X never reaches SUP_TRACK in 120,000
-       cycles. The specification wants the offset resolved from patterns A
-       and B.
+     - DP-QPSK with Y one symbol after X reaches SUP_TRACK at cycle 18,176
+       since the range reduction of ``nsy_cfe`` (before it, never within
+       120,000 cycles), but six frames in tracking have a BER of 5.4·10^-2
+       and 22 codewords are misframed. The specification wants the offset
+       resolved from patterns A and B.
    * - ``test-top-fade-slow`` (outside CI)
      - SP-BPSK at 28.125 MBaud (D = 64) reaches SUP_TRACK after about
        140,000 cycles, but its codewords match no transmitted frame and lock
