@@ -27,6 +27,11 @@ Missed targets and failing tests
        gave 30 wrong decisions of 23,024 in SUP_TRACK at 4 samples per
        symbol (1.8 GBaud) against 4 of 23,296 at 2.88 (2.5 GBaud), both at
        Es/N0 12 dB.
+   * - No filter ahead of the T/2 resampling at D = 1
+     - Model runs attributed about 0.37 dB of the SP-BPSK loss to it. The
+       loss target is met without it (0.93 dB, ``make accept``), and the
+       filter is not built. At the reset AGC target 0.27 % of the T/2 rails at
+       the ``nsy_tr`` output reached ±511 in ``test-top-chain``.
    * - ``test-top-chain`` sees one decision error
      - Every unit's output matches its model over both acquisitions, and one
        hard decision of 67,016 is wrong at Es/N0 = 12 dB, in a codeword
@@ -135,22 +140,53 @@ Missed targets and failing tests
        gear, 940 LLRs are scored before it where the check needs 1,024 (no
        error among them). The correction after the jump passes. Not
        investigated further.
+   * - ``test-top-fade`` and ``test-top-fade-pilot``
+     - With the unwrap bridging the fade in ``nsy_cpe``, the BER after both
+       fades is within its bounds and no codeword is misframed. One run of
+       zero LLRs still falls outside the fades and their recovery spans, and
+       the ``nsy_cfe``, ``nsy_cpe``, ``nsy_fsy`` and ``nsy_llr`` model
+       comparisons fail from the first faded beat, because the models do not
+       yet follow the chapter changes of the unwrap and the held rate.
+   * - Top-level model comparisons after the carrier changes
+     - ``test-top-slip-in-fade`` passes every check except the model
+       comparisons, which fail from the first faded beat for the same
+       reason. ``test-top-dp-qpsk`` and ``test-top-dp-swap`` also fail their
+       ``nsy_cfe`` comparison where the range reduction acts.
+   * - ``cmp-cpe`` and ``cmp-cfe``
+     - The unit models do not yet follow the unwrap across fades
+       (``nsy_cpe``, 9 of 61 checks fail, all in cases with fades) and the
+       held rate and range reduction (``nsy_cfe``, 16 of 28 checks fail, all
+       in the random cases, whose front steps carry F out of the range).
    * - ``test-top-jump-qpsk-half-pi`` and ``test-top-jump-qpsk-pi``
-     - SP-QPSK at Es/N0 12 dB already delivers whole codewords inverted in
-       tracking before the jump (BER 0.5, 37 codewords match neither the bits
-       nor their inverse), and the jump is not corrected from the pilots.
+     - The jumps are corrected from the pilots, and the BER from four pilots
+       after the jump is 2.4·10^-4 (π/2) and 1.2·10^-4 (π) against 10^-2. In
+       the tracking gear before the jump, SP-QPSK at Es/N0 12 dB has a BER of
+       2.4·10^-2 against 10^-3. With an earlier build of the same changes the
+       test passed before the jump at 13 and 14 dB, without laser phase
+       noise and with seed 5, and failed with seeds 3 and 7.
+       ``nsy_cpe`` alone at 12 dB with the same phase noise makes 7 symbol
+       errors in 37,328 and no slip (``test-cpe`` ``laser_noise``). The
+       fourth-power estimator of ``nsy_cfe`` has a noise of about 2.2·10^-3
+       cycles per symbol per window at 12 dB, and the frequency was seen 10
+       MHz (4·10^-3 cycles per symbol) off in the acquisition gear. With a
+       slower tracking gear (kf 5, kr 11) or with W = 64 and the scaled
+       gains, the BER before the π/2 jump was below 10^-3 for seeds 3 and 7,
+       but the BER after it then failed for one seed of each (1.05·10^-1 and
+       3.4·10^-2). The cause has not been found.
    * - ``test-top-dp-qpsk``, ``test-top-dp-swap``
-     - DP-QPSK in tracking has a BER of 0.2 with a rotating random
-       polarization and 1.4·10^-3 with swapped streams, against a bound of
-       10^-3 from the 1.5 dB loss target, with codewords that match no
-       transmitted bits.
+     - DP-QPSK in tracking has a BER of 1.5·10^-3 with a rotating random
+       polarization and 5.0·10^-2 with swapped streams, against a bound of
+       10^-3 from the 1.5 dB loss target. Before the range reduction of
+       ``nsy_cfe`` the loop locked Rs/4 away and the BER was 0.2.
    * - ``test-top-dp-bpsk-mixed``
      - DP-BPSK in the unitary state (x + jy)/√2, (x - jy)/√2 never reaches
        SUP_TRACK in 120,000 cycles, because the separation step is not built.
    * - ``test-top-dp-offset``
-     - DP-QPSK with Y one symbol after X never reaches SUP_TRACK in 120,000
-       cycles. The specification wants the offset resolved from patterns A
-       and B.
+     - DP-QPSK with Y one symbol after X reaches SUP_TRACK at cycle 18,176
+       since the range reduction of ``nsy_cfe`` (before it, never within
+       120,000 cycles), but six frames in tracking have a BER of 5.4·10^-2
+       and 22 codewords are misframed. The specification wants the offset
+       resolved from patterns A and B.
    * - ``test-top-fade-slow`` (outside CI)
      - At 28.125 MBaud (D = 64) no frame is aligned within 600,000 cycles
        (the D = 64 tracking of ``test-top-range-dec64``), so the LLR checks
@@ -324,15 +360,6 @@ Limits and weaknesses
      - There is no model of nsy_sup. The register model of nsy_csr
        (``dv/model/nsy_model_csr.h``, checked by ``cmp-csr``) is not yet used
        by the top-level test.
-   * - Carrier loop gains are not gear-shifted
-     - ``nsy_sup`` holds ``cfe.track`` low. In ``test-top-chain`` a switch to
-       the tracking gains at carrier lock (entry to ``SUP_FRAME``) misaligned
-       the first frames after acquisition (2 failed checks, 28,512 bit errors
-       in 57,286 decisions before the reset in traffic, none after it), a
-       switch at the entry to ``SUP_CMA`` gave 6 failed checks and one at the
-       entry to ``SUP_TRACK`` 4, while the acquisition gains alone give the
-       listed 93 errors. The cause in ``nsy_cfe`` or downstream has not been
-       found.
    * - Frame length, pilots and codeword length change only by a retune
      - ``FRAME_LEN``, ``PILOT`` and ``LLR_NCW`` are mode registers, because
        ``nsy_fsy``, ``nsy_cpe`` and ``nsy_llr`` take them as static between
@@ -354,7 +381,26 @@ Limits and weaknesses
        through two fades and fails (see above).
    * - ``nsy_cfe`` gains are not scaled with the window
      - The reset gains suit W = 32. Shorter windows need the larger shifts in
-       the chapter's table, and W = 4 with the reset gains diverges.
+       the chapter's table, and W = 4 with the reset gains diverges. The
+       baseline of the held rate is already set in symbols.
+   * - No holdover-rate select in ``nsy_cfe``
+     - Once the held rate h is complete, every window that is not clean adds
+       it. At high symbol rates and physical Doppler rates holding F would be
+       better (the nsy_cfe chapter gives the crossover). A register that
+       selects between the two is not built.
+   * - Front-NCO steps are undone in F while the carrier loop is off
+     - ``nsy_cfe`` removes every marked front-NCO step from F, also before
+       ``loop_en`` rises, so the initial load and the sweep steps are undone
+       and the loop pulls in the whole carrier offset. Compensating only
+       under the loop made acquisition in ``test-top-chain`` about 3,000
+       cycles faster, but carrier lock then came before the loop had settled
+       and 19 decisions in the first frames of ``SUP_TRACK`` were wrong. The
+       change waits for a carrier lock that also waits for the loop.
+   * - No hand-back of a carrier residual to the front NCO
+     - In tracking, F is no longer kept in the estimator range, so a Doppler
+       ramp can carry the residual past Rs/8 (QPSK) or Rs/4 (BPSK). Nothing
+       then moves the front NCO to bring it back, and ``freq_report`` keeps
+       reporting the extrapolated F during holdover as if it were measured.
    * - The ``nsy_cfe`` pipeline has not been synthesized
      - The stage contents that give the 23-beat loop (carry-save sums in the
        frequency register, the lane phases, the beat sum and the loop update,

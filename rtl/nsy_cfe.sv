@@ -40,11 +40,13 @@ module nsy_cfe
   logic marker_a0;
   logic excluded_a0;
   logic loop_en_a0;
+  logic track_a0;
   logic [NCO_W-1:0] front_step_a0;
   logic [SCALE_W-1:0] front_scale_a0;
 
   sym_beat_t beat_a1;
   logic marker_a1;
+  logic track_a1;
   logic signed [16:0] step_low_operand;
   logic signed [15:0] step_high_operand;
   logic signed [SCALE_W:0] scale_operand;
@@ -57,6 +59,7 @@ module nsy_cfe
   logic signed [FREQ_W-1:0] marker_round;
   logic signed [FREQ_W-1:0] marker_term;
   logic signed [FREQ_W-1:0] freq_q;
+  logic signed [FREQ_W-1:0] freq_sum;
   logic signed [FREQ_W-1:0] freq_next;
   logic locked_q;
   logic [15:0] variance_q;
@@ -141,6 +144,7 @@ module nsy_cfe
       marker_a0 <= eq_cfe_beat.side.marker;
       excluded_a0 <= fade_in || sup_cfe_ctl.holdover;
       loop_en_a0 <= sup_cfe_ctl.loop_en;
+      track_a0 <= sup_cfe_ctl.track;
       front_step_a0 <= sup_cfe_ctl.front_step;
       front_scale_a0 <= csr_cfe_cfg.front_scale;
     end
@@ -155,6 +159,7 @@ module nsy_cfe
     if (beat_en) begin
       beat_a1 <= beat_a0;
       marker_a1 <= marker_a0 && age_valid(count_q, COUNT_W'(0));
+      track_a1 <= track_a0;
       step_low_a1 <= $unsigned(38'(step_low_operand) * 38'(scale_operand));
       step_high_a1 <= 37'(step_high_operand) * 37'(scale_operand);
     end
@@ -168,8 +173,18 @@ module nsy_cfe
   assign marker_round = $signed(FREQ_W'(step_low_a1[10]) << FRAC_W);
   assign marker_term = marker_a1 ? marker_high + marker_low + marker_round : 40'sd0;
 
-  // frequency register
-  assign freq_next = freq_q + update_term - marker_term;
+  // frequency register, kept within the estimator range during pull-in so that no alias
+  // can lock; in tracking it follows the carrier past the range edge
+  assign freq_sum = freq_q + update_term - marker_term;
+
+  always_comb begin
+    freq_next = freq_sum;
+    if (!track_a1 && mode_qpsk) begin
+      freq_next = {{2{freq_sum[FREQ_W-3]}}, freq_sum[FREQ_W-3:0]};
+    end else if (!track_a1) begin
+      freq_next = {freq_sum[FREQ_W-2], freq_sum[FREQ_W-2:0]};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,9 +430,11 @@ module nsy_cfe
       .beat_en        (beat_en),
       .flush          (flush),
       .mode_qpsk      (mode_qpsk),
+      .win_log2       (csr_cfe_cfg.win_log2),
       .lpf_shift      (csr_cfe_cfg.lpf_shift),
       .kf             (gain_kf),
       .kr             (gain_kr),
+      .track          (sup_cfe_ctl.track),
       .tick_valid     (tick_valid_q[CORDIC_STAGES-1]),
       .tick_clean     (tick_clean_q[CORDIC_STAGES-1]),
       .tick_loop_en   (tick_loop_en_q[CORDIC_STAGES-1]),

@@ -286,18 +286,16 @@ module nsy_sup_seq
   // carrier loop settle time
   // The tracking gains wait until the loop has run this long at its acquisition gains,
   // because a rate term still carrying the pull-in transient would decay 8 times slower.
-  // The count stands still in a fade and its guard and restarts only where the sequencer
-  // itself turns the loop off, so a fade neither drops the tracking gains nor completes
-  // the settle time while the loop pulls in again.
+  // Ticks of a fade and its guard are not counted, since no window of theirs is clean.
   assign cfe_settled = &cfe_settle_q;
   assign loop_state  = state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfe_settle_q <= '0;
-    end else if (!loop_state) begin
+    end else if (state_q == SUP_IDLE) begin
       cfe_settle_q <= '0;
-    end else if (ctl_loop_q && lock_seq_tick && !lock_seq_frozen && !cfe_settled) begin
+    end else if (lock_seq_tick && ctl_loop_q && !lock_seq_frozen && !cfe_settled) begin
       cfe_settle_q <= cfe_settle_q + 1'b1;
     end
   end
@@ -331,7 +329,8 @@ module nsy_sup_seq
       ctl_freq_q <= csr_seq_cfg.nco_freq + sweep_seq_offset;
       ctl_front_step_q <= sweep_seq_front_step;
       ctl_track_q <= state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
-      ctl_cfe_track_q <= cfe_settled && (state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER});
+      ctl_cfe_track_q <= (state_q != SUP_IDLE) && (ctl_cfe_track_q
+          || (cfe_settled && (state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})));
       ctl_cma_q <= state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER};
       ctl_dd_q <= state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
       ctl_loop_q <= loop_state && !fade_seq_open;

@@ -1250,18 +1250,19 @@ int run_jump(uint64_t seed, nsy_env::Mode mode, double radians) {
     bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_MASK);
     const uint32_t slips_before = read_reg(chain, NSY_CPE_SLIP_COUNT_OFFSET);
 
-    // the jump at payload position 100 of a frame two frames ahead
+    // the jump at payload position 100 of a frame three frames ahead
     nsy_env::Channel& channel = chain.channel();
     const double from = channel.time();
-    const uint32_t frame = frame_at(chain, from) + 2;
+    const uint32_t frame = frame_at(chain, from) + 3;
     const double rs = setup.symbol_rate;
     const double jump = channel.symbol_time(static_cast<double>(frame) * setup.frame_len + 100.0);
     channel.add_phase_jump({jump, radians});
     const double until = channel.symbol_time(static_cast<double>(frame + 5) * setup.frame_len);
     run_to_time(chain, until + 2e-6);
 
-    // within four pilots, with 16 symbols for the beat that holds the fourth
-    const double corrected = jump + (4.0 * setup.pilot_spacing + 16.0) / rs;
+    // within four pilots, with 8 symbols for the beat that holds the fourth and the 12 beats
+    // from a pilot's beat to the beat its decision applies to in nsy_cpe
+    const double corrected = jump + (4.0 * setup.pilot_spacing + 8.0 + 12.0 * 8.0) / rs;
     Counts before;
     Counts after;
     Counts between;
