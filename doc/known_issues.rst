@@ -199,10 +199,14 @@ Limits and weaknesses
        interpolators of ``nsy_tr`` at 350,000 to 410,000, against an estimate
        of 450,000 to 600,000 for the whole block. The equalizer's 112
        gradient products run at the full beat rate even when decimated.
-   * - ``cmp-fsy`` fails against the present model
-     - The ``nsy_fsy`` chapter hands the quadrant over after a stream exchange
-       and adds pilot reports, the map boundary and the preamble zone. The
-       model has none of them, and ``dp_swap_only`` fails (1 of 94 checks).
+   * - ``cmp-fsy`` fails on the pilot report of a slipped beat
+     - The ``nsy_fsy`` chapter withdraws trust in the pilot bits from the
+       first beat tagged after a step with a slip advance, so the beat that
+       carries ``slip`` is still reported. The RTL sends no report for it
+       (``f1027_sp_qpsk_slip_hold``, input beat 2,272, 1 of 161 checks). The
+       RTL choice is the safer one, because the 8 dropped symbols can hold a
+       pilot that the PRBS never shifted for, so the chapter or the RTL has
+       to change.
    * - Timing on ASAP7 checked for six units only
      - ``nsy_csr``, ``nsy_sup``, ``nsy_ain``, ``nsy_pol``, ``nsy_cfe`` and
        ``nsy_cpe`` were synthesized and timed before placement
@@ -260,9 +264,9 @@ Limits and weaknesses
      - Until the pilot alignment check of ``nsy_fsy`` steps the position,
        reports are taken on the symbol next to the pilot, so ``nsy_cpe`` can
        resolve or correct a stream wrongly until the next preamble hand-over.
-   * - PRBS trust after a slip drop is not run
-     - ``test-fsy`` checks the rule after a position step only. No test drops
-       8 symbols over a pilot.
+   * - PRBS trust after a slip drop over a pilot is not run
+     - ``test-fsy`` checks the rule after a position step only, and
+       ``cmp-fsy`` drops 8 symbols with pilots on but never over a pilot.
    * - Timing of the ``nsy_cpe`` pilot decision
      - The sector decision, the quadrant update and the output rotation sit
        in one cycle of the final stage. They have not been synthesized.

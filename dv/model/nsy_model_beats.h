@@ -35,6 +35,7 @@ constexpr unsigned POS_W = 18;
 constexpr unsigned FNUM_W = 32;
 constexpr unsigned PSPC_W = 13;
 constexpr unsigned PRBS_W = 15;
+constexpr unsigned PILOT_W = SYM_W + 1;
 constexpr uint64_t PATTERN_A_RESET = 0x9e1a6a80fd1238deull;
 constexpr uint64_t PATTERN_B_RESET = 0xb245ce6858454075ull;
 constexpr uint16_t PRBS_SEED_X = 0x0001;
@@ -264,6 +265,30 @@ struct FsyCpeAmb {
     return valid == other.valid && quadrant == other.quadrant;
   }
   bool operator!=(const FsyCpeAmb& other) const { return !(*this == other); }
+};
+
+// pilot times conjugate reference of one stream, PILOT_W-bit values
+struct PilotProduct {
+  bool present = false;
+  int16_t re = 0;
+  int16_t im = 0;
+};
+
+// fsy_cpe_ref_t, a pilot report and the stream-map boundary
+struct FsyCpeRef {
+  bool pilot = false;
+  bool map = false;
+  std::array<PilotProduct, STREAMS> prod{};
+  bool operator==(const FsyCpeRef& other) const {
+    if (pilot != other.pilot || map != other.map) return false;
+    for (unsigned u = 0; u < STREAMS; ++u) {
+      const PilotProduct& a = prod[u];
+      const PilotProduct& b = other.prod[u];
+      if (a.present != b.present || a.re != b.re || a.im != b.im) return false;
+    }
+    return true;
+  }
+  bool operator!=(const FsyCpeRef& other) const { return !(*this == other); }
 };
 
 struct FsyCpeTiming {

@@ -16,20 +16,6 @@ struct CpeCfg {
   uint16_t pilot_spacing = 64;
 };
 
-// pilot times conjugate reference of one stream, 11-bit values
-struct PilotProduct {
-  bool present = false;
-  int16_t re = 0;
-  int16_t im = 0;
-};
-
-// fsy_cpe_ref_t: a pilot report and the stream-map boundary
-struct FsyCpeRef {
-  bool pilot = false;
-  bool map = false;
-  std::array<PilotProduct, STREAMS> prod{};
-};
-
 struct CpeSts {
   uint16_t vv_mag = 0;
   bool slip = false;

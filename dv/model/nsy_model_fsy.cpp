@@ -13,6 +13,11 @@ SymClass position_class(uint32_t q, const FsyCfg& cfg) {
   return SymClass::payload;
 }
 
+int16_t saturate_pilot(int value) {
+  constexpr int limit = (1 << (PILOT_W - 1)) - 1;
+  return static_cast<int16_t>(value > limit ? limit : (value < -limit ? -limit : value));
+}
+
 int16_t negate_sat(int16_t value) { return static_cast<int16_t>(value == -512 ? 511 : -value); }
 
 Cplx rotate_back(const Cplx& z, unsigned quadrant) {
@@ -49,6 +54,7 @@ void Fsy::reset() {
   clean_steps_ = 0;
   fly_ = Flywheel{};
   fly_hist_.clear();
+  report_hist_.clear();
   misses_ = 0;
   checked_ = false;
   window_blind_ = false;
@@ -61,9 +67,13 @@ void Fsy::reset() {
   start_ = FsySts{};
   map_ = EqMap{};
   corrections_.clear();
+  requests_.clear();
   prbs_ = PRBS_SEED_X;
+  prbs_y_ = PRBS_SEED_Y;
+  trusted_ = true;
   check_ = PilotCheck{};
   faded_since_handover_ = false;
+  exchange_since_handover_ = false;
 }
 
 uint32_t Fsy::corr_metric(unsigned stream, int64_t end, uint64_t pattern, bool qpsk, uint8_t& quadrant) const {
@@ -85,6 +95,8 @@ void Fsy::advance(uint32_t amount, const FsyCfg& cfg) {
   fly_.pos += amount;
   if (fly_.pos >= cfg.frame_len) {
     prbs_ = PRBS_SEED_X;
+    prbs_y_ = PRBS_SEED_Y;
+    trusted_ = true;
     fly_.pos -= cfg.frame_len;
     ++fly_.fnum;
     checked_ = false;
@@ -99,6 +111,7 @@ void Fsy::handover(uint64_t s, const Candidate& cand, bool quadrant_pulse, Mode 
   if (!mode_dp(mode)) quadrant[1] = 0;
   if (quadrant_pulse || quadrant[0] != 0 || quadrant[1] != 0) {
     faded_since_handover_ = false;
+    exchange_since_handover_ = false;
     result.amb.valid = true;
     result.amb.quadrant = quadrant;
     Correction correction;
@@ -122,6 +135,8 @@ void Fsy::handover(uint64_t s, const Candidate& cand, bool quadrant_pulse, Mode 
     map_.delay_y = static_cast<uint8_t>(new_y);
     map_.valid = true;
     result.map = map_;
+    requests_.push_back({s, swap});
+    if (swap) exchange_since_handover_ = true;
     Correction correction;
     correction.first = s - 1;
     correction.last = s + 5 + cfg.map_lead;
@@ -133,8 +148,37 @@ void Fsy::handover(uint64_t s, const Candidate& cand, bool quadrant_pulse, Mode 
 }
 
 void Fsy::shift_prbs() {
-  const uint16_t feedback = static_cast<uint16_t>(((prbs_ >> 14) ^ (prbs_ >> 13)) & 1);
-  prbs_ = static_cast<uint16_t>(((prbs_ << 1) | feedback) & 0x7fff);
+  for (uint16_t* reg : {&prbs_, &prbs_y_}) {
+    const uint16_t feedback = static_cast<uint16_t>(((*reg >> 14) ^ (*reg >> 13)) & 1);
+    *reg = static_cast<uint16_t>(((*reg << 1) | feedback) & 0x7fff);
+  }
+}
+
+FsyCpeRef Fsy::report(uint64_t b, const FrmSide& tags, int pilot_lane, bool sign_x, bool sign_y, bool trusted,
+                      Mode mode, const FsyCfg& cfg) const {
+  FsyCpeRef ref;
+  if (pilot_lane < 0 || tags.tentative || faded_[b] || !trusted) return ref;
+  for (const Correction& correction : corrections_)
+    if (correction.map && b >= correction.first && b <= correction.last) return ref;
+  const uint32_t p = tags.pos;
+  if (p + 72 >= cfg.frame_len || p < 56u + cfg.verify_win) return ref;
+
+  ref.pilot = true;
+  const unsigned streams = mode_dp(mode) ? 2 : 1;
+  for (unsigned u = 0; u < streams; ++u) {
+    const Cplx& z = u == 0 ? raw_[b].x[pilot_lane] : raw_[b].y[pilot_lane];
+    const int sigma = (u == 0 ? sign_x : sign_y) ? -1 : 1;
+    PilotProduct& prod = ref.prod[u];
+    prod.present = true;
+    if (mode_qpsk(mode)) {
+      prod.re = saturate_pilot(sigma * (z.re + z.im));
+      prod.im = saturate_pilot(sigma * (z.im - z.re));
+    } else {
+      prod.re = saturate_pilot(sigma * z.re);
+      prod.im = saturate_pilot(sigma * z.im);
+    }
+  }
+  return ref;
 }
 
 FrmBeat Fsy::output(uint64_t b, const FrmSide& tags) const {
@@ -204,6 +248,7 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
   if (s == 0) {
     acc_hist_.push_back(acc_);
     fly_hist_.push_back(fly_);
+    report_hist_.push_back(result.report);
     result.sts.state = fly_.state;
     result.sts.fnum = fly_.fnum;
     return result;
@@ -284,6 +329,8 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
         tags.cls[i] = i <= j ? SymClass::idle : position_class(63 - j + i, cfg);
       fly_.pos = 71 - j;
       prbs_ = PRBS_SEED_X;
+      prbs_y_ = PRBS_SEED_Y;
+      trusted_ = true;
       for (unsigned i = j + 1; i < SYM_PER_BEAT; ++i)
         if (tags.cls[i] == SymClass::pilot) shift_prbs();
       checked_ = true;
@@ -297,7 +344,9 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
       degenerate_ = best.degenerate;
     }
   } else {
-    if (raw_[b].side.slip) advance(8, cfg);
+    const bool slip_advance = raw_[b].side.slip;
+    const bool trusted_before = trusted_;
+    if (slip_advance) advance(8, cfg);
     const uint32_t p = fly_.pos;
     tags.pos = p;
     tags.fnum = fly_.fnum;
@@ -316,9 +365,17 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
       check_.arm_step = s;
     }
     if (check_.active && (faded_[b] || raw_[b].side.slip)) check_ = PilotCheck{};
+    int pilot_lane = -1;
+    bool pilot_bit_x = false;
+    bool pilot_bit_y = false;
     for (unsigned i = 0; i < SYM_PER_BEAT; ++i) {
       if (tags.cls[i] != SymClass::pilot) continue;
       const int sign = (prbs_ >> 14) & 1 ? -1 : 1;
+      if (pilot_lane < 0) {
+        pilot_lane = static_cast<int>(i);
+        pilot_bit_x = (prbs_ >> 14) & 1;
+        pilot_bit_y = (prbs_y_ >> 14) & 1;
+      }
       shift_prbs();
       if (!check_.active || check_.decided) continue;
       const int64_t g = static_cast<int64_t>(8 * b + i);
@@ -387,7 +444,7 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
         fly_.state = FsyState::lock;
         misses_ = 0;
         delta = 63 - static_cast<int64_t>(it->best.pos);
-        handover(s, it->best, faded_since_handover_, mode, cfg, result);
+        handover(s, it->best, faded_since_handover_ || exchange_since_handover_, mode, cfg, result);
         degenerate_ = it->best.degenerate;
       } else if (!it->blind) {
         if (fly_.state == FsyState::verify) {
@@ -409,6 +466,10 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
     }
 
     advance(static_cast<uint32_t>(8 + delta), cfg);
+
+    // a slip advance or a position step can skip or repeat a pilot
+    result.report = report(b, tags, pilot_lane, pilot_bit_x, pilot_bit_y, trusted_before, mode, cfg);
+    if (slip_advance || delta != 0) trusted_ = false;
   }
 
   if (raise) {
@@ -432,6 +493,14 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
   result.has_output = true;
   result.out = output(b, tags);
   fly_hist_.push_back(fly_);
+  report_hist_.push_back(result.report);
+
+  // preamble zone 57 beats ahead
+  if (result.sts.locked) {
+    uint32_t z = fly_.pos + 456;
+    if (z >= frame_len) z -= frame_len;
+    result.defer = z + 128 >= frame_len || z < 128;
+  }
   return result;
 }
 
@@ -458,6 +527,17 @@ FsyCpeTiming Fsy::timing(uint64_t t, const FsyCfg& cfg) const {
     ++timing.fnum;
   }
   return timing;
+}
+
+FsyCpeRef Fsy::ref(uint64_t t, const FsyCfg& cfg) const {
+  FsyCpeRef ref;
+  if (t >= 7 && t - 7 < fly_hist_.size()) ref = report_hist_[t - 7];
+  for (auto it = requests_.rbegin(); it != requests_.rend(); ++it) {
+    if (it->step > t) continue;
+    ref.map = it->exchange && it->step + 4 + cfg.map_lead == t;
+    break;
+  }
+  return ref;
 }
 
 }  // namespace nsy_model

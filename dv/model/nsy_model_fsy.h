@@ -50,8 +50,11 @@ class Fsy {
     FsySts sts;
     FsyCpeAmb amb;
     EqMap map;
+    bool defer = false;
     bool has_output = false;
     FrmBeat out;
+    // pilot report of the output beat, shown with it on fsy_cpe_ref
+    FsyCpeRef report;
   };
 
   Fsy() { reset(); }
@@ -63,6 +66,9 @@ class Fsy {
 
   // fsy_cpe_timing after the edge that accepts beat t, from the state after step t - 7
   FsyCpeTiming timing(uint64_t t, const FsyCfg& cfg) const;
+
+  // fsy_cpe_ref after the edge that accepts beat t, the map bit from the requests up to step t
+  FsyCpeRef ref(uint64_t t, const FsyCfg& cfg) const;
 
   uint64_t beats() const { return raw_.size(); }
 
@@ -92,6 +98,10 @@ class Fsy {
     bool swap = false;
     int d = 0;
   };
+  struct MapRequest {
+    uint64_t step;
+    bool exchange;
+  };
   struct PilotCheck {
     bool active = false;
     bool decided = false;
@@ -114,6 +124,8 @@ class Fsy {
                 Step& result);
   FrmBeat output(uint64_t b, const FrmSide& tags) const;
   void shift_prbs();
+  FsyCpeRef report(uint64_t b, const FrmSide& tags, int pilot_lane, bool sign_x, bool sign_y, bool trusted,
+                   Mode mode, const FsyCfg& cfg) const;
 
   std::vector<SymBeat> raw_;
   std::vector<bool> faded_;
@@ -125,6 +137,7 @@ class Fsy {
 
   Flywheel fly_;
   std::vector<Flywheel> fly_hist_;
+  std::vector<FsyCpeRef> report_hist_;
   unsigned misses_ = 0;
   bool checked_ = false;
   bool window_blind_ = false;
@@ -137,9 +150,13 @@ class Fsy {
   FsySts start_;
   EqMap map_;
   std::vector<Correction> corrections_;
+  std::vector<MapRequest> requests_;
   uint16_t prbs_ = PRBS_SEED_X;
+  uint16_t prbs_y_ = PRBS_SEED_Y;
+  bool trusted_ = true;
   PilotCheck check_;
   bool faded_since_handover_ = false;
+  bool exchange_since_handover_ = false;
 };
 
 }  // namespace nsy_model

@@ -32,6 +32,15 @@ module nsy_fsy_cmp_wrap
     output logic                   map_swap,
     output logic      [       1:0] map_delay_x,
     output logic      [       1:0] map_delay_y,
+    output logic                   ref_pilot,
+    output logic                   ref_map,
+    output logic                   ref_x_present,
+    output logic     [PILOT_W-1:0] ref_x_re,
+    output logic     [PILOT_W-1:0] ref_x_im,
+    output logic                   ref_y_present,
+    output logic     [PILOT_W-1:0] ref_y_re,
+    output logic     [PILOT_W-1:0] ref_y_im,
+    output logic                   tr_defer,
     output logic      [       1:0] sts_state,
     output logic                   sts_locked,
     output logic      [FNUM_W-1:0] sts_fnum,
@@ -49,6 +58,7 @@ module nsy_fsy_cmp_wrap
   fsy_cpe_amb_t fsy_cpe_amb;
   fsy_cpe_timing_t fsy_cpe_timing;
   eq_map_t fsy_eq_map;
+  fsy_cpe_ref_t fsy_cpe_ref;
   fsy_sts_t fsy_sup_sts;
 
   always_comb begin
@@ -80,6 +90,14 @@ module nsy_fsy_cmp_wrap
   assign map_swap = fsy_eq_map.swap;
   assign map_delay_x = fsy_eq_map.delay_x;
   assign map_delay_y = fsy_eq_map.delay_y;
+  assign ref_pilot = fsy_cpe_ref.pilot;
+  assign ref_map = fsy_cpe_ref.map;
+  assign ref_x_present = fsy_cpe_ref.prod[0].present;
+  assign ref_x_re = fsy_cpe_ref.prod[0].re;
+  assign ref_x_im = fsy_cpe_ref.prod[0].im;
+  assign ref_y_present = fsy_cpe_ref.prod[1].present;
+  assign ref_y_re = fsy_cpe_ref.prod[1].re;
+  assign ref_y_im = fsy_cpe_ref.prod[1].im;
   assign sts_state = fsy_sup_sts.state;
   assign sts_locked = fsy_sup_sts.locked;
   assign sts_fnum = fsy_sup_sts.fnum;
@@ -104,6 +122,8 @@ module nsy_fsy_cmp_wrap
       .fsy_llr_beat  (fsy_llr_beat),
       .fsy_cpe_amb   (fsy_cpe_amb),
       .fsy_cpe_timing(fsy_cpe_timing),
+      .fsy_cpe_ref   (fsy_cpe_ref),
+      .fsy_tr_defer  (tr_defer),
       .fsy_eq_map    (fsy_eq_map),
       .fsy_sup_sts   (fsy_sup_sts)
   );

@@ -1,5 +1,6 @@
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <functional>
 #include <memory>
@@ -127,6 +128,9 @@ struct Case {
   FsyState want_final = FsyState::lock;
   unsigned want_quadrant = 0;
   bool want_hold = false;
+  bool want_reports = false;
+  bool want_boundary = false;
+  bool want_zone = true;
 };
 
 struct Result {
@@ -134,6 +138,8 @@ struct Result {
   std::string status;
   std::string handover;
   std::string timing;
+  std::string ref;
+  std::string defer;
   std::string truth;
   FsyState final_state = FsyState::search;
   unsigned handovers = 0;
@@ -141,7 +147,24 @@ struct Result {
   uint64_t locked_beats = 0;
   uint64_t truth_checked = 0;
   unsigned states_seen = 0;
+  uint64_t reports = 0;
+  uint64_t reports_right = 0;
+  unsigned boundaries = 0;
+  uint64_t defer_beats = 0;
 };
+
+std::string ref_text(const FsyCpeRef& ref) {
+  std::string text = "pilot " + std::to_string(ref.pilot) + " map " + std::to_string(ref.map);
+  for (unsigned u = 0; u < STREAMS; ++u)
+    text += (u ? " y " : " x ") + std::to_string(ref.prod[u].present) + " " + std::to_string(ref.prod[u].re) +
+            " " + std::to_string(ref.prod[u].im);
+  return text;
+}
+
+int16_t pilot_field(uint32_t value) {
+  const uint32_t sign = 1u << (PILOT_W - 1);
+  return static_cast<int16_t>(static_cast<int32_t>((value & (2 * sign - 1)) ^ sign) - static_cast<int32_t>(sign));
+}
 
 std::string sts_text(const FsySts& sts) {
   return "state " + std::to_string(static_cast<int>(sts.state)) + " locked " + std::to_string(sts.locked) +
@@ -311,6 +334,29 @@ Result run_case(const Case& test) {
         result.states_seen |= 1u << static_cast<unsigned>(step.sts.state);
         if (step.sts.locked) ++result.locked_beats;
       }
+      const FsyCpeRef want_ref = model.ref(t, cfg);
+      FsyCpeRef seen_ref;
+      seen_ref.pilot = dut->ref_pilot;
+      seen_ref.map = dut->ref_map;
+      seen_ref.prod[0] = {static_cast<bool>(dut->ref_x_present), pilot_field(dut->ref_x_re), pilot_field(dut->ref_x_im)};
+      seen_ref.prod[1] = {static_cast<bool>(dut->ref_y_present), pilot_field(dut->ref_y_re), pilot_field(dut->ref_y_im)};
+      if (result.ref.empty() && want_ref != seen_ref)
+        result.ref = where + ": fsy_cpe_ref expected " + ref_text(want_ref) + " seen " + ref_text(seen_ref);
+      if (want_ref.map) ++result.boundaries;
+
+      // model reports against the transmitted pilot, whose sign the product removes
+      if (want_ref.pilot && t >= Fsy::OUTPUT_LATENCY) {
+        ++result.reports;
+        const FsyCpeRef& report = steps[t - 7].report;
+        if (report.prod[0].re > 0 && (!report.prod[1].present || report.prod[1].re > 0)) ++result.reports_right;
+      }
+
+      const bool want_defer = t >= Fsy::STEP_LATENCY && steps[t - Fsy::STEP_LATENCY].defer;
+      if (result.defer.empty() && static_cast<bool>(dut->tr_defer) != want_defer)
+        result.defer = where + ": fsy_tr_defer expected " + std::to_string(want_defer) + " seen " +
+                       std::to_string(dut->tr_defer);
+      if (want_defer) ++result.defer_beats;
+
       const FsyCpeTiming want = model.timing(t, cfg);
       if (result.timing.empty() &&
           (dut->timing_locked != want.locked || dut->timing_fnum != want.fnum || dut->timing_pos != want.pos)) {
@@ -348,6 +394,7 @@ int main(int argc, char** argv) {
     c.cfg.pilots_on = true;
     c.cfg.verify_win = 15;
     c.cfg.thresh_mult = 0x50;
+    c.want_reports = true;
     cases.push_back(c);
   }
   {
@@ -364,6 +411,7 @@ int main(int argc, char** argv) {
     c.cfg.pilots_on = true;
     c.cfg.pilot_spacing = 100;
     c.hold_one_in = 500;
+    c.want_reports = true;
     cases.push_back(c);
   }
   {
@@ -373,6 +421,8 @@ int main(int argc, char** argv) {
     c.source.sigma = 40.0;
     c.source.skip = 262144 - 2000;
     c.cfg.frame_len = 262144;
+    // lock comes with the second preamble, so the run ends before the zone of the third
+    c.want_zone = false;
     cases.push_back(c);
   }
   {
@@ -461,6 +511,21 @@ int main(int argc, char** argv) {
     c.source.sigma = 40.0;
     c.source.skip = 300;
     c.source.swap = true;
+    c.want_boundary = true;
+    cases.push_back(c);
+  }
+  {
+    // reports on both streams with their own PRBS
+    Case c{"dp_qpsk_pilots16", 516, 2400, 0.25, {}, {}};
+    c.source.mode = Mode::dp_qpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 700;
+    c.source.pilots_on = true;
+    c.source.pilot_spacing = 16;
+    c.cfg.pilots_on = true;
+    c.cfg.pilot_spacing = 16;
+    c.cfg.verify_win = 4;
+    c.want_reports = true;
     cases.push_back(c);
   }
   {
@@ -513,13 +578,27 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
 
+  // NSY_CMP_CASE selects one case by name when debugging
+  const char* only = std::getenv("NSY_CMP_CASE");
   for (const Case& test : cases) {
+    if (only && test.name != only) continue;
     const Result result = run_case(test);
     const std::string label = "nsy_fsy " + test.name + " seed " + std::to_string(test.seed);
     tally.check(result.beats.empty(), label + " beats: " + result.beats);
     tally.check(result.status.empty(), label + " status: " + result.status);
     tally.check(result.handover.empty(), label + " hand-over: " + result.handover);
     tally.check(result.timing.empty(), label + " timing: " + result.timing);
+    tally.check(result.ref.empty(), label + " pilot report: " + result.ref);
+    tally.check(result.defer.empty(), label + " preamble zone: " + result.defer);
+    if (!test.cfg.pilots_on)
+      tally.check(result.reports == 0, label + " model pilot reports with pilots off: " + std::to_string(result.reports));
+    if (test.want_reports)
+      tally.check(result.reports > 0 && 10 * result.reports_right >= 9 * result.reports,
+                  label + " model pilot reports " + std::to_string(result.reports) + ", " +
+                      std::to_string(result.reports_right) + " with the transmitted sign");
+    if (test.want_boundary)
+      tally.check(result.boundaries > 0, label + " model raised no map boundary");
+    if (test.want_zone) tally.check(result.defer_beats > 0, label + " model preamble zone never raised");
     if (test.want_final != FsyState::search)
       tally.check(result.truth.empty() && result.truth_checked > 0,
                   label + " model against the transmitted frame: " +
