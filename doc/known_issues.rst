@@ -199,14 +199,6 @@ Limits and weaknesses
        interpolators of ``nsy_tr`` at 350,000 to 410,000, against an estimate
        of 450,000 to 600,000 for the whole block. The equalizer's 112
        gradient products run at the full beat rate even when decimated.
-   * - ``cmp-fsy`` fails on the pilot report of a slipped beat
-     - The ``nsy_fsy`` chapter withdraws trust in the pilot bits from the
-       first beat tagged after a step with a slip advance, so the beat that
-       carries ``slip`` is still reported. The RTL sends no report for it
-       (``f1027_sp_qpsk_slip_hold``, input beat 2,272, 1 of 161 checks). The
-       RTL choice is the safer one, because the 8 dropped symbols can hold a
-       pilot that the PRBS never shifted for, so the chapter or the RTL has
-       to change.
    * - Timing on ASAP7 checked for six units only
      - ``nsy_csr``, ``nsy_sup``, ``nsy_ain``, ``nsy_pol``, ``nsy_cfe`` and
        ``nsy_cpe`` were synthesized and timed before placement

@@ -467,8 +467,9 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
 
     advance(static_cast<uint32_t>(8 + delta), cfg);
 
-    // a slip advance or a position step can skip or repeat a pilot
-    result.report = report(b, tags, pilot_lane, pilot_bit_x, pilot_bit_y, trusted_before, mode, cfg);
+    // a slip advance or a position step can skip or repeat a pilot, and the dropped
+    // symbols of a slip can hold one ahead of the beat tagged in the same step
+    result.report = report(b, tags, pilot_lane, pilot_bit_x, pilot_bit_y, trusted_before && !slip_advance, mode, cfg);
     if (slip_advance || delta != 0) trusted_ = false;
   }
 
