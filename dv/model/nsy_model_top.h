@@ -80,6 +80,9 @@ class Top {
   // committed codewords in order
   std::deque<Codeword>& codewords() { return llr_.codewords(); }
 
+  // the equalizer model, for a tap snapshot against Eq::tap_response
+  const Eq& eq() const { return eq_; }
+
   // first unit that was handed a beat its upstream model never produced
   bool starved() const { return starved_unit_ < TOP_UNITS; }
   std::string starved_text() const { return starved_text_; }
