@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <limits>
 
 #include "nsy_model_math.h"
 
@@ -73,6 +74,8 @@ void Ddc::flush() {
   previous_start_ = -1;
   loads_.clear();
   pending_.clear();
+  levels_.clear();
+  levels_.push_back({std::numeric_limits<long>::min(), LEVEL_UNITY});
   status_ = DdcSts{};
   status_.freq = freq_;
 }
@@ -95,7 +98,6 @@ bool Ddc::Halfband::push(const Pair& in, Pair& out) {
 }
 
 void Ddc::gearbox(const Pair& sample, unsigned n, uint16_t tag) {
-  const unsigned shift = 3 - n / 2;
   const unsigned slot = static_cast<unsigned>(gear_count_ % SMP_PER_BEAT);
   if (slot == 0) {
     gear_beat_ = SmpBeat{};
@@ -111,25 +113,48 @@ void Ddc::gearbox(const Pair& sample, unsigned n, uint16_t tag) {
     gear_beat_.side.marker = marker;
     previous_start_ = start_beat_;
   }
-  gear_beat_.x[slot].re = static_cast<int16_t>(sat(rnd(sample.x_re, shift), SMP_W));
-  gear_beat_.x[slot].im = static_cast<int16_t>(sat(rnd(sample.x_im, shift), SMP_W));
-  gear_beat_.y[slot].re = static_cast<int16_t>(sat(rnd(sample.y_re, shift), SMP_W));
-  gear_beat_.y[slot].im = static_cast<int16_t>(sat(rnd(sample.y_im, shift), SMP_W));
+  gear_raw_[slot] = sample;
+  gear_formed_[slot] = beat_;
   ++gear_count_;
   if (slot == SMP_PER_BEAT - 1) {
     Pending pending;
     pending.emit_beat = beat_ + 6 + 4 * static_cast<long>(n);
     pending.status_beat = beat_ + 9 + 4 * static_cast<long>(n);
+    pending.last_beat = beat_;
     pending.beat = gear_beat_;
-    uint32_t power = 0;
-    for (unsigned s = 0; s < SMP_PER_BEAT; ++s) {
-      const Cplx& x = gear_beat_.x[s];
-      const Cplx& y = gear_beat_.y[s];
-      power += static_cast<uint32_t>(x.re * x.re + x.im * x.im + y.re * y.re + y.im * y.im);
-    }
-    pending.power = power;
+    pending.raw = gear_raw_;
+    pending.formed = gear_formed_;
     pending_.push_back(pending);
   }
+}
+
+void Ddc::scale(Pending& pending, unsigned n, bool faded) {
+  const unsigned shift = 14 - n / 2;
+
+  // gain of each sample from the newest output beat that applies to its input beat
+  while (levels_.size() > 1 && levels_[1].from <= pending.formed[0]) levels_.pop_front();
+  uint32_t power = 0;
+  for (unsigned s = 0; s < SMP_PER_BEAT; ++s) {
+    uint32_t gain = levels_.front().value;
+    for (const Level& level : levels_)
+      if (level.from <= pending.formed[s]) gain = level.value;
+    const Pair& z = pending.raw[s];
+    Cplx& x = pending.beat.x[s];
+    Cplx& y = pending.beat.y[s];
+    x.re = static_cast<int16_t>(sat(rnd(int64_t{z.x_re} * gain, shift), SMP_W));
+    x.im = static_cast<int16_t>(sat(rnd(int64_t{z.x_im} * gain, shift), SMP_W));
+    y.re = static_cast<int16_t>(sat(rnd(int64_t{z.y_re} * gain, shift), SMP_W));
+    y.im = static_cast<int16_t>(sat(rnd(int64_t{z.y_im} * gain, shift), SMP_W));
+    power += static_cast<uint32_t>(x.re * x.re + x.im * x.im + y.re * y.re + y.im * y.im);
+  }
+  pending.power = power;
+
+  // limiter update from this beat, held at unity without decimation and on faded beats
+  if (n == 0) return;
+  uint32_t level = levels_.back().value;
+  if (!faded && power > LEVEL_TARGET) level = std::max(level - std::max<uint32_t>(1, level >> 6), LEVEL_MIN);
+  if (!faded && power < LEVEL_TARGET) level = std::min(level + std::max<uint32_t>(1, level >> 9), LEVEL_UNITY);
+  levels_.push_back({pending.last_beat + 6, level});
 }
 
 bool Ddc::step(const SmpBeat& in, const DdcCfg& cfg, const DdcCtl& ctl, const Fade& fade,
@@ -167,10 +192,12 @@ bool Ddc::step(const SmpBeat& in, const DdcCfg& cfg, const DdcCtl& ctl, const Fa
   }
 
   bool emitted = false;
-  for (const Pending& pending : pending_) {
+  for (Pending& pending : pending_) {
     if (pending.emit_beat == beat_) {
+      const bool faded = tag_in_fade(fade, pending.beat.side.tag);
+      scale(pending, n, faded);
       out = pending.beat;
-      out.side.fade = tag_in_fade(fade, out.side.tag);
+      out.side.fade = faded;
       emitted = true;
     }
   }

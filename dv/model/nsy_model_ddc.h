@@ -32,6 +32,9 @@ class Ddc {
   static constexpr unsigned HALFBAND_TAPS = 15;
   static constexpr int32_t CENTRE = 16384;
   static constexpr std::array<int32_t, 4> COEF = {10044, -2475, 744, -121};
+  static constexpr uint32_t LEVEL_UNITY = 2048;
+  static constexpr uint32_t LEVEL_MIN = 64;
+  static constexpr uint32_t LEVEL_TARGET = 1u << 21;
 
   Ddc();
 
@@ -56,6 +59,7 @@ class Ddc {
 
   long beats() const { return beat_; }
   uint32_t phase() const { return phase_; }
+  uint32_t level() const { return levels_.back().value; }
 
  private:
   struct Pair {
@@ -72,14 +76,26 @@ class Ddc {
     bool push(const Pair& in, Pair& out);
   };
 
+  // samples are kept unscaled with the input beat that formed them, because the level
+  // gain that applies to them is only known once earlier output beats have left
   struct Pending {
     long emit_beat = 0;
     long status_beat = 0;
+    long last_beat = 0;
     SmpBeat beat;
+    std::array<Pair, SMP_PER_BEAT> raw{};
+    std::array<long, SMP_PER_BEAT> formed{};
     uint32_t power = 0;
   };
 
+  // level gain from input beat from on
+  struct Level {
+    long from;
+    uint32_t value;
+  };
+
   void gearbox(const Pair& sample, unsigned n, uint16_t tag);
+  void scale(Pending& pending, unsigned n, bool faded);
 
   uint32_t freq_ = 0;
   uint32_t phase_ = 0;
@@ -87,10 +103,13 @@ class Ddc {
   std::array<Halfband, STAGES> stages_{};
   uint64_t gear_count_ = 0;
   SmpBeat gear_beat_;
+  std::array<Pair, SMP_PER_BEAT> gear_raw_{};
+  std::array<long, SMP_PER_BEAT> gear_formed_{};
   long start_beat_ = 0;
   long previous_start_ = -1;
   std::deque<long> loads_;
   std::deque<Pending> pending_;
+  std::deque<Level> levels_;
   DdcSts status_;
 };
 
