@@ -52,6 +52,18 @@ Missed targets and failing tests
        split the unit into 4,445 partitions and had proved about a thousand
        of them after 25 minutes on a loaded machine before it was stopped.
        M04 and M17 are waived as equivalent in ``dv/mutants/waived.txt``.
+   * - ``test-top-stamp-d1``, ``stamp_frame`` one below the stamped frame
+     - Every stamp lies on the first symbol of its frame (+0.04 to +0.06
+       symbols), but ``stamp_frame`` carries the number of the frame before
+       it. The interface chapter defines it as the number of the stamped
+       frame, while the ``nsy_sup`` chapter loads ``fsy.fnum``, the frame of
+       lane 0 of the latest tagged beat, which is the previous frame unless
+       symbol 0 sits in lane 0.
+   * - ``test-top-stamp-d64``, stamps one symbol late at D = 64
+     - All six stamps at 28.125 MBaud lie +0.97 to +1.00 symbols from the
+       centre of the frame's first symbol, so they name its second symbol. The
+       same run delivers no codeword that matches a transmitted frame, as in
+       ``test-top-range-dec64``, which fits a frame placed one symbol late.
    * - ``cmp-eq``, two readings of the ``nsy_eq`` chapter
      - The RTL starts the DD hold on every applied stream-map request, and
        the chapter says with a stream-map change. The RTL restarts the settle

@@ -146,9 +146,14 @@ Test targets
        must have a BER below 1e-3.
    * - ``accept``
      - outside CI
-     - Acceptance 1, SP-BPSK implementation loss at BER 1e-3, through the RTL
-       and through the floating-point chain. ``ACCEPT_MODE=short`` runs fewer
-       points and bits.
+     - Acceptance 1 (implementation loss at BER 1e-3, SP-BPSK through the RTL
+       and the floating-point chain, DP-QPSK through the RTL) and acceptance 2
+       (fade recovery). ``ACCEPT_MODE=short`` runs fewer points and bits, and
+       ``ACCEPT_ONLY`` (``sp-bpsk``, ``dp-qpsk`` or ``fade``) runs one part.
+   * - ``test-top-stamp-d1``, ``test-top-stamp-d64``
+     - CI
+     - Frame-arrival stamps at 2.5 GBaud (D = 1) and 28.125 MBaud (D = 64),
+       described below.
    * - ``test-top-range-dec64``, ``test-top-range-slip-fast``,
        ``test-top-range-slip-slow``, ``test-top-range-retune``,
        ``test-top-range-wrap``
@@ -371,8 +376,16 @@ codewords delivered while ``SUP_STATE`` is ``SUP_TRACK``, from which the
   the nsy_tr output over the run to be within one of that rate, the mean
   spacing of the drops in ``SUP_TRACK`` to be within 5 % of 20,000 beats,
   ``TR_SLIP_COUNT`` and ``STAT_GATE_DROPS`` (after ``COMMAND.SNAPSHOT``) to
-  match the flags, zero LLRs in ``SUP_TRACK`` and no decision error, so the
-  frames stay aligned across every drop. At -50 ppm the flags and both
+  match the flags, and no decision error, so the frames stay aligned across
+  every drop. Every zero LLR delivered in ``SUP_TRACK`` is placed on its
+  transmitted symbol. Past the first two frames delivered there, the zeros
+  must form runs of exactly 8 consecutive payload symbols, one for each drop
+  flagged at the nsy_tr output within the 1,024 symbols after the run, and
+  there must be no other zero LLR. A run next to positions that give no LLR
+  (preamble and the frame's leftover) can be shorter. With two or more drops,
+  at least one must give a whole run of 8. The first two frames are left out
+  because symbols that passed nsy_llr before every lock flag was set are
+  delivered erased after ``SUP_TRACK`` begins. At -50 ppm the flags and both
   counters must stay at zero.
 * ``test-top-range-retune`` acquires 2.5 GBaud, then retunes three times
   under traffic: to a frame of 2,048 symbols with ``N_cw`` = 512, to
@@ -406,6 +419,35 @@ codewords delivered while ``SUP_STATE`` is ``SUP_TRACK``, from which the
   symbols for the 1,024-symbol frame. Each run stops at 1.5 times the limit,
   and every miss is printed.
 
+Frame stamps
+~~~~~~~~~~~~
+
+The stamp tests run SP-BPSK from cold with the feature tests' settings, a
+converter word in every cycle and ``time_in`` equal to the cycle count. The
+2.5 GBaud run has D = 1, the 28.125 MBaud run D = 64 with the sweep scaled as
+in ``test-top-fade-slow``. In ``SUP_TRACK`` each of six ``stamp_valid``
+pulses is recorded, and ``STAMP_FRAME``, ``STAMP_TIME_LO``,
+``STAMP_TIME_HI`` and ``STAMP_FRAC`` are read right after it.
+
+The stamp is turned into a converter sample with the rules of the unit
+chapters. The log tick of DDC-output beat j comes the cycle after DDC input
+beat e_j + 9 + 4n, nsy_ain delivers a beat 7 cycles after its converter
+word, and stage-n output sample m lies at converter sample
+D·m - 6(D - 1). The converter word presented 8 cycles before ``stamp_time``
+is therefore the input beat e_j + 9 + 4n, which gives beat j, and
+``STAMP_FRAC.SIDX`` with ``stamp_frac`` place the symbol inside it. The
+testbench compares that sample with the converter sample at which its own
+channel put the centre of each frame's first symbol. The test fails on any
+of the following.
+
+* The registers differ from the stamp ports.
+* A stamp lies half a symbol or more from the first symbol of the nearest
+  transmitted frame, or the stamps spread over more than 0.1 symbols.
+* The stamps are not one per frame with numbers rising by one, or the
+  transmitted frame minus ``stamp_frame`` changes. When delivered codewords
+  have been matched to the transmitter, it must equal their offset, because
+  ``stamp_frame`` is the number of the stamped frame.
+
 Acceptance
 ----------
 
@@ -438,6 +480,30 @@ bracket it, and the loss is its distance from the BPSK theory
 ``0.5 erfc(sqrt(Es/N0))``, which gives 6.79 dB. The target is 1.0 dB. The
 script prints a list of misses, including bracketing points with fewer than
 100 errors.
+
+DP-QPSK runs through the RTL only, in the ``ber`` mode with the argument
+``dp-qpsk``: the chain test's channel with DP-QPSK, a fixed random
+polarization state and the carrier at Rs/16, half the QPSK estimator range.
+Its BER per bit is compared with ``0.5 erfc(sqrt(Es/N0 / 2))``, which gives
+9.80 dB at 1e-3, and the target is 1.5 dB. The floating-point chain combines
+the polarizations for SP-BPSK and has no DP-QPSK path.
+
+Acceptance 2 runs the ``accept-fade`` mode of the harness twice, with one
+10 dB fade of 20 µs and one of 200 µs, at an Es/N0 3 dB above the BER 1e-3
+point that acceptance 1 has just measured on the RTL (``--nominal-db`` gives
+the point when acceptance 1 is not run). Each run acquires with the settings
+of ``test-top-fade`` and places every LLR at the receive time of its symbol.
+
+* The recovery time is the start of the first 512-symbol bin after the end
+  of the fade from which no bin with at least 128 LLRs has a BER of 1e-2 or
+  more, a zero LLR counted as half an error. It must be at most 8,256
+  symbols (8,192 plus one pilot interval of 64).
+* The BER from 8,256 symbols after the fade for 16,384 symbols must be below
+  1e-2 over at least 4,096 LLRs.
+* No codeword may be misframed (between 20 % and 80 % errors), and frame
+  numbers must run on with whole frames.
+
+Every miss is printed.
 
 Unit tests and mutants
 ----------------------

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Acceptance 1: SP-BPSK implementation loss at BER 1e-3, RTL and floating-point model."""
+"""Acceptance 1 (implementation loss at BER 1e-3, SP-BPSK and DP-QPSK) and acceptance 2 (fade recovery)."""
 
 import argparse
 import math
@@ -17,7 +17,13 @@ import nsy_float_rx  # noqa: E402
 
 TARGET_BER = 1e-3
 TARGET_LOSS_DB = 1.0
+TARGET_LOSS_DP_QPSK_DB = 1.5
 MIN_ERRORS = 100
+# acceptance 2: 10 dB fades from 3 dB above the BER 1e-3 point
+FADE_MARGIN_DB = 3.0
+FADE_LENGTHS_US = (20.0, 200.0)
+RECOVERY_SYMBOLS = 8192
+PILOT_SPACING = 64
 # frames skipped after the first frame delivered in SUP_TRACK, so errors are counted in steady tracking
 SETTLE_FRAMES = 16
 SYMBOL_RATE = 2.5e9
@@ -59,16 +65,19 @@ def float_point(args, esn0_db, symbols):
     return errors, bits
 
 
-def rtl_point(args, esn0_db, max_bits, max_cycles):
-    result = subprocess.run([args.rtl, "ber", str(args.seed), f"{esn0_db}", str(MIN_ERRORS), str(max_bits),
-                             str(max_cycles), str(SETTLE_FRAMES)], capture_output=True, text=True)
+def rtl_point(args, esn0_db, max_bits, max_cycles, mode=None):
+    command = [args.rtl, "ber", str(args.seed), f"{esn0_db}", str(MIN_ERRORS), str(max_bits), str(max_cycles),
+               str(SETTLE_FRAMES)]
+    if mode:
+        command.append(mode)
+    result = subprocess.run(command, capture_output=True, text=True)
     match = re.search(r"ber esn0_db \S+ bits (\d+) errors (\S+) zero_llrs (\d+)", result.stdout)
     if not match:
         return 0.0, 0
     return float(match.group(2)), int(match.group(1))
 
 
-def sweep(name, measure, grid, misses):
+def sweep(name, measure, grid, misses, curve=ber_bpsk):
     """Steps up in Es/N0 until the BER falls below the target with enough errors."""
     points = []
     print(f"{name}:")
@@ -76,7 +85,7 @@ def sweep(name, measure, grid, misses):
     for esn0_db in grid:
         errors, bits = measure(esn0_db)
         ber = errors / bits if bits else 1.0
-        print(f"  {esn0_db:8.2f}   {bits:10d}  {errors:8.1f}  {ber:10.3e}  {ber_bpsk(esn0_db):10.3e}")
+        print(f"  {esn0_db:8.2f}   {bits:10d}  {errors:8.1f}  {ber:10.3e}  {curve(esn0_db):10.3e}")
         if bits == 0:
             misses.append(f"{name}: no decisions at Es/N0 {esn0_db:.2f} dB (no lock)")
             continue
@@ -92,61 +101,144 @@ def sweep(name, measure, grid, misses):
     return at
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--rtl", required=True, help="Vnsy_top binary with the ber mode")
-    parser.add_argument("--channel", required=True, help="channel sample writer")
-    parser.add_argument("--work", required=True, help="scratch folder for sample files")
-    parser.add_argument("--mode", choices=("full", "short"), default="full")
-    parser.add_argument("--seed", type=int, default=21)
-    args = parser.parse_args()
-    os.makedirs(args.work, exist_ok=True)
-
-    reference = theory_esn0(TARGET_BER, ber_bpsk)
-    print(f"acceptance 1, SP-BPSK 2.5 GBaud, {args.mode} mode: +50 ppm, carrier Rs/8, 300 kHz per laser, "
-          f"random polarization, frame 1024")
-    print(f"RTL errors counted in SUP_TRACK from the {SETTLE_FRAMES}th frame after the first frame delivered "
-          f"there, until {MIN_ERRORS} errors or the bit limit")
-    print(f"theory: BER {TARGET_BER:g} at Es/N0 {reference:.2f} dB (BPSK), "
-          f"{theory_esn0(TARGET_BER, ber_qpsk):.2f} dB (QPSK per bit)")
-
-    misses = []
-    if args.mode == "full":
-        float_symbols = 400000
-        float_grid = [6.5, 7.0, 7.5, 8.0, 8.5, 9.0]
-        rtl_bits, rtl_cycles = 2000000, 1500000
-        rtl_grid = [7.0, 7.5, 8.0, 8.5, 9.0, 10.0, 11.0, 12.0, 13.0, 14.0, 16.0]
-    else:
-        float_symbols = 150000
-        float_grid = [6.5, 7.5, 8.5]
-        rtl_bits, rtl_cycles = 300000, 200000
-        rtl_grid = [7.0, 9.0, 11.0, 13.0, 16.0]
-
-    results = []
-    at = sweep("floating-point model", lambda x: float_point(args, x, float_symbols), float_grid, misses)
-    results.append(("floating-point model", at))
-    at = sweep("RTL (Vnsy_top ber)", lambda x: rtl_point(args, x, rtl_bits, rtl_cycles), rtl_grid, misses)
-    results.append(("RTL", at))
-
-    print("implementation loss at BER 1e-3 against theory:")
+def loss_rows(title, results, reference, target, misses):
+    print(f"{title}:")
+    passed = 0
     for name, at in results:
         if at is None:
             print(f"  {name:22s} not measured")
             continue
         loss = at - reference
-        verdict = "met" if loss <= TARGET_LOSS_DB else "MISS"
-        print(f"  {name:22s} Es/N0 {at:6.2f} dB, loss {loss:5.2f} dB, target {TARGET_LOSS_DB:.1f} dB: {verdict}")
-        if loss > TARGET_LOSS_DB:
-            misses.append(f"{name}: loss {loss:.2f} dB exceeds {TARGET_LOSS_DB:.1f} dB")
+        verdict = "met" if loss <= target else "MISS"
+        print(f"  {name:22s} Es/N0 {at:6.2f} dB, loss {loss:5.2f} dB, target {target:.1f} dB: {verdict}")
+        if loss > target:
+            misses.append(f"{name}: loss {loss:.2f} dB exceeds {target:.1f} dB")
+        else:
+            passed += 1
+    return passed
+
+
+def fade_point(args, length_us, esn0_db, misses):
+    """One 10 dB fade through the RTL, from the accept-fade line of the harness."""
+    result = subprocess.run([args.rtl, "accept-fade", str(args.seed), f"{length_us}", f"{esn0_db}"],
+                            capture_output=True, text=True)
+    match = re.search(r"accept-fade length_us \S+ esn0_db \S+ recovery_symbols (-?\d+) ber_after (\S+) "
+                      r"llrs_after (\d+) misframed (\d+) frame_errors (\d+) stream_errors (\d+)", result.stdout)
+    name = f"fade of {length_us:.0f} us"
+    if not match:
+        for line in result.stdout.splitlines():
+            if line.startswith("FAIL"):
+                print(f"    {line}")
+        misses.append(f"{name}: no result line from the harness (exit {result.returncode})")
+        return False
+    recovery = int(match.group(1))
+    ber_after = float(match.group(2))
+    llrs_after = int(match.group(3))
+    misframed = int(match.group(4))
+    frame_errors = int(match.group(5))
+    stream_errors = int(match.group(6))
+    limit = RECOVERY_SYMBOLS + PILOT_SPACING
+    shown = f"{recovery} symbols" if recovery >= 0 else "not recovered"
+    print(f"  {length_us:6.0f} us   recovery {shown:>16s} (limit {limit}), BER {ber_after:9.3e} over {llrs_after} LLRs "
+          f"from {limit} symbols after the fade, {misframed} misframed codewords, {frame_errors} numbering errors")
+    ok = True
+    if recovery < 0 or recovery > limit:
+        misses.append(f"{name}: BER not below 1e-2 within {limit} symbols after the fade ({shown})")
+        ok = False
+    if llrs_after < 4096 or ber_after >= 1e-2:
+        misses.append(f"{name}: BER {ber_after:.3e} over {llrs_after} LLRs from {limit} symbols after the fade")
+        ok = False
+    if misframed or frame_errors or stream_errors:
+        misses.append(f"{name}: {misframed} misframed codewords, {frame_errors} numbering errors, "
+                      f"{stream_errors} stream errors")
+        ok = False
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--rtl", required=True, help="Vnsy_top binary with the ber and accept-fade modes")
+    parser.add_argument("--channel", required=True, help="channel sample writer")
+    parser.add_argument("--work", required=True, help="scratch folder for sample files")
+    parser.add_argument("--mode", choices=("full", "short"), default="full")
+    parser.add_argument("--only", choices=("all", "sp-bpsk", "dp-qpsk", "fade"), default="all",
+                        help="run one part, the fade part then takes its nominal level from --nominal-db")
+    parser.add_argument("--nominal-db", type=float, default=None,
+                        help="Es/N0 of the BER 1e-3 point for the fades, when acceptance 1 is not run")
+    parser.add_argument("--seed", type=int, default=21)
+    args = parser.parse_args()
+    os.makedirs(args.work, exist_ok=True)
+
+    reference = theory_esn0(TARGET_BER, ber_bpsk)
+    reference_qpsk = theory_esn0(TARGET_BER, ber_qpsk)
+    print(f"acceptance, {args.mode} mode, 2.5 GBaud, +50 ppm, 300 kHz per laser, random polarization, frame 1024")
+    print(f"RTL errors counted in SUP_TRACK from the {SETTLE_FRAMES}th frame after the first frame delivered "
+          f"there, until {MIN_ERRORS} errors or the bit limit")
+    print(f"theory: BER {TARGET_BER:g} at Es/N0 {reference:.2f} dB (BPSK), {reference_qpsk:.2f} dB (QPSK per bit)")
+
+    if args.mode == "full":
+        float_symbols = 400000
+        float_grid = [6.5, 7.0, 7.5, 8.0, 8.5, 9.0]
+        rtl_bits, rtl_cycles = 2000000, 1500000
+        rtl_grid = [7.0, 7.5, 8.0, 8.5, 9.0, 10.0, 11.0, 12.0, 13.0, 14.0, 16.0]
+        qpsk_grid = [10.0, 10.5, 11.0, 11.5, 12.0, 13.0, 14.0, 16.0]
+    else:
+        float_symbols = 150000
+        float_grid = [6.5, 7.5, 8.5]
+        rtl_bits, rtl_cycles = 300000, 200000
+        rtl_grid = [7.0, 9.0, 11.0, 13.0, 16.0]
+        qpsk_grid = [10.0, 12.0, 14.0, 16.0]
+
+    misses = []
+    checks = 0
+    passed = 0
+    rtl_at = None
+    if args.only in ("all", "sp-bpsk"):
+        print("acceptance 1, SP-BPSK, carrier Rs/8 (half the BPSK estimator range)")
+        results = []
+        at = sweep("floating-point model", lambda x: float_point(args, x, float_symbols), float_grid, misses)
+        results.append(("floating-point model", at))
+        rtl_at = sweep("RTL (Vnsy_top ber)", lambda x: rtl_point(args, x, rtl_bits, rtl_cycles), rtl_grid, misses)
+        results.append(("RTL", rtl_at))
+        passed += loss_rows("implementation loss at BER 1e-3 against theory, SP-BPSK", results, reference,
+                            TARGET_LOSS_DB, misses)
+        checks += len(results)
+
+    if args.only in ("all", "dp-qpsk"):
+        # the floating-point chain combines the polarizations for SP-BPSK only
+        print("acceptance 1, DP-QPSK, carrier Rs/16 (half the QPSK estimator range), RTL only")
+        at = sweep("RTL (Vnsy_top ber dp-qpsk)",
+                   lambda x: rtl_point(args, x, 2 * rtl_bits, rtl_cycles, "dp-qpsk"), qpsk_grid, misses,
+                   curve=ber_qpsk)
+        passed += loss_rows("implementation loss at BER 1e-3 against theory, DP-QPSK", [("RTL", at)],
+                            reference_qpsk, TARGET_LOSS_DP_QPSK_DB, misses)
+        checks += 1
+
+    if args.only in ("all", "fade"):
+        if args.nominal_db is not None:
+            nominal = args.nominal_db + FADE_MARGIN_DB
+            source = f"{args.nominal_db:.2f} dB given"
+        elif rtl_at is not None:
+            nominal = rtl_at + FADE_MARGIN_DB
+            source = f"{rtl_at:.2f} dB measured on the RTL above"
+        else:
+            nominal = reference + TARGET_LOSS_DB + FADE_MARGIN_DB
+            source = f"{reference + TARGET_LOSS_DB:.2f} dB from theory and the loss target"
+            misses.append("fades: BER 1e-3 point of the RTL not measured, the nominal level is taken from the "
+                          "loss target")
+        print(f"acceptance 2, SP-BPSK, pilots at {PILOT_SPACING}, 10 dB fades from Es/N0 {nominal:.2f} dB "
+              f"(BER 1e-3 point {source}, plus {FADE_MARGIN_DB:.0f} dB)")
+        for length_us in FADE_LENGTHS_US:
+            passed += fade_point(args, length_us, nominal, misses)
+            checks += 1
 
     print("misses:")
     for miss in misses:
         print(f"  {miss}")
     if not misses:
         print("  none")
-    passed = sum(1 for _, at in results if at is not None and at - reference <= TARGET_LOSS_DB)
-    print(f"{passed} passed, {len(results) - passed} failed")
-    return 0 if passed == len(results) else 1
+    print(f"{passed} passed, {checks - passed} failed")
+    return 0 if passed == checks and not misses else 1
 
 
 if __name__ == "__main__":

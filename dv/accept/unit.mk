@@ -6,6 +6,8 @@ PYTHON ?= python3
 ACCEPT_DIR := $(BUILD)/accept
 ACCEPT_CHANNEL := $(ACCEPT_DIR)/nsy_accept_channel
 ACCEPT_MODE ?= full
+# all, sp-bpsk, dp-qpsk or fade
+ACCEPT_ONLY ?= all
 
 $(ACCEPT_CHANNEL): dv/accept/nsy_accept_channel.cpp dv/env/nsy_tx.cpp dv/env/nsy_channel.cpp dv/env/nsy_tx.h dv/env/nsy_channel.h
 	@mkdir -p $(dir $@)
@@ -14,4 +16,4 @@ $(ACCEPT_CHANNEL): dv/accept/nsy_accept_channel.cpp dv/env/nsy_tx.cpp dv/env/nsy
 .PHONY: accept
 accept: $(ACCEPT_CHANNEL) $(BUILD)/top/Vnsy_top
 	$(PYTHON) dv/accept/nsy_accept.py --rtl $(BUILD)/top/Vnsy_top --channel $(ACCEPT_CHANNEL) \
-	  --work $(ACCEPT_DIR)/work --mode $(ACCEPT_MODE)
+	  --work $(ACCEPT_DIR)/work --mode $(ACCEPT_MODE) --only $(ACCEPT_ONLY)

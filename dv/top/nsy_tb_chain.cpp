@@ -253,6 +253,9 @@ class Chain {
 
   void report_every(uint64_t cycles) { report_every_ = cycles; }
 
+  // called every cycle before the edge, after the converter word is driven
+  void set_cycle_hook(std::function<void()> hook) { cycle_hook_ = std::move(hook); }
+
   void settle_frames(long frames) { settle_frames_ = frames; }
 
   // runs until done() holds, checked every 64 cycles, or max_cycles pass
@@ -379,6 +382,7 @@ class Chain {
 
   // every cycle before the edge, with the values the units sample at that edge
   void monitor() {
+    if (cycle_hook_) cycle_hook_();
     const bool in_reset = !PROBE(rst_sync_n);
     if (!in_reset && top_.adc_valid && !seen_release_) first_word_taken_ = true;
     seen_release_ = !in_reset;
@@ -653,6 +657,7 @@ class Chain {
   uint32_t track_start_fnum_ = 0;
   long stop_bits_ = 0;
   uint64_t report_every_ = 2000;
+  std::function<void()> cycle_hook_;
 };
 
 // diagnostic overrides of the channel and thresholds, unused in CI
@@ -722,7 +727,7 @@ int run_chain(uint64_t seed) {
 }
 
 // BER of the hard decisions in steady tracking:
-// ber SEED ESN0_DB MIN_ERRORS MAX_BITS MAX_CYCLES SETTLE_FRAMES
+// ber SEED ESN0_DB MIN_ERRORS MAX_BITS MAX_CYCLES SETTLE_FRAMES [dp-qpsk]
 int run_ber(int argc, char** argv) {
   Score score;
   ChainSetup setup;
@@ -734,6 +739,11 @@ int run_ber(int argc, char** argv) {
   const long max_bits = argc > 5 ? std::atol(argv[5]) : 2000000;
   const long max_cycles = argc > 6 ? std::atol(argv[6]) : 2000000;
   const long settle = argc > 7 ? std::atol(argv[7]) : 0;
+  // DP-QPSK with the carrier at half the QPSK estimator range of Rs/8
+  if (argc > 8 && std::string(argv[8]) == "dp-qpsk") {
+    setup.mode = nsy_env::Mode::DpQpsk;
+    setup.carrier_hz = setup.symbol_rate / 16.0;
+  }
   Bench bench(setup.seed, false);
   Chain chain(setup, bench);
   bench.top().rst_n = 0;
@@ -1468,3 +1478,7 @@ int run_noisy_pilot(uint64_t seed) {
   score.failed += tally.failed();
   return score.finish();
 }
+
+// acceptance 2 and frame stamps, built on the chain bench above
+#include "nsy_tb_accept.cpp"
+#include "nsy_tb_stamp.cpp"

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <chrono>
 #include <cmath>
 #include <cstdint>
@@ -285,6 +286,9 @@ class RangeChain {
   const std::vector<uint64_t>& slips() const { return slip_beats_; }
   const std::vector<bool>& slips_tracking() const { return slip_tracking_; }
   uint64_t last_axis_cycle() const { return last_axis_cycle_; }
+  // transmitted symbol index of every zero LLR delivered in SUP_TRACK, pilots off, one LLR per symbol
+  const std::vector<uint64_t>& track_zero_symbols() const { return track_zero_symbols_; }
+  uint64_t track_first_symbol() const { return track_first_symbol_; }
 
  private:
   void drive() {
@@ -514,6 +518,12 @@ class RangeChain {
       track_errors_ += errors;
       track_bits_ += compared;
       track_zeros_ += zeros;
+      const uint64_t first = static_cast<uint64_t>(frame) * e.setup.frame_len + nsy_env::kPreambleLen +
+                             static_cast<uint64_t>(index) * e.setup.n_cw;
+      if (!track_first_valid_ || first < track_first_symbol_) track_first_symbol_ = first;
+      track_first_valid_ = true;
+      for (std::size_t i = 0; i < llrs.size(); ++i)
+        if (llrs[i] == 0) track_zero_symbols_.push_back(first + i);
     }
 
     // first frame delivered whole, every decision right and at most 1 % erased
@@ -633,6 +643,9 @@ class RangeChain {
   int apb_failures_ = 0;
   uint64_t report_every_ = 0;
   uint64_t last_axis_cycle_ = 0;
+  std::vector<uint64_t> track_zero_symbols_;
+  bool track_first_valid_ = false;
+  uint64_t track_first_symbol_ = 0;
 };
 
 bool reset_gains = false;
@@ -761,6 +774,94 @@ int run_dec(unsigned dec_log2, uint64_t seed, long max_cycles) {
   return finish(score, tally, bench, start);
 }
 
+// Every drop whose symbols reach a delivered codeword must leave exactly 8 zero LLRs on 8
+// consecutive payload positions, and no zero LLR may appear elsewhere in SUP_TRACK. Zero runs
+// are joined across positions that deliver no LLR (preamble and the frame's leftover), where a
+// run can also be cut short. A run belongs to the drop flagged at the nsy_tr output within
+// 1,024 symbols after it, which is far more than the latency from the converter to nsy_tr.
+// The first two frames delivered in SUP_TRACK are left out, because symbols that passed
+// nsy_llr before every lock flag was set are delivered erased after SUP_TRACK begins.
+void check_slip_erasures(RangeChain& chain, Score& score, const std::vector<uint64_t>& tracked) {
+  const Epoch& e = chain.epoch();
+  const uint32_t frame_len = e.setup.frame_len;
+  const uint64_t settled = chain.track_first_symbol() + 2 * uint64_t{frame_len};
+  std::vector<uint64_t> drops;
+  for (uint64_t beats : tracked)
+    if (chain.symbols_since(e, beats) >= static_cast<double>(settled) + 1024.0) drops.push_back(beats);
+  const uint64_t delivered_end = nsy_env::kPreambleLen + uint64_t{e.tx->codewords_per_frame(e.setup.n_cw)} * e.setup.n_cw;
+  auto delivered = [&](uint64_t symbol) {
+    const uint64_t pos = symbol % frame_len;
+    return pos >= nsy_env::kPreambleLen && pos < delivered_end;
+  };
+  std::vector<uint64_t> zeros;
+  for (uint64_t symbol : chain.track_zero_symbols())
+    if (symbol >= settled) zeros.push_back(symbol);
+  std::sort(zeros.begin(), zeros.end());
+
+  struct Run {
+    uint64_t first;
+    uint64_t last;
+    long count;
+  };
+  std::vector<Run> runs;
+  for (uint64_t symbol : zeros) {
+    bool joined = false;
+    if (!runs.empty() && symbol > runs.back().last) {
+      joined = true;
+      for (uint64_t between = runs.back().last + 1; between < symbol && joined; ++between)
+        joined = !delivered(between);
+    }
+    if (joined) {
+      runs.back().last = symbol;
+      ++runs.back().count;
+    } else if (runs.empty() || symbol != runs.back().last) {
+      runs.push_back({symbol, symbol, 1});
+    }
+  }
+
+  std::vector<int> runs_of_drop(drops.size(), 0);
+  long stray = 0;
+  long wrong = 0;
+  long full = 0;
+  for (const Run& run : runs) {
+    const bool cut = !delivered(run.first - 1) || !delivered(run.last + 1);
+    std::size_t owner = drops.size();
+    for (std::size_t d = 0; d < drops.size(); ++d) {
+      const double flagged = chain.symbols_since(e, drops[d]);
+      if (static_cast<double>(run.first) <= flagged && static_cast<double>(run.first) >= flagged - 1024.0) owner = d;
+    }
+    const bool right = cut ? run.count <= 8 : run.count == 8;
+    std::printf("     zero LLRs on transmitted symbols %llu to %llu (frame position %llu): %ld%s, %s\n",
+                static_cast<unsigned long long>(run.first), static_cast<unsigned long long>(run.last),
+                static_cast<unsigned long long>(run.first % frame_len), run.count,
+                cut ? " next to positions without LLRs" : "",
+                owner < drops.size() ? "at a drop" : "at no drop");
+    if (owner == drops.size()) {
+      ++stray;
+      continue;
+    }
+    ++runs_of_drop[owner];
+    if (!right) ++wrong;
+    if (!cut && run.count == 8) ++full;
+  }
+  long doubled = 0;
+  for (std::size_t d = 0; d < drops.size(); ++d) {
+    doubled += runs_of_drop[d] > 1;
+    if (runs_of_drop[d] == 0) {
+      const double flagged = chain.symbols_since(e, drops[d]);
+      std::printf("     drop flagged at transmitted symbol %.0f (frame position %.0f): no zero LLR delivered before it\n",
+                  flagged, std::fmod(flagged, static_cast<double>(frame_len)));
+    }
+  }
+  char text[240];
+  std::snprintf(text, sizeof(text),
+                "slip erasures from symbol %llu: %zu drops, %ld with 8 zero LLRs in the place of the dropped symbols, "
+                "%ld runs of another length, %ld drops with two runs, %ld runs at no drop",
+                static_cast<unsigned long long>(settled), drops.size(), full, wrong, doubled, stray);
+  std::printf("     %s\n", text);
+  score.check(wrong == 0 && doubled == 0 && stray == 0 && (drops.size() < 2 || full > 0), text);
+}
+
 // 3.6 GBaud at +-50 ppm, slip gate drops counted against the rate: range-slip PPM SEED CYCLES
 int run_slip(double ppm, uint64_t seed, long cycles) {
   const auto start = std::chrono::steady_clock::now();
@@ -820,9 +921,7 @@ int run_slip(double ppm, uint64_t seed, long cycles) {
     score.check(slip_count >= flagged && slip_count <= flagged + 1 && gate_drops >= flagged &&
                     gate_drops <= flagged + 1,
                 text);
-    std::snprintf(text, sizeof(text), "slipped symbols erased: %ld zero LLRs in SUP_TRACK with %zu drops",
-                  chain.track_zeros(), tracked.size());
-    score.check(tracked.empty() || chain.track_zeros() >= 8, text);
+    check_slip_erasures(chain, score, tracked);
   } else {
     score.check(flagged == 0 && slip_count == 0 && gate_drops == 0, text);
   }

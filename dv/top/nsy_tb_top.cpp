@@ -27,6 +27,8 @@ int run_dual_offset(uint64_t seed);
 int run_doppler(uint64_t seed);
 int run_noisy_pilot(uint64_t seed);
 int run_range(int argc, char** argv);
+int run_accept_fade(int argc, char** argv);
+int run_stamp(int argc, char** argv);
 
 namespace {
 
@@ -290,6 +292,8 @@ int main(int argc, char** argv) {
   if (test == "dp-offset") return run_dual_offset(seed);
   if (test == "doppler") return run_doppler(seed);
   if (test.rfind("range-", 0) == 0) return run_range(argc, argv);
+  if (test == "accept-fade") return run_accept_fade(argc, argv);
+  if (test == "stamp") return run_stamp(argc, argv);
   std::printf("unknown test %s\n0 passed, 1 failed\n", test.c_str());
   return 1;
 }
