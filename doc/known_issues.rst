@@ -63,14 +63,9 @@ Missed targets and failing tests
      - All six stamps at 28.125 MBaud lie +0.97 to +1.00 symbols from the
        centre of the frame's first symbol, so they name its second symbol. The
        same run delivers no codeword that matches a transmitted frame, as in
-       ``test-top-range-dec64``, which fits a frame placed one symbol late.
-   * - ``cmp-eq``, two readings of the ``nsy_eq`` chapter
-     - The RTL starts the DD hold on every applied stream-map request, and
-       the chapter says with a stream-map change. The RTL restarts the settle
-       counter while ``dd_lms`` is clear, and the chapter only in the CMA
-       setting or with both enables low. The model follows the chapter, and
-       13 of 162 checks fail. With both readings changed to the RTL's, the
-       model passes all 162, so the chapter must settle them.
+       ``test-top-range-dec64``, but that is not the offset: the decisions in
+       SUP_TRACK have 48 % to 51 % errors against the payload moved by -2 to
+       +2 symbols.
    * - ``test-top-range-retune``
      - Around the retune of the frame length and codeword length the block
        delivers codewords longer than N_cw without ``tlast``, and a frame

@@ -358,8 +358,8 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
   const bool held = hold_ != 0 || hold_load;
   const bool settle_nonzero = settle_ != 0;
   hold_ = hold_load ? HOLD_BEATS : (hold_ == 0 ? 0 : hold_ - 1);
-  // the cma tracking setting is not the cma setting, so the settle counter runs down in it
-  if (ctl.cma_en || !ctl.dd_en) {
+  // reloaded outside the dd setting, cma tracking included, so setting dd_lms starts a settle
+  if (ctl.cma_en || !ctl.dd_en || !cfg.dd_lms) {
     settle_ = SETTLE_BEATS;
   } else if (settle_ != 0) {
     --settle_;
