@@ -149,11 +149,15 @@ Missed targets and failing tests
        frame is delivered whole and without a wrong decision within 1.5 times
        the limit of 67,584 symbols. The other seven rate points meet the
        limit with 11,731 to 15,803 symbols.
-   * - Slip erasure count
-     - ``test-top-range-slip-fast`` requires at least 8 zero LLRs in
-       SUP_TRACK when drops occur and no decision error, but does not check
-       that each drop landing in the payload gives exactly 8 zero LLRs in
-       the place of the dropped symbols.
+   * - A slip drop that leaves no zero LLR is accepted
+     - ``test-top-range-slip-fast`` places every zero LLR on its transmitted
+       symbol and requires a run of exactly 8 for each drop, but it does not
+       know the dropped symbols themselves, so a drop with no zero LLR at all
+       passes as one whose symbols fell on the preamble or the frame's
+       leftover. In the run with seed 5 three drops gave 8 zeros, flagged 183
+       to 207 symbols after their run, and the fourth, flagged at frame
+       position 32, gave none, which at that distance puts its symbols in the
+       leftover (positions 832 to 1,023).
 
 Features not built
 ------------------

@@ -565,8 +565,10 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
    * - Range tests in CI (run alone with ``make <target>``)
      - Pass: ``test-top-range-slip-fast`` (4 drops over 90,004 converter
        beats against 4.5 due, mean spacing 20,003 beats, ``TR_SLIP_COUNT`` and
-       ``STAT_GATE_DROPS`` 4, 24 zero LLRs and no decision error in 541,160
-       in SUP_TRACK), ``test-top-range-slip-slow`` (no drop, no error in
+       ``STAT_GATE_DROPS`` 4, three drops with 8 zero LLRs on the dropped
+       payload symbols and one whose symbols fell on the leftover, no other
+       zero LLR after the first two frames, no decision error in 541,359 in
+       SUP_TRACK), ``test-top-range-slip-slow`` (no drop, no error in
        540,928) and ``test-top-range-retune`` (40 checks, three retunes each
        cutting a codeword, no error in 10,325 decisions in SUP_TRACK). Fail,
        listed as known issues: ``test-top-range-dec64`` and
