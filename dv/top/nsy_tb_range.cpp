@@ -831,11 +831,14 @@ void check_slip_erasures(RangeChain& chain, Score& score, const std::vector<uint
       if (static_cast<double>(run.first) <= flagged && static_cast<double>(run.first) >= flagged - 1024.0) owner = d;
     }
     const bool right = cut ? run.count <= 8 : run.count == 8;
-    std::printf("     zero LLRs on transmitted symbols %llu to %llu (frame position %llu): %ld%s, %s\n",
+    std::printf("     zero LLRs on transmitted symbols %llu to %llu (frame position %llu): %ld%s, ",
                 static_cast<unsigned long long>(run.first), static_cast<unsigned long long>(run.last),
                 static_cast<unsigned long long>(run.first % frame_len), run.count,
-                cut ? " next to positions without LLRs" : "",
-                owner < drops.size() ? "at a drop" : "at no drop");
+                cut ? " next to positions without LLRs" : "");
+    if (owner < drops.size())
+      std::printf("drop flagged %.0f symbols later\n", chain.symbols_since(e, drops[owner]) - static_cast<double>(run.first));
+    else
+      std::printf("at no drop\n");
     if (owner == drops.size()) {
       ++stray;
       continue;
