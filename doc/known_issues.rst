@@ -52,6 +52,19 @@ Missed targets and failing tests
        split the unit into 4,445 partitions and had proved about a thousand
        of them after 25 minutes on a loaded machine before it was stopped.
        M04 and M17 are waived as equivalent in ``dv/mutants/waived.txt``.
+   * - Acceptance 2, fade recovery (``make accept``)
+     - Measured in the short mode with the nominal level 3 dB above the
+       7.58 dB point of the last full acceptance 1 run (10.58 dB). After the
+       10 dB fade of 20 µs the BER never fell below 1e-2 (4.6e-2 from 8,256
+       symbols after the fade). After the fade of 200 µs it stayed below from
+       23,552 symbols on, against the limit of 8,256, with a BER of 9.7e-3 from
+       8,256 symbols and 4 misframed codewords.
+   * - Acceptance 1, DP-QPSK (``make accept``)
+     - In the short mode the RTL gave BER 6.4e-3 at 10 dB and 6.0e-3 at
+       12 dB, with errors in bursts, and 1.8e-5 at 14 dB (10.5 errors). The
+       crossing interpolated between 12 and 14 dB, 12.61 dB, is a loss of
+       2.81 dB against the 1.5 dB target, and the 14 dB point has fewer than
+       100 errors. The full mode has not been run.
    * - ``test-top-stamp-d1``, ``stamp_frame`` one below the stamped frame
      - Every stamp lies on the first symbol of its frame (+0.04 to +0.06
        symbols), but ``stamp_frame`` carries the number of the frame before

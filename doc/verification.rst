@@ -536,7 +536,10 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
    * - Target
      - Result
    * - Unit tests and model comparisons
-     - ``test-ain``, ``test-llr`` and ``cmp-llr`` pass. ``cmp-ain`` fails
+     - ``cmp-fsy`` passes (161 checks). ``cmp-ddc`` (53) and ``cmp-front``
+       (12) pass against the ``nsy_ddc`` RTL with the output level limiter,
+       and ``cmp-eq`` (162) against the ``nsy_eq`` RTL that reloads the settle
+       counter in CMA tracking. ``test-ain``, ``test-llr`` and ``cmp-llr`` pass. ``cmp-ain`` fails
        (2 of 48) until the ``nsy_ain`` model restarts the AGC gear run on an
        underload, and is listed.
        The others were not re-run at this revision.
@@ -574,6 +577,11 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        listed as known issues: ``test-top-range-dec64`` and
        ``test-top-range-wrap``. The longest, ``test-top-range-dec64``, uses
        38 s of processor time for 300,000 cycles.
+   * - ``test-top-stamp-d1``, ``test-top-stamp-d64``
+     - Both fail, listed as known issues. At D = 1 the six stamps lie +0.04 to
+       +0.06 symbols from the centre of their frames' first symbols and the
+       registers equal the ports, but ``stamp_frame`` is one below the
+       stamped frame. At D = 64 they lie +0.97 to +1.00 symbols from it.
    * - ``range-long`` (outside CI)
      - ``test-top-range-dec4`` and ``test-top-range-dec8`` pass.
        ``test-top-range-dec2``, ``-dec16``, ``-dec32`` and
@@ -674,5 +682,25 @@ Acceptance 3 from ``test-top-range-acquire`` (seed 21, SP-BPSK, Es/N0
      - none
      - missed, no good frame within 101,378 symbols
 
-DP-QPSK acceptance (target 1.5 dB) has not been run at the top level.
+DP-QPSK acceptance 1 and acceptance 2 were run in the short mode only, with
+``ACCEPT_ONLY=dp-qpsk`` and with ``ACCEPT_ONLY=fade`` and ``--nominal-db 7.58``
+(the RTL point above), and both missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part (short mode)
+     - Result
+   * - DP-QPSK, RTL
+     - BER 6.4e-3 at 10 dB, 6.0e-3 at 12 dB, 1.8e-5 at 14 dB (10.5 errors)
+       and none at 16 dB. Es/N0 at 1e-3 12.61 dB, loss 2.81 dB against the
+       1.5 dB target: missed.
+   * - 10 dB fade of 20 µs at 10.58 dB
+     - Not recovered: BER 4.6e-2 from 8,256 symbols after the fade for 16,384
+       symbols, no misframed codeword: missed.
+   * - 10 dB fade of 200 µs at 10.58 dB
+     - Recovered 23,552 symbols after the fade against 8,256, BER 9.7e-3 from
+       8,256 symbols after it, 4 misframed codewords: missed.
+
 Coverage is not measured.
