@@ -110,8 +110,9 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
       const int64_t m = static_cast<int64_t>(8 * n + k);
       const MPower s = sum(stream, m - half, m + len - 1 - half);
       const int64_t theta = estimate(cordic_angle(s.re, s.im, 16, 14), qpsk);
+      // a faded beat holds phi and leaves the last estimate before it as the reference
       const int64_t delta = faded ? 0 : wrap(theta - theta_[stream], bits);
-      theta_[stream] = theta;
+      if (!faded) theta_[stream] = theta;
       beat_delta += delta;
       phi_[stream] = static_cast<uint16_t>(phi_[stream] + delta);
       const unsigned p = static_cast<unsigned>(((phi_[stream] + 32u) & 0xffffu) >> 6);
