@@ -116,6 +116,8 @@ void Cfe::reset() {
   window_clean_ = true;
   smooth_ = 0;
   rate_ = 0;
+  held_ = 0;
+  windows_ = 0;
   variance_ = 0;
   freq_valid_ = false;
   variance_loop_ = 0;
@@ -139,9 +141,15 @@ void Cfe::run_loop(const Close& close, const CfeCfg& cfg, bool track) {
       if (kr != 31) rate_ = wrap(rate_ + rnd(smooth_, kr), 40);
       update.add = static_cast<uint64_t>(rnd(smooth_, kf) + rate_) & mask40;
       freq_valid_loop_ = true;
+
+      // held rate, a mean of r whose length doubles with the window count up to 256
+      windows_ = std::min(windows_ + 1, 256u);
+      unsigned shift = 0;
+      while ((2u << shift) <= windows_) ++shift;
+      held_ = wrap(held_ + rnd(wrap(rate_ - held_, 40), shift), 40);
     }
   } else if (close.loop_en) {
-    update.add = static_cast<uint64_t>(rate_) & mask40;
+    update.add = static_cast<uint64_t>(held_) & mask40;
   }
   update.variance = variance_loop_;
   update.freq_valid = freq_valid_loop_;
@@ -177,6 +185,9 @@ Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl
     freq_valid_ = updates_.front().freq_valid;
     updates_.pop_front();
   }
+
+  // kept within the unambiguous range of the estimator, Rs/4 for BPSK and Rs/8 for QPSK
+  freq_ = static_cast<uint64_t>(wrap(wrap(static_cast<int64_t>(freq_), 40), qpsk ? 38 : 39)) & mask40;
 
   // derotation
   const uint32_t f = static_cast<uint32_t>(freq_ >> 8);

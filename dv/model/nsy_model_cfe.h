@@ -118,6 +118,8 @@ class Cfe {
   bool window_clean_ = true;
   int64_t smooth_ = 0;
   int64_t rate_ = 0;
+  int64_t held_ = 0;
+  unsigned windows_ = 0;
   uint16_t variance_ = 0;
   bool freq_valid_ = false;
   uint16_t variance_loop_ = 0;
