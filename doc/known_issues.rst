@@ -65,6 +65,12 @@ Missed targets and failing tests
        crossing interpolated between 12 and 14 dB, 12.61 dB, is a loss of
        2.81 dB against the 1.5 dB target, and the 14 dB point has fewer than
        100 errors. The full mode has not been run.
+   * - ``cmp-cfe``, frequency register not reduced to the estimator range
+     - The ``nsy_cfe`` chapter reduces F to 39 bits (BPSK) or 38 bits (QPSK)
+       after the marker and the update on every beat, and the model does. The
+       RTL keeps the unreduced F, and 16 of 28 checks fail on the random
+       cases with front-NCO markers. With the reduction left out of a
+       scratch build of the model all 28 pass.
    * - ``test-top-stamp-d1``, ``stamp_frame`` one below the stamped frame
      - Every stamp lies on the first symbol of its frame (+0.04 to +0.06
        symbols), but ``stamp_frame`` carries the number of the frame before
