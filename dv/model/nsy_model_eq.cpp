@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <cstdlib>
 
 #include "nsy_model_math.h"
 
@@ -100,6 +101,13 @@ void Eq::flush() {
   cpe_count_ = 0;
   load_pending_ = false;
   load_beats_.clear();
+  last_symbol_.fill(Cplx{});
+  for (Rails& rails : stat_) rails.fill(0);
+  stat_samples_.clear();
+  separations_.clear();
+  for (Rails& rails : detect_) rails.fill(0);
+  detect_samples_.clear();
+  reload_noted_ = false;
 }
 
 void Eq::cycle_begin(const EqTapReq& tap, uint16_t snr) {
@@ -116,8 +124,10 @@ void Eq::cycle_end(const EqCfePhase& cfe, const EqCpePhase& cpe, const EqTapReq&
                    bool flushed) {
   // staging writes land after a load of the same cycle took the entries
   if (tap.index < ENTRIES) {
-    if (tap.write & 1u) staging_[tap.index].re = static_cast<int32_t>(wrap(tap.data_re, ACC_W));
-    if (tap.write & 2u) staging_[tap.index].im = static_cast<int32_t>(wrap(tap.data_im, ACC_W));
+    // the most negative value is stored one up, so a load stays inside the accumulator range
+    auto stored = [](int32_t data) { return static_cast<int32_t>(sat(wrap(data, ACC_W), ACC_W)); };
+    if (tap.write & 1u) staging_[tap.index].re = stored(tap.data_re);
+    if (tap.write & 2u) staging_[tap.index].im = stored(tap.data_im);
   }
   if (flushed) return;
   if (tap.load && !pending_at_start_) load_pending_ = true;
@@ -153,7 +163,7 @@ bool Eq::has_update(const Adapt& adapt) const {
   return !load_between(adapt.window + 2, adapt.window + 6);
 }
 
-void Eq::apply_updates(const EqCtl& ctl) {
+void Eq::apply_updates(const EqCtl& ctl, bool reload) {
   const std::array<Acc, TAPS> x_before = taps_[HXX];
   const std::array<Acc, TAPS> xy_before = taps_[HXY];
 
@@ -165,7 +175,7 @@ void Eq::apply_updates(const EqCtl& ctl) {
     for (unsigned filter = 0; filter < FILTERS; ++filter) {
       const bool x_filter = filter == HXX || filter == HXY;
       if (x_filter ? !update.x_row : !update.y_row) continue;
-      if (!x_filter && ctl.ortho) continue;
+      if (!x_filter && reload) continue;
       for (unsigned tap = 0; tap < TAPS; ++tap) {
         Acc& acc = taps_[filter][tap];
         const int64_t re = int64_t{acc.re} + update.delta[filter][tap].re;
@@ -178,7 +188,7 @@ void Eq::apply_updates(const EqCtl& ctl) {
   }
 
   // reload from the x row as it was before this beat
-  if (ctl.ortho) {
+  if (reload) {
     for (unsigned tap = 0; tap < TAPS; ++tap) {
       const Acc& xx = x_before[TAPS - 1 - tap];
       const Acc& xy = xy_before[TAPS - 1 - tap];
@@ -192,7 +202,7 @@ Eq::Update Eq::make_update(const Adapt& adapt, const std::array<int64_t, 2>& er,
                            const std::array<int64_t, 2>& ei) const {
   Update update;
   update.window = adapt.window;
-  update.apply_beat = adapt.window + UPDATE_DELAY;
+  update.apply_beat = adapt.window + (adapt.dp && adapt.bpsk ? BPSK_DP_UPDATE_DELAY : UPDATE_DELAY);
   update.x_row = true;
   update.y_row = adapt.dp;
   for (unsigned filter = 0; filter < FILTERS; ++filter) {
@@ -339,6 +349,9 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
   }
 
   // pending update and orthogonal reload, or a load of the staging buffer
+  const bool reload = ctl.ortho || (reload_noted_ && ctl.cma_en);
+  reload_noted_ = false;
+  const bool loaded = load_pending_;
   if (load_pending_) {
     load_pending_ = false;
     load_beats_.push_back(beat_);
@@ -347,8 +360,29 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     for (unsigned index = 0; index < ENTRIES; ++index) {
       taps_[index / TAPS][index % TAPS] = staging_[index];
     }
+    for (Rails& rails : stat_) rails.fill(0);
+    stat_samples_.clear();
+    detect_samples_.clear();
   } else {
-    apply_updates(ctl);
+    apply_updates(ctl, reload);
+  }
+
+  // degenerate detector, tested before the sample of window n-7 is added
+  bool detected = false;
+  for (const Rails& rails : detect_)
+    detected |= std::abs(rails[0]) + std::abs(rails[1]) >= DETECT_LIMIT;
+  if (!ctl.cma_en || loaded || detected) {
+    for (Rails& rails : detect_) rails.fill(0);
+    reload_noted_ = ctl.cma_en && !loaded && detected;
+    if (reload_noted_) ++detector_reloads_;
+  }
+  while (!detect_samples_.empty() && detect_samples_.front().apply_beat <= beat_) {
+    const DetectSample sample = detect_samples_.front();
+    detect_samples_.pop_front();
+    if (sample.apply_beat != beat_ || !ctl.cma_en || loaded || detected) continue;
+    for (unsigned lag = 0; lag < 3; ++lag)
+      for (unsigned rail = 0; rail < 2; ++rail)
+        detect_[lag][rail] = wrap(detect_[lag][rail] - rnd(detect_[lag][rail], 6) + sample.cross[lag][rail], DETECT_W);
   }
 
   // only a request that changes the map loads the hold counter, one that repeats it does not
@@ -435,10 +469,54 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
       ei_row[row] = rnd(y.im * d, 8);
     }
 
+    // lag-one products of the rows, the symbol before lane 0 is the last of the previous window
+    std::array<Cplx, 2> before{};
+    for (unsigned row = 0; row < 2; ++row) {
+      const auto& symbols = row == 0 ? window.a : window.b;
+      before[row] = lane == 0 ? last_symbol_[row] : symbols[lane - 1];
+    }
+    last_symbol_ = {window.a[SYM_PER_BEAT - 1], window.b[SYM_PER_BEAT - 1]};
+    auto square = [](const Cplx& u) {
+      return Rails{rnd(int64_t{u.re} * u.re - int64_t{u.im} * u.im, 8), rnd(2 * int64_t{u.re} * u.im, 8)};
+    };
+    auto times_conj = [](const Rails& a, const Rails& b) {
+      return Rails{a[0] * b[0] + a[1] * b[1], a[1] * b[0] - a[0] * b[1]};
+    };
+    auto cplx = [](const Cplx& u) { return Rails{u.re, u.im}; };
+    const bool separating = dp && adapt.bpsk;
+    std::array<Rails, 2> lag{};
+    for (unsigned row = 0; row < 2 && separating; ++row)
+      lag[row] = times_conj(square(adapt.y[row]), square(before[row]));
+
     if (adapt.enabled && !adapt.dd && adapt.selected_update && clean) {
-      queue_update(make_update(adapt, er_row, ei_row));
+      if (separating) {
+        Separation pending;
+        pending.form_beat = j + 6;
+        pending.adapt = adapt;
+        pending.er = er_row;
+        pending.ei = ei_row;
+        pending.lag = lag;
+        separations_.push_back(pending);
+      } else {
+        queue_update(make_update(adapt, er_row, ei_row));
+      }
     }
     adapts_.push_back(adapt);
+
+    if (separating && selected && clean) {
+      StatSample sample;
+      sample.apply_beat = j + STAT_DELAY;
+      sample.lag = lag;
+      stat_samples_.push_back(sample);
+    }
+    if (dp && ctl.cma_en && selected && clean) {
+      DetectSample sample;
+      sample.apply_beat = j + DETECT_DELAY;
+      sample.cross[0] = times_conj(cplx(adapt.y[0]), cplx(adapt.y[1]));
+      sample.cross[1] = times_conj(cplx(adapt.y[0]), cplx(before[1]));
+      sample.cross[2] = times_conj(cplx(before[0]), cplx(adapt.y[1]));
+      detect_samples_.push_back(sample);
+    }
 
     // dispersion sample for beat j+9
     if (selected && clean) {
@@ -495,6 +573,35 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     }
   }
 
+  // separation term of window n-6 from the statistic as it stands before this beat's sample
+  while (!separations_.empty() && separations_.front().form_beat <= beat_) {
+    Separation pending = separations_.front();
+    separations_.pop_front();
+    if (pending.form_beat != beat_) continue;
+    std::array<int64_t, 2> er{};
+    std::array<int64_t, 2> ei{};
+    for (unsigned row = 0; row < 2; ++row) {
+      const Rails& qs = stat_[row];
+      const int64_t dr = pending.lag[row][0] - rnd(qs[0], 6);
+      const int64_t di = pending.lag[row][1] - rnd(qs[1], 6);
+      int64_t projected = 0;
+      if (qs[0] >= std::abs(qs[1])) {
+        projected = di;
+      } else if (-qs[0] > std::abs(qs[1])) {
+        projected = -di;
+      } else if (qs[1] > std::abs(qs[0])) {
+        projected = -dr;
+      } else {
+        projected = dr;
+      }
+      const int64_t v = rnd(projected, 8);
+      const Cplx& y = pending.adapt.y[row];
+      er[row] = sat(pending.er[row] + rnd(y.im * v, 4), ERROR_W);
+      ei[row] = sat(pending.ei[row] + rnd(-y.re * v, 4), ERROR_W);
+    }
+    queue_update(make_update(pending.adapt, er, ei));
+  }
+
   // dispersion state
   while (!samples_.empty() && samples_.front().apply_beat <= beat_) {
     const Sample sample = samples_.front();
@@ -503,6 +610,16 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     const int64_t state = dispersion_;
     dispersion_ = static_cast<uint32_t>(mask_bits(state - rnd(state, 6) + sample.value, 22));
     if (dispersion_count_ < 256) ++dispersion_count_;
+  }
+
+  // dp-bpsk statistic of each row
+  while (!stat_samples_.empty() && stat_samples_.front().apply_beat <= beat_) {
+    const StatSample sample = stat_samples_.front();
+    stat_samples_.pop_front();
+    if (sample.apply_beat != beat_) continue;
+    for (unsigned row = 0; row < 2; ++row)
+      for (unsigned rail = 0; rail < 2; ++rail)
+        stat_[row][rail] = wrap(stat_[row][rail] - rnd(stat_[row][rail], 6) + sample.lag[row][rail], STAT_W);
   }
 
   // a pending map request applies from its fifth beat

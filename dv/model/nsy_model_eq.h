@@ -2,6 +2,7 @@
 
 #include <array>
 #include <cstdint>
+#include <cstdlib>
 #include <deque>
 
 #include "nsy_model_beats.h"
@@ -78,6 +79,13 @@ class Eq {
   static constexpr long CPE_AGE = 33;
   static constexpr unsigned HOLD_BEATS = 49;
   static constexpr unsigned SETTLE_BEATS = 64;
+  static constexpr unsigned BPSK_DP_UPDATE_DELAY = 11;
+  static constexpr unsigned STAT_DELAY = 8;
+  static constexpr unsigned DETECT_DELAY = 7;
+  static constexpr unsigned STAT_W = 30;
+  static constexpr unsigned DETECT_W = 28;
+  static constexpr int64_t DETECT_LIMIT = int64_t{1} << 21;
+  static constexpr unsigned ERROR_W = 15;
 
   enum Filter { HXX = 0, HXY = 1, HYX = 2, HYY = 3 };
 
@@ -114,6 +122,9 @@ class Eq {
   const TapSet& taps() const { return taps_; }
   long beats() const { return beat_; }
   long saturations() const { return saturations_; }
+  long detector_reloads() const { return detector_reloads_; }
+  // |re| + |im| of the smoothed dp-bpsk lag-one statistic of a row
+  int64_t statistic(unsigned row) const { return std::abs(stat_[row][0]) + std::abs(stat_[row][1]); }
 
  private:
   struct Update {
@@ -161,6 +172,27 @@ class Eq {
     std::array<int64_t, 2> zi{};
   };
 
+  using Rails = std::array<int64_t, 2>;
+
+  // DP-BPSK window waiting for its separation term at beat j+6
+  struct Separation {
+    long form_beat = 0;
+    Adapt adapt;
+    std::array<int64_t, 2> er{};
+    std::array<int64_t, 2> ei{};
+    std::array<Rails, 2> lag{};
+  };
+
+  // lag-one statistic sample of both rows, or detector cross products, with their beat
+  struct StatSample {
+    long apply_beat = 0;
+    std::array<Rails, 2> lag{};
+  };
+  struct DetectSample {
+    long apply_beat = 0;
+    std::array<Rails, 3> cross{};
+  };
+
   struct Pulse {
     long index = 0;
     EqCfePhase cfe;
@@ -173,7 +205,7 @@ class Eq {
     SymSide side;
   };
 
-  void apply_updates(const EqCtl& ctl);
+  void apply_updates(const EqCtl& ctl, bool reload);
   void queue_update(const Update& update);
   bool load_between(long first, long last) const;
   void complete_dd(Adapt& adapt);
@@ -223,6 +255,16 @@ class Eq {
   bool load_pending_ = false;
   bool pending_at_start_ = false;
   std::deque<long> load_beats_;
+
+  // dp-bpsk separation and degenerate detector
+  std::array<Cplx, 2> last_symbol_{};
+  std::array<Rails, 2> stat_{};
+  std::deque<StatSample> stat_samples_;
+  std::deque<Separation> separations_;
+  std::array<Rails, 3> detect_{};
+  std::deque<DetectSample> detect_samples_;
+  bool reload_noted_ = false;
+  long detector_reloads_ = 0;
 };
 
 }  // namespace nsy_model

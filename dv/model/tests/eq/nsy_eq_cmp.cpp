@@ -60,6 +60,9 @@ struct Case {
   Carrier carrier;
   // the tracking setting applied at least once, checked on the model
   bool expect_dd = false;
+  // the degenerate detector reloads the Y row, and the dp-bpsk rows end separated
+  bool expect_reload = false;
+  bool expect_separated = false;
 };
 
 struct CycleInput {
@@ -223,6 +226,19 @@ void check_model(nsy_cmp::Tally& tally, const Case& test) {
   }
   if (test.expect_saturation) {
     tally.check(model.saturations() > 0, "eq " + test.name + ": model taps never saturated");
+  }
+  if (test.expect_reload) {
+    std::printf("     %s model: %ld detector reloads\n", test.name.c_str(), model.detector_reloads());
+    tally.check(model.detector_reloads() > 0, "eq " + test.name + ": model detector never reloaded the Y row");
+  }
+  if (test.expect_separated) {
+    // a separated row has a lag-one statistic near 64 R2, a mixed one near zero
+    for (unsigned row = 0; row < 2; ++row) {
+      std::printf("     %s model: row %u statistic %lld\n", test.name.c_str(), row,
+                  static_cast<long long>(model.statistic(row)));
+      tally.check(model.statistic(row) >= 16 * Eq::R2,
+                  "eq " + test.name + ": model row " + std::to_string(row) + " not separated");
+    }
   }
 }
 
@@ -502,6 +518,46 @@ int main(int argc, char** argv) {
     test.controls.cfg.cma_lane = static_cast<uint8_t>(2 * seed + 1);
     test.controls.ctl.cma_en = true;
     test.dispersion_bound = 700;
+    cases.push_back(test);
+  }
+
+  // dp-bpsk in the mixed state (x + jy)/sqrt2, (x - jy)/sqrt2, left only by the separation term
+  {
+    Case test;
+    test.name = "cma_dp_bpsk_mixed";
+    test.seed = 37;
+    test.beats = 4000;
+    test.wave = dp_wave(3.14159265 / 4.0, 3.14159265 / 2.0, 0.0);
+    test.wave.qpsk = false;
+    test.wave.isi = {Complex(1.0, 0.0)};
+    test.controls.mode = Mode::dp_bpsk;
+    test.controls.cfg.cma_step = 5;
+    test.controls.cfg.cma_lane = 3;
+    test.controls.ctl.cma_en = true;
+    test.hook = [](long beat, nsy_cmp::Random&, Controls&, Controls& controls, T2Beat&) {
+      controls.ctl.dd_en = beat >= 3000;
+      controls.ctl.cma_en = beat < 3000 || beat >= 3500;
+    };
+    test.expect_separated = true;
+    cases.push_back(test);
+  }
+
+  // both inputs carry one polarization, so both rows converge on it and the detector reloads Y
+  {
+    Case test;
+    test.name = "cma_dp_degenerate";
+    test.seed = 38;
+    test.beats = 3000;
+    test.wave = dp_wave(0.3, 0.7, 0.1);
+    test.controls.mode = Mode::dp_qpsk;
+    test.controls.cfg.cma_step = 6;
+    test.controls.ctl.cma_en = true;
+    test.hook = [](long beat, nsy_cmp::Random& random, Controls&, Controls& controls, T2Beat& in) {
+      if (beat < 2000) in.y = in.x;
+      controls.cfg.cma_lane = static_cast<uint8_t>((beat / 53) % 8);
+      controls.cfg.cma_decim = beat >= 1500 ? static_cast<uint8_t>(random.range(0, 2)) : 0;
+    };
+    test.expect_reload = true;
     cases.push_back(test);
   }
 
@@ -1079,7 +1135,8 @@ int main(int argc, char** argv) {
   const char* only = std::getenv("NSY_CMP_CASE");
   for (const Case& test : cases) {
     if (only != nullptr && test.name != only) continue;
-    if (test.dispersion_bound >= 0.0 || test.expect_saturation || test.expect_dd) {
+    if (test.dispersion_bound >= 0.0 || test.expect_saturation || test.expect_dd || test.expect_reload ||
+        test.expect_separated) {
       check_model(tally, test);
     }
     if (test.equivalent) check_equivalent(tally, test);
