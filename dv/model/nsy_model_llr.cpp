@@ -35,11 +35,16 @@ void Llr::reset() {
   events_.clear();
   committed_ = 0;
   discard_count_ = 0;
+  erased_symbol_count_ = 0;
+  erased_frame_count_ = 0;
+  frame_placed_ = 0;
+  frame_erased_ = 0;
 }
 
 void Llr::flush(const LlrCfg& cfg) {
   // beats still in the four-beat placement pipeline are dropped with the path state
   events_.clear();
+  if (track_ != Track::idle) count_frame_end();
   close_open(cfg);
   beat_ = 0;
   sum_abs_ = 0;
@@ -87,6 +92,20 @@ int8_t Llr::llr(int value, const Gain& gain) {
   if (r > 31) r = 31;
   if (r < -31) r = -31;
   return static_cast<int8_t>(r);
+}
+
+// erased counts: payload positions per stream, and frames placed wholly as erasures
+void Llr::count_position(bool erased, unsigned streams) {
+  ++frame_placed_;
+  if (!erased) return;
+  ++frame_erased_;
+  erased_symbol_count_ += streams;
+}
+
+void Llr::count_frame_end() {
+  if (frame_placed_ != 0 && frame_erased_ == frame_placed_) ++erased_frame_count_;
+  frame_placed_ = 0;
+  frame_erased_ = 0;
 }
 
 bool Llr::payload_position(uint32_t pos, const LlrCfg& cfg) const {
@@ -161,6 +180,7 @@ void Llr::end_frame(bool normal, const LlrCfg& cfg) {
 void Llr::place_lane(const Lane& lane, const LlrCfg& cfg) {
   switch (lane.cls) {
     case SymClass::idle:
+      if (track_ != Track::idle) count_frame_end();
       if (track_ == Track::run) end_frame(false, cfg);
       track_ = Track::idle;
       return;
@@ -172,6 +192,7 @@ void Llr::place_lane(const Lane& lane, const LlrCfg& cfg) {
   }
   const bool payload = lane.cls == SymClass::payload;
   if (track_ == Track::idle || lane.fnum != frame_) {
+    if (track_ != Track::idle) count_frame_end();
     if (track_ == Track::run) end_frame(preamble_seen_ && lane.fnum == frame_ + 1, cfg);
     frame_ = lane.fnum;
     expected_ = PREAMBLE_LEN;
@@ -190,11 +211,15 @@ void Llr::place_lane(const Lane& lane, const LlrCfg& cfg) {
     if (payload) discard_count_ += lane.count;
     return;
   }
-  for (uint32_t q = expected_; q < lane.pos; ++q)
-    if (payload_position(q, cfg))
-      for (unsigned r = 0; r < lane.count; ++r) put(0, true, cfg);
-  if (payload)
+  for (uint32_t q = expected_; q < lane.pos; ++q) {
+    if (!payload_position(q, cfg)) continue;
+    count_position(true, lane.streams);
+    for (unsigned r = 0; r < lane.count; ++r) put(0, true, cfg);
+  }
+  if (payload) {
+    count_position(lane.forced[0], lane.streams);
     for (unsigned r = 0; r < lane.count; ++r) put(lane.llr[r], lane.forced[r], cfg);
+  }
   expected_ = lane.pos + 1;
 }
 
@@ -232,6 +257,7 @@ void Llr::step(const FrmBeat& accepted, Mode mode, const LlrCfg& cfg, bool erase
     lane.pos = in.frm.pos + i;
     lane.fnum = in.frm.fnum;
     lane.count = count;
+    lane.streams = dual ? 2 : 1;
     const bool forced = ((in.sym.side.erase >> i) & 1) || in.sym.side.fade || !gain_.valid;
     for (unsigned k = 0; k < count; ++k) {
       lane.forced[k] = forced;
@@ -262,9 +288,11 @@ void Llr::step(const FrmBeat& accepted, Mode mode, const LlrCfg& cfg, bool erase
     const Lane& first = beat.lanes[0];
     if (beat.slip && first.cls == SymClass::preamble && track_ == Track::run && first.fnum == frame_ + 1 &&
         first.pos < SYM_PER_BEAT) {
-      for (uint32_t q = expected_; q <= expected_ + 7 - first.pos; ++q)
-        if (payload_position(q, cfg))
-          for (unsigned r = 0; r < first.count; ++r) put(0, true, cfg);
+      for (uint32_t q = expected_; q <= expected_ + 7 - first.pos; ++q) {
+        if (!payload_position(q, cfg)) continue;
+        count_position(true, first.streams);
+        for (unsigned r = 0; r < first.count; ++r) put(0, true, cfg);
+      }
       expected_ += SYM_PER_BEAT - first.pos;
     }
 

@@ -82,6 +82,8 @@ class Llr {
   const LlrEvents& events() const { return events_; }
   uint64_t committed() const { return committed_; }
   uint32_t discard_count() const { return discard_count_; }
+  uint32_t erased_symbol_count() const { return erased_symbol_count_; }
+  uint32_t erased_frame_count() const { return erased_frame_count_; }
   uint16_t snr() const { return gain_.snr; }
 
  private:
@@ -90,6 +92,7 @@ class Llr {
     uint32_t pos;
     uint32_t fnum;
     unsigned count;
+    unsigned streams;
     std::array<int8_t, 4> llr;
     std::array<bool, 4> forced;
   };
@@ -104,6 +107,8 @@ class Llr {
   void close_open(const LlrCfg& cfg);
   void end_frame(bool normal, const LlrCfg& cfg);
   bool payload_position(uint32_t pos, const LlrCfg& cfg) const;
+  void count_position(bool erased, unsigned streams);
+  void count_frame_end();
 
   uint64_t beat_ = 0;
   uint64_t sum_abs_ = 0;
@@ -127,6 +132,10 @@ class Llr {
   std::deque<Codeword> codewords_;
   uint64_t committed_ = 0;
   uint32_t discard_count_ = 0;
+  uint32_t erased_symbol_count_ = 0;
+  uint32_t erased_frame_count_ = 0;
+  uint32_t frame_placed_ = 0;
+  uint32_t frame_erased_ = 0;
   std::deque<uint64_t> codeword_ids_;
   uint64_t next_cw_ = 0;
   uint64_t open_cw_ = 0;

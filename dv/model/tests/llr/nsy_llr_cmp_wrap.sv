@@ -23,6 +23,8 @@ module nsy_llr_cmp_wrap
     output logic      [           15:0] sts_snr,
     output logic      [           31:0] sts_drop_count,
     output logic      [           31:0] sts_discard_count,
+    output logic      [           31:0] sts_erased_symbol_count,
+    output logic      [           31:0] sts_erased_frame_count,
     output logic      [           31:0] sts_cw_count
 );
 
@@ -47,6 +49,8 @@ module nsy_llr_cmp_wrap
   assign sts_snr = llr_sup_sts.snr;
   assign sts_drop_count = llr_sup_sts.drop_count;
   assign sts_discard_count = llr_sup_sts.discard_count;
+  assign sts_erased_symbol_count = llr_sup_sts.erased_symbol_count;
+  assign sts_erased_frame_count = llr_sup_sts.erased_frame_count;
   assign sts_cw_count = llr_sup_sts.cw_count;
 
   nsy_llr u_llr (

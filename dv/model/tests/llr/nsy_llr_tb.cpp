@@ -193,6 +193,7 @@ Result run_case(const Case& test) {
   uint64_t model_drops = 0;
   std::vector<uint64_t> drops_after;
   std::vector<uint64_t> discards_after;
+  std::vector<std::pair<uint32_t, uint32_t>> erased_after;
   std::vector<uint64_t> commits_after;
   std::deque<uint64_t> exact_ids;
   uint64_t predicted_drops = 0;
@@ -231,6 +232,15 @@ Result run_case(const Case& test) {
     seen.fnum = static_cast<uint32_t>(dut->m_axis_tuser >> 2);
     seen.last = dut->m_axis_tlast;
     // cw_count moves on the commit edge, drop_count and discard_count two edges after placement
+    // the erased counts change on the edge after placement, as discard_count does
+    if (result.counters_by_edge.empty() && cycle >= 3 &&
+        (dut->sts_erased_symbol_count != erased_after[cycle - 2].first ||
+         dut->sts_erased_frame_count != erased_after[cycle - 2].second))
+      result.counters_by_edge = "cycle " + std::to_string(cycle) + ": erased symbol/frame counts " +
+                                std::to_string(dut->sts_erased_symbol_count) + "/" +
+                                std::to_string(dut->sts_erased_frame_count) + ", expected " +
+                                std::to_string(erased_after[cycle - 2].first) + "/" +
+                                std::to_string(erased_after[cycle - 2].second);
     if (result.counters_by_edge.empty() && cycle >= 3) {
       const uint64_t want_drops = drops_after[cycle - 2];
       const uint64_t want_discards = discards_after[cycle - 2];
@@ -321,6 +331,7 @@ Result run_case(const Case& test) {
       for (const LlrEvents::Last& last : model.events().last) model_drops += fifo.dropped(last.cw);
     drops_after.push_back(model_drops);
     discards_after.push_back(model.discard_count());
+    erased_after.push_back({model.erased_symbol_count(), model.erased_frame_count()});
     commits_after.push_back(fifo.commits());
     for (size_t i = before; i < model.codewords().size(); ++i) exact_ids.push_back(model.codeword_ids()[i]);
     while (commit_cycle.size() < model.codewords().size()) commit_cycle.push_back(cycle);
@@ -352,6 +363,11 @@ Result run_case(const Case& test) {
   if (dut->sts_drop_count != result.drops)
     counts += " drop_count " + std::to_string(dut->sts_drop_count) + " but " + std::to_string(result.drops) +
               " codewords missing (" + std::to_string(pending) + " never delivered);";
+  if (dut->sts_erased_symbol_count != model.erased_symbol_count() ||
+      dut->sts_erased_frame_count != model.erased_frame_count())
+    counts += " erased symbol/frame counts " + std::to_string(dut->sts_erased_symbol_count) + "/" +
+              std::to_string(dut->sts_erased_frame_count) + " expected " + std::to_string(model.erased_symbol_count()) +
+              "/" + std::to_string(model.erased_frame_count()) + ";";
   if (dut->sts_discard_count != model.discard_count())
     counts += " discard_count " + std::to_string(dut->sts_discard_count) + " expected " +
               std::to_string(model.discard_count()) + ";";
