@@ -65,6 +65,12 @@ Missed targets and failing tests
        crossing interpolated between 12 and 14 dB, 12.61 dB, is a loss of
        2.81 dB against the 1.5 dB target, and the 14 dB point has fewer than
        100 errors. The full mode has not been run.
+   * - ``cmp-csr`` needs the tap window of ``nsy_csr``
+     - The comparison wrapper connects ``csr_eq_tap``, ``eq_csr_tap`` and
+       ``sup_csr_eq_flush``, and the register model has the ``EQ_TAPS``
+       window and the mode copy two clocks after the retune pulse. Against an
+       ``nsy_csr`` without those ports the target does not build. With them
+       all 24 cases pass.
    * - ``cmp-cfe``, frequency register not reduced to the estimator range
      - The ``nsy_cfe`` chapter reduces F to 39 bits (BPSK) or 38 bits (QPSK)
        after the marker and the update on every beat, and the model does. The

@@ -106,7 +106,7 @@ def main():
 
     lines = ["// " + origin, "#pragma once", "", "#include <cstdint>", "",
              "namespace nsy_model {", "namespace regs {", "",
-             "enum class Access : uint8_t { ro, rw, wo, w1c };",
+             "enum class Access : uint8_t { ro, rw, wo, w1c, snapshot };",
              "enum class Class : uint8_t { control, mode, tunable, status };", "",
              "struct Source {", "  unsigned index;", "  unsigned low;", "};", "",
              "struct Field {", "  const char* name;", "  unsigned lsb;", "  unsigned width;",
@@ -144,6 +144,8 @@ def main():
     windows = table.get("windows") or []
     lines.append("inline constexpr Window windows[] = {")
     for area in windows:
+        if area.get("access", "ro") not in ("ro", "snapshot"):
+            fail("window %s: access %s" % (area["name"], area.get("access")))
         lines.append("    {%s, 0x%04xu, 0x%04xu, Access::%s}," % (
             c_string(area["name"]), area["base"], area["size"], area.get("access", "ro")))
     if not windows:

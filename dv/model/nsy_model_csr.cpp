@@ -3,6 +3,8 @@
 #include <algorithm>
 #include <cstring>
 
+#include "nsy_model_math.h"
+
 namespace nsy_model {
 
 namespace {
@@ -117,6 +119,7 @@ void Csr::reset() {
   stamp_hold_ = 0;
   irq_ = false;
   copy_ = false;
+  copy_late_ = false;
   snapshot_ = false;
   read_known_ = true;
 
@@ -129,6 +132,34 @@ void Csr::reset() {
   rows_armed_ = 0;
   rows_left_ = 0;
   capture_start_ = 0;
+
+  eq_rsp_ = CsrEqTapRsp{};
+  eq_flush_ = false;
+  tap_index_ = 0;
+  tap_rail_ = false;
+  tap_read_ = false;
+  tap_write_armed_ = false;
+  tap_write_ = 0;
+  tap_data_ = 0;
+  load_dropped_ = false;
+}
+
+bool Csr::tap_load_pulse() const {
+  return command_index >= 0 && field_value(field_named(command_index, "TAP_LOAD"), pulses_written_[command_index]) != 0;
+}
+
+// nsy_eq shows a load as pending only from the clock after the pulse, and drops a pulse in a flush clock
+bool Csr::tap_load_pending() const { return eq_rsp_.load_pending || (tap_load_pulse() && !eq_flush_); }
+
+CsrEqTapReq Csr::eq_tap() const {
+  CsrEqTapReq req;
+  req.snap = command_index >= 0 && field_value(field_named(command_index, "TAP_SNAP"), pulses_written_[command_index]) != 0;
+  req.load = tap_load_pulse();
+  req.write = tap_write_;
+  req.index = tap_index_;
+  req.data_re = tap_data_;
+  req.data_im = tap_data_;
+  return req;
 }
 
 uint32_t Csr::field_bits(const regs::Field& field, uint32_t word) const {
@@ -147,6 +178,8 @@ uint32_t Csr::read_value(int index) const {
     uint64_t bits = field.reset;
     if (std::strcmp(field.internal, "capture") == 0) {
       bits = std::strcmp(field.name, "START") == 0 ? capture_start_ : capture_state_;
+    } else if (std::strcmp(field.internal, "tap_window") == 0) {
+      bits = std::strcmp(field.name, "LOAD_DROPPED") == 0 ? load_dropped_ : tap_load_pending();
     } else if (field.source_count > 0) {
       bits = 0;
       for (unsigned s = 0; s < field.source_count; ++s) bits |= source_now(field.sources[s].index) >> field.sources[s].low;
@@ -185,6 +218,12 @@ ApbOut Csr::outputs(const ApbIn& in) const {
   const bool complete = in.psel && in.penable && pready_;
   out.pslverr = complete && error_;
   out.prdata = complete && !in.pwrite ? read_data_ : 0;
+
+  // a tap window read takes the snapshot entry in its access clock, sign-extended
+  if (complete && !in.pwrite && tap_read_) {
+    const int32_t entry = tap_rail_ ? eq_rsp_.data_im : eq_rsp_.data_re;
+    out.prdata = static_cast<uint32_t>(wrap(entry, 24));
+  }
   out.known = !(complete && !in.pwrite) || read_known_;
   return out;
 }
@@ -205,10 +244,25 @@ void Csr::clock(const ApbIn& in) {
   uint32_t next_hold = stamp_hold_;
   bool next_snapshot = false;
   bool next_known = read_known_;
+  bool next_tap_read = tap_read_;
+  bool next_tap_armed = tap_write_armed_;
   if (setup) {
     const int index = decode(in.paddr);
     next_known = true;
-    if (index >= static_cast<int>(regs::REGISTER_COUNT)) {
+    next_tap_read = false;
+    next_tap_armed = false;
+    const bool tap_window = index >= static_cast<int>(regs::REGISTER_COUNT) &&
+                            regs::windows[index - regs::REGISTER_COUNT].access == Access::snapshot;
+    if (tap_window) {
+      // index and rail are registered in every decoding clock, writes need pstrb[2:0]
+      tap_index_ = (in.paddr >> 3) & 31u;
+      tap_rail_ = ((in.paddr >> 2) & 1u) != 0;
+      next_error = in.pwrite && ((in.pstrb & 7u) != 7u || tap_load_pending());
+      next_data = 0;
+      next_index = -1;
+      next_tap_read = !in.pwrite;
+      next_tap_armed = in.pwrite && !next_error;
+    } else if (index >= static_cast<int>(regs::REGISTER_COUNT)) {
       // capture RAM window, read only and only while no capture runs
       const regs::Window& window = regs::windows[index - regs::REGISTER_COUNT];
       next_error = in.pwrite || window.access != Access::ro || capture_state_ == 1 || capture_state_ == 2;
@@ -241,6 +295,22 @@ void Csr::clock(const ApbIn& in) {
     }
   }
 
+  // a tap window write goes to the staging buffer in the clock after it completes, and -2^23
+  // is sent as -(2^23 - 1), which the accumulators can hold
+  tap_write_ = 0;
+  if (complete && in.pwrite && !error_ && tap_write_armed_) {
+    tap_write_ = tap_rail_ ? 2u : 1u;
+    tap_data_ = static_cast<int32_t>(wrap(in.pwdata & 0xFFFFFFu, 24));
+    if (tap_data_ == -(1 << 23)) tap_data_ = -(1 << 23) + 1;
+  }
+
+  // a flush meeting a pending or requested load drops it, the next request clears the flag
+  if (eq_flush_ && (eq_rsp_.load_pending || tap_load_pulse())) {
+    load_dropped_ = true;
+  } else if (tap_load_pulse() && !eq_flush_) {
+    load_dropped_ = false;
+  }
+
   // completing write
   std::fill(pulses_written_.begin(), pulses_written_.end(), 0);
   uint32_t cleared = 0;
@@ -259,6 +329,7 @@ void Csr::clock(const ApbIn& in) {
         pulses_written_[write_index_] = strobed;
         break;
       case Access::ro:
+      case Access::snapshot:
         break;
     }
   }
@@ -269,12 +340,14 @@ void Csr::clock(const ApbIn& in) {
     irq_ = irq_enable_index >= 0 && (old_words[irq_status_index] & old_words[irq_enable_index]) != 0;
   }
 
-  // the pending mode words are copied at the end of the clock after the retune pulse
-  if (copy_) {
+  // the pending mode words are copied at the end of the second clock after the retune pulse,
+  // so the first flush clock still carries the old fields
+  if (copy_late_) {
     for (unsigned index = 0; index < regs::REGISTER_COUNT; ++index) {
       if (regs::registers[index].reg_class == Class::mode) active_[index] = old_words[index];
     }
   }
+  copy_late_ = copy_;
   copy_ = retune_now;
 
   // pending tunables are copied at a frame start, and in every clock without frame lock
@@ -297,6 +370,8 @@ void Csr::clock(const ApbIn& in) {
   stamp_hold_ = next_hold;
   snapshot_ = next_snapshot;
   read_known_ = next_known;
+  tap_read_ = next_tap_read;
+  tap_write_armed_ = next_tap_armed;
 
   capture_clock(command_index >= 0 ? pulses_now[command_index] : 0,
                 capture_ctrl_index >= 0 ? old_words[capture_ctrl_index] : 0);

@@ -41,6 +41,22 @@ struct TapBeat {
   std::array<CaptureSample, 16> y{};
 };
 
+// equalizer tap window request to nsy_eq and its response, 24-bit entries
+struct CsrEqTapReq {
+  bool snap = false;
+  bool load = false;
+  unsigned write = 0;
+  unsigned index = 0;
+  int32_t data_re = 0;
+  int32_t data_im = 0;
+};
+
+struct CsrEqTapRsp {
+  bool load_pending = false;
+  int32_t data_re = 0;
+  int32_t data_im = 0;
+};
+
 struct ApbResult {
   uint32_t data = 0;
   bool pslverr = false;
@@ -77,6 +93,13 @@ class Csr {
 
   // capture tap beats of the current clock (0 nsy_ain, 1 nsy_ddc, 2 nsy_pol, 3 nsy_tr), cleared by clock()
   void set_tap(unsigned tap, const TapBeat& beat) { taps_[tap & 3u] = beat; }
+
+  // tap window: the nsy_eq response and flush of the current clock, and the request driven in it
+  void set_eq_tap(const CsrEqTapRsp& rsp, bool eq_flush) {
+    eq_rsp_ = rsp;
+    eq_flush_ = eq_flush;
+  }
+  CsrEqTapReq eq_tap() const;
   unsigned capture_state() const { return capture_state_; }
 
   // writes a status register's fields into their sources, false for a non-status offset
@@ -100,6 +123,8 @@ class Csr {
   uint64_t source_now(unsigned index) const { return sources_[index] | pulses_[index]; }
   uint32_t causes() const;
   void capture_clock(uint32_t command, uint32_t control);
+  bool tap_load_pulse() const;
+  bool tap_load_pending() const;
 
   std::vector<uint32_t> words_;
   std::vector<uint32_t> active_;
@@ -115,6 +140,7 @@ class Csr {
   uint32_t stamp_hold_ = 0;
   bool irq_ = false;
   bool copy_ = false;
+  bool copy_late_ = false;
   bool snapshot_ = false;
   bool read_known_ = true;
 
@@ -131,6 +157,17 @@ class Csr {
   std::vector<std::array<CaptureSample, 16>> ram_ = std::vector<std::array<CaptureSample, 16>>(512);
   std::vector<bool> ram_known_ = std::vector<bool>(512, false);
   std::vector<uint32_t> pulses_written_;
+
+  // tap window
+  CsrEqTapRsp eq_rsp_;
+  bool eq_flush_ = false;
+  unsigned tap_index_ = 0;
+  bool tap_rail_ = false;
+  bool tap_read_ = false;
+  bool tap_write_armed_ = false;
+  unsigned tap_write_ = 0;
+  int32_t tap_data_ = 0;
+  bool load_dropped_ = false;
 };
 
 }  // namespace nsy_model

@@ -25,7 +25,17 @@ module nsy_csr_cmp_wrap
     input  logic     [                   3:0]         tap_valid,
     output logic     [3:0][1:0][15:0][1:0][15:0]      cmp_taps,
     output logic     [`NSY_CSR_CMP_SOURCES-1:0][63:0]   cmp_sources,
-    output logic     [`NSY_CSR_CMP_TARGETS-1:0][63:0]   cmp_targets
+    output logic     [`NSY_CSR_CMP_TARGETS-1:0][63:0]   cmp_targets,
+    input  logic                                        eq_flush,
+    input  logic                                        eq_load_pending,
+    input  logic     [        EQ_TAP_W-1:0]             eq_data_re,
+    input  logic     [        EQ_TAP_W-1:0]             eq_data_im,
+    output logic                                        tap_snap,
+    output logic                                        tap_load,
+    output logic     [                 1:0]             tap_write,
+    output logic     [  EQ_TAP_INDEX_W-1:0]             tap_index,
+    output logic     [        EQ_TAP_W-1:0]             tap_data_re,
+    output logic     [        EQ_TAP_W-1:0]             tap_data_im
 );
 
   localparam int unsigned AIN_AT = 0;
@@ -63,6 +73,22 @@ module nsy_csr_cmp_wrap
   smp_beat_t ddc_csr_beat;
   smp_beat_t pol_csr_beat;
   t2_beat_t tr_csr_beat;
+  eq_tap_req_t csr_eq_tap;
+  eq_tap_rsp_t eq_csr_tap;
+
+  always_comb begin
+    eq_csr_tap = '0;
+    eq_csr_tap.load_pending = eq_load_pending;
+    eq_csr_tap.data_re = eq_data_re;
+    eq_csr_tap.data_im = eq_data_im;
+  end
+
+  assign tap_snap = csr_eq_tap.snap;
+  assign tap_load = csr_eq_tap.load;
+  assign tap_write = csr_eq_tap.write;
+  assign tap_index = csr_eq_tap.index;
+  assign tap_data_re = csr_eq_tap.data_re;
+  assign tap_data_im = csr_eq_tap.data_im;
 
   // capture taps and their sample arrays, sign-extended, for the model
   assign ain_csr_beat = sts_noise[AIN_TAP_AT+:$bits(smp_beat_t)];
@@ -129,7 +155,10 @@ module nsy_csr_cmp_wrap
       .pol_csr_valid(tap_valid[2]),
       .pol_csr_beat,
       .tr_csr_valid (tap_valid[3]),
-      .tr_csr_beat
+      .tr_csr_beat,
+      .csr_eq_tap,
+      .eq_csr_tap,
+      .sup_csr_eq_flush(eq_flush)
   );
 
 `include "nsy_csr_cmp_fields.svh"

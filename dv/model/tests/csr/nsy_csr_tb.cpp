@@ -1,3 +1,4 @@
+#include <array>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
@@ -127,9 +128,26 @@ class Bench {
       flags_ = sources.flags;
       dut_->tap_valid = sources.tap_valid;
 
+      // nsy_eq side of the tap window: a snapshot table, a load pending now and then, rare flushes
+      if (random.uniform() < 0.01) {
+        for (unsigned entry = 0; entry < 28; ++entry) snapshot_[entry] = static_cast<int32_t>(random.range(-(1 << 23), (1 << 23) - 1));
+      }
+      if (random.uniform() < 0.02) eq_pending_ = !eq_pending_;
+      const bool eq_flush = random.uniform() < 0.02;
+      dut_->eq_flush = eq_flush;
+      dut_->eq_load_pending = eq_pending_;
+
       drive(in);
       dut_->clk = 0;
       dut_->eval();
+      CsrEqTapRsp rsp;
+      rsp.load_pending = eq_pending_;
+      rsp.data_re = snapshot_[dut_->tap_index & 31u];
+      rsp.data_im = -snapshot_[31u - (dut_->tap_index & 31u)];
+      dut_->eq_data_re = static_cast<uint32_t>(rsp.data_re) & 0xFFFFFFu;
+      dut_->eq_data_im = static_cast<uint32_t>(rsp.data_im) & 0xFFFFFFu;
+      dut_->eval();
+      model.set_eq_tap(rsp, eq_flush);
       for (unsigned index = 0; index < regs::SOURCE_COUNT; ++index) model.set_source(index, rtl_source(index));
       for (unsigned tap = 0; tap < 4; ++tap) model.set_tap(tap, rtl_tap(tap, (sources.tap_valid >> tap) & 1));
 
@@ -243,6 +261,15 @@ class Bench {
     check("irq", model.irq(), dut_->irq);
     for (unsigned index = 0; index < regs::TARGET_COUNT; ++index)
       check(std::string("csr_all_cfg.") + regs::targets[index], model.cfg(index), rtl_target(index));
+    const CsrEqTapReq tap = model.eq_tap();
+    check("csr_eq_tap.snap", tap.snap, dut_->tap_snap);
+    check("csr_eq_tap.load", tap.load, dut_->tap_load);
+    check("csr_eq_tap.write", tap.write, dut_->tap_write);
+    check("csr_eq_tap.index", tap.index, dut_->tap_index);
+    if (tap.write != 0) {
+      check("csr_eq_tap.data_re", static_cast<uint32_t>(tap.data_re) & 0xFFFFFFu, dut_->tap_data_re);
+      check("csr_eq_tap.data_im", static_cast<uint32_t>(tap.data_im) & 0xFFFFFFu, dut_->tap_data_im);
+    }
   }
 
   std::unique_ptr<VerilatedContext> context_;
@@ -250,6 +277,8 @@ class Bench {
   std::vector<uint32_t> noise_;
   std::vector<bool> flags_;
   std::string error_;
+  std::array<int32_t, 32> snapshot_{};
+  bool eq_pending_ = false;
 };
 
 int register_named(const char* name) {
@@ -276,6 +305,10 @@ uint32_t random_address(nsy_cmp::Random& random, const std::vector<uint32_t>& fa
     addr = favoured[random.range(0, static_cast<int64_t>(favoured.size()) - 1)];
   } else if (pick < 0.8) {
     addr = regs::registers[random.range(0, regs::REGISTER_COUNT - 1)].offset;
+  } else if (pick < 0.85) {
+    // the windows, the tap window and the capture RAM
+    const regs::Window& window = regs::windows[random.range(0, regs::WINDOW_COUNT - 1)];
+    addr = window.base + static_cast<uint32_t>(random.range(0, window.size - 1));
   } else if (pick < 0.9) {
     const regs::Reserved& area = regs::reserved[random.range(0, regs::RESERVED_COUNT - 1)];
     addr = area.base + static_cast<uint32_t>(random.range(0, area.size - 1));
@@ -291,6 +324,8 @@ uint32_t random_data(nsy_cmp::Random& random) {
       return 0;
     case 1:
       return 0xFFFFFFFFu;
+    case 2:
+      return random.bits(1) ? 0x00800000u : 0xFF800000u;
     default:
       return static_cast<uint32_t>(random.bits(32));
   }
@@ -391,7 +426,7 @@ void chapter_timing(nsy_cmp::Tally& tally) {
   model.write(irq_status, 1);
   tally.check(model.stored(irq_status) == 0, "chapter_timing: write one did not clear");
 
-  // mode fields three clocks after the RETUNE write, a write in the copy clock stays pending
+  // mode fields four clocks after the RETUNE write, a write in the copy clock stays pending
   const uint32_t mode = offset_of("MODE");
   model.write(mode, 3);
   tally.check(model.cfg("mode") == 0 && model.read(mode).data == 3, "chapter_timing: a mode write reached csr_all_cfg");
