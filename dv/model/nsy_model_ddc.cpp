@@ -134,6 +134,7 @@ void Ddc::scale(Pending& pending, unsigned n, bool faded) {
   // gain of each sample from the newest output beat that applies to its input beat
   while (levels_.size() > 1 && levels_[1].from <= pending.formed[0]) levels_.pop_front();
   uint32_t power = 0;
+  uint32_t log_power = 0;
   for (unsigned s = 0; s < SMP_PER_BEAT; ++s) {
     uint32_t gain = levels_.front().value;
     for (const Level& level : levels_)
@@ -146,8 +147,15 @@ void Ddc::scale(Pending& pending, unsigned n, bool faded) {
     y.re = static_cast<int16_t>(sat(rnd(int64_t{z.y_re} * gain, shift), SMP_W));
     y.im = static_cast<int16_t>(sat(rnd(int64_t{z.y_im} * gain, shift), SMP_W));
     power += static_cast<uint32_t>(x.re * x.re + x.im * x.im + y.re * y.re + y.im * y.im);
+
+    // the beat log reports the power ahead of the limiter
+    const unsigned log_shift = 3 - n / 2;
+    for (int32_t rail : {z.x_re, z.x_im, z.y_re, z.y_im}) {
+      const int64_t value = sat(rnd(rail, log_shift), SMP_W);
+      log_power += static_cast<uint32_t>(value * value);
+    }
   }
-  pending.power = power;
+  pending.power = log_power;
 
   // limiter update from this beat, held at unity without decimation and on faded beats
   if (n == 0) return;
