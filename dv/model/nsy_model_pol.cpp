@@ -189,10 +189,13 @@ bool Pol::step(const SmpBeat& in, Mode mode, const PolCfg& cfg, const PolCtl& ct
   // estimate steps at beats e+7 and e+30
   for (Estimate& estimate : estimates_pending_) {
     if (estimate.discarded) continue;
+
+    // the window takes lpf_shift once, at its norm step, for the whole low-pass update
+    if (k == estimate.last + NORM_DELAY) estimate.lpf_shift = cfg.lpf_shift;
     if (k == estimate.last + FILTER_DELAY) {
       for (unsigned index = 0; index < 4; ++index) {
         const int64_t mean = rnd(estimate.sums[index], a);
-        filter_[index] += rnd(mean * 65536 - filter_[index], cfg.lpf_shift);
+        filter_[index] += rnd(mean * 65536 - filter_[index], estimate.lpf_shift);
       }
       uint32_t angle = 0;
       int64_t magnitude = 0;

@@ -34,6 +34,7 @@ class Pol {
   static constexpr unsigned LATENCY = 3;
   static constexpr unsigned HISTORY = 8;
   static constexpr long FILTER_DELAY = 7;
+  static constexpr long NORM_DELAY = 5;
   static constexpr long APPLY_DELAY = 30;
   static constexpr int64_t CORDIC_GAIN_INVERSE = 19898;
   static constexpr std::array<int32_t, 16> ATAN = {
@@ -100,6 +101,7 @@ class Pol {
     uint16_t theta = 0;
     uint16_t phi = 0;
     bool frozen = false;
+    uint8_t lpf_shift = 0;
   };
 
   struct Lag {

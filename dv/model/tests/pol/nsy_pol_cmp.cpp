@@ -328,6 +328,24 @@ int main(int argc, char** argv) {
     cases.push_back(test);
   }
 
+  // lpf_shift written at random beats, inside windows, up to 15
+  {
+    Case test;
+    test.name = "lpf_shift_changes";
+    test.seed = 305;
+    test.alpha = 0.3;
+    test.phi_deg = 60.0;
+    test.controls.mode = Mode::sp_qpsk;
+    test.controls.cfg.acc_log2 = 4;
+    test.controls.cfg.lpf_shift = 2;
+    test.controls.cfg.alpha_min = 328;
+    test.hook = [](long, nsy_cmp::Random& random, Controls& held, Controls& controls, SmpBeat&) {
+      if (random.range(0, 12) == 0) held.cfg.lpf_shift = static_cast<uint8_t>(random.range(0, 15));
+      controls.cfg.lpf_shift = held.cfg.lpf_shift;
+    };
+    cases.push_back(test);
+  }
+
   // alpha near 0 and near 1, strided sums and longer windows
   {
     Case test;
