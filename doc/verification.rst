@@ -536,10 +536,28 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
    * - Target
      - Result
    * - Unit tests and model comparisons
-     - ``cmp-fsy`` passes (161 checks). ``cmp-ddc`` (53) and ``cmp-front``
-       (12) pass against the ``nsy_ddc`` RTL with the output level limiter,
-       and ``cmp-eq`` (162) against the ``nsy_eq`` RTL that reloads the settle
-       counter in CMA tracking. ``test-ain``, ``test-llr`` and ``cmp-llr`` pass. ``cmp-ain`` fails
+     - The model comparisons below were run against the RTL of each unit
+       that follows its present chapter.
+
+       ==============  ======================================================
+       Target          Result
+       ==============  ======================================================
+       ``cmp-fsy``     161 passed
+       ``cmp-ddc``     53 passed, ``nsy_ddc`` with the level limiter and the
+                       beat log power ahead of it (``cmp-front`` 12 passed
+                       with the first limiter version)
+       ``cmp-pol``     57 passed, ``lpf_shift`` sampled at the norm step
+       ``cmp-eq``      171 passed, with the DP-BPSK separation and the
+                       degenerate detector
+       ``cmp-cpe``     61 passed, unwrap bridging a fade
+       ``cmp-cfe``     12 passed, 16 failed, the RTL does not reduce the
+                       frequency register (listed), all 28 pass with the
+                       reduction left out of the model
+       ``cmp-llr``     84 passed, with the erased counts
+       ``cmp-csr``     24 passed, with the tap window
+       ==============  ======================================================
+
+       ``test-ain`` and ``test-llr`` pass. ``cmp-ain`` fails
        (2 of 48) until the ``nsy_ain`` model restarts the AGC gear run on an
        underload, and is listed.
        The others were not re-run at this revision.
