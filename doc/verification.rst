@@ -557,10 +557,8 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        ``cmp-csr``     24 passed, with the tap window
        ==============  ======================================================
 
-       ``test-ain`` and ``test-llr`` pass. ``cmp-ain`` fails
-       (2 of 48) until the ``nsy_ain`` model restarts the AGC gear run on an
-       underload, and is listed.
-       The others were not re-run at this revision.
+       ``cmp-ain`` passes (48 checks). ``test-ain`` and ``test-llr`` pass.
+       The other unit tests were not re-run at this revision.
    * - ``test-top-reset``
      - Passes (177 checks).
    * - ``test-top-chain``
