@@ -71,12 +71,6 @@ Missed targets and failing tests
        window and the mode copy two clocks after the retune pulse. Against an
        ``nsy_csr`` without those ports the target does not build. With them
        all 24 cases pass.
-   * - ``cmp-cfe``, frequency register not reduced to the estimator range
-     - The ``nsy_cfe`` chapter reduces F to 39 bits (BPSK) or 38 bits (QPSK)
-       after the marker and the update on every beat, and the model does. The
-       RTL keeps the unreduced F, and 16 of 28 checks fail on the random
-       cases with front-NCO markers. With the reduction left out of a
-       scratch build of the model all 28 pass.
    * - ``test-top-stamp-d1``, ``stamp_frame`` one below the stamped frame
      - Every stamp lies on the first symbol of its frame (+0.04 to +0.06
        symbols), but ``stamp_frame`` carries the number of the frame before

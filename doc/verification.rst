@@ -550,9 +550,9 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        ``cmp-eq``      171 passed, with the DP-BPSK separation and the
                        degenerate detector
        ``cmp-cpe``     61 passed, unwrap bridging a fade
-       ``cmp-cfe``     12 passed, 16 failed, the RTL does not reduce the
-                       frequency register (listed), all 28 pass with the
-                       reduction left out of the model
+       ``cmp-cfe``     28 passed, with the held rate over its baseline, F
+                       reduced before the tracking gear and the front step
+                       removed only under the loop
        ``cmp-llr``     84 passed, with the erased counts
        ``cmp-csr``     24 passed, with the tap window
        ==============  ======================================================

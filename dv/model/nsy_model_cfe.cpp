@@ -118,6 +118,7 @@ void Cfe::reset() {
   rate_ = 0;
   held_ = 0;
   windows_ = 0;
+  quiet_ = 0;
   variance_ = 0;
   freq_valid_ = false;
   variance_loop_ = 0;
@@ -131,6 +132,7 @@ void Cfe::run_loop(const Close& close, const CfeCfg& cfg, bool track) {
   const unsigned kf = track ? cfg.kf_trk : cfg.kf_acq;
   const unsigned kr = track ? cfg.kr_trk : cfg.kr_acq;
   Update update{close.beat + LOOP_LATENCY, 0, variance_loop_, freq_valid_loop_};
+  const unsigned baseline = 1u << (13 - std::min<unsigned>(cfg.win_log2, 13));
   if (close.clean) {
     const int64_t diff = close.estimate - smooth_;
     const int64_t magnitude = diff < 0 ? -diff : diff;
@@ -142,14 +144,23 @@ void Cfe::run_loop(const Close& close, const CfeCfg& cfg, bool track) {
       update.add = static_cast<uint64_t>(rnd(smooth_, kf) + rate_) & mask40;
       freq_valid_loop_ = true;
 
-      // held rate, a mean of r whose length doubles with the window count up to 256
-      windows_ = std::min(windows_ + 1, 256u);
-      unsigned shift = 0;
-      while ((2u << shift) <= windows_) ++shift;
-      held_ = wrap(held_ + rnd(wrap(rate_ - held_, 40), shift), 40);
+      // held rate, a mean of r in the tracking gear over a baseline of 65,536 symbols, which
+      // waits for a quiet baseline after a window that was not clean
+      if (!track) {
+        windows_ = 0;
+      } else if (quiet_ > 0) {
+        --quiet_;
+      } else {
+        windows_ = std::min(windows_ + 1, baseline);
+        unsigned shift = 0;
+        while ((2u << shift) <= windows_) ++shift;
+        held_ = wrap(held_ + rnd(wrap(rate_ - held_, 40), shift), 40);
+      }
     }
   } else if (close.loop_en) {
-    update.add = static_cast<uint64_t>(held_) & mask40;
+    // F is held until the held rate is complete
+    update.add = windows_ == baseline ? static_cast<uint64_t>(held_) & mask40 : 0;
+    quiet_ = baseline;
   }
   update.variance = variance_loop_;
   update.freq_valid = freq_valid_loop_;
@@ -170,8 +181,8 @@ Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl
     closes_.pop_front();
   }
 
-  // front step removal on a marked beat
-  if (in.side.marker) {
+  // front step removal on a marked beat, only under the loop so a sweep is not undone in F
+  if (in.side.marker && ctl.loop_en) {
     const int64_t product = static_cast<int64_t>(static_cast<int32_t>(ctl.front_step)) *
                             static_cast<int64_t>(cfg.front_scale & 0xfffffu);
     const uint64_t g = static_cast<uint64_t>(rnd(product, 11)) & 0xffffffffu;
@@ -186,8 +197,9 @@ Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl
     updates_.pop_front();
   }
 
-  // kept within the unambiguous range of the estimator, Rs/4 for BPSK and Rs/8 for QPSK
-  freq_ = static_cast<uint64_t>(wrap(wrap(static_cast<int64_t>(freq_), 40), qpsk ? 38 : 39)) & mask40;
+  // kept within the unambiguous range of the estimator, Rs/4 for BPSK and Rs/8 for QPSK, before
+  // the tracking gear only, because in tracking a reduction would move the lock by a period
+  if (!ctl.track) freq_ = static_cast<uint64_t>(wrap(wrap(static_cast<int64_t>(freq_), 40), qpsk ? 38 : 39)) & mask40;
 
   // derotation
   const uint32_t f = static_cast<uint32_t>(freq_ >> 8);

@@ -120,6 +120,7 @@ class Cfe {
   int64_t rate_ = 0;
   int64_t held_ = 0;
   unsigned windows_ = 0;
+  unsigned quiet_ = 0;
   uint16_t variance_ = 0;
   bool freq_valid_ = false;
   uint16_t variance_loop_ = 0;

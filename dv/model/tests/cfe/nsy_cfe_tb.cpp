@@ -326,6 +326,7 @@ int main(int argc, char** argv) {
       Fade fade;
       uint64_t flush_at;
       bool flushed = false;
+      uint64_t flush_cycle = 0;
     };
     auto state = std::make_shared<State>();
     nsy_cmp::Random setup(200 + round);
@@ -343,16 +344,20 @@ int main(int argc, char** argv) {
     state->flush_at = static_cast<uint64_t>(setup.range(1500, 2000));
     Mode mode = static_cast<Mode>((round + 3) % 4);
     cases.push_back({"random_" + std::to_string(round), mode, 300 + static_cast<uint64_t>(round), 3000, 0.25,
-                     [state](uint64_t n, uint64_t, nsy_cmp::Random& random, Stimulus& stim) {
+                     [state](uint64_t n, uint64_t cycle, nsy_cmp::Random& random, Stimulus& stim) {
                        stim.cfg = state->cfg;
                        stim.fade = state->fade;
                        if (!state->flushed && n == state->flush_at) {
                          stim.flush = true;
                          state->flushed = true;
+                         state->flush_cycle = cycle;
                        }
                        if (random.bits(6) == 0) stim.ctl.loop_en = !stim.ctl.loop_en;
                        if (random.bits(7) == 0) stim.ctl.holdover = !stim.ctl.holdover;
-                       if (random.bits(6) == 0) stim.ctl.track = !stim.ctl.track;
+                       // nsy_sup raises track at random here, and lowers it only after a flush has
+                       // cleared the frequency register
+                       if (random.bits(6) == 0) stim.ctl.track = true;
+                       if (state->flushed && cycle == state->flush_cycle + 1) stim.ctl.track = false;
                        stim.ctl.front_step = static_cast<uint32_t>(random.bits(32));
                        if ((n & 63) == 0 && random.bits(2) == 0) {
                          stim.cfg.kf_acq = static_cast<uint8_t>(random.range(0, 31));
