@@ -75,9 +75,9 @@ Missed targets and failing tests
      - Every stamp lies on the first symbol of its frame (+0.04 to +0.06
        symbols), but ``stamp_frame`` carries the number of the frame before
        it. The interface chapter defines it as the number of the stamped
-       frame, while the ``nsy_sup`` chapter loads ``fsy.fnum``, the frame of
-       lane 0 of the latest tagged beat, which is the previous frame unless
-       symbol 0 sits in lane 0.
+       frame. The ``nsy_sup`` chapter now loads ``fsy.fnum`` plus one when
+       symbol 0 is not in lane 0, because ``fsy.fnum`` is the frame of lane 0,
+       and the RTL of this revision still loads ``fsy.fnum``.
    * - ``test-top-stamp-d64``, stamps one symbol late at D = 64
      - All six stamps at 28.125 MBaud lie +0.97 to +1.00 symbols from the
        centre of the frame's first symbol, so they name its second symbol. The
