@@ -181,8 +181,8 @@ Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl
     closes_.pop_front();
   }
 
-  // front step removal on a marked beat, only under the loop so a sweep is not undone in F
-  if (in.side.marker && ctl.loop_en) {
+  // front step removal on a marked beat
+  if (in.side.marker) {
     const int64_t product = static_cast<int64_t>(static_cast<int32_t>(ctl.front_step)) *
                             static_cast<int64_t>(cfg.front_scale & 0xfffffu);
     const uint64_t g = static_cast<uint64_t>(rnd(product, 11)) & 0xffffffffu;
