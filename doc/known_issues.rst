@@ -65,6 +65,17 @@ Missed targets and failing tests
        crossing interpolated between 12 and 14 dB, 12.61 dB, is a loss of
        2.81 dB against the 1.5 dB target, and the 14 dB point has fewer than
        100 errors. The full mode has not been run.
+   * - Top-level model comparisons at ``nsy_cfe`` with the RTL of this
+       revision
+     - The ``nsy_cfe`` model follows the chapter with the held rate over its
+       baseline, the quiet count and the range reduction before the tracking
+       gear, and ``cmp-cfe`` passes against the RTL that has them. The
+       ``nsy_cfe`` RTL of this revision does not, so in
+       ``test-top-range-slip-fast`` the ``nsy_cfe`` comparison departs at beat
+       342 and every unit after it follows (20 of 24 checks pass, the slip,
+       erasure and decision checks among them). The other top-level tests
+       that compare models were not run with this model and will depart in
+       the same way until that RTL is in.
    * - ``cmp-csr`` needs the tap window of ``nsy_csr``
      - The comparison wrapper connects ``csr_eq_tap``, ``eq_csr_tap`` and
        ``sup_csr_eq_flush``, and the register model has the ``EQ_TAPS``

@@ -582,7 +582,9 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
    * - ``test-top-fade-slow``, ``test-top-fade-long`` (outside CI)
      - Both fail, listed as known issues.
    * - Range tests in CI (run alone with ``make <target>``)
-     - Pass: ``test-top-range-slip-fast`` (4 drops over 90,004 converter
+     - Pass with the models of the chapters then in force (the last run
+       with the present ``nsy_cfe`` model departs at ``nsy_cfe``, listed):
+       ``test-top-range-slip-fast`` (4 drops over 90,004 converter
        beats against 4.5 due, mean spacing 20,003 beats, ``TR_SLIP_COUNT`` and
        ``STAT_GATE_DROPS`` 4, three drops with 8 zero LLRs on the dropped
        payload symbols and one whose symbols fell on the leftover, no other
