@@ -111,6 +111,7 @@ Missed targets and failing tests
        64 are not run in CI at the top
      - ``test-top-fade-long`` (200 µs), ``test-top-fade-slow`` (D = 64) and
        the decimation bands D = 2 to 32 (``make range-long``) run outside CI.
+       Acceptance 2 (``make accept``) runs one 10 dB fade of 200 µs outside CI.
        Acceptance 3 runs outside CI in ``test-top-range-acquire``.
    * - Carrier tracking gains at reset
      - With ``CFE.KF_TRK`` 4 and ``KR_TRK`` 9 in use, about half the decisions
