@@ -120,6 +120,7 @@ void Csr::reset() {
   irq_ = false;
   copy_ = false;
   copy_late_ = false;
+  stage_ = words_;
   snapshot_ = false;
   read_known_ = true;
 
@@ -340,13 +341,14 @@ void Csr::clock(const ApbIn& in) {
     irq_ = irq_enable_index >= 0 && (old_words[irq_status_index] & old_words[irq_enable_index]) != 0;
   }
 
-  // the pending mode words are copied at the end of the second clock after the retune pulse,
-  // so the first flush clock still carries the old fields
+  // the pending mode words go to a stage at the end of the clock after the retune pulse and
+  // on to the active copy one clock later, so the first flush clock still carries the old fields
   if (copy_late_) {
     for (unsigned index = 0; index < regs::REGISTER_COUNT; ++index) {
-      if (regs::registers[index].reg_class == Class::mode) active_[index] = old_words[index];
+      if (regs::registers[index].reg_class == Class::mode) active_[index] = stage_[index];
     }
   }
+  if (copy_) stage_ = old_words;
   copy_late_ = copy_;
   copy_ = retune_now;
 

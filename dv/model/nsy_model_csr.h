@@ -141,6 +141,7 @@ class Csr {
   bool irq_ = false;
   bool copy_ = false;
   bool copy_late_ = false;
+  std::vector<uint32_t> stage_;
   bool snapshot_ = false;
   bool read_known_ = true;
 
