@@ -488,8 +488,9 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     for (unsigned row = 0; row < 2 && separating; ++row)
       lag[row] = times_conj(square(adapt.y[row]), square(before[row]));
 
+    // the separation term joins the cma setting only, cma tracking adapts by cma alone
     if (adapt.enabled && !adapt.dd && adapt.selected_update && clean) {
-      if (separating) {
+      if (separating && ctl.cma_en) {
         Separation pending;
         pending.form_beat = j + 6;
         pending.adapt = adapt;
