@@ -544,8 +544,8 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        ==============  ======================================================
        ``cmp-fsy``     161 passed
        ``cmp-ddc``     53 passed, ``nsy_ddc`` with the level limiter and the
-                       beat log power ahead of it (``cmp-front`` 12 passed
-                       with the first limiter version)
+                       beat log power ahead of it
+       ``cmp-front``   12 passed, with that ``nsy_ddc``
        ``cmp-pol``     57 passed, ``lpf_shift`` sampled at the norm step
        ``cmp-eq``      171 passed, with the DP-BPSK separation and the
                        degenerate detector
