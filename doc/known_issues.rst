@@ -88,7 +88,8 @@ Missed targets and failing tests
        it. The interface chapter defines it as the number of the stamped
        frame. The ``nsy_sup`` chapter now loads ``fsy.fnum`` plus one when
        symbol 0 is not in lane 0, because ``fsy.fnum`` is the frame of lane 0,
-       and the RTL of this revision still loads ``fsy.fnum``.
+       and the RTL of this revision still loads ``fsy.fnum``. Built with the
+       ``nsy_sup`` RTL that adds the one, the test passes (10 checks).
    * - ``test-top-stamp-d64``, stamps one symbol late at D = 64
      - All six stamps at 28.125 MBaud lie +0.97 to +1.00 symbols from the
        centre of the frame's first symbol, so they name its second symbol. The
