@@ -65,6 +65,15 @@ Missed targets and failing tests
        crossing interpolated between 12 and 14 dB, 12.61 dB, is a loss of
        2.81 dB against the 1.5 dB target, and the 14 dB point has fewer than
        100 errors. The full mode has not been run.
+   * - Model comparisons against the RTL of this revision
+     - The unit models follow the present chapters, and each comparison
+       below passes against the RTL that implements its chapter (see the
+       results in the verification chapter). Against the RTL of this revision,
+       which predates those chapters, they fail: ``cmp-ddc`` 17 of 53 (level
+       limiter), ``cmp-pol`` 2 of 57 (``lpf_shift`` sampled per window),
+       ``cmp-cpe`` 9 of 61 (unwrap across a fade), ``cmp-cfe`` 12 of 28
+       (held rate and range reduction), ``cmp-llr`` 20 of 84 (erased counts)
+       and ``cmp-eq`` 18 of 171 (DP-BPSK separation and detector).
    * - Top-level model comparisons at ``nsy_cfe`` with the RTL of this
        revision
      - The ``nsy_cfe`` model follows the chapter with the held rate over its
