@@ -64,13 +64,60 @@ Missed targets and failing tests
        split the unit into 4,445 partitions and had proved about a thousand
        of them after 25 minutes on a loaded machine before it was stopped.
        M04 and M17 are waived as equivalent in ``dv/mutants/waived.txt``.
-   * - ``cmp-eq``, two readings of the ``nsy_eq`` chapter
-     - The RTL starts the DD hold on every applied stream-map request, and
-       the chapter says with a stream-map change. The RTL restarts the settle
-       counter while ``dd_lms`` is clear, and the chapter only in the CMA
-       setting or with both enables low. The model follows the chapter, and
-       13 of 162 checks fail. With both readings changed to the RTL's, the
-       model passes all 162, so the chapter must settle them.
+   * - Acceptance 2, fade recovery (``make accept``)
+     - Measured in the short mode with the nominal level 3 dB above the
+       7.58 dB point of the last full acceptance 1 run (10.58 dB). After the
+       10 dB fade of 20 µs the BER never fell below 1e-2 (4.6e-2 from 8,256
+       symbols after the fade). After the fade of 200 µs it stayed below from
+       23,552 symbols on, against the limit of 8,256, with a BER of 9.7e-3 from
+       8,256 symbols and 4 misframed codewords.
+   * - Acceptance 1, DP-QPSK (``make accept``)
+     - In the short mode the RTL gave BER 6.4e-3 at 10 dB and 6.0e-3 at
+       12 dB, with errors in bursts, and 1.8e-5 at 14 dB (10.5 errors). The
+       crossing interpolated between 12 and 14 dB, 12.61 dB, is a loss of
+       2.81 dB against the 1.5 dB target, and the 14 dB point has fewer than
+       100 errors. The full mode has not been run.
+   * - Model comparisons against the RTL of this revision
+     - The unit models follow the present chapters, and each comparison
+       below passes against the RTL that implements its chapter (see the
+       results in the verification chapter). Against the RTL of this revision,
+       which predates those chapters, they fail: ``cmp-ddc`` 17 of 53 (level
+       limiter), ``cmp-pol`` 2 of 57 (``lpf_shift`` sampled per window),
+       ``cmp-cpe`` 9 of 61 (unwrap across a fade), ``cmp-cfe`` 12 of 28
+       (held rate and range reduction), ``cmp-llr`` 20 of 84 (erased counts)
+       and ``cmp-eq`` 18 of 171 (DP-BPSK separation and detector).
+   * - Top-level model comparisons at ``nsy_cfe`` with the RTL of this
+       revision
+     - The ``nsy_cfe`` model follows the chapter with the held rate over its
+       baseline, the quiet count and the range reduction before the tracking
+       gear, and ``cmp-cfe`` passes against the RTL that has them. The
+       ``nsy_cfe`` RTL of this revision does not, so in
+       ``test-top-range-slip-fast`` the ``nsy_cfe`` comparison departs at beat
+       342 and every unit after it follows (20 of 24 checks pass, the slip,
+       erasure and decision checks among them). The other top-level tests
+       that compare models were not run with this model and will depart in
+       the same way until that RTL is in.
+   * - ``cmp-csr`` needs the tap window of ``nsy_csr``
+     - The comparison wrapper connects ``csr_eq_tap``, ``eq_csr_tap`` and
+       ``sup_csr_eq_flush``, and the register model has the ``EQ_TAPS``
+       window and the mode copy two clocks after the retune pulse. Against an
+       ``nsy_csr`` without those ports the target does not build. With them
+       all 24 cases pass.
+   * - ``test-top-stamp-d1``, ``stamp_frame`` one below the stamped frame
+     - Every stamp lies on the first symbol of its frame (+0.04 to +0.06
+       symbols), but ``stamp_frame`` carries the number of the frame before
+       it. The interface chapter defines it as the number of the stamped
+       frame. The ``nsy_sup`` chapter now loads ``fsy.fnum`` plus one when
+       symbol 0 is not in lane 0, because ``fsy.fnum`` is the frame of lane 0,
+       and the RTL of this revision still loads ``fsy.fnum``. Built with the
+       ``nsy_sup`` RTL that adds the one, the test passes (10 checks).
+   * - ``test-top-stamp-d64``, stamps one symbol late at D = 64
+     - All six stamps at 28.125 MBaud lie +0.97 to +1.00 symbols from the
+       centre of the frame's first symbol, so they name its second symbol. The
+       same run delivers no codeword that matches a transmitted frame, as in
+       ``test-top-range-dec64``, but that is not the offset: the decisions in
+       SUP_TRACK have 48 % to 51 % errors against the payload moved by -2 to
+       +2 symbols.
    * - ``test-top-range-retune``
      - 19 decision errors in 12,547 hard decisions in SUP_TRACK, where the
        test requires none. 18 of them are in the first codeword delivered in
@@ -110,6 +157,7 @@ Missed targets and failing tests
        64 are not run in CI at the top
      - ``test-top-fade-long`` (200 µs), ``test-top-fade-slow`` (D = 64) and
        the decimation bands D = 2 to 32 (``make range-long``) run outside CI.
+       Acceptance 2 (``make accept``) runs one 10 dB fade of 200 µs outside CI.
        Acceptance 3 runs outside CI in ``test-top-range-acquire``.
    * - Carrier tracking gains at reset
      - With ``CFE.KF_TRK`` 4 and ``KR_TRK`` 9 in use, about half the decisions
@@ -293,6 +341,16 @@ Missed targets and failing tests
        SUP_TRACK when drops occur and no decision error, but does not check
        that each drop landing in the payload gives exactly 8 zero LLRs in
        the place of the dropped symbols.
+       limit with 11,731 to 15,803 symbols.
+   * - A slip drop that leaves no zero LLR is accepted
+     - ``test-top-range-slip-fast`` places every zero LLR on its transmitted
+       symbol and requires a run of exactly 8 for each drop, but it does not
+       know the dropped symbols themselves, so a drop with no zero LLR at all
+       passes as one whose symbols fell on the preamble or the frame's
+       leftover. In the run with seed 5 three drops gave 8 zeros, flagged 183
+       to 207 symbols after their run, and the fourth, flagged at frame
+       position 32, gave none, which at that distance puts its symbols in the
+       leftover (positions 832 to 1,023).
 
 Features not built
 ------------------
@@ -339,10 +397,6 @@ Limits and weaknesses
        interpolators of ``nsy_tr`` at 350,000 to 410,000, against an estimate
        of 450,000 to 600,000 for the whole block. The equalizer's 112
        gradient products run at the full beat rate even when decimated.
-   * - ``cmp-fsy`` fails against the present model
-     - The ``nsy_fsy`` chapter hands the quadrant over after a stream exchange
-       and adds pilot reports, the map boundary and the preamble zone. The
-       model has none of them, and ``dp_swap_only`` fails (1 of 94 checks).
    * - Timing on ASAP7 checked for six units only
      - ``nsy_csr``, ``nsy_sup``, ``nsy_ain``, ``nsy_pol``, ``nsy_cfe`` and
        ``nsy_cpe`` were synthesized and timed before placement
@@ -420,9 +474,9 @@ Limits and weaknesses
      - Until the pilot alignment check of ``nsy_fsy`` steps the position,
        reports are taken on the symbol next to the pilot, so ``nsy_cpe`` can
        resolve or correct a stream wrongly until the next preamble hand-over.
-   * - PRBS trust after a slip drop is not run
-     - ``test-fsy`` checks the rule after a position step only. No test drops
-       8 symbols over a pilot.
+   * - PRBS trust after a slip drop over a pilot is not run
+     - ``test-fsy`` checks the rule after a position step only, and
+       ``cmp-fsy`` drops 8 symbols with pilots on but never over a pilot.
    * - Timing of the ``nsy_cpe`` pilot decision
      - The sector decision, the quadrant update and the output rotation sit
        in one cycle of the final stage. They have not been synthesized.

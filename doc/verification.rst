@@ -182,9 +182,14 @@ Test targets
        does not expose the nsy_eq snapshot.
    * - ``accept``
      - outside CI
-     - Acceptance 1, SP-BPSK implementation loss at BER 1e-3, through the RTL
-       and through the floating-point chain. ``ACCEPT_MODE=short`` runs fewer
-       points and bits.
+     - Acceptance 1 (implementation loss at BER 1e-3, SP-BPSK through the RTL
+       and the floating-point chain, DP-QPSK through the RTL) and acceptance 2
+       (fade recovery). ``ACCEPT_MODE=short`` runs fewer points and bits, and
+       ``ACCEPT_ONLY`` (``sp-bpsk``, ``dp-qpsk`` or ``fade``) runs one part.
+   * - ``test-top-stamp-d1``, ``test-top-stamp-d64``
+     - CI
+     - Frame-arrival stamps at 2.5 GBaud (D = 1) and 28.125 MBaud (D = 64),
+       described below.
    * - ``test-top-range-dec64``, ``test-top-range-slip-fast``,
        ``test-top-range-slip-slow``, ``test-top-range-retune``,
        ``test-top-range-wrap``
@@ -462,8 +467,16 @@ codewords delivered while ``SUP_STATE`` is ``SUP_TRACK``, from which the
   the nsy_tr output over the run to be within one of that rate, the mean
   spacing of the drops in ``SUP_TRACK`` to be within 5 % of 20,000 beats,
   ``TR_SLIP_COUNT`` and ``STAT_GATE_DROPS`` (after ``COMMAND.SNAPSHOT``) to
-  match the flags, zero LLRs in ``SUP_TRACK`` and no decision error, so the
-  frames stay aligned across every drop. At -50 ppm the flags and both
+  match the flags, and no decision error, so the frames stay aligned across
+  every drop. Every zero LLR delivered in ``SUP_TRACK`` is placed on its
+  transmitted symbol. Past the first two frames delivered there, the zeros
+  must form runs of exactly 8 consecutive payload symbols, one for each drop
+  flagged at the nsy_tr output within the 1,024 symbols after the run, and
+  there must be no other zero LLR. A run next to positions that give no LLR
+  (preamble and the frame's leftover) can be shorter. With two or more drops,
+  at least one must give a whole run of 8. The first two frames are left out
+  because symbols that passed nsy_llr before every lock flag was set are
+  delivered erased after ``SUP_TRACK`` begins. At -50 ppm the flags and both
   counters must stay at zero.
 * ``test-top-range-retune`` acquires 2.5 GBaud, then retunes three times
   under traffic: to a frame of 2,048 symbols with ``N_cw`` = 512, to
@@ -496,6 +509,35 @@ codewords delivered while ``SUP_STATE`` is ``SUP_TRACK``, from which the
   most 1 % zero LLRs. The limit is two frames plus 65,536 symbols, 67,584
   symbols for the 1,024-symbol frame. Each run stops at 1.5 times the limit,
   and every miss is printed.
+
+Frame stamps
+~~~~~~~~~~~~
+
+The stamp tests run SP-BPSK from cold with the feature tests' settings, a
+converter word in every cycle and ``time_in`` equal to the cycle count. The
+2.5 GBaud run has D = 1, the 28.125 MBaud run D = 64 with the sweep scaled as
+in ``test-top-fade-slow``. In ``SUP_TRACK`` each of six ``stamp_valid``
+pulses is recorded, and ``STAMP_FRAME``, ``STAMP_TIME_LO``,
+``STAMP_TIME_HI`` and ``STAMP_FRAC`` are read right after it.
+
+The stamp is turned into a converter sample with the rules of the unit
+chapters. The log tick of DDC-output beat j comes the cycle after DDC input
+beat e_j + 9 + 4n, nsy_ain delivers a beat 7 cycles after its converter
+word, and stage-n output sample m lies at converter sample
+D·m - 6(D - 1). The converter word presented 8 cycles before ``stamp_time``
+is therefore the input beat e_j + 9 + 4n, which gives beat j, and
+``STAMP_FRAC.SIDX`` with ``stamp_frac`` place the symbol inside it. The
+testbench compares that sample with the converter sample at which its own
+channel put the centre of each frame's first symbol. The test fails on any
+of the following.
+
+* The registers differ from the stamp ports.
+* A stamp lies half a symbol or more from the first symbol of the nearest
+  transmitted frame, or the stamps spread over more than 0.1 symbols.
+* The stamps are not one per frame with numbers rising by one, or the
+  transmitted frame minus ``stamp_frame`` changes. When delivered codewords
+  have been matched to the transmitter, it must equal their offset, because
+  ``stamp_frame`` is the number of the stamped frame.
 
 Acceptance
 ----------
@@ -530,6 +572,30 @@ bracket it, and the loss is its distance from the BPSK theory
 script prints a list of misses, including bracketing points with fewer than
 100 errors.
 
+DP-QPSK runs through the RTL only, in the ``ber`` mode with the argument
+``dp-qpsk``: the chain test's channel with DP-QPSK, a fixed random
+polarization state and the carrier at Rs/16, half the QPSK estimator range.
+Its BER per bit is compared with ``0.5 erfc(sqrt(Es/N0 / 2))``, which gives
+9.80 dB at 1e-3, and the target is 1.5 dB. The floating-point chain combines
+the polarizations for SP-BPSK and has no DP-QPSK path.
+
+Acceptance 2 runs the ``accept-fade`` mode of the harness twice, with one
+10 dB fade of 20 µs and one of 200 µs, at an Es/N0 3 dB above the BER 1e-3
+point that acceptance 1 has just measured on the RTL (``--nominal-db`` gives
+the point when acceptance 1 is not run). Each run acquires with the settings
+of ``test-top-fade`` and places every LLR at the receive time of its symbol.
+
+* The recovery time is the start of the first 512-symbol bin after the end
+  of the fade from which no bin with at least 128 LLRs has a BER of 1e-2 or
+  more, a zero LLR counted as half an error. It must be at most 8,256
+  symbols (8,192 plus one pilot interval of 64).
+* The BER from 8,256 symbols after the fade for 16,384 symbols must be below
+  1e-2 over at least 4,096 LLRs.
+* No codeword may be misframed (between 20 % and 80 % errors), and frame
+  numbers must run on with whole frames.
+
+Every miss is printed.
+
 Unit tests and mutants
 ----------------------
 
@@ -561,10 +627,29 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
    * - Target
      - Result
    * - Unit tests and model comparisons
-     - ``test-ain``, ``test-llr`` and ``cmp-llr`` pass. ``cmp-ain`` fails
-       (2 of 48) until the ``nsy_ain`` model restarts the AGC gear run on an
-       underload, and is listed.
-       The others were not re-run at this revision.
+     - The model comparisons below were run against the RTL of each unit
+       that follows its present chapter.
+
+       ==============  ======================================================
+       Target          Result
+       ==============  ======================================================
+       ``cmp-fsy``     161 passed
+       ``cmp-ddc``     53 passed, ``nsy_ddc`` with the level limiter and the
+                       beat log power ahead of it
+       ``cmp-front``   12 passed, with that ``nsy_ddc``
+       ``cmp-pol``     57 passed, ``lpf_shift`` sampled at the norm step
+       ``cmp-eq``      171 passed, with the DP-BPSK separation and the
+                       degenerate detector
+       ``cmp-cpe``     61 passed, unwrap bridging a fade
+       ``cmp-cfe``     28 passed, with the held rate over its baseline, F
+                       reduced before the tracking gear and the front step
+                       removed only under the loop
+       ``cmp-llr``     84 passed, with the erased counts
+       ``cmp-csr``     24 passed, with the tap window
+       ==============  ======================================================
+
+       ``cmp-ain`` passes (48 checks). ``test-ain`` and ``test-llr`` pass.
+       The other unit tests were not re-run at this revision.
    * - ``test-top-reset``
      - Passes (177 checks).
    * - ``test-top-chain``
@@ -598,7 +683,9 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        ``test-top-fade-long`` and ``test-top-fade-slow`` fail as the known
        issues state.
    * - Range tests in CI (run alone with ``make <target>``)
-     - Pass: ``test-top-range-slip-fast`` (4 drops over 90,004 converter
+     - Pass with the models of the chapters then in force (the last run
+       with the present ``nsy_cfe`` model departs at ``nsy_cfe``, listed):
+       ``test-top-range-slip-fast`` (4 drops over 90,004 converter
        beats against 4.5 due, mean spacing 20,003 beats, ``TR_SLIP_COUNT`` and
        ``STAT_GATE_DROPS`` 4, 24 zero LLRs and no decision error in 541,160
        in SUP_TRACK), ``test-top-range-slip-slow`` (no drop, no error in
@@ -618,6 +705,10 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        samples from the symbol centre). Fail, listed as known issues:
        ``test-top-range-retune`` (39 of 40) and
        ``test-top-range-stamps-d64`` (no frame lock, no pair compared).
+       ``STAT_GATE_DROPS`` 4, three drops with 8 zero LLRs on the dropped
+       payload symbols and one whose symbols fell on the leftover, no other
+       zero LLR after the first two frames, no decision error in 541,359 in
+       SUP_TRACK), ``test-top-range-slip-slow`` (no drop, no error in
        540,928) and ``test-top-range-retune`` (40 checks, three retunes each
        cutting a codeword, no error in 10,325 decisions in SUP_TRACK). Fail,
        listed as known issues: ``test-top-range-dec64`` and
@@ -626,6 +717,12 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        ``nsy_ddc`` level limiter. With it, ``test-top-range-dec64`` and
        ``test-top-range-wrap`` were run again and fail as listed, and the
        other three were not run again.
+       38 s of processor time for 300,000 cycles.
+   * - ``test-top-stamp-d1``, ``test-top-stamp-d64``
+     - Both fail, listed as known issues. At D = 1 the six stamps lie +0.04 to
+       +0.06 symbols from the centre of their frames' first symbols and the
+       registers equal the ports, but ``stamp_frame`` is one below the
+       stamped frame. At D = 64 they lie +0.97 to +1.00 symbols from it.
    * - ``range-long`` (outside CI)
      - With the ``nsy_ddc`` level limiter every decimation test and
        ``test-top-range-doppler`` fails, listed as known issues.
@@ -737,4 +834,25 @@ the acceptance ratio to the symbol rate, points 7 and 8 gave their first
 good frame after 10,623 and 11,634 symbols, within the limit.
 
 DP-QPSK acceptance (target 1.5 dB) has not been run at the top level.
+DP-QPSK acceptance 1 and acceptance 2 were run in the short mode only, with
+``ACCEPT_ONLY=dp-qpsk`` and with ``ACCEPT_ONLY=fade`` and ``--nominal-db 7.58``
+(the RTL point above), and both missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part (short mode)
+     - Result
+   * - DP-QPSK, RTL
+     - BER 6.4e-3 at 10 dB, 6.0e-3 at 12 dB, 1.8e-5 at 14 dB (10.5 errors)
+       and none at 16 dB. Es/N0 at 1e-3 12.61 dB, loss 2.81 dB against the
+       1.5 dB target: missed.
+   * - 10 dB fade of 20 µs at 10.58 dB
+     - Not recovered: BER 4.6e-2 from 8,256 symbols after the fade for 16,384
+       symbols, no misframed codeword: missed.
+   * - 10 dB fade of 200 µs at 10.58 dB
+     - Recovered 23,552 symbols after the fade against 8,256, BER 9.7e-3 from
+       8,256 symbols after it, 4 misframed codewords: missed.
+
 Coverage is not measured.
