@@ -448,6 +448,8 @@ class RangeChain {
     stamp.cycle = now;
     stamp.flushes = flushes_;
     stamps_.push_back(stamp);
+  }
+
   // magnitude spread of the X samples of one stage in SUP_TRACK
   struct StageTally {
     double sum = 0.0;
