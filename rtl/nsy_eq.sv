@@ -72,7 +72,7 @@ module nsy_eq
   logic [DD_SETTLE_W-1:0] dd_settle_q;
   logic dd_settle;
   map_t map_now;
-  logic map_apply;
+  logic map_change;
   logic [1:0] map_delay_x;
   logic [1:0] map_delay_y;
   logic phase_cfe_ok;
@@ -195,8 +195,8 @@ module nsy_eq
   assign win_held = beat_fade || side_b1.fade || tr_eq_beat.side.slip || side_b1.slip;
   assign win_enabled = sup_eq_ctl.cma_en || sup_eq_ctl.dd_en;
 
-  // DD hold after markers, slips, fades and map changes
-  assign hold_trigger = tr_eq_beat.side.marker || tr_eq_beat.side.slip || beat_fade || map_apply;
+  // DD hold after markers, slips, fades and map changes, not after a request that repeats the map
+  assign hold_trigger = tr_eq_beat.side.marker || tr_eq_beat.side.slip || beat_fade || map_change;
   assign dd_held = hold_trigger || (dd_hold_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -511,7 +511,7 @@ module nsy_eq
       .win_map_dp_r   (ctl_r.dp),
       .win_map_side_r (side_r),
       .map_win_map    (map_now),
-      .map_win_apply  (map_apply),
+      .map_win_change (map_change),
       .sym_map_x_r    (sym_x_r),
       .sym_map_y_r    (sym_y_r),
       .map_cfe_valid  (eq_cfe_valid),

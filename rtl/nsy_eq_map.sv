@@ -11,7 +11,7 @@ module nsy_eq_map
     input  logic                         win_map_dp_r,
     input  sym_side_t                    win_map_side_r,
     output map_t                         map_win_map,
-    output logic                         map_win_apply,
+    output logic                         map_win_change,
     input  cplx_t     [SYM_PER_BEAT-1:0] sym_map_x_r,
     input  cplx_t     [SYM_PER_BEAT-1:0] sym_map_y_r,
     output logic                         map_cfe_valid,
@@ -50,7 +50,7 @@ module nsy_eq_map
   assign apply_now = pend_q && (pend_wait_q == WAIT_W'(1));
   assign map_use = apply_now ? map_pend_q : map_q;
   assign map_win_map = map_q;
-  assign map_win_apply = win_map_advance && apply_now;
+  assign map_win_change = win_map_advance && apply_now && (map_pend_q != map_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

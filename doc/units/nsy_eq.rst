@@ -400,14 +400,17 @@ DD hold
 -------
 
 A DD settle counter (7 bits, 64 after reset and flush) is loaded with 64 with
-every accepted beat in the CMA setting or with both enables low, and otherwise
-counts down to zero with every accepted beat. A window in the DD setting that
+every accepted beat outside the DD setting (in the CMA and CMA tracking
+settings and with both enables low), and otherwise counts down to zero with
+every accepted beat. A window in the DD setting that
 is selected for update, is not held and finds the counter not zero in the
 cycle beat j+1 is accepted is settling. A settling window adapts ψ as a DD
 window would but gives no tap update, so that over the first 64 windows of
 the DD setting the tracker learns the phase and frequency of the row output
 before the taps follow its decisions. Without it the first DD updates after
-the handover push the taps with the phase error of the starting value.
+the handover push the taps with the phase error of the starting value. The
+CMA tracking setting also reloads ψ from nsy_cpe, so setting ``dd_lms`` during
+tracking starts a new settle as the handover from CMA does.
 
 A DD hold counter (6 bits, zero after reset and flush) is loaded with 49 with
 every accepted beat that carries ``marker``, ``slip`` or a set fade flag, or
@@ -417,7 +420,11 @@ cycle beat j+1 is accepted, or beat j+1 itself loads it. A held window gives no
 DD update and does not adapt ψ. The 15-beat extrapolation of the NCO phase
 needs 16 beats after a front NCO step or a slip. The hold is longer so that
 the taps and ψ also rest for the nsy_cpe latency and window after a fade or a
-map change, whose symbols nsy_cfe and nsy_cpe see late.
+map change, whose symbols nsy_cfe and nsy_cpe see late. A map change is a
+request whose swap, ``delay_x`` or ``delay_y`` field differs from the map in
+use when it applies (delays compared as sent, before the clamp to 2). A
+request that repeats the map does not load the counter, because the symbols
+that nsy_cfe and nsy_cpe see do not change.
 
 SNR-scaled step
 ---------------
@@ -817,8 +824,9 @@ dd_latency     DD setting, one update from window 64 (the first selected after t
 snr_step       ``llr_eq_snr`` stepped across every boundary of the SNR table, with
                ``dd_step`` 0, 7 and 30: the status step must follow the table and
                clamp at 31
-dd_hold        markers, slips, faded beats and map changes during DD updates: the
-               held windows and the freeze in fades and on slips checked bit for bit
+dd_hold        markers, slips, faded beats, map changes and requests that repeat the
+               map during DD updates: the held windows and the freeze in fades and
+               on slips checked bit for bit
 dd_linewidth   DP-QPSK at 9.8 dB with the acceptance laser phase walk (2 x 300 kHz
                at 2.5 GBaud), CMA for 2,000 beats, then DD or CMA for 4,000 on the
                same input. Over the last 3,000 beats the DD run must not make more

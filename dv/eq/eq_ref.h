@@ -217,9 +217,10 @@ class Model {
     }
     counts_.push_back({ctl.cfe_count, ctl.cpe_count});
 
-    // DD hold, with a map change applied with this beat
-    const bool map_apply = map_pending_ && map_apply_beat_ == n;
-    const bool trigger = in.side.marker || in.side.slip || side.fade || map_apply;
+    // DD hold, with a map change applied with this beat, a request that repeats the map gives none
+    const bool map_change = map_pending_ && map_apply_beat_ == n &&
+                            (map_next_swap_ != map_swap_ || map_next_dx_ != map_dx_ || map_next_dy_ != map_dy_);
+    const bool trigger = in.side.marker || in.side.slip || side.fade || map_change;
     const bool dd_held = trigger || hold_ != 0;
     const bool settling = settle_ != 0;
     if (!(ctl.dd_en && !ctl.cma_en && ctl.dd_lms)) settle_ = 64;

@@ -1134,6 +1134,9 @@ bool case_dd_hold(long& checks) {
       b.cfg.map_swap = rng() & 1;
       b.cfg.map_dx = int(rng() % 3);
       b.cfg.map_dy = int(rng() % 3);
+    } else if (i % 353 == 280) {
+      // the same map again, which must not hold the DD updates
+      b.cfg.map_valid = true;
     } else {
       b.cfg.map_valid = false;
     }
