@@ -211,8 +211,10 @@ staging entries into the taps with one beat. Where requests meet:
 
 - A load and an adaptation update applied with the same beat: the load wins.
   That update and the updates still in flight from windows computed with the
-  earlier taps (those queued for the next 8 beats) are discarded.
-- A load and ``ortho`` with the same beat: the load wins for both rows.
+  earlier taps (those queued for the next 8 beats, 9 in DP-BPSK) are
+  discarded.
+- A load and ``ortho``, or the Y row reload of the degenerate detector, with
+  the same beat: the load wins for both rows.
 - A pending load and a flush: the flush sets the identity taps and drops the
   load. The staging buffer keeps its content. A load requested in a flush
   cycle is ignored.

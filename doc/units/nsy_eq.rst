@@ -15,8 +15,10 @@ nsy_fsy. The unit reports a smoothed CMA dispersion to the lock detector in
 nsy_sup, and the taps can be read through a snapshot and loaded through a
 staging buffer.
 
-The DP-BPSK separation step and the detection of degenerate convergence inside
-the unit are not built. Their place is described in `Later additions`_.
+In DP-BPSK a separation term joins the CMA error, so that a unitary
+polarization state that leaves both outputs mixed but of constant modulus is
+still resolved. In DP modes a detector of degenerate convergence reloads the Y
+row orthogonal to the X row when both rows converge on one polarization.
 
 Ports
 -----
@@ -211,25 +213,108 @@ An update from window j exists when all of these hold:
 - none of beats j and j+1 is faded or carries ``slip``,
 - in the DD setting, window j is neither held nor settling (`DD hold`_)
   and its cfe pulse (`Carrier phase`_) is available,
-- no load of the staging buffer is applied with beats j+2 to j+10
-  (`Tap window`_).
+- no load of the staging buffer is applied with beats j+2 to j+10, or j+2 to
+  j+11 for a DP-BPSK window (`Tap window`_).
 
 ``cma_en``, ``dd_en``, ``cma_step``, ``cma_decim``, ``dd_step``, ``dd_decim``,
 ``cma_lane``, ``llr_eq_snr`` and the mode are all taken from the cycle beat j+1
 was accepted, so a change of setting first applies to the update from the
 window completed by the next accepted beat. The update is applied with beat
-j+10 unless ``freeze`` is high in the cycle beat j+10 is accepted, in which
-case it is discarded. Rounding, saturation,
-freeze, fades, slips, the ortho reload and the loop latency are the same in
-both settings.
+j+10 unless ``freeze`` is high in the cycle that beat is accepted, in which
+case it is discarded. The update of a DP-BPSK window is applied with beat j+11
+instead, because its error takes one more stage (`DP-BPSK separation`_).
+Rounding, saturation, freeze, fades, slips, the ortho reload and the loop
+latency are the same in both settings.
 
 With beat j+7, for every window j selected for update while ``cma_en`` or
 ``dd_en`` is high, ``dd_active`` is set if window j is in the DD setting and
 still has an update, and cleared otherwise. Still has an update means every
-condition above holds except that loads applied with beats j+7 to j+10 and
-``freeze`` are not taken into account. In the DD setting ``dd_step`` of the
+condition above holds except that loads applied with beats j+7 to j+10 (j+11
+for DP-BPSK) and ``freeze`` are not taken into account. In the DD setting ``dd_step`` of the
 status takes the step s of window j with the same beat. Both are zero after
 reset and flush.
+
+DP-BPSK separation
+------------------
+
+With real bits x and y, the state X = (x + jy)/sqrt(2), Y = (x - jy)/sqrt(2)
+and every state between it and the separated one give outputs of constant
+modulus, so the CMA error does not move the taps along that direction. The
+squares X^2 = jxy and Y^2 = -jxy then have zero mean, and the M = 2 estimator
+of nsy_cfe sees no carrier. Each row therefore adds a separation term to its
+error, which descends on the lag-one statistic Q = E[y[n]^2 conj(y[n-1])^2].
+|Q| is R2^2 for a separated row and zero for an evenly mixed one, and it does
+not depend on the carrier frequency. The term is added in DP-BPSK windows in
+the CMA and CMA tracking settings, and not in the DD setting, whose decisions
+already separate the rows.
+
+For lane L of a row, y is symbol L and y' the symbol before it, which is
+symbol L-1 of the same window or, for L = 0, symbol 7 of window j-1 (zero for
+window 0). Both are raw row outputs before the stream map::
+
+  sq(u)  = (rnd(ur*ur - ui*ui, 8), rnd(2*ur*ui, 8))
+  s      = sq(y),  s' = sq(y')
+  l      = s * conj(s')
+  v      = rnd(Im(conj(q) * l), 8)
+  zr     = rnd(yi * v, 4)
+  zi     = rnd(-yr * v, 4)
+  e      = sat(e_cma + z, 16)
+
+where q is one of 1, j, -1 and -j, the axis nearest to the smoothed statistic
+of the row. With the squares at most 2040 per rail, |v| stays below 16,384.
+For outputs normalized to 256, z is ``-2 nu j y Im(conj(q) l)`` in the units
+of the CMA error with nu = 2. This is the one-sided stochastic gradient of |Q|
+with its radial part removed, so the modulus is left to CMA. Without that
+projection the term pushes the modulus up and CMA settles above 256.
+
+Each row keeps a smoothed statistic (two rails of 30 bits, zero after reset
+and flush). A DP-BPSK window that gives a dispersion sample (`Dispersion`_)
+adds its l with beat j+8::
+
+  Qs = Qs - rnd(Qs, 6) + l
+
+and q of window j is taken from Qs as it is in the cycle beat j+6 is
+accepted, that is after the samples of windows up to j-3. q is 1 when
+Qs.re >= |Qs.im|, -1 when -Qs.re > |Qs.im|, j when Qs.im > |Qs.re| and -j
+otherwise. An axis is enough because the term only needs the sign of the
+projection, and 45 degrees off still leaves 0.7 of the gain.
+
+The mixed state is a stationary point of |Q|, and the term leaves it on the
+noise of the outputs. In floating-point runs of this rule on a one-tap 2x2
+channel at Es/N0 12 dB, a carrier offset of Rs/8 and the CMA step s = 5, four
+mixed and four random states separated within 1,400 windows. Both rows follow
+the same rule and can land on the same polarization, which the detector below
+resolves.
+
+The error of a DP-BPSK window is registered one beat later than in the other
+modes, so the CMA and DD loops are 10 beats long in DP-BPSK. Because the mode
+changes only with a flush, updates of the two lengths never meet. If it
+changes without one, an update from a DP-BPSK window and an update from a
+window of another mode can be due with one beat, and only the DP-BPSK update
+is applied.
+
+Degenerate detection
+--------------------
+
+In DP modes three smoothed cross products of the raw rows (two rails of 28
+bits each, zero after reset and flush) watch for both rows carrying one
+polarization, at the same symbol or one symbol apart. With A, B the lane
+symbols of the two rows and A', B' the symbols before them, as for y' above,
+a DP window in the CMA setting that gives a dispersion sample adds with beat
+j+7::
+
+  D0 = D0 - rnd(D0, 6) + A * conj(B)
+  D1 = D1 - rnd(D1, 6) + A * conj(B')
+  D2 = D2 - rnd(D2, 6) + A' * conj(B)
+
+If any of the three holds |Re| + |Im| >= 2^21 in the cycle beat n is accepted
+(before the update of that beat), the three states are cleared with beat n,
+dropping the sample of that beat, and the Y row is reloaded with beat n+1 as
+if ``ortho`` were high. The threshold is half of R2 in the state units. A
+separated or mixed pair of outputs gives a mean cross product near zero and a
+degenerate pair one of magnitude near R2. A flush drops a reload that is due.
+The reload and nsy_sup's ``ortho`` have the same effect and can meet on one
+beat.
 
 Step and stability
 ------------------
@@ -480,8 +565,9 @@ beat n)::
 
 This makes the Y row the para-unitary complement of the X row, so the two rows
 cannot converge on one polarization. nsy_sup asserts it when nsy_fsy reports a
-degenerate equalizer. An update for the Y row applied with the same beat is
-discarded, the X row update is applied as usual.
+degenerate equalizer, and the unit reloads the Y row in the same way after its
+own detection (`Degenerate detection`_). An update for the Y row applied with
+the same beat is discarded, the X row update is applied as usual.
 
 A load from the staging buffer (`Tap window`_) applied with beat n replaces all
 28 accumulators with the staging entries, and takes precedence over the update
@@ -489,28 +575,33 @@ and the ortho reload of that beat.
 
 The tap set H(j) used by window j is the accumulator state after beat j+1,
 that is after the updates applied with beats up to j+1. The update from window
-j is therefore first used by window j+9.
+j is therefore first used by window j+9, or j+10 in DP-BPSK.
 
 A bit-exact model processes every accepted beat n in this order:
 
 1. Set ``dd_active`` and the status ``dd_step`` from window n-7, and note
    its tracker steps. Evaluate the fade flag of beat n and append it to the
    history.
-2. Apply the pending update from window n-10, if any and ``freeze`` is low.
-   If ``ortho`` is high, the Y row instead takes the reload computed from the
-   X row before this step. If a load applies with beat n, all taps instead
-   take the staging entries, the updates queued for beats n+1 to n+8 are
-   dropped and windows n-9 to n-2 lose their updates.
+2. Apply the pending update from window n-10 (n-11 in DP-BPSK), if any and
+   ``freeze`` is low. If ``ortho`` is high or a detector reload is due, the Y
+   row instead takes the reload computed from the X row before this step. If
+   a load applies with beat n, all taps instead take the staging entries, the
+   updates queued for beats n+1 to n+8 (n+9 in DP-BPSK) are dropped and
+   windows n-9 to n-2 (n-10 to n-2) lose their updates. Then test the
+   detector states, clear them and note a reload for beat n+1 if one meets
+   the threshold, or else add the detector sample of window n-7.
 3. Form window n-1 (if n >= 1) with the controls and the stream map sampled
    with beat n and compute A and B with the current taps. Update the DD hold
    and settle counters with beat n.
 4. In the CMA setting, compute the update from window n-1 and queue it for
-   beat n+9. In the DD setting, complete the update from window n-4 with
+   beat n+9 (n+10 in DP-BPSK, with q from the statistic after the samples of
+   windows up to n-4). In the DD setting, complete the update from window n-4 with
    cfe pulse n-19 (if available with beat n-1) and the current ψ, and queue
    it for beat n+6. If window n-4 is not in the DD setting and cpe pulse
    n-37 is available with beat n, load ψ from it. Otherwise add the tracker
    steps noted in step 1 to ψ.
-5. Update the dispersion state with the sample from window n-9.
+5. Update the dispersion state with the sample from window n-9, and in
+   DP-BPSK the statistic Qs of each row with the sample of window n-8.
 6. Load a pending map request that applies from beat n, run the stream map
    on window n-6 and emit output beat n-6 in the next cycle.
 
@@ -539,9 +630,14 @@ j+10   accumulate                    taps updated
 j+11   multiply                      window j+9 uses the new taps
 =====  ============================  ==========================================
 
+In DP-BPSK, j+6 also forms the squares s and s' and the cross products of the
+detector, j+7 forms l and v, and the error e takes one more stage at j+8. The
+gradient, step and accumulation follow at j+9 to j+11, and window j+10 is the
+first to use the new taps.
+
 The loop latency, from the window whose output gives the error to the first
-window whose output uses the updated taps, is 9 beats in both settings, within
-the 24-beat limit. The phase lookups run beside the butterfly and add nothing
+window whose output uses the updated taps, is 9 beats in both settings (10 in
+DP-BPSK), within the 12-beat limit for CMA and the 24-beat limit for DD-LMS. The phase lookups run beside the butterfly and add nothing
 to the loop. The test case ``dd_latency`` measures it from a step. The
 residual phase tracker updates ψ with beat j+7 and the lookup of window j+4
 adds it with beat j+8, a loop latency of 4 beats.
@@ -645,8 +741,8 @@ Meeting                                     Outcome
 ==========================================  =====================================================
 load in a flush cycle                       ignored, no load is pending after the flush
 load and an update applied with one beat    the load wins, the update and those queued for the
-                                            next 8 beats are discarded
-load and ``ortho`` with one beat            the load wins for both rows
+                                            next 8 beats (9 in DP-BPSK) are discarded
+load and ``ortho`` or a detector reload      the load wins for both rows
 load and ``freeze`` with one beat           the load is applied, freeze only discards updates
 load pending and ``flush``                  the flush sets the identity taps and drops the load,
                                             the staging buffer keeps its content
@@ -689,7 +785,7 @@ Latency
 Path                               Latency
 =================================  =========================================
 input beat j to output beat j      6 beats (emitted after beat j+6 is accepted)
-CMA and DD loop                    9 beats
+CMA and DD loop                    9 beats, 10 in DP-BPSK
 residual phase tracker             4 beats
 dispersion sample to status        S updated with beat j+9
 ``dd_active``, ``dd_step``         with beat j+7
@@ -741,38 +837,11 @@ Module              Contents
                     window
 ``nsy_eq_taps``     gradient, step, tap accumulators, freeze and ortho reload
 ``nsy_eq_disp``     dispersion samples and smoothing
+``nsy_eq_sep``      DP-BPSK separation term and statistic of one row
+``nsy_eq_degen``    cross products, detector states and the Y row reload
 ``nsy_eq_map``      stream map, request timing and output register
 ``nsy_eq_pkg``      widths, formats and arithmetic functions
 ==================  ==========================================================
-
-Later additions
----------------
-
-The following are not built.
-
-DP-BPSK separation
-  In DP-BPSK an ordinary polarization state can leave the outputs mixed. With
-  bits x and y of +-1, X = (x + jy)/sqrt(2) and Y = (x - jy)/sqrt(2) are both of
-  constant modulus, so the CMA error is zero, while X^2 = jxy and Y^2 = -jxy are
-  zero-mean and the M = 2 frequency and phase estimators fail. A separation
-  step will therefore run after CMA convergence and before carrier lock. Per
-  row it maximizes ``|Q|^2`` with ``Q = E[y[n]^2 conj(y[n-1])^2]``, the lag-one
-  second-power statistic, which is insensitive to the frequency offset, has
-  magnitude R2^2 for a separated BPSK output and zero for the mixed state. With
-  Q smoothed over selected pairs of adjacent symbols, its stochastic gradient
-  adds ``nu (conj(Q) y[n]^2 conj(y[n-1]) conj(w[n-1]) + Q y[n-1]^2 conj(y[n])
-  conj(w[n]))`` to the row update, where w[n] is the tap vector of symbol n.
-  Because the mixed state is a stationary point, the step starts from the
-  orthogonal reload of a slightly rotated X row. The preambles (pattern A on
-  X, B on Y) serve as the fallback, through the degenerate report of nsy_fsy
-  and the ``ortho`` reload.
-
-Degenerate detection in the unit
-  Both rows converging on one polarization is detected today only by nsy_fsy
-  (pattern A on both streams), which makes nsy_sup assert ``ortho``. A
-  detector in the unit would smooth the row cross-correlation E[A conj(B)] at
-  lags -1, 0 and 1 and restart the Y row from the orthogonal reload when its
-  magnitude exceeds half of R2.
 
 Verification
 ------------
@@ -845,6 +914,14 @@ flush          flush in mid-stream with a map request pending or held across it,
 loop_latency   a single CMA update from window 0 on a constant input must first
                change window 9
 sp_gating      SP-BPSK and SP-QPSK with a live Y input, Y output zero
+bpsk_mixed     DP-BPSK through the mixed state X = (x + jy)/sqrt(2),
+               Y = (x - jy)/sqrt(2) and two random states, RRC pulses, noise and a
+               carrier offset of Rs/8, 6,000 beats of CMA at s = 5. Each output must
+               correlate with one transmitted polarization with magnitude above 0.9,
+               the two with different ones
+degenerate     DP-QPSK adapted, then a load that copies the X row into the Y row
+               under CMA: the detector must reload the Y row, and the outputs must
+               end on different polarizations
 =============  =====================================================================
 
 The chain test ``test-top-chain`` (SP-BPSK, 2.5 GBaud, Es/N0 12 dB, 2 x 300 kHz)
@@ -860,9 +937,7 @@ DD-LMS is therefore not the reset choice until it is shown in the chain.
 
 Every case also checks the cfe and cpe pulse histories: pulses are sent at
 random points inside the window that the chain allows, so an off-by-one in the
-lookup changes the decisions. DP-BPSK in the mixed state (X = (x + jy)/sqrt(2),
-Y = (x - jy)/sqrt(2)) and degenerate convergence are cases of the test plan for
-the separation step and are not run, because the step is not built.
+lookup changes the decisions.
 
 The checker asserts that:
 
@@ -870,12 +945,13 @@ The checker asserts that:
 - output symbols lie within +-511 and Y is zero for SP windows,
 - tap accumulators lie within +-(2^23-1),
 - the taps do not change in a cycle without an accepted beat, or with
-  ``freeze`` high and ``ortho`` low, unless ``flush`` is high or a load is
-  applied,
+  ``freeze`` high and neither ``ortho`` nor a detector reload, unless
+  ``flush`` is high or a load is applied,
 - the snapshot changes only in a cycle with ``snap`` high, and a load is
   applied only with an accepted beat while ``load_pending`` is set,
 - a flush leaves the identity taps,
 - SP beats leave the Y sample history and the hyy products unchanged, and the
-  hxy, hyx and hyy taps change only with a DP update, ``ortho`` or ``flush``,
+  hxy, hyx and hyy taps change only with a DP update, ``ortho``, a detector
+  reload or ``flush``,
 - the map register changes only on a request or a flush, and a flush leaves
   the identity map.
