@@ -5,5 +5,7 @@ nsy_eq_phase.sv
 nsy_eq_win.sv
 nsy_eq_taps.sv
 nsy_eq_disp.sv
+nsy_eq_sep.sv
+nsy_eq_degen.sv
 nsy_eq_map.sv
 nsy_eq.sv

@@ -30,6 +30,8 @@ module nsy_eq
     logic dp;
     logic qpsk;
     logic dd;
+    logic cma;
+    logic dual_bpsk;
     logic chosen;
     logic track;
     logic update;
@@ -91,8 +93,9 @@ module nsy_eq
   win_ctl_t ctl_r;
   win_ctl_t ctl_e1;
   // verilator lint_off UNUSEDSIGNAL
-  // only update, dp and step are used after the error stage
+  // only a few fields are used after the error stage
   win_ctl_t ctl_e2;
+  win_ctl_t ctl_e3;
   // verilator lint_on UNUSEDSIGNAL
 
   sym_side_t side_m;
@@ -117,6 +120,8 @@ module nsy_eq
   cplx_t [TAPS-1:0] pick_y_e1;
   cplx_t [TAPS-1:0] pick_x_e2;
   cplx_t [TAPS-1:0] pick_y_e2;
+  cplx_t [TAPS-1:0] pick_x_e3;
+  cplx_t [TAPS-1:0] pick_y_e3;
 
   cplx_t [SYM_PER_BEAT-1:0] sym_x_r;
   cplx_t [SYM_PER_BEAT-1:0] sym_y_r;
@@ -125,6 +130,25 @@ module nsy_eq
   logic signed [MOD_W-1:0] mod_y_e1;
   err_t err_x_e2;
   err_t err_y_e2;
+  err_t err_x_e3;
+  err_t err_y_e3;
+  cplx_t sym_prev_x_q;
+  cplx_t sym_prev_y_q;
+  cplx_t sym_lane_x_r;
+  cplx_t sym_lane_y_r;
+  cplx_t sym_before_x_r;
+  cplx_t sym_before_y_r;
+  logic sep_use_r;
+  logic sep_use_e1;
+  logic degen_reload;
+  logic tap_long;
+  logic tap_update;
+  logic tap_dp;
+  logic [STEP_W-1:0] tap_step;
+  cplx_t [TAPS-1:0] tap_pick_x;
+  cplx_t [TAPS-1:0] tap_pick_y;
+  err_t tap_err_x;
+  err_t tap_err_y;
   logic signed [TRACK_W-1:0] track_x_e1;
   logic signed [TRACK_W-1:0] track_y_e1;
 
@@ -233,6 +257,8 @@ module nsy_eq
     ctl_next.dp = beat_dp;
     ctl_next.qpsk = (csr_eq_mode == MODE_SP_QPSK) || (csr_eq_mode == MODE_DP_QPSK);
     ctl_next.dd = win_dd;
+    ctl_next.cma = sup_eq_ctl.cma_en;
+    ctl_next.dual_bpsk = csr_eq_mode == MODE_DP_BPSK;
     ctl_next.chosen = valid_b1 && win_update_selected && win_enabled;
     ctl_next.track = valid_b1 && win_update_selected && !win_held && win_enabled && win_dd &&
         !dd_held;
@@ -270,6 +296,7 @@ module nsy_eq
       ctl_r  <= '0;
       ctl_e1 <= '0;
       ctl_e2 <= '0;
+      ctl_e3 <= '0;
     end else if (sup_eq_ctl.flush) begin
       ctl_a  <= '0;
       ctl_m  <= '0;
@@ -278,6 +305,7 @@ module nsy_eq
       ctl_r  <= '0;
       ctl_e1 <= '0;
       ctl_e2 <= '0;
+      ctl_e3 <= '0;
     end else if (win_all_advance) begin
       ctl_a  <= ctl_next;
       ctl_m  <= ctl_a;
@@ -286,12 +314,14 @@ module nsy_eq
       ctl_r  <= ctl_t2;
       ctl_e1 <= ctl_r;
       ctl_e2 <= ctl_e1;
+      ctl_e3 <= ctl_e2;
       ctl_m.update <= ctl_a.update && !tap_load;
       ctl_t1.update <= ctl_m.update && !tap_load && !(ctl_m.dd && !phase_cfe_ok);
       ctl_t2.update <= ctl_t1.update && !tap_load;
       ctl_r.update <= ctl_t2.update && !tap_load;
       ctl_e1.update <= ctl_r.update && !tap_load;
       ctl_e2.update <= ctl_e1.update && !tap_load;
+      ctl_e3.update <= ctl_e2.update && ctl_e2.dual_bpsk && !tap_load;
       ctl_m.track <= ctl_a.track && !tap_load;
       ctl_t1.track <= ctl_m.track && !tap_load && phase_cfe_ok;
       ctl_t2.track <= ctl_t1.track && !tap_load;
@@ -381,6 +411,7 @@ module nsy_eq
       if (ctl_t2.update) pick_x_r <= pick_x_t2;
       if (ctl_r.update) pick_x_e1 <= pick_x_r;
       if (ctl_e1.update) pick_x_e2 <= pick_x_e1;
+      if (ctl_e2.update && ctl_e2.dual_bpsk) pick_x_e3 <= pick_x_e2;
     end
   end
 
@@ -391,6 +422,7 @@ module nsy_eq
       if (ctl_t2.update && ctl_t2.dp) pick_y_r <= pick_y_t2;
       if (ctl_r.update && ctl_r.dp) pick_y_e1 <= pick_y_r;
       if (ctl_e1.update && ctl_e1.dp) pick_y_e2 <= pick_y_e1;
+      if (ctl_e2.update && ctl_e2.dual_bpsk) pick_y_e3 <= pick_y_e2;
     end
   end
 
@@ -427,23 +459,103 @@ module nsy_eq
       .err_tap_err_e2 (err_y_e2)
   );
 
+  // lane symbol and the one before it, which for lane 0 is symbol 7 of the previous window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_prev_x_q <= '0;
+      sym_prev_y_q <= '0;
+    end else if (sup_eq_ctl.flush) begin
+      sym_prev_x_q <= '0;
+      sym_prev_y_q <= '0;
+    end else if (win_all_advance && ctl_r.valid) begin
+      sym_prev_x_q <= sym_x_r[SYM_PER_BEAT-1];
+      sym_prev_y_q <= sym_y_r[SYM_PER_BEAT-1];
+    end
+  end
+
+  assign sym_lane_x_r = sym_x_r[ctl_r.lane];
+  assign sym_lane_y_r = sym_y_r[ctl_r.lane];
+  assign sym_before_x_r = (ctl_r.lane == '0) ? sym_prev_x_q : sym_x_r[ctl_r.lane-1'b1];
+  assign sym_before_y_r = (ctl_r.lane == '0) ? sym_prev_y_q : sym_y_r[ctl_r.lane-1'b1];
+
+  // DP-BPSK separation, one more error stage
+  assign sep_use_r = ctl_r.dual_bpsk && (ctl_r.update || ctl_r.sample);
+  assign sep_use_e1 = ctl_e1.dual_bpsk && (ctl_e1.update || ctl_e1.sample);
+
+  nsy_eq_sep u_sep_x (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .sup_sep_flush    (sup_eq_ctl.flush),
+      .win_sep_advance  (win_all_advance),
+      .win_sep_use_r    (sep_use_r),
+      .win_sep_use_e1   (sep_use_e1),
+      .win_sep_sample_e2(ctl_e2.dual_bpsk && ctl_e2.sample),
+      .win_sep_use_e2   (ctl_e2.dual_bpsk && ctl_e2.update),
+      .win_sep_add_e2   (!ctl_e2.dd),
+      .sym_sep_lane_r   (sym_lane_x_r),
+      .sym_sep_before_r (sym_before_x_r),
+      .err_sep_base_e2  (err_x_e2),
+      .sep_tap_err_e3   (err_x_e3)
+  );
+
+  nsy_eq_sep u_sep_y (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .sup_sep_flush    (sup_eq_ctl.flush),
+      .win_sep_advance  (win_all_advance),
+      .win_sep_use_r    (sep_use_r),
+      .win_sep_use_e1   (sep_use_e1),
+      .win_sep_sample_e2(ctl_e2.dual_bpsk && ctl_e2.sample),
+      .win_sep_use_e2   (ctl_e2.dual_bpsk && ctl_e2.update),
+      .win_sep_add_e2   (!ctl_e2.dd),
+      .sym_sep_lane_r   (sym_lane_y_r),
+      .sym_sep_before_r (sym_before_y_r),
+      .err_sep_base_e2  (err_y_e2),
+      .sep_tap_err_e3   (err_y_e3)
+  );
+
+  // degenerate detection under CMA in DP modes
+  nsy_eq_degen u_degen (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .sup_degen_flush     (sup_eq_ctl.flush),
+      .win_degen_advance   (win_all_advance),
+      .win_degen_use_r     (ctl_r.dp && ctl_r.cma && ctl_r.sample),
+      .win_degen_sample_e1 (ctl_e1.dp && ctl_e1.cma && ctl_e1.sample),
+      .sym_degen_x_r       (sym_lane_x_r),
+      .sym_degen_x_before_r(sym_before_x_r),
+      .sym_degen_y_r       (sym_lane_y_r),
+      .sym_degen_y_before_r(sym_before_y_r),
+      .degen_tap_reload    (degen_reload)
+  );
+
+  // a DP-BPSK update comes from the error stage one beat later
+  assign tap_long = ctl_e3.update;
+  assign tap_update = tap_long || (ctl_e2.update && !ctl_e2.dual_bpsk);
+  assign tap_dp = tap_long ? ctl_e3.dp : ctl_e2.dp;
+  assign tap_step = tap_long ? ctl_e3.step : ctl_e2.step;
+  assign tap_pick_x = tap_long ? pick_x_e3 : pick_x_e2;
+  assign tap_pick_y = tap_long ? pick_y_e3 : pick_y_e2;
+  assign tap_err_x = tap_long ? err_x_e3 : err_x_e2;
+  assign tap_err_y = tap_long ? err_y_e3 : err_y_e2;
+
   // taps
   nsy_eq_taps u_taps (
       .clk              (clk),
       .rst_n            (rst_n),
       .sup_tap_flush    (sup_eq_ctl.flush),
       .sup_tap_freeze   (sup_eq_ctl.freeze),
-      .sup_tap_ortho    (sup_eq_ctl.ortho && win_all_advance),
+      .sup_tap_ortho    ((sup_eq_ctl.ortho || degen_reload) && win_all_advance),
       .win_tap_load     (tap_load),
       .win_tap_staging  (tap_staging),
       .win_tap_advance  (win_all_advance),
-      .win_tap_update_e2(ctl_e2.update),
-      .win_tap_dp_e2    (ctl_e2.dp),
-      .win_tap_step_e2  (ctl_e2.step),
-      .win_tap_wx_e2    (pick_x_e2),
-      .win_tap_wy_e2    (pick_y_e2),
-      .err_tap_x_e2     (err_x_e2),
-      .err_tap_y_e2     (err_y_e2),
+      .win_tap_update_e (tap_update),
+      .win_tap_dp_e     (tap_dp),
+      .win_tap_step_e   (tap_step),
+      .win_tap_wx_e     (tap_pick_x),
+      .win_tap_wy_e     (tap_pick_y),
+      .err_tap_x_e      (tap_err_x),
+      .err_tap_y_e      (tap_err_y),
       .tap_all_taps     (tap_all_taps),
       .tap_sym_coefs    (tap_sym_coefs)
   );

@@ -55,6 +55,20 @@ package nsy_eq_pkg;
   localparam int unsigned TRACK_SHIFT = 1;
   localparam int unsigned TRACK_FREQ_SHIFT = 6;
 
+  // DP-BPSK separation and degenerate detection
+  localparam int unsigned SEP_SQ_W = 12;
+  localparam int unsigned SEP_SQ_SHIFT = 8;
+  localparam int unsigned SEP_L_W = 24;
+  localparam int unsigned SEP_V_W = 16;
+  localparam int unsigned SEP_V_SHIFT = 8;
+  localparam int unsigned SEP_Z_SHIFT = 4;
+  localparam int unsigned SEP_STATE_W = 30;
+  localparam int unsigned SEP_LEAK_SHIFT = 6;
+  localparam int unsigned DEGEN_PROD_W = 2 * SYM_W + 1;
+  localparam int unsigned DEGEN_STATE_W = 28;
+  localparam int unsigned DEGEN_LEAK_SHIFT = 6;
+  localparam int unsigned DEGEN_LIMIT = 1 << 21;
+
   // tap window
   localparam int unsigned TAP_COUNT = 4 * TAPS;
 

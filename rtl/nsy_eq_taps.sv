@@ -10,13 +10,13 @@ module nsy_eq_taps
     input  logic                win_tap_load,
     input  taps_t               win_tap_staging,
     input  logic                win_tap_advance,
-    input  logic                win_tap_update_e2,
-    input  logic                win_tap_dp_e2,
-    input  logic   [STEP_W-1:0] win_tap_step_e2,
-    input  cplx_t  [  TAPS-1:0] win_tap_wx_e2,
-    input  cplx_t  [  TAPS-1:0] win_tap_wy_e2,
-    input  err_t                err_tap_x_e2,
-    input  err_t                err_tap_y_e2,
+    input  logic                win_tap_update_e,
+    input  logic                win_tap_dp_e,
+    input  logic   [STEP_W-1:0] win_tap_step_e,
+    input  cplx_t  [  TAPS-1:0] win_tap_wx_e,
+    input  cplx_t  [  TAPS-1:0] win_tap_wy_e,
+    input  err_t                err_tap_x_e,
+    input  err_t                err_tap_y_e,
     output taps_t               tap_all_taps,
     output coefs_t              tap_sym_coefs
 );
@@ -82,9 +82,9 @@ module nsy_eq_taps
       update_u2 <= 1'b0;
       dp_u2 <= 1'b0;
     end else if (win_tap_advance) begin
-      update_u1 <= win_tap_update_e2 && !win_tap_load;
-      dp_u1 <= win_tap_dp_e2;
-      step_u1 <= win_tap_step_e2;
+      update_u1 <= win_tap_update_e && !win_tap_load;
+      dp_u1 <= win_tap_dp_e;
+      step_u1 <= win_tap_step_e;
       update_u2 <= update_u1 && !win_tap_load;
       dp_u2 <= dp_u1;
     end
@@ -92,19 +92,19 @@ module nsy_eq_taps
 
   // gradient
   always_ff @(posedge clk) begin
-    if (win_tap_advance && win_tap_update_e2) begin
+    if (win_tap_advance && win_tap_update_e) begin
       for (int i = 0; i < TAPS; i++) begin
-        grad_xx_u1[i] <= grad_mul(err_tap_x_e2, win_tap_wx_e2[i]);
+        grad_xx_u1[i] <= grad_mul(err_tap_x_e, win_tap_wx_e[i]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (win_tap_advance && win_tap_update_e2 && win_tap_dp_e2) begin
+    if (win_tap_advance && win_tap_update_e && win_tap_dp_e) begin
       for (int i = 0; i < TAPS; i++) begin
-        grad_xy_u1[i] <= grad_mul(err_tap_x_e2, win_tap_wy_e2[i]);
-        grad_yx_u1[i] <= grad_mul(err_tap_y_e2, win_tap_wx_e2[i]);
-        grad_yy_u1[i] <= grad_mul(err_tap_y_e2, win_tap_wy_e2[i]);
+        grad_xy_u1[i] <= grad_mul(err_tap_x_e, win_tap_wy_e[i]);
+        grad_yx_u1[i] <= grad_mul(err_tap_y_e, win_tap_wx_e[i]);
+        grad_yy_u1[i] <= grad_mul(err_tap_y_e, win_tap_wy_e[i]);
       end
     end
   end

@@ -27,7 +27,9 @@ module nsy_eq_chk
     input logic                      tap_snap,
     input logic                      load_pending,
     input acc_t   [   TAP_COUNT-1:0] snapshot_q,
-    input logic   [  DD_HOLD_W-1:0] dd_hold_q
+    input logic   [  DD_HOLD_W-1:0] dd_hold_q,
+    input logic                      degen_reload,
+    input logic                      degen_hit
 );
 
   function automatic logic symbols_in_range(input cplx_t [SYM_PER_BEAT-1:0] symbols);
@@ -135,6 +137,16 @@ module nsy_eq_chk
   a_snapshot_held :
   assert property (@(posedge clk) disable iff (!rst_n) !tap_snap |=> $stable(snapshot_q));
 
+  // detector reload is one beat wide and follows a hit
+  a_reload_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    degen_reload && win_all_advance && !sup_flush |=> !degen_reload);
+
+  a_reload_after_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) degen_reload |-> $past(
+      degen_hit || degen_reload
+  ));
+
   // DD hold counter
   a_hold_bound :
   assert property (@(posedge clk) disable iff (!rst_n) dd_hold_q <= DD_HOLD_W'(DD_HOLD_LOAD));
@@ -148,7 +160,7 @@ bind nsy_eq nsy_eq_chk u_nsy_eq_chk (
     .rst_n          (rst_n),
     .sup_flush      (sup_eq_ctl.flush),
     .sup_freeze     (sup_eq_ctl.freeze),
-    .sup_ortho      (sup_eq_ctl.ortho),
+    .sup_ortho      (sup_eq_ctl.ortho || degen_reload),
     .tr_eq_valid    (tr_eq_valid),
     .eq_cfe_valid   (eq_cfe_valid),
     .eq_cfe_x       (eq_cfe_beat.x),
@@ -169,5 +181,7 @@ bind nsy_eq nsy_eq_chk u_nsy_eq_chk (
     .tap_snap       (csr_eq_tap.snap),
     .load_pending   (u_win.pending_q),
     .snapshot_q     (u_win.snapshot_q),
-    .dd_hold_q      (dd_hold_q)
+    .dd_hold_q      (dd_hold_q),
+    .degen_reload   (degen_reload),
+    .degen_hit      (u_degen.degen_hit)
 );

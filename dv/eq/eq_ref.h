@@ -4,7 +4,9 @@
 #include <array>
 #include <cmath>
 #include <cstdint>
+#include <cstdlib>
 #include <deque>
+#include <iterator>
 #include <optional>
 #include <vector>
 
@@ -145,6 +147,15 @@ class Model {
     hist_b_ = {};
     disp_state_ = 0;
     disp_count_ = 0;
+    prev_a7_ = {};
+    prev_b7_ = {};
+    stat_a_ = {};
+    stat_b_ = {};
+    stat_pending_.clear();
+    sep_wait_.clear();
+    degen_ = {};
+    degen_pending_.clear();
+    reload_beat_ = -1;
   }
 
   static Taps identity() {
@@ -203,7 +214,7 @@ class Model {
       }
       pending_.pop_front();
     }
-    if (ctl.ortho) {
+    if (ctl.ortho || reload_beat_ == n) {
       for (int i = 0; i < kTaps; i++) {
         taps_[YY][i] = {old[XX][kTaps - 1 - i].re, -old[XX][kTaps - 1 - i].im};
         taps_[YX][i] = {-old[XY][kTaps - 1 - i].re, old[XY][kTaps - 1 - i].im};
@@ -212,9 +223,28 @@ class Model {
     if (ctl.load) {
       taps_ = staging_;
       pending_.clear();
+      sep_wait_.clear();
       for (auto& c : cand_) c.killed = true;
       for (auto& c : done_) c.killed = true;
     }
+
+    // degenerate detector, tested on the states before this beat
+    bool degen_hit = false;
+    for (const auto& d : degen_) {
+      if (std::llabs(d.re) + std::llabs(d.im) >= (int64_t(1) << 21)) degen_hit = true;
+    }
+    while (!degen_pending_.empty() && degen_pending_.front().beat < n) degen_pending_.pop_front();
+    if (degen_hit) {
+      degen_ = {};
+      reload_beat_ = n + 1;
+      degens_++;
+    } else if (!degen_pending_.empty() && degen_pending_.front().beat == n) {
+      for (int k = 0; k < 3; k++) {
+        degen_[k].re = degen_[k].re - rnd(degen_[k].re, 6) + degen_pending_.front().cross[k].re;
+        degen_[k].im = degen_[k].im - rnd(degen_[k].im, 6) + degen_pending_.front().cross[k].im;
+      }
+    }
+    while (!degen_pending_.empty() && degen_pending_.front().beat <= n) degen_pending_.pop_front();
     counts_.push_back({ctl.cfe_count, ctl.cpe_count});
 
     // DD hold, with a map change applied with this beat, a request that repeats the map gives none
@@ -285,6 +315,22 @@ class Model {
       const bool track = update_selected && !held && enabled && dd && !dd_held;
       const bool update = update_selected && !held && enabled && !(dd && (dd_held || settling));
       const int lane = ctl.lane;
+      const Cplx before_a = lane == 0 ? prev_a7_ : w.a[lane - 1];
+      const Cplx before_b = lane == 0 ? prev_b7_ : w.b[lane - 1];
+      prev_a7_ = w.a[7];
+      prev_b7_ = w.b[7];
+      const bool dual_bpsk = ctl.dp && !ctl.qpsk;
+      if (dual_bpsk && sample) {
+        stat_pending_.push_back({m + 8, lag(w.a[lane], before_a), lag(w.b[lane], before_b)});
+      }
+      if (ctl.dp && ctl.cma_en && sample) {
+        Degen dg;
+        dg.beat = m + 7;
+        dg.cross[0] = cross(w.a[lane], w.b[lane]);
+        dg.cross[1] = cross(w.a[lane], before_b);
+        dg.cross[2] = cross(before_a, w.b[lane]);
+        degen_pending_.push_back(dg);
+      }
       const int64_t dx = modulus(w.a[lane]);
       const int64_t dy = modulus(w.b[lane]);
       Cand c;
@@ -298,6 +344,9 @@ class Model {
       c.step = s;
       c.ya = w.a[lane];
       c.yb = w.b[lane];
+      c.ya_before = before_a;
+      c.yb_before = before_b;
+      c.dual_bpsk = dual_bpsk;
       const int ddx = map_dx_ > 2 ? 2 : map_dx_;
       const int ddy = map_dy_ > 2 ? 2 : map_dy_;
       c.swap = ctl.dp && map_swap_;
@@ -339,6 +388,23 @@ class Model {
     track_step_a_ = track_step_b_ = false;
     track_next_a_ = 0;
     track_next_b_ = 0;
+
+    // separation term of window n-6, with the statistic before this beat
+    while (!sep_wait_.empty() && sep_wait_.front().m <= n - 6) {
+      Cand c = sep_wait_.front();
+      sep_wait_.pop_front();
+      if (c.m != n - 6) continue;
+      c.ea = separate(c.ea, c.ya, c.ya_before, stat_a_);
+      c.eb = separate(c.eb, c.yb, c.yb_before, stat_b_);
+      queue_update(c);
+    }
+    while (!stat_pending_.empty() && stat_pending_.front().beat < n) stat_pending_.pop_front();
+    if (!stat_pending_.empty() && stat_pending_.front().beat == n) {
+      const StatSample& q = stat_pending_.front();
+      stat_a_ = {stat_a_.re - rnd(stat_a_.re, 6) + q.a.re, stat_a_.im - rnd(stat_a_.im, 6) + q.a.im};
+      stat_b_ = {stat_b_.re - rnd(stat_b_.re, 6) + q.b.re, stat_b_.im - rnd(stat_b_.im, 6) + q.b.im};
+      stat_pending_.pop_front();
+    }
 
     // dispersion
     if (!disp_pending_.empty() && disp_pending_.front().first == n) {
@@ -397,6 +463,7 @@ class Model {
   bool dispersion_valid() const { return disp_count_ >= 256; }
   const Taps& taps() const { return taps_; }
   long tap_saturations() const { return tap_saturations_; }
+  long degens() const { return degens_; }
 
  private:
   struct Pending {
@@ -411,7 +478,8 @@ class Model {
     bool swap = false;
     int pos_a = 0, pos_b = 0;
     int step = 0;
-    Cplx ya, yb, ea, eb;
+    Cplx ya, yb, ea, eb, ya_before, yb_before;
+    bool dual_bpsk = false;
     int64_t track_a = 0, track_b = 0;
     std::array<Cplx, kTaps> wx{}, wy{};
   };
@@ -525,20 +593,58 @@ class Model {
       c.eb = error(c.yb, modulus(c.yb));
     }
     if (c.update && !c.killed) {
-      Pending p;
-      p.apply_beat = j + 10;
-      p.dp = c.dp;
-      for (int i = 0; i < kTaps; i++) {
-        p.delta[XX][i] = delta(c.ea, c.wx[i], c.step);
-        p.delta[XY][i] = delta(c.ea, c.wy[i], c.step);
-        p.delta[YX][i] = delta(c.eb, c.wx[i], c.step);
-        p.delta[YY][i] = delta(c.eb, c.wy[i], c.step);
+      // a CMA error of a DP-BPSK window waits for the statistic of beat j+6
+      if (c.dual_bpsk && !c.dd) {
+        sep_wait_.push_back(c);
+      } else {
+        queue_update(c);
       }
-      pending_.push_back(p);
-      if (c.dd) dd_updates_++;
     }
     done_.push_back(c);
     cand_.pop_front();
+  }
+
+  void queue_update(const Cand& c) {
+    Pending p;
+    p.apply_beat = c.m + (c.dual_bpsk ? 11 : 10);
+    p.dp = c.dp;
+    for (int i = 0; i < kTaps; i++) {
+      p.delta[XX][i] = delta(c.ea, c.wx[i], c.step);
+      p.delta[XY][i] = delta(c.ea, c.wy[i], c.step);
+      p.delta[YX][i] = delta(c.eb, c.wx[i], c.step);
+      p.delta[YY][i] = delta(c.eb, c.wy[i], c.step);
+    }
+    auto at = pending_.end();
+    while (at != pending_.begin() && std::prev(at)->apply_beat > p.apply_beat) --at;
+    pending_.insert(at, p);
+    if (c.dd) dd_updates_++;
+  }
+
+  static Cplx square(const Cplx& u) { return {rnd(u.re * u.re - u.im * u.im, 8), rnd(2 * u.re * u.im, 8)}; }
+
+  // l = sq(y) conj(sq(y'))
+  static Cplx lag(const Cplx& y, const Cplx& before) {
+    const Cplx s = square(y);
+    const Cplx t = square(before);
+    return {s.re * t.re + s.im * t.im, s.im * t.re - s.re * t.im};
+  }
+
+  static Cplx cross(const Cplx& a, const Cplx& b) { return {a.re * b.re + a.im * b.im, a.im * b.re - a.re * b.im}; }
+
+  static Cplx separate(const Cplx& e, const Cplx& y, const Cplx& before, const Cplx& stat) {
+    const Cplx l = lag(y, before);
+    int64_t proj;
+    if (stat.re >= std::llabs(stat.im)) {
+      proj = l.im;
+    } else if (-stat.re > std::llabs(stat.im)) {
+      proj = -l.im;
+    } else if (stat.im > std::llabs(stat.re)) {
+      proj = -l.re;
+    } else {
+      proj = l.re;
+    }
+    const int64_t v = rnd(proj, 8);
+    return {sat(e.re + rnd(y.im * v, 4), 32767), sat(e.im + rnd(-y.re * v, 4), 32767)};
   }
 
   // status of window j with beat j+7, counting loads up to beat j+6
@@ -605,6 +711,22 @@ class Model {
   int64_t disp_state_ = 0;
   int disp_count_ = 0;
   long tap_saturations_ = 0;
+  struct StatSample {
+    int64_t beat = 0;
+    Cplx a, b;
+  };
+  struct Degen {
+    int64_t beat = 0;
+    std::array<Cplx, 3> cross{};
+  };
+  Cplx prev_a7_{}, prev_b7_{};
+  Cplx stat_a_{}, stat_b_{};
+  std::deque<StatSample> stat_pending_;
+  std::deque<Cand> sep_wait_;
+  std::array<Cplx, 3> degen_{};
+  std::deque<Degen> degen_pending_;
+  int64_t reload_beat_ = -1;
+  long degens_ = 0;
 };
 
 }  // namespace eqref

@@ -1214,6 +1214,113 @@ bool case_tap_window(long& checks) {
   return b.res.errors == 0;
 }
 
+// correlation of an output stream with a transmit stream, with the channel carrier removed
+double correlation_derotated(const std::vector<BeatOut>& out, bool stream_y, const std::vector<cd>& tx, long from,
+                             int lag, uint32_t carrier_step) {
+  cd cross = 0.0;
+  double po = 0.0, pt = 0.0;
+  for (long j = from; j < long(out.size()); j++) {
+    for (int k = 0; k < 8; k++) {
+      const long s = j * 8 + k + lag;
+      if (s < 0 || s >= long(tx.size())) continue;
+      const Cplx& c = stream_y ? out[j].y[k] : out[j].x[k];
+      const double turns = double(carrier_step) / 4294967296.0 * double(s);
+      const cd o = cd(double(c.re), double(c.im)) * std::polar(1.0, -2 * M_PI * (turns - std::floor(turns)));
+      cross += o * std::conj(tx[s]);
+      po += std::norm(o);
+      pt += std::norm(tx[s]);
+    }
+  }
+  if (po <= 0 || pt <= 0) return 0.0;
+  return std::abs(cross) / std::sqrt(po * pt);
+}
+
+// each output must carry a different transmit polarization
+bool separated(Bench& b, const Channel& ch, const char* label) {
+  const long from = long(b.outputs.size()) - 1000;
+  double best[2][2] = {{0, 0}, {0, 0}};
+  for (int o = 0; o < 2; o++) {
+    for (int lag = -2; lag <= 2; lag++) {
+      best[o][0] = std::max(best[o][0], correlation_derotated(b.outputs, o == 1, ch.sym_x, from, lag, ch.carrier_step));
+      best[o][1] = std::max(best[o][1], correlation_derotated(b.outputs, o == 1, ch.sym_y, from, lag, ch.carrier_step));
+    }
+  }
+  std::printf("  %s: |rho| X/x %.3f X/y %.3f Y/x %.3f Y/y %.3f\n", label, best[0][0], best[0][1], best[1][0],
+              best[1][1]);
+  const bool straight = best[0][0] > 0.9 && best[1][1] > 0.9;
+  const bool crossed = best[0][1] > 0.9 && best[1][0] > 0.9;
+  return straight || crossed;
+}
+
+bool case_bpsk_mixed(long& checks) {
+  bool ok = true;
+  const double h = std::sqrt(0.5);
+  for (int state = 0; state < 3; state++) {
+    Bench b(801 + state);
+    Channel ch(811 + state);
+    ch.qpsk = false;
+    ch.noise_rms = 0.05;
+    ch.carrier_step = 0x20000000u;
+    if (state == 0) {
+      ch.jones[0][0] = h;
+      ch.jones[0][1] = cd(0.0, h);
+      ch.jones[1][0] = h;
+      ch.jones[1][1] = cd(0.0, -h);
+    } else {
+      ch.random_jones();
+    }
+    b.cfg.mode = 2;
+    b.cfg.cma_en = true;
+    b.cfg.cma_step = 5;
+    b.valid_rate = 0.8;
+    for (int i = 0; i < 6000; i++) {
+      b.cfg.cma_lane = (i / 7) & 7;
+      b.send(ch.beat());
+    }
+    char label[32];
+    std::snprintf(label, sizeof(label), "%s state %d", state == 0 ? "mixed" : "random", state);
+    std::printf("  %s: %ld detector reloads\n", label, b.model.degens());
+    b.res.check(separated(b, ch, label), "DP-BPSK separation", 0);
+    checks += b.res.checks;
+    ok = ok && b.res.errors == 0;
+  }
+  return ok;
+}
+
+// both rows on one polarization after a load, which the detector must undo
+bool case_degenerate(long& checks) {
+  Bench b(821);
+  Channel ch(822);
+  ch.random_jones();
+  ch.noise_rms = 0.03;
+  b.cfg.mode = 3;
+  b.cfg.cma_en = true;
+  b.cfg.cma_step = 6;
+  for (int i = 0; i < 2000; i++) b.send(ch.beat());
+  const eqref::Taps now = b.model.taps();
+  for (int k = 0; k < 28; k++) {
+    const int branch = k / 7;
+    // the Y row takes the X row: hyx = hxx, hyy = hxy
+    const int source = branch == 2 ? 0 : (branch == 3 ? 1 : branch);
+    b.cfg.index = k;
+    b.cfg.write = 3;
+    b.cfg.data_re = now[source][k % 7].re;
+    b.cfg.data_im = now[source][k % 7].im;
+    b.cfg.load = k == 27;
+    b.cycle(nullptr);
+  }
+  b.cfg.load = false;
+  b.cfg.write = 0;
+  const long before = b.model.degens();
+  for (int i = 0; i < 4000; i++) b.send(ch.beat());
+  const long reloads = b.model.degens() - before;
+  std::printf("  %ld detector reloads after the load\n", reloads);
+  b.res.check(reloads >= 1, "degenerate rows reloaded", 0);
+  b.res.check(separated(b, ch, "after reload"), "polarization separation", 0);
+  checks += b.res.checks;
+  return b.res.errors == 0;
+}
+
 bool case_ortho(long& checks) {
   Bench b(61);
   Channel ch(62);
@@ -1357,6 +1464,7 @@ int main(int argc, char** argv) {
       {"dd_converge", case_dd_converge}, {"dd_latency", case_dd_latency}, {"snr_step", case_snr_step},
       {"dd_hold", case_dd_hold},         {"tap_window", case_tap_window},
       {"dd_linewidth", case_dd_linewidth}, {"cma_track", case_cma_track},
+      {"bpsk_mixed", case_bpsk_mixed}, {"degenerate", case_degenerate},
   };
   int passed = 0, failed = 0;
   for (const auto& c : cases) {
