@@ -912,7 +912,7 @@ map            exchange and delays 0 to 3, requests held one to three cycles in
 flush          flush in mid-stream with a map request pending or held across it, no
                output for the first six beats after it
 loop_latency   a single CMA update from window 0 on a constant input must first
-               change window 9
+               change window 9 in SP-QPSK and window 10 in DP-BPSK
 sp_gating      SP-BPSK and SP-QPSK with a live Y input, Y output zero
 bpsk_mixed     DP-BPSK through the mixed state X = (x + jy)/sqrt(2),
                Y = (x - jy)/sqrt(2) and two random states, RRC pulses, noise and a

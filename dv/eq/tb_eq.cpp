@@ -1403,27 +1403,35 @@ bool case_flush(long& checks) {
 }
 
 bool case_loop_latency(long& checks) {
-  Bench b(91);
-  b.cfg.mode = 1;
-  b.cfg.cma_en = true;
-  b.cfg.cma_step = 0;
-  b.cfg.cma_decim = 15;
-  b.valid_rate = 0.3;
-  BeatIn still;
-  for (int i = 0; i < 16; i++) still.x[i] = {100, -40};
-  for (int i = 0; i < 40; i++) b.send(still);
-  // only window 0 adapts, windows 1 on see the same samples until the update lands
-  int first_change = -1;
-  for (size_t j = 2; j < b.outputs.size(); j++) {
-    if (!(b.outputs[j].x[0] == b.outputs[1].x[0])) {
-      first_change = int(j);
-      break;
+  bool ok = true;
+  // SP-QPSK has the 9-beat loop, DP-BPSK one more error stage
+  for (const auto& [mode, latency] : std::vector<std::pair<int, int>>{{1, 9}, {2, 10}}) {
+    Bench b(91);
+    b.cfg.mode = mode;
+    b.cfg.cma_en = true;
+    b.cfg.cma_step = 0;
+    b.cfg.cma_decim = 15;
+    b.valid_rate = 0.3;
+    BeatIn still;
+    for (int i = 0; i < 16; i++) {
+      still.x[i] = {100, -40};
+      still.y[i] = {-30, 90};
     }
+    for (int i = 0; i < 40; i++) b.send(still);
+    // only window 0 adapts, windows 1 on see the same samples until the update lands
+    int first_change = -1;
+    for (size_t j = 2; j < b.outputs.size(); j++) {
+      if (!(b.outputs[j].x[0] == b.outputs[1].x[0])) {
+        first_change = int(j);
+        break;
+      }
+    }
+    std::printf("  mode %d: first window using the update: %d\n", mode, first_change);
+    b.res.check(first_change == latency, "cma loop latency", first_change);
+    checks += b.res.checks;
+    ok = ok && b.res.errors == 0;
   }
-  std::printf("  first window using the update: %d\n", first_change);
-  b.res.check(first_change == 9, "cma loop latency", first_change);
-  checks += b.res.checks;
-  return b.res.errors == 0;
+  return ok;
 }
 
 bool case_sp_gating(long& checks) {
