@@ -211,7 +211,9 @@ module nsy_eq
   // window selection and controls, sampled with the beat that completes the window
   assign win_track = sup_eq_ctl.dd_en && !sup_eq_ctl.cma_en;
   assign win_dd = win_track && csr_eq_cfg.dd_lms;
-  assign win_dd_step = csr_eq_cfg.dd_lms ? snr_step(csr_eq_cfg.dd_step, llr_eq_snr) : csr_eq_cfg.dd_step;
+  assign win_dd_step = csr_eq_cfg.dd_lms ? snr_step(
+      csr_eq_cfg.dd_step, llr_eq_snr
+  ) : csr_eq_cfg.dd_step;
   assign win_decim = win_track ? csr_eq_cfg.dd_decim : csr_eq_cfg.cma_decim;
   assign win_step = win_track ? win_dd_step : csr_eq_cfg.cma_step;
   assign win_selected = (win_count_q & ((WIN_COUNT_W'(1) << csr_eq_cfg.cma_decim) - 1'b1)) == '0;
@@ -307,11 +309,11 @@ module nsy_eq
       ctl_e2 <= '0;
       ctl_e3 <= '0;
     end else if (win_all_advance) begin
-      ctl_a  <= ctl_next;
-      ctl_m  <= ctl_a;
+      ctl_a <= ctl_next;
+      ctl_m <= ctl_a;
       ctl_t1 <= ctl_m;
       ctl_t2 <= ctl_t1;
-      ctl_r  <= ctl_t2;
+      ctl_r <= ctl_t2;
       ctl_e1 <= ctl_r;
       ctl_e2 <= ctl_e1;
       ctl_e3 <= ctl_e2;
@@ -335,10 +337,10 @@ module nsy_eq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dd_active_q <= 1'b0;
-      dd_step_q <= '0;
+      dd_step_q   <= '0;
     end else if (sup_eq_ctl.flush) begin
       dd_active_q <= 1'b0;
-      dd_step_q <= '0;
+      dd_step_q   <= '0;
     end else if (win_all_advance && ctl_e1.chosen) begin
       dd_active_q <= ctl_e1.update && ctl_e1.dd;
       if (ctl_e1.dd) dd_step_q <= ctl_e1.step;
@@ -346,7 +348,7 @@ module nsy_eq
   end
 
   assign eq_sup_sts.dd_active = dd_active_q;
-  assign eq_sup_sts.dd_step = dd_step_q;
+  assign eq_sup_sts.dd_step   = dd_step_q;
 
   // sideband pipeline
   always_ff @(posedge clk) begin
@@ -428,35 +430,35 @@ module nsy_eq
 
   // modulus error per row
   nsy_eq_err u_err_x (
-      .clk            (clk),
-      .win_err_advance(win_all_advance),
-      .win_err_use_r  (ctl_r.update || ctl_r.sample || ctl_r.track),
-      .win_err_use_e1 (ctl_e1.update),
-      .win_err_lane_r (ctl_r.lane),
-      .win_err_dd_r   (ctl_r.track),
-      .win_err_dd_e1  (ctl_e1.dd),
-      .win_err_qpsk_e1(ctl_e1.qpsk),
-      .phase_err_rot_r(rot_x_r),
-      .sym_err_row_r  (sym_x_r),
-      .err_disp_mod_e1(mod_x_e1),
+      .clk               (clk),
+      .win_err_advance   (win_all_advance),
+      .win_err_use_r     (ctl_r.update || ctl_r.sample || ctl_r.track),
+      .win_err_use_e1    (ctl_e1.update),
+      .win_err_lane_r    (ctl_r.lane),
+      .win_err_dd_r      (ctl_r.track),
+      .win_err_dd_e1     (ctl_e1.dd),
+      .win_err_qpsk_e1   (ctl_e1.qpsk),
+      .phase_err_rot_r   (rot_x_r),
+      .sym_err_row_r     (sym_x_r),
+      .err_disp_mod_e1   (mod_x_e1),
       .err_phase_track_e1(track_x_e1),
-      .err_tap_err_e2 (err_x_e2)
+      .err_tap_err_e2    (err_x_e2)
   );
 
   nsy_eq_err u_err_y (
-      .clk            (clk),
-      .win_err_advance(win_all_advance),
-      .win_err_use_r  ((ctl_r.update || ctl_r.sample || ctl_r.track) && ctl_r.dp),
-      .win_err_use_e1 (ctl_e1.update && ctl_e1.dp),
-      .win_err_lane_r (ctl_r.lane),
-      .win_err_dd_r   (ctl_r.track && ctl_r.dp),
-      .win_err_dd_e1  (ctl_e1.dd),
-      .win_err_qpsk_e1(ctl_e1.qpsk),
-      .phase_err_rot_r(rot_y_r),
-      .sym_err_row_r  (sym_y_r),
-      .err_disp_mod_e1(mod_y_e1),
+      .clk               (clk),
+      .win_err_advance   (win_all_advance),
+      .win_err_use_r     ((ctl_r.update || ctl_r.sample || ctl_r.track) && ctl_r.dp),
+      .win_err_use_e1    (ctl_e1.update && ctl_e1.dp),
+      .win_err_lane_r    (ctl_r.lane),
+      .win_err_dd_r      (ctl_r.track && ctl_r.dp),
+      .win_err_dd_e1     (ctl_e1.dd),
+      .win_err_qpsk_e1   (ctl_e1.qpsk),
+      .phase_err_rot_r   (rot_y_r),
+      .sym_err_row_r     (sym_y_r),
+      .err_disp_mod_e1   (mod_y_e1),
       .err_phase_track_e1(track_y_e1),
-      .err_tap_err_e2 (err_y_e2)
+      .err_tap_err_e2    (err_y_e2)
   );
 
   // lane symbol and the one before it, which for lane 0 is symbol 7 of the previous window
@@ -541,48 +543,48 @@ module nsy_eq
 
   // taps
   nsy_eq_taps u_taps (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .sup_tap_flush    (sup_eq_ctl.flush),
-      .sup_tap_freeze   (sup_eq_ctl.freeze),
-      .sup_tap_ortho    ((sup_eq_ctl.ortho || degen_reload) && win_all_advance),
-      .win_tap_load     (tap_load),
-      .win_tap_staging  (tap_staging),
-      .win_tap_advance  (win_all_advance),
-      .win_tap_update_e (tap_update),
-      .win_tap_dp_e     (tap_dp),
-      .win_tap_step_e   (tap_step),
-      .win_tap_wx_e     (tap_pick_x),
-      .win_tap_wy_e     (tap_pick_y),
-      .err_tap_x_e      (tap_err_x),
-      .err_tap_y_e      (tap_err_y),
-      .tap_all_taps     (tap_all_taps),
-      .tap_sym_coefs    (tap_sym_coefs)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sup_tap_flush   (sup_eq_ctl.flush),
+      .sup_tap_freeze  (sup_eq_ctl.freeze),
+      .sup_tap_ortho   ((sup_eq_ctl.ortho || degen_reload) && win_all_advance),
+      .win_tap_load    (tap_load),
+      .win_tap_staging (tap_staging),
+      .win_tap_advance (win_all_advance),
+      .win_tap_update_e(tap_update),
+      .win_tap_dp_e    (tap_dp),
+      .win_tap_step_e  (tap_step),
+      .win_tap_wx_e    (tap_pick_x),
+      .win_tap_wy_e    (tap_pick_y),
+      .err_tap_x_e     (tap_err_x),
+      .err_tap_y_e     (tap_err_y),
+      .tap_all_taps    (tap_all_taps),
+      .tap_sym_coefs   (tap_sym_coefs)
   );
 
   // carrier phase for decisions
   nsy_eq_phase u_phase (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .sup_phase_flush   (sup_eq_ctl.flush),
-      .win_phase_advance (win_all_advance),
-      .cfe_phase_pulse   (cfe_eq_phase),
-      .cpe_phase_pulse   (cpe_eq_phase),
-      .win_phase_count   (win_count_q),
-      .win_phase_valid_m (ctl_m.valid),
-      .win_phase_swap_m  (ctl_m.swap),
-      .win_phase_pos_x_m (ctl_m.pos_x),
-      .win_phase_pos_y_m (ctl_m.pos_y),
-      .win_phase_valid_t1(ctl_t1.valid),
-      .win_phase_dd_t1   (ctl_t1.dd),
-      .win_phase_qpsk_t2 (ctl_t2.qpsk),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .sup_phase_flush     (sup_eq_ctl.flush),
+      .win_phase_advance   (win_all_advance),
+      .cfe_phase_pulse     (cfe_eq_phase),
+      .cpe_phase_pulse     (cpe_eq_phase),
+      .win_phase_count     (win_count_q),
+      .win_phase_valid_m   (ctl_m.valid),
+      .win_phase_swap_m    (ctl_m.swap),
+      .win_phase_pos_x_m   (ctl_m.pos_x),
+      .win_phase_pos_y_m   (ctl_m.pos_y),
+      .win_phase_valid_t1  (ctl_t1.valid),
+      .win_phase_dd_t1     (ctl_t1.dd),
+      .win_phase_qpsk_t2   (ctl_t2.qpsk),
       .win_phase_track_x_e1(ctl_e1.track),
       .win_phase_track_y_e1(ctl_e1.track && ctl_e1.dp),
       .err_phase_track_x_e1(track_x_e1),
       .err_phase_track_y_e1(track_y_e1),
-      .phase_win_cfe_ok  (phase_cfe_ok),
-      .phase_err_x_r     (rot_x_r),
-      .phase_err_y_r     (rot_y_r)
+      .phase_win_cfe_ok    (phase_cfe_ok),
+      .phase_err_x_r       (rot_x_r),
+      .phase_err_y_r       (rot_y_r)
   );
 
   // tap window

@@ -42,8 +42,8 @@ module nsy_eq_degen
     return result;
   endfunction
 
-  function automatic logic signed [DEGEN_STATE_W-1:0] leak(input logic signed [DEGEN_STATE_W-1:0] state,
-                                                           input logic signed [DEGEN_PROD_W-1:0] sample);
+  function automatic logic signed [DEGEN_STATE_W-1:0] leak(
+      input logic signed [DEGEN_STATE_W-1:0] state, input logic signed [DEGEN_PROD_W-1:0] sample);
     logic signed [DEGEN_STATE_W-1:0] rounded;
     rounded = (state + DEGEN_STATE_W'(1 << (DEGEN_LEAK_SHIFT - 1))) >>> DEGEN_LEAK_SHIFT;
     return state - rounded + DEGEN_STATE_W'(sample);

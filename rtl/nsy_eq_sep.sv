@@ -61,10 +61,10 @@ module nsy_eq_sep
     logic signed [SQ_PROD_W-1:0] re_prod;
     logic signed [SQ_PROD_W-1:0] im_prod;
     square_t result;
-    re_prod = SQ_PROD_W'(sym.re) * SQ_PROD_W'(sym.re) - SQ_PROD_W'(sym.im) * SQ_PROD_W'(sym.im);
-    im_prod = (SQ_PROD_W'(sym.re) * SQ_PROD_W'(sym.im)) <<< 1;
-    re_prod = (re_prod + SQ_PROD_W'(1 << (SEP_SQ_SHIFT - 1))) >>> SEP_SQ_SHIFT;
-    im_prod = (im_prod + SQ_PROD_W'(1 << (SEP_SQ_SHIFT - 1))) >>> SEP_SQ_SHIFT;
+    re_prod   = SQ_PROD_W'(sym.re) * SQ_PROD_W'(sym.re) - SQ_PROD_W'(sym.im) * SQ_PROD_W'(sym.im);
+    im_prod   = (SQ_PROD_W'(sym.re) * SQ_PROD_W'(sym.im)) <<< 1;
+    re_prod   = (re_prod + SQ_PROD_W'(1 << (SEP_SQ_SHIFT - 1))) >>> SEP_SQ_SHIFT;
+    im_prod   = (im_prod + SQ_PROD_W'(1 << (SEP_SQ_SHIFT - 1))) >>> SEP_SQ_SHIFT;
     result.re = re_prod[SEP_SQ_W-1:0];
     result.im = im_prod[SEP_SQ_W-1:0];
     return result;
