@@ -151,9 +151,11 @@ stands.
        modulus, so CMA does not move, and the squared signals have zero
        mean, so neither carrier estimator finds a tone.
      - high
-     - A separation step before carrier lock that forces real outputs, as
-       the ``nsy_eq`` chapter states. Not built yet.
-     - DP-BPSK mixed-state case in the ``nsy_eq`` test plan (not yet run).
+     - A separation term on the CMA error of each row in DP-BPSK, which
+       descends on the lag-one statistic of the squared output, and a
+       degenerate detector that reloads the Y row (rows S1 to S12 below).
+     - ``test-eq`` ``bpsk_mixed`` and ``degenerate``, and
+       ``test-top-dp-bpsk-mixed``.
    * - 14
      - SP-BPSK at 28.125 MBaud, 3 dB above the BER 1e-3 point. A 10 dB fade
        moves the converter-rate power by 1.6 %, below the spread of a short
@@ -535,3 +537,104 @@ onwards.
      - The load is ignored, stated in the chapter and in
        ``doc/interface.rst``.
      - ``test-eq`` ``tap_window`` requests a load in a flush cycle.
+
+DP-BPSK separation and degenerate detection
+-------------------------------------------
+
+The ``nsy_eq`` chapter with the DP-BPSK separation term, the degenerate
+detector and the 10-beat DP-BPSK loop was reviewed before its RTL was final.
+The rows are numbered S1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S1
+     - DP-BPSK with outputs at (511, 511) and input samples of -512. The
+       separation term drives both error rails to ±32,767 and the gradient
+       needs 26 bits, so it wraps and the tap moves the wrong way.
+     - high
+     - The combined error saturates at 15 bits, and the number formats state
+       the range.
+     - ``test-eq`` ``sep_saturate``, bit for bit against the reference.
+   * - S2
+     - Separated DP-BPSK rows at a carrier offset of Rs/32 or Rs/16. An axis
+       q off the angle of Q leaves a mean tangential error, and the common
+       phase of the rows turns by a fixed step with every update.
+     - medium
+     - The running mean rnd(Qs, 6) is subtracted from l before the
+       projection.
+     - ``test-eq`` ``bpsk_mixed`` at Rs/32 and Rs/16 with a coherent
+       correlation over 1,000 beats.
+   * - S3
+     - The model order, the DD queue beat and the stability text still
+       described the 9-beat loop for DP-BPSK, and no case measured the
+       10-beat loop.
+     - medium
+     - The model order forms the DP-BPSK error of window n-6 and queues DD
+       updates for n+7. The stability section says which steps were run in
+       DP-BPSK.
+     - ``test-eq`` ``loop_latency`` and ``dd_latency`` in DP-BPSK (10 beats).
+   * - S4
+     - A tap load applied while the detector is near its threshold. Samples
+       of windows computed with the old taps, or a reload noted before the
+       load, overwrite the loaded Y row.
+     - medium
+     - A load clears the detector, a noted reload and Qs, and drops the
+       samples of windows computed with the old taps. Stated in the meeting
+       table and in ``doc/interface.rst``.
+     - ``test-eq`` ``tap_window`` and ``degenerate`` load under CMA, checked
+       bit for bit. No case loads into a state just below the threshold.
+   * - S5
+     - Handover to the DD setting with a detector state just below the
+       threshold. Samples in flight cross it and the Y row is reloaded in
+       tracking.
+     - medium
+     - The detector states and a noted reload are cleared with every beat
+       while ``cma_en`` is low, and a noted reload applies only while
+       ``cma_en`` is high.
+     - ``test-eq`` ``track`` and ``dd_hold`` run the handover bit for bit.
+   * - S6
+     - Rows on one polarization two symbols apart are not detected.
+     - noted
+     - The limit and the fallback to nsy_fsy and ``ortho`` are stated.
+     - None.
+   * - S7
+     - Y row updates in flight are added to the reloaded row.
+     - noted
+     - Kept as after ``ortho``, with the reason stated.
+     - None.
+   * - S8
+     - A detector reload cannot be observed in the status.
+     - noted
+     - Listed as a known issue. A status bit needs ``nsy_sup`` and
+       ``nsy_csr`` to take it.
+     - None.
+   * - S9
+     - Identical payloads on X and Y make the detector reload repeatedly.
+     - noted
+     - The assumption of independent data is stated.
+     - None.
+   * - S10
+     - The known issues and row 13 still said the step was not built.
+     - medium
+     - Both updated.
+     - Row 13 now names ``bpsk_mixed`` and ``degenerate``.
+   * - S11
+     - Stage j+8 holds a multiply followed by an add and a saturation.
+     - noted
+     - The chapter states that the CMA error is folded into the partial
+       product tree. Not synthesized.
+     - None.
+   * - S12
+     - The separation time is not checked against the carrier allotment of
+       nsy_sup.
+     - noted
+     - The chapter states what was run (``cma_decim`` = 0, s = 5) and that
+       each step of ``cma_decim`` doubles the time.
+     - ``test-top-dp-bpsk-mixed``.

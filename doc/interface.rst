@@ -214,7 +214,9 @@ staging entries into the taps with one beat. Where requests meet:
   earlier taps (those queued for the next 8 beats, 9 in DP-BPSK) are
   discarded.
 - A load and ``ortho``, or the Y row reload of the degenerate detector, with
-  the same beat: the load wins for both rows.
+  the same beat: the load wins for both rows. A load also clears the
+  detector and the DP-BPSK separation statistic, so a reload noted before it
+  never overwrites the loaded taps.
 - A pending load and a flush: the flush sets the identity taps and drops the
   load. The staging buffer keeps its content. A load requested in a flush
   cycle is ignored.

@@ -32,6 +32,7 @@ module nsy_eq
     logic dd;
     logic cma;
     logic dual_bpsk;
+    logic fresh;
     logic chosen;
     logic track;
     logic update;
@@ -261,6 +262,7 @@ module nsy_eq
     ctl_next.dd = win_dd;
     ctl_next.cma = sup_eq_ctl.cma_en;
     ctl_next.dual_bpsk = csr_eq_mode == MODE_DP_BPSK;
+    ctl_next.fresh = 1'b1;
     ctl_next.chosen = valid_b1 && win_update_selected && win_enabled;
     ctl_next.track = valid_b1 && win_update_selected && !win_held && win_enabled && win_dd &&
         !dd_held;
@@ -324,6 +326,12 @@ module nsy_eq
       ctl_e1.update <= ctl_r.update && !tap_load;
       ctl_e2.update <= ctl_e1.update && !tap_load;
       ctl_e3.update <= ctl_e2.update && ctl_e2.dual_bpsk && !tap_load;
+      ctl_m.fresh <= ctl_a.fresh && !tap_load;
+      ctl_t1.fresh <= ctl_m.fresh && !tap_load;
+      ctl_t2.fresh <= ctl_t1.fresh && !tap_load;
+      ctl_r.fresh <= ctl_t2.fresh && !tap_load;
+      ctl_e1.fresh <= ctl_r.fresh && !tap_load;
+      ctl_e2.fresh <= ctl_e1.fresh && !tap_load;
       ctl_m.track <= ctl_a.track && !tap_load;
       ctl_t1.track <= ctl_m.track && !tap_load && phase_cfe_ok;
       ctl_t2.track <= ctl_t1.track && !tap_load;
@@ -489,9 +497,10 @@ module nsy_eq
       .rst_n            (rst_n),
       .sup_sep_flush    (sup_eq_ctl.flush),
       .win_sep_advance  (win_all_advance),
+      .win_sep_load     (tap_load),
       .win_sep_use_r    (sep_use_r),
       .win_sep_use_e1   (sep_use_e1),
-      .win_sep_sample_e2(ctl_e2.dual_bpsk && ctl_e2.sample),
+      .win_sep_sample_e2(ctl_e2.dual_bpsk && ctl_e2.sample && ctl_e2.fresh),
       .win_sep_use_e2   (ctl_e2.dual_bpsk && ctl_e2.update),
       .win_sep_add_e2   (!ctl_e2.dd),
       .sym_sep_lane_r   (sym_lane_x_r),
@@ -505,9 +514,10 @@ module nsy_eq
       .rst_n            (rst_n),
       .sup_sep_flush    (sup_eq_ctl.flush),
       .win_sep_advance  (win_all_advance),
+      .win_sep_load     (tap_load),
       .win_sep_use_r    (sep_use_r),
       .win_sep_use_e1   (sep_use_e1),
-      .win_sep_sample_e2(ctl_e2.dual_bpsk && ctl_e2.sample),
+      .win_sep_sample_e2(ctl_e2.dual_bpsk && ctl_e2.sample && ctl_e2.fresh),
       .win_sep_use_e2   (ctl_e2.dual_bpsk && ctl_e2.update),
       .win_sep_add_e2   (!ctl_e2.dd),
       .sym_sep_lane_r   (sym_lane_y_r),
@@ -522,8 +532,10 @@ module nsy_eq
       .rst_n               (rst_n),
       .sup_degen_flush     (sup_eq_ctl.flush),
       .win_degen_advance   (win_all_advance),
+      .win_degen_load      (tap_load),
+      .sup_degen_cma       (sup_eq_ctl.cma_en),
       .win_degen_use_r     (ctl_r.dp && ctl_r.cma && ctl_r.sample),
-      .win_degen_sample_e1 (ctl_e1.dp && ctl_e1.cma && ctl_e1.sample),
+      .win_degen_sample_e1 (ctl_e1.dp && ctl_e1.cma && ctl_e1.sample && ctl_e1.fresh),
       .sym_degen_x_r       (sym_lane_x_r),
       .sym_degen_x_before_r(sym_before_x_r),
       .sym_degen_y_r       (sym_lane_y_r),

@@ -6,6 +6,8 @@ module nsy_eq_degen
     input  logic  rst_n,
     input  logic  sup_degen_flush,
     input  logic  win_degen_advance,
+    input  logic  win_degen_load,
+    input  logic  sup_degen_cma,
     input  logic  win_degen_use_r,
     input  logic  win_degen_sample_e1,
     input  cplx_t sym_degen_x_r,
@@ -82,6 +84,9 @@ module nsy_eq_degen
     end else if (sup_degen_flush) begin
       state_q  <= '0;
       reload_q <= 1'b0;
+    end else if (win_degen_advance && (win_degen_load || !sup_degen_cma)) begin
+      state_q  <= '0;
+      reload_q <= 1'b0;
     end else if (win_degen_advance) begin
       reload_q <= degen_hit;
       if (degen_hit) begin
@@ -95,6 +100,7 @@ module nsy_eq_degen
     end
   end
 
-  assign degen_tap_reload = reload_q;
+  // a noted reload lapses if CMA has ended before it applies
+  assign degen_tap_reload = reload_q && sup_degen_cma;
 
 endmodule

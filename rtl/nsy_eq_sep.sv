@@ -6,6 +6,7 @@ module nsy_eq_sep
     input  logic  rst_n,
     input  logic  sup_sep_flush,
     input  logic  win_sep_advance,
+    input  logic  win_sep_load,
     input  logic  win_sep_use_r,
     input  logic  win_sep_use_e1,
     input  logic  win_sep_sample_e2,
@@ -21,7 +22,7 @@ module nsy_eq_sep
   localparam int unsigned LAG_PROD_W = 2 * SEP_SQ_W + 1;
   localparam int unsigned TERM_PROD_W = SYM_W + SEP_V_W;
   localparam int unsigned SUM_W_ERR = TERM_PROD_W + 1;
-  localparam logic signed [SUM_W_ERR-1:0] ERR_MAX = SUM_W_ERR'((1 << (ERR_W - 1)) - 1);
+  localparam logic signed [SUM_W_ERR-1:0] ERR_MAX = SUM_W_ERR'((1 << (SEP_ERR_W - 1)) - 1);
 
   typedef struct packed {
     logic signed [SEP_SQ_W-1:0] im;
@@ -49,6 +50,9 @@ module nsy_eq_sep
   logic [SEP_STATE_W-1:0] mag_re;
   logic [SEP_STATE_W-1:0] mag_im;
   stat_t stat_q;
+  stat_t stat_mean;
+  logic signed [SEP_L_W-1:0] mean_proj;
+  logic signed [SEP_L_W-1:0] mean_proj_e1;
   logic axis_real;
   logic axis_negative;
   square_t square_now;
@@ -96,6 +100,21 @@ module nsy_eq_sep
     end
   end
 
+  // rnd(Qs, 6), the mean of l, and its projection on the axis
+  assign stat_mean.re = (stat_q.re + SEP_STATE_W'(1 << (SEP_LEAK_SHIFT - 1))) >>> SEP_LEAK_SHIFT;
+  assign stat_mean.im = (stat_q.im + SEP_STATE_W'(1 << (SEP_LEAK_SHIFT - 1))) >>> SEP_LEAK_SHIFT;
+
+  always_comb begin
+    case ({
+      axis_real, axis_negative
+    })
+      2'b10:   mean_proj = SEP_L_W'(stat_mean.im);
+      2'b11:   mean_proj = -SEP_L_W'(stat_mean.im);
+      2'b00:   mean_proj = -SEP_L_W'(stat_mean.re);
+      default: mean_proj = SEP_L_W'(stat_mean.re);
+    endcase
+  end
+
   // squares, and s turned by conj(q) so that v is one product sum
   assign square_now = square_of(sym_sep_lane_r);
 
@@ -104,6 +123,7 @@ module nsy_eq_sep
       sym_e1 <= sym_sep_lane_r;
       square_e1 <= square_now;
       square_before_e1 <= square_of(sym_sep_before_r);
+      mean_proj_e1 <= mean_proj;
       case ({
         axis_real, axis_negative
       })
@@ -124,9 +144,9 @@ module nsy_eq_sep
     end
   end
 
-  // l = s conj(s'), v = rnd(Im(conj(q) l), 8)
+  // l = s conj(s'), v = rnd(Im(conj(q) (l - rnd(Qs, 6))), 8)
   assign proj_raw = LAG_PROD_W'(turned_e1.im) * LAG_PROD_W'(square_before_e1.re) -
-      LAG_PROD_W'(turned_e1.re) * LAG_PROD_W'(square_before_e1.im) +
+      LAG_PROD_W'(turned_e1.re) * LAG_PROD_W'(square_before_e1.im) - LAG_PROD_W'(mean_proj_e1) +
       LAG_PROD_W'(1 << (SEP_V_SHIFT - 1));
 
   always_ff @(posedge clk) begin
@@ -146,11 +166,11 @@ module nsy_eq_sep
       stat_q <= '0;
     end else if (sup_sep_flush) begin
       stat_q <= '0;
+    end else if (win_sep_advance && win_sep_load) begin
+      stat_q <= '0;
     end else if (win_sep_advance && win_sep_sample_e2) begin
-      stat_q.re <= stat_q.re - ((stat_q.re + SEP_STATE_W'(1 << (SEP_LEAK_SHIFT - 1))) >>> SEP_LEAK_SHIFT) +
-          SEP_STATE_W'(lag_e2.re);
-      stat_q.im <= stat_q.im - ((stat_q.im + SEP_STATE_W'(1 << (SEP_LEAK_SHIFT - 1))) >>> SEP_LEAK_SHIFT) +
-          SEP_STATE_W'(lag_e2.im);
+      stat_q.re <= stat_q.re - stat_mean.re + SEP_STATE_W'(lag_e2.re);
+      stat_q.im <= stat_q.im - stat_mean.im + SEP_STATE_W'(lag_e2.im);
     end
   end
 

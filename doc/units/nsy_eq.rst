@@ -96,7 +96,8 @@ FIR sum             26 bits per rail      exact, cannot overflow
 output symbol       10 bits per rail      saturated to +-511
 R2                  constant 65536        target modulus 256 output LSB
 d (modulus error)   14 bits               range [-7136, 1024]
-e (CMA error)       16 bits per rail      range [-14244, 14244]
+e (CMA error)       16 bits per rail      range [-14244, 14244], ±16383 with the
+                                          DP-BPSK separation term
 g (gradient)        25 bits per rail      exact, cannot overflow
 dispersion state    22 bits unsigned
 ==================  ====================  ========================================
@@ -255,43 +256,66 @@ window 0). Both are raw row outputs before the stream map::
   sq(u)  = (rnd(ur*ur - ui*ui, 8), rnd(2*ur*ui, 8))
   s      = sq(y),  s' = sq(y')
   l      = s * conj(s')
-  v      = rnd(Im(conj(q) * l), 8)
+  m      = rnd(Qs, 6)
+  v      = rnd(Im(conj(q) * (l - m)), 8)
   zr     = rnd(yi * v, 4)
   zi     = rnd(-yr * v, 4)
-  e      = sat(e_cma + z, 16)
+  e      = sat(e_cma + z, 15)
 
-where q is one of 1, j, -1 and -j, the axis nearest to the smoothed statistic
-of the row. With the squares at most 2040 per rail, |v| stays below 16,384.
-For outputs normalized to 256, z is ``-2 nu j y Im(conj(q) l)`` in the units
-of the CMA error with nu = 2. This is the one-sided stochastic gradient of |Q|
-with its radial part removed, so the modulus is left to CMA. Without that
+where Qs is the smoothed statistic of the row below and q is one of 1, j, -1
+and -j, the axis nearest to it. The squares have a modulus of at most 2040,
+so |l| and |m| are at most 4,161,600 and |v| stays below 32,768. For outputs
+normalized to 256, z is ``-2 nu j y Im(conj(q) (l - m))`` in the units of the
+CMA error with nu = 2. This is the one-sided stochastic gradient of |Q| with
+its radial part removed, so the modulus is left to CMA. Without that
 projection the term pushes the modulus up and CMA settles above 256.
 
-Each row keeps a smoothed statistic (two rails of 30 bits, zero after reset
-and flush). A DP-BPSK window that gives a dispersion sample (`Dispersion`_)
-adds its l with beat j+8::
+m is the running mean of l. At a separated row l has a mean of R2^2 at twice
+the per-symbol carrier angle, and an axis q that is off that angle by δ would
+leave a mean term Im(conj(q) l) proportional to sin δ, which turns the common
+phase of the row by a fixed amount with every update. Subtracting m removes
+that mean, so the row turns only by what the smoothing leaves, while the part
+of l that varies with the symbols still separates the rows. The error saturates
+at 15 bits so that the gradient g = e conj(w) fits its 25 bits with both error
+rails at the limit and input samples of -512.
+
+Each row keeps a smoothed statistic Qs (two rails of 30 bits, zero after
+reset, flush and a load of the staging buffer). A DP-BPSK window that gives a
+dispersion sample (`Dispersion`_) adds its l with beat j+8::
 
   Qs = Qs - rnd(Qs, 6) + l
 
-and q of window j is taken from Qs as it is in the cycle beat j+6 is
-accepted, that is after the samples of windows up to j-3. q is 1 when
-Qs.re >= |Qs.im|, -1 when -Qs.re > |Qs.im|, j when Qs.im > |Qs.re| and -j
-otherwise. An axis is enough because the term only needs the sign of the
-projection, and 45 degrees off still leaves 0.7 of the gain.
+unless a load is applied with that beat or with one of beats j+2 to j+7,
+because such a window was computed with the taps from before the load. q
+and m of window j are taken from Qs as it is in the cycle beat j+6 is
+accepted, that is after the samples of windows up to j-3. q is the first
+that applies of: 1 when Qs.re >= |Qs.im|, -1 when -Qs.re > |Qs.im|, j when
+Qs.im > |Qs.re|, and -j. An axis is enough for the sign of the projection,
+and 45 degrees off still leaves 0.7 of the gain.
 
 The mixed state is a stationary point of |Q|, and the term leaves it on the
 noise of the outputs. In floating-point runs of this rule on a one-tap 2x2
-channel at Es/N0 12 dB, a carrier offset of Rs/8 and the CMA step s = 5, four
-mixed and four random states separated within 1,400 windows. Both rows follow
-the same rule and can land on the same polarization, which the detector below
-resolves.
+channel at Es/N0 12 dB and the CMA step s = 5, mixed and random states
+separated within 300 windows at carrier offsets of 0, Rs/32, Rs/16 and Rs/8,
+and the common phase of the separated rows moved by at most 1.4 rad over the
+following 2,000 windows. Both rows follow the same rule and can land on the
+same polarization, which the detector below resolves. The separation must
+fit the carrier step of nsy_sup (16,384 symbols at the reset timeout), because
+a DP-BPSK output in the mixed state already has a low dispersion and passes
+the CMA step at once. Only ``cma_decim`` = 0 with s = 5 has been run
+(``test-eq`` case ``bpsk_mixed`` and ``test-top-dp-bpsk-mixed``). Each step of
+``cma_decim`` doubles the separation time.
 
 The error of a DP-BPSK window is registered one beat later than in the other
-modes, so the CMA and DD loops are 10 beats long in DP-BPSK. Because the mode
-changes only with a flush, updates of the two lengths never meet. If it
-changes without one, an update from a DP-BPSK window and an update from a
-window of another mode can be due with one beat, and only the DP-BPSK update
-is applied.
+modes, in every setting, so the CMA and DD loops are 10 beats long in
+DP-BPSK. The DD decision, the ψ update and ``dd_active`` keep their beats
+(j+6 and j+7), only the error that enters the gradient moves to j+8. The
+multiply of stage j+8 takes e_cma * 16 + 8 into its partial-product tree, so
+one final add and the saturation follow it in the stage. This path has not
+been synthesized. Because the mode changes only with a flush, updates of the
+two lengths never meet. If it changes without one, an update from a DP-BPSK
+window and an update from a window of another mode can be due with one beat,
+and only the DP-BPSK update is applied.
 
 Degenerate detection
 --------------------
@@ -309,19 +333,41 @@ j+7::
 
 If any of the three holds |Re| + |Im| >= 2^21 in the cycle beat n is accepted
 (before the update of that beat), the three states are cleared with beat n,
-dropping the sample of that beat, and the Y row is reloaded with beat n+1 as
-if ``ortho`` were high. The threshold is half of R2 in the state units. A
-separated or mixed pair of outputs gives a mean cross product near zero and a
-degenerate pair one of magnitude near R2. A flush drops a reload that is due.
-The reload and nsy_sup's ``ortho`` have the same effect and can meet on one
-beat.
+dropping the sample of that beat, and a reload is noted. The noted reload is
+applied with beat n+1 as if ``ortho`` were high, provided ``cma_en`` is high
+in that cycle. The threshold is half of R2 in the state units. A separated or
+mixed pair of outputs gives a mean cross product near zero and a degenerate
+pair one of magnitude near R2.
+
+The detector belongs to the CMA setting. With every accepted beat while
+``cma_en`` is low, and with a beat that applies a load, the three states and
+a noted reload are cleared, and samples from windows computed with the taps
+from before a load (windows n-10 to n-2 for a load with beat n) are dropped.
+A flush clears them too. The tracking settings therefore never reload the Y
+row, and a load is never overwritten by a reload. The reload and nsy_sup's
+``ortho`` have the same effect and can meet on one beat.
+
+The rule assumes independent data on the two polarizations. Identical
+payloads on X and Y give a mean cross product near R2 on separated rows, and
+the Y row is then reloaded about every 44 selected windows for as long as CMA
+runs. Rows that are two symbols apart on one polarization are not seen,
+because the lags stop at one symbol. That case, like every other one the
+detector misses, is left to the degenerate report of nsy_fsy and the
+``ortho`` of nsy_sup. Y row updates still in flight when the reload applies
+are kept, as after ``ortho``. They come from a converged degenerate row, so
+they are small against the reloaded taps, and CMA continues from there. A
+reload is not reported in ``eq_sts_t``.
 
 Step and stability
 ------------------
 
 For a normalized output y/256 and input samples near 256 LSB, the step in
 floating point is mu = 2^-(s+3). With one update per beat and the 9-beat loop
-delay, s = 0 is unstable. In runs of the reference model on the unit
+delay, s = 0 is unstable. The ranges below were measured on the 9-beat loop
+without the separation term. DP-BPSK, with its 10-beat loop and a
+separation gain of up to 2 nu = 4 times the CMA scale along the separating
+directions, has been run only at s = 5 and at s = 0 and 4 in short directed
+cases, so its stability limit is not measured. In runs of the reference model on the unit
 testbench channel (DP-QPSK, RRC pulses with roll-off 0.25, symbol-centre
 amplitude 170 LSB, random polarization, four seeds), steps s = 1 to 6 brought
 the dispersion below 200 within 1,200 beats at ``cma_decim`` = 0 and s = 8
@@ -331,8 +377,9 @@ s for the same acquisition time.
 
 The DD error is scaled by 8 so that, for a small radial error of a converged
 symbol, it equals the CMA error of the same symbol, and a DD step s has the
-same loop gain as a CMA step s. The DD loop has the same 9-beat delay as the
-CMA loop, so the radial mode has the same stability limit. The residual phase
+same loop gain as a CMA step s. The DD loop has the same delay as the CMA
+loop (9 beats, 10 in DP-BPSK), so the radial mode has the same stability
+limit. The residual phase
 tracker and the common phase of the taps both act on the tangential part of
 the error, so their gains add on that mode. By a root estimate of the two
 delayed integrators (4 and 9 beats, tracker gain up to 0.14) that mode needs
@@ -587,19 +634,24 @@ A bit-exact model processes every accepted beat n in this order:
    row instead takes the reload computed from the X row before this step. If
    a load applies with beat n, all taps instead take the staging entries, the
    updates queued for beats n+1 to n+8 (n+9 in DP-BPSK) are dropped and
-   windows n-9 to n-2 (n-10 to n-2) lose their updates. Then test the
-   detector states, clear them and note a reload for beat n+1 if one meets
-   the threshold, or else add the detector sample of window n-7.
+   windows n-9 to n-2 (n-10 to n-2) lose their updates, and Qs, the
+   detector states, a noted reload and the pending statistic and detector
+   samples are cleared. Then, with ``cma_en`` low or a load, clear the
+   detector states and a noted reload. Otherwise test the detector states,
+   clear them and note a reload for beat n+1 if one meets the threshold, or
+   else add the detector sample of window n-7.
 3. Form window n-1 (if n >= 1) with the controls and the stream map sampled
    with beat n and compute A and B with the current taps. Update the DD hold
    and settle counters with beat n.
 4. In the CMA setting, compute the update from window n-1 and queue it for
-   beat n+9 (n+10 in DP-BPSK, with q from the statistic after the samples of
-   windows up to n-4). In the DD setting, complete the update from window n-4 with
-   cfe pulse n-19 (if available with beat n-1) and the current ψ, and queue
-   it for beat n+6. If window n-4 is not in the DD setting and cpe pulse
-   n-37 is available with beat n, load ψ from it. Otherwise add the tracker
-   steps noted in step 1 to ψ.
+   beat n+9. In DP-BPSK the CMA error of window n-1 waits, and the
+   separation term of window n-6 is formed now, with q and m from Qs before
+   step 5 of this beat (after the samples of windows up to n-9), and its
+   update queued for beat n+5. In the DD setting, complete the update from
+   window n-4 with cfe pulse n-19 (if available with beat n-1) and the
+   current ψ, and queue it for beat n+6 (n+7 in DP-BPSK). If window n-4 is
+   not in the DD setting and cpe pulse n-37 is available with beat n, load ψ
+   from it. Otherwise add the tracker steps noted in step 1 to ψ.
 5. Update the dispersion state with the sample from window n-9, and in
    DP-BPSK the statistic Qs of each row with the sample of window n-8.
 6. Load a pending map request that applies from beat n, run the stream map
@@ -742,7 +794,12 @@ Meeting                                     Outcome
 load in a flush cycle                       ignored, no load is pending after the flush
 load and an update applied with one beat    the load wins, the update and those queued for the
                                             next 8 beats (9 in DP-BPSK) are discarded
-load and ``ortho`` or a detector reload      the load wins for both rows
+load and ``ortho`` or a detector reload     the load wins for both rows
+load and the degenerate detector            the load clears the detector states and a
+                                            noted reload, and drops the samples of
+                                            windows computed with the old taps
+load and the DP-BPSK statistic              the load clears Qs and drops the samples
+                                            of windows computed with the old taps
 load and ``freeze`` with one beat           the load is applied, freeze only discards updates
 load pending and ``flush``                  the flush sets the identity taps and drops the load,
                                             the staging buffer keeps its content
@@ -889,7 +946,7 @@ dd_converge    SP-BPSK and DP-QPSK through a unitary Jones matrix, RRC pulses, n
                must be below that of CMA alone continued on the same input
 dd_latency     DD setting, one update from window 64 (the first selected after the
                settle) on a constant input: the first window whose output changes
-               must follow by 9 windows, and the case fails above 24
+               must follow by 9 windows (10 in DP-BPSK), and the case fails above 24
 snr_step       ``llr_eq_snr`` stepped across every boundary of the SNR table, with
                ``dd_step`` 0, 7 and 30: the status step must follow the table and
                clamp at 31
@@ -915,10 +972,14 @@ loop_latency   a single CMA update from window 0 on a constant input must first
                change window 9 in SP-QPSK and window 10 in DP-BPSK
 sp_gating      SP-BPSK and SP-QPSK with a live Y input, Y output zero
 bpsk_mixed     DP-BPSK through the mixed state X = (x + jy)/sqrt(2),
-               Y = (x - jy)/sqrt(2) and two random states, RRC pulses, noise and a
-               carrier offset of Rs/8, 6,000 beats of CMA at s = 5. Each output must
-               correlate with one transmitted polarization with magnitude above 0.9,
-               the two with different ones
+               Y = (x - jy)/sqrt(2) at carrier offsets of Rs/8, Rs/32 and Rs/16 and
+               through random states at Rs/32 and Rs/16, RRC pulses and noise, 6,000
+               beats of CMA at s = 5. Over the last 1,000 beats each output, with
+               the channel carrier removed, must correlate with one transmitted
+               polarization with magnitude above 0.9, the two with different ones.
+               A turning common phase of the rows lowers that magnitude
+sep_saturate   DP-BPSK with taps of gain 3 and inputs at -512, so outputs and the
+               separation term saturate, CMA at s = 4, checked bit for bit
 degenerate     DP-QPSK adapted, then a load that copies the X row into the Y row
                under CMA: the detector must reload the Y row, and the outputs must
                end on different polarizations

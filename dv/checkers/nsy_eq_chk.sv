@@ -29,7 +29,9 @@ module nsy_eq_chk
     input acc_t   [   TAP_COUNT-1:0] snapshot_q,
     input logic   [  DD_HOLD_W-1:0] dd_hold_q,
     input logic                      degen_reload,
-    input logic                      degen_hit
+    input logic                      degen_hit,
+    input logic                      degen_clear,
+    input logic                      degen_empty
 );
 
   function automatic logic symbols_in_range(input cplx_t [SYM_PER_BEAT-1:0] symbols);
@@ -147,6 +149,11 @@ module nsy_eq_chk
       degen_hit || degen_reload
   ));
 
+  // a load, or a beat outside CMA, empties the detector
+  a_detector_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    win_all_advance && degen_clear |=> degen_empty && !degen_reload);
+
   // DD hold counter
   a_hold_bound :
   assert property (@(posedge clk) disable iff (!rst_n) dd_hold_q <= DD_HOLD_W'(DD_HOLD_LOAD));
@@ -183,5 +190,7 @@ bind nsy_eq nsy_eq_chk u_nsy_eq_chk (
     .snapshot_q     (u_win.snapshot_q),
     .dd_hold_q      (dd_hold_q),
     .degen_reload   (degen_reload),
-    .degen_hit      (u_degen.degen_hit)
+    .degen_hit      (u_degen.degen_hit),
+    .degen_clear    (tap_load || !sup_eq_ctl.cma_en),
+    .degen_empty    (u_degen.state_q == '0)
 );

@@ -214,7 +214,7 @@ class Model {
       }
       pending_.pop_front();
     }
-    if (ctl.ortho || reload_beat_ == n) {
+    if (ctl.ortho || (reload_beat_ == n && ctl.cma_en)) {
       for (int i = 0; i < kTaps; i++) {
         taps_[YY][i] = {old[XX][kTaps - 1 - i].re, -old[XX][kTaps - 1 - i].im};
         taps_[YX][i] = {-old[XY][kTaps - 1 - i].re, old[XY][kTaps - 1 - i].im};
@@ -226,6 +226,11 @@ class Model {
       sep_wait_.clear();
       for (auto& c : cand_) c.killed = true;
       for (auto& c : done_) c.killed = true;
+      // statistics of windows computed with the old taps are dropped
+      stat_a_ = {};
+      stat_b_ = {};
+      stat_pending_.clear();
+      degen_pending_.clear();
     }
 
     // degenerate detector, tested on the states before this beat
@@ -234,7 +239,10 @@ class Model {
       if (std::llabs(d.re) + std::llabs(d.im) >= (int64_t(1) << 21)) degen_hit = true;
     }
     while (!degen_pending_.empty() && degen_pending_.front().beat < n) degen_pending_.pop_front();
-    if (degen_hit) {
+    if (ctl.load || !ctl.cma_en) {
+      degen_ = {};
+      reload_beat_ = -1;
+    } else if (degen_hit) {
       degen_ = {};
       reload_beat_ = n + 1;
       degens_++;
@@ -633,18 +641,20 @@ class Model {
 
   static Cplx separate(const Cplx& e, const Cplx& y, const Cplx& before, const Cplx& stat) {
     const Cplx l = lag(y, before);
+    // l less the mean rnd(Qs, 6), projected on the axis nearest to Qs
+    const Cplx d{l.re - rnd(stat.re, 6), l.im - rnd(stat.im, 6)};
     int64_t proj;
     if (stat.re >= std::llabs(stat.im)) {
-      proj = l.im;
+      proj = d.im;
     } else if (-stat.re > std::llabs(stat.im)) {
-      proj = -l.im;
+      proj = -d.im;
     } else if (stat.im > std::llabs(stat.re)) {
-      proj = -l.re;
+      proj = -d.re;
     } else {
-      proj = l.re;
+      proj = d.re;
     }
     const int64_t v = rnd(proj, 8);
-    return {sat(e.re + rnd(y.im * v, 4), 32767), sat(e.im + rnd(-y.re * v, 4), 32767)};
+    return {sat(e.re + rnd(y.im * v, 4), 16383), sat(e.im + rnd(-y.re * v, 4), 16383)};
   }
 
   // status of window j with beat j+7, counting loads up to beat j+6

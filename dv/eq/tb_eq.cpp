@@ -1040,33 +1040,41 @@ bool case_dd_linewidth(long& checks) {
 }
 
 bool case_dd_latency(long& checks) {
-  Bench b(131);
-  b.cfg.mode = 1;
-  b.pulses = true;
-  b.cfg.dd_lms = true;
-  b.cfg.dd_en = true;
-  b.cfg.dd_step = 0;
-  b.cfg.dd_decim = 6;
-  b.cfg.snr = 5000;
-  b.valid_rate = 0.3;
-  BeatIn still;
-  for (int i = 0; i < 16; i++) still.x[i] = {100, -40};
-  for (int i = 0; i < 100; i++) b.send(still);
-  // window 64 is the first one selected with both phases available
-  int first_change = -1;
-  for (size_t j = 65; j < b.outputs.size(); j++) {
-    if (!(b.outputs[j].x[0] == b.outputs[64].x[0])) {
-      first_change = int(j);
-      break;
+  bool ok = true;
+  // SP-QPSK has the 9-beat loop, DP-BPSK one more error stage
+  for (const auto& [mode, expected] : std::vector<std::pair<int, int>>{{1, 9}, {2, 10}}) {
+    Bench b(131);
+    b.cfg.mode = mode;
+    b.pulses = true;
+    b.cfg.dd_lms = true;
+    b.cfg.dd_en = true;
+    b.cfg.dd_step = 0;
+    b.cfg.dd_decim = 6;
+    b.cfg.snr = 5000;
+    b.valid_rate = 0.3;
+    BeatIn still;
+    for (int i = 0; i < 16; i++) {
+      still.x[i] = {100, -40};
+      still.y[i] = {-30, 90};
     }
+    for (int i = 0; i < 100; i++) b.send(still);
+    // window 64 is the first one selected with both phases available
+    int first_change = -1;
+    for (size_t j = 65; j < b.outputs.size(); j++) {
+      if (!(b.outputs[j].x[0] == b.outputs[64].x[0])) {
+        first_change = int(j);
+        break;
+      }
+    }
+    const int latency = first_change - 64;
+    std::printf("  mode %d: DD loop latency %d windows (limit 24)\n", mode, latency);
+    b.res.check(b.outputs[64].x[0] == b.outputs[1].x[0], "no update before window 64", 0);
+    b.res.check(first_change > 0 && latency <= 24, "dd loop latency within 24", latency);
+    b.res.check(latency == expected, "dd loop latency as specified", latency);
+    checks += b.res.checks;
+    ok = ok && b.res.errors == 0;
   }
-  const int latency = first_change - 64;
-  std::printf("  DD loop latency: %d windows (limit 24)\n", latency);
-  b.res.check(b.outputs[64].x[0] == b.outputs[1].x[0], "no update before window 64", 0);
-  b.res.check(first_change > 0 && latency <= 24, "dd loop latency within 24", latency);
-  b.res.check(latency == 9, "dd loop latency as specified", latency);
-  checks += b.res.checks;
-  return b.res.errors == 0;
+  return ok;
 }
 
 int snr_offset(int snr) {
@@ -1255,13 +1263,15 @@ bool separated(Bench& b, const Channel& ch, const char* label) {
 bool case_bpsk_mixed(long& checks) {
   bool ok = true;
   const double h = std::sqrt(0.5);
-  for (int state = 0; state < 3; state++) {
+  // the axis of q is exact only at offsets of a multiple of Rs/8, so Rs/32 and Rs/16 are run too
+  const uint32_t steps[5] = {0x20000000u, 0x08000000u, 0x10000000u, 0x08000000u, 0x10000000u};
+  for (int state = 0; state < 5; state++) {
     Bench b(801 + state);
     Channel ch(811 + state);
     ch.qpsk = false;
     ch.noise_rms = 0.05;
-    ch.carrier_step = 0x20000000u;
-    if (state == 0) {
+    ch.carrier_step = steps[state];
+    if (state < 3) {
       ch.jones[0][0] = h;
       ch.jones[0][1] = cd(0.0, h);
       ch.jones[1][0] = h;
@@ -1278,13 +1288,46 @@ bool case_bpsk_mixed(long& checks) {
       b.send(ch.beat());
     }
     char label[32];
-    std::snprintf(label, sizeof(label), "%s state %d", state == 0 ? "mixed" : "random", state);
+    std::snprintf(label, sizeof(label), "%s state, Rs/%u", state < 3 ? "mixed" : "random",
+                  unsigned(0x100000000ull / steps[state]));
     std::printf("  %s: %ld detector reloads\n", label, b.model.degens());
     b.res.check(separated(b, ch, label), "DP-BPSK separation", 0);
     checks += b.res.checks;
     ok = ok && b.res.errors == 0;
   }
   return ok;
+}
+
+// saturated DP-BPSK outputs and -512 inputs, where the separation term is largest
+bool case_sep_saturate(long& checks) {
+  Bench b(831);
+  std::mt19937 rng(832);
+  b.cfg.mode = 2;
+  b.cfg.cma_en = true;
+  b.cfg.cma_step = 4;
+  // taps of gain 3 on both rows drive the outputs to the rails
+  for (int k = 0; k < 28; k++) {
+    b.cfg.index = k;
+    b.cfg.write = 3;
+    const bool centre = k % 7 == 3;
+    b.cfg.data_re = centre && (k / 7 == 0 || k / 7 == 3) ? 3 * (1 << 21) : (k / 7 == 1 && centre ? (1 << 21) : 0);
+    b.cfg.data_im = k / 7 == 2 && centre ? (1 << 21) : 0;
+    b.cfg.load = k == 27;
+    b.cycle(nullptr);
+  }
+  b.cfg.load = false;
+  b.cfg.write = 0;
+  for (int i = 0; i < 600; i++) {
+    BeatIn beat = random_beat(rng, 511);
+    for (int k = 0; k < 16; k += 5) {
+      beat.x[k] = {-512, -512};
+      beat.y[k] = {-512, 511};
+    }
+    b.send(beat);
+  }
+  std::printf("  %ld saturated tap updates\n", b.model.tap_saturations());
+  checks += b.res.checks;
+  return b.res.errors == 0;
 }
 
 // both rows on one polarization after a load, which the detector must undo
@@ -1472,7 +1515,7 @@ int main(int argc, char** argv) {
       {"dd_converge", case_dd_converge}, {"dd_latency", case_dd_latency}, {"snr_step", case_snr_step},
       {"dd_hold", case_dd_hold},         {"tap_window", case_tap_window},
       {"dd_linewidth", case_dd_linewidth}, {"cma_track", case_cma_track},
-      {"bpsk_mixed", case_bpsk_mixed}, {"degenerate", case_degenerate},
+      {"bpsk_mixed", case_bpsk_mixed}, {"degenerate", case_degenerate}, {"sep_saturate", case_sep_saturate},
   };
   int passed = 0, failed = 0;
   for (const auto& c : cases) {
