@@ -157,12 +157,6 @@ Features not built
 
    * - Item
      - Reason
-   * - DP-BPSK separation step and degenerate detection in ``nsy_eq``
-     - A unitary polarization state can leave both CMA outputs mixed with
-       constant modulus. The separation rule is stated in the ``nsy_eq``
-       chapter and the mixed-state and degenerate cases are in its test plan,
-       not run. Degenerate convergence is still caught only by ``nsy_fsy`` and
-       the ``ortho`` reload from ``nsy_sup``.
    * - Equalizer tap window in ``nsy_csr``
      - Its address range is reserved and returns ``pslverr``.
    * - Capture taps in the symbol domain
@@ -266,6 +260,15 @@ Limits and weaknesses
    * - Timing of the ``nsy_cpe`` pilot decision
      - The sector decision, the quadrant update and the output rotation sit
        in one cycle of the final stage. They have not been synthesized.
+   * - A degenerate-detector reload of ``nsy_eq`` is not reported
+     - ``eq_sts_t`` has no reload event or count, so ``nsy_sup``, software and
+       the chain tests cannot tell that the Y row was replaced. The detector
+       also covers lags of one symbol only, assumes independent data on the
+       two polarizations and has no stability limit measured for DP-BPSK
+       below s = 5 (``nsy_eq`` chapter).
+   * - The DP-BPSK error stage of ``nsy_eq`` has not been synthesized
+     - The product of y and v, the CMA error folded into its adder tree and
+       the 15-bit saturation sit in one stage of the 10-beat loop.
    * - Equalizer tracking uses CMA by default
      - DD-LMS is built and selected by ``EQ.DD_LMS``, which resets to 0 (CMA
        tracking). In ``test-top-chain`` runs with DD-LMS as the tracking

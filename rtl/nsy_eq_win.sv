@@ -20,6 +20,12 @@ module nsy_eq_win
 
   assign index_valid = csr_win_request.index < EQ_TAP_INDEX_W'(TAP_COUNT);
 
+  // -2^23 is stored as -(2^23 - 1), so a load keeps the accumulator range
+  function automatic logic signed [ACC_W-1:0] staging_value(input logic signed [ACC_W-1:0] data);
+    if (data == {1'b1, {(ACC_W - 1) {1'b0}}}) return -ACC_MAX;
+    return data;
+  endfunction
+
   // snapshot, all taps of one cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -35,10 +41,10 @@ module nsy_eq_win
       staging_q <= '0;
     end else if (index_valid) begin
       if (csr_win_request.write[0]) begin
-        staging_q[csr_win_request.index].re <= csr_win_request.data_re;
+        staging_q[csr_win_request.index].re <= staging_value(csr_win_request.data_re);
       end
       if (csr_win_request.write[1]) begin
-        staging_q[csr_win_request.index].im <= csr_win_request.data_im;
+        staging_q[csr_win_request.index].im <= staging_value(csr_win_request.data_im);
       end
     end
   end

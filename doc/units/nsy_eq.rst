@@ -776,10 +776,13 @@ them at once. It has two banks of 28 accumulators, indexed 7b + i for branch b
   accepted in earlier cycles, so all 28 entries come from one beat.
   ``eq_csr_tap.data_re`` and ``data_im`` show entry ``index`` of the snapshot
   in the same cycle, and zero for indices 28 to 31. Adaptation never writes
-  the snapshot.
+  the snapshot. It is zero after reset and is not changed by a flush, so
+  after a retune it shows the taps from before the flush until the next
+  ``snap``.
 - The staging buffer is written per rail in every cycle with a ``write`` bit
   set, at ``index`` (28 to 31 are ignored). It is zero after reset and is not
-  cleared by a flush.
+  cleared by a flush. A rail written as -2^23 is stored as -(2^23 - 1), so a
+  load keeps every accumulator within its range.
 
 A cycle with ``load`` high makes a load pending, shown on ``load_pending`` from
 the next cycle. The load is applied with the first beat accepted in a later

@@ -288,8 +288,9 @@ class Bench {
     // staging write of the cycle, after a load of the same cycle
     if (cfg.index < 28) {
       Cplx& t = staging[cfg.index / 7][cfg.index % 7];
-      if (cfg.write & 1) t.re = cfg.data_re;
-      if (cfg.write & 2) t.im = cfg.data_im;
+      // -2^23 is stored as -(2^23 - 1)
+      if (cfg.write & 1) t.re = cfg.data_re == -(int64_t(1) << 23) ? -((int64_t(1) << 23) - 1) : cfg.data_re;
+      if (cfg.write & 2) t.im = cfg.data_im == -(int64_t(1) << 23) ? -((int64_t(1) << 23) - 1) : cfg.data_im;
     }
 
     const long index = long(outputs.size());
@@ -1191,6 +1192,8 @@ bool case_tap_window(long& checks) {
         const eqref::Taps& now = b.model.taps();
         b.cfg.data_re = now[k / 7][k % 7].re + (rng() % 64) - 32;
         b.cfg.data_im = now[k / 7][k % 7].im + (rng() % 64) - 32;
+        // the most negative word on an outer tap of hxy, which the window clamps
+        if (k == 7 && loads == 3) b.cfg.data_re = -(int64_t(1) << 23);
         b.cfg.load = k == 27;
         b.cycle(nullptr);
       }
