@@ -246,8 +246,10 @@ of nsy_cfe sees no carrier. Each row therefore adds a separation term to its
 error, which descends on the lag-one statistic Q = E[y[n]^2 conj(y[n-1])^2].
 |Q| is R2^2 for a separated row and zero for an evenly mixed one, and it does
 not depend on the carrier frequency. The term is added in DP-BPSK windows in
-the CMA and CMA tracking settings, and not in the DD setting, whose decisions
-already separate the rows.
+the CMA setting only. In ``test-top-dp-bpsk`` the term in the CMA tracking
+setting as well left every decision of SUP_TRACK erased, so tracking adapts
+by CMA alone as in the other modes, and the DD setting separates the rows by
+its decisions.
 
 For lane L of a row, y is symbol L and y' the symbol before it, which is
 symbol L-1 of the same window or, for L = 0, symbol 7 of window j-1 (zero for
@@ -644,7 +646,8 @@ A bit-exact model processes every accepted beat n in this order:
    with beat n and compute A and B with the current taps. Update the DD hold
    and settle counters with beat n.
 4. In the CMA setting, compute the update from window n-1 and queue it for
-   beat n+9. In DP-BPSK the CMA error of window n-1 waits, and the
+   beat n+9 (n+10 in DP-BPSK for the CMA tracking setting). In DP-BPSK the
+   CMA error of a window of the CMA setting, window n-1, waits, and the
    separation term of window n-6 is formed now, with q and m from Qs before
    step 5 of this beat (after the samples of windows up to n-9), and its
    update queued for beat n+5. In the DD setting, complete the update from

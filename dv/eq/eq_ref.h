@@ -346,6 +346,7 @@ class Model {
       c.dp = ctl.dp;
       c.qpsk = ctl.qpsk;
       c.dd = dd;
+      c.cma = ctl.cma_en;
       c.chosen = update_selected && enabled;
       c.update = update;
       c.track = track;
@@ -488,6 +489,7 @@ class Model {
     int step = 0;
     Cplx ya, yb, ea, eb, ya_before, yb_before;
     bool dual_bpsk = false;
+    bool cma = false;
     int64_t track_a = 0, track_b = 0;
     std::array<Cplx, kTaps> wx{}, wy{};
   };
@@ -601,8 +603,8 @@ class Model {
       c.eb = error(c.yb, modulus(c.yb));
     }
     if (c.update && !c.killed) {
-      // a CMA error of a DP-BPSK window waits for the statistic of beat j+6
-      if (c.dual_bpsk && !c.dd) {
+      // a DP-BPSK window in the CMA setting waits for the statistic of beat j+6
+      if (c.dual_bpsk && c.cma) {
         sep_wait_.push_back(c);
       } else {
         queue_update(c);
