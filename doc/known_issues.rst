@@ -52,13 +52,15 @@ Missed targets and failing tests
        split the unit into 4,445 partitions and had proved about a thousand
        of them after 25 minutes on a loaded machine before it was stopped.
        M04 and M17 are waived as equivalent in ``dv/mutants/waived.txt``.
-   * - ``cmp-eq``, two readings of the ``nsy_eq`` chapter
-     - The RTL starts the DD hold on every applied stream-map request, and
-       the chapter says with a stream-map change. The RTL restarts the settle
-       counter while ``dd_lms`` is clear, and the chapter only in the CMA
-       setting or with both enables low. The model follows the chapter, and
-       13 of 162 checks fail. With both readings changed to the RTL's, the
-       model passes all 162, so the chapter must settle them.
+   * - ``cmp-eq``, the model lags the ``nsy_eq`` chapter
+     - The chapter now settles the two readings (the DD hold starts only on
+       a stream-map change, as the RTL now does, and the settle counter
+       reloads outside the DD setting, as the RTL did) and adds the DP-BPSK
+       separation term, the 10-beat DP-BPSK loop, the degenerate detector
+       and the clamp of -2^23 staging words. The equalizer model has none of
+       the new behaviour and keeps the old settle reading, and 20 of 162
+       checks fail. ``test-eq`` checks all of it against its own reference,
+       bit for bit.
    * - ``test-top-range-retune``
      - Around the retune of the frame length and codeword length the block
        delivers codewords longer than N_cw without ``tlast``, and a frame
@@ -91,18 +93,29 @@ Missed targets and failing tests
      - SP-QPSK at Es/N0 12 dB already delivers whole codewords inverted in
        tracking before the jump (BER 0.5, 37 codewords match neither the bits
        nor their inverse), and the jump is not corrected from the pilots.
-   * - ``test-top-dp-qpsk``, ``test-top-dp-swap``
-     - DP-QPSK in tracking has a BER of 0.2 with a rotating random
-       polarization and 1.4·10^-3 with swapped streams, against a bound of
-       10^-3 from the 1.5 dB loss target, with codewords that match no
-       transmitted bits.
+   * - ``test-top-dp-qpsk`` and ``test-top-dp-offset``
+     - DP-QPSK never reaches SUP_TRACK in 120,000 cycles. Carrier lock is
+       declared with the ``nsy_cfe`` residual near -540 MHz (and near
+       -1,160 MHz in one acquisition of the offset run) while the front NCO
+       sits at 225 MHz, against a carrier of +312.5 MHz, so the frequency
+       locks on an alias, and no preamble is found. The ``nsy_eq`` output
+       matches its model over the whole run (76,025 and 75,452 beats), so
+       the stream map of ``test-top-dp-offset``, which the ``nsy_fsy``
+       chapter assigns to the pattern B check of ``nsy_fsy``, is never
+       reached.
+   * - ``test-top-dp-swap``
+     - DP-QPSK with swapped streams has a BER of 4.2·10^-2 in tracking, with
+       14 misframed codewords of 64 errors in 256 bits, against a bound of
+       10^-3. The ``nsy_eq`` output, including the stream map, matches its
+       model over the run (3,235 beats), so the errors arise after it.
    * - ``test-top-dp-bpsk-mixed``
-     - DP-BPSK in the unitary state (x + jy)/√2, (x - jy)/√2 never reaches
-       SUP_TRACK in 120,000 cycles, because the separation step is not built.
-   * - ``test-top-dp-offset``
-     - DP-QPSK with Y one symbol after X never reaches SUP_TRACK in 120,000
-       cycles. The specification wants the offset resolved from patterns A
-       and B.
+     - DP-BPSK in the unitary state (x + jy)/√2, (x - jy)/√2 now separates:
+       frequency and VV lock hold from about cycle 18,000 with a VV magnitude
+       near 1,000 (1,024 for a clean window), but frame search takes until
+       cycle 77,184, and after two matched frames the codewords match no
+       transmitted frame, so the BER over six frames in tracking is not
+       measured. The model comparison fails from ``nsy_eq`` on, because the
+       model has no separation term yet.
    * - ``test-top-fade-slow`` (outside CI)
      - SP-BPSK at 28.125 MBaud (D = 64) reaches SUP_TRACK after about
        140,000 cycles, but its codewords match no transmitted frame and lock
