@@ -65,7 +65,7 @@ measured it. Targets are those of the requirements.
 | SP-BPSK implementation loss at BER 1e-3, 2.5 GBaud, +50 ppm, carrier Rs/8, 300 kHz per laser, random polarization, counted in steady tracking | 0.94 dB (met, at least 108 errors per point) | at most 1.0 dB | `make accept` |
 | Same conditions, NumPy floating-point receiver | 0.26 dB | | `make accept` |
 | Carrier frequency loop latency, window close to the first corrected beat | 23 beats at W = 8, 32 and 64 | at most 24 | `make test-cfe-latency` |
-| Decision-directed LMS loop latency | 9 beats | at most 24 | `make test-eq` |
+| Decision-directed LMS loop latency | 9 beats, 10 in DP-BPSK | at most 24 | `make test-eq` |
 | AGC loop latency, 12 dB power step to the first gain change | 7 beats | at most 24 | `make test-ain` |
 | AGC gain ripple in the tracking gear, peak to peak over 1,000 beats of noise | 4.5 % (27.6 % in the acquisition gear) | | `make test-ain` |
 | Slip-gate drops at 3.6 GBaud, +50 ppm | 4 in 90,004 converter beats, mean spacing 20,003 beats | about one per 20,000 beats | `make test-top-range-slip-fast` |
