@@ -21,7 +21,7 @@ AXI4-Stream. It is written in SystemVerilog for the ASAP7 flow.
 - Maximum-ratio polarization combining in SP modes (`nsy_pol`).
 - Gardner timing recovery with cubic Farrow interpolators, a lossless
   repacker and holdover from a long-window frequency (`nsy_tr`).
-- 2x2 butterfly equalizer with 7 T/2-spaced taps and CMA (`nsy_eq`).
+- 2x2 butterfly equalizer with 7 T/2-spaced taps, CMA, DD-LMS, a DP-BPSK separation term and a degenerate-convergence detector (`nsy_eq`).
 - M-th power frequency estimation with a Doppler-rate loop (`nsy_cfe`) and
   Viterbi-Viterbi phase estimation with unwrapping (`nsy_cpe`).
 - Preamble correlators and a frame flywheel (`nsy_fsy`).
