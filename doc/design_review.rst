@@ -568,7 +568,9 @@ The rows are numbered S1 onwards.
        phase of the rows turns by a fixed step with every update.
      - medium
      - The running mean rnd(Qs, 6) is subtracted from l before the
-       projection.
+       projection, and the term is gated off once the magnitude of that mean
+       reaches half of its separated value, so separated rows are left to
+       CMA.
      - ``test-eq`` ``bpsk_mixed`` at Rs/32 and Rs/16 with a coherent
        correlation over 1,000 beats.
    * - S3

@@ -63,6 +63,7 @@ package nsy_eq_pkg;
   localparam int unsigned SEP_V_SHIFT = 8;
   localparam int unsigned SEP_Z_SHIFT = 4;
   localparam int unsigned SEP_ERR_W = 15;
+  localparam int unsigned SEP_GATE = 1 << 15;
   localparam int unsigned SEP_STATE_W = 30;
   localparam int unsigned SEP_LEAK_SHIFT = 6;
   localparam int unsigned DEGEN_PROD_W = 2 * SYM_W + 1;

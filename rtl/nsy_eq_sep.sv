@@ -53,6 +53,11 @@ module nsy_eq_sep
   stat_t stat_mean;
   logic signed [SEP_L_W-1:0] mean_proj;
   logic signed [SEP_L_W-1:0] mean_proj_e1;
+  logic [SEP_STATE_W-1:0] mean_mag_re;
+  logic [SEP_STATE_W-1:0] mean_mag_im;
+  logic [SEP_STATE_W-1:0] mean_mag;
+  logic mixed_e1;
+  logic mixed_e2;
   logic axis_real;
   logic axis_negative;
   square_t square_now;
@@ -115,6 +120,12 @@ module nsy_eq_sep
     endcase
   end
 
+  // the term only acts on a row whose statistic is below half the separated value
+  assign mean_mag_re = stat_mean.re[SEP_STATE_W-1] ? SEP_STATE_W'(-stat_mean.re) : SEP_STATE_W'(stat_mean.re);
+  assign mean_mag_im = stat_mean.im[SEP_STATE_W-1] ? SEP_STATE_W'(-stat_mean.im) : SEP_STATE_W'(stat_mean.im);
+  assign mean_mag = (mean_mag_re > mean_mag_im) ? mean_mag_re + (mean_mag_im >> 1) :
+      mean_mag_im + (mean_mag_re >> 1);
+
   // squares, and s turned by conj(q) so that v is one product sum
   assign square_now = square_of(sym_sep_lane_r);
 
@@ -124,6 +135,7 @@ module nsy_eq_sep
       square_e1 <= square_now;
       square_before_e1 <= square_of(sym_sep_before_r);
       mean_proj_e1 <= mean_proj;
+      mixed_e1 <= mean_mag < SEP_STATE_W'(SEP_GATE);
       case ({
         axis_real, axis_negative
       })
@@ -152,6 +164,7 @@ module nsy_eq_sep
   always_ff @(posedge clk) begin
     if (win_sep_advance && win_sep_use_e1) begin
       sym_e2 <= sym_e1;
+      mixed_e2 <= mixed_e1;
       lag_e2.re <= SEP_L_W'(LAG_PROD_W'(square_e1.re) * LAG_PROD_W'(square_before_e1.re) +
                             LAG_PROD_W'(square_e1.im) * LAG_PROD_W'(square_before_e1.im));
       lag_e2.im <= SEP_L_W'(LAG_PROD_W'(square_e1.im) * LAG_PROD_W'(square_before_e1.re) -
@@ -182,7 +195,7 @@ module nsy_eq_sep
 
   always_comb begin
     sum_err = err_sep_base_e2;
-    if (win_sep_add_e2) begin
+    if (win_sep_add_e2 && mixed_e2) begin
       sum_err.re = sat_err(SUM_W_ERR'(err_sep_base_e2.re) + SUM_W_ERR'(term_re));
       sum_err.im = sat_err(SUM_W_ERR'(err_sep_base_e2.im) + SUM_W_ERR'(term_im));
     end

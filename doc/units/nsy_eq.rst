@@ -246,10 +246,9 @@ of nsy_cfe sees no carrier. Each row therefore adds a separation term to its
 error, which descends on the lag-one statistic Q = E[y[n]^2 conj(y[n-1])^2].
 |Q| is R2^2 for a separated row and zero for an evenly mixed one, and it does
 not depend on the carrier frequency. The term is added in DP-BPSK windows in
-the CMA setting only. In ``test-top-dp-bpsk`` the term in the CMA tracking
-setting as well left every decision of SUP_TRACK erased, so tracking adapts
-by CMA alone as in the other modes, and the DD setting separates the rows by
-its decisions.
+the CMA setting only, and only while the row is still mixed (below). Tracking
+adapts by CMA alone as in the other modes, and the DD setting separates the
+rows by its decisions.
 
 For lane L of a row, y is symbol L and y' the symbol before it, which is
 symbol L-1 of the same window or, for L = 0, symbol 7 of window j-1 (zero for
@@ -280,6 +279,17 @@ that mean, so the row turns only by what the smoothing leaves, while the part
 of l that varies with the symbols still separates the rows. The error saturates
 at 15 bits so that the gradient g = e conj(w) fits its 25 bits with both error
 rails at the limit and input samples of -512.
+
+The term is added only when the magnitude of m, taken as
+``max(|m.re|, |m.im|) + (min(|m.re|, |m.im|) >> 1)``, is below 2^15, which is
+half of the value 2^16 that a separated row of modulus 256 gives. Above that
+the error is e_cma unchanged and unsaturated. The term is there to lift a
+row out of the mixed region, and the rest is left to CMA as in the other
+modes. In ``test-top-dp-bpsk`` (random rotating state) an ungated term kept
+adding gradient noise to separated rows, the carrier loop did not settle and
+the run failed, while the gated term leaves such a row alone. A row that CMA
+leaves less than about 20 degrees from separation keeps that mixing, which
+costs up to 0.5 dB on its decisions in the CMA tracking setting.
 
 Each row keeps a smoothed statistic Qs (two rails of 30 bits, zero after
 reset, flush and a load of the staging buffer). A DP-BPSK window that gives a

@@ -643,6 +643,11 @@ class Model {
 
   static Cplx separate(const Cplx& e, const Cplx& y, const Cplx& before, const Cplx& stat) {
     const Cplx l = lag(y, before);
+    // the term is off once |m|, as max + min/2, reaches 2^15
+    const int64_t mr = std::llabs(rnd(stat.re, 6));
+    const int64_t mi = std::llabs(rnd(stat.im, 6));
+    const int64_t mag = mr > mi ? mr + (mi >> 1) : mi + (mr >> 1);
+    if (mag >= 32768) return e;
     // l less the mean rnd(Qs, 6), projected on the axis nearest to Qs
     const Cplx d{l.re - rnd(stat.re, 6), l.im - rnd(stat.im, 6)};
     int64_t proj;
