@@ -108,14 +108,13 @@ Missed targets and failing tests
        14 misframed codewords of 64 errors in 256 bits, against a bound of
        10^-3. The ``nsy_eq`` output, including the stream map, matches its
        model over the run (3,235 beats), so the errors arise after it.
-   * - ``test-top-dp-bpsk-mixed``
-     - DP-BPSK in the unitary state (x + jy)/√2, (x - jy)/√2 now separates:
-       frequency and VV lock hold from about cycle 18,000 with a VV magnitude
-       near 1,000 (1,024 for a clean window), but frame search takes until
-       cycle 77,184, and after two matched frames the codewords match no
-       transmitted frame, so the BER over six frames in tracking is not
-       measured. The model comparison fails from ``nsy_eq`` on, because the
-       model has no separation term yet.
+   * - ``test-top-dp-bpsk`` and ``test-top-dp-bpsk-mixed``
+     - Both acquire and meet their BER bound (random rotating state: SUP_TRACK
+       at cycle 5,760, 1 error in 10,754 decisions; unitary mixed state:
+       SUP_TRACK at cycle 6,976, no error in 10,752), but fail the model
+       comparison from ``nsy_eq`` on, because the equalizer model has neither
+       the DP-BPSK separation term nor the 10-beat DP-BPSK loop. The first
+       passed before the separation term and now fails for that reason only.
    * - ``test-top-fade-slow`` (outside CI)
      - SP-BPSK at 28.125 MBaud (D = 64) reaches SUP_TRACK after about
        140,000 cycles, but its codewords match no transmitted frame and lock

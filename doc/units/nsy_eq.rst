@@ -285,9 +285,9 @@ The term is added only when the magnitude of m, taken as
 half of the value 2^16 that a separated row of modulus 256 gives. Above that
 the error is e_cma unchanged and unsaturated. The term is there to lift a
 row out of the mixed region, and the rest is left to CMA as in the other
-modes. In ``test-top-dp-bpsk`` (random rotating state) an ungated term kept
-adding gradient noise to separated rows, the carrier loop did not settle and
-the run failed, while the gated term leaves such a row alone. A row that CMA
+modes. In ``test-top-dp-bpsk`` (random rotating state) the carrier did not
+settle with an ungated term, and the run missed its BER bound, while with the
+gated term it meets it. A row that CMA
 leaves less than about 20 degrees from separation keeps that mixing, which
 costs up to 0.5 dB on its decisions in the CMA tracking setting.
 
