@@ -244,7 +244,7 @@ modulus, so the CMA error does not move the taps along that direction. The
 squares X^2 = jxy and Y^2 = -jxy then have zero mean, and the M = 2 estimator
 of nsy_cfe sees no carrier. Each row therefore adds a separation term to its
 error, which descends on the lag-one statistic Q = E[y[n]^2 conj(y[n-1])^2].
-|Q| is R2^2 for a separated row and zero for an evenly mixed one, and it does
+``|Q|`` is R2^2 for a separated row and zero for an evenly mixed one, and it does
 not depend on the carrier frequency. The term is added in DP-BPSK windows in
 the CMA setting only, and only while the row is still mixed (below). Tracking
 adapts by CMA alone as in the other modes, and the DD setting separates the
@@ -265,9 +265,9 @@ window 0). Both are raw row outputs before the stream map::
 
 where Qs is the smoothed statistic of the row below and q is one of 1, j, -1
 and -j, the axis nearest to it. The squares have a modulus of at most 2040,
-so |l| and |m| are at most 4,161,600 and |v| stays below 32,768. For outputs
+so ``|l|`` and ``|m|`` are at most 4,161,600 and ``|v|`` stays below 32,768. For outputs
 normalized to 256, z is ``-2 nu j y Im(conj(q) (l - m))`` in the units of the
-CMA error with nu = 2. This is the one-sided stochastic gradient of |Q| with
+CMA error with nu = 2. This is the one-sided stochastic gradient of ``|Q|`` with
 its radial part removed, so the modulus is left to CMA. Without that
 projection the term pushes the modulus up and CMA settles above 256.
 
@@ -301,11 +301,11 @@ unless a load is applied with that beat or with one of beats j+2 to j+7,
 because such a window was computed with the taps from before the load. q
 and m of window j are taken from Qs as it is in the cycle beat j+6 is
 accepted, that is after the samples of windows up to j-3. q is the first
-that applies of: 1 when Qs.re >= |Qs.im|, -1 when -Qs.re > |Qs.im|, j when
-Qs.im > |Qs.re|, and -j. An axis is enough for the sign of the projection,
+that applies of: 1 when Qs.re >= ``|Qs.im|``, -1 when -Qs.re > ``|Qs.im|``, j when
+Qs.im > ``|Qs.re|``, and -j. An axis is enough for the sign of the projection,
 and 45 degrees off still leaves 0.7 of the gain.
 
-The mixed state is a stationary point of |Q|, and the term leaves it on the
+The mixed state is a stationary point of ``|Q|``, and the term leaves it on the
 noise of the outputs. In floating-point runs of this rule on a one-tap 2x2
 channel at Es/N0 12 dB and the CMA step s = 5, mixed and random states
 separated within 300 windows at carrier offsets of 0, Rs/32, Rs/16 and Rs/8,
@@ -343,7 +343,7 @@ j+7::
   D1 = D1 - rnd(D1, 6) + A * conj(B')
   D2 = D2 - rnd(D2, 6) + A' * conj(B)
 
-If any of the three holds |Re| + |Im| >= 2^21 in the cycle beat n is accepted
+If any of the three holds ``|Re|`` + ``|Im|`` >= 2^21 in the cycle beat n is accepted
 (before the update of that beat), the three states are cleared with beat n,
 dropping the sample of that beat, and a reload is noted. The noted reload is
 applied with beat n+1 as if ``ortho`` were high, provided ``cma_en`` is high
