@@ -590,8 +590,9 @@ The rows are numbered S1 onwards.
      - A load clears the detector, a noted reload and Qs, and drops the
        samples of windows computed with the old taps. Stated in the meeting
        table and in ``doc/interface.rst``.
-     - ``test-eq`` ``tap_window`` and ``degenerate`` load under CMA, checked
-       bit for bit. No case loads into a state just below the threshold.
+     - ``test-eq`` ``degenerate`` loads separated taps over a detector state
+       just below the threshold, and ``tap_window`` loads under CMA, both
+       checked bit for bit.
    * - S5
      - Handover to the DD setting with a detector state just below the
        threshold. Samples in flight cross it and the Y row is reloaded in

@@ -287,9 +287,9 @@ the error is e_cma unchanged and unsaturated. The term is there to lift a
 row out of the mixed region, and the rest is left to CMA as in the other
 modes. In ``test-top-dp-bpsk`` (random rotating state) the carrier did not
 settle with an ungated term, and the run missed its BER bound, while with the
-gated term it meets it. A row that CMA
-leaves less than about 20 degrees from separation keeps that mixing, which
-costs up to 0.5 dB on its decisions in the CMA tracking setting.
+gated term it meets it. A row that CMA leaves less than about 20 degrees from
+separation keeps that mixing, which costs up to about 0.5 dB on its decisions
+in the CMA tracking setting.
 
 Each row keeps a smoothed statistic Qs (two rails of 30 bits, zero after
 reset, flush and a load of the staging buffer). A DP-BPSK window that gives a
@@ -306,11 +306,11 @@ Qs.im > ``|Qs.re|``, and -j. An axis is enough for the sign of the projection,
 and 45 degrees off still leaves 0.7 of the gain.
 
 The mixed state is a stationary point of ``|Q|``, and the term leaves it on the
-noise of the outputs. In floating-point runs of this rule on a one-tap 2x2
-channel at Es/N0 12 dB and the CMA step s = 5, mixed and random states
-separated within 300 windows at carrier offsets of 0, Rs/32, Rs/16 and Rs/8,
-and the common phase of the separated rows moved by at most 1.4 rad over the
-following 2,000 windows. Both rows follow the same rule and can land on the
+noise of the outputs. In floating-point runs of this rule, without the gate,
+on a one-tap 2x2 channel at Es/N0 12 dB and the CMA step s = 5, mixed and
+random states separated within 300 windows at carrier offsets of 0, Rs/32,
+Rs/16 and Rs/8, and the common phase of the separated rows moved by at most
+1.4 rad over the following 2,000 windows. Both rows follow the same rule and can land on the
 same polarization, which the detector below resolves. The separation must
 fit the carrier step of nsy_sup (16,384 symbols at the reset timeout), because
 a DP-BPSK output in the mixed state already has a low dispersion and passes
@@ -998,7 +998,9 @@ sep_saturate   DP-BPSK with taps of gain 3 and inputs at -512, so outputs and th
                separation term saturate, CMA at s = 4, checked bit for bit
 degenerate     DP-QPSK adapted, then a load that copies the X row into the Y row
                under CMA: the detector must reload the Y row, and the outputs must
-               end on different polarizations
+               end on different polarizations. Then the copy again until the
+               detector is within 10 % of its threshold, and a load of separated
+               taps, which no reload may overwrite over the next 1,500 beats
 =============  =====================================================================
 
 The chain test ``test-top-chain`` (SP-BPSK, 2.5 GBaud, Es/N0 12 dB, 2 x 300 kHz)

@@ -473,6 +473,11 @@ class Model {
   const Taps& taps() const { return taps_; }
   long tap_saturations() const { return tap_saturations_; }
   long degens() const { return degens_; }
+  int64_t degen_level() const {
+    int64_t level = 0;
+    for (const auto& d : degen_) level = std::max<int64_t>(level, std::llabs(d.re) + std::llabs(d.im));
+    return level;
+  }
 
  private:
   struct Pending {

@@ -1333,6 +1333,22 @@ bool case_sep_saturate(long& checks) {
   return b.res.errors == 0;
 }
 
+// loads a tap set through the staging buffer, with the Y row copied from the X row if asked
+void load_taps(Bench& b, const eqref::Taps& taps, bool copy_x) {
+  for (int k = 0; k < 28; k++) {
+    const int branch = k / 7;
+    const int source = copy_x ? (branch == 2 ? 0 : (branch == 3 ? 1 : branch)) : branch;
+    b.cfg.index = k;
+    b.cfg.write = 3;
+    b.cfg.data_re = taps[source][k % 7].re;
+    b.cfg.data_im = taps[source][k % 7].im;
+    b.cfg.load = k == 27;
+    b.cycle(nullptr);
+  }
+  b.cfg.load = false;
+  b.cfg.write = 0;
+}
+
 // both rows on one polarization after a load, which the detector must undo
 bool case_degenerate(long& checks) {
   Bench b(821);
@@ -1363,6 +1379,22 @@ bool case_degenerate(long& checks) {
   std::printf("  %ld detector reloads after the load\n", reloads);
   b.res.check(reloads >= 1, "degenerate rows reloaded", 0);
   b.res.check(separated(b, ch, "after reload"), "polarization separation", 0);
+
+  // degenerate again until the detector is within 10 % of its threshold, then a good load
+  // that no reload may overwrite, although the samples in flight would cross it
+  const eqref::Taps good = b.model.taps();
+  load_taps(b, good, true);
+  const long before_copy = b.model.degens();
+  while (b.model.degen_level() < (int64_t(1) << 21) * 9 / 10 && b.model.degens() == before_copy) b.send(ch.beat());
+  std::printf("  detector level %lld of %lld before the good load\n", static_cast<long long>(b.model.degen_level()),
+              static_cast<long long>(int64_t(1) << 21));
+  b.res.check(b.model.degens() == before_copy, "threshold not yet met before the good load", 0);
+  const long before_good = b.model.degens();
+  load_taps(b, good, false);
+  for (int i = 0; i < 1500; i++) b.send(ch.beat());
+  std::printf("  %ld detector reloads after a good load\n", b.model.degens() - before_good);
+  b.res.check(b.model.degens() == before_good, "no reload over a load", 0);
+  b.res.check(separated(b, ch, "after the good load"), "polarization separation", 0);
   checks += b.res.checks;
   return b.res.errors == 0;
 }
