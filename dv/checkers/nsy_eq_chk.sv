@@ -30,6 +30,7 @@ module nsy_eq_chk
     input logic   [  DD_HOLD_W-1:0] dd_hold_q,
     input logic                      degen_reload,
     input logic                      degen_hit,
+    input logic                      degen_noted,
     input logic                      degen_clear,
     input logic                      degen_empty
 );
@@ -145,9 +146,12 @@ module nsy_eq_chk
     degen_reload && win_all_advance && !sup_flush |=> !degen_reload);
 
   a_reload_after_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) degen_reload |-> $past(
-      degen_hit || degen_reload
+  assert property (@(posedge clk) disable iff (!rst_n) degen_noted |-> $past(
+      degen_hit || degen_noted
   ));
+
+  a_reload_noted :
+  assert property (@(posedge clk) disable iff (!rst_n) degen_reload |-> degen_noted);
 
   // a load, or a beat outside CMA, empties the detector
   a_detector_cleared :
@@ -191,6 +195,7 @@ bind nsy_eq nsy_eq_chk u_nsy_eq_chk (
     .dd_hold_q      (dd_hold_q),
     .degen_reload   (degen_reload),
     .degen_hit      (u_degen.degen_hit),
+    .degen_noted    (u_degen.reload_q),
     .degen_clear    (tap_load || !sup_eq_ctl.cma_en),
     .degen_empty    (u_degen.state_q == '0)
 );
