@@ -118,6 +118,15 @@ Missed targets and failing tests
        ``test-top-range-dec64``, but that is not the offset: the decisions in
        SUP_TRACK have 48 % to 51 % errors against the payload moved by -2 to
        +2 symbols.
+   * - ``cmp-eq``, the model lags the ``nsy_eq`` chapter
+     - The chapter now settles the two readings (the DD hold starts only on
+       a stream-map change, as the RTL now does, and the settle counter
+       reloads outside the DD setting, as the RTL did) and adds the DP-BPSK
+       separation term, the 10-beat DP-BPSK loop, the degenerate detector
+       and the clamp of -2^23 staging words. The equalizer model has none of
+       the new behaviour and keeps the old settle reading, and 20 of 162
+       checks fail. ``test-eq`` checks all of it against its own reference,
+       bit for bit.
    * - ``test-top-range-retune``
      - 19 decision errors in 12,547 hard decisions in SUP_TRACK, where the
        test requires none. 18 of them are in the first codeword delivered in
@@ -235,6 +244,31 @@ Missed targets and failing tests
        120,000 cycles), but six frames in tracking have a BER of 5.4·10^-2
        and 22 codewords are misframed. The specification wants the offset
        resolved from patterns A and B.
+     - SP-QPSK at Es/N0 12 dB already delivers whole codewords inverted in
+       tracking before the jump (BER 0.5, 37 codewords match neither the bits
+       nor their inverse), and the jump is not corrected from the pilots.
+   * - ``test-top-dp-qpsk`` and ``test-top-dp-offset``
+     - DP-QPSK never reaches SUP_TRACK in 120,000 cycles. Carrier lock is
+       declared with the ``nsy_cfe`` residual near -540 MHz (and near
+       -1,160 MHz in one acquisition of the offset run) while the front NCO
+       sits at 225 MHz, against a carrier of +312.5 MHz, so the frequency
+       locks on an alias, and no preamble is found. The ``nsy_eq`` output
+       matches its model over the whole run (76,025 and 75,452 beats), so
+       the stream map of ``test-top-dp-offset``, which the ``nsy_fsy``
+       chapter assigns to the pattern B check of ``nsy_fsy``, is never
+       reached.
+   * - ``test-top-dp-swap``
+     - DP-QPSK with swapped streams has a BER of 4.2·10^-2 in tracking, with
+       14 misframed codewords of 64 errors in 256 bits, against a bound of
+       10^-3. The ``nsy_eq`` output, including the stream map, matches its
+       model over the run (3,235 beats), so the errors arise after it.
+   * - ``test-top-dp-bpsk`` and ``test-top-dp-bpsk-mixed``
+     - Both acquire and meet their BER bound (random rotating state: SUP_TRACK
+       at cycle 5,760, 1 error in 10,754 decisions; unitary mixed state:
+       SUP_TRACK at cycle 6,976, no error in 10,752), but fail the model
+       comparison from ``nsy_eq`` on, because the equalizer model has neither
+       the DP-BPSK separation term nor the 10-beat DP-BPSK loop. The first
+       passed before the separation term and now fails for that reason only.
    * - ``test-top-fade-slow`` (outside CI)
      - At 28.125 MBaud (D = 64) no frame is aligned within 600,000 cycles
        (the D = 64 tracking of ``test-top-range-dec64``), so the LLR checks
@@ -367,6 +401,8 @@ Features not built
        chapter and the mixed-state and degenerate cases are in its test plan,
        not run. Degenerate convergence is still caught only by ``nsy_fsy`` and
        the ``ortho`` reload from ``nsy_sup``.
+   * - Equalizer tap window in ``nsy_csr``
+     - Its address range is reserved and returns ``pslverr``.
    * - Capture taps in the symbol domain
      - The capture SRAM taps the sample-domain beats of ``nsy_ain``,
        ``nsy_ddc``, ``nsy_pol`` and ``nsy_tr`` only. It has no tap after
@@ -480,6 +516,15 @@ Limits and weaknesses
    * - Timing of the ``nsy_cpe`` pilot decision
      - The sector decision, the quadrant update and the output rotation sit
        in one cycle of the final stage. They have not been synthesized.
+   * - A degenerate-detector reload of ``nsy_eq`` is not reported
+     - ``eq_sts_t`` has no reload event or count, so ``nsy_sup``, software and
+       the chain tests cannot tell that the Y row was replaced. The detector
+       also covers lags of one symbol only, assumes independent data on the
+       two polarizations and has no stability limit measured for DP-BPSK
+       below s = 5 (``nsy_eq`` chapter).
+   * - The DP-BPSK error stage of ``nsy_eq`` has not been synthesized
+     - The product of y and v, the CMA error folded into its adder tree and
+       the 15-bit saturation sit in one stage of the 10-beat loop.
    * - Equalizer tracking uses CMA by default
      - DD-LMS is built and selected by ``EQ.DD_LMS``, which resets to 0 (CMA
        tracking). In ``test-top-chain`` runs with DD-LMS as the tracking

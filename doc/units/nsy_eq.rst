@@ -15,8 +15,10 @@ nsy_fsy. The unit reports a smoothed CMA dispersion to the lock detector in
 nsy_sup, and the taps can be read through a snapshot and loaded through a
 staging buffer.
 
-The DP-BPSK separation step and the detection of degenerate convergence inside
-the unit are not built. Their place is described in `Later additions`_.
+In DP-BPSK a separation term joins the CMA error, so that a unitary
+polarization state that leaves both outputs mixed but of constant modulus is
+still resolved. In DP modes a detector of degenerate convergence reloads the Y
+row orthogonal to the X row when both rows converge on one polarization.
 
 Ports
 -----
@@ -94,7 +96,8 @@ FIR sum             26 bits per rail      exact, cannot overflow
 output symbol       10 bits per rail      saturated to +-511
 R2                  constant 65536        target modulus 256 output LSB
 d (modulus error)   14 bits               range [-7136, 1024]
-e (CMA error)       16 bits per rail      range [-14244, 14244]
+e (CMA error)       16 bits per rail      range [-14244, 14244], ±16383 with the
+                                          DP-BPSK separation term
 g (gradient)        25 bits per rail      exact, cannot overflow
 dispersion state    22 bits unsigned
 ==================  ====================  ========================================
@@ -211,32 +214,172 @@ An update from window j exists when all of these hold:
 - none of beats j and j+1 is faded or carries ``slip``,
 - in the DD setting, window j is neither held nor settling (`DD hold`_)
   and its cfe pulse (`Carrier phase`_) is available,
-- no load of the staging buffer is applied with beats j+2 to j+10
-  (`Tap window`_).
+- no load of the staging buffer is applied with beats j+2 to j+10, or j+2 to
+  j+11 for a DP-BPSK window (`Tap window`_).
 
 ``cma_en``, ``dd_en``, ``cma_step``, ``cma_decim``, ``dd_step``, ``dd_decim``,
 ``cma_lane``, ``llr_eq_snr`` and the mode are all taken from the cycle beat j+1
 was accepted, so a change of setting first applies to the update from the
 window completed by the next accepted beat. The update is applied with beat
-j+10 unless ``freeze`` is high in the cycle beat j+10 is accepted, in which
-case it is discarded. Rounding, saturation,
-freeze, fades, slips, the ortho reload and the loop latency are the same in
-both settings.
+j+10 unless ``freeze`` is high in the cycle that beat is accepted, in which
+case it is discarded. The update of a DP-BPSK window is applied with beat j+11
+instead, because its error takes one more stage (`DP-BPSK separation`_).
+Rounding, saturation, freeze, fades, slips, the ortho reload and the loop
+latency are the same in both settings.
 
 With beat j+7, for every window j selected for update while ``cma_en`` or
 ``dd_en`` is high, ``dd_active`` is set if window j is in the DD setting and
 still has an update, and cleared otherwise. Still has an update means every
-condition above holds except that loads applied with beats j+7 to j+10 and
-``freeze`` are not taken into account. In the DD setting ``dd_step`` of the
+condition above holds except that loads applied with beats j+7 to j+10 (j+11
+for DP-BPSK) and ``freeze`` are not taken into account. In the DD setting ``dd_step`` of the
 status takes the step s of window j with the same beat. Both are zero after
 reset and flush.
+
+DP-BPSK separation
+------------------
+
+With real bits x and y, the state X = (x + jy)/sqrt(2), Y = (x - jy)/sqrt(2)
+and every state between it and the separated one give outputs of constant
+modulus, so the CMA error does not move the taps along that direction. The
+squares X^2 = jxy and Y^2 = -jxy then have zero mean, and the M = 2 estimator
+of nsy_cfe sees no carrier. Each row therefore adds a separation term to its
+error, which descends on the lag-one statistic Q = E[y[n]^2 conj(y[n-1])^2].
+``|Q|`` is R2^2 for a separated row and zero for an evenly mixed one, and it does
+not depend on the carrier frequency. The term is added in DP-BPSK windows in
+the CMA setting only, and only while the row is still mixed (below). Tracking
+adapts by CMA alone as in the other modes, and the DD setting separates the
+rows by its decisions.
+
+For lane L of a row, y is symbol L and y' the symbol before it, which is
+symbol L-1 of the same window or, for L = 0, symbol 7 of window j-1 (zero for
+window 0). Both are raw row outputs before the stream map::
+
+  sq(u)  = (rnd(ur*ur - ui*ui, 8), rnd(2*ur*ui, 8))
+  s      = sq(y),  s' = sq(y')
+  l      = s * conj(s')
+  m      = rnd(Qs, 6)
+  v      = rnd(Im(conj(q) * (l - m)), 8)
+  zr     = rnd(yi * v, 4)
+  zi     = rnd(-yr * v, 4)
+  e      = sat(e_cma + z, 15)
+
+where Qs is the smoothed statistic of the row below and q is one of 1, j, -1
+and -j, the axis nearest to it. The squares have a modulus of at most 2040,
+so ``|l|`` and ``|m|`` are at most 4,161,600 and ``|v|`` stays below 32,768. For outputs
+normalized to 256, z is ``-2 nu j y Im(conj(q) (l - m))`` in the units of the
+CMA error with nu = 2. This is the one-sided stochastic gradient of ``|Q|`` with
+its radial part removed, so the modulus is left to CMA. Without that
+projection the term pushes the modulus up and CMA settles above 256.
+
+m is the running mean of l. At a separated row l has a mean of R2^2 at twice
+the per-symbol carrier angle, and an axis q that is off that angle by δ would
+leave a mean term Im(conj(q) l) proportional to sin δ, which turns the common
+phase of the row by a fixed amount with every update. Subtracting m removes
+that mean, so the row turns only by what the smoothing leaves, while the part
+of l that varies with the symbols still separates the rows. The error saturates
+at 15 bits so that the gradient g = e conj(w) fits its 25 bits with both error
+rails at the limit and input samples of -512.
+
+The term is added only when the magnitude of m, taken as
+``max(|m.re|, |m.im|) + (min(|m.re|, |m.im|) >> 1)``, is below 2^15, which is
+half of the value 2^16 that a separated row of modulus 256 gives. Above that
+the error is e_cma unchanged and unsaturated. The term is there to lift a
+row out of the mixed region, and the rest is left to CMA as in the other
+modes. In ``test-top-dp-bpsk`` (random rotating state) the carrier did not
+settle with an ungated term, and the run missed its BER bound, while with the
+gated term it meets it. A row that CMA leaves less than about 20 degrees from
+separation keeps that mixing, which costs up to about 0.5 dB on its decisions
+in the CMA tracking setting.
+
+Each row keeps a smoothed statistic Qs (two rails of 30 bits, zero after
+reset, flush and a load of the staging buffer). A DP-BPSK window that gives a
+dispersion sample (`Dispersion`_) adds its l with beat j+8::
+
+  Qs = Qs - rnd(Qs, 6) + l
+
+unless a load is applied with that beat or with one of beats j+2 to j+7,
+because such a window was computed with the taps from before the load. q
+and m of window j are taken from Qs as it is in the cycle beat j+6 is
+accepted, that is after the samples of windows up to j-3. q is the first
+that applies of: 1 when Qs.re >= ``|Qs.im|``, -1 when -Qs.re > ``|Qs.im|``, j when
+Qs.im > ``|Qs.re|``, and -j. An axis is enough for the sign of the projection,
+and 45 degrees off still leaves 0.7 of the gain.
+
+The mixed state is a stationary point of ``|Q|``, and the term leaves it on the
+noise of the outputs. In floating-point runs of this rule, without the gate,
+on a one-tap 2x2 channel at Es/N0 12 dB and the CMA step s = 5, mixed and
+random states separated within 300 windows at carrier offsets of 0, Rs/32,
+Rs/16 and Rs/8, and the common phase of the separated rows moved by at most
+1.4 rad over the following 2,000 windows. Both rows follow the same rule and can land on the
+same polarization, which the detector below resolves. The separation must
+fit the carrier step of nsy_sup (16,384 symbols at the reset timeout), because
+a DP-BPSK output in the mixed state already has a low dispersion and passes
+the CMA step at once. Only ``cma_decim`` = 0 with s = 5 has been run
+(``test-eq`` case ``bpsk_mixed`` and ``test-top-dp-bpsk-mixed``). Each step of
+``cma_decim`` doubles the separation time.
+
+The error of a DP-BPSK window is registered one beat later than in the other
+modes, in every setting, so the CMA and DD loops are 10 beats long in
+DP-BPSK. The DD decision, the ψ update and ``dd_active`` keep their beats
+(j+6 and j+7), only the error that enters the gradient moves to j+8. The
+multiply of stage j+8 takes e_cma * 16 + 8 into its partial-product tree, so
+one final add and the saturation follow it in the stage. This path has not
+been synthesized. Because the mode changes only with a flush, updates of the
+two lengths never meet. If it changes without one, an update from a DP-BPSK
+window and an update from a window of another mode can be due with one beat,
+and only the DP-BPSK update is applied.
+
+Degenerate detection
+--------------------
+
+In DP modes three smoothed cross products of the raw rows (two rails of 28
+bits each, zero after reset and flush) watch for both rows carrying one
+polarization, at the same symbol or one symbol apart. With A, B the lane
+symbols of the two rows and A', B' the symbols before them, as for y' above,
+a DP window in the CMA setting that gives a dispersion sample adds with beat
+j+7::
+
+  D0 = D0 - rnd(D0, 6) + A * conj(B)
+  D1 = D1 - rnd(D1, 6) + A * conj(B')
+  D2 = D2 - rnd(D2, 6) + A' * conj(B)
+
+If any of the three holds ``|Re|`` + ``|Im|`` >= 2^21 in the cycle beat n is accepted
+(before the update of that beat), the three states are cleared with beat n,
+dropping the sample of that beat, and a reload is noted. The noted reload is
+applied with beat n+1 as if ``ortho`` were high, provided ``cma_en`` is high
+in that cycle. The threshold is half of R2 in the state units. A separated or
+mixed pair of outputs gives a mean cross product near zero and a degenerate
+pair one of magnitude near R2.
+
+The detector belongs to the CMA setting. With every accepted beat while
+``cma_en`` is low, and with a beat that applies a load, the three states and
+a noted reload are cleared, and samples from windows computed with the taps
+from before a load (windows n-10 to n-2 for a load with beat n) are dropped.
+A flush clears them too. The tracking settings therefore never reload the Y
+row, and a load is never overwritten by a reload. The reload and nsy_sup's
+``ortho`` have the same effect and can meet on one beat.
+
+The rule assumes independent data on the two polarizations. Identical
+payloads on X and Y give a mean cross product near R2 on separated rows, and
+the Y row is then reloaded about every 44 selected windows for as long as CMA
+runs. Rows that are two symbols apart on one polarization are not seen,
+because the lags stop at one symbol. That case, like every other one the
+detector misses, is left to the degenerate report of nsy_fsy and the
+``ortho`` of nsy_sup. Y row updates still in flight when the reload applies
+are kept, as after ``ortho``. They come from a converged degenerate row, so
+they are small against the reloaded taps, and CMA continues from there. A
+reload is not reported in ``eq_sts_t``.
 
 Step and stability
 ------------------
 
 For a normalized output y/256 and input samples near 256 LSB, the step in
 floating point is mu = 2^-(s+3). With one update per beat and the 9-beat loop
-delay, s = 0 is unstable. In runs of the reference model on the unit
+delay, s = 0 is unstable. The ranges below were measured on the 9-beat loop
+without the separation term. DP-BPSK, with its 10-beat loop and a
+separation gain of up to 2 nu = 4 times the CMA scale along the separating
+directions, has been run only at s = 5 and at s = 0 and 4 in short directed
+cases, so its stability limit is not measured. In runs of the reference model on the unit
 testbench channel (DP-QPSK, RRC pulses with roll-off 0.25, symbol-centre
 amplitude 170 LSB, random polarization, four seeds), steps s = 1 to 6 brought
 the dispersion below 200 within 1,200 beats at ``cma_decim`` = 0 and s = 8
@@ -246,8 +389,9 @@ s for the same acquisition time.
 
 The DD error is scaled by 8 so that, for a small radial error of a converged
 symbol, it equals the CMA error of the same symbol, and a DD step s has the
-same loop gain as a CMA step s. The DD loop has the same 9-beat delay as the
-CMA loop, so the radial mode has the same stability limit. The residual phase
+same loop gain as a CMA step s. The DD loop has the same delay as the CMA
+loop (9 beats, 10 in DP-BPSK), so the radial mode has the same stability
+limit. The residual phase
 tracker and the common phase of the taps both act on the tangential part of
 the error, so their gains add on that mode. By a root estimate of the two
 delayed integrators (4 and 9 beats, tracker gain up to 0.14) that mode needs
@@ -400,14 +544,17 @@ DD hold
 -------
 
 A DD settle counter (7 bits, 64 after reset and flush) is loaded with 64 with
-every accepted beat in the CMA setting or with both enables low, and otherwise
-counts down to zero with every accepted beat. A window in the DD setting that
+every accepted beat outside the DD setting (in the CMA and CMA tracking
+settings and with both enables low), and otherwise counts down to zero with
+every accepted beat. A window in the DD setting that
 is selected for update, is not held and finds the counter not zero in the
 cycle beat j+1 is accepted is settling. A settling window adapts ψ as a DD
 window would but gives no tap update, so that over the first 64 windows of
 the DD setting the tracker learns the phase and frequency of the row output
 before the taps follow its decisions. Without it the first DD updates after
-the handover push the taps with the phase error of the starting value.
+the handover push the taps with the phase error of the starting value. The
+CMA tracking setting also reloads ψ from nsy_cpe, so setting ``dd_lms`` during
+tracking starts a new settle as the handover from CMA does.
 
 A DD hold counter (6 bits, zero after reset and flush) is loaded with 49 with
 every accepted beat that carries ``marker``, ``slip`` or a set fade flag, or
@@ -417,7 +564,11 @@ cycle beat j+1 is accepted, or beat j+1 itself loads it. A held window gives no
 DD update and does not adapt ψ. The 15-beat extrapolation of the NCO phase
 needs 16 beats after a front NCO step or a slip. The hold is longer so that
 the taps and ψ also rest for the nsy_cpe latency and window after a fade or a
-map change, whose symbols nsy_cfe and nsy_cpe see late.
+map change, whose symbols nsy_cfe and nsy_cpe see late. A map change is a
+request whose swap, ``delay_x`` or ``delay_y`` field differs from the map in
+use when it applies (delays compared as sent, before the clamp to 2). A
+request that repeats the map does not load the counter, because the symbols
+that nsy_cfe and nsy_cpe see do not change.
 
 SNR-scaled step
 ---------------
@@ -473,8 +624,9 @@ beat n)::
 
 This makes the Y row the para-unitary complement of the X row, so the two rows
 cannot converge on one polarization. nsy_sup asserts it when nsy_fsy reports a
-degenerate equalizer. An update for the Y row applied with the same beat is
-discarded, the X row update is applied as usual.
+degenerate equalizer, and the unit reloads the Y row in the same way after its
+own detection (`Degenerate detection`_). An update for the Y row applied with
+the same beat is discarded, the X row update is applied as usual.
 
 A load from the staging buffer (`Tap window`_) applied with beat n replaces all
 28 accumulators with the staging entries, and takes precedence over the update
@@ -482,28 +634,39 @@ and the ortho reload of that beat.
 
 The tap set H(j) used by window j is the accumulator state after beat j+1,
 that is after the updates applied with beats up to j+1. The update from window
-j is therefore first used by window j+9.
+j is therefore first used by window j+9, or j+10 in DP-BPSK.
 
 A bit-exact model processes every accepted beat n in this order:
 
 1. Set ``dd_active`` and the status ``dd_step`` from window n-7, and note
    its tracker steps. Evaluate the fade flag of beat n and append it to the
    history.
-2. Apply the pending update from window n-10, if any and ``freeze`` is low.
-   If ``ortho`` is high, the Y row instead takes the reload computed from the
-   X row before this step. If a load applies with beat n, all taps instead
-   take the staging entries, the updates queued for beats n+1 to n+8 are
-   dropped and windows n-9 to n-2 lose their updates.
+2. Apply the pending update from window n-10 (n-11 in DP-BPSK), if any and
+   ``freeze`` is low. If ``ortho`` is high or a detector reload is due, the Y
+   row instead takes the reload computed from the X row before this step. If
+   a load applies with beat n, all taps instead take the staging entries, the
+   updates queued for beats n+1 to n+8 (n+9 in DP-BPSK) are dropped and
+   windows n-9 to n-2 (n-10 to n-2) lose their updates, and Qs, the
+   detector states, a noted reload and the pending statistic and detector
+   samples are cleared. Then, with ``cma_en`` low or a load, clear the
+   detector states and a noted reload. Otherwise test the detector states,
+   clear them and note a reload for beat n+1 if one meets the threshold, or
+   else add the detector sample of window n-7.
 3. Form window n-1 (if n >= 1) with the controls and the stream map sampled
    with beat n and compute A and B with the current taps. Update the DD hold
    and settle counters with beat n.
 4. In the CMA setting, compute the update from window n-1 and queue it for
-   beat n+9. In the DD setting, complete the update from window n-4 with
-   cfe pulse n-19 (if available with beat n-1) and the current ψ, and queue
-   it for beat n+6. If window n-4 is not in the DD setting and cpe pulse
-   n-37 is available with beat n, load ψ from it. Otherwise add the tracker
-   steps noted in step 1 to ψ.
-5. Update the dispersion state with the sample from window n-9.
+   beat n+9 (n+10 in DP-BPSK for the CMA tracking setting). In DP-BPSK the
+   CMA error of a window of the CMA setting, window n-1, waits, and the
+   separation term of window n-6 is formed now, with q and m from Qs before
+   step 5 of this beat (after the samples of windows up to n-9), and its
+   update queued for beat n+5. In the DD setting, complete the update from
+   window n-4 with cfe pulse n-19 (if available with beat n-1) and the
+   current ψ, and queue it for beat n+6 (n+7 in DP-BPSK). If window n-4 is
+   not in the DD setting and cpe pulse n-37 is available with beat n, load ψ
+   from it. Otherwise add the tracker steps noted in step 1 to ψ.
+5. Update the dispersion state with the sample from window n-9, and in
+   DP-BPSK the statistic Qs of each row with the sample of window n-8.
 6. Load a pending map request that applies from beat n, run the stream map
    on window n-6 and emit output beat n-6 in the next cycle.
 
@@ -532,9 +695,14 @@ j+10   accumulate                    taps updated
 j+11   multiply                      window j+9 uses the new taps
 =====  ============================  ==========================================
 
+In DP-BPSK, j+6 also forms the squares s and s' and the cross products of the
+detector, j+7 forms l and v, and the error e takes one more stage at j+8. The
+gradient, step and accumulation follow at j+9 to j+11, and window j+10 is the
+first to use the new taps.
+
 The loop latency, from the window whose output gives the error to the first
-window whose output uses the updated taps, is 9 beats in both settings, within
-the 24-beat limit. The phase lookups run beside the butterfly and add nothing
+window whose output uses the updated taps, is 9 beats in both settings (10 in
+DP-BPSK), within the 12-beat limit for CMA and the 24-beat limit for DD-LMS. The phase lookups run beside the butterfly and add nothing
 to the loop. The test case ``dd_latency`` measures it from a step. The
 residual phase tracker updates ψ with beat j+7 and the lookup of window j+4
 adds it with beat j+8, a loop latency of 4 beats.
@@ -621,10 +789,13 @@ them at once. It has two banks of 28 accumulators, indexed 7b + i for branch b
   accepted in earlier cycles, so all 28 entries come from one beat.
   ``eq_csr_tap.data_re`` and ``data_im`` show entry ``index`` of the snapshot
   in the same cycle, and zero for indices 28 to 31. Adaptation never writes
-  the snapshot.
+  the snapshot. It is zero after reset and is not changed by a flush, so
+  after a retune it shows the taps from before the flush until the next
+  ``snap``.
 - The staging buffer is written per rail in every cycle with a ``write`` bit
   set, at ``index`` (28 to 31 are ignored). It is zero after reset and is not
-  cleared by a flush.
+  cleared by a flush. A rail written as -2^23 is stored as -(2^23 - 1), so a
+  load keeps every accumulator within its range.
 
 A cycle with ``load`` high makes a load pending, shown on ``load_pending`` from
 the next cycle. The load is applied with the first beat accepted in a later
@@ -638,8 +809,13 @@ Meeting                                     Outcome
 ==========================================  =====================================================
 load in a flush cycle                       ignored, no load is pending after the flush
 load and an update applied with one beat    the load wins, the update and those queued for the
-                                            next 8 beats are discarded
-load and ``ortho`` with one beat            the load wins for both rows
+                                            next 8 beats (9 in DP-BPSK) are discarded
+load and ``ortho`` or a detector reload     the load wins for both rows
+load and the degenerate detector            the load clears the detector states and a
+                                            noted reload, and drops the samples of
+                                            windows computed with the old taps
+load and the DP-BPSK statistic              the load clears Qs and drops the samples
+                                            of windows computed with the old taps
 load and ``freeze`` with one beat           the load is applied, freeze only discards updates
 load pending and ``flush``                  the flush sets the identity taps and drops the load,
                                             the staging buffer keeps its content
@@ -682,7 +858,7 @@ Latency
 Path                               Latency
 =================================  =========================================
 input beat j to output beat j      6 beats (emitted after beat j+6 is accepted)
-CMA and DD loop                    9 beats
+CMA and DD loop                    9 beats, 10 in DP-BPSK
 residual phase tracker             4 beats
 dispersion sample to status        S updated with beat j+9
 ``dd_active``, ``dd_step``         with beat j+7
@@ -734,38 +910,11 @@ Module              Contents
                     window
 ``nsy_eq_taps``     gradient, step, tap accumulators, freeze and ortho reload
 ``nsy_eq_disp``     dispersion samples and smoothing
+``nsy_eq_sep``      DP-BPSK separation term and statistic of one row
+``nsy_eq_degen``    cross products, detector states and the Y row reload
 ``nsy_eq_map``      stream map, request timing and output register
 ``nsy_eq_pkg``      widths, formats and arithmetic functions
 ==================  ==========================================================
-
-Later additions
----------------
-
-The following are not built.
-
-DP-BPSK separation
-  In DP-BPSK an ordinary polarization state can leave the outputs mixed. With
-  bits x and y of +-1, X = (x + jy)/sqrt(2) and Y = (x - jy)/sqrt(2) are both of
-  constant modulus, so the CMA error is zero, while X^2 = jxy and Y^2 = -jxy are
-  zero-mean and the M = 2 frequency and phase estimators fail. A separation
-  step will therefore run after CMA convergence and before carrier lock. Per
-  row it maximizes ``|Q|^2`` with ``Q = E[y[n]^2 conj(y[n-1])^2]``, the lag-one
-  second-power statistic, which is insensitive to the frequency offset, has
-  magnitude R2^2 for a separated BPSK output and zero for the mixed state. With
-  Q smoothed over selected pairs of adjacent symbols, its stochastic gradient
-  adds ``nu (conj(Q) y[n]^2 conj(y[n-1]) conj(w[n-1]) + Q y[n-1]^2 conj(y[n])
-  conj(w[n]))`` to the row update, where w[n] is the tap vector of symbol n.
-  Because the mixed state is a stationary point, the step starts from the
-  orthogonal reload of a slightly rotated X row. The preambles (pattern A on
-  X, B on Y) serve as the fallback, through the degenerate report of nsy_fsy
-  and the ``ortho`` reload.
-
-Degenerate detection in the unit
-  Both rows converging on one polarization is detected today only by nsy_fsy
-  (pattern A on both streams), which makes nsy_sup assert ``ortho``. A
-  detector in the unit would smooth the row cross-correlation E[A conj(B)] at
-  lags -1, 0 and 1 and restart the Y row from the orthogonal reload when its
-  magnitude exceeds half of R2.
 
 Verification
 ------------
@@ -813,12 +962,13 @@ dd_converge    SP-BPSK and DP-QPSK through a unitary Jones matrix, RRC pulses, n
                must be below that of CMA alone continued on the same input
 dd_latency     DD setting, one update from window 64 (the first selected after the
                settle) on a constant input: the first window whose output changes
-               must follow by 9 windows, and the case fails above 24
+               must follow by 9 windows (10 in DP-BPSK), and the case fails above 24
 snr_step       ``llr_eq_snr`` stepped across every boundary of the SNR table, with
                ``dd_step`` 0, 7 and 30: the status step must follow the table and
                clamp at 31
-dd_hold        markers, slips, faded beats and map changes during DD updates: the
-               held windows and the freeze in fades and on slips checked bit for bit
+dd_hold        markers, slips, faded beats, map changes and requests that repeat the
+               map during DD updates: the held windows and the freeze in fades and
+               on slips checked bit for bit
 dd_linewidth   DP-QPSK at 9.8 dB with the acceptance laser phase walk (2 x 300 kHz
                at 2.5 GBaud), CMA for 2,000 beats, then DD or CMA for 4,000 on the
                same input. Over the last 3,000 beats the DD run must not make more
@@ -835,8 +985,22 @@ map            exchange and delays 0 to 3, requests held one to three cycles in
 flush          flush in mid-stream with a map request pending or held across it, no
                output for the first six beats after it
 loop_latency   a single CMA update from window 0 on a constant input must first
-               change window 9
+               change window 9 in SP-QPSK and window 10 in DP-BPSK
 sp_gating      SP-BPSK and SP-QPSK with a live Y input, Y output zero
+bpsk_mixed     DP-BPSK through the mixed state X = (x + jy)/sqrt(2),
+               Y = (x - jy)/sqrt(2) at carrier offsets of Rs/8, Rs/32 and Rs/16 and
+               through random states at Rs/32 and Rs/16, RRC pulses and noise, 6,000
+               beats of CMA at s = 5. Over the last 1,000 beats each output, with
+               the channel carrier removed, must correlate with one transmitted
+               polarization with magnitude above 0.9, the two with different ones.
+               A turning common phase of the rows lowers that magnitude
+sep_saturate   DP-BPSK with taps of gain 3 and inputs at -512, so outputs and the
+               separation term saturate, CMA at s = 4, checked bit for bit
+degenerate     DP-QPSK adapted, then a load that copies the X row into the Y row
+               under CMA: the detector must reload the Y row, and the outputs must
+               end on different polarizations. Then the copy again until the
+               detector is within 10 % of its threshold, and a load of separated
+               taps, which no reload may overwrite over the next 1,500 beats
 =============  =====================================================================
 
 The chain test ``test-top-chain`` (SP-BPSK, 2.5 GBaud, Es/N0 12 dB, 2 x 300 kHz)
@@ -852,9 +1016,7 @@ DD-LMS is therefore not the reset choice until it is shown in the chain.
 
 Every case also checks the cfe and cpe pulse histories: pulses are sent at
 random points inside the window that the chain allows, so an off-by-one in the
-lookup changes the decisions. DP-BPSK in the mixed state (X = (x + jy)/sqrt(2),
-Y = (x - jy)/sqrt(2)) and degenerate convergence are cases of the test plan for
-the separation step and are not run, because the step is not built.
+lookup changes the decisions.
 
 The checker asserts that:
 
@@ -862,12 +1024,13 @@ The checker asserts that:
 - output symbols lie within +-511 and Y is zero for SP windows,
 - tap accumulators lie within +-(2^23-1),
 - the taps do not change in a cycle without an accepted beat, or with
-  ``freeze`` high and ``ortho`` low, unless ``flush`` is high or a load is
-  applied,
+  ``freeze`` high and neither ``ortho`` nor a detector reload, unless
+  ``flush`` is high or a load is applied,
 - the snapshot changes only in a cycle with ``snap`` high, and a load is
   applied only with an accepted beat while ``load_pending`` is set,
 - a flush leaves the identity taps,
 - SP beats leave the Y sample history and the hyy products unchanged, and the
-  hxy, hyx and hyy taps change only with a DP update, ``ortho`` or ``flush``,
+  hxy, hyx and hyy taps change only with a DP update, ``ortho``, a detector
+  reload or ``flush``,
 - the map register changes only on a request or a flush, and a flush leaves
   the identity map.

@@ -288,8 +288,9 @@ class Bench {
     // staging write of the cycle, after a load of the same cycle
     if (cfg.index < 28) {
       Cplx& t = staging[cfg.index / 7][cfg.index % 7];
-      if (cfg.write & 1) t.re = cfg.data_re;
-      if (cfg.write & 2) t.im = cfg.data_im;
+      // -2^23 is stored as -(2^23 - 1)
+      if (cfg.write & 1) t.re = cfg.data_re == -(int64_t(1) << 23) ? -((int64_t(1) << 23) - 1) : cfg.data_re;
+      if (cfg.write & 2) t.im = cfg.data_im == -(int64_t(1) << 23) ? -((int64_t(1) << 23) - 1) : cfg.data_im;
     }
 
     const long index = long(outputs.size());
@@ -1040,33 +1041,41 @@ bool case_dd_linewidth(long& checks) {
 }
 
 bool case_dd_latency(long& checks) {
-  Bench b(131);
-  b.cfg.mode = 1;
-  b.pulses = true;
-  b.cfg.dd_lms = true;
-  b.cfg.dd_en = true;
-  b.cfg.dd_step = 0;
-  b.cfg.dd_decim = 6;
-  b.cfg.snr = 5000;
-  b.valid_rate = 0.3;
-  BeatIn still;
-  for (int i = 0; i < 16; i++) still.x[i] = {100, -40};
-  for (int i = 0; i < 100; i++) b.send(still);
-  // window 64 is the first one selected with both phases available
-  int first_change = -1;
-  for (size_t j = 65; j < b.outputs.size(); j++) {
-    if (!(b.outputs[j].x[0] == b.outputs[64].x[0])) {
-      first_change = int(j);
-      break;
+  bool ok = true;
+  // SP-QPSK has the 9-beat loop, DP-BPSK one more error stage
+  for (const auto& [mode, expected] : std::vector<std::pair<int, int>>{{1, 9}, {2, 10}}) {
+    Bench b(131);
+    b.cfg.mode = mode;
+    b.pulses = true;
+    b.cfg.dd_lms = true;
+    b.cfg.dd_en = true;
+    b.cfg.dd_step = 0;
+    b.cfg.dd_decim = 6;
+    b.cfg.snr = 5000;
+    b.valid_rate = 0.3;
+    BeatIn still;
+    for (int i = 0; i < 16; i++) {
+      still.x[i] = {100, -40};
+      still.y[i] = {-30, 90};
     }
+    for (int i = 0; i < 100; i++) b.send(still);
+    // window 64 is the first one selected with both phases available
+    int first_change = -1;
+    for (size_t j = 65; j < b.outputs.size(); j++) {
+      if (!(b.outputs[j].x[0] == b.outputs[64].x[0])) {
+        first_change = int(j);
+        break;
+      }
+    }
+    const int latency = first_change - 64;
+    std::printf("  mode %d: DD loop latency %d windows (limit 24)\n", mode, latency);
+    b.res.check(b.outputs[64].x[0] == b.outputs[1].x[0], "no update before window 64", 0);
+    b.res.check(first_change > 0 && latency <= 24, "dd loop latency within 24", latency);
+    b.res.check(latency == expected, "dd loop latency as specified", latency);
+    checks += b.res.checks;
+    ok = ok && b.res.errors == 0;
   }
-  const int latency = first_change - 64;
-  std::printf("  DD loop latency: %d windows (limit 24)\n", latency);
-  b.res.check(b.outputs[64].x[0] == b.outputs[1].x[0], "no update before window 64", 0);
-  b.res.check(first_change > 0 && latency <= 24, "dd loop latency within 24", latency);
-  b.res.check(latency == 9, "dd loop latency as specified", latency);
-  checks += b.res.checks;
-  return b.res.errors == 0;
+  return ok;
 }
 
 int snr_offset(int snr) {
@@ -1134,6 +1143,9 @@ bool case_dd_hold(long& checks) {
       b.cfg.map_swap = rng() & 1;
       b.cfg.map_dx = int(rng() % 3);
       b.cfg.map_dy = int(rng() % 3);
+    } else if (i % 353 == 280) {
+      // the same map again, which must not hold the DD updates
+      b.cfg.map_valid = true;
     } else {
       b.cfg.map_valid = false;
     }
@@ -1180,6 +1192,8 @@ bool case_tap_window(long& checks) {
         const eqref::Taps& now = b.model.taps();
         b.cfg.data_re = now[k / 7][k % 7].re + (rng() % 64) - 32;
         b.cfg.data_im = now[k / 7][k % 7].im + (rng() % 64) - 32;
+        // the most negative word on an outer tap of hxy, which the window clamps
+        if (k == 7 && loads == 3) b.cfg.data_re = -(int64_t(1) << 23);
         b.cfg.load = k == 27;
         b.cycle(nullptr);
       }
@@ -1207,6 +1221,180 @@ bool case_tap_window(long& checks) {
   }
   std::printf("  %ld loads, %ld read checks\n", loads, b.read_checks);
   b.res.check(loads >= 12, "loads made", 0);
+  checks += b.res.checks;
+  return b.res.errors == 0;
+}
+
+// correlation of an output stream with a transmit stream, with the channel carrier removed
+double correlation_derotated(const std::vector<BeatOut>& out, bool stream_y, const std::vector<cd>& tx, long from,
+                             int lag, uint32_t carrier_step) {
+  cd cross = 0.0;
+  double po = 0.0, pt = 0.0;
+  for (long j = from; j < long(out.size()); j++) {
+    for (int k = 0; k < 8; k++) {
+      const long s = j * 8 + k + lag;
+      if (s < 0 || s >= long(tx.size())) continue;
+      const Cplx& c = stream_y ? out[j].y[k] : out[j].x[k];
+      const double turns = double(carrier_step) / 4294967296.0 * double(s);
+      const cd o = cd(double(c.re), double(c.im)) * std::polar(1.0, -2 * M_PI * (turns - std::floor(turns)));
+      cross += o * std::conj(tx[s]);
+      po += std::norm(o);
+      pt += std::norm(tx[s]);
+    }
+  }
+  if (po <= 0 || pt <= 0) return 0.0;
+  return std::abs(cross) / std::sqrt(po * pt);
+}
+
+// each output must carry a different transmit polarization
+bool separated(Bench& b, const Channel& ch, const char* label) {
+  const long from = long(b.outputs.size()) - 1000;
+  double best[2][2] = {{0, 0}, {0, 0}};
+  for (int o = 0; o < 2; o++) {
+    for (int lag = -2; lag <= 2; lag++) {
+      best[o][0] = std::max(best[o][0], correlation_derotated(b.outputs, o == 1, ch.sym_x, from, lag, ch.carrier_step));
+      best[o][1] = std::max(best[o][1], correlation_derotated(b.outputs, o == 1, ch.sym_y, from, lag, ch.carrier_step));
+    }
+  }
+  std::printf("  %s: |rho| X/x %.3f X/y %.3f Y/x %.3f Y/y %.3f\n", label, best[0][0], best[0][1], best[1][0],
+              best[1][1]);
+  const bool straight = best[0][0] > 0.9 && best[1][1] > 0.9;
+  const bool crossed = best[0][1] > 0.9 && best[1][0] > 0.9;
+  return straight || crossed;
+}
+
+bool case_bpsk_mixed(long& checks) {
+  bool ok = true;
+  const double h = std::sqrt(0.5);
+  // the axis of q is exact only at offsets of a multiple of Rs/8, so Rs/32 and Rs/16 are run too
+  const uint32_t steps[5] = {0x20000000u, 0x08000000u, 0x10000000u, 0x08000000u, 0x10000000u};
+  for (int state = 0; state < 5; state++) {
+    Bench b(801 + state);
+    Channel ch(811 + state);
+    ch.qpsk = false;
+    ch.noise_rms = 0.05;
+    ch.carrier_step = steps[state];
+    if (state < 3) {
+      ch.jones[0][0] = h;
+      ch.jones[0][1] = cd(0.0, h);
+      ch.jones[1][0] = h;
+      ch.jones[1][1] = cd(0.0, -h);
+    } else {
+      ch.random_jones();
+    }
+    b.cfg.mode = 2;
+    b.cfg.cma_en = true;
+    b.cfg.cma_step = 5;
+    b.valid_rate = 0.8;
+    for (int i = 0; i < 6000; i++) {
+      b.cfg.cma_lane = (i / 7) & 7;
+      b.send(ch.beat());
+    }
+    char label[32];
+    std::snprintf(label, sizeof(label), "%s state, Rs/%u", state < 3 ? "mixed" : "random",
+                  unsigned(0x100000000ull / steps[state]));
+    std::printf("  %s: %ld detector reloads\n", label, b.model.degens());
+    b.res.check(separated(b, ch, label), "DP-BPSK separation", 0);
+    checks += b.res.checks;
+    ok = ok && b.res.errors == 0;
+  }
+  return ok;
+}
+
+// saturated DP-BPSK outputs and -512 inputs, where the separation term is largest
+bool case_sep_saturate(long& checks) {
+  Bench b(831);
+  std::mt19937 rng(832);
+  b.cfg.mode = 2;
+  b.cfg.cma_en = true;
+  b.cfg.cma_step = 4;
+  // taps of gain 3 on both rows drive the outputs to the rails
+  for (int k = 0; k < 28; k++) {
+    b.cfg.index = k;
+    b.cfg.write = 3;
+    const bool centre = k % 7 == 3;
+    b.cfg.data_re = centre && (k / 7 == 0 || k / 7 == 3) ? 3 * (1 << 21) : (k / 7 == 1 && centre ? (1 << 21) : 0);
+    b.cfg.data_im = k / 7 == 2 && centre ? (1 << 21) : 0;
+    b.cfg.load = k == 27;
+    b.cycle(nullptr);
+  }
+  b.cfg.load = false;
+  b.cfg.write = 0;
+  for (int i = 0; i < 600; i++) {
+    BeatIn beat = random_beat(rng, 511);
+    for (int k = 0; k < 16; k += 5) {
+      beat.x[k] = {-512, -512};
+      beat.y[k] = {-512, 511};
+    }
+    b.send(beat);
+  }
+  std::printf("  %ld saturated tap updates\n", b.model.tap_saturations());
+  checks += b.res.checks;
+  return b.res.errors == 0;
+}
+
+// loads a tap set through the staging buffer, with the Y row copied from the X row if asked
+void load_taps(Bench& b, const eqref::Taps& taps, bool copy_x) {
+  for (int k = 0; k < 28; k++) {
+    const int branch = k / 7;
+    const int source = copy_x ? (branch == 2 ? 0 : (branch == 3 ? 1 : branch)) : branch;
+    b.cfg.index = k;
+    b.cfg.write = 3;
+    b.cfg.data_re = taps[source][k % 7].re;
+    b.cfg.data_im = taps[source][k % 7].im;
+    b.cfg.load = k == 27;
+    b.cycle(nullptr);
+  }
+  b.cfg.load = false;
+  b.cfg.write = 0;
+}
+
+// both rows on one polarization after a load, which the detector must undo
+bool case_degenerate(long& checks) {
+  Bench b(821);
+  Channel ch(822);
+  ch.random_jones();
+  ch.noise_rms = 0.03;
+  b.cfg.mode = 3;
+  b.cfg.cma_en = true;
+  b.cfg.cma_step = 6;
+  for (int i = 0; i < 2000; i++) b.send(ch.beat());
+  const eqref::Taps now = b.model.taps();
+  for (int k = 0; k < 28; k++) {
+    const int branch = k / 7;
+    // the Y row takes the X row: hyx = hxx, hyy = hxy
+    const int source = branch == 2 ? 0 : (branch == 3 ? 1 : branch);
+    b.cfg.index = k;
+    b.cfg.write = 3;
+    b.cfg.data_re = now[source][k % 7].re;
+    b.cfg.data_im = now[source][k % 7].im;
+    b.cfg.load = k == 27;
+    b.cycle(nullptr);
+  }
+  b.cfg.load = false;
+  b.cfg.write = 0;
+  const long before = b.model.degens();
+  for (int i = 0; i < 4000; i++) b.send(ch.beat());
+  const long reloads = b.model.degens() - before;
+  std::printf("  %ld detector reloads after the load\n", reloads);
+  b.res.check(reloads >= 1, "degenerate rows reloaded", 0);
+  b.res.check(separated(b, ch, "after reload"), "polarization separation", 0);
+
+  // degenerate again until the detector is within 10 % of its threshold, then a good load
+  // that no reload may overwrite, although the samples in flight would cross it
+  const eqref::Taps good = b.model.taps();
+  load_taps(b, good, true);
+  const long before_copy = b.model.degens();
+  while (b.model.degen_level() < (int64_t(1) << 21) * 9 / 10 && b.model.degens() == before_copy) b.send(ch.beat());
+  std::printf("  detector level %lld of %lld before the good load\n", static_cast<long long>(b.model.degen_level()),
+              static_cast<long long>(int64_t(1) << 21));
+  b.res.check(b.model.degens() == before_copy, "threshold not yet met before the good load", 0);
+  const long before_good = b.model.degens();
+  load_taps(b, good, false);
+  for (int i = 0; i < 1500; i++) b.send(ch.beat());
+  std::printf("  %ld detector reloads after a good load\n", b.model.degens() - before_good);
+  b.res.check(b.model.degens() == before_good, "no reload over a load", 0);
+  b.res.check(separated(b, ch, "after the good load"), "polarization separation", 0);
   checks += b.res.checks;
   return b.res.errors == 0;
 }
@@ -1293,27 +1481,35 @@ bool case_flush(long& checks) {
 }
 
 bool case_loop_latency(long& checks) {
-  Bench b(91);
-  b.cfg.mode = 1;
-  b.cfg.cma_en = true;
-  b.cfg.cma_step = 0;
-  b.cfg.cma_decim = 15;
-  b.valid_rate = 0.3;
-  BeatIn still;
-  for (int i = 0; i < 16; i++) still.x[i] = {100, -40};
-  for (int i = 0; i < 40; i++) b.send(still);
-  // only window 0 adapts, windows 1 on see the same samples until the update lands
-  int first_change = -1;
-  for (size_t j = 2; j < b.outputs.size(); j++) {
-    if (!(b.outputs[j].x[0] == b.outputs[1].x[0])) {
-      first_change = int(j);
-      break;
+  bool ok = true;
+  // SP-QPSK has the 9-beat loop, DP-BPSK one more error stage
+  for (const auto& [mode, latency] : std::vector<std::pair<int, int>>{{1, 9}, {2, 10}}) {
+    Bench b(91);
+    b.cfg.mode = mode;
+    b.cfg.cma_en = true;
+    b.cfg.cma_step = 0;
+    b.cfg.cma_decim = 15;
+    b.valid_rate = 0.3;
+    BeatIn still;
+    for (int i = 0; i < 16; i++) {
+      still.x[i] = {100, -40};
+      still.y[i] = {-30, 90};
     }
+    for (int i = 0; i < 40; i++) b.send(still);
+    // only window 0 adapts, windows 1 on see the same samples until the update lands
+    int first_change = -1;
+    for (size_t j = 2; j < b.outputs.size(); j++) {
+      if (!(b.outputs[j].x[0] == b.outputs[1].x[0])) {
+        first_change = int(j);
+        break;
+      }
+    }
+    std::printf("  mode %d: first window using the update: %d\n", mode, first_change);
+    b.res.check(first_change == latency, "cma loop latency", first_change);
+    checks += b.res.checks;
+    ok = ok && b.res.errors == 0;
   }
-  std::printf("  first window using the update: %d\n", first_change);
-  b.res.check(first_change == 9, "cma loop latency", first_change);
-  checks += b.res.checks;
-  return b.res.errors == 0;
+  return ok;
 }
 
 bool case_sp_gating(long& checks) {
@@ -1354,6 +1550,7 @@ int main(int argc, char** argv) {
       {"dd_converge", case_dd_converge}, {"dd_latency", case_dd_latency}, {"snr_step", case_snr_step},
       {"dd_hold", case_dd_hold},         {"tap_window", case_tap_window},
       {"dd_linewidth", case_dd_linewidth}, {"cma_track", case_cma_track},
+      {"bpsk_mixed", case_bpsk_mixed}, {"degenerate", case_degenerate}, {"sep_saturate", case_sep_saturate},
   };
   int passed = 0, failed = 0;
   for (const auto& c : cases) {
