@@ -410,6 +410,16 @@ removed by raising ``freq``. A sweep that does not converge is ended by
 ``sweep_timeout``. The sweep is a coarse step search of acquisition only, and
 it never moves the front NCO in the other states.
 
+The sweep also resolves the Rs/4 alias of QPSK. The fourth-power estimator of
+nsy_cfe measures the offset modulo Rs/4, so an offset beyond ±Rs/8 would
+be locked Rs/4 away. The lag-one angle is taken between DDC-output samples,
+which are closer than a symbol, and the pulse shape makes its expected value
+independent of the data, so it is unambiguous up to half the DDC-output sample
+rate (±Rs at 2 samples per symbol). The sweep ends only inside its in-range
+window, so nsy_cfe starts from a residual within ±Rs/8 as long as the window
+is narrower than that (about ±Rs/32 at the reset values, see below). This
+holds only because the sweep steps are not compensated in nsy_cfe.
+
 The in-range window spans 2 atan(``sweep_tol`` / 2^16) of lag angle, and one
 step moves the lag angle by 2 pi ``sweep_step`` 2^n / 2^32 at decimation 2^n.
 The step must be smaller than the window, or the sweep can jump across it.
