@@ -1426,6 +1426,80 @@ int run_doppler(uint64_t seed) {
   return score.finish();
 }
 
+// SP-QPSK with a carrier near Rs/5, outside the ±Rs/8 range of the fourth-power estimator
+int run_sweep_alias(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup = feature_setup();
+  setup.seed = seed;
+  setup.mode = nsy_env::Mode::SpQpsk;
+  setup.carrier_hz = setup.symbol_rate / 5.0;
+  overrides(setup);
+  std::printf("     SP-QPSK 2.5 GBaud from cold, carrier %.1f MHz (Rs/5), Es/N0 %.1f dB\n", setup.carrier_hz / 1e6,
+              setup.esn0_db);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    acquire(chain, bench, score, 120000, 2);
+    const double from = chain.channel().time();
+    const double until = from + 6.0 * setup.frame_len / setup.symbol_rate;
+    char text[200];
+
+    // the sweep must leave a residual inside the range of the carrier loop
+    const int32_t offset = static_cast<int32_t>(read_reg(chain, NSY_SUP_SWEEP_OFFSET_OFFSET));
+    const int32_t front = static_cast<int32_t>(read_reg(chain, NSY_DDC_FREQ_OFFSET));
+    const double left = setup.carrier_hz - static_cast<double>(front) / 4294967296.0 * nsy_env::kConverterRate;
+    std::snprintf(text, sizeof(text),
+                  "sweep offset %.1f MHz, front NCO leaves %.1f MHz, inside the carrier loop range of %.1f MHz",
+                  static_cast<double>(offset) / 4294967296.0 * nsy_env::kConverterRate / 1e6, left / 1e6,
+                  setup.symbol_rate / 8e6);
+    std::printf("     %s\n", text);
+    score.check(std::fabs(left) < setup.symbol_rate / 8.0, text);
+
+    // an Rs/4 alias would put the estimate 625 MHz away
+    long reports = 0;
+    long off = 0;
+    double worst = 0.0;
+    const double tolerance = setup.symbol_rate / 100.0;
+    chain.run_until(
+        [&] {
+          if (chain.channel().time() >= until) return true;
+          if (!chain.tracking()) return false;
+          const int32_t report = static_cast<int32_t>(read_reg(chain, NSY_SUP_FREQ_REPORT_OFFSET));
+          const int32_t front = static_cast<int32_t>(read_reg(chain, NSY_DDC_FREQ_OFFSET));
+          const double seen = (static_cast<double>(report) + front) / 4294967296.0 * nsy_env::kConverterRate;
+          ++reports;
+          worst = std::max(worst, std::fabs(seen - setup.carrier_hz));
+          off += std::fabs(seen - setup.carrier_hz) > tolerance;
+          return false;
+        },
+        200000);
+    std::snprintf(text, sizeof(text),
+                  "SUP_FREQ_REPORT plus DDC_FREQ within %.0f MHz of the carrier in %ld of %ld reads, worst %.1f MHz",
+                  tolerance / 1e6, reports - off, reports, worst / 1e6);
+    std::printf("     %s\n", text);
+    score.check(reports > 20 && off == 0, text);
+    run_to_time(chain, until + 2e-6);
+
+    // bit error probability at the Es/N0 less the 1.5 dB loss target
+    Counts counts;
+    each_llr(chain, [&](double t, int llr, int bit) {
+      if (t >= from && t < until) count(counts, llr, bit);
+    });
+    const double q = std::sqrt(std::pow(10.0, (setup.esn0_db - 1.5) / 10.0));
+    const double expected = 0.5 * std::erfc(q / std::sqrt(2.0));
+    const double bound = std::min(1e-2, std::max(3.0 * expected, 10.0 / std::max<long>(counts.llrs, 1)));
+    check_ber(score, counts, bound, 4096, "six frames in tracking");
+    score.check(chain.tracking(), "still in SUP_TRACK");
+    common_finish(score, tally, bench, chain, from);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}
+
 // one pilot received with the wrong sign in tracking
 int run_noisy_pilot(uint64_t seed) {
   const auto start = std::chrono::steady_clock::now();

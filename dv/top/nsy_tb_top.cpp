@@ -25,6 +25,7 @@ int run_pilots(uint64_t seed, uint32_t spacing);
 int run_stall(uint64_t seed);
 int run_dual_offset(uint64_t seed);
 int run_doppler(uint64_t seed);
+int run_sweep_alias(uint64_t seed);
 int run_noisy_pilot(uint64_t seed);
 int run_range(int argc, char** argv);
 
@@ -289,6 +290,7 @@ int main(int argc, char** argv) {
   if (test == "stall") return run_stall(seed);
   if (test == "dp-offset") return run_dual_offset(seed);
   if (test == "doppler") return run_doppler(seed);
+  if (test == "sweep-alias") return run_sweep_alias(seed);
   if (test.rfind("range-", 0) == 0) return run_range(argc, argv);
   std::printf("unknown test %s\n0 passed, 1 failed\n", test.c_str());
   return 1;
