@@ -81,11 +81,17 @@ Test targets
        ``test-top-jump-qpsk-pi``
      - CI
      - A carrier phase jump of π (SP-BPSK) or of π/2 and π (SP-QPSK) at
-       frame position 100 in tracking, pilots at 64. Decisions before the
-       jump have a BER below 1e-3, and from four pilot intervals plus 16
-       symbols after the jump, for four frames, a BER below 1e-2.
-       ``CPE_SLIP_COUNT`` counts the corrected slip and ``IRQ_STATUS.SLIP`` is
-       set. The QPSK runs use a carrier offset of Rs/16.
+       frame position 100 in tracking, pilots at 64, with the reset carrier
+       gains. The jump is placed in the third frame after the carrier loop is
+       seen in its tracking gear (``cfe.track`` high) in ``SUP_TRACK``. Decisions before the jump have a BER below 1e-3,
+       and from four pilot intervals plus 104 symbols after the jump (the
+       beat that holds the fourth pilot and the 12 beats to the beat its
+       decision applies to in ``nsy_cpe``), for four frames, a BER below
+       1e-2. ``CPE_SLIP_COUNT`` counts the
+       corrected slip and ``IRQ_STATUS.SLIP`` is set. Codewords with a symbol
+       between the jump and that point are left out of the misframe check,
+       because the symbols of a slip keep their rotation until the
+       correction. The QPSK runs use a carrier offset of Rs/16.
    * - ``test-top-slip-in-fade``
      - CI
      - SP-BPSK, pilots off, a phase jump of π in the middle of a 4 µs loss of
@@ -518,8 +524,9 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
      - 23 of 30 killed. M04 and M17 are waived as equivalent. M02, M19, M25,
        M26 and M31 survive and are listed.
    * - ``accept`` (full)
-     - Both receivers meet the loss target. The RTL points at 7.0, 7.5 and
-       8.0 dB counted 117, 117.5 and 118.5 errors in steady tracking.
+     - Both receivers meet the loss target, with ``nsy_sup`` selecting the
+       carrier tracking gains after lock. The RTL points at 7.0, 7.5 and
+       8.0 dB counted 118, 107.5 and 117 errors in steady tracking.
 
 .. list-table::
    :header-rows: 1
@@ -530,8 +537,8 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
      - Loss
      - Against the 1.0 dB target
    * - RTL
-     - 7.58 dB
-     - 0.79 dB
+     - 7.72 dB
+     - 0.93 dB
      - met
    * - Floating-point chain
      - 7.05 dB

@@ -86,6 +86,9 @@ module tb_nsy_cpe;
   int noisy_turn[2];
   int map_beat;
   int swap_beat;
+  bit fade_silent;
+  real walk_sigma;
+  real walk_phase[STREAMS];
   int ref_seen;
   bit ref_update_pending;
 
@@ -194,6 +197,10 @@ module tb_nsy_cpe;
     noisy_turn[1] = 0;
     map_beat = -1;
     swap_beat = 1 << 30;
+    fade_silent = 1'b0;
+    walk_sigma = 0.0;
+    walk_phase[0] = 0.0;
+    walk_phase[1] = 0.0;
     ref_seen = 0;
     ref_update_pending = 1'b0;
     ref_in = '0;
@@ -256,11 +263,18 @@ module tb_nsy_cpe;
             end
             // an exchanged map carries the other stream's phase from swap_beat on
             phase = phase_of((beat >= swap_beat) ? 1 - stream : stream, symbol);
+            walk_phase[stream] += walk_sigma * gaussian();
+            phase += walk_phase[stream];
             true_phase[stream][symbol] = phase;
             rot_re = AMPLITUDE / $sqrt(2.0) *
                 (data_re[stream][symbol] * $cos(phase) - data_im[stream][symbol] * $sin(phase));
             rot_im = AMPLITUDE / $sqrt(2.0) *
                 (data_re[stream][symbol] * $sin(phase) + data_im[stream][symbol] * $cos(phase));
+            // a silent fade carries noise only
+            if (fade_silent && beat_faded(beat)) begin
+              rot_re = 0.0;
+              rot_im = 0.0;
+            end
             point.re = quantize(rot_re + sigma * gaussian());
             point.im = quantize(rot_im + sigma * gaussian());
             if (stream == 0) value.x[lane] = point;
@@ -810,6 +824,62 @@ module tb_nsy_cpe;
             "pilot_resolve resolved 12 beats after the pilot");
       check(seen_slip[resolve] && sts.slip_count == 1, "pilot_resolve slip flagged and counted");
       check(worst_block(0, resolve, out_count, 0.0) < 0.05, "pilot_resolve right after");
+    end
+
+    // fade_walk: noise only in the fade and a phase step of 1 rad inside it, the unwrap
+    // bridges the fade and the first pilot after it resolves the quarter turn left over
+    begin
+      int first_pilot;
+      int resolve;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      use_qpsk = 1'b1;
+      cfg.pilots_on = 1'b1;
+      pilots_tb = 1'b1;
+      pilot_spacing_tb = 64;
+      sigma = 20.0;
+      phase_start[0] = 0.4;
+      fade_beat = 300;
+      fade_last = 305;
+      fade_silent = 1'b1;
+      step_symbol = 302 * SYM_PER_BEAT;
+      phase_step = 1.0;
+      run_stream(600);
+      first_pilot = pilot_beat_after((fade_last + 1) * SYM_PER_BEAT, 0);
+      resolve = first_pilot + 12;
+      $display("fade_walk: pilot in beat %0d, resolved from beat %0d, worst block %f", first_pilot,
+               resolve, worst_block(0, resolve, out_count, 0.0));
+      check(worst_block(0, 16, fade_beat - 8, 0.0) < 0.05, "fade_walk before the fade");
+      check(seen_resolved[resolve] && seen_beat[resolve].side.erase == '0,
+            "fade_walk resolved 12 beats after the pilot");
+      check(worst_block(0, resolve, out_count, 0.0) < 0.05, "fade_walk phase after the fade");
+      check(symbol_errors(0, resolve, out_count, 0.0) < 10, "fade_walk symbol errors after the fade");
+    end
+
+    // laser_noise: SP-QPSK at Es/N0 12 dB with the Wiener phase noise of two 300 kHz lasers
+    // at 2.5 GBaud, N = 32 and pilots at 64
+    begin
+      int errors;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      use_qpsk = 1'b1;
+      cfg.win_len = 8'd32;
+      cfg.pilots_on = 1'b1;
+      pilots_tb = 1'b1;
+      pilot_spacing_tb = 64;
+      sigma = 45.5;
+      walk_sigma = 0.0388;
+      phase_start[0] = 0.3;
+      pulse_beat = 100;
+      pulse_quadrant = '0;
+      run_stream(5000);
+      errors = symbol_errors(0, 300, out_count, 0.0);
+      $display("laser_noise: %0d symbol errors in %0d, slip count %0d, worst block %f", errors,
+               (out_count - 300) * SYM_PER_BEAT, sts.slip_count, worst_block(0, 300, out_count, 0.0));
+      check(errors < 40, "laser_noise fewer than 40 symbol errors");
+      check(sts.slip_count == 0, "laser_noise no slip");
+      check(worst_block(0, 300, out_count, 0.0) < 0.15, "laser_noise blocks within 0.15 rad");
+      cfg.win_len = 8'd64;
     end
 
     // pilot_spacing: pilots off with hand-overs only
