@@ -42,6 +42,7 @@ module nsy_sup
   logic lock_seq_frozen;
   logic sweep_seq_done;
   logic [NCO_W-1:0] sweep_seq_offset;
+  logic [NCO_W-1:0] sweep_seq_front_step;
   logic sweep_seq_load;
   logic fade_seq_open;
   logic fade_seq_onset;
@@ -109,6 +110,7 @@ module nsy_sup
       .pol_sweep_lag_im    (pol_sup_sts.lag_im),
       .sweep_seq_done      (sweep_seq_done),
       .sweep_seq_offset    (sweep_seq_offset),
+      .sweep_seq_front_step(sweep_seq_front_step),
       .sweep_seq_load      (sweep_seq_load)
   );
 
@@ -135,6 +137,7 @@ module nsy_sup
       .lock_seq_frozen      (lock_seq_frozen),
       .sweep_seq_done       (sweep_seq_done),
       .sweep_seq_offset     (sweep_seq_offset),
+      .sweep_seq_front_step (sweep_seq_front_step),
       .sweep_seq_load       (sweep_seq_load),
       .fade_seq_open        (fade_seq_open),
       .fade_seq_onset       (fade_seq_onset),

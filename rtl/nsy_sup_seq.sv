@@ -13,6 +13,7 @@ module nsy_sup_seq
     input  logic                        lock_seq_frozen,
     input  logic                        sweep_seq_done,
     input  logic       [     NCO_W-1:0] sweep_seq_offset,
+    input  logic       [     NCO_W-1:0] sweep_seq_front_step,
     input  logic                        sweep_seq_load,
     input  logic                        fade_seq_open,
     input  logic                        fade_seq_onset,
@@ -95,6 +96,7 @@ module nsy_sup_seq
   logic initial_load_q;
   logic initial_load;
   logic [NCO_W-1:0] ctl_freq_q;
+  logic [NCO_W-1:0] ctl_front_step_q;
   logic ctl_track_q;
   logic ctl_cfe_track_q;
   logic [CFE_SETTLE_W-1:0] cfe_settle_q;
@@ -305,6 +307,7 @@ module nsy_sup_seq
       ctl_freq_load_q <= 1'b0;
       initial_load_q <= 1'b0;
       ctl_freq_q <= '0;
+      ctl_front_step_q <= '0;
       ctl_track_q <= 1'b0;
       ctl_cfe_track_q <= 1'b0;
       ctl_cma_q <= 1'b0;
@@ -322,6 +325,7 @@ module nsy_sup_seq
       ctl_freq_load_q <= initial_load || sweep_seq_load;
       initial_load_q <= initial_load;
       ctl_freq_q <= csr_seq_cfg.nco_freq + sweep_seq_offset;
+      ctl_front_step_q <= sweep_seq_front_step;
       ctl_track_q <= state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
       ctl_cfe_track_q <= (state_q != SUP_IDLE) && (ctl_cfe_track_q
           || (cfe_settled && (state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})));
@@ -392,8 +396,7 @@ module nsy_sup_seq
     sup_cfe_ctl.loop_en = ctl_loop_q;
     sup_cfe_ctl.track = ctl_cfe_track_q;
     sup_cfe_ctl.holdover = ctl_hold_q;
-    // sweep steps fall before the carrier loop starts, so F must not take them back
-    sup_cfe_ctl.front_step = '0;
+    sup_cfe_ctl.front_step = ctl_front_step_q;
 
     sup_cpe_ctl = '0;
     sup_cpe_ctl.flush = ctl_flush_q;

@@ -14,6 +14,7 @@ module nsy_sup_sweep
     input  logic signed [     31:0] pol_sweep_lag_im,
     output logic                    sweep_seq_done,
     output logic        [NCO_W-1:0] sweep_seq_offset,
+    output logic        [NCO_W-1:0] sweep_seq_front_step,
     output logic                    sweep_seq_load
 );
 
@@ -56,9 +57,12 @@ module nsy_sup_sweep
   logic step_s1_q;
   logic signed [WIDE_W-1:0] sum_s1_q;
   logic signed [WIDE_W-1:0] limit_s1_q;
+  logic [NCO_W-1:0] limit_diff_s1_q;
+  logic [NCO_W-1:0] step_s1_value_q;
   logic up_step_s1_q;
 
   logic [NCO_W-1:0] offset_q;
+  logic [NCO_W-1:0] front_step_q;
   logic load_q;
 
   logic signed [WIDE_W-1:0] offset_wide;
@@ -169,6 +173,8 @@ module nsy_sup_sweep
       up_step_s1_q <= up_s5_q;
       sum_s1_q <= up_s5_q ? offset_wide + step_wide : offset_wide - step_wide;
       limit_s1_q <= up_s5_q ? span_wide : -span_wide;
+      limit_diff_s1_q <= up_s5_q ? unsigned'(NCO_W'(span_wide - offset_wide)) : unsigned'(NCO_W'(-span_wide - offset_wide));
+      step_s1_value_q <= up_s5_q ? csr_sweep_cfg.sweep_step : unsigned'(NCO_W'(-step_wide));
     end
   end
 
@@ -177,19 +183,23 @@ module nsy_sup_sweep
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offset_q <= '0;
+      front_step_q <= '0;
       load_q <= 1'b0;
     end else if (seq_sweep_clear) begin
       offset_q <= '0;
+      front_step_q <= '0;
       load_q <= 1'b0;
     end else begin
       load_q <= step_s1_q;
       if (step_s1_q) begin
         offset_q <= over_limit ? limit_s1_q[NCO_W-1:0] : sum_s1_q[NCO_W-1:0];
+        front_step_q <= over_limit ? limit_diff_s1_q : step_s1_value_q;
       end
     end
   end
 
   assign sweep_seq_offset = offset_q;
+  assign sweep_seq_front_step = front_step_q;
   assign sweep_seq_load = load_q;
 
 endmodule
