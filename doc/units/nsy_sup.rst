@@ -281,8 +281,8 @@ ctl outputs, ``sup_csr_sts.state`` updated  c + 5
 ``retune`` high                             state c + 1, flush c + 2
 ``acq_en`` low                              state c + 1, flush c + 2
 sweep lag estimate (``lag_valid``)          in-range decision at c + 5,
-                                            step in ``freq`` and
-                                            ``freq_load`` at c + 8
+                                            step in ``freq``, ``freq_load``
+                                            and ``front_step`` at c + 8
 new residual taken                          ``freq_report_valid`` at c + 6
 ``fsy_sup_sts.frame_start`` rises           ``stamp_valid`` at c + 4
 ==========================================  ================================
@@ -382,19 +382,11 @@ in the clock before differed from ``freq``, because nsy_ddc takes a load only
 with an accepted input beat and the converter input may have gaps. Repeating
 the same frequency at the start of acquisition is harmless, since nsy_cfe was
 just flushed and ``front_step`` is zero. A sweep step pulses ``freq_load`` for
-one clock only, in the clock in which the step appears on ``freq``. A sweep
-load lost to an input gap is made good by the next step, which loads the whole
-frequency. ``sweep_offset`` is zero after a flush.
-
-``sup_cfe_ctl.front_step`` is zero in every state, so nsy_cfe leaves its
-frequency register F unchanged on the beats that nsy_ddc marks after a sweep
-step. A sweep step must not be compensated, because F holds no estimate while
-``cfe.loop_en`` is low. Removing the step from F would put the offset that the
-front NCO has just taken out back onto the derotated symbols, and the carrier
-loop would start from the full offset that the sweep was meant to remove. The
-sweep runs only in ``SUP_SWEEP``, two states before ``cfe.loop_en`` rises, so
-every sweep step falls before the carrier loop starts and the loop acquires
-only the residual left by the sweep.
+one clock only, in the clock in which the step appears on ``freq``, so that
+nsy_cfe compensates it once. A sweep load lost to an input gap is made good by
+the next step, which loads the whole frequency. ``sup_cfe_ctl.front_step``
+holds the signed change of ``freq`` made by the latest sweep step and is zero
+after a flush. ``sweep_offset`` is zero after a flush.
 
 The sweep runs only in ``SUP_SWEEP``. It evaluates each lag-one
 autocorrelation estimate of nsy_pol, ``L = lag_re + j lag_im``, taken in a clock
@@ -414,8 +406,8 @@ then does one of the following:
 2. Else, if the estimate is in range, the sequencer enters ``SUP_TIMING``.
 3. Else the offset steps to o' = o + ``sweep_step`` if ``lag_im >= 0`` or to
    o' = o - ``sweep_step`` if not, clamped to [-``sweep_span``,
-   +``sweep_span``] as signed 32-bit values. The settle counter is reloaded and
-   ``freq_load`` is pulsed.
+   +``sweep_span``] as signed 32-bit values. ``front_step`` becomes o' - o, the
+   settle counter is reloaded, and ``freq_load`` is pulsed.
 
 ``sweep_tol`` is taken two clocks after the ``lag_valid`` clock, and
 ``sweep_step`` and ``sweep_span`` in the clock of the step decision.
@@ -425,16 +417,6 @@ of z[n] conj(z[n-1]), so a positive residual gives a positive ``lag_im`` and is
 removed by raising ``freq``. A sweep that does not converge is ended by
 ``sweep_timeout``. The sweep is a coarse step search of acquisition only, and
 it never moves the front NCO in the other states.
-
-The sweep also resolves the Rs/4 alias of QPSK. The fourth-power estimator of
-nsy_cfe measures the offset modulo Rs/4, so an offset beyond ±Rs/8 would
-be locked Rs/4 away. The lag-one angle is taken between DDC-output samples,
-which are closer than a symbol, and the pulse shape makes its expected value
-independent of the data, so it is unambiguous up to half the DDC-output sample
-rate (±Rs at 2 samples per symbol). The sweep ends only inside its in-range
-window, so nsy_cfe starts from a residual within ±Rs/8 as long as the window
-is narrower than that (about ±Rs/32 at the reset values, see below). This
-holds only because the sweep steps are not compensated in nsy_cfe.
 
 The in-range window spans 2 atan(``sweep_tol`` / 2^16) of lag angle, and one
 step moves the lag angle by 2 pi ``sweep_step`` 2^n / 2^32 at decimation 2^n.
@@ -744,7 +726,7 @@ dwell                              the AGC flag moves the state exactly 5 clocks
 sweep                              settle estimates discarded, steps in the
                                    direction of ``lag_im``, ``freq_load`` 8 clocks
                                    after the estimate, clamp at the span,
-                                   ``front_step`` zero, exit when in range
+                                   ``front_step``, exit when in range
 full sequence                      each step entered in order as the driven
                                    status meets its condition, controls per
                                    state, carrier waiting for both flags,

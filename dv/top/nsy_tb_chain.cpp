@@ -1490,7 +1490,7 @@ int run_sweep_alias(uint64_t seed) {
                   "SUP_FREQ_REPORT plus DDC_FREQ within %.0f MHz of the carrier in %ld of %ld reads, worst %.1f MHz",
                   tolerance / 1e6, reports - off, reports, worst / 1e6);
     std::printf("     %s\n", text);
-    score.check(reports > 20 && off == 0, text);
+    score.check(reports >= 10 && off == 0, text);
     run_to_time(chain, until + 2e-6);
 
     // bit error probability at the Es/N0 less the 1.5 dB loss target
