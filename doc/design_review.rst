@@ -637,3 +637,47 @@ written independently of ``dv/cfe/loop_gains.py``.
        move of π/M or more only at a flagged slip, and the bridging step
        can be that large.
      - ``test-cpe`` ``fade_walk`` covers the bridging step.
+   * - S1
+     - A sweep step taken while the carrier loop is off is removed from F
+       again, so the loop starts from the whole carrier offset. At QPSK and
+       Rs/5 it locks Rs/4 away. Leaving sweep steps uncompensated in every
+       state would also rule out a compensated front-NCO handover under lock.
+     - high
+     - Not fixed. The uncompensated rule was built and withdrawn, because
+       carrier lock then came before the loop had settled. Sweep steps are
+       compensated as before, and the handover is not built. Both are known
+       issues.
+     - ``test-top-sweep-alias`` (fails, listed). With the uncompensated rule
+       ``test-top-chain`` gave 19 decision errors.
+   * - S2
+     - A restart clears both the sweep offset and F, so after a long Doppler
+       drift the new sweep starts from ``nco_freq`` and can end at the span
+       on every attempt.
+     - medium
+     - Not fixed, listed as a known issue.
+     - Not tested.
+   * - S3
+     - The fade detector is off in ``SUP_SWEEP``, and a dropout there can
+       pass the in-range test on noise and end the sweep outside ±Rs/8.
+     - medium
+     - Not fixed, listed as a known issue.
+     - Not tested.
+   * - S4
+     - The smoother of nsy_cfe keeps windows measured before the last sweep
+       step when ``loop_en`` rises.
+     - note
+     - Not changed. The transient is at most one step at the reset values.
+     - Not tested.
+   * - S5
+     - ``freq_report`` keeps its value across a restart while
+       ``SUP_SWEEP_OFFSET`` is cleared, and the interface text does not say
+       that it is relative to ``NCO_FREQ`` plus the sweep offset.
+     - note
+     - Not changed, listed as a known issue.
+     - Not tested.
+   * - S6
+     - A ``sweep_settle`` of 0 evaluates a lag window that was mostly summed
+       before the step, and the one-clock discard rule never applies.
+     - note
+     - Not changed, listed as a known issue.
+     - Not tested.

@@ -260,7 +260,30 @@ Limits and weaknesses
        under the loop made acquisition in ``test-top-chain`` about 3,000
        cycles faster, but carrier lock then came before the loop had settled
        and 19 decisions in the first frames of ``SUP_TRACK`` were wrong. The
-       change waits for a carrier lock that also waits for the loop.
+       same rule in nsy_sup (``cfe.front_step`` zero) gave 19 decision errors
+       in ``test-top-chain`` and 103 after its reset, and a BER of 0.13 in
+       ``test-top-dp-qpsk``, although the carrier frequency there was
+       right. The change waits for a carrier lock that also waits for the
+       loop.
+   * - A restart clears the sweep offset
+     - Every restart flushes F and clears ``sweep_offset``, so after a long
+       Doppler drift the new sweep starts from ``nco_freq`` and can end at
+       ``sweep_span`` on every attempt. Only a retune helps then.
+   * - No fade detection in ``SUP_SWEEP``
+     - The fade detector is off in the sweep, and nsy_pol does not mask
+       faded beats in the lag sums. A dropout can pass the in-range test on
+       filtered noise and end the sweep with the residual outside the
+       carrier loop range.
+   * - ``freq_report`` across a restart
+     - ``freq_report`` keeps its last value after a restart while
+       ``SUP_SWEEP_OFFSET`` is cleared, so the two do not add up to the
+       carrier until the loop reports again. The interface chapter does not
+       state that the report is relative to ``NCO_FREQ`` plus the sweep
+       offset.
+   * - ``sweep_settle`` of 0
+     - With no settle estimate, the first lag window after a step was summed
+       mostly before it, so the sweep steps again on a stale angle. The
+       reset value is 2.
    * - No hand-back of a carrier residual to the front NCO
      - In tracking, F is no longer kept in the estimator range, so a Doppler
        ramp can carry the residual past Rs/8 (QPSK) or Rs/4 (BPSK). Nothing

@@ -418,6 +418,21 @@ removed by raising ``freq``. A sweep that does not converge is ended by
 ``sweep_timeout``. The sweep is a coarse step search of acquisition only, and
 it never moves the front NCO in the other states.
 
+The lag-one angle is taken between DDC-output samples, which are closer than
+a symbol, and the pulse shape makes its expected value independent of the
+data. The sweep therefore finds the offset without the Rs/4 ambiguity of the
+QPSK fourth-power estimator, up to half the DDC-output sample rate. Each
+sweep step is still removed from F in nsy_cfe, but while ``cfe.track`` is low
+nsy_cfe reduces F to the estimator range (±Rs/8 for QPSK), and the loop
+measures the offset modulo Rs/4. F therefore settles at the residual left by
+the sweep, and the alias is resolved, provided the sweep ends with that
+residual inside ±Rs/8. In ``test-top-sweep-alias`` (SP-QPSK at 2.5 GBaud,
+carrier at Rs/5) the sweep ended with 162.5 MHz (0.065 Rs) left, outside
+the nominal in-range window of 112.5 MHz at 2.88 samples per symbol. Noise
+that the halfband filters correlate between neighbouring samples pulls the
+lag angle towards zero and is the likely cause, but this has not been
+measured.
+
 The in-range window spans 2 atan(``sweep_tol`` / 2^16) of lag angle, and one
 step moves the lag angle by 2 pi ``sweep_step`` 2^n / 2^32 at decimation 2^n.
 The step must be smaller than the window, or the sweep can jump across it.
