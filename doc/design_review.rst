@@ -643,12 +643,15 @@ written independently of ``dv/cfe/loop_gains.py``.
        Rs/5 it locks Rs/4 away. Leaving sweep steps uncompensated in every
        state would also rule out a compensated front-NCO handover under lock.
      - high
-     - Not fixed. The uncompensated rule was built and withdrawn, because
-       carrier lock then came before the loop had settled. Sweep steps are
-       compensated as before, and the handover is not built. Both are known
-       issues.
-     - ``test-top-sweep-alias`` (fails, listed). With the uncompensated rule
-       ``test-top-chain`` gave 19 decision errors.
+     - The uncompensated rule was built and withdrawn, because carrier lock
+       then came before the loop had settled. Sweep steps stay compensated,
+       and the range reduction of F in nsy_cfe (±Rs/8 for QPSK while
+       ``track`` is low) lets F settle at the residual left by the sweep,
+       which resolves the alias. The handover under lock is not built and is
+       a known issue.
+     - ``test-top-sweep-alias``: the reported carrier is within 11.1 MHz of
+       Rs/5, and the test fails on the SP-QPSK BER (listed). With the
+       uncompensated rule ``test-top-chain`` gave 19 decision errors.
    * - S2
      - A restart clears both the sweep offset and F, so after a long Doppler
        drift the new sweep starts from ``nco_freq`` and can end at the span

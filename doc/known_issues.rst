@@ -113,6 +113,13 @@ Missed targets and failing tests
        polarization and 5.0·10^-2 with swapped streams, against a bound of
        10^-3 from the 1.5 dB loss target. Before the range reduction of
        ``nsy_cfe`` the loop locked Rs/4 away and the BER was 0.2.
+   * - ``test-top-sweep-alias``
+     - SP-QPSK with the carrier at Rs/5 is acquired at the right frequency
+       (the sweep leaves 162.5 MHz, and the reported carrier is within
+       11.1 MHz in all 19 reads), but six frames in tracking have a BER of
+       0.15 with 12 misframed codewords, as in the other SP-QPSK tests. The
+       ``nsy_cfe`` model comparison also fails where the range reduction
+       acts.
    * - ``test-top-dp-bpsk-mixed``
      - DP-BPSK in the unitary state (x + jy)/√2, (x - jy)/√2 never reaches
        SUP_TRACK in 120,000 cycles, because the separation step is not built.

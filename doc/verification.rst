@@ -117,6 +117,15 @@ Test targets
        plus ``DDC_FREQ`` must stay within Rs/100 of the carrier 0.5 µs
        earlier, and the BER across the ramp must be below 1e-2. The
        specification gives no largest Doppler rate.
+   * - ``test-top-sweep-alias``
+     - CI
+     - SP-QPSK from cold with the carrier at Rs/5 (500 MHz), outside the
+       ±Rs/8 range of the fourth-power estimator. After acquisition
+       ``DDC_FREQ`` must leave less than Rs/8 to the carrier. While in
+       SUP_TRACK, ``SUP_FREQ_REPORT`` plus ``DDC_FREQ`` must stay within
+       Rs/100 of the carrier in at least 10 reads, which fails on an Rs/4
+       alias. Six frames in tracking must meet the BER bound of the 1.5 dB
+       loss target.
    * - ``test-top-noisy-pilot``
      - CI
      - SP-BPSK, pilots at 64, the fifth pilot of a frame sent with the wrong
