@@ -296,6 +296,9 @@ Limits and weaknesses
        ramp can carry the residual past Rs/8 (QPSK) or Rs/4 (BPSK). Nothing
        then moves the front NCO to bring it back, and ``freq_report`` keeps
        reporting the extrapolated F during holdover as if it were measured.
+       The front-NCO steps under lock that the requirements call for (at
+       most Rs/256 each, compensated through the marker) are not built, and
+       the front NCO does not move outside ``SUP_SWEEP``.
    * - The ``nsy_cfe`` pipeline has not been synthesized
      - The stage contents that give the 23-beat loop (carry-save sums in the
        frequency register, the lane phases, the beat sum and the loop update,
