@@ -407,7 +407,13 @@ then does one of the following:
 3. Else the offset steps to o' = o + ``sweep_step`` if ``lag_im >= 0`` or to
    o' = o - ``sweep_step`` if not, clamped to [-``sweep_span``,
    +``sweep_span``] as signed 32-bit values. ``front_step`` becomes o' - o, the
-   settle counter is reloaded, and ``freq_load`` is pulsed.
+   settle counter is loaded with ``sweep_settle``, or with 1 if
+   ``sweep_settle`` is 0, and ``freq_load`` is pulsed.
+
+At least one estimate is discarded after every step because the lag window
+that follows a step has been summed mostly before the new frequency reached
+nsy_pol (at D = 1 about 28 of its 32 beats). A ``sweep_settle`` of 0 only
+removes the wait at the entry to ``SUP_SWEEP``.
 
 ``sweep_tol`` is taken two clocks after the ``lag_valid`` clock, and
 ``sweep_step`` and ``sweep_span`` in the clock of the step decision.
