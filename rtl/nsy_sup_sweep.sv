@@ -21,6 +21,7 @@ module nsy_sup_sweep
   localparam int unsigned TOL_W = 16;
   localparam int unsigned PROD_W = 31 + TOL_W;
   localparam int unsigned WIDE_W = NCO_W + 1;
+  localparam logic [3:0] SETTLE_AFTER_STEP_MIN = 4'd1;
 
   logic v1_q;
   logic signed [31:0] re_s1_q;
@@ -52,6 +53,7 @@ module nsy_sup_sweep
   logic eval;
   logic in_range;
   logic [3:0] settle_q;
+  logic [3:0] settle_after_step;
   logic step_req;
 
   logic step_s1_q;
@@ -141,6 +143,10 @@ module nsy_sup_sweep
   assign sweep_seq_done = eval && (settle_q == '0) && in_range;
   assign step_req = eval && (settle_q == '0) && !in_range;
 
+  // the lag window after a step was summed mostly at the old frequency
+  assign settle_after_step = (csr_sweep_cfg.sweep_settle < SETTLE_AFTER_STEP_MIN)
+      ? SETTLE_AFTER_STEP_MIN : csr_sweep_cfg.sweep_settle;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settle_q <= '0;
@@ -150,7 +156,7 @@ module nsy_sup_sweep
       if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;
       end else if (!in_range) begin
-        settle_q <= csr_sweep_cfg.sweep_settle;
+        settle_q <= settle_after_step;
       end
     end
   end

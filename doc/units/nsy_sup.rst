@@ -412,7 +412,7 @@ then does one of the following:
 
 At least one estimate is discarded after every step because the lag window
 that follows a step has been summed mostly before the new frequency reached
-nsy_pol (at D = 1 about 28 of its 32 beats). A ``sweep_settle`` of 0 only
+nsy_pol. A ``sweep_settle`` of 0 only
 removes the wait at the entry to ``SUP_SWEEP``.
 
 ``sweep_tol`` is taken two clocks after the ``lag_valid`` clock, and

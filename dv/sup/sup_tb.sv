@@ -429,12 +429,23 @@ module sup_tb;
           "step down on a negative lag");
     check(ddc_ctl.freq == cfg.nco_freq + 32'd1500, "NCO follows the sweep");
     check(sts.state == SUP_SWEEP, "still sweeping");
+
+    // a settle count of 0 still discards one estimate after a step
+    cfg.sup.sweep_settle = 4'd0;
     lag(32'sd1000, 32'sd0);
     clocks(12);
+    check(sts.sweep_offset == 32'd1500 && sts.state == SUP_SWEEP, "settle estimate at a count of 0");
+    lag(32'sd1000, 32'sd5000);
+    clocks(12);
+    check(sts.sweep_offset == 32'd2500 && cfe_ctl.front_step == 32'd1000, "step at a settle count of 0");
+    lag(32'sd100000, -32'sd6000);
+    clocks(12);
+    check(sts.state == SUP_SWEEP, "in-range estimate right after a step discarded at a count of 0");
+    cfg.sup.sweep_settle = 4'd1;
     lag(32'sd100000, -32'sd6000);
     clocks(12);
     check(sts.state == SUP_TIMING, "in-range estimate ends the sweep");
-    check(sts.sweep_offset == 32'd1500, "offset kept after the sweep");
+    check(sts.sweep_offset == 32'd2500, "offset kept after the sweep");
     check_controls("TIMING", 0, 1, 0, 0, 0);
 
     // remaining steps in order
