@@ -682,5 +682,6 @@ written independently of ``dv/cfe/loop_gains.py``.
      - A ``sweep_settle`` of 0 evaluates a lag window that was mostly summed
        before the step, and the one-clock discard rule never applies.
      - note
-     - Not changed, listed as a known issue.
-     - Not tested.
+     - After a step the settle counter is loaded with at least 1. The
+       discard rule for the clock after a step decision is kept.
+     - ``test-sup`` sweep case at a settle count of 0.

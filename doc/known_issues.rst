@@ -287,10 +287,6 @@ Limits and weaknesses
        carrier until the loop reports again. The interface chapter does not
        state that the report is relative to ``NCO_FREQ`` plus the sweep
        offset.
-   * - ``sweep_settle`` of 0
-     - With no settle estimate, the first lag window after a step was summed
-       mostly before it, so the sweep steps again on a stale angle. The
-       reset value is 2.
    * - No hand-back of a carrier residual to the front NCO
      - In tracking, F is no longer kept in the estimator range, so a Doppler
        ramp can carry the residual past Rs/8 (QPSK) or Rs/4 (BPSK). Nothing

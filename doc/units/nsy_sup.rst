@@ -747,7 +747,9 @@ dwell                              the AGC flag moves the state exactly 5 clocks
 sweep                              settle estimates discarded, steps in the
                                    direction of ``lag_im``, ``freq_load`` 8 clocks
                                    after the estimate, clamp at the span,
-                                   ``front_step``, exit when in range
+                                   ``front_step``, one estimate discarded
+                                   after a step at a settle count of 0,
+                                   exit when in range
 full sequence                      each step entered in order as the driven
                                    status meets its condition, controls per
                                    state, carrier waiting for both flags,
