@@ -410,10 +410,10 @@ then does one of the following:
    settle counter is loaded with ``sweep_settle``, or with 1 if
    ``sweep_settle`` is 0, and ``freq_load`` is pulsed.
 
-At least one estimate is discarded after every step because the lag window
+At least one estimate is discarded after every step, because the lag window
 that follows a step has been summed mostly before the new frequency reached
-nsy_pol. A ``sweep_settle`` of 0 only
-removes the wait at the entry to ``SUP_SWEEP``.
+nsy_pol. A ``sweep_settle`` of 0 only removes the wait at the entry to
+``SUP_SWEEP``.
 
 ``sweep_tol`` is taken two clocks after the ``lag_valid`` clock, and
 ``sweep_step`` and ``sweep_span`` in the clock of the step decision.
