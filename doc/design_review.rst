@@ -676,7 +676,8 @@ written independently of ``dv/cfe/loop_gains.py``.
        ``SUP_SWEEP_OFFSET`` is cleared, and the interface text does not say
        that it is relative to ``NCO_FREQ`` plus the sweep offset.
      - note
-     - Not changed, listed as a known issue.
+     - The reference point is stated in ``doc/interface.rst``. The stale
+       value across a restart is listed as a known issue.
      - Not tested.
    * - S6
      - A ``sweep_settle`` of 0 evaluates a lag window that was mostly summed

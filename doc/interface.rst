@@ -111,7 +111,9 @@ All ports are synchronous to the rising edge of ``clk`` (450 MHz nominal).
      - out
      - 32
      - Residual carrier offset, signed, in cycles per converter sample times
-       2^32, for laser retuning.
+       2^32, for laser retuning. It is measured after the front NCO, so the
+       carrier offset is ``NCO_FREQ`` plus ``SUP_SWEEP_OFFSET`` plus this
+       value.
    * - ``stamp_valid``
      - out
      - 1

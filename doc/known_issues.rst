@@ -284,9 +284,7 @@ Limits and weaknesses
    * - ``freq_report`` across a restart
      - ``freq_report`` keeps its last value after a restart while
        ``SUP_SWEEP_OFFSET`` is cleared, so the two do not add up to the
-       carrier until the loop reports again. The interface chapter does not
-       state that the report is relative to ``NCO_FREQ`` plus the sweep
-       offset.
+       carrier until the loop reports again.
    * - No hand-back of a carrier residual to the front NCO
      - In tracking, F is no longer kept in the estimator range, so a Doppler
        ramp can carry the residual past Rs/8 (QPSK) or Rs/4 (BPSK). Nothing
