@@ -939,3 +939,51 @@ The rows are numbered S1 onwards.
      - The chapter states what was run (``cma_decim`` = 0, s = 5) and that
        each step of ``cma_decim`` doubles the time.
      - ``test-top-dp-bpsk-mixed``.
+     - A sweep step taken while the carrier loop is off is removed from F
+       again, so the loop starts from the whole carrier offset. At QPSK and
+       Rs/5 it locks Rs/4 away. Leaving sweep steps uncompensated in every
+       state would also rule out a compensated front-NCO handover under lock.
+     - high
+     - The uncompensated rule was built and withdrawn, because carrier lock
+       then came before the loop had settled. Sweep steps stay compensated,
+       and the range reduction of F in nsy_cfe (±Rs/8 for QPSK while
+       ``track`` is low) lets F settle at the residual left by the sweep,
+       which resolves the alias. The handover under lock is not built and is
+       a known issue.
+     - ``test-top-sweep-alias``: the reported carrier is within 11.1 MHz of
+       Rs/5, and the test fails on the SP-QPSK BER (listed). With the
+       uncompensated rule ``test-top-chain`` gave 19 decision errors.
+   * - S2
+     - A restart clears both the sweep offset and F, so after a long Doppler
+       drift the new sweep starts from ``nco_freq`` and can end at the span
+       on every attempt.
+     - medium
+     - Not fixed, listed as a known issue.
+     - Not tested.
+   * - S3
+     - The fade detector is off in ``SUP_SWEEP``, and a dropout there can
+       pass the in-range test on noise and end the sweep outside ±Rs/8.
+     - medium
+     - Not fixed, listed as a known issue.
+     - Not tested.
+   * - S4
+     - The smoother of nsy_cfe keeps windows measured before the last sweep
+       step when ``loop_en`` rises.
+     - note
+     - Not changed. The transient is at most one step at the reset values.
+     - Not tested.
+   * - S5
+     - ``freq_report`` keeps its value across a restart while
+       ``SUP_SWEEP_OFFSET`` is cleared, and the interface text does not say
+       that it is relative to ``NCO_FREQ`` plus the sweep offset.
+     - note
+     - The reference point is stated in ``doc/interface.rst``. The stale
+       value across a restart is listed as a known issue.
+     - Not tested.
+   * - S6
+     - A ``sweep_settle`` of 0 evaluates a lag window that was mostly summed
+       before the step, and the one-clock discard rule never applies.
+     - note
+     - After a step the settle counter is loaded with at least 1. The
+       discard rule for the clock after a step decision is kept.
+     - ``test-sup`` sweep case at a settle count of 0.

@@ -235,6 +235,13 @@ Missed targets and failing tests
        polarization and 5.0·10^-2 with swapped streams, against a bound of
        10^-3 from the 1.5 dB loss target. Before the range reduction of
        ``nsy_cfe`` the loop locked Rs/4 away and the BER was 0.2.
+   * - ``test-top-sweep-alias``
+     - SP-QPSK with the carrier at Rs/5 is acquired at the right frequency
+       (the sweep leaves 162.5 MHz, and the reported carrier is within
+       11.1 MHz in all 19 reads), but six frames in tracking have a BER of
+       0.15 with 12 misframed codewords, as in the other SP-QPSK tests. The
+       ``nsy_cfe`` model comparison also fails where the range reduction
+       acts.
    * - ``test-top-dp-bpsk-mixed``
      - DP-BPSK in the unitary state (x + jy)/√2, (x - jy)/√2 never reaches
        SUP_TRACK in 120,000 cycles, because the separation step is not built.
@@ -485,12 +492,32 @@ Limits and weaknesses
        under the loop made acquisition in ``test-top-chain`` about 3,000
        cycles faster, but carrier lock then came before the loop had settled
        and 19 decisions in the first frames of ``SUP_TRACK`` were wrong. The
-       change waits for a carrier lock that also waits for the loop.
+       same rule in nsy_sup (``cfe.front_step`` zero) gave 19 decision errors
+       in ``test-top-chain`` and 103 after its reset, and a BER of 0.13 in
+       ``test-top-dp-qpsk``, although the carrier frequency there was
+       right. The change waits for a carrier lock that also waits for the
+       loop.
+   * - A restart clears the sweep offset
+     - Every restart flushes F and clears ``sweep_offset``, so after a long
+       Doppler drift the new sweep starts from ``nco_freq`` and can end at
+       ``sweep_span`` on every attempt. Only a retune helps then.
+   * - No fade detection in ``SUP_SWEEP``
+     - The fade detector is off in the sweep, and nsy_pol does not mask
+       faded beats in the lag sums. A dropout can pass the in-range test on
+       filtered noise and end the sweep with the residual outside the
+       carrier loop range.
+   * - ``freq_report`` across a restart
+     - ``freq_report`` keeps its last value after a restart while
+       ``SUP_SWEEP_OFFSET`` is cleared, so the two do not add up to the
+       carrier until the loop reports again.
    * - No hand-back of a carrier residual to the front NCO
      - In tracking, F is no longer kept in the estimator range, so a Doppler
        ramp can carry the residual past Rs/8 (QPSK) or Rs/4 (BPSK). Nothing
        then moves the front NCO to bring it back, and ``freq_report`` keeps
        reporting the extrapolated F during holdover as if it were measured.
+       The front-NCO steps under lock that the requirements call for (at
+       most Rs/256 each, compensated through the marker) are not built, and
+       the front NCO does not move outside ``SUP_SWEEP``.
    * - The ``nsy_cfe`` pipeline has not been synthesized
      - The stage contents that give the 23-beat loop (carry-save sums in the
        frequency register, the lane phases, the beat sum and the loop update,

@@ -417,7 +417,13 @@ then does one of the following:
 3. Else the offset steps to o' = o + ``sweep_step`` if ``lag_im >= 0`` or to
    o' = o - ``sweep_step`` if not, clamped to [-``sweep_span``,
    +``sweep_span``] as signed 32-bit values. ``front_step`` becomes o' - o, the
-   settle counter is reloaded, and ``freq_load`` is pulsed.
+   settle counter is loaded with ``sweep_settle``, or with 1 if
+   ``sweep_settle`` is 0, and ``freq_load`` is pulsed.
+
+At least one estimate is discarded after every step, because the lag window
+that follows a step has been summed mostly before the new frequency reached
+nsy_pol. A ``sweep_settle`` of 0 only removes the wait at the entry to
+``SUP_SWEEP``.
 
 ``sweep_tol`` is taken two clocks after the ``lag_valid`` clock, and
 ``sweep_step`` and ``sweep_span`` in the clock of the step decision.
@@ -427,6 +433,21 @@ of z[n] conj(z[n-1]), so a positive residual gives a positive ``lag_im`` and is
 removed by raising ``freq``. A sweep that does not converge is ended by
 ``sweep_timeout``. The sweep is a coarse step search of acquisition only, and
 it never moves the front NCO in the other states.
+
+The lag-one angle is taken between DDC-output samples, which are closer than
+a symbol, and the pulse shape makes its expected value independent of the
+data. The sweep therefore finds the offset without the Rs/4 ambiguity of the
+QPSK fourth-power estimator, up to half the DDC-output sample rate. Each
+sweep step is still removed from F in nsy_cfe, but while ``cfe.track`` is low
+nsy_cfe reduces F to the estimator range (±Rs/8 for QPSK), and the loop
+measures the offset modulo Rs/4. F therefore settles at the residual left by
+the sweep, and the alias is resolved, provided the sweep ends with that
+residual inside ±Rs/8. In ``test-top-sweep-alias`` (SP-QPSK at 2.5 GBaud,
+carrier at Rs/5) the sweep ended with 162.5 MHz (0.065 Rs) left, outside
+the nominal in-range window of 112.5 MHz at 2.88 samples per symbol. Noise
+that the halfband filters correlate between neighbouring samples pulls the
+lag angle towards zero and is the likely cause, but this has not been
+measured.
 
 The in-range window spans 2 atan(``sweep_tol`` / 2^16) of lag angle, and one
 step moves the lag angle by 2 pi ``sweep_step`` 2^n / 2^32 at decimation 2^n.
@@ -765,7 +786,9 @@ dwell                              the AGC flag moves the state exactly 5 clocks
 sweep                              settle estimates discarded, steps in the
                                    direction of ``lag_im``, ``freq_load`` 8 clocks
                                    after the estimate, clamp at the span,
-                                   ``front_step``, exit when in range
+                                   ``front_step``, one estimate discarded
+                                   after a step at a settle count of 0,
+                                   exit when in range
 full sequence                      each step entered in order as the driven
                                    status meets its condition, controls per
                                    state, carrier waiting for both flags,
