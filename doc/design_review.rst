@@ -479,6 +479,7 @@ were reviewed from their chapter text. Each row is a finding.
      - ``test-ain`` step response, and the ``cmp-ain`` case of the model
        owner once the model follows.
 
+
 Equalizer decision-directed LMS
 -------------------------------
 
@@ -537,6 +538,23 @@ onwards.
      - The load is ignored, stated in the chapter and in
        ``doc/interface.rst``.
      - ``test-eq`` ``tap_window`` requests a load in a flush cycle.
+
+Equalizer tap window registers
+------------------------------
+
+The nsy_csr side of the equalizer tap window (``EQ_TAPS``, the tap commands
+and ``EQ_TAP_STATUS``) was reviewed from the nsy_csr, registers and interface
+chapters before its RTL was final. The rows are numbered W1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
    * - W1
      - ``EQ_TAPS`` was declared rw, but a read returns the snapshot and not
        the word written, against the rw rule and the back-to-back rule.
@@ -601,7 +619,24 @@ onwards.
        bullets for the meetings and does not repeat them, so the nsy_eq
        branch text applies after the merge.
      - Not run.
-   * - R1
+
+Mode fields at a retune
+-----------------------
+
+The change that lets the new mode fields reach the units in the second flush
+clock of a retune was reviewed from the nsy_csr, registers, nsy_sup and
+interface chapters. The rows are numbered T1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T1
      - With the mode copy moved one clock later, a mode write completing
        back to back after ``COMMAND.RETUNE`` joined that retune.
      - medium
@@ -610,31 +645,48 @@ onwards.
        next retune, as before.
      - ``test-csr`` mode writes completing two and three clocks after the
        command.
-   * - R2
+   * - T2
      - The nsy_llr chapter does not say which ``N_cw`` the flush close uses.
      - medium
      - The nsy_csr chapter states that the first flush clock carries the old
        fields. The nsy_llr chapter is not changed on this branch.
      - ``test-top-range-retune`` cut codewords.
-   * - R3
+   * - T3
      - The interface promised delivery of the codeword open at a flush even
        when it is being dropped at the FIFO.
      - medium
      - The interface sentence names the exception.
      - Not run.
-   * - R4
+   * - T4
      - A retune flush meeting a frame's leftover delivers it as a codeword.
      - medium
      - Stated in the interface chapter and listed as a known issue of
        ``nsy_llr``.
      - Not run.
-   * - R5
+   * - T5
      - The clock in which a stamp takes ``step_recip`` was not stated.
      - note
      - The nsy_sup chapter states the frame start clock, and that a frame
        start in the first flush clock of a retune uses the old value.
      - Not run.
-   * - R1
+
+Decimated output level
+----------------------
+
+The output level limiter of ``nsy_ddc`` at D of 2 and above was reviewed from
+the nsy_ddc chapter before its RTL was final. The rows are numbered L1
+onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - L1
      - ``nsy_ddc`` level limiter, with the beat log taken after it. At D = 64
        an upfade of 9.5 dB lets the limiter cut the level, and when the
        upfade ends the beat power sits 7 dB under the detector reference, so
@@ -649,13 +701,13 @@ onwards.
        takes the power before the limiter, including the limiter tone cases.
        The two fade cases are not run at the top, since the channel models
        only rectangular fades and no upfade.
-   * - R2
+   * - L2
      - The same limiter follows a fade with edges of 15 µs or longer at
        D = 64 and hides it from the fade detector.
      - should fix
      - Removed by the fix of R1. The limiter was not made slower.
      - As R1. A fade with ramped edges is not modelled.
-   * - R3
+   * - L3
      - T_L is fixed at 2^21 while ``agc_target`` is a register, so with
        another target the decimated level differs from the D = 1 level.
      - should fix
@@ -663,7 +715,7 @@ onwards.
        another target does. Taking ``agc_target`` into ``nsy_ddc`` needs a
        new configuration field.
      - None.
-   * - R4
+   * - L4
      - At Es/N0 9.8 dB and 4 samples per symbol at D = 64 a 10 dB fade lowers
        the decimated beat power by only 4.4 dB, above the reset onset level
        of -7 dB, with or without the limiter.
@@ -671,13 +723,13 @@ onwards.
      - Not part of the limiter. Listed in the known issues for the fade
        detector settings.
      - None.
-   * - R5
+   * - L5
      - The sample time k was given only for the first and last sample of an
        output beat.
      - noted
      - The chapter gives k(m) = floor(m·D/16) + o_n.
      - ``test-ddc`` reference.
-   * - R6
+   * - L6
      - The new loop was missing from the loop list.
      - noted
      - The ``nsy_ddc`` latency table and output level section state the
@@ -692,21 +744,6 @@ The ``nsy_sup`` chapter change that holds the ``nsy_cfe`` frequency in a fade
 by dropping ``cfe.loop_en``, and closes an ended fade window after a time
 that scales with the decimation, was reviewed from the chapter text. The rows are
 numbered F1 onwards.
-
-Held carrier rate, carrier gear and frequency range
----------------------------------------------------
-
-The held rate of ``nsy_cfe``, the range reduction of its frequency register,
-the carrier gear of ``nsy_sup`` and the unwrap across fades in ``nsy_cpe``
-were reviewed from their chapters, with a window-rate model of the loop
-written independently of ``dv/cfe/loop_gains.py``.
-
-DP-BPSK separation and degenerate detection
--------------------------------------------
-
-The ``nsy_eq`` chapter with the DP-BPSK separation term, the degenerate
-detector and the 10-beat DP-BPSK loop was reviewed before its RTL was final.
-The rows are numbered S1 onwards.
 
 .. list-table::
    :header-rows: 1
@@ -768,6 +805,24 @@ The rows are numbered S1 onwards.
        effects.
      - ``test-sup`` checks the close at ``dec_log2`` 2 and a new onset after
        it.
+
+Held carrier rate, carrier gear and frequency range
+---------------------------------------------------
+
+The held rate of ``nsy_cfe``, the range reduction of its frequency register,
+the carrier gear of ``nsy_sup`` and the unwrap across fades in ``nsy_cpe``
+were reviewed from their chapters, with a window-rate model of the loop
+written independently of ``dv/cfe/loop_gains.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
    * - H1
      - A fade in the first 1,000 to 1,500 windows after the loop is enabled
        adds an h that still holds the pull-in of r, which moves F by up to
@@ -852,6 +907,23 @@ The rows are numbered S1 onwards.
        move of π/M or more only at a flagged slip, and the bridging step
        can be that large.
      - ``test-cpe`` ``fade_walk`` covers the bridging step.
+
+DP-BPSK separation and degenerate detection
+-------------------------------------------
+
+The ``nsy_eq`` chapter with the DP-BPSK separation term, the degenerate
+detector and the 10-beat DP-BPSK loop was reviewed before its RTL was final.
+The rows are numbered S1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
    * - S1
      - DP-BPSK with outputs at (511, 511) and input samples of -512. The
        separation term drives both error rails to ±32,767 and the gradient
@@ -939,6 +1011,24 @@ The rows are numbered S1 onwards.
      - The chapter states what was run (``cma_decim`` = 0, s = 5) and that
        each step of ``cma_decim`` doubles the time.
      - ``test-top-dp-bpsk-mixed``.
+
+Sweep compensation
+------------------
+
+The rule that left sweep steps uncompensated in nsy_cfe was reviewed from the
+nsy_sup chapter, and withdrawn after the measurement in row P1. The rows are
+numbered P1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - P1
      - A sweep step taken while the carrier loop is off is removed from F
        again, so the loop starts from the whole carrier offset. At QPSK and
        Rs/5 it locks Rs/4 away. Leaving sweep steps uncompensated in every
@@ -953,26 +1043,26 @@ The rows are numbered S1 onwards.
      - ``test-top-sweep-alias``: the reported carrier is within 11.1 MHz of
        Rs/5, and the test fails on the SP-QPSK BER (listed). With the
        uncompensated rule ``test-top-chain`` gave 19 decision errors.
-   * - S2
+   * - P2
      - A restart clears both the sweep offset and F, so after a long Doppler
        drift the new sweep starts from ``nco_freq`` and can end at the span
        on every attempt.
      - medium
      - Not fixed, listed as a known issue.
      - Not tested.
-   * - S3
+   * - P3
      - The fade detector is off in ``SUP_SWEEP``, and a dropout there can
        pass the in-range test on noise and end the sweep outside ±Rs/8.
      - medium
      - Not fixed, listed as a known issue.
      - Not tested.
-   * - S4
+   * - P4
      - The smoother of nsy_cfe keeps windows measured before the last sweep
        step when ``loop_en`` rises.
      - note
      - Not changed. The transient is at most one step at the reset values.
      - Not tested.
-   * - S5
+   * - P5
      - ``freq_report`` keeps its value across a restart while
        ``SUP_SWEEP_OFFSET`` is cleared, and the interface text does not say
        that it is relative to ``NCO_FREQ`` plus the sweep offset.
@@ -980,7 +1070,7 @@ The rows are numbered S1 onwards.
      - The reference point is stated in ``doc/interface.rst``. The stale
        value across a restart is listed as a known issue.
      - Not tested.
-   * - S6
+   * - P6
      - A ``sweep_settle`` of 0 evaluates a lag window that was mostly summed
        before the step, and the one-clock discard rule never applies.
      - note
