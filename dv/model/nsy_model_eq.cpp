@@ -583,8 +583,20 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     std::array<int64_t, 2> ei{};
     for (unsigned row = 0; row < 2; ++row) {
       const Rails& qs = stat_[row];
-      const int64_t dr = pending.lag[row][0] - rnd(qs[0], 6);
-      const int64_t di = pending.lag[row][1] - rnd(qs[1], 6);
+      const int64_t mr = rnd(qs[0], 6);
+      const int64_t mi = rnd(qs[1], 6);
+
+      // a row whose mean has reached half the separated value is left to cma, unsaturated
+      const int64_t larger = std::max(std::abs(mr), std::abs(mi));
+      const int64_t smaller = std::min(std::abs(mr), std::abs(mi));
+      if (larger + (smaller >> 1) >= SEPARATION_LIMIT) {
+        er[row] = pending.er[row];
+        ei[row] = pending.ei[row];
+        continue;
+      }
+
+      const int64_t dr = pending.lag[row][0] - mr;
+      const int64_t di = pending.lag[row][1] - mi;
       int64_t projected = 0;
       if (qs[0] >= std::abs(qs[1])) {
         projected = di;

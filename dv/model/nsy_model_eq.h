@@ -86,6 +86,7 @@ class Eq {
   static constexpr unsigned DETECT_W = 28;
   static constexpr int64_t DETECT_LIMIT = int64_t{1} << 21;
   static constexpr unsigned ERROR_W = 15;
+  static constexpr int64_t SEPARATION_LIMIT = int64_t{1} << 15;
 
   enum Filter { HXX = 0, HXY = 1, HYX = 2, HYY = 3 };
 
