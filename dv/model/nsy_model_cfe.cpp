@@ -1,5 +1,6 @@
 #include "nsy_model_cfe.h"
 
+#include <algorithm>
 #include <cmath>
 #include <cstdlib>
 
@@ -132,7 +133,8 @@ void Cfe::run_loop(const Close& close, const CfeCfg& cfg, bool track) {
   const unsigned kf = track ? cfg.kf_trk : cfg.kf_acq;
   const unsigned kr = track ? cfg.kr_trk : cfg.kr_acq;
   Update update{close.beat + LOOP_LATENCY, 0, variance_loop_, freq_valid_loop_};
-  const unsigned baseline = 1u << (13 - std::min<unsigned>(cfg.win_log2, 13));
+  const unsigned win_log2 = std::min(std::max(unsigned{cfg.win_log2}, 2u), 10u);
+  const unsigned baseline = 1u << (13 - win_log2);
   if (close.clean) {
     const int64_t diff = close.estimate - smooth_;
     const int64_t magnitude = diff < 0 ? -diff : diff;
