@@ -82,10 +82,9 @@ Missed targets and failing tests
        below passes against the RTL that implements its chapter (see the
        results in the verification chapter). Against the RTL of this revision,
        which predates those chapters, they fail: ``cmp-ddc`` 17 of 53 (level
-       limiter), ``cmp-pol`` 2 of 57 (``lpf_shift`` sampled per window),
-       ``cmp-cpe`` 9 of 61 (unwrap across a fade), ``cmp-cfe`` 12 of 28
-       (held rate and range reduction), ``cmp-llr`` 20 of 84 (erased counts)
-       and ``cmp-eq`` 18 of 171 (DP-BPSK separation and detector).
+       limiter), ``cmp-pol`` 2 of 57 (``lpf_shift`` sampled per window) and
+       ``cmp-llr`` 20 of 84 (erased counts). ``cmp-eq``, ``cmp-cpe`` and
+       ``cmp-cfe`` pass against this revision (171, 61 and 28 checks).
    * - Top-level model comparisons at ``nsy_cfe`` with the RTL of this
        revision
      - The ``nsy_cfe`` model follows the chapter with the held rate over its
@@ -118,15 +117,6 @@ Missed targets and failing tests
        ``test-top-range-dec64``, but that is not the offset: the decisions in
        SUP_TRACK have 48 % to 51 % errors against the payload moved by -2 to
        +2 symbols.
-   * - ``cmp-eq``, the model lags the ``nsy_eq`` chapter
-     - The chapter now settles the two readings (the DD hold starts only on
-       a stream-map change, as the RTL now does, and the settle counter
-       reloads outside the DD setting, as the RTL did) and adds the DP-BPSK
-       separation term, the 10-beat DP-BPSK loop, the degenerate detector
-       and the clamp of -2^23 staging words. The equalizer model has none of
-       the new behaviour and keeps the old settle reading, and 20 of 162
-       checks fail. ``test-eq`` checks all of it against its own reference,
-       bit for bit.
    * - ``test-top-range-retune``
      - 19 decision errors in 12,547 hard decisions in SUP_TRACK, where the
        test requires none. 18 of them are in the first codeword delivered in
@@ -209,11 +199,6 @@ Missed targets and failing tests
        comparisons, which fail from the first faded beat for the same
        reason. ``test-top-dp-qpsk`` and ``test-top-dp-swap`` also fail their
        ``nsy_cfe`` comparison where the range reduction acts.
-   * - ``cmp-cpe`` and ``cmp-cfe``
-     - The unit models do not yet follow the unwrap across fades
-       (``nsy_cpe``, 9 of 61 checks fail, all in cases with fades) and the
-       held rate and range reduction (``nsy_cfe``, 16 of 28 checks fail, all
-       in the random cases, whose front steps carry F out of the range).
    * - ``test-top-jump-qpsk-half-pi`` and ``test-top-jump-qpsk-pi``
      - The jumps are corrected from the pilots, and the BER from four pilots
        after the jump is 2.4·10^-4 (π/2) and 1.2·10^-4 (π) against 10^-2. In
