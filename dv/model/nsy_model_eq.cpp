@@ -167,10 +167,18 @@ void Eq::apply_updates(const EqCtl& ctl, bool reload) {
   const std::array<Acc, TAPS> x_before = taps_[HXX];
   const std::array<Acc, TAPS> xy_before = taps_[HXY];
 
+  // a mode change without a flush can make a dp-bpsk update meet a shorter one, and the dp-bpsk one wins
+  bool dp_bpsk_due = false;
+  for (const Update& update : updates_) {
+    if (update.apply_beat > beat_) break;
+    dp_bpsk_due |= update.apply_beat == beat_ && update.dp_bpsk;
+  }
+
   while (!updates_.empty() && updates_.front().apply_beat <= beat_) {
     const Update update = updates_.front();
     updates_.pop_front();
     if (update.apply_beat != beat_ || ctl.freeze) continue;
+    if (dp_bpsk_due && !update.dp_bpsk) continue;
     if (load_between(update.window + 2, update.apply_beat)) continue;
     for (unsigned filter = 0; filter < FILTERS; ++filter) {
       const bool x_filter = filter == HXX || filter == HXY;
@@ -205,6 +213,7 @@ Eq::Update Eq::make_update(const Adapt& adapt, const std::array<int64_t, 2>& er,
   update.apply_beat = adapt.window + (adapt.dp && adapt.bpsk ? BPSK_DP_UPDATE_DELAY : UPDATE_DELAY);
   update.x_row = true;
   update.y_row = adapt.dp;
+  update.dp_bpsk = adapt.dp && adapt.bpsk;
   for (unsigned filter = 0; filter < FILTERS; ++filter) {
     const unsigned row = filter / 2;
     const bool from_y = (filter % 2) != 0;

@@ -133,6 +133,7 @@ class Eq {
     long window = 0;
     bool x_row = false;
     bool y_row = false;
+    bool dp_bpsk = false;
     std::array<std::array<Acc, TAPS>, FILTERS> delta{};
   };
 
