@@ -227,9 +227,6 @@ Missed targets and failing tests
        0.15 with 12 misframed codewords, as in the other SP-QPSK tests. The
        ``nsy_cfe`` model comparison also fails where the range reduction
        acts.
-   * - ``test-top-dp-bpsk-mixed``
-     - DP-BPSK in the unitary state (x + jy)/√2, (x - jy)/√2 never reaches
-       SUP_TRACK in 120,000 cycles, because the separation step is not built.
    * - ``test-top-dp-offset``
      - DP-QPSK with Y one symbol after X reaches SUP_TRACK at cycle 18,176
        since the range reduction of ``nsy_cfe`` (before it, never within
@@ -254,13 +251,6 @@ Missed targets and failing tests
        14 misframed codewords of 64 errors in 256 bits, against a bound of
        10^-3. The ``nsy_eq`` output, including the stream map, matches its
        model over the run (3,235 beats), so the errors arise after it.
-   * - ``test-top-dp-bpsk`` and ``test-top-dp-bpsk-mixed``
-     - Both acquire and meet their BER bound (random rotating state: SUP_TRACK
-       at cycle 5,760, 1 error in 10,754 decisions; unitary mixed state:
-       SUP_TRACK at cycle 6,976, no error in 10,752), but fail the model
-       comparison from ``nsy_eq`` on, because the equalizer model has neither
-       the DP-BPSK separation term nor the 10-beat DP-BPSK loop. The first
-       passed before the separation term and now fails for that reason only.
    * - ``test-top-fade-slow`` (outside CI)
      - At 28.125 MBaud (D = 64) no frame is aligned within 600,000 cycles
        (the D = 64 tracking of ``test-top-range-dec64``), so the LLR checks

@@ -647,12 +647,12 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
                        beat log power ahead of it
        ``cmp-front``   12 passed, with that ``nsy_ddc``
        ``cmp-pol``     57 passed, ``lpf_shift`` sampled at the norm step
-       ``cmp-eq``      171 passed, with the DP-BPSK separation and the
-                       degenerate detector
+       ``cmp-eq``      171 passed, with the gated DP-BPSK separation, the
+                       10-beat DP-BPSK loop and the degenerate detector
        ``cmp-cpe``     61 passed, unwrap bridging a fade
        ``cmp-cfe``     28 passed, with the held rate over its baseline, F
                        reduced before the tracking gear and the front step
-                       removed only under the loop
+                       removed with the loop off as well
        ``cmp-llr``     84 passed, with the erased counts
        ``cmp-csr``     24 passed, with the tap window
        ==============  ======================================================
@@ -676,9 +676,15 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        ``test-top-alpha-x``, ``test-top-alpha-y`` and
        ``test-top-pilots-off``, ``-16`` and ``-4096``. Fail, listed as known
        issues: ``test-top-fade``, ``test-top-fade-pilot``, the three
-       ``test-top-jump`` targets, ``test-top-dp-qpsk``, ``test-top-dp-swap``,
-       ``test-top-dp-bpsk-mixed`` and ``test-top-dp-offset``. The longest,
-       ``test-top-dp-offset``, simulates 120,000 cycles in about 70 s.
+       ``test-top-jump`` targets, ``test-top-dp-qpsk``, ``test-top-dp-swap``
+       and ``test-top-dp-offset``. The longest, ``test-top-dp-offset``,
+       simulates 120,000 cycles in about 70 s.
+   * - ``test-top-dp-bpsk``, ``test-top-dp-bpsk-mixed`` (seed 3, with the
+       gated DP-BPSK separation in ``nsy_eq`` and its model)
+     - Both pass (20 checks each), every unit model comparison included.
+       SUP_TRACK at cycle 5,760 with 1 bit error in 10,754 decisions (random
+       rotating state) and at cycle 6,976 with none in 10,752 (unitary mixed
+       state).
    * - ``test-top-fade-slow``, ``test-top-fade-long`` (outside CI)
      - Both fail, listed as known issues.
    * - Fade tests with the carrier frequency held in fades and the
