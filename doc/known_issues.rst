@@ -95,7 +95,9 @@ Missed targets and failing tests
        342 and every unit after it follows (20 of 24 checks pass, the slip,
        erasure and decision checks among them). The other top-level tests
        that compare models were not run with this model and will depart in
-       the same way until that RTL is in.
+       the same way until that RTL is in. ``cmp-cfe`` now passes against this
+       revision as well, and ``test-top-range-slip-fast`` has not been re-run
+       since.
    * - ``cmp-csr`` needs the tap window of ``nsy_csr``
      - The comparison wrapper connects ``csr_eq_tap``, ``eq_csr_tap`` and
        ``sup_csr_eq_flush``, and the register model has the ``EQ_TAPS``
@@ -193,7 +195,9 @@ Missed targets and failing tests
        zero LLRs still falls outside the fades and their recovery spans, and
        the ``nsy_cfe``, ``nsy_cpe``, ``nsy_fsy`` and ``nsy_llr`` model
        comparisons fail from the first faded beat, because the models do not
-       yet follow the chapter changes of the unwrap and the held rate.
+       yet follow the chapter changes of the unwrap and the held rate. Both
+       models now follow those chapters and ``cmp-cfe`` and ``cmp-cpe`` pass
+       against this revision, but the fade tests have not been re-run since.
    * - Top-level model comparisons after the carrier changes
      - ``test-top-slip-in-fade`` passes every check except the model
        comparisons, which fail from the first faded beat for the same
