@@ -82,10 +82,9 @@ Missed targets and failing tests
        below passes against the RTL that implements its chapter (see the
        results in the verification chapter). Against the RTL of this revision,
        which predates those chapters, they fail: ``cmp-ddc`` 17 of 53 (level
-       limiter), ``cmp-pol`` 2 of 57 (``lpf_shift`` sampled per window),
-       ``cmp-cpe`` 9 of 61 (unwrap across a fade), ``cmp-cfe`` 12 of 28
-       (held rate and range reduction), ``cmp-llr`` 20 of 84 (erased counts)
-       and ``cmp-eq`` 18 of 171 (DP-BPSK separation and detector).
+       limiter), ``cmp-pol`` 2 of 57 (``lpf_shift`` sampled per window) and
+       ``cmp-llr`` 20 of 84 (erased counts). ``cmp-eq``, ``cmp-cpe`` and
+       ``cmp-cfe`` pass against this revision (171, 61 and 28 checks).
    * - Top-level model comparisons at ``nsy_cfe`` with the RTL of this
        revision
      - The ``nsy_cfe`` model follows the chapter with the held rate over its
@@ -96,7 +95,9 @@ Missed targets and failing tests
        342 and every unit after it follows (20 of 24 checks pass, the slip,
        erasure and decision checks among them). The other top-level tests
        that compare models were not run with this model and will depart in
-       the same way until that RTL is in.
+       the same way until that RTL is in. ``cmp-cfe`` now passes against this
+       revision as well, and ``test-top-range-slip-fast`` has not been re-run
+       since.
    * - ``cmp-csr`` needs the tap window of ``nsy_csr``
      - The comparison wrapper connects ``csr_eq_tap``, ``eq_csr_tap`` and
        ``sup_csr_eq_flush``, and the register model has the ``EQ_TAPS``
@@ -118,15 +119,6 @@ Missed targets and failing tests
        ``test-top-range-dec64``, but that is not the offset: the decisions in
        SUP_TRACK have 48 % to 51 % errors against the payload moved by -2 to
        +2 symbols.
-   * - ``cmp-eq``, the model lags the ``nsy_eq`` chapter
-     - The chapter now settles the two readings (the DD hold starts only on
-       a stream-map change, as the RTL now does, and the settle counter
-       reloads outside the DD setting, as the RTL did) and adds the DP-BPSK
-       separation term, the 10-beat DP-BPSK loop, the degenerate detector
-       and the clamp of -2^23 staging words. The equalizer model has none of
-       the new behaviour and keeps the old settle reading, and 20 of 162
-       checks fail. ``test-eq`` checks all of it against its own reference,
-       bit for bit.
    * - ``test-top-range-retune``
      - 19 decision errors in 12,547 hard decisions in SUP_TRACK, where the
        test requires none. 18 of them are in the first codeword delivered in
@@ -203,17 +195,14 @@ Missed targets and failing tests
        zero LLRs still falls outside the fades and their recovery spans, and
        the ``nsy_cfe``, ``nsy_cpe``, ``nsy_fsy`` and ``nsy_llr`` model
        comparisons fail from the first faded beat, because the models do not
-       yet follow the chapter changes of the unwrap and the held rate.
+       yet follow the chapter changes of the unwrap and the held rate. Both
+       models now follow those chapters and ``cmp-cfe`` and ``cmp-cpe`` pass
+       against this revision, but the fade tests have not been re-run since.
    * - Top-level model comparisons after the carrier changes
      - ``test-top-slip-in-fade`` passes every check except the model
        comparisons, which fail from the first faded beat for the same
        reason. ``test-top-dp-qpsk`` and ``test-top-dp-swap`` also fail their
        ``nsy_cfe`` comparison where the range reduction acts.
-   * - ``cmp-cpe`` and ``cmp-cfe``
-     - The unit models do not yet follow the unwrap across fades
-       (``nsy_cpe``, 9 of 61 checks fail, all in cases with fades) and the
-       held rate and range reduction (``nsy_cfe``, 16 of 28 checks fail, all
-       in the random cases, whose front steps carry F out of the range).
    * - ``test-top-jump-qpsk-half-pi`` and ``test-top-jump-qpsk-pi``
      - The jumps are corrected from the pilots, and the BER from four pilots
        after the jump is 2.4·10^-4 (π/2) and 1.2·10^-4 (π) against 10^-2. In
@@ -242,9 +231,6 @@ Missed targets and failing tests
        0.15 with 12 misframed codewords, as in the other SP-QPSK tests. The
        ``nsy_cfe`` model comparison also fails where the range reduction
        acts.
-   * - ``test-top-dp-bpsk-mixed``
-     - DP-BPSK in the unitary state (x + jy)/√2, (x - jy)/√2 never reaches
-       SUP_TRACK in 120,000 cycles, because the separation step is not built.
    * - ``test-top-dp-offset``
      - DP-QPSK with Y one symbol after X reaches SUP_TRACK at cycle 18,176
        since the range reduction of ``nsy_cfe`` (before it, never within
@@ -269,13 +255,6 @@ Missed targets and failing tests
        14 misframed codewords of 64 errors in 256 bits, against a bound of
        10^-3. The ``nsy_eq`` output, including the stream map, matches its
        model over the run (3,235 beats), so the errors arise after it.
-   * - ``test-top-dp-bpsk`` and ``test-top-dp-bpsk-mixed``
-     - Both acquire and meet their BER bound (random rotating state: SUP_TRACK
-       at cycle 5,760, 1 error in 10,754 decisions; unitary mixed state:
-       SUP_TRACK at cycle 6,976, no error in 10,752), but fail the model
-       comparison from ``nsy_eq`` on, because the equalizer model has neither
-       the DP-BPSK separation term nor the 10-beat DP-BPSK loop. The first
-       passed before the separation term and now fails for that reason only.
    * - ``test-top-fade-slow`` (outside CI)
      - At 28.125 MBaud (D = 64) no frame is aligned within 600,000 cycles
        (the D = 64 tracking of ``test-top-range-dec64``), so the LLR checks

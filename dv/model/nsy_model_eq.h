@@ -86,6 +86,7 @@ class Eq {
   static constexpr unsigned DETECT_W = 28;
   static constexpr int64_t DETECT_LIMIT = int64_t{1} << 21;
   static constexpr unsigned ERROR_W = 15;
+  static constexpr int64_t SEPARATION_LIMIT = int64_t{1} << 15;
 
   enum Filter { HXX = 0, HXY = 1, HYX = 2, HYY = 3 };
 
@@ -132,6 +133,7 @@ class Eq {
     long window = 0;
     bool x_row = false;
     bool y_row = false;
+    bool dp_bpsk = false;
     std::array<std::array<Acc, TAPS>, FILTERS> delta{};
   };
 
