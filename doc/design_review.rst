@@ -1016,8 +1016,8 @@ Sweep compensation
 ------------------
 
 The rule that left sweep steps uncompensated in nsy_cfe was reviewed from the
-nsy_sup chapter, and withdrawn after the measurement in row P1. The rows are
-numbered P1 onwards.
+nsy_sup chapter, and withdrawn after the measurement in row N1. The rows are
+numbered N1 onwards.
 
 .. list-table::
    :header-rows: 1
@@ -1028,7 +1028,7 @@ numbered P1 onwards.
      - Severity
      - Fix
      - Test or run
-   * - P1
+   * - N1
      - A sweep step taken while the carrier loop is off is removed from F
        again, so the loop starts from the whole carrier offset. At QPSK and
        Rs/5 it locks Rs/4 away. Leaving sweep steps uncompensated in every
@@ -1043,26 +1043,26 @@ numbered P1 onwards.
      - ``test-top-sweep-alias``: the reported carrier is within 11.1 MHz of
        Rs/5, and the test fails on the SP-QPSK BER (listed). With the
        uncompensated rule ``test-top-chain`` gave 19 decision errors.
-   * - P2
+   * - N2
      - A restart clears both the sweep offset and F, so after a long Doppler
        drift the new sweep starts from ``nco_freq`` and can end at the span
        on every attempt.
      - medium
      - Not fixed, listed as a known issue.
      - Not tested.
-   * - P3
+   * - N3
      - The fade detector is off in ``SUP_SWEEP``, and a dropout there can
        pass the in-range test on noise and end the sweep outside ±Rs/8.
      - medium
      - Not fixed, listed as a known issue.
      - Not tested.
-   * - P4
+   * - N4
      - The smoother of nsy_cfe keeps windows measured before the last sweep
        step when ``loop_en`` rises.
      - note
      - Not changed. The transient is at most one step at the reset values.
      - Not tested.
-   * - P5
+   * - N5
      - ``freq_report`` keeps its value across a restart while
        ``SUP_SWEEP_OFFSET`` is cleared, and the interface text does not say
        that it is relative to ``NCO_FREQ`` plus the sweep offset.
@@ -1070,7 +1070,7 @@ numbered P1 onwards.
      - The reference point is stated in ``doc/interface.rst``. The stale
        value across a restart is listed as a known issue.
      - Not tested.
-   * - P6
+   * - N6
      - A ``sweep_settle`` of 0 evaluates a lag window that was mostly summed
        before the step, and the one-clock discard rule never applies.
      - note
