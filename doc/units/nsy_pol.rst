@@ -228,6 +228,18 @@ e + 29      alpha_n = rnd(cn * cn, 15), beta_n = rnd(sn * sn, 15)
 e + 30      apply: theta_a = theta_n, phi_a = phi_n unless frozen, history write
 ==========  ====================================================================================
 
+The low-pass update of beat e + 7 is formed in three stages from beat e + 5,
+because a shift by ``lpf_shift`` followed by a 42-bit add does not fit one
+clock. With s = ``lpf_shift`` and r = 2^(s-1) (r = 0 for s = 0), Gv * 2^16 is
+a multiple of 2^s, so
+
+  rnd(Ev, s) = Gv * 2^(16-s) + ((r - Fv) >> s)
+
+exactly. The implementation registers (r - Fv) >> s with beat e + 5, adds Fv
+to it and shifts Gv with beat e + 6, and adds the two with beat e + 7. Fv does
+not change from beat e + 5 to e + 7 of a window that is not discarded, so the
+low-pass states are those of the table.
+
 The estimate is frozen when min(alpha_n, beta_n) < ``alpha_min`` (unsigned).
 A frozen estimate still applies theta_n but keeps phi_a, and
 ``phi_frozen`` is set to whether the last applied estimate was frozen. The
@@ -333,7 +345,8 @@ Path                    Beats     Notes
 ======================  ========  ===================================================
 datapath                3         SP and DP
 window to weights       32        from the window's last beat e to input beat e + 32
-low-pass filter         1 window  gain 2^-lpf_shift per window
+low-pass filter         1 window  gain 2^-lpf_shift per window, state read with beat
+                                  e + 5 and written with beat e + 7 (3-beat loop)
 restore to weights      3         request with beat c, weights from beat c + 3
 lag-one status          8         from the lag window's last beat
 ======================  ========  ===================================================
