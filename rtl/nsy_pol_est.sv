@@ -96,7 +96,11 @@ module nsy_pol_est
   logic step_run;
   logic signed [MEAN_W-1:0] mean_q[QTY];
   logic signed [FILT_W-1:0] filt_q[QTY];
-  logic signed [FILT_W-1:0] error_q[QTY];
+  logic signed [FILT_W-1:0] decay_q[QTY];
+  logic signed [FILT_W-1:0] filt_decayed_q[QTY];
+  logic signed [FILT_W-1:0] input_share_q[QTY];
+  logic signed [FILT_W-1:0] filt_round;
+  logic [4:0] input_shift;
   logic signed [MEAN_W-1:0] diff_q;
   cordic_state_t cordic_q;
   cordic_state_t cordic_next;
@@ -290,13 +294,26 @@ module nsy_pol_est
     end
   end
 
-  // error with the rounding constant of the filter shift
+  // low-pass update in three stages
+  // The update is split so that no stage has both a shift and an add. Because G * 2^16 is a
+  // multiple of 2^lpf_shift, rnd(E, lpf_shift) = G * 2^(16 - lpf_shift) + ((round - F) >> lpf_shift)
+  // exactly, and F does not change between NORM and LPF of a window that is not discarded.
+  assign filt_round = (csr_est_cfg.lpf_shift == 4'd0) ? '0 : FILT_W'(1) <<< (csr_est_cfg.lpf_shift - 4'd1);
+  assign input_shift = 5'(FILT_FRAC) - 5'(csr_est_cfg.lpf_shift);
+
+  always_ff @(posedge clk) begin
+    if (step_run && step_q == STEP_NORM) begin
+      for (int qty = 0; qty < QTY; qty++) begin
+        decay_q[qty] <= (filt_round - filt_q[qty]) >>> csr_est_cfg.lpf_shift;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (step_run && step_q == STEP_ERROR) begin
       for (int qty = 0; qty < QTY; qty++) begin
-        logic signed [FILT_W-1:0] round;
-        round = (csr_est_cfg.lpf_shift == 4'd0) ? '0 : FILT_W'(1) <<< (csr_est_cfg.lpf_shift - 4'd1);
-        error_q[qty] <= (FILT_W'(mean_q[qty]) <<< FILT_FRAC) - filt_q[qty] + round;
+        filt_decayed_q[qty] <= filt_q[qty] + decay_q[qty];
+        input_share_q[qty]  <= FILT_W'(mean_q[qty]) <<< input_shift;
       end
     end
   end
@@ -316,7 +333,7 @@ module nsy_pol_est
       end
     end else if (step_run && step_q == STEP_LPF) begin
       for (int qty = 0; qty < QTY; qty++) begin
-        filt_q[qty] <= filt_q[qty] + (error_q[qty] >>> csr_est_cfg.lpf_shift);
+        filt_q[qty] <= filt_decayed_q[qty] + input_share_q[qty];
       end
     end
   end
