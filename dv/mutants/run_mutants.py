@@ -91,6 +91,7 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("ids", nargs="*", help="run only these mutants")
     args = parser.parse_args()
 
     rows = load(args.table)
@@ -112,7 +113,7 @@ def main():
                     waived.add(line.split()[0][len("mutant-"):])
                 elif line.strip() and not line.startswith("#"):
                     failing.add(line.split()[0])
-    selected = [row for row in rows if row["unit"] in enabled]
+    selected = [row for row in rows if row["unit"] in enabled and (not args.ids or row["id"] in args.ids)]
     print("%d of %d mutants belong to units in CI" % (len(selected), len(rows)))
 
     results = []

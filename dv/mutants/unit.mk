@@ -1,0 +1,21 @@
+BUILD ?= build
+RTL_DIR ?= rtl
+GATE_BUILD := $(BUILD)/tr-gate
+
+UNIT_TESTS += test-tr-gate
+
+.PHONY: test-tr-gate prove-mutants
+
+# slip gate alone against the chapter pseudocode, with counts that place a drop
+# point exactly on the end of a beat
+test-tr-gate:
+	@mkdir -p $(GATE_BUILD)
+	verilator --cc --exe --build -j 2 --assert -O1 -Wall -Wno-fatal \
+	  --x-assign unique --x-initial unique --top-module nsy_tr_gate --Mdir $(GATE_BUILD)/obj \
+	  -CFLAGS "-O1 -std=c++17" $(RTL_DIR)/nsy_tr_gate.sv $(abspath dv/tr/tb_gate.cpp) \
+	  > $(GATE_BUILD)/verilate.log 2>&1 || (tail -40 $(GATE_BUILD)/verilate.log; exit 1)
+	$(GATE_BUILD)/obj/Vnsy_tr_gate
+
+# equivalence proofs of the mutants in equivalent.txt, outside CI
+prove-mutants:
+	TMPDIR=/tmp $(PYTHON) dv/mutants/prove_equivalent.py --build $(BUILD)/prove
