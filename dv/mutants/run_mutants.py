@@ -14,8 +14,9 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
-CLOSING = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed")
+CLOSING = re.compile(r"^(?:[\w-]+:\s*)?(\d+) passed, (\d+) failed")
 ASSERTION = re.compile(r"Assertion failed|watchdog|MISMATCH|%Error: .*\$stop", re.IGNORECASE)
 
 
@@ -36,11 +37,13 @@ def apply(row, work):
         lines = handle.readlines()
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # the line may have moved, take the nearest line with the same text
+        # a moved line is followed only when its text is unique in the file, because
+        # the nearest copy of a repeated line (a reset and a flush branch) can be
+        # different logic
         matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if not matches:
+        if len(matches) != 1:
             return None
-        index = min(matches, key=lambda number: abs(number - index))
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
@@ -49,12 +52,22 @@ def apply(row, work):
 
 
 def run(row, build, timeout, failing):
+    start = time.time()
+    row, verdict, detail = run_tests(row, build, timeout, failing)
+    return row, verdict, detail, time.time() - start
+
+
+def run_tests(row, build, timeout, failing):
     work = os.path.abspath(os.path.join(build, row["id"]))
     rtl_copy = apply(row, work)
     if rtl_copy is None:
-        return row, "line-gone", ""
-    lint = subprocess.run(["verilator", "--lint-only", "--top-module", "nsy_top", "-F",
-                           os.path.join(rtl_copy, "nsy_top.f")], capture_output=True, text=True)
+        return row, "line-moved", ""
+    # the mutated line sits in one unit, so linting that unit alone decides whether the copy builds
+    unit_files = [os.path.join(rtl_copy, name) for name in ("nsy_pkg.sv", "nsy_rst_sync.sv", "nsy_ram_sp.sv", "nsy_ram_1r1w.sv")]
+    lint = subprocess.run(["verilator", "--lint-only", "--top-module", "nsy_" + row["unit"]] + unit_files +
+                          ["-F", os.path.join(rtl_copy, "nsy_common.f"),
+                           "-F", os.path.join(rtl_copy, "nsy_%s.f" % row["unit"])],
+                          capture_output=True, text=True)
     if lint.returncode != 0:
         return row, "no-build", lint.stderr[-400:]
     log_path = os.path.join(work, "test.log")
@@ -87,6 +100,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--enabled", default="dv/mutants/enabled.txt")
     parser.add_argument("--waived", default="dv/mutants/waived.txt")
+    parser.add_argument("--equivalent", default="dv/mutants/equivalent.txt")
     parser.add_argument("--known", default="dv/known_failing.txt")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
@@ -95,41 +109,58 @@ def main():
     args = parser.parse_args()
 
     rows = load(args.table)
-    enabled = set()
-    if os.path.exists(args.enabled):
-        with open(args.enabled) as handle:
-            enabled = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
-    waived = set()
-    if os.path.exists(args.waived):
-        with open(args.waived) as handle:
-            waived = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    # units start in the order of enabled.txt, which lists the slowest first, so
+    # that the last mutants to finish are short ones
+    enabled = read_ids(args.enabled)
+    waived = read_ids(args.waived)
+    proved = read_ids(args.equivalent)
     # survivors still waiting for a new test are listed as known issues, with the
     # known failing tests
+    listed = set()
     failing = set()
     if os.path.exists(args.known):
         with open(args.known) as handle:
             for line in handle:
                 if line.startswith("mutant-"):
-                    waived.add(line.split()[0][len("mutant-"):])
+                    listed.add(line.split()[0][len("mutant-"):])
                 elif line.strip() and not line.startswith("#"):
                     failing.add(line.split()[0])
     selected = [row for row in rows if row["unit"] in enabled and (not args.ids or row["id"] in args.ids)]
+    selected.sort(key=lambda row: enabled.index(row["unit"]))
     print("%d of %d mutants belong to units in CI" % (len(selected), len(rows)))
 
+    # a mutant proved or shown equivalent cannot be killed, so its tests are not run
+    skipped = [row for row in selected if row["id"] in proved or row["id"] in waived]
+    for row in skipped:
+        reason = "proved equivalent (make prove-mutants)" if row["id"] in proved else "waived as equivalent"
+        print("%-4s %-5s not run, %s" % (row["id"], row["unit"], reason))
+    runnable = [row for row in selected if row not in skipped]
+
     results = []
+    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, verdict, detail in pool.map(lambda r: run(r, args.build, args.timeout, failing), selected):
+        for row, verdict, detail, elapsed in pool.map(lambda r: run(r, args.build, args.timeout, failing),
+                                                      runnable):
             results.append((row, verdict))
-            print("%-4s %-5s %-9s %-9s %s:%s  %s" % (row["id"], row["unit"], verdict, row["operator"],
-                                                    row["file"], row["line"], row["test"]), flush=True)
+            print("%-4s %-5s %-9s %5.0f s  %-9s %s:%s  %s" % (row["id"], row["unit"], verdict, elapsed,
+                                                             row["operator"], row["file"], row["line"],
+                                                             row["test"]), flush=True)
+    print("wall time %.0f s for %d mutants at %d jobs" % (time.time() - start, len(results), args.jobs))
 
     killed = sum(1 for _, v in results if v == "killed")
     for row, verdict in results:
-        if verdict != "killed" and row["id"] in waived:
-            print("%s %s is waived or listed as a known issue" % (row["id"], verdict))
-    bad = [row["id"] for row, v in results if v != "killed" and row["id"] not in waived]
+        if verdict != "killed" and row["id"] in listed:
+            print("%s %s is listed as a known issue" % (row["id"], verdict))
+    bad = [row["id"] for row, v in results if v != "killed" and row["id"] not in listed]
     print("%d passed, %d failed" % (killed, len(results) - killed))
-    return 1 if bad or not results else 0
+    return 1 if bad or not (results or skipped) else 0
+
+
+def read_ids(path):
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        return [line.split()[0] for line in handle if line.strip() and not line.startswith("#")]
 
 
 if __name__ == "__main__":
