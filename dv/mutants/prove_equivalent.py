@@ -63,22 +63,22 @@ def miter_wrapper(ports):
 
 
 def prove_reset(module, gold, gate, work, timeout):
-    # flops without a reset start at zero in both copies, so that the copies
-    # differ only by the mutation
+    # flops without a reset keep no initial value, so each copy starts them from its
+    # own arbitrary contents and a pass holds for any power-up state
+    # every RAM wrapper is cut out: its inputs become outputs that must agree and
+    # its read data an input shared by both copies, which holds for any RAM contents
+    prepare = "hierarchy -top {m}; blackbox nsy_ram_*; proc; flatten; expose -evert {m}; memory -nomap; opt_clean"
     script = "; ".join([
         "read_slang " + READ_FLAGS.format(rtl=gold, module=module),
-        "hierarchy -top " + module,
-        "proc; flatten; memory -nomap; opt_clean",
+        prepare.format(m=module),
         "rename %s gold" % module,
         "design -stash gold_design",
         "read_slang " + READ_FLAGS.format(rtl=gate, module=module),
-        "hierarchy -top " + module,
-        "proc; flatten; memory -nomap; opt_clean",
+        prepare.format(m=module),
         "rename %s gate" % module,
         "design -copy-from gold_design -as gold gold",
         "miter -equiv -flatten gold gate miter",
         "hierarchy -top miter",
-        "setundef -zero -init miter",
         "write_rtlil miter.il",
         "write_json miter.json",
     ])
