@@ -44,7 +44,7 @@ Unit       RTL         Cells     Macros                Worst slack,   Worst regi
 nsy_csr    before      8,500     none                  +1,054         +1,674 ps, ``pready`` to ``csr_all_cfg``
 nsy_sup    before      25,509    2 fakeregfile_128x64  +151           +494 ps, step timer to relock count
 nsy_ain    before      230,044   4 fakeregfile_128x64  -1.7           +535 ps, AGC gain to gain product
-nsy_pol    current     284,968   none                  -817           -314 ps, ``step_q`` to the low-pass
+nsy_pol    earlier     284,968   none                  -817           -314 ps, ``step_q`` to the low-pass
                                                                       register ``filt_q`` in ``nsy_pol_est``
 nsy_cfe    before      306,726   none                  +466           +466 ps, differential to beat sum
 nsy_ddc    -           -         -                     -              not run to completion
@@ -58,9 +58,15 @@ nsy_llr    -           -         -                     -              not run
 "Before" is the RTL as it stood before the 23-beat carrier loop, the AGC
 tracking gear, the pilot-aided correction, decision-directed LMS, the capture
 SRAM and the RAM wrapper rule above. "Current" is the RTL of this release.
+"Earlier" is the ``nsy_pol`` RTL of this release before its low-pass update
+was split.
 The ``nsy_ain`` figure of -1.7 ps and the ``nsy_cpe`` figure of -268 ps are
 paths from a unit port, which the 30 % port budget makes fail and which start
-at a register of the neighbouring unit at the top. The ``nsy_pol`` failure is a real one: the low-pass update shifts the
-error by ``lpf_shift`` and adds it to the filter register in one stage. Both
-are listed in the known issues with the figures that the architecture
-estimates (450,000 to 600,000 cells for the whole block).
+at a register of the neighbouring unit at the top. The ``nsy_pol`` failure
+was a real one: the low-pass update shifted the error by ``lpf_shift`` and
+added it to the filter register in one stage. The update is now formed in
+three stages, each with either a shift or an add (see the ``nsy_pol``
+chapter), and the ``nsy_pol`` row gives the RTL before that change. The
+current ``nsy_pol`` RTL has not been through ``make synth``. These results are
+listed in the known issues with the figures that the architecture estimates
+(450,000 to 600,000 cells for the whole block).

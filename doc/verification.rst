@@ -451,11 +451,19 @@ nsy_ain to nsy_eq on the channel emulator, and ``test-env`` checks the
 emulator. ``make formal-tr`` proves the nsy_tr repacker with SymbiYosys
 outside CI.
 
+``test-tr-gate`` drives the slip gate of nsy_tr alone with random slot counts,
+deferral bursts and flushes, and compares every survivor, marker, slip flag
+and ``slip_count`` after every beat with the gate pseudocode of the nsy_tr
+chapter. It reaches armed beats whose drop point falls exactly on the end of
+the beat, which the full-unit testbench does not.
+
 ``make mutants`` applies each deliberate test bug of ``dv/mutants/mutants.tsv``
 to a copy of the RTL and runs the tests listed for it (see
 ``dv/mutants/README.rst``). A test failure or an assertion kills a mutant. A
-build error or a time-out does not. Survivors that still need a new test or
-a proof are listed in ``dv/known_failing.txt`` and ``doc/known_issues.rst``.
+build error or a time-out does not. Mutants proved equivalent by ``make
+prove-mutants`` (outside CI) or waived are not run. Survivors that still need
+a new test or a proof are listed in ``dv/known_failing.txt`` and
+``doc/known_issues.rst``.
 
 Results
 -------

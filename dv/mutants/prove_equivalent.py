@@ -7,10 +7,12 @@ unmodified RTL. Two methods are used:
 
   reset  a miter of both copies from a common reset, proved for every input
          sequence with SymbiYosys and the abc pdr engine (unbounded)
-  eqy    eqy with registers matched by name, for a mutant that leaves every
+  equiv  the equiv_make, equiv_simple and equiv_induct passes of Yosys, with
+         signals and registers matched by name, for a mutant that leaves every
          register function unchanged
+  eqy    eqy with the same matching, split into partitions
 
-RAM wrappers are kept as black boxes in the eqy method. Their inputs are then
+RAM wrappers are kept as black boxes in the equiv and eqy methods. Their inputs are then
 outputs that must match, so the RAM contents are equal in both copies.
 
 A proof passes only when the tool reports PASS. A failure, an unknown result,
@@ -27,7 +29,7 @@ import textwrap
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from run_mutants import apply, load  # noqa: E402
 
-READ_FLAGS = "-F {rtl}/nsy_top.f --top {module}"
+READ_FLAGS = "-F {rtl}/nsy_top.f --top {module} --keep-hierarchy"
 
 
 def yosys(script, log, cwd):
@@ -38,20 +40,20 @@ def yosys(script, log, cwd):
 
 
 def miter_wrapper(ports):
-    clock = [name for name in ports if name == "in_clk"]
-    reset = [name for name in ports if name == "in_rst_n"]
-    if len(clock) != 1 or len(reset) != 1:
+    if "in_clk" not in ports or "in_rst_n" not in ports:
         return None
-    lines = ["module nsy_prove_top ("]
     inputs = [name for name, (direction, _) in ports.items() if direction == "input"]
-    lines.append(",\n".join("    input wire [%d:0] %s" % (ports[name][1] - 1, name[3:]) for name in inputs))
+    local = {name: name[3:] if name in ("in_clk", "in_rst_n") else "port_%d" % number
+             for number, name in enumerate(inputs)}
+    lines = ["module nsy_prove_top ("]
+    lines.append(",\n".join("    input wire [%d:0] %s" % (ports[name][1] - 1, local[name]) for name in inputs))
     lines.append(");")
     lines.append("  reg start_q = 1'b1;")
     lines.append("  wire trigger;")
     lines.append("  always @(posedge clk) start_q <= 1'b0;")
     lines.append("  miter u_miter (")
     lines.append("      .trigger(trigger),")
-    lines.append(",\n".join("      .%s(%s)" % (name, name[3:]) for name in inputs))
+    lines.append(",\n".join("      .\\%s (%s)" % (name, local[name]) for name in inputs))
     lines.append("  );")
     # both copies leave reset together in the first cycle
     lines.append("  always @* begin")
@@ -63,11 +65,11 @@ def miter_wrapper(ports):
 
 
 def prove_reset(module, gold, gate, work, timeout):
-    # flops without a reset keep no initial value, so each copy starts them from its
-    # own arbitrary contents and a pass holds for any power-up state
-    # every RAM wrapper is cut out: its inputs become outputs that must agree and
-    # its read data an input shared by both copies, which holds for any RAM contents
-    prepare = "hierarchy -top {m}; blackbox nsy_ram_*; proc; flatten; expose -evert {m}; memory -nomap; opt_clean"
+    # every RAM wrapper and every flop without a reset is cut out: its inputs become
+    # outputs that must agree and its output an input shared by both copies, which
+    # holds for any RAM contents and any power-up state of those flops
+    prepare = ("hierarchy -top {m}; blackbox nsy_ram_*; proc; flatten; expose -evert {m}; "
+               "memory -nomap; memory_map; opt_clean; expose -evert-dff {m}/t:$dff {m}/t:$dffe; opt_clean")
     script = "; ".join([
         "read_slang " + READ_FLAGS.format(rtl=gold, module=module),
         prepare.format(m=module),
@@ -127,6 +129,37 @@ def run_sby(work):
     with open(status) as handle:
         words = handle.read().split()
     return (words[0] if words else "ERROR"), "prove/status"
+
+
+def prove_equiv(module, gold, gate, work, timeout):
+    prepare = "hierarchy -top {m}; blackbox nsy_ram_*; proc; flatten; memory; async2sync; opt_clean"
+    script = "; ".join([
+        "read_slang " + READ_FLAGS.format(rtl=gold, module=module),
+        prepare.format(m=module),
+        "rename %s gold" % module,
+        "design -stash gold_design",
+        "read_slang " + READ_FLAGS.format(rtl=gate, module=module),
+        prepare.format(m=module),
+        "rename %s gate" % module,
+        "design -copy-from gold_design -as gold gold",
+        "equiv_make gold gate equiv",
+        "hierarchy -top equiv",
+        "equiv_simple",
+        "equiv_induct",
+        "equiv_status -assert",
+    ])
+    log = os.path.join(work, "equiv.log")
+    try:
+        with open(log, "w") as handle:
+            proc = subprocess.run(["yosys", "-q", "-l", log, "-p", script], cwd=work, stdout=handle,
+                                  stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT", "equiv.log"
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    if proc.returncode == 0 and "Equivalence successfully proven!" in text:
+        return "PASS", "equiv.log"
+    return ("FAIL" if "are unproven" in text else "ERROR"), "equiv.log"
 
 
 def prove_eqy(module, gold, gate, work, timeout):
@@ -202,6 +235,8 @@ def main():
             verdict, detail = "ERROR", "mutant not in the table or its line is gone"
         elif method == "reset":
             verdict, detail = prove_reset(module, gold, gate, work, args.timeout)
+        elif method == "equiv":
+            verdict, detail = prove_equiv(module, gold, gate, work, args.timeout)
         elif method == "eqy":
             try:
                 verdict, detail = prove_eqy(module, gold, gate, work, args.timeout)
