@@ -535,3 +535,53 @@ onwards.
      - The load is ignored, stated in the chapter and in
        ``doc/interface.rst``.
      - ``test-eq`` ``tap_window`` requests a load in a flush cycle.
+
+Polarization low-pass split
+---------------------------
+
+The ``nsy_pol`` chapter with the low-pass update split into three stages was
+reviewed before its RTL was final. The rows are numbered P1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - P1
+     - The first split registered (r - Fv) >> s with beat e + 5, which is
+       again a 42-bit subtraction followed by a variable shift in one stage.
+     - should fix
+     - With Fv = Fh * 2^s + Fl, (r - Fv) >> s = ~Fh + (Fl <= r) exactly. Beat
+       e + 5 registers ~Fh and the one-bit carry, and the add of beat e + 6
+       takes the carry in.
+     - ``test-pol`` and ``cmp-pol``, which compare every output beat and
+       the status after every beat with the references.
+   * - P2
+     - ``lpf_shift`` is a tunable register and can change inside a window.
+       With the split it was used with beats e + 5 and e + 6, so a write
+       between them gave a filter update that matched neither value.
+     - should fix
+     - ``lpf_shift`` is sampled once per window, with beat e + 5, and the
+       chapter states it. The model comparison must follow the same rule if
+       its stimulus changes the register during a run.
+     - ``test-pol`` cases that write ``lpf_shift`` with beats e + 5, e + 6
+       and e + 7 of a window.
+   * - P3
+     - "3-beat loop" next to a one-window loop suggested a hazard that does
+       not exist.
+     - noted
+     - The latency table gives the read and write beats and that the next
+       read is at least 32 beats later.
+     - None needed.
+   * - P4
+     - No pol case ran ``lpf_shift`` at 15, negative cross-correlation states
+       or a restore loading with beat e + 6 or e + 7.
+     - noted
+     - A case at ``lpf_shift`` 15 with both cross-correlation states
+       negative. ``lpf_shift`` 0 was already run. A restore with beat e + 6
+       or e + 7 is not run.
+     - ``test-pol`` ``lpf_shift 15``.

@@ -75,8 +75,9 @@ Field                           Width  Meaning
 ``pol_sts_t.lag_im``            32     imaginary part, signed
 ==============================  =====  ==================================================================
 
-The mode and the register fields are static during a run. SP means
-``MODE_SP_BPSK`` or ``MODE_SP_QPSK``.
+The mode and the register fields other than ``lpf_shift`` are static during a
+run. ``lpf_shift`` can be written while the unit runs and is sampled once per
+window (see `Estimate`_). SP means ``MODE_SP_BPSK`` or ``MODE_SP_QPSK``.
 
 Number formats
 --------------
@@ -228,17 +229,20 @@ e + 29      alpha_n = rnd(cn * cn, 15), beta_n = rnd(sn * sn, 15)
 e + 30      apply: theta_a = theta_n, phi_a = phi_n unless frozen, history write
 ==========  ====================================================================================
 
+The value of ``lpf_shift`` for the update of window w is the one arriving
+with beat e + 5, and the whole update uses it.
+
 The low-pass update of beat e + 7 is formed in three stages from beat e + 5,
 because a shift by ``lpf_shift`` followed by a 42-bit add does not fit one
-clock. With s = ``lpf_shift`` and r = 2^(s-1) (r = 0 for s = 0), Gv * 2^16 is
-a multiple of 2^s, so
+clock. With s = ``lpf_shift``, r = 2^(s-1) (r = 0 for s = 0) and Fv = Fh *
+2^s + Fl with 0 <= Fl < 2^s, Gv * 2^16 is a multiple of 2^s, so
 
-  rnd(Ev, s) = Gv * 2^(16-s) + ((r - Fv) >> s)
+  rnd(Ev, s) = Gv * 2^(16-s) + ~Fh + c,  c = 1 if Fl <= r, else 0
 
-exactly. The implementation registers (r - Fv) >> s with beat e + 5, adds Fv
-to it and shifts Gv with beat e + 6, and adds the two with beat e + 7. Fv does
-not change from beat e + 5 to e + 7 of a window that is not discarded, so the
-low-pass states are those of the table.
+exactly, where ~Fh = -Fh - 1. The implementation registers ~Fh and c with beat
+e + 5, adds Fv, ~Fh and the carry c and shifts Gv with beat e + 6, and adds the
+two with beat e + 7. Fv does not change from beat e + 5 to e + 7 of a window
+that is not discarded, so the low-pass states are those of the table.
 
 The estimate is frozen when min(alpha_n, beta_n) < ``alpha_min`` (unsigned).
 A frozen estimate still applies theta_n but keeps phi_a, and
@@ -346,7 +350,8 @@ Path                    Beats     Notes
 datapath                3         SP and DP
 window to weights       32        from the window's last beat e to input beat e + 32
 low-pass filter         1 window  gain 2^-lpf_shift per window, state read with beat
-                                  e + 5 and written with beat e + 7 (3-beat loop)
+                                  e + 5 and written with beat e + 7, next read at least
+                                  32 beats later
 restore to weights      3         request with beat c, weights from beat c + 3
 lag-one status          8         from the lag window's last beat
 ======================  ========  ===================================================
@@ -373,6 +378,9 @@ DP pass-through                      output equals input three beats later
 lag-one correlation                  tone at 0.01 cycles per sample, lag angle within 0.01 rad
 fade restore                         state changes at the onset, decision 15 beats later: phi and
                                      alpha restored from before the onset, held, then follow
+lpf_shift written in a window        written from 4 to 5 with beat e + 5, e + 6 or e + 7 of window 1,
+                                     whose input differs from window 0, every beat as the model
+lpf_shift 15                         both cross-correlation states negative, every beat as the model
 ===================================  ==============================================================
 
 Every case also compares every output beat and the status after every beat
