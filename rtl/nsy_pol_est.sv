@@ -96,11 +96,13 @@ module nsy_pol_est
   logic step_run;
   logic signed [MEAN_W-1:0] mean_q[QTY];
   logic signed [FILT_W-1:0] filt_q[QTY];
+  logic [3:0] lpf_shift_q;
+  logic [FILT_FRAC-1:0] filt_low_mask;
+  logic [FILT_FRAC-1:0] filt_round;
   logic signed [FILT_W-1:0] decay_q[QTY];
+  logic [QTY-1:0] decay_carry_q;
   logic signed [FILT_W-1:0] filt_decayed_q[QTY];
   logic signed [FILT_W-1:0] input_share_q[QTY];
-  logic signed [FILT_W-1:0] filt_round;
-  logic [4:0] input_shift;
   logic signed [MEAN_W-1:0] diff_q;
   cordic_state_t cordic_q;
   cordic_state_t cordic_next;
@@ -295,16 +297,20 @@ module nsy_pol_est
   end
 
   // low-pass update in three stages
-  // The update is split so that no stage has both a shift and an add. Because G * 2^16 is a
-  // multiple of 2^lpf_shift, rnd(E, lpf_shift) = G * 2^(16 - lpf_shift) + ((round - F) >> lpf_shift)
-  // exactly, and F does not change between NORM and LPF of a window that is not discarded.
-  assign filt_round = (csr_est_cfg.lpf_shift == 4'd0) ? '0 : FILT_W'(1) <<< (csr_est_cfg.lpf_shift - 4'd1);
-  assign input_shift = 5'(FILT_FRAC) - 5'(csr_est_cfg.lpf_shift);
+  // No stage holds both a shift and an add. With F = Fh * 2^s + Fl and 0 <= Fl < 2^s,
+  // rnd(G * 2^16 - F, s) = G * 2^(16-s) + ~Fh + (Fl <= r) exactly, so NORM registers ~Fh and
+  // the carry, and ERROR adds them to F. lpf_shift is sampled once, with NORM, because the
+  // register can be written while a window is in progress.
+  assign filt_low_mask = FILT_FRAC'((17'd1 << csr_est_cfg.lpf_shift) - 17'd1);
+  assign filt_round = (csr_est_cfg.lpf_shift == 4'd0) ? '0
+      : FILT_FRAC'(17'd1 << (csr_est_cfg.lpf_shift - 4'd1));
 
   always_ff @(posedge clk) begin
     if (step_run && step_q == STEP_NORM) begin
+      lpf_shift_q <= csr_est_cfg.lpf_shift;
       for (int qty = 0; qty < QTY; qty++) begin
-        decay_q[qty] <= (filt_round - filt_q[qty]) >>> csr_est_cfg.lpf_shift;
+        decay_q[qty] <= ~(filt_q[qty] >>> csr_est_cfg.lpf_shift);
+        decay_carry_q[qty] <= ((FILT_FRAC'(filt_q[qty]) & filt_low_mask) <= filt_round);
       end
     end
   end
@@ -312,8 +318,8 @@ module nsy_pol_est
   always_ff @(posedge clk) begin
     if (step_run && step_q == STEP_ERROR) begin
       for (int qty = 0; qty < QTY; qty++) begin
-        filt_decayed_q[qty] <= filt_q[qty] + decay_q[qty];
-        input_share_q[qty]  <= FILT_W'(mean_q[qty]) <<< input_shift;
+        filt_decayed_q[qty] <= filt_q[qty] + decay_q[qty] + FILT_W'(decay_carry_q[qty]);
+        input_share_q[qty]  <= FILT_W'(mean_q[qty]) <<< (5'(FILT_FRAC) - 5'(lpf_shift_q));
       end
     end
   end

@@ -62,6 +62,7 @@ struct Sts {
 class Model {
  public:
   explicit Model(const Cfg& cfg) : cfg_(cfg) {
+    shift_win_ = cfg.lpf_shift;
     for (int i = 0; i <= 256; ++i) table_[i] = std::lround(32767.0 * std::sin(2.0 * M_PI * i / 1024.0));
     for (int i = 0; i < 16; ++i) atan_[i] = std::lround(std::atan(std::ldexp(1.0, -i)) * 1048576.0 / (2.0 * M_PI));
     double k = 1.0;
@@ -84,6 +85,9 @@ class Model {
 
   // one accepted beat with the freeze and fade arriving with it; returns
   // whether an output beat is presented in the following cycle
+  // lpf_shift may change during a run, a window samples it with beat e + 5
+  void set_lpf_shift(unsigned value) { cfg_.lpf_shift = value; }
+
   bool step(const Beat& in, bool freeze, const Fade& fade, Beat& out, Sts& sts) {
     const int64_t k = k_++;
     in_.push_back(in);
@@ -269,10 +273,11 @@ class Model {
   void run_step(unsigned s) {
     if (s == 1) {
       for (int q = 0; q < 4; ++q) mean_[q] = rnd(wsum_[q], acc_);
+      shift_win_ = cfg_.lpf_shift;
     } else if (s == 2) {
       for (int q = 0; q < 4; ++q) err_[q] = mean_[q] * 65536 - filt_[q];
     } else if (s == 3) {
-      for (int q = 0; q < 4; ++q) filt_[q] += rnd(err_[q], cfg_.lpf_shift);
+      for (int q = 0; q < 4; ++q) filt_[q] += rnd(err_[q], shift_win_);
     } else if (s == 4) {
       cordic_load(rnd(filt_[2], 16), rnd(filt_[3], 16));
       d_ = rnd(filt_[0], 16) - rnd(filt_[1], 16);
@@ -313,6 +318,7 @@ class Model {
   }
 
   Cfg cfg_;
+  unsigned shift_win_;
   unsigned acc_;
   int64_t table_[257];
   int64_t atan_[16];

@@ -101,7 +101,8 @@ struct Bench {
     }
   }
 
-  Trace run(const std::string& name, const Cfg& cfg, const Stim& st, double gap) {
+  Trace run(const std::string& name, const Cfg& cfg, const Stim& st, double gap, size_t shift_beat = SIZE_MAX,
+            unsigned shift_to = 0) {
     top->csr_pol_mode = cfg.sp ? 1 : 3;
     top->csr_pol_cfg = (cfg.acc_log2 << 22) | (cfg.acc_stride << 20) | (cfg.lpf_shift << 16) | cfg.alpha_min;
     // the first case starts from reset, every later one from a flush
@@ -135,6 +136,10 @@ struct Bench {
       put_bits(w, 664, 1, b.marker);
       put_bits(w, 665, 1, 0);
       for (int i = 0; i < 21; ++i) top->ddc_pol_beat[i] = w[i];
+      if (k == shift_beat) {
+        top->csr_pol_cfg = (cfg.acc_log2 << 22) | (cfg.acc_stride << 20) | (shift_to << 16) | cfg.alpha_min;
+        model.set_lpf_shift(shift_to);
+      }
       top->ddc_pol_valid = 1;
       top->sup_pol_ctl = st.freeze[k] ? 1 : 0;
       top->sup_pol_fade = fade_bits(st.fade[k]);
@@ -423,6 +428,26 @@ int main(int argc, char** argv) {
     }
     Trace tr = bench.run("early fade", cfg, st, 0.2);
     bench.check(tr.sts[30].phi == 0 && tr.sts.back().phi != 0, "early fade: no entry to restore, estimate starts after");
+  }
+
+  // lpf_shift written from 4 to 5 with beat e + 5, e + 6 or e + 7 of window 1 (e = 63),
+  // whose input differs from that of window 0 so that the filter gain shows in phi
+  for (size_t beat = 68; beat <= 70; ++beat) {
+    Cfg cfg;
+    cfg.acc_log2 = 5;
+    cfg.lpf_shift = 4;
+    Stim st = sp_signal(rng, 240, [](size_t k) { return k < 32 ? 0.3 : 0.7; },
+                        [](size_t k) { return k < 32 ? -135.0 : 100.0; }, amp, 10.0, false);
+    bench.run("lpf_shift written with beat " + std::to_string(beat), cfg, st, 0.2, beat, 5);
+  }
+
+  // the largest shift, with both cross-correlation states negative
+  {
+    Cfg cfg;
+    cfg.acc_log2 = 5;
+    cfg.lpf_shift = 15;
+    Stim st = sp_signal(rng, 240, [](size_t) { return 0.5; }, [](size_t) { return -135.0; }, amp, 10.0, false);
+    bench.run("lpf_shift 15", cfg, st, 0.2);
   }
 
   bench.top->final();
