@@ -65,11 +65,17 @@ Missed targets and failing tests
        number jumps inside one epoch. The test now writes the frame length,
        pilot and codeword registers ahead of the retune command, as their
        mode class requires. Not investigated further.
-   * - Register-to-register path in ``nsy_pol`` fails timing
-     - ``make synth DESIGN=nsy_pol`` gives -314 ps from ``step_q`` to the
-       low-pass register ``filt_q`` in ``nsy_pol_est``, where the error is
-       shifted by ``lpf_shift`` and added in one stage. The update needs a
-       second stage. See the implementation chapter for the other units.
+   * - ``nsy_pol`` timing after the low-pass split is not measured
+     - ``make synth DESIGN=nsy_pol`` gave -314 ps from ``step_q`` to the
+       low-pass register ``filt_q`` in ``nsy_pol_est``, where the error was
+       shifted by ``lpf_shift`` and added in one stage. The update is now
+       formed in three stages with the same values (``test-pol`` and
+       ``cmp-pol`` pass), but the flow has not been run on it. A Yosys and
+       OpenSTA run of the low-pass path alone (ASAP7 SS libraries, buffered
+       mapping, no placement) gave +570 ps before and +677 ps after the
+       split, so it does not reproduce the flow's failure and cannot stand
+       in for ``make synth``. See the implementation chapter for the other
+       units.
    * - Fades at the requirement's 200 µs and decimations other than 1 and
        64 are not run in CI at the top
      - ``test-top-fade-long`` (200 µs), ``test-top-fade-slow`` (D = 64) and

@@ -2,17 +2,17 @@
 """Prove mutants of the table equivalent to the RTL, one submodule at a time.
 
 Each mutant named in equivalent.txt is applied to a private copy of rtl/, and
-the module that holds the mutated line is compared with the same module of the
-unmodified RTL. Two methods are used:
+the module named there (the one that holds the mutated line, or a parent when
+the equivalence rests on how the parent drives it) is compared with the same
+module of the unmodified RTL. Two methods are used:
 
   reset  a miter of both copies from a common reset, proved for every input
          sequence with SymbiYosys and the abc pdr engine (unbounded)
-  equiv  the equiv_make, equiv_simple and equiv_induct passes of Yosys, with
-         signals and registers matched by name, for a mutant that leaves every
-         register function unchanged
-  eqy    eqy with the same matching, split into partitions
+  equiv  the equiv_make, equiv_struct, equiv_simple and equiv_induct passes of
+         Yosys, with signals and registers matched by name, for a mutant that
+         leaves every register function unchanged
 
-RAM wrappers are kept as black boxes in the equiv and eqy methods. Their inputs are then
+RAM wrappers are kept as black boxes in the equiv method. Their inputs are then
 outputs that must match, so the RAM contents are equal in both copies.
 
 A proof passes only when the tool reports PASS. A failure, an unknown result,
@@ -144,6 +144,7 @@ def prove_equiv(module, gold, gate, work, timeout):
         "design -copy-from gold_design -as gold gold",
         "equiv_make gold gate equiv",
         "hierarchy -top equiv",
+        "equiv_struct",
         "equiv_simple",
         "equiv_induct",
         "equiv_status -assert",
@@ -160,47 +161,6 @@ def prove_equiv(module, gold, gate, work, timeout):
     if proc.returncode == 0 and "Equivalence successfully proven!" in text:
         return "PASS", "equiv.log"
     return ("FAIL" if "are unproven" in text else "ERROR"), "equiv.log"
-
-
-def prove_eqy(module, gold, gate, work, timeout):
-    with open(os.path.join(work, "prove.eqy"), "w") as handle:
-        handle.write(textwrap.dedent("""\
-            [options]
-            splitnets on
-
-            [gold]
-            read_slang {gold_flags}
-            hierarchy -top {module}
-            blackbox nsy_ram_*
-            prep -top {module}
-
-            [gate]
-            read_slang {gate_flags}
-            hierarchy -top {module}
-            blackbox nsy_ram_*
-            prep -top {module}
-
-            [strategy sat]
-            use sat
-            depth 5
-
-            [strategy sby]
-            use sby
-            depth 5
-            timeout {timeout}
-            """).format(module=module, timeout=timeout,
-                        gold_flags=READ_FLAGS.format(rtl=gold, module=module),
-                        gate_flags=READ_FLAGS.format(rtl=gate, module=module)))
-    out = os.path.join(work, "prove")
-    if os.path.exists(out):
-        shutil.rmtree(out)
-    with open(os.path.join(work, "eqy.log"), "w") as handle:
-        proc = subprocess.run(["eqy", "-j", "2", "-d", out, "prove.eqy"], cwd=work, stdout=handle,
-                              stderr=subprocess.STDOUT, timeout=timeout)
-    for verdict in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT"):
-        if os.path.exists(os.path.join(out, verdict)):
-            return verdict, "eqy.log"
-    return ("ERROR" if proc.returncode else "UNKNOWN"), "eqy.log"
 
 
 def main():
@@ -237,11 +197,6 @@ def main():
             verdict, detail = prove_reset(module, gold, gate, work, args.timeout)
         elif method == "equiv":
             verdict, detail = prove_equiv(module, gold, gate, work, args.timeout)
-        elif method == "eqy":
-            try:
-                verdict, detail = prove_eqy(module, gold, gate, work, args.timeout)
-            except subprocess.TimeoutExpired:
-                verdict, detail = "TIMEOUT", "eqy.log"
         else:
             verdict, detail = "ERROR", "unknown method " + method
         if verdict == "PASS":
