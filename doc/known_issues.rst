@@ -71,11 +71,11 @@ Missed targets and failing tests
        shifted by ``lpf_shift`` and added in one stage. The update is now
        formed in three stages with the same values (``test-pol`` and
        ``cmp-pol`` pass), but the flow has not been run on it. A Yosys and
-       OpenSTA run of the low-pass path alone (ASAP7 SS libraries, buffered
-       mapping, no placement) gave +570 ps before and +677 ps after the
-       split, so it does not reproduce the flow's failure and cannot stand
-       in for ``make synth``. See the implementation chapter for the other
-       units.
+       OpenSTA run of a copy of the low-pass path alone (ASAP7 SS libraries,
+       buffered mapping, no placement) gave a worst register-to-register
+       slack of +570 ps before and +691 ps after the split, so it does not
+       reproduce the flow's failure and cannot stand in for ``make synth``.
+       See the implementation chapter for the other units.
    * - Fades at the requirement's 200 µs and decimations other than 1 and
        64 are not run in CI at the top
      - ``test-top-fade-long`` (200 µs), ``test-top-fade-slow`` (D = 64) and

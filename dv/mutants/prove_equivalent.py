@@ -8,12 +8,13 @@ module of the unmodified RTL. Two methods are used:
 
   reset  a miter of both copies from a common reset, proved for every input
          sequence with SymbiYosys and the abc pdr engine (unbounded)
-  equiv  the equiv_make, equiv_struct, equiv_simple and equiv_induct passes of
-         Yosys, with signals and registers matched by name, for a mutant that
-         leaves every register function unchanged
+  equiv  the equiv_make, equiv_struct and equiv_induct passes of Yosys, with
+         signals and registers matched by name, for a mutant that leaves every
+         register function unchanged
 
-RAM wrappers are kept as black boxes in the equiv method. Their inputs are then
-outputs that must match, so the RAM contents are equal in both copies.
+RAM wrappers are cut out in both methods. Their inputs become outputs that must
+match and their read data an input shared by both copies, so the proof holds
+for any RAM contents.
 
 A proof passes only when the tool reports PASS. A failure, an unknown result,
 a tool error or the time limit fails the proof.
@@ -132,7 +133,7 @@ def run_sby(work):
 
 
 def prove_equiv(module, gold, gate, work, timeout):
-    prepare = "hierarchy -top {m}; blackbox nsy_ram_*; proc; flatten; memory; async2sync; opt_clean"
+    prepare = "hierarchy -top {m}; blackbox nsy_ram_*; proc; flatten; expose -evert {m}; memory; async2sync; opt_clean"
     script = "; ".join([
         "read_slang " + READ_FLAGS.format(rtl=gold, module=module),
         prepare.format(m=module),
@@ -145,7 +146,6 @@ def prove_equiv(module, gold, gate, work, timeout):
         "equiv_make gold gate equiv",
         "hierarchy -top equiv",
         "equiv_struct",
-        "equiv_simple",
         "equiv_induct",
         "equiv_status -assert",
     ])

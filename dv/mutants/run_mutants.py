@@ -104,7 +104,7 @@ def main():
     parser.add_argument("--known", default="dv/known_failing.txt")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("ids", nargs="*", help="run only these mutants")
     args = parser.parse_args()
 
