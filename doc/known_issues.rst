@@ -39,19 +39,26 @@ Missed targets and failing tests
        carries it, so a falsely detected first frame cannot be told apart.
    * - CI wall time over the ten-minute aim
      - ``bash .ci/run`` took 26 minutes on 8 cores while three synthesis runs
-       shared the machine. ``make mutants`` took about 13 minutes of it,
-       because ``test-fsy`` and ``test-llr`` run for several minutes per
-       mutant.
-   * - Surviving mutants M02, M19, M20, M25, M26 and M31 (``make mutants``)
-     - M02 needs a repacker fill pattern that no test reaches yet. M20, the
-       reset value of the step timer of ``nsy_sup_seq``, survives
-       ``test-sup`` since the supervisor's fade and gear changes and has not
-       been analysed. The other four are argued equivalent by hand but not
-       proved with eqy:
-       ``dv/mutants/prove_equivalent.py`` runs the proof, and a run on M31
-       split the unit into 4,445 partitions and had proved about a thousand
-       of them after 25 minutes on a loaded machine before it was stopped.
-       M04 and M17 are waived as equivalent in ``dv/mutants/waived.txt``.
+       shared the machine, and ``make mutants`` about 13 minutes of it. Most
+       of a mutant's time is the Verilator build of its unit testbench
+       (``test-llr`` built in 280 s and ran in 3 s on the loaded machine),
+       and every mutant needs its own build. The runner now lints only the
+       mutated unit (1 to 8 s against 38 s for the whole top), does not run
+       mutants that are proved or waived as equivalent, and starts the slow
+       units first. Neither ``bash .ci/run`` nor the whole ``make mutants``
+       was re-run. Runs of single rows at ``--jobs 2`` with a load average of
+       about 28 on 8 cores took 238 to 504 s for ddc, cfe and eq mutants and
+       922 s for M03 (``test-llr``). Build reuse across mutants was not done,
+       because Verilator rewrites every output file and no compiler cache is
+       installed.
+   * - ``test-fsy`` build of a mutant over the old time-out
+     - M05 reported a wall-clock time-out after 606 s because its
+       ``test-fsy`` build had not finished on the loaded machine. A time-out
+       is not a kill, so the runner's limit per test was raised from 600 s to
+       1,800 s, which weakens no check. The unit testbenches of ``nsy_fsy``
+       and ``nsy_llr`` have no cycle watchdog of their own.
+   * - Surviving mutants M19, M25 and M26 (``make mutants``)
+     - SURVIVOR_TEXT
    * - ``cmp-eq``, two readings of the ``nsy_eq`` chapter
      - The RTL starts the DD hold on every applied stream-map request, and
        the chapter says with a stream-map change. The RTL restarts the settle

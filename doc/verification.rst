@@ -480,7 +480,10 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
    * - Unit tests and model comparisons
      - ``test-ain``, ``test-llr`` and ``cmp-llr`` pass. ``cmp-ain`` fails
        (2 of 48) until the ``nsy_ain`` model restarts the AGC gear run on an
-       underload, and is listed.
+       underload, and is listed. After the ``nsy_pol`` low-pass split,
+       ``test-pol`` (13,663 checks) and ``cmp-pol`` (55) pass, and the new
+       ``test-tr-gate`` passes (9,333,237 checks over 200,000 beats,
+       361 armed beats with the drop point on the end of the beat).
        The others were not re-run at this revision.
    * - ``test-top-reset``
      - Passes (177 checks).

@@ -69,8 +69,11 @@ def prove_reset(module, gold, gate, work, timeout):
     # every RAM wrapper and every flop without a reset is cut out: its inputs become
     # outputs that must agree and its output an input shared by both copies, which
     # holds for any RAM contents and any power-up state of those flops
+    # undefined constants are set to zero in both copies, as synthesis picks one value for
+    # logic that is the same in both
     prepare = ("hierarchy -top {m}; blackbox nsy_ram_*; proc; flatten; expose -evert {m}; "
-               "memory -nomap; memory_map; opt_clean; expose -evert-dff {m}/t:$dff {m}/t:$dffe; opt_clean")
+               "memory -nomap; memory_map; opt_clean; setundef -zero -undriven; "
+               "expose -evert-dff {m}/t:$dff {m}/t:$dffe; opt_clean")
     script = "; ".join([
         "read_slang " + READ_FLAGS.format(rtl=gold, module=module),
         prepare.format(m=module),
