@@ -58,7 +58,22 @@ Missed targets and failing tests
        1,800 s, which weakens no check. The unit testbenches of ``nsy_fsy``
        and ``nsy_llr`` have no cycle watchdog of their own.
    * - Surviving mutants M19, M25 and M26 (``make mutants``)
-     - SURVIVOR_TEXT
+     - Each is equivalent only in the context of its parent, so a proof of
+       the module that holds the line fails and a test cannot kill it. M19
+       sets ``v3_q`` of ``nsy_sup_sweep`` on a clear. The stale valid leaves
+       ``v5_q`` three cycles after the last clear, and ``nsy_sup_seq`` enters
+       SUP_SWEEP five cycles after it at the earliest, because the lock
+       flags and the tick pipeline of ``nsy_sup_lock`` are cleared with it.
+       The proof of ``nsy_sup_sweep`` alone fails with the sweep active three
+       cycles after a clear, and the proof of ``nsy_sup`` timed out after
+       2,000 s. M25 and M26 keep their hand arguments (``dv/known_failing.txt``).
+       ``nsy_llr_frame`` alone is not equivalent for M26, because the count
+       is one of its ports, and the proof of ``nsy_llr`` failed on a
+       difference inside ``nsy_llr_est`` during reset that the mutation
+       cannot cause, so the miter leaves some state of that module
+       unmatched. This was not resolved. ``nsy_cpe`` is too large for a proof
+       of M25. M02 and M20 are now killed, M04 is proved equivalent, and M17
+       and M31 are waived (``dv/mutants/waived.txt``).
    * - ``cmp-eq``, two readings of the ``nsy_eq`` chapter
      - The RTL starts the DD hold on every applied stream-map request, and
        the chapter says with a stream-map change. The RTL restarts the settle

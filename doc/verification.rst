@@ -526,8 +526,19 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        with the arguments of the make target, which gives the same runs
        because each point has its own seed and bench.
    * - ``mutants``
-     - 23 of 30 killed. M04 and M17 are waived as equivalent. M02, M19, M25,
-       M26 and M31 survive and are listed.
+     - Not re-run as a whole. Of the 28 rows, M02 (``test-tr-gate``, 46 s),
+       M03, M05, M08, M11, M20 (``test-sup``), M27 and M29 were run alone
+       with ``--jobs 2`` on a loaded machine and are killed. The earlier full
+       run killed 23 of 30 rows. M04 is proved equivalent and M17 and M31
+       are waived, so they are not run. M19, M25 and M26 survive and are
+       listed.
+   * - ``prove-mutants``
+     - M04 proved with the ``equiv`` method. Runs that did not pass, and so
+       are not listed in ``dv/mutants/equivalent.txt``: M31 with ``equiv``
+       (stopped after 20 minutes, and eqy earlier), M19 with ``reset`` in
+       ``nsy_sup_sweep`` (fails, see the known issues) and in ``nsy_sup``
+       (time-out after 2,000 s), M26 with ``reset`` in ``nsy_llr_frame``
+       (fails) and in ``nsy_llr`` (fails on an unrelated difference).
    * - ``accept`` (full)
      - Both receivers meet the loss target. The RTL points at 7.0, 7.5 and
        8.0 dB counted 117, 117.5 and 118.5 errors in steady tracking.
