@@ -533,7 +533,8 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        are waived, so they are not run. M19, M25 and M26 survive and are
        listed.
    * - ``prove-mutants``
-     - M04 proved with the ``equiv`` method. Runs that did not pass, and so
+     - Passes: M04 proved with the ``equiv`` method in about 3 minutes. Runs
+       that did not pass, and so
        are not listed in ``dv/mutants/equivalent.txt``: M31 with ``equiv``
        (stopped after 20 minutes, and eqy earlier), M19 with ``reset`` in
        ``nsy_sup_sweep`` (fails, see the known issues) and in ``nsy_sup``
