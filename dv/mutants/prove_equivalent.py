@@ -66,11 +66,10 @@ def miter_wrapper(ports):
 
 
 def prove_reset(module, gold, gate, work, timeout):
-    # every RAM wrapper and every flop without a reset is cut out: its inputs become
+    # Every RAM wrapper and every flop without a reset is cut out. Its inputs become
     # outputs that must agree and its output an input shared by both copies, which
-    # holds for any RAM contents and any power-up state of those flops
-    # undefined constants are set to zero in both copies, as synthesis picks one value for
-    # logic that is the same in both
+    # holds for any RAM contents and any power-up state of those flops. Undefined
+    # constants are set to zero in both copies, as synthesis picks one value for them.
     prepare = ("hierarchy -top {m}; blackbox nsy_ram_*; proc; flatten; expose -evert {m}; "
                "memory -nomap; memory_map; opt_clean; setundef -zero -undriven; "
                "expose -evert-dff {m}/t:$dff {m}/t:$dffe; opt_clean")
