@@ -65,8 +65,11 @@ Missed targets and failing tests
        SUP_SWEEP five cycles after it at the earliest, because the lock
        flags and the tick pipeline of ``nsy_sup_lock`` are cleared with it.
        The proof of ``nsy_sup_sweep`` alone fails with the sweep active three
-       cycles after a clear, and the proof of ``nsy_sup`` timed out after
-       2,000 s. M25 and M26 keep their hand arguments (``dv/known_failing.txt``).
+       cycles after a clear. The proof of ``nsy_sup`` timed out after 2,000 s,
+       and once undefined constants were fixed it failed on the stage-4 data
+       registers that the stale valid loads. The ``reset`` method compares
+       the input of every data register it cuts, although these registers
+       are written again before they are read, so it cannot prove M19. M25 and M26 keep their hand arguments (``dv/known_failing.txt``).
        ``nsy_llr_frame`` alone is not equivalent for M26, because the count
        is one of its ports, and the proof of ``nsy_llr`` failed on a
        difference inside ``nsy_llr_est`` during reset that the mutation

@@ -538,7 +538,7 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        are not listed in ``dv/mutants/equivalent.txt``: M31 with ``equiv``
        (stopped after 20 minutes, and eqy earlier), M19 with ``reset`` in
        ``nsy_sup_sweep`` (fails, see the known issues) and in ``nsy_sup``
-       (time-out after 2,000 s), M26 with ``reset`` in ``nsy_llr_frame``
+       (time-out after 2,000 s, then a failure on cut data registers), M26 with ``reset`` in ``nsy_llr_frame``
        (fails) and in ``nsy_llr`` (fails on an unrelated difference).
    * - ``accept`` (full)
      - Both receivers meet the loss target. The RTL points at 7.0, 7.5 and
