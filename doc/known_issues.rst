@@ -69,7 +69,8 @@ Missed targets and failing tests
        and once undefined constants were fixed it failed on the stage-4 data
        registers that the stale valid loads. The ``reset`` method compares
        the input of every data register it cuts, although these registers
-       are written again before they are read, so it cannot prove M19. M25 and M26 keep their hand arguments (``dv/known_failing.txt``).
+       are written again before they are read, so it cannot prove M19. M25
+       and M26 keep their hand arguments (``dv/known_failing.txt``).
        ``nsy_llr_frame`` alone is not equivalent for M26, because the count
        is one of its ports, and the proof of ``nsy_llr`` failed on a
        difference inside ``nsy_llr_est`` during reset that the mutation
@@ -101,6 +102,12 @@ Missed targets and failing tests
        slack of +570 ps before and +691 ps after the split, so it does not
        reproduce the flow's failure and cannot stand in for ``make synth``.
        See the implementation chapter for the other units.
+   * - ``POL`` fields other than ``LPF_SHIFT`` written during a run
+     - ``POL`` is a tunable register, so ``ACC_LOG2`` and ``ACC_STRIDE`` can
+       change while ``nsy_pol`` sums a window, and ``ALPHA_MIN`` while an
+       estimate is in progress. The ``nsy_pol`` chapter treats them as
+       static and does not say with which beat a window samples them, and no
+       test writes them during a run.
    * - Fades at the requirement's 200 µs and decimations other than 1 and
        64 are not run in CI at the top
      - ``test-top-fade-long`` (200 µs), ``test-top-fade-slow`` (D = 64) and
