@@ -6,8 +6,8 @@ UNIT_TESTS += test-tr-gate
 
 .PHONY: test-tr-gate prove-mutants
 
-# slip gate alone against the chapter pseudocode, with counts that place a drop
-# point exactly on the end of a beat
+# slip gate alone against its reference, with counts that put a drop point
+# exactly on the end of a beat
 test-tr-gate:
 	@mkdir -p $(GATE_BUILD)
 	verilator --cc --exe --build -j 2 --assert -O1 -Wall -Wno-fatal \

@@ -37,7 +37,7 @@ struct Slot {
   bool slip;
 };
 
-// slip gate and repacker fill, from the pseudocode of the nsy_tr chapter
+// slip gate and repacker fill reference
 struct GateRef {
   bool armed = false;
   bool cool = false;
