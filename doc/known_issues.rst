@@ -46,11 +46,14 @@ Missed targets and failing tests
        mutated unit (1 to 8 s against 38 s for the whole top), does not run
        mutants that are proved or waived as equivalent, and starts the slow
        units first. Neither ``bash .ci/run`` nor the whole ``make mutants``
-       was re-run. Runs of single rows at ``--jobs 2`` with a load average of
-       about 28 on 8 cores took 238 to 504 s for ddc, cfe and eq mutants and
-       922 s for M03 (``test-llr``). Build reuse across mutants was not done,
-       because Verilator rewrites every output file and no compiler cache is
-       installed.
+       was re-run. The 25 rows that still run were run in groups of one to
+       five at ``--jobs 2``. At a load average of 11 to 14 on 8 cores a row
+       took 53 to 259 s (157 s on average over 17 rows, four rows in 294 to
+       397 s of wall time), and at a load average of about 28 up to 922 s.
+       From those rows the whole table needs about 33 minutes at
+       ``--jobs 2``, and the ten-minute aim for all of CI is not shown to be
+       met. Build reuse across mutants was not done, because Verilator
+       rewrites every output file and no compiler cache is installed.
    * - ``test-fsy`` build of a mutant over the old time-out
      - M05 reported a wall-clock time-out after 606 s because its
        ``test-fsy`` build had not finished on the loaded machine. A time-out

@@ -526,12 +526,12 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        with the arguments of the make target, which gives the same runs
        because each point has its own seed and bench.
    * - ``mutants``
-     - Not re-run as a whole. Of the 28 rows, M02 (``test-tr-gate``, 46 s),
-       M03, M05, M08, M11, M20 (``test-sup``), M27 and M29 were run alone
-       with ``--jobs 2`` on a loaded machine and are killed. The earlier full
-       run killed 23 of 30 rows. M04 is proved equivalent and M17 and M31
-       are waived, so they are not run. M19, M25 and M26 survive and are
-       listed.
+     - Not re-run as a whole. Every one of the 25 rows that still run was
+       run in a group of one to five at ``--jobs 2``. All are killed except
+       M19, M25 and M26, which survive and are listed. M02 is killed by
+       ``test-tr-gate`` in 46 s and M20 by ``test-sup``. M04 is proved
+       equivalent and M17 and M31 are waived, so they are not run. Row times
+       are in the known issues.
    * - ``prove-mutants``
      - Passes: M04 proved with the ``equiv`` method in about 3 minutes. Runs
        that did not pass, and so
