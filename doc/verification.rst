@@ -536,8 +536,9 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
      - Passes: M04 proved with the ``equiv`` method in about 3 minutes. Runs
        that did not pass, and so
        are not listed in ``dv/mutants/equivalent.txt``: M31 with ``equiv``
-       (stopped after 20 minutes, and eqy earlier), M17 with ``equiv``
-       (stopped after about 15 minutes), M19 with ``reset`` in
+       (ended without a result after about 20 minutes at about 5.4 GB of
+       memory, and eqy earlier), M17 with ``equiv`` (stopped after about 15
+       minutes at about 1.8 GB), M19 with ``reset`` in
        ``nsy_sup_sweep`` (fails, see the known issues) and in ``nsy_sup``
        (time-out after 2,000 s, then a failure on cut data registers), M26 with ``reset`` in ``nsy_llr_frame``
        (fails) and in ``nsy_llr`` (fails on an unrelated difference).
