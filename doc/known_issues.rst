@@ -119,6 +119,55 @@ Missed targets and failing tests
        ``test-top-range-dec64``, but that is not the offset: the decisions in
        SUP_TRACK have 48 % to 51 % errors against the payload moved by -2 to
        +2 symbols.
+       shared the machine, and ``make mutants`` about 13 minutes of it. Most
+       of a mutant's time is the Verilator build of its unit testbench
+       (``test-llr`` built in 280 s and ran in 3 s on the loaded machine),
+       and every mutant needs its own build. The runner now lints only the
+       mutated unit (1 to 8 s against 38 s for the whole top), does not run
+       mutants that are proved or waived as equivalent, and starts the slow
+       units first. Neither ``bash .ci/run`` nor the whole ``make mutants``
+       was re-run. The 25 rows that still run were run in groups of one to
+       five at ``--jobs 2``. At a load average of 11 to 14 on 8 cores a row
+       took 53 to 259 s (157 s on average over 17 rows, four rows in 294 to
+       397 s of wall time), and at a load average of about 28 up to 922 s.
+       From those rows the whole table needs about 33 minutes at
+       ``--jobs 2``, and the ten-minute aim for all of CI is not shown to be
+       met. Build reuse across mutants was not done, because Verilator
+       rewrites every output file and no compiler cache is installed.
+   * - ``test-fsy`` build of a mutant over the old time-out
+     - M05 reported a wall-clock time-out after 606 s because its
+       ``test-fsy`` build had not finished on the loaded machine. A time-out
+       is not a kill, so the runner's limit per test was raised from 600 s to
+       1,800 s, which weakens no check. The unit testbenches of ``nsy_fsy``
+       and ``nsy_llr`` have no cycle watchdog of their own.
+   * - Surviving mutants M19, M25 and M26 (``make mutants``)
+     - Each is equivalent only in the context of its parent, so a proof of
+       the module that holds the line fails and a test cannot kill it. M19
+       sets ``v3_q`` of ``nsy_sup_sweep`` on a clear. The stale valid leaves
+       ``v5_q`` three cycles after the last clear, and ``nsy_sup_seq`` enters
+       SUP_SWEEP five cycles after it at the earliest, because the lock
+       flags and the tick pipeline of ``nsy_sup_lock`` are cleared with it.
+       The proof of ``nsy_sup_sweep`` alone fails with the sweep active three
+       cycles after a clear. The proof of ``nsy_sup`` timed out after 2,000 s,
+       and once undefined constants were fixed it failed on the stage-4 data
+       registers that the stale valid loads. The ``reset`` method compares
+       the input of every data register it cuts, although these registers
+       are written again before they are read, so it cannot prove M19. M25
+       and M26 keep their hand arguments (``dv/known_failing.txt``).
+       ``nsy_llr_frame`` alone is not equivalent for M26, because the count
+       is one of its ports, and the proof of ``nsy_llr`` failed on a
+       difference inside ``nsy_llr_est`` during reset that the mutation
+       cannot cause, so the miter leaves some state of that module
+       unmatched. This was not resolved. ``nsy_cpe`` is too large for a proof
+       of M25. M02 and M20 are now killed, M04 is proved equivalent, and M17
+       and M31 are waived (``dv/mutants/waived.txt``).
+   * - ``cmp-eq``, two readings of the ``nsy_eq`` chapter
+     - The RTL starts the DD hold on every applied stream-map request, and
+       the chapter says with a stream-map change. The RTL restarts the settle
+       counter while ``dd_lms`` is clear, and the chapter only in the CMA
+       setting or with both enables low. The model follows the chapter, and
+       13 of 162 checks fail. With both readings changed to the RTL's, the
+       model passes all 162, so the chapter must settle them.
    * - ``test-top-range-retune``
      - 19 decision errors in 12,547 hard decisions in SUP_TRACK, where the
        test requires none. 18 of them are in the first codeword delivered in
@@ -154,6 +203,24 @@ Missed targets and failing tests
        low-pass register ``filt_q`` in ``nsy_pol_est``, where the error is
        shifted by ``lpf_shift`` and added in one stage. The update needs a
        second stage. See the implementation chapter for the other units.
+       mode class requires. Not investigated further.
+   * - ``nsy_pol`` timing after the low-pass split is not measured
+     - ``make synth DESIGN=nsy_pol`` gave -314 ps from ``step_q`` to the
+       low-pass register ``filt_q`` in ``nsy_pol_est``, where the error was
+       shifted by ``lpf_shift`` and added in one stage. The update is now
+       formed in three stages with the same values (``test-pol`` and
+       ``cmp-pol`` pass), but the flow has not been run on it. A Yosys and
+       OpenSTA run of a copy of the low-pass path alone (ASAP7 SS libraries,
+       buffered mapping, no placement) gave a worst register-to-register
+       slack of +570 ps before and +691 ps after the split, so it does not
+       reproduce the flow's failure and cannot stand in for ``make synth``.
+       See the implementation chapter for the other units.
+   * - ``POL`` fields other than ``LPF_SHIFT`` written during a run
+     - ``POL`` is a tunable register, so ``ACC_LOG2`` and ``ACC_STRIDE`` can
+       change while ``nsy_pol`` sums a window, and ``ALPHA_MIN`` while an
+       estimate is in progress. The ``nsy_pol`` chapter treats them as
+       static and does not say with which beat a window samples them, and no
+       test writes them during a run.
    * - Fades at the requirement's 200 µs and decimations other than 1 and
        64 are not run in CI at the top
      - ``test-top-fade-long`` (200 µs), ``test-top-fade-slow`` (D = 64) and

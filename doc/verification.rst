@@ -617,11 +617,19 @@ nsy_ain to nsy_eq on the channel emulator, and ``test-env`` checks the
 emulator. ``make formal-tr`` proves the nsy_tr repacker with SymbiYosys
 outside CI.
 
+``test-tr-gate`` drives the slip gate of nsy_tr alone with random slot counts,
+deferral bursts and flushes, and compares every survivor, marker, slip flag
+and ``slip_count`` after every beat with the gate pseudocode of the nsy_tr
+chapter. It reaches armed beats whose drop point falls exactly on the end of
+the beat, which the full-unit testbench does not.
+
 ``make mutants`` applies each deliberate test bug of ``dv/mutants/mutants.tsv``
 to a copy of the RTL and runs the tests listed for it (see
 ``dv/mutants/README.rst``). A test failure or an assertion kills a mutant. A
-build error or a time-out does not. Survivors that still need a new test or
-a proof are listed in ``dv/known_failing.txt`` and ``doc/known_issues.rst``.
+build error or a time-out does not. Mutants proved equivalent by ``make
+prove-mutants`` (outside CI) or waived are not run. Survivors that still need
+a new test or a proof are listed in ``dv/known_failing.txt`` and
+``doc/known_issues.rst``.
 
 Results
 -------
@@ -639,8 +647,7 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
      - The model comparisons below were run against the RTL of each unit
        that follows its present chapter.
 
-       ==============  ======================================================
-       Target          Result
+       ==============  ===============================================       Target          Result
        ==============  ======================================================
        ``cmp-fsy``     161 passed
        ``cmp-ddc``     53 passed, ``nsy_ddc`` with the level limiter and the
@@ -659,6 +666,14 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
 
        ``cmp-ain`` passes (48 checks). ``test-ain`` and ``test-llr`` pass.
        The other unit tests were not re-run at this revision.
+=======
+     - ``test-ain``, ``test-llr`` and ``cmp-llr`` pass. ``cmp-ain`` fails
+       (2 of 48) until the ``nsy_ain`` model restarts the AGC gear run on an
+       underload, and is listed. After the ``nsy_pol`` low-pass split,
+       ``test-pol`` (13,663 checks) and ``cmp-pol`` (55) pass, and the new
+       ``test-tr-gate`` passes (9,333,237 checks over 200,000 beats,
+       361 armed beats with the drop point on the end of the beat).
+       The others were not re-run at this revision.
    * - ``test-top-reset``
      - Passes (177 checks).
    * - ``test-top-chain``
@@ -750,8 +765,22 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
        with the arguments of the make target, which gives the same runs
        because each point has its own seed and bench.
    * - ``mutants``
-     - 23 of 30 killed. M04 and M17 are waived as equivalent. M02, M19, M25,
-       M26 and M31 survive and are listed.
+     - Not re-run as a whole. Every one of the 25 rows that still run was
+       run in a group of one to five at ``--jobs 2``. All are killed except
+       M19, M25 and M26, which survive and are listed. M02 is killed by
+       ``test-tr-gate`` in 46 s and M20 by ``test-sup``. M04 is proved
+       equivalent and M17 and M31 are waived, so they are not run. Row times
+       are in the known issues.
+   * - ``prove-mutants``
+     - Passes: M04 proved with the ``equiv`` method in about 3 minutes. Runs
+       that did not pass, and so
+       are not listed in ``dv/mutants/equivalent.txt``: M31 with ``equiv``
+       (ended without a result after about 20 minutes at about 5.4 GB of
+       memory, and eqy earlier), M17 with ``equiv`` (stopped after about 15
+       minutes at about 1.8 GB), M19 with ``reset`` in
+       ``nsy_sup_sweep`` (fails, see the known issues) and in ``nsy_sup``
+       (time-out after 2,000 s, then a failure on cut data registers), M26 with ``reset`` in ``nsy_llr_frame``
+       (fails) and in ``nsy_llr`` (fails on an unrelated difference).
    * - ``accept`` (full)
      - Both receivers meet the loss target, with ``nsy_sup`` selecting the
        carrier tracking gains after lock. The RTL points at 7.0, 7.5 and
