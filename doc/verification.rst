@@ -300,8 +300,9 @@ The tests above other than ``test-top-reset``, ``test-top-chain`` and
 ``test-top-registers`` start from the chain test's settings and channel and
 compare every unit with its model in the same way. They differ from it in
 one tunable. ``CFE.KF_TRK`` and ``CFE.KR_TRK`` are set to the acquisition
-gains (2 and 6), because with the reset tracking gains (4 and 9) about half
-the decisions in SUP_TRACK are wrong, which ``test-top-chain`` shows. Each test finds its frame alignment as the chain test does, places
+gains (2 and 6), which were the only gains that tracked before nsy_sup
+waited for the carrier settle time. The jump tests use the reset gains, and
+the other feature tests have not been run with them. Each test finds its frame alignment as the chain test does, places
 every LLR at the receive time of its transmitted symbol, and fails on the
 chain test's stream, numbering and model checks and on any codeword whose
 decisions match neither the transmitted bits nor their inverse (between 20 %
@@ -372,8 +373,7 @@ timing NCO step, its reciprocal and ``CFE_FRONT_SCALE`` follow from the
 symbol rate and decimation, and ``SUP_SWEEP_STEP`` and ``SUP_SWEEP_SPAN`` are
 scaled from their reset values by the symbol rate over 2.5 GBaud.
 ``CFE.KF_TRK`` and ``KR_TRK`` are set to the acquisition gains, as in the
-feature tests, because the reset tracking gains lose the carrier in
-``SUP_TRACK`` (see ``doc/known_issues.rst``). The environment variable
+feature tests. The environment variable
 ``NSY_RANGE_RESET_GAINS`` keeps the reset gains for diagnosis. Clock and
 carrier offsets are drawn from the seed within ±50 ppm and ±Rs/5 unless
 stated. Each rate in a decimation band is chosen for 2 to 4 samples per
@@ -634,8 +634,10 @@ a new test or a proof are listed in ``dv/known_failing.txt`` and
 Results
 -------
 
-Results at this revision, from ``bash .ci/run`` in a clean clone and from
-``make accept``.
+Results at this revision. ``make lint``, ``make elab``, ``make test`` and
+``make mutants`` figures come from ``bash .ci/run`` in a clean clone, the
+targets outside CI were run alone with ``make <target>``, and the acceptance
+figures come from ``make accept``.
 
 .. list-table::
    :header-rows: 1
@@ -643,148 +645,64 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
 
    * - Target
      - Result
+   * - ``make test``
+     - RESULT_TEST
    * - Unit tests and model comparisons
-     - The model comparisons below were run against the RTL of each unit
-       that follows its present chapter.
-
-       ==============  ===============================================       Target          Result
-       ==============  ======================================================
-       ``cmp-fsy``     161 passed
-       ``cmp-ddc``     53 passed, ``nsy_ddc`` with the level limiter and the
-                       beat log power ahead of it
-       ``cmp-front``   12 passed, with that ``nsy_ddc``
-       ``cmp-pol``     57 passed, ``lpf_shift`` sampled at the norm step
-       ``cmp-eq``      171 passed, with the gated DP-BPSK separation, the
-                       10-beat DP-BPSK loop and the degenerate detector
-       ``cmp-cpe``     61 passed, unwrap bridging a fade
-       ``cmp-cfe``     28 passed, with the held rate over its baseline, F
-                       reduced before the tracking gear and the front step
-                       removed with the loop off as well
-       ``cmp-llr``     84 passed, with the erased counts
-       ``cmp-csr``     24 passed, with the tap window
-       ==============  ======================================================
-
-       ``cmp-ain`` passes (48 checks). ``test-ain`` and ``test-llr`` pass.
-       The other unit tests were not re-run at this revision.
-=======
-     - ``test-ain``, ``test-llr`` and ``cmp-llr`` pass. ``cmp-ain`` fails
-       (2 of 48) until the ``nsy_ain`` model restarts the AGC gear run on an
-       underload, and is listed. After the ``nsy_pol`` low-pass split,
-       ``test-pol`` (13,663 checks) and ``cmp-pol`` (55) pass, and the new
-       ``test-tr-gate`` passes (9,333,237 checks over 200,000 beats,
-       361 armed beats with the drop point on the end of the beat).
-       The others were not re-run at this revision.
-   * - ``test-top-reset``
-     - Passes (177 checks).
-   * - ``test-top-chain``
-     - Fails, listed as a known issue. No decision error in 55,345 and
-       55,296 decisions of the two acquisitions, the AXI4-Stream rules and
-       frame numbering hold and frame lock is reached twice. The unit model
-       comparisons differ from ``nsy_ain`` on, because the ``nsy_ain`` model
-       does not yet restart the AGC gear run on an underload and the
-       ``nsy_llr`` model does not yet have the erase control.
-   * - Top-level feature tests (run alone with ``make <target>``, seed 3,
-       before the AGC tracking gear and the ``nsy_llr`` erase control)
-     - Pass: ``test-top-registers`` (4,000 transfers), ``test-top-stall``,
-       ``test-top-slip-in-fade``, ``test-top-doppler`` (worst report error
-       11.2 MHz), ``test-top-noisy-pilot``, ``test-top-dp-bpsk``,
-       ``test-top-alpha-x``, ``test-top-alpha-y`` and
-       ``test-top-pilots-off``, ``-16`` and ``-4096``. Fail, listed as known
-       issues: ``test-top-fade``, ``test-top-fade-pilot``, the three
-       ``test-top-jump`` targets, ``test-top-dp-qpsk``, ``test-top-dp-swap``
-       and ``test-top-dp-offset``. The longest, ``test-top-dp-offset``,
-       simulates 120,000 cycles in about 70 s.
-   * - ``test-top-dp-bpsk``, ``test-top-dp-bpsk-mixed`` (seed 3, with the
-       gated DP-BPSK separation in ``nsy_eq`` and its model)
-     - Both pass (20 checks each), every unit model comparison included.
-       SUP_TRACK at cycle 5,760 with 1 bit error in 10,754 decisions (random
-       rotating state) and at cycle 6,976 with none in 10,752 (unitary mixed
-       state).
-   * - ``test-top-fade-slow``, ``test-top-fade-long`` (outside CI)
-     - Both fail, listed as known issues.
-   * - Fade tests with the carrier frequency held in fades and the
-       ``nsy_cpe`` unwrap across fades (seed 3, 5 for ``-fade-slow``)
-     - Every fade check passes in ``test-top-fade``, ``test-top-fade-pilot``
-       and ``test-top-slip-in-fade``. The BER over the decisions due after
-       the fades is 4.9·10^-4 and 0 (``-fade``), 4.9·10^-4 and 7.1·10^-4
-       (``-fade-pilot``) and 9.2·10^-4 (``-slip-in-fade``), with zero LLRs
-       counted as half errors. All three fail only on the ``nsy_cfe`` to
-       ``nsy_llr`` model comparisons. ``test-top-fade-doppler``,
-       ``test-top-fade-long`` and ``test-top-fade-slow`` fail as the known
-       issues state.
-   * - Range tests in CI (run alone with ``make <target>``)
-     - Pass with the models of the chapters then in force (the last run
-       with the present ``nsy_cfe`` model departs at ``nsy_cfe``, listed):
-       ``test-top-range-slip-fast`` (4 drops over 90,004 converter
-       beats against 4.5 due, mean spacing 20,003 beats, ``TR_SLIP_COUNT`` and
-       ``STAT_GATE_DROPS`` 4, 24 zero LLRs and no decision error in 541,160
-       in SUP_TRACK), ``test-top-range-slip-slow`` (no drop, no error in
-       540,928). Fail, listed as known issues: ``test-top-range-dec64``,
-       ``test-top-range-wrap`` and ``test-top-range-retune`` (39 of 40
-       checks, three retunes each cutting a codeword, 19 decision errors in
-       12,547 in SUP_TRACK). The longest, ``test-top-range-dec64``, uses
-       38 s of processor time for 300,000 cycles.
-   * - Register, tap window and stamp tests (run alone, after the tap window
-       and the retune timing change)
-     - Pass: ``test-csr`` (34,473 checks), ``test-sup`` (2,321),
-       ``test-top-reset`` (181), ``test-top-registers`` (4,000 transfers, 16
-       tap window writes left unchecked for ``pslverr`` because a load may be
-       pending), ``test-top-taps`` (29), ``test-top-stall`` (26) and
-       ``test-top-range-stamps-d1`` (11 stamps, 8 pairs, worst spacing error
-       0.063 DDC-output samples, stamped points -0.302 to -0.068 converter
-       samples from the symbol centre). Fail, listed as known issues:
-       ``test-top-range-retune`` (39 of 40) and
-       ``test-top-range-stamps-d64`` (no frame lock, no pair compared).
-       ``STAT_GATE_DROPS`` 4, three drops with 8 zero LLRs on the dropped
-       payload symbols and one whose symbols fell on the leftover, no other
-       zero LLR after the first two frames, no decision error in 541,359 in
-       SUP_TRACK), ``test-top-range-slip-slow`` (no drop, no error in
-       540,928) and ``test-top-range-retune`` (40 checks, three retunes each
-       cutting a codeword, no error in 10,325 decisions in SUP_TRACK). Fail,
-       listed as known issues: ``test-top-range-dec64`` and
-       ``test-top-range-wrap``. The longest, ``test-top-range-dec64``, uses
-       38 s of processor time for 300,000 cycles. These figures predate the
-       ``nsy_ddc`` level limiter. With it, ``test-top-range-dec64`` and
-       ``test-top-range-wrap`` were run again and fail as listed, and the
-       other three were not run again.
-       38 s of processor time for 300,000 cycles.
-   * - ``test-top-stamp-d1``, ``test-top-stamp-d64``
-     - Both fail, listed as known issues. At D = 1 the six stamps lie +0.04 to
-       +0.06 symbols from the centre of their frames' first symbols and the
-       registers equal the ports, but ``stamp_frame`` is one below the
-       stamped frame. At D = 64 they lie +0.97 to +1.00 symbols from it.
-   * - ``range-long`` (outside CI)
-     - With the ``nsy_ddc`` level limiter every decimation test and
-       ``test-top-range-doppler`` fails, listed as known issues.
-       ``test-top-range-dec16-narrow`` makes no decision error and fails
-       only the ``nsy_ddc`` model comparison, which the model has yet to
-       follow. Before the limiter, ``test-top-range-dec4`` and
-       ``test-top-range-dec8`` passed.
-       ``test-top-range-acquire`` gives the figures below. Its points were
-       run as two invocations of the binary (points 0 to 7 and point 8)
-       with the arguments of the make target, which gives the same runs
-       because each point has its own seed and bench.
-   * - ``mutants``
-     - Not re-run as a whole. Every one of the 25 rows that still run was
-       run in a group of one to five at ``--jobs 2``. All are killed except
-       M19, M25 and M26, which survive and are listed. M02 is killed by
-       ``test-tr-gate`` in 46 s and M20 by ``test-sup``. M04 is proved
-       equivalent and M17 and M31 are waived, so they are not run. Row times
-       are in the known issues.
-   * - ``prove-mutants``
-     - Passes: M04 proved with the ``equiv`` method in about 3 minutes. Runs
-       that did not pass, and so
-       are not listed in ``dv/mutants/equivalent.txt``: M31 with ``equiv``
-       (ended without a result after about 20 minutes at about 5.4 GB of
-       memory, and eqy earlier), M17 with ``equiv`` (stopped after about 15
-       minutes at about 1.8 GB), M19 with ``reset`` in
-       ``nsy_sup_sweep`` (fails, see the known issues) and in ``nsy_sup``
-       (time-out after 2,000 s, then a failure on cut data registers), M26 with ``reset`` in ``nsy_llr_frame``
-       (fails) and in ``nsy_llr`` (fails on an unrelated difference).
-   * - ``accept`` (full)
+     - Every unit test and every model comparison passes, among them
+       ``cmp-fsy`` (161 checks), ``cmp-ddc`` (53, with the level limiter),
+       ``cmp-eq`` (171, with the gated DP-BPSK separation, the 10-beat
+       DP-BPSK loop and the degenerate detector), ``cmp-cfe`` (28),
+       ``cmp-cpe`` (61), ``cmp-llr`` (84, with the erased counts),
+       ``cmp-pol`` (57, ``lpf_shift`` sampled at the norm step), ``cmp-csr``
+       (24, with the tap window) and ``test-tr-gate`` (9,333,237 checks,
+       361 armed beats with the drop point on the end of a beat).
+   * - Top-level tests in CI
+     - Pass: ``test-top-reset``, the fade tests ``test-top-fade``,
+       ``-fade-pilot`` and ``test-top-slip-in-fade`` (every fade check and
+       every model comparison), ``test-top-jump-bpsk-pi``,
+       ``test-top-dp-bpsk`` and ``-dp-bpsk-mixed``, ``test-top-alpha-x`` and
+       ``-alpha-y``, ``test-top-doppler``, ``test-top-noisy-pilot``,
+       ``test-top-pilots-off``, ``-16`` and ``-4096``,
+       ``test-top-registers``, ``test-top-stall``, ``test-top-taps``, the
+       stamp tests at D = 1 (``test-top-stamp-d1``,
+       ``test-top-range-stamps-d1``) and ``test-top-range-stamps-d64``, and
+       the slip-gate tests ``test-top-range-slip-fast`` and ``-slip-slow``.
+       Fail, listed as known issues: ``test-top-chain`` (one decision
+       error), ``test-top-jump-qpsk-half-pi``, ``-jump-qpsk-pi`` and
+       ``test-top-sweep-alias`` (SP-QPSK tracking), ``test-top-dp-qpsk``,
+       ``-dp-swap`` and ``-dp-offset``, ``test-top-fade-doppler``,
+       ``test-top-range-wrap``, ``test-top-range-retune``,
+       ``test-top-range-dec64`` and ``test-top-stamp-d64``.
+   * - Top-level tests outside CI
+     - ``test-top-range-dec8`` and ``-dec16-narrow`` pass. The other
+       decimation tests, ``test-top-range-doppler``,
+       ``test-top-range-acquire``, ``test-top-fade-slow`` and
+       ``test-top-fade-long`` fail as the known issues state.
+   * - ``make mutants``
+     - RESULT_MUTANTS
+   * - ``prove-mutants`` (outside CI)
+     - Passes: M04 is proved equivalent with the ``equiv`` method in about
+       3 minutes. Runs that did not pass, and so are not listed in
+       ``dv/mutants/equivalent.txt``: M31 with ``equiv`` (ended without a
+       result after about 20 minutes at about 5.4 GB of memory), M17 with
+       ``equiv`` (stopped after about 15 minutes at about 1.8 GB), M19 with
+       ``reset`` in ``nsy_sup_sweep`` (fails) and in ``nsy_sup`` (time-out
+       after 2,000 s, then a failure on cut data registers), and M26 with
+       ``reset`` in ``nsy_llr_frame`` (fails) and in ``nsy_llr`` (fails on an
+       unrelated difference).
+   * - ``accept`` (full), SP-BPSK
      - Both receivers meet the loss target, with ``nsy_sup`` selecting the
-       carrier tracking gains after lock. The RTL points at 7.0, 7.5 and
-       8.0 dB counted 118, 107.5 and 117 errors in steady tracking.
+       carrier tracking gains after the settle time.
+   * - ``accept``, DP-QPSK (short mode)
+     - BER 6.4·10^-3 at 10 dB, 6.0·10^-3 at 12 dB, 1.8·10^-5 at 14 dB
+       (11 errors) and none at 16 dB. Es/N0 at 10^-3 is 12.62 dB, a loss of
+       2.82 dB against the 1.5 dB target: missed.
+   * - ``accept`` (full), acceptance 2
+     - 10 dB fades from Es/N0 10.79 dB. The 20 µs fade is met (recovery
+       after 512 symbols, BER 8.1·10^-5 from 8,256 symbols after it, no
+       misframed codeword). The 200 µs fade is missed (recovery after 4,608
+       symbols, but no LLR from 8,256 symbols after it, 11 misframed
+       codewords and 3 numbering errors).
 
 .. list-table::
    :header-rows: 1
@@ -805,8 +723,7 @@ Results at this revision, from ``bash .ci/run`` in a clean clone and from
 
 Acceptance 3 from ``test-top-range-acquire`` (seed 21, SP-BPSK, Es/N0
 12 dB, 2 x 300 kHz linewidth, frame 1,024 symbols, limit 67,584 symbols from
-the release of reset). Points 3 to 8 (D >= 2) were run again with the
-``nsy_ddc`` level limiter, points 0 to 2 (D = 1, unchanged by it) were not.
+the release of reset).
 
 .. list-table::
    :header-rows: 1
@@ -822,19 +739,19 @@ the release of reset). Points 3 to 8 (D >= 2) were run again with the
      - 1
      - +50 ppm
      - +Rs/5
-     - 14,976 symbols
+     - 18,040 symbols
      - met
    * - 2.5 GBaud
      - 1
      - -50 ppm
      - +Rs/5
-     - 12,822 symbols
+     - 14,878 symbols
      - met
    * - 1.8 GBaud
      - 1
      - +50 ppm
      - -Rs/5
-     - 12,764 symbols
+     - 16,852 symbols
      - met
    * - 1.2 GBaud
      - 2
@@ -875,28 +792,7 @@ the release of reset). Points 3 to 8 (D >= 2) were run again with the
 
 With ``NSY_RANGE_LINEWIDTH_HZ`` at 7,200 Hz and 3,375 Hz, the linewidth at
 the acceptance ratio to the symbol rate, points 7 and 8 gave their first
-good frame after 10,623 and 11,634 symbols, within the limit.
-
-DP-QPSK acceptance (target 1.5 dB) has not been run at the top level.
-DP-QPSK acceptance 1 and acceptance 2 were run in the short mode only, with
-``ACCEPT_ONLY=dp-qpsk`` and with ``ACCEPT_ONLY=fade`` and ``--nominal-db 7.58``
-(the RTL point above), and both missed.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Part (short mode)
-     - Result
-   * - DP-QPSK, RTL
-     - BER 6.4e-3 at 10 dB, 6.0e-3 at 12 dB, 1.8e-5 at 14 dB (10.5 errors)
-       and none at 16 dB. Es/N0 at 1e-3 12.61 dB, loss 2.81 dB against the
-       1.5 dB target: missed.
-   * - 10 dB fade of 20 µs at 10.58 dB
-     - Not recovered: BER 4.6e-2 from 8,256 symbols after the fade for 16,384
-       symbols, no misframed codeword: missed.
-   * - 10 dB fade of 200 µs at 10.58 dB
-     - Recovered 23,552 symbols after the fade against 8,256, BER 9.7e-3 from
-       8,256 symbols after it, 4 misframed codewords: missed.
+good frame after 10,623 and 11,634 symbols, within the limit, in a run
+before the last carrier changes.
 
 Coverage is not measured.

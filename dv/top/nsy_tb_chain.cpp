@@ -939,6 +939,15 @@ void count(Counts& counts, int llr, int bit) {
   else counts.errors += (llr < 0) != (bit != 0);
 }
 
+// LLRs whose transmitted symbols lie in [from, until)
+Counts counts_between(const Chain& chain, double from, double until) {
+  Counts counts;
+  each_llr(chain, [&](double t, int llr, int bit) {
+    if (t >= from && t < until) count(counts, llr, bit);
+  });
+  return counts;
+}
+
 // decisions that match neither the transmitted codeword nor its inverse; codewords with a
 // symbol in [skip_from, skip_to) are left out, as a slip keeps its rotation until corrected
 long misframed(const Chain& chain, double from, double skip_from = 0.0, double skip_to = 0.0) {
@@ -1494,10 +1503,7 @@ int run_stall(uint64_t seed) {
                   chain.frames_cut());
     std::printf("     %s\n", text);
     score.check(after_release >= 8 * 3, text);
-    Counts counts;
-    each_llr(chain, [&](double t, int llr, int bit) {
-      if (t >= from && t < until) count(counts, llr, bit);
-    });
+    const Counts counts = counts_between(chain, from, until);
     check_ber(score, counts, 1e-3, 4096, "after the stall");
     score.check(chain.tracking(), "still in SUP_TRACK");
     common_finish(score, tally, bench, chain, from);
@@ -1667,10 +1673,7 @@ int run_taps(uint64_t seed) {
     load_taps(chain, bench, score, "in SUP_TRACK");
     const double until = from + 8.0 * setup.frame_len / setup.symbol_rate;
     run_to_time(chain, until + 2e-6);
-    Counts counts;
-    each_llr(chain, [&](double t, int llr, int bit) {
-      if (t >= from && t < until) count(counts, llr, bit);
-    });
+    const Counts counts = counts_between(chain, from, until);
     check_ber(score, counts, 1e-3, 4096, "after the load in tracking");
     score.check(chain.tracking(), "still in SUP_TRACK");
     common_finish(score, tally, bench, chain, from);
@@ -1741,10 +1744,7 @@ int run_doppler(uint64_t seed) {
     std::printf("     %s\n", text);
     score.check(reports > 20 && off == 0, text);
     score.check(crossed_low && crossed_high, "the reads span the carrier from below to above zero");
-    Counts counts;
-    each_llr(chain, [&](double t, int llr, int bit) {
-      if (t >= from && t < until) count(counts, llr, bit);
-    });
+    const Counts counts = counts_between(chain, from, until);
     check_ber(score, counts, 1e-2, 4096, "across the ramp");
     score.check(chain.tracking(), "still in SUP_TRACK");
     common_finish(score, tally, bench, chain, from);
@@ -1812,10 +1812,7 @@ int run_sweep_alias(uint64_t seed) {
     run_to_time(chain, until + 2e-6);
 
     // bit error probability at the Es/N0 less the 1.5 dB loss target
-    Counts counts;
-    each_llr(chain, [&](double t, int llr, int bit) {
-      if (t >= from && t < until) count(counts, llr, bit);
-    });
+    const Counts counts = counts_between(chain, from, until);
     const double q = std::sqrt(std::pow(10.0, (setup.esn0_db - 1.5) / 10.0));
     const double expected = 0.5 * std::erfc(q / std::sqrt(2.0));
     const double bound = std::min(1e-2, std::max(3.0 * expected, 10.0 / std::max<long>(counts.llrs, 1)));

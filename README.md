@@ -52,6 +52,8 @@ Python 3 with NumPy and SciPy.
 | `make elab` | Yosys elaboration of `nsy_top`, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit, model-comparison and top-level test, in parallel |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, for the units listed in `dv/mutants/enabled.txt` |
+| `make prove-mutants` | equivalence proofs of the mutants in `dv/mutants/equivalent.txt` (not run in CI) |
+| `make accept` | acceptance 1 and 2 against SciPy theory, `ACCEPT_ONLY=sp-bpsk`, `dp-qpsk` or `fade` for one part (not run in CI) |
 | `make synth DESIGN=nsy_tr` | OpenROAD flow synthesis of one unit on ASAP7 (not run in CI) |
 | `make pnr DESIGN=nsy_tr` | OpenROAD flow to a routed unit on ASAP7 (not run in CI) |
 
@@ -62,8 +64,10 @@ measured it. Targets are those of the requirements.
 
 | Result | Value | Target | Make target |
 |---|---|---|---|
-| SP-BPSK implementation loss at BER 1e-3, 2.5 GBaud, +50 ppm, carrier Rs/8, 300 kHz per laser, random polarization, counted in steady tracking | 0.94 dB (met, at least 108 errors per point) | at most 1.0 dB | `make accept` |
+| SP-BPSK implementation loss at BER 1e-3, 2.5 GBaud, +50 ppm, carrier Rs/8, 300 kHz per laser, random polarization, counted in steady tracking | 0.93 dB (met, at least 107 errors per point) | at most 1.0 dB | `make accept` |
 | Same conditions, NumPy floating-point receiver | 0.26 dB | | `make accept` |
+| DP-QPSK implementation loss at BER 1e-3, same conditions, carrier Rs/16, short mode | 2.82 dB (missed; 11 errors at the 14 dB point) | at most 1.5 dB | `make accept ACCEPT_ONLY=dp-qpsk ACCEPT_MODE=short` |
+| Fade recovery (acceptance 2), 10 dB fades from Es/N0 10.79 dB at 2.5 GBaud | 20 µs: 512 symbols, BER 8.1e-5 after 8,256 symbols, no frame misaligned (met); 200 µs: no LLR after 8,256 symbols, 11 misframed codewords (missed) | BER below 1e-2 within 8,192 symbols plus one pilot interval | `make accept ACCEPT_ONLY=fade` |
 | Carrier frequency loop latency, window close to the first corrected beat | 23 beats at W = 8, 32 and 64 | at most 24 | `make test-cfe-latency` |
 | Decision-directed LMS loop latency | 9 beats, 10 in DP-BPSK | at most 24 | `make test-eq` |
 | AGC loop latency, 12 dB power step to the first gain change | 7 beats | at most 24 | `make test-ain` |
@@ -74,17 +78,14 @@ measured it. Targets are those of the requirements.
 | Timing holdover drift over 200 µs at +50 ppm, noise-free | -0.001 symbol | a quarter symbol | `make test-tr` |
 | Repacker lossless and in order at 4 lanes | proved, k-induction depth 8 | | `make formal-tr` |
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
-| Cold acquisition, first good frame (acceptance 3) | met at 3.6, 2.5, 1.8 and 1.2 GBaud, 720, 257 and 200 MBaud; missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64) | two frame periods plus 65,536 symbols | `make test-top-range-acquire` |
-| Tests | 42 of 56 targets pass, 14 are listed known failures | | `make test` |
+| Cold acquisition, first good frame (acceptance 3), 2 x 300 kHz at every rate | met at 3.6, 2.5, 1.8 and 1.2 GBaud, 720, 257 and 200 MBaud (12,757 to 18,040 symbols); missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64) | two frame periods plus 65,536 symbols | `make test-top-range-acquire` |
+| Tests | 52 of 64 targets pass, 12 are listed known failures | | `make test` |
 | Mutants killed | 20 of 28, 2 waived as equivalent (M04, M17), 6 survivors listed (M02, M19, M20, M25, M26, M31) | | `make mutants` |
 | `make lint elab test mutants` wall time on 8 cores, clean clone, with three synthesis runs sharing the machine | 26 min 19 s | ten minutes | `bash .ci/run` |
 | Unit synthesis on ASAP7, slow corner, before placement | 6 of 11 units; `nsy_pol` fails by 314 ps register to register | 2,222 ps | `make synth DESIGN=<unit>` |
 
-The acceptance 3 figures were taken before the carrier, phase, equalizer and
-AGC changes of this revision were merged and have not been repeated. The
-synthesis figures per unit, with the RTL revision each was taken from, are in
-the implementation chapter of `doc/`. `make accept` counts RTL errors in
-steady tracking only, from the 16th frame after the first frame delivered in
-SUP_TRACK (see `doc/verification.rst`). DP-QPSK loss and fade recovery
-(acceptance 2) have not been measured. Failing tests, missing features and
+The synthesis figures per unit, with the RTL revision each was taken from,
+are in the implementation chapter of `doc/`. `make accept` counts RTL errors
+in steady tracking only, from the 16th frame after the first frame delivered
+in SUP_TRACK (see `doc/verification.rst`). Failing tests, missing features and
 missed targets are listed in `doc/known_issues.rst`.
