@@ -646,7 +646,8 @@ figures come from ``make accept``.
    * - Target
      - Result
    * - ``make test``
-     - RESULT_TEST
+     - 52 of 64 targets pass and 12 fail, each listed as a known issue, with
+       no unlisted failure.
    * - Unit tests and model comparisons
      - Every unit test and every model comparison passes, among them
        ``cmp-fsy`` (161 checks), ``cmp-ddc`` (53, with the level limiter),
@@ -679,7 +680,10 @@ figures come from ``make accept``.
        ``test-top-range-acquire``, ``test-top-fade-slow`` and
        ``test-top-fade-long`` fail as the known issues state.
    * - ``make mutants``
-     - RESULT_MUTANTS
+     - 28 rows. 22 of the 25 that run are killed, and M19, M25 and M26
+       survive and are listed. M04 is proved equivalent and M17 and M31 are
+       waived, so they are not run. M02 is killed by ``test-tr-gate`` and M20
+       by ``test-sup``. The table took 682 s at 8 jobs.
    * - ``prove-mutants`` (outside CI)
      - Passes: M04 is proved equivalent with the ``equiv`` method in about
        3 minutes. Runs that did not pass, and so are not listed in
