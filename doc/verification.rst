@@ -188,6 +188,17 @@ Test targets
        tap requests are fed to the nsy_eq model, so every unit output is
        compared with the models across both loads. A snapshot taken while
        adaptation runs is not compared with the model, because the top model
+   * - ``test-top-capture``
+     - CI
+     - A capture at tap 0 (nsy_ain output, stream X) with a pre-trigger of 40
+       rows and a software trigger, with random converter words at about
+       three beats in four clocks and the AGC off. A window read while armed
+       and while triggered must fail and return zero. After done,
+       ``IRQ_STATUS.CAPTURE`` and ``irq`` must be set and must clear on a
+       write of one. ``START`` and all 8,192 samples read from the window
+       must match the rows that the nsy_csr capture rules select from the
+       nsy_ain model output for the words the testbench drove, placed by the
+       clocks of the arm and trigger commands.
        does not expose the nsy_eq snapshot.
    * - ``accept``
      - outside CI
@@ -664,8 +675,8 @@ figures come from ``make accept``.
        ``test-top-dp-bpsk`` and ``-dp-bpsk-mixed``, ``test-top-alpha-x`` and
        ``-alpha-y``, ``test-top-doppler``, ``test-top-noisy-pilot``,
        ``test-top-pilots-off``, ``-16`` and ``-4096``,
-       ``test-top-registers``, ``test-top-stall``, ``test-top-taps``, the
-       stamp tests at D = 1 (``test-top-stamp-d1``,
+       ``test-top-registers``, ``test-top-stall``, ``test-top-taps``,
+       ``test-top-capture``, the stamp tests at D = 1 (``test-top-stamp-d1``,
        ``test-top-range-stamps-d1``) and ``test-top-range-stamps-d64``, and
        the slip-gate tests ``test-top-range-slip-fast`` and ``-slip-slow``.
        Fail, listed as known issues: ``test-top-chain`` (one decision
