@@ -31,8 +31,10 @@ fix now in the design, and the test or run that covers it. Where a row says
        delay), set by ``nsy_fsy`` from the pattern A and B positions on a beat
        boundary. ``nsy_cpe`` marks the streams unresolved after a change.
      - ``test-eq`` convergence with a crossed pairing and ``cmp-fsy`` swap,
-       offset and degenerate cases pass at unit level. The top-level DP-QPSK
-       runs are not yet run.
+       offset and degenerate cases pass at unit level. At the top
+       ``test-top-dp-bpsk`` passes, and ``test-top-dp-qpsk``,
+       ``test-top-dp-swap`` and ``test-top-dp-offset`` run and fail on their
+       BER bounds (known issues).
    * - 3
      - 2.5 GBaud, +50 ppm, 200 µs fade. A held instantaneous timing
        integrator is 1 to 5 ppm off, which drifts 0.5 to 2.6 symbols, so the
@@ -43,15 +45,20 @@ fix now in the design, and the test or run that covers it. Where a row says
        pilots on, ``nsy_fsy`` checks pilot alignment at ±1 symbol after a
        fade.
      - ``test-tr`` holdover over 200 µs at +50 ppm measured -0.001 symbol of
-       drift on a noise-free signal. Acceptance 2 at 200 µs is not yet run.
+       drift on a noise-free signal. At the top, ``test-top-fade-long`` runs
+       fades of 200 µs (outside CI), and acceptance 2 (``make accept
+       ACCEPT_ONLY=fade``) meets the 20 µs fade and misses the 200 µs fade
+       (known issues).
    * - 4
      - SP-BPSK at the BER 1e-3 point with pilots on. A single wrong pilot
        rotates the whole next interval and doubles the BER.
      - medium
      - In tracking, a slip needs a combined decision over at least four
        pilots. A single pilot decides only in the unresolved state.
-     - Loss at pilot spacings 16 and 4,096, and a forced cycle slip (not yet
-       run, pilot-aided correction is not built).
+     - Loss at pilot spacings 16 and 4,096, and a forced cycle slip in
+       ``test-top-pilots-16``, ``test-top-pilots-4096``,
+       ``test-top-pilots-off`` and ``test-top-jump-bpsk-pi`` (pass) and the
+       two QPSK jump tests (fail on SP-QPSK tracking, known issues).
    * - 5
      - DP-QPSK, N_cw = 16,384, tready held high. Reserving a whole codeword
        on admission needs an empty FIFO, so every second codeword is dropped.
@@ -69,8 +76,9 @@ fix now in the design, and the test or run that covers it. Where a row says
      - Onset and end are reported as converter-beat tags. Units apply the
        fade by tag, and the AGC and the combiner restore their state from
        before the onset.
-     - ``test-ain`` and ``test-pol`` restore cases and ``test-sup`` onset
-       and end tags pass. The fade-edge test at the top is not yet run.
+     - ``test-ain`` and ``test-pol`` restore cases and ``test-sup`` onset and
+       end tags pass. At the top ``test-top-fade`` and ``test-top-fade-pilot``
+       pass with every model comparison.
    * - 7
      - D = 64, QPSK, front NCO moved by Rs/32 under lock. The compensation
        landed on the wrong symbol and ignored the halfband delay, leaving a
@@ -79,7 +87,9 @@ fix now in the design, and the test or run that covers it. Where a row says
      - Under lock the front NCO moves only in steps of at most Rs/256, each
        compensated through ``marker``. Larger moves only during acquisition.
      - ``test-cfe`` and ``cmp-cfe`` track a Doppler ramp through zero at unit
-       level. The D = 64 run with front-NCO hand-offs is not yet run.
+       level. At the top ``test-top-doppler`` passes at 2.5 GBaud, and
+       ``test-top-range-doppler`` at D = 64 (outside CI) fails on laser phase
+       noise. Front-NCO hand-offs under lock are not built.
    * - 8
      - The DD-LMS loop through the equalizer, the carrier derotation and the
        Viterbi-Viterbi estimator of the same symbol counted 27 to 33 cycles.
@@ -102,8 +112,10 @@ fix now in the design, and the test or run that covers it. Where a row says
      - The log is indexed by DDC-output beat, 256 × 64 bits behind
        ``nsy_ram``.
      - ``test-sup`` checks stamps from the time log against an independent
-       expectation. The D = 1 and D = 64 runs against the emulator are not
-       yet run.
+       expectation. At the top ``test-top-stamp-d1``,
+       ``test-top-range-stamps-d1`` and ``test-top-range-stamps-d64`` pass,
+       and ``test-top-stamp-d64`` fails because its run does not reach
+       tracking (known issues).
    * - 10
      - F = 262,144. Search, verify and then deliver takes three frame
        periods, over the budget of two plus 65,536 symbols.
@@ -111,7 +123,8 @@ fix now in the design, and the test or run that covers it. Where a row says
      - The first detected frame is delivered at once, marked tentative until
        verified. Acquisition symbols are allotted per stage.
      - ``test-fsy`` checks the tentative first frame at F = 1,024, 1,027 and
-       262,144. Acceptance 3 is not yet run.
+       262,144. Acceptance 3 runs in ``test-top-range-acquire`` (outside CI),
+       met at seven of nine rate points.
    * - 11
      - The acceptance matrix at 28.125 MBaud needs about 15 M clocks, far
        over a ten-minute CI run.
@@ -125,9 +138,10 @@ fix now in the design, and the test or run that covers it. Where a row says
      - The repacker stays lossless. A slip gate ahead of it drops whole
        8-symbol beats at the high-water mark and flags them, and later units
        erase and count them.
-     - ``make formal-tr`` proves the repacker lossless and in order at 4
-       lanes (k-induction, depth 8), outside CI. ``test-tr`` slip cases pass.
-       Acceptance 3 at 3.6 GBaud is not yet run.
+     - ``make formal-tr`` proves the repacker lossless and in order at 4 lanes
+       (k-induction, depth 8), outside CI. ``test-tr`` slip cases pass. At the
+       top ``test-top-range-slip-fast`` and ``-slip-slow`` pass, and
+       acceptance 3 at 3.6 GBaud is met in ``test-top-range-acquire``.
 
 Second review
 -------------
@@ -165,7 +179,9 @@ stands.
        ``nsy_sup`` detects fades on it with its window counted in DDC-output
        beats. The gain and combiner histories cover the longer decision time.
      - ``test-sup`` fade onset and end by tag, ``test-ain`` and ``test-pol``
-       fade restore cases. The 28.125 MBaud fade run is not yet run.
+       fade restore cases. At 28.125 MBaud ``test-top-fade-slow`` (outside CI)
+       detects the fade but leaves 13 of 53 faded beats unmarked (known
+       issues).
    * - 15
      - QPSK with F = 4,096 and P = 4,096. On cold start the preamble is
        known only after its last symbol, when the only pilot of the frame has
@@ -193,7 +209,10 @@ stands.
      - ``nsy_llr`` places LLRs by frame position, inserts zero LLRs for
        skipped payload positions, discards repeated ones and completes a
        shortened frame's last codeword with erasures.
-     - ``test-llr`` position steps and slip, and ``cmp-llr``.
+     - ``test-llr`` position steps and slip, and ``cmp-llr``. At the top
+       ``test-top-fade``, ``test-top-fade-pilot`` and
+       ``test-top-slip-in-fade`` check continuous frame numbers with no frame
+       dropped.
 
 Supervisor and register review
 ------------------------------
