@@ -658,7 +658,8 @@ figures come from ``make accept``.
      - Result
    * - ``make test``
      - 52 of 64 targets pass and 12 fail, each listed as a known issue, with
-       no unlisted failure.
+       no unlisted failure. ``test-top-capture`` was added after that run and
+       passes when run alone (17 checks), so the suite has 65 targets.
    * - Unit tests and model comparisons
      - Every unit test and every model comparison passes, among them
        ``cmp-fsy`` (161 checks), ``cmp-ddc`` (53, with the level limiter),
