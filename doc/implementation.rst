@@ -31,42 +31,48 @@ and map to logic, so the flow's memory limit is raised to 8,192 bits in
 Synthesis results
 -----------------
 
-The whole top was not synthesized. Module synthesis already showed single
-units of 230,000 to 310,000 cells, which take 25 to 60 minutes each on this
-flow, so every unit is synthesized alone from the same configuration and
-constraints. The table gives what was run. Units marked "not run" were still in
-synthesis when these figures were recorded, or were not started.
+The whole top was not synthesized. Single units reach 100,000 to 670,000
+cells and take 20 minutes to over three hours each in this flow, so every unit
+is synthesized alone from the same configuration and constraints. The table
+gives what was run. "Current" is the RTL of this release. "Previous" is the
+RTL of the previous release, which differs from the current one in the units
+marked so by the changes named below the table. "Older" is the RTL before the
+23-beat carrier loop, the AGC tracking gear and the capture SRAM.
 
-=========  ==========  ========  ====================  =============  ========================================
-Unit       RTL         Cells     Macros                Worst slack,   Worst register-to-register path
+=========  ========  ========  ======================  =============  ============================================
+Unit       RTL       Cells     Macros                  Worst slack,   Worst register-to-register path
                                                        all paths (ps)
-=========  ==========  ========  ====================  =============  ========================================
-nsy_csr    before      8,500     none                  +1,054         +1,674 ps, ``pready`` to ``csr_all_cfg``
-nsy_sup    before      25,509    2 fakeregfile_128x64  +151           +494 ps, step timer to relock count
-nsy_ain    before      230,044   4 fakeregfile_128x64  -1.7           +535 ps, AGC gain to gain product
-nsy_pol    earlier     284,968   none                  -817           -314 ps, ``step_q`` to the low-pass
-                                                                      register ``filt_q`` in ``nsy_pol_est``
-nsy_cfe    before      306,726   none                  +466           +466 ps, differential to beat sum
-nsy_ddc    -           -         -                     -              not run to completion
-nsy_tr     -           -         -                     -              not run
-nsy_eq     -           -         -                     -              not run to completion
-nsy_cpe    before      459,873   30 fakeregfile_128x64 -268           +493 ps, inside the CORDIC
-nsy_fsy    -           -         -                     -              not run
-nsy_llr    -           -         -                     -              not run
-=========  ==========  ========  ====================  =============  ========================================
+=========  ========  ========  ======================  =============  ============================================
+nsy_csr    current   17,426    9 fakeram7_2048x39      +633           +1,242 ps, capture state to the capture
+                                                                      start row
+nsy_sup    older     25,509    2 fakeregfile_128x64    +151           +494 ps, step timer to relock count
+nsy_ain    older     230,044   4 fakeregfile_128x64    -1.7           +535 ps, AGC gain to gain product
+nsy_pol    current   287,622   none                    -282           -15.5 ps, ``step_q`` to the CORDIC input
+                                                                      ``cordic_q`` in ``nsy_pol_est``
+nsy_ddc    -         -         -                       -              not finished
+nsy_tr     current   671,552   none                    -116           +311 ps, inside a Farrow interpolator
+nsy_eq     -         -         -                       -              not finished
+nsy_cfe    previous  293,183   none                    +180           +180 ps, loop gain ``kr`` to the loop
+                                                                      update
+nsy_cpe    older     459,873   30 fakeregfile_128x64   -268           +493 ps, inside the CORDIC
+nsy_fsy    current   83,444    none                    -62            +466 ps, miss count to ``fsy_tr_defer``
+nsy_llr    previous  102,750   16 fakeregfile_128x64   -41            +498 ps, frame side to the pilot position
+=========  ========  ========  ======================  =============  ============================================
 
-"Before" is the RTL as it stood before the 23-beat carrier loop, the AGC
-tracking gear, the pilot-aided correction, decision-directed LMS, the capture
-SRAM and the RAM wrapper rule above. "Current" is the RTL of this release.
-"Earlier" is the ``nsy_pol`` RTL of this release before its low-pass update
-was split.
-The ``nsy_ain`` figure of -1.7 ps and the ``nsy_cpe`` figure of -268 ps are
-paths from a unit port, which the 30 % port budget makes fail and which start
-at a register of the neighbouring unit at the top. The ``nsy_pol`` failure
-was a real one: the low-pass update shifted the error by ``lpf_shift`` and
-added it to the filter register in one stage. The update is now formed in
-three stages, each with either a shift or an add (see the ``nsy_pol``
-chapter), and the ``nsy_pol`` row gives the RTL before that change. The
-current ``nsy_pol`` RTL has not been through ``make synth``. These results are
-listed in the known issues with the figures that the architecture estimates
-(450,000 to 600,000 cells for the whole block).
+The previous ``nsy_cfe`` lacks the held rate and the range reduction of the
+frequency register, and the previous ``nsy_llr`` lacks the erased counts.
+``nsy_ddc`` and ``nsy_eq`` (previous RTL) and ``nsy_cpe`` (previous RTL) were
+still in synthesis when these figures were recorded.
+
+Every negative figure in the all-paths column except that of ``nsy_pol`` is a
+path from a unit port (``sup_tr_fade`` into the ``nsy_tr`` loop integrator,
+``csr_fsy_cfg`` into ``fsy_tr_defer``, ``sup_llr_ctl`` into the FIFO tiles of
+``nsy_llr``, and the ``nsy_ain`` and ``nsy_cpe`` ports), which the 30 % port
+budget makes fail and which starts at a register of the neighbouring unit at
+the top. ``nsy_pol`` fails inside the unit. Its low-pass update, which failed
+by 314 ps when it shifted the error by ``lpf_shift`` and added it in one
+stage, is now formed in three stages and no longer appears. The next path,
+from ``step_q`` to the CORDIC input register, fails by 15.5 ps, and its port
+path from ``csr_pol_cfg`` into the lag sums by 282 ps. Both are listed in the
+known issues, with the area against the architecture's estimate of 450,000 to
+600,000 cells for the whole block.
