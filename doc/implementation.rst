@@ -45,7 +45,7 @@ Unit       RTL       Cells     Macros                  Worst slack,   Worst regi
 =========  ========  ========  ======================  =============  ============================================
 nsy_csr    current   17,426    9 fakeram7_2048x39      +633           +1,242 ps, capture state to the capture
                                                                       start row
-nsy_sup    older     25,509    2 fakeregfile_128x64    +151           +494 ps, step timer to relock count
+nsy_sup    current   29,575    2 fakeregfile_128x64    +135           +466 ps, step timer to relock count
 nsy_ain    older     230,044   4 fakeregfile_128x64    -1.7           +535 ps, AGC gain to gain product
 nsy_pol    current   287,622   none                    -282           -15.5 ps, ``step_q`` to the CORDIC input
                                                                       ``cordic_q`` in ``nsy_pol_est``

@@ -191,8 +191,8 @@ Missed targets and failing tests
        by 282 ps against the 30 % port budget. Not fixed.
    * - Synthesis and timing of every unit at its current RTL
      - The whole top has not been synthesized. ``nsy_csr``, ``nsy_pol``,
-       ``nsy_tr`` and ``nsy_fsy`` were synthesized at their current RTL,
-       ``nsy_cfe`` and ``nsy_llr`` at the previous release, ``nsy_sup``,
+       ``nsy_tr``, ``nsy_fsy`` and ``nsy_sup`` were synthesized at their
+       current RTL, ``nsy_cfe`` and ``nsy_llr`` at the previous release,
        ``nsy_ain`` and ``nsy_cpe`` before that, and ``nsy_ddc`` and ``nsy_eq``
        did not finish (implementation chapter). The port paths that fail in
        ``nsy_tr`` (-116 ps), ``nsy_fsy`` (-62 ps), ``nsy_llr`` (-41 ps),

@@ -82,7 +82,7 @@ measured it. Targets are those of the requirements.
 | Tests | 53 of 65 targets pass (52 of 64 in the clean-clone run, `test-top-capture` added after it and run alone), 12 are listed known failures | | `make test` |
 | Mutants killed | 22 of 28; M04 proved equivalent, M17 and M31 waived as equivalent, 3 survivors listed (M19, M25, M26) | | `make mutants` |
 | `make lint elab test mutants` wall time on 8 cores, clean clone, with four synthesis runs sharing the machine | 26 min 41 s | ten minutes | `bash .ci/run` |
-| Unit synthesis on ASAP7, slow corner, before placement | 9 of 11 units (`nsy_csr`, `nsy_pol`, `nsy_tr`, `nsy_fsy` at the current RTL); `nsy_pol` fails by 15.5 ps register to register; `nsy_ddc` and `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
+| Unit synthesis on ASAP7, slow corner, before placement | 9 of 11 units (`nsy_csr`, `nsy_sup`, `nsy_pol`, `nsy_tr`, `nsy_fsy` at the current RTL); `nsy_pol` fails by 15.5 ps register to register; `nsy_ddc` and `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
 
 The synthesis figures per unit, with the RTL revision each was taken from,
 are in the implementation chapter of `doc/`. `make accept` counts RTL errors
