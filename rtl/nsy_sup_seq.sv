@@ -328,7 +328,7 @@ module nsy_sup_seq
       initial_load_q <= initial_load;
       ctl_freq_q <= csr_seq_cfg.nco_freq + sweep_seq_offset;
       ctl_front_step_q <= sweep_seq_front_step;
-      ctl_track_q <= state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
+      ctl_track_q <= loop_state;
       ctl_cfe_track_q <= (state_q != SUP_IDLE) && (ctl_cfe_track_q
           || (cfe_settled && (state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})));
       ctl_cma_q <= state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER};
