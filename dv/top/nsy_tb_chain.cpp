@@ -18,6 +18,8 @@
 #include "nsy_regs.h"
 #include "nsy_tb_bench.h"
 #include "nsy_tb_controls.h"
+#include "nsy_tb_csr_watch.h"
+#include "nsy_tb_stamp_check.h"
 #include "nsy_tx.h"
 
 using namespace nsy_model;
@@ -1872,3 +1874,4 @@ int run_noisy_pilot(uint64_t seed) {
 // acceptance 2 and frame stamps, built on the chain bench above
 #include "nsy_tb_accept.cpp"
 #include "nsy_tb_stamp.cpp"
+#include "nsy_tb_tunables.cpp"

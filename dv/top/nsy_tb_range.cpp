@@ -17,6 +17,7 @@
 #include "nsy_regs.h"
 #include "nsy_tb_bench.h"
 #include "nsy_tb_controls.h"
+#include "nsy_tb_stamp_check.h"
 #include "nsy_tx.h"
 
 using namespace nsy_model;
@@ -438,10 +439,11 @@ class RangeChain {
     stamp.frac = top_.stamp_frac;
     const auto found = log_times_.find(stamp.time);
     stamp.beat = found == log_times_.end() ? -1 : found->second;
-    // without decimation, DDC-output beat j holds converter beat j after the flush
+    // DDC-output beat j opens with DDC input beat D j, the converter beat D j after the flush
     stamp.sample = -1.0;
-    if (dec_log2 == 0 && stamp.beat >= 0 && static_cast<std::size_t>(stamp.beat) < ain_samples_.size())
-      stamp.sample = static_cast<double>(ain_samples_[stamp.beat]) + stamp.sidx + stamp.frac / 65536.0;
+    const std::size_t first = static_cast<std::size_t>(stamp.beat) << dec_log2;
+    if (stamp.beat >= 0 && first < ain_samples_.size())
+      stamp.sample = static_cast<double>(ain_samples_[first]) + stamp_offset(stamp.sidx, stamp.frac, dec_log2);
     stamp.tracking = tracking();
     stamp.state = PROBE(sup_state);
     stamp.locked = PROBE(fsy_locked);
@@ -1094,6 +1096,20 @@ int run_slip(double ppm, uint64_t seed, long cycles) {
   return finish(score, tally, bench, start);
 }
 
+template <class Settled>
+StampRecord record(const RangeChain::Stamp& stamp, const Settled& settled) {
+  StampRecord out;
+  out.cycle = stamp.cycle;
+  out.frame = stamp.frame;
+  out.time = stamp.time;
+  out.sidx = stamp.sidx;
+  out.mu = stamp.frac;
+  out.sample = stamp.sample;
+  out.judged = settled(stamp);
+  out.flushes = stamp.flushes;
+  return out;
+}
+
 // frame stamps against the bench's time_in: range-stamps LOG2 SEED CYCLES
 int run_stamps(unsigned dec_log2, uint64_t seed, long max_cycles) {
   const auto start = std::chrono::steady_clock::now();
@@ -1124,21 +1140,10 @@ int run_stamps(unsigned dec_log2, uint64_t seed, long max_cycles) {
   const std::size_t before = chain.stamps().size();
   chain.run_until(max_cycles, [&] { return chain.stamps().size() > before; });
   const bool fresh = chain.stamps().size() > before;
-  const uint32_t frame_reg = chain.read(NSY_STAMP_FRAME_OFFSET);
-  const uint32_t time_lo = chain.read(NSY_STAMP_TIME_LO_OFFSET);
-  const uint32_t time_hi = chain.read(NSY_STAMP_TIME_HI_OFFSET);
-  const uint32_t frac_reg = chain.read(NSY_STAMP_FRAC_OFFSET);
+  const StampRegisters regs = read_stamp_registers([&](uint32_t offset) { return chain.read(offset); });
   const bool unchanged = chain.stamps().size() == before + 1;
   if (fresh && unchanged) {
-    const RangeChain::Stamp& last = chain.stamps().back();
-    const uint64_t time_reg = (static_cast<uint64_t>(time_hi) << 32) | time_lo;
-    const uint32_t frac_want = (last.sidx << NSY_STAMP_FRAC_SIDX_SHIFT) | (last.frac << NSY_STAMP_FRAC_MU_SHIFT);
-    std::snprintf(text, sizeof(text),
-                  "stamp registers: frame %u time %llu frac 0x%05x, ports frame %u time %llu sidx %u mu 0x%04x", frame_reg,
-                  static_cast<unsigned long long>(time_reg), frac_reg, last.frame,
-                  static_cast<unsigned long long>(last.time), last.sidx, last.frac);
-    std::printf("     %s\n", text);
-    score.check(frame_reg == last.frame && time_reg == last.time && frac_reg == frac_want, text);
+    check_stamp_registers(score, regs, record(chain.stamps().back(), settled));
   } else {
     score.check(false, "stamp registers read between two stamps");
   }
@@ -1151,62 +1156,23 @@ int run_stamps(unsigned dec_log2, uint64_t seed, long max_cycles) {
   std::printf("     %s\n", text);
   score.check(!chain.stamps().empty() && unmatched == 0, text);
 
-  // Consecutive frames are one frame of the channel's symbol clock apart, in DDC-output
-  // samples counted as 16 per beat, plus sidx and mu.
-  const double dec = static_cast<double>(1u << dec_log2);
-  const nsy_env::Channel& channel = chain.channel();
-  const double want = (channel.symbol_time(setup.frame_len) - channel.symbol_time(0)) * nsy_env::kConverterRate / dec;
-  long pairs = 0;
-  long breaks = 0;
-  double worst = 0.0;
-  const std::vector<RangeChain::Stamp>& stamps = chain.stamps();
-  for (const RangeChain::Stamp& stamp : stamps)
+  // the stamped points against the channel's own frame starts
+  std::vector<StampRecord> records;
+  for (const RangeChain::Stamp& stamp : chain.stamps()) {
     std::printf("     stamp at cycle %llu: sup state %u%s, frame %u, time %llu (beat %ld), sidx %u, mu 0x%04x\n",
                 static_cast<unsigned long long>(stamp.cycle), stamp.state, stamp.locked ? " frame lock" : "", stamp.frame,
                 static_cast<unsigned long long>(stamp.time), stamp.beat, stamp.sidx, stamp.frac);
-  for (std::size_t i = 1; i < stamps.size(); ++i) {
-    const RangeChain::Stamp& a = stamps[i - 1];
-    const RangeChain::Stamp& b = stamps[i];
-    if (!settled(a) || !settled(b) || a.flushes != b.flushes || a.beat < 0 || b.beat < 0) continue;
-    if (b.frame != a.frame + 1) {
-      ++breaks;
-      continue;
-    }
-    const double pos_a = 16.0 * a.beat + a.sidx + a.frac / 65536.0;
-    const double pos_b = 16.0 * b.beat + b.sidx + b.frac / 65536.0;
-    worst = std::max(worst, std::fabs(pos_b - pos_a - want));
-    ++pairs;
+    records.push_back(record(stamp, settled));
   }
-  std::snprintf(text, sizeof(text),
-                "%ld pairs of consecutive stamps under frame lock from SUP_CMA on, spacing %.3f DDC-output samples, worst error %.3f "
-                "(bound 0.25), %ld frame number breaks",
-                pairs, want, worst, breaks);
-  std::printf("     %s\n", text);
-  score.check(pairs >= 4 && worst <= 0.25 && breaks == 0, text);
-
-  // without decimation, the stamped point against the centre of the frame's first symbol
-  if (dec_log2 == 0 && chain.epoch().offset_valid) {
-    double low = 1e9;
-    double high = -1e9;
-    long counted_stamps = 0;
-    for (const RangeChain::Stamp& stamp : stamps) {
-      if (!settled(stamp) || stamp.sample < 0.0) continue;
-      const double frame = static_cast<double>(stamp.frame) + chain.epoch().frame_offset;
-      const double centre = channel.symbol_time(frame * setup.frame_len) * nsy_env::kConverterRate;
-      low = std::min(low, stamp.sample - centre);
-      high = std::max(high, stamp.sample - centre);
-      ++counted_stamps;
-    }
-    // a wrong beat, sidx or frame number is off by at least one sample
-    std::snprintf(text, sizeof(text),
-                  "stamped point minus the centre of the frame's first symbol over %ld stamps under frame lock: "
-                  "%.3f to %.3f converter samples (bound 0.5)",
-                  counted_stamps, low, high);
-    std::printf("     %s\n", text);
-    score.check(counted_stamps >= 4 && low >= -0.5 && high <= 0.5, text);
-  } else if (dec_log2 == 0) {
-    score.check(false, "no codeword aligned, so the stamped point cannot be compared with the symbol centre");
-  }
+  StampRules rules;
+  rules.channel = &chain.channel();
+  rules.frame_len = setup.frame_len;
+  rules.dec_log2 = dec_log2;
+  rules.min_stamps = 5;
+  rules.offset_known = chain.epoch().offset_valid;
+  rules.frame_offset = chain.epoch().frame_offset;
+  rules.offset_required = dec_log2 == 0;
+  check_stamps(score, records, rules);
   check_common(chain, bench, score, nullptr);
   return finish(score, tally, bench, start);
 }

@@ -1,26 +1,15 @@
 namespace {
 
-struct Stamp {
-  uint64_t cycle;
-  uint32_t frame;
-  uint64_t time;
-  uint32_t frac;
-};
-
 // A stamp names the DDC-output beat of the frame's first symbol by the time_in of its
 // log tick, and the symbol within it by sidx and mu. The testbench drives time_in with
 // the cycle count and a converter word in every cycle, so the tick names a converter word.
 // The tick of output beat j comes the cycle after DDC input beat e_j + 9 + 4n, which
-// nsy_ain delivers 7 cycles after its converter word, and output sample m of stage n
-// sits at converter sample D * m - 6 * (D - 1) of the DDC input. A stamp half a symbol or
-// more from the centre of the frame's first symbol names another symbol.
-double stamp_sample(const Stamp& stamp, uint32_t sidx, const std::vector<int64_t>& word_at, unsigned dec_log2) {
+// nsy_ain delivers 7 cycles after its converter word.
+double stamp_sample(const StampRecord& stamp, const std::vector<int64_t>& word_at, unsigned dec_log2) {
   const int64_t dec = int64_t{1} << dec_log2;
   const int64_t tick_word = word_at.at(stamp.time - 8);
   const int64_t last_word = tick_word - 9 - 4 * static_cast<int64_t>(dec_log2);
-  const double fine = static_cast<double>(sidx) + static_cast<double>(stamp.frac) / 65536.0;
-  return 16.0 * static_cast<double>(last_word - dec + 1) + static_cast<double>(dec) * fine -
-         6.0 * static_cast<double>(dec - 1);
+  return 16.0 * static_cast<double>(last_word - dec + 1) + stamp_offset(stamp.sidx, stamp.mu, dec_log2);
 }
 
 // Diagnosis when no codeword matches: decisions in SUP_TRACK against the transmitted payload
@@ -53,18 +42,19 @@ void misplaced_payload(const Chain& chain, long offset) {
 }  // namespace
 
 // frame-arrival stamps against the converter word that carried each frame's first symbol:
-// stamp DEC_LOG2 SEED [STAMPS]
+// stamp DEC_LOG2 SEED [STAMPS [LINEWIDTH_HZ]]
 int run_stamp(int argc, char** argv) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   const unsigned dec_log2 = argc > 2 ? static_cast<unsigned>(std::atoi(argv[2])) : 0;
   const uint64_t seed = argc > 3 ? std::strtoull(argv[3], nullptr, 0) : 1;
-  const unsigned wanted = argc > 4 ? static_cast<unsigned>(std::atoi(argv[4])) : 6;
+  const unsigned wanted = argc > 4 && argv[4][0] != '+' ? static_cast<unsigned>(std::atoi(argv[4])) : 6;
   ChainSetup setup = feature_setup();
   setup.seed = seed;
   setup.compare_models = false;
   setup.density = 1.0;
   setup.dec_log2 = dec_log2;
+  if (argc > 5 && argv[5][0] != '+') setup.linewidth_hz = std::atof(argv[5]);
   if (dec_log2 == 6) {
     setup.symbol_rate = 28.125e6;
     setup.carrier_hz = setup.symbol_rate / 8.0;
@@ -76,10 +66,9 @@ int run_stamp(int argc, char** argv) {
     std::printf("stamp runs at D = 1 or D = 64\n0 passed, 1 failed\n");
     return 1;
   }
-  const double sps = nsy_env::kConverterRate / setup.symbol_rate;
-  std::printf("     SP-BPSK %.4g MBaud, D = %u, %+.0f ppm, Es/N0 %.1f dB, frame %u, a converter word in every cycle, "
-              "time_in the cycle count\n",
-              setup.symbol_rate / 1e6, 1u << dec_log2, setup.ppm, setup.esn0_db, setup.frame_len);
+  std::printf("     SP-BPSK %.4g MBaud, D = %u, %+.0f ppm, Es/N0 %.1f dB, frame %u, laser linewidth %.0f Hz each, "
+              "a converter word in every cycle, time_in the cycle count\n",
+              setup.symbol_rate / 1e6, 1u << dec_log2, setup.ppm, setup.esn0_db, setup.frame_len, setup.linewidth_hz);
 
   Bench bench(seed, false);
   Chain chain(setup, bench);
@@ -88,10 +77,17 @@ int run_stamp(int argc, char** argv) {
 
   // converter word of every cycle, and every stamp pulse
   std::vector<int64_t> word_at;
-  std::vector<Stamp> pulses;
+  std::vector<StampRecord> pulses;
   chain.set_cycle_hook([&] {
     word_at.push_back(top.adc_valid ? static_cast<int64_t>(chain.channel().samples() / 16) - 1 : -1);
-    if (top.stamp_valid) pulses.push_back({bench.cycle(), top.stamp_frame, top.stamp_time, top.stamp_frac});
+    if (!top.stamp_valid) return;
+    StampRecord stamp;
+    stamp.cycle = bench.cycle();
+    stamp.frame = top.stamp_frame;
+    stamp.time = top.stamp_time;
+    stamp.sidx = probe_stamp_sidx(top);
+    stamp.mu = top.stamp_frac;
+    pulses.push_back(stamp);
   });
 
   top.rst_n = 0;
@@ -107,13 +103,8 @@ int run_stamp(int argc, char** argv) {
   score.check(locked, text);
 
   // each stamp in tracking with the registers read back after it
-  struct Checked {
-    Stamp stamp;
-    uint32_t sidx;
-    bool registers;
-  };
-  std::vector<Checked> stamps;
-  long register_errors = 0;
+  std::vector<StampRecord> stamps;
+  const double sps = nsy_env::kConverterRate / setup.symbol_rate;
   const double period = setup.frame_len * sps / nsy_env::kSamplesPerBeat;
   const long limit = static_cast<long>(period * (wanted + 2));
   const long begin = static_cast<long>(bench.cycle());
@@ -121,88 +112,36 @@ int run_stamp(int argc, char** argv) {
     const std::size_t seen = pulses.size();
     bench.tick();
     if (pulses.size() == seen) continue;
-    const Stamp stamp = pulses.back();
-    const uint32_t frame = chain.read(NSY_STAMP_FRAME_OFFSET);
-    const uint32_t lo = chain.read(NSY_STAMP_TIME_LO_OFFSET);
-    const uint32_t hi = chain.read(NSY_STAMP_TIME_HI_OFFSET);
-    const uint32_t frac = chain.read(NSY_STAMP_FRAC_OFFSET);
+    StampRecord stamp = pulses.back();
+    const StampRegisters regs = read_stamp_registers([&](uint32_t offset) { return chain.read(offset); });
     if (pulses.size() != seen + 1) {
       std::printf("     stamp of frame %u followed by another during the register reads\n", stamp.frame);
       continue;
     }
-    const uint64_t time = (static_cast<uint64_t>(hi) << 32) | lo;
-    const uint32_t mu = (frac & NSY_STAMP_FRAC_MU_MASK) >> NSY_STAMP_FRAC_MU_SHIFT;
-    const bool same = frame == stamp.frame && time == stamp.time && mu == stamp.frac;
-    if (!same && register_errors++ < 3)
-      std::printf("FAIL: stamp registers FRAME %u TIME 0x%016llx MU 0x%04x, ports %u 0x%016llx 0x%04x\n", frame,
-                  static_cast<unsigned long long>(time), mu, stamp.frame, static_cast<unsigned long long>(stamp.time),
-                  stamp.frac);
-    stamps.push_back({stamp, (frac & NSY_STAMP_FRAC_SIDX_MASK) >> NSY_STAMP_FRAC_SIDX_SHIFT, same});
+    check_stamp_registers(score, regs, stamp);
+    if (stamp.time + 8 > stamp.cycle || stamp.time < 8) {
+      std::printf("FAIL: stamp of frame %u at cycle %llu carries time %llu\n", stamp.frame,
+                  static_cast<unsigned long long>(stamp.cycle), static_cast<unsigned long long>(stamp.time));
+    } else {
+      stamp.sample = stamp_sample(stamp, word_at, dec_log2);
+    }
+    stamps.push_back(stamp);
   }
   std::snprintf(text, sizeof(text), "%zu stamps in SUP_TRACK with their registers read back, %u wanted",
                 stamps.size(), wanted);
   score.check(stamps.size() == wanted, text);
-  std::snprintf(text, sizeof(text), "STAMP_FRAME, STAMP_TIME and STAMP_FRAC.MU equal the stamp ports: %ld differ",
-                register_errors);
-  score.check(register_errors == 0, text);
 
-  // each stamp against the nearest transmitted frame start
-  nsy_env::Channel& channel = chain.channel();
-  const uint32_t frame_len = setup.frame_len;
-  double low = 1e30;
-  double high = -1e30;
-  long far = 0;
-  long numbering = 0;
-  long spacing = 0;
-  bool have_offset = false;
-  long offset = 0;
-  for (std::size_t i = 0; i < stamps.size(); ++i) {
-    const Stamp& stamp = stamps[i].stamp;
-    if (stamp.time + 8 > stamp.cycle || stamp.time < 8) {
-      ++far;
-      std::printf("FAIL: stamp of frame %u at cycle %llu carries time %llu\n", stamp.frame,
-                  static_cast<unsigned long long>(stamp.cycle), static_cast<unsigned long long>(stamp.time));
-      continue;
-    }
-    const double sample = stamp_sample(stamp, stamps[i].sidx, word_at, dec_log2);
-    const double symbol = sample / sps;
-    const long frame = std::lround(symbol / frame_len);
-    const double first = channel.symbol_time(static_cast<double>(frame) * frame_len) * nsy_env::kConverterRate;
-    const double error = (sample - first) / sps;
-    std::printf("     stamp frame %u time %llu sidx %u mu 0x%04x: converter sample %.2f, transmitted frame %ld starts "
-                "at %.2f, %+.3f symbols\n",
-                stamp.frame, static_cast<unsigned long long>(stamp.time), stamps[i].sidx, stamp.frac, sample, frame,
-                first, error);
-    low = std::min(low, error);
-    high = std::max(high, error);
-    if (std::fabs(error) >= 0.5) ++far;
-    if (!have_offset) {
-      have_offset = true;
-      offset = frame - static_cast<long>(stamp.frame);
-    } else if (frame - static_cast<long>(stamp.frame) != offset) {
-      ++numbering;
-    }
-    if (i > 0 && stamp.frame != stamps[i - 1].stamp.frame + 1) ++spacing;
-  }
-  std::snprintf(text, sizeof(text),
-                "every stamp on the first symbol of a transmitted frame, within half a symbol of its centre: %ld not, "
-                "errors %+.3f to %+.3f symbols",
-                far, stamps.empty() ? 0.0 : low, stamps.empty() ? 0.0 : high);
-  score.check(!stamps.empty() && far == 0, text);
-  std::snprintf(text, sizeof(text), "stamp errors spread over %.3f symbols, at most 0.1", stamps.empty() ? 0.0 : high - low);
-  score.check(!stamps.empty() && high - low <= 0.1, text);
-  std::snprintf(text, sizeof(text), "one stamp per frame, frame numbers rising by one: %ld gaps", spacing);
-  score.check(spacing == 0, text);
-  std::snprintf(text, sizeof(text), "transmitted frame minus STAMP_FRAME constant: %ld changes", numbering);
-  score.check(have_offset && numbering == 0, text);
-  if (chain.aligned()) {
-    std::snprintf(text, sizeof(text), "stamped frames %ld ahead of their numbers, delivered codewords %ld ahead",
-                  offset, chain.frame_offset());
-    score.check(offset == chain.frame_offset(), text);
-  } else {
-    std::printf("     no delivered codeword matched a transmitted frame, so the stamp numbering is checked for "
-                "consistency only\n");
-    misplaced_payload(chain, offset);
+  StampRules rules;
+  rules.channel = &chain.channel();
+  rules.frame_len = setup.frame_len;
+  rules.dec_log2 = dec_log2;
+  rules.min_stamps = wanted;
+  rules.offset_known = chain.aligned();
+  rules.frame_offset = chain.frame_offset();
+  check_stamps(score, stamps, rules);
+  if (!chain.aligned() && !stamps.empty()) {
+    const long frame = std::lround(stamps.front().sample / sps / setup.frame_len);
+    misplaced_payload(chain, frame - static_cast<long>(stamps.front().frame));
   }
   score.check(bench.assertion_failures() == 0, "bound checker assertions");
   std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));

@@ -9,6 +9,7 @@
 
 #include "nsy_regs.h"
 #include "nsy_tb_bench.h"
+#include "nsy_tb_csr_watch.h"
 #include "nsy_tx.h"
 
 int run_chain(uint64_t seed);
@@ -32,6 +33,7 @@ int run_range(int argc, char** argv);
 int run_accept_fade(int argc, char** argv);
 int run_stamp(int argc, char** argv);
 int run_capture(uint64_t seed);
+int run_tunables(uint64_t seed);
 
 namespace {
 
@@ -252,6 +254,8 @@ int run_registers(uint64_t seed) {
   Score score;
   Bench bench(seed);
   std::mt19937 rng(static_cast<uint32_t>(seed));
+  CsrWatch watch(bench.top());
+  bench.set_monitor([&] { watch.cycle(bench.cycle()); });
   hold_reset(bench, score, 8);
   bench.top().rst_n = 1;
 
@@ -309,6 +313,12 @@ int run_registers(uint64_t seed) {
   score.check(mismatches == 0, "read values as the register model gives them");
   score.check(slow == 0, "every transfer completes with no wait state");
   score.check(counts[1] > 100 && counts[3] > 100 && counts[0] > 100 && counts[2] > 100, "every kind of transfer drawn");
+  char text[200];
+  std::snprintf(text, sizeof(text),
+                "outputs of nsy_csr equal the register model in %ld clocks with %ld completed reads: %ld differ",
+                watch.clocks(), watch.reads(), watch.mismatches());
+  std::printf("     %s\n", text);
+  score.check(watch.clocks() > 4000 && watch.mismatches() == 0, text);
   score.check(bench.assertion_failures() == 0, "bound checker assertions");
   return score.finish();
 }
@@ -346,6 +356,7 @@ int main(int argc, char** argv) {
   if (test == "stall") return run_stall(seed);
   if (test == "taps") return run_taps(seed);
   if (test == "capture") return run_capture(seed);
+  if (test == "tunables") return run_tunables(seed);
   if (test == "dp-offset") return run_dual_offset(seed);
   if (test == "doppler") return run_doppler(seed);
   if (test == "sweep-alias") return run_sweep_alias(seed);

@@ -2,20 +2,22 @@ RTL_DIR ?= rtl
 BUILD ?= build
 VERILATOR ?= verilator
 
+include dv/model/Makefile.inc
+
 TOP_OBJ := $(BUILD)/top
 TOP_BIN := $(TOP_OBJ)/Vnsy_top
 TOP_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
-TOP_BENCH_SV := dv/top/nsy_tb_top_probe.sv
+TOP_BENCH_SV := dv/top/nsy_tb_top_probe.sv dv/top/nsy_tb_csr_probe.sv
 TOP_BENCH_CPP := dv/top/nsy_tb_top.cpp dv/top/nsy_tb_chain.cpp dv/top/nsy_tb_range.cpp \
 	dv/top/nsy_tb_capture.cpp
 # compiled inside nsy_tb_chain.cpp
-TOP_BENCH_INC := dv/top/nsy_tb_accept.cpp dv/top/nsy_tb_stamp.cpp
-TOP_MODEL_CPP := $(addprefix dv/model/nsy_model_,ain.cpp ddc.cpp pol.cpp tr.cpp eq.cpp cfe.cpp cpe.cpp fsy.cpp llr.cpp top.cpp)
+TOP_BENCH_INC := dv/top/nsy_tb_accept.cpp dv/top/nsy_tb_stamp.cpp dv/top/nsy_tb_tunables.cpp
+TOP_MODEL_CPP := $(addprefix dv/model/nsy_model_,ain.cpp ddc.cpp pol.cpp tr.cpp eq.cpp cfe.cpp cpe.cpp fsy.cpp llr.cpp top.cpp csr.cpp)
 TOP_ENV_CPP := dv/env/nsy_tx.cpp dv/env/nsy_channel.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h dv/model/*.h dv/env/*.h) dv/model/tests/common/nsy_cmp_util.h sw/nsy_regs.h
 TOP_FLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style --top-module nsy_top -O2 \
-	-CFLAGS "-O1 -std=c++17 -I$(CURDIR)/sw -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/model/tests/common -I$(CURDIR)/dv/env"
+	-Wno-fatal -Wno-lint -Wno-style --top-module nsy_top -O2 -I$(MODEL_GEN_DIR) \
+	-CFLAGS "-O1 -std=c++17 -I$(CURDIR)/sw -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/model/tests/common -I$(CURDIR)/dv/env -I$(MODEL_GEN_DIR)"
 
 # test-top-fade-slow and test-top-fade-long run outside CI, see doc/verification.rst
 TOP_TESTS += test-top-reset test-top-chain \
@@ -47,7 +49,7 @@ TOP_TESTS += test-top-reset test-top-chain \
 # the probe is bound into nsy_top for the testbench only, and the lock keeps the
 # parallel test runner from building the shared binary twice at once
 $(TOP_BIN): $(shell syn/expand_f.py $(RTL_DIR)/nsy_top.f 2>/dev/null) $(TOP_CHECKERS) $(TOP_BENCH_SV) $(TOP_BENCH_CPP) $(TOP_BENCH_INC) \
-	$(TOP_MODEL_CPP) $(TOP_ENV_CPP) $(TOP_HEADERS) dv/top/unit.mk
+	$(TOP_MODEL_CPP) $(TOP_ENV_CPP) $(TOP_HEADERS) $(MODEL_REGS_H) dv/top/unit.mk
 	mkdir -p $(TOP_OBJ)
 	flock $(TOP_OBJ)/.build.lock $(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) -F $(RTL_DIR)/nsy_top.f $(TOP_CHECKERS) $(TOP_BENCH_SV) \
 	  $(addprefix $(CURDIR)/,$(TOP_BENCH_CPP) $(TOP_MODEL_CPP) $(TOP_ENV_CPP)) -o Vnsy_top
@@ -204,10 +206,20 @@ range-long: $(TOP_BIN)
 	status=0; for target in $(RANGE_LONG); do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
 
 # frame-arrival stamps at D = 1 and D = 64
-TOP_TESTS += test-top-stamp-d1 test-top-stamp-d64
-.PHONY: test-top-stamp-d1 test-top-stamp-d64
+TOP_TESTS += test-top-stamp-d1 test-top-stamp-d64 test-top-stamp-d64-narrow
+.PHONY: test-top-stamp-d1 test-top-stamp-d64 test-top-stamp-d64-narrow
 test-top-stamp-d1: $(TOP_BIN)
 	$(TOP_BIN) stamp 0 9 6 +verilator+rand+reset+2 +verilator+seed+7
 
 test-top-stamp-d64: $(TOP_BIN)
 	$(TOP_BIN) stamp 6 9 6 +verilator+rand+reset+2 +verilator+seed+7
+
+# the linewidth at the ratio to the symbol rate of the acceptance conditions, as in the range -narrow targets
+test-top-stamp-d64-narrow: $(TOP_BIN)
+	$(TOP_BIN) stamp 6 9 6 3375 +verilator+rand+reset+2 +verilator+seed+7
+
+# tunable shadows under frame lock against the frame starts
+TOP_TESTS += test-top-tunables
+.PHONY: test-top-tunables
+test-top-tunables: $(TOP_BIN)
+	$(TOP_BIN) tunables 3 +verilator+rand+reset+2 +verilator+seed+7

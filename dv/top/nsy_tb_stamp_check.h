@@ -1,0 +1,183 @@
+#pragma once
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <functional>
+#include <vector>
+
+#include "Vnsy_top.h"
+#include "Vnsy_top___024root.h"
+#include "nsy_channel.h"
+#include "nsy_regs.h"
+#include "nsy_tb_bench.h"
+
+// a frame stamp as the ports gave it, placed on the converter samples of the testbench's channel
+struct StampRecord {
+  uint64_t cycle = 0;
+  uint32_t frame = 0;
+  uint64_t time = 0;
+  uint32_t sidx = 0;
+  uint32_t mu = 0;
+  // converter sample of the stamped point, negative when the testbench cannot place it
+  double sample = -1.0;
+  // taken under frame lock with the timing loop in its tracking gear
+  bool judged = true;
+  uint64_t flushes = 0;
+};
+
+inline uint32_t probe_stamp_sidx(const Vnsy_top& top) {
+  return top.rootp->nsy_top__DOT__u_tb_probe__DOT__probe_stamp_sidx;
+}
+
+// Output sample m of nsy_ddc at decimation D = 2^n lies at DDC input sample D m - 6 (D - 1).
+// The offset is counted from the first sample of the DDC input beat D j that opens output beat j.
+inline double stamp_offset(uint32_t sidx, uint32_t mu, unsigned dec_log2) {
+  const double dec = static_cast<double>(1u << dec_log2);
+  return dec * (static_cast<double>(sidx) + static_cast<double>(mu) / 65536.0) - 6.0 * (dec - 1.0);
+}
+
+struct StampRegisters {
+  uint32_t frame = 0;
+  uint64_t time = 0;
+  uint32_t frac = 0;
+};
+
+// read right after a stamp, before the next one can arrive
+inline StampRegisters read_stamp_registers(const std::function<uint32_t(uint32_t)>& read) {
+  StampRegisters regs;
+  regs.frame = read(NSY_STAMP_FRAME_OFFSET);
+  const uint32_t low = read(NSY_STAMP_TIME_LO_OFFSET);
+  const uint32_t high = read(NSY_STAMP_TIME_HI_OFFSET);
+  regs.time = (static_cast<uint64_t>(high) << 32) | low;
+  regs.frac = read(NSY_STAMP_FRAC_OFFSET);
+  return regs;
+}
+
+inline bool check_stamp_registers(Score& score, const StampRegisters& regs, const StampRecord& stamp) {
+  const uint32_t want = (stamp.sidx << NSY_STAMP_FRAC_SIDX_SHIFT) | (stamp.mu << NSY_STAMP_FRAC_MU_SHIFT);
+  const bool same = regs.frame == stamp.frame && regs.time == stamp.time && regs.frac == want;
+  char text[240];
+  std::snprintf(text, sizeof(text),
+                "stamp registers: frame %u time %llu frac 0x%05x, ports frame %u time %llu sidx %u mu 0x%04x",
+                regs.frame, static_cast<unsigned long long>(regs.time), regs.frac, stamp.frame,
+                static_cast<unsigned long long>(stamp.time), stamp.sidx, stamp.mu);
+  std::printf("     %s\n", text);
+  score.check(same, text);
+  return same;
+}
+
+struct StampRules {
+  const nsy_env::Channel* channel = nullptr;
+  uint32_t frame_len = 0;
+  unsigned dec_log2 = 0;
+  std::size_t min_stamps = 4;
+  // transmitted frame minus frame number, from codewords matched to the transmitter
+  bool offset_known = false;
+  long frame_offset = 0;
+  bool offset_required = false;
+};
+
+// Stamps against the channel: each judged stamp must name the first symbol of a transmitted
+// frame, lie within half a DDC-output sample of its centre with mu within a quarter sample of
+// the centre's fraction, and consecutive stamps must be one frame apart.
+inline void check_stamps(Score& score, const std::vector<StampRecord>& stamps, const StampRules& rules) {
+  const nsy_env::Channel& channel = *rules.channel;
+  const double dec = static_cast<double>(1u << rules.dec_log2);
+  const double sps = channel.samples_per_symbol();
+  const double period = (channel.symbol_time(rules.frame_len) - channel.symbol_time(0)) * nsy_env::kConverterRate;
+  char text[280];
+
+  std::size_t placed = 0;
+  long off_symbol = 0;
+  long off_sample = 0;
+  long off_mu = 0;
+  long numbering = 0;
+  double low = 1e30;
+  double high = -1e30;
+  double worst_mu = 0.0;
+  bool have_offset = false;
+  long offset = 0;
+  for (const StampRecord& stamp : stamps) {
+    if (!stamp.judged || stamp.sample < 0.0) continue;
+    ++placed;
+    const long frame = std::lround(stamp.sample / sps / rules.frame_len);
+    const double centre = channel.symbol_time(static_cast<double>(frame) * rules.frame_len) * nsy_env::kConverterRate;
+    const double error = stamp.sample - centre;
+    const double error_ddc = error / dec;
+    const double error_mu = error_ddc - std::round(error_ddc);
+    std::printf("     stamp frame %u time %llu sidx %u mu 0x%04x: converter sample %.2f, transmitted frame %ld starts at "
+                "%.2f, %+.3f symbols, %+.3f DDC-output samples, mu %+.3f\n",
+                stamp.frame, static_cast<unsigned long long>(stamp.time), stamp.sidx, stamp.mu, stamp.sample, frame,
+                centre, error / sps, error_ddc, error_mu);
+    low = std::min(low, error / sps);
+    high = std::max(high, error / sps);
+    worst_mu = std::max(worst_mu, std::fabs(error_mu));
+    off_symbol += std::fabs(error / sps) >= 0.5;
+    off_sample += std::fabs(error_ddc) > 0.5;
+    off_mu += std::fabs(error_mu) > 0.25;
+    if (!have_offset) {
+      have_offset = true;
+      offset = frame - static_cast<long>(stamp.frame);
+    } else if (frame - static_cast<long>(stamp.frame) != offset) {
+      ++numbering;
+    }
+  }
+  std::snprintf(text, sizeof(text), "%zu stamps under frame lock placed on the channel's converter samples, at least %zu",
+                placed, rules.min_stamps);
+  std::printf("     %s\n", text);
+  score.check(placed >= rules.min_stamps, text);
+  if (placed == 0) low = high = 0.0;
+  std::snprintf(text, sizeof(text),
+                "every stamp on the first symbol of a transmitted frame, within half a symbol of its centre: %ld not, "
+                "errors %+.3f to %+.3f symbols",
+                off_symbol, low, high);
+  score.check(placed > 0 && off_symbol == 0, text);
+  std::snprintf(text, sizeof(text), "stamp errors spread over %.3f symbols, at most 0.1", high - low);
+  score.check(placed > 0 && high - low <= 0.1, text);
+  std::snprintf(text, sizeof(text),
+                "stamped point within 0.5 DDC-output samples (%.0f converter samples) of the symbol centre: %ld not",
+                0.5 * dec, off_sample);
+  std::printf("     %s\n", text);
+  score.check(placed > 0 && off_sample == 0, text);
+  std::snprintf(text, sizeof(text),
+                "stamp mu within 0.25 DDC-output samples of the fraction of the symbol centre: %ld not, worst %.3f",
+                off_mu, worst_mu);
+  std::printf("     %s\n", text);
+  score.check(placed > 0 && off_mu == 0, text);
+  std::snprintf(text, sizeof(text), "transmitted frame minus stamp_frame constant: %ld changes", numbering);
+  score.check(have_offset && numbering == 0, text);
+  if (rules.offset_known) {
+    std::snprintf(text, sizeof(text), "stamped frames %ld ahead of their numbers, delivered codewords %ld ahead", offset,
+                  rules.frame_offset);
+    score.check(have_offset && offset == rules.frame_offset, text);
+  } else if (rules.offset_required) {
+    score.check(false, "no codeword aligned, so the stamp numbers cannot be compared with the transmitted frames");
+  } else {
+    std::printf("     no delivered codeword matched a transmitted frame, so the stamp numbering is checked for "
+                "consistency only\n");
+  }
+
+  // consecutive stamps, in DDC-output samples
+  long pairs = 0;
+  long breaks = 0;
+  double worst = 0.0;
+  for (std::size_t i = 1; i < stamps.size(); ++i) {
+    const StampRecord& a = stamps[i - 1];
+    const StampRecord& b = stamps[i];
+    if (!a.judged || !b.judged || a.flushes != b.flushes || a.sample < 0.0 || b.sample < 0.0) continue;
+    if (b.frame != a.frame + 1) {
+      ++breaks;
+      continue;
+    }
+    worst = std::max(worst, std::fabs(b.sample - a.sample - period) / dec);
+    ++pairs;
+  }
+  std::snprintf(text, sizeof(text),
+                "%ld pairs of consecutive stamps, spacing %.3f DDC-output samples, worst error %.3f (bound 0.25), "
+                "%ld frame number breaks",
+                pairs, period / dec, worst, breaks);
+  std::printf("     %s\n", text);
+  score.check(pairs + 1 >= static_cast<long>(rules.min_stamps) && worst <= 0.25 && breaks == 0, text);
+}
