@@ -106,10 +106,12 @@ Missed targets and failing tests
        can follow in BPSK. ``test-top-range-dec64`` reaches SUP_TRACK, but
        2,688 of 5,358 decisions are wrong and two frames are matched where
        three are wanted. ``test-top-stamp-d64`` does not reach SUP_TRACK
-       within 400,000 cycles with its seed, so no stamp is judged. With the
-       linewidth scaled to the acceptance ratio the D = 64 run matches three
-       frames with 1 wrong decision of 2,560 (``-narrow`` targets below).
-       The requirements state no linewidth for these rates.
+       within 400,000 cycles with its seed, so no stamp is judged there, and
+       ``test-top-stamp-d64-narrow`` judges the D = 64 stamps instead (see
+       its own row). With the linewidth scaled to the acceptance ratio the
+       range D = 64 run matches three frames with 1 wrong decision of 2,560
+       (``-narrow`` targets below). The requirements state no linewidth for
+       these rates.
    * - ``test-top-range-dec2`` to ``-dec32`` and the ``-narrow`` targets
        (outside CI)
      - Decisions wrong in SUP_TRACK at 2 x 300 kHz: 3 of 1,791 at 1.2 GBaud
@@ -147,6 +149,49 @@ Missed targets and failing tests
        the end of the 10 dB fade are delivered before their decisions are
        due with about half their decisions wrong, so they count as
        misframed. Acceptance 2 sees the same at its lower level (row above).
+   * - Tunables that the unit chapters hold static (``test-top-tunables``)
+     - Under frame lock at 2.5 GBaud every one of 46 changed fields reaches
+       ``csr_all_cfg`` in the clock after the first frame start that rises
+       after the write, also for the five writes that complete in the clock
+       of a frame start, and nsy_csr matches its register model in every
+       clock. Three units then leave their models. A change of
+       ``CPE.WIN_LEN`` (0x20 to 0x40) makes the nsy_cpe output differ in the
+       clock the new value arrives, and a change of the ``TR_TRK`` gains
+       (KP 12 to 13, KI 27 to 28) the nsy_tr output 18 clocks later. In a
+       run without those writes, a change of ``CFE.WIN_LOG2`` (5 to 6) made
+       nsy_cfe differ 19 clocks after the write, while the ``CFE`` gains of
+       both gears, ``POL``, ``EQ``, ``LLR``, ``AIN_IQ_GAIN``, ``FSY`` and
+       every nsy_sup tunable kept all units on their models. The nsy_cpe and
+       nsy_cfe chapters allow ``win_len`` and ``win_log2`` to change only
+       with a flush, and the nsy_tr chapter holds its whole configuration
+       static while the unit runs, although the register table makes these
+       fields tunables applied at a frame start. Either the units need a
+       defined sampling point for them or the fields must become mode
+       registers. The BER after the writes was 0 in 4,661 decisions.
+   * - Frame stamps in the first frames of SUP_TRACK
+       (``test-top-range-stamps-d1``, ``test-top-range-stamps-d64``)
+     - The stamped point converges over about eight frames after entry to
+       SUP_TRACK. At 1.8 GBaud (D = 1) its fraction is 0.302 DDC-output
+       samples from the symbol centre in the first stamp and 0.07 to 0.24 in
+       the next eight, against the bench bound of 0.25. At 28.125 MBaud
+       (D = 64, 2 x 300 kHz) it is 0.653 and 0.526 DDC-output samples off in
+       the first two stamps and 0.09 to 0.43 in the next seven, so the
+       stamps spread over 0.141 symbols against 0.1. Consecutive stamps lie
+       one frame apart within 0.128 samples. The stamp chapter states no
+       accuracy, and whether the timing loop or the stamp arithmetic settles
+       has not been established.
+   * - D = 64 stamps drift with the linewidth at the acceptance ratio
+       (``test-top-stamp-d64-narrow``)
+     - At 28.125 MBaud with 3,375 Hz per laser SUP_TRACK is reached at cycle
+       142,016, and the six stamps read back correctly. Their stamp times
+       are exactly 16,384 cycles apart, but the stamped points lie -0.41,
+       -0.47, -0.57, -0.72, -0.90 and -0.03 symbols from the first symbol
+       of their frames, so consecutive stamps are up to 3.47 DDC-output
+       samples from one frame apart. The first five codewords delivered
+       hold 9 wrong decisions (up to 3 per codeword). The same bench places the D = 1
+       stamps within 0.06 symbols, and ``test-top-range-stamps-d64`` places
+       its D = 64 stamps on the channel with the same rule, so the
+       placement rule is not the cause. Not resolved.
    * - Acceptance 3 missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64)
        (``test-top-range-acquire``, outside CI)
      - At 2 x 300 kHz no frame is delivered whole and without a wrong
@@ -266,11 +311,11 @@ Limits and weaknesses
        frame's later codewords, so that frame is delivered short. A skip that
        large needs a preamble step near the largest ``verify_win`` together
        with a slip, and an early end needs the flywheel to return to search.
-   * - Model comparison at the top takes nsy_sup and nsy_csr outputs from the
-       design
+   * - Model comparison at the top takes nsy_sup outputs from the design
      - There is no model of nsy_sup. The register model of nsy_csr
-       (``dv/model/nsy_model_csr.h``, checked by ``cmp-csr``) is not yet used
-       by the top-level test.
+       (``dv/model/nsy_model_csr.h``, checked by ``cmp-csr``) runs beside the
+       block in ``test-top-registers`` and ``test-top-tunables`` only, so the
+       other top tests take the nsy_csr outputs from the design.
    * - Frame length, pilots and codeword length change only by a retune
      - ``FRAME_LEN``, ``PILOT`` and ``LLR_NCW`` are mode registers, because
        ``nsy_fsy``, ``nsy_cpe`` and ``nsy_llr`` take them as static between
@@ -349,9 +394,6 @@ Limits and weaknesses
        5-beat ``nsy_cfe`` schedule, which would allow 11 and 29. The stability
        of the tangential mode below a DD step of 3 is a root estimate and is
        not tested.
-   * - Tunables applied at a frame start are tested only at ``nsy_csr``
-     - Whether the units take a change of estimator windows, gains and
-       thresholds cleanly under frame lock has not been run at the top.
    * - ``freq_report`` during a fade
      - ``nsy_sup`` keeps forming the residual frequency report from the
        ``nsy_cfe`` frequency while that frequency is held, so software that
@@ -379,13 +421,13 @@ Limits and weaknesses
        the unit outputs are compared with the models, but its words are not
        compared with the nsy_eq model, whose snapshot the top model does not
        expose.
-   * - Frame stamps at D > 1 checked relative to each other
-     - At D = 1 the stamped point is compared with the symbol centre. At
-       D = 64 the bench checks only that every stamp time is the ``time_in``
-       of a DDC-output beat entering the time log and that consecutive stamps
-       lie one frame apart, so an error of whole samples common to every
-       stamp would pass, because the bench does not compute the group delay
-       of the halfband stages.
+   * - Stamp accuracy has no specified bound
+     - The stamp tests judge a stamp against the channel's symbol centre with
+       bounds of their own (0.5 DDC-output samples for the point, 0.25 for
+       its fraction, 0.1 symbols of spread). The requirements and the nsy_sup
+       chapter give none. The D = 64 placement rests on the group delay
+       6(D - 1) of the nsy_ddc chapter, which ``test-top-range-stamps-d64``
+       confirms to within 0.1 DDC-output samples once the stamps settle.
    * - The ``nsy_llr`` erase level lags the symbols that the lock flags
        describe
      - A flag clears after ``unlock_dwell`` ticks and the statuses describe

@@ -24,7 +24,11 @@ Environment
        offsets and fields of ``sw/nsy_regs.h``. A probe module
        (``nsy_tb_top_probe.sv``) is bound into nsy_top in the test build only
        and makes the unit-to-unit beats and the configuration and control
-       fields at every unit port readable by the testbench.
+       fields at every unit port readable by the testbench. A second probe
+       (``nsy_tb_csr_probe.sv``) brings out every status field that the
+       register map reads and every ``csr_all_cfg`` field that it drives,
+       with the lists generated from the register table, so the register
+       model of nsy_csr can run beside the block (``nsy_tb_csr_watch.h``).
    * - Channel emulator
      - ``dv/env``. Transmitter with the frame format of ``doc/interface.rst``
        and a channel with RRC pulses (roll-off 0.25), AWGN at a given Es/N0 per
@@ -165,7 +169,16 @@ Test targets
        sees the state from before it. The tap snapshot reads zero until the
        first ``TAP_SNAP`` and the identity taps after it, because no beat
        reaches nsy_eq. Other status registers and the capture window contents
-       are checked for ``pslverr`` only.
+       are checked for ``pslverr`` only. The register model of nsy_csr
+       (``dv/model/nsy_model_csr.h``) runs beside the block in every clock,
+       with the status sources, capture tap beats and the nsy_eq side of the
+       tap window taken from the block's nets into nsy_csr. ``pready``,
+       ``pslverr``, ``prdata`` (other than capture words never written),
+       ``irq``, every ``csr_all_cfg`` field and ``csr_eq_tap`` must equal the
+       model in every clock.
+   * - ``test-top-tunables``
+     - CI
+     - Tunable shadows under frame lock. See Tunable shadows.
    * - ``test-top-stall``
      - CI
      - ``IRQ_STATUS`` W1C with and without byte strobes and the ``irq`` pin,
@@ -206,10 +219,12 @@ Test targets
        and the floating-point chain, DP-QPSK through the RTL) and acceptance 2
        (fade recovery). ``ACCEPT_MODE=short`` runs fewer points and bits, and
        ``ACCEPT_ONLY`` (``sp-bpsk``, ``dp-qpsk`` or ``fade``) runs one part.
-   * - ``test-top-stamp-d1``, ``test-top-stamp-d64``
+   * - ``test-top-stamp-d1``, ``test-top-stamp-d64``,
+       ``test-top-stamp-d64-narrow``
      - CI
      - Frame-arrival stamps at 2.5 GBaud (D = 1) and 28.125 MBaud (D = 64),
-       described below.
+       described below. The ``-narrow`` run has 3,375 Hz per laser, the
+       linewidth of the range ``-narrow`` targets.
    * - ``test-top-range-dec64``, ``test-top-range-slip-fast``,
        ``test-top-range-slip-slow``, ``test-top-range-retune``,
        ``test-top-range-wrap``
@@ -222,16 +237,11 @@ Test targets
        (seed 3, random clock and carrier offsets), without the unit model
        comparison. The bench numbers the output beats of nsy_ddc from its
        input beats as the nsy_ddc chapter places them in the time log, and
-       every stamp time must be the ``time_in`` of one of them. Consecutive
-       stamps under frame lock from ``SUP_CMA`` on must have consecutive
-       frame numbers and lie one frame of the channel's symbol clock apart,
-       counting 16 DDC-output samples per beat plus ``sidx`` and mu, within
-       0.25 samples, over at least four pairs. At D = 1 the stamped point,
-       taken from the converter beat that the stamped DDC-output beat
-       carries, must lie within 0.5 converter samples of the centre of the
-       first symbol of the frame that the stamp names, with the frame found
-       by matching codewords to the transmitted bits. The ``STAMP_*``
-       registers read right after a stamp must equal the stamp ports.
+       every stamp time must be the ``time_in`` of one of them. The stamps
+       under frame lock from ``SUP_CMA`` on are placed on the converter
+       samples through the converter beats that opened each stamped beat and
+       judged as in the stamp tests below. At D = 1 the frame numbers must
+       also agree with the codewords matched to the transmitted bits.
    * - ``range-long``
      - outside CI
      - One rate in each of the bands D = 2 to 32
@@ -366,11 +376,14 @@ compared in order, and delivered codewords are compared with the codewords
 the nsy_llr model commits, where only codewords counted as dropped by
 ``LLR_DROP_COUNT`` may be skipped.
 
-nsy_sup and nsy_csr have no bit-accurate model. The configuration, control and
-fade inputs of each unit model are therefore taken from the values nsy_csr and
-nsy_sup present at that unit's ports in the same cycle, and the feedback nets
+nsy_sup has no bit-accurate model, and the register model of nsy_csr runs
+beside the block only in ``test-top-registers`` and ``test-top-tunables``. The
+configuration, control and fade inputs of each unit model are therefore taken
+from the values nsy_csr and nsy_sup present at that unit's ports in the same
+cycle, and the feedback nets
 between units (``fsy_eq_map``, ``fsy_cpe_amb``) from the block. The comparison
-therefore does not check nsy_sup or nsy_csr themselves, nor the feedback
+therefore does not check nsy_sup itself, nor nsy_csr outside the two tests
+above, nor the feedback
 values (``cfe_eq_phase``, ``cpe_eq_phase``, ``llr_eq_snr``,
 ``fsy_cpe_timing``) as seen by the receiving unit. The output of
 ``test-top-chain`` states this limit.
@@ -535,7 +548,7 @@ Frame stamps
 
 The stamp tests run SP-BPSK from cold with the feature tests' settings, a
 converter word in every cycle and ``time_in`` equal to the cycle count. The
-2.5 GBaud run has D = 1, the 28.125 MBaud run D = 64 with the sweep scaled as
+2.5 GBaud run has D = 1, the 28.125 MBaud runs D = 64 with the sweep scaled as
 in ``test-top-fade-slow``. In ``SUP_TRACK`` each of six ``stamp_valid``
 pulses is recorded, and ``STAMP_FRAME``, ``STAMP_TIME_LO``,
 ``STAMP_TIME_HI`` and ``STAMP_FRAC`` are read right after it.
@@ -547,17 +560,61 @@ word, and stage-n output sample m lies at converter sample
 D·m - 6(D - 1). The converter word presented 8 cycles before ``stamp_time``
 is therefore the input beat e_j + 9 + 4n, which gives beat j, and
 ``STAMP_FRAC.SIDX`` with ``stamp_frac`` place the symbol inside it. The
-testbench compares that sample with the converter sample at which its own
-channel put the centre of each frame's first symbol. The test fails on any
-of the following.
+range stamp tests reach the same converter sample through the converter
+beat that opened DDC-output beat j after the last flush.
 
-* The registers differ from the stamp ports.
-* A stamp lies half a symbol or more from the first symbol of the nearest
-  transmitted frame, or the stamps spread over more than 0.1 symbols.
-* The stamps are not one per frame with numbers rising by one, or the
-  transmitted frame minus ``stamp_frame`` changes. When delivered codewords
-  have been matched to the transmitter, it must equal their offset, because
-  ``stamp_frame`` is the number of the stamped frame.
+Both benches then apply the same checks (``dv/top/nsy_tb_stamp_check.h``),
+with the frame taken as the transmitted frame whose first symbol lies
+nearest the stamped point. The test fails on any of the following.
+
+* The registers differ from the stamp ports, ``STAMP_FRAC.SIDX`` included
+  (the sidx is read from ``sup_csr_sts`` through the probe).
+* Fewer stamps are placed than the test wants (six in the stamp tests, five
+  in the range tests).
+* A stamp lies half a symbol or more from the centre of the first symbol of
+  its frame, or the stamps spread over more than 0.1 symbols.
+* A stamped point lies more than 0.5 DDC-output samples from that centre.
+  At D = 1 that is 0.5 converter samples.
+* The fraction of the stamped point (sidx plus mu) differs from the fraction
+  of the centre in the DDC-output sample grid by more than 0.25 samples,
+  taken modulo one sample. This isolates mu from a wrong sidx.
+* Consecutive stamps do not have consecutive frame numbers, or do not lie
+  one frame of the channel's symbol clock apart within 0.25 DDC-output
+  samples.
+* The transmitted frame minus ``stamp_frame`` changes. When delivered
+  codewords have been matched to the transmitter, it must equal their
+  offset, because ``stamp_frame`` is the number of the stamped frame.
+
+Tunable shadows
+~~~~~~~~~~~~~~~
+
+``test-top-tunables`` runs SP-BPSK at 2.5 GBaud with the feature tests'
+settings, a converter word in every cycle and the unit model comparison.
+Once ``SUP_TRACK`` is reached with two frames matched, 26 single tunable
+writes are placed at chosen distances from a rise of
+``fsy_sup_sts.frame_start``, from four clocks before to four after and once
+in mid-frame, 400 cycles apart. The next frame start is predicted from the
+last two. The writes cover the estimator windows (``CPE.WIN_LEN``,
+``CFE.WIN_LOG2``, ``POL.ACC_LOG2``), the loop gains of both gears
+(``CFE``, ``TR_ACQ``, ``TR_TRK``), thresholds (``FSY.THRESH_MULT``,
+``SUP_THR_LOOP``, ``SUP_THR_CARRIER``, ``SUP_FADE``), the six step timeouts,
+``SUP_LOCK``, ``SUP_FADE_WIN``, ``SUP_HOLDOVER``, ``EQ``, ``LLR`` and
+``AIN_IQ_GAIN``. Several are written back later. A burst of six writes
+then completes 40 to 29 clocks before one frame start. The test fails on
+any of the following.
+
+* A field of ``csr_all_cfg`` that a write changes does not change in the
+  clock after the first frame start that rises after the write's completing
+  clock, or changes to another value. A write that completes in the clock of
+  a frame start must wait for the next one.
+* Fewer than two writes complete at each of -1, 0 and +1 clocks from a frame
+  start, fewer than 30 fields change, or the fields of the burst change in
+  different clocks.
+* nsy_csr differs from its register model in any clock, frame lock is lost,
+  or the sequencer leaves ``SUP_TRACK``.
+* A unit output differs from its model, the chain test's stream and
+  numbering checks fail, or the BER over six frames sent after the writes
+  is 1e-3 or more.
 
 Acceptance
 ----------
@@ -686,6 +743,21 @@ figures come from ``make accept``.
        ``-dp-swap`` and ``-dp-offset``, ``test-top-fade-doppler``,
        ``test-top-range-wrap``, ``test-top-range-retune``,
        ``test-top-range-dec64`` and ``test-top-stamp-d64``.
+   * - Register and stamp tests after that run
+     - Run alone with ``make <target>`` once the register model was put
+       beside the block and the stamp checks were shared, not in a CI run.
+       Pass: ``test-top-registers`` (6 checks, nsy_csr equal to its model in
+       8,002 clocks with 1,990 reads), ``test-top-reset``,
+       ``test-top-stall``, ``test-top-taps``, ``test-top-capture``,
+       ``test-top-stamp-d1`` (18 checks, stamps +0.04 to +0.06 symbols from
+       the channel) and ``cmp-csr`` (24). Fail, listed as known issues:
+       ``test-top-tunables`` (19 of 26 checks pass, every ``csr_all_cfg``
+       field on time and nsy_csr equal to its model in 17,450 clocks, but
+       nsy_tr, nsy_cpe and the units after them leave their models),
+       ``test-top-stamp-d64-narrow`` (13 of 18), ``test-top-range-stamps-d1``
+       (15 of 16), ``test-top-range-stamps-d64`` (13 of 16) and
+       ``test-top-stamp-d64`` (2 of 11, no SUP_TRACK as before). The suite
+       now has 67 targets.
    * - Top-level tests outside CI
      - ``test-top-range-dec8`` and ``-dec16-narrow`` pass. The other
        decimation tests, ``test-top-range-doppler``,

@@ -137,7 +137,7 @@ inline void check_stamps(Score& score, const std::vector<StampRecord>& stamps, c
   std::snprintf(text, sizeof(text), "stamp errors spread over %.3f symbols, at most 0.1", high - low);
   score.check(placed > 0 && high - low <= 0.1, text);
   std::snprintf(text, sizeof(text),
-                "stamped point within 0.5 DDC-output samples (%.0f converter samples) of the symbol centre: %ld not",
+                "stamped point within 0.5 DDC-output samples (%g converter samples) of the symbol centre: %ld not",
                 0.5 * dec, off_sample);
   std::printf("     %s\n", text);
   score.check(placed > 0 && off_sample == 0, text);
