@@ -593,14 +593,14 @@ settings, a converter word in every cycle and the unit model comparison.
 Once ``SUP_TRACK`` is reached with two frames matched, 26 single tunable
 writes are placed at chosen distances from a rise of
 ``fsy_sup_sts.frame_start``, from four clocks before to four after and once
-in mid-frame, 400 cycles apart. The next frame start is predicted from the
-last two. The writes cover the estimator windows (``CPE.WIN_LEN``,
+in mid-frame, at least 400 cycles apart. The next frame start is predicted
+from the last two. The writes cover the estimator windows (``CPE.WIN_LEN``,
 ``CFE.WIN_LOG2``, ``POL.ACC_LOG2``), the loop gains of both gears
 (``CFE``, ``TR_ACQ``, ``TR_TRK``), thresholds (``FSY.THRESH_MULT``,
 ``SUP_THR_LOOP``, ``SUP_THR_CARRIER``, ``SUP_FADE``), the six step timeouts,
 ``SUP_LOCK``, ``SUP_FADE_WIN``, ``SUP_HOLDOVER``, ``EQ``, ``LLR`` and
 ``AIN_IQ_GAIN``. Several are written back later. A burst of six writes
-then completes 40 to 29 clocks before one frame start. The test fails on
+then completes 40 to 30 clocks before one frame start. The test fails on
 any of the following.
 
 * A field of ``csr_all_cfg`` that a write changes does not change in the
@@ -610,8 +610,9 @@ any of the following.
 * Fewer than two writes complete at each of -1, 0 and +1 clocks from a frame
   start, fewer than 30 fields change, or the fields of the burst change in
   different clocks.
-* nsy_csr differs from its register model in any clock, frame lock is lost,
-  or the sequencer leaves ``SUP_TRACK``.
+* nsy_csr differs from its register model in any clock, frame lock is lost
+  in any clock from the first write on, or the sequencer is not in
+  ``SUP_TRACK`` after the writes.
 * A unit output differs from its model, the chain test's stream and
   numbering checks fail, or the BER over six frames sent after the writes
   is 1e-3 or more.
