@@ -112,12 +112,14 @@ fix now in the design, and the test or run that covers it. Where a row says
      - The log is indexed by DDC-output beat, 256 × 64 bits behind
        ``nsy_ram``.
      - ``test-sup`` checks stamps from the time log against an independent
-       expectation. At the top ``test-top-stamp-d1`` passes. The other stamp
-       tests judge every stamp against the channel's own frame starts and
-       fail, as the known issues state: the range stamps lie up to 0.65
-       DDC-output samples from the symbol centre in the first frames of
-       tracking, ``test-top-stamp-d64-narrow`` sees D = 64 stamps up to 0.9
-       symbols off, and ``test-top-stamp-d64`` does not reach tracking.
+       expectation. At the top every stamp of ``test-top-stamp-d1``,
+       ``test-top-stamp-d64-narrow`` and both range stamp tests equals the
+       stamp that the nsy_fsy model and the testbench's own time log give.
+       Against the channel only ``test-top-stamp-d1`` passes every bound. The
+       range stamps settle over about eight frames of tracking, the
+       receiver's timing at D = 64 in ``test-top-stamp-d64-narrow`` drifts up
+       to 0.9 symbols, and ``test-top-stamp-d64`` does not reach tracking
+       (known issues).
    * - 10
      - F = 262,144. Search, verify and then deliver takes three frame
        periods, over the budget of two plus 65,536 symbols.

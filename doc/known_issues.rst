@@ -170,28 +170,33 @@ Missed targets and failing tests
        registers. The BER after the writes was 0 in 4,661 decisions.
    * - Frame stamps in the first frames of SUP_TRACK
        (``test-top-range-stamps-d1``, ``test-top-range-stamps-d64``)
-     - The stamped point converges over about eight frames after entry to
-       SUP_TRACK. At 1.8 GBaud (D = 1) its fraction is 0.302 DDC-output
-       samples from the symbol centre in the first stamp and 0.07 to 0.24 in
-       the next eight, against the bench bound of 0.25. At 28.125 MBaud
-       (D = 64, 2 x 300 kHz) it is 0.653 and 0.526 DDC-output samples off in
-       the first two stamps and 0.09 to 0.43 in the next seven, so the
-       stamps spread over 0.141 symbols against 0.1. Consecutive stamps lie
-       one frame apart within 0.128 samples. The stamp chapter states no
-       accuracy, and whether the timing loop or the stamp arithmetic settles
-       has not been established.
-   * - D = 64 stamps drift with the linewidth at the acceptance ratio
+     - Every stamp equals the stamp that the nsy_fsy model and the
+       testbench's time log give (11 of 11 in each run), every unit matches
+       its model, and the timing error against the channel stays within the
+       quarter symbol of the nsy_tr chapter (-0.076 to -0.017 symbols at
+       D = 1, +0.022 to +0.163 at D = 64). The tests' own tighter bounds
+       fail while the timing loop settles over about eight frames after
+       entry to SUP_TRACK. At 1.8 GBaud (D = 1) the fraction of the first
+       stamp is 0.302 DDC-output samples from the symbol centre, then 0.07 to
+       0.24, against 0.25. At 28.125 MBaud (D = 64, 2 x 300 kHz) the first
+       two stamps are 0.653 and 0.526 DDC-output samples off, then 0.09 to
+       0.43, against 0.5, and the stamps spread over 0.141 symbols against
+       0.1. Consecutive stamps lie one frame apart within 0.128 samples.
+   * - Symbol timing at D = 64 with the linewidth at the acceptance ratio
        (``test-top-stamp-d64-narrow``)
      - At 28.125 MBaud with 3,375 Hz per laser SUP_TRACK is reached at cycle
-       142,016, and the six stamps read back correctly. Their stamp times
-       are exactly 16,384 cycles apart, but the stamped points lie -0.41,
-       -0.47, -0.57, -0.72, -0.90 and -0.03 symbols from the first symbol
-       of their frames, so consecutive stamps are up to 3.47 DDC-output
-       samples from one frame apart. The first five codewords delivered
-       hold 9 wrong decisions (up to 3 per codeword). The same bench places the D = 1
-       stamps within 0.06 symbols, and ``test-top-range-stamps-d64`` places
-       its D = 64 stamps on the channel with the same rule, so the
-       placement rule is not the cause. Not resolved.
+       142,016. The six stamps equal the model stamps exactly and read back
+       correctly, and every unit matches its model. Against the channel the
+       stamped symbols lie -0.41, -0.47, -0.57, -0.72, -0.90 and -0.03
+       symbols from the first symbol of their frames, against the quarter
+       symbol of the nsy_tr chapter, so the receiver's sampling instant
+       drifts by most of a symbol and jumps back between two frames, and
+       consecutive stamps are up to 3.47 DDC-output samples from one frame
+       apart. The first five codewords delivered hold 9 wrong decisions. A
+       run of the same bench with 20 stamps saw the error wander from -0.03
+       to -0.19 symbols and back over the next 14 frames. The nsy_tr output
+       matches its model throughout, so the drift is not a difference between
+       the RTL and the model. Its cause has not been found.
    * - Acceptance 3 missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64)
        (``test-top-range-acquire``, outside CI)
      - At 2 x 300 kHz no frame is delivered whole and without a wrong
@@ -421,13 +426,16 @@ Limits and weaknesses
        the unit outputs are compared with the models, but its words are not
        compared with the nsy_eq model, whose snapshot the top model does not
        expose.
-   * - Stamp accuracy has no specified bound
-     - The stamp tests judge a stamp against the channel's symbol centre with
-       bounds of their own (0.5 DDC-output samples for the point, 0.25 for
-       its fraction, 0.1 symbols of spread). The requirements and the nsy_sup
-       chapter give none. The D = 64 placement rests on the group delay
-       6(D - 1) of the nsy_ddc chapter, which ``test-top-range-stamps-d64``
-       confirms to within 0.1 DDC-output samples once the stamps settle.
+   * - Stamp accuracy against the channel has few specified bounds
+     - Each stamp is checked exactly against the stamp that the nsy_fsy
+       model's frame start and the testbench's time log give under the
+       nsy_sup chapter. Against the channel's symbol centre only the quarter
+       symbol of the nsy_tr chapter comes from the specification. The other
+       bounds there (0.5 DDC-output samples for the point, 0.25 for its
+       fraction, 0.1 symbols of spread) are the tests' own. The D = 64
+       placement rests on the group delay 6(D - 1) of the nsy_ddc chapter,
+       which ``test-top-range-stamps-d64`` confirms to within 0.1 DDC-output
+       samples once the stamps settle.
    * - The ``nsy_llr`` erase level lags the symbols that the lock flags
        describe
      - A flag clears after ``unlock_dwell`` ticks and the statuses describe

@@ -234,7 +234,7 @@ Test targets
    * - ``test-top-range-stamps-d1``, ``test-top-range-stamps-d64``
      - CI
      - Frame stamps at 1.8 GBaud with D = 1 and at 28.125 MBaud with D = 64
-       (seed 3, random clock and carrier offsets), without the unit model
+       (seed 3, random clock and carrier offsets), with the unit model
        comparison. The bench numbers the output beats of nsy_ddc from its
        input beats as the nsy_ddc chapter places them in the time log, and
        every stamp time must be the ``time_in`` of one of them. The stamps
@@ -547,7 +547,8 @@ Frame stamps
 ~~~~~~~~~~~~
 
 The stamp tests run SP-BPSK from cold with the feature tests' settings, a
-converter word in every cycle and ``time_in`` equal to the cycle count. The
+converter word in every cycle, ``time_in`` equal to the cycle count and the
+unit model comparison. The
 2.5 GBaud run has D = 1, the 28.125 MBaud runs D = 64 with the sweep scaled as
 in ``test-top-fade-slow``. In ``SUP_TRACK`` each of six ``stamp_valid``
 pulses is recorded, and ``STAMP_FRAME``, ``STAMP_TIME_LO``,
@@ -563,14 +564,29 @@ is therefore the input beat e_j + 9 + 4n, which gives beat j, and
 range stamp tests reach the same converter sample through the converter
 beat that opened DDC-output beat j after the last flush.
 
-Both benches then apply the same checks (``dv/top/nsy_tb_stamp_check.h``),
-with the frame taken as the transmitted frame whose first symbol lies
-nearest the stamped point. The test fails on any of the following.
+Every stamp is first checked exactly against the stamp of the nsy_sup
+chapter. Each frame start that the nsy_fsy model reports gives the start
+sideband and lane, which are moved by L times ``tr.step_recip`` as the
+chapter states, and the testbench keeps its own time log, in which output
+beat j of nsy_ddc enters address j mod 256 in the clock after its input beat
+(j + 1)·D - 1 + 9 + 4n with that clock's ``time_in``. Stamps and model frame
+starts are paired in order from the last flush.
 
+The distance of the stamped point from the channel's symbol centre is the
+timing error of the receiver and is printed as a figure. Its bound is a
+quarter symbol, the timing criterion of the nsy_tr chapter (holdover case).
+
+Both benches apply the same checks (``dv/top/nsy_tb_stamp_check.h``), with
+the frame taken as the transmitted frame whose first symbol lies nearest the
+stamped point. The test fails on any of the following.
+
+* A stamp differs from the model stamp in frame number, time, sidx or mu,
+  or a stamp has no model frame start to pair with.
+* The timing error of a stamp exceeds a quarter symbol.
 * The registers differ from the stamp ports, ``STAMP_FRAC.SIDX`` included
   (the sidx is read from ``sup_csr_sts`` through the probe).
 * Fewer stamps are placed than the test wants (six in the stamp tests, five
-  in the range tests).
+  in the range tests), or a unit output differs from its model.
 * A stamp lies half a symbol or more from the centre of the first symbol of
   its frame, or the stamps spread over more than 0.1 symbols.
 * A stamped point lies more than 0.5 DDC-output samples from that centre.
@@ -750,15 +766,16 @@ figures come from ``make accept``.
        Pass: ``test-top-registers`` (6 checks, nsy_csr equal to its model in
        8,002 clocks with 1,990 reads), ``test-top-reset``,
        ``test-top-stall``, ``test-top-taps``, ``test-top-capture``,
-       ``test-top-stamp-d1`` (18 checks, stamps +0.04 to +0.06 symbols from
-       the channel) and ``cmp-csr`` (24). Fail, listed as known issues:
-       ``test-top-tunables`` (19 of 26 checks pass, every ``csr_all_cfg``
-       field on time and nsy_csr equal to its model in 17,450 clocks, but
-       nsy_tr, nsy_cpe and the units after them leave their models),
-       ``test-top-stamp-d64-narrow`` (13 of 18), ``test-top-range-stamps-d1``
-       (15 of 16), ``test-top-range-stamps-d64`` (13 of 16) and
-       ``test-top-stamp-d64`` (2 of 11, no SUP_TRACK as before). The suite
-       now has 67 targets.
+       ``test-top-stamp-d1`` (29 checks, every stamp equal to the model
+       stamp, timing error +0.04 to +0.06 symbols) and ``cmp-csr`` (24).
+       Fail, listed as known issues: ``test-top-tunables`` (19 of 26 checks
+       pass, every ``csr_all_cfg`` field on time and nsy_csr equal to its
+       model in 17,450 clocks, but nsy_tr, nsy_cpe and the units after them
+       leave their models), ``test-top-stamp-d64-narrow`` (23 of 29, stamps
+       exact but the timing error reaches -0.90 symbols),
+       ``test-top-range-stamps-d1`` (26 of 27), ``test-top-range-stamps-d64``
+       (24 of 27) and ``test-top-stamp-d64`` (10 of 22, no SUP_TRACK as
+       before). The suite now has 67 targets.
    * - Top-level tests outside CI
      - ``test-top-range-dec8`` and ``-dec16-narrow`` pass. The other
        decimation tests, ``test-top-range-doppler``,

@@ -34,6 +34,7 @@ void Top::reset() {
   cfe_expected.clear();
   cpe_expected.clear();
   fsy_expected.clear();
+  fsy_starts.clear();
   starved_unit_ = TOP_UNITS;
   starved_text_.clear();
 }
@@ -96,6 +97,7 @@ void Top::flush_unit(unsigned unit, const TopControls& controls) {
       fsy_.reset();
       fsy_link_.clear();
       fsy_expected.clear();
+      fsy_starts.clear();
       break;
     case top_llr:
       llr_.flush(controls.llr_cfg);
@@ -189,6 +191,7 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
 
   if (have[top_fsy] && !flush[top_fsy]) {
     const Fsy::Step step = fsy_.step(fsy_in, mode, controls.fsy_cfg, controls.fsy_ctl, controls.fade);
+    if (step.sts.frame_start) fsy_starts.push_back(step.sts);
     if (step.has_output) {
       fsy_link_.push_back(step.out);
       fsy_expected.push_back(step.out);

@@ -77,6 +77,9 @@ class Top {
   std::deque<SymBeat> cpe_expected;
   std::deque<FrmBeat> fsy_expected;
 
+  // nsy_fsy status of every step that reports a frame start, oldest first, for the caller to drain
+  std::deque<FsySts> fsy_starts;
+
   // committed codewords in order
   std::deque<Codeword>& codewords() { return llr_.codewords(); }
 

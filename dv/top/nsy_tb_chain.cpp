@@ -291,6 +291,7 @@ class Chain {
   long eq_inputs() const { return eq_inputs_; }
   bool carrier_gear() const { return PROBE(cfe_track); }
   const ChainSetup& setup() const { return setup_; }
+  Top& model() { return model_; }
 
   // counts nsy_fsy output beats received in [from, to) without the fade bit, and beats
   // marked outside that span widened by early on both sides

@@ -319,6 +319,8 @@ class RangeChain {
     double sample;
     uint64_t cycle;
     uint64_t flushes;
+    // the stamp of the nsy_fsy model and the testbench's time log
+    StampRecord expected;
   };
   const std::vector<Stamp>& stamps() const { return stamps_; }
   const nsy_env::Channel& channel() const { return *channel_; }
@@ -416,6 +418,7 @@ class RangeChain {
   void stamp_monitor(bool in_reset) {
     const unsigned dec_log2 = PROBE(ddc_dec_log2);
     const uint64_t now = bench_.cycle();
+    expect_.cycle(top_, model_.fsy_starts, now);
     if (in_reset || PROBE(ain_flush)) {
       ain_samples_.clear();
     } else if (top_.adc_valid) {
@@ -449,6 +452,7 @@ class RangeChain {
     stamp.locked = PROBE(fsy_locked);
     stamp.cycle = now;
     stamp.flushes = flushes_;
+    expect_.fill(stamp.expected);
     stamps_.push_back(stamp);
   }
 
@@ -792,6 +796,7 @@ class RangeChain {
   std::vector<uint64_t> ain_samples_;
   std::map<uint64_t, long> log_times_;
   std::vector<Stamp> stamps_;
+  StampExpect expect_;
   uint64_t flushes_ = 0;
   StageTally tr_stage_;
   StageTally tr_block_;
@@ -1107,6 +1112,11 @@ StampRecord record(const RangeChain::Stamp& stamp, const Settled& settled) {
   out.sample = stamp.sample;
   out.judged = settled(stamp);
   out.flushes = stamp.flushes;
+  out.modelled = stamp.expected.modelled;
+  out.want_frame = stamp.expected.want_frame;
+  out.want_time = stamp.expected.want_time;
+  out.want_sidx = stamp.expected.want_sidx;
+  out.want_mu = stamp.expected.want_mu;
   return out;
 }
 
@@ -1116,8 +1126,6 @@ int run_stamps(unsigned dec_log2, uint64_t seed, long max_cycles) {
   Score score;
   nsy_cmp::Tally tally;
   RangeSetup setup = random_setup(seed, band_rate(dec_log2), dec_log2);
-  // the stamp path is the subject, the unit models are compared by the other range tests
-  setup.compare_models = false;
   describe(setup, "frame stamps");
   Bench bench(seed, false);
   RangeChain chain(setup, bench);
@@ -1173,7 +1181,7 @@ int run_stamps(unsigned dec_log2, uint64_t seed, long max_cycles) {
   rules.frame_offset = chain.epoch().frame_offset;
   rules.offset_required = dec_log2 == 0;
   check_stamps(score, records, rules);
-  check_common(chain, bench, score, nullptr);
+  check_common(chain, bench, score, &tally);
   return finish(score, tally, bench, start);
 }
 

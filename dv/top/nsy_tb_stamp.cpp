@@ -51,7 +51,6 @@ int run_stamp(int argc, char** argv) {
   const unsigned wanted = argc > 4 && argv[4][0] != '+' ? static_cast<unsigned>(std::atoi(argv[4])) : 6;
   ChainSetup setup = feature_setup();
   setup.seed = seed;
-  setup.compare_models = false;
   setup.density = 1.0;
   setup.dec_log2 = dec_log2;
   if (argc > 5 && argv[5][0] != '+') setup.linewidth_hz = std::atof(argv[5]);
@@ -70,23 +69,27 @@ int run_stamp(int argc, char** argv) {
               "a converter word in every cycle, time_in the cycle count\n",
               setup.symbol_rate / 1e6, 1u << dec_log2, setup.ppm, setup.esn0_db, setup.frame_len, setup.linewidth_hz);
 
+  nsy_cmp::Tally tally;
   Bench bench(seed, false);
   Chain chain(setup, bench);
   chain.report_every(dec_log2 ? 50000 : 10000);
   Vnsy_top& top = bench.top();
 
-  // converter word of every cycle, and every stamp pulse
+  // converter word of every cycle, and every stamp pulse with the stamp the models give
   std::vector<int64_t> word_at;
   std::vector<StampRecord> pulses;
+  StampExpect expect;
   chain.set_cycle_hook([&] {
     word_at.push_back(top.adc_valid ? static_cast<int64_t>(chain.channel().samples() / 16) - 1 : -1);
-    if (!top.stamp_valid) return;
+    expect.cycle(top, chain.model().fsy_starts, bench.cycle());
+    if (!top.stamp_valid || !STAMP_PROBE(rst_sync_n)) return;
     StampRecord stamp;
     stamp.cycle = bench.cycle();
     stamp.frame = top.stamp_frame;
     stamp.time = top.stamp_time;
     stamp.sidx = probe_stamp_sidx(top);
     stamp.mu = top.stamp_frac;
+    expect.fill(stamp);
     pulses.push_back(stamp);
   });
 
@@ -143,7 +146,10 @@ int run_stamp(int argc, char** argv) {
     const long frame = std::lround(stamps.front().sample / sps / setup.frame_len);
     misplaced_payload(chain, frame - static_cast<long>(stamps.front().frame));
   }
+  chain.finish_models(tally);
   score.check(bench.assertion_failures() == 0, "bound checker assertions");
   std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  score.passed += tally.passed();
+  score.failed += tally.failed();
   return score.finish();
 }

@@ -4,12 +4,14 @@
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
+#include <deque>
 #include <functional>
 #include <vector>
 
 #include "Vnsy_top.h"
 #include "Vnsy_top___024root.h"
 #include "nsy_channel.h"
+#include "nsy_model_fsy.h"
 #include "nsy_regs.h"
 #include "nsy_tb_bench.h"
 
@@ -25,6 +27,66 @@ struct StampRecord {
   // taken under frame lock with the timing loop in its tracking gear
   bool judged = true;
   uint64_t flushes = 0;
+  // the stamp that the nsy_fsy model's frame start and the testbench's time log give
+  bool modelled = false;
+  uint32_t want_frame = 0;
+  uint64_t want_time = 0;
+  uint32_t want_sidx = 0;
+  uint32_t want_mu = 0;
+};
+
+#define STAMP_PROBE(name) (top.rootp->nsy_top__DOT__u_tb_probe__DOT__probe_##name)
+
+// Expected stamps from the nsy_fsy model and a time log kept by the testbench. Output
+// beat j of nsy_ddc enters the log in the clock after its input beat (j + 1) D - 1 + 9 + 4n,
+// input beats counted from the flush, at log address j mod 256, with the time_in of that clock.
+class StampExpect {
+ public:
+  // every cycle before the edge, with the frame starts the model has reported so far
+  void cycle(const Vnsy_top& top, std::deque<nsy_model::FsySts>& starts, uint64_t now) {
+    const bool reset = !STAMP_PROBE(rst_sync_n);
+    if (reset || STAMP_PROBE(ddc_flush)) {
+      inputs_ = 0;
+      times_.clear();
+    } else if (STAMP_PROBE(ain_valid)) {
+      const unsigned dec_log2 = STAMP_PROBE(ddc_dec_log2);
+      const uint64_t delay = 9 + 4 * dec_log2;
+      const uint64_t dec = uint64_t{1} << dec_log2;
+      const uint64_t count = ++inputs_;
+      if (count >= delay + dec && (count - delay) % dec == 0) times_.push_back(now + 1);
+    }
+    if (reset || STAMP_PROBE(fsy_flush)) pending_.clear();
+    while (!starts.empty()) {
+      pending_.push_back(starts.front());
+      starts.pop_front();
+    }
+    step_recip_ = STAMP_PROBE(tr_step_recip);
+  }
+
+  // The nsy_sup chapter moves the start sideband of lane 0 by L symbols of step_recip
+  // and reads the log at the resulting beat.
+  void fill(StampRecord& stamp) {
+    if (pending_.empty()) return;
+    const nsy_model::FsySts sts = pending_.front();
+    pending_.pop_front();
+    const uint32_t pos = (static_cast<uint32_t>(sts.start_sidx) << 16) + sts.start_mu + sts.start_lane * step_recip_;
+    const unsigned didx = (sts.start_didx + (pos >> 20)) & 0xFFu;
+    stamp.want_sidx = (pos >> 16) & 0xFu;
+    stamp.want_mu = pos & 0xFFFFu;
+    stamp.want_frame = sts.fnum + (sts.start_lane != 0 ? 1u : 0u);
+    if (times_.empty()) return;
+    const std::size_t last = times_.size() - 1;
+    const std::size_t back = (last - didx) & 0xFFu;
+    if (back > last) return;
+    stamp.want_time = times_[last - back];
+    stamp.modelled = true;
+  }
+
+ private:
+  uint64_t inputs_ = 0;
+  std::vector<uint64_t> times_;
+  std::deque<nsy_model::FsySts> pending_;
+  uint32_t step_recip_ = 0;
 };
 
 inline uint32_t probe_stamp_sidx(const Vnsy_top& top) {
@@ -79,15 +141,38 @@ struct StampRules {
   bool offset_required = false;
 };
 
-// Stamps against the channel: each judged stamp must name the first symbol of a transmitted
-// frame, lie within half a DDC-output sample of its centre with mu within a quarter sample of
-// the centre's fraction, and consecutive stamps must be one frame apart.
+// Every stamp must equal the model stamp. Against the channel each judged stamp must name the
+// first symbol of a transmitted frame within a quarter symbol, lie within half a DDC-output sample
+// of its centre with mu within a quarter sample of the centre's fraction, and consecutive stamps
+// must be one frame apart.
 inline void check_stamps(Score& score, const std::vector<StampRecord>& stamps, const StampRules& rules) {
   const nsy_env::Channel& channel = *rules.channel;
   const double dec = static_cast<double>(1u << rules.dec_log2);
   const double sps = channel.samples_per_symbol();
   const double period = (channel.symbol_time(rules.frame_len) - channel.symbol_time(0)) * nsy_env::kConverterRate;
   char text[280];
+
+  // exactly the stamp of the chapter, every stamp
+  long modelled = 0;
+  long differ = 0;
+  for (const StampRecord& stamp : stamps) {
+    if (!stamp.modelled) continue;
+    ++modelled;
+    const bool same = stamp.frame == stamp.want_frame && stamp.time == stamp.want_time && stamp.sidx == stamp.want_sidx &&
+                      stamp.mu == stamp.want_mu;
+    if (!same && differ++ < 4)
+      std::printf("FAIL: stamp frame %u time %llu sidx %u mu 0x%04x, model frame %u time %llu sidx %u mu 0x%04x\n",
+                  stamp.frame, static_cast<unsigned long long>(stamp.time), stamp.sidx, stamp.mu, stamp.want_frame,
+                  static_cast<unsigned long long>(stamp.want_time), stamp.want_sidx, stamp.want_mu);
+  }
+  std::snprintf(text, sizeof(text),
+                "%ld of %zu stamps paired with a frame start of the nsy_fsy model and the testbench's time log, "
+                "%ld differ in frame, time, sidx or mu",
+                modelled, stamps.size(), differ);
+  std::printf("     %s\n", text);
+  score.check(modelled >= static_cast<long>(rules.min_stamps) && modelled == static_cast<long>(stamps.size()) &&
+                  differ == 0,
+              text);
 
   std::size_t placed = 0;
   long off_symbol = 0;
@@ -134,6 +219,11 @@ inline void check_stamps(Score& score, const std::vector<StampRecord>& stamps, c
                 "errors %+.3f to %+.3f symbols",
                 off_symbol, low, high);
   score.check(placed > 0 && off_symbol == 0, text);
+  std::snprintf(text, sizeof(text),
+                "timing error of the stamped symbol against the channel %+.3f to %+.3f symbols, bound a quarter symbol",
+                low, high);
+  std::printf("     %s\n", text);
+  score.check(placed > 0 && low >= -0.25 && high <= 0.25, text);
   std::snprintf(text, sizeof(text), "stamp errors spread over %.3f symbols, at most 0.1", high - low);
   score.check(placed > 0 && high - low <= 0.1, text);
   std::snprintf(text, sizeof(text),
