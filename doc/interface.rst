@@ -329,6 +329,26 @@ beat, element 0 of every sample or symbol array is the earliest.
      - 16
      - Fractional timing phase of symbol 0.
 
+The stream exchange mark is one bit that travels beside the symbol beat from
+``nsy_eq`` through ``nsy_cfe`` to ``nsy_cpe``, valid with the beat it belongs
+to. It is kept out of ``sym_side_t`` because no unit after ``nsy_cpe`` needs
+it.
+
+.. list-table:: Stream exchange mark
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Signal
+     - Path
+     - Meaning
+   * - ``eq_cfe_exchange``
+     - ``nsy_eq`` to ``nsy_cfe``
+     - Set on the first beat in a DP mode whose output streams are exchanged
+       against the beat before it, as defined in the ``nsy_eq`` chapter.
+   * - ``cfe_cpe_exchange``
+     - ``nsy_cfe`` to ``nsy_cpe``
+     - The same bit, delayed with its beat.
+
 Fade windows
 ------------
 

@@ -17,22 +17,24 @@ estimator.
 Ports
 -----
 
-=================  =========  ===================  ==============================================
-Port               Direction  Type                 Meaning
-=================  =========  ===================  ==============================================
-``clk``            in         logic                450 MHz clock
-``rst_n``          in         logic                asynchronous reset, active low
-``csr_cfe_mode``   in         ``mode_e``           SP/DP BPSK/QPSK mode
-``csr_cfe_cfg``    in         ``cfe_cfg_t``        window, smoother, loop gains, front-step scale
-``sup_cfe_ctl``    in         ``cfe_ctl_t``        flush, loop enable, gear, holdover, front-NCO step
-``sup_cfe_fade``   in         ``fade_t``           fade window as converter-beat tags
-``eq_cfe_valid``   in         logic                input beat valid
-``eq_cfe_beat``    in         ``sym_beat_t``       8 symbols per stream
-``cfe_cpe_valid``  out        logic                output beat valid
-``cfe_cpe_beat``   out        ``sym_beat_t``       8 derotated symbols per stream
-``cfe_eq_phase``   out        ``cfe_eq_phase_t``   NCO phase of symbol 0 of the output beat
-``cfe_sup_sts``    out        ``cfe_sts_t``        NCO frequency and estimator spread
-=================  =========  ===================  ==============================================
+====================  =========  ===================  ==============================================
+Port                  Direction  Type                 Meaning
+====================  =========  ===================  ==============================================
+``clk``               in         logic                450 MHz clock
+``rst_n``             in         logic                asynchronous reset, active low
+``csr_cfe_mode``      in         ``mode_e``           SP/DP BPSK/QPSK mode
+``csr_cfe_cfg``       in         ``cfe_cfg_t``        window, smoother, loop gains, front-step scale
+``sup_cfe_ctl``       in         ``cfe_ctl_t``        flush, loop enable, gear, holdover, front-NCO step
+``sup_cfe_fade``      in         ``fade_t``           fade window as converter-beat tags
+``eq_cfe_valid``      in         logic                input beat valid
+``eq_cfe_beat``       in         ``sym_beat_t``       8 symbols per stream
+``eq_cfe_exchange``   in         logic                stream exchange mark of the input beat
+``cfe_cpe_valid``     out        logic                output beat valid
+``cfe_cpe_beat``      out        ``sym_beat_t``       8 derotated symbols per stream
+``cfe_cpe_exchange``  out        logic                stream exchange mark of the output beat
+``cfe_eq_phase``      out        ``cfe_eq_phase_t``   NCO phase of symbol 0 of the output beat
+``cfe_sup_sts``       out        ``cfe_sts_t``        NCO frequency and estimator spread
+====================  =========  ===================  ==============================================
 
 Fields
 ------
@@ -178,7 +180,8 @@ follows it unreduced. No unit yet hands a residual near the edge back to the
 front NCO.
 
 Output beat n carries the derotated symbols of beat n and the sideband of beat
-n with ``fade`` replaced by the fade flag of beat n. ``cfe_cpe_valid`` is
+n with ``fade`` replaced by the fade flag of beat n. ``cfe_cpe_exchange``
+carries the ``eq_cfe_exchange`` bit sampled with beat n. ``cfe_cpe_valid`` is
 asserted in the cycle after beat n+9 is accepted, for every n >= 0, and the
 beat stays on ``cfe_cpe_beat`` until the next output beat. In the same cycle
 ``cfe_eq_phase`` carries ``phase = floor((φ_n[0] + 2^15) / 2^16) mod 2^16`` and

@@ -14,30 +14,34 @@ unresolved until the phase is known. A causal estimate over the newest
 symbols is sent to nsy_eq.
 
 Both streams are processed alike. In SP modes stream Y carries zeros, and only
-stream X contributes to the slip status.
+stream X contributes to the slip status. In DP modes every state of a stream
+follows its polarization when nsy_eq exchanges its output streams, because
+the exchange is undone at the input of this unit and applied again at its
+output on the same beat.
 
 Ports
 -----
 
-==================  =========  ======================  ================================================
-Port                Direction  Type                    Meaning
-==================  =========  ======================  ================================================
-``clk``             in         logic                   450 MHz clock
-``rst_n``           in         logic                   asynchronous reset, active low
-``csr_cpe_mode``    in         ``mode_e``              SP/DP BPSK/QPSK mode
-``csr_cpe_cfg``     in         ``cpe_cfg_t``           window length, pilot settings
-``sup_cpe_ctl``     in         ``cpe_ctl_t``           flush
-``sup_cpe_fade``    in         ``fade_t``              fade window as converter-beat tags
-``cfe_cpe_valid``   in         logic                   input beat valid
-``cfe_cpe_beat``    in         ``sym_beat_t``          8 symbols per stream
-``fsy_cpe_amb``     in         ``fsy_cpe_amb_t``       ambiguity hand-over from nsy_fsy
-``fsy_cpe_timing``  in         ``fsy_cpe_timing_t``    frame position of the beat in the final stage
-``fsy_cpe_ref``     in         ``fsy_cpe_ref_t``       pilot reports and stream-map boundary
-``cpe_fsy_valid``   out        logic                   output beat valid
-``cpe_fsy_beat``    out        ``sym_beat_t``          8 derotated symbols per stream
-``cpe_eq_phase``    out        ``cpe_eq_phase_t``      causal phase estimate per stream
-``cpe_sup_sts``     out        ``cpe_sts_t``           estimator magnitude, slip, resolution
-==================  =========  ======================  ================================================
+====================  =========  ======================  ================================================
+Port                  Direction  Type                    Meaning
+====================  =========  ======================  ================================================
+``clk``               in         logic                   450 MHz clock
+``rst_n``             in         logic                   asynchronous reset, active low
+``csr_cpe_mode``      in         ``mode_e``              SP/DP BPSK/QPSK mode
+``csr_cpe_cfg``       in         ``cpe_cfg_t``           window length, pilot settings
+``sup_cpe_ctl``       in         ``cpe_ctl_t``           flush
+``sup_cpe_fade``      in         ``fade_t``              fade window as converter-beat tags
+``cfe_cpe_valid``     in         logic                   input beat valid
+``cfe_cpe_beat``      in         ``sym_beat_t``          8 symbols per stream
+``cfe_cpe_exchange``  in         logic                   stream exchange mark of the input beat
+``fsy_cpe_amb``       in         ``fsy_cpe_amb_t``       ambiguity hand-over from nsy_fsy
+``fsy_cpe_timing``    in         ``fsy_cpe_timing_t``    frame position of the beat in the final stage
+``fsy_cpe_ref``       in         ``fsy_cpe_ref_t``       pilot reports
+``cpe_fsy_valid``     out        logic                   output beat valid
+``cpe_fsy_beat``      out        ``sym_beat_t``          8 derotated symbols per stream
+``cpe_eq_phase``      out        ``cpe_eq_phase_t``      causal phase estimate per stream
+``cpe_sup_sts``       out        ``cpe_sts_t``           estimator magnitude, slip, resolution
+====================  =========  ======================  ================================================
 
 Fields
 ------
@@ -59,7 +63,7 @@ Field                             Width  Meaning
 ``fsy_cpe_amb_t.quadrant``        2x2    rotation per stream in units of π/2 (driven by nsy_fsy)
 ``fsy_cpe_timing_t``              51     locked, frame number, position (driven by nsy_fsy)
 ``fsy_cpe_ref_t.pilot``           1      a pilot report (driven by nsy_fsy)
-``fsy_cpe_ref_t.map``             1      stream-map boundary (driven by nsy_fsy)
+``fsy_cpe_ref_t.map``             1      not used, the exchange mark gives the boundary
 ``fsy_cpe_ref_t.prod[s].present`` 1      stream s has a pilot in the reported beat
 ``fsy_cpe_ref_t.prod[s].re, im``  2x11   pilot times conjugate reference, stream s
 ================================  =====  ==========================================================
@@ -97,6 +101,32 @@ advances only on accepted beats. Symbol k of beat n has symbol index
 m = 8n + k. The fade flag of beat n is
 ``side.fade | tag_in_fade(sup_cpe_fade, side.tag)``, evaluated with
 ``sup_cpe_fade`` as it is in the cycle beat n is accepted.
+
+Stream exchange
+---------------
+
+The unit works on two lanes. Each accepted beat n has a crossing bit c[n],
+with c[n] = c[n - 1] XOR e[n], where e[n] is ``cfe_cpe_exchange`` as it is in
+the cycle beat n is accepted and c[-1] = 0. Lane 0 of beat n holds input
+stream X when c[n] = 0 and input stream Y when c[n] = 1, and lane 1 holds
+the other stream. In SP modes e is taken as zero, so c stays 0. Every
+per-stream quantity of the following sections (w, P, S, θ, φ, the slip flag
+of a stream, q, the pilot windows and the decisions) belongs to a lane, and
+"stream s" there means lane s.
+
+nsy_eq sets the mark on the first beat whose output streams are exchanged
+against the beat before it (the nsy_eq chapter). A lane therefore carries one
+polarization across any number of exchanges, and its window sums, unwrap and
+rotation run on without a break. The output undoes the crossing, so output
+stream t of beat n is lane t XOR c[n]. The same mapping is used for the
+causal estimate, the status, the hand-over and the pilot reports, as given in
+their sections. An exchange changes neither resolved nor anchored, clears no
+pilot window and does not count as a slip.
+
+A change of ``delay_x`` or ``delay_y`` in nsy_eq repeats or drops up to two
+symbols of a stream. The lane takes them like any other symbols, so its
+unwrap stays continuous within the phase walk of two symbols and no
+realignment is needed.
 
 Estimator
 ---------
@@ -206,16 +236,17 @@ When output beat n is formed:
 - If beat n is faded, resolved is cleared and a pending hand-over is
   discarded.
 - Otherwise, if a hand-over applies to beat n,
-  q[s] = (h[s] + quadrant[s]) mod 4 for both streams, where h is the
-  rotation used for output beat n - 16 (zero when fewer than 16 beats have
-  been formed since the flush), and resolved is set.
+  q[s] = (h[s] + quadrant[s XOR c[n - 16]]) mod 4 for both lanes, where h
+  is the rotation used for output beat n - 16 and c[n - 16] its crossing bit
+  (both zero when fewer than 16 beats have been formed since the flush), and
+  resolved is set. The quadrants are given per output stream of nsy_fsy.
 
 Beat n then uses the updated q and resolved. The rotation of beat n - 16 is
 taken because the quadrant was measured on a preamble that lay in that beat or
 around it. A pilot correction applied after the preamble is thereby
 superseded and not counted twice. The pilot section below extends this list
-with the map boundary and the pilot decisions. Each symbol (a', b') of stream s
-is rotated by -q[s]·π/2:
+with the pilot decisions. Each symbol (a', b') of lane s is rotated by
+-q[s]·π/2, and the lanes are then placed on the output streams by c[n]:
 
 =====  ==================
 q      output
@@ -287,8 +318,7 @@ Report timing. ``fsy_cpe_ref`` is read in every cycle in which
 *taken with* beat n, the next beat formed. nsy_fsy shows the report of its
 input beat b from the edge on which it accepts beat b + 8 to the edge on which
 it accepts beat b + 9, so the report of output beat b is taken with beat
-n = b + 10. ``fsy_cpe_ref.map`` is read in the same way, and a map boundary
-read with beat n - 1 applies to beat n.
+n = b + 10.
 
 Product. With σ = +1 for pilot bit 0 and -1 for bit 1, and (a, b) the
 symbol of lane i of output beat b, nsy_fsy reports
@@ -304,8 +334,8 @@ by d·π/2 too little, and the decision adds d to q.
 
 State. Besides q and resolved, the final stage holds per stream a window of
 at most four compensated products and the sector e of its last evaluation, a
-flag anchored (set while the unit has been resolved since the last flush or
-map boundary), a decision d per stream with a valid bit, the count since of
+flag anchored (set while the unit has been resolved since the last flush),
+a decision d per stream with a valid bit, the count since of
 beats since the last barrier (saturating at 10), and the rotations used for
 the last 16 output beats. All of these are zero after reset and flush, and
 clearing the windows also sets e to zero.
@@ -315,26 +345,23 @@ rules above:
 
 1. A faded beat n also clears the windows.
 2. A hand-over applied to beat n also clears the windows.
-3. Otherwise, if a map boundary applies to beat n, resolved and anchored are
-   cleared and the windows are cleared.
-4. Otherwise, if the decision is valid, q[s] = (q[s] + d[s]) mod 4 for
+3. Otherwise, if the decision is valid, q[s] = (q[s] + d[s]) mod 4 for
    each stream, resolved is set, and the windows are cleared.
 
 The decision is then cleared in every case, so it lives for one beat.
-since becomes 0 on a faded beat and on a beat that takes step 3, and
-otherwise min(since + 1, 10). A map boundary that meets a fade or a
-hand-over on the same beat is dropped (step 3 is not taken, anchored stays
-and since is not cleared by it). The slip flag of beat n is set when anchored was set before beat n and q changed on beat n in either
+since becomes 0 on a faded beat and otherwise min(since + 1, 10). The slip
+flag of beat n is set when anchored was set before beat n and q changed on beat n in either
 stream, or when the unwrap flags the beat (see Unwrapping). anchored is then
 set if resolved is set.
 
 A report taken with beat n is used when ``pilots_on`` is set, beat n is
 not faded, since = 10 after the steps of beat n, and the report carries a
-pilot for stream X (and for stream Y in DP modes). Its product of stream s is
-compensated for the rotations applied since the reported beat,
+pilot for stream X (and for stream Y in DP modes). Lane s takes the product
+p of output stream s XOR c[n - 10], the stream it formed in the reported
+beat, and compensates it for the rotations applied since then,
 p' = p · j^-(q[s] - q_(n-10)[s]), where q is the rotation of beat n and
 q_(n-10) the rotation used for beat n - 10. The report is then held for one
-beat and dropped if beat n + 1 clears the windows (steps 1 to 4). Otherwise,
+beat and dropped if beat n + 1 clears the windows (steps 1 to 3). Otherwise,
 with resolved as it was for beat n:
 
 - While resolved was clear, d[s] = sector(p'[s]) for every stream and the
@@ -348,15 +375,13 @@ with resolved as it was for beat n:
   valid when a stream is confirmed, with d[s] = e'[s] for confirmed streams
   and 0 for the others, and it applies to beat n + 2. Then e = e'.
 
-A decision is discarded when beat n + 2 is faded or takes a hand-over or a
-map boundary. The correcting beat n + 2 carries the slip flag when the
+A decision is discarded when beat n + 2 is faded or takes a hand-over. The correcting beat n + 2 carries the slip flag when the
 stream was anchored and counts in ``slip_count``. No beat is erased by a pilot
 correction. The symbols between a slip and its correction keep the wrong
-rotation, and the symbols from a fade or a map boundary to the next
-resolution are erased as unresolved.
+rotation, and the symbols from a fade to the next resolution are erased as
+unresolved.
 
-Barriers. A report of a beat before the last faded beat or map boundary is
-dropped (since < 10), and so is any report in the first 10 beats after a
+Barriers. A report of a beat before the last faded beat is dropped (since < 10), and so is any report in the first 10 beats after a
 flush. Reports of beats before a hand-over or a pilot correction are kept and
 compensated, because the reported symbols carry a known rotation.
 
@@ -380,23 +405,8 @@ pilot at 64 when its beat starts below 56 + W). A preamble hit with a
 nonzero quadrant (the nsy_fsy chapter) then usually corrects a slip first,
 and the hand-over clears the windows. With pilots off nsy_fsy sends no
 report, and the phase is resolved and slips are corrected only by hand-overs:
-at every detection, and at every preamble hit with a nonzero quadrant, after
-a fade or after a swap of the stream map.
-
-Stream map. When nsy_fsy moves the stream map of nsy_eq so that the streams
-are exchanged, the boundary beat is the first beat at the input of nsy_fsy
-with the new map. From that beat the streams are unresolved and erased until
-the next decision or hand-over, because the window sums and the unwrap have
-run across the exchange and the phase is known only modulo 2π/M. The first
-report after the boundary (pilots on) or the next hand-over (pilots off)
-resolves both streams. An exchange does not count as a slip.
-
-The centred windows of the last h = floor(N/2) symbols before the boundary
-already reach into the exchanged stream. Those symbols are still marked
-resolved, and for N = 128 their phase can be off by up to π/8 near the
-boundary. The first report after the boundary can likewise be decided on a
-window that is half mixed. A wrong single decision there is corrected by the
-windows of four reports that follow.
+at every detection, and at every preamble hit with a nonzero quadrant or
+after a fade.
 
 ``fsy_cpe_timing`` gives the frame position of symbol 0 of the second beat
 that nsy_cpe emits in the same cycle or later. It is not used by the final
@@ -413,8 +423,9 @@ to n (w = 0 before beat 0)::
   Sc[n] = w[8(n - K + 1)] + ... + w[8n + 7]
 
 Its angle is taken with the normalization and CORDIC above and rounded to the
-estimate θc exactly as θ. ``phase[s]`` is θc mod 2^16, wrapped to
-[-π/M, π/M] and not unwrapped, which a decision-directed error does not need.
+estimate θc exactly as θ. ``phase[t]`` is θc of lane t XOR c[n] mod 2^16,
+wrapped to [-π/M, π/M] and not unwrapped, which a decision-directed error
+does not need. It therefore follows the output streams of nsy_eq in beat n.
 
 ``cpe_eq_phase.valid`` is asserted in the cycle after beat n + 18 is accepted
 and then carries the estimate of beat n. The newest symbol used (symbol 7 of
@@ -425,7 +436,8 @@ Status
 ------
 
 ``cpe_sup_sts`` changes with each output beat and describes that beat:
-``vv_mag = min(65535, (|Sr| + |Si|) >> 7)`` for symbol 0 of stream X,
+``vv_mag = min(65535, (|Sr| + |Si|) >> 7)`` for symbol 0 of output stream X
+(lane c[n]),
 ``slip`` is the slip flag of the beat, ``slip_count`` counts beats with the
 slip flag set since the flush (modulo 2^16, the beat included), and
 ``resolved`` is the flag used for the beat. All fields are zero after reset
@@ -449,6 +461,7 @@ Input                  Takes effect
 ``pilot_spacing``      no effect
 ``flush``              every cycle, level
 ``sup_cpe_fade``       fade flag of beat n, sampled with beat n
+``cfe_cpe_exchange``   crossing bit of beat n, sampled with beat n
 ``fsy_cpe_amb``        second beat emitted in or after the first cycle of a pulse
 ``fsy_cpe_timing``     no effect
 ``fsy_cpe_ref``        read with each output beat, taken with the next beat formed
@@ -471,7 +484,7 @@ causal estimate of beat n           18 beats (after beat n+18 is accepted)
 unwrap recurrence                   1 beat
 hand-over pulse to output           second beat emitted in or after the first pulse cycle
 pilot report of beat b              taken with beat b + 10, applied to beat b + 12
-map boundary read with beat n - 1   applied to beat n
+exchange mark of input beat n       output beat n
 ==================================  ==============================================
 
 The window of symbol m reaches at most 63 symbols ahead, and the symbols wait
@@ -558,8 +571,13 @@ laser_noise        SP-QPSK at Es/N0 12 dB (noise 45.5 LSB) with a Wiener phase w
                    0.0388 rad per symbol (two 300 kHz lasers at 2.5 GBaud), N = 32,
                    pilots at 64, 5,000 beats: fewer than 40 symbol errors after beat
                    300, no slip, blocks within 0.15 rad
-map_boundary       DP-QPSK, a map boundary sets resolved to zero and erases from that
-                   beat, drops reports of earlier beats and the next report resolves
+exchange           DP-QPSK with X and Y 1.0 rad apart, noise 30 LSB, N = 128, pilots at
+                   P = 64 with reports formed as nsy_fsy forms them: the testbench
+                   exchanges the input streams from a beat with the mark, twice, once
+                   together with a one-symbol delay of the new stream X. The output
+                   streams are exchanged from output beat n of the mark on, stay
+                   resolved without an erased symbol, carry no slip flag, and every
+                   block of each output stream is within 0.05 rad of its own carrier
 =================  ====================================================================
 
 A third testbench (target ``test-cpe-fsy``) runs nsy_cpe and nsy_fsy back to
@@ -591,3 +609,5 @@ Checker assertions:
   modes) moves by less than π/M between consecutive resolved beats unless the
   later beat carries the slip flag.
 - The erase bits of an output beat are all set while resolved is clear.
+- The crossing bit of an output beat equals that of the input beat 34
+  accepted beats earlier, and it changes only on a beat whose mark was set.

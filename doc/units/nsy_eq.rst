@@ -23,27 +23,28 @@ row orthogonal to the X row when both rows converge on one polarization.
 Ports
 -----
 
-=================  =========  ==================  =================================================
-Port               Direction  Type                Meaning
-=================  =========  ==================  =================================================
-``clk``            in         logic               450 MHz clock
-``rst_n``          in         logic               asynchronous reset, active low
-``csr_eq_mode``    in         ``mode_e``          SP/DP BPSK/QPSK mode
-``csr_eq_cfg``     in         ``eq_cfg_t``        adaptation steps, decimations and lane
-``sup_eq_ctl``     in         ``eq_ctl_t``        flush, adaptation enables, freeze, ortho reload
-``sup_eq_fade``    in         ``fade_t``          fade window as converter-beat tags
-``tr_eq_valid``    in         logic               input beat valid
-``tr_eq_beat``     in         ``t2_beat_t``       16 T/2 samples per stream, even index on a symbol centre
-``fsy_eq_map``     in         ``eq_map_t``        stream map request
-``cfe_eq_phase``   in         ``cfe_eq_phase_t``  NCO phase and step of each nsy_cfe output beat
-``cpe_eq_phase``   in         ``cpe_eq_phase_t``  causal Viterbi-Viterbi phase per stream
-``llr_eq_snr``     in         logic [15:0]        SNR estimate, 8 fraction bits
-``csr_eq_tap``     in         ``eq_tap_req_t``    tap window request
-``eq_cfe_valid``   out        logic               output beat valid
-``eq_cfe_beat``    out        ``sym_beat_t``      8 symbols per stream
-``eq_csr_tap``     out        ``eq_tap_rsp_t``    tap window read data and load state
-``eq_sup_sts``     out        ``eq_sts_t``        dispersion estimate and DD state
-=================  =========  ==================  =================================================
+====================  =========  ==================  =================================================
+Port                  Direction  Type                Meaning
+====================  =========  ==================  =================================================
+``clk``               in         logic               450 MHz clock
+``rst_n``             in         logic               asynchronous reset, active low
+``csr_eq_mode``       in         ``mode_e``          SP/DP BPSK/QPSK mode
+``csr_eq_cfg``        in         ``eq_cfg_t``        adaptation steps, decimations and lane
+``sup_eq_ctl``        in         ``eq_ctl_t``        flush, adaptation enables, freeze, ortho reload
+``sup_eq_fade``       in         ``fade_t``          fade window as converter-beat tags
+``tr_eq_valid``       in         logic               input beat valid
+``tr_eq_beat``        in         ``t2_beat_t``       16 T/2 samples per stream, even index on a symbol centre
+``fsy_eq_map``        in         ``eq_map_t``        stream map request
+``cfe_eq_phase``      in         ``cfe_eq_phase_t``  NCO phase and step of each nsy_cfe output beat
+``cpe_eq_phase``      in         ``cpe_eq_phase_t``  causal Viterbi-Viterbi phase per stream
+``llr_eq_snr``        in         logic [15:0]        SNR estimate, 8 fraction bits
+``csr_eq_tap``        in         ``eq_tap_req_t``    tap window request
+``eq_cfe_valid``      out        logic               output beat valid
+``eq_cfe_beat``       out        ``sym_beat_t``      8 symbols per stream
+``eq_cfe_exchange``   out        logic               stream exchange mark of the output beat
+``eq_csr_tap``        out        ``eq_tap_rsp_t``    tap window read data and load state
+``eq_sup_sts``        out        ``eq_sts_t``        dispersion estimate and DD state
+====================  =========  ==================  =================================================
 
 Fields
 ------
@@ -755,6 +756,15 @@ request replaces one that has not yet applied. Holding ``valid`` high for
 more than one cycle has no further effect. Flush and reset set the identity
 map and drop a pending request, and a request that rises in a flush cycle is
 ignored.
+
+The exchange mark tells the later units where the streams change places.
+``eq_cfe_exchange`` is valid with ``eq_cfe_beat`` and is set on output beat j
+when j lies in a DP window, its map has swap set, and the beat before it was
+emitted with swap clear, or the other way round. The first beat after a flush
+is compared with swap clear. A request that changes only ``delay_x`` or
+``delay_y`` sets no mark. nsy_cfe passes the mark on with its beat, and
+nsy_cpe uses it to keep its per-stream state with the stream (the nsy_cpe
+chapter).
 
 Output beat
 -----------

@@ -420,9 +420,9 @@ a fixed number of beats later.
 
 A hand-over is made at every detection in search, and at a preamble hit
 decided at step ``s`` when a quadrant is nonzero, when a beat tagged since
-the previous hand-over was faded, or when a map request that exchanges the
-streams was made in the step of the previous hand-over or since. ``nsy_cpe`` resolves its streams only on a
-hand-over, so one is made even when every quadrant is zero. It reports a
+the previous hand-over was faded. ``nsy_cpe`` resolves its streams only on a
+hand-over, so one is made even when every quadrant is zero. A stream exchange
+needs none, because ``nsy_cpe`` keeps the state of each stream across it. It reports a
 quadrant per stream (the A candidate's quadrant for its stream, the B quadrant
 for the other stream in DP modes, 0 for stream Y in SP modes and 0 when B is
 not found). For a hand-over decided at step ``s``:
@@ -499,10 +499,12 @@ A map request made at step ``s`` with ``swap`` set in the relative map
 (pattern A seen on stream Y) exchanges the streams from beat
 ``s + 6 + L_map`` on, the boundary beat. ``fsy_cpe_ref.map`` is high from the
 edge that accepts input beat ``s + 4 + L_map`` to the edge that accepts beat
-``s + 5 + L_map``, so that ``nsy_cpe`` applies it to the boundary beat. This
-needs ``L_map`` of at least 4. A request without an exchange raises no
-boundary, because each stream keeps its own phase. A new request before the
-boundary of an earlier one replaces it.
+``s + 5 + L_map``, the output beat before the boundary beat. This needs
+``L_map`` of at least 4. A request without an exchange raises no boundary. A
+new request before the boundary of an earlier one replaces it. ``nsy_cpe``
+takes the exchange from the mark that ``nsy_eq`` sets on the boundary beat,
+and its bound checker requires that every boundary shown here falls on a beat
+with that mark, which checks ``L_map`` against the pipeline.
 
 Pilot reports
 ~~~~~~~~~~~~~
