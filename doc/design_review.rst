@@ -29,7 +29,9 @@ fix now in the design, and the test or run that covers it. Where a row says
      - high
      - ``nsy_eq`` owns a stream map (exchange and up to two symbols of
        delay), set by ``nsy_fsy`` from the pattern A and B positions on a beat
-       boundary. ``nsy_cpe`` marks the streams unresolved after a change.
+       boundary. ``nsy_eq`` marks the beat on which its output streams are
+       exchanged, and ``nsy_cpe`` keeps the state of each polarization across
+       it (rows X1 to X9).
      - ``test-eq`` convergence with a crossed pairing and ``cmp-fsy`` swap,
        offset and degenerate cases pass at unit level. At the top
        ``test-top-dp-bpsk`` passes, and ``test-top-dp-qpsk``,
@@ -402,11 +404,10 @@ final.
        π/8 off) and are still marked resolved, and the first report after B
        is decided on a mixed window.
      - noted
-     - None in the RTL. The ``nsy_cpe`` chapter states the limit, and a
-       wrong single decision is corrected by the windows of four reports
-       that follow.
-     - ``test-cpe`` map_boundary (N = 64) checks resolution from the first
-       report after B.
+     - Superseded by the exchange mark (rows X1 to X9). The lanes of
+       ``nsy_cpe`` keep one polarization each, so no window spans two
+       streams and nothing is erased at B.
+     - ``test-cpe`` exchange at N = 128.
    * - C4
      - The preamble zone flag closes a loop through ``nsy_tr``, ``nsy_eq``,
        ``nsy_cfe``, ``nsy_cpe`` and ``nsy_fsy`` of 57 beats, over the 24-cycle
@@ -1150,3 +1151,101 @@ reviewed before its RTL was final. The rows are numbered P1 onwards.
        negative. ``lpf_shift`` 0 was already run. A restore with beat e + 6
        or e + 7 is not run.
      - ``test-pol`` ``lpf_shift 15``.
+
+Stream exchange at the nsy_cpe input
+------------------------------------
+
+The exchange mark that ``nsy_eq`` sets and ``nsy_cfe`` carries to
+``nsy_cpe``, and the lanes of ``nsy_cpe`` that keep each polarization across
+an exchange, were reviewed from the chapter text before the RTL was final.
+They replace the erasure from the map boundary (row C3). The rows are
+numbered X1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - X1
+     - DP-QPSK in lock with ``FSY.MAP_LEAD`` written to 40. ``nsy_fsy`` ends
+       its own map correction at beat s + 45, the mark moves the lanes at the
+       true boundary s + 54, and the beats between leave ``nsy_fsy`` with the
+       streams exchanged and resolved. With 56 the range is exchanged twice.
+     - should fix
+     - Not fixed in the RTL. ``doc/interface.rst`` states that only the
+       reset value 48 keeps the two ends together, the bound checker of
+       ``nsy_cpe`` requires every boundary of ``nsy_fsy`` to fall on a marked
+       beat, and the known issues list the writable field.
+     - The checker assertion runs in every top-level test at the reset value.
+       No run with another value.
+   * - X2
+     - The ``nsy_cpe`` chapter gave the hand-over quadrants per output stream
+       of ``nsy_fsy``, while ``nsy_fsy`` sends them per input stream. Read
+       literally, an exchange and a hand-over decided in one step give both
+       lanes the other quadrant, π off and resolved.
+     - should fix
+     - The chapter now says that quadrant[u] belongs to input stream u of
+       ``nsy_fsy``, which lane s formed in beat n - 16 when u = s XOR
+       c[n - 16].
+     - ``test-cpe`` exchange_handover, with the preamble beat before the
+       exchange, the applied beat after it and quadrants 1 and 2.
+   * - X3
+     - The crossing bits were missing from the State paragraph and the flush
+       list, so a flush could leave c at 1 and a hand-over within 16 beats
+       would take the wrong quadrant for both lanes.
+     - should fix
+     - Both lists name the crossing bits of the pipeline and of the 16-beat
+       output history, and a mark presented in a flush cycle is not taken.
+     - ``test-cpe`` exchange_flush flushes with a mark in the pipeline.
+   * - X4
+     - The phase assertions were stated per stream. On an exchange beat the
+       phase of an output stream jumps by the difference of the
+       polarizations without a slip flag.
+     - should fix
+     - The assertions and the Status rule are stated per lane, and
+       ``doc/interface.rst`` states that the output-stream phase jumps on an
+       exchange beat without a slip flag.
+     - ``nsy_cpe_chk`` runs per lane in ``test-cpe`` exchange.
+   * - X5
+     - The differential of ``nsy_cfe`` multiplies symbol 0 of a marked beat
+       by the conjugate power of the other polarization, a bias of about
+       3·10^-3 rad per window at W = 32 and Δ = 1 rad.
+     - should fix
+     - A marked beat zeroes the symbol-0 differential as a slip beat does.
+     - Not run at unit level. The top-level DP runs pass through it.
+   * - X6
+     - The design-review record still said that ``nsy_cpe`` marks the
+       streams unresolved after a map change.
+     - should fix
+     - Row 2 now gives the mark and the lanes.
+     - None needed.
+   * - X7
+     - ``nsy_eq`` loads ψ of a row outside the DD setting from the estimate
+       of window j - 33 with the map of window j, so after an exchange a row
+       takes the other polarization's estimate for up to 33 windows.
+     - noted
+     - The ``nsy_cpe`` chapter states it. The DD update is held after a map
+       change and the tracker settles from the loaded value.
+     - None.
+   * - X8
+     - A Y-row reload after a degenerate detection changes the polarization
+       of lane 1 with no mark, and the lane stays resolved with its old
+       rotation.
+     - noted
+     - Not fixed. The known issues list it.
+     - None.
+   * - X9
+     - The unit tests reached neither an exchange between a hand-over's
+       preamble beat and its applied beat, nor a report taken across an
+       exchange, nor a flush with a mark in flight.
+     - should fix
+     - ``test-cpe`` exchange_handover and exchange_flush were added, and in
+       the exchange case reports of beats 296 and 696 are taken after the
+       exchanges at 300 and 700. A faded marked beat, two marks within one
+       window and a two-symbol drop on the exchange beat are not run.
+     - ``test-cpe``.
+

@@ -489,9 +489,20 @@ Phase references
 pilots on, from every pilot. ``nsy_fsy`` reports each tagged pilot to
 ``nsy_cpe`` as the product of the received symbol and its conjugate
 reference (``fsy_cpe_ref_t``). One pilot resolves the phase after
-acquisition, a fade or a stream exchange. While tracking, a cycle slip is
-corrected only from the sum of four pilots, on a beat that carries the slip
-flag of ``cpe_sts_t`` and is counted in ``slip_count``. Symbols between a slip
-and its correction keep the wrong rotation, and symbols from a fade or a
-stream exchange to the next resolution are erased. The ``nsy_cpe`` chapter
-gives the rule.
+acquisition or a fade. While tracking, a cycle slip is corrected only from
+the sum of four pilots, on a beat that carries the slip flag of
+``cpe_sts_t`` and is counted in ``slip_count``. Symbols between a slip and its
+correction keep the wrong rotation, and symbols from a fade to the next
+resolution are erased. The ``nsy_cpe`` chapter gives the rule.
+
+A stream exchange does not unresolve the phase, because ``nsy_cpe`` keeps the
+state of each polarization across it. The phase of an output stream of
+``nsy_cpe`` therefore jumps on the beat where the streams change places, and
+that beat carries no slip flag. A property on the unwrapped phase after
+``nsy_cpe`` holds per polarization, not per output stream.
+
+The exchange reaches ``nsy_cpe`` with the beat, but ``nsy_fsy`` ends its own
+map correction after ``L_map`` beats. Both agree only when ``FSY.MAP_LEAD``
+holds its reset value of 48, the pipeline latency. With another value the
+symbols between the two ends leave ``nsy_fsy`` with the streams exchanged and
+are not erased.

@@ -225,14 +225,21 @@ Features not built
        in CI
      - ``make formal-tr`` proves the repacker but runs outside CI. Coverage is
        not measured.
-   * - Per-stream ``nsy_cpe`` state across a DP stream exchange
-     - ``nsy_fsy`` signals the boundary, and ``nsy_cpe`` erases both streams
-       from it until the next pilot report or hand-over, because its unwrap
-       and quadrant state do not move with the stream. With pilots off that
-       can be up to one frame. The 64 symbols before the boundary at N = 128
-       are not erased and can be up to π/8 off. Moving the state with the
-       stream needs the boundary at the ``nsy_cpe`` input, a new flow that
-       has not been designed.
+   * - ``FSY.MAP_LEAD`` is writable
+     - ``nsy_fsy`` ends its own stream-map correction ``L_map`` beats after a
+       request, while ``nsy_eq`` and ``nsy_cpe`` change the streams on the
+       beat that carries the exchange mark. With any value other than 48 the
+       beats between the two ends leave ``nsy_fsy`` with the streams exchanged
+       (or exchanged twice) and are delivered as resolved. The bound checker of
+       ``nsy_cpe`` catches the mismatch in simulation only. Ending the
+       ``nsy_fsy`` correction on the mark, or fixing ``L_map`` at 48, is not
+       built.
+   * - Y-row reload of a degenerate equalizer
+     - When ``nsy_sup`` reloads the Y row of ``nsy_eq`` after a degenerate
+       detection, lane 1 of ``nsy_cpe`` changes polarization with no mark and
+       stays resolved with its old rotation. Its symbols can be wrong and not
+       erased until four pilot reports confirm a correction or the next
+       preamble hit with a nonzero quadrant.
    * - Front-NCO handover under lock
      - In tracking F is no longer kept in the estimator range, so a Doppler
        ramp can carry the residual past Rs/8 (QPSK) or Rs/4 (BPSK). The

@@ -9,8 +9,10 @@ module nsy_cfe
     input  fade_t         sup_cfe_fade,
     input  logic          eq_cfe_valid,
     input  sym_beat_t     eq_cfe_beat,
+    input  logic          eq_cfe_exchange,
     output logic          cfe_cpe_valid,
     output sym_beat_t     cfe_cpe_beat,
+    output logic          cfe_cpe_exchange,
     output cfe_eq_phase_t cfe_eq_phase,
     output cfe_sts_t      cfe_sup_sts
 );
@@ -91,6 +93,7 @@ module nsy_cfe
   cplx_t [SYM_PER_BEAT-1:0] out_x_q[ROT_AGE+1:OUT_AGE];
   cplx_t [SYM_PER_BEAT-1:0] out_y_q[ROT_AGE+1:OUT_AGE];
   sym_beat_t beat_a9;
+  logic [OUT_AGE:0] exchange_q;
 
   logic excluded_q[1:SUM_AGE];
   logic slip_q[1:POWER_AGE];
@@ -319,6 +322,20 @@ module nsy_cfe
   end
 
   assign cfe_cpe_beat = beat_a9;
+
+  // stream exchange mark, it steers the per-stream state of nsy_cpe
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exchange_q <= '0;
+    end else if (flush) begin
+      exchange_q <= '0;
+    end else if (beat_en) begin
+      exchange_q <= {exchange_q[OUT_AGE-1:0], eq_cfe_exchange};
+    end
+  end
+
+  assign cfe_cpe_exchange = exchange_q[OUT_AGE];
+
   assign cfe_eq_phase.valid = cfe_cpe_valid;
   assign cfe_eq_phase.phase = eq_phase_q[OUT_AGE];
   assign cfe_eq_phase.step = eq_step_q[OUT_AGE];
@@ -367,7 +384,7 @@ module nsy_cfe
       .est_x        (rot_x),
       .est_y        (rot_y),
       .power_valid  (age_valid(count_q, COUNT_W'(POWER_AGE))),
-      .power_slip   (slip_q[POWER_AGE]),
+      .power_slip   (slip_q[POWER_AGE] || exchange_q[POWER_AGE]),
       .sum_valid    (age_valid(count_q, COUNT_W'(SUM_AGE))),
       .sum_excluded (excluded_q[SUM_AGE]),
       .sum_loop_en  (loop_en_q[SUM_AGE]),

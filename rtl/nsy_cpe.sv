@@ -12,6 +12,7 @@ module nsy_cpe
     input  fade_t           sup_cpe_fade,
     input  logic            cfe_cpe_valid,
     input  sym_beat_t       cfe_cpe_beat,
+    input  logic            cfe_cpe_exchange,
     input  fsy_cpe_amb_t    fsy_cpe_amb,
     // the final stage takes pilots from fsy_cpe_ref, not from the frame timing
     /* verilator lint_off UNUSEDSIGNAL */
@@ -45,6 +46,10 @@ module nsy_cpe
   logic mode_qpsk;
   logic mode_dp;
   logic [COUNT_W-1:0] count_q;
+  logic exchange_in;
+  logic cross_in;
+  logic cross_q[0:OUT_AGE-1];
+  logic [HISTORY-1:0] cross_history_q;
 
   sym_beat_t beat_a0;
   logic signed [15:0] power_re[LANES];
@@ -69,10 +74,14 @@ module nsy_cpe
   sym_beat_t beat_a30;
   cplx_t [SYM_PER_BEAT-1:0] rot_x;
   cplx_t [SYM_PER_BEAT-1:0] rot_y;
+  cplx_t [SYM_PER_BEAT-1:0] turned_x;
+  cplx_t [SYM_PER_BEAT-1:0] turned_y;
   sym_side_t side_q[31:33];
   logic slip_q[32:33];
 
   logic [15:0] vv_q[VV_AGE:33];
+  logic signed [SUM_W-1:0] vv_re;
+  logic signed [SUM_W-1:0] vv_im;
   logic [SUM_W-1:0] vv_abs_re;
   logic [SUM_W-1:0] vv_abs_im;
   logic [SUM_W:0] vv_sum;
@@ -94,7 +103,6 @@ module nsy_cpe
   logic anchored_next;
   logic [3:0] since_q;
   logic [3:0] since_next;
-  logic map_now;
   logic clear_windows;
   logic decision_apply;
   logic [1:0] decision_rotation[STREAMS];
@@ -123,7 +131,9 @@ module nsy_cpe
   /* verilator lint_on UNUSEDSIGNAL */
   logic out_step;
   logic eq_valid_q;
-  logic [STREAMS-1:0][PHASE_W-1:0] eq_phase_q;
+  logic [STREAMS-1:0][PHASE_W-1:0] eq_lane_q;
+  logic eq_cross_q;
+  logic [STREAMS-1:0][PHASE_W-1:0] eq_phase;
 
   function automatic logic age_valid(input logic [COUNT_W-1:0] count,
                                      input logic [COUNT_W-1:0] age);
@@ -212,10 +222,27 @@ module nsy_cpe
     end
   end
 
-  // input
+  // crossing bit by age, lane 0 holds stream Y while it is set
+  assign exchange_in = mode_dp && cfe_cpe_exchange;
+  assign cross_in = cross_q[0] ^ exchange_in;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned age = 0; age < OUT_AGE; age++) cross_q[age] <= 1'b0;
+    end else if (flush) begin
+      for (int unsigned age = 0; age < OUT_AGE; age++) cross_q[age] <= 1'b0;
+    end else if (beat_en) begin
+      cross_q[0] <= cross_in;
+      for (int unsigned age = 1; age < OUT_AGE; age++) cross_q[age] <= cross_q[age-1];
+    end
+  end
+
+  // input, streams placed on their lanes
   always_ff @(posedge clk) begin
     if (beat_en) begin
-      beat_a0 <= cfe_cpe_beat;
+      beat_a0.x <= cross_in ? cfe_cpe_beat.y : cfe_cpe_beat.x;
+      beat_a0.y <= cross_in ? cfe_cpe_beat.x : cfe_cpe_beat.y;
+      beat_a0.side <= cfe_cpe_beat.side;
       beat_a0.side.fade <= cfe_cpe_beat.side.fade || tag_in_fade(
           sup_cpe_fade, cfe_cpe_beat.side.tag
       );
@@ -359,8 +386,10 @@ module nsy_cpe
   end
 
   // sideband, slip and magnitude by age
-  assign vv_abs_re = window_re[0][SUM_W-1] ? $unsigned(-window_re[0]) : $unsigned(window_re[0]);
-  assign vv_abs_im = window_im[0][SUM_W-1] ? $unsigned(-window_im[0]) : $unsigned(window_im[0]);
+  assign vv_re = cross_q[VV_AGE-1] ? window_re[SYM_PER_BEAT] : window_re[0];
+  assign vv_im = cross_q[VV_AGE-1] ? window_im[SYM_PER_BEAT] : window_im[0];
+  assign vv_abs_re = vv_re[SUM_W-1] ? $unsigned(-vv_re) : $unsigned(vv_re);
+  assign vv_abs_im = vv_im[SUM_W-1] ? $unsigned(-vv_im) : $unsigned(vv_im);
   assign vv_sum = ({1'b0, vv_abs_re} + {1'b0, vv_abs_im}) >> 7;
 
   always_ff @(posedge clk) begin
@@ -407,7 +436,6 @@ module nsy_cpe
   end
 
   assign ref_now = cpe_fsy_valid ? fsy_cpe_ref : ref_q;
-  assign map_now = ref_now.map;
 
   // pilot decision of the window or single report registered two beats back
   // a window acts only when two evaluations in a row agree on a nonzero sector
@@ -436,14 +464,12 @@ module nsy_cpe
       resolved_next = 1'b0;
       clear_windows = 1'b1;
     end else if (handover && !handover_skip) begin
+      // quadrants come per output stream of the beat they were measured on
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin
-        quadrant_next[stream] = quadrant_history_q[HISTORY-1][stream] + handover_quadrant[stream];
+        quadrant_next[stream] = quadrant_history_q[HISTORY-1][stream] +
+            handover_quadrant[stream^int'(cross_history_q[HISTORY-1])];
       end
       resolved_next = 1'b1;
-      clear_windows = 1'b1;
-    end else if (map_now) begin
-      resolved_next = 1'b0;
-      anchored_next = 1'b0;
       clear_windows = 1'b1;
     end else if (decision_apply) begin
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin
@@ -453,8 +479,7 @@ module nsy_cpe
       clear_windows = 1'b1;
     end
     if (resolved_next) anchored_next = 1'b1;
-    since_next = (side_q[33].fade || (map_now && !(handover && !handover_skip))) ? 4'd0 :
-        ((since_q == 4'(REPORT_AGE)) ? since_q : since_q + 4'd1);
+    since_next = side_q[33].fade ? 4'd0 : ((since_q == 4'(REPORT_AGE)) ? since_q : since_q + 4'd1);
     slip_next = slip_q[33] ||
         (anchored_q && ((quadrant_next[0] != quadrant_q[0]) || (quadrant_next[1] != quadrant_q[1])));
   end
@@ -476,6 +501,7 @@ module nsy_cpe
       pending_skip_q <= 1'b0;
       pending_quadrant_q <= '0;
       for (int unsigned age = 0; age < HISTORY; age++) quadrant_history_q[age] <= '0;
+      cross_history_q <= '0;
     end else if (flush) begin
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin
         quadrant_q[stream] <= '0;
@@ -487,6 +513,7 @@ module nsy_cpe
       pending_skip_q <= 1'b0;
       pending_quadrant_q <= '0;
       for (int unsigned age = 0; age < HISTORY; age++) quadrant_history_q[age] <= '0;
+      cross_history_q <= '0;
     end else if (out_step) begin
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin
         quadrant_q[stream] <= quadrant_next[stream];
@@ -501,6 +528,7 @@ module nsy_cpe
       for (int unsigned age = 1; age < HISTORY; age++) begin
         quadrant_history_q[age] <= quadrant_history_q[age-1];
       end
+      cross_history_q <= {cross_history_q[HISTORY-2:0], cross_q[OUT_AGE-1]};
     end else if (amb_rise) begin
       pending_q <= 1'b1;
       pending_skip_q <= !cpe_fsy_valid;
@@ -523,8 +551,8 @@ module nsy_cpe
     end else if (out_step) begin
       report_a_q <= report_take;
       report_single_a_q <= !resolved_next;
-      report_prod_a_q <= ref_now.prod;
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin
+        report_prod_a_q[stream] <= ref_now.prod[stream^int'(cross_history_q[REPORT_AGE-1])];
         report_turn_a_q[stream] <= quadrant_next[stream] -
             quadrant_history_q[REPORT_AGE-1][stream];
       end
@@ -611,13 +639,18 @@ module nsy_cpe
     end
   end
 
-  // final stage
+  // final stage, lanes back on the streams of the beat
+  always_comb begin
+    for (int unsigned lane = 0; lane < SYM_PER_BEAT; lane++) begin
+      turned_x[lane] = rotate_quadrant(rot_x[lane], quadrant_next[0]);
+      turned_y[lane] = rotate_quadrant(rot_y[lane], quadrant_next[1]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (beat_en) begin
-      for (int unsigned lane = 0; lane < SYM_PER_BEAT; lane++) begin
-        cpe_fsy_beat.x[lane] <= rotate_quadrant(rot_x[lane], quadrant_next[0]);
-        cpe_fsy_beat.y[lane] <= rotate_quadrant(rot_y[lane], quadrant_next[1]);
-      end
+      cpe_fsy_beat.x <= cross_q[OUT_AGE-1] ? turned_y : turned_x;
+      cpe_fsy_beat.y <= cross_q[OUT_AGE-1] ? turned_x : turned_y;
       cpe_fsy_beat.side <= side_q[33];
       cpe_fsy_beat.side.erase <= side_q[33].erase | {SYM_PER_BEAT{!resolved_next}};
     end
@@ -663,13 +696,23 @@ module nsy_cpe
 
     always_ff @(posedge clk) begin
       if (beat_en) begin
-        eq_phase_q[stream] <= mode_qpsk ? $unsigned(PHASE_W'((angle_wide + 17'sd2) >>> 2)) :
+        eq_lane_q[stream] <= mode_qpsk ? $unsigned(PHASE_W'((angle_wide + 17'sd2) >>> 2)) :
             $unsigned(PHASE_W'((angle_wide + 17'sd1) >>> 1));
       end
     end
   end
 
+  // causal estimates in the stream order of nsy_eq for the estimated beat
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      eq_cross_q <= cross_q[CAUSAL_AGE-1];
+    end
+  end
+
+  assign eq_phase[0] = eq_cross_q ? eq_lane_q[1] : eq_lane_q[0];
+  assign eq_phase[1] = eq_cross_q ? eq_lane_q[0] : eq_lane_q[1];
+
   assign cpe_eq_phase.valid = eq_valid_q;
-  assign cpe_eq_phase.phase = eq_phase_q;
+  assign cpe_eq_phase.phase = eq_phase;
 
 endmodule

@@ -20,6 +20,7 @@ module nsy_eq
     input  eq_tap_req_t          csr_eq_tap,
     output logic                 eq_cfe_valid,
     output sym_beat_t            eq_cfe_beat,
+    output logic                 eq_cfe_exchange,
     output eq_tap_rsp_t          eq_csr_tap,
     output eq_sts_t              eq_sup_sts
 );
@@ -628,20 +629,21 @@ module nsy_eq
 
   // stream map and output beat
   nsy_eq_map u_map (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .sup_map_flush  (sup_eq_ctl.flush),
-      .fsy_map_request(fsy_eq_map),
-      .win_map_advance(win_all_advance),
-      .win_map_valid_r(ctl_r.valid),
-      .win_map_dp_r   (ctl_r.dp),
-      .win_map_side_r (side_r),
-      .map_win_map    (map_now),
-      .map_win_change (map_change),
-      .sym_map_x_r    (sym_x_r),
-      .sym_map_y_r    (sym_y_r),
-      .map_cfe_valid  (eq_cfe_valid),
-      .map_cfe_beat   (eq_cfe_beat)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sup_map_flush   (sup_eq_ctl.flush),
+      .fsy_map_request (fsy_eq_map),
+      .win_map_advance (win_all_advance),
+      .win_map_valid_r (ctl_r.valid),
+      .win_map_dp_r    (ctl_r.dp),
+      .win_map_side_r  (side_r),
+      .map_win_map     (map_now),
+      .map_win_change  (map_change),
+      .sym_map_x_r     (sym_x_r),
+      .sym_map_y_r     (sym_y_r),
+      .map_cfe_valid   (eq_cfe_valid),
+      .map_cfe_beat    (eq_cfe_beat),
+      .map_cfe_exchange(eq_cfe_exchange)
   );
 
 endmodule

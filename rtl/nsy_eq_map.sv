@@ -15,7 +15,8 @@ module nsy_eq_map
     input  cplx_t     [SYM_PER_BEAT-1:0] sym_map_x_r,
     input  cplx_t     [SYM_PER_BEAT-1:0] sym_map_y_r,
     output logic                         map_cfe_valid,
-    output sym_beat_t                    map_cfe_beat
+    output sym_beat_t                    map_cfe_beat,
+    output logic                         map_cfe_exchange
 );
 
   localparam int unsigned KEEP = 2;
@@ -41,6 +42,8 @@ module nsy_eq_map
   cplx_t [EXT_LEN-1:0] ext_a;
   cplx_t [EXT_LEN-1:0] ext_b;
   sym_beat_t beat_next;
+  logic swap_next;
+  logic swap_last_q;
 
   // A request rising in cycle t applies from the fifth beat accepted after cycle
   // t-4. nsy_fsy sees the valid stream three cycles after this unit, so the
@@ -128,14 +131,25 @@ module nsy_eq_map
     end
   end
 
+  // exchange mark against the previous output beat
+  assign swap_next = win_map_dp_r && map_use.swap;
+
   // output beat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_cfe_valid <= 1'b0;
+      map_cfe_exchange <= 1'b0;
+      swap_last_q <= 1'b0;
     end else if (sup_map_flush) begin
       map_cfe_valid <= 1'b0;
+      map_cfe_exchange <= 1'b0;
+      swap_last_q <= 1'b0;
     end else begin
       map_cfe_valid <= win_map_advance && win_map_valid_r;
+      if (win_map_advance && win_map_valid_r) begin
+        map_cfe_exchange <= swap_next != swap_last_q;
+        swap_last_q <= swap_next;
+      end
     end
   end
 

@@ -478,10 +478,7 @@ module nsy_fsy_fly
     end else if (flush) begin
       faded_since_q <= 1'b0;
     end else if (step_en) begin
-      // an exchange of the streams leaves nsy_cpe unresolved from its boundary on
-      if (handover_map && handover_info.sel_y) begin
-        faded_since_q <= 1'b1;
-      end else if (handover) begin
+      if (handover) begin
         faded_since_q <= 1'b0;
       end else if (framed && dly_fly_fade) begin
         faded_since_q <= 1'b1;

@@ -75,8 +75,10 @@ module nsy_top
   t2_beat_t tr_eq_beat;
   logic eq_cfe_valid;
   sym_beat_t eq_cfe_beat;
+  logic eq_cfe_exchange;
   logic cfe_cpe_valid;
   sym_beat_t cfe_cpe_beat;
+  logic cfe_cpe_exchange;
   logic cpe_fsy_valid;
   sym_beat_t cpe_fsy_beat;
   logic fsy_llr_valid;
@@ -160,56 +162,60 @@ module nsy_top
   );
 
   nsy_eq u_eq (
-    .clk         (clk),
-    .rst_n       (rst_sync_n),
-    .csr_eq_mode (csr_all_mode),
-    .csr_eq_cfg  (csr_all_cfg.eq),
-    .sup_eq_ctl  (sup_eq_ctl),
-    .sup_eq_fade (sup_dp_fade),
-    .tr_eq_valid (tr_eq_valid),
-    .tr_eq_beat  (tr_eq_beat),
-    .fsy_eq_map  (fsy_eq_map),
-    .cfe_eq_phase(cfe_eq_phase),
-    .cpe_eq_phase(cpe_eq_phase),
-    .llr_eq_snr  (llr_eq_snr),
-    .csr_eq_tap  (csr_eq_tap),
-    .eq_cfe_valid(eq_cfe_valid),
-    .eq_cfe_beat (eq_cfe_beat),
-    .eq_csr_tap  (eq_csr_tap),
-    .eq_sup_sts  (eq_sup_sts)
+    .clk            (clk),
+    .rst_n          (rst_sync_n),
+    .csr_eq_mode    (csr_all_mode),
+    .csr_eq_cfg     (csr_all_cfg.eq),
+    .sup_eq_ctl     (sup_eq_ctl),
+    .sup_eq_fade    (sup_dp_fade),
+    .tr_eq_valid    (tr_eq_valid),
+    .tr_eq_beat     (tr_eq_beat),
+    .fsy_eq_map     (fsy_eq_map),
+    .cfe_eq_phase   (cfe_eq_phase),
+    .cpe_eq_phase   (cpe_eq_phase),
+    .llr_eq_snr     (llr_eq_snr),
+    .csr_eq_tap     (csr_eq_tap),
+    .eq_cfe_valid   (eq_cfe_valid),
+    .eq_cfe_beat    (eq_cfe_beat),
+    .eq_cfe_exchange(eq_cfe_exchange),
+    .eq_csr_tap     (eq_csr_tap),
+    .eq_sup_sts     (eq_sup_sts)
   );
 
   nsy_cfe u_cfe (
-    .clk          (clk),
-    .rst_n        (rst_sync_n),
-    .csr_cfe_mode (csr_all_mode),
-    .csr_cfe_cfg  (csr_all_cfg.cfe),
-    .sup_cfe_ctl  (sup_cfe_ctl),
-    .sup_cfe_fade (sup_dp_fade),
-    .eq_cfe_valid (eq_cfe_valid),
-    .eq_cfe_beat  (eq_cfe_beat),
-    .cfe_cpe_valid(cfe_cpe_valid),
-    .cfe_cpe_beat (cfe_cpe_beat),
-    .cfe_eq_phase (cfe_eq_phase),
-    .cfe_sup_sts  (cfe_sup_sts)
+    .clk             (clk),
+    .rst_n           (rst_sync_n),
+    .csr_cfe_mode    (csr_all_mode),
+    .csr_cfe_cfg     (csr_all_cfg.cfe),
+    .sup_cfe_ctl     (sup_cfe_ctl),
+    .sup_cfe_fade    (sup_dp_fade),
+    .eq_cfe_valid    (eq_cfe_valid),
+    .eq_cfe_beat     (eq_cfe_beat),
+    .eq_cfe_exchange (eq_cfe_exchange),
+    .cfe_cpe_valid   (cfe_cpe_valid),
+    .cfe_cpe_beat    (cfe_cpe_beat),
+    .cfe_cpe_exchange(cfe_cpe_exchange),
+    .cfe_eq_phase    (cfe_eq_phase),
+    .cfe_sup_sts     (cfe_sup_sts)
   );
 
   nsy_cpe u_cpe (
-    .clk           (clk),
-    .rst_n         (rst_sync_n),
-    .csr_cpe_mode  (csr_all_mode),
-    .csr_cpe_cfg   (csr_all_cfg.cpe),
-    .sup_cpe_ctl   (sup_cpe_ctl),
-    .sup_cpe_fade  (sup_dp_fade),
-    .cfe_cpe_valid (cfe_cpe_valid),
-    .cfe_cpe_beat  (cfe_cpe_beat),
-    .fsy_cpe_amb   (fsy_cpe_amb),
-    .fsy_cpe_timing(fsy_cpe_timing),
-    .fsy_cpe_ref   (fsy_cpe_ref),
-    .cpe_fsy_valid (cpe_fsy_valid),
-    .cpe_fsy_beat  (cpe_fsy_beat),
-    .cpe_eq_phase  (cpe_eq_phase),
-    .cpe_sup_sts   (cpe_sup_sts)
+    .clk             (clk),
+    .rst_n           (rst_sync_n),
+    .csr_cpe_mode    (csr_all_mode),
+    .csr_cpe_cfg     (csr_all_cfg.cpe),
+    .sup_cpe_ctl     (sup_cpe_ctl),
+    .sup_cpe_fade    (sup_dp_fade),
+    .cfe_cpe_valid   (cfe_cpe_valid),
+    .cfe_cpe_beat    (cfe_cpe_beat),
+    .cfe_cpe_exchange(cfe_cpe_exchange),
+    .fsy_cpe_amb     (fsy_cpe_amb),
+    .fsy_cpe_timing  (fsy_cpe_timing),
+    .fsy_cpe_ref     (fsy_cpe_ref),
+    .cpe_fsy_valid   (cpe_fsy_valid),
+    .cpe_fsy_beat    (cpe_fsy_beat),
+    .cpe_eq_phase    (cpe_eq_phase),
+    .cpe_sup_sts     (cpe_sup_sts)
   );
 
   nsy_fsy u_fsy (

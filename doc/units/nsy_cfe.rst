@@ -207,7 +207,7 @@ M-th power, for each symbol, with q the exact square::
 Differential, for symbol k of stream X (and of stream Y in DP modes), with
 w_prev the w of the previous symbol of the same stream (symbol k-1, or symbol 7
 of beat n-1 for k = 0, and zero for k = 0 of beat 0 and of a beat that
-carries ``side.slip``)::
+carries ``side.slip`` or the exchange mark)::
 
   dr = rnd(wr*wr_prev + wi*wi_prev, 8)
   di = rnd(wi*wr_prev - wr*wi_prev, 8)

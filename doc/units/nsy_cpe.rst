@@ -239,7 +239,9 @@ When output beat n is formed:
   q[s] = (h[s] + quadrant[s XOR c[n - 16]]) mod 4 for both lanes, where h
   is the rotation used for output beat n - 16 and c[n - 16] its crossing bit
   (both zero when fewer than 16 beats have been formed since the flush), and
-  resolved is set. The quadrants are given per output stream of nsy_fsy.
+  resolved is set. quadrant[u] belongs to input stream u of nsy_fsy, which is
+  output stream u of this unit, so lane s takes the quadrant of the output
+  stream it formed in beat n - 16.
 
 Beat n then uses the updated q and resolved. The rotation of beat n - 16 is
 taken because the quadrant was measured on a preamble that lay in that beat or
@@ -335,10 +337,11 @@ by d·π/2 too little, and the decision adds d to q.
 State. Besides q and resolved, the final stage holds per stream a window of
 at most four compensated products and the sector e of its last evaluation, a
 flag anchored (set while the unit has been resolved since the last flush),
-a decision d per stream with a valid bit, the count since of
-beats since the last barrier (saturating at 10), and the rotations used for
-the last 16 output beats. All of these are zero after reset and flush, and
-clearing the windows also sets e to zero.
+a decision d per stream with a valid bit, the count since of beats since the
+last barrier (saturating at 10), and the rotations and crossing bits used for
+the last 16 output beats. The crossing bit of every beat travels with the beat
+from the input to the final stage. All of these are zero after reset and
+flush, and clearing the windows also sets e to zero.
 
 Every output beat n is formed in this order, after the fade and hand-over
 rules above:
@@ -426,6 +429,11 @@ Its angle is taken with the normalization and CORDIC above and rounded to the
 estimate θc exactly as θ. ``phase[t]`` is θc of lane t XOR c[n] mod 2^16,
 wrapped to [-π/M, π/M] and not unwrapped, which a decision-directed error
 does not need. It therefore follows the output streams of nsy_eq in beat n.
+nsy_eq takes the estimate of a row with the map of a later window (the nsy_eq
+chapter), so for the windows that follow an exchange within the age of the
+estimate a row outside the DD setting is loaded with the estimate of the
+other stream. The DD tracker settles from there, and a DD update is held
+after every map change, so no lasting error follows.
 
 ``cpe_eq_phase.valid`` is asserted in the cycle after beat n + 18 is accepted
 and then carries the estimate of beat n. The newest symbol used (symbol 7 of
@@ -445,9 +453,11 @@ and flush.
 
 The slip flag of a beat is set when the unwrap flags it or when a hand-over
 or a pilot decision changes q on it while the stream is anchored. The output
-phase of a stream, Φ = φ[8n + 7] + q·2^14 (16 bits), therefore moves by less
+phase of a lane, Φ = φ[8n + 7] + q·2^14 (16 bits), therefore moves by less
 than π/M from one resolved beat to the next unless the later beat carries the
-slip flag. A beat with resolved clear has no defined output phase.
+slip flag. A beat with resolved clear has no defined output phase. The phase
+of an output stream can jump on a beat where the lanes change places, and
+that beat carries no slip flag, because each lane keeps its polarization.
 
 Control timing
 --------------
@@ -468,9 +478,12 @@ Input                  Takes effect
 =====================  =========================================================
 
 While ``flush`` is high no beat is accepted, and the prefix sums, the delay
-line fill, θ and φ history, q, resolved, anchored, the pending hand-over, the
-pilot windows, the decision, since, the rotation history, the slip count and
-the pipeline valid bits return to zero. The CSR configuration is not
+line fill, θ and φ history, the crossing bits of the pipeline and of the
+output history, q, resolved, anchored, the pending hand-over, the pilot
+windows, the decision, since, the rotation history, the slip count and the
+pipeline valid bits return to zero. A mark presented in a flush cycle is not
+taken, which agrees with nsy_eq comparing its first beat after a flush with
+swap clear. The CSR configuration is not
 touched.
 
 Latency
@@ -576,8 +589,17 @@ exchange           DP-QPSK with X and Y 1.0 rad apart, noise 30 LSB, N = 128, pi
                    exchanges the input streams from a beat with the mark, twice, once
                    together with a one-symbol delay of the new stream X. The output
                    streams are exchanged from output beat n of the mark on, stay
-                   resolved without an erased symbol, carry no slip flag, and every
-                   block of each output stream is within 0.05 rad of its own carrier
+                   resolved without an erased symbol, and every block of each output
+                   stream is within 0.05 rad of its own carrier. A quarter turn of the
+                   stream on lane 1 while it is output X is corrected from its own
+                   reports (one slip), and the reports of beats 296 and 696 are taken
+                   after the exchange. The causal estimates follow the output streams
+                   within 0.1 rad modulo π/2
+exchange_handover  DP-QPSK with quadrants 1 and 2 on X and Y, an exchange at beat 200
+                   and a hand-over whose preamble beat lies before it and whose first
+                   rotated beat after it: both output streams within 0.05 rad, no slip
+exchange_flush     a flush with a mark in the pipeline, then DP-QPSK without a mark:
+                   the output streams are not exchanged
 =================  ====================================================================
 
 A third testbench (target ``test-cpe-fsy``) runs nsy_cpe and nsy_fsy back to
@@ -603,11 +625,13 @@ Checker assertions:
 
 - ``cpe_fsy_valid`` is only asserted in the cycle after an accepted beat.
 - Output symbols lie within ±511.
-- The unwrapped phase of symbol 7 of each stream moves by less than π/M
-  between consecutive beats unless the slip flag of that stream is set.
-- At the output, Φ = φ[8n + 7] + q·2^14 of stream X (and of stream Y in DP
+- The unwrapped phase of symbol 7 of each lane moves by less than π/M
+  between consecutive beats unless the slip flag of that lane is set.
+- At the output, Φ = φ[8n + 7] + q·2^14 of lane 0 (and of lane 1 in DP
   modes) moves by less than π/M between consecutive resolved beats unless the
   later beat carries the slip flag.
 - The erase bits of an output beat are all set while resolved is clear.
-- The crossing bit of an output beat equals that of the input beat 34
-  accepted beats earlier, and it changes only on a beat whose mark was set.
+- The crossing bit of the newest input beat changes only on an accepted beat
+  whose mark is set.
+- In DP modes, a map boundary shown by nsy_fsy with output beat n - 1 falls
+  on a beat n whose crossing bit differs from that of beat n - 1.

@@ -710,7 +710,7 @@ and that hand-over pulses last one beat.
        pilots off.
    * - Map boundary, DP-QPSK with the streams crossed
      - ``fsy_cpe_ref.map`` is shown with the beat before the boundary beat,
-       and the next preamble hit makes a hand-over.
+       and no preamble hit after the exchange makes a hand-over.
    * - Preamble zone
      - ``fsy_tr_defer`` is high exactly while the position 57 beats ahead
        lies in the zone, against the testbench's own frame count.

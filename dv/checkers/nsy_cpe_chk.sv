@@ -1,23 +1,28 @@
 module nsy_cpe_chk
   import nsy_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    cfe_cpe_valid,
-    input cpe_ctl_t                sup_cpe_ctl,
-    input logic                    cpe_fsy_valid,
-    input sym_beat_t               cpe_fsy_beat,
-    input cpe_sts_t                cpe_sup_sts,
-    input logic      [        5:0] count_q,
-    input logic                    mode_qpsk,
-    input logic                    mode_dp,
-    input logic      [PHASE_W-1:0] unwrap_last  [STREAMS],
-    input logic      [STREAMS-1:0] unwrap_slip,
-    input logic                    out_step,
-    input logic                    resolved_next,
-    input logic      [        1:0] quadrant_next[STREAMS],
-    input logic      [PHASE_W-1:0] phase_last   [STREAMS],
-    input logic                    slip_next
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       cfe_cpe_valid,
+    input cpe_ctl_t                   sup_cpe_ctl,
+    input logic                       cpe_fsy_valid,
+    input sym_beat_t                  cpe_fsy_beat,
+    input cpe_sts_t                   cpe_sup_sts,
+    input logic         [        5:0] count_q,
+    input logic                       mode_qpsk,
+    input logic                       mode_dp,
+    input logic         [PHASE_W-1:0] unwrap_last   [STREAMS],
+    input logic         [STREAMS-1:0] unwrap_slip,
+    input logic                       out_step,
+    input logic                       resolved_next,
+    input logic         [        1:0] quadrant_next [STREAMS],
+    input logic         [PHASE_W-1:0] phase_last    [STREAMS],
+    input logic                       slip_next,
+    input logic                       exchange_in,
+    input logic                       cross_first,
+    input logic                       cross_out,
+    input logic                       cross_previous,
+    input fsy_cpe_ref_t               ref_now
 );
 
   localparam int signed SYM_MAX = 2 ** (SYM_W - 1) - 1;
@@ -106,6 +111,17 @@ module nsy_cpe_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) cpe_fsy_valid |-> symbols_in_range);
 
+  // the crossing bit turns only with the exchange mark of an accepted beat
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!sup_cpe_ctl.flush && !beat_en) |=> $stable(cross_first));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (beat_en && !exchange_in) |=> $stable(cross_first));
+
+  // the boundary shown by nsy_fsy lands on the beat where the lanes change places
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_step && mode_dp && ref_now.map) |-> (cross_out != cross_previous));
+
   // unresolved beats are erased
   assert property (@(posedge clk) disable iff (!rst_n)
       (cpe_fsy_valid && !cpe_sup_sts.resolved) |-> (&cpe_fsy_beat.side.erase));
@@ -113,21 +129,26 @@ module nsy_cpe_chk
 endmodule
 
 bind nsy_cpe nsy_cpe_chk u_nsy_cpe_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .cfe_cpe_valid(cfe_cpe_valid),
-    .sup_cpe_ctl  (sup_cpe_ctl),
-    .cpe_fsy_valid(cpe_fsy_valid),
-    .cpe_fsy_beat (cpe_fsy_beat),
-    .cpe_sup_sts  (cpe_sup_sts),
-    .count_q      (count_q),
-    .mode_qpsk    (mode_qpsk),
-    .mode_dp      (mode_dp),
-    .unwrap_last  (unwrap_last),
-    .unwrap_slip  (unwrap_slip),
-    .out_step     (out_step),
-    .resolved_next(resolved_next),
-    .quadrant_next(quadrant_next),
-    .phase_last   (phase_last_q[33]),
-    .slip_next    (slip_next)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cfe_cpe_valid (cfe_cpe_valid),
+    .sup_cpe_ctl   (sup_cpe_ctl),
+    .cpe_fsy_valid (cpe_fsy_valid),
+    .cpe_fsy_beat  (cpe_fsy_beat),
+    .cpe_sup_sts   (cpe_sup_sts),
+    .count_q       (count_q),
+    .mode_qpsk     (mode_qpsk),
+    .mode_dp       (mode_dp),
+    .unwrap_last   (unwrap_last),
+    .unwrap_slip   (unwrap_slip),
+    .out_step      (out_step),
+    .resolved_next (resolved_next),
+    .quadrant_next (quadrant_next),
+    .phase_last    (phase_last_q[33]),
+    .slip_next     (slip_next),
+    .exchange_in   (exchange_in),
+    .cross_first   (cross_q[0]),
+    .cross_out     (cross_q[33]),
+    .cross_previous(cross_history_q[0]),
+    .ref_now       (ref_now)
 );

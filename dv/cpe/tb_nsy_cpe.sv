@@ -14,6 +14,7 @@ module tb_nsy_cpe;
   fade_t fade;
   logic in_valid;
   sym_beat_t in_beat;
+  logic in_exchange;
   fsy_cpe_amb_t amb;
   fsy_cpe_timing_t timing;
   fsy_cpe_ref_t ref_in;
@@ -31,6 +32,7 @@ module tb_nsy_cpe;
       .sup_cpe_fade  (fade),
       .cfe_cpe_valid (in_valid),
       .cfe_cpe_beat  (in_beat),
+      .cfe_cpe_exchange(in_exchange),
       .fsy_cpe_amb   (amb),
       .fsy_cpe_timing(timing),
       .fsy_cpe_ref   (ref_in),
@@ -86,6 +88,8 @@ module tb_nsy_cpe;
   int noisy_turn[2];
   int map_beat;
   int swap_beat;
+  int swap_beat2;
+  bit swap_delay;
   bit fade_silent;
   real walk_sigma;
   real walk_phase[STREAMS];
@@ -197,6 +201,8 @@ module tb_nsy_cpe;
     noisy_turn[1] = 0;
     map_beat = -1;
     swap_beat = 1 << 30;
+    swap_beat2 = 1 << 30;
+    swap_delay = 1'b0;
     fade_silent = 1'b0;
     walk_sigma = 0.0;
     walk_phase[0] = 0.0;
@@ -216,6 +222,7 @@ module tb_nsy_cpe;
     while ((next_random() & 3) == 0) begin
       @(negedge clk);
       in_valid  = 1'b0;
+      in_exchange = 1'b0;
       amb.valid = 1'b0;
       if (beat == pulse_beat && pulse_in_gap && pulse_cycle < 0) begin
         amb.valid = 1'b1;
@@ -226,6 +233,7 @@ module tb_nsy_cpe;
     @(negedge clk);
     in_valid  = 1'b1;
     in_beat   = value;
+    in_exchange = (beat == swap_beat) || (beat == swap_beat2);
     amb.valid = 1'b0;
     if (beat == pulse_beat2) begin
       amb.valid = 1'b1;
@@ -261,8 +269,10 @@ module tb_nsy_cpe;
               data_re[stream][symbol] = (next_random() & 1) ? $sqrt(2.0) : -$sqrt(2.0);
               data_im[stream][symbol] = 0.0;
             end
-            // an exchanged map carries the other stream's phase from swap_beat on
-            phase = phase_of((beat >= swap_beat) ? 1 - stream : stream, symbol);
+            // an exchanged map carries the other stream's phase from swap_beat on, and the
+            // second exchange can delay the new stream X by one symbol
+            phase = phase_of(stream ^ int'(beat >= swap_beat) ^ int'(beat >= swap_beat2),
+                             symbol - int'(swap_delay && stream == 0 && beat >= swap_beat2));
             walk_phase[stream] += walk_sigma * gaussian();
             phase += walk_phase[stream];
             true_phase[stream][symbol] = phase;
@@ -294,6 +304,7 @@ module tb_nsy_cpe;
     end
     @(negedge clk);
     in_valid  = 1'b0;
+    in_exchange = 1'b0;
     amb.valid = 1'b0;
     repeat (4) @(negedge clk);
   endtask
@@ -955,38 +966,112 @@ module tb_nsy_cpe;
       check(resolved_beats == 0 && sts.slip_count == 0, "pilot_spacing reports ignored");
     end
 
-    // map_boundary: exchanged streams are unresolved until the next report after the boundary
+    // exchange: the lanes keep their state, the output follows the mark
     begin
-      int first_pilot;
       int resolve;
-      int wrong;
+      int unresolved;
+      int corrected;
+      real causal_worst;
       do_flush();
       mode = MODE_DP_QPSK;
       use_qpsk = 1'b1;
       cfg.pilots_on = 1'b1;
+      cfg.win_len = 8'd128;
       pilots_tb = 1'b1;
-      pilot_spacing_tb = 16;
-      sigma = 20.0;
-      phase_start[0] = 0.5;
-      phase_start[1] = -1.9;
-      map_beat = 300;
+      pilot_spacing_tb = 64;
+      sigma = 30.0;
+      phase_start[0] = 0.3;
+      phase_start[1] = -0.7;
+      phase_freq = 5.0e-5;
       swap_beat = 300;
-      run_stream(600);
-      first_pilot = pilot_beat_after(map_beat * SYM_PER_BEAT, 0);
-      resolve = first_pilot + 12;
-      wrong = 0;
-      for (int beat = map_beat; beat < resolve; beat++) begin
-        if (seen_resolved[beat] || seen_beat[beat].side.erase != '1) wrong++;
+      map_beat = 300;
+      swap_beat2 = 700;
+      swap_delay = 1'b1;
+      // a quarter turn on the stream carried by lane 1, while it is on output X
+      step_symbol = 450 * SYM_PER_BEAT;
+      phase_step = TWO_PI / 4.0;
+      step_gain[0] = 0.0;
+      step_gain[1] = 1.0;
+      run_stream(1000);
+      resolve = 0;
+      while (resolve < out_count && !seen_resolved[resolve]) resolve++;
+      unresolved = 0;
+      for (int beat = resolve; beat < out_count; beat++) begin
+        if (!seen_resolved[beat] || seen_beat[beat].side.erase != '0) unresolved++;
       end
-      $display("map_boundary: pilot in beat %0d, resolved from beat %0d", first_pilot, resolve);
-      check(seen_resolved[map_beat-1], "map_boundary resolved before the boundary");
-      check(wrong == 0, "map_boundary erased from the boundary to the resolution");
-      check(seen_resolved[resolve], "map_boundary resolved by the first report after it");
-      check(sts.slip_count == 0, "map_boundary no slip counted");
-      check(worst_block(0, 16, map_beat - 8, 0.0) < 0.05, "map_boundary stream X before");
-      check(worst_block(1, 16, map_beat - 8, 0.0) < 0.05, "map_boundary stream Y before");
-      check(worst_block(0, resolve, out_count, 0.0) < 0.05, "map_boundary stream X after");
-      check(worst_block(1, resolve, out_count, 0.0) < 0.05, "map_boundary stream Y after");
+      corrected = first_slip_from(resolve);
+      causal_worst = 0.0;
+      for (int beat = 40; beat < causal_count; beat++) begin
+        for (int stream = 0; stream < STREAMS; stream++) begin
+          real error;
+          if (beat >= 440 && beat < 500) continue;
+          error = wrap_angle(real'($signed(causal_phase[stream][beat])) * TWO_PI / 65536.0 -
+                             true_phase[stream][beat*SYM_PER_BEAT+7], TWO_PI / 4.0);
+          if (error < 0.0) error = -error;
+          if (error > causal_worst) causal_worst = error;
+        end
+      end
+      $display("exchange: resolved from beat %0d, slip corrected on beat %0d, causal within %0.3f rad",
+               resolve, corrected, causal_worst);
+      check(resolve <= 20, "exchange resolved by the first report");
+      check(unresolved == 0, "exchange resolved without erasure across both exchanges");
+      check(sts.slip_count == 1 && corrected > 450 && corrected < 520,
+            "exchange one slip, corrected from the reports of the stream that turned");
+      check(worst_block(0, resolve, 448, 0.0) < 0.05, "exchange stream X up to the turn");
+      check(worst_block(1, resolve, 448, 0.0) < 0.05, "exchange stream Y up to the turn");
+      check(worst_block(0, corrected, out_count, 0.0) < 0.05, "exchange stream X after the correction");
+      check(worst_block(1, corrected, out_count, 0.0) < 0.05, "exchange stream Y after the correction");
+      check(causal_worst < 0.1, "exchange causal estimates in the stream order of the beat");
+    end
+
+    // exchange_handover: the preamble beat of the hand-over lies before the exchange and
+    // the beat it applies to after it, with a different quadrant on each stream
+    begin
+      int rotated;
+      int unresolved;
+      do_flush();
+      mode = MODE_DP_QPSK;
+      use_qpsk = 1'b1;
+      cfg.win_len = 8'd64;
+      sigma = 30.0;
+      phase_start[0] = 0.3 + TWO_PI / 4.0;
+      phase_start[1] = -0.2 + TWO_PI / 2.0;
+      swap_beat = 200;
+      pulse_beat = 240;
+      pulse_quadrant[0] = 2'd1;
+      pulse_quadrant[1] = 2'd2;
+      run_stream(500);
+      rotated = first_rotated();
+      unresolved = 0;
+      for (int beat = rotated; beat < out_count; beat++) if (!seen_resolved[beat]) unresolved++;
+      $display("exchange_handover: first rotated beat %0d", rotated);
+      check(rotated > 200 && rotated - 16 < 200, "exchange_handover pulse between the beats");
+      check(unresolved == 0 && sts.slip_count == 0, "exchange_handover resolved, no slip");
+      check(worst_block(0, rotated, out_count, 0.0) < 0.05, "exchange_handover stream X");
+      check(worst_block(1, rotated, out_count, 0.0) < 0.05, "exchange_handover stream Y");
+    end
+
+    // exchange_flush: a mark still in the pipeline is dropped by a flush
+    begin
+      int rotated;
+      do_flush();
+      mode = MODE_DP_QPSK;
+      use_qpsk = 1'b1;
+      sigma = 30.0;
+      phase_start[0] = 0.4;
+      phase_start[1] = -0.6;
+      swap_beat = 20;
+      run_stream(40);
+      do_flush();
+      mode = MODE_DP_QPSK;
+      use_qpsk = 1'b1;
+      sigma = 30.0;
+      pulse_beat = 100;
+      pulse_quadrant = '0;
+      run_stream(300);
+      rotated = first_rotated();
+      check(worst_block(0, rotated, out_count, 0.0) < 0.05 &&
+            worst_block(1, rotated, out_count, 0.0) < 0.05, "exchange_flush streams in place");
     end
 
     // flush: reset state

@@ -627,7 +627,7 @@ module tb_fsy;
     finish_scenario("dp crossed", 4, 1'b0, 0);
     check_pilots("dp crossed", 1'b1);
     expect_check("dp crossed map boundary", boundaries_seen == 1 && err_boundary == 0);
-    expect_check("dp crossed hand-over at the next hit", amb_pulses >= 2);
+    expect_check("dp crossed no hand-over after the exchange", amb_pulses == 1);
     expect_check("dp crossed map",
                  map_pulses == 1 && map_swap == 1 && eq_map.delay_x == 0 &&
                  eq_map.delay_y == 0 && sts.degenerate == 1'b0);

@@ -50,6 +50,7 @@ struct ChainSetup {
   uint32_t sup_fade = NSY_SUP_FADE_RESET;
   uint32_t sup_fade_win = NSY_SUP_FADE_WIN_RESET;
   uint32_t cfe = NSY_CFE_RESET;
+  uint32_t cpe = NSY_CPE_RESET;
   uint32_t sweep_step = NSY_SUP_SWEEP_STEP_RESET;
   uint32_t sweep_span = NSY_SUP_SWEEP_SPAN_RESET;
   uint32_t sup_sweep = NSY_SUP_SWEEP_RESET;
@@ -133,6 +134,7 @@ class Chain {
     ok &= apb.write(NSY_SUP_THR_CARRIER_OFFSET, (setup_.freq_thresh << NSY_SUP_THR_CARRIER_FREQ_SHIFT) |
                                                     (setup_.vv_thresh << NSY_SUP_THR_CARRIER_VV_SHIFT));
     if (setup_.cfe != NSY_CFE_RESET) ok &= apb.write(NSY_CFE_OFFSET, setup_.cfe);
+    if (setup_.cpe != NSY_CPE_RESET) ok &= apb.write(NSY_CPE_OFFSET, setup_.cpe);
     if (setup_.sweep_step != NSY_SUP_SWEEP_STEP_RESET) ok &= apb.write(NSY_SUP_SWEEP_STEP_OFFSET, setup_.sweep_step);
     if (setup_.sweep_span != NSY_SUP_SWEEP_SPAN_RESET) ok &= apb.write(NSY_SUP_SWEEP_SPAN_OFFSET, setup_.sweep_span);
     if (setup_.sup_sweep != NSY_SUP_SWEEP_RESET) ok &= apb.write(NSY_SUP_SWEEP_OFFSET, setup_.sup_sweep);
@@ -571,6 +573,7 @@ class Chain {
     }
     if (errors > 0 && error_reports_++ < 5)
       std::printf("     %ld bit errors in codeword %u of frame %u (transmitted frame %ld)\n", errors, index, fnum, frame);
+    if (trace_ && errors > 0) trace_codeword(fnum, index, llrs, static_cast<uint32_t>(frame));
     bit_errors_ += errors;
     bits_compared_ += compared;
     if (tracking) {
@@ -717,11 +720,25 @@ class Chain {
   bool trace_started_ = false;
   bool trace_fade_ = false;
   bool trace_erase_ = false;
+  bool trace_map_ = false;
+  uint32_t trace_slips_ = 0;
+  std::array<std::complex<double>, 2> trace_power_{};
+  int trace_power_beats_ = 0;
   std::array<double, 3> trace_eq_{};
   int trace_reports_ = 0;
   std::array<double, 2> trace_cpe_{};
   uint32_t trace_pos_ = 0;
   uint32_t trace_state_ = 0;
+
+  // errors of a codeword by bit position within a symbol group of four (DP-QPSK: XI, XQ, YI, YQ)
+  void trace_codeword(uint32_t fnum, uint32_t index, const std::vector<int>& llrs, uint32_t frame) const {
+    const std::vector<uint8_t> bits = tx_.codeword_bits(frame, kCodeword, index);
+    std::array<long, 4> split{};
+    for (size_t i = 0; i < llrs.size() && i < bits.size(); ++i)
+      if (llrs[i] != 0) split[i % 4] += (llrs[i] < 0) != (bits[i] != 0);
+    std::printf("     trace codeword %u of frame %u: errors by bit %ld %ld %ld %ld\n", index, fnum, split[0], split[1],
+                split[2], split[3]);
+  }
 
   // diagnostic trace with NSY_CHAIN_TRACE set: state changes, hand-overs, the pilot reports
   // after a holdover, eq and cpe output levels, and position steps and fade and erase edges
@@ -732,6 +749,42 @@ class Chain {
       std::printf("     trace cycle %llu: sup state %u\n", static_cast<unsigned long long>(bench_.cycle()), state);
     if (trace_state_ == kSupHoldover && state == kSupTrack) trace_reports_ = 16;
     trace_state_ = state;
+    const EqMap map = from_port<EqMap>(PROBE(eq_map));
+    if (map.valid && !trace_map_)
+      std::printf("     trace cycle %llu: map request swap %d delay x %u y %u\n",
+                  static_cast<unsigned long long>(bench_.cycle()), map.swap, map.delay_x, map.delay_y);
+    trace_map_ = map.valid;
+    if (PROBE(cpe_slip_count) != trace_slips_) {
+      trace_slips_ = PROBE(cpe_slip_count);
+      std::printf("     trace cycle %llu: nsy_cpe slip count %u\n", static_cast<unsigned long long>(bench_.cycle()),
+                  trace_slips_);
+    }
+    // fourth-power phase of each stream at the nsy_cpe input over 16 beats, and their difference
+    if (PROBE(cfe_valid)) {
+      const SymBeat cfe = from_port<SymBeat>(PROBE(cfe_beat));
+      for (size_t lane = 0; lane < cfe.x.size(); ++lane) {
+        std::complex<double> x(cfe.x[lane].re, cfe.x[lane].im);
+        std::complex<double> y(cfe.y[lane].re, cfe.y[lane].im);
+        trace_power_[0] += x * x * x * x;
+        trace_power_[1] += y * y * y * y;
+      }
+      if (++trace_power_beats_ == 16) {
+        const double px = std::arg(-trace_power_[0]) / 4.0;
+        const double py = std::arg(-trace_power_[1]) / 4.0;
+        double diff = py - px;
+        while (diff >= M_PI / 4.0) diff -= M_PI / 2.0;
+        while (diff < -M_PI / 4.0) diff += M_PI / 2.0;
+        std::printf("     trace cycle %llu: cpe input phase x %+.3f y %+.3f, y - x %+.3f rad\n",
+                    static_cast<unsigned long long>(bench_.cycle()), px, py, diff);
+        trace_power_ = {};
+        trace_power_beats_ = 0;
+      }
+    }
+    if (PROBE(cfe_valid) && PROBE(cfe_exchange))
+      std::printf("     trace cycle %llu: exchange mark at the nsy_cpe input\n",
+                  static_cast<unsigned long long>(bench_.cycle()));
+    if (PROBE(cpe_ref_map) && PROBE(cpe_valid))
+      std::printf("     trace cycle %llu: map boundary shown to nsy_cpe\n", static_cast<unsigned long long>(bench_.cycle()));
     const uint32_t amb = PROBE(cpe_amb);
     if (amb & 0x10u)
       std::printf("     trace cycle %llu: hand-over quadrant x %u y %u\n", static_cast<unsigned long long>(bench_.cycle()),
@@ -797,6 +850,7 @@ void overrides(ChainSetup& setup) {
   if (const char* value = std::getenv("NSY_CHAIN_FREQ_THRESH")) setup.freq_thresh = std::strtoul(value, nullptr, 0);
   if (const char* value = std::getenv("NSY_CHAIN_VV_THRESH")) setup.vv_thresh = std::strtoul(value, nullptr, 0);
   if (const char* value = std::getenv("NSY_CHAIN_CFE")) setup.cfe = std::strtoul(value, nullptr, 0);
+  if (const char* value = std::getenv("NSY_CHAIN_CPE")) setup.cpe = std::strtoul(value, nullptr, 0);
   if (const char* value = std::getenv("NSY_CHAIN_SUP_FADE")) setup.sup_fade = std::strtoul(value, nullptr, 0);
   if (const char* value = std::getenv("NSY_CHAIN_PILOTS")) {
     setup.pilot_spacing = std::strtoul(value, nullptr, 0);

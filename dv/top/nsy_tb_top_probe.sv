@@ -26,6 +26,8 @@ module nsy_tb_top_probe
     input sym_beat_t eq_cfe_beat,
     input logic cfe_cpe_valid,
     input sym_beat_t cfe_cpe_beat,
+    input logic cfe_cpe_exchange,
+    input cpe_sts_t cpe_sup_sts,
     input logic cpe_fsy_valid,
     input sym_beat_t cpe_fsy_beat,
     input logic fsy_llr_valid,
@@ -57,6 +59,8 @@ module nsy_tb_top_probe
   logic [$bits(sym_beat_t)-1:0] probe_eq_beat  /*verilator public_flat_rd*/;
   logic probe_cfe_valid  /*verilator public_flat_rd*/;
   logic [$bits(sym_beat_t)-1:0] probe_cfe_beat  /*verilator public_flat_rd*/;
+  logic probe_cfe_exchange  /*verilator public_flat_rd*/;
+  logic [15:0] probe_cpe_slip_count  /*verilator public_flat_rd*/;
   logic probe_cpe_valid  /*verilator public_flat_rd*/;
   logic [$bits(sym_beat_t)-1:0] probe_cpe_beat  /*verilator public_flat_rd*/;
   logic probe_fsy_valid  /*verilator public_flat_rd*/;
@@ -74,6 +78,8 @@ module nsy_tb_top_probe
   assign probe_eq_beat   = eq_cfe_beat;
   assign probe_cfe_valid = cfe_cpe_valid;
   assign probe_cfe_beat  = cfe_cpe_beat;
+  assign probe_cfe_exchange = cfe_cpe_exchange;
+  assign probe_cpe_slip_count = cpe_sup_sts.slip_count;
   assign probe_cpe_valid = cpe_fsy_valid;
   assign probe_cpe_beat  = cpe_fsy_beat;
   assign probe_fsy_valid = fsy_llr_valid;
