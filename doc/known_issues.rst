@@ -50,14 +50,36 @@ Missed targets and failing tests
    * - DP-QPSK tracking (``test-top-dp-qpsk``, ``test-top-dp-swap``,
        ``test-top-dp-offset``)
      - With a rotating random polarization the BER in tracking is 1.54·10^-3
-       (31 errors in 23,040) against 10^-3. With swapped streams it is
-       5.0·10^-2 with 9 misframed codewords, and with Y one symbol after X
-       5.4·10^-2 with 22 misframed codewords. In the swap and offset runs the
-       ``nsy_eq`` output, including the stream map, matches its model, so
-       the errors arise after the equalizer. The offset run reaches
-       SUP_TRACK since the range reduction of ``nsy_cfe``. Whether the
-       pattern B check of ``nsy_fsy`` resolves the offset has not been
-       established.
+       (31 errors in 23,040) against 10^-3, from scattered errors without a
+       slip. With swapped streams it is 5.0·10^-2 with 9 misframed
+       codewords, and with Y one symbol after X 5.4·10^-2 with 22 misframed
+       codewords. In both runs the errors come from cycle slips of one
+       stream in ``nsy_cpe`` (π in the swap run, π/2 and π in the offset
+       run). With pilots off they are corrected only by the hand-over at the
+       next preamble hit, so up to one frame of that stream is wrong. The
+       stream map is right in both runs: the exchange is requested once, and
+       pattern B finds the offset at d = +1, so one request delays X by one
+       symbol, and no later request follows. Runs of the same targets with
+       the diagnostic overrides of the bench point at phase noise and the
+       window length. ``test-top-dp-swap`` gives 1.4·10^-3 without laser
+       linewidth (``NSY_CHAIN_LINEWIDTH_HZ=0``), no error at Es/N0 20 dB,
+       7.7·10^-4 with pilots at P = 64 and 8.3·10^-4 with ``WIN_LEN`` 24
+       (``NSY_CHAIN_CPE=0x18``). With ``WIN_LEN`` 24 ``test-top-dp-offset``
+       gives 1.5·10^-3 and ``test-top-dp-qpsk`` 9.3·10^-4, while
+       ``WIN_LEN`` 40 gives 2.1·10^-2 in ``test-top-dp-qpsk`` and
+       ``WIN_LEN`` 16 does not reach SUP_TRACK. The reset value of
+       ``WIN_LEN`` (32) has not been changed.
+   * - Model comparison after a stream exchange
+     - The C++ models of ``nsy_eq``, ``nsy_cfe``, ``nsy_cpe`` and
+       ``nsy_fsy`` do not yet follow the exchange mark (the ``nsy_eq``,
+       ``nsy_cfe``, ``nsy_cpe`` and ``nsy_fsy`` chapters). Every top-level
+       run with an exchange therefore fails its model comparisons from the
+       first marked beat on (``test-top-dp-swap`` and
+       ``test-top-dp-bpsk-mixed``, whose BER is 0). ``cmp-fsy`` fails its
+       dp_swap_only case, which expects the hand-over that a stream exchange
+       no longer forces, and ``cmp-cpe`` stops on the checker assertion that
+       a map boundary falls on a marked beat, because its stimulus shows
+       boundaries without the mark.
    * - ``test-top-fade-doppler``
      - On a carrier ramp of 2.5·10^-7 cycles per symbol squared the BER over
        the decisions due one pilot interval after the two fades is

@@ -934,6 +934,10 @@ with fixed seeds and compares every output beat and the status, bit for bit,
 with a reference model written from this document. Beats are offered with
 random idle cycles, so every case also checks that the results depend on beats
 and not on cycles. The bound checker ``nsy_eq_chk`` is active in every case.
+The testbench does not compare ``eq_cfe_exchange``. The mark is exercised
+through ``nsy_cpe`` in the top-level DP runs, where the bound checker of
+``nsy_cpe`` requires every map boundary of ``nsy_fsy`` to fall on a marked
+beat.
 
 =============  =====================================================================
 Case           Checks

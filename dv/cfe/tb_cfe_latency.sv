@@ -20,18 +20,20 @@ module tb_cfe_latency;
   cfe_sts_t sts;
 
   nsy_cfe dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .csr_cfe_mode (mode),
-      .csr_cfe_cfg  (cfg),
-      .sup_cfe_ctl  (ctl),
-      .sup_cfe_fade (fade),
-      .eq_cfe_valid (in_valid),
-      .eq_cfe_beat  (in_beat),
-      .cfe_cpe_valid(out_valid),
-      .cfe_cpe_beat (out_beat),
-      .cfe_eq_phase (eq_phase),
-      .cfe_sup_sts  (sts)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr_cfe_mode    (mode),
+      .csr_cfe_cfg     (cfg),
+      .sup_cfe_ctl     (ctl),
+      .sup_cfe_fade    (fade),
+      .eq_cfe_valid    (in_valid),
+      .eq_cfe_beat     (in_beat),
+      .eq_cfe_exchange (1'b0),
+      .cfe_cpe_valid   (out_valid),
+      .cfe_cpe_beat    (out_beat),
+      .cfe_cpe_exchange(),
+      .cfe_eq_phase    (eq_phase),
+      .cfe_sup_sts     (sts)
   );
 
   always #5 clk = ~clk;

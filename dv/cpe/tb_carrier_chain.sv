@@ -25,37 +25,41 @@ module tb_carrier_chain;
   cpe_sts_t cpe_sts;
   fsy_cpe_amb_t amb;
   fsy_cpe_timing_t timing;
+  logic mid_exchange;
 
   nsy_cfe u_cfe (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .csr_cfe_mode (MODE_SP_QPSK),
-      .csr_cfe_cfg  (cfe_cfg),
-      .sup_cfe_ctl  (cfe_ctl),
-      .sup_cfe_fade (fade),
-      .eq_cfe_valid (in_valid),
-      .eq_cfe_beat  (in_beat),
-      .cfe_cpe_valid(mid_valid),
-      .cfe_cpe_beat (mid_beat),
-      .cfe_eq_phase (cfe_phase),
-      .cfe_sup_sts  (cfe_sts)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr_cfe_mode    (MODE_SP_QPSK),
+      .csr_cfe_cfg     (cfe_cfg),
+      .sup_cfe_ctl     (cfe_ctl),
+      .sup_cfe_fade    (fade),
+      .eq_cfe_valid    (in_valid),
+      .eq_cfe_beat     (in_beat),
+      .eq_cfe_exchange (1'b0),
+      .cfe_cpe_valid   (mid_valid),
+      .cfe_cpe_beat    (mid_beat),
+      .cfe_cpe_exchange(mid_exchange),
+      .cfe_eq_phase    (cfe_phase),
+      .cfe_sup_sts     (cfe_sts)
   );
 
   nsy_cpe u_cpe (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .csr_cpe_mode  (MODE_SP_QPSK),
-      .csr_cpe_cfg   (cpe_cfg),
-      .sup_cpe_ctl   (cpe_ctl),
-      .sup_cpe_fade  (fade),
-      .cfe_cpe_valid (mid_valid),
-      .cfe_cpe_beat  (mid_beat),
-      .fsy_cpe_amb   (amb),
-      .fsy_cpe_timing(timing),
-      .cpe_fsy_valid (out_valid),
-      .cpe_fsy_beat  (out_beat),
-      .cpe_eq_phase  (cpe_phase),
-      .cpe_sup_sts   (cpe_sts)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr_cpe_mode    (MODE_SP_QPSK),
+      .csr_cpe_cfg     (cpe_cfg),
+      .sup_cpe_ctl     (cpe_ctl),
+      .sup_cpe_fade    (fade),
+      .cfe_cpe_valid   (mid_valid),
+      .cfe_cpe_beat    (mid_beat),
+      .cfe_cpe_exchange(mid_exchange),
+      .fsy_cpe_amb     (amb),
+      .fsy_cpe_timing  (timing),
+      .cpe_fsy_valid   (out_valid),
+      .cpe_fsy_beat    (out_beat),
+      .cpe_eq_phase    (cpe_phase),
+      .cpe_sup_sts     (cpe_sts)
   );
 
   always #5 clk = ~clk;

@@ -33,21 +33,22 @@ module tb_cpe_fsy;
   always #1 clk = ~clk;
 
   nsy_cpe u_cpe (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .csr_cpe_mode  (mode),
-      .csr_cpe_cfg   (cpe_cfg),
-      .sup_cpe_ctl   (cpe_ctl),
-      .sup_cpe_fade  (fade),
-      .cfe_cpe_valid (in_valid),
-      .cfe_cpe_beat  (in_beat),
-      .fsy_cpe_amb   (amb),
-      .fsy_cpe_timing(timing),
-      .fsy_cpe_ref   (ref_link),
-      .cpe_fsy_valid (cpe_valid),
-      .cpe_fsy_beat  (cpe_beat),
-      .cpe_eq_phase  (eq_phase),
-      .cpe_sup_sts   (cpe_sts)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr_cpe_mode    (mode),
+      .csr_cpe_cfg     (cpe_cfg),
+      .sup_cpe_ctl     (cpe_ctl),
+      .sup_cpe_fade    (fade),
+      .cfe_cpe_valid   (in_valid),
+      .cfe_cpe_beat    (in_beat),
+      .cfe_cpe_exchange(1'b0),
+      .fsy_cpe_amb     (amb),
+      .fsy_cpe_timing  (timing),
+      .fsy_cpe_ref     (ref_link),
+      .cpe_fsy_valid   (cpe_valid),
+      .cpe_fsy_beat    (cpe_beat),
+      .cpe_eq_phase    (eq_phase),
+      .cpe_sup_sts     (cpe_sts)
   );
 
   nsy_fsy u_fsy (

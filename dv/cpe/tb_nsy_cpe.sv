@@ -24,22 +24,22 @@ module tb_nsy_cpe;
   cpe_sts_t sts;
 
   nsy_cpe dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .csr_cpe_mode  (mode),
-      .csr_cpe_cfg   (cfg),
-      .sup_cpe_ctl   (ctl),
-      .sup_cpe_fade  (fade),
-      .cfe_cpe_valid (in_valid),
-      .cfe_cpe_beat  (in_beat),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr_cpe_mode    (mode),
+      .csr_cpe_cfg     (cfg),
+      .sup_cpe_ctl     (ctl),
+      .sup_cpe_fade    (fade),
+      .cfe_cpe_valid   (in_valid),
+      .cfe_cpe_beat    (in_beat),
       .cfe_cpe_exchange(in_exchange),
-      .fsy_cpe_amb   (amb),
-      .fsy_cpe_timing(timing),
-      .fsy_cpe_ref   (ref_in),
-      .cpe_fsy_valid (out_valid),
-      .cpe_fsy_beat  (out_beat),
-      .cpe_eq_phase  (eq_phase),
-      .cpe_sup_sts   (sts)
+      .fsy_cpe_amb     (amb),
+      .fsy_cpe_timing  (timing),
+      .fsy_cpe_ref     (ref_in),
+      .cpe_fsy_valid   (out_valid),
+      .cpe_fsy_beat    (out_beat),
+      .cpe_eq_phase    (eq_phase),
+      .cpe_sup_sts     (sts)
   );
 
   always #5 clk = ~clk;
