@@ -61,6 +61,8 @@ module nsy_cpe
   logic [PHASE_W-1:0] window_angle[LANES];
   logic [PHASE_W-1:0] causal_angle[STREAMS];
   logic fade_q[1:ANGLE_AGE];
+  logic window_hold;
+  logic hold_q[VV_AGE:ANGLE_AGE];
 
   logic [PHASE_W-1:0] unwrap_phase[LANES];
   // observed by the bound checker
@@ -274,6 +276,7 @@ module nsy_cpe
       .prefix_valid(age_valid(count_q, COUNT_W'(6))),
       .window_re   (window_re),
       .window_im   (window_im),
+      .window_hold (window_hold),
       .causal_re   (causal_re),
       .causal_im   (causal_im)
   );
@@ -315,6 +318,18 @@ module nsy_cpe
     end
   end
 
+  // beats whose window straddles a change of win_len, held in the unwrap like a fade
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned age = VV_AGE; age <= ANGLE_AGE; age++) hold_q[age] <= 1'b0;
+    end else if (flush) begin
+      for (int unsigned age = VV_AGE; age <= ANGLE_AGE; age++) hold_q[age] <= 1'b0;
+    end else if (beat_en) begin
+      hold_q[VV_AGE] <= window_hold;
+      for (int unsigned age = VV_AGE + 1; age <= ANGLE_AGE; age++) hold_q[age] <= hold_q[age-1];
+    end
+  end
+
   // unwrap
   nsy_cpe_unwrap u_unwrap (
       .clk         (clk),
@@ -324,7 +339,7 @@ module nsy_cpe
       .mode_qpsk   (mode_qpsk),
       .unwrap_angle(window_angle),
       .unwrap_valid(age_valid(count_q, COUNT_W'(ANGLE_AGE))),
-      .unwrap_fade (fade_q[ANGLE_AGE]),
+      .unwrap_fade (fade_q[ANGLE_AGE] || hold_q[ANGLE_AGE]),
       .phase_valid (age_valid(count_q, COUNT_W'(29))),
       .unwrap_phase(unwrap_phase),
       .unwrap_last (unwrap_last),

@@ -12,6 +12,7 @@ module nsy_cpe_prefix
     input  logic               prefix_valid,
     output logic signed [22:0] window_re   [STREAMS*SYM_PER_BEAT],
     output logic signed [22:0] window_im   [STREAMS*SYM_PER_BEAT],
+    output logic               window_hold,
     output logic signed [22:0] causal_re   [             STREAMS],
     output logic signed [22:0] causal_im   [             STREAMS]
 );
@@ -25,6 +26,12 @@ module nsy_cpe_prefix
   localparam int unsigned CENTRE_DELAY = 72;
 
   logic [7:0] length;
+  logic [7:0] read_length_q;
+  logic [7:0] read_prev_q;
+  logic [7:0] read_lead;
+  logic [7:0] read_near_delay;
+  logic [7:0] read_far_delay;
+  logic length_step;
   logic [7:0] lead;
   logic [7:0] near_delay;
   logic [7:0] far_delay;
@@ -66,10 +73,15 @@ module nsy_cpe_prefix
   assign near_delay = 8'(CENTRE_DELAY) - lead;
   assign far_delay = near_delay + length;
   assign near_beats = near_delay[7:3];
-  assign near_lanes = near_delay[2:0];
   assign far_beats = far_delay[7:3];
-  assign far_lanes = far_delay[2:0];
   assign causal_beats = 5'((length + 8'd7) >> 3);
+
+  // lanes of the rows on the RAM output, taken with the length they were read with
+  assign read_lead = read_length_q - 8'd1 - (read_length_q >> 1);
+  assign read_near_delay = 8'(CENTRE_DELAY) - read_lead;
+  assign read_far_delay = read_near_delay + read_length_q;
+  assign near_lanes = read_near_delay[2:0];
+  assign far_lanes = read_far_delay[2:0];
 
   // prefix within the beat
   for (genvar lane = 0; lane < LANES; lane++) begin : g_level1
@@ -202,6 +214,33 @@ module nsy_cpe_prefix
     end
   end
 
+  // a new length meets rows read with the old one for exactly one beat, whose sums
+  // are zeroed and held in the unwrap
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_length_q <= 8'd8;
+      read_prev_q <= 8'd8;
+    end else if (flush) begin
+      read_length_q <= length;
+      read_prev_q <= length;
+    end else if (beat_en) begin
+      read_length_q <= length;
+      read_prev_q <= read_length_q;
+    end
+  end
+
+  assign length_step = read_length_q != read_prev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_hold <= 1'b0;
+    end else if (flush) begin
+      window_hold <= 1'b0;
+    end else if (beat_en) begin
+      window_hold <= length_step;
+    end
+  end
+
   // centred window sums
   for (genvar lane = 0; lane < LANES; lane++) begin : g_window
     localparam int unsigned STREAM = lane / SYM_PER_BEAT;
@@ -248,8 +287,8 @@ module nsy_cpe_prefix
 
     always_ff @(posedge clk) begin
       if (beat_en) begin
-        window_re[lane] <= near_re - far_re;
-        window_im[lane] <= near_im - far_im;
+        window_re[lane] <= length_step ? '0 : near_re - far_re;
+        window_im[lane] <= length_step ? '0 : near_im - far_im;
       end
     end
   end

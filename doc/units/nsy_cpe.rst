@@ -49,7 +49,8 @@ Fields
 ================================  =====  ==========================================================
 Field                             Width  Meaning
 ================================  =====  ==========================================================
-``cpe_cfg_t.win_len``             8      window length N = min(max(win_len, 8), 128) symbols
+``cpe_cfg_t.win_len``             8      window length N = min(max(win_len, 8), 128) symbols,
+                                         sampled with every accepted beat
 ``cpe_cfg_t.pilots_on``           1      pilot reports are taken only while set
 ``cpe_cfg_t.pilot_spacing``       13     not used, nsy_fsy places the pilots
 ``cpe_ctl_t.flush``               1      clear datapath and estimator state while asserted
@@ -151,6 +152,17 @@ per beat (the within-beat prefix of 8 values added to the sum at the end of the
 previous beat) and takes S as the difference of two prefix values read from a
 delay line of 32 beats, so the result equals the direct sum.
 
+Window length. ``win_len`` can change while beats flow (the register chapter
+applies it at a frame start). It is sampled in every cycle in which a beat is
+accepted. Let N_j be the length sampled with beat j. The centred windows of
+the symbols of beat n use N_(n+16). When N_(n+16) differs from N_(n+15), the
+prefix values read for beat n belong to two lengths, so S is taken as zero for
+every symbol of beat n in both streams, and the unwrap treats beat n as a
+faded beat (below). The fade flag, the erase bits and resolved of the beat
+are not changed by this, and its vv_mag is 0. From beat n + 1 on every window
+has the new length. The unwrap stays continuous because both lengths estimate
+the same phase.
+
 Angle. With L the bit length of ``max(ca, ci)``, where ca = Sr if Sr >= 0 and
 -Sr - 1 otherwise (ci likewise from Si, and L = 0 when both are zero), and
 sh = max(0, L - 15), the CORDIC input is x0 = Sr >> sh, y0 = Si >> sh. The
@@ -182,6 +194,8 @@ with θ[-1] = 0 and φ[-1] = 0::
 
 where p(m) is the last symbol before m that lies in a beat that is not
 faded (m - 1 unless the beat of m - 1 is faded, and -1 when there is none).
+In this section a beat held for a change of the window length counts as
+faded.
 A faded beat holds φ, and its θ values are not used. The first symbol after
 a fade therefore takes the step from the last estimate before the fade, and
 φ stays congruent to θ modulo 2π/M across the fade. The phase walk over the
@@ -420,7 +434,8 @@ Causal estimate
 
 ``cpe_eq_phase`` carries, per stream, an estimate that uses no symbol after the
 end of its window, for the decision-directed update in nsy_eq. With
-K = ceil(N/8) beats, the window of beat n is the 8K symbols of beats n - K + 1
+K = ceil(N/8) beats, with N the length sampled with beat n + 7, the window
+of beat n is the 8K symbols of beats n - K + 1
 to n (w = 0 before beat 0)::
 
   Sc[n] = w[8(n - K + 1)] + ... + w[8n + 7]
@@ -466,7 +481,8 @@ Control timing
 Input                  Takes effect
 =====================  =========================================================
 ``csr_cpe_mode``       change only with a flush
-``win_len``            change only with a flush
+``win_len``            centred windows of beat n with the value sampled with beat n+16,
+                       causal window of beat n with the value sampled with beat n+7
 ``pilots_on``          change only with a flush
 ``pilot_spacing``      no effect
 ``flush``              every cycle, level
@@ -481,8 +497,9 @@ While ``flush`` is high no beat is accepted, and the prefix sums, the delay
 line fill, θ and φ history, the crossing bits of the pipeline and of the
 output history, q, resolved, anchored, the pending hand-over, the pilot
 windows, the decision, since, the rotation history, the slip count and the
-pipeline valid bits return to zero. A mark presented in a flush cycle is not
-taken, which agrees with nsy_eq comparing its first beat after a flush with
+pipeline valid bits return to zero, and the sampled window lengths take the
+current ``win_len``, so no beat after a flush is held for a length change. A
+mark presented in a flush cycle is not taken, which agrees with nsy_eq comparing its first beat after a flush with
 swap clear. The CSR configuration is not
 touched.
 
@@ -600,6 +617,10 @@ exchange_handover  DP-QPSK with quadrants 1 and 2 on X and Y, an exchange at bea
                    rotated beat after it: both output streams within 0.05 rad, no slip
 exchange_flush     a flush with a mark in the pipeline, then DP-QPSK without a mark:
                    the output streams are not exchanged
+win_change         DP-QPSK, win_len changed without a flush from 32 to 64 before beat
+                   300 and to 9 before beat 600: exactly beats 284 and 584 are held,
+                   no slip, every block of both streams within 0.05 rad. The beat from
+                   which the causal window takes the new length is not checked
 =================  ====================================================================
 
 A third testbench (target ``test-cpe-fsy``) runs nsy_cpe and nsy_fsy back to

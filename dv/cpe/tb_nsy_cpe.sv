@@ -94,6 +94,9 @@ module tb_nsy_cpe;
   real walk_sigma;
   real walk_phase[STREAMS];
   int ref_seen;
+  int win_beat[2];
+  logic [7:0] win_value[2];
+  int held_beats[$];
   bit ref_update_pending;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -101,6 +104,12 @@ module tb_nsy_cpe;
   // beats taken by the unit, counted at the clock edge
   always @(posedge clk) begin
     if (rst_n && in_valid && !ctl.flush) taken++;
+  end
+
+  // beats whose windows the unit holds after a change of win_len, the window
+  // register belongs to the beat 17 beats behind the newest accepted one
+  always @(negedge clk) begin
+    if (rst_n && dut.window_hold && dut.beat_en) held_beats.push_back(taken - 18);
   end
 
   function automatic longint unsigned next_random();
@@ -208,6 +217,9 @@ module tb_nsy_cpe;
     walk_phase[0] = 0.0;
     walk_phase[1] = 0.0;
     ref_seen = 0;
+    win_beat[0] = -1;
+    win_beat[1] = -1;
+    held_beats.delete();
     ref_update_pending = 1'b0;
     ref_in = '0;
     cfg.pilots_on = 1'b0;
@@ -231,6 +243,7 @@ module tb_nsy_cpe;
       end
     end
     @(negedge clk);
+    for (int index = 0; index < 2; index++) if (beat == win_beat[index]) cfg.win_len = win_value[index];
     in_valid  = 1'b1;
     in_beat   = value;
     in_exchange = (beat == swap_beat) || (beat == swap_beat2);
@@ -1072,6 +1085,34 @@ module tb_nsy_cpe;
       rotated = first_rotated();
       check(worst_block(0, rotated, out_count, 0.0) < 0.05 &&
             worst_block(1, rotated, out_count, 0.0) < 0.05, "exchange_flush streams in place");
+    end
+
+    // win_change: win_len changed without a flush, 32 to 64 and 64 to 9
+    begin
+      int rotated;
+      cfg.win_len = 8'd32;
+      do_flush();
+      mode = MODE_DP_QPSK;
+      use_qpsk = 1'b1;
+      sigma = 30.0;
+      phase_start[0] = 0.3;
+      phase_start[1] = -0.5;
+      phase_freq = 5.0e-5;
+      pulse_beat = 100;
+      pulse_quadrant = '0;
+      win_beat[0] = 300;
+      win_value[0] = 8'd64;
+      win_beat[1] = 600;
+      win_value[1] = 8'd9;
+      run_stream(900);
+      rotated = first_rotated();
+      $display("win_change: held beats %p", held_beats);
+      check(held_beats.size() == 2 && held_beats[0] == 284 && held_beats[1] == 584,
+            "win_change held the beats sampled 16 beats before the change");
+      check(sts.slip_count == 0, "win_change no slip");
+      check(worst_block(0, rotated, out_count, 0.0) < 0.05, "win_change stream X");
+      check(worst_block(1, rotated, out_count, 0.0) < 0.05, "win_change stream Y");
+      cfg.win_len = 8'd32;
     end
 
     // flush: reset state
