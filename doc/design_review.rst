@@ -1247,5 +1247,8 @@ numbered X1 onwards.
        the exchange case reports of beats 296 and 696 are taken after the
        exchanges at 300 and 700. A faded marked beat, two marks within one
        window and a two-symbol drop on the exchange beat are not run.
-     - ``test-cpe``.
+     - ``test-cpe`` passes (110 checks). On copies of the RTL, taking the
+       hand-over quadrant with c[n] instead of c[n - 16] fails two
+       exchange_handover checks, and taking the reports without c[n - 10]
+       fails three exchange checks.
 

@@ -668,12 +668,15 @@ figures come from ``make accept``.
        ``cmp-cpe`` (61), ``cmp-llr`` (84, with the erased counts),
        ``cmp-pol`` (57, ``lpf_shift`` sampled at the norm step), ``cmp-csr``
        (24, with the tap window) and ``test-tr-gate`` (9,333,237 checks,
-       361 armed beats with the drop point on the end of a beat).
+       361 armed beats with the drop point on the end of a beat). Since the
+       stream exchange mark, ``cmp-fsy`` (160 of 161) and ``cmp-cpe`` fail
+       until the models follow the mark, as the known issues state, and
+       ``test-cpe`` has 110 checks.
    * - Top-level tests in CI
      - Pass: ``test-top-reset``, the fade tests ``test-top-fade``,
        ``-fade-pilot`` and ``test-top-slip-in-fade`` (every fade check and
        every model comparison), ``test-top-jump-bpsk-pi``,
-       ``test-top-dp-bpsk`` and ``-dp-bpsk-mixed``, ``test-top-alpha-x`` and
+       ``test-top-dp-bpsk``, ``test-top-alpha-x`` and
        ``-alpha-y``, ``test-top-doppler``, ``test-top-noisy-pilot``,
        ``test-top-pilots-off``, ``-16`` and ``-4096``,
        ``test-top-registers``, ``test-top-stall``, ``test-top-taps``,
@@ -683,7 +686,8 @@ figures come from ``make accept``.
        Fail, listed as known issues: ``test-top-chain`` (one decision
        error), ``test-top-jump-qpsk-half-pi``, ``-jump-qpsk-pi`` and
        ``test-top-sweep-alias`` (SP-QPSK tracking), ``test-top-dp-qpsk``,
-       ``-dp-swap`` and ``-dp-offset``, ``test-top-fade-doppler``,
+       ``-dp-swap`` and ``-dp-offset``, ``test-top-dp-bpsk-mixed`` (model
+       comparisons after the stream exchange), ``test-top-fade-doppler``,
        ``test-top-range-wrap``, ``test-top-range-retune``,
        ``test-top-range-dec64`` and ``test-top-stamp-d64``.
    * - Top-level tests outside CI
