@@ -323,7 +323,7 @@ module nsy_cfe
 
   assign cfe_cpe_beat = beat_a9;
 
-  // stream exchange mark, it steers the per-stream state of nsy_cpe
+  // stream exchange mark with its beat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exchange_q <= '0;
@@ -334,11 +334,11 @@ module nsy_cfe
     end
   end
 
-  assign cfe_cpe_exchange = exchange_q[OUT_AGE];
+  assign cfe_cpe_exchange   = exchange_q[OUT_AGE];
 
   assign cfe_eq_phase.valid = cfe_cpe_valid;
   assign cfe_eq_phase.phase = eq_phase_q[OUT_AGE];
-  assign cfe_eq_phase.step = eq_step_q[OUT_AGE];
+  assign cfe_eq_phase.step  = eq_step_q[OUT_AGE];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -219,13 +219,13 @@ module nsy_cpe_prefix
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_length_q <= 8'd8;
-      read_prev_q <= 8'd8;
+      read_prev_q   <= 8'd8;
     end else if (flush) begin
       read_length_q <= length;
-      read_prev_q <= length;
+      read_prev_q   <= length;
     end else if (beat_en) begin
       read_length_q <= length;
-      read_prev_q <= read_length_q;
+      read_prev_q   <= read_length_q;
     end
   end
 
