@@ -63,12 +63,18 @@ Missed targets and failing tests
        the diagnostic overrides of the bench point at phase noise and the
        window length. ``test-top-dp-swap`` gives 1.4·10^-3 without laser
        linewidth (``NSY_CHAIN_LINEWIDTH_HZ=0``), no error at Es/N0 20 dB,
-       7.7·10^-4 with pilots at P = 64 and 8.3·10^-4 with ``WIN_LEN`` 24
-       (``NSY_CHAIN_CPE=0x18``). With ``WIN_LEN`` 24 ``test-top-dp-offset``
-       gives 1.5·10^-3 and ``test-top-dp-qpsk`` 9.3·10^-4, while
-       ``WIN_LEN`` 40 gives 2.1·10^-2 in ``test-top-dp-qpsk`` and
-       ``WIN_LEN`` 16 does not reach SUP_TRACK. The reset value of
-       ``WIN_LEN`` (32) has not been changed.
+       and 7.7·10^-4 with pilots at P = 64. With ``WIN_LEN`` 24
+       (``NSY_CHAIN_CPE=0x18``) the 26 top-level targets of CI were run once:
+       ``test-top-dp-swap`` gives 8.3·10^-4 (its model comparisons still
+       fail), ``test-top-dp-qpsk`` 9.3·10^-4, ``test-top-jump-qpsk-half-pi``
+       and ``-pi`` 2.3·10^-4 before the jump, and ``test-top-fade-doppler``
+       passes. ``test-top-dp-offset`` (1.5·10^-3) and
+       ``test-top-sweep-alias`` (8.7·10^-2) still fail, and every other
+       target keeps its result. ``WIN_LEN`` 40 gives 2.1·10^-2 in
+       ``test-top-dp-qpsk``, and ``WIN_LEN`` 16 does not reach SUP_TRACK,
+       because ``vv_thresh`` (512) is half the VV magnitude of a 32-symbol
+       window. The reset value of ``WIN_LEN`` (32) has not been changed, and
+       the acceptance runs have not been made with 24.
    * - Model comparison after a stream exchange
      - The C++ models of ``nsy_eq``, ``nsy_cfe``, ``nsy_cpe`` and
        ``nsy_fsy`` do not yet follow the exchange mark (the ``nsy_eq``,
