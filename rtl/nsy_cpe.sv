@@ -111,7 +111,10 @@ module nsy_cpe
   logic turned;
   logic slip_next;
   fsy_cpe_ref_t ref_q;
+  // the map boundary is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   fsy_cpe_ref_t ref_now;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic report_take;
   logic report_a_q;
   logic report_single_a_q;

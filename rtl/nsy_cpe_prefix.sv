@@ -30,11 +30,14 @@ module nsy_cpe_prefix
   logic [7:0] read_prev_q;
   logic [7:0] read_lead;
   logic [7:0] read_near_delay;
-  logic [7:0] read_far_delay;
   logic length_step;
   logic [7:0] lead;
   logic [7:0] near_delay;
+  // the beats of a delay address the RAM, its lanes select from the row read back
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [7:0] far_delay;
+  logic [7:0] read_far_delay;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [4:0] near_beats;
   logic [2:0] near_lanes;
   logic [4:0] far_beats;
