@@ -46,28 +46,28 @@ Port                  Direction  Type                    Meaning
 Fields
 ------
 
-================================  =====  ==========================================================
-Field                             Width  Meaning
-================================  =====  ==========================================================
-``cpe_cfg_t.win_len``             8      window length N = min(max(win_len, 8), 128) symbols,
-                                         sampled with every accepted beat
-``cpe_cfg_t.pilots_on``           1      pilot reports are taken only while set
-``cpe_cfg_t.pilot_spacing``       13     not used, nsy_fsy places the pilots
-``cpe_ctl_t.flush``               1      clear datapath and estimator state while asserted
-``cpe_sts_t.vv_mag``              16     window magnitude of stream X, symbol 0 of the output beat
-``cpe_sts_t.slip``                1      the output beat carries the slip flag
-``cpe_sts_t.resolved``            1      the output beat is resolved
-``cpe_sts_t.slip_count``          16     beats flagged as a slip since the flush, wraps
-``cpe_eq_phase_t.valid``          1      a new causal estimate
-``cpe_eq_phase_t.phase``          2x16   causal estimate per stream, 2^16 = 2π
-``fsy_cpe_amb_t.valid``           1      hand-over pulse (driven by nsy_fsy)
-``fsy_cpe_amb_t.quadrant``        2x2    rotation per stream in units of π/2 (driven by nsy_fsy)
-``fsy_cpe_timing_t``              51     locked, frame number, position (driven by nsy_fsy)
-``fsy_cpe_ref_t.pilot``           1      a pilot report (driven by nsy_fsy)
-``fsy_cpe_ref_t.map``             1      not used, the exchange mark gives the boundary
-``fsy_cpe_ref_t.prod[s].present`` 1      stream s has a pilot in the reported beat
-``fsy_cpe_ref_t.prod[s].re, im``  2x11   pilot times conjugate reference, stream s
-================================  =====  ==========================================================
+==================================  =====  ==========================================================
+Field                               Width  Meaning
+==================================  =====  ==========================================================
+``cpe_cfg_t.win_len``               8      window length N = min(max(win_len, 8), 128) symbols,
+                                           sampled with every accepted beat
+``cpe_cfg_t.pilots_on``             1      pilot reports are taken only while set
+``cpe_cfg_t.pilot_spacing``         13     not used, nsy_fsy places the pilots
+``cpe_ctl_t.flush``                 1      clear datapath and estimator state while asserted
+``cpe_sts_t.vv_mag``                16     window magnitude of output stream X, symbol 0 of the output beat
+``cpe_sts_t.slip``                  1      the output beat carries the slip flag
+``cpe_sts_t.resolved``              1      the output beat is resolved
+``cpe_sts_t.slip_count``            16     beats flagged as a slip since the flush, wraps
+``cpe_eq_phase_t.valid``            1      a new causal estimate
+``cpe_eq_phase_t.phase``            2x16   causal estimate per stream, 2^16 = 2π
+``fsy_cpe_amb_t.valid``             1      hand-over pulse (driven by nsy_fsy)
+``fsy_cpe_amb_t.quadrant``          2x2    rotation per stream in units of π/2 (driven by nsy_fsy)
+``fsy_cpe_timing_t``                51     locked, frame number, position (driven by nsy_fsy)
+``fsy_cpe_ref_t.pilot``             1      a pilot report (driven by nsy_fsy)
+``fsy_cpe_ref_t.map``               1      not used, the exchange mark gives the boundary
+``fsy_cpe_ref_t.prod[s].present``   1      stream s has a pilot in the reported beat
+``fsy_cpe_ref_t.prod[s].re, im``    2x11   pilot times conjugate reference, stream s
+==================================  =====  ==========================================================
 
 Number formats
 --------------
