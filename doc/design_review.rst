@@ -1243,11 +1243,12 @@ numbered X1 onwards.
        preamble beat and its applied beat, nor a report taken across an
        exchange, nor a flush with a mark in flight.
      - should fix
-     - ``test-cpe`` exchange_handover and exchange_flush were added, and in
-       the exchange case reports of beats 296 and 696 are taken after the
-       exchanges at 300 and 700. A faded marked beat, two marks within one
-       window and a two-symbol drop on the exchange beat are not run.
-     - ``test-cpe`` passes (110 checks). On copies of the RTL, taking the
+     - ``test-cpe`` exchange_handover, exchange_flush and exchange_close
+       (a faded marked beat and a second mark five beats later) were added,
+       and in the exchange case reports of beats 296 and 696 are taken after
+       the exchanges at 300 and 700. A two-symbol drop on the exchange beat is
+       not run.
+     - ``test-cpe`` passes (113 checks). On copies of the RTL, taking the
        hand-over quadrant with c[n] instead of c[n - 16] fails two
        exchange_handover checks, and taking the reports without c[n - 10]
        fails three exchange checks.

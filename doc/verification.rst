@@ -671,7 +671,7 @@ figures come from ``make accept``.
        361 armed beats with the drop point on the end of a beat). Since the
        stream exchange mark, ``cmp-fsy`` (160 of 161) and ``cmp-cpe`` fail
        until the models follow the mark, as the known issues state, and
-       ``test-cpe`` has 110 checks.
+       ``test-cpe`` has 113 checks.
    * - Top-level tests in CI
      - Pass: ``test-top-reset``, the fade tests ``test-top-fade``,
        ``-fade-pilot`` and ``test-top-slip-in-fade`` (every fade check and

@@ -617,6 +617,10 @@ exchange_handover  DP-QPSK with quadrants 1 and 2 on X and Y, an exchange at bea
                    rotated beat after it: both output streams within 0.05 rad, no slip
 exchange_flush     a flush with a mark in the pipeline, then DP-QPSK without a mark:
                    the output streams are not exchanged
+exchange_close     DP-QPSK, N = 128, pilots at P = 64, a mark on a faded beat and a
+                   second mark five beats later: the first report after the fade,
+                   from a beat between the marks, resolves both streams, and every
+                   later block of both streams is within 0.05 rad
 win_change         DP-QPSK, win_len changed without a flush from 32 to 64 before beat
                    300 and to 9 before beat 600: exactly beats 284 and 584 are held,
                    no slip, every block of both streams within 0.05 rad. The beat from

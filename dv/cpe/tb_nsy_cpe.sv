@@ -1087,6 +1087,37 @@ module tb_nsy_cpe;
             worst_block(1, rotated, out_count, 0.0) < 0.05, "exchange_flush streams in place");
     end
 
+    // exchange_close: a marked faded beat and a second mark five beats later, inside one window
+    begin
+      int resolve;
+      int unresolved;
+      do_flush();
+      mode = MODE_DP_QPSK;
+      use_qpsk = 1'b1;
+      cfg.pilots_on = 1'b1;
+      cfg.win_len = 8'd128;
+      pilots_tb = 1'b1;
+      pilot_spacing_tb = 64;
+      sigma = 30.0;
+      phase_start[0] = 0.3;
+      phase_start[1] = -0.7;
+      swap_beat = 300;
+      swap_beat2 = 305;
+      fade_beat = 300;
+      fade_last = 300;
+      run_stream(700);
+      resolve = 301;
+      while (resolve < out_count && !seen_resolved[resolve]) resolve++;
+      unresolved = 0;
+      for (int beat = resolve; beat < out_count; beat++) begin
+        if (!seen_resolved[beat] || seen_beat[beat].side.erase != '0) unresolved++;
+      end
+      $display("exchange_close: resolved again from beat %0d", resolve);
+      check(resolve < 330 && unresolved == 0, "exchange_close resolved by the first report after the fade");
+      check(worst_block(0, resolve, out_count, 0.0) < 0.05, "exchange_close stream X");
+      check(worst_block(1, resolve, out_count, 0.0) < 0.05, "exchange_close stream Y");
+    end
+
     // win_change: win_len changed without a flush, 32 to 64 and 64 to 9
     begin
       int rotated;
