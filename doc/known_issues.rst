@@ -50,14 +50,42 @@ Missed targets and failing tests
    * - DP-QPSK tracking (``test-top-dp-qpsk``, ``test-top-dp-swap``,
        ``test-top-dp-offset``)
      - With a rotating random polarization the BER in tracking is 1.54·10^-3
-       (31 errors in 23,040) against 10^-3. With swapped streams it is
-       5.0·10^-2 with 9 misframed codewords, and with Y one symbol after X
-       5.4·10^-2 with 22 misframed codewords. In the swap and offset runs the
-       ``nsy_eq`` output, including the stream map, matches its model, so
-       the errors arise after the equalizer. The offset run reaches
-       SUP_TRACK since the range reduction of ``nsy_cfe``. Whether the
-       pattern B check of ``nsy_fsy`` resolves the offset has not been
-       established.
+       (31 errors in 23,040) against 10^-3, from scattered errors without a
+       slip. With swapped streams it is 5.0·10^-2 with 9 misframed
+       codewords, and with Y one symbol after X 5.4·10^-2 with 22 misframed
+       codewords. In both runs the errors come from cycle slips of one
+       stream in ``nsy_cpe`` (π in the swap run, π/2 and π in the offset
+       run). With pilots off they are corrected only by the hand-over at the
+       next preamble hit, so up to one frame of that stream is wrong. The
+       stream map is right in both runs: the exchange is requested once, and
+       pattern B finds the offset at d = +1, so one request delays X by one
+       symbol, and no later request follows. Runs of the same targets with
+       the diagnostic overrides of the bench point at phase noise and the
+       window length. ``test-top-dp-swap`` gives 1.4·10^-3 without laser
+       linewidth (``NSY_CHAIN_LINEWIDTH_HZ=0``), no error at Es/N0 20 dB,
+       and 7.7·10^-4 with pilots at P = 64. With ``WIN_LEN`` 24
+       (``NSY_CHAIN_CPE=0x18``) the 26 top-level targets of CI were run once:
+       ``test-top-dp-swap`` gives 8.3·10^-4 (its model comparisons still
+       fail), ``test-top-dp-qpsk`` 9.3·10^-4, ``test-top-jump-qpsk-half-pi``
+       and ``-pi`` 2.3·10^-4 before the jump, and ``test-top-fade-doppler``
+       passes. ``test-top-dp-offset`` (1.5·10^-3) and
+       ``test-top-sweep-alias`` (8.7·10^-2) still fail, and every other
+       target keeps its result. ``WIN_LEN`` 40 gives 2.1·10^-2 in
+       ``test-top-dp-qpsk``, and ``WIN_LEN`` 16 does not reach SUP_TRACK,
+       because ``vv_thresh`` (512) is half the VV magnitude of a 32-symbol
+       window. The reset value of ``WIN_LEN`` (32) has not been changed, and
+       the acceptance runs have not been made with 24.
+   * - Model comparison after a stream exchange
+     - The C++ models of ``nsy_eq``, ``nsy_cfe``, ``nsy_cpe`` and
+       ``nsy_fsy`` do not yet follow the exchange mark (the ``nsy_eq``,
+       ``nsy_cfe``, ``nsy_cpe`` and ``nsy_fsy`` chapters). Every top-level
+       run with an exchange therefore fails its model comparisons from the
+       first marked beat on (``test-top-dp-swap`` and
+       ``test-top-dp-bpsk-mixed``, whose BER is 0). ``cmp-fsy`` fails its
+       dp_swap_only case, which expects the hand-over that a stream exchange
+       no longer forces, and ``cmp-cpe`` stops on the checker assertion that
+       a map boundary falls on a marked beat, because its stimulus shows
+       boundaries without the mark.
    * - ``test-top-fade-doppler``
      - On a carrier ramp of 2.5·10^-7 cycles per symbol squared the BER over
        the decisions due one pilot interval after the two fades is
@@ -275,14 +303,21 @@ Features not built
        in CI
      - ``make formal-tr`` proves the repacker but runs outside CI. Coverage is
        not measured.
-   * - Per-stream ``nsy_cpe`` state across a DP stream exchange
-     - ``nsy_fsy`` signals the boundary, and ``nsy_cpe`` erases both streams
-       from it until the next pilot report or hand-over, because its unwrap
-       and quadrant state do not move with the stream. With pilots off that
-       can be up to one frame. The 64 symbols before the boundary at N = 128
-       are not erased and can be up to π/8 off. Moving the state with the
-       stream needs the boundary at the ``nsy_cpe`` input, a new flow that
-       has not been designed.
+   * - ``FSY.MAP_LEAD`` is writable
+     - ``nsy_fsy`` ends its own stream-map correction ``L_map`` beats after a
+       request, while ``nsy_eq`` and ``nsy_cpe`` change the streams on the
+       beat that carries the exchange mark. With any value other than 48 the
+       beats between the two ends leave ``nsy_fsy`` with the streams exchanged
+       (or exchanged twice) and are delivered as resolved. The bound checker of
+       ``nsy_cpe`` catches the mismatch in simulation only. Ending the
+       ``nsy_fsy`` correction on the mark, or fixing ``L_map`` at 48, is not
+       built.
+   * - Y-row reload of a degenerate equalizer
+     - When ``nsy_sup`` reloads the Y row of ``nsy_eq`` after a degenerate
+       detection, lane 1 of ``nsy_cpe`` changes polarization with no mark and
+       stays resolved with its old rotation. Its symbols can be wrong and not
+       erased until four pilot reports confirm a correction or the next
+       preamble hit with a nonzero quadrant.
    * - Front-NCO handover under lock
      - In tracking F is no longer kept in the estimator range, so a Doppler
        ramp can carry the residual past Rs/8 (QPSK) or Rs/4 (BPSK). The
