@@ -27,6 +27,10 @@ PILOT_SPACING = 64
 # frames skipped after the first frame delivered in SUP_TRACK, so errors are counted in steady tracking
 SETTLE_FRAMES = 16
 SYMBOL_RATE = 2.5e9
+# EQ register at start: the reset value (CMA tracking) or the same with DD_LMS set
+EQ_RESET = 0x00070005
+EQ_DD_LMS = 1 << 28
+EQ_SETTINGS = {"cma": EQ_RESET, "dd": EQ_RESET | EQ_DD_LMS}
 SAMPLES_PER_SYMBOL = nsy_float_rx.CONVERTER_RATE / SYMBOL_RATE
 
 
@@ -65,12 +69,26 @@ def float_point(args, esn0_db, symbols):
     return errors, bits
 
 
+def run_rtl(args, command, line, name):
+    """Runs the harness with the EQ setting, None when the register read back differs from it."""
+    environment = dict(os.environ, NSY_CHAIN_EQ=f"0x{EQ_SETTINGS[args.eq]:08x}")
+    result = subprocess.run(command, capture_output=True, text=True, env=environment)
+    setting = re.search(line + r" eq (0x[0-9a-f]+) dd_lms (\d)", result.stdout)
+    if not setting or int(setting.group(1), 16) != EQ_SETTINGS[args.eq]:
+        seen = setting.group(1) if setting else "nothing"
+        args.eq_mismatches.append(f"{name}: EQ read back {seen}")
+        return None
+    return result
+
+
 def rtl_point(args, esn0_db, max_bits, max_cycles, mode=None):
     command = [args.rtl, "ber", str(args.seed), f"{esn0_db}", str(MIN_ERRORS), str(max_bits), str(max_cycles),
                str(SETTLE_FRAMES)]
     if mode:
         command.append(mode)
-    result = subprocess.run(command, capture_output=True, text=True)
+    result = run_rtl(args, command, "ber", f"Es/N0 {esn0_db:.2f} dB")
+    if result is None:
+        return 0.0, 0
     match = re.search(r"ber esn0_db \S+ bits (\d+) errors (\S+) zero_llrs (\d+)", result.stdout)
     if not match:
         return 0.0, 0
@@ -120,11 +138,13 @@ def loss_rows(title, results, reference, target, misses):
 
 def fade_point(args, length_us, esn0_db, misses):
     """One 10 dB fade through the RTL, from the accept-fade line of the harness."""
-    result = subprocess.run([args.rtl, "accept-fade", str(args.seed), f"{length_us}", f"{esn0_db}"],
-                            capture_output=True, text=True)
+    name = f"fade of {length_us:.0f} us"
+    result = run_rtl(args, [args.rtl, "accept-fade", str(args.seed), f"{length_us}", f"{esn0_db}"], "accept-fade",
+                     name)
+    if result is None:
+        return False
     match = re.search(r"accept-fade length_us \S+ esn0_db \S+ recovery_symbols (-?\d+) ber_after (\S+) "
                       r"llrs_after (\d+) misframed (\d+) frame_errors (\d+) stream_errors (\d+)", result.stdout)
-    name = f"fade of {length_us:.0f} us"
     if not match:
         for line in result.stdout.splitlines():
             if line.startswith("FAIL"):
@@ -165,8 +185,11 @@ def main():
                         help="run one part, the fade part then takes its nominal level from --nominal-db")
     parser.add_argument("--nominal-db", type=float, default=None,
                         help="Es/N0 of the BER 1e-3 point for the fades, when acceptance 1 is not run")
+    parser.add_argument("--eq", choices=tuple(EQ_SETTINGS), default="cma",
+                        help="equalizer tracking setting of the RTL runs, cma (EQ reset value) or dd (EQ.DD_LMS set)")
     parser.add_argument("--seed", type=int, default=21)
     args = parser.parse_args()
+    args.eq_mismatches = []
     os.makedirs(args.work, exist_ok=True)
 
     reference = theory_esn0(TARGET_BER, ber_bpsk)
@@ -174,6 +197,8 @@ def main():
     print(f"acceptance, {args.mode} mode, 2.5 GBaud, +50 ppm, 300 kHz per laser, random polarization, frame 1024")
     print(f"RTL errors counted in SUP_TRACK from the {SETTLE_FRAMES}th frame after the first frame delivered "
           f"there, until {MIN_ERRORS} errors or the bit limit")
+    tracking = "DD-LMS" if args.eq == "dd" else "CMA"
+    print(f"RTL equalizer tracking {tracking}, EQ 0x{EQ_SETTINGS[args.eq]:08x} written at start and read back")
     print(f"theory: BER {TARGET_BER:g} at Es/N0 {reference:.2f} dB (BPSK), {reference_qpsk:.2f} dB (QPSK per bit)")
 
     if args.mode == "full":
@@ -231,6 +256,9 @@ def main():
         for length_us in FADE_LENGTHS_US:
             passed += fade_point(args, length_us, nominal, misses)
             checks += 1
+
+    for mismatch in args.eq_mismatches:
+        misses.append(f"EQ setting {tracking} not in place, {mismatch}")
 
     print("misses:")
     for miss in misses:

@@ -17,6 +17,7 @@ int run_accept_fade(int argc, char** argv) {
   ChainSetup setup = fade_setup(seed);
   setup.esn0_db = argc > 4 ? std::atof(argv[4]) : setup.esn0_db;
   setup.compare_models = false;
+  if (const char* value = std::getenv("NSY_CHAIN_EQ")) setup.eq = std::strtoul(value, nullptr, 0);
   const double rs = setup.symbol_rate;
   const double pilot = setup.pilots_on ? setup.pilot_spacing : 0.0;
   std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.2f dB, pilots at %u, one 10 dB fade of %.0f us\n", setup.esn0_db,
@@ -26,6 +27,8 @@ int run_accept_fade(int argc, char** argv) {
   Chain chain(setup, bench);
   chain.report_every(50000);
   acquire(chain, bench, score, 120000, 2);
+  const uint32_t eq = chain.read(NSY_EQ_OFFSET);
+  std::printf("accept-fade eq 0x%08x dd_lms %u\n", eq, (eq & NSY_EQ_DD_LMS_MASK) >> NSY_EQ_DD_LMS_SHIFT);
 
   // the fade, then the recovery span and 16,384 symbols after it
   const double from = chain.channel().time();

@@ -50,6 +50,7 @@ struct ChainSetup {
   uint32_t sup_fade = NSY_SUP_FADE_RESET;
   uint32_t sup_fade_win = NSY_SUP_FADE_WIN_RESET;
   uint32_t cfe = NSY_CFE_RESET;
+  uint32_t eq = NSY_EQ_RESET;
   uint32_t sweep_step = NSY_SUP_SWEEP_STEP_RESET;
   uint32_t sweep_span = NSY_SUP_SWEEP_SPAN_RESET;
   uint32_t sup_sweep = NSY_SUP_SWEEP_RESET;
@@ -133,6 +134,7 @@ class Chain {
     ok &= apb.write(NSY_SUP_THR_CARRIER_OFFSET, (setup_.freq_thresh << NSY_SUP_THR_CARRIER_FREQ_SHIFT) |
                                                     (setup_.vv_thresh << NSY_SUP_THR_CARRIER_VV_SHIFT));
     if (setup_.cfe != NSY_CFE_RESET) ok &= apb.write(NSY_CFE_OFFSET, setup_.cfe);
+    if (setup_.eq != NSY_EQ_RESET) ok &= apb.write(NSY_EQ_OFFSET, setup_.eq);
     if (setup_.sweep_step != NSY_SUP_SWEEP_STEP_RESET) ok &= apb.write(NSY_SUP_SWEEP_STEP_OFFSET, setup_.sweep_step);
     if (setup_.sweep_span != NSY_SUP_SWEEP_SPAN_RESET) ok &= apb.write(NSY_SUP_SWEEP_SPAN_OFFSET, setup_.sweep_span);
     if (setup_.sup_sweep != NSY_SUP_SWEEP_RESET) ok &= apb.write(NSY_SUP_SWEEP_OFFSET, setup_.sup_sweep);
@@ -797,6 +799,7 @@ void overrides(ChainSetup& setup) {
   if (const char* value = std::getenv("NSY_CHAIN_FREQ_THRESH")) setup.freq_thresh = std::strtoul(value, nullptr, 0);
   if (const char* value = std::getenv("NSY_CHAIN_VV_THRESH")) setup.vv_thresh = std::strtoul(value, nullptr, 0);
   if (const char* value = std::getenv("NSY_CHAIN_CFE")) setup.cfe = std::strtoul(value, nullptr, 0);
+  if (const char* value = std::getenv("NSY_CHAIN_EQ")) setup.eq = std::strtoul(value, nullptr, 0);
   if (const char* value = std::getenv("NSY_CHAIN_SUP_FADE")) setup.sup_fade = std::strtoul(value, nullptr, 0);
   if (const char* value = std::getenv("NSY_CHAIN_PILOTS")) {
     setup.pilot_spacing = std::strtoul(value, nullptr, 0);
@@ -878,6 +881,8 @@ int run_ber(int argc, char** argv) {
   for (int cycle = 0; cycle < 8; ++cycle) bench.tick();
   bench.top().rst_n = 1;
   score.check(chain.program(), "APB programming of mode and settings");
+  const uint32_t eq = chain.read(NSY_EQ_OFFSET);
+  std::printf("ber eq 0x%08x dd_lms %u\n", eq, (eq & NSY_EQ_DD_LMS_MASK) >> NSY_EQ_DD_LMS_SHIFT);
   chain.settle_frames(settle);
   chain.stop_at(min_errors, max_bits);
   chain.report_every(50000);
