@@ -204,8 +204,9 @@ Test targets
      - outside CI
      - Acceptance 1 (implementation loss at BER 1e-3, SP-BPSK through the RTL
        and the floating-point chain, DP-QPSK through the RTL) and acceptance 2
-       (fade recovery). ``ACCEPT_MODE=short`` runs fewer points and bits, and
-       ``ACCEPT_ONLY`` (``sp-bpsk``, ``dp-qpsk`` or ``fade``) runs one part.
+       (fade recovery). ``ACCEPT_MODE=short`` runs fewer points and bits,
+       ``ACCEPT_ONLY`` (``sp-bpsk``, ``dp-qpsk`` or ``fade``) runs one part,
+       and ``ACCEPT_EQ=dd`` runs the RTL with DD-LMS equalizer tracking.
    * - ``test-top-stamp-d1``, ``test-top-stamp-d64``
      - CI
      - Frame-arrival stamps at 2.5 GBaud (D = 1) and 28.125 MBaud (D = 64),
@@ -613,6 +614,12 @@ of ``test-top-fade`` and places every LLR at the receive time of its symbol.
   1e-2 over at least 4,096 LLRs.
 * No codeword may be misframed (between 20 % and 80 % errors), and frame
   numbers must run on with whole frames.
+
+The RTL runs use CMA equalizer tracking (``EQ`` at its reset value) unless
+``ACCEPT_EQ=dd`` is given, which writes ``EQ`` with ``DD_LMS`` set at start.
+The harness reads ``EQ`` back after programming and prints it, and the script
+prints the setting and reports a run whose read-back differs from it as a
+miss.
 
 Every miss is printed.
 
