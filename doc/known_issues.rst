@@ -15,13 +15,22 @@ Missed targets and failing tests
 
    * - Item
      - Reason
-   * - Acceptance 1, DP-QPSK loss (``make accept``)
-     - In the short mode the RTL gave BER 6.4·10^-3 at Es/N0 10 dB,
-       6.0·10^-3 at 12 dB with errors in bursts, and 1.8·10^-5 at 14 dB
-       (11 errors). The crossing interpolated between 12 and 14 dB,
-       12.62 dB, is a loss of 2.82 dB against the 1.5 dB target, and the
-       14 dB point has fewer than 100 errors. The full mode has not been
-       run. The DP-QPSK tracking rows below are the likely cause.
+   * - Acceptance 1, DP-QPSK loss (``make ACCEPT_ONLY=dp-qpsk accept``)
+     - In the full mode the RTL BER stays between 5.9·10^-3 and
+       8.2·10^-3 from Es/N0 10 dB to 12 dB and falls to 4.2·10^-5 at
+       13 dB (116 errors in 2,768,128 bits). The crossing interpolated
+       between 12 and 13 dB, 12.36 dB, is a loss of 2.56 dB against the
+       1.5 dB target. The floor below 12 dB points to the DP-QPSK tracking
+       rows below.
+   * - Acceptance 1, SP-BPSK loss with DD-LMS tracking
+       (``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept``)
+     - With ``EQ.DD_LMS`` set from the start the RTL does not bracket BER
+       10^-3 between Es/N0 7 and 16 dB, so no loss is measured. Runs at 8,
+       10, 11 and 13 dB end with a BER of 0.5, where the decisions in
+       tracking no longer follow the data, while 12, 14 and 16 dB have no
+       error in 2,000,128 bits and 9 dB gives 3.9·10^-3. The same run with
+       CMA tracking meets the 1.0 dB target (0.93 dB). The cause has not been
+       looked into, see the DD-LMS rows below.
    * - Acceptance 2, fade recovery (``make accept``)
      - At 2.5 GBaud with 10 dB fades from Es/N0 10.79 dB (the BER 10^-3
        point of theory plus the 1.0 dB loss target plus 3 dB) the 20 µs fade
@@ -342,7 +351,9 @@ Limits and weaknesses
        setting it made 5 to 34 decision errors after lock against 1 with CMA
        tracking, mostly right after the handover, and with the gear-shifted
        carrier gains it once drifted in frequency together with ``nsy_cfe``
-       (9,600 errors against 0). Only unit tests (``test-eq``) run DD-LMS.
+       (9,600 errors against 0). Besides the unit tests (``test-eq``), only
+       the acceptance run with ``ACCEPT_EQ=dd`` runs DD-LMS, and it misses
+       (row above).
    * - DD-LMS phase references are old
      - The extrapolated ``nsy_cfe`` phase is 15 beats old and the ``nsy_cpe``
        estimate that starts the residual phase tracker 33 beats, also with the

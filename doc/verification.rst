@@ -713,13 +713,20 @@ figures come from ``make accept``.
        after 2,000 s, then a failure on cut data registers), and M26 with
        ``reset`` in ``nsy_llr_frame`` (fails) and in ``nsy_llr`` (fails on an
        unrelated difference).
-   * - ``accept`` (full), SP-BPSK
-     - Both receivers meet the loss target, with ``nsy_sup`` selecting the
-       carrier tracking gains after the settle time.
-   * - ``accept``, DP-QPSK (short mode)
-     - BER 6.4·10^-3 at 10 dB, 6.0·10^-3 at 12 dB, 1.8·10^-5 at 14 dB
-       (11 errors) and none at 16 dB. Es/N0 at 10^-3 is 12.62 dB, a loss of
-       2.82 dB against the 1.5 dB target: missed.
+   * - ``make ACCEPT_ONLY=sp-bpsk accept``
+     - Both receivers meet the loss target with CMA equalizer tracking, with
+       ``nsy_sup`` selecting the carrier tracking gains after the settle
+       time (table below).
+   * - ``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept``
+     - With DD-LMS equalizer tracking (``EQ`` read back as 0x10070005 in
+       every run) the RTL does not bracket BER 10^-3 between 7 and 16 dB.
+       The BER is 0.5 at 8, 10, 11 and 13 dB, 3.9·10^-3 at 9 dB, and zero
+       in 2,000,128 bits at 12, 14 and 16 dB. No loss is measured: missed.
+   * - ``make ACCEPT_ONLY=dp-qpsk accept``
+     - BER 6.4·10^-3 at 10 dB, 8.2·10^-3 at 10.5 dB, 7.7·10^-3 at 11 dB,
+       6.1·10^-3 at 11.5 dB, 6.0·10^-3 at 12 dB (131 errors) and 4.2·10^-5
+       at 13 dB (116 errors). Es/N0 at 10^-3 is 12.36 dB, a loss of 2.56 dB
+       against the 1.5 dB target: missed.
    * - ``accept`` (full), acceptance 2
      - 10 dB fades from Es/N0 10.79 dB. The 20 µs fade is met (recovery
        after 512 symbols, BER 8.1·10^-5 from 8,256 symbols after it, no
