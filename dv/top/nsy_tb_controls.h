@@ -55,6 +55,7 @@ inline TopControls probe_controls(const Vnsy_top& top_) {
   c.eq_cfg.cma_lane = PROBE(eq_cma_lane);
   c.eq_cfg.dd_step = PROBE(eq_dd_step);
   c.eq_cfg.dd_decim = PROBE(eq_dd_decim);
+  c.eq_cfg.dd_lms = PROBE(eq_dd_lms);
   c.eq_ctl.flush = PROBE(eq_flush);
   c.eq_ctl.cma_en = PROBE(eq_cma_en);
   c.eq_ctl.dd_en = PROBE(eq_dd_en);

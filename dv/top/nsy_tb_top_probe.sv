@@ -190,6 +190,7 @@ module nsy_tb_top_probe
   logic [2:0] probe_eq_cma_lane  /*verilator public_flat_rd*/;
   logic [4:0] probe_eq_dd_step  /*verilator public_flat_rd*/;
   logic [3:0] probe_eq_dd_decim  /*verilator public_flat_rd*/;
+  logic probe_eq_dd_lms  /*verilator public_flat_rd*/;
   logic probe_eq_flush  /*verilator public_flat_rd*/;
   logic probe_eq_cma_en  /*verilator public_flat_rd*/;
   logic probe_eq_dd_en  /*verilator public_flat_rd*/;
@@ -201,6 +202,7 @@ module nsy_tb_top_probe
   assign probe_eq_cma_lane  = csr_all_cfg.eq.cma_lane;
   assign probe_eq_dd_step   = csr_all_cfg.eq.dd_step;
   assign probe_eq_dd_decim  = csr_all_cfg.eq.dd_decim;
+  assign probe_eq_dd_lms    = csr_all_cfg.eq.dd_lms;
   assign probe_eq_flush     = sup_eq_ctl.flush;
   assign probe_eq_cma_en    = sup_eq_ctl.cma_en;
   assign probe_eq_dd_en     = sup_eq_ctl.dd_en;
