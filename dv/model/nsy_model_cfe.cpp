@@ -111,9 +111,12 @@ void Cfe::reset() {
   freq_ = 0;
   theta_ = 0;
   prev_ = {};
+  prev_beat_ = {};
   window_fill_ = 0;
   sum_re_ = 0;
   sum_im_ = 0;
+  fine_re_ = 0;
+  fine_im_ = 0;
   window_clean_ = true;
   smooth_ = 0;
   rate_ = 0;
@@ -224,32 +227,49 @@ Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl
   out.sts.freq_valid = freq_valid_;
   out.sts.variance = variance_;
 
-  // differential M-th power estimator
+  // M-th power differentials at lags of one symbol and one beat
   int64_t beat_re = 0;
   int64_t beat_im = 0;
+  int64_t fine_re = 0;
+  int64_t fine_im = 0;
   for (unsigned stream = 0; stream < (dual ? 2u : 1u); ++stream) {
     const std::array<Cplx, SYM_PER_BEAT>& z = stream == 0 ? out.beat.x : out.beat.y;
-    if (in.side.slip) prev_[stream] = MPower{};
+    if (in.side.slip) {
+      prev_[stream] = MPower{};
+      prev_beat_[stream] = {};
+    }
     for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
       const MPower w = mth_power(z[k], qpsk);
       const MPower& p = prev_[stream];
       beat_re += rnd(w.re * p.re + w.im * p.im, 8);
       beat_im += rnd(w.im * p.re - w.re * p.im, 8);
       prev_[stream] = w;
+      const MPower& v = prev_beat_[stream][k];
+      fine_re += rnd(w.re * v.re + w.im * v.im, 8);
+      fine_im += rnd(w.im * v.re - w.re * v.im, 8);
+      prev_beat_[stream][k] = w;
     }
   }
   sum_re_ += beat_re;
   sum_im_ += beat_im;
+  fine_re_ += fine_re;
+  fine_im_ += fine_im;
   if (excluded) window_clean_ = false;
 
+  // the coarse angle picks the period of the fine one
   const unsigned win_log2 = cfg.win_log2 < 2 ? 2u : (cfg.win_log2 > 10 ? 10u : cfg.win_log2);
   if (++window_fill_ == (1u << win_log2)) {
-    const int64_t angle = cordic_angle(sum_re_, sum_im_, 18, 16);
-    const int64_t estimate = angle * (qpsk ? (int64_t{1} << 20) : (int64_t{1} << 21));
+    const int64_t coarse = cordic_angle(sum_re_, sum_im_, 18, 8);
+    const int64_t fine = cordic_angle(fine_re_, fine_im_, 18, 14);
+    const int64_t correction = wrap(fine - 8 * coarse, 18);
+    const int64_t combined = wrap(8 * coarse + correction, 21);
+    const int64_t estimate = combined * (qpsk ? (int64_t{1} << 17) : (int64_t{1} << 18));
     closes_.push_back({n, estimate, window_clean_, ctl.loop_en});
     window_fill_ = 0;
     sum_re_ = 0;
     sum_im_ = 0;
+    fine_re_ = 0;
+    fine_im_ = 0;
     window_clean_ = true;
   }
 

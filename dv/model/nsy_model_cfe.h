@@ -112,9 +112,12 @@ class Cfe {
   uint64_t freq_ = 0;
   uint32_t theta_ = 0;
   std::array<MPower, STREAMS> prev_{};
+  std::array<std::array<MPower, SYM_PER_BEAT>, STREAMS> prev_beat_{};
   uint32_t window_fill_ = 0;
   int64_t sum_re_ = 0;
   int64_t sum_im_ = 0;
+  int64_t fine_re_ = 0;
+  int64_t fine_im_ = 0;
   bool window_clean_ = true;
   int64_t smooth_ = 0;
   int64_t rate_ = 0;
