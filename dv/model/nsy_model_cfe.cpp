@@ -172,7 +172,8 @@ void Cfe::run_loop(const Close& close, const CfeCfg& cfg, bool track) {
   updates_.push_back(update);
 }
 
-Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl& ctl, const Fade& fade) {
+Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl& ctl, const Fade& fade,
+                   bool exchange) {
   constexpr uint64_t mask40 = (uint64_t{1} << 40) - 1;
   const uint64_t n = beat_;
   const bool faded = in.side.fade || tag_in_fade(fade, in.side.tag);
@@ -211,6 +212,7 @@ Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl
   Out out;
   out.beat = in;
   out.beat.side.fade = faded;
+  out.exchange = exchange;
   // a slipped beat follows 8 dropped symbols, so the phase advances over them
   const uint32_t advance = in.side.slip ? 8u : 0u;
   out.phase.valid = true;
@@ -238,6 +240,7 @@ Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl
       prev_[stream] = MPower{};
       prev_beat_[stream] = {};
     }
+    if (exchange) prev_[stream] = MPower{};
     for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
       const MPower w = mth_power(z[k], qpsk);
       const MPower& p = prev_[stream];

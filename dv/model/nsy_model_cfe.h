@@ -75,6 +75,7 @@ class Cfe {
     SymBeat beat;
     CfePhase phase;
     CfeSts sts;
+    bool exchange = false;
   };
 
   // output beat n leaves after beat n + LATENCY, the update of a window closing with
@@ -87,8 +88,9 @@ class Cfe {
 
   void reset();
 
-  // one accepted beat, returns output beat n of input beat n
-  Out step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl& ctl, const Fade& fade);
+  // one accepted beat with its stream exchange mark, returns output beat n of input beat n
+  Out step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl& ctl, const Fade& fade,
+           bool exchange = false);
 
   uint64_t beats() const { return beat_; }
 

@@ -34,6 +34,7 @@ uint8_t sector(int64_t re, int64_t im, bool qpsk) {
 void Cpe::reset() {
   beats_.clear();
   faded_.clear();
+  crossing_.clear();
   for (std::vector<MPower>& prefix : prefix_) prefix.assign(1, MPower{});
   theta_ = {};
   phi_ = {};
@@ -99,12 +100,15 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
   const int64_t half = len / 2;
   const bool faded = faded_[n];
   const SymBeat& in = beats_[n];
+  const unsigned crossing = crossing_[n] ? 1 : 0;
 
   Out out;
   out.beat = in;
   out.beat.side.fade = faded;
+  std::array<std::array<Cplx, SYM_PER_BEAT>, STREAMS> lanes{};
   bool slip = false;
   for (unsigned stream = 0; stream < STREAMS; ++stream) {
+    const std::array<Cplx, SYM_PER_BEAT>& source = (stream ^ crossing) == 0 ? in.x : in.y;
     int64_t beat_delta = 0;
     for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
       const int64_t m = static_cast<int64_t>(8 * n + k);
@@ -116,9 +120,8 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
       beat_delta += delta;
       phi_[stream] = static_cast<uint16_t>(phi_[stream] + delta);
       const unsigned p = static_cast<unsigned>(((phi_[stream] + 32u) & 0xffffu) >> 6);
-      const Cplx& z = stream == 0 ? in.x[k] : in.y[k];
-      (stream == 0 ? out.beat.x[k] : out.beat.y[k]) = derotate(z, p);
-      if (stream == 0 && k == 0) {
+      lanes[stream][k] = derotate(source[k], p);
+      if (stream == crossing && k == 0) {
         const int64_t magnitude = (s.re < 0 ? -s.re : s.re) + (s.im < 0 ? -s.im : s.im);
         const int64_t scaled = magnitude >> 7;
         out.sts.vv_mag = static_cast<uint16_t>(scaled > 65535 ? 65535 : scaled);
@@ -129,30 +132,26 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
     if (stream == 0 || mode_dp(mode)) slip = slip || stream_slip;
   }
 
-  // ambiguity stage, steps 1 to 4 of the pilot section
+  // ambiguity stage, steps 1 to 3 of the pilot section
   const FsyCpeRef ref = ref_read_;
   ref_read_ = FsyCpeRef();
   const std::array<uint8_t, STREAMS> quadrant_before = quadrant_;
   const bool anchored_before = anchored_;
   bool cleared = false;
-  bool map_taken = false;
   if (faded) {
     resolved_ = false;
     pending_ = false;
     cleared = true;
   } else if (pending_ && n >= pending_beat_) {
+    // the quadrants are per output stream, so a lane takes the one of the stream it formed then
+    const unsigned then = n >= 16 && crossing_[n - 16] ? 1 : 0;
     for (unsigned stream = 0; stream < STREAMS; ++stream) {
       const uint8_t base = n >= 16 ? rotations_[n - 16][stream] : 0;
-      quadrant_[stream] = static_cast<uint8_t>((base + pending_quadrant_[stream]) & 3);
+      quadrant_[stream] = static_cast<uint8_t>((base + pending_quadrant_[stream ^ then]) & 3);
     }
     resolved_ = true;
     pending_ = false;
     cleared = true;
-  } else if (ref.map) {
-    resolved_ = false;
-    anchored_ = false;
-    cleared = true;
-    map_taken = true;
   } else if (decision_) {
     for (unsigned stream = 0; stream < STREAMS; ++stream)
       quadrant_[stream] = static_cast<uint8_t>((quadrant_[stream] + decision_quadrant_[stream]) & 3);
@@ -161,7 +160,7 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
   }
   if (cleared) clear_windows();
   decision_ = false;
-  since_ = faded || map_taken ? 0 : (since_ + 1 < 10 ? since_ + 1 : 10);
+  since_ = faded ? 0 : (since_ + 1 < 10 ? since_ + 1 : 10);
   if (anchored_before && quadrant_ != quadrant_before) slip = true;
   if (resolved_) anchored_ = true;
   rotations_.push_back(quadrant_);
@@ -169,8 +168,7 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
   pilot_stage(n, ref, mode, cfg, faded, cleared);
 
   for (unsigned stream = 0; stream < STREAMS; ++stream) {
-    std::array<Cplx, SYM_PER_BEAT>& lanes = stream == 0 ? out.beat.x : out.beat.y;
-    for (Cplx& z : lanes) {
+    for (Cplx& z : lanes[stream]) {
       const Cplx a = z;
       switch (quadrant_[stream]) {
         case 1:
@@ -190,6 +188,8 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
       }
     }
   }
+  out.beat.x = lanes[crossing];
+  out.beat.y = lanes[crossing ^ 1];
   if (!resolved_) out.beat.side.erase = 0xff;
 
   if (slip) ++slip_count_;
@@ -236,11 +236,12 @@ void Cpe::pilot_stage(uint64_t n, const FsyCpeRef& ref, Mode mode, const CpeCfg&
   // the report taken with this beat, turned back by the rotations since its beat
   const bool carried = ref.pilot && ref.prod[0].present && (!mode_dp(mode) || ref.prod[1].present);
   if (!cfg.pilots_on || faded || since_ != 10 || !carried) return;
+  const unsigned reported = n >= 10 && crossing_[n - 10] ? 1 : 0;
   for (unsigned stream = 0; stream < STREAMS; ++stream) {
     const uint8_t then = n >= 10 ? rotations_[n - 10][stream] : 0;
     const unsigned turns = static_cast<unsigned>((quadrant_[stream] - then) & 3);
-    const int64_t re = ref.prod[stream].re;
-    const int64_t im = ref.prod[stream].im;
+    const int64_t re = ref.prod[stream ^ reported].re;
+    const int64_t im = ref.prod[stream ^ reported].im;
     Vector product;
     switch (turns) {
       case 1:
@@ -263,12 +264,15 @@ void Cpe::pilot_stage(uint64_t n, const FsyCpeRef& ref, Mode mode, const CpeCfg&
 }
 
 void Cpe::step(const SymBeat& in, Mode mode, const CpeCfg& cfg, const Fade& fade, bool& out_valid, Out& out,
-               bool& causal_valid, Causal& causal) {
+               bool& causal_valid, Causal& causal, bool exchange) {
   const bool qpsk = mode_qpsk(mode);
   beats_.push_back(in);
   faded_.push_back(in.side.fade || tag_in_fade(fade, in.side.tag));
+  const bool before = !crossing_.empty() && crossing_.back();
+  crossing_.push_back(before != (mode_dp(mode) && exchange));
+  const unsigned crossing = crossing_.back() ? 1 : 0;
   for (unsigned stream = 0; stream < STREAMS; ++stream) {
-    const std::array<Cplx, SYM_PER_BEAT>& lanes = stream == 0 ? in.x : in.y;
+    const std::array<Cplx, SYM_PER_BEAT>& lanes = (stream ^ crossing) == 0 ? in.x : in.y;
     for (const Cplx& z : lanes) {
       const MPower w = mth_power(z, qpsk);
       MPower next = prefix_[stream].back();
@@ -284,8 +288,9 @@ void Cpe::step(const SymBeat& in, Mode mode, const CpeCfg& cfg, const Fade& fade
   if (causal_valid) {
     const int64_t n = static_cast<int64_t>(j - CAUSAL_LATENCY);
     const int64_t k_beats = (window_len(cfg) + 7) / 8;
+    const unsigned then = crossing_[static_cast<size_t>(n)] ? 1 : 0;
     for (unsigned stream = 0; stream < STREAMS; ++stream) {
-      const MPower s = sum(stream, 8 * (n - k_beats + 1), 8 * n + 7);
+      const MPower s = sum(stream ^ then, 8 * (n - k_beats + 1), 8 * n + 7);
       causal.phase[stream] = static_cast<uint16_t>(estimate(cordic_angle(s.re, s.im, 16, 14), qpsk));
     }
   }

@@ -49,9 +49,10 @@ class Cpe {
   // every cycle, ahead of step for a beat accepted in the same cycle
   void cycle(const FsyCpeAmb& amb, const FsyCpeRef& ref = FsyCpeRef());
 
-  // one accepted beat j, fills output beat j - 34 and the causal estimate of beat j - 18
+  // one accepted beat j with its stream exchange mark, fills output beat j - 34 and the
+  // causal estimate of beat j - 18
   void step(const SymBeat& in, Mode mode, const CpeCfg& cfg, const Fade& fade, bool& out_valid, Out& out,
-            bool& causal_valid, Causal& causal);
+            bool& causal_valid, Causal& causal, bool exchange = false);
 
   uint64_t beats() const { return beats_.size(); }
 
@@ -68,6 +69,8 @@ class Cpe {
 
   std::vector<SymBeat> beats_;
   std::vector<bool> faded_;
+  // crossing bit per accepted beat, lane 0 holds input stream Y while it is set
+  std::vector<bool> crossing_;
   std::array<std::vector<MPower>, STREAMS> prefix_;
   std::array<int64_t, STREAMS> theta_{};
   std::array<uint16_t, STREAMS> phi_{};

@@ -83,6 +83,8 @@ void Eq::flush() {
   a_prev_.fill(Cplx{});
   b_prev_.fill(Cplx{});
   map_ = EqMap{};
+  swap_before_ = false;
+  exchange_ = false;
   request_pending_ = false;
   request_remaining_ = 0;
   accepted_history_.clear();
@@ -685,6 +687,11 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     }
     a_prev_ = {window.a[6], window.a[7]};
     b_prev_ = {window.b[6], window.b[7]};
+
+    // an SP window counts as swap clear
+    const bool swap = window.dp && map_.swap;
+    exchange_ = window.dp && swap != swap_before_;
+    swap_before_ = swap;
     emitted = true;
   }
 

@@ -118,6 +118,9 @@ class Eq {
   // cycle accepted a beat or flushed
   void map_cycle(const EqMap& request, bool accepted, bool flushed);
 
+  // stream exchange mark of the output beat of the last step that emitted one
+  bool exchange() const { return exchange_; }
+
   EqSts status() const;
   EqTapRsp tap_response(unsigned index) const;
   const TapSet& taps() const { return taps_; }
@@ -228,6 +231,8 @@ class Eq {
   std::array<Cplx, 2> a_prev_{};
   std::array<Cplx, 2> b_prev_{};
   EqMap map_{};
+  bool swap_before_ = false;
+  bool exchange_ = false;
   bool request_previous_ = false;
   bool request_pending_ = false;
   unsigned request_remaining_ = 0;

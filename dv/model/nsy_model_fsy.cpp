@@ -73,7 +73,6 @@ void Fsy::reset() {
   trusted_ = true;
   check_ = PilotCheck{};
   faded_since_handover_ = false;
-  exchange_since_handover_ = false;
 }
 
 uint32_t Fsy::corr_metric(unsigned stream, int64_t end, uint64_t pattern, bool qpsk, uint8_t& quadrant) const {
@@ -111,7 +110,6 @@ void Fsy::handover(uint64_t s, const Candidate& cand, bool quadrant_pulse, Mode 
   if (!mode_dp(mode)) quadrant[1] = 0;
   if (quadrant_pulse || quadrant[0] != 0 || quadrant[1] != 0) {
     faded_since_handover_ = false;
-    exchange_since_handover_ = false;
     result.amb.valid = true;
     result.amb.quadrant = quadrant;
     Correction correction;
@@ -136,7 +134,6 @@ void Fsy::handover(uint64_t s, const Candidate& cand, bool quadrant_pulse, Mode 
     map_.valid = true;
     result.map = map_;
     requests_.push_back({s, swap});
-    if (swap) exchange_since_handover_ = true;
     Correction correction;
     correction.first = s - 1;
     correction.last = s + 5 + cfg.map_lead;
@@ -444,7 +441,7 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
         fly_.state = FsyState::lock;
         misses_ = 0;
         delta = 63 - static_cast<int64_t>(it->best.pos);
-        handover(s, it->best, faded_since_handover_ || exchange_since_handover_, mode, cfg, result);
+        handover(s, it->best, faded_since_handover_, mode, cfg, result);
         degenerate_ = it->best.degenerate;
       } else if (!it->blind) {
         if (fly_.state == FsyState::verify) {

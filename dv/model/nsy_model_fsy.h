@@ -156,7 +156,6 @@ class Fsy {
   bool trusted_ = true;
   PilotCheck check_;
   bool faded_since_handover_ = false;
-  bool exchange_since_handover_ = false;
 };
 
 }  // namespace nsy_model

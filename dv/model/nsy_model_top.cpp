@@ -24,6 +24,8 @@ void Top::reset() {
   tr_link_.clear();
   eq_link_.clear();
   cfe_link_.clear();
+  eq_marks_.clear();
+  cfe_marks_.clear();
   cpe_link_.clear();
   fsy_link_.clear();
   ain_expected.clear();
@@ -80,11 +82,13 @@ void Top::flush_unit(unsigned unit, const TopControls& controls) {
     case top_eq:
       eq_.flush();
       eq_link_.clear();
+      eq_marks_.clear();
       eq_expected.clear();
       break;
     case top_cfe:
       cfe_.reset();
       cfe_link_.clear();
+      cfe_marks_.clear();
       cfe_expected.clear();
       break;
     case top_cpe:
@@ -124,6 +128,8 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
   T2Beat eq_in;
   SymBeat cfe_in;
   SymBeat cpe_in;
+  bool cfe_mark = false;
+  bool cpe_mark = false;
   SymBeat fsy_in;
   FrmBeat llr_in;
   have[top_ain] = input_valid[top_ain];
@@ -132,7 +138,15 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
   if (input_valid[top_tr]) have[top_tr] = take(pol_link_, top_tr, tr_in);
   if (input_valid[top_eq]) have[top_eq] = take(tr_link_, top_eq, eq_in);
   if (input_valid[top_cfe]) have[top_cfe] = take(eq_link_, top_cfe, cfe_in);
+  if (have[top_cfe]) {
+    cfe_mark = eq_marks_.front();
+    eq_marks_.pop_front();
+  }
   if (input_valid[top_cpe]) have[top_cpe] = take(cfe_link_, top_cpe, cpe_in);
+  if (have[top_cpe]) {
+    cpe_mark = cfe_marks_.front();
+    cfe_marks_.pop_front();
+  }
   if (input_valid[top_fsy]) have[top_fsy] = take(cpe_link_, top_fsy, fsy_in);
   if (input_valid[top_llr]) have[top_llr] = take(fsy_link_, top_llr, llr_in);
 
@@ -162,14 +176,16 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
   }
   if (have[top_eq] && !flush[top_eq] && eq_.step(eq_in, mode, controls.eq_cfg, controls.eq_ctl, controls.fade, sym)) {
     eq_link_.push_back(sym);
+    eq_marks_.push_back(eq_.exchange());
     eq_expected.push_back(sym);
   }
   eq_.map_cycle(controls.eq_map, input_valid[top_eq] && !flush[top_eq], flush[top_eq]);
   eq_.cycle_end(controls.eq_cfe_phase, controls.eq_cpe_phase, controls.eq_tap, flush[top_eq]);
 
   if (have[top_cfe] && !flush[top_cfe]) {
-    const Cfe::Out out = cfe_.step(cfe_in, mode, controls.cfe_cfg, controls.cfe_ctl, controls.fade);
+    const Cfe::Out out = cfe_.step(cfe_in, mode, controls.cfe_cfg, controls.cfe_ctl, controls.fade, cfe_mark);
     cfe_link_.push_back(out.beat);
+    cfe_marks_.push_back(out.exchange);
     cfe_expected.push_back(out.beat);
   }
 
@@ -180,7 +196,7 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     bool causal_valid = false;
     Cpe::Out out;
     Cpe::Causal causal;
-    cpe_.step(cpe_in, mode, controls.cpe_cfg, controls.fade, out_valid, out, causal_valid, causal);
+    cpe_.step(cpe_in, mode, controls.cpe_cfg, controls.fade, out_valid, out, causal_valid, causal, cpe_mark);
     if (out_valid) {
       cpe_link_.push_back(out.beat);
       cpe_expected.push_back(out.beat);

@@ -109,6 +109,9 @@ class Top {
   std::deque<T2Beat> tr_link_;
   std::deque<SymBeat> eq_link_;
   std::deque<SymBeat> cfe_link_;
+  // stream exchange marks, one per beat of eq_link_ and cfe_link_
+  std::deque<bool> eq_marks_;
+  std::deque<bool> cfe_marks_;
   std::deque<SymBeat> cpe_link_;
   std::deque<FrmBeat> fsy_link_;
 
