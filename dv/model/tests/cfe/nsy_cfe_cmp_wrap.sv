@@ -21,8 +21,10 @@ module nsy_cfe_cmp_wrap
     input  fade_t                   sup_cfe_fade,
     input  logic                    eq_cfe_valid,
     input  sym_beat_t               eq_cfe_beat,
+    input  logic                    eq_cfe_exchange,
     output logic                    cfe_cpe_valid,
     output sym_beat_t               cfe_cpe_beat,
+    output logic                    cfe_cpe_exchange,
     output logic                    phase_valid,
     output logic      [PHASE_W-1:0] phase_phase,
     output logic      [PHASE_W-1:0] phase_step,
@@ -64,18 +66,20 @@ module nsy_cfe_cmp_wrap
   assign sts_variance = cfe_sup_sts.variance;
 
   nsy_cfe u_cfe (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .csr_cfe_mode (mode_e'(cfg_mode)),
-      .csr_cfe_cfg  (csr_cfe_cfg),
-      .sup_cfe_ctl  (sup_cfe_ctl),
-      .sup_cfe_fade (sup_cfe_fade),
-      .eq_cfe_valid (eq_cfe_valid),
-      .eq_cfe_beat  (eq_cfe_beat),
-      .cfe_cpe_valid(cfe_cpe_valid),
-      .cfe_cpe_beat (cfe_cpe_beat),
-      .cfe_eq_phase (cfe_eq_phase),
-      .cfe_sup_sts  (cfe_sup_sts)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr_cfe_mode    (mode_e'(cfg_mode)),
+      .csr_cfe_cfg     (csr_cfe_cfg),
+      .sup_cfe_ctl     (sup_cfe_ctl),
+      .sup_cfe_fade    (sup_cfe_fade),
+      .eq_cfe_valid    (eq_cfe_valid),
+      .eq_cfe_beat     (eq_cfe_beat),
+      .eq_cfe_exchange (eq_cfe_exchange),
+      .cfe_cpe_valid   (cfe_cpe_valid),
+      .cfe_cpe_beat    (cfe_cpe_beat),
+      .cfe_cpe_exchange(cfe_cpe_exchange),
+      .cfe_eq_phase    (cfe_eq_phase),
+      .cfe_sup_sts     (cfe_sup_sts)
   );
 
 endmodule

@@ -20,6 +20,7 @@ constexpr unsigned kLatency = Cfe::LATENCY;
 struct Stimulus {
   bool valid = false;
   bool flush = false;
+  bool exchange = false;
   SymBeat beat;
   CfeCtl ctl;
   CfeCfg cfg;
@@ -145,6 +146,7 @@ Result run_case(const Case& test, std::vector<Cfe::Out>& history) {
   while (accepted < test.beats) {
     stim.valid = random.uniform() >= test.gap;
     stim.flush = false;
+    stim.exchange = false;
     test.drive(accepted, cycle, random, stim);
 
     dut->cfg_mode = static_cast<uint8_t>(test.mode);
@@ -165,6 +167,7 @@ Result run_case(const Case& test, std::vector<Cfe::Out>& history) {
     to_port(stim.fade, dut->sup_cfe_fade);
     dut->eq_cfe_valid = stim.valid;
     to_port(stim.beat, dut->eq_cfe_beat);
+    dut->eq_cfe_exchange = stim.exchange;
     dut->eval();
 
     const bool take = stim.valid && !stim.flush;
@@ -173,7 +176,7 @@ Result run_case(const Case& test, std::vector<Cfe::Out>& history) {
       expected.clear();
     }
     if (take) {
-      expected.push_back(model.step(stim.beat, test.mode, stim.cfg, ctl, stim.fade));
+      expected.push_back(model.step(stim.beat, test.mode, stim.cfg, ctl, stim.fade, stim.exchange));
       history.push_back(expected.back());
       ++accepted;
     }
@@ -202,7 +205,10 @@ Result run_case(const Case& test, std::vector<Cfe::Out>& history) {
       const Cfe::Out want = expected.front();
       expected.pop_front();
       const uint64_t index = model.beats() - 1 - kLatency;
-      const std::string diff = describe(want, from_port<SymBeat>(dut->cfe_cpe_beat), phase);
+      std::string diff = describe(want, from_port<SymBeat>(dut->cfe_cpe_beat), phase);
+      if (diff.empty() && static_cast<bool>(dut->cfe_cpe_exchange) != want.exchange)
+        diff = "cfe_cpe_exchange expected " + std::to_string(want.exchange) + " seen " +
+               std::to_string(dut->cfe_cpe_exchange);
       if (result.beats.empty() && !diff.empty())
         result.beats = "output beat " + std::to_string(index) + " (counted from reset or flush): " + diff;
       const std::string sts_diff = describe_sts(want, sts);
@@ -380,6 +386,25 @@ int main(int argc, char** argv) {
                        stim.beat.side.slip = random.bits(5) == 0;
                        stim.beat.side.fade = random.bits(6) == 0;
                        stim.beat.side.marker = random.bits(4) == 0;
+                     },
+                     nullptr});
+  }
+
+  // exchange marks, also on idle cycles, with slips, markers and a flush
+  for (int round = 0; round < 4; ++round) {
+    auto source = std::make_shared<SymbolSource>(round % 2 == 1, 0.002 * (round + 1), 0.0, 20.0);
+    const Mode mode = static_cast<Mode>(round);
+    cases.push_back({"exchange_" + std::to_string(round), mode, 340 + static_cast<uint64_t>(round), 3000, 0.25,
+                     [source, mode](uint64_t n, uint64_t, nsy_cmp::Random& random, Stimulus& stim) {
+                       stim.cfg = acquisition_cfg();
+                       stim.ctl.loop_en = true;
+                       stim.exchange = random.bits(4) == 0;
+                       stim.flush = n == 1700 && random.bits(1) == 0;
+                       if (!stim.valid) return;
+                       source->fill(random, stim.beat.x, stim.beat.y, mode_dp(mode));
+                       stim.beat.side.tag = static_cast<uint16_t>(n);
+                       stim.beat.side.slip = random.bits(5) == 0;
+                       stim.beat.side.marker = random.bits(5) == 0;
                      },
                      nullptr});
   }

@@ -13,6 +13,7 @@ module nsy_cpe_cmp_wrap
     input  fade_t                   sup_cpe_fade,
     input  logic                    cfe_cpe_valid,
     input  sym_beat_t               cfe_cpe_beat,
+    input  logic                    cfe_cpe_exchange,
     input  logic                    amb_valid,
     input  logic      [        1:0] amb_quadrant_x,
     input  logic      [        1:0] amb_quadrant_y,
@@ -90,21 +91,22 @@ module nsy_cpe_cmp_wrap
   assign sts_slip_count = cpe_sup_sts.slip_count;
 
   nsy_cpe u_cpe (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .csr_cpe_mode  (mode_e'(cfg_mode)),
-      .csr_cpe_cfg   (csr_cpe_cfg),
-      .sup_cpe_ctl   (sup_cpe_ctl),
-      .sup_cpe_fade  (sup_cpe_fade),
-      .cfe_cpe_valid (cfe_cpe_valid),
-      .cfe_cpe_beat  (cfe_cpe_beat),
-      .fsy_cpe_amb   (fsy_cpe_amb),
-      .fsy_cpe_timing(fsy_cpe_timing),
-      .fsy_cpe_ref   (fsy_cpe_ref),
-      .cpe_fsy_valid (cpe_fsy_valid),
-      .cpe_fsy_beat  (cpe_fsy_beat),
-      .cpe_eq_phase  (cpe_eq_phase),
-      .cpe_sup_sts   (cpe_sup_sts)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr_cpe_mode    (mode_e'(cfg_mode)),
+      .csr_cpe_cfg     (csr_cpe_cfg),
+      .sup_cpe_ctl     (sup_cpe_ctl),
+      .sup_cpe_fade    (sup_cpe_fade),
+      .cfe_cpe_valid   (cfe_cpe_valid),
+      .cfe_cpe_beat    (cfe_cpe_beat),
+      .cfe_cpe_exchange(cfe_cpe_exchange),
+      .fsy_cpe_amb     (fsy_cpe_amb),
+      .fsy_cpe_timing  (fsy_cpe_timing),
+      .fsy_cpe_ref     (fsy_cpe_ref),
+      .cpe_fsy_valid   (cpe_fsy_valid),
+      .cpe_fsy_beat    (cpe_fsy_beat),
+      .cpe_eq_phase    (cpe_eq_phase),
+      .cpe_sup_sts     (cpe_sup_sts)
   );
 
 endmodule

@@ -18,6 +18,7 @@ namespace {
 struct Stimulus {
   bool valid = false;
   bool flush = false;
+  bool exchange = false;
   SymBeat beat;
   CpeCfg cfg;
   Fade fade;
@@ -124,6 +125,7 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
   while (accepted < test.beats) {
     stim.valid = random.uniform() >= test.gap;
     stim.flush = false;
+    stim.exchange = false;
     stim.amb.valid = false;
     test.drive(accepted, random, stim);
 
@@ -135,6 +137,7 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
     to_port(stim.fade, dut->sup_cpe_fade);
     dut->cfe_cpe_valid = stim.valid;
     to_port(stim.beat, dut->cfe_cpe_beat);
+    dut->cfe_cpe_exchange = stim.exchange;
     dut->amb_valid = stim.amb.valid;
     dut->amb_quadrant_x = stim.amb.quadrant[0];
     dut->amb_quadrant_y = stim.amb.quadrant[1];
@@ -161,7 +164,7 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
     Cpe::Out out;
     Cpe::Causal causal;
     if (take) {
-      model.step(stim.beat, test.mode, stim.cfg, stim.fade, out_valid, out, causal_valid, causal);
+      model.step(stim.beat, test.mode, stim.cfg, stim.fade, out_valid, out, causal_valid, causal, stim.exchange);
       if (out_valid) history.push_back(out);
       ++accepted;
     }
@@ -441,6 +444,28 @@ int main(int argc, char** argv) {
                          }
                        }
                        return ref;
+                     }});
+  }
+
+  // stream exchange marks, also on idle and flush cycles, with reports, hand-overs and fades
+  for (int round = 0; round < 4; ++round) {
+    const Mode mode = static_cast<Mode>(round);
+    auto source = std::make_shared<SymbolSource>(mode_qpsk(mode), 0.3 + 0.2 * round, 2.0 * M_PI * 1e-4, 25.0);
+    cases.push_back({"exchange_random_" + std::to_string(round), mode, 470 + static_cast<uint64_t>(round), 3000, 0.3,
+                     [source, mode](uint64_t n, nsy_cmp::Random& random, Stimulus& stim) {
+                       stim.cfg.win_len = 64;
+                       stim.cfg.pilots_on = true;
+                       random_handover(random, stim, 150, mode_qpsk(mode));
+                       stim.exchange = random.range(0, 59) == 0;
+                       stim.flush = n > 0 && random.range(0, 1999) == 0;
+                       if (!stim.valid) return;
+                       source->fill(random, stim.beat, mode_dp(mode));
+                       stim.beat.side.tag = static_cast<uint16_t>(n);
+                       stim.beat.side.fade = random.range(0, 399) == 0;
+                     },
+                     nullptr,
+                     [](bool emitting, const std::vector<Cpe::Out>&, nsy_cmp::Random& random) {
+                       return random_report(emitting, random, 0.6, 0.004);
                      }});
   }
 

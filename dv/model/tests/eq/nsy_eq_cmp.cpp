@@ -356,6 +356,8 @@ class Bench {
     nsy_cmp::Scoreboard<SymBeat> board("eq " + test.name);
     nsy_cmp::FirstError status("eq " + test.name + " status");
     nsy_cmp::FirstError window("eq " + test.name + " tap window");
+    nsy_cmp::FirstError marks("eq " + test.name + " exchange mark");
+    std::deque<bool> expected_marks;
     Stimulus stimulus(test);
 
     // start every case from a flush, the staging buffer carries over
@@ -408,10 +410,20 @@ class Bench {
 
       SymBeat expected;
       const bool emitted = model_cycle(model_, input, expected);
-      if (emitted) board.expect(expected);
+      if (emitted) {
+        board.expect(expected);
+        expected_marks.push_back(model_.exchange());
+      }
 
       const bool rtl_valid = top_->eq_cfe_valid;
       if (rtl_valid) board.seen(from_port<SymBeat>(top_->eq_cfe_beat));
+      if (rtl_valid && !expected_marks.empty()) {
+        marks.compared();
+        if (static_cast<bool>(top_->eq_cfe_exchange) != expected_marks.front())
+          marks.error(where + " eq_cfe_exchange expected " + std::to_string(expected_marks.front()) + " seen " +
+                      std::to_string(top_->eq_cfe_exchange));
+        expected_marks.pop_front();
+      }
       if (rtl_valid != emitted) {
         board.error(where + " eq_cfe_valid expected " + std::to_string(emitted) + " seen " +
                     std::to_string(rtl_valid));
@@ -435,6 +447,7 @@ class Bench {
     board.finish(tally, Eq::OUTPUT_LATENCY);
     status.finish(tally);
     window.finish(tally);
+    marks.finish(tally);
   }
 
   void clock() {

@@ -35,6 +35,7 @@ module nsy_eq_cmp_wrap
     input  logic          [23:0] tap_data_im,
     output logic                 eq_cfe_valid,
     output sym_beat_t            eq_cfe_beat,
+    output logic                 eq_cfe_exchange,
     output logic          [15:0] sts_dispersion,
     output logic                 sts_dispersion_valid,
     output logic                 sts_dd_active,
@@ -101,23 +102,24 @@ module nsy_eq_cmp_wrap
   assign tap_read_im = eq_csr_tap.data_im;
 
   nsy_eq u_eq (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .csr_eq_mode (mode_e'(mode)),
-      .csr_eq_cfg  (csr_eq_cfg),
-      .sup_eq_ctl  (sup_eq_ctl),
-      .sup_eq_fade (sup_eq_fade),
-      .tr_eq_valid (tr_eq_valid),
-      .tr_eq_beat  (tr_eq_beat),
-      .fsy_eq_map  (fsy_eq_map),
-      .cfe_eq_phase(cfe_eq_phase),
-      .cpe_eq_phase(cpe_eq_phase),
-      .llr_eq_snr  (llr_eq_snr),
-      .csr_eq_tap  (csr_eq_tap),
-      .eq_cfe_valid(eq_cfe_valid),
-      .eq_cfe_beat (eq_cfe_beat),
-      .eq_csr_tap  (eq_csr_tap),
-      .eq_sup_sts  (eq_sup_sts)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .csr_eq_mode    (mode_e'(mode)),
+      .csr_eq_cfg     (csr_eq_cfg),
+      .sup_eq_ctl     (sup_eq_ctl),
+      .sup_eq_fade    (sup_eq_fade),
+      .tr_eq_valid    (tr_eq_valid),
+      .tr_eq_beat     (tr_eq_beat),
+      .fsy_eq_map     (fsy_eq_map),
+      .cfe_eq_phase   (cfe_eq_phase),
+      .cpe_eq_phase   (cpe_eq_phase),
+      .llr_eq_snr     (llr_eq_snr),
+      .csr_eq_tap     (csr_eq_tap),
+      .eq_cfe_valid   (eq_cfe_valid),
+      .eq_cfe_beat    (eq_cfe_beat),
+      .eq_cfe_exchange(eq_cfe_exchange),
+      .eq_csr_tap     (eq_csr_tap),
+      .eq_sup_sts     (eq_sup_sts)
   );
 
 endmodule
