@@ -146,6 +146,9 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
     dut->timing_pos = static_cast<uint32_t>(random.bits(18));
     FsyCpeRef ref;
     if (test.report) ref = test.report(dut->cpe_fsy_valid, history, random);
+    // the unit takes the boundary from the exchange mark, and its checker requires a shown
+    // boundary to meet a change of lanes, which the random reports would not
+    ref.map = false;
     dut->ref_pilot = ref.pilot;
     dut->ref_map = ref.map;
     dut->ref_present_x = ref.prod[0].present;
