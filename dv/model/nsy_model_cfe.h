@@ -75,6 +75,7 @@ class Cfe {
     SymBeat beat;
     CfePhase phase;
     CfeSts sts;
+    bool exchange = false;
   };
 
   // output beat n leaves after beat n + LATENCY, the update of a window closing with
@@ -87,8 +88,9 @@ class Cfe {
 
   void reset();
 
-  // one accepted beat, returns output beat n of input beat n
-  Out step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl& ctl, const Fade& fade);
+  // one accepted beat with its stream exchange mark, returns output beat n of input beat n
+  Out step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl& ctl, const Fade& fade,
+           bool exchange = false);
 
   uint64_t beats() const { return beat_; }
 
@@ -112,9 +114,12 @@ class Cfe {
   uint64_t freq_ = 0;
   uint32_t theta_ = 0;
   std::array<MPower, STREAMS> prev_{};
+  std::array<std::array<MPower, SYM_PER_BEAT>, STREAMS> prev_beat_{};
   uint32_t window_fill_ = 0;
   int64_t sum_re_ = 0;
   int64_t sum_im_ = 0;
+  int64_t fine_re_ = 0;
+  int64_t fine_im_ = 0;
   bool window_clean_ = true;
   int64_t smooth_ = 0;
   int64_t rate_ = 0;
