@@ -6,7 +6,7 @@ flush, watches one lock detector per loop, flushes and reacquires on a step
 timeout, a loss of lock or a retune, detects fades from the DDC-output power
 and reports them as windows of converter-beat tags, holds the loops over a
 fade for a programmable maximum time, steps the front NCO in a coarse
-frequency sweep, converts the carrier residual of nsy_cfe for laser retuning,
+frequency sweep and hands carrier drift back to it under lock, converts the carrier residual of nsy_cfe for laser retuning,
 stamps each frame start with the system time, and keeps the statistics
 counters.
 
@@ -85,6 +85,11 @@ Field                  Width  Meaning
 ``fade_win``           4      detection window in power samples (0 acts as 1)
 ``fade_ref_shift``     5      reference time constant, 2^shift samples
 ``holdover_max``       24     ticks of fade after which lock is lost
+``hand_thresh``        32     handover threshold on the magnitude of the nsy_cfe
+                              frequency, cycles per symbol x 2^32, unsigned
+                              (0 disables the handover)
+``hand_step``          24     handover step of the front NCO, cycles per
+                              converter sample x 2^32, unsigned
 =====================  =====  ==================================================
 
 Lock flags are numbered as in ``sup_sts_t.locks`` and ``loss_mask``: bit 0 AGC,
@@ -293,6 +298,8 @@ ctl outputs, ``sup_csr_sts.state`` updated  c + 5
 sweep lag estimate (``lag_valid``)          in-range decision at c + 5,
                                             step in ``freq``, ``freq_load``
                                             and ``front_step`` at c + 8
+``cfe.freq`` sampled for a handover         ``freq``, ``freq_load`` and
+                                            ``front_step`` at c + 3
 new residual taken                          ``freq_report_valid`` at c + 6
 ``fsy_sup_sts.frame_start`` rises           ``stamp_valid`` at c + 4
 ==========================================  ================================
@@ -431,8 +438,8 @@ nsy_pol. A ``sweep_settle`` of 0 only removes the wait at the entry to
 nsy_ddc mixes by exp(-j 2 pi freq n / 2^32) and nsy_pol forms L as the sum
 of z[n] conj(z[n-1]), so a positive residual gives a positive ``lag_im`` and is
 removed by raising ``freq``. A sweep that does not converge is ended by
-``sweep_timeout``. The sweep is a coarse step search of acquisition only, and
-it never moves the front NCO in the other states.
+``sweep_timeout``. The sweep is a coarse step search of acquisition only.
+Outside ``SUP_SWEEP`` the front NCO moves only by the handover steps below.
 
 The lag-one angle is taken between DDC-output samples, which are closer than
 a symbol, and the pulse shape makes its expected value independent of the
@@ -455,6 +462,76 @@ The step must be smaller than the window, or the sweep can jump across it.
 The reset values (a step of Rs/32 and a window of about Rs/32 either side at
 D = 1 and 2 samples per symbol) meet this.
 
+Handover under lock
+~~~~~~~~~~~~~~~~~~~
+
+In tracking nsy_cfe no longer reduces F to the estimator range, so a Doppler
+ramp would carry the residual towards the edge of that range (±Rs/8 for QPSK,
+±Rs/4 for BPSK) and past it. nsy_sup therefore moves the front NCO in small
+steps towards the carrier while the carrier loop is locked. Each step is
+marked by nsy_ddc, and nsy_cfe removes it from F on the marked beat, so the
+derotator frequency seen by the symbols does not change and the loop sees
+only the residual shrink by the step. The front NCO then carries the drift
+and F stays within the threshold.
+
+The handover samples F = ``cfe.freq`` (signed, cycles per symbol x 2^32) in
+each clock c in which all of the following hold:
+
+- the state register holds ``SUP_TRACK``,
+- ``cfe.track`` is high,
+- the lock flags are not frozen, so no fade is in effect and the guard after
+  a fade has ended,
+- ``cfe.freq_valid`` is high,
+- no handover step is in flight.
+
+The sample is a candidate when ``hand_thresh`` is nonzero, the step s below
+is nonzero and |F| > ``hand_thresh``, with |F| as a 32-bit unsigned value. A
+candidate becomes a step in clock c + 1 if the state register still holds
+``SUP_TRACK`` and the flags are still not frozen. Otherwise it is dropped.
+The step size is::
+
+  s = min(hand_step, 2^(22 - dec_log2))
+
+taken in clock c. The limit 2^(22 - n) is Rs/256 at the lowest symbol rate
+of the decimation band (4 samples per symbol at the nsy_tr input, Rs =
+f_conv / 2^(n+2)), so no value of ``hand_step`` can move the front NCO by
+more than Rs/256 at any symbol rate that the decimation allows. At the top
+of the band (2 samples per symbol) the limit is Rs/512. The reset value of
+``hand_step`` is 2^22, the limit at D = 1.
+
+A step raises the sweep offset by s when F is positive and lowers it by s
+when F is negative, modulo 2^32 and without the ``sweep_span`` clamp.
+``front_step`` becomes +s or -s, and ``freq`` and ``front_step`` appear on the
+ctl outputs in clock c + 3 together with one ``freq_load``. The sign follows
+the sweep, because a positive residual is removed by raising ``freq``.
+
+A handover step must be applied by nsy_ddc exactly once, or nsy_cfe would
+remove it twice or not at all. ``freq_load`` of a handover step is therefore
+repeated every other clock until ``ddc_sup_sts.freq`` equals ``freq``, never
+in two consecutive clocks, since a load taken with an accepted input beat is
+seen in ``ddc_sup_sts.freq`` in the next clock. The step is confirmed in the
+first clock after a load in which ``ddc_sup_sts.freq`` equals ``freq``. The
+sweep differs here, because a lost sweep load is made good by the next step.
+
+A step is in flight from the candidate clock until 256 ticks after its
+confirmation, and no sample is taken meanwhile. ``front_step`` keeps its
+value for that time, because nsy_cfe samples it with the marked beat. The
+hold covers the latency from the DDC output to nsy_cfe (under the 120 ticks
+estimated to the VV status of nsy_cpe at 4 samples per symbol) and the next
+report of F, which then includes the step. Ticks count while a fade is in
+effect, but no sample is taken until the guard after the fade has ended, so
+no step is made in a fade. A flush ends a step in flight and clears the
+sweep offset and ``front_step``.
+
+The handover follows a ramp of up to one step per in-flight time, which is
+s S / 4096 cycles per symbol squared with s in cycles per symbol and S
+samples per symbol at the nsy_tr input, about 1.9e-6 at S = 2.88 and D = 1
+with the reset step. A steeper ramp is still followed, but F then stays
+above the threshold. ``hand_thresh`` must be well inside the estimator range
+of the mode, so that F never reaches the range edge between steps. The reset
+value, 2^27 (Rs/32), is a quarter of the QPSK range and an eighth of the
+BPSK range.
+
 Frequency report
 ----------------
 
@@ -473,6 +550,21 @@ x 2^32 with round-half-up. ``freq_report_valid`` is high for one clock 6
 clocks after the clock in which the residual was taken, and ``freq_report``
 holds its value until the next report. ``sup_csr_sts.freq_report`` carries
 the same value.
+
+``sup_csr_sts.freq_held`` tells software that ``freq_report`` does not hold a
+measured value. It is set in reset, in every clock in which a fade is in
+effect, and in every clock in which the state register holds ``SUP_IDLE``.
+It is cleared in the clock of a ``freq_report_valid`` whose residual was taken
+in a clock with no fade in effect and the state register outside
+``SUP_IDLE``, and it keeps its value otherwise. nsy_cfe holds F through a
+fade, so a held value is the frequency of the last clean window. After a
+restart the report keeps the residual of the previous lock, which no longer
+adds up with the cleared sweep offset, until the loop reports again.
+
+Under lock the carrier offset from ``nco_freq`` is the sweep offset plus
+``freq_report``. The two are taken at different points of the chain, so from
+a handover load until the marked beat has reached nsy_cfe and been reported,
+their sum is off by the step in flight.
 
 Fade detection
 --------------
@@ -734,6 +826,7 @@ this release, so those two statistics read zero.
 ``fade``               1      a fade is in effect
 ``sweep_offset``       32     sweep offset added to ``nco_freq``
 ``freq_report``        32     last ``freq_report``
+``freq_held``          1      ``freq_report`` is not a measured value
 ``fade_count`` ...     32     running counters above
 ``stat_*``             32     statistics snapshot
 ``stamp_frame``        32     last stamp
