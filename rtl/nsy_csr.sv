@@ -95,6 +95,8 @@ module nsy_csr
     W_SUP_FADE,
     W_SUP_FADE_WIN,
     W_SUP_HOLDOVER,
+    W_SUP_HAND_THRESH,
+    W_SUP_HAND_STEP,
     W_CAPTURE_CTRL,
     CFG_WORDS
   } cfg_index_e;
@@ -205,6 +207,8 @@ module nsy_csr
       W_SUP_FADE: return '{16'h02B0, 1'b0, 32'hFFFF_FFFF, 32'h2000_9000};
       W_SUP_FADE_WIN: return '{16'h02B4, 1'b0, 32'h0000_1F0F, 32'h0000_0A08};
       W_SUP_HOLDOVER: return '{16'h02B8, 1'b0, 32'h00FF_FFFF, 32'h0004_0000};
+      W_SUP_HAND_THRESH: return '{16'h02BC, 1'b0, 32'hFFFF_FFFF, 32'h0800_0000};
+      W_SUP_HAND_STEP: return '{16'h02C0, 1'b0, 32'h00FF_FFFF, 32'h0040_0000};
       W_CAPTURE_CTRL: return '{16'h0800, 1'b0, 32'h01FF_0313, 32'h0100_0000};
       CFG_WORDS: return '0;
       default: return '0;
@@ -613,7 +617,15 @@ module nsy_csr
     end
     sts_word[S_ID] = BLOCK_ID;
     sts_word[S_VERSION] = BLOCK_VERSION;
-    sts_word[S_SUP_STATE] = {18'd0, sup_csr_sts.locks, 3'd0, sup_csr_sts.fade, sup_csr_sts.state};
+    sts_word[S_SUP_STATE] = {
+      15'd0,
+      sup_csr_sts.freq_held,
+      2'd0,
+      sup_csr_sts.locks,
+      3'd0,
+      sup_csr_sts.fade,
+      sup_csr_sts.state
+    };
     sts_word[S_SUP_FADE_COUNT] = sup_csr_sts.fade_count;
     sts_word[S_SUP_RELOCK_COUNT] = sup_csr_sts.relock_count;
     sts_word[S_SUP_LOSS_COUNT] = sup_csr_sts.loss_count;
@@ -749,6 +761,8 @@ module nsy_csr
     csr_all_cfg.sup.fade_win = cfg_act[W_SUP_FADE_WIN][3:0];
     csr_all_cfg.sup.fade_ref_shift = cfg_act[W_SUP_FADE_WIN][12:8];
     csr_all_cfg.sup.holdover_max = cfg_act[W_SUP_HOLDOVER][23:0];
+    csr_all_cfg.sup.hand_thresh = cfg_act[W_SUP_HAND_THRESH];
+    csr_all_cfg.sup.hand_step = cfg_act[W_SUP_HAND_STEP][23:0];
   end
 
 endmodule

@@ -482,6 +482,8 @@ package nsy_pkg;
     logic [3:0] fade_win;
     logic [4:0] fade_ref_shift;
     logic [23:0] holdover_max;
+    logic [NCO_W-1:0] hand_thresh;
+    logic [23:0] hand_step;
   } sup_cfg_t;
 
   typedef struct packed {
@@ -490,6 +492,7 @@ package nsy_pkg;
     logic fade;
     logic [NCO_W-1:0] sweep_offset;
     logic [NCO_W-1:0] freq_report;
+    logic freq_held;
     logic [31:0] fade_count;
     logic [31:0] relock_count;
     logic [31:0] loss_count;

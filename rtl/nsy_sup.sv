@@ -44,6 +44,13 @@ module nsy_sup
   logic [NCO_W-1:0] sweep_seq_offset;
   logic [NCO_W-1:0] sweep_seq_front_step;
   logic sweep_seq_load;
+  logic sweep_seq_confirm;
+  logic seq_hand_track;
+  logic seq_hand_done;
+  logic hand_sweep_step;
+  logic [NCO_W-1:0] hand_sweep_value;
+  logic freq_report_held;
+  logic seq_freq_hold;
   logic fade_seq_open;
   logic fade_seq_onset;
   logic fade_seq_end;
@@ -108,10 +115,31 @@ module nsy_sup
       .pol_sweep_valid     (pol_sup_sts.lag_valid),
       .pol_sweep_lag_re    (pol_sup_sts.lag_re),
       .pol_sweep_lag_im    (pol_sup_sts.lag_im),
+      .hand_sweep_step     (hand_sweep_step),
+      .hand_sweep_value    (hand_sweep_value),
       .sweep_seq_done      (sweep_seq_done),
       .sweep_seq_offset    (sweep_seq_offset),
       .sweep_seq_front_step(sweep_seq_front_step),
-      .sweep_seq_load      (sweep_seq_load)
+      .sweep_seq_load      (sweep_seq_load),
+      .sweep_seq_confirm   (sweep_seq_confirm)
+  );
+
+  nsy_sup_hand u_hand (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_hand_clear    (seq_idle),
+      .seq_hand_track    (seq_hand_track),
+      .seq_hand_cfe_track(sup_cfe_ctl.track),
+      .seq_hand_done     (seq_hand_done),
+      .lock_hand_frozen  (lock_seq_frozen),
+      .lock_hand_tick    (lock_seq_tick),
+      .csr_hand_thresh   (csr_sup_cfg.sup.hand_thresh),
+      .csr_hand_step     (csr_sup_cfg.sup.hand_step),
+      .csr_hand_dec_log2 (csr_sup_cfg.ddc.dec_log2),
+      .cfe_hand_valid    (cfe_sup_sts.freq_valid),
+      .cfe_hand_freq     (cfe_sup_sts.freq),
+      .hand_sweep_step   (hand_sweep_step),
+      .hand_sweep_value  (hand_sweep_value)
   );
 
   nsy_sup_fade u_fade (
@@ -140,6 +168,7 @@ module nsy_sup
       .sweep_seq_offset     (sweep_seq_offset),
       .sweep_seq_front_step (sweep_seq_front_step),
       .sweep_seq_load       (sweep_seq_load),
+      .sweep_seq_confirm    (sweep_seq_confirm),
       .fade_seq_open        (fade_seq_open),
       .fade_seq_onset       (fade_seq_onset),
       .fade_seq_end         (fade_seq_end),
@@ -148,6 +177,8 @@ module nsy_sup
       .seq_idle             (seq_idle),
       .seq_sweep_active     (seq_sweep_active),
       .seq_fade_enable      (seq_fade_enable),
+      .seq_hand_track       (seq_hand_track),
+      .seq_hand_done        (seq_hand_done),
       .sup_ain_ctl          (sup_ain_ctl),
       .sup_ddc_ctl          (sup_ddc_ctl),
       .sup_pol_ctl          (sup_pol_ctl),
@@ -173,6 +204,8 @@ module nsy_sup
       .seq_sts_ev_reacq     (seq_sts_ev_reacq)
   );
 
+  assign seq_freq_hold = seq_idle || fade_seq_open;
+
   nsy_sup_freq u_freq (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -180,8 +213,10 @@ module nsy_sup
       .cfe_freq_residual(cfe_sup_sts.freq),
       .tr_freq_step     (tr_sup_sts.step),
       .csr_freq_dec_log2(csr_sup_cfg.ddc.dec_log2),
+      .seq_freq_hold    (seq_freq_hold),
       .freq_report_valid(freq_report_valid),
-      .freq_report      (freq_report)
+      .freq_report      (freq_report),
+      .freq_report_held (freq_report_held)
   );
 
   nsy_sup_stamp u_stamp (
@@ -229,6 +264,7 @@ module nsy_sup
     sup_csr_sts.fade = seq_sts_fade;
     sup_csr_sts.sweep_offset = sweep_seq_offset;
     sup_csr_sts.freq_report = freq_report;
+    sup_csr_sts.freq_held = freq_report_held;
     sup_csr_sts.fade_count = seq_sts_fade_count;
     sup_csr_sts.relock_count = seq_sts_relock_count;
     sup_csr_sts.loss_count = seq_sts_loss_count;

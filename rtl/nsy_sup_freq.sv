@@ -7,8 +7,10 @@ module nsy_sup_freq
     input  logic signed [     NCO_W-1:0] cfe_freq_residual,
     input  logic        [     NCO_W-1:0] tr_freq_step,
     input  logic        [DEC_LOG2_W-1:0] csr_freq_dec_log2,
+    input  logic                         seq_freq_hold,
     output logic                         freq_report_valid,
-    output logic        [     NCO_W-1:0] freq_report
+    output logic        [     NCO_W-1:0] freq_report,
+    output logic                         freq_report_held
 );
 
   localparam int unsigned HALF_W = NCO_W / 2;
@@ -55,6 +57,8 @@ module nsy_sup_freq
   logic signed [HIGH_W-1:0] high_sum;
   logic [NCO_W-1:0] report_q;
   logic report_valid_q;
+  logic [5:1] measured_q;
+  logic held_q;
 
   // a report for every new residual
   assign take = cfe_freq_valid && (!seen_q || (unsigned'(cfe_freq_residual) != last_f_q));
@@ -79,7 +83,9 @@ module nsy_sup_freq
       v4_q <= 1'b0;
       v5_q <= 1'b0;
       report_valid_q <= 1'b0;
+      measured_q <= '0;
     end else begin
+      measured_q <= {measured_q[4:1], take && !seq_freq_hold};
       v1_q <= take;
       v2_q <= v1_q;
       v3_q <= v2_q;
@@ -160,6 +166,18 @@ module nsy_sup_freq
     end
   end
 
+  // held until a report measured outside a fade and a flush
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b1;
+    end else if (seq_freq_hold) begin
+      held_q <= 1'b1;
+    end else if (v5_q && measured_q[5]) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  assign freq_report_held = held_q;
   assign freq_report_valid = report_valid_q;
   assign freq_report = report_q;
 

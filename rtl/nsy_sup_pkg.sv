@@ -18,6 +18,10 @@ package nsy_sup_pkg;
   // 8,191 ticks or 4,095 to 8,191 beats
   localparam int unsigned CFE_SETTLE_W = 13;
 
+  // front-NCO handover under lock
+  localparam int unsigned HAND_STEP_W = 24;
+  localparam int unsigned HAND_HOLD_TICKS = 256;
+
   // statistics counters, in register order
   localparam int unsigned STATS = 9;
   localparam int unsigned STAT_W = 32;

@@ -15,6 +15,7 @@ module nsy_sup_seq
     input  logic       [     NCO_W-1:0] sweep_seq_offset,
     input  logic       [     NCO_W-1:0] sweep_seq_front_step,
     input  logic                        sweep_seq_load,
+    input  logic                        sweep_seq_confirm,
     input  logic                        fade_seq_open,
     input  logic                        fade_seq_onset,
     input  logic                        fade_seq_end,
@@ -23,6 +24,8 @@ module nsy_sup_seq
     output logic                        seq_idle,
     output logic                        seq_sweep_active,
     output logic                        seq_fade_enable,
+    output logic                        seq_hand_track,
+    output logic                        seq_hand_done,
     output ain_ctl_t                    sup_ain_ctl,
     output ddc_ctl_t                    sup_ddc_ctl,
     output pol_ctl_t                    sup_pol_ctl,
@@ -95,6 +98,9 @@ module nsy_sup_seq
   logic ctl_freq_load_q;
   logic initial_load_q;
   logic initial_load;
+  logic hand_pending_q;
+  logic hand_retry;
+  logic hand_done;
   logic [NCO_W-1:0] ctl_freq_q;
   logic [NCO_W-1:0] ctl_front_step_q;
   logic ctl_track_q;
@@ -324,7 +330,7 @@ module nsy_sup_seq
       // symbols leave nsy_llr as erasures while a loop they depend on is not locked; the
       // units behind the agc normalize, so a gain at its limit erases nothing
       ctl_llr_erase_q <= !(&lock_seq_flags[LOCK_VV:LOCK_TIMING]);
-      ctl_freq_load_q <= initial_load || sweep_seq_load;
+      ctl_freq_load_q <= initial_load || sweep_seq_load || hand_retry;
       initial_load_q <= initial_load;
       ctl_freq_q <= csr_seq_cfg.nco_freq + sweep_seq_offset;
       ctl_front_step_q <= sweep_seq_front_step;
@@ -360,6 +366,23 @@ module nsy_sup_seq
       end else begin
         ctl_ortho_q <= 1'b0;
       end
+    end
+  end
+
+  // A handover step must reach the front NCO exactly once, so its load is repeated only
+  // after the NCO has had a clock to report it and still shows the old frequency.
+  assign hand_retry = hand_pending_q && !ctl_freq_load_q && (ddc_seq_freq != ctl_freq_q);
+  assign hand_done  = hand_pending_q && !ctl_freq_load_q && (ddc_seq_freq == ctl_freq_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hand_pending_q <= 1'b0;
+    end else if (state_q == SUP_IDLE) begin
+      hand_pending_q <= 1'b0;
+    end else if (sweep_seq_load && sweep_seq_confirm) begin
+      hand_pending_q <= 1'b1;
+    end else if (hand_done) begin
+      hand_pending_q <= 1'b0;
     end
   end
 
@@ -414,6 +437,8 @@ module nsy_sup_seq
 
   assign seq_idle = state_q == SUP_IDLE;
   assign seq_sweep_active = state_q == SUP_SWEEP;
+  assign seq_hand_track = state_q == SUP_TRACK;
+  assign seq_hand_done = hand_done;
   assign seq_fade_enable = state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
 
   assign seq_sts_state = sts_state_q;

@@ -12,10 +12,13 @@ module nsy_sup_sweep
     input  logic                    pol_sweep_valid,
     input  logic signed [     31:0] pol_sweep_lag_re,
     input  logic signed [     31:0] pol_sweep_lag_im,
+    input  logic                    hand_sweep_step,
+    input  logic        [NCO_W-1:0] hand_sweep_value,
     output logic                    sweep_seq_done,
     output logic        [NCO_W-1:0] sweep_seq_offset,
     output logic        [NCO_W-1:0] sweep_seq_front_step,
-    output logic                    sweep_seq_load
+    output logic                    sweep_seq_load,
+    output logic                    sweep_seq_confirm
 );
 
   localparam int unsigned TOL_W = 16;
@@ -66,6 +69,7 @@ module nsy_sup_sweep
   logic [NCO_W-1:0] offset_q;
   logic [NCO_W-1:0] front_step_q;
   logic load_q;
+  logic confirm_q;
 
   logic signed [WIDE_W-1:0] offset_wide;
   logic signed [WIDE_W-1:0] step_wide;
@@ -191,15 +195,21 @@ module nsy_sup_sweep
       offset_q <= '0;
       front_step_q <= '0;
       load_q <= 1'b0;
+      confirm_q <= 1'b0;
     end else if (seq_sweep_clear) begin
       offset_q <= '0;
       front_step_q <= '0;
       load_q <= 1'b0;
+      confirm_q <= 1'b0;
     end else begin
-      load_q <= step_s1_q;
+      load_q <= step_s1_q || hand_sweep_step;
+      confirm_q <= hand_sweep_step;
       if (step_s1_q) begin
         offset_q <= over_limit ? limit_s1_q[NCO_W-1:0] : sum_s1_q[NCO_W-1:0];
         front_step_q <= over_limit ? limit_diff_s1_q : step_s1_value_q;
+      end else if (hand_sweep_step) begin
+        offset_q <= offset_q + hand_sweep_value;
+        front_step_q <= hand_sweep_value;
       end
     end
   end
@@ -207,5 +217,6 @@ module nsy_sup_sweep
   assign sweep_seq_offset = offset_q;
   assign sweep_seq_front_step = front_step_q;
   assign sweep_seq_load = load_q;
+  assign sweep_seq_confirm = confirm_q;
 
 endmodule

@@ -578,10 +578,26 @@
 #define NSY_SUP_HOLDOVER_MAX_WIDTH 24
 #define NSY_SUP_HOLDOVER_MAX_MASK 0x00ffffffu
 
+/* front-NCO handover threshold on the nsy_cfe frequency magnitude, cycles per symbol x 2^32, zero disables, rw, tunable */
+#define NSY_SUP_HAND_THRESH_OFFSET 0x02bcu
+#define NSY_SUP_HAND_THRESH_RESET 0x08000000u
+#define NSY_SUP_HAND_THRESH_MASK 0xffffffffu
+#define NSY_SUP_HAND_THRESH_THRESH_SHIFT 0
+#define NSY_SUP_HAND_THRESH_THRESH_WIDTH 32
+#define NSY_SUP_HAND_THRESH_THRESH_MASK 0xffffffffu
+
+/* front-NCO handover step, cycles per converter sample x 2^32, limited to 2^(22 - DEC_LOG2), rw, tunable */
+#define NSY_SUP_HAND_STEP_OFFSET 0x02c0u
+#define NSY_SUP_HAND_STEP_RESET 0x00400000u
+#define NSY_SUP_HAND_STEP_MASK 0x00ffffffu
+#define NSY_SUP_HAND_STEP_STEP_SHIFT 0
+#define NSY_SUP_HAND_STEP_STEP_WIDTH 24
+#define NSY_SUP_HAND_STEP_STEP_MASK 0x00ffffffu
+
 /* sequencer state, fade and lock flags, ro, status */
 #define NSY_SUP_STATE_OFFSET 0x0400u
-#define NSY_SUP_STATE_RESET 0x00000000u
-#define NSY_SUP_STATE_MASK 0x00003f1fu
+#define NSY_SUP_STATE_RESET 0x00010000u
+#define NSY_SUP_STATE_MASK 0x00013f1fu
 #define NSY_SUP_STATE_STATE_SHIFT 0
 #define NSY_SUP_STATE_STATE_WIDTH 4
 #define NSY_SUP_STATE_STATE_MASK 0x0000000fu
@@ -591,6 +607,9 @@
 #define NSY_SUP_STATE_LOCKS_SHIFT 8
 #define NSY_SUP_STATE_LOCKS_WIDTH 6
 #define NSY_SUP_STATE_LOCKS_MASK 0x00003f00u
+#define NSY_SUP_STATE_FREQ_HELD_SHIFT 16
+#define NSY_SUP_STATE_FREQ_HELD_WIDTH 1
+#define NSY_SUP_STATE_FREQ_HELD_MASK 0x00010000u
 
 /* fades detected, ro, status */
 #define NSY_SUP_FADE_COUNT_OFFSET 0x0404u
@@ -1055,7 +1074,9 @@ static const nsy_reg_info_t nsy_reg_table[] = {
   {"SUP_FADE", 0x02b0u, 0x20009000u, 0xffffffffu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
   {"SUP_FADE_WIN", 0x02b4u, 0x00000a08u, 0x00001f0fu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
   {"SUP_HOLDOVER", 0x02b8u, 0x00040000u, 0x00ffffffu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
-  {"SUP_STATE", 0x0400u, 0x00000000u, 0x00003f1fu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
+  {"SUP_HAND_THRESH", 0x02bcu, 0x08000000u, 0xffffffffu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
+  {"SUP_HAND_STEP", 0x02c0u, 0x00400000u, 0x00ffffffu, NSY_ACCESS_RW, NSY_CLASS_TUNABLE},
+  {"SUP_STATE", 0x0400u, 0x00010000u, 0x00013f1fu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
   {"SUP_FADE_COUNT", 0x0404u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
   {"SUP_RELOCK_COUNT", 0x0408u, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
   {"SUP_LOSS_COUNT", 0x040cu, 0x00000000u, 0xffffffffu, NSY_ACCESS_RO, NSY_CLASS_STATUS},
@@ -1113,7 +1134,7 @@ static const nsy_reserved_info_t nsy_reserved_table[] = {
   {"SHADOW", 0x0300u, 0x0100u},
 };
 
-#define NSY_REG_COUNT 91
+#define NSY_REG_COUNT 93
 #define NSY_RESERVED_COUNT 1
 
 #endif

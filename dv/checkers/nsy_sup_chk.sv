@@ -5,6 +5,8 @@ module nsy_sup_chk
     // the checker watches only some fields of each struct
     input logic     clk,
     input logic     rst_n,
+    input nsy_cfg_t csr_sup_cfg,
+    input ddc_sts_t ddc_sup_sts,
     input fade_t    sup_dp_fade,
     input ain_ctl_t sup_ain_ctl,
     input ddc_ctl_t sup_ddc_ctl,
@@ -22,6 +24,9 @@ module nsy_sup_chk
 );
 
   logic [7:0] flushes;
+  logic tracking;
+  logic [NCO_W-1:0] step_magnitude;
+  logic [NCO_W-1:0] step_limit;
 
   assign flushes = {
     sup_ain_ctl.flush,
@@ -95,16 +100,47 @@ module nsy_sup_chk
 
   // a gear returns to acquisition only through a flush
   a_timing_gear_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $past(sup_tr_ctl.track) && !sup_tr_ctl.track |-> sup_tr_ctl.flush);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      sup_tr_ctl.track
+  ) && !sup_tr_ctl.track |-> sup_tr_ctl.flush);
 
   a_eq_gear_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $past(sup_eq_ctl.dd_en) && !sup_eq_ctl.dd_en |-> sup_tr_ctl.flush);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      sup_eq_ctl.dd_en
+  ) && !sup_eq_ctl.dd_en |-> sup_tr_ctl.flush);
 
   a_cfe_gear_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      sup_cfe_ctl.track
+  ) && !sup_cfe_ctl.track |-> sup_cfe_ctl.flush);
+
+  // handover steps under lock
+  assign tracking = sup_csr_sts.state inside {SUP_TRACK, SUP_HOLDOVER};
+  assign step_magnitude = sup_cfe_ctl.front_step[NCO_W-1] ? -sup_cfe_ctl.front_step
+      : sup_cfe_ctl.front_step;
+  assign step_limit = NCO_W'(1) << (22 - 32'(csr_sup_cfg.ddc.dec_log2));
+
+  a_hand_step_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $past(sup_cfe_ctl.track) && !sup_cfe_ctl.track |-> sup_cfe_ctl.flush);
+    sup_ddc_ctl.freq_load && tracking |-> step_magnitude <= step_limit && step_magnitude != '0);
+
+  a_hand_step_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sup_ddc_ctl.freq_load && tracking |-> sup_ddc_ctl.freq - ddc_sup_sts.freq == sup_cfe_ctl.front_step);
+
+  a_hand_load_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sup_ddc_ctl.freq_load && tracking |=> !sup_ddc_ctl.freq_load);
+
+  a_hand_not_in_fade :
+  assert property (@(posedge clk) disable iff (!rst_n) sup_ddc_ctl.freq_load && tracking |-> !$past(
+      sup_csr_sts.fade, 2
+  ));
+
+  a_held_in_fade :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      sup_csr_sts.fade
+  ) |-> sup_csr_sts.freq_held);
 
   a_outputs_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !stamp_valid && !freq_report_valid);
@@ -114,6 +150,8 @@ endmodule
 bind nsy_sup nsy_sup_chk u_nsy_sup_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .csr_sup_cfg      (csr_sup_cfg),
+    .ddc_sup_sts      (ddc_sup_sts),
     .sup_dp_fade      (sup_dp_fade),
     .sup_ain_ctl      (sup_ain_ctl),
     .sup_ddc_ctl      (sup_ddc_ctl),
