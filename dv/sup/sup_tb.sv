@@ -51,6 +51,11 @@ module sup_tb;
   longint lag_clock = 0;
   longint load_clock = 0;
   bit ddc_gaps = 1'b0;
+  // front NCO loads taken by the testbench NCO, and loads in consecutive clocks
+  int loads_taken = 0;
+  longint taken_clock = 0;
+  int double_loads = 0;
+  bit load_prev = 1'b0;
   int load_run = 0;
 
   // gear changes seen on the controls
@@ -134,8 +139,14 @@ module sup_tb;
       if (ddc_ctl.freq_load) begin
         load_clock = cyc;
         load_run++;
-        if (!ddc_gaps || $urandom_range(3) == 0) ddc_sts.freq <= ddc_ctl.freq;
+        if (!ddc_gaps || $urandom_range(3) == 0) begin
+          ddc_sts.freq <= ddc_ctl.freq;
+          loads_taken++;
+          taken_clock = cyc;
+        end
+        if (load_prev) double_loads++;
       end
+      load_prev = ddc_ctl.freq_load;
       if (tr_ctl.track && !track_prev) track_rise_clock = cyc;
       if (!tr_ctl.track && track_prev) track_fall_clock = cyc;
       if (eq_ctl.dd_en && !dd_prev) dd_rise_clock = cyc;
@@ -173,15 +184,15 @@ module sup_tb;
   // events of this clock go to the next interval when a snapshot is taken in it
   function automatic void stat_step();
     longint unsigned events[STAT_N];
-    events[0] = 64'(fsy_sts.frame_start && !frame_prev);
-    events[1] = 64'(32'(llr_sts.erased_frame_count - llr_prev_frames));
-    events[2] = 64'(32'(llr_sts.erased_symbol_count - llr_prev_symbols));
-    events[3] = 64'(32'(llr_sts.drop_count - llr_prev_drops));
-    events[4] = 64'(16'(cpe_sts.slip_count - cpe_prev_slips));
-    events[5] = 64'(sts.ev_fade_on);
-    events[6] = 64'(sts.ev_loss || sts.ev_timeout);
-    events[7] = 64'(sts.ev_timeout);
-    events[8] = 64'(tr_sts.slip);
+    events[0]        = 64'(fsy_sts.frame_start && !frame_prev);
+    events[1]        = 64'(32'(llr_sts.erased_frame_count - llr_prev_frames));
+    events[2]        = 64'(32'(llr_sts.erased_symbol_count - llr_prev_symbols));
+    events[3]        = 64'(32'(llr_sts.drop_count - llr_prev_drops));
+    events[4]        = 64'(16'(cpe_sts.slip_count - cpe_prev_slips));
+    events[5]        = 64'(sts.ev_fade_on);
+    events[6]        = 64'(sts.ev_loss || sts.ev_timeout);
+    events[7]        = 64'(sts.ev_timeout);
+    events[8]        = 64'(tr_sts.slip);
     llr_prev_frames  = llr_sts.erased_frame_count;
     llr_prev_symbols = llr_sts.erased_symbol_count;
     llr_prev_drops   = llr_sts.drop_count;
@@ -338,6 +349,9 @@ module sup_tb;
     int unsigned lane;
     logic [21:0] pos;
     logic [31:0] relock_before;
+    logic [31:0] hand_expect;
+    int taken_before;
+    longint hand_taken;
 
     rst_n = 1'b0;
     void'($urandom(32'h5eed_50b1));
@@ -436,10 +450,12 @@ module sup_tb;
     cfg.sup.sweep_settle = 4'd0;
     lag(32'sd1000, 32'sd0);
     clocks(12);
-    check(sts.sweep_offset == 32'd1500 && sts.state == SUP_SWEEP, "settle estimate at a count of 0");
+    check(sts.sweep_offset == 32'd1500 && sts.state == SUP_SWEEP,
+          "settle estimate at a count of 0");
     lag(32'sd1000, 32'sd5000);
     clocks(12);
-    check(sts.sweep_offset == 32'd2500 && cfe_ctl.front_step == 32'd1000, "step at a settle count of 0");
+    check(sts.sweep_offset == 32'd2500 && cfe_ctl.front_step == 32'd1000,
+          "step at a settle count of 0");
     lag(32'sd100000, -32'sd6000);
     clocks(12);
     check(sts.state == SUP_SWEEP, "in-range estimate right after a step discarded at a count of 0");
@@ -589,12 +605,12 @@ module sup_tb;
     wait_state(SUP_HOLDOVER, 20, "fade onset");
     check_controls("HOLDOVER", 1, 0, 1, 0, 1);
     check(sts.fade && sts.fade_count == 1, "fade counted");
-    fsy_sts.locked = 1'b0;
-    cpe_sts.vv_mag = 16'd0;
+    fsy_sts.locked   = 1'b0;
+    cpe_sts.vv_mag   = 16'd0;
     tr_sts.ted_power = 16'hFFFF;
     clocks(100);
     check(sts.locks == 6'b111111 && sts.state == SUP_HOLDOVER, "lock flags held in the fade");
-    cpe_sts.vv_mag = 16'hF000;
+    cpe_sts.vv_mag   = 16'hF000;
     tr_sts.ted_power = 16'd10;
     while (!ddc_sts.beat_valid) @(negedge clk);
     power_level = 24'd400_000;
@@ -627,10 +643,13 @@ module sup_tb;
     // decided sample four beats behind the newest
     first_tag = fade.finish;
     while (fade.active) @(negedge clk);
-    check(16'(ddc_sts.beat_tag - first_tag) >= 16'd1024 + 16'(tag_step * 4) &&
+    check(
+        16'(ddc_sts.beat_tag - first_tag) >= 16'd1024 + 16'(tag_step * 4) &&
             16'(ddc_sts.beat_tag - first_tag) <= 16'd1024 + 16'(tag_step * 6),
-          $sformatf("window closed %0d tags after its finish, expected 1024 behind 4 beats",
-                    16'(ddc_sts.beat_tag - first_tag)));
+        $sformatf(
+        "window closed %0d tags after its finish, expected 1024 behind 4 beats",
+        16'(ddc_sts.beat_tag - first_tag)
+        ));
 
     // a fade after the close opens its own window
     while (!ddc_sts.beat_valid) @(negedge clk);
@@ -678,8 +697,11 @@ module sup_tb;
     for (int n = 0; n < 600; n++) begin
       @(negedge clk);
       if (!nsy_pkg::tag_in_fade(fade, ddc_sts.beat_tag)) begin
-        check(1'b0, $sformatf("newest beat 0x%04x outside the reopened window from 0x%04x",
-                              ddc_sts.beat_tag, fade.onset));
+        check(1'b0, $sformatf(
+              "newest beat 0x%04x outside the reopened window from 0x%04x",
+              ddc_sts.beat_tag,
+              fade.onset
+              ));
         break;
       end
     end
@@ -698,7 +720,7 @@ module sup_tb;
     all_unlocked();
     wait_state(SUP_AGC, 2000, "AGC for the fade cases");
     relock_before = sts.fade_count;
-    power_level = 24'd0;
+    power_level   = 24'd0;
     clocks(200);
     check(!fade.active && sts.state == SUP_AGC && sts.fade_count == relock_before,
           "no fade in SUP_AGC");
@@ -737,7 +759,7 @@ module sup_tb;
     acquire("tracking for the loss of signal");
     clocks(100);
     relock_before = sts.loss_count;
-    power_level = 24'd0;
+    power_level   = 24'd0;
     wait_state(SUP_HOLDOVER, 200, "loss of signal seen as a fade");
     while (sts.state == SUP_HOLDOVER) @(negedge clk);
     check(sts.state == SUP_IDLE && sts.loss_count == relock_before + 1,
@@ -817,9 +839,10 @@ module sup_tb;
     @(negedge clk);
     check(snapshots_taken == 1, "one snapshot");
     check_stats("snapshot since reset");
-    check(stat_expect[5] == 64'(sts.fade_count) && stat_expect[7] == 64'(sts.timeout_count)
+    check(
+        stat_expect[5] == 64'(sts.fade_count) && stat_expect[7] == 64'(sts.timeout_count)
             && stat_expect[6] == 64'(sts.loss_count + sts.timeout_count),
-          "snapshot agrees with the running counters");
+        "snapshot agrees with the running counters");
     check(stat_expect[5] >= 2 && stat_expect[6] >= 3 && stat_expect[0] >= 300,
           "events reached the statistics");
     for (int n = 0; n < 40; n++) begin
@@ -845,8 +868,10 @@ module sup_tb;
     snapshot();
     @(negedge clk);
     check_stats("quiet interval");
-    check(sts.stat_frames == 0 && sts.stat_cw_drops == 0 && sts.stat_cycle_slips == 0
-            && sts.stat_gate_drops == 0, "counters restart after a snapshot");
+    check(
+        sts.stat_frames == 0 && sts.stat_cw_drops == 0 && sts.stat_cycle_slips == 0
+            && sts.stat_gate_drops == 0,
+        "counters restart after a snapshot");
 
     // a frame start held for several clocks is one frame and one stamp
     snapshot();
@@ -877,6 +902,112 @@ module sup_tb;
     snapshot();
     @(negedge clk);
     check(sts.stat_cw_drops == 0, "saturated counter restarts after a snapshot");
+
+    // front-NCO handover under lock, 2 ticks per clock pair and random NCO input gaps
+    tick_period = 2;
+    all_unlocked();
+    retune();
+    acquire("acquisition before the handover");
+    cfg.ddc.dec_log2 = 3'd2;
+    cfg.sup.hand_thresh = 32'd1000;
+    cfg.sup.hand_step = 24'hFF_FFFF;
+    cfe_sts.freq = 32'sd0;
+    start = cyc;
+    while (!cfe_ctl.track && cyc - start < 40000) @(negedge clk);
+    check(cfe_ctl.track && sts.state == SUP_TRACK, "carrier gear before the handover");
+    check(!ddc_ctl.freq_load && sts.sweep_offset == 0, "no handover inside the threshold");
+    ddc_gaps = 1'b1;
+    double_loads = 0;
+    hand_expect = 32'd1 << 20;
+    for (int step = 0; step < 3; step++) begin
+      offset = sts.sweep_offset;
+      f_in = ddc_sts.freq;
+      taken_before = loads_taken;
+      @(negedge clk);
+      if (step == 0) cfe_sts.freq = 32'sd5000;
+      if (step == 1) begin
+        cfe_sts.freq = -32'sd5000;
+        hand_expect  = -(32'd1 << 20);
+      end
+      if (step == 2) begin
+        cfg.sup.hand_step = 24'd300;
+        hand_expect = -32'd300;
+      end
+      start = cyc;
+      while (!ddc_ctl.freq_load && cyc - start < 1200) @(negedge clk);
+      @(negedge clk);
+      if (step == 0) begin
+        check(load_clock - start == 3, $sformatf(
+              "handover load %0d clocks after the residual", load_clock - start));
+      end else begin
+        ticks_seen = 0;
+        foreach (tick_clock[i]) begin
+          if (tick_clock[i] > hand_taken && tick_clock[i] < load_clock) ticks_seen++;
+        end
+        check(ticks_seen >= 256 && ticks_seen <= 260, $sformatf(
+              "handover step %0d came %0d ticks after the last one was taken", step, ticks_seen));
+      end
+      check(
+          ddc_ctl.freq == f_in + hand_expect && cfe_ctl.front_step == hand_expect
+              && sts.sweep_offset == offset + hand_expect,
+          $sformatf(
+          "handover step %0d: freq moved by %0d, front_step %0d, offset moved by %0d, expected %0d",
+          step,
+          ddc_ctl.freq - f_in,
+          cfe_ctl.front_step,
+          sts.sweep_offset - offset,
+          hand_expect
+          ));
+      while (ddc_sts.freq != ddc_ctl.freq) @(negedge clk);
+      hand_taken = taken_clock;
+      clocks(20);
+      check(loads_taken - taken_before == 1, $sformatf(
+            "handover step %0d taken by the NCO %0d times", step, loads_taken - taken_before));
+      check(cfe_ctl.front_step == hand_expect, "front_step held for the step in flight");
+    end
+    check(double_loads == 0, $sformatf("%0d handover loads in consecutive clocks", double_loads));
+
+    // inside the threshold, and a threshold of 0, make no step
+    cfe_sts.freq = 32'sd900;
+    taken_before = load_run;
+    clocks(2000);
+    check(load_run == taken_before, "no handover with the residual inside the threshold");
+    cfg.sup.hand_thresh = 32'd0;
+    cfe_sts.freq = 32'sd50000;
+    clocks(2000);
+    check(load_run == taken_before, "no handover with a threshold of 0");
+    cfe_sts.freq = 32'sd700;
+    cfg.sup.hand_thresh = 32'd1000;
+    clocks(20);
+    check(!sts.freq_held, "measured report outside a fade");
+
+    // no step and a held report in a fade and its guard
+    power_level = 24'd1000;
+    wait_state(SUP_HOLDOVER, 400, "fade for the handover");
+    check(sts.freq_held, "report held in the fade");
+    cfe_sts.freq = 32'sd5000;
+    taken_before = load_run;
+    clocks(600);
+    check(load_run == taken_before, "no handover step in a fade");
+    check(sts.freq_held, "report taken in the fade stays held");
+    power_level = 24'd1_000_000;
+    while (sts.fade) @(negedge clk);
+    hand_taken = cyc;
+    while (!ddc_ctl.freq_load && cyc - hand_taken < 3000) @(negedge clk);
+    @(negedge clk);
+    ticks_seen = 0;
+    foreach (tick_clock[i]) begin
+      if (tick_clock[i] >= hand_taken && tick_clock[i] < load_clock) ticks_seen++;
+    end
+    check(load_run == taken_before + 1 && ticks_seen >= 256 && ticks_seen <= 262, $sformatf(
+          "handover resumed %0d ticks after the fade", ticks_seen));
+    check(sts.freq_held, "report still held after the fade");
+    @(negedge clk);
+    cfe_sts.freq = 32'sd600;
+    while (!freq_report_valid) @(negedge clk);
+    check(!sts.freq_held, "first report after the fade is measured");
+    ddc_gaps = 1'b0;
+    cfg.sup.hand_thresh = 32'd0;
 
     // acquisition disabled holds the flush
     cfg.sup.acq_en = 1'b0;
