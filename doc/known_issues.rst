@@ -233,13 +233,6 @@ Features not built
        are not erased and can be up to π/8 off. Moving the state with the
        stream needs the boundary at the ``nsy_cpe`` input, a new flow that
        has not been designed.
-   * - Front-NCO handover under lock
-     - In tracking F is no longer kept in the estimator range, so a Doppler
-       ramp can carry the residual past Rs/8 (QPSK) or Rs/4 (BPSK). The
-       front-NCO steps under lock that the requirements call for (at most
-       Rs/256 each, compensated through the marker) are not built, and the
-       front NCO does not move outside ``SUP_SWEEP``. ``freq_report`` keeps
-       reporting the extrapolated F during holdover as if it were measured.
    * - Holdover-rate select in ``nsy_cfe``
      - ``nsy_sup`` holds ``cfe.loop_en`` low in fades, so the held rate h of
        ``nsy_cfe`` is never added. A register that selects h for fades, for
@@ -318,7 +311,21 @@ Limits and weaknesses
    * - ``freq_report`` across a restart
      - ``freq_report`` keeps its last value after a restart while
        ``SUP_SWEEP_OFFSET`` is cleared, so the two do not add up to the
-       carrier until the loop reports again.
+       carrier until the loop reports again. ``SUP_STATE.FREQ_HELD`` is set
+       for that time, but ``freq_report_valid`` does not show it.
+   * - The handover hold of 256 ticks rests on an estimate
+     - A front-NCO step under lock is in flight for 256 ticks after the
+       front NCO takes it, because ``front_step`` must hold until the marked
+       beat reaches ``nsy_cfe``. The latency was taken from the estimate of
+       about 120 ticks to the ``nsy_cpe`` VV status at 4 samples per symbol,
+       not measured at every decimation. ``test-top-nco-handover`` checks the
+       value of ``front_step`` on every marked beat at ``nsy_cfe`` at D = 1
+       only.
+   * - A Doppler ramp is followed only up to one handover step per 256 ticks
+     - With the reset step the limit is about 1.9·10^-6 cycles per symbol
+       squared at D = 1 and 2.88 samples per symbol. A steeper ramp keeps F
+       above ``SUP_HAND_THRESH`` and can carry it out of the estimator range
+       over a long enough time.
    * - The preamble zone loop is 57 beats long
      - ``fsy_tr_defer`` is formed from frame positions that a slip drop
        reaches 57 beats later, over the 24-cycle limit for feedback loops.
@@ -352,12 +359,6 @@ Limits and weaknesses
    * - Tunables applied at a frame start are tested only at ``nsy_csr``
      - Whether the units take a change of estimator windows, gains and
        thresholds cleanly under frame lock has not been run at the top.
-   * - ``freq_report`` during a fade
-     - ``nsy_sup`` keeps forming the residual frequency report from the
-       ``nsy_cfe`` frequency while that frequency is held, so software that
-       retunes the laser cannot tell a held value from a measured one.
-       Suppressing ``freq_report_valid`` while a fade is in effect, or a held
-       bit, is not built.
    * - Frame numbering restarts after a holdover expiry
      - The restart flushes ``nsy_fsy``, which numbers the first frame after
        reacquisition 0, so numbers are continuous only through fades within

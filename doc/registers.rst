@@ -209,6 +209,8 @@ Offset  Register         Access  Field         Bits   Reset       Field of the s
 0x2B4   SUP_FADE_WIN     rw      WIN           3:0    8           ``sup.fade_win``         fade detection window and reference time constant
                                  REF_SHIFT     12:8   0xA         ``sup.fade_ref_shift``
 0x2B8   SUP_HOLDOVER     rw      MAX           23:0   0x40000     ``sup.holdover_max``     holdover maximum in ticks, zero disables
+0x2BC   SUP_HAND_THRESH  rw      THRESH        31:0   0x8000000   ``sup.hand_thresh``      front-NCO handover threshold on the nsy_cfe frequency magnitude, cycles per symbol x 2^32, zero disables
+0x2C0   SUP_HAND_STEP    rw      STEP          23:0   0x400000    ``sup.hand_step``        front-NCO handover step, cycles per converter sample x 2^32, limited to 2^(22 - DEC_LOG2)
 ======  ===============  ======  ============  =====  ==========  =======================  ==================================================================
 
 Status registers
@@ -220,6 +222,7 @@ Offset  Register           Access  Field             Bits   Reset  Field of the 
 0x400   SUP_STATE          ro      STATE             3:0    0      ``sup_csr_sts.state``              sequencer state, fade and lock flags
                                    FADE              4      0      ``sup_csr_sts.fade``
                                    LOCKS             13:8   0      ``sup_csr_sts.locks``
+                                   FREQ_HELD         16     1      ``sup_csr_sts.freq_held``          SUP_FREQ_REPORT is not a measured value
 0x404   SUP_FADE_COUNT     ro      COUNT             31:0   0      ``sup_csr_sts.fade_count``         fades detected
 0x408   SUP_RELOCK_COUNT   ro      COUNT             31:0   0      ``sup_csr_sts.relock_count``       returns to tracking
 0x40C   SUP_LOSS_COUNT     ro      COUNT             31:0   0      ``sup_csr_sts.loss_count``         losses of lock

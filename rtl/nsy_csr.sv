@@ -618,7 +618,8 @@ module nsy_csr
     sts_word[S_ID] = BLOCK_ID;
     sts_word[S_VERSION] = BLOCK_VERSION;
     sts_word[S_SUP_STATE] = {
-      15'd0,
+      14'd0,
+      sup_csr_sts.hand_busy,
       sup_csr_sts.freq_held,
       2'd0,
       sup_csr_sts.locks,

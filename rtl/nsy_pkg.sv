@@ -493,6 +493,7 @@ package nsy_pkg;
     logic [NCO_W-1:0] sweep_offset;
     logic [NCO_W-1:0] freq_report;
     logic freq_held;
+    logic hand_busy;
     logic [31:0] fade_count;
     logic [31:0] relock_count;
     logic [31:0] loss_count;

@@ -51,6 +51,8 @@ module nsy_sup
   logic [NCO_W-1:0] hand_sweep_value;
   logic freq_report_held;
   logic seq_freq_hold;
+  logic seq_sweep_drop;
+  logic hand_sts_busy;
   logic fade_seq_open;
   logic fade_seq_onset;
   logic fade_seq_end;
@@ -110,6 +112,7 @@ module nsy_sup
       .clk                 (clk),
       .rst_n               (rst_n),
       .seq_sweep_clear     (seq_idle),
+      .seq_sweep_drop      (seq_sweep_drop),
       .seq_sweep_active    (seq_sweep_active),
       .csr_sweep_cfg       (csr_sup_cfg.sup),
       .pol_sweep_valid     (pol_sup_sts.lag_valid),
@@ -139,7 +142,8 @@ module nsy_sup
       .cfe_hand_valid    (cfe_sup_sts.freq_valid),
       .cfe_hand_freq     (cfe_sup_sts.freq),
       .hand_sweep_step   (hand_sweep_step),
-      .hand_sweep_value  (hand_sweep_value)
+      .hand_sweep_value  (hand_sweep_value),
+      .hand_sts_busy     (hand_sts_busy)
   );
 
   nsy_sup_fade u_fade (
@@ -179,6 +183,7 @@ module nsy_sup
       .seq_fade_enable      (seq_fade_enable),
       .seq_hand_track       (seq_hand_track),
       .seq_hand_done        (seq_hand_done),
+      .seq_sweep_drop       (seq_sweep_drop),
       .sup_ain_ctl          (sup_ain_ctl),
       .sup_ddc_ctl          (sup_ddc_ctl),
       .sup_pol_ctl          (sup_pol_ctl),
@@ -204,7 +209,8 @@ module nsy_sup
       .seq_sts_ev_reacq     (seq_sts_ev_reacq)
   );
 
-  assign seq_freq_hold = seq_idle || fade_seq_open;
+  // F is not a measurement while the lock flags are frozen, a fade and the guard after it
+  assign seq_freq_hold = seq_idle || lock_seq_frozen;
 
   nsy_sup_freq u_freq (
       .clk              (clk),
@@ -265,6 +271,7 @@ module nsy_sup
     sup_csr_sts.sweep_offset = sweep_seq_offset;
     sup_csr_sts.freq_report = freq_report;
     sup_csr_sts.freq_held = freq_report_held;
+    sup_csr_sts.hand_busy = hand_sts_busy;
     sup_csr_sts.fade_count = seq_sts_fade_count;
     sup_csr_sts.relock_count = seq_sts_relock_count;
     sup_csr_sts.loss_count = seq_sts_loss_count;

@@ -99,7 +99,8 @@ module nsy_sup_freq
     if (take) begin
       f_s1_q <= cfe_freq_residual;
       s_s1_q <= tr_freq_step;
-      n_s1_q <= csr_freq_dec_log2;
+      n_s1_q <= (csr_freq_dec_log2 > DEC_LOG2_W'(DEC_LOG2_MAX)) ? DEC_LOG2_W'(DEC_LOG2_MAX)
+          : csr_freq_dec_log2;
     end
   end
 

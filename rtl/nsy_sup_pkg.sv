@@ -21,6 +21,8 @@ package nsy_sup_pkg;
   // front-NCO handover under lock
   localparam int unsigned HAND_STEP_W = 24;
   localparam int unsigned HAND_HOLD_TICKS = 256;
+  // Rs/256 in cycles per symbol x 2^32
+  localparam logic [31:0] HAND_THRESH_MIN = 32'h0100_0000;
 
   // statistics counters, in register order
   localparam int unsigned STATS = 9;

@@ -26,6 +26,7 @@ module nsy_sup_seq
     output logic                        seq_fade_enable,
     output logic                        seq_hand_track,
     output logic                        seq_hand_done,
+    output logic                        seq_sweep_drop,
     output ain_ctl_t                    sup_ain_ctl,
     output ddc_ctl_t                    sup_ddc_ctl,
     output pol_ctl_t                    sup_pol_ctl,
@@ -330,7 +331,8 @@ module nsy_sup_seq
       // symbols leave nsy_llr as erasures while a loop they depend on is not locked; the
       // units behind the agc normalize, so a gain at its limit erases nothing
       ctl_llr_erase_q <= !(&lock_seq_flags[LOCK_VV:LOCK_TIMING]);
-      ctl_freq_load_q <= initial_load || sweep_seq_load || hand_retry;
+      // a step decided as the sequencer restarts is not loaded into a flushed NCO
+      ctl_freq_load_q <= (state_q != SUP_IDLE) && (initial_load || sweep_seq_load || hand_retry);
       initial_load_q <= initial_load;
       ctl_freq_q <= csr_seq_cfg.nco_freq + sweep_seq_offset;
       ctl_front_step_q <= sweep_seq_front_step;
@@ -439,6 +441,7 @@ module nsy_sup_seq
   assign seq_sweep_active = state_q == SUP_SWEEP;
   assign seq_hand_track = state_q == SUP_TRACK;
   assign seq_hand_done = hand_done;
+  assign seq_sweep_drop = csr_seq_cfg.retune || !cfg.acq_en;
   assign seq_fade_enable = state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
 
   assign seq_sts_state = sts_state_q;

@@ -4,6 +4,7 @@ module nsy_sup_sweep
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    seq_sweep_clear,
+    input  logic                    seq_sweep_drop,
     input  logic                    seq_sweep_active,
     // verilator lint_off UNUSEDSIGNAL
     // each block reads its own fields of the configuration
@@ -70,6 +71,7 @@ module nsy_sup_sweep
   logic [NCO_W-1:0] front_step_q;
   logic load_q;
   logic confirm_q;
+  logic [NCO_W-1:0] base_q;
 
   logic signed [WIDE_W-1:0] offset_wide;
   logic signed [WIDE_W-1:0] step_wide;
@@ -208,13 +210,23 @@ module nsy_sup_sweep
         offset_q <= over_limit ? limit_s1_q[NCO_W-1:0] : sum_s1_q[NCO_W-1:0];
         front_step_q <= over_limit ? limit_diff_s1_q : step_s1_value_q;
       end else if (hand_sweep_step) begin
-        offset_q <= offset_q + hand_sweep_value;
         front_step_q <= hand_sweep_value;
       end
     end
   end
 
-  assign sweep_seq_offset = offset_q;
+  // handover part of the offset, kept across restarts other than a retune
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_q <= '0;
+    end else if (seq_sweep_drop) begin
+      base_q <= '0;
+    end else if (hand_sweep_step && !seq_sweep_clear) begin
+      base_q <= base_q + hand_sweep_value;
+    end
+  end
+
+  assign sweep_seq_offset = base_q + offset_q;
   assign sweep_seq_front_step = front_step_q;
   assign sweep_seq_load = load_q;
   assign sweep_seq_confirm = confirm_q;

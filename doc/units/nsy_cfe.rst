@@ -174,8 +174,9 @@ resolved. In ``test-top-dp-qpsk`` the loop settled Rs/4 away in this way,
 after sweep steps had been removed from F while the loop was off (step 1).
 In tracking the residual can move past the range edge with a Doppler ramp,
 and a reduction there would itself move the lock by a whole period, so F
-follows it unreduced. No unit yet hands a residual near the edge back to the
-front NCO.
+follows it unreduced. nsy_sup moves the front NCO by marked steps while F
+is beyond its handover threshold (nsy_sup chapter), so F stays well inside
+the range under a Doppler ramp.
 
 Output beat n carries the derotated symbols of beat n and the sideband of beat
 n with ``fade`` replaced by the fade flag of beat n. ``cfe_cpe_valid`` is

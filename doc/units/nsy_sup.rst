@@ -552,11 +552,11 @@ holds its value until the next report. ``sup_csr_sts.freq_report`` carries
 the same value.
 
 ``sup_csr_sts.freq_held`` tells software that ``freq_report`` does not hold a
-measured value. It is set in reset, in every clock in which a fade is in
-effect, and in every clock in which the state register holds ``SUP_IDLE``.
-It is cleared in the clock of a ``freq_report_valid`` whose residual was taken
-in a clock with no fade in effect and the state register outside
-``SUP_IDLE``, and it keeps its value otherwise. nsy_cfe holds F through a
+measured value. It is set in reset and in the clock after every clock in
+which a fade is in effect or the state register holds ``SUP_IDLE``. It is
+cleared in the clock of a ``freq_report_valid`` whose residual was taken in a
+clock with no fade in effect and the state register outside ``SUP_IDLE``,
+unless it is set in that clock, and it keeps its value otherwise. nsy_cfe holds F through a
 fade, so a held value is the frequency of the last clean window. After a
 restart the report keeps the residual of the previous lock, which no longer
 adds up with the cleared sweep offset, until the loop reports again.
@@ -950,6 +950,25 @@ statistics                         a snapshot after the earlier cases against
                                    of each clock
 acquisition disabled and reset     flush held while ``acq_en`` is low, 257
                                    clocks after it is set, reset in mid-run
+handover                           in ``SUP_TRACK`` with the carrier gear at
+                                   ``dec_log2`` 2 and random NCO input gaps,
+                                   three steps of +2^20 (``hand_step``
+                                   clamped), -2^20 and -300: the load 3 clocks
+                                   after the residual, ``freq``, ``front_step``
+                                   and the sweep offset moved by the step, the
+                                   step taken by the NCO exactly once, never
+                                   two loads in consecutive clocks, the next
+                                   step 256 to 260 ticks after the last one was
+                                   taken, ``front_step`` held meanwhile
+handover limits                    no step inside the threshold or with
+                                   ``hand_thresh`` 0, none in a fade of 600
+                                   clocks with the residual above the
+                                   threshold, the first step 256 to 262 ticks
+                                   after the fade ends
+held report                        ``freq_held`` clear after a measured report,
+                                   set in the fade and after a report taken in
+                                   it, still set after the fade, and clear in
+                                   the clock of the first report after it
 =================================  =============================================
 
 Within the full sequence and loss cases, the testbench also checks that
@@ -971,4 +990,8 @@ held only with a stable frequency and never during flush, that ``ended`` implies
 ``fade`` follows the window, that the holdover levels move together, that
 ``ev_reacq`` is high exactly with ``ev_loss`` or ``ev_timeout``, that
 ``tr.track``, ``eq.dd_en`` and ``cfe.track`` fall only with a flush, and that the event
-pulses and reset values are as stated.
+pulses and reset values are as stated. Under lock it asserts that every
+``freq_load`` asks for a nonzero step of at most 2^(22 - ``dec_log2``), that
+``front_step`` equals ``freq`` less the frequency the front NCO reports, that
+no load follows a load, that none comes two clocks after a fade in effect,
+and it asserts that ``freq_held`` is set in the clock after a fade in effect.

@@ -351,6 +351,7 @@ module sup_tb;
     logic [31:0] relock_before;
     logic [31:0] hand_expect;
     int taken_before;
+    int hand_loads;
     longint hand_taken;
 
     rst_n = 1'b0;
@@ -909,7 +910,7 @@ module sup_tb;
     retune();
     acquire("acquisition before the handover");
     cfg.ddc.dec_log2 = 3'd2;
-    cfg.sup.hand_thresh = 32'd1000;
+    cfg.sup.hand_thresh = 32'h0100_0000;
     cfg.sup.hand_step = 24'hFF_FFFF;
     cfe_sts.freq = 32'sd0;
     start = cyc;
@@ -924,9 +925,9 @@ module sup_tb;
       f_in = ddc_sts.freq;
       taken_before = loads_taken;
       @(negedge clk);
-      if (step == 0) cfe_sts.freq = 32'sd5000;
+      if (step == 0) cfe_sts.freq = 32'sh0200_0000;
       if (step == 1) begin
-        cfe_sts.freq = -32'sd5000;
+        cfe_sts.freq = -32'sh0200_0000;
         hand_expect  = -(32'd1 << 20);
       end
       if (step == 2) begin
@@ -963,36 +964,48 @@ module sup_tb;
       clocks(20);
       check(loads_taken - taken_before == 1, $sformatf(
             "handover step %0d taken by the NCO %0d times", step, loads_taken - taken_before));
-      check(cfe_ctl.front_step == hand_expect, "front_step held for the step in flight");
+      check(cfe_ctl.front_step == hand_expect && sts.hand_busy,
+            "front_step held for the step in flight");
     end
     check(double_loads == 0, $sformatf("%0d handover loads in consecutive clocks", double_loads));
 
-    // inside the threshold, and a threshold of 0, make no step
-    cfe_sts.freq = 32'sd900;
-    taken_before = load_run;
+    // inside the threshold, below the Rs/256 floor, and with a threshold of 0, no step
+    cfe_sts.freq = 32'sh0100_0000;
+    hand_loads   = loads_taken;
     clocks(2000);
-    check(load_run == taken_before, "no handover with the residual inside the threshold");
+    check(loads_taken == hand_loads && !sts.hand_busy,
+          "no handover with the residual inside the threshold");
+    cfg.sup.hand_thresh = 32'd1000;
+    cfe_sts.freq = -32'sh0100_0000;
+    clocks(2000);
+    check(loads_taken == hand_loads, "threshold raised to the Rs/256 floor");
+    cfe_sts.freq = -32'sh0100_0001;
+    clocks(20);
+    check(loads_taken == hand_loads + 1 && cfe_ctl.front_step == -32'd300,
+          "step just beyond the floor");
+    hand_loads = loads_taken;
     cfg.sup.hand_thresh = 32'd0;
     cfe_sts.freq = 32'sd50000;
     clocks(2000);
-    check(load_run == taken_before, "no handover with a threshold of 0");
+    check(loads_taken == hand_loads, "no handover with a threshold of 0");
     cfe_sts.freq = 32'sd700;
-    cfg.sup.hand_thresh = 32'd1000;
+    cfg.sup.hand_thresh = 32'h0100_0000;
     clocks(20);
     check(!sts.freq_held, "measured report outside a fade");
+    taken_before = load_run;
 
     // no step and a held report in a fade and its guard
-    power_level = 24'd1000;
+    power_level  = 24'd1000;
     wait_state(SUP_HOLDOVER, 400, "fade for the handover");
     check(sts.freq_held, "report held in the fade");
-    cfe_sts.freq = 32'sd5000;
-    taken_before = load_run;
+    cfe_sts.freq = 32'sh0200_0000;
     clocks(600);
     check(load_run == taken_before, "no handover step in a fade");
     check(sts.freq_held, "report taken in the fade stays held");
     power_level = 24'd1_000_000;
     while (sts.fade) @(negedge clk);
-    hand_taken = cyc;
+    hand_taken   = cyc;
+    cfe_sts.freq = 32'sh0200_0001;
     while (!ddc_ctl.freq_load && cyc - hand_taken < 3000) @(negedge clk);
     @(negedge clk);
     ticks_seen = 0;
@@ -1001,12 +1014,28 @@ module sup_tb;
     end
     check(load_run == taken_before + 1 && ticks_seen >= 256 && ticks_seen <= 262, $sformatf(
           "handover resumed %0d ticks after the fade", ticks_seen));
-    check(sts.freq_held, "report still held after the fade");
+    check(sts.freq_held, "report taken in the guard after the fade stays held");
     @(negedge clk);
     cfe_sts.freq = 32'sd600;
     while (!freq_report_valid) @(negedge clk);
-    check(!sts.freq_held, "first report after the fade is measured");
+    check(!sts.freq_held, "first report after the fade and its guard is measured");
     ddc_gaps = 1'b0;
+
+    // the handover part of the offset is kept by a restart and cleared by a retune
+    offset   = sts.sweep_offset;
+    check(offset != 0, "handover offset before the restart");
+    fsy_sts.locked = 1'b0;
+    wait_state(SUP_IDLE, 2000, "loss of frame lock with a handover offset");
+    fsy_sts.locked = 1'b1;
+    wait_state(SUP_AGC, 400, "reacquisition with a handover offset");
+    check(
+        sts.sweep_offset == offset && ddc_ctl.freq == cfg.nco_freq + offset && cfe_ctl.front_step == 0,
+        $sformatf("offset 0x%08x after the restart, 0x%08x before", sts.sweep_offset, offset));
+    retune();
+    wait_state(SUP_IDLE, 20, "retune with a handover offset");
+    wait_state(SUP_AGC, 400, "retune with a handover offset");
+    check(sts.sweep_offset == 0 && ddc_ctl.freq == cfg.nco_freq,
+          "retune clears the handover offset");
     cfg.sup.hand_thresh = 32'd0;
 
     // acquisition disabled holds the flush

@@ -1755,6 +1755,180 @@ int run_doppler(uint64_t seed) {
   return score.finish();
 }
 
+// a Doppler ramp that carries the residual past the handover threshold in tracking, with a
+// fade on the ramp
+int run_nco_handover(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup = feature_setup();
+  setup.seed = seed;
+  const double rs = setup.symbol_rate;
+  // 1e-6 cycles per symbol squared, half the steepest ramp of the nsy_cfe test plan and four
+  // times the specified rate, through zero 15 us after the start, so the carrier moves more
+  // than Rs/4 from the front NCO of the first lock, past the BPSK estimator range
+  setup.doppler_hz_per_s = 1e-6 * rs * rs;
+  setup.carrier_hz = -setup.doppler_hz_per_s * 15e-6;
+  overrides(setup);
+  const double until = 125e-6;
+  const nsy_env::Fade fade{60e-6, 1e-6, 10.0};
+  std::printf("     SP-BPSK 2.5 GBaud, carrier %.1f MHz ramping at %.3g Hz/s to %.1f MHz, 10 dB fade of 1 us at 60 us\n",
+              setup.carrier_hz / 1e6, setup.doppler_hz_per_s,
+              (setup.carrier_hz + setup.doppler_hz_per_s * until) / 1e6);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    chain.channel().add_fade(fade);
+    const Vnsy_top& top_ = bench.top();
+
+    // every front NCO load under lock, and the markers it leaves at the DDC output and at nsy_cfe
+    const double step_limit = rs / 256.0 / nsy_env::kConverterRate * 4294967296.0;
+    long steps = 0;
+    long steps_large = 0;
+    long loads_repeated = 0;
+    long steps_in_fade = 0;
+    long ddc_markers = 0;
+    long cfe_markers = 0;
+    long cfe_markers_wrong = 0;
+    long markers_stray = 0;
+    bool front_valid = false;
+    uint32_t front = 0;
+    int32_t step_now = 0;
+    bool ddc_due = false;
+    bool cfe_due = false;
+    double largest = 0.0;
+    chain.set_cycle_hook([&] {
+      const unsigned state = PROBE(sup_state);
+      const bool locked = state == kSupTrack || state == kSupHoldover;
+      if (PROBE(ddc_flush)) front_valid = false;
+      if (PROBE(ddc_freq_load)) {
+        const uint32_t freq = PROBE(ddc_freq);
+        if (locked && front_valid && freq != front) {
+          ++steps;
+          step_now = static_cast<int32_t>(freq - front);
+          largest = std::max(largest, std::fabs(static_cast<double>(step_now)));
+          steps_large += std::fabs(static_cast<double>(step_now)) > step_limit;
+          const Fade window = from_port<Fade>(PROBE(fade));
+          const double now = chain.channel().time();
+          steps_in_fade += (window.active && !window.ended) ||
+                           (now > fade.start_s + 0.1e-6 && now < fade.start_s + fade.length_s);
+          ddc_due = true;
+          cfe_due = true;
+        } else if (locked && front_valid) {
+          ++loads_repeated;
+        }
+        front = freq;
+        front_valid = true;
+      }
+      if (PROBE(ddc_valid) && from_port<SmpBeat>(PROBE(ddc_beat)).side.marker) {
+        if (locked && ddc_due) ++ddc_markers;
+        else if (locked) ++markers_stray;
+        ddc_due = false;
+      }
+      if (PROBE(eq_valid) && !PROBE(cfe_flush) && from_port<SymBeat>(PROBE(eq_beat)).side.marker) {
+        if (locked && cfe_due) {
+          ++cfe_markers;
+          cfe_markers_wrong += static_cast<int32_t>(PROBE(cfe_front_step)) != step_now;
+        } else if (locked) {
+          ++markers_stray;
+        }
+        cfe_due = false;
+      }
+    });
+
+    acquire(chain, bench, score, 80000, 2);
+    const double from = chain.channel().time();
+    const uint32_t front_at_lock = read_reg(chain, NSY_DDC_FREQ_OFFSET);
+
+    // the report follows the carrier within the tolerance of test-top-doppler plus one
+    // step in flight, and the residual stays within the threshold plus Rs/64
+    const double lag = 0.5e-6;
+    const double residual_bound = static_cast<double>(NSY_SUP_HAND_THRESH_RESET) / 4294967296.0 + 1.0 / 64.0;
+    long busy_reads = 0;
+    const double tolerance = rs / 100.0 + rs / 256.0;
+    long reads = 0;
+    long off = 0;
+    long held_reads = 0;
+    long held_outside = 0;
+    double worst = 0.0;
+    double widest = 0.0;
+    chain.run_until(
+        [&] {
+          const double now = chain.channel().time();
+          if (now >= until) return true;
+          const unsigned seq = chain.sup_state();
+          if ((seq != kSupTrack && seq != kSupHoldover) || !chain.carrier_gear()) return false;
+          const uint32_t state = read_reg(chain, NSY_SUP_STATE_OFFSET);
+          busy_reads += (state & NSY_SUP_STATE_HAND_BUSY_MASK) != 0;
+          const int32_t report = static_cast<int32_t>(read_reg(chain, NSY_SUP_FREQ_REPORT_OFFSET));
+          const int32_t nco = static_cast<int32_t>(read_reg(chain, NSY_DDC_FREQ_OFFSET));
+          const int32_t residual = static_cast<int32_t>(read_reg(chain, NSY_CFE_FREQ_OFFSET));
+          if (steps > 0) widest = std::max(widest, std::fabs(static_cast<double>(residual)) / 4294967296.0);
+          const bool fading = now > fade.start_s && now < fade.start_s + fade.length_s + 2e-6;
+          if (state & NSY_SUP_STATE_FREQ_HELD_MASK) {
+            ++held_reads;
+            held_outside += !fading;
+            return false;
+          }
+          const double seen = (static_cast<double>(report) + nco) / 4294967296.0 * nsy_env::kConverterRate;
+          const double want = setup.carrier_hz + setup.doppler_hz_per_s * (now - lag);
+          ++reads;
+          worst = std::max(worst, std::fabs(seen - want));
+          off += std::fabs(seen - want) > tolerance;
+          return false;
+        },
+        400000);
+    char text[240];
+    const double moved = static_cast<int32_t>(read_reg(chain, NSY_DDC_FREQ_OFFSET) - front_at_lock) /
+                         4294967296.0 * nsy_env::kConverterRate;
+    std::snprintf(text, sizeof(text), "front NCO moved %.1f MHz (%.3f Rs) under lock in %ld steps, largest %.0f (limit %.0f)",
+                  moved / 1e6, moved / rs, steps, largest, step_limit);
+    std::printf("     %s\n", text);
+    score.check(moved > rs / 4.0 && steps_large == 0, text);
+    std::snprintf(text, sizeof(text),
+                  "every step marked once: %ld at the DDC output and %ld at nsy_cfe for %ld steps, %ld stray markers, "
+                  "%ld with another front_step, %ld repeated loads",
+                  ddc_markers, cfe_markers, steps, markers_stray, cfe_markers_wrong, loads_repeated);
+    std::printf("     %s\n", text);
+    score.check(ddc_markers == steps && cfe_markers == steps && markers_stray == 0 && cfe_markers_wrong == 0, text);
+    std::snprintf(text, sizeof(text), "%ld steps in the fade", steps_in_fade);
+    score.check(steps_in_fade == 0, text);
+    std::snprintf(text, sizeof(text),
+                  "SUP_FREQ_REPORT plus DDC_FREQ within %.1f MHz of the carrier in %ld of %ld measured reads, worst %.1f MHz, "
+                  "HAND_BUSY in %ld",
+                  tolerance / 1e6, reads - off, reads, worst / 1e6, busy_reads);
+    std::printf("     %s\n", text);
+    score.check(reads > 100 && off == 0, text);
+    std::snprintf(text, sizeof(text), "FREQ_HELD in %ld reads, %ld of them outside the fade and the 2 us after it",
+                  held_reads, held_outside);
+    std::printf("     %s\n", text);
+    score.check(held_reads > 0 && held_outside == 0, text);
+    std::snprintf(text, sizeof(text), "nsy_cfe frequency after the first step within %.4f cycles per symbol, bound %.4f",
+                  widest, residual_bound);
+    std::printf("     %s\n", text);
+    score.check(widest < residual_bound, text);
+
+    // decisions outside the fade and its recovery, against the BPSK loss target
+    run_to_time(chain, until + 2e-6);
+    Counts counts;
+    each_llr(chain, [&](double t, int llr, int bit) {
+      if (t < from || t >= until) return;
+      if (t > fade.start_s - 0.1e-6 && t < fade.start_s + fade.length_s + 2e-6) return;
+      count(counts, llr, bit);
+    });
+    const double q = std::sqrt(std::pow(10.0, (setup.esn0_db - 1.0) / 10.0));
+    const double expected = 0.5 * std::erfc(q / std::sqrt(2.0));
+    const double bound = std::min(1e-2, std::max(3.0 * expected, 10.0 / std::max<long>(counts.llrs, 1)));
+    check_ber(score, counts, bound, 65536, "ramp in tracking outside the fade");
+    score.check(chain.tracking(), "still in SUP_TRACK");
+    common_finish(score, tally, bench, chain, from, fade.start_s - 0.1e-6, fade.start_s + fade.length_s + 2e-6);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}
+
 // SP-QPSK with a carrier near Rs/5, outside the ±Rs/8 range of the fourth-power estimator
 int run_sweep_alias(uint64_t seed) {
   const auto start = std::chrono::steady_clock::now();

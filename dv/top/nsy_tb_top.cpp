@@ -26,6 +26,7 @@ int run_stall(uint64_t seed);
 int run_taps(uint64_t seed);
 int run_dual_offset(uint64_t seed);
 int run_doppler(uint64_t seed);
+int run_nco_handover(uint64_t seed);
 int run_sweep_alias(uint64_t seed);
 int run_noisy_pilot(uint64_t seed);
 int run_range(int argc, char** argv);
@@ -348,6 +349,7 @@ int main(int argc, char** argv) {
   if (test == "capture") return run_capture(seed);
   if (test == "dp-offset") return run_dual_offset(seed);
   if (test == "doppler") return run_doppler(seed);
+  if (test == "nco-handover") return run_nco_handover(seed);
   if (test == "sweep-alias") return run_sweep_alias(seed);
   if (test.rfind("range-", 0) == 0) return run_range(argc, argv);
   if (test == "accept-fade") return run_accept_fade(argc, argv);
