@@ -879,10 +879,12 @@ written independently of ``dv/cfe/loop_gains.py``.
        no unit noticing.
      - high
      - The reduction applies only while ``track`` is low. In tracking F
-       follows the residual unreduced. The hand-back to the front NCO is not
-       built (known issue).
-     - The checker asserts the range before the tracking gear. A ramp past
-       the edge is not run.
+       follows the residual unreduced, and ``nsy_sup`` hands the drift back
+       to the front NCO in marked steps (rows K1 to K9).
+     - The checker asserts the range before the tracking gear.
+       ``test-top-nco-handover`` carries the carrier more than Rs/4 from the
+       front NCO of the first lock with F kept within 0.035 cycles per
+       symbol.
    * - H6
      - Sweep steps are removed from F while the loop is off, so the loop
        starts with the sweep undone. This gave the lock Rs/4 away in
@@ -1067,8 +1069,9 @@ numbered N1 onwards.
        drift the new sweep starts from ``nco_freq`` and can end at the span
        on every attempt.
      - medium
-     - Not fixed, listed as a known issue.
-     - Not tested.
+     - The handover part of the offset is kept by a restart (row K5). A
+       drift that F alone carried is still lost, listed as a known issue.
+     - ``test-sup`` kept handover offset case.
    * - N3
      - The fade detector is off in ``SUP_SWEEP``, and a dropout there can
        pass the in-range test on noise and end the sweep outside ±Rs/8.
@@ -1150,3 +1153,103 @@ reviewed before its RTL was final. The rows are numbered P1 onwards.
        negative. ``lpf_shift`` 0 was already run. A restore with beat e + 6
        or e + 7 is not run.
      - ``test-pol`` ``lpf_shift 15``.
+
+Front-NCO handover under lock
+-----------------------------
+
+The handover of carrier drift from ``nsy_cfe`` to the front NCO and the held
+indication of ``freq_report`` were reviewed from the ``nsy_sup`` chapter, with
+the ``nsy_cfe``, ``nsy_ddc`` and ``nsy_tr`` chapters for the marker path. The
+rows are numbered K1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - K1
+     - The register map had no handover threshold, step or held bit, so
+       software could not enable, tune or disable the handover, and the
+       ``nsy_cfe`` chapter, row H5 and the known issues still listed the
+       hand-back as not built.
+     - blocks
+     - ``SUP_HAND_THRESH`` and ``SUP_HAND_STEP`` are tunables, so
+       ``SUP_HAND_THRESH`` 0 can be written under lock and takes effect at
+       the next frame boundary. ``SUP_STATE`` carries ``FREQ_HELD`` and
+       ``HAND_BUSY``. The chapters, row H5 and the known issues are updated.
+     - ``test-csr`` against the register table passes.
+   * - K2
+     - A threshold below half a step made the front NCO step back and forth
+       with no Doppler, each step leaving a marker phase step and a DD hold
+       in ``nsy_eq``.
+     - should fix
+     - The threshold has a floor of 2^24 (Rs/256 at the symbol rate), the
+       largest step the decimation limit allows, so a step never carries F
+       across zero.
+     - ``test-sup``: no step at \|F\| = 2^24 with a threshold of 1,000, a
+       step at 2^24 + 1.
+   * - K3
+     - ``FREQ_HELD`` cleared on a report taken right after the fade end
+       decision, although windows with faded beats still changed F then.
+     - should fix
+     - The bit is set while the lock flags are frozen (the fade and the
+       256-tick guard after it) and cleared only by a report taken after the
+       guard. A strobe from ``nsy_cfe`` for an update from a clean window was
+       not built, because the guard already covers the latency of faded
+       beats to ``nsy_cfe``.
+     - ``test-sup`` held report case with a report taken in the guard.
+       ``test-top-nco-handover`` sees ``FREQ_HELD`` only in the fade and the
+       2 µs after it.
+   * - K4
+     - The outcome of a report meeting a fade decision, and of a step meeting
+       a restart, was not stated.
+     - should fix
+     - Setting ``freq_held`` wins. A restart wins over a step from the
+       candidate on: no load is made while the state register holds
+       ``SUP_IDLE``, so the checker rule that no load meets a flush holds.
+     - The set rule is covered by ``test-sup``. The restart meeting is
+       covered only by the bound checker in every test, not by a directed
+       case.
+   * - K5
+     - A restart cleared the offset that the handover had built up over a
+       long ramp, and the new sweep then covered only ``sweep_span`` around
+       ``NCO_FREQ``.
+     - should fix
+     - The sweep offset has a sweep part and a handover part. A restart by
+       loss, expiry or timeout keeps the handover part, and a retune or
+       ``CTRL.ACQ_EN`` low clears it. The sweep clamp applies to the sweep
+       part.
+     - ``test-sup`` kept handover offset case.
+   * - K6
+     - Software had no way to know when ``SUP_SWEEP_OFFSET`` plus
+       ``SUP_FREQ_REPORT`` was off by a step in flight.
+     - should fix
+     - ``SUP_STATE.HAND_BUSY`` is set while a step is in flight, and the
+       interface text states that the sum holds while it is clear.
+     - ``test-sup`` handover case checks ``hand_busy`` during the hold.
+   * - K7
+     - An outer laser loop that integrates ``freq_report`` and the handover
+       act on the same error.
+     - should fix
+     - The chapter states that ``SUP_HAND_THRESH`` must be 0 where the laser
+       is retuned continuously, or that the laser loop must use the sweep
+       offset plus the report. The port keeps the residual, as the interface
+       defines it.
+     - Not tested.
+   * - K8
+     - ``DEC_LOG2`` 7, which ``nsy_ddc`` takes as 6, halved the step limit
+       and the frequency report.
+     - note
+     - ``nsy_sup`` uses min(``dec_log2``, 6) for the step limit and the
+       report.
+     - Not tested at 7.
+   * - K9
+     - A marker moved onto the beat after a slip drop leaves a phase step of
+       up to 2π·s·15 instead of 2π·s·7.
+     - note
+     - The chapter gives the bound, below 0.19 rad at 2 samples per symbol.
+     - Not tested.

@@ -113,9 +113,10 @@ All ports are synchronous to the rising edge of ``clk`` (450 MHz nominal).
      - Residual carrier offset, signed, in cycles per converter sample times
        2^32, for laser retuning. It is measured after the front NCO, so the
        carrier offset is ``NCO_FREQ`` plus ``SUP_SWEEP_OFFSET`` plus this
-       value. Under lock ``nsy_sup`` moves the front NCO in steps of at most
-       Rs/256 to keep this value small. ``SUP_STATE.FREQ_HELD`` is set while
-       the value is held through a fade or a restart.
+       value whenever ``SUP_STATE.HAND_BUSY`` is clear. Under lock
+       ``nsy_sup`` moves the front NCO in steps of at most Rs/256 to keep this
+       value small. ``SUP_STATE.FREQ_HELD`` is set while the value is held
+       through a fade or a restart.
    * - ``stamp_valid``
      - out
      - 1

@@ -299,10 +299,14 @@ Limits and weaknesses
        ``test-top-dp-qpsk``, although the carrier frequency there was
        right. The change waits for a carrier lock that also waits for the
        loop.
-   * - A restart clears the sweep offset
-     - Every restart flushes F and clears ``sweep_offset``, so after a long
-       Doppler drift the new sweep starts from ``nco_freq`` and can end at
-       ``sweep_span`` on every attempt. Only a retune helps then.
+   * - A restart clears the sweep part of the sweep offset
+     - Every restart flushes F and clears the sweep part of
+       ``sweep_offset``. The handover part is kept, so a drift that the
+       handover followed in tracking is kept, but a drift that F alone
+       carried (a fade, or a residual below the handover threshold) is lost,
+       and the new sweep covers only ``sweep_span`` around the kept offset.
+       A handover part that a false lock walked away is cleared only by a
+       retune or by clearing ``CTRL.ACQ_EN``.
    * - No fade detection in ``SUP_SWEEP``
      - The fade detector is off in the sweep, and nsy_pol does not mask
        faded beats in the lag sums. A dropout can pass the in-range test on

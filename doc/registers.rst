@@ -219,15 +219,16 @@ Status registers
 ======  =================  ======  ================  =====  =====  =================================  ============================================================================
 Offset  Register           Access  Field             Bits   Reset  Field of the struct                Meaning
 ======  =================  ======  ================  =====  =====  =================================  ============================================================================
-0x400   SUP_STATE          ro      STATE             3:0    0      ``sup_csr_sts.state``              sequencer state, fade and lock flags
+0x400   SUP_STATE          ro      STATE             3:0    0      ``sup_csr_sts.state``              sequencer state, fade and lock flags, report held, handover step in flight
                                    FADE              4      0      ``sup_csr_sts.fade``
                                    LOCKS             13:8   0      ``sup_csr_sts.locks``
-                                   FREQ_HELD         16     1      ``sup_csr_sts.freq_held``          SUP_FREQ_REPORT is not a measured value
+                                   FREQ_HELD         16     1      ``sup_csr_sts.freq_held``
+                                   HAND_BUSY         17     0      ``sup_csr_sts.hand_busy``
 0x404   SUP_FADE_COUNT     ro      COUNT             31:0   0      ``sup_csr_sts.fade_count``         fades detected
 0x408   SUP_RELOCK_COUNT   ro      COUNT             31:0   0      ``sup_csr_sts.relock_count``       returns to tracking
 0x40C   SUP_LOSS_COUNT     ro      COUNT             31:0   0      ``sup_csr_sts.loss_count``         losses of lock
 0x410   SUP_TIMEOUT_COUNT  ro      COUNT             31:0   0      ``sup_csr_sts.timeout_count``      acquisition step timeouts
-0x414   SUP_SWEEP_OFFSET   ro      OFFSET            31:0   0      ``sup_csr_sts.sweep_offset``       sweep offset added to NCO_FREQ
+0x414   SUP_SWEEP_OFFSET   ro      OFFSET            31:0   0      ``sup_csr_sts.sweep_offset``       sweep and handover offset added to NCO_FREQ
 0x418   SUP_FREQ_REPORT    ro      FREQ              31:0   0      ``sup_csr_sts.freq_report``        last residual carrier offset, cycles per converter sample x 2^32
 0x41C   STAMP_FRAME        ro      FRAME             31:0   0      ``sup_csr_sts.stamp_frame``        frame number of the last stamp
 0x420   STAMP_TIME_LO      ro      TIME              31:0   0      ``sup_csr_sts.stamp_time[31:0]``   last stamp time, bits 31 to 0, a read holds the upper half for STAMP_TIME_HI

@@ -128,6 +128,21 @@ Test targets
        plus ``DDC_FREQ`` must stay within Rs/100 of the carrier 0.5 µs
        earlier, and the BER across the ramp must be below 1e-2. The
        specification gives no largest Doppler rate.
+   * - ``test-top-nco-handover``
+     - CI
+     - SP-BPSK at 2.5 GBaud with a carrier ramp of 10^-6 cycles per symbol
+       squared through zero 15 µs after the start, to 135 µs, and a 10 dB
+       fade of 1 µs at 60 µs. Under lock the front NCO must move by more
+       than Rs/4, every step by at most Rs/256 and with exactly one marker
+       at the DDC output and one at ``nsy_cfe``, where ``front_step`` must
+       equal the step, and no step may be loaded while a fade is in effect
+       or within the stimulus fade. ``SUP_FREQ_REPORT`` plus ``DDC_FREQ``
+       must stay within Rs/100 plus Rs/256 (one step in flight) of the
+       carrier 0.5 µs earlier in every read without ``FREQ_HELD``, which
+       must be set in some reads and only in the fade and the 2 µs after it.
+       After the first step the ``nsy_cfe`` frequency must stay within the
+       reset threshold (Rs/32) plus Rs/64, and the BER outside the fade must
+       meet the 1.0 dB loss target of BPSK.
    * - ``test-top-sweep-alias``
      - CI
      - SP-QPSK from cold with the carrier at Rs/5 (500 MHz), outside the

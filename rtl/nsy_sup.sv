@@ -44,7 +44,6 @@ module nsy_sup
   logic [NCO_W-1:0] sweep_seq_offset;
   logic [NCO_W-1:0] sweep_seq_front_step;
   logic sweep_seq_load;
-  logic sweep_seq_confirm;
   logic seq_hand_track;
   logic seq_hand_done;
   logic hand_sweep_step;
@@ -123,8 +122,7 @@ module nsy_sup
       .sweep_seq_done      (sweep_seq_done),
       .sweep_seq_offset    (sweep_seq_offset),
       .sweep_seq_front_step(sweep_seq_front_step),
-      .sweep_seq_load      (sweep_seq_load),
-      .sweep_seq_confirm   (sweep_seq_confirm)
+      .sweep_seq_load      (sweep_seq_load)
   );
 
   nsy_sup_hand u_hand (
@@ -172,7 +170,6 @@ module nsy_sup
       .sweep_seq_offset     (sweep_seq_offset),
       .sweep_seq_front_step (sweep_seq_front_step),
       .sweep_seq_load       (sweep_seq_load),
-      .sweep_seq_confirm    (sweep_seq_confirm),
       .fade_seq_open        (fade_seq_open),
       .fade_seq_onset       (fade_seq_onset),
       .fade_seq_end         (fade_seq_end),

@@ -15,7 +15,6 @@ module nsy_sup_seq
     input  logic       [     NCO_W-1:0] sweep_seq_offset,
     input  logic       [     NCO_W-1:0] sweep_seq_front_step,
     input  logic                        sweep_seq_load,
-    input  logic                        sweep_seq_confirm,
     input  logic                        fade_seq_open,
     input  logic                        fade_seq_onset,
     input  logic                        fade_seq_end,
@@ -371,8 +370,8 @@ module nsy_sup_seq
     end
   end
 
-  // A handover step must reach the front NCO exactly once, so its load is repeated only
-  // after the NCO has had a clock to report it and still shows the old frequency.
+  // A sweep or handover step must reach the front NCO exactly once, so its load is repeated
+  // only after the NCO has had a clock to report it and still shows the old frequency.
   assign hand_retry = hand_pending_q && !ctl_freq_load_q && (ddc_seq_freq != ctl_freq_q);
   assign hand_done  = hand_pending_q && !ctl_freq_load_q && (ddc_seq_freq == ctl_freq_q);
 
@@ -381,7 +380,7 @@ module nsy_sup_seq
       hand_pending_q <= 1'b0;
     end else if (state_q == SUP_IDLE) begin
       hand_pending_q <= 1'b0;
-    end else if (sweep_seq_load && sweep_seq_confirm) begin
+    end else if (sweep_seq_load) begin
       hand_pending_q <= 1'b1;
     end else if (hand_done) begin
       hand_pending_q <= 1'b0;

@@ -18,8 +18,7 @@ module nsy_sup_sweep
     output logic                    sweep_seq_done,
     output logic        [NCO_W-1:0] sweep_seq_offset,
     output logic        [NCO_W-1:0] sweep_seq_front_step,
-    output logic                    sweep_seq_load,
-    output logic                    sweep_seq_confirm
+    output logic                    sweep_seq_load
 );
 
   localparam int unsigned TOL_W = 16;
@@ -70,7 +69,6 @@ module nsy_sup_sweep
   logic [NCO_W-1:0] offset_q;
   logic [NCO_W-1:0] front_step_q;
   logic load_q;
-  logic confirm_q;
   logic [NCO_W-1:0] base_q;
 
   logic signed [WIDE_W-1:0] offset_wide;
@@ -197,15 +195,12 @@ module nsy_sup_sweep
       offset_q <= '0;
       front_step_q <= '0;
       load_q <= 1'b0;
-      confirm_q <= 1'b0;
     end else if (seq_sweep_clear) begin
       offset_q <= '0;
       front_step_q <= '0;
       load_q <= 1'b0;
-      confirm_q <= 1'b0;
     end else begin
       load_q <= step_s1_q || hand_sweep_step;
-      confirm_q <= hand_sweep_step;
       if (step_s1_q) begin
         offset_q <= over_limit ? limit_s1_q[NCO_W-1:0] : sum_s1_q[NCO_W-1:0];
         front_step_q <= over_limit ? limit_diff_s1_q : step_s1_value_q;
@@ -229,6 +224,5 @@ module nsy_sup_sweep
   assign sweep_seq_offset = base_q + offset_q;
   assign sweep_seq_front_step = front_step_q;
   assign sweep_seq_load = load_q;
-  assign sweep_seq_confirm = confirm_q;
 
 endmodule

@@ -594,7 +594,7 @@
 #define NSY_SUP_HAND_STEP_STEP_WIDTH 24
 #define NSY_SUP_HAND_STEP_STEP_MASK 0x00ffffffu
 
-/* sequencer state, fade and lock flags, ro, status */
+/* sequencer state, fade and lock flags, report held, handover step in flight, ro, status */
 #define NSY_SUP_STATE_OFFSET 0x0400u
 #define NSY_SUP_STATE_RESET 0x00010000u
 #define NSY_SUP_STATE_MASK 0x00033f1fu
@@ -646,7 +646,7 @@
 #define NSY_SUP_TIMEOUT_COUNT_COUNT_WIDTH 32
 #define NSY_SUP_TIMEOUT_COUNT_COUNT_MASK 0xffffffffu
 
-/* sweep offset added to NCO_FREQ, ro, status */
+/* sweep and handover offset added to NCO_FREQ, ro, status */
 #define NSY_SUP_SWEEP_OFFSET_OFFSET 0x0414u
 #define NSY_SUP_SWEEP_OFFSET_RESET 0x00000000u
 #define NSY_SUP_SWEEP_OFFSET_MASK 0xffffffffu

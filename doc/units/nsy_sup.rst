@@ -138,8 +138,10 @@ A state change to the next acquisition state takes precedence over a timeout
 of the same clock. Causes 3 and 4 count in ``loss_count`` and raise
 ``ev_loss``, cause 3 also raises ``ev_expire``, and cause 5 counts in
 ``timeout_count`` and raises ``ev_timeout``. A retune clears nothing but the
-sequencer, the sweep offset, the fade window and the lock flags. Registers and
-statistics are untouched by a restart.
+sequencer, the sweep offset, the fade window and the lock flags. A restart of
+causes 3 to 5 clears the same except the handover part of the sweep offset
+(`Handover under lock`_). Registers and statistics are untouched by a
+restart.
 
 Step timer
 ~~~~~~~~~~
@@ -402,8 +404,15 @@ just flushed and ``front_step`` is zero. A sweep step pulses ``freq_load`` for
 one clock only, in the clock in which the step appears on ``freq``, so that
 nsy_cfe compensates it once. A sweep load lost to an input gap is made good by
 the next step, which loads the whole frequency. ``sup_cfe_ctl.front_step``
-holds the signed change of ``freq`` made by the latest sweep step and is zero
-after a flush. ``sweep_offset`` is zero after a flush.
+holds the signed change of ``freq`` made by the latest sweep or handover step
+and is zero after a flush.
+
+``sweep_offset`` is the sum of a sweep part, which the sweep steps move and
+the ``sweep_span`` clamp applies to, and a handover part, which only the
+handover steps move. A flush clears the sweep part. The handover part is
+cleared in every clock in which ``retune`` is high or ``acq_en`` is low, and
+kept otherwise, so a restart by a loss of lock, a holdover expiry or a step
+timeout reacquires around the frequency that the handover had reached.
 
 The sweep runs only in ``SUP_SWEEP``. It evaluates each lag-one
 autocorrelation estimate of nsy_pol, ``L = lag_re + j lag_im``, taken in a clock
@@ -485,22 +494,26 @@ each clock c in which all of the following hold:
 - no handover step is in flight.
 
 The sample is a candidate when ``hand_thresh`` is nonzero, the step s below
-is nonzero and |F| > ``hand_thresh``, with |F| as a 32-bit unsigned value. A
+is nonzero and |F| > max(``hand_thresh``, 2^24), with |F| as a 32-bit
+unsigned value. A
 candidate becomes a step in clock c + 1 if the state register still holds
 ``SUP_TRACK`` and the flags are still not frozen. Otherwise it is dropped.
 The step size is::
 
-  s = min(hand_step, 2^(22 - dec_log2))
+  s = min(hand_step, 2^(22 - n))        n = min(dec_log2, 6)
 
 taken in clock c. The limit 2^(22 - n) is Rs/256 at the lowest symbol rate
 of the decimation band (4 samples per symbol at the nsy_tr input, Rs =
 f_conv / 2^(n+2)), so no value of ``hand_step`` can move the front NCO by
 more than Rs/256 at any symbol rate that the decimation allows. At the top
 of the band (2 samples per symbol) the limit is Rs/512. The reset value of
-``hand_step`` is 2^22, the limit at D = 1.
+``hand_step`` is 2^22, the limit at D = 1. A step is therefore at most 2^24
+(Rs/256) at the symbol rate, and the floor of 2^24 on the threshold keeps a
+step from carrying F across zero, which would make the front NCO step back
+and forth with no Doppler at all.
 
-A step raises the sweep offset by s when F is positive and lowers it by s
-when F is negative, modulo 2^32 and without the ``sweep_span`` clamp.
+A step raises the handover part of the sweep offset by s when F is positive
+and lowers it by s when F is negative, modulo 2^32.
 ``front_step`` becomes +s or -s, and ``freq`` and ``front_step`` appear on the
 ctl outputs in clock c + 3 together with one ``freq_load``. The sign follows
 the sweep, because a positive residual is removed by raising ``freq``.
@@ -520,8 +533,16 @@ hold covers the latency from the DDC output to nsy_cfe (under the 120 ticks
 estimated to the VV status of nsy_cpe at 4 samples per symbol) and the next
 report of F, which then includes the step. Ticks count while a fade is in
 effect, but no sample is taken until the guard after the fade has ended, so
-no step is made in a fade. A flush ends a step in flight and clears the
-sweep offset and ``front_step``.
+no step is made in a fade. ``sup_csr_sts.hand_busy`` is high while a step is
+in flight, from the clock after the candidate clock.
+
+A restart wins over a step in every clock from the candidate on. A restart
+decided in clock c + 1 or c + 2 leaves the step out of every ``freq_load``,
+because no load is made while the state register holds ``SUP_IDLE``, and the
+flush ends the step in flight and clears ``front_step``. A step promoted in
+the clock in which the restart is decided is still added to the handover
+part, which the load after the flush then applies with nsy_cfe flushed. A
+retune in that clock clears the handover part instead.
 
 The handover follows a ramp of up to one step per in-flight time, which is
 s S / 4096 cycles per symbol squared with s in cycles per symbol and S
@@ -532,6 +553,19 @@ of the mode, so that F never reaches the range edge between steps. The reset
 value, 2^27 (Rs/32), is a quarter of the QPSK range and an eighth of the
 BPSK range.
 
+A marked beat leaves a phase step of up to 2 pi s 7 (s in cycles per symbol),
+because nsy_cfe removes the step for the whole beat while it reached the
+symbols of the beat at different samples. A marker that nsy_tr moves onto
+the beat after a slip drop adds the 8 dropped symbols, up to 2 pi s 15. Slips
+occur only at 2 samples per symbol, where s is at most 2^-9, so the step is
+below 0.19 rad, well inside the range of the nsy_cpe unwrap.
+
+The handover and an outer loop that retunes the laser from ``freq_report``
+act on the same error. Where the laser is retuned continuously,
+``hand_thresh`` must be 0, which takes effect at the next frame boundary like
+every tunable, or the laser loop must act on ``sweep_offset`` plus
+``freq_report`` instead.
+
 Frequency report
 ----------------
 
@@ -540,7 +574,7 @@ either ``cfe.freq`` differs from its value in the previous clock or
 ``freq_valid`` was low in the previous clock. nsy_sup then takes
 F = ``cfe.freq`` (signed 32-bit, cycles per symbol x 2^32), S = ``tr.step``
 (unsigned 32-bit, symbols per DDC-output sample x 2^32) and
-n = ``ddc.dec_log2`` from that clock and reports::
+n = min(``ddc.dec_log2``, 6) from that clock and reports::
 
   freq_report = (F * S + 2^(31+n)) >>> (32 + n)
 
@@ -553,18 +587,23 @@ the same value.
 
 ``sup_csr_sts.freq_held`` tells software that ``freq_report`` does not hold a
 measured value. It is set in reset and in the clock after every clock in
-which a fade is in effect or the state register holds ``SUP_IDLE``. It is
-cleared in the clock of a ``freq_report_valid`` whose residual was taken in a
-clock with no fade in effect and the state register outside ``SUP_IDLE``,
-unless it is set in that clock, and it keeps its value otherwise. nsy_cfe holds F through a
-fade, so a held value is the frequency of the last clean window. After a
-restart the report keeps the residual of the previous lock, which no longer
-adds up with the cleared sweep offset, until the loop reports again.
+which the lock flags are frozen (a fade in effect or the 256-tick guard after
+it) or the state register holds ``SUP_IDLE``. It is cleared in the clock of a
+``freq_report_valid`` whose residual was taken in a clock with the flags not
+frozen and the state register outside ``SUP_IDLE``, unless it is set in that
+clock, and it keeps its value otherwise. Setting wins, so a report taken
+before a fade that arrives once the fade is in effect leaves the bit set.
+nsy_cfe holds F through a fade, so a held value is the frequency of the last
+clean window. Windows with faded beats can still change F after the end
+decision, and the guard covers the latency of those beats to nsy_cfe. After
+a restart the report keeps the residual of the previous lock, which no longer
+adds up with the sweep offset, until the loop reports again.
 
 Under lock the carrier offset from ``nco_freq`` is the sweep offset plus
 ``freq_report``. The two are taken at different points of the chain, so from
 a handover load until the marked beat has reached nsy_cfe and been reported,
-their sum is off by the step in flight.
+their sum is off by the step in flight. The sum holds whenever
+``hand_busy`` is low.
 
 Fade detection
 --------------
@@ -824,9 +863,10 @@ this release, so those two statistics read zero.
 ``state``              4      sequencer state, as on the ctl outputs
 ``locks``              6      lock flags, one clock after the detectors
 ``fade``               1      a fade is in effect
-``sweep_offset``       32     sweep offset added to ``nco_freq``
+``sweep_offset``       32     sweep and handover offset added to ``nco_freq``
 ``freq_report``        32     last ``freq_report``
 ``freq_held``          1      ``freq_report`` is not a measured value
+``hand_busy``          1      a handover step is in flight
 ``fade_count`` ...     32     running counters above
 ``stat_*``             32     statistics snapshot
 ``stamp_frame``        32     last stamp
@@ -959,16 +999,23 @@ handover                           in ``SUP_TRACK`` with the carrier gear at
                                    step taken by the NCO exactly once, never
                                    two loads in consecutive clocks, the next
                                    step 256 to 260 ticks after the last one was
-                                   taken, ``front_step`` held meanwhile
-handover limits                    no step inside the threshold or with
-                                   ``hand_thresh`` 0, none in a fade of 600
+                                   taken, ``front_step`` and ``hand_busy``
+                                   held meanwhile
+handover limits                    no step at \|F\| equal to the threshold, at
+                                   \|F\| = 2^24 with ``hand_thresh`` 1,000
+                                   (the floor) or with ``hand_thresh`` 0, a
+                                   step at 2^24 + 1, none in a fade of 600
                                    clocks with the residual above the
                                    threshold, the first step 256 to 262 ticks
                                    after the fade ends
 held report                        ``freq_held`` clear after a measured report,
-                                   set in the fade and after a report taken in
-                                   it, still set after the fade, and clear in
-                                   the clock of the first report after it
+                                   set in the fade, after a report taken in it
+                                   and after one taken in the guard, and clear
+                                   in the clock of the first report after the
+                                   guard
+kept handover offset               a loss of lock keeps the offset and the load
+                                   after the flush applies it with
+                                   ``front_step`` 0, a retune clears it
 =================================  =============================================
 
 Within the full sequence and loss cases, the testbench also checks that

@@ -1764,13 +1764,13 @@ int run_nco_handover(uint64_t seed) {
   ChainSetup setup = feature_setup();
   setup.seed = seed;
   const double rs = setup.symbol_rate;
-  // 1e-6 cycles per symbol squared, half the steepest ramp of the nsy_cfe test plan and four
-  // times the specified rate, through zero 15 us after the start, so the carrier moves more
-  // than Rs/4 from the front NCO of the first lock, past the BPSK estimator range
+  // 1e-6 cycles per symbol squared, half the steepest ramp of the nsy_cfe test plan, through
+  // zero 15 us after the start, so the carrier moves more than Rs/4 from the front NCO of the
+  // first lock, past the BPSK estimator range
   setup.doppler_hz_per_s = 1e-6 * rs * rs;
   setup.carrier_hz = -setup.doppler_hz_per_s * 15e-6;
   overrides(setup);
-  const double until = 125e-6;
+  const double until = 135e-6;
   const nsy_env::Fade fade{60e-6, 1e-6, 10.0};
   std::printf("     SP-BPSK 2.5 GBaud, carrier %.1f MHz ramping at %.3g Hz/s to %.1f MHz, 10 dB fade of 1 us at 60 us\n",
               setup.carrier_hz / 1e6, setup.doppler_hz_per_s,
