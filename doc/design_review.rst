@@ -1253,3 +1253,15 @@ rows are numbered K1 onwards.
      - note
      - The chapter gives the bound, below 0.19 rad at 2 samples per symbol.
      - Not tested.
+   * - K10
+     - Found in ``test-top-fade`` after the review, not by it. The last sweep
+       load was lost to an input gap and never repeated, so the front NCO
+       stayed 112.5 MHz short of ``freq``. The first handover load applied
+       that step with ``front_step`` of one handover step, and the carrier
+       loop lost lock in the next fade.
+     - high
+     - Sweep loads are repeated every other clock until the front NCO
+       reports them, as handover loads are.
+     - The bound checker flagged the load (``a_hand_step_marked``), and fade
+       1 gave a BER of 2.6·10^-2. With the fix ``test-top-fade`` passes (28
+       checks).

@@ -91,13 +91,40 @@ Missed targets and failing tests
        samples per symbol, which matches the noise folding of the row above.
        The spread between runs has not been explained. The test requires
        zero errors.
+   * - ``test-top-nco-handover``
+     - Every handover check passes: the front NCO moves 675 MHz (0.27 Rs)
+       under lock in 96 steps of 4,194,304 (limit 5,825,422), each with one
+       marker at the DDC output and one at ``nsy_cfe`` with the step as
+       ``front_step``, no step in the fade, the report within 12.7 MHz of the
+       carrier (bound 34.8 MHz), the ``nsy_cfe`` frequency within 0.035
+       cycles per symbol (bound 0.047) and a BER of 4.2·10^-6 outside the
+       fade. The test fails on two things outside the handover, which also
+       fail with ``SUP_HAND_THRESH`` written to 0 after lock. The ``nsy_cfe``
+       model comparison fails 35 beats after the end of the 1 µs fade on the
+       ramp (one output sample off by 2), and ``nsy_cpe``, ``nsy_fsy`` and
+       ``nsy_llr`` follow. In acquisition an early frame is delivered with one
+       codeword, so the frame continuity check fails.
    * - ``test-top-range-retune``
      - 19 decision errors in 12,547 hard decisions in SUP_TRACK, where the
        test requires none. 18 of them are in the first codeword delivered in
        SUP_TRACK after the retune of the frame length (2.5 GBaud, frame
-       2,048), and every unit model comparison passes, so the loops are
-       still settling when the sequencer declares tracking. The codeword
-       rules, the cut codewords and the frame numbering pass.
+       2,048), and every unit model comparison passes. The carrier loop is
+       still pulling in when the lock flags are set. After the retune to
+       -Rs/6 the sweep ends four steps down at -450 MHz, ``nsy_cfe`` removes
+       the four steps from F, and the loop pulls F from +450 MHz towards
+       the residual of +33 MHz. It overshoots to about -100 MHz, the VV flag
+       sets during the pull-in and moves the sequencer to ``SUP_FRAME``,
+       clears, and sets again with F near +15 MHz while F still creeps
+       towards +33 MHz (about 0.006 cycles per symbol off, read from the
+       status every 100 cycles). The errors of the first two matched
+       codewords (62 in ``SUP_FRAME`` and the 18 in ``SUP_TRACK``) fall in
+       that tail. A settle count in ``nsy_sup`` long enough for the tail,
+       such as the 8,191-tick carrier settle counter, would delay carrier
+       lock by about 41,000 symbols at 2.88 samples per symbol and 65,000 at
+       2, past the acquisition budget, so it is not built. A carrier lock
+       condition on the state of the ``nsy_cfe`` loop, or the compensation
+       rule of design review row H6, is needed. The codeword rules, the cut
+       codewords and the frame numbering pass.
    * - Laser phase noise at low symbol rates (``test-top-range-dec64``,
        ``test-top-stamp-d64``)
      - The range tests use 2 x 300 kHz at every rate. At 28.125 MBaud that

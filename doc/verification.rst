@@ -674,7 +674,15 @@ figures come from ``make accept``.
    * - ``make test``
      - 52 of 64 targets pass and 12 fail, each listed as a known issue, with
        no unlisted failure. ``test-top-capture`` was added after that run and
-       passes when run alone (17 checks), so the suite has 65 targets.
+       passes when run alone (17 checks). ``test-top-nco-handover`` was added
+       with the front-NCO handover, after that run, and fails when run alone
+       (listed), so the suite has 66 targets. The handover is enabled by the
+       reset value of ``SUP_HAND_THRESH``. With it built, only ``test-sup``,
+       ``test-csr``, ``test-top-reset``, ``test-top-registers``,
+       ``test-top-fade``, ``test-top-doppler`` (pass), ``test-top-chain``,
+       ``test-top-sweep-alias`` and ``test-top-range-retune`` (the listed
+       failures, with the listed figures) were run again. The other targets
+       were not.
    * - Unit tests and model comparisons
      - Every unit test and every model comparison passes, among them
        ``cmp-fsy`` (161 checks), ``cmp-ddc`` (53, with the level limiter),
@@ -700,7 +708,8 @@ figures come from ``make accept``.
        ``test-top-sweep-alias`` (SP-QPSK tracking), ``test-top-dp-qpsk``,
        ``-dp-swap`` and ``-dp-offset``, ``test-top-fade-doppler``,
        ``test-top-range-wrap``, ``test-top-range-retune``,
-       ``test-top-range-dec64`` and ``test-top-stamp-d64``.
+       ``test-top-range-dec64``, ``test-top-stamp-d64`` and
+       ``test-top-nco-handover``.
    * - Top-level tests outside CI
      - ``test-top-range-dec8`` and ``-dec16-narrow`` pass. The other
        decimation tests, ``test-top-range-doppler``,

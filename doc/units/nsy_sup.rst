@@ -400,10 +400,10 @@ falls, and it stays high in each following clock as long as ``ddc_sup_sts.freq``
 in the clock before differed from ``freq``, because nsy_ddc takes a load only
 with an accepted input beat and the converter input may have gaps. Repeating
 the same frequency at the start of acquisition is harmless, since nsy_cfe was
-just flushed and ``front_step`` is zero. A sweep step pulses ``freq_load`` for
-one clock only, in the clock in which the step appears on ``freq``, so that
-nsy_cfe compensates it once. A sweep load lost to an input gap is made good by
-the next step, which loads the whole frequency. ``sup_cfe_ctl.front_step``
+just flushed and ``front_step`` is zero. A sweep step raises ``freq_load`` in
+the clock in which the step appears on ``freq``, and the load is repeated
+until the front NCO has taken it exactly once, as for a handover step
+(`Handover under lock`_), so that nsy_cfe compensates it once. ``sup_cfe_ctl.front_step``
 holds the signed change of ``freq`` made by the latest sweep or handover step
 and is zero after a flush.
 
@@ -523,8 +523,10 @@ remove it twice or not at all. ``freq_load`` of a handover step is therefore
 repeated every other clock until ``ddc_sup_sts.freq`` equals ``freq``, never
 in two consecutive clocks, since a load taken with an accepted input beat is
 seen in ``ddc_sup_sts.freq`` in the next clock. The step is confirmed in the
-first clock after a load in which ``ddc_sup_sts.freq`` equals ``freq``. The
-sweep differs here, because a lost sweep load is made good by the next step.
+first clock after a load in which ``ddc_sup_sts.freq`` equals ``freq``. Sweep
+steps are loaded by the same rule, because a lost load of the last sweep step
+would leave the front NCO one step short of ``freq``, and the first handover
+load would then apply that step without compensation.
 
 A step is in flight from the candidate clock until 256 ticks after its
 confirmation, and no sample is taken meanwhile. ``front_step`` keeps its
