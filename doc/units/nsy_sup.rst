@@ -495,8 +495,8 @@ each clock c in which all of the following hold:
 
 The sample is a candidate when ``hand_thresh`` is nonzero, the step s below
 is nonzero and |F| > max(``hand_thresh``, 2^24), with |F| as a 32-bit
-unsigned value. A
-candidate becomes a step in clock c + 1 if the state register still holds
+unsigned value. A candidate becomes a step in clock c + 1 if the state
+register still holds
 ``SUP_TRACK`` and the flags are still not frozen. Otherwise it is dropped.
 The step size is::
 
@@ -538,19 +538,19 @@ effect, but no sample is taken until the guard after the fade has ended, so
 no step is made in a fade. ``sup_csr_sts.hand_busy`` is high while a step is
 in flight, from the clock after the candidate clock.
 
-A restart wins over a step in every clock from the candidate on. A restart
-decided in clock c + 1 or c + 2 leaves the step out of every ``freq_load``,
-because no load is made while the state register holds ``SUP_IDLE``, and the
-flush ends the step in flight and clears ``front_step``. A step promoted in
-the clock in which the restart is decided is still added to the handover
-part, which the load after the flush then applies with nsy_cfe flushed. A
-retune in that clock clears the handover part instead.
+A restart wins over a step. No load is made while the state register holds
+``SUP_IDLE``, so a step promoted in the clock in which a restart is decided
+never reaches ``freq_load``, and the flush ends a step in flight and clears
+``front_step``. A step promoted before the state register holds
+``SUP_IDLE`` stays in the handover part, and the load after the flush
+applies it with nsy_cfe flushed, unless a retune or ``acq_en`` low cleared
+the part.
 
 The handover follows a ramp of up to one step per in-flight time, which is
 s S / 4096 cycles per symbol squared with s in cycles per symbol and S
 samples per symbol at the nsy_tr input, about 1.9e-6 at S = 2.88 and D = 1
-with the reset step. A steeper ramp is still followed, but F then stays
-above the threshold. ``hand_thresh`` must be well inside the estimator range
+with the reset step. On a steeper ramp F moves beyond the threshold at the
+difference of the two rates. ``hand_thresh`` must be well inside the estimator range
 of the mode, so that F never reaches the range edge between steps. The reset
 value, 2^27 (Rs/32), is a quarter of the QPSK range and an eighth of the
 BPSK range.

@@ -352,9 +352,11 @@ void Csr::clock(const ApbIn& in) {
   copy_late_ = copy_;
   copy_ = retune_now;
 
-  // pending tunables are copied at a frame start, and in every clock without frame lock
+  // pending tunables are copied in the clock in which frame_start rises, and in every clock
+  // without frame lock
   const bool unlocked = locked_source < 0 || (source_now(locked_source) & 1) == 0;
-  const bool frame_start = frame_start_source >= 0 && (source_now(frame_start_source) & 1) != 0;
+  const bool frame_start = frame_start_source >= 0 && (source_now(frame_start_source) & 1) != 0 &&
+                           !(previous_valid_ && (previous_[frame_start_source] & 1) != 0);
   if (unlocked || frame_start) {
     for (unsigned index = 0; index < regs::REGISTER_COUNT; ++index) {
       if (regs::registers[index].reg_class == Class::tunable) active_[index] = old_words[index];
