@@ -677,12 +677,13 @@ figures come from ``make accept``.
        passes when run alone (17 checks). ``test-top-nco-handover`` was added
        with the front-NCO handover, after that run, and fails when run alone
        (listed), so the suite has 66 targets. The handover is enabled by the
-       reset value of ``SUP_HAND_THRESH``. With it built, only ``test-sup``,
-       ``test-csr``, ``test-top-reset``, ``test-top-registers``,
-       ``test-top-fade``, ``test-top-doppler`` (pass), ``test-top-chain``,
-       ``test-top-sweep-alias`` and ``test-top-range-retune`` (the listed
-       failures, with the listed figures) were run again. The other targets
-       were not.
+       reset value of ``SUP_HAND_THRESH``. With it built, ``test-sup``,
+       ``test-csr``, ``cmp-csr`` and every top-level test in CI were run one
+       by one, not as ``make test``: the passing tests below still pass, and
+       the listed failures fail with their listed figures.
+       ``test-top-fade-doppler`` was run before sweep loads were made
+       repeatable and not after. The other unit tests and model comparisons
+       were not run again.
    * - Unit tests and model comparisons
      - Every unit test and every model comparison passes, among them
        ``cmp-fsy`` (161 checks), ``cmp-ddc`` (53, with the level limiter),

@@ -1042,5 +1042,6 @@ held only with a stable frequency and never during flush, that ``ended`` implies
 pulses and reset values are as stated. Under lock it asserts that every
 ``freq_load`` asks for a nonzero step of at most 2^(22 - ``dec_log2``), that
 ``front_step`` equals ``freq`` less the frequency the front NCO reports, that
-no load follows a load, that none comes two clocks after a fade in effect,
+no load follows a load, that the first load of a step does not come two
+clocks after a fade in effect,
 and it asserts that ``freq_held`` is set in the clock after a fade in effect.

@@ -132,8 +132,11 @@ module nsy_sup_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     sup_ddc_ctl.freq_load && tracking |=> !sup_ddc_ctl.freq_load);
 
+  // a repeated load two clocks after the first completes a step decided before the fade
   a_hand_not_in_fade :
-  assert property (@(posedge clk) disable iff (!rst_n) sup_ddc_ctl.freq_load && tracking |-> !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) sup_ddc_ctl.freq_load && tracking && !$past(
+      sup_ddc_ctl.freq_load, 2
+  ) |-> !$past(
       sup_csr_sts.fade, 2
   ));
 
