@@ -209,7 +209,7 @@ Offset  Register         Access  Field         Bits   Reset       Field of the s
 0x2B4   SUP_FADE_WIN     rw      WIN           3:0    8           ``sup.fade_win``         fade detection window and reference time constant
                                  REF_SHIFT     12:8   0xA         ``sup.fade_ref_shift``
 0x2B8   SUP_HOLDOVER     rw      MAX           23:0   0x40000     ``sup.holdover_max``     holdover maximum in ticks, zero disables
-0x2BC   SUP_HAND_THRESH  rw      THRESH        31:0   0x8000000   ``sup.hand_thresh``      front-NCO handover threshold on the nsy_cfe frequency magnitude, cycles per symbol x 2^32, zero disables
+0x2BC   SUP_HAND_THRESH  rw      THRESH        31:0   0x8000000   ``sup.hand_thresh``      front-NCO handover threshold on the nsy_cfe frequency magnitude, cycles per symbol x 2^32, zero disables, at least 2^24 is used
 0x2C0   SUP_HAND_STEP    rw      STEP          23:0   0x400000    ``sup.hand_step``        front-NCO handover step, cycles per converter sample x 2^32, limited to 2^(22 - DEC_LOG2)
 ======  ===============  ======  ============  =====  ==========  =======================  ==================================================================
 

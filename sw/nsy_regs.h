@@ -578,7 +578,7 @@
 #define NSY_SUP_HOLDOVER_MAX_WIDTH 24
 #define NSY_SUP_HOLDOVER_MAX_MASK 0x00ffffffu
 
-/* front-NCO handover threshold on the nsy_cfe frequency magnitude, cycles per symbol x 2^32, zero disables, rw, tunable */
+/* front-NCO handover threshold on the nsy_cfe frequency magnitude, cycles per symbol x 2^32, zero disables, at least 2^24 is used, rw, tunable */
 #define NSY_SUP_HAND_THRESH_OFFSET 0x02bcu
 #define NSY_SUP_HAND_THRESH_RESET 0x08000000u
 #define NSY_SUP_HAND_THRESH_MASK 0xffffffffu

@@ -87,7 +87,8 @@ Field                  Width  Meaning
 ``holdover_max``       24     ticks of fade after which lock is lost
 ``hand_thresh``        32     handover threshold on the magnitude of the nsy_cfe
                               frequency, cycles per symbol x 2^32, unsigned
-                              (0 disables the handover)
+                              (0 disables the handover, a value below 2^24
+                              acts as 2^24)
 ``hand_step``          24     handover step of the front NCO, cycles per
                               converter sample x 2^32, unsigned
 =====================  =====  ==================================================
