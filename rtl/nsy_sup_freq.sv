@@ -167,7 +167,7 @@ module nsy_sup_freq
     end
   end
 
-  // held until a report measured outside a fade and a flush
+  // held until a report measured outside the lock freeze and a flush
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= 1'b1;

@@ -98,9 +98,9 @@ module nsy_sup_seq
   logic ctl_freq_load_q;
   logic initial_load_q;
   logic initial_load;
-  logic hand_pending_q;
-  logic hand_retry;
-  logic hand_done;
+  logic load_pending_q;
+  logic load_retry;
+  logic load_done;
   logic [NCO_W-1:0] ctl_freq_q;
   logic [NCO_W-1:0] ctl_front_step_q;
   logic ctl_track_q;
@@ -331,7 +331,7 @@ module nsy_sup_seq
       // units behind the agc normalize, so a gain at its limit erases nothing
       ctl_llr_erase_q <= !(&lock_seq_flags[LOCK_VV:LOCK_TIMING]);
       // a step decided as the sequencer restarts is not loaded into a flushed NCO
-      ctl_freq_load_q <= (state_q != SUP_IDLE) && (initial_load || sweep_seq_load || hand_retry);
+      ctl_freq_load_q <= (state_q != SUP_IDLE) && (initial_load || sweep_seq_load || load_retry);
       initial_load_q <= initial_load;
       ctl_freq_q <= csr_seq_cfg.nco_freq + sweep_seq_offset;
       ctl_front_step_q <= sweep_seq_front_step;
@@ -372,18 +372,18 @@ module nsy_sup_seq
 
   // A sweep or handover step must reach the front NCO exactly once, so its load is repeated
   // only after the NCO has had a clock to report it and still shows the old frequency.
-  assign hand_retry = hand_pending_q && !ctl_freq_load_q && (ddc_seq_freq != ctl_freq_q);
-  assign hand_done  = hand_pending_q && !ctl_freq_load_q && (ddc_seq_freq == ctl_freq_q);
+  assign load_retry = load_pending_q && !ctl_freq_load_q && (ddc_seq_freq != ctl_freq_q);
+  assign load_done  = load_pending_q && !ctl_freq_load_q && (ddc_seq_freq == ctl_freq_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hand_pending_q <= 1'b0;
+      load_pending_q <= 1'b0;
     end else if (state_q == SUP_IDLE) begin
-      hand_pending_q <= 1'b0;
+      load_pending_q <= 1'b0;
     end else if (sweep_seq_load) begin
-      hand_pending_q <= 1'b1;
-    end else if (hand_done) begin
-      hand_pending_q <= 1'b0;
+      load_pending_q <= 1'b1;
+    end else if (load_done) begin
+      load_pending_q <= 1'b0;
     end
   end
 
@@ -439,7 +439,7 @@ module nsy_sup_seq
   assign seq_idle = state_q == SUP_IDLE;
   assign seq_sweep_active = state_q == SUP_SWEEP;
   assign seq_hand_track = state_q == SUP_TRACK;
-  assign seq_hand_done = hand_done;
+  assign seq_hand_done = load_done;
   assign seq_sweep_drop = csr_seq_cfg.retune || !cfg.acq_en;
   assign seq_fade_enable = state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
 
