@@ -1181,7 +1181,11 @@ rows are numbered K1 onwards.
        ``SUP_HAND_THRESH`` 0 can be written under lock and takes effect at
        the next frame boundary. ``SUP_STATE`` carries ``FREQ_HELD`` and
        ``HAND_BUSY``. The chapters, row H5 and the known issues are updated.
-     - ``test-csr`` against the register table passes.
+     - ``test-csr`` and ``cmp-csr`` pass. ``cmp-csr`` first failed in
+       ``random_traffic_12``, because the ``nsy_csr`` model copied tunables
+       in every clock with ``frame_start`` high instead of on its rise, and
+       the new registers changed the random traffic so that it met this.
+       The model now follows the ``nsy_csr`` chapter.
    * - K2
      - A threshold below half a step made the front NCO step back and forth
        with no Doppler, each step leaving a marker phase step and a DD hold
