@@ -680,13 +680,8 @@ figures come from ``make accept``.
        reset value of ``SUP_HAND_THRESH``. With it built, ``test-sup``,
        ``test-csr``, ``cmp-csr`` and every top-level test in CI were run one
        by one, not as ``make test``: the passing tests below still pass, and
-       the listed failures fail with their listed figures. The top-level
-       tests were last run one step before the final sweep offset register,
-       and ``test-top-fade``, ``-fade-pilot``, ``-fade-doppler``,
-       ``-slip-in-fade``, ``-dp-bpsk``, ``-doppler``, ``-nco-handover``,
-       ``-chain``, ``-sweep-alias``, ``-range-retune``, ``-registers`` and
-       ``-reset`` again after it. The other unit tests and model comparisons
-       were not run again.
+       the listed failures fail with their listed figures. The other unit
+       tests and model comparisons were not run again.
    * - Unit tests and model comparisons
      - Every unit test and every model comparison passes, among them
        ``cmp-fsy`` (161 checks), ``cmp-ddc`` (53, with the level limiter),

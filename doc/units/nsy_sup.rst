@@ -895,7 +895,8 @@ Reset
 
 Reset clears every control register: state ``SUP_IDLE`` with the flush counter
 at 256, all flush outputs high, the other ctl fields low, ``sup_dp_fade``
-zero, lock flags, timers, counters and stamp outputs zero. The state register
+zero, lock flags, timers, counters, both parts of the sweep offset and stamp
+outputs zero, and ``freq_held`` set. The state register
 holds ``SUP_IDLE`` in the first 256 clocks after reset ends, so the flush
 outputs stay high for the first 257 clocks (the reset value, then the 256
 clocks that follow the state register) and ``SUP_AGC`` appears on the ctl
