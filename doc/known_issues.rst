@@ -98,9 +98,11 @@ Missed targets and failing tests
    * - ``test-top-fade-doppler``
      - On a carrier ramp of 2.5·10^-7 cycles per symbol squared the BER over
        the decisions due one pilot interval after the two fades is
-       1.1·10^-2 and 2.0·10^-2 against 10^-2, and 5 codewords are misframed,
+       1.4·10^-2 and 1.8·10^-2 against 10^-2, and 4 codewords are misframed,
        because the held frequency falls behind the ramp (see the Doppler row
-       of the limits).
+       of the limits). The figures were 1.1·10^-2, 2.0·10^-2 and 5 before
+       sweep loads were repeated until the front NCO takes them, which
+       changed the acquisition of this run.
    * - ``test-top-chain`` sees one decision error
      - Every unit's output matches its model over both acquisitions, and one
        hard decision of 67,016 is wrong at Es/N0 12 dB, in a codeword
@@ -128,13 +130,40 @@ Missed targets and failing tests
        samples per symbol, which matches the noise folding of the row above.
        The spread between runs has not been explained. The test requires
        zero errors.
+   * - ``test-top-nco-handover``
+     - Every handover check passes: the front NCO moves 675 MHz (0.27 Rs)
+       under lock in 96 steps of 4,194,304 (limit 5,825,422), each with one
+       marker at the DDC output and one at ``nsy_cfe`` with the step as
+       ``front_step``, no step in the fade, the report within 12.7 MHz of the
+       carrier (bound 34.8 MHz), the ``nsy_cfe`` frequency within 0.035
+       cycles per symbol (bound 0.047) and a BER of 4.2·10^-6 outside the
+       fade. The test fails on two things outside the handover, which also
+       fail with ``SUP_HAND_THRESH`` written to 0 after lock. The ``nsy_cfe``
+       model comparison fails 35 beats after the end of the 1 µs fade on the
+       ramp (one output sample off by 2), and ``nsy_cpe``, ``nsy_fsy`` and
+       ``nsy_llr`` follow. In acquisition an early frame is delivered with one
+       codeword, so the frame continuity check fails.
    * - ``test-top-range-retune``
      - 19 decision errors in 12,547 hard decisions in SUP_TRACK, where the
        test requires none. 18 of them are in the first codeword delivered in
        SUP_TRACK after the retune of the frame length (2.5 GBaud, frame
-       2,048), and every unit model comparison passes, so the loops are
-       still settling when the sequencer declares tracking. The codeword
-       rules, the cut codewords and the frame numbering pass.
+       2,048), and every unit model comparison passes. The carrier loop is
+       still pulling in when the lock flags are set. After the retune to
+       -Rs/6 the sweep ends four steps down at -450 MHz, ``nsy_cfe`` removes
+       the four steps from F, and the loop pulls F from +450 MHz towards
+       the residual of +33 MHz. It overshoots to about -100 MHz, the VV flag
+       sets during the pull-in and moves the sequencer to ``SUP_FRAME``,
+       clears, and sets again with F near +15 MHz while F still creeps
+       towards +33 MHz (about 0.006 cycles per symbol off, read from the
+       status every 100 cycles). The errors of the first two matched
+       codewords (62 in ``SUP_FRAME`` and the 18 in ``SUP_TRACK``) fall in
+       that tail. A settle count in ``nsy_sup`` long enough for the tail,
+       such as the 8,191-tick carrier settle counter, would delay carrier
+       lock by about 41,000 symbols at 2.88 samples per symbol and 65,000 at
+       2, past the acquisition budget, so it is not built. A carrier lock
+       condition on the state of the ``nsy_cfe`` loop, or the compensation
+       rule of design review row H6, is needed. The codeword rules, the cut
+       codewords and the frame numbering pass.
    * - Laser phase noise at low symbol rates (``test-top-range-dec64``,
        ``test-top-stamp-d64``)
      - The range tests use 2 x 300 kHz at every rate. At 28.125 MBaud that
@@ -327,13 +356,6 @@ Features not built
        stays resolved with its old rotation. Its symbols can be wrong and not
        erased until four pilot reports confirm a correction or the next
        preamble hit with a nonzero quadrant.
-   * - Front-NCO handover under lock
-     - In tracking F is no longer kept in the estimator range, so a Doppler
-       ramp can carry the residual past Rs/8 (QPSK) or Rs/4 (BPSK). The
-       front-NCO steps under lock that the requirements call for (at most
-       Rs/256 each, compensated through the marker) are not built, and the
-       front NCO does not move outside ``SUP_SWEEP``. ``freq_report`` keeps
-       reporting the extrapolated F during holdover as if it were measured.
    * - Holdover-rate select in ``nsy_cfe``
      - ``nsy_sup`` holds ``cfe.loop_en`` low in fades, so the held rate h of
        ``nsy_cfe`` is never added. A register that selects h for fades, for
@@ -400,10 +422,14 @@ Limits and weaknesses
        ``test-top-dp-qpsk``, although the carrier frequency there was
        right. The change waits for a carrier lock that also waits for the
        loop.
-   * - A restart clears the sweep offset
-     - Every restart flushes F and clears ``sweep_offset``, so after a long
-       Doppler drift the new sweep starts from ``nco_freq`` and can end at
-       ``sweep_span`` on every attempt. Only a retune helps then.
+   * - A restart clears the sweep part of the sweep offset
+     - Every restart flushes F and clears the sweep part of
+       ``sweep_offset``. The handover part is kept, so a drift that the
+       handover followed in tracking is kept, but a drift that F alone
+       carried (a fade, or a residual below the handover threshold) is lost,
+       and the new sweep covers only ``sweep_span`` around the kept offset.
+       A handover part that a false lock walked away is cleared only by a
+       retune or by clearing ``CTRL.ACQ_EN``.
    * - No fade detection in ``SUP_SWEEP``
      - The fade detector is off in the sweep, and nsy_pol does not mask
        faded beats in the lag sums. A dropout can pass the in-range test on
@@ -412,7 +438,21 @@ Limits and weaknesses
    * - ``freq_report`` across a restart
      - ``freq_report`` keeps its last value after a restart while
        ``SUP_SWEEP_OFFSET`` is cleared, so the two do not add up to the
-       carrier until the loop reports again.
+       carrier until the loop reports again. ``SUP_STATE.FREQ_HELD`` is set
+       for that time, but ``freq_report_valid`` does not show it.
+   * - The handover hold of 256 ticks rests on an estimate
+     - A front-NCO step under lock is in flight for 256 ticks after the
+       front NCO takes it, because ``front_step`` must hold until the marked
+       beat reaches ``nsy_cfe``. The latency was taken from the estimate of
+       about 120 ticks to the ``nsy_cpe`` VV status at 4 samples per symbol,
+       not measured at every decimation. ``test-top-nco-handover`` checks the
+       value of ``front_step`` on every marked beat at ``nsy_cfe`` at D = 1
+       only.
+   * - A Doppler ramp is followed only up to one handover step per 256 ticks
+     - With the reset step the limit is about 1.9·10^-6 cycles per symbol
+       squared at D = 1 and 2.88 samples per symbol. A steeper ramp keeps F
+       above ``SUP_HAND_THRESH`` and can carry it out of the estimator range
+       over a long enough time.
    * - The preamble zone loop is 57 beats long
      - ``fsy_tr_defer`` is formed from frame positions that a slip drop
        reaches 57 beats later, over the 24-cycle limit for feedback loops.
@@ -445,12 +485,6 @@ Limits and weaknesses
        5-beat ``nsy_cfe`` schedule, which would allow 11 and 29. The stability
        of the tangential mode below a DD step of 3 is a root estimate and is
        not tested.
-   * - ``freq_report`` during a fade
-     - ``nsy_sup`` keeps forming the residual frequency report from the
-       ``nsy_cfe`` frequency while that frequency is held, so software that
-       retunes the laser cannot tell a held value from a measured one.
-       Suppressing ``freq_report_valid`` while a fade is in effect, or a held
-       bit, is not built.
    * - Frame numbering restarts after a holdover expiry
      - The restart flushes ``nsy_fsy``, which numbers the first frame after
        reacquisition 0, so numbers are continuous only through fades within

@@ -132,6 +132,21 @@ Test targets
        plus ``DDC_FREQ`` must stay within Rs/100 of the carrier 0.5 µs
        earlier, and the BER across the ramp must be below 1e-2. The
        specification gives no largest Doppler rate.
+   * - ``test-top-nco-handover``
+     - CI
+     - SP-BPSK at 2.5 GBaud with a carrier ramp of 10^-6 cycles per symbol
+       squared through zero 15 µs after the start, to 135 µs, and a 10 dB
+       fade of 1 µs at 60 µs. Under lock the front NCO must move by more
+       than Rs/4, every step by at most Rs/256 and with exactly one marker
+       at the DDC output and one at ``nsy_cfe``, where ``front_step`` must
+       equal the step, and no step may be loaded while a fade is in effect
+       or within the stimulus fade. ``SUP_FREQ_REPORT`` plus ``DDC_FREQ``
+       must stay within Rs/100 plus Rs/256 (one step in flight) of the
+       carrier 0.5 µs earlier in every read without ``FREQ_HELD``, which
+       must be set in some reads and only in the fade and the 2 µs after it.
+       After the first step the ``nsy_cfe`` frequency must stay within the
+       reset threshold (Rs/32) plus Rs/64, and the BER outside the fade must
+       meet the 1.0 dB loss target of BPSK.
    * - ``test-top-sweep-alias``
      - CI
      - SP-QPSK from cold with the carrier at Rs/5 (500 MHz), outside the
@@ -740,7 +755,14 @@ figures come from ``make accept``.
    * - ``make test``
      - 52 of 64 targets pass and 12 fail, each listed as a known issue, with
        no unlisted failure. ``test-top-capture`` was added after that run and
-       passes when run alone (17 checks), so the suite has 65 targets.
+       passes when run alone (17 checks). ``test-top-nco-handover`` was added
+       with the front-NCO handover, after that run, and fails when run alone
+       (listed), so the suite has 66 targets. The handover is enabled by the
+       reset value of ``SUP_HAND_THRESH``. With it built, ``test-sup``,
+       ``test-csr``, ``cmp-csr`` and every top-level test in CI were run one
+       by one, not as ``make test``: the passing tests below still pass, and
+       the listed failures fail with their listed figures. The other unit
+       tests and model comparisons were not run again.
    * - Unit tests and model comparisons
      - Every unit test and every model comparison passes, among them
        ``cmp-fsy`` (161 checks), ``cmp-ddc`` (53, with the level limiter),
@@ -770,7 +792,8 @@ figures come from ``make accept``.
        ``-dp-swap`` and ``-dp-offset``, ``test-top-dp-bpsk-mixed`` (model
        comparisons after the stream exchange), ``test-top-fade-doppler``,
        ``test-top-range-wrap``, ``test-top-range-retune``,
-       ``test-top-range-dec64`` and ``test-top-stamp-d64``.
+       ``test-top-range-dec64``, ``test-top-stamp-d64`` and
+       ``test-top-nco-handover``.
    * - Register and stamp tests after that run
      - Run alone with ``make <target>`` once the register model was put
        beside the block and the stamp checks were shared, not in a CI run.

@@ -44,6 +44,14 @@ module nsy_sup
   logic [NCO_W-1:0] sweep_seq_offset;
   logic [NCO_W-1:0] sweep_seq_front_step;
   logic sweep_seq_load;
+  logic seq_hand_track;
+  logic seq_hand_done;
+  logic hand_sweep_step;
+  logic [NCO_W-1:0] hand_sweep_value;
+  logic freq_report_held;
+  logic seq_freq_hold;
+  logic seq_sweep_drop;
+  logic hand_sts_busy;
   logic fade_seq_open;
   logic fade_seq_onset;
   logic fade_seq_end;
@@ -103,15 +111,37 @@ module nsy_sup
       .clk                 (clk),
       .rst_n               (rst_n),
       .seq_sweep_clear     (seq_idle),
+      .seq_sweep_drop      (seq_sweep_drop),
       .seq_sweep_active    (seq_sweep_active),
       .csr_sweep_cfg       (csr_sup_cfg.sup),
       .pol_sweep_valid     (pol_sup_sts.lag_valid),
       .pol_sweep_lag_re    (pol_sup_sts.lag_re),
       .pol_sweep_lag_im    (pol_sup_sts.lag_im),
+      .hand_sweep_step     (hand_sweep_step),
+      .hand_sweep_value    (hand_sweep_value),
       .sweep_seq_done      (sweep_seq_done),
       .sweep_seq_offset    (sweep_seq_offset),
       .sweep_seq_front_step(sweep_seq_front_step),
       .sweep_seq_load      (sweep_seq_load)
+  );
+
+  nsy_sup_hand u_hand (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_hand_clear    (seq_idle),
+      .seq_hand_track    (seq_hand_track),
+      .seq_hand_cfe_track(sup_cfe_ctl.track),
+      .seq_hand_done     (seq_hand_done),
+      .lock_hand_frozen  (lock_seq_frozen),
+      .lock_hand_tick    (lock_seq_tick),
+      .csr_hand_thresh   (csr_sup_cfg.sup.hand_thresh),
+      .csr_hand_step     (csr_sup_cfg.sup.hand_step),
+      .csr_hand_dec_log2 (csr_sup_cfg.ddc.dec_log2),
+      .cfe_hand_valid    (cfe_sup_sts.freq_valid),
+      .cfe_hand_freq     (cfe_sup_sts.freq),
+      .hand_sweep_step   (hand_sweep_step),
+      .hand_sweep_value  (hand_sweep_value),
+      .hand_sts_busy     (hand_sts_busy)
   );
 
   nsy_sup_fade u_fade (
@@ -148,6 +178,9 @@ module nsy_sup
       .seq_idle             (seq_idle),
       .seq_sweep_active     (seq_sweep_active),
       .seq_fade_enable      (seq_fade_enable),
+      .seq_hand_track       (seq_hand_track),
+      .seq_hand_done        (seq_hand_done),
+      .seq_sweep_drop       (seq_sweep_drop),
       .sup_ain_ctl          (sup_ain_ctl),
       .sup_ddc_ctl          (sup_ddc_ctl),
       .sup_pol_ctl          (sup_pol_ctl),
@@ -173,6 +206,9 @@ module nsy_sup
       .seq_sts_ev_reacq     (seq_sts_ev_reacq)
   );
 
+  // F is not a measurement while the lock flags are frozen, a fade and the guard after it
+  assign seq_freq_hold = seq_idle || lock_seq_frozen;
+
   nsy_sup_freq u_freq (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -180,8 +216,10 @@ module nsy_sup
       .cfe_freq_residual(cfe_sup_sts.freq),
       .tr_freq_step     (tr_sup_sts.step),
       .csr_freq_dec_log2(csr_sup_cfg.ddc.dec_log2),
+      .seq_freq_hold    (seq_freq_hold),
       .freq_report_valid(freq_report_valid),
-      .freq_report      (freq_report)
+      .freq_report      (freq_report),
+      .freq_report_held (freq_report_held)
   );
 
   nsy_sup_stamp u_stamp (
@@ -229,6 +267,8 @@ module nsy_sup
     sup_csr_sts.fade = seq_sts_fade;
     sup_csr_sts.sweep_offset = sweep_seq_offset;
     sup_csr_sts.freq_report = freq_report;
+    sup_csr_sts.freq_held = freq_report_held;
+    sup_csr_sts.hand_busy = hand_sts_busy;
     sup_csr_sts.fade_count = seq_sts_fade_count;
     sup_csr_sts.relock_count = seq_sts_relock_count;
     sup_csr_sts.loss_count = seq_sts_loss_count;

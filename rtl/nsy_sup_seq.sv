@@ -23,6 +23,9 @@ module nsy_sup_seq
     output logic                        seq_idle,
     output logic                        seq_sweep_active,
     output logic                        seq_fade_enable,
+    output logic                        seq_hand_track,
+    output logic                        seq_hand_done,
+    output logic                        seq_sweep_drop,
     output ain_ctl_t                    sup_ain_ctl,
     output ddc_ctl_t                    sup_ddc_ctl,
     output pol_ctl_t                    sup_pol_ctl,
@@ -95,6 +98,9 @@ module nsy_sup_seq
   logic ctl_freq_load_q;
   logic initial_load_q;
   logic initial_load;
+  logic load_pending_q;
+  logic load_retry;
+  logic load_done;
   logic [NCO_W-1:0] ctl_freq_q;
   logic [NCO_W-1:0] ctl_front_step_q;
   logic ctl_track_q;
@@ -324,7 +330,8 @@ module nsy_sup_seq
       // symbols leave nsy_llr as erasures while a loop they depend on is not locked; the
       // units behind the agc normalize, so a gain at its limit erases nothing
       ctl_llr_erase_q <= !(&lock_seq_flags[LOCK_VV:LOCK_TIMING]);
-      ctl_freq_load_q <= initial_load || sweep_seq_load;
+      // a step decided as the sequencer restarts is not loaded into a flushed NCO
+      ctl_freq_load_q <= (state_q != SUP_IDLE) && (initial_load || sweep_seq_load || load_retry);
       initial_load_q <= initial_load;
       ctl_freq_q <= csr_seq_cfg.nco_freq + sweep_seq_offset;
       ctl_front_step_q <= sweep_seq_front_step;
@@ -360,6 +367,23 @@ module nsy_sup_seq
       end else begin
         ctl_ortho_q <= 1'b0;
       end
+    end
+  end
+
+  // A sweep or handover step must reach the front NCO exactly once, so its load is repeated
+  // only after the NCO has had a clock to report it and still shows the old frequency.
+  assign load_retry = load_pending_q && !ctl_freq_load_q && (ddc_seq_freq != ctl_freq_q);
+  assign load_done  = load_pending_q && !ctl_freq_load_q && (ddc_seq_freq == ctl_freq_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_pending_q <= 1'b0;
+    end else if (state_q == SUP_IDLE) begin
+      load_pending_q <= 1'b0;
+    end else if (sweep_seq_load) begin
+      load_pending_q <= 1'b1;
+    end else if (load_done) begin
+      load_pending_q <= 1'b0;
     end
   end
 
@@ -414,6 +438,9 @@ module nsy_sup_seq
 
   assign seq_idle = state_q == SUP_IDLE;
   assign seq_sweep_active = state_q == SUP_SWEEP;
+  assign seq_hand_track = state_q == SUP_TRACK;
+  assign seq_hand_done = load_done;
+  assign seq_sweep_drop = csr_seq_cfg.retune || !cfg.acq_en;
   assign seq_fade_enable = state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
 
   assign seq_sts_state = sts_state_q;

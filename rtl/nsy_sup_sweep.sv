@@ -4,6 +4,7 @@ module nsy_sup_sweep
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    seq_sweep_clear,
+    input  logic                    seq_sweep_drop,
     input  logic                    seq_sweep_active,
     // verilator lint_off UNUSEDSIGNAL
     // each block reads its own fields of the configuration
@@ -12,6 +13,8 @@ module nsy_sup_sweep
     input  logic                    pol_sweep_valid,
     input  logic signed [     31:0] pol_sweep_lag_re,
     input  logic signed [     31:0] pol_sweep_lag_im,
+    input  logic                    hand_sweep_step,
+    input  logic        [NCO_W-1:0] hand_sweep_value,
     output logic                    sweep_seq_done,
     output logic        [NCO_W-1:0] sweep_seq_offset,
     output logic        [NCO_W-1:0] sweep_seq_front_step,
@@ -66,6 +69,10 @@ module nsy_sup_sweep
   logic [NCO_W-1:0] offset_q;
   logic [NCO_W-1:0] front_step_q;
   logic load_q;
+  logic [NCO_W-1:0] base_q;
+  logic [NCO_W-1:0] total_q;
+  logic [NCO_W-1:0] offset_next;
+  logic [NCO_W-1:0] base_next;
 
   logic signed [WIDE_W-1:0] offset_wide;
   logic signed [WIDE_W-1:0] step_wide;
@@ -188,23 +195,40 @@ module nsy_sup_sweep
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      offset_q <= '0;
       front_step_q <= '0;
       load_q <= 1'b0;
     end else if (seq_sweep_clear) begin
-      offset_q <= '0;
       front_step_q <= '0;
       load_q <= 1'b0;
     end else begin
-      load_q <= step_s1_q;
+      load_q <= step_s1_q || hand_sweep_step;
       if (step_s1_q) begin
-        offset_q <= over_limit ? limit_s1_q[NCO_W-1:0] : sum_s1_q[NCO_W-1:0];
         front_step_q <= over_limit ? limit_diff_s1_q : step_s1_value_q;
+      end else if (hand_sweep_step) begin
+        front_step_q <= hand_sweep_value;
       end
     end
   end
 
-  assign sweep_seq_offset = offset_q;
+  // sweep part, and the handover part kept across restarts other than a retune
+  assign offset_next = seq_sweep_clear ? '0
+      : step_s1_q ? (over_limit ? limit_s1_q[NCO_W-1:0] : sum_s1_q[NCO_W-1:0]) : offset_q;
+  assign base_next = seq_sweep_drop ? '0
+      : (hand_sweep_step && !seq_sweep_clear) ? base_q + hand_sweep_value : base_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_q <= '0;
+      base_q   <= '0;
+      total_q  <= '0;
+    end else begin
+      offset_q <= offset_next;
+      base_q   <= base_next;
+      total_q  <= base_next + offset_next;
+    end
+  end
+
+  assign sweep_seq_offset = total_q;
   assign sweep_seq_front_step = front_step_q;
   assign sweep_seq_load = load_q;
 

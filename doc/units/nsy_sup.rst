@@ -6,7 +6,7 @@ flush, watches one lock detector per loop, flushes and reacquires on a step
 timeout, a loss of lock or a retune, detects fades from the DDC-output power
 and reports them as windows of converter-beat tags, holds the loops over a
 fade for a programmable maximum time, steps the front NCO in a coarse
-frequency sweep, converts the carrier residual of nsy_cfe for laser retuning,
+frequency sweep and hands carrier drift back to it under lock, converts the carrier residual of nsy_cfe for laser retuning,
 stamps each frame start with the system time, and keeps the statistics
 counters.
 
@@ -85,6 +85,12 @@ Field                  Width  Meaning
 ``fade_win``           4      detection window in power samples (0 acts as 1)
 ``fade_ref_shift``     5      reference time constant, 2^shift samples
 ``holdover_max``       24     ticks of fade after which lock is lost
+``hand_thresh``        32     handover threshold on the magnitude of the nsy_cfe
+                              frequency, cycles per symbol x 2^32, unsigned
+                              (0 disables the handover, a value below 2^24
+                              acts as 2^24)
+``hand_step``          24     handover step of the front NCO, cycles per
+                              converter sample x 2^32, unsigned
 =====================  =====  ==================================================
 
 Lock flags are numbered as in ``sup_sts_t.locks`` and ``loss_mask``: bit 0 AGC,
@@ -133,8 +139,10 @@ A state change to the next acquisition state takes precedence over a timeout
 of the same clock. Causes 3 and 4 count in ``loss_count`` and raise
 ``ev_loss``, cause 3 also raises ``ev_expire``, and cause 5 counts in
 ``timeout_count`` and raises ``ev_timeout``. A retune clears nothing but the
-sequencer, the sweep offset, the fade window and the lock flags. Registers and
-statistics are untouched by a restart.
+sequencer, the sweep offset, the fade window and the lock flags. A restart of
+causes 3 to 5 clears the same except the handover part of the sweep offset
+(`Handover under lock`_). Registers and statistics are untouched by a
+restart.
 
 Step timer
 ~~~~~~~~~~
@@ -293,6 +301,8 @@ ctl outputs, ``sup_csr_sts.state`` updated  c + 5
 sweep lag estimate (``lag_valid``)          in-range decision at c + 5,
                                             step in ``freq``, ``freq_load``
                                             and ``front_step`` at c + 8
+``cfe.freq`` sampled for a handover         ``freq``, ``freq_load`` and
+                                            ``front_step`` at c + 3
 new residual taken                          ``freq_report_valid`` at c + 6
 ``fsy_sup_sts.frame_start`` rises           ``stamp_valid`` at c + 4
 ==========================================  ================================
@@ -391,12 +401,19 @@ falls, and it stays high in each following clock as long as ``ddc_sup_sts.freq``
 in the clock before differed from ``freq``, because nsy_ddc takes a load only
 with an accepted input beat and the converter input may have gaps. Repeating
 the same frequency at the start of acquisition is harmless, since nsy_cfe was
-just flushed and ``front_step`` is zero. A sweep step pulses ``freq_load`` for
-one clock only, in the clock in which the step appears on ``freq``, so that
-nsy_cfe compensates it once. A sweep load lost to an input gap is made good by
-the next step, which loads the whole frequency. ``sup_cfe_ctl.front_step``
-holds the signed change of ``freq`` made by the latest sweep step and is zero
-after a flush. ``sweep_offset`` is zero after a flush.
+just flushed and ``front_step`` is zero. A sweep step raises ``freq_load`` in
+the clock in which the step appears on ``freq``, and the load is repeated
+until the front NCO has taken it exactly once, as for a handover step
+(`Handover under lock`_), so that nsy_cfe compensates it once. ``sup_cfe_ctl.front_step``
+holds the signed change of ``freq`` made by the latest sweep or handover step
+and is zero after a flush.
+
+``sweep_offset`` is the sum of a sweep part, which the sweep steps move and
+the ``sweep_span`` clamp applies to, and a handover part, which only the
+handover steps move. A flush clears the sweep part. The handover part is
+cleared in every clock in which ``retune`` is high or ``acq_en`` is low, and
+kept otherwise, so a restart by a loss of lock, a holdover expiry or a step
+timeout reacquires around the frequency that the handover had reached.
 
 The sweep runs only in ``SUP_SWEEP``. It evaluates each lag-one
 autocorrelation estimate of nsy_pol, ``L = lag_re + j lag_im``, taken in a clock
@@ -431,8 +448,8 @@ nsy_pol. A ``sweep_settle`` of 0 only removes the wait at the entry to
 nsy_ddc mixes by exp(-j 2 pi freq n / 2^32) and nsy_pol forms L as the sum
 of z[n] conj(z[n-1]), so a positive residual gives a positive ``lag_im`` and is
 removed by raising ``freq``. A sweep that does not converge is ended by
-``sweep_timeout``. The sweep is a coarse step search of acquisition only, and
-it never moves the front NCO in the other states.
+``sweep_timeout``. The sweep is a coarse step search of acquisition only.
+Outside ``SUP_SWEEP`` the front NCO moves only by the handover steps below.
 
 The lag-one angle is taken between DDC-output samples, which are closer than
 a symbol, and the pulse shape makes its expected value independent of the
@@ -455,6 +472,103 @@ The step must be smaller than the window, or the sweep can jump across it.
 The reset values (a step of Rs/32 and a window of about Rs/32 either side at
 D = 1 and 2 samples per symbol) meet this.
 
+Handover under lock
+~~~~~~~~~~~~~~~~~~~
+
+In tracking nsy_cfe no longer reduces F to the estimator range, so a Doppler
+ramp would carry the residual towards the edge of that range (±Rs/8 for QPSK,
+±Rs/4 for BPSK) and past it. nsy_sup therefore moves the front NCO in small
+steps towards the carrier while the carrier loop is locked. Each step is
+marked by nsy_ddc, and nsy_cfe removes it from F on the marked beat, so the
+derotator frequency seen by the symbols does not change and the loop sees
+only the residual shrink by the step. The front NCO then carries the drift
+and F stays within the threshold.
+
+The handover samples F = ``cfe.freq`` (signed, cycles per symbol x 2^32) in
+each clock c in which all of the following hold:
+
+- the state register holds ``SUP_TRACK``,
+- ``cfe.track`` is high,
+- the lock flags are not frozen, so no fade is in effect and the guard after
+  a fade has ended,
+- ``cfe.freq_valid`` is high,
+- no handover step is in flight.
+
+The sample is a candidate when ``hand_thresh`` is nonzero, the step s below
+is nonzero and |F| > max(``hand_thresh``, 2^24), with |F| as a 32-bit
+unsigned value. A candidate becomes a step in clock c + 1 if the state
+register still holds
+``SUP_TRACK`` and the flags are still not frozen. Otherwise it is dropped.
+The step size is::
+
+  s = min(hand_step, 2^(22 - n))        n = min(dec_log2, 6)
+
+taken in clock c. The limit 2^(22 - n) is Rs/256 at the lowest symbol rate
+of the decimation band (4 samples per symbol at the nsy_tr input, Rs =
+f_conv / 2^(n+2)), so no value of ``hand_step`` can move the front NCO by
+more than Rs/256 at any symbol rate that the decimation allows. At the top
+of the band (2 samples per symbol) the limit is Rs/512. The reset value of
+``hand_step`` is 2^22, the limit at D = 1. A step is therefore at most 2^24
+(Rs/256) at the symbol rate, and the floor of 2^24 on the threshold keeps a
+step from carrying F across zero, which would make the front NCO step back
+and forth with no Doppler at all.
+
+A step raises the handover part of the sweep offset by s when F is positive
+and lowers it by s when F is negative, modulo 2^32.
+``front_step`` becomes +s or -s, and ``freq`` and ``front_step`` appear on the
+ctl outputs in clock c + 3 together with one ``freq_load``. The sign follows
+the sweep, because a positive residual is removed by raising ``freq``.
+
+A handover step must be applied by nsy_ddc exactly once, or nsy_cfe would
+remove it twice or not at all. ``freq_load`` of a handover step is therefore
+repeated every other clock until ``ddc_sup_sts.freq`` equals ``freq``, never
+in two consecutive clocks, since a load taken with an accepted input beat is
+seen in ``ddc_sup_sts.freq`` in the next clock. The step is confirmed in the
+first clock after a load in which ``ddc_sup_sts.freq`` equals ``freq``. Sweep
+steps are loaded by the same rule, because a lost load of the last sweep step
+would leave the front NCO one step short of ``freq``, and the first handover
+load would then apply that step without compensation.
+
+A step is in flight from the candidate clock until 256 ticks after its
+confirmation, and no sample is taken meanwhile. ``front_step`` keeps its
+value for that time, because nsy_cfe samples it with the marked beat. The
+hold covers the latency from the DDC output to nsy_cfe (under the 120 ticks
+estimated to the VV status of nsy_cpe at 4 samples per symbol) and the next
+report of F, which then includes the step. Ticks count while a fade is in
+effect, but no sample is taken until the guard after the fade has ended, so
+no step is made in a fade. ``sup_csr_sts.hand_busy`` is high while a step is
+in flight, from the clock after the candidate clock.
+
+A restart wins over a step. No load is made while the state register holds
+``SUP_IDLE``, so a step promoted in the clock in which a restart is decided
+never reaches ``freq_load``, and the flush ends a step in flight and clears
+``front_step``. A step promoted before the state register holds
+``SUP_IDLE`` stays in the handover part, and the load after the flush
+applies it with nsy_cfe flushed, unless a retune or ``acq_en`` low cleared
+the part.
+
+The handover follows a ramp of up to one step per in-flight time, which is
+s S / 4096 cycles per symbol squared with s in cycles per symbol and S
+samples per symbol at the nsy_tr input, about 1.9e-6 at S = 2.88 and D = 1
+with the reset step. On a steeper ramp F moves beyond the threshold at the
+difference of the two rates. ``hand_thresh`` must be well inside the estimator range
+of the mode, so that F never reaches the range edge between steps. The reset
+value, 2^27 (Rs/32), is a quarter of the QPSK range and an eighth of the
+BPSK range.
+
+A marked beat leaves a phase step of up to 2 pi s 7 (s in cycles per symbol),
+because nsy_cfe removes the step for the whole beat while it reached the
+symbols of the beat at different samples. A marker that nsy_tr moves onto
+the beat after a slip drop adds the 8 dropped symbols, up to 2 pi s 15. Slips
+occur only at 2 samples per symbol, where s is at most 2^-9, so the step is
+below 0.19 rad, well inside the range of the nsy_cpe unwrap.
+
+The handover and an outer loop that retunes the laser from ``freq_report``
+act on the same error. Where the laser is retuned continuously,
+``hand_thresh`` must be 0, which takes effect at the next frame boundary like
+every tunable, or the laser loop must act on ``sweep_offset`` plus
+``freq_report`` instead.
+
 Frequency report
 ----------------
 
@@ -463,7 +577,7 @@ either ``cfe.freq`` differs from its value in the previous clock or
 ``freq_valid`` was low in the previous clock. nsy_sup then takes
 F = ``cfe.freq`` (signed 32-bit, cycles per symbol x 2^32), S = ``tr.step``
 (unsigned 32-bit, symbols per DDC-output sample x 2^32) and
-n = ``ddc.dec_log2`` from that clock and reports::
+n = min(``ddc.dec_log2``, 6) from that clock and reports::
 
   freq_report = (F * S + 2^(31+n)) >>> (32 + n)
 
@@ -473,6 +587,26 @@ x 2^32 with round-half-up. ``freq_report_valid`` is high for one clock 6
 clocks after the clock in which the residual was taken, and ``freq_report``
 holds its value until the next report. ``sup_csr_sts.freq_report`` carries
 the same value.
+
+``sup_csr_sts.freq_held`` tells software that ``freq_report`` does not hold a
+measured value. It is set in reset and in the clock after every clock in
+which the lock flags are frozen (a fade in effect or the 256-tick guard after
+it) or the state register holds ``SUP_IDLE``. It is cleared in the clock of a
+``freq_report_valid`` whose residual was taken in a clock with the flags not
+frozen and the state register outside ``SUP_IDLE``, unless it is set in that
+clock, and it keeps its value otherwise. Setting wins, so a report taken
+before a fade that arrives once the fade is in effect leaves the bit set.
+nsy_cfe holds F through a fade, so a held value is the frequency of the last
+clean window. Windows with faded beats can still change F after the end
+decision, and the guard covers the latency of those beats to nsy_cfe. After
+a restart the report keeps the residual of the previous lock, which no longer
+adds up with the sweep offset, until the loop reports again.
+
+Under lock the carrier offset from ``nco_freq`` is the sweep offset plus
+``freq_report``. The two are taken at different points of the chain, so from
+a handover load until the marked beat has reached nsy_cfe and been reported,
+their sum is off by the step in flight. The sum holds whenever
+``hand_busy`` is low.
 
 Fade detection
 --------------
@@ -732,8 +866,10 @@ this release, so those two statistics read zero.
 ``state``              4      sequencer state, as on the ctl outputs
 ``locks``              6      lock flags, one clock after the detectors
 ``fade``               1      a fade is in effect
-``sweep_offset``       32     sweep offset added to ``nco_freq``
+``sweep_offset``       32     sweep and handover offset added to ``nco_freq``
 ``freq_report``        32     last ``freq_report``
+``freq_held``          1      ``freq_report`` is not a measured value
+``hand_busy``          1      a handover step is in flight
 ``fade_count`` ...     32     running counters above
 ``stat_*``             32     statistics snapshot
 ``stamp_frame``        32     last stamp
@@ -759,7 +895,8 @@ Reset
 
 Reset clears every control register: state ``SUP_IDLE`` with the flush counter
 at 256, all flush outputs high, the other ctl fields low, ``sup_dp_fade``
-zero, lock flags, timers, counters and stamp outputs zero. The state register
+zero, lock flags, timers, counters, both parts of the sweep offset and stamp
+outputs zero, and ``freq_held`` set. The state register
 holds ``SUP_IDLE`` in the first 256 clocks after reset ends, so the flush
 outputs stay high for the first 257 clocks (the reset value, then the 256
 clocks that follow the state register) and ``SUP_AGC`` appears on the ctl
@@ -857,6 +994,32 @@ statistics                         a snapshot after the earlier cases against
                                    of each clock
 acquisition disabled and reset     flush held while ``acq_en`` is low, 257
                                    clocks after it is set, reset in mid-run
+handover                           in ``SUP_TRACK`` with the carrier gear at
+                                   ``dec_log2`` 2 and random NCO input gaps,
+                                   three steps of +2^20 (``hand_step``
+                                   clamped), -2^20 and -300: the load 3 clocks
+                                   after the residual, ``freq``, ``front_step``
+                                   and the sweep offset moved by the step, the
+                                   step taken by the NCO exactly once, never
+                                   two loads in consecutive clocks, the next
+                                   step 256 to 260 ticks after the last one was
+                                   taken, ``front_step`` and ``hand_busy``
+                                   held meanwhile
+handover limits                    no step at \|F\| equal to the threshold, at
+                                   \|F\| = 2^24 with ``hand_thresh`` 1,000
+                                   (the floor) or with ``hand_thresh`` 0, a
+                                   step at 2^24 + 1, none in a fade of 600
+                                   clocks with the residual above the
+                                   threshold, the first step 256 to 262 ticks
+                                   after the fade ends
+held report                        ``freq_held`` clear after a measured report,
+                                   set in the fade, after a report taken in it
+                                   and after one taken in the guard, and clear
+                                   in the clock of the first report after the
+                                   guard
+kept handover offset               a loss of lock keeps the offset and the load
+                                   after the flush applies it with
+                                   ``front_step`` 0, a retune clears it
 =================================  =============================================
 
 Within the full sequence and loss cases, the testbench also checks that
@@ -878,4 +1041,9 @@ held only with a stable frequency and never during flush, that ``ended`` implies
 ``fade`` follows the window, that the holdover levels move together, that
 ``ev_reacq`` is high exactly with ``ev_loss`` or ``ev_timeout``, that
 ``tr.track``, ``eq.dd_en`` and ``cfe.track`` fall only with a flush, and that the event
-pulses and reset values are as stated.
+pulses and reset values are as stated. Under lock it asserts that every
+``freq_load`` asks for a nonzero step of at most 2^(22 - ``dec_log2``), that
+``front_step`` equals ``freq`` less the frequency the front NCO reports, that
+no load follows a load, that the first load of a step does not come two
+clocks after a fade in effect,
+and it asserts that ``freq_held`` is set in the clock after a fade in effect.
