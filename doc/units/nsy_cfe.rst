@@ -201,42 +201,71 @@ M-th power, for each symbol, with q the exact square::
   QPSK:  u = (rnd(qr, 7), rnd(qi, 7))
          w = (sat(rnd(ur*ur - ui*ui, 6), 16), sat(rnd(2*ur*ui, 6), 16))
 
-Differential, for symbol k of stream X (and of stream Y in DP modes), with
-w_prev the w of the previous symbol of the same stream (symbol k-1, or symbol 7
-of beat n-1 for k = 0, and zero for k = 0 of beat 0 and of a beat that
-carries ``side.slip``)::
+Two differentials are formed from w, at lags of one symbol and of one beat
+(8 symbols), for symbol k of stream X and, in DP modes, of stream Y.
+
+Symbol differential, with w_prev the w of the previous symbol of the same
+stream (symbol k-1, or symbol 7 of beat n-1 for k = 0, and zero for k = 0 of
+beat 0 and of a beat that carries ``side.slip``)::
 
   dr = rnd(wr*wr_prev + wi*wi_prev, 8)
   di = rnd(wi*wr_prev - wr*wi_prev, 8)
 
-The beat sum B_n is the exact sum of (dr, di) over the 8 symbols of stream X in
-SP modes, and over the 16 symbols of both streams in DP modes. The previous
-symbol is taken from beat n-1 even when beat n-1 was excluded.
+Beat differential, with v the w of symbol k of beat n-1 of the same stream
+(zero for every symbol of beat 0 and of a beat that carries ``side.slip``)::
+
+  gr = rnd(wr*vr + wi*vi, 8)
+  gi = rnd(wi*vr - wr*vi, 8)
+
+The beat sums B_n and G_n are the exact sums of (dr, di) and of (gr, gi) over
+the 8 symbols of stream X in SP modes, and over the 16 symbols of both streams
+in DP modes. The previous symbols are taken from beat n-1 even when beat n-1
+was excluded.
 
 Windows are consecutive runs of W accepted beats. Window m holds beats mW to
-mW + W - 1 and closes with its last beat c = mW + W - 1. Its sum A is the exact
-sum of B_n over the beats of the window. A window is clean when none of its
-beats is excluded.
+mW + W - 1 and closes with its last beat c = mW + W - 1. Its coarse sum A is
+the exact sum of B_n and its fine sum A' the exact sum of G_n over the beats of
+the window. A window is clean when none of its beats is excluded.
 
-Angle of a closed window. Let L be the bit length of
-``max(ca, ci)``, where ca = Ar if Ar >= 0 and -Ar - 1 otherwise, and likewise
-ci from Ai (L = 0 when both are zero). With sh = max(0, L - 15), the CORDIC
-input is x0 = Ar >> sh, y0 = Ai >> sh, both in [-2^15, 2^15 - 1].
+Angles of a closed window. Each sum is normalized alike. For A, let L be the
+bit length of ``max(ca, ci)``, where ca = Ar if Ar >= 0 and -Ar - 1 otherwise,
+and likewise ci from Ai (L = 0 when both are zero). With sh = max(0, L - 15),
+the CORDIC input is x0 = Ar >> sh, y0 = Ai >> sh, both in [-2^15, 2^15 - 1].
 
-The CORDIC runs in vectoring mode with 18-bit angles:
+The CORDIC runs in vectoring mode with 18-bit angles and I iterations:
 
 1. If x0 < 0 then x = -x0, y = -y0, z = 2^17, else x = x0, y = y0, z = 0.
-2. For i = 0 to 15, from the values of the previous step: if y >= 0 then
+2. For i = 0 to I - 1, from the values of the previous step: if y >= 0 then
    x += y >> i, y -= x >> i, z += T_i, else x -= y >> i, y += x >> i,
    z -= T_i.
 3. The angle is wrap18(z). It is 0 when x0 = y0 = 0.
 
-T_i = floor(2^18 * atan(2^-i) / (2π) + 0.5), which gives T_0 to T_15 =
-32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163, 81, 41, 20, 10, 5, 3, 1.
-No intermediate value overflows 19 bits.
+T_i = floor(2^18 * atan(2^-i) / (2π) + 0.5), which gives T_0 to T_13 =
+32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163, 81, 41, 20, 10, 5.
+No intermediate value overflows 19 bits. The coarse angle a_c is taken from A
+with I = 8, and the fine angle a_f from A' with I = 14.
 
-The raw estimate is e = angle * 2^21 for BPSK and angle * 2^20 for QPSK, the
-residual frequency in units of 2^-40 cycles per symbol (angle / M in turns).
+The fine angle measures the phase advance of the M-th power over 8 symbols,
+so it gives the frequency only modulo 1/(8M) cycles per symbol. The coarse
+angle selects the period::
+
+  k = wrap18(a_f - 8 * a_c)
+  X = wrap21(8 * a_c + k)
+
+The raw estimate is e = X * 2^18 for BPSK and X * 2^17 for QPSK, the residual
+frequency in units of 2^-40 cycles per symbol. Its range is that of the coarse
+angle, ±Rs/4 for BPSK and ±Rs/8 for QPSK, and its resolution and noise are
+those of the fine angle. The period is chosen wrongly only when the coarse
+error exceeds 1/(16M) cycles per symbol, which is 1/64 for QPSK.
+
+The symbol differential weights every phase step by the magnitudes of two
+M-th powers, so the noise of consecutive steps does not cancel in the sum,
+and the fourth power leaves little signal at moderate SNR. A floating-point
+model of one SP-QPSK window of 256 symbols at Es/N0 12 dB with a laser phase
+walk of 0.0388 rad per symbol gives a standard deviation of 2.4·10^-3 cycles
+per symbol for the coarse estimate and 3.7·10^-4 for the fine one, at every
+offset within the range (``dv/cfe/loop_gains.py --estimators``). The coarse
+error reaches the 1/64 bound only beyond 6 standard deviations.
 
 Loop
 ----
@@ -309,12 +338,14 @@ Stage  Step
 4      sine and cosine
 5      derotated symbols, taken by the estimator
 9      M-th powers w, and output beat c
-10     differentials d
-11     beat sum B_c
-12     window sum A, window closed
-13     CORDIC normalization
-14     half plane and iterations 0 and 1
-21     CORDIC angle, after two iterations per stage from stage 15
+10     differentials d and g
+11     beat sums B_c and G_c
+12     window sums A and A', window closed
+13     CORDIC normalization of both sums
+14     half plane and iterations 0 and 1 of both CORDICs
+17     coarse angle a_c, after two iterations per stage from stage 15
+20     fine angle a_f, after two iterations per stage from stage 15
+21     combined estimate X
 22     e - s, with ``lpf_shift``, gains and ``track`` sampled (``track`` also
        for h)
 23     s, deviation from e - s
@@ -476,17 +507,22 @@ The stages that reach the loop latency of 23 are placed as follows.
   carry-save sum.
 - The sine and cosine are looked up in one stage, and a' and b' are each one
   sum of two 10x12 products with the rounding constant, then saturated.
-- The differential d of each symbol is one sum of two 16x16 products with
-  the rounding constant, and the beat sum B adds the 16 differentials in one
-  carry-save sum.
-- The CORDIC normalizes in one stage (leading-bit search and shift). The next
+- The differentials d and g of each symbol are each one sum of two 16x16
+  products with the rounding constant, and the beat sums B and G each add 16
+  differentials in one carry-save sum. The beat differential doubles the
+  multipliers of the estimator (128 instead of 64) and adds a register of the
+  16 powers w of the previous beat.
+- Each CORDIC normalizes in one stage (leading-bit search and shift). The next
   stage folds the half-plane negation into iteration 0 as carry-in terms and
-  runs iteration 1, and the remaining 14 iterations run two per stage.
+  runs iteration 1, and the remaining iterations run two per stage. The
+  coarse angle waits three stages for the fine one.
+- X is formed at stage 21 in two adder levels of up to 21 bits (the 18-bit
+  difference k, then the 21-bit sum).
 - The smoother uses rnd(v, k) = (v >> k) + bit k-1 of v, so s + rnd(e - s, l)
   is one add with a carry-in. U = r + (s >> kf) + (s >> kr) plus the two
   rounding bits is one carry-save sum, and r is updated in parallel.
 
-The only recurrences are the adds of F, Θ, the window sum and the loop
+The only recurrences are the adds of F, Θ, the window sums and the loop
 registers. No synthesis run of this pipeline has been made yet.
 
 Verification
