@@ -27,6 +27,7 @@ namespace {
 
 constexpr double kSymbolRate = 2.5e9;
 constexpr uint32_t kCodeword = 256;
+constexpr uint32_t kSupFrame = 6;
 constexpr uint32_t kSupTrack = 7;
 constexpr uint32_t kSupHoldover = 8;
 
@@ -411,6 +412,7 @@ class Chain {
     if (!in_reset && PROBE(tr_valid)) ++eq_inputs_;
     if (!in_reset) fade_marks();
     if (trace_ && !in_reset) trace_beats();
+    if (carrier_trace_ && !in_reset) trace_carrier();
     if (!setup_.compare_models) return;
     if (in_reset) {
       model_.reset();
@@ -785,6 +787,57 @@ class Chain {
     trace_pos_ = beat.frm.pos;
     trace_started_ = true;
   }
+  // carrier trace with NSY_CHAIN_CARRIER_TRACE set: per 256 beats in tracking, the spread of
+  // the nsy_cfe frequency, the nsy_cpe slip flags and unresolved beats, and the phase of the
+  // stream X pilot reports, with every report more than 45 degrees off
+  bool carrier_trace_ = std::getenv("NSY_CHAIN_CARRIER_TRACE") != nullptr;
+  std::array<double, 5> carrier_freq_{};
+  std::array<long, 5> carrier_cpe_{};
+  std::array<double, 2> carrier_pilot_{};
+
+  void trace_carrier() {
+    const unsigned long long cycle = static_cast<unsigned long long>(bench_.cycle());
+    if (PROBE(cfe_valid) && PROBE(cfe_loop_en) && PROBE(sup_state) >= kSupFrame) {
+      const double freq = static_cast<int32_t>(PROBE(cfe_freq)) / 4294967296.0;
+      if (carrier_freq_[0] == 0.0) {
+        carrier_freq_[3] = freq;
+        carrier_freq_[4] = freq;
+      }
+      carrier_freq_[0] += 1.0;
+      carrier_freq_[1] += freq;
+      carrier_freq_[2] += freq * freq;
+      carrier_freq_[3] = std::min(carrier_freq_[3], freq);
+      carrier_freq_[4] = std::max(carrier_freq_[4], freq);
+      if (carrier_freq_[0] == 256.0) {
+        const double mean = carrier_freq_[1] / 256.0;
+        const double spread = std::sqrt(std::max(0.0, carrier_freq_[2] / 256.0 - mean * mean));
+        std::printf("     carrier cycle %llu: gear %d, cfe freq mean %+.6f std %.2e span %.2e, cpe slips %ld unresolved %ld, "
+                    "pilots %ld rms %.1f deg\n",
+                    cycle, PROBE(cfe_track), mean, spread, carrier_freq_[4] - carrier_freq_[3], carrier_cpe_[0], carrier_cpe_[1],
+                    static_cast<long>(carrier_pilot_[0]),
+                    carrier_pilot_[0] > 0 ? std::sqrt(carrier_pilot_[1] / carrier_pilot_[0]) : 0.0);
+        carrier_freq_ = {};
+        carrier_cpe_ = {};
+        carrier_pilot_ = {};
+      }
+    }
+    if (PROBE(cpe_valid) && PROBE(sup_state) >= kSupFrame) {
+      if (PROBE(cpe_slip)) {
+        ++carrier_cpe_[0];
+        std::printf("     carrier cycle %llu: cpe slip flag\n", cycle);
+      }
+      if (!PROBE(cpe_resolved)) ++carrier_cpe_[1];
+    }
+    if (PROBE(cpe_ref_pilot) && (PROBE(cpe_ref_present) & 1u) && PROBE(sup_state) >= kSupFrame) {
+      const double re = static_cast<int16_t>(PROBE(cpe_ref_x_re));
+      const double im = static_cast<int16_t>(PROBE(cpe_ref_x_im));
+      const double degrees = std::atan2(im, re) * 180.0 / M_PI;
+      carrier_pilot_[0] += 1.0;
+      carrier_pilot_[1] += degrees * degrees;
+      if (std::abs(degrees) > 45.0)
+        std::printf("     carrier cycle %llu: pilot report at %+.0f deg\n", cycle, degrees);
+    }
+  }
   std::function<void()> cycle_hook_;
 };
 
@@ -974,6 +1027,27 @@ long misframed(const Chain& chain, double from, double skip_from = 0.0, double s
     }
   }
   return bad;
+}
+
+// codewords with an error, with the time of their first symbol, for the carrier trace
+void codeword_log(const Chain& chain, double from) {
+  if (!chain.aligned()) return;
+  const nsy_env::Channel& channel = const_cast<Chain&>(chain).channel();
+  for (const Delivered& cw : chain.delivered()) {
+    const long frame = static_cast<long>(cw.fnum) + chain.frame_offset();
+    if (frame < 0 || cw.after_break) continue;
+    const std::vector<uint8_t> bits = chain.transmitted(static_cast<uint32_t>(frame), cw.index);
+    if (bits.empty()) continue;
+    const std::vector<uint64_t> symbols = chain.llr_symbols(static_cast<uint32_t>(frame), cw.index);
+    const double t = channel.symbol_time(static_cast<double>(symbols.front()));
+    if (t < from) continue;
+    Counts counts;
+    for (std::size_t k = 0; k < cw.llrs.size() && k < bits.size(); ++k) count(counts, cw.llrs[k], bits[k]);
+    if (counts.errors || counts.zeros)
+      std::printf("     codeword frame %u index %u at %.3f us, symbol %llu: %ld errors, %ld zero LLRs in %ld\n",
+                  cw.fnum, cw.index, t * 1e6, static_cast<unsigned long long>(symbols.front()), counts.errors,
+                  counts.zeros, counts.llrs);
+  }
 }
 
 void acquire(Chain& chain, Bench& bench, Score& score, long max_cycles, unsigned frames) {
@@ -1290,6 +1364,7 @@ int run_jump(uint64_t seed, nsy_env::Mode mode, double radians) {
       if (t >= jump && t < corrected) count(between, llr, bit);
       if (t >= corrected && t < until) count(after, llr, bit);
     });
+    if (std::getenv("NSY_CHAIN_CARRIER_TRACE")) codeword_log(chain, from);
     std::printf("     between the jump and the fourth pilot: %ld errors, %ld zero LLRs in %ld\n", between.errors,
                 between.zeros, between.llrs);
     check_ber(score, before, 1e-3, 1024, "tracking before the jump");
@@ -1379,6 +1454,7 @@ int run_mode_chain(uint64_t seed, const ChainSetup& base, const char* title, dou
     const double q = nsy_env::is_qpsk(setup.mode) ? std::sqrt(esn0) : std::sqrt(2.0 * esn0);
     const double expected = 0.5 * std::erfc(q / std::sqrt(2.0));
     const double bound = std::min(1e-2, std::max(3.0 * expected, 10.0 / std::max<long>(counts.llrs, 1)));
+    if (std::getenv("NSY_CHAIN_CARRIER_TRACE")) codeword_log(chain, from);
     check_ber(score, counts, bound, 4096, "six frames in tracking");
     char text[120];
     std::snprintf(text, sizeof(text), "%ld runs of %d or more zero LLRs in tracking", erased, kErasedRun);
@@ -1816,6 +1892,7 @@ int run_sweep_alias(uint64_t seed) {
     const double q = std::sqrt(std::pow(10.0, (setup.esn0_db - 1.5) / 10.0));
     const double expected = 0.5 * std::erfc(q / std::sqrt(2.0));
     const double bound = std::min(1e-2, std::max(3.0 * expected, 10.0 / std::max<long>(counts.llrs, 1)));
+    if (std::getenv("NSY_CHAIN_CARRIER_TRACE")) codeword_log(chain, from);
     check_ber(score, counts, bound, 4096, "six frames in tracking");
     score.check(chain.tracking(), "still in SUP_TRACK");
     common_finish(score, tally, bench, chain, from);

@@ -36,6 +36,8 @@ module nsy_tb_top_probe
     input fsy_cpe_ref_t fsy_cpe_ref,
     input logic fsy_tr_defer,
     input sup_sts_t sup_csr_sts,
+    input cfe_sts_t cfe_sup_sts,
+    input cpe_sts_t cpe_sup_sts,
     input fsy_sts_t fsy_sup_sts,
     input llr_sts_t llr_sup_sts
 );
@@ -308,6 +310,15 @@ module nsy_tb_top_probe
   assign probe_fsy_locked     = fsy_sup_sts.locked;
   assign probe_fsy_fnum       = fsy_sup_sts.fnum;
   assign probe_llr_drop_count = llr_sup_sts.drop_count;
+
+  // carrier statuses, for the carrier trace of the chain bench
+  logic [31:0] probe_cfe_freq  /*verilator public_flat_rd*/;
+  logic probe_cpe_slip  /*verilator public_flat_rd*/;
+  logic probe_cpe_resolved  /*verilator public_flat_rd*/;
+
+  assign probe_cfe_freq     = cfe_sup_sts.freq;
+  assign probe_cpe_slip     = cpe_sup_sts.slip;
+  assign probe_cpe_resolved = cpe_sup_sts.resolved;
 
   logic [SIDX_W-1:0] probe_stamp_sidx  /*verilator public_flat_rd*/;
 
