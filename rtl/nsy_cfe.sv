@@ -26,6 +26,10 @@ module nsy_cfe
   localparam int unsigned POWER_AGE = 9;
   localparam int unsigned SUM_AGE = 11;
   localparam int unsigned CORDIC_STAGES = 9;
+  // the coarse angle is ready at stage 17 and the fine one at stage 20
+  localparam int unsigned COARSE_WAIT = 3;
+  localparam int unsigned ANGLE_W = 18;
+  localparam int unsigned ESTIMATE_W = ANGLE_W + 3;
   localparam logic [NCO_W:0] PHASE_ROUND = 33'd32768;
   localparam logic [NCO_W-1:0] LUT_ROUND = 32'd2097152;
 
@@ -101,7 +105,14 @@ module nsy_cfe
   logic close_loop_en;
   logic signed [39:0] close_re;
   logic signed [39:0] close_im;
-  logic [17:0] tick_angle;
+  logic signed [39:0] close_fine_re;
+  logic signed [39:0] close_fine_im;
+  logic [ANGLE_W-1:0] coarse_angle;
+  logic [ANGLE_W-1:0] coarse_angle_q[COARSE_WAIT];
+  logic [ANGLE_W-1:0] fine_angle;
+  logic signed [ANGLE_W-1:0] period_offset;
+  logic signed [ESTIMATE_W-1:0] coarse_scaled;
+  logic signed [ESTIMATE_W-1:0] tick_estimate;
   logic tick_valid_q[CORDIC_STAGES];
   logic tick_clean_q[CORDIC_STAGES];
   logic tick_loop_en_q[CORDIC_STAGES];
@@ -375,22 +386,57 @@ module nsy_cfe
       .close_clean  (close_clean),
       .close_loop_en(close_loop_en),
       .close_re     (close_re),
-      .close_im     (close_im)
+      .close_im     (close_im),
+      .close_fine_re(close_fine_re),
+      .close_fine_im(close_fine_im)
   );
 
-  // window angle
+  // window angles
   nsy_cordic #(
       .IN_W   (40),
-      .ANG_W  (18),
-      .ITER   (16),
+      .ANG_W  (ANGLE_W),
+      .ITER   (8),
       .COMPACT(1'b1)
-  ) u_cordic (
+  ) u_cordic_coarse (
       .clk      (clk),
       .beat_en  (beat_en),
       .vec_re   (close_re),
       .vec_im   (close_im),
-      .vec_angle(tick_angle)
+      .vec_angle(coarse_angle)
   );
+
+  nsy_cordic #(
+      .IN_W   (40),
+      .ANG_W  (ANGLE_W),
+      .ITER   (14),
+      .COMPACT(1'b1)
+  ) u_cordic_fine (
+      .clk      (clk),
+      .beat_en  (beat_en),
+      .vec_re   (close_fine_re),
+      .vec_im   (close_fine_im),
+      .vec_angle(fine_angle)
+  );
+
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      coarse_angle_q[0] <= coarse_angle;
+      for (int unsigned stage = 1; stage < COARSE_WAIT; stage++) begin
+        coarse_angle_q[stage] <= coarse_angle_q[stage-1];
+      end
+    end
+  end
+
+  // The fine angle repeats every 1/(8M) cycles per symbol, so the coarse angle
+  // picks the period nearest to it.
+  assign coarse_scaled = ESTIMATE_W'($signed(coarse_angle_q[COARSE_WAIT-1])) <<< 3;
+  assign period_offset = $signed(fine_angle - coarse_scaled[ANGLE_W-1:0]);
+
+  always_ff @(posedge clk) begin
+    if (beat_en) begin
+      tick_estimate <= coarse_scaled + ESTIMATE_W'(period_offset);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -438,7 +484,7 @@ module nsy_cfe
       .tick_valid     (tick_valid_q[CORDIC_STAGES-1]),
       .tick_clean     (tick_clean_q[CORDIC_STAGES-1]),
       .tick_loop_en   (tick_loop_en_q[CORDIC_STAGES-1]),
-      .tick_angle     (tick_angle),
+      .tick_estimate  (tick_estimate),
       .update_valid   (update_valid),
       .update_locked  (update_locked),
       .update_value   (update_value),

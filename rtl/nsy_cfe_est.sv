@@ -19,7 +19,9 @@ module nsy_cfe_est
     output logic                           close_clean,
     output logic                           close_loop_en,
     output logic signed [            39:0] close_re,
-    output logic signed [            39:0] close_im
+    output logic signed [            39:0] close_im,
+    output logic signed [            39:0] close_fine_re,
+    output logic signed [            39:0] close_fine_im
 );
 
   localparam int unsigned LANES = STREAMS * SYM_PER_BEAT;
@@ -33,16 +35,28 @@ module nsy_cfe_est
   logic signed [15:0] power_im_a9[LANES];
   logic signed [15:0] last_re_q[STREAMS];
   logic signed [15:0] last_im_q[STREAMS];
+  logic signed [15:0] held_re_q[LANES];
+  logic signed [15:0] held_im_q[LANES];
   logic signed [DIFF_W-1:0] diff_re_a10[LANES];
   logic signed [DIFF_W-1:0] diff_im_a10[LANES];
+  logic signed [DIFF_W-1:0] lag_re_a10[LANES];
+  logic signed [DIFF_W-1:0] lag_im_a10[LANES];
   logic signed [BEAT_W-1:0] beat_re_sum;
   logic signed [BEAT_W-1:0] beat_im_sum;
   logic signed [BEAT_W-1:0] beat_re_a11;
   logic signed [BEAT_W-1:0] beat_im_a11;
+  logic signed [BEAT_W-1:0] fine_re_sum;
+  logic signed [BEAT_W-1:0] fine_im_sum;
+  logic signed [BEAT_W-1:0] fine_re_a11;
+  logic signed [BEAT_W-1:0] fine_im_a11;
   logic signed [ACC_W-1:0] acc_re_q;
   logic signed [ACC_W-1:0] acc_im_q;
   logic signed [ACC_W-1:0] acc_re_next;
   logic signed [ACC_W-1:0] acc_im_next;
+  logic signed [ACC_W-1:0] fine_acc_re_q;
+  logic signed [ACC_W-1:0] fine_acc_im_q;
+  logic signed [ACC_W-1:0] fine_acc_re_next;
+  logic signed [ACC_W-1:0] fine_acc_im_next;
   logic dirty_q;
   logic [WIN_W-1:0] count_q;
   logic [WIN_W-1:0] count_last;
@@ -81,17 +95,43 @@ module nsy_cfe_est
     end
   end
 
+  // powers of the previous beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        held_re_q[lane] <= '0;
+        held_im_q[lane] <= '0;
+      end
+    end else if (flush) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        held_re_q[lane] <= '0;
+        held_im_q[lane] <= '0;
+      end
+    end else if (beat_en && power_valid) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        held_re_q[lane] <= power_re_a9[lane];
+        held_im_q[lane] <= power_im_a9[lane];
+      end
+    end
+  end
+
   // differential products
   for (genvar lane = 0; lane < LANES; lane++) begin : g_diff
     localparam int unsigned STREAM = lane / SYM_PER_BEAT;
     logic signed [15:0] prev_re;
     logic signed [15:0] prev_im;
+    logic signed [15:0] back_re;
+    logic signed [15:0] back_im;
     logic signed [PROD_W:0] sum_re;
     logic signed [PROD_W:0] sum_im;
-    // the rounded difference fits 24 bits
+    logic signed [PROD_W:0] lag_re;
+    logic signed [PROD_W:0] lag_im;
+    // the rounded differences fit 24 bits
     /* verilator lint_off UNUSEDSIGNAL */
     logic signed [PROD_W:0] round_re;
     logic signed [PROD_W:0] round_im;
+    logic signed [PROD_W:0] lag_round_re;
+    logic signed [PROD_W:0] lag_round_im;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // symbol 0 of a slipped beat has no neighbour, so its differential is zero
@@ -111,26 +151,44 @@ module nsy_cfe_est
     assign round_re = (sum_re + (PROD_W + 1)'(128)) >>> 8;
     assign round_im = (sum_im + (PROD_W + 1)'(128)) >>> 8;
 
+    // same symbol one beat back, none across a slip
+    assign back_re = power_slip ? '0 : held_re_q[lane];
+    assign back_im = power_slip ? '0 : held_im_q[lane];
+    assign lag_re = (PROD_W + 1)'(power_re_a9[lane]) * (PROD_W + 1)'(back_re)
+        + (PROD_W + 1)'(power_im_a9[lane]) * (PROD_W + 1)'(back_im);
+    assign lag_im = (PROD_W + 1)'(power_im_a9[lane]) * (PROD_W + 1)'(back_re)
+        - (PROD_W + 1)'(power_re_a9[lane]) * (PROD_W + 1)'(back_im);
+    assign lag_round_re = (lag_re + (PROD_W + 1)'(128)) >>> 8;
+    assign lag_round_im = (lag_im + (PROD_W + 1)'(128)) >>> 8;
+
     always_ff @(posedge clk) begin
       if (beat_en) begin
         if (STREAM == 0 || mode_dp) begin
           diff_re_a10[lane] <= $signed(round_re[DIFF_W-1:0]);
           diff_im_a10[lane] <= $signed(round_im[DIFF_W-1:0]);
+          lag_re_a10[lane]  <= $signed(lag_round_re[DIFF_W-1:0]);
+          lag_im_a10[lane]  <= $signed(lag_round_im[DIFF_W-1:0]);
         end else begin
           diff_re_a10[lane] <= '0;
           diff_im_a10[lane] <= '0;
+          lag_re_a10[lane]  <= '0;
+          lag_im_a10[lane]  <= '0;
         end
       end
     end
   end
 
-  // beat sum, one carry-save sum of the 16 differentials
+  // beat sums, each one carry-save sum of 16 differentials
   always_comb begin
     beat_re_sum = '0;
     beat_im_sum = '0;
+    fine_re_sum = '0;
+    fine_im_sum = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       beat_re_sum = beat_re_sum + BEAT_W'(diff_re_a10[lane]);
       beat_im_sum = beat_im_sum + BEAT_W'(diff_im_a10[lane]);
+      fine_re_sum = fine_re_sum + BEAT_W'(lag_re_a10[lane]);
+      fine_im_sum = fine_im_sum + BEAT_W'(lag_im_a10[lane]);
     end
   end
 
@@ -138,6 +196,8 @@ module nsy_cfe_est
     if (beat_en) begin
       beat_re_a11 <= beat_re_sum;
       beat_im_a11 <= beat_im_sum;
+      fine_re_a11 <= fine_re_sum;
+      fine_im_a11 <= fine_im_sum;
     end
   end
 
@@ -147,6 +207,8 @@ module nsy_cfe_est
   assign window_last = (count_q == count_last);
   assign acc_re_next = acc_re_q + ACC_W'(beat_re_a11);
   assign acc_im_next = acc_im_q + ACC_W'(beat_im_a11);
+  assign fine_acc_re_next = fine_acc_re_q + ACC_W'(fine_re_a11);
+  assign fine_acc_im_next = fine_acc_im_q + ACC_W'(fine_im_a11);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,6 +216,8 @@ module nsy_cfe_est
       dirty_q <= 1'b0;
       acc_re_q <= '0;
       acc_im_q <= '0;
+      fine_acc_re_q <= '0;
+      fine_acc_im_q <= '0;
       close_valid <= 1'b0;
       close_clean <= 1'b0;
       close_loop_en <= 1'b0;
@@ -162,6 +226,8 @@ module nsy_cfe_est
       dirty_q <= 1'b0;
       acc_re_q <= '0;
       acc_im_q <= '0;
+      fine_acc_re_q <= '0;
+      fine_acc_im_q <= '0;
       close_valid <= 1'b0;
       close_clean <= 1'b0;
       close_loop_en <= 1'b0;
@@ -171,15 +237,19 @@ module nsy_cfe_est
       close_loop_en <= sum_loop_en;
       if (sum_valid) begin
         if (window_last) begin
-          count_q  <= '0;
-          dirty_q  <= 1'b0;
+          count_q <= '0;
+          dirty_q <= 1'b0;
           acc_re_q <= '0;
           acc_im_q <= '0;
+          fine_acc_re_q <= '0;
+          fine_acc_im_q <= '0;
         end else begin
-          count_q  <= count_q + 1'b1;
-          dirty_q  <= dirty_q || sum_excluded;
+          count_q <= count_q + 1'b1;
+          dirty_q <= dirty_q || sum_excluded;
           acc_re_q <= acc_re_next;
           acc_im_q <= acc_im_next;
+          fine_acc_re_q <= fine_acc_re_next;
+          fine_acc_im_q <= fine_acc_im_next;
         end
       end
     end
@@ -189,6 +259,8 @@ module nsy_cfe_est
     if (beat_en) begin
       close_re <= acc_re_next;
       close_im <= acc_im_next;
+      close_fine_re <= fine_acc_re_next;
+      close_fine_im <= fine_acc_im_next;
     end
   end
 

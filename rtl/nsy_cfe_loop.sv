@@ -12,7 +12,7 @@ module nsy_cfe_loop (
     input  logic               tick_valid,
     input  logic               tick_clean,
     input  logic               tick_loop_en,
-    input  logic        [17:0] tick_angle,
+    input  logic signed [20:0] tick_estimate,
     output logic               update_valid,
     output logic               update_locked,
     output logic signed [39:0] update_value,
@@ -91,11 +91,7 @@ module nsy_cfe_loop (
   endfunction
 
   // raw estimate in 2^-40 cycles per symbol
-  assign estimate = mode_qpsk ? (LOOP_W'($signed(
-      tick_angle
-  )) <<< 20) : (LOOP_W'($signed(
-      tick_angle
-  )) <<< 21);
+  assign estimate = mode_qpsk ? (LOOP_W'(tick_estimate) <<< 17) : (LOOP_W'(tick_estimate) <<< 18);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

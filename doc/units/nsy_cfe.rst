@@ -395,11 +395,10 @@ W      acquisition     tracking        loop model, acquisition from Rs/16
 32     kf 2, kr 6      kf 4, kr 9      2,230 beats, overshoot 30 %
 =====  ==============  ==============  ========================================
 
-The differential estimator is noisy at moderate SNR, and in the unit testbench
-at 13 dB the residual frequency with tracking gains is 1·10^-4 to 3·10^-4
-cycles per symbol rms, which nsy_cpe absorbs. Windows shorter than 4 beats are
-not supported because the smoother and variance registers take two beats to
-update.
+In ``test-cfe`` at Es/N0 13 dB the frequency error from beat 6,000 on is
+3.4·10^-5 cycles per symbol rms for SP-QPSK at Rs/16 and 1.4·10^-5 for SP-BPSK
+at -Rs/8. Windows shorter than 4 beats are not supported because the smoother
+and variance registers take two beats to update.
 
 Doppler rate
 ------------
@@ -429,7 +428,8 @@ In the tracking gear the held rate is not r itself, because r carries the
 estimator noise integrated by the loop. Held for a whole fade, that noise is
 added once per window, and the frequency walks in proportion to the fade
 length. In the loop model with a noise of 1.2·10^-3 cycles per symbol per
-window (SP-BPSK near Es/N0 11 dB), the standard deviation of r is
+window (the symbol differential alone, SP-BPSK near Es/N0 11 dB), the
+standard deviation of r is
 2.8·10^-5 cycles per symbol with the acquisition gains and 6.5·10^-6 with
 the tracking gains, and that of h is 8.0·10^-7 and 5.2·10^-7
 (``dv/cfe/loop_gains.py --holdover``). Over a fade of 20 µs at 2.5 GBaud

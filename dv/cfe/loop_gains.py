@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Linear window-rate model of the nsy_cfe loop, used to choose the gear gains.
 
-Usage: loop_gains.py [--latency N] [--holdover]
+Usage: loop_gains.py [--latency N] [--holdover] [--estimators]
 
 Each window of W beats measures the mean residual frequency of its beats,
 the smoother, rate and update follow the nsy_cfe chapter without rounding,
@@ -53,11 +53,40 @@ def held_rates(kf, kr, latency, noise, window=32, lpf=1, beats=400000, seed=1):
     return np.std(drifts[300:]), np.std(helds[300:])
 
 
+def estimator_spread(offset, esn0_db=12.0, walk=0.0388, symbols=256, trials=1500, order=4, seed=2):
+    """Standard deviations of the coarse (lag 1) and combined (lag 8) SP estimates, cycles per symbol."""
+    rng = np.random.default_rng(seed)
+    sigma = np.sqrt(0.5 / 10**(esn0_db / 10))
+    period = 1 / (8 * order)
+    coarse_errors = []
+    fine_errors = []
+    for _ in range(trials):
+        data = (rng.integers(0, 2, symbols) * 2 - 1 + 1j * (rng.integers(0, 2, symbols) * 2 - 1)) / np.sqrt(2)
+        phase = np.cumsum(walk * rng.standard_normal(symbols)) + 2 * np.pi * offset * np.arange(symbols)
+        z = data * np.exp(1j * phase) + sigma * (rng.standard_normal(symbols) + 1j * rng.standard_normal(symbols))
+        power = z**order
+        truth = (phase[-1] - phase[0]) / (symbols - 1) / (2 * np.pi)
+        coarse = np.angle(np.sum(power[1:] * np.conj(power[:-1]))) / (2 * np.pi * order)
+        fine = np.angle(np.sum(power[8:] * np.conj(power[:-8]))) / (2 * np.pi * order * 8)
+        combined = coarse + (fine - coarse + period / 2) % period - period / 2
+        coarse_errors.append((coarse - truth + 0.5 / order) % (1 / order) - 0.5 / order)
+        fine_errors.append((combined - truth + 0.5 / order) % (1 / order) - 0.5 / order)
+    return np.std(coarse_errors), np.std(fine_errors)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--latency", type=int, default=23)
     parser.add_argument("--holdover", action="store_true")
+    parser.add_argument("--estimators", action="store_true")
     args = parser.parse_args()
+    if args.estimators:
+        print("SP-QPSK, Es/N0 12 dB, laser walk 0.0388 rad per symbol, 256 symbols per window")
+        print("offset    coarse_std  combined_std")
+        for offset in (0.0, 0.005, 0.0156, 0.03, 0.0625, 0.1):
+            coarse, fine = estimator_spread(offset)
+            print("%7.4f   %9.2e   %11.2e" % (offset, coarse, fine))
+        return
     if args.holdover:
         print("kf kr  rate_std   held_std   walk_195_rate  walk_195_held")
         for kf, kr in ((2, 6), (4, 9)):

@@ -318,6 +318,20 @@ module tb_nsy_cfe;
             "offset_qpsk freq_valid from the first update");
     end
 
+    // qpsk_12db: acquisition gains throughout at Es/N0 12 dB
+    // The loop model gives 1.8e-4 rms for the combined estimate and 1.2e-3 for the
+    // symbol differential alone, so the bound separates the two.
+    begin
+      real rms;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      run_stream(12000, 1'b1, 1.0 / 16.0, 0.0, 45.5, -1, 0, -1, -1, MAX_BEATS);
+      rms = rms_error(4000, out_count);
+      $display("qpsk_12db: rms %e mean %e max %e cycles per symbol", rms, mean_error(
+               4000, out_count), max_error(4000, out_count));
+      check(rms < 3.0e-4, "qpsk_12db rms frequency error below 3e-4 with acquisition gains");
+    end
+
     // offset_bpsk: -Rs/8, half the BPSK range
     begin
       real rms;

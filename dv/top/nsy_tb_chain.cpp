@@ -787,9 +787,9 @@ class Chain {
     trace_pos_ = beat.frm.pos;
     trace_started_ = true;
   }
-  // carrier trace with NSY_CHAIN_CARRIER_TRACE set: per 256 beats in tracking, the spread of
-  // the nsy_cfe frequency, the nsy_cpe slip flags and unresolved beats, and the phase of the
-  // stream X pilot reports, with every report more than 45 degrees off
+  // carrier trace with NSY_CHAIN_CARRIER_TRACE set: from SUP_FRAME on, per 256 beats, the
+  // spread of the nsy_cfe frequency, the nsy_cpe slip flags and unresolved beats, and the phase
+  // of the stream X pilot reports, with every report more than 45 degrees off
   bool carrier_trace_ = std::getenv("NSY_CHAIN_CARRIER_TRACE") != nullptr;
   std::array<double, 5> carrier_freq_{};
   std::array<long, 5> carrier_cpe_{};
