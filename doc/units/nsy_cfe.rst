@@ -549,6 +549,10 @@ zero_offset        SP-QPSK without offset or noise: first output after 10 beats,
 offset_qpsk        SP-QPSK at +Rs/16 (half the range): from beat 6,000 the frequency
                    error is below 6·10^-4 rms and 2·10^-4 mean, ``freq_valid`` set
 offset_bpsk        SP-BPSK at -Rs/8 (half the range), same tolerances
+qpsk_12db          SP-QPSK at +Rs/16 with noise 45.5 LSB (12 dB) and the acquisition
+                   gains throughout: from beat 4,000 the frequency error is below
+                   3·10^-4 rms (the loop model gives 1.8·10^-4 with the fine estimate
+                   and 1.2·10^-3 with the coarse one alone)
 doppler_ramp       DP-QPSK, ramp from -0.02 to +0.02 cycles per symbol over 20,000
                    beats: from beat 4,000 the error is below 6·10^-4 rms, 2·10^-4
                    mean and 3·10^-3 peak, and below 6·10^-4 rms within 500 beats
