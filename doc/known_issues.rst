@@ -15,13 +15,15 @@ Missed targets and failing tests
 
    * - Item
      - Reason
-   * - Acceptance 1, DP-QPSK loss (``make accept``)
-     - In the short mode the RTL gave BER 6.4·10^-3 at Es/N0 10 dB,
-       6.0·10^-3 at 12 dB with errors in bursts, and 1.8·10^-5 at 14 dB
-       (11 errors). The crossing interpolated between 12 and 14 dB,
-       12.62 dB, is a loss of 2.82 dB against the 1.5 dB target, and the
-       14 dB point has fewer than 100 errors. The full mode has not been
-       run. The DP-QPSK tracking rows below are the likely cause.
+   * - Acceptance 1, DP-QPSK loss (``make accept ACCEPT_ONLY=dp-qpsk
+       ACCEPT_MODE=short``)
+     - The RTL gave BER 5.0·10^-3 at Es/N0 10 dB (111.5 errors in 22,272
+       bits) and 6.3·10^-4 at 12 dB (111 errors in 175,360 bits). The
+       crossing interpolated between them, 11.56 dB, is a loss of 1.76 dB
+       against the 1.5 dB target. The same run gave 2.82 dB before the
+       ``nsy_cfe`` estimator took its value from the one-beat differential.
+       The full mode has not been run. The errors shortly after lock (row
+       below) are one likely part of the rest.
    * - Acceptance 2, fade recovery (``make accept``)
      - At 2.5 GBaud with 10 dB fades from Es/N0 10.79 dB (the BER 10^-3
        point of theory plus the 1.0 dB loss target plus 3 dB) the 20 µs fade
@@ -31,33 +33,35 @@ Missed targets and failing tests
        symbols after it, 11 codewords are misframed and 3 frame numbers are
        out of order. The BER 10^-3 point of the RTL itself was not measured
        for this run.
-   * - SP-QPSK tracking (``test-top-jump-qpsk-half-pi``,
-       ``test-top-jump-qpsk-pi``, ``test-top-sweep-alias``)
-     - In the tracking gear at Es/N0 12 dB SP-QPSK has a BER of 2.4·10^-2
-       before the jump, against 10^-3. The jumps themselves are corrected
-       from the pilots (BER 2.4·10^-4 and 1.2·10^-4 from four pilots after
-       them). With the carrier at Rs/5 the sweep and the range reduction of
-       ``nsy_cfe`` give the right frequency (the reported carrier is within
-       11.1 MHz in all 19 reads), but six frames in tracking have a BER of
-       0.15 with 12 misframed codewords. ``nsy_cpe`` alone at 12 dB with the
-       same phase noise makes 7 symbol errors in 37,328 and no slip
-       (``test-cpe`` ``laser_noise``). The fourth-power estimator of
-       ``nsy_cfe`` has a noise of about 2.2·10^-3 cycles per symbol per
-       window at 12 dB. With a slower tracking gear (kf 5, kr 11) the BER
-       before the jump was below 10^-3 for two seeds, but the correction
-       after it then failed for one seed of each. The cause has not been
-       found.
-   * - DP-QPSK tracking (``test-top-dp-qpsk``, ``test-top-dp-swap``,
-       ``test-top-dp-offset``)
-     - With a rotating random polarization the BER in tracking is 1.54·10^-3
-       (31 errors in 23,040) against 10^-3. With swapped streams it is
-       5.0·10^-2 with 9 misframed codewords, and with Y one symbol after X
-       5.4·10^-2 with 22 misframed codewords. In the swap and offset runs the
-       ``nsy_eq`` output, including the stream map, matches its model, so
-       the errors arise after the equalizer. The offset run reaches
-       SUP_TRACK since the range reduction of ``nsy_cfe``. Whether the
-       pattern B check of ``nsy_fsy`` resolves the offset has not been
-       established.
+   * - QPSK errors shortly after lock (``test-top-sweep-alias``,
+       ``test-top-dp-swap``, ``test-top-dp-offset``)
+     - The six frames that these tests count from the second whole frame in
+       SUP_TRACK have BER 4.4·10^-3 (SP-QPSK at Rs/5), 1.8·10^-3 (DP-QPSK,
+       swapped streams) and 2.2·10^-3 (DP-QPSK, Y one symbol after X), against
+       10^-3, with no misframed codeword. The errors are spread over the
+       codewords at 1 to 4 per 256 bits and are not slips. In the
+       ``test-top-sweep-alias`` setup the BER is 3.2·10^-3 with the carrier
+       at Rs/16, 3.3·10^-3 with zero linewidth, 9.3·10^-4 at Es/N0 14 dB and
+       zero at 20 dB, so they are not caused by carrier tracking. The
+       ``ber`` mode of the top binary at 12 dB (DP-QPSK, seed 3) gave
+       1.5·10^-3 counted from the second frame in SUP_TRACK and 4.3·10^-4
+       from the twentieth, so a loop that is still settling after lock is
+       the likely cause. Which loop has not been found.
+   * - ``nsy_cfe`` model behind its chapter (``cmp-cfe`` and the top-level
+       model comparisons)
+     - The ``nsy_cfe`` estimator takes its value from a one-beat differential
+       and its period from the symbol differential (``nsy_cfe`` chapter,
+       Estimator), and the model in ``dv/model`` still forms the estimate
+       from the symbol differential alone. ``cmp-cfe`` fails 10 of its 28
+       checks, and in ``test-top-chain``, ``test-top-jump-qpsk-half-pi``,
+       ``-jump-qpsk-pi``, ``test-top-sweep-alias``, ``test-top-dp-qpsk``,
+       ``-dp-swap`` and ``-dp-offset`` the comparisons of ``nsy_cfe`` and of
+       the units after it fail from the first loop update. The other
+       checks of the two jump tests and of ``test-top-dp-qpsk`` pass (BER
+       2.3·10^-4 before both jumps and 9.6·10^-4 for DP-QPSK).
+       ``test-top-jump-bpsk-pi`` passes with its ``nsy_cfe`` comparison over
+       2,989 beats, which has not been explained. The other top-level
+       targets were not run with this change.
    * - ``test-top-fade-doppler``
      - On a carrier ramp of 2.5·10^-7 cycles per symbol squared the BER over
        the decisions due one pilot interval after the two fades is
@@ -65,11 +69,13 @@ Missed targets and failing tests
        because the held frequency falls behind the ramp (see the Doppler row
        of the limits).
    * - ``test-top-chain`` sees one decision error
-     - Every unit's output matches its model over both acquisitions, and one
-       hard decision of 67,016 is wrong at Es/N0 12 dB, in a codeword
-       delivered in SUP_FRAME. The test requires zero. At 12 dB theory gives
-       about 10^-8, so the error comes from the implementation (clipping of
-       the T/2 rails at the reset AGC target is one candidate).
+     - One hard decision of 67,392 is wrong at Es/N0 12 dB, in a codeword
+       delivered in SUP_TRACK, and none after the reset in traffic. The test
+       requires zero. At 12 dB theory gives about 10^-8, so the error comes
+       from the implementation (clipping of the T/2 rails at the reset AGC
+       target is one candidate). Before the ``nsy_cfe`` estimator change
+       every unit matched its model over both acquisitions and one decision
+       of 67,016 was wrong, in SUP_FRAME.
    * - No filter ahead of the T/2 resampling
      - Model runs attributed about 0.37 dB of the SP-BPSK loss at 2.88
        samples per symbol to it. The SP-BPSK loss target is met without it,
