@@ -61,6 +61,8 @@ module nsy_cfe_est
   logic [WIN_W-1:0] count_q;
   logic [WIN_W-1:0] count_last;
   logic [3:0] win_eff;
+  logic [3:0] win_q;
+  logic [3:0] win_open;
   logic window_last;
 
   // m-th power per symbol
@@ -202,8 +204,10 @@ module nsy_cfe_est
   end
 
   // window
+  // a window keeps the length it was opened with
   assign win_eff = (win_log2 < 4'd2) ? 4'd2 : (win_log2 > 4'd10) ? 4'd10 : win_log2;
-  assign count_last = (WIN_W'(1'b1) << win_eff) - WIN_W'(1'b1);
+  assign win_open = (count_q == '0) ? win_eff : win_q;
+  assign count_last = (WIN_W'(1'b1) << win_open) - WIN_W'(1'b1);
   assign window_last = (count_q == count_last);
   assign acc_re_next = acc_re_q + ACC_W'(beat_re_a11);
   assign acc_im_next = acc_im_q + ACC_W'(beat_im_a11);
@@ -213,6 +217,7 @@ module nsy_cfe_est
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
+      win_q <= '0;
       dirty_q <= 1'b0;
       acc_re_q <= '0;
       acc_im_q <= '0;
@@ -223,6 +228,7 @@ module nsy_cfe_est
       close_loop_en <= 1'b0;
     end else if (flush) begin
       count_q <= '0;
+      win_q <= '0;
       dirty_q <= 1'b0;
       acc_re_q <= '0;
       acc_im_q <= '0;
@@ -236,6 +242,7 @@ module nsy_cfe_est
       close_clean   <= !(dirty_q || sum_excluded);
       close_loop_en <= sum_loop_en;
       if (sum_valid) begin
+        win_q <= win_open;
         if (window_last) begin
           count_q <= '0;
           dirty_q <= 1'b0;

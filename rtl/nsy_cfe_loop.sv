@@ -66,8 +66,11 @@ module nsy_cfe_loop (
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [3:0] win_used;
+  logic [3:0] win_a22;
+  logic [3:0] win_a23;
+  logic [COUNT_W-1:0] count_full_a23;
+  logic [COUNT_W-1:0] count_full_a24;
   logic [SHIFT_W-1:0] shift_cap;
-  logic [COUNT_W-1:0] count_full;
   logic [COUNT_W-1:0] count_q;
   logic [COUNT_W-1:0] count_next;
   logic [COUNT_W-1:0] quiet_q;
@@ -115,6 +118,7 @@ module nsy_cfe_loop (
       clean_a22 <= tick_clean;
       loop_en_a22 <= tick_loop_en;
       lpf_a22 <= lpf_shift;
+      win_a22 <= win_used;
       kf_a22 <= kf;
       kr_a22 <= kr;
       track_a22 <= track;
@@ -143,6 +147,7 @@ module nsy_cfe_loop (
       loop_en_a23 <= loop_en_a22;
       kf_a23 <= kf_a22;
       kr_a23 <= kr_a22;
+      win_a23 <= win_a22;
       track_a23 <= track_a22;
       dev_a23 <= (diff_scaled > DIFF_W'(16'hffff)) ? 16'hffff : diff_scaled[VAR_W-1:0];
     end
@@ -177,6 +182,7 @@ module nsy_cfe_loop (
       update_locked   <= valid_a23 && clean_a23 && loop_en_a23;
       update_hold     <= valid_a23 && !clean_a23 && loop_en_a23;
       update_tracking <= track_a23;
+      count_full_a24  <= count_full_a23;
       if (!loop_en_a23) begin
         update_value <= '0;
       end else if (clean_a23) begin
@@ -192,10 +198,11 @@ module nsy_cfe_loop (
   // held rate, a mean of r over the tracking gear whose shift grows as the window count
   // doubles; the acquisition gear restarts it, so the pull-in transient never enters it
   assign win_used = (win_log2 < 4'd2) ? 4'd2 : ((win_log2 > 4'd10) ? 4'd10 : win_log2);
-  assign shift_cap = SHIFT_W'(BASE_LOG2) - win_used;
-  assign count_full = COUNT_W'(1) << shift_cap;
-  assign count_next = (count_q == count_full) ? count_full : count_q + 1'b1;
-  assign held_mature = (count_q == count_full);
+  assign shift_cap = SHIFT_W'(BASE_LOG2) - win_a23;
+  assign count_full_a23 = COUNT_W'(1) << shift_cap;
+  // a longer window shortens the baseline, so the count can stand above it
+  assign held_mature = (count_q >= count_full_a23);
+  assign count_next = (count_q >= count_full_a24) ? count_full_a24 : count_q + 1'b1;
 
   always_comb begin
     held_shift = '0;
@@ -218,7 +225,7 @@ module nsy_cfe_loop (
     end else if (beat_en) begin
       held_valid_a25 <= 1'b0;
       if (update_valid && update_hold) begin
-        quiet_q <= count_full;
+        quiet_q <= count_full_a24;
       end else if (update_valid && update_locked) begin
         if (!update_tracking) begin
           count_q <= '0;

@@ -222,8 +222,12 @@ the 8 symbols of stream X in SP modes, and over the 16 symbols of both streams
 in DP modes. The previous symbols are taken from beat n-1 even when beat n-1
 was excluded.
 
-Windows are consecutive runs of W accepted beats. Window m holds beats mW to
-mW + W - 1 and closes with its last beat c = mW + W - 1. Its coarse sum A is
+Windows are consecutive runs of accepted beats, the first starting with
+beat 0. A window that starts with beat s holds W = 2^w beats, where
+w = min(max(``win_log2``, 2), 10) is taken in the cycle in which beat s + 12 is
+accepted, and it closes with its last beat c = s + W - 1. A change of
+``win_log2`` therefore applies from the next window that starts at least 12
+beats later, and a window in progress keeps its length. Its coarse sum A is
 the exact sum of B_n and its fine sum A' the exact sum of G_n over the beats of
 the window. A window is clean when none of its beats is excluded.
 
@@ -280,7 +284,7 @@ Case                          Update
 ============================  =================================================
 clean, ``loop_en`` high       V, s, r as below, U = rnd(s, kf) + r
 clean, ``loop_en`` low        V and s as below, r unchanged, U = 0
-not clean, ``loop_en`` high   U = h if n = N, else U = 0 (the frequency
+not clean, ``loop_en`` high   U = h if n >= N, else U = 0 (the frequency
                               follows the held rate once it is complete)
 not clean, ``loop_en`` low    U = 0
 ============================  =================================================
@@ -293,8 +297,10 @@ with, in this order::
   r   = wrap40(r + rnd(s, kr))          (r unchanged when kr = 31)
 
 The held rate h is a mean of r over a baseline of N = 2^(13 - w) windows,
-where W = 2^w, which is 65,536 symbols per stream at every window length
-(N = 256 at W = 32). A window that is not clean with ``loop_en`` high sets
+which is 65,536 symbols per stream at every window length (N = 256 at W = 32).
+Here w is taken from ``win_log2`` with the gains of the window (beat c + 22),
+so after a change of window length N follows with the first window whose
+gains are sampled after it. A window that is not clean with ``loop_en`` high sets
 q = N. A clean window with ``loop_en`` high then runs, with ``track`` as
 sampled with its gains:
 
@@ -307,7 +313,8 @@ sampled with its gains:
 
 The first update loads h with r (b = 0). The shift grows by one each time n
 doubles, so h starts as a short mean and becomes an exponential mean over N
-windows once n = N, when h is complete. Only windows in the tracking gear
+windows once n >= N, when h is complete (n can stand above N for a window
+after the window length grows, and the next update brings it to N). Only windows in the tracking gear
 enter h. nsy_sup raises ``track`` after the loop has settled, so the r of a
 pull-in, which can be many times any Doppler rate, never enters the mean.
 After a window that is not clean, h and n wait for N clean windows, because
@@ -463,7 +470,8 @@ Control timing
 Input                      Takes effect
 =========================  ======================================================
 ``csr_cfe_mode``           change only with a flush
-``win_log2``               change only with a flush
+``win_log2``               window starting with beat s, sampled with beat s + 12,
+                           and N with the gains (beat c + 22)
 ``lpf_shift``, gains,      loop update of the window closing with beat c, sampled
 ``track``                  with beat c + 22
 ``front_scale``            marked beat n, sampled with beat n
@@ -553,6 +561,11 @@ qpsk_12db          SP-QPSK at +Rs/16 with noise 45.5 LSB (12 dB) and the acquisi
                    gains throughout: from beat 4,000 the frequency error is below
                    3·10^-4 rms (the loop model gives 1.8·10^-4 with the fine estimate
                    and 1.2·10^-3 with the coarse one alone)
+window_change      SP-QPSK at +Rs/16, tracking gains from beat 3,000, ``win_log2``
+                   5 to 6 with beat 6,003 and 6 to 4 with beat 11,001: every change
+                   of the frequency falls on beat c + 23 of a window laid out by the
+                   rule of the Estimator section, and the error is below 6·10^-4 rms
+                   over beats 8,000 to 10,999 (W = 64) and from beat 13,000 (W = 16)
 doppler_ramp       DP-QPSK, ramp from -0.02 to +0.02 cycles per symbol over 20,000
                    beats: from beat 4,000 the error is below 6·10^-4 rms, 2·10^-4
                    mean and 3·10^-3 peak, and below 6·10^-4 rms within 500 beats

@@ -124,7 +124,9 @@ module tb_nsy_cfe;
   task automatic run_stream(input int beats, input bit qpsk, input real freq_start,
                             input real freq_rate, input real sigma, input int marker_beat,
                             input logic [31:0] front_step, input int hold_from, input int hold_to,
-                            input int track_from, input int slip_beat = -1);
+                            input int track_from, input int slip_beat = -1,
+                            input int win_beat = -1, input logic [3:0] win_after = 4'd5,
+                            input int win_beat2 = -1, input logic [3:0] win_after2 = 4'd5);
     real phase_x;
     real phase_y;
     real freq;
@@ -199,6 +201,8 @@ module tb_nsy_cfe;
       ctl.front_step = (beat == marker_beat) ? front_step : 32'd0;
       ctl.holdover = (beat >= hold_from) && (beat < hold_to);
       ctl.track = (beat >= track_from);
+      if (beat == win_beat) cfg.win_log2 = win_after;
+      if (beat == win_beat2) cfg.win_log2 = win_after2;
       accepted++;
     end
     @(negedge clk);
@@ -330,6 +334,41 @@ module tb_nsy_cfe;
       $display("qpsk_12db: rms %e mean %e max %e cycles per symbol", rms, mean_error(
                4000, out_count), max_error(4000, out_count));
       check(rms < 3.0e-4, "qpsk_12db rms frequency error below 3e-4 with acquisition gains");
+    end
+
+    // window_change: W 32 -> 64 -> 16 under the loop, each taken at a window start
+    begin
+      int window_start;
+      int window_log2;
+      int due[$];
+      int moved;
+      int misplaced;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      cfg.win_log2 = 4'd5;
+      run_stream(16000, 1'b1, 1.0 / 16.0, 0.0, 40.0, -1, 0, -1, -1, 3000, -1, 6003, 4'd6, 11001,
+                 4'd4);
+      // the length of a window is sampled with beat s + 12 for its first beat s
+      window_start = 0;
+      while (window_start < out_count) begin
+        window_log2 = (window_start + 12 >= 11001) ? 4 : (window_start + 12 >= 6003) ? 6 : 5;
+        due.push_back(window_start + (1 << window_log2) - 1 + LOOP_LATENCY);
+        window_start += 1 << window_log2;
+      end
+      moved = 0;
+      misplaced = 0;
+      for (int beat = 1; beat < out_count; beat++) begin
+        if (seen_freq[beat] != seen_freq[beat-1]) begin
+          moved++;
+          if (!(beat inside {due})) misplaced++;
+        end
+      end
+      $display("window_change: %0d frequency moves, %0d off the window schedule, rms %e at W = 64, %e at W = 16",
+               moved, misplaced, rms_error(8000, 11000), rms_error(13000, out_count));
+      check(moved > 400 && misplaced == 0, "window_change updates follow the window lengths");
+      check(rms_error(8000, 11000) < 6.0e-4, "window_change rms frequency error below 6e-4 at W = 64");
+      check(rms_error(13000, out_count) < 6.0e-4, "window_change rms frequency error below 6e-4 at W = 16");
+      cfg.win_log2 = 4'd5;
     end
 
     // offset_bpsk: -Rs/8, half the BPSK range
