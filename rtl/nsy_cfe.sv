@@ -26,8 +26,9 @@ module nsy_cfe
   localparam int unsigned POWER_AGE = 9;
   localparam int unsigned SUM_AGE = 11;
   localparam int unsigned CORDIC_STAGES = 9;
-  // the coarse angle is ready at stage 17 and the fine one at stage 20
-  localparam int unsigned COARSE_WAIT = 3;
+  // both angles are ready at stage 20, the sum magnitudes are compared at stage 13
+  localparam int unsigned ANGLE_ITER = 14;
+  localparam int unsigned SELECT_STAGES = 8;
   localparam int unsigned ANGLE_W = 18;
   localparam int unsigned ESTIMATE_W = ANGLE_W + 3;
   localparam logic [NCO_W:0] PHASE_ROUND = 33'd32768;
@@ -108,8 +109,10 @@ module nsy_cfe
   logic signed [39:0] close_fine_re;
   logic signed [39:0] close_fine_im;
   logic [ANGLE_W-1:0] coarse_angle;
-  logic [ANGLE_W-1:0] coarse_angle_q[COARSE_WAIT];
   logic [ANGLE_W-1:0] fine_angle;
+  logic [39:0] coarse_magnitude;
+  logic [39:0] fine_magnitude;
+  logic fine_kept_q[SELECT_STAGES];
   logic signed [ANGLE_W-1:0] period_offset;
   logic signed [ESTIMATE_W-1:0] coarse_scaled;
   logic signed [ESTIMATE_W-1:0] tick_estimate;
@@ -368,34 +371,35 @@ module nsy_cfe
   end
 
   nsy_cfe_est u_est (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .beat_en      (beat_en),
-      .flush        (flush),
-      .mode_qpsk    (mode_qpsk),
-      .mode_dp      (mode_dp),
-      .win_log2     (csr_cfe_cfg.win_log2),
-      .est_x        (rot_x),
-      .est_y        (rot_y),
-      .power_valid  (age_valid(count_q, COUNT_W'(POWER_AGE))),
-      .power_slip   (slip_q[POWER_AGE]),
-      .sum_valid    (age_valid(count_q, COUNT_W'(SUM_AGE))),
-      .sum_excluded (excluded_q[SUM_AGE]),
-      .sum_loop_en  (loop_en_q[SUM_AGE]),
-      .close_valid  (close_valid),
-      .close_clean  (close_clean),
-      .close_loop_en(close_loop_en),
-      .close_re     (close_re),
-      .close_im     (close_im),
-      .close_fine_re(close_fine_re),
-      .close_fine_im(close_fine_im)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .beat_en       (beat_en),
+      .flush         (flush),
+      .mode_qpsk     (mode_qpsk),
+      .mode_dp       (mode_dp),
+      .win_log2      (csr_cfe_cfg.win_log2),
+      .est_x         (rot_x),
+      .est_y         (rot_y),
+      .power_valid   (age_valid(count_q, COUNT_W'(POWER_AGE))),
+      .power_slip    (slip_q[POWER_AGE]),
+      .power_excluded(excluded_q[POWER_AGE]),
+      .sum_valid     (age_valid(count_q, COUNT_W'(SUM_AGE))),
+      .sum_excluded  (excluded_q[SUM_AGE]),
+      .sum_loop_en   (loop_en_q[SUM_AGE]),
+      .close_valid   (close_valid),
+      .close_clean   (close_clean),
+      .close_loop_en (close_loop_en),
+      .close_re      (close_re),
+      .close_im      (close_im),
+      .close_fine_re (close_fine_re),
+      .close_fine_im (close_fine_im)
   );
 
   // window angles
   nsy_cordic #(
       .IN_W   (40),
       .ANG_W  (ANGLE_W),
-      .ITER   (8),
+      .ITER   (ANGLE_ITER),
       .COMPACT(1'b1)
   ) u_cordic_coarse (
       .clk      (clk),
@@ -408,7 +412,7 @@ module nsy_cfe
   nsy_cordic #(
       .IN_W   (40),
       .ANG_W  (ANGLE_W),
-      .ITER   (14),
+      .ITER   (ANGLE_ITER),
       .COMPACT(1'b1)
   ) u_cordic_fine (
       .clk      (clk),
@@ -418,23 +422,37 @@ module nsy_cfe
       .vec_angle(fine_angle)
   );
 
+  // The one-beat products lose coherence under fast phase noise (low symbol rates),
+  // so the fine angle is used only while its sum keeps half the coarse magnitude.
+  assign coarse_magnitude = $unsigned(
+      close_re[39] ? ~close_re : close_re
+  ) | $unsigned(
+      close_im[39] ? ~close_im : close_im
+  );
+  assign fine_magnitude = $unsigned(
+      close_fine_re[39] ? ~close_fine_re : close_fine_re
+  ) | $unsigned(
+      close_fine_im[39] ? ~close_fine_im : close_fine_im
+  );
+
   always_ff @(posedge clk) begin
     if (beat_en) begin
-      coarse_angle_q[0] <= coarse_angle;
-      for (int unsigned stage = 1; stage < COARSE_WAIT; stage++) begin
-        coarse_angle_q[stage] <= coarse_angle_q[stage-1];
+      fine_kept_q[0] <= fine_magnitude >= (coarse_magnitude >> 1);
+      for (int unsigned stage = 1; stage < SELECT_STAGES; stage++) begin
+        fine_kept_q[stage] <= fine_kept_q[stage-1];
       end
     end
   end
 
   // The fine angle repeats every 1/(8M) cycles per symbol, so the coarse angle
   // picks the period nearest to it.
-  assign coarse_scaled = ESTIMATE_W'($signed(coarse_angle_q[COARSE_WAIT-1])) <<< 3;
+  assign coarse_scaled = ESTIMATE_W'($signed(coarse_angle)) <<< 3;
   assign period_offset = $signed(fine_angle - coarse_scaled[ANGLE_W-1:0]);
 
   always_ff @(posedge clk) begin
     if (beat_en) begin
-      tick_estimate <= coarse_scaled + ESTIMATE_W'(period_offset);
+      tick_estimate <= fine_kept_q[SELECT_STAGES-1] ? coarse_scaled + ESTIMATE_W'(period_offset)
+          : coarse_scaled;
     end
   end
 

@@ -12,6 +12,7 @@ module nsy_cfe_est
     input  cplx_t       [SYM_PER_BEAT-1:0] est_y,
     input  logic                           power_valid,
     input  logic                           power_slip,
+    input  logic                           power_excluded,
     input  logic                           sum_valid,
     input  logic                           sum_excluded,
     input  logic                           sum_loop_en,
@@ -91,8 +92,8 @@ module nsy_cfe_est
       end
     end else if (beat_en && power_valid) begin
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin
-        last_re_q[stream] <= power_re_a9[stream*SYM_PER_BEAT+SYM_PER_BEAT-1];
-        last_im_q[stream] <= power_im_a9[stream*SYM_PER_BEAT+SYM_PER_BEAT-1];
+        last_re_q[stream] <= power_excluded ? '0 : power_re_a9[stream*SYM_PER_BEAT+SYM_PER_BEAT-1];
+        last_im_q[stream] <= power_excluded ? '0 : power_im_a9[stream*SYM_PER_BEAT+SYM_PER_BEAT-1];
       end
     end
   end
@@ -111,8 +112,8 @@ module nsy_cfe_est
       end
     end else if (beat_en && power_valid) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        held_re_q[lane] <= power_re_a9[lane];
-        held_im_q[lane] <= power_im_a9[lane];
+        held_re_q[lane] <= power_excluded ? '0 : power_re_a9[lane];
+        held_im_q[lane] <= power_excluded ? '0 : power_im_a9[lane];
       end
     end
   end

@@ -89,10 +89,11 @@ NCO phase Θ              32 bits unsigned     wraps, Θ / 2^32 cycles
 derotator phase          10 bits unsigned     2^10 = 2π
 sine table               12 bits              amplitude 2047
 estimator power w        16 bits per rail     nominal modulus 4,096 for input modulus 256
-differential d           24 bits per rail     exact after its rounding, cannot overflow
-beat sum B               28 bits per rail     exact
-window sum A             40 bits per rail     exact
-CORDIC angle             18 bits              2^18 = 2π
+differentials d, g       24 bits per rail     exact after their rounding, cannot overflow
+beat sums B, G           28 bits per rail     exact
+window sums A, A'        40 bits per rail     exact, below 2^38 at W = 1,024
+angles a_c, a_f, k       18 bits              2^18 = 2π
+combined estimate X      21 bits              fine angle units, wraps
 smoother s, rate r       40 bits              2^-40 cycles per symbol, r wraps
 variance V               16 bits unsigned
 =======================  ===================  =================================================
@@ -219,8 +220,9 @@ Beat differential, with v the w of symbol k of beat n-1 of the same stream
 
 The beat sums B_n and G_n are the exact sums of (dr, di) and of (gr, gi) over
 the 8 symbols of stream X in SP modes, and over the 16 symbols of both streams
-in DP modes. The previous symbols are taken from beat n-1 even when beat n-1
-was excluded.
+in DP modes. When beat n-1 was excluded, w_prev of symbol 0 and every v of
+beat n are zero, so the first window after a fade pairs no symbol with a faded
+one.
 
 Windows are consecutive runs of accepted beats, the first starting with
 beat 0. A window that starts with beat s holds W = 2^w beats, where
@@ -247,29 +249,64 @@ The CORDIC runs in vectoring mode with 18-bit angles and I iterations:
 T_i = floor(2^18 * atan(2^-i) / (2π) + 0.5), which gives T_0 to T_13 =
 32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163, 81, 41, 20, 10, 5.
 No intermediate value overflows 19 bits. The coarse angle a_c is taken from A
-with I = 8, and the fine angle a_f from A' with I = 14.
+and the fine angle a_f from A', both with I = 14.
 
 The fine angle measures the phase advance of the M-th power over 8 symbols,
 so it gives the frequency only modulo 1/(8M) cycles per symbol. The coarse
-angle selects the period::
+angle selects the period. Under fast phase noise the one-beat products lose
+coherence, and the fine angle is then used only while its sum keeps half the
+magnitude of the coarse one. With m(A) = ca | ci, the bitwise OR of the two
+40-bit magnitudes defined above, and m(A') likewise::
 
   k = wrap18(a_f - 8 * a_c)
-  X = wrap21(8 * a_c + k)
+  X = wrap21(8 * a_c + k)      when m(A') >= m(A) >> 1
+  X = wrap21(8 * a_c)          otherwise
 
 The raw estimate is e = X * 2^18 for BPSK and X * 2^17 for QPSK, the residual
 frequency in units of 2^-40 cycles per symbol. Its range is that of the coarse
-angle, ±Rs/4 for BPSK and ±Rs/8 for QPSK, and its resolution and noise are
-those of the fine angle. The period is chosen wrongly only when the coarse
-error exceeds 1/(16M) cycles per symbol, which is 1/64 for QPSK.
+angle, ±Rs/4 for BPSK and ±Rs/8 for QPSK. The period is chosen wrongly when
+the coarse error less the fine error exceeds 1/(16M) cycles per symbol, which
+is 1/64 for QPSK, and such a window moves the estimate by a whole period.
 
 The symbol differential weights every phase step by the magnitudes of two
 M-th powers, so the noise of consecutive steps does not cancel in the sum,
-and the fourth power leaves little signal at moderate SNR. A floating-point
-model of one SP-QPSK window of 256 symbols at Es/N0 12 dB with a laser phase
-walk of 0.0388 rad per symbol gives a standard deviation of 2.4·10^-3 cycles
-per symbol for the coarse estimate and 3.7·10^-4 for the fine one, at every
-offset within the range (``dv/cfe/loop_gains.py --estimators``). The coarse
-error reaches the 1/64 bound only beyond 6 standard deviations.
+and the fourth power leaves little signal at moderate SNR. The table gives
+the standard deviation of the three estimates from a floating-point model of
+SP-QPSK windows (``dv/cfe/loop_gains.py --estimators``, two lasers of
+300 kHz, offsets in cycles per symbol). Errors are taken against the mean frequency of the window with the
+laser walk included.
+
+=======  ==  ===========  ======  ==========  ==========  ==========
+Es/N0    W   Rs           offset  coarse      combined    as used
+=======  ==  ===========  ======  ==========  ==========  ==========
+12 dB    32  2.5 GBaud    0       2.4·10^-3   3.6·10^-4   3.6·10^-4
+12 dB    32  2.5 GBaud    0.1     2.4·10^-3   3.7·10^-4   3.7·10^-4
+12 dB    32  450 MBaud    0.01    2.7·10^-3   8.4·10^-4   1.6·10^-3
+12 dB    32  112.5 MBaud  0.01    3.7·10^-3   6.7·10^-3   3.8·10^-3
+12 dB    32  28.1 MBaud   0.01    1.2·10^-2   1.5·10^-2   1.3·10^-2
+9.8 dB   32  2.5 GBaud    0.01    4.6·10^-3   1.7·10^-3   1.8·10^-3
+9.8 dB   32  112.5 MBaud  0.01    6.7·10^-3   9.2·10^-3   7.0·10^-3
+9.8 dB   8   2.5 GBaud    0.01    1.0·10^-2   1.0·10^-2   1.0·10^-2
+9.8 dB   4   2.5 GBaud    0.01    1.7·10^-2   1.8·10^-2   1.8·10^-2
+=======  ==  ===========  ======  ==========  ==========  ==========
+
+The gain is large at high symbol rates with W = 32 and shrinks as the laser
+walk per symbol grows. Below about 150 MBaud the magnitude test falls back to
+the coarse estimate in most windows and keeps the error within 10 % of it.
+For QPSK at the BER 10^-3 point (9.8 dB) windows of 4 and 8 beats gain nothing,
+because wrong periods there are frequent, and the fine estimate helps from
+W = 16 on.
+
+In DP modes an exchange of the streams by nsy_eq inside a window pairs the 16
+symbols of one beat with the other polarization, at an arbitrary phase. That
+is 16 of the 512 products of a window of 32 beats, and its effect is not
+compensated.
+
+The loop model of the Loop section treats e as the mean residual of the
+window. During pull-in each window holds the previous update, and the
+one-beat products that straddle it weight the residual before the step more
+than a mean would. The effect of this on the overshoot has not been modeled.
+The offset cases of the unit testbench pull in within their tolerances.
 
 Loop
 ----
@@ -348,10 +385,9 @@ Stage  Step
 10     differentials d and g
 11     beat sums B_c and G_c
 12     window sums A and A', window closed
-13     CORDIC normalization of both sums
+13     CORDIC normalization of both sums, magnitude test
 14     half plane and iterations 0 and 1 of both CORDICs
-17     coarse angle a_c, after two iterations per stage from stage 15
-20     fine angle a_f, after two iterations per stage from stage 15
+20     angles a_c and a_f, after two iterations per stage from stage 15
 21     combined estimate X
 22     e - s, with ``lpf_shift``, gains and ``track`` sampled (``track`` also
        for h)
@@ -441,8 +477,10 @@ standard deviation of r is
 the tracking gains, and that of h is 8.0·10^-7 and 5.2·10^-7
 (``dv/cfe/loop_gains.py --holdover``). Over a fade of 20 µs at 2.5 GBaud
 (195 windows) that is a walk of 1.6·10^-4 cycles per symbol with h against
-5.4·10^-3 with r at the acquisition gains. The cost is a lag of h behind a
-changing rate of about N windows (65,536 symbols).
+5.4·10^-3 with r at the acquisition gains. The deviations scale with the
+estimator noise, which the combined estimate lowers several times at high
+symbol rates (Estimator section). The cost is a lag
+of h behind a changing rate of about N windows (65,536 symbols).
 
 Holding F instead of adding h is better where the real Doppler rate is
 small against the walk of h. The two are equal at a rate of about
@@ -482,8 +520,9 @@ Input                      Takes effect
 ``sup_cfe_fade``           fade flag of beat n, sampled with beat n
 =========================  ======================================================
 
-While ``flush`` is high no beat is accepted, and F, Θ, the estimator history,
-the window count and sum, pending updates, s, r, V, ``freq_valid`` and the
+While ``flush`` is high no beat is accepted, and F, Θ, the estimator history
+(the previous symbol and the powers of the previous beat), the window count,
+length and both sums, pending updates, s, r, V, ``freq_valid`` and the
 pipeline valid bits return to zero. The CSR configuration is not touched.
 
 Latency
@@ -519,13 +558,17 @@ The stages that reach the loop latency of 23 are placed as follows.
   products with the rounding constant, and the beat sums B and G each add 16
   differentials in one carry-save sum. The beat differential doubles the
   multipliers of the estimator (128 instead of 64) and adds a register of the
-  16 powers w of the previous beat.
+  16 powers w of the previous beat, and the second CORDIC adds 8 stages. A
+  product of the beat sums of w, one complex product per stream, was
+  considered and not used, because its magnitude vanishes where the offset
+  is near a multiple of the fine period.
 - Each CORDIC normalizes in one stage (leading-bit search and shift). The next
   stage folds the half-plane negation into iteration 0 as carry-in terms and
   runs iteration 1, and the remaining iterations run two per stage. The
-  coarse angle waits three stages for the fine one.
+  magnitude test at stage 13 is an OR of the rail magnitudes and one 40-bit
+  compare, in parallel with the normalization.
 - X is formed at stage 21 in two adder levels of up to 21 bits (the 18-bit
-  difference k, then the 21-bit sum).
+  difference k, then the 21-bit sum) and a select.
 - The smoother uses rnd(v, k) = (v >> k) + bit k-1 of v, so s + rnd(e - s, l)
   is one add with a carry-in. U = r + (s >> kf) + (s >> kr) plus the two
   rounding bits is one carry-save sum, and r is updated in parallel.

@@ -53,25 +53,43 @@ def held_rates(kf, kr, latency, noise, window=32, lpf=1, beats=400000, seed=1):
     return np.std(drifts[300:]), np.std(helds[300:])
 
 
-def estimator_spread(offset, esn0_db=12.0, walk=0.0388, symbols=256, trials=1500, order=4, seed=2):
-    """Standard deviations of the coarse (lag 1) and combined (lag 8) SP estimates, cycles per symbol."""
+def rail_or(value):
+    """Ones' complement magnitudes of the two rails ORed, as the unit compares the sums."""
+    rails = [int(np.floor(value.real)), int(np.floor(value.imag))]
+    magnitude = 0
+    for rail in rails:
+        magnitude |= ~rail if rail < 0 else rail
+    return magnitude
+
+
+def estimator_spread(offset, esn0_db=12.0, symbol_rate=2.5e9, linewidth=600e3, windows_beats=32, trials=1500,
+                     order=4, seed=2):
+    """Standard deviations of the coarse (lag 1), combined (lag 8) and selected SP estimates, cycles per symbol.
+
+    The selected estimate takes the combined value only when the fine sum keeps at least half the
+    magnitude of the coarse one. Errors are against the mean frequency of the window, laser walk included.
+    """
     rng = np.random.default_rng(seed)
+    symbols = 8 * windows_beats
     sigma = np.sqrt(0.5 / 10**(esn0_db / 10))
+    walk = np.sqrt(2 * np.pi * linewidth / symbol_rate)
     period = 1 / (8 * order)
-    coarse_errors = []
-    fine_errors = []
+    errors = {"coarse": [], "combined": [], "selected": []}
     for _ in range(trials):
         data = (rng.integers(0, 2, symbols) * 2 - 1 + 1j * (rng.integers(0, 2, symbols) * 2 - 1)) / np.sqrt(2)
         phase = np.cumsum(walk * rng.standard_normal(symbols)) + 2 * np.pi * offset * np.arange(symbols)
         z = data * np.exp(1j * phase) + sigma * (rng.standard_normal(symbols) + 1j * rng.standard_normal(symbols))
-        power = z**order
+        power = 4096 * z**order
         truth = (phase[-1] - phase[0]) / (symbols - 1) / (2 * np.pi)
-        coarse = np.angle(np.sum(power[1:] * np.conj(power[:-1]))) / (2 * np.pi * order)
-        fine = np.angle(np.sum(power[8:] * np.conj(power[:-8]))) / (2 * np.pi * order * 8)
+        coarse_sum = np.sum(power[1:] * np.conj(power[:-1])) / 256
+        fine_sum = np.sum(power[8:] * np.conj(power[:-8])) / 256
+        coarse = np.angle(coarse_sum) / (2 * np.pi * order)
+        fine = np.angle(fine_sum) / (2 * np.pi * order * 8)
         combined = coarse + (fine - coarse + period / 2) % period - period / 2
-        coarse_errors.append((coarse - truth + 0.5 / order) % (1 / order) - 0.5 / order)
-        fine_errors.append((combined - truth + 0.5 / order) % (1 / order) - 0.5 / order)
-    return np.std(coarse_errors), np.std(fine_errors)
+        selected = combined if rail_or(fine_sum) >= rail_or(coarse_sum) >> 1 else coarse
+        for name, value in (("coarse", coarse), ("combined", combined), ("selected", selected)):
+            errors[name].append((value - truth + 0.5 / order) % (1 / order) - 0.5 / order)
+    return tuple(np.std(errors[name]) for name in ("coarse", "combined", "selected"))
 
 
 def main():
@@ -81,11 +99,16 @@ def main():
     parser.add_argument("--estimators", action="store_true")
     args = parser.parse_args()
     if args.estimators:
-        print("SP-QPSK, Es/N0 12 dB, laser walk 0.0388 rad per symbol, 256 symbols per window")
-        print("offset    coarse_std  combined_std")
-        for offset in (0.0, 0.005, 0.0156, 0.03, 0.0625, 0.1):
-            coarse, fine = estimator_spread(offset)
-            print("%7.4f   %9.2e   %11.2e" % (offset, coarse, fine))
+        print("SP-QPSK, 600 kHz combined linewidth, rms error in cycles per symbol against the window mean")
+        print("Es/N0   W   MBaud    offset    coarse    combined  selected")
+        for esn0_db, window, rate, offset in ((12.0, 32, 2.5e9, 0.0), (12.0, 32, 2.5e9, 0.03), (12.0, 32, 2.5e9, 0.1),
+                                              (12.0, 32, 450e6, 0.01), (12.0, 32, 112.5e6, 0.01),
+                                              (12.0, 32, 28.125e6, 0.01), (9.8, 32, 2.5e9, 0.01),
+                                              (9.8, 32, 112.5e6, 0.01), (9.8, 8, 2.5e9, 0.01),
+                                              (9.8, 4, 2.5e9, 0.01)):
+            coarse, combined, selected = estimator_spread(offset, esn0_db, rate, windows_beats=window, trials=800)
+            print("%4.1f  %3d  %7.2f  %6.3f   %8.2e  %8.2e  %8.2e" % (esn0_db, window, rate / 1e6, offset, coarse,
+                                                                   combined, selected))
         return
     if args.holdover:
         print("kf kr  rate_std   held_std   walk_195_rate  walk_195_held")

@@ -124,9 +124,9 @@ module tb_nsy_cfe;
   task automatic run_stream(input int beats, input bit qpsk, input real freq_start,
                             input real freq_rate, input real sigma, input int marker_beat,
                             input logic [31:0] front_step, input int hold_from, input int hold_to,
-                            input int track_from, input int slip_beat = -1,
-                            input int win_beat = -1, input logic [3:0] win_after = 4'd5,
-                            input int win_beat2 = -1, input logic [3:0] win_after2 = 4'd5);
+                            input int track_from, input int slip_beat = -1, input int win_beat = -1,
+                            input logic [3:0] win_after = 4'd5, input int win_beat2 = -1,
+                            input logic [3:0] win_after2 = 4'd5);
     real phase_x;
     real phase_y;
     real freq;
@@ -363,12 +363,45 @@ module tb_nsy_cfe;
           if (!(beat inside {due})) misplaced++;
         end
       end
-      $display("window_change: %0d frequency moves, %0d off the window schedule, rms %e at W = 64, %e at W = 16",
-               moved, misplaced, rms_error(8000, 11000), rms_error(13000, out_count));
+      $display(
+          "window_change: %0d frequency moves, %0d off the window schedule, rms %e at W = 64, %e at W = 16",
+          moved, misplaced, rms_error(8000, 11000), rms_error(13000, out_count));
       check(moved > 400 && misplaced == 0, "window_change updates follow the window lengths");
-      check(rms_error(8000, 11000) < 6.0e-4, "window_change rms frequency error below 6e-4 at W = 64");
-      check(rms_error(13000, out_count) < 6.0e-4, "window_change rms frequency error below 6e-4 at W = 16");
+      check(rms_error(8000, 11000) < 6.0e-4,
+            "window_change rms frequency error below 6e-4 at W = 64");
+      check(rms_error(13000, out_count) < 6.0e-4,
+            "window_change rms frequency error below 6e-4 at W = 16");
       cfg.win_log2 = 4'd5;
+    end
+
+    // period_sweep: without noise, offsets midway between the fine periods and near the range edges
+    begin
+      real offsets[6];
+      real worst;
+      for (int bpsk = 0; bpsk < 2; bpsk++) begin
+        real period;
+        period = (bpsk != 0) ? 1.0 / 16.0 : 1.0 / 32.0;
+        offsets = '{
+            0.5 * period,
+            1.5 * period,
+            2.5 * period,
+            -3.5 * period,
+            3.9 * period,
+            -3.9 * period
+        };
+        foreach (offsets[index]) begin
+          do_flush();
+          mode = (bpsk != 0) ? MODE_SP_BPSK : MODE_SP_QPSK;
+          run_stream(6000, bpsk == 0, offsets[index], 0.0, 0.0, -1, 0, -1, -1, MAX_BEATS);
+          worst = max_error(4000, out_count);
+          $display("period_sweep: %s offset %f, worst error %e cycles per symbol",
+                   (bpsk != 0) ? "BPSK" : "QPSK", offsets[index], worst);
+          check(
+              worst < 1.0e-5, $sformatf(
+              "period_sweep %s offset %f within 1e-5", (bpsk != 0) ? "BPSK" : "QPSK", offsets[index]
+              ));
+        end
+      end
     end
 
     // offset_bpsk: -Rs/8, half the BPSK range
@@ -450,8 +483,8 @@ module tb_nsy_cfe;
       run_stream(6000, 1'b1, 0.03, 0.0, 0.0, -1, 0, -1, -1, 3000, 5000);
       for (int beat = 4980; beat < 5020; beat++) begin
         real rotation;
-        rotation = $atan2(real'(sent[beat].x[0].im), real'(sent[beat].x[0].re))
-            - $atan2(real'(seen_beat[beat].x[0].im), real'(seen_beat[beat].x[0].re));
+        rotation = $atan2(real'(sent[beat].x[0].im), real'(sent[beat].x[0].re)) -
+            $atan2(real'(seen_beat[beat].x[0].im), real'(seen_beat[beat].x[0].re));
         residual[beat] = true_phase[beat] - rotation;
       end
       // relative to the first beat, so that the means do not straddle a wrap
@@ -463,7 +496,7 @@ module tb_nsy_cfe;
       after_mean  = 0.0;
       for (int beat = 0; beat < 16; beat++) begin
         before_mean += residual[4984+beat] / 16.0;
-        after_mean  += residual[5000+beat] / 16.0;
+        after_mean += residual[5000+beat] / 16.0;
       end
       step = after_mean - before_mean;
       step = step - TWO_PI * $floor(step / TWO_PI + 0.5);
