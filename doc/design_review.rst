@@ -1150,3 +1150,104 @@ reviewed before its RTL was final. The rows are numbered P1 onwards.
        negative. ``lpf_shift`` 0 was already run. A restore with beat e + 6
        or e + 7 is not run.
      - ``test-pol`` ``lpf_shift 15``.
+
+Two-lag carrier frequency estimate
+----------------------------------
+
+The ``nsy_cfe`` chapter change that takes the frequency value from a one-beat
+differential and its period from the symbol differential was reviewed before
+its RTL was final. The reviewer worked from floating-point models of the
+window estimates and of the loop. The rows are numbered Q1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Q1
+     - SP-QPSK at 112.5 MBaud with two 300 kHz lasers, Es/N0 12 dB. The
+       laser walk over 8 symbols decorrelates the one-beat products, and the
+       combined estimate is worse than the coarse one, with wrong periods in
+       a few percent of windows (more at 56.25 and 28.125 MBaud).
+     - should fix
+     - A magnitude test per window replaces the proposed register bit. The
+       fine angle is used only while m(A') >= m(A) >> 1, and the window
+       otherwise takes X = 8·a_c. The coarse CORDIC runs 14 iterations so
+       that the fallback keeps its resolution.
+     - ``dv/cfe/loop_gains.py --estimators`` (table in the chapter): within
+       10 % of the coarse estimate at 112.5 and 28.125 MBaud, the full gain
+       at 2.5 GBaud. No testbench case runs laser phase noise, so the test
+       itself is covered only by the model.
+   * - Q2
+     - The wrong-period statement held only at 12 dB with W = 32. At the
+       BER 10^-3 point and W = 4 or 8 wrong periods are frequent and the
+       fine estimate gains nothing.
+     - should fix
+     - The statement is replaced by the condition (coarse error less fine
+       error beyond 1/(16M)) and by the table, which includes W = 4 and 8 at
+       9.8 dB. The chapter states that the fine estimate helps from W = 16.
+     - Model table as in Q1.
+   * - Q3
+     - No unit case told the fine path from the coarse one, so an RTL that
+       drops k, or a period rule off by one period, passed every case.
+     - should fix
+     - Cases ``qpsk_12db`` (12 dB, acquisition gains, 3·10^-4 rms),
+       ``period_sweep`` (noise-free offsets midway between fine periods and
+       at 3.9 periods, QPSK and BPSK, within 10^-5) and ``window_change``.
+     - ``test-cfe`` passes (115 checks). Built against a copy of the
+       previous RTL (coarse estimate only) ``qpsk_12db`` fails with
+       1.2·10^-3 rms. A slip case that checks the zero v, and the
+       ``cmp-cfe`` stimulus with slips, fades, markers and a mid-window
+       flush, are not built.
+   * - Q4
+     - Figures derived from the coarse estimator were stale (Gears noise
+       sentence, Holdover deviations, number formats, flush list).
+     - should fix
+     - The Gears sentence gives the ``test-cfe`` figures, the Holdover
+       paragraph names the estimate its figures were taken with, and the
+       number formats and the flush list cover g, G, A', the angles, X and
+       the previous-beat register. The ``freq_thresh`` reasoning in the
+       ``nsy_sup`` chapter is not changed here.
+     - Chapter text.
+   * - Q5
+     - During pull-in a window holds the previous update, and the one-beat
+       products weight the residual before it. The overshoot from large
+       offsets can grow.
+     - noted
+     - The chapter states that the loop model does not capture this and that
+       the overshoot with the combined estimate has not been modeled.
+     - ``test-cfe`` offset cases pull in within their tolerances.
+   * - Q6
+     - A clean window after a fade pairs its first beat with the faded beat.
+     - noted
+     - w_prev and v are zero when beat n-1 was excluded.
+     - ``test-cfe`` ``fade`` passes. No case checks the zeroing itself.
+   * - Q7
+     - A DP stream exchange inside a window pairs one beat across the
+       polarizations.
+     - noted
+     - The chapter states the effect (16 of 512 products at W = 32).
+     - None.
+   * - Q8
+     - The reference of the noise figures was not stated.
+     - noted
+     - The table states that errors are taken against the mean frequency of
+       the window with the laser walk included.
+     - None needed.
+   * - Q9
+     - The change doubles the estimator multipliers, with no synthesis
+       figure. A product of beat sums would cost one product per stream.
+     - noted
+     - The chapter states the cost. The beat-sum product was not used,
+       because its magnitude vanishes near multiples of the fine period, so
+       large offsets during pull-in leave it with noise alone.
+     - No synthesis run.
+   * - Q10
+     - Gains for W above 64 are not stated (predates the change).
+     - noted
+     - Not changed.
+     - None.
