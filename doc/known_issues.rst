@@ -22,7 +22,9 @@ Missed targets and failing tests
        crossing interpolated between them, 11.56 dB, is a loss of 1.76 dB
        against the 1.5 dB target. The same run gave 2.82 dB before the
        ``nsy_cfe`` estimator took its value from the one-beat differential.
-       The full mode has not been run. The errors shortly after lock (row
+       The run was made before the magnitude test and the 14-iteration coarse
+       angle of that estimator were added and has not been repeated. The
+       full mode has not been run. The errors shortly after lock (row
        below) are one likely part of the rest.
    * - Acceptance 2, fade recovery (``make accept``)
      - At 2.5 GBaud with 10 dB fades from Es/N0 10.79 dB (the BER 10^-3
@@ -36,10 +38,11 @@ Missed targets and failing tests
    * - QPSK errors shortly after lock (``test-top-sweep-alias``,
        ``test-top-dp-swap``, ``test-top-dp-offset``)
      - The six frames that these tests count from the second whole frame in
-       SUP_TRACK have BER 4.4·10^-3 (SP-QPSK at Rs/5), 1.8·10^-3 (DP-QPSK,
-       swapped streams) and 2.2·10^-3 (DP-QPSK, Y one symbol after X), against
-       10^-3, with no misframed codeword. The errors are spread over the
-       codewords at 1 to 4 per 256 bits and are not slips. In the
+       SUP_TRACK have BER 4.6·10^-3 (SP-QPSK at Rs/5), 1.8·10^-3 (DP-QPSK,
+       swapped streams) and 4.6·10^-3 (DP-QPSK, Y one symbol after X), against
+       10^-3, with no misframed codeword. In ``test-top-sweep-alias`` and
+       ``-dp-offset`` the errors are spread over the codewords at 1 to 5 per
+       codeword and ``nsy_cpe`` flags no slip in that span. In the
        ``test-top-sweep-alias`` setup the BER is 3.2·10^-3 with the carrier
        at Rs/16, 3.3·10^-3 with zero linewidth, 9.3·10^-4 at Es/N0 14 dB and
        zero at 20 dB, so they are not caused by carrier tracking. The
@@ -56,12 +59,11 @@ Missed targets and failing tests
        checks, and in ``test-top-chain``, ``test-top-jump-qpsk-half-pi``,
        ``-jump-qpsk-pi``, ``test-top-sweep-alias``, ``test-top-dp-qpsk``,
        ``-dp-swap`` and ``-dp-offset`` the comparisons of ``nsy_cfe`` and of
-       the units after it fail from the first loop update. The other
-       checks of the two jump tests and of ``test-top-dp-qpsk`` pass (BER
-       2.3·10^-4 before both jumps and 9.6·10^-4 for DP-QPSK).
-       ``test-top-jump-bpsk-pi`` passes with its ``nsy_cfe`` comparison over
-       2,989 beats, which has not been explained. The other top-level
-       targets were not run with this change.
+       the units after it fail from the first loop update, and so they do
+       in ``test-top-jump-bpsk-pi``. The other checks of the three jump
+       tests and of ``test-top-dp-qpsk`` pass (BER 3.5·10^-4 before both QPSK
+       jumps, none wrong around the BPSK jump, and 9.3·10^-4 for DP-QPSK).
+       The other top-level targets were not run with this change.
    * - ``test-top-fade-doppler``
      - On a carrier ramp of 2.5·10^-7 cycles per symbol squared the BER over
        the decisions due one pilot interval after the two fades is
@@ -69,7 +71,7 @@ Missed targets and failing tests
        because the held frequency falls behind the ramp (see the Doppler row
        of the limits).
    * - ``test-top-chain`` sees one decision error
-     - One hard decision of 67,392 is wrong at Es/N0 12 dB, in a codeword
+     - One hard decision of 66,920 is wrong at Es/N0 12 dB, in a codeword
        delivered in SUP_TRACK, and none after the reset in traffic. The test
        requires zero. At 12 dB theory gives about 10^-8, so the error comes
        from the implementation (clipping of the T/2 rails at the reset AGC
