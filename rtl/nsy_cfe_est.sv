@@ -204,8 +204,7 @@ module nsy_cfe_est
     end
   end
 
-  // window
-  // a window keeps the length it was opened with
+  // window, kept at the length it opened with
   assign win_eff = (win_log2 < 4'd2) ? 4'd2 : (win_log2 > 4'd10) ? 4'd10 : win_log2;
   assign win_open = (count_q == '0) ? win_eff : win_q;
   assign count_last = (WIN_W'(1'b1) << win_open) - WIN_W'(1'b1);
