@@ -49,7 +49,12 @@ Missed targets and failing tests
        ``ber`` mode of the top binary at 12 dB (DP-QPSK, seed 3) gave
        1.5·10^-3 counted from the second frame in SUP_TRACK and 4.3·10^-4
        from the twentieth, so a loop that is still settling after lock is
-       the likely cause. Which loop has not been found.
+       the likely cause. In the second run the dispersion of the ``nsy_eq``
+       output (E|y|^4 / (E|y|^2)^2, printed with ``NSY_CHAIN_TRACE``) was
+       1.27 at cycle 2,560 and 1.19 at cycle 4,608, and 1.13 to 1.15 from
+       cycle 10,000 on, where QPSK at 12 dB without distortion gives 1.115.
+       This points at the equalizer still converging in the first frames of
+       SUP_TRACK, which has not been confirmed.
    * - ``nsy_cfe`` model behind its chapter (``cmp-cfe`` and the top-level
        model comparisons)
      - The ``nsy_cfe`` estimator takes its value from a one-beat differential
