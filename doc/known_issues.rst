@@ -49,8 +49,9 @@ Missed targets and failing tests
        ``ber`` mode of the top binary at 12 dB (DP-QPSK, seed 3) gave
        1.5·10^-3 counted from the second frame in SUP_TRACK and 4.3·10^-4
        from the twentieth, so a loop that is still settling after lock is
-       the likely cause. In the second run the dispersion of the ``nsy_eq``
-       output (E|y|^4 / (E|y|^2)^2, printed with ``NSY_CHAIN_TRACE``) was
+       the likely cause. In the same run from the twentieth frame, repeated
+       with ``NSY_CHAIN_TRACE``, the dispersion of the ``nsy_eq`` output
+       (E|y|^4 / (E|y|^2)^2) was
        1.27 at cycle 2,560 and 1.19 at cycle 4,608, and 1.13 to 1.15 from
        cycle 10,000 on, where QPSK at 12 dB without distortion gives 1.115.
        This points at the equalizer still converging in the first frames of
