@@ -43,7 +43,8 @@ Missed targets and failing tests
        10^-3, with no misframed codeword. In ``test-top-sweep-alias`` and
        ``-dp-offset`` the errors are spread over the codewords at 1 to 5 per
        codeword and ``nsy_cpe`` flags no slip in that span. In the
-       ``test-top-sweep-alias`` setup the BER is 3.2·10^-3 with the carrier
+       ``test-top-sweep-alias`` setup, run before the magnitude test of
+       ``nsy_cfe`` was added, the BER was 3.2·10^-3 with the carrier
        at Rs/16, 3.3·10^-3 with zero linewidth, 9.3·10^-4 at Es/N0 14 dB and
        zero at 20 dB, so they are not caused by carrier tracking. The
        ``ber`` mode of the top binary at 12 dB (DP-QPSK, seed 3, before the
@@ -52,8 +53,7 @@ Missed targets and failing tests
        loop that is still settling after lock is the likely cause. With the
        final RTL and ``NSY_CHAIN_TRACE`` set, the run from the twentieth
        frame gave 4.5·10^-4, and the dispersion of the ``nsy_eq`` output
-       (E|y|^4 / (E|y|^2)^2) was
-       1.27 at cycle 2,560 and 1.19 at cycle 4,608, and 1.13 to 1.15 from
+       (E|y|^4 / (E|y|^2)^2) was 1.27 at cycle 2,560 and 1.19 at cycle 4,608, and 1.13 to 1.15 from
        cycle 10,000 on, where QPSK at 12 dB without distortion gives 1.115.
        This points at the equalizer still converging in the first frames of
        SUP_TRACK, which has not been confirmed.
