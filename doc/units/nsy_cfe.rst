@@ -604,6 +604,10 @@ qpsk_12db          SP-QPSK at +Rs/16 with noise 45.5 LSB (12 dB) and the acquisi
                    gains throughout: from beat 4,000 the frequency error is below
                    3·10^-4 rms (the loop model gives 1.8·10^-4 with the fine estimate
                    and 1.2·10^-3 with the coarse one alone)
+period_sweep       SP-QPSK and SP-BPSK without noise, acquisition gains throughout, at
+                   offsets of 0.5, 1.5, 2.5, -3.5, 3.9 and -3.9 fine periods (1/32
+                   cycles per symbol for QPSK, 1/16 for BPSK): from beat 4,000 the
+                   frequency is within 10^-5 of the offset
 window_change      SP-QPSK at +Rs/16, tracking gains from beat 3,000, ``win_log2``
                    5 to 6 with beat 6,003 and 6 to 4 with beat 11,001: every change
                    of the frequency falls on beat c + 23 of a window laid out by the
