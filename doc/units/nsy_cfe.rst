@@ -4,7 +4,8 @@ nsy_cfe
 nsy_cfe removes the carrier frequency offset left after the front NCO. A 32-bit
 derotator NCO rotates the 8 symbols of each stream on every beat. An M-th power
 differential estimator (M = 2 for BPSK, M = 4 for QPSK) measures the residual
-frequency of the derotated symbols over a window of beats, a first-order
+frequency of the derotated symbols over a window of beats, with its range from
+a lag of one symbol and its value from a lag of one beat, a first-order
 smoother filters the measurement, and a second-order loop (frequency and
 Doppler rate) closes on the NCO. The unambiguous range is ±Rs/4 for BPSK and
 ±Rs/8 for QPSK. The NCO phase of every output beat is passed to nsy_eq, and
