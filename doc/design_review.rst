@@ -1230,7 +1230,9 @@ window estimates and of the loop. The rows are numbered Q1 onwards.
      - A DP stream exchange inside a window pairs one beat across the
        polarizations.
      - noted
-     - The chapter states the effect (16 of 512 products at W = 32).
+     - The beat that carries the stream exchange mark of nsy_eq takes v = 0,
+       as after a slip. The mark and its input are added on another branch
+       and are not in this RTL yet.
      - None.
    * - Q8
      - The reference of the noise figures was not stated.

@@ -219,6 +219,10 @@ Beat differential, with v the w of symbol k of beat n-1 of the same stream
   gr = rnd(wr*vr + wi*vi, 8)
   gi = rnd(wi*vr - wr*vi, 8)
 
+A beat that carries the stream exchange mark of nsy_eq (input
+``eq_cfe_exchange``) takes v = 0 for every symbol, as for ``side.slip``,
+because beat n-1 of the same stream is then the other polarization.
+
 The beat sums B_n and G_n are the exact sums of (dr, di) and of (gr, gi) over
 the 8 symbols of stream X in SP modes, and over the 16 symbols of both streams
 in DP modes. When beat n-1 was excluded, w_prev of symbol 0 and every v of
@@ -298,10 +302,9 @@ For QPSK at the BER 10^-3 point (9.8 dB) windows of 4 and 8 beats gain nothing,
 because wrong periods there are frequent, and the fine estimate helps from
 W = 16 on.
 
-In DP modes an exchange of the streams by nsy_eq inside a window pairs the 16
-symbols of one beat with the other polarization, at an arbitrary phase. That
-is 16 of the 512 products of a window of 32 beats, and its effect is not
-compensated.
+In DP modes the beat that carries the exchange mark pairs no symbol with the
+previous beat, so an exchange of the streams by nsy_eq inside a window costs
+that window one beat of products and adds no term at an arbitrary phase.
 
 The loop model of the Loop section treats e as the mean residual of the
 window. During pull-in each window holds the previous update, and the
