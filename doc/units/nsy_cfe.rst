@@ -278,19 +278,20 @@ M-th powers, so the noise of consecutive steps does not cancel in the sum,
 and the fourth power leaves little signal at moderate SNR. The table gives
 the standard deviation of the three estimates from a floating-point model of
 SP-QPSK windows (``dv/cfe/loop_gains.py --estimators``, two lasers of
-300 kHz, offsets in cycles per symbol). Errors are taken against the mean frequency of the window with the
-laser walk included.
+300 kHz, offsets in cycles per symbol). Errors are taken against the mean
+frequency of the window with the laser walk included.
 
 =======  ==  ===========  ======  ==========  ==========  ==========
 Es/N0    W   Rs           offset  coarse      combined    as used
 =======  ==  ===========  ======  ==========  ==========  ==========
 12 dB    32  2.5 GBaud    0       2.4·10^-3   3.6·10^-4   3.6·10^-4
-12 dB    32  2.5 GBaud    0.1     2.4·10^-3   3.7·10^-4   3.7·10^-4
+12 dB    32  2.5 GBaud    0.1     2.35·10^-3  3.7·10^-4   3.7·10^-4
 12 dB    32  450 MBaud    0.01    2.7·10^-3   8.4·10^-4   1.6·10^-3
 12 dB    32  112.5 MBaud  0.01    3.7·10^-3   6.7·10^-3   3.8·10^-3
 12 dB    32  28.1 MBaud   0.01    1.2·10^-2   1.5·10^-2   1.3·10^-2
 9.8 dB   32  2.5 GBaud    0.01    4.6·10^-3   1.7·10^-3   1.8·10^-3
 9.8 dB   32  112.5 MBaud  0.01    6.7·10^-3   9.2·10^-3   7.0·10^-3
+9.8 dB   16  2.5 GBaud    0.01    6.7·10^-3   4.7·10^-3   5.0·10^-3
 9.8 dB   8   2.5 GBaud    0.01    1.0·10^-2   1.0·10^-2   1.0·10^-2
 9.8 dB   4   2.5 GBaud    0.01    1.7·10^-2   1.8·10^-2   1.8·10^-2
 =======  ==  ===========  ======  ==========  ==========  ==========

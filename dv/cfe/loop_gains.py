@@ -104,7 +104,8 @@ def main():
         for esn0_db, window, rate, offset in ((12.0, 32, 2.5e9, 0.0), (12.0, 32, 2.5e9, 0.03), (12.0, 32, 2.5e9, 0.1),
                                               (12.0, 32, 450e6, 0.01), (12.0, 32, 112.5e6, 0.01),
                                               (12.0, 32, 28.125e6, 0.01), (9.8, 32, 2.5e9, 0.01),
-                                              (9.8, 32, 112.5e6, 0.01), (9.8, 8, 2.5e9, 0.01),
+                                              (9.8, 32, 112.5e6, 0.01), (9.8, 16, 2.5e9, 0.01),
+                                              (9.8, 8, 2.5e9, 0.01),
                                               (9.8, 4, 2.5e9, 0.01)):
             coarse, combined, selected = estimator_spread(offset, esn0_db, rate, windows_beats=window, trials=800)
             print("%4.1f  %3d  %7.2f  %6.3f   %8.2e  %8.2e  %8.2e" % (esn0_db, window, rate / 1e6, offset, coarse,
