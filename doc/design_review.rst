@@ -1253,3 +1253,83 @@ window estimates and of the loop. The rows are numbered Q1 onwards.
      - noted
      - Not changed.
      - None.
+
+Two-lag estimate, second review
+-------------------------------
+
+The chapter after the fixes of the first review was reviewed again, with its
+own floating-point window and loop models, before the RTL was final. The
+rows are numbered R1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - SP-QPSK at 450 MBaud, 12 dB, W = 32. The OR magnitude moves the
+       effective threshold of the fine-angle test between 0.25 and 1.0 with
+       the angles of the sums, so windows fall back that need not, and the
+       estimate as used has 1.9 times the error of the fine one. At
+       28.125 MBaud windows that pass often carry a wrong period.
+     - should fix
+     - Not fixed. The chapter states the loss and the cause, and the known
+       issues list it. A compare of the true CORDIC magnitudes against a
+       programmable threshold (a new ``CFE`` field) is the proposed fix.
+     - Model table in the chapter. No top-level run between 150 and
+       900 MBaud.
+   * - R2
+     - ``win_log2`` 5 to 2 under the loop on a Doppler ramp at the largest
+       rate. r and h are per-window quantities and are not rescaled, and the
+       gains and N are sampled after the length.
+     - should fix
+     - Not fixed in the RTL. The chapter states the transient and that a
+       change is best made with scaled gains, at a small Doppler rate or with
+       a flush, and the known issues list it.
+     - ``window_change`` runs without a ramp and keeps the reset gains. The
+       ramp case is not built.
+   * - R3
+     - The sentence on the window rule contradicted the rule for a change in
+       the first 12 beats of a window.
+     - noted
+     - The sentence now names the first window whose beat s + 12 is accepted
+       in or after the change.
+     - ``window_change`` makes its first change 5 beats after a window start.
+       ``test-cfe`` passes.
+   * - R4
+     - ``win_log2`` = 10 in cold acquisition. The gain rule gives negative
+       shifts from W = 256, and no gains reach the W = 32 dynamics there.
+     - should fix
+     - The Gears table gives rows for W = 64 and 128 with l = 0, states that
+       windows of 256 beats and more are for tracking only, and the fields
+       table gives 2 to 7 for acquisition. The unit does not cap the field.
+     - ``dv/cfe/loop_gains.py`` runs of the W = 64, 128 and 256 rows.
+   * - R5
+     - No case took the fallback branch, so an RTL that always takes the
+       fine angle passed.
+     - should fix
+     - Case ``fine_select``: odd beats turned by π/8 cancel A' and force the
+       fallback, π/16 at 12 dB keeps the fine angle.
+     - ``test-cfe`` passes. Built against the RTL before the magnitude test,
+       ``fine_select`` fails with an error of 1.9·10^-2 cycles per symbol.
+       The zeroing cases and the ``cmp-cfe`` stimulus are not built (known
+       issues).
+   * - R6
+     - During pull-in the update that lands inside a window either shrinks A'
+       (fallback) or leaves it whole with the residual before the update.
+     - noted
+     - The chapter states both outcomes in the loop-model paragraph. A
+       symbol-level pull-in model was not run.
+     - None.
+   * - R7
+     - Widths of h, n and q were missing, the gains of ``window_change`` were
+       not stated, and the architecture and the ``freq_thresh`` reasoning of
+       nsy_sup still describe the lag-1 estimator.
+     - noted
+     - The formats table gives h, n, q and b, and the case row states the
+       gains. The architecture and the nsy_sup chapter are not changed here.
+     - None.

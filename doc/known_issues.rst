@@ -305,6 +305,28 @@ Limits and weaknesses
        selected, because in ``test-top-fade-pilot`` it walked F by about
        100 MHz per 4.4 µs of holdover. ``test-top-fade-doppler`` runs a ramp
        through two fades and fails (see above).
+   * - ``nsy_cfe`` fine-angle test between 150 and 900 MBaud
+     - The magnitude test compares ORed rail magnitudes, whose ratio to the
+       true magnitude depends on the angle, so windows fall back to the
+       coarse angle more often than the laser walk requires. In the
+       floating-point model of the ``nsy_cfe`` chapter the SP-QPSK estimate
+       as used has 1.6·10^-3 cycles per symbol rms at 450 MBaud and 12 dB,
+       against 8.4·10^-4 for the fine angle alone. At 28.125 MBaud windows
+       that pass the test often carry a wrong period. A comparison of true
+       magnitudes with a programmable threshold is not built. No top-level
+       test runs between 150 and 900 MBaud with QPSK.
+   * - ``win_log2`` changed under the ``nsy_cfe`` loop
+     - The window length is taken per window, but r and h are not rescaled to
+       it, and the gains and N are sampled later than the length. On a
+       Doppler ramp a shorter window multiplies the rate that r adds to F,
+       and h is complete at once after a longer window with too small a
+       rate. The transient has not been run. Windows of 256 beats and more
+       have no acquisition gains (``nsy_cfe`` chapter, Gears).
+   * - ``nsy_cfe`` estimator cases not built
+     - No case checks the zero one-beat products after a slip or after an
+       excluded beat, and the ``cmp-cfe`` stimulus has no case with slips,
+       fades, markers and a flush inside a window on the two-lag estimate
+       (the model does not have the two-lag estimate yet).
    * - ``nsy_cfe`` gains are not scaled with the window
      - The reset gains suit W = 32. Shorter windows need the larger shifts in
        the chapter's table, and W = 4 with the reset gains diverges. The

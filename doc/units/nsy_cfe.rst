@@ -41,7 +41,8 @@ Fields
 ===============================  =====  ==============================================================
 Field                            Width  Meaning
 ===============================  =====  ==============================================================
-``cfe_cfg_t.win_log2``           4      estimator window W = 2^min(max(win_log2, 2), 10) beats
+``cfe_cfg_t.win_log2``           4      estimator window W = 2^min(max(win_log2, 2), 10) beats,
+                                        2 to 7 for acquisition (Gears)
 ``cfe_cfg_t.lpf_shift``          4      smoother shift l, 0 to 15 (0 passes the measurement)
 ``cfe_cfg_t.kf_acq``             5      frequency gain shift kf while ``track`` is low, 0 to 31
 ``cfe_cfg_t.kr_acq``             5      rate gain shift kr while ``track`` is low, 0 to 30, and 31
@@ -96,6 +97,8 @@ window sums A, A'        40 bits per rail     exact, below 2^38 at W = 1,024
 angles a_c, a_f, k       18 bits              2^18 = 2π
 combined estimate X      21 bits              fine angle units, wraps
 smoother s, rate r       40 bits              2^-40 cycles per symbol, r wraps
+held rate h              40 bits              2^-40 cycles per symbol, wraps
+counts n, q              12 bits unsigned     up to N = 2,048 at W = 4, shift b up to 11
 variance V               16 bits unsigned
 =======================  ===================  =================================================
 
@@ -233,8 +236,9 @@ Windows are consecutive runs of accepted beats, the first starting with
 beat 0. A window that starts with beat s holds W = 2^w beats, where
 w = min(max(``win_log2``, 2), 10) is taken in the cycle in which beat s + 12 is
 accepted, and it closes with its last beat c = s + W - 1. A change of
-``win_log2`` therefore applies from the next window that starts at least 12
-beats later, and a window in progress keeps its length. Its coarse sum A is
+``win_log2`` therefore applies to the first window whose beat s + 12 is
+accepted in or after the cycle of the change, which can be a window whose
+first 12 beats have already been accepted. Its coarse sum A is
 the exact sum of B_n and its fine sum A' the exact sum of G_n over the beats of
 the window. A window is clean when none of its beats is excluded.
 
@@ -297,8 +301,16 @@ Es/N0    W   Rs           offset  coarse      combined    as used
 =======  ==  ===========  ======  ==========  ==========  ==========
 
 The gain is large at high symbol rates with W = 32 and shrinks as the laser
-walk per symbol grows. Below about 150 MBaud the magnitude test falls back to
-the coarse estimate in most windows and keeps the error within 10 % of it.
+walk per symbol grows. At 112.5 MBaud and below the error as used stays within
+10 % of the coarse one, although at 28.125 MBaud the coarse estimate itself is
+near the end of its use and the windows that pass the test often carry a wrong
+period. Between about 150 and 900 MBaud the test gives up part of the gain
+(at 450 MBaud 1.6·10^-3 as used against 8.4·10^-4 combined). The OR magnitude
+lies between max(ca, ci) and ca + ci, so the effective threshold on the
+ratio of the two magnitudes moves between 0.25 and 1.0 with the angles of the
+two sums. A
+comparison of true magnitudes against a programmable threshold would recover
+that gain and is not built.
 For QPSK at the BER 10^-3 point (9.8 dB) windows of 4 and 8 beats gain nothing,
 because wrong periods there are frequent, and the fine estimate helps from
 W = 16 on.
@@ -310,8 +322,11 @@ that window one beat of products and adds no term at an arbitrary phase.
 The loop model of the Loop section treats e as the mean residual of the
 window. During pull-in each window holds the previous update, and the
 one-beat products that straddle it weight the residual before the step more
-than a mean would. The effect of this on the overshoot has not been modeled.
-The offset cases of the unit testbench pull in within their tolerances.
+than a mean would. Depending on the size of the update, the sum A' then
+shrinks and the window falls back to the coarse angle, or it keeps its
+magnitude and reports the residual before the update. The effect of this on
+the overshoot has not been modeled at symbol level. The offset cases of the
+unit testbench pull in within their tolerances.
 
 Loop
 ----
@@ -441,7 +456,27 @@ W      acquisition     tracking        loop model, acquisition from Rs/16
 8      kf 4, kr 10     kf 6, kr 13     2,180 beats, overshoot 17 %
 16     kf 3, kr 8      kf 5, kr 11     2,200 beats, overshoot 20 %
 32     kf 2, kr 6      kf 4, kr 9      2,230 beats, overshoot 30 %
+64     kf 1, kr 4      not derived     2,330 beats, overshoot 23 % (l = 0)
+128    kf 1, kr 3      not derived     2,450 beats, overshoot 30 % (l = 0)
 =====  ==============  ==============  ========================================
+
+The rows for W = 64 and 128 need l = 0. No gains with l of 0 to 2 keep the
+acquisition of larger windows near these figures (W = 256 takes 4,890 beats
+at kf 0, kr 2, l = 0), so windows of 256 beats and more are for tracking only,
+and the range of ``win_log2`` for acquisition is 2 to 7.
+
+A change of ``win_log2`` under the loop does not rescale r and h, which are
+frequencies added once per window. A window 8 times shorter adds r 8 times as
+often, so on a Doppler ramp F takes a rate step of 7 times the ramp. Scaled
+from the peak that an abrupt step of the largest rate leaves (Doppler rate
+section), a change from W = 32 to W = 4 at that rate leaves a peak error of
+about 5·10^-3 cycles per symbol, an estimate that has not been run. h counts
+windows, so after a longer window it is complete at once with a rate that is
+too small, and after a shorter one it waits for up to N new windows. The
+window length is taken with beat s + 12 and the gains and N with beat c + 22,
+so one to three windows of the old length run with the new gains. A change of
+``win_log2`` is therefore best made together with gains scaled to the new
+window, while the Doppler rate is small, or with a flush.
 
 In ``test-cfe`` at Es/N0 13 dB the frequency error from beat 6,000 on is
 3.4·10^-5 cycles per symbol rms for SP-QPSK at Rs/16 and 1.4·10^-5 for SP-BPSK
@@ -613,8 +648,14 @@ period_sweep       SP-QPSK and SP-BPSK without noise, acquisition gains througho
                    offsets of 0.5, 1.5, 2.5, -3.5, 3.9 and -3.9 fine periods (1/32
                    cycles per symbol for QPSK, 1/16 for BPSK): from beat 4,000 the
                    frequency is within 10^-5 of the offset
-window_change      SP-QPSK at +Rs/16, tracking gains from beat 3,000, ``win_log2``
-                   5 to 6 with beat 6,003 and 6 to 4 with beat 11,001: every change
+fine_select        SP-QPSK at 1/128 cycles per symbol with every odd beat turned by
+                   π/8, without noise, acquisition gains: from beat 4,000 within
+                   10^-4 (the fine sum cancels and the coarse angle is used); the
+                   same with π/16 at 12 dB: below 5·10^-4 rms (the fine angle stays
+                   in use)
+window_change      SP-QPSK at +Rs/16, the reset gains (tracking from beat 3,000) kept
+                   through the changes, ``win_log2`` 5 to 6 with beat 6,405 (5 beats
+                   after a window start) and 6 to 4 with beat 11,001: every change
                    of the frequency falls on beat c + 23 of a window laid out by the
                    rule of the Estimator section, and the error is below 6·10^-4 rms
                    over beats 8,000 to 10,999 (W = 64) and from beat 13,000 (W = 16)

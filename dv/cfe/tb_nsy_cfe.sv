@@ -126,7 +126,7 @@ module tb_nsy_cfe;
                             input logic [31:0] front_step, input int hold_from, input int hold_to,
                             input int track_from, input int slip_beat = -1, input int win_beat = -1,
                             input logic [3:0] win_after = 4'd5, input int win_beat2 = -1,
-                            input logic [3:0] win_after2 = 4'd5);
+                            input logic [3:0] win_after2 = 4'd5, input real odd_tilt = 0.0);
     real phase_x;
     real phase_y;
     real freq;
@@ -157,6 +157,7 @@ module tb_nsy_cfe;
         real data_im;
         real rot_re;
         real rot_im;
+        real tilt;
         if (qpsk) begin
           data_re = (next_random() & 1) ? AMPLITUDE / $sqrt(2.0) : -AMPLITUDE / $sqrt(2.0);
           data_im = (next_random() & 1) ? AMPLITUDE / $sqrt(2.0) : -AMPLITUDE / $sqrt(2.0);
@@ -164,8 +165,9 @@ module tb_nsy_cfe;
           data_re = (next_random() & 1) ? AMPLITUDE : -AMPLITUDE;
           data_im = 0.0;
         end
-        rot_re = data_re * $cos(phase_x) - data_im * $sin(phase_x);
-        rot_im = data_re * $sin(phase_x) + data_im * $cos(phase_x);
+        tilt = (beat % 2 == 1) ? odd_tilt : 0.0;
+        rot_re = data_re * $cos(phase_x + tilt) - data_im * $sin(phase_x + tilt);
+        rot_im = data_re * $sin(phase_x + tilt) + data_im * $cos(phase_x + tilt);
         value.x[lane].re = quantize(rot_re + sigma * gaussian());
         value.x[lane].im = quantize(rot_im + sigma * gaussian());
         if (mode == MODE_DP_QPSK || mode == MODE_DP_BPSK) begin
@@ -346,12 +348,12 @@ module tb_nsy_cfe;
       do_flush();
       mode = MODE_SP_QPSK;
       cfg.win_log2 = 4'd5;
-      run_stream(16000, 1'b1, 1.0 / 16.0, 0.0, 40.0, -1, 0, -1, -1, 3000, -1, 6003, 4'd6, 11001,
+      run_stream(16000, 1'b1, 1.0 / 16.0, 0.0, 40.0, -1, 0, -1, -1, 3000, -1, 6405, 4'd6, 11001,
                  4'd4);
       // the length of a window is sampled with beat s + 12 for its first beat s
       window_start = 0;
       while (window_start < out_count) begin
-        window_log2 = (window_start + 12 >= 11001) ? 4 : (window_start + 12 >= 6003) ? 6 : 5;
+        window_log2 = (window_start + 12 >= 11001) ? 4 : (window_start + 12 >= 6405) ? 6 : 5;
         due.push_back(window_start + (1 << window_log2) - 1 + LOOP_LATENCY);
         window_start += 1 << window_log2;
       end
@@ -402,6 +404,27 @@ module tb_nsy_cfe;
               ));
         end
       end
+    end
+
+    // fine_select: odd beats turned by pi/8 cancel the one-beat sum, so the window must fall
+    // back to the coarse angle; turned by pi/16 the fine angle must stay in use. The wrong
+    // branch costs up to half a fine period (1/64) in the first run and the coarse noise
+    // (about 1.2e-3 rms) in the second, far outside both bounds.
+    begin
+      real worst;
+      real rms;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      run_stream(6000, 1'b1, 1.0 / 128.0, 0.0, 0.0, -1, 0, -1, -1, MAX_BEATS, -1, -1, 4'd5, -1,
+                 4'd5, 3.14159265358979 / 8.0);
+      worst = max_error(4000, out_count);
+      do_flush();
+      run_stream(12000, 1'b1, 1.0 / 128.0, 0.0, 45.5, -1, 0, -1, -1, MAX_BEATS, -1, -1, 4'd5, -1,
+                 4'd5, 3.14159265358979 / 16.0);
+      rms = rms_error(4000, out_count);
+      $display("fine_select: worst error %e with pi/8, rms %e with pi/16 at 12 dB", worst, rms);
+      check(worst < 1.0e-4, "fine_select falls back to the coarse angle when the fine sum cancels");
+      check(rms < 5.0e-4, "fine_select keeps the fine angle at a magnitude ratio near 0.7");
     end
 
     // offset_bpsk: -Rs/8, half the BPSK range
