@@ -1375,3 +1375,186 @@ rows are numbered K1 onwards.
      - The bound checker flagged the load (``a_hand_step_marked``), and fade
        1 gave a BER of 2.6·10^-2. With the fix ``test-top-fade`` passes (28
        checks).
+
+Two-lag carrier frequency estimate
+----------------------------------
+
+The ``nsy_cfe`` chapter change that takes the frequency value from a one-beat
+differential and its period from the symbol differential was reviewed before
+its RTL was final. The reviewer worked from floating-point models of the
+window estimates and of the loop. The rows are numbered Q1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Q1
+     - SP-QPSK at 112.5 MBaud with two 300 kHz lasers, Es/N0 12 dB. The
+       laser walk over 8 symbols decorrelates the one-beat products, and the
+       combined estimate is worse than the coarse one, with wrong periods in
+       a few percent of windows (more at 56.25 and 28.125 MBaud).
+     - should fix
+     - A magnitude test per window replaces the proposed register bit. The
+       fine angle is used only while m(A') >= m(A) >> 1, and the window
+       otherwise takes X = 8·a_c. The coarse CORDIC runs 14 iterations so
+       that the fallback keeps its resolution.
+     - ``dv/cfe/loop_gains.py --estimators`` (table in the chapter): within
+       10 % of the coarse estimate at 112.5 and 28.125 MBaud, the full gain
+       at 2.5 GBaud. No testbench case runs laser phase noise, so the test
+       itself is covered only by the model.
+   * - Q2
+     - The wrong-period statement held only at 12 dB with W = 32. At the
+       BER 10^-3 point and W = 4 or 8 wrong periods are frequent and the
+       fine estimate gains nothing.
+     - should fix
+     - The statement is replaced by the condition (coarse error less fine
+       error beyond 1/(16M)) and by the table, which includes W = 4 and 8 at
+       9.8 dB. The chapter states that the fine estimate helps from W = 16.
+     - Model table as in Q1.
+   * - Q3
+     - No unit case told the fine path from the coarse one, so an RTL that
+       drops k, or a period rule off by one period, passed every case.
+     - should fix
+     - Cases ``qpsk_12db`` (12 dB, acquisition gains, 3·10^-4 rms),
+       ``period_sweep`` (noise-free offsets midway between fine periods and
+       at 3.9 periods, QPSK and BPSK, within 10^-5) and ``window_change``.
+     - ``test-cfe`` passes (115 checks). Built against a copy of the
+       previous RTL (coarse estimate only) ``qpsk_12db`` fails with
+       1.2·10^-3 rms. A slip case that checks the zero v, and the
+       ``cmp-cfe`` stimulus with slips, fades, markers and a mid-window
+       flush, are not built.
+   * - Q4
+     - Figures derived from the coarse estimator were stale (Gears noise
+       sentence, Holdover deviations, number formats, flush list).
+     - should fix
+     - The Gears sentence gives the ``test-cfe`` figures, the Holdover
+       paragraph names the estimate its figures were taken with, and the
+       number formats and the flush list cover g, G, A', the angles, X and
+       the previous-beat register. The ``freq_thresh`` reasoning in the
+       ``nsy_sup`` chapter is not changed here.
+     - Chapter text.
+   * - Q5
+     - During pull-in a window holds the previous update, and the one-beat
+       products weight the residual before it. The overshoot from large
+       offsets can grow.
+     - noted
+     - The chapter states that the loop model does not capture this and that
+       the overshoot with the combined estimate has not been modeled.
+     - ``test-cfe`` offset cases pull in within their tolerances.
+   * - Q6
+     - A clean window after a fade pairs its first beat with the faded beat.
+     - noted
+     - w_prev and v are zero when beat n-1 was excluded.
+     - ``test-cfe`` ``fade`` passes. No case checks the zeroing itself.
+   * - Q7
+     - A DP stream exchange inside a window pairs one beat across the
+       polarizations.
+     - noted
+     - The beat that carries the stream exchange mark of nsy_eq takes v = 0,
+       as after a slip. The mark and its input are added on another branch
+       and are not in this RTL yet.
+     - None.
+   * - Q8
+     - The reference of the noise figures was not stated.
+     - noted
+     - The table states that errors are taken against the mean frequency of
+       the window with the laser walk included.
+     - None needed.
+   * - Q9
+     - The change doubles the estimator multipliers, with no synthesis
+       figure. A product of beat sums would cost one product per stream.
+     - noted
+     - The chapter states the cost. The beat-sum product was not used,
+       because its magnitude vanishes near multiples of the fine period, so
+       large offsets during pull-in leave it with noise alone.
+     - No synthesis run.
+   * - Q10
+     - Gains for W above 64 are not stated (predates the change).
+     - noted
+     - Not changed.
+     - None.
+
+Two-lag estimate, second review
+-------------------------------
+
+The chapter after the fixes of the first review was reviewed again, with its
+own floating-point window and loop models, before the RTL was final. The
+rows are numbered R1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - SP-QPSK at 450 MBaud, 12 dB, W = 32. The OR magnitude moves the
+       effective threshold of the fine-angle test between 0.25 and 1.0 with
+       the angles of the sums, so windows fall back that need not, and the
+       estimate as used has 1.9 times the error of the fine one. At
+       28.125 MBaud windows that pass often carry a wrong period.
+     - should fix
+     - Not fixed. The chapter states the loss and the cause, and the known
+       issues list it. A compare of the true CORDIC magnitudes against a
+       programmable threshold (a new ``CFE`` field) is the proposed fix.
+     - Model table in the chapter. No top-level run between 150 and
+       900 MBaud.
+   * - R2
+     - ``win_log2`` 5 to 2 under the loop on a Doppler ramp at the largest
+       rate. r and h are per-window quantities and are not rescaled, and the
+       gains and N are sampled after the length.
+     - should fix
+     - Not fixed in the RTL. The chapter states the transient and that a
+       change is best made with scaled gains, at a small Doppler rate or with
+       a flush, and the known issues list it.
+     - ``window_change`` runs without a ramp and keeps the reset gains. The
+       ramp case is not built.
+   * - R3
+     - The sentence on the window rule contradicted the rule for a change in
+       the first 12 beats of a window.
+     - noted
+     - The sentence now names the first window whose beat s + 12 is accepted
+       in or after the change.
+     - ``window_change`` makes its first change 5 beats after a window start.
+       ``test-cfe`` passes.
+   * - R4
+     - ``win_log2`` = 10 in cold acquisition. The gain rule gives negative
+       shifts from W = 256, and no gains reach the W = 32 dynamics there.
+     - should fix
+     - The Gears table gives rows for W = 64 and 128 with l = 0, states that
+       windows of 256 beats and more are for tracking only, and the fields
+       table gives 2 to 7 for acquisition. The unit does not cap the field.
+     - ``dv/cfe/loop_gains.py`` runs of the W = 64, 128 and 256 rows.
+   * - R5
+     - No case took the fallback branch, so an RTL that always takes the
+       fine angle passed.
+     - should fix
+     - Case ``fine_select``: odd beats turned by π/8 cancel A' and force the
+       fallback, π/16 at 12 dB keeps the fine angle.
+     - ``test-cfe`` passes. Built against the RTL before the magnitude test,
+       ``fine_select`` fails with an error of 1.9·10^-2 cycles per symbol.
+       The zeroing cases and the ``cmp-cfe`` stimulus are not built (known
+       issues).
+   * - R6
+     - During pull-in the update that lands inside a window either shrinks A'
+       (fallback) or leaves it whole with the residual before the update.
+     - noted
+     - The chapter states both outcomes in the loop-model paragraph. A
+       symbol-level pull-in model was not run.
+     - None.
+   * - R7
+     - Widths of h, n and q were missing, the gains of ``window_change`` were
+       not stated, and the architecture and the ``freq_thresh`` reasoning of
+       nsy_sup still describe the lag-1 estimator.
+     - noted
+     - The formats table gives h, n, q and b, and the case row states the
+       gains. The architecture and the nsy_sup chapter are not changed here.
+     - None.

@@ -15,13 +15,17 @@ Missed targets and failing tests
 
    * - Item
      - Reason
-   * - Acceptance 1, DP-QPSK loss (``make ACCEPT_ONLY=dp-qpsk accept``)
-     - In the full mode the RTL BER stays between 5.9·10^-3 and
-       8.2·10^-3 from Es/N0 10 dB to 12 dB and falls to 4.2·10^-5 at
-       13 dB (116 errors in 2,768,128 bits). The crossing interpolated
-       between 12 and 13 dB, 12.36 dB, is a loss of 2.56 dB against the
-       1.5 dB target. The floor below 12 dB points to the DP-QPSK tracking
-       rows below.
+   * - Acceptance 1, DP-QPSK loss (``make accept ACCEPT_ONLY=dp-qpsk
+       ACCEPT_MODE=short``)
+     - The RTL gave BER 5.0·10^-3 at Es/N0 10 dB (111.5 errors in 22,272
+       bits) and 6.3·10^-4 at 12 dB (111 errors in 175,360 bits). The
+       crossing interpolated between them, 11.56 dB, is a loss of 1.76 dB
+       against the 1.5 dB target. The same run gave 2.82 dB before the
+       ``nsy_cfe`` estimator took its value from the one-beat differential.
+       The run was made before the magnitude test and the 14-iteration coarse
+       angle of that estimator were added and has not been repeated. The
+       full mode has not been run. The errors shortly after lock (row
+       below) are one likely part of the rest.
    * - Acceptance 1, SP-BPSK loss with DD-LMS tracking
        (``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept``)
      - With ``EQ.DD_LMS`` set from the start the RTL does not bracket BER
@@ -40,61 +44,28 @@ Missed targets and failing tests
        symbols after it, 11 codewords are misframed and 3 frame numbers are
        out of order. The BER 10^-3 point of the RTL itself was not measured
        for this run.
-   * - SP-QPSK tracking (``test-top-jump-qpsk-half-pi``,
-       ``test-top-jump-qpsk-pi``, ``test-top-sweep-alias``)
-     - In the tracking gear at Es/N0 12 dB SP-QPSK has a BER of 2.4·10^-2
-       before the jump, against 10^-3. The jumps themselves are corrected
-       from the pilots (BER 2.4·10^-4 and 1.2·10^-4 from four pilots after
-       them). With the carrier at Rs/5 the sweep and the range reduction of
-       ``nsy_cfe`` give the right frequency (the reported carrier is within
-       11.1 MHz in all 19 reads), but six frames in tracking have a BER of
-       0.15 with 12 misframed codewords. ``nsy_cpe`` alone at 12 dB with the
-       same phase noise makes 7 symbol errors in 37,328 and no slip
-       (``test-cpe`` ``laser_noise``). The fourth-power estimator of
-       ``nsy_cfe`` has a noise of about 2.2·10^-3 cycles per symbol per
-       window at 12 dB. With a slower tracking gear (kf 5, kr 11) the BER
-       before the jump was below 10^-3 for two seeds, but the correction
-       after it then failed for one seed of each. The cause has not been
-       found.
-   * - DP-QPSK tracking (``test-top-dp-qpsk``, ``test-top-dp-swap``,
-       ``test-top-dp-offset``)
-     - With a rotating random polarization the BER in tracking is 1.54·10^-3
-       (31 errors in 23,040) against 10^-3, from scattered errors without a
-       slip. With swapped streams it is 5.0·10^-2 with 9 misframed
-       codewords, and with Y one symbol after X 5.4·10^-2 with 22 misframed
-       codewords. In both runs the errors come from cycle slips of one
-       stream in ``nsy_cpe`` (π in the swap run, π/2 and π in the offset
-       run). With pilots off they are corrected only by the hand-over at the
-       next preamble hit, so up to one frame of that stream is wrong. The
-       stream map is right in both runs: the exchange is requested once, and
-       pattern B finds the offset at d = +1, so one request delays X by one
-       symbol, and no later request follows. Runs of the same targets with
-       the diagnostic overrides of the bench point at phase noise and the
-       window length. ``test-top-dp-swap`` gives 1.4·10^-3 without laser
-       linewidth (``NSY_CHAIN_LINEWIDTH_HZ=0``), no error at Es/N0 20 dB,
-       and 7.7·10^-4 with pilots at P = 64. With ``WIN_LEN`` 24
-       (``NSY_CHAIN_CPE=0x18``) the 26 top-level targets of CI were run once:
-       ``test-top-dp-swap`` gives 8.3·10^-4 (its model comparisons still
-       fail), ``test-top-dp-qpsk`` 9.3·10^-4, ``test-top-jump-qpsk-half-pi``
-       and ``-pi`` 2.3·10^-4 before the jump, and ``test-top-fade-doppler``
-       passes. ``test-top-dp-offset`` (1.5·10^-3) and
-       ``test-top-sweep-alias`` (8.7·10^-2) still fail, and every other
-       target keeps its result. ``WIN_LEN`` 40 gives 2.1·10^-2 in
-       ``test-top-dp-qpsk``, and ``WIN_LEN`` 16 does not reach SUP_TRACK,
-       because ``vv_thresh`` (512) is half the VV magnitude of a 32-symbol
-       window. The reset value of ``WIN_LEN`` (32) has not been changed, and
-       the acceptance runs have not been made with 24.
-   * - Model comparison after a stream exchange
-     - The C++ models of ``nsy_eq``, ``nsy_cfe``, ``nsy_cpe`` and
-       ``nsy_fsy`` do not yet follow the exchange mark (the ``nsy_eq``,
-       ``nsy_cfe``, ``nsy_cpe`` and ``nsy_fsy`` chapters). Every top-level
-       run with an exchange therefore fails its model comparisons from the
-       first marked beat on (``test-top-dp-swap`` and
-       ``test-top-dp-bpsk-mixed``, whose BER is 0). ``cmp-fsy`` fails its
-       dp_swap_only case, which expects the hand-over that a stream exchange
-       no longer forces, and ``cmp-cpe`` stops on the checker assertion that
-       a map boundary falls on a marked beat, because its stimulus shows
-       boundaries without the mark.
+   * - QPSK errors shortly after lock (``test-top-sweep-alias``,
+       ``test-top-dp-swap``, ``test-top-dp-offset``)
+     - The six frames that these tests count from the second whole frame in
+       SUP_TRACK have BER 4.6·10^-3 (SP-QPSK at Rs/5), 1.8·10^-3 (DP-QPSK,
+       swapped streams) and 4.6·10^-3 (DP-QPSK, Y one symbol after X), against
+       10^-3, with no misframed codeword. In ``test-top-sweep-alias`` and
+       ``-dp-offset`` the errors are spread over the codewords at 1 to 5 per
+       codeword and ``nsy_cpe`` flags no slip in that span. In the
+       ``test-top-sweep-alias`` setup, run before the magnitude test of
+       ``nsy_cfe`` was added, the BER was 3.2·10^-3 with the carrier
+       at Rs/16, 3.3·10^-3 with zero linewidth, 9.3·10^-4 at Es/N0 14 dB and
+       zero at 20 dB, so they are not caused by carrier tracking. The
+       ``ber`` mode of the top binary at 12 dB (DP-QPSK, seed 3, before the
+       magnitude test of ``nsy_cfe`` was added) gave 1.5·10^-3 counted from
+       the second frame in SUP_TRACK and 4.3·10^-4 from the twentieth, so a
+       loop that is still settling after lock is the likely cause. With the
+       final RTL and ``NSY_CHAIN_TRACE`` set, the run from the twentieth
+       frame gave 4.5·10^-4, and the dispersion of the ``nsy_eq`` output
+       (E|y|^4 / (E|y|^2)^2) was 1.27 at cycle 2,560 and 1.19 at cycle 4,608, and 1.13 to 1.15 from
+       cycle 10,000 on, where QPSK at 12 dB without distortion gives 1.115.
+       This points at the equalizer still converging in the first frames of
+       SUP_TRACK, which has not been confirmed.
    * - ``test-top-fade-doppler``
      - On a carrier ramp of 2.5·10^-7 cycles per symbol squared the BER over
        the decisions due one pilot interval after the two fades is
@@ -104,11 +75,13 @@ Missed targets and failing tests
        sweep loads were repeated until the front NCO takes them, which
        changed the acquisition of this run.
    * - ``test-top-chain`` sees one decision error
-     - Every unit's output matches its model over both acquisitions, and one
-       hard decision of 67,016 is wrong at Es/N0 12 dB, in a codeword
-       delivered in SUP_FRAME. The test requires zero. At 12 dB theory gives
-       about 10^-8, so the error comes from the implementation (clipping of
-       the T/2 rails at the reset AGC target is one candidate).
+     - One hard decision of 66,920 is wrong at Es/N0 12 dB, in a codeword
+       delivered in SUP_TRACK, and none after the reset in traffic. The test
+       requires zero. At 12 dB theory gives about 10^-8, so the error comes
+       from the implementation (clipping of the T/2 rails at the reset AGC
+       target is one candidate). Before the ``nsy_cfe`` estimator change
+       every unit matched its model over both acquisitions and one decision
+       of 67,016 was wrong, in SUP_FRAME.
    * - No filter ahead of the T/2 resampling
      - Model runs attributed about 0.37 dB of the SP-BPSK loss at 2.88
        samples per symbol to it. The SP-BPSK loss target is met without it,
@@ -406,6 +379,28 @@ Limits and weaknesses
        selected, because in ``test-top-fade-pilot`` it walked F by about
        100 MHz per 4.4 µs of holdover. ``test-top-fade-doppler`` runs a ramp
        through two fades and fails (see above).
+   * - ``nsy_cfe`` fine-angle test between 150 and 900 MBaud
+     - The magnitude test compares ORed rail magnitudes, whose ratio to the
+       true magnitude depends on the angle, so windows fall back to the
+       coarse angle more often than the laser walk requires. In the
+       floating-point model of the ``nsy_cfe`` chapter the SP-QPSK estimate
+       as used has 1.6·10^-3 cycles per symbol rms at 450 MBaud and 12 dB,
+       against 8.4·10^-4 for the fine angle alone. At 28.125 MBaud windows
+       that pass the test often carry a wrong period. A comparison of true
+       magnitudes with a programmable threshold is not built. No top-level
+       test runs between 150 and 900 MBaud with QPSK.
+   * - ``win_log2`` changed under the ``nsy_cfe`` loop
+     - The window length is taken per window, but r and h are not rescaled to
+       it, and the gains and N are sampled later than the length. On a
+       Doppler ramp a shorter window multiplies the rate that r adds to F,
+       and h is complete at once after a longer window with too small a
+       rate. The transient has not been run. Windows of 256 beats and more
+       have no acquisition gains (``nsy_cfe`` chapter, Gears).
+   * - ``nsy_cfe`` estimator cases not built
+     - No case checks the zero one-beat products after a slip or after an
+       excluded beat, and the ``cmp-cfe`` stimulus has no case with slips,
+       fades, markers and a flush inside a window on the two-lag estimate
+       (the model does not have the two-lag estimate yet).
    * - ``nsy_cfe`` gains are not scaled with the window
      - The reset gains suit W = 32. Shorter windows need the larger shifts in
        the chapter's table, and W = 4 with the reset gains diverges. The

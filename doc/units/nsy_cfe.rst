@@ -4,7 +4,8 @@ nsy_cfe
 nsy_cfe removes the carrier frequency offset left after the front NCO. A 32-bit
 derotator NCO rotates the 8 symbols of each stream on every beat. An M-th power
 differential estimator (M = 2 for BPSK, M = 4 for QPSK) measures the residual
-frequency of the derotated symbols over a window of beats, a first-order
+frequency of the derotated symbols over a window of beats, with its range from
+a lag of one symbol and its value from a lag of one beat, a first-order
 smoother filters the measurement, and a second-order loop (frequency and
 Doppler rate) closes on the NCO. The unambiguous range is ±Rs/4 for BPSK and
 ±Rs/8 for QPSK. The NCO phase of every output beat is passed to nsy_eq, and
@@ -42,7 +43,8 @@ Fields
 ===============================  =====  ==============================================================
 Field                            Width  Meaning
 ===============================  =====  ==============================================================
-``cfe_cfg_t.win_log2``           4      estimator window W = 2^min(max(win_log2, 2), 10) beats
+``cfe_cfg_t.win_log2``           4      estimator window W = 2^min(max(win_log2, 2), 10) beats,
+                                        2 to 7 for acquisition (Gears)
 ``cfe_cfg_t.lpf_shift``          4      smoother shift l, 0 to 15 (0 passes the measurement)
 ``cfe_cfg_t.kf_acq``             5      frequency gain shift kf while ``track`` is low, 0 to 31
 ``cfe_cfg_t.kr_acq``             5      rate gain shift kr while ``track`` is low, 0 to 30, and 31
@@ -91,11 +93,14 @@ NCO phase Θ              32 bits unsigned     wraps, Θ / 2^32 cycles
 derotator phase          10 bits unsigned     2^10 = 2π
 sine table               12 bits              amplitude 2047
 estimator power w        16 bits per rail     nominal modulus 4,096 for input modulus 256
-differential d           24 bits per rail     exact after its rounding, cannot overflow
-beat sum B               28 bits per rail     exact
-window sum A             40 bits per rail     exact
-CORDIC angle             18 bits              2^18 = 2π
+differentials d, g       24 bits per rail     exact after their rounding, cannot overflow
+beat sums B, G           28 bits per rail     exact
+window sums A, A'        40 bits per rail     exact, below 2^38 at W = 1,024
+angles a_c, a_f, k       18 bits              2^18 = 2π
+combined estimate X      21 bits              fine angle units, wraps
 smoother s, rate r       40 bits              2^-40 cycles per symbol, r wraps
+held rate h              40 bits              2^-40 cycles per symbol, wraps
+counts n, q              12 bits unsigned     up to N = 2,048 at W = 4, shift b up to 11
 variance V               16 bits unsigned
 =======================  ===================  =================================================
 
@@ -205,42 +210,127 @@ M-th power, for each symbol, with q the exact square::
   QPSK:  u = (rnd(qr, 7), rnd(qi, 7))
          w = (sat(rnd(ur*ur - ui*ui, 6), 16), sat(rnd(2*ur*ui, 6), 16))
 
-Differential, for symbol k of stream X (and of stream Y in DP modes), with
-w_prev the w of the previous symbol of the same stream (symbol k-1, or symbol 7
-of beat n-1 for k = 0, and zero for k = 0 of beat 0 and of a beat that
-carries ``side.slip`` or the exchange mark)::
+Two differentials are formed from w, at lags of one symbol and of one beat
+(8 symbols), for symbol k of stream X and, in DP modes, of stream Y.
+
+Symbol differential, with w_prev the w of the previous symbol of the same
+stream (symbol k-1, or symbol 7 of beat n-1 for k = 0, and zero for k = 0 of
+beat 0 and of a beat that carries ``side.slip`` or the exchange mark)::
 
   dr = rnd(wr*wr_prev + wi*wi_prev, 8)
   di = rnd(wi*wr_prev - wr*wi_prev, 8)
 
-The beat sum B_n is the exact sum of (dr, di) over the 8 symbols of stream X in
-SP modes, and over the 16 symbols of both streams in DP modes. The previous
-symbol is taken from beat n-1 even when beat n-1 was excluded.
+Beat differential, with v the w of symbol k of beat n-1 of the same stream
+(zero for every symbol of beat 0 and of a beat that carries ``side.slip``)::
 
-Windows are consecutive runs of W accepted beats. Window m holds beats mW to
-mW + W - 1 and closes with its last beat c = mW + W - 1. Its sum A is the exact
-sum of B_n over the beats of the window. A window is clean when none of its
-beats is excluded.
+  gr = rnd(wr*vr + wi*vi, 8)
+  gi = rnd(wi*vr - wr*vi, 8)
 
-Angle of a closed window. Let L be the bit length of
-``max(ca, ci)``, where ca = Ar if Ar >= 0 and -Ar - 1 otherwise, and likewise
-ci from Ai (L = 0 when both are zero). With sh = max(0, L - 15), the CORDIC
-input is x0 = Ar >> sh, y0 = Ai >> sh, both in [-2^15, 2^15 - 1].
+A beat that carries the stream exchange mark of nsy_eq (input
+``eq_cfe_exchange``) takes v = 0 for every symbol, as for ``side.slip``,
+because beat n-1 of the same stream is then the other polarization.
 
-The CORDIC runs in vectoring mode with 18-bit angles:
+The beat sums B_n and G_n are the exact sums of (dr, di) and of (gr, gi) over
+the 8 symbols of stream X in SP modes, and over the 16 symbols of both streams
+in DP modes. When beat n-1 was excluded, w_prev of symbol 0 and every v of
+beat n are zero, so the first window after a fade pairs no symbol with a faded
+one.
+
+Windows are consecutive runs of accepted beats, the first starting with
+beat 0. A window that starts with beat s holds W = 2^w beats, where
+w = min(max(``win_log2``, 2), 10) is taken in the cycle in which beat s + 12 is
+accepted, and it closes with its last beat c = s + W - 1. A change of
+``win_log2`` therefore applies to the first window whose beat s + 12 is
+accepted in or after the cycle of the change, which can be a window whose
+first 12 beats have already been accepted. Its coarse sum A is
+the exact sum of B_n and its fine sum A' the exact sum of G_n over the beats of
+the window. A window is clean when none of its beats is excluded.
+
+Angles of a closed window. Each sum is normalized alike. For A, let L be the
+bit length of ``max(ca, ci)``, where ca = Ar if Ar >= 0 and -Ar - 1 otherwise,
+and likewise ci from Ai (L = 0 when both are zero). With sh = max(0, L - 15),
+the CORDIC input is x0 = Ar >> sh, y0 = Ai >> sh, both in [-2^15, 2^15 - 1].
+
+The CORDIC runs in vectoring mode with 18-bit angles and I iterations:
 
 1. If x0 < 0 then x = -x0, y = -y0, z = 2^17, else x = x0, y = y0, z = 0.
-2. For i = 0 to 15, from the values of the previous step: if y >= 0 then
+2. For i = 0 to I - 1, from the values of the previous step: if y >= 0 then
    x += y >> i, y -= x >> i, z += T_i, else x -= y >> i, y += x >> i,
    z -= T_i.
 3. The angle is wrap18(z). It is 0 when x0 = y0 = 0.
 
-T_i = floor(2^18 * atan(2^-i) / (2π) + 0.5), which gives T_0 to T_15 =
-32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163, 81, 41, 20, 10, 5, 3, 1.
-No intermediate value overflows 19 bits.
+T_i = floor(2^18 * atan(2^-i) / (2π) + 0.5), which gives T_0 to T_13 =
+32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163, 81, 41, 20, 10, 5.
+No intermediate value overflows 19 bits. The coarse angle a_c is taken from A
+and the fine angle a_f from A', both with I = 14.
 
-The raw estimate is e = angle * 2^21 for BPSK and angle * 2^20 for QPSK, the
-residual frequency in units of 2^-40 cycles per symbol (angle / M in turns).
+The fine angle measures the phase advance of the M-th power over 8 symbols,
+so it gives the frequency only modulo 1/(8M) cycles per symbol. The coarse
+angle selects the period. Under fast phase noise the one-beat products lose
+coherence, and the fine angle is then used only while its sum keeps half the
+magnitude of the coarse one. With m(A) = ca | ci, the bitwise OR of the two
+40-bit magnitudes defined above, and m(A') likewise::
+
+  k = wrap18(a_f - 8 * a_c)
+  X = wrap21(8 * a_c + k)      when m(A') >= m(A) >> 1
+  X = wrap21(8 * a_c)          otherwise
+
+The raw estimate is e = X * 2^18 for BPSK and X * 2^17 for QPSK, the residual
+frequency in units of 2^-40 cycles per symbol. Its range is that of the coarse
+angle, ±Rs/4 for BPSK and ±Rs/8 for QPSK. The period is chosen wrongly when
+the coarse error less the fine error exceeds 1/(16M) cycles per symbol, which
+is 1/64 for QPSK, and such a window moves the estimate by a whole period.
+
+The symbol differential weights every phase step by the magnitudes of two
+M-th powers, so the noise of consecutive steps does not cancel in the sum,
+and the fourth power leaves little signal at moderate SNR. The table gives
+the standard deviation of the three estimates from a floating-point model of
+SP-QPSK windows (``dv/cfe/loop_gains.py --estimators``, two lasers of
+300 kHz, offsets in cycles per symbol). Errors are taken against the mean
+frequency of the window with the laser walk included.
+
+=======  ==  ===========  ======  ==========  ==========  ==========
+Es/N0    W   Rs           offset  coarse      combined    as used
+=======  ==  ===========  ======  ==========  ==========  ==========
+12 dB    32  2.5 GBaud    0       2.4·10^-3   3.6·10^-4   3.6·10^-4
+12 dB    32  2.5 GBaud    0.1     2.35·10^-3  3.7·10^-4   3.7·10^-4
+12 dB    32  450 MBaud    0.01    2.7·10^-3   8.4·10^-4   1.6·10^-3
+12 dB    32  112.5 MBaud  0.01    3.7·10^-3   6.7·10^-3   3.8·10^-3
+12 dB    32  28.1 MBaud   0.01    1.2·10^-2   1.5·10^-2   1.3·10^-2
+9.8 dB   32  2.5 GBaud    0.01    4.6·10^-3   1.7·10^-3   1.8·10^-3
+9.8 dB   32  112.5 MBaud  0.01    6.7·10^-3   9.2·10^-3   7.0·10^-3
+9.8 dB   16  2.5 GBaud    0.01    6.7·10^-3   4.7·10^-3   5.0·10^-3
+9.8 dB   8   2.5 GBaud    0.01    1.0·10^-2   1.0·10^-2   1.0·10^-2
+9.8 dB   4   2.5 GBaud    0.01    1.7·10^-2   1.8·10^-2   1.8·10^-2
+=======  ==  ===========  ======  ==========  ==========  ==========
+
+The gain is large at high symbol rates with W = 32 and shrinks as the laser
+walk per symbol grows. At 112.5 MBaud and below the error as used stays within
+10 % of the coarse one, although at 28.125 MBaud the coarse estimate itself is
+near the end of its use and the windows that pass the test often carry a wrong
+period. Between about 150 and 900 MBaud the test gives up part of the gain
+(at 450 MBaud 1.6·10^-3 as used against 8.4·10^-4 combined). The OR magnitude
+lies between max(ca, ci) and ca + ci, so the effective threshold on the
+ratio of the two magnitudes moves between 0.25 and 1.0 with the angles of the
+two sums. A
+comparison of true magnitudes against a programmable threshold would recover
+that gain and is not built.
+For QPSK at the BER 10^-3 point (9.8 dB) windows of 4 and 8 beats gain nothing,
+because wrong periods there are frequent, and the fine estimate helps from
+W = 16 on.
+
+In DP modes the beat that carries the exchange mark pairs no symbol with the
+previous beat, so an exchange of the streams by nsy_eq inside a window costs
+that window one beat of products and adds no term at an arbitrary phase.
+
+The loop model of the Loop section treats e as the mean residual of the
+window. During pull-in each window holds the previous update, and the
+one-beat products that straddle it weight the residual before the step more
+than a mean would. Depending on the size of the update, the sum A' then
+shrinks and the window falls back to the coarse angle, or it keeps its
+magnitude and reports the residual before the update. The effect of this on
+the overshoot has not been modeled at symbol level. The offset cases of the
+unit testbench pull in within their tolerances.
 
 Loop
 ----
@@ -255,7 +345,7 @@ Case                          Update
 ============================  =================================================
 clean, ``loop_en`` high       V, s, r as below, U = rnd(s, kf) + r
 clean, ``loop_en`` low        V and s as below, r unchanged, U = 0
-not clean, ``loop_en`` high   U = h if n = N, else U = 0 (the frequency
+not clean, ``loop_en`` high   U = h if n >= N, else U = 0 (the frequency
                               follows the held rate once it is complete)
 not clean, ``loop_en`` low    U = 0
 ============================  =================================================
@@ -268,8 +358,10 @@ with, in this order::
   r   = wrap40(r + rnd(s, kr))          (r unchanged when kr = 31)
 
 The held rate h is a mean of r over a baseline of N = 2^(13 - w) windows,
-where W = 2^w, which is 65,536 symbols per stream at every window length
-(N = 256 at W = 32). A window that is not clean with ``loop_en`` high sets
+which is 65,536 symbols per stream at every window length (N = 256 at W = 32).
+Here w is taken from ``win_log2`` with the gains of the window (beat c + 22),
+so after a change of window length N follows with the first window whose
+gains are sampled after it. A window that is not clean with ``loop_en`` high sets
 q = N. A clean window with ``loop_en`` high then runs, with ``track`` as
 sampled with its gains:
 
@@ -282,7 +374,8 @@ sampled with its gains:
 
 The first update loads h with r (b = 0). The shift grows by one each time n
 doubles, so h starts as a short mean and becomes an exponential mean over N
-windows once n = N, when h is complete. Only windows in the tracking gear
+windows once n >= N, when h is complete (n can stand above N for a window
+after the window length grows, and the next update brings it to N). Only windows in the tracking gear
 enter h. nsy_sup raises ``track`` after the loop has settled, so the r of a
 pull-in, which can be many times any Doppler rate, never enters the mean.
 After a window that is not clean, h and n wait for N clean windows, because
@@ -313,12 +406,13 @@ Stage  Step
 4      sine and cosine
 5      derotated symbols, taken by the estimator
 9      M-th powers w, and output beat c
-10     differentials d
-11     beat sum B_c
-12     window sum A, window closed
-13     CORDIC normalization
-14     half plane and iterations 0 and 1
-21     CORDIC angle, after two iterations per stage from stage 15
+10     differentials d and g
+11     beat sums B_c and G_c
+12     window sums A and A', window closed
+13     CORDIC normalization of both sums, magnitude test
+14     half plane and iterations 0 and 1 of both CORDICs
+20     angles a_c and a_f, after two iterations per stage from stage 15
+21     combined estimate X
 22     e - s, with ``lpf_shift``, gains and ``track`` sampled (``track`` also
        for h)
 23     s, deviation from e - s
@@ -366,13 +460,32 @@ W      acquisition     tracking        loop model, acquisition from Rs/16
 8      kf 4, kr 10     kf 6, kr 13     2,180 beats, overshoot 17 %
 16     kf 3, kr 8      kf 5, kr 11     2,200 beats, overshoot 20 %
 32     kf 2, kr 6      kf 4, kr 9      2,230 beats, overshoot 30 %
+64     kf 1, kr 4      not derived     2,330 beats, overshoot 23 % (l = 0)
+128    kf 1, kr 3      not derived     2,450 beats, overshoot 30 % (l = 0)
 =====  ==============  ==============  ========================================
 
-The differential estimator is noisy at moderate SNR, and in the unit testbench
-at 13 dB the residual frequency with tracking gains is 1·10^-4 to 3·10^-4
-cycles per symbol rms, which nsy_cpe absorbs. Windows shorter than 4 beats are
-not supported because the smoother and variance registers take two beats to
-update.
+The rows for W = 64 and 128 need l = 0. No gains with l of 0 to 2 keep the
+acquisition of larger windows near these figures (W = 256 takes 4,890 beats
+at kf 0, kr 2, l = 0), so windows of 256 beats and more are for tracking only,
+and the range of ``win_log2`` for acquisition is 2 to 7.
+
+A change of ``win_log2`` under the loop does not rescale r and h, which are
+frequencies added once per window. A window 8 times shorter adds r 8 times as
+often, so on a Doppler ramp F takes a rate step of 7 times the ramp. Scaled
+from the peak that an abrupt step of the largest rate leaves (Doppler rate
+section), a change from W = 32 to W = 4 at that rate leaves a peak error of
+about 5·10^-3 cycles per symbol, an estimate that has not been run. h counts
+windows, so after a longer window it is complete at once with a rate that is
+too small, and after a shorter one it waits for up to N new windows. The
+window length is taken with beat s + 12 and the gains and N with beat c + 22,
+so one to three windows of the old length run with the new gains. A change of
+``win_log2`` is therefore best made together with gains scaled to the new
+window, while the Doppler rate is small, or with a flush.
+
+In ``test-cfe`` at Es/N0 13 dB the frequency error from beat 6,000 on is
+3.4·10^-5 cycles per symbol rms for SP-QPSK at Rs/16 and 1.4·10^-5 for SP-BPSK
+at -Rs/8. Windows shorter than 4 beats are not supported because the smoother
+and variance registers take two beats to update.
 
 Doppler rate
 ------------
@@ -402,13 +515,16 @@ In the tracking gear the held rate is not r itself, because r carries the
 estimator noise integrated by the loop. Held for a whole fade, that noise is
 added once per window, and the frequency walks in proportion to the fade
 length. In the loop model with a noise of 1.2·10^-3 cycles per symbol per
-window (SP-BPSK near Es/N0 11 dB), the standard deviation of r is
+window (the symbol differential alone, SP-BPSK near Es/N0 11 dB), the
+standard deviation of r is
 2.8·10^-5 cycles per symbol with the acquisition gains and 6.5·10^-6 with
 the tracking gains, and that of h is 8.0·10^-7 and 5.2·10^-7
 (``dv/cfe/loop_gains.py --holdover``). Over a fade of 20 µs at 2.5 GBaud
 (195 windows) that is a walk of 1.6·10^-4 cycles per symbol with h against
-5.4·10^-3 with r at the acquisition gains. The cost is a lag of h behind a
-changing rate of about N windows (65,536 symbols).
+5.4·10^-3 with r at the acquisition gains. The deviations scale with the
+estimator noise, which the combined estimate lowers several times at high
+symbol rates (Estimator section). The cost is a lag
+of h behind a changing rate of about N windows (65,536 symbols).
 
 Holding F instead of adding h is better where the real Doppler rate is
 small against the walk of h. The two are equal at a rate of about
@@ -436,7 +552,8 @@ Control timing
 Input                      Takes effect
 =========================  ======================================================
 ``csr_cfe_mode``           change only with a flush
-``win_log2``               change only with a flush
+``win_log2``               window starting with beat s, sampled with beat s + 12,
+                           and N with the gains (beat c + 22)
 ``lpf_shift``, gains,      loop update of the window closing with beat c, sampled
 ``track``                  with beat c + 22
 ``front_scale``            marked beat n, sampled with beat n
@@ -447,8 +564,9 @@ Input                      Takes effect
 ``sup_cfe_fade``           fade flag of beat n, sampled with beat n
 =========================  ======================================================
 
-While ``flush`` is high no beat is accepted, and F, Θ, the estimator history,
-the window count and sum, pending updates, s, r, V, ``freq_valid`` and the
+While ``flush`` is high no beat is accepted, and F, Θ, the estimator history
+(the previous symbol and the powers of the previous beat), the window count,
+length and both sums, pending updates, s, r, V, ``freq_valid`` and the
 pipeline valid bits return to zero. The CSR configuration is not touched.
 
 Latency
@@ -480,17 +598,26 @@ The stages that reach the loop latency of 23 are placed as follows.
   carry-save sum.
 - The sine and cosine are looked up in one stage, and a' and b' are each one
   sum of two 10x12 products with the rounding constant, then saturated.
-- The differential d of each symbol is one sum of two 16x16 products with
-  the rounding constant, and the beat sum B adds the 16 differentials in one
-  carry-save sum.
-- The CORDIC normalizes in one stage (leading-bit search and shift). The next
+- The differentials d and g of each symbol are each one sum of two 16x16
+  products with the rounding constant, and the beat sums B and G each add 16
+  differentials in one carry-save sum. The beat differential doubles the
+  multipliers of the estimator (128 instead of 64) and adds a register of the
+  16 powers w of the previous beat, and the second CORDIC adds 8 stages. A
+  product of the beat sums of w, one complex product per stream, was
+  considered and not used, because its magnitude vanishes where the offset
+  is near a multiple of the fine period.
+- Each CORDIC normalizes in one stage (leading-bit search and shift). The next
   stage folds the half-plane negation into iteration 0 as carry-in terms and
-  runs iteration 1, and the remaining 14 iterations run two per stage.
+  runs iteration 1, and the remaining iterations run two per stage. The
+  magnitude test at stage 13 is an OR of the rail magnitudes and one 40-bit
+  compare, in parallel with the normalization.
+- X is formed at stage 21 in two adder levels of up to 21 bits (the 18-bit
+  difference k, then the 21-bit sum) and a select.
 - The smoother uses rnd(v, k) = (v >> k) + bit k-1 of v, so s + rnd(e - s, l)
   is one add with a carry-in. U = r + (s >> kf) + (s >> kr) plus the two
   rounding bits is one carry-save sum, and r is updated in parallel.
 
-The only recurrences are the adds of F, Θ, the window sum and the loop
+The only recurrences are the adds of F, Θ, the window sums and the loop
 registers. No synthesis run of this pipeline has been made yet.
 
 Verification
@@ -517,6 +644,25 @@ zero_offset        SP-QPSK without offset or noise: first output after 10 beats,
 offset_qpsk        SP-QPSK at +Rs/16 (half the range): from beat 6,000 the frequency
                    error is below 6·10^-4 rms and 2·10^-4 mean, ``freq_valid`` set
 offset_bpsk        SP-BPSK at -Rs/8 (half the range), same tolerances
+qpsk_12db          SP-QPSK at +Rs/16 with noise 45.5 LSB (12 dB) and the acquisition
+                   gains throughout: from beat 4,000 the frequency error is below
+                   3·10^-4 rms (the loop model gives 1.8·10^-4 with the fine estimate
+                   and 1.2·10^-3 with the coarse one alone)
+period_sweep       SP-QPSK and SP-BPSK without noise, acquisition gains throughout, at
+                   offsets of 0.5, 1.5, 2.5, -3.5, 3.9 and -3.9 fine periods (1/32
+                   cycles per symbol for QPSK, 1/16 for BPSK): from beat 4,000 the
+                   frequency is within 10^-5 of the offset
+fine_select        SP-QPSK at 1/128 cycles per symbol with every odd beat turned by
+                   π/8, without noise, acquisition gains: from beat 4,000 within
+                   10^-4 (the fine sum cancels and the coarse angle is used); the
+                   same with π/16 at 12 dB: below 5·10^-4 rms (the fine angle stays
+                   in use)
+window_change      SP-QPSK at +Rs/16, the reset gains (tracking from beat 3,000) kept
+                   through the changes, ``win_log2`` 5 to 6 with beat 6,405 (5 beats
+                   after a window start) and 6 to 4 with beat 11,001: every change
+                   of the frequency falls on beat c + 23 of a window laid out by the
+                   rule of the Estimator section, and the error is below 6·10^-4 rms
+                   over beats 8,000 to 10,999 (W = 64) and from beat 13,000 (W = 16)
 doppler_ramp       DP-QPSK, ramp from -0.02 to +0.02 cycles per symbol over 20,000
                    beats: from beat 4,000 the error is below 6·10^-4 rms, 2·10^-4
                    mean and 3·10^-3 peak, and below 6·10^-4 rms within 500 beats

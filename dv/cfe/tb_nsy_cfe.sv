@@ -126,7 +126,9 @@ module tb_nsy_cfe;
   task automatic run_stream(input int beats, input bit qpsk, input real freq_start,
                             input real freq_rate, input real sigma, input int marker_beat,
                             input logic [31:0] front_step, input int hold_from, input int hold_to,
-                            input int track_from, input int slip_beat = -1);
+                            input int track_from, input int slip_beat = -1, input int win_beat = -1,
+                            input logic [3:0] win_after = 4'd5, input int win_beat2 = -1,
+                            input logic [3:0] win_after2 = 4'd5, input real odd_tilt = 0.0);
     real phase_x;
     real phase_y;
     real freq;
@@ -157,6 +159,7 @@ module tb_nsy_cfe;
         real data_im;
         real rot_re;
         real rot_im;
+        real tilt;
         if (qpsk) begin
           data_re = (next_random() & 1) ? AMPLITUDE / $sqrt(2.0) : -AMPLITUDE / $sqrt(2.0);
           data_im = (next_random() & 1) ? AMPLITUDE / $sqrt(2.0) : -AMPLITUDE / $sqrt(2.0);
@@ -164,8 +167,9 @@ module tb_nsy_cfe;
           data_re = (next_random() & 1) ? AMPLITUDE : -AMPLITUDE;
           data_im = 0.0;
         end
-        rot_re = data_re * $cos(phase_x) - data_im * $sin(phase_x);
-        rot_im = data_re * $sin(phase_x) + data_im * $cos(phase_x);
+        tilt = (beat % 2 == 1) ? odd_tilt : 0.0;
+        rot_re = data_re * $cos(phase_x + tilt) - data_im * $sin(phase_x + tilt);
+        rot_im = data_re * $sin(phase_x + tilt) + data_im * $cos(phase_x + tilt);
         value.x[lane].re = quantize(rot_re + sigma * gaussian());
         value.x[lane].im = quantize(rot_im + sigma * gaussian());
         if (mode == MODE_DP_QPSK || mode == MODE_DP_BPSK) begin
@@ -201,6 +205,8 @@ module tb_nsy_cfe;
       ctl.front_step = (beat == marker_beat) ? front_step : 32'd0;
       ctl.holdover = (beat >= hold_from) && (beat < hold_to);
       ctl.track = (beat >= track_from);
+      if (beat == win_beat) cfg.win_log2 = win_after;
+      if (beat == win_beat2) cfg.win_log2 = win_after2;
       accepted++;
     end
     @(negedge clk);
@@ -320,6 +326,109 @@ module tb_nsy_cfe;
             "offset_qpsk freq_valid from the first update");
     end
 
+    // qpsk_12db: acquisition gains throughout at Es/N0 12 dB
+    // The loop model gives 1.8e-4 rms for the combined estimate and 1.2e-3 for the
+    // symbol differential alone, so the bound separates the two.
+    begin
+      real rms;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      run_stream(12000, 1'b1, 1.0 / 16.0, 0.0, 45.5, -1, 0, -1, -1, MAX_BEATS);
+      rms = rms_error(4000, out_count);
+      $display("qpsk_12db: rms %e mean %e max %e cycles per symbol", rms, mean_error(
+               4000, out_count), max_error(4000, out_count));
+      check(rms < 3.0e-4, "qpsk_12db rms frequency error below 3e-4 with acquisition gains");
+    end
+
+    // window_change: W 32 -> 64 -> 16 under the loop, each taken at a window start
+    begin
+      int window_start;
+      int window_log2;
+      int due[$];
+      int moved;
+      int misplaced;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      cfg.win_log2 = 4'd5;
+      run_stream(16000, 1'b1, 1.0 / 16.0, 0.0, 40.0, -1, 0, -1, -1, 3000, -1, 6405, 4'd6, 11001,
+                 4'd4);
+      // the length of a window is sampled with beat s + 12 for its first beat s
+      window_start = 0;
+      while (window_start < out_count) begin
+        window_log2 = (window_start + 12 >= 11001) ? 4 : (window_start + 12 >= 6405) ? 6 : 5;
+        due.push_back(window_start + (1 << window_log2) - 1 + LOOP_LATENCY);
+        window_start += 1 << window_log2;
+      end
+      moved = 0;
+      misplaced = 0;
+      for (int beat = 1; beat < out_count; beat++) begin
+        if (seen_freq[beat] != seen_freq[beat-1]) begin
+          moved++;
+          if (!(beat inside {due})) misplaced++;
+        end
+      end
+      $display(
+          "window_change: %0d frequency moves, %0d off the window schedule, rms %e at W = 64, %e at W = 16",
+          moved, misplaced, rms_error(8000, 11000), rms_error(13000, out_count));
+      check(moved > 400 && misplaced == 0, "window_change updates follow the window lengths");
+      check(rms_error(8000, 11000) < 6.0e-4,
+            "window_change rms frequency error below 6e-4 at W = 64");
+      check(rms_error(13000, out_count) < 6.0e-4,
+            "window_change rms frequency error below 6e-4 at W = 16");
+      cfg.win_log2 = 4'd5;
+    end
+
+    // period_sweep: without noise, offsets midway between the fine periods and near the range edges
+    begin
+      real offsets[6];
+      real worst;
+      for (int bpsk = 0; bpsk < 2; bpsk++) begin
+        real period;
+        period = (bpsk != 0) ? 1.0 / 16.0 : 1.0 / 32.0;
+        offsets = '{
+            0.5 * period,
+            1.5 * period,
+            2.5 * period,
+            -3.5 * period,
+            3.9 * period,
+            -3.9 * period
+        };
+        foreach (offsets[index]) begin
+          do_flush();
+          mode = (bpsk != 0) ? MODE_SP_BPSK : MODE_SP_QPSK;
+          run_stream(6000, bpsk == 0, offsets[index], 0.0, 0.0, -1, 0, -1, -1, MAX_BEATS);
+          worst = max_error(4000, out_count);
+          $display("period_sweep: %s offset %f, worst error %e cycles per symbol",
+                   (bpsk != 0) ? "BPSK" : "QPSK", offsets[index], worst);
+          check(
+              worst < 1.0e-5, $sformatf(
+              "period_sweep %s offset %f within 1e-5", (bpsk != 0) ? "BPSK" : "QPSK", offsets[index]
+              ));
+        end
+      end
+    end
+
+    // fine_select: odd beats turned by pi/8 cancel the one-beat sum, so the window must fall
+    // back to the coarse angle; turned by pi/16 the fine angle must stay in use. The wrong
+    // branch costs up to half a fine period (1/64) in the first run and the coarse noise
+    // (about 1.2e-3 rms) in the second, far outside both bounds.
+    begin
+      real worst;
+      real rms;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      run_stream(6000, 1'b1, 1.0 / 128.0, 0.0, 0.0, -1, 0, -1, -1, MAX_BEATS, -1, -1, 4'd5, -1,
+                 4'd5, 3.14159265358979 / 8.0);
+      worst = max_error(4000, out_count);
+      do_flush();
+      run_stream(12000, 1'b1, 1.0 / 128.0, 0.0, 45.5, -1, 0, -1, -1, MAX_BEATS, -1, -1, 4'd5, -1,
+                 4'd5, 3.14159265358979 / 16.0);
+      rms = rms_error(4000, out_count);
+      $display("fine_select: worst error %e with pi/8, rms %e with pi/16 at 12 dB", worst, rms);
+      check(worst < 1.0e-4, "fine_select falls back to the coarse angle when the fine sum cancels");
+      check(rms < 5.0e-4, "fine_select keeps the fine angle at a magnitude ratio near 0.7");
+    end
+
     // offset_bpsk: -Rs/8, half the BPSK range
     begin
       real rms;
@@ -399,8 +508,8 @@ module tb_nsy_cfe;
       run_stream(6000, 1'b1, 0.03, 0.0, 0.0, -1, 0, -1, -1, 3000, 5000);
       for (int beat = 4980; beat < 5020; beat++) begin
         real rotation;
-        rotation = $atan2(real'(sent[beat].x[0].im), real'(sent[beat].x[0].re))
-            - $atan2(real'(seen_beat[beat].x[0].im), real'(seen_beat[beat].x[0].re));
+        rotation = $atan2(real'(sent[beat].x[0].im), real'(sent[beat].x[0].re)) -
+            $atan2(real'(seen_beat[beat].x[0].im), real'(seen_beat[beat].x[0].re));
         residual[beat] = true_phase[beat] - rotation;
       end
       // relative to the first beat, so that the means do not straddle a wrap
@@ -412,7 +521,7 @@ module tb_nsy_cfe;
       after_mean  = 0.0;
       for (int beat = 0; beat < 16; beat++) begin
         before_mean += residual[4984+beat] / 16.0;
-        after_mean  += residual[5000+beat] / 16.0;
+        after_mean += residual[5000+beat] / 16.0;
       end
       step = after_mean - before_mean;
       step = step - TWO_PI * $floor(step / TWO_PI + 0.5);
