@@ -68,6 +68,12 @@ inline TopControls probe_controls(const Vnsy_top& top_) {
   c.eq_tap.index = PROBE(eq_tap_index);
   c.eq_tap.data_re = static_cast<int32_t>(static_cast<uint32_t>(PROBE(eq_tap_data_re)) << 8) >> 8;
   c.eq_tap.data_im = static_cast<int32_t>(static_cast<uint32_t>(PROBE(eq_tap_data_im)) << 8) >> 8;
+  c.eq_cfe_phase.valid = PROBE(cfe_phase_valid);
+  c.eq_cfe_phase.phase = PROBE(cfe_phase);
+  c.eq_cfe_phase.step = PROBE(cfe_step);
+  c.eq_cpe_phase.valid = PROBE(cpe_phase_valid);
+  c.eq_cpe_phase.phase = {static_cast<uint16_t>(PROBE(cpe_phase_x)), static_cast<uint16_t>(PROBE(cpe_phase_y))};
+  c.eq_snr = PROBE(llr_snr);
 
   c.cfe_cfg.win_log2 = PROBE(cfe_win_log2);
   c.cfe_cfg.lpf_shift = PROBE(cfe_lpf_shift);

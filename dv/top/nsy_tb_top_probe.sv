@@ -32,6 +32,9 @@ module nsy_tb_top_probe
     input frm_beat_t fsy_llr_beat,
     input eq_map_t fsy_eq_map,
     input eq_tap_req_t csr_eq_tap,
+    input cfe_eq_phase_t cfe_eq_phase,
+    input cpe_eq_phase_t cpe_eq_phase,
+    input logic [15:0] llr_eq_snr,
     input fsy_cpe_amb_t fsy_cpe_amb,
     input fsy_cpe_ref_t fsy_cpe_ref,
     input logic fsy_tr_defer,
@@ -223,6 +226,23 @@ module nsy_tb_top_probe
   assign probe_eq_tap_index   = csr_eq_tap.index;
   assign probe_eq_tap_data_re = csr_eq_tap.data_re;
   assign probe_eq_tap_data_im = csr_eq_tap.data_im;
+
+  // eq phase references and snr
+  logic probe_cfe_phase_valid  /*verilator public_flat_rd*/;
+  logic [PHASE_W-1:0] probe_cfe_phase  /*verilator public_flat_rd*/;
+  logic [PHASE_W-1:0] probe_cfe_step  /*verilator public_flat_rd*/;
+  logic probe_cpe_phase_valid  /*verilator public_flat_rd*/;
+  logic [PHASE_W-1:0] probe_cpe_phase_x  /*verilator public_flat_rd*/;
+  logic [PHASE_W-1:0] probe_cpe_phase_y  /*verilator public_flat_rd*/;
+  logic [15:0] probe_llr_snr  /*verilator public_flat_rd*/;
+
+  assign probe_cfe_phase_valid = cfe_eq_phase.valid;
+  assign probe_cfe_phase       = cfe_eq_phase.phase;
+  assign probe_cfe_step        = cfe_eq_phase.step;
+  assign probe_cpe_phase_valid = cpe_eq_phase.valid;
+  assign probe_cpe_phase_x     = cpe_eq_phase.phase[0];
+  assign probe_cpe_phase_y     = cpe_eq_phase.phase[1];
+  assign probe_llr_snr         = llr_eq_snr;
 
   // cfe
   logic [3:0] probe_cfe_win_log2  /*verilator public_flat_rd*/;
