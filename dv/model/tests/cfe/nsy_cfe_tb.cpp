@@ -303,6 +303,23 @@ int main(int argc, char** argv) {
                      }});
   }
 
+  // a ramp in the tracking gear until the held rate is complete, then two fades, the second
+  // while the quiet count still runs, so F follows h through both
+  {
+    auto source = std::make_shared<SymbolSource>(false, 0.01, 1e-6, 18.0);
+    cases.push_back({"fade_held_rate", Mode::sp_bpsk, 105, 11500, 0.2,
+                     [source](uint64_t n, uint64_t, nsy_cmp::Random& random, Stimulus& stim) {
+                       stim.cfg = acquisition_cfg();
+                       stim.ctl.loop_en = true;
+                       stim.ctl.track = n >= 1500;
+                       if (!stim.valid) return;
+                       source->fill(random, stim.beat.x, stim.beat.y, false);
+                       stim.beat.side.tag = static_cast<uint16_t>(n);
+                       stim.beat.side.fade = (n >= 10000 && n < 10300) || (n >= 10800 && n < 10830);
+                     },
+                     nullptr});
+  }
+
   // acquisition gains, then the tracking gains from beat 1500 on, whose jitter
   // is below the 2.5e-4 that the acquisition gains leave at this offset
   {
