@@ -370,11 +370,11 @@ the nsy_llr model commits, where only codewords counted as dropped by
 nsy_sup and nsy_csr have no bit-accurate model. The configuration, control and
 fade inputs of each unit model are therefore taken from the values nsy_csr and
 nsy_sup present at that unit's ports in the same cycle, and the feedback nets
-between units (``fsy_eq_map``, ``fsy_cpe_amb``) from the block. The comparison
-therefore does not check nsy_sup or nsy_csr themselves, nor the feedback
-values (``cfe_eq_phase``, ``cpe_eq_phase``, ``llr_eq_snr``,
-``fsy_cpe_timing``) as seen by the receiving unit. The output of
-``test-top-chain`` states this limit.
+between units (``fsy_eq_map``, ``fsy_cpe_amb``, ``cfe_eq_phase``,
+``cpe_eq_phase``, ``llr_eq_snr``) from the block. The comparison therefore
+does not check nsy_sup or nsy_csr themselves, and a feedback value is checked
+only through the unit that forms it, not as the receiving unit sees it. The
+output of ``test-top-chain`` states this limit.
 
 Range tests
 ~~~~~~~~~~~
