@@ -25,18 +25,17 @@ Missed targets and failing tests
    * - Acceptance 1, SP-BPSK loss with DD-LMS tracking
        (``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept``)
      - With ``EQ.DD_LMS`` set from the start the RTL does not bracket BER
-       10^-3 between Es/N0 7 and 16 dB, so no loss is measured. Runs at 8,
-       10, 11 and 13 dB end with a BER of 0.5, where the decisions in
-       tracking no longer follow the data, while 12, 14 and 16 dB have no
-       error in 2,000,128 bits and 9 dB gives 3.9·10^-3. The BER of 0.5 comes
-       from zero LLRs, counted as half an error. Almost every LLR counted at
-       those points is zero, and the frame numbering then restarts, so lock is
-       lost in tracking. The same run with CMA tracking meets the 1.0 dB target
-       (0.93 dB). In ``test-top-chain`` runs with ``EQ.DD_LMS`` set (seed 11
-       at 12 dB, seed 21 at 10 dB, where lock is lost the same way) the
-       ``nsy_eq`` output matches its model, so the loss follows the specified
-       DD-LMS behaviour. The cause within it has not been found, see the
-       DD-LMS rows below.
+       10^-3 between Es/N0 7 and 16 dB, so no loss is measured. The points
+       at 12, 14 and 16 dB have no error in 2,000,128 bits and 9 dB gives
+       3.9·10^-3, but 8, 10, 11 and 13 dB end with a BER of 0.5. There almost
+       every LLR counted is zero (counted as half an error) and the frame
+       numbering later restarts, so lock is lost in tracking. The same run
+       with CMA tracking meets the 1.0 dB target (0.93 dB). In runs of the
+       ``test-top-chain`` harness with ``EQ.DD_LMS`` set through
+       ``NSY_CHAIN_EQ`` (seed 11 at 12 dB, and seed 21 at 10 dB, where lock
+       is lost the same way) the ``nsy_eq`` output matches its model, so the
+       loss follows the specified DD-LMS behaviour. Its cause has not been
+       found, see the DD-LMS rows below.
    * - Acceptance 2, fade recovery (``make accept``)
      - At 2.5 GBaud with 10 dB fades from Es/N0 10.79 dB (the BER 10^-3
        point of theory plus the 1.0 dB loss target plus 3 dB) the 20 µs fade
