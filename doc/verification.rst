@@ -302,8 +302,9 @@ The test fails on any of the following.
 
 The environment variables ``NSY_CHAIN_CARRIER_HZ``, ``NSY_CHAIN_PPM``,
 ``NSY_CHAIN_ESN0_DB``, ``NSY_CHAIN_LINEWIDTH_HZ``, ``NSY_CHAIN_FREQ_THRESH`` and
-``NSY_CHAIN_VV_THRESH`` override the channel and thresholds for diagnosis.
-CI sets none of them.
+``NSY_CHAIN_VV_THRESH`` override the channel and thresholds for diagnosis,
+and ``NSY_CHAIN_EQ`` gives the value written to ``EQ`` (the acceptance runs
+use it for ``ACCEPT_EQ``). CI sets none of them.
 
 Feature tests
 ~~~~~~~~~~~~~
