@@ -77,12 +77,16 @@ inline TopControls probe_controls(const Vnsy_top& top_) {
 
   c.cfe_cfg.win_log2 = PROBE(cfe_win_log2);
   c.cfe_cfg.lpf_shift = PROBE(cfe_lpf_shift);
-  c.cfe_cfg.kf = PROBE(cfe_kf);
-  c.cfe_cfg.kr = PROBE(cfe_kr);
+  // the probe selects the gains of the gear in use, which serve for both gears of the model
+  c.cfe_cfg.kf_acq = PROBE(cfe_kf);
+  c.cfe_cfg.kr_acq = PROBE(cfe_kr);
+  c.cfe_cfg.kf_trk = PROBE(cfe_kf);
+  c.cfe_cfg.kr_trk = PROBE(cfe_kr);
   c.cfe_cfg.front_scale = PROBE(cfe_front_scale);
   c.cfe_ctl.flush = PROBE(cfe_flush);
   c.cfe_ctl.loop_en = PROBE(cfe_loop_en);
   c.cfe_ctl.holdover = PROBE(cfe_holdover);
+  c.cfe_ctl.track = PROBE(cfe_track);
   c.cfe_ctl.front_step = PROBE(cfe_front_step);
 
   c.cpe_cfg.win_len = PROBE(cpe_win_len);
