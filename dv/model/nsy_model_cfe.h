@@ -25,8 +25,9 @@ Cplx derotate(const Cplx& z, unsigned phase10);
 
 const std::array<int32_t, 257>& sine_table();
 
-// kf and kr are the acquisition gains under their names from before the gear
-// shift, so a caller that selects the gain itself and leaves track low still works
+// kf and kr are the acquisition gains under their names from before the gear shift.
+// track also selects the held rate and the range reduction, so a caller that selects
+// the gain itself sets it in both gears and still passes track
 struct CfeCfg {
   uint8_t win_log2 = 5;
   uint8_t lpf_shift = 1;
