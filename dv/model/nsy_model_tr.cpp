@@ -18,6 +18,9 @@ void Tr::reset() {
   errors_.clear();
   window_faded_.clear();
   integrator_ = 0;
+  gear_kp_ = 0;
+  gear_ki_ = 0;
+  gear_count_ = 0;
   step_integrator_ = 0;
   phase_ = 0;
   advances_.clear();
@@ -162,6 +165,10 @@ bool Tr::step(const SmpBeat& in, Mode mode, const TrCfg& cfg, const TrCtl& ctl, 
   input.fade = in.side.fade || tag_in_fade(fade, in.side.tag);
   input.hold = ctl.holdover;
   input.track = ctl.track;
+  input.kp_acq = cfg.kp_acq;
+  input.ki_acq = cfg.ki_acq;
+  input.kp_trk = cfg.kp_trk;
+  input.ki_trk = cfg.ki_trk;
   inputs_.push_back(input);
   while (inputs_.size() > LOOP_DELAY + 2) inputs_.pop_front();
   auto input_at = [&](long beat) -> const Input& {
@@ -172,8 +179,30 @@ bool Tr::step(const SmpBeat& in, Mode mode, const TrCfg& cfg, const TrCtl& ctl, 
   const bool hold1 = b >= 1 && input_at(b - 1).hold;
   const bool hold2 = b >= 2 && input_at(b - 2).hold;
   const bool track1 = b >= 1 && input_at(b - 1).track;
-  const unsigned kp = track1 ? cfg.kp_trk : cfg.kp_acq;
-  const unsigned ki = track1 ? cfg.ki_trk : cfg.ki_acq;
+
+  // gear steps toward the tracking shifts, with the shifts and track of beat b-1
+  if (b >= 1) {
+    const Input& before = input_at(b - 1);
+    const unsigned dwell = 1u << ((gear_ki_ + 1) >> 1);
+    const auto toward = [](unsigned value, unsigned target, unsigned step) {
+      if (value < target) return std::min(value + step, target);
+      if (value > target) return value - std::min(value - target, step);
+      return value;
+    };
+    if (!before.track) {
+      gear_kp_ = before.kp_acq;
+      gear_ki_ = before.ki_acq;
+      gear_count_ = 0;
+    } else if (gear_count_ == 0 || gear_count_ == dwell) {
+      gear_kp_ = toward(gear_kp_, before.kp_trk, 1);
+      gear_ki_ = toward(gear_ki_, before.ki_trk, 2);
+      gear_count_ = gear_kp_ == before.kp_trk && gear_ki_ == before.ki_trk ? 0 : 1;
+    } else {
+      ++gear_count_;
+    }
+  }
+  const unsigned kp = gear_kp_;
+  const unsigned ki = gear_ki_;
   int64_t error = 0;
   bool error_window_faded = false;
   if (b >= static_cast<long>(LOOP_DELAY)) {

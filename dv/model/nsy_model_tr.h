@@ -103,6 +103,10 @@ class Tr {
     bool fade = false;
     bool hold = false;
     bool track = false;
+    uint8_t kp_acq = 0;
+    uint8_t ki_acq = 0;
+    uint8_t kp_trk = 0;
+    uint8_t ki_trk = 0;
   };
 
   struct Result {
@@ -125,6 +129,10 @@ class Tr {
   std::deque<int64_t> errors_;
   std::deque<bool> window_faded_;
   int32_t integrator_ = 0;
+  // gear shifts and dwell count
+  unsigned gear_kp_ = 0;
+  unsigned gear_ki_ = 0;
+  unsigned gear_count_ = 0;
   int32_t step_integrator_ = 0;
   uint32_t phase_ = 0;
   std::deque<std::pair<uint32_t, uint64_t>> advances_;
