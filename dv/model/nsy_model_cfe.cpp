@@ -112,7 +112,10 @@ void Cfe::reset() {
   theta_ = 0;
   prev_ = {};
   prev_beat_ = {};
+  prev_excluded_ = false;
+  products_.clear();
   window_fill_ = 0;
+  window_len_ = 0;
   sum_re_ = 0;
   sum_im_ = 0;
   fine_re_ = 0;
@@ -164,7 +167,7 @@ void Cfe::run_loop(const Close& close, const CfeCfg& cfg, bool track) {
     }
   } else if (close.loop_en) {
     // F is held until the held rate is complete
-    update.add = windows_ == baseline ? static_cast<uint64_t>(held_) & mask40 : 0;
+    update.add = windows_ >= baseline ? static_cast<uint64_t>(held_) & mask40 : 0;
     quiet_ = baseline;
   }
   update.variance = variance_loop_;
@@ -229,18 +232,18 @@ Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl
   out.sts.freq_valid = freq_valid_;
   out.sts.variance = variance_;
 
-  // M-th power differentials at lags of one symbol and one beat
+  // M-th power differentials at lags of one symbol and one beat, none paired across a slip,
+  // an exchange of the streams or an excluded beat
   int64_t beat_re = 0;
   int64_t beat_im = 0;
   int64_t fine_re = 0;
   int64_t fine_im = 0;
   for (unsigned stream = 0; stream < (dual ? 2u : 1u); ++stream) {
     const std::array<Cplx, SYM_PER_BEAT>& z = stream == 0 ? out.beat.x : out.beat.y;
-    if (in.side.slip) {
+    if (in.side.slip || exchange || prev_excluded_) {
       prev_[stream] = MPower{};
       prev_beat_[stream] = {};
     }
-    if (exchange) prev_[stream] = MPower{};
     for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
       const MPower w = mth_power(z[k], qpsk);
       const MPower& p = prev_[stream];
@@ -253,27 +256,42 @@ Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl
       prev_beat_[stream][k] = w;
     }
   }
-  sum_re_ += beat_re;
-  sum_im_ += beat_im;
-  fine_re_ += fine_re;
-  fine_im_ += fine_im;
-  if (excluded) window_clean_ = false;
+  prev_excluded_ = excluded;
+  products_.push_back({n, beat_re, beat_im, fine_re, fine_im, excluded, ctl.loop_en});
 
-  // the coarse angle picks the period of the fine one
-  const unsigned win_log2 = cfg.win_log2 < 2 ? 2u : (cfg.win_log2 > 10 ? 10u : cfg.win_log2);
-  if (++window_fill_ == (1u << win_log2)) {
-    const int64_t coarse = cordic_angle(sum_re_, sum_im_, 18, 8);
-    const int64_t fine = cordic_angle(fine_re_, fine_im_, 18, 14);
-    const int64_t correction = wrap(fine - 8 * coarse, 18);
-    const int64_t combined = wrap(8 * coarse + correction, 21);
-    const int64_t estimate = combined * (qpsk ? (int64_t{1} << 17) : (int64_t{1} << 18));
-    closes_.push_back({n, estimate, window_clean_, ctl.loop_en});
-    window_fill_ = 0;
-    sum_re_ = 0;
-    sum_im_ = 0;
-    fine_re_ = 0;
-    fine_im_ = 0;
-    window_clean_ = true;
+  // window sums, LENGTH_DELAY beats behind the input so a window takes its length then
+  if (products_.size() > LENGTH_DELAY) {
+    const Products products = products_.front();
+    products_.pop_front();
+    if (window_fill_ == 0) {
+      const unsigned win_log2 = cfg.win_log2 < 2 ? 2u : (cfg.win_log2 > 10 ? 10u : cfg.win_log2);
+      window_len_ = 1u << win_log2;
+    }
+    sum_re_ += products.coarse_re;
+    sum_im_ += products.coarse_im;
+    fine_re_ += products.fine_re;
+    fine_im_ += products.fine_im;
+    if (products.excluded) window_clean_ = false;
+
+    // the coarse angle picks the period of the fine one while the fine sum keeps half its magnitude
+    if (++window_fill_ == window_len_) {
+      const int64_t coarse = cordic_angle(sum_re_, sum_im_, 18, 14);
+      const int64_t fine = cordic_angle(fine_re_, fine_im_, 18, 14);
+      const auto magnitude = [](int64_t re, int64_t im) {
+        return static_cast<uint64_t>(re < 0 ? ~re : re) | static_cast<uint64_t>(im < 0 ? ~im : im);
+      };
+      const bool coherent = magnitude(fine_re_, fine_im_) >= magnitude(sum_re_, sum_im_) >> 1;
+      const int64_t correction = coherent ? wrap(fine - 8 * coarse, 18) : 0;
+      const int64_t combined = wrap(8 * coarse + correction, 21);
+      const int64_t estimate = combined * (qpsk ? (int64_t{1} << 17) : (int64_t{1} << 18));
+      closes_.push_back({products.beat, estimate, window_clean_, products.loop_en});
+      window_fill_ = 0;
+      sum_re_ = 0;
+      sum_im_ = 0;
+      fine_re_ = 0;
+      fine_im_ = 0;
+      window_clean_ = true;
+    }
   }
 
   ++beat_;

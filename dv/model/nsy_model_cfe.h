@@ -84,6 +84,8 @@ class Cfe {
   static constexpr unsigned LATENCY = 9;
   static constexpr unsigned LOOP_LATENCY = 23;
   static constexpr unsigned GAIN_DELAY = 22;
+  // a window takes its length when its first beat reaches the window sum stage
+  static constexpr unsigned LENGTH_DELAY = 12;
 
   Cfe() { reset(); }
 
@@ -102,6 +104,15 @@ class Cfe {
     bool clean;
     bool loop_en;
   };
+  struct Products {
+    uint64_t beat;
+    int64_t coarse_re;
+    int64_t coarse_im;
+    int64_t fine_re;
+    int64_t fine_im;
+    bool excluded;
+    bool loop_en;
+  };
   struct Update {
     uint64_t beat;
     uint64_t add;
@@ -116,7 +127,10 @@ class Cfe {
   uint32_t theta_ = 0;
   std::array<MPower, STREAMS> prev_{};
   std::array<std::array<MPower, SYM_PER_BEAT>, STREAMS> prev_beat_{};
+  bool prev_excluded_ = false;
+  std::deque<Products> products_;
   uint32_t window_fill_ = 0;
+  uint32_t window_len_ = 0;
   int64_t sum_re_ = 0;
   int64_t sum_im_ = 0;
   int64_t fine_re_ = 0;
