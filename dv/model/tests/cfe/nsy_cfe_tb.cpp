@@ -320,6 +320,25 @@ int main(int argc, char** argv) {
                      nullptr});
   }
 
+  // window length written while the loop runs, at random beats and also within a window
+  {
+    auto source = std::make_shared<SymbolSource>(true, 0.02, 0.0, 18.0);
+    auto length = std::make_shared<uint8_t>(5);
+    cases.push_back({"window_tunable", Mode::sp_qpsk, 106, 6000, 0.25,
+                     [source, length](uint64_t n, uint64_t, nsy_cmp::Random& random, Stimulus& stim) {
+                       if (random.range(0, 199) == 0) *length = static_cast<uint8_t>(random.range(0, 11));
+                       stim.cfg = acquisition_cfg();
+                       stim.cfg.win_log2 = *length;
+                       stim.ctl.loop_en = true;
+                       stim.ctl.track = n >= 2000;
+                       if (!stim.valid) return;
+                       source->fill(random, stim.beat.x, stim.beat.y, false);
+                       stim.beat.side.tag = static_cast<uint16_t>(n);
+                       stim.beat.side.fade = n >= 4000 && n < 4100;
+                     },
+                     nullptr});
+  }
+
   // acquisition gains, then the tracking gains from beat 1500 on, whose jitter
   // is below the 2.5e-4 that the acquisition gains leave at this offset
   {
