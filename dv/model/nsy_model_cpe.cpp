@@ -34,6 +34,7 @@ uint8_t sector(int64_t re, int64_t im, bool qpsk) {
 void Cpe::reset() {
   beats_.clear();
   faded_.clear();
+  lengths_.clear();
   crossing_.clear();
   for (std::vector<MPower>& prefix : prefix_) prefix.assign(1, MPower{});
   theta_ = {};
@@ -96,9 +97,12 @@ MPower Cpe::sum(unsigned stream, int64_t first, int64_t last) const {
 Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
   const bool qpsk = mode_qpsk(mode);
   const unsigned bits = qpsk ? 14 : 15;
-  const int64_t len = window_len(cfg);
+  // a beat whose windows straddle a change of length gives no estimate and holds the unwrap
+  const int64_t len = lengths_[n + 16];
   const int64_t half = len / 2;
+  const bool changed = lengths_[n + 16] != lengths_[n + 15];
   const bool faded = faded_[n];
+  const bool held = faded || changed;
   const SymBeat& in = beats_[n];
   const unsigned crossing = crossing_[n] ? 1 : 0;
 
@@ -112,11 +116,11 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
     int64_t beat_delta = 0;
     for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
       const int64_t m = static_cast<int64_t>(8 * n + k);
-      const MPower s = sum(stream, m - half, m + len - 1 - half);
+      const MPower s = changed ? MPower{} : sum(stream, m - half, m + len - 1 - half);
       const int64_t theta = estimate(cordic_angle(s.re, s.im, 16, 14), qpsk);
-      // a faded beat holds phi and leaves the last estimate before it as the reference
-      const int64_t delta = faded ? 0 : wrap(theta - theta_[stream], bits);
-      if (!faded) theta_[stream] = theta;
+      // a held beat keeps phi and leaves the last estimate before it as the reference
+      const int64_t delta = held ? 0 : wrap(theta - theta_[stream], bits);
+      if (!held) theta_[stream] = theta;
       beat_delta += delta;
       phi_[stream] = static_cast<uint16_t>(phi_[stream] + delta);
       const unsigned p = static_cast<unsigned>(((phi_[stream] + 32u) & 0xffffu) >> 6);
@@ -268,6 +272,7 @@ void Cpe::step(const SymBeat& in, Mode mode, const CpeCfg& cfg, const Fade& fade
   const bool qpsk = mode_qpsk(mode);
   beats_.push_back(in);
   faded_.push_back(in.side.fade || tag_in_fade(fade, in.side.tag));
+  lengths_.push_back(window_len(cfg));
   const bool before = !crossing_.empty() && crossing_.back();
   crossing_.push_back(before != (mode_dp(mode) && exchange));
   const unsigned crossing = crossing_.back() ? 1 : 0;
@@ -287,7 +292,7 @@ void Cpe::step(const SymBeat& in, Mode mode, const CpeCfg& cfg, const Fade& fade
   causal_valid = j >= CAUSAL_LATENCY;
   if (causal_valid) {
     const int64_t n = static_cast<int64_t>(j - CAUSAL_LATENCY);
-    const int64_t k_beats = (window_len(cfg) + 7) / 8;
+    const int64_t k_beats = (lengths_[static_cast<size_t>(n) + 7] + 7) / 8;
     const unsigned then = crossing_[static_cast<size_t>(n)] ? 1 : 0;
     for (unsigned stream = 0; stream < STREAMS; ++stream) {
       const MPower s = sum(stream ^ then, 8 * (n - k_beats + 1), 8 * n + 7);

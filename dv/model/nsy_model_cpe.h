@@ -69,6 +69,8 @@ class Cpe {
 
   std::vector<SymBeat> beats_;
   std::vector<bool> faded_;
+  // window length sampled with each accepted beat
+  std::vector<unsigned> lengths_;
   // crossing bit per accepted beat, lane 0 holds input stream Y while it is set
   std::vector<bool> crossing_;
   std::array<std::vector<MPower>, STREAMS> prefix_;

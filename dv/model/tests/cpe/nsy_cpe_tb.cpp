@@ -444,6 +444,29 @@ int main(int argc, char** argv) {
                      }});
   }
 
+  // window length written while beats flow, with reports, hand-overs and fades
+  for (int round = 0; round < 2; ++round) {
+    const Mode mode = round == 0 ? Mode::sp_bpsk : Mode::dp_qpsk;
+    auto source = std::make_shared<SymbolSource>(mode_qpsk(mode), 0.4, 2.0 * M_PI * 1e-4, 25.0);
+    auto length = std::make_shared<uint8_t>(64);
+    cases.push_back({"win_change_" + std::to_string(round), mode, 480 + static_cast<uint64_t>(round), 3000, 0.3,
+                     [source, mode, length](uint64_t n, nsy_cmp::Random& random, Stimulus& stim) {
+                       if (random.range(0, 149) == 0) *length = static_cast<uint8_t>(random.range(0, 200));
+                       stim.cfg.win_len = *length;
+                       stim.cfg.pilots_on = true;
+                       random_handover(random, stim, 150, mode_qpsk(mode));
+                       if (!stim.valid) return;
+                       source->fill(random, stim.beat, mode_dp(mode));
+                       stim.beat.side.tag = static_cast<uint16_t>(n);
+                       stim.beat.side.fade = random.range(0, 399) == 0;
+                     },
+                     nullptr,
+                     [](bool emitting, const std::vector<Cpe::Out>&, nsy_cmp::Random& random) {
+                       FsyCpeRef ref = random_report(emitting, random, 0.6, 0.0);
+                       return ref;
+                     }});
+  }
+
   // a phase jump that the M-th power cannot see, corrected from the pilots
   struct Jump {
     std::string name;
