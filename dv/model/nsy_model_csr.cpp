@@ -126,6 +126,7 @@ void Csr::reset() {
 
   // the capture RAM keeps its content
   taps_ = {};
+  half_ = false;
   capture_state_ = 0;
   capture_done_ = false;
   row_pending_ = false;
@@ -418,9 +419,31 @@ void Csr::capture_clock(uint32_t command, uint32_t control) {
     next_state = 2;
   }
 
-  const TapBeat& beat = taps_[field_value(field_named(capture_ctrl_index, "TAP"), control) & 3u];
-  row_pending_ = beat.valid;
-  row_ = field_value(field_named(capture_ctrl_index, "STREAM"), control) ? beat.y : beat.x;
+  const unsigned tap = field_value(field_named(capture_ctrl_index, "TAP"), control);
+  const bool stream_y = field_value(field_named(capture_ctrl_index, "STREAM"), control) != 0;
+  row_pending_ = false;
+  if (tap < 4) {
+    const TapBeat& beat = taps_[tap];
+    row_pending_ = beat.valid;
+    row_ = stream_y ? beat.y : beat.x;
+  } else if (tap == 4) {
+    // two symbol beats per row, paired afresh from the beat of an arm clock
+    const TapBeat& beat = taps_[4];
+    if (arm) half_ = false;
+    if (beat.valid && !half_) {
+      half_beat_ = beat;
+      half_ = true;
+    } else if (beat.valid) {
+      const TapBeat& lower = half_beat_;
+      for (unsigned k = 0; k < 8; ++k) {
+        row_[k] = stream_y ? lower.y[k] : lower.x[k];
+        row_[8 + k] = stream_y ? beat.y[k] : beat.x[k];
+      }
+      row_pending_ = true;
+      half_ = false;
+    }
+  }
+  if (tap != 4) half_ = false;
 
   capture_done_ = done;
   capture_state_ = next_state;

@@ -91,8 +91,11 @@ class Csr {
   void set_source(unsigned index, uint64_t value) { sources_[index] = value; }
   uint64_t source(unsigned index) const { return sources_[index]; }
 
-  // capture tap beats of the current clock (0 nsy_ain, 1 nsy_ddc, 2 nsy_pol, 3 nsy_tr), cleared by clock()
-  void set_tap(unsigned tap, const TapBeat& beat) { taps_[tap & 3u] = beat; }
+  // capture tap beats of the current clock (0 nsy_ain, 1 nsy_ddc, 2 nsy_pol, 3 nsy_tr, 4 nsy_cpe
+  // with 8 symbols per stream in entries 0 to 7), cleared by clock()
+  void set_tap(unsigned tap, const TapBeat& beat) {
+    if (tap < taps_.size()) taps_[tap] = beat;
+  }
 
   // tap window: the nsy_eq response and flush of the current clock, and the request driven in it
   void set_eq_tap(const CsrEqTapRsp& rsp, bool eq_flush) {
@@ -146,7 +149,10 @@ class Csr {
   bool read_known_ = true;
 
   // capture
-  std::array<TapBeat, 4> taps_{};
+  std::array<TapBeat, 5> taps_{};
+  // lower half of a symbol row at tap 4
+  bool half_ = false;
+  TapBeat half_beat_{};
   unsigned capture_state_ = 0;
   bool capture_done_ = false;
   bool row_pending_ = false;
