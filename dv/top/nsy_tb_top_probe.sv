@@ -27,7 +27,6 @@ module nsy_tb_top_probe
     input logic cfe_cpe_valid,
     input sym_beat_t cfe_cpe_beat,
     input logic cfe_cpe_exchange,
-    input cpe_sts_t cpe_sup_sts,
     input logic cpe_fsy_valid,
     input sym_beat_t cpe_fsy_beat,
     input logic fsy_llr_valid,
