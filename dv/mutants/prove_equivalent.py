@@ -31,6 +31,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from run_mutants import apply, load  # noqa: E402
 
 READ_FLAGS = "-F {rtl}/nsy_top.f --top {module} --keep-hierarchy"
+PROOFS = os.path.join(os.path.dirname(os.path.abspath(__file__)), "proofs")
 
 
 def yosys(script, log, cwd):
@@ -40,39 +41,155 @@ def yosys(script, log, cwd):
     return proc.returncode == 0
 
 
-def miter_wrapper(ports):
+def miter_wrapper(ports, environment=""):
     if "in_clk" not in ports or "in_rst_n" not in ports:
         return None
-    inputs = [name for name, (direction, _) in ports.items() if direction == "input"]
-    local = {name: name[3:] if name in ("in_clk", "in_rst_n") else "port_%d" % number
-             for number, name in enumerate(inputs)}
+    inputs = [name for name, (direction, _) in ports.items() if direction == "input" and name != "power_up"]
+    # the inputs keep the port names of the module, so that an environment can name them
+    local = {name: name[3:] for name in inputs}
     lines = ["module nsy_prove_top ("]
     lines.append(",\n".join("    input wire [%d:0] %s" % (ports[name][1] - 1, local[name]) for name in inputs))
     lines.append(");")
     lines.append("  reg start_q = 1'b1;")
     lines.append("  wire trigger;")
+    if "twins_equal" in ports:
+        lines.append("  wire twins_equal;")
     lines.append("  always @(posedge clk) start_q <= 1'b0;")
     lines.append("  miter u_miter (")
     lines.append("      .trigger(trigger),")
-    lines.append(",\n".join("      .\\%s (%s)" % (name, local[name]) for name in inputs))
+    lines.append(",\n".join("      .\\%s (%s)" % (name, local[name]) for name in inputs) +
+                 (",\n      .power_up(start_q),\n      .twins_equal(twins_equal)" if "power_up" in ports else ""))
     lines.append("  );")
     # both copies leave reset together in the first cycle
     lines.append("  always @* begin")
     lines.append("    if (start_q) assume (!rst_n);")
     lines.append("    assert (!trigger);")
+    if "twins_equal" in ports:
+        lines.append("    assert (twins_equal);")
     lines.append("  end")
+    if environment:
+        lines.append(environment.rstrip("\n"))
     lines.append("endmodule")
     return "\n".join(lines) + "\n"
 
 
-def prove_reset(module, gold, gate, work, timeout):
-    # Every RAM wrapper and every flop without a reset is cut out. Its inputs become
-    # outputs that must agree and its output an input shared by both copies, which
-    # holds for any RAM contents and any power-up state of those flops. Undefined
-    # constants are set to zero in both copies, as synthesis picks one value for them.
-    prepare = ("hierarchy -top {m}; blackbox nsy_ram_*; proc; flatten; expose -evert {m}; "
-               "memory -nomap; memory_map; opt_clean; setundef -zero -undriven; "
-               "expose -evert-dff {m}/t:$dff {m}/t:$dffe; opt_clean")
+FLOP_TYPES = ("$dff", "$dffe", "$adff", "$adffe", "$aldff", "$aldffe", "$sdff", "$sdffe", "$sdffce")
+
+
+def pair_flops(text, differ):
+    """Pair every flop of the gate copy with its gold twin of the same cell name.
+
+    A twin not named in differ is merged: the gate flop's output is taken from the
+    gold flop, and every other input of the two (data, enable, reset and reset value)
+    is compared in every clock, on the output twins_equal. By induction over the
+    clocks this shows that the two flops hold the same value throughout, and the
+    logic behind the merged flops is then shared by both copies. A twin named in
+    differ keeps its own state but powers up at the value of the gold flop, through
+    a multiplexer on the new input power_up, because a flop without a reset can
+    power up at any value and the two copies must power up alike.
+    """
+    lines = text.splitlines()
+    module_start = lines.index("module \\miter")
+    module_end = lines.index("end", module_start)
+    cells = {}
+    index = module_start
+    while index < module_end:
+        head = lines[index].split()
+        if len(head) == 3 and head[0] == "cell" and head[1] in FLOP_TYPES:
+            last = lines.index("  end", index)
+            connections = {}
+            parameters = {}
+            for number in range(index + 1, last):
+                words = lines[number].split(None, 2)
+                if words[0] == "connect":
+                    connections[words[1]] = (number, words[2])
+                elif words[0] == "parameter":
+                    parameters[words[1]] = words[2]
+            cells[head[2]] = (head[1], parameters, connections)
+            index = last
+        index += 1
+
+    def named(signal):
+        base = signal.split()[0].lstrip("{").replace("\\gate.", "")
+        return base in differ or base.split(".")[-1] in differ
+
+    wires = ["  wire input %d \\power_up" % (1 + max(
+        [0] + [int(words[words.index(direction) + 1]) for words in map(str.split, lines[module_start:module_end])
+               for direction in ("input", "output") if words[:1] == ["wire"] and direction in words]))]
+    cells_added = []
+    checks = []
+    merged = apart = alone = 0
+    for name, (kind, parameters, connections) in cells.items():
+        if "\\gate." not in name:
+            continue
+        twin = cells.get(name.replace("\\gate.", "\\gold."))
+        if twin is None or twin[0] != kind or twin[1] != parameters:
+            alone += 1
+            continue
+        line, gate_q = connections["\\Q"]
+        gold_q = twin[2]["\\Q"][1]
+        width = parameters["\\WIDTH"]
+        raw = "\\pair_raw_%d" % (merged + apart)
+        wires.append("  wire width %s %s" % (width, raw))
+        lines[line] = lines[line].replace("connect \\Q " + gate_q, "connect \\Q " + raw)
+        if named(gate_q):
+            cells_added += ["  cell $mux \\pair_mux_%d" % apart,
+                            "    parameter \\WIDTH %s" % width,
+                            "    connect \\A %s" % raw,
+                            "    connect \\B %s" % gold_q,
+                            "    connect \\S \\power_up",
+                            "    connect \\Y %s" % gate_q,
+                            "  end"]
+            apart += 1
+            continue
+        cells_added.append("  connect %s %s" % (gate_q, gold_q))
+        for key, (_, signal) in connections.items():
+            if key in ("\\Q", "\\CLK"):
+                continue
+            size = width if key in ("\\D", "\\AD", "\\SRST_VALUE", "\\ARST_VALUE") else "1"
+            check = "\\pair_check_%d" % len(checks)
+            wires.append("  wire %s" % check)
+            cells_added += ["  cell $eqx \\pair_eqx_%d" % len(checks),
+                            "    parameter \\A_SIGNED 0",
+                            "    parameter \\B_SIGNED 0",
+                            "    parameter \\A_WIDTH %s" % size,
+                            "    parameter \\B_WIDTH %s" % size,
+                            "    parameter \\Y_WIDTH 1",
+                            "    connect \\A %s" % twin[2][key][1],
+                            "    connect \\B %s" % signal,
+                            "    connect \\Y %s" % check,
+                            "  end"]
+            checks.append(check)
+        merged += 1
+    wires.append("  wire output %d \\twins_equal" % (int(wires[0].split()[2]) + 1))
+    cells_added += ["  cell $reduce_and \\pair_all",
+                    "    parameter \\A_SIGNED 0",
+                    "    parameter \\A_WIDTH %d" % max(1, len(checks)),
+                    "    parameter \\Y_WIDTH 1",
+                    "    connect \\A %s" % ("{ %s }" % " ".join(checks) if checks else "1'1"),
+                    "    connect \\Y \\twins_equal",
+                    "  end"]
+    lines[module_end:module_end] = cells_added
+    lines[module_start + 1:module_start + 1] = wires
+    return "\n".join(lines) + "\n", merged, apart, alone
+
+
+def prove_reset(module, gold, gate, work, timeout, cut_flops=True, environment="", differ=(), depth=0):
+    # Every RAM wrapper is cut out, and so is every flop without a reset unless
+    # cut_flops is off. A cut part's inputs become outputs that must agree and its
+    # output an input shared by both copies, which holds for any RAM contents and any
+    # power-up state of those flops. A kept flop starts from any value, chosen apart
+    # in each copy. Undefined constants are set to zero in both copies, as synthesis
+    # picks one value for them.
+    if cut_flops:
+        prepare = ("hierarchy -top {m}; blackbox nsy_ram_*; proc; flatten; expose -evert {m}; "
+                   "memory -nomap; memory_map; opt_clean; setundef -zero -undriven; "
+                   "expose -evert-dff {m}/t:$dff {m}/t:$dffe; opt_clean")
+    else:
+        # only the module outputs and the cut RAM ports are compared, never the inner
+        # signals, which may differ wherever the outputs do not show it
+        prepare = ("hierarchy -top {m}; blackbox nsy_ram_*; proc; flatten; expose -evert {m}/t:nsy_ram_*; "
+                   "memory -nomap; memory_map; opt_clean; setundef -zero -undriven; opt_clean")
     script = "; ".join([
         "read_slang " + READ_FLAGS.format(rtl=gold, module=module),
         prepare.format(m=module),
@@ -89,11 +206,22 @@ def prove_reset(module, gold, gate, work, timeout):
     ])
     if not yosys(script, os.path.join(work, "miter.log"), work):
         return "ERROR", "miter.log"
+    if not cut_flops:
+        with open(os.path.join(work, "miter.il")) as handle:
+            text, merged, apart, alone = pair_flops(handle.read(), differ)
+        with open(os.path.join(work, "miter.il"), "w") as handle:
+            handle.write(text)
+        with open(os.path.join(work, "flops.txt"), "w") as handle:
+            handle.write("%d flops merged with their gold twin, %d kept apart, %d without a twin\n"
+                         % (merged, apart, alone))
     with open(os.path.join(work, "miter.json")) as handle:
         netlist = json.load(handle)
     ports = {name: (port["direction"], len(port["bits"]))
              for name, port in netlist["modules"]["miter"]["ports"].items()}
-    wrapper = miter_wrapper(ports)
+    if not cut_flops:
+        ports["power_up"] = ("input", 1)
+        ports["twins_equal"] = ("output", 1)
+    wrapper = miter_wrapper(ports, environment)
     if wrapper is None:
         return "ERROR", "no clk or rst_n port"
     with open(os.path.join(work, "nsy_prove_top.v"), "w") as handle:
@@ -103,9 +231,10 @@ def prove_reset(module, gold, gate, work, timeout):
             [options]
             mode prove
             timeout {timeout}
+            {depth}
 
             [engines]
-            abc pdr
+            {engine}
 
             [script]
             read_rtlil miter.il
@@ -116,7 +245,8 @@ def prove_reset(module, gold, gate, work, timeout):
             [files]
             miter.il
             nsy_prove_top.v
-            """).format(timeout=timeout))
+            """).format(timeout=timeout, depth="depth %d" % depth if depth else "",
+                        engine="smtbmc yices" if depth else "abc pdr"))
     return run_sby(work)
 
 
@@ -132,6 +262,34 @@ def run_sby(work):
     with open(status) as handle:
         words = handle.read().split()
     return (words[0] if words else "ERROR"), "prove/status"
+
+
+def prove_miter(module, gold, gate, work, timeout, options):
+    # The environment assumes what the parent guarantees to the module's inputs. The
+    # guarantee is proved first, on the parent in the mutated copy, because the
+    # parent also reads the mutated module's outputs.
+    text = ""
+    environment = options.get("env", "")
+    if environment:
+        base = os.path.join(PROOFS, environment)
+        with open(base + ".v") as handle:
+            text = handle.read()
+        verdict, detail = prove_guarantee(base + ".sby", gate, os.path.join(work, "guarantee"), timeout)
+        if verdict != "PASS":
+            return verdict, os.path.join("guarantee", detail)
+    differ = options["differ"].split(",") if "differ" in options else ()
+    return prove_reset(module, gold, gate, work, timeout, cut_flops=False, environment=text,
+                       differ=differ, depth=int(options.get("depth", "0")))
+
+
+def prove_guarantee(template, rtl_copy, work, timeout):
+    os.makedirs(work, exist_ok=True)
+    with open(template) as handle:
+        text = handle.read()
+    text = text.format(rtl=rtl_copy, proofs=PROOFS, timeout=timeout)
+    with open(os.path.join(work, "prove.sby"), "w") as handle:
+        handle.write(text)
+    return run_sby(work)
 
 
 def prove_equiv(module, gold, gate, work, timeout):
@@ -179,9 +337,11 @@ def main():
     with open(args.list) as handle:
         for line in handle:
             if line.strip() and not line.startswith("#"):
-                ident, method, module = line.split()[:3]
+                fields = line.split()
+                ident, method, module = fields[:3]
+                options = dict(field.split("=", 1) for field in fields[3:])
                 if not args.ids or ident in args.ids:
-                    proofs.append((ident, method, module))
+                    proofs.append((ident, method, module, options))
     if not proofs:
         print("no proof selected")
         print("0 passed, 1 failed")
@@ -189,7 +349,7 @@ def main():
 
     passed = failed = 0
     gold = os.path.abspath("rtl")
-    for ident, method, module in proofs:
+    for ident, method, module, options in proofs:
         work = os.path.abspath(os.path.join(args.build, ident))
         row = rows.get(ident)
         gate = apply(row, work) if row else None
@@ -197,6 +357,8 @@ def main():
             verdict, detail = "ERROR", "mutant not in the table or its line is gone"
         elif method == "reset":
             verdict, detail = prove_reset(module, gold, gate, work, args.timeout)
+        elif method == "miter":
+            verdict, detail = prove_miter(module, gold, gate, work, args.timeout, options)
         elif method == "equiv":
             verdict, detail = prove_equiv(module, gold, gate, work, args.timeout)
         else:
