@@ -51,6 +51,23 @@ def apply(row, work):
     return rtl_copy
 
 
+def compiler_cache(build):
+    # Verilator rewrites every file it generates, but most of them come out the same
+    # for every mutant of a unit, so the C++ compiler runs through ccache when it is
+    # installed. OBJCACHE set to empty turns the cache off.
+    env = dict(os.environ)
+    if "OBJCACHE" not in env and shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+    if env.get("OBJCACHE") == "ccache":
+        env.setdefault("CCACHE_DIR", os.path.abspath(os.path.join(build, "ccache")))
+        # every mutant builds in its own folder, and the paths below the clone must not
+        # split the cache
+        env.setdefault("CCACHE_BASEDIR", os.getcwd())
+        env.setdefault("CCACHE_NOHASHDIR", "1")
+        env.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+    return env
+
+
 def run(row, build, timeout, failing):
     start = time.time()
     row, verdict, detail = run_tests(row, build, timeout, failing)
@@ -78,7 +95,8 @@ def run_tests(row, build, timeout, failing):
             try:
                 proc = subprocess.run(["make", "--no-print-directory", test, "RTL_DIR=" + rtl_copy,
                                        "BUILD=" + os.path.join(work, "build")],
-                                      stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+                                      stdout=log, stderr=subprocess.STDOUT, timeout=timeout,
+                                      env=compiler_cache(build))
                 code = proc.returncode
             except subprocess.TimeoutExpired:
                 code = None
