@@ -4,15 +4,19 @@
 Each mutant named in equivalent.txt is applied to a private copy of rtl/, and
 the module named there (the one that holds the mutated line, or a parent when
 the equivalence rests on how the parent drives it) is compared with the same
-module of the unmodified RTL. Two methods are used:
+module of the unmodified RTL. Three methods are used:
 
+  miter  a miter of both copies from a common reset in which every flop of the
+         mutated copy is merged with its twin of the same name, apart from the
+         flops listed as differing, proved by k-induction with SymbiYosys, under
+         assumptions on the inputs that the parent is proved to guarantee
   reset  a miter of both copies from a common reset, proved for every input
          sequence with SymbiYosys and the abc pdr engine (unbounded)
   equiv  the equiv_make, equiv_struct and equiv_induct passes of Yosys, with
          signals and registers matched by name, for a mutant that leaves every
          register function unchanged
 
-RAM wrappers are cut out in both methods. Their inputs become outputs that must
+RAM wrappers are cut out in every method. Their inputs become outputs that must
 match and their read data an input shared by both copies, so the proof holds
 for any RAM contents.
 
@@ -22,6 +26,7 @@ a tool error or the time limit fails the proof.
 import argparse
 import json
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -50,15 +55,16 @@ def miter_wrapper(ports, environment=""):
     lines = ["module nsy_prove_top ("]
     lines.append(",\n".join("    input wire [%d:0] %s" % (ports[name][1] - 1, local[name]) for name in inputs))
     lines.append(");")
+    outputs = [name for name, (direction, _) in ports.items() if direction == "output"]
     lines.append("  reg start_q = 1'b1;")
-    lines.append("  wire trigger;")
-    if "twins_equal" in ports:
-        lines.append("  wire twins_equal;")
+    lines += ["  wire [%d:0] %s;" % (ports[name][1] - 1, name) for name in outputs]
     lines.append("  always @(posedge clk) start_q <= 1'b0;")
     lines.append("  miter u_miter (")
-    lines.append("      .trigger(trigger),")
-    lines.append(",\n".join("      .\\%s (%s)" % (name, local[name]) for name in inputs) +
-                 (",\n      .power_up(start_q),\n      .twins_equal(twins_equal)" if "power_up" in ports else ""))
+    connections = ["      .%s(%s)" % (name, name) for name in outputs]
+    connections += ["      .\\%s (%s)" % (name, local[name]) for name in inputs]
+    if "power_up" in ports:
+        connections.append("      .power_up(start_q)")
+    lines.append(",\n".join(connections))
     lines.append("  );")
     # both copies leave reset together in the first cycle
     lines.append("  always @* begin")
@@ -76,7 +82,7 @@ def miter_wrapper(ports, environment=""):
 FLOP_TYPES = ("$dff", "$dffe", "$adff", "$adffe", "$aldff", "$aldffe", "$sdff", "$sdffe", "$sdffce")
 
 
-def pair_flops(text, differ):
+def pair_flops(text, differ, watch=()):
     """Pair every flop of the gate copy with its gold twin of the same cell name.
 
     A twin not named in differ is merged: the gate flop's output is taken from the
@@ -86,7 +92,9 @@ def pair_flops(text, differ):
     logic behind the merged flops is then shared by both copies. A twin named in
     differ keeps its own state but powers up at the value of the gold flop, through
     a multiplexer on the new input power_up, because a flop without a reset can
-    power up at any value and the two copies must power up alike.
+    power up at any value and the two copies must power up alike. The output
+    apart_equal is high when every such twin holds the gold value, and each gold
+    signal named in watch is given out as watch_<name>, for the helper assertions.
     """
     lines = text.splitlines()
     module_start = lines.index("module \\miter")
@@ -118,11 +126,24 @@ def pair_flops(text, differ):
                for direction in ("input", "output") if words[:1] == ["wire"] and direction in words]))]
     cells_added = []
     checks = []
+    apart_checks = []
+    apart_names = {}
     merged = apart = alone = 0
+    # a flop that memory_map makes out of an array carries a number that differs
+    # between the copies, so such names are also compared without their numbers
+    def plain(name):
+        return re.sub(r"\$\d+", "", name)
+
+    numbered = {}
+    for name in cells:
+        numbered.setdefault(plain(name), []).append(name)
     for name, (kind, parameters, connections) in cells.items():
         if "\\gate." not in name:
             continue
         twin = cells.get(name.replace("\\gate.", "\\gold."))
+        candidates = numbered.get(plain(name.replace("\\gate.", "\\gold.")), [])
+        if twin is None and len(candidates) == 1 and len(numbered[plain(name)]) == 1:
+            twin = cells[candidates[0]]
         if twin is None or twin[0] != kind or twin[1] != parameters:
             alone += 1
             continue
@@ -140,6 +161,20 @@ def pair_flops(text, differ):
                             "    connect \\S \\power_up",
                             "    connect \\Y %s" % gate_q,
                             "  end"]
+            check = "\\apart_check_%d" % apart
+            wires.append("  wire %s" % check)
+            apart_names.setdefault(gate_q.split()[0].lstrip("{").split(".")[-1], []).append(check)
+            cells_added += ["  cell $eqx \\apart_eqx_%d" % apart,
+                            "    parameter \\A_SIGNED 0",
+                            "    parameter \\B_SIGNED 0",
+                            "    parameter \\A_WIDTH %s" % width,
+                            "    parameter \\B_WIDTH %s" % width,
+                            "    parameter \\Y_WIDTH 1",
+                            "    connect \\A %s" % gold_q,
+                            "    connect \\B %s" % gate_q,
+                            "    connect \\Y %s" % check,
+                            "  end"]
+            apart_checks.append(check)
             apart += 1
             continue
         cells_added.append("  connect %s %s" % (gate_q, gold_q))
@@ -161,20 +196,36 @@ def pair_flops(text, differ):
                             "  end"]
             checks.append(check)
         merged += 1
-    wires.append("  wire output %d \\twins_equal" % (int(wires[0].split()[2]) + 1))
-    cells_added += ["  cell $reduce_and \\pair_all",
-                    "    parameter \\A_SIGNED 0",
-                    "    parameter \\A_WIDTH %d" % max(1, len(checks)),
-                    "    parameter \\Y_WIDTH 1",
-                    "    connect \\A %s" % ("{ %s }" % " ".join(checks) if checks else "1'1"),
-                    "    connect \\Y \\twins_equal",
-                    "  end"]
+    port = int(wires[0].split()[2])
+    groups = [("twins_equal", checks), ("apart_equal", apart_checks)]
+    groups += [("apart_equal_" + name, group) for name, group in sorted(apart_names.items())]
+    watched = {output: ("output", 1) for output, _ in groups[1:]}
+    for output, group in groups:
+        port += 1
+        wires.append("  wire output %d \\%s" % (port, output))
+        cells_added += ["  cell $reduce_and \\%s_all" % output,
+                        "    parameter \\A_SIGNED 0",
+                        "    parameter \\A_WIDTH %d" % max(1, len(group)),
+                        "    parameter \\Y_WIDTH 1",
+                        "    connect \\A %s" % ("{ %s }" % " ".join(group) if group else "1'1"),
+                        "    connect \\Y \\%s" % output,
+                        "  end"]
+    for name in watch:
+        declared = [line.split() for line in lines[module_start:module_end] if line.split()[-1:] == ["\\gold." + name]]
+        if not declared:
+            raise ValueError("no gold signal " + name)
+        width = declared[0][declared[0].index("width") + 1] if "width" in declared[0] else "1"
+        port += 1
+        wires.append("  wire width %s output %d \\watch_%s" % (width, port, name.split(".")[-1]))
+        cells_added.append("  connect \\watch_%s \\gold.%s" % (name.split(".")[-1], name))
+        watched["watch_" + name.split(".")[-1]] = ("output", int(width))
     lines[module_end:module_end] = cells_added
     lines[module_start + 1:module_start + 1] = wires
-    return "\n".join(lines) + "\n", merged, apart, alone
+    return "\n".join(lines) + "\n", merged, apart, alone, watched
 
 
-def prove_reset(module, gold, gate, work, timeout, cut_flops=True, environment="", differ=(), depth=0):
+def prove_reset(module, gold, gate, work, timeout, cut_flops=True, environment="", differ=(), depth=0,
+                watch=(), cut=(), solver="yices"):
     # Every RAM wrapper is cut out, and so is every flop without a reset unless
     # cut_flops is off. A cut part's inputs become outputs that must agree and its
     # output an input shared by both copies, which holds for any RAM contents and any
@@ -188,8 +239,11 @@ def prove_reset(module, gold, gate, work, timeout, cut_flops=True, environment="
     else:
         # only the module outputs and the cut RAM ports are compared, never the inner
         # signals, which may differ wherever the outputs do not show it
-        prepare = ("hierarchy -top {m}; blackbox nsy_ram_*; proc; flatten; expose -evert {m}/t:nsy_ram_*; "
-                   "memory -nomap; memory_map; opt_clean; setundef -zero -undriven; opt_clean")
+        # a read flop folded into a table gets a numbered name that has no twin, so
+        # read flops are left out of the memories
+        prepare = ("hierarchy -top {m}; blackbox nsy_ram_*%s; proc; flatten; expose -evert {m}/t:nsy_ram_*%s; "
+                   "memory -nomap -nordff; memory_map; opt_clean; setundef -zero -undriven; opt_clean"
+                   % ("".join(" %s*" % name for name in cut), "".join(" {m}/t:%s*" % name for name in cut)))
     script = "; ".join([
         "read_slang " + READ_FLAGS.format(rtl=gold, module=module),
         prepare.format(m=module),
@@ -208,7 +262,7 @@ def prove_reset(module, gold, gate, work, timeout, cut_flops=True, environment="
         return "ERROR", "miter.log"
     if not cut_flops:
         with open(os.path.join(work, "miter.il")) as handle:
-            text, merged, apart, alone = pair_flops(handle.read(), differ)
+            text, merged, apart, alone, watched = pair_flops(handle.read(), differ, watch)
         with open(os.path.join(work, "miter.il"), "w") as handle:
             handle.write(text)
         with open(os.path.join(work, "flops.txt"), "w") as handle:
@@ -221,6 +275,7 @@ def prove_reset(module, gold, gate, work, timeout, cut_flops=True, environment="
     if not cut_flops:
         ports["power_up"] = ("input", 1)
         ports["twins_equal"] = ("output", 1)
+        ports.update(watched)
     wrapper = miter_wrapper(ports, environment)
     if wrapper is None:
         return "ERROR", "no clk or rst_n port"
@@ -246,7 +301,7 @@ def prove_reset(module, gold, gate, work, timeout, cut_flops=True, environment="
             miter.il
             nsy_prove_top.v
             """).format(timeout=timeout, depth="depth %d" % depth if depth else "",
-                        engine="smtbmc yices" if depth else "abc pdr"))
+                        engine="smtbmc " + solver if depth else "abc pdr"))
     return run_sby(work)
 
 
@@ -274,12 +329,27 @@ def prove_miter(module, gold, gate, work, timeout, options):
         base = os.path.join(PROOFS, environment)
         with open(base + ".v") as handle:
             text = handle.read()
-        verdict, detail = prove_guarantee(base + ".sby", gate, os.path.join(work, "guarantee"), timeout)
-        if verdict != "PASS":
-            return verdict, os.path.join("guarantee", detail)
+        # the guarantee may need a proof of each block on the way to the module
+        templates = sorted(name for name in os.listdir(PROOFS)
+                           if name == environment + ".sby" or re.fullmatch(re.escape(environment) + r"_\d+\.sby", name))
+        if not templates:
+            return "ERROR", "no guarantee proof for " + environment
+        for template in templates:
+            folder = os.path.join("guarantee", template[:-len(".sby")])
+            verdict, detail = prove_guarantee(os.path.join(PROOFS, template), gate, os.path.join(work, folder), timeout)
+            if verdict != "PASS":
+                return verdict, os.path.join(folder, detail)
+    # a helper holds assertions only, which need no guarantee
+    if "helper" in options:
+        with open(os.path.join(PROOFS, options["helper"] + ".v")) as handle:
+            text += handle.read()
     differ = options["differ"].split(",") if "differ" in options else ()
+    watch = options["watch"].split(",") if "watch" in options else ()
+    # a submodule that is the same in both copies can be cut out like a RAM wrapper
+    cut = options["cut"].split(",") if "cut" in options else ()
     return prove_reset(module, gold, gate, work, timeout, cut_flops=False, environment=text,
-                       differ=differ, depth=int(options.get("depth", "0")))
+                       differ=differ, depth=int(options.get("depth", "0")), watch=watch, cut=cut,
+                       solver=options.get("solver", "yices"))
 
 
 def prove_guarantee(template, rtl_copy, work, timeout):
