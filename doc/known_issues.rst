@@ -180,9 +180,15 @@ Missed targets and failing tests
        unit testbench (``test-llr`` built in 280 s and ran in 3 s on a loaded
        machine), and every mutant needs its own build. The runner lints only
        the mutated unit, skips mutants that are proved or waived, and starts
-       the slow units first. Build reuse across mutants is not done, because
-       Verilator rewrites every output file and no compiler cache is
-       installed.
+       the slow units first. ``.ci/run`` now installs ccache and compiles every
+       Verilator build through it. Measured on single mutants with one job on a
+       loaded machine (``run_mutants.py``), an ``nsy_llr`` mutant took 509 s
+       without the cache and 305 s with a cache filled by another
+       ``nsy_llr`` mutant, and an ``nsy_sup`` mutant 130 s and 48 s. Only the
+       runtime library and the files that do not include the root header of
+       the model hit, because that header changes with the mutation. ``bash
+       .ci/run`` and ``make mutants`` were not run again with the cache, so
+       the CI wall time with it is not known.
    * - Register-to-register path in ``nsy_pol`` fails timing
      - ``make synth DESIGN=nsy_pol`` gives -15.5 ps from ``step_q`` to the
        CORDIC input register ``cordic_q`` in ``nsy_pol_est``, after the

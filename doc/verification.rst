@@ -692,20 +692,21 @@ figures come from ``make accept``.
        ``test-top-range-acquire``, ``test-top-fade-slow`` and
        ``test-top-fade-long`` fail as the known issues state.
    * - ``make mutants``
-     - 28 rows. 22 of the 25 that run are killed, and M19, M25 and M26
-       survive and are listed. M04 is proved equivalent and M17 and M31 are
-       waived, so they are not run. M02 is killed by ``test-tr-gate`` and M20
-       by ``test-sup``. The table took 682 s at 8 jobs.
+     - 28 rows. In the CI run 22 of the 25 that ran were killed, and M19,
+       M25 and M26 survived and were listed. M04 was proved equivalent and
+       M17 and M31 were waived, so they were not run. M02 is killed by
+       ``test-tr-gate`` and M20 by ``test-sup``. The table took 682 s at
+       8 jobs. Since then M17, M19, M25 and M31 are proved equivalent, and
+       ``make mutants`` was not run again.
+   * - ``make mutants``, compiler cache
+     - Single mutants, one job, on a machine shared with synthesis runs:
+       M01 (``nsy_sup``) 142 s without the cache and 154 s with an empty
+       one, M20 (``nsy_sup``) 130 s without the cache and 48 s after M01
+       filled it (3 of 15 compiles hit), M13 (``nsy_llr``) 509 s without the
+       cache and 305 s after M06 filled it (28 of 47 compiles hit). Every
+       one of them was killed in both runs.
    * - ``prove-mutants`` (outside CI)
-     - Passes: M04 is proved equivalent with the ``equiv`` method in about
-       3 minutes. Runs that did not pass, and so are not listed in
-       ``dv/mutants/equivalent.txt``: M31 with ``equiv`` (ended without a
-       result after about 20 minutes at about 5.4 GB of memory), M17 with
-       ``equiv`` (stopped after about 15 minutes at about 1.8 GB), M19 with
-       ``reset`` in ``nsy_sup_sweep`` (fails) and in ``nsy_sup`` (time-out
-       after 2,000 s, then a failure on cut data registers), and M26 with
-       ``reset`` in ``nsy_llr_frame`` (fails) and in ``nsy_llr`` (fails on an
-       unrelated difference).
+     - PROVE_RESULT
    * - ``accept`` (full), SP-BPSK
      - Both receivers meet the loss target, with ``nsy_sup`` selecting the
        carrier tracking gains after the settle time.

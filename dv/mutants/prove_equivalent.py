@@ -31,6 +31,7 @@ import shutil
 import subprocess
 import sys
 import textwrap
+import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from run_mutants import apply, load  # noqa: E402
@@ -421,6 +422,7 @@ def main():
     gold = os.path.abspath("rtl")
     for ident, method, module, options in proofs:
         work = os.path.abspath(os.path.join(args.build, ident))
+        start = time.time()
         row = rows.get(ident)
         gate = apply(row, work) if row else None
         if gate is None:
@@ -437,8 +439,8 @@ def main():
             passed += 1
         else:
             failed += 1
-        print("%-4s %-6s %-16s %-8s %s" % (ident, method, module, verdict, os.path.join(work, detail)),
-              flush=True)
+        print("%-4s %-6s %-16s %-8s %5.0f s  %s" % (ident, method, module, verdict, time.time() - start,
+                                                    os.path.join(work, detail)), flush=True)
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 
