@@ -158,21 +158,6 @@ Missed targets and failing tests
        (7,200 and 3,375 Hz per laser) the same points met the limit with
        10,623 and 11,634 symbols before the last carrier changes. Acceptance 3
        states no linewidth.
-   * - Surviving mutants M19, M25 and M26 (``make mutants``)
-     - Each is equivalent only in the context of its parent, so a proof of
-       the module that holds the line fails and no test can kill it. M19 sets
-       ``v3_q`` of ``nsy_sup_sweep`` on a clear. The stale valid leaves
-       ``v5_q`` three cycles after the last clear, and ``nsy_sup_seq`` enters
-       SUP_SWEEP five cycles after it at the earliest. The proof of
-       ``nsy_sup_sweep`` alone fails with the sweep active three cycles after
-       a clear, and the proof of ``nsy_sup`` timed out after 2,000 s and then
-       failed on stage-4 data registers that the stale valid loads and that
-       are written again before they are read. M25 and M26 keep their hand
-       arguments (``dv/known_failing.txt``): ``nsy_cpe`` is too large for a
-       proof of M25, and the proof of ``nsy_llr`` for M26 failed on a
-       difference inside ``nsy_llr_est`` during reset that the mutation
-       cannot cause. M04 is proved equivalent, and M17 and M31 are waived
-       (``dv/mutants/waived.txt``) because their proofs did not finish.
    * - CI wall time over the ten-minute aim
      - ``bash .ci/run`` took 26 min 41 s on 8 cores in a clean clone, while
        four synthesis runs shared the machine. ``make mutants`` took 682 s of
