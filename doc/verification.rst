@@ -706,7 +706,15 @@ figures come from ``make accept``.
        cache and 305 s after M06 filled it (28 of 47 compiles hit). Every
        mutant was killed in every run.
    * - ``prove-mutants`` (outside CI)
-     - PROVE_RESULT
+     - Passes, with every mutant of ``dv/mutants/equivalent.txt`` proved
+       on a machine shared with synthesis runs: M04 (``equiv``, 451 s), M17
+       (83 s), M19 (9 s), M25 (117 s with its two guarantee proofs), M26
+       (351 s, run alone with the same script) and M31 (19 s), the last five
+       with the ``miter`` method. The same proofs fail for M02 in
+       ``nsy_tr_gate`` and M10 in ``nsy_llr``, which tests kill, for M25
+       without its assumptions and for M19 with only two clocks assumed after
+       a clear. A guarantee of five clocks without a sweep after SUP_IDLE is
+       not proved in ``nsy_sup``.
    * - ``accept`` (full), SP-BPSK
      - Both receivers meet the loss target, with ``nsy_sup`` selecting the
        carrier tracking gains after the settle time.

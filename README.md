@@ -80,7 +80,8 @@ measured it. Targets are those of the requirements.
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
 | Cold acquisition, first good frame (acceptance 3), 2 x 300 kHz at every rate | met at 3.6, 2.5, 1.8 and 1.2 GBaud, 720, 257 and 200 MBaud (12,757 to 18,040 symbols); missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64) | two frame periods plus 65,536 symbols | `make test-top-range-acquire` |
 | Tests | 53 of 65 targets pass (52 of 64 in the clean-clone run, `test-top-capture` added after it and run alone), 12 are listed known failures | | `make test` |
-| Mutants killed | 22 of 28; M04 proved equivalent, M17 and M31 waived as equivalent, 3 survivors listed (M19, M25, M26) | | `make mutants` |
+| Mutants killed | 22 of 28 in the last CI run, which was before the proofs of M17, M19, M25, M26 and M31 | | `make mutants` |
+| Mutants proved equivalent | M04, M17, M19, M25, M26 and M31 (6 of 28), none waived | at most two waived | `make prove-mutants` |
 | `make lint elab test mutants` wall time on 8 cores, clean clone, with four synthesis runs sharing the machine | 26 min 41 s | ten minutes | `bash .ci/run` |
 | Unit synthesis on ASAP7, slow corner, before placement | 9 of 11 units (`nsy_csr`, `nsy_sup`, `nsy_pol`, `nsy_tr`, `nsy_fsy` at the current RTL); `nsy_pol` fails by 15.5 ps register to register; `nsy_ddc` and `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
 
