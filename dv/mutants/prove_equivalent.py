@@ -227,21 +227,20 @@ def pair_flops(text, differ, watch=()):
 
 def prove_reset(module, gold, gate, work, timeout, cut_flops=True, environment="", differ=(), depth=0,
                 watch=(), cut=(), solver="yices"):
-    # Every RAM wrapper is cut out, and so is every flop without a reset unless
-    # cut_flops is off. A cut part's inputs become outputs that must agree and its
-    # output an input shared by both copies, which holds for any RAM contents and any
-    # power-up state of those flops. A kept flop starts from any value, chosen apart
-    # in each copy. Undefined constants are set to zero in both copies, as synthesis
-    # picks one value for them.
+    # Every RAM wrapper and every submodule named in cut is cut out, and so is every
+    # flop without a reset unless cut_flops is off. A cut part's inputs become
+    # outputs that must agree and its output an input shared by both copies, which
+    # holds for any RAM contents and any power-up state of those flops. Kept flops
+    # are paired by pair_flops. Undefined constants are set to zero in both copies,
+    # as synthesis picks one value for them.
     if cut_flops:
         prepare = ("hierarchy -top {m}; blackbox nsy_ram_*; proc; flatten; expose -evert {m}; "
                    "memory -nomap; memory_map; opt_clean; setundef -zero -undriven; "
                    "expose -evert-dff {m}/t:$dff {m}/t:$dffe; opt_clean")
     else:
-        # only the module outputs and the cut RAM ports are compared, never the inner
-        # signals, which may differ wherever the outputs do not show it
-        # a read flop folded into a table gets a numbered name that has no twin, so
-        # read flops are left out of the memories
+        # Only the outputs and the ports of the cut parts are compared here. A read
+        # flop folded into a table gets a numbered name without a twin, so read
+        # flops are kept out of the memories.
         prepare = ("hierarchy -top {m}; blackbox nsy_ram_*%s; proc; flatten; expose -evert {m}/t:nsy_ram_*%s; "
                    "memory -nomap -nordff; memory_map; opt_clean; setundef -zero -undriven; opt_clean"
                    % ("".join(" %s*" % name for name in cut), "".join(" {m}/t:%s*" % name for name in cut)))
