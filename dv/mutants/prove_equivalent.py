@@ -91,9 +91,10 @@ def pair_flops(text, differ, watch=()):
     is compared in every clock, on the output twins_equal. By induction over the
     clocks this shows that the two flops hold the same value throughout, and the
     logic behind the merged flops is then shared by both copies. A twin named in
-    differ keeps its own state but powers up at the value of the gold flop, through
-    a multiplexer on the new input power_up, because a flop without a reset can
-    power up at any value and the two copies must power up alike. The output
+    differ keeps its own state. Without an asynchronous reset it powers up at the
+    value of the gold flop, through a multiplexer on the new input power_up,
+    because a flop without a reset can power up at any value and the two copies
+    must power up alike. The output
     apart_equal is high when every such twin holds the gold value, and each gold
     signal named in watch is given out as watch_<name>, for the helper assertions.
     """
@@ -151,17 +152,20 @@ def pair_flops(text, differ, watch=()):
         line, gate_q = connections["\\Q"]
         gold_q = twin[2]["\\Q"][1]
         width = parameters["\\WIDTH"]
-        raw = "\\pair_raw_%d" % (merged + apart)
-        wires.append("  wire width %s %s" % (width, raw))
-        lines[line] = lines[line].replace("connect \\Q " + gate_q, "connect \\Q " + raw)
         if named(gate_q):
-            cells_added += ["  cell $mux \\pair_mux_%d" % apart,
-                            "    parameter \\WIDTH %s" % width,
-                            "    connect \\A %s" % raw,
-                            "    connect \\B %s" % gold_q,
-                            "    connect \\S \\power_up",
-                            "    connect \\Y %s" % gate_q,
-                            "  end"]
+            # a flop with an asynchronous reset takes its reset value in the first
+            # clock, and that value must stay its own
+            if kind not in ("$adff", "$adffe", "$aldff", "$aldffe"):
+                raw = "\\pair_raw_%d" % (merged + apart)
+                wires.append("  wire width %s %s" % (width, raw))
+                lines[line] = lines[line].replace("connect \\Q " + gate_q, "connect \\Q " + raw)
+                cells_added += ["  cell $mux \\pair_mux_%d" % apart,
+                                "    parameter \\WIDTH %s" % width,
+                                "    connect \\A %s" % raw,
+                                "    connect \\B %s" % gold_q,
+                                "    connect \\S \\power_up",
+                                "    connect \\Y %s" % gate_q,
+                                "  end"]
             check = "\\apart_check_%d" % apart
             wires.append("  wire %s" % check)
             apart_names.setdefault(gate_q.split()[0].lstrip("{").split(".")[-1], []).append(check)
@@ -178,6 +182,9 @@ def pair_flops(text, differ, watch=()):
             apart_checks.append(check)
             apart += 1
             continue
+        raw = "\\pair_raw_%d" % (merged + apart)
+        wires.append("  wire width %s %s" % (width, raw))
+        lines[line] = lines[line].replace("connect \\Q " + gate_q, "connect \\Q " + raw)
         cells_added.append("  connect %s %s" % (gate_q, gold_q))
         for key, (_, signal) in connections.items():
             if key in ("\\Q", "\\CLK"):
