@@ -166,14 +166,14 @@ Missed targets and failing tests
        machine), and every mutant needs its own build. The runner lints only
        the mutated unit, skips mutants that are proved or waived, and starts
        the slow units first. ``.ci/run`` now installs ccache and compiles every
-       Verilator build through it. Measured on single mutants with one job on a
-       loaded machine (``run_mutants.py``), an ``nsy_llr`` mutant took 509 s
-       without the cache and 305 s with a cache filled by another
-       ``nsy_llr`` mutant, and an ``nsy_sup`` mutant 130 s and 48 s. Only the
-       runtime library and the files that do not include the root header of
-       the model hit, because that header changes with the mutation. ``bash
-       .ci/run`` and ``make mutants`` were not run again with the cache, so
-       the CI wall time with it is not known.
+       Verilator build through it, so a mutant reuses the objects that
+       ``make test`` compiled for its unit wherever the mutation leaves the
+       generated file alone. Measured on single mutants, this took an
+       ``nsy_llr`` mutant from 287 s to 129 s and an ``nsy_sup`` mutant from
+       59 s to 11 s (``doc/verification.rst``). M19, M25 and M26 are now
+       proved and no longer run. ``bash .ci/run`` and ``make
+       mutants`` were not run again, so the CI wall time with the cache is
+       not known.
    * - Register-to-register path in ``nsy_pol`` fails timing
      - ``make synth DESIGN=nsy_pol`` gives -15.5 ps from ``step_q`` to the
        CORDIC input register ``cordic_q`` in ``nsy_pol_est``, after the

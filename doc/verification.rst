@@ -699,12 +699,15 @@ figures come from ``make accept``.
        8 jobs. Since then M17, M19, M25, M26 and M31 are proved equivalent, and
        ``make mutants`` was not run again.
    * - ``make mutants``, compiler cache
-     - Single mutants, one job, on a machine shared with synthesis runs:
-       M01 (``nsy_sup``) 142 s without the cache and 154 s with an empty
-       one, M20 (``nsy_sup``) 130 s without the cache and 48 s after M01
-       filled it (3 of 15 compiles hit), M13 (``nsy_llr``) 509 s without the
-       cache and 305 s after M06 filled it (28 of 47 compiles hit). Every
-       mutant was killed in every run.
+     - Single mutants, one job each, on a machine shared with synthesis runs
+       (load about 19), with the cache filled first by the unit test as in
+       ``.ci/run``. M20 (``nsy_sup``) took 11 s after ``make test-sup``
+       (14 of its 15 compiles hit) and 59 s without the cache. M13
+       (``nsy_llr``) took 129 s after ``make test-llr`` (28 of 47 compiles
+       hit) and 287 s without the cache. A cache filled by another mutant
+       helps less, because that mutant changes the root header too: M20
+       took 48 s after M01 (3 of 15 hits) against 130 s without the cache in
+       an earlier, more loaded run. Every mutant was killed in every run.
    * - ``prove-mutants`` (outside CI)
      - Passes, with every mutant of ``dv/mutants/equivalent.txt`` proved
        on a machine shared with synthesis runs: M04 (``equiv``, 451 s), M17
