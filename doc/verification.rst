@@ -816,20 +816,31 @@ figures come from ``make accept``.
        ``test-top-range-acquire``, ``test-top-fade-slow`` and
        ``test-top-fade-long`` fail as the known issues state.
    * - ``make mutants``
-     - 28 rows. 22 of the 25 that run are killed, and M19, M25 and M26
-       survive and are listed. M04 is proved equivalent and M17 and M31 are
-       waived, so they are not run. M02 is killed by ``test-tr-gate`` and M20
-       by ``test-sup``. The table took 682 s at 8 jobs.
+     - 28 rows. In the CI run 22 of the 25 that ran were killed, and M19,
+       M25 and M26 survived and were listed. M04 was proved equivalent and
+       M17 and M31 were waived, so they were not run. M02 is killed by
+       ``test-tr-gate`` and M20 by ``test-sup``. The table took 682 s at
+       8 jobs. Since then M17, M19, M25, M26 and M31 are proved equivalent, and
+       ``make mutants`` was not run again.
+   * - ``make mutants``, compiler cache
+     - Single mutants, one job each, on a machine shared with synthesis runs
+       (load about 19), with the cache filled first by the unit test as in
+       ``.ci/run``. M20 (``nsy_sup``) took 11 s after ``make test-sup``
+       (14 of its 15 compiles hit) and 59 s without the cache. M13
+       (``nsy_llr``) took 129 s after ``make test-llr`` (28 of 47 compiles
+       hit) and 287 s without the cache. A cache filled by another mutant
+       helps less, because that mutant changes the root header too: M20
+       took 48 s after M01 (3 of 15 hits) against 130 s without the cache in
+       an earlier, more loaded run. Every mutant was killed in every run.
    * - ``prove-mutants`` (outside CI)
-     - Passes: M04 is proved equivalent with the ``equiv`` method in about
-       3 minutes. Runs that did not pass, and so are not listed in
-       ``dv/mutants/equivalent.txt``: M31 with ``equiv`` (ended without a
-       result after about 20 minutes at about 5.4 GB of memory), M17 with
-       ``equiv`` (stopped after about 15 minutes at about 1.8 GB), M19 with
-       ``reset`` in ``nsy_sup_sweep`` (fails) and in ``nsy_sup`` (time-out
-       after 2,000 s, then a failure on cut data registers), and M26 with
-       ``reset`` in ``nsy_llr_frame`` (fails) and in ``nsy_llr`` (fails on an
-       unrelated difference).
+     - Passes, with every mutant of ``dv/mutants/equivalent.txt`` proved
+       on a machine shared with synthesis runs: M04 (``equiv``, 220 s), M17
+       (62 s), M19 (8 s), M25 (115 s with its two guarantee proofs), M26
+       (251 s) and M31 (11 s), the last five with the ``miter`` method. The same proofs fail for M02 in
+       ``nsy_tr_gate`` and M10 in ``nsy_llr``, which tests kill, for M25
+       without its assumptions and for M19 with only two clocks assumed after
+       a clear. A guarantee of five clocks without a sweep after SUP_IDLE is
+       not proved in ``nsy_sup``.
    * - ``make ACCEPT_ONLY=sp-bpsk accept``
      - Both receivers meet the loss target with CMA equalizer tracking, with
        ``nsy_sup`` selecting the carrier tracking gains after the settle
