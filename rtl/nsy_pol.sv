@@ -16,6 +16,11 @@ module nsy_pol
 
   logic beat_accept;
   logic sp_mode;
+  logic sp_mode_c0_q;
+  logic [3:0] acc_log2_c0_q;
+  logic [1:0] acc_stride_c0_q;
+  logic [15:0] alpha_min_c0_q;
+  pol_cfg_t est_cfg;
   logic in_valid_c0_q;
   smp_beat_t in_beat_c0_q;
 
@@ -29,7 +34,32 @@ module nsy_pol
   logic signed [31:0] lag_im;
 
   assign beat_accept = ddc_pol_valid && !sup_pol_ctl.flush;
-  assign sp_mode = (csr_pol_mode == MODE_SP_BPSK) || (csr_pol_mode == MODE_SP_QPSK);
+
+  // static configuration, registered off the port
+  // lpf_shift is not registered here. It can be written during a run and must reach
+  // the estimator with the beat it arrives with.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sp_mode_c0_q <= 1'b0;
+      acc_log2_c0_q <= '0;
+      acc_stride_c0_q <= '0;
+      alpha_min_c0_q <= '0;
+    end else begin
+      sp_mode_c0_q <= (csr_pol_mode == MODE_SP_BPSK) || (csr_pol_mode == MODE_SP_QPSK);
+      acc_log2_c0_q <= csr_pol_cfg.acc_log2;
+      acc_stride_c0_q <= csr_pol_cfg.acc_stride;
+      alpha_min_c0_q <= csr_pol_cfg.alpha_min;
+    end
+  end
+
+  assign sp_mode = sp_mode_c0_q;
+
+  always_comb begin
+    est_cfg.acc_log2   = acc_log2_c0_q;
+    est_cfg.acc_stride = acc_stride_c0_q;
+    est_cfg.lpf_shift  = csr_pol_cfg.lpf_shift;
+    est_cfg.alpha_min  = alpha_min_c0_q;
+  end
 
   // c0, input register shared by the combiner and the estimator
   always_ff @(posedge clk or negedge rst_n) begin
@@ -70,7 +100,7 @@ module nsy_pol
       .rst_n             (rst_n),
       .pol_est_flush     (sup_pol_ctl.flush),
       .pol_est_accept    (beat_accept),
-      .csr_est_cfg       (csr_pol_cfg),
+      .csr_est_cfg       (est_cfg),
       .sup_est_freeze    (sup_pol_ctl.freeze),
       .sup_est_fade      (sup_pol_fade),
       .in_est_valid      (in_valid_c0_q),
@@ -85,7 +115,7 @@ module nsy_pol
       .rst_n           (rst_n),
       .pol_lag_flush   (sup_pol_ctl.flush),
       .pol_lag_accept  (beat_accept),
-      .csr_lag_acc_log2(csr_pol_cfg.acc_log2),
+      .csr_lag_acc_log2(acc_log2_c0_q),
       .comb_lag_valid  (comb_lag_valid),
       .comb_lag_z      (pol_tr_beat.x),
       .lag_sts_valid   (lag_valid),

@@ -89,11 +89,18 @@ module nsy_pol_est
   logic signed [WIN_W-1:0] win_acc_q[QTY];
   logic signed [WIN_W-1:0] win_sum_q[QTY];
   logic signed [WIN_W-1:0] win_total[QTY];
+  logic signed [WIN_W-1:0] win_added[QTY];
+  logic signed [WIN_W-1:0] win_held[QTY];
   logic [TAG_W-1:0] win_tag_q;
 
   // estimate
   logic [STEP_W-1:0] step_q;
+  logic [STEP_W-1:0] step_next;
   logic step_run;
+  logic cordic_load_phi_q;
+  logic cordic_load_theta_q;
+  logic cordic_iterate_q;
+  logic [3:0] cordic_iter_q;
   logic signed [MEAN_W-1:0] mean_q[QTY];
   logic signed [FILT_W-1:0] filt_q[QTY];
   logic [3:0] lpf_shift_q;
@@ -103,13 +110,13 @@ module nsy_pol_est
   logic [QTY-1:0] decay_carry_q;
   logic signed [FILT_W-1:0] filt_decayed_q[QTY];
   logic signed [FILT_W-1:0] input_share_q[QTY];
+  logic signed [MEAN_W-1:0] filt_rounded_q[QTY];
   logic signed [MEAN_W-1:0] diff_q;
   cordic_state_t cordic_q;
   cordic_state_t cordic_next;
   cordic_state_t cordic_load;
   cordic_t load_x;
   cordic_t load_y;
-  logic [3:0] iter_base;
   cordic_t mag_c_q;
   logic [PHASE_W-1:0] phi_new_q;
   logic [PHASE_W-1:0] theta_new_q;
@@ -229,11 +236,12 @@ module nsy_pol_est
   assign win_taint_now = (win_step && beat_masked) || restore_load;
   assign win_good = !(win_first ? win_taint_now : (win_taint_q || win_taint_now)) && !sup_est_freeze;
 
+  // the fade mask arrives late from the port, so it selects between two finished totals
   always_comb begin
     for (int qty = 0; qty < QTY; qty++) begin
-      logic signed [WIN_W-1:0] part;
-      part = beat_masked ? '0 : WIN_W'(beat_stat_s3_q[qty]);
-      win_total[qty] = win_first ? part : win_acc_q[qty] + part;
+      win_added[qty] = win_first ? WIN_W'(beat_stat_s3_q[qty]) : win_acc_q[qty] + WIN_W'(beat_stat_s3_q[qty]);
+      win_held[qty] = win_first ? '0 : win_acc_q[qty];
+      win_total[qty] = beat_masked ? win_held[qty] : win_added[qty];
     end
   end
 
@@ -269,20 +277,44 @@ module nsy_pol_est
   // estimate sequence
   assign step_run = pol_est_accept && !restore_load;
 
+  always_comb begin
+    if (restore_load) begin
+      step_next = STEP_IDLE;
+    end else if (win_step && win_last_beat && win_good) begin
+      step_next = STEP_NORM;
+    end else if (step_q == STEP_APPLY) begin
+      step_next = STEP_IDLE;
+    end else if (step_q != STEP_IDLE) begin
+      step_next = step_q + 1'b1;
+    end else begin
+      step_next = STEP_IDLE;
+    end
+  end
+
+  // cordic controls decoded one beat ahead, off the path into cordic_q
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_q <= STEP_IDLE;
+      cordic_load_phi_q <= 1'b0;
+      cordic_load_theta_q <= 1'b0;
+      cordic_iterate_q <= 1'b0;
+      cordic_iter_q <= '0;
     end else if (pol_est_flush) begin
       step_q <= STEP_IDLE;
+      cordic_load_phi_q <= 1'b0;
+      cordic_load_theta_q <= 1'b0;
+      cordic_iterate_q <= 1'b0;
+      cordic_iter_q <= '0;
     end else if (pol_est_accept) begin
-      if (restore_load) begin
-        step_q <= STEP_IDLE;
-      end else if (win_step && win_last_beat && win_good) begin
-        step_q <= STEP_NORM;
-      end else if (step_q == STEP_APPLY) begin
-        step_q <= STEP_IDLE;
-      end else if (step_q != STEP_IDLE) begin
-        step_q <= step_q + 1'b1;
+      step_q <= step_next;
+      cordic_load_phi_q <= (step_next == STEP_LOAD_PHI);
+      cordic_load_theta_q <= (step_next == STEP_LOAD_THETA);
+      cordic_iterate_q <= (step_next >= STEP_ITER_PHI && step_next < STEP_DONE_PHI)
+                          || (step_next >= STEP_ITER_THETA && step_next < STEP_DONE_THETA);
+      if (step_next == STEP_ITER_PHI || step_next == STEP_ITER_THETA) begin
+        cordic_iter_q <= '0;
+      end else if (cordic_iterate_q) begin
+        cordic_iter_q <= cordic_iter_q + 4'd2;
       end
     end
   end
@@ -344,11 +376,21 @@ module nsy_pol_est
     end
   end
 
+  // The cordic load reads the rounded states in the beat after the low-pass write. They are
+  // rounded from the same sum here, which keeps the rounding add out of the load path.
+  always_ff @(posedge clk) begin
+    if (step_run && step_q == STEP_LPF) begin
+      for (int qty = 0; qty < QTY; qty++) begin
+        filt_rounded_q[qty] <= filt_int(FILT_W'(filt_decayed_q[qty] + input_share_q[qty]));
+      end
+    end
+  end
+
   // time-shared cordic, two iterations per beat
   always_comb begin
-    if (step_q == STEP_LOAD_PHI) begin
-      load_x = CORDIC_W'(filt_int(filt_q[Q_YX_RE]));
-      load_y = CORDIC_W'(filt_int(filt_q[Q_YX_IM]));
+    if (cordic_load_phi_q) begin
+      load_x = CORDIC_W'(filt_rounded_q[Q_YX_RE]);
+      load_y = CORDIC_W'(filt_rounded_q[Q_YX_IM]);
     end else begin
       load_x = CORDIC_W'(diff_q);
       load_y = mag_c_q <<< 1;
@@ -364,16 +406,13 @@ module nsy_pol_est
     end
   end
 
-  assign iter_base = (step_q >= STEP_ITER_THETA) ? 4'((step_q - STEP_ITER_THETA) << 1)
-      : 4'((step_q - STEP_ITER_PHI) << 1);
-  assign cordic_next = cordic_iter(cordic_iter(cordic_q, iter_base), iter_base + 4'd1);
+  assign cordic_next = cordic_iter(cordic_iter(cordic_q, cordic_iter_q), cordic_iter_q | 4'd1);
 
   always_ff @(posedge clk) begin
     if (step_run) begin
-      if (step_q == STEP_LOAD_PHI || step_q == STEP_LOAD_THETA) begin
+      if (cordic_load_phi_q || cordic_load_theta_q) begin
         cordic_q <= cordic_load;
-      end else if ((step_q >= STEP_ITER_PHI && step_q < STEP_DONE_PHI)
-                   || (step_q >= STEP_ITER_THETA && step_q < STEP_DONE_THETA)) begin
+      end else if (cordic_iterate_q) begin
         cordic_q <= cordic_next;
       end
     end
@@ -382,7 +421,7 @@ module nsy_pol_est
   always_ff @(posedge clk) begin
     if (step_run) begin
       if (step_q == STEP_LOAD_PHI) begin
-        diff_q <= filt_int(filt_q[Q_XX]) - filt_int(filt_q[Q_YY]);
+        diff_q <= filt_rounded_q[Q_XX] - filt_rounded_q[Q_YY];
       end
       if (step_q == STEP_DONE_PHI) begin
         logic signed [GAIN_PROD_W-1:0] scaled;
