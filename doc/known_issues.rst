@@ -204,9 +204,11 @@ Missed targets and failing tests
        older ``nsy_cpe``, 293,183 for ``nsy_cfe``, 287,622 for ``nsy_pol`` and
        230,044 for an older ``nsy_ain``, and an earlier module run put
        ``nsy_eq`` near 0.95 million, against an estimate of 450,000 to
-       600,000 for the whole block. The equalizer's 112 gradient products run
-       at the full beat rate even when the update is decimated, and the
+       600,000 for the whole block. The equalizer's 84 gradient products
+       (three per complex tap, previously 112) run at the full beat rate,
+       because DD-LMS must be able to update from every window, and the
        sixteen interpolators of ``nsy_tr`` are full-rate Farrow structures.
+       ``nsy_eq`` has not been synthesized with the three-multiply gradient.
 
 Features not built
 ------------------

@@ -224,19 +224,18 @@ package nsy_eq_pkg;
     return prod;
   endfunction
 
-  // gradient e * conj(w)
-  function automatic grad_t grad_mul(input err_t err, input cplx_t sample);
-    logic signed [GRAD_W-1:0] err_re;
-    logic signed [GRAD_W-1:0] err_im;
-    logic signed [GRAD_W-1:0] sample_re;
-    logic signed [GRAD_W-1:0] sample_im;
+  // gradient e * conj(w) as k1 + k2 (real) and k1 - k3 (imaginary)
+  function automatic grad_t grad_mul(input err_t err, input logic signed [ERR_W:0] err_sum,
+                                     input term_t term);
+    logic signed [GRAD_W-1:0] k1;
+    logic signed [GRAD_W-1:0] k2;
+    logic signed [GRAD_W-1:0] k3;
     grad_t grad;
-    err_re = GRAD_W'(err.re);
-    err_im = GRAD_W'(err.im);
-    sample_re = GRAD_W'(sample.re);
-    sample_im = GRAD_W'(sample.im);
-    grad.re = err_re * sample_re + err_im * sample_im;
-    grad.im = err_im * sample_re - err_re * sample_im;
+    k1 = GRAD_W'(term.re) * GRAD_W'(err_sum);
+    k2 = GRAD_W'(err.im) * GRAD_W'(term.diff);
+    k3 = GRAD_W'(err.re) * GRAD_W'(term.sum);
+    grad.re = k1 + k2;
+    grad.im = k1 - k3;
     return grad;
   endfunction
 

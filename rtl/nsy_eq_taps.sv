@@ -27,6 +27,11 @@ module nsy_eq_taps
   logic update_u2;
   logic dp_u2;
 
+  logic signed [ERR_W:0] err_x_sum_e;
+  logic signed [ERR_W:0] err_y_sum_e;
+  term_t [TAPS-1:0] term_x_e;
+  term_t [TAPS-1:0] term_y_e;
+
   grad_t [TAPS-1:0] grad_xx_u1;
   grad_t [TAPS-1:0] grad_xy_u1;
   grad_t [TAPS-1:0] grad_yx_u1;
@@ -90,11 +95,22 @@ module nsy_eq_taps
     end
   end
 
+  // rail sums shared by the three-multiply gradient
+  assign err_x_sum_e = (ERR_W + 1)'(err_tap_x_e.re) + (ERR_W + 1)'(err_tap_x_e.im);
+  assign err_y_sum_e = (ERR_W + 1)'(err_tap_y_e.re) + (ERR_W + 1)'(err_tap_y_e.im);
+
+  always_comb begin
+    for (int i = 0; i < TAPS; i++) begin
+      term_x_e[i] = term_of(win_tap_wx_e[i]);
+      term_y_e[i] = term_of(win_tap_wy_e[i]);
+    end
+  end
+
   // gradient
   always_ff @(posedge clk) begin
     if (win_tap_advance && win_tap_update_e) begin
       for (int i = 0; i < TAPS; i++) begin
-        grad_xx_u1[i] <= grad_mul(err_tap_x_e, win_tap_wx_e[i]);
+        grad_xx_u1[i] <= grad_mul(err_tap_x_e, err_x_sum_e, term_x_e[i]);
       end
     end
   end
@@ -102,9 +118,9 @@ module nsy_eq_taps
   always_ff @(posedge clk) begin
     if (win_tap_advance && win_tap_update_e && win_tap_dp_e) begin
       for (int i = 0; i < TAPS; i++) begin
-        grad_xy_u1[i] <= grad_mul(err_tap_x_e, win_tap_wy_e[i]);
-        grad_yx_u1[i] <= grad_mul(err_tap_y_e, win_tap_wx_e[i]);
-        grad_yy_u1[i] <= grad_mul(err_tap_y_e, win_tap_wy_e[i]);
+        grad_xy_u1[i] <= grad_mul(err_tap_x_e, err_x_sum_e, term_y_e[i]);
+        grad_yx_u1[i] <= grad_mul(err_tap_y_e, err_y_sum_e, term_x_e[i]);
+        grad_yy_u1[i] <= grad_mul(err_tap_y_e, err_y_sum_e, term_y_e[i]);
       end
     end
   end

@@ -877,21 +877,32 @@ stages.
 Synthesis with the project flow settings, timed at the slow corner before
 placement, gave about 95,000 cells and a worst register-to-register path of
 1.35 ns for one symbol slice (``nsy_eq_sym``), and about 160,000 cells and
-1.6 ns for the adaptation path (``nsy_eq_taps``), against the 2.22 ns period.
+1.6 ns for the adaptation path (``nsy_eq_taps``) with the four-multiply
+gradient, against the 2.22 ns period.
 The whole unit has not been synthesized. From these figures it is near
 0.95 million cells, dominated by the 8 x 28 tap products and the 28
 full-precision tap updates per beat.
 
 The decision-directed error adds per row a phase adder chain, two table
 lookups and four 10 x 12 products, and the tap window adds two banks of 28 x
-48 flops. The gradient, step and accumulation of the CMA update are shared.
-The adaptation path is larger than its job needs: at ``dd_decim`` or
-``cma_decim`` above 0 the 112 gradient products and 56 step shifters still run
-at the full beat rate, and time-sharing them over 2 to 4 beats would cut
-``nsy_eq_taps`` by about half at one more beat of loop latency per step of
-sharing. The 26-bit row sums and the 13-bit coefficient rail sums are exact,
-and 24-bit accumulators with 12 guard bits are wider than a step of s >= 4
-needs.
+48 flops. The gradient, step and accumulation of the CMA update are shared
+with the DD update.
+
+The gradient of each tap also uses three multiplies, k1 = wr(er + ei),
+k2 = ei(wi - wr) and k3 = er(wr + wi), with gr = k1 + k2 and gi = k1 - k3.
+The error sum is formed once per row and the sample sums once per picked
+sample, so a DP update takes 84 products instead of 112. The result equals the
+form of `Adaptation settings`_ exactly, and the tap values are the same as
+with four multiplies. The pre-adds sit in the gradient stage ahead of the
+multiply. This stage has not been synthesized since.
+
+The gradient bank is not shared over beats. DD-LMS must be able to update
+from every window (``dd_decim`` = 0, the recommended setting), and CMA
+acquisition runs at ``cma_decim`` = 0, so a bank shared over two beats would
+halve the highest update rate and add a beat to the loop. The gradient and
+step registers are written only for windows that give an update. The 26-bit
+row sums and the 13-bit coefficient rail sums are exact, and 24-bit
+accumulators with 12 guard bits are wider than a step of s >= 4 needs.
 
 Structure
 ---------

@@ -76,8 +76,11 @@ Field                           Width  Meaning
 ==============================  =====  ==================================================================
 
 The mode and the register fields other than ``lpf_shift`` are static during a
-run. ``lpf_shift`` can be written while the unit runs and is sampled once per
-window (see `Estimate`_). SP means ``MODE_SP_BPSK`` or ``MODE_SP_QPSK``.
+run. They are registered at the unit input and take effect one cycle after
+they change, which keeps the port out of the lag and window sums. ``lpf_shift``
+can be written while the unit runs and is sampled once per window (see
+`Estimate`_), so it goes to the estimator without that register. SP means
+``MODE_SP_BPSK`` or ``MODE_SP_QPSK``.
 
 Number formats
 --------------
@@ -243,6 +246,13 @@ exactly, where ~Fh = -Fh - 1. The implementation registers ~Fh and c with beat
 e + 5, adds Fv, ~Fh and the carry c and shifts Gv with beat e + 6, and adds the
 two with beat e + 7. Fv does not change from beat e + 5 to e + 7 of a window
 that is not discarded, so the low-pass states are those of the table.
+
+The rounded states rnd(Fv, 16) that the CORDIC load and Dv read with beat
+e + 8 are registered with beat e + 7 from the same sum that writes Fv. The
+CORDIC load, iterate and iteration-index controls are decoded from the next
+step and registered with the step counter, so the CORDIC register is fed
+only from registers and its own arithmetic. Neither changes a value of the
+table.
 
 The estimate is frozen when min(alpha_n, beta_n) < ``alpha_min`` (unsigned).
 A frozen estimate still applies theta_n but keeps phi_a, and
