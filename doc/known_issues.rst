@@ -197,8 +197,9 @@ Missed targets and failing tests
        did not finish (implementation chapter). The port paths that fail in
        ``nsy_tr`` (-116 ps), ``nsy_fsy`` (-62 ps), ``nsy_llr`` (-41 ps),
        ``nsy_ain`` and ``nsy_cpe`` start at a register of the neighbouring
-       unit at the top and have not been timed there. ``make pnr`` has not
-       been run.
+       unit at the top and have not been timed there. The gradient stage of
+       ``nsy_eq_taps`` is longer with the three-multiply form and has not been
+       timed in the flow. ``make pnr`` has not been run.
    * - Area well over the estimate
      - Unit synthesis gives 671,552 cells for ``nsy_tr``, 459,873 for an
        older ``nsy_cpe``, 293,183 for ``nsy_cfe``, 287,622 for ``nsy_pol`` and

@@ -894,7 +894,7 @@ The error sum is formed once per row and the sample sums once per picked
 sample, so a DP update takes 84 products instead of 112. The result equals the
 form of `Adaptation settings`_ exactly, and the tap values are the same as
 with four multiplies. The pre-adds sit in the gradient stage ahead of the
-multiply. This stage has not been synthesized since.
+multiply and lengthen it, and the stage has not been timed in the flow since.
 
 The gradient bank is not shared over beats. DD-LMS must be able to update
 from every window (``dd_decim`` = 0, the recommended setting), and CMA
