@@ -346,6 +346,27 @@ Limits and weaknesses
        tracking, mostly right after the handover, and with the gear-shifted
        carrier gains it once drifted in frequency together with ``nsy_cfe``
        (9,600 errors against 0). Only unit tests (``test-eq``) run DD-LMS.
+       Single points of the SP-BPSK acceptance were run through the top
+       harness as ``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept`` runs them
+       (``Vnsy_top ber 21 <Es/N0> 100 2000000 1500000 16``, seed 21) with
+       ``EQ`` written as 0x10070005, 0x10080005 and 0x100A0005
+       (``dd_step`` 7, 8 and 10). They show two faults. With ``dd_step`` 7
+       tracking is lost at 8 and 13 dB (BER 0.5, as in the acceptance run).
+       A tap snapshot read every 500 cycles, from a harness build that is not
+       committed, showed the hxx taps one T/2 sample either side of the
+       centre turning from the positive values that CMA tracking keeps to
+       negative ones within about 1,000 cycles of the handover, while the
+       ``nsy_cfe`` frequency wandered by about 12 MHz. The DD tap update and
+       the carrier loops are therefore unstable together at that step, which
+       the root estimate of the ``nsy_eq`` chapter does not include. With
+       ``dd_step`` 8 tracking holds at 10 dB (99 errors in 2,000,128 bits)
+       and 13 dB (none), and with ``dd_step`` 10 at 11 dB (36 errors) and
+       13 dB (none). At 8 dB, near the BER 10^-3 point, every setting fails:
+       ``dd_step`` 8 loses tracking (BER 0.13) and ``dd_step`` 10 gives
+       BER 1.3·10^-2 (9,472 bits), against 1.3·10^-3 (23,808 bits) for CMA
+       tracking in a run of 12,000 cycles. In the ``dd_step`` 10 run the taps stayed close to those reached at
+       carrier lock, which CMA tracking goes on to refine and the slower DD
+       update does not. Neither fault is fixed.
    * - DD-LMS phase references are old
      - The extrapolated ``nsy_cfe`` phase is 15 beats old and the ``nsy_cpe``
        estimate that starts the residual phase tracker 33 beats, also with the

@@ -395,8 +395,12 @@ limit. The residual phase
 tracker and the common phase of the taps both act on the tangential part of
 the error, so their gains add on that mode. By a root estimate of the two
 delayed integrators (4 and 9 beats, tracker gain up to 0.14) that mode needs
-s >= 3, which no test has checked at its limit. ``dd_step`` = 7 at
-``dd_decim`` = 0 is recommended, which gives s = 7 to 11 through the SNR table.
+s >= 3, which no test has checked at its limit. The estimate leaves out
+nsy_cfe, whose carrier loop follows the same row output. In the SP-BPSK
+acceptance chain at ``dd_decim`` = 0, ``dd_step`` = 7 lost tracking at
+Es/N0 8 and 13 dB, ``dd_step`` = 8 held it at 10 and 13 dB but not at 8 dB,
+and no setting matched CMA tracking at 8 dB (known issues). No DD step is
+recommended until that is resolved.
 
 Decision-directed error
 -----------------------
