@@ -366,7 +366,12 @@ Limits and weaknesses
        BER 1.3·10^-2 (9,472 bits), against 1.3·10^-3 (23,808 bits) for CMA
        tracking in a run of 12,000 cycles. In the ``dd_step`` 10 run the taps stayed close to those reached at
        carrier lock, which CMA tracking goes on to refine and the slower DD
-       update does not. Neither fault is fixed.
+       update does not. With ``dd_step`` 7 and the ``nsy_cfe`` tracking gear
+       slowed from kf 4, kr 9 to kf 6, kr 12 (``CFE`` written as 0x0618C215)
+       13 dB held (no error in 2,000,128 bits) and 8 dB did not (BER 0.12),
+       which points at the frequency noise of ``nsy_cfe`` entering θ through
+       the 15-beat extrapolation. This is not established. Neither fault is
+       fixed.
    * - DD-LMS phase references are old
      - The extrapolated ``nsy_cfe`` phase is 15 beats old and the ``nsy_cpe``
        estimate that starts the residual phase tracker 33 beats, also with the
