@@ -901,7 +901,7 @@ with four multiplies. The pre-adds sit in the gradient stage ahead of the
 multiply and lengthen it, and the stage has not been timed in the flow since.
 
 The gradient bank is not shared over beats. DD-LMS must be able to update
-from every window (``dd_decim`` = 0, the recommended setting), and CMA
+from every window (``dd_decim`` = 0), and CMA
 acquisition runs at ``cma_decim`` = 0, so a bank shared over two beats would
 halve the highest update rate and add a beat to the loop. The gradient and
 step registers are written only for windows that give an update. The 26-bit
