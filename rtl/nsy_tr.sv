@@ -65,17 +65,7 @@ module nsy_tr
     body_t body;
   } slot_t;
 
-  typedef struct packed {
-    logic [4:0] kp_acq;
-    logic [4:0] ki_acq;
-    logic [4:0] kp_trk;
-    logic [4:0] ki_trk;
-  } gains_t;
-
-  logic [NCO_W-1:0] step_nominal_q;
-  logic [18:0] step_recip_q;
-  logic [4:0] lw_shift_q;
-  gains_t gains_q;
+  tr_cfg_t cfg_q;
   logic flush;
   logic beat_en;
 
@@ -144,29 +134,13 @@ module nsy_tr
   assign flush   = sup_tr_ctl.flush;
   assign beat_en = pol_tr_valid && !flush;
 
-  // the static configuration is copied every clock to start its paths at a local flop
+  // the configuration is static, so it is copied every clock to start its
+  // paths at a local flop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_nominal_q <= '0;
-      step_recip_q <= '0;
-      lw_shift_q <= '0;
+      cfg_q <= '0;
     end else begin
-      step_nominal_q <= csr_tr_cfg.step_nominal;
-      step_recip_q <= csr_tr_cfg.step_recip;
-      lw_shift_q <= csr_tr_cfg.lw_shift;
-    end
-  end
-
-  // The loop gains can be written while the unit runs. They are sampled with every input
-  // beat, so a change takes effect on a beat boundary whatever the clock of the write.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gains_q <= '0;
-    end else if (beat_en) begin
-      gains_q.kp_acq <= csr_tr_cfg.kp_acq;
-      gains_q.ki_acq <= csr_tr_cfg.ki_acq;
-      gains_q.kp_trk <= csr_tr_cfg.kp_trk;
-      gains_q.ki_trk <= csr_tr_cfg.ki_trk;
+      cfg_q <= csr_tr_cfg;
     end
   end
 
@@ -209,11 +183,11 @@ module nsy_tr
       .rst_n             (rst_n),
       .beat_en           (beat_en),
       .flush             (flush),
-      .cfg_step_nominal  (step_nominal_q),
-      .cfg_kp_acq        (gains_q.kp_acq),
-      .cfg_ki_acq        (gains_q.ki_acq),
-      .cfg_kp_trk        (gains_q.kp_trk),
-      .cfg_ki_trk        (gains_q.ki_trk),
+      .cfg_step_nominal  (cfg_q.step_nominal),
+      .cfg_kp_acq        (cfg_q.kp_acq),
+      .cfg_ki_acq        (cfg_q.ki_acq),
+      .cfg_kp_trk        (cfg_q.kp_trk),
+      .cfg_ki_trk        (cfg_q.ki_trk),
       .ctl_track         (sup_tr_ctl.track),
       .ctl_holdover      (sup_tr_ctl.holdover),
       .win_live          (win_live),
@@ -235,7 +209,7 @@ module nsy_tr
       .rst_n            (rst_n),
       .beat_en          (beat_en),
       .flush            (flush),
-      .cfg_lw_shift     (lw_shift_q),
+      .cfg_lw_shift     (cfg_q.lw_shift),
       .fade_active      (sup_tr_fade.active),
       .fade_onset       (sup_tr_fade.onset),
       .loop_long_advance(loop_pos_advance),
@@ -255,7 +229,7 @@ module nsy_tr
       .rst_n            (rst_n),
       .beat_en          (beat_en),
       .flush            (flush),
-      .cfg_step_recip   (step_recip_q),
+      .cfg_step_recip   (cfg_q.step_recip),
       .win_live         (win_live),
       .nco_pos_neg_phase(loop_pos_neg_phase),
       .nco_pos_advance  (loop_pos_advance),
