@@ -117,14 +117,10 @@ Configuration and control
      - loads the long-window frequency into the integrator on its rising
        edge, then holds the integrator and zeroes the proportional path
 
-The configuration other than the four gains is static while the unit runs.
-Software changes it only while ``flush`` is high or through a retune, which
-flushes the unit. The unit copies it into a register every clock, so it must
-be stable from the clock before the first beat after reset or flush. The
-gains (``kp_acq``, ``ki_acq``, ``kp_trk``, ``ki_trk``) can change while the
-unit runs, because the register block applies them at a frame start. They are
-registered with every input beat, and the loop uses the gains sampled with
-beat b-2 for A(b) (see `NCO and loop filter`_). The mode
+The configuration is static while the unit runs. Software changes it only
+while ``flush`` is high or through a retune, which flushes the unit. The unit
+copies it into a register every clock, so it must be stable from the clock
+before the first beat after reset or flush. The mode
 is sampled with every input beat and applies to that beat.
 
 Beats and windows
@@ -164,8 +160,7 @@ with E_j = 0 and hold(j) = 0 for j < 0:
 
 .. code-block:: text
 
-   g(b)   = track sampled with beat b-1 ? (kp_trk, ki_trk) : (kp_acq, ki_acq),
-            with the gains sampled with beat b-2
+   g(b)   = track sampled with beat b-1 ? (kp_trk, ki_trk) : (kp_acq, ki_acq)
    hold(b)= holdover sampled with beat b
    dI(b)  = rshift(E[b-20] * 2^16, ki)
    P(b)   = hold(b-1) ? 0 : sat(rshift(E[b-20] * 2^16, kp), 30)
@@ -188,9 +183,9 @@ load(b) is defined under holdover below. The NCO recurrence is one 32-bit add
 per input beat.
 
 E_w is the Gardner error of window w, so the loop latency is 20 beats: the
-error of window w changes A(w+20) and hence Θ(w+21). For A(b) the gains are
-sampled with beat b-2, ``track`` with beat b-1 and ``holdover`` with beats
-b-1 and b-2. The per-sample step in use is step(b) = step_nominal + I(b).
+error of window w changes A(w+20) and hence Θ(w+21). Gains and ``track`` are
+sampled with beat b-1 and ``holdover`` with beats b-1 and b-2 for A(b). The
+per-sample step in use is step(b) = step_nominal + I(b).
 
 Output positions
 ----------------
