@@ -47,7 +47,7 @@ nsy_csr    current   17,426    9 fakeram7_2048x39      +633           +1,242 ps,
                                                                       start row
 nsy_sup    current   29,575    2 fakeregfile_128x64    +135           +466 ps, step timer to relock count
 nsy_ain    older     230,044   4 fakeregfile_128x64    -1.7           +535 ps, AGC gain to gain product
-nsy_pol    current   287,622   none                    -282           -15.5 ps, ``step_q`` to the CORDIC input
+nsy_pol    current   288,607   none                    +124.5         +124.5 ps, CORDIC iteration index to
                                                                       ``cordic_q`` in ``nsy_pol_est``
 nsy_ddc    -         -         -                       -              not finished
 nsy_tr     current   671,552   none                    -116           +311 ps, inside a Farrow interpolator
@@ -64,15 +64,19 @@ frequency register, and the previous ``nsy_llr`` lacks the erased counts.
 ``nsy_ddc`` and ``nsy_eq`` (previous RTL) and ``nsy_cpe`` (previous RTL) were
 still in synthesis when these figures were recorded.
 
-Every negative figure in the all-paths column except that of ``nsy_pol`` is a
-path from a unit port (``sup_tr_fade`` into the ``nsy_tr`` loop integrator,
+Every negative figure in the all-paths column is a path from a unit port (``sup_tr_fade`` into the ``nsy_tr`` loop integrator,
 ``csr_fsy_cfg`` into ``fsy_tr_defer``, ``sup_llr_ctl`` into the FIFO tiles of
 ``nsy_llr``, and the ``nsy_ain`` and ``nsy_cpe`` ports), which the 30 % port
 budget makes fail and which starts at a register of the neighbouring unit at
-the top. ``nsy_pol`` fails inside the unit. Its low-pass update, which failed
-by 314 ps when it shifted the error by ``lpf_shift`` and added it in one
-stage, is now formed in three stages and no longer appears. The next path,
-from ``step_q`` to the CORDIC input register, fails by 15.5 ps, and its port
-path from ``csr_pol_cfg`` into the lag sums by 282 ps. Both are listed in the
-known issues, with the area against the architecture's estimate of 450,000 to
-600,000 cells for the whole block.
+the top. The area against the architecture's estimate of 450,000 to 600,000
+cells for the whole block is listed in the known issues.
+
+``nsy_pol`` meets timing in ``make synth DESIGN=nsy_pol``, with 124.5 ps of
+slack on every path and no negative slack. Its earlier failures were the
+low-pass update (-314 ps, now formed in three stages), the path from the
+estimate step counter through the CORDIC shift select into ``cordic_q``
+(-15.5 ps) and the port path from ``csr_pol_cfg`` into the lag sums
+(-282 ps). The CORDIC controls are now registered a beat ahead and the
+static configuration at the unit input. The worst path is now the two
+CORDIC iterations of one beat, from the registered iteration index to
+``cordic_q``.

@@ -183,12 +183,6 @@ Missed targets and failing tests
        the slow units first. Build reuse across mutants is not done, because
        Verilator rewrites every output file and no compiler cache is
        installed.
-   * - Register-to-register path in ``nsy_pol`` fails timing
-     - ``make synth DESIGN=nsy_pol`` gives -15.5 ps from ``step_q`` to the
-       CORDIC input register ``cordic_q`` in ``nsy_pol_est``, after the
-       three-stage low-pass update removed the earlier -314 ps path into
-       ``filt_q``. The port path from ``csr_pol_cfg`` into the lag sums fails
-       by 282 ps against the 30 % port budget. Not fixed.
    * - Synthesis and timing of every unit at its current RTL
      - The whole top has not been synthesized. ``nsy_csr``, ``nsy_pol``,
        ``nsy_tr``, ``nsy_fsy`` and ``nsy_sup`` were synthesized at their
@@ -202,7 +196,7 @@ Missed targets and failing tests
        timed in the flow. ``make pnr`` has not been run.
    * - Area well over the estimate
      - Unit synthesis gives 671,552 cells for ``nsy_tr``, 459,873 for an
-       older ``nsy_cpe``, 293,183 for ``nsy_cfe``, 287,622 for ``nsy_pol`` and
+       older ``nsy_cpe``, 293,183 for ``nsy_cfe``, 288,607 for ``nsy_pol`` and
        230,044 for an older ``nsy_ain``, and an earlier module run put
        ``nsy_eq`` near 0.95 million, against an estimate of 450,000 to
        600,000 for the whole block. The equalizer's 84 gradient products
