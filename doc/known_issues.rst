@@ -339,7 +339,8 @@ Limits and weaknesses
        setting it made 5 to 34 decision errors after lock against 1 with CMA
        tracking, mostly right after the handover, and with the gear-shifted
        carrier gains it once drifted in frequency together with ``nsy_cfe``
-       (9,600 errors against 0). Only unit tests (``test-eq``) run DD-LMS.
+       (9,600 errors against 0). Of the committed tests only the unit tests
+       (``test-eq``) run DD-LMS.
        Single points of the SP-BPSK acceptance were run through the top
        harness as ``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept`` runs them
        (``Vnsy_top ber 21 <Es/N0> 100 2000000 1500000 16``, seed 21) with
@@ -358,9 +359,9 @@ Limits and weaknesses
        13 dB (none). At 8 dB, near the BER 10^-3 point, every setting fails:
        ``dd_step`` 8 loses tracking (BER 0.13) and ``dd_step`` 10 gives
        BER 1.3·10^-2 (9,472 bits), against 1.3·10^-3 (23,808 bits) for CMA
-       tracking in a run of 12,000 cycles. In the ``dd_step`` 10 run the taps stayed close to those reached at
-       carrier lock, which CMA tracking goes on to refine and the slower DD
-       update does not. With ``dd_step`` 7 and the ``nsy_cfe`` tracking gear
+       tracking in a run of 12,000 cycles. In the ``dd_step`` 10 run the taps
+       stayed close to those reached at carrier lock, which CMA tracking goes
+       on to refine and the slower DD update does not. With ``dd_step`` 7 and the ``nsy_cfe`` tracking gear
        slowed from kf 4, kr 9 to kf 6, kr 12 (``CFE`` written as 0x0618C215)
        13 dB held (no error in 2,000,128 bits) and 8 dB did not (BER 0.12),
        which points at the frequency noise of ``nsy_cfe`` entering θ through
