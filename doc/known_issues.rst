@@ -365,8 +365,20 @@ Limits and weaknesses
        slowed from kf 4, kr 9 to kf 6, kr 12 (``CFE`` written as 0x0618C215)
        13 dB held (no error in 2,000,128 bits) and 8 dB did not (BER 0.12),
        which points at the frequency noise of ``nsy_cfe`` entering θ through
-       the 15-beat extrapolation. This is not established. Neither fault is
-       fixed.
+       the 15-beat extrapolation.
+
+       Both faults go away when DD-LMS starts later. With ``EQ`` at its reset
+       value (CMA tracking) and ``DD_LMS`` set by the harness at a given
+       cycle (again a harness build that is not committed), ``dd_step`` 7
+       started at cycle 20,000 gave no error in 354,816 bits at 13 dB, and
+       started at cycle 8,000 (about 6,000 cycles into ``SUP_TRACK``) gave
+       182 errors by cycle 100,000 at 8 dB, as many as CMA tracking alone.
+       ``dd_step`` 8 started at cycle 20,000 at 8 dB gave the same. The fault
+       is therefore the handover with ``SUP_FRAME``, right after carrier
+       lock, when the taps are still converging and ``nsy_cfe`` still runs
+       its acquisition gear. Which of the two matters has not been
+       separated. Starting DD-LMS only after the ``nsy_cfe`` tracking gear
+       is selected is the likely fix and is not built.
    * - DD-LMS phase references are old
      - The extrapolated ``nsy_cfe`` phase is 15 beats old and the ``nsy_cpe``
        estimate that starts the residual phase tracker 33 beats, also with the

@@ -397,10 +397,11 @@ the error, so their gains add on that mode. By a root estimate of the two
 delayed integrators (4 and 9 beats, tracker gain up to 0.14) that mode needs
 s >= 3, which no test has checked at its limit. The estimate leaves out
 nsy_cfe, whose carrier loop follows the same row output. In the SP-BPSK
-acceptance chain at ``dd_decim`` = 0, ``dd_step`` = 7 lost tracking at
-Es/N0 8 and 13 dB, ``dd_step`` = 8 held it at 10 and 13 dB but not at 8 dB,
-and no setting matched CMA tracking at 8 dB (known issues). No DD step is
-recommended until that is resolved.
+acceptance chain at ``dd_decim`` = 0, DD-LMS that started at the handover
+lost tracking with ``dd_step`` = 7 at Es/N0 8 and 13 dB. Started 6,000
+cycles or more into ``SUP_TRACK``, the same step matched CMA tracking at
+8 dB and made no error at 13 dB (known issues), so the handover is the weak
+point rather than the step.
 
 Decision-directed error
 -----------------------
@@ -609,7 +610,10 @@ sampled with ``dd_en`` high, the residual phase tracker starts from the newest
 causal nsy_cpe estimate and settles over 64 windows, and the DD updates then
 continue from the taps that CMA reached. Carrier lock must come first because
 the extrapolated NCO phase and the starting value of ψ come from nsy_cfe and
-nsy_cpe. The dispersion keeps its CMA meaning in both settings.
+nsy_cpe. Note that at this point the taps are still converging and nsy_cfe
+still runs its acquisition gear. In the acceptance chain this handover lost
+tracking, while DD-LMS started later in ``SUP_TRACK`` did not (known
+issues). The dispersion keeps its CMA meaning in both settings.
 
 Tap state
 ---------
