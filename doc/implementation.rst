@@ -40,8 +40,8 @@ marked so by the changes named below the table. "Older" is the RTL before the
 23-beat carrier loop, the AGC tracking gear and the capture SRAM.
 
 =========  ========  ========  ======================  =============  ============================================
-Unit       RTL       Cells     Macros                  Worst slack,   Worst register-to-register path
-                                                       all paths (ps)
+Unit       RTL       Cells     Macros                  Worst slack    Worst register-to-register path
+                                                       (ps)
 =========  ========  ========  ======================  =============  ============================================
 nsy_csr    current   17,426    9 fakeram7_2048x39      +633           +1,242 ps, capture state to the capture
                                                                       start row
@@ -64,12 +64,13 @@ frequency register, and the previous ``nsy_llr`` lacks the erased counts.
 ``nsy_ddc`` and ``nsy_eq`` (previous RTL) and ``nsy_cpe`` (previous RTL) were
 still in synthesis when these figures were recorded.
 
-Every negative figure in the all-paths column is a path from a unit port (``sup_tr_fade`` into the ``nsy_tr`` loop integrator,
-``csr_fsy_cfg`` into ``fsy_tr_defer``, ``sup_llr_ctl`` into the FIFO tiles of
-``nsy_llr``, and the ``nsy_ain`` and ``nsy_cpe`` ports), which the 30 % port
-budget makes fail and which starts at a register of the neighbouring unit at
-the top. The area against the architecture's estimate of 450,000 to 600,000
-cells for the whole block is listed in the known issues.
+Every negative figure in the worst-slack column is a path from a unit port
+(``sup_tr_fade`` into the ``nsy_tr`` loop integrator, ``csr_fsy_cfg`` into
+``fsy_tr_defer``, ``sup_llr_ctl`` into the FIFO tiles of ``nsy_llr``, and the
+``nsy_ain`` and ``nsy_cpe`` ports), which the 30 % port budget makes fail and
+which starts at a register of the neighbouring unit at the top. The area
+against the architecture's estimate of 450,000 to 600,000 cells for the whole
+block is listed in the known issues.
 
 ``nsy_pol`` meets timing in ``make synth DESIGN=nsy_pol``, with 124.5 ps of
 slack on every path and no negative slack. Its earlier failures were the
