@@ -72,11 +72,11 @@ which starts at a register of the neighbouring unit at the top. The area
 against the architecture's estimate of 450,000 to 600,000 cells for the whole
 block is listed in the known issues.
 
-``nsy_pol`` meets timing in ``make synth DESIGN=nsy_pol``, with at least 124.5
-ps of slack on every path and no negative slack. Its earlier failures were the
-low-pass update (-314 ps, now formed in three stages), the path from the
-estimate step counter through the CORDIC shift select into ``cordic_q`` (-15.5
-ps) and the port path from ``csr_pol_cfg`` into the lag sums (-282 ps). The
-CORDIC controls are now registered a beat ahead and the static configuration
-at the unit input. The worst path is now the two CORDIC iterations of one
-beat, from the registered iteration index to ``cordic_q``.
+``nsy_pol`` meets timing in ``make synth DESIGN=nsy_pol``, with at least
+124.5 ps of slack on every path and no negative slack. Its earlier failures
+were the low-pass update (-314 ps, now formed in three stages), the path from
+the estimate step counter through the CORDIC shift select into ``cordic_q``
+(-15.5 ps) and the port path from ``csr_pol_cfg`` into the lag sums
+(-282 ps). The CORDIC controls are now registered a beat ahead and the static
+configuration at the unit input. The worst path is now the two CORDIC
+iterations of one beat, from the registered iteration index to ``cordic_q``.
