@@ -268,12 +268,6 @@ Missed targets and failing tests
        proved and no longer run. ``bash .ci/run`` and ``make
        mutants`` were not run again, so the CI wall time with the cache is
        not known.
-   * - Register-to-register path in ``nsy_pol`` fails timing
-     - ``make synth DESIGN=nsy_pol`` gives -15.5 ps from ``step_q`` to the
-       CORDIC input register ``cordic_q`` in ``nsy_pol_est``, after the
-       three-stage low-pass update removed the earlier -314 ps path into
-       ``filt_q``. The port path from ``csr_pol_cfg`` into the lag sums fails
-       by 282 ps against the 30 % port budget. Not fixed.
    * - Synthesis and timing of every unit at its current RTL
      - The whole top has not been synthesized. ``nsy_csr``, ``nsy_pol``,
        ``nsy_tr``, ``nsy_fsy`` and ``nsy_sup`` were synthesized at their
@@ -282,16 +276,19 @@ Missed targets and failing tests
        did not finish (implementation chapter). The port paths that fail in
        ``nsy_tr`` (-116 ps), ``nsy_fsy`` (-62 ps), ``nsy_llr`` (-41 ps),
        ``nsy_ain`` and ``nsy_cpe`` start at a register of the neighbouring
-       unit at the top and have not been timed there. ``make pnr`` has not
-       been run.
+       unit at the top and have not been timed there. The gradient stage of
+       ``nsy_eq_taps`` is longer with the three-multiply form and has not been
+       timed in the flow. ``make pnr`` has not been run.
    * - Area well over the estimate
      - Unit synthesis gives 671,552 cells for ``nsy_tr``, 459,873 for an
-       older ``nsy_cpe``, 293,183 for ``nsy_cfe``, 287,622 for ``nsy_pol`` and
+       older ``nsy_cpe``, 293,183 for ``nsy_cfe``, 288,607 for ``nsy_pol`` and
        230,044 for an older ``nsy_ain``, and an earlier module run put
        ``nsy_eq`` near 0.95 million, against an estimate of 450,000 to
-       600,000 for the whole block. The equalizer's 112 gradient products run
-       at the full beat rate even when the update is decimated, and the
+       600,000 for the whole block. The equalizer's 84 gradient products
+       (three per complex tap, previously 112) run at the full beat rate,
+       because DD-LMS must be able to update from every window, and the
        sixteen interpolators of ``nsy_tr`` are full-rate Farrow structures.
+       ``nsy_eq`` has not been synthesized with the three-multiply gradient.
 
 Features not built
 ------------------
@@ -470,6 +467,44 @@ Limits and weaknesses
        (9,600 errors against 0). Besides the unit tests (``test-eq``), only
        the acceptance run with ``ACCEPT_EQ=dd`` runs DD-LMS, and it misses
        (row above).
+       Single points of the SP-BPSK acceptance were run through the top
+       harness as ``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept`` runs them
+       (``Vnsy_top ber 21 <Es/N0> 100 2000000 1500000 16``, seed 21) with
+       ``EQ`` written as 0x10070005, 0x10080005 and 0x100A0005
+       (``dd_step`` 7, 8 and 10). They show two faults. With ``dd_step`` 7
+       tracking is lost at 8 and 13 dB (BER 0.5, as in the acceptance run).
+       A tap snapshot read every 500 cycles, from a harness build that is not
+       committed, showed the hxx taps one T/2 sample either side of the
+       centre turning from the positive values that CMA tracking keeps to
+       negative ones within about 1,000 cycles of the handover, while the
+       ``nsy_cfe`` frequency wandered by about 12 MHz. The DD tap update and
+       the carrier loops are therefore unstable together at that step, which
+       the root estimate of the ``nsy_eq`` chapter does not include. With
+       ``dd_step`` 8 tracking holds at 10 dB (99 errors in 2,000,128 bits)
+       and 13 dB (none), and with ``dd_step`` 10 at 11 dB (36 errors) and
+       13 dB (none). At 8 dB, near the BER 10^-3 point, every setting fails:
+       ``dd_step`` 8 loses tracking (BER 0.13) and ``dd_step`` 10 gives
+       BER 1.3·10^-2 (9,472 bits), against 1.3·10^-3 (23,808 bits) for CMA
+       tracking in a run of 12,000 cycles. In the ``dd_step`` 10 run the taps
+       stayed close to those reached at carrier lock, which CMA tracking goes
+       on to refine and the slower DD update does not. With ``dd_step`` 7 and the ``nsy_cfe`` tracking gear
+       slowed from kf 4, kr 9 to kf 6, kr 12 (``CFE`` written as 0x0618C215)
+       13 dB held (no error in 2,000,128 bits) and 8 dB did not (BER 0.12),
+       which points at the frequency noise of ``nsy_cfe`` entering θ through
+       the 15-beat extrapolation.
+
+       Both faults go away when DD-LMS starts later. With ``EQ`` at its reset
+       value (CMA tracking) and ``DD_LMS`` set by the harness at a given
+       cycle (again a harness build that is not committed), ``dd_step`` 7
+       started at cycle 20,000 gave no error in 354,816 bits at 13 dB, and
+       started at cycle 8,000 (about 6,000 cycles into ``SUP_TRACK``) gave
+       182 errors by cycle 100,000 at 8 dB, as many as CMA tracking alone.
+       ``dd_step`` 8 started at cycle 20,000 at 8 dB gave the same. The fault
+       is therefore the handover with ``SUP_FRAME``, right after carrier
+       lock, when the taps are still converging and ``nsy_cfe`` still runs
+       its acquisition gear. Which of the two matters has not been
+       separated. Starting DD-LMS only after the ``nsy_cfe`` tracking gear
+       is selected is the likely fix and is not built.
    * - DD-LMS phase references are old
      - The extrapolated ``nsy_cfe`` phase is 15 beats old and the ``nsy_cpe``
        estimate that starts the residual phase tracker 33 beats, also with the
