@@ -112,16 +112,20 @@ Configuration and control
      - while high, every state word, pipeline valid and counter is held at its
        reset value and input beats are ignored
    * - ``track``
-     - selects the tracking gains (gear shift) and enables the long window
+     - moves the loop gains in steps to the tracking gains (gear shift) and
+       enables the long window
    * - ``holdover``
      - loads the long-window frequency into the integrator on its rising
        edge, then holds the integrator and zeroes the proportional path
 
-The configuration is static while the unit runs. Software changes it only
-while ``flush`` is high or through a retune, which flushes the unit. The unit
-copies it into a register every clock, so it must be stable from the clock
-before the first beat after reset or flush. The mode
-is sampled with every input beat and applies to that beat.
+The four gain shifts are tunables. They are sampled with every input beat and
+take effect through the gear steps described under `Gear steps`_, so a write
+that reaches the port under frame lock is applied from a defined beat. The
+other fields are static while the unit runs. Software changes them only while
+``flush`` is high or through a retune, which flushes the unit. The unit copies
+them into a register every clock, so they must be stable from the clock
+before the first beat after reset or flush. The mode is sampled with every
+input beat and applies to that beat.
 
 Beats and windows
 -----------------
@@ -160,7 +164,7 @@ with E_j = 0 and hold(j) = 0 for j < 0:
 
 .. code-block:: text
 
-   g(b)   = track sampled with beat b-1 ? (kp_trk, ki_trk) : (kp_acq, ki_acq)
+   g(b)   = (kp(b), ki(b)), the gear of beat b (see Gear steps)
    hold(b)= holdover sampled with beat b
    dI(b)  = rshift(E[b-20] * 2^16, ki)
    P(b)   = hold(b-1) ? 0 : sat(rshift(E[b-20] * 2^16, kp), 30)
@@ -183,9 +187,53 @@ load(b) is defined under holdover below. The NCO recurrence is one 32-bit add
 per input beat.
 
 E_w is the Gardner error of window w, so the loop latency is 20 beats: the
-error of window w changes A(w+20) and hence Θ(w+21). Gains and ``track`` are
-sampled with beat b-1 and ``holdover`` with beats b-1 and b-2 for A(b). The
-per-sample step in use is step(b) = step_nominal + I(b).
+error of window w changes A(w+20) and hence Θ(w+21). The gear of A(b) is
+formed from the gains and ``track`` sampled with beat b-1, and ``holdover`` is
+sampled with beats b-1 and b-2. The per-sample step in use is step(b) =
+step_nominal + I(b).
+
+Gear steps
+^^^^^^^^^^
+
+The gear is a pair of shifts (kp(b), ki(b)) held with a dwell count c(b). In
+acquisition it equals the acquisition shifts. When ``track`` rises, kp moves
+one and ki two toward their tracking values at once, and every further step
+follows after a dwell of 2^ceil(ki / 2) beats at the current ki. After reset
+or flush kp(0) = ki(0) = c(0) = 0, which no error reaches. For every b >= 1,
+with the four shifts and ``track`` sampled with beat b-1:
+
+.. code-block:: text
+
+   dwell  = 2^((ki(b-1) + 1) >> 1)
+   if not track:
+     kp(b) = kp_acq; ki(b) = ki_acq; c(b) = 0
+   else if c(b-1) == 0 or c(b-1) == dwell:
+     kp(b) = toward(kp(b-1), kp_trk, 1)
+     ki(b) = toward(ki(b-1), ki_trk, 2)
+     c(b)  = (kp(b), ki(b)) == (kp_trk, ki_trk) ? 0 : 1
+   else:
+     kp(b) = kp(b-1); ki(b) = ki(b-1); c(b) = c(b-1) + 1
+
+toward(x, t, d) is min(x + d, t) when x < t, max(x - d, t) when x > t and x
+otherwise. Moving kp by one and ki by two keeps the damping of the loop and
+halves its natural frequency at each step, and each dwell lasts about four
+time constants of the loop at that step. With the reset shifts the gear goes
+through (10, 23) and (11, 25) and reaches (12, 27) 12,288 beats after the rise
+of ``track``.
+
+The steps are needed because ``track`` rises on the timing flag of nsy_sup,
+which judges the detector level only. At that point the integrator still
+carries the frequency kick of the phase pull-in, up to (h / g) × 0.5 symbol
+per beat. With a direct change to the tracking gear about 250 ppm of it was
+left in ``make test-top-stamp-d64-narrow`` (28.125 MBaud, D = 64), and the
+tracking loop then moved the sampling instant by most of a symbol before it
+caught up.
+
+Once the gear equals the tracking shifts, c stays zero, so a tracking gain
+written under lock starts a new step on the next beat. A step toward wider
+gains (lower shifts) waits the dwell of the current ki as well. The
+acquisition shifts apply from the beat after they are sampled while ``track``
+is low.
 
 Output positions
 ----------------
@@ -287,8 +335,8 @@ h = N_s K_d 2^(-12-ki).
      - 74°
      - 32 dB
 
-The margins come from the open loop (g + h z / (z - 1)) z^-20 / (z - 1). For
-4 sps subtract one from each shift, for DP modes add one. The acquisition gear
+The margins come from the open loop (g + h z / (z - 1)) z^-20 / (z - 1). For 4 sps subtract one from each
+shift, for DP modes add one. The acquisition gear
 pulls in ±100 ppm (a steady-state I of about ±2.1 × 10^5) with a peak phase
 excursion of about 0.1 symbol.
 
