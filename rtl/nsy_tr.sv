@@ -65,7 +65,9 @@ module nsy_tr
     body_t body;
   } slot_t;
 
-  tr_cfg_t cfg_q;
+  logic [NCO_W-1:0] step_nominal_q;
+  logic [18:0] step_recip_q;
+  logic [4:0] lw_shift_q;
   logic flush;
   logic beat_en;
 
@@ -134,13 +136,17 @@ module nsy_tr
   assign flush   = sup_tr_ctl.flush;
   assign beat_en = pol_tr_valid && !flush;
 
-  // the configuration is static, so it is copied every clock to start its
-  // paths at a local flop.
+  // the static fields are copied every clock to start their paths at a local
+  // flop. The gain shifts are tunables and go to the loop from the port.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_q <= '0;
+      step_nominal_q <= '0;
+      step_recip_q <= '0;
+      lw_shift_q <= '0;
     end else begin
-      cfg_q <= csr_tr_cfg;
+      step_nominal_q <= csr_tr_cfg.step_nominal;
+      step_recip_q <= csr_tr_cfg.step_recip;
+      lw_shift_q <= csr_tr_cfg.lw_shift;
     end
   end
 
@@ -183,11 +189,11 @@ module nsy_tr
       .rst_n             (rst_n),
       .beat_en           (beat_en),
       .flush             (flush),
-      .cfg_step_nominal  (cfg_q.step_nominal),
-      .cfg_kp_acq        (cfg_q.kp_acq),
-      .cfg_ki_acq        (cfg_q.ki_acq),
-      .cfg_kp_trk        (cfg_q.kp_trk),
-      .cfg_ki_trk        (cfg_q.ki_trk),
+      .cfg_step_nominal  (step_nominal_q),
+      .cfg_kp_acq        (csr_tr_cfg.kp_acq),
+      .cfg_ki_acq        (csr_tr_cfg.ki_acq),
+      .cfg_kp_trk        (csr_tr_cfg.kp_trk),
+      .cfg_ki_trk        (csr_tr_cfg.ki_trk),
       .ctl_track         (sup_tr_ctl.track),
       .ctl_holdover      (sup_tr_ctl.holdover),
       .win_live          (win_live),
@@ -209,7 +215,7 @@ module nsy_tr
       .rst_n            (rst_n),
       .beat_en          (beat_en),
       .flush            (flush),
-      .cfg_lw_shift     (cfg_q.lw_shift),
+      .cfg_lw_shift     (lw_shift_q),
       .fade_active      (sup_tr_fade.active),
       .fade_onset       (sup_tr_fade.onset),
       .loop_long_advance(loop_pos_advance),
@@ -229,7 +235,7 @@ module nsy_tr
       .rst_n            (rst_n),
       .beat_en          (beat_en),
       .flush            (flush),
-      .cfg_step_recip   (cfg_q.step_recip),
+      .cfg_step_recip   (step_recip_q),
       .win_live         (win_live),
       .nco_pos_neg_phase(loop_pos_neg_phase),
       .nco_pos_advance  (loop_pos_advance),

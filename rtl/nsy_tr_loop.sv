@@ -35,11 +35,18 @@ module nsy_tr_loop
   localparam int unsigned DELTA_W = INT_W + 2;
   localparam logic signed [INT_W-1:0] INT_MAX = INT_W'((1 << (INT_W - 1)) - 1);
   localparam logic [NCO_W+3:0] ADVANCE_MAX = (NCO_W + 4)'(17) << (NCO_W - 1);
+  localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned DWELL_W = 17;
 
   logic signed [SCALED_W-1:0] scaled;
-  logic signed [PROP_W-1:0] prop_acq, prop_trk, prop_acq_l1, prop_trk_l1, prop_l1;
-  logic signed [DELTA_W-1:0] delta_acq, delta_trk, delta_acq_l1, delta_trk_l1, delta_l1;
-  logic track_l1, hold_l1, hold_prev_l1;
+  logic signed [PROP_W-1:0] prop, prop_l1;
+  logic signed [DELTA_W-1:0] delta, delta_l1;
+  logic hold_l1, hold_prev_l1;
+
+  logic [SHIFT_W-1:0] gear_kp, gear_ki, gear_kp_l1, gear_ki_l1;
+  logic [SHIFT_W-1:0] step_kp, step_ki;
+  logic [DWELL_W-1:0] dwell_end, dwell_count, dwell_count_l1;
+  logic gear_step, gear_done;
   logic qualify_l1, qualify_l2;
   logic [TAG_W-1:0] tag_l1, tag_l2;
 
@@ -73,54 +80,82 @@ module nsy_tr_loop
     return value;
   endfunction
 
-  // both gears are scaled here and selected a beat later, so the gear input
-  // reaches a flop directly
+  function automatic logic [SHIFT_W-1:0] toward(input logic [SHIFT_W-1:0] value,
+                                                input logic [SHIFT_W-1:0] target,
+                                                input logic [SHIFT_W-1:0] stride);
+    if (value < target) begin
+      return (target - value <= stride) ? target : value + stride;
+    end
+    if (value > target) begin
+      return (value - target <= stride) ? target : value - stride;
+    end
+    return value;
+  endfunction
+
+  // gear steps
+  assign dwell_end = DWELL_W'(1) << ((DWELL_W'(gear_ki_l1) + DWELL_W'(1)) >> 1);
+  assign gear_step = (dwell_count_l1 == '0) || (dwell_count_l1 == dwell_end);
+  assign step_kp   = toward(gear_kp_l1, cfg_kp_trk, SHIFT_W'(1));
+  assign step_ki   = toward(gear_ki_l1, cfg_ki_trk, SHIFT_W'(2));
+  assign gear_done = (step_kp == cfg_kp_trk) && (step_ki == cfg_ki_trk);
+
+  always_comb begin
+    if (!ctl_track) begin
+      gear_kp = cfg_kp_acq;
+      gear_ki = cfg_ki_acq;
+      dwell_count = '0;
+    end else if (gear_step) begin
+      gear_kp = step_kp;
+      gear_ki = step_ki;
+      dwell_count = gear_done ? '0 : DWELL_W'(1);
+    end else begin
+      gear_kp = gear_kp_l1;
+      gear_ki = gear_ki_l1;
+      dwell_count = dwell_count_l1 + DWELL_W'(1);
+    end
+  end
+
   assign scaled = SCALED_W'(ted_loop_error) <<< 16;
 
   always_comb begin
-    prop_acq  = PROP_W'(clip(round_shift(scaled, cfg_kp_acq), PROP_W));
-    prop_trk  = PROP_W'(clip(round_shift(scaled, cfg_kp_trk), PROP_W));
+    prop  = PROP_W'(clip(round_shift(scaled, gear_kp), PROP_W));
     // a clipped increment saturates the integrator exactly as the full one would
-    delta_acq = DELTA_W'(clip(round_shift(scaled, cfg_ki_acq), DELTA_W));
-    delta_trk = DELTA_W'(clip(round_shift(scaled, cfg_ki_trk), DELTA_W));
+    delta = DELTA_W'(clip(round_shift(scaled, gear_ki), DELTA_W));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prop_acq_l1 <= '0;
-      prop_trk_l1 <= '0;
-      delta_acq_l1 <= '0;
-      delta_trk_l1 <= '0;
-      track_l1 <= 1'b0;
+      prop_l1 <= '0;
+      delta_l1 <= '0;
+      gear_kp_l1 <= '0;
+      gear_ki_l1 <= '0;
+      dwell_count_l1 <= '0;
       hold_l1 <= 1'b0;
       hold_prev_l1 <= 1'b0;
       qualify_l1 <= 1'b0;
       tag_l1 <= '0;
     end else if (flush) begin
-      prop_acq_l1 <= '0;
-      prop_trk_l1 <= '0;
-      delta_acq_l1 <= '0;
-      delta_trk_l1 <= '0;
-      track_l1 <= 1'b0;
+      prop_l1 <= '0;
+      delta_l1 <= '0;
+      gear_kp_l1 <= '0;
+      gear_ki_l1 <= '0;
+      dwell_count_l1 <= '0;
       hold_l1 <= 1'b0;
       hold_prev_l1 <= 1'b0;
       qualify_l1 <= 1'b0;
       tag_l1 <= '0;
     end else if (beat_en) begin
-      prop_acq_l1 <= prop_acq;
-      prop_trk_l1 <= prop_trk;
-      delta_acq_l1 <= delta_acq;
-      delta_trk_l1 <= delta_trk;
-      track_l1 <= ctl_track;
+      prop_l1 <= prop;
+      delta_l1 <= delta;
+      gear_kp_l1 <= gear_kp;
+      gear_ki_l1 <= gear_ki;
+      dwell_count_l1 <= dwell_count;
       hold_l1 <= ctl_holdover;
       hold_prev_l1 <= hold_l1;
       qualify_l1 <= ctl_track && !ctl_holdover && !ted_loop_fade;
       tag_l1 <= ted_loop_tag;
     end
   end
-
-  assign prop_l1   = track_l1 ? prop_trk_l1 : prop_acq_l1;
-  assign delta_l1  = track_l1 ? delta_trk_l1 : delta_acq_l1;
 
   // integrator
   assign integ_sum = (DELTA_W + 1)'(integ_l2) + (DELTA_W + 1)'(delta_l1);
