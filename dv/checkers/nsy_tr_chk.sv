@@ -22,7 +22,10 @@ module nsy_tr_chk #(
     input logic [                  4:0]             pos_count,
     input logic [             OUTS-1:0][       3:0] pos_base,
     input logic [             OUTS-1:0][      15:0] pos_mu,
-    input logic [                 35:0]             nco_advance
+    input logic [                 35:0]             nco_advance,
+    input logic [                  4:0]             gear_kp,
+    input logic [                  4:0]             gear_ki,
+    input logic [                 16:0]             gear_dwell
 );
 
   localparam int unsigned DEPTH = 3 * LANES;
@@ -170,6 +173,16 @@ module nsy_tr_chk #(
   a_advance_range :
   assert property (@(posedge clk) disable iff (!rst_n) nco_advance <= 36'(17) << 31);
 
+  // gear steps
+  a_gear_dwell_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gear_dwell <= (17'(1) << ((17'(gear_ki) + 17'(1)) >> 1)));
+
+  a_gear_held_in_dwell :
+  assert property (@(posedge clk) disable iff (!rst_n) gear_dwell > 17'(1) |-> $stable(
+      {gear_kp, gear_ki}
+  ));
+
 endmodule
 
 bind nsy_tr nsy_tr_chk #(
@@ -195,5 +208,8 @@ bind nsy_tr nsy_tr_chk #(
     .pos_count      (pos_count_p3),
     .pos_base       (pos_base_p3),
     .pos_mu         (pos_mu_p3),
-    .nco_advance    (loop_pos_advance)
+    .nco_advance    (loop_pos_advance),
+    .gear_kp        (u_loop.gear_kp_l1),
+    .gear_ki        (u_loop.gear_ki_l1),
+    .gear_dwell     (u_loop.dwell_count_l1)
 );
