@@ -80,24 +80,34 @@ Missed targets and failing tests
        D >= 2 above the last halfband passband. With zero linewidth and the
        seed of ``test-top-range-wrap``, ``range-dec 0`` gave 30 wrong
        decisions of 23,024 in SUP_TRACK at 4 samples per symbol (1.8 GBaud)
-       against 4 of 23,296 at 2.88 (2.5 GBaud), both at Es/N0 12 dB.
+       against 4 of 23,296 at 2.88 (2.5 GBaud), both at Es/N0 12 dB. Most
+       of that loss came from the timing gear shift (see
+       ``test-top-range-wrap``). With the gear steps, 60,000-cycle runs of
+       the same seed gave a magnitude SNR of the ``nsy_tr`` centre samples
+       of 10.66 dB and 1 wrong decision of 2,295 at 4 samples per symbol
+       against 11.65 dB and none of 2,560 at 2.88.
    * - ``test-top-range-wrap``
      - At 1.8 GBaud (D = 1, 4 samples per symbol at ``nsy_tr``) with
-       ``NCO_FREQ`` at 1 GHz, 128 of 2,259 decisions in SUP_TRACK are wrong.
-       The same seed without the NCO offset fails as well, and at Es/N0
-       30 dB it makes no error, so the errors come from noise, not from the
-       wrap. The magnitude SNR of the centre samples at the ``nsy_tr``
-       output varied from 7.4 to 9.3 dB between runs against 10.8 dB at 2.88
-       samples per symbol, which matches the noise folding of the row above.
-       The spread between runs has not been explained. The test requires
-       zero errors.
+       ``NCO_FREQ`` at 1 GHz, 7 of 2,294 decisions in SUP_TRACK are wrong
+       (1 or 2 in each codeword), where the test requires none. Before the
+       gear steps of the nsy_tr chapter it was 128 of 2,259, with the errors
+       growing from codeword to codeword. The tracking gear then took over
+       a frequency error of a few hundred ppm left by the acquisition gear,
+       and the sampling instant drifted until the tracking integrator caught
+       up, which also explains the spread of the centre SNR between runs.
+       The centre SNR is now about 1 dB below that at 2.88 samples per
+       symbol (row above), within what the noise folding costs, but 7 errors
+       in 2,294 are far more than a 1 dB loss gives at 12 dB, and their cause
+       has not been found. The run is short, so the loop is still on its
+       first gear step (10, 23) in SUP_TRACK.
    * - ``test-top-range-retune``
-     - 19 decision errors in 12,547 hard decisions in SUP_TRACK, where the
-       test requires none. 18 of them are in the first codeword delivered in
-       SUP_TRACK after the retune of the frame length (2.5 GBaud, frame
-       2,048), and every unit model comparison passes, so the loops are
-       still settling when the sequencer declares tracking. The codeword
-       rules, the cut codewords and the frame numbering pass.
+     - 2 decision errors in 12,547 hard decisions in SUP_TRACK, where the
+       test requires none, both in one codeword delivered in SUP_TRACK
+       shortly before the retune of the symbol rate. Before the gear steps of
+       the nsy_tr chapter it was 19, 18 of them in the first codeword after
+       the retune of the frame length, while the timing loop worked off the
+       frequency error that the acquisition gear left. The codeword rules,
+       the cut codewords and the frame numbering pass.
    * - Laser phase noise at low symbol rates (``test-top-range-dec64``,
        ``test-top-stamp-d64``)
      - The range tests use 2 x 300 kHz at every rate. At 28.125 MBaud that
@@ -123,7 +133,9 @@ Missed targets and failing tests
        ``-dec32-narrow`` has 3 of 2,309 wrong (3.75 samples per symbol, noise
        folding) and ``-dec64-narrow`` 1 of 2,560. The few errors at D = 2
        and D = 4 vary with the acquisition. Every unit model comparison
-       passes in these runs. The tests require zero errors.
+       passes in these runs. The tests require zero errors. With the gear
+       steps of the nsy_tr chapter ``test-top-range-dec32`` still had 7,073
+       of 13,811 wrong, so the timing loop is not the cause at this rate.
    * - ``test-top-range-doppler`` (outside CI)
      - At 28.125 MBaud (D = 64, 2 x 300 kHz) SUP_TRACK is reached, but none
        of the 42 codewords delivered matches a transmitted codeword within
@@ -154,20 +166,23 @@ Missed targets and failing tests
        ``csr_all_cfg`` in the clock after the first frame start that rises
        after the write, also for the five writes that complete in the clock
        of a frame start, and nsy_csr matches its register model in every
-       clock. Three units then leave their models. A change of
+       clock. Two units then leave their models. A change of
        ``CPE.WIN_LEN`` (0x20 to 0x40) makes the nsy_cpe output differ in the
-       clock the new value arrives, and a change of the ``TR_TRK`` gains
-       (KP 12 to 13, KI 27 to 28) the nsy_tr output 18 clocks later. In a
-       run without those writes, a change of ``CFE.WIN_LOG2`` (5 to 6) made
-       nsy_cfe differ 19 clocks after the write, while the ``CFE`` gains of
-       both gears, ``POL``, ``EQ``, ``LLR``, ``AIN_IQ_GAIN``, ``FSY`` and
-       every nsy_sup tunable kept all units on their models. The nsy_cpe and
-       nsy_cfe chapters allow ``win_len`` and ``win_log2`` to change only
-       with a flush, and the nsy_tr chapter holds its whole configuration
-       static while the unit runs, although the register table makes these
-       fields tunables applied at a frame start. Either the units need a
-       defined sampling point for them or the fields must become mode
-       registers. The BER after the writes was 0 in 4,661 decisions.
+       clock the new value arrives. In a run without that write, a change of
+       ``CFE.WIN_LOG2`` (5 to 6) made nsy_cfe differ 19 clocks after the
+       write, while the ``CFE`` gains of both gears, ``POL``, ``EQ``,
+       ``LLR``, ``AIN_IQ_GAIN``, ``FSY`` and every nsy_sup tunable kept all
+       units on their models. The nsy_cpe and nsy_cfe chapters allow
+       ``win_len`` and ``win_log2`` to change only with a flush, although the
+       register table makes these fields tunables applied at a frame start.
+       Either those units need a defined sampling point for them or the
+       fields must become mode registers. The ``TR_ACQ`` and ``TR_TRK`` gain
+       shifts are now sampled with every beat and applied through the gear
+       steps of the nsy_tr chapter, and nsy_tr matched a model that follows
+       that section through the three gain writes of the test.
+       ``TR_ACQ.LW_SHIFT`` is still static in nsy_tr, so a write under lock
+       changes the length of a long window that is under way. The test does
+       not write it. The BER after the writes was 0 in 4,661 decisions.
    * - Frame stamps in the first frames of SUP_TRACK
        (``test-top-range-stamps-d1``, ``test-top-range-stamps-d64``)
      - Every stamp equals the stamp that the nsy_fsy model and the
@@ -182,21 +197,19 @@ Missed targets and failing tests
        two stamps are 0.653 and 0.526 DDC-output samples off, then 0.09 to
        0.43, against 0.5, and the stamps spread over 0.141 symbols against
        0.1. Consecutive stamps lie one frame apart within 0.128 samples.
-   * - Symbol timing at D = 64 with the linewidth at the acceptance ratio
-       (``test-top-stamp-d64-narrow``)
-     - At 28.125 MBaud with 3,375 Hz per laser SUP_TRACK is reached at cycle
-       142,016. The six stamps equal the model stamps exactly and read back
-       correctly, and every unit matches its model. Against the channel the
-       stamped symbols lie -0.41, -0.47, -0.57, -0.72, -0.90 and -0.03
-       symbols from the first symbol of their frames, against the quarter
-       symbol of the nsy_tr chapter, so the receiver's sampling instant
-       drifts by most of a symbol and jumps back between two frames, and
-       consecutive stamps are up to 3.47 DDC-output samples from one frame
-       apart. The first five codewords delivered hold 9 wrong decisions. A
-       run of the same bench with 20 stamps saw the error wander from -0.03
-       to -0.19 symbols and back over the next 14 frames. The nsy_tr output
-       matches its model throughout, so the drift is not a difference between
-       the RTL and the model. Its cause has not been found.
+   * - nsy_tr model without the gear steps (``cmp-tr``, the nsy_tr
+       comparison of every top-level test)
+     - The nsy_tr chapter now moves the loop gains to the tracking shifts in
+       gear steps and samples the gain shifts with beat b-1. The RTL does so,
+       and dv/model/nsy_model_tr.cpp does not yet, so ``cmp-tr`` and the
+       nsy_tr comparison of the top-level tests report differences from the
+       first gear step on, and every unit after nsy_tr with it. With the
+       model changed as the chapter states (outside the repository), the
+       nsy_tr comparison passed in ``test-top-chain``, ``test-top-stamp-d1``,
+       ``test-top-stamp-d64-narrow``, ``test-top-range-wrap``,
+       ``test-top-range-retune``, ``test-top-range-slip-fast``,
+       ``-slow``, ``test-top-range-stamps-d1`` and ``test-top-tunables``, and
+       ``cmp-tr`` passed 47 of 47.
    * - Acceptance 3 missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64)
        (``test-top-range-acquire``, outside CI)
      - At 2 x 300 kHz no frame is delivered whole and without a wrong
