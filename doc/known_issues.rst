@@ -117,8 +117,11 @@ Missed targets and failing tests
        2,688 of 5,358 decisions are wrong and two frames are matched where
        three are wanted. ``test-top-stamp-d64`` does not reach SUP_TRACK
        within 400,000 cycles with its seed, so no stamp is judged there, and
-       ``test-top-stamp-d64-narrow`` judges the D = 64 stamps instead (see
-       its own row). With the linewidth scaled to the acceptance ratio the
+       ``test-top-stamp-d64-narrow`` judges the D = 64 stamps instead. With
+       the gear steps of the nsy_tr chapter its stamps lie -0.012 to +0.007
+       symbols from the channel's frame starts, where they drifted to -0.90
+       symbols before, and it fails only on the nsy_tr model comparison (see
+       the row on the nsy_tr model). With the linewidth scaled to the acceptance ratio the
        range D = 64 run matches three frames with 1 wrong decision of 2,560
        (``-narrow`` targets below). The requirements state no linewidth for
        these rates.
@@ -185,18 +188,19 @@ Missed targets and failing tests
        not write it. The BER after the writes was 0 in 4,661 decisions.
    * - Frame stamps in the first frames of SUP_TRACK
        (``test-top-range-stamps-d1``, ``test-top-range-stamps-d64``)
-     - Every stamp equals the stamp that the nsy_fsy model and the
-       testbench's time log give (11 of 11 in each run), every unit matches
-       its model, and the timing error against the channel stays within the
-       quarter symbol of the nsy_tr chapter (-0.076 to -0.017 symbols at
-       D = 1, +0.022 to +0.163 at D = 64). The tests' own tighter bounds
-       fail while the timing loop settles over about eight frames after
-       entry to SUP_TRACK. At 1.8 GBaud (D = 1) the fraction of the first
-       stamp is 0.302 DDC-output samples from the symbol centre, then 0.07 to
-       0.24, against 0.25. At 28.125 MBaud (D = 64, 2 x 300 kHz) the first
-       two stamps are 0.653 and 0.526 DDC-output samples off, then 0.09 to
-       0.43, against 0.5, and the stamps spread over 0.141 symbols against
-       0.1. Consecutive stamps lie one frame apart within 0.128 samples.
+     - Before the gear steps of the nsy_tr chapter the first stamps in
+       SUP_TRACK missed the tests' own bounds (0.302 DDC-output samples
+       against 0.25 at D = 1, 0.653 against 0.5 at D = 64) while the timing
+       loop settled over about eight frames. With the gear steps, and the
+       nsy_tr model changed to match, both tests passed every check (27 and
+       26): the timing error against the channel was -0.017 to +0.013
+       symbols at D = 1 and -0.015 to +0.011 at D = 64, and the worst stamp
+       fraction 0.070 and 0.059 samples. They stay listed because the nsy_tr
+       model in the repository does not yet take the gear steps. At D = 64
+       (2 x 300 kHz) lock was lost at about cycle 270,000 after six stamps
+       and retaken, where the run before the change kept it for 11 stamps.
+       No decision matches at that linewidth, and the cause of the loss has
+       not been looked into.
    * - nsy_tr model without the gear steps (``cmp-tr``, the nsy_tr
        comparison of every top-level test)
      - The nsy_tr chapter now moves the loop gains to the tracking shifts in
