@@ -113,9 +113,13 @@ Missed targets and failing tests
      - The range tests use 2 x 300 kHz at every rate. At 28.125 MBaud that
        is Δν·Ts = 2.1·10^-2, a phase walk of about 1.0 rad rms per 8-symbol
        beat, beyond what Viterbi-Viterbi over windows of 8 or more symbols
-       can follow in BPSK. ``test-top-range-dec64`` reaches SUP_TRACK, but
-       2,688 of 5,358 decisions are wrong and two frames are matched where
-       three are wanted. ``test-top-stamp-d64`` does not reach SUP_TRACK
+       can follow in BPSK. ``test-top-range-dec64`` reached SUP_TRACK, but
+       2,688 of 5,358 decisions were wrong and two frames were matched where
+       three are wanted. With the gear steps of the nsy_tr chapter it reaches
+       SUP_TRACK at about cycle 160,000, delivers 22 codewords that match no
+       transmitted codeword, and the sequencer restarts acquisition at about
+       cycle 275,000, so no frame is matched. Which lock flag cleared has not
+       been looked into. ``test-top-stamp-d64`` does not reach SUP_TRACK
        within 400,000 cycles with its seed, so no stamp is judged there, and
        ``test-top-stamp-d64-narrow`` judges the D = 64 stamps instead. With
        the gear steps of the nsy_tr chapter its stamps lie -0.012 to +0.007
