@@ -607,7 +607,10 @@ ASAP7 RVT cells at the slow corner and timed with OpenSTA before placement at
 logic of nsy_tr itself, timed with the submodules removed and 30 % of the
 period as input and output delay, had 1,084 ps slack (output beat). That run
 dropped the tap select, which only feeds the interpolators, so the tap select
-and the placed design have not been timed. A T/2 sample leaves at the earliest with the
+and the placed design have not been timed. The gear steps of the loop filter
+were added after these runs and have not been synthesized. Their path runs
+from ``track`` and the gain shifts through the step and dwell compare into
+the two error shifters. A T/2 sample leaves at the earliest with the
 repacker step at beat w+15, 14 beats after the newest input beat it depends
 on, and later by the beats it waits in the repacker (at most two). The Gardner
 loop latency is 20 beats.
@@ -690,7 +693,9 @@ reordered, that the fill equals
 the queue length and never exceeds 48, that only sample 0 of a beat carries
 ``slip``, that sample 0 is a centre, that each slip drop removes exactly 16
 slots, that positions rise within a window, that n <= 17 and A <= 17 × 2^31,
-and that ``tr_eq_valid`` follows an input valid.
+that ``tr_eq_valid`` follows an input valid, that the dwell count never
+exceeds the dwell of its gear and that the gear holds while the count is
+above 1.
 
 ``make formal-tr`` proves the repacker at four lanes (12 slots) with
 SymbiYosys by k-induction of depth 8, which is an unbounded proof. Every input
