@@ -127,6 +127,15 @@ struct Harness {
     outs.push_back(o);
   }
 
+  // loop inputs as sampled with each beat, and the step reported after it
+  struct LoopSample {
+    int64_t error;
+    bool track;
+    unsigned kp_acq, ki_acq, kp_trk, ki_trk;
+    uint32_t step;
+  };
+  std::vector<LoopSample> loop_log;
+
   void send_beat(bool marker = false, bool fade = false) {
     // configuration is written ahead of the first beat, as software does
     if (beats == 0) clock();
@@ -142,7 +151,17 @@ struct Harness {
     top->in_marker = marker;
     top->in_fade = fade;
     top->in_valid = 1;
+    top->eval();
+    LoopSample sample;
+    sample.error = (int64_t)((int32_t)(top->ted_error << 5) >> 5);
+    sample.track = top->track;
+    sample.kp_acq = top->kp_acq;
+    sample.ki_acq = top->ki_acq;
+    sample.kp_trk = top->kp_trk;
+    sample.ki_trk = top->ki_trk;
     clock();
+    sample.step = top->sts_step;
+    loop_log.push_back(sample);
     top->in_valid = 0;
     beats++;
     for (int g = 0; g < gap; g++) clock();
@@ -676,6 +695,89 @@ int case_latency(Score &sc) {
   return 0;
 }
 
+int64_t round_shift(int64_t value, unsigned shift) {
+  if (shift == 0) return value;
+  return (value + (int64_t{1} << (shift - 1))) >> shift;
+}
+
+unsigned toward(unsigned value, unsigned target, unsigned stride) {
+  if (value < target) return target - value <= stride ? target : value + stride;
+  if (value > target) return value - target <= stride ? target : value - stride;
+  return value;
+}
+
+// the integrator rebuilt from the detector output with the gear steps of the chapter,
+// against the reported step in every beat
+int check_gears(const Harness &h, uint32_t nominal, Score &sc, const char *name) {
+  const int64_t limit = (int64_t{1} << 25) - 1;
+  unsigned kp = 0, ki = 0;
+  uint32_t dwell = 0;
+  int64_t integrator = 0;
+  std::vector<int64_t> integrators{0};
+  long steps = 0, last_step = -1;
+  for (const Harness::LoopSample &s : h.loop_log) {
+    const uint32_t end = 1u << ((ki + 1) >> 1);
+    const unsigned kp_before = kp, ki_before = ki;
+    if (!s.track) {
+      kp = s.kp_acq;
+      ki = s.ki_acq;
+      dwell = 0;
+    } else if (dwell == 0 || dwell == end) {
+      kp = toward(kp, s.kp_trk, 1);
+      ki = toward(ki, s.ki_trk, 2);
+      dwell = (kp == s.kp_trk && ki == s.ki_trk) ? 0 : 1;
+    } else {
+      dwell++;
+    }
+    if (s.track && (kp != kp_before || ki != ki_before)) {
+      steps++;
+      last_step = (long)integrators.size();
+    }
+    integrator = std::clamp<int64_t>(integrator + round_shift(s.error * 65536, ki), -limit, limit);
+    integrators.push_back(integrator);
+  }
+  long mismatches = 0, first = -1;
+  for (size_t j = 1; j < h.loop_log.size(); j++) {
+    const uint32_t want = nominal + (uint32_t)integrators[j - 1];
+    if (h.loop_log[j].step != want) {
+      if (first < 0) first = (long)j;
+      mismatches++;
+    }
+  }
+  sc.check(mismatches == 0, "reported step against the rebuilt integrator", mismatches, first);
+  std::printf("  %s: %zu beats, %ld gear steps while tracking, the last for beat %ld, %ld step mismatches\n",
+              name, h.loop_log.size(), steps, last_step, mismatches);
+  return (int)steps;
+}
+
+// closed loop through acquisition, the gear steps, a tracking gain write under lock and a
+// drop and rise of track
+int case_gear(Score &sc) {
+  Harness h;
+  const long double sps = 2.88L, ppm = 100;
+  uint32_t nominal = step_of(sps);
+  h.set_step(nominal);
+  h.top->mode = 1;
+  auto ch = std::make_shared<Channel>(sps * (1.0L + ppm * 1e-6L), 11, 60000);
+  h.signal = [ch](int rail, long long s) { return rail < 2 ? ch->value(rail, s) : 0; };
+  for (int b = 0; b < 1000; b++) h.send_beat();
+  h.top->track = 1;
+  for (int b = 0; b < 13000; b++) h.send_beat();
+  h.top->kp_trk = 13;
+  h.top->ki_trk = 28;
+  for (int b = 0; b < 300; b++) h.send_beat();
+  h.top->ki_trk = 26;
+  for (int b = 0; b < 100; b++) h.send_beat();
+  h.top->track = 0;
+  for (int b = 0; b < 50; b++) h.send_beat();
+  h.top->track = 1;
+  for (int b = 0; b < 4200; b++) h.send_beat();
+  int steps = check_gears(h, nominal, sc, "2.88 sps +100 ppm");
+  // (10,23) (11,25) (12,27), then (13,28) and (13,26), then (10,23) and (11,25) after the rise
+  sc.check(steps == 7, "gear steps while tracking", steps, 7);
+  return 0;
+}
+
 struct Case {
   const char *name;
   int (*run)(Score &);
@@ -686,7 +788,7 @@ const Case kCases[] = {
     {"poly", case_poly},           {"slip", case_slip}, {"sideband", case_sideband},
     {"flush", case_flush},
     {"loop", case_loop},           {"holdover", case_holdover}, {"history", case_history},
-    {"latency", case_latency},
+    {"latency", case_latency},     {"gear", case_gear},
 };
 
 }  // namespace

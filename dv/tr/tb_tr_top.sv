@@ -46,7 +46,8 @@ module tb_tr_top
     output logic        [            15:0] sts_ted_power,
     output logic                           sts_slip,
     output logic        [            31:0] sts_slip_count,
-    output logic                           sts_full
+    output logic                           sts_full,
+    output logic signed [            26:0] ted_error
 );
 
   tr_cfg_t cfg;
@@ -121,5 +122,8 @@ module tb_tr_top
     sts_slip_count = sts.slip_count;
     sts_full = sts.full;
   end
+
+  // detector output at the loop filter, for the gear case
+  assign ted_error = u_tr.ted_loop_error;
 
 endmodule
