@@ -119,13 +119,16 @@ Missed targets and failing tests
        SUP_TRACK at about cycle 160,000, delivers 22 codewords that match no
        transmitted codeword, and the sequencer restarts acquisition at about
        cycle 275,000, so no frame is matched. Which lock flag cleared has not
-       been looked into. ``test-top-stamp-d64`` does not reach SUP_TRACK
-       within 400,000 cycles with its seed, so no stamp is judged there, and
-       ``test-top-stamp-d64-narrow`` judges the D = 64 stamps instead. With
-       the gear steps of the nsy_tr chapter its stamps lie -0.012 to +0.007
-       symbols from the channel's frame starts, where they drifted to -0.90
-       symbols before, and it fails only on the nsy_tr model comparison (see
-       the row on the nsy_tr model). With the linewidth scaled to the acceptance ratio the
+       been looked into. ``test-top-stamp-d64`` did not reach SUP_TRACK
+       within 400,000 cycles with its seed. With the gear steps it reaches
+       SUP_TRACK at cycle 240,320, its six stamps lie -0.012 to +0.011
+       symbols from the channel's frame starts, and it passed all 28 checks
+       against a model with the gear steps. ``test-top-stamp-d64-narrow``
+       judges the D = 64 stamps at the acceptance linewidth. With the gear
+       steps its stamps lie -0.012 to +0.007 symbols from the channel's
+       frame starts, where they drifted to -0.90 symbols before. Both fail
+       only on the nsy_tr model comparison (see the row on the nsy_tr
+       model). With the linewidth scaled to the acceptance ratio the
        range D = 64 run matches three frames with 1 wrong decision of 2,560
        (``-narrow`` targets below). The requirements state no linewidth for
        these rates.
@@ -158,7 +161,12 @@ Missed targets and failing tests
        of the decimated beat power is noise, so a 10 dB fade lowers it by
        only about 4 to 5 dB, close to the reset onset level. An onset level
        per decimation band or a detector normalized by the noise floor is
-       needed.
+       needed. In the run with the gear steps of the nsy_tr chapter the
+       fade was not detected at all (54 of 54 beats without the fade bit,
+       ``SUP_FADE_COUNT`` 0) and the frame number jumped back from 5 to 3.
+       The detector does not depend on the timing loop, so this follows
+       from a different acquisition path under the phase noise. It has not
+       been looked into further.
    * - ``test-top-fade-long`` (outside CI)
      - With fades of 200 µs (10 dB, then complete loss) both fades are
        detected and erased, the frame numbers are continuous and the BER
@@ -216,8 +224,11 @@ Missed targets and failing tests
        nsy_tr comparison passed in ``test-top-chain``, ``test-top-stamp-d1``,
        ``test-top-stamp-d64-narrow``, ``test-top-range-wrap``,
        ``test-top-range-retune``, ``test-top-range-slip-fast``,
-       ``-slow``, ``test-top-range-stamps-d1`` and ``test-top-tunables``, and
-       ``cmp-tr`` passed 47 of 47.
+       ``-slow``, ``test-top-range-stamps-d1``, ``-d64``,
+       ``test-top-stamp-d64``, ``test-top-range-dec32``,
+       ``test-top-range-dec64``, ``test-top-fade-slow`` and
+       ``test-top-tunables``, and ``cmp-tr`` passed 47 of 47. Against the
+       model in the repository ``cmp-tr`` passed 25 and failed 22 cases.
    * - Acceptance 3 missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64)
        (``test-top-range-acquire``, outside CI)
      - At 2 x 300 kHz no frame is delivered whole and without a wrong
