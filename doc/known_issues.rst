@@ -82,8 +82,9 @@ Missed targets and failing tests
        decisions of 23,024 in SUP_TRACK at 4 samples per symbol (1.8 GBaud)
        against 4 of 23,296 at 2.88 (2.5 GBaud), both at Es/N0 12 dB. Most
        of that loss came from the timing gear shift (see
-       ``test-top-range-wrap``). With the gear steps, 60,000-cycle runs of
-       the same seed gave a magnitude SNR of the ``nsy_tr`` centre samples
+       ``test-top-range-wrap``). With the gear steps, ``range-dec 0`` runs of
+       the same seed, which stop after three whole frames (about 2,000
+       cycles), gave a magnitude SNR of the ``nsy_tr`` centre samples
        of 10.66 dB and 1 wrong decision of 2,295 at 4 samples per symbol
        against 11.65 dB and none of 2,560 at 2.88.
    * - ``test-top-range-wrap``
