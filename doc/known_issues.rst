@@ -80,7 +80,7 @@ Missed targets and failing tests
        D >= 2 above the last halfband passband. With zero linewidth and the
        seed of ``test-top-range-wrap``, ``range-dec 0`` gave 30 wrong
        decisions of 23,024 in SUP_TRACK at 4 samples per symbol (1.8 GBaud)
-       against 4 of 23,296 at 2.88 (2.5 GBaud), both at Es/N0 12 dB. Most
+       against 4 of 23,296 at 2.88 (2.5 GBaud), both at Es/N0 12 dB. Part
        of that loss came from the timing gear shift (see
        ``test-top-range-wrap``). With the gear steps, ``range-dec 0`` runs of
        the same seed, which stop after three whole frames (about 2,000
