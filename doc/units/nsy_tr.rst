@@ -684,6 +684,14 @@ every symbol, four to eight times per beat, in every case.
    * - latency
      - zero input followed by tones from beat B. The step must first move
        after beat B+20 (or B+21 when window B-1 gives a zero error).
+   * - gear
+     - closed loop at 2.88 sps and +100 ppm through 1,000 beats of
+       acquisition, 13,000 of tracking, a write of the tracking shifts to
+       (13, 28) and then ki to 26 under lock, and a fall and rise of
+       ``track``. The testbench reads the detector output at the loop filter
+       and rebuilds the gear and the integrator from this chapter. The
+       reported step must equal step_nominal + I(b-1) after every beat b,
+       and exactly seven gear steps must occur while ``track`` is high.
 
 The bound checker (dv/checkers/nsy_tr_chk.sv) asserts in every case that the
 repacker output equals a shadow queue of its input slots, that the position
