@@ -87,6 +87,18 @@ Missed targets and failing tests
        cycles), gave a magnitude SNR of the ``nsy_tr`` centre samples
        of 10.66 dB and 1 wrong decision of 2,295 at 4 samples per symbol
        against 11.65 dB and none of 2,560 at 2.88.
+   * - ``test-top-dp-bpsk-mixed``
+     - With the gear steps of the nsy_tr chapter the six frames in tracking
+       have a BER of 0.252 (2,705 errors in 10,752) and 68 codewords are
+       misframed, against 9·10^-4. SUP_TRACK is reached at about cycle 6,000,
+       but no codeword matches a transmitted one until cycle 56,000, and the
+       BER of about a quarter points to one of the two streams being wrong.
+       The same seed passed before the change (lock at cycle 6,976, no error
+       in 10,752 decisions), every unit matched a model with the gear steps,
+       and with seed 4 the test fails before and after the change (frame
+       number breaks), seed 5 passes after it. The gear steps keep a wider
+       timing loop during the CMA convergence, which is the likely link, but
+       it has not been shown.
    * - ``test-top-range-wrap``
      - At 1.8 GBaud (D = 1, 4 samples per symbol at ``nsy_tr``) with
        ``NCO_FREQ`` at 1 GHz, 7 of 2,294 decisions in SUP_TRACK are wrong
