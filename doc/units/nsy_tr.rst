@@ -196,44 +196,55 @@ Gear steps
 ^^^^^^^^^^
 
 The gear is a pair of shifts (kp(b), ki(b)) held with a dwell count c(b). In
-acquisition it equals the acquisition shifts. When ``track`` rises, kp moves
-one and ki two toward their tracking values at once, and every further step
-follows after a dwell of 2^ceil(ki / 2) beats at the current ki. After reset
-or flush kp(0) = ki(0) = c(0) = 0, which no error reaches. For every b >= 1,
-with the four shifts and ``track`` sampled with beat b-1:
+acquisition it equals the acquisition shifts. When ``track`` rises, the loop
+stays one dwell at the acquisition gear, then kp moves one and ki two toward
+their tracking values, and every further step follows after a dwell at the
+current ki. After reset or flush kp(0) = ki(0) = c(0) = 0, which no error
+reaches. For every b >= 1, with the four shifts, ``track`` and ``holdover``
+sampled with beat b-1:
 
 .. code-block:: text
 
-   dwell  = 2^((ki(b-1) + 1) >> 1)
+   dwell  = 2^max(((ki(b-1) + 1) >> 1) - 2, 0)
    if not track:
      kp(b) = kp_acq; ki(b) = ki_acq; c(b) = 0
-   else if c(b-1) == 0 or c(b-1) == dwell:
+   else if c(b-1) == dwell:
      kp(b) = toward(kp(b-1), kp_trk, 1)
      ki(b) = toward(ki(b-1), ki_trk, 2)
      c(b)  = (kp(b), ki(b)) == (kp_trk, ki_trk) ? 0 : 1
    else:
-     kp(b) = kp(b-1); ki(b) = ki(b-1); c(b) = c(b-1) + 1
+     kp(b) = kp(b-1); ki(b) = ki(b-1)
+     c(b)  = 0          if (kp(b-1), ki(b-1)) == (kp_trk, ki_trk)
+           = c(b-1)     else if holdover or window b-20 was faded
+           = c(b-1) + 1 otherwise
 
 toward(x, t, d) is min(x + d, t) when x < t, max(x - d, t) when x > t and x
-otherwise. Moving kp by one and ki by two keeps the damping of the loop and
-halves its natural frequency at each step, and each dwell lasts about four
-time constants of the loop at that step. With the reset shifts the gear goes
-through (10, 23) and (11, 25) and reaches (12, 27) 12,288 beats after the rise
-of ``track``.
+otherwise. The dwell exponent is formed in 6 bits and c in 15 bits, so the
+longest dwell is 2^14 beats (ki 31). The dwell is about four time constants
+of the loop at that gear at 2 samples per symbol, and it waits while the loop
+is open (holdover or a faded error).
+
+With the reset shifts the gear goes through (10, 23) and (11, 25) and reaches
+(12, 27) after dwells of 512, 1,024 and 2,048 beats, 3,584 beats after the
+rise of ``track``. That is 28,672 symbols at 2 samples per symbol, 19,911 at
+2.88 and 14,336 at 4. Frames are delivered during the steps, and nsy_sup does
+not wait for them. Moving kp by one and ki by two keeps the damping while
+both shifts still have steps to go, which holds for tracking shifts with kp -
+ki / 2 equal to that of the acquisition shifts, as with the reset values.
 
 The steps are needed because ``track`` rises on the timing flag of nsy_sup,
 which judges the detector level only. At that point the integrator still
 carries the frequency kick of the phase pull-in, up to (h / g) × 0.5 symbol
 per beat. With a direct change to the tracking gear about 250 ppm of it was
-left in ``make test-top-stamp-d64-narrow`` (28.125 MBaud, D = 64), and the
-tracking loop then moved the sampling instant by most of a symbol before it
-caught up.
+left on the nsy_tr output beats of ``make test-top-stamp-d64-narrow``
+(28.125 MBaud, D = 64), and the tracking loop then moved the sampling instant
+by most of a symbol before it caught up. The first dwell at the acquisition
+gear lets that kick decay at the widest bandwidth.
 
-Once the gear equals the tracking shifts, c stays zero, so a tracking gain
-written under lock starts a new step on the next beat. A step toward wider
-gains (lower shifts) waits the dwell of the current ki as well. The
-acquisition shifts apply from the beat after they are sampled while ``track``
-is low.
+A tracking shift written under lock is taken one dwell after the first beat
+that samples it, toward wider or narrower gains alike. The acquisition shifts
+apply from the beat after they are sampled while ``track`` is low, so a write
+under lock changes nothing until the next flush.
 
 Output positions
 ----------------
@@ -336,7 +347,8 @@ h = N_s K_d 2^(-12-ki).
      - 32 dB
 
 The margins come from the open loop (g + h z / (z - 1)) z^-20 / (z - 1). For 4 sps subtract one from each
-shift, for DP modes add one. The acquisition gear
+shift, for DP modes add one. The intermediate gears (10, 23) and (11, 25) lie
+between the two rows in bandwidth and damping. The acquisition gear
 pulls in ±100 ppm (a steady-state I of about ±2.1 × 10^5) with a peak phase
 excursion of about 0.1 symbol.
 
@@ -609,8 +621,8 @@ period as input and output delay, had 1,084 ps slack (output beat). That run
 dropped the tap select, which only feeds the interpolators, so the tap select
 and the placed design have not been timed. The gear steps of the loop filter
 were added after these runs and have not been synthesized. Their path runs
-from ``track`` and the gain shifts through the step and dwell compare into
-the two error shifters. A T/2 sample leaves at the earliest with the
+from ``track``, ``holdover`` and the gain shifts through the step and dwell
+compare into the two error shifters in one beat. A T/2 sample leaves at the earliest with the
 repacker step at beat w+15, 14 beats after the newest input beat it depends
 on, and later by the beats it waits in the repacker (at most two). The Gardner
 loop latency is 20 beats.
@@ -686,9 +698,9 @@ every symbol, four to eight times per beat, in every case.
        after beat B+20 (or B+21 when window B-1 gives a zero error).
    * - gear
      - closed loop at 2.88 sps and +100 ppm through 1,000 beats of
-       acquisition, 13,000 of tracking, a write of the tracking shifts to
-       (13, 28) and then ki to 26 under lock, and a fall and rise of
-       ``track``. The testbench reads the detector output at the loop filter
+       acquisition, 13,000 of tracking, writes of the tracking shifts to
+       (13, 28) and then ki to 26 under lock, 4,200 beats apart, and a fall
+       and rise of ``track``. The testbench reads the detector output at the loop filter
        and rebuilds the gear and the integrator from this chapter. The
        reported step must equal step_nominal + I(b-1) after every beat b,
        and exactly seven gear steps must occur while ``track`` is high.
@@ -702,8 +714,7 @@ the queue length and never exceeds 48, that only sample 0 of a beat carries
 ``slip``, that sample 0 is a centre, that each slip drop removes exactly 16
 slots, that positions rise within a window, that n <= 17 and A <= 17 × 2^31,
 that ``tr_eq_valid`` follows an input valid, that the dwell count never
-exceeds the dwell of its gear and that the gear holds while the count is
-above 1.
+exceeds 2^ceil(ki / 2) and that the gear holds while the count is above 1.
 
 ``make formal-tr`` proves the repacker at four lanes (12 slots) with
 SymbiYosys by k-induction of depth 8, which is an unbounded proof. Every input
