@@ -36,7 +36,7 @@ module nsy_tr_loop
   localparam logic signed [INT_W-1:0] INT_MAX = INT_W'((1 << (INT_W - 1)) - 1);
   localparam logic [NCO_W+3:0] ADVANCE_MAX = (NCO_W + 4)'(17) << (NCO_W - 1);
   localparam int unsigned SHIFT_W = 5;
-  localparam int unsigned DWELL_W = 17;
+  localparam int unsigned DWELL_W = 15;
 
   logic signed [SCALED_W-1:0] scaled;
   logic signed [PROP_W-1:0] prop, prop_l1;
@@ -45,8 +45,9 @@ module nsy_tr_loop
 
   logic [SHIFT_W-1:0] gear_kp, gear_ki, gear_kp_l1, gear_ki_l1;
   logic [SHIFT_W-1:0] step_kp, step_ki;
+  logic [SHIFT_W:0] dwell_log2;
   logic [DWELL_W-1:0] dwell_end, dwell_count, dwell_count_l1;
-  logic gear_step, gear_done;
+  logic gear_step, gear_done, gear_settled, dwell_hold;
   logic qualify_l1, qualify_l2;
   logic [TAG_W-1:0] tag_l1, tag_l2;
 
@@ -93,10 +94,15 @@ module nsy_tr_loop
   endfunction
 
   // gear steps
-  assign dwell_end = DWELL_W'(1) << ((DWELL_W'(gear_ki_l1) + DWELL_W'(1)) >> 1);
-  assign gear_step = (dwell_count_l1 == '0) || (dwell_count_l1 == dwell_end);
-  assign step_kp   = toward(gear_kp_l1, cfg_kp_trk, SHIFT_W'(1));
-  assign step_ki   = toward(gear_ki_l1, cfg_ki_trk, SHIFT_W'(2));
+  assign dwell_log2 = ((SHIFT_W + 1)'(gear_ki_l1) + (SHIFT_W + 1)'(1)) >> 1;
+  assign dwell_end = dwell_log2 > (SHIFT_W + 1)'(2) ? DWELL_W'(1) << (dwell_log2 - (SHIFT_W + 1)'(2)) :
+      DWELL_W'(1);
+  assign gear_step = dwell_count_l1 == dwell_end;
+  assign gear_settled = (gear_kp_l1 == cfg_kp_trk) && (gear_ki_l1 == cfg_ki_trk);
+  // the dwell waits while the loop is open
+  assign dwell_hold = ctl_holdover || ted_loop_fade;
+  assign step_kp = toward(gear_kp_l1, cfg_kp_trk, SHIFT_W'(1));
+  assign step_ki = toward(gear_ki_l1, cfg_ki_trk, SHIFT_W'(2));
   assign gear_done = (step_kp == cfg_kp_trk) && (step_ki == cfg_ki_trk);
 
   always_comb begin
@@ -111,7 +117,13 @@ module nsy_tr_loop
     end else begin
       gear_kp = gear_kp_l1;
       gear_ki = gear_ki_l1;
-      dwell_count = dwell_count_l1 + DWELL_W'(1);
+      if (gear_settled) begin
+        dwell_count = '0;
+      end else if (dwell_hold) begin
+        dwell_count = dwell_count_l1;
+      end else begin
+        dwell_count = dwell_count_l1 + DWELL_W'(1);
+      end
     end
   end
 

@@ -25,7 +25,7 @@ module nsy_tr_chk #(
     input logic [                 35:0]             nco_advance,
     input logic [                  4:0]             gear_kp,
     input logic [                  4:0]             gear_ki,
-    input logic [                 16:0]             gear_dwell
+    input logic [                 14:0]             gear_dwell
 );
 
   localparam int unsigned DEPTH = 3 * LANES;
@@ -176,10 +176,10 @@ module nsy_tr_chk #(
   // gear steps
   a_gear_dwell_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gear_dwell <= (17'(1) << ((17'(gear_ki) + 17'(1)) >> 1)));
+      gear_dwell <= (15'(1) << ((15'(gear_ki) + 15'(1)) >> 1)));
 
   a_gear_held_in_dwell :
-  assert property (@(posedge clk) disable iff (!rst_n) gear_dwell > 17'(1) |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) gear_dwell > 15'(1) |-> $stable(
       {gear_kp, gear_ki}
   ));
 

@@ -130,7 +130,9 @@ struct Harness {
   // loop inputs as sampled with each beat, and the step reported after it
   struct LoopSample {
     int64_t error;
+    bool faded;
     bool track;
+    bool holdover;
     unsigned kp_acq, ki_acq, kp_trk, ki_trk;
     uint32_t step;
   };
@@ -154,7 +156,9 @@ struct Harness {
     top->eval();
     LoopSample sample;
     sample.error = (int64_t)((int32_t)(top->ted_error << 5) >> 5);
+    sample.faded = top->ted_fade;
     sample.track = top->track;
+    sample.holdover = top->holdover;
     sample.kp_acq = top->kp_acq;
     sample.ki_acq = top->ki_acq;
     sample.kp_trk = top->kp_trk;
@@ -716,17 +720,20 @@ int check_gears(const Harness &h, uint32_t nominal, Score &sc, const char *name)
   std::vector<int64_t> integrators{0};
   long steps = 0, last_step = -1;
   for (const Harness::LoopSample &s : h.loop_log) {
-    const uint32_t end = 1u << ((ki + 1) >> 1);
+    const int exponent = (int)((ki + 1) >> 1) - 2;
+    const uint32_t end = 1u << std::max(exponent, 0);
     const unsigned kp_before = kp, ki_before = ki;
     if (!s.track) {
       kp = s.kp_acq;
       ki = s.ki_acq;
       dwell = 0;
-    } else if (dwell == 0 || dwell == end) {
+    } else if (dwell == end) {
       kp = toward(kp, s.kp_trk, 1);
       ki = toward(ki, s.ki_trk, 2);
       dwell = (kp == s.kp_trk && ki == s.ki_trk) ? 0 : 1;
-    } else {
+    } else if (kp == s.kp_trk && ki == s.ki_trk) {
+      dwell = 0;
+    } else if (!s.holdover && !s.faded) {
       dwell++;
     }
     if (s.track && (kp != kp_before || ki != ki_before)) {
@@ -765,13 +772,13 @@ int case_gear(Score &sc) {
   for (int b = 0; b < 13000; b++) h.send_beat();
   h.top->kp_trk = 13;
   h.top->ki_trk = 28;
-  for (int b = 0; b < 300; b++) h.send_beat();
+  for (int b = 0; b < 4200; b++) h.send_beat();
   h.top->ki_trk = 26;
-  for (int b = 0; b < 100; b++) h.send_beat();
+  for (int b = 0; b < 4200; b++) h.send_beat();
   h.top->track = 0;
   for (int b = 0; b < 50; b++) h.send_beat();
   h.top->track = 1;
-  for (int b = 0; b < 4200; b++) h.send_beat();
+  for (int b = 0; b < 2000; b++) h.send_beat();
   int steps = check_gears(h, nominal, sc, "2.88 sps +100 ppm");
   // (10,23) (11,25) (12,27), then (13,28) and (13,26), then (10,23) and (11,25) after the rise
   sc.check(steps == 7, "gear steps while tracking", steps, 7);

@@ -47,7 +47,8 @@ module tb_tr_top
     output logic                           sts_slip,
     output logic        [            31:0] sts_slip_count,
     output logic                           sts_full,
-    output logic signed [            26:0] ted_error
+    output logic signed [            26:0] ted_error,
+    output logic                           ted_fade
 );
 
   tr_cfg_t cfg;
@@ -125,5 +126,6 @@ module tb_tr_top
 
   // detector output at the loop filter, for the gear case
   assign ted_error = u_tr.ted_loop_error;
+  assign ted_fade  = u_tr.ted_loop_fade;
 
 endmodule
