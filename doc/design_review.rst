@@ -115,11 +115,14 @@ fix now in the design, and the test or run that covers it. Where a row says
        expectation. At the top every stamp of ``test-top-stamp-d1``,
        ``test-top-stamp-d64-narrow`` and both range stamp tests equals the
        stamp that the nsy_fsy model and the testbench's own time log give.
-       Against the channel only ``test-top-stamp-d1`` passes every bound. The
-       range stamps settle over about eight frames of tracking, the
-       receiver's timing at D = 64 in ``test-top-stamp-d64-narrow`` drifts up
-       to 0.9 symbols, and ``test-top-stamp-d64`` does not reach tracking
-       (known issues).
+       With the gear steps of the nsy_tr loop (section "Timing gear steps"
+       below) every stamp test passes every bound against the channel, run
+       with an nsy_tr model that follows the chapter. Before them the range
+       stamps settled over about eight frames of tracking, the receiver's
+       timing at D = 64 in ``test-top-stamp-d64-narrow`` drifted up to 0.9
+       symbols, and ``test-top-stamp-d64`` did not reach tracking. The tests
+       stay listed until the nsy_tr model in the repository follows the
+       chapter (known issues).
    * - 10
      - F = 262,144. Search, verify and then deliver takes three frame
        periods, over the budget of two plus 65,536 symbols.
@@ -1154,3 +1157,99 @@ reviewed before its RTL was final. The rows are numbered P1 onwards.
        negative. ``lpf_shift`` 0 was already run. A restore with beat e + 6
        or e + 7 is not run.
      - ``test-pol`` ``lpf_shift 15``.
+
+Timing gear steps
+-----------------
+
+The gear steps of the ``nsy_tr`` loop filter and the gain shifts as tunables
+were reviewed from the nsy_tr chapter before the RTL was final, with a
+per-beat model of the loop equations. The rows are numbered T1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T1
+     - The first step was taken in the first beat with ``track`` high, while
+       the integrator still held the pull-in kick. At 2 sps with the kick at
+       its bound the timing error then peaked at 0.30 symbol in the review
+       model.
+     - should fix
+     - The loop stays one dwell at the acquisition gear before the first
+       step, so the kick decays at the widest bandwidth.
+     - ``test-tr`` gear case (24,450 beats, 7 steps, every reported step
+       equal to the rebuilt integrator). With an nsy_tr model that follows
+       the chapter, ``test-top-stamp-d64-narrow`` places its stamps -0.014
+       to +0.005 symbols from the channel and ``test-top-stamp-d1`` -0.003
+       to +0.012.
+   * - T2
+     - The dwells were about 15 time constants at 2 sps, and the tracking
+       gear was reached 98,304 symbols after the rise at 3.6 GBaud, after
+       the first good frame is due.
+     - should fix
+     - The dwell is 2^max(ceil(ki / 2) - 2, 0) beats, about four time
+       constants. With the reset shifts the steps end 3,584 beats after the
+       rise, and the chapter gives the step time per samples per symbol and
+       states that frames are delivered during the steps.
+     - As T1. The nsy_sup budget table does not yet mention the steps.
+   * - T3
+     - ``LW_SHIFT`` shares the tunable register ``TR_ACQ`` with the gains,
+       and a change under lock breaks a long window that is under way.
+     - should fix
+     - Not fixed. ``lw_shift`` stays static in the chapter, and the conflict
+       with the register class is listed in the known issues.
+     - Not run. No test writes ``LW_SHIFT`` under lock.
+   * - T4
+     - No unit test reached the tracking gear or checked the gear sequence.
+     - should fix
+     - ``test-tr`` has a gear case that rebuilds the gear and the integrator
+       from the detector output and checks the step after every beat, over
+       the track rise, a tracking write under lock toward narrower and then
+       wider ki, and a fall and rise of ``track``.
+     - ``test-tr`` gear case passes. A mixed-direction target, a write in
+       mid-dwell, a flush or fade in mid-step and a walk from ki 31 are not
+       run, and the loop case still measures before the tracking gear.
+   * - T5
+     - The dwell kept counting while the loop was open (holdover or faded
+       errors), so a step could follow a dwell without settling.
+     - note
+     - The dwell count holds while ``holdover`` is sampled high or the error
+       reaching A(b) comes from a faded window.
+     - The gear case has no fade. ``test-top-fade`` and
+       ``test-top-fade-pilot`` passed with the earlier form of the steps and
+       have not been rerun.
+   * - T6
+     - The widths of the dwell count and of the dwell exponent were not
+       stated, and a 5-bit ki + 1 would wrap at ki 31.
+     - note
+     - The chapter gives a 6-bit exponent and a 15-bit count (longest dwell
+       2^14 beats). The longest step time is not stated.
+     - ``cmp-tr`` random configurations reach ki 31 (see the known issues on
+       the nsy_tr model).
+   * - T7
+     - The claim that a step keeps the damping holds only while both shifts
+       still have steps to go.
+     - note
+     - The chapter states the condition (kp - ki / 2 equal at both ends).
+       No rule for the shifts that software may write is given.
+     - None run.
+   * - T8
+     - The beat at which a tunable write applies is defined in clocks at
+       nsy_csr, so a model that counts beats cannot place it alone.
+     - note
+     - No change. The top-level benches already hand every unit model the
+       configuration present at its ports in each clock.
+     - ``test-top-tunables``: nsy_tr matched a model with the gear steps
+       through three gain writes.
+   * - T9
+     - The gear logic adds a dwell compare and the step selection ahead of
+       the error shifters, and it has not been timed.
+     - note
+     - Not changed. The chapter says that the gear steps have not been
+       synthesized.
+     - Not run.

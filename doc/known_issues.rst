@@ -87,40 +87,28 @@ Missed targets and failing tests
        cycles), gave a magnitude SNR of the ``nsy_tr`` centre samples
        of 10.66 dB and 1 wrong decision of 2,295 at 4 samples per symbol
        against 11.65 dB and none of 2,560 at 2.88.
-   * - ``test-top-dp-bpsk-mixed``
-     - With the gear steps of the nsy_tr chapter the six frames in tracking
-       have a BER of 0.252 (2,705 errors in 10,752) and 68 codewords are
-       misframed, against 9·10^-4. SUP_TRACK is reached at about cycle 6,000,
-       but no codeword matches a transmitted one until cycle 56,000, and the
-       BER of about a quarter points to one of the two streams being wrong.
-       The same seed passed before the change (lock at cycle 6,976, no error
-       in 10,752 decisions), every unit matched a model with the gear steps,
-       and with seed 4 the test fails before and after the change (frame
-       number breaks), seed 5 passes after it. The gear steps keep a wider
-       timing loop during the CMA convergence, which is the likely link, but
-       it has not been shown.
    * - ``test-top-range-wrap``
      - At 1.8 GBaud (D = 1, 4 samples per symbol at ``nsy_tr``) with
-       ``NCO_FREQ`` at 1 GHz, 7 of 2,294 decisions in SUP_TRACK are wrong
-       (1 or 2 in each codeword), where the test requires none. Before the
+       ``NCO_FREQ`` at 1 GHz, 5 of 2,293 decisions in SUP_TRACK are wrong,
+       where the test requires none. Before the
        gear steps of the nsy_tr chapter it was 128 of 2,259, with the errors
        growing from codeword to codeword. The tracking gear then took over
        a frequency error of a few hundred ppm left by the acquisition gear,
        and the sampling instant drifted until the tracking integrator caught
        up, which also explains the spread of the centre SNR between runs.
        The centre SNR is now about 1 dB below that at 2.88 samples per
-       symbol (row above), within what the noise folding costs, but 7 errors
-       in 2,294 are far more than a 1 dB loss gives at 12 dB, and their cause
-       has not been found. The run is short, so the loop is still on its
-       first gear step (10, 23) in SUP_TRACK.
+       symbol (row above), within what the noise folding costs, but 5 errors
+       in 2,293 are far more than a 1 dB loss gives at 12 dB, and their cause
+       has not been found. The run is short, so the loop has not reached the
+       tracking gear in SUP_TRACK.
    * - ``test-top-range-retune``
-     - 2 decision errors in 12,547 hard decisions in SUP_TRACK, where the
-       test requires none, both in one codeword delivered in SUP_TRACK
-       shortly before the retune of the symbol rate. Before the gear steps of
-       the nsy_tr chapter it was 19, 18 of them in the first codeword after
-       the retune of the frame length, while the timing loop worked off the
-       frequency error that the acquisition gear left. The codeword rules,
-       the cut codewords and the frame numbering pass.
+     - 1 decision error in 12,380 hard decisions in SUP_TRACK, where the
+       test requires none, in a codeword delivered shortly before the
+       retune of the symbol rate. Before the gear steps of the nsy_tr
+       chapter it was 19, 18 of them in the first codeword after the retune
+       of the frame length, while the timing loop worked off the frequency
+       error that the acquisition gear left. The codeword rules, the cut
+       codewords and the frame numbering pass.
    * - Laser phase noise at low symbol rates (``test-top-range-dec64``,
        ``test-top-stamp-d64``)
      - The range tests use 2 x 300 kHz at every rate. At 28.125 MBaud that
@@ -138,8 +126,9 @@ Missed targets and failing tests
        symbols from the channel's frame starts, and it passed all 28 checks
        against a model with the gear steps. ``test-top-stamp-d64-narrow``
        judges the D = 64 stamps at the acceptance linewidth. With the gear
-       steps its stamps lie -0.012 to +0.007 symbols from the channel's
-       frame starts, where they drifted to -0.90 symbols before. Both fail
+       steps its stamps lie -0.014 to +0.005 symbols from the channel's
+       frame starts, where they drifted to -0.90 symbols before, and it
+       passed all 29 checks against a model with the gear steps. Both fail
        only on the nsy_tr model comparison (see the row on the nsy_tr
        model). With the linewidth scaled to the acceptance ratio the
        range D = 64 run matches three frames with 1 wrong decision of 2,560
