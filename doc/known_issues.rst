@@ -116,19 +116,18 @@ Missed targets and failing tests
        beat, beyond what Viterbi-Viterbi over windows of 8 or more symbols
        can follow in BPSK. ``test-top-range-dec64`` reached SUP_TRACK, but
        2,688 of 5,358 decisions were wrong and two frames were matched where
-       three are wanted. With the gear steps of the nsy_tr chapter it reaches
-       SUP_TRACK at about cycle 160,000, delivers 22 codewords that match no
-       transmitted codeword, and the sequencer restarts acquisition at about
-       cycle 275,000, so no frame is matched. Which lock flag cleared has not
-       been looked into. ``test-top-stamp-d64`` did not reach SUP_TRACK
+       three are wanted. With the gear steps of the nsy_tr chapter it keeps
+       frame lock in SUP_TRACK to the end of the run, but none of the 27
+       codewords delivered matches a transmitted codeword within the test's
+       rule, so no frame is matched. ``test-top-stamp-d64`` did not reach SUP_TRACK
        within 400,000 cycles with its seed. With the gear steps it reaches
-       SUP_TRACK at cycle 240,320, its six stamps lie -0.012 to +0.011
-       symbols from the channel's frame starts, and it passed all 28 checks
-       against a model with the gear steps. ``test-top-stamp-d64-narrow``
+       SUP_TRACK at cycle 142,016 and its first four stamps lie -0.015 to
+       -0.007 symbols from the channel's frame starts, but lock is lost
+       after them, so 4 of the 6 wanted stamps are taken. ``test-top-stamp-d64-narrow``
        judges the D = 64 stamps at the acceptance linewidth. With the gear
        steps its stamps lie -0.014 to +0.005 symbols from the channel's
        frame starts, where they drifted to -0.90 symbols before, and it
-       passed all 29 checks against a model with the gear steps. Both fail
+       passed all 29 checks against a model with the gear steps. It fails
        only on the nsy_tr model comparison (see the row on the nsy_tr
        model). With the linewidth scaled to the acceptance ratio the
        range D = 64 run matches three frames with 1 wrong decision of 2,560
@@ -146,8 +145,8 @@ Missed targets and failing tests
        folding) and ``-dec64-narrow`` 1 of 2,560. The few errors at D = 2
        and D = 4 vary with the acquisition. Every unit model comparison
        passes in these runs. The tests require zero errors. With the gear
-       steps of the nsy_tr chapter ``test-top-range-dec32`` still had 7,073
-       of 13,811 wrong, so the timing loop is not the cause at this rate.
+       steps of the nsy_tr chapter ``test-top-range-dec32`` still had 1,663
+       of 3,071 wrong, so the timing loop is not the cause at this rate.
    * - ``test-top-range-doppler`` (outside CI)
      - At 28.125 MBaud (D = 64, 2 x 300 kHz) SUP_TRACK is reached, but none
        of the 42 codewords delivered matches a transmitted codeword within
@@ -207,14 +206,10 @@ Missed targets and failing tests
        against 0.25 at D = 1, 0.653 against 0.5 at D = 64) while the timing
        loop settled over about eight frames. With the gear steps, and the
        nsy_tr model changed to match, both tests passed every check (27 and
-       26): the timing error against the channel was -0.017 to +0.013
-       symbols at D = 1 and -0.015 to +0.011 at D = 64, and the worst stamp
-       fraction 0.070 and 0.059 samples. They stay listed because the nsy_tr
-       model in the repository does not yet take the gear steps. At D = 64
-       (2 x 300 kHz) lock was lost at about cycle 270,000 after six stamps
-       and retaken, where the run before the change kept it for 11 stamps.
-       No decision matches at that linewidth, and the cause of the loss has
-       not been looked into.
+       26): the timing error against the channel was -0.011 to +0.012
+       symbols at D = 1 and -0.011 to +0.011 at D = 64, and the worst stamp
+       fraction 0.046 and 0.045 samples. They stay listed because the nsy_tr
+       model in the repository does not yet take the gear steps.
    * - nsy_tr model without the gear steps (``cmp-tr``, the nsy_tr
        comparison of every top-level test)
      - The nsy_tr chapter now moves the loop gains to the tracking shifts in
@@ -223,14 +218,14 @@ Missed targets and failing tests
        nsy_tr comparison of the top-level tests report differences from the
        first gear step on, and every unit after nsy_tr with it. With the
        model changed as the chapter states (outside the repository), the
-       nsy_tr comparison passed in ``test-top-chain``, ``test-top-stamp-d1``,
+       nsy_tr comparison passed in ``test-top-chain``, ``test-top-fade``,
+       ``test-top-fade-pilot``, ``test-top-dp-bpsk-mixed``,
+       ``test-top-stamp-d1``, ``test-top-stamp-d64``,
        ``test-top-stamp-d64-narrow``, ``test-top-range-wrap``,
-       ``test-top-range-retune``, ``test-top-range-slip-fast``,
-       ``-slow``, ``test-top-range-stamps-d1``, ``-d64``,
-       ``test-top-stamp-d64``, ``test-top-range-dec32``,
-       ``test-top-range-dec64``, ``test-top-fade-slow`` and
-       ``test-top-tunables``, and ``cmp-tr`` passed 47 of 47. Against the
-       model in the repository ``cmp-tr`` passed 25 and failed 22 cases.
+       ``test-top-range-retune``, ``test-top-range-slip-fast``, ``-slow``,
+       ``test-top-range-stamps-d1``, ``-d64``, ``test-top-range-dec32``,
+       ``test-top-range-dec64`` and ``test-top-tunables``. Against the model
+       in the repository ``cmp-tr`` passed 25 and failed 22 cases.
    * - Acceptance 3 missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64)
        (``test-top-range-acquire``, outside CI)
      - At 2 x 300 kHz no frame is delivered whole and without a wrong
