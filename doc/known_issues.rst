@@ -85,8 +85,8 @@ Missed targets and failing tests
        ``test-top-range-wrap``). With the gear steps, ``range-dec 0`` runs of
        the same seed, which stop after three whole frames (about 2,000
        cycles), gave a magnitude SNR of the ``nsy_tr`` centre samples
-       of 10.66 dB and 1 wrong decision of 2,295 at 4 samples per symbol
-       against 11.65 dB and none of 2,560 at 2.88.
+       of 10.48 dB and 3 wrong decisions of 2,295 at 4 samples per symbol
+       against 11.67 dB and none of 2,559 at 2.88.
    * - ``test-top-range-wrap``
      - At 1.8 GBaud (D = 1, 4 samples per symbol at ``nsy_tr``) with
        ``NCO_FREQ`` at 1 GHz, 5 of 2,293 decisions in SUP_TRACK are wrong,

@@ -714,7 +714,8 @@ the queue length and never exceeds 48, that only sample 0 of a beat carries
 ``slip``, that sample 0 is a centre, that each slip drop removes exactly 16
 slots, that positions rise within a window, that n <= 17 and A <= 17 × 2^31,
 that ``tr_eq_valid`` follows an input valid, that the dwell count never
-exceeds 2^ceil(ki / 2) and that the gear holds while the count is above 1.
+exceeds the dwell of its gear and that the gear holds while the count is
+above 1.
 
 ``make formal-tr`` proves the repacker at four lanes (12 slots) with
 SymbiYosys by k-induction of depth 8, which is an unbounded proof. Every input

@@ -174,9 +174,14 @@ module nsy_tr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) nco_advance <= 36'(17) << 31);
 
   // gear steps
+  logic [ 5:0] dwell_log2;
+  logic [14:0] dwell_limit;
+
+  assign dwell_log2  = (6'(gear_ki) + 6'd1) >> 1;
+  assign dwell_limit = dwell_log2 > 6'd2 ? 15'(1) << (dwell_log2 - 6'd2) : 15'd1;
+
   a_gear_dwell_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gear_dwell <= (15'(1) << ((15'(gear_ki) + 15'(1)) >> 1)));
+  assert property (@(posedge clk) disable iff (!rst_n) gear_dwell <= dwell_limit);
 
   a_gear_held_in_dwell :
   assert property (@(posedge clk) disable iff (!rst_n) gear_dwell > 15'(1) |-> $stable(
