@@ -162,12 +162,9 @@ Missed targets and failing tests
        of the decimated beat power is noise, so a 10 dB fade lowers it by
        only about 4 to 5 dB, close to the reset onset level. An onset level
        per decimation band or a detector normalized by the noise floor is
-       needed. In the run with the gear steps of the nsy_tr chapter the
-       fade was not detected at all (54 of 54 beats without the fade bit,
-       ``SUP_FADE_COUNT`` 0) and the frame number jumped back from 5 to 3.
-       The detector does not depend on the timing loop, so this follows
-       from a different acquisition path under the phase noise. It has not
-       been looked into further.
+       needed. With the gear steps of the nsy_tr chapter the run is
+       the same in kind: no two frames are matched, and 7 of 53 beats carry
+       no fade bit.
    * - ``test-top-fade-long`` (outside CI)
      - With fades of 200 µs (10 dB, then complete loss) both fades are
        detected and erased, the frame numbers are continuous and the BER
