@@ -1221,16 +1221,18 @@ per-beat model of the loop equations. The rows are numbered T1 onwards.
      - The dwell count holds while ``holdover`` is sampled high or the error
        reaching A(b) comes from a faded window.
      - The gear case has no fade. ``test-top-fade`` and
-       ``test-top-fade-pilot`` passed with the earlier form of the steps and
-       have not been rerun.
+       ``test-top-fade-pilot`` passed with every check against an nsy_tr
+       model that follows the chapter.
    * - T6
      - The widths of the dwell count and of the dwell exponent were not
        stated, and a 5-bit ki + 1 would wrap at ki 31.
      - note
      - The chapter gives a 6-bit exponent and a 15-bit count (longest dwell
        2^14 beats). The longest step time is not stated.
-     - ``cmp-tr`` random configurations reach ki 31 (see the known issues on
-       the nsy_tr model).
+     - ``cmp-tr`` with its random configurations passed 47 of 47 against an
+       nsy_tr model that follows the chapter (see the known issues on the
+       nsy_tr model). The bound checker holds the dwell count to the dwell of
+       its gear.
    * - T7
      - The claim that a step keeps the damping holds only while both shifts
        still have steps to go.
