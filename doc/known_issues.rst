@@ -66,8 +66,10 @@ Missed targets and failing tests
        of the limits).
    * - ``test-top-chain`` sees one decision error
      - Every unit's output matches its model over both acquisitions, and one
-       hard decision of 67,016 is wrong at Es/N0 12 dB, in a codeword
-       delivered in SUP_FRAME. The test requires zero. At 12 dB theory gives
+       hard decision of 67,105 is wrong at Es/N0 12 dB, in a codeword
+       delivered in SUP_TRACK (run with the gear steps of the nsy_tr chapter
+       and a model that follows them; before them it was one of 67,016, in
+       SUP_FRAME). The test requires zero. At 12 dB theory gives
        about 10^-8, so the error comes from the implementation (clipping of
        the T/2 rails at the reset AGC target is one candidate).
    * - No filter ahead of the T/2 resampling
