@@ -1213,7 +1213,8 @@ per-beat model of the loop equations. The rows are numbered T1 onwards.
        wider ki, and a fall and rise of ``track``.
      - ``test-tr`` gear case passes. A mixed-direction target, a write in
        mid-dwell, a flush or fade in mid-step and a walk from ki 31 are not
-       run, and the loop case still measures before the tracking gear.
+       run. The loop case now tracks for 4,000 beats before it measures, past
+       the last gear step.
    * - T5
      - The dwell kept counting while the loop was open (holdover or faded
        errors), so a step could follow a dwell without settling.

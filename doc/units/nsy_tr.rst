@@ -674,9 +674,9 @@ every symbol, four to eight times per beat, in every case.
        run
    * - loop
      - closed loop on noise-free RRC (roll-off 0.25) QPSK, 3,000 beats in
-       acquisition and 2,000 in tracking, at 2.88 sps with ±100 ppm, 2 sps
-       with +100 ppm, 4 sps with -100 ppm (shifts one lower) and DP at 2.88
-       sps with +100 ppm (shifts one higher). The mean step over the next
+       acquisition and 4,000 in tracking, past the last gear step, at 2.88
+       sps with ±100 ppm, 2 sps with +100 ppm, 4 sps with -100 ppm (shifts
+       one lower) and DP at 2.88 sps with +100 ppm (shifts one higher). The mean step over the next
        1,000 beats must be within 2 ppm of the true rate and 99.5 % of the
        centre samples must exceed 60 LSB. A run at 2 sps with -100 ppm tracks
        for 12,000 beats, above the chain capacity, and must slip at least once

@@ -494,7 +494,7 @@ struct Channel {
 
 // shifts one lower at 4 sps and one higher in DP modes
 int run_loop(const char *name, long double sps, long double ppm, int shift, bool dual, Score &sc,
-             int settle = 2000) {
+             int settle = 4000) {
   Harness h;
   uint32_t nominal = step_of(sps);
   long double sps_true = sps * (1.0L + ppm * 1e-6L);
