@@ -80,13 +80,13 @@ Missed targets and failing tests
        sweep loads were repeated until the front NCO takes them, which
        changed the acquisition of this run.
    * - ``test-top-chain`` sees one decision error
-     - One hard decision of 66,920 is wrong at Es/N0 12 dB, in a codeword
-       delivered in SUP_TRACK, and none after the reset in traffic. The test
-       requires zero. At 12 dB theory gives about 10^-8, so the error comes
-       from the implementation (clipping of the T/2 rails at the reset AGC
-       target is one candidate). Before the ``nsy_cfe`` estimator change
-       every unit matched its model over both acquisitions and one decision
-       of 67,016 was wrong, in SUP_FRAME.
+     - Every unit's output matches its model over both acquisitions, and one
+       hard decision of 67,105 is wrong at Es/N0 12 dB, in a codeword
+       delivered in SUP_TRACK (run with the gear steps of the nsy_tr chapter
+       and a model that follows them; before them it was one of 67,016, in
+       SUP_FRAME). The test requires zero. At 12 dB theory gives
+       about 10^-8, so the error comes from the implementation (clipping of
+       the T/2 rails at the reset AGC target is one candidate).
    * - No filter ahead of the T/2 resampling
      - Model runs attributed about 0.37 dB of the SP-BPSK loss at 2.88
        samples per symbol to it. The SP-BPSK loss target is met without it,
@@ -97,17 +97,27 @@ Missed targets and failing tests
        D >= 2 above the last halfband passband. With zero linewidth and the
        seed of ``test-top-range-wrap``, ``range-dec 0`` gave 30 wrong
        decisions of 23,024 in SUP_TRACK at 4 samples per symbol (1.8 GBaud)
-       against 4 of 23,296 at 2.88 (2.5 GBaud), both at Es/N0 12 dB.
+       against 4 of 23,296 at 2.88 (2.5 GBaud), both at Es/N0 12 dB. Part
+       of that loss came from the timing gear shift (see
+       ``test-top-range-wrap``). With the gear steps, ``range-dec 0`` runs of
+       the same seed, which stop after three whole frames (about 2,000
+       cycles), gave a magnitude SNR of the ``nsy_tr`` centre samples
+       of 10.48 dB and 3 wrong decisions of 2,295 at 4 samples per symbol
+       against 11.67 dB and none of 2,559 at 2.88.
    * - ``test-top-range-wrap``
      - At 1.8 GBaud (D = 1, 4 samples per symbol at ``nsy_tr``) with
-       ``NCO_FREQ`` at 1 GHz, 128 of 2,259 decisions in SUP_TRACK are wrong.
-       The same seed without the NCO offset fails as well, and at Es/N0
-       30 dB it makes no error, so the errors come from noise, not from the
-       wrap. The magnitude SNR of the centre samples at the ``nsy_tr``
-       output varied from 7.4 to 9.3 dB between runs against 10.8 dB at 2.88
-       samples per symbol, which matches the noise folding of the row above.
-       The spread between runs has not been explained. The test requires
-       zero errors.
+       ``NCO_FREQ`` at 1 GHz, 5 of 2,293 decisions in SUP_TRACK are wrong,
+       where the test requires none. Before the
+       gear steps of the nsy_tr chapter it was 128 of 2,259, with the errors
+       growing from codeword to codeword. The tracking gear then took over
+       a frequency error of a few hundred ppm left by the acquisition gear,
+       and the sampling instant drifted until the tracking integrator caught
+       up, which also explains the spread of the centre SNR between runs.
+       The centre SNR is now about 1 dB below that at 2.88 samples per
+       symbol (row above), within what the noise folding costs, but 5 errors
+       in 2,293 are far more than a 1 dB loss gives at 12 dB, and their cause
+       has not been found. The run is short, so the loop has not reached the
+       tracking gear in SUP_TRACK.
    * - ``test-top-nco-handover``
      - Every handover check passes: the front NCO moves 675 MHz (0.27 Rs)
        under lock in 96 steps of 4,194,304 (limit 5,825,422), each with one
@@ -122,37 +132,34 @@ Missed targets and failing tests
        ``nsy_llr`` follow. In acquisition an early frame is delivered with one
        codeword, so the frame continuity check fails.
    * - ``test-top-range-retune``
-     - 19 decision errors in 12,547 hard decisions in SUP_TRACK, where the
-       test requires none. 18 of them are in the first codeword delivered in
-       SUP_TRACK after the retune of the frame length (2.5 GBaud, frame
-       2,048), and every unit model comparison passes. The carrier loop is
-       still pulling in when the lock flags are set. After the retune to
-       -Rs/6 the sweep ends four steps down at -450 MHz, ``nsy_cfe`` removes
-       the four steps from F, and the loop pulls F from +450 MHz towards
-       the residual of +33 MHz. It overshoots to about -100 MHz, the VV flag
-       sets during the pull-in and moves the sequencer to ``SUP_FRAME``,
-       clears, and sets again with F near +15 MHz while F still creeps
-       towards +33 MHz (about 0.006 cycles per symbol off, read from the
-       status every 100 cycles). The errors of the first two matched
-       codewords (62 in ``SUP_FRAME`` and the 18 in ``SUP_TRACK``) fall in
-       that tail. A settle count in ``nsy_sup`` long enough for the tail,
-       such as the 8,191-tick carrier settle counter, would delay carrier
-       lock by about 41,000 symbols at 2.88 samples per symbol and 65,000 at
-       2, past the acquisition budget, so it is not built. A carrier lock
-       condition on the state of the ``nsy_cfe`` loop, or the compensation
-       rule of design review row H6, is needed. The codeword rules, the cut
+     - 1 decision error in 12,380 hard decisions in SUP_TRACK, where the
+       test requires none, in a codeword delivered shortly before the
+       retune of the symbol rate. Before the gear steps of the nsy_tr
+       chapter it was 19, 18 of them in the first codeword after the retune
+       of the frame length, while the timing loop worked off the frequency
+       error that the acquisition gear left. The codeword rules, the cut
        codewords and the frame numbering pass.
    * - Laser phase noise at low symbol rates (``test-top-range-dec64``,
        ``test-top-stamp-d64``)
      - The range tests use 2 x 300 kHz at every rate. At 28.125 MBaud that
        is Δν·Ts = 2.1·10^-2, a phase walk of about 1.0 rad rms per 8-symbol
        beat, beyond what Viterbi-Viterbi over windows of 8 or more symbols
-       can follow in BPSK. ``test-top-range-dec64`` reaches SUP_TRACK, but
-       2,688 of 5,358 decisions are wrong and two frames are matched where
-       three are wanted. ``test-top-stamp-d64`` does not reach SUP_TRACK
-       within 400,000 cycles with its seed, so no stamp is judged there, and
-       ``test-top-stamp-d64-narrow`` judges the D = 64 stamps instead (see
-       its own row). With the linewidth scaled to the acceptance ratio the
+       can follow in BPSK. ``test-top-range-dec64`` reached SUP_TRACK, but
+       2,688 of 5,358 decisions were wrong and two frames were matched where
+       three are wanted. With the gear steps of the nsy_tr chapter it keeps
+       frame lock in SUP_TRACK to the end of the run, but none of the 27
+       codewords delivered matches a transmitted codeword within the test's
+       rule, so no frame is matched. ``test-top-stamp-d64`` did not reach SUP_TRACK
+       within 400,000 cycles with its seed. With the gear steps it reaches
+       SUP_TRACK at cycle 142,016 and its first four stamps lie -0.015 to
+       -0.007 symbols from the channel's frame starts, but lock is lost
+       after them, so 4 of the 6 wanted stamps are taken. ``test-top-stamp-d64-narrow``
+       judges the D = 64 stamps at the acceptance linewidth. With the gear
+       steps its stamps lie -0.014 to +0.005 symbols from the channel's
+       frame starts, where they drifted to -0.90 symbols before, and it
+       passed all 29 checks against a model with the gear steps. It fails
+       only on the nsy_tr model comparison (see the row on the nsy_tr
+       model). With the linewidth scaled to the acceptance ratio the
        range D = 64 run matches three frames with 1 wrong decision of 2,560
        (``-narrow`` targets below). The requirements state no linewidth for
        these rates.
@@ -167,7 +174,9 @@ Missed targets and failing tests
        ``-dec32-narrow`` has 3 of 2,309 wrong (3.75 samples per symbol, noise
        folding) and ``-dec64-narrow`` 1 of 2,560. The few errors at D = 2
        and D = 4 vary with the acquisition. Every unit model comparison
-       passes in these runs. The tests require zero errors.
+       passes in these runs. The tests require zero errors. With the gear
+       steps of the nsy_tr chapter ``test-top-range-dec32`` still had 1,663
+       of 3,071 wrong, so the timing loop is not the cause at this rate.
    * - ``test-top-range-doppler`` (outside CI)
      - At 28.125 MBaud (D = 64, 2 x 300 kHz) SUP_TRACK is reached, but none
        of the 42 codewords delivered matches a transmitted codeword within
@@ -183,7 +192,9 @@ Missed targets and failing tests
        of the decimated beat power is noise, so a 10 dB fade lowers it by
        only about 4 to 5 dB, close to the reset onset level. An onset level
        per decimation band or a detector normalized by the noise floor is
-       needed.
+       needed. With the gear steps of the nsy_tr chapter the run is
+       the same in kind: no two frames are matched, and 7 of 53 beats carry
+       no fade bit.
    * - ``test-top-fade-long`` (outside CI)
      - With fades of 200 µs (10 dB, then complete loss) both fades are
        detected and erased, the frame numbers are continuous and the BER
@@ -198,49 +209,50 @@ Missed targets and failing tests
        ``csr_all_cfg`` in the clock after the first frame start that rises
        after the write, also for the five writes that complete in the clock
        of a frame start, and nsy_csr matches its register model in every
-       clock. Three units then leave their models. A change of
+       clock. Two units then leave their models. A change of
        ``CPE.WIN_LEN`` (0x20 to 0x40) makes the nsy_cpe output differ in the
-       clock the new value arrives, and a change of the ``TR_TRK`` gains
-       (KP 12 to 13, KI 27 to 28) the nsy_tr output 18 clocks later. In a
-       run without those writes, a change of ``CFE.WIN_LOG2`` (5 to 6) made
-       nsy_cfe differ 19 clocks after the write, while the ``CFE`` gains of
-       both gears, ``POL``, ``EQ``, ``LLR``, ``AIN_IQ_GAIN``, ``FSY`` and
-       every nsy_sup tunable kept all units on their models. The nsy_cpe and
-       nsy_cfe chapters allow ``win_len`` and ``win_log2`` to change only
-       with a flush, and the nsy_tr chapter holds its whole configuration
-       static while the unit runs, although the register table makes these
-       fields tunables applied at a frame start. Either the units need a
-       defined sampling point for them or the fields must become mode
-       registers. The BER after the writes was 0 in 4,661 decisions.
+       clock the new value arrives. In a run without that write, a change of
+       ``CFE.WIN_LOG2`` (5 to 6) made nsy_cfe differ 19 clocks after the
+       write, while the ``CFE`` gains of both gears, ``POL``, ``EQ``,
+       ``LLR``, ``AIN_IQ_GAIN``, ``FSY`` and every nsy_sup tunable kept all
+       units on their models. The nsy_cpe and nsy_cfe chapters allow
+       ``win_len`` and ``win_log2`` to change only with a flush, although the
+       register table makes these fields tunables applied at a frame start.
+       Either those units need a defined sampling point for them or the
+       fields must become mode registers. The ``TR_ACQ`` and ``TR_TRK`` gain
+       shifts are now sampled with every beat and applied through the gear
+       steps of the nsy_tr chapter, and nsy_tr matched a model that follows
+       that section through the three gain writes of the test.
+       ``TR_ACQ.LW_SHIFT`` is still static in nsy_tr, so a write under lock
+       changes the length of a long window that is under way. The test does
+       not write it. The BER after the writes was 0 in 4,661 decisions.
    * - Frame stamps in the first frames of SUP_TRACK
        (``test-top-range-stamps-d1``, ``test-top-range-stamps-d64``)
-     - Every stamp equals the stamp that the nsy_fsy model and the
-       testbench's time log give (11 of 11 in each run), every unit matches
-       its model, and the timing error against the channel stays within the
-       quarter symbol of the nsy_tr chapter (-0.076 to -0.017 symbols at
-       D = 1, +0.022 to +0.163 at D = 64). The tests' own tighter bounds
-       fail while the timing loop settles over about eight frames after
-       entry to SUP_TRACK. At 1.8 GBaud (D = 1) the fraction of the first
-       stamp is 0.302 DDC-output samples from the symbol centre, then 0.07 to
-       0.24, against 0.25. At 28.125 MBaud (D = 64, 2 x 300 kHz) the first
-       two stamps are 0.653 and 0.526 DDC-output samples off, then 0.09 to
-       0.43, against 0.5, and the stamps spread over 0.141 symbols against
-       0.1. Consecutive stamps lie one frame apart within 0.128 samples.
-   * - Symbol timing at D = 64 with the linewidth at the acceptance ratio
-       (``test-top-stamp-d64-narrow``)
-     - At 28.125 MBaud with 3,375 Hz per laser SUP_TRACK is reached at cycle
-       142,016. The six stamps equal the model stamps exactly and read back
-       correctly, and every unit matches its model. Against the channel the
-       stamped symbols lie -0.41, -0.47, -0.57, -0.72, -0.90 and -0.03
-       symbols from the first symbol of their frames, against the quarter
-       symbol of the nsy_tr chapter, so the receiver's sampling instant
-       drifts by most of a symbol and jumps back between two frames, and
-       consecutive stamps are up to 3.47 DDC-output samples from one frame
-       apart. The first five codewords delivered hold 9 wrong decisions. A
-       run of the same bench with 20 stamps saw the error wander from -0.03
-       to -0.19 symbols and back over the next 14 frames. The nsy_tr output
-       matches its model throughout, so the drift is not a difference between
-       the RTL and the model. Its cause has not been found.
+     - Before the gear steps of the nsy_tr chapter the first stamps in
+       SUP_TRACK missed the tests' own bounds (0.302 DDC-output samples
+       against 0.25 at D = 1, 0.653 against 0.5 at D = 64) while the timing
+       loop settled over about eight frames. With the gear steps, and the
+       nsy_tr model changed to match, both tests passed every check (27 and
+       26): the timing error against the channel was -0.011 to +0.012
+       symbols at D = 1 and -0.011 to +0.011 at D = 64, and the worst stamp
+       fraction 0.046 and 0.045 samples. They stay listed because the nsy_tr
+       model in the repository does not yet take the gear steps.
+   * - nsy_tr model without the gear steps (``cmp-tr``, the nsy_tr
+       comparison of every top-level test)
+     - The nsy_tr chapter now moves the loop gains to the tracking shifts in
+       gear steps and samples the gain shifts with beat b-1. The RTL does so,
+       and dv/model/nsy_model_tr.cpp does not yet, so ``cmp-tr`` and the
+       nsy_tr comparison of the top-level tests report differences from the
+       first gear step on, and every unit after nsy_tr with it. With the
+       model changed as the chapter states (outside the repository), the
+       nsy_tr comparison passed in ``test-top-chain``, ``test-top-fade``,
+       ``test-top-fade-pilot``, ``test-top-dp-bpsk-mixed``,
+       ``test-top-stamp-d1``, ``test-top-stamp-d64``,
+       ``test-top-stamp-d64-narrow``, ``test-top-range-wrap``,
+       ``test-top-range-retune``, ``test-top-range-slip-fast``, ``-slow``,
+       ``test-top-range-stamps-d1``, ``-d64``, ``test-top-range-dec32``,
+       ``test-top-range-dec64`` and ``test-top-tunables``. Against the model
+       in the repository ``cmp-tr`` passed 25 and failed 22 cases.
    * - Acceptance 3 missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64)
        (``test-top-range-acquire``, outside CI)
      - At 2 x 300 kHz no frame is delivered whole and without a wrong

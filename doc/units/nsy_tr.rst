@@ -112,16 +112,20 @@ Configuration and control
      - while high, every state word, pipeline valid and counter is held at its
        reset value and input beats are ignored
    * - ``track``
-     - selects the tracking gains (gear shift) and enables the long window
+     - moves the loop gains in steps to the tracking gains (gear shift) and
+       enables the long window
    * - ``holdover``
      - loads the long-window frequency into the integrator on its rising
        edge, then holds the integrator and zeroes the proportional path
 
-The configuration is static while the unit runs. Software changes it only
-while ``flush`` is high or through a retune, which flushes the unit. The unit
-copies it into a register every clock, so it must be stable from the clock
-before the first beat after reset or flush. The mode
-is sampled with every input beat and applies to that beat.
+The four gain shifts are tunables. They are sampled with every input beat and
+take effect through the gear steps described under `Gear steps`_, so a write
+that reaches the port under frame lock is applied from a defined beat. The
+other fields are static while the unit runs. Software changes them only while
+``flush`` is high or through a retune, which flushes the unit. The unit copies
+them into a register every clock, so they must be stable from the clock
+before the first beat after reset or flush. The mode is sampled with every
+input beat and applies to that beat.
 
 Beats and windows
 -----------------
@@ -160,7 +164,7 @@ with E_j = 0 and hold(j) = 0 for j < 0:
 
 .. code-block:: text
 
-   g(b)   = track sampled with beat b-1 ? (kp_trk, ki_trk) : (kp_acq, ki_acq)
+   g(b)   = (kp(b), ki(b)), the gear of beat b (see Gear steps)
    hold(b)= holdover sampled with beat b
    dI(b)  = rshift(E[b-20] * 2^16, ki)
    P(b)   = hold(b-1) ? 0 : sat(rshift(E[b-20] * 2^16, kp), 30)
@@ -183,9 +187,64 @@ load(b) is defined under holdover below. The NCO recurrence is one 32-bit add
 per input beat.
 
 E_w is the Gardner error of window w, so the loop latency is 20 beats: the
-error of window w changes A(w+20) and hence Θ(w+21). Gains and ``track`` are
-sampled with beat b-1 and ``holdover`` with beats b-1 and b-2 for A(b). The
-per-sample step in use is step(b) = step_nominal + I(b).
+error of window w changes A(w+20) and hence Θ(w+21). The gear of A(b) is
+formed from the gains and ``track`` sampled with beat b-1, and ``holdover`` is
+sampled with beats b-1 and b-2. The per-sample step in use is step(b) =
+step_nominal + I(b).
+
+Gear steps
+^^^^^^^^^^
+
+The gear is a pair of shifts (kp(b), ki(b)) held with a dwell count c(b). In
+acquisition it equals the acquisition shifts. When ``track`` rises, the loop
+stays one dwell at the acquisition gear, then kp moves one and ki two toward
+their tracking values, and every further step follows after a dwell at the
+current ki. After reset or flush kp(0) = ki(0) = c(0) = 0, which no error
+reaches. For every b >= 1, with the four shifts, ``track`` and ``holdover``
+sampled with beat b-1:
+
+.. code-block:: text
+
+   dwell  = 2^max(((ki(b-1) + 1) >> 1) - 2, 0)
+   if not track:
+     kp(b) = kp_acq; ki(b) = ki_acq; c(b) = 0
+   else if c(b-1) == dwell:
+     kp(b) = toward(kp(b-1), kp_trk, 1)
+     ki(b) = toward(ki(b-1), ki_trk, 2)
+     c(b)  = (kp(b), ki(b)) == (kp_trk, ki_trk) ? 0 : 1
+   else:
+     kp(b) = kp(b-1); ki(b) = ki(b-1)
+     c(b)  = 0          if (kp(b-1), ki(b-1)) == (kp_trk, ki_trk)
+           = c(b-1)     else if holdover or window b-20 was faded
+           = c(b-1) + 1 otherwise
+
+toward(x, t, d) is min(x + d, t) when x < t, max(x - d, t) when x > t and x
+otherwise. The dwell exponent is formed in 6 bits and c in 15 bits, so the
+longest dwell is 2^14 beats (ki 31). The dwell is about four time constants
+of the loop at that gear at 2 samples per symbol, and it waits while the loop
+is open (holdover or a faded error).
+
+With the reset shifts the gear goes through (10, 23) and (11, 25) and reaches
+(12, 27) after dwells of 512, 1,024 and 2,048 beats, 3,584 beats after the
+rise of ``track``. That is 28,672 symbols at 2 samples per symbol, 19,911 at
+2.88 and 14,336 at 4. Frames are delivered during the steps, and nsy_sup does
+not wait for them. Moving kp by one and ki by two keeps the damping while
+both shifts still have steps to go, which holds for tracking shifts with kp -
+ki / 2 equal to that of the acquisition shifts, as with the reset values.
+
+The steps are needed because ``track`` rises on the timing flag of nsy_sup,
+which judges the detector level only. At that point the integrator still
+carries the frequency kick of the phase pull-in, up to (h / g) × 0.5 symbol
+per beat. With a direct change to the tracking gear about 250 ppm of it was
+left on the nsy_tr output beats of ``make test-top-stamp-d64-narrow``
+(28.125 MBaud, D = 64), and the tracking loop then moved the sampling instant
+by most of a symbol before it caught up. The first dwell at the acquisition
+gear lets that kick decay at the widest bandwidth.
+
+A tracking shift written under lock is taken one dwell after the first beat
+that samples it, toward wider or narrower gains alike. The acquisition shifts
+apply from the beat after they are sampled while ``track`` is low, so a write
+under lock changes nothing until the next flush.
 
 Output positions
 ----------------
@@ -287,8 +346,9 @@ h = N_s K_d 2^(-12-ki).
      - 74°
      - 32 dB
 
-The margins come from the open loop (g + h z / (z - 1)) z^-20 / (z - 1). For
-4 sps subtract one from each shift, for DP modes add one. The acquisition gear
+The margins come from the open loop (g + h z / (z - 1)) z^-20 / (z - 1). For 4 sps subtract one from each
+shift, for DP modes add one. The intermediate gears (10, 23) and (11, 25) lie
+between the two rows in bandwidth and damping. The acquisition gear
 pulls in ±100 ppm (a steady-state I of about ±2.1 × 10^5) with a peak phase
 excursion of about 0.1 symbol.
 
@@ -559,7 +619,10 @@ ASAP7 RVT cells at the slow corner and timed with OpenSTA before placement at
 logic of nsy_tr itself, timed with the submodules removed and 30 % of the
 period as input and output delay, had 1,084 ps slack (output beat). That run
 dropped the tap select, which only feeds the interpolators, so the tap select
-and the placed design have not been timed. A T/2 sample leaves at the earliest with the
+and the placed design have not been timed. The gear steps of the loop filter
+were added after these runs and have not been synthesized. Their path runs
+from ``track``, ``holdover`` and the gain shifts through the step and dwell
+compare into the two error shifters in one beat. A T/2 sample leaves at the earliest with the
 repacker step at beat w+15, 14 beats after the newest input beat it depends
 on, and later by the beats it waits in the repacker (at most two). The Gardner
 loop latency is 20 beats.
@@ -611,9 +674,9 @@ every symbol, four to eight times per beat, in every case.
        run
    * - loop
      - closed loop on noise-free RRC (roll-off 0.25) QPSK, 3,000 beats in
-       acquisition and 2,000 in tracking, at 2.88 sps with ±100 ppm, 2 sps
-       with +100 ppm, 4 sps with -100 ppm (shifts one lower) and DP at 2.88
-       sps with +100 ppm (shifts one higher). The mean step over the next
+       acquisition and 4,000 in tracking, past the last gear step, at 2.88
+       sps with ±100 ppm, 2 sps with +100 ppm, 4 sps with -100 ppm (shifts
+       one lower) and DP at 2.88 sps with +100 ppm (shifts one higher). The mean step over the next
        1,000 beats must be within 2 ppm of the true rate and 99.5 % of the
        centre samples must exceed 60 LSB. A run at 2 sps with -100 ppm tracks
        for 12,000 beats, above the chain capacity, and must slip at least once
@@ -633,6 +696,14 @@ every symbol, four to eight times per beat, in every case.
    * - latency
      - zero input followed by tones from beat B. The step must first move
        after beat B+20 (or B+21 when window B-1 gives a zero error).
+   * - gear
+     - closed loop at 2.88 sps and +100 ppm through 1,000 beats of
+       acquisition, 13,000 of tracking, writes of the tracking shifts to
+       (13, 28) and then ki to 26 under lock, 4,200 beats apart, and a fall
+       and rise of ``track``. The testbench reads the detector output at the loop filter
+       and rebuilds the gear and the integrator from this chapter. The
+       reported step must equal step_nominal + I(b-1) after every beat b,
+       and exactly seven gear steps must occur while ``track`` is high.
 
 The bound checker (dv/checkers/nsy_tr_chk.sv) asserts in every case that the
 repacker output equals a shadow queue of its input slots, that the position
@@ -642,7 +713,9 @@ reordered, that the fill equals
 the queue length and never exceeds 48, that only sample 0 of a beat carries
 ``slip``, that sample 0 is a centre, that each slip drop removes exactly 16
 slots, that positions rise within a window, that n <= 17 and A <= 17 × 2^31,
-and that ``tr_eq_valid`` follows an input valid.
+that ``tr_eq_valid`` follows an input valid, that the dwell count never
+exceeds the dwell of its gear and that the gear holds while the count is
+above 1.
 
 ``make formal-tr`` proves the repacker at four lanes (12 slots) with
 SymbiYosys by k-induction of depth 8, which is an unbounded proof. Every input
