@@ -356,9 +356,9 @@ Limits and weaknesses
        setting it made 5 to 34 decision errors after lock against 1 with CMA
        tracking, mostly right after the handover, and with the gear-shifted
        carrier gains it once drifted in frequency together with ``nsy_cfe``
-       (9,600 errors against 0). Besides the unit tests (``test-eq``), only
-       the acceptance run with ``ACCEPT_EQ=dd`` runs DD-LMS, and it misses
-       (row above).
+       (9,600 errors against 0). Of the make targets only ``test-eq`` and
+       the acceptance run with ``ACCEPT_EQ=dd`` run DD-LMS, and the latter
+       misses (row above).
    * - DD-LMS phase references are old
      - The extrapolated ``nsy_cfe`` phase is 15 beats old and the ``nsy_cpe``
        estimate that starts the residual phase tracker 33 beats, also with the
