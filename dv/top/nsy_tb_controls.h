@@ -68,15 +68,25 @@ inline TopControls probe_controls(const Vnsy_top& top_) {
   c.eq_tap.index = PROBE(eq_tap_index);
   c.eq_tap.data_re = static_cast<int32_t>(static_cast<uint32_t>(PROBE(eq_tap_data_re)) << 8) >> 8;
   c.eq_tap.data_im = static_cast<int32_t>(static_cast<uint32_t>(PROBE(eq_tap_data_im)) << 8) >> 8;
+  c.eq_cfe_phase.valid = PROBE(cfe_phase_valid);
+  c.eq_cfe_phase.phase = PROBE(cfe_phase);
+  c.eq_cfe_phase.step = PROBE(cfe_step);
+  c.eq_cpe_phase.valid = PROBE(cpe_phase_valid);
+  c.eq_cpe_phase.phase = {static_cast<uint16_t>(PROBE(cpe_phase_x)), static_cast<uint16_t>(PROBE(cpe_phase_y))};
+  c.eq_snr = PROBE(llr_snr);
 
   c.cfe_cfg.win_log2 = PROBE(cfe_win_log2);
   c.cfe_cfg.lpf_shift = PROBE(cfe_lpf_shift);
-  c.cfe_cfg.kf = PROBE(cfe_kf);
-  c.cfe_cfg.kr = PROBE(cfe_kr);
+  // the probe selects the gains of the gear in use, which serve for both gears of the model
+  c.cfe_cfg.kf_acq = PROBE(cfe_kf);
+  c.cfe_cfg.kr_acq = PROBE(cfe_kr);
+  c.cfe_cfg.kf_trk = PROBE(cfe_kf);
+  c.cfe_cfg.kr_trk = PROBE(cfe_kr);
   c.cfe_cfg.front_scale = PROBE(cfe_front_scale);
   c.cfe_ctl.flush = PROBE(cfe_flush);
   c.cfe_ctl.loop_en = PROBE(cfe_loop_en);
   c.cfe_ctl.holdover = PROBE(cfe_holdover);
+  c.cfe_ctl.track = PROBE(cfe_track);
   c.cfe_ctl.front_step = PROBE(cfe_front_step);
 
   c.cpe_cfg.win_len = PROBE(cpe_win_len);
