@@ -245,6 +245,47 @@ Staging writes fail with ``pslverr`` while a load is pending, and so does a
 staging write that leaves any of ``pstrb[2:0]`` low, at every index of the
 window.
 
+Capture taps
+------------
+
+The capture SRAM of ``nsy_csr`` takes its beats from five points of the chain,
+selected by ``CAPTURE_CTRL.TAP``. Each tap is an existing beat between two
+units, taken into ``nsy_csr`` without backpressure. The capture keeps one
+stream (``CAPTURE_CTRL.STREAM``) and drops the sideband.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 16 54
+
+   * - TAP
+     - ``nsy_csr`` port
+     - Type
+     - Beats
+   * - 0
+     - ``ain_csr_beat``
+     - ``smp_beat_t``
+     - ``nsy_ain`` to ``nsy_ddc``, converter samples
+   * - 1
+     - ``ddc_csr_beat``
+     - ``smp_beat_t``
+     - ``nsy_ddc`` to ``nsy_pol``
+   * - 2
+     - ``pol_csr_beat``
+     - ``smp_beat_t``
+     - ``nsy_pol`` to ``nsy_tr``
+   * - 3
+     - ``tr_csr_beat``
+     - ``t2_beat_t``
+     - ``nsy_tr`` to ``nsy_eq``, T/2-spaced samples
+   * - 4
+     - ``cpe_csr_beat``
+     - ``sym_beat_t``
+     - ``nsy_cpe`` to ``nsy_fsy``, symbols after carrier recovery, two beats
+       per capture row
+
+Each port has its valid (``ain_csr_valid`` and so on), which is the valid of
+the beat it copies.
+
 Beats
 -----
 

@@ -45,7 +45,7 @@ Range           Contents                                        Status
 0x0400-0x04FF   status and statistics                           implemented
 0x0800-0x08FF   capture control (``CAPTURE_CTRL``)              implemented
 0x1000-0x10FF   equalizer tap window (``EQ_TAPS``)              implemented
-0x8000-0xFFFF   capture SRAM, 8,192 samples (``CAPTURE_RAM``)   implemented
+0x8000-0xFFFF   capture SRAM, 8,192 entries (``CAPTURE_RAM``)   implemented
 ==============  ==============================================  ===========
 
 An address with no register, including every reserved area, is unmapped and an
@@ -298,19 +298,21 @@ Capture registers
 ======  ==============  ======  =========  =====  =====  ======================================================
 Offset  Register        Access  Field      Bits   Reset  Meaning
 ======  ==============  ======  =========  =====  =====  ======================================================
-0x800   CAPTURE_CTRL    rw      TAP        1:0    0      tap point: 0 nsy_ain, 1 nsy_ddc, 2 nsy_pol, 3 nsy_tr
+0x800   CAPTURE_CTRL    rw      TAP        2:0    0      tap point: 0 nsy_ain, 1 nsy_ddc, 2 nsy_pol, 3 nsy_tr,
+                                                         4 nsy_cpe symbols, 5 to 7 none
                                 STREAM     4      0      0 stream X, 1 stream Y
                                 TRIG_FADE  8      0      a fade onset (``sup_csr_sts.ev_fade_on``) triggers
                                 TRIG_LOSS  9      0      a loss of lock (``sup_csr_sts.ev_loss``) triggers
-                                PRE        24:16  0x100  pre-trigger depth in rows of 16 samples
+                                PRE        24:16  0x100  pre-trigger depth in rows of 16 entries
 0x804   CAPTURE_STATUS  ro      STATE      1:0    0      0 idle, 1 armed, 2 triggered, 3 done
-                                START      28:16  0      ``CAPTURE_RAM`` index of the oldest sample of the last
+                                START      28:16  0      ``CAPTURE_RAM`` index of the oldest entry of the last
                                                          triggered capture
 ======  ==============  ======  =========  =====  =====  ======================================================
 
 ``CAPTURE_CTRL`` is of the control class and takes effect in the clock after
 the write. ``CAPTURE_RAM`` is a read-only window of 8,192 words at
-0x8000-0xFFFF. Word i holds sample i of the capture SRAM, with the real part
+0x8000-0xFFFF. Word i holds entry i of the capture SRAM (a sample, or a
+symbol at ``TAP`` 4), with the real part
 sign-extended in bits 15 to 0 and the imaginary part sign-extended in bits 31
 to 16. A write to the window fails with ``pslverr``, and so does a read while
 the capture is armed or triggered, which returns zero. The capture SRAM is not

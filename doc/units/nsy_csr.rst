@@ -47,6 +47,8 @@ Port                    Dir    Type               Meaning
 ``pol_csr_beat``        in     ``smp_beat_t``
 ``tr_csr_valid``        in     logic              capture tap 3, the output beats of nsy_tr
 ``tr_csr_beat``         in     ``t2_beat_t``
+``cpe_csr_valid``       in     logic              capture tap 4, the output beats of nsy_cpe
+``cpe_csr_beat``        in     ``sym_beat_t``
 ``csr_eq_tap``          out    ``eq_tap_req_t``   equalizer tap window request
 ``eq_csr_tap``          in     ``eq_tap_rsp_t``   tap snapshot entry and load state
 ``sup_csr_eq_flush``    in     logic              the flush of nsy_eq (``sup_eq_ctl.flush``)
@@ -144,24 +146,46 @@ clears it. ``irq`` is a register, high in the clock after any bit of
 Capture
 -------
 
-The capture SRAM holds 8,192 complex samples of one stream of one tap point,
-as 512 rows of 16 samples, one row per tap beat, in a single-port
-``nsy_ram_sp`` of 512 x 320 bits. ``CAPTURE_CTRL.TAP`` and ``STREAM`` select the
-beats and the stream. Only the sample arrays are kept, at 10 bits per rail, and
-every valid tap beat fills one row, so the capture keeps up at one beat per
-clock.
+The capture SRAM holds 8,192 complex samples or symbols of one stream of one
+tap point, as 512 rows of 16 entries, in a single-port ``nsy_ram_sp`` of
+512 x 320 bits. ``CAPTURE_CTRL.TAP`` and ``STREAM`` select the beats and the
+stream. Only the sample and symbol arrays are kept, at 10 bits per rail, and the
+sidebands are dropped. The capture keeps up at one beat per clock.
 
-A tap beat presented in clock c is written in clock c + 1 if the capture is
-armed or triggered in that clock. ``COMMAND.ARM`` arms the capture in the clock
-after its completing clock (clock A), so the first row written is the tap beat
-of clock A. Rows are written in a ring, continuing from the row after the last
-one written, and the rows written since the arm are counted up to 512. A
-trigger in clock T moves the capture to triggered. The rows of the tap beats of
-clocks A to T - 1 are the pre-trigger rows, and the capture keeps the newest
+=====  ==============  ==============  ================================
+TAP    Tap beats       Beat type       Row fill
+=====  ==============  ==============  ================================
+0      nsy_ain output  ``smp_beat_t``  one beat, 16 samples
+1      nsy_ddc output  ``smp_beat_t``  one beat, 16 samples
+2      nsy_pol output  ``smp_beat_t``  one beat, 16 samples
+3      nsy_tr output   ``t2_beat_t``   one beat, 16 T/2-spaced samples
+4      nsy_cpe output  ``sym_beat_t``  two beats, 8 symbols each
+5-7    none                            no row is written
+=====  ==============  ==============  ================================
+
+At ``TAP`` 4 the capture takes the symbol beats that nsy_cpe passes to nsy_fsy
+(``cpe_fsy_beat``), after carrier recovery. A row holds two consecutive
+symbol beats. Symbol j of the first beat is row entry j and symbol j of the
+second beat is row entry 8 + j, so entry order is symbol order and a capture
+holds 8,192 consecutive symbols, or 1,024 beats. The pairing restarts at every
+arm, so the first symbol beat presented in clock A (below) or later fills the
+lower half of a row. The
+pairing is also reset in every clock in which ``TAP`` is not 4. A half row that
+is pending when the capture reaches done is discarded.
+
+The clock of a row is the clock in which its last tap beat is presented (the
+second symbol beat at ``TAP`` 4). A row of clock c is written in clock c + 1
+if the capture is armed or triggered in that clock. ``COMMAND.ARM`` arms the
+capture in the clock after its completing clock (clock A), so the first row
+written is the first row of clock A or later. Rows are written in a ring,
+continuing from the row after the last one written, and the rows written
+since the arm are counted up to 512. A
+trigger in clock T moves the capture to triggered. The rows of clocks A to
+T - 1 are the pre-trigger rows, and the capture keeps the newest
 p = min(``PRE``, rows written) of them. It then writes 512 - p more rows, from
-the tap beat of clock T on, and stops in the done state, which raises the
+the row of clock T on, and stops in the done state, which raises the
 ``CAPTURE`` interrupt cause for one clock. ``CAPTURE_STATUS.START`` is set at
-the trigger to 16 times the ring row of the oldest kept row, so sample k of the
+the trigger to 16 times the ring row of the oldest kept row, so entry k of the
 capture (k = 0 being the oldest) is ``CAPTURE_RAM`` word (``START`` + k) mod
 8,192.
 
@@ -177,7 +201,8 @@ while the capture is armed or triggered fails with ``pslverr`` and returns
 zero, and so does every write to the window. An arm that meets a read in its
 setup clock does not disturb the read, because the first write comes a clock
 later. A change of ``TAP`` or ``STREAM`` while armed changes the beats captured
-from the next tap beat on.
+from the next tap beat on. A row can then mix the old and new selection, and
+software should change them only while the capture is idle or done.
 
 Equalizer tap window
 --------------------
