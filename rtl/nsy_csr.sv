@@ -36,6 +36,8 @@ module nsy_csr
     input  smp_beat_t                      pol_csr_beat,
     input  logic                           tr_csr_valid,
     input  t2_beat_t                       tr_csr_beat,
+    input  logic                           cpe_csr_valid,
+    input  sym_beat_t                      cpe_csr_beat,
     output eq_tap_req_t                    csr_eq_tap,
     input  eq_tap_rsp_t                    eq_csr_tap,
     input  logic                           sup_csr_eq_flush
@@ -205,7 +207,7 @@ module nsy_csr
       W_SUP_FADE: return '{16'h02B0, 1'b0, 32'hFFFF_FFFF, 32'h2000_9000};
       W_SUP_FADE_WIN: return '{16'h02B4, 1'b0, 32'h0000_1F0F, 32'h0000_0A08};
       W_SUP_HOLDOVER: return '{16'h02B8, 1'b0, 32'h00FF_FFFF, 32'h0004_0000};
-      W_CAPTURE_CTRL: return '{16'h0800, 1'b0, 32'h01FF_0313, 32'h0100_0000};
+      W_CAPTURE_CTRL: return '{16'h0800, 1'b0, 32'h01FF_0317, 32'h0100_0000};
       CFG_WORDS: return '0;
       default: return '0;
     endcase
@@ -528,7 +530,9 @@ module nsy_csr
       .pol_capture_beat   (pol_csr_beat),
       .tr_capture_valid   (tr_csr_valid),
       .tr_capture_beat    (tr_csr_beat),
-      .csr_capture_tap    (cfg_act[W_CAPTURE_CTRL][1:0]),
+      .cpe_capture_valid  (cpe_csr_valid),
+      .cpe_capture_beat   (cpe_csr_beat),
+      .csr_capture_tap    (cfg_act[W_CAPTURE_CTRL][2:0]),
       .csr_capture_stream (cfg_act[W_CAPTURE_CTRL][4]),
       .csr_capture_pre    (cfg_act[W_CAPTURE_CTRL][24:16]),
       .csr_capture_fade_en(cfg_act[W_CAPTURE_CTRL][8]),

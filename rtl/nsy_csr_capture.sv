@@ -5,7 +5,9 @@ module nsy_csr_capture
     localparam int unsigned ROW_W = $clog2(ROWS),
     localparam int unsigned SAMPLE_W = 2 * SMP_W,
     localparam int unsigned LINE_W = SMP_PER_BEAT * SAMPLE_W,
-    localparam int unsigned INDEX_W = ROW_W + $clog2(SMP_PER_BEAT)
+    localparam int unsigned INDEX_W = ROW_W + $clog2(SMP_PER_BEAT),
+    localparam int unsigned TAP_W = 3,
+    localparam int unsigned HALF_W = SYM_PER_BEAT * SAMPLE_W
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -19,8 +21,10 @@ module nsy_csr_capture
     input  smp_beat_t                 pol_capture_beat,
     input  logic                      tr_capture_valid,
     input  t2_beat_t                  tr_capture_beat,
+    input  logic                      cpe_capture_valid,
+    input  sym_beat_t                 cpe_capture_beat,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic       [         1:0] csr_capture_tap,
+    input  logic       [   TAP_W-1:0] csr_capture_tap,
     input  logic                      csr_capture_stream,
     input  logic       [   ROW_W-1:0] csr_capture_pre,
     input  logic                      csr_capture_fade_en,
@@ -38,6 +42,14 @@ module nsy_csr_capture
     output logic                      capture_csr_done
 );
 
+  typedef enum logic [TAP_W-1:0] {
+    TAP_AIN     = 3'd0,
+    TAP_DDC     = 3'd1,
+    TAP_POL     = 3'd2,
+    TAP_TR      = 3'd3,
+    TAP_SYMBOLS = 3'd4
+  } capture_tap_e;
+
   typedef enum logic [1:0] {
     CAP_IDLE      = 2'd0,
     CAP_ARMED     = 2'd1,
@@ -50,6 +62,12 @@ module nsy_csr_capture
   logic [LINE_W-1:0] tap_line_q;
   logic tap_valid;
   cplx_t [SMP_PER_BEAT-1:0] tap_samples;
+  logic symbol_tap;
+  logic symbol_upper_q;
+  logic symbol_upper;
+  cplx_t [SYM_PER_BEAT-1:0] tap_symbols;
+  logic line_lower_en;
+  logic line_upper_en;
   logic [ROW_W-1:0] write_row_q;
   logic [ROW_W:0] fill_q;
   logic [ROW_W:0] remain_q;
@@ -70,23 +88,44 @@ module nsy_csr_capture
     tap_valid   = 1'b0;
     tap_samples = '0;
     case (csr_capture_tap)
-      2'd0: begin
+      TAP_AIN: begin
         tap_valid   = ain_capture_valid;
         tap_samples = csr_capture_stream ? ain_capture_beat.y : ain_capture_beat.x;
       end
-      2'd1: begin
+      TAP_DDC: begin
         tap_valid   = ddc_capture_valid;
         tap_samples = csr_capture_stream ? ddc_capture_beat.y : ddc_capture_beat.x;
       end
-      2'd2: begin
+      TAP_POL: begin
         tap_valid   = pol_capture_valid;
         tap_samples = csr_capture_stream ? pol_capture_beat.y : pol_capture_beat.x;
       end
-      default: begin
+      TAP_TR: begin
         tap_valid   = tr_capture_valid;
         tap_samples = csr_capture_stream ? tr_capture_beat.y : tr_capture_beat.x;
       end
+      TAP_SYMBOLS: begin
+        tap_valid = cpe_capture_valid && symbol_upper;
+      end
+      default: begin
+        tap_valid = 1'b0;
+      end
     endcase
+  end
+
+  // symbol pairing
+  // The arm clears the pairing in its own clock, so a symbol beat presented
+  // with the arm already fills the lower half of the first row.
+  assign symbol_tap = csr_capture_tap == TAP_SYMBOLS;
+  assign symbol_upper = symbol_upper_q && !csr_capture_arm;
+  assign tap_symbols = csr_capture_stream ? cpe_capture_beat.y : cpe_capture_beat.x;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      symbol_upper_q <= 1'b0;
+    end else if (!symbol_tap || csr_capture_arm || cpe_capture_valid) begin
+      symbol_upper_q <= symbol_tap && cpe_capture_valid && !symbol_upper;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -97,9 +136,19 @@ module nsy_csr_capture
     end
   end
 
+  // row register, the symbol tap loads one half per beat
+  assign line_lower_en = symbol_tap ? cpe_capture_valid && !symbol_upper : tap_valid;
+  assign line_upper_en = symbol_tap ? cpe_capture_valid && symbol_upper : tap_valid;
+
   always_ff @(posedge clk) begin
-    if (tap_valid) begin
-      tap_line_q <= tap_samples;
+    if (line_lower_en) begin
+      tap_line_q[HALF_W-1:0] <= symbol_tap ? tap_symbols : tap_samples[SYM_PER_BEAT-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_upper_en) begin
+      tap_line_q[LINE_W-1:HALF_W] <= symbol_tap ? tap_symbols : tap_samples[SMP_PER_BEAT-1:SYM_PER_BEAT];
     end
   end
 

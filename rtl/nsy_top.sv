@@ -314,6 +314,8 @@ module nsy_top
     .pol_csr_beat(pol_tr_beat),
     .tr_csr_valid(tr_eq_valid),
     .tr_csr_beat(tr_eq_beat),
+    .cpe_csr_valid(cpe_fsy_valid),
+    .cpe_csr_beat(cpe_fsy_beat),
     .csr_eq_tap(csr_eq_tap),
     .eq_csr_tap(eq_csr_tap),
     .sup_csr_eq_flush(sup_eq_ctl.flush)

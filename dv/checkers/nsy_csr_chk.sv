@@ -105,7 +105,12 @@ module nsy_csr_capture_chk (
     input logic       csr_capture_read,
     input logic       capture_csr_busy,
     input logic       capture_csr_done,
-    input logic [1:0] capture_csr_state
+    input logic [1:0] capture_csr_state,
+    input logic [2:0] csr_capture_tap,
+    input logic       csr_capture_arm,
+    input logic       cpe_capture_valid,
+    input logic       symbol_upper_q,
+    input logic       tap_valid
 );
 
   // one RAM port, never read and written in one clock
@@ -121,6 +126,18 @@ module nsy_csr_capture_chk (
   a_done_state :
   assert property (@(posedge clk) disable iff (!rst_n) capture_csr_done |-> capture_csr_state == 2'd3);
 
+  // symbol rows close on the second beat of a pair
+  a_symbol_row_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_capture_tap == 3'd4 && tap_valid |-> cpe_capture_valid && symbol_upper_q && !csr_capture_arm);
+
+  a_symbol_pair_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_capture_tap == 3'd4 && csr_capture_arm |=> symbol_upper_q == $past(cpe_capture_valid));
+
+  a_reserved_tap_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_capture_tap > 3'd4 |-> !tap_valid);
+
 endmodule
 
 bind nsy_csr_capture nsy_csr_capture_chk u_nsy_csr_capture_chk (
@@ -130,5 +147,10 @@ bind nsy_csr_capture nsy_csr_capture_chk u_nsy_csr_capture_chk (
     .csr_capture_read (csr_capture_read),
     .capture_csr_busy (capture_csr_busy),
     .capture_csr_done (capture_csr_done),
-    .capture_csr_state(capture_csr_state)
+    .capture_csr_state(capture_csr_state),
+    .csr_capture_tap  (csr_capture_tap),
+    .csr_capture_arm  (csr_capture_arm),
+    .cpe_capture_valid(cpe_capture_valid),
+    .symbol_upper_q   (symbol_upper_q),
+    .tap_valid        (tap_valid)
 );

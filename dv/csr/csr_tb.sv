@@ -60,6 +60,8 @@ module csr_tb;
   smp_beat_t pol_csr_beat = '0;
   logic tr_csr_valid = 1'b0;
   t2_beat_t tr_csr_beat = '0;
+  logic cpe_csr_valid = 1'b0;
+  sym_beat_t cpe_csr_beat = '0;
   eq_tap_req_t csr_eq_tap;
   eq_tap_rsp_t eq_csr_tap;
 
@@ -124,6 +126,8 @@ module csr_tb;
   bit tap_stream = 1'b0;
   logic [SMP_PER_BEAT*20-1:0] tap_line[$];
   longint tap_clock[$];
+  logic [SYM_PER_BEAT*20-1:0] symbol_half[$];
+  longint symbol_clock[$];
 
   function automatic logic [SMP_PER_BEAT*20-1:0] line_of(input cplx_t [SMP_PER_BEAT-1:0] x,
                                                         input cplx_t [SMP_PER_BEAT-1:0] y);
@@ -146,9 +150,13 @@ module csr_tb;
         tap_line.push_back(line_of(pol_csr_beat.x, pol_csr_beat.y));
         tap_clock.push_back(tb_clock);
       end
-      default: if (tr_csr_valid) begin
+      3: if (tr_csr_valid) begin
         tap_line.push_back(line_of(tr_csr_beat.x, tr_csr_beat.y));
         tap_clock.push_back(tb_clock);
+      end
+      default: if (cpe_csr_valid) begin
+        symbol_half.push_back(tap_stream ? cpe_csr_beat.y : cpe_csr_beat.x);
+        symbol_clock.push_back(tb_clock);
       end
     endcase
     tb_clock++;
@@ -169,11 +177,15 @@ module csr_tb;
       bits = random_bits();
       tr_csr_beat <= bits[$bits(t2_beat_t)-1:0];
       tr_csr_valid <= ($urandom_range(3) != 0);
+      bits = random_bits();
+      cpe_csr_beat <= bits[$bits(sym_beat_t)-1:0];
+      cpe_csr_valid <= ($urandom_range(1) == 0);
     end else begin
       ain_csr_valid <= 1'b0;
       ddc_csr_valid <= 1'b0;
       pol_csr_valid <= 1'b0;
       tr_csr_valid  <= 1'b0;
+      cpe_csr_valid <= 1'b0;
     end
   end
 
@@ -210,6 +222,8 @@ module csr_tb;
       .pol_csr_beat(pol_csr_beat),
       .tr_csr_valid(tr_csr_valid),
       .tr_csr_beat(tr_csr_beat),
+      .cpe_csr_valid(cpe_csr_valid),
+      .cpe_csr_beat(cpe_csr_beat),
       .csr_eq_tap(csr_eq_tap),
       .eq_csr_tap(eq_csr_tap),
       .sup_csr_eq_flush(tap_flush)
@@ -421,11 +435,23 @@ module csr_tb;
 
     n = 0;
     rdata = '0;
-    while (rdata[1:0] != 2'd3 && n < 400) begin
+    while (rdata[1:0] != 2'd3 && n < 2000) begin
       reg_read(CAPTURE_STATUS, rdata, 1'b0);
       n++;
     end
     check(rdata[1:0] == 2'd3, "capture done");
+
+    // symbol rows pair beats from the first one at or after the arm
+    if (tap == 4) begin
+      tap_line.delete();
+      tap_clock.delete();
+      i = 0;
+      while (symbol_clock[i] < arm_clock) i++;
+      for (; i + 1 < symbol_half.size(); i += 2) begin
+        tap_line.push_back({symbol_half[i+1], symbol_half[i]});
+        tap_clock.push_back(symbol_clock[i+1]);
+      end
+    end
 
     index_arm = 0;
     while (tap_clock[index_arm] < arm_clock) index_arm++;
@@ -849,6 +875,8 @@ module csr_tb;
       run_capture(3, 1'b0, 0, 1, 400, rows_total);
       run_capture(0, 1'b1, 511, 2, 400, rows_total);
       run_capture(2, 1'b0, 37, 1, 400, rows_total);
+      run_capture(4, 1'b1, 200, 0, 8192, rows_total);
+      run_capture(4, 1'b0, 511, 1, 400, rows_total);
       taps_on = 1'b0;
       reg_write(CAPTURE_BASE, 32'h1, 4'hF, 1'b1);
     end

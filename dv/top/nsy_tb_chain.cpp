@@ -259,6 +259,15 @@ class Chain {
 
   void report_every(uint64_t cycles) { report_every_ = cycles; }
 
+  // model symbols of every nsy_cpe output beat, with the clock the block presents it in
+  struct CpeRecord {
+    uint64_t clock;
+    bool modelled;
+    SymBeat beat;
+  };
+  void record_cpe(bool on) { record_cpe_ = on; }
+  const std::vector<CpeRecord>& cpe_record() const { return cpe_record_; }
+
   // called every cycle before the edge, after the converter word is driven
   void set_cycle_hook(std::function<void()> hook) { cycle_hook_ = std::move(hook); }
 
@@ -424,6 +433,9 @@ class Chain {
     seen(tr_board_, model_.tr_expected, PROBE(tr_valid), PROBE(tr_beat));
     seen(eq_board_, model_.eq_expected, PROBE(eq_valid), PROBE(eq_beat));
     seen(cfe_board_, model_.cfe_expected, PROBE(cfe_valid), PROBE(cfe_beat));
+    if (record_cpe_ && PROBE(cpe_valid))
+      cpe_record_.push_back({bench_.cycle(), !model_.cpe_expected.empty(),
+                             model_.cpe_expected.empty() ? SymBeat{} : model_.cpe_expected.front()});
     seen(cpe_board_, model_.cpe_expected, PROBE(cpe_valid), PROBE(cpe_beat));
     seen(fsy_board_, model_.fsy_expected, PROBE(fsy_valid), PROBE(fsy_beat));
 
@@ -786,6 +798,8 @@ class Chain {
     trace_started_ = true;
   }
   std::function<void()> cycle_hook_;
+  bool record_cpe_ = false;
+  std::vector<CpeRecord> cpe_record_;
 };
 
 // diagnostic overrides of the channel and thresholds, unused in CI
@@ -1872,3 +1886,4 @@ int run_noisy_pilot(uint64_t seed) {
 // acceptance 2 and frame stamps, built on the chain bench above
 #include "nsy_tb_accept.cpp"
 #include "nsy_tb_stamp.cpp"
+#include "nsy_tb_capture_symbols.cpp"

@@ -32,6 +32,7 @@ int run_range(int argc, char** argv);
 int run_accept_fade(int argc, char** argv);
 int run_stamp(int argc, char** argv);
 int run_capture(uint64_t seed);
+int run_capture_symbols(uint64_t seed);
 
 namespace {
 
@@ -346,6 +347,7 @@ int main(int argc, char** argv) {
   if (test == "stall") return run_stall(seed);
   if (test == "taps") return run_taps(seed);
   if (test == "capture") return run_capture(seed);
+  if (test == "capture-symbols") return run_capture_symbols(seed);
   if (test == "dp-offset") return run_dual_offset(seed);
   if (test == "doppler") return run_doppler(seed);
   if (test == "sweep-alias") return run_sweep_alias(seed);

@@ -9,7 +9,7 @@ TOP_BENCH_SV := dv/top/nsy_tb_top_probe.sv
 TOP_BENCH_CPP := dv/top/nsy_tb_top.cpp dv/top/nsy_tb_chain.cpp dv/top/nsy_tb_range.cpp \
 	dv/top/nsy_tb_capture.cpp
 # compiled inside nsy_tb_chain.cpp
-TOP_BENCH_INC := dv/top/nsy_tb_accept.cpp dv/top/nsy_tb_stamp.cpp
+TOP_BENCH_INC := dv/top/nsy_tb_accept.cpp dv/top/nsy_tb_stamp.cpp dv/top/nsy_tb_capture_symbols.cpp
 TOP_MODEL_CPP := $(addprefix dv/model/nsy_model_,ain.cpp ddc.cpp pol.cpp tr.cpp eq.cpp cfe.cpp cpe.cpp fsy.cpp llr.cpp top.cpp)
 TOP_ENV_CPP := dv/env/nsy_tx.cpp dv/env/nsy_channel.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h dv/model/*.h dv/env/*.h) dv/model/tests/common/nsy_cmp_util.h sw/nsy_regs.h
@@ -42,7 +42,8 @@ TOP_TESTS += test-top-reset test-top-chain \
 	test-top-registers \
 	test-top-stall \
 	test-top-taps \
-	test-top-capture
+	test-top-capture \
+	test-top-capture-symbols
 
 # the probe is bound into nsy_top for the testbench only, and the lock keeps the
 # parallel test runner from building the shared binary twice at once
@@ -52,7 +53,7 @@ $(TOP_BIN): $(shell syn/expand_f.py $(RTL_DIR)/nsy_top.f 2>/dev/null) $(TOP_CHEC
 	flock $(TOP_OBJ)/.build.lock $(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) -F $(RTL_DIR)/nsy_top.f $(TOP_CHECKERS) $(TOP_BENCH_SV) \
 	  $(addprefix $(CURDIR)/,$(TOP_BENCH_CPP) $(TOP_MODEL_CPP) $(TOP_ENV_CPP)) -o Vnsy_top
 
-.PHONY: test-top-reset test-top-chain test-top-fade test-top-fade-pilot test-top-fade-slow test-top-jump-bpsk-pi test-top-jump-qpsk-half-pi test-top-jump-qpsk-pi test-top-slip-in-fade test-top-dp-qpsk test-top-dp-bpsk test-top-dp-bpsk-mixed test-top-dp-swap test-top-dp-offset test-top-doppler test-top-noisy-pilot test-top-fade-long test-top-alpha-x test-top-alpha-y test-top-pilots-off test-top-pilots-16 test-top-pilots-4096 test-top-registers test-top-stall test-top-taps test-top-fade-doppler test-top-sweep-alias test-top-capture
+.PHONY: test-top-reset test-top-chain test-top-fade test-top-fade-pilot test-top-fade-slow test-top-jump-bpsk-pi test-top-jump-qpsk-half-pi test-top-jump-qpsk-pi test-top-slip-in-fade test-top-dp-qpsk test-top-dp-bpsk test-top-dp-bpsk-mixed test-top-dp-swap test-top-dp-offset test-top-doppler test-top-noisy-pilot test-top-fade-long test-top-alpha-x test-top-alpha-y test-top-pilots-off test-top-pilots-16 test-top-pilots-4096 test-top-registers test-top-stall test-top-taps test-top-fade-doppler test-top-sweep-alias test-top-capture test-top-capture-symbols
 test-top-reset: $(TOP_BIN)
 	$(TOP_BIN) reset 1 +verilator+rand+reset+2 +verilator+seed+7
 
@@ -122,6 +123,9 @@ test-top-taps: $(TOP_BIN)
 
 test-top-capture: $(TOP_BIN)
 	$(TOP_BIN) capture 5 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-capture-symbols: $(TOP_BIN)
+	$(TOP_BIN) capture-symbols 5 +verilator+rand+reset+2 +verilator+seed+7
 
 test-top-dp-offset: $(TOP_BIN)
 	$(TOP_BIN) dp-offset 3 +verilator+rand+reset+2 +verilator+seed+7
