@@ -199,6 +199,16 @@ Test targets
        must match the rows that the nsy_csr capture rules select from the
        nsy_ain model output for the words the testbench drove, placed by the
        clocks of the arm and trigger commands.
+   * - ``test-top-capture-symbols``
+     - CI
+     - A capture at tap 4 (nsy_cpe output symbols, stream X) in SP-BPSK at
+       2.5 GBaud, armed in ``SUP_TRACK`` after two whole frames, with a
+       pre-trigger of 64 rows and a software trigger 1,500 clocks after the
+       arm. ``START`` and all 8,192 symbols read from the window must match
+       the nsy_cpe model output beats that the testbench pairs into rows from
+       the arm clock on, in the clocks the block presents them. The chain
+       stays in ``SUP_TRACK`` and every unit output is compared with its
+       model as in the other chain tests.
        does not expose the nsy_eq snapshot.
    * - ``accept``
      - outside CI

@@ -9,37 +9,37 @@ module nsy_csr_capture
     localparam int unsigned TAP_W = 3,
     localparam int unsigned HALF_W = SYM_PER_BEAT * SAMPLE_W
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
+    input  logic                    clk,
+    input  logic                    rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // only the sample arrays of a tap beat are captured
-    input  logic                      ain_capture_valid,
-    input  smp_beat_t                 ain_capture_beat,
-    input  logic                      ddc_capture_valid,
-    input  smp_beat_t                 ddc_capture_beat,
-    input  logic                      pol_capture_valid,
-    input  smp_beat_t                 pol_capture_beat,
-    input  logic                      tr_capture_valid,
-    input  t2_beat_t                  tr_capture_beat,
-    input  logic                      cpe_capture_valid,
-    input  sym_beat_t                 cpe_capture_beat,
+    input  logic                    ain_capture_valid,
+    input  smp_beat_t               ain_capture_beat,
+    input  logic                    ddc_capture_valid,
+    input  smp_beat_t               ddc_capture_beat,
+    input  logic                    pol_capture_valid,
+    input  smp_beat_t               pol_capture_beat,
+    input  logic                    tr_capture_valid,
+    input  t2_beat_t                tr_capture_beat,
+    input  logic                    cpe_capture_valid,
+    input  sym_beat_t               cpe_capture_beat,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic       [   TAP_W-1:0] csr_capture_tap,
-    input  logic                      csr_capture_stream,
-    input  logic       [   ROW_W-1:0] csr_capture_pre,
-    input  logic                      csr_capture_fade_en,
-    input  logic                      csr_capture_loss_en,
-    input  logic                      csr_capture_arm,
-    input  logic                      csr_capture_trigger,
-    input  logic                      sup_capture_fade,
-    input  logic                      sup_capture_loss,
-    input  logic                      csr_capture_read,
-    input  logic       [ INDEX_W-1:0] csr_capture_index,
-    output logic       [        31:0] capture_csr_rdata,
-    output logic                      capture_csr_busy,
-    output logic       [         1:0] capture_csr_state,
-    output logic       [ INDEX_W-1:0] capture_csr_start,
-    output logic                      capture_csr_done
+    input  logic      [  TAP_W-1:0] csr_capture_tap,
+    input  logic                    csr_capture_stream,
+    input  logic      [  ROW_W-1:0] csr_capture_pre,
+    input  logic                    csr_capture_fade_en,
+    input  logic                    csr_capture_loss_en,
+    input  logic                    csr_capture_arm,
+    input  logic                    csr_capture_trigger,
+    input  logic                    sup_capture_fade,
+    input  logic                    sup_capture_loss,
+    input  logic                    csr_capture_read,
+    input  logic      [INDEX_W-1:0] csr_capture_index,
+    output logic      [       31:0] capture_csr_rdata,
+    output logic                    capture_csr_busy,
+    output logic      [        1:0] capture_csr_state,
+    output logic      [INDEX_W-1:0] capture_csr_start,
+    output logic                    capture_csr_done
 );
 
   typedef enum logic [TAP_W-1:0] {
@@ -114,11 +114,11 @@ module nsy_csr_capture
   end
 
   // symbol pairing
-  // The arm clears the pairing in its own clock, so a symbol beat presented
-  // with the arm already fills the lower half of the first row.
-  assign symbol_tap = csr_capture_tap == TAP_SYMBOLS;
+  // the arm clears the pairing in its own clock, so a symbol beat presented
+  // with the arm already fills the lower half of the first row
+  assign symbol_tap   = csr_capture_tap == TAP_SYMBOLS;
   assign symbol_upper = symbol_upper_q && !csr_capture_arm;
-  assign tap_symbols = csr_capture_stream ? cpe_capture_beat.y : cpe_capture_beat.x;
+  assign tap_symbols  = csr_capture_stream ? cpe_capture_beat.y : cpe_capture_beat.x;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

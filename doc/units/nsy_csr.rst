@@ -305,18 +305,24 @@ tunable shadows                   with frame lock, every tunable waits for a
 snapshot command                  ``stats_snapshot`` high in exactly the
                                   completing clock of the command, not without
                                   ``pstrb[0]``, one clock long
-capture                           four captures with random tap beats at about
-                                  three beats in four clocks: tap 1 stream Y
+capture                           six captures with random tap beats at about
+                                  three beats in four clocks (one in two at
+                                  tap 4): tap 1 stream Y
                                   with a software trigger and a pre-trigger of
                                   100 rows, all 8,192 samples read back; tap 3
                                   with a fade trigger and no pre-trigger; tap 0
                                   with a disabled loss trigger that must not
                                   fire, then a software trigger with a
                                   pre-trigger of 511 rows; tap 2 with a fade
-                                  trigger; each with ``START``, the done state
+                                  trigger; tap 4 stream Y with a software
+                                  trigger and a pre-trigger of 200 rows, all
+                                  8,192 symbols read back; tap 4 stream X with
+                                  a fade trigger and a pre-trigger of 511 rows;
+                                  each with ``START``, the done state
                                   and interrupt, a failing read and write while
-                                  armed, and 400 random samples against the
-                                  beats seen by the testbench
+                                  armed, and 400 random entries against the
+                                  beats seen by the testbench, which pairs the
+                                  symbol beats from the arm clock on
 errors                            ``pslverr`` on unmapped and reserved addresses,
                                   on a write to a read-only register and on a read
                                   of ``COMMAND``, with nothing changed
@@ -362,4 +368,7 @@ tap window ``snap``, ``load`` and ``write`` fields each last one clock and
 that ``write`` never sets both rails. A second checker, bound to the capture block, asserts that
 the capture RAM is never read and written in one clock, that it is read only
 while the capture is idle or done, and that the done pulse lasts one clock and
-comes with the done state.
+comes with the done state. At ``TAP`` 4 it asserts that a row closes only on a
+valid symbol beat that follows an unpaired one outside an arm clock, and that
+an arm leaves the pairing open exactly when a symbol beat came with it. At
+``TAP`` 5 to 7 no row is ever closed.
