@@ -15,6 +15,14 @@ Missed targets and failing tests
 
    * - Item
      - Reason
+   * - ``cmp-csr``, captures at ``TAP`` 4 and above
+     - The nsy_csr model and its comparison wrapper do not have the symbol
+       tap yet. The model takes ``TAP`` modulo 4, so it captures tap 0 to 3
+       where the RTL captures the nsy_cpe symbols (``TAP`` 4) or nothing
+       (5 to 7). The random captures of the comparison write such values,
+       and 4 of its 24 cases differ on ``CAPTURE_STATUS`` and
+       ``CAPTURE_RAM``. ``test-csr`` and ``test-top-capture-symbols`` check
+       the symbol tap against independent references.
    * - Acceptance 1, DP-QPSK loss (``make accept``)
      - In the short mode the RTL gave BER 6.4·10^-3 at Es/N0 10 dB,
        6.0·10^-3 at 12 dB with errors in bursts, and 1.8·10^-5 at 14 dB
@@ -217,10 +225,6 @@ Features not built
 
    * - Item
      - Reason
-   * - Capture taps in the symbol domain
-     - The capture SRAM taps the sample-domain beats of ``nsy_ain``,
-       ``nsy_ddc``, ``nsy_pol`` and ``nsy_tr`` only. It has no tap after
-       ``nsy_eq``.
    * - Coverage and mutation of every unit in one CI stage, and formal proofs
        in CI
      - ``make formal-tr`` proves the repacker but runs outside CI. Coverage is

@@ -669,16 +669,21 @@ figures come from ``make accept``.
    * - ``make test``
      - 52 of 64 targets pass and 12 fail, each listed as a known issue, with
        no unlisted failure. ``test-top-capture`` was added after that run and
-       passes when run alone (17 checks), so the suite has 65 targets.
+       passes when run alone (17 checks). ``test-top-capture-symbols`` was
+       added later and passes when run alone (26 checks), so the suite has
+       66 targets. With the symbol tap, ``cmp-csr`` fails on the captures at
+       ``TAP`` 4 and above (4 of 24 cases, a known issue), and ``test-csr``
+       passes.
    * - Unit tests and model comparisons
-     - Every unit test and every model comparison passes, among them
-       ``cmp-fsy`` (161 checks), ``cmp-ddc`` (53, with the level limiter),
-       ``cmp-eq`` (171, with the gated DP-BPSK separation, the 10-beat
-       DP-BPSK loop and the degenerate detector), ``cmp-cfe`` (28),
+     - In that run every unit test and every model comparison passed, among
+       them ``cmp-fsy`` (161 checks), ``cmp-ddc`` (53, with the level
+       limiter), ``cmp-eq`` (171, with the gated DP-BPSK separation, the
+       10-beat DP-BPSK loop and the degenerate detector), ``cmp-cfe`` (28),
        ``cmp-cpe`` (61), ``cmp-llr`` (84, with the erased counts),
        ``cmp-pol`` (57, ``lpf_shift`` sampled at the norm step), ``cmp-csr``
-       (24, with the tap window) and ``test-tr-gate`` (9,333,237 checks,
-       361 armed beats with the drop point on the end of a beat).
+       (24, with the tap window, before the symbol tap) and
+       ``test-tr-gate`` (9,333,237 checks, 361 armed beats with the drop
+       point on the end of a beat).
    * - Top-level tests in CI
      - Pass: ``test-top-reset``, the fade tests ``test-top-fade``,
        ``-fade-pilot`` and ``test-top-slip-in-fade`` (every fade check and
@@ -687,7 +692,7 @@ figures come from ``make accept``.
        ``-alpha-y``, ``test-top-doppler``, ``test-top-noisy-pilot``,
        ``test-top-pilots-off``, ``-16`` and ``-4096``,
        ``test-top-registers``, ``test-top-stall``, ``test-top-taps``,
-       ``test-top-capture``, the stamp tests at D = 1 (``test-top-stamp-d1``,
+       ``test-top-capture``, ``test-top-capture-symbols``, the stamp tests at D = 1 (``test-top-stamp-d1``,
        ``test-top-range-stamps-d1``) and ``test-top-range-stamps-d64``, and
        the slip-gate tests ``test-top-range-slip-fast`` and ``-slip-slow``.
        Fail, listed as known issues: ``test-top-chain`` (one decision

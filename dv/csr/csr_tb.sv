@@ -128,6 +128,7 @@ module csr_tb;
   longint tap_clock[$];
   logic [SYM_PER_BEAT*20-1:0] symbol_half[$];
   longint symbol_clock[$];
+  int arms_on_half_row = 0;
 
   function automatic logic [SMP_PER_BEAT*20-1:0] line_of(input cplx_t [SMP_PER_BEAT-1:0] x,
                                                         input cplx_t [SMP_PER_BEAT-1:0] y);
@@ -137,6 +138,8 @@ module csr_tb;
   always @(posedge clk) begin
     if (psel && penable && pready) done_clock = tb_clock;
     if (csr_all_cfg.stats_snapshot) snapshot_clock = tb_clock;
+    if (tap_sel == 4 && dut.u_capture.csr_capture_arm && cpe_csr_valid && dut.u_capture.symbol_upper_q)
+      arms_on_half_row++;
     case (tap_sel)
       0: if (ain_csr_valid) begin
         tap_line.push_back(line_of(ain_csr_beat.x, ain_csr_beat.y));
@@ -877,6 +880,11 @@ module csr_tb;
       run_capture(2, 1'b0, 37, 1, 400, rows_total);
       run_capture(4, 1'b1, 200, 0, 8192, rows_total);
       run_capture(4, 1'b0, 511, 1, 400, rows_total);
+      // the arm must also meet a symbol beat with a half row open, which the random beats give only at times
+      for (int extra = 0; extra < 12 && arms_on_half_row == 0; extra++) begin
+        run_capture(4, 1'(extra), 300, 0, 400, rows_total);
+      end
+      check(arms_on_half_row > 0, "an arm met a symbol beat with a half row open");
       taps_on = 1'b0;
       reg_write(CAPTURE_BASE, 32'h1, 4'hF, 1'b1);
     end
