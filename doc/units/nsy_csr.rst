@@ -317,7 +317,9 @@ capture                           six captures with random tap beats at about
                                   trigger; tap 4 stream Y with a software
                                   trigger and a pre-trigger of 200 rows, all
                                   8,192 symbols read back; tap 4 stream X with
-                                  a fade trigger and a pre-trigger of 511 rows;
+                                  a fade trigger and a pre-trigger of 511 rows,
+                                  then up to 12 more at tap 4 until an arm
+                                  meets a symbol beat with a half row open;
                                   each with ``START``, the done state
                                   and interrupt, a failing read and write while
                                   armed, and 400 random entries against the
