@@ -313,6 +313,7 @@ module nsy_csr
   logic [1:0] capture_state;
   logic [CAPTURE_INDEX_W-1:0] capture_start;
   logic capture_done;
+  logic capture_half;
   logic apb_taps_hit;
   logic apb_taps_hit_q;
   logic [WORD_W-1:0] taps_rdata;
@@ -541,13 +542,15 @@ module nsy_csr
       .csr_capture_trigger(csr_trigger_q),
       .sup_capture_fade   (sup_csr_sts.ev_fade_on),
       .sup_capture_loss   (sup_csr_sts.ev_loss),
+      .sup_capture_flush  (sup_csr_eq_flush),
       .csr_capture_read   (capture_read),
       .csr_capture_index  (paddr[CAPTURE_INDEX_W+1:2]),
       .capture_csr_rdata  (capture_rdata),
       .capture_csr_busy   (capture_busy),
       .capture_csr_state  (capture_state),
       .capture_csr_start  (capture_start),
-      .capture_csr_done   (capture_done)
+      .capture_csr_done   (capture_done),
+      .capture_csr_half   (capture_half)
   );
 
   // equalizer tap window
@@ -665,7 +668,7 @@ module nsy_csr
     sts_word[S_STAT_REACQS] = sup_csr_sts.stat_reacqs;
     sts_word[S_STAT_TIMEOUTS] = sup_csr_sts.stat_timeouts;
     sts_word[S_STAT_GATE_DROPS] = sup_csr_sts.stat_gate_drops;
-    sts_word[S_CAPTURE_STATUS] = {3'd0, capture_start, 14'd0, capture_state};
+    sts_word[S_CAPTURE_STATUS] = {3'd0, capture_start, 13'd0, capture_half, capture_state};
   end
 
   // field map

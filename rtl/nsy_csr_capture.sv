@@ -33,13 +33,15 @@ module nsy_csr_capture
     input  logic                    csr_capture_trigger,
     input  logic                    sup_capture_fade,
     input  logic                    sup_capture_loss,
+    input  logic                    sup_capture_flush,
     input  logic                    csr_capture_read,
     input  logic      [INDEX_W-1:0] csr_capture_index,
     output logic      [       31:0] capture_csr_rdata,
     output logic                    capture_csr_busy,
     output logic      [        1:0] capture_csr_state,
     output logic      [INDEX_W-1:0] capture_csr_start,
-    output logic                    capture_csr_done
+    output logic                    capture_csr_done,
+    output logic                    capture_csr_half
 );
 
   typedef enum logic [TAP_W-1:0] {
@@ -65,6 +67,9 @@ module nsy_csr_capture
   logic symbol_tap;
   logic symbol_upper_q;
   logic symbol_upper;
+  logic symbol_restart;
+  logic half_q;
+  logic reserved_tap;
   cplx_t [SYM_PER_BEAT-1:0] tap_symbols;
   logic line_lower_en;
   logic line_upper_en;
@@ -114,16 +119,17 @@ module nsy_csr_capture
   end
 
   // symbol pairing
-  // the arm clears the pairing in its own clock, so a symbol beat presented
-  // with the arm already fills the lower half of the first row
-  assign symbol_tap   = csr_capture_tap == TAP_SYMBOLS;
-  assign symbol_upper = symbol_upper_q && !csr_capture_arm;
-  assign tap_symbols  = csr_capture_stream ? cpe_capture_beat.y : cpe_capture_beat.x;
+  // the arm and the flush clear the pairing in their own clock, so a symbol
+  // beat presented with them already fills the lower half of a new row
+  assign symbol_tap     = csr_capture_tap == TAP_SYMBOLS;
+  assign symbol_restart = csr_capture_arm || sup_capture_flush;
+  assign symbol_upper   = symbol_upper_q && !symbol_restart;
+  assign tap_symbols    = csr_capture_stream ? cpe_capture_beat.y : cpe_capture_beat.x;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       symbol_upper_q <= 1'b0;
-    end else if (!symbol_tap || csr_capture_arm || cpe_capture_valid) begin
+    end else if (!symbol_tap || symbol_restart || cpe_capture_valid) begin
       symbol_upper_q <= symbol_tap && cpe_capture_valid && !symbol_upper;
     end
   end
@@ -156,6 +162,7 @@ module nsy_csr_capture
   assign write = tap_valid_q && (state_q == CAP_ARMED || state_q == CAP_TRIGGERED);
   assign fill_now = (write && fill_q != (ROW_W + 1)'(ROWS)) ? fill_q + 1'b1 : fill_q;
   assign pre_used = (fill_now < {1'b0, csr_capture_pre}) ? fill_now : {1'b0, csr_capture_pre};
+  assign reserved_tap = csr_capture_tap > TAP_SYMBOLS;
   assign trigger = (state_q == CAP_ARMED) && !csr_capture_arm
       && (csr_capture_trigger || (csr_capture_fade_en && sup_capture_fade)
           || (csr_capture_loss_en && sup_capture_loss));
@@ -174,7 +181,7 @@ module nsy_csr_capture
         write_row_q <= write_row_q + 1'b1;
       end
       if (csr_capture_arm) begin
-        state_q <= CAP_ARMED;
+        state_q <= reserved_tap ? CAP_IDLE : CAP_ARMED;
         fill_q  <= '0;
       end else if (trigger) begin
         state_q <= CAP_TRIGGERED;
@@ -189,6 +196,15 @@ module nsy_csr_capture
           done_q  <= 1'b1;
         end
       end
+    end
+  end
+
+  // trigger inside a symbol row
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_q <= 1'b0;
+    end else if (csr_capture_arm || trigger) begin
+      half_q <= !csr_capture_arm && symbol_tap && symbol_upper;
     end
   end
 
@@ -226,5 +242,6 @@ module nsy_csr_capture
   assign capture_csr_state = state_q;
   assign capture_csr_start = {start_row_q, {$clog2(SMP_PER_BEAT) {1'b0}}};
   assign capture_csr_done = done_q;
+  assign capture_csr_half = half_q;
 
 endmodule

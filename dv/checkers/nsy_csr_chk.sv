@@ -108,6 +108,7 @@ module nsy_csr_capture_chk (
     input logic [1:0] capture_csr_state,
     input logic [2:0] csr_capture_tap,
     input logic       csr_capture_arm,
+    input logic       sup_capture_flush,
     input logic       cpe_capture_valid,
     input logic       symbol_upper_q,
     input logic       tap_valid
@@ -129,7 +130,8 @@ module nsy_csr_capture_chk (
   // symbol rows close on the second beat of a pair
   a_symbol_row_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
-      csr_capture_tap == 3'd4 && tap_valid |-> cpe_capture_valid && symbol_upper_q && !csr_capture_arm);
+      csr_capture_tap == 3'd4 && tap_valid
+      |-> cpe_capture_valid && symbol_upper_q && !csr_capture_arm && !sup_capture_flush);
 
   a_symbol_pair_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -150,6 +152,7 @@ bind nsy_csr_capture nsy_csr_capture_chk u_nsy_csr_capture_chk (
     .capture_csr_state(capture_csr_state),
     .csr_capture_tap  (csr_capture_tap),
     .csr_capture_arm  (csr_capture_arm),
+    .sup_capture_flush(sup_capture_flush),
     .cpe_capture_valid(cpe_capture_valid),
     .symbol_upper_q   (symbol_upper_q),
     .tap_valid        (tap_valid)
