@@ -1150,3 +1150,94 @@ reviewed before its RTL was final. The rows are numbered P1 onwards.
        negative. ``lpf_shift`` 0 was already run. A restore with beat e + 6
        or e + 7 is not run.
      - ``test-pol`` ``lpf_shift 15``.
+
+Symbol capture tap
+------------------
+
+The capture tap at the ``nsy_cpe`` output (``TAP`` 4, two symbol beats per
+row) was reviewed from the ``nsy_csr`` chapter, the register map and the
+interface chapter before its RTL was final. The rows are numbered C1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C1
+     - A half row could straddle a flush (a retune, or the restart after a
+       loss trigger), so one row joined symbols from both sides of it with
+       nothing to mark the join. A slip drop and a stream-map change are
+       not visible in the capture either.
+     - should fix
+     - ``sup_csr_eq_flush`` restarts the pairing and discards the pending
+       half. The interface chapter states that the entries are consecutive
+       except across a flush, and that slip drops and stream-map changes
+       are not marked. Keeping the sideband in a wider row was not done.
+     - ``test-csr`` drives random flushes in two captures at ``TAP`` 4 and
+       checks every row against its own pairing, and requires at least one
+       flush with a half row open.
+   * - C2
+     - With a trigger between the two beats of a row, software could not
+       tell whether the first post-trigger row starts before the trigger.
+     - note
+     - ``CAPTURE_STATUS.HALF`` (bit 2) is set at the trigger when a lower
+       half is pending, and the first symbol at or after the trigger is
+       entry 16p + 8 x ``HALF``.
+     - ``test-csr`` checks ``HALF`` in every capture and requires one
+       trigger inside a row.
+   * - C3
+     - The chapter commit widened ``TAP`` without regenerating
+       ``sw/nsy_regs.h``.
+     - should fix
+     - The header was regenerated with the RTL. ``test-csr`` already runs
+       ``gen_regs_header.py --check`` against the table.
+     - ``test-csr`` passes its header check.
+   * - C4
+     - No test covered the new tap.
+     - should fix
+     - ``test-csr`` captures at ``TAP`` 4 with a pairing model of its own,
+       with gaps between beats, an arm that meets an open half row, triggers
+       inside and outside a row, flushes and an arm at ``TAP`` 5.
+       ``test-top-capture-symbols`` compares a capture in tracking with the
+       ``nsy_cpe`` model. A ``STREAM`` or ``TAP`` change in mid-capture and
+       an arm while triggered with a half row open are not run.
+     - ``test-csr`` and ``test-top-capture-symbols``.
+   * - C5
+     - At ``TAP`` 5 to 7 an armed or triggered capture could never end, and
+       every window read failed until the next arm at a live tap.
+     - note
+     - An arm while ``TAP`` is 5 to 7 returns the capture to idle.
+     - ``test-csr`` arms at ``TAP`` 5 and checks the idle state and a
+       window read without ``pslverr``.
+   * - C6
+     - At ``TAP`` 4 ``STREAM`` selects a stream after the ``nsy_eq`` stream
+       map, which was not stated.
+     - note
+     - The interface chapter and the ``STREAM`` row say so.
+     - None needed.
+   * - C7
+     - The clock of the done state relative to the last row write was not
+       stated, which decides whether a window read can meet that write.
+     - note
+     - The chapter states that the state becomes done at the end of the
+       clock that writes the last row.
+     - The capture checker asserts that the RAM is never read and written
+       in one clock, in every capture test.
+   * - C8
+     - It was unclear to which capture a row written in the arm clock
+       belongs.
+     - note
+     - The chapter states that the row written in clock A belongs to the
+       previous capture and advances the ring without being counted.
+     - ``test-csr`` tracks the ring position across all its captures.
+   * - C9
+     - The row fill and pairing rules are visible at the registers but were
+       only in the unit chapter.
+     - note
+     - The rules moved to the capture taps section of the interface
+       chapter, and the unit chapter refers to them.
+     - None needed.

@@ -250,41 +250,68 @@ Capture taps
 
 The capture SRAM of ``nsy_csr`` takes its beats from five points of the chain,
 selected by ``CAPTURE_CTRL.TAP``. Each tap is an existing beat between two
-units, taken into ``nsy_csr`` without backpressure. The capture keeps one
-stream (``CAPTURE_CTRL.STREAM``) and drops the sideband.
+units, taken into ``nsy_csr`` without backpressure, with the valid of that
+beat (``ain_csr_valid`` and so on). The capture keeps one stream
+(``CAPTURE_CTRL.STREAM``) and drops the sideband. A row of the SRAM holds 16
+entries, and ``CAPTURE_RAM`` word i is entry i.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 22 16 54
+   :widths: 7 18 14 33 28
 
    * - TAP
      - ``nsy_csr`` port
      - Type
      - Beats
+     - Row fill
    * - 0
      - ``ain_csr_beat``
      - ``smp_beat_t``
      - ``nsy_ain`` to ``nsy_ddc``, converter samples
+     - one beat, 16 samples
    * - 1
      - ``ddc_csr_beat``
      - ``smp_beat_t``
      - ``nsy_ddc`` to ``nsy_pol``
+     - one beat, 16 samples
    * - 2
      - ``pol_csr_beat``
      - ``smp_beat_t``
      - ``nsy_pol`` to ``nsy_tr``
+     - one beat, 16 samples
    * - 3
      - ``tr_csr_beat``
      - ``t2_beat_t``
      - ``nsy_tr`` to ``nsy_eq``, T/2-spaced samples
+     - one beat, 16 samples
    * - 4
      - ``cpe_csr_beat``
      - ``sym_beat_t``
-     - ``nsy_cpe`` to ``nsy_fsy``, symbols after carrier recovery, two beats
-       per capture row
+     - ``nsy_cpe`` to ``nsy_fsy``, symbols after carrier recovery
+     - two beats, 8 symbols each
+   * - 5 to 7
+     - none
+     -
+     - none
+     - no row is written
 
-Each port has its valid (``ain_csr_valid`` and so on), which is the valid of
-the beat it copies.
+At ``TAP`` 4 a row holds two symbol beats. Symbol j of the first beat is
+entry j of the row and symbol j of the second beat is entry 8 + j, so entry
+order is symbol order. The pairing restarts, and a pending half row is
+discarded, in the clock in which an arm acts, in every clock of a flush of
+the datapath, and in every clock in which ``TAP`` is not 4. A symbol beat
+presented in such a clock fills the lower half of a new row. A half row that
+is pending when the capture reaches done is discarded. The entries of a
+capture are therefore consecutive ``nsy_cpe`` output symbols, except across a
+flush. Two events inside the chain are not marked in the capture: a slip
+drop of ``nsy_tr`` (8 symbols missing between two beats) and a change of the
+``nsy_eq`` stream map (an exchange of the streams, or up to two symbols
+repeated or dropped).
+
+At taps 0 to 3 ``STREAM`` selects polarization X or Y, and Y carries zeros
+from ``nsy_pol`` on in SP modes. At ``TAP`` 4 it selects output stream 0 or 1
+of the ``nsy_eq`` stream map, which is zero on stream 1 in SP modes and
+follows every change of the map during a capture.
 
 Beats
 -----

@@ -299,12 +299,14 @@ Capture registers
 Offset  Register        Access  Field      Bits   Reset  Meaning
 ======  ==============  ======  =========  =====  =====  ======================================================
 0x800   CAPTURE_CTRL    rw      TAP        2:0    0      tap point: 0 nsy_ain, 1 nsy_ddc, 2 nsy_pol, 3 nsy_tr,
-                                                         4 nsy_cpe symbols, 5 to 7 none
-                                STREAM     4      0      0 stream X, 1 stream Y
+                                                         4 nsy_cpe symbols, 5 to 7 none (an arm returns to idle)
+                                STREAM     4      0      0 stream X, 1 stream Y (at ``TAP`` 4, output stream 0
+                                                         or 1 of the nsy_eq stream map)
                                 TRIG_FADE  8      0      a fade onset (``sup_csr_sts.ev_fade_on``) triggers
                                 TRIG_LOSS  9      0      a loss of lock (``sup_csr_sts.ev_loss``) triggers
                                 PRE        24:16  0x100  pre-trigger depth in rows of 16 entries
 0x804   CAPTURE_STATUS  ro      STATE      1:0    0      0 idle, 1 armed, 2 triggered, 3 done
+                                HALF       2      0      the trigger fell inside a symbol row at ``TAP`` 4
                                 START      28:16  0      ``CAPTURE_RAM`` index of the oldest entry of the last
                                                          triggered capture
 ======  ==============  ======  =========  =====  =====  ======================================================

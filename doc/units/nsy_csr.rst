@@ -51,7 +51,8 @@ Port                    Dir    Type               Meaning
 ``cpe_csr_beat``        in     ``sym_beat_t``
 ``csr_eq_tap``          out    ``eq_tap_req_t``   equalizer tap window request
 ``eq_csr_tap``          in     ``eq_tap_rsp_t``   tap snapshot entry and load state
-``sup_csr_eq_flush``    in     logic              the flush of nsy_eq (``sup_eq_ctl.flush``)
+``sup_csr_eq_flush``    in     logic              the flush of nsy_eq (``sup_eq_ctl.flush``), which
+                                                  also restarts the symbol pairing of the capture
 ======================  =====  =================  ===========================================
 
 APB transfers
@@ -150,49 +151,48 @@ The capture SRAM holds 8,192 complex samples or symbols of one stream of one
 tap point, as 512 rows of 16 entries, in a single-port ``nsy_ram_sp`` of
 512 x 320 bits. ``CAPTURE_CTRL.TAP`` and ``STREAM`` select the beats and the
 stream. Only the sample and symbol arrays are kept, at 10 bits per rail, and the
-sidebands are dropped. The capture keeps up at one beat per clock.
-
-=====  ==============  ==============  ================================
-TAP    Tap beats       Beat type       Row fill
-=====  ==============  ==============  ================================
-0      nsy_ain output  ``smp_beat_t``  one beat, 16 samples
-1      nsy_ddc output  ``smp_beat_t``  one beat, 16 samples
-2      nsy_pol output  ``smp_beat_t``  one beat, 16 samples
-3      nsy_tr output   ``t2_beat_t``   one beat, 16 T/2-spaced samples
-4      nsy_cpe output  ``sym_beat_t``  two beats, 8 symbols each
-5-7    none                            no row is written
-=====  ==============  ==============  ================================
-
-At ``TAP`` 4 the capture takes the symbol beats that nsy_cpe passes to nsy_fsy
-(``cpe_fsy_beat``), after carrier recovery. A row holds two consecutive
-symbol beats. Symbol j of the first beat is row entry j and symbol j of the
-second beat is row entry 8 + j, so entry order is symbol order and a capture
-holds 8,192 consecutive symbols, or 1,024 beats. The pairing restarts at every
-arm, so the first symbol beat presented in clock A (below) or later fills the
-lower half of a row. The
-pairing is also reset in every clock in which ``TAP`` is not 4. A half row that
-is pending when the capture reaches done is discarded.
+sidebands are dropped. The capture keeps up at one beat per clock. The tap
+points, the fill of a row at each tap and the pairing of symbol beats at
+``TAP`` 4 are given in ``doc/interface.rst`` (Capture taps). The pairing state
+is one flop, which is cleared in every clock in which ``COMMAND.ARM`` acts,
+``sup_csr_eq_flush`` is high or ``TAP`` is not 4, and which toggles on every
+valid ``cpe_csr_beat`` otherwise.
 
 The clock of a row is the clock in which its last tap beat is presented (the
 second symbol beat at ``TAP`` 4). A row of clock c is written in clock c + 1
-if the capture is armed or triggered in that clock. ``COMMAND.ARM`` arms the
+if the capture is armed or triggered in clock c + 1. ``COMMAND.ARM`` arms the
 capture in the clock after its completing clock (clock A), so the first row
-written is the first row of clock A or later. Rows are written in a ring,
+of the new capture is the first row of clock A or later. A row of clock
+A - 1 is still written in clock A if the capture was armed or triggered, and
+it belongs to the previous capture. It advances the ring position but is not
+counted by the new capture. Rows are written in a ring,
 continuing from the row after the last one written, and the rows written
 since the arm are counted up to 512. A
 trigger in clock T moves the capture to triggered. The rows of clocks A to
 T - 1 are the pre-trigger rows, and the capture keeps the newest
 p = min(``PRE``, rows written) of them. It then writes 512 - p more rows, from
-the row of clock T on, and stops in the done state, which raises the
-``CAPTURE`` interrupt cause for one clock. ``CAPTURE_STATUS.START`` is set at
+the row of clock T on. The state becomes done at the end of the clock that
+writes the last row, so the first clock with ``STATE`` at 3 follows the last
+write, and the ``CAPTURE`` interrupt cause is set at the end of the clock
+after it. ``CAPTURE_STATUS.START`` is set at
 the trigger to 16 times the ring row of the oldest kept row, so entry k of the
 capture (k = 0 being the oldest) is ``CAPTURE_RAM`` word (``START`` + k) mod
 8,192.
+
+At ``TAP`` 4 a trigger can fall between the two beats of a row. The lower half
+of the first post-trigger row then holds symbols presented before clock T.
+``CAPTURE_STATUS.HALF`` is set at the trigger when the pairing holds a lower
+half in clock T, and cleared by the next arm, so the first symbol presented
+in clock T or later is entry 16p + 8 x ``HALF`` of the capture.
 
 A trigger is ``COMMAND.TRIGGER`` (in the clock after its completing clock),
 ``sup_csr_sts.ev_fade_on`` with ``TRIG_FADE`` set, or ``sup_csr_sts.ev_loss``
 with ``TRIG_LOSS`` set. Triggers count only while armed, and an arm in the same
 clock as a trigger wins. An arm while triggered or done starts a new capture.
+An arm while ``TAP`` is 5 to 7 returns the capture to idle in clock A, so it
+can be used to abandon a capture and read the window again. A capture that is
+armed or triggered when ``TAP`` is changed to 5 to 7 writes no more rows and
+holds its state until the next arm.
 
 The RAM is written only while armed or triggered, and the slave reads it only
 in the other states. A read of ``CAPTURE_RAM`` issues the RAM read in its setup
