@@ -305,7 +305,7 @@ tunable shadows                   with frame lock, every tunable waits for a
 snapshot command                  ``stats_snapshot`` high in exactly the
                                   completing clock of the command, not without
                                   ``pstrb[0]``, one clock long
-capture                           six captures with random tap beats at about
+capture                           seven or more captures with random tap beats at about
                                   three beats in four clocks (one in two at
                                   tap 4): tap 1 stream Y
                                   with a software trigger and a pre-trigger of
@@ -317,9 +317,16 @@ capture                           six captures with random tap beats at about
                                   trigger; tap 4 stream Y with a software
                                   trigger and a pre-trigger of 200 rows, all
                                   8,192 symbols read back; tap 4 stream X with
-                                  a fade trigger and a pre-trigger of 511 rows,
-                                  then up to 12 more at tap 4 until an arm
-                                  meets a symbol beat with a half row open;
+                                  a fade trigger and a pre-trigger of 511 rows
+                                  and tap 4 stream Y with a pre-trigger of 20
+                                  rows, both with random flushes; then up to
+                                  40 more at tap 4 until an arm meets a symbol
+                                  beat with a half row open; at least one
+                                  flush with a half row open and one trigger
+                                  inside a row must occur, and ``HALF`` is
+                                  checked in every capture; an arm at tap 5
+                                  must leave the capture idle with the window
+                                  readable;
                                   each with ``START``, the done state
                                   and interrupt, a failing read and write while
                                   armed, and 400 random entries against the

@@ -129,6 +129,10 @@ module csr_tb;
   logic [SYM_PER_BEAT*20-1:0] symbol_half[$];
   longint symbol_clock[$];
   int arms_on_half_row = 0;
+  bit flush_noise = 1'b0;
+  longint flush_clock[$];
+  int flushes_on_half_row = 0;
+  int triggers_on_half_row = 0;
 
   function automatic logic [SMP_PER_BEAT*20-1:0] line_of(input cplx_t [SMP_PER_BEAT-1:0] x,
                                                         input cplx_t [SMP_PER_BEAT-1:0] y);
@@ -140,6 +144,9 @@ module csr_tb;
     if (csr_all_cfg.stats_snapshot) snapshot_clock = tb_clock;
     if (tap_sel == 4 && dut.u_capture.csr_capture_arm && cpe_csr_valid && dut.u_capture.symbol_upper_q)
       arms_on_half_row++;
+    if (tap_sel == 4 && tap_flush && dut.u_capture.symbol_upper_q && dut.u_capture.capture_csr_busy)
+      flushes_on_half_row++;
+    if (tap_flush) flush_clock.push_back(tb_clock);
     case (tap_sel)
       0: if (ain_csr_valid) begin
         tap_line.push_back(line_of(ain_csr_beat.x, ain_csr_beat.y));
@@ -183,6 +190,7 @@ module csr_tb;
       bits = random_bits();
       cpe_csr_beat <= bits[$bits(sym_beat_t)-1:0];
       cpe_csr_valid <= ($urandom_range(1) == 0);
+      if (flush_noise) tap_flush <= ($urandom_range(79) == 0);
     end else begin
       ain_csr_valid <= 1'b0;
       ddc_csr_valid <= 1'b0;
@@ -402,6 +410,8 @@ module csr_tb;
     int start;
     int n;
     int i;
+    int pending;
+    bit half;
     logic [19:0] sample;
 
     tap_sel = tap;
@@ -444,17 +454,38 @@ module csr_tb;
     end
     check(rdata[1:0] == 2'd3, "capture done");
 
-    // symbol rows pair beats from the first one at or after the arm
+    // symbol rows pair beats from the first one at or after the arm, and a
+    // flush in the clock of a beat or before it drops an open half row
+    half = 1'b0;
     if (tap == 4) begin
       tap_line.delete();
       tap_clock.delete();
       i = 0;
+      pending = -1;
       while (symbol_clock[i] < arm_clock) i++;
-      for (; i + 1 < symbol_half.size(); i += 2) begin
-        tap_line.push_back({symbol_half[i+1], symbol_half[i]});
-        tap_clock.push_back(symbol_clock[i+1]);
+      for (; i < symbol_half.size(); i++) begin
+        if (pending >= 0 && symbol_clock[pending] < trigger_clock && symbol_clock[i] >= trigger_clock) begin
+          half = 1'b1;
+          foreach (flush_clock[f]) begin
+            if (flush_clock[f] > symbol_clock[pending] && flush_clock[f] <= trigger_clock) half = 1'b0;
+          end
+        end
+        if (pending >= 0) begin
+          foreach (flush_clock[f]) begin
+            if (flush_clock[f] > symbol_clock[pending] && flush_clock[f] <= symbol_clock[i]) pending = -1;
+          end
+        end
+        if (pending < 0) begin
+          pending = i;
+        end else begin
+          tap_line.push_back({symbol_half[i], symbol_half[pending]});
+          tap_clock.push_back(symbol_clock[i]);
+          pending = -1;
+        end
       end
+      if (half) triggers_on_half_row++;
     end
+    check(rdata[2] == half, $sformatf("CAPTURE_STATUS.HALF %0d, expected %0d", rdata[2], half));
 
     index_arm = 0;
     while (tap_clock[index_arm] < arm_clock) index_arm++;
@@ -879,12 +910,30 @@ module csr_tb;
       run_capture(0, 1'b1, 511, 2, 400, rows_total);
       run_capture(2, 1'b0, 37, 1, 400, rows_total);
       run_capture(4, 1'b1, 200, 0, 8192, rows_total);
+      flush_noise = 1'b1;
       run_capture(4, 1'b0, 511, 1, 400, rows_total);
+      run_capture(4, 1'b1, 20, 0, 400, rows_total);
+      flush_noise = 1'b0;
+      @(negedge clk);
+      tap_flush = 1'b0;
       // the arm must also meet a symbol beat with a half row open, which the random beats give only at times
-      for (int extra = 0; extra < 12 && arms_on_half_row == 0; extra++) begin
+      for (int extra = 0; extra < 40 && arms_on_half_row == 0; extra++) begin
         run_capture(4, 1'(extra), 300, 0, 400, rows_total);
       end
       check(arms_on_half_row > 0, "an arm met a symbol beat with a half row open");
+      check(flushes_on_half_row > 0, "a flush met a half row open while capturing");
+      check(triggers_on_half_row > 0, "a trigger fell inside a symbol row");
+
+      // an arm at a reserved tap returns the capture to idle
+      reg_write(CAPTURE_CTRL, 32'h5, 4'hF, 1'b0);
+      reg_write(offset_command(), 32'h4, 4'h1, 1'b0);
+      clocks(40);
+      begin
+        logic [31:0] rdata;
+        reg_read(CAPTURE_STATUS, rdata, 1'b0);
+        check(rdata[1:0] == 2'd0, "an arm at TAP 5 returns the capture to idle");
+        reg_read(CAPTURE_BASE + 4 * $urandom_range(8191), rdata, 1'b0);
+      end
       taps_on = 1'b0;
       reg_write(CAPTURE_BASE, 32'h1, 4'hF, 1'b1);
     end

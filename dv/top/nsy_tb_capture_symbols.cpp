@@ -61,12 +61,14 @@ int run_capture_symbols(uint64_t seed) {
 
     // model beats paired into rows from the first beat presented in the arm clock or later
     std::vector<SymbolRow> pairs;
+    bool half = false;
     const std::vector<Chain::CpeRecord>& record = chain.cpe_record();
     std::size_t index = 0;
     while (index < record.size() && record[index].clock < arm_clock) ++index;
     for (; index + 1 < record.size(); index += 2) {
       SymbolRow row;
       row.clock = record[index + 1].clock;
+      half = half || (record[index].clock < trigger_clock && row.clock >= trigger_clock);
       row.modelled = record[index].modelled && record[index + 1].modelled;
       for (unsigned symbol = 0; symbol < SYM_PER_BEAT; ++symbol) {
         row.entry[symbol] = record[index].beat.x[symbol];
@@ -89,6 +91,10 @@ int run_capture_symbols(uint64_t seed) {
     bool modelled = true;
     for (const SymbolRow* row : rows) modelled = modelled && row->modelled;
     score.check(modelled, "the model had a symbol beat for every captured nsy_cpe beat");
+
+    const bool half_read = (status & NSY_CAPTURE_STATUS_HALF_MASK) != 0;
+    std::snprintf(text, sizeof(text), "CAPTURE_STATUS.HALF is %d, expected %d", half_read, half);
+    score.check(half_read == half, text);
 
     // the ring starts at row 0 after reset
     const uint32_t start_expected = kSymbolsPerRow * ((pre_rows - kept) % kSymbolRows);
