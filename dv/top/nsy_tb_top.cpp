@@ -217,7 +217,10 @@ class RegisterModel {
             retune_countdown_ = 0;
           }
           if ((data & NSY_COMMAND_RETUNE_MASK) && load_maybe_pending_) retune_countdown_ = 3;
-          if (data & NSY_COMMAND_ARM_MASK) capture_ = kArmed;
+          // an arm at a TAP above 4 returns the capture to idle
+          const uint32_t tap = (value_[find(NSY_CAPTURE_CTRL_OFFSET)] & NSY_CAPTURE_CTRL_TAP_MASK) >>
+                               NSY_CAPTURE_CTRL_TAP_SHIFT;
+          if (data & NSY_COMMAND_ARM_MASK) capture_ = tap > 4 ? kIdle : kArmed;
           else if ((data & NSY_COMMAND_TRIGGER_MASK) && capture_ == kArmed) capture_ = kTriggered;
         }
         return !write;
