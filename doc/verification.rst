@@ -204,7 +204,8 @@ Test targets
      - A capture at tap 4 (nsy_cpe output symbols, stream X) in SP-BPSK at
        2.5 GBaud, armed in ``SUP_TRACK`` after two whole frames, with a
        pre-trigger of 64 rows and a software trigger 1,500 clocks after the
-       arm. ``START`` and all 8,192 symbols read from the window must match
+       arm. ``START``, ``CAPTURE_STATUS.HALF`` and all 8,192 symbols read
+       from the window must match
        the nsy_cpe model output beats that the testbench pairs into rows from
        the arm clock on, in the clocks the block presents them. The chain
        stays in ``SUP_TRACK`` and every unit output is compared with its
@@ -670,7 +671,7 @@ figures come from ``make accept``.
      - 52 of 64 targets pass and 12 fail, each listed as a known issue, with
        no unlisted failure. ``test-top-capture`` was added after that run and
        passes when run alone (17 checks). ``test-top-capture-symbols`` was
-       added later and passes when run alone (26 checks), so the suite has
+       added later and passes when run alone (27 checks), so the suite has
        66 targets. With the symbol tap, ``cmp-csr`` fails on the captures at
        ``TAP`` 4 and above (4 of 24 cases, a known issue), and ``test-csr``
        passes.
