@@ -17,12 +17,14 @@ Missed targets and failing tests
      - Reason
    * - ``cmp-csr``, captures at ``TAP`` 4 and above
      - The nsy_csr model and its comparison wrapper do not have the symbol
-       tap yet. The model takes ``TAP`` modulo 4, so it captures tap 0 to 3
-       where the RTL captures the nsy_cpe symbols (``TAP`` 4) or nothing
-       (5 to 7). The random captures of the comparison write such values,
-       and 4 of its 24 cases differ on ``CAPTURE_STATUS`` and
+       tap yet. The model takes ``TAP`` modulo 4, so it captures at taps 0
+       to 3 where the RTL captures the nsy_cpe symbols (``TAP`` 4) or
+       nothing (5 to 7). It also lacks ``CAPTURE_STATUS.HALF``, the
+       restart of the pairing by a flush and the return to idle by an arm
+       at ``TAP`` 5 to 7. The random captures of the comparison write such
+       values, and 5 of its 24 cases differ on ``CAPTURE_STATUS`` and
        ``CAPTURE_RAM``. ``test-csr`` and ``test-top-capture-symbols`` check
-       the symbol tap against independent references.
+       the symbol tap against references of their own.
    * - Acceptance 1, DP-QPSK loss (``make accept``)
      - In the short mode the RTL gave BER 6.4·10^-3 at Es/N0 10 dB,
        6.0·10^-3 at 12 dB with errors in bursts, and 1.8·10^-5 at 14 dB

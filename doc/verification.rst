@@ -673,7 +673,7 @@ figures come from ``make accept``.
        passes when run alone (17 checks). ``test-top-capture-symbols`` was
        added later and passes when run alone (27 checks), so the suite has
        66 targets. With the symbol tap, ``cmp-csr`` fails on the captures at
-       ``TAP`` 4 and above (4 of 24 cases, a known issue), and ``test-csr``
+       ``TAP`` 4 and above (5 of 24 cases, a known issue), and ``test-csr``
        passes.
    * - Unit tests and model comparisons
      - In that run every unit test and every model comparison passed, among
