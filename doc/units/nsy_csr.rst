@@ -153,10 +153,11 @@ tap point, as 512 rows of 16 entries, in a single-port ``nsy_ram_sp`` of
 stream. Only the sample and symbol arrays are kept, at 10 bits per rail, and the
 sidebands are dropped. The capture keeps up at one beat per clock. The tap
 points, the fill of a row at each tap and the pairing of symbol beats at
-``TAP`` 4 are given in ``doc/interface.rst`` (Capture taps). The pairing state
-is one flop, which is cleared in every clock in which ``COMMAND.ARM`` acts,
-``sup_csr_eq_flush`` is high or ``TAP`` is not 4, and which toggles on every
-valid ``cpe_csr_beat`` otherwise.
+``TAP`` 4 are given in ``doc/interface.rst`` (Capture taps). The pairing is
+one flop that marks an open lower half. It toggles on every valid
+``cpe_csr_beat``, and in a clock in which ``COMMAND.ARM`` acts or
+``sup_csr_eq_flush`` is high it is taken as clear before that beat. It is
+held clear while ``TAP`` is not 4.
 
 The clock of a row is the clock in which its last tap beat is presented (the
 second symbol beat at ``TAP`` 4). A row of clock c is written in clock c + 1
