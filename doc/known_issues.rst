@@ -311,10 +311,6 @@ Features not built
 
    * - Item
      - Reason
-   * - Capture taps in the symbol domain
-     - The capture SRAM taps the sample-domain beats of ``nsy_ain``,
-       ``nsy_ddc``, ``nsy_pol`` and ``nsy_tr`` only. It has no tap after
-       ``nsy_eq``.
    * - Coverage and mutation of every unit in one CI stage, and formal proofs
        in CI
      - ``make formal-tr`` proves the repacker but runs outside CI. Coverage is

@@ -227,6 +227,17 @@ Test targets
        must match the rows that the nsy_csr capture rules select from the
        nsy_ain model output for the words the testbench drove, placed by the
        clocks of the arm and trigger commands.
+   * - ``test-top-capture-symbols``
+     - CI
+     - A capture at tap 4 (nsy_cpe output symbols, stream X) in SP-BPSK at
+       2.5 GBaud, armed in ``SUP_TRACK`` after two whole frames, with a
+       pre-trigger of 64 rows and a software trigger 1,500 clocks after the
+       arm. ``START``, ``CAPTURE_STATUS.HALF`` and all 8,192 symbols read
+       from the window must match
+       the nsy_cpe model output beats that the testbench pairs into rows from
+       the arm clock on, in the clocks the block presents them. The chain
+       stays in ``SUP_TRACK`` and every unit output is compared with its
+       model as in the other chain tests.
        does not expose the nsy_eq snapshot.
    * - ``accept``
      - outside CI
@@ -764,10 +775,10 @@ figures come from ``make accept``.
        the listed failures fail with their listed figures. The other unit
        tests and model comparisons were not run again.
    * - Unit tests and model comparisons
-     - Every unit test and every model comparison passes, among them
-       ``cmp-fsy`` (161 checks), ``cmp-ddc`` (53, with the level limiter),
-       ``cmp-eq`` (171, with the gated DP-BPSK separation, the 10-beat
-       DP-BPSK loop and the degenerate detector), ``cmp-cfe`` (28),
+     - In that run every unit test and every model comparison passed, among
+       them ``cmp-fsy`` (161 checks), ``cmp-ddc`` (53, with the level
+       limiter), ``cmp-eq`` (171, with the gated DP-BPSK separation, the
+       10-beat DP-BPSK loop and the degenerate detector), ``cmp-cfe`` (28),
        ``cmp-cpe`` (61), ``cmp-llr`` (84, with the erased counts),
        ``cmp-pol`` (57, ``lpf_shift`` sampled at the norm step), ``cmp-csr``
        (24, with the tap window) and ``test-tr-gate`` (9,333,237 checks,
@@ -783,7 +794,7 @@ figures come from ``make accept``.
        ``-alpha-y``, ``test-top-doppler``, ``test-top-noisy-pilot``,
        ``test-top-pilots-off``, ``-16`` and ``-4096``,
        ``test-top-registers``, ``test-top-stall``, ``test-top-taps``,
-       ``test-top-capture``, the stamp tests at D = 1 (``test-top-stamp-d1``,
+       ``test-top-capture``, ``test-top-capture-symbols``, the stamp tests at D = 1 (``test-top-stamp-d1``,
        ``test-top-range-stamps-d1``) and ``test-top-range-stamps-d64``, and
        the slip-gate tests ``test-top-range-slip-fast`` and ``-slip-slow``.
        Fail, listed as known issues: ``test-top-chain`` (one decision

@@ -36,6 +36,8 @@ module nsy_csr
     input  smp_beat_t                      pol_csr_beat,
     input  logic                           tr_csr_valid,
     input  t2_beat_t                       tr_csr_beat,
+    input  logic                           cpe_csr_valid,
+    input  sym_beat_t                      cpe_csr_beat,
     output eq_tap_req_t                    csr_eq_tap,
     input  eq_tap_rsp_t                    eq_csr_tap,
     input  logic                           sup_csr_eq_flush
@@ -209,7 +211,7 @@ module nsy_csr
       W_SUP_HOLDOVER: return '{16'h02B8, 1'b0, 32'h00FF_FFFF, 32'h0004_0000};
       W_SUP_HAND_THRESH: return '{16'h02BC, 1'b0, 32'hFFFF_FFFF, 32'h0800_0000};
       W_SUP_HAND_STEP: return '{16'h02C0, 1'b0, 32'h00FF_FFFF, 32'h0040_0000};
-      W_CAPTURE_CTRL: return '{16'h0800, 1'b0, 32'h01FF_0313, 32'h0100_0000};
+      W_CAPTURE_CTRL: return '{16'h0800, 1'b0, 32'h01FF_0317, 32'h0100_0000};
       CFG_WORDS: return '0;
       default: return '0;
     endcase
@@ -315,6 +317,7 @@ module nsy_csr
   logic [1:0] capture_state;
   logic [CAPTURE_INDEX_W-1:0] capture_start;
   logic capture_done;
+  logic capture_half;
   logic apb_taps_hit;
   logic apb_taps_hit_q;
   logic [WORD_W-1:0] taps_rdata;
@@ -532,7 +535,9 @@ module nsy_csr
       .pol_capture_beat   (pol_csr_beat),
       .tr_capture_valid   (tr_csr_valid),
       .tr_capture_beat    (tr_csr_beat),
-      .csr_capture_tap    (cfg_act[W_CAPTURE_CTRL][1:0]),
+      .cpe_capture_valid  (cpe_csr_valid),
+      .cpe_capture_beat   (cpe_csr_beat),
+      .csr_capture_tap    (cfg_act[W_CAPTURE_CTRL][2:0]),
       .csr_capture_stream (cfg_act[W_CAPTURE_CTRL][4]),
       .csr_capture_pre    (cfg_act[W_CAPTURE_CTRL][24:16]),
       .csr_capture_fade_en(cfg_act[W_CAPTURE_CTRL][8]),
@@ -541,13 +546,15 @@ module nsy_csr
       .csr_capture_trigger(csr_trigger_q),
       .sup_capture_fade   (sup_csr_sts.ev_fade_on),
       .sup_capture_loss   (sup_csr_sts.ev_loss),
+      .sup_capture_flush  (sup_csr_eq_flush),
       .csr_capture_read   (capture_read),
       .csr_capture_index  (paddr[CAPTURE_INDEX_W+1:2]),
       .capture_csr_rdata  (capture_rdata),
       .capture_csr_busy   (capture_busy),
       .capture_csr_state  (capture_state),
       .capture_csr_start  (capture_start),
-      .capture_csr_done   (capture_done)
+      .capture_csr_done   (capture_done),
+      .capture_csr_half   (capture_half)
   );
 
   // equalizer tap window
@@ -674,7 +681,7 @@ module nsy_csr
     sts_word[S_STAT_REACQS] = sup_csr_sts.stat_reacqs;
     sts_word[S_STAT_TIMEOUTS] = sup_csr_sts.stat_timeouts;
     sts_word[S_STAT_GATE_DROPS] = sup_csr_sts.stat_gate_drops;
-    sts_word[S_CAPTURE_STATUS] = {3'd0, capture_start, 14'd0, capture_state};
+    sts_word[S_CAPTURE_STATUS] = {3'd0, capture_start, 13'd0, capture_half, capture_state};
   end
 
   // field map

@@ -47,9 +47,12 @@ Port                    Dir    Type               Meaning
 ``pol_csr_beat``        in     ``smp_beat_t``
 ``tr_csr_valid``        in     logic              capture tap 3, the output beats of nsy_tr
 ``tr_csr_beat``         in     ``t2_beat_t``
+``cpe_csr_valid``       in     logic              capture tap 4, the output beats of nsy_cpe
+``cpe_csr_beat``        in     ``sym_beat_t``
 ``csr_eq_tap``          out    ``eq_tap_req_t``   equalizer tap window request
 ``eq_csr_tap``          in     ``eq_tap_rsp_t``   tap snapshot entry and load state
-``sup_csr_eq_flush``    in     logic              the flush of nsy_eq (``sup_eq_ctl.flush``)
+``sup_csr_eq_flush``    in     logic              the flush of nsy_eq (``sup_eq_ctl.flush``), which
+                                                  also restarts the symbol pairing of the capture
 ======================  =====  =================  ===========================================
 
 APB transfers
@@ -144,31 +147,53 @@ clears it. ``irq`` is a register, high in the clock after any bit of
 Capture
 -------
 
-The capture SRAM holds 8,192 complex samples of one stream of one tap point,
-as 512 rows of 16 samples, one row per tap beat, in a single-port
-``nsy_ram_sp`` of 512 x 320 bits. ``CAPTURE_CTRL.TAP`` and ``STREAM`` select the
-beats and the stream. Only the sample arrays are kept, at 10 bits per rail, and
-every valid tap beat fills one row, so the capture keeps up at one beat per
-clock.
+The capture SRAM holds 8,192 complex samples or symbols of one stream of one
+tap point, as 512 rows of 16 entries, in a single-port ``nsy_ram_sp`` of
+512 x 320 bits. ``CAPTURE_CTRL.TAP`` and ``STREAM`` select the beats and the
+stream. Only the sample and symbol arrays are kept, at 10 bits per rail, and the
+sidebands are dropped. The capture keeps up at one beat per clock. The tap
+points, the fill of a row at each tap and the pairing of symbol beats at
+``TAP`` 4 are given in ``doc/interface.rst`` (Capture taps). The pairing is
+one flop that marks an open lower half. It toggles on every valid
+``cpe_csr_beat``, and in a clock in which ``COMMAND.ARM`` acts or
+``sup_csr_eq_flush`` is high it is taken as clear before that beat. It is
+held clear while ``TAP`` is not 4.
 
-A tap beat presented in clock c is written in clock c + 1 if the capture is
-armed or triggered in that clock. ``COMMAND.ARM`` arms the capture in the clock
-after its completing clock (clock A), so the first row written is the tap beat
-of clock A. Rows are written in a ring, continuing from the row after the last
-one written, and the rows written since the arm are counted up to 512. A
-trigger in clock T moves the capture to triggered. The rows of the tap beats of
-clocks A to T - 1 are the pre-trigger rows, and the capture keeps the newest
+The clock of a row is the clock in which its last tap beat is presented (the
+second symbol beat at ``TAP`` 4). A row of clock c is written in clock c + 1
+if the capture is armed or triggered in clock c + 1. ``COMMAND.ARM`` arms the
+capture in the clock after its completing clock (clock A), so the first row
+of the new capture is the first row of clock A or later. A row of clock
+A - 1 is still written in clock A if the capture was armed or triggered, and
+it belongs to the previous capture. It advances the ring position but is not
+counted by the new capture. Rows are written in a ring,
+continuing from the row after the last one written, and the rows written
+since the arm are counted up to 512. A
+trigger in clock T moves the capture to triggered. The rows of clocks A to
+T - 1 are the pre-trigger rows, and the capture keeps the newest
 p = min(``PRE``, rows written) of them. It then writes 512 - p more rows, from
-the tap beat of clock T on, and stops in the done state, which raises the
-``CAPTURE`` interrupt cause for one clock. ``CAPTURE_STATUS.START`` is set at
-the trigger to 16 times the ring row of the oldest kept row, so sample k of the
+the row of clock T on. The state becomes done at the end of the clock that
+writes the last row, so the first clock with ``STATE`` at 3 follows the last
+write, and the ``CAPTURE`` interrupt cause is set at the end of the clock
+after it. ``CAPTURE_STATUS.START`` is set at
+the trigger to 16 times the ring row of the oldest kept row, so entry k of the
 capture (k = 0 being the oldest) is ``CAPTURE_RAM`` word (``START`` + k) mod
 8,192.
+
+At ``TAP`` 4 a trigger can fall between the two beats of a row. The lower half
+of the first post-trigger row then holds symbols presented before clock T.
+``CAPTURE_STATUS.HALF`` is set at the trigger when the pairing holds a lower
+half in clock T, and cleared by the next arm, so the first symbol presented
+in clock T or later is entry 16p + 8 x ``HALF`` of the capture.
 
 A trigger is ``COMMAND.TRIGGER`` (in the clock after its completing clock),
 ``sup_csr_sts.ev_fade_on`` with ``TRIG_FADE`` set, or ``sup_csr_sts.ev_loss``
 with ``TRIG_LOSS`` set. Triggers count only while armed, and an arm in the same
 clock as a trigger wins. An arm while triggered or done starts a new capture.
+An arm while ``TAP`` is 5 to 7 returns the capture to idle in clock A, so it
+can be used to abandon a capture and read the window again. A capture that is
+armed or triggered when ``TAP`` is changed to 5 to 7 writes no more rows and
+holds its state until the next arm.
 
 The RAM is written only while armed or triggered, and the slave reads it only
 in the other states. A read of ``CAPTURE_RAM`` issues the RAM read in its setup
@@ -177,7 +202,8 @@ while the capture is armed or triggered fails with ``pslverr`` and returns
 zero, and so does every write to the window. An arm that meets a read in its
 setup clock does not disturb the read, because the first write comes a clock
 later. A change of ``TAP`` or ``STREAM`` while armed changes the beats captured
-from the next tap beat on.
+from the next tap beat on. A row can then mix the old and new selection, and
+software should change them only while the capture is idle or done.
 
 Equalizer tap window
 --------------------
@@ -280,18 +306,33 @@ tunable shadows                   with frame lock, every tunable waits for a
 snapshot command                  ``stats_snapshot`` high in exactly the
                                   completing clock of the command, not without
                                   ``pstrb[0]``, one clock long
-capture                           four captures with random tap beats at about
-                                  three beats in four clocks: tap 1 stream Y
+capture                           seven or more captures with random tap beats at about
+                                  three beats in four clocks (one in two at
+                                  tap 4): tap 1 stream Y
                                   with a software trigger and a pre-trigger of
                                   100 rows, all 8,192 samples read back; tap 3
                                   with a fade trigger and no pre-trigger; tap 0
                                   with a disabled loss trigger that must not
                                   fire, then a software trigger with a
                                   pre-trigger of 511 rows; tap 2 with a fade
-                                  trigger; each with ``START``, the done state
+                                  trigger; tap 4 stream Y with a software
+                                  trigger and a pre-trigger of 200 rows, all
+                                  8,192 symbols read back; tap 4 stream X with
+                                  a fade trigger and a pre-trigger of 511 rows
+                                  and tap 4 stream Y with a pre-trigger of 20
+                                  rows, both with random flushes; then up to
+                                  40 more at tap 4 until an arm meets a symbol
+                                  beat with a half row open; at least one
+                                  flush with a half row open and one trigger
+                                  inside a row must occur, and ``HALF`` is
+                                  checked in every capture; an arm at tap 5
+                                  must leave the capture idle with the window
+                                  readable;
+                                  each with ``START``, the done state
                                   and interrupt, a failing read and write while
-                                  armed, and 400 random samples against the
-                                  beats seen by the testbench
+                                  armed, and 400 random entries against the
+                                  beats seen by the testbench, which pairs the
+                                  symbol beats from the arm clock on
 errors                            ``pslverr`` on unmapped and reserved addresses,
                                   on a write to a read-only register and on a read
                                   of ``COMMAND``, with nothing changed
@@ -337,4 +378,7 @@ tap window ``snap``, ``load`` and ``write`` fields each last one clock and
 that ``write`` never sets both rails. A second checker, bound to the capture block, asserts that
 the capture RAM is never read and written in one clock, that it is read only
 while the capture is idle or done, and that the done pulse lasts one clock and
-comes with the done state.
+comes with the done state. At ``TAP`` 4 it asserts that a row closes only on a
+valid symbol beat that follows an unpaired one outside an arm clock, and that
+an arm leaves the pairing open exactly when a symbol beat came with it. At
+``TAP`` 5 to 7 no row is ever closed.

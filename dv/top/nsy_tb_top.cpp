@@ -35,6 +35,7 @@ int run_accept_fade(int argc, char** argv);
 int run_stamp(int argc, char** argv);
 int run_capture(uint64_t seed);
 int run_tunables(uint64_t seed);
+int run_capture_symbols(uint64_t seed);
 
 namespace {
 
@@ -219,7 +220,10 @@ class RegisterModel {
             retune_countdown_ = 0;
           }
           if ((data & NSY_COMMAND_RETUNE_MASK) && load_maybe_pending_) retune_countdown_ = 3;
-          if (data & NSY_COMMAND_ARM_MASK) capture_ = kArmed;
+          // an arm at a TAP above 4 returns the capture to idle
+          const uint32_t tap = (value_[find(NSY_CAPTURE_CTRL_OFFSET)] & NSY_CAPTURE_CTRL_TAP_MASK) >>
+                               NSY_CAPTURE_CTRL_TAP_SHIFT;
+          if (data & NSY_COMMAND_ARM_MASK) capture_ = tap > 4 ? kIdle : kArmed;
           else if ((data & NSY_COMMAND_TRIGGER_MASK) && capture_ == kArmed) capture_ = kTriggered;
         }
         return !write;
@@ -358,6 +362,7 @@ int main(int argc, char** argv) {
   if (test == "taps") return run_taps(seed);
   if (test == "capture") return run_capture(seed);
   if (test == "tunables") return run_tunables(seed);
+  if (test == "capture-symbols") return run_capture_symbols(seed);
   if (test == "dp-offset") return run_dual_offset(seed);
   if (test == "doppler") return run_doppler(seed);
   if (test == "nco-handover") return run_nco_handover(seed);
