@@ -22,8 +22,8 @@ module nsy_csr_cmp_wrap
     output logic                                        irq,
     input  logic     [     NOISE_W-1:0]                 sts_noise,
     input  logic     [`NSY_CSR_CMP_SOURCES-1:0]         cmp_flags,
-    input  logic     [                   3:0]         tap_valid,
-    output logic     [3:0][1:0][15:0][1:0][15:0]      cmp_taps,
+    input  logic     [                   4:0]         tap_valid,
+    output logic     [4:0][1:0][15:0][1:0][15:0]      cmp_taps,
     output logic     [`NSY_CSR_CMP_SOURCES-1:0][63:0]   cmp_sources,
     output logic     [`NSY_CSR_CMP_TARGETS-1:0][63:0]   cmp_targets,
     input  logic                                        eq_flush,
@@ -52,7 +52,8 @@ module nsy_csr_cmp_wrap
   localparam int unsigned DDC_TAP_AT = AIN_TAP_AT + $bits(smp_beat_t);
   localparam int unsigned POL_TAP_AT = DDC_TAP_AT + $bits(smp_beat_t);
   localparam int unsigned TR_TAP_AT = POL_TAP_AT + $bits(smp_beat_t);
-  localparam int unsigned NOISE_END = TR_TAP_AT + $bits(t2_beat_t);
+  localparam int unsigned CPE_TAP_AT = TR_TAP_AT + $bits(t2_beat_t);
+  localparam int unsigned NOISE_END = CPE_TAP_AT + $bits(sym_beat_t);
 
   if (NOISE_END > NOISE_W) begin : g_noise_short
     $error("status structs need %0d random bits, NOISE_W is %0d", NOISE_END, NOISE_W);
@@ -73,6 +74,7 @@ module nsy_csr_cmp_wrap
   smp_beat_t ddc_csr_beat;
   smp_beat_t pol_csr_beat;
   t2_beat_t tr_csr_beat;
+  sym_beat_t cpe_csr_beat;
   eq_tap_req_t csr_eq_tap;
   eq_tap_rsp_t eq_csr_tap;
 
@@ -95,6 +97,7 @@ module nsy_csr_cmp_wrap
   assign ddc_csr_beat = sts_noise[DDC_TAP_AT+:$bits(smp_beat_t)];
   assign pol_csr_beat = sts_noise[POL_TAP_AT+:$bits(smp_beat_t)];
   assign tr_csr_beat = sts_noise[TR_TAP_AT+:$bits(t2_beat_t)];
+  assign cpe_csr_beat = sts_noise[CPE_TAP_AT+:$bits(sym_beat_t)];
 
   always_comb begin
     for (int sample = 0; sample < 16; sample++) begin
@@ -106,6 +109,12 @@ module nsy_csr_cmp_wrap
       cmp_taps[2][1][sample] = {16'(pol_csr_beat.y[sample].im), 16'(pol_csr_beat.y[sample].re)};
       cmp_taps[3][0][sample] = {16'(tr_csr_beat.x[sample].im), 16'(tr_csr_beat.x[sample].re)};
       cmp_taps[3][1][sample] = {16'(tr_csr_beat.y[sample].im), 16'(tr_csr_beat.y[sample].re)};
+      cmp_taps[4][0][sample] = '0;
+      cmp_taps[4][1][sample] = '0;
+    end
+    for (int sample = 0; sample < 8; sample++) begin
+      cmp_taps[4][0][sample] = {16'(cpe_csr_beat.x[sample].im), 16'(cpe_csr_beat.x[sample].re)};
+      cmp_taps[4][1][sample] = {16'(cpe_csr_beat.y[sample].im), 16'(cpe_csr_beat.y[sample].re)};
     end
   end
 
@@ -156,6 +165,8 @@ module nsy_csr_cmp_wrap
       .pol_csr_beat,
       .tr_csr_valid (tap_valid[3]),
       .tr_csr_beat,
+      .cpe_csr_valid(tap_valid[4]),
+      .cpe_csr_beat,
       .csr_eq_tap,
       .eq_csr_tap,
       .sup_csr_eq_flush(eq_flush)

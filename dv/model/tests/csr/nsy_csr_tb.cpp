@@ -149,7 +149,7 @@ class Bench {
       dut_->eval();
       model.set_eq_tap(rsp, eq_flush);
       for (unsigned index = 0; index < regs::SOURCE_COUNT; ++index) model.set_source(index, rtl_source(index));
-      for (unsigned tap = 0; tap < 4; ++tap) model.set_tap(tap, rtl_tap(tap, (sources.tap_valid >> tap) & 1));
+      for (unsigned tap = 0; tap < 5; ++tap) model.set_tap(tap, rtl_tap(tap, (sources.tap_valid >> tap) & 1));
 
       const std::string where = "clock " + std::to_string(clock) + " (" + transfer_text(transfer) + ")";
       compare(model, in, where);
@@ -362,7 +362,7 @@ std::function<void(nsy_cmp::Random&, uint64_t, Sources&)> status_drive(double re
   return [renew, event, locked](nsy_cmp::Random& random, uint64_t, Sources& sources) {
     sources.renew = random.uniform() < renew;
     if (random.uniform() < 0.01) *locked = !*locked;
-    sources.tap_valid = static_cast<unsigned>(random.bits(4));
+    sources.tap_valid = static_cast<unsigned>(random.bits(5));
     for (unsigned index = 0; index < regs::SOURCE_COUNT; ++index) {
       if (regs::source_wide[index]) continue;
       const std::string name = regs::sources[index];
