@@ -127,6 +127,7 @@ void Csr::reset() {
   // the capture RAM keeps its content
   taps_ = {};
   half_ = false;
+  capture_half_ = false;
   capture_state_ = 0;
   capture_done_ = false;
   row_pending_ = false;
@@ -179,7 +180,9 @@ uint32_t Csr::read_value(int index) const {
     const regs::Field& field = regs::fields[reg.first_field + n];
     uint64_t bits = field.reset;
     if (std::strcmp(field.internal, "capture") == 0) {
-      bits = std::strcmp(field.name, "START") == 0 ? capture_start_ : capture_state_;
+      if (std::strcmp(field.name, "START") == 0) bits = capture_start_;
+      else if (std::strcmp(field.name, "HALF") == 0) bits = capture_half_;
+      else bits = capture_state_;
     } else if (std::strcmp(field.internal, "tap_window") == 0) {
       bits = std::strcmp(field.name, "LOAD_DROPPED") == 0 ? load_dropped_ : tap_load_pending();
     } else if (field.source_count > 0) {
@@ -409,40 +412,45 @@ void Csr::capture_clock(uint32_t command, uint32_t control) {
     trigger = trigger || (source_now(ev_fade_on_source) & 1) != 0;
   if (field_value(field_named(capture_ctrl_index, "TRIG_LOSS"), control) && ev_loss_source >= 0)
     trigger = trigger || (source_now(ev_loss_source) & 1) != 0;
+  const unsigned tap = field_value(field_named(capture_ctrl_index, "TAP"), control);
+  const bool stream_y = field_value(field_named(capture_ctrl_index, "STREAM"), control) != 0;
+
+  // the pairing is taken as clear before the beat of an arm or flush clock and off tap 4
+  const bool half_open = half_ && tap == 4 && !arm && !eq_flush_;
+
   if (arm) {
-    next_state = 1;
+    next_state = tap > 4 ? 0 : 1;
     rows_armed_ = 0;
+    capture_half_ = false;
     done = false;
   } else if (trigger && capture_state_ == 1) {
     const unsigned pre = field_value(field_named(capture_ctrl_index, "PRE"), control);
     const unsigned kept = std::min(pre, rows_armed_);
     capture_start_ = 16 * ((ring_next_ + 512 - kept) % 512);
+    capture_half_ = half_open;
     rows_left_ = 512 - kept;
     next_state = 2;
   }
 
-  const unsigned tap = field_value(field_named(capture_ctrl_index, "TAP"), control);
-  const bool stream_y = field_value(field_named(capture_ctrl_index, "STREAM"), control) != 0;
   row_pending_ = false;
   if (tap < 4) {
     const TapBeat& beat = taps_[tap];
     row_pending_ = beat.valid;
     row_ = stream_y ? beat.y : beat.x;
   } else if (tap == 4) {
-    // two symbol beats per row, paired afresh from the beat of an arm clock
+    // each half takes the stream selected in the clock of its own beat
     const TapBeat& beat = taps_[4];
-    if (arm) half_ = false;
-    if (beat.valid && !half_) {
-      half_beat_ = beat;
+    const std::array<CaptureSample, 16>& symbols = stream_y ? beat.y : beat.x;
+    if (beat.valid && !half_open) {
+      std::copy(symbols.begin(), symbols.begin() + 8, half_row_.begin());
       half_ = true;
     } else if (beat.valid) {
-      const TapBeat& lower = half_beat_;
-      for (unsigned k = 0; k < 8; ++k) {
-        row_[k] = stream_y ? lower.y[k] : lower.x[k];
-        row_[8 + k] = stream_y ? beat.y[k] : beat.x[k];
-      }
+      std::copy(half_row_.begin(), half_row_.end(), row_.begin());
+      std::copy(symbols.begin(), symbols.begin() + 8, row_.begin() + 8);
       row_pending_ = true;
       half_ = false;
+    } else {
+      half_ = half_open;
     }
   }
   if (tap != 4) half_ = false;

@@ -104,6 +104,8 @@ class Csr {
   }
   CsrEqTapReq eq_tap() const;
   unsigned capture_state() const { return capture_state_; }
+  bool capture_half() const { return capture_half_; }
+  bool pairing_open() const { return half_; }
 
   // writes a status register's fields into their sources, false for a non-status offset
   bool set_status(uint32_t offset, uint32_t value);
@@ -152,7 +154,8 @@ class Csr {
   std::array<TapBeat, 5> taps_{};
   // lower half of a symbol row at tap 4
   bool half_ = false;
-  TapBeat half_beat_{};
+  std::array<CaptureSample, 8> half_row_{};
+  bool capture_half_ = false;
   unsigned capture_state_ = 0;
   bool capture_done_ = false;
   bool row_pending_ = false;

@@ -60,6 +60,16 @@ struct Case {
   std::function<Transfer(nsy_cmp::Random&, unsigned)> next_transfer;
   std::function<void(nsy_cmp::Random&, uint64_t, Sources&)> next_sources;
   double reset_chance = 0.0;
+  bool capture_goals = false;
+};
+
+// capture events seen by the model during one case
+struct CaptureCount {
+  unsigned done = 0;
+  unsigned half_triggers = 0;
+  unsigned whole_triggers = 0;
+  unsigned flushes_on_half = 0;
+  unsigned reserved_arms = 0;
 };
 
 class Bench {
@@ -72,6 +82,7 @@ class Bench {
     nsy_cmp::Random random(test.seed);
     Csr model;
     error_.clear();
+    count_ = CaptureCount{};
 
     noise_.assign(NOISE_WORDS, 0);
     flags_.assign(regs::SOURCE_COUNT, false);
@@ -155,7 +166,10 @@ class Bench {
       compare(model, in, where);
 
       const bool complete = in.psel && in.penable && dut_->pready;
+      const unsigned state_before = model.capture_state();
+      const bool open_before = model.pairing_open();
       if (reset_clocks == 0) model.clock(in);
+      if (reset_clocks == 0) count(model, state_before, open_before, eq_flush);
       edge_high();
       if (context_->gotError()) {
         error_ = where + ": bound checker assertion failed";
@@ -172,10 +186,35 @@ class Bench {
       ++clock;
     }
     dut_->final();
+    if (error_.empty() && test.capture_goals) {
+      std::printf("%s: %u done, %u triggers inside a row, %u between rows, %u flushes on a half row, %u arms at tap 5 to 7\n",
+                  test.name.c_str(), count_.done, count_.half_triggers, count_.whole_triggers, count_.flushes_on_half,
+                  count_.reserved_arms);
+      error_ = capture_shortfall();
+    }
     return error_;
   }
 
  private:
+  void count(const Csr& model, unsigned before, bool open_before, bool eq_flush) {
+    const unsigned after = model.capture_state();
+    if (before == 2 && after == 3) ++count_.done;
+    if (before == 1 && after == 2) ++(model.capture_half() ? count_.half_triggers : count_.whole_triggers);
+    if ((before == 1 || before == 2) && after == 0) ++count_.reserved_arms;
+    if (open_before && eq_flush) ++count_.flushes_on_half;
+  }
+
+  std::string capture_shortfall() const {
+    std::string missing;
+    if (count_.done < 3) missing += " done " + std::to_string(count_.done) + " of 3;";
+    if (count_.half_triggers < 1) missing += " no trigger inside a row;";
+    if (count_.whole_triggers < 1) missing += " no trigger between rows;";
+    if (count_.flushes_on_half < 1) missing += " no flush with a half row open;";
+    if (count_.reserved_arms < 1) missing += " no arm at tap 5 to 7 that ends a capture;";
+    if (missing.empty()) return "";
+    return "capture events short:" + missing;
+  }
+
   void idle_inputs() {
     dut_->psel = 0;
     dut_->penable = 0;
@@ -279,6 +318,7 @@ class Bench {
   std::string error_;
   std::array<int32_t, 32> snapshot_{};
   bool eq_pending_ = false;
+  CaptureCount count_;
 };
 
 int register_named(const char* name) {
@@ -563,6 +603,52 @@ int main(int argc, char** argv) {
                        return transfer;
                      },
                      status_drive(0.05, 0.002)});
+  }
+  {
+    // mostly tap 4, with stream changes, arms at tap 5 and triggers inside a row
+    const uint32_t command = offset_of("COMMAND");
+    const uint32_t control = offset_of("CAPTURE_CTRL");
+    const uint32_t status = offset_of("CAPTURE_STATUS");
+    const uint32_t irq_status = offset_of("IRQ_STATUS");
+    auto reserved_tap = std::make_shared<bool>(false);
+    cases.push_back({"capture_symbols", 71, 12000,
+                     [=](nsy_cmp::Random& random, unsigned) {
+                       Transfer transfer;
+                       transfer.gap = static_cast<unsigned>(random.range(0, 3));
+                       transfer.back_to_back = random.uniform() < 0.3;
+                       const double pick = random.uniform();
+                       if (pick < 0.02) {
+                         const unsigned pick_tap = static_cast<unsigned>(random.bits(3));
+                         const uint32_t tap = pick_tap == 0   ? static_cast<uint32_t>(random.range(5, 7))
+                                              : pick_tap == 1 ? static_cast<uint32_t>(random.range(0, 3))
+                                                              : 4u;
+                         *reserved_tap = tap > 4;
+                         transfer.write = true;
+                         transfer.addr = control;
+                         transfer.data = tap | static_cast<uint32_t>(random.bits(1)) << 4 |
+                                         static_cast<uint32_t>(random.bits(2)) << 8 |
+                                         static_cast<uint32_t>(random.bits(1) ? random.range(0, 511) : random.range(400, 511)) << 16;
+                       } else if (pick < 0.035) {
+                         transfer.write = true;
+                         transfer.addr = command;
+                         // every command after a switch to a reserved tap is an arm
+                         transfer.data = random.bits(3) == 0 || *reserved_tap ? 0x4 : 0x8;
+                       } else if (pick < 0.04) {
+                         transfer.write = true;
+                         transfer.addr = regs::windows[0].base + static_cast<uint32_t>(random.range(0, 8191)) * 4;
+                         transfer.data = static_cast<uint32_t>(random.bits(32));
+                       } else if (pick < 0.45) {
+                         transfer.addr = status;
+                       } else if (pick < 0.5) {
+                         transfer.write = random.bits(1);
+                         transfer.addr = irq_status;
+                         transfer.data = static_cast<uint32_t>(random.bits(32));
+                       } else {
+                         transfer.addr = regs::windows[0].base + static_cast<uint32_t>(random.range(0, 8191)) * 4;
+                       }
+                       return transfer;
+                     },
+                     status_drive(0.3, 0.0005), 0.0, true});
   }
   cases.push_back({"reset_in_transfer", 51, 3000,
                    [](nsy_cmp::Random& random, unsigned) { return random_transfer(random, {}, 0.0, 0.6); },
