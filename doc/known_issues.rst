@@ -253,6 +253,17 @@ Missed targets and failing tests
        ``test-top-range-stamps-d1``, ``-d64``, ``test-top-range-dec32``,
        ``test-top-range-dec64`` and ``test-top-tunables``. Against the model
        in the repository ``cmp-tr`` passed 25 and failed 22 cases.
+   * - nsy_csr capture at a reserved tap (``cmp-csr``)
+     - The nsy_csr chapter holds a capture that is armed or triggered when
+       ``TAP`` is changed to 5 to 7 in its state, writing no row, until the
+       next arm. The register model does so. The RTL still takes a trigger at
+       ``TAP`` 5 to 7 (``CAPTURE_STATUS`` reads 2 where 1 is expected, with a
+       new ``START``), and writes rows again and reaches done once ``TAP`` is
+       back at 0 to 4 without an arm. ``cmp-csr`` fails its cases
+       ``random_traffic_11``, ``random_traffic_12`` and ``capture`` on these
+       reads, and 22 of its 25 checks pass, among them
+       ``capture_symbols``. Every case passed with the hold left out of the
+       model.
    * - Acceptance 3 missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64)
        (``test-top-range-acquire``, outside CI)
      - At 2 x 300 kHz no frame is delivered whole and without a wrong

@@ -128,6 +128,7 @@ void Csr::reset() {
   taps_ = {};
   half_ = false;
   capture_half_ = false;
+  capture_held_ = false;
   capture_state_ = 0;
   capture_done_ = false;
   row_pending_ = false;
@@ -392,7 +393,7 @@ void Csr::capture_clock(uint32_t command, uint32_t control) {
   unsigned next_state = capture_state_;
   bool done = false;
 
-  if (row_pending_ && (capture_state_ == 1 || capture_state_ == 2)) {
+  if (row_pending_ && (capture_state_ == 1 || capture_state_ == 2) && !capture_held_) {
     ram_[ring_next_] = row_;
     ram_known_[ring_next_] = true;
     ring_next_ = (ring_next_ + 1) % 512;
@@ -423,7 +424,7 @@ void Csr::capture_clock(uint32_t command, uint32_t control) {
     rows_armed_ = 0;
     capture_half_ = false;
     done = false;
-  } else if (trigger && capture_state_ == 1) {
+  } else if (trigger && capture_state_ == 1 && !capture_held_ && tap <= 4) {
     const unsigned pre = field_value(field_named(capture_ctrl_index, "PRE"), control);
     const unsigned kept = std::min(pre, rows_armed_);
     capture_start_ = 16 * ((ring_next_ + 512 - kept) % 512);
@@ -431,6 +432,11 @@ void Csr::capture_clock(uint32_t command, uint32_t control) {
     rows_left_ = 512 - kept;
     next_state = 2;
   }
+
+  // A capture that meets a reserved tap writes no row and keeps its state until the next arm,
+  // also after the tap returns to a live one. The row presented before the change is still written.
+  if (arm) capture_held_ = false;
+  else if ((capture_state_ == 1 || capture_state_ == 2) && tap > 4) capture_held_ = true;
 
   row_pending_ = false;
   if (tap < 4) {

@@ -156,6 +156,7 @@ class Csr {
   bool half_ = false;
   std::array<CaptureSample, 8> half_row_{};
   bool capture_half_ = false;
+  bool capture_held_ = false;
   unsigned capture_state_ = 0;
   bool capture_done_ = false;
   bool row_pending_ = false;

@@ -611,13 +611,19 @@ int main(int argc, char** argv) {
     const uint32_t status = offset_of("CAPTURE_STATUS");
     const uint32_t irq_status = offset_of("IRQ_STATUS");
     auto reserved_tap = std::make_shared<bool>(false);
-    cases.push_back({"capture_symbols", 71, 12000,
+    cases.push_back({"capture_symbols", 71, 20000,
                      [=](nsy_cmp::Random& random, unsigned) {
                        Transfer transfer;
                        transfer.gap = static_cast<unsigned>(random.range(0, 3));
                        transfer.back_to_back = random.uniform() < 0.3;
                        const double pick = random.uniform();
-                       if (pick < 0.02) {
+                       if (pick < 0.02 && *reserved_tap) {
+                         // leave a reserved tap by an arm only, so a held capture does not meet a live tap
+                         transfer.write = true;
+                         transfer.addr = command;
+                         transfer.data = 0x4;
+                         *reserved_tap = false;
+                       } else if (pick < 0.02) {
                          const unsigned pick_tap = static_cast<unsigned>(random.bits(3));
                          const uint32_t tap = pick_tap == 0   ? static_cast<uint32_t>(random.range(5, 7))
                                               : pick_tap == 1 ? static_cast<uint32_t>(random.range(0, 3))
