@@ -252,7 +252,11 @@ Missed targets and failing tests
        ``test-top-range-retune``, ``test-top-range-slip-fast``, ``-slow``,
        ``test-top-range-stamps-d1``, ``-d64``, ``test-top-range-dec32``,
        ``test-top-range-dec64`` and ``test-top-tunables``. Against the model
-       in the repository ``cmp-tr`` passed 25 and failed 22 cases.
+       in the repository ``cmp-tr`` passed 25 and failed 22 cases. ``test-top-capture-symbols`` fails on it as well (20 of 28 checks
+       pass). The nsy_tr comparison fails at beat 342, and all 8,192 captured
+       symbols differ from the nsy_cpe model chain behind it, with both rails
+       of the first symbols reversed in sign, so that run does not judge the
+       symbol capture.
    * - nsy_csr capture at a reserved tap (``cmp-csr``)
      - The nsy_csr chapter holds a capture that is armed or triggered when
        ``TAP`` is changed to 5 to 7 in its state, writing no row, until the

@@ -821,6 +821,17 @@ figures come from ``make accept``.
        ``test-top-range-stamps-d1`` (26 of 27), ``test-top-range-stamps-d64``
        (24 of 27) and ``test-top-stamp-d64`` (10 of 22, no SUP_TRACK as
        before). The suite now has 67 targets.
+   * - Capture register model with ``HALF``, the reserved taps and the hold
+     - Run alone with ``make <target>`` after the register model took the
+       capture rules of the nsy_csr chapter. ``test-csr`` passes (89,073
+       checks) and ``test-top-registers`` passes (6 checks, nsy_csr equal to
+       its model in 8,002 clocks with 1,990 reads). ``cmp-csr`` passes 22 of
+       25 checks. Its case ``capture_symbols`` passes with 3 done captures,
+       8 triggers inside a symbol row, 10 between rows, 386 flushes with a
+       half row open and 11 arms at ``TAP`` 5 to 7 that ended a capture.
+       Three cases fail on a capture held at a reserved tap, and
+       ``test-top-capture-symbols`` fails (20 of 28) on the nsy_tr model,
+       both listed as known issues.
    * - Top-level tests outside CI
      - ``test-top-range-dec8`` and ``-dec16-narrow`` pass. The other
        decimation tests, ``test-top-range-doppler``,
