@@ -265,9 +265,9 @@ Missed targets and failing tests
        new ``START``), and writes rows again and reaches done once ``TAP`` is
        back at 0 to 4 without an arm. ``cmp-csr`` fails its cases
        ``random_traffic_11``, ``random_traffic_12`` and ``capture`` on these
-       reads, and 22 of its 25 checks pass, among them
-       ``capture_symbols``. Every case passed with the hold left out of the
-       model.
+       reads, and 28 of its 31 checks pass, among them
+       ``capture_symbols`` and ``chapter_capture``. With the hold left out of
+       the model every comparison with the RTL passed.
    * - Acceptance 3 missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64)
        (``test-top-range-acquire``, outside CI)
      - At 2 x 300 kHz no frame is delivered whole and without a wrong

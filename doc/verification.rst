@@ -825,8 +825,8 @@ figures come from ``make accept``.
      - Run alone with ``make <target>`` after the register model took the
        capture rules of the nsy_csr chapter. ``test-csr`` passes (89,073
        checks) and ``test-top-registers`` passes (6 checks, nsy_csr equal to
-       its model in 8,002 clocks with 1,990 reads). ``cmp-csr`` passes 22 of
-       25 checks. Its case ``capture_symbols`` passes with 3 done captures,
+       its model in 8,002 clocks with 1,990 reads). ``cmp-csr`` passes 28 of
+       31 checks. Its case ``capture_symbols`` passes with 3 done captures,
        8 triggers inside a symbol row, 10 between rows, 386 flushes with a
        half row open and 11 arms at ``TAP`` 5 to 7 that ended a capture.
        Three cases fail on a capture held at a reserved tap, and

@@ -337,6 +337,14 @@ uint32_t offset_of(const char* name) {
   return regs::registers[index].offset;
 }
 
+uint32_t capture_ram_base() {
+  for (unsigned index = 0; index < regs::WINDOW_COUNT; ++index) {
+    if (std::string("CAPTURE_RAM") == regs::windows[index].name) return regs::windows[index].base;
+  }
+  std::printf("FAIL window CAPTURE_RAM is not in the table\n");
+  std::exit(1);
+}
+
 // address mix: registers of the table, a few favoured ones, reserved areas and anything
 uint32_t random_address(nsy_cmp::Random& random, const std::vector<uint32_t>& favoured, double favoured_share) {
   const double pick = random.uniform();
@@ -542,6 +550,100 @@ void chapter_timing(nsy_cmp::Tally& tally) {
   tally.check(low == 0x33334444u && high == 0x11112222u, "chapter_timing: STAMP_TIME halves not held");
 }
 
+TapBeat symbol_beat(unsigned n) {
+  TapBeat beat;
+  beat.valid = true;
+  for (unsigned k = 0; k < 8; ++k) {
+    beat.x[k].re = static_cast<int16_t>(static_cast<int>((8 * n + k) % 1000) - 500);
+    beat.x[k].im = static_cast<int16_t>(static_cast<int>((5 * n + k) % 1000) - 500);
+    beat.y[k].re = static_cast<int16_t>(static_cast<int>((3 * n + k) % 1000) - 500);
+    beat.y[k].im = static_cast<int16_t>(static_cast<int>((7 * n + k) % 1000) - 500);
+  }
+  return beat;
+}
+
+uint32_t entry_word(const CaptureSample& sample) {
+  return (static_cast<uint32_t>(sample.im) << 16) | (static_cast<uint32_t>(sample.re) & 0xFFFFu);
+}
+
+// model alone against the capture rules of the nsy_csr chapter at tap 4
+void chapter_capture(nsy_cmp::Tally& tally) {
+  Csr model;
+  const uint32_t command = offset_of("COMMAND");
+  const uint32_t control = offset_of("CAPTURE_CTRL");
+  const uint32_t status = offset_of("CAPTURE_STATUS");
+  const uint32_t window = capture_ram_base();
+  unsigned next_beat = 0;
+  auto present = [&](unsigned n, bool flush = false) {
+    model.set_tap(4, symbol_beat(n));
+    model.set_eq_tap(CsrEqTapRsp{}, flush);
+    model.idle();
+    model.set_eq_tap(CsrEqTapRsp{}, false);
+  };
+  auto run_to_done = [&]() {
+    for (unsigned n = 0; n < 1100 && model.capture_state() == 2; ++n) present(next_beat++);
+    model.idle(2);
+  };
+  auto entry = [&](uint32_t start, unsigned k) { return model.read(window + 4 * ((start + k) % 8192)).data; };
+
+  // trigger between the two beats of a row
+  model.write(control, 4);
+  model.write(command, 0x4);
+  model.idle();
+  const unsigned first = next_beat++;
+  present(first);
+  model.write(command, 0x8);
+  const unsigned at_trigger = next_beat++;
+  present(at_trigger);
+  run_to_done();
+  uint32_t value = model.read(status).data;
+  uint32_t start = value >> 16;
+  tally.check((value & 7u) == 7u, "chapter_capture: trigger inside a row gives CAPTURE_STATUS " + hex(value));
+  tally.check(entry(start, 0) == entry_word(symbol_beat(first).x[0]) &&
+                  entry(start, 8) == entry_word(symbol_beat(at_trigger).x[0]),
+              "chapter_capture: first symbol at the trigger is not entry 8 with HALF set");
+
+  // a flush restarts the pairing, and a mid-row STREAM change gives a mixed row
+  model.write(control, 4 | 1u << 16);
+  model.write(command, 0x4);
+  model.idle();
+  present(next_beat++);
+  const unsigned after_flush = next_beat++;
+  present(after_flush, true);
+  model.write(control, 4 | 1u << 4 | 1u << 16);
+  const unsigned upper = next_beat++;
+  present(upper);
+  model.write(command, 0x8);
+  model.idle();
+  run_to_done();
+  value = model.read(status).data;
+  start = value >> 16;
+  tally.check((value & 7u) == 3u, "chapter_capture: trigger between rows gives CAPTURE_STATUS " + hex(value));
+  tally.check(entry(start, 0) == entry_word(symbol_beat(after_flush).x[0]) &&
+                  entry(start, 8) == entry_word(symbol_beat(upper).y[0]),
+              "chapter_capture: the row after a flush and a STREAM change is not the flush beat on X and the next on Y");
+
+  // a capture that meets a reserved tap holds until the next arm, which returns it to idle
+  model.write(control, 4);
+  model.write(command, 0x4);
+  model.idle();
+  model.write(control, 5);
+  model.write(command, 0x8);
+  model.idle();
+  bool held = model.capture_state() == 1;
+  model.write(control, 4);
+  model.write(command, 0x8);
+  for (unsigned n = 0; n < 1100; ++n) present(next_beat++);
+  held = held && model.capture_state() == 1;
+  tally.check(held, "chapter_capture: a capture that met TAP 5 left the armed state without an arm");
+  model.write(control, 6);
+  model.write(command, 0x4);
+  model.idle();
+  const ApbResult read = model.read(window);
+  tally.check(model.capture_state() == 0 && !read.pslverr && (model.read(status).data & 7u) == 0,
+              "chapter_capture: an arm at TAP 6 did not return to idle with the window readable");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -590,12 +692,12 @@ int main(int argc, char** argv) {
                    status_drive(1.0, 0.02)});
   {
     std::vector<uint32_t> capture = offsets({"COMMAND", "CAPTURE_CTRL", "CAPTURE_STATUS", "IRQ_STATUS"});
-    for (int n = 0; n < 4; ++n) capture.push_back(regs::windows[0].base + static_cast<uint32_t>(random_word(n)));
+    for (int n = 0; n < 4; ++n) capture.push_back(capture_ram_base() + static_cast<uint32_t>(random_word(n)));
     cases.push_back({"capture", 61, 4000,
                      [capture](nsy_cmp::Random& random, unsigned) {
                        Transfer transfer = random_transfer(random, capture, 0.7, 0.5);
                        if (Csr::decode(transfer.addr) >= static_cast<int>(regs::REGISTER_COUNT))
-                         transfer.addr = regs::windows[0].base + static_cast<uint32_t>(random.range(0, 8191)) * 4;
+                         transfer.addr = capture_ram_base() + static_cast<uint32_t>(random.range(0, 8191)) * 4;
                        if (transfer.write && transfer.addr == offset_of("COMMAND"))
                          transfer.data = random.bits(3) == 0 ? 0x4 : (random.bits(2) == 0 ? 0x8 : transfer.data & ~0xCu);
                        if (transfer.write && transfer.addr == offset_of("CAPTURE_CTRL"))
@@ -641,7 +743,7 @@ int main(int argc, char** argv) {
                          transfer.data = random.bits(3) == 0 || *reserved_tap ? 0x4 : 0x8;
                        } else if (pick < 0.04) {
                          transfer.write = true;
-                         transfer.addr = regs::windows[0].base + static_cast<uint32_t>(random.range(0, 8191)) * 4;
+                         transfer.addr = capture_ram_base() + static_cast<uint32_t>(random.range(0, 8191)) * 4;
                          transfer.data = static_cast<uint32_t>(random.bits(32));
                        } else if (pick < 0.45) {
                          transfer.addr = status;
@@ -650,7 +752,7 @@ int main(int argc, char** argv) {
                          transfer.addr = irq_status;
                          transfer.data = static_cast<uint32_t>(random.bits(32));
                        } else {
-                         transfer.addr = regs::windows[0].base + static_cast<uint32_t>(random.range(0, 8191)) * 4;
+                         transfer.addr = capture_ram_base() + static_cast<uint32_t>(random.range(0, 8191)) * 4;
                        }
                        return transfer;
                      },
@@ -672,5 +774,6 @@ int main(int argc, char** argv) {
     }
   }
   if (!only || std::string(only) == "chapter_timing") chapter_timing(tally);
+  if (!only || std::string(only) == "chapter_capture") chapter_capture(tally);
   return tally.finish();
 }
