@@ -25,8 +25,9 @@ Cplx derotate(const Cplx& z, unsigned phase10);
 
 const std::array<int32_t, 257>& sine_table();
 
-// kf and kr are the acquisition gains under their names from before the gear
-// shift, so a caller that selects the gain itself and leaves track low still works
+// kf and kr are the acquisition gains under their names from before the gear shift.
+// track also selects the held rate and the range reduction, so a caller that selects
+// the gain itself sets it in both gears and still passes track
 struct CfeCfg {
   uint8_t win_log2 = 5;
   uint8_t lpf_shift = 1;
@@ -75,6 +76,7 @@ class Cfe {
     SymBeat beat;
     CfePhase phase;
     CfeSts sts;
+    bool exchange = false;
   };
 
   // output beat n leaves after beat n + LATENCY, the update of a window closing with
@@ -82,13 +84,16 @@ class Cfe {
   static constexpr unsigned LATENCY = 9;
   static constexpr unsigned LOOP_LATENCY = 23;
   static constexpr unsigned GAIN_DELAY = 22;
+  // a window takes its length when its first beat reaches the window sum stage
+  static constexpr unsigned LENGTH_DELAY = 12;
 
   Cfe() { reset(); }
 
   void reset();
 
-  // one accepted beat, returns output beat n of input beat n
-  Out step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl& ctl, const Fade& fade);
+  // one accepted beat with its stream exchange mark, returns output beat n of input beat n
+  Out step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl& ctl, const Fade& fade,
+           bool exchange = false);
 
   uint64_t beats() const { return beat_; }
 
@@ -97,6 +102,15 @@ class Cfe {
     uint64_t beat;
     int64_t estimate;
     bool clean;
+    bool loop_en;
+  };
+  struct Products {
+    uint64_t beat;
+    int64_t coarse_re;
+    int64_t coarse_im;
+    int64_t fine_re;
+    int64_t fine_im;
+    bool excluded;
     bool loop_en;
   };
   struct Update {
@@ -112,9 +126,15 @@ class Cfe {
   uint64_t freq_ = 0;
   uint32_t theta_ = 0;
   std::array<MPower, STREAMS> prev_{};
+  std::array<std::array<MPower, SYM_PER_BEAT>, STREAMS> prev_beat_{};
+  bool prev_excluded_ = false;
+  std::deque<Products> products_;
   uint32_t window_fill_ = 0;
+  uint32_t window_len_ = 0;
   int64_t sum_re_ = 0;
   int64_t sum_im_ = 0;
+  int64_t fine_re_ = 0;
+  int64_t fine_im_ = 0;
   bool window_clean_ = true;
   int64_t smooth_ = 0;
   int64_t rate_ = 0;
