@@ -401,7 +401,8 @@ acceptance chain at ``dd_decim`` = 0, DD-LMS that started at the handover
 lost tracking with ``dd_step`` = 7 at Es/N0 8 and 13 dB. Started 6,000
 cycles or more into ``SUP_TRACK``, the same step matched CMA tracking at
 8 dB and made no error at 13 dB (known issues), so the handover is the weak
-point rather than the step.
+point rather than the step. nsy_sup therefore delays the DD setting until
+the nsy_cfe tracking gear (`Handover from CMA`_).
 
 Decision-directed error
 -----------------------
@@ -599,21 +600,33 @@ and while frozen, as for CMA.
 Handover from CMA
 -----------------
 
-The setting that follows CMA is chosen by ``dd_lms``. With ``dd_lms`` clear
-CMA continues at the tracking step, and with it set the handover below
-applies. nsy_sup holds ``cma_en`` high in ``SUP_TIMING``, ``SUP_CMA`` and
-``SUP_CARRIER``, and ``dd_en`` high in ``SUP_FRAME``, ``SUP_TRACK`` and
-``SUP_HOLDOVER`` (where ``freeze`` is also high). It passes from
-``SUP_CARRIER`` to ``SUP_FRAME`` when the frequency-variance and VV-magnitude
-lock detectors both report lock. CMA updates stop with the first window
-sampled with ``dd_en`` high, the residual phase tracker starts from the newest
-causal nsy_cpe estimate and settles over 64 windows, and the DD updates then
-continue from the taps that CMA reached. Carrier lock must come first because
-the extrapolated NCO phase and the starting value of ψ come from nsy_cfe and
-nsy_cpe. Note that at this point the taps are still converging and nsy_cfe
-still runs its acquisition gear. In the acceptance chain this handover lost
-tracking, while DD-LMS started later in ``SUP_TRACK`` did not (known
-issues). The dispersion keeps its CMA meaning in both settings.
+The setting that follows CMA is chosen by ``dd_lms``. nsy_sup holds
+``cma_en`` high in ``SUP_TIMING``, ``SUP_CMA`` and ``SUP_CARRIER`` and passes
+from ``SUP_CARRIER`` to ``SUP_FRAME`` when the frequency-variance and
+VV-magnitude lock detectors both report lock. With ``dd_lms`` clear,
+``cma_en`` falls and ``dd_en`` rises with the entry to ``SUP_FRAME``, and CMA
+continues at the tracking step. With ``dd_lms`` set, ``cma_en`` stays high
+and ``dd_en`` low until nsy_sup switches nsy_cfe to its tracking gains
+(``cfe.track``), and both change in that clock. ``dd_en`` then stays high
+through ``SUP_TRACK`` and ``SUP_HOLDOVER`` (where ``freeze`` is also high)
+until the next flush.
+
+The handover waits for the carrier tracking gear because the DD update and
+the carrier loops act on the same row output. At carrier lock the taps are
+still converging and nsy_cfe still runs its acquisition gains, and in the
+SP-BPSK acceptance chain a handover at that point turned the hxx taps one
+T/2 sample either side of the centre negative while the nsy_cfe frequency
+wandered by about 12 MHz. Note that between carrier lock and the gear change
+the taps adapt in the CMA setting at ``cma_step`` and ``cma_decim``, not at
+the CMA tracking step, and that the degenerate detector stays armed there in
+DP modes.
+
+CMA updates stop with the first window sampled with ``dd_en`` high, the
+residual phase tracker starts from the newest causal nsy_cpe estimate and
+settles over 64 windows, and the DD updates then continue from the taps that
+CMA reached. Carrier lock must come first because the extrapolated NCO phase
+and the starting value of ψ come from nsy_cfe and nsy_cpe. The dispersion
+keeps its CMA meaning in both settings.
 
 Tap state
 ---------

@@ -179,21 +179,23 @@ set before the loops have settled, for example when the VV condition holds
 for ``lock_dwell`` ticks while the carrier frequency sweeps through its final
 value.
 
-=================  ======  ======  ======  ======  ======  =======  ======  ======
-Control            IDLE    AGC     SWEEP   TIMING  CMA     CARRIER  FRAME   TRACK
-=================  ======  ======  ======  ======  ======  =======  ======  ======
-``tr.track``       0       0       0       0       1       1        1       1
-``eq.cma_en``      0       0       0       1       1       1        0       0
-``eq.dd_en``       0       0       0       0       0       0        1       1
-``cfe.loop_en``    0       0       0       0       1       1        1       1
-``cfe.track``      0       0       0       0       0       0        settle   settle
-``llr.flush``      1       1       1       1       1       1        0       0
-``llr.erase``      1       flags   flags   flags   flags   flags    flags   flags
-=================  ======  ======  ======  ======  ======  =======  ======  ======
+=================  ======  ======  ======  ======  ======  =======  ========  ========
+Control            IDLE    AGC     SWEEP   TIMING  CMA     CARRIER  FRAME     TRACK
+=================  ======  ======  ======  ======  ======  =======  ========  ========
+``tr.track``       0       0       0       0       1       1        1         1
+``eq.cma_en``      0       0       0       1       1       1        not gear  not gear
+``eq.dd_en``       0       0       0       0       0       0        gear      gear
+``cfe.loop_en``    0       0       0       0       1       1        1         1
+``cfe.track``      0       0       0       0       0       0        settle    settle
+``llr.flush``      1       1       1       1       1       1        0         0
+``llr.erase``      1       flags   flags   flags   flags   flags    flags     flags
+=================  ======  ======  ======  ======  ======  =======  ========  ========
 
 In the ``llr.erase`` row, "flags" means high while any of lock flags 0 to 4 is
 clear. In the ``cfe.track`` row, "settle" means high once the carrier loop has
-run for its settle time (`Gear shifting`_). ``SUP_HOLDOVER`` drives the
+run for its settle time, and in the equalizer rows "gear" means high once the
+equalizer has changed to its tracking setting (`Gear shifting`_). With
+``EQ.DD_LMS`` clear that is the whole of ``SUP_FRAME`` and ``SUP_TRACK``. ``SUP_HOLDOVER`` drives the
 ``SUP_TRACK`` values and in addition sets ``ain.hold``, ``pol.freeze``,
 ``tr.holdover``, ``eq.freeze``, ``cfe.holdover`` and ``fsy.hold``, which are
 low in every other state. Units mark and hold on faded beats by the tag test,
@@ -234,9 +236,11 @@ Loop       Acquisition setting     Tracking setting          Changes to tracking
 =========  ======================  ========================  ===================================
 nsy_tr     ``kp_acq``, ``ki_acq``  ``kp_trk``, ``ki_trk``    timing flag set in ``SUP_TIMING``,
            (``tr.track`` low)      (``tr.track`` high)       with the entry to ``SUP_CMA``
-nsy_eq     ``cma_step``,           ``dd_step``,              frequency and VV flags both set in
-           ``cma_decim``           ``dd_decim``              ``SUP_CARRIER``, with the entry to
-           (``eq.cma_en`` high)    (``eq.dd_en`` high)       ``SUP_FRAME``
+nsy_eq     ``cma_step``,           ``dd_step``,              ``EQ.DD_LMS`` clear: frequency and
+           ``cma_decim``           ``dd_decim``              VV flags both set in
+           (``eq.cma_en`` high)    (``eq.dd_en`` high)       ``SUP_CARRIER``, with the entry to
+                                                             ``SUP_FRAME``. ``EQ.DD_LMS`` set:
+                                                             with ``cfe.track``
 nsy_cfe    ``kf_acq``, ``kr_acq``  ``kf_trk``, ``kr_trk``    frequency and VV flags both set in
            (``cfe.track`` low)     (``cfe.track`` high)      ``SUP_CARRIER`` and the settle time
                                                              reached, from ``SUP_FRAME`` on
@@ -270,6 +274,23 @@ settle a step of Rs/16 in about 2,230 beats (nsy_cfe chapter), and the
 counter lets that transient end first at every sampling ratio. When the
 counter has already expired at carrier lock, the gear changes with the entry
 to ``SUP_FRAME``, in the same clock as ``eq.dd_en``.
+
+With ``EQ.DD_LMS`` set, the equalizer keeps the CMA setting (``eq.cma_en``
+high, ``eq.dd_en`` low) through carrier lock and changes to DD-LMS in the
+clock in which ``cfe.track`` rises, so ``eq.cma_en`` falls and ``eq.dd_en``
+rises together with ``cfe.track``. When the settle counter has already
+expired at carrier lock, this is the entry to ``SUP_FRAME``, as with
+``EQ.DD_LMS`` clear. The DD update and the carrier loops follow the same row
+output, and a handover at carrier lock, while the taps were still converging
+and nsy_cfe still ran its acquisition gains, lost tracking in the SP-BPSK
+acceptance chain, whereas DD-LMS started some 6,000 clocks into ``SUP_TRACK``
+held. Until the change the equalizer runs the CMA acquisition setting
+(``cma_step``, ``cma_decim``), because nsy_eq takes the CMA tracking setting
+only with ``EQ.DD_LMS`` clear. Once raised, ``eq.dd_en`` stays high until the
+flush whatever ``EQ.DD_LMS`` does, so a bit set after the gear change starts
+DD-LMS at once, and a bit cleared before it lets the change happen at once. With ``EQ.DD_LMS`` clear (its reset value) the
+equalizer controls are those of the table above for every setting of the
+counter.
 
 CMA runs concurrently with timing and the carrier loop starts with CMA
 convergence (``cfe.loop_en``).
