@@ -101,8 +101,11 @@ module nsy_sup_seq
   logic ctl_cfe_track_q;
   logic [CFE_SETTLE_W-1:0] cfe_settle_q;
   logic cfe_settled;
+  logic cfe_track_next;
   logic ctl_cma_q;
   logic ctl_dd_q;
+  logic eq_track_state;
+  logic eq_track_next;
   logic ctl_loop_q;
   logic loop_state;
   logic ctl_hold_q;
@@ -288,7 +291,14 @@ module nsy_sup_seq
   // because a rate term still carrying the pull-in transient would decay 8 times slower.
   // Ticks of a fade and its guard are not counted, since no window of theirs is clean.
   assign cfe_settled = &cfe_settle_q;
-  assign loop_state  = state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
+  assign loop_state = state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
+  assign cfe_track_next = (state_q != SUP_IDLE) && (ctl_cfe_track_q
+      || (cfe_settled && (state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})));
+
+  // DD-LMS waits for the carrier tracking gear because a handover at carrier lock, with the
+  // taps still converging and the acquisition carrier gains, lost tracking
+  assign eq_track_state = state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
+  assign eq_track_next = eq_track_state && (ctl_dd_q || !csr_seq_cfg.eq.dd_lms || cfe_track_next);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -329,10 +339,9 @@ module nsy_sup_seq
       ctl_freq_q <= csr_seq_cfg.nco_freq + sweep_seq_offset;
       ctl_front_step_q <= sweep_seq_front_step;
       ctl_track_q <= loop_state;
-      ctl_cfe_track_q <= (state_q != SUP_IDLE) && (ctl_cfe_track_q
-          || (cfe_settled && (state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})));
-      ctl_cma_q <= state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER};
-      ctl_dd_q <= state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
+      ctl_cfe_track_q <= cfe_track_next;
+      ctl_cma_q <= (state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER}) || (eq_track_state && !eq_track_next);
+      ctl_dd_q <= eq_track_next;
       ctl_loop_q <= loop_state && !fade_seq_open;
       ctl_hold_q <= state_q == SUP_HOLDOVER;
       sts_state_q <= state_q;
