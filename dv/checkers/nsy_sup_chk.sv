@@ -5,6 +5,7 @@ module nsy_sup_chk
     // the checker watches only some fields of each struct
     input logic     clk,
     input logic     rst_n,
+    input nsy_cfg_t csr_sup_cfg,
     input fade_t    sup_dp_fade,
     input ain_ctl_t sup_ain_ctl,
     input ddc_ctl_t sup_ddc_ctl,
@@ -102,6 +103,12 @@ module nsy_sup_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     $past(sup_eq_ctl.dd_en) && !sup_eq_ctl.dd_en |-> sup_tr_ctl.flush);
 
+  // with DD-LMS selected the equalizer changes gear together with the carrier loop
+  a_dd_after_cfe_gear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !$past(sup_eq_ctl.dd_en) && sup_eq_ctl.dd_en && $past(csr_sup_cfg.eq.dd_lms)
+        |-> sup_cfe_ctl.track);
+
   a_cfe_gear_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
     $past(sup_cfe_ctl.track) && !sup_cfe_ctl.track |-> sup_cfe_ctl.flush);
@@ -114,6 +121,7 @@ endmodule
 bind nsy_sup nsy_sup_chk u_nsy_sup_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .csr_sup_cfg      (csr_sup_cfg),
     .sup_dp_fade      (sup_dp_fade),
     .sup_ain_ctl      (sup_ain_ctl),
     .sup_ddc_ctl      (sup_ddc_ctl),

@@ -56,9 +56,11 @@ module sup_tb;
   // gear changes seen on the controls
   longint track_rise_clock = -1;
   longint dd_rise_clock = -1;
+  longint cfe_rise_clock = -1;
   longint track_fall_clock = -1;
   logic track_prev = 1'b0;
   logic dd_prev = 1'b0;
+  logic cfe_prev = 1'b0;
 
   // carrier gear, ticks seen with the carrier loop enabled and no fade; the slack covers
   // the pipeline and the lock guard after a fade, which the testbench does not count
@@ -139,8 +141,10 @@ module sup_tb;
       if (tr_ctl.track && !track_prev) track_rise_clock = cyc;
       if (!tr_ctl.track && track_prev) track_fall_clock = cyc;
       if (eq_ctl.dd_en && !dd_prev) dd_rise_clock = cyc;
+      if (cfe_ctl.track && !cfe_prev) cfe_rise_clock = cyc;
       track_prev = tr_ctl.track;
       dd_prev = eq_ctl.dd_en;
+      cfe_prev = cfe_ctl.track;
       if (sts.state == SUP_IDLE) loop_ticks = 0;
       else if (ddc_sts.beat_valid && cfe_ctl.loop_en && !sts.fade) loop_ticks++;
       stat_step();
@@ -548,6 +552,57 @@ module sup_tb;
     ddc_gaps = 1'b0;
     acquire("reacquisition after retune");
     check(sts.relock_count == 1 && sts.loss_count == 1, "retune counts no relock");
+
+    // DD-LMS selected: the equalizer keeps CMA until the carrier tracking gear
+    retune();
+    cfg.eq.dd_lms = 1'b1;
+    all_unlocked();
+    cfe_rise_clock = -1;
+    acquire("acquisition with DD-LMS");
+    check(eq_ctl.cma_en && !eq_ctl.dd_en && !cfe_ctl.track && !llr_ctl.flush,
+          "CMA kept in tracking before the carrier gear");
+    dd_rise_clock = -1;
+    while (!cfe_ctl.track && loop_ticks < CFE_SETTLE_TICKS + CFE_SETTLE_SLACK) begin
+      @(negedge clk);
+      check(eq_ctl.dd_en == cfe_ctl.track && eq_ctl.cma_en == !cfe_ctl.track,
+            "equalizer gear follows the carrier gear");
+    end
+    check(cfe_ctl.track && eq_ctl.dd_en && !eq_ctl.cma_en, "DD-LMS with the carrier gear");
+    @(negedge clk);
+    check(dd_rise_clock == cfe_rise_clock && dd_rise_clock > change_clock, $sformatf(
+          "DD-LMS in clock %0d, carrier gear in clock %0d, state in clock %0d", dd_rise_clock,
+          cfe_rise_clock, change_clock));
+    @(negedge clk);
+    cfg.eq.dd_lms = 1'b0;
+    clocks(20);
+    check(eq_ctl.dd_en && !eq_ctl.cma_en, "DD gear kept when the selection is cleared");
+
+    // DD-LMS selected with the settle time already spent at carrier lock
+    retune();
+    cfg.eq.dd_lms = 1'b1;
+    all_unlocked();
+    wait_state(SUP_AGC, 2000, "AGC with a long carrier step");
+    ain_sts.agc_locked = 1'b1;
+    if (cfg.sup.sweep_en) begin
+      wait_state(SUP_SWEEP, 200, "sweep with a long carrier step");
+      repeat (4) lag(32'sd1000, 32'sd0);
+    end
+    wait_state(SUP_TIMING, 200, "timing with a long carrier step");
+    tr_sts.ted_power = 16'd10;
+    wait_state(SUP_CMA, 200, "CMA with a long carrier step");
+    eq_sts.dispersion = 16'd10;
+    wait_state(SUP_CARRIER, 200, "carrier with a long carrier step");
+    while (loop_ticks < CFE_SETTLE_TICKS + CFE_SETTLE_SLACK) @(negedge clk);
+    check(eq_ctl.cma_en && !eq_ctl.dd_en && !cfe_ctl.track, "CMA and no carrier gear in SUP_CARRIER");
+    cfe_sts.variance = 16'd10;
+    cpe_sts.vv_mag   = 16'hF000;
+    wait_state(SUP_FRAME, 200, "carrier lock after the settle time");
+    @(negedge clk);
+    check(dd_rise_clock == change_clock && cfe_rise_clock == change_clock, $sformatf(
+          "DD-LMS in clock %0d, carrier gear in clock %0d, state in clock %0d", dd_rise_clock,
+          cfe_rise_clock, change_clock));
+    check(eq_ctl.dd_en && !eq_ctl.cma_en && cfe_ctl.track, "DD-LMS at carrier lock");
+    cfg.eq.dd_lms = 1'b0;
 
     // step timeout
     cfg.sup.agc_timeout = 20'd20;
