@@ -825,6 +825,14 @@ qualifier                          after a flush the CMA flag waits for
 retune                             flush on the second clock after the pulse,
                                    reacquisition to ``SUP_TRACK`` without reset,
                                    no relock counted
+DD-LMS gear                        with ``EQ.DD_LMS`` set, ``eq.cma_en`` high
+                                   and ``eq.dd_en`` low in ``SUP_FRAME`` and
+                                   ``SUP_TRACK`` until ``cfe.track`` rises,
+                                   then both change in that clock and
+                                   ``eq.dd_en`` stays high when the bit is
+                                   cleared; with the settle time spent in
+                                   ``SUP_CARRIER``, both gears change in the
+                                   clock that shows ``SUP_FRAME``
 step timeout                       restart exactly when the timeout-th tick is
                                    counted, ``timeout_count``
 fade and holdover                  onset and finish tags of the first window
@@ -898,5 +906,7 @@ flush, that ``cma_en`` and ``dd_en`` are exclusive, that ``freq_load`` is a
 held only with a stable frequency and never during flush, that ``ended`` implies ``active`` and
 ``fade`` follows the window, that the holdover levels move together, that
 ``ev_reacq`` is high exactly with ``ev_loss`` or ``ev_timeout``, that
-``tr.track``, ``eq.dd_en`` and ``cfe.track`` fall only with a flush, and that the event
+``tr.track``, ``eq.dd_en`` and ``cfe.track`` fall only with a flush, that
+``eq.dd_en`` rises with ``EQ.DD_LMS`` set (in the clock before) only while
+``cfe.track`` is high, and that the event
 pulses and reset values are as stated.
