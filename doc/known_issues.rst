@@ -22,20 +22,6 @@ Missed targets and failing tests
        between 12 and 13 dB, 12.36 dB, is a loss of 2.56 dB against the
        1.5 dB target. The floor below 12 dB points to the DP-QPSK tracking
        rows below.
-   * - Acceptance 1, SP-BPSK loss with DD-LMS tracking
-       (``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept``)
-     - With ``EQ.DD_LMS`` set from the start the RTL does not bracket BER
-       10^-3 between Es/N0 7 and 16 dB, so no loss is measured. The points
-       at 12, 14 and 16 dB have no error in 2,000,128 bits and 9 dB gives
-       3.9·10^-3, but 8, 10, 11 and 13 dB end with a BER of 0.5. There almost
-       every LLR counted is zero (counted as half an error) and the frame
-       numbering later restarts, so lock is lost in tracking. The same run
-       with CMA tracking meets the 1.0 dB target (0.93 dB). In runs of the
-       ``test-top-chain`` harness with ``EQ.DD_LMS`` set through
-       ``NSY_CHAIN_EQ`` (seed 11 at 12 dB, and seed 21 at 10 dB, where lock
-       is lost the same way) the ``nsy_eq`` output matches its model, so the
-       loss follows the specified DD-LMS behaviour. Its cause has not been
-       found, see the DD-LMS rows below.
    * - Acceptance 2, fade recovery (``make accept``)
      - At 2.5 GBaud with 10 dB fades from Es/N0 10.79 dB (the BER 10^-3
        point of theory plus the 1.0 dB loss target plus 3 dB) the 20 µs fade
@@ -349,51 +335,26 @@ Limits and weaknesses
        below s = 5 (``nsy_eq`` chapter).
    * - Equalizer tracking uses CMA by default
      - DD-LMS is built and selected by ``EQ.DD_LMS``, which resets to 0 (CMA
-       tracking). In ``test-top-chain`` runs with DD-LMS as the tracking
-       setting it made 5 to 34 decision errors after lock against 1 with CMA
-       tracking, mostly right after the handover, and with the gear-shifted
-       carrier gains it once drifted in frequency together with ``nsy_cfe``
-       (9,600 errors against 0). Besides the unit tests (``test-eq``), only
-       the acceptance run with ``ACCEPT_EQ=dd`` runs DD-LMS, and it misses
-       (row above).
-       Single points of the SP-BPSK acceptance were run through the top
-       harness as ``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept`` runs them
-       (``Vnsy_top ber 21 <Es/N0> 100 2000000 1500000 16``, seed 21) with
-       ``EQ`` written as 0x10070005, 0x10080005 and 0x100A0005
-       (``dd_step`` 7, 8 and 10). They show two faults. With ``dd_step`` 7
-       tracking is lost at 8 and 13 dB (BER 0.5, as in the acceptance run).
-       A tap snapshot read every 500 cycles, from a harness build that is not
-       committed, showed the hxx taps one T/2 sample either side of the
-       centre turning from the positive values that CMA tracking keeps to
-       negative ones within about 1,000 cycles of the handover, while the
-       ``nsy_cfe`` frequency wandered by about 12 MHz. The DD tap update and
-       the carrier loops are therefore unstable together at that step, which
-       the root estimate of the ``nsy_eq`` chapter does not include. With
-       ``dd_step`` 8 tracking holds at 10 dB (99 errors in 2,000,128 bits)
-       and 13 dB (none), and with ``dd_step`` 10 at 11 dB (36 errors) and
-       13 dB (none). At 8 dB, near the BER 10^-3 point, every setting fails:
-       ``dd_step`` 8 loses tracking (BER 0.13) and ``dd_step`` 10 gives
-       BER 1.3·10^-2 (9,472 bits), against 1.3·10^-3 (23,808 bits) for CMA
-       tracking in a run of 12,000 cycles. In the ``dd_step`` 10 run the taps
-       stayed close to those reached at carrier lock, which CMA tracking goes
-       on to refine and the slower DD update does not. With ``dd_step`` 7 and the ``nsy_cfe`` tracking gear
-       slowed from kf 4, kr 9 to kf 6, kr 12 (``CFE`` written as 0x0618C215)
-       13 dB held (no error in 2,000,128 bits) and 8 dB did not (BER 0.12),
-       which points at the frequency noise of ``nsy_cfe`` entering θ through
-       the 15-beat extrapolation.
-
-       Both faults go away when DD-LMS starts later. With ``EQ`` at its reset
-       value (CMA tracking) and ``DD_LMS`` set by the harness at a given
-       cycle (again a harness build that is not committed), ``dd_step`` 7
-       started at cycle 20,000 gave no error in 354,816 bits at 13 dB, and
-       started at cycle 8,000 (about 6,000 cycles into ``SUP_TRACK``) gave
-       182 errors by cycle 100,000 at 8 dB, as many as CMA tracking alone.
-       ``dd_step`` 8 started at cycle 20,000 at 8 dB gave the same. The fault
-       is therefore the handover with ``SUP_FRAME``, right after carrier
-       lock, when the taps are still converging and ``nsy_cfe`` still runs
-       its acquisition gear. Which of the two matters has not been
-       separated. Starting DD-LMS only after the ``nsy_cfe`` tracking gear
-       is selected is the likely fix and is not built.
+       tracking). ``nsy_sup`` starts it only with the ``nsy_cfe`` tracking
+       gear, because a start at carrier lock lost tracking in the SP-BPSK
+       acceptance chain (BER 0.5 at 8, 10, 11 and 13 dB with ``dd_step`` 7).
+       With that sequencing ``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept``
+       meets the SP-BPSK target (see the verification chapter), and single
+       points of the same harness (``Vnsy_top ber 21 <Es/N0> 100 2000000
+       1500000 16``, ``EQ`` 0x10070005) hold tracking at 8 dB (BER
+       4.3·10^-4 in 280,320 bits), 10 dB (23.5 errors in 2,000,128 bits),
+       11 dB (3.5 errors) and 13 dB (none). Whether the converging taps or
+       the carrier acquisition gains caused the earlier loss has not been
+       separated. ``test-top-chain`` run by hand with ``NSY_CHAIN_EQ`` set
+       to 0x10070005 still fails: the first acquisition lost lock before the
+       gear change and restarted, the second made 26,351 errors in 54,916
+       decisions in ``SUP_TRACK``, and the acquisition after its reset made
+       none. These runs have not been analysed. With CMA tracking the same
+       test makes the one listed error. Between carrier lock and the gear
+       change the taps adapt at ``cma_step`` and ``cma_decim`` rather than
+       the CMA tracking step, because ``nsy_eq`` selects CMA tracking only
+       with ``EQ.DD_LMS`` clear. Besides these runs only the unit tests
+       (``test-eq``) and the ``test-sup`` sequencing case run DD-LMS.
    * - DD-LMS phase references are old
      - The extrapolated ``nsy_cfe`` phase is 15 beats old and the ``nsy_cpe``
        estimate that starts the residual phase tracker 33 beats, also with the

@@ -1044,7 +1044,10 @@ with CMA tracking, most of them in the first frames after the handover. With
 the gear-shifted gains the DD run made 29 errors after lock in the first
 acquisition (CMA tracking 28,083, from an inverted stream) but drifted in
 frequency together with nsy_cfe in the second and made 9,600 (CMA tracking 0).
-DD-LMS is therefore not the reset choice until it is shown in the chain.
+With the DD setting started at the carrier tracking gear, the first
+acquisition of a DD run lost lock and the second made 26,351 errors in 54,916
+decisions (known issues). DD-LMS is therefore not the reset choice until it
+is shown in the chain.
 
 Every case also checks the cfe and cpe pulse histories: pulses are sent at
 random points inside the window that the chain allows, so an off-by-one in the
