@@ -346,14 +346,17 @@ Limits and weaknesses
        11 dB (3.5 errors) and 13 dB (none). Whether the converging taps or
        the carrier acquisition gains caused the earlier loss has not been
        separated. ``test-top-chain`` run by hand with ``NSY_CHAIN_EQ`` set
-       to 0x10070005 still fails: the first acquisition lost lock before the
-       gear change and restarted, the second made 26,351 errors in 54,916
-       decisions in ``SUP_TRACK``, and the acquisition after its reset made
-       none. These runs have not been analysed. With CMA tracking the same
-       test makes the one listed error. Between carrier lock and the gear
-       change the taps adapt at ``cma_step`` and ``cma_decim`` rather than
-       the CMA tracking step, because ``nsy_eq`` selects CMA tracking only
-       with ``EQ.DD_LMS`` clear. Besides these runs only the unit tests
+       to 0x10070005 still fails: the first acquisition lost lock and
+       restarted, the second made 26,351 errors in 54,916 decisions in
+       ``SUP_TRACK``, and the acquisition after its reset made none. With
+       CMA tracking the same test makes the one listed error. Both faults
+       began within 4,000 cycles of the start of their acquisition, before
+       the gear change (8,191 ticks, about 11,800 cycles at 0.69 ticks per
+       cycle), so DD-LMS was not yet on. In that interval the taps adapt at
+       ``cma_step`` and ``cma_decim`` rather than at the CMA tracking step,
+       because ``nsy_eq`` selects CMA tracking only with ``EQ.DD_LMS``
+       clear, and the first acquisition also swept to a different front
+       frequency (337.5 MHz against 225 MHz). Neither has been analysed. Besides these runs only the unit tests
        (``test-eq``) and the ``test-sup`` sequencing case run DD-LMS.
    * - DD-LMS phase references are old
      - The extrapolated ``nsy_cfe`` phase is 15 beats old and the ``nsy_cpe``
