@@ -106,6 +106,8 @@ module nsy_sup_seq
   logic ctl_dd_q;
   logic eq_track_state;
   logic eq_track_next;
+  logic [CFE_SETTLE_W-1:0] dd_settle_q;
+  logic dd_settled;
   logic ctl_loop_q;
   logic loop_state;
   logic ctl_hold_q;
@@ -295,10 +297,24 @@ module nsy_sup_seq
   assign cfe_track_next = (state_q != SUP_IDLE) && (ctl_cfe_track_q
       || (cfe_settled && (state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})));
 
-  // DD-LMS waits for the carrier tracking gear because a handover at carrier lock, with the
-  // taps still converging and the acquisition carrier gains, lost tracking
+  // DD-LMS waits for the carrier tracking gear and for a settle time of its own from carrier
+  // lock, because a handover at carrier lock, with the taps still converging and the
+  // acquisition carrier gains, lost tracking. A DD_LMS write before then returns the
+  // equalizer to CMA rather than start DD early.
   assign eq_track_state = state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
-  assign eq_track_next = eq_track_state && (ctl_dd_q || !csr_seq_cfg.eq.dd_lms || cfe_track_next);
+  assign dd_settled = &dd_settle_q;
+  assign eq_track_next = eq_track_state
+      && (!csr_seq_cfg.eq.dd_lms || (cfe_track_next && dd_settled));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dd_settle_q <= '0;
+    end else if (!eq_track_state) begin
+      dd_settle_q <= '0;
+    end else if (lock_seq_tick && ctl_loop_q && !lock_seq_frozen && !dd_settled) begin
+      dd_settle_q <= dd_settle_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

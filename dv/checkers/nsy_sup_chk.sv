@@ -99,15 +99,16 @@ module nsy_sup_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     $past(sup_tr_ctl.track) && !sup_tr_ctl.track |-> sup_tr_ctl.flush);
 
+  // a DD_LMS write before the DD start returns the equalizer to CMA
   a_eq_gear_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $past(sup_eq_ctl.dd_en) && !sup_eq_ctl.dd_en |-> sup_tr_ctl.flush);
+    $past(sup_eq_ctl.dd_en) && !sup_eq_ctl.dd_en |-> sup_tr_ctl.flush
+        || ($past(csr_sup_cfg.eq.dd_lms) && sup_eq_ctl.cma_en));
 
-  // with DD-LMS selected the equalizer changes gear together with the carrier loop
+  // with DD-LMS selected the equalizer changes gear only after the carrier loop
   a_dd_after_cfe_gear :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !$past(sup_eq_ctl.dd_en) && sup_eq_ctl.dd_en && $past(csr_sup_cfg.eq.dd_lms)
-        |-> sup_cfe_ctl.track);
+    sup_eq_ctl.dd_en && $past(csr_sup_cfg.eq.dd_lms) |-> sup_cfe_ctl.track);
 
   a_cfe_gear_kept :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -67,6 +67,8 @@ module sup_tb;
   localparam int CFE_SETTLE_TICKS = 8191;
   localparam int CFE_SETTLE_SLACK = 300;
   int loop_ticks = 0;
+  localparam int DD_SETTLE_TICKS = 8191;
+  int frame_ticks = 0;
   int guard_ticks = 0;
   bit fade_prev = 0;
 
@@ -147,6 +149,8 @@ module sup_tb;
       cfe_prev = cfe_ctl.track;
       if (sts.state == SUP_IDLE) loop_ticks = 0;
       else if (ddc_sts.beat_valid && cfe_ctl.loop_en && !sts.fade) loop_ticks++;
+      if (!(sts.state inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})) frame_ticks = 0;
+      else if (ddc_sts.beat_valid && cfe_ctl.loop_en && !sts.fade) frame_ticks++;
       stat_step();
       if (ddc_sts.beat_valid) begin
         tick_clock.push_back(cyc);
@@ -284,6 +288,16 @@ module sup_tb;
     if (loop_ticks + CFE_SETTLE_SLACK < CFE_SETTLE_TICKS) return !cfe_ctl.track;
     if (loop_ticks > CFE_SETTLE_TICKS + CFE_SETTLE_SLACK)
       return cfe_ctl.track == (sts.state inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER});
+    return 1'b1;
+  endfunction
+
+  // with DD-LMS selected the DD gear needs the carrier gear and its own settle time from
+  // carrier lock, with the slack left open
+  function automatic bit dd_gear_ok();
+    if (!(sts.state inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})) return !eq_ctl.dd_en;
+    if (eq_ctl.cma_en == eq_ctl.dd_en) return 1'b0;
+    if (!cfe_ctl.track || frame_ticks + CFE_SETTLE_SLACK < DD_SETTLE_TICKS) return !eq_ctl.dd_en;
+    if (frame_ticks > DD_SETTLE_TICKS + CFE_SETTLE_SLACK) return eq_ctl.dd_en;
     return 1'b1;
   endfunction
 
@@ -553,31 +567,36 @@ module sup_tb;
     acquire("reacquisition after retune");
     check(sts.relock_count == 1 && sts.loss_count == 1, "retune counts no relock");
 
-    // DD-LMS selected: the equalizer keeps CMA until the carrier tracking gear
+    // DD-LMS selected: the equalizer keeps CMA until the carrier gear and its own settle time,
+    // and a write of the bit before then returns it to CMA
     retune();
-    cfg.eq.dd_lms = 1'b1;
     all_unlocked();
-    cfe_rise_clock = -1;
-    acquire("acquisition with DD-LMS");
-    check(eq_ctl.cma_en && !eq_ctl.dd_en && !cfe_ctl.track && !llr_ctl.flush,
-          "CMA kept in tracking before the carrier gear");
-    dd_rise_clock = -1;
-    while (!cfe_ctl.track && loop_ticks < CFE_SETTLE_TICKS + CFE_SETTLE_SLACK) begin
-      @(negedge clk);
-      check(eq_ctl.dd_en == cfe_ctl.track && eq_ctl.cma_en == !cfe_ctl.track,
-            "equalizer gear follows the carrier gear");
-    end
-    check(cfe_ctl.track && eq_ctl.dd_en && !eq_ctl.cma_en, "DD-LMS with the carrier gear");
+    acquire("acquisition before DD-LMS is selected");
+    check(eq_ctl.dd_en && !eq_ctl.cma_en && !cfe_ctl.track, "CMA tracking with the bit clear");
     @(negedge clk);
-    check(dd_rise_clock == cfe_rise_clock && dd_rise_clock > change_clock, $sformatf(
-          "DD-LMS in clock %0d, carrier gear in clock %0d, state in clock %0d", dd_rise_clock,
-          cfe_rise_clock, change_clock));
+    cfg.eq.dd_lms = 1'b1;
+    clocks(3);
+    check(eq_ctl.cma_en && !eq_ctl.dd_en, "a write of the bit before the carrier gear returns CMA");
+    dd_rise_clock = -1;
+    while (!eq_ctl.dd_en && frame_ticks < DD_SETTLE_TICKS + CFE_SETTLE_SLACK
+           && loop_ticks < CFE_SETTLE_TICKS + CFE_SETTLE_SLACK) begin
+      @(negedge clk);
+      check(dd_gear_ok(), $sformatf("DD gear at %0d ticks from carrier lock, %0d with the loop",
+                                    frame_ticks, loop_ticks));
+    end
+    while (!eq_ctl.dd_en && !sts.fade && sts.state != SUP_IDLE
+           && (frame_ticks < DD_SETTLE_TICKS + CFE_SETTLE_SLACK
+           || loop_ticks < CFE_SETTLE_TICKS + CFE_SETTLE_SLACK)) @(negedge clk);
+    @(negedge clk);
+    check(cfe_ctl.track && eq_ctl.dd_en && !eq_ctl.cma_en, "DD-LMS after both settle times");
+    check(dd_rise_clock >= cfe_rise_clock && cfe_rise_clock > 0, $sformatf(
+          "DD-LMS in clock %0d, carrier gear in clock %0d", dd_rise_clock, cfe_rise_clock));
     @(negedge clk);
     cfg.eq.dd_lms = 1'b0;
     clocks(20);
-    check(eq_ctl.dd_en && !eq_ctl.cma_en, "DD gear kept when the selection is cleared");
+    check(eq_ctl.dd_en && !eq_ctl.cma_en, "CMA tracking when the bit is cleared");
 
-    // DD-LMS selected with the settle time already spent at carrier lock
+    // DD-LMS selected with the carrier settle time already spent at carrier lock
     retune();
     cfg.eq.dd_lms = 1'b1;
     all_unlocked();
@@ -598,11 +617,21 @@ module sup_tb;
     cpe_sts.vv_mag   = 16'hF000;
     wait_state(SUP_FRAME, 200, "carrier lock after the settle time");
     @(negedge clk);
-    check(dd_rise_clock == change_clock && cfe_rise_clock == change_clock, $sformatf(
-          "DD-LMS in clock %0d, carrier gear in clock %0d, state in clock %0d", dd_rise_clock,
-          cfe_rise_clock, change_clock));
-    check(eq_ctl.dd_en && !eq_ctl.cma_en && cfe_ctl.track, "DD-LMS at carrier lock");
+    check(cfe_rise_clock == change_clock && eq_ctl.cma_en && !eq_ctl.dd_en, $sformatf(
+          "carrier gear in clock %0d with the state in clock %0d, CMA kept", cfe_rise_clock,
+          change_clock));
+    fsy_sts.locked = 1'b1;
+    while (!eq_ctl.dd_en && frame_ticks < DD_SETTLE_TICKS + CFE_SETTLE_SLACK) begin
+      @(negedge clk);
+      check(dd_gear_ok(), $sformatf("DD gear at %0d ticks from carrier lock", frame_ticks));
+    end
+    @(negedge clk);
+    check(eq_ctl.dd_en && !eq_ctl.cma_en && frame_ticks + CFE_SETTLE_SLACK >= DD_SETTLE_TICKS,
+          $sformatf("DD-LMS at %0d ticks from carrier lock", frame_ticks));
     cfg.eq.dd_lms = 1'b0;
+    clocks(20);
+    check(eq_ctl.dd_en && !eq_ctl.cma_en, "DD gear kept when the selection is cleared");
+
 
     // step timeout
     cfg.sup.agc_timeout = 20'd20;
