@@ -1150,3 +1150,85 @@ reviewed before its RTL was final. The rows are numbered P1 onwards.
        negative. ``lpf_shift`` 0 was already run. A restore with beat e + 6
        or e + 7 is not run.
      - ``test-pol`` ``lpf_shift 15``.
+
+DD-LMS start
+------------
+
+The ``nsy_sup`` and ``nsy_eq`` chapters with DD-LMS held back until the
+``nsy_cfe`` tracking gear were reviewed before the ``nsy_sup`` RTL was final.
+The review read the chapters only and ran nothing. The rows are numbered D1
+onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - D1
+     - With ``EQ.DD_LMS`` clear at carrier lock, ``eq.dd_en`` rose with
+       ``SUP_FRAME`` and stayed high, so a driver that sets the bit once
+       locked started DD-LMS under the acquisition carrier gains.
+     - should fix
+     - The equalizer gear is no longer held. With the bit set it is high
+       only with ``cfe.track`` and the DD settle time, and a write before
+       then returns the equalizer to CMA. A separate DD start control in
+       ``nsy_eq``, as proposed, is not built.
+     - ``test-sup`` DD-LMS gear case writes the bit in ``SUP_TRACK`` and
+       passes (35,099 checks). The previous sequencing fails the checker
+       assertion ``a_dd_after_cfe_gear`` in it.
+   * - D2
+     - The interval before the DD start runs the CMA acquisition setting,
+       not the CMA tracking setting of the measured runs, and no run
+       separates the taps from the carrier gear.
+     - should fix
+     - Open. CMA tracking in the interval needs an ``nsy_eq`` control that
+       the unit does not have. The causes are not separated (known issues).
+     - ``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept`` and single points
+       (verification chapter, known issues).
+   * - D3
+     - The carrier settle counter starts at ``SUP_CMA``, so when it has
+       expired at carrier lock the DD start falls at carrier lock again.
+     - should fix
+     - A DD settle counter of 8,191 clean ticks runs from the entry to
+       ``SUP_FRAME`` and the DD start also waits for it.
+     - ``test-sup`` DD-LMS gear case with the carrier settle time spent in
+       ``SUP_CARRIER`` passes.
+   * - D4
+     - A DD start at a fade onset lets the ``nsy_eq`` DD settle run out in
+       the fade, so DD updates resume after the hold with a stale ψ. The same
+       follows every fade in DD tracking.
+     - should fix
+     - Open, in ``nsy_eq`` (known issues).
+     - Not run.
+   * - D5
+     - In DP modes CMA now runs into ``SUP_TRACK``, so the degenerate
+       detector can reload the Y row while LLRs are delivered. An ``ortho``
+       reload after the DD start keeps the old ψ and starts no settle.
+     - should fix
+     - Open, in ``nsy_eq`` (known issues).
+     - Not run.
+   * - D6
+     - ``EQ.DD_LMS`` was missing from the fields ``nsy_sup`` reads, and the
+       gear had no set and clear rule or timing.
+     - should fix
+     - The ``nsy_sup`` chapter lists the field and defines the gear
+       register and the clock in which the bit is read.
+     - None needed.
+   * - D7
+     - The DD start lies outside the acquisition budget, and no run measures
+       the BER across it.
+     - note
+     - The acquisition budget states that frames are delivered in the CMA
+       acquisition setting before the DD start.
+     - Not run.
+   * - D8
+     - A VV flag that clears in ``SUP_TRACK`` restarts nothing with the
+       reset ``loss_mask``, so DD-LMS keeps updating on wrong decisions.
+     - note
+     - Open. Software should add the VV flag to ``loss_mask`` with
+       ``EQ.DD_LMS`` set (known issues).
+     - Not run.

@@ -401,7 +401,7 @@ acceptance chain at ``dd_decim`` = 0, DD-LMS that started at the handover
 lost tracking with ``dd_step`` = 7 at Es/N0 8 and 13 dB. Started 6,000
 cycles or more into ``SUP_TRACK``, the same step matched CMA tracking at
 8 dB and made no error at 13 dB (known issues), so the handover is the weak
-point rather than the step. nsy_sup therefore delays the DD setting until
+point rather than the step. nsy_sup therefore delays the DD setting past
 the nsy_cfe tracking gear (`Handover from CMA`_).
 
 Decision-directed error
@@ -606,20 +606,23 @@ from ``SUP_CARRIER`` to ``SUP_FRAME`` when the frequency-variance and
 VV-magnitude lock detectors both report lock. With ``dd_lms`` clear,
 ``cma_en`` falls and ``dd_en`` rises with the entry to ``SUP_FRAME``, and CMA
 continues at the tracking step. With ``dd_lms`` set, ``cma_en`` stays high
-and ``dd_en`` low until nsy_sup switches nsy_cfe to its tracking gains
-(``cfe.track``), and both change in that clock. ``dd_en`` then stays high
-through ``SUP_TRACK`` and ``SUP_HOLDOVER`` (where ``freeze`` is also high)
-until the next flush.
+and ``dd_en`` low until nsy_sup has switched nsy_cfe to its tracking gains
+(``cfe.track``) and a further 8,191 ticks have passed since carrier lock,
+and both change in one clock. ``dd_en`` then stays high through
+``SUP_TRACK`` and ``SUP_HOLDOVER`` (where ``freeze`` is also high) until the
+next flush. A write that sets ``dd_lms`` before that point returns the unit
+to the CMA setting, so DD-LMS never starts earlier (nsy_sup chapter).
 
 The handover waits for the carrier tracking gear because the DD update and
 the carrier loops act on the same row output. At carrier lock the taps are
 still converging and nsy_cfe still runs its acquisition gains, and in the
 SP-BPSK acceptance chain a handover at that point turned the hxx taps one
 T/2 sample either side of the centre negative while the nsy_cfe frequency
-wandered by about 12 MHz. Note that between carrier lock and the gear change
-the taps adapt in the CMA setting at ``cma_step`` and ``cma_decim``, not at
-the CMA tracking step, and that the degenerate detector stays armed there in
-DP modes.
+wandered by about 12 MHz. Which of the two causes matters has not been
+separated, so the DD start waits for both. Note that between carrier lock and
+the DD start the taps adapt in the CMA setting at ``cma_step`` and
+``cma_decim``, not at the CMA tracking step, and that the degenerate detector
+stays armed there in DP modes.
 
 CMA updates stop with the first window sampled with ``dd_en`` high, the
 residual phase tracker starts from the newest causal nsy_cpe estimate and
@@ -1044,9 +1047,9 @@ with CMA tracking, most of them in the first frames after the handover. With
 the gear-shifted gains the DD run made 29 errors after lock in the first
 acquisition (CMA tracking 28,083, from an inverted stream) but drifted in
 frequency together with nsy_cfe in the second and made 9,600 (CMA tracking 0).
-With the DD setting started at the carrier tracking gear, the first
+With the DD setting delayed until the carrier tracking gear, the first
 acquisition of a DD run lost lock and the second made 26,351 errors in 54,916
-decisions (known issues). DD-LMS is therefore not the reset choice until it
+decisions, both before the DD start (known issues). DD-LMS is therefore not the reset choice until it
 is shown in the chain.
 
 Every case also checks the cfe and cpe pulse histories: pulses are sent at

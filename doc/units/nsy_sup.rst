@@ -52,7 +52,8 @@ Configuration fields
 
 nsy_sup reads ``csr_sup_cfg.sup`` (``sup_cfg_t``), ``csr_sup_cfg.retune``,
 ``csr_sup_cfg.stats_snapshot``, ``csr_sup_cfg.nco_freq``,
-``csr_sup_cfg.ddc.dec_log2`` and ``csr_sup_cfg.tr.step_recip``. Every field is used as it stands in the clock
+``csr_sup_cfg.ddc.dec_log2``, ``csr_sup_cfg.tr.step_recip`` and
+``csr_sup_cfg.eq.dd_lms``. Every field is used as it stands in the clock
 that uses it. Register addresses
 and reset values are in the register map. Timeouts and the holdover maximum
 count ticks. A timeout or holdover maximum of zero disables it.
@@ -240,7 +241,8 @@ nsy_eq     ``cma_step``,           ``dd_step``,              ``EQ.DD_LMS`` clear
            ``cma_decim``           ``dd_decim``              VV flags both set in
            (``eq.cma_en`` high)    (``eq.dd_en`` high)       ``SUP_CARRIER``, with the entry to
                                                              ``SUP_FRAME``. ``EQ.DD_LMS`` set:
-                                                             with ``cfe.track``
+                                                             ``cfe.track`` high and the DD
+                                                             settle time reached
 nsy_cfe    ``kf_acq``, ``kr_acq``  ``kf_trk``, ``kr_trk``    frequency and VV flags both set in
            (``cfe.track`` low)     (``cfe.track`` high)      ``SUP_CARRIER`` and the settle time
                                                              reached, from ``SUP_FRAME`` on
@@ -276,21 +278,36 @@ counter has already expired at carrier lock, the gear changes with the entry
 to ``SUP_FRAME``, in the same clock as ``eq.dd_en``.
 
 With ``EQ.DD_LMS`` set, the equalizer keeps the CMA setting (``eq.cma_en``
-high, ``eq.dd_en`` low) through carrier lock and changes to DD-LMS in the
-clock in which ``cfe.track`` rises, so ``eq.cma_en`` falls and ``eq.dd_en``
-rises together with ``cfe.track``. When the settle counter has already
-expired at carrier lock, this is the entry to ``SUP_FRAME``, as with
-``EQ.DD_LMS`` clear. The DD update and the carrier loops follow the same row
-output, and a handover at carrier lock, while the taps were still converging
-and nsy_cfe still ran its acquisition gains, lost tracking in the SP-BPSK
-acceptance chain, whereas DD-LMS started some 6,000 clocks into ``SUP_TRACK``
-held. Until the change the equalizer runs the CMA acquisition setting
+high, ``eq.dd_en`` low) after carrier lock until nsy_cfe runs its tracking
+gains and a second settle time has passed since carrier lock. The DD update
+and the carrier loops follow the same row output. A handover at carrier lock,
+while the taps were still converging and nsy_cfe still ran its acquisition
+gains, lost tracking in the SP-BPSK acceptance chain, whereas DD-LMS started
+some 6,000 clocks into ``SUP_TRACK`` held. The carrier settle counter counts
+from the entry to ``SUP_CMA`` and can expire before carrier lock, so it alone
+does not keep the handover away from carrier lock. The DD settle counter
+therefore counts the same ticks as the carrier settle counter (loop enabled,
+flags not frozen) while the state register holds ``SUP_FRAME``,
+``SUP_TRACK`` or ``SUP_HOLDOVER``, is cleared in every other state and
+expires at 8,191 ticks.
+
+The equalizer gear is a register. It is high in clock k + 1 when in clock k
+the state register holds ``SUP_FRAME``, ``SUP_TRACK`` or ``SUP_HOLDOVER`` and
+either ``EQ.DD_LMS`` is clear or the ``cfe.track`` value of clock k + 1 is
+high and the DD settle counter has expired. In those states ``eq.dd_en``
+equals the gear and ``eq.cma_en`` its inverse. ``EQ.DD_LMS`` is read from
+the active copy in clock k. With the bit clear the gear rises with the entry
+to ``SUP_FRAME`` as in the table above. With it set the gear rises in the
+clock of ``cfe.track`` or later, never before. Setting the bit while the gear
+is high but the condition is not yet met lowers the gear again, and the
+equalizer returns to the CMA setting until the condition is met. This is the
+only case in which ``eq.dd_en`` falls without a flush. Clearing the bit
+raises the gear at once.
+
+Until the DD start the equalizer runs the CMA acquisition setting
 (``cma_step``, ``cma_decim``), because nsy_eq takes the CMA tracking setting
-only with ``EQ.DD_LMS`` clear. Once raised, ``eq.dd_en`` stays high until the
-flush whatever ``EQ.DD_LMS`` does, so a bit set after the gear change starts
-DD-LMS at once, and a bit cleared before it lets the change happen at once. With ``EQ.DD_LMS`` clear (its reset value) the
-equalizer controls are those of the table above for every setting of the
-counter.
+only with ``EQ.DD_LMS`` clear. In DP modes its degenerate detector therefore
+stays armed in ``SUP_FRAME`` and ``SUP_TRACK`` until then (known issues).
 
 CMA runs concurrently with timing and the carrier loop starts with CMA
 convergence (``cfe.loop_en``).
@@ -385,7 +402,10 @@ total                                              57,344
 =================================================  =======
 
 The remaining 8,192 symbols are margin. Frame search then finds a preamble
-within one frame period and delivers that frame at once.
+within one frame period and delivers that frame at once. With
+``EQ.DD_LMS`` set, frames are delivered in the CMA acquisition setting until
+the DD start, which comes at least 8,191 ticks after carrier lock (65,528
+symbols at S = 2) and is not part of this budget.
 
 Timeouts count ticks, and one tick is 16 DDC-output samples, which is 16/S
 symbols at S samples per symbol. The reset values of the timeouts are the
@@ -825,14 +845,16 @@ qualifier                          after a flush the CMA flag waits for
 retune                             flush on the second clock after the pulse,
                                    reacquisition to ``SUP_TRACK`` without reset,
                                    no relock counted
-DD-LMS gear                        with ``EQ.DD_LMS`` set, ``eq.cma_en`` high
-                                   and ``eq.dd_en`` low in ``SUP_FRAME`` and
-                                   ``SUP_TRACK`` until ``cfe.track`` rises,
-                                   then both change in that clock and
-                                   ``eq.dd_en`` stays high when the bit is
-                                   cleared; with the settle time spent in
-                                   ``SUP_CARRIER``, both gears change in the
-                                   clock that shows ``SUP_FRAME``
+DD-LMS gear                        with ``EQ.DD_LMS`` written in ``SUP_TRACK``
+                                   before ``cfe.track``, CMA within 3 clocks,
+                                   then in every clock ``eq.dd_en`` low
+                                   without ``cfe.track`` or before 8,191 ticks
+                                   from carrier lock and high after both (300
+                                   ticks of slack), CMA tracking when the bit
+                                   is cleared; with the carrier settle time
+                                   spent in ``SUP_CARRIER``, ``cfe.track``
+                                   with ``SUP_FRAME`` and ``eq.dd_en`` only
+                                   after the DD settle time
 step timeout                       restart exactly when the timeout-th tick is
                                    counted, ``timeout_count``
 fade and holdover                  onset and finish tags of the first window
@@ -906,7 +928,8 @@ flush, that ``cma_en`` and ``dd_en`` are exclusive, that ``freq_load`` is a
 held only with a stable frequency and never during flush, that ``ended`` implies ``active`` and
 ``fade`` follows the window, that the holdover levels move together, that
 ``ev_reacq`` is high exactly with ``ev_loss`` or ``ev_timeout``, that
-``tr.track``, ``eq.dd_en`` and ``cfe.track`` fall only with a flush, that
-``eq.dd_en`` rises with ``EQ.DD_LMS`` set (in the clock before) only while
+``tr.track`` and ``cfe.track`` fall only with a flush and ``eq.dd_en`` only
+with a flush or with ``EQ.DD_LMS`` set in the clock before, that
+``eq.dd_en`` is high with ``EQ.DD_LMS`` set in the clock before only while
 ``cfe.track`` is high, and that the event
 pulses and reset values are as stated.
