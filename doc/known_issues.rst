@@ -335,29 +335,39 @@ Limits and weaknesses
        below s = 5 (``nsy_eq`` chapter).
    * - Equalizer tracking uses CMA by default
      - DD-LMS is built and selected by ``EQ.DD_LMS``, which resets to 0 (CMA
-       tracking). ``nsy_sup`` starts it only with the ``nsy_cfe`` tracking
-       gear, because a start at carrier lock lost tracking in the SP-BPSK
-       acceptance chain (BER 0.5 at 8, 10, 11 and 13 dB with ``dd_step`` 7).
-       With that sequencing ``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept``
-       meets the SP-BPSK target (see the verification chapter), and single
-       points of the same harness (``Vnsy_top ber 21 <Es/N0> 100 2000000
-       1500000 16``, ``EQ`` 0x10070005) hold tracking at 8 dB (BER
-       4.3·10^-4 in 280,320 bits), 10 dB (23.5 errors in 2,000,128 bits),
-       11 dB (3.5 errors) and 13 dB (none). Whether the converging taps or
-       the carrier acquisition gains caused the earlier loss has not been
-       separated. ``test-top-chain`` run by hand with ``NSY_CHAIN_EQ`` set
-       to 0x10070005 still fails: the first acquisition lost lock and
-       restarted, the second made 26,351 errors in 54,916 decisions in
-       ``SUP_TRACK``, and the acquisition after its reset made none. With
-       CMA tracking the same test makes the one listed error. Both faults
-       began within 4,000 cycles of the start of their acquisition, before
-       the gear change (8,191 ticks, about 11,800 cycles at 0.69 ticks per
-       cycle), so DD-LMS was not yet on. In that interval the taps adapt at
-       ``cma_step`` and ``cma_decim`` rather than at the CMA tracking step,
-       because ``nsy_eq`` selects CMA tracking only with ``EQ.DD_LMS``
-       clear, and the first acquisition also swept to a different front
-       frequency (337.5 MHz against 225 MHz). Neither has been analysed. Besides these runs only the unit tests
-       (``test-eq``) and the ``test-sup`` sequencing case run DD-LMS.
+       tracking). ``nsy_sup`` starts it only after the ``nsy_cfe`` tracking
+       gear and 8,191 ticks from carrier lock, because a start at carrier
+       lock lost tracking in the SP-BPSK acceptance chain (BER 0.5 at 8, 10,
+       11 and 13 dB with ``dd_step`` 7). With that sequencing
+       ``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept`` meets the SP-BPSK
+       target (verification chapter), and single points of the same harness
+       (``Vnsy_top ber 21 <Es/N0> 100 2000000 1500000 16`` with
+       ``NSY_CHAIN_EQ`` 0x10070005) hold tracking at 8 dB (BER 4.3·10^-4 in
+       278,528 bits), 10 dB (25 errors in 2,000,128 bits) and 11 dB (3.5 errors) and make no error
+       in 2,000,128 bits at 13 dB. Whether the converging taps or the carrier
+       acquisition gains caused the earlier loss has not been separated.
+       ``test-top-chain`` run by hand with ``NSY_CHAIN_EQ`` 0x10070005 fails.
+       The first acquisition lost lock within 2,000 cycles of carrier lock
+       and restarted, the second made 26,351 errors in 54,916 decisions in
+       ``SUP_TRACK``, and the acquisition after its reset made none. Both
+       faults began before the DD start (at least 8,191 ticks, about 11,800
+       cycles at 0.69 ticks per cycle, after carrier lock), while the taps
+       adapted at ``cma_step`` and ``cma_decim``. The same run with DD-LMS
+       started at carrier lock kept lock in both acquisitions, with 454
+       errors in 66,213 decisions and then 4 in 62,494. CMA tracking in the
+       interval would need an ``nsy_eq`` control that the unit does not have.
+       In both DD runs the first acquisition swept to a front frequency of
+       337.5 MHz against 225 MHz with CMA tracking, which is not explained.
+       Besides these runs only the unit tests (``test-eq``) and the
+       ``test-sup`` sequencing case run DD-LMS.
+   * - Open DD-LMS start review items
+     - Rows D2, D4, D5 and D8 of the design review are not fixed. After a
+       fade or a DD start at a fade onset, ``nsy_eq`` resumes DD updates
+       after the hold with no new settle and ψ stale by the fade. In DP
+       modes the degenerate detector stays armed until the DD start, and an
+       ``ortho`` reload after it keeps the old ψ. A VV flag that clears in
+       ``SUP_TRACK`` does not stop DD-LMS with the reset ``loss_mask``, so
+       software should add the VV flag to it when ``EQ.DD_LMS`` is set.
    * - DD-LMS phase references are old
      - The extrapolated ``nsy_cfe`` phase is 15 beats old and the ``nsy_cpe``
        estimate that starts the residual phase tracker 33 beats, also with the

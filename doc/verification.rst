@@ -720,11 +720,11 @@ figures come from ``make accept``.
        time (table below).
    * - ``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept``
      - With DD-LMS equalizer tracking (``EQ`` read back as 0x10070005 in
-       every run) and ``nsy_sup`` starting DD-LMS with the carrier tracking
-       gear, the RTL BER is 2.07·10^-3 at 7.0 dB and 8.29·10^-4 at 7.5 dB.
-       Es/N0 at 10^-3 is 7.40 dB, a loss of 0.61 dB against the 1.0 dB
-       target: met. Higher points are not part of this run and were run
-       singly (known issues, equalizer tracking row).
+       every run), started by ``nsy_sup`` after the carrier tracking gear
+       and 8,191 ticks from carrier lock, the RTL BER is 1.99·10^-3 at
+       7.0 dB and 8.54·10^-4 at 7.5 dB. Es/N0 at 10^-3 is 7.41 dB, a loss of
+       0.62 dB against the 1.0 dB target: met. Higher points are not part of
+       this run and were run singly (known issues, equalizer tracking row).
    * - ``make ACCEPT_ONLY=dp-qpsk accept``
      - BER 6.4·10^-3 at 10 dB, 8.2·10^-3 at 10.5 dB, 7.7·10^-3 at 11 dB,
        6.1·10^-3 at 11.5 dB, 6.0·10^-3 at 12 dB (131 errors) and 4.2·10^-5
