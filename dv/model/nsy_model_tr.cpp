@@ -9,6 +9,7 @@ namespace nsy_model {
 namespace {
 
 constexpr uint64_t HALF = uint64_t{1} << 31;
+constexpr unsigned GEAR_COUNT_MASK = (1u << 15) - 1;
 
 }  // namespace
 
@@ -180,29 +181,6 @@ bool Tr::step(const SmpBeat& in, Mode mode, const TrCfg& cfg, const TrCtl& ctl, 
   const bool hold2 = b >= 2 && input_at(b - 2).hold;
   const bool track1 = b >= 1 && input_at(b - 1).track;
 
-  // gear steps toward the tracking shifts, with the shifts and track of beat b-1
-  if (b >= 1) {
-    const Input& before = input_at(b - 1);
-    const unsigned dwell = 1u << ((gear_ki_ + 1) >> 1);
-    const auto toward = [](unsigned value, unsigned target, unsigned step) {
-      if (value < target) return std::min(value + step, target);
-      if (value > target) return value - std::min(value - target, step);
-      return value;
-    };
-    if (!before.track) {
-      gear_kp_ = before.kp_acq;
-      gear_ki_ = before.ki_acq;
-      gear_count_ = 0;
-    } else if (gear_count_ == 0 || gear_count_ == dwell) {
-      gear_kp_ = toward(gear_kp_, before.kp_trk, 1);
-      gear_ki_ = toward(gear_ki_, before.ki_trk, 2);
-      gear_count_ = gear_kp_ == before.kp_trk && gear_ki_ == before.ki_trk ? 0 : 1;
-    } else {
-      ++gear_count_;
-    }
-  }
-  const unsigned kp = gear_kp_;
-  const unsigned ki = gear_ki_;
   int64_t error = 0;
   bool error_window_faded = false;
   if (b >= static_cast<long>(LOOP_DELAY)) {
@@ -211,6 +189,34 @@ bool Tr::step(const SmpBeat& in, Mode mode, const TrCfg& cfg, const TrCtl& ctl, 
     error_window_faded = window_faded_.front();
     window_faded_.pop_front();
   }
+
+  // gear steps with the shifts, track and holdover of beat b-1
+  if (b >= 1) {
+    const Input& before = input_at(b - 1);
+    const int exponent = std::max(static_cast<int>((gear_ki_ + 1) >> 1) - 2, 0);
+    const unsigned dwell = 1u << exponent;
+    const auto toward = [](unsigned value, unsigned target, unsigned step) {
+      if (value < target) return std::min(value + step, target);
+      if (value > target) return value - std::min(value - target, step);
+      return value;
+    };
+    const bool at_target = gear_kp_ == before.kp_trk && gear_ki_ == before.ki_trk;
+    if (!before.track) {
+      gear_kp_ = before.kp_acq;
+      gear_ki_ = before.ki_acq;
+      gear_count_ = 0;
+    } else if (gear_count_ == dwell) {
+      gear_kp_ = toward(gear_kp_, before.kp_trk, 1);
+      gear_ki_ = toward(gear_ki_, before.ki_trk, 2);
+      gear_count_ = gear_kp_ == before.kp_trk && gear_ki_ == before.ki_trk ? 0 : 1;
+    } else if (at_target) {
+      gear_count_ = 0;
+    } else if (!before.hold && !error_window_faded) {
+      gear_count_ = (gear_count_ + 1) & GEAR_COUNT_MASK;
+    }
+  }
+  const unsigned kp = gear_kp_;
+  const unsigned ki = gear_ki_;
   const int64_t scaled = error * 65536;
   const int64_t delta = rnd(scaled, ki);
   const int64_t proportional = hold1 ? 0 : sat(rnd(scaled, kp), 30);
