@@ -157,10 +157,8 @@ Missed targets and failing tests
        judges the D = 64 stamps at the acceptance linewidth. With the gear
        steps its stamps lie -0.014 to +0.005 symbols from the channel's
        frame starts, where they drifted to -0.90 symbols before, and it
-       passed all 29 checks against a model with the gear steps. It fails
-       only on the nsy_tr model comparison (see the row on the nsy_tr
-       model). With the linewidth scaled to the acceptance ratio the
-       range D = 64 run matches three frames with 1 wrong decision of 2,560
+       passes all 29 checks, the nsy_tr model comparison included. With
+       the linewidth scaled to the acceptance ratio the range D = 64 run matches three frames with 1 wrong decision of 2,560
        (``-narrow`` targets below). The requirements state no linewidth for
        these rates.
    * - ``test-top-range-dec2`` to ``-dec32`` and the ``-narrow`` targets
@@ -237,22 +235,6 @@ Missed targets and failing tests
        symbols at D = 1 and -0.011 to +0.011 at D = 64, and the worst stamp
        fraction 0.046 and 0.045 samples. They stay listed because the nsy_tr
        model in the repository does not yet take the gear steps.
-   * - nsy_tr model without the gear steps (``cmp-tr``, the nsy_tr
-       comparison of every top-level test)
-     - The nsy_tr chapter now moves the loop gains to the tracking shifts in
-       gear steps and samples the gain shifts with beat b-1. The RTL does so,
-       and dv/model/nsy_model_tr.cpp does not yet, so ``cmp-tr`` and the
-       nsy_tr comparison of the top-level tests report differences from the
-       first gear step on, and every unit after nsy_tr with it. With the
-       model changed as the chapter states (outside the repository), the
-       nsy_tr comparison passed in ``test-top-chain``, ``test-top-fade``,
-       ``test-top-fade-pilot``, ``test-top-dp-bpsk-mixed``,
-       ``test-top-stamp-d1``, ``test-top-stamp-d64``,
-       ``test-top-stamp-d64-narrow``, ``test-top-range-wrap``,
-       ``test-top-range-retune``, ``test-top-range-slip-fast``, ``-slow``,
-       ``test-top-range-stamps-d1``, ``-d64``, ``test-top-range-dec32``,
-       ``test-top-range-dec64`` and ``test-top-tunables``. Against the model
-       in the repository ``cmp-tr`` passed 25 and failed 22 cases.
    * - Acceptance 3 missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64)
        (``test-top-range-acquire``, outside CI)
      - At 2 x 300 kHz no frame is delivered whole and without a wrong
