@@ -224,17 +224,6 @@ Missed targets and failing tests
        ``TR_ACQ.LW_SHIFT`` is still static in nsy_tr, so a write under lock
        changes the length of a long window that is under way. The test does
        not write it. The BER after the writes was 0 in 4,661 decisions.
-   * - Frame stamps in the first frames of SUP_TRACK
-       (``test-top-range-stamps-d1``, ``test-top-range-stamps-d64``)
-     - Before the gear steps of the nsy_tr chapter the first stamps in
-       SUP_TRACK missed the tests' own bounds (0.302 DDC-output samples
-       against 0.25 at D = 1, 0.653 against 0.5 at D = 64) while the timing
-       loop settled over about eight frames. With the gear steps, and the
-       nsy_tr model changed to match, both tests passed every check (27 and
-       26): the timing error against the channel was -0.011 to +0.012
-       symbols at D = 1 and -0.011 to +0.011 at D = 64, and the worst stamp
-       fraction 0.046 and 0.045 samples. They stay listed because the nsy_tr
-       model in the repository does not yet take the gear steps.
    * - Acceptance 3 missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64)
        (``test-top-range-acquire``, outside CI)
      - At 2 x 300 kHz no frame is delivered whole and without a wrong

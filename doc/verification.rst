@@ -821,6 +821,19 @@ figures come from ``make accept``.
        ``test-top-range-stamps-d1`` (26 of 27), ``test-top-range-stamps-d64``
        (24 of 27) and ``test-top-stamp-d64`` (10 of 22, no SUP_TRACK as
        before). The suite now has 67 targets.
+   * - nsy_tr model with the gear steps
+     - Run alone with ``make <target>`` after the nsy_tr model took the gear
+       steps of its chapter, not in a CI run. Pass: ``cmp-tr`` (47 checks),
+       ``cmp-front`` (12), ``test-top-fade`` (28), ``test-top-stamp-d1``
+       (29), ``test-top-alpha-x`` (20), ``test-top-stamp-d64-narrow`` (29),
+       ``test-top-range-stamps-d1`` (27) and ``test-top-range-stamps-d64``
+       (26). ``test-top-chain`` passes 24 of 25 checks, every unit model
+       comparison among them, and fails on one wrong decision of 67,105
+       (listed). Two copies of the model were built against the RTL, one
+       without the hold of the dwell count and one without its hold on a
+       faded error, and ``cmp-tr`` failed with each (case
+       ``long_window_holdover``). The other top-level tests were not run
+       with this model.
    * - Top-level tests outside CI
      - ``test-top-range-dec8`` and ``-dec16-narrow`` pass. The other
        decimation tests, ``test-top-range-doppler``,
