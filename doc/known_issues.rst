@@ -207,23 +207,18 @@ Missed targets and failing tests
        ``csr_all_cfg`` in the clock after the first frame start that rises
        after the write, also for the five writes that complete in the clock
        of a frame start, and nsy_csr matches its register model in every
-       clock. Two units then leave their models. A change of
-       ``CPE.WIN_LEN`` (0x20 to 0x40) makes the nsy_cpe output differ in the
-       clock the new value arrives. In a run without that write, a change of
-       ``CFE.WIN_LOG2`` (5 to 6) made nsy_cfe differ 19 clocks after the
-       write, while the ``CFE`` gains of both gears, ``POL``, ``EQ``,
-       ``LLR``, ``AIN_IQ_GAIN``, ``FSY`` and every nsy_sup tunable kept all
-       units on their models. The nsy_cpe and nsy_cfe chapters allow
-       ``win_len`` and ``win_log2`` to change only with a flush, although the
-       register table makes these fields tunables applied at a frame start.
-       Either those units need a defined sampling point for them or the
-       fields must become mode registers. The ``TR_ACQ`` and ``TR_TRK`` gain
-       shifts are now sampled with every beat and applied through the gear
-       steps of the nsy_tr chapter, and nsy_tr matched a model that follows
-       that section through the three gain writes of the test.
-       ``TR_ACQ.LW_SHIFT`` is still static in nsy_tr, so a write under lock
-       changes the length of a long window that is under way. The test does
-       not write it. The BER after the writes was 0 in 4,661 decisions.
+       clock. With the nsy_tr model following the gear steps, the test now
+       passes all 25 checks. Every unit matched its model through every
+       write of the test, among them ``CPE.WIN_LEN`` (0x20 to 0x40), the
+       ``CFE`` window and the ``TR_ACQ`` and ``TR_TRK`` gain shifts, and the
+       BER after the writes was 0 in 4,681 decisions. Earlier runs had
+       nsy_cpe leave its model in the clock a new ``WIN_LEN`` arrived and
+       nsy_cfe 19 clocks after a ``WIN_LOG2`` write. The nsy_cpe and nsy_cfe
+       chapters were not read again for this run, so it has not been judged
+       whether they now define a sampling point for these fields or the
+       match depends on where the writes fall. ``TR_ACQ.LW_SHIFT`` is still
+       static in nsy_tr, so a write under lock changes the length of a long
+       window that is under way. The test does not write it.
    * - Acceptance 3 missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64)
        (``test-top-range-acquire``, outside CI)
      - At 2 x 300 kHz no frame is delivered whole and without a wrong

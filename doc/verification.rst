@@ -826,8 +826,9 @@ figures come from ``make accept``.
        steps of its chapter, not in a CI run. Pass: ``cmp-tr`` (47 checks),
        ``cmp-front`` (12), ``test-top-fade`` (28), ``test-top-stamp-d1``
        (29), ``test-top-alpha-x`` (20), ``test-top-stamp-d64-narrow`` (29),
-       ``test-top-range-stamps-d1`` (27) and ``test-top-range-stamps-d64``
-       (26). ``test-top-chain`` passes 24 of 25 checks, every unit model
+       ``test-top-range-stamps-d1`` (27), ``test-top-range-stamps-d64``
+       (26), ``test-top-tunables`` (25), ``test-top-fade-pilot`` (28) and
+       ``test-top-range-slip-fast`` (24). ``test-top-chain`` passes 24 of 25 checks, every unit model
        comparison among them, and fails on one wrong decision of 67,105
        (listed). Two copies of the model were built against the RTL, one
        without the hold of the dwell count and one without its hold on a
