@@ -132,7 +132,7 @@ Missed targets and failing tests
        ``nsy_llr`` follow. In acquisition an early frame is delivered with one
        codeword, so the frame continuity check fails.
    * - ``test-top-range-retune``
-     - 1 decision error in 12,380 hard decisions in SUP_TRACK, where the
+     - 1 decision error in 12,086 hard decisions in SUP_TRACK, where the
        test requires none, in a codeword delivered shortly before the
        retune of the symbol rate. Before the gear steps of the nsy_tr
        chapter it was 19, 18 of them in the first codeword after the retune
