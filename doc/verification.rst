@@ -828,12 +828,15 @@ figures come from ``make accept``.
        (29), ``test-top-alpha-x`` (20), ``test-top-stamp-d64-narrow`` (29),
        ``test-top-range-stamps-d1`` (27), ``test-top-range-stamps-d64``
        (26), ``test-top-tunables`` (25), ``test-top-fade-pilot`` (28) and
-       ``test-top-range-slip-fast`` (24) and ``-slip-slow`` (21).
+       ``test-top-range-slip-fast`` (24), ``-slip-slow`` (21) and
+       ``test-top-dp-bpsk-mixed`` (20).
        ``test-top-chain`` passes 24 of 25 checks, every unit model
        comparison among them, and fails on one wrong decision of 67,105
        (listed). ``test-top-range-retune`` (39 of 40, one wrong decision of
        12,086 in SUP_TRACK) and ``test-top-stamp-d64`` (22 of 26, lock lost
-       after 4 of 6 stamps) fail as listed, with every unit model comparison
+       after 4 of 6 stamps), ``test-top-range-wrap`` (17 of 18, 5 wrong
+       decisions of 2,293) and ``test-top-range-dec64`` (16 of 18, no frame
+       matched) fail as listed, with every unit model comparison
        passing. Two copies of the model were built against the RTL, one
        without the hold of the dwell count and one without its hold on a
        faded error, and ``cmp-tr`` failed with each (case
