@@ -1631,9 +1631,9 @@ per-beat model of the loop equations. The rows are numbered T1 onwards.
      - note
      - The chapter gives a 6-bit exponent and a 15-bit count (longest dwell
        2^14 beats). The longest step time is not stated.
-     - ``cmp-tr`` with its random configurations passed 47 of 47 against an
-       nsy_tr model that follows the chapter (see the known issues on the
-       nsy_tr model). The bound checker holds the dwell count to the dwell of
+     - ``cmp-tr`` with its random configurations passes 47 of 47 against
+       the nsy_tr model in dv/model, which follows the chapter. The bound
+       checker holds the dwell count to the dwell of
        its gear.
    * - T7
      - The claim that a step keeps the damping holds only while both shifts
