@@ -74,9 +74,10 @@ Missed targets and failing tests
    * - ``test-top-fade-doppler``
      - On a carrier ramp of 2.5·10^-7 cycles per symbol squared the BER over
        the decisions due one pilot interval after the two fades is
-       1.4·10^-2 and 1.8·10^-2 against 10^-2, and 4 codewords are misframed,
+       1.1·10^-2 and 2.1·10^-2 against 10^-2, and 4 codewords are misframed,
        because the held frequency falls behind the ramp (see the Doppler row
-       of the limits). The figures were 1.1·10^-2, 2.0·10^-2 and 5 before
+       of the limits). An earlier run gave 1.4·10^-2, 1.8·10^-2 and 4. The
+       figures were 1.1·10^-2, 2.0·10^-2 and 5 before
        sweep loads were repeated until the front NCO takes them, which
        changed the acquisition of this run.
    * - ``test-top-chain`` sees one decision error

@@ -829,14 +829,16 @@ figures come from ``make accept``.
        ``test-top-range-stamps-d1`` (27), ``test-top-range-stamps-d64``
        (26), ``test-top-tunables`` (25), ``test-top-fade-pilot`` (28) and
        ``test-top-range-slip-fast`` (24), ``-slip-slow`` (21) and
-       ``test-top-dp-bpsk-mixed`` (20).
+       ``test-top-dp-bpsk-mixed`` (20), ``test-top-dp-qpsk`` (20) and
+       ``test-top-jump-bpsk-pi`` (23).
        ``test-top-chain`` passes 24 of 25 checks, every unit model
        comparison among them, and fails on one wrong decision of 67,105
        (listed). ``test-top-range-retune`` (39 of 40, one wrong decision of
        12,086 in SUP_TRACK) and ``test-top-stamp-d64`` (22 of 26, lock lost
        after 4 of 6 stamps), ``test-top-range-wrap`` (17 of 18, 5 wrong
        decisions of 2,293) and ``test-top-range-dec64`` (16 of 18, no frame
-       matched) fail as listed, with every unit model comparison
+       matched) and ``test-top-fade-doppler`` (25 of 28, BER after the fades
+       1.1·10^-2 and 2.1·10^-2, 4 misframed codewords) fail as listed, with every unit model comparison
        passing. Two copies of the model were built against the RTL, one
        without the hold of the dwell count and one without its hold on a
        faded error, and ``cmp-tr`` failed with each (case
