@@ -52,8 +52,8 @@ Missed targets and failing tests
    * - QPSK errors shortly after lock (``test-top-sweep-alias``,
        ``test-top-dp-swap``, ``test-top-dp-offset``)
      - The six frames that these tests count from the second whole frame in
-       SUP_TRACK have BER 4.6·10^-3 (SP-QPSK at Rs/5), 1.8·10^-3 (DP-QPSK,
-       swapped streams) and 4.6·10^-3 (DP-QPSK, Y one symbol after X), against
+       SUP_TRACK have BER 4.4·10^-3 (SP-QPSK at Rs/5), 1.8·10^-3 (DP-QPSK,
+       swapped streams) and 6.3·10^-3 (DP-QPSK, Y one symbol after X), against
        10^-3, with no misframed codeword. In ``test-top-sweep-alias`` and
        ``-dp-offset`` the errors are spread over the codewords at 1 to 5 per
        codeword and ``nsy_cpe`` flags no slip in that span. In the
@@ -119,19 +119,6 @@ Missed targets and failing tests
        in 2,293 are far more than a 1 dB loss gives at 12 dB, and their cause
        has not been found. The run is short, so the loop has not reached the
        tracking gear in SUP_TRACK.
-   * - ``test-top-nco-handover``
-     - Every handover check passes: the front NCO moves 675 MHz (0.27 Rs)
-       under lock in 96 steps of 4,194,304 (limit 5,825,422), each with one
-       marker at the DDC output and one at ``nsy_cfe`` with the step as
-       ``front_step``, no step in the fade, the report within 12.7 MHz of the
-       carrier (bound 34.8 MHz), the ``nsy_cfe`` frequency within 0.035
-       cycles per symbol (bound 0.047) and a BER of 4.2·10^-6 outside the
-       fade. The test fails on two things outside the handover, which also
-       fail with ``SUP_HAND_THRESH`` written to 0 after lock. The ``nsy_cfe``
-       model comparison fails 35 beats after the end of the 1 µs fade on the
-       ramp (one output sample off by 2), and ``nsy_cpe``, ``nsy_fsy`` and
-       ``nsy_llr`` follow. In acquisition an early frame is delivered with one
-       codeword, so the frame continuity check fails.
    * - ``test-top-range-retune``
      - 1 decision error in 12,086 hard decisions in SUP_TRACK, where the
        test requires none, in a codeword delivered shortly before the

@@ -823,27 +823,28 @@ figures come from ``make accept``.
        before). The suite now has 67 targets.
    * - nsy_tr model with the gear steps
      - Run alone with ``make <target>`` after the nsy_tr model took the gear
-       steps of its chapter, not in a CI run. Pass: ``cmp-tr`` (47 checks),
-       ``cmp-front`` (12), ``test-top-fade`` (28), ``test-top-stamp-d1``
-       (29), ``test-top-alpha-x`` (20), ``test-top-stamp-d64-narrow`` (29),
+       steps of its chapter, not in a CI run. In every top-level run below
+       each unit matched its model. Pass: ``cmp-tr`` (47 checks),
+       ``cmp-front`` (12), ``test-top-fade`` (28), ``test-top-fade-pilot``
+       (28), ``test-top-stamp-d1`` (29), ``test-top-stamp-d64-narrow`` (29),
        ``test-top-range-stamps-d1`` (27), ``test-top-range-stamps-d64``
-       (26), ``test-top-tunables`` (25), ``test-top-fade-pilot`` (28) and
-       ``test-top-range-slip-fast`` (24), ``-slip-slow`` (21) and
-       ``test-top-dp-bpsk-mixed`` (20), ``test-top-dp-qpsk`` (20) and
-       ``test-top-jump-bpsk-pi`` (23).
-       ``test-top-chain`` passes 24 of 25 checks, every unit model
-       comparison among them, and fails on one wrong decision of 67,105
-       (listed). ``test-top-range-retune`` (39 of 40, one wrong decision of
-       12,086 in SUP_TRACK) and ``test-top-stamp-d64`` (22 of 26, lock lost
-       after 4 of 6 stamps), ``test-top-range-wrap`` (17 of 18, 5 wrong
-       decisions of 2,293) and ``test-top-range-dec64`` (16 of 18, no frame
-       matched) and ``test-top-fade-doppler`` (25 of 28, BER after the fades
-       1.1·10^-2 and 2.1·10^-2, 4 misframed codewords) fail as listed, with every unit model comparison
-       passing. Two copies of the model were built against the RTL, one
-       without the hold of the dwell count and one without its hold on a
-       faded error, and ``cmp-tr`` failed with each (case
-       ``long_window_holdover``). The other top-level tests were not run
-       with this model.
+       (26), ``test-top-alpha-x`` (20), ``test-top-tunables`` (25),
+       ``test-top-range-slip-fast`` (24), ``test-top-range-slip-slow`` (21),
+       ``test-top-dp-bpsk-mixed`` (20), ``test-top-dp-qpsk`` (20),
+       ``test-top-jump-bpsk-pi``, ``-jump-qpsk-pi`` and
+       ``-jump-qpsk-half-pi`` (23 each) and ``test-top-nco-handover`` (25).
+       Fail, listed as known issues: ``test-top-chain`` (24 of 25, one wrong
+       decision of 67,105), ``test-top-range-retune`` (39 of 40, one of
+       12,086 in SUP_TRACK), ``test-top-stamp-d64`` (22 of 26, lock lost
+       after 4 of 6 stamps), ``test-top-range-wrap`` (17 of 18, 5 of 2,293),
+       ``test-top-range-dec64`` (16 of 18, no frame matched),
+       ``test-top-fade-doppler`` (25 of 28), ``test-top-dp-swap`` (19 of 20,
+       BER 1.8·10^-3), ``test-top-dp-offset`` (19 of 20, 6.3·10^-3) and
+       ``test-top-sweep-alias`` (20 of 21, 4.4·10^-3). Two copies of the
+       model were built against the RTL, one without the hold of the dwell
+       count and one without its hold on a faded error, and ``cmp-tr``
+       failed with each (case ``long_window_holdover``). The other tests were
+       not run with this model.
    * - Top-level tests outside CI
      - ``test-top-range-dec8`` and ``-dec16-narrow`` pass. The other
        decimation tests, ``test-top-range-doppler``,
