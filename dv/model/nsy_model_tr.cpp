@@ -181,6 +181,7 @@ bool Tr::step(const SmpBeat& in, Mode mode, const TrCfg& cfg, const TrCtl& ctl, 
   const bool hold2 = b >= 2 && input_at(b - 2).hold;
   const bool track1 = b >= 1 && input_at(b - 1).track;
 
+  // error of window b-20
   int64_t error = 0;
   bool error_window_faded = false;
   if (b >= static_cast<long>(LOOP_DELAY)) {
