@@ -38,8 +38,8 @@ Missed targets and failing tests
    * - QPSK errors shortly after lock (``test-top-sweep-alias``,
        ``test-top-dp-swap``, ``test-top-dp-offset``)
      - The six frames that these tests count from the second whole frame in
-       SUP_TRACK have BER 4.6·10^-3 (SP-QPSK at Rs/5), 1.8·10^-3 (DP-QPSK,
-       swapped streams) and 4.6·10^-3 (DP-QPSK, Y one symbol after X), against
+       SUP_TRACK have BER 4.4·10^-3 (SP-QPSK at Rs/5), 1.8·10^-3 (DP-QPSK,
+       swapped streams) and 6.3·10^-3 (DP-QPSK, Y one symbol after X), against
        10^-3, with no misframed codeword. In ``test-top-sweep-alias`` and
        ``-dp-offset`` the errors are spread over the codewords at 1 to 5 per
        codeword and ``nsy_cpe`` flags no slip in that span. In the
@@ -60,9 +60,10 @@ Missed targets and failing tests
    * - ``test-top-fade-doppler``
      - On a carrier ramp of 2.5·10^-7 cycles per symbol squared the BER over
        the decisions due one pilot interval after the two fades is
-       1.4·10^-2 and 1.8·10^-2 against 10^-2, and 4 codewords are misframed,
+       1.1·10^-2 and 2.1·10^-2 against 10^-2, and 4 codewords are misframed,
        because the held frequency falls behind the ramp (see the Doppler row
-       of the limits). The figures were 1.1·10^-2, 2.0·10^-2 and 5 before
+       of the limits). An earlier run gave 1.4·10^-2, 1.8·10^-2 and 4. The
+       figures were 1.1·10^-2, 2.0·10^-2 and 5 before
        sweep loads were repeated until the front NCO takes them, which
        changed the acquisition of this run.
    * - ``test-top-chain`` sees one decision error
@@ -104,21 +105,8 @@ Missed targets and failing tests
        in 2,293 are far more than a 1 dB loss gives at 12 dB, and their cause
        has not been found. The run is short, so the loop has not reached the
        tracking gear in SUP_TRACK.
-   * - ``test-top-nco-handover``
-     - Every handover check passes: the front NCO moves 675 MHz (0.27 Rs)
-       under lock in 96 steps of 4,194,304 (limit 5,825,422), each with one
-       marker at the DDC output and one at ``nsy_cfe`` with the step as
-       ``front_step``, no step in the fade, the report within 12.7 MHz of the
-       carrier (bound 34.8 MHz), the ``nsy_cfe`` frequency within 0.035
-       cycles per symbol (bound 0.047) and a BER of 4.2·10^-6 outside the
-       fade. The test fails on two things outside the handover, which also
-       fail with ``SUP_HAND_THRESH`` written to 0 after lock. The ``nsy_cfe``
-       model comparison fails 35 beats after the end of the 1 µs fade on the
-       ramp (one output sample off by 2), and ``nsy_cpe``, ``nsy_fsy`` and
-       ``nsy_llr`` follow. In acquisition an early frame is delivered with one
-       codeword, so the frame continuity check fails.
    * - ``test-top-range-retune``
-     - 1 decision error in 12,380 hard decisions in SUP_TRACK, where the
+     - 1 decision error in 12,086 hard decisions in SUP_TRACK, where the
        test requires none, in a codeword delivered shortly before the
        retune of the symbol rate. Before the gear steps of the nsy_tr
        chapter it was 19, 18 of them in the first codeword after the retune
@@ -143,10 +131,8 @@ Missed targets and failing tests
        judges the D = 64 stamps at the acceptance linewidth. With the gear
        steps its stamps lie -0.014 to +0.005 symbols from the channel's
        frame starts, where they drifted to -0.90 symbols before, and it
-       passed all 29 checks against a model with the gear steps. It fails
-       only on the nsy_tr model comparison (see the row on the nsy_tr
-       model). With the linewidth scaled to the acceptance ratio the
-       range D = 64 run matches three frames with 1 wrong decision of 2,560
+       passes all 29 checks, the nsy_tr model comparison included. With
+       the linewidth scaled to the acceptance ratio the range D = 64 run matches three frames with 1 wrong decision of 2,560
        (``-narrow`` targets below). The requirements state no linewidth for
        these rates.
    * - ``test-top-range-dec2`` to ``-dec32`` and the ``-narrow`` targets
@@ -195,54 +181,18 @@ Missed targets and failing tests
        ``csr_all_cfg`` in the clock after the first frame start that rises
        after the write, also for the five writes that complete in the clock
        of a frame start, and nsy_csr matches its register model in every
-       clock. Two units then leave their models. A change of
-       ``CPE.WIN_LEN`` (0x20 to 0x40) makes the nsy_cpe output differ in the
-       clock the new value arrives. In a run without that write, a change of
-       ``CFE.WIN_LOG2`` (5 to 6) made nsy_cfe differ 19 clocks after the
-       write, while the ``CFE`` gains of both gears, ``POL``, ``EQ``,
-       ``LLR``, ``AIN_IQ_GAIN``, ``FSY`` and every nsy_sup tunable kept all
-       units on their models. The nsy_cpe and nsy_cfe chapters allow
-       ``win_len`` and ``win_log2`` to change only with a flush, although the
-       register table makes these fields tunables applied at a frame start.
-       Either those units need a defined sampling point for them or the
-       fields must become mode registers. The ``TR_ACQ`` and ``TR_TRK`` gain
-       shifts are now sampled with every beat and applied through the gear
-       steps of the nsy_tr chapter, and nsy_tr matched a model that follows
-       that section through the three gain writes of the test.
-       ``TR_ACQ.LW_SHIFT`` is still static in nsy_tr, so a write under lock
-       changes the length of a long window that is under way. The test does
-       not write it. The BER after the writes was 0 in 4,661 decisions.
-   * - Frame stamps in the first frames of SUP_TRACK
-       (``test-top-range-stamps-d1``, ``test-top-range-stamps-d64``)
-     - Before the gear steps of the nsy_tr chapter the first stamps in
-       SUP_TRACK missed the tests' own bounds (0.302 DDC-output samples
-       against 0.25 at D = 1, 0.653 against 0.5 at D = 64) while the timing
-       loop settled over about eight frames. With the gear steps, and the
-       nsy_tr model changed to match, both tests passed every check (27 and
-       26): the timing error against the channel was -0.011 to +0.012
-       symbols at D = 1 and -0.011 to +0.011 at D = 64, and the worst stamp
-       fraction 0.046 and 0.045 samples. They stay listed because the nsy_tr
-       model in the repository does not yet take the gear steps.
-   * - nsy_tr model without the gear steps (``cmp-tr``, the nsy_tr
-       comparison of every top-level test)
-     - The nsy_tr chapter now moves the loop gains to the tracking shifts in
-       gear steps and samples the gain shifts with beat b-1. The RTL does so,
-       and dv/model/nsy_model_tr.cpp does not yet, so ``cmp-tr`` and the
-       nsy_tr comparison of the top-level tests report differences from the
-       first gear step on, and every unit after nsy_tr with it. With the
-       model changed as the chapter states (outside the repository), the
-       nsy_tr comparison passed in ``test-top-chain``, ``test-top-fade``,
-       ``test-top-fade-pilot``, ``test-top-dp-bpsk-mixed``,
-       ``test-top-stamp-d1``, ``test-top-stamp-d64``,
-       ``test-top-stamp-d64-narrow``, ``test-top-range-wrap``,
-       ``test-top-range-retune``, ``test-top-range-slip-fast``, ``-slow``,
-       ``test-top-range-stamps-d1``, ``-d64``, ``test-top-range-dec32``,
-       ``test-top-range-dec64`` and ``test-top-tunables``. Against the model
-       in the repository ``cmp-tr`` passed 25 and failed 22 cases. ``test-top-capture-symbols`` fails on it as well (20 of 28 checks
-       pass). The nsy_tr comparison fails at beat 342, and all 8,192 captured
-       symbols differ from the nsy_cpe model chain behind it, with both rails
-       of the first symbols reversed in sign, so that run does not judge the
-       symbol capture.
+       clock. With the nsy_tr model following the gear steps, the test now
+       passes all 25 checks. Every unit matched its model through every
+       write of the test, among them ``CPE.WIN_LEN`` (0x20 to 0x40), the
+       ``CFE`` window and the ``TR_ACQ`` and ``TR_TRK`` gain shifts, and the
+       BER after the writes was 0 in 4,681 decisions. Earlier runs had
+       nsy_cpe leave its model in the clock a new ``WIN_LEN`` arrived and
+       nsy_cfe 19 clocks after a ``WIN_LOG2`` write. The nsy_cpe and nsy_cfe
+       chapters were not read again for this run, so it has not been judged
+       whether they now define a sampling point for these fields or the
+       match depends on where the writes fall. ``TR_ACQ.LW_SHIFT`` is still
+       static in nsy_tr, so a write under lock changes the length of a long
+       window that is under way. The test does not write it.
    * - nsy_csr capture at a reserved tap (``cmp-csr``)
      - The nsy_csr chapter holds a capture that is armed or triggered when
        ``TAP`` is changed to 5 to 7 in its state, writing no row, until the
