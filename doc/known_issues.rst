@@ -193,17 +193,6 @@ Missed targets and failing tests
        match depends on where the writes fall. ``TR_ACQ.LW_SHIFT`` is still
        static in nsy_tr, so a write under lock changes the length of a long
        window that is under way. The test does not write it.
-   * - nsy_csr capture at a reserved tap (``cmp-csr``)
-     - The nsy_csr chapter holds a capture that is armed or triggered when
-       ``TAP`` is changed to 5 to 7 in its state, writing no row, until the
-       next arm. The register model does so. The RTL still takes a trigger at
-       ``TAP`` 5 to 7 (``CAPTURE_STATUS`` reads 2 where 1 is expected, with a
-       new ``START``), and writes rows again and reaches done once ``TAP`` is
-       back at 0 to 4 without an arm. ``cmp-csr`` fails its cases
-       ``random_traffic_11``, ``random_traffic_12`` and ``capture`` on these
-       reads, and 28 of its 31 checks pass, among them
-       ``capture_symbols`` and ``chapter_capture``. With the hold left out of
-       the model every comparison with the RTL passed.
    * - Acceptance 3 missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64)
        (``test-top-range-acquire``, outside CI)
      - At 2 x 300 kHz no frame is delivered whole and without a wrong

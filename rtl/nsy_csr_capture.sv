@@ -70,6 +70,8 @@ module nsy_csr_capture
   logic symbol_restart;
   logic half_q;
   logic reserved_tap;
+  logic held_q;
+  logic held;
   cplx_t [SYM_PER_BEAT-1:0] tap_symbols;
   logic line_lower_en;
   logic line_upper_en;
@@ -138,7 +140,7 @@ module nsy_csr_capture
     if (!rst_n) begin
       tap_valid_q <= 1'b0;
     end else begin
-      tap_valid_q <= tap_valid;
+      tap_valid_q <= tap_valid && !held;
     end
   end
 
@@ -163,9 +165,19 @@ module nsy_csr_capture
   assign fill_now = (write && fill_q != (ROW_W + 1)'(ROWS)) ? fill_q + 1'b1 : fill_q;
   assign pre_used = (fill_now < {1'b0, csr_capture_pre}) ? fill_now : {1'b0, csr_capture_pre};
   assign reserved_tap = csr_capture_tap > TAP_SYMBOLS;
-  assign trigger = (state_q == CAP_ARMED) && !csr_capture_arm
+  assign held = held_q || reserved_tap;
+  assign trigger = (state_q == CAP_ARMED) && !csr_capture_arm && !held
       && (csr_capture_trigger || (csr_capture_fade_en && sup_capture_fade)
           || (csr_capture_loss_en && sup_capture_loss));
+
+  // a reserved tap holds a running capture until the next arm
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else if (csr_capture_arm || reserved_tap) begin
+      held_q <= !csr_capture_arm && (state_q == CAP_ARMED || state_q == CAP_TRIGGERED);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
