@@ -6,7 +6,7 @@ PYTHON ?= python3
 ACCEPT_DIR := $(BUILD)/accept
 ACCEPT_CHANNEL := $(ACCEPT_DIR)/nsy_accept_channel
 ACCEPT_MODE ?= full
-# all, sp-bpsk, dp-qpsk or fade
+# all, sp-bpsk, dp-qpsk, fade or acquire (acceptance 3, the run of test-top-range-acquire)
 ACCEPT_ONLY ?= all
 # equalizer tracking of the RTL runs: cma (EQ reset value) or dd (EQ.DD_LMS set)
 ACCEPT_EQ ?= cma
@@ -17,5 +17,13 @@ $(ACCEPT_CHANNEL): dv/accept/nsy_accept_channel.cpp dv/env/nsy_tx.cpp dv/env/nsy
 
 .PHONY: accept
 accept: $(ACCEPT_CHANNEL) $(BUILD)/top/Vnsy_top
-	$(PYTHON) dv/accept/nsy_accept.py --rtl $(BUILD)/top/Vnsy_top --channel $(ACCEPT_CHANNEL) \
-	  --work $(ACCEPT_DIR)/work --mode $(ACCEPT_MODE) --only $(ACCEPT_ONLY) --eq $(ACCEPT_EQ)
+	status=0; \
+	if [ "$(ACCEPT_ONLY)" != acquire ]; then \
+	  $(PYTHON) dv/accept/nsy_accept.py --rtl $(BUILD)/top/Vnsy_top --channel $(ACCEPT_CHANNEL) \
+	    --work $(ACCEPT_DIR)/work --mode $(ACCEPT_MODE) --only $(ACCEPT_ONLY) --eq $(ACCEPT_EQ) || status=1; \
+	fi; \
+	if [ "$(ACCEPT_ONLY)" = all ] || [ "$(ACCEPT_ONLY)" = acquire ]; then \
+	  echo "acceptance 3, cold acquisition over the rate range"; \
+	  $(BUILD)/top/Vnsy_top range-acquire 21 0 8 +verilator+rand+reset+2 +verilator+seed+7 || status=1; \
+	fi; \
+	exit $$status
