@@ -31,46 +31,52 @@ and map to logic, so the flow's memory limit is raised to 8,192 bits in
 Synthesis results
 -----------------
 
-The whole top was not synthesized. Single units reach 100,000 to 670,000
+The whole top was not synthesized. Single units reach 80,000 to 670,000
 cells and take 20 minutes to over three hours each in this flow, so every unit
 is synthesized alone from the same configuration and constraints. The table
-gives what was run. "Current" is the RTL of this release. "Previous" is the
-RTL of the previous release, which differs from the current one in the units
-marked so by the changes named below the table. "Older" is the RTL before the
-23-beat carrier loop, the AGC tracking gear and the capture SRAM.
+gives what was run. "Current" is the RTL of this release, "previous" the RTL
+of the previous release and "earlier" the release before that. The units
+marked previous or earlier have changed since, as listed below the table.
 
 =========  ========  ========  ======================  =============  ============================================
 Unit       RTL       Cells     Macros                  Worst slack    Worst register-to-register path
                                                        (ps)
 =========  ========  ========  ======================  =============  ============================================
-nsy_csr    current   17,426    9 fakeram7_2048x39      +633           +1,242 ps, capture state to the capture
+nsy_csr    previous  17,426    9 fakeram7_2048x39      +633           +1,242 ps, capture state to the capture
                                                                       start row
-nsy_sup    current   29,575    2 fakeregfile_128x64    +135           +466 ps, step timer to relock count
-nsy_ain    older     230,044   4 fakeregfile_128x64    -1.7           +535 ps, AGC gain to gain product
+nsy_sup    previous  29,575    2 fakeregfile_128x64    +135           +466 ps, step timer to relock count
+nsy_ain    current   227,641   4 fakeregfile_128x64    -49.9          +419 ps, AGC lock count to the AGC gain
 nsy_pol    current   288,607   none                    +124.5         +124.5 ps, CORDIC iteration index to
                                                                       ``cordic_q`` in ``nsy_pol_est``
-nsy_ddc    -         -         -                       -              not finished
-nsy_tr     current   671,552   none                    -116           +311 ps, inside a Farrow interpolator
+nsy_ddc    current   553,012   none                    -118.7         +455 ps, mixer output to the gearbox
+                                                                      scale register
+nsy_tr     previous  671,552   none                    -116           +311 ps, inside a Farrow interpolator
 nsy_eq     -         -         -                       -              not finished
-nsy_cfe    previous  293,183   none                    +180           +180 ps, loop gain ``kr`` to the loop
-                                                                      update
-nsy_cpe    older     459,873   30 fakeregfile_128x64   -268           +493 ps, inside the CORDIC
-nsy_fsy    current   83,444    none                    -62            +466 ps, miss count to ``fsy_tr_defer``
-nsy_llr    previous  102,750   16 fakeregfile_128x64   -41            +498 ps, frame side to the pilot position
+nsy_cfe    previous  292,346   none                    +137.3         +137.3 ps, loop low-pass to the smoother
+nsy_cpe    earlier   462,974   30 fakeregfile_128x64   -127           +455 ps, inside the CORDIC
+nsy_fsy    previous  83,444    none                    -62            +466 ps, miss count to ``fsy_tr_defer``
+nsy_llr    earlier   102,750   16 fakeregfile_128x64   -41            +498 ps, frame side to the pilot position
 =========  ========  ========  ======================  =============  ============================================
 
-The previous ``nsy_cfe`` lacks the held rate and the range reduction of the
-frequency register, and the previous ``nsy_llr`` lacks the erased counts.
-``nsy_ddc`` and ``nsy_eq`` (previous RTL) and ``nsy_cpe`` (previous RTL) were
-still in synthesis when these figures were recorded.
+Since the runs marked previous, ``nsy_csr`` gained the handover registers
+and the symbol capture tap, ``nsy_sup`` the front-NCO handover, the held
+frequency report and the DD-LMS start, ``nsy_tr`` the timing gear steps,
+``nsy_cfe`` the one-beat differential with its second CORDIC and the stream
+exchange mark, and ``nsy_fsy`` lost the forced hand-over after an exchange.
+``nsy_cpe`` has the per-lane stream state and the window-length rule since
+its run, and ``nsy_llr`` the erased counts. ``nsy_eq`` (RTL of the previous
+release) had not finished after more than three hours when these figures were
+recorded, and neither had ``nsy_cfe`` at the current RTL.
 
 Every negative figure in the worst-slack column is a path from a unit port
-(``sup_tr_fade`` into the ``nsy_tr`` loop integrator, ``csr_fsy_cfg`` into
-``fsy_tr_defer``, ``sup_llr_ctl`` into the FIFO tiles of ``nsy_llr``, and the
-``nsy_ain`` and ``nsy_cpe`` ports), which the 30 % port budget makes fail and
-which starts at a register of the neighbouring unit at the top. The area
-against the architecture's estimate of 450,000 to 600,000 cells for the whole
-block is listed in the known issues.
+(``csr_ddc_cfg`` into the ``nsy_ddc`` gearbox scale, ``csr_ain_cfg`` into the
+``nsy_ain`` phase product, ``sup_tr_fade`` into the ``nsy_tr`` loop
+integrator, ``csr_cpe_cfg`` into the ``nsy_cpe`` window sums, ``csr_fsy_cfg``
+into ``fsy_tr_defer`` and ``sup_llr_ctl`` into the FIFO tiles of
+``nsy_llr``), which the 30 % port budget makes fail and which starts at a
+register of ``nsy_csr`` or ``nsy_sup`` at the top. No register-to-register
+path fails in any unit run. The area against the architecture's estimate of
+450,000 to 600,000 cells for the whole block is listed in the known issues.
 
 ``nsy_pol`` meets timing in ``make synth DESIGN=nsy_pol``, with at least
 124.5 ps of slack on every path and no negative slack. Its earlier failures

@@ -15,26 +15,16 @@ Missed targets and failing tests
 
    * - Item
      - Reason
-   * - Acceptance 1, DP-QPSK loss (``make accept ACCEPT_ONLY=dp-qpsk
-       ACCEPT_MODE=short``)
-     - The RTL gave BER 5.0·10^-3 at Es/N0 10 dB (111.5 errors in 22,272
-       bits) and 6.3·10^-4 at 12 dB (111 errors in 175,360 bits). The
-       crossing interpolated between them, 11.56 dB, is a loss of 1.76 dB
-       against the 1.5 dB target. The same run gave 2.82 dB before the
-       ``nsy_cfe`` estimator took its value from the one-beat differential.
-       The run was made before the magnitude test and the 14-iteration coarse
-       angle of that estimator were added and has not been repeated. The
-       full mode has not been run. The errors shortly after lock (row
-       below) are one likely part of the rest.
-   * - Acceptance 2, fade recovery (``make accept``)
-     - At 2.5 GBaud with 10 dB fades from Es/N0 10.79 dB (the BER 10^-3
-       point of theory plus the 1.0 dB loss target plus 3 dB) the 20 µs fade
-       is met: recovery after 512 symbols and a BER of 8.1·10^-5 from 8,256
-       symbols after it, no frame misaligned. The 200 µs fade is missed: the
-       flags clear after 4,608 symbols, but no LLR is delivered from 8,256
-       symbols after it, 11 codewords are misframed and 3 frame numbers are
-       out of order. The BER 10^-3 point of the RTL itself was not measured
-       for this run.
+   * - Acceptance 1, DP-QPSK loss (``make accept ACCEPT_ONLY=dp-qpsk``)
+     - In the full mode the RTL gave BER 5.1·10^-3 at Es/N0 10 dB,
+       3.1·10^-3 at 10.5 dB, 1.9·10^-3 at 11 dB, 1.4·10^-3 at 11.5 dB and
+       6.0·10^-4 at 12 dB, each over at least 111 errors. BER 10^-3 falls at
+       11.69 dB, a loss of 1.89 dB against the 1.5 dB target. It was 2.82 dB
+       (short mode) and 2.56 dB (full mode) before the ``nsy_cfe`` estimator
+       took its value from the one-beat differential, and 1.76 dB in the
+       short mode on an intermediate revision of that estimator. The QPSK
+       errors shortly after lock (row below) are one likely part of the
+       rest.
    * - QPSK errors shortly after lock (``test-top-sweep-alias``,
        ``test-top-dp-swap``, ``test-top-dp-offset``)
      - The six frames that these tests count from the second whole frame in
@@ -175,72 +165,68 @@ Missed targets and failing tests
        every model comparison passes. Two codewords of the frame that holds
        the end of the 10 dB fade are delivered before their decisions are
        due with about half their decisions wrong, so they count as
-       misframed. Acceptance 2 sees the same at its lower level (row above).
-   * - Tunables that the unit chapters hold static (``test-top-tunables``)
-     - Under frame lock at 2.5 GBaud every one of 46 changed fields reaches
-       ``csr_all_cfg`` in the clock after the first frame start that rises
-       after the write, also for the five writes that complete in the clock
-       of a frame start, and nsy_csr matches its register model in every
-       clock. With the nsy_tr model following the gear steps, the test now
-       passes all 25 checks. Every unit matched its model through every
-       write of the test, among them ``CPE.WIN_LEN`` (0x20 to 0x40), the
-       ``CFE`` window and the ``TR_ACQ`` and ``TR_TRK`` gain shifts, and the
-       BER after the writes was 0 in 4,681 decisions. Earlier runs had
-       nsy_cpe leave its model in the clock a new ``WIN_LEN`` arrived and
-       nsy_cfe 19 clocks after a ``WIN_LOG2`` write. The nsy_cpe and nsy_cfe
-       chapters were not read again for this run, so it has not been judged
-       whether they now define a sampling point for these fields or the
-       match depends on where the writes fall. ``TR_ACQ.LW_SHIFT`` is still
-       static in nsy_tr, so a write under lock changes the length of a long
-       window that is under way. The test does not write it.
+       misframed. This run predates the carrier and timing changes of this
+       release and was not repeated. Acceptance 2 now meets both of its fades
+       with no frame misaligned (verification chapter).
    * - Acceptance 3 missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64)
-       (``test-top-range-acquire``, outside CI)
+       (``make accept ACCEPT_ONLY=acquire``, which runs
+       ``test-top-range-acquire``)
      - At 2 x 300 kHz no frame is delivered whole and without a wrong
        decision within 1.5 times the limit of 67,584 symbols at these two
        points, and lock is lost and retaken (frame numbers restart). The
-       other seven rate points meet the limit with 12,757 to 18,040 symbols.
+       other seven rate points meet the limit with 12,757 to 18,040 symbols,
+       the same figures on this release as on the previous one.
        The cause is the laser phase noise at these rates, as in
        ``test-top-range-dec64``. With the linewidth at the acceptance ratio
        (7,200 and 3,375 Hz per laser) the same points met the limit with
        10,623 and 11,634 symbols before the last carrier changes. Acceptance 3
        states no linewidth.
+   * - Mutant equivalence proofs are not run by eqy or mcy
+     - The requirements name eqy or mcy for proving a surviving mutant
+       equivalent. M04 is proved by the Yosys ``equiv`` passes and M17, M19,
+       M25, M26 and M31 by SymbiYosys k-induction on a miter of the original
+       and the mutated module (``make prove-mutants``,
+       ``dv/mutants/README.rst``), with the assumptions of M19 and M25 proved
+       on the parent. No eqy or mcy configuration exists. The proofs run
+       outside CI, and one link of the M25 argument (the flush wiring in
+       ``nsy_top``) was read, not proved.
    * - CI wall time over the ten-minute aim
-     - ``bash .ci/run`` took 26 min 41 s on 8 cores in a clean clone, while
-       four synthesis runs shared the machine. ``make mutants`` took 682 s of
-       it at 8 jobs. Most of a mutant's time is the Verilator build of its
-       unit testbench (``test-llr`` built in 280 s and ran in 3 s on a loaded
-       machine), and every mutant needs its own build. The runner lints only
-       the mutated unit, skips mutants that are proved or waived, and starts
-       the slow units first. ``.ci/run`` now installs ccache and compiles every
-       Verilator build through it, so a mutant reuses the objects that
-       ``make test`` compiled for its unit wherever the mutation leaves the
-       generated file alone. Measured on single mutants, this took an
-       ``nsy_llr`` mutant from 287 s to 129 s and an ``nsy_sup`` mutant from
-       59 s to 11 s (``doc/verification.rst``). M19, M25 and M26 are now
-       proved and no longer run. ``bash .ci/run`` and ``make
-       mutants`` were not run again, so the CI wall time with the cache is
-       not known.
+     - ``bash .ci/run`` took 16 min 52 s on 8 cores in a clean clone with an
+       empty home folder, while four synthesis runs shared the machine
+       (26 min 41 s in the previous release). ``make mutants`` took 237 s of
+       it for the 22 mutants that run, against 682 s before, because
+       ``.ci/run`` now installs ccache and every Verilator build goes through
+       it, so a mutant reuses the objects that ``make test`` compiled for its
+       unit wherever the mutation leaves the generated file alone. Most of
+       the rest is ``make test`` (69 targets) and the Verilator build of the
+       top-level harness.
    * - Synthesis and timing of every unit at its current RTL
-     - The whole top has not been synthesized. ``nsy_csr``, ``nsy_pol``,
-       ``nsy_tr``, ``nsy_fsy`` and ``nsy_sup`` were synthesized at their
-       current RTL, ``nsy_cfe`` and ``nsy_llr`` at the previous release,
-       ``nsy_ain`` and ``nsy_cpe`` before that, and ``nsy_ddc`` and ``nsy_eq``
-       did not finish (implementation chapter). The port paths that fail in
-       ``nsy_tr`` (-116 ps), ``nsy_fsy`` (-62 ps), ``nsy_llr`` (-41 ps),
-       ``nsy_ain`` and ``nsy_cpe`` start at a register of the neighbouring
-       unit at the top and have not been timed there. The gradient stage of
-       ``nsy_eq_taps`` is longer with the three-multiply form and has not been
-       timed in the flow. ``make pnr`` has not been run.
+     - The whole top has not been synthesized. ``nsy_ain``, ``nsy_pol`` and
+       ``nsy_ddc`` were synthesized at their current RTL, ``nsy_csr``,
+       ``nsy_sup``, ``nsy_tr``, ``nsy_cfe`` and ``nsy_fsy`` at the previous
+       release, ``nsy_cpe`` and ``nsy_llr`` at the release before, and
+       ``nsy_eq`` did not finish (implementation chapter). No
+       register-to-register path fails in these runs. The port paths that
+       fail against the 30 % port budget, in ``nsy_ddc`` (-118.7 ps),
+       ``nsy_tr`` (-116 ps), ``nsy_cpe`` (-127 ps), ``nsy_fsy`` (-62 ps),
+       ``nsy_ain`` (-49.9 ps) and ``nsy_llr`` (-41 ps), start at a register of
+       ``nsy_csr`` or ``nsy_sup`` at the top and have not been timed there.
+       The gradient stage of ``nsy_eq_taps`` is longer with the
+       three-multiply form, and the gear logic of ``nsy_tr`` and the second
+       CORDIC of ``nsy_cfe`` are new, and none of them has been timed in the
+       flow. ``make pnr`` has not been run.
    * - Area well over the estimate
-     - Unit synthesis gives 671,552 cells for ``nsy_tr``, 459,873 for an
-       older ``nsy_cpe``, 293,183 for ``nsy_cfe``, 288,607 for ``nsy_pol`` and
-       230,044 for an older ``nsy_ain``, and an earlier module run put
-       ``nsy_eq`` near 0.95 million, against an estimate of 450,000 to
-       600,000 for the whole block. The equalizer's 84 gradient products
-       (three per complex tap, previously 112) run at the full beat rate,
-       because DD-LMS must be able to update from every window, and the
-       sixteen interpolators of ``nsy_tr`` are full-rate Farrow structures.
-       ``nsy_eq`` has not been synthesized with the three-multiply gradient.
+     - Unit synthesis gives 671,552 cells for ``nsy_tr``, 553,012 for
+       ``nsy_ddc``, 462,974 for ``nsy_cpe``, 292,346 for ``nsy_cfe``,
+       288,607 for ``nsy_pol`` and 227,641 for ``nsy_ain``, and an earlier
+       module run put ``nsy_eq`` near 0.95 million, against an estimate of
+       450,000 to 600,000 for the whole block. The equalizer's 84 gradient
+       products (three per complex tap, previously 112) run at the full beat
+       rate, because DD-LMS must be able to update from every window, the
+       sixteen interpolators of ``nsy_tr`` are full-rate Farrow structures,
+       and the 32 rotations per clock of the ``nsy_ddc`` front NCO and its
+       halfband stages run at the converter rate. ``nsy_eq`` has not been
+       synthesized with the three-multiply gradient.
 
 Features not built
 ------------------
@@ -301,6 +287,11 @@ Limits and weaknesses
        (``dv/model/nsy_model_csr.h``, checked by ``cmp-csr``) runs beside the
        block in ``test-top-registers`` and ``test-top-tunables`` only, so the
        other top tests take the nsy_csr outputs from the design.
+   * - ``TR_ACQ.LW_SHIFT`` is static in nsy_tr
+     - The register table makes the ``TR_ACQ`` word a tunable, and nsy_tr
+       takes its gain shifts with every beat, but ``LW_SHIFT`` is static in
+       the unit, so a write under lock changes the length of a long window
+       under way. ``test-top-tunables`` does not write it.
    * - Frame length, pilots and codeword length change only by a retune
      - ``FRAME_LEN``, ``PILOT`` and ``LLR_NCW`` are mode registers, because
        ``nsy_fsy``, ``nsy_cpe`` and ``nsy_llr`` take them as static between

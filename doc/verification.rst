@@ -764,110 +764,47 @@ figures come from ``make accept``.
    * - Target
      - Result
    * - ``make test``
-     - 52 of 64 targets pass and 12 fail, each listed as a known issue, with
-       no unlisted failure. ``test-top-capture`` was added after that run and
-       passes when run alone (17 checks). ``test-top-nco-handover`` was added
-       with the front-NCO handover, after that run, and fails when run alone
-       (listed), so the suite has 66 targets. The handover is enabled by the
-       reset value of ``SUP_HAND_THRESH``. With it built, ``test-sup``,
-       ``test-csr``, ``cmp-csr`` and every top-level test in CI were run one
-       by one, not as ``make test``: the passing tests below still pass, and
-       the listed failures fail with their listed figures. The other unit
-       tests and model comparisons were not run again.
+     - 69 targets. 60 pass and 9 fail, each listed as a known issue, with no
+       unlisted failure.
    * - Unit tests and model comparisons
-     - In that run every unit test and every model comparison passed, among
-       them ``cmp-fsy`` (161 checks), ``cmp-ddc`` (53, with the level
-       limiter), ``cmp-eq`` (171, with the gated DP-BPSK separation, the
-       10-beat DP-BPSK loop and the degenerate detector), ``cmp-cfe`` (28),
-       ``cmp-cpe`` (61), ``cmp-llr`` (84, with the erased counts),
-       ``cmp-pol`` (57, ``lpf_shift`` sampled at the norm step), ``cmp-csr``
-       (24, with the tap window) and ``test-tr-gate`` (9,333,237 checks,
-       361 armed beats with the drop point on the end of a beat). Since the
-       stream exchange mark, ``cmp-fsy`` (160 of 161) and ``cmp-cpe`` fail
-       until the models follow the mark, as the known issues state, and
-       ``test-cpe`` has 113 checks.
+     - Every unit test and every model comparison passes, among them
+       ``cmp-tr`` (47 checks, with the gear steps), ``cmp-cfe`` (40, with the
+       one-beat differential and the window length taken per window),
+       ``cmp-cpe`` (79, with the per-lane stream state and the window length
+       taken per beat), ``cmp-eq`` (217, with the exchange mark),
+       ``cmp-fsy`` (161), ``cmp-csr`` (31, with the symbol capture tap and the
+       hold at a reserved tap), ``cmp-front`` (12), ``test-sup`` (35,139,
+       with the handover and the DD-LMS start), ``test-csr`` (89,073) and
+       ``test-tr-gate`` (9,333,237).
    * - Top-level tests in CI
-     - Pass: ``test-top-reset``, the fade tests ``test-top-fade``,
-       ``-fade-pilot`` and ``test-top-slip-in-fade`` (every fade check and
-       every model comparison), ``test-top-jump-bpsk-pi``,
-       ``test-top-dp-bpsk``, ``test-top-alpha-x`` and
-       ``-alpha-y``, ``test-top-doppler``, ``test-top-noisy-pilot``,
-       ``test-top-pilots-off``, ``-16`` and ``-4096``,
-       ``test-top-registers``, ``test-top-stall``, ``test-top-taps``,
-       ``test-top-capture``, ``test-top-capture-symbols``, the stamp tests at D = 1 (``test-top-stamp-d1``,
-       ``test-top-range-stamps-d1``) and ``test-top-range-stamps-d64``, and
-       the slip-gate tests ``test-top-range-slip-fast`` and ``-slip-slow``.
-       Fail, listed as known issues: ``test-top-chain`` (one decision
-       error), ``test-top-jump-qpsk-half-pi``, ``-jump-qpsk-pi`` and
-       ``test-top-sweep-alias`` (SP-QPSK tracking), ``test-top-dp-qpsk``,
-       ``-dp-swap`` and ``-dp-offset``, ``test-top-dp-bpsk-mixed`` (model
-       comparisons after the stream exchange), ``test-top-fade-doppler``,
-       ``test-top-range-wrap``, ``test-top-range-retune``,
-       ``test-top-range-dec64``, ``test-top-stamp-d64`` and
-       ``test-top-nco-handover``.
-   * - Register and stamp tests after that run
-     - Run alone with ``make <target>`` once the register model was put
-       beside the block and the stamp checks were shared, not in a CI run.
-       Pass: ``test-top-registers`` (6 checks, nsy_csr equal to its model in
-       8,002 clocks with 1,990 reads), ``test-top-reset``,
+     - Pass, with every unit model comparison: ``test-top-reset``, the fade
+       tests ``test-top-fade``, ``-fade-pilot`` and ``test-top-slip-in-fade``,
+       the phase jumps ``test-top-jump-bpsk-pi``, ``-jump-qpsk-pi`` and
+       ``-jump-qpsk-half-pi``, ``test-top-dp-qpsk``, ``test-top-dp-bpsk``,
+       ``test-top-dp-bpsk-mixed``, ``test-top-alpha-x`` and ``-alpha-y``,
+       ``test-top-doppler``, ``test-top-nco-handover``,
+       ``test-top-noisy-pilot``, ``test-top-pilots-off``, ``-16`` and
+       ``-4096``, ``test-top-registers``, ``test-top-tunables``,
        ``test-top-stall``, ``test-top-taps``, ``test-top-capture``,
-       ``test-top-stamp-d1`` (29 checks, every stamp equal to the model
-       stamp, timing error +0.04 to +0.06 symbols) and ``cmp-csr`` (24).
-       Fail, listed as known issues: ``test-top-tunables`` (19 of 26 checks
-       pass, every ``csr_all_cfg`` field on time and nsy_csr equal to its
-       model in 17,450 clocks, but nsy_tr, nsy_cpe and the units after them
-       leave their models), ``test-top-stamp-d64-narrow`` (23 of 29, stamps
-       exact but the timing error reaches -0.90 symbols),
-       ``test-top-range-stamps-d1`` (26 of 27), ``test-top-range-stamps-d64``
-       (24 of 27) and ``test-top-stamp-d64`` (10 of 22, no SUP_TRACK as
-       before). The suite now has 67 targets.
-   * - Capture register model with ``HALF``, the reserved taps and the hold
-     - Run alone with ``make <target>`` after the register model took the
-       capture rules of the nsy_csr chapter. ``test-csr`` passes (89,073
-       checks) and ``test-top-registers`` passes (6 checks, nsy_csr equal to
-       its model in 8,002 clocks with 1,990 reads). ``cmp-csr`` passes 28 of
-       31 checks. Its case ``capture_symbols`` passes with 3 done captures,
-       8 triggers inside a symbol row, 10 between rows, 386 flushes with a
-       half row open and 11 arms at ``TAP`` 5 to 7 that ended a capture.
-       Three cases fail on a capture held at a reserved tap, and
-       ``test-top-capture-symbols`` fails (20 of 28) on the nsy_tr model,
-       both listed as known issues.
-   * - nsy_tr model with the gear steps
-     - Run alone with ``make <target>`` after the nsy_tr model took the gear
-       steps of its chapter, not in a CI run. In every top-level run below
-       each unit matched its model. Pass: ``cmp-tr`` (47 checks),
-       ``cmp-front`` (12), ``test-top-fade`` (28), ``test-top-fade-pilot``
-       (28), ``test-top-stamp-d1`` (29), ``test-top-stamp-d64-narrow`` (29),
-       ``test-top-range-stamps-d1`` (27), ``test-top-range-stamps-d64``
-       (26), ``test-top-alpha-x`` (20), ``test-top-tunables`` (25),
-       ``test-top-range-slip-fast`` (24), ``test-top-range-slip-slow`` (21),
-       ``test-top-dp-bpsk-mixed`` (20), ``test-top-dp-qpsk`` (20),
-       ``test-top-jump-bpsk-pi``, ``-jump-qpsk-pi`` and
-       ``-jump-qpsk-half-pi`` (23 each) and ``test-top-nco-handover`` (25).
-       Fail, listed as known issues: ``test-top-chain`` (24 of 25, one wrong
-       decision of 67,105), ``test-top-range-retune`` (39 of 40, one of
-       12,086 in SUP_TRACK), ``test-top-stamp-d64`` (22 of 26, lock lost
-       after 4 of 6 stamps), ``test-top-range-wrap`` (17 of 18, 5 of 2,293),
-       ``test-top-range-dec64`` (16 of 18, no frame matched),
-       ``test-top-fade-doppler`` (25 of 28), ``test-top-dp-swap`` (19 of 20,
-       BER 1.8·10^-3), ``test-top-dp-offset`` (19 of 20, 6.3·10^-3) and
-       ``test-top-sweep-alias`` (20 of 21, 4.4·10^-3). Two copies of the
-       model were built against the RTL, one without the hold of the dwell
-       count and one without its hold on a faded error, and ``cmp-tr``
-       failed with each (case ``long_window_holdover``). The other tests were
-       not run with this model.
+       ``test-top-capture-symbols``, the stamp tests ``test-top-stamp-d1``,
+       ``-stamp-d64-narrow``, ``test-top-range-stamps-d1`` and ``-d64``, and
+       the slip-gate tests ``test-top-range-slip-fast`` and ``-slip-slow``.
+       Fail, listed as known issues: ``test-top-chain`` (one decision error
+       in 67,105), ``test-top-sweep-alias``, ``test-top-dp-swap`` and
+       ``-dp-offset`` (QPSK errors shortly after lock),
+       ``test-top-fade-doppler``, ``test-top-range-wrap`` (5 of 2,293),
+       ``test-top-range-retune`` (1 of 12,086), ``test-top-range-dec64`` and
+       ``test-top-stamp-d64`` (laser phase noise at 28.125 MBaud).
    * - Top-level tests outside CI
      - ``test-top-range-dec8`` and ``-dec16-narrow`` pass. The other
        decimation tests, ``test-top-range-doppler``,
        ``test-top-range-acquire``, ``test-top-fade-slow`` and
        ``test-top-fade-long`` fail as the known issues state.
    * - ``make mutants``
-     - 28 rows. In the CI run 22 of the 25 that ran were killed, and M19,
-       M25 and M26 survived and were listed. M04 was proved equivalent and
-       M17 and M31 were waived, so they were not run. M02 is killed by
-       ``test-tr-gate`` and M20 by ``test-sup``. The table took 682 s at
-       8 jobs. Since then M17, M19, M25, M26 and M31 are proved equivalent, and
-       ``make mutants`` was not run again.
+     - 28 rows. The 22 that run are killed, and M04, M17, M19, M25, M26 and
+       M31 are proved equivalent (``make prove-mutants``), so they are not
+       run. None is waived. The table took 237 s at 8 jobs with the compiler
+       cache that ``make test`` filled.
    * - ``make mutants``, compiler cache
      - Single mutants, one job each, on a machine shared with synthesis runs
        (load about 19), with the cache filled first by the unit test as in
@@ -887,28 +824,24 @@ figures come from ``make accept``.
        without its assumptions and for M19 with only two clocks assumed after
        a clear. A guarantee of five clocks without a sweep after SUP_IDLE is
        not proved in ``nsy_sup``.
-   * - ``make ACCEPT_ONLY=sp-bpsk accept``
-     - Both receivers meet the loss target with CMA equalizer tracking, with
-       ``nsy_sup`` selecting the carrier tracking gains after the settle
-       time (table below).
+   * - ``make accept`` (full, all parts)
+     - Acceptance 1: SP-BPSK meets the loss target with CMA equalizer
+       tracking in the RTL and in the floating-point chain (table below).
+       DP-QPSK gives BER 5.1·10^-3 at 10 dB, 3.1·10^-3 at 10.5 dB,
+       1.9·10^-3 at 11 dB, 1.4·10^-3 at 11.5 dB and 6.0·10^-4 at 12 dB, each
+       over at least 111 errors. Es/N0 at 10^-3 is 11.69 dB, a loss of
+       1.89 dB against the 1.5 dB target: missed. Acceptance 2, 10 dB fades
+       from Es/N0 10.70 dB (3 dB above the RTL's BER 10^-3 point measured in
+       the same run): the 20 µs fade recovers after 512 symbols with a BER of
+       8.1·10^-5 and the 200 µs fade after 512 symbols with 1.6·10^-4, both
+       from 8,256 symbols after the fade, no misframed codeword and no
+       numbering error: met. Acceptance 3: table below.
    * - ``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept``
      - With DD-LMS equalizer tracking (``EQ`` read back as 0x10070005 in
        every run), started by ``nsy_sup`` after the carrier tracking gear
-       and 8,191 ticks from carrier lock, the RTL BER is 1.99·10^-3 at
-       7.0 dB and 8.54·10^-4 at 7.5 dB. Es/N0 at 10^-3 is 7.41 dB, a loss of
-       0.62 dB against the 1.0 dB target: met. Higher points are not part of
-       this run and were run singly (known issues, equalizer tracking row).
-   * - ``make ACCEPT_ONLY=dp-qpsk accept``
-     - BER 6.4·10^-3 at 10 dB, 8.2·10^-3 at 10.5 dB, 7.7·10^-3 at 11 dB,
-       6.1·10^-3 at 11.5 dB, 6.0·10^-3 at 12 dB (131 errors) and 4.2·10^-5
-       at 13 dB (116 errors). Es/N0 at 10^-3 is 12.36 dB, a loss of 2.56 dB
-       against the 1.5 dB target: missed.
-   * - ``accept`` (full), acceptance 2
-     - 10 dB fades from Es/N0 10.79 dB. The 20 µs fade is met (recovery
-       after 512 symbols, BER 8.1·10^-5 from 8,256 symbols after it, no
-       misframed codeword). The 200 µs fade is missed (recovery after 4,608
-       symbols, but no LLR from 8,256 symbols after it, 11 misframed
-       codewords and 3 numbering errors).
+       and 8,191 ticks from carrier lock, the RTL BER is 1.59·10^-3 at
+       7.0 dB and 8.47·10^-4 at 7.5 dB. Es/N0 at 10^-3 is 7.37 dB, a loss of
+       0.58 dB against the 1.0 dB target: met.
 
 .. list-table::
    :header-rows: 1
@@ -919,15 +852,15 @@ figures come from ``make accept``.
      - Loss
      - Against the 1.0 dB target
    * - RTL
-     - 7.72 dB
-     - 0.93 dB
+     - 7.70 dB
+     - 0.91 dB
      - met
    * - Floating-point chain
      - 7.05 dB
      - 0.26 dB
      - met
 
-Acceptance 3 from ``test-top-range-acquire`` (seed 21, SP-BPSK, Es/N0
+Acceptance 3 from ``make accept ACCEPT_ONLY=acquire``, which runs ``test-top-range-acquire`` (seed 21, SP-BPSK, Es/N0
 12 dB, 2 x 300 kHz linewidth, frame 1,024 symbols, limit 67,584 symbols from
 the release of reset).
 
@@ -957,7 +890,7 @@ the release of reset).
      - 1
      - +50 ppm
      - -Rs/5
-     - 16,852 symbols
+     - 12,764 symbols
      - met
    * - 1.2 GBaud
      - 2
@@ -975,7 +908,7 @@ the release of reset).
      - 8
      - -50 ppm
      - +Rs/5
-     - 14,738 symbols
+     - 15,763 symbols
      - met
    * - 200 MBaud
      - 16

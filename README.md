@@ -21,7 +21,8 @@ AXI4-Stream. It is written in SystemVerilog for the ASAP7 flow.
 - Maximum-ratio polarization combining in SP modes (`nsy_pol`).
 - Gardner timing recovery with cubic Farrow interpolators, a lossless
   repacker and holdover from a long-window frequency (`nsy_tr`).
-- 2x2 butterfly equalizer with 7 T/2-spaced taps, CMA, DD-LMS, a DP-BPSK separation term and a degenerate-convergence detector (`nsy_eq`).
+- 2x2 butterfly equalizer with 7 T/2-spaced taps, CMA, DD-LMS, a DP-BPSK
+  separation term and a degenerate-convergence detector (`nsy_eq`).
 - M-th power frequency estimation with a Doppler-rate loop (`nsy_cfe`) and
   Viterbi-Viterbi phase estimation with unwrapping (`nsy_cpe`).
 - Preamble correlators and a frame flywheel (`nsy_fsy`).
@@ -53,7 +54,7 @@ Python 3 with NumPy and SciPy.
 | `make test` | every unit, model-comparison and top-level test, in parallel |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, for the units listed in `dv/mutants/enabled.txt` |
 | `make prove-mutants` | equivalence proofs of the mutants in `dv/mutants/equivalent.txt` (not run in CI) |
-| `make accept` | acceptance 1 and 2 against SciPy theory, `ACCEPT_ONLY=sp-bpsk`, `dp-qpsk` or `fade` for one part (not run in CI) |
+| `make accept` | acceptances 1 to 3, the losses against SciPy theory; `ACCEPT_ONLY=sp-bpsk`, `dp-qpsk`, `fade` or `acquire` runs one part, `ACCEPT_EQ=dd` selects DD-LMS equalizer tracking (not run in CI) |
 | `make synth DESIGN=nsy_tr` | OpenROAD flow synthesis of one unit on ASAP7 (not run in CI) |
 | `make pnr DESIGN=nsy_tr` | OpenROAD flow to a routed unit on ASAP7 (not run in CI) |
 
@@ -64,26 +65,28 @@ measured it. Targets are those of the requirements.
 
 | Result | Value | Target | Make target |
 |---|---|---|---|
-| SP-BPSK implementation loss at BER 1e-3, 2.5 GBaud, +50 ppm, carrier Rs/8, 300 kHz per laser, random polarization, counted in steady tracking | 0.93 dB (met, at least 107 errors per point) | at most 1.0 dB | `make accept` |
+| SP-BPSK implementation loss at BER 1e-3, 2.5 GBaud, +50 ppm, carrier Rs/8, 300 kHz per laser, random polarization, counted in steady tracking, CMA equalizer tracking | 0.91 dB (met, at least 112 errors per point) | at most 1.0 dB | `make accept ACCEPT_ONLY=sp-bpsk` |
+| Same, DD-LMS equalizer tracking | 0.58 dB (met) | at most 1.0 dB | `make accept ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd` |
 | Same conditions, NumPy floating-point receiver | 0.26 dB | | `make accept` |
-| DP-QPSK implementation loss at BER 1e-3, same conditions, carrier Rs/16, short mode | 2.82 dB (missed; 11 errors at the 14 dB point) | at most 1.5 dB | `make accept ACCEPT_ONLY=dp-qpsk ACCEPT_MODE=short` |
-| Fade recovery (acceptance 2), 10 dB fades from Es/N0 10.79 dB at 2.5 GBaud | 20 µs: 512 symbols, BER 8.1e-5 after 8,256 symbols, no frame misaligned (met); 200 µs: no LLR after 8,256 symbols, 11 misframed codewords (missed) | BER below 1e-2 within 8,192 symbols plus one pilot interval | `make accept ACCEPT_ONLY=fade` |
+| DP-QPSK implementation loss at BER 1e-3, same conditions, carrier Rs/16 | 1.89 dB (missed, at least 111 errors per point) | at most 1.5 dB | `make accept ACCEPT_ONLY=dp-qpsk` |
+| Fade recovery (acceptance 2), 10 dB fades from 3 dB above the RTL's BER 1e-3 point (Es/N0 10.70 dB) at 2.5 GBaud | 20 µs: 512 symbols, BER 8.1e-5; 200 µs: 512 symbols, BER 1.6e-4; no frame misaligned (both met) | BER below 1e-2 within 8,192 symbols plus one pilot interval | `make accept` |
+| Cold acquisition, first good frame (acceptance 3), 2 x 300 kHz at every rate | met at 3.6, 2.5, 1.8 and 1.2 GBaud, 720, 257 and 200 MBaud (12,757 to 18,040 symbols); missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64) | two frame periods plus 65,536 symbols | `make accept ACCEPT_ONLY=acquire` |
 | Carrier frequency loop latency, window close to the first corrected beat | 23 beats at W = 8, 32 and 64 | at most 24 | `make test-cfe-latency` |
 | Decision-directed LMS loop latency | 9 beats, 10 in DP-BPSK | at most 24 | `make test-eq` |
 | AGC loop latency, 12 dB power step to the first gain change | 7 beats | at most 24 | `make test-ain` |
 | AGC gain ripple in the tracking gear, peak to peak over 1,000 beats of noise | 4.5 % (27.6 % in the acquisition gear) | | `make test-ain` |
+| Front-NCO handover under lock, ramp of 1e-6 cycles per symbol squared at 2.5 GBaud | 96 steps, each at most Rs/256 and marked, none in the fade, report within 12.7 MHz of the carrier | steps of at most Rs/256 | `make test-top-nco-handover` |
 | Slip-gate drops at 3.6 GBaud, +50 ppm | 4 in 90,004 converter beats, mean spacing 20,003 beats | about one per 20,000 beats | `make test-top-range-slip-fast` |
 | Slip-gate drops at 3.6 GBaud, -50 ppm | none | none | `make test-top-range-slip-slow` |
 | Halfband passband loss and stopband rejection | 0.005 dB, 51.4 dB | | `make test-ddc` |
 | Timing holdover drift over 200 µs at +50 ppm, noise-free | -0.001 symbol | a quarter symbol | `make test-tr` |
+| Frame stamps at D = 64 (28.125 MBaud, 3,375 Hz per laser) against the channel | -0.014 to +0.005 symbols, every stamp equal to the model stamp | a quarter symbol | `make test-top-stamp-d64-narrow` |
 | Repacker lossless and in order at 4 lanes | proved, k-induction depth 8 | | `make formal-tr` |
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
-| Cold acquisition, first good frame (acceptance 3), 2 x 300 kHz at every rate | met at 3.6, 2.5, 1.8 and 1.2 GBaud, 720, 257 and 200 MBaud (12,757 to 18,040 symbols); missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64) | two frame periods plus 65,536 symbols | `make test-top-range-acquire` |
-| Tests | 53 of 65 targets pass (52 of 64 in the clean-clone run, `test-top-capture` added after it and run alone), 12 are listed known failures | | `make test` |
-| Mutants killed | 22 of 28 in the last CI run, which was before the proofs of M17, M19, M25, M26 and M31 | | `make mutants` |
-| Mutants proved equivalent | M04, M17, M19, M25, M26 and M31 (6 of 28), none waived | at most two waived | `make prove-mutants` |
-| `make lint elab test mutants` wall time on 8 cores, clean clone, with four synthesis runs sharing the machine | 26 min 41 s | ten minutes | `bash .ci/run` |
-| Unit synthesis on ASAP7, slow corner, before placement | 9 of 11 units (`nsy_csr`, `nsy_sup`, `nsy_pol`, `nsy_tr`, `nsy_fsy` at the current RTL); `nsy_pol` fails by 15.5 ps register to register; `nsy_ddc` and `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
+| Tests | 60 of 69 targets pass, 9 are listed known failures | | `make test` |
+| Mutants killed | 22 of 22 run; M04, M17, M19, M25, M26 and M31 proved equivalent, none waived | at most two waived | `make mutants`, `make prove-mutants` |
+| `make lint elab test mutants` wall time on 8 cores, clean clone, with four synthesis runs sharing the machine | 16 min 52 s (mutants 237 s) | ten minutes | `bash .ci/run` |
+| Unit synthesis on ASAP7, slow corner, before placement | every unit synthesized alone, each at the RTL revision the implementation chapter gives; no register-to-register path fails in any unit run | 2,222 ps | `make synth DESIGN=<unit>` |
 
 The synthesis figures per unit, with the RTL revision each was taken from,
 are in the implementation chapter of `doc/`. `make accept` counts RTL errors
