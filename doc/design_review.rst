@@ -1830,3 +1830,65 @@ onwards.
      - Open. Software should add the VV flag to ``loss_mask`` with
        ``EQ.DD_LMS`` set (known issues).
      - Not run.
+
+Timing gear steps, second review
+--------------------------------
+
+The nsy_tr chapter after the fixes of the first review was reviewed again
+before the RTL was final. The findings were not fixed in this release. The
+rows are numbered U1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - U1
+     - At 4 samples per symbol with the shifts the chapter recommends
+       (28.125 MBaud, D = 64, (8, 20) to (11, 26)), each dwell is about two
+       time constants of the loop instead of four, so about four times the
+       pull-in kick the rule was sized for is left at the first step.
+     - should fix
+     - Not fixed. The proposed fix forms the dwell exponent from ki plus the
+       samples-per-symbol offset.
+     - ``test-top-stamp-d64-narrow`` runs the reset shifts at D = 64 and
+       passes. The recommended shifts at 4 samples per symbol are not run.
+   * - U2
+     - With ki 0 to 2 an unsigned exponent ((ki + 1) >> 1) - 2 wraps, so
+       the dwell is never reached and the gear stays at acquisition until
+       the next flush.
+     - note
+     - Not fixed. The chapter should state the exponent as
+       max(ceil(ki/2), 2) - 2.
+     - None. No test writes ki below 3.
+   * - U3
+     - The bound checker asserts a dwell count of at most 2^ceil(ki/2), four
+       times the present dwell, so a counter that overshoots the dwell
+       passes it.
+     - should fix
+     - Not fixed.
+     - ``test-tr`` ``gear`` counts the steps and the beat of each.
+   * - U4
+     - A tracking shift written under lock in mid-step is taken at the end
+       of the dwell under way, which can be the next beat, not one dwell
+       after the write as the chapter says.
+     - note
+     - Not fixed. The recurrence, which the model follows, is exact.
+     - ``cmp-tr`` through the recurrence.
+   * - U5
+     - A step can be taken on the first beat of a fade, so the loop leaves
+       the fade at the narrower gear.
+     - note
+     - None needed. The previous dwell was spent with the loop closed.
+     - ``cmp-tr``.
+   * - U6
+     - A long fade before the tracking gear leaves the timing error to be
+       pulled in at whatever gear has been reached.
+     - note
+     - Not built. A return to the acquisition gear after a fade longer than
+       a set length would cover it.
+     - None.

@@ -256,6 +256,13 @@ Features not built
        stays resolved with its old rotation. Its symbols can be wrong and not
        erased until four pilot reports confirm a correction or the next
        preamble hit with a nonzero quadrant.
+   * - Concurrent acquisition steps and step timeouts per decimation band
+     - The ``nsy_sup`` sequencer runs its acquisition steps one after the
+       other with one set of timeouts. Acceptance 3 is met at seven of nine
+       rate points and missed at 60 and 28.125 MBaud, where the misses come
+       from the laser phase noise of 2 x 300 kHz at those rates (the same
+       points meet the limit with the linewidth at the acceptance ratio), not
+       from the order of the steps, so neither change was built.
    * - Holdover-rate select in ``nsy_cfe``
      - ``nsy_sup`` holds ``cfe.loop_en`` low in fades, so the held rate h of
        ``nsy_cfe`` is never added. A register that selects h for fades, for
