@@ -816,10 +816,11 @@ figures come from ``make accept``.
        took 48 s after M01 (3 of 15 hits) against 130 s without the cache in
        an earlier, more loaded run. Every mutant was killed in every run.
    * - ``prove-mutants`` (outside CI)
-     - Passes, with every mutant of ``dv/mutants/equivalent.txt`` proved
-       on a machine shared with synthesis runs: M04 (``equiv``, 220 s), M17
-       (62 s), M19 (8 s), M25 (115 s with its two guarantee proofs), M26
-       (251 s) and M31 (11 s), the last five with the ``miter`` method. The same proofs fail for M02 in
+     - Passes on this revision, with every mutant of
+       ``dv/mutants/equivalent.txt`` proved on a machine shared with
+       synthesis runs: M04 (``equiv``, 132 s), M17 (48 s), M19 (6 s), M25
+       (60 s with its two guarantee proofs), M26 (219 s) and M31 (9 s), the
+       last five with the ``miter`` method. The same proofs fail for M02 in
        ``nsy_tr_gate`` and M10 in ``nsy_llr``, which tests kill, for M25
        without its assumptions and for M19 with only two clocks assumed after
        a clear. A guarantee of five clocks without a sweep after SUP_IDLE is
