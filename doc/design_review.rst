@@ -204,7 +204,7 @@ stands.
        accumulators makes the plain ratio estimate α = 0.27, which costs
        1.39 dB and keeps min(α, 1 - α) above any useful freeze threshold.
      - high
-     - α = (1 + D/√(D² + 4C²))/2 with D = Σ|X|² - Σ|Y|² and C = |Σ Y·X*|,
+     - α = (1 + D/√(D² + 4C²))/2 with D = Σ|X|² - Σ|Y|² and C = \|Σ Y·X*\|,
        through the existing tables.
      - ``test-pol`` noise-bias case (α = 0.00015 measured) and ``cmp-pol``.
    * - 17

@@ -343,8 +343,8 @@ symbol times the conjugate of (1 + j)σ. Values are 11 bits, saturated by
 nsy_fsy to -1,023 to 1,023. nsy_cpe accepts -1,024 as well, and every
 negation in its compensation saturates, so -(-1,024) gives 1,023.
 
-Sector. For a vector v = (vr, vi), sector(v) is, for QPSK, 1 if vi > |vr|,
-2 if -vr > |vi|, 3 if -vi > |vr|, and 0 otherwise (ties give 0). For BPSK it
+Sector. For a vector v = (vr, vi), sector(v) is, for QPSK, 1 if vi > \|vr\|,
+2 if -vr > \|vi\|, 3 if -vi > \|vr\|, and 0 otherwise (ties give 0). For BPSK it
 is 2 if vr < 0 and 0 otherwise. A sector d means that the stream is rotated
 by d·π/2 too little, and the decision adds d to q.
 
