@@ -34,9 +34,9 @@ Synthesis results
 The whole top was not synthesized. Single units reach 80,000 to 670,000
 cells and take 20 minutes to over three hours each in this flow, so every unit
 is synthesized alone from the same configuration and constraints. The table
-gives what was run. "Current" is the RTL of this release, "previous" the RTL
-of the previous release and "earlier" the release before that. The units
-marked previous or earlier have changed since, as listed below the table.
+gives what was run. "Current" is the RTL of this release and "previous" the
+RTL of the previous release. The units marked previous have changed since, as
+listed below the table.
 
 =========  ========  ========  ======================  =============  ============================================
 Unit       RTL       Cells     Macros                  Worst slack    Worst register-to-register path
@@ -52,28 +52,30 @@ nsy_ddc    current   553,012   none                    -118.7         +455 ps, m
                                                                       scale register
 nsy_tr     previous  671,552   none                    -116           +311 ps, inside a Farrow interpolator
 nsy_eq     -         -         -                       -              not finished
-nsy_cfe    previous  292,346   none                    +137.3         +137.3 ps, loop low-pass to the smoother
-nsy_cpe    earlier   462,974   30 fakeregfile_128x64   -127           +455 ps, inside the CORDIC
+nsy_cfe    current   423,721   none                    +135.3         +135.3 ps, held-rate shift to the held
+                                                                      rate
+nsy_cpe    previous  466,028   30 fakeregfile_128x64   -352.4         +499.5 ps, inside the CORDIC
 nsy_fsy    previous  83,444    none                    -62            +466 ps, miss count to ``fsy_tr_defer``
-nsy_llr    earlier   102,750   16 fakeregfile_128x64   -41            +498 ps, frame side to the pilot position
+nsy_llr    current   102,335   16 fakeregfile_128x64   -144.6         +425.2 ps, frame discard flag to the FIFO
+                                                                      tiles
 =========  ========  ========  ======================  =============  ============================================
 
 Since the runs marked previous, ``nsy_csr`` gained the handover registers
 and the symbol capture tap, ``nsy_sup`` the front-NCO handover, the held
 frequency report and the DD-LMS start, ``nsy_tr`` the timing gear steps,
-``nsy_cfe`` the one-beat differential with its second CORDIC and the stream
-exchange mark, and ``nsy_fsy`` lost the forced hand-over after an exchange.
-``nsy_cpe`` has the per-lane stream state and the window-length rule since
-its run, and ``nsy_llr`` the erased counts. ``nsy_eq`` (RTL of the previous
-release) had not finished after more than three hours when these figures were
-recorded, and neither had ``nsy_cfe`` at the current RTL.
+``nsy_cpe`` the per-lane stream state and the window-length rule, and
+``nsy_fsy`` lost the forced hand-over after an exchange. The current
+``nsy_cfe`` is about 131,000 cells larger than at the previous release
+(292,346), from the one-beat differential sums and the second CORDIC.
+``nsy_eq`` (RTL of the previous release) had not finished after more than
+three hours when these figures were recorded.
 
 Every negative figure in the worst-slack column is a path from a unit port
 (``csr_ddc_cfg`` into the ``nsy_ddc`` gearbox scale, ``csr_ain_cfg`` into the
 ``nsy_ain`` phase product, ``sup_tr_fade`` into the ``nsy_tr`` loop
-integrator, ``csr_cpe_cfg`` into the ``nsy_cpe`` window sums, ``csr_fsy_cfg``
-into ``fsy_tr_defer`` and ``sup_llr_ctl`` into the FIFO tiles of
-``nsy_llr``), which the 30 % port budget makes fail and which starts at a
+integrator, ``csr_cpe_cfg`` into the register-file tiles of ``nsy_cpe``,
+``csr_fsy_cfg`` into ``fsy_tr_defer`` and ``sup_llr_ctl`` into the FIFO tiles
+of ``nsy_llr``), which the 30 % port budget makes fail and which starts at a
 register of ``nsy_csr`` or ``nsy_sup`` at the top. No register-to-register
 path fails in any unit run. The area against the architecture's estimate of
 450,000 to 600,000 cells for the whole block is listed in the known issues.

@@ -201,23 +201,22 @@ Missed targets and failing tests
        the rest is ``make test`` (69 targets) and the Verilator build of the
        top-level harness.
    * - Synthesis and timing of every unit at its current RTL
-     - The whole top has not been synthesized. ``nsy_ain``, ``nsy_pol`` and
-       ``nsy_ddc`` were synthesized at their current RTL, ``nsy_csr``,
-       ``nsy_sup``, ``nsy_tr``, ``nsy_cfe`` and ``nsy_fsy`` at the previous
-       release, ``nsy_cpe`` and ``nsy_llr`` at the release before, and
-       ``nsy_eq`` did not finish (implementation chapter). No
-       register-to-register path fails in these runs. The port paths that
-       fail against the 30 % port budget, in ``nsy_ddc`` (-118.7 ps),
-       ``nsy_tr`` (-116 ps), ``nsy_cpe`` (-127 ps), ``nsy_fsy`` (-62 ps),
-       ``nsy_ain`` (-49.9 ps) and ``nsy_llr`` (-41 ps), start at a register of
+     - The whole top has not been synthesized. ``nsy_ain``, ``nsy_pol``,
+       ``nsy_ddc``, ``nsy_cfe`` and ``nsy_llr`` were synthesized at their
+       current RTL, ``nsy_csr``, ``nsy_sup``, ``nsy_tr``, ``nsy_cpe`` and
+       ``nsy_fsy`` at the previous release, and ``nsy_eq`` did not finish
+       (implementation chapter). No register-to-register path fails in these
+       runs. The port paths that fail against the 30 % port budget, in
+       ``nsy_cpe`` (-352.4 ps), ``nsy_llr`` (-144.6 ps), ``nsy_ddc``
+       (-118.7 ps), ``nsy_tr`` (-116 ps), ``nsy_fsy`` (-62 ps) and
+       ``nsy_ain`` (-49.9 ps), start at a register of
        ``nsy_csr`` or ``nsy_sup`` at the top and have not been timed there.
        The gradient stage of ``nsy_eq_taps`` is longer with the
-       three-multiply form, and the gear logic of ``nsy_tr`` and the second
-       CORDIC of ``nsy_cfe`` are new, and none of them has been timed in the
-       flow. ``make pnr`` has not been run.
+       three-multiply form and the gear logic of ``nsy_tr`` is new, and
+       neither has been timed in the flow. ``make pnr`` has not been run.
    * - Area well over the estimate
      - Unit synthesis gives 671,552 cells for ``nsy_tr``, 553,012 for
-       ``nsy_ddc``, 462,974 for ``nsy_cpe``, 292,346 for ``nsy_cfe``,
+       ``nsy_ddc``, 466,028 for ``nsy_cpe``, 423,721 for ``nsy_cfe``,
        288,607 for ``nsy_pol`` and 227,641 for ``nsy_ain``, and an earlier
        module run put ``nsy_eq`` near 0.95 million, against an estimate of
        450,000 to 600,000 for the whole block. The equalizer's 84 gradient
