@@ -803,7 +803,7 @@ figures come from ``make accept``.
    * - ``make mutants``
      - 28 rows. The 22 that run are killed, and M04, M17, M19, M25, M26 and
        M31 are proved equivalent (``make prove-mutants``), so they are not
-       run. None is waived. The table took 237 s at 8 jobs with the compiler
+       run. None is waived. The table took 202 s at 8 jobs with the compiler
        cache that ``make test`` filled.
    * - ``make mutants``, compiler cache
      - Single mutants, one job each, on a machine shared with synthesis runs
