@@ -118,6 +118,29 @@ module nsy_cfe_est
     end
   end
 
+  typedef struct packed {
+    logic signed [DIFF_W-1:0] re;
+    logic signed [DIFF_W-1:0] im;
+  } diff_t;
+
+  // each differential is one sum of two products with its rounding constant, and the
+  // rounded result fits 24 bits
+  function automatic diff_t conj_round(
+      input logic signed [15:0] w_re, input logic signed [15:0] w_im,
+      input logic signed [15:0] v_re, input logic signed [15:0] v_im);
+    logic signed [PROD_W:0] sum_re;
+    logic signed [PROD_W:0] sum_im;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [PROD_W:0] round_re;
+    logic signed [PROD_W:0] round_im;
+    /* verilator lint_on UNUSEDSIGNAL */
+    sum_re = (PROD_W + 1)'(w_re) * (PROD_W + 1)'(v_re) + (PROD_W + 1)'(w_im) * (PROD_W + 1)'(v_im);
+    sum_im = (PROD_W + 1)'(w_im) * (PROD_W + 1)'(v_re) - (PROD_W + 1)'(w_re) * (PROD_W + 1)'(v_im);
+    round_re = (sum_re + (PROD_W + 1)'(128)) >>> 8;
+    round_im = (sum_im + (PROD_W + 1)'(128)) >>> 8;
+    return '{re: round_re[DIFF_W-1:0], im: round_im[DIFF_W-1:0]};
+  endfunction
+
   // differential products
   for (genvar lane = 0; lane < LANES; lane++) begin : g_diff
     localparam int unsigned STREAM = lane / SYM_PER_BEAT;
@@ -125,17 +148,8 @@ module nsy_cfe_est
     logic signed [15:0] prev_im;
     logic signed [15:0] back_re;
     logic signed [15:0] back_im;
-    logic signed [PROD_W:0] sum_re;
-    logic signed [PROD_W:0] sum_im;
-    logic signed [PROD_W:0] lag_re;
-    logic signed [PROD_W:0] lag_im;
-    // the rounded differences fit 24 bits
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic signed [PROD_W:0] round_re;
-    logic signed [PROD_W:0] round_im;
-    logic signed [PROD_W:0] lag_round_re;
-    logic signed [PROD_W:0] lag_round_im;
-    /* verilator lint_on UNUSEDSIGNAL */
+    diff_t diff;
+    diff_t lag;
 
     // symbol 0 of a slipped beat has no neighbour, so its differential is zero
     if (lane % SYM_PER_BEAT == 0) begin : g_first
@@ -146,31 +160,20 @@ module nsy_cfe_est
       assign prev_im = power_im_a9[lane-1];
     end
 
-    // each differential is one sum of two products with its rounding constant
-    assign sum_re = (PROD_W + 1)'(power_re_a9[lane]) * (PROD_W + 1)'(prev_re)
-        + (PROD_W + 1)'(power_im_a9[lane]) * (PROD_W + 1)'(prev_im);
-    assign sum_im = (PROD_W + 1)'(power_im_a9[lane]) * (PROD_W + 1)'(prev_re)
-        - (PROD_W + 1)'(power_re_a9[lane]) * (PROD_W + 1)'(prev_im);
-    assign round_re = (sum_re + (PROD_W + 1)'(128)) >>> 8;
-    assign round_im = (sum_im + (PROD_W + 1)'(128)) >>> 8;
+    assign diff = conj_round(power_re_a9[lane], power_im_a9[lane], prev_re, prev_im);
 
     // same symbol one beat back, none across a slip
     assign back_re = power_slip ? '0 : held_re_q[lane];
     assign back_im = power_slip ? '0 : held_im_q[lane];
-    assign lag_re = (PROD_W + 1)'(power_re_a9[lane]) * (PROD_W + 1)'(back_re)
-        + (PROD_W + 1)'(power_im_a9[lane]) * (PROD_W + 1)'(back_im);
-    assign lag_im = (PROD_W + 1)'(power_im_a9[lane]) * (PROD_W + 1)'(back_re)
-        - (PROD_W + 1)'(power_re_a9[lane]) * (PROD_W + 1)'(back_im);
-    assign lag_round_re = (lag_re + (PROD_W + 1)'(128)) >>> 8;
-    assign lag_round_im = (lag_im + (PROD_W + 1)'(128)) >>> 8;
+    assign lag = conj_round(power_re_a9[lane], power_im_a9[lane], back_re, back_im);
 
     always_ff @(posedge clk) begin
       if (beat_en) begin
         if (STREAM == 0 || mode_dp) begin
-          diff_re_a10[lane] <= $signed(round_re[DIFF_W-1:0]);
-          diff_im_a10[lane] <= $signed(round_im[DIFF_W-1:0]);
-          lag_re_a10[lane]  <= $signed(lag_round_re[DIFF_W-1:0]);
-          lag_im_a10[lane]  <= $signed(lag_round_im[DIFF_W-1:0]);
+          diff_re_a10[lane] <= diff.re;
+          diff_im_a10[lane] <= diff.im;
+          lag_re_a10[lane]  <= lag.re;
+          lag_im_a10[lane]  <= lag.im;
         end else begin
           diff_re_a10[lane] <= '0;
           diff_im_a10[lane] <= '0;
