@@ -110,7 +110,7 @@ module nsy_sup_seq
   logic cfe_track_next;
   logic ctl_cma_q;
   logic ctl_dd_q;
-  logic eq_track_state;
+  logic frame_state;
   logic eq_track_next;
   logic [CFE_SETTLE_W-1:0] dd_settle_q;
   logic dd_settled;
@@ -300,22 +300,20 @@ module nsy_sup_seq
   // Ticks of a fade and its guard are not counted, since no window of theirs is clean.
   assign cfe_settled = &cfe_settle_q;
   assign loop_state = state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
-  assign cfe_track_next = (state_q != SUP_IDLE) && (ctl_cfe_track_q
-      || (cfe_settled && (state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})));
+  assign cfe_track_next = (state_q != SUP_IDLE) && (ctl_cfe_track_q || (cfe_settled && frame_state));
 
   // DD-LMS waits for the carrier tracking gear and for a settle time of its own from carrier
   // lock, because a handover at carrier lock, with the taps still converging and the
   // acquisition carrier gains, lost tracking. A DD_LMS write before then returns the
   // equalizer to CMA rather than start DD early.
-  assign eq_track_state = state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
+  assign frame_state = state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
   assign dd_settled = &dd_settle_q;
-  assign eq_track_next = eq_track_state
-      && (!csr_seq_cfg.eq.dd_lms || (cfe_track_next && dd_settled));
+  assign eq_track_next = frame_state && (!csr_seq_cfg.eq.dd_lms || (cfe_track_next && dd_settled));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dd_settle_q <= '0;
-    end else if (!eq_track_state) begin
+    end else if (!frame_state) begin
       dd_settle_q <= '0;
     end else if (lock_seq_tick && ctl_loop_q && !lock_seq_frozen && !dd_settled) begin
       dd_settle_q <= dd_settle_q + 1'b1;
@@ -363,7 +361,7 @@ module nsy_sup_seq
       ctl_front_step_q <= sweep_seq_front_step;
       ctl_track_q <= loop_state;
       ctl_cfe_track_q <= cfe_track_next;
-      ctl_cma_q <= (state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER}) || (eq_track_state && !eq_track_next);
+      ctl_cma_q <= (state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER}) || (frame_state && !eq_track_next);
       ctl_dd_q <= eq_track_next;
       ctl_loop_q <= loop_state && !fade_seq_open;
       ctl_hold_q <= state_q == SUP_HOLDOVER;
