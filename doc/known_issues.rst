@@ -191,8 +191,9 @@ Missed targets and failing tests
        outside CI, and one link of the M25 argument (the flush wiring in
        ``nsy_top``) was read, not proved.
    * - CI wall time over the ten-minute aim
-     - ``bash .ci/run`` took 13 min 31 s on 8 cores in a clean clone with an
-       empty home folder while one synthesis run shared the machine, and
+     - ``bash .ci/run`` took 13 min 57 s (13 min 31 s one revision earlier)
+       on 8 cores in a clean clone with an empty home folder while one
+       synthesis run shared the machine, and
        16 min 52 s in an earlier run of this release with four (26 min 41 s
        in the previous release). ``make mutants`` took 202 s and 237 s of it
        for the 22 mutants that run, against 682 s before, because
