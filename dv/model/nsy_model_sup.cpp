@@ -1,0 +1,1044 @@
+#include "nsy_model_sup.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+
+namespace nsy_model {
+
+namespace {
+
+constexpr uint32_t kFlushClocks = 256;
+constexpr uint32_t kGuardTicks = 256;
+constexpr uint32_t kTimerMax = (1u << 20) - 1;
+constexpr uint32_t kHoldoverMax = (1u << 24) - 1;
+constexpr uint32_t kSettleTicks = 8191;
+constexpr uint32_t kOrthoClocks = 256;
+constexpr uint32_t kHandHoldTicks = 256;
+constexpr uint32_t kHandThreshMin = 1u << 24;
+constexpr unsigned kReportDelay = 6;
+
+uint32_t step_timeout(const SupCfg& cfg, uint8_t state) {
+  if (state < sup_agc || state > sup_frame) return 0;
+  return cfg.timeout[state - sup_agc];
+}
+
+uint32_t saturating_add(uint64_t value, uint64_t add) {
+  const uint64_t sum = value + add;
+  return sum > 0xffffffffull ? 0xffffffffu : static_cast<uint32_t>(sum);
+}
+
+}  // namespace
+
+void Sup::reset() {
+  out_ = SupOut();
+  state_ = state_prev_ = sup_idle;
+  flush_count_ = kFlushClocks;
+  tracked_since_retune_ = false;
+  frozen_ = false;
+  guard_ = 0;
+  flags_ = 0;
+  dwell_ = {};
+  cma_seen_ = freq_seen_ = false;
+  dispersion_held_ = variance_held_ = 0;
+  tick1_ = tick2_ = Tick();
+  timer_ticks_ = {};
+  sampled_ = Sampled();
+  conditions_ = 0;
+  step_timer_ = 0;
+  holdover_ = 0;
+  cfe_settle_ = dd_settle_ = 0;
+  ortho_count_ = 0;
+  degenerate_prev_ = false;
+  sweep_part_ = hand_part_ = sweep_offset_ = 0;
+  sweep_settle_ = 0;
+  lag_pipe_ = {};
+  step_decided_ = step_pending_ = false;
+  load_run_ = load_wait_ = false;
+  front_step_ = 0;
+  front_step_new_ = false;
+  hand_candidate_ = hand_flight_ = hand_loading_ = hand_counting_ = false;
+  hand_ticks_ = 0;
+  samples_.clear();
+  reference_ = 0;
+  reference_init_ = false;
+  run_ = 0;
+  run_tag_ = 0;
+  onset_sum_prev_ = 0;
+  fade_changed_on_ = fade_changed_off_ = false;
+  freq_valid_prev_ = false;
+  freq_prev_ = 0;
+  reports_.clear();
+  log_write_ = false;
+  frame_start_prev_ = false;
+  stamp_pipe_ = {};
+  live_ = {};
+  pending_ = {};
+  slip_prev_ = 0;
+  slip_prev_valid_ = false;
+  drop_prev_ = erased_frames_prev_ = erased_symbols_prev_ = 0;
+  next_state_ = sup_idle;
+  holdover_ticks_ = {};
+  sweep_evaluates_ = false;
+  expire_ = timeout_ = false;
+}
+
+void Sup::clock(const SupIn& in) {
+  SupOut next = out_;
+  next.ev_lock = next.ev_loss = next.ev_fade_on = next.ev_fade_off = false;
+  next.ev_expire = next.ev_timeout = next.ev_stamp = next.ev_reacq = false;
+  next.freq_report_valid = false;
+  next.stamp_valid = false;
+  next.ddc_freq_load = false;
+
+  // the order follows the data flow of one clock, each step reads registers of this clock
+  frozen_ = in_effect() || guard_ > 0;
+  step_timer(in);
+  holdover_timer(in);
+  fade_detector(in, next);
+  front_nco(in, next);
+  sequencer(in, next);
+  controls(in, next);
+  detectors(in);
+  frequency_report(in, next);
+  stamps(in, next);
+  statistics(in, next);
+
+  state_prev_ = state_;
+  state_ = next_state_;
+  out_ = next;
+}
+
+// Sequencer: next state from the restart causes in priority order, then the step conditions
+void Sup::sequencer(const SupIn& in, SupOut& next) {
+  const uint8_t state = state_;
+  const bool effect = in_effect();
+  uint8_t following = state;
+  bool restart = false;
+
+  if (in.cfg.retune) {
+    following = sup_idle;
+    restart = true;
+    tracked_since_retune_ = false;
+  } else if (!in.cfg.acq_en) {
+    following = sup_idle;
+    restart = true;
+  } else if (state != sup_idle && expire_) {
+    following = sup_idle;
+    restart = true;
+    next.ev_loss = next.ev_expire = next.ev_reacq = true;
+    ++next.loss_count;
+  } else if (state == sup_track && !effect && (flags_ & in.cfg.loss_mask) != in.cfg.loss_mask) {
+    following = sup_idle;
+    restart = true;
+    next.ev_loss = next.ev_reacq = true;
+    ++next.loss_count;
+  } else if (state == sup_track && effect) {
+    following = sup_holdover;
+  } else if (state == sup_holdover && !effect) {
+    following = sup_track;
+  } else if (state == sup_idle) {
+    if (flush_count_ <= 1) following = sup_agc;
+    else --flush_count_;
+  } else {
+    bool advance = false;
+    switch (state) {
+      case sup_agc:
+        advance = flags_ & (1u << lock_agc);
+        if (advance) following = in.cfg.sweep_en ? sup_sweep : sup_timing;
+        break;
+      case sup_sweep:
+        advance = sweep_evaluates_;
+        if (advance) following = sup_timing;
+        break;
+      case sup_timing:
+        advance = flags_ & (1u << lock_timing);
+        if (advance) following = sup_cma;
+        break;
+      case sup_cma:
+        advance = flags_ & (1u << lock_cma);
+        if (advance) following = sup_carrier;
+        break;
+      case sup_carrier:
+        advance = (flags_ & (1u << lock_freq)) && (flags_ & (1u << lock_vv));
+        if (advance) following = sup_frame;
+        break;
+      case sup_frame:
+        advance = flags_ & (1u << lock_frame);
+        if (advance) {
+          following = sup_track;
+          next.ev_lock = true;
+        }
+        break;
+      default:
+        break;
+    }
+    if (!advance && timeout_) {
+      following = sup_idle;
+      restart = true;
+      next.ev_timeout = next.ev_reacq = true;
+      ++next.timeout_count;
+    }
+  }
+
+  if (following == sup_track && state != sup_track) {
+    if (tracked_since_retune_) ++next.relock_count;
+    tracked_since_retune_ = true;
+  }
+  if (restart) flush_count_ = kFlushClocks;
+  if (state != following) step_timer_ = 0;
+  next_state_ = following;
+  next.state = state;
+  next.locks = flags_;
+}
+
+// Step timer: a tick of clock c counts in clock c + 3
+void Sup::step_timer(const SupIn& in) {
+  timeout_ = false;
+  const Tick oldest = timer_ticks_[2];
+  if (oldest.valid && oldest.active && !frozen_ && acquiring(state_)) {
+    const uint32_t counted = std::min(step_timer_ + 1, kTimerMax);
+    step_timer_ = counted;
+    const uint32_t limit = step_timeout(in.cfg, state_);
+    timeout_ = limit != 0 && counted >= limit;
+  }
+}
+
+// Holdover timer: ticks of a fade in effect, counted in clock c + 3
+void Sup::holdover_timer(const SupIn& in) {
+  expire_ = false;
+  if (!in_effect()) {
+    holdover_ = 0;
+    return;
+  }
+  if (holdover_ticks_[2] && state_ != sup_idle) {
+    const uint32_t counted = std::min(holdover_ + 1, kHoldoverMax);
+    holdover_ = counted;
+    expire_ = in.cfg.holdover_max != 0 && counted >= in.cfg.holdover_max;
+  }
+}
+
+// Lock detectors: sample in the tick clock, condition one clock later, flag update one
+// clock after that
+void Sup::detectors(const SupIn& in) {
+  const bool idle = state_ == sup_idle;
+
+  // stage 3, update of a tick two clocks old
+  const bool update = tick2_.valid && tick2_.active && !idle;
+  if (idle) {
+    flags_ = 0;
+    dwell_ = {};
+    guard_ = 0;
+  } else if (in_effect()) {
+    guard_ = kGuardTicks;
+  } else if (update) {
+    if (frozen_) {
+      if (guard_ > 0) --guard_;
+    } else {
+      for (unsigned flag = 0; flag < LOCK_FLAGS; ++flag) {
+        const bool x = (conditions_ >> flag) & 1u;
+        const bool f = (flags_ >> flag) & 1u;
+        if (x == f) {
+          dwell_[flag] = 0;
+          continue;
+        }
+        const unsigned dwell = f ? in.cfg.unlock_dwell : in.cfg.lock_dwell;
+        if (dwell_[flag] + 1u >= dwell) {
+          flags_ ^= static_cast<uint8_t>(1u << flag);
+          dwell_[flag] = 0;
+        } else {
+          ++dwell_[flag];
+        }
+      }
+    }
+  }
+
+  // stage 2, conditions with the thresholds of the clock after the tick
+  if (tick1_.valid) {
+    uint8_t x = 0;
+    if (sampled_.agc) x |= 1u << lock_agc;
+    if (sampled_.ted_power <= in.cfg.timing_thresh) x |= 1u << lock_timing;
+    if (sampled_.cma_seen && sampled_.dispersion <= in.cfg.cma_thresh) x |= 1u << lock_cma;
+    if (sampled_.freq_seen && sampled_.variance <= in.cfg.freq_thresh) x |= 1u << lock_freq;
+    if (sampled_.vv_mag >= in.cfg.vv_thresh) x |= 1u << lock_vv;
+    if (sampled_.fsy_locked) x |= 1u << lock_frame;
+    conditions_ = x;
+  }
+  tick2_ = tick1_;
+  tick2_.active = tick1_.active && !idle;
+
+  // stage 1, held qualifiers and the sample of the tick clock
+  if (idle) {
+    cma_seen_ = freq_seen_ = false;
+  } else {
+    if (in.dispersion_valid) {
+      cma_seen_ = true;
+      dispersion_held_ = in.dispersion;
+    }
+    if (in.freq_valid) {
+      freq_seen_ = true;
+      variance_held_ = in.variance;
+    }
+  }
+  tick1_.valid = in.beat_valid;
+  tick1_.active = !idle;
+  if (in.beat_valid) {
+    sampled_.agc = in.agc_locked;
+    sampled_.ted_power = in.ted_power;
+    sampled_.cma_seen = cma_seen_;
+    sampled_.dispersion = dispersion_held_;
+    sampled_.freq_seen = freq_seen_;
+    sampled_.variance = variance_held_;
+    sampled_.vv_mag = in.vv_mag;
+    sampled_.fsy_locked = in.fsy_locked;
+  }
+
+  // tick pipelines of the step and holdover timers
+  timer_ticks_[2] = timer_ticks_[1];
+  timer_ticks_[1] = timer_ticks_[0];
+  timer_ticks_[0] = Tick{in.beat_valid, !idle};
+  timer_ticks_[1].active = timer_ticks_[1].active && !idle;
+  timer_ticks_[2].active = timer_ticks_[2].active && !idle;
+  holdover_ticks_[2] = holdover_ticks_[1];
+  holdover_ticks_[1] = holdover_ticks_[0];
+  holdover_ticks_[0] = in.beat_valid;
+}
+
+// Controls per state, gears and the equalizer reload
+void Sup::controls(const SupIn& in, SupOut& next) {
+  const uint8_t state = state_;
+  const bool idle = state == sup_idle;
+  const bool holdover = state == sup_holdover;
+  // a tick of clock c counts in clock c + 3, as for the step timer
+  const bool tick_counts = timer_ticks_[2].valid && out_.cfe_loop_en && !frozen_;
+
+  next.ain_flush = next.ddc_flush = next.pol_flush = next.tr_flush = idle;
+  next.eq_flush = next.cfe_flush = next.cpe_flush = next.fsy_flush = idle;
+  next.llr_flush = state <= sup_carrier;
+  next.llr_erase = (flags_ & 0x1e) != 0x1e;
+  next.tr_track = state >= sup_cma;
+  next.ain_hold = next.pol_freeze = next.tr_holdover = holdover;
+  next.eq_freeze = next.cfe_holdover = next.fsy_hold = holdover;
+  next.cfe_loop_en = state >= sup_cma && !in_effect();
+
+  // carrier gear after its settle time
+  const bool cfe_track = !idle && (out_.cfe_track || (tracking(state) && cfe_settle_ >= kSettleTicks));
+  next.cfe_track = cfe_track;
+
+  // equalizer gear
+  const bool gear = tracking(state) && (!in.cfg.dd_lms || (cfe_track && dd_settle_ >= kSettleTicks));
+  if (state >= sup_timing && state <= sup_carrier) {
+    next.eq_cma_en = true;
+    next.eq_dd_en = false;
+  } else if (tracking(state)) {
+    next.eq_cma_en = !gear;
+    next.eq_dd_en = gear;
+  } else {
+    next.eq_cma_en = next.eq_dd_en = false;
+  }
+
+  if (idle) cfe_settle_ = 0;
+  else if (tick_counts) cfe_settle_ = std::min(cfe_settle_ + 1, kSettleTicks);
+  if (!tracking(state)) dd_settle_ = 0;
+  else if (tick_counts) dd_settle_ = std::min(dd_settle_ + 1, kSettleTicks);
+
+  // orthogonal reload on a rise of the degenerate flag
+  const bool rise = in.degenerate && (!degenerate_prev_ || state_prev_ == sup_idle);
+  if (idle) ortho_count_ = 0;
+  else ortho_count_ = rise ? kOrthoClocks : (ortho_count_ > 0 ? ortho_count_ - 1 : 0);
+  next.eq_ortho = ortho_count_ > 0;
+  degenerate_prev_ = in.degenerate;
+}
+
+// Front NCO, sweep and handover
+void Sup::front_nco(const SupIn& in, SupOut& next) {
+  const uint8_t state = state_;
+  const bool idle = state == sup_idle;
+  const uint32_t offset = sweep_part_ + hand_part_;
+  next.ddc_freq = in.cfg.nco_freq + offset;
+  next.sweep_offset = offset;
+
+  // loads: a run after the flush, then one load every other clock per step until taken
+  bool load = false;
+  if (out_.ddc_flush && !idle) {
+    load = true;
+    load_run_ = true;
+    load_wait_ = false;
+  } else if (load_run_) {
+    load_run_ = in.ddc_freq != out_.ddc_freq;
+    load = load_run_;
+  }
+  bool confirmed = false;
+  if (load_wait_ && !out_.ddc_freq_load) {
+    if (in.ddc_freq == out_.ddc_freq) {
+      load_wait_ = false;
+      confirmed = true;
+    } else {
+      load = true;
+    }
+  }
+  if (front_step_new_) {
+    load = true;
+    load_wait_ = true;
+    load_run_ = false;
+    next.cfe_front_step = front_step_;
+  }
+  front_step_new_ = false;
+  if (idle) {
+    next.cfe_front_step = 0;
+    load = false;
+    load_wait_ = false;
+  }
+  next.ddc_freq_load = load;
+
+  // handover: hold after the confirmed step
+  const bool flight = hand_flight_;
+  hand_released_ = false;
+  if (hand_flight_ && hand_loading_ && confirmed) {
+    hand_loading_ = false;
+    hand_counting_ = true;
+    hand_ticks_ = 0;
+  } else if (hand_counting_ && in.beat_valid) {
+    if (++hand_ticks_ >= kHandHoldTicks) {
+      hand_counting_ = false;
+      hand_flight_ = false;
+      hand_released_ = true;
+    }
+  }
+
+  // handover: promotion of the candidate of the clock before
+  uint32_t hand_next = hand_part_;
+  if (hand_candidate_) {
+    hand_candidate_ = false;
+    if (state == sup_track && !frozen_) {
+      hand_next = hand_up_ ? hand_part_ + hand_size_ : hand_part_ - hand_size_;
+      front_step_ = hand_up_ ? hand_size_ : 0u - hand_size_;
+      front_step_new_ = true;
+      hand_loading_ = true;
+    } else {
+      hand_flight_ = false;
+    }
+  }
+
+  // handover: sample of the residual
+  if (state == sup_track && out_.cfe_track && !frozen_ && in.freq_valid && !flight) {
+    const unsigned n = std::min<unsigned>(in.cfg.dec_log2, 6);
+    const uint32_t size = std::min<uint32_t>(in.cfg.hand_step, 1u << (22 - n));
+    const uint32_t magnitude = in.cfe_freq < 0 ? 0u - static_cast<uint32_t>(in.cfe_freq) : static_cast<uint32_t>(in.cfe_freq);
+    const uint32_t threshold = std::max(in.cfg.hand_thresh, kHandThreshMin);
+    if (in.cfg.hand_thresh != 0 && size != 0 && magnitude > threshold) {
+      hand_candidate_ = true;
+      hand_flight_ = true;
+      hand_up_ = in.cfe_freq > 0;
+      hand_size_ = size;
+    }
+  }
+
+  // sweep: a step decided in the clock before moves the sweep part now
+  uint32_t sweep_next = sweep_part_;
+  if (step_pending_) {
+    step_pending_ = false;
+    const int64_t from = static_cast<int32_t>(sweep_part_);
+    const int64_t span = static_cast<int32_t>(step_span_);
+    int64_t to = step_up_ ? from + static_cast<int64_t>(step_size_) : from - static_cast<int64_t>(step_size_);
+    to = std::max(-span, std::min(span, to));
+    sweep_next = static_cast<uint32_t>(to);
+    front_step_ = static_cast<uint32_t>(to - from);
+    front_step_new_ = true;
+  }
+
+  // sweep: lag pipeline, tolerance at c + 2 and evaluation at c + 5
+  for (unsigned stage = lag_pipe_.size() - 1; stage > 0; --stage) lag_pipe_[stage] = lag_pipe_[stage - 1];
+  lag_pipe_[0] = Lag{in.lag_valid, false, in.lag_im >= 0, in.lag_re, in.lag_im};
+  if (lag_pipe_[2].valid) {
+    const int64_t re = lag_pipe_[2].re;
+    const int64_t im = lag_pipe_[2].im;
+    const uint64_t magnitude = im < 0 ? static_cast<uint64_t>(-im) : static_cast<uint64_t>(im);
+    lag_pipe_[2].in_range = re > 0 && (magnitude << 16) <= static_cast<uint64_t>(re) * in.cfg.sweep_tol;
+  }
+  sweep_evaluates_ = false;
+  const Lag& lag = lag_pipe_[5];
+  const bool evaluate = lag.valid && state == sup_sweep;
+  const bool after_step = step_decided_;
+  step_decided_ = false;
+  if (evaluate) {
+    if (after_step) {
+    } else if (sweep_settle_ > 0) {
+      --sweep_settle_;
+    } else if (lag.in_range) {
+      sweep_evaluates_ = true;
+    } else {
+      step_pending_ = true;
+      step_decided_ = true;
+      step_up_ = lag.positive;
+      step_size_ = in.cfg.sweep_step;
+      step_span_ = in.cfg.sweep_span;
+      sweep_settle_ = in.cfg.sweep_settle == 0 ? 1 : in.cfg.sweep_settle;
+    }
+  }
+  if (state != sup_sweep) sweep_settle_ = in.cfg.sweep_settle;
+
+  // clears
+  if (idle) {
+    sweep_next = 0;
+    hand_flight_ = hand_candidate_ = hand_loading_ = hand_counting_ = false;
+    step_pending_ = false;
+    front_step_new_ = false;
+    front_step_ = 0;
+  }
+  if (in.cfg.retune || !in.cfg.acq_en) hand_next = 0;
+  sweep_part_ = sweep_next;
+  hand_part_ = hand_next;
+  next.hand_busy = hand_flight_;
+}
+
+bool Sup::align_hand_release(bool seen_busy) {
+  const bool model_busy = out_.hand_busy;
+  if (model_busy == seen_busy) {
+    if (hand_released_) {
+      hand_release_min_ = std::min(hand_release_min_, hand_ticks_);
+      hand_release_max_ = std::max(hand_release_max_, hand_ticks_);
+    }
+    return !(seen_busy && hand_counting_ && hand_ticks_ > hand_hold_high);
+  }
+  if (model_busy && hand_counting_ && hand_ticks_ >= hand_hold_low) {
+    hand_counting_ = hand_flight_ = out_.hand_busy = false;
+    hand_release_min_ = std::min(hand_release_min_, hand_ticks_);
+    hand_release_max_ = std::max(hand_release_max_, hand_ticks_);
+  } else if (!model_busy && hand_released_) {
+    hand_counting_ = hand_flight_ = out_.hand_busy = true;
+  }
+  hand_released_ = false;
+  return true;
+}
+
+// Fade detection on the DDC-output beat power
+void Sup::fade_detector(const SupIn& in, SupOut& next) {
+  next.ev_fade_on = fade_changed_on_;
+  next.ev_fade_off = fade_changed_off_;
+  fade_changed_on_ = fade_changed_off_ = false;
+  const uint32_t onset_sum = (static_cast<uint32_t>(in.cfg.fade_thresh) + in.cfg.fade_hyst) & 0x1ffff;
+
+  const bool enabled = state_ >= sup_timing;
+  if (!enabled) {
+    samples_.clear();
+    reference_ = 0;
+    reference_init_ = false;
+    run_ = 0;
+    next.fade = Fade();
+    next.sts_fade = false;
+    onset_sum_prev_ = onset_sum;
+    return;
+  }
+
+  Fade fade = out_.fade;
+  if (in.beat_valid) {
+    // levels of the sample before, with th of this clock and th + hy of the clock before
+    if (!samples_.empty()) {
+      PowerSample& last = samples_.back();
+      const uint64_t scaled = static_cast<uint64_t>(last.power) << 16;
+      const uint64_t r = last.reference >> 8;
+      last.low = scaled < r * in.cfg.fade_thresh;
+      last.high = scaled >= r * onset_sum_prev_;
+    }
+    PowerSample sample;
+    sample.power = in.beat_power & 0xffffff;
+    sample.tag = in.beat_tag;
+    sample.reference = reference_;
+    samples_.push_back(sample);
+
+    if (samples_.size() > 4) {
+      const PowerSample decided = samples_.front();
+      samples_.pop_front();
+      const uint32_t n = std::max<uint32_t>(in.cfg.fade_win, 1);
+      const uint16_t t = decided.tag;
+      if (!reference_init_) {
+        reference_ = decided.power << 8;
+        reference_init_ = true;
+      } else {
+        const bool open = fade.active && !fade.ended;
+        bool opened = false;
+        bool ended = false;
+        if (!open) {
+          if (decided.low) {
+            if (run_ == 0) run_tag_ = t;
+            if (++run_ >= n) {
+              if (!(fade.active && fade.ended)) fade.onset = run_tag_;
+              fade.active = true;
+              fade.ended = false;
+              fade_changed_on_ = true;
+              ++next.fade_count;
+              run_ = 0;
+              opened = true;
+            }
+          } else {
+            run_ = 0;
+          }
+        } else {
+          if (decided.high) {
+            if (run_ == 0) run_tag_ = t;
+            if (++run_ >= n) {
+              fade.ended = true;
+              fade.finish = run_tag_;
+              fade_changed_off_ = true;
+              run_ = 0;
+              ended = true;
+            }
+          } else {
+            run_ = 0;
+          }
+        }
+
+        const bool open_after = fade.active && !fade.ended;
+        if (!open_after && !decided.low) {
+          const unsigned s = in.cfg.fade_ref_shift;
+          reference_ = reference_ - (reference_ >> s) + ((decided.power << 8) >> s);
+        }
+
+        if (!opened && !ended) {
+          if (fade.active) {
+            const uint16_t since = static_cast<uint16_t>(t - fade.onset);
+            if (since >= 24576 && since < 32768) fade.onset = static_cast<uint16_t>(t - 16384);
+          }
+          if (fade.ended) {
+            const uint32_t hold = 1u << (8 + std::min<unsigned>(in.cfg.dec_log2, 6));
+            const uint16_t since = static_cast<uint16_t>(t - fade.finish);
+            if (since >= hold && since < 32768) {
+              fade.active = false;
+              fade.ended = false;
+            }
+          }
+        }
+      }
+    }
+  }
+  onset_sum_prev_ = onset_sum;
+  next.fade = fade;
+  next.sts_fade = fade.active && !fade.ended;
+}
+
+// Frequency report and the held bit
+void Sup::frequency_report(const SupIn& in, SupOut& next) {
+  std::pair<bool, Report> entry{false, Report()};
+  if (in.freq_valid && (!freq_valid_prev_ || in.cfe_freq != freq_prev_)) {
+    const unsigned n = std::min<unsigned>(in.cfg.dec_log2, 6);
+    const __int128 product = static_cast<__int128>(in.cfe_freq) * static_cast<__int128>(in.tr_step);
+    const __int128 rounded = (product + (static_cast<__int128>(1) << (31 + n))) >> (32 + n);
+    entry.first = true;
+    entry.second.value = static_cast<uint32_t>(static_cast<uint64_t>(rounded));
+    entry.second.clean = !frozen_ && state_ != sup_idle;
+  }
+  freq_valid_prev_ = in.freq_valid;
+  freq_prev_ = in.cfe_freq;
+  reports_.push_back(entry);
+
+  bool clears = false;
+  if (reports_.size() >= kReportDelay) {
+    const auto shown = reports_.front();
+    reports_.pop_front();
+    if (shown.first) {
+      next.freq_report_valid = true;
+      next.freq_report = shown.second.value;
+      next.sts_freq_report = shown.second.value;
+      clears = shown.second.clean;
+    }
+  }
+  if (frozen_ || state_ == sup_idle) next.freq_held = true;
+  else if (clears) next.freq_held = false;
+}
+
+// Frame stamps from the time log
+void Sup::stamps(const SupIn& in, SupOut& next) {
+  // load of the stamp read in the clock before
+  if (stamp_pipe_[2].valid) {
+    const StampJob& job = stamp_pipe_[2];
+    next.stamp_valid = next.ev_stamp = true;
+    next.stamp_frame = next.sts_stamp_frame = job.frame;
+    next.stamp_time = next.sts_stamp_time = job.time;
+    next.stamp_frac = next.sts_stamp_frac = job.mu;
+    next.stamp_sidx = job.sidx;
+    next.stamp_time_known = job.known;
+  }
+  stamp_pipe_[2] = stamp_pipe_[1];
+  stamp_pipe_[1] = stamp_pipe_[0];
+  stamp_pipe_[0] = StampJob();
+
+  // read two clocks after the frame start clock, before this clock's write
+  if (stamp_pipe_[2].valid) {
+    stamp_pipe_[2].time = log_[stamp_pipe_[2].didx];
+    stamp_pipe_[2].known = log_written_[stamp_pipe_[2].didx];
+  }
+
+  if (log_write_) {
+    log_[log_addr_] = log_data_;
+    log_written_[log_addr_] = true;
+  }
+  log_write_ = in.beat_valid;
+  log_addr_ = in.beat_didx;
+  log_data_ = in.time;
+
+  if (in.frame_start && !frame_start_prev_) {
+    const uint64_t pos = static_cast<uint64_t>(in.start_sidx) * 65536 + in.start_mu +
+                         static_cast<uint64_t>(in.start_lane) * in.cfg.step_recip;
+    StampJob job;
+    job.valid = true;
+    job.didx = static_cast<uint8_t>(in.start_didx + (pos >> 20));
+    job.sidx = static_cast<uint8_t>((pos >> 16) & 15);
+    job.mu = static_cast<uint16_t>(pos);
+    job.frame = in.fnum + (in.start_lane != 0 ? 1 : 0);
+    stamp_pipe_[0] = job;
+  }
+}
+
+// Statistics: events of clock c reach the live counters at the end of clock c + 1
+void Sup::statistics(const SupIn& in, SupOut& next) {
+  std::array<uint64_t, SUP_STATS> sum{};
+  for (unsigned stat = 0; stat < SUP_STATS; ++stat) sum[stat] = saturating_add(live_[stat], pending_[stat]);
+  if (in.cfg.stats_snapshot) {
+    for (unsigned stat = 0; stat < SUP_STATS; ++stat) {
+      next.stat[stat] = static_cast<uint32_t>(sum[stat]);
+      live_[stat] = 0;
+    }
+  } else {
+    live_ = sum;
+  }
+
+  const uint16_t slip_prev = slip_prev_valid_ ? slip_prev_ : 0;
+  pending_[stat_frames] = in.frame_start && !frame_start_prev_;
+  pending_[stat_erased_frames] = in.erased_frame_count - erased_frames_prev_;
+  pending_[stat_erased_symbols] = in.erased_symbol_count - erased_symbols_prev_;
+  pending_[stat_cw_drops] = in.drop_count - drop_prev_;
+  pending_[stat_cycle_slips] = static_cast<uint16_t>(in.cpe_slip_count - slip_prev);
+  pending_[stat_fades] = out_.ev_fade_on;
+  pending_[stat_reacqs] = out_.ev_reacq;
+  pending_[stat_timeouts] = out_.ev_timeout;
+  pending_[stat_gate_drops] = in.tr_slip;
+
+  slip_prev_ = in.cpe_slip_count;
+  slip_prev_valid_ = !out_.cpe_flush;
+  erased_frames_prev_ = in.erased_frame_count;
+  erased_symbols_prev_ = in.erased_symbol_count;
+  drop_prev_ = in.drop_count;
+  frame_start_prev_ = in.frame_start;
+}
+
+}  // namespace nsy_model
+
+namespace nsy_model {
+
+namespace {
+
+// fields of a packed struct read from the most significant end, in declaration order
+class Fields {
+ public:
+  Fields(const std::vector<uint32_t>& words, unsigned width) : words_(words), pos_(width) {}
+
+  uint64_t take(unsigned width) {
+    pos_ -= width;
+    uint64_t value = 0;
+    for (unsigned bit = 0; bit < width; ++bit) {
+      const unsigned index = pos_ + bit;
+      if (index / 32 < words_.size() && ((words_[index / 32] >> (index % 32)) & 1u)) value |= uint64_t{1} << bit;
+    }
+    return value;
+  }
+
+  bool done() const { return pos_ == 0; }
+
+ private:
+  const std::vector<uint32_t>& words_;
+  unsigned pos_;
+};
+
+constexpr unsigned kSupCfgBits = 1 + 1 + 6 + 8 + 8 + 6 * 20 + 4 * 16 + 32 + 32 + 16 + 4 + 16 + 16 + 4 + 5 + 24 + 32 + 24;
+constexpr unsigned kSupStsBits = 4 + 6 + 1 + 32 + 32 + 1 + 1 + 4 * 32 + 32 + 64 + 4 + 16 + 8 + 9 * 32;
+constexpr std::array<unsigned, 9> kStatusBits{58, 81, 98, 115, 23, 49, 34, 84, 176};
+
+}  // namespace
+
+unsigned sup_cfg_bits() { return kSupCfgBits; }
+unsigned sup_sts_bits() { return kSupStsBits; }
+std::array<unsigned, 9> sup_status_bits() { return kStatusBits; }
+
+void sup_unpack_inputs(const SupPorts& ports, SupIn& in) {
+  Fields cfg(ports.sup_cfg, kSupCfgBits);
+  SupCfg& c = in.cfg;
+  c.acq_en = cfg.take(1);
+  c.sweep_en = cfg.take(1);
+  c.loss_mask = cfg.take(6);
+  c.lock_dwell = cfg.take(8);
+  c.unlock_dwell = cfg.take(8);
+  for (uint32_t& timeout : c.timeout) timeout = cfg.take(20);
+  c.timing_thresh = cfg.take(16);
+  c.cma_thresh = cfg.take(16);
+  c.freq_thresh = cfg.take(16);
+  c.vv_thresh = cfg.take(16);
+  c.sweep_step = cfg.take(32);
+  c.sweep_span = cfg.take(32);
+  c.sweep_tol = cfg.take(16);
+  c.sweep_settle = cfg.take(4);
+  c.fade_thresh = cfg.take(16);
+  c.fade_hyst = cfg.take(16);
+  c.fade_win = cfg.take(4);
+  c.fade_ref_shift = cfg.take(5);
+  c.holdover_max = cfg.take(24);
+  c.hand_thresh = cfg.take(32);
+  c.hand_step = cfg.take(24);
+
+  Fields ain(ports.ain_sts, kStatusBits[0]);
+  ain.take(1 + 16 + 24 + 16);
+  in.agc_locked = ain.take(1);
+
+  Fields ddc(ports.ddc_sts, kStatusBits[1]);
+  in.beat_valid = ddc.take(1);
+  in.beat_didx = ddc.take(8);
+  in.beat_tag = ddc.take(16);
+  in.beat_power = ddc.take(24);
+  in.ddc_freq = ddc.take(32);
+
+  Fields pol(ports.pol_sts, kStatusBits[2]);
+  pol.take(16 + 16 + 1);
+  in.lag_valid = pol.take(1);
+  in.lag_re = static_cast<int32_t>(pol.take(32));
+  in.lag_im = static_cast<int32_t>(pol.take(32));
+
+  Fields tr(ports.tr_sts, kStatusBits[3]);
+  in.tr_step = tr.take(32);
+  tr.take(32 + 1);
+  in.ted_power = tr.take(16);
+  in.tr_slip = tr.take(1);
+
+  Fields eq(ports.eq_sts, kStatusBits[4]);
+  in.dispersion = eq.take(16);
+  in.dispersion_valid = eq.take(1);
+
+  Fields cfe(ports.cfe_sts, kStatusBits[5]);
+  in.freq_valid = cfe.take(1);
+  in.cfe_freq = static_cast<int32_t>(cfe.take(32));
+  in.variance = cfe.take(16);
+
+  Fields cpe(ports.cpe_sts, kStatusBits[6]);
+  in.vv_mag = cpe.take(16);
+  cpe.take(2);
+  in.cpe_slip_count = cpe.take(16);
+
+  Fields fsy(ports.fsy_sts, kStatusBits[7]);
+  fsy.take(2);
+  in.fsy_locked = fsy.take(1);
+  in.fnum = fsy.take(32);
+  in.frame_start = fsy.take(1);
+  fsy.take(16);
+  in.start_didx = fsy.take(8);
+  in.start_sidx = fsy.take(4);
+  in.start_mu = fsy.take(16);
+  in.start_lane = fsy.take(3);
+  in.degenerate = fsy.take(1);
+
+  Fields llr(ports.llr_sts, kStatusBits[8]);
+  llr.take(16);
+  in.drop_count = llr.take(32);
+  llr.take(64);
+  in.erased_frame_count = llr.take(32);
+  in.erased_symbol_count = llr.take(32);
+}
+
+void sup_unpack_outputs(const SupPorts& ports, SupOut& out) {
+  Fields fade(ports.fade, Fade::WIDTH);
+  out.fade.active = fade.take(1);
+  out.fade.onset = fade.take(16);
+  out.fade.ended = fade.take(1);
+  out.fade.finish = fade.take(16);
+
+  Fields ain(ports.ain_ctl, 2);
+  out.ain_flush = ain.take(1);
+  out.ain_hold = ain.take(1);
+  Fields ddc(ports.ddc_ctl, 34);
+  out.ddc_flush = ddc.take(1);
+  out.ddc_freq_load = ddc.take(1);
+  out.ddc_freq = ddc.take(32);
+  Fields pol(ports.pol_ctl, 2);
+  out.pol_flush = pol.take(1);
+  out.pol_freeze = pol.take(1);
+  Fields tr(ports.tr_ctl, 3);
+  out.tr_flush = tr.take(1);
+  out.tr_track = tr.take(1);
+  out.tr_holdover = tr.take(1);
+  Fields eq(ports.eq_ctl, 5);
+  out.eq_flush = eq.take(1);
+  out.eq_cma_en = eq.take(1);
+  out.eq_dd_en = eq.take(1);
+  out.eq_freeze = eq.take(1);
+  out.eq_ortho = eq.take(1);
+  Fields cfe(ports.cfe_ctl, 36);
+  out.cfe_flush = cfe.take(1);
+  out.cfe_loop_en = cfe.take(1);
+  out.cfe_track = cfe.take(1);
+  out.cfe_holdover = cfe.take(1);
+  out.cfe_front_step = cfe.take(32);
+  Fields cpe(ports.cpe_ctl, 1);
+  out.cpe_flush = cpe.take(1);
+  Fields fsy(ports.fsy_ctl, 2);
+  out.fsy_flush = fsy.take(1);
+  out.fsy_hold = fsy.take(1);
+  Fields llr(ports.llr_ctl, 2);
+  out.llr_flush = llr.take(1);
+  out.llr_erase = llr.take(1);
+
+  Fields sts(ports.sts, kSupStsBits);
+  out.state = sts.take(4);
+  out.locks = sts.take(6);
+  out.sts_fade = sts.take(1);
+  out.sweep_offset = sts.take(32);
+  out.sts_freq_report = sts.take(32);
+  out.freq_held = sts.take(1);
+  out.hand_busy = sts.take(1);
+  out.fade_count = sts.take(32);
+  out.relock_count = sts.take(32);
+  out.loss_count = sts.take(32);
+  out.timeout_count = sts.take(32);
+  out.sts_stamp_frame = sts.take(32);
+  out.sts_stamp_time = sts.take(64);
+  out.stamp_sidx = sts.take(4);
+  out.sts_stamp_frac = sts.take(16);
+  out.ev_lock = sts.take(1);
+  out.ev_loss = sts.take(1);
+  out.ev_fade_on = sts.take(1);
+  out.ev_fade_off = sts.take(1);
+  out.ev_expire = sts.take(1);
+  out.ev_timeout = sts.take(1);
+  out.ev_stamp = sts.take(1);
+  out.ev_reacq = sts.take(1);
+  for (uint32_t& stat : out.stat) stat = sts.take(32);
+}
+
+// Comparison granularity: the chapter gives the clock of every ctl output, of
+// sup_dp_fade, state, locks, freq_held, hand_busy, the events, the statistics
+// snapshot and the report and stamp ports. It leaves the clock of the running
+// counters, the sweep offset, fade and the report and stamp copies in sup_csr_sts
+// open, which are compared with two clocks of slack. front_step is stated as zero
+// after a flush and is not compared while cfe.flush is high.
+const std::vector<SupField>& sup_fields() {
+  static const std::vector<SupField> fields = {
+      {"sup_dp_fade", 0},         {"ain.flush", 0},          {"ain.hold", 0},
+      {"ddc.flush", 0},           {"ddc.freq_load", 0},      {"ddc.freq", 0},
+      {"pol.flush", 0},           {"pol.freeze", 0},         {"tr.flush", 0},
+      {"tr.track", 0},            {"tr.holdover", 0},        {"eq.flush", 0},
+      {"eq.cma_en", 0},           {"eq.dd_en", 0},           {"eq.freeze", 0},
+      {"eq.ortho", 0},            {"cfe.flush", 0},          {"cfe.loop_en", 0},
+      {"cfe.track", 0},           {"cfe.holdover", 0},       {"cfe.front_step", 0},
+      {"cpe.flush", 0},           {"fsy.flush", 0},          {"fsy.hold", 0},
+      {"llr.flush", 0},           {"llr.erase", 0},          {"sts.state", 0},
+      {"sts.locks", 0},           {"sts.fade", 2},           {"sts.sweep_offset", 2},
+      {"sts.freq_report", 2},     {"sts.freq_held", 0},      {"sts.hand_busy", 0},
+      {"sts.fade_count", 2},      {"sts.relock_count", 2},   {"sts.loss_count", 2},
+      {"sts.timeout_count", 2},   {"sts.stamp_frame", 2},    {"sts.stamp_time", 2},
+      {"sts.stamp_sidx", 2},      {"sts.stamp_frac", 2},     {"sts.ev_lock", 0},
+      {"sts.ev_loss", 0},         {"sts.ev_fade_on", 0},     {"sts.ev_fade_off", 0},
+      {"sts.ev_expire", 0},       {"sts.ev_timeout", 0},     {"sts.ev_stamp", 0},
+      {"sts.ev_reacq", 0},        {"sts.stat_frames", 0},    {"sts.stat_erased_frames", 0},
+      {"sts.stat_erased_symbols", 0}, {"sts.stat_cw_drops", 0}, {"sts.stat_cycle_slips", 0},
+      {"sts.stat_fades", 0},      {"sts.stat_reacqs", 0},    {"sts.stat_timeouts", 0},
+      {"sts.stat_gate_drops", 0}, {"freq_report_valid", 0},  {"freq_report", 0},
+      {"stamp_valid", 0},         {"stamp_frame", 0},        {"stamp_time", 0},
+      {"stamp_frac", 0}};
+  return fields;
+}
+
+uint64_t sup_field(const SupOut& o, unsigned index) {
+  const uint64_t fade = (uint64_t{o.fade.active} << 33) | (uint64_t{o.fade.onset} << 17) |
+                        (uint64_t{o.fade.ended} << 16) | o.fade.finish;
+  switch (index) {
+    case 0: return fade;
+    case 1: return o.ain_flush;
+    case 2: return o.ain_hold;
+    case 3: return o.ddc_flush;
+    case 4: return o.ddc_freq_load;
+    case 5: return o.ddc_freq;
+    case 6: return o.pol_flush;
+    case 7: return o.pol_freeze;
+    case 8: return o.tr_flush;
+    case 9: return o.tr_track;
+    case 10: return o.tr_holdover;
+    case 11: return o.eq_flush;
+    case 12: return o.eq_cma_en;
+    case 13: return o.eq_dd_en;
+    case 14: return o.eq_freeze;
+    case 15: return o.eq_ortho;
+    case 16: return o.cfe_flush;
+    case 17: return o.cfe_loop_en;
+    case 18: return o.cfe_track;
+    case 19: return o.cfe_holdover;
+    case 20: return o.cfe_front_step;
+    case 21: return o.cpe_flush;
+    case 22: return o.fsy_flush;
+    case 23: return o.fsy_hold;
+    case 24: return o.llr_flush;
+    case 25: return o.llr_erase;
+    case 26: return o.state;
+    case 27: return o.locks;
+    case 28: return o.sts_fade;
+    case 29: return o.sweep_offset;
+    case 30: return o.sts_freq_report;
+    case 31: return o.freq_held;
+    case 32: return o.hand_busy;
+    case 33: return o.fade_count;
+    case 34: return o.relock_count;
+    case 35: return o.loss_count;
+    case 36: return o.timeout_count;
+    case 37: return o.sts_stamp_frame;
+    case 38: return o.sts_stamp_time;
+    case 39: return o.stamp_sidx;
+    case 40: return o.sts_stamp_frac;
+    case 41: return o.ev_lock;
+    case 42: return o.ev_loss;
+    case 43: return o.ev_fade_on;
+    case 44: return o.ev_fade_off;
+    case 45: return o.ev_expire;
+    case 46: return o.ev_timeout;
+    case 47: return o.ev_stamp;
+    case 48: return o.ev_reacq;
+    case 58: return o.freq_report_valid;
+    case 59: return o.freq_report;
+    case 60: return o.stamp_valid;
+    case 61: return o.stamp_frame;
+    case 62: return o.stamp_time;
+    case 63: return o.stamp_frac;
+    default: return index >= 49 && index < 58 ? o.stat[index - 49] : 0;
+  }
+}
+
+std::string sup_first_diff(const SupOut& expected, const SupOut& seen) {
+  const auto& fields = sup_fields();
+  for (unsigned index = 0; index < fields.size(); ++index) {
+    if ((index == 38 || index == 62) && !expected.stamp_time_known) continue;
+    if (index == 20 && expected.cfe_flush) continue;
+    if (sup_field(expected, index) != sup_field(seen, index)) return fields[index].name;
+  }
+  return {};
+}
+
+void SupScore::compare(uint64_t clock, const SupOut& expected, const SupOut& seen) {
+  const auto& fields = sup_fields();
+  if (runs_.size() != fields.size()) runs_.assign(fields.size(), 0);
+  ++compared_;
+  for (unsigned index = 0; index < fields.size(); ++index) {
+    if (((index == 38 || index == 62) && !expected.stamp_time_known) || (index == 20 && expected.cfe_flush)) {
+      runs_[index] = 0;
+      continue;
+    }
+    const uint64_t want = sup_field(expected, index);
+    const uint64_t got = sup_field(seen, index);
+    if (want == got) {
+      runs_[index] = 0;
+      continue;
+    }
+    if (++runs_[index] <= fields[index].slack || !first_.empty()) continue;
+    char text[200];
+    std::snprintf(text, sizeof(text), "clock %llu: %s expected 0x%llx, seen 0x%llx",
+                  static_cast<unsigned long long>(clock), fields[index].name,
+                  static_cast<unsigned long long>(want), static_cast<unsigned long long>(got));
+    first_ = text;
+  }
+}
+
+}  // namespace nsy_model

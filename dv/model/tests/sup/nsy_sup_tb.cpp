@@ -1,0 +1,574 @@
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vnsy_sup_cmp_wrap.h"
+#include "nsy_cmp_util.h"
+#include "nsy_model_sup.h"
+#include "verilated.h"
+
+using namespace nsy_model;
+
+namespace {
+
+// packs fields from the most significant end, in declaration order
+class Packer {
+ public:
+  explicit Packer(unsigned width) : words_((width + 31) / 32, 0u), pos_(width) {}
+
+  Packer& put(uint64_t value, unsigned width) {
+    pos_ -= width;
+    for (unsigned bit = 0; bit < width; ++bit)
+      if ((value >> bit) & 1u) words_[(pos_ + bit) / 32] |= 1u << ((pos_ + bit) % 32);
+    return *this;
+  }
+
+  const std::vector<uint32_t>& words() const { return words_; }
+
+ private:
+  std::vector<uint32_t> words_;
+  unsigned pos_;
+};
+
+template <class Port>
+void drive(Port& port, const std::vector<uint32_t>& words) {
+  if constexpr (sizeof(Port) <= 4) {
+    port = words.empty() ? 0u : words[0];
+  } else if constexpr (sizeof(Port) <= 8) {
+    port = (words.size() > 1 ? uint64_t{words[1]} << 32 : 0u) | words[0];
+  } else {
+    for (size_t word = 0; word < words.size(); ++word) port[word] = words[word];
+  }
+}
+
+template <class Port>
+std::vector<uint32_t> words(const Port& port, unsigned width) {
+  std::vector<uint32_t> out((width + 31) / 32, 0u);
+  if constexpr (sizeof(Port) <= 4) {
+    out[0] = port;
+  } else if constexpr (sizeof(Port) <= 8) {
+    out[0] = static_cast<uint32_t>(port);
+    if (out.size() > 1) out[1] = static_cast<uint32_t>(static_cast<uint64_t>(port) >> 32);
+  } else {
+    for (size_t word = 0; word < out.size(); ++word) out[word] = port[word];
+  }
+  return out;
+}
+
+void drive_inputs(Vnsy_sup_cmp_wrap& dut, const SupIn& in) {
+  const SupCfg& c = in.cfg;
+  Packer cfg(sup_cfg_bits());
+  cfg.put(c.acq_en, 1).put(c.sweep_en, 1).put(c.loss_mask, 6).put(c.lock_dwell, 8).put(c.unlock_dwell, 8);
+  for (uint32_t timeout : c.timeout) cfg.put(timeout, 20);
+  cfg.put(c.timing_thresh, 16).put(c.cma_thresh, 16).put(c.freq_thresh, 16).put(c.vv_thresh, 16);
+  cfg.put(c.sweep_step, 32).put(c.sweep_span, 32).put(c.sweep_tol, 16).put(c.sweep_settle, 4);
+  cfg.put(c.fade_thresh, 16).put(c.fade_hyst, 16).put(c.fade_win, 4).put(c.fade_ref_shift, 5);
+  cfg.put(c.holdover_max, 24).put(c.hand_thresh, 32).put(c.hand_step, 24);
+  drive(dut.cfg_sup, cfg.words());
+  dut.cfg_retune = c.retune;
+  dut.cfg_stats_snapshot = c.stats_snapshot;
+  dut.cfg_nco_freq = c.nco_freq;
+  dut.cfg_dec_log2 = c.dec_log2;
+  dut.cfg_step_recip = c.step_recip;
+  dut.cfg_dd_lms = c.dd_lms;
+  dut.time_in = in.time;
+
+  const auto bits = sup_status_bits();
+  drive(dut.ain_sts, Packer(bits[0]).put(0, 1 + 16 + 24 + 16).put(in.agc_locked, 1).words());
+  drive(dut.ddc_sts, Packer(bits[1])
+                         .put(in.beat_valid, 1)
+                         .put(in.beat_didx, 8)
+                         .put(in.beat_tag, 16)
+                         .put(in.beat_power, 24)
+                         .put(in.ddc_freq, 32)
+                         .words());
+  drive(dut.pol_sts, Packer(bits[2])
+                         .put(0, 33)
+                         .put(in.lag_valid, 1)
+                         .put(static_cast<uint32_t>(in.lag_re), 32)
+                         .put(static_cast<uint32_t>(in.lag_im), 32)
+                         .words());
+  drive(dut.tr_sts, Packer(bits[3]).put(in.tr_step, 32).put(0, 33).put(in.ted_power, 16).put(in.tr_slip, 1).put(0, 33).words());
+  drive(dut.eq_sts, Packer(bits[4]).put(in.dispersion, 16).put(in.dispersion_valid, 1).put(0, 6).words());
+  drive(dut.cfe_sts, Packer(bits[5]).put(in.freq_valid, 1).put(static_cast<uint32_t>(in.cfe_freq), 32).put(in.variance, 16).words());
+  drive(dut.cpe_sts, Packer(bits[6]).put(in.vv_mag, 16).put(0, 2).put(in.cpe_slip_count, 16).words());
+  drive(dut.fsy_sts, Packer(bits[7])
+                         .put(0, 2)
+                         .put(in.fsy_locked, 1)
+                         .put(in.fnum, 32)
+                         .put(in.frame_start, 1)
+                         .put(0, 16)
+                         .put(in.start_didx, 8)
+                         .put(in.start_sidx, 4)
+                         .put(in.start_mu, 16)
+                         .put(in.start_lane, 3)
+                         .put(in.degenerate, 1)
+                         .words());
+  drive(dut.llr_sts, Packer(bits[8])
+                         .put(0, 16)
+                         .put(in.drop_count, 32)
+                         .put(0, 64)
+                         .put(in.erased_frame_count, 32)
+                         .put(in.erased_symbol_count, 32)
+                         .words());
+}
+
+SupOut read_outputs(const Vnsy_sup_cmp_wrap& dut) {
+  SupPorts ports;
+  ports.fade = words(dut.fade, Fade::WIDTH);
+  ports.ain_ctl = words(dut.ain_ctl, 2);
+  ports.ddc_ctl = words(dut.ddc_ctl, 34);
+  ports.pol_ctl = words(dut.pol_ctl, 2);
+  ports.tr_ctl = words(dut.tr_ctl, 3);
+  ports.eq_ctl = words(dut.eq_ctl, 5);
+  ports.cfe_ctl = words(dut.cfe_ctl, 36);
+  ports.cpe_ctl = words(dut.cpe_ctl, 1);
+  ports.fsy_ctl = words(dut.fsy_ctl, 2);
+  ports.llr_ctl = words(dut.llr_ctl, 2);
+  ports.sts = words(dut.sts, sup_sts_bits());
+  SupOut out;
+  sup_unpack_outputs(ports, out);
+  out.freq_report_valid = dut.freq_report_valid;
+  out.freq_report = dut.freq_report;
+  out.stamp_valid = dut.stamp_valid;
+  out.stamp_frame = dut.stamp_frame;
+  out.stamp_time = dut.stamp_time;
+  out.stamp_frac = dut.stamp_frac;
+  return out;
+}
+
+SupCfg reset_cfg() {
+  SupCfg c;
+  c.acq_en = true;
+  c.sweep_en = true;
+  c.loss_mask = 0x20;
+  c.lock_dwell = 16;
+  c.unlock_dwell = 64;
+  c.timeout = {512, 2048, 2048, 2048, 2048, 65536 & 0xfffff};
+  c.timing_thresh = 0x4000;
+  c.cma_thresh = 0x0800;
+  c.freq_thresh = 0xffff;
+  c.vv_thresh = 0x200;
+  c.sweep_step = 0x04000000;
+  c.sweep_span = 0x20000000;
+  c.sweep_tol = 0x1937;
+  c.sweep_settle = 2;
+  c.fade_thresh = 0x9000;
+  c.fade_hyst = 0x2000;
+  c.fade_win = 8;
+  c.fade_ref_shift = 10;
+  c.holdover_max = 0x40000;
+  c.hand_thresh = 0x08000000;
+  c.hand_step = 0x400000;
+  c.step_recip = 0x20000;
+  return c;
+}
+
+// knobs of one case
+struct Profile {
+  double tick = 1.0;
+  double accept = 0.8;
+  // clocks after the flush until each condition holds: agc, timing, cma, freq, vv, frame
+  std::array<long, 6> delay{400, 900, 1400, 1800, 2300, 3500};
+  double dropout = 0.0;
+  long dropout_len = 300;
+  double fade = 0.0;
+  long fade_len = 2000;
+  double fade_depth = 0.1;
+  double retune = 0.0;
+  double acq_off = 0.0;
+  double snapshot = 0.002;
+  double degenerate = 0.0;
+  bool sweep = false;
+  bool handover = false;
+  bool counters_wrap = false;
+  bool random_cfg = false;
+  bool dd_lms_toggle = false;
+  uint64_t clocks = 60000;
+};
+
+// statuses of a receive chain that locks a while after each flush, follows the
+// controls of the unit under test and fades on request
+class Plant {
+ public:
+  Plant(const Profile& profile, uint64_t seed) : p_(profile), random_(seed) {
+    in_.cfg = reset_cfg();
+    in_.cfg.nco_freq = static_cast<uint32_t>(random_.bits(32));
+    in_.tr_step = 0x5a000000u + static_cast<uint32_t>(random_.bits(20));
+    in_.time = random_.bits(40);
+    target_ = static_cast<int32_t>(random_.range(0x9000000, 0x18000000)) * (random_.bits(1) ? 1 : -1);
+    if (p_.random_cfg) {
+      randomize_cfg();
+      in_.cfg.dec_log2 = static_cast<uint8_t>(random_.range(0, 7));
+    }
+    if (!p_.sweep) in_.cfg.sweep_en = false;
+  }
+
+  const SupIn& in() const { return in_; }
+
+  // inputs of the next clock from the outputs of this one
+  void next(const SupOut& out) {
+    SupIn& in = in_;
+    SupCfg& c = in.cfg;
+    ++in.time;
+    // mode fields change only with a retune, three clocks after the pulse
+    if (mode_change_ > 0 && --mode_change_ == 0) c.dec_log2 = static_cast<uint8_t>(random_.range(0, 7));
+    c.retune = p_.retune > 0 && random_.uniform() < p_.retune;
+    if (c.retune && p_.random_cfg) mode_change_ = 3;
+    if (acq_off_ > 0) --acq_off_;
+    else if (p_.acq_off > 0 && random_.uniform() < p_.acq_off) acq_off_ = random_.range(1, 600);
+    c.acq_en = acq_off_ == 0;
+    c.stats_snapshot = random_.uniform() < p_.snapshot;
+    if (p_.random_cfg && random_.uniform() < 0.0005) randomize_cfg();
+    if (!p_.sweep) c.sweep_en = false;
+    if (p_.dd_lms_toggle && random_.uniform() < 0.0003) c.dd_lms = !c.dd_lms;
+
+    // the front NCO takes a load with an accepted converter beat
+    if (out.ddc_flush) since_flush_ = 0;
+    else ++since_flush_;
+    if (out.ddc_freq_load && random_.uniform() < p_.accept) in.ddc_freq = out.ddc_freq;
+
+    // fades and dropouts
+    if (fade_left_ > 0) --fade_left_;
+    else if (p_.fade > 0 && random_.uniform() < p_.fade) fade_left_ = random_.range(p_.fade_len / 4, p_.fade_len);
+    if (dropout_left_ > 0) --dropout_left_;
+    else if (p_.dropout > 0 && random_.uniform() < p_.dropout) {
+      dropout_left_ = random_.range(1, p_.dropout_len);
+      dropout_flag_ = static_cast<unsigned>(random_.range(0, 5));
+    }
+
+    auto good = [&](unsigned flag) {
+      return since_flush_ > p_.delay[flag] && !(dropout_left_ > 0 && dropout_flag_ == flag);
+    };
+
+    in.beat_valid = random_.uniform() < p_.tick;
+    if (in.beat_valid) {
+      ++in.beat_didx;
+      in.beat_tag = static_cast<uint16_t>(in.beat_tag + (1u << std::min<unsigned>(c.dec_log2, 6)));
+      const double level = fade_left_ > 0 ? p_.fade_depth : 1.0;
+      const double noise = 1.0 + 0.1 * (random_.uniform() - 0.5);
+      in.beat_power = static_cast<uint32_t>(200000.0 * level * noise) & 0xffffff;
+    }
+    in.agc_locked = good(0);
+    in.ted_power = good(1) ? static_cast<uint16_t>(random_.range(0, 0x3000)) : static_cast<uint16_t>(random_.range(0x5000, 0xffff));
+    in.dispersion_valid = !out.eq_flush && random_.uniform() < 0.02;
+    if (in.dispersion_valid)
+      in.dispersion = good(2) ? static_cast<uint16_t>(random_.range(0, 0x700)) : static_cast<uint16_t>(random_.range(0x900, 0x4000));
+    in.freq_valid = out.cfe_loop_en && !out.cfe_flush ? (in.freq_valid ? random_.uniform() < 0.98 : random_.uniform() < 0.05) : false;
+    if (random_.uniform() < 0.05) {
+      if (p_.handover) {
+        const int32_t residual = target_ - static_cast<int32_t>(in.ddc_freq - c.nco_freq) * 4;
+        in.cfe_freq = residual + static_cast<int32_t>(random_.range(-0x100000, 0x100000));
+        target_ += static_cast<int32_t>(random_.range(-0x40000, 0x60000));
+      } else {
+        in.cfe_freq = static_cast<int32_t>(random_.range(-0x2000000, 0x2000000));
+      }
+    }
+    in.variance = good(3) ? static_cast<uint16_t>(random_.range(0, 0x8000)) : 0xffff;
+    in.vv_mag = good(4) ? static_cast<uint16_t>(random_.range(0x200, 0x500)) : static_cast<uint16_t>(random_.range(0, 0x1ff));
+    in.fsy_locked = good(5);
+
+    // sweep estimates from the residual between a hidden carrier and the front NCO
+    in.lag_valid = random_.uniform() < 0.03;
+    if (in.lag_valid) {
+      const int64_t residual = static_cast<int64_t>(target_) - static_cast<int32_t>(in.ddc_freq - c.nco_freq);
+      in.lag_re = 0x100000 + static_cast<int32_t>(random_.range(-4000, 4000));
+      in.lag_im = static_cast<int32_t>(residual >> 9) + static_cast<int32_t>(random_.range(-2000, 2000));
+    }
+
+    // frame starts held for one to three clocks
+    if (start_left_ > 0) {
+      --start_left_;
+      in.frame_start = start_left_ > 0;
+    } else if (in.fsy_locked && random_.uniform() < 0.004) {
+      start_left_ = random_.range(2, 4);
+      in.frame_start = true;
+      ++in.fnum;
+      in.start_didx = static_cast<uint8_t>(in.beat_didx - random_.range(2, 60));
+      in.start_sidx = static_cast<uint8_t>(random_.bits(4));
+      in.start_mu = static_cast<uint16_t>(random_.bits(16));
+      in.start_lane = static_cast<uint8_t>(random_.bits(3));
+      c.step_recip = static_cast<uint32_t>(random_.range(0x20000, 0x40000));
+    } else {
+      in.frame_start = false;
+    }
+    in.degenerate = p_.degenerate > 0 && (in.degenerate ? random_.uniform() < 0.9 : random_.uniform() < p_.degenerate);
+
+    // running counts of the units
+    in.tr_slip = random_.uniform() < 0.003;
+    if (out.cpe_flush) in.cpe_slip_count = 0;
+    else if (random_.uniform() < 0.002) in.cpe_slip_count = static_cast<uint16_t>(in.cpe_slip_count + random_.range(1, 3));
+    if (random_.uniform() < 0.002) in.drop_count += static_cast<uint32_t>(random_.range(1, 4));
+    if (p_.counters_wrap && random_.uniform() < 0.001) {
+      in.drop_count += 0x80000000u;
+      in.erased_symbol_count += 0xC0000000u;
+    }
+    if (random_.uniform() < 0.001) in.erased_frame_count += 1;
+  }
+
+ private:
+  void randomize_cfg() {
+    SupCfg& c = in_.cfg;
+    const uint8_t dwells[] = {0, 1, 2, 5, 16, 64};
+    c.lock_dwell = dwells[random_.range(0, 5)];
+    c.unlock_dwell = dwells[random_.range(0, 5)];
+    c.loss_mask = static_cast<uint8_t>(random_.bits(6));
+    for (uint32_t& timeout : c.timeout) {
+      const long choice = random_.range(0, 3);
+      timeout = choice == 0 ? 0 : (choice == 1 ? static_cast<uint32_t>(random_.range(1, 300)) : static_cast<uint32_t>(random_.range(300, 6000)));
+    }
+    c.sweep_settle = static_cast<uint8_t>(random_.bits(4) & 3);
+    c.fade_win = static_cast<uint8_t>(random_.bits(4));
+    c.fade_ref_shift = static_cast<uint8_t>(random_.range(0, 12));
+    c.holdover_max = random_.uniform() < 0.2 ? 0 : static_cast<uint32_t>(random_.range(1, 3000));
+    c.hand_thresh = random_.uniform() < 0.2 ? 0 : static_cast<uint32_t>(random_.range(0, 0x08000000));
+    c.hand_step = static_cast<uint32_t>(random_.bits(24));
+    c.sweep_tol = static_cast<uint16_t>(random_.range(0x400, 0x4000));
+  }
+
+  Profile p_;
+  nsy_cmp::Random random_;
+  SupIn in_;
+  long since_flush_ = 0;
+  long fade_left_ = 0;
+  long dropout_left_ = 0;
+  unsigned dropout_flag_ = 0;
+  long acq_off_ = 0;
+  long start_left_ = 0;
+  long mode_change_ = 0;
+  int32_t target_ = 0;
+};
+
+enum Event : unsigned {
+  ev_sweep_step,
+  ev_hand_step,
+  ev_fade,
+  ev_holdover,
+  ev_expiry,
+  ev_loss,
+  ev_timeout,
+  ev_relock,
+  ev_snapshot,
+  ev_stamp,
+  ev_report,
+  ev_ortho,
+  ev_dd,
+  ev_retune,
+  EVENTS
+};
+
+const char* const kEventNames[EVENTS] = {"sweep steps", "handover steps", "fades", "holdovers", "expiries", "losses",
+                                         "timeouts", "relocks", "snapshots", "stamps", "reports", "reloads",
+                                         "DD starts", "retunes"};
+
+struct Case {
+  std::string name;
+  uint64_t seed;
+  Profile profile;
+  // events the case must reach
+  std::vector<Event> wanted;
+};
+
+// one clock edge; the model takes the inputs of the clock and the outputs are compared
+// before the next edge
+std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
+  auto dut = std::make_unique<Vnsy_sup_cmp_wrap>();
+  Plant plant(test.profile, test.seed);
+  Sup model;
+  SupScore score;
+
+  dut->clk = 0;
+  dut->rst_n = 0;
+  drive_inputs(*dut, plant.in());
+  dut->eval();
+  for (int clock = 0; clock < 4; ++clock) {
+    dut->clk = 1;
+    dut->eval();
+    dut->clk = 0;
+    dut->eval();
+  }
+  dut->rst_n = 1;
+  dut->eval();
+
+  const auto bits = sup_status_bits();
+  bool widths = dut->width_cfg == sup_cfg_bits() && dut->width_sts == sup_sts_bits();
+  std::array<unsigned, 9> status{};
+  for (unsigned unit = 0; unit < 9; ++unit) status[unit] = (dut->width_status[unit / 2] >> (16 * (unit % 2))) & 0xffffu;
+  for (unsigned unit = 0; unit < 9; ++unit) widths &= status[unit] == bits[unit];
+  if (!widths) {
+    std::printf("     widths cfg %u/%u sts %u/%u status", dut->width_cfg, sup_cfg_bits(), dut->width_sts, sup_sts_bits());
+    for (unsigned unit = 0; unit < 9; ++unit) std::printf(" %u/%u", status[unit], bits[unit]);
+    std::printf("\n");
+    return "struct widths differ from the layout of the model";
+  }
+
+  std::array<uint64_t, 9> reached{};
+  std::array<uint64_t, EVENTS> events{};
+  SupOut before;
+  std::deque<std::string> history;
+  for (uint64_t clock = 0; clock < test.profile.clocks; ++clock) {
+    const SupOut seen = read_outputs(*dut);
+    if (!model.align_hand_release(seen.hand_busy)) return "handover hold outside its window";
+    score.compare(clock, model.out(), seen);
+    if (seen.state < reached.size()) ++reached[seen.state];
+    if (seen.ddc_freq_load && seen.cfe_front_step != 0 && !before.ddc_freq_load && seen.cfe_front_step != before.cfe_front_step)
+      ++events[seen.state == sup_track ? ev_hand_step : ev_sweep_step];
+    if (seen.hand_busy && !before.hand_busy && seen.state == sup_track) ++events[ev_hand_step];
+    events[ev_fade] += seen.ev_fade_on;
+    events[ev_holdover] += seen.state == sup_holdover && before.state != sup_holdover;
+    events[ev_expiry] += seen.ev_expire;
+    events[ev_loss] += seen.ev_loss && !seen.ev_expire;
+    events[ev_timeout] += seen.ev_timeout;
+    events[ev_relock] += seen.relock_count != before.relock_count;
+    events[ev_snapshot] += plant.in().cfg.stats_snapshot;
+    events[ev_stamp] += seen.stamp_valid;
+    events[ev_report] += seen.freq_report_valid;
+    events[ev_ortho] += seen.eq_ortho && !before.eq_ortho;
+    events[ev_dd] += seen.eq_dd_en && !before.eq_dd_en;
+    events[ev_retune] += plant.in().cfg.retune;
+    before = seen;
+    char line[160];
+    std::snprintf(line, sizeof(line), "  clock %llu: state %u locks 0x%02x fade %d/%d tick %d load %d freq 0x%08x hand %d deg %d ortho %d/%d dec %u tag 0x%04x",
+                  static_cast<unsigned long long>(clock), seen.state, seen.locks, seen.fade.active, seen.fade.ended,
+                  plant.in().beat_valid, seen.ddc_freq_load, seen.ddc_freq, seen.hand_busy,
+                  plant.in().degenerate, seen.eq_ortho, model.out().eq_ortho, plant.in().cfg.dec_log2, plant.in().beat_tag);
+    history.push_back(line);
+    if (history.size() > 12) history.pop_front();
+    if (score.failed()) {
+      for (const std::string& entry : history) std::printf("%s\n", entry.c_str());
+      return score.first();
+    }
+
+    const SupIn& in = plant.in();
+    drive_inputs(*dut, in);
+    dut->eval();
+    model.clock(in);
+    dut->clk = 1;
+    dut->eval();
+    dut->clk = 0;
+    plant.next(seen);
+    drive_inputs(*dut, plant.in());
+    dut->eval();
+  }
+  std::printf("     %s: %llu clocks, clocks per state", test.name.c_str(),
+              static_cast<unsigned long long>(score.compared()));
+  for (uint64_t count : reached) std::printf(" %llu", static_cast<unsigned long long>(count));
+  std::printf("\n      ");
+  for (unsigned event = 0; event < EVENTS; ++event)
+    std::printf("%s %llu%s", kEventNames[event], static_cast<unsigned long long>(events[event]),
+                event + 1 < EVENTS ? ", " : "\n");
+  if (events[ev_hand_step] > 0)
+    std::printf("      handover hold %u to %u ticks after confirmation\n", model.hand_release_min(), model.hand_release_max());
+  (void)tally;
+  for (Event event : test.wanted)
+    if (events[event] == 0) return std::string("no ") + kEventNames[event] + " reached";
+  return {};
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  nsy_cmp::Tally tally;
+  std::vector<Case> cases;
+
+  {
+    Profile p;
+    cases.push_back({"sequence", 11, p, {ev_stamp, ev_report, ev_snapshot, ev_dd}});
+  }
+  {
+    Profile p;
+    p.tick = 0.3;
+    p.accept = 0.4;
+    p.clocks = 80000;
+    cases.push_back({"tick_gaps", 12, p, {ev_stamp, ev_dd}});
+  }
+  {
+    Profile p;
+    p.sweep = true;
+    p.clocks = 80000;
+    cases.push_back({"sweep", 13, p, {ev_sweep_step}});
+  }
+  {
+    Profile p;
+    p.fade = 0.0004;
+    p.fade_len = 3000;
+    p.clocks = 120000;
+    cases.push_back({"fades", 14, p, {ev_fade, ev_holdover, ev_relock}});
+  }
+  {
+    Profile p;
+    p.fade = 0.0004;
+    p.fade_len = 3000;
+    p.fade_depth = 0.0;
+    p.random_cfg = true;
+    p.clocks = 120000;
+    cases.push_back({"fades_random_settings", 15, p, {ev_fade, ev_expiry, ev_timeout}});
+  }
+  {
+    Profile p;
+    p.dropout = 0.001;
+    p.random_cfg = true;
+    p.clocks = 120000;
+    cases.push_back({"loss_and_timeouts", 16, p, {ev_loss, ev_timeout, ev_relock}});
+  }
+  {
+    Profile p;
+    p.retune = 0.0002;
+    p.acq_off = 0.0001;
+    p.sweep = true;
+    p.clocks = 120000;
+    cases.push_back({"retune_and_acq_en", 17, p, {ev_retune, ev_sweep_step}});
+  }
+  {
+    Profile p;
+    p.handover = true;
+    p.clocks = 60000;
+    cases.push_back({"handover", 18, p, {ev_hand_step}});
+  }
+  {
+    Profile p;
+    p.handover = true;
+    p.fade = 0.0002;
+    p.tick = 0.5;
+    p.dd_lms_toggle = true;
+    p.degenerate = 0.0005;
+    p.clocks = 80000;
+    cases.push_back({"handover_fades_gears", 19, p, {ev_hand_step, ev_fade, ev_ortho, ev_dd}});
+  }
+  {
+    Profile p;
+    p.snapshot = 0.01;
+    p.counters_wrap = true;
+    p.degenerate = 0.001;
+    p.clocks = 60000;
+    cases.push_back({"statistics", 20, p, {ev_snapshot, ev_stamp, ev_ortho}});
+  }
+  {
+    Profile p;
+    p.tick = 0.6;
+    p.fade = 0.0003;
+    p.dropout = 0.0005;
+    p.retune = 0.00005;
+    p.acq_off = 0.00005;
+    p.sweep = true;
+    p.handover = true;
+    p.random_cfg = true;
+    p.dd_lms_toggle = true;
+    p.degenerate = 0.0005;
+    p.clocks = 200000;
+    cases.push_back({"random", 21, p, {ev_fade, ev_loss, ev_timeout, ev_retune, ev_sweep_step, ev_expiry}});
+  }
+
+  const char* only = std::getenv("NSY_CMP_CASE");
+  for (const Case& test : cases) {
+    if (only && test.name != only) continue;
+    const std::string error = run_case(test, tally);
+    tally.check(error.empty(), "nsy_sup " + test.name + ": " + error);
+  }
+  return tally.finish();
+}
