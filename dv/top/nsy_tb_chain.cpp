@@ -20,6 +20,7 @@
 #include "nsy_tb_controls.h"
 #include "nsy_tb_csr_watch.h"
 #include "nsy_tb_stamp_check.h"
+#include "nsy_tb_sup_watch.h"
 #include "nsy_tx.h"
 
 using namespace nsy_model;
@@ -101,7 +102,8 @@ class Chain {
         cfe_board_("nsy_cfe"),
         cpe_board_("nsy_cpe"),
         fsy_board_("nsy_fsy"),
-        llr_board_("nsy_llr") {
+        llr_board_("nsy_llr"),
+        sup_watch_(bench.top()) {
     bench_.set_driver([this] { drive(); });
     bench_.set_monitor([this] { monitor(); });
   }
@@ -247,9 +249,10 @@ class Chain {
 
   void finish_models(nsy_cmp::Tally& tally) {
     std::printf(
-        "     model comparison: each unit model takes the cfg, ctl and fade values that nsy_csr and nsy_sup\n"
-        "     present at its ports and the cross-unit feedback nets of the block, because nsy_sup and nsy_csr\n"
-        "     have no bit-accurate model. Data inputs are chained model to model.\n");
+        "     model comparison: each unit model takes the cfg values that nsy_csr presents at its ports, the\n"
+        "     ctl and fade values of the nsy_sup model and the cross-unit feedback nets of the block. The nsy_sup\n"
+        "     model takes the unit statuses of the block. Data inputs are chained model to model.\n");
+    sup_watch_.finish(tally);
     owed(ain_board_, model_.ain_expected, tally);
     owed(ddc_board_, model_.ddc_expected, tally);
     owed(pol_board_, model_.pol_expected, tally);
@@ -430,6 +433,8 @@ class Chain {
     if (trace_ && !in_reset) trace_beats();
     if (carrier_trace_ && !in_reset) trace_carrier();
     if (!setup_.compare_models) return;
+    TopControls controls = probe_controls(top_);
+    sup_watch_.cycle(bench_.cycle(), in_reset, controls);
     if (in_reset) {
       model_.reset();
       return;
@@ -460,7 +465,7 @@ class Chain {
     input_valid[top_llr] = PROBE(fsy_valid);
     AdcBeat adc;
     if (top_.adc_valid) adc = from_port<AdcBeat>(top_.adc_data);
-    model_.cycle(probe_controls(top_), input_valid, adc);
+    model_.cycle(controls, input_valid, adc);
   }
 
   // codewords as the sink takes them
@@ -667,6 +672,7 @@ class Chain {
   nsy_cmp::Scoreboard<SymBeat> cpe_board_;
   nsy_cmp::Scoreboard<FrmBeat> fsy_board_;
   nsy_cmp::Scoreboard<LlrBeat> llr_board_;
+  SupWatch sup_watch_;
 
   int force_valid_ = 0;
   bool seen_release_ = false;
@@ -1730,6 +1736,17 @@ int tap_differences(const TapSet& a, const TapSet& b, char* text, std::size_t si
   return differ;
 }
 
+// the snapshot register of the nsy_eq model, as the last snapshot command left it
+TapSet model_taps(Chain& chain) {
+  TapSet taps{};
+  for (unsigned index = 0; index < kTapEntries; ++index) {
+    const EqTapRsp rsp = chain.model().eq().tap_response(index);
+    taps[index].re = rsp.data_re;
+    taps[index].im = rsp.data_im;
+  }
+  return taps;
+}
+
 // load command, then LOAD_PENDING from the read set up right after it until it clears
 bool load_taps(Chain& chain, Bench& bench, Score& score, const char* when) {
   const long beats_before = chain.eq_inputs();
@@ -1820,6 +1837,9 @@ int run_taps(uint64_t seed) {
     differ = tap_differences(read, loaded, text, sizeof(text));
     std::printf("     snapshot in tracking: %d of 28 entries moved from the loaded values\n", differ);
     score.check(ok && differ > 0, "snapshot in tracking shows the adapted taps");
+    differ = tap_differences(read, model_taps(chain), text, sizeof(text));
+    std::printf("     snapshot in tracking against the nsy_eq model: %d of 28 entries differ\n", differ);
+    score.check(differ == 0, differ ? text : "snapshot in tracking equals the snapshot of the nsy_eq model");
     score.check(write_taps(chain, bench, read), "staging writes of the adapted taps");
     const double from = chain.channel().time();
     load_taps(chain, bench, score, "in SUP_TRACK");

@@ -77,11 +77,10 @@ inline TopControls probe_controls(const Vnsy_top& top_) {
 
   c.cfe_cfg.win_log2 = PROBE(cfe_win_log2);
   c.cfe_cfg.lpf_shift = PROBE(cfe_lpf_shift);
-  // the probe selects the gains of the gear in use, which serve for both gears of the model
-  c.cfe_cfg.kf_acq = PROBE(cfe_kf);
-  c.cfe_cfg.kr_acq = PROBE(cfe_kr);
-  c.cfe_cfg.kf_trk = PROBE(cfe_kf);
-  c.cfe_cfg.kr_trk = PROBE(cfe_kr);
+  c.cfe_cfg.kf_acq = PROBE(cfe_kf_acq);
+  c.cfe_cfg.kr_acq = PROBE(cfe_kr_acq);
+  c.cfe_cfg.kf_trk = PROBE(cfe_kf_trk);
+  c.cfe_cfg.kr_trk = PROBE(cfe_kr_trk);
   c.cfe_cfg.front_scale = PROBE(cfe_front_scale);
   c.cfe_ctl.flush = PROBE(cfe_flush);
   c.cfe_ctl.loop_en = PROBE(cfe_loop_en);

@@ -40,6 +40,11 @@ module nsy_tb_top_probe
     input fsy_cpe_ref_t fsy_cpe_ref,
     input logic fsy_tr_defer,
     input sup_sts_t sup_csr_sts,
+    input ain_sts_t ain_sup_sts,
+    input ddc_sts_t ddc_sup_sts,
+    input pol_sts_t pol_sup_sts,
+    input tr_sts_t tr_sup_sts,
+    input eq_sts_t eq_sup_sts,
     input cfe_sts_t cfe_sup_sts,
     input cpe_sts_t cpe_sup_sts,
     input fsy_sts_t fsy_sup_sts,
@@ -350,6 +355,63 @@ module nsy_tb_top_probe
   logic [SIDX_W-1:0] probe_stamp_sidx  /*verilator public_flat_rd*/;
 
   assign probe_stamp_sidx = sup_csr_sts.stamp_sidx;
+
+  // nsy_sup inputs and outputs in their packed layout, for the nsy_sup model
+  logic [$bits(sup_cfg_t)-1:0] probe_sup_cfg  /*verilator public_flat_rd*/;
+  logic probe_sup_retune  /*verilator public_flat_rd*/;
+  logic probe_sup_snapshot  /*verilator public_flat_rd*/;
+  logic [NCO_W-1:0] probe_sup_nco_freq  /*verilator public_flat_rd*/;
+  logic [$bits(ain_sts_t)-1:0] probe_sup_ain_sts  /*verilator public_flat_rd*/;
+  logic [$bits(ddc_sts_t)-1:0] probe_sup_ddc_sts  /*verilator public_flat_rd*/;
+  logic [$bits(pol_sts_t)-1:0] probe_sup_pol_sts  /*verilator public_flat_rd*/;
+  logic [$bits(tr_sts_t)-1:0] probe_sup_tr_sts  /*verilator public_flat_rd*/;
+  logic [$bits(eq_sts_t)-1:0] probe_sup_eq_sts  /*verilator public_flat_rd*/;
+  logic [$bits(cfe_sts_t)-1:0] probe_sup_cfe_sts  /*verilator public_flat_rd*/;
+  logic [$bits(cpe_sts_t)-1:0] probe_sup_cpe_sts  /*verilator public_flat_rd*/;
+  logic [$bits(fsy_sts_t)-1:0] probe_sup_fsy_sts  /*verilator public_flat_rd*/;
+  logic [$bits(llr_sts_t)-1:0] probe_sup_llr_sts  /*verilator public_flat_rd*/;
+  logic [$bits(ain_ctl_t)-1:0] probe_sup_ain_ctl  /*verilator public_flat_rd*/;
+  logic [$bits(ddc_ctl_t)-1:0] probe_sup_ddc_ctl  /*verilator public_flat_rd*/;
+  logic [$bits(pol_ctl_t)-1:0] probe_sup_pol_ctl  /*verilator public_flat_rd*/;
+  logic [$bits(tr_ctl_t)-1:0] probe_sup_tr_ctl  /*verilator public_flat_rd*/;
+  logic [$bits(eq_ctl_t)-1:0] probe_sup_eq_ctl  /*verilator public_flat_rd*/;
+  logic [$bits(cfe_ctl_t)-1:0] probe_sup_cfe_ctl  /*verilator public_flat_rd*/;
+  logic [$bits(cpe_ctl_t)-1:0] probe_sup_cpe_ctl  /*verilator public_flat_rd*/;
+  logic [$bits(fsy_ctl_t)-1:0] probe_sup_fsy_ctl  /*verilator public_flat_rd*/;
+  logic [$bits(llr_ctl_t)-1:0] probe_sup_llr_ctl  /*verilator public_flat_rd*/;
+  logic [$bits(sup_sts_t)-1:0] probe_sup_sts  /*verilator public_flat_rd*/;
+  logic [4:0] probe_cfe_kf_acq  /*verilator public_flat_rd*/;
+  logic [4:0] probe_cfe_kr_acq  /*verilator public_flat_rd*/;
+  logic [4:0] probe_cfe_kf_trk  /*verilator public_flat_rd*/;
+  logic [4:0] probe_cfe_kr_trk  /*verilator public_flat_rd*/;
+
+  assign probe_sup_cfg      = csr_all_cfg.sup;
+  assign probe_sup_retune   = csr_all_cfg.retune;
+  assign probe_sup_snapshot = csr_all_cfg.stats_snapshot;
+  assign probe_sup_nco_freq = csr_all_cfg.nco_freq;
+  assign probe_sup_ain_sts  = ain_sup_sts;
+  assign probe_sup_ddc_sts  = ddc_sup_sts;
+  assign probe_sup_pol_sts  = pol_sup_sts;
+  assign probe_sup_tr_sts   = tr_sup_sts;
+  assign probe_sup_eq_sts   = eq_sup_sts;
+  assign probe_sup_cfe_sts  = cfe_sup_sts;
+  assign probe_sup_cpe_sts  = cpe_sup_sts;
+  assign probe_sup_fsy_sts  = fsy_sup_sts;
+  assign probe_sup_llr_sts  = llr_sup_sts;
+  assign probe_sup_ain_ctl  = sup_ain_ctl;
+  assign probe_sup_ddc_ctl  = sup_ddc_ctl;
+  assign probe_sup_pol_ctl  = sup_pol_ctl;
+  assign probe_sup_tr_ctl   = sup_tr_ctl;
+  assign probe_sup_eq_ctl   = sup_eq_ctl;
+  assign probe_sup_cfe_ctl  = sup_cfe_ctl;
+  assign probe_sup_cpe_ctl  = sup_cpe_ctl;
+  assign probe_sup_fsy_ctl  = sup_fsy_ctl;
+  assign probe_sup_llr_ctl  = sup_llr_ctl;
+  assign probe_sup_sts      = sup_csr_sts;
+  assign probe_cfe_kf_acq   = csr_all_cfg.cfe.kf_acq;
+  assign probe_cfe_kr_acq   = csr_all_cfg.cfe.kr_acq;
+  assign probe_cfe_kf_trk   = csr_all_cfg.cfe.kf_trk;
+  assign probe_cfe_kr_trk   = csr_all_cfg.cfe.kr_trk;
 
 endmodule
 
