@@ -257,6 +257,7 @@ Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl
     }
   }
   prev_excluded_ = excluded;
+  last_sums_ = {beat_re, beat_im, fine_re, fine_im};
   products_.push_back({n, beat_re, beat_im, fine_re, fine_im, excluded, ctl.loop_en});
 
   // window sums, LENGTH_DELAY beats behind the input so a window takes its length then
@@ -282,6 +283,7 @@ Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl
       };
       const bool coherent = magnitude(fine_re_, fine_im_) >= magnitude(sum_re_, sum_im_) >> 1;
       const int64_t correction = coherent ? wrap(fine - 8 * coarse, 18) : 0;
+      fine_windows_ += coherent;
       const int64_t combined = wrap(8 * coarse + correction, 21);
       const int64_t estimate = combined * (qpsk ? (int64_t{1} << 17) : (int64_t{1} << 18));
       closes_.push_back({products.beat, estimate, window_clean_, products.loop_en});

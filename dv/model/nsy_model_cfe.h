@@ -97,6 +97,18 @@ class Cfe {
 
   uint64_t beats() const { return beat_; }
 
+  // exact sums of the symbol and the beat differentials of the last stepped beat (B_n, G_n)
+  struct BeatSums {
+    int64_t symbol_re = 0;
+    int64_t symbol_im = 0;
+    int64_t beat_re = 0;
+    int64_t beat_im = 0;
+  };
+  const BeatSums& last_sums() const { return last_sums_; }
+  // closed windows whose estimate took the fine angle, and beats summed into the open window
+  uint64_t fine_windows() const { return fine_windows_; }
+  uint32_t window_fill() const { return window_fill_; }
+
  private:
   struct Close {
     uint64_t beat;
@@ -128,6 +140,8 @@ class Cfe {
   std::array<MPower, STREAMS> prev_{};
   std::array<std::array<MPower, SYM_PER_BEAT>, STREAMS> prev_beat_{};
   bool prev_excluded_ = false;
+  BeatSums last_sums_;
+  uint64_t fine_windows_ = 0;
   std::deque<Products> products_;
   uint32_t window_fill_ = 0;
   uint32_t window_len_ = 0;

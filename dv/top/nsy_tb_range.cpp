@@ -300,6 +300,13 @@ class RangeChain {
   long numbering_errors() const { return numbering_errors_; }
   uint64_t adc_beats() const { return adc_beats_; }
   const std::vector<uint64_t>& slips() const { return slip_beats_; }
+  // frame number and position of every nsy_fsy output beat that carries a slip
+  struct FsySlip {
+    uint32_t fnum;
+    uint32_t pos;
+    bool tracking;
+  };
+  const std::vector<FsySlip>& fsy_slips() const { return fsy_slips_; }
   const std::vector<bool>& slips_tracking() const { return slip_tracking_; }
   uint64_t last_axis_cycle() const { return last_axis_cycle_; }
   // transmitted symbol index of every zero LLR delivered in SUP_TRACK, pilots off, one LLR per symbol
@@ -370,6 +377,7 @@ class RangeChain {
     if (fsy_valid_now_) {
       frm = from_port<FrmBeat>(PROBE(fsy_beat));
       fsy_pos_now_ = frm.frm.pos;
+      if (frm.sym.side.slip) fsy_slips_.push_back({frm.frm.fnum, frm.frm.pos, tracking()});
     }
     if (!in_reset && PROBE(tr_valid)) {
       const T2Beat beat = from_port<T2Beat>(PROBE(tr_beat));
@@ -772,6 +780,7 @@ class RangeChain {
   uint32_t fsy_pos_now_ = 0;
   std::vector<uint64_t> slip_beats_;
   std::vector<bool> slip_tracking_;
+  std::vector<FsySlip> fsy_slips_;
   Codeword partial_;
   std::size_t cw_epoch_ = 0;
   std::size_t out_epoch_ = 0;
@@ -1031,6 +1040,48 @@ void check_slip_erasures(RangeChain& chain, Score& score, const std::vector<uint
                 static_cast<unsigned long long>(settled), drops.size(), full, wrong, doubled, stray);
   std::printf("     %s\n", text);
   score.check(wrong == 0 && doubled == 0 && stray == 0 && (drops.size() < 2 || full > 0), text);
+
+  // The beat that carries a slip out of nsy_fsy is tagged 8 positions past the symbols
+  // dropped ahead of it, so each drop names its 8 transmitted symbols. Every one of them on
+  // a delivered position must have a zero LLR, and a drop that removed delivered symbols
+  // without any zero LLR fails.
+  const uint32_t per_frame = e.tx->codewords_per_frame(e.setup.n_cw);
+  auto whole = [&](long frame) {
+    if (frame < e.frame_offset) return false;
+    const auto found = e.frames.find(static_cast<uint32_t>(frame - e.frame_offset));
+    return found != e.frames.end() && found->second.codewords == per_frame;
+  };
+  long named = 0;
+  long covered = 0;
+  long missing = 0;
+  long silent = 0;
+  for (const RangeChain::FsySlip& slip : chain.fsy_slips()) {
+    if (!slip.tracking || !e.offset_valid) continue;
+    const long frame = static_cast<long>(slip.fnum) + e.frame_offset;
+    const long start = frame * static_cast<long>(frame_len) + static_cast<long>(slip.pos) - 8;
+    if (start < static_cast<long>(settled) || !whole(start / frame_len) || !whole((start + 7) / frame_len)) continue;
+    ++named;
+    long due = 0;
+    long erased = 0;
+    for (long symbol = start; symbol < start + 8; ++symbol) {
+      if (!delivered(static_cast<uint64_t>(symbol))) continue;
+      ++due;
+      erased += std::binary_search(zeros.begin(), zeros.end(), static_cast<uint64_t>(symbol));
+    }
+    covered += due > 0 && erased == due;
+    missing += erased < due;
+    silent += due > 0 && erased == 0;
+    if (erased < due)
+      std::printf("     drop of transmitted symbols %ld to %ld (frame %u position %u at nsy_fsy): %ld of %ld delivered "
+                  "symbols with a zero LLR\n",
+                  start, start + 7, slip.fnum, slip.pos, erased, due);
+  }
+  std::snprintf(text, sizeof(text),
+                "%ld drops named by their nsy_fsy beat, %ld with every delivered dropped symbol erased, %ld with a "
+                "dropped symbol not erased, %ld with no zero LLR at all",
+                named, covered, missing, silent);
+  std::printf("     %s\n", text);
+  score.check(missing == 0 && silent == 0 && (drops.size() < 2 || named > 0), text);
 }
 
 // 3.6 GBaud at +-50 ppm, slip gate drops counted against the rate: range-slip PPM SEED CYCLES

@@ -27,6 +27,17 @@ struct Stimulus {
   Fade fade;
 };
 
+// one accepted beat as the model took it, for the estimator checks
+struct Record {
+  bool first = false;
+  bool slip = false;
+  bool exchange = false;
+  bool excluded = false;
+  std::array<Cplx, SYM_PER_BEAT> x{};
+  std::array<Cplx, SYM_PER_BEAT> y{};
+  Cfe::BeatSums sums;
+};
+
 struct Case {
   std::string name;
   Mode mode;
@@ -37,6 +48,8 @@ struct Case {
   std::function<void(uint64_t n, uint64_t cycle, nsy_cmp::Random&, Stimulus&)> drive;
   // model-side check after the run, empty message when it holds
   std::function<std::string(const std::vector<Cfe::Out>&)> sanity;
+  // check of the model's differential sums, empty message when it holds
+  std::function<std::string(const std::vector<Record>&, Mode)> estimator = nullptr;
 };
 
 int16_t clamp10(double v) {
@@ -49,6 +62,12 @@ class SymbolSource {
  public:
   SymbolSource(bool qpsk, double freq, double ramp_per_beat, double sigma)
       : qpsk_(qpsk), freq_(freq), ramp_(ramp_per_beat), sigma_(sigma) {}
+
+  // the carrier advances over symbols that a slip drop took out
+  void skip(unsigned symbols) {
+    phase_ += freq_ * symbols;
+    phase_ -= std::floor(phase_);
+  }
 
   void fill(nsy_cmp::Random& random, std::array<Cplx, SYM_PER_BEAT>& x, std::array<Cplx, SYM_PER_BEAT>& y,
             bool dual) {
@@ -115,11 +134,14 @@ std::string describe_sts(const Cfe::Out& want, const CfeSts& sts) {
 struct Result {
   std::string beats;
   std::string status;
+  // beats of the open window at each flush, and windows that took the fine angle
+  std::vector<uint32_t> flush_fill;
+  uint64_t fine_windows = 0;
 };
 
 // runs one case from reset, the beat comparison stops at its first mismatch and the
 // status comparison keeps its own first mismatch
-Result run_case(const Case& test, std::vector<Cfe::Out>& history) {
+Result run_case(const Case& test, std::vector<Cfe::Out>& history, std::vector<Record>& records) {
   VerilatedContext context;
   auto dut = std::make_unique<Vnsy_cfe_cmp_wrap>(&context);
   Result result;
@@ -142,6 +164,8 @@ Result run_case(const Case& test, std::vector<Cfe::Out>& history) {
   dut->eval();
 
   uint64_t cycle = 0;
+  bool flushed = false;
+  (void)flushed;
   Stimulus stim;
   while (accepted < test.beats) {
     stim.valid = random.uniform() >= test.gap;
@@ -172,12 +196,23 @@ Result run_case(const Case& test, std::vector<Cfe::Out>& history) {
 
     const bool take = stim.valid && !stim.flush;
     if (stim.flush) {
+      result.flush_fill.push_back(model.window_fill());
       model.reset();
       expected.clear();
+      flushed = true;
     }
     if (take) {
       expected.push_back(model.step(stim.beat, test.mode, stim.cfg, ctl, stim.fade, stim.exchange));
       history.push_back(expected.back());
+      Record record;
+      record.first = model.beats() == 1;
+      record.slip = stim.beat.side.slip;
+      record.exchange = stim.exchange;
+      record.excluded = stim.beat.side.fade || tag_in_fade(stim.fade, stim.beat.side.tag) || ctl.holdover;
+      record.x = expected.back().beat.x;
+      record.y = expected.back().beat.y;
+      record.sums = model.last_sums();
+      records.push_back(record);
       ++accepted;
     }
 
@@ -222,6 +257,7 @@ Result run_case(const Case& test, std::vector<Cfe::Out>& history) {
     ++cycle;
   }
   dut->final();
+  result.fine_windows += model.fine_windows();
   return result;
 }
 
@@ -248,6 +284,77 @@ std::string settle_check(const std::vector<Cfe::Out>& history, uint64_t from, do
   std::snprintf(text, sizeof(text), "model frequency error %.3g cycles per symbol after beat %llu", worst,
                 static_cast<unsigned long long>(from));
   return text;
+}
+
+// M-th power of one derotated symbol, as the estimator section states it
+std::array<int64_t, 2> power(const Cplx& z, bool qpsk) {
+  const int64_t a = z.re;
+  const int64_t b = z.im;
+  const int64_t qr = a * a - b * b;
+  const int64_t qi = 2 * a * b;
+  if (!qpsk) return {rnd(qr, 4), rnd(qi, 4)};
+  const int64_t ur = rnd(qr, 7);
+  const int64_t ui = rnd(qi, 7);
+  return {sat(rnd(ur * ur - ui * ui, 6), 16), sat(rnd(2 * ur * ui, 6), 16)};
+}
+
+// B_n and G_n of every beat from the output symbols, with w_prev and v zero for the first
+// beat after reset or flush, a beat with a slip or the exchange mark and a beat after an
+// excluded one. Beats where the rule zeroes the one-beat products while both beats carry
+// signal must occur after a slip and after an excluded beat, and their G_n must be zero.
+std::string estimator_check(const std::vector<Record>& records, Mode mode) {
+  const bool qpsk = mode_qpsk(mode);
+  const unsigned streams = mode_dp(mode) ? 2u : 1u;
+  long after_slip = 0;
+  long after_excluded = 0;
+  long paired = 0;
+  for (std::size_t n = 0; n < records.size(); ++n) {
+    const Record& beat = records[n];
+    const bool cut = beat.first || beat.slip || beat.exchange || (n > 0 && records[n - 1].excluded);
+    Cfe::BeatSums want;
+    for (unsigned stream = 0; stream < streams; ++stream) {
+      const auto& z = stream == 0 ? beat.x : beat.y;
+      for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
+        const auto w = power(z[k], qpsk);
+        std::array<int64_t, 2> previous{0, 0};
+        std::array<int64_t, 2> v{0, 0};
+        if (k > 0) previous = power(z[k - 1], qpsk);
+        if (!cut) {
+          const auto& before = stream == 0 ? records[n - 1].x : records[n - 1].y;
+          if (k == 0) previous = power(before[7], qpsk);
+          v = power(before[k], qpsk);
+        }
+        want.symbol_re += rnd(w[0] * previous[0] + w[1] * previous[1], 8);
+        want.symbol_im += rnd(w[1] * previous[0] - w[0] * previous[1], 8);
+        want.beat_re += rnd(w[0] * v[0] + w[1] * v[1], 8);
+        want.beat_im += rnd(w[1] * v[0] - w[0] * v[1], 8);
+      }
+    }
+    const Cfe::BeatSums& got = beat.sums;
+    if (got.symbol_re != want.symbol_re || got.symbol_im != want.symbol_im || got.beat_re != want.beat_re ||
+        got.beat_im != want.beat_im)
+      return "beat " + std::to_string(n) + ": model sums B (" + std::to_string(got.symbol_re) + ", " +
+             std::to_string(got.symbol_im) + ") G (" + std::to_string(got.beat_re) + ", " +
+             std::to_string(got.beat_im) + "), chapter B (" + std::to_string(want.symbol_re) + ", " +
+             std::to_string(want.symbol_im) + ") G (" + std::to_string(want.beat_re) + ", " +
+             std::to_string(want.beat_im) + ")";
+    if (n == 0 || beat.first) continue;
+    const bool previous_excluded = records[n - 1].excluded;
+    if (!beat.slip && !beat.exchange && !previous_excluded) {
+      paired += want.beat_re != 0 || want.beat_im != 0;
+      continue;
+    }
+    if (got.beat_re != 0 || got.beat_im != 0) return "beat " + std::to_string(n) + ": one-beat products not zero";
+    after_slip += beat.slip;
+    after_excluded += previous_excluded && !beat.slip;
+  }
+  if (after_slip == 0 || after_excluded == 0 || paired == 0)
+    return "estimator cases not reached: " + std::to_string(after_slip) + " beats with a slip, " +
+           std::to_string(after_excluded) + " after an excluded beat, " + std::to_string(paired) + " paired";
+  std::printf("     estimator: %ld beats with a slip and %ld after an excluded beat with zero one-beat products, "
+              "%ld paired beats\n",
+              after_slip, after_excluded, paired);
+  return std::string();
 }
 
 }  // namespace
@@ -445,9 +552,57 @@ int main(int argc, char** argv) {
                      nullptr});
   }
 
+  // a carrier that the fine angle follows, with slips that drop 8 symbols, faded beats of
+  // noise, holdover, markers and a flush inside a window, in every mode
+  for (int round = 0; round < 4; ++round) {
+    const Mode mode = static_cast<Mode>(round);
+    const bool qpsk = mode_qpsk(mode);
+    struct State {
+      std::shared_ptr<SymbolSource> source;
+      uint64_t fade_left = 0;
+      uint64_t flush_at = 0;
+      bool flushed = false;
+      bool holdover = false;
+    };
+    auto state = std::make_shared<State>();
+    state->source = std::make_shared<SymbolSource>(qpsk, (qpsk ? 0.011 : 0.023) * (round % 2 ? -1.0 : 1.0), 0.0, 8.0);
+    state->flush_at = 1705 + 2 * static_cast<uint64_t>(round);
+    cases.push_back({"estimator_" + std::to_string(round), mode, 360 + static_cast<uint64_t>(round), 3000, 0.25,
+                     [state, mode](uint64_t n, uint64_t, nsy_cmp::Random& random, Stimulus& stim) {
+                       stim.cfg = acquisition_cfg();
+                       stim.cfg.win_log2 = n < 1000 ? 4 : 3;
+                       stim.ctl.loop_en = true;
+                       stim.ctl.track = false;
+                       stim.ctl.front_step = static_cast<uint32_t>(random.range(-2000, 2000));
+                       if (random.bits(7) == 0) state->holdover = !state->holdover;
+                       stim.ctl.holdover = state->holdover && random.bits(1);
+                       if (!state->flushed && n == state->flush_at) {
+                         stim.flush = true;
+                         state->flushed = true;
+                       }
+                       if (!stim.valid) return;
+                       stim.beat.side.slip = random.bits(5) == 0;
+                       if (stim.beat.side.slip) state->source->skip(8);
+                       if (state->fade_left == 0 && random.bits(6) == 0) state->fade_left = random.range(1, 3);
+                       stim.beat.side.fade = state->fade_left > 0;
+                       state->source->fill(random, stim.beat.x, stim.beat.y, mode_dp(mode));
+                       if (state->fade_left > 0) {
+                         --state->fade_left;
+                         for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
+                           stim.beat.x[k] = {static_cast<int16_t>(random.range(-40, 40)), static_cast<int16_t>(random.range(-40, 40))};
+                           stim.beat.y[k] = {static_cast<int16_t>(random.range(-40, 40)), static_cast<int16_t>(random.range(-40, 40))};
+                         }
+                       }
+                       stim.beat.side.tag = static_cast<uint16_t>(n);
+                       stim.beat.side.marker = random.bits(5) == 0;
+                     },
+                     nullptr, estimator_check});
+  }
+
   for (const Case& test : cases) {
     std::vector<Cfe::Out> history;
-    const Result result = run_case(test, history);
+    std::vector<Record> records;
+    const Result result = run_case(test, history, records);
     const std::string label = "nsy_cfe " + test.name + " seed " + std::to_string(test.seed);
     tally.check(result.beats.empty(), label + " beats: " + result.beats);
     tally.check(result.status.empty(), label + " status: " + result.status);
@@ -455,6 +610,16 @@ int main(int argc, char** argv) {
     if (test.sanity) {
       const std::string sanity = test.sanity(history);
       tally.check(sanity.empty(), "nsy_cfe model " + test.name + ": " + sanity);
+    }
+    if (test.estimator) {
+      std::string estimator = test.estimator(records, test.mode);
+      bool inside = false;
+      for (uint32_t fill : result.flush_fill) inside |= fill > 0;
+      std::printf("     %llu windows took the fine angle, flush with %u beats in the open window\n",
+                  static_cast<unsigned long long>(result.fine_windows), result.flush_fill.empty() ? 0u : result.flush_fill[0]);
+      if (estimator.empty() && (!inside || result.fine_windows == 0))
+        estimator = "no flush inside a window or no window on the fine angle";
+      tally.check(estimator.empty(), "nsy_cfe model " + test.name + " estimator: " + estimator);
     }
   }
   return tally.finish();
