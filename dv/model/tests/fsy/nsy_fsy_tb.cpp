@@ -36,6 +36,8 @@ struct SourceConfig {
   uint64_t signal_until = UINT64_MAX;
   uint64_t signal_back = UINT64_MAX;
   unsigned slip_one_in = 0;
+  // no drop starts within 128 symbols of a preamble, as the slip gate defers them
+  bool slip_clear_of_preamble = false;
   uint64_t fade_from = UINT64_MAX;
   uint64_t fade_to = 0;
   int shift_in_fade = 0;
@@ -55,9 +57,15 @@ class FrameSource {
     out.side.didx = static_cast<uint8_t>(beat * 3);
     out.side.sidx = static_cast<uint8_t>(beat % 16);
     out.side.mu = static_cast<uint16_t>(beat * 4099);
-    if (cfg_.slip_one_in && beat > 200 && random.range(0, cfg_.slip_one_in - 1) == 0) {
-      for (int k = 0; k < 8; ++k) tx_.next();
+    const uint32_t next_pos = truth_.empty() ? 0u : (truth_.back().pos + 1) % cfg_.frame_len;
+    const bool near_preamble = next_pos < 128 || next_pos >= cfg_.frame_len - 128;
+    if (cfg_.slip_one_in && beat > 200 && random.range(0, cfg_.slip_one_in - 1) == 0 &&
+        !(cfg_.slip_clear_of_preamble && near_preamble)) {
+      bool pilot = false;
+      for (int k = 0; k < 8; ++k) pilot |= tx_.next().cls == nsy_env::SymClass::Pilot;
       out.side.slip = true;
+      ++slips_;
+      pilot_slips_ += pilot;
     }
     const bool signal = beat < cfg_.signal_until || beat >= cfg_.signal_back;
     const bool faded = beat >= cfg_.fade_from && beat < cfg_.fade_to;
@@ -95,6 +103,8 @@ class FrameSource {
   }
 
   const nsy_env::TxSymbol& truth(uint64_t g) const { return truth_[g]; }
+  unsigned slips() const { return slips_; }
+  unsigned pilot_slips() const { return pilot_slips_; }
 
  private:
   static nsy_env::Transmitter make_tx(const SourceConfig& cfg) {
@@ -113,6 +123,8 @@ class FrameSource {
   std::deque<std::complex<double>> delay_x_;
   std::vector<nsy_env::TxSymbol> truth_;
   bool repeat_ = false;
+  unsigned slips_ = 0;
+  unsigned pilot_slips_ = 0;
 };
 
 struct Case {
@@ -131,6 +143,10 @@ struct Case {
   bool want_reports = false;
   bool want_boundary = false;
   bool want_zone = true;
+  // every report with the transmitted sign, and at least this many drops over a pilot
+  unsigned want_pilot_slips = 0;
+  // run only when NSY_CMP_CASE names it, by its own target
+  bool on_request = false;
 };
 
 struct Result {
@@ -149,6 +165,8 @@ struct Result {
   unsigned states_seen = 0;
   uint64_t reports = 0;
   uint64_t reports_right = 0;
+  unsigned slips = 0;
+  unsigned pilot_slips = 0;
   unsigned boundaries = 0;
   uint64_t defer_beats = 0;
 };
@@ -375,6 +393,8 @@ Result run_case(const Case& test) {
     ++cycle;
   }
   dut->final();
+  result.slips = source.slips();
+  result.pilot_slips = source.pilot_slips();
   return result;
 }
 
@@ -538,6 +558,24 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
   {
+    // drops of 8 symbols at pilot spacing 16, half of them over a pilot; the bits are not
+    // trusted after such a drop, so every report must carry the transmitted sign
+    Case c{"pilot_slip_trust", 511, 4000, 0.2, {}, {}};
+    c.source.mode = Mode::sp_bpsk;
+    c.source.sigma = 30.0;
+    c.source.skip = 300;
+    c.source.pilots_on = true;
+    c.source.pilot_spacing = 16;
+    c.source.slip_one_in = 25;
+    c.source.slip_clear_of_preamble = true;
+    c.cfg.pilots_on = true;
+    c.cfg.pilot_spacing = 16;
+    c.want_reports = true;
+    c.want_pilot_slips = 10;
+    c.on_request = true;
+    cases.push_back(c);
+  }
+  {
     Case c{"signal_removed", 504, 2600, 0.2, {}, {}};
     c.source.mode = Mode::sp_bpsk;
     c.source.sigma = 50.0;
@@ -581,7 +619,7 @@ int main(int argc, char** argv) {
   // NSY_CMP_CASE selects one case by name when debugging
   const char* only = std::getenv("NSY_CMP_CASE");
   for (const Case& test : cases) {
-    if (only && test.name != only) continue;
+    if (only ? test.name != only : test.on_request) continue;
     const Result result = run_case(test);
     const std::string label = "nsy_fsy " + test.name + " seed " + std::to_string(test.seed);
     tally.check(result.beats.empty(), label + " beats: " + result.beats);
@@ -596,6 +634,16 @@ int main(int argc, char** argv) {
       tally.check(result.reports > 0 && 10 * result.reports_right >= 9 * result.reports,
                   label + " model pilot reports " + std::to_string(result.reports) + ", " +
                       std::to_string(result.reports_right) + " with the transmitted sign");
+    if (test.want_pilot_slips) {
+      std::printf("     %s: %u drops, %u over a pilot, %llu reports, %llu with the transmitted sign\n", test.name.c_str(),
+                  result.slips, result.pilot_slips, static_cast<unsigned long long>(result.reports),
+                  static_cast<unsigned long long>(result.reports_right));
+      tally.check(result.pilot_slips >= test.want_pilot_slips && result.reports > 0 &&
+                      result.reports_right == result.reports,
+                  label + " drops over a pilot " + std::to_string(result.pilot_slips) + ", model pilot reports " +
+                      std::to_string(result.reports) + ", " + std::to_string(result.reports_right) +
+                      " with the transmitted sign");
+    }
     if (test.want_boundary)
       tally.check(result.boundaries > 0, label + " model raised no map boundary");
     if (test.want_zone) tally.check(result.defer_beats > 0, label + " model preamble zone never raised");
