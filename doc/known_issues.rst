@@ -64,6 +64,16 @@ Missed targets and failing tests
        SUP_FRAME). The test requires zero. At 12 dB theory gives
        about 10^-8, so the error comes from the implementation (clipping of
        the T/2 rails at the reset AGC target is one candidate).
+   * - ``cmp-fsy-slip-trust``, preamble zone after a slipped beat
+     - The PRBS trust rule holds: 69 of 124 drops take a pilot and all 513
+       pilot reports carry the transmitted sign. ``fsy_tr_defer`` differs
+       from the model (SP-BPSK, F = 1,024, pilots every 16 symbols, seed
+       511). Input beat 914 carries ``side.slip``. After step 914, P is 692
+       (beat 913 tagged at 684), so z = P + 456 - F = 124 and the chapter
+       gives the flag high, expected at input beat 920. The unit shows it
+       low, which is what P = 700, with the slip advance of beat 914 taken
+       one step early, would give. The earlier ``cmp-fsy`` cases never put a
+       slipped beat at the edge of the zone.
    * - No filter ahead of the T/2 resampling
      - Model runs attributed about 0.37 dB of the SP-BPSK loss at 2.88
        samples per symbol to it. The SP-BPSK loss target is met without it,
@@ -290,11 +300,27 @@ Limits and weaknesses
        frame's later codewords, so that frame is delivered short. A skip that
        large needs a preamble step near the largest ``verify_win`` together
        with a slip, and an early end needs the flywheel to return to search.
-   * - Model comparison at the top takes nsy_sup outputs from the design
-     - There is no model of nsy_sup. The register model of nsy_csr
-       (``dv/model/nsy_model_csr.h``, checked by ``cmp-csr``) runs beside the
-       block in ``test-top-registers`` and ``test-top-tunables`` only, so the
-       other top tests take the nsy_csr outputs from the design.
+   * - The range bench takes nsy_sup outputs from the design
+     - The chain bench scores nsy_sup against its model and drives the unit
+       models from it, but ``dv/top/nsy_tb_range.cpp`` still takes the ctl
+       and fade values of nsy_sup from the design, so the range tests do not
+       check nsy_sup. In both benches the nsy_sup model takes the unit
+       statuses of the block, not those of the unit models. The register
+       model of nsy_csr (``dv/model/nsy_model_csr.h``, checked by
+       ``cmp-csr``) runs beside the block in ``test-top-registers`` and
+       ``test-top-tunables`` only, so the other top tests take the nsy_csr
+       outputs from the design.
+   * - The nsy_sup chapter leaves clocks open
+     - The model of nsy_sup takes a reading where the chapter is silent or
+       ambiguous (``doc/verification.rst``, Model comparison). Three of
+       them, the clock in which a tick counts for the settle counters, the
+       clearing of the ``eq.ortho`` count in ``SUP_IDLE`` and H at
+       ``dec_log2`` 7, were chosen after the first reading disagreed with
+       the unit. The chapter should state them. The running counters, the
+       sweep offset and the copies in ``sup_csr_sts`` are compared with two
+       clocks of slack, and the end of a handover hold is taken from the
+       block within 252 to 260 ticks after its confirmation (253 to 257
+       measured in ``cmp-sup``), because the chapter gives no exact clock.
    * - ``TR_ACQ.LW_SHIFT`` is static in nsy_tr
      - The register table makes the ``TR_ACQ`` word a tunable, and nsy_tr
        takes its gain shifts with every beat, but ``LW_SHIFT`` is static in
@@ -336,11 +362,6 @@ Limits and weaknesses
        and h is complete at once after a longer window with too small a
        rate. The transient has not been run. Windows of 256 beats and more
        have no acquisition gains (``nsy_cfe`` chapter, Gears).
-   * - ``nsy_cfe`` estimator cases not built
-     - No case checks the zero one-beat products after a slip or after an
-       excluded beat, and the ``cmp-cfe`` stimulus has no case with slips,
-       fades, markers and a flush inside a window on the two-lag estimate
-       (the model does not have the two-lag estimate yet).
    * - ``nsy_cfe`` gains are not scaled with the window
      - The reset gains suit W = 32. Shorter windows need the larger shifts in
        the chapter's table, and W = 4 with the reset gains diverges. The
@@ -396,9 +417,6 @@ Limits and weaknesses
      - Until the pilot alignment check of ``nsy_fsy`` steps the position,
        reports are taken on the symbol next to the pilot, so ``nsy_cpe`` can
        resolve or correct a stream wrongly until the next preamble hand-over.
-   * - PRBS trust after a slip drop over a pilot is not run
-     - ``test-fsy`` checks the rule after a position step only, and
-       ``cmp-fsy`` drops 8 symbols with pilots on but never over a pilot.
    * - A degenerate-detector reload of ``nsy_eq`` is not reported
      - ``eq_sts_t`` has no reload event or count, so ``nsy_sup``, software and
        the chain tests cannot tell that the Y row was replaced. The detector
@@ -461,12 +479,6 @@ Limits and weaknesses
        ``syn/constraint.sdc`` constrains it with the output delay of every
        output, but no synthesis of ``nsy_top`` has timed it, and ``nsy_eq``
        is laid out on its own.
-   * - Tap snapshot under adaptation not compared with the model
-     - ``test-top-taps`` compares snapshots with loaded values only while
-       adaptation is off. The snapshot taken in tracking is loaded back and
-       the unit outputs are compared with the models, but its words are not
-       compared with the nsy_eq model, whose snapshot the top model does not
-       expose.
    * - Stamp accuracy against the channel has few specified bounds
      - Each stamp is checked exactly against the stamp that the nsy_fsy
        model's frame start and the testbench's time log give under the
@@ -498,12 +510,6 @@ Limits and weaknesses
        window, and ``ALPHA_MIN`` while an estimate is in progress. The
        ``nsy_pol`` chapter treats them as static and no test writes them
        during a run.
-   * - A slip drop that leaves no zero LLR is accepted
-     - ``test-top-range-slip-fast`` places every zero LLR on its transmitted
-       symbol and requires a run of exactly 8 for each drop, but it does not
-       know the dropped symbols themselves, so a drop with no zero LLR at all
-       passes as one whose symbols fell on the preamble or the frame's
-       leftover.
    * - No cycle watchdog in the ``nsy_fsy`` and ``nsy_llr`` testbenches
      - A mutant that hangs either unit is caught only by the runner's
        wall-clock limit of 1,800 s per test, which counts as a failure of the
