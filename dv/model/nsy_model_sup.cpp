@@ -50,7 +50,7 @@ void Sup::reset() {
   cfe_settle_ = dd_settle_ = 0;
   ortho_count_ = 0;
   degenerate_prev_ = false;
-  sweep_part_ = hand_part_ = sweep_offset_ = 0;
+  sweep_part_ = hand_part_ = 0;
   sweep_settle_ = 0;
   lag_pipe_ = {};
   step_decided_ = step_pending_ = false;
@@ -109,7 +109,7 @@ void Sup::clock(const SupIn& in) {
   out_ = next;
 }
 
-// Sequencer: next state from the restart causes in priority order, then the step conditions
+// sequencer, restart causes in priority order ahead of the step conditions
 void Sup::sequencer(const SupIn& in, SupOut& next) {
   const uint8_t state = state_;
   const bool effect = in_effect();
@@ -192,7 +192,7 @@ void Sup::sequencer(const SupIn& in, SupOut& next) {
   next.locks = flags_;
 }
 
-// Step timer: a tick of clock c counts in clock c + 3
+// step timer, a tick of clock c counts in clock c + 3
 void Sup::step_timer(const SupIn& in) {
   timeout_ = false;
   const Tick oldest = timer_ticks_[2];
@@ -204,7 +204,7 @@ void Sup::step_timer(const SupIn& in) {
   }
 }
 
-// Holdover timer: ticks of a fade in effect, counted in clock c + 3
+// holdover timer, ticks of a fade in effect counted in clock c + 3
 void Sup::holdover_timer(const SupIn& in) {
   expire_ = false;
   if (!in_effect()) {
@@ -218,8 +218,7 @@ void Sup::holdover_timer(const SupIn& in) {
   }
 }
 
-// Lock detectors: sample in the tick clock, condition one clock later, flag update one
-// clock after that
+// lock detectors, sample in the tick clock, condition one clock later, flag one clock after
 void Sup::detectors(const SupIn& in) {
   const bool idle = state_ == sup_idle;
 
@@ -304,7 +303,7 @@ void Sup::detectors(const SupIn& in) {
   holdover_ticks_[0] = in.beat_valid;
 }
 
-// Controls per state, gears and the equalizer reload
+// controls per state, gears and the equalizer reload
 void Sup::controls(const SupIn& in, SupOut& next) {
   const uint8_t state = state_;
   const bool idle = state == sup_idle;
@@ -350,7 +349,7 @@ void Sup::controls(const SupIn& in, SupOut& next) {
   degenerate_prev_ = in.degenerate;
 }
 
-// Front NCO, sweep and handover
+// front NCO, sweep and handover
 void Sup::front_nco(const SupIn& in, SupOut& next) {
   const uint8_t state = state_;
   const bool idle = state == sup_idle;
@@ -512,7 +511,7 @@ bool Sup::align_hand_release(bool seen_busy) {
   return true;
 }
 
-// Fade detection on the DDC-output beat power
+// fade detection on the DDC-output beat power
 void Sup::fade_detector(const SupIn& in, SupOut& next) {
   next.ev_fade_on = fade_changed_on_;
   next.ev_fade_off = fade_changed_off_;
@@ -617,7 +616,7 @@ void Sup::fade_detector(const SupIn& in, SupOut& next) {
   next.sts_fade = fade.active && !fade.ended;
 }
 
-// Frequency report and the held bit
+// frequency report and the held bit
 void Sup::frequency_report(const SupIn& in, SupOut& next) {
   std::pair<bool, Report> entry{false, Report()};
   if (in.freq_valid && (!freq_valid_prev_ || in.cfe_freq != freq_prev_)) {
@@ -647,7 +646,7 @@ void Sup::frequency_report(const SupIn& in, SupOut& next) {
   else if (clears) next.freq_held = false;
 }
 
-// Frame stamps from the time log
+// frame stamps from the time log
 void Sup::stamps(const SupIn& in, SupOut& next) {
   // load of the stamp read in the clock before
   if (stamp_pipe_[2].valid) {
@@ -690,7 +689,7 @@ void Sup::stamps(const SupIn& in, SupOut& next) {
   }
 }
 
-// Statistics: events of clock c reach the live counters at the end of clock c + 1
+// statistics, events of clock c reach the live counters at the end of clock c + 1
 void Sup::statistics(const SupIn& in, SupOut& next) {
   std::array<uint64_t, SUP_STATS> sum{};
   for (unsigned stat = 0; stat < SUP_STATS; ++stat) sum[stat] = saturating_add(live_[stat], pending_[stat]);

@@ -259,7 +259,6 @@ class Sup {
   // front NCO, sweep and handover
   uint32_t sweep_part_ = 0;
   uint32_t hand_part_ = 0;
-  uint32_t sweep_offset_ = 0;
   uint8_t sweep_settle_ = 0;
   std::array<Lag, 6> lag_pipe_{};
   bool sweep_evaluates_ = false;
