@@ -899,6 +899,37 @@ figures come from ``make accept``.
        ``test-top-fade-doppler``, ``test-top-range-wrap`` (5 of 2,293),
        ``test-top-range-retune`` (1 of 12,086), ``test-top-range-dec64`` and
        ``test-top-stamp-d64`` (laser phase noise at 28.125 MBaud).
+   * - nsy_sup model and the new checks, each target run alone with
+       ``make <target>`` after the ``.ci/run`` figures above, which do not
+       include ``cmp-sup`` and ``cmp-fsy-slip-trust``
+     - ``cmp-sup`` passes its 11 cases, every output of nsy_sup equal to
+       the model in every clock (60,000 to 200,000 clocks per case). The
+       handover holds ended 253 to 257 ticks after confirmation with tick
+       gaps and at 256 ticks without. ``cmp-cfe`` passes 52 checks with
+       the four ``estimator_*`` cases (75 to 97 beats with a slip and 670
+       to 800 after an excluded beat with zero one-beat products, 235 to
+       251 windows on the fine angle). ``cmp-fsy`` passes 161 checks.
+       ``cmp-fsy-slip-trust`` fails on the preamble zone (known issues)
+       while its trust checks pass. ``test-sup`` passes 35,139 checks.
+       The nsy_sup comparison of the chain bench passes in every test run
+       on it: ``test-top-chain`` (40,064 clocks, through the reset in
+       traffic), ``test-top-fade``, ``-fade-pilot``, ``-slip-in-fade``,
+       ``-nco-handover`` (113 loads in SUP_TRACK), ``-doppler``,
+       ``-tunables``, ``-stall``, ``-taps``, ``-dp-qpsk``, ``-dp-bpsk``,
+       ``-dp-bpsk-mixed``, the three phase jumps, ``-alpha-x``, ``-alpha-y``,
+       the three pilot tests, ``-noisy-pilot``, ``-capture``,
+       ``-capture-symbols``, ``-stamp-d1``, ``-stamp-d64-narrow`` and
+       ``-stamp-d64`` (273,078 clocks, through its loss of lock). These
+       pass, except ``test-top-chain``, ``-sweep-alias``, ``-dp-swap``,
+       ``-dp-offset``, ``-fade-doppler`` and ``-stamp-d64``, which fail
+       only on their listed known issues with the figures stated there.
+       ``test-top-taps`` finds the tracking snapshot equal to the nsy_eq
+       model's in all 28 entries. ``test-top-range-slip-fast`` names 4
+       drops by their nsy_fsy beat, 3 with every delivered dropped symbol
+       erased and one whose symbols were all on positions without LLRs.
+       ``test-top-range-slip-slow`` and ``test-top-range-stamps-d1`` pass.
+       With the relock count of the model broken in a copy,
+       ``test-top-fade`` failed on ``sts.relock_count`` at clock 14,732.
    * - Top-level tests outside CI
      - ``test-top-range-dec8`` and ``-dec16-narrow`` pass. The other
        decimation tests, ``test-top-range-doppler``,
