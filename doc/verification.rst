@@ -813,11 +813,11 @@ eleven cases cover the full sequence, tick gaps, the sweep, fades with
 holdover and relock, fades of zero power with random settings, losses and
 step timeouts, retunes and ``acq_en`` low, handover steps, handover with
 fades, DD-LMS toggling and equalizer reloads, statistics snapshots with
-wrapping counts, and all of these together. Every output is compared in
+counts that saturate the live counters, and all of these together. Every output is compared in
 every clock as in the chain bench, and each case must reach the events it
 names (sweep steps, handover steps, fades, holdovers, expiries, losses,
-timeouts, relocks, snapshots, stamps, reports, reloads, DD starts or
-retunes).
+timeouts, relocks, snapshots, stamps, reports, reloads, DD starts,
+retunes or saturated snapshots).
 
 The ``estimator_*`` cases of ``cmp-cfe`` run a carrier that the fine angle
 follows, in every mode, with slips that drop 8 symbols from the source,

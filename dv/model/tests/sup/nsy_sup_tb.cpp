@@ -358,12 +358,13 @@ enum Event : unsigned {
   ev_ortho,
   ev_dd,
   ev_retune,
+  ev_saturated,
   EVENTS
 };
 
 const char* const kEventNames[EVENTS] = {"sweep steps", "handover steps", "fades", "holdovers", "expiries", "losses",
                                          "timeouts", "relocks", "snapshots", "stamps", "reports", "reloads",
-                                         "DD starts", "retunes"};
+                                         "DD starts", "retunes", "saturated snapshots"};
 
 struct Case {
   std::string name;
@@ -430,6 +431,8 @@ std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
     events[ev_ortho] += seen.eq_ortho && !before.eq_ortho;
     events[ev_dd] += seen.eq_dd_en && !before.eq_dd_en;
     events[ev_retune] += plant.in().cfg.retune;
+    for (unsigned stat = 0; stat < SUP_STATS; ++stat)
+      events[ev_saturated] += seen.stat[stat] == 0xffffffffu && before.stat[stat] != 0xffffffffu;
     before = seen;
     char line[160];
     std::snprintf(line, sizeof(line), "  clock %llu: state %u locks 0x%02x fade %d/%d tick %d load %d freq 0x%08x hand %d deg %d ortho %d/%d dec %u tag 0x%04x",
@@ -546,7 +549,7 @@ int main(int argc, char** argv) {
     p.counters_wrap = true;
     p.degenerate = 0.001;
     p.clocks = 60000;
-    cases.push_back({"statistics", 20, p, {ev_snapshot, ev_stamp, ev_ortho}});
+    cases.push_back({"statistics", 20, p, {ev_snapshot, ev_stamp, ev_ortho, ev_saturated}});
   }
   {
     Profile p;
