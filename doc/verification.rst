@@ -434,7 +434,9 @@ The end of a handover step's hold is placed by the chapter only to within a
 few ticks (256 to 260 ticks in its own test table). The model takes the
 block's ``hand_busy`` for the clock while its own count lies between 252
 and 260 ticks after the confirmation, so that the next sample is compared
-exactly, and a release outside that window fails.
+exactly, and a release outside that window fails. Both of these limits were
+set after ``cmp-sup`` showed the unit keeping ``front_step`` in the first
+flush clock and ending a hold one tick before the model.
 
 Where the chapter is silent or can be read two ways, the model takes the
 readings below. The first three were chosen after the first reading
