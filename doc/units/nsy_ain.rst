@@ -58,10 +58,11 @@ Field                           Width  Meaning
 ==============================  =====  ==================================================================
 
 With ``iq_gain = 16384`` and ``iq_phase = 0`` the I/Q correction is the
-identity, so these are the expected register reset values. The register
-fields are static during a run. A change takes effect on the beat that
-reaches the stage using the field, and the model is not required to follow
-the transition.
+identity, so these are the expected register reset values. ``csr_ain_cfg``
+is registered at the unit input, so the stages use a field from the clock
+after it reaches the port. The register fields are static during a run. A
+change takes effect on the beat that reaches the stage using the field in
+that clock, and the model is not required to follow the transition.
 
 Number formats
 --------------

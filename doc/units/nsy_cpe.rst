@@ -153,8 +153,10 @@ previous beat) and takes S as the difference of two prefix values read from a
 delay line of 32 beats, so the result equals the direct sum.
 
 Window length. ``win_len`` can change while beats flow (the register chapter
-applies it at a frame start). It is sampled in every cycle in which a beat is
-accepted. Let N_j be the length sampled with beat j. The centred windows of
+applies it at a frame start). ``csr_cpe_cfg`` is registered at the unit
+input, and the registered value is sampled in every cycle in which a beat is
+accepted, so the length sampled with beat j is the one on the port in the
+clock before beat j is accepted. Let N_j be the length sampled with beat j. The centred windows of
 the symbols of beat n use N_(n+16). When N_(n+16) differs from N_(n+15), the
 prefix values read for beat n belong to two lengths, so S is taken as zero for
 every symbol of beat n in both streams, and the unwrap treats beat n as a

@@ -50,7 +50,8 @@ Field                           Width  Meaning
 ==============================  =====  ==================================================================
 
 ``dec_log2`` is static during a run and must be changed only together with a
-flush.
+flush. ``csr_ddc_cfg`` is registered at the unit input, so the unit uses a new
+value from the clock after it reaches the port.
 
 Number formats
 --------------

@@ -94,9 +94,10 @@ Ports
 Configuration and control
 -------------------------
 
-The configuration fields are used as they are on every beat. Software changes
-them only while ``sup_fsy_ctl.flush`` is held, and the model treats them as
-constant between flushes.
+The configuration fields are registered at the unit input and used from the
+clock after they reach the port, on every beat. Software changes them only
+while ``sup_fsy_ctl.flush`` is held, and the model treats them as constant
+between flushes.
 
 .. list-table:: ``fsy_cfg_t``
    :header-rows: 1

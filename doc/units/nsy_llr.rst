@@ -87,6 +87,14 @@ Configuration
 The configuration is static between flushes. ``pilots_on`` and
 ``pilot_spacing`` must hold the same values as in ``nsy_fsy``.
 
+``csr_llr_mode``, ``csr_llr_cfg`` and ``sup_llr_ctl`` are registered at the
+unit input, so each acts from the clock after it reaches the port. In this
+chapter the flush, the erase control, the mode and the configuration of a
+clock are those registered values. A flush therefore starts one clock after
+``nsy_sup`` raises it, and the mode fields that ``nsy_csr`` keeps in the first
+flush clock at the port are the ones the unit sees in its own first flush
+clock.
+
 .. list-table:: ``llr_cfg_t``
    :header-rows: 1
    :widths: 18 8 12 62
@@ -130,8 +138,9 @@ the frame's leftover past its last whole codeword, which a normal frame end
 would discard. A flush that meets it delivers it as a codeword padded with
 erasures.
 
-``sup_llr_ctl.erase`` is sampled with each accepted input beat. A beat
-accepted while it is high is handled from then on as if all eight of its
+``sup_llr_ctl.erase`` is sampled with each accepted input beat, as
+registered at the unit input. A beat accepted while the registered value is
+high is handled from then on as if all eight of its
 ``side.erase`` bits were set, so all its symbols give zero LLRs that set the
 erasure bit of their output beats, and the beat does not qualify for the noise
 estimate. Its lanes are still placed by frame position, so its frame and

@@ -132,8 +132,11 @@ Beats and windows
 
 Input beats are numbered b = 0, 1, 2, ... in order of acceptance after reset
 or the end of a flush. "Sampled with beat b" means the value of an input on the
-clock at which input beat b is accepted (``pol_tr_valid`` high). Absolute input
-sample s is lane s mod 16 of beat floor(s / 16).
+clock at which input beat b is accepted (``pol_tr_valid`` high). The fade
+window is the exception. ``sup_tr_fade`` is registered at the unit input, so
+wherever this chapter samples the fade with beat b, it is the window that was
+on the port in the clock before beat b is accepted. Absolute input sample s is
+lane s mod 16 of beat floor(s / 16).
 
 At acceptance, each input beat gets a fade flag
 
