@@ -77,6 +77,17 @@ module nsy_ain
     return value[SMP_W-1:0];
   endfunction
 
+  // configuration registered at the unit input
+  ain_cfg_t csr_ain_cfg_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_ain_cfg_q <= '0;
+    end else begin
+      csr_ain_cfg_q <= csr_ain_cfg;
+    end
+  end
+
   assign beat_accept = adc_ain_valid && !sup_ain_ctl.flush;
 
   // converter-beat tag
@@ -114,7 +125,7 @@ module nsy_ain
     raw_t lane_window[HIST_SMP + SMP_PER_BEAT];
     logic [5:0] lane_skew;
 
-    assign lane_skew = (csr_ain_cfg.deskew[lane] > 6'(SKEW_MAX)) ? 6'(SKEW_MAX) : csr_ain_cfg.deskew[lane];
+    assign lane_skew = (csr_ain_cfg_q.deskew[lane] > 6'(SKEW_MAX)) ? 6'(SKEW_MAX) : csr_ain_cfg_q.deskew[lane];
 
     always_comb begin
       for (int idx = 0; idx < HIST_SMP; idx++) begin
@@ -151,7 +162,7 @@ module nsy_ain
   end
 
   // stage 2, lane beat sums scaled to the mean, with the rounding constant of the mean step
-  assign mean_half_step = (csr_ain_cfg.dc_shift == 4'd0) ? '0 : (MEAN_W + 1)'(1) <<< (csr_ain_cfg.dc_shift - 4'd1);
+  assign mean_half_step = (csr_ain_cfg_q.dc_shift == 4'd0) ? '0 : (MEAN_W + 1)'(1) <<< (csr_ain_cfg_q.dc_shift - 4'd1);
 
   always_ff @(posedge clk) begin
     if (beat_accept) begin
@@ -174,7 +185,7 @@ module nsy_ain
     logic signed [MEAN_W:0] mean_step;
     corr_t mean_round;
 
-    assign mean_step = (mean_target_s2_q[lane] - (MEAN_W + 1)'(dc_mean_q[lane])) >>> csr_ain_cfg.dc_shift;
+    assign mean_step = (mean_target_s2_q[lane] - (MEAN_W + 1)'(dc_mean_q[lane])) >>> csr_ain_cfg_q.dc_shift;
     assign mean_round = CORR_W'((dc_mean_q[lane] + MEAN_W'(1 << 13)) >>> 14);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -201,8 +212,8 @@ module nsy_ain
     logic signed [15:0] iq_gain;
     logic signed [15:0] iq_phase;
 
-    assign iq_gain  = csr_ain_cfg.iq_gain[pol];
-    assign iq_phase = csr_ain_cfg.iq_phase[pol];
+    assign iq_gain  = csr_ain_cfg_q.iq_gain[pol];
+    assign iq_phase = csr_ain_cfg_q.iq_phase[pol];
 
     always_ff @(posedge clk) begin
       if (beat_accept) begin
@@ -283,10 +294,10 @@ module nsy_ain
   nsy_ain_agc u_agc (
       .clk             (clk),
       .rst_n           (rst_n),
-      .csr_agc_en      (csr_ain_cfg.agc_en),
-      .csr_agc_target  (csr_ain_cfg.agc_target),
-      .csr_agc_attack  (csr_ain_cfg.agc_attack),
-      .csr_agc_decay   (csr_ain_cfg.agc_decay),
+      .csr_agc_en      (csr_ain_cfg_q.agc_en),
+      .csr_agc_target  (csr_ain_cfg_q.agc_target),
+      .csr_agc_attack  (csr_ain_cfg_q.agc_attack),
+      .csr_agc_decay   (csr_ain_cfg_q.agc_decay),
       .sup_agc_flush   (sup_ain_ctl.flush),
       .sup_agc_hold    (sup_ain_ctl.hold),
       .sup_agc_fade    (sup_ain_fade),

@@ -211,6 +211,19 @@ module nsy_cpe
     return result;
   endfunction
 
+  // configuration registered at the unit input
+  /* verilator lint_off UNUSEDSIGNAL */
+  cpe_cfg_t csr_cpe_cfg_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_cpe_cfg_q <= '0;
+    end else begin
+      csr_cpe_cfg_q <= csr_cpe_cfg;
+    end
+  end
+
   assign flush = sup_cpe_ctl.flush;
   assign beat_en = cfe_cpe_valid && !flush;
   assign mode_qpsk = (csr_cpe_mode == MODE_SP_QPSK) || (csr_cpe_mode == MODE_DP_QPSK);
@@ -272,7 +285,7 @@ module nsy_cpe
       .rst_n       (rst_n),
       .beat_en     (beat_en),
       .flush       (flush),
-      .win_len     (csr_cpe_cfg.win_len),
+      .win_len     (csr_cpe_cfg_q.win_len),
       .power_re    (power_re),
       .power_im    (power_im),
       .power_valid (age_valid(count_q, COUNT_W'(5))),
@@ -503,7 +516,7 @@ module nsy_cpe
   end
 
   // report taken with this beat, belongs to the beat formed REPORT_AGE beats back
-  assign report_take = csr_cpe_cfg.pilots_on && ref_now.pilot && !side_q[33].fade &&
+  assign report_take = csr_cpe_cfg_q.pilots_on && ref_now.pilot && !side_q[33].fade &&
       (since_next == 4'(REPORT_AGE)) && ref_now.prod[0].present &&
       (!mode_dp || ref_now.prod[1].present);
 

@@ -35,9 +35,20 @@ module nsy_ddc
   logic [TAG_W-1:0] gear_sts_tag;
   logic [23:0] gear_sts_power;
 
+  // configuration registered at the unit input
+  ddc_cfg_t csr_ddc_cfg_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_ddc_cfg_q <= '0;
+    end else begin
+      csr_ddc_cfg_q <= csr_ddc_cfg;
+    end
+  end
+
   assign beat_accept = ain_ddc_valid && !sup_ddc_ctl.flush;
-  assign dec_log2 = (csr_ddc_cfg.dec_log2 > DEC_LOG2_W'(DEC_LOG2_MAX)) ? DEC_LOG2_W'(DEC_LOG2_MAX)
-      : csr_ddc_cfg.dec_log2;
+  assign dec_log2 = (csr_ddc_cfg_q.dec_log2 > DEC_LOG2_W'(DEC_LOG2_MAX)) ? DEC_LOG2_W'(DEC_LOG2_MAX)
+      : csr_ddc_cfg_q.dec_log2;
 
   // front nco and mixer
   nsy_ddc_mix #(

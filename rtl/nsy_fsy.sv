@@ -32,6 +32,17 @@ module nsy_fsy
   logic qpsk;
   logic dual;
 
+  // configuration registered at the unit input
+  fsy_cfg_t csr_fsy_cfg_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_fsy_cfg_q <= '0;
+    end else begin
+      csr_fsy_cfg_q <= csr_fsy_cfg;
+    end
+  end
+
   assign flush = sup_fsy_ctl.flush;
   assign beat_en = cpe_fsy_valid && !flush;
   assign qpsk = (csr_fsy_mode == MODE_SP_QPSK) || (csr_fsy_mode == MODE_DP_QPSK);
@@ -121,8 +132,8 @@ module nsy_fsy
       .clk            (clk),
       .beat_en        (beat_en),
       .qpsk           (qpsk),
-      .pattern_a      (csr_fsy_cfg.pattern_a),
-      .pattern_b      (csr_fsy_cfg.pattern_b),
+      .pattern_a      (csr_fsy_cfg_q.pattern_a),
+      .pattern_b      (csr_fsy_cfg_q.pattern_b),
       .in_x           (in_beat.x),
       .in_y           (in_beat.y),
       .corr_det_ax_s3 (corr_det_ax_s3),
@@ -156,7 +167,7 @@ module nsy_fsy
       .beat_en              (beat_en),
       .qpsk                 (qpsk),
       .dual                 (dual),
-      .thresh_mult          (csr_fsy_cfg.thresh_mult),
+      .thresh_mult          (csr_fsy_cfg_q.thresh_mult),
       .clean_s3             (clean_pipe_q[3]),
       .warm_s3              (warm_pipe_q[3]),
       .corr_det_ax_s3       (corr_det_ax_s3),
@@ -204,12 +215,12 @@ module nsy_fsy
       .step_en              (step_en),
       .qpsk                 (qpsk),
       .dual                 (dual),
-      .frame_len            (csr_fsy_cfg.frame_len),
-      .verify_win           (csr_fsy_cfg.verify_win),
-      .pilots_on            (csr_fsy_cfg.pilots_on),
-      .spacing              (csr_fsy_cfg.pilot_spacing),
-      .miss_limit_cfg       (csr_fsy_cfg.miss_limit),
-      .map_lead             (csr_fsy_cfg.map_lead),
+      .frame_len            (csr_fsy_cfg_q.frame_len),
+      .verify_win           (csr_fsy_cfg_q.verify_win),
+      .pilots_on            (csr_fsy_cfg_q.pilots_on),
+      .spacing              (csr_fsy_cfg_q.pilot_spacing),
+      .miss_limit_cfg       (csr_fsy_cfg_q.miss_limit),
+      .map_lead             (csr_fsy_cfg_q.map_lead),
       .det_fly_clean_s5     (det_fly_clean_s5),
       .det_fly_cand_s5      (det_fly_cand_s5),
       .det_fly_metric_s5    (det_fly_metric_s5),
@@ -277,8 +288,8 @@ module nsy_fsy
       .beat_en       (beat_en),
       .qpsk          (qpsk),
       .dual          (dual),
-      .frame_len     (csr_fsy_cfg.frame_len),
-      .verify_win    (csr_fsy_cfg.verify_win),
+      .frame_len     (csr_fsy_cfg_q.frame_len),
+      .verify_win    (csr_fsy_cfg_q.verify_win),
       .fly_rep_frm   (fly_out_frm),
       .fly_rep_bit   (fly_rep_bit),
       .fly_rep_doubt (fly_rep_doubt),

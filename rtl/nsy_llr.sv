@@ -30,10 +30,28 @@ module nsy_llr
   logic dual;
   logic [1:0] bits_log2;
 
-  assign flush = sup_llr_ctl.flush;
+  // flush, erase, mode and configuration registered at the unit input, so that the flush
+  // close still sees the fields of its first clock
+  llr_ctl_t sup_llr_ctl_q;
+  mode_e csr_llr_mode_q;
+  llr_cfg_t csr_llr_cfg_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sup_llr_ctl_q <= '0;
+      csr_llr_mode_q <= MODE_SP_BPSK;
+      csr_llr_cfg_q <= '0;
+    end else begin
+      sup_llr_ctl_q <= sup_llr_ctl;
+      csr_llr_mode_q <= csr_llr_mode;
+      csr_llr_cfg_q <= csr_llr_cfg;
+    end
+  end
+
+  assign flush = sup_llr_ctl_q.flush;
   assign beat_en = fsy_llr_valid && !flush;
-  assign qpsk = (csr_llr_mode == MODE_SP_QPSK) || (csr_llr_mode == MODE_DP_QPSK);
-  assign dual = (csr_llr_mode == MODE_DP_BPSK) || (csr_llr_mode == MODE_DP_QPSK);
+  assign qpsk = (csr_llr_mode_q == MODE_SP_QPSK) || (csr_llr_mode_q == MODE_DP_QPSK);
+  assign dual = (csr_llr_mode_q == MODE_DP_BPSK) || (csr_llr_mode_q == MODE_DP_QPSK);
   assign bits_log2 = 2'(qpsk) + 2'(dual);
 
   // l0 input register
@@ -54,7 +72,7 @@ module nsy_llr
   always_ff @(posedge clk) begin
     if (beat_en) begin
       in_beat_l0_q <= fsy_llr_beat;
-      in_beat_l0_q.sym.side.erase <= fsy_llr_beat.sym.side.erase | {SYM_PER_BEAT{sup_llr_ctl.erase}};
+      in_beat_l0_q.sym.side.erase <= fsy_llr_beat.sym.side.erase | {SYM_PER_BEAT{sup_llr_ctl_q.erase}};
     end
   end
 
@@ -100,7 +118,7 @@ module nsy_llr
       .flush              (flush),
       .beat_en            (beat_en),
       .rails_log2         (bits_log2),
-      .scale              (csr_llr_cfg.noise_shift),
+      .scale              (csr_llr_cfg_q.noise_shift),
       .calc_est_qualify_l1(calc_est_qualify_l1),
       .calc_est_rail_on_l1(calc_est_rail_on_l1),
       .calc_est_abs_l1    (calc_est_abs_l1),
@@ -141,8 +159,8 @@ module nsy_llr
       .flush                        (flush),
       .beat_en                      (beat_en),
       .bits_log2                    (bits_log2),
-      .pilots_on                    (csr_llr_cfg.pilots_on),
-      .spacing                      (csr_llr_cfg.pilot_spacing),
+      .pilots_on                    (csr_llr_cfg_q.pilots_on),
+      .spacing                      (csr_llr_cfg_q.pilot_spacing),
       .calc_frame_valid_l2          (calc_frame_valid_l2),
       .calc_frame_slip_l2           (slip_l2_q),
       .calc_frame_side_l2           (calc_frame_side_l2),
@@ -176,7 +194,7 @@ module nsy_llr
       .rst_n                        (rst_n),
       .flush                        (flush),
       .beat_en                      (beat_en),
-      .n_cw                         (csr_llr_cfg.n_cw),
+      .n_cw                         (csr_llr_cfg_q.n_cw),
       .frame_place_valid_l3         (frame_place_valid_l3),
       .frame_place_close_before_l3  (frame_place_close_before_l3),
       .frame_place_discard_before_l3(frame_place_discard_before_l3),

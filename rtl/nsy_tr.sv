@@ -133,6 +133,17 @@ module nsy_tr
   slot_t [T2_PER_BEAT-1:0] out_slot;
   logic [T2_PER_BEAT-1:0] out_marker, out_fade;
 
+  // fade window registered at the unit input
+  fade_t sup_tr_fade_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sup_tr_fade_q <= '0;
+    end else begin
+      sup_tr_fade_q <= sup_tr_fade;
+    end
+  end
+
   assign flush   = sup_tr_ctl.flush;
   assign beat_en = pol_tr_valid && !flush;
 
@@ -157,7 +168,7 @@ module nsy_tr
     beat_in.side.tag = pol_tr_beat.side.tag;
     beat_in.side.didx = pol_tr_beat.side.didx;
     beat_in.side.marker = pol_tr_beat.side.marker;
-    beat_in.side.fade = pol_tr_beat.side.fade || tag_in_fade(sup_tr_fade, pol_tr_beat.side.tag);
+    beat_in.side.fade = pol_tr_beat.side.fade || tag_in_fade(sup_tr_fade_q, pol_tr_beat.side.tag);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -216,8 +227,8 @@ module nsy_tr
       .beat_en          (beat_en),
       .flush            (flush),
       .cfg_lw_shift     (lw_shift_q),
-      .fade_active      (sup_tr_fade.active),
-      .fade_onset       (sup_tr_fade.onset),
+      .fade_active      (sup_tr_fade_q.active),
+      .fade_onset       (sup_tr_fade_q.onset),
       .loop_long_advance(loop_pos_advance),
       .loop_long_qualify(loop_long_qualify),
       .loop_long_tag    (loop_long_tag),
@@ -467,7 +478,7 @@ module nsy_tr
     if (!rst_n) begin
       fade_out_q <= '0;
     end else if (beat_en) begin
-      fade_out_q <= sup_tr_fade;
+      fade_out_q <= sup_tr_fade_q;
     end
   end
 

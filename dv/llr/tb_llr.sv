@@ -419,14 +419,18 @@ module tb_llr;
     ctl.erase = drive_erase;
     tready   = ready_now();
     collect();
-    // a beat taken with the erase control high counts as wholly erased
-    if (ctl.erase) beat.sym.side.erase = '1;
+    // a beat taken with the erase control high one clock before counts as wholly erased,
+    // because nsy_llr registers the control at its input
+    if (erase_q) beat.sym.side.erase = '1;
     ref_queue.push_back(beat);
     ref_kick = !ref_kick;
   endtask
 
   bit ref_kick = 0;
   bit drive_erase = 0;
+  bit erase_q = 0;
+
+  always @(posedge clk) erase_q <= ctl.erase;
   bit flush_close = 0;
 
   always @(ref_kick or flush_close) begin

@@ -9,6 +9,7 @@ const char* top_unit_name(unsigned unit) {
 }
 
 void Top::reset() {
+  input_q_ = TopControls{};
   ain_.reset();
   ddc_.reset();
   pol_.reset();
@@ -115,7 +116,7 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
   const Mode mode = controls.mode;
   const bool flush[TOP_UNITS] = {controls.ain_ctl.flush, controls.ddc_ctl.flush, controls.pol_ctl.flush,
                                  controls.tr_ctl.flush,  controls.eq_ctl.flush,  controls.cfe_ctl.flush,
-                                 controls.cpe_flush,     controls.fsy_ctl.flush, controls.llr_flush};
+                                 controls.cpe_flush,     controls.fsy_ctl.flush, input_q_.llr_flush};
 
   eq_.cycle_begin(controls.eq_tap, controls.eq_snr);
 
@@ -154,15 +155,15 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
 
   // nsy_cpe keeps its fsy_cpe_amb history over a flush, so it sees this cycle's first
   for (unsigned unit = 0; unit < TOP_UNITS; ++unit) {
-    if (flush[unit] && unit != top_cpe) flush_unit(unit, controls);
+    if (flush[unit] && unit != top_cpe) flush_unit(unit, unit == top_llr ? input_q_ : controls);
   }
 
-  if (have[top_ain] && !flush[top_ain] && ain_.step(adc, controls.ain_cfg, controls.ain_ctl, controls.fade, smp)) {
+  if (have[top_ain] && !flush[top_ain] && ain_.step(adc, input_q_.ain_cfg, controls.ain_ctl, controls.fade, smp)) {
     ain_link_.push_back(smp);
     ain_expected.push_back(smp);
   }
   if (have[top_ddc] && !flush[top_ddc] &&
-      ddc_.step(ddc_in, controls.ddc_cfg, controls.ddc_ctl, controls.fade, smp)) {
+      ddc_.step(ddc_in, input_q_.ddc_cfg, controls.ddc_ctl, controls.fade, smp)) {
     ddc_link_.push_back(smp);
     ddc_expected.push_back(smp);
   }
@@ -172,7 +173,7 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     pol_expected.push_back(smp);
   }
   tr_.set_defer(controls.tr_defer);
-  if (have[top_tr] && !flush[top_tr] && tr_.step(tr_in, mode, controls.tr_cfg, controls.tr_ctl, controls.fade, t2)) {
+  if (have[top_tr] && !flush[top_tr] && tr_.step(tr_in, mode, controls.tr_cfg, controls.tr_ctl, input_q_.fade, t2)) {
     tr_link_.push_back(t2);
     tr_expected.push_back(t2);
   }
@@ -198,7 +199,7 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     bool causal_valid = false;
     Cpe::Out out;
     Cpe::Causal causal;
-    cpe_.step(cpe_in, mode, controls.cpe_cfg, controls.fade, out_valid, out, causal_valid, causal, cpe_mark);
+    cpe_.step(cpe_in, mode, input_q_.cpe_cfg, controls.fade, out_valid, out, causal_valid, causal, cpe_mark);
     if (out_valid) {
       cpe_link_.push_back(out.beat);
       cpe_expected.push_back(out.beat);
@@ -206,7 +207,7 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
   }
 
   if (have[top_fsy] && !flush[top_fsy]) {
-    const Fsy::Step step = fsy_.step(fsy_in, mode, controls.fsy_cfg, controls.fsy_ctl, controls.fade);
+    const Fsy::Step step = fsy_.step(fsy_in, mode, input_q_.fsy_cfg, controls.fsy_ctl, controls.fade);
     if (step.sts.frame_start) fsy_starts.push_back(step.sts);
     if (step.has_output) {
       fsy_link_.push_back(step.out);
@@ -214,7 +215,8 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     }
   }
 
-  if (have[top_llr] && !flush[top_llr]) llr_.step(llr_in, mode, controls.llr_cfg, controls.llr_erase);
+  if (have[top_llr] && !flush[top_llr]) llr_.step(llr_in, input_q_.mode, input_q_.llr_cfg, input_q_.llr_erase);
+  input_q_ = controls;
   ++cycle_;
 }
 

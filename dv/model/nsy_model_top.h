@@ -96,6 +96,11 @@ class Top {
 
   void flush_unit(unsigned unit, const TopControls& controls);
 
+  // controls of the clock before, for the inputs registered at the unit boundary: the
+  // configuration of nsy_ain, nsy_ddc, nsy_cpe and nsy_fsy, the fade window of nsy_tr, and
+  // the mode, configuration, flush and erase of nsy_llr
+  TopControls input_q_;
+
   Ain ain_;
   Ddc ddc_;
   Pol pol_;

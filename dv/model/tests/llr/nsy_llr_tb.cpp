@@ -199,6 +199,8 @@ Result run_case(const Case& test) {
   uint64_t predicted_drops = 0;
   FrmBeat beat;
   bool have_beat = false;
+  bool flush_q = false;
+  bool erase_q = false;
   const uint64_t drain_cycles = 4000;
 
   while (drain < drain_cycles) {
@@ -313,15 +315,16 @@ Result run_case(const Case& test) {
       }
     }
 
+    // nsy_llr registers flush and erase at its input, so they act one clock after the port
     const size_t before = model.codewords().size();
     bool placed = false;
-    if (flush) {
+    if (flush_q) {
       LlrCfg cfg = test.cfg;
       model.flush(cfg);
       placed = true;
     }
-    if (valid && !flush) {
-      model.step(beat, test.source.mode, test.cfg, erase);
+    if (valid && !flush_q) {
+      model.step(beat, test.source.mode, test.cfg, erase_q);
       placed = true;
       have_beat = false;
       ++produced;
@@ -341,12 +344,14 @@ Result run_case(const Case& test) {
     context.timeInc(1);
 
     // the SNR of the gain that applies to the beat just accepted
-    if (result.snr.empty() && valid && !flush && (dut->llr_eq_snr != model.snr() || dut->sts_snr != model.snr()))
+    if (result.snr.empty() && valid && !flush_q && (dut->llr_eq_snr != model.snr() || dut->sts_snr != model.snr()))
       result.snr = "cycle " + std::to_string(cycle) + ": llr_eq_snr " + std::to_string(dut->llr_eq_snr) +
                    ", sts.snr " + std::to_string(dut->sts_snr) + ", expected " + std::to_string(model.snr());
     dut->clk = 0;
     dut->eval();
     context.timeInc(1);
+    flush_q = flush;
+    erase_q = erase;
     ++cycle;
   }
 
