@@ -183,7 +183,10 @@ stops the datapath.
 APB4 slave
 ----------
 
-Every access completes with zero wait states once reset has been released. A transfer whose access phase is under way when reset is released takes one wait state.
+Every access completes with zero wait states once reset has been released,
+except a read of the equalizer tap window (``EQ_TAPS``), which takes one. A
+transfer whose access phase is under way when reset is released takes one wait
+state more.
 An access to an unmapped address, a write to a read-only register or to the
 capture window, a read of a write-only command register, a read of the
 capture window while a capture is armed or triggered, and a write to the

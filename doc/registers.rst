@@ -344,7 +344,8 @@ Offset           Access    Bits   Meaning
 0x10E0-0x10FF    snapshot         indices 28 to 31, read zero, writes ignored
 ===============  ========  =====  ===================================================
 
-A read returns the snapshot entry, sign-extended to 32 bits. The snapshot is
+A read returns the snapshot entry, sign-extended to 32 bits, and takes one
+APB wait state, in which nsy_eq registers the entry. The snapshot is
 taken by ``COMMAND.TAP_SNAP`` and holds all 28 taps of one clock, so the words
 read after one snapshot are consistent while the taps adapt. The snapshot
 reads zero after reset, and a flush leaves it alone, so a read after a retune

@@ -58,10 +58,12 @@ Port                    Dir    Type               Meaning
 APB transfers
 -------------
 
-Every transfer takes a setup clock and one access clock, with no wait state.
-In each clock in which ``psel`` is high and ``pready`` is low, the slave
-decodes ``paddr`` and ``pwrite``, samples the read value and the error flag
-into registers and raises ``pready`` for the next clock. A transfer completes
+Every transfer takes a setup clock and one access clock, with no wait state,
+except a read of the equalizer tap window, which takes one wait state. In each
+clock in which ``psel`` is high, ``pready`` is low and no tap window read is
+waiting, the slave decodes ``paddr`` and ``pwrite``, samples the read value and
+the error flag into registers and raises ``pready`` for the next clock, or for
+the clock after it for a tap window read. A transfer completes
 in the clock in which ``psel``, ``penable`` and ``pready`` are all high.
 ``prdata`` and ``pslverr`` are valid in that clock, a write is applied at its
 end, and ``pready`` is low again in the next clock. ``pready`` is therefore
@@ -210,8 +212,11 @@ Equalizer tap window
 
 An access to ``EQ_TAPS`` loads ``csr_eq_tap.index`` (``paddr[7:3]``) and the
 rail (``paddr[2]``) into registers in every clock in which it is decoded, that
-is its setup clock and the wait state after a reset. A read takes
-``eq_csr_tap.data_re`` or ``data_im`` in its access clock and returns it
+is its setup clock and the wait state after a reset. nsy_eq registers the
+entry of the index it is shown, so ``eq_csr_tap.data_re`` and ``data_im`` carry
+in each clock the entry of the index of the clock before. A read therefore
+holds ``pready`` low for one wait state after its setup clock, takes
+``data_re`` or ``data_im`` in the clock that completes it and returns it
 sign-extended, in the way a capture read takes the RAM output. A write that
 completes in clock c drives ``csr_eq_tap.write`` for its rail, with
 ``pwdata[23:0]`` on both data fields, in clock c + 1, so the staging entry
@@ -243,8 +248,10 @@ clock.
 A transfer caught by reset in its access phase is held with ``pready`` low
 during reset. If the master keeps it going, the slave treats the first clock
 after reset as a wait state, in which it decodes the transfer afresh, and
-completes it in the second clock against the reset values. This is the only
-wait state the slave ever inserts.
+completes it in the second clock against the reset values. A tap window read
+caught this way takes its own wait state as well and completes in the third
+clock. Apart from the wait state of a tap window read, these are the only wait
+states the slave inserts.
 
 Adding a field
 --------------
@@ -265,12 +272,14 @@ write path is a decoded enable per word. ``csr_all_cfg`` comes straight from
 flops.
 
 Two read paths are not registered in nsy_csr and reach ``prdata`` in the
-access clock: the capture RAM output, and the tap window entry, which runs
-from the index register in nsy_csr through the 32-way snapshot multiplexer of
-nsy_eq and the sign extension back to ``prdata``. Both are register to
-output paths, which ``syn/constraint.sdc`` gives 70 % of the clock through
-the output delay set on every output. The tap window path has not been timed
-(see the known issues).
+completing clock: the capture RAM output, and the tap window entry. The RAM
+output is a register to output path, which ``syn/constraint.sdc`` gives 70 %
+of the clock through the output delay set on every output. The tap window
+entry comes from the read register of nsy_eq, which the 32-way snapshot
+multiplexer feeds from the index register of nsy_csr in the wait state. In a
+unit run the multiplexer is an input to register path of nsy_eq, and the rail
+select and sign extension an input to output path of nsy_csr, so both are
+timed within the units.
 
 Verification
 ------------
@@ -345,9 +354,10 @@ back to back                      a read whose setup clock follows a write's
                                   completing clock returns the written value
 random traffic                    400 reads and writes with random strobes
                                   against a register model
-tap window                        a read of every word returns the snapshot
-                                  entry that the testbench drives for the index
-                                  on ``csr_eq_tap``, sign-extended, zero for
+tap window                        a read of every word takes one wait state
+                                  and returns the snapshot entry that the
+                                  testbench registers for the index on
+                                  ``csr_eq_tap``, sign-extended, zero for
                                   indices 28 to 31; a write appears on
                                   ``csr_eq_tap`` for one clock after the
                                   completing clock with its rail, index and
@@ -366,13 +376,15 @@ first clock after reset           a transfer whose setup clock is the first cloc
                                   after reset completes with zero wait states
 reset in mid-access               ``pready`` stays low during reset, the transfer
                                   completes after reset with one wait state, and
-                                  a tap window read returns the entry of its own
-                                  index
+                                  a tap window read completes after two and
+                                  returns the entry of its own index
 ================================  ================================================
 
 The checker asserts that ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` stay
 stable from the setup clock to completion, that ``penable`` follows a setup
-clock, that ``pready`` is low during reset and outside access clocks, and that
+clock, that ``pready`` rises in the clock after a setup clock, or one clock
+later for a tap window read, that ``pready`` is low during reset and outside
+access clocks, and that
 ``pslverr`` and ``prdata`` are zero outside completing clocks. It also asserts that the
 tap window ``snap``, ``load`` and ``write`` fields each last one clock and
 that ``write`` never sets both rails. A second checker, bound to the capture block, asserts that

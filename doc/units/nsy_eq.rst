@@ -75,7 +75,8 @@ Field                           Width  Meaning
 ``eq_tap_req_t.index``          5      tap index 7b + i for branch b (0 to 3 for hxx, hxy, hyx,
                                        hyy) and tap i, 28 to 31 unused
 ``eq_tap_req_t.data_re/im``     24     accumulator value to write
-``eq_tap_rsp_t.data_re/im``     24     snapshot entry ``index`` of this cycle, zero for 28 to 31
+``eq_tap_rsp_t.data_re/im``     24     snapshot entry ``index`` of the cycle before, from a register,
+                                       zero for 28 to 31
 ``eq_tap_rsp_t.load_pending``   1      a load has been requested and has not been applied yet
 ==============================  =====  ============================================================
 
@@ -821,8 +822,10 @@ them at once. It has two banks of 28 accumulators, indexed 7b + i for branch b
 - The snapshot is copied from the accumulators in every cycle with
   ``csr_eq_tap.snap`` high. It takes the state of that cycle, after the beats
   accepted in earlier cycles, so all 28 entries come from one beat.
-  ``eq_csr_tap.data_re`` and ``data_im`` show entry ``index`` of the snapshot
-  in the same cycle, and zero for indices 28 to 31. Adaptation never writes
+  The entry ``index`` of the snapshot, or zero for indices 28 to 31, is
+  registered at the end of every cycle, and ``eq_csr_tap.data_re`` and
+  ``data_im`` show it in the next cycle, so the read path ends at a register
+  of the unit. Adaptation never writes
   the snapshot. It is zero after reset and is not changed by a flush, so
   after a retune it shows the taps from before the flush until the next
   ``snap``.
