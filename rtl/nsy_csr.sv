@@ -320,6 +320,8 @@ module nsy_csr
   logic capture_half;
   logic apb_taps_hit;
   logic apb_taps_hit_q;
+  logic apb_taps_read;
+  logic apb_wait_q;
   logic [WORD_W-1:0] taps_rdata;
   logic taps_pending;
   logic taps_dropped;
@@ -362,7 +364,8 @@ module nsy_csr
   assign apb_unused = ^{pprot, paddr[1:0]};
   assign apb_word_addr = {paddr[APB_ADDR_W-1:2], 2'b00};
 
-  assign apb_capture = psel && !apb_ready_q;
+  assign apb_capture = psel && !apb_ready_q && !apb_wait_q;
+  assign apb_taps_read = apb_capture && apb_taps_hit && !pwrite;
   assign apb_done = psel && penable && apb_ready_q;
   assign apb_write_ok = apb_done && pwrite && !apb_error_q;
 
@@ -372,12 +375,14 @@ module nsy_csr
     end
   end
 
-  // transfer state
+  // transfer state, a tap window read waits one clock for the registered entry of nsy_eq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_ready_q <= 1'b0;
+      apb_wait_q <= 1'b0;
     end else begin
-      apb_ready_q <= apb_capture;
+      apb_ready_q <= (apb_capture && !apb_taps_read) || apb_wait_q;
+      apb_wait_q <= apb_taps_read;
     end
   end
 
@@ -406,7 +411,7 @@ module nsy_csr
   end
 
   assign pready = apb_ready_q;
-  // capture and tap reads take their data in the access clock
+  // capture and tap reads take their data in the clock that completes the access
   always_comb begin
     prdata = apb_rdata_q;
     if (!apb_ready_q) begin

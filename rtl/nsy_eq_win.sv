@@ -15,6 +15,7 @@ module nsy_eq_win
 
   acc_t [TAP_COUNT-1:0] snapshot_q;
   acc_t [TAP_COUNT-1:0] staging_q;
+  acc_t read_q;
   logic pending_q;
   logic index_valid;
 
@@ -66,15 +67,21 @@ module nsy_eq_win
 
   assign win_tap_staging = staging_q;
 
-  // read port
+  // read port, registered so that the entry select ends at a register of this unit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q <= '0;
+    end else if (index_valid) begin
+      read_q <= snapshot_q[csr_win_request.index];
+    end else begin
+      read_q <= '0;
+    end
+  end
+
   always_comb begin
     win_csr_response.load_pending = pending_q;
-    win_csr_response.data_re = '0;
-    win_csr_response.data_im = '0;
-    if (index_valid) begin
-      win_csr_response.data_re = snapshot_q[csr_win_request.index].re;
-      win_csr_response.data_im = snapshot_q[csr_win_request.index].im;
-    end
+    win_csr_response.data_re = read_q.re;
+    win_csr_response.data_im = read_q.im;
   end
 
 endmodule

@@ -21,6 +21,7 @@ module nsy_csr_chk
 );
 
   logic pending;
+  logic taps_read;
 
   assign pending = psel && !(penable && pready);
 
@@ -47,12 +48,18 @@ module nsy_csr_chk
   a_access_follows_setup :
   assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
 
-  // slave answers only in access clocks, with no wait state after a setup clock
+  // slave answers only in access clocks, with no wait state after a setup clock except
+  // one for a read of the equalizer tap window
   a_ready_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
 
+  assign taps_read = !pwrite && paddr[APB_ADDR_W-1:8] == 8'h10;
+
   a_zero_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> pready);
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable && !taps_read |=> pready);
+
+  a_taps_read_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable && taps_read |=> !pready ##1 pready);
 
   a_error_with_ready :
   assert property (@(posedge clk) pslverr |-> pready);

@@ -99,13 +99,20 @@ module csr_tb;
     return mix[EQ_TAP_W-1:0];
   endfunction
 
+  // nsy_eq registers the entry of the index it is shown
+  logic [EQ_TAP_W-1:0] tap_read_re;
+  logic [EQ_TAP_W-1:0] tap_read_im;
+
+  always @(posedge clk) begin
+    tap_read_re <= csr_eq_tap.index < 5'd28 ? tap_word(csr_eq_tap.index, 1'b0) : '0;
+    tap_read_im <= csr_eq_tap.index < 5'd28 ? tap_word(csr_eq_tap.index, 1'b1) : '0;
+  end
+
   always_comb begin
     eq_csr_tap = '0;
     eq_csr_tap.load_pending = tap_pending;
-    if (csr_eq_tap.index < 5'd28) begin
-      eq_csr_tap.data_re = tap_word(csr_eq_tap.index, 1'b0);
-      eq_csr_tap.data_im = tap_word(csr_eq_tap.index, 1'b1);
-    end
+    eq_csr_tap.data_re = tap_read_re;
+    eq_csr_tap.data_im = tap_read_im;
   end
 
   always @(posedge clk) begin
@@ -309,7 +316,11 @@ module csr_tb;
     int   waits;
     apb(1'b0, addr, '0, '0, rdata, err, waits);
     check(err == expect_err, $sformatf("read 0x%04x error %0d", addr, err));
-    check(waits == 0, $sformatf("read 0x%04x took %0d wait states", addr, waits));
+    if (addr >= TAPS_BASE && addr < TAPS_BASE + 32'h100) begin
+      check(waits == 1, $sformatf("tap window read 0x%04x took %0d wait states", addr, waits));
+    end else begin
+      check(waits == 0, $sformatf("read 0x%04x took %0d wait states", addr, waits));
+    end
     if (expect_err) begin
       check(rdata == '0, $sformatf("failed read 0x%04x returned 0x%08x", addr, rdata));
     end
@@ -1182,6 +1193,8 @@ module csr_tb;
     rst_n = 1'b1;
     @(posedge clk);
     check(!pready, "wait state after reset in a tap read");
+    @(posedge clk);
+    check(!pready, "tap read wait state after reset");
     @(posedge clk);
     check(pready && prdata == 32'(signed'(tap_word(5, 1'b0))), "tap read completes after reset with its index");
     @(negedge clk);

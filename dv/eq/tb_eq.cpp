@@ -206,15 +206,15 @@ class Bench {
     top_->eval();
     const bool accept = valid && !cfg.flush;
 
-    // read port shows the snapshot of earlier cycles
+    // read port shows the snapshot entry of the index of the cycle before, from a register
     {
       const uint64_t rsp = top_->eq_csr_tap;
-      const int64_t want_re = cfg.index < 28 ? tap_word(snapshot, cfg.index, false) : 0;
-      const int64_t want_im = cfg.index < 28 ? tap_word(snapshot, cfg.index, true) : 0;
-      res.check(sext(rsp & 0xffffff, 24) == want_re, "snapshot read re", long(outputs.size()));
-      res.check(sext((rsp >> 24) & 0xffffff, 24) == want_im, "snapshot read im", long(outputs.size()));
+      res.check(sext(rsp & 0xffffff, 24) == read_re_, "snapshot read re", long(outputs.size()));
+      res.check(sext((rsp >> 24) & 0xffffff, 24) == read_im_, "snapshot read im", long(outputs.size()));
       res.check(bool((rsp >> kTapPending) & 1) == load_pending_, "load pending", long(outputs.size()));
       read_checks++;
+      read_re_ = cfg.index < 28 ? tap_word(snapshot, cfg.index, false) : 0;
+      read_im_ = cfg.index < 28 ? tap_word(snapshot, cfg.index, true) : 0;
     }
     if (cfg.snap) snapshot = model.taps();
 
@@ -451,6 +451,8 @@ class Bench {
   long last_cfe_ = -1, last_cpe_ = -1;
   long accepted_since_flush_ = 0;
   bool load_pending_ = false;
+  int64_t read_re_ = 0;
+  int64_t read_im_ = 0;
   std::mt19937 jitter_{12345};
 };
 

@@ -113,6 +113,7 @@ void Csr::reset() {
   previous_valid_ = false;
 
   pready_ = false;
+  tap_wait_ = false;
   error_ = false;
   write_index_ = -1;
   read_data_ = 0;
@@ -239,7 +240,7 @@ bool Csr::retune() const { return retune_target >= 0 && cfg(static_cast<unsigned
 void Csr::clock(const ApbIn& in) {
   const std::vector<uint32_t> pulses_now = pulses_written_;
   const bool complete = in.psel && in.penable && pready_;
-  const bool setup = in.psel && !pready_;
+  const bool setup = in.psel && !pready_ && !tap_wait_;
   const std::vector<uint32_t> old_words = words_;
   const bool retune_now = retune();
 
@@ -372,7 +373,9 @@ void Csr::clock(const ApbIn& in) {
   previous_valid_ = true;
   std::fill(pulses_.begin(), pulses_.end(), 0);
 
-  pready_ = setup;
+  const bool tap_read_setup = setup && next_tap_read;
+  pready_ = (setup && !tap_read_setup) || tap_wait_;
+  tap_wait_ = tap_read_setup;
   error_ = next_error;
   read_data_ = next_data;
   write_index_ = next_index;

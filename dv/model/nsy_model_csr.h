@@ -139,6 +139,8 @@ class Csr {
   bool previous_valid_ = false;
 
   bool pready_ = false;
+  // a tap window read waits one clock between its setup and access clocks
+  bool tap_wait_ = false;
   bool error_ = false;
   int write_index_ = -1;
   uint32_t read_data_ = 0;

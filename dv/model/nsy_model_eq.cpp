@@ -65,6 +65,7 @@ void Eq::reset() {
   flush();
   request_previous_ = false;
   snapshot_.fill(Acc{});
+  read_ = Acc{};
   staging_.fill(Acc{});
   pending_at_start_ = false;
 }
@@ -115,6 +116,7 @@ void Eq::flush() {
 void Eq::cycle_begin(const EqTapReq& tap, uint16_t snr) {
   snr_ = snr;
   pending_at_start_ = load_pending_;
+  read_ = tap.index < ENTRIES ? snapshot_[tap.index] : Acc{};
   if (tap.snap) {
     for (unsigned index = 0; index < ENTRIES; ++index) {
       snapshot_[index] = taps_[index / TAPS][index % TAPS];
@@ -728,13 +730,11 @@ EqSts Eq::status() const {
   return sts;
 }
 
-EqTapRsp Eq::tap_response(unsigned index) const {
+EqTapRsp Eq::tap_response() const {
   EqTapRsp rsp;
   rsp.load_pending = load_pending_;
-  if (index < ENTRIES) {
-    rsp.data_re = snapshot_[index].re;
-    rsp.data_im = snapshot_[index].im;
-  }
+  rsp.data_re = read_.re;
+  rsp.data_im = read_.im;
   return rsp;
 }
 

@@ -122,7 +122,8 @@ class Eq {
   bool exchange() const { return exchange_; }
 
   EqSts status() const;
-  EqTapRsp tap_response(unsigned index) const;
+  // the window entry read with the index of the cycle before, and the pending load now
+  EqTapRsp tap_response() const;
   const TapSet& taps() const { return taps_; }
   long beats() const { return beat_; }
   long saturations() const { return saturations_; }
@@ -258,6 +259,7 @@ class Eq {
 
   // tap window
   std::array<Acc, ENTRIES> snapshot_{};
+  Acc read_{};
   std::array<Acc, ENTRIES> staging_{};
   bool load_pending_ = false;
   bool pending_at_start_ = false;

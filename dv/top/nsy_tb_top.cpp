@@ -295,7 +295,9 @@ int run_registers(uint64_t seed) {
     const bool want_error = model.expect(write, addr, data, strb, want, known);
     const bool ok = bench.apb().transfer(write, addr, data, strb, 8, prot);
     ++counts[(write ? 2 : 0) + (want_error ? 1 : 0)];
-    if (bench.apb().timed_out() || bench.apb().waits() != 0) {
+    // a tap window read takes one wait state, every other transfer none
+    const bool tap_read = !write && addr >= NSY_EQ_TAPS_BASE && addr < NSY_EQ_TAPS_BASE + NSY_EQ_TAPS_SIZE;
+    if (bench.apb().timed_out() || bench.apb().waits() != (tap_read ? 1 : 0)) {
       if (slow++ < 5)
         std::printf("FAIL: transfer %d, %s 0x%04x, %d wait states%s\n", transfer, write ? "write" : "read", addr,
                     bench.apb().waits(), bench.apb().timed_out() ? ", no pready" : "");

@@ -153,8 +153,8 @@ class Bench {
       dut_->eval();
       CsrEqTapRsp rsp;
       rsp.load_pending = eq_pending_;
-      rsp.data_re = snapshot_[dut_->tap_index & 31u];
-      rsp.data_im = -snapshot_[31u - (dut_->tap_index & 31u)];
+      rsp.data_re = read_re_;
+      rsp.data_im = read_im_;
       dut_->eq_data_re = static_cast<uint32_t>(rsp.data_re) & 0xFFFFFFu;
       dut_->eq_data_im = static_cast<uint32_t>(rsp.data_im) & 0xFFFFFFu;
       dut_->eval();
@@ -170,6 +170,10 @@ class Bench {
       const bool open_before = model.pairing_open();
       if (reset_clocks == 0) model.clock(in);
       if (reset_clocks == 0) count(model, state_before, open_before, eq_flush);
+
+      // nsy_eq registers the entry of the index it is shown
+      read_re_ = snapshot_[dut_->tap_index & 31u];
+      read_im_ = -snapshot_[31u - (dut_->tap_index & 31u)];
       edge_high();
       if (context_->gotError()) {
         error_ = where + ": bound checker assertion failed";
@@ -317,6 +321,8 @@ class Bench {
   std::vector<bool> flags_;
   std::string error_;
   std::array<int32_t, 32> snapshot_{};
+  int32_t read_re_ = 0;
+  int32_t read_im_ = 0;
   bool eq_pending_ = false;
   CaptureCount count_;
 };

@@ -386,10 +386,10 @@ class Bench {
           "cycle " + std::to_string(cycle) + " after input beat " + std::to_string(beat);
       drive(input);
 
-      // the read port shows the snapshot of this cycle, so it is sampled before the edge
+      // the read port shows the entry registered at the last edge
       top_->clk = 0;
       top_->eval();
-      const EqTapRsp rsp = model_.tap_response(controls.tap.index);
+      const EqTapRsp rsp = model_.tap_response();
       window.compared();
       const int64_t read_re = sign_extend(top_->tap_read_re, 24);
       const int64_t read_im = sign_extend(top_->tap_read_im, 24);
