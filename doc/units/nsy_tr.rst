@@ -2,7 +2,9 @@ nsy_tr timing recovery
 ======================
 
 nsy_tr resamples the polarization combiner output at two samples per symbol
-with a Gardner timing loop. A 32-bit NCO advances once per input beat, and the
+with a Gardner timing loop. A 9-tap symmetric low-pass (the anti-alias
+filter) first removes the noise that the resampling would fold onto the
+signal band. A 32-bit NCO advances once per input beat, and the
 position and fractional delay (mu) of every T/2 output of the beat are derived
 from it feed-forward. Seventeen cubic Lagrange interpolators per stream compute
 the outputs, the Gardner detector turns them into one error per beat, and a
@@ -17,6 +19,111 @@ nothing and leaves as zeros.
 A long-window frequency measured while the loop is locked is kept for
 holdover. When nsy_sup asserts holdover, the integrator is loaded with it and
 the proportional path is switched off.
+
+Anti-alias filter
+-----------------
+
+The input arrives at 2 to 4 samples per symbol and leaves at two. Without a
+filter, the noise between (2 - (1 + 0.25) / 2) Rs = 1.375 Rs and the input
+Nyquist frequency folds onto the signal band (roll-off 0.25, ±0.625 Rs).
+That band is empty at 2.75 samples per symbol and below, and it covers the
+whole upper half of the input band at 4. The filter runs at the input sample
+rate on every rail of both streams with one coefficient set, chosen by the
+band of the nominal samples per symbol.
+
+For input sample s of one rail x (10-bit signed, absolute sample s as under
+`Beats and windows`_, x[s] = 0 before the first sample after reset or flush):
+
+.. code-block:: text
+
+   v[s] = sat(rshift(c0 * x[s] + c1 * (x[s-1] + x[s+1]) + c2 * (x[s-2] + x[s+2])
+                     + c3 * (x[s-3] + x[s+3]) + c4 * (x[s-4] + x[s+4]), 8), 10)
+
+The filter is centred on s, so v[s] has no delay against x[s] and every
+position, stamp and sample index below refers to the same instant as the
+input sample of that index. The products need 21 bits and the sum 24. In SP
+modes stream Y is zero at the filter input and stays zero.
+
+The band is taken from ``step_nominal``, which is round(2^32 / sps):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 34 36
+
+   * - Band
+     - Samples per symbol
+     - ``step_nominal``
+     - c0, c1, c2, c3, c4
+   * - 0
+     - below 2.6
+     - above 1,651,910,498
+     - 256, 0, 0, 0, 0
+   * - 1
+     - 2.6 to below 3.1
+     - 1,385,473,322 to 1,651,910,498
+     - 162, 69, -26, -3, 7
+   * - 2
+     - 3.1 to below 3.55
+     - 1,209,849,944 to 1,385,473,321
+     - 150, 74, -19, -10, 8
+   * - 3
+     - 3.55 and above
+     - 1,209,849,943 and below
+     - 138, 77, -6, -15, 3
+
+Every set has a DC gain of exactly one (c0 + 2(c1 + c2 + c3 + c4) = 256), and
+band 0 passes the input unchanged, since nothing folds onto the signal band
+below 2.75 samples per symbol. Bands 1 to 3 are weighted least-squares fits
+that pass 0 to 0.625 Rs at the lowest rate of the band and stop 1.375 Rs to
+the input Nyquist frequency at the highest rate (with 200 ppm of margin).
+Over those edges, in cycles per input sample:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 25 20 25
+
+   * - Band
+     - Passband
+     - Passband gain
+     - Stopband
+     - Stopband rejection
+   * - 1
+     - 0 to 0.2404
+     - -0.68 to +0.04 dB
+     - 0.4435 to 0.5
+     - 30.1 dB
+   * - 2
+     - 0 to 0.2016
+     - -0.32 to 0.00 dB
+     - 0.3872 to 0.5
+     - 32.4 dB
+   * - 3
+     - 0 to 0.1761
+     - -0.49 to +0.25 dB
+     - 0.3437 to 0.5
+     - 20.8 dB
+
+The passband droop is a smooth tilt that the equalizer removes with the rest
+of the channel response. 20.8 dB of rejection leaves under 1 % of the folded
+noise, less than 0.04 dB of SNR at 4 samples per symbol. The table is
+generated with its RTL package ``rtl/nsy_tr_aaf_pkg.sv`` by
+``dv/scripts/gen_tr_aaf.py``, which also prints these figures
+(``--report``).
+
+Because the filter looks four samples ahead, filtered beat b (samples 16b to
+16b+15) needs input beat b+1. It is formed in two steps, the pair sums and
+products on the clock that accepts input beat b+1 and the sum, rounding and
+saturation on the clock that accepts input beat b+2, which is when filtered
+beat b enters the timing loop. Filtered beat b keeps the tag, index, marker
+and fade bit of input beat b. The first two input beats after reset or flush
+complete no filtered beat.
+
+The filter lies ahead of the interpolators and outside the timing loop. The
+NCO places its outputs on the filtered samples, and the loop is closed on
+them, so its latency stays at 20 beats. The filter adds two input beats to
+the path from the nsy_tr input to its output and none to any feedback loop.
+The samples within four of a faded beat mix faded and unfaded input, which
+the fade bit, taken from the beat's own input beat, does not mark.
 
 Ports
 -----
@@ -130,17 +237,20 @@ input beat and applies to that beat.
 Beats and windows
 -----------------
 
-Input beats are numbered b = 0, 1, 2, ... in order of acceptance after reset
-or the end of a flush. "Sampled with beat b" means the value of an input on the
-clock at which input beat b is accepted (``pol_tr_valid`` high). Absolute input
-sample s is lane s mod 16 of beat floor(s / 16).
+Input beats are numbered in order of acceptance after reset or the end of a
+flush, and absolute input sample s is lane s mod 16 of input beat
+floor(s / 16). In SP modes (``MODE_SP_BPSK``, ``MODE_SP_QPSK``) all Y samples
+of an input beat are replaced by zero, with the mode sampled with that beat.
 
-At acceptance, each input beat gets a fade flag
+The timing loop works on filtered beats. From here on, beat b is filtered
+beat b, and it is accepted on the clock that accepts input beat b+2. "Sampled
+with beat b" means the value of an input on that clock. Sample s below is
+filtered sample v[s]. At acceptance, each beat gets a fade flag
 
-  fin(b) = ``pol_tr_beat.side.fade`` or tag_in_fade(``sup_tr_fade``, ``pol_tr_beat.side.tag``)
+  fin(b) = ``side.fade`` or tag_in_fade(``sup_tr_fade``, ``side.tag``)
 
-with both sampled with beat b. In SP modes (``MODE_SP_BPSK``, ``MODE_SP_QPSK``)
-all Y samples of the beat are replaced by zero.
+with the side fields of input beat b and ``sup_tr_fade`` sampled with
+beat b.
 
 Window w (w >= 0) consists of input beats w and w+1, 32 samples indexed 0 to
 31 (beat w lanes 0 to 15, then beat w+1 lanes 0 to 15). It is complete when
@@ -610,8 +720,10 @@ Pipeline and latency
    * - w+21
      - advance A(w+20)
 
-Every register advances only on an input beat, so the latencies are counted in
-input beats at every decimation. Each submodule (interpolator, positions,
+The beats of the table are filtered beats, so step w+1 takes place on the
+clock of input beat w+3, after the filter steps on input beats w+2 and w+3.
+Every register advances only on an input beat, so the latencies are counted
+in input beats at every decimation. Each submodule (interpolator, positions,
 detector, loop filter, long window, slip gate and the repacker with its full
 88-bit slots) was synthesized alone with Yosys and the ABC speed script on the
 ASAP7 RVT cells at the slow corner and timed with OpenSTA before placement at
@@ -624,8 +736,11 @@ were added after these runs and have not been synthesized. Their path runs
 from ``track``, ``holdover`` and the gain shifts through the step and dwell
 compare into the two error shifters in one beat. A T/2 sample leaves at the earliest with the
 repacker step at beat w+15, 14 beats after the newest input beat it depends
-on, and later by the beats it waits in the repacker (at most two). The Gardner
-loop latency is 20 beats.
+on, and later by the beats it waits in the repacker (at most two). Counted
+from the input, that is 16 input beats after the newest input beat it
+depends on. The Gardner loop latency is 20 beats. The anti-alias filter has
+not been synthesized yet, and its cells are given in the implementation
+chapter once they are measured.
 
 Verification
 ------------
@@ -636,6 +751,8 @@ independently of the design. Open-loop cases run with ``holdover`` high and no
 long result, so the NCO advances by 16 × step_nominal per beat and output m
 lies exactly at absolute sample 1 + m × 2^31 / step_nominal. The NCO wraps at
 every symbol, four to eight times per beat, in every case.
+Every expected sample is computed from the input filtered by the testbench's
+own copy of the table under `Anti-alias filter`_.
 
 .. list-table::
    :header-rows: 1
@@ -652,6 +769,10 @@ every symbol, four to eight times per beat, in every case.
        and beats must follow without gaps.
    * - ppm
      - as positions at 2 and 4 sps with step_nominal 100 ppm above and below
+   * - filter
+     - random samples up to full scale at exactly 4 sps (band 3), where every
+       output lies on a filtered sample with mu = 0 and must equal v[s]
+       exactly, saturation included, and positions at 3.3 sps (band 2)
    * - seventeen
      - 2 sps at -100 ppm over 2,000 beats, which has 17-output windows and
        two crossings inside one input sample interval
