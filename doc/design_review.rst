@@ -1892,3 +1892,38 @@ rows are numbered U1 onwards.
      - Not built. A return to the acquisition gear after a fade longer than
        a set length would cover it.
      - None.
+
+Anti-alias filter of nsy_tr
+---------------------------
+
+The anti-alias filter ahead of the T/2 interpolators was reviewed from the
+nsy_tr chapter and its table generator before its RTL was final. The
+reviewer recomputed the coefficient sets, band edges and response figures
+and the latencies that other chapters budget, and found them in agreement.
+The rows are numbered A1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A1
+     - "Beats and windows" still defined window w over input beats w and
+       w+1, so a model that counted the latency case in input beats
+       expected the first step move two beats early.
+     - low
+     - Fixed. Windows are formed of filtered beats, and the latency case
+       counts its window and loop beats as filtered beats, with the first
+       move on the clock of input beat B+22.
+     - ``test-tr`` ``latency``, ``cmp-tr``.
+   * - A2
+     - The chapter said the folded band covers the whole upper half of the
+       input band at 4 samples per symbol, where it spans 1.375 Rs to 2 Rs,
+       against its own stopband table.
+     - low
+     - Fixed in the text.
+     - None needed, the table and the generator were right.

@@ -1,3 +1,5 @@
+nsy_tr_aaf_pkg.sv
+nsy_tr_aaf.sv
 nsy_tr_farrow.sv
 nsy_tr_pos.sv
 nsy_tr_loop.sv

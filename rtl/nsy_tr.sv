@@ -70,7 +70,12 @@ module nsy_tr
   logic [4:0] lw_shift_q;
   logic flush;
   logic beat_en;
+  logic core_en;
 
+  cplx_t [SMP_PER_BEAT-1:0] pol_y;
+  logic aaf_live;
+  cplx_t [SMP_PER_BEAT-1:0] aaf_x, aaf_y;
+  smp_side_t aaf_side;
   beat_t beat_in;
   beat_t [HISTORY-1:0] history;
   logic [1:0] history_live;
@@ -135,6 +140,7 @@ module nsy_tr
 
   assign flush   = sup_tr_ctl.flush;
   assign beat_en = pol_tr_valid && !flush;
+  assign core_en = beat_en && aaf_live;
 
   // the static fields are copied every clock to start their paths at a local
   // flop. The gain shifts are tunables and go to the loop from the port.
@@ -150,14 +156,32 @@ module nsy_tr
     end
   end
 
-  // input beat, y cleared in single polarization modes
+  // anti-alias filter, y cleared in single polarization modes
+  assign pol_y = (csr_tr_mode == MODE_DP_BPSK || csr_tr_mode == MODE_DP_QPSK) ? pol_tr_beat.y : '0;
+
+  nsy_tr_aaf u_aaf (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .beat_en         (beat_en),
+      .flush           (flush),
+      .cfg_step_nominal(step_nominal_q),
+      .in_x            (pol_tr_beat.x),
+      .in_y            (pol_y),
+      .in_side         (pol_tr_beat.side),
+      .aaf_live        (aaf_live),
+      .aaf_x           (aaf_x),
+      .aaf_y           (aaf_y),
+      .aaf_side        (aaf_side)
+  );
+
+  // filtered beat entering the loop
   always_comb begin
-    beat_in.x = pol_tr_beat.x;
-    beat_in.y = (csr_tr_mode == MODE_DP_BPSK || csr_tr_mode == MODE_DP_QPSK) ? pol_tr_beat.y : '0;
-    beat_in.side.tag = pol_tr_beat.side.tag;
-    beat_in.side.didx = pol_tr_beat.side.didx;
-    beat_in.side.marker = pol_tr_beat.side.marker;
-    beat_in.side.fade = pol_tr_beat.side.fade || tag_in_fade(sup_tr_fade, pol_tr_beat.side.tag);
+    beat_in.x = aaf_x;
+    beat_in.y = aaf_y;
+    beat_in.side.tag = aaf_side.tag;
+    beat_in.side.didx = aaf_side.didx;
+    beat_in.side.marker = aaf_side.marker;
+    beat_in.side.fade = aaf_side.fade || tag_in_fade(sup_tr_fade, aaf_side.tag);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -165,13 +189,13 @@ module nsy_tr
       history_live <= '0;
     end else if (flush) begin
       history_live <= '0;
-    end else if (beat_en) begin
+    end else if (core_en) begin
       history_live <= {history_live[0], 1'b1};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (beat_en) begin
+    if (core_en) begin
       history[0] <= beat_in;
       for (int i = 1; i < HISTORY; i++) begin
         history[i] <= history[i-1];
@@ -187,7 +211,7 @@ module nsy_tr
   ) u_loop (
       .clk               (clk),
       .rst_n             (rst_n),
-      .beat_en           (beat_en),
+      .beat_en           (core_en),
       .flush             (flush),
       .cfg_step_nominal  (step_nominal_q),
       .cfg_kp_acq        (csr_tr_cfg.kp_acq),
@@ -213,7 +237,7 @@ module nsy_tr
   nsy_tr_long u_long (
       .clk              (clk),
       .rst_n            (rst_n),
-      .beat_en          (beat_en),
+      .beat_en          (core_en),
       .flush            (flush),
       .cfg_lw_shift     (lw_shift_q),
       .fade_active      (sup_tr_fade.active),
@@ -233,7 +257,7 @@ module nsy_tr
   ) u_pos (
       .clk              (clk),
       .rst_n            (rst_n),
-      .beat_en          (beat_en),
+      .beat_en          (core_en),
       .flush            (flush),
       .cfg_step_recip   (step_recip_q),
       .win_live         (win_live),
@@ -248,7 +272,7 @@ module nsy_tr
 
   // window sideband, captured with the window and delayed to the gate
   always_ff @(posedge clk) begin
-    if (beat_en) begin
+    if (core_en) begin
       side_pipe[0].first <= history[1].side;
       side_pipe[0].next  <= history[0].side;
       for (int i = 1; i < SIDE_STAGES; i++) begin
@@ -278,14 +302,14 @@ module nsy_tr
       last_has_next <= 1'b0;
     end else if (flush) begin
       last_has_next <= 1'b0;
-    end else if (beat_en && pos_live_p3) begin
+    end else if (core_en && pos_live_p3) begin
       last_has_next <= pos_count_p3 != '0 && pos_base_p3[pos_count_p3-5'd1] == 4'hf;
     end
   end
 
   // per-output fields, delayed alongside the interpolators
   always_ff @(posedge clk) begin
-    if (beat_en) begin
+    if (core_en) begin
       for (int k = 0; k < OUTS; k++) begin
         meta_pipe[0][k].centre <= pos_centre_p3 ^ k[0];
         meta_pipe[0][k].next <= pos_base_p3[k] == 4'hf;
@@ -308,7 +332,7 @@ module nsy_tr
       for (int i = 0; i <= FARROW_STAGES; i++) live_pipe[i] <= 1'b0;
     end else if (flush) begin
       for (int i = 0; i <= FARROW_STAGES; i++) live_pipe[i] <= 1'b0;
-    end else if (beat_en) begin
+    end else if (core_en) begin
       live_pipe[0] <= pos_live_p3;
       for (int i = 1; i <= FARROW_STAGES; i++) live_pipe[i] <= live_pipe[i-1];
     end
@@ -319,7 +343,7 @@ module nsy_tr
   assign window_y = {history[3].y, history[4].y};
 
   always_ff @(posedge clk) begin
-    if (beat_en) begin
+    if (core_en) begin
       for (int k = 0; k < OUTS; k++) begin
         for (int t = 0; t < 4; t++) begin
           tap_x_p4[k][t] <= window_x[5'(pos_base_p3[k])+5'(t)];
@@ -333,7 +357,7 @@ module nsy_tr
   for (genvar k = 0; k < OUTS; k++) begin : g_out
     nsy_tr_farrow u_farrow_x_re (
         .clk    (clk),
-        .beat_en(beat_en),
+        .beat_en(core_en),
         .tap_m  (tap_x_p4[k][0].re),
         .tap_0  (tap_x_p4[k][1].re),
         .tap_1  (tap_x_p4[k][2].re),
@@ -343,7 +367,7 @@ module nsy_tr
     );
     nsy_tr_farrow u_farrow_x_im (
         .clk    (clk),
-        .beat_en(beat_en),
+        .beat_en(core_en),
         .tap_m  (tap_x_p4[k][0].im),
         .tap_0  (tap_x_p4[k][1].im),
         .tap_1  (tap_x_p4[k][2].im),
@@ -353,7 +377,7 @@ module nsy_tr
     );
     nsy_tr_farrow u_farrow_y_re (
         .clk    (clk),
-        .beat_en(beat_en),
+        .beat_en(core_en),
         .tap_m  (tap_y_p4[k][0].re),
         .tap_0  (tap_y_p4[k][1].re),
         .tap_1  (tap_y_p4[k][2].re),
@@ -363,7 +387,7 @@ module nsy_tr
     );
     nsy_tr_farrow u_farrow_y_im (
         .clk    (clk),
-        .beat_en(beat_en),
+        .beat_en(core_en),
         .tap_m  (tap_y_p4[k][0].im),
         .tap_0  (tap_y_p4[k][1].im),
         .tap_1  (tap_y_p4[k][2].im),
@@ -383,7 +407,7 @@ module nsy_tr
   ) u_ted (
       .clk              (clk),
       .rst_n            (rst_n),
-      .beat_en          (beat_en),
+      .beat_en          (core_en),
       .flush            (flush),
       .farrow_ted_live  (live_pipe[FARROW_STAGES]),
       .farrow_ted_count (count_pipe[FARROW_STAGES]),
@@ -420,7 +444,7 @@ module nsy_tr
   ) u_gate (
       .clk        (clk),
       .rst_n      (rst_n),
-      .beat_en    (beat_en),
+      .beat_en    (core_en),
       .flush      (flush),
       .in_live    (live_pipe[FARROW_STAGES]),
       .in_count   (count_pipe[FARROW_STAGES]),
@@ -452,7 +476,7 @@ module nsy_tr
   ) u_repack (
       .clk      (clk),
       .rst_n    (rst_n),
-      .beat_en  (beat_en),
+      .beat_en  (core_en),
       .flush    (flush),
       .in_count (gate_repack_count),
       .in_word  (repack_in_word),
@@ -466,7 +490,7 @@ module nsy_tr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fade_out_q <= '0;
-    end else if (beat_en) begin
+    end else if (core_en) begin
       fade_out_q <= sup_tr_fade;
     end
   end

@@ -26,8 +26,8 @@ Anti-alias filter
 The input arrives at 2 to 4 samples per symbol and leaves at two. Without a
 filter, the noise between (2 - (1 + 0.25) / 2) Rs = 1.375 Rs and the input
 Nyquist frequency folds onto the signal band (roll-off 0.25, ±0.625 Rs).
-That band is empty at 2.75 samples per symbol and below, and it covers the
-whole upper half of the input band at 4. The filter runs at the input sample
+That band is empty at 2.75 samples per symbol and below, and at 4 samples per
+symbol it spans 1.375 Rs to 2 Rs. The filter runs at the input sample
 rate on every rail of both streams with one coefficient set, chosen by the
 band of the nominal samples per symbol.
 
@@ -252,9 +252,10 @@ filtered sample v[s]. At acceptance, each beat gets a fade flag
 with the side fields of input beat b and ``sup_tr_fade`` sampled with
 beat b.
 
-Window w (w >= 0) consists of input beats w and w+1, 32 samples indexed 0 to
-31 (beat w lanes 0 to 15, then beat w+1 lanes 0 to 15). It is complete when
-beat w+1 is accepted. Window w owns the T/2 outputs whose position lies in
+Window w (w >= 0) consists of filtered beats w and w+1, 32 filtered samples
+indexed 0 to 31 (beat w lanes 0 to 15, then beat w+1 lanes 0 to 15). It is
+complete when filtered beat w+1 is accepted, on the clock of input beat
+w+3. Window w owns the T/2 outputs whose position lies in
 absolute samples [16w+1, 16w+17). The cubic interpolator needs one sample
 before and two after the base sample, so every output of window w is computed
 from window w alone.
@@ -777,7 +778,7 @@ own copy of the table under `Anti-alias filter`_.
      - 2 sps at -100 ppm over 2,000 beats, which has 17-output windows and
        two crossings inside one input sample interval
    * - poly
-     - one cubic per 128 samples at 2.88 sps, outputs away from the seams
+     - one cubic per 128 samples at 2.5 sps (filter band 0), outputs away from the seams
        within 1 LSB of the exact Lagrange value and within 2 LSB of the
        polynomial
    * - slip
@@ -815,14 +816,16 @@ own copy of the table under `Anti-alias filter`_.
        tag of the newest long result, which must load the newest and the
        previous result respectively
    * - latency
-     - zero input followed by tones from beat B. The step must first move
-       after beat B+20 (or B+21 when window B-1 gives a zero error).
+     - zero input followed by tones from input beat B. Window B-1 and the
+       first move after beat B+20 are counted in filtered beats, so the step
+       must first move on the clock of input beat B+22 (or B+23 when window
+       B-1 gives a zero error).
    * - gear
-     - closed loop at 2.88 sps and +100 ppm through 1,000 beats of
+     - closed loop at 2.88 sps and +100 ppm through 1,000 input beats of
        acquisition, 13,000 of tracking, writes of the tracking shifts to
        (13, 28) and then ki to 26 under lock, 4,200 beats apart, and a fall
        and rise of ``track``. The testbench reads the detector output at the loop filter
-       and rebuilds the gear and the integrator from this chapter. The
+       and rebuilds the gear and the integrator from this chapter from the first loop beat on. The
        reported step must equal step_nominal + I(b-1) after every beat b,
        and exactly seven gear steps must occur while ``track`` is high.
 

@@ -23,7 +23,9 @@ accept: $(ACCEPT_CHANNEL) $(BUILD)/top/Vnsy_top
 	    --work $(ACCEPT_DIR)/work --mode $(ACCEPT_MODE) --only $(ACCEPT_ONLY) --eq $(ACCEPT_EQ) || status=1; \
 	fi; \
 	if [ "$(ACCEPT_ONLY)" = all ] || [ "$(ACCEPT_ONLY)" = acquire ]; then \
-	  echo "acceptance 3, cold acquisition over the rate range"; \
+	  echo "acceptance 3, cold acquisition at every rate point and offset corner, linewidth at the acceptance ratio"; \
+	  $(BUILD)/top/Vnsy_top range-acquire 21 0 8 corners +verilator+rand+reset+2 +verilator+seed+7 || status=1; \
+	  echo "cold acquisition at 2 x 300 kHz, signs alternating (test-top-range-acquire)"; \
 	  $(BUILD)/top/Vnsy_top range-acquire 21 0 8 +verilator+rand+reset+2 +verilator+seed+7 || status=1; \
 	fi; \
 	exit $$status

@@ -196,7 +196,7 @@ bind nsy_tr nsy_tr_chk #(
 ) u_tr_chk (
     .clk            (clk),
     .rst_n          (rst_n),
-    .beat_en        (beat_en),
+    .beat_en        (core_en),
     .flush          (flush),
     .pol_tr_valid   (pol_tr_valid),
     .tr_eq_valid    (tr_eq_valid),

@@ -14,6 +14,9 @@ constexpr unsigned GEAR_COUNT_MASK = (1u << 15) - 1;
 }  // namespace
 
 void Tr::reset() {
+  raw_.clear();
+  raw_count_ = 0;
+  pending_ = SmpBeat{};
   beat_ = 0;
   inputs_.clear();
   errors_.clear();
@@ -152,17 +155,80 @@ bool Tr::repack(const std::vector<Slot>& slots, const Fade& fade, T2Beat& out) {
   return emitted;
 }
 
+unsigned Tr::aaf_band(uint32_t step_nominal) {
+  return (step_nominal <= 1651910498u ? 1u : 0u) + (step_nominal <= 1385473321u ? 1u : 0u) +
+         (step_nominal <= 1209849943u ? 1u : 0u);
+}
+
+const std::array<std::array<int32_t, Tr::AAF_HALF + 1>, 4>& Tr::aaf_table() {
+  static const std::array<std::array<int32_t, AAF_HALF + 1>, 4> table = {{
+      {256, 0, 0, 0, 0},
+      {162, 69, -26, -3, 7},
+      {150, 74, -19, -10, 8},
+      {138, 77, -6, -15, 3},
+  }};
+  return table;
+}
+
+// filtered beat of input beat n-1 from input beats n-2 to n, zero before the first
+SmpBeat Tr::filter(const TrCfg& cfg) const {
+  const auto& coef = aaf_table()[aaf_band(cfg.step_nominal)];
+  const std::size_t size = raw_.size();
+  const SmpBeat& now = raw_[size - 1];
+  const SmpBeat& centre = raw_[size - 2];
+  const SmpBeat* before = size >= 3 ? &raw_[size - 3] : nullptr;
+  SmpBeat out = centre;
+  for (unsigned stream = 0; stream < STREAMS; ++stream) {
+    const auto pick = [&](const SmpBeat& beat) -> const std::array<Cplx, SMP_PER_BEAT>& {
+      return stream == 0 ? beat.x : beat.y;
+    };
+    std::array<Cplx, SMP_PER_BEAT + 2 * AAF_HALF> span{};
+    for (unsigned i = 0; i < AAF_HALF; ++i) {
+      if (before != nullptr) span[i] = pick(*before)[SMP_PER_BEAT - AAF_HALF + i];
+      span[SMP_PER_BEAT + AAF_HALF + i] = pick(now)[i];
+    }
+    for (unsigned i = 0; i < SMP_PER_BEAT; ++i) span[AAF_HALF + i] = pick(centre)[i];
+    auto& target = stream == 0 ? out.x : out.y;
+    for (unsigned i = 0; i < SMP_PER_BEAT; ++i) {
+      int64_t re = int64_t{coef[0]} * span[AAF_HALF + i].re;
+      int64_t im = int64_t{coef[0]} * span[AAF_HALF + i].im;
+      for (unsigned k = 1; k <= AAF_HALF; ++k) {
+        re += int64_t{coef[k]} * (span[AAF_HALF + i - k].re + span[AAF_HALF + i + k].re);
+        im += int64_t{coef[k]} * (span[AAF_HALF + i - k].im + span[AAF_HALF + i + k].im);
+      }
+      target[i].re = static_cast<int16_t>(sat(rnd(re, 8), SMP_W));
+      target[i].im = static_cast<int16_t>(sat(rnd(im, 8), SMP_W));
+    }
+  }
+  return out;
+}
+
 bool Tr::step(const SmpBeat& in, Mode mode, const TrCfg& cfg, const TrCtl& ctl, const Fade& fade,
+              T2Beat& out) {
+  // sp modes drop stream y ahead of the filter
+  SmpBeat beat = in;
+  if (!mode_dp(mode)) beat.y.fill(Cplx{});
+  raw_.push_back(beat);
+  while (raw_.size() > 3) raw_.pop_front();
+  ++raw_count_;
+
+  // the loop takes the beat filtered on the previous input beat
+  bool emitted = false;
+  if (raw_count_ >= 3) emitted = core(pending_, cfg, ctl, fade, out);
+  if (raw_count_ >= 2) pending_ = filter(cfg);
+  return emitted;
+}
+
+bool Tr::core(const SmpBeat& in, const TrCfg& cfg, const TrCtl& ctl, const Fade& fade,
               T2Beat& out) {
   const long b = beat_;
   const unsigned lw = std::min<unsigned>(std::max<unsigned>(cfg.lw_shift, 10), 20);
   const uint64_t long_preset = uint64_t{1} << (lw + 3);
   if (b == 0) long_sum_ = long_preset;
 
-  // accept, sp modes drop stream y
+  // accept the filtered beat
   Input input;
   input.beat = in;
-  if (!mode_dp(mode)) input.beat.y.fill(Cplx{});
   input.fade = in.side.fade || tag_in_fade(fade, in.side.tag);
   input.hold = ctl.holdover;
   input.track = ctl.track;

@@ -78,6 +78,11 @@ class Tr {
   bool step(const SmpBeat& in, Mode mode, const TrCfg& cfg, const TrCtl& ctl, const Fade& fade,
             T2Beat& out);
 
+  // anti-alias filter, band from the nominal step, centre tap first
+  static constexpr unsigned AAF_HALF = 4;
+  static unsigned aaf_band(uint32_t step_nominal);
+  static const std::array<std::array<int32_t, AAF_HALF + 1>, 4>& aaf_table();
+
   TrSts status() const { return status_; }
   TrSts idle_status() const {
     TrSts sts = status_;
@@ -98,6 +103,12 @@ class Tr {
   unsigned fill() const { return fill_; }
 
  private:
+  bool core(const SmpBeat& in, const TrCfg& cfg, const TrCtl& ctl, const Fade& fade, T2Beat& out);
+  SmpBeat filter(const TrCfg& cfg) const;
+
+  std::deque<SmpBeat> raw_;
+  long raw_count_ = 0;
+  SmpBeat pending_;
   struct Input {
     SmpBeat beat;
     bool fade = false;

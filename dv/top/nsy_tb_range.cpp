@@ -1336,8 +1336,10 @@ int run_doppler(uint64_t seed, double cross_us, double end_us) {
   return finish(score, tally, bench, start);
 }
 
-// acceptance 3, cold acquisition at every rate point: range-acquire SEED [FIRST LAST]
-int run_acquire(uint64_t seed, unsigned first, unsigned last) {
+// acceptance 3, cold acquisition at every rate point: range-acquire SEED [FIRST LAST [corners]].
+// With corners every point runs all four sign pairs of clock and carrier offset, with the
+// linewidth of acceptance 1 scaled to the symbol rate.
+int run_acquire(uint64_t seed, unsigned first, unsigned last, bool corners) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   struct Point {
@@ -1347,26 +1349,41 @@ int run_acquire(uint64_t seed, unsigned first, unsigned last) {
   std::vector<Point> points = {{3.6e9, 0}, {2.5e9, 0}};
   for (unsigned n = 0; n <= 6; ++n) points.push_back({band_rate(n), n});
   long misses = 0;
-  for (unsigned index = first; index <= last && index < points.size(); ++index) {
+  std::vector<std::string> missed;
+  for (unsigned run = first * 4; run <= last * 4 + 3 && run / 4 < points.size(); ++run) {
+    const unsigned index = run / 4;
+    const unsigned corner = run % 4;
+    if (!corners && corner != 0) continue;
     const auto point_start = std::chrono::steady_clock::now();
     RangeSetup setup = random_setup(seed + index, points[index].rate, points[index].dec_log2);
-    // the extremes of the range, signs alternating
-    setup.ppm = index % 2 ? -50.0 : 50.0;
-    setup.carrier_hz = (index / 2) % 2 ? -setup.symbol_rate / 5.0 : setup.symbol_rate / 5.0;
+    if (corners) {
+      setup.ppm = corner & 1 ? -50.0 : 50.0;
+      setup.carrier_hz = corner & 2 ? -setup.symbol_rate / 5.0 : setup.symbol_rate / 5.0;
+      if (linewidth_override < 0.0) setup.linewidth_hz = 300e3 * setup.symbol_rate / 2.5e9;
+    } else {
+      // the extremes of the range, signs alternating
+      setup.ppm = index % 2 ? -50.0 : 50.0;
+      setup.carrier_hz = (index / 2) % 2 ? -setup.symbol_rate / 5.0 : setup.symbol_rate / 5.0;
+    }
     setup.compare_models = false;
     setup.density = 1.0;
     char label[40];
-    std::snprintf(label, sizeof(label), "point %u", index);
+    std::snprintf(label, sizeof(label), corners ? "point %u corner %u" : "point %u", index, corner);
     describe(setup, label);
+    std::printf("     laser linewidth %.0f Hz each\n", setup.linewidth_hz);
     Bench bench(seed + index, false);
     RangeChain chain(setup, bench);
     score.check(chain.cold(setup), "APB programming of mode and settings");
     const long cycles = limit_cycles(setup) * 3 / 2;
     chain.run_until(cycles, [&] { return chain.epoch().good_frame; });
-    if (!acquisition_figure(chain, &score)) ++misses;
+    if (!acquisition_figure(chain, &score)) {
+      ++misses;
+      missed.push_back(label);
+    }
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(point_start));
   }
   std::printf("     %ld misses, %.1f s\n", misses, elapsed(start));
+  for (const std::string& miss : missed) std::printf("     missed: %s\n", miss.c_str());
   return score.finish();
 }
 
@@ -1399,7 +1416,8 @@ int run_range(int argc, char** argv) {
   if (test == "range-wrap") return run_wrap(seed_at(2));
   if (test == "range-doppler") return run_doppler(seed_at(2), number(3, 600.0), number(4, 900.0));
   if (test == "range-acquire")
-    return run_acquire(seed_at(2), static_cast<unsigned>(number(3, 0)), static_cast<unsigned>(number(4, 8)));
+    return run_acquire(seed_at(2), static_cast<unsigned>(number(3, 0)), static_cast<unsigned>(number(4, 8)),
+                       argc > 5 && std::string(argv[5]) == "corners");
   std::printf("unknown test %s\n0 passed, 1 failed\n", test.c_str());
   return 1;
 }

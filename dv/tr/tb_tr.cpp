@@ -50,6 +50,9 @@ int clamp_sample(long double v) {
 // one rail of the input, indexed by absolute sample
 using Signal = std::function<int(int rail, long long s)>;
 
+// input beats that fill the anti-alias filter ahead of the first loop beat
+constexpr long long kFill = 2;
+
 struct OutBeat {
   int x_re[kLanes], x_im[kLanes], y_re[kLanes], y_im[kLanes];
   bool fade, marker, slip;
@@ -172,6 +175,21 @@ struct Harness {
   }
 };
 
+// anti-alias filter of the chapter, centre tap first, zero ahead of sample 0
+Signal anti_alias(const Signal &sig, uint32_t step) {
+  static const int kCoef[4][5] = {
+      {256, 0, 0, 0, 0}, {162, 69, -26, -3, 7}, {150, 74, -19, -10, 8}, {138, 77, -6, -15, 3}};
+  const int band = (step <= 1651910498u) + (step <= 1385473321u) + (step <= 1209849943u);
+  const int *coef = kCoef[band];
+  return [sig, coef](int rail, long long s) {
+    auto at = [&](long long n) { return n < 0 ? 0LL : (long long)sig(rail, n); };
+    long long sum = coef[0] * at(s);
+    for (int k = 1; k <= 4; k++) sum += coef[k] * (at(s - k) + at(s + k));
+    long long v = (sum + 128) >> 8;
+    return (int)std::clamp<long long>(v, -kSmpMax, kSmpMax);
+  };
+}
+
 // cubic Lagrange at an exact position, evaluated directly
 long double lagrange(const Signal &sig, int rail, long double t) {
   long long base = (long long)std::floor(t);
@@ -211,6 +229,7 @@ long double crossing(uint32_t step, long long m) { return 1.0L + (long double)m 
 // checks every sample and the symbol 0 timing of the open-loop output
 void check_open_loop(Harness &h, uint32_t step, Score &sc, int tol, bool allow_slip,
                      long long *two_in_one = nullptr) {
+  const Signal filtered = anti_alias(h.signal, step);
   long long expect_m0 = 0;
   for (size_t j = 0; j < h.outs.size(); j++) {
     const OutBeat &o = h.outs[j];
@@ -229,7 +248,7 @@ void check_open_loop(Harness &h, uint32_t step, Score &sc, int tol, bool allow_s
       long double t = crossing(step, m0 + i);
       const int got[4] = {o.x_re[i], o.x_im[i], o.y_re[i], o.y_im[i]};
       for (int r = 0; r < 4; r++) {
-        long double want_v = lagrange(h.signal, r, t);
+        long double want_v = lagrange(filtered, r, t);
         long long diff = std::llround(std::fabs((double)(got[r] - want_v)) * 100);
         sc.check(diff <= tol * 100, "sample value", got[r], std::llround(want_v));
       }
@@ -270,6 +289,20 @@ int case_positions(Score &sc) {
   return 0;
 }
 
+// at exactly 4 sps every output sits on a filtered sample with mu = 0
+int case_filter(Score &sc) {
+  Signal noise = [](int rail, long long s) {
+    uint64_t v = (uint64_t)(s * 4 + rail + 1) * 0x9e3779b97f4a7c15ull;
+    v ^= v >> 29;
+    v *= 0xbf58476d1ce4e5b9ull;
+    v ^= v >> 32;
+    return (int)(v % 1023) - 511;
+  };
+  run_open("4 sps, full-scale noise", 4.0L, 0, 400, 0, noise, 0, sc);
+  run_open("3.3 sps", 3.3L, 0, 400, 1, tones(16), 2, sc);
+  return 0;
+}
+
 int case_ppm(Score &sc) {
   run_open("2 sps +100 ppm", 2.0L, 100, 600, 0, tones(4), 2, sc);
   run_open("2 sps -100 ppm", 2.0L, -100, 600, 0, tones(5), 2, sc);
@@ -298,7 +331,7 @@ int case_poly(Score &sc) {
     return clamp_sample(cubic(rail, (long double)seg));
   };
   Harness h;
-  uint32_t step = step_of(2.88L);
+  uint32_t step = step_of(2.5L);
   h.set_step(step);
   h.signal = sig;
   h.top->holdover = 1;
@@ -690,10 +723,11 @@ int case_latency(Score &sc) {
     long long changed = -1;
     for (int b = 0; b < start + 40; b++) {
       h.send_beat();
-      if (changed < 0 && h.top->sts_step != nominal) changed = b;
+      if (changed < 0 && b >= kFill && h.top->sts_step != nominal) changed = b;
     }
-    // the error of window start-1 first moves I(start+19), reported after beat start+20
-    sc.check(changed >= start + 20 && changed <= start + 21, "loop latency", changed, start + 20);
+    // the error of window start-1 first moves I(start+19), reported after beat start+20, and
+    // the filter delays the loop beats by two input beats
+    sc.check(changed >= start + 22 && changed <= start + 23, "loop latency", changed, start + 22);
     std::printf("  signal from beat %d, step first moved after beat %lld\n", start, changed);
   }
   return 0;
@@ -719,7 +753,8 @@ int check_gears(const Harness &h, uint32_t nominal, Score &sc, const char *name)
   int64_t integrator = 0;
   std::vector<int64_t> integrators{0};
   long steps = 0, last_step = -1;
-  for (const Harness::LoopSample &s : h.loop_log) {
+  for (size_t index = kFill; index < h.loop_log.size(); index++) {
+    const Harness::LoopSample &s = h.loop_log[index];
     const int exponent = (int)((ki + 1) >> 1) - 2;
     const uint32_t end = 1u << std::max(exponent, 0);
     const unsigned kp_before = kp, ki_before = ki;
@@ -744,8 +779,8 @@ int check_gears(const Harness &h, uint32_t nominal, Score &sc, const char *name)
     integrators.push_back(integrator);
   }
   long mismatches = 0, first = -1;
-  for (size_t j = 1; j < h.loop_log.size(); j++) {
-    const uint32_t want = nominal + (uint32_t)integrators[j - 1];
+  for (size_t j = kFill + 1; j < h.loop_log.size(); j++) {
+    const uint32_t want = nominal + (uint32_t)integrators[j - kFill - 1];
     if (h.loop_log[j].step != want) {
       if (first < 0) first = (long)j;
       mismatches++;
@@ -791,7 +826,8 @@ struct Case {
 };
 
 const Case kCases[] = {
-    {"positions", case_positions}, {"ppm", case_ppm},   {"seventeen", case_seventeen},
+    {"positions", case_positions}, {"filter", case_filter}, {"ppm", case_ppm},
+    {"seventeen", case_seventeen},
     {"poly", case_poly},           {"slip", case_slip}, {"sideband", case_sideband},
     {"flush", case_flush},
     {"loop", case_loop},           {"holdover", case_holdover}, {"history", case_history},

@@ -175,7 +175,9 @@ void check_model(nsy_cmp::Tally& tally, const Case& test) {
   if (test.expect_max_outputs != 0 && model.max_outputs() != test.expect_max_outputs) {
     error = "max outputs per beat " + std::to_string(model.max_outputs());
   }
-  if (test.expect_slips && (model.slips() == 0 || slipped != model.slips())) error = "slips";
+  // the drop started last can still be in the repacker when the run ends
+  if (test.expect_slips && (model.slips() == 0 || slipped > model.slips() || slipped + 1 < model.slips()))
+    error = "slips";
   if (test.expect_lock && std::fabs(ppm) > 8.0)
     error = "step error " + std::to_string(ppm) + " ppm";
   if (test.expect_load && (model.loads() < 2 || model.older_loads() == 0)) {
