@@ -738,4 +738,14 @@ EqTapRsp Eq::tap_response() const {
   return rsp;
 }
 
+EqTapRsp Eq::snapshot_entry(unsigned index) const {
+  EqTapRsp rsp;
+  rsp.load_pending = load_pending_;
+  if (index < ENTRIES) {
+    rsp.data_re = snapshot_[index].re;
+    rsp.data_im = snapshot_[index].im;
+  }
+  return rsp;
+}
+
 }  // namespace nsy_model

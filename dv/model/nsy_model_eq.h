@@ -124,6 +124,8 @@ class Eq {
   EqSts status() const;
   // the window entry read with the index of the cycle before, and the pending load now
   EqTapRsp tap_response() const;
+  // the snapshot register entry, as the last snapshot command left it
+  EqTapRsp snapshot_entry(unsigned index) const;
   const TapSet& taps() const { return taps_; }
   long beats() const { return beat_; }
   long saturations() const { return saturations_; }

@@ -1740,7 +1740,7 @@ int tap_differences(const TapSet& a, const TapSet& b, char* text, std::size_t si
 TapSet model_taps(Chain& chain) {
   TapSet taps{};
   for (unsigned index = 0; index < kTapEntries; ++index) {
-    const EqTapRsp rsp = chain.model().eq().tap_response(index);
+    const EqTapRsp rsp = chain.model().eq().snapshot_entry(index);
     taps[index].re = rsp.data_re;
     taps[index].im = rsp.data_im;
   }
