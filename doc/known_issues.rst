@@ -64,16 +64,6 @@ Missed targets and failing tests
        SUP_FRAME). The test requires zero. At 12 dB theory gives
        about 10^-8, so the error comes from the implementation (clipping of
        the T/2 rails at the reset AGC target is one candidate).
-   * - ``cmp-fsy-slip-trust``, preamble zone after a slipped beat
-     - The PRBS trust rule holds: 69 of 124 drops take a pilot and all 513
-       pilot reports carry the transmitted sign. ``fsy_tr_defer`` differs
-       from the model (SP-BPSK, F = 1,024, pilots every 16 symbols, seed
-       511). Input beat 914 carries ``side.slip``. After step 914, P is 692
-       (beat 913 tagged at 684), so z = P + 456 - F = 124 and the chapter
-       gives the flag high, expected at input beat 920. The unit shows it
-       low, which is what P = 700, with the slip advance of beat 914 taken
-       one step early, would give. The earlier ``cmp-fsy`` cases never put a
-       slipped beat at the edge of the zone.
    * - No filter ahead of the T/2 resampling
      - Model runs attributed about 0.37 dB of the SP-BPSK loss at 2.88
        samples per symbol to it. The SP-BPSK loss target is met without it,

@@ -911,8 +911,9 @@ figures come from ``make accept``.
        the four ``estimator_*`` cases (75 to 97 beats with a slip and 670
        to 800 after an excluded beat with zero one-beat products, 235 to
        251 windows on the fine angle). ``cmp-fsy`` passes 161 checks.
-       ``cmp-fsy-slip-trust`` fails on the preamble zone (known issues)
-       while its trust checks pass. ``test-sup`` passes 35,139 checks.
+       ``cmp-fsy-slip-trust`` passes 11 checks, with 124 drops, 69 of
+       them over a pilot, and all 513 pilot reports carrying the
+       transmitted sign. ``test-sup`` passes 35,139 checks.
        The nsy_sup comparison of the chain bench passes in every test run
        on it: ``test-top-chain`` (40,064 clocks, through the reset in
        traffic), ``test-top-fade``, ``-fade-pilot``, ``-slip-in-fade``,

@@ -286,11 +286,14 @@ resets to 0xFFFF_FFFF so that the first frame is numbered 0.
 Position counting
 ~~~~~~~~~~~~~~~~~
 
-At step ``s``, before tagging beat ``b = s - 1``, a beat with ``side.slip``
-set first advances ``P`` by 8, because 8 symbols were dropped ahead of it.
-After tagging, ``P`` advances by ``8 + Δ``, where ``Δ`` is a position step
-from this step (0 unless stated below). Every advance that reaches ``F`` wraps
-by subtracting ``F`` once and increments ``fnum``. Positions are counted by
+Step ``s`` tags beat ``b = s - 1`` at ``P`` and then advances ``P`` by
+``8 + Δ``, where ``Δ`` is a position step from this step (0 unless stated
+below). When input beat ``s`` has ``side.slip`` set, the same advance adds 8,
+because 8 symbols were dropped ahead of that beat. ``P`` after step ``s`` is
+therefore the position of beat ``s`` including its own slip advance. A
+detection sets ``P`` as stated below and never meets a slip, because its step
+is clean. Every advance that reaches ``F`` wraps by subtracting ``F`` once and
+increments ``fnum``. Positions are counted by
 addition only, so the flywheel wraps exactly once per ``F`` symbols whether a
 signal is present or not.
 
@@ -534,11 +537,12 @@ its beat starts below ``56 + W``.
 Trusted bits. ``r`` and ``r_y`` shift once per tagged pilot lane. A slip
 advance or a position step ``Δ`` can pass a pilot position without tagging
 it, or tag one twice, so after any step with a slip advance or a nonzero
-``Δ`` the bits are not trusted until the registers reload at the next frame
-wrap or detection. After a step with a nonzero ``Δ`` the first beat tagged
-after that step is the first without trust. After a step with a slip advance
-the beat tagged in that step is already without trust, because the 8 dropped
-symbols ahead of it can hold a pilot for which the registers did not shift.
+``Δ`` the bits are not trusted until the registers reload at a frame wrap or
+detection. A wrap in the advance of that same step reloads them, so the bits
+stay trusted. The first beat tagged after that step is the first without
+trust. For a slip advance this is the slipped beat itself, because the 8
+dropped symbols ahead of it can hold a pilot for which the registers did not
+shift.
 For stream X, and for stream Y in DP modes, ``present`` is
 set and, with ``(a, c)`` the input symbol of lane ``i`` as received from
 ``nsy_cpe`` (before this unit's own correction) and ``σ = +1`` for pilot bit
@@ -559,6 +563,7 @@ Preamble zone to nsy_tr
 high when the state after the step is ``FSY_LOCK`` or ``FSY_HOLD`` and the
 position ``z = P + 456`` (``z - F`` when that reaches ``F``), with ``P`` the
 position after the step, lies in ``F - 128`` to ``F - 1`` or in 0 to 127.
+``P`` includes the slip advance of beat ``s``, as in the position counting.
 456 symbols are the 57 beats by which the beat that ``nsy_tr`` emits in the
 same cycle leads beat ``s``: 49 beats through ``nsy_eq``, ``nsy_cfe`` and
 ``nsy_cpe``, 7 in this unit and one register. The zone covers the preamble,

@@ -341,9 +341,7 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
       degenerate_ = best.degenerate;
     }
   } else {
-    const bool slip_advance = raw_[b].side.slip;
     const bool trusted_before = trusted_;
-    if (slip_advance) advance(8, cfg);
     const uint32_t p = fly_.pos;
     tags.pos = p;
     tags.fnum = fly_.fnum;
@@ -462,12 +460,12 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
       check_ = PilotCheck{};
     }
 
-    advance(static_cast<uint32_t>(8 + delta), cfg);
-
-    // a slip advance or a position step can skip or repeat a pilot, and the dropped
-    // symbols of a slip can hold one ahead of the beat tagged in the same step
-    result.report = report(b, tags, pilot_lane, pilot_bit_x, pilot_bit_y, trusted_before && !slip_advance, mode, cfg);
+    // a slip advance or a position step can skip or repeat a pilot, and a wrap in the
+    // same advance reloads the registers, so trust is withdrawn ahead of the advance
+    const bool slip_advance = raw_[s].side.slip;
     if (slip_advance || delta != 0) trusted_ = false;
+    advance(static_cast<uint32_t>(8 + delta + (slip_advance ? 8 : 0)), cfg);
+    result.report = report(b, tags, pilot_lane, pilot_bit_x, pilot_bit_y, trusted_before, mode, cfg);
   }
 
   if (raise) {
@@ -510,15 +508,6 @@ FsyCpeTiming Fsy::timing(uint64_t t, const FsyCfg& cfg) const {
   timing.locked = true;
   timing.pos = fly.pos;
   timing.fnum = fly.fnum;
-
-  // the position of beat t - 7 includes its own slip advance, later slips are not seen yet
-  if (raw_[t - 7].side.slip) {
-    timing.pos += 8;
-    if (timing.pos >= cfg.frame_len) {
-      timing.pos -= cfg.frame_len;
-      ++timing.fnum;
-    }
-  }
   timing.pos += 72;
   if (timing.pos >= cfg.frame_len) {
     timing.pos -= cfg.frame_len;
