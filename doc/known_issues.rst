@@ -301,16 +301,13 @@ Limits and weaknesses
        ``test-top-tunables`` only, so the other top tests take the nsy_csr
        outputs from the design.
    * - The nsy_sup chapter leaves clocks open
-     - The model of nsy_sup takes a reading where the chapter is silent or
-       ambiguous (``doc/verification.rst``, Model comparison). Three of
-       them, the clock in which a tick counts for the settle counters, the
-       clearing of the ``eq.ortho`` count in ``SUP_IDLE`` and H at
-       ``dec_log2`` 7, were chosen after the first reading disagreed with
-       the unit. The chapter should state them. The running counters, the
-       sweep offset and the copies in ``sup_csr_sts`` are compared with two
-       clocks of slack, and the end of a handover hold is taken from the
-       block within 252 to 260 ticks after its confirmation (253 to 257
-       measured in ``cmp-sup``), because the chapter gives no exact clock.
+     - The chapter gives no clock for the running counters and the copies
+       of the report and stamp in ``sup_csr_sts``, and the model of nsy_sup
+       compares them with two clocks of slack (``doc/verification.rst``,
+       Model comparison). The model keeps that slack for ``sweep_offset``
+       and ``fade`` and takes the end of a handover hold from the block
+       within 252 to 260 ticks after its confirmation, although the chapter
+       gives the clocks of these three.
    * - ``TR_ACQ.LW_SHIFT`` is static in nsy_tr
      - The register table makes the ``TR_ACQ`` word a tunable, and nsy_tr
        takes its gain shifts with every beat, but ``LW_SHIFT`` is static in

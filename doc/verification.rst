@@ -426,22 +426,21 @@ The nsy_sup chapter gives the clock of each ctl output, of ``sup_dp_fade``,
 ``state``, ``locks``, ``freq_held``, ``hand_busy``, the events, the
 statistics snapshot and the ports ``freq_report`` and ``stamp_*``, and
 these are compared exactly. It leaves open the clock in which the running
-counters, ``sweep_offset``, ``fade`` and the copies of the report and stamp
-in ``sup_csr_sts`` change, and these may differ from the model for up to two
-consecutive clocks. ``cfe.front_step`` is compared only while
-``cfe.flush`` is low, because the chapter states it as zero after a flush.
-The end of a handover step's hold is placed by the chapter only to within a
-few ticks (256 to 260 ticks in its own test table). The model takes the
+counters and the copies of the report and stamp in ``sup_csr_sts`` change,
+and these, ``sweep_offset`` and ``fade`` may differ from the model for up to
+two consecutive clocks. ``cfe.front_step`` is compared only while
+``cfe.flush`` is low, although the chapter also gives its value in a flush.
+The chapter places the end of a handover step's hold exactly, while its own
+test table allows 256 to 260 ticks. The model takes the
 block's ``hand_busy`` for the clock while its own count lies between 252
 and 260 ticks after the confirmation, so that the next sample is compared
 exactly, and a release outside that window fails. Both of these limits were
 set after ``cmp-sup`` showed the unit keeping ``front_step`` in the first
 flush clock and ending a hold one tick before the model.
 
-Where the chapter is silent or can be read two ways, the model takes the
-readings below. The first three were chosen after the first reading
-disagreed with the unit in ``cmp-sup``, and each is one that the chapter's
-words allow.
+The model takes the readings below, which the nsy_sup chapter states. The
+first three were chosen after the first reading disagreed with the unit in
+``cmp-sup``.
 
 .. list-table::
    :header-rows: 1

@@ -224,7 +224,10 @@ the end decision still add their rate once each.
 ``eq.ortho`` reinitializes a degenerate DP equalizer. It is high for exactly
 256 clocks, from the clock after a clock in which ``fsy.degenerate`` is high
 and was low in the clock before (or the state register held ``SUP_IDLE`` in the
-clock before). It is low while the state register holds ``SUP_IDLE``. The length
+clock before). The 256-clock count is cleared in every clock in which the
+state register holds ``SUP_IDLE``, so ``eq.ortho`` is low from the clock
+after, like the flush outputs, and a pulse cut short there does not resume.
+A new rise within the pulse starts the 256 clocks again. The length
 covers at least one nsy_eq beat at every decimation, and a repeated reload
 within it is harmless.
 
@@ -268,11 +271,15 @@ the update of window j, sampled with beat j + 1, as their chapters state.
 The carrier loop changes gear only after a settle time. A settle counter
 counts the ticks with ``cfe.loop_en`` high on which the lock flags are not
 frozen, so the ticks of a fade and of the guard after it are not counted,
-since none of their windows is clean. The counter is cleared while the state
+since none of their windows is clean. A tick in clock c is counted in clock
+c + 3 when ``cfe.loop_en`` is high and the lock flags are not frozen in that
+clock, provided the state register did not hold ``SUP_IDLE`` in any of clocks
+c to c + 3. The counter is cleared while the state
 register holds ``SUP_IDLE``, that is by every flush. ``cfe.track`` rises in
 ``SUP_FRAME``, ``SUP_TRACK`` or ``SUP_HOLDOVER`` once the counter has
 reached 8,191 ticks, which is 8,191 beats at 2 samples per symbol and 4,095
-beats at 4, and then stays high until the flush.
+beats at 4, and then stays high until the flush. The earliest rise is two
+clocks after the clock in which the 8,191st tick is counted.
 
 The VV flag that completes carrier lock can be set while the loop is still
 pulling in, and at that point its rate term holds part of the pull-in
@@ -296,8 +303,8 @@ from the entry to ``SUP_CMA`` and can expire before carrier lock, so it alone
 does not keep the handover away from carrier lock. The DD settle counter
 therefore counts the same ticks as the carrier settle counter (loop enabled,
 flags not frozen) while the state register holds ``SUP_FRAME``,
-``SUP_TRACK`` or ``SUP_HOLDOVER``, is cleared in every other state and
-expires at 8,191 ticks.
+``SUP_TRACK`` or ``SUP_HOLDOVER`` in the counting clock c + 3, is cleared
+in every other state and expires at 8,191 ticks.
 
 The equalizer gear is a register. It is high in clock k + 1 when in clock k
 the state register holds ``SUP_FRAME``, ``SUP_TRACK`` or ``SUP_HOLDOVER`` and
@@ -336,9 +343,12 @@ sequencer state updated by that tick        c + 4
 ctl outputs, ``sup_csr_sts.state`` updated  c + 5
 ``retune`` high                             state c + 1, flush c + 2
 ``acq_en`` low                              state c + 1, flush c + 2
-sweep lag estimate (``lag_valid``)          in-range decision at c + 5,
-                                            step in ``freq``, ``freq_load``
-                                            and ``front_step`` at c + 8
+sweep lag estimate (``lag_valid``)          evaluated in c + 5, when in
+                                            range ``SUP_TIMING`` in the state
+                                            register at c + 6, a step in
+                                            ``sweep_offset`` at c + 7 and in
+                                            ``freq``, ``freq_load`` and
+                                            ``front_step`` at c + 8
 ``cfe.freq`` sampled for a handover         ``freq``, ``freq_load`` and
                                             ``front_step`` at c + 3
 new residual taken                          ``freq_report_valid`` at c + 6
@@ -356,7 +366,9 @@ fields sampled in the tick clock, into a lock flag with separate dwell times
 for setting and clearing. Where a status has a valid qualifier, nsy_sup keeps
 the value from the last clock in which the qualifier was high, and the
 condition is false until the qualifier has been seen once since the last
-flush.
+flush. The held value and the record of the qualifier are cleared in every
+clock in which the state register holds ``SUP_IDLE``, so only a qualifier
+high in a later clock, up to the tick clock, counts.
 
 =========  ==================================================================
 Flag       Condition
@@ -379,7 +391,8 @@ is in effect and for a guard of 256 ticks after it, counted on the ticks that
 would update the flags, because beats of the fade still reach the detectors
 after the end decision. The guard covers the latency from the DDC output to
 the VV status of nsy_cpe at 4 samples per symbol (about 120 ticks), so the
-status of faded beats never sets or clears a flag. Flags and counters are held clear while the
+status of faded beats never sets or clears a flag. The guard is cleared in
+every clock in which the state register holds ``SUP_IDLE``. Flags and counters are held clear while the
 state register holds ``SUP_IDLE``, and a tick in clock c updates them (in
 clock c + 2) only if the state register holds another state in clocks c, c + 1
 and c + 2. Thresholds are sampled one clock after the tick.
@@ -439,15 +452,19 @@ Front NCO and sweep
 ``sup_ddc_ctl.freq`` is always ``nco_freq + sweep_offset`` modulo 2^32, one
 clock after those values. ``freq_load`` is high in the first clock after flush
 falls, and it stays high in each following clock as long as ``ddc_sup_sts.freq``
-in the clock before differed from ``freq``, because nsy_ddc takes a load only
-with an accepted input beat and the converter input may have gaps. Repeating
+in the clock before differed from ``freq`` in that clock, because nsy_ddc takes a load only
+with an accepted input beat and the converter input may have gaps. Unlike the
+loads of a step, those of this first run can come in consecutive clocks. Repeating
 the same frequency at the start of acquisition is harmless, since nsy_cfe was
 just flushed and ``front_step`` is zero. A sweep step raises ``freq_load`` in
 the clock in which the step appears on ``freq``, and the load is repeated
 until the front NCO has taken it exactly once, as for a handover step
 (`Handover under lock`_), so that nsy_cfe compensates it once. ``sup_cfe_ctl.front_step``
 holds the signed change of ``freq`` made by the latest sweep or handover step
-and is zero after a flush.
+and is zero after a flush. In the first clock with ``cfe.flush`` high it still
+shows the latest step, also a step made in the clock in which the restart is
+decided, and it is zero from the second clock of the flush until the next
+step.
 
 ``sweep_offset`` is the sum of a sweep part, which the sweep steps move and
 the ``sweep_span`` clamp applies to, and a handover part, which only the
@@ -464,8 +481,9 @@ with ``lag_valid`` high. The estimate is in range when::
 
 with both products exact (the magnitude of ``lag_im`` as a 32-bit unsigned
 value). A settle counter is loaded with ``sweep_settle`` in every clock in
-which the state register does not hold ``SUP_SWEEP``. Each evaluation
-then does one of the following:
+which the state register does not hold ``SUP_SWEEP``. An estimate of a
+``lag_valid`` clock c is evaluated in clock c + 5 if the state register
+holds ``SUP_SWEEP`` then. Each evaluation does one of the following:
 
 1. If the settle counter is nonzero, it is decremented and the estimate is
    discarded. An estimate whose decision falls in the clock after a step
@@ -484,7 +502,8 @@ nsy_pol. A ``sweep_settle`` of 0 only removes the wait at the entry to
 ``SUP_SWEEP``.
 
 ``sweep_tol`` is taken two clocks after the ``lag_valid`` clock, and
-``sweep_step`` and ``sweep_span`` in the clock of the step decision.
+``sweep_step``, ``sweep_span`` and the offset o in the clock of the
+evaluation.
 
 nsy_ddc mixes by exp(-j 2 pi freq n / 2^32) and nsy_pol forms L as the sum
 of z[n] conj(z[n-1]), so a positive residual gives a positive ``lag_im`` and is
@@ -571,7 +590,12 @@ would leave the front NCO one step short of ``freq``, and the first handover
 load would then apply that step without compensation.
 
 A step is in flight from the candidate clock until 256 ticks after its
-confirmation, and no sample is taken meanwhile. ``front_step`` keeps its
+confirmation, and no sample is taken meanwhile. The hold counts the ticks
+counted after the confirmation clock, a tick of clock t in clock t + 3 as for
+the step timer, whether or not the flags are frozen. ``hand_busy`` falls, and
+a sample can be taken, in the clock after the clock in which the 256th of
+them is counted. With a tick in every clock that is 257 clocks after the
+confirmation clock. ``front_step`` keeps its
 value for that time, because nsy_cfe samples it with the marked beat. The
 hold covers the latency from the DDC output to nsy_cfe (under the 120 ticks
 estimated to the VV status of nsy_cpe at 4 samples per symbol) and the next
@@ -709,8 +733,9 @@ The decision of sample k, with its tag t and N = max(``fade_win``, 1), with
    in flight stays after it. When ``ended`` is set and
    (t - ``finish``) mod 2^16 is in [H, 2^15), the window is closed
    (``active`` and ``ended`` cleared), since no beat of the fade is still in
-   flight. H is 2^(8 + ``dec_log2``) tags, which is 256 DDC-output beats at
-   every decimation, with ``dec_log2`` taken in the clock of the decision. A
+   flight. H is 2^(8 + n) tags with n = min(``dec_log2``, 6), which is 256
+   DDC-output beats at every decimation, with ``dec_log2`` taken in the clock
+   of the decision. A
    symbol beat spans at most two DDC-output beats, so H covers 128 symbol
    beats of latency between nsy_ddc and the last unit that tests the tags
    (nsy_fsy).
@@ -728,8 +753,9 @@ well above it. At a lower Es/N0 the floor rises. The mean ratio of a 10 dB
 fade at D = 1 reaches the onset level at Es/N0 7.4 dB, and the run of N low
 samples becomes unreliable before that.
 
-A fade is in effect while ``active`` is set and ``ended`` is clear, which is
-``sup_csr_sts.fade``. ``sup_dp_fade`` changes in the clock after the decision.
+A fade is in effect in every clock in which ``sup_dp_fade`` of that clock has
+``active`` set and ``ended`` clear, and ``sup_csr_sts.fade`` shows it in the
+same clock. ``sup_dp_fade`` changes in the clock after the decision.
 The window reaches the units with the decision latency of N + 4 power samples
 plus one clock, and every unit marks the faded beats from the tags, so beats
 that passed before the decision are still marked downstream. Beats between an
