@@ -291,11 +291,11 @@ Step ``s`` tags beat ``b = s - 1`` at ``P`` and then advances ``P`` by
 below). When input beat ``s`` has ``side.slip`` set, the same advance adds 8,
 because 8 symbols were dropped ahead of that beat. ``P`` after step ``s`` is
 therefore the position of beat ``s`` including its own slip advance. A
-detection sets ``P`` as stated below and never meets a slip, because its step
-is clean. Every advance that reaches ``F`` wraps by subtracting ``F`` once and
-increments ``fnum``. Positions are counted by
-addition only, so the flywheel wraps exactly once per ``F`` symbols whether a
-signal is present or not.
+detection step is clean, so its input beat carries no slip, and it sets ``P``
+as stated below. Every advance that reaches ``F`` wraps by subtracting ``F``
+once and increments ``fnum``. Positions are counted by addition only, so the
+flywheel wraps exactly once per ``F`` symbols whether a signal is present or
+not.
 
 Tags
 ~~~~
