@@ -64,16 +64,6 @@ Missed targets and failing tests
        SUP_FRAME). The test requires zero. At 12 dB theory gives
        about 10^-8, so the error comes from the implementation (clipping of
        the T/2 rails at the reset AGC target is one candidate).
-   * - ``cmp-fsy-slip-trust``, preamble zone after a slipped beat
-     - The PRBS trust rule holds: 69 of 124 drops take a pilot and all 513
-       pilot reports carry the transmitted sign. ``fsy_tr_defer`` differs
-       from the model (SP-BPSK, F = 1,024, pilots every 16 symbols, seed
-       511). Input beat 914 carries ``side.slip``. After step 914, P is 692
-       (beat 913 tagged at 684), so z = P + 456 - F = 124 and the chapter
-       gives the flag high, expected at input beat 920. The unit shows it
-       low, which is what P = 700, with the slip advance of beat 914 taken
-       one step early, would give. The earlier ``cmp-fsy`` cases never put a
-       slipped beat at the edge of the zone.
    * - No filter ahead of the T/2 resampling
      - Model runs attributed about 0.37 dB of the SP-BPSK loss at 2.88
        samples per symbol to it. The SP-BPSK loss target is met without it,
@@ -311,16 +301,13 @@ Limits and weaknesses
        ``test-top-tunables`` only, so the other top tests take the nsy_csr
        outputs from the design.
    * - The nsy_sup chapter leaves clocks open
-     - The model of nsy_sup takes a reading where the chapter is silent or
-       ambiguous (``doc/verification.rst``, Model comparison). Three of
-       them, the clock in which a tick counts for the settle counters, the
-       clearing of the ``eq.ortho`` count in ``SUP_IDLE`` and H at
-       ``dec_log2`` 7, were chosen after the first reading disagreed with
-       the unit. The chapter should state them. The running counters, the
-       sweep offset and the copies in ``sup_csr_sts`` are compared with two
-       clocks of slack, and the end of a handover hold is taken from the
-       block within 252 to 260 ticks after its confirmation (253 to 257
-       measured in ``cmp-sup``), because the chapter gives no exact clock.
+     - The chapter gives no clock for the running counters and the copies
+       of the report and stamp in ``sup_csr_sts``, and the model of nsy_sup
+       compares them with two clocks of slack (``doc/verification.rst``,
+       Model comparison). The model keeps that slack for ``sweep_offset``
+       and ``fade`` and takes the end of a handover hold from the block
+       within 252 to 260 ticks after its confirmation, although the chapter
+       gives the clocks of these three.
    * - ``TR_ACQ.LW_SHIFT`` is static in nsy_tr
      - The register table makes the ``TR_ACQ`` word a tunable, and nsy_tr
        takes its gain shifts with every beat, but ``LW_SHIFT`` is static in
