@@ -1,6 +1,7 @@
 BUILD ?= build
 VERILATOR ?= verilator
 SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
 YOSYS ?= yosys
 PYTHON ?= python3
 RTL_DIR := rtl
@@ -11,13 +12,13 @@ JOBS ?= $(shell nproc)
 UNIT_TESTS :=
 TOP_TESTS :=
 
-.PHONY: all lint lint-verilator lint-slang elab test test-list mutants mutants-draw
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-list mutants mutants-draw
 
 all: lint elab test
 
 include $(sort $(wildcard dv/*/unit.mk dv/model/tests/*/unit.mk))
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module nsy_top -F $(TOP_F)
@@ -27,6 +28,13 @@ lint-verilator:
 lint-slang:
 	$(SLANG) --top nsy_top --error-limit=50 -Werror -F $(TOP_F)
 	$(SLANG) --top nsy_top --error-limit=50 -Werror -DNSY_ASAP7_MACROS -F $(RTL_DIR)/nsy_top_asap7.f
+
+# every RTL file is kept as verible-verilog-format writes it
+lint-format:
+	$(VERIBLE_FORMAT) --version > /dev/null
+	@status=0; for file in $(sort $(wildcard $(RTL_DIR)/*.sv)); do \
+	  $(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
+	done; exit $$status
 
 elab:
 	mkdir -p $(BUILD)/elab
