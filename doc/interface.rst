@@ -400,12 +400,12 @@ beat, element 0 of every sample or symbol array is the earliest.
      - 16
      - Fractional timing phase of symbol 0.
 
-The stream exchange mark is one bit that travels beside the symbol beat from
-``nsy_eq`` through ``nsy_cfe`` to ``nsy_cpe``, valid with the beat it belongs
-to. It is kept out of ``sym_side_t`` because no unit after ``nsy_cpe`` needs
-it.
+The stream exchange mark and the Y row reload mark are bits that travel
+beside the symbol beat from ``nsy_eq`` through ``nsy_cfe`` to ``nsy_cpe``,
+valid with the beat they belong to. They are kept out of ``sym_side_t``
+because no unit after ``nsy_cpe`` needs them.
 
-.. list-table:: Stream exchange mark
+.. list-table:: Stream exchange and reload marks
    :header-rows: 1
    :widths: 22 18 60
 
@@ -417,6 +417,13 @@ it.
      - Set on the first beat in a DP mode whose output streams are exchanged
        against the beat before it, as defined in the ``nsy_eq`` chapter.
    * - ``cfe_cpe_exchange``
+     - ``nsy_cfe`` to ``nsy_cpe``
+     - The same bit, delayed with its beat.
+   * - ``eq_cfe_reload``
+     - ``nsy_eq`` to ``nsy_cfe``
+     - Set on the first output beat computed with a reloaded Y row, as
+       defined in the ``nsy_eq`` chapter.
+   * - ``cfe_cpe_reload``
      - ``nsy_cfe`` to ``nsy_cpe``
      - The same bit, delayed with its beat.
 

@@ -106,6 +106,7 @@ Offset  Register    Access  Field     Bits   Reset       Field of the struct    
                             SLIP      8      0           ``tr_sup_sts.slip``, ``cpe_sup_sts.slip``  timing or phase slip
                             REACQ     9      0           ``sup_csr_sts.ev_reacq``                   acquisition restarted by loss of lock, holdover expiry or a step timeout
                             CAPTURE   10     0                                                      capture done
+                            RELOAD    11     0           ``sup_csr_sts.ev_reload``                  Y row of the equalizer reloaded after a degenerate convergence
 0x014   IRQ_ENABLE  rw      LOCK      0      0                                                      interrupt enables, same bits as IRQ_STATUS
                             LOSS      1      0
                             FADE_ON   2      0
@@ -117,6 +118,7 @@ Offset  Register    Access  Field     Bits   Reset       Field of the struct    
                             SLIP      8      0
                             REACQ     9      0
                             CAPTURE   10     0
+                            RELOAD    11     0
 ======  ==========  ======  ========  =====  ==========  =========================================  =============================================
 
 Mode registers
@@ -174,7 +176,7 @@ Offset  Register         Access  Field         Bits   Reset       Field of the s
                                  CMA_LANE      14:12  0           ``eq.cma_lane``
                                  DD_STEP       20:16  7           ``eq.dd_step``
                                  DD_DECIM      27:24  0           ``eq.dd_decim``
-                                 DD_LMS        28     0           ``eq.dd_lms``
+                                 DD_LMS        28     1           ``eq.dd_lms``
 0x220   CFE              rw      WIN_LOG2      3:0    5           ``cfe.win_log2``         carrier frequency loop
                                  LPF_SHIFT     7:4    1           ``cfe.lpf_shift``
                                  KF_ACQ        12:8   2           ``cfe.kf_acq``
@@ -294,6 +296,7 @@ Offset  Register             Access  Field  Bits   Reset  Field of the struct   
 0x4B8   STAT_REACQS          ro      COUNT  31:0   0      ``sup_csr_sts.stat_reacqs``          restarts by loss of lock, holdover expiry or a step timeout
 0x4BC   STAT_TIMEOUTS        ro      COUNT  31:0   0      ``sup_csr_sts.stat_timeouts``        restarts by a step timeout
 0x4C0   STAT_GATE_DROPS      ro      COUNT  31:0   0      ``sup_csr_sts.stat_gate_drops``      beats flagged by the slip gate of nsy_tr
+0x4C4   STAT_RELOADS         ro      COUNT  31:0   0      ``sup_csr_sts.stat_reloads``         Y row reloads of nsy_eq
 ======  ===================  ======  =====  =====  =====  ===================================  ============================================================
 
 Capture registers

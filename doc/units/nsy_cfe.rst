@@ -30,9 +30,11 @@ Port                  Direction  Type                 Meaning
 ``eq_cfe_valid``      in         logic                input beat valid
 ``eq_cfe_beat``       in         ``sym_beat_t``       8 symbols per stream
 ``eq_cfe_exchange``   in         logic                stream exchange mark of the input beat
+``eq_cfe_reload``     in         logic                Y row reload mark of the input beat
 ``cfe_cpe_valid``     out        logic                output beat valid
 ``cfe_cpe_beat``      out        ``sym_beat_t``       8 derotated symbols per stream
 ``cfe_cpe_exchange``  out        logic                stream exchange mark of the output beat
+``cfe_cpe_reload``    out        logic                Y row reload mark of the output beat
 ``cfe_eq_phase``      out        ``cfe_eq_phase_t``   NCO phase of symbol 0 of the output beat
 ``cfe_sup_sts``       out        ``cfe_sts_t``        NCO frequency and estimator spread
 ====================  =========  ===================  ==============================================
@@ -187,7 +189,10 @@ the range under a Doppler ramp.
 
 Output beat n carries the derotated symbols of beat n and the sideband of beat
 n with ``fade`` replaced by the fade flag of beat n. ``cfe_cpe_exchange``
-carries the ``eq_cfe_exchange`` bit sampled with beat n. ``cfe_cpe_valid`` is
+carries the ``eq_cfe_exchange`` bit and ``cfe_cpe_reload`` the
+``eq_cfe_reload`` bit sampled with beat n. The reload mark is passed on
+only, and the estimator pairs the symbols across a marked beat as usual,
+which disturbs one beat of its window. ``cfe_cpe_valid`` is
 asserted in the cycle after beat n+9 is accepted, for every n >= 0, and the
 beat stays on ``cfe_cpe_beat`` until the next output beat. In the same cycle
 ``cfe_eq_phase`` carries ``phase = floor((φ_n[0] + 2^15) / 2^16) mod 2^16`` and

@@ -34,6 +34,7 @@ Port                  Direction  Type                    Meaning
 ``cfe_cpe_valid``     in         logic                   input beat valid
 ``cfe_cpe_beat``      in         ``sym_beat_t``          8 symbols per stream
 ``cfe_cpe_exchange``  in         logic                   stream exchange mark of the input beat
+``cfe_cpe_reload``    in         logic                   Y row reload mark of the input beat
 ``fsy_cpe_amb``       in         ``fsy_cpe_amb_t``       ambiguity hand-over from nsy_fsy
 ``fsy_cpe_timing``    in         ``fsy_cpe_timing_t``    frame position of the beat in the final stage
 ``fsy_cpe_ref``       in         ``fsy_cpe_ref_t``       pilot reports
@@ -123,6 +124,31 @@ stream t of beat n is lane t XOR c[n]. The same mapping is used for the
 causal estimate, the status, the hand-over and the pilot reports, as given in
 their sections. An exchange changes neither resolved nor anchored, clears no
 pilot window and does not count as a slip.
+
+Y row reload
+------------
+
+When nsy_eq reloads its Y row after a degenerate convergence, the lane fed
+by that row changes polarization, so its phase, unwrap and rotation no longer
+describe its symbols. nsy_eq marks the first output beat computed with the
+reloaded row, and the mark reaches this unit as ``cfe_cpe_reload`` with its
+beat. In DP modes a beat n with the mark is treated in the final stage as a
+faded beat is: resolved is cleared, a pending hand-over is discarded, the
+pilot windows are cleared and ``since`` becomes 0 (`Ambiguity and
+resolution`_ and `Pilot-aided correction`_). Its fade flag, its erase bits as
+input and the unwrap are not changed. Both lanes are then erased from output
+beat n on until the next hand-over, or with pilots on until the first pilot
+report taken 10 or more beats after beat n, which decides alone while the
+unit is unresolved. The unit keeps one resolved flag, so the lane that
+did not change is erased with the other. In SP modes the mark is ignored.
+
+The lane windows span the reload for up to N symbols, so the unwrap of the
+reloaded lane can flag a slip on the beats after the mark. Such a flag counts
+in ``slip_count`` like any other, and the beats carry no LLRs because they are
+unresolved. With pilots off, nsy_fsy makes a hand-over only at a detection,
+at a preamble hit with a nonzero quadrant or after a fade, so a reload whose
+new lane needs no rotation leaves the streams erased until the next such
+event.
 
 A change of ``delay_x`` or ``delay_y`` in nsy_eq repeats or drops up to two
 symbols of a stream. The lane takes them like any other symbols, so its
@@ -247,8 +273,8 @@ is pending replaces it.
 
 When output beat n is formed:
 
-- If beat n is faded, resolved is cleared and a pending hand-over is
-  discarded.
+- If beat n is faded or carries the reload mark in a DP mode, resolved is
+  cleared and a pending hand-over is discarded.
 - Otherwise, if a hand-over applies to beat n,
   q[s] = (h[s] + quadrant[s XOR c[n - 16]]) mod 4 for both lanes, where h
   is the rotation used for output beat n - 16 and c[n - 16] its crossing bit
@@ -360,13 +386,15 @@ flush, and clearing the windows also sets e to zero.
 Every output beat n is formed in this order, after the fade and hand-over
 rules above:
 
-1. A faded beat n also clears the windows.
+1. A faded beat n, or one with the reload mark in a DP mode, also clears
+   the windows.
 2. A hand-over applied to beat n also clears the windows.
 3. Otherwise, if the decision is valid, q[s] = (q[s] + d[s]) mod 4 for
    each stream, resolved is set, and the windows are cleared.
 
 The decision is then cleared in every case, so it lives for one beat.
-since becomes 0 on a faded beat and otherwise min(since + 1, 10). The slip
+since becomes 0 on a faded beat and on a beat with the reload mark in a DP
+mode, and otherwise min(since + 1, 10). The slip
 flag of beat n is set when anchored was set before beat n and q changed on beat n in either
 stream, or when the unwrap flags the beat (see Unwrapping). anchored is then
 set if resolved is set.
@@ -488,6 +516,7 @@ Input                  Takes effect
 ``flush``              every cycle, level
 ``sup_cpe_fade``       fade flag of beat n, sampled with beat n
 ``cfe_cpe_exchange``   crossing bit of beat n, sampled with beat n
+``cfe_cpe_reload``     reload mark of beat n, sampled with beat n
 ``fsy_cpe_amb``        second beat emitted in or after the first cycle of a pulse
 ``fsy_cpe_timing``     no effect
 ``fsy_cpe_ref``        read with each output beat, taken with the next beat formed

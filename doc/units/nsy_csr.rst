@@ -139,7 +139,7 @@ reset and is decoded afresh when it completes after reset.
 Interrupts
 ----------
 
-``IRQ_STATUS`` collects the eleven causes listed in the register chapter. A cause
+``IRQ_STATUS`` collects the twelve causes listed in the register chapter. A cause
 sets its bit at the end of the clock in which it is seen, and a write of one
 clears it. ``irq`` is a register, high in the clock after any bit of
 ``IRQ_STATUS`` and its bit of ``IRQ_ENABLE`` are both set.

@@ -18,7 +18,10 @@ staging buffer.
 In DP-BPSK a separation term joins the CMA error, so that a unitary
 polarization state that leaves both outputs mixed but of constant modulus is
 still resolved. In DP modes a detector of degenerate convergence reloads the Y
-row orthogonal to the X row when both rows converge on one polarization.
+row orthogonal to the X row when both rows converge on one polarization. Every
+Y row reload, by the detector or by ``ortho``, is reported in the status and
+marked on the first output beat computed with the new row, so that nsy_cpe
+erases the stream until it is resolved again.
 
 Ports
 -----
@@ -42,8 +45,9 @@ Port                  Direction  Type                Meaning
 ``eq_cfe_valid``      out        logic               output beat valid
 ``eq_cfe_beat``       out        ``sym_beat_t``      8 symbols per stream
 ``eq_cfe_exchange``   out        logic               stream exchange mark of the output beat
+``eq_cfe_reload``     out        logic               Y row reload mark of the output beat
 ``eq_csr_tap``        out        ``eq_tap_rsp_t``    tap window read data and load state
-``eq_sup_sts``        out        ``eq_sts_t``        dispersion estimate and DD state
+``eq_sup_sts``        out        ``eq_sts_t``        dispersion estimate, DD state and reload event
 ====================  =========  ==================  =================================================
 
 Fields
@@ -57,10 +61,13 @@ Field                           Width  Meaning
 ``eq_cfg_t.cma_lane``           3      symbol lane (0 to 7) used in a selected window
 ``eq_cfg_t.dd_step``            5      tracking step exponent, scaled by the SNR table in the DD setting
 ``eq_cfg_t.dd_decim``           4      tracking decimation, used as D in the tracking setting
-``eq_cfg_t.dd_lms``             1      the tracking setting is DD-LMS (set) or CMA (clear)
+``eq_cfg_t.dd_lms``             1      the tracking setting is DD-LMS (set) or CMA (clear),
+                                       DD-LMS after reset
 ``eq_ctl_t.flush``              1      clear datapath and loop state while asserted
 ``eq_ctl_t.cma_en``             1      CMA updates enabled
 ``eq_ctl_t.dd_en``              1      tracking updates enabled while ``cma_en`` is low
+``eq_ctl_t.dd_wait``            1      the tracking setting is the CMA tracking setting
+                                       while set, whatever ``dd_lms``
 ``eq_ctl_t.freeze``             1      tap updates discarded while asserted
 ``eq_ctl_t.ortho``              1      reload the Y row orthogonal to the X row
 ``eq_sts_t.dispersion``         16     smoothed CMA dispersion, 4096 = 1.0
@@ -68,6 +75,8 @@ Field                           Width  Meaning
 ``eq_sts_t.dd_active``          1      the newest window selected for update gave a DD update
 ``eq_sts_t.dd_step``            5      SNR-scaled step of the newest window selected for update
                                        in the DD setting
+``eq_sts_t.reload``             1      a Y row reload was applied with the beat accepted in the
+                                       previous cycle
 ``eq_tap_req_t.snap``           1      copy the taps into the snapshot in this cycle
 ``eq_tap_req_t.load``           1      request a load of the staging buffer into the taps
 ``eq_tap_req_t.write``          2      write ``data_re`` (bit 0) and ``data_im`` (bit 1) into
@@ -166,17 +175,19 @@ Adaptation settings
 
 The taps adapt in one of three settings. The CMA setting applies while
 ``cma_en`` is high. While ``dd_en`` is high and ``cma_en`` is low, the tracking
-setting applies, which is the DD setting when ``dd_lms`` is set and the CMA
-tracking setting when it is clear. When both enables are high, ``cma_en`` takes
-precedence. The step s and the decimation D of window j are::
+setting applies, which is the DD setting when ``dd_lms`` is set and
+``dd_wait`` is low, and the CMA tracking setting otherwise. When both enables
+are high, ``cma_en`` takes precedence. With dd = ``dd_lms`` and not
+``dd_wait``, the step s and the decimation D of window j are::
 
-  s = cma_en ? cma_step  : (dd_lms ? min(dd_step + t(snr), 31) : dd_step)
+  s = cma_en ? cma_step  : (dd ? min(dd_step + t(snr), 31) : dd_step)
   D = cma_en ? cma_decim : dd_decim
 
 where t is the SNR table of `SNR-scaled step`_. The CMA tracking setting is
-the CMA update at the tracking step and decimation. It is the reset choice,
-because the decision-directed update has not yet matched it in the chain test
-(see `Verification`_). Window j is selected when
+the CMA update at the tracking step and decimation. The DD setting is the
+reset choice, and nsy_sup holds ``dd_wait`` high from carrier lock until the
+DD start, so the taps adapt at the tracking step in between (`Handover from
+CMA`_). Window j is selected when
 ``(j mod 2^cma_decim) = 0`` and selected for update when ``(j mod 2^D) = 0``.
 Selection governs the dispersion sample, selection for update governs the
 update. In a window selected for update one symbol, lane L = ``cma_lane``, is
@@ -218,9 +229,9 @@ An update from window j exists when all of these hold:
 - no load of the staging buffer is applied with beats j+2 to j+10, or j+2 to
   j+11 for a DP-BPSK window (`Tap window`_).
 
-``cma_en``, ``dd_en``, ``cma_step``, ``cma_decim``, ``dd_step``, ``dd_decim``,
-``cma_lane``, ``llr_eq_snr`` and the mode are all taken from the cycle beat j+1
-was accepted, so a change of setting first applies to the update from the
+``cma_en``, ``dd_en``, ``dd_wait``, ``cma_step``, ``cma_decim``, ``dd_step``,
+``dd_decim``, ``dd_lms``, ``cma_lane``, ``llr_eq_snr`` and the mode are all
+taken from the cycle beat j+1 was accepted, so a change of setting first applies to the update from the
 window completed by the next accepted beat. The update is applied with beat
 j+10 unless ``freeze`` is high in the cycle that beat is accepted, in which
 case it is discarded. The update of a DP-BPSK window is applied with beat j+11
@@ -368,8 +379,37 @@ because the lags stop at one symbol. That case, like every other one the
 detector misses, is left to the degenerate report of nsy_fsy and the
 ``ortho`` of nsy_sup. Y row updates still in flight when the reload applies
 are kept, as after ``ortho``. They come from a converged degenerate row, so
-they are small against the reloaded taps, and CMA continues from there. A
-reload is not reported in ``eq_sts_t``.
+they are small against the reloaded taps, and CMA continues from there.
+
+Reload report
+-------------
+
+A Y row reload is applied with beat n when ``ortho`` is high in the cycle
+beat n is accepted or a noted detector reload is due with it, and no load of
+the staging buffer applies with beat n. ``ortho`` stays high for many beats,
+so the reloads of consecutive beats form one run, and only the first beat of
+a run is reported: beat n starts a run when it applies a reload and beat n-1
+(the previous accepted beat since the flush) did not.
+
+For a beat n that starts a run:
+
+- ``eq_sts_t.reload`` is high for exactly one clock, the cycle after beat n
+  is accepted. nsy_sup counts these pulses and raises an interrupt cause
+  (nsy_sup chapter).
+- ``eq_cfe_reload`` is set on output beat n-1, the first output beat whose
+  Y row is computed with the reloaded taps (window n-1 uses the taps after
+  beat n). It is valid with ``eq_cfe_beat`` like the exchange mark, and
+  nsy_cfe passes it on with its beat. nsy_cpe erases its streams from that
+  beat on until it resolves them again (nsy_cpe chapter), because the stream
+  carried by the Y row changes polarization and its phase and rotation are no
+  longer known.
+
+The mark is set only on DP output beats and never on beat n-1 < 0, and the
+status pulse is given in every mode. Every beat of a run, the first included,
+loads the DD hold and settle counters (`DD hold`_), so after a reload in the
+DD setting the residual phase of both rows is taken again from nsy_cpe and
+settles before the DD updates resume. A load of the staging buffer is not a
+reload and is not reported, because software chose the new taps.
 
 Step and stability
 ------------------
@@ -401,7 +441,7 @@ nsy_cfe, whose carrier loop follows the same row output. In the SP-BPSK
 acceptance chain at ``dd_decim`` = 0, DD-LMS that started at the handover
 lost tracking with ``dd_step`` = 7 at Es/N0 8 and 13 dB. Started 6,000
 cycles or more into ``SUP_TRACK``, the same step matched CMA tracking at
-8 dB and made no error at 13 dB (known issues), so the handover is the weak
+8 dB and made no error at 13 dB, so the handover is the weak
 point rather than the step. nsy_sup therefore delays the DD setting past
 the nsy_cfe tracking gear (`Handover from CMA`_).
 
@@ -497,13 +537,14 @@ Residual phase tracker
 
 Each row keeps a residual phase ψ (24 bits unsigned, 2^24 = 2π) and a drift ν
 (24 bits, two's complement, same unit per update), both zero after reset and
-flush. With beat j+4, for every window j that is not in the DD setting and
-whose cpe pulse j-33 is available, ψ of the X row is loaded with C[r]·2^8 of
-the X row and ψ of the Y row likewise, and ν of both rows is cleared. The load then follows the
+flush. With beat j+4, for every window j that is not in the DD setting or
+is refreshing (`DD hold`_) and whose cpe pulse j-33 is available, ψ of the X
+row is loaded with C[r]·2^8 of the X row and ψ of the Y row likewise, and ν
+of both rows is cleared. The load then follows the
 channel phase through CMA and carrier acquisition, so ψ holds the newest
 causal estimate when the DD setting begins.
 
-In the DD setting ψ is not loaded. For every window j in the DD setting that
+Otherwise ψ is not loaded in the DD setting. For every window j in the DD setting that
 still has an update with beat j+7 (as for ``dd_active``) or is settling with
 its cfe pulse available and no load applied with beats j+2 to j+6, each row
 adapts ψ with beat j+7 from the rotation products (zr, zi) of its DD error::
@@ -516,7 +557,8 @@ adapts ψ with beat j+7 from the rotation products (zr, zi) of its DD error::
 
 with ν taken before its own update in the first line.
 The Y row adapts only in DP windows. A load with beat j+4 takes precedence over
-an adaptation with the same beat, which happens only when the DD setting ends.
+an adaptation with the same beat, which happens only when the DD setting ends
+or a refresh begins.
 
 The tracker is needed because the causal estimate is more than 260 symbols
 old. At the acceptance linewidth (2 x 300 kHz at 2.5 GBaud) the laser phase
@@ -550,32 +592,51 @@ margin by a few degrees.
 DD hold
 -------
 
-A DD settle counter (7 bits, 64 after reset and flush) is loaded with 64 with
-every accepted beat outside the DD setting (in the CMA and CMA tracking
-settings and with both enables low), and otherwise counts down to zero with
-every accepted beat. A window in the DD setting that
-is selected for update, is not held and finds the counter not zero in the
-cycle beat j+1 is accepted is settling. A settling window adapts ψ as a DD
-window would but gives no tap update, so that over the first 64 windows of
-the DD setting the tracker learns the phase and frequency of the row output
-before the taps follow its decisions. Without it the first DD updates after
-the handover push the taps with the phase error of the starting value. The
-CMA tracking setting also reloads ψ from nsy_cpe, so setting ``dd_lms`` during
-tracking starts a new settle as the handover from CMA does.
-
 A DD hold counter (6 bits, zero after reset and flush) is loaded with 49 with
-every accepted beat that carries ``marker``, ``slip`` or a set fade flag, or
-with which a stream-map change is applied, and otherwise counts down to zero
-with every accepted beat. Window j is held when that counter is not zero in the
-cycle beat j+1 is accepted, or beat j+1 itself loads it. A held window gives no
-DD update and does not adapt ψ. The 15-beat extrapolation of the NCO phase
-needs 16 beats after a front NCO step or a slip. The hold is longer so that
-the taps and ψ also rest for the nsy_cpe latency and window after a fade or a
-map change, whose symbols nsy_cfe and nsy_cpe see late. A map change is a
+every accepted beat that carries ``marker``, ``slip`` or a set fade flag,
+that applies a Y row reload (`Reload report`_), or with which a stream-map
+change is applied, and otherwise counts down to zero with every accepted
+beat. Window j is held when that counter is not zero in the cycle beat j+1 is
+accepted, or beat j+1 itself loads it. A held window gives no DD update and
+does not adapt ψ. The 15-beat extrapolation of the NCO phase needs 16 beats
+after a front NCO step or a slip. The hold is longer so that the taps and ψ
+also rest for the nsy_cpe latency and window after a fade, a reload or a map
+change, whose symbols nsy_cfe and nsy_cpe see late. A map change is a
 request whose swap, ``delay_x`` or ``delay_y`` field differs from the map in
 use when it applies (delays compared as sent, before the clamp to 2). A
 request that repeats the map does not load the counter, because the symbols
 that nsy_cfe and nsy_cpe see do not change.
+
+A DD settle counter (7 bits, 64 after reset and flush) is loaded with 64 with
+every accepted beat outside the DD setting (in the CMA and CMA tracking
+settings and with both enables low), with every beat that carries a set fade
+flag and with every beat that applies a Y row reload. Otherwise it counts
+down by one with every accepted beat that neither loads the hold counter nor
+finds it above zero in the cycle it is accepted, and stops at zero. A
+window in the DD setting finds the counter as it is in the cycle beat j+1 is
+accepted, before that beat's change, and is then:
+
+- refreshing, when it is held and the counter is not zero. ψ and ν of both
+  rows are then loaded from cpe pulse j-33 as outside the DD setting
+  (`Residual phase tracker`_), and the window gives no update.
+- settling, when it is selected for update, not held, and the counter is not
+  zero. A settling window adapts ψ as a DD window would but gives no tap
+  update.
+
+Over the first 64 windows of the DD setting, and over the 64 windows that
+follow the hold after a fade or a reload, the tracker therefore learns the
+phase and frequency of the row output before the taps follow its decisions.
+Without the settle the first DD updates push the taps with the phase error of
+the starting value. Without the refresh, ψ would leave a fade with the phase
+it had at the onset, while the laser phase has walked on through the fade, and
+a reloaded Y row would keep the ψ of the polarization it carried before. A
+counter that runs out during a fade or a hold starts again, so the settle
+always follows the hold. A marker, slip or map change in the DD setting
+holds the windows without a new settle, because ψ stays valid across them,
+and the held windows refresh ψ only while a settle is pending. The CMA
+tracking setting also reloads ψ from nsy_cpe, so a fall of ``dd_wait`` or a
+write that sets ``dd_lms`` during tracking starts a new settle as the handover
+from CMA does.
 
 SNR-scaled step
 ---------------
@@ -601,36 +662,37 @@ and while frozen, as for CMA.
 Handover from CMA
 -----------------
 
-The setting that follows CMA is chosen by ``dd_lms``. nsy_sup holds
-``cma_en`` high in ``SUP_TIMING``, ``SUP_CMA`` and ``SUP_CARRIER`` and passes
-from ``SUP_CARRIER`` to ``SUP_FRAME`` when the frequency-variance and
-VV-magnitude lock detectors both report lock. With ``dd_lms`` clear,
-``cma_en`` falls and ``dd_en`` rises with the entry to ``SUP_FRAME``, and CMA
-continues at the tracking step. With ``dd_lms`` set, ``cma_en`` stays high
-and ``dd_en`` low until nsy_sup has switched nsy_cfe to its tracking gains
-(``cfe.track``) and a further 8,191 ticks have passed since carrier lock,
-and both change in one clock. ``dd_en`` then stays high through
-``SUP_TRACK`` and ``SUP_HOLDOVER`` (where ``freeze`` is also high) until the
-next flush. A write that sets ``dd_lms`` before that point returns the unit
-to the CMA setting, so DD-LMS never starts earlier (nsy_sup chapter).
+nsy_sup holds ``cma_en`` high in ``SUP_TIMING``, ``SUP_CMA`` and
+``SUP_CARRIER`` and passes from ``SUP_CARRIER`` to ``SUP_FRAME`` when the
+frequency-variance and VV-magnitude lock detectors both report lock. With
+the entry to ``SUP_FRAME`` ``cma_en`` falls and ``dd_en`` rises in every
+format, and ``dd_en`` then stays high through ``SUP_TRACK`` and
+``SUP_HOLDOVER`` (where ``freeze`` is also high) until the next flush. The
+taps therefore adapt at the tracking step and decimation from carrier lock
+on, and the degenerate detector, which belongs to the CMA setting, stops
+there in DP modes.
 
-The handover waits for the carrier tracking gear because the DD update and
-the carrier loops act on the same row output. At carrier lock the taps are
-still converging and nsy_cfe still runs its acquisition gains, and in the
-SP-BPSK acceptance chain a handover at that point turned the hxx taps one
-T/2 sample either side of the centre negative while the nsy_cfe frequency
-wandered by about 12 MHz. Which of the two causes matters has not been
-separated, so the DD start waits for both. Note that between carrier lock and
-the DD start the taps adapt in the CMA setting at ``cma_step`` and
-``cma_decim``, not at the CMA tracking step, and that the degenerate detector
-stays armed there in DP modes.
-
-CMA updates stop with the first window sampled with ``dd_en`` high, the
+With ``dd_lms`` set, ``dd_wait`` stays high after carrier lock, so the
+equalizer runs the CMA tracking setting, until nsy_sup has switched nsy_cfe
+to its tracking gains (``cfe.track``), a further 8,191 ticks have passed
+since carrier lock and the VV lock flag is set. ``dd_wait`` then falls, the
 residual phase tracker starts from the newest causal nsy_cpe estimate and
-settles over 64 windows, and the DD updates then continue from the taps that
-CMA reached. Carrier lock must come first because the extrapolated NCO phase
-and the starting value of ψ come from nsy_cfe and nsy_cpe. The dispersion
-keeps its CMA meaning in both settings.
+settles over 64 windows, and the DD updates continue from the taps that CMA
+reached. ``dd_wait`` rises again whenever the VV lock flag clears, which
+returns the equalizer to CMA tracking until the flag is set again, and the
+next fall starts a new settle. With ``dd_lms`` clear the equalizer stays in
+the CMA tracking setting (nsy_sup chapter).
+
+Carrier lock must come first because the extrapolated NCO phase and the
+starting value of ψ come from nsy_cfe and nsy_cpe. The DD start waits for
+the carrier tracking gear because the DD update and the carrier loops act on
+the same row output, and a handover at carrier lock in the SP-BPSK
+acceptance chain turned the hxx taps one T/2 sample either side of the
+centre negative while the nsy_cfe frequency wandered. Before ``dd_wait``
+existed, the CMA setting itself ran on from carrier lock to the DD start at
+``cma_step`` and ``cma_decim``. The chain runs of `Verification`_ show that
+this interval, and not the DD update, made the faults of the DD runs of
+``test-top-chain``. The dispersion keeps its CMA meaning in every setting.
 
 Tap state
 ---------
@@ -668,8 +730,12 @@ A bit-exact model processes every accepted beat n in this order:
    history.
 2. Apply the pending update from window n-10 (n-11 in DP-BPSK), if any and
    ``freeze`` is low. If ``ortho`` is high or a detector reload is due, the Y
-   row instead takes the reload computed from the X row before this step. If
-   a load applies with beat n, all taps instead take the staging entries, the
+   row instead takes the reload computed from the X row before this step,
+   and beat n applies a Y row reload. It starts a run when beat n-1 applied
+   none, which raises ``reload`` in the next cycle and notes the mark for
+   output beat n-1. If
+   a load applies with beat n, all taps instead take the staging entries, no
+   reload is applied, the
    updates queued for beats n+1 to n+8 (n+9 in DP-BPSK) are dropped and
    windows n-9 to n-2 (n-10 to n-2) lose their updates, and Qs, the
    detector states, a noted reload and the pending statistic and detector
@@ -679,7 +745,8 @@ A bit-exact model processes every accepted beat n in this order:
    else add the detector sample of window n-7.
 3. Form window n-1 (if n >= 1) with the controls and the stream map sampled
    with beat n and compute A and B with the current taps. Update the DD hold
-   and settle counters with beat n.
+   and settle counters with beat n, after noting for window n-1 whether it
+   is held, refreshing or settling.
 4. In the CMA setting, compute the update from window n-1 and queue it for
    beat n+9 (n+10 in DP-BPSK for the CMA tracking setting). In DP-BPSK the
    CMA error of a window of the CMA setting, window n-1, waits, and the
@@ -688,8 +755,8 @@ A bit-exact model processes every accepted beat n in this order:
    update queued for beat n+5. In the DD setting, complete the update from
    window n-4 with cfe pulse n-19 (if available with beat n-1) and the
    current ψ, and queue it for beat n+6 (n+7 in DP-BPSK). If window n-4 is
-   not in the DD setting and cpe pulse n-37 is available with beat n, load ψ
-   from it. Otherwise add the tracker steps noted in step 1 to ψ.
+   not in the DD setting or is refreshing, and cpe pulse n-37 is available
+   with beat n, load ψ from it. Otherwise add the tracker steps noted in step 1 to ψ.
 5. Update the dispersion state with the sample from window n-9, and in
    DP-BPSK the statistic Qs of each row with the sample of window n-8.
 6. Load a pending map request that applies from beat n, run the stream map
@@ -876,6 +943,7 @@ Input              Takes effect
 ``dd_lms``         update of window j, sampled with beat j+1
 ``freeze``         updates applied with beat n, sampled with beat n
 ``ortho``          Y row reload with beat n, sampled with beat n
+``dd_wait``        update of window j, sampled with beat j+1
 ``flush``          every cycle, level
 ``sup_eq_fade``    fade flag of beat n, sampled with beat n
 ``fsy_eq_map``     from the fifth beat accepted after cycle t-4 (rise in cycle t)
@@ -896,6 +964,8 @@ CMA and DD loop                    9 beats, 10 in DP-BPSK
 residual phase tracker             4 beats
 dispersion sample to status        S updated with beat j+9
 ``dd_active``, ``dd_step``         with beat j+7
+reload with beat n to ``reload``   the next cycle
+reload with beat n to the mark     output beat n-1, emitted after beat n+5
 =================================  =========================================
 
 Each stage holds one multiply or one multi-operand sum. The complex tap product
@@ -969,7 +1039,7 @@ with fixed seeds and compares every output beat and the status, bit for bit,
 with a reference model written from this document. Beats are offered with
 random idle cycles, so every case also checks that the results depend on beats
 and not on cycles. The bound checker ``nsy_eq_chk`` is active in every case.
-The testbench does not compare ``eq_cfe_exchange``. The mark is exercised
+The testbench compares ``eq_cfe_reload`` but not ``eq_cfe_exchange``. The exchange mark is exercised
 through ``nsy_cpe`` in the top-level DP runs, where the bound checker of
 ``nsy_cpe`` requires every map boundary of ``nsy_fsy`` to fall on a marked
 beat.
@@ -1015,9 +1085,13 @@ dd_latency     DD setting, one update from window 64 (the first selected after t
 snr_step       ``llr_eq_snr`` stepped across every boundary of the SNR table, with
                ``dd_step`` 0, 7 and 30: the status step must follow the table and
                clamp at 31
-dd_hold        markers, slips, faded beats, map changes and requests that repeat the
-               map during DD updates: the held windows and the freeze in fades and
-               on slips checked bit for bit
+dd_hold        markers, slips, faded beats, map changes, requests that repeat the
+               map and ``ortho`` runs during DD updates: the held windows, the
+               freeze in fades and on slips, and the refresh of ψ and the new settle
+               after fades and reloads checked bit for bit
+dd_wait        DP-QPSK in the DD setting with ``dd_wait`` raised and lowered every
+               300 beats: CMA tracking windows while it is high and a settle after
+               every fall, checked bit for bit
 dd_linewidth   DP-QPSK at 9.8 dB with the acceptance laser phase walk (2 x 300 kHz
                at 2.5 GBaud), CMA for 2,000 beats, then DD or CMA for 4,000 on the
                same input. Over the last 3,000 beats the DD run must not make more
@@ -1047,24 +1121,33 @@ sep_saturate   DP-BPSK with taps of gain 3 and inputs at -512, so outputs and th
                separation term saturate, CMA at s = 4, checked bit for bit
 degenerate     DP-QPSK adapted, then a load that copies the X row into the Y row
                under CMA: the detector must reload the Y row, and the outputs must
-               end on different polarizations. Then the copy again until the
+               end on different polarizations. The ``reload`` pulse and
+               ``eq_cfe_reload`` are compared with the model on every beat and must
+               each be seen. Then the copy again until the
                detector is within 10 % of its threshold, and a load of separated
                taps, which no reload may overwrite over the next 1,500 beats
 =============  =====================================================================
 
-The chain test ``test-top-chain`` (SP-BPSK, 2.5 GBaud, Es/N0 12 dB, 2 x 300 kHz)
-runs with ``dd_lms`` at its reset value, the CMA tracking setting, and then
-gives the same result as the unit without DD-LMS. Runs of the same test with
-DD-LMS as the tracking setting gave, before the gear-shifted carrier loop
-gains, 5 to 34 decision errors after lock over its two acquisitions against 1
-with CMA tracking, most of them in the first frames after the handover. With
-the gear-shifted gains the DD run made 29 errors after lock in the first
-acquisition (CMA tracking 28,083, from an inverted stream) but drifted in
-frequency together with nsy_cfe in the second and made 9,600 (CMA tracking 0).
-With the DD setting delayed until the carrier tracking gear, the first
-acquisition of a DD run lost lock and the second made 26,351 errors in 54,916
-decisions, both before the DD start (known issues). DD-LMS is therefore not the reset choice until it
-is shown in the chain.
+The chain test ``test-top-chain`` (SP-BPSK, 2.5 GBaud, Es/N0 12 dB, 2 x 300
+kHz) runs the reset DD setting, and ``test-top-chain-cma`` runs the same chain
+with ``dd_lms`` clear, the one top-level test of the CMA tracking setting.
+
+Before ``dd_wait`` the DD setting was held back by keeping ``cma_en`` high
+after carrier lock, so the taps adapted at ``cma_step`` and ``cma_decim``
+until the DD start. A run of ``test-top-chain`` by hand with EQ written as
+0x10070005 at that revision lost lock in its first acquisition and made
+26,351 errors in 54,916 decisions in the second. The same run with
+``dd_lms`` clear and ``dd_step`` 5 (EQ 0x00050005), whose CMA tracking
+setting is exactly the CMA setting of that interval, repeated both faults
+decision for decision, so they came from the CMA acquisition step after
+carrier lock and not from the DD update, which started later. The front
+frequency of 337.5 MHz in the first acquisition (225 MHz with the reset EQ)
+came from the write of EQ itself, which starts the acquisition four cycles
+later. A write of EQ that changes no field (0x000700E5) took the same sweep
+path with CMA tracking. 337.5 MHz with a residual near -25 MHz and 225 MHz
+with one near +88 MHz are the same carrier. The CMA tracking setting from
+carrier lock on (``dd_wait``) removes that interval, and the present results
+of both chain tests are in the verification chapter.
 
 Every case also checks the cfe and cpe pulse histories: pulses are sent at
 random points inside the window that the chain allows, so an off-by-one in the

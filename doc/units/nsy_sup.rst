@@ -29,7 +29,7 @@ Port                     Dir    Type               Meaning
 ``ddc_sup_sts``          in     ``ddc_sts_t``      DDC-output beat strobe, index, tag and power
 ``pol_sup_sts``          in     ``pol_sts_t``      lag-one autocorrelation for the sweep
 ``tr_sup_sts``           in     ``tr_sts_t``       NCO step and TED power
-``eq_sup_sts``           in     ``eq_sts_t``       CMA dispersion
+``eq_sup_sts``           in     ``eq_sts_t``       CMA dispersion, Y row reload event
 ``cfe_sup_sts``          in     ``cfe_sts_t``      residual frequency and its variance
 ``cpe_sup_sts``          in     ``cpe_sts_t``      Viterbi-Viterbi magnitude
 ``fsy_sup_sts``          in     ``fsy_sts_t``      frame lock, frame start and its position
@@ -52,8 +52,7 @@ Configuration fields
 
 nsy_sup reads ``csr_sup_cfg.sup`` (``sup_cfg_t``), ``csr_sup_cfg.retune``,
 ``csr_sup_cfg.stats_snapshot``, ``csr_sup_cfg.nco_freq``,
-``csr_sup_cfg.ddc.dec_log2``, ``csr_sup_cfg.tr.step_recip`` and
-``csr_sup_cfg.eq.dd_lms``. Every field is used as it stands in the clock
+``csr_sup_cfg.ddc.dec_log2`` and ``csr_sup_cfg.tr.step_recip``. Every field is used as it stands in the clock
 that uses it. Register addresses
 and reset values are in the register map. Timeouts and the holdover maximum
 count ticks. A timeout or holdover maximum of zero disables it.
@@ -192,8 +191,9 @@ value.
 Control            IDLE    AGC     SWEEP   TIMING  CMA     CARRIER  FRAME     TRACK
 =================  ======  ======  ======  ======  ======  =======  ========  ========
 ``tr.track``       0       0       0       0       1       1        1         1
-``eq.cma_en``      0       0       0       1       1       1        not gear  not gear
-``eq.dd_en``       0       0       0       0       0       0        gear      gear
+``eq.cma_en``      0       0       0       1       1       1        0         0
+``eq.dd_en``       0       0       0       0       0       0        1         1
+``eq.dd_wait``     1       1       1       1       1       1        not DD    not DD
 ``cfe.loop_en``    0       0       0       0       1       1        1         1
 ``cfe.track``      0       0       0       0       0       0        settle    settle
 ``llr.flush``      1       1       1       1       1       1        0         0
@@ -202,9 +202,8 @@ Control            IDLE    AGC     SWEEP   TIMING  CMA     CARRIER  FRAME     TR
 
 In the ``llr.erase`` row, "flags" means high while any of lock flags 0 to 4 is
 clear. In the ``cfe.track`` row, "settle" means high once the carrier loop has
-run for its settle time, and in the equalizer rows "gear" means high once the
-equalizer has changed to its tracking setting (`Gear shifting`_). With
-``EQ.DD_LMS`` clear that is the whole of ``SUP_FRAME`` and ``SUP_TRACK``. ``SUP_HOLDOVER`` drives the
+run for its settle time, and in the ``eq.dd_wait`` row "DD" means the DD
+start condition of `Gear shifting`_. ``SUP_HOLDOVER`` drives the
 ``SUP_TRACK`` values and in addition sets ``ain.hold``, ``pol.freeze``,
 ``tr.holdover``, ``eq.freeze``, ``cfe.holdover`` and ``fsy.hold``, which are
 low in every other state. Units mark and hold on faded beats by the tag test,
@@ -245,12 +244,11 @@ Loop       Acquisition setting     Tracking setting          Changes to tracking
 =========  ======================  ========================  ===================================
 nsy_tr     ``kp_acq``, ``ki_acq``  ``kp_trk``, ``ki_trk``    timing flag set in ``SUP_TIMING``,
            (``tr.track`` low)      (``tr.track`` high)       with the entry to ``SUP_CMA``
-nsy_eq     ``cma_step``,           ``dd_step``,              ``EQ.DD_LMS`` clear: frequency and
-           ``cma_decim``           ``dd_decim``              VV flags both set in
-           (``eq.cma_en`` high)    (``eq.dd_en`` high)       ``SUP_CARRIER``, with the entry to
-                                                             ``SUP_FRAME``. ``EQ.DD_LMS`` set:
-                                                             ``cfe.track`` high and the DD
-                                                             settle time reached
+nsy_eq     ``cma_step``,           ``dd_step``,              frequency and VV flags both set in
+           ``cma_decim``           ``dd_decim``              ``SUP_CARRIER``, with the entry to
+           (``eq.cma_en`` high)    (``eq.dd_en`` high)       ``SUP_FRAME``. DD-LMS within the
+                                                             tracking setting: DD start
+                                                             condition below
 nsy_cfe    ``kf_acq``, ``kr_acq``  ``kf_trk``, ``kr_trk``    frequency and VV flags both set in
            (``cfe.track`` low)     (``cfe.track`` high)      ``SUP_CARRIER`` and the settle time
                                                              reached, from ``SUP_FRAME`` on
@@ -285,37 +283,33 @@ counter lets that transient end first at every sampling ratio. When the
 counter has already expired at carrier lock, the gear changes with the entry
 to ``SUP_FRAME``, in the same clock as ``eq.dd_en``.
 
-With ``EQ.DD_LMS`` set, the equalizer keeps the CMA setting (``eq.cma_en``
-high, ``eq.dd_en`` low) after carrier lock until nsy_cfe runs its tracking
-gains and a second settle time has passed since carrier lock. The DD update
-and the carrier loops follow the same row output. A handover at carrier lock,
-while the taps were still converging and nsy_cfe still ran its acquisition
-gains, lost tracking in the SP-BPSK acceptance chain, whereas DD-LMS started
-some 6,000 clocks into ``SUP_TRACK`` held. The carrier settle counter counts
-from the entry to ``SUP_CMA`` and can expire before carrier lock, so it alone
-does not keep the handover away from carrier lock. The DD settle counter
-therefore counts the same ticks as the carrier settle counter (loop enabled,
-flags not frozen) while the state register holds ``SUP_FRAME``,
+The equalizer runs its tracking setting from the entry to ``SUP_FRAME``,
+which is CMA tracking while ``eq.dd_wait`` is high and DD-LMS when it is low
+and ``EQ.DD_LMS`` is set (the nsy_eq chapter). The DD update and the carrier
+loops follow the same row output, and a DD start at carrier lock, while the
+taps were still converging and nsy_cfe still ran its acquisition gains, lost
+tracking in the SP-BPSK acceptance chain. The DD start therefore waits for
+the carrier tracking gear and a settle time of its own. The carrier settle
+counter counts from the entry to ``SUP_CMA`` and can expire before carrier
+lock, so it alone does not keep the DD start away from carrier lock. A DD
+settle counter counts the same ticks as the carrier settle counter (loop
+enabled, flags not frozen) while the state register holds ``SUP_FRAME``,
 ``SUP_TRACK`` or ``SUP_HOLDOVER``, is cleared in every other state and
 expires at 8,191 ticks.
 
-The equalizer gear is a register. It is high in clock k + 1 when in clock k
-the state register holds ``SUP_FRAME``, ``SUP_TRACK`` or ``SUP_HOLDOVER`` and
-either ``EQ.DD_LMS`` is clear or the ``cfe.track`` value of clock k + 1 is
-high and the DD settle counter has expired. In those states ``eq.dd_en``
-equals the gear and ``eq.cma_en`` its inverse. ``EQ.DD_LMS`` is read from
-the active copy in clock k. With the bit clear the gear rises with the entry
-to ``SUP_FRAME`` as in the table above. With it set the gear rises in the
-clock of ``cfe.track`` or later, never before. Setting the bit while the gear
-is high but the condition is not yet met lowers the gear again, and the
-equalizer returns to the CMA setting until the condition is met. This is the
-only case in which ``eq.dd_en`` falls without a flush. Clearing the bit
-raises the gear at once.
-
-Until the DD start the equalizer runs the CMA acquisition setting
-(``cma_step``, ``cma_decim``), because nsy_eq takes the CMA tracking setting
-only with ``EQ.DD_LMS`` clear. In DP modes its degenerate detector therefore
-stays armed in ``SUP_FRAME`` and ``SUP_TRACK`` until then (known issues).
+``eq.dd_wait`` is a register. It is low in clock k + 1 when in clock k the
+state register holds ``SUP_FRAME``, ``SUP_TRACK`` or ``SUP_HOLDOVER``, the
+``cfe.track`` value of clock k + 1 is high, the DD settle counter has expired
+and the VV lock flag is set. This is the DD start condition, and
+``eq.dd_wait`` is high in every other clock. The VV flag is part of it
+because a VV flag that clears in ``SUP_TRACK`` restarts nothing with the
+reset ``loss_mask``, and DD-LMS would keep updating on wrong decisions. The
+equalizer then returns to CMA tracking until the flag is set again. The
+equalizer gear itself (``eq.cma_en`` low, ``eq.dd_en`` high) does not depend
+on ``EQ.DD_LMS`` and falls only with a flush. nsy_sup does not read
+``EQ.DD_LMS``, which nsy_eq applies itself, so writing the bit during
+tracking changes the setting of the next window, and a DD start after a
+write begins with a settle in nsy_eq.
 
 CMA runs concurrently with timing and the carrier loop starts with CMA
 convergence (``cfe.loop_en``).
@@ -413,7 +407,7 @@ total                                              57,344
 
 The remaining 8,192 symbols are margin. Frame search then finds a preamble
 within one frame period and delivers that frame at once. With
-``EQ.DD_LMS`` set, frames are delivered in the CMA acquisition setting until
+``EQ.DD_LMS`` set, frames are delivered in the CMA tracking setting until
 the DD start, which comes at least 8,191 ticks after carrier lock (65,528
 symbols at S = 2) and is not part of this budget.
 
@@ -860,7 +854,7 @@ Counter             Counts
 ``timeout_count``   restarts by a step timeout
 ==================  ============================================================
 
-The statistics are a second set of nine 32-bit counters, read as one
+The statistics are a second set of ten 32-bit counters, read as one
 consistent snapshot. Each has a live counter that saturates at 2^32 - 1 and a
 snapshot register.
 
@@ -877,10 +871,12 @@ Statistic                Counts                                              Sou
                          step timeout
 ``stat_timeouts``        restarts by a step timeout                          ``ev_timeout``
 ``stat_gate_drops``      beats flagged by the slip gate of nsy_tr            ``tr.slip``
+``stat_reloads``         Y row reloads of nsy_eq, by its degenerate          ``eq.reload``
+                         detector or by ``eq.ortho``
 =======================  ==================================================  ===========================
 
-A frame adds one in its frame start clock. ``tr.slip``, ``ev_fade_on``,
-``ev_reacq`` and ``ev_timeout`` are high for one clock per event and add one
+A frame adds one in its frame start clock. ``tr.slip``, ``eq.reload``,
+``ev_fade_on``, ``ev_reacq`` and ``ev_timeout`` are high for one clock per event and add one
 for each clock in which they are high. A running count adds its increase from
 one clock to the next. The counts of nsy_llr are taken modulo 2^32 and must
 count from reset and never be cleared by a flush. ``cpe.slip_count`` is taken
@@ -892,7 +888,7 @@ end of clock c + 1, and a sum past 2^32 - 1 leaves the counter at 2^32 - 1.
 ``COMMAND.SNAPSHOT``. At the end of that clock every live counter, with the
 addition of that clock included, is copied to its snapshot register and the
 live counter restarts from zero. A snapshot therefore holds the events of the
-clocks from the clock of the previous snapshot to the clock before this one, every event is counted in exactly one snapshot, and all nine values come
+clocks from the clock of the previous snapshot to the clock before this one, every event is counted in exactly one snapshot, and all ten values come
 from the same clock. The snapshot registers appear in ``sup_csr_sts.stat_*``
 from the clock after the snapshot and hold until the next one. Reset clears the
 live counters and the snapshots. A flush, a retune and a restart leave them
@@ -929,7 +925,9 @@ one clock before ``sup_csr_sts.state`` shows it. ``ev_fade_on`` and
 ``ev_loss``, ``ev_expire`` and ``ev_timeout`` on the restarts above,
 ``ev_fade_on`` and ``ev_fade_off`` on the fade decisions and ``ev_stamp`` with
 ``stamp_valid``. ``ev_reacq`` is high with ``ev_loss`` or ``ev_timeout``, on
-every restart that nsy_sup makes on its own.
+every restart that nsy_sup makes on its own. ``ev_reload`` is high in the
+clock after a clock in which ``eq_sup_sts.reload`` is high, once for each run
+of Y row reloads that nsy_eq reports (the nsy_eq chapter), in every state.
 
 Reset
 -----
