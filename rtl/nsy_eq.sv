@@ -21,6 +21,7 @@ module nsy_eq
     output logic                 eq_cfe_valid,
     output sym_beat_t            eq_cfe_beat,
     output logic                 eq_cfe_exchange,
+    output logic                 eq_cfe_reload,
     output eq_tap_rsp_t          eq_csr_tap,
     output eq_sts_t              eq_sup_sts
 );
@@ -38,6 +39,8 @@ module nsy_eq
     logic track;
     logic update;
     logic sample;
+    logic refresh;
+    logic reload;
     logic swap;
     logic [SYM_POS_W-1:0] pos_x;
     logic [SYM_POS_W-1:0] pos_y;
@@ -75,6 +78,12 @@ module nsy_eq
   logic [DD_HOLD_W-1:0] dd_hold_q;
   logic [DD_SETTLE_W-1:0] dd_settle_q;
   logic dd_settle;
+  logic dd_refresh;
+  logic reload_beat;
+  logic reload_start;
+  logic reload_last_q;
+  logic reload_sts_q;
+  logic reload_mark_q;
   map_t map_now;
   logic map_change;
   logic [1:0] map_delay_x;
@@ -212,8 +221,8 @@ module nsy_eq
 
   // window selection and controls, sampled with the beat that completes the window
   assign win_track = sup_eq_ctl.dd_en && !sup_eq_ctl.cma_en;
-  assign win_dd = win_track && csr_eq_cfg.dd_lms;
-  assign win_dd_step = csr_eq_cfg.dd_lms ? snr_step(
+  assign win_dd = win_track && csr_eq_cfg.dd_lms && !sup_eq_ctl.dd_wait;
+  assign win_dd_step = (csr_eq_cfg.dd_lms && !sup_eq_ctl.dd_wait) ? snr_step(
       csr_eq_cfg.dd_step, llr_eq_snr
   ) : csr_eq_cfg.dd_step;
   assign win_decim = win_track ? csr_eq_cfg.dd_decim : csr_eq_cfg.cma_decim;
@@ -223,8 +232,29 @@ module nsy_eq
   assign win_held = beat_fade || side_b1.fade || tr_eq_beat.side.slip || side_b1.slip;
   assign win_enabled = sup_eq_ctl.cma_en || sup_eq_ctl.dd_en;
 
-  // DD hold after markers, slips, fades and map changes, not after a request that repeats the map
-  assign hold_trigger = tr_eq_beat.side.marker || tr_eq_beat.side.slip || beat_fade || map_change;
+  // Y row reload by ortho or the detector, one report per run of reloading beats
+  assign reload_beat = (sup_eq_ctl.ortho || degen_reload) && !tap_load;
+  assign reload_start = win_all_advance && reload_beat && !reload_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reload_last_q <= 1'b0;
+      reload_sts_q  <= 1'b0;
+    end else if (sup_eq_ctl.flush) begin
+      reload_last_q <= 1'b0;
+      reload_sts_q  <= 1'b0;
+    end else begin
+      reload_sts_q <= reload_start;
+      if (win_all_advance) reload_last_q <= reload_beat;
+    end
+  end
+
+  assign eq_sup_sts.reload = reload_sts_q;
+
+  // DD hold after markers, slips, fades, reloads and map changes, not after a request that
+  // repeats the map
+  assign hold_trigger = tr_eq_beat.side.marker || tr_eq_beat.side.slip || beat_fade || map_change ||
+      reload_beat;
   assign dd_held = hold_trigger || (dd_hold_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -238,8 +268,10 @@ module nsy_eq
     end
   end
 
-  // the tracker settles alone over the first windows of the DD setting
+  // The tracker settles alone over the first windows of the DD setting and again after a fade
+  // or a reload. The settle waits out the hold, and held windows take psi from nsy_cpe meanwhile.
   assign dd_settle = dd_settle_q != '0;
+  assign dd_refresh = win_dd && dd_held && dd_settle;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,8 +279,8 @@ module nsy_eq
     end else if (sup_eq_ctl.flush) begin
       dd_settle_q <= DD_SETTLE_W'(DD_SETTLE_LOAD);
     end else if (win_all_advance) begin
-      if (!win_dd) dd_settle_q <= DD_SETTLE_W'(DD_SETTLE_LOAD);
-      else if (dd_settle) dd_settle_q <= dd_settle_q - 1'b1;
+      if (!win_dd || beat_fade || reload_beat) dd_settle_q <= DD_SETTLE_W'(DD_SETTLE_LOAD);
+      else if (dd_settle && !hold_trigger && dd_hold_q == '0) dd_settle_q <= dd_settle_q - 1'b1;
     end
   end
 
@@ -270,6 +302,8 @@ module nsy_eq
     ctl_next.update = valid_b1 && win_update_selected && !win_held && win_enabled &&
         !(win_dd && (dd_held || dd_settle));
     ctl_next.sample = valid_b1 && win_selected && !win_held;
+    ctl_next.refresh = valid_b1 && dd_refresh;
+    ctl_next.reload = valid_b1 && reload_start;
     ctl_next.swap = beat_dp && map_now.swap;
     ctl_next.pos_x = SYM_POS_W'(csr_eq_cfg.cma_lane);
     ctl_next.pos_y = SYM_POS_W'(csr_eq_cfg.cma_lane);
@@ -589,7 +623,7 @@ module nsy_eq
       .win_phase_pos_x_m   (ctl_m.pos_x),
       .win_phase_pos_y_m   (ctl_m.pos_y),
       .win_phase_valid_t1  (ctl_t1.valid),
-      .win_phase_dd_t1     (ctl_t1.dd),
+      .win_phase_dd_t1     (ctl_t1.dd && !ctl_t1.refresh),
       .win_phase_qpsk_t2   (ctl_t2.qpsk),
       .win_phase_track_x_e1(ctl_e1.track),
       .win_phase_track_y_e1(ctl_e1.track && ctl_e1.dp),
@@ -626,6 +660,19 @@ module nsy_eq
       .disp_sup_dispersion(eq_sup_sts.dispersion),
       .disp_sup_valid     (eq_sup_sts.dispersion_valid)
   );
+
+  // reload mark on the first output beat computed with the reloaded Y row
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reload_mark_q <= 1'b0;
+    end else if (sup_eq_ctl.flush) begin
+      reload_mark_q <= 1'b0;
+    end else if (win_all_advance && ctl_r.valid) begin
+      reload_mark_q <= ctl_r.reload && ctl_r.dp;
+    end
+  end
+
+  assign eq_cfe_reload = reload_mark_q;
 
   // stream map and output beat
   nsy_eq_map u_map (

@@ -70,6 +70,7 @@ struct Ctl {
   bool dd_lms = false;
   bool freeze = false;
   bool ortho = false;
+  bool dd_wait = false;
   int step = 0;
   int decim = 0;
   int lane = 0;
@@ -82,6 +83,7 @@ struct BeatOut {
   std::array<Cplx, kSym> x{};
   std::array<Cplx, kSym> y{};
   Side side;
+  bool reload = false;
 };
 
 inline int64_t floor_shift(int64_t v, int k) {
@@ -156,6 +158,9 @@ class Model {
     degen_ = {};
     degen_pending_.clear();
     reload_beat_ = -1;
+    reload_last_ = false;
+    reload_event_ = false;
+    reload_windows_.clear();
   }
 
   static Taps identity() {
@@ -220,6 +225,12 @@ class Model {
         taps_[YX][i] = {-old[XY][kTaps - 1 - i].re, old[XY][kTaps - 1 - i].im};
       }
     }
+    // one report per run of reloading beats, the mark on the first window with the new row
+    const bool reloaded = (ctl.ortho || (reload_beat_ == n && ctl.cma_en)) && !ctl.load;
+    reload_event_ = reloaded && !reload_last_;
+    if (reload_event_) reloads_++;
+    if (reload_event_ && n >= 1) reload_windows_.push_back(n - 1);
+    reload_last_ = reloaded;
     if (ctl.load) {
       taps_ = staging_;
       pending_.clear();
@@ -258,11 +269,13 @@ class Model {
     // DD hold, with a map change applied with this beat, a request that repeats the map gives none
     const bool map_change = map_pending_ && map_apply_beat_ == n &&
                             (map_next_swap_ != map_swap_ || map_next_dx_ != map_dx_ || map_next_dy_ != map_dy_);
-    const bool trigger = in.side.marker || in.side.slip || side.fade || map_change;
+    const bool trigger = in.side.marker || in.side.slip || side.fade || map_change || reloaded;
     const bool dd_held = trigger || hold_ != 0;
     const bool settling = settle_ != 0;
-    if (!(ctl.dd_en && !ctl.cma_en && ctl.dd_lms)) settle_ = 64;
-    else if (settle_ != 0) settle_--;
+    const bool dd_setting = ctl.dd_en && !ctl.cma_en && ctl.dd_lms && !ctl.dd_wait;
+    // a fade or a reload starts a new settle, which waits for the hold
+    if (!dd_setting || side.fade || reloaded) settle_ = 64;
+    else if (settle_ != 0 && !trigger && hold_ == 0) settle_--;
     if (trigger) hold_ = 49;
     else if (hold_ != 0) hold_--;
 
@@ -311,8 +324,8 @@ class Model {
       }
 
       // DD setting unless cma_en is high
-      const bool dd = ctl.dd_en && !ctl.cma_en && ctl.dd_lms;
-      const int dd_s = ctl.dd_lms ? std::min(ctl.dd_step + snr_offset(ctl.snr), 31) : ctl.dd_step;
+      const bool dd = dd_setting;
+      const int dd_s = (ctl.dd_lms && !ctl.dd_wait) ? std::min(ctl.dd_step + snr_offset(ctl.snr), 31) : ctl.dd_step;
       const int s = ctl.cma_en ? ctl.step : dd_s;
       const int d = ctl.cma_en ? ctl.decim : ctl.dd_decim;
       const bool selected = (m & ((int64_t(1) << ctl.decim) - 1)) == 0;
@@ -350,6 +363,7 @@ class Model {
       c.chosen = update_selected && enabled;
       c.update = update;
       c.track = track;
+      c.refresh = dd && dd_held && settling;
       c.step = s;
       c.ya = w.a[lane];
       c.yb = w.b[lane];
@@ -458,6 +472,8 @@ class Model {
       }
       hist_a_ = {w.a[6], w.a[7]};
       hist_b_ = {w.b[6], w.b[7]};
+      while (!reload_windows_.empty() && reload_windows_.front() < n - 6) reload_windows_.pop_front();
+      o.reload = w.dp && !reload_windows_.empty() && reload_windows_.front() == n - 6;
       out = o;
     }
 
@@ -466,6 +482,9 @@ class Model {
   }
 
   bool dd_active() const { return dd_active_; }
+  // y row reload of the last step, shown in the status of the next cycle
+  bool reload_event() const { return reload_event_; }
+  long reloads() const { return reloads_; }
   int dd_step() const { return dd_step_; }
   long dd_updates() const { return dd_updates_; }
   uint32_t dispersion() const { return uint32_t(disp_state_ >> 6); }
@@ -489,6 +508,7 @@ class Model {
   struct Cand {
     int64_t m = 0;
     bool dp = false, qpsk = false, dd = false, chosen = false, update = false, track = false, killed = false;
+    bool refresh = false;
     bool swap = false;
     int pos_a = 0, pos_b = 0;
     int step = 0;
@@ -586,7 +606,7 @@ class Model {
     const long cpe_lag = cpe_count - 1 - (j - 33);
     const bool cfe_ok = j >= 15 && cfe_lag >= 0 && cfe_lag < 8;
     const bool cpe_ok = j >= 33 && cpe_lag >= 0 && cpe_lag < 8;
-    if (!c.dd && cpe_ok) {
+    if ((!c.dd || c.refresh) && cpe_ok) {
       const auto& v = cpe_[size_t(j - 33)];
       track_load_ = true;
       track_load_a_ = int64_t(c.swap ? v.second : v.first) << 8;
@@ -748,6 +768,10 @@ class Model {
   std::array<Cplx, 3> degen_{};
   std::deque<Degen> degen_pending_;
   int64_t reload_beat_ = -1;
+  bool reload_last_ = false;
+  bool reload_event_ = false;
+  long reloads_ = 0;
+  std::deque<int64_t> reload_windows_;
   long degens_ = 0;
 };
 

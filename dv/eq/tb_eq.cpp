@@ -35,10 +35,11 @@ constexpr int kSideFade = 54;
 constexpr int kSideW = 55;
 constexpr int kT2SideLsb = 2 * 16 * kCplxW;
 constexpr int kSymSideLsb = 2 * 8 * kCplxW;
-constexpr int kStsDdStep = 0;
-constexpr int kStsDdActive = 5;
-constexpr int kStsDispersionValid = 6;
-constexpr int kStsDispersion = 7;
+constexpr int kStsReload = 0;
+constexpr int kStsDdStep = 1;
+constexpr int kStsDdActive = 6;
+constexpr int kStsDispersionValid = 7;
+constexpr int kStsDispersion = 8;
 constexpr int kTapIndex = 48;
 constexpr int kTapWrite = 53;
 constexpr int kTapLoad = 55;
@@ -85,6 +86,7 @@ struct Config {
   bool dd_en = false;
   bool freeze = false;
   bool ortho = false;
+  bool dd_wait = false;
   eqref::Fade fade;
   bool map_valid = false;
   bool map_swap = false;
@@ -144,6 +146,8 @@ class Bench {
   Result res;
   eqref::Model model;
   std::vector<BeatOut> outputs;
+  long reload_events = 0;
+  long reload_marks = 0;
   std::vector<BeatIn> accepted;
   double valid_rate = 0.6;
 
@@ -227,6 +231,7 @@ class Bench {
 
     std::optional<BeatOut> expect;
     bool load_now = false;
+    bool reload_now = false;
     if (cfg.flush) {
       model.flush();
       accept_cycles_.clear();
@@ -255,6 +260,7 @@ class Bench {
         ctl.dd_en = cfg.dd_en;
         ctl.freeze = cfg.freeze;
         ctl.ortho = cfg.ortho;
+        ctl.dd_wait = cfg.dd_wait;
         ctl.step = cfg.cma_step;
         ctl.decim = cfg.cma_decim;
         ctl.lane = cfg.cma_lane;
@@ -268,6 +274,7 @@ class Bench {
         ctl.cpe_count = cpe_sent_;
         ctl.load = load_now;
         expect = model.step(*beat, ctl);
+        reload_now = model.reload_event();
         accepted.push_back(*beat);
         accept_cycles_.push_back(cycles_);
         if (pulses) schedule(long(accepted_since_flush_), cycles_);
@@ -303,6 +310,8 @@ class Bench {
         res.check(seen.x[k] == expect->x[k], "output x", index);
         res.check(seen.y[k] == expect->y[k], "output y", index);
       }
+      res.check(bool(top_->eq_cfe_reload) == expect->reload, "reload mark", index);
+      reload_marks += expect->reload ? 1 : 0;
       outputs.push_back(seen);
     }
     const uint64_t sts = top_->eq_sup_sts;
@@ -310,6 +319,8 @@ class Bench {
     res.check(bool((sts >> kStsDispersionValid) & 1) == model.dispersion_valid(), "dispersion valid", index);
     res.check(bool((sts >> kStsDdActive) & 1) == model.dd_active(), "dd active", index);
     res.check(int((sts >> kStsDdStep) & 31) == model.dd_step(), "dd step", index);
+    res.check(bool((sts >> kStsReload) & 1) == reload_now, "reload status", index);
+    reload_events += reload_now ? 1 : 0;
 
     top_->clk = 0;
     top_->eval();
@@ -333,6 +344,7 @@ class Bench {
   uint32_t dispersion() const { return uint32_t((top_->eq_sup_sts >> kStsDispersion) & 0xffff); }
   int dd_step_status() const { return int((top_->eq_sup_sts >> kStsDdStep) & 31); }
   bool dispersion_valid() const { return (top_->eq_sup_sts >> kStsDispersionValid) & 1; }
+  bool dd_active_status() const { return (top_->eq_sup_sts >> kStsDdActive) & 1; }
 
  private:
   void drive() {
@@ -346,7 +358,8 @@ class Bench {
     c |= uint32_t(cfg.dd_lms) << 21;
     top_->csr_eq_cfg = c;
     top_->sup_eq_ctl =
-        (cfg.flush << 4) | (cfg.cma_en << 3) | (cfg.dd_en << 2) | (cfg.freeze << 1) | (cfg.ortho << 0);
+        (cfg.flush << 5) | (cfg.cma_en << 4) | (cfg.dd_en << 3) | (cfg.freeze << 2) | (cfg.ortho << 1) |
+        (cfg.dd_wait << 0);
     uint64_t f = 0;
     f |= uint64_t(cfg.fade.active) << 33;
     f |= uint64_t(cfg.fade.onset & 0xffff) << 17;
@@ -1150,12 +1163,53 @@ bool case_dd_hold(long& checks) {
       b.cfg.map_valid = false;
     }
     if (i == 2900) quiet_from = b.model.dd_updates();
+    // a run of reloads, which must refresh psi and settle again
+    b.cfg.ortho = i % 701 >= 600 && i % 701 < 606;
     b.send(beat);
   }
+  b.cfg.ortho = false;
+  std::printf("  %ld reload events and %ld reload marks\n", b.reload_events, b.reload_marks);
+  b.res.check(b.reload_events == 4 && b.reload_marks == 4, "one report and one mark per reload run", 0);
   const long during = b.model.dd_updates() - before;
   std::printf("  %ld DD updates over 3,000 beats with holds\n", during);
   b.res.check(during > 500 && during < 3000 - 400, "some windows held, others updated", 0);
   b.res.check(quiet_from >= 0, "reached the end", 0);
+  checks += b.res.checks;
+  return b.res.errors == 0;
+}
+
+// the dd wait of nsy_sup switches between the DD and the CMA tracking setting
+bool case_dd_wait(long& checks) {
+  Bench b(171);
+  Channel ch(172);
+  ch.random_jones();
+  ch.noise_rms = 0.05;
+  carrier_setup(b, ch, 0x00800000u);
+  b.pulse_lead = 4;
+  b.cfg.mode = 3;
+  b.cfg.cma_en = true;
+  b.cfg.cma_step = 6;
+  b.cfg.dd_lms = true;
+  b.cfg.snr = 4500;
+  for (int i = 0; i < 1500; i++) b.send(ch.beat());
+  b.cfg.cma_en = false;
+  b.cfg.dd_en = true;
+  long waits_idle = 0;
+  long runs_active = 0;
+  for (int i = 0; i < 3000; i++) {
+    b.cfg.dd_wait = (i / 300) % 2 == 0;
+    // the last windows of each run show the setting of that run in the status
+    if (i % 300 == 299) {
+      const bool active = b.dd_active_status();
+      if (b.cfg.dd_wait && !active) waits_idle++;
+      if (!b.cfg.dd_wait && active) runs_active++;
+    }
+    b.send(ch.beat());
+  }
+  b.cfg.dd_wait = false;
+  std::printf("  %ld of 5 waits without DD updates, %ld of 5 runs with them, %ld DD updates\n", waits_idle,
+              runs_active, b.model.dd_updates());
+  b.res.check(waits_idle == 5 && runs_active == 5, "dd_wait selects CMA tracking", 0);
   checks += b.res.checks;
   return b.res.errors == 0;
 }
@@ -1378,6 +1432,8 @@ bool case_degenerate(long& checks) {
   const long reloads = b.model.degens() - before;
   std::printf("  %ld detector reloads after the load\n", reloads);
   b.res.check(reloads >= 1, "degenerate rows reloaded", 0);
+  std::printf("  %ld reload events and %ld reload marks\n", b.reload_events, b.reload_marks);
+  b.res.check(b.reload_events >= 1 && b.reload_marks >= 1, "reload reported and marked", 0);
   b.res.check(separated(b, ch, "after reload"), "polarization separation", 0);
 
   // degenerate again until the detector is within 10 % of its threshold, then a good load
@@ -1550,7 +1606,7 @@ int main(int argc, char** argv) {
       {"dd_converge", case_dd_converge}, {"dd_latency", case_dd_latency}, {"snr_step", case_snr_step},
       {"dd_hold", case_dd_hold},         {"tap_window", case_tap_window},
       {"dd_linewidth", case_dd_linewidth}, {"cma_track", case_cma_track},
-      {"bpsk_mixed", case_bpsk_mixed}, {"degenerate", case_degenerate}, {"sep_saturate", case_sep_saturate},
+      {"bpsk_mixed", case_bpsk_mixed}, {"degenerate", case_degenerate}, {"dd_wait", case_dd_wait}, {"sep_saturate", case_sep_saturate},
   };
   int passed = 0, failed = 0;
   for (const auto& c : cases) {

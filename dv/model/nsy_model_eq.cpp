@@ -110,10 +110,15 @@ void Eq::flush() {
   for (Rails& rails : detect_) rails.fill(0);
   detect_samples_.clear();
   reload_noted_ = false;
+  reload_last_ = false;
+  reload_event_ = false;
+  reload_mark_ = false;
+  reload_windows_.clear();
 }
 
 void Eq::cycle_begin(const EqTapReq& tap, uint16_t snr) {
   snr_ = snr;
+  reload_event_ = false;
   pending_at_start_ = load_pending_;
   if (tap.snap) {
     for (unsigned index = 0; index < ENTRIES; ++index) {
@@ -378,6 +383,12 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     apply_updates(ctl, reload);
   }
 
+  // a run of reloading beats is reported once, and its first output beat is marked
+  const bool reloaded = reload && !loaded;
+  reload_event_ = reloaded && !reload_last_;
+  if (reload_event_ && beat_ >= 1) reload_windows_.push_back(beat_ - 1);
+  reload_last_ = reloaded;
+
   // degenerate detector, tested before the sample of window n-7 is added
   bool detected = false;
   for (const Rails& rails : detect_)
@@ -399,14 +410,17 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
   // only a request that changes the map loads the hold counter, one that repeats it does not
   const bool map_change =
       request_pending_ && request_remaining_ == 1 && !same_map(request_, map_);
-  const bool hold_load = in.side.marker || flags.slip || flags.fade || map_change;
+  const bool hold_load = in.side.marker || flags.slip || flags.fade || map_change || reloaded;
   const bool held = hold_ != 0 || hold_load;
   const bool settle_nonzero = settle_ != 0;
+  const bool hold_running = hold_ != 0;
   hold_ = hold_load ? HOLD_BEATS : (hold_ == 0 ? 0 : hold_ - 1);
-  // reloaded outside the dd setting, cma tracking included, so setting dd_lms starts a settle
-  if (ctl.cma_en || !ctl.dd_en || !cfg.dd_lms) {
+  // reloaded outside the dd setting, cma tracking included, so a dd start always settles, and
+  // after a fade or a reload the settle waits for the hold to run out
+  const bool dd_setting = !ctl.cma_en && ctl.dd_en && cfg.dd_lms && !ctl.dd_wait;
+  if (!dd_setting || flags.fade || reloaded) {
     settle_ = SETTLE_BEATS;
-  } else if (settle_ != 0) {
+  } else if (settle_ != 0 && !hold_load && !hold_running) {
     --settle_;
   }
 
@@ -441,16 +455,17 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     adapt.dp = dp;
     adapt.bpsk = !mode_qpsk(mode);
     adapt.enabled = ctl.cma_en || ctl.dd_en;
-    adapt.dd = !ctl.cma_en && ctl.dd_en && cfg.dd_lms;
+    adapt.dd = dd_setting;
     const unsigned decim = (ctl.cma_en ? cfg.cma_decim : cfg.dd_decim) & 15u;
     adapt.selected_update = (j & ((1L << decim) - 1)) == 0;
     adapt.clean = clean;
     adapt.held = held;
     adapt.settling = adapt.dd && adapt.selected_update && !held && settle_nonzero;
+    adapt.refresh = adapt.dd && held && settle_nonzero;
     adapt.lane = lane;
     if (ctl.cma_en) {
       adapt.step = cfg.cma_step & 31u;
-    } else if (cfg.dd_lms) {
+    } else if (cfg.dd_lms && !ctl.dd_wait) {
       adapt.step = std::min(31u, (cfg.dd_step & 31u) + snr_shift(snr_));
     } else {
       adapt.step = cfg.dd_step & 31u;
@@ -563,7 +578,7 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     for (const Pulse& kept : cpe_pulses_) {
       if (pulse >= 0 && kept.index == pulse) source = &kept;
     }
-    if (!adapt.dd && source != nullptr) {
+    if ((!adapt.dd || adapt.refresh) && source != nullptr) {
       for (unsigned row = 0; row < 2; ++row) {
         psi_[row] = static_cast<uint32_t>(source->cpe.phase[adapt.stream[row]]) << 8;
         nu_[row] = 0;
@@ -692,6 +707,9 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     const bool swap = window.dp && map_.swap;
     exchange_ = window.dp && swap != swap_before_;
     swap_before_ = swap;
+    const long emitted_window = beat_ - static_cast<long>(OUTPUT_LATENCY);
+    while (!reload_windows_.empty() && reload_windows_.front() < emitted_window) reload_windows_.pop_front();
+    reload_mark_ = window.dp && !reload_windows_.empty() && reload_windows_.front() == emitted_window;
     emitted = true;
   }
 
@@ -725,6 +743,7 @@ EqSts Eq::status() const {
   sts.dispersion_valid = dispersion_count_ >= 256;
   sts.dd_active = dd_active_;
   sts.dd_step = dd_step_;
+  sts.reload = reload_event_;
   return sts;
 }
 

@@ -24,6 +24,7 @@ struct EqCtl {
   bool dd_en = false;
   bool freeze = false;
   bool ortho = false;
+  bool dd_wait = false;
 };
 
 struct EqSts {
@@ -31,6 +32,7 @@ struct EqSts {
   bool dispersion_valid = false;
   bool dd_active = false;
   uint8_t dd_step = 0;
+  bool reload = false;
 };
 
 struct EqCfePhase {
@@ -120,6 +122,8 @@ class Eq {
 
   // stream exchange mark of the output beat of the last step that emitted one
   bool exchange() const { return exchange_; }
+  // y row reload mark of the same output beat
+  bool reload_mark() const { return reload_mark_; }
 
   EqSts status() const;
   EqTapRsp tap_response(unsigned index) const;
@@ -162,6 +166,7 @@ class Eq {
     bool clean = false;
     bool held = false;
     bool settling = false;
+    bool refresh = false;
     unsigned lane = 0;
     unsigned step = 0;
     std::array<unsigned, 2> position{};
@@ -272,6 +277,12 @@ class Eq {
   std::deque<DetectSample> detect_samples_;
   bool reload_noted_ = false;
   long detector_reloads_ = 0;
+
+  // y row reload report
+  bool reload_last_ = false;
+  bool reload_event_ = false;
+  bool reload_mark_ = false;
+  std::deque<long> reload_windows_;
 };
 
 }  // namespace nsy_model

@@ -295,7 +295,7 @@ void check_equivalent(nsy_cmp::Tally& tally, const Case& test) {
 
 // both enables written as acquisition alone, cma tracking written as acquisition
 void as_acquisition(Controls& controls) {
-  if (!controls.ctl.cma_en && controls.ctl.dd_en && !controls.cfg.dd_lms) {
+  if (!controls.ctl.cma_en && controls.ctl.dd_en && (!controls.cfg.dd_lms || controls.ctl.dd_wait)) {
     controls.ctl.cma_en = true;
     controls.cfg.cma_step = controls.cfg.dd_step;
     controls.cfg.cma_decim = controls.cfg.dd_decim;
@@ -333,6 +333,7 @@ class Bench {
     top_->ctl_dd_en = controls.ctl.dd_en;
     top_->ctl_freeze = controls.ctl.freeze;
     top_->ctl_ortho = controls.ctl.ortho;
+    top_->ctl_dd_wait = controls.ctl.dd_wait;
     to_port(controls.fade, top_->sup_eq_fade);
     to_port(controls.map, top_->fsy_eq_map);
     top_->cfe_valid = input.cfe.valid;
@@ -358,6 +359,9 @@ class Bench {
     nsy_cmp::FirstError window("eq " + test.name + " tap window");
     nsy_cmp::FirstError marks("eq " + test.name + " exchange mark");
     std::deque<bool> expected_marks;
+    std::deque<bool> expected_reloads;
+    long reload_marks = 0;
+    long reload_events = 0;
     Stimulus stimulus(test);
 
     // start every case from a flush, the staging buffer carries over
@@ -413,6 +417,7 @@ class Bench {
       if (emitted) {
         board.expect(expected);
         expected_marks.push_back(model_.exchange());
+        expected_reloads.push_back(model_.reload_mark());
       }
 
       const bool rtl_valid = top_->eq_cfe_valid;
@@ -423,6 +428,11 @@ class Bench {
           marks.error(where + " eq_cfe_exchange expected " + std::to_string(expected_marks.front()) + " seen " +
                       std::to_string(top_->eq_cfe_exchange));
         expected_marks.pop_front();
+        if (static_cast<bool>(top_->eq_cfe_reload) != expected_reloads.front())
+          marks.error(where + " eq_cfe_reload expected " + std::to_string(expected_reloads.front()) + " seen " +
+                      std::to_string(top_->eq_cfe_reload));
+        reload_marks += expected_reloads.front() ? 1 : 0;
+        expected_reloads.pop_front();
       }
       if (rtl_valid != emitted) {
         board.error(where + " eq_cfe_valid expected " + std::to_string(emitted) + " seen " +
@@ -432,15 +442,18 @@ class Bench {
       status.compared();
       if (top_->sts_dispersion != sts.dispersion ||
           top_->sts_dispersion_valid != sts.dispersion_valid ||
-          top_->sts_dd_active != sts.dd_active || top_->sts_dd_step != sts.dd_step) {
+          top_->sts_dd_active != sts.dd_active || top_->sts_dd_step != sts.dd_step ||
+          top_->sts_reload != sts.reload) {
         status.error(where + " dispersion/valid/dd_active/dd_step expected " +
                      std::to_string(sts.dispersion) + "/" + std::to_string(sts.dispersion_valid) +
                      "/" + std::to_string(sts.dd_active) + "/" + std::to_string(sts.dd_step) +
                      " seen " + std::to_string(top_->sts_dispersion) + "/" +
                      std::to_string(top_->sts_dispersion_valid) + "/" +
                      std::to_string(top_->sts_dd_active) + "/" +
-                     std::to_string(top_->sts_dd_step));
+                     std::to_string(top_->sts_dd_step) + " reload " + std::to_string(sts.reload) + "/" +
+                     std::to_string(top_->sts_reload));
       }
+      reload_events += sts.reload ? 1 : 0;
       if (input.valid && !controls.ctl.flush) ++beat;
       ++cycle;
     }
@@ -448,6 +461,7 @@ class Bench {
     status.finish(tally);
     window.finish(tally);
     marks.finish(tally);
+    std::printf("     eq %s: %ld reload events, %ld reload marks\n", test.name.c_str(), reload_events, reload_marks);
   }
 
   void clock() {
@@ -725,6 +739,7 @@ int main(int argc, char** argv) {
         held.cfg.dd_lms = random.bits(2) != 0;
         held.ctl.cma_en = random.bits(2) != 0;
         held.ctl.dd_en = random.bits(1) != 0;
+        held.ctl.dd_wait = random.bits(2) == 0;
         held.fade.active = random.bits(2) == 0;
         held.fade.onset = static_cast<uint16_t>(in.side.tag + random.range(-50, 50));
         held.fade.ended = random.bits(1) != 0;
@@ -733,6 +748,7 @@ int main(int argc, char** argv) {
       controls.cfg = held.cfg;
       controls.ctl.cma_en = held.ctl.cma_en;
       controls.ctl.dd_en = held.ctl.dd_en;
+      controls.ctl.dd_wait = held.ctl.dd_wait;
       controls.ctl.freeze = random.bits(4) == 0;
       controls.ctl.ortho = random.bits(6) == 0;
       controls.fade = held.fade;
@@ -879,6 +895,8 @@ int main(int argc, char** argv) {
       controls.ctl.cma_en = held.ctl.cma_en;
       controls.ctl.dd_en = held.ctl.dd_en;
       controls.ctl.freeze = beat % 400 < 20;
+      // the dd wait of nsy_sup in runs of 150 beats before the long tracking run
+      controls.ctl.dd_wait = beat < 2000 && (beat / 150) % 3 == 1;
     };
     test.expect_dd = true;
     cases.push_back(test);
@@ -923,6 +941,8 @@ int main(int argc, char** argv) {
         controls.map.delay_y = static_cast<uint8_t>(random.bits(2) == 0 ? random.bits(2) : 0);
       }
       controls.ctl.freeze = beat % 500 < 15;
+      // a run of ortho reloads, then the refresh and settle
+      controls.ctl.ortho = beat % 700 >= 640 && beat % 700 < 650;
     };
     test.expect_dd = true;
     cases.push_back(test);

@@ -16,6 +16,7 @@ module nsy_eq_cmp_wrap
     input  logic                 ctl_dd_en,
     input  logic                 ctl_freeze,
     input  logic                 ctl_ortho,
+    input  logic                 ctl_dd_wait,
     input  fade_t                sup_eq_fade,
     input  logic                 tr_eq_valid,
     input  t2_beat_t             tr_eq_beat,
@@ -36,10 +37,12 @@ module nsy_eq_cmp_wrap
     output logic                 eq_cfe_valid,
     output sym_beat_t            eq_cfe_beat,
     output logic                 eq_cfe_exchange,
+    output logic                 eq_cfe_reload,
     output logic          [15:0] sts_dispersion,
     output logic                 sts_dispersion_valid,
     output logic                 sts_dd_active,
     output logic          [ 4:0] sts_dd_step,
+    output logic                 sts_reload,
     output logic                 tap_load_pending,
     output logic          [23:0] tap_read_re,
     output logic          [23:0] tap_read_im
@@ -91,12 +94,14 @@ module nsy_eq_cmp_wrap
     sup_eq_ctl.dd_en = ctl_dd_en;
     sup_eq_ctl.freeze = ctl_freeze;
     sup_eq_ctl.ortho = ctl_ortho;
+    sup_eq_ctl.dd_wait = ctl_dd_wait;
   end
 
   assign sts_dispersion = eq_sup_sts.dispersion;
   assign sts_dispersion_valid = eq_sup_sts.dispersion_valid;
   assign sts_dd_active = eq_sup_sts.dd_active;
   assign sts_dd_step = eq_sup_sts.dd_step;
+  assign sts_reload = eq_sup_sts.reload;
   assign tap_load_pending = eq_csr_tap.load_pending;
   assign tap_read_re = eq_csr_tap.data_re;
   assign tap_read_im = eq_csr_tap.data_im;
@@ -118,6 +123,7 @@ module nsy_eq_cmp_wrap
       .eq_cfe_valid   (eq_cfe_valid),
       .eq_cfe_beat    (eq_cfe_beat),
       .eq_cfe_exchange(eq_cfe_exchange),
+      .eq_cfe_reload  (eq_cfe_reload),
       .eq_csr_tap     (eq_csr_tap),
       .eq_sup_sts     (eq_sup_sts)
   );
