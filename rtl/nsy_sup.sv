@@ -75,6 +75,7 @@ module nsy_sup
   logic [STATS-1:0][STAT_W-1:0] stats_sts_snapshot;
   logic fsy_frame_start_q;
   logic fsy_frame_rise;
+  logic ev_reload_q;
 
   // frame_start is held for a whole beat, so a frame is taken at its rise
   always_ff @(posedge clk or negedge rst_n) begin
@@ -86,6 +87,16 @@ module nsy_sup
   end
 
   assign fsy_frame_rise = fsy_sup_sts.frame_start && !fsy_frame_start_q;
+
+  // equalizer reload event for the interrupt status
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_reload_q <= 1'b0;
+    end else begin
+      ev_reload_q <= eq_sup_sts.reload;
+    end
+  end
+
   logic [SIDX_W-1:0] stamp_sidx;
   nsy_sup_lock u_lock (
       .clk                     (clk),
@@ -256,6 +267,7 @@ module nsy_sup
       .seq_stats_reacq         (seq_sts_ev_reacq),
       .seq_stats_timeout       (seq_sts_ev_timeout),
       .tr_stats_slip           (tr_sup_sts.slip),
+      .eq_stats_reload         (eq_sup_sts.reload),
       .stats_sts_snapshot      (stats_sts_snapshot)
   );
 
@@ -285,6 +297,7 @@ module nsy_sup
     sup_csr_sts.ev_timeout = seq_sts_ev_timeout;
     sup_csr_sts.ev_stamp = stamp_valid;
     sup_csr_sts.ev_reacq = seq_sts_ev_reacq;
+    sup_csr_sts.ev_reload = ev_reload_q;
     sup_csr_sts.stat_frames = stats_sts_snapshot[STAT_FRAMES];
     sup_csr_sts.stat_erased_frames = stats_sts_snapshot[STAT_ERASED_FRAMES];
     sup_csr_sts.stat_erased_symbols = stats_sts_snapshot[STAT_ERASED_SYMBOLS];
@@ -294,6 +307,7 @@ module nsy_sup
     sup_csr_sts.stat_reacqs = stats_sts_snapshot[STAT_REACQS];
     sup_csr_sts.stat_timeouts = stats_sts_snapshot[STAT_TIMEOUTS];
     sup_csr_sts.stat_gate_drops = stats_sts_snapshot[STAT_GATE_DROPS];
+    sup_csr_sts.stat_reloads = stats_sts_snapshot[STAT_RELOADS];
   end
 
 endmodule

@@ -25,7 +25,7 @@ package nsy_sup_pkg;
   localparam logic [31:0] HAND_THRESH_MIN = 32'h0100_0000;
 
   // statistics counters, in register order
-  localparam int unsigned STATS = 9;
+  localparam int unsigned STATS = 10;
   localparam int unsigned STAT_W = 32;
   localparam int unsigned STAT_FRAMES = 0;
   localparam int unsigned STAT_ERASED_FRAMES = 1;
@@ -36,6 +36,7 @@ package nsy_sup_pkg;
   localparam int unsigned STAT_REACQS = 6;
   localparam int unsigned STAT_TIMEOUTS = 7;
   localparam int unsigned STAT_GATE_DROPS = 8;
+  localparam int unsigned STAT_RELOADS = 9;
   localparam int unsigned CPE_SLIP_W = 16;
 
 endpackage

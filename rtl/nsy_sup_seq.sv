@@ -110,8 +110,9 @@ module nsy_sup_seq
   logic cfe_track_next;
   logic ctl_cma_q;
   logic ctl_dd_q;
+  logic ctl_dd_wait_q;
+  logic dd_go_next;
   logic frame_state;
-  logic eq_track_next;
   logic [CFE_SETTLE_W-1:0] dd_settle_q;
   logic dd_settled;
   logic ctl_loop_q;
@@ -302,13 +303,13 @@ module nsy_sup_seq
   assign loop_state = state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
   assign cfe_track_next = (state_q != SUP_IDLE) && (ctl_cfe_track_q || (cfe_settled && frame_state));
 
-  // DD-LMS waits for the carrier tracking gear and for a settle time of its own from carrier
-  // lock, because a handover at carrier lock, with the taps still converging and the
-  // acquisition carrier gains, lost tracking. A DD_LMS write before then returns the
-  // equalizer to CMA rather than start DD early.
+  // The equalizer tracks from carrier lock in every format, by CMA until the DD start. DD-LMS
+  // waits for the carrier tracking gear and a settle time of its own, because a start at
+  // carrier lock lost tracking, and stops while the VV flag is clear, which the reset
+  // loss mask would not act on.
   assign frame_state = state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
   assign dd_settled = &dd_settle_q;
-  assign eq_track_next = frame_state && (!csr_seq_cfg.eq.dd_lms || (cfe_track_next && dd_settled));
+  assign dd_go_next = frame_state && cfe_track_next && dd_settled && lock_seq_flags[LOCK_VV];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,6 +345,7 @@ module nsy_sup_seq
       ctl_cfe_track_q <= 1'b0;
       ctl_cma_q <= 1'b0;
       ctl_dd_q <= 1'b0;
+      ctl_dd_wait_q <= 1'b1;
       ctl_loop_q <= 1'b0;
       ctl_hold_q <= 1'b0;
       sts_state_q <= SUP_IDLE;
@@ -361,8 +363,9 @@ module nsy_sup_seq
       ctl_front_step_q <= sweep_seq_front_step;
       ctl_track_q <= loop_state;
       ctl_cfe_track_q <= cfe_track_next;
-      ctl_cma_q <= (state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER}) || (frame_state && !eq_track_next);
-      ctl_dd_q <= eq_track_next;
+      ctl_cma_q <= state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER};
+      ctl_dd_q <= frame_state;
+      ctl_dd_wait_q <= !dd_go_next;
       ctl_loop_q <= loop_state && !fade_seq_open;
       ctl_hold_q <= state_q == SUP_HOLDOVER;
       sts_state_q <= state_q;
@@ -439,6 +442,7 @@ module nsy_sup_seq
     sup_eq_ctl.dd_en = ctl_dd_q;
     sup_eq_ctl.freeze = ctl_hold_q;
     sup_eq_ctl.ortho = ctl_ortho_q;
+    sup_eq_ctl.dd_wait = ctl_dd_wait_q;
 
     sup_cfe_ctl = '0;
     sup_cfe_ctl.flush = ctl_flush_q;

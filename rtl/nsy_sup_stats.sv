@@ -15,6 +15,7 @@ module nsy_sup_stats
     input  logic                                  seq_stats_reacq,
     input  logic                                  seq_stats_timeout,
     input  logic                                  tr_stats_slip,
+    input  logic                                  eq_stats_reload,
     output logic     [STATS-1:0][STAT_W-1:0]      stats_sts_snapshot
 );
 
@@ -39,6 +40,7 @@ module nsy_sup_stats
     increment[STAT_REACQS] = STAT_W'(seq_stats_reacq);
     increment[STAT_TIMEOUTS] = STAT_W'(seq_stats_timeout);
     increment[STAT_GATE_DROPS] = STAT_W'(tr_stats_slip);
+    increment[STAT_RELOADS] = STAT_W'(eq_stats_reload);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -104,16 +104,15 @@ module nsy_sup_chk
       sup_tr_ctl.track
   ) && !sup_tr_ctl.track |-> sup_tr_ctl.flush);
 
-  // a DD_LMS write before the DD start returns the equalizer to CMA
   a_eq_gear_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $past(sup_eq_ctl.dd_en) && !sup_eq_ctl.dd_en |-> sup_tr_ctl.flush
-        || ($past(csr_sup_cfg.eq.dd_lms) && sup_eq_ctl.cma_en));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      sup_eq_ctl.dd_en
+  ) && !sup_eq_ctl.dd_en |-> sup_tr_ctl.flush);
 
-  // with DD-LMS selected the equalizer changes gear only after the carrier loop
+  // the DD start needs the equalizer gear, the carrier gear and the VV flag
   a_dd_after_cfe_gear :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sup_eq_ctl.dd_en && $past(csr_sup_cfg.eq.dd_lms) |-> sup_cfe_ctl.track);
+    !sup_eq_ctl.dd_wait |-> sup_eq_ctl.dd_en && sup_cfe_ctl.track && sup_csr_sts.locks[4]);
 
   a_cfe_gear_kept :
   assert property (@(posedge clk) disable iff (!rst_n) $past(

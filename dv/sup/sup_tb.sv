@@ -61,9 +61,13 @@ module sup_tb;
   // gear changes seen on the controls
   longint track_rise_clock = -1;
   longint dd_rise_clock = -1;
+  longint dd_start_clock = -1;
+  int reload_events_missed = 0;
+  logic eq_reload_prev = 1'b0;
   longint cfe_rise_clock = -1;
   longint track_fall_clock = -1;
   logic track_prev = 1'b0;
+  logic dd_wait_prev = 1'b1;
   logic dd_prev = 1'b0;
   logic cfe_prev = 1'b0;
 
@@ -78,7 +82,7 @@ module sup_tb;
   bit fade_prev = 0;
 
   // statistics model: counts since the last snapshot and the expected snapshot
-  localparam int STAT_N = 9;
+  localparam int STAT_N = 10;
   longint unsigned stat_acc[STAT_N];
   longint unsigned stat_expect[STAT_N];
   logic [31:0] llr_prev_frames = '0;
@@ -153,10 +157,14 @@ module sup_tb;
       load_prev = ddc_ctl.freq_load;
       if (tr_ctl.track && !track_prev) track_rise_clock = cyc;
       if (!tr_ctl.track && track_prev) track_fall_clock = cyc;
+      if (!eq_ctl.dd_wait && dd_wait_prev) dd_start_clock = cyc;
       if (eq_ctl.dd_en && !dd_prev) dd_rise_clock = cyc;
+      dd_prev = eq_ctl.dd_en;
+      // the reload event follows the equalizer status by one clock
+      if (sts.ev_reload != eq_reload_prev) reload_events_missed++;
       if (cfe_ctl.track && !cfe_prev) cfe_rise_clock = cyc;
       track_prev = tr_ctl.track;
-      dd_prev = eq_ctl.dd_en;
+      dd_wait_prev = eq_ctl.dd_wait;
       cfe_prev = cfe_ctl.track;
       if (sts.state == SUP_IDLE) loop_ticks = 0;
       else if (ddc_sts.beat_valid && cfe_ctl.loop_en && !sts.fade) loop_ticks++;
@@ -172,6 +180,8 @@ module sup_tb;
   end
 
   // DDC-output beats and system time
+  always @(posedge clk) eq_reload_prev <= eq_sts.reload;
+
   always @(negedge clk) begin
     time_in <= time_in + 64'd3 + 64'($urandom_range(2));
     if (rst_n) begin
@@ -201,6 +211,7 @@ module sup_tb;
     events[6]        = 64'(sts.ev_loss || sts.ev_timeout);
     events[7]        = 64'(sts.ev_timeout);
     events[8]        = 64'(tr_sts.slip);
+    events[9]        = 64'(eq_sts.reload);
     llr_prev_frames  = llr_sts.erased_frame_count;
     llr_prev_symbols = llr_sts.erased_symbol_count;
     llr_prev_drops   = llr_sts.drop_count;
@@ -228,7 +239,8 @@ module sup_tb;
         sts.stat_fades,
         sts.stat_reacqs,
         sts.stat_timeouts,
-        sts.stat_gate_drops
+        sts.stat_gate_drops,
+        sts.stat_reloads
     };
     for (int i = 0; i < STAT_N; i++) begin
       check(64'(seen[i]) == stat_expect[i], $sformatf(
@@ -255,6 +267,16 @@ module sup_tb;
       n++;
     end
     check(sts.state == state, $sformatf("%s: reached %s", what, state.name()));
+  endtask
+
+  task automatic wait_flag_vv(input bit value, input int limit, input string what);
+    int n;
+    n = 0;
+    while (sts.locks[4] != value && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+    check(sts.locks[4] == value, what);
   endtask
 
   // first clock in which the reported state differs from now
@@ -302,13 +324,14 @@ module sup_tb;
     return 1'b1;
   endfunction
 
-  // with DD-LMS selected the DD gear needs the carrier gear and its own settle time from
-  // carrier lock, with the slack left open
-  function automatic bit dd_gear_ok();
-    if (!(sts.state inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})) return !eq_ctl.dd_en;
-    if (eq_ctl.cma_en == eq_ctl.dd_en) return 1'b0;
-    if (!cfe_ctl.track || frame_ticks + CFE_SETTLE_SLACK < DD_SETTLE_TICKS) return !eq_ctl.dd_en;
-    if (frame_ticks > DD_SETTLE_TICKS + CFE_SETTLE_SLACK) return eq_ctl.dd_en;
+  // the equalizer tracks from carrier lock, and the DD start needs the carrier gear, its
+  // own settle time from carrier lock and the VV flag, with the slack left open
+  function automatic bit dd_wait_ok();
+    if (!(sts.state inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})) return eq_ctl.dd_wait;
+    if (eq_ctl.cma_en || !eq_ctl.dd_en) return 1'b0;
+    if (!cfe_ctl.track || !sts.locks[4] || frame_ticks + CFE_SETTLE_SLACK < DD_SETTLE_TICKS)
+      return eq_ctl.dd_wait;
+    if (frame_ticks > DD_SETTLE_TICKS + CFE_SETTLE_SLACK) return !eq_ctl.dd_wait;
     return 1'b1;
   endfunction
 
@@ -584,38 +607,47 @@ module sup_tb;
     acquire("reacquisition after retune");
     check(sts.relock_count == 1 && sts.loss_count == 1, "retune counts no relock");
 
-    // DD-LMS selected: the equalizer keeps CMA until the carrier gear and its own settle time,
-    // and a write of the bit before then returns it to CMA
+    // the equalizer tracks by CMA from carrier lock and starts DD-LMS after the carrier gear
+    // and its own settle time, whatever EQ.DD_LMS, which nsy_eq applies itself
     retune();
     all_unlocked();
-    acquire("acquisition before DD-LMS is selected");
-    check(eq_ctl.dd_en && !eq_ctl.cma_en && !cfe_ctl.track, "CMA tracking with the bit clear");
+    acquire("acquisition up to the DD start");
+    check(eq_ctl.dd_en && !eq_ctl.cma_en && eq_ctl.dd_wait && !cfe_ctl.track,
+          "CMA tracking from carrier lock until the DD start");
     @(negedge clk);
-    cfg.eq.dd_lms = 1'b1;
+    cfg.eq.dd_lms = 1'b0;
     clocks(3);
-    check(eq_ctl.cma_en && !eq_ctl.dd_en, "a write of the bit before the carrier gear returns CMA");
-    dd_rise_clock = -1;
-    while (!eq_ctl.dd_en && frame_ticks < DD_SETTLE_TICKS + CFE_SETTLE_SLACK
+    check(eq_ctl.dd_en && !eq_ctl.cma_en, "the gear does not follow EQ.DD_LMS");
+    cfg.eq.dd_lms = 1'b1;
+    dd_start_clock = -1;
+    while (eq_ctl.dd_wait && frame_ticks < DD_SETTLE_TICKS + CFE_SETTLE_SLACK
            && loop_ticks < CFE_SETTLE_TICKS + CFE_SETTLE_SLACK) begin
       @(negedge clk);
-      check(dd_gear_ok(), $sformatf("DD gear at %0d ticks from carrier lock, %0d with the loop",
+      check(dd_wait_ok(), $sformatf("DD wait at %0d ticks from carrier lock, %0d with the loop",
                                     frame_ticks, loop_ticks));
     end
-    while (!eq_ctl.dd_en && !sts.fade && sts.state != SUP_IDLE
+    while (eq_ctl.dd_wait && !sts.fade && sts.state != SUP_IDLE
            && (frame_ticks < DD_SETTLE_TICKS + CFE_SETTLE_SLACK
            || loop_ticks < CFE_SETTLE_TICKS + CFE_SETTLE_SLACK)) @(negedge clk);
     @(negedge clk);
-    check(cfe_ctl.track && eq_ctl.dd_en && !eq_ctl.cma_en, "DD-LMS after both settle times");
-    check(dd_rise_clock >= cfe_rise_clock && cfe_rise_clock > 0, $sformatf(
-          "DD-LMS in clock %0d, carrier gear in clock %0d", dd_rise_clock, cfe_rise_clock));
-    @(negedge clk);
-    cfg.eq.dd_lms = 1'b0;
-    clocks(20);
-    check(eq_ctl.dd_en && !eq_ctl.cma_en, "CMA tracking when the bit is cleared");
+    check(cfe_ctl.track && eq_ctl.dd_en && !eq_ctl.cma_en && !eq_ctl.dd_wait,
+          "DD-LMS after both settle times");
+    check(dd_start_clock >= cfe_rise_clock && cfe_rise_clock > 0, $sformatf(
+          "DD-LMS in clock %0d, carrier gear in clock %0d", dd_start_clock, cfe_rise_clock));
 
-    // DD-LMS selected with the carrier settle time already spent at carrier lock
+    // a VV flag that clears in SUP_TRACK stops DD-LMS with the reset loss mask
+    cpe_sts.vv_mag = 16'd0;
+    wait_flag_vv(1'b0, 4000, "VV flag cleared in SUP_TRACK");
+    @(negedge clk);
+    check(sts.state == SUP_TRACK && eq_ctl.dd_en && eq_ctl.dd_wait,
+          "CMA tracking while the VV flag is clear, no restart");
+    cpe_sts.vv_mag = 16'hF000;
+    wait_flag_vv(1'b1, 4000, "VV flag set again");
+    @(negedge clk);
+    check(sts.state == SUP_TRACK && eq_ctl.dd_en && !eq_ctl.dd_wait, "DD-LMS again with the VV flag");
+
+    // the carrier settle time already spent at carrier lock
     retune();
-    cfg.eq.dd_lms = 1'b1;
     all_unlocked();
     wait_state(SUP_AGC, 2000, "AGC with a long carrier step");
     ain_sts.agc_locked = 1'b1;
@@ -629,25 +661,24 @@ module sup_tb;
     eq_sts.dispersion = 16'd10;
     wait_state(SUP_CARRIER, 200, "carrier with a long carrier step");
     while (loop_ticks < CFE_SETTLE_TICKS + CFE_SETTLE_SLACK) @(negedge clk);
-    check(eq_ctl.cma_en && !eq_ctl.dd_en && !cfe_ctl.track, "CMA and no carrier gear in SUP_CARRIER");
+    check(eq_ctl.cma_en && !eq_ctl.dd_en && eq_ctl.dd_wait && !cfe_ctl.track,
+          "CMA and no carrier gear in SUP_CARRIER");
     cfe_sts.variance = 16'd10;
     cpe_sts.vv_mag   = 16'hF000;
     wait_state(SUP_FRAME, 200, "carrier lock after the settle time");
     @(negedge clk);
-    check(cfe_rise_clock == change_clock && eq_ctl.cma_en && !eq_ctl.dd_en, $sformatf(
-          "carrier gear in clock %0d with the state in clock %0d, CMA kept", cfe_rise_clock,
-          change_clock));
+    check(cfe_rise_clock == change_clock && !eq_ctl.cma_en && eq_ctl.dd_en && eq_ctl.dd_wait,
+          $sformatf("carrier gear in clock %0d with the state in clock %0d, CMA tracking",
+                    cfe_rise_clock, change_clock));
     fsy_sts.locked = 1'b1;
-    while (!eq_ctl.dd_en && frame_ticks < DD_SETTLE_TICKS + CFE_SETTLE_SLACK) begin
+    while (eq_ctl.dd_wait && frame_ticks < DD_SETTLE_TICKS + CFE_SETTLE_SLACK) begin
       @(negedge clk);
-      check(dd_gear_ok(), $sformatf("DD gear at %0d ticks from carrier lock", frame_ticks));
+      check(dd_wait_ok(), $sformatf("DD wait at %0d ticks from carrier lock", frame_ticks));
     end
     @(negedge clk);
-    check(eq_ctl.dd_en && !eq_ctl.cma_en && frame_ticks + CFE_SETTLE_SLACK >= DD_SETTLE_TICKS,
+    check(eq_ctl.dd_en && !eq_ctl.cma_en && !eq_ctl.dd_wait
+          && frame_ticks + CFE_SETTLE_SLACK >= DD_SETTLE_TICKS,
           $sformatf("DD-LMS at %0d ticks from carrier lock", frame_ticks));
-    cfg.eq.dd_lms = 1'b0;
-    clocks(20);
-    check(eq_ctl.dd_en && !eq_ctl.cma_en, "DD gear kept when the selection is cleared");
 
 
     // step timeout
@@ -936,6 +967,7 @@ module sup_tb;
         fsy_sts.frame_start = ($urandom_range(3) == 0);
         if ($urandom_range(4) == 0) cpe_sts.slip_count += 16'($urandom_range(2));
         tr_sts.slip = ($urandom_range(5) == 0);
+        eq_sts.reload = ($urandom_range(7) == 0);
         if ($urandom_range(2) == 0) llr_sts.erased_frame_count += 32'($urandom_range(1));
         if ($urandom_range(1) == 0) llr_sts.erased_symbol_count += 32'($urandom_range(16));
         if ($urandom_range(6) == 0) llr_sts.drop_count += 32'($urandom_range(3));
@@ -944,6 +976,7 @@ module sup_tb;
       @(negedge clk);
       fsy_sts.frame_start = 1'b0;
       tr_sts.slip = 1'b0;
+      eq_sts.reload = 1'b0;
       cfg.stats_snapshot = 1'b0;
       check_stats("random events");
     end
@@ -955,8 +988,10 @@ module sup_tb;
     check_stats("quiet interval");
     check(
         sts.stat_frames == 0 && sts.stat_cw_drops == 0 && sts.stat_cycle_slips == 0
-            && sts.stat_gate_drops == 0,
+            && sts.stat_gate_drops == 0 && sts.stat_reloads == 0,
         "counters restart after a snapshot");
+    check(reload_events_missed == 0, $sformatf("ev_reload one clock after the equalizer event, %0d clocks differ",
+                                               reload_events_missed));
 
     // a frame start held for several clocks is one frame and one stamp
     snapshot();
