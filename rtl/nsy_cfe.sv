@@ -10,9 +10,11 @@ module nsy_cfe
     input  logic          eq_cfe_valid,
     input  sym_beat_t     eq_cfe_beat,
     input  logic          eq_cfe_exchange,
+    input  logic          eq_cfe_reload,
     output logic          cfe_cpe_valid,
     output sym_beat_t     cfe_cpe_beat,
     output logic          cfe_cpe_exchange,
+    output logic          cfe_cpe_reload,
     output cfe_eq_phase_t cfe_eq_phase,
     output cfe_sts_t      cfe_sup_sts
 );
@@ -99,6 +101,7 @@ module nsy_cfe
   cplx_t [SYM_PER_BEAT-1:0] out_y_q[ROT_AGE+1:OUT_AGE];
   sym_beat_t beat_a9;
   logic [OUT_AGE:0] exchange_q;
+  logic [OUT_AGE:0] reload_q;
 
   logic excluded_q[1:SUM_AGE];
   logic slip_q[1:POWER_AGE];
@@ -337,16 +340,21 @@ module nsy_cfe
 
   assign cfe_cpe_beat = beat_a9;
 
-  // stream exchange mark with its beat
+  // stream exchange and reload marks with their beat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exchange_q <= '0;
+      reload_q   <= '0;
     end else if (flush) begin
       exchange_q <= '0;
+      reload_q   <= '0;
     end else if (beat_en) begin
       exchange_q <= {exchange_q[OUT_AGE-1:0], eq_cfe_exchange};
+      reload_q   <= {reload_q[OUT_AGE-1:0], eq_cfe_reload};
     end
   end
+
+  assign cfe_cpe_reload = reload_q[OUT_AGE];
 
   assign cfe_cpe_exchange   = exchange_q[OUT_AGE];
 

@@ -13,6 +13,7 @@ module nsy_cpe
     input  logic            cfe_cpe_valid,
     input  sym_beat_t       cfe_cpe_beat,
     input  logic            cfe_cpe_exchange,
+    input  logic            cfe_cpe_reload,
     input  fsy_cpe_amb_t    fsy_cpe_amb,
     // the final stage takes pilots from fsy_cpe_ref, not from the frame timing
     /* verilator lint_off UNUSEDSIGNAL */
@@ -47,6 +48,8 @@ module nsy_cpe
   logic mode_dp;
   logic [COUNT_W-1:0] count_q;
   logic exchange_in;
+  logic [33:0] reload_q;
+  logic reset_final;
   logic cross_in;
   logic cross_q[0:OUT_AGE-1];
   logic [HISTORY-1:0] cross_history_q;
@@ -241,6 +244,19 @@ module nsy_cpe
       for (int unsigned age = 1; age < OUT_AGE; age++) cross_q[age] <= cross_q[age-1];
     end
   end
+
+  // a reloaded Y row of nsy_eq takes the final stage back to unresolved as a fade does
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reload_q <= '0;
+    end else if (flush) begin
+      reload_q <= '0;
+    end else if (beat_en) begin
+      reload_q <= {reload_q[32:0], mode_dp && cfe_cpe_reload};
+    end
+  end
+
+  assign reset_final = side_q[33].fade || reload_q[33];
 
   // input, streams placed on their lanes
   always_ff @(posedge clk) begin
@@ -478,7 +494,7 @@ module nsy_cpe
     resolved_next = resolved_q;
     anchored_next = anchored_q;
     clear_windows = 1'b0;
-    if (side_q[33].fade) begin
+    if (reset_final) begin
       resolved_next = 1'b0;
       clear_windows = 1'b1;
     end else if (handover && !handover_skip) begin
@@ -497,7 +513,7 @@ module nsy_cpe
       clear_windows = 1'b1;
     end
     if (resolved_next) anchored_next = 1'b1;
-    since_next = side_q[33].fade ? 4'd0 : ((since_q == 4'(REPORT_AGE)) ? since_q : since_q + 4'd1);
+    since_next = reset_final ? 4'd0 : ((since_q == 4'(REPORT_AGE)) ? since_q : since_q + 4'd1);
     slip_next = slip_q[33] ||
         (anchored_q && ((quadrant_next[0] != quadrant_q[0]) || (quadrant_next[1] != quadrant_q[1])));
   end
@@ -539,7 +555,7 @@ module nsy_cpe
       resolved_q <= resolved_next;
       anchored_q <= anchored_next;
       since_q <= since_next;
-      pending_q <= handover && handover_skip && !side_q[33].fade;
+      pending_q <= handover && handover_skip && !reset_final;
       pending_skip_q <= 1'b0;
       pending_quadrant_q <= handover_quadrant;
       quadrant_history_q[0] <= {quadrant_next[1], quadrant_next[0]};

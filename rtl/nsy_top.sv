@@ -76,9 +76,11 @@ module nsy_top
   logic eq_cfe_valid;
   sym_beat_t eq_cfe_beat;
   logic eq_cfe_exchange;
+  logic eq_cfe_reload;
   logic cfe_cpe_valid;
   sym_beat_t cfe_cpe_beat;
   logic cfe_cpe_exchange;
+  logic cfe_cpe_reload;
   logic cpe_fsy_valid;
   sym_beat_t cpe_fsy_beat;
   logic fsy_llr_valid;
@@ -178,6 +180,7 @@ module nsy_top
     .eq_cfe_valid   (eq_cfe_valid),
     .eq_cfe_beat    (eq_cfe_beat),
     .eq_cfe_exchange(eq_cfe_exchange),
+    .eq_cfe_reload  (eq_cfe_reload),
     .eq_csr_tap     (eq_csr_tap),
     .eq_sup_sts     (eq_sup_sts)
   );
@@ -192,9 +195,11 @@ module nsy_top
     .eq_cfe_valid    (eq_cfe_valid),
     .eq_cfe_beat     (eq_cfe_beat),
     .eq_cfe_exchange (eq_cfe_exchange),
+    .eq_cfe_reload   (eq_cfe_reload),
     .cfe_cpe_valid   (cfe_cpe_valid),
     .cfe_cpe_beat    (cfe_cpe_beat),
     .cfe_cpe_exchange(cfe_cpe_exchange),
+    .cfe_cpe_reload  (cfe_cpe_reload),
     .cfe_eq_phase    (cfe_eq_phase),
     .cfe_sup_sts     (cfe_sup_sts)
   );
@@ -209,6 +214,7 @@ module nsy_top
     .cfe_cpe_valid   (cfe_cpe_valid),
     .cfe_cpe_beat    (cfe_cpe_beat),
     .cfe_cpe_exchange(cfe_cpe_exchange),
+    .cfe_cpe_reload  (cfe_cpe_reload),
     .fsy_cpe_amb     (fsy_cpe_amb),
     .fsy_cpe_timing  (fsy_cpe_timing),
     .fsy_cpe_ref     (fsy_cpe_ref),

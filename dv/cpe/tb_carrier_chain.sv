@@ -26,6 +26,7 @@ module tb_carrier_chain;
   fsy_cpe_amb_t amb;
   fsy_cpe_timing_t timing;
   logic mid_exchange;
+  logic mid_reload;
 
   nsy_cfe u_cfe (
       .clk             (clk),
@@ -37,9 +38,11 @@ module tb_carrier_chain;
       .eq_cfe_valid    (in_valid),
       .eq_cfe_beat     (in_beat),
       .eq_cfe_exchange (1'b0),
+      .eq_cfe_reload   (1'b0),
       .cfe_cpe_valid   (mid_valid),
       .cfe_cpe_beat    (mid_beat),
       .cfe_cpe_exchange(mid_exchange),
+      .cfe_cpe_reload  (mid_reload),
       .cfe_eq_phase    (cfe_phase),
       .cfe_sup_sts     (cfe_sts)
   );
@@ -54,6 +57,7 @@ module tb_carrier_chain;
       .cfe_cpe_valid   (mid_valid),
       .cfe_cpe_beat    (mid_beat),
       .cfe_cpe_exchange(mid_exchange),
+      .cfe_cpe_reload  (mid_reload),
       .fsy_cpe_amb     (amb),
       .fsy_cpe_timing  (timing),
       .cpe_fsy_valid   (out_valid),

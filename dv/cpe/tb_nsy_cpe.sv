@@ -33,6 +33,7 @@ module tb_nsy_cpe;
       .cfe_cpe_valid   (in_valid),
       .cfe_cpe_beat    (in_beat),
       .cfe_cpe_exchange(in_exchange),
+      .cfe_cpe_reload  (1'b0),
       .fsy_cpe_amb     (amb),
       .fsy_cpe_timing  (timing),
       .fsy_cpe_ref     (ref_in),

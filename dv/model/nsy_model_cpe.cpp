@@ -34,6 +34,7 @@ uint8_t sector(int64_t re, int64_t im, bool qpsk) {
 void Cpe::reset() {
   beats_.clear();
   faded_.clear();
+  reloaded_.clear();
   lengths_.clear();
   crossing_.clear();
   for (std::vector<MPower>& prefix : prefix_) prefix.assign(1, MPower{});
@@ -142,7 +143,9 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
   const std::array<uint8_t, STREAMS> quadrant_before = quadrant_;
   const bool anchored_before = anchored_;
   bool cleared = false;
-  if (faded) {
+  // a reloaded y row of nsy_eq takes the final stage back to unresolved as a fade does
+  const bool restart = faded || reloaded_[n];
+  if (restart) {
     resolved_ = false;
     pending_ = false;
     cleared = true;
@@ -164,7 +167,7 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
   }
   if (cleared) clear_windows();
   decision_ = false;
-  since_ = faded ? 0 : (since_ + 1 < 10 ? since_ + 1 : 10);
+  since_ = restart ? 0 : (since_ + 1 < 10 ? since_ + 1 : 10);
   if (anchored_before && quadrant_ != quadrant_before) slip = true;
   if (resolved_) anchored_ = true;
   rotations_.push_back(quadrant_);
@@ -268,10 +271,11 @@ void Cpe::pilot_stage(uint64_t n, const FsyCpeRef& ref, Mode mode, const CpeCfg&
 }
 
 void Cpe::step(const SymBeat& in, Mode mode, const CpeCfg& cfg, const Fade& fade, bool& out_valid, Out& out,
-               bool& causal_valid, Causal& causal, bool exchange) {
+               bool& causal_valid, Causal& causal, bool exchange, bool reload) {
   const bool qpsk = mode_qpsk(mode);
   beats_.push_back(in);
   faded_.push_back(in.side.fade || tag_in_fade(fade, in.side.tag));
+  reloaded_.push_back(mode_dp(mode) && reload);
   lengths_.push_back(window_len(cfg));
   const bool before = !crossing_.empty() && crossing_.back();
   crossing_.push_back(before != (mode_dp(mode) && exchange));

@@ -49,10 +49,10 @@ class Cpe {
   // every cycle, ahead of step for a beat accepted in the same cycle
   void cycle(const FsyCpeAmb& amb, const FsyCpeRef& ref = FsyCpeRef());
 
-  // one accepted beat j with its stream exchange mark, fills output beat j - 34 and the
-  // causal estimate of beat j - 18
+  // one accepted beat j with its stream exchange and reload marks, fills output beat j - 34
+  // and the causal estimate of beat j - 18
   void step(const SymBeat& in, Mode mode, const CpeCfg& cfg, const Fade& fade, bool& out_valid, Out& out,
-            bool& causal_valid, Causal& causal, bool exchange = false);
+            bool& causal_valid, Causal& causal, bool exchange = false, bool reload = false);
 
   uint64_t beats() const { return beats_.size(); }
 
@@ -69,6 +69,8 @@ class Cpe {
 
   std::vector<SymBeat> beats_;
   std::vector<bool> faded_;
+  // y row reload mark per accepted beat, dp modes only
+  std::vector<bool> reloaded_;
   // window length sampled with each accepted beat
   std::vector<unsigned> lengths_;
   // crossing bit per accepted beat, lane 0 holds input stream Y while it is set

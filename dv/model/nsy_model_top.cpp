@@ -26,6 +26,8 @@ void Top::reset() {
   cfe_link_.clear();
   eq_marks_.clear();
   cfe_marks_.clear();
+  eq_reloads_.clear();
+  cfe_reloads_.clear();
   cpe_link_.clear();
   fsy_link_.clear();
   ain_expected.clear();
@@ -84,12 +86,14 @@ void Top::flush_unit(unsigned unit, const TopControls& controls) {
       eq_.flush();
       eq_link_.clear();
       eq_marks_.clear();
+      eq_reloads_.clear();
       eq_expected.clear();
       break;
     case top_cfe:
       cfe_.reset();
       cfe_link_.clear();
       cfe_marks_.clear();
+      cfe_reloads_.clear();
       cfe_expected.clear();
       break;
     case top_cpe:
@@ -132,6 +136,8 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
   SymBeat cpe_in;
   bool cfe_mark = false;
   bool cpe_mark = false;
+  bool cfe_reload = false;
+  bool cpe_reload = false;
   SymBeat fsy_in;
   FrmBeat llr_in;
   have[top_ain] = input_valid[top_ain];
@@ -143,11 +149,15 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
   if (have[top_cfe]) {
     cfe_mark = eq_marks_.front();
     eq_marks_.pop_front();
+    cfe_reload = eq_reloads_.front();
+    eq_reloads_.pop_front();
   }
   if (input_valid[top_cpe]) have[top_cpe] = take(cfe_link_, top_cpe, cpe_in);
   if (have[top_cpe]) {
     cpe_mark = cfe_marks_.front();
     cfe_marks_.pop_front();
+    cpe_reload = cfe_reloads_.front();
+    cfe_reloads_.pop_front();
   }
   if (input_valid[top_fsy]) have[top_fsy] = take(cpe_link_, top_fsy, fsy_in);
   if (input_valid[top_llr]) have[top_llr] = take(fsy_link_, top_llr, llr_in);
@@ -179,6 +189,7 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
   if (have[top_eq] && !flush[top_eq] && eq_.step(eq_in, mode, controls.eq_cfg, controls.eq_ctl, controls.fade, sym)) {
     eq_link_.push_back(sym);
     eq_marks_.push_back(eq_.exchange());
+    eq_reloads_.push_back(eq_.reload_mark());
     eq_expected.push_back(sym);
   }
   eq_.map_cycle(controls.eq_map, input_valid[top_eq] && !flush[top_eq], flush[top_eq]);
@@ -188,6 +199,8 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     const Cfe::Out out = cfe_.step(cfe_in, mode, controls.cfe_cfg, controls.cfe_ctl, controls.fade, cfe_mark);
     cfe_link_.push_back(out.beat);
     cfe_marks_.push_back(out.exchange);
+    // nsy_cfe passes the reload mark on with its beat
+    cfe_reloads_.push_back(cfe_reload);
     cfe_expected.push_back(out.beat);
   }
 
@@ -198,7 +211,7 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     bool causal_valid = false;
     Cpe::Out out;
     Cpe::Causal causal;
-    cpe_.step(cpe_in, mode, controls.cpe_cfg, controls.fade, out_valid, out, causal_valid, causal, cpe_mark);
+    cpe_.step(cpe_in, mode, controls.cpe_cfg, controls.fade, out_valid, out, causal_valid, causal, cpe_mark, cpe_reload);
     if (out_valid) {
       cpe_link_.push_back(out.beat);
       cpe_expected.push_back(out.beat);

@@ -115,6 +115,9 @@ class Top {
   // stream exchange marks, one per beat of eq_link_ and cfe_link_
   std::deque<bool> eq_marks_;
   std::deque<bool> cfe_marks_;
+  // y row reload marks, alongside the exchange marks
+  std::deque<bool> eq_reloads_;
+  std::deque<bool> cfe_reloads_;
   std::deque<SymBeat> cpe_link_;
   std::deque<FrmBeat> fsy_link_;
 

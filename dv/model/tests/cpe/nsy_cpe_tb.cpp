@@ -19,6 +19,7 @@ struct Stimulus {
   bool valid = false;
   bool flush = false;
   bool exchange = false;
+  bool reload = false;
   SymBeat beat;
   CpeCfg cfg;
   Fade fade;
@@ -126,6 +127,7 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
     stim.valid = random.uniform() >= test.gap;
     stim.flush = false;
     stim.exchange = false;
+    stim.reload = false;
     stim.amb.valid = false;
     test.drive(accepted, random, stim);
 
@@ -138,6 +140,7 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
     dut->cfe_cpe_valid = stim.valid;
     to_port(stim.beat, dut->cfe_cpe_beat);
     dut->cfe_cpe_exchange = stim.exchange;
+    dut->cfe_cpe_reload = stim.reload;
     dut->amb_valid = stim.amb.valid;
     dut->amb_quadrant_x = stim.amb.quadrant[0];
     dut->amb_quadrant_y = stim.amb.quadrant[1];
@@ -167,7 +170,7 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
     Cpe::Out out;
     Cpe::Causal causal;
     if (take) {
-      model.step(stim.beat, test.mode, stim.cfg, stim.fade, out_valid, out, causal_valid, causal, stim.exchange);
+      model.step(stim.beat, test.mode, stim.cfg, stim.fade, out_valid, out, causal_valid, causal, stim.exchange, stim.reload);
       if (out_valid) history.push_back(out);
       ++accepted;
     }
@@ -465,6 +468,29 @@ int main(int argc, char** argv) {
                        source->fill(random, stim.beat, mode_dp(mode));
                        stim.beat.side.tag = static_cast<uint16_t>(n);
                        stim.beat.side.fade = random.range(0, 399) == 0;
+                     },
+                     nullptr,
+                     [](bool emitting, const std::vector<Cpe::Out>&, nsy_cmp::Random& random) {
+                       return random_report(emitting, random, 0.6, 0.004);
+                     }});
+  }
+
+  // y row reload marks of nsy_eq, also on idle and flush cycles, with exchanges, reports and
+  // hand-overs, in every mode so the mark is also seen ignored in SP modes
+  for (int round = 0; round < 4; ++round) {
+    const Mode mode = static_cast<Mode>(round);
+    auto source = std::make_shared<SymbolSource>(mode_qpsk(mode), 0.4 + 0.1 * round, 2.0 * M_PI * 1e-4, 25.0);
+    cases.push_back({"reload_random_" + std::to_string(round), mode, 490 + static_cast<uint64_t>(round), 3000, 0.3,
+                     [source, mode](uint64_t n, nsy_cmp::Random& random, Stimulus& stim) {
+                       stim.cfg.win_len = 32;
+                       stim.cfg.pilots_on = (n / 1000) % 2 == 0;
+                       random_handover(random, stim, 200, mode_qpsk(mode));
+                       stim.exchange = random.range(0, 99) == 0;
+                       stim.reload = random.range(0, 149) == 0;
+                       stim.flush = n > 0 && random.range(0, 2499) == 0;
+                       if (!stim.valid) return;
+                       source->fill(random, stim.beat, mode_dp(mode));
+                       stim.beat.side.tag = static_cast<uint16_t>(n);
                      },
                      nullptr,
                      [](bool emitting, const std::vector<Cpe::Out>&, nsy_cmp::Random& random) {
