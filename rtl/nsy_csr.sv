@@ -45,7 +45,7 @@ module nsy_csr
 
   localparam int unsigned WORD_W = APB_DATA_W;
   localparam int unsigned STRB_W = APB_DATA_W / 8;
-  localparam int unsigned IRQ_W = 11;
+  localparam int unsigned IRQ_W = 12;
   localparam logic [WORD_W-1:0] BLOCK_ID = 32'h4E53_5944;
   localparam logic [WORD_W-1:0] BLOCK_VERSION = 32'h0001_0000;
   localparam logic [APB_ADDR_W-1:0] COMMAND_ADDR = 16'h000C;
@@ -151,6 +151,7 @@ module nsy_csr
     S_STAT_REACQS,
     S_STAT_TIMEOUTS,
     S_STAT_GATE_DROPS,
+    S_STAT_RELOADS,
     S_CAPTURE_STATUS,
     STS_WORDS
   } sts_index_e;
@@ -169,7 +170,7 @@ module nsy_csr
   function automatic cfg_word_t cfg_word(input cfg_index_e index);
     case (index)
       W_CTRL: return '{16'h0008, 1'b0, 32'h0000_0003, 32'h0000_0003};
-      W_IRQ_ENABLE: return '{16'h0014, 1'b0, 32'h0000_07FF, 32'h0000_0000};
+      W_IRQ_ENABLE: return '{16'h0014, 1'b0, 32'h0000_0FFF, 32'h0000_0000};
       W_MODE: return '{16'h0100, 1'b1, 32'h0000_0703, 32'h0000_0000};
       W_NCO_FREQ: return '{16'h0104, 1'b1, 32'hFFFF_FFFF, 32'h0000_0000};
       W_TR_STEP: return '{16'h0108, 1'b1, 32'hFFFF_FFFF, 32'h8000_0000};
@@ -189,7 +190,7 @@ module nsy_csr
       W_POL: return '{16'h0210, 1'b0, 32'hFFFF_03FF, 32'h0800_0064};
       W_TR_ACQ: return '{16'h0214, 1'b0, 32'h001F_1F1F, 32'h000E_1509};
       W_TR_TRK: return '{16'h0218, 1'b0, 32'h0000_1F1F, 32'h0000_1B0C};
-      W_EQ: return '{16'h021C, 1'b0, 32'h1F1F_7F1F, 32'h0007_0005};
+      W_EQ: return '{16'h021C, 1'b0, 32'h1F1F_7F1F, 32'h1007_0005};
       W_CFE: return '{16'h0220, 1'b0, 32'h0FFF_FFFF, 32'h0490_C215};
       W_CPE: return '{16'h0224, 1'b0, 32'h0000_00FF, 32'h0000_0020};
       W_FSY: return '{16'h0228, 1'b0, 32'h003F_FFFF, 32'h0030_4260};
@@ -266,6 +267,7 @@ module nsy_csr
       S_STAT_REACQS: return 16'h04B8;
       S_STAT_TIMEOUTS: return 16'h04BC;
       S_STAT_GATE_DROPS: return 16'h04C0;
+      S_STAT_RELOADS: return 16'h04C4;
       S_CAPTURE_STATUS: return 16'h0804;
       STS_WORDS: return 16'hFFFF;
       default: return 16'hFFFF;
@@ -587,6 +589,7 @@ module nsy_csr
 
   // interrupts
   assign irq_cause = {
+    sup_csr_sts.ev_reload,
     capture_done,
     sup_csr_sts.ev_reacq,
     tr_sup_sts.slip || cpe_sup_sts.slip,
@@ -681,6 +684,7 @@ module nsy_csr
     sts_word[S_STAT_REACQS] = sup_csr_sts.stat_reacqs;
     sts_word[S_STAT_TIMEOUTS] = sup_csr_sts.stat_timeouts;
     sts_word[S_STAT_GATE_DROPS] = sup_csr_sts.stat_gate_drops;
+    sts_word[S_STAT_RELOADS] = sup_csr_sts.stat_reloads;
     sts_word[S_CAPTURE_STATUS] = {3'd0, capture_start, 13'd0, capture_half, capture_state};
   end
 

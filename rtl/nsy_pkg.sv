@@ -289,6 +289,7 @@ package nsy_pkg;
     logic dd_en;
     logic freeze;
     logic ortho;
+    logic dd_wait;
   } eq_ctl_t;
 
   typedef struct packed {
@@ -296,6 +297,7 @@ package nsy_pkg;
     logic dispersion_valid;
     logic dd_active;
     logic [4:0] dd_step;
+    logic reload;
   } eq_sts_t;
 
   // equalizer tap window, tap index 7b + i for branch b = xx, xy, yx, yy and tap i
@@ -510,6 +512,7 @@ package nsy_pkg;
     logic ev_timeout;
     logic ev_stamp;
     logic ev_reacq;
+    logic ev_reload;
     // statistics snapshot
     logic [31:0] stat_frames;
     logic [31:0] stat_erased_frames;
@@ -520,6 +523,7 @@ package nsy_pkg;
     logic [31:0] stat_reacqs;
     logic [31:0] stat_timeouts;
     logic [31:0] stat_gate_drops;
+    logic [31:0] stat_reloads;
   } sup_sts_t;
 
   // register file outputs

@@ -373,6 +373,7 @@ module csr_tb;
     sup_csr_sts.ev_timeout = 1'b0;
     sup_csr_sts.ev_stamp = 1'b0;
     sup_csr_sts.ev_reacq = 1'b0;
+    sup_csr_sts.ev_reload = 1'b0;
     tr_sup_sts.slip = 1'b0;
     cpe_sup_sts.slip = 1'b0;
   endtask
@@ -542,6 +543,7 @@ module csr_tb;
       6: sup_csr_sts.ev_stamp = 1'b1;
       7: llr_sup_sts.drop_count = llr_sup_sts.drop_count + 1;
       8: tr_sup_sts.slip = 1'b1;
+      11: sup_csr_sts.ev_reload = 1'b1;
       default: sup_csr_sts.ev_reacq = 1'b1;
     endcase
     @(negedge clk);
@@ -553,6 +555,7 @@ module csr_tb;
     sup_csr_sts.ev_timeout = 1'b0;
     sup_csr_sts.ev_stamp = 1'b0;
     sup_csr_sts.ev_reacq = 1'b0;
+    sup_csr_sts.ev_reload = 1'b0;
     tr_sup_sts.slip = 1'b0;
   endtask
 
@@ -831,14 +834,15 @@ module csr_tb;
     for (int b = 0; b < 10; b++) begin
       pulse_cause(b);
     end
-    read_expect(irq_addr, 32'h3FF, "every cause");
+    pulse_cause(11);
+    read_expect(irq_addr, 32'hBFF, "every cause");
     check(!irq, "irq while disabled");
-    reg_write(offset_irq_enable(), 32'h3FF, 4'hF, 1'b0);
+    reg_write(offset_irq_enable(), 32'hBFF, 4'hF, 1'b0);
     @(negedge clk);
     check(irq, "irq two clocks after enabling");
-    reg_write(irq_addr, 32'h0000_030F, 4'h1, 1'b0);
-    read_expect(irq_addr, 32'h3F0, "clear of the strobed byte");
-    reg_write(irq_addr, 32'h0000_03F0, 4'h3, 1'b0);
+    reg_write(irq_addr, 32'h0000_0B0F, 4'h1, 1'b0);
+    read_expect(irq_addr, 32'hBF0, "clear of the strobed byte");
+    reg_write(irq_addr, 32'h0000_0BF0, 4'h3, 1'b0);
     read_expect(irq_addr, 32'h0, "clear of two bytes");
     @(negedge clk);
     check(!irq, "irq after clearing");
