@@ -27,10 +27,10 @@ PILOT_SPACING = 64
 # frames skipped after the first frame delivered in SUP_TRACK, so errors are counted in steady tracking
 SETTLE_FRAMES = 16
 SYMBOL_RATE = 2.5e9
-# EQ register at start: the reset value (CMA tracking) or the same with DD_LMS set
-EQ_RESET = 0x00070005
+# EQ register at start: the reset value (DD-LMS tracking) or the same with DD_LMS clear
+EQ_RESET = 0x10070005
 EQ_DD_LMS = 1 << 28
-EQ_SETTINGS = {"cma": EQ_RESET, "dd": EQ_RESET | EQ_DD_LMS}
+EQ_SETTINGS = {"cma": EQ_RESET & ~EQ_DD_LMS, "dd": EQ_RESET}
 SAMPLES_PER_SYMBOL = nsy_float_rx.CONVERTER_RATE / SYMBOL_RATE
 
 
@@ -185,8 +185,8 @@ def main():
                         help="run one part, the fade part then takes its nominal level from --nominal-db")
     parser.add_argument("--nominal-db", type=float, default=None,
                         help="Es/N0 of the BER 1e-3 point for the fades, when acceptance 1 is not run")
-    parser.add_argument("--eq", choices=tuple(EQ_SETTINGS), default="cma",
-                        help="equalizer tracking setting of the RTL runs, cma (EQ reset value) or dd (EQ.DD_LMS set)")
+    parser.add_argument("--eq", choices=tuple(EQ_SETTINGS), default="dd",
+                        help="equalizer tracking setting of the RTL runs, dd (EQ reset value) or cma (EQ.DD_LMS clear)")
     parser.add_argument("--seed", type=int, default=21)
     args = parser.parse_args()
     args.eq_mismatches = []

@@ -8,8 +8,8 @@ ACCEPT_CHANNEL := $(ACCEPT_DIR)/nsy_accept_channel
 ACCEPT_MODE ?= full
 # all, sp-bpsk, dp-qpsk, fade or acquire (acceptance 3, the run of test-top-range-acquire)
 ACCEPT_ONLY ?= all
-# equalizer tracking of the RTL runs: cma (EQ reset value) or dd (EQ.DD_LMS set)
-ACCEPT_EQ ?= cma
+# equalizer tracking of the RTL runs: dd (EQ reset value) or cma (EQ.DD_LMS clear)
+ACCEPT_EQ ?= dd
 
 $(ACCEPT_CHANNEL): dv/accept/nsy_accept_channel.cpp dv/env/nsy_tx.cpp dv/env/nsy_channel.cpp dv/env/nsy_tx.h dv/env/nsy_channel.h
 	@mkdir -p $(dir $@)

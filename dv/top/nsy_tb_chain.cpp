@@ -304,6 +304,7 @@ class Chain {
   unsigned sup_state() const { return PROBE(sup_state); }
   long eq_inputs() const { return eq_inputs_; }
   bool carrier_gear() const { return PROBE(cfe_track); }
+  bool dd_started() const { return PROBE(eq_dd_en) && !PROBE(eq_dd_wait); }
   const ChainSetup& setup() const { return setup_; }
   Top& model() { return model_; }
 
@@ -934,13 +935,15 @@ void overrides(ChainSetup& setup) {
 
 }  // namespace
 
-int run_chain(uint64_t seed) {
+int run_chain(uint64_t seed, bool cma_tracking) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
   ChainSetup setup;
   setup.seed = seed;
+  if (cma_tracking) setup.eq = NSY_EQ_RESET & ~NSY_EQ_DD_LMS_MASK;
   overrides(setup);
+  std::printf("     equalizer tracking %s, EQ 0x%08x\n", (setup.eq & NSY_EQ_DD_LMS_MASK) ? "DD-LMS" : "CMA", setup.eq);
   std::printf(
       "     SP-BPSK 2.5 GBaud from cold: %+.0f ppm, carrier %.1f MHz (Rs/8 at the default, BPSK estimator range Rs/4), "
       "linewidth %.0f kHz per laser, random polarization, Es/N0 %.1f dB, frame %u, N_cw %u,\n"
@@ -1829,6 +1832,99 @@ int run_taps(uint64_t seed) {
     check_ber(score, counts, 1e-3, 4096, "after the load in tracking");
     score.check(chain.tracking(), "still in SUP_TRACK");
     common_finish(score, tally, bench, chain, from);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}
+
+// DP-QPSK with the Y row of the equalizer loaded as a copy of the X row in tracking, so both
+// rows carry one polarization: nsy_fsy reports the degenerate equalizer at the next preamble,
+// nsy_sup reloads the Y row, the reload is reported in the status, the statistics and the
+// interrupt status, and nsy_cpe erases the streams until a pilot resolves them again
+int run_degenerate(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup = feature_setup();
+  setup.mode = nsy_env::Mode::DpQpsk;
+  setup.carrier_hz = setup.symbol_rate / 16.0;
+  setup.pilots_on = true;
+  setup.pilot_spacing = 64;
+  setup.seed = seed;
+  overrides(setup);
+  std::printf("     DP-QPSK 2.5 GBaud, Es/N0 %.1f dB, pilots at %u, Y row loaded as a copy of the X row in tracking\n",
+              setup.esn0_db, setup.pilot_spacing);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    char text[240];
+    acquire(chain, bench, score, 120000, 2);
+    const bool started = chain.run_until([&] { return chain.dd_started(); }, 60000);
+    std::snprintf(text, sizeof(text), "DD-LMS started in SUP_TRACK (cycle %llu)",
+                  static_cast<unsigned long long>(bench.cycle()));
+    std::printf("     %s\n", text);
+    score.check(started && chain.tracking(), text);
+    run_to_time(chain, chain.channel().time() + 2.0 * setup.frame_len / setup.symbol_rate);
+
+    // statistics and interrupt status from here on
+    bench.apb().write(NSY_COMMAND_OFFSET, NSY_COMMAND_SNAPSHOT_MASK);
+    bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_MASK);
+    score.check(!(read_reg(chain, NSY_IRQ_STATUS_OFFSET) & NSY_IRQ_STATUS_RELOAD_MASK), "no reload before the load");
+
+    // hyx takes hxx and hyy takes hxy
+    TapSet taps{};
+    score.check(snapshot_taps(chain, bench, taps), "snapshot of the adapted taps");
+    TapSet copied = taps;
+    for (unsigned tap = 0; tap < 7; ++tap) {
+      copied[2 * 7 + tap] = taps[0 * 7 + tap];
+      copied[3 * 7 + tap] = taps[1 * 7 + tap];
+    }
+    score.check(write_taps(chain, bench, copied), "staging writes of the degenerate taps");
+    const double loaded_at = chain.channel().time();
+    load_taps(chain, bench, score, "degenerate rows in SUP_TRACK");
+
+    // the reload follows the next preamble hit
+    double reload_at = 0.0;
+    const bool reported = chain.run_until(
+        [&] {
+          if (!(read_reg(chain, NSY_IRQ_STATUS_OFFSET) & NSY_IRQ_STATUS_RELOAD_MASK)) return false;
+          reload_at = chain.channel().time();
+          return true;
+        },
+        4 * setup.frame_len);
+    std::snprintf(text, sizeof(text), "IRQ_STATUS.RELOAD set %.2f us after the load",
+                  (reload_at - loaded_at) * 1e6);
+    std::printf("     %s\n", text);
+    score.check(reported, text);
+    bench.apb().write(NSY_COMMAND_OFFSET, NSY_COMMAND_SNAPSHOT_MASK);
+    const uint32_t reloads = read_reg(chain, NSY_STAT_RELOADS_OFFSET);
+    std::snprintf(text, sizeof(text), "STAT_RELOADS %u after the load", reloads);
+    std::printf("     %s\n", text);
+    score.check(reloads == 1, text);
+
+    // two frames after the reload for the erasures, then eight frames for the BER
+    const double frame = setup.frame_len / setup.symbol_rate;
+    const double settled = reload_at + 2.0 * frame;
+    const double until = settled + 8.0 * frame;
+    run_to_time(chain, until + 2e-6);
+    const Counts degenerate = counts_between(chain, loaded_at, reload_at);
+    const Counts after = counts_between(chain, reload_at, settled);
+    std::printf("     between the load and the reload: %ld errors, %ld zero LLRs in %ld\n", degenerate.errors,
+                degenerate.zeros, degenerate.llrs);
+    std::snprintf(text, sizeof(text), "two frames after the reload: %ld errors, %ld zero LLRs in %ld", after.errors,
+                  after.zeros, after.llrs);
+    std::printf("     %s\n", text);
+    score.check(after.zeros >= 64 && after.llrs > 0 &&
+                    static_cast<double>(after.errors) < 1e-3 * static_cast<double>(after.llrs),
+                text);
+    check_ber(score, counts_between(chain, settled, until), 1e-3, 4096, "eight frames after the reload");
+    score.check(chain.tracking(), "still in SUP_TRACK");
+    bench.apb().write(NSY_COMMAND_OFFSET, NSY_COMMAND_SNAPSHOT_MASK);
+    std::snprintf(text, sizeof(text), "STAT_RELOADS %u over the recovery", read_reg(chain, NSY_STAT_RELOADS_OFFSET));
+    std::printf("     %s\n", text);
+    common_finish(score, tally, bench, chain, settled);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
   score.passed += tally.passed();

@@ -61,6 +61,7 @@ inline TopControls probe_controls(const Vnsy_top& top_) {
   c.eq_ctl.dd_en = PROBE(eq_dd_en);
   c.eq_ctl.freeze = PROBE(eq_freeze);
   c.eq_ctl.ortho = PROBE(eq_ortho);
+  c.eq_ctl.dd_wait = PROBE(eq_dd_wait);
   c.eq_map = from_port<EqMap>(PROBE(eq_map));
   c.eq_tap.snap = PROBE(eq_tap_snap);
   c.eq_tap.load = PROBE(eq_tap_load);

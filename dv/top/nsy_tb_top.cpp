@@ -12,7 +12,7 @@
 #include "nsy_tb_csr_watch.h"
 #include "nsy_tx.h"
 
-int run_chain(uint64_t seed);
+int run_chain(uint64_t seed, bool cma_tracking);
 int run_ber(int argc, char** argv);
 int run_fade(uint64_t seed, bool pilot_resume, double length, double ramp);
 int run_fade_slow(uint64_t seed);
@@ -26,6 +26,7 @@ int run_pilots(uint64_t seed, uint32_t spacing);
 int run_stall(uint64_t seed);
 int run_taps(uint64_t seed);
 int run_dual_offset(uint64_t seed);
+int run_degenerate(uint64_t seed);
 int run_doppler(uint64_t seed);
 int run_nco_handover(uint64_t seed);
 int run_sweep_alias(uint64_t seed);
@@ -335,7 +336,8 @@ int main(int argc, char** argv) {
   std::string test = argc > 1 ? argv[1] : "reset";
   uint64_t seed = argc > 2 ? std::strtoull(argv[2], nullptr, 0) : 1;
   if (test == "reset") return run_reset(seed);
-  if (test == "chain") return run_chain(seed);
+  if (test == "chain") return run_chain(seed, false);
+  if (test == "chain-cma") return run_chain(seed, true);
   if (test == "ber") return run_ber(argc, argv);
   if (test == "registers") return run_registers(seed);
   if (test == "fade") return run_fade(seed, false, 20e-6, 0.0);
@@ -353,6 +355,7 @@ int main(int argc, char** argv) {
   if (test == "dp-bpsk") return run_dual(seed, nsy_env::Mode::DpBpsk);
   if (test == "dp-bpsk-mixed") return run_dual_mixed(seed);
   if (test == "dp-swap") return run_dual_swap(seed);
+  if (test == "dp-degenerate") return run_degenerate(seed);
   if (test == "alpha-x") return run_alpha(seed, false);
   if (test == "alpha-y") return run_alpha(seed, true);
   if (test == "pilots-off") return run_pilots(seed, 0);

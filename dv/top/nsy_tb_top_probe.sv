@@ -206,6 +206,7 @@ module nsy_tb_top_probe
   logic probe_eq_dd_en  /*verilator public_flat_rd*/;
   logic probe_eq_freeze  /*verilator public_flat_rd*/;
   logic probe_eq_ortho  /*verilator public_flat_rd*/;
+  logic probe_eq_dd_wait  /*verilator public_flat_rd*/;
 
   assign probe_eq_cma_step  = csr_all_cfg.eq.cma_step;
   assign probe_eq_cma_decim = csr_all_cfg.eq.cma_decim;
@@ -218,6 +219,7 @@ module nsy_tb_top_probe
   assign probe_eq_dd_en     = sup_eq_ctl.dd_en;
   assign probe_eq_freeze    = sup_eq_ctl.freeze;
   assign probe_eq_ortho     = sup_eq_ctl.ortho;
+  assign probe_eq_dd_wait   = sup_eq_ctl.dd_wait;
 
   // eq tap window
   logic probe_eq_tap_snap  /*verilator public_flat_rd*/;

@@ -20,7 +20,7 @@ TOP_FLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-initial uniq
 	-CFLAGS "-O1 -std=c++17 -I$(CURDIR)/sw -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/model/tests/common -I$(CURDIR)/dv/env -I$(MODEL_GEN_DIR)"
 
 # test-top-fade-slow and test-top-fade-long run outside CI, see doc/verification.rst
-TOP_TESTS += test-top-reset test-top-chain \
+TOP_TESTS += test-top-reset test-top-chain test-top-chain-cma \
 	test-top-fade \
 	test-top-fade-pilot \
 	test-top-fade-doppler \
@@ -32,6 +32,7 @@ TOP_TESTS += test-top-reset test-top-chain \
 	test-top-dp-bpsk \
 	test-top-dp-bpsk-mixed \
 	test-top-dp-swap \
+	test-top-dp-degenerate \
 	test-top-dp-offset \
 	test-top-doppler \
 	test-top-nco-handover \
@@ -56,12 +57,16 @@ $(TOP_BIN): $(shell syn/expand_f.py $(RTL_DIR)/nsy_top.f 2>/dev/null) $(TOP_CHEC
 	flock $(TOP_OBJ)/.build.lock $(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) -F $(RTL_DIR)/nsy_top.f $(TOP_CHECKERS) $(TOP_BENCH_SV) \
 	  $(addprefix $(CURDIR)/,$(TOP_BENCH_CPP) $(TOP_MODEL_CPP) $(TOP_ENV_CPP)) -o Vnsy_top
 
-.PHONY: test-top-reset test-top-chain test-top-fade test-top-fade-pilot test-top-fade-slow test-top-jump-bpsk-pi test-top-jump-qpsk-half-pi test-top-jump-qpsk-pi test-top-slip-in-fade test-top-dp-qpsk test-top-dp-bpsk test-top-dp-bpsk-mixed test-top-dp-swap test-top-dp-offset test-top-doppler test-top-nco-handover test-top-noisy-pilot test-top-fade-long test-top-alpha-x test-top-alpha-y test-top-pilots-off test-top-pilots-16 test-top-pilots-4096 test-top-registers test-top-stall test-top-taps test-top-fade-doppler test-top-sweep-alias test-top-capture test-top-capture-symbols
+.PHONY: test-top-reset test-top-chain test-top-chain-cma test-top-fade test-top-fade-pilot test-top-fade-slow test-top-jump-bpsk-pi test-top-jump-qpsk-half-pi test-top-jump-qpsk-pi test-top-slip-in-fade test-top-dp-qpsk test-top-dp-bpsk test-top-dp-bpsk-mixed test-top-dp-swap test-top-dp-degenerate test-top-dp-offset test-top-doppler test-top-nco-handover test-top-noisy-pilot test-top-fade-long test-top-alpha-x test-top-alpha-y test-top-pilots-off test-top-pilots-16 test-top-pilots-4096 test-top-registers test-top-stall test-top-taps test-top-fade-doppler test-top-sweep-alias test-top-capture test-top-capture-symbols
 test-top-reset: $(TOP_BIN)
 	$(TOP_BIN) reset 1 +verilator+rand+reset+2 +verilator+seed+7
 
 test-top-chain: $(TOP_BIN)
 	$(TOP_BIN) chain 11 +verilator+rand+reset+2 +verilator+seed+7
+
+# the same chain with CMA tracking, EQ.DD_LMS clear
+test-top-chain-cma: $(TOP_BIN)
+	$(TOP_BIN) chain-cma 11 +verilator+rand+reset+2 +verilator+seed+7
 
 
 test-top-fade: $(TOP_BIN)
@@ -99,6 +104,9 @@ test-top-dp-bpsk-mixed: $(TOP_BIN)
 
 test-top-dp-swap: $(TOP_BIN)
 	$(TOP_BIN) dp-swap 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-dp-degenerate: $(TOP_BIN)
+	$(TOP_BIN) dp-degenerate 3 +verilator+rand+reset+2 +verilator+seed+7
 
 test-top-alpha-x: $(TOP_BIN)
 	$(TOP_BIN) alpha-x 3 +verilator+rand+reset+2 +verilator+seed+7
