@@ -643,7 +643,8 @@ module nsy_fsy_fly
           fsy_sup_sts.start_mu   <= fire_side.mu;
           fsy_sup_sts.start_lane <= fire_lane;
         end
-        if (handover) begin
+        // every detection and hit, also a hit that makes no hand-over
+        if (detect || hit) begin
           fsy_sup_sts.degenerate <= handover_info.degen;
         end
       end
