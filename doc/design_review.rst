@@ -1783,10 +1783,15 @@ onwards.
        not the CMA tracking setting of the measured runs, and no run
        separates the taps from the carrier gear.
      - should fix
-     - Open. CMA tracking in the interval needs an ``nsy_eq`` control that
-       the unit does not have. The causes are not separated (known issues).
-     - ``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept`` and single points
-       (verification chapter, known issues).
+     - ``nsy_eq`` has the control ``dd_wait``, and ``nsy_sup`` gears the
+       equalizer to its tracking setting at carrier lock in every format and
+       holds ``dd_wait`` high until the DD start, so the interval runs CMA
+       tracking. Chain runs at the earlier revision placed the faults of the
+       DD chain runs in the CMA acquisition step of the interval, not in the
+       DD update (``nsy_eq`` chapter, Verification).
+     - ``test-sup`` DD start case, ``test-eq`` case ``dd_wait``, ``cmp-eq``
+       cases ``random_cfg`` and ``track_switch``, ``test-top-chain`` and
+       ``test-top-chain-cma``.
    * - D3
      - The carrier settle counter starts at ``SUP_CMA``, so when it has
        expired at carrier lock the DD start falls at carrier lock again.
@@ -1800,15 +1805,23 @@ onwards.
        the fade, so DD updates resume after the hold with a stale ψ. The same
        follows every fade in DD tracking.
      - should fix
-     - Open, in ``nsy_eq`` (known issues).
-     - Not run.
+     - A faded beat loads the DD settle counter, which counts only while the
+       DD hold is over, and the held windows of a pending settle load ψ from
+       ``nsy_cpe``, so DD updates resume after the hold and 64 settling
+       windows with a fresh phase reference.
+     - ``test-eq`` case ``dd_hold`` and ``cmp-eq`` cases ``dd_hold`` and
+       ``random_cfg``, bit for bit against the model.
    * - D5
      - In DP modes CMA now runs into ``SUP_TRACK``, so the degenerate
        detector can reload the Y row while LLRs are delivered. An ``ortho``
        reload after the DD start keeps the old ψ and starts no settle.
      - should fix
-     - Open, in ``nsy_eq`` (known issues).
-     - Not run.
+     - The equalizer leaves the CMA setting at carrier lock in every format,
+       so the detector stops there. A Y row reload, by the detector or by
+       ``ortho``, loads the DD hold and settle counters, so ψ of both rows is
+       taken again from ``nsy_cpe`` and settles before DD updates resume.
+     - ``test-eq`` case ``dd_hold`` with ``ortho`` runs, ``cmp-eq`` case
+       ``dd_hold``, ``test-top-dp-degenerate``.
    * - D6
      - ``EQ.DD_LMS`` was missing from the fields ``nsy_sup`` reads, and the
        gear had no set and clear rule or timing.
@@ -1827,9 +1840,61 @@ onwards.
      - A VV flag that clears in ``SUP_TRACK`` restarts nothing with the
        reset ``loss_mask``, so DD-LMS keeps updating on wrong decisions.
      - note
-     - Open. Software should add the VV flag to ``loss_mask`` with
-       ``EQ.DD_LMS`` set (known issues).
+     - The DD start condition includes the VV lock flag, so ``dd_wait``
+       rises while the flag is clear and the equalizer tracks by CMA until it
+       is set again.
+     - ``test-sup`` DD start case (VV flag cleared and set again in
+       ``SUP_TRACK``), checker assertion ``a_dd_after_cfe_gear``.
+
+Y row reload report and DD wait
+-------------------------------
+
+The ``nsy_eq``, ``nsy_sup``, ``nsy_cpe`` and ``nsy_cfe`` chapters with the
+reload report, the reload mark, ``dd_wait`` and the DD refresh were reviewed
+before the RTL was final. The review read the chapters only and ran nothing.
+The rows are numbered E1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - E1
+     - DP-QPSK with pilots off. A reload clears resolved in ``nsy_cpe``.
+       When the new Y lane needs no rotation, the next preamble hits give
+       zero quadrants, ``nsy_fsy`` makes no hand-over, and both streams stay
+       erased until the next fade or restart, while every lock flag stays
+       set.
+     - high
+     - Not fixed. The fix belongs to ``nsy_fsy``: a hand-over at a
+       preamble hit after unresolved beats, as after faded beats, or the
+       reload mark taken there as a fade. Listed in the known issues.
+     - Not run. ``test-top-dp-degenerate`` runs with pilots on.
+   * - E2
+     - DP-QPSK at BER 1e-3 with pilots on. The reload clears the one
+       resolved flag of ``nsy_cpe``, so the first pilot report decides both
+       lanes alone, also the X lane that did not change. A wrong single
+       pilot rotates it until four pilots confirm a correction.
+     - low
+     - Not fixed. A resolved flag per lane is not built. Listed in the
+       known issues.
      - Not run.
+   * - E3
+     - The field table gave ``eq_sts_t.reload`` for every reloading beat,
+       the section for the first beat of a run only.
+     - low
+     - The field text now refers to the run, as the section does.
+     - ``cmp-eq`` and ``test-eq`` compare the pulse with the model.
+   * - E4
+     - Verification chapter, known issues and these rows still described
+       the CMA default and the open D rows.
+     - medium
+     - Updated with this change.
+     - None needed.
 
 Timing gear steps, second review
 --------------------------------

@@ -56,14 +56,26 @@ Missed targets and failing tests
        figures were 1.1·10^-2, 2.0·10^-2 and 5 before
        sweep loads were repeated until the front NCO takes them, which
        changed the acquisition of this run.
-   * - ``test-top-chain`` sees one decision error
+   * - ``test-top-chain`` and ``test-top-chain-cma`` see one decision error
      - Every unit's output matches its model over both acquisitions, and one
-       hard decision of 67,105 is wrong at Es/N0 12 dB, in a codeword
-       delivered in SUP_TRACK (run with the gear steps of the nsy_tr chapter
-       and a model that follows them; before them it was one of 67,016, in
-       SUP_FRAME). The test requires zero. At 12 dB theory gives
+       hard decision is wrong at Es/N0 12 dB, in codeword 0 of the second
+       frame delivered in SUP_TRACK (transmitted frame 11): one of 67,105
+       with the reset DD-LMS tracking and one of 67,110 with CMA tracking.
+       The error lies some 10,000 cycles before the DD start, in the CMA
+       tracking interval that both tests run alike (run with the gear steps
+       of the nsy_tr chapter and a model that follows them; before them it
+       was one of 67,016, in SUP_FRAME). The test requires zero. At 12 dB theory gives
        about 10^-8, so the error comes from the implementation (clipping of
        the T/2 rails at the reset AGC target is one candidate).
+   * - ``cmp-csr`` capture case
+     - The case draws its status sources from one random stream, and the
+       reload interrupt cause and ``STAT_RELOADS`` added two sources, which
+       changed the stream. It then reads ``CAPTURE_RAM`` as 0xfe110185 in
+       clock 2,661 where the register model gives 0xfed10066. The register
+       model and RTL of the previous revision, unchanged, fail the same case
+       with seeds 62 to 68 (capture RAM words and ``CAPTURE_STATUS``) and
+       pass it with 61 and 69, so the mismatch lies in the capture path and
+       predates the new registers. It has not been traced further.
    * - No filter ahead of the T/2 resampling
      - Model runs attributed about 0.37 dB of the SP-BPSK loss at 2.88
        samples per symbol to it. The SP-BPSK loss target is met without it,
@@ -251,12 +263,12 @@ Features not built
        ``nsy_cpe`` catches the mismatch in simulation only. Ending the
        ``nsy_fsy`` correction on the mark, or fixing ``L_map`` at 48, is not
        built.
-   * - Y-row reload of a degenerate equalizer
-     - When ``nsy_sup`` reloads the Y row of ``nsy_eq`` after a degenerate
-       detection, lane 1 of ``nsy_cpe`` changes polarization with no mark and
-       stays resolved with its old rotation. Its symbols can be wrong and not
-       erased until four pilot reports confirm a correction or the next
-       preamble hit with a nonzero quadrant.
+   * - A resolved flag per ``nsy_cpe`` lane
+     - A Y row reload of ``nsy_eq`` clears the one resolved flag of
+       ``nsy_cpe``, so both streams are erased until the next hand-over or
+       pilot, and the first pilot report then decides the rotation of the X
+       lane alone although that lane did not change (design review E2).
+       Clearing only the lane fed by the Y row is not built.
    * - Concurrent acquisition steps and step timeouts per decimation band
      - The ``nsy_sup`` sequencer runs its acquisition steps one after the
        other with one set of timeouts. Acceptance 3 is met at seven of nine
@@ -399,48 +411,24 @@ Limits and weaknesses
    * - PRBS trust after a slip drop over a pilot is not run
      - ``test-fsy`` checks the rule after a position step only, and
        ``cmp-fsy`` drops 8 symbols with pilots on but never over a pilot.
-   * - A degenerate-detector reload of ``nsy_eq`` is not reported
-     - ``eq_sts_t`` has no reload event or count, so ``nsy_sup``, software and
-       the chain tests cannot tell that the Y row was replaced. The detector
-       also covers lags of one symbol only, assumes independent data on the
-       two polarizations and has no stability limit measured for DP-BPSK
-       below s = 5 (``nsy_eq`` chapter).
-   * - Equalizer tracking uses CMA by default
-     - DD-LMS is built and selected by ``EQ.DD_LMS``, which resets to 0 (CMA
-       tracking). ``nsy_sup`` starts it only after the ``nsy_cfe`` tracking
-       gear and 8,191 ticks from carrier lock, because a start at carrier
-       lock lost tracking in the SP-BPSK acceptance chain (BER 0.5 at 8, 10,
-       11 and 13 dB with ``dd_step`` 7). With that sequencing
-       ``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept`` meets the SP-BPSK
-       target (verification chapter), and single points of the same harness
-       (``Vnsy_top ber 21 <Es/N0> 100 2000000 1500000 16`` with
-       ``NSY_CHAIN_EQ`` 0x10070005) hold tracking at 8 dB (BER 4.3·10^-4 in
-       278,528 bits), 10 dB (25 errors in 2,000,128 bits) and 11 dB (3.5 errors) and make no error
-       in 2,000,128 bits at 13 dB. Whether the converging taps or the carrier
-       acquisition gains caused the earlier loss has not been separated.
-       ``test-top-chain`` run by hand with ``NSY_CHAIN_EQ`` 0x10070005 fails.
-       The first acquisition lost lock within 2,000 cycles of carrier lock
-       and restarted, the second made 26,351 errors in 54,916 decisions in
-       ``SUP_TRACK``, and the acquisition after its reset made none. Both
-       faults began before the DD start (at least 8,191 ticks, about 11,800
-       cycles at 0.69 ticks per cycle, after carrier lock), while the taps
-       adapted at ``cma_step`` and ``cma_decim``. The same run with DD-LMS
-       started at carrier lock kept lock in both acquisitions, with 454
-       errors in 66,213 decisions and then 4 in 62,494. CMA tracking in the
-       interval would need an ``nsy_eq`` control that the unit does not have.
-       In both DD runs the first acquisition swept to a front frequency of
-       337.5 MHz against 225 MHz with CMA tracking, which is not explained.
-       Besides these runs only the unit tests (``test-eq``) and the
-       ``test-sup`` sequencing case run DD-LMS.
-   * - Open DD-LMS start review items
-     - Rows D2, D4, D5 and D8 of the design review are not fixed. After a
-       fade or a DD start at a fade onset, ``nsy_eq`` resumes DD updates
-       after the hold with no new settle and ψ stale by the fade. In DP
-       modes the degenerate detector stays armed until the DD start, and an
-       ``ortho`` reload after it keeps the old ψ. A VV flag that clears in
-       ``SUP_TRACK`` does not stop DD-LMS with the reset ``loss_mask``, so
-       software should add the VV flag to it when ``EQ.DD_LMS`` is set.
-   * - DD-LMS phase references are old
+   * - Degenerate convergence in tracking
+     - The detector of ``nsy_eq`` runs in the CMA setting only, that is until
+       carrier lock, covers lags of one symbol, assumes independent data on
+       the two polarizations and has no stability limit measured for DP-BPSK
+       below s = 5 (``nsy_eq`` chapter). A degenerate convergence in
+       tracking is found by ``nsy_fsy`` at the next preamble hit, and until
+       then stream Y carries the data of X and is delivered as resolved
+       (``test-top-dp-degenerate`` prints the count of that interval).
+   * - No resolution after a reload with pilots off
+     - After a Y row reload ``nsy_cpe`` is unresolved until a hand-over or,
+       with pilots on, a pilot. With pilots off ``nsy_fsy`` hands over only at
+       a detection, at a preamble hit with a nonzero quadrant or after a
+       fade, so a reload whose new lane needs no rotation leaves both streams
+       erased with every lock flag set until the next fade or restart
+       (design review E1). The fix belongs to ``nsy_fsy`` (a hand-over after
+       unresolved beats, as after faded beats) and is not built.
+       ``test-top-dp-degenerate`` runs with pilots on.
+DDLMS_RESULTS_ROW   * - DD-LMS phase references are old
      - The extrapolated ``nsy_cfe`` phase is 15 beats old and the ``nsy_cpe``
        estimate that starts the residual phase tracker 33 beats, also with the
        5-beat ``nsy_cfe`` schedule, which would allow 11 and 29. The stability

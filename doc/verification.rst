@@ -68,7 +68,12 @@ Test targets
    * - ``test-top-chain``
      - CI
      - SP-BPSK acquisition from cold on the channel emulator, then a reset in
-       traffic and a second acquisition. Details below.
+       traffic and a second acquisition, with the reset ``EQ`` (DD-LMS
+       tracking). Details below.
+   * - ``test-top-chain-cma``
+     - CI
+     - The same with ``EQ.DD_LMS`` clear, the one top-level test of CMA
+       equalizer tracking.
    * - ``test-top-fade``, ``test-top-fade-pilot``
      - CI
      - Fade ride-through, described below.
@@ -124,6 +129,16 @@ Test targets
      - As above with a fixed polarization state: DP-BPSK received as
        (x + jy)/√2 and (x - jy)/√2, DP-QPSK with X and Y swapped, and DP-QPSK
        with Y sent one symbol after X.
+   * - ``test-top-dp-degenerate``
+     - CI
+     - DP-QPSK with pilots at 64. After the DD start in SUP_TRACK the Y row
+       of the equalizer is loaded as a copy of the X row through the tap
+       window, so both rows carry one polarization. ``IRQ_STATUS.RELOAD``
+       must be set within four frames and ``STAT_RELOADS`` must count one
+       reload. The two frames after the reload must carry at least 64 zero
+       LLRs (the erased streams) and fewer wrong hard decisions than 10^-3
+       of their LLRs, the eight frames after them a BER below 10^-3, and the
+       run stays in SUP_TRACK with every unit model comparison passing.
    * - ``test-top-doppler``
      - CI
      - SP-BPSK with a carrier ramp of 2·10^-6 cycles per symbol squared
@@ -245,7 +260,8 @@ Test targets
        and the floating-point chain, DP-QPSK through the RTL) and acceptance 2
        (fade recovery). ``ACCEPT_MODE=short`` runs fewer points and bits,
        ``ACCEPT_ONLY`` (``sp-bpsk``, ``dp-qpsk`` or ``fade``) runs one part,
-       and ``ACCEPT_EQ=dd`` runs the RTL with DD-LMS equalizer tracking.
+       and ``ACCEPT_EQ`` selects the RTL equalizer tracking, ``dd`` (the
+       reset ``EQ``, default) or ``cma`` (``EQ.DD_LMS`` clear).
    * - ``test-top-stamp-d1``, ``test-top-stamp-d64``,
        ``test-top-stamp-d64-narrow``
      - CI
@@ -715,8 +731,8 @@ of ``test-top-fade`` and places every LLR at the receive time of its symbol.
 * No codeword may be misframed (between 20 % and 80 % errors), and frame
   numbers must run on with whole frames.
 
-The RTL runs use CMA equalizer tracking (``EQ`` at its reset value) unless
-``ACCEPT_EQ=dd`` is given, which writes ``EQ`` with ``DD_LMS`` set at start.
+The RTL runs use DD-LMS equalizer tracking (``EQ`` at its reset value) unless
+``ACCEPT_EQ=cma`` is given, which writes ``EQ`` with ``DD_LMS`` clear at start.
 The harness reads ``EQ`` back after programming and prints it, and the script
 prints the setting and reports a run whose read-back differs from it as a
 miss.

@@ -75,8 +75,8 @@ Field                           Width  Meaning
 ``eq_sts_t.dd_active``          1      the newest window selected for update gave a DD update
 ``eq_sts_t.dd_step``            5      SNR-scaled step of the newest window selected for update
                                        in the DD setting
-``eq_sts_t.reload``             1      a Y row reload was applied with the beat accepted in the
-                                       previous cycle
+``eq_sts_t.reload``             1      high for one clock after a beat that starts a run of Y row
+                                       reloads (`Reload report`_)
 ``eq_tap_req_t.snap``           1      copy the taps into the snapshot in this cycle
 ``eq_tap_req_t.load``           1      request a load of the staging buffer into the taps
 ``eq_tap_req_t.write``          2      write ``data_re`` (bit 0) and ``data_im`` (bit 1) into
