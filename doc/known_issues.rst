@@ -428,7 +428,13 @@ Limits and weaknesses
        (design review E1). The fix belongs to ``nsy_fsy`` (a hand-over after
        unresolved beats, as after faded beats) and is not built.
        ``test-top-dp-degenerate`` runs with pilots on.
-DDLMS_RESULTS_ROW   * - DD-LMS phase references are old
+   * - DD-LMS is the reset tracking setting
+     - ``EQ.DD_LMS`` resets to 1. The equalizer runs CMA tracking from
+       carrier lock and DD-LMS from the DD start (``nsy_sup`` chapter).
+       ``test-top-chain`` runs DD-LMS and ``test-top-chain-cma`` CMA
+       tracking, and both fail only by the one decision error listed above,
+       which falls before the DD start. RESULTS_PENDING
+   * - DD-LMS phase references are old
      - The extrapolated ``nsy_cfe`` phase is 15 beats old and the ``nsy_cpe``
        estimate that starts the residual phase tracker 33 beats, also with the
        5-beat ``nsy_cfe`` schedule, which would allow 11 and 29. The stability

@@ -134,11 +134,13 @@ Test targets
      - DP-QPSK with pilots at 64. After the DD start in SUP_TRACK the Y row
        of the equalizer is loaded as a copy of the X row through the tap
        window, so both rows carry one polarization. ``IRQ_STATUS.RELOAD``
-       must be set within four frames and ``STAT_RELOADS`` must count one
-       reload. The two frames after the reload must carry at least 64 zero
-       LLRs (the erased streams) and fewer wrong hard decisions than 10^-3
-       of their LLRs, the eight frames after them a BER below 10^-3, and the
-       run stays in SUP_TRACK with every unit model comparison passing.
+       must be set within 4,096 cycles and ``STAT_RELOADS`` must count one
+       reload. From the load to two frames after the reload at least 64 LLRs
+       must be zero (the erased streams, whose symbols were received before
+       the reload reached the interrupt status). The two frames after the
+       reload and the eight frames after them must each have a BER below the
+       bound of ``test-top-dp-qpsk``, and the run stays in SUP_TRACK with
+       every unit model comparison passing.
    * - ``test-top-doppler``
      - CI
      - SP-BPSK with a carrier ramp of 2·10^-6 cycles per symbol squared

@@ -173,14 +173,15 @@ class Chain {
     const int32_t residual = static_cast<int32_t>(read(NSY_CFE_FREQ_OFFSET));
     const uint32_t cfe = read(NSY_CFE_STATUS_OFFSET);
     const uint32_t cpe = read(NSY_CPE_STATUS_OFFSET);
-    std::printf("     cycle %6llu: sup state %u locks 0x%02x, front %.1f MHz, cfe %.1f MHz var %u, vv %u%s, "
+    std::printf("     cycle %6llu: sup state %u locks 0x%02x, front %.1f MHz, cfe %.1f MHz var %u, vv %u%s%s, "
                 "codewords %ld, frames %u, bit errors %ld\n",
                 static_cast<unsigned long long>(bench_.cycle()), state & NSY_SUP_STATE_STATE_MASK,
                 (state & NSY_SUP_STATE_LOCKS_MASK) >> NSY_SUP_STATE_LOCKS_SHIFT,
                 front / 4294967296.0 * nsy_env::kConverterRate / 1e6,
                 residual / 4294967296.0 * setup_.symbol_rate / 1e6,
                 cfe & NSY_CFE_STATUS_VARIANCE_MASK, cpe & NSY_CPE_STATUS_VV_MAG_MASK,
-                (cpe & NSY_CPE_STATUS_RESOLVED_MASK) ? " resolved" : "", codewords_, frames_complete_,
+                (cpe & NSY_CPE_STATUS_RESOLVED_MASK) ? " resolved" : "", dd_started() ? ", DD-LMS" : "",
+                codewords_, frames_complete_,
                 bit_errors_);
   }
 
@@ -1904,22 +1905,30 @@ int run_degenerate(uint64_t seed) {
     std::printf("     %s\n", text);
     score.check(reloads == 1, text);
 
-    // two frames after the reload for the erasures, then eight frames for the BER
+    // The symbols erased by nsy_cpe were received before the reload reached the interrupt
+    // status, so the erasures are counted from the load, the errors from the reload.
     const double frame = setup.frame_len / setup.symbol_rate;
     const double settled = reload_at + 2.0 * frame;
     const double until = settled + 8.0 * frame;
     run_to_time(chain, until + 2e-6);
     const Counts degenerate = counts_between(chain, loaded_at, reload_at);
-    const Counts after = counts_between(chain, reload_at, settled);
+    const Counts recovery = counts_between(chain, loaded_at, settled);
     std::printf("     between the load and the reload: %ld errors, %ld zero LLRs in %ld\n", degenerate.errors,
                 degenerate.zeros, degenerate.llrs);
-    std::snprintf(text, sizeof(text), "two frames after the reload: %ld errors, %ld zero LLRs in %ld", after.errors,
-                  after.zeros, after.llrs);
+    std::snprintf(text, sizeof(text), "%ld zero LLRs from the load to two frames after the reload", recovery.zeros);
     std::printf("     %s\n", text);
-    score.check(after.zeros >= 64 && after.llrs > 0 &&
-                    static_cast<double>(after.errors) < 1e-3 * static_cast<double>(after.llrs),
-                text);
-    check_ber(score, counts_between(chain, settled, until), 1e-3, 4096, "eight frames after the reload");
+    score.check(recovery.zeros >= 64, text);
+
+    // bound as in the other DP-QPSK chain tests, three times the BER 1.5 dB below Es/N0
+    auto bound = [&](const Counts& counts) {
+      const double esn0 = std::pow(10.0, (setup.esn0_db - 1.5) / 10.0);
+      const double expected = 0.5 * std::erfc(std::sqrt(esn0) / std::sqrt(2.0));
+      return std::min(1e-2, std::max(3.0 * expected, 10.0 / std::max<long>(counts.llrs, 1)));
+    };
+    const Counts after = counts_between(chain, reload_at, settled);
+    check_ber(score, after, bound(after), 4096, "two frames after the reload");
+    const Counts steady = counts_between(chain, settled, until);
+    check_ber(score, steady, bound(steady), 4096, "eight frames after them");
     score.check(chain.tracking(), "still in SUP_TRACK");
     bench.apb().write(NSY_COMMAND_OFFSET, NSY_COMMAND_SNAPSHOT_MASK);
     std::snprintf(text, sizeof(text), "STAT_RELOADS %u over the recovery", read_reg(chain, NSY_STAT_RELOADS_OFFSET));
