@@ -430,10 +430,24 @@ Limits and weaknesses
        ``test-top-dp-degenerate`` runs with pilots on.
    * - DD-LMS is the reset tracking setting
      - ``EQ.DD_LMS`` resets to 1. The equalizer runs CMA tracking from
-       carrier lock and DD-LMS from the DD start (``nsy_sup`` chapter).
-       ``test-top-chain`` runs DD-LMS and ``test-top-chain-cma`` CMA
-       tracking, and both fail only by the one decision error listed above,
-       which falls before the DD start. RESULTS_PENDING
+       carrier lock and DD-LMS from the DD start, 8,191 clean ticks after
+       carrier lock with the carrier tracking gear and the VV flag (about
+       12,000 cycles at D = 1 and 2.88 samples per symbol). That start lies
+       beyond the end of every top-level test in CI except
+       ``test-top-chain`` (DD start near cycle 12,000 of each acquisition)
+       and ``test-top-dp-degenerate``, and fades pause the DD settle
+       counter, so the other tests run CMA tracking in ``SUP_TRACK``
+       whatever ``EQ.DD_LMS`` says. Their chain status lines show no DD
+       start. The acceptance points stop at 100 errors, and the DP-QPSK
+       points from 10 to 11.5 dB stop within 80,640 bits of the 16th frame
+       in ``SUP_TRACK``, before the DD start, so ``make ACCEPT_ONLY=dp-qpsk
+       accept`` measures the CMA tracking interval after lock. A DP-QPSK
+       point at 11 dB counted from the 80th frame in ``SUP_TRACK``
+       (``Vnsy_top ber 21 11.0 100 4000000 3000000 80 dp-qpsk``) gave
+       8.5·10^-4 (111 errors in 130,048 bits) with DD-LMS and 7.6·10^-4
+       (113 in 148,992) with ``NSY_CHAIN_EQ`` 0x00070005, against 1.9·10^-3
+       from the 16th frame in the acceptance run. ``test-top-chain-cma`` is
+       the one top-level test of CMA tracking.
    * - DD-LMS phase references are old
      - The extrapolated ``nsy_cfe`` phase is 15 beats old and the ``nsy_cpe``
        estimate that starts the residual phase tracker 33 beats, also with the

@@ -856,11 +856,37 @@ figures come from ``make accept``.
        from 8,256 symbols after the fade, no misframed codeword and no
        numbering error: met. Acceptance 3: table below.
    * - ``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept``
-     - With DD-LMS equalizer tracking (``EQ`` read back as 0x10070005 in
-       every run), started by ``nsy_sup`` after the carrier tracking gear
-       and 8,191 ticks from carrier lock, the RTL BER is 1.59·10^-3 at
-       7.0 dB and 8.47·10^-4 at 7.5 dB. Es/N0 at 10^-3 is 7.37 dB, a loss of
-       0.58 dB against the 1.0 dB target: met.
+     - Run on the revision before ``dd_wait``, when DD-LMS was not the
+       reset: the RTL BER is 1.59·10^-3 at 7.0 dB and 8.47·10^-4 at 7.5 dB.
+       Es/N0 at 10^-3 is 7.37 dB, a loss of 0.58 dB against the 1.0 dB
+       target: met.
+   * - Equalizer tracking change, targets run alone
+     - With the reset ``EQ`` (DD-LMS tracking, ``dd_wait``, the reload
+       report and mark), each run with ``make <target>``: ``test-eq`` (23
+       cases, with ``dd_wait``), ``cmp-eq`` (217 checks, with reload events
+       and marks compared), ``test-sup`` (35,187), ``test-cpe`` (113),
+       ``cmp-cpe`` (91, with the ``reload_random`` cases), ``test-csr``
+       (79,591), ``test-fsy`` (77) and ``cmp-fsy`` (161) pass, and
+       ``cmp-csr`` fails its capture case (30 passed, 1 failed, known
+       issues). Of the 41 top-level tests in CI, 31 pass with every unit
+       model comparison, among them ``test-top-dp-degenerate`` (28 checks).
+       ``test-top-chain`` and ``test-top-chain-cma`` (one decision error
+       each), ``test-top-sweep-alias``, ``-dp-swap``, ``-dp-offset``,
+       ``-fade-doppler``, ``-range-wrap``, ``-range-retune``,
+       ``-range-dec64`` and ``-stamp-d64`` fail with the figures of their
+       known issues. Only ``test-top-chain`` and ``test-top-dp-degenerate``
+       reach the DD start (known issues).
+   * - ``make ACCEPT_ONLY=sp-bpsk accept``, reset ``EQ``
+     - RTL (``EQ`` read back as 0x10070005) BER 1.91·10^-3 at 7.0 dB,
+       1.17·10^-3 at 7.5 dB and 5.25·10^-4 at 8.0 dB, each over at least
+       111 errors. Es/N0 at 10^-3 is 7.60 dB, a loss of 0.81 dB against the
+       1.0 dB target: met. Floating-point chain 7.05 dB, 0.26 dB.
+   * - ``make ACCEPT_ONLY=dp-qpsk accept``, reset ``EQ``
+     - RTL BER 5.15·10^-3 at 10 dB, 3.10·10^-3 at 10.5 dB, 1.90·10^-3 at
+       11 dB, 1.38·10^-3 at 11.5 dB and 6.37·10^-4 at 12 dB, each over at
+       least 111 errors. Es/N0 at 10^-3 is 11.71 dB, a loss of 1.91 dB
+       against the 1.5 dB target: missed. The points below 12 dB end before
+       the DD start (known issues).
 
 .. list-table::
    :header-rows: 1

@@ -5,9 +5,10 @@ nsy_eq is the polarization and channel equalizer of the receive chain. It is a
 2x2 butterfly of four complex FIR filters (hxx, hxy, hyx, hyy) with 7 T/2-spaced
 taps each, computing 8 output symbols per stream on every beat. The taps adapt
 by the constant modulus algorithm (CMA) on a programmable decimated subset of
-symbols during acquisition. After carrier lock they adapt by decision-directed
-LMS, with decisions taken on symbols derotated by the carrier phase that nsy_cfe
-and nsy_cpe feed back, and with a step that scales with the SNR estimate of
+symbols during acquisition. After carrier lock they adapt by CMA at the
+tracking step, and from the DD start by decision-directed LMS, with decisions
+taken on symbols derotated by the carrier phase that nsy_cfe and nsy_cpe feed
+back, and with a step that scales with the SNR estimate of
 nsy_llr. Both updates share one gradient, step and accumulation datapath. In SP
 modes only the hxx filter runs. A stream map behind the butterfly exchanges the
 two output streams and delays either by up to two symbols on request from

@@ -305,7 +305,10 @@ class Chain {
   unsigned sup_state() const { return PROBE(sup_state); }
   long eq_inputs() const { return eq_inputs_; }
   bool carrier_gear() const { return PROBE(cfe_track); }
-  bool dd_started() const { return PROBE(eq_dd_en) && !PROBE(eq_dd_wait); }
+  // the DD setting of nsy_eq: EQ.DD_LMS as written and the DD start of nsy_sup
+  bool dd_started() const {
+    return (setup_.eq & NSY_EQ_DD_LMS_MASK) && PROBE(eq_dd_en) && !PROBE(eq_dd_wait);
+  }
   const ChainSetup& setup() const { return setup_; }
   Top& model() { return model_; }
 
