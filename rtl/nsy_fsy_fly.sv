@@ -332,11 +332,12 @@ module nsy_fsy_fly
   logic handover_rot;
   logic handover_map;
 
-  // every detection and every hit with a rotation or after a fade hands over
+  // every detection and every hit with a rotation, after a fade or after a degenerate report
+  // hands over, the last because nsy_cpe erases its streams from the Y row reload on
   logic faded_since_q;
 
   assign handover_info = detect ? lane_info[det_lane] : dec_info_q;
-  assign handover = detect || (hit && (handover_quadrant != '0 || faded_since_q));
+  assign handover = detect || (hit && (handover_quadrant != '0 || faded_since_q || fsy_sup_sts.degenerate));
 
   always_comb begin
     logic [1:0] other_q;

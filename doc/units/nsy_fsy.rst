@@ -420,8 +420,12 @@ a fixed number of beats later.
 
 A hand-over is made at every detection in search, and at a preamble hit
 decided at step ``s`` when a quadrant is nonzero, when a beat tagged since
-the previous hand-over was faded. ``nsy_cpe`` resolves its streams only on a
-hand-over, so one is made even when every quadrant is zero. A stream exchange
+the previous hand-over was faded, or when ``fsy_sup_sts.degenerate`` is set
+from the previous detection or hit. ``nsy_cpe`` resolves its streams only on
+a hand-over, so one is made even when every quadrant is zero. After a
+degenerate report ``nsy_sup`` reloads the Y row of ``nsy_eq``, and
+``nsy_cpe`` erases its streams from the reload on, so the next hit must
+resolve them even when no rotation is needed. A stream exchange
 needs none, because ``nsy_cpe`` keeps the state of each stream across it. It reports a
 quadrant per stream (the A candidate's quadrant for its stream, the B quadrant
 for the other stream in DP modes, 0 for stream Y in SP modes and 0 when B is
@@ -578,8 +582,9 @@ DP degenerate equalizer
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``fsy_sup_sts.degenerate`` takes the degenerate flag of the chosen lane at
-every detection and hit, and holds it until the next one. When it is set no
-map is requested.
+every detection and hit, also at a hit that makes no hand-over, and holds it
+until the next one. When it is set no map is requested, and the next hit
+makes a hand-over.
 
 Timing to nsy_cpe
 -----------------

@@ -441,7 +441,8 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
         fly_.state = FsyState::lock;
         misses_ = 0;
         delta = 63 - static_cast<int64_t>(it->best.pos);
-        handover(s, it->best, faded_since_handover_, mode, cfg, result);
+        // after a degenerate report the next hit resolves the streams that nsy_cpe erased
+        handover(s, it->best, faded_since_handover_ || degenerate_, mode, cfg, result);
         degenerate_ = it->best.degenerate;
       } else if (!it->blind) {
         if (fly_.state == FsyState::verify) {
