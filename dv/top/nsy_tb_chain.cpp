@@ -1846,20 +1846,21 @@ int run_taps(uint64_t seed) {
 // DP-QPSK with the Y row of the equalizer loaded as a copy of the X row in tracking, so both
 // rows carry one polarization: nsy_fsy reports the degenerate equalizer at the next preamble,
 // nsy_sup reloads the Y row, the reload is reported in the status, the statistics and the
-// interrupt status, and nsy_cpe erases the streams until a pilot resolves them again
-int run_degenerate(uint64_t seed) {
+// interrupt status, and nsy_cpe erases the streams until a pilot or, with pilots off, the
+// hand-over at the next preamble hit resolves them again
+int run_degenerate(uint64_t seed, bool pilots) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
   ChainSetup setup = feature_setup();
   setup.mode = nsy_env::Mode::DpQpsk;
   setup.carrier_hz = setup.symbol_rate / 16.0;
-  setup.pilots_on = true;
+  setup.pilots_on = pilots;
   setup.pilot_spacing = 64;
   setup.seed = seed;
   overrides(setup);
-  std::printf("     DP-QPSK 2.5 GBaud, Es/N0 %.1f dB, pilots at %u, Y row loaded as a copy of the X row in tracking\n",
-              setup.esn0_db, setup.pilot_spacing);
+  std::printf("     DP-QPSK 2.5 GBaud, Es/N0 %.1f dB, pilots %s, Y row loaded as a copy of the X row in tracking\n",
+              setup.esn0_db, pilots ? "at 64" : "off");
   {
     Bench bench(seed, false);
     Chain chain(setup, bench);
@@ -1928,8 +1929,11 @@ int run_degenerate(uint64_t seed) {
       const double expected = 0.5 * std::erfc(std::sqrt(esn0) / std::sqrt(2.0));
       return std::min(1e-2, std::max(3.0 * expected, 10.0 / std::max<long>(counts.llrs, 1)));
     };
-    const Counts after = counts_between(chain, reload_at, settled);
-    check_ber(score, after, bound(after), 4096, "two frames after the reload");
+    // wrong decisions among the LLRs that were not erased
+    Counts after = counts_between(chain, reload_at, settled);
+    after.llrs -= after.zeros;
+    after.zeros = 0;
+    check_ber(score, after, bound(after), 2048, "two frames after the reload, LLRs not erased");
     const Counts steady = counts_between(chain, settled, until);
     check_ber(score, steady, bound(steady), 4096, "eight frames after them");
     score.check(chain.tracking(), "still in SUP_TRACK");

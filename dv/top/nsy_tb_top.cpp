@@ -26,7 +26,7 @@ int run_pilots(uint64_t seed, uint32_t spacing);
 int run_stall(uint64_t seed);
 int run_taps(uint64_t seed);
 int run_dual_offset(uint64_t seed);
-int run_degenerate(uint64_t seed);
+int run_degenerate(uint64_t seed, bool pilots);
 int run_doppler(uint64_t seed);
 int run_nco_handover(uint64_t seed);
 int run_sweep_alias(uint64_t seed);
@@ -355,7 +355,8 @@ int main(int argc, char** argv) {
   if (test == "dp-bpsk") return run_dual(seed, nsy_env::Mode::DpBpsk);
   if (test == "dp-bpsk-mixed") return run_dual_mixed(seed);
   if (test == "dp-swap") return run_dual_swap(seed);
-  if (test == "dp-degenerate") return run_degenerate(seed);
+  if (test == "dp-degenerate") return run_degenerate(seed, true);
+  if (test == "dp-degenerate-pilots-off") return run_degenerate(seed, false);
   if (test == "alpha-x") return run_alpha(seed, false);
   if (test == "alpha-y") return run_alpha(seed, true);
   if (test == "pilots-off") return run_pilots(seed, 0);
