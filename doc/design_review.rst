@@ -1870,10 +1870,15 @@ The rows are numbered E1 onwards.
        erased until the next fade or restart, while every lock flag stays
        set.
      - high
-     - Not fixed. The fix belongs to ``nsy_fsy``: a hand-over at a
-       preamble hit after unresolved beats, as after faded beats, or the
-       reload mark taken there as a fade. Listed in the known issues.
-     - Not run. ``test-top-dp-degenerate`` runs with pilots on.
+     - After carrier lock a reload comes only from ``ortho``, that is from a
+       degenerate report of ``nsy_fsy``. The hit that follows a degenerate
+       report now makes a hand-over even with zero quadrants, so
+       ``nsy_cpe`` is resolved again at the next preamble. ``nsy_fsy`` also
+       updated the degenerate flag only at hits that made a hand-over, not at
+       every hit as its chapter states, and now follows the chapter.
+     - ``test-top-dp-degenerate-pilots-off`` (resolved at the next hit, BER
+       recovered), ``test-fsy`` and ``cmp-fsy``. Whether its new lane needed
+       a rotation was not recorded.
    * - E2
      - DP-QPSK at BER 1e-3 with pilots on. The reload clears the one
        resolved flag of ``nsy_cpe``, so the first pilot report decides both

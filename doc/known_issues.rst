@@ -419,15 +419,11 @@ Limits and weaknesses
        tracking is found by ``nsy_fsy`` at the next preamble hit, and until
        then stream Y carries the data of X and is delivered as resolved
        (``test-top-dp-degenerate`` prints the count of that interval).
-   * - No resolution after a reload with pilots off
-     - After a Y row reload ``nsy_cpe`` is unresolved until a hand-over or,
-       with pilots on, a pilot. With pilots off ``nsy_fsy`` hands over only at
-       a detection, at a preamble hit with a nonzero quadrant or after a
-       fade, so a reload whose new lane needs no rotation leaves both streams
-       erased with every lock flag set until the next fade or restart
-       (design review E1). The fix belongs to ``nsy_fsy`` (a hand-over after
-       unresolved beats, as after faded beats) and is not built.
-       ``test-top-dp-degenerate`` runs with pilots on.
+   * - Erasures after a Y row reload
+     - After a reload ``nsy_cpe`` erases both streams until the first pilot
+       report 10 beats on or, with pilots off, until the hand-over at the
+       next preamble hit, up to one frame (1,954 zero LLRs in
+       ``test-top-dp-degenerate-pilots-off`` at a frame of 1,024 symbols).
    * - DD-LMS is the reset tracking setting
      - ``EQ.DD_LMS`` resets to 1. The equalizer runs CMA tracking from
        carrier lock and DD-LMS from the DD start, 8,191 clean ticks after

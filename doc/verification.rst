@@ -139,8 +139,13 @@ Test targets
        must be zero (the erased streams, whose symbols were received before
        the reload reached the interrupt status). The two frames after the
        reload and the eight frames after them must each have a BER below the
-       bound of ``test-top-dp-qpsk``, and the run stays in SUP_TRACK with
-       every unit model comparison passing.
+       bound of ``test-top-dp-qpsk``, the first counted over the LLRs that
+       were not erased, and the run stays in SUP_TRACK with every unit model
+       comparison passing.
+   * - ``test-top-dp-degenerate-pilots-off``
+     - CI
+     - The same with pilots off, so the streams are resolved again by the
+       hand-over of ``nsy_fsy`` at the next preamble hit.
    * - ``test-top-doppler``
      - CI
      - SP-BPSK with a carrier ramp of 2·10^-6 cycles per symbol squared

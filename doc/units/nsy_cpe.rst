@@ -145,10 +145,9 @@ did not change is erased with the other. In SP modes the mark is ignored.
 The lane windows span the reload for up to N symbols, so the unwrap of the
 reloaded lane can flag a slip on the beats after the mark. Such a flag counts
 in ``slip_count`` like any other, and the beats carry no LLRs because they are
-unresolved. With pilots off, nsy_fsy makes a hand-over only at a detection,
-at a preamble hit with a nonzero quadrant or after a fade, so a reload whose
-new lane needs no rotation leaves the streams erased until the next such
-event.
+unresolved. With pilots off the streams are resolved by the hand-over that
+nsy_fsy makes at the first preamble hit after its degenerate report, which is
+what raised the reload (the nsy_fsy chapter).
 
 A change of ``delay_x`` or ``delay_y`` in nsy_eq repeats or drops up to two
 symbols of a stream. The lane takes them like any other symbols, so its
