@@ -567,6 +567,11 @@ synthesized.
 Verification
 ------------
 
+The Y row reload mark is driven by the model comparison ``cmp-cpe`` (cases
+``reload_random``, every mode, with exchanges, hand-overs, reports and
+flushes) and at the top by ``test-top-dp-degenerate``. The testbench below
+ties it low.
+
 The SystemVerilog testbench in ``dv/cpe`` (run with Verilator and
 ``--assert``) drives the unit from a fixed-seed generator with valid applied
 with gaps, and plays the part of nsy_fsy with one-cycle hand-over pulses whose

@@ -980,15 +980,18 @@ qualifier                          after a flush the CMA flag waits for
 retune                             flush on the second clock after the pulse,
                                    reacquisition to ``SUP_TRACK`` without reset,
                                    no relock counted
-DD-LMS gear                        with ``EQ.DD_LMS`` written in ``SUP_TRACK``
-                                   before ``cfe.track``, CMA within 3 clocks,
-                                   then in every clock ``eq.dd_en`` low
-                                   without ``cfe.track`` or before 8,191 ticks
-                                   from carrier lock and high after both (300
-                                   ticks of slack), CMA tracking when the bit
-                                   is cleared; with the carrier settle time
-                                   spent in ``SUP_CARRIER``, ``cfe.track``
-                                   with ``SUP_FRAME`` and ``eq.dd_en`` only
+DD start                           CMA tracking (``eq.dd_en`` high,
+                                   ``eq.dd_wait`` high) from carrier lock, the
+                                   gear unchanged by writes of ``EQ.DD_LMS``,
+                                   then in every clock ``eq.dd_wait`` high
+                                   without ``cfe.track``, the VV flag or 8,191
+                                   ticks from carrier lock and low after all
+                                   three (300 ticks of slack); a VV flag
+                                   cleared in ``SUP_TRACK`` raises
+                                   ``eq.dd_wait`` with no restart and lowers it
+                                   again when set; with the carrier settle
+                                   time spent in ``SUP_CARRIER``, ``cfe.track``
+                                   with ``SUP_FRAME`` and the DD start only
                                    after the DD settle time
 step timeout                       restart exactly when the timeout-th tick is
                                    counted, ``timeout_count``
@@ -1089,10 +1092,9 @@ flush, that ``cma_en`` and ``dd_en`` are exclusive, that ``freq_load`` is a
 held only with a stable frequency and never during flush, that ``ended`` implies ``active`` and
 ``fade`` follows the window, that the holdover levels move together, that
 ``ev_reacq`` is high exactly with ``ev_loss`` or ``ev_timeout``, that
-``tr.track`` and ``cfe.track`` fall only with a flush and ``eq.dd_en`` only
-with a flush or with ``EQ.DD_LMS`` set in the clock before, that
-``eq.dd_en`` is high with ``EQ.DD_LMS`` set in the clock before only while
-``cfe.track`` is high, and that the event
+``tr.track``, ``cfe.track`` and ``eq.dd_en`` fall only with a flush, that
+``eq.dd_wait`` is low only with ``eq.dd_en``, ``cfe.track`` and the VV flag,
+and that the event
 pulses and reset values are as stated. Under lock it asserts that every
 ``freq_load`` asks for a nonzero step of at most 2^(22 - ``dec_log2``), that
 ``front_step`` equals ``freq`` less the frequency the front NCO reports, that
