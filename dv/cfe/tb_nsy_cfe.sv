@@ -30,9 +30,11 @@ module tb_nsy_cfe;
       .eq_cfe_valid    (in_valid),
       .eq_cfe_beat     (in_beat),
       .eq_cfe_exchange (1'b0),
+      .eq_cfe_reload   (1'b0),
       .cfe_cpe_valid   (out_valid),
       .cfe_cpe_beat    (out_beat),
       .cfe_cpe_exchange(),
+      .cfe_cpe_reload  (),
       .cfe_eq_phase    (eq_phase),
       .cfe_sup_sts     (sts)
   );

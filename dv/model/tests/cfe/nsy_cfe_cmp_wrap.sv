@@ -75,9 +75,11 @@ module nsy_cfe_cmp_wrap
       .eq_cfe_valid    (eq_cfe_valid),
       .eq_cfe_beat     (eq_cfe_beat),
       .eq_cfe_exchange (eq_cfe_exchange),
+      .eq_cfe_reload   (1'b0),
       .cfe_cpe_valid   (cfe_cpe_valid),
       .cfe_cpe_beat    (cfe_cpe_beat),
       .cfe_cpe_exchange(cfe_cpe_exchange),
+      .cfe_cpe_reload  (),
       .cfe_eq_phase    (cfe_eq_phase),
       .cfe_sup_sts     (cfe_sup_sts)
   );
