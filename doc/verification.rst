@@ -873,8 +873,11 @@ figures come from ``make accept``.
        ``cmp-cpe`` (91, with the ``reload_random`` cases), ``test-csr``
        (79,591), ``test-fsy`` (77) and ``cmp-fsy`` (161) pass, and
        ``cmp-csr`` fails its capture case (30 passed, 1 failed, known
-       issues). Of the 41 top-level tests in CI, 31 pass with every unit
-       model comparison, among them ``test-top-dp-degenerate`` (28 checks).
+       issues). Of the 42 top-level tests in CI, 32 pass with every unit
+       model comparison, among them ``test-top-dp-degenerate`` and
+       ``-dp-degenerate-pilots-off`` (28 checks each). The DP tests ran on
+       the final RTL, the others on the RTL before the last ``nsy_fsy``
+       change, which acts only after a degenerate report in DP modes.
        ``test-top-chain`` and ``test-top-chain-cma`` (one decision error
        each), ``test-top-sweep-alias``, ``-dp-swap``, ``-dp-offset``,
        ``-fade-doppler``, ``-range-wrap``, ``-range-retune``,
