@@ -206,7 +206,7 @@ by that frame start. It stays pending, reads back at once, and takes effect at
 the following frame start. Tunables written between two frame starts take
 effect together. Mode registers wait for ``COMMAND.RETUNE``.
 
-``COMMAND.SNAPSHOT`` copies the nine statistics counters of ``nsy_sup`` into
+``COMMAND.SNAPSHOT`` copies the ten statistics counters of ``nsy_sup`` into
 the ``STAT_*`` registers at the end of the cycle in which the write completes
 and restarts the counters, so one snapshot is a consistent set, an event is
 counted in exactly one snapshot, and the next read already returns the new

@@ -277,8 +277,8 @@ Statistics registers
 ~~~~~~~~~~~~~~~~~~~~
 
 Each register returns the last snapshot of a statistics counter of nsy_sup.
-A write of ``COMMAND.SNAPSHOT`` copies all nine live counters in the
-completing clock of the write and restarts them from zero, so the nine
+A write of ``COMMAND.SNAPSHOT`` copies all ten live counters in the
+completing clock of the write and restarts them from zero, so the ten
 registers always hold one consistent set, and a read whose setup clock
 follows the completing clock already returns the new set. A live counter
 saturates at 0xFFFFFFFF and stays there until the next snapshot. Reset clears
