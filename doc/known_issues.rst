@@ -430,8 +430,9 @@ Limits and weaknesses
        carrier lock with the carrier tracking gear and the VV flag (about
        12,000 cycles at D = 1 and 2.88 samples per symbol). That start lies
        beyond the end of every top-level test in CI except
-       ``test-top-chain`` (DD start near cycle 12,000 of each acquisition)
-       and ``test-top-dp-degenerate``, and fades pause the DD settle
+       ``test-top-chain`` (DD start near cycle 12,000 of each acquisition),
+       the two ``test-top-dp-degenerate`` tests and the four
+       ``test-top-dd-*`` tests, one per format, and fades pause the DD settle
        counter, so the other tests run CMA tracking in ``SUP_TRACK``
        whatever ``EQ.DD_LMS`` says. Their chain status lines show no DD
        start. The acceptance points stop at 100 errors, and the DP-QPSK

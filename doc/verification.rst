@@ -146,6 +146,15 @@ Test targets
      - CI
      - The same with pilots off, so the streams are resolved again by the
        hand-over of ``nsy_fsy`` at the next preamble hit.
+   * - ``test-top-dd-sp-bpsk``, ``-dd-sp-qpsk``, ``-dd-dp-bpsk``,
+       ``-dd-dp-qpsk``
+     - CI
+     - Each format from cold with the reset ``EQ`` until ``nsy_sup`` starts
+       DD-LMS in SUP_TRACK (within 60,000 cycles of the second whole frame),
+       then eight frames from one frame after the DD start, which must have
+       a BER below the bound of ``test-top-dp-qpsk`` and end in SUP_TRACK
+       with DD-LMS running and every unit model comparison passing. QPSK
+       runs with the carrier at Rs/16.
    * - ``test-top-doppler``
      - CI
      - SP-BPSK with a carrier ramp of 2·10^-6 cycles per symbol squared
@@ -873,17 +882,21 @@ figures come from ``make accept``.
        ``cmp-cpe`` (91, with the ``reload_random`` cases), ``test-csr``
        (79,591), ``test-fsy`` (77) and ``cmp-fsy`` (161) pass, and
        ``cmp-csr`` fails its capture case (30 passed, 1 failed, known
-       issues). Of the 42 top-level tests in CI, 32 pass with every unit
+       issues). Of the 46 top-level tests in CI, 36 pass with every unit
        model comparison, among them ``test-top-dp-degenerate`` and
-       ``-dp-degenerate-pilots-off`` (28 checks each). The DP tests ran on
-       the final RTL, the others on the RTL before the last ``nsy_fsy``
-       change, which acts only after a degenerate report in DP modes.
+       ``-dp-degenerate-pilots-off`` (28 checks each) and the four
+       ``test-top-dd-*`` tests, whose DD starts came at cycles 10,304
+       (SP-BPSK), 11,264 (SP-QPSK), 12,032 (DP-BPSK) and 15,168 (DP-QPSK),
+       with BER 0, 7.0·10^-5 (two zero LLRs), 0 and 4.6·10^-4 over the eight
+       frames after. The DP tests ran on the final RTL, the others on the
+       RTL before the last ``nsy_fsy`` change, which acts only after a
+       degenerate report in DP modes.
        ``test-top-chain`` and ``test-top-chain-cma`` (one decision error
        each), ``test-top-sweep-alias``, ``-dp-swap``, ``-dp-offset``,
        ``-fade-doppler``, ``-range-wrap``, ``-range-retune``,
        ``-range-dec64`` and ``-stamp-d64`` fail with the figures of their
-       known issues. Only ``test-top-chain`` and ``test-top-dp-degenerate``
-       reach the DD start (known issues).
+       known issues. Only ``test-top-chain``, the two degenerate tests and
+       the ``test-top-dd-*`` tests reach the DD start (known issues).
    * - ``make ACCEPT_ONLY=sp-bpsk accept``, reset ``EQ``
      - RTL (``EQ`` read back as 0x10070005) BER 1.91·10^-3 at 7.0 dB,
        1.17·10^-3 at 7.5 dB and 5.25·10^-4 at 8.0 dB, each over at least

@@ -1948,6 +1948,53 @@ int run_degenerate(uint64_t seed, bool pilots) {
   return score.finish();
 }
 
+// every format from cold with the reset EQ: the equalizer tracks by CMA from carrier lock,
+// nsy_sup starts DD-LMS, and eight frames after the DD start are counted
+int run_dd_start(uint64_t seed, nsy_env::Mode mode) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup = feature_setup();
+  setup.mode = mode;
+  const bool qpsk = nsy_env::is_qpsk(mode);
+  // inside the QPSK estimator range of Rs/8
+  if (qpsk) setup.carrier_hz = setup.symbol_rate / 16.0;
+  setup.seed = seed;
+  overrides(setup);
+  static const char* const names[] = {"SP-BPSK", "SP-QPSK", "DP-BPSK", "DP-QPSK"};
+  std::printf("     %s 2.5 GBaud from cold, reset EQ 0x%08x, Es/N0 %.1f dB, carrier %.1f MHz\n",
+              names[static_cast<unsigned>(mode)], setup.eq, setup.esn0_db, setup.carrier_hz / 1e6);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    char text[200];
+    acquire(chain, bench, score, 120000, 2);
+    const bool started = chain.run_until([&] { return chain.dd_started(); }, 60000);
+    std::snprintf(text, sizeof(text), "DD-LMS started in SUP_TRACK (cycle %llu)",
+                  static_cast<unsigned long long>(bench.cycle()));
+    std::printf("     %s\n", text);
+    score.check(started && chain.tracking(), text);
+
+    // the settle of nsy_eq and one frame, then eight frames in DD-LMS
+    const double frame = setup.frame_len / setup.symbol_rate;
+    const double from = chain.channel().time() + frame;
+    const double until = from + 8.0 * frame;
+    run_to_time(chain, until + 2e-6);
+    const Counts counts = counts_between(chain, from, until);
+    const double esn0 = std::pow(10.0, (setup.esn0_db - (qpsk ? 1.5 : 1.0)) / 10.0);
+    const double q = qpsk ? std::sqrt(esn0) : std::sqrt(2.0 * esn0);
+    const double expected = 0.5 * std::erfc(q / std::sqrt(2.0));
+    const double bound = std::min(1e-2, std::max(3.0 * expected, 10.0 / std::max<long>(counts.llrs, 1)));
+    check_ber(score, counts, bound, 4096, "eight frames in DD-LMS");
+    score.check(chain.tracking() && chain.dd_started(), "still in SUP_TRACK with DD-LMS");
+    common_finish(score, tally, bench, chain, from);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}
+
 // DP-QPSK with Y one symbol behind X
 int run_dual_offset(uint64_t seed) {
   ChainSetup setup = feature_setup();

@@ -27,6 +27,7 @@ int run_stall(uint64_t seed);
 int run_taps(uint64_t seed);
 int run_dual_offset(uint64_t seed);
 int run_degenerate(uint64_t seed, bool pilots);
+int run_dd_start(uint64_t seed, nsy_env::Mode mode);
 int run_doppler(uint64_t seed);
 int run_nco_handover(uint64_t seed);
 int run_sweep_alias(uint64_t seed);
@@ -357,6 +358,10 @@ int main(int argc, char** argv) {
   if (test == "dp-swap") return run_dual_swap(seed);
   if (test == "dp-degenerate") return run_degenerate(seed, true);
   if (test == "dp-degenerate-pilots-off") return run_degenerate(seed, false);
+  if (test == "dd-sp-bpsk") return run_dd_start(seed, nsy_env::Mode::SpBpsk);
+  if (test == "dd-sp-qpsk") return run_dd_start(seed, nsy_env::Mode::SpQpsk);
+  if (test == "dd-dp-bpsk") return run_dd_start(seed, nsy_env::Mode::DpBpsk);
+  if (test == "dd-dp-qpsk") return run_dd_start(seed, nsy_env::Mode::DpQpsk);
   if (test == "alpha-x") return run_alpha(seed, false);
   if (test == "alpha-y") return run_alpha(seed, true);
   if (test == "pilots-off") return run_pilots(seed, 0);

@@ -34,6 +34,10 @@ TOP_TESTS += test-top-reset test-top-chain test-top-chain-cma \
 	test-top-dp-swap \
 	test-top-dp-degenerate \
 	test-top-dp-degenerate-pilots-off \
+	test-top-dd-sp-bpsk \
+	test-top-dd-sp-qpsk \
+	test-top-dd-dp-bpsk \
+	test-top-dd-dp-qpsk \
 	test-top-dp-offset \
 	test-top-doppler \
 	test-top-nco-handover \
@@ -58,7 +62,7 @@ $(TOP_BIN): $(shell syn/expand_f.py $(RTL_DIR)/nsy_top.f 2>/dev/null) $(TOP_CHEC
 	flock $(TOP_OBJ)/.build.lock $(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) -F $(RTL_DIR)/nsy_top.f $(TOP_CHECKERS) $(TOP_BENCH_SV) \
 	  $(addprefix $(CURDIR)/,$(TOP_BENCH_CPP) $(TOP_MODEL_CPP) $(TOP_ENV_CPP)) -o Vnsy_top
 
-.PHONY: test-top-reset test-top-chain test-top-chain-cma test-top-fade test-top-fade-pilot test-top-fade-slow test-top-jump-bpsk-pi test-top-jump-qpsk-half-pi test-top-jump-qpsk-pi test-top-slip-in-fade test-top-dp-qpsk test-top-dp-bpsk test-top-dp-bpsk-mixed test-top-dp-swap test-top-dp-degenerate test-top-dp-degenerate-pilots-off test-top-dp-offset test-top-doppler test-top-nco-handover test-top-noisy-pilot test-top-fade-long test-top-alpha-x test-top-alpha-y test-top-pilots-off test-top-pilots-16 test-top-pilots-4096 test-top-registers test-top-stall test-top-taps test-top-fade-doppler test-top-sweep-alias test-top-capture test-top-capture-symbols
+.PHONY: test-top-reset test-top-chain test-top-chain-cma test-top-fade test-top-fade-pilot test-top-fade-slow test-top-jump-bpsk-pi test-top-jump-qpsk-half-pi test-top-jump-qpsk-pi test-top-slip-in-fade test-top-dp-qpsk test-top-dp-bpsk test-top-dp-bpsk-mixed test-top-dp-swap test-top-dp-degenerate test-top-dp-degenerate-pilots-off test-top-dd-sp-bpsk test-top-dd-sp-qpsk test-top-dd-dp-bpsk test-top-dd-dp-qpsk test-top-dp-offset test-top-doppler test-top-nco-handover test-top-noisy-pilot test-top-fade-long test-top-alpha-x test-top-alpha-y test-top-pilots-off test-top-pilots-16 test-top-pilots-4096 test-top-registers test-top-stall test-top-taps test-top-fade-doppler test-top-sweep-alias test-top-capture test-top-capture-symbols
 test-top-reset: $(TOP_BIN)
 	$(TOP_BIN) reset 1 +verilator+rand+reset+2 +verilator+seed+7
 
@@ -111,6 +115,19 @@ test-top-dp-degenerate: $(TOP_BIN)
 
 test-top-dp-degenerate-pilots-off: $(TOP_BIN)
 	$(TOP_BIN) dp-degenerate-pilots-off 3 +verilator+rand+reset+2 +verilator+seed+7
+
+# every format from cold through the DD start
+test-top-dd-sp-bpsk: $(TOP_BIN)
+	$(TOP_BIN) dd-sp-bpsk 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-dd-sp-qpsk: $(TOP_BIN)
+	$(TOP_BIN) dd-sp-qpsk 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-dd-dp-bpsk: $(TOP_BIN)
+	$(TOP_BIN) dd-dp-bpsk 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-dd-dp-qpsk: $(TOP_BIN)
+	$(TOP_BIN) dd-dp-qpsk 3 +verilator+rand+reset+2 +verilator+seed+7
 
 test-top-alpha-x: $(TOP_BIN)
 	$(TOP_BIN) alpha-x 3 +verilator+rand+reset+2 +verilator+seed+7
