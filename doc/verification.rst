@@ -880,7 +880,9 @@ figures come from ``make accept``.
        cases, with ``dd_wait``), ``cmp-eq`` (217 checks, with reload events
        and marks compared), ``test-sup`` (35,187), ``test-cpe`` (113),
        ``cmp-cpe`` (91, with the ``reload_random`` cases), ``test-csr``
-       (79,591), ``test-fsy`` (77) and ``cmp-fsy`` (161) pass, and
+       (79,591), ``test-fsy`` (77), ``cmp-fsy`` (161), ``test-cfe`` (117),
+       ``cmp-cfe`` (40), ``test-carrier`` (4), ``cmp-front`` (12),
+       ``make lint`` and ``make elab`` pass, and
        ``cmp-csr`` fails its capture case (30 passed, 1 failed, known
        issues). Of the 46 top-level tests in CI, 36 pass with every unit
        model comparison, among them ``test-top-dp-degenerate`` and
