@@ -209,7 +209,7 @@ by that frame start. It stays pending, reads back at once, and takes effect at
 the following frame start. Tunables written between two frame starts take
 effect together. Mode registers wait for ``COMMAND.RETUNE``.
 
-``COMMAND.SNAPSHOT`` copies the nine statistics counters of ``nsy_sup`` into
+``COMMAND.SNAPSHOT`` copies the ten statistics counters of ``nsy_sup`` into
 the ``STAT_*`` registers at the end of the cycle in which the write completes
 and restarts the counters, so one snapshot is a consistent set, an event is
 counted in exactly one snapshot, and the next read already returns the new
@@ -403,12 +403,12 @@ beat, element 0 of every sample or symbol array is the earliest.
      - 16
      - Fractional timing phase of symbol 0.
 
-The stream exchange mark is one bit that travels beside the symbol beat from
-``nsy_eq`` through ``nsy_cfe`` to ``nsy_cpe``, valid with the beat it belongs
-to. It is kept out of ``sym_side_t`` because no unit after ``nsy_cpe`` needs
-it.
+The stream exchange mark and the Y row reload mark are bits that travel
+beside the symbol beat from ``nsy_eq`` through ``nsy_cfe`` to ``nsy_cpe``,
+valid with the beat they belong to. They are kept out of ``sym_side_t``
+because no unit after ``nsy_cpe`` needs them.
 
-.. list-table:: Stream exchange mark
+.. list-table:: Stream exchange and reload marks
    :header-rows: 1
    :widths: 22 18 60
 
@@ -420,6 +420,13 @@ it.
      - Set on the first beat in a DP mode whose output streams are exchanged
        against the beat before it, as defined in the ``nsy_eq`` chapter.
    * - ``cfe_cpe_exchange``
+     - ``nsy_cfe`` to ``nsy_cpe``
+     - The same bit, delayed with its beat.
+   * - ``eq_cfe_reload``
+     - ``nsy_eq`` to ``nsy_cfe``
+     - Set on the first output beat computed with a reloaded Y row, as
+       defined in the ``nsy_eq`` chapter.
+   * - ``cfe_cpe_reload``
      - ``nsy_cfe`` to ``nsy_cpe``
      - The same bit, delayed with its beat.
 

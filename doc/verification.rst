@@ -68,7 +68,12 @@ Test targets
    * - ``test-top-chain``
      - CI
      - SP-BPSK acquisition from cold on the channel emulator, then a reset in
-       traffic and a second acquisition. Details below.
+       traffic and a second acquisition, with the reset ``EQ`` (DD-LMS
+       tracking). Details below.
+   * - ``test-top-chain-cma``
+     - CI
+     - The same with ``EQ.DD_LMS`` clear, the one top-level test of CMA
+       equalizer tracking.
    * - ``test-top-fade``, ``test-top-fade-pilot``
      - CI
      - Fade ride-through, described below.
@@ -124,6 +129,32 @@ Test targets
      - As above with a fixed polarization state: DP-BPSK received as
        (x + jy)/√2 and (x - jy)/√2, DP-QPSK with X and Y swapped, and DP-QPSK
        with Y sent one symbol after X.
+   * - ``test-top-dp-degenerate``
+     - CI
+     - DP-QPSK with pilots at 64. After the DD start in SUP_TRACK the Y row
+       of the equalizer is loaded as a copy of the X row through the tap
+       window, so both rows carry one polarization. ``IRQ_STATUS.RELOAD``
+       must be set within 4,096 cycles and ``STAT_RELOADS`` must count one
+       reload. From the load to two frames after the reload at least 64 LLRs
+       must be zero (the erased streams, whose symbols were received before
+       the reload reached the interrupt status). The two frames after the
+       reload and the eight frames after them must each have a BER below the
+       bound of ``test-top-dp-qpsk``, the first counted over the LLRs that
+       were not erased, and the run stays in SUP_TRACK with every unit model
+       comparison passing.
+   * - ``test-top-dp-degenerate-pilots-off``
+     - CI
+     - The same with pilots off, so the streams are resolved again by the
+       hand-over of ``nsy_fsy`` at the next preamble hit.
+   * - ``test-top-dd-sp-bpsk``, ``-dd-sp-qpsk``, ``-dd-dp-bpsk``,
+       ``-dd-dp-qpsk``
+     - CI
+     - Each format from cold with the reset ``EQ`` until ``nsy_sup`` starts
+       DD-LMS in SUP_TRACK (within 60,000 cycles of the second whole frame),
+       then eight frames from one frame after the DD start, which must have
+       a BER below the bound of ``test-top-dp-qpsk`` and end in SUP_TRACK
+       with DD-LMS running and every unit model comparison passing. QPSK
+       runs with the carrier at Rs/16.
    * - ``test-top-doppler``
      - CI
      - SP-BPSK with a carrier ramp of 2·10^-6 cycles per symbol squared
@@ -246,7 +277,8 @@ Test targets
        and the floating-point chain, DP-QPSK through the RTL) and acceptance 2
        (fade recovery). ``ACCEPT_MODE=short`` runs fewer points and bits,
        ``ACCEPT_ONLY`` (``sp-bpsk``, ``dp-qpsk`` or ``fade``) runs one part,
-       and ``ACCEPT_EQ=dd`` runs the RTL with DD-LMS equalizer tracking.
+       and ``ACCEPT_EQ`` selects the RTL equalizer tracking, ``dd`` (the
+       reset ``EQ``, default) or ``cma`` (``EQ.DD_LMS`` clear).
    * - ``test-top-stamp-d1``, ``test-top-stamp-d64``,
        ``test-top-stamp-d64-narrow``
      - CI
@@ -790,8 +822,8 @@ of ``test-top-fade`` and places every LLR at the receive time of its symbol.
 * No codeword may be misframed (between 20 % and 80 % errors), and frame
   numbers must run on with whole frames.
 
-The RTL runs use CMA equalizer tracking (``EQ`` at its reset value) unless
-``ACCEPT_EQ=dd`` is given, which writes ``EQ`` with ``DD_LMS`` set at start.
+The RTL runs use DD-LMS equalizer tracking (``EQ`` at its reset value) unless
+``ACCEPT_EQ=cma`` is given, which writes ``EQ`` with ``DD_LMS`` clear at start.
 The harness reads ``EQ`` back after programming and prints it, and the script
 prints the setting and reports a run whose read-back differs from it as a
 miss.
@@ -975,11 +1007,46 @@ figures come from ``make accept``.
        from 8,256 symbols after the fade, no misframed codeword and no
        numbering error: met. Acceptance 3: table below.
    * - ``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept``
-     - With DD-LMS equalizer tracking (``EQ`` read back as 0x10070005 in
-       every run), started by ``nsy_sup`` after the carrier tracking gear
-       and 8,191 ticks from carrier lock, the RTL BER is 1.59·10^-3 at
-       7.0 dB and 8.47·10^-4 at 7.5 dB. Es/N0 at 10^-3 is 7.37 dB, a loss of
-       0.58 dB against the 1.0 dB target: met.
+     - Run on the revision before ``dd_wait``, when DD-LMS was not the
+       reset: the RTL BER is 1.59·10^-3 at 7.0 dB and 8.47·10^-4 at 7.5 dB.
+       Es/N0 at 10^-3 is 7.37 dB, a loss of 0.58 dB against the 1.0 dB
+       target: met.
+   * - Equalizer tracking change, targets run alone
+     - With the reset ``EQ`` (DD-LMS tracking, ``dd_wait``, the reload
+       report and mark), each run with ``make <target>``: ``test-eq`` (23
+       cases, with ``dd_wait``), ``cmp-eq`` (217 checks, with reload events
+       and marks compared), ``test-sup`` (35,187), ``test-cpe`` (113),
+       ``cmp-cpe`` (91, with the ``reload_random`` cases), ``test-csr``
+       (79,591), ``test-fsy`` (77), ``cmp-fsy`` (161), ``test-cfe`` (117),
+       ``cmp-cfe`` (40), ``test-carrier`` (4), ``cmp-front`` (12),
+       ``make lint`` and ``make elab`` pass, and
+       ``cmp-csr`` fails its capture case (30 passed, 1 failed, known
+       issues). Of the 46 top-level tests in CI, 36 pass with every unit
+       model comparison, among them ``test-top-dp-degenerate`` and
+       ``-dp-degenerate-pilots-off`` (28 checks each) and the four
+       ``test-top-dd-*`` tests, whose DD starts came at cycles 10,304
+       (SP-BPSK), 11,264 (SP-QPSK), 12,032 (DP-BPSK) and 15,168 (DP-QPSK),
+       with BER 0, 7.0·10^-5 (two zero LLRs), 0 and 4.6·10^-4 over the eight
+       frames after. The DP tests ran on the final RTL, the others on the
+       RTL before the last ``nsy_fsy`` change, which acts only after a
+       degenerate report in DP modes.
+       ``test-top-chain`` and ``test-top-chain-cma`` (one decision error
+       each), ``test-top-sweep-alias``, ``-dp-swap``, ``-dp-offset``,
+       ``-fade-doppler``, ``-range-wrap``, ``-range-retune``,
+       ``-range-dec64`` and ``-stamp-d64`` fail with the figures of their
+       known issues. Only ``test-top-chain``, the two degenerate tests and
+       the ``test-top-dd-*`` tests reach the DD start (known issues).
+   * - ``make ACCEPT_ONLY=sp-bpsk accept``, reset ``EQ``
+     - RTL (``EQ`` read back as 0x10070005) BER 1.91·10^-3 at 7.0 dB,
+       1.17·10^-3 at 7.5 dB and 5.25·10^-4 at 8.0 dB, each over at least
+       111 errors. Es/N0 at 10^-3 is 7.60 dB, a loss of 0.81 dB against the
+       1.0 dB target: met. Floating-point chain 7.05 dB, 0.26 dB.
+   * - ``make ACCEPT_ONLY=dp-qpsk accept``, reset ``EQ``
+     - RTL BER 5.15·10^-3 at 10 dB, 3.10·10^-3 at 10.5 dB, 1.90·10^-3 at
+       11 dB, 1.38·10^-3 at 11.5 dB and 6.37·10^-4 at 12 dB, each over at
+       least 111 errors. Es/N0 at 10^-3 is 11.71 dB, a loss of 1.91 dB
+       against the 1.5 dB target: missed. The points below 12 dB end before
+       the DD start (known issues).
 
 .. list-table::
    :header-rows: 1

@@ -175,14 +175,15 @@ class Chain {
     const int32_t residual = static_cast<int32_t>(read(NSY_CFE_FREQ_OFFSET));
     const uint32_t cfe = read(NSY_CFE_STATUS_OFFSET);
     const uint32_t cpe = read(NSY_CPE_STATUS_OFFSET);
-    std::printf("     cycle %6llu: sup state %u locks 0x%02x, front %.1f MHz, cfe %.1f MHz var %u, vv %u%s, "
+    std::printf("     cycle %6llu: sup state %u locks 0x%02x, front %.1f MHz, cfe %.1f MHz var %u, vv %u%s%s, "
                 "codewords %ld, frames %u, bit errors %ld\n",
                 static_cast<unsigned long long>(bench_.cycle()), state & NSY_SUP_STATE_STATE_MASK,
                 (state & NSY_SUP_STATE_LOCKS_MASK) >> NSY_SUP_STATE_LOCKS_SHIFT,
                 front / 4294967296.0 * nsy_env::kConverterRate / 1e6,
                 residual / 4294967296.0 * setup_.symbol_rate / 1e6,
                 cfe & NSY_CFE_STATUS_VARIANCE_MASK, cpe & NSY_CPE_STATUS_VV_MAG_MASK,
-                (cpe & NSY_CPE_STATUS_RESOLVED_MASK) ? " resolved" : "", codewords_, frames_complete_,
+                (cpe & NSY_CPE_STATUS_RESOLVED_MASK) ? " resolved" : "", dd_started() ? ", DD-LMS" : "",
+                codewords_, frames_complete_,
                 bit_errors_);
   }
 
@@ -307,6 +308,10 @@ class Chain {
   unsigned sup_state() const { return PROBE(sup_state); }
   long eq_inputs() const { return eq_inputs_; }
   bool carrier_gear() const { return PROBE(cfe_track); }
+  // the DD setting of nsy_eq: EQ.DD_LMS as written and the DD start of nsy_sup
+  bool dd_started() const {
+    return (setup_.eq & NSY_EQ_DD_LMS_MASK) && PROBE(eq_dd_en) && !PROBE(eq_dd_wait);
+  }
   const ChainSetup& setup() const { return setup_; }
   Top& model() { return model_; }
 
@@ -940,13 +945,15 @@ void overrides(ChainSetup& setup) {
 
 }  // namespace
 
-int run_chain(uint64_t seed) {
+int run_chain(uint64_t seed, bool cma_tracking) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
   ChainSetup setup;
   setup.seed = seed;
+  if (cma_tracking) setup.eq = NSY_EQ_RESET & ~NSY_EQ_DD_LMS_MASK;
   overrides(setup);
+  std::printf("     equalizer tracking %s, EQ 0x%08x\n", (setup.eq & NSY_EQ_DD_LMS_MASK) ? "DD-LMS" : "CMA", setup.eq);
   std::printf(
       "     SP-BPSK 2.5 GBaud from cold: %+.0f ppm, carrier %.1f MHz (Rs/8 at the default, BPSK estimator range Rs/4), "
       "linewidth %.0f kHz per laser, random polarization, Es/N0 %.1f dB, frame %u, N_cw %u,\n"
@@ -1848,6 +1855,158 @@ int run_taps(uint64_t seed) {
     const Counts counts = counts_between(chain, from, until);
     check_ber(score, counts, 1e-3, 4096, "after the load in tracking");
     score.check(chain.tracking(), "still in SUP_TRACK");
+    common_finish(score, tally, bench, chain, from);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}
+
+// DP-QPSK with the Y row of the equalizer loaded as a copy of the X row in tracking, so both
+// rows carry one polarization: nsy_fsy reports the degenerate equalizer at the next preamble,
+// nsy_sup reloads the Y row, the reload is reported in the status, the statistics and the
+// interrupt status, and nsy_cpe erases the streams until a pilot or, with pilots off, the
+// hand-over at the next preamble hit resolves them again
+int run_degenerate(uint64_t seed, bool pilots) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup = feature_setup();
+  setup.mode = nsy_env::Mode::DpQpsk;
+  setup.carrier_hz = setup.symbol_rate / 16.0;
+  setup.pilots_on = pilots;
+  setup.pilot_spacing = 64;
+  setup.seed = seed;
+  overrides(setup);
+  std::printf("     DP-QPSK 2.5 GBaud, Es/N0 %.1f dB, pilots %s, Y row loaded as a copy of the X row in tracking\n",
+              setup.esn0_db, pilots ? "at 64" : "off");
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    char text[240];
+    acquire(chain, bench, score, 120000, 2);
+    const bool started = chain.run_until([&] { return chain.dd_started(); }, 60000);
+    std::snprintf(text, sizeof(text), "DD-LMS started in SUP_TRACK (cycle %llu)",
+                  static_cast<unsigned long long>(bench.cycle()));
+    std::printf("     %s\n", text);
+    score.check(started && chain.tracking(), text);
+    run_to_time(chain, chain.channel().time() + 2.0 * setup.frame_len / setup.symbol_rate);
+
+    // statistics and interrupt status from here on
+    bench.apb().write(NSY_COMMAND_OFFSET, NSY_COMMAND_SNAPSHOT_MASK);
+    bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_MASK);
+    score.check(!(read_reg(chain, NSY_IRQ_STATUS_OFFSET) & NSY_IRQ_STATUS_RELOAD_MASK), "no reload before the load");
+
+    // hyx takes hxx and hyy takes hxy
+    TapSet taps{};
+    score.check(snapshot_taps(chain, bench, taps), "snapshot of the adapted taps");
+    TapSet copied = taps;
+    for (unsigned tap = 0; tap < 7; ++tap) {
+      copied[2 * 7 + tap] = taps[0 * 7 + tap];
+      copied[3 * 7 + tap] = taps[1 * 7 + tap];
+    }
+    score.check(write_taps(chain, bench, copied), "staging writes of the degenerate taps");
+    const double loaded_at = chain.channel().time();
+    load_taps(chain, bench, score, "degenerate rows in SUP_TRACK");
+
+    // the reload follows the next preamble hit
+    double reload_at = 0.0;
+    const bool reported = chain.run_until(
+        [&] {
+          if (!(read_reg(chain, NSY_IRQ_STATUS_OFFSET) & NSY_IRQ_STATUS_RELOAD_MASK)) return false;
+          reload_at = chain.channel().time();
+          return true;
+        },
+        4 * setup.frame_len);
+    std::snprintf(text, sizeof(text), "IRQ_STATUS.RELOAD set %.2f us after the load",
+                  (reload_at - loaded_at) * 1e6);
+    std::printf("     %s\n", text);
+    score.check(reported, text);
+    bench.apb().write(NSY_COMMAND_OFFSET, NSY_COMMAND_SNAPSHOT_MASK);
+    const uint32_t reloads = read_reg(chain, NSY_STAT_RELOADS_OFFSET);
+    std::snprintf(text, sizeof(text), "STAT_RELOADS %u after the load", reloads);
+    std::printf("     %s\n", text);
+    score.check(reloads == 1, text);
+
+    // The symbols erased by nsy_cpe were received before the reload reached the interrupt
+    // status, so the erasures are counted from the load, the errors from the reload.
+    const double frame = setup.frame_len / setup.symbol_rate;
+    const double settled = reload_at + 2.0 * frame;
+    const double until = settled + 8.0 * frame;
+    run_to_time(chain, until + 2e-6);
+    const Counts degenerate = counts_between(chain, loaded_at, reload_at);
+    const Counts recovery = counts_between(chain, loaded_at, settled);
+    std::printf("     between the load and the reload: %ld errors, %ld zero LLRs in %ld\n", degenerate.errors,
+                degenerate.zeros, degenerate.llrs);
+    std::snprintf(text, sizeof(text), "%ld zero LLRs from the load to two frames after the reload", recovery.zeros);
+    std::printf("     %s\n", text);
+    score.check(recovery.zeros >= 64, text);
+
+    // bound as in the other DP-QPSK chain tests, three times the BER 1.5 dB below Es/N0
+    auto bound = [&](const Counts& counts) {
+      const double esn0 = std::pow(10.0, (setup.esn0_db - 1.5) / 10.0);
+      const double expected = 0.5 * std::erfc(std::sqrt(esn0) / std::sqrt(2.0));
+      return std::min(1e-2, std::max(3.0 * expected, 10.0 / std::max<long>(counts.llrs, 1)));
+    };
+    // wrong decisions among the LLRs that were not erased
+    Counts after = counts_between(chain, reload_at, settled);
+    after.llrs -= after.zeros;
+    after.zeros = 0;
+    check_ber(score, after, bound(after), 2048, "two frames after the reload, LLRs not erased");
+    const Counts steady = counts_between(chain, settled, until);
+    check_ber(score, steady, bound(steady), 4096, "eight frames after them");
+    score.check(chain.tracking(), "still in SUP_TRACK");
+    bench.apb().write(NSY_COMMAND_OFFSET, NSY_COMMAND_SNAPSHOT_MASK);
+    std::snprintf(text, sizeof(text), "STAT_RELOADS %u over the recovery", read_reg(chain, NSY_STAT_RELOADS_OFFSET));
+    std::printf("     %s\n", text);
+    common_finish(score, tally, bench, chain, settled);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}
+
+// every format from cold with the reset EQ: the equalizer tracks by CMA from carrier lock,
+// nsy_sup starts DD-LMS, and eight frames after the DD start are counted
+int run_dd_start(uint64_t seed, nsy_env::Mode mode) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup = feature_setup();
+  setup.mode = mode;
+  const bool qpsk = nsy_env::is_qpsk(mode);
+  // inside the QPSK estimator range of Rs/8
+  if (qpsk) setup.carrier_hz = setup.symbol_rate / 16.0;
+  setup.seed = seed;
+  overrides(setup);
+  static const char* const names[] = {"SP-BPSK", "SP-QPSK", "DP-BPSK", "DP-QPSK"};
+  std::printf("     %s 2.5 GBaud from cold, reset EQ 0x%08x, Es/N0 %.1f dB, carrier %.1f MHz\n",
+              names[static_cast<unsigned>(mode)], setup.eq, setup.esn0_db, setup.carrier_hz / 1e6);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    char text[200];
+    acquire(chain, bench, score, 120000, 2);
+    const bool started = chain.run_until([&] { return chain.dd_started(); }, 60000);
+    std::snprintf(text, sizeof(text), "DD-LMS started in SUP_TRACK (cycle %llu)",
+                  static_cast<unsigned long long>(bench.cycle()));
+    std::printf("     %s\n", text);
+    score.check(started && chain.tracking(), text);
+
+    // the settle of nsy_eq and one frame, then eight frames in DD-LMS
+    const double frame = setup.frame_len / setup.symbol_rate;
+    const double from = chain.channel().time() + frame;
+    const double until = from + 8.0 * frame;
+    run_to_time(chain, until + 2e-6);
+    const Counts counts = counts_between(chain, from, until);
+    const double esn0 = std::pow(10.0, (setup.esn0_db - (qpsk ? 1.5 : 1.0)) / 10.0);
+    const double q = qpsk ? std::sqrt(esn0) : std::sqrt(2.0 * esn0);
+    const double expected = 0.5 * std::erfc(q / std::sqrt(2.0));
+    const double bound = std::min(1e-2, std::max(3.0 * expected, 10.0 / std::max<long>(counts.llrs, 1)));
+    check_ber(score, counts, bound, 4096, "eight frames in DD-LMS");
+    score.check(chain.tracking() && chain.dd_started(), "still in SUP_TRACK with DD-LMS");
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
