@@ -165,7 +165,10 @@ module nsy_csr_capture
   assign fill_now = (write && fill_q != (ROW_W + 1)'(ROWS)) ? fill_q + 1'b1 : fill_q;
   assign pre_used = (fill_now < {1'b0, csr_capture_pre}) ? fill_now : {1'b0, csr_capture_pre};
   assign reserved_tap = csr_capture_tap > TAP_SYMBOLS;
-  assign held = held_q || reserved_tap;
+
+  // the arm ends a hold in its own clock, so a beat presented with the arm
+  // still opens the new capture
+  assign held = (held_q && !csr_capture_arm) || reserved_tap;
   assign trigger = (state_q == CAP_ARMED) && !csr_capture_arm && !held
       && (csr_capture_trigger || (csr_capture_fade_en && sup_capture_fade)
           || (csr_capture_loss_en && sup_capture_loss));

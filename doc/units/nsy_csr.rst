@@ -193,7 +193,10 @@ clock as a trigger wins. An arm while triggered or done starts a new capture.
 An arm while ``TAP`` is 5 to 7 returns the capture to idle in clock A, so it
 can be used to abandon a capture and read the window again. A capture that is
 armed or triggered when ``TAP`` is changed to 5 to 7 writes no more rows and
-holds its state until the next arm.
+holds its state until the next arm, also after ``TAP`` returns to 0 to 4. The
+row of the clock before the change is still written. The hold ends in clock A
+of the next arm, so a row of clock A is the first row of the new capture, as
+after any other arm.
 
 The RAM is written only while armed or triggered, and the slave reads it only
 in the other states. A read of ``CAPTURE_RAM`` issues the RAM read in its setup
