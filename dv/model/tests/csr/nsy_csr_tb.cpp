@@ -439,6 +439,19 @@ std::vector<uint32_t> mode_offsets() {
   return list;
 }
 
+// the capture case runs over several seeds, NSY_CMP_SEED picks a single one
+std::vector<uint64_t> capture_seeds() {
+  const char* text = std::getenv("NSY_CMP_SEED");
+  if (text == nullptr) return {61, 62, 63, 64, 65, 66, 67, 68};
+  char* end = nullptr;
+  const uint64_t seed = std::strtoull(text, &end, 0);
+  if (*text == '\0' || *end != '\0') {
+    std::printf("FAIL NSY_CMP_SEED %s is not a number\n", text);
+    std::exit(1);
+  }
+  return {seed};
+}
+
 uint32_t random_word(int n) { return static_cast<uint32_t>((n * 2654435761u) % 8192) * 4; }
 
 // model alone against the timing sentences of the nsy_csr chapter
@@ -642,6 +655,31 @@ void chapter_capture(nsy_cmp::Tally& tally) {
   const ApbResult read = model.read(window);
   tally.check(model.capture_state() == 0 && !read.pslverr && (model.read(status).data & 7u) == 0,
               "chapter_capture: an arm at TAP 6 did not return to idle with the window readable");
+
+  // an arm ends a hold in its own clock, so a row presented with it is the oldest kept
+  model.write(control, 1 | 1u << 16);
+  model.write(command, 0x4);
+  model.idle();
+  model.write(control, 7);
+  model.idle(3);
+  model.write(control, 1 | 1u << 16);
+  held = model.capture_state() == 1;
+  model.write(command, 0x4);
+  const unsigned with_arm = next_beat++;
+  model.set_tap(1, symbol_beat(with_arm));
+  model.idle();
+  model.write(command, 0x8);
+  const unsigned after_trigger = next_beat;
+  for (unsigned n = 0; n < 1100 && model.capture_state() != 3; ++n) {
+    model.set_tap(1, symbol_beat(next_beat++));
+    model.idle();
+  }
+  model.idle(2);
+  value = model.read(status).data;
+  start = value >> 16;
+  tally.check(held && (value & 7u) == 3u && entry(start, 0) == entry_word(symbol_beat(with_arm).x[0]) &&
+                  entry(start, 16) == entry_word(symbol_beat(after_trigger).x[0]),
+              "chapter_capture: after a hold at TAP 7 the row of the arm clock is not the oldest entry");
 }
 
 }  // namespace
@@ -690,10 +728,10 @@ int main(int argc, char** argv) {
                      return transfer;
                    },
                    status_drive(1.0, 0.02)});
-  {
+  for (uint64_t seed : capture_seeds()) {
     std::vector<uint32_t> capture = offsets({"COMMAND", "CAPTURE_CTRL", "CAPTURE_STATUS", "IRQ_STATUS"});
     for (int n = 0; n < 4; ++n) capture.push_back(capture_ram_base() + static_cast<uint32_t>(random_word(n)));
-    cases.push_back({"capture", 61, 4000,
+    cases.push_back({"capture_" + std::to_string(seed), seed, 4000,
                      [capture](nsy_cmp::Random& random, unsigned) {
                        Transfer transfer = random_transfer(random, capture, 0.7, 0.5);
                        if (Csr::decode(transfer.addr) >= static_cast<int>(regs::REGISTER_COUNT))
