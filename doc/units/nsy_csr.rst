@@ -330,7 +330,11 @@ capture                           seven or more captures with random tap beats a
                                   inside a row must occur, and ``HALF`` is
                                   checked in every capture; an arm at tap 5
                                   must leave the capture idle with the window
-                                  readable;
+                                  readable; a capture held at tap 7 must stay
+                                  armed, and the next one, armed at tap 1
+                                  with a pre-trigger of 511 rows, must start
+                                  with the first beat at or after its arm
+                                  clock;
                                   each with ``START``, the done state
                                   and interrupt, a failing read and write while
                                   armed, and 400 random entries against the

@@ -934,6 +934,22 @@ module csr_tb;
         check(rdata[1:0] == 2'd0, "an arm at TAP 5 returns the capture to idle");
         reg_read(CAPTURE_BASE + 4 * $urandom_range(8191), rdata, 1'b0);
       end
+
+      // a capture held at a reserved tap, then armed at a live one, starts with
+      // the row of the arm clock
+      taps_on = 1'b0;
+      reg_write(CAPTURE_CTRL, 32'h1, 4'hF, 1'b0);
+      reg_write(offset_command(), 32'h4, 4'h1, 1'b0);
+      clocks(4);
+      reg_write(CAPTURE_CTRL, 32'h7, 4'hF, 1'b0);
+      clocks(4);
+      begin
+        logic [31:0] rdata;
+        reg_read(CAPTURE_STATUS, rdata, 1'b0);
+        check(rdata[1:0] == 2'd1, "a capture held at TAP 7 stays armed");
+      end
+      taps_on = 1'b1;
+      run_capture(1, 1'b0, 511, 0, 400, rows_total);
       taps_on = 1'b0;
       reg_write(CAPTURE_BASE, 32'h1, 4'hF, 1'b1);
     end
