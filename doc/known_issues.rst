@@ -56,53 +56,24 @@ Missed targets and failing tests
        figures were 1.1·10^-2, 2.0·10^-2 and 5 before
        sweep loads were repeated until the front NCO takes them, which
        changed the acquisition of this run.
-   * - ``test-top-chain`` sees one decision error
-     - Every unit's output matches its model over both acquisitions, and one
-       hard decision of 67,105 is wrong at Es/N0 12 dB, in a codeword
-       delivered in SUP_TRACK (run with the gear steps of the nsy_tr chapter
-       and a model that follows them; before them it was one of 67,016, in
-       SUP_FRAME). The test requires zero. At 12 dB theory gives
-       about 10^-8, so the error comes from the implementation (clipping of
-       the T/2 rails at the reset AGC target is one candidate).
-   * - No filter ahead of the T/2 resampling
-     - Model runs attributed about 0.37 dB of the SP-BPSK loss at 2.88
-       samples per symbol to it. The SP-BPSK loss target is met without it,
-       and the filter is not built. At the reset AGC target 0.27 % of the T/2
-       rails at the ``nsy_tr`` output reached ±511 in ``test-top-chain``.
-       Near 4 samples per symbol the resampling folds the noise between
-       1.375 Rs and 2 Rs onto the signal band, at D = 1 in full and at
-       D >= 2 above the last halfband passband. With zero linewidth and the
-       seed of ``test-top-range-wrap``, ``range-dec 0`` gave 30 wrong
-       decisions of 23,024 in SUP_TRACK at 4 samples per symbol (1.8 GBaud)
-       against 4 of 23,296 at 2.88 (2.5 GBaud), both at Es/N0 12 dB. Part
-       of that loss came from the timing gear shift (see
-       ``test-top-range-wrap``). With the gear steps, ``range-dec 0`` runs of
-       the same seed, which stop after three whole frames (about 2,000
-       cycles), gave a magnitude SNR of the ``nsy_tr`` centre samples
-       of 10.48 dB and 3 wrong decisions of 2,295 at 4 samples per symbol
-       against 11.67 dB and none of 2,559 at 2.88.
-   * - ``test-top-range-wrap``
-     - At 1.8 GBaud (D = 1, 4 samples per symbol at ``nsy_tr``) with
-       ``NCO_FREQ`` at 1 GHz, 5 of 2,293 decisions in SUP_TRACK are wrong,
-       where the test requires none. Before the
-       gear steps of the nsy_tr chapter it was 128 of 2,259, with the errors
-       growing from codeword to codeword. The tracking gear then took over
-       a frequency error of a few hundred ppm left by the acquisition gear,
-       and the sampling instant drifted until the tracking integrator caught
-       up, which also explains the spread of the centre SNR between runs.
-       The centre SNR is now about 1 dB below that at 2.88 samples per
-       symbol (row above), within what the noise folding costs, but 5 errors
-       in 2,293 are far more than a 1 dB loss gives at 12 dB, and their cause
-       has not been found. The run is short, so the loop has not reached the
-       tracking gear in SUP_TRACK.
-   * - ``test-top-range-retune``
-     - 1 decision error in 12,086 hard decisions in SUP_TRACK, where the
-       test requires none, in a codeword delivered shortly before the
-       retune of the symbol rate. Before the gear steps of the nsy_tr
-       chapter it was 19, 18 of them in the first codeword after the retune
-       of the frame length, while the timing loop worked off the frequency
-       error that the acquisition gear left. The codeword rules, the cut
-       codewords and the frame numbering pass.
+   * - Clipping at the reset AGC target
+     - At the reset ``AIN_AGC.TARGET`` of 0x2000, SP-BPSK at 2.5 GBaud
+       (2.88 samples per symbol) and Es/N0 7.7 dB, near the RTL's BER 10^-3
+       point, 0.54 % of the rail values at the ``nsy_pol`` output, 0.11 % at
+       ``nsy_ain`` and 0.03 % at ``nsy_tr`` reach ±511 (0.81 %, 0.04 % and
+       0.09 % at 12 dB). Negligible clipping is taken to mean a cost of at
+       most 0.05 dB of SNR, a twentieth of the SP-BPSK loss target. The
+       measured cost is larger: with the target at 0x1600 and 0x1000 the
+       magnitude SNR at the ``nsy_eq`` output rose from 10.27 dB to 10.32
+       and 10.43 dB at 7.7 dB (13.91 to 14.00 and 14.18 dB at 12 dB), and at
+       0x1000 only 0.004 % of the ``nsy_pol`` rails and none at ``nsy_tr``
+       clip. The reset target is not changed in this release, because a
+       lower level also lowers the ``nsy_tr`` detector gain, the
+       ``ted_power`` that the timing lock of ``nsy_sup`` judges and the level
+       that the ``nsy_ddc`` limiter holds (T_L), none of which has been
+       retuned and run over the feature tests. Runs: ``range-dec 0`` with
+       ``NSY_RANGE_SPS`` 2.88, ``NSY_RANGE_ESN0_DB``, ``NSY_RANGE_AGC_TARGET``
+       and ``NSY_RANGE_STAGE_SNR``, seed 3, eight frames.
    * - Laser phase noise at low symbol rates (``test-top-range-dec64``,
        ``test-top-stamp-d64``)
      - The range tests use 2 x 300 kHz at every rate. At 28.125 MBaud that
@@ -125,20 +96,19 @@ Missed targets and failing tests
        the linewidth scaled to the acceptance ratio the range D = 64 run matches three frames with 1 wrong decision of 2,560
        (``-narrow`` targets below). The requirements state no linewidth for
        these rates.
-   * - ``test-top-range-dec2`` to ``-dec32`` and the ``-narrow`` targets
+   * - ``test-top-range-dec16`` to ``-dec32`` and the ``-narrow`` targets
        (outside CI)
-     - Decisions wrong in SUP_TRACK at 2 x 300 kHz: 3 of 1,791 at 1.2 GBaud
-       (D = 2), 2 of 2,558 at 720 MBaud (D = 4), none at 257 MBaud (D = 8,
-       passes), 692 of 1,792 at 200 MBaud (D = 16) and 7,136 of 13,806 at
-       60 MBaud (D = 32). At D = 16 and D = 32 the cause is the laser phase
-       noise of the row above (Δν·Ts = 3·10^-3 and 10^-2). With the
-       linewidth scaled to the acceptance ratio, ``-dec16-narrow`` passes,
-       ``-dec32-narrow`` has 3 of 2,309 wrong (3.75 samples per symbol, noise
-       folding) and ``-dec64-narrow`` 1 of 2,560. The few errors at D = 2
-       and D = 4 vary with the acquisition. Every unit model comparison
-       passes in these runs. The tests require zero errors. With the gear
-       steps of the nsy_tr chapter ``test-top-range-dec32`` still had 1,663
-       of 3,071 wrong, so the timing loop is not the cause at this rate.
+     - Decisions wrong in SUP_TRACK at 2 x 300 kHz: 692 of 1,792 at
+       200 MBaud (D = 16) and 7,136 of 13,806 at 60 MBaud (D = 32). The
+       cause is the laser phase noise of the row above (Δν·Ts = 3·10^-3 and
+       10^-2). With the linewidth scaled to the acceptance ratio,
+       ``-dec16-narrow`` passes, and before the anti-alias filter of
+       ``nsy_tr`` ``-dec32-narrow`` had 3 of 2,309 wrong (3.75 samples per
+       symbol, noise folding) and ``-dec64-narrow`` 1 of 2,560, neither
+       repeated with the filter. With the gear steps of the nsy_tr chapter
+       ``test-top-range-dec32`` still had 1,663 of 3,071 wrong, so the
+       timing loop is not the cause at this rate. ``test-top-range-dec2``
+       and ``-dec4`` pass with the filter (none of 2,560 wrong in either).
    * - ``test-top-range-doppler`` (outside CI)
      - At 28.125 MBaud (D = 64, 2 x 300 kHz) SUP_TRACK is reached, but none
        of the 42 codewords delivered matches a transmitted codeword within
@@ -487,12 +457,14 @@ Limits and weaknesses
    * - The tentative mark of the first frame is not at the output
      - ``frm.tentative`` reaches ``nsy_llr`` but no ``tuser`` bit or register
        carries it, so a falsely detected first frame cannot be told apart.
-   * - A retune flush meeting a frame's leftover delivers it
-     - ``nsy_llr`` closes the open codeword in the first flush clock with
-       erasures. When the flush meets the leftover of a frame, which a frame
-       end would discard, the leftover is delivered as a codeword of mostly
-       erasures that the transmitter never sent. ``test-top-range-retune``
-       never retunes inside a leftover.
+   * - A flush meeting the leftover of the first frame delivers it
+     - ``nsy_llr`` tells the frame's leftover from a whole codeword by the
+       LLR count of the last frame that ended normally since reset or flush.
+       In the first frame that it places after a reset or flush there is no
+       such count, so a flush meeting that frame's leftover still closes it
+       with erasures and delivers a codeword the transmitter never sent.
+       ``test-top-range-retune`` retunes inside the leftover of a later
+       frame only.
    * - ``POL`` fields other than ``LPF_SHIFT`` written during a run
      - ``ACC_LOG2`` and ``ACC_STRIDE`` can change while ``nsy_pol`` sums a
        window, and ``ALPHA_MIN`` while an estimate is in progress. The

@@ -538,18 +538,24 @@ codewords delivered while ``SUP_STATE`` is ``SUP_TRACK``, from which the
   because symbols that passed nsy_llr before every lock flag was set are
   delivered erased after ``SUP_TRACK`` begins. At -50 ppm the flags and both
   counters must stay at zero.
-* ``test-top-range-retune`` acquires 2.5 GBaud, then retunes three times
+* ``test-top-range-retune`` acquires 2.5 GBaud, then retunes four times
   under traffic: to a frame of 2,048 symbols with ``N_cw`` = 512, to
-  2.0 GBaud, and to D = 2 at 1.2 GBaud. The mode registers are written
-  first and ``COMMAND.RETUNE`` is issued, with the transmitter switching in
-  the same clock, while nsy_fsy hands a beat at frame position 96 to
-  ``64 + N_cw/2`` to nsy_llr, so the flush falls inside a codeword. The
-  tunables follow the command. After each retune the test requires
-  reacquisition with two whole frames, output beats taken in the last
-  2,000 clocks, the codeword open at the flush delivered at its old
-  ``N_cw`` with ``tlast``, at least 32 trailing zero LLRs and the erasure
-  bit on their beats, and a new frame numbering whose first number is not
-  above the number of frames sent since the retune. The modulation stays
+  2.0 GBaud, to D = 2 at 1.2 GBaud, and back to 2.5 GBaud. The mode
+  registers are written first and ``COMMAND.RETUNE`` is issued, with the
+  transmitter switching in the same clock. In the first three, nsy_fsy
+  hands a beat at frame position 96 to ``64 + N_cw/2`` to nsy_llr, so the
+  flush falls inside a codeword. In the fourth it hands a beat at least 48
+  positions past the frame's last whole codeword and 24 before the frame
+  end, so the flush falls inside the frame's leftover. The tunables follow
+  the command. After each retune the test requires reacquisition with two
+  whole frames, output beats taken in the last 2,000 clocks, and a new
+  frame numbering whose first number is not above the number of frames
+  sent since the retune. After the first three it requires the codeword
+  open at the flush delivered at its old ``N_cw`` with ``tlast``, at least
+  32 trailing zero LLRs and the erasure bit on their beats. After the
+  fourth it requires the last codeword delivered before the new numbering
+  to be the frame's last whole codeword, so that no leftover is
+  delivered. The modulation stays
   SP-BPSK, so a retune between modulation formats is not run.
 * ``test-top-range-wrap`` runs 1.8 GBaud at D = 1 (4 samples per symbol,
   four turns of the nsy_tr NCO per clock) with ``NCO_FREQ`` at 1 GHz
@@ -560,10 +566,15 @@ codewords delivered while ``SUP_STATE`` is ``SUP_TRACK``, from which the
   start, and requires ``SUP_TRACK`` before the crossing, held without a
   break to 900 µs, and every frame after lock whole and without a decision
   error.
-* ``test-top-range-acquire`` runs acceptance 3 at 3.6 GBaud, 2.5 GBaud and
-  the seven band rates above, each from cold with the offsets at the limits
-  (±50 ppm and ±Rs/5, signs alternating), converter words in every clock and
-  no model comparison. The figure is the number of symbols sent from the
+* ``test-top-range-acquire`` runs cold acquisition at 3.6 GBaud, 2.5 GBaud
+  and the seven band rates above at 2 x 300 kHz, each from cold with the
+  offsets at the limits (±50 ppm and ±Rs/5, signs alternating), converter
+  words in every clock and no model comparison. Acceptance 3
+  (``range-acquire 21 0 8 corners``, run by ``make accept
+  ACCEPT_ONLY=acquire``) runs the same nine points with all four sign pairs
+  of clock and carrier offset and the linewidth of acceptance 1 scaled to
+  the symbol rate (300 kHz per laser times Rs / 2.5 GBaud), so that every
+  point sees the same Δν·Ts. The figure is the number of symbols sent from the
   release of reset to the delivery of the last codeword of the first frame
   whose codewords are all delivered, without a wrong decision and with at
   most 1 % zero LLRs. The limit is two frames plus 65,536 symbols, 67,584
@@ -861,78 +872,91 @@ figures come from ``make accept``.
      - 0.26 dB
      - met
 
-Acceptance 3 from ``make accept ACCEPT_ONLY=acquire``, which runs ``test-top-range-acquire`` (seed 21, SP-BPSK, Es/N0
-12 dB, 2 x 300 kHz linewidth, frame 1,024 symbols, limit 67,584 symbols from
-the release of reset).
+Acceptance 3 from ``make accept ACCEPT_ONLY=acquire`` (``range-acquire 21 0 8
+corners``, seed 21 plus the point index, SP-BPSK, Es/N0 12 dB, frame 1,024
+symbols, limit 67,584 symbols from the release of reset), with the figures of
+the first good frame in symbols for each sign pair of clock and carrier
+offset. Every one of the 36 runs met the limit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 8 12 14 20 30
+   :widths: 16 6 16 15 15 15 15
 
    * - Symbol rate
      - D
-     - Clock offset
-     - Carrier offset
-     - First good frame
-     - Against the limit
+     - Linewidth per laser (Hz)
+     - +50 ppm, +Rs/5
+     - -50 ppm, +Rs/5
+     - +50 ppm, -Rs/5
+     - -50 ppm, -Rs/5
    * - 3.6 GBaud
      - 1
-     - +50 ppm
-     - +Rs/5
-     - 18,040 symbols
-     - met
+     - 432,000
+     - 18,048
+     - 18,048
+     - 17,064
+     - 17,064
    * - 2.5 GBaud
      - 1
-     - -50 ppm
-     - +Rs/5
-     - 14,878 symbols
-     - met
+     - 300,000
+     - 14,883
+     - 14,883
+     - 14,883
+     - 13,856
    * - 1.8 GBaud
      - 1
-     - +50 ppm
-     - -Rs/5
-     - 12,764 symbols
-     - met
+     - 216,000
+     - 12,780
+     - 12,780
+     - 12,780
+     - 12,780
    * - 1.2 GBaud
      - 2
-     - -50 ppm
-     - -Rs/5
-     - 13,789 symbols
-     - met
+     - 144,000
+     - 13,792
+     - 12,779
+     - 13,792
+     - 12,779
    * - 720 MBaud
      - 4
-     - +50 ppm
-     - +Rs/5
-     - 12,757 symbols
-     - met
+     - 86,400
+     - 13,790
+     - 12,765
+     - 13,790
+     - 13,790
    * - 257.14 MBaud
      - 8
-     - -50 ppm
-     - +Rs/5
-     - 15,763 symbols
-     - met
+     - 30,857
+     - 11,670
+     - 11,675
+     - 10,647
+     - 10,647
    * - 200 MBaud
      - 16
-     - +50 ppm
-     - -Rs/5
-     - 16,827 symbols
-     - met
+     - 24,000
+     - 13,769
+     - 12,748
+     - 12,748
+     - 12,748
    * - 60 MBaud
      - 32
-     - -50 ppm
-     - -Rs/5
-     - none
-     - missed, no good frame within 101,380 symbols
+     - 7,200
+     - 10,631
+     - 10,631
+     - 10,631
+     - 10,631
    * - 28.125 MBaud
      - 64
-     - +50 ppm
-     - +Rs/5
-     - none
-     - missed, no good frame within 101,378 symbols
+     - 3,375
+     - 10,618
+     - 10,618
+     - 10,618
+     - 10,618
 
-With ``NSY_RANGE_LINEWIDTH_HZ`` at 7,200 Hz and 3,375 Hz, the linewidth at
-the acceptance ratio to the symbol rate, points 7 and 8 gave their first
-good frame after 10,623 and 11,634 symbols, within the limit, in a run
-before the last carrier changes.
+The same points at 2 x 300 kHz, the run of ``test-top-range-acquire``
+(``range-acquire 21 0 8``), which ``make accept ACCEPT_ONLY=acquire`` runs
+after the acceptance, are listed as limits at the low rates:
+
+AAF_ACQ300_TABLE
 
 Coverage is not measured.

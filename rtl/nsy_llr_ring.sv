@@ -38,6 +38,7 @@ module nsy_llr_ring
   localparam int unsigned BIC_W = 9;
   localparam int unsigned IC_W = NCW_W;
   localparam int unsigned FIFO_DEPTH = LLR_FIFO_DEPTH / LLR_PER_BEAT;
+  localparam int unsigned K_W = FLEN_W + 3;
 
   typedef struct packed {
     logic [PAD_W-1:0] pad;
@@ -169,7 +170,19 @@ module nsy_llr_ring
   assign ic_head = IC_W'({bic_q, fill_q});
   assign open_head = (ic_head != '0) && (drop_left_q == '0);
   assign phase_a = flush_close || frame_place_close_before_l3 || frame_place_discard_before_l3;
-  assign discard_a = act && !flush_close && frame_place_discard_before_l3 && open_head;
+
+  // a flush meeting the leftover of a frame discards it as the frame end would, once a
+  // normal frame end has given the llrs of a frame
+  logic [K_W-1:0] k_q;
+  logic [K_W-1:0] kend_q;
+  logic kend_valid_q;
+  logic [K_W-1:0] k_b0;
+  logic flush_leftover;
+  logic end_leftover;
+
+  assign flush_leftover = kend_valid_q && (k_q - K_W'(ic_head) + K_W'(n_cw) > kend_q);
+  assign end_leftover = act && (flush_close ? flush_leftover : frame_place_discard_before_l3);
+  assign discard_a = end_leftover && open_head;
   assign close_a = act && (flush_close || frame_place_close_before_l3) && open_head && !discard_a;
   assign close_a_mark = close_a && alloc_q;
   assign close_a_new = close_a && !alloc_q && (fill_ptr_q - head_q < RING_PTR_W'(RING));
@@ -369,7 +382,7 @@ module nsy_llr_ring
   assign rewind_ram = ((rewind_a || rewind_b) && in_ram_q) || (close_c_drop && in_ram_b);
   assign discard_add = (act && !flush_close ? 32'(frame_place_discard_l3) : 32'd0) +
       (discard_a ? 32'(ic_head) : 32'd0) +
-      (pending_a && !flush_close && frame_place_discard_before_l3 ? 32'(ic_head) : 32'd0);
+      (pending_a && end_leftover ? 32'(ic_head) : 32'd0);
 
   // entry updates with fixed indices
   always_comb begin
@@ -452,7 +465,7 @@ module nsy_llr_ring
       ring_discard_count <= '0;
     end else begin
       drop_terms_q <= act ? 3'(close_a_drop) + 3'(close_c_drop) +
-          3'(pending_a && (!frame_place_discard_before_l3 || flush_close)) +
+          3'(pending_a && !end_leftover) +
           3'(pending_done_b) + 3'(pending_c) : 3'd0;
       dropped_q <= 3'(dropped);
       overflow_q <= act && overflow;
@@ -461,6 +474,26 @@ module nsy_llr_ring
       ring_drop_count <= ring_drop_count + 32'(drop_terms_q) +
           (overflow_q ? 32'(dropped_q) - 32'(rest_q) : 32'd0);
       ring_discard_count <= ring_discard_count + discard_add_q;
+    end
+  end
+
+  // llrs placed in the frame, and in the last frame that ended normally
+  assign k_b0 = reset_position ? '0 : k_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      k_q <= '0;
+      kend_q <= '0;
+      kend_valid_q <= 1'b0;
+    end else if (flush_close) begin
+      k_q <= '0;
+      kend_valid_q <= 1'b0;
+    end else if (act) begin
+      k_q <= k_b0 + K_W'(total);
+      if (frame_place_discard_before_l3) begin
+        kend_q <= k_q;
+        kend_valid_q <= 1'b1;
+      end
     end
   end
 

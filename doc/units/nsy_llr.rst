@@ -125,9 +125,19 @@ only by reset.
 The close completes the codeword to the ``N_cw`` seen in the first flush
 clock. ``N_cw`` must therefore still hold the value with which the codeword
 was opened in that clock, which ``nsy_csr`` ensures for a retune by keeping
-the old mode fields in the first flush clock. The open codeword can also be
-the frame's leftover past its last whole codeword, which a normal frame end
-would discard. A flush that meets it delivers it as a codeword padded with
+the old mode fields in the first flush clock.
+
+The open codeword can also be the frame's leftover past its last whole
+codeword, which a normal frame end discards. The unit counts the LLRs placed
+in the current frame (``k``, zero fills included) and keeps the count of the
+last frame that ended normally (``k_end``), since the frame format changes
+only through a flush. In the first flush clock the open codeword is the
+leftover when a normal frame end has occurred since the last reset or flush
+and ``k - i + N_cw > k_end``, with ``i`` the LLRs of the open codeword. The
+flush then discards it as a normal frame end would, and its placed LLRs count
+in ``discard_count``. Otherwise the flush closes it with erasures as above.
+In the frame in which the unit first places LLRs after a reset or flush no
+frame has ended yet, so a flush there still closes a leftover with
 erasures.
 
 ``sup_llr_ctl.erase`` is sampled with each accepted input beat. A beat
@@ -291,7 +301,9 @@ with LLR ``k mod 32`` of a beat at ``tdata[6(k mod 32) +: 6]``.
   leftover. Its placed LLRs count in ``discard_count``. A codeword cut by a
   slip over the frame end has already been completed by the rule above.
 * An early frame end, a skip over 16 positions and a flush close the open
-  codeword with erasures. Its missing LLRs are 0 and it is committed.
+  codeword with erasures. Its missing LLRs are 0 and it is committed. A
+  flush that meets the frame's leftover discards it instead, as described
+  under the flush above.
 
 The erasure bit of an output beat is set when any of its LLRs was forced to 0,
 placed as a skip fill, or added when a codeword was closed. An LLR that rounds
@@ -479,5 +491,9 @@ start flag, and the write buffer and FIFO pointer bounds.
      - Drops counted exactly, delivered codewords intact.
    * - DP-QPSK, N_cw = 2,048, tready low for 2,500 cycles
      - Whole codewords dropped and counted, no partial codeword.
-   * - DP-BPSK, N_cw = 4,096, flush inside a codeword
+   * - DP-BPSK, N_cw = 256, flush inside a whole codeword
      - The open codeword completes with erasures and is delivered.
+   * - DP-BPSK, N_cw = 4,096, longer than the 3,906 LLRs of a frame, flush
+       after a normal frame end
+     - The open codeword is the frame's leftover, it is discarded and
+       counted, and nothing is delivered.

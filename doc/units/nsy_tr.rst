@@ -103,8 +103,37 @@ Over those edges, in cycles per input sample:
      - 0.3437 to 0.5
      - 20.8 dB
 
-The passband droop is a smooth tilt that the equalizer removes with the rest
-of the channel response. 20.8 dB of rejection leaves under 1 % of the folded
+Without the filter the folded noise was the cause of the decision errors that
+``test-top-chain``, ``test-top-range-wrap``, ``test-top-range-retune`` and
+``test-top-range-dec2`` and ``-dec4`` made at Es/N0 12 dB. The stage
+figures of ``range-dec 0`` (D = 1, seed 3, eight frames, the
+``NSY_RANGE_STAGE_SNR`` and ``NSY_RANGE_SPS`` diagnostics) locate the loss
+at the nsy_tr output, from where every later stage carries it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Samples per symbol
+     - nsy_tr centres, no filter
+     - nsy_tr centres, filter
+     - nsy_eq output, no filter
+     - nsy_eq output, filter
+   * - 2.88 (band 1)
+     - 11.70 dB
+     - 12.58 dB
+     - 12.54 dB
+     - 13.91 dB
+   * - 4 (band 3)
+     - 10.74 dB
+     - 12.23 dB
+     - 11.73 dB
+     - 13.38 dB
+
+The figures are the magnitude SNR of the X samples in ``SUP_TRACK``. At
+4 samples per symbol the run without the filter made 3 wrong decisions of
+6,012 and the run with it none of 6,179. The passband droop is a smooth
+tilt that the equalizer removes with the rest of the channel response. 20.8 dB of rejection leaves under 1 % of the folded
 noise, less than 0.04 dB of SNR at 4 samples per symbol. The table is
 generated with its RTL package ``rtl/nsy_tr_aaf_pkg.sv`` by
 ``dv/scripts/gen_tr_aaf.py``, which also prints these figures

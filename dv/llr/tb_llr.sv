@@ -77,6 +77,7 @@ module tb_llr;
   int ref_mode;
   longint ref_fc;
   longint ref_pexp;
+  // llrs placed in the frame
   longint ref_k;
   bit ref_pre;
   int cw_llr[$];
@@ -211,6 +212,10 @@ module tb_llr;
     ref_frame_live = 0;
   endtask
 
+  // llrs of the last frame that ended normally since reset or flush
+  longint ref_kend = 0;
+  bit ref_kend_valid = 0;
+
   task automatic discard_codeword();
     ref_discard += cw_llr.size();
     cw_llr.delete();
@@ -241,6 +246,7 @@ module tb_llr;
             if (cw_llr.size() == 0) cw_fnum = ref_fc;
             cw_llr.push_back(0);
             cw_forced.push_back(1);
+            ref_k++;
             if (cw_llr.size() == ncw) emit_codeword();
           end
         end
@@ -270,9 +276,15 @@ module tb_llr;
         if (ref_mode == 0 || f != ref_fc) begin
           if (ref_mode != 0) ref_frame_end();
           if (ref_mode == 1) begin
-            if (ref_pre && f == ((ref_fc + 1) & 64'hffff_ffff)) do_discard = 1;
-            else do_close = 1;
+            if (ref_pre && f == ((ref_fc + 1) & 64'hffff_ffff)) begin
+              do_discard = 1;
+              ref_kend = ref_k;
+              ref_kend_valid = 1;
+            end else begin
+              do_close = 1;
+            end
           end
+          ref_k    = 0;
           ref_fc   = f;
           ref_pexp = 64;
           ref_pre  = 0;
@@ -321,6 +333,7 @@ module tb_llr;
           cw_forced.push_back(1);
         end
       end
+      ref_k += values.size();
       foreach (values[v]) begin
         if (cw_llr.size() == 0) cw_fnum = ref_fc;
         cw_llr.push_back(values[v]);
@@ -335,6 +348,11 @@ module tb_llr;
 
   task automatic ref_flush();
     if (ref_mode != 0) ref_frame_end();
+    // a leftover met by the flush is discarded as at a normal frame end
+    if (ref_kend_valid && cw_llr.size() > 0 && ref_k - longint'(cw_llr.size()) + longint'(ncw) > ref_kend)
+      discard_codeword();
+    ref_kend_valid = 0;
+    ref_k = 0;
     flush_close = 1;
     ref_mode = 0;
     ref_pre = 0;
@@ -558,7 +576,8 @@ module tb_llr;
   endtask
 
   // delivered codewords are the reference with whole codewords missing
-  task automatic compare(input string name, input int expect_drops, input int check_discard);
+  task automatic compare(input string name, input int expect_drops, input int check_discard,
+                         input bit allow_empty = 0);
     int skipped;
     int mismatch;
     int got_index;
@@ -597,7 +616,8 @@ module tb_llr;
     $display("%s: reference %0d, delivered %0d, skipped %0d, drops %0d, discard %0d/%0d", name,
              exp_cw.size(), got_cw.size(), skipped, longint'(sts.drop_count) - drop_base,
              longint'(sts.discard_count) - discard_base, ref_discard);
-    expect_check({name, " codewords"}, mismatch == 0 && got_cw.size() > 0 && got_cur.size() == 0);
+    expect_check({name, " codewords"},
+                 mismatch == 0 && (got_cw.size() > 0 || allow_empty) && got_cur.size() == 0);
     if (expect_drops == 0) begin
       expect_check({name, " no drops"}, skipped == 0 && longint'(sts.drop_count) == drop_base);
     end else begin
@@ -771,7 +791,25 @@ module tb_llr;
     drain(3000);
     compare("long stall", 1, 0);
 
-    // flush in a codeword
+    // flush in a whole codeword of the frame
+    start(MODE_DP_BPSK, 2048, 0, 64, 256, 0);
+    acquire(80, 4);
+    run_frame_beats(400, -1, 0, -1);
+    @(negedge clk);
+    in_valid  = 1'b0;
+    ctl.flush = 1'b1;
+    ref_queue.delete();
+    ref_flush();
+    collect();
+    drain(4);
+    ctl.flush = 1'b0;
+    drain(600);
+    compare("flush", 0, 1);
+    expect_check("flush erasure",
+                 got_cw.size() > 0 &&
+                 got_cw[got_cw.size()-1][got_cw[got_cw.size()-1].size()-1][AXIS_DATA_W+1]);
+
+    // flush in a leftover, every codeword of 4,096 is longer than the 3,906 llrs of a frame
     start(MODE_DP_BPSK, 2048, 0, 64, 4096, 0);
     acquire(80, 4);
     run_frame_beats(400, -1, 0, -1);
@@ -784,10 +822,8 @@ module tb_llr;
     drain(4);
     ctl.flush = 1'b0;
     drain(600);
-    compare("flush", 0, 0);
-    expect_check("flush erasure",
-                 got_cw.size() > 0 &&
-                 got_cw[got_cw.size()-1][got_cw[got_cw.size()-1].size()-1][AXIS_DATA_W+1]);
+    compare("flush in a leftover", 0, 1, 1);
+    expect_check("flush in a leftover delivers nothing", got_cw.size() == 0);
 
     // reset in a codeword, the next scenario starts without a flush
     start(MODE_DP_BPSK, 2048, 0, 64, 4096, 0);

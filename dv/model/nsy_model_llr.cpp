@@ -26,6 +26,8 @@ void Llr::reset() {
   frame_ = 0;
   expected_ = 0;
   index_ = 0;
+  frame_llrs_ = 0;
+  frame_llrs_valid_ = false;
   preamble_seen_ = false;
   open_llr_.clear();
   open_erased_.clear();
@@ -45,7 +47,18 @@ void Llr::flush(const LlrCfg& cfg) {
   // beats still in the four-beat placement pipeline are dropped with the path state
   events_.clear();
   if (track_ != Track::idle) count_frame_end();
-  close_open(cfg);
+
+  // the frame's leftover is discarded as at a normal frame end, once a frame has ended normally
+  const uint64_t open = open_llr_.size();
+  if (frame_llrs_valid_ && open != 0 && index_ - open + cfg.n_cw > frame_llrs_) {
+    discard_count_ += static_cast<uint32_t>(open);
+    events_.cut.push_back(open_cw_);
+    open_llr_.clear();
+    open_erased_.clear();
+  } else {
+    close_open(cfg);
+  }
+  frame_llrs_valid_ = false;
   beat_ = 0;
   sum_abs_ = 0;
   sum_sq_ = 0;
@@ -167,6 +180,8 @@ void Llr::close_open(const LlrCfg& cfg) {
 
 void Llr::end_frame(bool normal, const LlrCfg& cfg) {
   if (normal) {
+    frame_llrs_ = index_;
+    frame_llrs_valid_ = true;
     discard_count_ += static_cast<uint32_t>(open_llr_.size());
     if (!open_llr_.empty()) events_.cut.push_back(open_cw_);
     open_llr_.clear();

@@ -122,6 +122,9 @@ class Llr {
   uint32_t frame_ = 0;
   uint32_t expected_ = 0;
   uint64_t index_ = 0;
+  // llrs of the last frame that ended normally since reset or flush
+  uint64_t frame_llrs_ = 0;
+  bool frame_llrs_valid_ = false;
   bool preamble_seen_ = false;
   unsigned bits_ = 1;
 

@@ -479,8 +479,26 @@ class RangeChain {
     }
   };
 
+  // rail values at the saturation limit per stage output
+  struct ClipTally {
+    long rails = 0;
+    long clipped = 0;
+    void add(const Cplx& value) {
+      rails += 2;
+      clipped += (std::abs(value.re) >= 511) + (std::abs(value.im) >= 511);
+    }
+    void report(const char* name) const {
+      if (rails) std::printf("     rails at +-511 at the %s output: %ld of %ld (%.4f %%)\n", name, clipped, rails,
+                             100.0 * clipped / rails);
+    }
+  };
+
  public:
   void stage_report() const {
+    ain_clip_.report("nsy_ain");
+    ddc_clip_.report("nsy_ddc");
+    pol_clip_.report("nsy_pol");
+    tr_clip_.report("nsy_tr");
     tr_stage_.report("nsy_tr centres");
     eq_stage_.report("nsy_eq");
     cfe_stage_.report("nsy_cfe");
@@ -489,8 +507,27 @@ class RangeChain {
 
  private:
   void stage_statistics() {
+    if (PROBE(ain_valid)) {
+      const SmpBeat beat = from_port<SmpBeat>(PROBE(ain_beat));
+      for (unsigned i = 0; i < SMP_PER_BEAT; ++i) {
+        ain_clip_.add(beat.x[i]);
+        ain_clip_.add(beat.y[i]);
+      }
+    }
+    if (PROBE(ddc_valid)) {
+      const SmpBeat beat = from_port<SmpBeat>(PROBE(ddc_beat));
+      for (unsigned i = 0; i < SMP_PER_BEAT; ++i) {
+        ddc_clip_.add(beat.x[i]);
+        ddc_clip_.add(beat.y[i]);
+      }
+    }
+    if (PROBE(pol_valid)) {
+      const SmpBeat beat = from_port<SmpBeat>(PROBE(pol_beat));
+      for (const Cplx& value : beat.x) pol_clip_.add(value);
+    }
     if (PROBE(tr_valid)) {
       const T2Beat beat = from_port<T2Beat>(PROBE(tr_beat));
+      for (const Cplx& value : beat.x) tr_clip_.add(value);
       for (unsigned i = 0; i < T2_PER_BEAT; i += 2) {
         tr_stage_.amplitude(beat.x[i]);
         tr_block_.amplitude(beat.x[i]);
@@ -562,7 +599,9 @@ class RangeChain {
       const Epoch& next = *epochs_[out_epoch_ + 1];
       cuts_.push_back({current.last_tail_zeros, current.last_tail_flagged, current.last_full,
                        epochs_[out_epoch_]->setup.n_cw, fnum,
-                       symbols_since(next, adc_beats_) / static_cast<double>(next.setup.frame_len)});
+                       symbols_since(next, adc_beats_) / static_cast<double>(next.setup.frame_len),
+                       current.cw_index == 0 ? 0 : current.cw_index - 1,
+                       current.tx->codewords_per_frame(current.setup.n_cw)});
       if (!early_.empty()) std::printf("     %zu unmatched codewords left at the end of an epoch\n", early_.size());
       early_.clear();
       ++out_epoch_;
@@ -746,6 +785,8 @@ class RangeChain {
     uint32_t n_cw;
     uint32_t next_fnum;
     double frames_elapsed;
+    uint32_t last_index;
+    uint32_t per_frame;
   };
   const std::vector<Cut>& cuts() const { return cuts_; }
 
@@ -798,6 +839,10 @@ class RangeChain {
   std::vector<Stamp> stamps_;
   StampExpect expect_;
   uint64_t flushes_ = 0;
+  ClipTally ain_clip_;
+  ClipTally ddc_clip_;
+  ClipTally pol_clip_;
+  ClipTally tr_clip_;
   StageTally tr_stage_;
   StageTally tr_block_;
   StageTally eq_stage_;
@@ -1208,13 +1253,17 @@ int run_retune(uint64_t seed) {
   decimation.carrier_hz = -decimation.symbol_rate / 5.5;
   decimation.frame_len = 1024;
   decimation.n_cw = 256;
+  RangeSetup back = first;
+  back.carrier_hz = first.symbol_rate / 6.5;
   struct Step {
     const char* name;
     RangeSetup setup;
+    bool leftover;
   };
-  const std::vector<Step> steps = {{"frame length and codeword length", format},
-                                   {"symbol rate", rate},
-                                   {"decimation and symbol rate", decimation}};
+  const std::vector<Step> steps = {{"frame length and codeword length", format, false},
+                                   {"symbol rate", rate, false},
+                                   {"decimation and symbol rate", decimation, false},
+                                   {"symbol rate inside a frame's leftover", back, true}};
   describe(first, "from cold");
   Bench bench(seed, false);
   RangeChain chain(first, bench);
@@ -1224,12 +1273,22 @@ int run_retune(uint64_t seed) {
   check_lock(chain, score, 3, "after the cold acquisition");
 
   for (const Step& step : steps) {
-    // the retune lands inside the first codeword of a frame
+    // the retune lands inside the first codeword of a frame, or past the frame's last whole
+    // codeword (SP-BPSK, pilots off, one LLR per payload position from 64), with four beats of
+    // placement delay and a beat of margin on either side
     const uint32_t n_cw = chain.epoch().setup.n_cw;
+    const uint32_t frame_len = chain.epoch().setup.frame_len;
+    const uint32_t whole = chain.epoch().tx->codewords_per_frame(n_cw);
+    const uint32_t lo = step.leftover ? 64 + whole * n_cw + 48 : 96;
+    const uint32_t hi = step.leftover ? frame_len - 24 : 64 + n_cw / 2;
+    if (lo >= hi) {
+      score.check(false, "the frame has no leftover wide enough for the retune");
+      continue;
+    }
     uint32_t pos = 0;
     describe(step.setup, "retune to");
     score.check(chain.program_mode(step.setup), "APB programming of the pending mode registers");
-    chain.run_until(20000, [&] { return chain.tracking() && chain.fsy_pos(pos) && pos >= 96 && pos < 64 + n_cw / 2; });
+    chain.run_until(20000, [&] { return chain.tracking() && chain.fsy_pos(pos) && pos >= lo && pos < hi; });
     std::printf("     retune of the %s with nsy_fsy at frame position %u\n", step.name, pos);
     const std::size_t cuts_before = chain.cuts().size();
     score.check(chain.retune(step.setup), "APB programming of the retune");
@@ -1248,11 +1307,19 @@ int run_retune(uint64_t seed) {
       continue;
     }
     const RangeChain::Cut& cut = chain.cuts().back();
-    std::snprintf(text, sizeof(text), "retune of the %s: codeword open at the flush delivered with %u LLRs and tlast, "
-                  "%ld trailing zero LLRs (at least 32), erasure bit on their beats",
-                  step.name, cut.n_cw, cut.tail_zeros);
-    std::printf("     %s%s\n", text, cut.full && cut.tail_flagged ? "" : " - not so");
-    score.check(cut.full && cut.tail_zeros >= 32 && cut.tail_flagged, text);
+    if (step.leftover) {
+      // the leftover is discarded as at a frame end, so the frame's last whole codeword is the last one out
+      std::snprintf(text, sizeof(text), "retune of the %s: last codeword delivered before the flush is index %u "
+                    "of %u whole codewords per frame, no leftover delivered", step.name, cut.last_index, cut.per_frame);
+      std::printf("     %s\n", text);
+      score.check(cut.full && cut.last_index + 1 == cut.per_frame, text);
+    } else {
+      std::snprintf(text, sizeof(text), "retune of the %s: codeword open at the flush delivered with %u LLRs and tlast, "
+                    "%ld trailing zero LLRs (at least 32), erasure bit on their beats",
+                    step.name, cut.n_cw, cut.tail_zeros);
+      std::printf("     %s%s\n", text, cut.full && cut.tail_flagged ? "" : " - not so");
+      score.check(cut.full && cut.tail_zeros >= 32 && cut.tail_flagged, text);
+    }
     // the flush restarts the numbering at 0, so the first number delivered counts the frames
     // that nsy_fsy numbered before nsy_llr left its flush
     std::snprintf(text, sizeof(text), "retune of the %s: frame numbering restarted, first number %u with %.1f frames "
