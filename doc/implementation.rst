@@ -70,6 +70,14 @@ frequency report and the DD-LMS start, ``nsy_tr`` the timing gear steps,
 ``nsy_eq`` (RTL of the previous release) had not finished after more than
 three hours when these figures were recorded.
 
+The anti-alias filter of ``nsy_tr`` (``nsy_tr_aaf``), added after every
+``nsy_tr`` run above, was synthesized alone outside the project flow, with
+Yosys (``read_slang``, ``synth``, ``dfflibmap`` and ABC onto the ASAP7 RVT
+slow-corner libraries). It maps to 165,752 cells and 17,189 µm², of which
+6,238 are flip-flops (2,274 µm²). Most of it is the 320 products of 11 by 10
+bits (16 samples, four rails, five coefficients). It has not been timed, and
+the full unit with it has not been through ``make synth DESIGN=nsy_tr``.
+
 Every negative figure in the worst-slack column is a path from a unit port
 (``csr_ddc_cfg`` into the ``nsy_ddc`` gearbox scale, ``csr_ain_cfg`` into the
 ``nsy_ain`` phase product, ``sup_tr_fade`` into the ``nsy_tr`` loop

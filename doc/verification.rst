@@ -957,6 +957,72 @@ The same points at 2 x 300 kHz, the run of ``test-top-range-acquire``
 (``range-acquire 21 0 8``), which ``make accept ACCEPT_ONLY=acquire`` runs
 after the acceptance, are listed as limits at the low rates:
 
-AAF_ACQ300_TABLE
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 12 14 20 30
+
+   * - Symbol rate
+     - D
+     - Clock offset
+     - Carrier offset
+     - First good frame
+     - Against the limit
+   * - 3.6 GBaud
+     - 1
+     - +50 ppm
+     - +Rs/5
+     - 18,048 symbols
+     - met
+   * - 2.5 GBaud
+     - 1
+     - -50 ppm
+     - +Rs/5
+     - 14,883 symbols
+     - met
+   * - 1.8 GBaud
+     - 1
+     - +50 ppm
+     - -Rs/5
+     - 12,780 symbols
+     - met
+   * - 1.2 GBaud
+     - 2
+     - -50 ppm
+     - -Rs/5
+     - 13,797 symbols
+     - met
+   * - 720 MBaud
+     - 4
+     - +50 ppm
+     - +Rs/5
+     - 12,765 symbols
+     - met
+   * - 257.14 MBaud
+     - 8
+     - -50 ppm
+     - +Rs/5
+     - 15,772 symbols
+     - met
+   * - 200 MBaud
+     - 16
+     - +50 ppm
+     - -Rs/5
+     - 16,840 symbols
+     - met
+   * - 60 MBaud
+     - 32
+     - -50 ppm
+     - -Rs/5
+     - none
+     - missed, no good frame within 101,380 symbols
+   * - 28.125 MBaud
+     - 64
+     - +50 ppm
+     - +Rs/5
+     - none
+     - missed, no good frame within 101,378 symbols
+
+The two misses are the laser phase noise of 2 x 300 kHz at these rates
+(Δν·Ts of 10^-2 and 2.1·10^-2), which the known issues list.
 
 Coverage is not measured.

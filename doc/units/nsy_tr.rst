@@ -132,7 +132,10 @@ at the nsy_tr output, from where every later stage carries it:
 
 The figures are the magnitude SNR of the X samples in ``SUP_TRACK``. At
 4 samples per symbol the run without the filter made 3 wrong decisions of
-6,012 and the run with it none of 6,179. The passband droop is a smooth
+6,012 and the run with it none of 6,179. Near the BER 10^-3 point (Es/N0
+7.7 dB, 2.88 samples per symbol) the BPSK decision SNR at the nsy_cpe
+output rose from 5.69 dB to 6.70 dB and the wrong decisions fell from 40 of
+5,780 to 12 of 5,974. The passband droop is a smooth
 tilt that the equalizer removes with the rest of the channel response. 20.8 dB of rejection leaves under 1 % of the folded
 noise, less than 0.04 dB of SNR at 4 samples per symbol. The table is
 generated with its RTL package ``rtl/nsy_tr_aaf_pkg.sv`` by
@@ -768,9 +771,9 @@ compare into the two error shifters in one beat. A T/2 sample leaves at the earl
 repacker step at beat w+15, 14 beats after the newest input beat it depends
 on, and later by the beats it waits in the repacker (at most two). Counted
 from the input, that is 16 input beats after the newest input beat it
-depends on. The Gardner loop latency is 20 beats. The anti-alias filter has
-not been synthesized yet, and its cells are given in the implementation
-chapter once they are measured.
+depends on. The Gardner loop latency is 20 beats. The anti-alias filter was
+synthesized alone (cells in the implementation chapter) and has not been
+timed.
 
 Verification
 ------------

@@ -70,7 +70,8 @@ measured it. Targets are those of the requirements.
 | Same conditions, NumPy floating-point receiver | 0.26 dB | | `make accept` |
 | DP-QPSK implementation loss at BER 1e-3, same conditions, carrier Rs/16 | 1.89 dB (missed, at least 111 errors per point) | at most 1.5 dB | `make accept ACCEPT_ONLY=dp-qpsk` |
 | Fade recovery (acceptance 2), 10 dB fades from 3 dB above the RTL's BER 1e-3 point (Es/N0 10.70 dB) at 2.5 GBaud | 20 µs: 512 symbols, BER 8.1e-5; 200 µs: 512 symbols, BER 1.6e-4; no frame misaligned (both met) | BER below 1e-2 within 8,192 symbols plus one pilot interval | `make accept` |
-| Cold acquisition, first good frame (acceptance 3), 2 x 300 kHz at every rate | met at 3.6, 2.5, 1.8 and 1.2 GBaud, 720, 257 and 200 MBaud (12,757 to 18,040 symbols); missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64) | two frame periods plus 65,536 symbols | `make accept ACCEPT_ONLY=acquire` |
+| Cold acquisition, first good frame (acceptance 3), linewidth of acceptance 1 scaled to the symbol rate, ±50 ppm and ±Rs/5 in all four sign pairs at each of the nine rate points | met in all 36 runs (10,618 to 18,048 symbols) | two frame periods plus 65,536 symbols | `make accept ACCEPT_ONLY=acquire` |
+| Same at 2 x 300 kHz at every rate, signs alternating | met at the seven points from 3.6 GBaud to 200 MBaud (12,765 to 18,048 symbols); missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64), laser phase noise | two frame periods plus 65,536 symbols | `make test-top-range-acquire` |
 | Carrier frequency loop latency, window close to the first corrected beat | 23 beats at W = 8, 32 and 64 | at most 24 | `make test-cfe-latency` |
 | Decision-directed LMS loop latency | 9 beats, 10 in DP-BPSK | at most 24 | `make test-eq` |
 | AGC loop latency, 12 dB power step to the first gain change | 7 beats | at most 24 | `make test-ain` |
