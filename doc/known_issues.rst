@@ -25,9 +25,17 @@ Missed targets and failing tests
        short mode on an intermediate revision of that estimator. The QPSK
        errors shortly after lock (row below) are one likely part of the
        rest.
-   * - QPSK errors shortly after lock (``test-top-sweep-alias``,
-       ``test-top-dp-swap``, ``test-top-dp-offset``)
-     - The six frames that these tests count from the second whole frame in
+   * - QPSK errors shortly after lock (``test-top-dp-qpsk``; before the
+       anti-alias filter of ``nsy_tr`` also ``test-top-sweep-alias``,
+       ``test-top-dp-swap`` and ``test-top-dp-offset``)
+     - With the anti-alias filter of ``nsy_tr``, ``test-top-sweep-alias``,
+       ``-dp-swap`` (BER 4.3·10^-4) and ``-dp-offset`` pass and
+       ``test-top-dp-qpsk``, which passed before, has BER 1.39·10^-3 (30
+       errors in 23,040) in its six frames. The outcome depends on the
+       acquisition of the one seed each test runs. With channel seeds 4, 5,
+       6 and 8 in place of 3, ``dp-qpsk`` failed all four runs without the
+       filter and three of four with it. The figures below are from before
+       the filter. The six frames that these tests count from the second whole frame in
        SUP_TRACK have BER 4.4·10^-3 (SP-QPSK at Rs/5), 1.8·10^-3 (DP-QPSK,
        swapped streams) and 6.3·10^-3 (DP-QPSK, Y one symbol after X), against
        10^-3, with no misframed codeword. In ``test-top-sweep-alias`` and
@@ -47,6 +55,27 @@ Missed targets and failing tests
        cycle 10,000 on, where QPSK at 12 dB without distortion gives 1.115.
        This points at the equalizer still converging in the first frames of
        SUP_TRACK, which has not been confirmed.
+   * - ``test-top-dp-bpsk-mixed`` (passed before the anti-alias filter of
+       ``nsy_tr``)
+     - With the filter, the first acquisition of the test's seed leaves
+       the CMA step at its timeout, the sequencer starts again, and after the
+       relock the frame numbers restart and the six frames counted are
+       delivered as erasures (8,802 zero LLRs of 8,802). A copy of the design
+       with every band set to the identity, which keeps the two input beats
+       of filter latency, also failed, so the added latency changes the
+       acquisition, not the filter response. The test runs one seed. With
+       channel seeds 4, 5, 6 and 8 in place of 3, it passed one of four runs
+       without the filter and two of four with it.
+   * - ``test-top-nco-handover`` (passed before the anti-alias filter of
+       ``nsy_tr``)
+     - With the filter, the test's seed reaches SUP_TRACK at cycle 1,664
+       with 3 wrong decisions in the first codeword of frame 3, and that
+       frame is delivered with 1 codeword instead of 4, so the frame rule
+       fails. The handover itself meets every check (96 steps, each marked
+       once, no wrong decision in the 240,936 decisions of the ramp). A copy
+       with every filter band set to the identity failed the same way. With
+       channel seeds 4, 5 and 6 in place of 3 it passed with and without the
+       filter, and with seed 8 it failed 4 checks with and without it.
    * - ``test-top-fade-doppler``
      - On a carrier ramp of 2.5·10^-7 cycles per symbol squared the BER over
        the decisions due one pilot interval after the two fades is
