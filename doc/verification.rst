@@ -788,26 +788,34 @@ figures come from ``make accept``.
        with the handover and the DD-LMS start), ``test-csr`` (89,073) and
        ``test-tr-gate`` (9,333,237).
    * - Top-level tests in CI
-     - Pass, with every unit model comparison: ``test-top-reset``, the fade
-       tests ``test-top-fade``, ``-fade-pilot`` and ``test-top-slip-in-fade``,
-       the phase jumps ``test-top-jump-bpsk-pi``, ``-jump-qpsk-pi`` and
-       ``-jump-qpsk-half-pi``, ``test-top-dp-qpsk``, ``test-top-dp-bpsk``,
-       ``test-top-dp-bpsk-mixed``, ``test-top-alpha-x`` and ``-alpha-y``,
-       ``test-top-doppler``, ``test-top-nco-handover``,
+     - Run one by one from the top binary with the anti-alias filter of
+       ``nsy_tr`` and the leftover rule of ``nsy_llr``. Pass, with every unit
+       model comparison: ``test-top-reset``, ``test-top-chain`` (no wrong
+       decision in 67,072 in SUP_TRACK), the fade tests ``test-top-fade``,
+       ``-fade-pilot`` and ``test-top-slip-in-fade``, the phase jumps
+       ``test-top-jump-bpsk-pi``, ``-jump-qpsk-pi`` and
+       ``-jump-qpsk-half-pi``, ``test-top-dp-bpsk``, ``test-top-dp-swap``,
+       ``test-top-dp-offset``, ``test-top-sweep-alias``,
+       ``test-top-alpha-x`` and ``-alpha-y``, ``test-top-doppler``,
        ``test-top-noisy-pilot``, ``test-top-pilots-off``, ``-16`` and
        ``-4096``, ``test-top-registers``, ``test-top-tunables``,
        ``test-top-stall``, ``test-top-taps``, ``test-top-capture``,
        ``test-top-capture-symbols``, the stamp tests ``test-top-stamp-d1``,
-       ``-stamp-d64-narrow``, ``test-top-range-stamps-d1`` and ``-d64``, and
-       the slip-gate tests ``test-top-range-slip-fast`` and ``-slip-slow``.
-       Fail, listed as known issues: ``test-top-chain`` (one decision error
-       in 67,105), ``test-top-sweep-alias``, ``test-top-dp-swap`` and
-       ``-dp-offset`` (QPSK errors shortly after lock),
-       ``test-top-fade-doppler``, ``test-top-range-wrap`` (5 of 2,293),
-       ``test-top-range-retune`` (1 of 12,086), ``test-top-range-dec64`` and
-       ``test-top-stamp-d64`` (laser phase noise at 28.125 MBaud).
+       ``-stamp-d64-narrow``, ``test-top-range-stamps-d1`` and ``-d64``,
+       ``test-top-range-wrap`` (none of 2,296), ``test-top-range-retune``
+       (none of 13,304, with the retune inside a leftover) and the slip-gate
+       tests ``test-top-range-slip-fast`` and ``-slip-slow``. Fail, listed
+       as known issues: ``test-top-dp-qpsk`` (QPSK errors shortly after
+       lock), ``test-top-dp-bpsk-mixed`` and ``test-top-nco-handover``
+       (acquisition of the test's seed), ``test-top-fade-doppler``,
+       ``test-top-range-dec64`` and ``test-top-stamp-d64`` (laser phase
+       noise at 28.125 MBaud). The whole ``make test`` was not run on this
+       revision.
    * - Top-level tests outside CI
-     - ``test-top-range-dec8`` and ``-dec16-narrow`` pass. The other
+     - ``test-top-range-dec2`` and ``-dec4`` pass with the anti-alias
+       filter (none of 2,560 wrong in either), and the acceptance 3 run of
+       ``make accept ACCEPT_ONLY=acquire`` meets every point. Before the
+       filter ``test-top-range-dec8`` and ``-dec16-narrow`` passed. The other
        decimation tests, ``test-top-range-doppler``,
        ``test-top-range-acquire``, ``test-top-fade-slow`` and
        ``test-top-fade-long`` fail as the known issues state.
