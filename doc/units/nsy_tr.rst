@@ -226,7 +226,8 @@ Configuration and control
    * - ``step_nominal``
      - 32
      - nominal NCO step per input sample, round(2^32 / sps), where sps is the
-       nominal number of input samples per symbol (2 to 4)
+       nominal number of input samples per symbol (2 to 4), which also
+       selects the anti-alias filter band
    * - ``step_recip``
      - 19
      - round(2^48 / ``step_nominal``), computed by software

@@ -19,8 +19,9 @@ AXI4-Stream. It is written in SystemVerilog for the ASAP7 flow.
 - Front NCO with 32 rotations per clock and six run-time halfband stages for
   decimation 1 to 64 (`nsy_ddc`).
 - Maximum-ratio polarization combining in SP modes (`nsy_pol`).
-- Gardner timing recovery with cubic Farrow interpolators, a lossless
-  repacker and holdover from a long-window frequency (`nsy_tr`).
+- Gardner timing recovery with a 9-tap anti-alias filter chosen by the
+  samples-per-symbol band, cubic Farrow interpolators, a lossless repacker
+  and holdover from a long-window frequency (`nsy_tr`).
 - 2x2 butterfly equalizer with 7 T/2-spaced taps, CMA, DD-LMS, a DP-BPSK
   separation term and a degenerate-convergence detector (`nsy_eq`).
 - M-th power frequency estimation with a Doppler-rate loop (`nsy_cfe`) and
@@ -76,12 +77,12 @@ measured it. Targets are those of the requirements.
 | Decision-directed LMS loop latency | 9 beats, 10 in DP-BPSK | at most 24 | `make test-eq` |
 | AGC loop latency, 12 dB power step to the first gain change | 7 beats | at most 24 | `make test-ain` |
 | AGC gain ripple in the tracking gear, peak to peak over 1,000 beats of noise | 4.5 % (27.6 % in the acquisition gear) | | `make test-ain` |
-| Front-NCO handover under lock, ramp of 1e-6 cycles per symbol squared at 2.5 GBaud | 96 steps, each at most Rs/256 and marked, none in the fade, report within 12.7 MHz of the carrier | steps of at most Rs/256 | `make test-top-nco-handover` |
+| Front-NCO handover under lock, ramp of 1e-6 cycles per symbol squared at 2.5 GBaud | 96 steps, each at most Rs/256 and marked, none in the fade, report within 12.7 MHz of the carrier (11.2 MHz with the anti-alias filter of `nsy_tr`, where the test fails its frame rule after lock, see the known issues) | steps of at most Rs/256 | `make test-top-nco-handover` |
 | Slip-gate drops at 3.6 GBaud, +50 ppm | 4 in 90,004 converter beats, mean spacing 20,003 beats | about one per 20,000 beats | `make test-top-range-slip-fast` |
 | Slip-gate drops at 3.6 GBaud, -50 ppm | none | none | `make test-top-range-slip-slow` |
 | Halfband passband loss and stopband rejection | 0.005 dB, 51.4 dB | | `make test-ddc` |
 | Timing holdover drift over 200 µs at +50 ppm, noise-free | -0.001 symbol | a quarter symbol | `make test-tr` |
-| Frame stamps at D = 64 (28.125 MBaud, 3,375 Hz per laser) against the channel | -0.014 to +0.005 symbols, every stamp equal to the model stamp | a quarter symbol | `make test-top-stamp-d64-narrow` |
+| Frame stamps at D = 64 (28.125 MBaud, 3,375 Hz per laser) against the channel | -0.014 to +0.004 symbols, every stamp equal to the model stamp | a quarter symbol | `make test-top-stamp-d64-narrow` |
 | Repacker lossless and in order at 4 lanes | proved, k-induction depth 8 | | `make formal-tr` |
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
 | Tests | 60 of 69 targets pass, 9 are listed known failures | | `make test` |
