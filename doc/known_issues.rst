@@ -123,19 +123,23 @@ Missed targets and failing tests
        steps its stamps lie -0.014 to +0.005 symbols from the channel's
        frame starts, where they drifted to -0.90 symbols before, and it
        passes all 29 checks, the nsy_tr model comparison included. With
-       the linewidth scaled to the acceptance ratio the range D = 64 run matches three frames with 1 wrong decision of 2,560
-       (``-narrow`` targets below). The requirements state no linewidth for
+       the linewidth scaled to the acceptance ratio the range D = 64 run matches three frames with 1 wrong decision of 2,560,
+       and none with the anti-alias filter of ``nsy_tr`` (``-narrow``
+       targets below). The requirements state no linewidth for
        these rates.
-   * - ``test-top-range-dec16`` to ``-dec32`` and the ``-narrow`` targets
-       (outside CI)
-     - Decisions wrong in SUP_TRACK at 2 x 300 kHz: 692 of 1,792 at
-       200 MBaud (D = 16) and 7,136 of 13,806 at 60 MBaud (D = 32). The
-       cause is the laser phase noise of the row above (Δν·Ts = 3·10^-3 and
-       10^-2). With the linewidth scaled to the acceptance ratio,
-       ``-dec16-narrow`` passes, and before the anti-alias filter of
-       ``nsy_tr`` ``-dec32-narrow`` had 3 of 2,309 wrong (3.75 samples per
-       symbol, noise folding) and ``-dec64-narrow`` 1 of 2,560, neither
-       repeated with the filter. With the gear steps of the nsy_tr chapter
+   * - ``test-top-range-dec8`` to ``-dec32`` (outside CI)
+     - Decisions wrong in SUP_TRACK at 2 x 300 kHz: 19 of 2,560 at
+       257.14 MBaud (D = 8), 692 of 1,792 at 200 MBaud (D = 16) and 7,136 of
+       13,806 at 60 MBaud (D = 32). The D = 8 figure is the same with and
+       without the anti-alias filter of ``nsy_tr``. Without it all 19 lie in
+       the first codeword delivered in SUP_TRACK. Its cause has not been
+       found. At
+       D = 16 and 32 the cause is the laser phase noise of the row above
+       (Δν·Ts = 3·10^-3 and 10^-2). With the linewidth scaled to the
+       acceptance ratio, ``-dec16-narrow``, ``-dec32-narrow`` and
+       ``-dec64-narrow`` pass with the filter, where ``-dec32-narrow`` had 3
+       of 2,309 wrong (3.75 samples per symbol, noise folding) and
+       ``-dec64-narrow`` 1 of 2,560 before it. With the gear steps of the nsy_tr chapter
        ``test-top-range-dec32`` still had 1,663 of 3,071 wrong, so the
        timing loop is not the cause at this rate. ``test-top-range-dec2``
        and ``-dec4`` pass with the filter (none of 2,560 wrong in either).

@@ -812,10 +812,13 @@ figures come from ``make accept``.
        noise at 28.125 MBaud). The whole ``make test`` was not run on this
        revision.
    * - Top-level tests outside CI
-     - ``test-top-range-dec2`` and ``-dec4`` pass with the anti-alias
-       filter (none of 2,560 wrong in either), and the acceptance 3 run of
-       ``make accept ACCEPT_ONLY=acquire`` meets every point. Before the
-       filter ``test-top-range-dec8`` and ``-dec16-narrow`` passed. The other
+     - With the anti-alias filter ``test-top-range-dec2``, ``-dec4``,
+       ``-dec16-narrow``, ``-dec32-narrow`` and ``-dec64-narrow`` pass (no
+       wrong decision in SUP_TRACK), and the acceptance 3 run of ``make
+       accept ACCEPT_ONLY=acquire`` meets every point.
+       ``test-top-range-dec8`` has 19 wrong decisions of 2,560 in SUP_TRACK
+       with and without the filter (the latter from a build of the previous
+       revision). The other
        decimation tests, ``test-top-range-doppler``,
        ``test-top-range-acquire``, ``test-top-fade-slow`` and
        ``test-top-fade-long`` fail as the known issues state.
