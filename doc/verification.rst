@@ -779,7 +779,10 @@ figures come from ``make accept``.
        unlisted failure.
    * - Unit tests and model comparisons
      - Every unit test and every model comparison passes, among them
-       ``cmp-tr`` (47 checks, with the gear steps), ``cmp-cfe`` (40, with the
+       ``cmp-tr`` (47 checks, with the gear steps and, on the revision with
+       the anti-alias filter, the filter), ``test-tr`` (13 cases, among them
+       the filter case) and ``cmp-llr`` (84) and ``test-llr`` (52 checks,
+       with the flush inside a leftover) on that revision, ``cmp-cfe`` (40, with the
        one-beat differential and the window length taken per window),
        ``cmp-cpe`` (79, with the per-lane stream state and the window length
        taken per beat), ``cmp-eq`` (217, with the exchange mark),
