@@ -135,7 +135,12 @@ The figures are the magnitude SNR of the X samples in ``SUP_TRACK``. At
 6,012 and the run with it none of 6,179. Near the BER 10^-3 point (Es/N0
 7.7 dB, 2.88 samples per symbol) the BPSK decision SNR at the nsy_cpe
 output rose from 5.69 dB to 6.70 dB and the wrong decisions fell from 40 of
-5,780 to 12 of 5,974. The passband droop is a smooth
+5,780 to 12 of 5,974. The floating-point receiver of ``make accept``
+(``dv/accept/nsy_float_rx.py``) applies an RRC filter ahead of its Gardner
+interpolator, so its resampling folds no noise, and this is the stage at
+which the bit-accurate chain departed from it. That comparison was made
+from the stage figures above and the receiver's text, not sample by sample
+on the same channel samples. The passband droop is a smooth
 tilt that the equalizer removes with the rest of the channel response. 20.8 dB of rejection leaves under 1 % of the folded
 noise, less than 0.04 dB of SNR at 4 samples per symbol. The table is
 generated with its RTL package ``rtl/nsy_tr_aaf_pkg.sv`` by
