@@ -1037,6 +1037,9 @@ after the acceptance, are listed as limits at the low rates:
      - missed, no good frame within 101,378 symbols
 
 The two misses are the laser phase noise of 2 x 300 kHz at these rates
-(Δν·Ts of 10^-2 and 2.1·10^-2), which the known issues list.
+(Δν·Ts of 10^-2 and 2.1·10^-2), which the known issues list. Because of
+them ``make accept ACCEPT_ONLY=acquire`` exits with an error although every
+acceptance 3 run meets the limit. The acceptance part took 172 s and the
+2 x 300 kHz part 278 s on the shared machine.
 
 Coverage is not measured.
