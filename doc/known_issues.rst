@@ -25,9 +25,17 @@ Missed targets and failing tests
        short mode on an intermediate revision of that estimator. The QPSK
        errors shortly after lock (row below) are one likely part of the
        rest.
-   * - QPSK errors shortly after lock (``test-top-sweep-alias``,
-       ``test-top-dp-swap``, ``test-top-dp-offset``)
-     - The six frames that these tests count from the second whole frame in
+   * - QPSK errors shortly after lock (``test-top-dp-qpsk``; before the
+       anti-alias filter of ``nsy_tr`` also ``test-top-sweep-alias``,
+       ``test-top-dp-swap`` and ``test-top-dp-offset``)
+     - With the anti-alias filter of ``nsy_tr``, ``test-top-sweep-alias``,
+       ``-dp-swap`` (BER 4.3·10^-4) and ``-dp-offset`` pass and
+       ``test-top-dp-qpsk``, which passed before, has BER 1.39·10^-3 (30
+       errors in 23,040) in its six frames. The outcome depends on the
+       acquisition of the one seed each test runs. With channel seeds 4, 5,
+       6 and 8 in place of 3, ``dp-qpsk`` failed all four runs without the
+       filter and three of four with it. The figures below are from before
+       the filter. The six frames that these tests count from the second whole frame in
        SUP_TRACK have BER 4.4·10^-3 (SP-QPSK at Rs/5), 1.8·10^-3 (DP-QPSK,
        swapped streams) and 6.3·10^-3 (DP-QPSK, Y one symbol after X), against
        10^-3, with no misframed codeword. In ``test-top-sweep-alias`` and
@@ -47,6 +55,27 @@ Missed targets and failing tests
        cycle 10,000 on, where QPSK at 12 dB without distortion gives 1.115.
        This points at the equalizer still converging in the first frames of
        SUP_TRACK, which has not been confirmed.
+   * - ``test-top-dp-bpsk-mixed`` (passed before the anti-alias filter of
+       ``nsy_tr``)
+     - With the filter, the first acquisition of the test's seed leaves
+       the CMA step at its timeout, the sequencer starts again, and after the
+       relock the frame numbers restart and the six frames counted are
+       delivered as erasures (8,802 zero LLRs of 8,802). A copy of the design
+       with every band set to the identity, which keeps the two input beats
+       of filter latency, also failed, so the added latency changes the
+       acquisition, not the filter response. The test runs one seed. With
+       channel seeds 4, 5, 6 and 8 in place of 3, it passed one of four runs
+       without the filter and two of four with it.
+   * - ``test-top-nco-handover`` (passed before the anti-alias filter of
+       ``nsy_tr``)
+     - With the filter, the test's seed reaches SUP_TRACK at cycle 1,664
+       with 3 wrong decisions in the first codeword of frame 3, and that
+       frame is delivered with 1 codeword instead of 4, so the frame rule
+       fails. The handover itself meets every check (96 steps, each marked
+       once, no wrong decision in the 240,936 decisions of the ramp). A copy
+       with every filter band set to the identity failed the same way. With
+       channel seeds 4, 5 and 6 in place of 3 it passed with and without the
+       filter, and with seed 8 it failed 4 checks with and without it.
    * - ``test-top-fade-doppler``
      - On a carrier ramp of 2.5·10^-7 cycles per symbol squared the BER over
        the decisions due one pilot interval after the two fades is
@@ -55,66 +84,26 @@ Missed targets and failing tests
        of the limits). An earlier run gave 1.4·10^-2, 1.8·10^-2 and 4. The
        figures were 1.1·10^-2, 2.0·10^-2 and 5 before
        sweep loads were repeated until the front NCO takes them, which
-       changed the acquisition of this run.
-   * - ``test-top-chain`` and ``test-top-chain-cma`` see one decision error
-     - Every unit's output matches its model over both acquisitions, and one
-       hard decision is wrong at Es/N0 12 dB, in codeword 0 of the second
-       frame delivered in SUP_TRACK (transmitted frame 11): one of 67,105
-       with the reset DD-LMS tracking and one of 67,110 with CMA tracking.
-       The error lies some 10,000 cycles before the DD start, in the CMA
-       tracking interval that both tests run alike (run with the gear steps
-       of the nsy_tr chapter and a model that follows them; before them it
-       was one of 67,016, in SUP_FRAME). The test requires zero. At 12 dB theory gives
-       about 10^-8, so the error comes from the implementation (clipping of
-       the T/2 rails at the reset AGC target is one candidate).
-   * - ``cmp-csr`` capture case
-     - The case draws its status sources from one random stream, and the
-       reload interrupt cause and ``STAT_RELOADS`` added two sources, which
-       changed the stream. It then reads ``CAPTURE_RAM`` as 0xfe110185 in
-       clock 2,661 where the register model gives 0xfed10066. The register
-       model and RTL of the previous revision, unchanged, fail the same case
-       with seeds 62 to 68 (capture RAM words and ``CAPTURE_STATUS``) and
-       pass it with 61 and 69, so the mismatch lies in the capture path and
-       predates the new registers. It has not been traced further.
-   * - No filter ahead of the T/2 resampling
-     - Model runs attributed about 0.37 dB of the SP-BPSK loss at 2.88
-       samples per symbol to it. The SP-BPSK loss target is met without it,
-       and the filter is not built. At the reset AGC target 0.27 % of the T/2
-       rails at the ``nsy_tr`` output reached ±511 in ``test-top-chain``.
-       Near 4 samples per symbol the resampling folds the noise between
-       1.375 Rs and 2 Rs onto the signal band, at D = 1 in full and at
-       D >= 2 above the last halfband passband. With zero linewidth and the
-       seed of ``test-top-range-wrap``, ``range-dec 0`` gave 30 wrong
-       decisions of 23,024 in SUP_TRACK at 4 samples per symbol (1.8 GBaud)
-       against 4 of 23,296 at 2.88 (2.5 GBaud), both at Es/N0 12 dB. Part
-       of that loss came from the timing gear shift (see
-       ``test-top-range-wrap``). With the gear steps, ``range-dec 0`` runs of
-       the same seed, which stop after three whole frames (about 2,000
-       cycles), gave a magnitude SNR of the ``nsy_tr`` centre samples
-       of 10.48 dB and 3 wrong decisions of 2,295 at 4 samples per symbol
-       against 11.67 dB and none of 2,559 at 2.88.
-   * - ``test-top-range-wrap``
-     - At 1.8 GBaud (D = 1, 4 samples per symbol at ``nsy_tr``) with
-       ``NCO_FREQ`` at 1 GHz, 5 of 2,293 decisions in SUP_TRACK are wrong,
-       where the test requires none. Before the
-       gear steps of the nsy_tr chapter it was 128 of 2,259, with the errors
-       growing from codeword to codeword. The tracking gear then took over
-       a frequency error of a few hundred ppm left by the acquisition gear,
-       and the sampling instant drifted until the tracking integrator caught
-       up, which also explains the spread of the centre SNR between runs.
-       The centre SNR is now about 1 dB below that at 2.88 samples per
-       symbol (row above), within what the noise folding costs, but 5 errors
-       in 2,293 are far more than a 1 dB loss gives at 12 dB, and their cause
-       has not been found. The run is short, so the loop has not reached the
-       tracking gear in SUP_TRACK.
-   * - ``test-top-range-retune``
-     - 1 decision error in 12,086 hard decisions in SUP_TRACK, where the
-       test requires none, in a codeword delivered shortly before the
-       retune of the symbol rate. Before the gear steps of the nsy_tr
-       chapter it was 19, 18 of them in the first codeword after the retune
-       of the frame length, while the timing loop worked off the frequency
-       error that the acquisition gear left. The codeword rules, the cut
-       codewords and the frame numbering pass.
+       changed the acquisition of this run. With the anti-alias filter of
+       ``nsy_tr`` they are 2.5·10^-2, 1.2·10^-2 and 3.
+   * - Clipping at the reset AGC target
+     - At the reset ``AIN_AGC.TARGET`` of 0x2000, SP-BPSK at 2.5 GBaud
+       (2.88 samples per symbol) and Es/N0 7.7 dB, near the RTL's BER 10^-3
+       point, 0.54 % of the rail values at the ``nsy_pol`` output, 0.11 % at
+       ``nsy_ain`` and 0.03 % at ``nsy_tr`` reach ±511 (0.81 %, 0.04 % and
+       0.09 % at 12 dB). Negligible clipping is taken to mean a cost of at
+       most 0.05 dB of SNR, a twentieth of the SP-BPSK loss target. The
+       measured cost is larger: with the target at 0x1600 and 0x1000 the
+       magnitude SNR at the ``nsy_eq`` output rose from 10.27 dB to 10.32
+       and 10.43 dB at 7.7 dB (13.91 to 14.00 and 14.18 dB at 12 dB), and at
+       0x1000 only 0.004 % of the ``nsy_pol`` rails and none at ``nsy_tr``
+       clip. The reset target is not changed in this release, because a
+       lower level also lowers the ``nsy_tr`` detector gain, the
+       ``ted_power`` that the timing lock of ``nsy_sup`` judges and the level
+       that the ``nsy_ddc`` limiter holds (T_L), none of which has been
+       retuned and run over the feature tests. Runs: ``range-dec 0`` with
+       ``NSY_RANGE_SPS`` 2.88, ``NSY_RANGE_ESN0_DB``, ``NSY_RANGE_AGC_TARGET``
+       and ``NSY_RANGE_STAGE_SNR``, seed 3, eight frames.
    * - Laser phase noise at low symbol rates (``test-top-range-dec64``,
        ``test-top-stamp-d64``)
      - The range tests use 2 x 300 kHz at every rate. At 28.125 MBaud that
@@ -134,23 +123,26 @@ Missed targets and failing tests
        steps its stamps lie -0.014 to +0.005 symbols from the channel's
        frame starts, where they drifted to -0.90 symbols before, and it
        passes all 29 checks, the nsy_tr model comparison included. With
-       the linewidth scaled to the acceptance ratio the range D = 64 run matches three frames with 1 wrong decision of 2,560
-       (``-narrow`` targets below). The requirements state no linewidth for
+       the linewidth scaled to the acceptance ratio the range D = 64 run matches three frames with 1 wrong decision of 2,560,
+       and none with the anti-alias filter of ``nsy_tr`` (``-narrow``
+       targets below). The requirements state no linewidth for
        these rates.
-   * - ``test-top-range-dec2`` to ``-dec32`` and the ``-narrow`` targets
-       (outside CI)
-     - Decisions wrong in SUP_TRACK at 2 x 300 kHz: 3 of 1,791 at 1.2 GBaud
-       (D = 2), 2 of 2,558 at 720 MBaud (D = 4), none at 257 MBaud (D = 8,
-       passes), 692 of 1,792 at 200 MBaud (D = 16) and 7,136 of 13,806 at
-       60 MBaud (D = 32). At D = 16 and D = 32 the cause is the laser phase
-       noise of the row above (Δν·Ts = 3·10^-3 and 10^-2). With the
-       linewidth scaled to the acceptance ratio, ``-dec16-narrow`` passes,
-       ``-dec32-narrow`` has 3 of 2,309 wrong (3.75 samples per symbol, noise
-       folding) and ``-dec64-narrow`` 1 of 2,560. The few errors at D = 2
-       and D = 4 vary with the acquisition. Every unit model comparison
-       passes in these runs. The tests require zero errors. With the gear
-       steps of the nsy_tr chapter ``test-top-range-dec32`` still had 1,663
-       of 3,071 wrong, so the timing loop is not the cause at this rate.
+   * - ``test-top-range-dec8`` to ``-dec32`` (outside CI)
+     - Decisions wrong in SUP_TRACK at 2 x 300 kHz: 19 of 2,560 at
+       257.14 MBaud (D = 8), 692 of 1,792 at 200 MBaud (D = 16) and 7,136 of
+       13,806 at 60 MBaud (D = 32). The D = 8 figure is the same with and
+       without the anti-alias filter of ``nsy_tr``. Without it all 19 lie in
+       the first codeword delivered in SUP_TRACK. Its cause has not been
+       found. At
+       D = 16 and 32 the cause is the laser phase noise of the row above
+       (Δν·Ts = 3·10^-3 and 10^-2). With the linewidth scaled to the
+       acceptance ratio, ``-dec16-narrow``, ``-dec32-narrow`` and
+       ``-dec64-narrow`` pass with the filter, where ``-dec32-narrow`` had 3
+       of 2,309 wrong (3.75 samples per symbol, noise folding) and
+       ``-dec64-narrow`` 1 of 2,560 before it. With the gear steps of the nsy_tr chapter
+       ``test-top-range-dec32`` still had 1,663 of 3,071 wrong, so the
+       timing loop is not the cause at this rate. ``test-top-range-dec2``
+       and ``-dec4`` pass with the filter (none of 2,560 wrong in either).
    * - ``test-top-range-doppler`` (outside CI)
      - At 28.125 MBaud (D = 64, 2 x 300 kHz) SUP_TRACK is reached, but none
        of the 42 codewords delivered matches a transmitted codeword within
@@ -180,19 +172,17 @@ Missed targets and failing tests
        misframed. This run predates the carrier and timing changes of this
        release and was not repeated. Acceptance 2 now meets both of its fades
        with no frame misaligned (verification chapter).
-   * - Acceptance 3 missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64)
-       (``make accept ACCEPT_ONLY=acquire``, which runs
-       ``test-top-range-acquire``)
-     - At 2 x 300 kHz no frame is delivered whole and without a wrong
-       decision within 1.5 times the limit of 67,584 symbols at these two
-       points, and lock is lost and retaken (frame numbers restart). The
-       other seven rate points meet the limit with 12,757 to 18,040 symbols,
-       the same figures on this release as on the previous one.
-       The cause is the laser phase noise at these rates, as in
-       ``test-top-range-dec64``. With the linewidth at the acceptance ratio
-       (7,200 and 3,375 Hz per laser) the same points met the limit with
-       10,623 and 11,634 symbols before the last carrier changes. Acceptance 3
-       states no linewidth.
+   * - Cold acquisition at 2 x 300 kHz missed at 60 MBaud (D = 32) and
+       28.125 MBaud (D = 64) (``test-top-range-acquire``, outside CI)
+     - Acceptance 3, with the linewidth of acceptance 1 scaled to the symbol
+       rate, is met at all nine rate points in all four sign pairs of clock
+       and carrier offset (verification chapter). At 2 x 300 kHz, which the
+       requirements do not set for these rates, no frame is delivered whole
+       and without a wrong decision within 1.5 times the limit of 67,584
+       symbols at these two points (101,380 and 101,378 symbols run). The
+       other seven rate points meet the limit with 12,765 to 18,048
+       symbols. The cause is the laser phase noise at these rates, as in
+       ``test-top-range-dec64``.
    * - Mutant equivalence proofs are not run by eqy or mcy
      - The requirements name eqy or mcy for proving a surviving mutant
        equivalent. M04 is proved by the Yosys ``equiv`` passes and M17, M19,
@@ -239,7 +229,12 @@ Missed targets and failing tests
        sixteen interpolators of ``nsy_tr`` are full-rate Farrow structures,
        and the 32 rotations per clock of the ``nsy_ddc`` front NCO and its
        halfband stages run at the converter rate. ``nsy_eq`` has not been
-       synthesized with the three-multiply gradient.
+       synthesized with the three-multiply gradient. The anti-alias filter
+       of ``nsy_tr`` adds about 165,752 cells in a synthesis of its own
+       (implementation chapter), from 320 general products whose
+       coefficients change only with the band. Products by the constants of
+       one band, or fewer taps in the bands that need less rejection, would
+       be smaller and were not tried.
 
 Features not built
 ------------------
@@ -491,12 +486,14 @@ Limits and weaknesses
    * - The tentative mark of the first frame is not at the output
      - ``frm.tentative`` reaches ``nsy_llr`` but no ``tuser`` bit or register
        carries it, so a falsely detected first frame cannot be told apart.
-   * - A retune flush meeting a frame's leftover delivers it
-     - ``nsy_llr`` closes the open codeword in the first flush clock with
-       erasures. When the flush meets the leftover of a frame, which a frame
-       end would discard, the leftover is delivered as a codeword of mostly
-       erasures that the transmitter never sent. ``test-top-range-retune``
-       never retunes inside a leftover.
+   * - A flush meeting the leftover of the first frame delivers it
+     - ``nsy_llr`` tells the frame's leftover from a whole codeword by the
+       LLR count of the last frame that ended normally since reset or flush.
+       In the first frame that it places after a reset or flush there is no
+       such count, so a flush meeting that frame's leftover still closes it
+       with erasures and delivers a codeword the transmitter never sent.
+       ``test-top-range-retune`` retunes inside the leftover of a later
+       frame only.
    * - ``POL`` fields other than ``LPF_SHIFT`` written during a run
      - ``ACC_LOG2`` and ``ACC_STRIDE`` can change while ``nsy_pol`` sums a
        window, and ``ALPHA_MIN`` while an estimate is in progress. The

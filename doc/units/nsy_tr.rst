@@ -103,8 +103,45 @@ Over those edges, in cycles per input sample:
      - 0.3437 to 0.5
      - 20.8 dB
 
-The passband droop is a smooth tilt that the equalizer removes with the rest
-of the channel response. 20.8 dB of rejection leaves under 1 % of the folded
+Without the filter the folded noise was the cause of the decision errors that
+``test-top-chain``, ``test-top-range-wrap``, ``test-top-range-retune`` and
+``test-top-range-dec2`` and ``-dec4`` made at Es/N0 12 dB. The stage
+figures of ``range-dec 0`` (D = 1, seed 3, eight frames, the
+``NSY_RANGE_STAGE_SNR`` and ``NSY_RANGE_SPS`` diagnostics) locate the loss
+at the nsy_tr output, from where every later stage carries it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Samples per symbol
+     - nsy_tr centres, no filter
+     - nsy_tr centres, filter
+     - nsy_eq output, no filter
+     - nsy_eq output, filter
+   * - 2.88 (band 1)
+     - 11.70 dB
+     - 12.58 dB
+     - 12.54 dB
+     - 13.91 dB
+   * - 4 (band 3)
+     - 10.74 dB
+     - 12.23 dB
+     - 11.73 dB
+     - 13.38 dB
+
+The figures are the magnitude SNR of the X samples in ``SUP_TRACK``. At
+4 samples per symbol the run without the filter made 3 wrong decisions of
+6,012 and the run with it none of 6,179. Near the BER 10^-3 point (Es/N0
+7.7 dB, 2.88 samples per symbol) the BPSK decision SNR at the nsy_cpe
+output rose from 5.69 dB to 6.70 dB and the wrong decisions fell from 40 of
+5,780 to 12 of 5,974. The floating-point receiver of ``make accept``
+(``dv/accept/nsy_float_rx.py``) applies an RRC filter ahead of its Gardner
+interpolator, so its resampling folds no noise, and this is the stage at
+which the bit-accurate chain departed from it. That comparison was made
+from the stage figures above and the receiver's text, not sample by sample
+on the same channel samples. The passband droop is a smooth
+tilt that the equalizer removes with the rest of the channel response. 20.8 dB of rejection leaves under 1 % of the folded
 noise, less than 0.04 dB of SNR at 4 samples per symbol. The table is
 generated with its RTL package ``rtl/nsy_tr_aaf_pkg.sv`` by
 ``dv/scripts/gen_tr_aaf.py``, which also prints these figures
@@ -194,7 +231,8 @@ Configuration and control
    * - ``step_nominal``
      - 32
      - nominal NCO step per input sample, round(2^32 / sps), where sps is the
-       nominal number of input samples per symbol (2 to 4)
+       nominal number of input samples per symbol (2 to 4), which also
+       selects the anti-alias filter band
    * - ``step_recip``
      - 19
      - round(2^48 / ``step_nominal``), computed by software
@@ -740,9 +778,9 @@ compare into the two error shifters in one beat. A T/2 sample leaves at the earl
 repacker step at beat w+15, 14 beats after the newest input beat it depends
 on, and later by the beats it waits in the repacker (at most two). Counted
 from the input, that is 16 input beats after the newest input beat it
-depends on. The Gardner loop latency is 20 beats. The anti-alias filter has
-not been synthesized yet, and its cells are given in the implementation
-chapter once they are measured.
+depends on. The Gardner loop latency is 20 beats. The anti-alias filter was
+synthesized alone (cells in the implementation chapter) and has not been
+timed.
 
 Verification
 ------------

@@ -19,8 +19,9 @@ AXI4-Stream. It is written in SystemVerilog for the ASAP7 flow.
 - Front NCO with 32 rotations per clock and six run-time halfband stages for
   decimation 1 to 64 (`nsy_ddc`).
 - Maximum-ratio polarization combining in SP modes (`nsy_pol`).
-- Gardner timing recovery with cubic Farrow interpolators, a lossless
-  repacker and holdover from a long-window frequency (`nsy_tr`).
+- Gardner timing recovery with a 9-tap anti-alias filter chosen by the
+  samples-per-symbol band, cubic Farrow interpolators, a lossless repacker
+  and holdover from a long-window frequency (`nsy_tr`).
 - 2x2 butterfly equalizer with 7 T/2-spaced taps, CMA, DD-LMS, a DP-BPSK
   separation term and a degenerate-convergence detector (`nsy_eq`).
 - M-th power frequency estimation with a Doppler-rate loop (`nsy_cfe`) and
@@ -70,17 +71,18 @@ measured it. Targets are those of the requirements.
 | Same conditions, NumPy floating-point receiver | 0.26 dB | | `make accept` |
 | DP-QPSK implementation loss at BER 1e-3, same conditions, carrier Rs/16, reset equalizer tracking (the points below 12 dB end before the DD start) | 1.91 dB (missed, at least 111 errors per point) | at most 1.5 dB | `make accept ACCEPT_ONLY=dp-qpsk` |
 | Fade recovery (acceptance 2), 10 dB fades from 3 dB above the RTL's BER 1e-3 point (Es/N0 10.70 dB) at 2.5 GBaud | 20 µs: 512 symbols, BER 8.1e-5; 200 µs: 512 symbols, BER 1.6e-4; no frame misaligned (both met) | BER below 1e-2 within 8,192 symbols plus one pilot interval | `make accept` |
-| Cold acquisition, first good frame (acceptance 3), 2 x 300 kHz at every rate | met at 3.6, 2.5, 1.8 and 1.2 GBaud, 720, 257 and 200 MBaud (12,757 to 18,040 symbols); missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64) | two frame periods plus 65,536 symbols | `make accept ACCEPT_ONLY=acquire` |
+| Cold acquisition, first good frame (acceptance 3), linewidth of acceptance 1 scaled to the symbol rate, ±50 ppm and ±Rs/5 in all four sign pairs at each of the nine rate points | met in all 36 runs (10,618 to 18,048 symbols) | two frame periods plus 65,536 symbols | `make accept ACCEPT_ONLY=acquire` |
+| Same at 2 x 300 kHz at every rate, signs alternating | met at the seven points from 3.6 GBaud to 200 MBaud (12,765 to 18,048 symbols); missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64), laser phase noise | two frame periods plus 65,536 symbols | `make test-top-range-acquire` |
 | Carrier frequency loop latency, window close to the first corrected beat | 23 beats at W = 8, 32 and 64 | at most 24 | `make test-cfe-latency` |
 | Decision-directed LMS loop latency | 9 beats, 10 in DP-BPSK | at most 24 | `make test-eq` |
 | AGC loop latency, 12 dB power step to the first gain change | 7 beats | at most 24 | `make test-ain` |
 | AGC gain ripple in the tracking gear, peak to peak over 1,000 beats of noise | 4.5 % (27.6 % in the acquisition gear) | | `make test-ain` |
-| Front-NCO handover under lock, ramp of 1e-6 cycles per symbol squared at 2.5 GBaud | 96 steps, each at most Rs/256 and marked, none in the fade, report within 12.7 MHz of the carrier | steps of at most Rs/256 | `make test-top-nco-handover` |
+| Front-NCO handover under lock, ramp of 1e-6 cycles per symbol squared at 2.5 GBaud | 96 steps, each at most Rs/256 and marked, none in the fade, report within 12.7 MHz of the carrier (11.2 MHz with the anti-alias filter of `nsy_tr`, where the test fails its frame rule after lock, see the known issues) | steps of at most Rs/256 | `make test-top-nco-handover` |
 | Slip-gate drops at 3.6 GBaud, +50 ppm | 4 in 90,004 converter beats, mean spacing 20,003 beats | about one per 20,000 beats | `make test-top-range-slip-fast` |
 | Slip-gate drops at 3.6 GBaud, -50 ppm | none | none | `make test-top-range-slip-slow` |
 | Halfband passband loss and stopband rejection | 0.005 dB, 51.4 dB | | `make test-ddc` |
 | Timing holdover drift over 200 µs at +50 ppm, noise-free | -0.001 symbol | a quarter symbol | `make test-tr` |
-| Frame stamps at D = 64 (28.125 MBaud, 3,375 Hz per laser) against the channel | -0.014 to +0.005 symbols, every stamp equal to the model stamp | a quarter symbol | `make test-top-stamp-d64-narrow` |
+| Frame stamps at D = 64 (28.125 MBaud, 3,375 Hz per laser) against the channel | -0.014 to +0.004 symbols, every stamp equal to the model stamp | a quarter symbol | `make test-top-stamp-d64-narrow` |
 | Repacker lossless and in order at 4 lanes | proved, k-induction depth 8 | | `make formal-tr` |
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
 | Tests | 60 of 69 targets pass, 9 are listed known failures | | `make test` |
