@@ -93,7 +93,9 @@ chapter the flush, the erase control, the mode and the configuration of a
 clock are those registered values. A flush therefore starts one clock after
 ``nsy_sup`` raises it, and the mode fields that ``nsy_csr`` keeps in the first
 flush clock at the port are the ones the unit sees in its own first flush
-clock.
+clock. The registers take the reset values (SP-BPSK, zero configuration) in
+reset, so the mode and configuration must be on the ports from the first clock
+after reset, one clock before the first beat.
 
 .. list-table:: ``llr_cfg_t``
    :header-rows: 1

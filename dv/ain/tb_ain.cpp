@@ -125,8 +125,14 @@ struct Bench {
   // drives the beats and compares every output beat, status word and gain
   Trace run(const std::string& name, const Cfg& cfg, const Stim& stim, double gap) {
     set_cfg(cfg);
-    // the first case starts from reset, every later one from a flush
-    if (!fresh) flush();
+    // the first case starts from reset, every later one from a flush. The unit registers its
+    // configuration, so one clock passes between the setting and the first beat either way.
+    if (!fresh) {
+      flush();
+    } else {
+      top->adc_ain_valid = 0;
+      tick();
+    }
     fresh = false;
     ain_ref::Model model(cfg);
     Trace trace;

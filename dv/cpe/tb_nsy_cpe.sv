@@ -1138,7 +1138,9 @@ module tb_nsy_cpe;
       run_stream(900);
       rotated = first_rotated();
       $display("win_change: held beats %p", held_beats);
-      check(held_beats.size() == 2 && held_beats[0] == 284 && held_beats[1] == 584,
+      // win_len is registered at the unit input, so the beat driven with a new value
+      // still samples the old one and the change is taken with the next beat
+      check(held_beats.size() == 2 && held_beats[0] == 285 && held_beats[1] == 585,
             "win_change held the beats sampled 16 beats before the change");
       check(sts.slip_count == 0, "win_change no slip");
       check(worst_block(0, rotated, out_count, 0.0) < 0.05, "win_change stream X");

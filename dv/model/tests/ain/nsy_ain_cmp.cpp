@@ -180,6 +180,8 @@ class Bench {
     drive(controls, false, AdcBeat{});
     clock();
     model.reset();
+    // the unit registers csr_ain_cfg at its input, so a beat takes the setting of the clock before
+    AinCfg cfg_q = controls.cfg;
 
     long beat = 0;
     long cycle = 0;
@@ -201,7 +203,7 @@ class Bench {
         model.reset();
         sts = model.idle_status();
       } else if (input.valid) {
-        emitted = model.step(input.in, controls.cfg, controls.ctl, controls.fade, expected);
+        emitted = model.step(input.in, cfg_q, controls.ctl, controls.fade, expected);
         sts = model.status();
       }
       if (emitted) board.expect(expected);
@@ -231,6 +233,7 @@ class Bench {
                      std::to_string(top_->sts_agc_locked));
       }
       if (input.valid && !controls.ctl.flush) ++beat;
+      cfg_q = controls.cfg;
       ++cycle;
     }
     board.finish(tally, Ain::LATENCY - 1);

@@ -122,6 +122,11 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
   uint64_t cycle = 0;
   uint64_t accepted = 0;
   Stimulus stim;
+  // the unit registers csr_cpe_cfg at its input, from zero in reset
+  CpeCfg cfg_q;
+  cfg_q.win_len = 0;
+  cfg_q.pilots_on = false;
+  cfg_q.pilot_spacing = 0;
   while (accepted < test.beats) {
     stim.valid = random.uniform() >= test.gap;
     stim.flush = false;
@@ -167,7 +172,7 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
     Cpe::Out out;
     Cpe::Causal causal;
     if (take) {
-      model.step(stim.beat, test.mode, stim.cfg, stim.fade, out_valid, out, causal_valid, causal, stim.exchange);
+      model.step(stim.beat, test.mode, cfg_q, stim.fade, out_valid, out, causal_valid, causal, stim.exchange);
       if (out_valid) history.push_back(out);
       ++accepted;
     }
@@ -211,6 +216,7 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
     dut->clk = 0;
     dut->eval();
     context.timeInc(1);
+    cfg_q = stim.cfg;
     ++cycle;
   }
   dut->final();

@@ -181,6 +181,12 @@ Result run_case(const Case& test) {
   dut->cfg_pilot_spacing = test.cfg.pilot_spacing;
   dut->eval();
 
+  // the unit registers its mode and configuration, so they reach it one clock before the first beat
+  dut->clk = 1;
+  dut->eval();
+  dut->clk = 0;
+  dut->eval();
+
   uint64_t cycle = 0;
   uint64_t produced = 0;
   uint64_t skipped = 0;

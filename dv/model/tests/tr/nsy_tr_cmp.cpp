@@ -258,6 +258,8 @@ class Bench {
     clock();
     clock();
     model.reset();
+    // the unit registers sup_tr_fade at its input, so a beat takes the window of the clock before
+    Fade fade_q = controls.fade;
 
     long beat = 0;
     long cycle = 0;
@@ -281,8 +283,7 @@ class Bench {
         sts = model.idle_status();
       } else if (input.valid) {
         model.set_defer(controls.defer);
-        emitted = model.step(input.in, controls.mode, controls.cfg, controls.ctl, controls.fade,
-                             expected);
+        emitted = model.step(input.in, controls.mode, controls.cfg, controls.ctl, fade_q, expected);
         sts = model.status();
       }
       if (emitted) board.expect(expected);
@@ -314,6 +315,7 @@ class Bench {
         field("full", sts.full, top_->sts_full);
       }
       if (accepted) ++beat;
+      fade_q = controls.fade;
       ++cycle;
     }
     board.finish(tally, 3);
