@@ -47,7 +47,7 @@ FLOW_HOME ?= /opt/orfs/flow
 FLOW_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk NSY_ROOT=$(CURDIR) \
 	DESIGN_NAME=$(DESIGN) WORK_HOME=$(CURDIR)/$(BUILD)/flow/$(DESIGN) NUM_CORES=$(JOBS)
 
-.PHONY: synth pnr
+.PHONY: synth pnr pnr-report
 SYNTH_RESULTS = $(CURDIR)/$(BUILD)/flow/$(DESIGN)/results/asap7/$(DESIGN)/base
 
 # flow synthesis, then cells and the worst setup paths before placement
@@ -58,5 +58,14 @@ synth:
 	  sta -no_splash -exit syn/synth_timing.tcl 2>&1 | grep -v -i "^\\[\?warning" | tee $(BUILD)/flow/$(DESIGN)/synth_timing.txt
 	grep -A3 "Chip area for module '.$(DESIGN)'" $(BUILD)/flow/$(DESIGN)/reports/asap7/$(DESIGN)/base/synth_stat.txt
 
+# flow to a routed unit, then the slack per corner and the layout figures
 pnr:
 	$(MAKE) $(FLOW_ARGS)
+	$(MAKE) pnr-report DESIGN=$(DESIGN) BUILD=$(BUILD) JOBS=$(JOBS)
+
+# openroad's run target pipes through tee, so a stale corner report is removed first
+pnr-report:
+	rm -f $(BUILD)/flow/$(DESIGN)/reports/asap7/$(DESIGN)/base/pnr_corners.txt
+	$(MAKE) $(FLOW_ARGS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=pnr_corners
+	$(PYTHON) syn/pnr_table.py --flow $(BUILD)/flow $(DESIGN) > $(BUILD)/flow/$(DESIGN)/pnr_table.txt; \
+	  status=$$?; cat $(BUILD)/flow/$(DESIGN)/pnr_table.txt; exit $$status

@@ -1,0 +1,93 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import os
+import re
+import sys
+
+
+def base_dir(work, kind, design):
+    return os.path.join(work, kind, "asap7", design, "base")
+
+
+def metric(path, key):
+    with open(path) as handle:
+        data = json.load(handle)
+    if key not in data:
+        raise KeyError(f"{key} missing in {path}")
+    return data[key]
+
+
+def corners(path):
+    found = {}
+    with open(path) as handle:
+        for line in handle:
+            match = re.fullmatch(r"corner (\S+) setup (\S+) hold (\S+)\s*", line)
+            if not match:
+                raise ValueError(f"unparsed line in {path}: {line.rstrip()}")
+            found[match.group(1)] = (float(match.group(2)), float(match.group(3)))
+    return found
+
+
+def antenna_violations(path):
+    with open(path) as handle:
+        text = handle.read()
+    nets = re.search(r"Found (\d+) net violations", text)
+    pins = re.search(r"Found (\d+) pin violations", text)
+    if not nets or not pins:
+        raise ValueError(f"no antenna summary in {path}")
+    return int(nets.group(1)), int(pins.group(1))
+
+
+def unit_row(work, design, corner_names):
+    logs = base_dir(work, "logs", design)
+    reports = base_dir(work, "reports", design)
+    slack = corners(os.path.join(reports, "pnr_corners.txt"))
+    finish = os.path.join(logs, "6_report.json")
+    route = os.path.join(logs, "5_2_route.json")
+    row = [design]
+    for name in corner_names:
+        if name not in slack:
+            raise KeyError(f"corner {name} missing for {design}")
+        row += [f"{slack[name][0]:+.1f}", f"{slack[name][1]:+.1f}"]
+    row.append(str(metric(finish, "finish__design__instance__count__stdcell")))
+    row.append(str(metric(finish, "finish__design__instance__count__macros")))
+    row.append(f"{metric(finish, 'finish__design__instance__area'):.0f}")
+    row.append(f"{100 * metric(finish, 'finish__design__instance__utilization'):.1f}")
+    row.append(str(metric(route, "detailedroute__route__drc_errors")))
+    nets, pins = antenna_violations(os.path.join(reports, "drt_antennas.log"))
+    row.append(f"{nets}/{pins}")
+    return row
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--flow", required=True, help="folder holding one flow work folder per unit")
+    parser.add_argument("--corners", default="WC BC")
+    parser.add_argument("designs", nargs="+")
+    args = parser.parse_args()
+
+    corner_names = args.corners.split()
+    header = ["Unit"]
+    for name in corner_names:
+        header += [f"{name} setup (ps)", f"{name} hold (ps)"]
+    header += ["Std cells", "Macros", "Area (um2)", "Util. (%)", "DRC", "Antenna nets/pins"]
+
+    rows = []
+    failed = False
+    for design in args.designs:
+        try:
+            rows.append(unit_row(os.path.join(args.flow, design), design, corner_names))
+        except (OSError, KeyError, ValueError) as error:
+            print(f"FAIL {design}: {error}", file=sys.stderr)
+            failed = True
+
+    widths = [max(len(str(row[i])) for row in [header] + rows) for i in range(len(header))]
+    print("  ".join(cell.ljust(width) for cell, width in zip(header, widths)))
+    for row in rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
