@@ -149,6 +149,8 @@ module nsy_csr_capture_chk (
 
 endmodule
 
+// the netlist of nsy_csr is flat, so the capture checker binds to the RTL only
+`ifndef NSY_CSR_NETLIST
 bind nsy_csr_capture nsy_csr_capture_chk u_nsy_csr_capture_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -164,3 +166,4 @@ bind nsy_csr_capture nsy_csr_capture_chk u_nsy_csr_capture_chk (
     .symbol_upper_q   (symbol_upper_q),
     .tap_valid        (tap_valid)
 );
+`endif

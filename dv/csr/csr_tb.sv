@@ -149,10 +149,12 @@ module csr_tb;
   always @(posedge clk) begin
     if (psel && penable && pready) done_clock = tb_clock;
     if (csr_all_cfg.stats_snapshot) snapshot_clock = tb_clock;
+`ifndef NSY_CSR_NETLIST
     if (tap_sel == 4 && dut.u_capture.csr_capture_arm && cpe_csr_valid && dut.u_capture.symbol_upper_q)
       arms_on_half_row++;
     if (tap_sel == 4 && tap_flush && dut.u_capture.symbol_upper_q && dut.u_capture.capture_csr_busy)
       flushes_on_half_row++;
+`endif
     if (tap_flush) flush_clock.push_back(tb_clock);
     case (tap_sel)
       0: if (ain_csr_valid) begin
@@ -927,12 +929,15 @@ module csr_tb;
       flush_noise = 1'b0;
       @(negedge clk);
       tap_flush = 1'b0;
-      // the arm must also meet a symbol beat with a half row open, which the random beats give only at times
+      // the arm must also meet a symbol beat with a half row open, which the random beats give only at times.
+      // The netlist keeps no capture block signals to count these on, so a netlist run leaves them out.
+`ifndef NSY_CSR_NETLIST
       for (int extra = 0; extra < 40 && arms_on_half_row == 0; extra++) begin
         run_capture(4, 1'(extra), 300, 0, 400, rows_total);
       end
       check(arms_on_half_row > 0, "an arm met a symbol beat with a half row open");
       check(flushes_on_half_row > 0, "a flush met a half row open while capturing");
+`endif
       check(triggers_on_half_row > 0, "a trigger fell inside a symbol row");
 
       // an arm at a reserved tap returns the capture to idle
