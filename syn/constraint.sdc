@@ -5,11 +5,18 @@ set io_min 20
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
+# a submodule run alone can have no reset port
+set reset_ports [get_ports -quiet rst_n]
+set data_inputs [all_inputs -no_clocks]
+if {[llength $reset_ports] > 0} {
+  set data_inputs [delete_from_list $data_inputs $reset_ports]
+}
 set_input_delay -max $io_max -clock clk $data_inputs
 set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
 # the asynchronous reset is released through the synchronizer
-set_false_path -from [get_ports rst_n]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
