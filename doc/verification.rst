@@ -176,8 +176,8 @@ Test targets
        words, with random ``pstrb`` and ``pprot``, two ninths of them to
        unmapped addresses, a ninth to ``CAPTURE_RAM`` and a ninth to
        ``EQ_TAPS``, against a register model built from ``nsy_reg_table`` in
-       ``sw/nsy_regs.h``. ``pslverr``, every predictable read value and zero
-       wait states are checked. The model follows ``COMMAND.ARM`` and
+       ``sw/nsy_regs.h``. ``pslverr``, every predictable read value and the
+       wait states (one for a tap window read, none otherwise) are checked. The model follows ``COMMAND.ARM`` and
        ``TRIGGER`` for the state of the capture, which fails window reads
        while armed or triggered and is read back in ``CAPTURE_STATUS.STATE``.
        A command acts in the setup clock of the next transfer, which still
@@ -246,6 +246,18 @@ Test targets
        (fade recovery). ``ACCEPT_MODE=short`` runs fewer points and bits,
        ``ACCEPT_ONLY`` (``sp-bpsk``, ``dp-qpsk`` or ``fade``) runs one part,
        and ``ACCEPT_EQ=dd`` runs the RTL with DD-LMS equalizer tracking.
+   * - ``test-csr-netlist``
+     - outside CI
+     - The synthesized netlist of nsy_csr (``CSR_NETLIST``, by default the
+       output of ``make synth DESIGN=nsy_csr``). The csr testbench runs on it in
+       Verilator, with the cell functions that yosys takes from the ASAP7
+       liberty files and a model of ``fakeram7_2048x39``, and with every flop
+       and RAM word started from random values on seeds 1 to 3, because
+       Verilator has no X. The two stimulus counts that look at signals of the
+       RTL capture block, and its bound checker, are left out there, because
+       the netlist is flat. Icarus then runs the netlist on the platform's
+       cell models from X: every output must be known after reset, and an
+       APB read of ``ID`` must return the block identifier.
    * - ``test-top-stamp-d1``, ``test-top-stamp-d64``,
        ``test-top-stamp-d64-narrow``
      - CI
@@ -408,7 +420,10 @@ nsy_sup has no bit-accurate model, and the register model of nsy_csr runs
 beside the block only in ``test-top-registers`` and ``test-top-tunables``. The
 configuration, control and fade inputs of each unit model are therefore taken
 from the values nsy_csr and nsy_sup present at that unit's ports in the same
-cycle, and the feedback nets between units (``fsy_eq_map``, ``fsy_cpe_amb``,
+cycle, or in the cycle before for the inputs that a unit registers at its
+boundary (the configuration of nsy_ain, nsy_ddc, nsy_cpe and nsy_fsy, the fade
+window of nsy_tr, and the mode, configuration and controls of nsy_llr), and
+the feedback nets between units (``fsy_eq_map``, ``fsy_cpe_amb``,
 ``cfe_eq_phase``, ``cpe_eq_phase``, ``llr_eq_snr``) from the block. The
 comparison therefore does not check nsy_sup itself, nor nsy_csr outside the
 two tests above, and a feedback value is checked only through the unit that
