@@ -207,8 +207,8 @@ Test targets
        words, with random ``pstrb`` and ``pprot``, two ninths of them to
        unmapped addresses, a ninth to ``CAPTURE_RAM`` and a ninth to
        ``EQ_TAPS``, against a register model built from ``nsy_reg_table`` in
-       ``sw/nsy_regs.h``. ``pslverr``, every predictable read value and zero
-       wait states are checked. The model follows ``COMMAND.ARM`` and
+       ``sw/nsy_regs.h``. ``pslverr``, every predictable read value and the
+       wait states (one for a tap window read, none otherwise) are checked. The model follows ``COMMAND.ARM`` and
        ``TRIGGER`` for the state of the capture, which fails window reads
        while armed or triggered and is read back in ``CAPTURE_STATUS.STATE``.
        A command acts in the setup clock of the next transfer, which still
@@ -279,6 +279,18 @@ Test targets
        ``ACCEPT_ONLY`` (``sp-bpsk``, ``dp-qpsk`` or ``fade``) runs one part,
        and ``ACCEPT_EQ`` selects the RTL equalizer tracking, ``dd`` (the
        reset ``EQ``, default) or ``cma`` (``EQ.DD_LMS`` clear).
+   * - ``test-csr-netlist``
+     - outside CI
+     - The synthesized netlist of nsy_csr (``CSR_NETLIST``, by default the
+       output of ``make synth DESIGN=nsy_csr``). The csr testbench runs on it in
+       Verilator, with the cell functions that yosys takes from the ASAP7
+       liberty files and a model of ``fakeram7_2048x39``, and with every flop
+       and RAM word started from random values on seeds 1 to 3, because
+       Verilator has no X. The two stimulus counts that look at signals of the
+       RTL capture block, and its bound checker, are left out there, because
+       the netlist is flat. Icarus then runs the netlist on the platform's
+       cell models from X: every output must be known after reset, and an
+       APB read of ``ID`` must return the block identifier.
    * - ``test-top-stamp-d1``, ``test-top-stamp-d64``,
        ``test-top-stamp-d64-narrow``
      - CI
@@ -441,7 +453,11 @@ The chain bench (``dv/top/nsy_tb_chain.cpp``, every test built on it) runs
 the nsy_sup model (``dv/model/nsy_model_sup.h``) beside the block. The model
 takes the status structs of the units, ``time_in`` and the configuration as
 the block presents them to nsy_sup, and its fade window and ctl outputs drive
-the unit models in place of the design's. Every output of nsy_sup is compared
+the unit models in place of the design's. The configuration inputs of the unit
+models come from the values nsy_csr presents at the unit ports in the same
+cycle, or in the cycle before for the inputs that a unit registers at its
+boundary (the configuration of nsy_ain, nsy_ddc, nsy_cpe and nsy_fsy, the fade
+window of nsy_tr, and the mode, configuration and controls of nsy_llr). Every output of nsy_sup is compared
 with the model in every clock (``dv/top/nsy_tb_sup_watch.h``), and the first
 mismatch fails the test with the clock, the field and both values. The
 register model of nsy_csr runs beside the block only in
