@@ -117,6 +117,7 @@ module nsy_pol
       .pol_lag_accept  (beat_accept),
       .csr_lag_acc_log2(acc_log2_c0_q),
       .comb_lag_valid  (comb_lag_valid),
+      .comb_lag_fade   (pol_tr_beat.side.fade),
       .comb_lag_z      (pol_tr_beat.x),
       .lag_sts_valid   (lag_valid),
       .lag_sts_re      (lag_re),

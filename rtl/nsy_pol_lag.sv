@@ -7,6 +7,7 @@ module nsy_pol_lag
     input  logic                           pol_lag_accept,
     input  logic        [             3:0] csr_lag_acc_log2,
     input  logic                           comb_lag_valid,
+    input  logic                           comb_lag_fade,
     input  cplx_t       [SMP_PER_BEAT-1:0] comb_lag_z,
     output logic                           lag_sts_valid,
     output logic signed [            31:0] lag_sts_re,
@@ -24,6 +25,7 @@ module nsy_pol_lag
   logic [14:0] win_last;
 
   logic [3:1] lag_valid_q;
+  logic [3:1] lag_fade_q;
   cplx_t prev_last_q;
   logic signed [PROD_W-1:0] prod_re_l1_q[SMP_PER_BEAT];
   logic signed [PROD_W-1:0] prod_im_l1_q[SMP_PER_BEAT];
@@ -41,6 +43,9 @@ module nsy_pol_lag
   logic signed [WIN_W-1:0] acc_im_q;
   logic signed [WIN_W-1:0] sum_re_q;
   logic signed [WIN_W-1:0] sum_im_q;
+  logic win_fade;
+  logic acc_fade_q;
+  logic sum_fade_q;
   logic sum_done_q;
   logic signed [OUT_W-1:0] out_re_q;
   logic signed [OUT_W-1:0] out_im_q;
@@ -64,12 +69,15 @@ module nsy_pol_lag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lag_valid_q <= '0;
+      lag_fade_q  <= '0;
       prev_last_q <= '0;
     end else if (pol_lag_flush) begin
       lag_valid_q <= '0;
+      lag_fade_q  <= '0;
       prev_last_q <= '0;
     end else if (pol_lag_accept) begin
       lag_valid_q <= {lag_valid_q[2:1], comb_lag_valid};
+      lag_fade_q  <= {lag_fade_q[2:1], comb_lag_valid && comb_lag_fade};
       if (comb_lag_valid) begin
         prev_last_q <= comb_lag_z[SMP_PER_BEAT-1];
       end
@@ -111,18 +119,27 @@ module nsy_pol_lag
   assign win_first = (win_count_q == '0);
   assign win_re = (win_first ? '0 : acc_re_q) + WIN_W'(beat_re_l3_q);
   assign win_im = (win_first ? '0 : acc_im_q) + WIN_W'(beat_im_l3_q);
+  assign win_fade = (!win_first && acc_fade_q) || lag_fade_q[3];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_count_q <= '0;
       sum_done_q  <= 1'b0;
+      acc_fade_q  <= 1'b0;
+      sum_fade_q  <= 1'b0;
     end else if (pol_lag_flush) begin
       win_count_q <= '0;
       sum_done_q  <= 1'b0;
+      acc_fade_q  <= 1'b0;
+      sum_fade_q  <= 1'b0;
     end else if (pol_lag_accept) begin
       sum_done_q <= win_step && (win_count_q == win_last);
       if (win_step) begin
         win_count_q <= (win_count_q == win_last) ? '0 : win_count_q + 1'b1;
+        acc_fade_q  <= win_fade;
+        if (win_count_q == win_last) begin
+          sum_fade_q <= win_fade;
+        end
       end
     end
   end
@@ -152,7 +169,7 @@ module nsy_pol_lag
     end else if (pol_lag_flush) begin
       out_pulse_q <= 1'b0;
     end else begin
-      out_pulse_q <= pol_lag_accept && sum_done_q;
+      out_pulse_q <= pol_lag_accept && sum_done_q && !sum_fade_q;
     end
   end
 

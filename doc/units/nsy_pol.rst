@@ -334,9 +334,14 @@ e + 7 is accepted has ``lag_valid`` high for one cycle with
 
   ``lag_re`` = sat(rnd(sum Re L, A), 32), ``lag_im`` = sat(rnd(sum Im L, A), 32).
 
-Faded beats are not masked in the lag sums. The angle of the lag-one
-correlation is 2*pi times the residual frequency over the DDC output sample
-rate.
+A lag window is discarded, and ``lag_valid`` stays low in its cycle, when
+the fade bit of any of its output beats is set. That bit is
+``tag_in_fade(fade, tag)`` of the window arriving with the beat, as for the
+output beat. The lag sums of a discarded window are cleared at its first beat
+as for any other window, so the next window is unaffected. Masking the whole
+window keeps filtered noise out of the front-NCO sweep, whose in-range test a
+window of noise alone would pass. The angle of the lag-one correlation is
+2*pi times the residual frequency over the DDC output sample rate.
 
 Flush and reset
 ---------------
@@ -387,7 +392,8 @@ weak-polarization freeze             phi held and ``phi_frozen`` set when min(al
 DP pass-through                      output equals input three beats later
 lag-one correlation                  tone at 0.01 cycles per sample, lag angle within 0.01 rad
 fade restore                         state changes at the onset, decision 15 beats later: phi and
-                                     alpha restored from before the onset, held, then follow
+                                     alpha restored from before the onset, held, then follow, no
+                                     lag-one status from the windows with faded beats
 lpf_shift written in a window        written from 4 to 5 with beat e + 5, e + 6 or e + 7 of window 1,
                                      whose input differs from window 0, every beat as the model
 lpf_shift 15                         both cross-correlation states negative, every beat as the model

@@ -100,6 +100,7 @@ void Pol::reset() {
   lag_previous_ = Cplx{};
   lags_.clear();
   lag_sums_.fill(0);
+  lag_faded_ = false;
   lag_results_.clear();
   status_ = PolSts{};
   status_.alpha = weights(0, 0).alpha;
@@ -261,6 +262,7 @@ bool Pol::step(const SmpBeat& in, Mode mode, const PolCfg& cfg, const PolCtl& ct
     // lag-one term of this output beat, summed four beats later
     Lag lag;
     lag.beat = k - 2;
+    lag.faded = out.side.fade;
     for (unsigned s = 0; s < SMP_PER_BEAT; ++s) {
       const Cplx& now = out.x[s];
       const Cplx& before = s == 0 ? lag_previous_ : out.x[s - 1];
@@ -275,10 +277,14 @@ bool Pol::step(const SmpBeat& in, Mode mode, const PolCfg& cfg, const PolCtl& ct
   if (!lags_.empty() && lags_.front().beat == k - 6) {
     const Lag lag = lags_.front();
     lags_.pop_front();
-    if (lag.beat % window_length == 0) lag_sums_.fill(0);
+    if (lag.beat % window_length == 0) {
+      lag_sums_.fill(0);
+      lag_faded_ = false;
+    }
     lag_sums_[0] += lag.re;
     lag_sums_[1] += lag.im;
-    if (lag.beat % window_length == window_length - 1) {
+    lag_faded_ = lag_faded_ || lag.faded;
+    if (lag.beat % window_length == window_length - 1 && !lag_faded_) {
       Lag result;
       result.beat = lag.beat + 7;
       result.re = sat(rnd(lag_sums_[0], a), 32);

@@ -108,6 +108,7 @@ class Pol {
     long beat = 0;
     int64_t re = 0;
     int64_t im = 0;
+    bool faded = false;
   };
 
   long beat_ = 0;
@@ -128,6 +129,7 @@ class Pol {
   Cplx lag_previous_{};
   std::deque<Lag> lags_;
   std::array<int64_t, 2> lag_sums_{};
+  bool lag_faded_ = false;
   std::deque<Lag> lag_results_;
   PolSts status_;
   long estimates_ = 0;

@@ -193,10 +193,11 @@ class Model {
       }
       lag_acc_[0] = (first ? 0 : lag_acc_[0]) + re;
       lag_acc_[1] = (first ? 0 : lag_acc_[1]) + im;
+      lag_faded_ = (!first && lag_faded_) || outs_[m].fade;
       if ((m % N) == N - 1) {
         lag_sum_[0] = lag_acc_[0];
         lag_sum_[1] = lag_acc_[1];
-        lag_done_ = true;
+        lag_done_ = !lag_faded_;
       }
     }
 
@@ -353,6 +354,7 @@ class Model {
   int64_t lag_acc_[2] = {0, 0};
   int64_t lag_sum_[2] = {0, 0};
   bool lag_done_ = false;
+  bool lag_faded_ = false;
 };
 
 }  // namespace pol_ref

@@ -364,6 +364,12 @@ int main(int argc, char** argv) {
       st.fade[k].finish = st.beats[finish].tag;
     }
     Trace tr = bench.run("fade restore", cfg, st, 0.1);
+    long lags_in_fade = 0, lags_after = 0;
+    for (size_t k = decide + 32; k < finish; ++k) lags_in_fade += tr.sts[k].lag_valid;
+    for (size_t k = finish + 100; k < st.beats.size(); ++k) lags_after += tr.sts[k].lag_valid;
+    bench.check(lags_in_fade == 0 && lags_after > 0,
+                "fade: no lag-one status from windows with faded beats (" + std::to_string(lags_in_fade) +
+                    "), some after the fade (" + std::to_string(lags_after) + ")");
     bench.check(tr.sts[decide + 2].phi == tr.sts[990].phi && tr.sts[decide + 4].alpha == tr.sts[990].alpha,
                 "fade: phi and alpha restored to the pre-onset estimate");
     bool held = true;
