@@ -113,6 +113,7 @@ module nsy_sup
       .seq_sweep_clear     (seq_idle),
       .seq_sweep_drop      (seq_sweep_drop),
       .seq_sweep_active    (seq_sweep_active),
+      .fade_sweep_open     (fade_seq_open),
       .csr_sweep_cfg       (csr_sup_cfg.sup),
       .pol_sweep_valid     (pol_sup_sts.lag_valid),
       .pol_sweep_lag_re    (pol_sup_sts.lag_re),

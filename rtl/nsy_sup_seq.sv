@@ -464,7 +464,8 @@ module nsy_sup_seq
   assign seq_hand_track = state_q == SUP_TRACK;
   assign seq_hand_done = load_done;
   assign seq_sweep_drop = csr_seq_cfg.retune || !cfg.acq_en;
-  assign seq_fade_enable = state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
+  assign seq_fade_enable = state_q inside {SUP_SWEEP, SUP_TIMING, SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK,
+                                           SUP_HOLDOVER};
 
   assign seq_sts_state = sts_state_q;
   assign seq_sts_locks = sts_locks_q;

@@ -6,6 +6,7 @@ module nsy_sup_sweep
     input  logic                    seq_sweep_clear,
     input  logic                    seq_sweep_drop,
     input  logic                    seq_sweep_active,
+    input  logic                    fade_sweep_open,
     // verilator lint_off UNUSEDSIGNAL
     // each block reads its own fields of the configuration
     input  sup_cfg_t                csr_sweep_cfg,
@@ -147,8 +148,8 @@ module nsy_sup_sweep
   // evaluation
   assign eval = v5_q && seq_sweep_active && !step_s1_q;
   assign in_range = in_range_s5_q;
-  assign sweep_seq_done = eval && (settle_q == '0) && in_range;
-  assign step_req = eval && (settle_q == '0) && !in_range;
+  assign sweep_seq_done = eval && !fade_sweep_open && (settle_q == '0) && in_range;
+  assign step_req = eval && !fade_sweep_open && (settle_q == '0) && !in_range;
 
   // the lag window after a step was summed mostly at the old frequency
   assign settle_after_step = (csr_sweep_cfg.sweep_settle < SETTLE_AFTER_STEP_MIN)
@@ -159,6 +160,8 @@ module nsy_sup_sweep
       settle_q <= '0;
     end else if (!seq_sweep_active) begin
       settle_q <= csr_sweep_cfg.sweep_settle;
+    end else if (fade_sweep_open) begin
+      settle_q <= settle_after_step;
     end else if (eval) begin
       if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;

@@ -478,6 +478,17 @@ then does one of the following:
    settle counter is loaded with ``sweep_settle``, or with 1 if
    ``sweep_settle`` is 0, and ``freq_load`` is pulsed.
 
+An estimate taken in a clock in which a fade is in effect is discarded, and in
+every such clock the settle counter is loaded with ``sweep_settle``, or with 1
+if ``sweep_settle`` is 0. No step is made and the sweep does not end in a fade,
+and at least one estimate after it is discarded. nsy_pol discards every lag
+window with a faded beat, so during a dropout no estimate arrives at all,
+because the lag-one correlation of filtered noise alone has an angle near
+zero and would pass the in-range test. Windows that close before the onset
+decision reaches nsy_pol are not masked. A dropout that starts in the sweep
+therefore ends it only if the window that closes within the N + 4 power
+samples of the decision passes the test.
+
 At least one estimate is discarded after every step, because the lag window
 that follows a step has been summed mostly before the new frequency reached
 nsy_pol. A ``sweep_settle`` of 0 only removes the wait at the entry to
@@ -655,9 +666,8 @@ Fade detection
 The detector works on the power of each DDC-output beat
 (``ddc_sup_sts.beat_power``, 24-bit unsigned, with ``beat_tag``), because at
 low symbol rates the converter-rate power is dominated by out-of-band noise
-and cannot see a fade. It is enabled in ``SUP_TIMING`` to ``SUP_HOLDOVER``
-and cleared in the other states, so AGC settling and the sweep never look like
-a fade.
+and cannot see a fade. It is enabled in ``SUP_SWEEP`` to ``SUP_HOLDOVER``
+and cleared in the other states, so AGC settling never looks like a fade.
 
 The detector is a pipeline of four power samples. Sample k is captured with
 the reference R (32-bit unsigned, 8 fractional bits) as it stands in the clock
@@ -776,16 +786,23 @@ interrupt and the frame stamps let software bridge the gap.
 A complete loss of signal is a fade like a 10 dB drop. The onset test holds for
 any power below the onset level, zero included, and the reference is not
 updated while the fade is open. If the loss outlasts ``holdover_max``, the
-sequence restarts. The fade detector is disabled in ``SUP_AGC`` and
-``SUP_SWEEP``, so the acquisition that follows sees no fade there, and each
+sequence restarts. The fade detector is disabled in ``SUP_AGC``, so the
+acquisition that follows sees no fade there. It is enabled again from
+``SUP_SWEEP`` with a new reference, taken from the first decided power sample,
+which is noise while the loss lasts, and each
 step that cannot lock ends by its timeout, which restarts the sequence and
 counts in ``timeout_count``, until the signal returns. A step whose timeout is
 zero waits for the signal instead.
 
 A fade that starts during acquisition is handled by step:
 
-- In ``SUP_IDLE``, ``SUP_AGC`` and ``SUP_SWEEP`` no fade is detected. The step
-  waits for its lock condition and ends by its timeout if the fade lasts.
+- In ``SUP_IDLE`` and ``SUP_AGC`` no fade is detected. The step waits for its
+  lock condition and ends by its timeout if the fade lasts.
+- In ``SUP_SWEEP`` the window opens as in tracking and every unit marks the
+  faded beats. The sweep takes no estimate and makes no step while the fade
+  is in effect (`Front NCO and sweep`_), the step timer pauses and the
+  holdover timer counts, so a fade past ``holdover_max`` restarts the
+  sequence as below.
 - In ``SUP_TIMING`` to ``SUP_FRAME`` the window opens as in tracking and every
   unit marks the faded beats. The frozen lock flags cannot complete a step and
   the step timer pauses, so the sequencer stays in its state, except that a
@@ -967,6 +984,10 @@ sweep                              settle estimates discarded, steps in the
                                    ``front_step``, one estimate discarded
                                    after a step at a settle count of 0,
                                    exit when in range
+fade in the sweep                  a fade opens in ``SUP_SWEEP``, and no
+                                   step and no exit follow estimates taken
+                                   in it, one in-range estimate after it is
+                                   discarded at a settle count of 0
 full sequence                      each step entered in order as the driven
                                    status meets its condition, controls per
                                    state, carrier waiting for both flags,

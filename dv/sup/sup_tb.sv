@@ -367,6 +367,8 @@ module sup_tb;
     int unsigned lane;
     logic [21:0] pos;
     logic [31:0] relock_before;
+    logic [31:0] sweep_fades;
+    int limit;
     logic [31:0] hand_expect;
     int taken_before;
     int hand_loads;
@@ -478,6 +480,38 @@ module sup_tb;
     lag(32'sd100000, -32'sd6000);
     clocks(12);
     check(sts.state == SUP_SWEEP, "in-range estimate right after a step discarded at a count of 0");
+
+    // a fade in the sweep takes no estimate, and one is discarded after it at a count of 0
+    power_level = 24'd1000;
+    limit = 0;
+    while (!sts.fade && limit < 400) begin
+      @(negedge clk);
+      limit++;
+    end
+    clocks(2);
+    check(sts.fade && fade.active && sts.state == SUP_SWEEP && sts.fade_count == 1, $sformatf(
+          "fade detected in the sweep (fade %0d, state %0d, count %0d, after %0d clocks)", sts.fade, sts.state,
+          sts.fade_count, limit));
+    lag(32'sd1000, 32'sd5000);
+    clocks(12);
+    check(sts.sweep_offset == 32'd2500 && cfe_ctl.front_step == 32'd1000 && !ddc_ctl.freq_load,
+          "no step in a fade");
+    lag(32'sd100000, -32'sd6000);
+    clocks(12);
+    check(sts.state == SUP_SWEEP, "no sweep exit in a fade");
+    power_level = 24'd1_000_000;
+    limit = 0;
+    while (sts.fade && limit < 400) begin
+      @(negedge clk);
+      limit++;
+    end
+    check(!sts.fade && fade.ended, "fade in the sweep ended");
+    lag(32'sd100000, -32'sd6000);
+    clocks(12);
+    check(sts.state == SUP_SWEEP, "in-range estimate after a fade discarded at a count of 0");
+    sweep_fades = sts.fade_count;
+    // the lock guard after the fade, so that the later steps lock as before
+    clocks(2 * 256 + 20);
     cfg.sup.sweep_settle = 4'd1;
     lag(32'sd100000, -32'sd6000);
     clocks(12);
@@ -689,7 +723,7 @@ module sup_tb;
         "onset decided 4 beats late");
     wait_state(SUP_HOLDOVER, 20, "fade onset");
     check_controls("HOLDOVER", 1, 0, 1, 0, 1);
-    check(sts.fade && sts.fade_count == 1, "fade counted");
+    check(sts.fade && sts.fade_count == sweep_fades + 1, "fade counted");
     fsy_sts.locked   = 1'b0;
     cpe_sts.vv_mag   = 16'd0;
     tr_sts.ted_power = 16'hFFFF;
@@ -719,7 +753,7 @@ module sup_tb;
     while (fade.ended) @(negedge clk);
     check(fade.active && fade.onset == first_tag, "window reopened with its onset");
     clocks(2);
-    check(sts.fade_count == 2, "reopening counted as a fade");
+    check(sts.fade_count == sweep_fades + 2, "reopening counted as a fade");
     power_level = 24'd400_000;
     while (!fade.ended) @(negedge clk);
     wait_state(SUP_TRACK, 20, "second fade end");
