@@ -84,8 +84,12 @@ Test targets
    * - ``test-top-fade-slow``
      - outside CI
      - SP-BPSK at 28.125 MBaud (D = 64) from cold, one 10 dB fade of 500
-       symbols detected and erased, with the erasure and numbering checks of
-       ``test-top-fade``. ``SUP_SWEEP_STEP`` and ``SUP_SWEEP_SPAN`` are scaled
+       symbols 6,000 symbols into tracking, detected and erased, with the
+       erasure and numbering checks of ``test-top-fade`` and 4,000 symbols
+       after the point where decisions are due again. The laser linewidth is
+       scaled to the ratio it has at 2.5 GBaud (3,375 Hz per laser), as for
+       acceptance 3, because at 2 x 300 kHz no frame is matched at this rate.
+       ``SUP_SWEEP_STEP`` and ``SUP_SWEEP_SPAN`` are scaled
        from their reset values by the symbol rate over 2.5 GBaud. Apart from
        frame alignment, every ``nsy_fsy`` output beat received from L after
        the fade start to its end must carry the fade bit, and no beat received

@@ -211,15 +211,13 @@ low in every other state. Units mark and hold on faded beats by the tag test,
 so these levels only add the holdover behaviour that needs the sequencer's
 view, and they release when the sequencer leaves ``SUP_HOLDOVER``.
 
-``cfe.loop_en`` is low in every clock that follows a clock with a fade in
-effect, in acquisition as in tracking, so nsy_cfe holds its frequency through
-the fade. The rate r is dominated by noise at the loop gains in use, and
-adding it in holdover carried the frequency about 35 MHz away within a 20 µs
-fade at 2.5 GBaud (``test-top-fade``). The held rate h of nsy_cfe, a mean of
-r, walked the frequency further in the same test (about 100 MHz in 4.4 µs),
-so it is not selected. A Doppler ramp is therefore not followed through a
-fade. Windows with faded beats that close before the onset decision or after
-the end decision still add their rate once each.
+``cfe.loop_en`` follows the state alone and stays high through a fade, so
+nsy_cfe decides what its frequency does on the faded windows. It adds its
+held rate h once per window once h is complete and holds F before that
+(nsy_cfe chapter, Holdover), so a Doppler ramp measured in the tracking gear
+is followed through the fade. h is complete only after 65,536 symbols per
+stream of clean windows in the tracking gear, which the fade tests at
+2.5 GBaud do not reach before their first fade, so F is held there.
 
 ``eq.ortho`` reinitializes a degenerate DP equalizer. It is high for exactly
 256 clocks, from the clock after a clock in which ``fsy.degenerate`` is high
@@ -738,6 +736,32 @@ well above it. At a lower Es/N0 the floor rises. The mean ratio of a 10 dB
 fade at D = 1 reaches the onset level at Es/N0 7.4 dB, and the run of N low
 samples becomes unreliable before that.
 
+The noise share n grows with the samples per symbol at the DDC output, which
+lie between 2 and 4 in every decimation band, so the levels are set per band
+position rather than per D. The power samples spread by about 17 % of their
+mean in a 10 dB fade and by 11 % (D = 64) to 14 % (D = 1) unfaded, as
+measured in ``test-top-fade-slow`` and ``test-top-fade``. At 4 samples per
+symbol the faded ratio of 0.46 lies only 1.3 standard deviations below the
+reset onset, about one faded sample in ten tests high, and a run of 8 low
+samples came 6 µs (44 power samples) after the fade began. Software
+therefore writes ``SUP_FADE`` from the table below when it sets the symbol
+rate. The higher levels keep the faded ratio 2.9 standard deviations below
+the onset and the unfaded power 2.8 above it, and they are kept off the lower
+sample rates, where the reset levels are further from the faded ratio and a
+short dip of the power after a fade, seen at 2.88 samples per symbol, would
+come closer to the onset.
+
+===========================  ====================  ==========================
+DDC-output samples/symbol    10 dB fade at 11 dB   ``SUP_FADE``
+===========================  ====================  ==========================
+2 to 3                       0.32 to 0.39          0x20009000 (reset), onset
+                                                   0.5625, end 0.6875
+above 3 to 4                 0.39 to 0.46          0x2000B000, onset 0.6875,
+                                                   end 0.8125
+===========================  ====================  ==========================
+
+The second row is run at 4 samples per symbol only (``test-top-fade-slow``).
+
 A fade is in effect while ``active`` is set and ``ended`` is clear, which is
 ``sup_csr_sts.fade``. ``sup_dp_fade`` changes in the clock after the decision.
 The window reaches the units with the decision latency of N + 4 power samples
@@ -1016,7 +1040,8 @@ DD-LMS gear                        with ``EQ.DD_LMS`` written in ``SUP_TRACK``
 step timeout                       restart exactly when the timeout-th tick is
                                    counted, ``timeout_count``
 fade and holdover                  onset and finish tags of the first window
-                                   beat, ``SUP_HOLDOVER`` controls and return,
+                                   beat, ``SUP_HOLDOVER`` controls with
+                                   ``cfe.loop_en`` high, and the return,
                                    ``fade_count``, ``relock_count``, window
                                    edges by ``tag_in_fade``
 reopened fade                      a second fade before the window closes keeps
@@ -1038,7 +1063,7 @@ fades in acquisition               no window in ``SUP_AGC`` at zero power, a fad
                                    in ``SUP_CMA`` holds the state, the step timer
                                    and the CMA flag for 400 clocks with the CMA
                                    condition met, the holdover levels low and
-                                   ``cfe.loop_en`` low, then CMA lock after
+                                   ``cfe.loop_en`` high, then CMA lock after
                                    the end, and a fade in
                                    ``SUP_CARRIER`` past ``holdover_max`` restarts
                                    as a loss

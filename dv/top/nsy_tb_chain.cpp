@@ -723,6 +723,12 @@ class Chain {
       tag_time_[tag_count_ & 0xffffu] = channel_.time() - 16.0 / nsy_env::kConverterRate;
       ++tag_count_;
     }
+    if (power_trace_ && PROBE(power_valid) && PROBE(sup_state) >= kSupTrack) {
+      const Fade window = from_port<Fade>(PROBE(fade));
+      std::printf("     trace power %.3f us: %u, tag 0x%04x, window %d%d 0x%04x 0x%04x\n",
+                  tag_time_[PROBE(power_tag)] * 1e6, PROBE(power), PROBE(power_tag), window.active, window.ended,
+                  window.onset, window.finish);
+    }
     if (!watch_fade_ || !PROBE(fsy_valid)) return;
     const FrmBeat beat = from_port<FrmBeat>(PROBE(fsy_beat));
     const double t = tag_time_[beat.sym.side.tag];
@@ -736,6 +742,7 @@ class Chain {
   }
 
   bool trace_ = std::getenv("NSY_CHAIN_TRACE") != nullptr;
+  bool power_trace_ = std::getenv("NSY_CHAIN_POWER_TRACE") != nullptr;
   bool trace_started_ = false;
   bool trace_fade_ = false;
   bool trace_erase_ = false;
@@ -1346,9 +1353,15 @@ int run_fade_slow(uint64_t seed) {
   const double scale = setup.symbol_rate / kSymbolRate;
   setup.sweep_step = static_cast<uint32_t>(std::llround(NSY_SUP_SWEEP_STEP_RESET * scale));
   setup.sweep_span = static_cast<uint32_t>(std::llround(NSY_SUP_SWEEP_SPAN_RESET * scale));
+  // 2 x 300 kHz at this rate walks the phase by 1 rad per beat and no frame is matched, so the
+  // linewidth is scaled to the ratio it has at 2.5 GBaud, as for acceptance 3 (3,375 Hz per laser)
+  setup.linewidth_hz *= scale;
+  // fade levels of the nsy_sup chapter for 4 samples per symbol at the DDC output
+  setup.sup_fade = 0x2000B000u;
   overrides(setup);
-  std::printf("     SP-BPSK 28.125 MBaud, D = 64, Es/N0 %.1f dB, pilots at %u, one 10 dB fade of 500 symbols\n",
-              setup.esn0_db, setup.pilot_spacing);
+  std::printf("     SP-BPSK 28.125 MBaud, D = 64, Es/N0 %.1f dB, laser linewidth %.0f Hz each, pilots at %u, SUP_FADE "
+              "0x%08x, one 10 dB fade of 500 symbols\n",
+              setup.esn0_db, setup.linewidth_hz, setup.pilot_spacing, setup.sup_fade);
   {
     Bench bench(seed, false);
     Chain chain(setup, bench);
@@ -1356,15 +1369,16 @@ int run_fade_slow(uint64_t seed) {
     acquire(chain, bench, score, 600000, 2);
     const uint32_t fades_before = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET);
     const double from = chain.channel().time();
-    std::vector<nsy_env::Fade> fades = {{from + 100.0 / setup.symbol_rate, 500.0 / setup.symbol_rate, 10.0}};
+    // 6,000 symbols of tracking ahead of the fade and 4,000 after the decisions are due again, for the BER checks
+    std::vector<nsy_env::Fade> fades = {{from + 6000.0 / setup.symbol_rate, 500.0 / setup.symbol_rate, 10.0}};
     chain.channel().add_fade(fades.front());
     const FadeRules rules(setup);
     chain.watch_fade(fades.front().start_s + rules.latency_s, fades.front().start_s + fades.front().length_s,
                      rules.latency_s);
     const double end = fades.front().start_s + fades.front().length_s + rules.latency_s;
     std::vector<double> resume = {next_frame_payload(chain, end)};
-    const double until = resume.front() + 600.0 / setup.symbol_rate;
-    run_to_time(chain, until + 100.0 / setup.symbol_rate);
+    const double until = resume.front() + 4000.0 / setup.symbol_rate;
+    run_to_time(chain, until + 2000.0 / setup.symbol_rate);
     check_fades(score, chain, fades, resume, from, until, false);
     const uint32_t fades_after = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET);
     char text[160];

@@ -40,6 +40,7 @@ module nsy_tb_top_probe
     input fsy_cpe_ref_t fsy_cpe_ref,
     input logic fsy_tr_defer,
     input sup_sts_t sup_csr_sts,
+    input ddc_sts_t ddc_sup_sts,
     input cfe_sts_t cfe_sup_sts,
     input cpe_sts_t cpe_sup_sts,
     input fsy_sts_t fsy_sup_sts,
@@ -350,6 +351,15 @@ module nsy_tb_top_probe
   logic [SIDX_W-1:0] probe_stamp_sidx  /*verilator public_flat_rd*/;
 
   assign probe_stamp_sidx = sup_csr_sts.stamp_sidx;
+
+  // power samples of the fade detector
+  logic probe_power_valid  /*verilator public_flat_rd*/;
+  logic [23:0] probe_power  /*verilator public_flat_rd*/;
+  logic [15:0] probe_power_tag  /*verilator public_flat_rd*/;
+
+  assign probe_power_valid = ddc_sup_sts.beat_valid;
+  assign probe_power       = ddc_sup_sts.beat_power;
+  assign probe_power_tag   = ddc_sup_sts.beat_tag;
 
 endmodule
 
