@@ -363,7 +363,7 @@ module nsy_sup_seq
       ctl_cfe_track_q <= cfe_track_next;
       ctl_cma_q <= (state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER}) || (frame_state && !eq_track_next);
       ctl_dd_q <= eq_track_next;
-      ctl_loop_q <= loop_state && !fade_seq_open;
+      ctl_loop_q <= loop_state;
       ctl_hold_q <= state_q == SUP_HOLDOVER;
       sts_state_q <= state_q;
       sts_locks_q <= lock_seq_flags;
