@@ -490,9 +490,27 @@ and variance registers take two beats to update.
 Doppler rate
 ------------
 
+The largest Doppler rate of a moving link is 200 MHz/s in every band. That
+is a line-of-sight acceleration of 310 m/s² at 1,550 nm, which covers a low
+orbit passing over a ground terminal (about 115 m/s² at 500 km) and two low
+orbits crossing at 1,000 km closest range (about 225 m/s²). In cycles per
+symbol squared the rate is 200 MHz/s over the square of the symbol rate, so
+each band reaches its largest value at its lowest symbol rate:
+
+=====  =====================  =========================================
+D      symbol rates           largest rate, cycles per symbol squared
+=====  =====================  =========================================
+1      1.8 to 3.6 GBaud       6.2·10^-11 (3.2·10^-11 at 2.5 GBaud)
+2      0.9 to 1.8 GBaud       2.5·10^-10
+4      450 to 900 MBaud       9.9·10^-10
+8      225 to 450 MBaud       4.0·10^-9
+16     112.5 to 225 MBaud     1.6·10^-8
+32     56.25 to 112.5 MBaud   6.3·10^-8
+64     28.125 to 56.25 MBaud  2.5·10^-7
+=====  =====================  =========================================
+
 The loop is specified for Doppler rates up to 2.5·10^-7 cycles per symbol per
-symbol (198 MHz/s at 28.125 MBaud, and more at higher symbol rates, since the
-rate in hertz per second scales with the square of the symbol rate). The loop
+symbol at every symbol rate, the largest value of the table. The loop
 is of type 2, so a steady ramp leaves no mean error. The frequency advances
 once per window, which leaves a staircase error of about 124 times the rate
 per symbol, 3·10^-5 cycles per symbol at the largest rate. A rate that starts
@@ -533,6 +551,17 @@ small against the walk of h. The two are equal at a rate of about
 and physical Doppler rates holding F is therefore the better choice, and at
 D = 32 and 64 adding h is. The unit always adds h once it is complete. A
 register that selects between the two is not built.
+
+nsy_sup keeps ``loop_en`` high through fades, so the faded windows take the
+third row of the loop table. In a run of ``test-top-fade-pilot`` on a
+development revision, with both fades moved 90 µs into tracking (the make
+target places them 4 µs in), h was complete before the first fade at
+-7.0·10^-7 cycles per symbol per window with no ramp, and adding it walked F
+by about 1.4·10^-4 cycles per symbol (340 kHz) over each 20 µs fade, in line
+with the loop model, and every check of the test passed. A walk of about
+100 MHz per 4.4 µs, seen when h was first selected on an earlier revision of
+the held rate, was not reproduced. In the fade tests as built, h is not
+complete at the first fade, so F is held.
 
 Status
 ------

@@ -341,8 +341,10 @@ int main(int argc, char** argv) {
   if (test == "fade") return run_fade(seed, false, 20e-6, 0.0);
   if (test == "fade-pilot") return run_fade(seed, true, 20e-6, 0.0);
   if (test == "fade-long") return run_fade(seed, false, 200e-6, 0.0);
-  // the largest Doppler rate of the nsy_cfe chapter, 2.5e-7 cycles per symbol squared
-  if (test == "fade-doppler") return run_fade(seed, true, 20e-6, 2.5e-7);
+  // the largest Doppler rate of the nsy_cfe chapter, 200 MHz/s, at 2.5 GBaud
+  if (test == "fade-doppler") return run_fade(seed, true, 20e-6, 200e6 / (2.5e9 * 2.5e9));
+  // the largest rate in cycles per symbol squared, that of 28.125 MBaud, at 2.5 GBaud
+  if (test == "fade-doppler-steep") return run_fade(seed, true, 20e-6, 2.5e-7);
   if (test == "noisy-pilot") return run_noisy_pilot(seed);
   if (test == "fade-slow") return run_fade_slow(seed);
   if (test == "jump-bpsk-pi") return run_jump(seed, nsy_env::Mode::SpBpsk, M_PI);
