@@ -68,6 +68,16 @@ module nsy_cfe_loop (
   logic [3:0] win_used;
   logic [3:0] win_a22;
   logic [3:0] win_a23;
+  logic [3:0] win_prev_q;
+  logic win_prev_valid_q;
+  logic win_longer;
+  logic win_shorter;
+  logic [3:0] win_up;
+  logic [3:0] win_down;
+  logic signed [LOOP_W-1:0] rate_base;
+  logic signed [LOOP_W-1:0] held_base;
+  logic [COUNT_W-1:0] count_base;
+  logic [COUNT_W-1:0] quiet_base;
   logic [COUNT_W-1:0] count_full_a23;
   logic [COUNT_W-1:0] count_full_a24;
   logic [SHIFT_W-1:0] shift_cap;
@@ -153,11 +163,48 @@ module nsy_cfe_loop (
     end
   end
 
+  // per-window terms rescaled to a new window length, so F keeps its rate per symbol
+  assign win_longer  = win_prev_valid_q && (win_a23 > win_prev_q);
+  assign win_shorter = win_prev_valid_q && (win_a23 < win_prev_q);
+  assign win_up      = win_a23 - win_prev_q;
+  assign win_down    = win_prev_q - win_a23;
+
+  always_comb begin
+    rate_base  = rate_q;
+    held_base  = held_q;
+    count_base = count_q;
+    quiet_base = quiet_q;
+    if (win_longer) begin
+      rate_base  = rate_q <<< win_up;
+      held_base  = held_q <<< win_up;
+      count_base = count_q >> win_up;
+      quiet_base = quiet_q >> win_up;
+    end else if (win_shorter) begin
+      rate_base  = LOOP_W'(round_shift(DIFF_W'(rate_q), {1'b0, win_down}));
+      held_base  = LOOP_W'(round_shift(DIFF_W'(held_q), {1'b0, win_down}));
+      count_base = count_q << win_down;
+      quiet_base = quiet_q << win_down;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_prev_q <= '0;
+      win_prev_valid_q <= 1'b0;
+    end else if (flush) begin
+      win_prev_q <= '0;
+      win_prev_valid_q <= 1'b0;
+    end else if (beat_en && valid_a23) begin
+      win_prev_q <= win_a23;
+      win_prev_valid_q <= 1'b1;
+    end
+  end
+
   // rate, update and variance
   assign rate_on   = (kr_a23 != RATE_OFF);
   assign rate_step = rate_on ? LOOP_W'(round_shift(DIFF_W'(smooth_q), kr_a23)) : '0;
   assign freq_step = LOOP_W'(round_shift(DIFF_W'(smooth_q), kf_a23));
-  assign rate_next = rate_q + rate_step;
+  assign rate_next = rate_base + rate_step;
   assign var_diff  = $signed({1'b0, dev_a23}) - $signed({1'b0, variance_q});
   assign var_step  = (var_diff >>> 4) + $signed((VAR_W + 1)'(var_diff[3]));
 
@@ -168,10 +215,13 @@ module nsy_cfe_loop (
     end else if (flush) begin
       rate_q <= '0;
       variance_q <= '0;
-    end else if (beat_en && valid_a23 && clean_a23) begin
-      variance_q <= variance_q + $unsigned(var_step[VAR_W-1:0]);
-      if (loop_en_a23) begin
-        rate_q <= rate_next;
+    end else if (beat_en && valid_a23) begin
+      rate_q <= rate_base;
+      if (clean_a23) begin
+        variance_q <= variance_q + $unsigned(var_step[VAR_W-1:0]);
+        if (loop_en_a23) begin
+          rate_q <= rate_next;
+        end
       end
     end
   end
@@ -186,9 +236,9 @@ module nsy_cfe_loop (
       if (!loop_en_a23) begin
         update_value <= '0;
       end else if (clean_a23) begin
-        update_value <= rate_q + rate_step + freq_step;
+        update_value <= rate_base + rate_step + freq_step;
       end else if (held_mature) begin
-        update_value <= held_q;
+        update_value <= held_base;
       end else begin
         update_value <= '0;
       end
@@ -200,8 +250,7 @@ module nsy_cfe_loop (
   assign win_used = (win_log2 < 4'd2) ? 4'd2 : ((win_log2 > 4'd10) ? 4'd10 : win_log2);
   assign shift_cap = SHIFT_W'(BASE_LOG2) - win_a23;
   assign count_full_a23 = COUNT_W'(1) << shift_cap;
-  // a longer window shortens the baseline, so the count can stand above it
-  assign held_mature = (count_q >= count_full_a23);
+  assign held_mature = (count_base >= count_full_a23);
   assign count_next = (count_q >= count_full_a24) ? count_full_a24 : count_q + 1'b1;
 
   always_comb begin
@@ -224,6 +273,10 @@ module nsy_cfe_loop (
       held_valid_a25 <= 1'b0;
     end else if (beat_en) begin
       held_valid_a25 <= 1'b0;
+      if (valid_a23) begin
+        count_q <= count_base;
+        quiet_q <= quiet_base;
+      end
       if (update_valid && update_hold) begin
         quiet_q <= count_full_a24;
       end else if (update_valid && update_locked) begin
@@ -255,6 +308,8 @@ module nsy_cfe_loop (
       held_q <= '0;
     end else if (beat_en && held_valid_a25) begin
       held_q <= held_q + LOOP_W'(held_step);
+    end else if (beat_en && valid_a23) begin
+      held_q <= held_base;
     end
   end
 

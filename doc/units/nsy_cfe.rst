@@ -357,6 +357,18 @@ with, in this order::
   s   = s + rnd(e - s, l)
   r   = wrap40(r + rnd(s, kr))          (r unchanged when kr = 31)
 
+Every window close first rescales the terms that count per window to its
+own window length, so that F keeps its rate per symbol and the baseline its
+length in symbols. With w the window length taken with the window's gains
+(beat c + 22) and w' that of the window close before it since the flush
+(none for the first), d = w - w':
+
+- d > 0: r = wrap40(r * 2^d), h = wrap40(h * 2^d), n = n >> d, q = q >> d.
+- d < 0: r = wrap40(rnd(r, -d)), h = wrap40(rnd(h, -d)), n = n * 2^-d,
+  q = q * 2^-d.
+
+The case of the table then runs with the rescaled values.
+
 The held rate h is a mean of r over a baseline of N = 2^(13 - w) windows,
 which is 65,536 symbols per stream at every window length (N = 256 at W = 32).
 Here w is taken from ``win_log2`` with the gains of the window (beat c + 22),
@@ -374,8 +386,7 @@ sampled with its gains:
 
 The first update loads h with r (b = 0). The shift grows by one each time n
 doubles, so h starts as a short mean and becomes an exponential mean over N
-windows once n >= N, when h is complete (n can stand above N for a window
-after the window length grows, and the next update brings it to N). Only windows in the tracking gear
+windows once n >= N, when h is complete. Only windows in the tracking gear
 enter h. nsy_sup raises ``track`` after the loop has settled, so the r of a
 pull-in, which can be many times any Doppler rate, never enters the mean.
 After a window that is not clean, h and n wait for N clean windows, because
@@ -469,18 +480,15 @@ acquisition of larger windows near these figures (W = 256 takes 4,890 beats
 at kf 0, kr 2, l = 0), so windows of 256 beats and more are for tracking only,
 and the range of ``win_log2`` for acquisition is 2 to 7.
 
-A change of ``win_log2`` under the loop does not rescale r and h, which are
-frequencies added once per window. A window 8 times shorter adds r 8 times as
-often, so on a Doppler ramp F takes a rate step of 7 times the ramp. Scaled
-from the peak that an abrupt step of the largest rate leaves (Doppler rate
-section), a change from W = 32 to W = 4 at that rate leaves a peak error of
-about 5·10^-3 cycles per symbol, an estimate that has not been run. h counts
-windows, so after a longer window it is complete at once with a rate that is
-too small, and after a shorter one it waits for up to N new windows. The
-window length is taken with beat s + 12 and the gains and N with beat c + 22,
-so one to three windows of the old length run with the new gains. A change of
-``win_log2`` is therefore best made together with gains scaled to the new
-window, while the Doppler rate is small, or with a flush.
+A change of ``win_log2`` under the loop rescales r, h, n and q at the first
+window close that takes the new length with its gains (Loop section). The
+window length itself is taken with beat s + 12 and the gains and the
+rescale with beat c + 22, so one to three windows of the old length run with
+the new gains and with r and h already scaled to the new length, and the
+frequency takes a rate step of (2^d - 1) times the rate for those windows
+only. The reset gains suit W = 32 only, and a change of ``win_log2`` is best
+made together with gains from the table above. Gains that diverge at the
+new length are not rejected by the register.
 
 In ``test-cfe`` at Es/N0 13 dB the frequency error from beat 6,000 on is
 3.4·10^-5 cycles per symbol rms for SP-QPSK at Rs/16 and 1.4·10^-5 for SP-BPSK
@@ -703,6 +711,10 @@ holdover           ramp of 2·10^-7 cycles per symbol per symbol, noise 20 LSB,
                    tracking gains from beat 3,000, holdover from beat 12,000 to
                    15,000 (h complete): the frequency keeps moving by at least half
                    the ramp and ends within 10^-3
+window_ramp        SP-QPSK on a ramp of 2·10^-7 cycles per symbol per symbol, noise 20
+                   LSB, tracking gains from beat 3,000, ``win_log2`` 5 to 4 with beat
+                   10,005: the largest frequency error from beat 10,100 on is
+                   within twice that over beats 6,000 to 9,999 plus 5·10^-5
 holdover_noise     SP-BPSK without a ramp at noise 40 LSB, the acquisition gains in
                    both gears (r at its noisiest), holdover from beat 12,000 to
                    20,000: the held frequency moves by less than 6·10^-4 cycles per

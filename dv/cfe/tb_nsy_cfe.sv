@@ -561,6 +561,20 @@ module tb_nsy_cfe;
       check(moved > 0.5 * (true_freq[14990] - true_freq[12040]), "holdover frequency keeps moving");
     end
 
+    // window_ramp: W 32 -> 16 under the loop on a ramp, where r and h must follow the length
+    begin
+      real rate;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      rate = 2.0e-7;
+      run_stream(16000, 1'b1, -0.005, rate, 20.0, -1, 0, -1, -1, 3000, -1, 10005, 4'd4);
+      $display("window_ramp: largest error %e before the change, %e after it",
+               max_error(6000, 10000), max_error(10100, out_count));
+      check(max_error(10100, out_count) < 2.0 * max_error(6000, 10000) + 5.0e-5,
+            "window_ramp error after the change within twice that before it");
+      cfg.win_log2 = 4'd5;
+    end
+
     // holdover_noise: without a ramp the held rate is the long mean, near zero, where the
     // last rate of the loop would carry its integrated noise
     begin

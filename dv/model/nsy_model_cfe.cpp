@@ -126,6 +126,8 @@ void Cfe::reset() {
   held_ = 0;
   windows_ = 0;
   quiet_ = 0;
+  win_prev_ = 0;
+  win_prev_valid_ = false;
   variance_ = 0;
   freq_valid_ = false;
   variance_loop_ = 0;
@@ -141,6 +143,25 @@ void Cfe::run_loop(const Close& close, const CfeCfg& cfg, bool track) {
   Update update{close.beat + LOOP_LATENCY, 0, variance_loop_, freq_valid_loop_};
   const unsigned win_log2 = std::min(std::max(unsigned{cfg.win_log2}, 2u), 10u);
   const unsigned baseline = 1u << (13 - win_log2);
+
+  // r and h are added once per window, so a new window length rescales them and the
+  // window counts to keep the rate per symbol and the baseline in symbols
+  if (win_prev_valid_ && win_log2 > win_prev_) {
+    const unsigned up = win_log2 - win_prev_;
+    rate_ = wrap(rate_ * (int64_t{1} << up), 40);
+    held_ = wrap(held_ * (int64_t{1} << up), 40);
+    windows_ >>= up;
+    quiet_ >>= up;
+  } else if (win_prev_valid_ && win_log2 < win_prev_) {
+    const unsigned down = win_prev_ - win_log2;
+    rate_ = wrap(rnd(rate_, down), 40);
+    held_ = wrap(rnd(held_, down), 40);
+    windows_ <<= down;
+    quiet_ <<= down;
+  }
+  win_prev_ = win_log2;
+  win_prev_valid_ = true;
+
   if (close.clean) {
     const int64_t diff = close.estimate - smooth_;
     const int64_t magnitude = diff < 0 ? -diff : diff;

@@ -141,6 +141,8 @@ class Cfe {
   int64_t held_ = 0;
   unsigned windows_ = 0;
   unsigned quiet_ = 0;
+  unsigned win_prev_ = 0;
+  bool win_prev_valid_ = false;
   uint16_t variance_ = 0;
   bool freq_valid_ = false;
   uint16_t variance_loop_ = 0;
