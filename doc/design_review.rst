@@ -1892,3 +1892,56 @@ rows are numbered U1 onwards.
      - Not built. A return to the acquisition gear after a fade longer than
        a set length would cover it.
      - None.
+
+Fade ride-through review
+------------------------
+
+The changes to the carrier loop in fades, to fade detection in the sweep and
+to the lag sums of nsy_pol were reviewed from the nsy_sup, nsy_pol and
+nsy_cfe chapters before the RTL was final. The review read the chapters and
+ran nothing. The rows are numbered F1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - F1
+     - DP-QPSK at 2.5 GBaud and 9.8 dB with a complete held rate. A 10 dB
+       fade of 570 µs, inside the reset ``holdover_max``, adds h over 5,566
+       windows, and with the estimator noise at 9.8 dB h walks F by about
+       4.3·10^-3 cycles per symbol, against 4.6·10^-5 for the largest
+       Doppler rate with F held, so about a third of such fades miss the
+       QPSK recovery limit.
+     - medium
+     - ``nsy_sup`` keeps ``cfe.loop_en`` high in fades only with
+       ``dec_log2`` of 4 or more and lowers it in fades below that, so F is
+       held at D = 1 to 8 (nsy_sup chapter, Controls per state).
+     - ``test-sup`` checks ``cfe.loop_en`` low in ``SUP_HOLDOVER`` and in an
+       acquisition fade at ``dec_log2`` 2 and high in ``SUP_HOLDOVER`` at 6,
+       and passes. The proposed run of ``test-top-fade-long`` with both fades
+       after h is complete was not made.
+   * - F2
+     - The frequency report and the interface chapter say the value is held
+       in a fade, but with the held rate added F, and with it
+       ``freq_report``, changes at every window close in the fade.
+     - low
+     - Both chapters now say that from D = 16 up the reports in a fade and
+       its guard are extrapolated by the held rate and leave ``FREQ_HELD``
+       set.
+     - The ``test-sup`` held-report case checks ``freq_held`` in and after a
+       fade. No test takes reports in a fade with a complete held rate.
+   * - F3
+     - ``SUP_FADE`` is a tunable, so levels written for a new symbol rate
+       before the retune apply at the next frame boundary to the link still
+       locked at the old rate, where the higher levels can reopen a window on
+       the power dip after a fade.
+     - low
+     - The chapter has software write ``SUP_FADE`` after ``COMMAND.RETUNE``,
+       when the unit has no frame lock and the write applies at once.
+     - None. ``test-top-fade-slow`` writes the levels before the first
+       acquisition.

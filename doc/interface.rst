@@ -116,7 +116,8 @@ All ports are synchronous to the rising edge of ``clk`` (450 MHz nominal).
        value whenever ``SUP_STATE.HAND_BUSY`` is clear. Under lock
        ``nsy_sup`` moves the front NCO in steps of at most Rs/256 to keep this
        value small. ``SUP_STATE.FREQ_HELD`` is set while the value is held
-       through a fade or a restart.
+       through a fade or a restart, and while it is extrapolated by the
+       held rate of ``nsy_cfe`` in a fade at D = 16 to 64.
    * - ``stamp_valid``
      - out
      - 1

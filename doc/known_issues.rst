@@ -47,15 +47,17 @@ Missed targets and failing tests
        cycle 10,000 on, where QPSK at 12 dB without distortion gives 1.115.
        This points at the equalizer still converging in the first frames of
        SUP_TRACK, which has not been confirmed.
-   * - ``test-top-fade-doppler``
-     - On a carrier ramp of 2.5·10^-7 cycles per symbol squared the BER over
-       the decisions due one pilot interval after the two fades is
-       1.1·10^-2 and 2.1·10^-2 against 10^-2, and 4 codewords are misframed,
-       because the held frequency falls behind the ramp (see the Doppler row
-       of the limits). An earlier run gave 1.4·10^-2, 1.8·10^-2 and 4. The
-       figures were 1.1·10^-2, 2.0·10^-2 and 5 before
-       sweep loads were repeated until the front NCO takes them, which
-       changed the acquisition of this run.
+   * - ``test-top-fade-doppler-steep``
+     - On a carrier ramp of 2.5·10^-7 cycles per symbol squared at 2.5 GBaud
+       (1.56·10^12 Hz/s, about 7,800 times the largest Doppler rate of the
+       ``nsy_cfe`` chapter) the BER over the decisions due one pilot interval
+       after the two fades is 1.1·10^-2 and 2.1·10^-2 against 10^-2, and 4
+       codewords are misframed, because the held rate of ``nsy_cfe`` is not
+       complete when the fades begin, so F is held and falls behind the ramp
+       (see the Doppler row of the limits). These were the figures of
+       ``test-top-fade-doppler`` at this rate before that test was set to the
+       largest stated rate, and they did not change when ``nsy_sup`` began to
+       keep the carrier loop enabled in fades.
    * - ``test-top-chain`` sees one decision error
      - Every unit's output matches its model over both acquisitions, and one
        hard decision of 67,105 is wrong at Es/N0 12 dB, in a codeword
@@ -145,18 +147,6 @@ Missed targets and failing tests
        1/8 of its decisions (laser phase noise as above), so no frame is
        matched and the zero crossing of the ramp at 600 µs is not judged on
        decisions.
-   * - ``test-top-fade-slow`` (outside CI), fade detection at D = 64
-     - At 28.125 MBaud and Es/N0 11 dB no two frames are matched within
-       600,000 cycles (the phase noise above), so the LLR checks cannot run.
-       The 10 dB fade of 17.8 µs is detected, but 13 of the 53 ``nsy_fsy``
-       output beats from 72 symbols after its start to its end carry no fade
-       bit (none is marked outside it). At 4 samples per symbol a large share
-       of the decimated beat power is noise, so a 10 dB fade lowers it by
-       only about 4 to 5 dB, close to the reset onset level. An onset level
-       per decimation band or a detector normalized by the noise floor is
-       needed. With the gear steps of the nsy_tr chapter the run is
-       the same in kind: no two frames are matched, and 7 of 53 beats carry
-       no fade bit.
    * - ``test-top-fade-long`` (outside CI)
      - With fades of 200 µs (10 dB, then complete loss) both fades are
        detected and erased, the frame numbers are continuous and the BER
@@ -265,10 +255,20 @@ Features not built
        points meet the limit with the linewidth at the acceptance ratio), not
        from the order of the steps, so neither change was built.
    * - Holdover-rate select in ``nsy_cfe``
-     - ``nsy_sup`` holds ``cfe.loop_en`` low in fades, so the held rate h of
-       ``nsy_cfe`` is never added. A register that selects h for fades, for
-       slow symbol rates with a known Doppler ramp, is not built, and h was
-       seen to walk F in ``test-top-fade-pilot`` when it was selected.
+     - ``nsy_sup`` selects from the decimation: from D = 16 up ``nsy_cfe``
+       adds its held rate h in fades once h is complete, and below that F is
+       held, because there the walk of h over a long fade exceeds the drift
+       of the largest Doppler rate (design review F1). No register overrides
+       the choice, and no run has a complete held rate in a fade at D = 16 to
+       64.
+   * - Frame numbering through reacquisition, unlock windows in tags, pilot
+       reports after a timing shift, ``nsy_cfe`` gains per window length
+     - These parts of the fade work are not built: the flywheel that counts
+       frame periods through a holdover expiry and the top-level test of a
+       loss longer than ``holdover_max``, the unlock windows reported in
+       converter-beat tags with their alignment test, the pilot reports that
+       wait for the pilot alignment check, and gains that suit every window
+       length. Each is a row of the limits below.
 
 
 Limits and weaknesses
@@ -305,20 +305,21 @@ Limits and weaknesses
        ``nsy_fsy``, ``nsy_cpe`` and ``nsy_llr`` take them as static between
        flushes. They can become tunables once those units latch them at their
        own frame starts.
-   * - A Doppler ramp is not followed through a fade
-     - ``nsy_sup`` holds ``cfe.loop_en`` low while a fade is in effect, so
-       ``nsy_cfe`` keeps its frequency instead of adding the rate r, whose
-       noise at the gains in use walked F by about 35 MHz in a 20 µs fade at
-       2.5 GBaud. A ramp that goes on through the fade leaves F behind by the
-       rate times the fade length, and recovery within one pilot interval
-       needs that product below about 3.9·10^-3 cycles per symbol for QPSK
-       and 7.8·10^-3 for BPSK (the VV window of 32 symbols). At the largest
-       specified rate of 2.5·10^-7 cycles per symbol squared that is about
-       15,600 QPSK symbols of fade (555 µs at 28.125 MBaud, 6 µs at
-       2.5 GBaud). The held rate h of ``nsy_cfe``, a mean of r, is not
-       selected, because in ``test-top-fade-pilot`` it walked F by about
-       100 MHz per 4.4 µs of holdover. ``test-top-fade-doppler`` runs a ramp
-       through two fades and fails (see above).
+   * - A Doppler ramp is followed through a fade only with a complete held
+       rate and from D = 16
+     - ``nsy_cfe`` adds its held rate h in fades only from D = 16 and once h
+       has averaged 65,536 symbols per stream of clean windows in the
+       tracking gear, and holds F otherwise. A ramp that goes on through a fade before then
+       leaves F behind by the rate times the fade length, and recovery within
+       one pilot interval needs that product below about 3.9·10^-3 cycles per
+       symbol for QPSK and 7.8·10^-3 for BPSK (the VV window of 32 symbols).
+       At the largest stated rate of 200 MHz/s that is more than 540 µs of
+       fade for QPSK at every symbol rate, and ``test-top-fade-doppler``
+       passes at that rate. The fade tests reach their first fade before h is
+       complete. With h complete and added at D = 1 (a development
+       revision), a run with the fades moved 90 µs into tracking walked F by
+       about 340 kHz per 20 µs fade (``nsy_cfe`` chapter). The walk of about 100 MHz per 4.4 µs recorded for an
+       earlier held rate was not reproduced, so its cause was not found.
    * - ``nsy_cfe`` fine-angle test between 150 and 900 MBaud
      - The magnitude test compares ORed rail magnitudes, whose ratio to the
        true magnitude depends on the angle, so windows fall back to the
@@ -330,11 +331,10 @@ Limits and weaknesses
        magnitudes with a programmable threshold is not built. No top-level
        test runs between 150 and 900 MBaud with QPSK.
    * - ``win_log2`` changed under the ``nsy_cfe`` loop
-     - The window length is taken per window, but r and h are not rescaled to
-       it, and the gains and N are sampled later than the length. On a
-       Doppler ramp a shorter window multiplies the rate that r adds to F,
-       and h is complete at once after a longer window with too small a
-       rate. The transient has not been run. Windows of 256 beats and more
+     - r, h and the window counts are rescaled at the first window close
+       that takes the new length with its gains, but the length of a window
+       is taken earlier (beat s + 12), so one to three windows of the old
+       length run with r and h already scaled. Windows of 256 beats and more
        have no acquisition gains (``nsy_cfe`` chapter, Gears).
    * - ``nsy_cfe`` estimator cases not built
      - No case checks the zero one-beat products after a slip or after an
@@ -343,8 +343,9 @@ Limits and weaknesses
        (the model does not have the two-lag estimate yet).
    * - ``nsy_cfe`` gains are not scaled with the window
      - The reset gains suit W = 32. Shorter windows need the larger shifts in
-       the chapter's table, and W = 4 with the reset gains diverges. The
-       baseline of the held rate is already set in symbols.
+       the chapter's table, and W = 4 with the reset gains diverges. Neither
+       a scaling of the gains with the window nor a register check that
+       rejects the diverging combinations is built.
    * - Front-NCO steps are undone in F while the carrier loop is off
      - ``nsy_cfe`` removes every marked front-NCO step from F, also before
        ``loop_en`` rises, so the initial load and the sweep steps are undone
@@ -365,11 +366,31 @@ Limits and weaknesses
        and the new sweep covers only ``sweep_span`` around the kept offset.
        A handover part that a false lock walked away is cleared only by a
        retune or by clearing ``CTRL.ACQ_EN``.
-   * - No fade detection in ``SUP_SWEEP``
-     - The fade detector is off in the sweep, and nsy_pol does not mask
-       faded beats in the lag sums. A dropout can pass the in-range test on
-       filtered noise and end the sweep with the residual outside the
-       carrier loop range.
+   * - Sweep estimates from before the fade decision
+     - nsy_pol discards lag windows with faded beats and the sweep takes no
+       estimate while a fade is in effect, but a lag window that closes
+       within the N + 4 power samples before the onset decision reaches
+       nsy_pol is not masked. A dropout that starts in the sweep can still
+       end it if that window passes the in-range test. No top-level test
+       drops the signal in the sweep, and ``test-sup`` drives the estimates
+       directly.
+   * - Fade levels are set by software per samples per symbol
+     - The detector needs runs of N low samples, and at 4 samples per symbol
+       at the DDC output one faded sample in ten tests high at the reset
+       onset level, so software writes the higher levels of the ``nsy_sup``
+       chapter. ``test-top-fade-slow`` passes with them at 4 samples per
+       symbol, and no other point between 3 and 4 samples per symbol was run.
+       A detector that decided on the mean of the last N samples marked
+       every faded beat of ``test-top-fade-slow`` at the reset levels, but in
+       ``test-top-fade`` it opened a second fade on a power dip that follows
+       the 10 dB fade, so it was not kept.
+   * - Power dip after a 10 dB fade at 2.5 GBaud
+     - In ``test-top-fade`` the DDC-output power falls to about 0.5 to 0.7 of
+       the reference for about 40 power samples, starting about 0.4 µs after
+       the end of the 10 dB fade, with the reset and with the mean-rule
+       detector. Its cause (most likely the ``nsy_ain`` gain after the hold)
+       was not found. The run rule of the detector does not open on it in
+       that test.
    * - ``freq_report`` across a restart
      - ``freq_report`` keeps its last value after a restart while
        ``SUP_SWEEP_OFFSET`` is cleared, so the two do not add up to the
@@ -396,6 +417,10 @@ Limits and weaknesses
      - Until the pilot alignment check of ``nsy_fsy`` steps the position,
        reports are taken on the symbol next to the pilot, so ``nsy_cpe`` can
        resolve or correct a stream wrongly until the next preamble hand-over.
+       Holding the reports until the check of 8 pilots has decided is not
+       built. It would also delay the pilot-aided resolution after every
+       fade by 8 pilot intervals, past the one interval that
+       ``test-top-fade-pilot`` allows.
    * - PRBS trust after a slip drop over a pilot is not run
      - ``test-fsy`` checks the rule after a position step only, and
        ``cmp-fsy`` drops 8 symbols with pilots on but never over a pilot.

@@ -74,10 +74,14 @@ Test targets
      - Fade ride-through, described below.
    * - ``test-top-fade-doppler``
      - CI
+     - As ``test-top-fade-pilot`` on a carrier ramp of 200 MHz/s, the largest
+       Doppler rate of the ``nsy_cfe`` chapter (3.2·10^-11 cycles per symbol
+       squared at 2.5 GBaud).
+   * - ``test-top-fade-doppler-steep``
+     - CI
      - As ``test-top-fade-pilot`` on a carrier ramp of 2.5·10^-7 cycles per
        symbol squared (1.56·10^12 Hz/s), the largest rate of the ``nsy_cfe``
-       chapter, so that the held rate of ``nsy_cfe`` must follow the ramp
-       through both fades.
+       chapter in cycles per symbol squared, which is that of 28.125 MBaud.
    * - ``test-top-fade-long``
      - outside CI
      - As ``test-top-fade`` with fades of 200 µs.
@@ -777,12 +781,13 @@ figures come from ``make accept``.
        ``cmp-cpe`` (79, with the per-lane stream state and the window length
        taken per beat), ``cmp-eq`` (217, with the exchange mark),
        ``cmp-fsy`` (161), ``cmp-csr`` (31, with the symbol capture tap and the
-       hold at a reserved tap), ``cmp-front`` (12), ``test-sup`` (35,139,
+       hold at a reserved tap), ``cmp-front`` (12), ``test-sup`` (35,145,
        with the handover and the DD-LMS start), ``test-csr`` (89,073) and
        ``test-tr-gate`` (9,333,237).
    * - Top-level tests in CI
      - Pass, with every unit model comparison: ``test-top-reset``, the fade
-       tests ``test-top-fade``, ``-fade-pilot`` and ``test-top-slip-in-fade``,
+       tests ``test-top-fade``, ``-fade-pilot``, ``-fade-doppler`` and
+       ``test-top-slip-in-fade``,
        the phase jumps ``test-top-jump-bpsk-pi``, ``-jump-qpsk-pi`` and
        ``-jump-qpsk-half-pi``, ``test-top-dp-qpsk``, ``test-top-dp-bpsk``,
        ``test-top-dp-bpsk-mixed``, ``test-top-alpha-x`` and ``-alpha-y``,
@@ -796,13 +801,14 @@ figures come from ``make accept``.
        Fail, listed as known issues: ``test-top-chain`` (one decision error
        in 67,105), ``test-top-sweep-alias``, ``test-top-dp-swap`` and
        ``-dp-offset`` (QPSK errors shortly after lock),
-       ``test-top-fade-doppler``, ``test-top-range-wrap`` (5 of 2,293),
+       ``test-top-fade-doppler-steep``, ``test-top-range-wrap`` (5 of 2,293),
        ``test-top-range-retune`` (1 of 12,086), ``test-top-range-dec64`` and
        ``test-top-stamp-d64`` (laser phase noise at 28.125 MBaud).
    * - Top-level tests outside CI
-     - ``test-top-range-dec8`` and ``-dec16-narrow`` pass. The other
-       decimation tests, ``test-top-range-doppler``,
-       ``test-top-range-acquire``, ``test-top-fade-slow`` and
+     - ``test-top-range-dec8`` and ``-dec16-narrow`` pass, and
+       ``test-top-fade-slow`` passes with the fade levels for 4 samples per
+       symbol (23 checks). The other decimation tests,
+       ``test-top-range-doppler``, ``test-top-range-acquire`` and
        ``test-top-fade-long`` fail as the known issues state.
    * - ``make mutants``
      - 28 rows. The 22 that run are killed, and M04, M17, M19, M25, M26 and

@@ -51,6 +51,9 @@ module nsy_sup_seq
     output logic                        seq_sts_ev_reacq
 );
 
+  // below D = 16 the walk of the held rate exceeds the largest Doppler ramp over a fade
+  localparam logic [DEC_LOG2_W-1:0] HELD_RATE_DEC_LOG2 = DEC_LOG2_W'(4);
+
   localparam int unsigned FLUSH_W = $clog2(FLUSH_CLOCKS);
 
   // verilator lint_off UNUSEDSIGNAL
@@ -363,7 +366,7 @@ module nsy_sup_seq
       ctl_cfe_track_q <= cfe_track_next;
       ctl_cma_q <= (state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER}) || (frame_state && !eq_track_next);
       ctl_dd_q <= eq_track_next;
-      ctl_loop_q <= loop_state;
+      ctl_loop_q <= loop_state && (!fade_seq_open || csr_seq_cfg.ddc.dec_log2 >= HELD_RATE_DEC_LOG2);
       ctl_hold_q <= state_q == SUP_HOLDOVER;
       sts_state_q <= state_q;
       sts_locks_q <= lock_seq_flags;

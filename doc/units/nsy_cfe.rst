@@ -560,8 +560,10 @@ and physical Doppler rates holding F is therefore the better choice, and at
 D = 32 and 64 adding h is. The unit always adds h once it is complete. A
 register that selects between the two is not built.
 
-nsy_sup keeps ``loop_en`` high through fades, so the faded windows take the
-third row of the loop table. In a run of ``test-top-fade-pilot`` on a
+From D = 16 up nsy_sup keeps ``loop_en`` high through fades, so the faded
+windows take the third row of the loop table, and below D = 16 it lowers
+``loop_en`` in fades, so F is held (nsy_sup chapter, Controls per state).
+The run below had ``loop_en`` high in fades at D = 1. In a run of ``test-top-fade-pilot`` on a
 development revision, with both fades moved 90 µs into tracking (the make
 target places them 4 µs in), h was complete before the first fade at
 -7.0·10^-7 cycles per symbol per window with no ramp, and adding it walked F

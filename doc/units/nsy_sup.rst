@@ -211,13 +211,20 @@ low in every other state. Units mark and hold on faded beats by the tag test,
 so these levels only add the holdover behaviour that needs the sequencer's
 view, and they release when the sequencer leaves ``SUP_HOLDOVER``.
 
-``cfe.loop_en`` follows the state alone and stays high through a fade, so
-nsy_cfe decides what its frequency does on the faded windows. It adds its
-held rate h once per window once h is complete and holds F before that
-(nsy_cfe chapter, Holdover), so a Doppler ramp measured in the tracking gear
-is followed through the fade. h is complete only after 65,536 symbols per
-stream of clean windows in the tracking gear, which the fade tests at
-2.5 GBaud do not reach before their first fade, so F is held there.
+With ``dec_log2`` of 4 or more (D = 16 to 64), ``cfe.loop_en`` follows the
+state alone and stays high through a fade. nsy_cfe then adds its held rate h
+once per faded window once h is complete and holds F before that (nsy_cfe
+chapter, Holdover), so a Doppler ramp measured in the tracking gear is
+followed through the fade. h is complete only after 65,536 symbols per
+stream of clean windows in the tracking gear. With ``dec_log2`` below 4,
+``cfe.loop_en`` is low in every clock that follows a clock with a fade in
+effect, so nsy_cfe holds F. There the largest Doppler rate of the nsy_cfe
+chapter moves the carrier less over a fade than the noise of h walks F. For
+DP-QPSK at 9.8 dB and 2.5 GBaud a fade of 570 µs, inside the reset
+``holdover_max``, spans 5,566 windows, and h with a standard deviation of
+about 7.8·10^-7 cycles per symbol walks F by 4.3·10^-3 cycles per symbol,
+against 4.6·10^-5 for 200 MHz/s held. ``dec_log2`` is taken in the clock in
+which ``cfe.loop_en`` is registered.
 
 ``eq.ortho`` reinitializes a degenerate DP equalizer. It is high for exactly
 256 clocks, from the clock after a clock in which ``fsy.degenerate`` is high
@@ -646,8 +653,11 @@ it) or the state register holds ``SUP_IDLE``. It is cleared in the clock of a
 frozen and the state register outside ``SUP_IDLE``, unless it is set in that
 clock, and it keeps its value otherwise. Setting wins, so a report taken
 before a fade that arrives once the fade is in effect leaves the bit set.
-nsy_cfe holds F through a fade, so a held value is the frequency of the last
-clean window. Windows with faded beats can still change F after the end
+Below D = 16 nsy_cfe holds F through a fade, so a held value is the
+frequency of the last clean window. From D = 16 up, F follows the held rate
+once it is complete, so the reports taken in the fade and the guard are
+extrapolated values, and each of them leaves ``freq_held`` set. Windows with
+faded beats can still change F after the end
 decision, and the guard covers the latency of those beats to nsy_cfe. After
 a restart the report keeps the residual of the previous lock, which no longer
 adds up with the sweep offset, until the loop reports again.
@@ -744,8 +754,9 @@ measured in ``test-top-fade-slow`` and ``test-top-fade``. At 4 samples per
 symbol the faded ratio of 0.46 lies only 1.3 standard deviations below the
 reset onset, about one faded sample in ten tests high, and a run of 8 low
 samples came 6 µs (44 power samples) after the fade began. Software
-therefore writes ``SUP_FADE`` from the table below when it sets the symbol
-rate. The higher levels keep the faded ratio 2.9 standard deviations below
+therefore writes ``SUP_FADE`` from the table below after
+``COMMAND.RETUNE`` with a new symbol rate, so that the new levels apply at
+once, without frame lock, and never to a link still locked at the old rate. The higher levels keep the faded ratio 2.9 standard deviations below
 the onset and the unfaded power 2.8 above it, and they are kept off the lower
 sample rates, where the reset levels are further from the faded ratio and a
 short dip of the power after a fade, seen at 2.88 samples per symbol, would
@@ -1041,7 +1052,8 @@ step timeout                       restart exactly when the timeout-th tick is
                                    counted, ``timeout_count``
 fade and holdover                  onset and finish tags of the first window
                                    beat, ``SUP_HOLDOVER`` controls with
-                                   ``cfe.loop_en`` high, and the return,
+                                   ``cfe.loop_en`` low at ``dec_log2`` 2 and
+                                   high at 6, and the return,
                                    ``fade_count``, ``relock_count``, window
                                    edges by ``tag_in_fade``
 reopened fade                      a second fade before the window closes keeps
@@ -1063,7 +1075,7 @@ fades in acquisition               no window in ``SUP_AGC`` at zero power, a fad
                                    in ``SUP_CMA`` holds the state, the step timer
                                    and the CMA flag for 400 clocks with the CMA
                                    condition met, the holdover levels low and
-                                   ``cfe.loop_en`` high, then CMA lock after
+                                   ``cfe.loop_en`` low, then CMA lock after
                                    the end, and a fade in
                                    ``SUP_CARRIER`` past ``holdover_max`` restarts
                                    as a loss

@@ -722,7 +722,7 @@ module sup_tb;
           fade.onset == ddc_sts.beat_tag - 16'(tag_step * (6 + 4)),
         "onset decided 4 beats late");
     wait_state(SUP_HOLDOVER, 20, "fade onset");
-    check_controls("HOLDOVER", 1, 0, 1, 1, 1);
+    check_controls("HOLDOVER", 1, 0, 1, 0, 1);
     check(sts.fade && sts.fade_count == sweep_fades + 1, "fade counted");
     fsy_sts.locked   = 1'b0;
     cpe_sts.vv_mag   = 16'd0;
@@ -792,6 +792,7 @@ module sup_tb;
     power_level = 24'd1000;
     while (!fade.active) @(negedge clk);
     clocks(500);
+    check_controls("HOLDOVER at D = 64", 1, 0, 1, 1, 1);
     for (int n = 0; n < 1400; n++) begin
       @(negedge clk);
       if (!nsy_pkg::tag_in_fade(
@@ -859,8 +860,8 @@ module sup_tb;
     clocks(400);
     check(sts.state == SUP_CMA && !sts.locks[2] && sts.timeout_count == relock_before,
           "step, timer and CMA flag held in a fade");
-    check(!tr_ctl.holdover && !eq_ctl.freeze && tr_ctl.track && eq_ctl.cma_en && cfe_ctl.loop_en,
-          "acquisition controls in a fade, carrier loop enabled");
+    check(!tr_ctl.holdover && !eq_ctl.freeze && tr_ctl.track && eq_ctl.cma_en && !cfe_ctl.loop_en,
+          "acquisition controls in a fade, carrier loop held at D = 4");
     power_level = 24'd1_000_000;
     wait_state(SUP_CARRIER, 1500, "CMA lock after the fade and its guard");
     check(sts.timeout_count == relock_before, "no timeout across the fade");
