@@ -335,7 +335,9 @@ Limits and weaknesses
        that takes the new length with its gains, but the length of a window
        is taken earlier (beat s + 12), so one to three windows of the old
        length run with r and h already scaled. Windows of 256 beats and more
-       have no acquisition gains (``nsy_cfe`` chapter, Gears).
+       have no acquisition gains (``nsy_cfe`` chapter, Gears). The rescale
+       was written after the design review of the fade changes and has not
+       been reviewed.
    * - ``nsy_cfe`` estimator cases not built
      - No case checks the zero one-beat products after a slip or after an
        excluded beat, and the ``cmp-cfe`` stimulus has no case with slips,
@@ -388,7 +390,7 @@ Limits and weaknesses
      - In ``test-top-fade`` the DDC-output power falls to about 0.5 to 0.7 of
        the reference for about 40 power samples, starting about 0.4 µs after
        the end of the 10 dB fade, with the reset and with the mean-rule
-       detector. Its cause (most likely the ``nsy_ain`` gain after the hold)
+       detector (power samples printed with ``NSY_CHAIN_POWER_TRACE`` set). Its cause (most likely the ``nsy_ain`` gain after the hold)
        was not found. The run rule of the detector does not open on it in
        that test.
    * - ``freq_report`` across a restart
