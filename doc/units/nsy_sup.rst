@@ -483,16 +483,16 @@ then does one of the following:
    settle counter is loaded with ``sweep_settle``, or with 1 if
    ``sweep_settle`` is 0, and ``freq_load`` is pulsed.
 
-An estimate taken in a clock in which a fade is in effect is discarded, and in
-every such clock the settle counter is loaded with ``sweep_settle``, or with 1
-if ``sweep_settle`` is 0. No step is made and the sweep does not end in a fade,
-and at least one estimate after it is discarded. nsy_pol discards every lag
-window with a faded beat, so during a dropout no estimate arrives at all,
+An estimate whose decision falls in a clock in which a fade is in effect is
+discarded, and in every such clock in ``SUP_SWEEP`` the settle counter is
+loaded with ``sweep_settle``, or with 1 if ``sweep_settle`` is 0. No step is
+made and the sweep does not end in a fade, and at least one estimate after
+it is discarded. nsy_pol discards every lag window with a faded beat,
 because the lag-one correlation of filtered noise alone has an angle near
-zero and would pass the in-range test. Windows that close before the onset
-decision reaches nsy_pol are not masked. A dropout that starts in the sweep
-therefore ends it only if the window that closes within the N + 4 power
-samples of the decision passes the test.
+zero and would pass the in-range test, so during a dropout no estimate
+arrives. Windows that close before the onset decision reaches nsy_pol are
+not masked, so a dropout that starts in the sweep can still end it on the
+window that closes within the N + 4 power samples before the decision.
 
 At least one estimate is discarded after every step, because the lag window
 that follows a step has been summed mostly before the new frequency reached
