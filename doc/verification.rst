@@ -115,6 +115,16 @@ Test targets
        between the jump and that point are left out of the misframe check,
        because the symbols of a slip keep their rotation until the
        correction. The QPSK runs use a carrier offset of Rs/16.
+   * - ``test-top-sweep-dropout``
+     - CI
+     - SP-BPSK from cold with the carrier at Rs/5, so that the sweep takes
+       several steps, and a complete loss of signal of 2 µs from 0.15 µs
+       after ``SUP_SWEEP`` is entered. A fade must be in effect in
+       ``SUP_SWEEP``, the sequencer must not leave ``SUP_SWEEP`` and the
+       front NCO must take no new frequency while it is, the front NCO must
+       leave the carrier within Rs/4 after acquisition, and eight frames in
+       tracking must have a BER below 10^-2, with the stream, numbering,
+       misframe and model checks of the chain test.
    * - ``test-top-slip-in-fade``
      - CI
      - SP-BPSK, pilots off, a phase jump of π in the middle of a 4 µs loss of

@@ -2215,3 +2215,72 @@ int run_noisy_pilot(uint64_t seed) {
 #include "nsy_tb_stamp.cpp"
 #include "nsy_tb_tunables.cpp"
 #include "nsy_tb_capture_symbols.cpp"
+
+// a complete loss of signal in the front-NCO sweep, which must neither end the sweep nor step it
+int run_sweep_dropout(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup = feature_setup();
+  setup.seed = seed;
+  setup.carrier_hz = setup.symbol_rate / 5.0;
+  overrides(setup);
+  std::printf("     SP-BPSK 2.5 GBaud from cold, carrier %.1f MHz (Rs/5), Es/N0 %.1f dB, loss of signal of 2 us from "
+              "0.15 us after SUP_SWEEP is entered\n",
+              setup.carrier_hz / 1e6, setup.esn0_db);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    const Vnsy_top& top_ = bench.top();
+    double loss_start = -1.0;
+    const double loss_length = 2e-6;
+    bool fade_in_sweep = false;
+    long exits_in_loss = 0;
+    long loads_in_loss = 0;
+    unsigned previous_state = 0;
+    uint32_t previous_freq = 0;
+    chain.set_cycle_hook([&] {
+      const unsigned state = PROBE(sup_state);
+      const double now = chain.channel().time();
+      if (state == kSupSweep && loss_start < 0.0) {
+        loss_start = now + 0.15e-6;
+        chain.channel().add_fade(nsy_env::Fade{loss_start, loss_length, kLossDb});
+      }
+      const Fade window = from_port<Fade>(PROBE(fade));
+      const bool in_effect = window.active && !window.ended;
+      if (state == kSupSweep && in_effect) fade_in_sweep = true;
+      if (in_effect && previous_state == kSupSweep && state != kSupSweep) ++exits_in_loss;
+      // a step decided before the fade can still be repeated into it, so new frequencies are counted
+      const uint32_t freq = PROBE(ddc_freq);
+      if (in_effect && state == kSupSweep && freq != previous_freq) ++loads_in_loss;
+      previous_freq = freq;
+      previous_state = state;
+    });
+    acquire(chain, bench, score, 160000, 2);
+    chain.set_cycle_hook(nullptr);
+    const double from = chain.channel().time();
+    char text[200];
+    std::snprintf(text, sizeof(text), "loss of signal at %.2f us, fade in effect in SUP_SWEEP", loss_start * 1e6);
+    score.check(loss_start > 0.0 && fade_in_sweep, text);
+    std::snprintf(text, sizeof(text), "%ld sweep exits and %ld front-NCO steps in SUP_SWEEP while the fade was in effect",
+                  exits_in_loss, loads_in_loss);
+    std::printf("     %s\n", text);
+    score.check(exits_in_loss == 0 && loads_in_loss == 0, text);
+
+    const int32_t front = static_cast<int32_t>(read_reg(chain, NSY_DDC_FREQ_OFFSET));
+    const double left = setup.carrier_hz - static_cast<double>(front) / 4294967296.0 * nsy_env::kConverterRate;
+    std::snprintf(text, sizeof(text), "front NCO leaves %.1f MHz, inside the carrier loop range of %.1f MHz",
+                  left / 1e6, setup.symbol_rate / 4e6);
+    std::printf("     %s\n", text);
+    score.check(std::fabs(left) < setup.symbol_rate / 4.0, text);
+
+    const double until = from + 8.0 * setup.frame_len / setup.symbol_rate;
+    run_to_time(chain, until + 2e-6);
+    check_ber(score, counts_between(chain, from, until), 1e-2, 4096, "eight frames in tracking");
+    common_finish(score, tally, bench, chain, from);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}

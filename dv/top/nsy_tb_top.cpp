@@ -29,6 +29,7 @@ int run_dual_offset(uint64_t seed);
 int run_doppler(uint64_t seed);
 int run_nco_handover(uint64_t seed);
 int run_sweep_alias(uint64_t seed);
+int run_sweep_dropout(uint64_t seed);
 int run_noisy_pilot(uint64_t seed);
 int run_range(int argc, char** argv);
 int run_accept_fade(int argc, char** argv);
@@ -369,6 +370,7 @@ int main(int argc, char** argv) {
   if (test == "doppler") return run_doppler(seed);
   if (test == "nco-handover") return run_nco_handover(seed);
   if (test == "sweep-alias") return run_sweep_alias(seed);
+  if (test == "sweep-dropout") return run_sweep_dropout(seed);
   if (test.rfind("range-", 0) == 0) return run_range(argc, argv);
   if (test == "accept-fade") return run_accept_fade(argc, argv);
   if (test == "stamp") return run_stamp(argc, argv);

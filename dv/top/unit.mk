@@ -37,6 +37,7 @@ TOP_TESTS += test-top-reset test-top-chain \
 	test-top-doppler \
 	test-top-nco-handover \
 	test-top-sweep-alias \
+	test-top-sweep-dropout \
 	test-top-noisy-pilot \
 	test-top-alpha-x \
 	test-top-alpha-y \
@@ -57,7 +58,7 @@ $(TOP_BIN): $(shell syn/expand_f.py $(RTL_DIR)/nsy_top.f 2>/dev/null) $(TOP_CHEC
 	flock $(TOP_OBJ)/.build.lock $(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) -F $(RTL_DIR)/nsy_top.f $(TOP_CHECKERS) $(TOP_BENCH_SV) \
 	  $(addprefix $(CURDIR)/,$(TOP_BENCH_CPP) $(TOP_MODEL_CPP) $(TOP_ENV_CPP)) -o Vnsy_top
 
-.PHONY: test-top-reset test-top-chain test-top-fade test-top-fade-pilot test-top-fade-slow test-top-jump-bpsk-pi test-top-jump-qpsk-half-pi test-top-jump-qpsk-pi test-top-slip-in-fade test-top-dp-qpsk test-top-dp-bpsk test-top-dp-bpsk-mixed test-top-dp-swap test-top-dp-offset test-top-doppler test-top-nco-handover test-top-noisy-pilot test-top-fade-long test-top-alpha-x test-top-alpha-y test-top-pilots-off test-top-pilots-16 test-top-pilots-4096 test-top-registers test-top-stall test-top-taps test-top-fade-doppler test-top-fade-doppler-steep test-top-sweep-alias test-top-capture test-top-capture-symbols
+.PHONY: test-top-reset test-top-chain test-top-fade test-top-fade-pilot test-top-fade-slow test-top-jump-bpsk-pi test-top-jump-qpsk-half-pi test-top-jump-qpsk-pi test-top-slip-in-fade test-top-dp-qpsk test-top-dp-bpsk test-top-dp-bpsk-mixed test-top-dp-swap test-top-dp-offset test-top-doppler test-top-nco-handover test-top-noisy-pilot test-top-fade-long test-top-alpha-x test-top-alpha-y test-top-pilots-off test-top-pilots-16 test-top-pilots-4096 test-top-registers test-top-stall test-top-taps test-top-fade-doppler test-top-fade-doppler-steep test-top-sweep-alias test-top-sweep-dropout test-top-capture test-top-capture-symbols
 test-top-reset: $(TOP_BIN)
 	$(TOP_BIN) reset 1 +verilator+rand+reset+2 +verilator+seed+7
 
@@ -145,6 +146,9 @@ test-top-nco-handover: $(TOP_BIN)
 
 test-top-sweep-alias: $(TOP_BIN)
 	$(TOP_BIN) sweep-alias 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-sweep-dropout: $(TOP_BIN)
+	$(TOP_BIN) sweep-dropout 3 +verilator+rand+reset+2 +verilator+seed+7
 
 test-top-noisy-pilot: $(TOP_BIN)
 	$(TOP_BIN) noisy-pilot 3 +verilator+rand+reset+2 +verilator+seed+7
