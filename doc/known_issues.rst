@@ -373,9 +373,10 @@ Limits and weaknesses
        estimate while a fade is in effect, but a lag window that closes
        within the N + 4 power samples before the onset decision reaches
        nsy_pol is not masked. A dropout that starts in the sweep can still
-       end it if that window passes the in-range test. No top-level test
-       drops the signal in the sweep, and ``test-sup`` drives the estimates
-       directly.
+       end it if that window passes the in-range test.
+       ``test-top-sweep-dropout`` drops the signal 0.15 µs into the sweep
+       and passes, but no test places the loss so that such a window falls
+       in range.
    * - Fade levels are set by software per samples per symbol
      - The detector needs runs of N low samples, and at 4 samples per symbol
        at the DDC output one faded sample in ten tests high at the reset

@@ -797,7 +797,7 @@ figures come from ``make accept``.
    * - Top-level tests in CI
      - Pass, with every unit model comparison: ``test-top-reset``, the fade
        tests ``test-top-fade``, ``-fade-pilot``, ``-fade-doppler`` and
-       ``test-top-slip-in-fade``,
+       ``test-top-slip-in-fade``, ``test-top-sweep-dropout``,
        the phase jumps ``test-top-jump-bpsk-pi``, ``-jump-qpsk-pi`` and
        ``-jump-qpsk-half-pi``, ``test-top-dp-qpsk``, ``test-top-dp-bpsk``,
        ``test-top-dp-bpsk-mixed``, ``test-top-alpha-x`` and ``-alpha-y``,
