@@ -147,17 +147,6 @@ Missed targets and failing tests
        1/8 of its decisions (laser phase noise as above), so no frame is
        matched and the zero crossing of the ramp at 600 µs is not judged on
        decisions.
-   * - ``test-top-fade-long`` (outside CI)
-     - With fades of 200 µs (10 dB, then complete loss) both fades are
-       detected and erased, the frame numbers are continuous and the BER
-       over the decisions due after the fades is at most 8.5·10^-4 (0 and
-       6.2·10^-5 from 8,192 symbols plus one pilot interval after them), and
-       every model comparison passes. Two codewords of the frame that holds
-       the end of the 10 dB fade are delivered before their decisions are
-       due with about half their decisions wrong, so they count as
-       misframed. This run predates the carrier and timing changes of this
-       release and was not repeated. Acceptance 2 now meets both of its fades
-       with no frame misaligned (verification chapter).
    * - Acceptance 3 missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64)
        (``make accept ACCEPT_ONLY=acquire``, which runs
        ``test-top-range-acquire``)

@@ -817,9 +817,11 @@ figures come from ``make accept``.
    * - Top-level tests outside CI
      - ``test-top-range-dec8`` and ``-dec16-narrow`` pass, and
        ``test-top-fade-slow`` passes with the fade levels for 4 samples per
-       symbol (23 checks). The other decimation tests,
-       ``test-top-range-doppler``, ``test-top-range-acquire`` and
-       ``test-top-fade-long`` fail as the known issues state.
+       symbol (23 checks). ``test-top-fade-long`` passes (28 checks, BER
+       4.5·10^-5 and 7.8·10^-4 from the decisions due after the two fades,
+       no misframed codeword). The other decimation tests,
+       ``test-top-range-doppler`` and ``test-top-range-acquire``, fail as the
+       known issues state.
    * - ``make mutants``
      - 28 rows. The 22 that run are killed, and M04, M17, M19, M25, M26 and
        M31 are proved equivalent (``make prove-mutants``), so they are not
