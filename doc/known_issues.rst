@@ -56,8 +56,8 @@ Missed targets and failing tests
        complete when the fades begin, so F is held and falls behind the ramp
        (see the Doppler row of the limits). These were the figures of
        ``test-top-fade-doppler`` at this rate before that test was set to the
-       largest stated rate, and they did not change when ``nsy_sup`` began to
-       keep the carrier loop enabled in fades.
+       largest stated rate, and they are the same with the carrier loop held
+       or enabled in these fades.
    * - ``test-top-chain`` sees one decision error
      - Every unit's output matches its model over both acquisitions, and one
        hard decision of 67,105 is wrong at Es/N0 12 dB, in a codeword
@@ -298,8 +298,9 @@ Limits and weaknesses
        rate and from D = 16
      - ``nsy_cfe`` adds its held rate h in fades only from D = 16 and once h
        has averaged 65,536 symbols per stream of clean windows in the
-       tracking gear, and holds F otherwise. A ramp that goes on through a fade before then
-       leaves F behind by the rate times the fade length, and recovery within
+       tracking gear, and holds F otherwise. A ramp that goes on through a
+       fade with F held leaves F behind by the rate times the fade length,
+       and recovery within
        one pilot interval needs that product below about 3.9·10^-3 cycles per
        symbol for QPSK and 7.8·10^-3 for BPSK (the VV window of 32 symbols).
        At the largest stated rate of 200 MHz/s that is more than 540 µs of
@@ -307,8 +308,9 @@ Limits and weaknesses
        passes at that rate. The fade tests reach their first fade before h is
        complete. With h complete and added at D = 1 (a development
        revision), a run with the fades moved 90 µs into tracking walked F by
-       about 340 kHz per 20 µs fade (``nsy_cfe`` chapter). The walk of about 100 MHz per 4.4 µs recorded for an
-       earlier held rate was not reproduced, so its cause was not found.
+       about 340 kHz per 20 µs fade (``nsy_cfe`` chapter). The walk of about
+       100 MHz per 4.4 µs recorded for an earlier held rate was not
+       reproduced, so its cause was not found.
    * - ``nsy_cfe`` fine-angle test between 150 and 900 MBaud
      - The magnitude test compares ORed rail magnitudes, whose ratio to the
        true magnitude depends on the angle, so windows fall back to the
@@ -379,10 +381,11 @@ Limits and weaknesses
    * - Power dip after a 10 dB fade at 2.5 GBaud
      - In ``test-top-fade`` the DDC-output power falls to about 0.5 to 0.7 of
        the reference for about 40 power samples, starting about 0.4 µs after
-       the end of the 10 dB fade, with the reset and with the mean-rule
-       detector (power samples printed with ``NSY_CHAIN_POWER_TRACE`` set). Its cause (most likely the ``nsy_ain`` gain after the hold)
-       was not found. The run rule of the detector does not open on it in
-       that test.
+       the end of the 10 dB fade, with the run-rule detector and with the
+       mean-rule detector that was tried (power samples printed with
+       ``NSY_CHAIN_POWER_TRACE`` set). Its cause, most likely the ``nsy_ain``
+       gain after the hold, was not found. The run rule does not open a fade
+       on it in that test.
    * - ``freq_report`` across a restart
      - ``freq_report`` keeps its last value after a restart while
        ``SUP_SWEEP_OFFSET`` is cleared, so the two do not add up to the
