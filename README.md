@@ -70,6 +70,7 @@ measured it. Targets are those of the requirements.
 | Same conditions, NumPy floating-point receiver | 0.26 dB | | `make accept` |
 | DP-QPSK implementation loss at BER 1e-3, same conditions, carrier Rs/16 | 1.89 dB (missed, at least 111 errors per point) | at most 1.5 dB | `make accept ACCEPT_ONLY=dp-qpsk` |
 | Fade recovery (acceptance 2), 10 dB fades from 3 dB above the RTL's BER 1e-3 point (Es/N0 10.70 dB) at 2.5 GBaud | 20 µs: 512 symbols, BER 8.1e-5; 200 µs: 512 symbols, BER 1.6e-4; no frame misaligned (both met) | BER below 1e-2 within 8,192 symbols plus one pilot interval | `make accept` |
+| Fade marking at D = 64 (28.125 MBaud, 3,375 Hz per laser, `SUP_FADE` 0x2000B000), one 10 dB fade of 500 symbols at Es/N0 11 dB | 54 of 54 `nsy_fsy` output beats from the detection latency to the fade end marked, none outside; BER 3.3e-4 from the decisions due after the fade | | `make test-top-fade-slow` |
 | Cold acquisition, first good frame (acceptance 3), 2 x 300 kHz at every rate | met at 3.6, 2.5, 1.8 and 1.2 GBaud, 720, 257 and 200 MBaud (12,757 to 18,040 symbols); missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64) | two frame periods plus 65,536 symbols | `make accept ACCEPT_ONLY=acquire` |
 | Carrier frequency loop latency, window close to the first corrected beat | 23 beats at W = 8, 32 and 64 | at most 24 | `make test-cfe-latency` |
 | Decision-directed LMS loop latency | 9 beats, 10 in DP-BPSK | at most 24 | `make test-eq` |
