@@ -823,9 +823,10 @@ any power below the onset level, zero included, and the reference is not
 updated while the fade is open. If the loss outlasts ``holdover_max``, the
 sequence restarts. The fade detector is disabled in ``SUP_AGC``, so the
 acquisition that follows sees no fade there. It is enabled again from
-``SUP_SWEEP`` with a new reference, taken from the first decided power sample,
-which is noise while the loss lasts, and each
-step that cannot lock ends by its timeout, which restarts the sequence and
+``SUP_SWEEP`` (``SUP_TIMING`` without the sweep) with a new reference, taken
+from the first decided power sample, which is noise while the loss lasts, so
+a sweep on that noise can end on a filtered-noise estimate. Each step that
+cannot lock ends by its timeout, which restarts the sequence and
 counts in ``timeout_count``, until the signal returns. A step whose timeout is
 zero waits for the signal instead.
 
