@@ -1898,8 +1898,10 @@ Fade ride-through review
 
 The changes to the carrier loop in fades, to fade detection in the sweep and
 to the lag sums of nsy_pol were reviewed from the nsy_sup, nsy_pol and
-nsy_cfe chapters before the RTL was final. The review read the chapters and
-ran nothing. The rows are numbered F1 onwards.
+nsy_cfe chapters before the RTL was final, in three rounds, the second and
+third also covering the window-length rescale of nsy_cfe and the fixes of
+F1 to F3. The review read the chapters and ran nothing. The rows are
+numbered F1 onwards.
 
 .. list-table::
    :header-rows: 1
@@ -1945,3 +1947,47 @@ ran nothing. The rows are numbered F1 onwards.
        when the unit has no frame lock and the write applies at once.
      - None. ``test-top-fade-slow`` writes the levels before the first
        acquisition.
+   * - F4
+     - The rescale takes w with the gains at beat c + 22, but each window's
+       own length is taken at beat s + 12, so 1 to 4 windows of the old
+       length run with r already scaled to the new one. At D = 64 on the
+       largest rate, ``win_log2`` 5 to 10 leaves F about 4.0·10^-3 cycles
+       per symbol off, above the QPSK recovery limit, until the first
+       1,024-beat window closes.
+     - low
+     - Not fixed. The proposed fix takes the rescale exponent and N from
+       the length each window was summed over and keeps only the gains at
+       beat c + 22. The known issue on ``win_log2`` gives the window counts
+       and the error.
+     - ``test-cfe`` ``window_ramp`` changes 32 to 16 beats on a ramp of
+       2·10^-7 and passes (largest error 6.7·10^-5 after the change against
+       3.3·10^-4 without the rescale). No case changes to a longer window on
+       a ramp.
+   * - F5
+     - The loop schedule gives the rescale no stage. Folded into stage 24 it
+       puts a shift of up to 8 places in front of the three-operand 40-bit
+       sum of U and r.
+     - note
+     - Not fixed. The rescale is combinational in front of the stage-24
+       sum. The proposed fix places it in stage 23, where the values of the
+       previous window are final.
+     - None. No synthesis of ``nsy_cfe`` was run on this revision.
+   * - F6
+     - With F held below D = 16 and h added from D = 16, a QPSK fade still
+       misses the 3.9·10^-3 recovery limit inside the reset
+       ``holdover_max`` at D = 8 and above: after about 4.3 ms held at
+       225 MBaud, 2.9 ms with h at 112.5 MBaud (DP-QPSK, 9.8 dB) and 6.3 ms
+       at 28.125 MBaud (12 dB).
+     - note
+     - The known issue on Doppler ramps in fades gives the bounds of both
+       paths. ``holdover_max`` in symbols is not built.
+     - None. The figures are the review's loop-model estimates.
+   * - F7
+     - ``test-top-fade-doppler-steep`` runs at D = 1, where F is held in
+       every fade, so it cannot pass even with a complete held rate, and
+       its known-issue reason named the incomplete held rate.
+     - low
+     - The known issue and ``dv/known_failing.txt`` now give the hold at
+       D = 1 as the reason. A steep case at D = 64 with the fades after h is
+       complete is not built.
+     - ``make test-top-fade-doppler-steep`` fails as listed.

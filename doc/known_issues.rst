@@ -52,9 +52,11 @@ Missed targets and failing tests
        (1.56·10^12 Hz/s, about 7,800 times the largest Doppler rate of the
        ``nsy_cfe`` chapter) the BER over the decisions due one pilot interval
        after the two fades is 1.1·10^-2 and 2.1·10^-2 against 10^-2, and 4
-       codewords are misframed, because the held rate of ``nsy_cfe`` is not
-       complete when the fades begin, so F is held and falls behind the ramp
-       (see the Doppler row of the limits). These were the figures of
+       codewords are misframed, because F is held in every fade at D = 1
+       and falls behind the ramp (see the Doppler row of the limits). The
+       held rate is also not complete when the fades begin. A ramp this
+       steep is physical only at D = 64, where the held rate is added, and
+       no test runs it there with a complete held rate. These were the figures of
        ``test-top-fade-doppler`` at this rate before that test was set to the
        largest stated rate, and they are the same with the carrier loop held
        or enabled in these fades.
@@ -305,7 +307,12 @@ Limits and weaknesses
        symbol for QPSK and 7.8·10^-3 for BPSK (the VV window of 32 symbols).
        At the largest stated rate of 200 MHz/s that is more than 540 µs of
        fade for QPSK at every symbol rate, and ``test-top-fade-doppler``
-       passes at that rate. The fade tests reach their first fade before h is
+       passes at that rate. Both paths still miss that limit inside the reset
+       ``holdover_max`` at D = 8 and above (design review F6): with F held
+       at 225 MBaud after 4.3 ms against 4.66 ms, and with h added for
+       DP-QPSK at 9.8 dB after about 2.9 ms at 112.5 MBaud against 9.3 ms and
+       6.3 ms at 28.125 MBaud (12 dB) against 37 ms. These are review
+       estimates from the loop model, not runs. The fade tests reach their first fade before h is
        complete. With h complete and added at D = 1 (a development
        revision), a run with the fades moved 90 µs into tracking walked F by
        about 340 kHz per 20 µs fade (``nsy_cfe`` chapter). The walk of about
@@ -324,11 +331,16 @@ Limits and weaknesses
    * - ``win_log2`` changed under the ``nsy_cfe`` loop
      - r, h and the window counts are rescaled at the first window close
        that takes the new length with its gains, but the length of a window
-       is taken earlier (beat s + 12), so one to three windows of the old
-       length run with r and h already scaled. Windows of 256 beats and more
-       have no acquisition gains (``nsy_cfe`` chapter, Gears). The rescale
-       was written after the design review of the fade changes and has not
-       been reviewed.
+       is taken earlier (beat s + 12), so windows of the old length run with
+       r and h already scaled: 1 or 2 windows for an old length of 16 beats
+       or more, 2 or 3 at 8 and 3 or 4 at 4 (design review F4). At D = 64 on
+       the largest Doppler rate a change from ``win_log2`` 5 to 10 leaves F
+       about 4.0·10^-3 cycles per symbol off until the first 1,024-beat
+       window closes, above the QPSK recovery limit. Taking the rescale and
+       N from the length each window was summed over is not built. The
+       rescale sits in front of the stage-24 sum of U and r, which no
+       synthesis has timed (F5). Windows of 256 beats and more have no
+       acquisition gains (``nsy_cfe`` chapter, Gears).
    * - ``nsy_cfe`` estimator cases not built
      - No case checks the zero one-beat products after a slip or after an
        excluded beat, and the ``cmp-cfe`` stimulus has no case with slips,

@@ -483,10 +483,11 @@ and the range of ``win_log2`` for acquisition is 2 to 7.
 A change of ``win_log2`` under the loop rescales r, h, n and q at the first
 window close that takes the new length with its gains (Loop section). The
 window length itself is taken with beat s + 12 and the gains and the
-rescale with beat c + 22, so one to three windows of the old length run with
-the new gains and with r and h already scaled to the new length, and the
-frequency takes a rate step of (2^d - 1) times the rate for those windows
-only. The reset gains suit W = 32 only, and a change of ``win_log2`` is best
+rescale with beat c + 22, so windows of the old length run with the new
+gains and with r and h already scaled to the new length (1 or 2 windows for
+an old length of 16 beats or more, 2 or 3 at 8 beats and 3 or 4 at 4 beats),
+and the frequency takes a rate step of (2^d - 1) times the rate for those
+windows only. The reset gains suit W = 32 only, and a change of ``win_log2`` is best
 made together with gains from the table above. Gains that diverge at the
 new length are not rejected by the register.
 
