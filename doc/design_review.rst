@@ -1955,14 +1955,14 @@ numbered F1 onwards.
        per symbol off, above the QPSK recovery limit, until the first
        1,024-beat window closes.
      - low
-     - Not fixed. The proposed fix takes the rescale exponent and N from
-       the length each window was summed over and keeps only the gains at
-       beat c + 22. The known issue on ``win_log2`` gives the window counts
-       and the error.
-     - ``test-cfe`` ``window_ramp`` changes 32 to 16 beats on a ramp of
-       2·10^-7 and passes (largest error 6.7·10^-5 after the change against
-       3.3·10^-4 without the rescale). No case changes to a longer window on
-       a ramp.
+     - The estimator carries the length exponent of each window with its
+       close, and the rescale and N take it from there. Only the gains are
+       taken at beat c + 22.
+     - ``cmp-cfe`` (40 checks) passes with the model taking the length from
+       the window, and ``test-cfe`` ``window_ramp`` changes 32 to 16 beats
+       on a ramp of 2·10^-7 and passes (largest error 6.6·10^-5 after the
+       change, 3.3·10^-4 without the rescale on an earlier revision). No
+       case changes to a longer window on a ramp.
    * - F5
      - The loop schedule gives the rescale no stage. Folded into stage 24 it
        puts a shift of up to 8 places in front of the three-operand 40-bit

@@ -329,18 +329,14 @@ Limits and weaknesses
        magnitudes with a programmable threshold is not built. No top-level
        test runs between 150 and 900 MBaud with QPSK.
    * - ``win_log2`` changed under the ``nsy_cfe`` loop
-     - r, h and the window counts are rescaled at the first window close
-       that takes the new length with its gains, but the length of a window
-       is taken earlier (beat s + 12), so windows of the old length run with
-       r and h already scaled: 1 or 2 windows for an old length of 16 beats
-       or more, 2 or 3 at 8 and 3 or 4 at 4 (design review F4). At D = 64 on
-       the largest Doppler rate a change from ``win_log2`` 5 to 10 leaves F
-       about 4.0·10^-3 cycles per symbol off until the first 1,024-beat
-       window closes, above the QPSK recovery limit. Taking the rescale and
-       N from the length each window was summed over is not built. The
-       rescale sits in front of the stage-24 sum of U and r, which no
-       synthesis has timed (F5). Windows of 256 beats and more have no
-       acquisition gains (``nsy_cfe`` chapter, Gears).
+     - r, h and the window counts are rescaled with the length each window
+       was summed over, but the gains are taken later (beat c + 22), so 1 to
+       4 windows of the old length run with the new gains. The rescale sits
+       in front of the stage-24 sum of U and r, which no synthesis has timed
+       (design review F5). ``test-cfe`` changes to a shorter window on a
+       ramp, and no case changes to a longer one on a ramp. Windows of 256
+       beats and more have no acquisition gains (``nsy_cfe`` chapter,
+       Gears).
    * - ``nsy_cfe`` estimator cases not built
      - No case checks the zero one-beat products after a slip or after an
        excluded beat, and the ``cmp-cfe`` stimulus has no case with slips,

@@ -107,6 +107,7 @@ module nsy_cfe
   logic close_valid;
   logic close_clean;
   logic close_loop_en;
+  logic [3:0] close_win;
   logic signed [39:0] close_re;
   logic signed [39:0] close_im;
   logic signed [39:0] close_fine_re;
@@ -122,6 +123,7 @@ module nsy_cfe
   logic tick_valid_q[CORDIC_STAGES];
   logic tick_clean_q[CORDIC_STAGES];
   logic tick_loop_en_q[CORDIC_STAGES];
+  logic [3:0] tick_win_q[CORDIC_STAGES];
 
   logic [4:0] gain_kf;
   logic [4:0] gain_kr;
@@ -406,6 +408,7 @@ module nsy_cfe
       .close_valid   (close_valid),
       .close_clean   (close_clean),
       .close_loop_en (close_loop_en),
+      .close_win     (close_win),
       .close_re      (close_re),
       .close_im      (close_im),
       .close_fine_re (close_fine_re),
@@ -494,9 +497,11 @@ module nsy_cfe
     if (beat_en) begin
       tick_clean_q[0]   <= close_clean;
       tick_loop_en_q[0] <= close_loop_en;
+      tick_win_q[0]     <= close_win;
       for (int unsigned stage = 1; stage < CORDIC_STAGES; stage++) begin
         tick_clean_q[stage]   <= tick_clean_q[stage-1];
         tick_loop_en_q[stage] <= tick_loop_en_q[stage-1];
+        tick_win_q[stage]     <= tick_win_q[stage-1];
       end
     end
   end
@@ -511,7 +516,6 @@ module nsy_cfe
       .beat_en        (beat_en),
       .flush          (flush),
       .mode_qpsk      (mode_qpsk),
-      .win_log2       (csr_cfe_cfg.win_log2),
       .lpf_shift      (csr_cfe_cfg.lpf_shift),
       .kf             (gain_kf),
       .kr             (gain_kr),
@@ -519,6 +523,7 @@ module nsy_cfe
       .tick_valid     (tick_valid_q[CORDIC_STAGES-1]),
       .tick_clean     (tick_clean_q[CORDIC_STAGES-1]),
       .tick_loop_en   (tick_loop_en_q[CORDIC_STAGES-1]),
+      .tick_win_log2  (tick_win_q[CORDIC_STAGES-1]),
       .tick_estimate  (tick_estimate),
       .update_valid   (update_valid),
       .update_locked  (update_locked),

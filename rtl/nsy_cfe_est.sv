@@ -19,6 +19,7 @@ module nsy_cfe_est
     output logic                           close_valid,
     output logic                           close_clean,
     output logic                           close_loop_en,
+    output logic        [             3:0] close_win,
     output logic signed [            39:0] close_re,
     output logic signed [            39:0] close_im,
     output logic signed [            39:0] close_fine_re,
@@ -229,6 +230,7 @@ module nsy_cfe_est
       close_valid <= 1'b0;
       close_clean <= 1'b0;
       close_loop_en <= 1'b0;
+      close_win <= '0;
     end else if (flush) begin
       count_q <= '0;
       win_q <= '0;
@@ -240,10 +242,12 @@ module nsy_cfe_est
       close_valid <= 1'b0;
       close_clean <= 1'b0;
       close_loop_en <= 1'b0;
+      close_win <= '0;
     end else if (beat_en) begin
       close_valid   <= sum_valid && window_last;
       close_clean   <= !(dirty_q || sum_excluded);
       close_loop_en <= sum_loop_en;
+      close_win     <= win_open;
       if (sum_valid) begin
         win_q <= win_open;
         if (window_last) begin

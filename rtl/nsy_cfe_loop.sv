@@ -4,7 +4,6 @@ module nsy_cfe_loop (
     input  logic               beat_en,
     input  logic               flush,
     input  logic               mode_qpsk,
-    input  logic        [ 3:0] win_log2,
     input  logic        [ 3:0] lpf_shift,
     input  logic        [ 4:0] kf,
     input  logic        [ 4:0] kr,
@@ -12,6 +11,7 @@ module nsy_cfe_loop (
     input  logic               tick_valid,
     input  logic               tick_clean,
     input  logic               tick_loop_en,
+    input  logic        [ 3:0] tick_win_log2,
     input  logic signed [20:0] tick_estimate,
     output logic               update_valid,
     output logic               update_locked,
@@ -65,7 +65,6 @@ module nsy_cfe_loop (
   logic signed [VAR_W:0] var_step;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic [3:0] win_used;
   logic [3:0] win_a22;
   logic [3:0] win_a23;
   logic [3:0] win_prev_q;
@@ -128,7 +127,7 @@ module nsy_cfe_loop (
       clean_a22 <= tick_clean;
       loop_en_a22 <= tick_loop_en;
       lpf_a22 <= lpf_shift;
-      win_a22 <= win_used;
+      win_a22 <= tick_win_log2;
       kf_a22 <= kf;
       kr_a22 <= kr;
       track_a22 <= track;
@@ -247,7 +246,6 @@ module nsy_cfe_loop (
 
   // held rate, a mean of r over the tracking gear whose shift grows as the window count
   // doubles; the acquisition gear restarts it, so the pull-in transient never enters it
-  assign win_used = (win_log2 < 4'd2) ? 4'd2 : ((win_log2 > 4'd10) ? 4'd10 : win_log2);
   assign shift_cap = SHIFT_W'(BASE_LOG2) - win_a23;
   assign count_full_a23 = COUNT_W'(1) << shift_cap;
   assign held_mature = (count_base >= count_full_a23);

@@ -359,9 +359,10 @@ with, in this order::
 
 Every window close first rescales the terms that count per window to its
 own window length, so that F keeps its rate per symbol and the baseline its
-length in symbols. With w the window length taken with the window's gains
-(beat c + 22) and w' that of the window close before it since the flush
-(none for the first), d = w - w':
+length in symbols. With w the length exponent (W = 2^w) that the window was
+summed over, taken with its beat s + 12 (Estimator section) and carried with
+the window, and w' that of the window close before it since the flush (none
+for the first), d = w - w':
 
 - d > 0: r = wrap40(r * 2^d), h = wrap40(h * 2^d), n = n >> d, q = q >> d.
 - d < 0: r = wrap40(rnd(r, -d)), h = wrap40(rnd(h, -d)), n = n * 2^-d,
@@ -371,9 +372,8 @@ The case of the table then runs with the rescaled values.
 
 The held rate h is a mean of r over a baseline of N = 2^(13 - w) windows,
 which is 65,536 symbols per stream at every window length (N = 256 at W = 32).
-Here w is taken from ``win_log2`` with the gains of the window (beat c + 22),
-so after a change of window length N follows with the first window whose
-gains are sampled after it. A window that is not clean with ``loop_en`` high sets
+Here w is the length exponent the window was summed over, so after a change
+of window length N follows from the first window summed at the new length. A window that is not clean with ``loop_en`` high sets
 q = N. A clean window with ``loop_en`` high then runs, with ``track`` as
 sampled with its gains:
 
@@ -480,14 +480,12 @@ acquisition of larger windows near these figures (W = 256 takes 4,890 beats
 at kf 0, kr 2, l = 0), so windows of 256 beats and more are for tracking only,
 and the range of ``win_log2`` for acquisition is 2 to 7.
 
-A change of ``win_log2`` under the loop rescales r, h, n and q at the first
-window close that takes the new length with its gains (Loop section). The
-window length itself is taken with beat s + 12 and the gains and the
-rescale with beat c + 22, so windows of the old length run with the new
-gains and with r and h already scaled to the new length (1 or 2 windows for
-an old length of 16 beats or more, 2 or 3 at 8 beats and 3 or 4 at 4 beats),
-and the frequency takes a rate step of (2^d - 1) times the rate for those
-windows only. The reset gains suit W = 32 only, and a change of ``win_log2`` is best
+A change of ``win_log2`` under the loop rescales r, h, n and q at the close
+of the first window summed at the new length (Loop section), so r and h
+always match the length of the window that adds them and F keeps its rate
+per symbol. The gains are taken with beat c + 22, later than the length, so
+windows of the old length run with the new gains (1 or 2 windows for an old
+length of 16 beats or more, 2 or 3 at 8 beats and 3 or 4 at 4 beats). The reset gains suit W = 32 only, and a change of ``win_log2`` is best
 made together with gains from the table above. Gains that diverge at the
 new length are not rejected by the register.
 

@@ -141,7 +141,8 @@ void Cfe::run_loop(const Close& close, const CfeCfg& cfg, bool track) {
   const unsigned kf = track ? cfg.kf_trk : cfg.kf_acq;
   const unsigned kr = track ? cfg.kr_trk : cfg.kr_acq;
   Update update{close.beat + LOOP_LATENCY, 0, variance_loop_, freq_valid_loop_};
-  const unsigned win_log2 = std::min(std::max(unsigned{cfg.win_log2}, 2u), 10u);
+  // the length the window was summed over sets the rescale and the baseline
+  const unsigned win_log2 = close.win_log2;
   const unsigned baseline = 1u << (13 - win_log2);
 
   // r and h are added once per window, so a new window length rescales them and the
@@ -305,7 +306,9 @@ Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl
       const int64_t correction = coherent ? wrap(fine - 8 * coarse, 18) : 0;
       const int64_t combined = wrap(8 * coarse + correction, 21);
       const int64_t estimate = combined * (qpsk ? (int64_t{1} << 17) : (int64_t{1} << 18));
-      closes_.push_back({products.beat, estimate, window_clean_, products.loop_en});
+      unsigned summed_log2 = 0;
+      while ((2u << summed_log2) <= window_len_) ++summed_log2;
+      closes_.push_back({products.beat, estimate, window_clean_, products.loop_en, summed_log2});
       window_fill_ = 0;
       sum_re_ = 0;
       sum_im_ = 0;

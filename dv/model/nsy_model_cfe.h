@@ -103,6 +103,7 @@ class Cfe {
     int64_t estimate;
     bool clean;
     bool loop_en;
+    unsigned win_log2;
   };
   struct Products {
     uint64_t beat;
