@@ -591,7 +591,7 @@ Input                      Takes effect
 =========================  ======================================================
 ``csr_cfe_mode``           change only with a flush
 ``win_log2``               window starting with beat s, sampled with beat s + 12,
-                           and N with the gains (beat c + 22)
+                           and N and the rescale of that window at its close
 ``lpf_shift``, gains,      loop update of the window closing with beat c, sampled
 ``track``                  with beat c + 22
 ``front_scale``            marked beat n, sampled with beat n
