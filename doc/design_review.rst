@@ -1997,3 +1997,102 @@ The rows are numbered A1 onwards.
      - low
      - Fixed in the text.
      - None needed, the table and the generator were right.
+
+Fade ride-through review
+------------------------
+
+The changes to the carrier loop in fades, to fade detection in the sweep and
+to the lag sums of nsy_pol were reviewed from the nsy_sup, nsy_pol and
+nsy_cfe chapters before the RTL was final, in three rounds, the second and
+third also covering the window-length rescale of nsy_cfe and the fixes of
+F1 to F3. The review read the chapters and ran nothing. The rows are
+numbered F1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - F1
+     - DP-QPSK at 2.5 GBaud and 9.8 dB with a complete held rate. A 10 dB
+       fade of 570 µs, inside the reset ``holdover_max``, adds h over 5,566
+       windows, and with the estimator noise at 9.8 dB h walks F by about
+       4.3·10^-3 cycles per symbol, against 4.6·10^-5 for the largest
+       Doppler rate with F held, so about a third of such fades miss the
+       QPSK recovery limit.
+     - medium
+     - ``nsy_sup`` keeps ``cfe.loop_en`` high in fades only with
+       ``dec_log2`` of 4 or more and lowers it in fades below that, so F is
+       held at D = 1 to 8 (nsy_sup chapter, Controls per state).
+     - ``test-sup`` checks ``cfe.loop_en`` low in ``SUP_HOLDOVER`` and in an
+       acquisition fade at ``dec_log2`` 2 and high in ``SUP_HOLDOVER`` at 6,
+       and passes. The proposed run of ``test-top-fade-long`` with both fades
+       after h is complete was not made.
+   * - F2
+     - The frequency report and the interface chapter say the value is held
+       in a fade, but with the held rate added F, and with it
+       ``freq_report``, changes at every window close in the fade.
+     - low
+     - Both chapters now say that from D = 16 up the reports in a fade and
+       its guard are extrapolated by the held rate and leave ``FREQ_HELD``
+       set.
+     - The ``test-sup`` held-report case checks ``freq_held`` in and after a
+       fade. No test takes reports in a fade with a complete held rate.
+   * - F3
+     - ``SUP_FADE`` is a tunable, so levels written for a new symbol rate
+       before the retune apply at the next frame boundary to the link still
+       locked at the old rate, where the higher levels can reopen a window on
+       the power dip after a fade.
+     - low
+     - The chapter has software write ``SUP_FADE`` after ``COMMAND.RETUNE``,
+       when the unit has no frame lock and the write applies at once.
+     - None. ``test-top-fade-slow`` writes the levels before the first
+       acquisition.
+   * - F4
+     - The rescale takes w with the gains at beat c + 22, but each window's
+       own length is taken at beat s + 12, so 1 to 4 windows of the old
+       length run with r already scaled to the new one. At D = 64 on the
+       largest rate, ``win_log2`` 5 to 10 leaves F about 4.0·10^-3 cycles
+       per symbol off, above the QPSK recovery limit, until the first
+       1,024-beat window closes.
+     - low
+     - The estimator carries the length exponent of each window with its
+       close, and the rescale and N take it from there. Only the gains are
+       taken at beat c + 22.
+     - ``cmp-cfe`` (40 checks) passes with the model taking the length from
+       the window, and ``test-cfe`` ``window_ramp`` changes 32 to 16 beats
+       on a ramp of 2·10^-7 and passes (largest error 6.6·10^-5 after the
+       change, 3.3·10^-4 without the rescale on an earlier revision). No
+       case changes to a longer window on a ramp.
+   * - F5
+     - The loop schedule gives the rescale no stage. Folded into stage 24 it
+       puts a shift of up to 8 places in front of the three-operand 40-bit
+       sum of U and r.
+     - note
+     - Not fixed. The rescale is combinational in front of the stage-24
+       sum. The proposed fix places it in stage 23, where the values of the
+       previous window are final.
+     - None. No synthesis of ``nsy_cfe`` was run on this revision.
+   * - F6
+     - With F held below D = 16 and h added from D = 16, a QPSK fade still
+       misses the 3.9·10^-3 recovery limit inside the reset
+       ``holdover_max`` at D = 8 and above: after about 4.3 ms held at
+       225 MBaud, 2.9 ms with h at 112.5 MBaud (DP-QPSK, 9.8 dB) and 6.3 ms
+       at 28.125 MBaud (12 dB).
+     - note
+     - The known issue on Doppler ramps in fades gives the bounds of both
+       paths. ``holdover_max`` in symbols is not built.
+     - None. The figures are the review's loop-model estimates.
+   * - F7
+     - ``test-top-fade-doppler-steep`` runs at D = 1, where F is held in
+       every fade, so it cannot pass even with a complete held rate, and
+       its known-issue reason named the incomplete held rate.
+     - low
+     - The known issue and ``dv/known_failing.txt`` now give the hold at
+       D = 1 as the reason. A steep case at D = 64 with the fades after h is
+       complete is not built.
+     - ``make test-top-fade-doppler-steep`` fails as listed.

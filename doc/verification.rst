@@ -79,18 +79,26 @@ Test targets
      - Fade ride-through, described below.
    * - ``test-top-fade-doppler``
      - CI
+     - As ``test-top-fade-pilot`` on a carrier ramp of 200 MHz/s, the largest
+       Doppler rate of the ``nsy_cfe`` chapter (3.2·10^-11 cycles per symbol
+       squared at 2.5 GBaud).
+   * - ``test-top-fade-doppler-steep``
+     - CI
      - As ``test-top-fade-pilot`` on a carrier ramp of 2.5·10^-7 cycles per
        symbol squared (1.56·10^12 Hz/s), the largest rate of the ``nsy_cfe``
-       chapter, so that the held rate of ``nsy_cfe`` must follow the ramp
-       through both fades.
+       chapter in cycles per symbol squared, which is that of 28.125 MBaud.
    * - ``test-top-fade-long``
      - outside CI
      - As ``test-top-fade`` with fades of 200 µs.
    * - ``test-top-fade-slow``
      - outside CI
      - SP-BPSK at 28.125 MBaud (D = 64) from cold, one 10 dB fade of 500
-       symbols detected and erased, with the erasure and numbering checks of
-       ``test-top-fade``. ``SUP_SWEEP_STEP`` and ``SUP_SWEEP_SPAN`` are scaled
+       symbols 6,000 symbols into tracking, detected and erased, with the
+       erasure and numbering checks of ``test-top-fade`` and 4,000 symbols
+       after the point where decisions are due again. The laser linewidth is
+       scaled to the ratio it has at 2.5 GBaud (3,375 Hz per laser), as for
+       acceptance 3, because at 2 x 300 kHz no frame is matched at this rate.
+       ``SUP_SWEEP_STEP`` and ``SUP_SWEEP_SPAN`` are scaled
        from their reset values by the symbol rate over 2.5 GBaud. Apart from
        frame alignment, every ``nsy_fsy`` output beat received from L after
        the fade start to its end must carry the fade bit, and no beat received
@@ -112,6 +120,16 @@ Test targets
        between the jump and that point are left out of the misframe check,
        because the symbols of a slip keep their rotation until the
        correction. The QPSK runs use a carrier offset of Rs/16.
+   * - ``test-top-sweep-dropout``
+     - CI
+     - SP-BPSK from cold with the carrier at Rs/5, so that the sweep takes
+       several steps, and a complete loss of signal of 2 µs from 0.15 µs
+       after ``SUP_SWEEP`` is entered. A fade must be in effect in
+       ``SUP_SWEEP``, the sequencer must not leave ``SUP_SWEEP`` and the
+       front NCO must take no new frequency while it is, the front NCO must
+       leave the carrier within Rs/4 after acquisition, and eight frames in
+       tracking must have a BER below 10^-2, with the stream, numbering,
+       misframe and model checks of the chain test.
    * - ``test-top-slip-in-fade``
      - CI
      - SP-BPSK, pilots off, a phase jump of π in the middle of a 4 µs loss of
@@ -940,7 +958,7 @@ figures come from ``make accept``.
        ``cmp-cpe`` (79, with the per-lane stream state and the window length
        taken per beat), ``cmp-eq`` (217, with the exchange mark),
        ``cmp-fsy`` (161), ``cmp-csr`` (31, with the symbol capture tap and the
-       hold at a reserved tap), ``cmp-front`` (12), ``test-sup`` (35,139,
+       hold at a reserved tap), ``cmp-front`` (12), ``test-sup`` (35,145,
        with the handover and the DD-LMS start), ``test-csr`` (89,073) and
        ``test-tr-gate`` (9,333,237).
    * - Top-level tests in CI
@@ -962,7 +980,7 @@ figures come from ``make accept``.
        Fail, listed as known issues: ``test-top-chain`` (one decision error
        in 67,105), ``test-top-sweep-alias``, ``test-top-dp-swap`` and
        ``-dp-offset`` (QPSK errors shortly after lock),
-       ``test-top-fade-doppler``, ``test-top-range-wrap`` (5 of 2,293),
+       ``test-top-fade-doppler-steep``, ``test-top-range-wrap`` (5 of 2,293),
        ``test-top-range-retune`` (1 of 12,086), ``test-top-range-dec64`` and
        ``test-top-stamp-d64`` (laser phase noise at 28.125 MBaud).
    * - nsy_sup model and the new checks, each target run alone with

@@ -51,6 +51,9 @@ module nsy_sup_seq
     output logic                        seq_sts_ev_reacq
 );
 
+  // below D = 16 the walk of the held rate exceeds the largest Doppler ramp over a fade
+  localparam logic [DEC_LOG2_W-1:0] HELD_RATE_DEC_LOG2 = DEC_LOG2_W'(4);
+
   localparam int unsigned FLUSH_W = $clog2(FLUSH_CLOCKS);
 
   // verilator lint_off UNUSEDSIGNAL
@@ -366,7 +369,7 @@ module nsy_sup_seq
       ctl_cma_q <= state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER};
       ctl_dd_q <= frame_state;
       ctl_dd_wait_q <= !dd_go_next;
-      ctl_loop_q <= loop_state && !fade_seq_open;
+      ctl_loop_q <= loop_state && (!fade_seq_open || csr_seq_cfg.ddc.dec_log2 >= HELD_RATE_DEC_LOG2);
       ctl_hold_q <= state_q == SUP_HOLDOVER;
       sts_state_q <= state_q;
       sts_locks_q <= lock_seq_flags;
@@ -468,7 +471,8 @@ module nsy_sup_seq
   assign seq_hand_track = state_q == SUP_TRACK;
   assign seq_hand_done = load_done;
   assign seq_sweep_drop = csr_seq_cfg.retune || !cfg.acq_en;
-  assign seq_fade_enable = state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
+  assign seq_fade_enable = state_q inside {SUP_SWEEP, SUP_TIMING, SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK,
+                                           SUP_HOLDOVER};
 
   assign seq_sts_state = sts_state_q;
   assign seq_sts_locks = sts_locks_q;

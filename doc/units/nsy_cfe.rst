@@ -362,11 +362,23 @@ with, in this order::
   s   = s + rnd(e - s, l)
   r   = wrap40(r + rnd(s, kr))          (r unchanged when kr = 31)
 
+Every window close first rescales the terms that count per window to its
+own window length, so that F keeps its rate per symbol and the baseline its
+length in symbols. With w the length exponent (W = 2^w) that the window was
+summed over, taken with its beat s + 12 (Estimator section) and carried with
+the window, and w' that of the window close before it since the flush (none
+for the first), d = w - w':
+
+- d > 0: r = wrap40(r * 2^d), h = wrap40(h * 2^d), n = n >> d, q = q >> d.
+- d < 0: r = wrap40(rnd(r, -d)), h = wrap40(rnd(h, -d)), n = n * 2^-d,
+  q = q * 2^-d.
+
+The case of the table then runs with the rescaled values.
+
 The held rate h is a mean of r over a baseline of N = 2^(13 - w) windows,
 which is 65,536 symbols per stream at every window length (N = 256 at W = 32).
-Here w is taken from ``win_log2`` with the gains of the window (beat c + 22),
-so after a change of window length N follows with the first window whose
-gains are sampled after it. A window that is not clean with ``loop_en`` high sets
+Here w is the length exponent the window was summed over, so after a change
+of window length N follows from the first window summed at the new length. A window that is not clean with ``loop_en`` high sets
 q = N. A clean window with ``loop_en`` high then runs, with ``track`` as
 sampled with its gains:
 
@@ -379,8 +391,7 @@ sampled with its gains:
 
 The first update loads h with r (b = 0). The shift grows by one each time n
 doubles, so h starts as a short mean and becomes an exponential mean over N
-windows once n >= N, when h is complete (n can stand above N for a window
-after the window length grows, and the next update brings it to N). Only windows in the tracking gear
+windows once n >= N, when h is complete. Only windows in the tracking gear
 enter h. nsy_sup raises ``track`` after the loop has settled, so the r of a
 pull-in, which can be many times any Doppler rate, never enters the mean.
 After a window that is not clean, h and n wait for N clean windows, because
@@ -474,18 +485,14 @@ acquisition of larger windows near these figures (W = 256 takes 4,890 beats
 at kf 0, kr 2, l = 0), so windows of 256 beats and more are for tracking only,
 and the range of ``win_log2`` for acquisition is 2 to 7.
 
-A change of ``win_log2`` under the loop does not rescale r and h, which are
-frequencies added once per window. A window 8 times shorter adds r 8 times as
-often, so on a Doppler ramp F takes a rate step of 7 times the ramp. Scaled
-from the peak that an abrupt step of the largest rate leaves (Doppler rate
-section), a change from W = 32 to W = 4 at that rate leaves a peak error of
-about 5·10^-3 cycles per symbol, an estimate that has not been run. h counts
-windows, so after a longer window it is complete at once with a rate that is
-too small, and after a shorter one it waits for up to N new windows. The
-window length is taken with beat s + 12 and the gains and N with beat c + 22,
-so one to three windows of the old length run with the new gains. A change of
-``win_log2`` is therefore best made together with gains scaled to the new
-window, while the Doppler rate is small, or with a flush.
+A change of ``win_log2`` under the loop rescales r, h, n and q at the close
+of the first window summed at the new length (Loop section), so r and h
+always match the length of the window that adds them and F keeps its rate
+per symbol. The gains are taken with beat c + 22, later than the length, so
+windows of the old length run with the new gains (1 or 2 windows for an old
+length of 16 beats or more, 2 or 3 at 8 beats and 3 or 4 at 4 beats). The reset gains suit W = 32 only, and a change of ``win_log2`` is best
+made together with gains from the table above. Gains that diverge at the
+new length are not rejected by the register.
 
 In ``test-cfe`` at Es/N0 13 dB the frequency error from beat 6,000 on is
 3.4·10^-5 cycles per symbol rms for SP-QPSK at Rs/16 and 1.4·10^-5 for SP-BPSK
@@ -495,9 +502,27 @@ and variance registers take two beats to update.
 Doppler rate
 ------------
 
+The largest Doppler rate of a moving link is 200 MHz/s in every band. That
+is a line-of-sight acceleration of 310 m/s² at 1,550 nm, which covers a low
+orbit passing over a ground terminal (about 115 m/s² at 500 km) and two low
+orbits crossing at 1,000 km closest range (about 225 m/s²). In cycles per
+symbol squared the rate is 200 MHz/s over the square of the symbol rate, so
+each band reaches its largest value at its lowest symbol rate:
+
+=====  =====================  =========================================
+D      symbol rates           largest rate, cycles per symbol squared
+=====  =====================  =========================================
+1      1.8 to 3.6 GBaud       6.2·10^-11 (3.2·10^-11 at 2.5 GBaud)
+2      0.9 to 1.8 GBaud       2.5·10^-10
+4      450 to 900 MBaud       9.9·10^-10
+8      225 to 450 MBaud       4.0·10^-9
+16     112.5 to 225 MBaud     1.6·10^-8
+32     56.25 to 112.5 MBaud   6.3·10^-8
+64     28.125 to 56.25 MBaud  2.5·10^-7
+=====  =====================  =========================================
+
 The loop is specified for Doppler rates up to 2.5·10^-7 cycles per symbol per
-symbol (198 MHz/s at 28.125 MBaud, and more at higher symbol rates, since the
-rate in hertz per second scales with the square of the symbol rate). The loop
+symbol at every symbol rate, the largest value of the table. The loop
 is of type 2, so a steady ramp leaves no mean error. The frequency advances
 once per window, which leaves a staircase error of about 124 times the rate
 per symbol, 3·10^-5 cycles per symbol at the largest rate. A rate that starts
@@ -539,6 +564,19 @@ and physical Doppler rates holding F is therefore the better choice, and at
 D = 32 and 64 adding h is. The unit always adds h once it is complete. A
 register that selects between the two is not built.
 
+From D = 16 up nsy_sup keeps ``loop_en`` high through fades, so the faded
+windows take the third row of the loop table, and below D = 16 it lowers
+``loop_en`` in fades, so F is held (nsy_sup chapter, Controls per state).
+The run below had ``loop_en`` high in fades at D = 1. In a run of ``test-top-fade-pilot`` on a
+development revision, with both fades moved 90 µs into tracking (the make
+target places them 4 µs in), h was complete before the first fade at
+-7.0·10^-7 cycles per symbol per window with no ramp, and adding it walked F
+by about 1.4·10^-4 cycles per symbol (340 kHz) over each 20 µs fade, in line
+with the loop model, and every check of the test passed. A walk of about
+100 MHz per 4.4 µs, seen when h was first selected on an earlier revision of
+the held rate, was not reproduced. In the fade tests as built, h is not
+complete at the first fade, so F is held.
+
 Status
 ------
 
@@ -558,7 +596,7 @@ Input                      Takes effect
 =========================  ======================================================
 ``csr_cfe_mode``           change only with a flush
 ``win_log2``               window starting with beat s, sampled with beat s + 12,
-                           and N with the gains (beat c + 22)
+                           and N and the rescale of that window at its close
 ``lpf_shift``, gains,      loop update of the window closing with beat c, sampled
 ``track``                  with beat c + 22
 ``front_scale``            marked beat n, sampled with beat n
@@ -679,6 +717,10 @@ holdover           ramp of 2·10^-7 cycles per symbol per symbol, noise 20 LSB,
                    tracking gains from beat 3,000, holdover from beat 12,000 to
                    15,000 (h complete): the frequency keeps moving by at least half
                    the ramp and ends within 10^-3
+window_ramp        SP-QPSK on a ramp of 2·10^-7 cycles per symbol per symbol, noise 20
+                   LSB, tracking gains from beat 3,000, ``win_log2`` 5 to 4 with beat
+                   10,005: the largest frequency error from beat 10,100 on is
+                   within twice that over beats 6,000 to 9,999 plus 5·10^-5
 holdover_noise     SP-BPSK without a ramp at noise 40 LSB, the acquisition gains in
                    both gears (r at its noisiest), holdover from beat 12,000 to
                    20,000: the held frequency moves by less than 6·10^-4 cycles per

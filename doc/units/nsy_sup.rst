@@ -210,15 +210,20 @@ low in every other state. Units mark and hold on faded beats by the tag test,
 so these levels only add the holdover behaviour that needs the sequencer's
 view, and they release when the sequencer leaves ``SUP_HOLDOVER``.
 
+With ``dec_log2`` of 4 or more (D = 16 to 64), ``cfe.loop_en`` follows the
+state alone and stays high through a fade. nsy_cfe then adds its held rate h
+once per faded window once h is complete and holds F before that (nsy_cfe
+chapter, Holdover), so a Doppler ramp measured in the tracking gear is
+followed through the fade. h is complete only after 65,536 symbols per
+stream of clean windows in the tracking gear. With ``dec_log2`` below 4,
 ``cfe.loop_en`` is low in every clock that follows a clock with a fade in
-effect, in acquisition as in tracking, so nsy_cfe holds its frequency through
-the fade. The rate r is dominated by noise at the loop gains in use, and
-adding it in holdover carried the frequency about 35 MHz away within a 20 µs
-fade at 2.5 GBaud (``test-top-fade``). The held rate h of nsy_cfe, a mean of
-r, walked the frequency further in the same test (about 100 MHz in 4.4 µs),
-so it is not selected. A Doppler ramp is therefore not followed through a
-fade. Windows with faded beats that close before the onset decision or after
-the end decision still add their rate once each.
+effect, so nsy_cfe holds F. There the largest Doppler rate of the nsy_cfe
+chapter moves the carrier less over a fade than the noise of h walks F. For
+DP-QPSK at 9.8 dB and 2.5 GBaud a fade of 570 µs, inside the reset
+``holdover_max``, spans 5,566 windows, and h with a standard deviation of
+about 7.8·10^-7 cycles per symbol walks F by 4.3·10^-3 cycles per symbol,
+against 4.6·10^-5 for 200 MHz/s held. ``dec_log2`` is taken in the clock in
+which ``cfe.loop_en`` is registered.
 
 ``eq.ortho`` reinitializes a degenerate DP equalizer. It is high for exactly
 256 clocks, from the clock after a clock in which ``fsy.degenerate`` is high
@@ -490,6 +495,17 @@ holds ``SUP_SWEEP`` then. Each evaluation does one of the following:
    settle counter is loaded with ``sweep_settle``, or with 1 if
    ``sweep_settle`` is 0, and ``freq_load`` is pulsed.
 
+An estimate whose decision falls in a clock in which a fade is in effect is
+discarded, and in every such clock in ``SUP_SWEEP`` the settle counter is
+loaded with ``sweep_settle``, or with 1 if ``sweep_settle`` is 0. No step is
+made and the sweep does not end in a fade, and at least one estimate after
+it is discarded. nsy_pol discards every lag window with a faded beat,
+because the lag-one correlation of filtered noise alone has an angle near
+zero and would pass the in-range test, so during a dropout no estimate
+arrives. Windows that close before the onset decision reaches nsy_pol are
+not masked, so a dropout that starts in the sweep can still end it on the
+window that closes within the N + 4 power samples before the decision.
+
 At least one estimate is discarded after every step, because the lag window
 that follows a step has been summed mostly before the new frequency reached
 nsy_pol. A ``sweep_settle`` of 0 only removes the wait at the entry to
@@ -655,8 +671,11 @@ it) or the state register holds ``SUP_IDLE``. It is cleared in the clock of a
 frozen and the state register outside ``SUP_IDLE``, unless it is set in that
 clock, and it keeps its value otherwise. Setting wins, so a report taken
 before a fade that arrives once the fade is in effect leaves the bit set.
-nsy_cfe holds F through a fade, so a held value is the frequency of the last
-clean window. Windows with faded beats can still change F after the end
+Below D = 16 nsy_cfe holds F through a fade, so a held value is the
+frequency of the last clean window. From D = 16 up, F follows the held rate
+once it is complete, so the reports taken in the fade and the guard are
+extrapolated values, and each of them leaves ``freq_held`` set. Windows with
+faded beats can still change F after the end
 decision, and the guard covers the latency of those beats to nsy_cfe. After
 a restart the report keeps the residual of the previous lock, which no longer
 adds up with the sweep offset, until the loop reports again.
@@ -673,9 +692,8 @@ Fade detection
 The detector works on the power of each DDC-output beat
 (``ddc_sup_sts.beat_power``, 24-bit unsigned, with ``beat_tag``), because at
 low symbol rates the converter-rate power is dominated by out-of-band noise
-and cannot see a fade. It is enabled in ``SUP_TIMING`` to ``SUP_HOLDOVER``
-and cleared in the other states, so AGC settling and the sweep never look like
-a fade.
+and cannot see a fade. It is enabled in ``SUP_SWEEP`` to ``SUP_HOLDOVER``
+and cleared in the other states, so AGC settling never looks like a fade.
 
 The detector is a pipeline of four power samples. Sample k is captured with
 the reference R (32-bit unsigned, 8 fractional bits) as it stands in the clock
@@ -747,6 +765,33 @@ well above it. At a lower Es/N0 the floor rises. The mean ratio of a 10 dB
 fade at D = 1 reaches the onset level at Es/N0 7.4 dB, and the run of N low
 samples becomes unreliable before that.
 
+The noise share n grows with the samples per symbol at the DDC output, which
+lie between 2 and 4 in every decimation band, so the levels are set per band
+position rather than per D. The power samples spread by about 17 % of their
+mean in a 10 dB fade and by 11 % (D = 64) to 14 % (D = 1) unfaded, as
+measured in ``test-top-fade-slow`` and ``test-top-fade``. At 4 samples per
+symbol the faded ratio of 0.46 lies only 1.3 standard deviations below the
+reset onset, about one faded sample in ten tests high, and a run of 8 low
+samples came 6 µs (44 power samples) after the fade began. Software
+therefore writes ``SUP_FADE`` from the table below after
+``COMMAND.RETUNE`` with a new symbol rate, so that the new levels apply at
+once, without frame lock, and never to a link still locked at the old rate. The higher levels keep the faded ratio 2.9 standard deviations below
+the onset and the unfaded power 2.8 above it, and they are kept off the lower
+sample rates, where the reset levels are further from the faded ratio and a
+short dip of the power after a fade, seen at 2.88 samples per symbol, would
+come closer to the onset.
+
+===========================  ====================  ==========================
+DDC-output samples/symbol    10 dB fade at 11 dB   ``SUP_FADE``
+===========================  ====================  ==========================
+2 to 3                       0.32 to 0.39          0x20009000 (reset), onset
+                                                   0.5625, end 0.6875
+above 3 to 4                 0.39 to 0.46          0x2000B000, onset 0.6875,
+                                                   end 0.8125
+===========================  ====================  ==========================
+
+The second row is run at 4 samples per symbol only (``test-top-fade-slow``).
+
 A fade is in effect in every clock in which ``sup_dp_fade`` of that clock has
 ``active`` set and ``ended`` clear, and ``sup_csr_sts.fade`` shows it in the
 same clock. ``sup_dp_fade`` changes in the clock after the decision.
@@ -796,16 +841,24 @@ interrupt and the frame stamps let software bridge the gap.
 A complete loss of signal is a fade like a 10 dB drop. The onset test holds for
 any power below the onset level, zero included, and the reference is not
 updated while the fade is open. If the loss outlasts ``holdover_max``, the
-sequence restarts. The fade detector is disabled in ``SUP_AGC`` and
-``SUP_SWEEP``, so the acquisition that follows sees no fade there, and each
-step that cannot lock ends by its timeout, which restarts the sequence and
+sequence restarts. The fade detector is disabled in ``SUP_AGC``, so the
+acquisition that follows sees no fade there. It is enabled again from
+``SUP_SWEEP`` (``SUP_TIMING`` without the sweep) with a new reference, taken
+from the first decided power sample, which is noise while the loss lasts, so
+a sweep on that noise can end on a filtered-noise estimate. Each step that
+cannot lock ends by its timeout, which restarts the sequence and
 counts in ``timeout_count``, until the signal returns. A step whose timeout is
 zero waits for the signal instead.
 
 A fade that starts during acquisition is handled by step:
 
-- In ``SUP_IDLE``, ``SUP_AGC`` and ``SUP_SWEEP`` no fade is detected. The step
-  waits for its lock condition and ends by its timeout if the fade lasts.
+- In ``SUP_IDLE`` and ``SUP_AGC`` no fade is detected. The step waits for its
+  lock condition and ends by its timeout if the fade lasts.
+- In ``SUP_SWEEP`` the window opens as in tracking and every unit marks the
+  faded beats. The sweep takes no estimate and makes no step while the fade
+  is in effect (`Front NCO and sweep`_), the step timer pauses and the
+  holdover timer counts, so a fade past ``holdover_max`` restarts the
+  sequence as below.
 - In ``SUP_TIMING`` to ``SUP_FRAME`` the window opens as in tracking and every
   unit marks the faded beats. The frozen lock flags cannot complete a step and
   the step timer pauses, so the sequencer stays in its state, except that a
@@ -991,6 +1044,10 @@ sweep                              settle estimates discarded, steps in the
                                    ``front_step``, one estimate discarded
                                    after a step at a settle count of 0,
                                    exit when in range
+fade in the sweep                  a fade opens in ``SUP_SWEEP``, and no
+                                   step and no exit follow estimates taken
+                                   in it, one in-range estimate after it is
+                                   discarded at a settle count of 0
 full sequence                      each step entered in order as the driven
                                    status meets its condition, controls per
                                    state, carrier waiting for both flags,
@@ -1022,7 +1079,9 @@ DD start                           CMA tracking (``eq.dd_en`` high,
 step timeout                       restart exactly when the timeout-th tick is
                                    counted, ``timeout_count``
 fade and holdover                  onset and finish tags of the first window
-                                   beat, ``SUP_HOLDOVER`` controls and return,
+                                   beat, ``SUP_HOLDOVER`` controls with
+                                   ``cfe.loop_en`` low at ``dec_log2`` 2 and
+                                   high at 6, and the return,
                                    ``fade_count``, ``relock_count``, window
                                    edges by ``tag_in_fade``
 reopened fade                      a second fade before the window closes keeps

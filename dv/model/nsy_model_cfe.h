@@ -115,6 +115,7 @@ class Cfe {
     int64_t estimate;
     bool clean;
     bool loop_en;
+    unsigned win_log2;
   };
   struct Products {
     uint64_t beat;
@@ -155,6 +156,8 @@ class Cfe {
   int64_t held_ = 0;
   unsigned windows_ = 0;
   unsigned quiet_ = 0;
+  unsigned win_prev_ = 0;
+  bool win_prev_valid_ = false;
   uint16_t variance_ = 0;
   bool freq_valid_ = false;
   uint16_t variance_loop_ = 0;

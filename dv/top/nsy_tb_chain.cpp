@@ -734,6 +734,12 @@ class Chain {
       tag_time_[tag_count_ & 0xffffu] = channel_.time() - 16.0 / nsy_env::kConverterRate;
       ++tag_count_;
     }
+    if (power_trace_ && PROBE(power_valid) && PROBE(sup_state) >= kSupTrack) {
+      const Fade window = from_port<Fade>(PROBE(fade));
+      std::printf("     trace power %.3f us: %u, tag 0x%04x, window %d%d 0x%04x 0x%04x\n",
+                  tag_time_[PROBE(power_tag)] * 1e6, PROBE(power), PROBE(power_tag), window.active, window.ended,
+                  window.onset, window.finish);
+    }
     if (!watch_fade_ || !PROBE(fsy_valid)) return;
     const FrmBeat beat = from_port<FrmBeat>(PROBE(fsy_beat));
     const double t = tag_time_[beat.sym.side.tag];
@@ -747,6 +753,7 @@ class Chain {
   }
 
   bool trace_ = std::getenv("NSY_CHAIN_TRACE") != nullptr;
+  bool power_trace_ = std::getenv("NSY_CHAIN_POWER_TRACE") != nullptr;
   bool trace_started_ = false;
   bool trace_fade_ = false;
   bool trace_erase_ = false;
@@ -1359,9 +1366,15 @@ int run_fade_slow(uint64_t seed) {
   const double scale = setup.symbol_rate / kSymbolRate;
   setup.sweep_step = static_cast<uint32_t>(std::llround(NSY_SUP_SWEEP_STEP_RESET * scale));
   setup.sweep_span = static_cast<uint32_t>(std::llround(NSY_SUP_SWEEP_SPAN_RESET * scale));
+  // 2 x 300 kHz at this rate walks the phase by 1 rad per beat and no frame is matched, so the
+  // linewidth is scaled to the ratio it has at 2.5 GBaud, as for acceptance 3 (3,375 Hz per laser)
+  setup.linewidth_hz *= scale;
+  // fade levels of the nsy_sup chapter for 4 samples per symbol at the DDC output
+  setup.sup_fade = 0x2000B000u;
   overrides(setup);
-  std::printf("     SP-BPSK 28.125 MBaud, D = 64, Es/N0 %.1f dB, pilots at %u, one 10 dB fade of 500 symbols\n",
-              setup.esn0_db, setup.pilot_spacing);
+  std::printf("     SP-BPSK 28.125 MBaud, D = 64, Es/N0 %.1f dB, laser linewidth %.0f Hz each, pilots at %u, SUP_FADE "
+              "0x%08x, one 10 dB fade of 500 symbols\n",
+              setup.esn0_db, setup.linewidth_hz, setup.pilot_spacing, setup.sup_fade);
   {
     Bench bench(seed, false);
     Chain chain(setup, bench);
@@ -1369,15 +1382,16 @@ int run_fade_slow(uint64_t seed) {
     acquire(chain, bench, score, 600000, 2);
     const uint32_t fades_before = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET);
     const double from = chain.channel().time();
-    std::vector<nsy_env::Fade> fades = {{from + 100.0 / setup.symbol_rate, 500.0 / setup.symbol_rate, 10.0}};
+    // 6,000 symbols of tracking ahead of the fade and 4,000 after the decisions are due again, for the BER checks
+    std::vector<nsy_env::Fade> fades = {{from + 6000.0 / setup.symbol_rate, 500.0 / setup.symbol_rate, 10.0}};
     chain.channel().add_fade(fades.front());
     const FadeRules rules(setup);
     chain.watch_fade(fades.front().start_s + rules.latency_s, fades.front().start_s + fades.front().length_s,
                      rules.latency_s);
     const double end = fades.front().start_s + fades.front().length_s + rules.latency_s;
     std::vector<double> resume = {next_frame_payload(chain, end)};
-    const double until = resume.front() + 600.0 / setup.symbol_rate;
-    run_to_time(chain, until + 100.0 / setup.symbol_rate);
+    const double until = resume.front() + 4000.0 / setup.symbol_rate;
+    run_to_time(chain, until + 2000.0 / setup.symbol_rate);
     check_fades(score, chain, fades, resume, from, until, false);
     const uint32_t fades_after = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET);
     char text[160];
@@ -2380,3 +2394,72 @@ int run_noisy_pilot(uint64_t seed) {
 #include "nsy_tb_stamp.cpp"
 #include "nsy_tb_tunables.cpp"
 #include "nsy_tb_capture_symbols.cpp"
+
+// a complete loss of signal in the front-NCO sweep, which must neither end the sweep nor step it
+int run_sweep_dropout(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup = feature_setup();
+  setup.seed = seed;
+  setup.carrier_hz = setup.symbol_rate / 5.0;
+  overrides(setup);
+  std::printf("     SP-BPSK 2.5 GBaud from cold, carrier %.1f MHz (Rs/5), Es/N0 %.1f dB, loss of signal of 2 us from "
+              "0.15 us after SUP_SWEEP is entered\n",
+              setup.carrier_hz / 1e6, setup.esn0_db);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    const Vnsy_top& top_ = bench.top();
+    double loss_start = -1.0;
+    const double loss_length = 2e-6;
+    bool fade_in_sweep = false;
+    long exits_in_loss = 0;
+    long loads_in_loss = 0;
+    unsigned previous_state = 0;
+    uint32_t previous_freq = 0;
+    chain.set_cycle_hook([&] {
+      const unsigned state = PROBE(sup_state);
+      const double now = chain.channel().time();
+      if (state == kSupSweep && loss_start < 0.0) {
+        loss_start = now + 0.15e-6;
+        chain.channel().add_fade(nsy_env::Fade{loss_start, loss_length, kLossDb});
+      }
+      const Fade window = from_port<Fade>(PROBE(fade));
+      const bool in_effect = window.active && !window.ended;
+      if (state == kSupSweep && in_effect) fade_in_sweep = true;
+      if (in_effect && previous_state == kSupSweep && state != kSupSweep) ++exits_in_loss;
+      // a step decided before the fade can still be repeated into it, so new frequencies are counted
+      const uint32_t freq = PROBE(ddc_freq);
+      if (in_effect && state == kSupSweep && freq != previous_freq) ++loads_in_loss;
+      previous_freq = freq;
+      previous_state = state;
+    });
+    acquire(chain, bench, score, 160000, 2);
+    chain.set_cycle_hook(nullptr);
+    const double from = chain.channel().time();
+    char text[200];
+    std::snprintf(text, sizeof(text), "loss of signal at %.2f us, fade in effect in SUP_SWEEP", loss_start * 1e6);
+    score.check(loss_start > 0.0 && fade_in_sweep, text);
+    std::snprintf(text, sizeof(text), "%ld sweep exits and %ld front-NCO steps in SUP_SWEEP while the fade was in effect",
+                  exits_in_loss, loads_in_loss);
+    std::printf("     %s\n", text);
+    score.check(exits_in_loss == 0 && loads_in_loss == 0, text);
+
+    const int32_t front = static_cast<int32_t>(read_reg(chain, NSY_DDC_FREQ_OFFSET));
+    const double left = setup.carrier_hz - static_cast<double>(front) / 4294967296.0 * nsy_env::kConverterRate;
+    std::snprintf(text, sizeof(text), "front NCO leaves %.1f MHz, inside the carrier loop range of %.1f MHz",
+                  left / 1e6, setup.symbol_rate / 4e6);
+    std::printf("     %s\n", text);
+    score.check(std::fabs(left) < setup.symbol_rate / 4.0, text);
+
+    const double until = from + 8.0 * setup.frame_len / setup.symbol_rate;
+    run_to_time(chain, until + 2e-6);
+    check_ber(score, counts_between(chain, from, until), 1e-2, 4096, "eight frames in tracking");
+    common_finish(score, tally, bench, chain, from);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}

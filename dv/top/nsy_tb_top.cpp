@@ -31,6 +31,7 @@ int run_dd_start(uint64_t seed, nsy_env::Mode mode);
 int run_doppler(uint64_t seed);
 int run_nco_handover(uint64_t seed);
 int run_sweep_alias(uint64_t seed);
+int run_sweep_dropout(uint64_t seed);
 int run_noisy_pilot(uint64_t seed);
 int run_range(int argc, char** argv);
 int run_accept_fade(int argc, char** argv);
@@ -346,8 +347,10 @@ int main(int argc, char** argv) {
   if (test == "fade") return run_fade(seed, false, 20e-6, 0.0);
   if (test == "fade-pilot") return run_fade(seed, true, 20e-6, 0.0);
   if (test == "fade-long") return run_fade(seed, false, 200e-6, 0.0);
-  // the largest Doppler rate of the nsy_cfe chapter, 2.5e-7 cycles per symbol squared
-  if (test == "fade-doppler") return run_fade(seed, true, 20e-6, 2.5e-7);
+  // the largest Doppler rate of the nsy_cfe chapter, 200 MHz/s, at 2.5 GBaud
+  if (test == "fade-doppler") return run_fade(seed, true, 20e-6, 200e6 / (2.5e9 * 2.5e9));
+  // the largest rate in cycles per symbol squared, that of 28.125 MBaud, at 2.5 GBaud
+  if (test == "fade-doppler-steep") return run_fade(seed, true, 20e-6, 2.5e-7);
   if (test == "noisy-pilot") return run_noisy_pilot(seed);
   if (test == "fade-slow") return run_fade_slow(seed);
   if (test == "jump-bpsk-pi") return run_jump(seed, nsy_env::Mode::SpBpsk, M_PI);
@@ -378,6 +381,7 @@ int main(int argc, char** argv) {
   if (test == "doppler") return run_doppler(seed);
   if (test == "nco-handover") return run_nco_handover(seed);
   if (test == "sweep-alias") return run_sweep_alias(seed);
+  if (test == "sweep-dropout") return run_sweep_dropout(seed);
   if (test.rfind("range-", 0) == 0) return run_range(argc, argv);
   if (test == "accept-fade") return run_accept_fade(argc, argv);
   if (test == "stamp") return run_stamp(argc, argv);

@@ -415,6 +415,15 @@ module nsy_tb_top_probe
   assign probe_cfe_kf_trk   = csr_all_cfg.cfe.kf_trk;
   assign probe_cfe_kr_trk   = csr_all_cfg.cfe.kr_trk;
 
+  // power samples of the fade detector
+  logic probe_power_valid  /*verilator public_flat_rd*/;
+  logic [23:0] probe_power  /*verilator public_flat_rd*/;
+  logic [15:0] probe_power_tag  /*verilator public_flat_rd*/;
+
+  assign probe_power_valid = ddc_sup_sts.beat_valid;
+  assign probe_power       = ddc_sup_sts.beat_power;
+  assign probe_power_tag   = ddc_sup_sts.beat_tag;
+
 endmodule
 
 bind nsy_top nsy_tb_top_probe u_tb_probe (.*);
