@@ -43,8 +43,11 @@ elab:
 test-list:
 	@echo $(UNIT_TESTS) $(TOP_TESTS)
 
+# the first top-level test starts the shared harness build while the unit
+# tests run, so the other top-level tests do not wait for it at the end
 test:
-	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build $(BUILD) --known dv/known_failing.txt $(UNIT_TESTS) $(TOP_TESTS)
+	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build $(BUILD) --known dv/known_failing.txt \
+	  $(firstword $(TOP_TESTS)) $(UNIT_TESTS) $(wordlist 2,$(words $(TOP_TESTS)),$(TOP_TESTS))
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --table dv/mutants/mutants.tsv --jobs $(JOBS)
