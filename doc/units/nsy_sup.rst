@@ -117,7 +117,7 @@ State               Leaves when                                      Next state
 ``SUP_TIMING``      timing flag set                                  ``SUP_CMA``
 ``SUP_CMA``         CMA flag set                                     ``SUP_CARRIER``
 ``SUP_CARRIER``     frequency and VV flags both set                  ``SUP_FRAME``
-``SUP_FRAME``       frame flag set                                   ``SUP_TRACK``
+``SUP_FRAME``       frame flag set and equalizer settled             ``SUP_TRACK``
 ``SUP_TRACK``       fade in effect                                   ``SUP_HOLDOVER``
 ``SUP_HOLDOVER``    fade no longer in effect                         ``SUP_TRACK``
 ==================  ===============================================  ==================
@@ -320,6 +320,39 @@ stays armed in ``SUP_FRAME`` and ``SUP_TRACK`` until then (known issues).
 CMA runs concurrently with timing and the carrier loop starts with CMA
 convergence (``cfe.loop_en``).
 
+Equalizer settle
+~~~~~~~~~~~~~~~~
+
+The CMA flag is set at a dispersion well above the noise floor, so the
+equalizer can still be converging when frame lock is reached. In QPSK the
+first frames of ``SUP_TRACK`` then carried several times the steady error
+rate (``test-top-sweep-alias``, ``test-top-dp-swap``, ``test-top-dp-offset``),
+and the DP-QPSK acceptance counted that transient as implementation loss.
+``SUP_FRAME`` therefore waits for the frame flag and for the dispersion to
+stop falling. The frames delivered in the meantime leave nsy_llr as in the
+rest of ``SUP_FRAME``.
+
+The settle detector sums ``eq_sup_sts.dispersion`` over blocks of 2,048
+ticks. A tick in clock c is counted in clock c + 3 under the conditions of
+the step timer, in every state but ``SUP_IDLE``, when
+``eq_sup_sts.dispersion_valid`` is high in clock c + 3, and it adds the
+``dispersion`` of clock c + 3 to the block sum. With the last tick of a
+block, the settled flag becomes true when the completed block sum is at
+least the sum of the block before it, and false otherwise, and the completed
+sum is kept for the next comparison. The flag is therefore false until two
+blocks have been counted after a flush, and it holds the outcome of the
+newest comparison. The block counter, both sums and the flag are cleared
+while the state register holds ``SUP_IDLE``.
+
+A block of 2,048 ticks holds about 1,400 dispersion samples at 2.88 samples
+per symbol. By estimate the sample of one lane has a relative spread of
+about 1.4 at the QPSK acceptance SNR, so two block sums differ by about 5 %
+from noise alone. A comparison against zero change keeps the wait short once the
+dispersion is flat, and a fall of 10 % per block passes for settled in
+about 3 % of the comparisons. The wait is counted by the frame step timer, so
+``frame_timeout`` must leave room for it. A return from ``SUP_HOLDOVER``
+does not wait.
+
 Control timing
 ~~~~~~~~~~~~~~
 
@@ -412,7 +445,9 @@ total                                              57,344
 =================================================  =======
 
 The remaining 8,192 symbols are margin. Frame search then finds a preamble
-within one frame period and delivers that frame at once. With
+within one frame period and delivers that frame at once. The equalizer
+settle wait of ``SUP_FRAME`` follows the first delivered frame and is not part
+of this budget. With
 ``EQ.DD_LMS`` set, frames are delivered in the CMA acquisition setting until
 the DD start, which comes at least 8,191 ticks after carrier lock (65,528
 symbols at S = 2) and is not part of this budget.
@@ -979,6 +1014,13 @@ loss of lock                       frame lock dropped in ``SUP_TRACK`` restarts
 qualifier                          after a flush the CMA flag waits for
                                    ``dispersion_valid`` and then uses the held
                                    value
+equalizer settle                   with the frame flag set, ``SUP_FRAME`` held
+                                   while the dispersion falls by one per tick
+                                   over three blocks of 2,048 ticks, then
+                                   ``SUP_TRACK`` within two blocks once the
+                                   dispersion is held constant, and never
+                                   before two blocks of constant dispersion
+                                   from a flush
 retune                             flush on the second clock after the pulse,
                                    reacquisition to ``SUP_TRACK`` without reset,
                                    no relock counted
