@@ -174,6 +174,8 @@ module nsy_sup
       .fade_seq_onset       (fade_seq_onset),
       .fade_seq_end         (fade_seq_end),
       .fsy_seq_degenerate   (fsy_sup_sts.degenerate),
+      .eq_seq_dispersion    (eq_sup_sts.dispersion),
+      .eq_seq_dispersion_valid(eq_sup_sts.dispersion_valid),
       .ddc_seq_freq         (ddc_sup_sts.freq),
       .seq_idle             (seq_idle),
       .seq_sweep_active     (seq_sweep_active),

@@ -17,6 +17,8 @@ package nsy_sup_pkg;
   // ticks the carrier loop runs at its acquisition gains before its tracking gains,
   // 8,191 ticks or 4,095 to 8,191 beats
   localparam int unsigned CFE_SETTLE_W = 13;
+  // equalizer settle blocks of 2^EQ_BLOCK_W ticks before SUP_TRACK
+  localparam int unsigned EQ_BLOCK_W = 11;
 
   // front-NCO handover under lock
   localparam int unsigned HAND_STEP_W = 24;

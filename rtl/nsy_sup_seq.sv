@@ -19,6 +19,8 @@ module nsy_sup_seq
     input  logic                        fade_seq_onset,
     input  logic                        fade_seq_end,
     input  logic                        fsy_seq_degenerate,
+    input  logic       [            15:0] eq_seq_dispersion,
+    input  logic                        eq_seq_dispersion_valid,
     input  logic       [     NCO_W-1:0] ddc_seq_freq,
     output logic                        seq_idle,
     output logic                        seq_sweep_active,
@@ -122,6 +124,13 @@ module nsy_sup_seq
   logic ctl_ortho_q;
   sup_state_e sts_state_q;
   logic [LOCK_FLAGS-1:0] sts_locks_q;
+  logic [EQ_BLOCK_W-1:0] eq_block_cnt_q;
+  logic [EQ_BLOCK_W+15:0] eq_block_sum_q;
+  logic [EQ_BLOCK_W+15:0] eq_block_prev_q;
+  logic [EQ_BLOCK_W+15:0] eq_block_sum_next;
+  logic eq_block_prev_valid_q;
+  logic eq_block_count;
+  logic eq_settled_q;
 
   assign cfg = csr_seq_cfg.sup;
 
@@ -160,7 +169,7 @@ module nsy_sup_seq
       end
       SUP_FRAME: begin
         timeout   = cfg.frame_timeout;
-        advance   = lock_seq_flags[LOCK_FRAME];
+        advance   = lock_seq_flags[LOCK_FRAME] && eq_settled_q;
         next_step = SUP_TRACK;
       end
       SUP_IDLE, SUP_TRACK, SUP_HOLDOVER: begin
@@ -367,6 +376,38 @@ module nsy_sup_seq
       ctl_hold_q <= state_q == SUP_HOLDOVER;
       sts_state_q <= state_q;
       sts_locks_q <= lock_seq_flags;
+    end
+  end
+
+  // equalizer settle
+  // CMA locks well above the noise floor, so SUP_TRACK waits until the dispersion summed
+  // over a block of ticks no longer falls against the block before
+  assign eq_block_count = lock_seq_tick && !lock_seq_frozen && eq_seq_dispersion_valid;
+  assign eq_block_sum_next = eq_block_sum_q + (EQ_BLOCK_W + 16)'(eq_seq_dispersion);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_block_cnt_q <= '0;
+      eq_block_sum_q <= '0;
+      eq_block_prev_q <= '0;
+      eq_block_prev_valid_q <= 1'b0;
+      eq_settled_q <= 1'b0;
+    end else if (state_q == SUP_IDLE) begin
+      eq_block_cnt_q <= '0;
+      eq_block_sum_q <= '0;
+      eq_block_prev_q <= '0;
+      eq_block_prev_valid_q <= 1'b0;
+      eq_settled_q <= 1'b0;
+    end else if (eq_block_count) begin
+      eq_block_cnt_q <= eq_block_cnt_q + 1'b1;
+      if (&eq_block_cnt_q) begin
+        eq_block_sum_q <= '0;
+        eq_block_prev_q <= eq_block_sum_next;
+        eq_block_prev_valid_q <= 1'b1;
+        eq_settled_q <= eq_block_prev_valid_q && (eq_block_sum_next >= eq_block_prev_q);
+      end else begin
+        eq_block_sum_q <= eq_block_sum_next;
+      end
     end
   end
 

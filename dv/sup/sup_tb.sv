@@ -73,6 +73,10 @@ module sup_tb;
   localparam int CFE_SETTLE_SLACK = 300;
   int loop_ticks = 0;
   localparam int DD_SETTLE_TICKS = 8191;
+  // equalizer settle blocks, and a dispersion that falls by one every eighth tick when set
+  localparam int EQ_BLOCK_TICKS = 2048;
+  bit disp_fall = 1'b0;
+  int fall_phase = 0;
   int frame_ticks = 0;
   int guard_ticks = 0;
   bit fade_prev = 0;
@@ -163,6 +167,10 @@ module sup_tb;
       if (!(sts.state inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})) frame_ticks = 0;
       else if (ddc_sts.beat_valid && cfe_ctl.loop_en && !sts.fade) frame_ticks++;
       stat_step();
+      if (ddc_sts.beat_valid && disp_fall) begin
+        fall_phase = (fall_phase + 1) % 8;
+        if (fall_phase == 0) eq_sts.dispersion = eq_sts.dispersion - 1'b1;
+      end
       if (ddc_sts.beat_valid) begin
         tick_clock.push_back(cyc);
         time_log[ddc_sts.beat_didx]  = time_in;
@@ -241,6 +249,11 @@ module sup_tb;
     cfg.stats_snapshot = 1'b1;
     @(negedge clk);
     cfg.stats_snapshot = 1'b0;
+  endtask
+
+  // SUP_FRAME to SUP_TRACK waits for up to four blocks of the equalizer settle detector
+  task automatic wait_track(input string what);
+    wait_state(SUP_TRACK, (4 * EQ_BLOCK_TICKS + 100) * tick_period, what);
   endtask
 
   task automatic clocks(input int n);
@@ -339,7 +352,7 @@ module sup_tb;
     cpe_sts.vv_mag   = 16'hF000;
     wait_state(SUP_FRAME, 200, what);
     fsy_sts.locked = 1'b1;
-    wait_state(SUP_TRACK, 200, what);
+    wait_track(what);
   endtask
 
   // reference of the frequency report
@@ -560,7 +573,7 @@ module sup_tb;
     eq_sts.dispersion_valid = 1'b1;
     wait_state(SUP_FRAME, 200, "carrier lock kept");
     fsy_sts.locked = 1'b1;
-    wait_state(SUP_TRACK, 200, "frame lock after loss");
+    wait_track("frame lock after loss");
     check(sts.relock_count == 1, "relock counted");
 
     // retune flushes two clocks after the pulse and reacquires
@@ -649,6 +662,46 @@ module sup_tb;
     clocks(20);
     check(eq_ctl.dd_en && !eq_ctl.cma_en, "DD gear kept when the selection is cleared");
 
+    // equalizer settle: SUP_FRAME holds while the dispersion falls and leaves two to three
+    // blocks after it stops
+    retune();
+    all_unlocked();
+    relock_before = sts.relock_count;
+    wait_state(SUP_AGC, 2000, "AGC before the settle case");
+    ain_sts.agc_locked = 1'b1;
+    if (cfg.sup.sweep_en) begin
+      wait_state(SUP_SWEEP, 200, "sweep before the settle case");
+      repeat (4) lag(32'sd1000, 32'sd0);
+    end
+    wait_state(SUP_TIMING, 200, "timing before the settle case");
+    tr_sts.ted_power = 16'd10;
+    wait_state(SUP_CMA, 200, "CMA before the settle case");
+    eq_sts.dispersion = 16'd2000;
+    cfg.sup.cma_thresh = 16'd2000;
+    disp_fall = 1'b1;
+    wait_state(SUP_CARRIER, 200, "CMA lock on a falling dispersion");
+    cfe_sts.variance = 16'd10;
+    cpe_sts.vv_mag   = 16'hF000;
+    wait_state(SUP_FRAME, 200, "carrier lock on a falling dispersion");
+    fsy_sts.locked = 1'b1;
+    start = cyc;
+    while (cyc - start < 3 * EQ_BLOCK_TICKS * tick_period && sts.state == SUP_FRAME) @(negedge clk);
+    check(sts.state == SUP_FRAME && sts.locks[5], $sformatf(
+          "SUP_FRAME held with the frame flag for three blocks of a falling dispersion (%s)",
+          sts.state.name()));
+    @(negedge clk);
+    disp_fall = 1'b0;
+    start = cyc;
+    ticks_seen = 0;
+    while (sts.state == SUP_FRAME && ticks_seen < 3 * EQ_BLOCK_TICKS + 64) begin
+      @(negedge clk);
+      if (ddc_sts.beat_valid) ticks_seen++;
+    end
+    check(sts.state == SUP_TRACK && ticks_seen >= 2 * EQ_BLOCK_TICKS, $sformatf(
+          "SUP_TRACK %0d ticks after the dispersion stopped falling, two to three blocks wanted",
+          ticks_seen));
+    check(sts.locks == 6'b111111 && sts.relock_count == relock_before, "settle wait counts no relock");
+    cfg.sup.cma_thresh = 16'd100;
 
     // step timeout
     cfg.sup.agc_timeout = 20'd20;
