@@ -329,7 +329,7 @@ first frames of ``SUP_TRACK`` then carried several times the steady error
 rate (``test-top-sweep-alias``, ``test-top-dp-swap``, ``test-top-dp-offset``),
 and the DP-QPSK acceptance counted that transient as implementation loss.
 ``SUP_FRAME`` therefore waits for the frame flag and for the dispersion to
-stop falling. The frames delivered in the meantime leave nsy_llr as in the
+level off. The frames delivered in the meantime leave nsy_llr as in the
 rest of ``SUP_FRAME``.
 
 The settle detector sums ``eq_sup_sts.dispersion`` over blocks of 2,048
@@ -337,19 +337,22 @@ ticks. A tick in clock c is counted in clock c + 3 under the conditions of
 the step timer, in every state but ``SUP_IDLE``, when
 ``eq_sup_sts.dispersion_valid`` is high in clock c + 3, and it adds the
 ``dispersion`` of clock c + 3 to the block sum. With the last tick of a
-block, the settled flag becomes true when the completed block sum is at
-least the sum of the block before it, and false otherwise, and the completed
-sum is kept for the next comparison. The flag is therefore false until two
-blocks have been counted after a flush, and it holds the outcome of the
-newest comparison. The block counter, both sums and the flag are cleared
+block, the settled flag becomes true when the completed block sum B plus
+B >> 4 is at least the sum of the block before it, that is when the
+dispersion fell by less than about a sixteenth over the block, and false
+otherwise. The completed sum is kept for the next comparison. The flag is
+therefore false until two blocks have been counted after a flush, and it
+holds the outcome of the newest comparison. The block counter, both sums and the flag are cleared
 while the state register holds ``SUP_IDLE``.
 
 A block of 2,048 ticks holds about 1,400 dispersion samples at 2.88 samples
 per symbol. By estimate the sample of one lane has a relative spread of
 about 1.4 at the QPSK acceptance SNR, so two block sums differ by about 5 %
-from noise alone. A comparison against zero change keeps the wait short once the
-dispersion is flat, and a fall of 10 % per block passes for settled in
-about 3 % of the comparisons. The wait is counted by the frame step timer, so
+from noise alone. A fall of 10 % per block then passes for settled in about
+one comparison in five, and one of 20 % rarely. A comparison against no fall
+at all held SP-BPSK in ``SUP_FRAME`` for over 18,000 clocks in
+``test-top-chain``, where CMA tracking still lowers the dispersion by a few
+percent per block. The wait is counted by the frame step timer, so
 ``frame_timeout`` must leave room for it. A return from ``SUP_HOLDOVER``
 does not wait.
 
@@ -1015,12 +1018,11 @@ qualifier                          after a flush the CMA flag waits for
                                    ``dispersion_valid`` and then uses the held
                                    value
 equalizer settle                   with the frame flag set, ``SUP_FRAME`` held
-                                   while the dispersion falls by one per tick
-                                   over three blocks of 2,048 ticks, then
-                                   ``SUP_TRACK`` within two blocks once the
-                                   dispersion is held constant, and never
-                                   before two blocks of constant dispersion
-                                   from a flush
+                                   while the dispersion falls
+                                   by 4 per tick from 65,000 over three
+                                   blocks of 2,048 ticks, then ``SUP_TRACK``
+                                   one to three blocks after the dispersion
+                                   is held constant
 retune                             flush on the second clock after the pulse,
                                    reacquisition to ``SUP_TRACK`` without reset,
                                    no relock counted
