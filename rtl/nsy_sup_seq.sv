@@ -128,6 +128,7 @@ module nsy_sup_seq
   logic [EQ_BLOCK_W+15:0] eq_block_sum_q;
   logic [EQ_BLOCK_W+15:0] eq_block_prev_q;
   logic [EQ_BLOCK_W+15:0] eq_block_sum_next;
+  logic [EQ_BLOCK_W+16:0] eq_block_raised;
   logic eq_block_prev_valid_q;
   logic eq_block_count;
   logic eq_settled_q;
@@ -381,9 +382,10 @@ module nsy_sup_seq
 
   // equalizer settle
   // CMA locks well above the noise floor, so SUP_TRACK waits until the dispersion summed
-  // over a block of ticks no longer falls against the block before
+  // over a block of ticks has fallen by less than a sixteenth against the block before
   assign eq_block_count = lock_seq_tick && !lock_seq_frozen && eq_seq_dispersion_valid;
   assign eq_block_sum_next = eq_block_sum_q + (EQ_BLOCK_W + 16)'(eq_seq_dispersion);
+  assign eq_block_raised = {1'b0, eq_block_sum_next} + (EQ_BLOCK_W + 17)'(eq_block_sum_next >> EQ_SETTLE_SHIFT);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -404,7 +406,7 @@ module nsy_sup_seq
         eq_block_sum_q <= '0;
         eq_block_prev_q <= eq_block_sum_next;
         eq_block_prev_valid_q <= 1'b1;
-        eq_settled_q <= eq_block_prev_valid_q && (eq_block_sum_next >= eq_block_prev_q);
+        eq_settled_q <= eq_block_prev_valid_q && (eq_block_raised >= {1'b0, eq_block_prev_q});
       end else begin
         eq_block_sum_q <= eq_block_sum_next;
       end

@@ -73,10 +73,9 @@ module sup_tb;
   localparam int CFE_SETTLE_SLACK = 300;
   int loop_ticks = 0;
   localparam int DD_SETTLE_TICKS = 8191;
-  // equalizer settle blocks, and a dispersion that falls by one every eighth tick when set
+  // equalizer settle blocks, and a dispersion that falls by four every tick when set
   localparam int EQ_BLOCK_TICKS = 2048;
   bit disp_fall = 1'b0;
-  int fall_phase = 0;
   int frame_ticks = 0;
   int guard_ticks = 0;
   bit fade_prev = 0;
@@ -167,10 +166,7 @@ module sup_tb;
       if (!(sts.state inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})) frame_ticks = 0;
       else if (ddc_sts.beat_valid && cfe_ctl.loop_en && !sts.fade) frame_ticks++;
       stat_step();
-      if (ddc_sts.beat_valid && disp_fall) begin
-        fall_phase = (fall_phase + 1) % 8;
-        if (fall_phase == 0) eq_sts.dispersion = eq_sts.dispersion - 1'b1;
-      end
+      if (ddc_sts.beat_valid && disp_fall) eq_sts.dispersion = eq_sts.dispersion - 16'd4;
       if (ddc_sts.beat_valid) begin
         tick_clock.push_back(cyc);
         time_log[ddc_sts.beat_didx]  = time_in;
@@ -662,8 +658,8 @@ module sup_tb;
     clocks(20);
     check(eq_ctl.dd_en && !eq_ctl.cma_en, "DD gear kept when the selection is cleared");
 
-    // equalizer settle: SUP_FRAME holds while the dispersion falls and leaves two to three
-    // blocks after it stops
+    // equalizer settle: SUP_FRAME holds while the dispersion falls by more than a sixteenth
+    // per block and leaves one to three blocks after it stops
     retune();
     all_unlocked();
     relock_before = sts.relock_count;
@@ -676,8 +672,8 @@ module sup_tb;
     wait_state(SUP_TIMING, 200, "timing before the settle case");
     tr_sts.ted_power = 16'd10;
     wait_state(SUP_CMA, 200, "CMA before the settle case");
-    eq_sts.dispersion = 16'd2000;
-    cfg.sup.cma_thresh = 16'd2000;
+    eq_sts.dispersion = 16'd65000;
+    cfg.sup.cma_thresh = 16'hFFFF;
     disp_fall = 1'b1;
     wait_state(SUP_CARRIER, 200, "CMA lock on a falling dispersion");
     cfe_sts.variance = 16'd10;
@@ -697,8 +693,8 @@ module sup_tb;
       @(negedge clk);
       if (ddc_sts.beat_valid) ticks_seen++;
     end
-    check(sts.state == SUP_TRACK && ticks_seen >= 2 * EQ_BLOCK_TICKS, $sformatf(
-          "SUP_TRACK %0d ticks after the dispersion stopped falling, two to three blocks wanted",
+    check(sts.state == SUP_TRACK && ticks_seen >= EQ_BLOCK_TICKS, $sformatf(
+          "SUP_TRACK %0d ticks after the dispersion stopped falling, one to three blocks wanted",
           ticks_seen));
     check(sts.locks == 6'b111111 && sts.relock_count == relock_before, "settle wait counts no relock");
     cfg.sup.cma_thresh = 16'd100;
