@@ -336,7 +336,7 @@ level off. The equalizer keeps its acquisition setting until then
 smaller tracking step. The frames delivered in the meantime leave nsy_llr as
 in the rest of ``SUP_FRAME``.
 
-The settle detector sums ``eq_sup_sts.dispersion`` over blocks of 2,048
+The settle detector sums ``eq_sup_sts.dispersion`` over blocks of 1,024
 ticks. A tick in clock c is counted in clock c + 3 under the conditions of
 the step timer, in every state but ``SUP_IDLE``, when
 ``eq_sup_sts.dispersion_valid`` is high in clock c + 3, and it adds the
@@ -349,13 +349,16 @@ therefore false until two blocks have been counted after a flush, and it
 holds the outcome of the newest comparison. The block counter, both sums and the flag are cleared
 while the state register holds ``SUP_IDLE``.
 
-A block of 2,048 ticks holds about 1,400 dispersion samples at 2.88 samples
+A block of 1,024 ticks holds about 700 dispersion samples at 2.88 samples
 per symbol. By estimate the sample of one lane has a relative spread of
-about 1.4 at the QPSK acceptance SNR, so two block sums differ by about 5 %
-from noise alone. A fall of 10 % per block then passes for settled in about
-one comparison in five, and one of 20 % rarely. A comparison against no fall
-at all held SP-BPSK in ``SUP_FRAME`` for over 18,000 clocks in
-``test-top-chain``, where CMA tracking still lowers the dispersion by a few
+about 1.4 at the QPSK acceptance SNR, so two block sums differ by about 8 %
+from noise alone, and a fall of 20 % per block passes for settled in about
+one comparison in twenty. The block is a compromise between that spread and
+the wait, which is at least two blocks from the flush and, at D = 64, about
+64 clocks per tick. Blocks of 2,048 ticks kept ``test-top-stamp-d64-narrow``
+from ``SUP_TRACK`` within its 400,000 clocks, and a comparison against no
+fall at all held SP-BPSK in ``SUP_FRAME`` for over 18,000 clocks in
+``test-top-chain`` while CMA tracking still lowered the dispersion by a few
 percent per block. The wait is counted by the frame step timer, so
 ``frame_timeout`` must leave room for it. A return from ``SUP_HOLDOVER``
 does not wait.
@@ -1023,8 +1026,8 @@ qualifier                          after a flush the CMA flag waits for
                                    value
 equalizer settle                   with the frame flag set, ``SUP_FRAME`` held
                                    while the dispersion falls
-                                   by 4 per tick from 65,000 over three
-                                   blocks of 2,048 ticks, then ``SUP_TRACK``
+                                   by 8 per tick from 65,000 over three
+                                   blocks of 1,024 ticks, then ``SUP_TRACK``
                                    one to three blocks after the dispersion
                                    is held constant
 retune                             flush on the second clock after the pulse,
