@@ -18,7 +18,7 @@ package nsy_sup_pkg;
   // 8,191 ticks or 4,095 to 8,191 beats
   localparam int unsigned CFE_SETTLE_W = 13;
   // equalizer settle blocks of 2^EQ_BLOCK_W ticks before SUP_TRACK
-  localparam int unsigned EQ_BLOCK_W = 11;
+  localparam int unsigned EQ_BLOCK_W = 10;
   localparam int unsigned EQ_SETTLE_SHIFT = 4;
 
   // front-NCO handover under lock

@@ -73,8 +73,8 @@ module sup_tb;
   localparam int CFE_SETTLE_SLACK = 300;
   int loop_ticks = 0;
   localparam int DD_SETTLE_TICKS = 8191;
-  // equalizer settle blocks, and a dispersion that falls by four every tick when set
-  localparam int EQ_BLOCK_TICKS = 2048;
+  // equalizer settle blocks, and a dispersion that falls by eight every tick when set
+  localparam int EQ_BLOCK_TICKS = 1024;
   bit disp_fall = 1'b0;
   int frame_ticks = 0;
   int guard_ticks = 0;
@@ -166,7 +166,7 @@ module sup_tb;
       if (!(sts.state inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})) frame_ticks = 0;
       else if (ddc_sts.beat_valid && cfe_ctl.loop_en && !sts.fade) frame_ticks++;
       stat_step();
-      if (ddc_sts.beat_valid && disp_fall) eq_sts.dispersion = eq_sts.dispersion - 16'd4;
+      if (ddc_sts.beat_valid && disp_fall) eq_sts.dispersion = eq_sts.dispersion - 16'd8;
       if (ddc_sts.beat_valid) begin
         tick_clock.push_back(cyc);
         time_log[ddc_sts.beat_didx]  = time_in;
