@@ -312,15 +312,13 @@ module nsy_sup_seq
   assign loop_state = state_q inside {SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
   assign cfe_track_next = (state_q != SUP_IDLE) && (ctl_cfe_track_q || (cfe_settled && frame_state));
 
-  // The equalizer gear waits for SUP_TRACK, so the settle wait of SUP_FRAME runs at the CMA
-  // acquisition step. DD-LMS also waits for the carrier tracking gear and for a settle time
-  // of its own from carrier lock, because a handover at carrier lock, with the taps still
-  // converging and the acquisition carrier gains, lost tracking. A DD_LMS write before then
-  // returns the equalizer to CMA rather than start DD early.
+  // DD-LMS waits for the carrier tracking gear and for a settle time of its own from carrier
+  // lock, because a handover at carrier lock, with the taps still converging and the
+  // acquisition carrier gains, lost tracking. A DD_LMS write before then returns the
+  // equalizer to CMA rather than start DD early.
   assign frame_state = state_q inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER};
   assign dd_settled = &dd_settle_q;
-  assign eq_track_next = (state_q inside {SUP_TRACK, SUP_HOLDOVER})
-      && (!csr_seq_cfg.eq.dd_lms || (cfe_track_next && dd_settled));
+  assign eq_track_next = frame_state && (!csr_seq_cfg.eq.dd_lms || (cfe_track_next && dd_settled));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -316,7 +316,6 @@ module sup_tb;
   function automatic bit dd_gear_ok();
     if (!(sts.state inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})) return !eq_ctl.dd_en;
     if (eq_ctl.cma_en == eq_ctl.dd_en) return 1'b0;
-    if (sts.state == SUP_FRAME) return !eq_ctl.dd_en;
     if (!cfe_ctl.track || frame_ticks + CFE_SETTLE_SLACK < DD_SETTLE_TICKS) return !eq_ctl.dd_en;
     if (frame_ticks > DD_SETTLE_TICKS + CFE_SETTLE_SLACK) return eq_ctl.dd_en;
     return 1'b1;
@@ -325,8 +324,7 @@ module sup_tb;
   task automatic check_controls(input string what, input bit track, input bit cma, input bit dd,
                                 input bit loop, input bit hold);
     check(
-        !ddc_ctl.flush && llr_ctl.flush == !(sts.state inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})
-          && tr_ctl.track == track && eq_ctl.cma_en == cma && eq_ctl.dd_en == dd && cfe_gear_ok()
+        !ddc_ctl.flush && llr_ctl.flush == !dd && tr_ctl.track == track && eq_ctl.cma_en == cma && eq_ctl.dd_en == dd && cfe_gear_ok()
           && cfe_ctl.loop_en == loop && tr_ctl.holdover == hold && cfe_ctl.holdover == hold
           && ain_ctl.hold == hold && pol_ctl.freeze == hold && eq_ctl.freeze == hold
           && fsy_ctl.hold == hold,
@@ -511,15 +509,15 @@ module sup_tb;
     check(sts.state == SUP_CARRIER, "carrier waits for the VV lock");
     cpe_sts.vv_mag = 16'hF000;
     wait_state(SUP_FRAME, 100, "carrier lock");
-    check_controls("FRAME", 1, 1, 0, 1, 0);
+    check_controls("FRAME", 1, 0, 1, 1, 0);
+    @(negedge clk);
+    check(dd_rise_clock == change_clock, $sformatf(
+          "equalizer handover in clock %0d, state in clock %0d", dd_rise_clock, change_clock));
 
     fsy_sts.locked = 1'b1;
     while (!sts.ev_lock && sts.state != SUP_TRACK) @(negedge clk);
     check(sts.ev_lock || sts.state == SUP_TRACK, "lock event");
     wait_state(SUP_TRACK, 20, "frame lock");
-    @(negedge clk);
-    check(dd_rise_clock == change_clock, $sformatf(
-          "equalizer handover in clock %0d, state in clock %0d", dd_rise_clock, change_clock));
     check_controls("TRACK", 1, 0, 1, 1, 0);
     check(sts.relock_count == 0 && sts.loss_count == 0, "counters after first lock");
     check(sts.locks == 6'b111111, "all lock flags");
@@ -687,7 +685,6 @@ module sup_tb;
     check(sts.state == SUP_FRAME && sts.locks[5], $sformatf(
           "SUP_FRAME held with the frame flag for three blocks of a falling dispersion (%s)",
           sts.state.name()));
-    check(eq_ctl.cma_en && !eq_ctl.dd_en, "equalizer in its acquisition setting through the wait");
     @(negedge clk);
     disp_fall = 1'b0;
     start = cyc;
