@@ -204,8 +204,7 @@ In the ``llr.erase`` row, "flags" means high while any of lock flags 0 to 4 is
 clear. In the ``cfe.track`` row, "settle" means high once the carrier loop has
 run for its settle time, and in the equalizer rows "gear" means high once the
 equalizer has changed to its tracking setting (`Gear shifting`_). With
-``EQ.DD_LMS`` clear that is the whole of ``SUP_TRACK``, so the equalizer
-settles at its acquisition step in ``SUP_FRAME``. ``SUP_HOLDOVER`` drives the
+``EQ.DD_LMS`` clear that is the whole of ``SUP_FRAME`` and ``SUP_TRACK``. ``SUP_HOLDOVER`` drives the
 ``SUP_TRACK`` values and in addition sets ``ain.hold``, ``pol.freeze``,
 ``tr.holdover``, ``eq.freeze``, ``cfe.holdover`` and ``fsy.hold``, which are
 low in every other state. Units mark and hold on faded beats by the tag test,
@@ -246,13 +245,12 @@ Loop       Acquisition setting     Tracking setting          Changes to tracking
 =========  ======================  ========================  ===================================
 nsy_tr     ``kp_acq``, ``ki_acq``  ``kp_trk``, ``ki_trk``    timing flag set in ``SUP_TIMING``,
            (``tr.track`` low)      (``tr.track`` high)       with the entry to ``SUP_CMA``
-nsy_eq     ``cma_step``,           ``dd_step``,              ``EQ.DD_LMS`` clear: frame flag
-           ``cma_decim``           ``dd_decim``              set and equalizer settled in
-           (``eq.cma_en`` high)    (``eq.dd_en`` high)       ``SUP_FRAME``, with the entry to
-                                                             ``SUP_TRACK``. ``EQ.DD_LMS`` set:
-                                                             in ``SUP_TRACK``, ``cfe.track``
-                                                             high and the DD settle time
-                                                             reached
+nsy_eq     ``cma_step``,           ``dd_step``,              ``EQ.DD_LMS`` clear: frequency and
+           ``cma_decim``           ``dd_decim``              VV flags both set in
+           (``eq.cma_en`` high)    (``eq.dd_en`` high)       ``SUP_CARRIER``, with the entry to
+                                                             ``SUP_FRAME``. ``EQ.DD_LMS`` set:
+                                                             ``cfe.track`` high and the DD
+                                                             settle time reached
 nsy_cfe    ``kf_acq``, ``kr_acq``  ``kf_trk``, ``kr_trk``    frequency and VV flags both set in
            (``cfe.track`` low)     (``cfe.track`` high)      ``SUP_CARRIER`` and the settle time
                                                              reached, from ``SUP_FRAME`` on
@@ -285,7 +283,7 @@ settle time lost carrier lock after a sweep step. The acquisition gains
 settle a step of Rs/16 in about 2,230 beats (nsy_cfe chapter), and the
 counter lets that transient end first at every sampling ratio. When the
 counter has already expired at carrier lock, the gear changes with the entry
-to ``SUP_FRAME``.
+to ``SUP_FRAME``, in the same clock as ``eq.dd_en``.
 
 With ``EQ.DD_LMS`` set, the equalizer keeps the CMA setting (``eq.cma_en``
 high, ``eq.dd_en`` low) after carrier lock until nsy_cfe runs its tracking
@@ -302,13 +300,13 @@ flags not frozen) while the state register holds ``SUP_FRAME``,
 expires at 8,191 ticks.
 
 The equalizer gear is a register. It is high in clock k + 1 when in clock k
-the state register holds ``SUP_TRACK`` or ``SUP_HOLDOVER`` and either
-``EQ.DD_LMS`` is clear or the ``cfe.track`` value of clock k + 1 is high and
-the DD settle counter has expired. In ``SUP_FRAME``, ``SUP_TRACK`` and
-``SUP_HOLDOVER`` ``eq.dd_en`` equals the gear and ``eq.cma_en`` its inverse.
-``EQ.DD_LMS`` is read from the active copy in clock k. With the bit clear
-the gear rises with the entry to ``SUP_TRACK`` as in the table above. With
-it set the gear rises in the clock of ``cfe.track`` or later, never before. Setting the bit while the gear
+the state register holds ``SUP_FRAME``, ``SUP_TRACK`` or ``SUP_HOLDOVER`` and
+either ``EQ.DD_LMS`` is clear or the ``cfe.track`` value of clock k + 1 is
+high and the DD settle counter has expired. In those states ``eq.dd_en``
+equals the gear and ``eq.cma_en`` its inverse. ``EQ.DD_LMS`` is read from
+the active copy in clock k. With the bit clear the gear rises with the entry
+to ``SUP_FRAME`` as in the table above. With it set the gear rises in the
+clock of ``cfe.track`` or later, never before. Setting the bit while the gear
 is high but the condition is not yet met lowers the gear again, and the
 equalizer returns to the CMA setting until the condition is met. This is the
 only case in which ``eq.dd_en`` falls without a flush. Clearing the bit
@@ -331,10 +329,8 @@ first frames of ``SUP_TRACK`` then carried several times the steady error
 rate (``test-top-sweep-alias``, ``test-top-dp-swap``, ``test-top-dp-offset``),
 and the DP-QPSK acceptance counted that transient as implementation loss.
 ``SUP_FRAME`` therefore waits for the frame flag and for the dispersion to
-level off. The equalizer keeps its acquisition setting until then
-(`Gear shifting`_), so the wait runs at ``cma_step`` rather than at the
-smaller tracking step. The frames delivered in the meantime leave nsy_llr as
-in the rest of ``SUP_FRAME``.
+level off. The frames delivered in the meantime leave nsy_llr as in the
+rest of ``SUP_FRAME``.
 
 The settle detector sums ``eq_sup_sts.dispersion`` over blocks of 1,024
 ticks. A tick in clock c is counted in clock c + 3 under the conditions of
@@ -1126,7 +1122,7 @@ kept handover offset               a loss of lock keeps the offset and the load
 
 Within the full sequence and loss cases, the testbench also checks that
 ``tr.track`` rises in exactly the clock in which the state shows ``SUP_CMA``,
-``eq.dd_en`` in the clock in which it shows ``SUP_TRACK``, that ``tr.track``
+``eq.dd_en`` in the clock in which it shows ``SUP_FRAME``, that ``tr.track``
 falls in the first clock of the restart flush, that ``cfe.track`` is low
 until the loop has been enabled for 8,191 ticks outside fades (a margin of
 300 ticks either side is left open, which covers the lock guard after a
