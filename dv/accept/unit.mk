@@ -27,3 +27,13 @@ accept: $(ACCEPT_CHANNEL) $(BUILD)/top/Vnsy_top
 	  $(BUILD)/top/Vnsy_top range-acquire 21 0 8 +verilator+rand+reset+2 +verilator+seed+7 || status=1; \
 	fi; \
 	exit $$status
+
+# loss budget of acceptance 1, the model chain with one stage at a time in floating point
+BUDGET_ONLY ?= all
+BUDGET_STAGES ?= none,feedback,ddc,interpolator,equalizer,carrier,llr,late
+BUDGET_JOBS ?= 2
+
+.PHONY: accept-budget
+accept-budget: $(BUILD)/top/Vnsy_top
+	$(PYTHON) dv/accept/nsy_budget.py --rtl $(BUILD)/top/Vnsy_top --only $(BUDGET_ONLY) --stages $(BUDGET_STAGES) \
+	  --eq $(ACCEPT_EQ) --jobs $(BUDGET_JOBS)

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <complex>
 #include <cstdlib>
 
 namespace nsy_model {
@@ -32,6 +33,30 @@ MPower mth_power(const Cplx& z, bool qpsk) {
     w.im = sat(rnd(2 * ur * ui, 6), 16);
   }
   return w;
+}
+
+// z^2 / 2^4 or z^4 / 2^20 rounded once, without the intermediate rounding and saturation
+MPower mth_power_float(const Cplx& z, bool qpsk) {
+  const std::complex<double> v(z.re, z.im);
+  const std::complex<double> w = qpsk ? (v * v) * (v * v) / 1048576.0 : v * v / 16.0;
+  MPower out;
+  out.re = std::llround(w.real());
+  out.im = std::llround(w.imag());
+  return out;
+}
+
+int64_t angle_float(int64_t sum_re, int64_t sum_im, unsigned angle_bits) {
+  if (sum_re == 0 && sum_im == 0) return 0;
+  const double turns = std::atan2(static_cast<double>(sum_im), static_cast<double>(sum_re)) / (2.0 * M_PI);
+  return wrap(std::llround(std::ldexp(turns, static_cast<int>(angle_bits))), angle_bits);
+}
+
+Cplx derotate_float(const Cplx& z, double turns) {
+  const std::complex<double> v = std::complex<double>(z.re, z.im) * std::polar(1.0, -2.0 * M_PI * turns);
+  Cplx out;
+  out.re = static_cast<int16_t>(sat(std::llround(v.real()), 10));
+  out.im = static_cast<int16_t>(sat(std::llround(v.imag()), 10));
+  return out;
 }
 
 int64_t cordic_angle(int64_t sum_re, int64_t sum_im, unsigned angle_bits, unsigned iterations) {
@@ -224,6 +249,12 @@ Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl
   for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
     const uint32_t phi = theta_ + (advance + k) * f;
     const unsigned p = static_cast<unsigned>((phi + (uint32_t{1} << 21)) >> 22);
+    if (float_form_) {
+      const double turns = std::ldexp(static_cast<double>(phi), -32);
+      out.beat.x[k] = derotate_float(in.x[k], turns);
+      out.beat.y[k] = derotate_float(in.y[k], turns);
+      continue;
+    }
     out.beat.x[k] = derotate(in.x[k], p);
     out.beat.y[k] = derotate(in.y[k], p);
   }
@@ -245,7 +276,7 @@ Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl
       prev_beat_[stream] = {};
     }
     for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
-      const MPower w = mth_power(z[k], qpsk);
+      const MPower w = float_form_ ? mth_power_float(z[k], qpsk) : mth_power(z[k], qpsk);
       const MPower& p = prev_[stream];
       beat_re += rnd(w.re * p.re + w.im * p.im, 8);
       beat_im += rnd(w.im * p.re - w.re * p.im, 8);
@@ -275,8 +306,8 @@ Cfe::Out Cfe::step(const SymBeat& in, Mode mode, const CfeCfg& cfg, const CfeCtl
 
     // the coarse angle picks the period of the fine one while the fine sum keeps half its magnitude
     if (++window_fill_ == window_len_) {
-      const int64_t coarse = cordic_angle(sum_re_, sum_im_, 18, 14);
-      const int64_t fine = cordic_angle(fine_re_, fine_im_, 18, 14);
+      const int64_t coarse = float_form_ ? angle_float(sum_re_, sum_im_, 18) : cordic_angle(sum_re_, sum_im_, 18, 14);
+      const int64_t fine = float_form_ ? angle_float(fine_re_, fine_im_, 18) : cordic_angle(fine_re_, fine_im_, 18, 14);
       const auto magnitude = [](int64_t re, int64_t im) {
         return static_cast<uint64_t>(re < 0 ? ~re : re) | static_cast<uint64_t>(im < 0 ? ~im : im);
       };

@@ -17,6 +17,11 @@ struct MPower {
 
 MPower mth_power(const Cplx& z, bool qpsk);
 
+// floating-point forms for the loss budget, at the scales of the functions they stand for
+MPower mth_power_float(const Cplx& z, bool qpsk);
+int64_t angle_float(int64_t sum_re, int64_t sum_im, unsigned angle_bits);
+Cplx derotate_float(const Cplx& z, double turns);
+
 // vectoring CORDIC on a normalized sum, angle of angle_bits with 2^angle_bits a turn
 int64_t cordic_angle(int64_t sum_re, int64_t sum_im, unsigned angle_bits, unsigned iterations);
 
@@ -72,6 +77,9 @@ struct CfePhase {
 
 class Cfe {
  public:
+  // loss budget only: mth powers, angles and the derotation in floating point
+  void set_float(bool on) { float_form_ = on; }
+
   struct Out {
     SymBeat beat;
     CfePhase phase;
@@ -98,6 +106,7 @@ class Cfe {
   uint64_t beats() const { return beat_; }
 
  private:
+  bool float_form_ = false;
   struct Close {
     uint64_t beat;
     int64_t estimate;

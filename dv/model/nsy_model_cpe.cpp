@@ -1,5 +1,7 @@
 #include "nsy_model_cpe.h"
 
+#include <cmath>
+
 namespace nsy_model {
 
 namespace {
@@ -117,14 +119,16 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
     for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
       const int64_t m = static_cast<int64_t>(8 * n + k);
       const MPower s = changed ? MPower{} : sum(stream, m - half, m + len - 1 - half);
-      const int64_t theta = estimate(cordic_angle(s.re, s.im, 16, 14), qpsk);
+      const int64_t theta =
+          estimate(float_form_ ? angle_float(s.re, s.im, 16) : cordic_angle(s.re, s.im, 16, 14), qpsk);
       // a held beat keeps phi and leaves the last estimate before it as the reference
       const int64_t delta = held ? 0 : wrap(theta - theta_[stream], bits);
       if (!held) theta_[stream] = theta;
       beat_delta += delta;
       phi_[stream] = static_cast<uint16_t>(phi_[stream] + delta);
       const unsigned p = static_cast<unsigned>(((phi_[stream] + 32u) & 0xffffu) >> 6);
-      lanes[stream][k] = derotate(source[k], p);
+      lanes[stream][k] = float_form_ ? derotate_float(source[k], std::ldexp(static_cast<double>(phi_[stream]), -16))
+                                     : derotate(source[k], p);
       if (stream == crossing && k == 0) {
         const int64_t magnitude = (s.re < 0 ? -s.re : s.re) + (s.im < 0 ? -s.im : s.im);
         const int64_t scaled = magnitude >> 7;
@@ -279,7 +283,7 @@ void Cpe::step(const SymBeat& in, Mode mode, const CpeCfg& cfg, const Fade& fade
   for (unsigned stream = 0; stream < STREAMS; ++stream) {
     const std::array<Cplx, SYM_PER_BEAT>& lanes = (stream ^ crossing) == 0 ? in.x : in.y;
     for (const Cplx& z : lanes) {
-      const MPower w = mth_power(z, qpsk);
+      const MPower w = float_form_ ? mth_power_float(z, qpsk) : mth_power(z, qpsk);
       MPower next = prefix_[stream].back();
       next.re += w.re;
       next.im += w.im;
@@ -296,7 +300,8 @@ void Cpe::step(const SymBeat& in, Mode mode, const CpeCfg& cfg, const Fade& fade
     const unsigned then = crossing_[static_cast<size_t>(n)] ? 1 : 0;
     for (unsigned stream = 0; stream < STREAMS; ++stream) {
       const MPower s = sum(stream ^ then, 8 * (n - k_beats + 1), 8 * n + 7);
-      causal.phase[stream] = static_cast<uint16_t>(estimate(cordic_angle(s.re, s.im, 16, 14), qpsk));
+      causal.phase[stream] = static_cast<uint16_t>(
+          estimate(float_form_ ? angle_float(s.re, s.im, 16) : cordic_angle(s.re, s.im, 16, 14), qpsk));
     }
   }
 

@@ -29,6 +29,9 @@ struct CpeSts {
 
 class Cpe {
  public:
+  // loss budget only: mth powers, angles and the derotation in floating point
+  void set_float(bool on) { float_form_ = on; }
+
   static constexpr unsigned LATENCY = 34;
   static constexpr unsigned CAUSAL_LATENCY = 18;
 
@@ -57,6 +60,7 @@ class Cpe {
   uint64_t beats() const { return beats_.size(); }
 
  private:
+  bool float_form_ = false;
   struct Vector {
     int64_t re = 0;
     int64_t im = 0;

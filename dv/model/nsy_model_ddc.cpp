@@ -177,10 +177,21 @@ bool Ddc::step(const SmpBeat& in, const DdcCfg& cfg, const DdcCtl& ctl, const Fa
     const int64_t c = cosine(p);
     const int64_t sn = sine(p);
     Pair mixed;
+    if (float_form_) {
+      const double angle = 2.0 * M_PI * std::ldexp(static_cast<double>(theta), -32);
+      const double cf = 2047.0 * std::cos(angle) / 256.0;
+      const double sf = 2047.0 * std::sin(angle) / 256.0;
+      const auto mix = [](double value) { return static_cast<int32_t>(sat(std::llround(value), 14)); };
+      mixed.x_re = mix(in.x[s].re * cf + in.x[s].im * sf);
+      mixed.x_im = mix(in.x[s].im * cf - in.x[s].re * sf);
+      mixed.y_re = mix(in.y[s].re * cf + in.y[s].im * sf);
+      mixed.y_im = mix(in.y[s].im * cf - in.y[s].re * sf);
+    } else {
     mixed.x_re = static_cast<int32_t>(sat(rnd(in.x[s].re * c + in.x[s].im * sn, 8), 14));
     mixed.x_im = static_cast<int32_t>(sat(rnd(in.x[s].im * c - in.x[s].re * sn, 8), 14));
     mixed.y_re = static_cast<int32_t>(sat(rnd(in.y[s].re * c + in.y[s].im * sn, 8), 14));
     mixed.y_im = static_cast<int32_t>(sat(rnd(in.y[s].im * c - in.y[s].re * sn, 8), 14));
+    }
 
     Pair sample = mixed;
     bool present = true;

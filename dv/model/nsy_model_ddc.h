@@ -28,6 +28,9 @@ struct DdcSts {
 
 class Ddc {
  public:
+  // loss budget only: the mixer with exact sine and cosine of the 32-bit phase
+  void set_float(bool on) { float_form_ = on; }
+
   static constexpr unsigned STAGES = 6;
   static constexpr unsigned HALFBAND_TAPS = 15;
   static constexpr int32_t CENTRE = 16384;
@@ -62,6 +65,7 @@ class Ddc {
   uint32_t level() const { return levels_.back().value; }
 
  private:
+  bool float_form_ = false;
   struct Pair {
     int32_t x_re = 0;
     int32_t x_im = 0;

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <complex>
 #include <cstdlib>
 
 #include "nsy_model_math.h"
@@ -282,6 +283,25 @@ void Eq::complete_dd(Adapt& adapt) {
   }
 }
 
+std::array<double, 4> Eq::exact_sums(const std::array<Cplx, WINDOW>& wx, const std::array<Cplx, WINDOW>& wy,
+                                     unsigned k, bool dp) const {
+  const double scale = std::ldexp(1.0, -static_cast<int>(COEF_SHIFT + SUM_SHIFT));
+  std::complex<double> a;
+  std::complex<double> b;
+  for (unsigned tap = 0; tap < TAPS; ++tap) {
+    const std::complex<double> x(wx[2 * k + tap].re, wx[2 * k + tap].im);
+    const std::complex<double> y(wy[2 * k + tap].re, wy[2 * k + tap].im);
+    const auto h = [&](unsigned filter) {
+      return std::complex<double>(taps_[filter][tap].re, taps_[filter][tap].im) * scale;
+    };
+    a += h(HXX) * x;
+    if (!dp) continue;
+    a += h(HXY) * y;
+    b += h(HYX) * x + h(HYY) * y;
+  }
+  return {a.real(), a.imag(), b.real(), b.imag()};
+}
+
 Eq::Window Eq::compute_window(const std::array<Cplx, WINDOW>& wx,
                               const std::array<Cplx, WINDOW>& wy, bool dp) const {
   Window window;
@@ -309,6 +329,16 @@ Eq::Window Eq::compute_window(const std::array<Cplx, WINDOW>& wx,
       sx_im += xy_re * y.im + xy_im * y.re;
       sy_re += yx_re * x.re - yx_im * x.im + yy_re * y.re - yy_im * y.im;
       sy_im += yx_re * x.im + yx_im * x.re + yy_re * y.im + yy_im * y.re;
+    }
+    if (float_form_) {
+      const std::array<double, 4> sums = exact_sums(wx, wy, k, dp);
+      window.a[k].re = static_cast<int16_t>(sat(std::llround(sums[0]), SYM_W));
+      window.a[k].im = static_cast<int16_t>(sat(std::llround(sums[1]), SYM_W));
+      if (dp) {
+        window.b[k].re = static_cast<int16_t>(sat(std::llround(sums[2]), SYM_W));
+        window.b[k].im = static_cast<int16_t>(sat(std::llround(sums[3]), SYM_W));
+      }
+      continue;
     }
     window.a[k].re = static_cast<int16_t>(sat(rnd(sx_re, SUM_SHIFT), SYM_W));
     window.a[k].im = static_cast<int16_t>(sat(rnd(sx_im, SUM_SHIFT), SYM_W));

@@ -61,6 +61,9 @@ struct EqTapRsp {
 
 class Eq {
  public:
+  // loss budget only: the filter takes the whole tap accumulators and rounds its sums once
+  void set_float(bool on) { float_form_ = on; }
+
   static constexpr unsigned TAPS = 7;
   static constexpr unsigned FILTERS = 4;
   static constexpr unsigned WINDOW = 21;
@@ -131,6 +134,7 @@ class Eq {
   int64_t statistic(unsigned row) const { return std::abs(stat_[row][0]) + std::abs(stat_[row][1]); }
 
  private:
+  bool float_form_ = false;
   struct Update {
     long apply_beat = 0;
     long window = 0;
@@ -217,6 +221,8 @@ class Eq {
   Update make_update(const Adapt& adapt, const std::array<int64_t, 2>& er,
                      const std::array<int64_t, 2>& ei) const;
   bool has_update(const Adapt& adapt) const;
+  std::array<double, 4> exact_sums(const std::array<Cplx, WINDOW>& wx, const std::array<Cplx, WINDOW>& wy,
+                                   unsigned k, bool dp) const;
   Window compute_window(const std::array<Cplx, WINDOW>& wx, const std::array<Cplx, WINDOW>& wy,
                         bool dp) const;
 

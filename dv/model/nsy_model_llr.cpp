@@ -262,6 +262,7 @@ void Llr::step(const FrmBeat& accepted, Mode mode, const LlrCfg& cfg, bool erase
     for (unsigned k = 0; k < count; ++k) {
       lane.forced[k] = forced;
       lane.llr[k] = forced ? 0 : llr(rails[k], gain_);
+      if (float_form_ && !forced && lane.llr[k] == 0 && rails[k] != 0) lane.llr[k] = rails[k] > 0 ? 1 : -1;
       sum_abs += static_cast<uint64_t>(std::abs(rails[k]));
       sum_sq += static_cast<uint64_t>(rails[k] * rails[k]);
     }

@@ -77,6 +77,9 @@ class Llr {
   static Gain estimate(uint64_t sum_abs, uint64_t sum_sq, unsigned log2_count, unsigned noise_shift);
   static int8_t llr(int value, const Gain& gain);
 
+  // loss budget only: a decided rail never rounds to a zero LLR
+  void set_float(bool on) { float_form_ = on; }
+
   std::deque<Codeword>& codewords() { return codewords_; }
   std::deque<uint64_t>& codeword_ids() { return codeword_ids_; }
   const LlrEvents& events() const { return events_; }
@@ -87,6 +90,7 @@ class Llr {
   uint16_t snr() const { return gain_.snr; }
 
  private:
+  bool float_form_ = false;
   struct Lane {
     SymClass cls;
     uint32_t pos;

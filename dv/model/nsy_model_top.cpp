@@ -8,6 +8,28 @@ const char* top_unit_name(unsigned unit) {
   return unit < TOP_UNITS ? names[unit] : "none";
 }
 
+bool float_stage_from_name(const std::string& name, FloatStage& stage) {
+  if (name == "none") stage = FloatStage::none;
+  else if (name == "feedback") stage = FloatStage::feedback;
+  else if (name == "ddc") stage = FloatStage::ddc;
+  else if (name == "interpolator") stage = FloatStage::interpolator;
+  else if (name == "equalizer") stage = FloatStage::equalizer;
+  else if (name == "carrier") stage = FloatStage::carrier;
+  else if (name == "llr") stage = FloatStage::llr;
+  else return false;
+  return true;
+}
+
+void Top::set_float(FloatStage stage) {
+  stage_ = stage;
+  ddc_.set_float(stage == FloatStage::ddc);
+  tr_.set_float(stage == FloatStage::interpolator);
+  eq_.set_float(stage == FloatStage::equalizer);
+  cfe_.set_float(stage == FloatStage::carrier);
+  cpe_.set_float(stage == FloatStage::carrier);
+  llr_.set_float(stage == FloatStage::llr);
+}
+
 void Top::reset() {
   ain_.reset();
   ddc_.reset();
@@ -28,6 +50,10 @@ void Top::reset() {
   cfe_marks_.clear();
   cpe_link_.clear();
   fsy_link_.clear();
+  own_amb_ = FsyCpeAmb();
+  own_ref_ = FsyCpeRef();
+  own_map_ = EqMap();
+  own_defer_ = false;
   ain_expected.clear();
   ddc_expected.clear();
   pol_expected.clear();
@@ -98,6 +124,10 @@ void Top::flush_unit(unsigned unit, const TopControls& controls) {
       cpe_expected.clear();
       break;
     case top_fsy:
+      own_amb_ = FsyCpeAmb();
+      own_ref_ = FsyCpeRef();
+      own_map_ = EqMap();
+      own_defer_ = false;
       fsy_.reset();
       fsy_link_.clear();
       fsy_expected.clear();
@@ -171,7 +201,10 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     pol_link_.push_back(smp);
     pol_expected.push_back(smp);
   }
-  tr_.set_defer(controls.tr_defer);
+  // with a floating-point stage the model closes the nsy_fsy feedback itself, one step late,
+  // because the block's map, quadrants and defer zone follow the block's own symbols
+  const bool own = stage_ != FloatStage::none;
+  tr_.set_defer(own ? own_defer_ : controls.tr_defer);
   if (have[top_tr] && !flush[top_tr] && tr_.step(tr_in, mode, controls.tr_cfg, controls.tr_ctl, controls.fade, t2)) {
     tr_link_.push_back(t2);
     tr_expected.push_back(t2);
@@ -181,7 +214,7 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     eq_marks_.push_back(eq_.exchange());
     eq_expected.push_back(sym);
   }
-  eq_.map_cycle(controls.eq_map, input_valid[top_eq] && !flush[top_eq], flush[top_eq]);
+  eq_.map_cycle(own ? own_map_ : controls.eq_map, input_valid[top_eq] && !flush[top_eq], flush[top_eq]);
   eq_.cycle_end(controls.eq_cfe_phase, controls.eq_cpe_phase, controls.eq_tap, flush[top_eq]);
 
   if (have[top_cfe] && !flush[top_cfe]) {
@@ -191,7 +224,7 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     cfe_expected.push_back(out.beat);
   }
 
-  cpe_.cycle(controls.cpe_amb, controls.cpe_ref);
+  cpe_.cycle(own ? own_amb_ : controls.cpe_amb, own ? own_ref_ : controls.cpe_ref);
   if (flush[top_cpe]) flush_unit(top_cpe, controls);
   if (have[top_cpe] && !flush[top_cpe]) {
     bool out_valid = false;
@@ -207,6 +240,10 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
 
   if (have[top_fsy] && !flush[top_fsy]) {
     const Fsy::Step step = fsy_.step(fsy_in, mode, controls.fsy_cfg, controls.fsy_ctl, controls.fade);
+    own_amb_ = step.amb;
+    own_map_ = step.map;
+    own_defer_ = step.defer;
+    own_ref_ = step.report;
     if (step.sts.frame_start) fsy_starts.push_back(step.sts);
     if (step.has_output) {
       fsy_link_.push_back(step.out);

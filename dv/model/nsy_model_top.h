@@ -22,6 +22,13 @@ enum TopUnit : unsigned { top_ain, top_ddc, top_pol, top_tr, top_eq, top_cfe, to
 
 const char* top_unit_name(unsigned unit);
 
+// Stages that the loss budget replaces by their floating-point form, one at a time. The
+// default none is the bit-accurate chain on the block's feedback, and feedback is the
+// bit-accurate chain that closes the nsy_fsy feedback itself, as every other stage does.
+enum class FloatStage : unsigned { none, feedback, ddc, interpolator, equalizer, carrier, llr };
+
+bool float_stage_from_name(const std::string& name, FloatStage& stage);
+
 // settings and controls present at the unit ports in one clock cycle
 struct TopControls {
   Mode mode = Mode::sp_bpsk;
@@ -63,6 +70,9 @@ class Top {
   Top() { reset(); }
 
   void reset();
+
+  // loss budget only
+  void set_float(FloatStage stage);
 
   // one clock cycle, with the input valid of every unit in that cycle
   void cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& input_valid, const AdcBeat& adc);
@@ -120,6 +130,11 @@ class Top {
 
   uint64_t cycle_ = 0;
   unsigned starved_unit_ = TOP_UNITS;
+  FloatStage stage_ = FloatStage::none;
+  FsyCpeAmb own_amb_;
+  FsyCpeRef own_ref_;
+  EqMap own_map_;
+  bool own_defer_ = false;
   std::string starved_text_;
 };
 

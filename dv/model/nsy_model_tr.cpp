@@ -1,6 +1,7 @@
 #include "nsy_model_tr.h"
 
 #include <algorithm>
+#include <cmath>
 
 #include "nsy_model_math.h"
 
@@ -75,6 +76,13 @@ int16_t Tr::interpolate(int32_t xm, int32_t x0, int32_t x1, int32_t x2, uint16_t
   const int64_t h2 = rnd((d2 + h3) * mu, 16);
   const int64_t h1 = rnd((d1 + h2) * mu, 16);
   return static_cast<int16_t>(sat(x0 + rnd(h1 * 10923, 16), SMP_W));
+}
+
+int16_t Tr::interpolate_float(int32_t xm, int32_t x0, int32_t x1, int32_t x2, uint16_t mu) {
+  const double m = std::ldexp(static_cast<double>(mu), -16);
+  const double value = -m * (m - 1.0) * (m - 2.0) / 6.0 * xm + (m + 1.0) * (m - 1.0) * (m - 2.0) / 2.0 * x0 -
+                       (m + 1.0) * m * (m - 2.0) / 2.0 * x1 + (m + 1.0) * m * (m - 1.0) / 6.0 * x2;
+  return static_cast<int16_t>(sat(std::llround(value), SMP_W));
 }
 
 void Tr::gate(std::vector<Slot>& slots, std::vector<Slot>& survivors) {
@@ -294,10 +302,14 @@ bool Tr::step(const SmpBeat& in, Mode mode, const TrCfg& cfg, const TrCtl& ctl, 
       const unsigned base = pos.base[k];
       const uint16_t mu = pos.mu[k];
       Slot slot;
-      slot.x.re = interpolate(wx[base].re, wx[base + 1].re, wx[base + 2].re, wx[base + 3].re, mu);
-      slot.x.im = interpolate(wx[base].im, wx[base + 1].im, wx[base + 2].im, wx[base + 3].im, mu);
-      slot.y.re = interpolate(wy[base].re, wy[base + 1].re, wy[base + 2].re, wy[base + 3].re, mu);
-      slot.y.im = interpolate(wy[base].im, wy[base + 1].im, wy[base + 2].im, wy[base + 3].im, mu);
+      slot.x.re = (float_form_ ? interpolate_float : interpolate)(wx[base].re, wx[base + 1].re, wx[base + 2].re,
+                                                              wx[base + 3].re, mu);
+      slot.x.im = (float_form_ ? interpolate_float : interpolate)(wx[base].im, wx[base + 1].im, wx[base + 2].im,
+                                                              wx[base + 3].im, mu);
+      slot.y.re = (float_form_ ? interpolate_float : interpolate)(wy[base].re, wy[base + 1].re, wy[base + 2].re,
+                                                              wy[base + 3].re, mu);
+      slot.y.im = (float_form_ ? interpolate_float : interpolate)(wy[base].im, wy[base + 1].im, wy[base + 2].im,
+                                                              wy[base + 3].im, mu);
       slot.centre = pos.centre0 ? (k % 2 == 0) : (k % 2 == 1);
       const Input& holder = base == 15 ? second : first;
       slot.didx = holder.beat.side.didx;

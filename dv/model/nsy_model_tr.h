@@ -37,6 +37,9 @@ struct TrSts {
 
 class Tr {
  public:
+  // loss budget only: the cubic Lagrange interpolation in floating point, rounded once
+  void set_float(bool on) { float_form_ = on; }
+
   static constexpr unsigned MAX_OUTPUTS = 17;
   static constexpr unsigned LOOP_DELAY = 20;
   static constexpr unsigned GATE_DELAY = 14;
@@ -87,6 +90,7 @@ class Tr {
 
   static Positions positions(uint32_t phase, uint64_t advance, uint32_t step_recip);
   static int16_t interpolate(int32_t xm, int32_t x0, int32_t x1, int32_t x2, uint16_t mu);
+  static int16_t interpolate_float(int32_t xm, int32_t x0, int32_t x1, int32_t x2, uint16_t mu);
 
   int32_t integrator() const { return integrator_; }
   uint32_t phase() const { return phase_; }
@@ -98,6 +102,7 @@ class Tr {
   unsigned fill() const { return fill_; }
 
  private:
+  bool float_form_ = false;
   struct Input {
     SmpBeat beat;
     bool fade = false;

@@ -65,6 +65,9 @@ struct ChainSetup {
   uint32_t freq_thresh = 0xffff;
   uint32_t vv_thresh = 0x200;
   uint64_t seed = 1;
+  // loss budget: decisions taken from the model chain, with one stage in floating point
+  bool budget = false;
+  FloatStage float_stage = FloatStage::none;
 };
 
 int64_t to_signed(uint64_t value, unsigned width) {
@@ -104,6 +107,7 @@ class Chain {
         llr_board_("nsy_llr") {
     bench_.set_driver([this] { drive(); });
     bench_.set_monitor([this] { monitor(); });
+    model_.set_float(setup.float_stage);
   }
 
   // mode and settings through the register map, applied by a retune
@@ -435,7 +439,12 @@ class Chain {
       return;
     }
 
-    // rtl unit outputs against the model beats already produced
+    // rtl unit outputs against the model beats already produced, except in the loss budget,
+    // where a floating-point stage makes the model depart from the block on purpose
+    if (setup_.budget) {
+      model_cycle();
+      return;
+    }
     seen(ain_board_, model_.ain_expected, PROBE(ain_valid), PROBE(ain_beat));
     seen(ddc_board_, model_.ddc_expected, PROBE(ddc_valid), PROBE(ddc_beat));
     seen(pol_board_, model_.pol_expected, PROBE(pol_valid), PROBE(pol_beat));
@@ -448,6 +457,10 @@ class Chain {
     seen(cpe_board_, model_.cpe_expected, PROBE(cpe_valid), PROBE(cpe_beat));
     seen(fsy_board_, model_.fsy_expected, PROBE(fsy_valid), PROBE(fsy_beat));
 
+    model_cycle();
+  }
+
+  void model_cycle() {
     std::array<bool, TOP_UNITS> input_valid{};
     input_valid[top_ain] = top_.adc_valid;
     input_valid[top_ddc] = PROBE(ain_valid);
@@ -522,7 +535,7 @@ class Chain {
     if (dropped && frame_offset_valid_) cw_index_ = best_index(cw, fnum);
     const uint32_t index = cw_index_++;
 
-    if (setup_.compare_models) compare_codeword(cw);
+    if (setup_.compare_models && !setup_.budget) compare_codeword(cw);
 
     // hard decisions of the non-erased LLRs against the transmitted bits
     // steady tracking: in SUP_TRACK and at least settle_frames_ frames after the first frame
@@ -537,6 +550,12 @@ class Chain {
     std::vector<int> llrs;
     for (const LlrBeat& beat : cw)
       for (int8_t llr : beat.llr) llrs.push_back(llr);
+    if (setup_.budget && frame_offset_valid_) {
+      // the model codeword of the same frame in delivery order stands in for the block's
+      if (!model_codeword(fnum, llrs)) return;
+      const long frame = static_cast<long>(fnum) + frame_offset_;
+      if (frame >= 0) resolve_model(llrs, static_cast<uint32_t>(frame), index);
+    }
     delivered_.push_back({fnum, index, llrs, bench_.cycle(), tracking, numbering_broken_});
     if (!frame_offset_valid_) {
       long best_errors = -1;
@@ -563,6 +582,86 @@ class Chain {
     }
     check_bits(fnum, index, llrs, tracking);
   }
+
+  bool model_codeword(uint32_t fnum, std::vector<int>& llrs) {
+    std::deque<Codeword>& reference = model_.codewords();
+    while (!reference.empty() && reference.front().front().fnum != fnum &&
+           static_cast<int32_t>(reference.front().front().fnum - fnum) < 0)
+      reference.pop_front();
+    if (reference.empty() || reference.front().front().fnum != fnum) {
+      ++budget_missing_;
+      return false;
+    }
+    llrs.clear();
+    for (const LlrBeat& beat : reference.front())
+      for (int8_t llr : beat.llr) llrs.push_back(llr);
+    reference.pop_front();
+    return true;
+  }
+
+  // The quadrant of each stream and the stream order come from the block, through nsy_fsy,
+  // and do not follow a model whose carrier phase or polarization settled on another of the
+  // equivalent solutions, so the model codeword takes the one with the fewest errors.
+  void resolve_model(std::vector<int>& llrs, uint32_t frame, uint32_t index) const {
+    if (frame >= tx_.frames_started() || index >= tx_.codewords_per_frame(kCodeword)) return;
+    if (tx_.frame_bits(frame).size() < (index + 1) * static_cast<size_t>(kCodeword)) return;
+    const std::vector<uint8_t> bits = tx_.codeword_bits(frame, kCodeword, index);
+    const bool qpsk = nsy_env::is_qpsk(setup_.mode);
+    const unsigned streams = nsy_env::bits_per_symbol_time(setup_.mode) / (qpsk ? 2u : 1u);
+    const unsigned rails = qpsk ? 2u : 1u;
+    const unsigned group = streams * rails;
+    const size_t symbols = std::min(llrs.size(), bits.size()) / group;
+    // rails of stream s turned by q quarter turns (a half turn in BPSK)
+    const auto turned = [&](const std::vector<int>& source, size_t symbol, unsigned stream, unsigned q,
+                            unsigned rail) {
+      const size_t base = symbol * group + stream * rails;
+      if (!qpsk) return q % 2 ? -source[base] : source[base];
+      const int re = source[base];
+      const int im = source[base + 1];
+      const int values[4][2] = {{re, im}, {-im, re}, {-re, -im}, {im, -re}};
+      return values[q % 4][rail];
+    };
+    const unsigned turns = qpsk ? 4u : 2u;
+    std::vector<int> best = llrs;
+    long best_errors = -1;
+    for (unsigned order = 0; order < streams; ++order) {
+      std::vector<int> candidate = llrs;
+      for (unsigned stream = 0; stream < streams; ++stream) {
+        const unsigned from = (stream + order) % streams;
+        long fewest = -1;
+        unsigned chosen = 0;
+        for (unsigned q = 0; q < turns; ++q) {
+          long errors = 0;
+          for (size_t symbol = 0; symbol < symbols; ++symbol)
+            for (unsigned rail = 0; rail < rails; ++rail) {
+              const int llr = turned(llrs, symbol, from, q, rail);
+              errors += llr != 0 && (llr < 0) != (bits[symbol * group + stream * rails + rail] != 0);
+            }
+          if (fewest < 0 || errors < fewest) {
+            fewest = errors;
+            chosen = q;
+          }
+        }
+        for (size_t symbol = 0; symbol < symbols; ++symbol)
+          for (unsigned rail = 0; rail < rails; ++rail)
+            candidate[symbol * group + stream * rails + rail] = turned(llrs, symbol, from, chosen, rail);
+      }
+      long errors = 0;
+      for (size_t i = 0; i < symbols * group; ++i)
+        errors += candidate[i] != 0 && (candidate[i] < 0) != (bits[i] != 0);
+      if (best_errors < 0 || errors < best_errors) {
+        best_errors = errors;
+        best = candidate;
+      }
+    }
+    llrs = best;
+  }
+
+ public:
+  long budget_missing() const { return budget_missing_; }
+
+ private:
+  long budget_missing_ = 0;
 
   uint32_t best_index(const Codeword& cw, uint32_t fnum) const {
     std::vector<int> llrs;
@@ -983,10 +1082,22 @@ int run_chain(uint64_t seed) {
 
 // BER of the hard decisions in steady tracking:
 // ber SEED ESN0_DB MIN_ERRORS MAX_BITS MAX_CYCLES SETTLE_FRAMES [dp-qpsk]
+// The loss budget counts the decisions of the model chain beside the block instead, with one
+// stage in floating point (none, feedback, ddc, interpolator, equalizer, carrier or llr):
+// budget SEED ESN0_DB MIN_ERRORS MAX_BITS MAX_CYCLES SETTLE_FRAMES sp-bpsk|dp-qpsk STAGE
 int run_ber(int argc, char** argv) {
   Score score;
   ChainSetup setup;
   setup.compare_models = false;
+  const bool budget = std::string(argv[1]) == "budget";
+  if (budget) {
+    setup.compare_models = true;
+    setup.budget = true;
+    if (argc < 10 || !float_stage_from_name(argv[9], setup.float_stage)) {
+      std::printf("FAIL: budget needs a stage: none, feedback, ddc, interpolator, equalizer, carrier or llr\n");
+      return 1;
+    }
+  }
   setup.seed = argc > 2 ? std::strtoull(argv[2], nullptr, 0) : 1;
   overrides(setup);
   setup.esn0_db = argc > 3 ? std::atof(argv[3]) : 7.0;
@@ -1006,7 +1117,7 @@ int run_ber(int argc, char** argv) {
   bench.top().rst_n = 1;
   score.check(chain.program(), "APB programming of mode and settings");
   const uint32_t eq = chain.read(NSY_EQ_OFFSET);
-  std::printf("ber eq 0x%08x dd_lms %u\n", eq, (eq & NSY_EQ_DD_LMS_MASK) >> NSY_EQ_DD_LMS_SHIFT);
+  std::printf("%s eq 0x%08x dd_lms %u\n", argv[1], eq, (eq & NSY_EQ_DD_LMS_MASK) >> NSY_EQ_DD_LMS_SHIFT);
   chain.settle_frames(settle);
   chain.stop_at(min_errors, max_bits);
   chain.report_every(50000);
@@ -1015,10 +1126,18 @@ int run_ber(int argc, char** argv) {
   // in steady tracking only, a zero LLR counted as half an error
   const long bits = chain.track_bits() + chain.track_zeros();
   const double errors = static_cast<double>(chain.track_errors()) + 0.5 * static_cast<double>(chain.track_zeros());
-  std::printf("ber esn0_db %.3f bits %ld errors %.1f zero_llrs %ld ber %.6e cycles %llu\n", setup.esn0_db, bits, errors,
-              chain.track_zeros(), bits ? errors / static_cast<double>(bits) : 1.0,
+  std::printf("%s esn0_db %.3f bits %ld errors %.1f zero_llrs %ld ber %.6e cycles %llu\n", argv[1], setup.esn0_db, bits,
+              errors, chain.track_zeros(), bits ? errors / static_cast<double>(bits) : 1.0,
               static_cast<unsigned long long>(bench.cycle()));
   score.check(bits > 0, "hard decisions compared in SUP_TRACK");
+  if (budget) {
+    char text[160];
+    std::snprintf(text, sizeof(text), "model chain: %ld delivered codewords without a model codeword of their frame",
+                  chain.budget_missing());
+    std::printf("     %s\n", text);
+    if (setup.float_stage == FloatStage::none) score.check(chain.budget_missing() == 0, text);
+    if (chain.model().starved()) std::printf("     model chain: %s\n", chain.model().starved_text().c_str());
+  }
   return score.finish();
 }
 

@@ -336,7 +336,7 @@ int main(int argc, char** argv) {
   uint64_t seed = argc > 2 ? std::strtoull(argv[2], nullptr, 0) : 1;
   if (test == "reset") return run_reset(seed);
   if (test == "chain") return run_chain(seed);
-  if (test == "ber") return run_ber(argc, argv);
+  if (test == "ber" || test == "budget") return run_ber(argc, argv);
   if (test == "registers") return run_registers(seed);
   if (test == "fade") return run_fade(seed, false, 20e-6, 0.0);
   if (test == "fade-pilot") return run_fade(seed, true, 20e-6, 0.0);
