@@ -342,8 +342,8 @@ B >> 4 is at least the sum of the block before it, that is when the
 dispersion fell by less than about a sixteenth over the block, and false
 otherwise. The completed sum is kept for the next comparison. The flag is
 therefore false until two blocks have been counted after a flush, and it
-holds the outcome of the newest comparison. The block counter, both sums and the flag are cleared
-while the state register holds ``SUP_IDLE``.
+holds the outcome of the newest comparison. The block counter, both sums and
+the flag are cleared while the state register holds ``SUP_IDLE``.
 
 A block of 1,024 ticks holds about 700 dispersion samples at 2.88 samples
 per symbol. By estimate the sample of one lane has a relative spread of
@@ -358,6 +358,12 @@ fall at all held SP-BPSK in ``SUP_FRAME`` for over 18,000 clocks in
 percent per block. The wait is counted by the frame step timer, so
 ``frame_timeout`` must leave room for it. A return from ``SUP_HOLDOVER``
 does not wait.
+
+The test suits the CMA acquisition step, which holds until the DD start with
+``EQ.DD_LMS`` set. At the smaller CMA tracking step, which follows carrier
+lock with the bit clear, a QPSK equalizer that is still converging can lose
+less than a sixteenth of its dispersion per block, so the wait can end
+before it has settled (known issues).
 
 Control timing
 ~~~~~~~~~~~~~~
