@@ -15,38 +15,33 @@ Missed targets and failing tests
 
    * - Item
      - Reason
-   * - Acceptance 1, DP-QPSK loss (``make accept ACCEPT_ONLY=dp-qpsk``)
-     - In the full mode the RTL gave BER 5.1·10^-3 at Es/N0 10 dB,
-       3.1·10^-3 at 10.5 dB, 1.9·10^-3 at 11 dB, 1.4·10^-3 at 11.5 dB and
-       6.0·10^-4 at 12 dB, each over at least 111 errors. BER 10^-3 falls at
-       11.69 dB, a loss of 1.89 dB against the 1.5 dB target. It was 2.82 dB
-       (short mode) and 2.56 dB (full mode) before the ``nsy_cfe`` estimator
-       took its value from the one-beat differential, and 1.76 dB in the
-       short mode on an intermediate revision of that estimator. The QPSK
-       errors shortly after lock (row below) are one likely part of the
-       rest.
    * - QPSK errors shortly after lock (``test-top-sweep-alias``,
        ``test-top-dp-swap``, ``test-top-dp-offset``)
      - The six frames that these tests count from the second whole frame in
-       SUP_TRACK have BER 4.4·10^-3 (SP-QPSK at Rs/5), 1.8·10^-3 (DP-QPSK,
-       swapped streams) and 6.3·10^-3 (DP-QPSK, Y one symbol after X), against
-       10^-3, with no misframed codeword. In ``test-top-sweep-alias`` and
-       ``-dp-offset`` the errors are spread over the codewords at 1 to 5 per
-       codeword and ``nsy_cpe`` flags no slip in that span. In the
-       ``test-top-sweep-alias`` setup, run before the magnitude test of
-       ``nsy_cfe`` was added, the BER was 3.2·10^-3 with the carrier
-       at Rs/16, 3.3·10^-3 with zero linewidth, 9.3·10^-4 at Es/N0 14 dB and
-       zero at 20 dB, so they are not caused by carrier tracking. The
-       ``ber`` mode of the top binary at 12 dB (DP-QPSK, seed 3, before the
-       magnitude test of ``nsy_cfe`` was added) gave 1.5·10^-3 counted from
-       the second frame in SUP_TRACK and 4.3·10^-4 from the twentieth, so a
-       loop that is still settling after lock is the likely cause. With the
-       final RTL and ``NSY_CHAIN_TRACE`` set, the run from the twentieth
-       frame gave 4.5·10^-4, and the dispersion of the ``nsy_eq`` output
-       (E|y|^4 / (E|y|^2)^2) was 1.27 at cycle 2,560 and 1.19 at cycle 4,608, and 1.13 to 1.15 from
-       cycle 10,000 on, where QPSK at 12 dB without distortion gives 1.115.
-       This points at the equalizer still converging in the first frames of
-       SUP_TRACK, which has not been confirmed.
+       SUP_TRACK have BER 2.1·10^-3 (SP-QPSK at Rs/5), 1.4·10^-3 (DP-QPSK,
+       swapped streams) and 6.3·10^-3 (DP-QPSK, Y one symbol after X) with
+       CMA equalizer tracking, the reset value of ``EQ``, against the bound
+       of the 1.5 dB loss target. The cause is the equalizer still converging
+       in the first frames of SUP_TRACK: counted from the 16th frame in
+       SUP_TRACK the DP-QPSK BER at Es/N0 11 dB was 1.3·10^-3, from the 60th
+       7.7·10^-4 and from the 250th 6.5·10^-4 (``ber`` mode of the harness,
+       run by hand before the settle wait). ``SUP_FRAME`` now waits for the dispersion to level off
+       (nsy_sup chapter), but at the CMA tracking step the dispersion falls
+       by less than a sixteenth per block of 1,024 ticks while it is still
+       converging, so the wait ends at once in these three runs. With
+       ``EQ.DD_LMS`` set (``NSY_CHAIN_EQ`` 0x10070005), where the equalizer
+       keeps its CMA acquisition step until the DD start, the three pass with
+       BER 5.2·10^-4, 3.9·10^-4 and 1.9·10^-4, and ``test-top-dp-bpsk-mixed``
+       passes, but ``test-top-nco-handover`` fails with the ``nsy_cfe``
+       frequency 0.0555 cycles per symbol after the first handover step
+       against 0.0469. That run was not made without the settle wait. Two other forms were run and
+       dropped. Blocks of 2,048 ticks passed the three with CMA tracking
+       (5.0·10^-4, 8.0·10^-4, 2.3·10^-4), but delayed SUP_TRACK past the end
+       of ``test-top-doppler`` and past the 400,000 clocks of
+       ``test-top-stamp-d64-narrow``, which then failed. Keeping the CMA
+       acquisition setting until SUP_TRACK passed the three and those two,
+       but ``test-top-nco-handover`` then saw a frame of one codeword in
+       SUP_FRAME and ``test-top-dp-bpsk-mixed`` a BER of 5.2·10^-2.
    * - ``test-top-fade-doppler``
      - On a carrier ramp of 2.5·10^-7 cycles per symbol squared the BER over
        the decisions due one pilot interval after the two fades is
@@ -58,10 +53,13 @@ Missed targets and failing tests
        changed the acquisition of this run.
    * - ``test-top-chain`` sees one decision error
      - Every unit's output matches its model over both acquisitions, and one
-       hard decision of 67,105 is wrong at Es/N0 12 dB, in a codeword
-       delivered in SUP_TRACK (run with the gear steps of the nsy_tr chapter
-       and a model that follows them; before them it was one of 67,016, in
-       SUP_FRAME). The test requires zero. At 12 dB theory gives
+       hard decision of 67,105 is wrong at Es/N0 12 dB. It lies in frame 2,
+       which is now delivered in SUP_FRAME because SUP_TRACK
+       waits for the equalizer to settle (nsy_sup chapter), so the 55,552
+       decisions in SUP_TRACK of the first acquisition have no error. Before
+       the settle wait the same codeword was delivered in SUP_TRACK (run with
+       the gear steps of the nsy_tr chapter and a model that follows them;
+       before them it was one of 67,016, in SUP_FRAME). The test requires zero. At 12 dB theory gives
        about 10^-8, so the error comes from the implementation (clipping of
        the T/2 rails at the reset AGC target is one candidate).
    * - No filter ahead of the T/2 resampling
@@ -94,7 +92,10 @@ Missed targets and failing tests
        symbol (row above), within what the noise folding costs, but 5 errors
        in 2,293 are far more than a 1 dB loss gives at 12 dB, and their cause
        has not been found. The run is short, so the loop has not reached the
-       tracking gear in SUP_TRACK.
+       tracking gear in SUP_TRACK. With the equalizer settle
+       wait of ``SUP_FRAME`` the run ends before any decision is delivered in
+       SUP_TRACK (7 of 11,764 decisions wrong in all), so the test fails on
+       its count of decisions in SUP_TRACK.
    * - ``test-top-range-retune``
      - 1 decision error in 12,086 hard decisions in SUP_TRACK, where the
        test requires none, in a codeword delivered shortly before the
@@ -102,7 +103,11 @@ Missed targets and failing tests
        chapter it was 19, 18 of them in the first codeword after the retune
        of the frame length, while the timing loop worked off the frequency
        error that the acquisition gear left. The codeword rules, the cut
-       codewords and the frame numbering pass.
+       codewords and the frame numbering pass. With the equalizer settle wait
+       of ``SUP_FRAME`` the test passes, but only because the run ends before
+       SUP_TRACK after the retune of the frame length (0 decisions there) and
+       the 2 decision errors of the run are delivered in SUP_FRAME, so its
+       zero-error check no longer covers the frames after that retune.
    * - Laser phase noise at low symbol rates (``test-top-range-dec64``,
        ``test-top-stamp-d64``)
      - The range tests use 2 x 300 kHz at every rate. At 28.125 MBaud that

@@ -246,6 +246,12 @@ Test targets
        (fade recovery). ``ACCEPT_MODE=short`` runs fewer points and bits,
        ``ACCEPT_ONLY`` (``sp-bpsk``, ``dp-qpsk`` or ``fade``) runs one part,
        and ``ACCEPT_EQ=dd`` runs the RTL with DD-LMS equalizer tracking.
+   * - ``accept-budget``
+     - outside CI
+     - The loss budget of acceptance 1 (see Loss budget). ``BUDGET_ONLY``
+       (``sp-bpsk`` or ``dp-qpsk``) runs one mode, ``BUDGET_STAGES`` selects
+       the stages and ``BUDGET_JOBS`` the number of sweeps run at once
+       (2 by default).
    * - ``test-top-stamp-d1``, ``test-top-stamp-d64``,
        ``test-top-stamp-d64-narrow``
      - CI
@@ -723,6 +729,138 @@ miss.
 
 Every miss is printed.
 
+Loss budget
+~~~~~~~~~~~
+
+``make accept-budget`` (``dv/accept/nsy_budget.py``) charges the
+acceptance 1 loss to its causes. It runs the ``budget`` mode of the harness,
+which acquires and counts as the ``ber`` mode with the same channel, seed,
+grid rule and 100 errors, but runs the unit models beside the block and
+takes the decisions of every counted codeword from the model chain (the model
+codeword of the same frame, in delivery order). The models take the controls
+of nsy_sup and nsy_csr from the block, as in the chain test. With every
+stage bit-accurate and the cross-unit feedback of the block (``none``) the
+model codewords equal the block's, so that row repeats the RTL figure, and
+the harness fails it when a delivered codeword has no model codeword. Each
+stage row replaces one stage by its floating-point form through a switch in
+its model, which is off by default and leaves the bit-accurate behaviour
+untouched. A model chain that departs from the block can settle on another
+carrier quadrant, stream order or frame position than the block, so in the
+stage rows the nsy_fsy model feeds its own map, quadrant hand-over, pilot
+reports and defer zone to the models, one step later than the block does,
+and every model codeword is scored with the quadrant per stream and the
+stream order that give the fewest errors against the transmitted bits. The
+``feedback`` row runs the bit-accurate chain in the same way and is the
+reference of the stage rows. A point at which a delivered codeword has no
+model codeword of its frame is reported as not measured and listed as a
+miss, and the target then fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Stage
+     - Floating-point form
+   * - ``feedback``
+     - None, the bit-accurate chain on its own nsy_fsy feedback.
+   * - ``ddc``
+     - The front mixer of nsy_ddc with the exact cosine and sine of its
+       32-bit phase, rounded once, instead of the 1,024-entry table. At
+       D = 1 no halfband stage runs.
+   * - ``interpolator``
+     - The cubic Lagrange interpolation of nsy_tr in floating point at the
+       16-bit mu, rounded once, instead of the Farrow structure with its
+       rounded products.
+   * - ``equalizer``
+     - The nsy_eq filter sums from the whole 24-bit tap accumulators,
+       rounded once, instead of the truncated 12-bit coefficients.
+   * - ``carrier``
+     - nsy_cfe and nsy_cpe with exact m-th powers, angles from ``atan2`` and
+       derotation by the exact phase, instead of the rounded powers, the
+       CORDIC and the 10-bit sine table.
+   * - ``llr``
+     - No decided rail gives a zero LLR (a zero counts as half an error).
+   * - ``late``
+     - The bit-accurate chain counted from the 64th frame in SUP_TRACK
+       instead of the 16th, the part of the loss that still settles.
+
+Converter and AGC quantization and the resampling to T/2 have no row. The
+8-bit converter words and the 10-bit rails are the beat formats between the
+units, so a model stage cannot pass a floating-point value across them, and
+the converter words are quantized in the channel emulator. The resampling
+loss is that of the missing filter ahead of nsy_tr (known issues, where
+model runs put it at about 0.37 dB of the SP-BPSK loss). Equalizer
+misadjustment is measured through the tracking setting, CMA against DD-LMS
+(``ACCEPT_EQ=dd``), and through the ``late`` row.
+
+The budget below comes from one ``make accept-budget`` run (CMA equalizer
+tracking, seed 21) on the revision with the equalizer settle wait. Each
+figure is the Es/N0 at BER 10^-3, its loss against theory and its change
+against the row it replaces, ``feedback`` for the stage rows and ``none``
+for ``late``. A bracketing point of 100 to 120 errors leaves each crossing
+uncertain by about 0.1 dB, which is more than any stage row moves. In DP-QPSK
+the model's own frame numbers departed from the block's at one point of the
+``ddc`` row, two of ``interpolator`` and ``equalizer`` and three of
+``carrier``. Those points are not measured, and the crossing is taken
+between the nearest measured points around 10^-3, up to 1.5 dB apart. The
+DP-QPSK point at 9.5 dB lost lock in the block (BER 0.2) and brackets
+nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Row
+     - SP-BPSK, Es/N0, loss, change
+     - DP-QPSK, Es/N0, loss, change
+     - Make target
+   * - ``none``
+     - 7.55 dB, 0.76 dB
+     - 11.18 dB, 1.38 dB
+     - ``make accept-budget``
+   * - ``feedback``
+     - 7.55 dB, 0.76 dB, +0.00 dB
+     - 11.18 dB, 1.38 dB, +0.00 dB
+     - ``make accept-budget``
+   * - ``ddc``
+     - 7.54 dB, 0.75 dB, -0.01 dB
+     - 11.20 dB, 1.40 dB, +0.02 dB
+     - ``make accept-budget``
+   * - ``interpolator``
+     - 7.55 dB, 0.76 dB, -0.00 dB
+     - 11.14 dB, 1.34 dB, -0.04 dB
+     - ``make accept-budget``
+   * - ``equalizer``
+     - 7.56 dB, 0.77 dB, +0.00 dB
+     - 11.26 dB, 1.46 dB, +0.08 dB
+     - ``make accept-budget``
+   * - ``carrier``
+     - 7.55 dB, 0.76 dB, -0.00 dB
+     - 11.17 dB, 1.37 dB, -0.02 dB
+     - ``make accept-budget``
+   * - ``llr``
+     - 7.57 dB, 0.78 dB, +0.02 dB
+     - 11.22 dB, 1.42 dB, +0.04 dB
+     - ``make accept-budget``
+   * - ``late``
+     - 7.48 dB, 0.69 dB, -0.07 dB
+     - 10.82 dB, 1.02 dB, -0.36 dB
+     - ``make accept-budget``
+
+No quantization stage that the models can replace carries a measurable part
+of the loss. The largest part of the DP-QPSK loss that the budget finds is
+the equalizer still converging after the 16th frame in SUP_TRACK (0.36 dB,
+``late``), and with it the equalizer tracking setting. Before the settle wait
+of ``SUP_FRAME`` the same acceptance gave 1.89 dB, and with DD-LMS tracking
+it gives 1.08 dB against 1.38 dB with CMA tracking (``make accept
+ACCEPT_ONLY=dp-qpsk`` with and without ``ACCEPT_EQ=dd``, Results). The rest,
+about 1.0 dB in DP-QPSK and 0.7 dB in SP-BPSK, lies in the algorithms that
+the floating-point forms keep (equalizer misadjustment at its steps, carrier
+and timing estimation), in the 8-bit converter words and 10-bit rails, and
+in the resampling to T/2, none of which this budget separates. The
+floating-point chain of acceptance 1, with an 11-tap equalizer and its own
+estimators, reaches 0.26 dB in SP-BPSK.
+
 Unit tests and mutants
 ----------------------
 
@@ -773,8 +911,9 @@ figures come from ``make accept``.
        ``cmp-cpe`` (79, with the per-lane stream state and the window length
        taken per beat), ``cmp-eq`` (217, with the exchange mark),
        ``cmp-fsy`` (161), ``cmp-csr`` (31, with the symbol capture tap and the
-       hold at a reserved tap), ``cmp-front`` (12), ``test-sup`` (35,139,
-       with the handover and the DD-LMS start), ``test-csr`` (89,073) and
+       hold at a reserved tap), ``cmp-front`` (12), ``test-sup`` (29,071,
+       with the handover, the DD-LMS start and the equalizer settle wait),
+       ``test-csr`` (89,073) and
        ``test-tr-gate`` (9,333,237).
    * - Top-level tests in CI
      - Pass, with every unit model comparison: ``test-top-reset``, the fade
@@ -790,8 +929,9 @@ figures come from ``make accept``.
        ``-stamp-d64-narrow``, ``test-top-range-stamps-d1`` and ``-d64``, and
        the slip-gate tests ``test-top-range-slip-fast`` and ``-slip-slow``.
        Fail, listed as known issues: ``test-top-chain`` (one decision error
-       in 67,105), ``test-top-sweep-alias``, ``test-top-dp-swap`` and
-       ``-dp-offset`` (QPSK errors shortly after lock),
+       in 67,105, delivered in SUP_FRAME), ``test-top-sweep-alias``,
+       ``test-top-dp-swap`` and ``-dp-offset`` (QPSK errors shortly after
+       lock with CMA equalizer tracking),
        ``test-top-fade-doppler``, ``test-top-range-wrap`` (5 of 2,293),
        ``test-top-range-retune`` (1 of 12,086), ``test-top-range-dec64`` and
        ``test-top-stamp-d64`` (laser phase noise at 28.125 MBaud).
@@ -828,15 +968,29 @@ figures come from ``make accept``.
    * - ``make accept`` (full, all parts)
      - Acceptance 1: SP-BPSK meets the loss target with CMA equalizer
        tracking in the RTL and in the floating-point chain (table below).
-       DP-QPSK gives BER 5.1·10^-3 at 10 dB, 3.1·10^-3 at 10.5 dB,
-       1.9·10^-3 at 11 dB, 1.4·10^-3 at 11.5 dB and 6.0·10^-4 at 12 dB, each
-       over at least 111 errors. Es/N0 at 10^-3 is 11.69 dB, a loss of
-       1.89 dB against the 1.5 dB target: missed. Acceptance 2, 10 dB fades
+       DP-QPSK gave 1.89 dB before the equalizer settle wait of
+       ``SUP_FRAME`` (missed); see ``make accept ACCEPT_ONLY=dp-qpsk`` below
+       for the figure with it. Acceptance 2, 10 dB fades
        from Es/N0 10.70 dB (3 dB above the RTL's BER 10^-3 point measured in
        the same run): the 20 µs fade recovers after 512 symbols with a BER of
        8.1·10^-5 and the 200 µs fade after 512 symbols with 1.6·10^-4, both
        from 8,256 symbols after the fade, no misframed codeword and no
        numbering error: met. Acceptance 3: table below.
+   * - ``make accept ACCEPT_ONLY=dp-qpsk``
+     - With the equalizer settle wait of ``SUP_FRAME`` and CMA equalizer
+       tracking, the RTL BER is 3.97·10^-3 at 10 dB, 2.49·10^-3 at 10.5 dB,
+       1.28·10^-3 at 11 dB and 6.44·10^-4 at 11.5 dB, each over at least 110
+       errors. Es/N0 at 10^-3 is 11.18 dB, a loss of 1.38 dB against the
+       1.5 dB target: met. With ``ACCEPT_EQ=dd`` it is 2.14·10^-3 at 10 dB,
+       1.77·10^-3 at 10.5 dB and 8.29·10^-4 at 11 dB, 10.88 dB at 10^-3, a
+       loss of 1.08 dB: met.
+   * - ``make accept ACCEPT_ONLY=sp-bpsk``
+     - With the equalizer settle wait, the RTL BER is 1.86·10^-3 at 7.0 dB,
+       1.09·10^-3 at 7.5 dB and 4.89·10^-4 at 8.0 dB, 7.55 dB at 10^-3, a
+       loss of 0.76 dB against the 1.0 dB target: met. The floating-point
+       chain gives 7.05 dB, 0.26 dB, as in the table below, which holds the
+       RTL figure of the full run before the settle wait. Acceptance 2 and 3
+       have not been run with the settle wait.
    * - ``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept``
      - With DD-LMS equalizer tracking (``EQ`` read back as 0x10070005 in
        every run), started by ``nsy_sup`` after the carrier tracking gear

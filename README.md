@@ -55,6 +55,7 @@ Python 3 with NumPy and SciPy.
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, for the units listed in `dv/mutants/enabled.txt` |
 | `make prove-mutants` | equivalence proofs of the mutants in `dv/mutants/equivalent.txt` (not run in CI) |
 | `make accept` | acceptances 1 to 3, the losses against SciPy theory; `ACCEPT_ONLY=sp-bpsk`, `dp-qpsk`, `fade` or `acquire` runs one part, `ACCEPT_EQ=dd` selects DD-LMS equalizer tracking (not run in CI) |
+| `make accept-budget` | the loss budget of acceptance 1, the model chain with one stage at a time in floating point (not run in CI) |
 | `make synth DESIGN=nsy_tr` | OpenROAD flow synthesis of one unit on ASAP7 (not run in CI) |
 | `make pnr DESIGN=nsy_tr` | OpenROAD flow to a routed unit on ASAP7 (not run in CI) |
 
@@ -65,10 +66,11 @@ measured it. Targets are those of the requirements.
 
 | Result | Value | Target | Make target |
 |---|---|---|---|
-| SP-BPSK implementation loss at BER 1e-3, 2.5 GBaud, +50 ppm, carrier Rs/8, 300 kHz per laser, random polarization, counted in steady tracking, CMA equalizer tracking | 0.91 dB (met, at least 112 errors per point) | at most 1.0 dB | `make accept ACCEPT_ONLY=sp-bpsk` |
+| SP-BPSK implementation loss at BER 1e-3, 2.5 GBaud, +50 ppm, carrier Rs/8, 300 kHz per laser, random polarization, counted in steady tracking, CMA equalizer tracking | 0.76 dB with the equalizer settle wait (met, at least 112 errors per point; 0.91 dB before it) | at most 1.0 dB | `make accept ACCEPT_ONLY=sp-bpsk` |
 | Same, DD-LMS equalizer tracking | 0.58 dB (met) | at most 1.0 dB | `make accept ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd` |
 | Same conditions, NumPy floating-point receiver | 0.26 dB | | `make accept` |
-| DP-QPSK implementation loss at BER 1e-3, same conditions, carrier Rs/16 | 1.89 dB (missed, at least 111 errors per point) | at most 1.5 dB | `make accept ACCEPT_ONLY=dp-qpsk` |
+| DP-QPSK implementation loss at BER 1e-3, same conditions, carrier Rs/16, with the equalizer settle wait before SUP_TRACK | 1.38 dB (met, at least 110 errors per point; 1.89 dB before the settle wait) | at most 1.5 dB | `make accept ACCEPT_ONLY=dp-qpsk` |
+| Same, DD-LMS equalizer tracking | 1.08 dB (met) | at most 1.5 dB | `make accept ACCEPT_ONLY=dp-qpsk ACCEPT_EQ=dd` |
 | Fade recovery (acceptance 2), 10 dB fades from 3 dB above the RTL's BER 1e-3 point (Es/N0 10.70 dB) at 2.5 GBaud | 20 µs: 512 symbols, BER 8.1e-5; 200 µs: 512 symbols, BER 1.6e-4; no frame misaligned (both met) | BER below 1e-2 within 8,192 symbols plus one pilot interval | `make accept` |
 | Cold acquisition, first good frame (acceptance 3), 2 x 300 kHz at every rate | met at 3.6, 2.5, 1.8 and 1.2 GBaud, 720, 257 and 200 MBaud (12,757 to 18,040 symbols); missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64) | two frame periods plus 65,536 symbols | `make accept ACCEPT_ONLY=acquire` |
 | Carrier frequency loop latency, window close to the first corrected beat | 23 beats at W = 8, 32 and 64 | at most 24 | `make test-cfe-latency` |
