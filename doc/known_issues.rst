@@ -31,10 +31,13 @@ Missed targets and failing tests
        converging, so the wait ends at once in these three runs. With
        ``EQ.DD_LMS`` set (``NSY_CHAIN_EQ`` 0x10070005), where the equalizer
        keeps its CMA acquisition step until the DD start, the three pass with
-       BER 5.2·10^-4, 3.9·10^-4 and 1.9·10^-4, and ``test-top-dp-bpsk-mixed``
-       passes, but ``test-top-nco-handover`` fails with the ``nsy_cfe``
-       frequency 0.0555 cycles per symbol after the first handover step
-       against 0.0469. That run was not made without the settle wait. Two other forms were run and
+       BER 5.2·10^-4 (``-dp-offset``), 3.9·10^-4 (``-dp-swap``) and
+       1.9·10^-4 (``-sweep-alias``), against 1.6·10^-3 (failing), 6.5·10^-4
+       and 1.0·10^-3 on the revision before the settle wait, and
+       ``test-top-dp-bpsk-mixed`` passes. ``test-top-nco-handover`` fails with
+       ``EQ.DD_LMS`` set on both revisions, with the ``nsy_cfe`` frequency
+       0.0555 cycles per symbol after the first handover step against
+       0.0469. Two other forms were run and
        dropped. Blocks of 2,048 ticks passed the three with CMA tracking
        (5.0·10^-4, 8.0·10^-4, 2.3·10^-4), but delayed SUP_TRACK past the end
        of ``test-top-doppler`` and past the 400,000 clocks of
