@@ -25,26 +25,29 @@ Missed targets and failing tests
        in the first frames of SUP_TRACK: counted from the 16th frame in
        SUP_TRACK the DP-QPSK BER at Es/N0 11 dB was 1.3·10^-3, from the 60th
        7.7·10^-4 and from the 250th 6.5·10^-4 (``ber`` mode of the harness,
-       run by hand before the settle wait). ``SUP_FRAME`` now waits for the dispersion to level off
-       (nsy_sup chapter), but at the CMA tracking step the dispersion falls
-       by less than a sixteenth per block of 1,024 ticks while it is still
-       converging, so the wait ends at once in these three runs. With
-       ``EQ.DD_LMS`` set (``NSY_CHAIN_EQ`` 0x10070005), where the equalizer
-       keeps its CMA acquisition step until the DD start, the three pass with
-       BER 5.2·10^-4 (``-dp-offset``), 3.9·10^-4 (``-dp-swap``) and
-       1.9·10^-4 (``-sweep-alias``), against 1.6·10^-3 (failing), 6.5·10^-4
-       and 1.0·10^-3 on the revision before the settle wait, and
-       ``test-top-dp-bpsk-mixed`` passes. ``test-top-nco-handover`` fails with
-       ``EQ.DD_LMS`` set on both revisions, with the ``nsy_cfe`` frequency
-       0.0555 cycles per symbol after the first handover step against
-       0.0469. Two other forms were run and
-       dropped. Blocks of 2,048 ticks passed the three with CMA tracking
-       (5.0·10^-4, 8.0·10^-4, 2.3·10^-4), but delayed SUP_TRACK past the end
-       of ``test-top-doppler`` and past the 400,000 clocks of
-       ``test-top-stamp-d64-narrow``, which then failed. Keeping the CMA
-       acquisition setting until SUP_TRACK passed the three and those two,
-       but ``test-top-nco-handover`` then saw a frame of one codeword in
-       SUP_FRAME and ``test-top-dp-bpsk-mixed`` a BER of 5.2·10^-2.
+       run by hand before the settle wait). ``SUP_FRAME`` now waits for the
+       dispersion to level off (nsy_sup chapter), but at the CMA tracking
+       step the dispersion falls by less than a sixteenth per block of 1,024
+       ticks while it is still converging, so the wait ends too early
+       (``-dp-offset`` reaches SUP_TRACK in the same clock as without it).
+       With ``EQ.DD_LMS`` set (``NSY_CHAIN_EQ`` 0x10070005), where the
+       equalizer keeps its CMA acquisition step until the DD start, the three
+       pass with BER 5.2·10^-4 (``-dp-offset``), 3.9·10^-4 (``-dp-swap``)
+       and 1.9·10^-4 (``-sweep-alias``), against 1.6·10^-3 (failing),
+       6.5·10^-4 and 1.0·10^-3 on the revision before the settle wait, and
+       ``test-top-dp-bpsk-mixed`` passes. ``test-top-nco-handover`` fails
+       with ``EQ.DD_LMS`` set on both revisions, with the ``nsy_cfe``
+       frequency 0.0555 cycles per symbol after the first handover step
+       against 0.0469. Two other forms were run with CMA tracking and
+       dropped. Blocks of 2,048 ticks passed the three (``-dp-offset``
+       5.0·10^-4, ``-dp-swap`` 8.0·10^-4, ``-sweep-alias`` 2.3·10^-4), but
+       ``test-top-doppler`` then reached SUP_TRACK only after its carrier
+       ramp had crossed zero, and ``test-top-stamp-d64-narrow`` not within
+       its 400,000 clocks, so both failed. Keeping the CMA acquisition
+       setting until SUP_TRACK passed the three (7.2·10^-4, 4.8·10^-4,
+       2.8·10^-4) and those two, but ``test-top-nco-handover`` then saw a
+       frame of one codeword in SUP_FRAME and ``test-top-dp-bpsk-mixed`` a
+       BER of 5.2·10^-2.
    * - ``test-top-fade-doppler``
      - On a carrier ramp of 2.5·10^-7 cycles per symbol squared the BER over
        the decisions due one pilot interval after the two fades is
