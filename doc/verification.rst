@@ -989,8 +989,14 @@ figures come from ``make accept``.
        1.09·10^-3 at 7.5 dB and 4.89·10^-4 at 8.0 dB, 7.55 dB at 10^-3, a
        loss of 0.76 dB against the 1.0 dB target: met. The floating-point
        chain gives 7.05 dB, 0.26 dB, as in the table below, which holds the
-       RTL figure of the full run before the settle wait. Acceptance 2 and 3
-       have not been run with the settle wait.
+       RTL figure of the full run before the settle wait. With the settle
+       wait, ``make accept ACCEPT_ONLY=acquire`` gave the acceptance 3 table
+       below unchanged (the same first good frames and the same two misses),
+       and acceptance 2, run as ``dv/accept/nsy_accept.py --only fade
+       --nominal-db 7.55`` from 10.55 dB, recovered after 512 symbols from
+       both fades with BER 0 (20 µs) and 8.1·10^-5 (200 µs), no misframed
+       codeword and no numbering error: met. ``make accept`` with every part
+       has not been run with the settle wait.
    * - ``make ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=dd accept``
      - With DD-LMS equalizer tracking (``EQ`` read back as 0x10070005 in
        every run), started by ``nsy_sup`` after the carrier tracking gear
