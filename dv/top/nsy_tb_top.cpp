@@ -342,7 +342,7 @@ int main(int argc, char** argv) {
   if (test == "reset") return run_reset(seed);
   if (test == "chain") return run_chain(seed, false);
   if (test == "chain-cma") return run_chain(seed, true);
-  if (test == "ber") return run_ber(argc, argv);
+  if (test == "ber" || test == "budget") return run_ber(argc, argv);
   if (test == "registers") return run_registers(seed);
   if (test == "fade") return run_fade(seed, false, 20e-6, 0.0);
   if (test == "fade-pilot") return run_fade(seed, true, 20e-6, 0.0);

@@ -56,6 +56,7 @@ Python 3 with NumPy and SciPy.
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, for the units listed in `dv/mutants/enabled.txt` |
 | `make prove-mutants` | equivalence proofs of the mutants in `dv/mutants/equivalent.txt` (not run in CI) |
 | `make accept` | acceptances 1 to 3, the losses against SciPy theory; `ACCEPT_ONLY=sp-bpsk`, `dp-qpsk`, `fade` or `acquire` runs one part, `ACCEPT_EQ=cma` selects CMA equalizer tracking instead of the reset DD-LMS (not run in CI) |
+| `make accept-budget` | the loss budget of acceptance 1, the model chain with one stage at a time in floating point (not run in CI) |
 | `make synth DESIGN=nsy_tr` | OpenROAD flow synthesis of one unit on ASAP7 (not run in CI) |
 | `make pnr DESIGN=nsy_tr` | OpenROAD flow to a routed unit on ASAP7 (not run in CI) |
 
