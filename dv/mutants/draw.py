@@ -37,9 +37,9 @@ CONTROL = re.compile(r"\b(if|case|state|valid|ready|en|enable|count|cnt|flush|lo
 SKIP = re.compile(r"^\s*(//|/\*|\*|module\b|endmodule|import\b|input\b|output\b|logic\b|localparam\b|parameter\b|typedef\b|end\b|begin\b|else\s*begin\b|`|assert\b|cover\b)")
 
 
-def candidate_lines(rtl_dir):
+def candidate_lines(rtl_dir, units):
     rows = []
-    for unit in UNITS:
+    for unit in units:
         list_path = os.path.join(rtl_dir, "nsy_%s.f" % unit)
         if not os.path.exists(list_path):
             continue
@@ -81,6 +81,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="nisyros")
+    parser.add_argument("--units", default=",".join(UNITS), help="comma-separated units to draw from")
     args = parser.parse_args()
 
     existing = []
@@ -89,7 +90,12 @@ def main():
             existing = list(csv.DictReader(handle, delimiter="\t"))
     taken = {(row["file"], row["line"]) for row in existing}
 
-    pool = [row for row in candidate_lines(args.rtl) if (row[1], str(row[2])) not in taken]
+    units = [unit for unit in args.units.split(",") if unit]
+    unknown = [unit for unit in units if unit not in UNITS]
+    if unknown:
+        print("unknown units: %s" % " ".join(unknown), file=sys.stderr)
+        return 1
+    pool = [row for row in candidate_lines(args.rtl, units) if (row[1], str(row[2])) not in taken]
     keys = {"%s:%d" % (row[1], row[2]): row for row in pool}
     control = sorted(k for k, row in keys.items() if row[3] == "control")
     datapath = sorted(k for k, row in keys.items() if row[3] == "datapath")
