@@ -68,9 +68,11 @@ module nsy_cpe_chk
     end
   end
 
+  a_unwrap_move_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       (beat_en && count_q > LAST_AGE && have_previous_q) |-> (move_ok[0] || unwrap_slip[0]));
 
+  a_unwrap_move_1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       (beat_en && count_q > LAST_AGE && have_previous_q) |-> (move_ok[1] || unwrap_slip[1]));
 

@@ -16,7 +16,10 @@ module nsy_fsy_chk
     input logic         [FLEN_W-1:0] frame_len,
     input frm_side_t                 tag,
     input fsy_cpe_amb_t              fsy_cpe_amb,
-    input eq_map_t                   fsy_eq_map
+    input eq_map_t                   fsy_eq_map,
+    input logic         [ POS_W-1:0] pos_q,
+    input logic         [FNUM_W-1:0] fnum_q,
+    input logic         [       2:0] det_lane
 );
 
   // symbol index of every frame start outside search
@@ -90,6 +93,70 @@ module nsy_fsy_chk
 
   // verilator lint_on SYNCASYNCNET
 
+  // reference count of symbols, wrapped once at the frame length
+  logic framed;
+  logic [FLEN_W+1:0] ref_sum;
+  logic [FLEN_W-1:0] ref_pos_q;
+  logic [FNUM_W-1:0] ref_fnum_q;
+  logic [FNUM_W-1:0] fired_q;
+  logic [FNUM_W-1:0] reported;
+  logic boundary_in_beat;
+
+  assign framed = (state_q != FSY_SEARCH);
+  assign ref_sum = (FLEN_W + 2)'(ref_pos_q) + (FLEN_W + 2)'(8) + (FLEN_W + 2)'(delta) +
+      (dly_fly_slip_next ? (FLEN_W + 2)'(8) : '0);
+  assign boundary_in_beat = 32'(ref_pos_q) + 32'd7 >= 32'(frame_len);
+  assign reported = boundary_in_beat ? fnum_q + 1'b1 : fnum_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_pos_q <= '0;
+      ref_fnum_q <= '1;
+      fired_q <= '1;
+    end else if (flush) begin
+      ref_pos_q <= '0;
+      ref_fnum_q <= '1;
+      fired_q <= '1;
+    end else if (step_en) begin
+      if (detect) begin
+        ref_pos_q <= FLEN_W'(71 - int'(det_lane));
+        ref_fnum_q <= fnum_q + 1'b1;
+        fired_q <= fnum_q + 1'b1;
+      end else if (framed) begin
+        if ($signed(ref_sum) >= $signed((FLEN_W + 2)'(frame_len))) begin
+          ref_pos_q <= FLEN_W'(ref_sum - (FLEN_W + 2)'(frame_len));
+          ref_fnum_q <= ref_fnum_q + 1'b1;
+        end else begin
+          ref_pos_q <= FLEN_W'(ref_sum);
+        end
+        if (fire) fired_q <= reported;
+      end
+    end
+  end
+
+  // verilator lint_off SYNCASYNCNET
+
+  // one frame number per frame length of counted symbols, with or without signal
+  a_frame_count :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      framed |-> (pos_q == POS_W'(ref_pos_q)) && (fnum_q == ref_fnum_q));
+
+  // one frame start per frame, on the beat that holds symbol 0
+  a_start_once :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      step_en && framed && !detect && fire |-> reported == fired_q + 1'b1);
+
+  a_start_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      step_en && framed && !detect && boundary_in_beat |->
+      fire && (32'(fire_lane) == 32'(frame_len) - 32'(ref_pos_q)));
+
+  a_start_not_missed :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      step_en && framed && !detect && fnum_q != fired_q |-> fire);
+
+  // verilator lint_on SYNCASYNCNET
+
   logic unused_ok;
   assign unused_ok = dly_fly_slip;
 
@@ -111,5 +178,8 @@ bind nsy_fsy_fly nsy_fsy_chk u_nsy_fsy_chk (
     .frame_len        (frame_len),
     .tag              (tag),
     .fsy_cpe_amb      (fsy_cpe_amb),
-    .fsy_eq_map       (fsy_eq_map)
+    .fsy_eq_map       (fsy_eq_map),
+    .pos_q            (pos_q),
+    .fnum_q           (fnum_q),
+    .det_lane         (det_lane)
 );
