@@ -47,6 +47,26 @@ module tb_fsy;
   int passed = 0;
   int failed = 0;
 
+  // cycle watchdog, so that a hung run fails here and not at the wall-clock limit of a runner
+  localparam longint WATCHDOG_DEFAULT = 400_000;
+  longint watchdog_limit = WATCHDOG_DEFAULT;
+  longint watchdog_cycles = 0;
+
+  initial begin
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+  end
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles == watchdog_limit) begin
+      $display("watchdog: no finish after %0d cycles", watchdog_limit);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+  final $display("%0d cycles", watchdog_cycles);
+
   // scenario settings
   int frame_len;
   int pilot_spacing_int;

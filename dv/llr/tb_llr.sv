@@ -38,6 +38,26 @@ module tb_llr;
 
   int passed = 0;
   int failed = 0;
+
+  // cycle watchdog, so that a hung run fails here and not at the wall-clock limit of a runner
+  localparam longint WATCHDOG_DEFAULT = 250_000;
+  longint watchdog_limit = WATCHDOG_DEFAULT;
+  longint watchdog_cycles = 0;
+
+  initial begin
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+  end
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles == watchdog_limit) begin
+      $display("watchdog: no finish after %0d cycles", watchdog_limit);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+  final $display("%0d cycles", watchdog_cycles);
   longint drop_base;
   longint discard_base;
 
