@@ -1,0 +1,26 @@
+module nsy_llr_ring_cov (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        overflow_q,
+    input logic [31:0] ring_drop_count
+);
+
+  logic [31:0] drop_count_q;
+
+  always_ff @(posedge clk) drop_count_q <= ring_drop_count;
+
+  // a codeword dropped because the fifo filled before its last beat
+  c_fifo_full_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) overflow_q);
+
+  c_drop_counted :
+  cover property (@(posedge clk) disable iff (!rst_n) ring_drop_count != drop_count_q);
+
+endmodule
+
+bind nsy_llr_ring nsy_llr_ring_cov u_nsy_llr_ring_cov (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .overflow_q     (overflow_q),
+    .ring_drop_count(ring_drop_count)
+);

@@ -1,0 +1,81 @@
+module nsy_sup_seq_cov
+  import nsy_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input sup_state_e state_q,
+    input sup_state_e state_d,
+    input logic       retune,
+    input logic       acq_en,
+    input logic       expire,
+    input logic       loss,
+    input logic       step_timeout,
+    input logic       restart
+);
+
+  // every state
+  for (genvar state = 0; state <= int'(SUP_HOLDOVER); state++) begin : g_state
+    c_state :
+    cover property (@(posedge clk) disable iff (!rst_n) state_q == sup_state_e'(state));
+  end
+
+  // every transition of the sequencer table
+  c_idle_agc :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == SUP_IDLE && state_d == SUP_AGC);
+  c_agc_sweep :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == SUP_AGC && state_d == SUP_SWEEP);
+  c_agc_timing :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == SUP_AGC && state_d == SUP_TIMING);
+  c_sweep_timing :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == SUP_SWEEP && state_d == SUP_TIMING);
+  c_timing_cma :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == SUP_TIMING && state_d == SUP_CMA);
+  c_cma_carrier :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == SUP_CMA && state_d == SUP_CARRIER);
+  c_carrier_frame :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == SUP_CARRIER && state_d == SUP_FRAME);
+  c_frame_track :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == SUP_FRAME && state_d == SUP_TRACK);
+  c_track_holdover :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == SUP_TRACK && state_d == SUP_HOLDOVER);
+  c_holdover_track :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == SUP_HOLDOVER && state_d == SUP_TRACK);
+
+  // restart from every state but idle, and every restart cause
+  for (genvar state = 1; state <= int'(SUP_HOLDOVER); state++) begin : g_restart
+    c_restart :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        restart && state_q == sup_state_e'(state));
+  end
+
+  c_restart_retune :
+  cover property (@(posedge clk) disable iff (!rst_n) restart && retune);
+  c_restart_acq_off :
+  cover property (@(posedge clk) disable iff (!rst_n) restart && !retune && !acq_en);
+  c_restart_expire :
+  cover property (@(posedge clk) disable iff (!rst_n) restart && acq_en && !retune && expire);
+  c_restart_loss :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      restart && acq_en && !retune && !expire && loss);
+  c_restart_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      restart && acq_en && !retune && !expire && !loss && step_timeout);
+
+endmodule
+
+bind nsy_sup_seq nsy_sup_seq_cov u_nsy_sup_seq_cov (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .state_q     (state_q),
+    .state_d     (state_d),
+    .retune      (csr_seq_cfg.retune),
+    .acq_en      (cfg.acq_en),
+    .expire      (expire),
+    .loss        (loss),
+    .step_timeout(step_timeout),
+    .restart     (restart)
+);

@@ -1,0 +1,5 @@
+.PHONY: cover
+
+# coverage of the unit and top-level tests, outside CI because it takes hours on two jobs
+cover:
+	$(PYTHON) dv/cover/run_cover.py --out $(BUILD)/cover --jobs $(if $(filter-out 1 2,$(JOBS)),2,$(JOBS))
