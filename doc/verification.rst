@@ -732,8 +732,7 @@ unit chapter inside the testbench. Every datapath unit also has a comparison
 against its C++ model under ``dv/model/tests`` (target ``cmp-<unit>``).
 ``test-carrier`` runs nsy_cfe and nsy_cpe back to back, ``cmp-front`` chains
 nsy_ain to nsy_eq on the channel emulator, and ``test-env`` checks the
-emulator. ``make formal-tr`` proves the nsy_tr repacker with SymbiYosys
-outside CI.
+emulator. The proofs of ``make formal`` are described below.
 
 ``test-tr-gate`` drives the slip gate of nsy_tr alone with random slot counts,
 deferral bursts and flushes, and compares every survivor, marker, slip flag
@@ -748,6 +747,87 @@ build error or a time-out does not. Mutants proved equivalent by ``make
 prove-mutants`` (outside CI) or waived are not run. Survivors that still need
 a new test or a proof are listed in ``dv/known_failing.txt`` and
 ``doc/known_issues.rst``.
+
+Formal proofs
+-------------
+
+``make formal`` proves the three properties that the correctness of the
+chain rests on, with SymbiYosys and the ``smtbmc yices`` engine. Each proof
+is a k-induction, so it holds in every reachable state and not only up to its
+depth. A proof passes only when SymbiYosys reports it proved, and a failed or
+undecided induction fails the target. The harnesses read the RTL with
+``read_slang`` and leave every input of the proved module free apart from the
+assumptions in the table. Helper assertions that make a property inductive
+are proved together with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 44 8 10
+
+   * - Property
+     - Module and harness
+     - Assumptions and checks
+     - Depth
+     - Target
+   * - Repacker loses, duplicates or reorders no symbol
+     - ``nsy_tr_repack`` at 4 samples per clock (``LANES`` = 4, 8-bit
+       words), ``dv/tr/repack_formal.sv``
+     - Every input word carries its sequence number. ``in_count`` is at most
+       5 and the fill after a beat at most 12, which the slip gate
+       guarantees (bounded proof of 40 clocks in ``make formal-tr``). Every
+       output word is the next in sequence, the fill equals the words in
+       minus the words out, and ``full`` follows the high-water mark.
+     - 8
+     - ``formal-repack``
+   * - Flywheel advances once per frame length with or without signal
+     - ``nsy_fsy_fly`` with ``nsy_fsy_win`` and ``nsy_fsy_pil``,
+       ``dv/formal/fsy_fly_formal.sv``
+     - Every candidate, detection, fade, slip and symbol input is free, so
+       any signal or none is covered. ``frame_len`` is any value from 1,024
+       to 262,144 and, like ``verify_win``, changes only under flush. Steps
+       come only with beats. The frame length is not reduced. Outside search
+       P and the frame number must equal a reference that adds 8 symbols per
+       step, 8 more for a slip and the position step Δ, and wraps once at F
+       with one new frame number. Every frame start must report the next
+       frame number, none may be skipped, and a beat that holds symbol 0
+       must raise one at lane F - P.
+     - 6
+     - ``formal-fsy``
+   * - Unwrapped phase moves less than π/M between beats except at a
+       flagged slip
+     - ``nsy_cpe_unwrap``, ``dv/formal/cpe_unwrap_formal.sv``, one task for
+       M = 2 and one for M = 4
+     - The angles of all 16 lanes and the fade flag of every beat are free,
+       and the angle and phase ages are those of ``nsy_cpe`` (27 and 29
+       beats). From the 33rd beat after reset or flush, ``unwrap_last`` of
+       each stream must move by less than 2^15/M from the previous beat
+       unless ``unwrap_slip`` of that stream is set.
+     - 4
+     - ``formal-cpe``
+   * - Slip gate ahead of the repacker
+     - ``nsy_tr_gate`` with ``nsy_tr_repack``, ``dv/tr/gate_formal.sv``
+     - Bounded model check, not part of ``make formal``.
+     - 40 clocks
+     - ``formal-tr``
+
+``make formal`` took 16 s and 60 s in two runs on an 8-core machine shared
+with synthesis and layout runs (load about 20 and 30). That is short enough
+for CI, so ``.ci/run`` runs it after ``make test``.
+
+Each harness was run against faults planted in copies of the RTL, and the
+proof failed for every one: a slip threshold of ``> 16384`` in
+``nsy_cpe_unwrap``, and in ``nsy_fsy_fly`` a wrap on ``rem_trial < 0``, a
+frame start on ``rem_q <= 6``, a start lane one too low and a position
+advance of one more symbol in a fade.
+
+The same properties run as concurrent assertions in the bound checkers, in
+the unit tests and in every top-level test: ``a_repack_order`` and
+``a_repack_fill`` of ``nsy_tr_chk`` (``test-tr``), ``a_frame_count``,
+``a_start_once``, ``a_start_at_boundary`` and ``a_start_not_missed`` of
+``nsy_fsy_chk`` (``test-fsy``, ``test-cpe-fsy``), and ``a_unwrap_move_0``
+and ``a_unwrap_move_1`` of ``nsy_cpe_chk`` (``test-cpe``, ``test-carrier``,
+``test-cpe-fsy``). ``test-fsy`` with a start lane one too low fails on
+``a_start_at_boundary``.
 
 Results
 -------

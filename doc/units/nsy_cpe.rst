@@ -652,6 +652,8 @@ Checker assertions:
 - Output symbols lie within ±511.
 - The unwrapped phase of symbol 7 of each lane moves by less than π/M
   between consecutive beats unless the slip flag of that lane is set.
+  ``make formal-cpe`` proves this for ``nsy_cpe_unwrap`` with any estimates
+  and fade flags, for M = 2 and 4.
 - At the output, Φ = φ[8n + 7] + q·2^14 of lane 0 (and of lane 1 in DP
   modes) moves by less than π/M between consecutive resolved beats unless the
   later beat carries the slip flag.

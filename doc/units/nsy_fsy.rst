@@ -670,7 +670,14 @@ beats after the pulse.
 The checker ``dv/checkers/nsy_fsy_chk.sv`` asserts that the flywheel wraps
 every ``F`` symbols while it runs without steps or slips, that positions stay
 inside the frame, that search tags nothing, that the state moves only on steps
-and that hand-over pulses last one beat.
+and that hand-over pulses last one beat. It also keeps its own count of the
+symbols from the last detection, 8 per step plus 8 for a slip plus ``Δ``,
+wrapped once at ``F``, and asserts that ``P`` and ``fnum`` equal it outside
+search, and that each frame start reports the next frame number, on the beat
+that holds symbol 0 and at its lane. ``make formal-fsy`` proves the same
+count and frame starts for every input sequence and every ``F`` from 1,024 to
+262,144 (see the verification chapter). The testbench stops with a failed
+check after 400,000 clock cycles.
 
 .. list-table::
    :header-rows: 1

@@ -446,7 +446,8 @@ codewords missing, and the missing count must equal the change of
 each scenario compares them with the change of the two erased counts. The checker ``dv/checkers/nsy_llr_chk.sv`` asserts that no
 transfer is offered in reset, that ``tvalid``, ``tdata``, ``tuser`` and
 ``tlast`` hold while stalled, that only a codeword's first beat carries the
-start flag, and the write buffer and FIFO pointer bounds.
+start flag, and the write buffer and FIFO pointer bounds. The testbench
+stops with a failed check after 250,000 clock cycles.
 
 .. list-table::
    :header-rows: 1

@@ -40,12 +40,12 @@ The specification is in `doc/` (reStructuredText), starting at
 The test command is
 
 ```
-make lint elab test mutants
+make lint elab test formal mutants
 ```
 
-`bash .ci/run` installs what the checks need and runs the same four targets.
-The checks use Verilator 5.052, slang, Yosys with read_slang, g++ and
-Python 3 with NumPy and SciPy.
+`bash .ci/run` installs what the checks need and runs the same five targets.
+The checks use Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
+Yices, g++ and Python 3 with NumPy and SciPy.
 
 | Target | What it does |
 |---|---|
@@ -53,6 +53,8 @@ Python 3 with NumPy and SciPy.
 | `make elab` | Yosys elaboration of `nsy_top`, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit, model-comparison and top-level test, in parallel |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, for the units listed in `dv/mutants/enabled.txt` |
+| `make formal` | SymbiYosys proofs of the repacker, the frame flywheel and the phase unwrap |
+| `make cover` | line, toggle and cover-point coverage of the unit and top-level tests, one report in `build/cover/report.txt` (not run in CI) |
 | `make prove-mutants` | equivalence proofs of the mutants in `dv/mutants/equivalent.txt` (not run in CI) |
 | `make accept` | acceptances 1 to 3, the losses against SciPy theory; `ACCEPT_ONLY=sp-bpsk`, `dp-qpsk`, `fade` or `acquire` runs one part, `ACCEPT_EQ=dd` selects DD-LMS equalizer tracking (not run in CI) |
 | `make synth DESIGN=nsy_tr` | OpenROAD flow synthesis of one unit on ASAP7 (not run in CI) |
@@ -81,7 +83,10 @@ measured it. Targets are those of the requirements.
 | Halfband passband loss and stopband rejection | 0.005 dB, 51.4 dB | | `make test-ddc` |
 | Timing holdover drift over 200 µs at +50 ppm, noise-free | -0.001 symbol | a quarter symbol | `make test-tr` |
 | Frame stamps at D = 64 (28.125 MBaud, 3,375 Hz per laser) against the channel | -0.014 to +0.005 symbols, every stamp equal to the model stamp | a quarter symbol | `make test-top-stamp-d64-narrow` |
-| Repacker lossless and in order at 4 lanes | proved, k-induction depth 8 | | `make formal-tr` |
+| Repacker lossless and in order at 4 lanes | proved, k-induction depth 8 | | `make formal` |
+| Frame flywheel advances once per frame length, any signal, F from 1,024 to 262,144 | proved, k-induction depth 6 | | `make formal` |
+| Unwrapped phase moves less than π/M between beats unless flagged, M = 2 and 4 | proved, k-induction depth 4 | | `make formal` |
+| `make formal` run time, three proofs | 16 s to 60 s on 8 cores shared at a load of 20 to 30, so CI runs it | | `make formal` |
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
 | Tests | 60 of 69 targets pass, 9 are listed known failures | | `make test` |
 | Mutants killed | 22 of 22 run; M04, M17, M19, M25, M26 and M31 proved equivalent, none waived | at most two waived | `make mutants`, `make prove-mutants` |
