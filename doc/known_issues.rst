@@ -238,10 +238,10 @@ Features not built
 
    * - Item
      - Reason
-   * - Coverage and mutation of every unit in one CI stage, and formal proofs
-       in CI
-     - ``make formal-tr`` proves the repacker but runs outside CI. Coverage is
-       not measured.
+   * - Coverage in CI
+     - ``make cover`` builds every unit and top-level test again with
+       coverage and runs them on two jobs, which takes hours on the shared
+       machine, so it runs outside CI. ``make formal`` runs in CI.
    * - ``FSY.MAP_LEAD`` is writable
      - ``nsy_fsy`` ends its own stream-map correction ``L_map`` beats after a
        request, while ``nsy_eq`` and ``nsy_cpe`` change the streams on the
@@ -504,8 +504,8 @@ Limits and weaknesses
        know the dropped symbols themselves, so a drop with no zero LLR at all
        passes as one whose symbols fell on the preamble or the frame's
        leftover.
-   * - No cycle watchdog in the ``nsy_fsy`` and ``nsy_llr`` testbenches
-     - A mutant that hangs either unit is caught only by the runner's
-       wall-clock limit of 1,800 s per test, which counts as a failure of the
-       run, never as a kill. The limit was raised from 600 s after a
-       ``test-fsy`` build of M05 passed 600 s on a loaded machine.
+   * - A hang without simulated time escapes the testbench watchdogs
+     - The cycle watchdogs of the ``nsy_fsy`` and ``nsy_llr`` testbenches
+       count clock edges, so a mutant that stops simulated time (a loop
+       without a delay in a testbench task fed by the design) is still
+       stopped only by the runner's wall-clock limit, which is no kill.

@@ -784,8 +784,9 @@ are proved together with it.
        ``dv/formal/fsy_fly_formal.sv``
      - Every candidate, detection, fade, slip and symbol input is free, so
        any signal or none is covered. ``frame_len`` is any value from 1,024
-       to 262,144 and, like ``verify_win``, changes only under flush. Steps
-       come only with beats. The frame length is not reduced. Outside search
+       to 262,144 and changes only under flush, as a mode register.
+       ``verify_win``, a tunable, is free in every clock. Steps come only
+       with beats. The frame length is not reduced. Outside search
        P and the frame number must equal a reference that adds 8 symbols per
        step, 8 more for a slip and the position step Δ, and wraps once at F
        with one new frame number. Every frame start must report the next
