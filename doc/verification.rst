@@ -830,6 +830,67 @@ and ``a_unwrap_move_1`` of ``nsy_cpe_chk`` (``test-cpe``, ``test-carrier``,
 ``test-cpe-fsy``). ``test-fsy`` with a start lane one too low fails on
 ``a_start_at_boundary``.
 
+Coverage
+--------
+
+``make cover`` runs ``dv/cover/run_cover.py``, which builds and runs every
+target of ``make test-list`` again in ``build/cover``, two at a time. A
+wrapper of ``verilator`` in ``dv/cover/bin``, placed first on the path, adds
+line, toggle and user coverage to every build, and binds a small module into
+the top module whose ``final`` block writes the counts of each model to a
+file of its own, because some testbenches build several models in one run.
+The cover points of a unit are in ``dv/checkers/nsy_<unit>_cov.sv``. The
+wrapper adds them to every build that contains the unit's checker, and the
+top-level build takes them with the other checkers. The data are merged with
+``verilator_coverage``, which also writes annotated sources to
+``build/cover/annotated``, and ``build/cover/report.txt`` gives per unit the
+covered line and branch points and toggle points (a point counts once,
+however many instances hit it), the count of every cover point, the targets
+that failed or wrote no data, and every uncovered line or branch. A run
+without coverage data is listed and does not count.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Points
+     - Bound into
+     - Hit when
+   * - ``c_alpha_near_zero``, ``c_alpha_near_one``
+     - ``nsy_pol_est``
+     - The power of one polarization is below 1/17 of the other's
+       (``alpha_new_q`` against ``beta_new_q``).
+   * - ``c_nco_two_wraps``
+     - ``nsy_ddc``
+     - The front NCO phase passes zero at least twice within one beat of 16
+       converter samples.
+   * - ``c_decimation_change_in_traffic``
+     - ``nsy_ddc``
+     - The decimation changes with converter beats in the eight clocks
+       before.
+   * - ``c_doppler_through_zero``
+     - ``nsy_cfe``
+     - The frequency of the derotator changes sign in the tracking gear with
+       a nonzero rate.
+   * - ``c_slip_in_fade``
+     - ``nsy_fsy_fly``
+     - The first preamble hit after a fade hands over a nonzero quadrant.
+   * - ``c_state_idle`` to ``c_state_holdover``, ``c_idle_agc`` to
+       ``c_holdover_track``, ``c_restart_agc`` to ``c_restart_holdover``,
+       ``c_restart_retune`` to ``c_restart_timeout``
+     - ``nsy_sup_seq``
+     - Every sequencer state, every transition of the sequencer table, a
+       restart from every state but ``SUP_IDLE``, and every restart cause.
+   * - ``c_fifo_full_drop``, ``c_drop_counted``
+     - ``nsy_llr_ring``
+     - A codeword is dropped because the FIFO filled before its last beat,
+       and the drop count rises.
+   * - ``c_read_cfg`` to ``c_write_taps``, ``c_error_unmapped_read`` to
+       ``c_error_taps_pending``
+     - ``nsy_csr``
+     - Every outcome of an APB transfer: a read or write of each register
+       class and every cause of ``pslverr``.
+
 Results
 -------
 

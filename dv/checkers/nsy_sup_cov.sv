@@ -13,11 +13,25 @@ module nsy_sup_seq_cov
     input logic       restart
 );
 
-  // every state
-  for (genvar state = 0; state <= int'(SUP_HOLDOVER); state++) begin : g_state
-    c_state :
-    cover property (@(posedge clk) disable iff (!rst_n) state_q == sup_state_e'(state));
-  end
+  // every state, one point each because verilator counts a generate loop as one
+  c_state_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == SUP_IDLE);
+  c_state_agc :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == SUP_AGC);
+  c_state_sweep :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == SUP_SWEEP);
+  c_state_timing :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == SUP_TIMING);
+  c_state_cma :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == SUP_CMA);
+  c_state_carrier :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == SUP_CARRIER);
+  c_state_frame :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == SUP_FRAME);
+  c_state_track :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == SUP_TRACK);
+  c_state_holdover :
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == SUP_HOLDOVER);
 
   // every transition of the sequencer table
   c_idle_agc :
@@ -46,11 +60,22 @@ module nsy_sup_seq_cov
       state_q == SUP_HOLDOVER && state_d == SUP_TRACK);
 
   // restart from every state but idle, and every restart cause
-  for (genvar state = 1; state <= int'(SUP_HOLDOVER); state++) begin : g_restart
-    c_restart :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        restart && state_q == sup_state_e'(state));
-  end
+  c_restart_agc :
+  cover property (@(posedge clk) disable iff (!rst_n) restart && state_q == SUP_AGC);
+  c_restart_sweep :
+  cover property (@(posedge clk) disable iff (!rst_n) restart && state_q == SUP_SWEEP);
+  c_restart_timing :
+  cover property (@(posedge clk) disable iff (!rst_n) restart && state_q == SUP_TIMING);
+  c_restart_cma :
+  cover property (@(posedge clk) disable iff (!rst_n) restart && state_q == SUP_CMA);
+  c_restart_carrier :
+  cover property (@(posedge clk) disable iff (!rst_n) restart && state_q == SUP_CARRIER);
+  c_restart_frame :
+  cover property (@(posedge clk) disable iff (!rst_n) restart && state_q == SUP_FRAME);
+  c_restart_track :
+  cover property (@(posedge clk) disable iff (!rst_n) restart && state_q == SUP_TRACK);
+  c_restart_holdover :
+  cover property (@(posedge clk) disable iff (!rst_n) restart && state_q == SUP_HOLDOVER);
 
   c_restart_retune :
   cover property (@(posedge clk) disable iff (!rst_n) restart && retune);
