@@ -23,10 +23,15 @@ module nsy_cfe_cov #(
     end
   end
 
+  // verilator lint_off SYNCASYNCNET
+  // the cover points sample the asynchronous reset synchronously in disable iff
+
   // the tracked frequency passes through zero on a doppler ramp
   c_doppler_through_zero :
   cover property (@(posedge clk) disable iff (!rst_n)
       beat_en && seen_q && track && rate != '0 && freq[FREQ_W-1] != sign_q);
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
 

@@ -1,12 +1,9 @@
-module nsy_csr_cov #(
-    parameter int unsigned STRB_W = 4,
-    parameter int unsigned TAPS_STRB_W = 3
-) (
+module nsy_csr_cov (
     input logic              clk,
     input logic              rst_n,
     input logic              apb_capture,
     input logic              pwrite,
-    input logic [STRB_W-1:0] pstrb,
+    input logic              taps_strobe_full,
     input logic              apb_mapped,
     input logic              apb_error,
     input logic              cfg_hit,
@@ -18,6 +15,9 @@ module nsy_csr_cov #(
     input logic              capture_busy,
     input logic              taps_pending
 );
+
+  // verilator lint_off SYNCASYNCNET
+  // the cover points sample the asynchronous reset synchronously in disable iff
 
   // every outcome of a register access, taken in the setup clock where it is decided
   c_read_cfg :
@@ -56,22 +56,21 @@ module nsy_csr_cov #(
       apb_capture && !pwrite && ram_hit && capture_busy);
   c_error_taps_strobe :
   cover property (@(posedge clk) disable iff (!rst_n)
-      apb_capture && pwrite && taps_hit && !(&pstrb[TAPS_STRB_W-1:0]));
+      apb_capture && pwrite && taps_hit && !taps_strobe_full);
   c_error_taps_pending :
   cover property (@(posedge clk) disable iff (!rst_n)
       apb_capture && pwrite && taps_hit && taps_pending);
 
+  // verilator lint_on SYNCASYNCNET
+
 endmodule
 
-bind nsy_csr nsy_csr_cov #(
-    .STRB_W     (STRB_W),
-    .TAPS_STRB_W(TAPS_STRB_W)
-) u_nsy_csr_cov (
+bind nsy_csr nsy_csr_cov u_nsy_csr_cov (
     .clk         (clk),
     .rst_n       (rst_n),
     .apb_capture (apb_capture),
     .pwrite      (pwrite),
-    .pstrb       (pstrb),
+    .taps_strobe_full(&pstrb[TAPS_STRB_W-1:0]),
     .apb_mapped  (apb_mapped),
     .apb_error   (apb_error),
     .cfg_hit     (|apb_cfg_hit),

@@ -28,6 +28,9 @@ module nsy_ddc_cov
     end
   end
 
+  // verilator lint_off SYNCASYNCNET
+  // the cover points sample the asynchronous reset synchronously in disable iff
+
   // the front nco wraps at least twice within one beat of 16 samples
   c_nco_two_wraps :
   cover property (@(posedge clk) disable iff (!rst_n) accept && (turns >= 7'sd2 || turns <= -7'sd2));
@@ -35,6 +38,8 @@ module nsy_ddc_cov
   // the decimation changes while converter beats arrive
   c_decimation_change_in_traffic :
   cover property (@(posedge clk) disable iff (!rst_n) dec_log2 != dec_log2_q && |traffic_q);
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
 

@@ -1,4 +1,4 @@
-module nsy_llr_ring_cov (
+module nsy_llr_cov (
     input logic        clk,
     input logic        rst_n,
     input logic        overflow_q,
@@ -9,6 +9,9 @@ module nsy_llr_ring_cov (
 
   always_ff @(posedge clk) drop_count_q <= ring_drop_count;
 
+  // verilator lint_off SYNCASYNCNET
+  // the cover points sample the asynchronous reset synchronously in disable iff
+
   // a codeword dropped because the fifo filled before its last beat
   c_fifo_full_drop :
   cover property (@(posedge clk) disable iff (!rst_n) overflow_q);
@@ -16,9 +19,11 @@ module nsy_llr_ring_cov (
   c_drop_counted :
   cover property (@(posedge clk) disable iff (!rst_n) ring_drop_count != drop_count_q);
 
+  // verilator lint_on SYNCASYNCNET
+
 endmodule
 
-bind nsy_llr_ring nsy_llr_ring_cov u_nsy_llr_ring_cov (
+bind nsy_llr_ring nsy_llr_cov u_nsy_llr_ring_cov (
     .clk            (clk),
     .rst_n          (rst_n),
     .overflow_q     (overflow_q),

@@ -1,4 +1,4 @@
-module nsy_sup_seq_cov
+module nsy_sup_cov
   import nsy_pkg::*;
 (
     input logic       clk,
@@ -12,6 +12,9 @@ module nsy_sup_seq_cov
     input logic       step_timeout,
     input logic       restart
 );
+
+  // verilator lint_off SYNCASYNCNET
+  // the cover points sample the asynchronous reset synchronously in disable iff
 
   // every state, one point each because verilator counts a generate loop as one
   c_state_idle :
@@ -90,9 +93,11 @@ module nsy_sup_seq_cov
   cover property (@(posedge clk) disable iff (!rst_n)
       restart && acq_en && !retune && !expire && !loss && step_timeout);
 
+  // verilator lint_on SYNCASYNCNET
+
 endmodule
 
-bind nsy_sup_seq nsy_sup_seq_cov u_nsy_sup_seq_cov (
+bind nsy_sup_seq nsy_sup_cov u_nsy_sup_seq_cov (
     .clk         (clk),
     .rst_n       (rst_n),
     .state_q     (state_q),
