@@ -740,6 +740,14 @@ and ``slip_count`` after every beat with the gate pseudocode of the nsy_tr
 chapter. It reaches armed beats whose drop point falls exactly on the end of
 the beat, which the full-unit testbench does not.
 
+The ``nsy_fsy`` and ``nsy_llr`` testbenches carry a cycle watchdog that
+ends the run with a failed check after 400,000 and 250,000 clock cycles.
+A normal run takes 106,942 and 54,846 cycles, and ``+watchdog=<cycles>``
+changes the limit. Each watchdog was seen to fire on a copy of its
+testbench that waits forever after reset: the run printed the watchdog line
+and a closing line with one failure, which ``run_mutants.py`` counts as a
+kill.
+
 ``make mutants`` applies each deliberate test bug of ``dv/mutants/mutants.tsv``
 to a copy of the RTL and runs the tests listed for it (see
 ``dv/mutants/README.rst``). A test failure or an assertion kills a mutant. A
@@ -943,10 +951,19 @@ figures come from ``make accept``.
        ``test-top-range-acquire``, ``test-top-fade-slow`` and
        ``test-top-fade-long`` fail as the known issues state.
    * - ``make mutants``
-     - 28 rows. The 22 that run are killed, and M04, M17, M19, M25, M26 and
-       M31 are proved equivalent (``make prove-mutants``), so they are not
-       run. None is waived. The table took 202 s at 8 jobs with the compiler
-       cache that ``make test`` filled.
+     - 32 rows. In the last run of the whole table (28 rows) the 22 that run
+       were killed, and M04, M17, M19, M25, M26 and M31 are proved
+       equivalent (``make prove-mutants``), so they are not run. None is
+       waived. The table took 202 s at 8 jobs with the compiler cache that
+       ``make test`` filled. The four rows drawn since for ``nsy_ain`` and
+       ``nsy_pol`` were run alone with ``python3 dv/mutants/run_mutants.py
+       --build build/mutants --jobs 1 M32 M33 M34 M35`` (569 s): M32, M34
+       and M35 are killed by ``test-ain`` and ``test-pol``. M33 survived
+       ``test-ain`` and ``cmp-ain``. Its loop also writes a 17th sample of a
+       16-sample array, a write that SystemVerilog ignores, and it is proved
+       equivalent by the ``miter`` method at depth 1 (786 s, of which 174 s
+       in SymbiYosys, with all 234 flops of ``nsy_ain`` merged). The
+       ``equiv`` method did not finish within its 1,800 s limit.
    * - ``make mutants``, compiler cache
      - Single mutants, one job each, on a machine shared with synthesis runs
        (load about 19), with the cache filled first by the unit test as in
@@ -958,9 +975,10 @@ figures come from ``make accept``.
        took 48 s after M01 (3 of 15 hits) against 130 s without the cache in
        an earlier, more loaded run. Every mutant was killed in every run.
    * - ``prove-mutants`` (outside CI)
-     - Passes on this revision, with every mutant of
-       ``dv/mutants/equivalent.txt`` proved on a machine shared with
-       synthesis runs: M04 (``equiv``, 132 s), M17 (48 s), M19 (6 s), M25
+     - M33 was proved alone (``python3 dv/mutants/prove_equivalent.py
+       M33``), see above. The other proofs passed on the previous revision,
+       with every mutant of ``dv/mutants/equivalent.txt`` of that revision
+       proved on a machine shared with synthesis runs: M04 (``equiv``, 132 s), M17 (48 s), M19 (6 s), M25
        (60 s with its two guarantee proofs), M26 (219 s) and M31 (9 s), the
        last five with the ``miter`` method. The same proofs fail for M02 in
        ``nsy_tr_gate`` and M10 in ``nsy_llr``, which tests kill, for M25

@@ -68,6 +68,8 @@ struct Harness {
   int gap = 0;
   std::vector<int> marked;
 
+  ~Harness() { top->final(); }
+
   Harness() : ctx(new VerilatedContext), top(new Vtb_tr_top(ctx.get())) {
     top->clk = 0;
     top->rst_n = 0;

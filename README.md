@@ -89,7 +89,8 @@ measured it. Targets are those of the requirements.
 | `make formal` run time, three proofs | 16 s to 60 s on 8 cores shared at a load of 20 to 30, so CI runs it | | `make formal` |
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
 | Tests | 60 of 69 targets pass, 9 are listed known failures | | `make test` |
-| Mutants killed | 22 of 22 run; M04, M17, M19, M25, M26 and M31 proved equivalent, none waived | at most two waived | `make mutants`, `make prove-mutants` |
+| Mutants killed | 22 of 22 run in the last run of the whole table; M04, M17, M19, M25, M26 and M31 proved equivalent, none waived | at most two waived | `make mutants`, `make prove-mutants` |
+| Mutants of `nsy_ain` and `nsy_pol` (M32 to M35) | M32, M34 and M35 killed, M33 proved equivalent | | `python3 dv/mutants/run_mutants.py M32 M33 M34 M35`, `python3 dv/mutants/prove_equivalent.py M33` |
 | `make lint elab test mutants` wall time on 8 cores, clean clone, with one synthesis run sharing the machine | 13 min 57 s (mutants 22 of 22 killed) | ten minutes | `bash .ci/run` |
 | Unit synthesis on ASAP7, slow corner, before placement | 10 of 11 units, `nsy_ain`, `nsy_pol`, `nsy_ddc`, `nsy_cfe` and `nsy_llr` at the current RTL and the rest at the previous release; no register-to-register path fails; `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
 
