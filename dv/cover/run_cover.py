@@ -41,6 +41,8 @@ def run_target(target, args, env):
     log_path = os.path.join(args.out, "logs", target + ".log")
     target_env = dict(env)
     target_env["NSY_COVER_FILE"] = os.path.join(os.path.abspath(args.out), "data", target)
+    if target.startswith("test-top-") and not args.top_toggle:
+        target_env["NSY_COVER_TOGGLE"] = "0"
     with open(log_path, "w") as log:
         try:
             proc = subprocess.run(["make", "--no-print-directory", target, "BUILD=" + os.path.join(args.out, "build"),
@@ -59,6 +61,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=7200)
     parser.add_argument("--summary-only", action="store_true", help="summarize the data already written")
+    parser.add_argument("--top-toggle", action="store_true",
+                        help="toggle coverage in the top-level build too, which takes hours to compile")
     parser.add_argument("targets", nargs="*")
     args = parser.parse_args()
 
