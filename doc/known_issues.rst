@@ -228,6 +228,37 @@ Missed targets and failing tests
        and the 32 rotations per clock of the ``nsy_ddc`` front NCO and its
        halfband stages run at the converter rate. ``nsy_eq`` has not been
        synthesized with the three-multiply gradient.
+   * - ``make cover`` incomplete: no coverage of the top-level tests and the
+       model comparisons
+     - The top-level build with coverage did not finish on the shared
+       machine: with toggle coverage it was stopped after 44 minutes of
+       compiling and with line coverage only after more than 30. The unit
+       tests have coverage (see the verification chapter). The top-level
+       figures, and the cover points that only top-level tests reach, are
+       not measured.
+   * - ``nsy_csr`` line coverage 62.1 % in ``test-csr``, under 90 %
+     - 95 of the 96 uncovered points are the case items of the constant
+       lookup functions ``cfg_word`` and ``sts_addr`` of ``nsy_csr.sv``
+       (lines 171 to 216 and 223 to 271), which Verilator folds when it
+       builds the model, so no simulation can execute them. The last is the
+       stream Y branch of the ``nsy_tr`` capture tap in ``nsy_csr_capture.sv``
+       (line 112), which ``test-csr`` does not select. Without the folded
+       items the unit has 157 of 158 points.
+   * - Cover points not hit
+     - ``c_slip_in_fade``: ``test-fsy`` has no fade followed by a rotated
+       preamble, and ``test-top-slip-in-fade``, which makes one, has no
+       coverage data. ``c_decimation_change_in_traffic``: ``test-ddc``
+       changes the decimation only between runs, and
+       ``test-top-range-retune`` has no coverage data.
+       ``c_restart_sweep``, ``c_restart_timing``, ``c_restart_cma`` and
+       ``c_restart_frame``: ``test-sup`` restarts the sequencer only from
+       ``SUP_AGC``, ``SUP_CARRIER``, ``SUP_TRACK`` and ``SUP_HOLDOVER``, and
+       no test forces a timeout or a retune in the other acquisition steps.
+   * - Uncovered lines of the units at or above 90 %
+     - ``build/cover/report.txt`` lists them (187 points in ten units and the
+       shared modules, 78 of them in ``nsy_fsy``). Their reasons have not
+       been worked through.
+
 
 Features not built
 ------------------

@@ -849,7 +849,12 @@ the top module whose ``final`` block writes the counts of each model to a
 file of its own, because some testbenches build several models in one run.
 The cover points of a unit are in ``dv/checkers/nsy_<unit>_cov.sv``. The
 wrapper adds them to every build that contains the unit's checker, and the
-top-level build takes them with the other checkers. The data are merged with
+top-level build takes them with the other checkers. Toggle coverage is taken
+from the unit tests only: with toggle coverage of the whole ``nsy_top`` the
+top-level build had not finished compiling after 44 minutes on the shared
+machine, one generated file alone taking more than 30, so the top-level
+build has line, branch and user coverage. ``--top-toggle`` of the script
+asks for toggle coverage there too. The data are merged with
 ``verilator_coverage``, which also writes annotated sources to
 ``build/cover/annotated``, and ``build/cover/report.txt`` gives per unit the
 covered line and branch points and toggle points (a point counts once,
@@ -985,6 +990,23 @@ figures come from ``make accept``.
        without its assumptions and for M19 with only two clocks assumed after
        a clear. A guarantee of five clocks without a sweep after SUP_IDLE is
        not proved in ``nsy_sup``.
+   * - ``make formal``
+     - Passes. The repacker is proved at depth 8, the flywheel at depth 6 and
+       the unwrap for M = 2 and M = 4 at depth 4, in 16 s and 60 s on the
+       shared machine.
+   * - ``make cover`` (outside CI)
+     - Not completed. The unit tests ran with coverage and passed:
+       ``test-ain``, ``test-cfe``, ``test-cfe-latency``,
+       ``test-cfe-rate-latency``, ``test-cpe``, ``test-carrier``,
+       ``test-cpe-fsy``, ``test-csr``, ``test-ddc``, ``test-eq``,
+       ``test-fsy``, ``test-gate-defer``, ``test-llr``, ``test-pol``,
+       ``test-sup``, ``test-tr`` and ``test-tr-gate``, run by
+       ``dv/cover/run_cover.py`` with these targets in several parts on one
+       or two jobs. The top-level build with coverage was stopped twice
+       while compiling (44 minutes with toggle coverage, and more than 30
+       minutes with line coverage only, on the shared machine), so no
+       top-level test and no model comparison has coverage data. The figures
+       below are from the unit tests alone.
    * - ``make accept`` (full, all parts)
      - Acceptance 1: SP-BPSK meets the loss target with CMA equalizer
        tracking in the RTL and in the floating-point chain (table below).
@@ -1095,4 +1117,72 @@ the acceptance ratio to the symbol rate, points 7 and 8 gave their first
 good frame after 10,623 and 11,634 symbols, within the limit, in a run
 before the last carrier changes.
 
-Coverage is not measured.
+Coverage of the unit tests from ``make cover`` (points covered of the
+points in the unit's RTL files, line and branch points together):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Unit
+     - Line and branch
+     - Toggle
+     - Line target of 90 %
+   * - ``nsy_ain``
+     - 152 of 159, 95.6 %
+     - 76.2 %
+     - met
+   * - ``nsy_ddc``
+     - 222 of 235, 94.5 %
+     - 97.6 %
+     - met
+   * - ``nsy_pol``
+     - 240 of 245, 98.0 %
+     - 86.0 %
+     - met
+   * - ``nsy_tr``
+     - 383 of 405, 94.6 %
+     - 79.5 %
+     - met
+   * - ``nsy_eq``
+     - 421 of 427, 98.6 %
+     - 96.5 %
+     - met
+   * - ``nsy_cfe``
+     - 219 of 226, 96.9 %
+     - 92.8 %
+     - met
+   * - ``nsy_cpe``
+     - 298 of 306, 97.4 %
+     - 96.3 %
+     - met
+   * - ``nsy_fsy``
+     - 832 of 910, 91.4 %
+     - 71.2 %
+     - met
+   * - ``nsy_llr``
+     - 346 of 374, 92.5 %
+     - 80.9 %
+     - met
+   * - ``nsy_sup``
+     - 320 of 327, 97.9 %
+     - 62.7 %
+     - met
+   * - ``nsy_csr``
+     - 157 of 253, 62.1 %
+     - 73.6 %
+     - missed, see the known issues
+   * - shared modules (``nsy_cordic``, ``nsy_mpower``, ``nsy_rot`` and
+       others)
+     - 101 of 107, 94.4 %
+     - 95.1 %
+     - met
+
+Every cover point was hit in the unit tests except ``c_slip_in_fade``,
+``c_decimation_change_in_traffic`` and ``c_restart_sweep``,
+``c_restart_timing``, ``c_restart_cma`` and ``c_restart_frame``, which the
+known issues list with their reasons. ``c_alpha_near_zero`` and
+``c_alpha_near_one`` were hit in ``test-pol``, ``c_nco_two_wraps`` in
+``test-ddc``, ``c_doppler_through_zero`` in ``test-cfe``,
+``c_fifo_full_drop`` in ``test-llr``, every register access outcome in
+``test-csr``, and every sequencer state and transition in ``test-sup``.
