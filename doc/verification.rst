@@ -994,6 +994,14 @@ figures come from ``make accept``.
      - Passes. The repacker is proved at depth 8, the flywheel at depth 6 and
        the unwrap for M = 2 and M = 4 at depth 4, in 16 s and 60 s on the
        shared machine.
+   * - Checker changes of this revision
+     - The flywheel assertions of ``nsy_fsy_chk``, the cover-point modules of
+       ``dv/checkers`` and the watchdogs were run in ``make test-fsy`` and in
+       the ``make cover`` builds of the unit tests above, and in
+       ``make test-top-range-slip-fast``, ``test-top-fade-pilot``,
+       ``test-top-slip-in-fade``, ``test-top-registers`` and
+       ``test-top-stall``. All pass. The other top-level tests were not run
+       again with them.
    * - ``make cover`` (outside CI)
      - Not completed. The unit tests ran with coverage and passed:
        ``test-ain``, ``test-cfe``, ``test-cfe-latency``,
