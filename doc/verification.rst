@@ -1000,8 +1000,10 @@ figures come from ``make accept``.
        the ``make cover`` builds of the unit tests above, and in
        ``make test-top-range-slip-fast``, ``test-top-fade-pilot``,
        ``test-top-slip-in-fade``, ``test-top-registers`` and
-       ``test-top-stall``. All pass. The other top-level tests were not run
-       again with them.
+       ``test-top-stall``, which pass, and in ``test-top-chain`` and
+       ``test-top-range-retune``, which fail only on the one decision error
+       of their known issues, with no assertion. The other top-level tests
+       were not run again with them.
    * - ``make cover`` (outside CI)
      - Not completed. The unit tests ran with coverage and passed:
        ``test-ain``, ``test-cfe``, ``test-cfe-latency``,
