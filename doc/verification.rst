@@ -819,8 +819,8 @@ are proved together with it.
      - 40 clocks
      - ``formal-tr``
 
-``make formal`` took 16 s and 60 s in two runs on an 8-core machine shared
-with synthesis and layout runs (load about 20 and 30). That is short enough
+``make formal`` took 16 s, 60 s and 11 s in three runs on an 8-core machine
+shared with synthesis and layout runs (load about 20, 30 and 15). That is short enough
 for CI, so ``.ci/run`` runs it after ``make test``.
 
 Each harness was run against faults planted in copies of the RTL, and the
@@ -992,7 +992,7 @@ figures come from ``make accept``.
        not proved in ``nsy_sup``.
    * - ``make formal``
      - Passes. The repacker is proved at depth 8, the flywheel at depth 6 and
-       the unwrap for M = 2 and M = 4 at depth 4, in 16 s and 60 s on the
+       the unwrap for M = 2 and M = 4 at depth 4, in 11 s to 60 s on the
        shared machine.
    * - Checker changes of this revision
      - The flywheel assertions of ``nsy_fsy_chk``, the cover-point modules of

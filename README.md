@@ -86,7 +86,7 @@ measured it. Targets are those of the requirements.
 | Repacker lossless and in order at 4 lanes | proved, k-induction depth 8 | | `make formal` |
 | Frame flywheel advances once per frame length, any signal, F from 1,024 to 262,144 | proved, k-induction depth 6 | | `make formal` |
 | Unwrapped phase moves less than π/M between beats unless flagged, M = 2 and 4 | proved, k-induction depth 4 | | `make formal` |
-| `make formal` run time, three proofs | 16 s to 60 s on 8 cores shared at a load of 20 to 30, so CI runs it | | `make formal` |
+| `make formal` run time, three proofs | 11 s to 60 s on 8 cores shared with synthesis and layout runs, so CI runs it | | `make formal` |
 | Line and branch coverage per unit, unit tests only | 91.4 % (`nsy_fsy`) to 98.6 % (`nsy_eq`), `nsy_csr` 62.1 % (missed, 95 of 96 uncovered points in constant functions); top-level tests not measured | 90 % | `make cover` |
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
 | Tests | 60 of 69 targets pass, 9 are listed known failures | | `make test` |
