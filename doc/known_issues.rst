@@ -215,6 +215,37 @@ Missed targets and failing tests
        coefficients change only with the band. Products by the constants of
        one band, or fewer taps in the bands that need less rejection, would
        be smaller and were not tried.
+   * - ``make cover`` incomplete: no coverage of the top-level tests and the
+       model comparisons
+     - The top-level build with coverage did not finish on the shared
+       machine: with toggle coverage it was stopped after 44 minutes of
+       compiling and with line coverage only after more than 30. The unit
+       tests have coverage (see the verification chapter). The top-level
+       figures, and the cover points that only top-level tests reach, are
+       not measured.
+   * - ``nsy_csr`` line coverage 62.1 % in ``test-csr``, under 90 %
+     - 95 of the 96 uncovered points are the case items of the constant
+       lookup functions ``cfg_word`` and ``sts_addr`` of ``nsy_csr.sv``
+       (lines 171 to 216 and 223 to 271), which Verilator folds when it
+       builds the model, so no simulation can execute them. The last is the
+       stream Y branch of the ``nsy_tr`` capture tap in ``nsy_csr_capture.sv``
+       (line 112), which ``test-csr`` does not select. Without the folded
+       items the unit has 157 of 158 points.
+   * - Cover points not hit
+     - ``c_slip_in_fade``: ``test-fsy`` has no fade followed by a rotated
+       preamble, and ``test-top-slip-in-fade``, which makes one, has no
+       coverage data. ``c_decimation_change_in_traffic``: ``test-ddc``
+       changes the decimation only between runs, and
+       ``test-top-range-retune`` has no coverage data.
+       ``c_restart_sweep``, ``c_restart_timing``, ``c_restart_cma`` and
+       ``c_restart_frame``: ``test-sup`` restarts the sequencer only from
+       ``SUP_AGC``, ``SUP_CARRIER``, ``SUP_TRACK`` and ``SUP_HOLDOVER``, and
+       no test forces a timeout or a retune in the other acquisition steps.
+   * - Uncovered lines of the units at or above 90 %
+     - ``build/cover/report.txt`` lists them (187 points in ten units and the
+       shared modules, 78 of them in ``nsy_fsy``). Their reasons have not
+       been worked through.
+
 
 Features not built
 ------------------
@@ -225,10 +256,10 @@ Features not built
 
    * - Item
      - Reason
-   * - Coverage and mutation of every unit in one CI stage, and formal proofs
-       in CI
-     - ``make formal-tr`` proves the repacker but runs outside CI. Coverage is
-       not measured.
+   * - Coverage in CI
+     - ``make cover`` builds every unit and top-level test again with
+       coverage and runs them on two jobs, which takes hours on the shared
+       machine, so it runs outside CI. ``make formal`` runs in CI.
    * - ``FSY.MAP_LEAD`` is writable
      - ``nsy_fsy`` ends its own stream-map correction ``L_map`` beats after a
        request, while ``nsy_eq`` and ``nsy_cpe`` change the streams on the
@@ -528,8 +559,8 @@ Limits and weaknesses
        window, and ``ALPHA_MIN`` while an estimate is in progress. The
        ``nsy_pol`` chapter treats them as static and no test writes them
        during a run.
-   * - No cycle watchdog in the ``nsy_fsy`` and ``nsy_llr`` testbenches
-     - A mutant that hangs either unit is caught only by the runner's
-       wall-clock limit of 1,800 s per test, which counts as a failure of the
-       run, never as a kill. The limit was raised from 600 s after a
-       ``test-fsy`` build of M05 passed 600 s on a loaded machine.
+   * - A hang without simulated time escapes the testbench watchdogs
+     - The cycle watchdogs of the ``nsy_fsy`` and ``nsy_llr`` testbenches
+       count clock edges, so a mutant that stops simulated time (a loop
+       without a delay in a testbench task fed by the design) is still
+       stopped only by the runner's wall-clock limit, which is no kill.

@@ -1052,14 +1052,21 @@ half of the drops take a pilot. Beside the unit comparison, at least 10 drops
 must take a pilot and every pilot report must carry the transmitted sign.
 ``test-carrier`` runs nsy_cfe and nsy_cpe back to back, ``cmp-front`` chains
 nsy_ain to nsy_eq on the channel emulator, and ``test-env`` checks the
-emulator. ``make formal-tr`` proves the nsy_tr repacker with SymbiYosys
-outside CI.
+emulator. The proofs of ``make formal`` are described below.
 
 ``test-tr-gate`` drives the slip gate of nsy_tr alone with random slot counts,
 deferral bursts and flushes, and compares every survivor, marker, slip flag
 and ``slip_count`` after every beat with the gate pseudocode of the nsy_tr
 chapter. It reaches armed beats whose drop point falls exactly on the end of
 the beat, which the full-unit testbench does not.
+
+The ``nsy_fsy`` and ``nsy_llr`` testbenches carry a cycle watchdog that
+ends the run with a failed check after 400,000 and 250,000 clock cycles.
+A normal run takes 106,942 and 54,846 cycles, and ``+watchdog=<cycles>``
+changes the limit. Each watchdog was seen to fire on a copy of its
+testbench that waits forever after reset: the run printed the watchdog line
+and a closing line with one failure, which ``run_mutants.py`` counts as a
+kill.
 
 ``make mutants`` applies each deliberate test bug of ``dv/mutants/mutants.tsv``
 to a copy of the RTL and runs the tests listed for it (see
@@ -1068,6 +1075,154 @@ build error or a time-out does not. Mutants proved equivalent by ``make
 prove-mutants`` (outside CI) or waived are not run. Survivors that still need
 a new test or a proof are listed in ``dv/known_failing.txt`` and
 ``doc/known_issues.rst``.
+
+Formal proofs
+-------------
+
+``make formal`` proves the three properties that the correctness of the
+chain rests on, with SymbiYosys and the ``smtbmc yices`` engine. Each proof
+is a k-induction, so it holds in every reachable state and not only up to its
+depth. A proof passes only when SymbiYosys reports it proved, and a failed or
+undecided induction fails the target. The harnesses read the RTL with
+``read_slang`` and leave every input of the proved module free apart from the
+assumptions in the table. Helper assertions that make a property inductive
+are proved together with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 44 8 10
+
+   * - Property
+     - Module and harness
+     - Assumptions and checks
+     - Depth
+     - Target
+   * - Repacker loses, duplicates or reorders no symbol
+     - ``nsy_tr_repack`` at 4 samples per clock (``LANES`` = 4, 8-bit
+       words), ``dv/tr/repack_formal.sv``
+     - Every input word carries its sequence number. ``in_count`` is at most
+       5 and the fill after a beat at most 12, which the slip gate
+       guarantees (bounded proof of 40 clocks in ``make formal-tr``). Every
+       output word is the next in sequence, the fill equals the words in
+       minus the words out, and ``full`` follows the high-water mark.
+     - 8
+     - ``formal-repack``
+   * - Flywheel advances once per frame length with or without signal
+     - ``nsy_fsy_fly`` with ``nsy_fsy_win`` and ``nsy_fsy_pil``,
+       ``dv/formal/fsy_fly_formal.sv``
+     - Every candidate, detection, fade, slip and symbol input is free, so
+       any signal or none is covered. ``frame_len`` is any value from 1,024
+       to 262,144 and changes only under flush, as a mode register.
+       ``verify_win``, a tunable, is free in every clock. Steps come only
+       with beats. The frame length is not reduced. Outside search
+       P and the frame number must equal a reference that adds 8 symbols per
+       step, 8 more for a slip and the position step Δ, and wraps once at F
+       with one new frame number. Every frame start must report the next
+       frame number, none may be skipped, and a beat that holds symbol 0
+       must raise one at lane F - P.
+     - 6
+     - ``formal-fsy``
+   * - Unwrapped phase moves less than π/M between beats except at a
+       flagged slip
+     - ``nsy_cpe_unwrap``, ``dv/formal/cpe_unwrap_formal.sv``, one task for
+       M = 2 and one for M = 4
+     - The angles of all 16 lanes and the fade flag of every beat are free,
+       and the angle and phase ages are those of ``nsy_cpe`` (27 and 29
+       beats). From the 33rd beat after reset or flush, ``unwrap_last`` of
+       each stream must move by less than 2^15/M from the previous beat
+       unless ``unwrap_slip`` of that stream is set.
+     - 4
+     - ``formal-cpe``
+   * - Slip gate ahead of the repacker
+     - ``nsy_tr_gate`` with ``nsy_tr_repack``, ``dv/tr/gate_formal.sv``
+     - Bounded model check, not part of ``make formal``.
+     - 40 clocks
+     - ``formal-tr``
+
+``make formal`` took 16 s, 60 s and 11 s in three runs on an 8-core machine
+shared with synthesis and layout runs (load about 20, 30 and 15). That is short enough
+for CI, so ``.ci/run`` runs it after ``make test``.
+
+Each harness was run against faults planted in copies of the RTL, and the
+proof failed for every one: a slip threshold of ``> 16384`` in
+``nsy_cpe_unwrap``, and in ``nsy_fsy_fly`` a wrap on ``rem_trial < 0``, a
+frame start on ``rem_q <= 6``, a start lane one too low and a position
+advance of one more symbol in a fade.
+
+The same properties run as concurrent assertions in the bound checkers, in
+the unit tests and in every top-level test: ``a_repack_order`` and
+``a_repack_fill`` of ``nsy_tr_chk`` (``test-tr``), ``a_frame_count``,
+``a_start_once``, ``a_start_at_boundary`` and ``a_start_not_missed`` of
+``nsy_fsy_chk`` (``test-fsy``, ``test-cpe-fsy``), and ``a_unwrap_move_0``
+and ``a_unwrap_move_1`` of ``nsy_cpe_chk`` (``test-cpe``, ``test-carrier``,
+``test-cpe-fsy``). ``test-fsy`` with a start lane one too low fails on
+``a_start_at_boundary``.
+
+Coverage
+--------
+
+``make cover`` runs ``dv/cover/run_cover.py``, which builds and runs every
+target of ``make test-list`` again in ``build/cover``, two at a time. A
+wrapper of ``verilator`` in ``dv/cover/bin``, placed first on the path, adds
+line, toggle and user coverage to every build, and binds a small module into
+the top module whose ``final`` block writes the counts of each model to a
+file of its own, because some testbenches build several models in one run.
+The cover points of a unit are in ``dv/checkers/nsy_<unit>_cov.sv``. The
+wrapper adds them to every build that contains the unit's checker, and the
+top-level build takes them with the other checkers. Toggle coverage is taken
+from the unit tests only: with toggle coverage of the whole ``nsy_top`` the
+top-level build had not finished compiling after 44 minutes on the shared
+machine, one generated file alone taking more than 30, so the top-level
+build has line, branch and user coverage. ``--top-toggle`` of the script
+asks for toggle coverage there too. The data are merged with
+``verilator_coverage``, which also writes annotated sources to
+``build/cover/annotated``, and ``build/cover/report.txt`` gives per unit the
+covered line and branch points and toggle points (a point counts once,
+however many instances hit it), the count of every cover point, the targets
+that failed or wrote no data, and every uncovered line or branch. A run
+without coverage data is listed and does not count.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Points
+     - Bound into
+     - Hit when
+   * - ``c_alpha_near_zero``, ``c_alpha_near_one``
+     - ``nsy_pol_est``
+     - The power of one polarization is below 1/17 of the other's
+       (``alpha_new_q`` against ``beta_new_q``).
+   * - ``c_nco_two_wraps``
+     - ``nsy_ddc``
+     - The front NCO phase passes zero at least twice within one beat of 16
+       converter samples.
+   * - ``c_decimation_change_in_traffic``
+     - ``nsy_ddc``
+     - The decimation changes with converter beats in the eight clocks
+       before.
+   * - ``c_doppler_through_zero``
+     - ``nsy_cfe``
+     - The frequency of the derotator changes sign in the tracking gear with
+       a nonzero rate.
+   * - ``c_slip_in_fade``
+     - ``nsy_fsy_fly``
+     - The first preamble hit after a fade hands over a nonzero quadrant.
+   * - ``c_state_idle`` to ``c_state_holdover``, ``c_idle_agc`` to
+       ``c_holdover_track``, ``c_restart_agc`` to ``c_restart_holdover``,
+       ``c_restart_retune`` to ``c_restart_timeout``
+     - ``nsy_sup_seq``
+     - Every sequencer state, every transition of the sequencer table, a
+       restart from every state but ``SUP_IDLE``, and every restart cause.
+   * - ``c_fifo_full_drop``, ``c_drop_counted``
+     - ``nsy_llr_ring``
+     - A codeword is dropped because the FIFO filled before its last beat,
+       and the drop count rises.
+   * - ``c_read_cfg`` to ``c_write_taps``, ``c_error_unmapped_read`` to
+       ``c_error_taps_pending``
+     - ``nsy_csr``
+     - Every outcome of an APB transfer: a read or write of each register
+       class and every cause of ``pslverr``.
 
 Results
 -------
@@ -1175,10 +1330,19 @@ figures come from ``make accept``.
        ``test-top-range-acquire``, ``test-top-fade-slow`` and
        ``test-top-fade-long`` fail as the known issues state.
    * - ``make mutants``
-     - 28 rows. The 22 that run are killed, and M04, M17, M19, M25, M26 and
-       M31 are proved equivalent (``make prove-mutants``), so they are not
-       run. None is waived. The table took 202 s at 8 jobs with the compiler
-       cache that ``make test`` filled.
+     - 32 rows. In the last run of the whole table (28 rows) the 22 that run
+       were killed, and M04, M17, M19, M25, M26 and M31 are proved
+       equivalent (``make prove-mutants``), so they are not run. None is
+       waived. The table took 202 s at 8 jobs with the compiler cache that
+       ``make test`` filled. The four rows drawn since for ``nsy_ain`` and
+       ``nsy_pol`` were run alone with ``python3 dv/mutants/run_mutants.py
+       --build build/mutants --jobs 1 M32 M33 M34 M35`` (569 s): M32, M34
+       and M35 are killed by ``test-ain`` and ``test-pol``. M33 survived
+       ``test-ain`` and ``cmp-ain``. Its loop also writes a 17th sample of a
+       16-sample array, a write that SystemVerilog ignores, and it is proved
+       equivalent by the ``miter`` method at depth 1 (786 s, of which 174 s
+       in SymbiYosys, with all 234 flops of ``nsy_ain`` merged). The
+       ``equiv`` method did not finish within its 1,800 s limit.
    * - ``make mutants``, compiler cache
      - Single mutants, one job each, on a machine shared with synthesis runs
        (load about 19), with the cache filled first by the unit test as in
@@ -1190,15 +1354,43 @@ figures come from ``make accept``.
        took 48 s after M01 (3 of 15 hits) against 130 s without the cache in
        an earlier, more loaded run. Every mutant was killed in every run.
    * - ``prove-mutants`` (outside CI)
-     - Passes on this revision, with every mutant of
-       ``dv/mutants/equivalent.txt`` proved on a machine shared with
-       synthesis runs: M04 (``equiv``, 132 s), M17 (48 s), M19 (6 s), M25
+     - M33 was proved alone (``python3 dv/mutants/prove_equivalent.py
+       M33``), see above. The other proofs passed on the previous revision,
+       with every mutant of ``dv/mutants/equivalent.txt`` of that revision
+       proved on a machine shared with synthesis runs: M04 (``equiv``, 132 s), M17 (48 s), M19 (6 s), M25
        (60 s with its two guarantee proofs), M26 (219 s) and M31 (9 s), the
        last five with the ``miter`` method. The same proofs fail for M02 in
        ``nsy_tr_gate`` and M10 in ``nsy_llr``, which tests kill, for M25
        without its assumptions and for M19 with only two clocks assumed after
        a clear. A guarantee of five clocks without a sweep after SUP_IDLE is
        not proved in ``nsy_sup``.
+   * - ``make formal``
+     - Passes. The repacker is proved at depth 8, the flywheel at depth 6 and
+       the unwrap for M = 2 and M = 4 at depth 4, in 11 s to 60 s on the
+       shared machine.
+   * - Checker changes of this revision
+     - The flywheel assertions of ``nsy_fsy_chk``, the cover-point modules of
+       ``dv/checkers`` and the watchdogs were run in ``make test-fsy`` and in
+       the ``make cover`` builds of the unit tests above, and in
+       ``make test-top-range-slip-fast``, ``test-top-fade-pilot``,
+       ``test-top-slip-in-fade``, ``test-top-registers`` and
+       ``test-top-stall``, which pass, and in ``test-top-chain`` and
+       ``test-top-range-retune``, which fail only on the one decision error
+       of their known issues, with no assertion. The other top-level tests
+       were not run again with them.
+   * - ``make cover`` (outside CI)
+     - Not completed. The unit tests ran with coverage and passed:
+       ``test-ain``, ``test-cfe``, ``test-cfe-latency``,
+       ``test-cfe-rate-latency``, ``test-cpe``, ``test-carrier``,
+       ``test-cpe-fsy``, ``test-csr``, ``test-ddc``, ``test-eq``,
+       ``test-fsy``, ``test-gate-defer``, ``test-llr``, ``test-pol``,
+       ``test-sup``, ``test-tr`` and ``test-tr-gate``, run by
+       ``dv/cover/run_cover.py`` with these targets in several parts on one
+       or two jobs. The top-level build with coverage was stopped twice
+       while compiling (44 minutes with toggle coverage, and more than 30
+       minutes with line coverage only, on the shared machine), so no
+       top-level test and no model comparison has coverage data. The figures
+       below are from the unit tests alone.
    * - ``make accept`` (full, all parts)
      - Acceptance 1: SP-BPSK meets the loss target with CMA equalizer
        tracking in the RTL and in the floating-point chain (table below).
@@ -1446,4 +1638,72 @@ them ``make accept ACCEPT_ONLY=acquire`` exits with an error although every
 acceptance 3 run meets the limit. The acceptance part took 172 s and the
 2 x 300 kHz part 278 s on the shared machine.
 
-Coverage is not measured.
+Coverage of the unit tests from ``make cover`` (points covered of the
+points in the unit's RTL files, line and branch points together):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Unit
+     - Line and branch
+     - Toggle
+     - Line target of 90 %
+   * - ``nsy_ain``
+     - 152 of 159, 95.6 %
+     - 76.2 %
+     - met
+   * - ``nsy_ddc``
+     - 222 of 235, 94.5 %
+     - 97.6 %
+     - met
+   * - ``nsy_pol``
+     - 240 of 245, 98.0 %
+     - 86.0 %
+     - met
+   * - ``nsy_tr``
+     - 383 of 405, 94.6 %
+     - 79.5 %
+     - met
+   * - ``nsy_eq``
+     - 421 of 427, 98.6 %
+     - 96.5 %
+     - met
+   * - ``nsy_cfe``
+     - 219 of 226, 96.9 %
+     - 92.8 %
+     - met
+   * - ``nsy_cpe``
+     - 298 of 306, 97.4 %
+     - 96.3 %
+     - met
+   * - ``nsy_fsy``
+     - 832 of 910, 91.4 %
+     - 71.2 %
+     - met
+   * - ``nsy_llr``
+     - 346 of 374, 92.5 %
+     - 80.9 %
+     - met
+   * - ``nsy_sup``
+     - 320 of 327, 97.9 %
+     - 62.7 %
+     - met
+   * - ``nsy_csr``
+     - 157 of 253, 62.1 %
+     - 73.6 %
+     - missed, see the known issues
+   * - shared modules (``nsy_cordic``, ``nsy_mpower``, ``nsy_rot`` and
+       others)
+     - 101 of 107, 94.4 %
+     - 95.1 %
+     - met
+
+Every cover point was hit in the unit tests except ``c_slip_in_fade``,
+``c_decimation_change_in_traffic`` and ``c_restart_sweep``,
+``c_restart_timing``, ``c_restart_cma`` and ``c_restart_frame``, which the
+known issues list with their reasons. ``c_alpha_near_zero`` and
+``c_alpha_near_one`` were hit in ``test-pol``, ``c_nco_two_wraps`` in
+``test-ddc``, ``c_doppler_through_zero`` in ``test-cfe``,
+``c_fifo_full_drop`` in ``test-llr``, every register access outcome in
+``test-csr``, and every sequencer state and transition in ``test-sup``.

@@ -41,12 +41,12 @@ The specification is in `doc/` (reStructuredText), starting at
 The test command is
 
 ```
-make lint elab test mutants
+make lint elab test formal mutants
 ```
 
-`bash .ci/run` installs what the checks need and runs the same four targets.
-The checks use Verilator 5.052, slang, Yosys with read_slang, g++ and
-Python 3 with NumPy and SciPy.
+`bash .ci/run` installs what the checks need and runs the same five targets.
+The checks use Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
+Yices, g++ and Python 3 with NumPy and SciPy.
 
 | Target | What it does |
 |---|---|
@@ -54,6 +54,8 @@ Python 3 with NumPy and SciPy.
 | `make elab` | Yosys elaboration of `nsy_top`, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit, model-comparison and top-level test, in parallel |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, for the units listed in `dv/mutants/enabled.txt` |
+| `make formal` | SymbiYosys proofs of the repacker, the frame flywheel and the phase unwrap |
+| `make cover` | line, toggle and cover-point coverage of the unit and top-level tests, one report in `build/cover/report.txt` (not run in CI) |
 | `make prove-mutants` | equivalence proofs of the mutants in `dv/mutants/equivalent.txt` (not run in CI) |
 | `make accept` | acceptances 1 to 3, the losses against SciPy theory; `ACCEPT_ONLY=sp-bpsk`, `dp-qpsk`, `fade` or `acquire` runs one part, `ACCEPT_EQ=cma` selects CMA equalizer tracking instead of the reset DD-LMS (not run in CI) |
 | `make accept-budget` | the loss budget of acceptance 1, the model chain with one stage at a time in floating point (not run in CI) |
@@ -85,10 +87,15 @@ measured it. Targets are those of the requirements.
 | Halfband passband loss and stopband rejection | 0.005 dB, 51.4 dB | | `make test-ddc` |
 | Timing holdover drift over 200 µs at +50 ppm, noise-free | -0.001 symbol | a quarter symbol | `make test-tr` |
 | Frame stamps at D = 64 (28.125 MBaud, 3,375 Hz per laser) against the channel | -0.014 to +0.004 symbols, every stamp equal to the model stamp | a quarter symbol | `make test-top-stamp-d64-narrow` |
-| Repacker lossless and in order at 4 lanes | proved, k-induction depth 8 | | `make formal-tr` |
+| Repacker lossless and in order at 4 lanes | proved, k-induction depth 8 | | `make formal` |
+| Frame flywheel advances once per frame length, any signal, F from 1,024 to 262,144 | proved, k-induction depth 6 | | `make formal` |
+| Unwrapped phase moves less than π/M between beats unless flagged, M = 2 and 4 | proved, k-induction depth 4 | | `make formal` |
+| `make formal` run time, three proofs | 11 s to 60 s on 8 cores shared with synthesis and layout runs, so CI runs it | | `make formal` |
+| Line and branch coverage per unit, unit tests only | 91.4 % (`nsy_fsy`) to 98.6 % (`nsy_eq`), `nsy_csr` 62.1 % (missed, 95 of 96 uncovered points in constant functions); top-level tests not measured | 90 % | `make cover` |
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
 | Tests | 60 of 69 targets pass, 9 are listed known failures | | `make test` |
-| Mutants killed | 22 of 22 run; M04, M17, M19, M25, M26 and M31 proved equivalent, none waived | at most two waived | `make mutants`, `make prove-mutants` |
+| Mutants killed | 22 of 22 run in the last run of the whole table; M04, M17, M19, M25, M26 and M31 proved equivalent, none waived | at most two waived | `make mutants`, `make prove-mutants` |
+| Mutants of `nsy_ain` and `nsy_pol` (M32 to M35) | M32, M34 and M35 killed, M33 proved equivalent | | `python3 dv/mutants/run_mutants.py M32 M33 M34 M35`, `python3 dv/mutants/prove_equivalent.py M33` |
 | `make lint elab test mutants` wall time on 8 cores, clean clone, with one synthesis run sharing the machine | 13 min 57 s (mutants 22 of 22 killed) | ten minutes | `bash .ci/run` |
 | Unit synthesis on ASAP7, slow corner, before placement | 10 of 11 units, `nsy_ain`, `nsy_pol`, `nsy_ddc`, `nsy_cfe` and `nsy_llr` at the current RTL and the rest at the previous release; no register-to-register path fails; `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
 
