@@ -9,9 +9,11 @@ if { ![file exists $spef] } {
 }
 read_spef $spef
 
+if { ![info exists ::env(CORNERS)] || [llength $::env(CORNERS)] == 0 } {
+  error "no corners in CORNERS"
+}
 set out [open $::env(REPORTS_DIR)/pnr_corners.txt w]
-foreach corner [sta::corners] {
-  set name [$corner name]
+foreach name $::env(CORNERS) {
   set line "corner $name"
   foreach {check delay} {setup max hold min} {
     set paths [find_timing_paths -path_delay $delay -corner $name -group_path_count 1 -sort_by_slack]
