@@ -1,18 +1,63 @@
 Implementation
 ==============
 
-The block is synthesized with the OpenROAD flow on ASAP7 from ``syn/config.mk``
-and ``syn/constraint.sdc``. The clock is 2,222 ps (450 MHz), the corner for
-setup is the slow one (SS libraries), and every data port carries an input or
-output delay of 30 % of the period. Before placement the clock is ideal and
-only data pins are timed, because the resets are not yet buffered.
+The block is synthesized and laid out with the OpenROAD flow on ASAP7 from
+``syn/config.mk`` and ``syn/constraint.sdc``. The clock is 2,222 ps (450 MHz).
+Setup is timed at the slow corner (SS libraries, ``WC``) and hold at both
+corners, with the fast corner (FF libraries, ``BC``) added for layout. Every
+data port carries an input or output delay of 30 % of the period as its
+maximum and 20 ps as its minimum. Before placement the clock is ideal and
+only data pins are timed, because the resets are not yet buffered. No path is
+declared false or multicycle other than the asynchronous reset input.
 
-``make synth DESIGN=<module>`` runs the flow's synthesis step on one module and
-then ``syn/synth_timing.tcl`` in OpenSTA, which prints the worst setup slack
-over all paths, the three worst paths, and the worst register-to-register path
-apart. The register-to-register figure is the one that decides timing inside
-the unit. A path from a unit port carries the 30 % port budget, while at the
-top the same path starts or ends at a register of the neighbouring unit.
+=============================  ===================================================================
+Target                         Result
+=============================  ===================================================================
+``make synth DESIGN=<unit>``   flow synthesis, then ``syn/synth_timing.tcl`` in OpenSTA: cells, the
+                               worst setup slack over all paths with the three worst paths, and
+                               the worst register-to-register path apart
+``make pnr DESIGN=<unit>``     the whole flow to a routed unit, then ``make pnr-report``
+``make pnr-report``            ``syn/pnr_corners.tcl`` on the routed unit with its extracted
+                               parasitics, worst setup and hold slack at each corner, and
+                               ``syn/pnr_table.py``, which adds standard cells, macros, area,
+                               utilization, router DRC count and antenna violations from the
+                               flow's reports and fails on any report that is missing or unparsed
+``make test-csr-netlist``      the synthesized netlist of nsy_csr in simulation (verification
+                               chapter)
+=============================  ===================================================================
+
+The register-to-register figure decides timing inside a unit. A path
+from a unit port carries the 30 % port budget, while at the top it starts or
+ends at a register of the neighbouring unit.
+
+Unit boundaries
+---------------
+
+A unit input that comes from a register of ``nsy_csr`` or ``nsy_sup`` and
+fails the port budget is registered at the unit input, which also suits the
+wire length between units of this size. The unit chapters state on which beat
+each control then applies.
+
+==========  =======================================  ==================================================
+Unit        Registered input                         Path that failed the port budget before
+==========  =======================================  ==================================================
+nsy_ain     ``csr_ain_cfg``                          into the I/Q phase product, -49.9 ps
+nsy_ddc     ``csr_ddc_cfg``                          into the gearbox scale, -118.7 ps
+nsy_tr      ``sup_tr_fade``                          into the loop integrator, -116 ps
+nsy_cpe     ``csr_cpe_cfg``                          into the register-file tiles, -352.4 ps
+nsy_fsy     ``csr_fsy_cfg``                          into ``fsy_tr_defer``, -62 ps
+nsy_llr     ``sup_llr_ctl``, ``csr_llr_cfg``,        into the FIFO tiles, -144.6 ps
+            ``csr_llr_mode``
+==========  =======================================  ==================================================
+
+nsy_llr registers its mode and configuration with the controls, so that the
+flush still closes a codeword with the ``N_cw`` of its own first clock.
+
+The equalizer tap window read is registered in ``nsy_eq_win``, and a read takes
+one APB wait state (nsy_csr chapter). The index register of nsy_csr drives
+``csr_eq_tap.index``, the snapshot multiplexer of nsy_eq ends at its read
+register, and nsy_csr takes the entry through the rail select to ``prdata``.
+Each part is timed in a unit run.
 
 Memories
 --------
@@ -31,60 +76,150 @@ and map to logic, so the flow's memory limit is raised to 8,192 bits in
 Synthesis results
 -----------------
 
-The whole top was not synthesized. Single units reach 80,000 to 670,000
-cells and take 20 minutes to over three hours each in this flow, so every unit
-is synthesized alone from the same configuration and constraints. The table
-gives what was run. "Current" is the RTL of this release and "previous" the
-RTL of the previous release. The units marked previous have changed since, as
-listed below the table.
+A unit is synthesized alone from the same configuration and constraints,
+because the whole top does not fit one run on the machine used. The table
+gives the last run of each unit and the revision of its RTL. A revision names
+the commit whose unit RTL was synthesized. Where a unit changed after its run,
+the change is listed below the table.
 
-=========  ========  ========  ======================  =============  ============================================
-Unit       RTL       Cells     Macros                  Worst slack    Worst register-to-register path
-                                                       (ps)
-=========  ========  ========  ======================  =============  ============================================
-nsy_csr    previous  17,426    9 fakeram7_2048x39      +633           +1,242 ps, capture state to the capture
-                                                                      start row
-nsy_sup    previous  29,575    2 fakeregfile_128x64    +135           +466 ps, step timer to relock count
-nsy_ain    current   227,641   4 fakeregfile_128x64    -49.9          +419 ps, AGC lock count to the AGC gain
-nsy_pol    current   288,607   none                    +124.5         +124.5 ps, CORDIC iteration index to
-                                                                      ``cordic_q`` in ``nsy_pol_est``
-nsy_ddc    current   553,012   none                    -118.7         +455 ps, mixer output to the gearbox
-                                                                      scale register
-nsy_tr     previous  671,552   none                    -116           +311 ps, inside a Farrow interpolator
-nsy_eq     -         -         -                       -              not finished
-nsy_cfe    current   423,721   none                    +135.3         +135.3 ps, held-rate shift to the held
-                                                                      rate
-nsy_cpe    previous  466,028   30 fakeregfile_128x64   -352.4         +499.5 ps, inside the CORDIC
-nsy_fsy    previous  83,444    none                    -62            +466 ps, miss count to ``fsy_tr_defer``
-nsy_llr    current   102,335   16 fakeregfile_128x64   -144.6         +425.2 ps, frame discard flag to the FIFO
-                                                                      tiles
-=========  ========  ========  ======================  =============  ============================================
+================  ===========  ========  ======================  ===========  ==============================================
+Unit              RTL          Cells     Macros                  Worst slack  Worst register-to-register path
+                                                                 (ps)
+================  ===========  ========  ======================  ===========  ==============================================
+nsy_csr           5eb9e8b      19,455    9 fakeram7_2048x39      +622.2       +1,194.9 ps, capture tap valid to the
+                                                                              capture start row
+nsy_sup           fc9bb22      30,544    2 fakeregfile_128x64    +83.3        +345.6 ps, hold timer to relock count
+nsy_ain           80bdc82      227,641   4 fakeregfile_128x64    -49.9        +419 ps, AGC lock count to the AGC gain
+nsy_pol           80bdc82      288,607   none                    +124.5       +124.5 ps, CORDIC iteration index to
+                                                                              ``cordic_q`` in ``nsy_pol_est``
+nsy_ddc           80bdc82      553,012   none                    -118.7       +455 ps, mixer output to the gearbox
+                                                                              scale register
+nsy_tr            earlier      671,552   none                    -116         +311 ps, inside a Farrow interpolator
+nsy_eq            -            -         -                       -            not finished, see below
+nsy_eq_win        5eb9e8b      12,947    none                    +864.0       +1,208.0 ps from the index port into the
+(in nsy_eq)                                                                   read register
+nsy_cfe           80bdc82      423,721   none                    +135.3       +135.3 ps, held-rate shift to the held
+                                                                              rate
+nsy_cpe           earlier      466,028   30 fakeregfile_128x64   -352.4       +499.5 ps, inside the CORDIC
+nsy_fsy           earlier      83,444    none                    -62          +466 ps, miss count to ``fsy_tr_defer``
+nsy_llr           80bdc82      102,335   16 fakeregfile_128x64   -144.6       +425.2 ps, frame discard flag to the FIFO
+                                                                              tiles
+================  ===========  ========  ======================  ===========  ==============================================
 
-Since the runs marked previous, ``nsy_csr`` gained the handover registers
-and the symbol capture tap, ``nsy_sup`` the front-NCO handover, the held
-frequency report and the DD-LMS start, ``nsy_tr`` the timing gear steps,
-``nsy_cpe`` the per-lane stream state and the window-length rule, and
-``nsy_fsy`` lost the forced hand-over after an exchange. The current
-``nsy_cfe`` is about 131,000 cells larger than at the previous release
-(292,346), from the one-beat differential sums and the second CORDIC.
-``nsy_eq`` (RTL of the previous release) had not finished after more than
-three hours when these figures were recorded.
+"Earlier" marks a run on the RTL of the release before 80bdc82. Every negative
+figure is a path from a unit input that is now registered at the unit
+boundary (see Unit boundaries), and those six units have not been synthesized
+since. The register-to-register paths of these runs all have positive slack.
+``nsy_pol`` has the same RTL in 80bdc82 and 5eb9e8b. ``nsy_cfe`` changed after
+its run in the rounding function of ``nsy_cfe_est`` (same values), ``nsy_tr``
+gained the timing gear steps, ``nsy_cpe`` the per-lane stream state and the
+window-length rule, and ``nsy_fsy`` lost the forced hand-over after an
+exchange.
 
-Every negative figure in the worst-slack column is a path from a unit port
-(``csr_ddc_cfg`` into the ``nsy_ddc`` gearbox scale, ``csr_ain_cfg`` into the
-``nsy_ain`` phase product, ``sup_tr_fade`` into the ``nsy_tr`` loop
-integrator, ``csr_cpe_cfg`` into the register-file tiles of ``nsy_cpe``,
-``csr_fsy_cfg`` into ``fsy_tr_defer`` and ``sup_llr_ctl`` into the FIFO tiles
-of ``nsy_llr``), which the 30 % port budget makes fail and which starts at a
-register of ``nsy_csr`` or ``nsy_sup`` at the top. No register-to-register
-path fails in any unit run. The area against the architecture's estimate of
-450,000 to 600,000 cells for the whole block is listed in the known issues.
+The read path of the tap window is timed in the two unit runs that hold it.
+In ``nsy_eq_win`` the index port reaches the read register with +1,208.0 ps,
+and in ``nsy_csr`` the entry port reaches ``prdata`` with +700.4 ps and the
+index register reaches ``csr_eq_tap`` with +1,413.3 ps, each with the port
+budget on its port ends.
 
-``nsy_pol`` meets timing in ``make synth DESIGN=nsy_pol``, with at least
-124.5 ps of slack on every path and no negative slack. Its earlier failures
-were the low-pass update (-314 ps, now formed in three stages), the path from
-the estimate step counter through the CORDIC shift select into ``cordic_q``
-(-15.5 ps) and the port path from ``csr_pol_cfg`` into the lag sums
-(-282 ps). The CORDIC controls are now registered a beat ahead and the static
-configuration at the unit input. The worst path is now the two CORDIC
-iterations of one beat, from the registered iteration index to ``cordic_q``.
+``nsy_eq`` was started whole at fc9bb22 and had not finished when these
+figures were recorded. A run of the previous release had not finished after
+more than three hours. Its submodules (the symbol filter ``nsy_eq_sym``, the
+taps ``nsy_eq_taps``, the error stage ``nsy_eq_err`` and the phase stage
+``nsy_eq_phase``) are synthesized alone from the same configuration when the
+whole unit does not finish in two hours, and their figures are listed here
+when they are taken.
+
+Area
+----
+
+The units sum to about 3.8 million cells against the architecture's estimate
+of 450,000 to 600,000 for the whole block, 6.4 to 8.5 times the estimate. The
+sum takes each unit's figure from the synthesis table and about 950,000 for
+``nsy_eq``, which comes from a module run of the previous release, because
+the whole unit has no figure.
+
+==============  ==========  ======================================================
+Unit            Cells       Work per clock
+==============  ==========  ======================================================
+nsy_eq          ~950,000    16 output symbols (8 per stream) from 32 T/2 samples
+nsy_tr          671,552     up to 16 interpolated T/2 samples per stream
+nsy_ddc         553,012     32 complex rotations and the halfband stages
+nsy_cpe         466,028     16 symbols
+nsy_cfe         423,721     16 symbols
+nsy_pol         288,607     32 complex samples
+nsy_ain         227,641     64 converter samples
+nsy_llr         102,335     16 symbols, up to 32 LLRs
+nsy_fsy         83,444      16 symbols
+nsy_sup         30,544      control
+nsy_csr         19,455      registers and capture
+Sum             ~3,816,000
+==============  ==========  ======================================================
+
+The three largest contributors are these.
+
+- ``nsy_eq`` costs about 59,000 cells per output symbol of a clock. The
+  butterfly filters of 7 taps each run on every beat, and so do the 84
+  gradient products (three per complex tap) of the shared CMA and DD-LMS
+  update.
+- ``nsy_tr`` costs about 42,000 cells per interpolated T/2 sample of a
+  clock, in sixteen cubic Farrow interpolators that run on every beat.
+- ``nsy_ddc`` costs about 17,300 cells per complex converter sample of a
+  clock, in the front NCO with its 32 rotations and in the first halfband
+  stages, which run at the converter rate.
+
+The filters of ``nsy_eq``, the interpolators of ``nsy_tr`` and the rotations
+of ``nsy_ddc`` are needed at their full rate, because the block must carry
+3.6 GBaud at two samples per symbol at D = 1. The gradient datapath of
+``nsy_eq`` is the one part that runs faster than the requirements need, which
+ask only for DD-LMS over a decimated subset of symbols. It stays because the
+``nsy_eq`` chapter selects windows for update from ``cma_decim`` and
+``dd_decim`` down to 0, that is every window, and the DD-LMS loop latency and
+the DD-LMS acceptance figure were measured that way. Sharing one gradient
+datapath over 2^D windows changes the ``nsy_eq`` chapter and its loop
+latency, and it was not made (see the known issues).
+
+Layout
+------
+
+``make pnr`` runs the stock flow on one unit to a routed layout with the
+slow (``WC``) and fast (``BC``) corners, and ``make pnr-report`` reads the
+result into one line of the table below. The fast corner libraries of the
+platform are a later release than the slow ones, so the flow warns that some
+timing arcs of the fast cells (XOR and XNOR among them) have no match in the
+slow cells (STA-1111). Their effect on the fast-corner figures has not been
+examined.
+
+The layouts of ``nsy_csr`` (at 5eb9e8b) and ``nsy_sup`` (at fc9bb22, the same
+``nsy_sup`` RTL) were started with ``make pnr`` and had not finished routing
+when these figures were recorded, so the table has no routed unit yet.
+``make pnr-report DESIGN=<unit>`` gives the line of a unit once its layout
+has finished. After clock tree synthesis, with parasitics estimated from the
+placement, ``nsy_sup`` had -36.2 ps of setup slack at the slow corner and
+-44.7 ps of hold slack at the fast corner, before the repairs of global
+routing.
+
+Units of more than about 60,000 cells are not laid out here. OpenROAD on
+ASAP7 needs about 18 GB for a layout of 60,000 cells, and the machine used has 23 GB
+shared with other work, so every unit from ``nsy_fsy`` (83,444 cells) up
+needs more memory than is available. ``nsy_sup`` took at most 0.85 GB in any
+step of its layout up to clock tree synthesis, and detailed routing, the
+largest step, had not run. Routing also takes about an hour per
+30,000 cells, so even ``nsy_fsy`` would take about three hours.
+
+==========  ===========  =====================================================
+Unit        Cells        What stops the layout
+==========  ===========  =====================================================
+nsy_fsy     83,444       memory (about 25 GB at 18 GB per 60,000 cells)
+nsy_llr     102,335      memory (about 31 GB)
+nsy_ain     227,641      memory (about 68 GB)
+nsy_pol     288,607      memory (about 87 GB)
+nsy_cfe     423,721      memory (about 127 GB)
+nsy_cpe     466,028      memory (about 140 GB)
+nsy_ddc     553,012      memory (about 166 GB)
+nsy_tr      671,552      memory (about 201 GB)
+nsy_eq      ~950,000     memory (about 285 GB), and no finished synthesis
+==========  ===========  =====================================================
+
+The memory figures scale the 18 GB of a 60,000-cell layout linearly with the
+cell count. They were not measured.

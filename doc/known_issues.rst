@@ -203,31 +203,49 @@ Missed targets and failing tests
        the rest is ``make test`` (69 targets) and the Verilator build of the
        top-level harness.
    * - Synthesis and timing of every unit at its current RTL
-     - The whole top has not been synthesized. ``nsy_ain``, ``nsy_pol``,
-       ``nsy_ddc``, ``nsy_cfe`` and ``nsy_llr`` were synthesized at their
-       current RTL, ``nsy_csr``, ``nsy_sup``, ``nsy_tr``, ``nsy_cpe`` and
-       ``nsy_fsy`` at the previous release, and ``nsy_eq`` did not finish
-       (implementation chapter). No register-to-register path fails in these
-       runs. The port paths that fail against the 30 % port budget, in
-       ``nsy_cpe`` (-352.4 ps), ``nsy_llr`` (-144.6 ps), ``nsy_ddc``
-       (-118.7 ps), ``nsy_tr`` (-116 ps), ``nsy_fsy`` (-62 ps) and
-       ``nsy_ain`` (-49.9 ps), start at a register of
-       ``nsy_csr`` or ``nsy_sup`` at the top and have not been timed there.
-       The gradient stage of ``nsy_eq_taps`` is longer with the
-       three-multiply form and the gear logic of ``nsy_tr`` is new, and
-       neither has been timed in the flow. ``make pnr`` has not been run.
+     - The whole top has not been synthesized. ``nsy_csr`` (5eb9e8b) and
+       ``nsy_sup`` (fc9bb22) were synthesized at their current RTL with no
+       negative slack, and ``nsy_pol`` has the RTL of its run (80bdc82). The
+       configuration, fade and control inputs of ``nsy_ain``, ``nsy_ddc``,
+       ``nsy_tr``, ``nsy_cpe``, ``nsy_fsy`` and ``nsy_llr`` are now registered
+       at the unit input, and these six units and ``nsy_cfe`` have not been
+       synthesized since (implementation chapter), so their port paths are
+       not yet timed with the registers. Their figures, and the port paths
+       that failed the 30 % budget before (``nsy_cpe`` -352.4 ps, ``nsy_llr``
+       -144.6 ps, ``nsy_ddc`` -118.7 ps, ``nsy_tr`` -116 ps, ``nsy_fsy``
+       -62 ps, ``nsy_ain`` -49.9 ps), are from earlier RTL. ``nsy_eq`` has
+       not finished a whole-unit run, and its submodules have no figures yet.
+       The gradient stage of ``nsy_eq_taps`` with the three-multiply form and
+       the gear logic of ``nsy_tr`` have not been timed in the flow.
    * - Area well over the estimate
-     - Unit synthesis gives 671,552 cells for ``nsy_tr``, 553,012 for
-       ``nsy_ddc``, 466,028 for ``nsy_cpe``, 423,721 for ``nsy_cfe``,
-       288,607 for ``nsy_pol`` and 227,641 for ``nsy_ain``, and an earlier
-       module run put ``nsy_eq`` near 0.95 million, against an estimate of
-       450,000 to 600,000 for the whole block. The equalizer's 84 gradient
-       products (three per complex tap, previously 112) run at the full beat
-       rate, because DD-LMS must be able to update from every window, the
-       sixteen interpolators of ``nsy_tr`` are full-rate Farrow structures,
-       and the 32 rotations per clock of the ``nsy_ddc`` front NCO and its
-       halfband stages run at the converter rate. ``nsy_eq`` has not been
-       synthesized with the three-multiply gradient.
+     - The units sum to about 3.8 million cells (implementation chapter),
+       6.4 to 8.5 times the estimate of 450,000 to 600,000 for the whole
+       block. The largest are ``nsy_eq`` (about 950,000 from a module run of
+       the previous release), ``nsy_tr`` (671,552) and ``nsy_ddc``
+       (553,012). The equalizer's 84 gradient products run on every beat,
+       although the requirements ask only for DD-LMS over a decimated subset
+       of symbols. They stay because the ``nsy_eq`` chapter allows updates
+       from every window (``cma_decim`` and ``dd_decim`` 0), and sharing one
+       gradient datapath over several windows changes that chapter and the
+       DD-LMS loop latency.
+   * - Only ``nsy_csr`` and ``nsy_sup`` are laid out
+     - Every other unit has more than 60,000 cells, and a layout of that size
+       needs about 18 GB in this flow, more than the machine used could give
+       beside other work. The implementation chapter lists each unit's cell
+       count and scaled memory need.
+   * - Fast-corner libraries of another release
+     - The platform's fast-corner standard-cell libraries are a later release
+       than the slow-corner ones, and the flow warns (STA-1111) that some
+       arcs of the fast cells, XOR and XNOR among them, have no match in the
+       slow cells. The effect on the fast-corner slack of ``make pnr`` has not
+       been examined.
+   * - ``test-csr-netlist`` runs the csr testbench on two-state models
+     - Verilator has no X, so the netlist run of the csr testbench starts
+       every flop and RAM word from random values on three seeds instead of
+       from X, and it leaves out the two stimulus counts and the bound checker
+       that look into the RTL capture block. The reset from X is checked
+       apart, in Icarus on the platform's cell models, for the outputs and one
+       APB read only.
 
 Features not built
 ------------------
@@ -455,12 +473,6 @@ Limits and weaknesses
        symbol was estimated at about 120 ticks from the unit latency tables,
        not measured. The guard also delays the detection of a real loss of
        lock that follows a fade by 256 ticks.
-   * - Tap window read path not timed
-     - A tap window read runs from the index register in ``nsy_csr`` through
-       the snapshot multiplexer of ``nsy_eq`` to ``prdata`` in one clock.
-       ``syn/constraint.sdc`` constrains it with the output delay of every
-       output, but no synthesis of ``nsy_top`` has timed it, and ``nsy_eq``
-       is laid out on its own.
    * - Tap snapshot under adaptation not compared with the model
      - ``test-top-taps`` compares snapshots with loaded values only while
        adaptation is off. The snapshot taken in tracking is loaded back and

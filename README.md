@@ -56,7 +56,9 @@ Python 3 with NumPy and SciPy.
 | `make prove-mutants` | equivalence proofs of the mutants in `dv/mutants/equivalent.txt` (not run in CI) |
 | `make accept` | acceptances 1 to 3, the losses against SciPy theory; `ACCEPT_ONLY=sp-bpsk`, `dp-qpsk`, `fade` or `acquire` runs one part, `ACCEPT_EQ=dd` selects DD-LMS equalizer tracking (not run in CI) |
 | `make synth DESIGN=nsy_tr` | OpenROAD flow synthesis of one unit on ASAP7 (not run in CI) |
-| `make pnr DESIGN=nsy_tr` | OpenROAD flow to a routed unit on ASAP7 (not run in CI) |
+| `make pnr DESIGN=nsy_tr` | OpenROAD flow to a routed unit on ASAP7, then `make pnr-report` (not run in CI) |
+| `make pnr-report DESIGN=nsy_csr` | slack per corner, area, utilization, DRC and antenna counts of a routed unit, as a table (not run in CI) |
+| `make test-csr-netlist` | the csr testbench on the synthesized `nsy_csr` netlist, and a reset from X on the ASAP7 cell models (not run in CI) |
 
 ## Measured results
 
