@@ -184,28 +184,40 @@ Layout
 
 ``make pnr`` runs the stock flow on one unit to a routed layout with the
 slow (``WC``) and fast (``BC``) corners, and ``make pnr-report`` reads the
-result into one line of the table below. The fast corner libraries of the
+result into one table line per unit. The fast corner libraries of the
 platform are a later release than the slow ones, so the flow warns that some
 timing arcs of the fast cells (XOR and XNOR among them) have no match in the
 slow cells (STA-1111). Their effect on the fast-corner figures has not been
 examined.
 
-The layouts of ``nsy_csr`` (at 5eb9e8b) and ``nsy_sup`` (at fc9bb22, the same
-``nsy_sup`` RTL) were started with ``make pnr`` and had not finished routing
-when these figures were recorded, so the table has no routed unit yet.
-``make pnr-report DESIGN=<unit>`` gives the line of a unit once its layout
-has finished. After clock tree synthesis, with parasitics estimated from the
-placement, ``nsy_sup`` had -36.2 ps of setup slack at the slow corner and
--44.7 ps of hold slack at the fast corner, before the repairs of global
-routing.
+No unit has been routed yet, so the table has no line. ``make pnr-report
+DESIGN=<unit>`` gives the line of a unit once its layout has finished.
+
+The layout of ``nsy_csr`` at 5eb9e8b stopped in clock tree synthesis. The hold
+repair met -559.5 ps of hold slack on the paths from the input ports into
+registers (worst ``pwdata`` into ``u_taps.wdata_q``), inserted 6,650 hold
+buffers and stopped at the flow's buffer limit (RSZ-0060) with -361.0 ps left,
+worst on the capture tap ports into ``u_capture.tap_line_q``. The ports carry
+a minimum input delay of 20 ps against a propagated clock, whose insertion
+delay in this die is large, because the nine ``fakeram7_2048x39`` tiles set
+the die at 289 µm square for 5 % standard-cell utilization. At the top these
+inputs come from registers on the same clock tree. This was one attempt, and
+a minimum input delay that includes the launching unit's clock latency, or a
+smaller die, has not been tried.
+
+``nsy_sup`` at fc9bb22 passed clock tree synthesis and was in global routing
+when these figures were recorded. With parasitics estimated from the
+placement after clock tree synthesis it had -36.2 ps of setup slack at the
+slow corner and -44.7 ps of hold slack at the fast corner, before the repairs
+of global routing.
 
 Units of more than about 60,000 cells are not laid out here. OpenROAD on
-ASAP7 needs about 18 GB for a layout of 60,000 cells, and the machine used has 23 GB
-shared with other work, so every unit from ``nsy_fsy`` (83,444 cells) up
+ASAP7 needs about 18 GB for a layout of 60,000 cells, and the machine used
+has 23 GB shared with other work, so every unit from ``nsy_fsy`` (83,444 cells) up
 needs more memory than is available. ``nsy_sup`` took at most 0.85 GB in any
 step of its layout up to clock tree synthesis, and detailed routing, the
-largest step, had not run. Routing also takes about an hour per
-30,000 cells, so even ``nsy_fsy`` would take about three hours.
+largest step, had not run. Routing also takes about an hour per 30,000
+cells, so even ``nsy_fsy`` would take about three hours.
 
 ==========  ===========  =====================================================
 Unit        Cells        What stops the layout

@@ -228,11 +228,18 @@ Missed targets and failing tests
        from every window (``cma_decim`` and ``dd_decim`` 0), and sharing one
        gradient datapath over several windows changes that chapter and the
        DD-LMS loop latency.
-   * - Only ``nsy_csr`` and ``nsy_sup`` are laid out
-     - Every other unit has more than 60,000 cells, and a layout of that size
-       needs about 18 GB in this flow, more than the machine used could give
-       beside other work. The implementation chapter lists each unit's cell
-       count and scaled memory need.
+   * - No unit routed, ``nsy_csr`` stops in clock tree synthesis
+     - ``make pnr DESIGN=nsy_csr`` at 5eb9e8b stopped in clock tree synthesis
+       at the hold buffer limit, with -361.0 ps of hold slack left on the
+       capture tap ports into ``u_capture.tap_line_q`` (-559.5 ps before
+       repair, ``pwdata`` into ``u_taps.wdata_q``), because the ports' minimum
+       input delay of 20 ps meets the insertion delay of a clock tree spread
+       over a die that the capture RAM tiles make 95 % empty. One attempt was
+       made. ``nsy_sup`` had not finished routing. Every other unit has more
+       than 60,000 cells, and a layout of that size needs about 18 GB in this
+       flow, more than the machine used could give beside other work. The
+       implementation chapter lists each unit's cell count and scaled memory
+       need.
    * - Fast-corner libraries of another release
      - The platform's fast-corner standard-cell libraries are a later release
        than the slow-corner ones, and the flow warns (STA-1111) that some

@@ -88,7 +88,7 @@ measured it. Targets are those of the requirements.
 | Tests | 60 of 69 targets pass, 9 are listed known failures | | `make test` |
 | Mutants killed | 22 of 22 run; M04, M17, M19, M25, M26 and M31 proved equivalent, none waived | at most two waived | `make mutants`, `make prove-mutants` |
 | `make lint elab test mutants` wall time on 8 cores, clean clone, with one synthesis run sharing the machine | 13 min 57 s (mutants 22 of 22 killed) | ten minutes | `bash .ci/run` |
-| Unit synthesis on ASAP7, slow corner, before placement | 10 of 11 units, `nsy_ain`, `nsy_pol`, `nsy_ddc`, `nsy_cfe` and `nsy_llr` at the current RTL and the rest at the previous release; no register-to-register path fails; `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
+| Unit synthesis on ASAP7, slow corner, before placement | `nsy_csr` (+622.2 ps) and `nsy_sup` (+83.3 ps) at the current RTL, `nsy_pol` (+124.5 ps) unchanged since its run; `nsy_ain`, `nsy_ddc`, `nsy_tr`, `nsy_cpe`, `nsy_fsy`, `nsy_llr` and `nsy_cfe` not synthesized since their last change; `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
 
 The synthesis figures per unit, with the RTL revision each was taken from,
 are in the implementation chapter of `doc/`. `make accept` counts RTL errors
