@@ -98,6 +98,10 @@ nsy_tr            earlier      671,552   none                    -116         +3
 nsy_eq            -            -         -                       -            not finished, see below
 nsy_eq_win        5eb9e8b      12,947    none                    +864.0       +1,208.0 ps from the index port into the
 (in nsy_eq)                                                                   read register
+nsy_eq_err        e1c6de8      8,597     none                    +148.3       +910.6 ps, modulus of the decision to the
+(in nsy_eq)                                                                   tap error
+nsy_eq_phase      e1c6de8      10,673    none                    -24.5        +903.1 ps, phase pulse count to the
+(in nsy_eq)                                                                   extrapolated Y phase
 nsy_cfe           80bdc82      423,721   none                    +135.3       +135.3 ps, held-rate shift to the held
                                                                               rate
 nsy_cpe           earlier      466,028   30 fakeregfile_128x64   -352.4       +499.5 ps, inside the CORDIC
@@ -122,13 +126,17 @@ and in ``nsy_csr`` the entry port reaches ``prdata`` with +700.4 ps and the
 index register reaches ``csr_eq_tap`` with +1,413.3 ps, each with the port
 budget on its port ends.
 
-``nsy_eq`` was started whole at fc9bb22 and had not finished when these
-figures were recorded. A run of the previous release had not finished after
-more than three hours. Its submodules (the symbol filter ``nsy_eq_sym``, the
-taps ``nsy_eq_taps``, the error stage ``nsy_eq_err`` and the phase stage
-``nsy_eq_phase``) are synthesized alone from the same configuration when the
-whole unit does not finish in two hours, and their figures are listed here
-when they are taken.
+``nsy_eq`` was started whole at fc9bb22 and had not finished after two hours,
+and a run of the previous release had not finished after more than three. Its
+submodules are therefore synthesized alone from the same configuration, each
+with the port budget on its own ports: the error stage ``nsy_eq_err`` and the
+phase stage ``nsy_eq_phase`` have finished, and the symbol filter
+``nsy_eq_sym`` and the taps ``nsy_eq_taps`` had not when these figures were
+recorded. e1c6de8 has the ``nsy_eq`` RTL of 5eb9e8b. The -24.5 ps of
+``nsy_eq_phase`` is a path from its input ``win_phase_count`` straight to its
+output ``phase_win_cfe_ok``, which carries the input and the output budget
+although both ends lie inside ``nsy_eq``. A submodule run cannot time it, and
+the whole unit has not.
 
 Area
 ----
@@ -201,9 +209,12 @@ worst on the capture tap ports into ``u_capture.tap_line_q``. The ports carry
 a minimum input delay of 20 ps against a propagated clock, whose insertion
 delay in this die is large, because the nine ``fakeram7_2048x39`` tiles set
 the die at 289 µm square for 5 % standard-cell utilization. At the top these
-inputs come from registers on the same clock tree. This was one attempt, and
-a minimum input delay that includes the launching unit's clock latency, or a
-smaller die, has not been tried.
+inputs come from registers on the same clock tree. The layout of ``nsy_csr`` at fc9bb22
+stopped in the same step in the same way (-582.3 ps before repair, -334.6 ps
+after 6,421 buffers, worst into ``irq_status_q``), so the wait state of the
+tap window read is not the cause. No change was tried against it: a minimum
+input delay that includes the launching unit's clock latency, or a smaller
+die, are the next attempts.
 
 ``nsy_sup`` at fc9bb22 passed clock tree synthesis and was in global routing
 when these figures were recorded. With parasitics estimated from the

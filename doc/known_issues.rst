@@ -214,7 +214,11 @@ Missed targets and failing tests
        that failed the 30 % budget before (``nsy_cpe`` -352.4 ps, ``nsy_llr``
        -144.6 ps, ``nsy_ddc`` -118.7 ps, ``nsy_tr`` -116 ps, ``nsy_fsy``
        -62 ps, ``nsy_ain`` -49.9 ps), are from earlier RTL. ``nsy_eq`` has
-       not finished a whole-unit run, and its submodules have no figures yet.
+       not finished a whole-unit run in two hours. Of its submodules run
+       alone, ``nsy_eq_err`` meets timing, ``nsy_eq_phase`` has -24.5 ps on a
+       path from its input ``win_phase_count`` to its output
+       ``phase_win_cfe_ok`` that lies inside ``nsy_eq`` and carries both port
+       budgets, and ``nsy_eq_sym`` and ``nsy_eq_taps`` had not finished.
        The gradient stage of ``nsy_eq_taps`` with the three-multiply form and
        the gear logic of ``nsy_tr`` have not been timed in the flow.
    * - Area well over the estimate
@@ -234,8 +238,9 @@ Missed targets and failing tests
        capture tap ports into ``u_capture.tap_line_q`` (-559.5 ps before
        repair, ``pwdata`` into ``u_taps.wdata_q``), because the ports' minimum
        input delay of 20 ps meets the insertion delay of a clock tree spread
-       over a die that the capture RAM tiles make 95 % empty. One attempt was
-       made. ``nsy_sup`` had not finished routing. Every other unit has more
+       over a die that the capture RAM tiles make 95 % empty. The layout of
+       ``nsy_csr`` at fc9bb22 stopped in the same way (-334.6 ps left). No
+       change against it was tried. ``nsy_sup`` had not finished routing. Every other unit has more
        than 60,000 cells, and a layout of that size needs about 18 GB in this
        flow, more than the machine used could give beside other work. The
        implementation chapter lists each unit's cell count and scaled memory
