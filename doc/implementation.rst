@@ -98,10 +98,10 @@ nsy_tr            earlier      671,552   none                    -116         +3
 nsy_eq            -            -         -                       -            not finished, see below
 nsy_eq_win        5eb9e8b      12,947    none                    +864.0       +1,208.0 ps from the index port into the
 (in nsy_eq)                                                                   read register
-nsy_eq_err        e1c6de8      8,597     none                    +148.3       +910.6 ps, modulus of the decision to the
-(in nsy_eq)                                                                   tap error
-nsy_eq_phase      e1c6de8      10,673    none                    -24.5        +903.1 ps, phase pulse count to the
-(in nsy_eq)                                                                   extrapolated Y phase
+nsy_eq_err        e1c6de8      8,597     none                    +148.3       +910.6 ps, ``err_disp_mod_e1`` to
+(in nsy_eq)                                                                   ``err_tap_err_e2``
+nsy_eq_phase      e1c6de8      10,673    none                    -24.5        +903.1 ps, ``cfe_count_q`` to
+(in nsy_eq)                                                                   ``ext_y_t1``
 nsy_cfe           80bdc82      423,721   none                    +135.3       +135.3 ps, held-rate shift to the held
                                                                               rate
 nsy_cpe           earlier      466,028   30 fakeregfile_128x64   -352.4       +499.5 ps, inside the CORDIC
