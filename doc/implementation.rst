@@ -216,11 +216,12 @@ tap window read is not the cause. No change was tried against it: a minimum
 input delay that includes the launching unit's clock latency, or a smaller
 die, are the next attempts.
 
-``nsy_sup`` at fc9bb22 passed clock tree synthesis and was in global routing
-when these figures were recorded. With parasitics estimated from the
-placement after clock tree synthesis it had -36.2 ps of setup slack at the
-slow corner and -44.7 ps of hold slack at the fast corner, before the repairs
-of global routing.
+``nsy_sup`` at fc9bb22 passed clock tree synthesis and global routing and was
+in detailed routing when these figures were recorded. After global routing
+the worst setup slack was -4.3 ps on 4 endpoints, worst from the input
+``llr_sup_sts[0]`` into ``u_stats.increment_q[95]`` with the 30 % port budget,
+and the worst hold slack was +9.2 ps. At the top that input comes from a
+register of ``nsy_llr``. No change was tried against it.
 
 Units of more than about 60,000 cells are not laid out here. OpenROAD on
 ASAP7 needs about 18 GB for a layout of 60,000 cells, and the machine used

@@ -240,7 +240,10 @@ Missed targets and failing tests
        input delay of 20 ps meets the insertion delay of a clock tree spread
        over a die that the capture RAM tiles make 95 % empty. The layout of
        ``nsy_csr`` at fc9bb22 stopped in the same way (-334.6 ps left). No
-       change against it was tried. ``nsy_sup`` had not finished routing. Every other unit has more
+       change against it was tried. ``nsy_sup`` had not finished detailed
+       routing. After global routing it had -4.3 ps of setup slack, from the
+       input ``llr_sup_sts[0]`` into ``u_stats.increment_q[95]`` with the
+       port budget. Every other unit has more
        than 60,000 cells, and a layout of that size needs about 18 GB in this
        flow, more than the machine used could give beside other work. The
        implementation chapter lists each unit's cell count and scaled memory
