@@ -60,7 +60,9 @@ Yices, g++ and Python 3 with NumPy and SciPy.
 | `make accept` | acceptances 1 to 3, the losses against SciPy theory; `ACCEPT_ONLY=sp-bpsk`, `dp-qpsk`, `fade` or `acquire` runs one part, `ACCEPT_EQ=cma` selects CMA equalizer tracking instead of the reset DD-LMS (not run in CI) |
 | `make accept-budget` | the loss budget of acceptance 1, the model chain with one stage at a time in floating point (not run in CI) |
 | `make synth DESIGN=nsy_tr` | OpenROAD flow synthesis of one unit on ASAP7 (not run in CI) |
-| `make pnr DESIGN=nsy_tr` | OpenROAD flow to a routed unit on ASAP7 (not run in CI) |
+| `make pnr DESIGN=nsy_tr` | OpenROAD flow to a routed unit on ASAP7, then `make pnr-report` (not run in CI) |
+| `make pnr-report DESIGN=nsy_csr` | slack per corner, area, utilization, DRC and antenna counts of a routed unit, as a table (not run in CI) |
+| `make test-csr-netlist` | the csr testbench on the synthesized `nsy_csr` netlist, and a reset from X on the ASAP7 cell models (not run in CI) |
 
 ## Measured results
 
@@ -97,7 +99,7 @@ measured it. Targets are those of the requirements.
 | Mutants killed | 22 of 22 run in the last run of the whole table; M04, M17, M19, M25, M26 and M31 proved equivalent, none waived | at most two waived | `make mutants`, `make prove-mutants` |
 | Mutants of `nsy_ain` and `nsy_pol` (M32 to M35) | M32, M34 and M35 killed, M33 proved equivalent | | `python3 dv/mutants/run_mutants.py M32 M33 M34 M35`, `python3 dv/mutants/prove_equivalent.py M33` |
 | `make lint elab test mutants` wall time on 8 cores, clean clone, with one synthesis run sharing the machine | 13 min 57 s (mutants 22 of 22 killed) | ten minutes | `bash .ci/run` |
-| Unit synthesis on ASAP7, slow corner, before placement | 10 of 11 units, `nsy_ain`, `nsy_pol`, `nsy_ddc`, `nsy_cfe` and `nsy_llr` at the current RTL and the rest at the previous release; no register-to-register path fails; `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
+| Unit synthesis on ASAP7, slow corner, before placement | `nsy_csr` (+622.2 ps) and `nsy_sup` (+83.3 ps) at the current RTL, `nsy_pol` (+124.5 ps) unchanged since its run; `nsy_ain`, `nsy_ddc`, `nsy_tr`, `nsy_cpe`, `nsy_fsy`, `nsy_llr` and `nsy_cfe` not synthesized since their last change; `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
 
 The synthesis figures per unit, with the RTL revision each was taken from,
 are in the implementation chapter of `doc/`. `make accept` counts RTL errors
