@@ -161,8 +161,12 @@ module nsy_ain_agc
   endfunction
 
   assign gear_track = lock_run_q == TRACK_RUN;
-  assign attack_shift = (gear_track && !power_over_p4_q) ? gear_step_shift(csr_agc_attack) : csr_agc_attack;
-  assign decay_shift = (gear_track && !power_under_p4_q) ? gear_step_shift(csr_agc_decay) : csr_agc_decay;
+  assign attack_shift = (gear_track && !power_over_p4_q) ? gear_step_shift(
+      csr_agc_attack
+  ) : csr_agc_attack;
+  assign decay_shift = (gear_track && !power_under_p4_q) ? gear_step_shift(
+      csr_agc_decay
+  ) : csr_agc_decay;
   assign gain_attack_step = gain_step(gain_q, attack_shift);
   assign gain_decay_step = gain_step(gain_q, decay_shift);
   assign gain_attack = {1'b0, gain_q} - {1'b0, gain_attack_step};

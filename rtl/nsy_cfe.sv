@@ -358,11 +358,11 @@ module nsy_cfe
 
   assign cfe_cpe_reload = reload_q[OUT_AGE];
 
-  assign cfe_cpe_exchange   = exchange_q[OUT_AGE];
+  assign cfe_cpe_exchange = exchange_q[OUT_AGE];
 
   assign cfe_eq_phase.valid = cfe_cpe_valid;
   assign cfe_eq_phase.phase = eq_phase_q[OUT_AGE];
-  assign cfe_eq_phase.step  = eq_step_q[OUT_AGE];
+  assign cfe_eq_phase.step = eq_step_q[OUT_AGE];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

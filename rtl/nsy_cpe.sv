@@ -441,15 +441,15 @@ module nsy_cpe
 
   always_ff @(posedge clk) begin
     if (beat_en) begin
-      side_q[31]   <= beat_a30.side;
+      side_q[31] <= beat_a30.side;
       phase_last_q[31][0] <= unwrap_phase[SYM_PER_BEAT-1];
       phase_last_q[31][1] <= unwrap_phase[LANES-1];
       phase_last_q[32] <= phase_last_q[31];
       phase_last_q[33] <= phase_last_q[32];
-      side_q[32]   <= side_q[31];
-      side_q[33]   <= side_q[32];
-      slip_q[32]   <= unwrap_slip[0] || (mode_dp && unwrap_slip[1]);
-      slip_q[33]   <= slip_q[32];
+      side_q[32] <= side_q[31];
+      side_q[33] <= side_q[32];
+      slip_q[32] <= unwrap_slip[0] || (mode_dp && unwrap_slip[1]);
+      slip_q[33] <= slip_q[32];
       vv_q[VV_AGE] <= (vv_sum > (SUM_W + 1)'(16'hffff)) ? 16'hffff : vv_sum[15:0];
       for (int unsigned age = VV_AGE + 1; age <= 33; age++) vv_q[age] <= vv_q[age-1];
     end
@@ -600,8 +600,7 @@ module nsy_cpe
       report_single_a_q <= !resolved_next;
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin
         report_prod_a_q[stream] <= ref_now.prod[stream^int'(cross_history_q[REPORT_AGE-1])];
-        report_turn_a_q[stream] <= quadrant_next[stream] -
-            quadrant_history_q[REPORT_AGE-1][stream];
+        report_turn_a_q[stream] <= quadrant_next[stream] - quadrant_history_q[REPORT_AGE-1][stream];
       end
     end
   end

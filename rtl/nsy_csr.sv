@@ -381,10 +381,10 @@ module nsy_csr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_ready_q <= 1'b0;
-      apb_wait_q <= 1'b0;
+      apb_wait_q  <= 1'b0;
     end else begin
       apb_ready_q <= (apb_capture && !apb_taps_read) || apb_wait_q;
-      apb_wait_q <= apb_taps_read;
+      apb_wait_q  <= apb_taps_read;
     end
   end
 

@@ -270,7 +270,7 @@ module nsy_eq
 
   // The tracker settles alone over the first windows of the DD setting and again after a fade
   // or a reload. The settle waits out the hold, and held windows take psi from nsy_cpe meanwhile.
-  assign dd_settle = dd_settle_q != '0;
+  assign dd_settle  = dd_settle_q != '0;
   assign dd_refresh = win_dd && dd_held && dd_settle;
 
   always_ff @(posedge clk or negedge rst_n) begin

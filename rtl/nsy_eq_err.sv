@@ -65,10 +65,10 @@ module nsy_eq_err
   // derotation products of the lane symbol
   always_ff @(posedge clk) begin
     if (win_err_advance && win_err_use_r && win_err_dd_r) begin
-      re_cos_e1 <= ROT_W'(sym_err_row_r[win_err_lane_r].re) * ROT_W'(phase_err_rot_r.cos);
-      im_sin_e1 <= ROT_W'(sym_err_row_r[win_err_lane_r].im) * ROT_W'(phase_err_rot_r.sin);
-      im_cos_e1 <= ROT_W'(sym_err_row_r[win_err_lane_r].im) * ROT_W'(phase_err_rot_r.cos);
-      re_sin_e1 <= ROT_W'(sym_err_row_r[win_err_lane_r].re) * ROT_W'(phase_err_rot_r.sin);
+      re_cos_e1   <= ROT_W'(sym_err_row_r[win_err_lane_r].re) * ROT_W'(phase_err_rot_r.cos);
+      im_sin_e1   <= ROT_W'(sym_err_row_r[win_err_lane_r].im) * ROT_W'(phase_err_rot_r.sin);
+      im_cos_e1   <= ROT_W'(sym_err_row_r[win_err_lane_r].im) * ROT_W'(phase_err_rot_r.cos);
+      re_sin_e1   <= ROT_W'(sym_err_row_r[win_err_lane_r].re) * ROT_W'(phase_err_rot_r.sin);
       point_re_e1 <= phase_err_rot_r.point_re;
       point_im_e1 <= phase_err_rot_r.point_im;
     end

@@ -2,27 +2,27 @@ module nsy_eq_phase
   import nsy_pkg::*;
   import nsy_eq_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   sup_phase_flush,
-    input  logic                   win_phase_advance,
-    input  cfe_eq_phase_t          cfe_phase_pulse,
-    input  cpe_eq_phase_t          cpe_phase_pulse,
-    input  logic [WIN_COUNT_W-1:0] win_phase_count,
-    input  logic                   win_phase_valid_m,
-    input  logic                   win_phase_swap_m,
-    input  logic [      SYM_POS_W-1:0] win_phase_pos_x_m,
-    input  logic [      SYM_POS_W-1:0] win_phase_pos_y_m,
-    input  logic                   win_phase_valid_t1,
-    input  logic                   win_phase_dd_t1,
-    input  logic                   win_phase_qpsk_t2,
-    input  logic                   win_phase_track_x_e1,
-    input  logic                   win_phase_track_y_e1,
-    input  logic signed [TRACK_W-1:0] err_phase_track_x_e1,
-    input  logic signed [TRACK_W-1:0] err_phase_track_y_e1,
-    output logic                   phase_win_cfe_ok,
-    output rot_t                   phase_err_x_r,
-    output rot_t                   phase_err_y_r
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            sup_phase_flush,
+    input  logic                            win_phase_advance,
+    input  cfe_eq_phase_t                   cfe_phase_pulse,
+    input  cpe_eq_phase_t                   cpe_phase_pulse,
+    input  logic          [WIN_COUNT_W-1:0] win_phase_count,
+    input  logic                            win_phase_valid_m,
+    input  logic                            win_phase_swap_m,
+    input  logic          [  SYM_POS_W-1:0] win_phase_pos_x_m,
+    input  logic          [  SYM_POS_W-1:0] win_phase_pos_y_m,
+    input  logic                            win_phase_valid_t1,
+    input  logic                            win_phase_dd_t1,
+    input  logic                            win_phase_qpsk_t2,
+    input  logic                            win_phase_track_x_e1,
+    input  logic                            win_phase_track_y_e1,
+    input  logic signed   [    TRACK_W-1:0] err_phase_track_x_e1,
+    input  logic signed   [    TRACK_W-1:0] err_phase_track_y_e1,
+    output logic                            phase_win_cfe_ok,
+    output rot_t                            phase_err_x_r,
+    output rot_t                            phase_err_y_r
 );
 
   typedef struct packed {

@@ -45,7 +45,7 @@ module nsy_fsy_fly
 
     // tags and output correction
     output frm_side_t                      fly_out_frm,
-    output logic        [     STREAMS-1:0] fly_rep_bit,
+    output logic        [STREAMS-1:0]      fly_rep_bit,
     output logic                           fly_rep_doubt,
     output logic                           fly_rep_map,
     output logic                           fsy_tr_defer,
@@ -519,13 +519,13 @@ module nsy_fsy_fly
   // pilot bits of the tagged beat, the seed's for the pilot of a detection beat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fly_rep_bit <= '0;
+      fly_rep_bit   <= '0;
       fly_rep_doubt <= 1'b0;
     end else if (flush) begin
-      fly_rep_bit <= '0;
+      fly_rep_bit   <= '0;
       fly_rep_doubt <= 1'b0;
     end else if (beat_en) begin
-      fly_rep_doubt <= step_en && !detect && prbs_doubt_q;
+      fly_rep_doubt  <= step_en && !detect && prbs_doubt_q;
       fly_rep_bit[0] <= detect ? PRBS_SEED_X[PRBS_W-1] : prbs_q[PRBS_W-1];
       fly_rep_bit[1] <= detect ? PRBS_SEED_Y[PRBS_W-1] : prbs_y_q[PRBS_W-1];
     end

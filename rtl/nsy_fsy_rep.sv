@@ -1,24 +1,24 @@
 module nsy_fsy_rep
   import nsy_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     flush,
-    input  logic                     beat_en,
-    input  logic                     qpsk,
-    input  logic                     dual,
-    input  logic       [ FLEN_W-1:0] frame_len,
-    input  logic       [        3:0] verify_win,
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       flush,
+    input  logic                       beat_en,
+    input  logic                       qpsk,
+    input  logic                       dual,
+    input  logic         [ FLEN_W-1:0] frame_len,
+    input  logic         [        3:0] verify_win,
     // the frame number of the tags is not needed for a report
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frm_side_t                fly_rep_frm,
+    input  frm_side_t                  fly_rep_frm,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [STREAMS-1:0] fly_rep_bit,
-    input  logic                     fly_rep_doubt,
-    input  logic                     fly_rep_map_on,
-    input  logic                     fly_rep_map,
-    input  sym_beat_t                out_rep_beat,
-    output fsy_cpe_ref_t             fsy_cpe_ref
+    input  logic         [STREAMS-1:0] fly_rep_bit,
+    input  logic                       fly_rep_doubt,
+    input  logic                       fly_rep_map_on,
+    input  logic                       fly_rep_map,
+    input  sym_beat_t                  out_rep_beat,
+    output fsy_cpe_ref_t               fsy_cpe_ref
 );
 
   localparam int unsigned WIDE_W = PILOT_W + 2;

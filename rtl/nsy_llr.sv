@@ -38,13 +38,13 @@ module nsy_llr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sup_llr_ctl_q <= '0;
+      sup_llr_ctl_q  <= '0;
       csr_llr_mode_q <= MODE_SP_BPSK;
-      csr_llr_cfg_q <= '0;
+      csr_llr_cfg_q  <= '0;
     end else begin
-      sup_llr_ctl_q <= sup_llr_ctl;
+      sup_llr_ctl_q  <= sup_llr_ctl;
       csr_llr_mode_q <= csr_llr_mode;
-      csr_llr_cfg_q <= csr_llr_cfg;
+      csr_llr_cfg_q  <= csr_llr_cfg;
     end
   end
 

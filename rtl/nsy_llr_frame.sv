@@ -232,7 +232,7 @@ module nsy_llr_frame
       end else begin
         frame_place_zeros_l3 <= '0;
       end
-      frame_place_count_l3 <= place_run ? 6'(payload_count << bits_log2) : '0;
+      frame_place_count_l3   <= place_run ? 6'(payload_count << bits_log2) : '0;
       frame_place_discard_l3 <= place_discard_lanes ? 6'(payload_count << bits_log2) : '0;
     end
   end

@@ -167,9 +167,9 @@ module nsy_llr_ring
   logic [RING_PTR_W-1:0] ptr_a;
   logic rewind_a;
 
-  assign ic_head = IC_W'({bic_q, fill_q});
+  assign ic_head   = IC_W'({bic_q, fill_q});
   assign open_head = (ic_head != '0) && (drop_left_q == '0);
-  assign phase_a = flush_close || frame_place_close_before_l3 || frame_place_discard_before_l3;
+  assign phase_a   = flush_close || frame_place_close_before_l3 || frame_place_discard_before_l3;
 
   // a flush meeting the leftover of a frame discards it as the frame end would, once a
   // normal frame end has given the llrs of a frame

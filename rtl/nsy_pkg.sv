@@ -177,7 +177,8 @@ package nsy_pkg;
   endfunction
 
   function automatic logic tag_in_fade(input fade_t fade, input logic [TAG_W-1:0] tag);
-    return fade.active && tag_after(tag, fade.onset) && !(fade.ended && tag_after(tag, fade.finish));
+    return fade.active && tag_after(tag, fade.onset) &&
+        !(fade.ended && tag_after(tag, fade.finish));
   endfunction
 
   // nsy_ain
@@ -206,9 +207,7 @@ package nsy_pkg;
   } ain_sts_t;
 
   // nsy_ddc
-  typedef struct packed {
-    logic [DEC_LOG2_W-1:0] dec_log2;
-  } ddc_cfg_t;
+  typedef struct packed {logic [DEC_LOG2_W-1:0] dec_log2;} ddc_cfg_t;
 
   typedef struct packed {
     logic flush;
@@ -226,9 +225,9 @@ package nsy_pkg;
 
   // nsy_pol
   typedef struct packed {
-    logic [3:0] acc_log2;
-    logic [1:0] acc_stride;
-    logic [3:0] lpf_shift;
+    logic [3:0]  acc_log2;
+    logic [1:0]  acc_stride;
+    logic [3:0]  lpf_shift;
     logic [15:0] alpha_min;
   } pol_cfg_t;
 
@@ -328,12 +327,12 @@ package nsy_pkg;
 
   // nsy_cfe
   typedef struct packed {
-    logic [3:0] win_log2;
-    logic [3:0] lpf_shift;
-    logic [4:0] kf_acq;
-    logic [4:0] kr_acq;
-    logic [4:0] kf_trk;
-    logic [4:0] kr_trk;
+    logic [3:0]  win_log2;
+    logic [3:0]  lpf_shift;
+    logic [4:0]  kf_acq;
+    logic [4:0]  kr_acq;
+    logic [4:0]  kf_trk;
+    logic [4:0]  kr_trk;
     logic [19:0] front_scale;
   } cfe_cfg_t;
 
@@ -364,9 +363,7 @@ package nsy_pkg;
     logic [PSPC_W-1:0] pilot_spacing;
   } cpe_cfg_t;
 
-  typedef struct packed {
-    logic flush;
-  } cpe_ctl_t;
+  typedef struct packed {logic flush;} cpe_ctl_t;
 
   typedef struct packed {
     logic [15:0] vv_mag;

@@ -1,15 +1,15 @@
 module nsy_ram_1r1w_asap7 #(
-  parameter int unsigned DEPTH = 256,
-  parameter int unsigned WIDTH = 64,
-  localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 64,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              clk,
-  input  logic              wr_en,
-  input  logic [ADDR_W-1:0] wr_addr,
-  input  logic [WIDTH-1:0]  wr_data,
-  input  logic              rd_en,
-  input  logic [ADDR_W-1:0] rd_addr,
-  output logic [WIDTH-1:0]  rd_data
+    input  logic              clk,
+    input  logic              wr_en,
+    input  logic [ADDR_W-1:0] wr_addr,
+    input  logic [ WIDTH-1:0] wr_data,
+    input  logic              rd_en,
+    input  logic [ADDR_W-1:0] rd_addr,
+    output logic [ WIDTH-1:0] rd_data
 );
 
   // fakeregfile_128x64 tiles
@@ -29,7 +29,7 @@ module nsy_ram_1r1w_asap7 #(
   logic [TILE_ADDR_W-1:0] wr_tile_addr;
   logic [TILE_ADDR_W-1:0] rd_tile_addr;
 
-  assign wr_data_pad = PAD_W'(wr_data);
+  assign wr_data_pad  = PAD_W'(wr_data);
   assign wr_tile_addr = TILE_ADDR_W'(wr_addr);
   assign rd_tile_addr = TILE_ADDR_W'(rd_addr);
 
@@ -51,15 +51,15 @@ module nsy_ram_1r1w_asap7 #(
   for (genvar row = 0; row < ROWS; row++) begin : g_row
     for (genvar col = 0; col < COLS; col++) begin : g_col
       fakeregfile_128x64 u_tile (
-        .rclk     (clk),
-        .ren_in   (rd_en && (rd_row == ROW_W'(row))),
-        .raddr_in (rd_tile_addr),
-        .rdata_out(row_rd_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
-        .wclk     (clk),
-        .wen_in   (wr_en && (wr_row == ROW_W'(row))),
-        .waddr_in (wr_tile_addr),
-        .wdata_in (wr_data_pad[col*TILE_WIDTH+:TILE_WIDTH]),
-        .wmask_in ({TILE_WIDTH{1'b1}})
+          .rclk     (clk),
+          .ren_in   (rd_en && (rd_row == ROW_W'(row))),
+          .raddr_in (rd_tile_addr),
+          .rdata_out(row_rd_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
+          .wclk     (clk),
+          .wen_in   (wr_en && (wr_row == ROW_W'(row))),
+          .waddr_in (wr_tile_addr),
+          .wdata_in (wr_data_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+          .wmask_in ({TILE_WIDTH{1'b1}})
       );
     end
   end

@@ -1,14 +1,14 @@
 module nsy_ram_sp #(
-  parameter int unsigned DEPTH = 8192,
-  parameter int unsigned WIDTH = 32,
-  localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH  = 8192,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              clk,
-  input  logic              en,
-  input  logic              we,
-  input  logic [ADDR_W-1:0] addr,
-  input  logic [WIDTH-1:0]  wdata,
-  output logic [WIDTH-1:0]  rdata
+    input  logic              clk,
+    input  logic              en,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
 );
 
 `ifdef NSY_ASAP7_MACROS
@@ -22,15 +22,15 @@ module nsy_ram_sp #(
   if (USE_MACRO) begin : g_macro
 `ifdef NSY_ASAP7_MACROS
     nsy_ram_sp_asap7 #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
     ) u_macro (
-      .clk  (clk),
-      .en   (en),
-      .we   (we),
-      .addr (addr),
-      .wdata(wdata),
-      .rdata(rdata)
+        .clk  (clk),
+        .en   (en),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata)
     );
 `endif
   end else begin : g_flops

@@ -1,14 +1,14 @@
 module nsy_ram_sp_asap7 #(
-  parameter int unsigned DEPTH = 8192,
-  parameter int unsigned WIDTH = 32,
-  localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH  = 8192,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              clk,
-  input  logic              en,
-  input  logic              we,
-  input  logic [ADDR_W-1:0] addr,
-  input  logic [WIDTH-1:0]  wdata,
-  output logic [WIDTH-1:0]  rdata
+    input  logic              clk,
+    input  logic              en,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
 );
 
   // fakeram7_2048x39 tiles
@@ -45,12 +45,12 @@ module nsy_ram_sp_asap7 #(
   for (genvar tile_row = 0; tile_row < ROWS; tile_row++) begin : g_row
     for (genvar col = 0; col < COLS; col++) begin : g_col
       fakeram7_2048x39 u_tile (
-        .clk    (clk),
-        .ce_in  (en && (row == ROW_W'(tile_row))),
-        .we_in  (we),
-        .addr_in(tile_addr),
-        .wd_in  (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
-        .rd_out (row_rdata[tile_row][col*TILE_WIDTH+:TILE_WIDTH])
+          .clk    (clk),
+          .ce_in  (en && (row == ROW_W'(tile_row))),
+          .we_in  (we),
+          .addr_in(tile_addr),
+          .wd_in  (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+          .rd_out (row_rdata[tile_row][col*TILE_WIDTH+:TILE_WIDTH])
       );
     end
   end

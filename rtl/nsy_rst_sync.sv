@@ -1,7 +1,7 @@
 module nsy_rst_sync (
-  input  logic clk,
-  input  logic rst_n,
-  output logic rst_sync_n
+    input  logic clk,
+    input  logic rst_n,
+    output logic rst_sync_n
 );
 
   // the synchronizer output is the asynchronous reset of the whole block

@@ -174,8 +174,8 @@ module nsy_sup_lock
     end
   end
 
-  assign lock_seq_flags = flag_q;
-  assign lock_seq_tick  = tick_s3_q;
+  assign lock_seq_flags  = flag_q;
+  assign lock_seq_tick   = tick_s3_q;
   assign lock_seq_frozen = freeze;
 
 endmodule

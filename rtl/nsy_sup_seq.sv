@@ -19,7 +19,7 @@ module nsy_sup_seq
     input  logic                        fade_seq_onset,
     input  logic                        fade_seq_end,
     input  logic                        fsy_seq_degenerate,
-    input  logic       [            15:0] eq_seq_dispersion,
+    input  logic       [          15:0] eq_seq_dispersion,
     input  logic                        eq_seq_dispersion_valid,
     input  logic       [     NCO_W-1:0] ddc_seq_freq,
     output logic                        seq_idle,

@@ -2,21 +2,21 @@ module nsy_sup_stats
   import nsy_pkg::*;
   import nsy_sup_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  csr_stats_snapshot,
-    input  logic                                  fsy_stats_frame,
-    input  logic     [          STAT_W-1:0]       llr_stats_erased_frames,
-    input  logic     [          STAT_W-1:0]       llr_stats_erased_symbols,
-    input  logic     [          STAT_W-1:0]       llr_stats_drops,
-    input  logic     [          CPE_SLIP_W-1:0]   cpe_stats_slips,
-    input  logic                                  seq_stats_flush,
-    input  logic                                  seq_stats_fade,
-    input  logic                                  seq_stats_reacq,
-    input  logic                                  seq_stats_timeout,
-    input  logic                                  tr_stats_slip,
-    input  logic                                  eq_stats_reload,
-    output logic     [STATS-1:0][STAT_W-1:0]      stats_sts_snapshot
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              csr_stats_snapshot,
+    input  logic                              fsy_stats_frame,
+    input  logic [    STAT_W-1:0]             llr_stats_erased_frames,
+    input  logic [    STAT_W-1:0]             llr_stats_erased_symbols,
+    input  logic [    STAT_W-1:0]             llr_stats_drops,
+    input  logic [CPE_SLIP_W-1:0]             cpe_stats_slips,
+    input  logic                              seq_stats_flush,
+    input  logic                              seq_stats_fade,
+    input  logic                              seq_stats_reacq,
+    input  logic                              seq_stats_timeout,
+    input  logic                              tr_stats_slip,
+    input  logic                              eq_stats_reload,
+    output logic [     STATS-1:0][STAT_W-1:0] stats_sts_snapshot
 );
 
   logic [STAT_W-1:0] erased_frames_prev_q;
@@ -62,7 +62,7 @@ module nsy_sup_stats
 
   // saturating counters, a snapshot takes the sum and restarts from zero
   for (genvar i = 0; i < STATS; i++) begin : g_counter
-    logic [STAT_W:0] sum;
+    logic [  STAT_W:0] sum;
     logic [STAT_W-1:0] saturated;
 
     assign sum = {1'b0, live_q[i]} + {1'b0, increment_q[i]};

@@ -2,18 +2,18 @@ module nsy_tr_aaf
   import nsy_pkg::*;
   import nsy_tr_aaf_pkg::*;
 (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic                beat_en,
-    input  logic                flush,
-    input  logic [NCO_W-1:0]    cfg_step_nominal,
-    input  cplx_t [SMP_PER_BEAT-1:0] in_x,
-    input  cplx_t [SMP_PER_BEAT-1:0] in_y,
-    input  smp_side_t           in_side,
-    output logic                aaf_live,
-    output cplx_t [SMP_PER_BEAT-1:0] aaf_x,
-    output cplx_t [SMP_PER_BEAT-1:0] aaf_y,
-    output smp_side_t           aaf_side
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         beat_en,
+    input  logic                         flush,
+    input  logic      [       NCO_W-1:0] cfg_step_nominal,
+    input  cplx_t     [SMP_PER_BEAT-1:0] in_x,
+    input  cplx_t     [SMP_PER_BEAT-1:0] in_y,
+    input  smp_side_t                    in_side,
+    output logic                         aaf_live,
+    output cplx_t     [SMP_PER_BEAT-1:0] aaf_x,
+    output cplx_t     [SMP_PER_BEAT-1:0] aaf_y,
+    output smp_side_t                    aaf_side
 );
 
   localparam int unsigned RAILS = 2 * STREAMS;
