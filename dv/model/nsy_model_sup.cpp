@@ -54,6 +54,7 @@ void Sup::reset() {
   sweep_settle_ = 0;
   lag_pipe_ = {};
   step_decided_ = step_pending_ = false;
+  step_target_ = step_delta_ = 0;
   load_run_ = load_wait_ = false;
   front_step_ = 0;
   front_step_new_ = false;
@@ -86,7 +87,7 @@ void Sup::reset() {
 void Sup::clock(const SupIn& in) {
   SupOut next = out_;
   next.ev_lock = next.ev_loss = next.ev_fade_on = next.ev_fade_off = false;
-  next.ev_expire = next.ev_timeout = next.ev_stamp = next.ev_reacq = false;
+  next.ev_expire = next.ev_timeout = next.ev_stamp = next.ev_reacq = next.ev_reload = false;
   next.freq_report_valid = false;
   next.stamp_valid = false;
   next.ddc_freq_load = false;
@@ -309,7 +310,7 @@ void Sup::controls(const SupIn& in, SupOut& next) {
   const bool idle = state == sup_idle;
   const bool holdover = state == sup_holdover;
   // a tick of clock c counts in clock c + 3, as for the step timer
-  const bool tick_counts = timer_ticks_[2].valid && out_.cfe_loop_en && !frozen_;
+  const bool tick_counts = timer_ticks_[2].valid && timer_ticks_[2].active && out_.cfe_loop_en && !frozen_;
 
   next.ain_flush = next.ddc_flush = next.pol_flush = next.tr_flush = idle;
   next.eq_flush = next.cfe_flush = next.cpe_flush = next.fsy_flush = idle;
@@ -324,17 +325,11 @@ void Sup::controls(const SupIn& in, SupOut& next) {
   const bool cfe_track = !idle && (out_.cfe_track || (tracking(state) && cfe_settle_ >= kSettleTicks));
   next.cfe_track = cfe_track;
 
-  // equalizer gear
-  const bool gear = tracking(state) && (!in.cfg.dd_lms || (cfe_track && dd_settle_ >= kSettleTicks));
-  if (state >= sup_timing && state <= sup_carrier) {
-    next.eq_cma_en = true;
-    next.eq_dd_en = false;
-  } else if (tracking(state)) {
-    next.eq_cma_en = !gear;
-    next.eq_dd_en = gear;
-  } else {
-    next.eq_cma_en = next.eq_dd_en = false;
-  }
+  // equalizer gear and the DD start
+  next.eq_cma_en = state >= sup_timing && state <= sup_carrier;
+  next.eq_dd_en = tracking(state);
+  const bool vv = flags_ & (1u << lock_vv);
+  next.eq_dd_wait = !(tracking(state) && cfe_track && dd_settle_ >= kSettleTicks && vv);
 
   if (idle) cfe_settle_ = 0;
   else if (tick_counts) cfe_settle_ = std::min(cfe_settle_ + 1, kSettleTicks);
@@ -353,9 +348,7 @@ void Sup::controls(const SupIn& in, SupOut& next) {
 void Sup::front_nco(const SupIn& in, SupOut& next) {
   const uint8_t state = state_;
   const bool idle = state == sup_idle;
-  const uint32_t offset = sweep_part_ + hand_part_;
-  next.ddc_freq = in.cfg.nco_freq + offset;
-  next.sweep_offset = offset;
+  next.ddc_freq = in.cfg.nco_freq + sweep_part_ + hand_part_;
 
   // loads: a run after the flush, then one load every other clock per step until taken
   bool load = false;
@@ -383,25 +376,24 @@ void Sup::front_nco(const SupIn& in, SupOut& next) {
     next.cfe_front_step = front_step_;
   }
   front_step_new_ = false;
+  // the first flush clock still shows the latest step
   if (idle) {
-    next.cfe_front_step = 0;
+    if (state_prev_ == sup_idle) next.cfe_front_step = 0;
     load = false;
     load_wait_ = false;
   }
   next.ddc_freq_load = load;
 
-  // handover: hold after the confirmed step
+  // handover: hold after the confirmed step, a tick of clock t counted in clock t + 3
   const bool flight = hand_flight_;
-  hand_released_ = false;
   if (hand_flight_ && hand_loading_ && confirmed) {
     hand_loading_ = false;
     hand_counting_ = true;
     hand_ticks_ = 0;
-  } else if (hand_counting_ && in.beat_valid) {
+  } else if (hand_counting_ && timer_ticks_[2].valid) {
     if (++hand_ticks_ >= kHandHoldTicks) {
       hand_counting_ = false;
       hand_flight_ = false;
-      hand_released_ = true;
     }
   }
 
@@ -437,12 +429,8 @@ void Sup::front_nco(const SupIn& in, SupOut& next) {
   uint32_t sweep_next = sweep_part_;
   if (step_pending_) {
     step_pending_ = false;
-    const int64_t from = static_cast<int32_t>(sweep_part_);
-    const int64_t span = static_cast<int32_t>(step_span_);
-    int64_t to = step_up_ ? from + static_cast<int64_t>(step_size_) : from - static_cast<int64_t>(step_size_);
-    to = std::max(-span, std::min(span, to));
-    sweep_next = static_cast<uint32_t>(to);
-    front_step_ = static_cast<uint32_t>(to - from);
+    sweep_next = step_target_;
+    front_step_ = step_delta_;
     front_step_new_ = true;
   }
 
@@ -467,11 +455,15 @@ void Sup::front_nco(const SupIn& in, SupOut& next) {
     } else if (lag.in_range) {
       sweep_evaluates_ = true;
     } else {
+      // offset, step and span of the evaluation clock
+      const int64_t from = static_cast<int32_t>(sweep_part_);
+      const int64_t span = static_cast<int32_t>(in.cfg.sweep_span);
+      const int64_t step = in.cfg.sweep_step;
+      const int64_t to = std::max(-span, std::min(span, lag.positive ? from + step : from - step));
       step_pending_ = true;
       step_decided_ = true;
-      step_up_ = lag.positive;
-      step_size_ = in.cfg.sweep_step;
-      step_span_ = in.cfg.sweep_span;
+      step_target_ = static_cast<uint32_t>(to);
+      step_delta_ = static_cast<uint32_t>(to - from);
       sweep_settle_ = in.cfg.sweep_settle == 0 ? 1 : in.cfg.sweep_settle;
     }
   }
@@ -488,27 +480,8 @@ void Sup::front_nco(const SupIn& in, SupOut& next) {
   if (in.cfg.retune || !in.cfg.acq_en) hand_next = 0;
   sweep_part_ = sweep_next;
   hand_part_ = hand_next;
+  next.sweep_offset = sweep_part_ + hand_part_;
   next.hand_busy = hand_flight_;
-}
-
-bool Sup::align_hand_release(bool seen_busy) {
-  const bool model_busy = out_.hand_busy;
-  if (model_busy == seen_busy) {
-    if (hand_released_) {
-      hand_release_min_ = std::min(hand_release_min_, hand_ticks_);
-      hand_release_max_ = std::max(hand_release_max_, hand_ticks_);
-    }
-    return !(seen_busy && hand_counting_ && hand_ticks_ > hand_hold_high);
-  }
-  if (model_busy && hand_counting_ && hand_ticks_ >= hand_hold_low) {
-    hand_counting_ = hand_flight_ = out_.hand_busy = false;
-    hand_release_min_ = std::min(hand_release_min_, hand_ticks_);
-    hand_release_max_ = std::max(hand_release_max_, hand_ticks_);
-  } else if (!model_busy && hand_released_) {
-    hand_counting_ = hand_flight_ = out_.hand_busy = true;
-  }
-  hand_released_ = false;
-  return true;
 }
 
 // fade detection on the DDC-output beat power
@@ -712,6 +685,8 @@ void Sup::statistics(const SupIn& in, SupOut& next) {
   pending_[stat_reacqs] = out_.ev_reacq;
   pending_[stat_timeouts] = out_.ev_timeout;
   pending_[stat_gate_drops] = in.tr_slip;
+  pending_[stat_reloads] = in.eq_reload;
+  next.ev_reload = in.eq_reload;
 
   slip_prev_ = in.cpe_slip_count;
   slip_prev_valid_ = !out_.cpe_flush;
@@ -750,8 +725,8 @@ class Fields {
 };
 
 constexpr unsigned kSupCfgBits = 1 + 1 + 6 + 8 + 8 + 6 * 20 + 4 * 16 + 32 + 32 + 16 + 4 + 16 + 16 + 4 + 5 + 24 + 32 + 24;
-constexpr unsigned kSupStsBits = 4 + 6 + 1 + 32 + 32 + 1 + 1 + 4 * 32 + 32 + 64 + 4 + 16 + 8 + 9 * 32;
-constexpr std::array<unsigned, 9> kStatusBits{58, 81, 98, 115, 23, 49, 34, 84, 176};
+constexpr unsigned kSupStsBits = 4 + 6 + 1 + 32 + 32 + 1 + 1 + 4 * 32 + 32 + 64 + 4 + 16 + 9 + SUP_STATS * 32;
+constexpr std::array<unsigned, 9> kStatusBits{58, 81, 98, 115, 24, 49, 34, 84, 176};
 
 }  // namespace
 
@@ -810,6 +785,8 @@ void sup_unpack_inputs(const SupPorts& ports, SupIn& in) {
   Fields eq(ports.eq_sts, kStatusBits[4]);
   in.dispersion = eq.take(16);
   in.dispersion_valid = eq.take(1);
+  eq.take(1 + 5);
+  in.eq_reload = eq.take(1);
 
   Fields cfe(ports.cfe_sts, kStatusBits[5]);
   in.freq_valid = cfe.take(1);
@@ -862,12 +839,13 @@ void sup_unpack_outputs(const SupPorts& ports, SupOut& out) {
   out.tr_flush = tr.take(1);
   out.tr_track = tr.take(1);
   out.tr_holdover = tr.take(1);
-  Fields eq(ports.eq_ctl, 5);
+  Fields eq(ports.eq_ctl, 6);
   out.eq_flush = eq.take(1);
   out.eq_cma_en = eq.take(1);
   out.eq_dd_en = eq.take(1);
   out.eq_freeze = eq.take(1);
   out.eq_ortho = eq.take(1);
+  out.eq_dd_wait = eq.take(1);
   Fields cfe(ports.cfe_ctl, 36);
   out.cfe_flush = cfe.take(1);
   out.cfe_loop_en = cfe.take(1);
@@ -907,110 +885,130 @@ void sup_unpack_outputs(const SupPorts& ports, SupOut& out) {
   out.ev_timeout = sts.take(1);
   out.ev_stamp = sts.take(1);
   out.ev_reacq = sts.take(1);
+  out.ev_reload = sts.take(1);
   for (uint32_t& stat : out.stat) stat = sts.take(32);
 }
 
-// Comparison granularity: the chapter gives the clock of every ctl output, of
-// sup_dp_fade, state, locks, freq_held, hand_busy, the events, the statistics
-// snapshot and the report and stamp ports. It leaves the clock of the running
-// counters, the sweep offset, fade and the report and stamp copies in sup_csr_sts
-// open, which are compared with two clocks of slack. front_step is stated as zero
-// after a flush and is not compared while cfe.flush is high.
+// The chapter gives the clock of every output except the running counters and the
+// report and stamp copies in sup_csr_sts, which may lag the model by up to two clocks.
+namespace {
+
+struct FieldAccess {
+  SupField field;
+  uint64_t (*value)(const SupOut&);
+};
+
+#define NSY_SUP_FIELD(name, slack, expr) {{name, slack}, [](const SupOut& o) -> uint64_t { return expr; }}
+#define NSY_SUP_STAT(name, index) NSY_SUP_FIELD(name, 0, o.stat[index])
+
+const std::vector<FieldAccess>& field_table() {
+  static const std::vector<FieldAccess> table = {
+      NSY_SUP_FIELD("sup_dp_fade", 0,
+                    (uint64_t{o.fade.active} << 33) | (uint64_t{o.fade.onset} << 17) | (uint64_t{o.fade.ended} << 16) |
+                        o.fade.finish),
+      NSY_SUP_FIELD("ain.flush", 0, o.ain_flush),
+      NSY_SUP_FIELD("ain.hold", 0, o.ain_hold),
+      NSY_SUP_FIELD("ddc.flush", 0, o.ddc_flush),
+      NSY_SUP_FIELD("ddc.freq_load", 0, o.ddc_freq_load),
+      NSY_SUP_FIELD("ddc.freq", 0, o.ddc_freq),
+      NSY_SUP_FIELD("pol.flush", 0, o.pol_flush),
+      NSY_SUP_FIELD("pol.freeze", 0, o.pol_freeze),
+      NSY_SUP_FIELD("tr.flush", 0, o.tr_flush),
+      NSY_SUP_FIELD("tr.track", 0, o.tr_track),
+      NSY_SUP_FIELD("tr.holdover", 0, o.tr_holdover),
+      NSY_SUP_FIELD("eq.flush", 0, o.eq_flush),
+      NSY_SUP_FIELD("eq.cma_en", 0, o.eq_cma_en),
+      NSY_SUP_FIELD("eq.dd_en", 0, o.eq_dd_en),
+      NSY_SUP_FIELD("eq.freeze", 0, o.eq_freeze),
+      NSY_SUP_FIELD("eq.ortho", 0, o.eq_ortho),
+      NSY_SUP_FIELD("eq.dd_wait", 0, o.eq_dd_wait),
+      NSY_SUP_FIELD("cfe.flush", 0, o.cfe_flush),
+      NSY_SUP_FIELD("cfe.loop_en", 0, o.cfe_loop_en),
+      NSY_SUP_FIELD("cfe.track", 0, o.cfe_track),
+      NSY_SUP_FIELD("cfe.holdover", 0, o.cfe_holdover),
+      NSY_SUP_FIELD("cfe.front_step", 0, o.cfe_front_step),
+      NSY_SUP_FIELD("cpe.flush", 0, o.cpe_flush),
+      NSY_SUP_FIELD("fsy.flush", 0, o.fsy_flush),
+      NSY_SUP_FIELD("fsy.hold", 0, o.fsy_hold),
+      NSY_SUP_FIELD("llr.flush", 0, o.llr_flush),
+      NSY_SUP_FIELD("llr.erase", 0, o.llr_erase),
+      NSY_SUP_FIELD("sts.state", 0, o.state),
+      NSY_SUP_FIELD("sts.locks", 0, o.locks),
+      NSY_SUP_FIELD("sts.fade", 0, o.sts_fade),
+      NSY_SUP_FIELD("sts.sweep_offset", 0, o.sweep_offset),
+      NSY_SUP_FIELD("sts.freq_report", 2, o.sts_freq_report),
+      NSY_SUP_FIELD("sts.freq_held", 0, o.freq_held),
+      NSY_SUP_FIELD("sts.hand_busy", 0, o.hand_busy),
+      NSY_SUP_FIELD("sts.fade_count", 2, o.fade_count),
+      NSY_SUP_FIELD("sts.relock_count", 2, o.relock_count),
+      NSY_SUP_FIELD("sts.loss_count", 2, o.loss_count),
+      NSY_SUP_FIELD("sts.timeout_count", 2, o.timeout_count),
+      NSY_SUP_FIELD("sts.stamp_frame", 2, o.sts_stamp_frame),
+      NSY_SUP_FIELD("sts.stamp_time", 2, o.sts_stamp_time),
+      NSY_SUP_FIELD("sts.stamp_sidx", 2, o.stamp_sidx),
+      NSY_SUP_FIELD("sts.stamp_frac", 2, o.sts_stamp_frac),
+      NSY_SUP_FIELD("sts.ev_lock", 0, o.ev_lock),
+      NSY_SUP_FIELD("sts.ev_loss", 0, o.ev_loss),
+      NSY_SUP_FIELD("sts.ev_fade_on", 0, o.ev_fade_on),
+      NSY_SUP_FIELD("sts.ev_fade_off", 0, o.ev_fade_off),
+      NSY_SUP_FIELD("sts.ev_expire", 0, o.ev_expire),
+      NSY_SUP_FIELD("sts.ev_timeout", 0, o.ev_timeout),
+      NSY_SUP_FIELD("sts.ev_stamp", 0, o.ev_stamp),
+      NSY_SUP_FIELD("sts.ev_reacq", 0, o.ev_reacq),
+      NSY_SUP_FIELD("sts.ev_reload", 0, o.ev_reload),
+      NSY_SUP_STAT("sts.stat_frames", stat_frames),
+      NSY_SUP_STAT("sts.stat_erased_frames", stat_erased_frames),
+      NSY_SUP_STAT("sts.stat_erased_symbols", stat_erased_symbols),
+      NSY_SUP_STAT("sts.stat_cw_drops", stat_cw_drops),
+      NSY_SUP_STAT("sts.stat_cycle_slips", stat_cycle_slips),
+      NSY_SUP_STAT("sts.stat_fades", stat_fades),
+      NSY_SUP_STAT("sts.stat_reacqs", stat_reacqs),
+      NSY_SUP_STAT("sts.stat_timeouts", stat_timeouts),
+      NSY_SUP_STAT("sts.stat_gate_drops", stat_gate_drops),
+      NSY_SUP_STAT("sts.stat_reloads", stat_reloads),
+      NSY_SUP_FIELD("freq_report_valid", 0, o.freq_report_valid),
+      NSY_SUP_FIELD("freq_report", 0, o.freq_report),
+      NSY_SUP_FIELD("stamp_valid", 0, o.stamp_valid),
+      NSY_SUP_FIELD("stamp_frame", 0, o.stamp_frame),
+      NSY_SUP_FIELD("stamp_time", 0, o.stamp_time),
+      NSY_SUP_FIELD("stamp_frac", 0, o.stamp_frac)};
+  return table;
+}
+
+#undef NSY_SUP_STAT
+#undef NSY_SUP_FIELD
+
+// stamp times are not compared while the time log entry was never written
+bool skipped(const SupOut& expected, unsigned index) {
+  static const std::vector<bool> stamp_time = [] {
+    std::vector<bool> list;
+    for (const FieldAccess& access : field_table())
+      list.push_back(std::string(access.field.name) == "sts.stamp_time" || std::string(access.field.name) == "stamp_time");
+    return list;
+  }();
+  return !expected.stamp_time_known && stamp_time[index];
+}
+
+}  // namespace
+
 const std::vector<SupField>& sup_fields() {
-  static const std::vector<SupField> fields = {
-      {"sup_dp_fade", 0},         {"ain.flush", 0},          {"ain.hold", 0},
-      {"ddc.flush", 0},           {"ddc.freq_load", 0},      {"ddc.freq", 0},
-      {"pol.flush", 0},           {"pol.freeze", 0},         {"tr.flush", 0},
-      {"tr.track", 0},            {"tr.holdover", 0},        {"eq.flush", 0},
-      {"eq.cma_en", 0},           {"eq.dd_en", 0},           {"eq.freeze", 0},
-      {"eq.ortho", 0},            {"cfe.flush", 0},          {"cfe.loop_en", 0},
-      {"cfe.track", 0},           {"cfe.holdover", 0},       {"cfe.front_step", 0},
-      {"cpe.flush", 0},           {"fsy.flush", 0},          {"fsy.hold", 0},
-      {"llr.flush", 0},           {"llr.erase", 0},          {"sts.state", 0},
-      {"sts.locks", 0},           {"sts.fade", 2},           {"sts.sweep_offset", 2},
-      {"sts.freq_report", 2},     {"sts.freq_held", 0},      {"sts.hand_busy", 0},
-      {"sts.fade_count", 2},      {"sts.relock_count", 2},   {"sts.loss_count", 2},
-      {"sts.timeout_count", 2},   {"sts.stamp_frame", 2},    {"sts.stamp_time", 2},
-      {"sts.stamp_sidx", 2},      {"sts.stamp_frac", 2},     {"sts.ev_lock", 0},
-      {"sts.ev_loss", 0},         {"sts.ev_fade_on", 0},     {"sts.ev_fade_off", 0},
-      {"sts.ev_expire", 0},       {"sts.ev_timeout", 0},     {"sts.ev_stamp", 0},
-      {"sts.ev_reacq", 0},        {"sts.stat_frames", 0},    {"sts.stat_erased_frames", 0},
-      {"sts.stat_erased_symbols", 0}, {"sts.stat_cw_drops", 0}, {"sts.stat_cycle_slips", 0},
-      {"sts.stat_fades", 0},      {"sts.stat_reacqs", 0},    {"sts.stat_timeouts", 0},
-      {"sts.stat_gate_drops", 0}, {"freq_report_valid", 0},  {"freq_report", 0},
-      {"stamp_valid", 0},         {"stamp_frame", 0},        {"stamp_time", 0},
-      {"stamp_frac", 0}};
+  static const std::vector<SupField> fields = [] {
+    std::vector<SupField> list;
+    for (const FieldAccess& access : field_table()) list.push_back(access.field);
+    return list;
+  }();
   return fields;
 }
 
-uint64_t sup_field(const SupOut& o, unsigned index) {
-  const uint64_t fade = (uint64_t{o.fade.active} << 33) | (uint64_t{o.fade.onset} << 17) |
-                        (uint64_t{o.fade.ended} << 16) | o.fade.finish;
-  switch (index) {
-    case 0: return fade;
-    case 1: return o.ain_flush;
-    case 2: return o.ain_hold;
-    case 3: return o.ddc_flush;
-    case 4: return o.ddc_freq_load;
-    case 5: return o.ddc_freq;
-    case 6: return o.pol_flush;
-    case 7: return o.pol_freeze;
-    case 8: return o.tr_flush;
-    case 9: return o.tr_track;
-    case 10: return o.tr_holdover;
-    case 11: return o.eq_flush;
-    case 12: return o.eq_cma_en;
-    case 13: return o.eq_dd_en;
-    case 14: return o.eq_freeze;
-    case 15: return o.eq_ortho;
-    case 16: return o.cfe_flush;
-    case 17: return o.cfe_loop_en;
-    case 18: return o.cfe_track;
-    case 19: return o.cfe_holdover;
-    case 20: return o.cfe_front_step;
-    case 21: return o.cpe_flush;
-    case 22: return o.fsy_flush;
-    case 23: return o.fsy_hold;
-    case 24: return o.llr_flush;
-    case 25: return o.llr_erase;
-    case 26: return o.state;
-    case 27: return o.locks;
-    case 28: return o.sts_fade;
-    case 29: return o.sweep_offset;
-    case 30: return o.sts_freq_report;
-    case 31: return o.freq_held;
-    case 32: return o.hand_busy;
-    case 33: return o.fade_count;
-    case 34: return o.relock_count;
-    case 35: return o.loss_count;
-    case 36: return o.timeout_count;
-    case 37: return o.sts_stamp_frame;
-    case 38: return o.sts_stamp_time;
-    case 39: return o.stamp_sidx;
-    case 40: return o.sts_stamp_frac;
-    case 41: return o.ev_lock;
-    case 42: return o.ev_loss;
-    case 43: return o.ev_fade_on;
-    case 44: return o.ev_fade_off;
-    case 45: return o.ev_expire;
-    case 46: return o.ev_timeout;
-    case 47: return o.ev_stamp;
-    case 48: return o.ev_reacq;
-    case 58: return o.freq_report_valid;
-    case 59: return o.freq_report;
-    case 60: return o.stamp_valid;
-    case 61: return o.stamp_frame;
-    case 62: return o.stamp_time;
-    case 63: return o.stamp_frac;
-    default: return index >= 49 && index < 58 ? o.stat[index - 49] : 0;
-  }
+uint64_t sup_field(const SupOut& out, unsigned index) {
+  const auto& table = field_table();
+  return index < table.size() ? table[index].value(out) : 0;
 }
 
 std::string sup_first_diff(const SupOut& expected, const SupOut& seen) {
   const auto& fields = sup_fields();
   for (unsigned index = 0; index < fields.size(); ++index) {
-    if ((index == 38 || index == 62) && !expected.stamp_time_known) continue;
-    if (index == 20 && expected.cfe_flush) continue;
+    if (skipped(expected, index)) continue;
     if (sup_field(expected, index) != sup_field(seen, index)) return fields[index].name;
   }
   return {};
@@ -1021,7 +1019,7 @@ void SupScore::compare(uint64_t clock, const SupOut& expected, const SupOut& see
   if (runs_.size() != fields.size()) runs_.assign(fields.size(), 0);
   ++compared_;
   for (unsigned index = 0; index < fields.size(); ++index) {
-    if (((index == 38 || index == 62) && !expected.stamp_time_known) || (index == 20 && expected.cfe_flush)) {
+    if (skipped(expected, index)) {
       runs_[index] = 0;
       continue;
     }

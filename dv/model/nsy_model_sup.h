@@ -1,7 +1,6 @@
 #pragma once
 
 #include <array>
-#include <climits>
 #include <cstdint>
 #include <deque>
 #include <string>
@@ -35,6 +34,7 @@ enum SupStat : unsigned {
   stat_reacqs,
   stat_timeouts,
   stat_gate_drops,
+  stat_reloads,
   SUP_STATS
 };
 
@@ -68,7 +68,6 @@ struct SupCfg {
   uint32_t nco_freq = 0;
   uint8_t dec_log2 = 0;
   uint32_t step_recip = 0;
-  bool dd_lms = false;
 };
 
 // the status fields of the units that nsy_sup reads, in one clock
@@ -89,6 +88,7 @@ struct SupIn {
   bool tr_slip = false;
   uint16_t dispersion = 0;
   bool dispersion_valid = false;
+  bool eq_reload = false;
   bool freq_valid = false;
   int32_t cfe_freq = 0;
   uint16_t variance = 0;
@@ -115,7 +115,7 @@ struct SupOut {
   uint32_t ddc_freq = 0;
   bool pol_flush = true, pol_freeze = false;
   bool tr_flush = true, tr_track = false, tr_holdover = false;
-  bool eq_flush = true, eq_cma_en = false, eq_dd_en = false, eq_freeze = false, eq_ortho = false;
+  bool eq_flush = true, eq_cma_en = false, eq_dd_en = false, eq_freeze = false, eq_ortho = false, eq_dd_wait = true;
   bool cfe_flush = true, cfe_loop_en = false, cfe_track = false, cfe_holdover = false;
   uint32_t cfe_front_step = 0;
   bool cpe_flush = true;
@@ -136,7 +136,7 @@ struct SupOut {
   uint8_t stamp_sidx = 0;
   uint16_t sts_stamp_frac = 0;
   bool ev_lock = false, ev_loss = false, ev_fade_on = false, ev_fade_off = false;
-  bool ev_expire = false, ev_timeout = false, ev_stamp = false, ev_reacq = false;
+  bool ev_expire = false, ev_timeout = false, ev_stamp = false, ev_reacq = false, ev_reload = false;
   std::array<uint32_t, SUP_STATS> stat{};
 
   bool freq_report_valid = false;
@@ -158,16 +158,6 @@ class Sup {
   void reset();
   void clock(const SupIn& in);
   const SupOut& out() const { return out_; }
-
-  // The chapter places the end of a handover step's hold only to within a few ticks.
-  // Before a comparison the model takes the block's hand_busy for the clock while its own
-  // count lies in [hand_hold_low, hand_hold_high] ticks after the confirmation; it returns
-  // false when the block leaves that window.
-  static constexpr uint32_t hand_hold_low = 252;
-  static constexpr uint32_t hand_hold_high = 260;
-  bool align_hand_release(bool seen_busy);
-  uint32_t hand_release_min() const { return hand_release_min_; }
-  uint32_t hand_release_max() const { return hand_release_max_; }
 
   // the sequencer state register, one clock ahead of out().state
   uint8_t state() const { return state_; }
@@ -264,9 +254,8 @@ class Sup {
   bool sweep_evaluates_ = false;
   bool step_decided_ = false;
   bool step_pending_ = false;
-  bool step_up_ = false;
-  uint32_t step_size_ = 0;
-  uint32_t step_span_ = 0;
+  uint32_t step_target_ = 0;
+  uint32_t step_delta_ = 0;
   bool load_run_ = false;
   bool load_wait_ = false;
   uint32_t front_step_ = 0;
@@ -278,9 +267,6 @@ class Sup {
   bool hand_loading_ = false;
   uint32_t hand_ticks_ = 0;
   bool hand_counting_ = false;
-  bool hand_released_ = false;
-  uint32_t hand_release_min_ = UINT32_MAX;
-  uint32_t hand_release_max_ = 0;
 
   // fade detector
   std::deque<PowerSample> samples_;

@@ -46,7 +46,7 @@ class SupWatch {
     ports.ddc_ctl = words(SUP_PROBE(sup_ddc_ctl), 34);
     ports.pol_ctl = words(SUP_PROBE(sup_pol_ctl), 2);
     ports.tr_ctl = words(SUP_PROBE(sup_tr_ctl), 3);
-    ports.eq_ctl = words(SUP_PROBE(sup_eq_ctl), 5);
+    ports.eq_ctl = words(SUP_PROBE(sup_eq_ctl), 6);
     ports.cfe_ctl = words(SUP_PROBE(sup_cfe_ctl), 36);
     ports.cpe_ctl = words(SUP_PROBE(sup_cpe_ctl), 1);
     ports.fsy_ctl = words(SUP_PROBE(sup_fsy_ctl), 2);
@@ -61,7 +61,6 @@ class SupWatch {
     in.cfg.nco_freq = SUP_PROBE(sup_nco_freq);
     in.cfg.dec_log2 = SUP_PROBE(ddc_dec_log2);
     in.cfg.step_recip = SUP_PROBE(tr_step_recip);
-    in.cfg.dd_lms = SUP_PROBE(eq_dd_lms);
 
     nsy_model::SupOut seen;
     nsy_model::sup_unpack_outputs(ports, seen);
@@ -72,8 +71,6 @@ class SupWatch {
     seen.stamp_time = top_.stamp_time;
     seen.stamp_frac = top_.stamp_frac;
 
-    if (!model_.align_hand_release(seen.hand_busy) && window_.empty())
-      window_ = "clock " + std::to_string(clock) + ": hand_busy outside the hold window of the model";
     score_.compare(clock, model_.out(), seen);
     if (seen.ddc_freq_load && seen.state == nsy_model::sup_track) ++loads_;
     if (seen.ev_fade_on) ++fades_;
@@ -90,12 +87,11 @@ class SupWatch {
         "     its ctl and fade outputs drive the unit models\n",
         static_cast<unsigned long long>(score_.compared()), static_cast<unsigned long long>(loads_),
         static_cast<unsigned long long>(fades_), static_cast<unsigned long long>(stamps_));
-    if (!window_.empty()) tally.fail("nsy_sup model: " + window_);
     if (score_.failed()) tally.fail("nsy_sup model: " + score_.first());
     else if (score_.compared() > 0) tally.pass();
   }
 
-  bool failed() const { return score_.failed() || !window_.empty(); }
+  bool failed() const { return score_.failed(); }
   const nsy_model::Sup& model() const { return model_; }
 
  private:
@@ -130,6 +126,7 @@ class SupWatch {
     c.eq_ctl.dd_en = out.eq_dd_en;
     c.eq_ctl.freeze = out.eq_freeze;
     c.eq_ctl.ortho = out.eq_ortho;
+    c.eq_ctl.dd_wait = out.eq_dd_wait;
     c.cfe_ctl.flush = out.cfe_flush;
     c.cfe_ctl.loop_en = out.cfe_loop_en;
     c.cfe_ctl.track = out.cfe_track;
@@ -145,7 +142,6 @@ class SupWatch {
   Vnsy_top& top_;
   nsy_model::Sup model_;
   nsy_model::SupScore score_;
-  std::string window_;
   uint64_t loads_ = 0;
   uint64_t fades_ = 0;
   uint64_t stamps_ = 0;

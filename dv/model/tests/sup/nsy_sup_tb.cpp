@@ -59,7 +59,8 @@ std::vector<uint32_t> words(const Port& port, unsigned width) {
   return out;
 }
 
-void drive_inputs(Vnsy_sup_cmp_wrap& dut, const SupIn& in) {
+// dd_lms is driven although nsy_sup must not read it
+void drive_inputs(Vnsy_sup_cmp_wrap& dut, const SupIn& in, bool dd_lms) {
   const SupCfg& c = in.cfg;
   Packer cfg(sup_cfg_bits());
   cfg.put(c.acq_en, 1).put(c.sweep_en, 1).put(c.loss_mask, 6).put(c.lock_dwell, 8).put(c.unlock_dwell, 8);
@@ -74,7 +75,7 @@ void drive_inputs(Vnsy_sup_cmp_wrap& dut, const SupIn& in) {
   dut.cfg_nco_freq = c.nco_freq;
   dut.cfg_dec_log2 = c.dec_log2;
   dut.cfg_step_recip = c.step_recip;
-  dut.cfg_dd_lms = c.dd_lms;
+  dut.cfg_dd_lms = dd_lms;
   dut.time_in = in.time;
 
   const auto bits = sup_status_bits();
@@ -93,7 +94,7 @@ void drive_inputs(Vnsy_sup_cmp_wrap& dut, const SupIn& in) {
                          .put(static_cast<uint32_t>(in.lag_im), 32)
                          .words());
   drive(dut.tr_sts, Packer(bits[3]).put(in.tr_step, 32).put(0, 33).put(in.ted_power, 16).put(in.tr_slip, 1).put(0, 33).words());
-  drive(dut.eq_sts, Packer(bits[4]).put(in.dispersion, 16).put(in.dispersion_valid, 1).put(0, 6).words());
+  drive(dut.eq_sts, Packer(bits[4]).put(in.dispersion, 16).put(in.dispersion_valid, 1).put(0, 1 + 5).put(in.eq_reload, 1).words());
   drive(dut.cfe_sts, Packer(bits[5]).put(in.freq_valid, 1).put(static_cast<uint32_t>(in.cfe_freq), 32).put(in.variance, 16).words());
   drive(dut.cpe_sts, Packer(bits[6]).put(in.vv_mag, 16).put(0, 2).put(in.cpe_slip_count, 16).words());
   drive(dut.fsy_sts, Packer(bits[7])
@@ -124,7 +125,7 @@ SupOut read_outputs(const Vnsy_sup_cmp_wrap& dut) {
   ports.ddc_ctl = words(dut.ddc_ctl, 34);
   ports.pol_ctl = words(dut.pol_ctl, 2);
   ports.tr_ctl = words(dut.tr_ctl, 3);
-  ports.eq_ctl = words(dut.eq_ctl, 5);
+  ports.eq_ctl = words(dut.eq_ctl, 6);
   ports.cfe_ctl = words(dut.cfe_ctl, 36);
   ports.cpe_ctl = words(dut.cpe_ctl, 1);
   ports.fsy_ctl = words(dut.fsy_ctl, 2);
@@ -183,6 +184,9 @@ struct Profile {
   double acq_off = 0.0;
   double snapshot = 0.002;
   double degenerate = 0.0;
+  double reload = 0.0;
+  // flag that a dropout clears, or any flag
+  int dropout_only = -1;
   bool sweep = false;
   bool handover = false;
   bool counters_wrap = false;
@@ -195,7 +199,7 @@ struct Profile {
 // controls of the unit under test and fades on request
 class Plant {
  public:
-  Plant(const Profile& profile, uint64_t seed) : p_(profile), random_(seed) {
+  Plant(const Profile& profile, uint64_t seed) : p_(profile), random_(seed), reload_random_(seed + 1000) {
     in_.cfg = reset_cfg();
     in_.cfg.nco_freq = static_cast<uint32_t>(random_.bits(32));
     in_.tr_step = 0x5a000000u + static_cast<uint32_t>(random_.bits(20));
@@ -209,6 +213,7 @@ class Plant {
   }
 
   const SupIn& in() const { return in_; }
+  bool dd_lms() const { return dd_lms_; }
 
   // inputs of the next clock from the outputs of this one
   void next(const SupOut& out) {
@@ -225,7 +230,7 @@ class Plant {
     c.stats_snapshot = random_.uniform() < p_.snapshot;
     if (p_.random_cfg && random_.uniform() < 0.0005) randomize_cfg();
     if (!p_.sweep) c.sweep_en = false;
-    if (p_.dd_lms_toggle && random_.uniform() < 0.0003) c.dd_lms = !c.dd_lms;
+    if (p_.dd_lms_toggle && random_.uniform() < 0.0003) dd_lms_ = !dd_lms_;
 
     // the front NCO takes a load with an accepted converter beat
     if (out.ddc_flush) since_flush_ = 0;
@@ -238,7 +243,7 @@ class Plant {
     if (dropout_left_ > 0) --dropout_left_;
     else if (p_.dropout > 0 && random_.uniform() < p_.dropout) {
       dropout_left_ = random_.range(1, p_.dropout_len);
-      dropout_flag_ = static_cast<unsigned>(random_.range(0, 5));
+      dropout_flag_ = p_.dropout_only >= 0 ? static_cast<unsigned>(p_.dropout_only) : static_cast<unsigned>(random_.range(0, 5));
     }
 
     auto good = [&](unsigned flag) {
@@ -296,6 +301,7 @@ class Plant {
     } else {
       in.frame_start = false;
     }
+    in.eq_reload = !in.eq_reload && p_.reload > 0 && reload_random_.uniform() < p_.reload;
     in.degenerate = p_.degenerate > 0 && (in.degenerate ? random_.uniform() < 0.9 : random_.uniform() < p_.degenerate);
 
     // running counts of the units
@@ -332,6 +338,8 @@ class Plant {
 
   Profile p_;
   nsy_cmp::Random random_;
+  // reload events draw from their own stream, so the other statuses of a seed stay as they were
+  nsy_cmp::Random reload_random_;
   SupIn in_;
   long since_flush_ = 0;
   long fade_left_ = 0;
@@ -341,6 +349,7 @@ class Plant {
   long start_left_ = 0;
   long mode_change_ = 0;
   int32_t target_ = 0;
+  bool dd_lms_ = false;
 };
 
 enum Event : unsigned {
@@ -356,15 +365,18 @@ enum Event : unsigned {
   ev_stamp,
   ev_report,
   ev_ortho,
-  ev_dd,
+  ev_reload,
+  ev_dd_start,
+  ev_dd_stop,
   ev_retune,
   ev_saturated,
   EVENTS
 };
 
 const char* const kEventNames[EVENTS] = {"sweep steps", "handover steps", "fades", "holdovers", "expiries", "losses",
-                                         "timeouts", "relocks", "snapshots", "stamps", "reports", "reloads",
-                                         "DD starts", "retunes", "saturated snapshots"};
+                                         "timeouts", "relocks", "snapshots", "stamps", "reports", "ortho pulses",
+                                         "reload events", "DD starts", "DD stops without flush", "retunes",
+                                         "saturated snapshots"};
 
 struct Case {
   std::string name;
@@ -384,7 +396,7 @@ std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
 
   dut->clk = 0;
   dut->rst_n = 0;
-  drive_inputs(*dut, plant.in());
+  drive_inputs(*dut, plant.in(), plant.dd_lms());
   dut->eval();
   for (int clock = 0; clock < 4; ++clock) {
     dut->clk = 1;
@@ -413,7 +425,6 @@ std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
   std::deque<std::string> history;
   for (uint64_t clock = 0; clock < test.profile.clocks; ++clock) {
     const SupOut seen = read_outputs(*dut);
-    if (!model.align_hand_release(seen.hand_busy)) return "handover hold outside its window";
     score.compare(clock, model.out(), seen);
     if (seen.state < reached.size()) ++reached[seen.state];
     if (seen.ddc_freq_load && seen.cfe_front_step != 0 && !before.ddc_freq_load && seen.cfe_front_step != before.cfe_front_step)
@@ -429,7 +440,9 @@ std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
     events[ev_stamp] += seen.stamp_valid;
     events[ev_report] += seen.freq_report_valid;
     events[ev_ortho] += seen.eq_ortho && !before.eq_ortho;
-    events[ev_dd] += seen.eq_dd_en && !before.eq_dd_en;
+    events[ev_reload] += seen.ev_reload;
+    events[ev_dd_start] += !seen.eq_dd_wait && before.eq_dd_wait;
+    events[ev_dd_stop] += seen.eq_dd_wait && !before.eq_dd_wait && seen.eq_dd_en && !seen.eq_flush;
     events[ev_retune] += plant.in().cfg.retune;
     for (unsigned stat = 0; stat < SUP_STATS; ++stat)
       events[ev_saturated] += seen.stat[stat] == 0xffffffffu && before.stat[stat] != 0xffffffffu;
@@ -447,14 +460,14 @@ std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
     }
 
     const SupIn& in = plant.in();
-    drive_inputs(*dut, in);
+    drive_inputs(*dut, in, plant.dd_lms());
     dut->eval();
     model.clock(in);
     dut->clk = 1;
     dut->eval();
     dut->clk = 0;
     plant.next(seen);
-    drive_inputs(*dut, plant.in());
+    drive_inputs(*dut, plant.in(), plant.dd_lms());
     dut->eval();
   }
   std::printf("     %s: %llu clocks, clocks per state", test.name.c_str(),
@@ -464,8 +477,6 @@ std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
   for (unsigned event = 0; event < EVENTS; ++event)
     std::printf("%s %llu%s", kEventNames[event], static_cast<unsigned long long>(events[event]),
                 event + 1 < EVENTS ? ", " : "\n");
-  if (events[ev_hand_step] > 0)
-    std::printf("      handover hold %u to %u ticks after confirmation\n", model.hand_release_min(), model.hand_release_max());
   (void)tally;
   for (Event event : test.wanted)
     if (events[event] == 0) return std::string("no ") + kEventNames[event] + " reached";
@@ -481,14 +492,14 @@ int main(int argc, char** argv) {
 
   {
     Profile p;
-    cases.push_back({"sequence", 11, p, {ev_stamp, ev_report, ev_snapshot, ev_dd}});
+    cases.push_back({"sequence", 11, p, {ev_stamp, ev_report, ev_snapshot, ev_dd_start}});
   }
   {
     Profile p;
     p.tick = 0.3;
     p.accept = 0.4;
     p.clocks = 80000;
-    cases.push_back({"tick_gaps", 12, p, {ev_stamp, ev_dd}});
+    cases.push_back({"tick_gaps", 12, p, {ev_stamp, ev_dd_start}});
   }
   {
     Profile p;
@@ -540,16 +551,20 @@ int main(int argc, char** argv) {
     p.tick = 0.5;
     p.dd_lms_toggle = true;
     p.degenerate = 0.0005;
+    p.reload = 0.0005;
+    p.dropout = 0.0003;
+    p.dropout_only = lock_vv;
     p.clocks = 80000;
-    cases.push_back({"handover_fades_gears", 19, p, {ev_hand_step, ev_fade, ev_ortho, ev_dd}});
+    cases.push_back({"handover_fades_gears", 19, p, {ev_hand_step, ev_fade, ev_ortho, ev_reload, ev_dd_start, ev_dd_stop}});
   }
   {
     Profile p;
     p.snapshot = 0.01;
     p.counters_wrap = true;
     p.degenerate = 0.001;
+    p.reload = 0.002;
     p.clocks = 60000;
-    cases.push_back({"statistics", 20, p, {ev_snapshot, ev_stamp, ev_ortho, ev_saturated}});
+    cases.push_back({"statistics", 20, p, {ev_snapshot, ev_stamp, ev_ortho, ev_reload, ev_saturated}});
   }
   {
     Profile p;
@@ -563,6 +578,7 @@ int main(int argc, char** argv) {
     p.random_cfg = true;
     p.dd_lms_toggle = true;
     p.degenerate = 0.0005;
+    p.reload = 0.0005;
     p.clocks = 200000;
     cases.push_back({"random", 21, p, {ev_fade, ev_loss, ev_timeout, ev_retune, ev_sweep_step, ev_expiry}});
   }
