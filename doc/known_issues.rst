@@ -316,10 +316,7 @@ Limits and weaknesses
      - The chapter gives no clock for the running counters and the copies
        of the report and stamp in ``sup_csr_sts``, and the model of nsy_sup
        compares them with two clocks of slack (``doc/verification.rst``,
-       Model comparison). The model keeps that slack for ``sweep_offset``
-       and ``fade`` and takes the end of a handover hold from the block
-       within 252 to 260 ticks after its confirmation, although the chapter
-       gives the clocks of these three.
+       Model comparison).
    * - ``TR_ACQ.LW_SHIFT`` is static in nsy_tr
      - The register table makes the ``TR_ACQ`` word a tunable, and nsy_tr
        takes its gain shifts with every beat, but ``LW_SHIFT`` is static in

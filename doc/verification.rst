@@ -454,25 +454,15 @@ unit sees it. The range bench (``dv/top/nsy_tb_range.cpp``) still takes the
 nsy_sup outputs from the design. The output of ``test-top-chain`` states
 these limits.
 
-The nsy_sup chapter gives the clock of each ctl output, of ``sup_dp_fade``,
-``state``, ``locks``, ``freq_held``, ``hand_busy``, the events, the
-statistics snapshot and the ports ``freq_report`` and ``stamp_*``, and
-these are compared exactly. It leaves open the clock in which the running
-counters and the copies of the report and stamp in ``sup_csr_sts`` change,
-and these, ``sweep_offset`` and ``fade`` may differ from the model for up to
-two consecutive clocks. ``cfe.front_step`` is compared only while
-``cfe.flush`` is low, although the chapter also gives its value in a flush.
-The chapter places the end of a handover step's hold exactly, while its own
-test table allows 256 to 260 ticks. The model takes the
-block's ``hand_busy`` for the clock while its own count lies between 252
-and 260 ticks after the confirmation, so that the next sample is compared
-exactly, and a release outside that window fails. Both of these limits were
-set after ``cmp-sup`` showed the unit keeping ``front_step`` in the first
-flush clock and ending a hold one tick before the model.
+The nsy_sup chapter gives the clock of every output except the running
+counters (``fade_count``, ``relock_count``, ``loss_count`` and
+``timeout_count``) and the copies of the report and stamp in
+``sup_csr_sts``. These may differ from the model for up to two consecutive
+clocks. Every other output is compared exactly in every clock, among them
+``cfe.front_step`` in a flush, ``sweep_offset``, ``fade``, ``hand_busy``
+and ``eq.dd_wait``.
 
-The model takes the readings below, which the nsy_sup chapter states. The
-first three were chosen after the first reading disagreed with the unit in
-``cmp-sup``.
+Where the chapter leaves a point open, the model takes the reading below.
 
 .. list-table::
    :header-rows: 1
@@ -480,34 +470,24 @@ first three were chosen after the first reading disagreed with the unit in
 
    * - Question
      - Reading of the model
-   * - In which clock does a tick count for the carrier and DD settle
-       counters ("ticks with ``cfe.loop_en`` high on which the lock flags
-       are not frozen")?
-     - A tick of clock c counts in clock c + 3 with ``cfe.loop_en`` and the
-       freeze of clock c + 3, as for the step timer. Counting in clock c
-       was 2 ticks late and in clock c + 2 one clock early against the unit.
-   * - Is ``eq.ortho``, "low while the state register holds SUP_IDLE",
-       masked or cleared there?
-     - Cleared: the 256-clock count is cleared in every clock in which the
-       state register holds ``SUP_IDLE`` and restarts only on a rise after
-       it, and ``eq.ortho`` follows one clock later, as the flush does.
-   * - Which H closes the fade window at ``dec_log2`` 7?
-     - 2^(8 + min(``dec_log2``, 6)), since the nsy_ddc chapter lets 7 act
-       as 6.
-   * - When is a held qualifier (``dispersion_valid``, ``freq_valid``)
-       "seen since the last flush", and when is the 256-tick guard cleared?
-     - Both are cleared in every clock in which the state register holds
-       ``SUP_IDLE``.
-   * - In which clock is the sweep estimate of ``lag_valid`` clock c
-       decided, and when are ``sweep_step`` and ``sweep_span`` taken?
-     - Decided in clock c + 5, so ``SUP_TIMING`` is in the state register
-       in c + 6. A step takes both fields in clock c + 5, moves the sweep
-       part in clock c + 6 and appears in ``freq`` in clock c + 8.
-   * - Does the first load run after a flush repeat in consecutive clocks?
-     - Yes, as long as ``ddc_sup_sts.freq`` of the clock before differs
-       from ``freq``. Sweep and handover steps repeat every other clock.
-   * - Which clock's ``sup_dp_fade`` is "a fade in effect"?
-     - The output of the same clock, and ``sup_csr_sts.fade`` equals it.
+   * - What is the reset value of ``eq.dd_wait``? The reset section sets
+       the ctl fields other than the flushes low, while ``eq.dd_wait`` is
+       high in every clock without the DD start condition and the checker
+       allows it low only with ``eq.dd_en``.
+     - High, as in ``SUP_IDLE``. The reset value cannot reach nsy_eq,
+       which is flushed then.
+   * - Which step is "a step made in the clock in which the restart is
+       decided", which ``front_step`` still shows in the first flush clock?
+     - A handover step promoted in that clock, or a sweep step that moves
+       the sweep part in it (the clock after its evaluation). A sweep step
+       evaluated in that clock moves nothing and never reaches
+       ``front_step``.
+   * - Does nsy_sup merge ``eq_sup_sts.reload`` pulses into one
+       ``ev_reload`` per run of reloads?
+     - No. ``ev_reload`` follows ``eq_sup_sts.reload`` by one clock, and
+       ``STAT_RELOADS`` adds one for each clock in which it is high, as
+       for ``tr.slip``. nsy_eq reports one clock per run, so ``cmp-sup``
+       never drives the pulse in two consecutive clocks.
 
 ``cmp-sup`` keeps ``dec_log2`` constant except in the clocks that follow a
 retune, because it is a mode field, and keeps ``step_recip`` between 2 and 4
@@ -845,12 +825,14 @@ random input gaps, fades on request and counts frames, slips and drops. Its
 eleven cases cover the full sequence, tick gaps, the sweep, fades with
 holdover and relock, fades of zero power with random settings, losses and
 step timeouts, retunes and ``acq_en`` low, handover steps, handover with
-fades, DD-LMS toggling and equalizer reloads, statistics snapshots with
-counts that saturate the live counters, and all of these together. Every output is compared in
-every clock as in the chain bench, and each case must reach the events it
-names (sweep steps, handover steps, fades, holdovers, expiries, losses,
-timeouts, relocks, snapshots, stamps, reports, reloads, DD starts,
-retunes or saturated snapshots).
+fades, degenerate reports, reload events and VV flag dropouts in tracking,
+statistics snapshots with counts that saturate the live counters, and all
+of these together. ``EQ.DD_LMS`` is toggled at random in two cases,
+because nsy_sup must not read it. Every output is compared in every clock
+as in the chain bench, and each case must reach the events it names (sweep
+steps, handover steps, fades, holdovers, expiries, losses, timeouts,
+relocks, snapshots, stamps, reports, ``eq.ortho`` pulses, reload events,
+DD starts, DD stops without a flush, retunes or saturated snapshots).
 
 The ``estimator_*`` cases of ``cmp-cfe`` run a carrier that the fine angle
 follows, in every mode, with slips that drop 8 symbols from the source,
