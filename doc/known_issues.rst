@@ -56,17 +56,29 @@ Missed targets and failing tests
        figures were 1.1·10^-2, 2.0·10^-2 and 5 before
        sweep loads were repeated until the front NCO takes them, which
        changed the acquisition of this run.
-   * - ``test-top-chain`` and ``test-top-chain-cma`` see one decision error
+   * - ``test-top-chain-cma`` sees one decision error
      - Every unit's output matches its model over both acquisitions, and one
        hard decision is wrong at Es/N0 12 dB, in codeword 0 of the second
-       frame delivered in SUP_TRACK (transmitted frame 11): one of 67,105
-       with the reset DD-LMS tracking and one of 67,110 with CMA tracking.
-       The error lies some 10,000 cycles before the DD start, in the CMA
-       tracking interval that both tests run alike (run with the gear steps
-       of the nsy_tr chapter and a model that follows them; before them it
-       was one of 67,016, in SUP_FRAME). The test requires zero. At 12 dB theory gives
-       about 10^-8, so the error comes from the implementation (clipping of
-       the T/2 rails at the reset AGC target is one candidate).
+       frame delivered in SUP_TRACK (transmitted frame 11): one of 67,110
+       with CMA tracking. The error lies some 10,000 cycles before the DD
+       start, in the CMA tracking interval (run with the gear steps of the
+       nsy_tr chapter and a model that follows them; before them it was one
+       of 67,016, in SUP_FRAME). The test requires zero. At 12 dB theory
+       gives about 10^-8, so the error comes from the implementation
+       (clipping of the T/2 rails at the reset AGC target is one
+       candidate). ``test-top-chain`` saw the same error with DD-LMS
+       tracking, but on the revision with DD-LMS as the reset tracking mode
+       it decides 67,177 and 66,530 symbols without error in its two
+       acquisitions. ``test-top-chain-cma`` has not been rerun on that
+       revision.
+   * - ``test-top-nco-handover`` delivers its third frame short
+     - SUP_TRACK is reached at cycle 1,664, and the third delivered frame
+       (transmitted frame 5) carries one codeword, with 3 bit errors, so
+       the check of whole frames with continuous numbers fails. Every unit
+       model comparison passes, that of nsy_sup included, and the ramp
+       checks pass (96 steps, BER 0 in tracking outside the fade). The
+       revision with DD-LMS as the reset tracking mode fails the same way
+       without the nsy_sup model update. The cause has not been traced.
    * - ``cmp-csr`` capture case
      - The case draws its status sources from one random stream, and the
        reload interrupt cause and ``STAT_RELOADS`` added two sources, which

@@ -1029,6 +1029,21 @@ figures come from ``make accept``.
        least 111 errors. Es/N0 at 10^-3 is 11.71 dB, a loss of 1.91 dB
        against the 1.5 dB target: missed. The points below 12 dB end before
        the DD start (known issues).
+   * - nsy_sup model with ``eq.dd_wait``, the reload statistic and the
+       exact clocks of the chapter, each target run alone with
+       ``make <target>``
+     - ``cmp-sup`` passes its 11 cases with every output compared exactly
+       but the running counters and the report and stamp copies, among them
+       21 handover steps with tick gaps, fades and VV flag dropouts, 6 DD
+       starts and 5 DD stops without a flush. ``test-top-chain`` (40,064
+       clocks, 0 errors in 67,177 and 66,530 decisions),
+       ``test-top-fade``, ``test-top-dp-degenerate`` and
+       ``test-top-dd-sp-bpsk`` pass with every unit model comparison.
+       ``test-top-nco-handover`` fails only on its third frame (known
+       issues), with the nsy_sup comparison passing over 68,534 clocks and
+       106 loads in SUP_TRACK. Without the model update both chain bench
+       tests fail at clock 10 on ``eq.flush``, because the model read the
+       status and control structs in their earlier layout.
 
 .. list-table::
    :header-rows: 1
