@@ -1033,17 +1033,18 @@ figures come from ``make accept``.
        exact clocks of the chapter, each target run alone with
        ``make <target>``
      - ``cmp-sup`` passes its 11 cases with every output compared exactly
-       but the running counters and the report and stamp copies, among them
-       21 handover steps with tick gaps, fades and VV flag dropouts, 6 DD
-       starts and 5 DD stops without a flush. ``test-top-chain`` (40,064
+       but the running counters and the report and stamp copies. The case
+       with tick gaps, fades and VV flag dropouts makes 21 handover steps, 6
+       DD starts and 5 DD stops without a flush. ``test-top-chain`` (40,064
        clocks, 0 errors in 67,177 and 66,530 decisions),
        ``test-top-fade``, ``test-top-dp-degenerate`` and
        ``test-top-dd-sp-bpsk`` pass with every unit model comparison.
        ``test-top-nco-handover`` fails only on its third frame (known
        issues), with the nsy_sup comparison passing over 68,534 clocks and
-       106 loads in SUP_TRACK. Without the model update both chain bench
-       tests fail at clock 10 on ``eq.flush``, because the model read the
-       status and control structs in their earlier layout.
+       106 loads in SUP_TRACK. Without the model update ``test-top-chain``
+       and ``test-top-nco-handover`` fail at clock 10 on ``eq.flush``,
+       because the model read the status and control structs in their
+       earlier layout.
 
 .. list-table::
    :header-rows: 1
