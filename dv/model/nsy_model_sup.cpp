@@ -14,6 +14,8 @@ constexpr uint32_t kTimerMax = (1u << 20) - 1;
 constexpr uint32_t kHoldoverMax = (1u << 24) - 1;
 constexpr uint32_t kSettleTicks = 8191;
 constexpr uint32_t kOrthoClocks = 256;
+constexpr uint32_t kSettleBlockTicks = 1024;
+constexpr unsigned kSettleShift = 4;
 constexpr uint32_t kHandHoldTicks = 256;
 constexpr uint32_t kHandThreshMin = 1u << 24;
 constexpr unsigned kReportDelay = 6;
@@ -50,6 +52,9 @@ void Sup::reset() {
   cfe_settle_ = dd_settle_ = 0;
   ortho_count_ = 0;
   degenerate_prev_ = false;
+  block_ticks_ = 0;
+  block_sum_ = block_prev_ = 0;
+  block_prev_valid_ = eq_settled_ = false;
   sweep_part_ = hand_part_ = 0;
   sweep_settle_ = 0;
   lag_pipe_ = {};
@@ -100,6 +105,7 @@ void Sup::clock(const SupIn& in) {
   front_nco(in, next);
   sequencer(in, next);
   controls(in, next);
+  equalizer_settle(in);
   detectors(in);
   frequency_report(in, next);
   stamps(in, next);
@@ -165,7 +171,7 @@ void Sup::sequencer(const SupIn& in, SupOut& next) {
         if (advance) following = sup_frame;
         break;
       case sup_frame:
-        advance = flags_ & (1u << lock_frame);
+        advance = (flags_ & (1u << lock_frame)) && eq_settled_;
         if (advance) {
           following = sup_track;
           next.ev_lock = true;
@@ -342,6 +348,25 @@ void Sup::controls(const SupIn& in, SupOut& next) {
   else ortho_count_ = rise ? kOrthoClocks : (ortho_count_ > 0 ? ortho_count_ - 1 : 0);
   next.eq_ortho = ortho_count_ > 0;
   degenerate_prev_ = in.degenerate;
+}
+
+// equalizer settle, block sums of the dispersion on the ticks of the step timer
+void Sup::equalizer_settle(const SupIn& in) {
+  if (state_ == sup_idle) {
+    block_ticks_ = 0;
+    block_sum_ = block_prev_ = 0;
+    block_prev_valid_ = eq_settled_ = false;
+    return;
+  }
+  const Tick& tick = timer_ticks_[2];
+  if (!tick.valid || !tick.active || frozen_ || !in.dispersion_valid) return;
+  block_sum_ += in.dispersion;
+  if (++block_ticks_ < kSettleBlockTicks) return;
+  if (block_prev_valid_) eq_settled_ = block_sum_ + (block_sum_ >> kSettleShift) >= block_prev_;
+  block_prev_ = block_sum_;
+  block_prev_valid_ = true;
+  block_sum_ = 0;
+  block_ticks_ = 0;
 }
 
 // front NCO, sweep and handover

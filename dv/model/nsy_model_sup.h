@@ -202,6 +202,7 @@ class Sup {
   void step_timer(const SupIn& in);
   void holdover_timer(const SupIn& in);
   void controls(const SupIn& in, SupOut& next);
+  void equalizer_settle(const SupIn& in);
   void front_nco(const SupIn& in, SupOut& next);
   void fade_detector(const SupIn& in, SupOut& next);
   void frequency_report(const SupIn& in, SupOut& next);
@@ -244,6 +245,13 @@ class Sup {
   uint32_t cfe_settle_ = 0;
   uint32_t dd_settle_ = 0;
   uint32_t ortho_count_ = 0;
+
+  // equalizer settle detector
+  uint32_t block_ticks_ = 0;
+  uint64_t block_sum_ = 0;
+  uint64_t block_prev_ = 0;
+  bool block_prev_valid_ = false;
+  bool eq_settled_ = false;
   bool degenerate_prev_ = false;
 
   // front NCO, sweep and handover

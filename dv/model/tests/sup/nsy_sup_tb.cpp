@@ -1,3 +1,4 @@
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
@@ -185,6 +186,8 @@ struct Profile {
   double snapshot = 0.002;
   double degenerate = 0.0;
   double reload = 0.0;
+  // clocks over which the dispersion falls to its floor after the CMA condition holds
+  double converge = 3000.0;
   // flag that a dropout clears, or any flag
   int dropout_only = -1;
   bool sweep = false;
@@ -199,7 +202,7 @@ struct Profile {
 // controls of the unit under test and fades on request
 class Plant {
  public:
-  Plant(const Profile& profile, uint64_t seed) : p_(profile), random_(seed), reload_random_(seed + 1000) {
+  Plant(const Profile& profile, uint64_t seed) : p_(profile), random_(seed), reload_random_(seed + 1000), dispersion_random_(seed + 2000) {
     in_.cfg = reset_cfg();
     in_.cfg.nco_freq = static_cast<uint32_t>(random_.bits(32));
     in_.tr_step = 0x5a000000u + static_cast<uint32_t>(random_.bits(20));
@@ -260,9 +263,20 @@ class Plant {
     }
     in.agc_locked = good(0);
     in.ted_power = good(1) ? static_cast<uint16_t>(random_.range(0, 0x3000)) : static_cast<uint16_t>(random_.range(0x5000, 0xffff));
-    in.dispersion_valid = !out.eq_flush && random_.uniform() < 0.02;
-    if (in.dispersion_valid)
-      in.dispersion = good(2) ? static_cast<uint16_t>(random_.range(0, 0x700)) : static_cast<uint16_t>(random_.range(0x900, 0x4000));
+    // nsy_eq keeps dispersion_valid from its 256th sample to the flush, and the dispersion
+    // decays towards a floor once the equalizer converges; the draws of the main stream are
+    // kept, so the other statuses of a seed stay as they were
+    if (!out.eq_flush && random_.uniform() < 0.02) random_.bits(16);
+    if (out.eq_flush) since_eq_flush_ = 0;
+    else ++since_eq_flush_;
+    in.dispersion_valid = since_eq_flush_ > 300;
+    if (!good(2)) {
+      in.dispersion = static_cast<uint16_t>(dispersion_random_.range(0x900, 0x4000));
+    } else {
+      const double converging = std::exp(-static_cast<double>(since_flush_ - p_.delay[2]) / p_.converge);
+      const double level = 0x180 + 0x500 * converging + static_cast<double>(dispersion_random_.range(-0x40, 0x40));
+      in.dispersion = static_cast<uint16_t>(level);
+    }
     in.freq_valid = out.cfe_loop_en && !out.cfe_flush ? (in.freq_valid ? random_.uniform() < 0.98 : random_.uniform() < 0.05) : false;
     if (random_.uniform() < 0.05) {
       if (p_.handover) {
@@ -340,8 +354,10 @@ class Plant {
   nsy_cmp::Random random_;
   // reload events draw from their own stream, so the other statuses of a seed stay as they were
   nsy_cmp::Random reload_random_;
+  nsy_cmp::Random dispersion_random_;
   SupIn in_;
   long since_flush_ = 0;
+  long since_eq_flush_ = 0;
   long fade_left_ = 0;
   long dropout_left_ = 0;
   unsigned dropout_flag_ = 0;
@@ -368,6 +384,7 @@ enum Event : unsigned {
   ev_reload,
   ev_dd_start,
   ev_dd_stop,
+  ev_settle_wait,
   ev_retune,
   ev_saturated,
   EVENTS
@@ -375,7 +392,7 @@ enum Event : unsigned {
 
 const char* const kEventNames[EVENTS] = {"sweep steps", "handover steps", "fades", "holdovers", "expiries", "losses",
                                          "timeouts", "relocks", "snapshots", "stamps", "reports", "ortho pulses",
-                                         "reload events", "DD starts", "DD stops without flush", "retunes",
+                                         "reload events", "DD starts", "DD stops without flush", "settle waits", "retunes",
                                          "saturated snapshots"};
 
 struct Case {
@@ -422,6 +439,7 @@ std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
   std::array<uint64_t, 9> reached{};
   std::array<uint64_t, EVENTS> events{};
   SupOut before;
+  bool held_in_frame = false;
   std::deque<std::string> history;
   for (uint64_t clock = 0; clock < test.profile.clocks; ++clock) {
     const SupOut seen = read_outputs(*dut);
@@ -442,6 +460,9 @@ std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
     events[ev_ortho] += seen.eq_ortho && !before.eq_ortho;
     events[ev_reload] += seen.ev_reload;
     events[ev_dd_start] += !seen.eq_dd_wait && before.eq_dd_wait;
+    events[ev_settle_wait] += seen.state == sup_frame && before.state == sup_frame && (seen.locks & (1u << lock_frame)) &&
+                              (before.locks & (1u << lock_frame)) && !held_in_frame;
+    held_in_frame = seen.state == sup_frame && (seen.locks & (1u << lock_frame)) && (before.locks & (1u << lock_frame));
     events[ev_dd_stop] += seen.eq_dd_wait && !before.eq_dd_wait && seen.eq_dd_en && !seen.eq_flush;
     events[ev_retune] += plant.in().cfg.retune;
     for (unsigned stat = 0; stat < SUP_STATS; ++stat)
@@ -492,14 +513,14 @@ int main(int argc, char** argv) {
 
   {
     Profile p;
-    cases.push_back({"sequence", 11, p, {ev_stamp, ev_report, ev_snapshot, ev_dd_start}});
+    cases.push_back({"sequence", 11, p, {ev_stamp, ev_report, ev_snapshot, ev_dd_start, ev_settle_wait}});
   }
   {
     Profile p;
     p.tick = 0.3;
     p.accept = 0.4;
     p.clocks = 80000;
-    cases.push_back({"tick_gaps", 12, p, {ev_stamp, ev_dd_start}});
+    cases.push_back({"tick_gaps", 12, p, {ev_stamp, ev_dd_start, ev_settle_wait}});
   }
   {
     Profile p;
@@ -520,6 +541,7 @@ int main(int argc, char** argv) {
     p.fade_len = 3000;
     p.fade_depth = 0.0;
     p.random_cfg = true;
+    p.converge = 500;
     p.clocks = 120000;
     cases.push_back({"fades_random_settings", 15, p, {ev_fade, ev_expiry, ev_timeout}});
   }
@@ -579,6 +601,7 @@ int main(int argc, char** argv) {
     p.dd_lms_toggle = true;
     p.degenerate = 0.0005;
     p.reload = 0.0005;
+    p.converge = 500;
     p.clocks = 200000;
     cases.push_back({"random", 21, p, {ev_fade, ev_loss, ev_timeout, ev_retune, ev_sweep_step, ev_expiry}});
   }
