@@ -68,29 +68,24 @@ Missed targets and failing tests
        gives about 10^-8, so the error comes from the implementation
        (clipping of the T/2 rails at the reset AGC target is one
        candidate). ``test-top-chain`` saw the same error with DD-LMS
-       tracking, but on the revision with DD-LMS as the reset tracking mode
-       it decides 67,177 and 66,530 symbols without error in its two
-       acquisitions. ``test-top-chain-cma`` has not been rerun on that
-       revision.
-   * - ``test-top-chain`` sees one decision error in SUP_FRAME
-     - Every unit's output matches its model over both acquisitions, and one
-       hard decision of 67,105 is wrong at Es/N0 12 dB. It lies in frame 2,
-       which is now delivered in SUP_FRAME because SUP_TRACK
-       waits for the equalizer to settle (nsy_sup chapter), so the 55,552
-       decisions in SUP_TRACK of the first acquisition have no error. Before
-       the settle wait the same codeword was delivered in SUP_TRACK (run with
-       the gear steps of the nsy_tr chapter and a model that follows them;
-       before them it was one of 67,016, in SUP_FRAME). The test requires zero. At 12 dB theory gives
-       about 10^-8, so the error comes from the implementation (clipping of
-       the T/2 rails at the reset AGC target is one candidate).
+       tracking. With the equalizer settle wait of ``SUP_FRAME``, before
+       DD-LMS became the reset tracking mode, that error (one of 67,105)
+       lay in frame 2, delivered in SUP_FRAME, and the 55,552 decisions in
+       SUP_TRACK of the first acquisition had none. On the revision with
+       both, ``test-top-chain`` decides 67,177 and 66,530 symbols without
+       error in its two acquisitions and passes. ``test-top-chain-cma`` has
+       not been rerun on that revision.
    * - ``test-top-nco-handover`` delivers its third frame short
-     - SUP_TRACK is reached at cycle 1,664, and the third delivered frame
-       (transmitted frame 5) carries one codeword, with 3 bit errors, so
-       the check of whole frames with continuous numbers fails. Every unit
-       model comparison passes, that of nsy_sup included, and the ramp
-       checks pass (96 steps, BER 0 in tracking outside the fade). The
-       revision with DD-LMS as the reset tracking mode fails the same way
-       without the nsy_sup model update. The cause has not been traced.
+     - The third delivered frame (transmitted frame 5) carries one
+       codeword, with 3 bit errors, so the check of whole frames with
+       continuous numbers fails. Without the equalizer settle wait the frame
+       came after the entry to SUP_TRACK at cycle 1,664, and with it
+       SUP_TRACK is reached at cycle 4,224 and the frame is delivered in
+       SUP_FRAME. Every unit model comparison passes, that of nsy_sup
+       included, and the ramp checks pass (96 steps, BER 0 in tracking
+       outside the fade). The revision with DD-LMS as the reset tracking
+       mode fails the same way without the nsy_sup model update. The cause
+       has not been traced.
    * - ``cmp-csr`` capture case
      - The case draws its status sources from one random stream, and the
        reload interrupt cause and ``STAT_RELOADS`` added two sources, which

@@ -495,6 +495,16 @@ Where the chapter leaves a point open, the model takes the reading below.
        ``STAT_RELOADS`` adds one for each clock in which it is high, as
        for ``tr.slip``. nsy_eq reports one clock per run, so ``cmp-sup``
        never drives the pulse in two consecutive clocks.
+   * - Does a tick count towards an equalizer settle block when
+       ``dispersion_valid`` is low in its counting clock? The chapter
+       counts a tick when ``dispersion_valid`` is high in clock c + 3, and
+       also says that a block of 1,024 ticks holds about 700 dispersion
+       samples.
+     - No. Every counted tick adds the ``dispersion`` of its counting
+       clock, and the 700 samples are the windows that the smoothed
+       dispersion of nsy_eq takes in over a block. The unit agrees in
+       ``cmp-sup``, and a model that counts the other ticks too fails the
+       ``sequence`` case at its ``ev_lock``.
 
 ``cmp-sup`` keeps ``dec_log2`` constant except in the clocks that follow a
 retune, because it is a mode field, and keeps ``step_recip`` between 2 and 4
@@ -961,6 +971,10 @@ also have a comparison against their C++ models under ``dv/model/tests``
 ``cmp-sup`` runs nsy_sup alone against its model on the statuses of a plant
 that locks each loop a while after every flush, follows ``freq_load`` with
 random input gaps, fades on request and counts frames, slips and drops. Its
+``dispersion_valid`` is high from 300 clocks after the equalizer flush until
+the next one, as nsy_eq holds it, and the dispersion falls to a floor over
+3,000 clocks (500 in the two cases with random settings) once the CMA
+condition holds, so that ``SUP_FRAME`` waits for the settle detector. Its
 eleven cases cover the full sequence, tick gaps, the sweep, fades with
 holdover and relock, fades of zero power with random settings, losses and
 step timeouts, retunes and ``acq_en`` low, handover steps, handover with
@@ -971,7 +985,8 @@ because nsy_sup must not read it. Every output is compared in every clock
 as in the chain bench, and each case must reach the events it names (sweep
 steps, handover steps, fades, holdovers, expiries, losses, timeouts,
 relocks, snapshots, stamps, reports, ``eq.ortho`` pulses, reload events,
-DD starts, DD stops without a flush, retunes or saturated snapshots).
+DD starts, DD stops without a flush, settle waits with the frame flag set,
+retunes or saturated snapshots).
 
 The ``estimator_*`` cases of ``cmp-cfe`` run a carrier that the fine angle
 follows, in every mode, with slips that drop 8 symbols from the source,
@@ -1199,7 +1214,15 @@ figures come from ``make accept``.
        106 loads in SUP_TRACK. Without the model update ``test-top-chain``
        and ``test-top-nco-handover`` fail at clock 10 on ``eq.flush``,
        because the model read the status and control structs in their
-       earlier layout.
+       earlier layout. After the merge of the equalizer settle wait,
+       ``cmp-sup`` passes its 11 cases with the settle detector compared
+       through ``state`` and ``ev_lock`` (every case with the reset
+       settings waits in ``SUP_FRAME`` with the frame flag set), and the
+       same five top-level tests give the same verdicts.
+       ``test-top-chain`` reaches SUP_TRACK after the wait and decides
+       without error (55,552 decisions in SUP_TRACK of the first
+       acquisition), and the short frame of ``test-top-nco-handover`` is now
+       delivered in SUP_FRAME.
 
 .. list-table::
    :header-rows: 1

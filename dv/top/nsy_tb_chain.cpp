@@ -452,7 +452,7 @@ class Chain {
     // rtl unit outputs against the model beats already produced, except in the loss budget,
     // where a floating-point stage makes the model depart from the block on purpose
     if (setup_.budget) {
-      model_cycle();
+      model_cycle(controls);
       return;
     }
     seen(ain_board_, model_.ain_expected, PROBE(ain_valid), PROBE(ain_beat));
@@ -467,10 +467,10 @@ class Chain {
     seen(cpe_board_, model_.cpe_expected, PROBE(cpe_valid), PROBE(cpe_beat));
     seen(fsy_board_, model_.fsy_expected, PROBE(fsy_valid), PROBE(fsy_beat));
 
-    model_cycle();
+    model_cycle(controls);
   }
 
-  void model_cycle() {
+  void model_cycle(const TopControls& controls) {
     std::array<bool, TOP_UNITS> input_valid{};
     input_valid[top_ain] = top_.adc_valid;
     input_valid[top_ddc] = PROBE(ain_valid);
