@@ -946,6 +946,14 @@ void check_lock(RangeChain& chain, Score& score, unsigned frames_wanted, const c
   score.check(chain.epoch().frames_complete >= frames_wanted, text);
 }
 
+// three more frames once SUP_TRACK is reached, because the equalizer settle wait of SUP_FRAME
+// can take the whole acquisition run and leave no decision in tracking
+void run_tracked_frames(RangeChain& chain, long max_cycles) {
+  if (!chain.tracking()) return;
+  const unsigned at_track = chain.epoch().frames_complete;
+  chain.run_until(max_cycles, [&] { return !chain.tracking() || chain.epoch().frames_complete >= at_track + 3; });
+}
+
 void check_decisions(RangeChain& chain, Score& score) {
   char text[200];
   std::snprintf(text, sizeof(text), "bit errors in SUP_TRACK %ld in %ld hard decisions (%ld zero LLRs); %ld in %ld overall",
@@ -988,6 +996,7 @@ int run_dec(unsigned dec_log2, uint64_t seed, long max_cycles, double linewidth_
   chain.report_every(max_cycles / 20);
   score.check(chain.cold(setup), "APB programming of mode and settings");
   chain.run_until(max_cycles, [&] { return chain.tracking() && chain.epoch().frames_complete >= frames_wanted(3); });
+  run_tracked_frames(chain, max_cycles);
   check_lock(chain, score, 3, "after acquisition");
   check_decisions(chain, score);
   acquisition_figure(chain, nullptr);
@@ -1407,6 +1416,7 @@ int run_wrap(uint64_t seed) {
   chain.report_every(10000);
   score.check(chain.cold(setup), "APB programming of mode and settings");
   chain.run_until(80000, [&] { return chain.tracking() && chain.epoch().frames_complete >= frames_wanted(3); });
+  run_tracked_frames(chain, 80000);
   check_lock(chain, score, 3, "after acquisition");
   check_decisions(chain, score);
   acquisition_figure(chain, nullptr);
