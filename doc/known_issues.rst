@@ -25,36 +25,16 @@ Missed targets and failing tests
        short mode on an intermediate revision of that estimator. The QPSK
        errors shortly after lock (row below) are one likely part of the
        rest.
-   * - QPSK errors shortly after lock (``test-top-dp-qpsk``; before the
-       anti-alias filter of ``nsy_tr`` also ``test-top-sweep-alias``,
-       ``test-top-dp-swap`` and ``test-top-dp-offset``)
-     - With the anti-alias filter of ``nsy_tr``, ``test-top-sweep-alias``,
-       ``-dp-swap`` (BER 4.3·10^-4) and ``-dp-offset`` pass and
-       ``test-top-dp-qpsk``, which passed before, has BER 1.39·10^-3 (30
-       errors in 23,040) in its six frames. The outcome depends on the
-       acquisition of the one seed each test runs. With channel seeds 4, 5,
-       6 and 8 in place of 3, ``dp-qpsk`` failed all four runs without the
-       filter and three of four with it. The figures below are from before
-       the filter. The six frames that these tests count from the second whole frame in
-       SUP_TRACK have BER 4.4·10^-3 (SP-QPSK at Rs/5), 1.8·10^-3 (DP-QPSK,
-       swapped streams) and 6.3·10^-3 (DP-QPSK, Y one symbol after X), against
-       10^-3, with no misframed codeword. In ``test-top-sweep-alias`` and
-       ``-dp-offset`` the errors are spread over the codewords at 1 to 5 per
-       codeword and ``nsy_cpe`` flags no slip in that span. In the
-       ``test-top-sweep-alias`` setup, run before the magnitude test of
-       ``nsy_cfe`` was added, the BER was 3.2·10^-3 with the carrier
-       at Rs/16, 3.3·10^-3 with zero linewidth, 9.3·10^-4 at Es/N0 14 dB and
-       zero at 20 dB, so they are not caused by carrier tracking. The
-       ``ber`` mode of the top binary at 12 dB (DP-QPSK, seed 3, before the
-       magnitude test of ``nsy_cfe`` was added) gave 1.5·10^-3 counted from
-       the second frame in SUP_TRACK and 4.3·10^-4 from the twentieth, so a
-       loop that is still settling after lock is the likely cause. With the
-       final RTL and ``NSY_CHAIN_TRACE`` set, the run from the twentieth
-       frame gave 4.5·10^-4, and the dispersion of the ``nsy_eq`` output
-       (E|y|^4 / (E|y|^2)^2) was 1.27 at cycle 2,560 and 1.19 at cycle 4,608, and 1.13 to 1.15 from
-       cycle 10,000 on, where QPSK at 12 dB without distortion gives 1.115.
-       This points at the equalizer still converging in the first frames of
-       SUP_TRACK, which has not been confirmed.
+   * - ``test-top-chain-cma`` sees one decision error
+     - With CMA equalizer tracking one hard decision of 67,142 is wrong at
+       Es/N0 12 dB, where the test requires zero, and every unit output
+       matches its model. The codeword is delivered in ``SUP_FRAME`` during
+       the equalizer settle wait, so the 55,552 decisions delivered in
+       ``SUP_TRACK`` of the first acquisition have no error.
+       ``test-top-chain``, which runs the same channel with the reset
+       DD-LMS tracking, decides without error. At 12 dB theory gives about
+       10^-8, so the error comes from the implementation. The cause has not
+       been traced.
    * - ``test-top-dp-bpsk-mixed`` (passed before the anti-alias filter of
        ``nsy_tr``)
      - With the filter, the first acquisition of the test's seed leaves
@@ -107,8 +87,8 @@ Missed targets and failing tests
        ``test-top-fade-doppler`` at this rate before that test was set to the
        largest stated rate, and they are the same with the carrier loop held
        or enabled in these fades.
-   * - Laser phase noise at low symbol rates (``test-top-range-dec64``,
-       ``test-top-stamp-d64``)
+   * - Laser phase noise at low symbol rates (``test-top-range-dec64``;
+       ``test-top-stamp-d64`` passes on this release)
      - The range tests use 2 x 300 kHz at every rate. At 28.125 MBaud that
        is Δν·Ts = 2.1·10^-2, a phase walk of about 1.0 rad rms per 8-symbol
        beat, beyond what Viterbi-Viterbi over windows of 8 or more symbols
