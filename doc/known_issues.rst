@@ -15,16 +15,6 @@ Missed targets and failing tests
 
    * - Item
      - Reason
-   * - Acceptance 1, DP-QPSK loss (``make accept ACCEPT_ONLY=dp-qpsk``)
-     - In the full mode the RTL gave BER 5.1·10^-3 at Es/N0 10 dB,
-       3.1·10^-3 at 10.5 dB, 1.9·10^-3 at 11 dB, 1.4·10^-3 at 11.5 dB and
-       6.0·10^-4 at 12 dB, each over at least 111 errors. BER 10^-3 falls at
-       11.69 dB, a loss of 1.89 dB against the 1.5 dB target. It was 2.82 dB
-       (short mode) and 2.56 dB (full mode) before the ``nsy_cfe`` estimator
-       took its value from the one-beat differential, and 1.76 dB in the
-       short mode on an intermediate revision of that estimator. The QPSK
-       errors shortly after lock (row below) are one likely part of the
-       rest.
    * - ``test-top-chain-cma`` sees one decision error
      - With CMA equalizer tracking one hard decision of 67,142 is wrong at
        Es/N0 12 dB, where the test requires zero, and every unit output
