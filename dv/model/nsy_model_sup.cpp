@@ -325,7 +325,9 @@ void Sup::controls(const SupIn& in, SupOut& next) {
   next.tr_track = state >= sup_cma;
   next.ain_hold = next.pol_freeze = next.tr_holdover = holdover;
   next.eq_freeze = next.cfe_holdover = next.fsy_hold = holdover;
-  next.cfe_loop_en = state >= sup_cma && !in_effect();
+  // from D = 16 up nsy_cfe follows its held rate through a fade
+  const bool hold_frequency = in.cfg.dec_log2 < 4 && in_effect();
+  next.cfe_loop_en = state >= sup_cma && !hold_frequency;
 
   // carrier gear after its settle time
   const bool cfe_track = !idle && (out_.cfe_track || (tracking(state) && cfe_settle_ >= kSettleTicks));
@@ -473,8 +475,9 @@ void Sup::front_nco(const SupIn& in, SupOut& next) {
   const bool evaluate = lag.valid && state == sup_sweep;
   const bool after_step = step_decided_;
   step_decided_ = false;
+  const bool faded = in_effect();
   if (evaluate) {
-    if (after_step) {
+    if (after_step || faded) {
     } else if (sweep_settle_ > 0) {
       --sweep_settle_;
     } else if (lag.in_range) {
@@ -493,6 +496,7 @@ void Sup::front_nco(const SupIn& in, SupOut& next) {
     }
   }
   if (state != sup_sweep) sweep_settle_ = in.cfg.sweep_settle;
+  else if (faded) sweep_settle_ = in.cfg.sweep_settle == 0 ? 1 : in.cfg.sweep_settle;
 
   // clears
   if (idle) {
@@ -516,7 +520,7 @@ void Sup::fade_detector(const SupIn& in, SupOut& next) {
   fade_changed_on_ = fade_changed_off_ = false;
   const uint32_t onset_sum = (static_cast<uint32_t>(in.cfg.fade_thresh) + in.cfg.fade_hyst) & 0x1ffff;
 
-  const bool enabled = state_ >= sup_timing;
+  const bool enabled = state_ >= sup_sweep;
   if (!enabled) {
     samples_.clear();
     reference_ = 0;

@@ -181,6 +181,8 @@ struct Profile {
   double fade = 0.0;
   long fade_len = 2000;
   double fade_depth = 0.1;
+  // clocks into every SUP_SWEEP visit at which a fade of fade_len starts, none if negative
+  long sweep_fade = -1;
   double retune = 0.0;
   double acq_off = 0.0;
   double snapshot = 0.002;
@@ -241,6 +243,9 @@ class Plant {
     if (out.ddc_freq_load && random_.uniform() < p_.accept) in.ddc_freq = out.ddc_freq;
 
     // fades and dropouts
+    if (out.state == sup_sweep) ++in_sweep_;
+    else in_sweep_ = 0;
+    if (p_.sweep_fade >= 0 && in_sweep_ == p_.sweep_fade) fade_left_ = p_.fade_len;
     if (fade_left_ > 0) --fade_left_;
     else if (p_.fade > 0 && random_.uniform() < p_.fade) fade_left_ = random_.range(p_.fade_len / 4, p_.fade_len);
     if (dropout_left_ > 0) --dropout_left_;
@@ -359,6 +364,7 @@ class Plant {
   long since_flush_ = 0;
   long since_eq_flush_ = 0;
   long fade_left_ = 0;
+  long in_sweep_ = 0;
   long dropout_left_ = 0;
   unsigned dropout_flag_ = 0;
   long acq_off_ = 0;
@@ -387,13 +393,17 @@ enum Event : unsigned {
   ev_settle_wait,
   ev_retune,
   ev_saturated,
+  ev_sweep_fade,
+  ev_fade_held,
+  ev_fade_followed,
   EVENTS
 };
 
 const char* const kEventNames[EVENTS] = {"sweep steps", "handover steps", "fades", "holdovers", "expiries", "losses",
                                          "timeouts", "relocks", "snapshots", "stamps", "reports", "ortho pulses",
                                          "reload events", "DD starts", "DD stops without flush", "settle waits", "retunes",
-                                         "saturated snapshots"};
+                                         "saturated snapshots", "fades in the sweep", "held frequency in holdover",
+                                         "held rate in holdover"};
 
 struct Case {
   std::string name;
@@ -465,6 +475,9 @@ std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
     held_in_frame = seen.state == sup_frame && (seen.locks & (1u << lock_frame)) && (before.locks & (1u << lock_frame));
     events[ev_dd_stop] += seen.eq_dd_wait && !before.eq_dd_wait && seen.eq_dd_en && !seen.eq_flush;
     events[ev_retune] += plant.in().cfg.retune;
+    events[ev_sweep_fade] += seen.sts_fade && !before.sts_fade && seen.state == sup_sweep;
+    events[ev_fade_held] += seen.state == sup_holdover && before.sts_fade && !seen.cfe_loop_en;
+    events[ev_fade_followed] += seen.state == sup_holdover && before.sts_fade && seen.cfe_loop_en;
     for (unsigned stat = 0; stat < SUP_STATS; ++stat)
       events[ev_saturated] += seen.stat[stat] == 0xffffffffu && before.stat[stat] != 0xffffffffu;
     before = seen;
@@ -533,7 +546,7 @@ int main(int argc, char** argv) {
     p.fade = 0.0004;
     p.fade_len = 3000;
     p.clocks = 120000;
-    cases.push_back({"fades", 14, p, {ev_fade, ev_holdover, ev_relock}});
+    cases.push_back({"fades", 14, p, {ev_fade, ev_holdover, ev_relock, ev_fade_held}});
   }
   {
     Profile p;
@@ -543,7 +556,7 @@ int main(int argc, char** argv) {
     p.random_cfg = true;
     p.converge = 500;
     p.clocks = 120000;
-    cases.push_back({"fades_random_settings", 15, p, {ev_fade, ev_expiry, ev_timeout}});
+    cases.push_back({"fades_random_settings", 15, p, {ev_fade, ev_expiry, ev_timeout, ev_fade_followed}});
   }
   {
     Profile p;
@@ -590,8 +603,17 @@ int main(int argc, char** argv) {
   }
   {
     Profile p;
+    p.sweep = true;
+    p.sweep_fade = 60;
+    p.fade_len = 1500;
+    p.clocks = 60000;
+    cases.push_back({"fade_sweep", 22, p, {ev_sweep_fade, ev_sweep_step}});
+  }
+  {
+    Profile p;
     p.tick = 0.6;
     p.fade = 0.0003;
+    p.fade_len = 1000;
     p.dropout = 0.0005;
     p.retune = 0.00005;
     p.acq_off = 0.00005;
