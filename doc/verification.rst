@@ -538,6 +538,26 @@ Where the chapter leaves a point open, the model takes the reading below.
        dispersion of nsy_eq takes in over a block. The unit agrees in
        ``cmp-sup``, and a model that counts the other ticks too fails the
        ``sequence`` case at its ``ev_lock``.
+   * - Which clock decides whether a sweep estimate falls in a fade? The
+       chapter discards an estimate whose decision falls in a clock with a
+       fade in effect.
+     - The evaluation clock c + 5 of a ``lag_valid`` clock c, with the fade
+       in effect as ``sup_dp_fade`` stands in that clock. Such an estimate
+       neither counts down the settle counter nor steps nor ends the sweep,
+       and the counter is loaded in the same clock.
+   * - Does a sweep step decided in the clock before a fade comes into
+       effect still move the offset?
+     - Yes. The step was decided outside the fade and moves the sweep part
+       in the next clock as usual, and the faded clocks that follow load the
+       settle counter again.
+   * - Which values of ``dec_log2`` keep ``cfe.loop_en`` high through a
+       fade? The chapter names D = 16 to 64, while the field also holds 7.
+     - Every value from 4 up, 7 included. ``cmp-sup`` draws ``dec_log2``
+       from 0 to 7 in its cases with random settings.
+   * - Does nsy_sup choose its fade levels by the samples per symbol?
+     - No. Software writes ``SUP_FADE`` for the symbol rate, and nsy_sup
+       takes ``fade_thresh`` and ``fade_hyst`` as nsy_csr presents them.
+       Nothing in the unit or its model depends on the samples per symbol.
 
 ``cmp-sup`` keeps ``dec_log2`` constant except in the clocks that follow a
 retune, because it is a mode field, and keeps ``step_recip`` between 2 and 4
@@ -1019,18 +1039,24 @@ random input gaps, fades on request and counts frames, slips and drops. Its
 the next one, as nsy_eq holds it, and the dispersion falls to a floor over
 3,000 clocks (500 in the two cases with random settings) once the CMA
 condition holds, so that ``SUP_FRAME`` waits for the settle detector. Its
-eleven cases cover the full sequence, tick gaps, the sweep, fades with
+twelve cases cover the full sequence, tick gaps, the sweep, fades with
 holdover and relock, fades of zero power with random settings, losses and
 step timeouts, retunes and ``acq_en`` low, handover steps, handover with
 fades, degenerate reports, reload events and VV flag dropouts in tracking,
-statistics snapshots with counts that saturate the live counters, and all
-of these together. ``EQ.DD_LMS`` is toggled at random in two cases,
+statistics snapshots with counts that saturate the live counters, a fade of
+1,500 clocks that starts 60 clocks into every visit of ``SUP_SWEEP``, and
+all of these together. The fades of the last case last at most 1,000 clocks,
+because each fade in ``SUP_SWEEP`` now holds the sweep, and with fades of up
+to 2,000 clocks the case reached ``SUP_TRACK`` in none of its 200,000
+clocks. ``EQ.DD_LMS`` is toggled at random in two cases,
 because nsy_sup must not read it. Every output is compared in every clock
 as in the chain bench, and each case must reach the events it names (sweep
 steps, handover steps, fades, holdovers, expiries, losses, timeouts,
 relocks, snapshots, stamps, reports, ``eq.ortho`` pulses, reload events,
 DD starts, DD stops without a flush, settle waits with the frame flag set,
-retunes or saturated snapshots).
+retunes, saturated snapshots, fades that open in ``SUP_SWEEP``, or
+``SUP_HOLDOVER`` clocks after a fade in effect with ``cfe.loop_en`` low at
+``dec_log2`` below 4 and high from 4 up).
 
 The ``estimator_*`` cases of ``cmp-cfe`` run a carrier that the fine angle
 follows, in every mode, with slips that drop 8 symbols from the source,
@@ -1485,6 +1511,21 @@ figures come from ``make accept``.
        without error (55,552 decisions in SUP_TRACK of the first
        acquisition), and the short frame of ``test-top-nco-handover`` is now
        delivered in SUP_FRAME.
+   * - nsy_sup model with fade detection from ``SUP_SWEEP``, no sweep
+       estimate in a fade and ``cfe.loop_en`` held through fades from
+       ``dec_log2`` 4 up, each target run alone with ``make <target>``
+     - ``cmp-sup`` passes its 12 cases. ``fade_sweep`` stays 1,859 clocks in
+       ``SUP_SWEEP``, against 296 in the ``sweep`` case without fades,
+       ``random`` sees 28 fades open in ``SUP_SWEEP``, and
+       ``fades_random_settings`` holds ``SUP_HOLDOVER`` for 4,306 clocks
+       with ``cfe.loop_en`` high after a fade in effect. ``test-top-sweep-dropout`` (9,206 clocks
+       compared), ``test-top-fade``, ``-fade-pilot`` (41,466 each),
+       ``test-top-slip-in-fade`` (12,342), ``test-top-chain`` (40,064, no
+       wrong decision in 67,177 and 66,530), ``test-top-doppler`` (15,030)
+       and ``test-top-fade-slow`` (417,144 clocks at D = 64) pass with every
+       unit model comparison. With the model before the update,
+       ``test-top-sweep-dropout`` fails at clock 670 on ``sup_dp_fade`` and
+       ``test-top-fade-slow`` at clock 292,461 on ``cfe.loop_en``.
 
 .. list-table::
    :header-rows: 1
