@@ -46,6 +46,14 @@ Missed targets and failing tests
        with every filter band set to the identity failed the same way. With
        channel seeds 4, 5 and 6 in place of 3 it passed with and without the
        filter, and with seed 8 it failed 4 checks with and without it.
+   * - Loss budget (``make accept-budget``, outside CI)
+     - The budget was run before the anti-alias filter of ``nsy_tr`` and
+       DD-LMS as the reset tracking setting, and not again on the revision
+       that holds them. It has no row for converter and AGC quantization or
+       for the resampling to T/2 (verification chapter, Loss budget). At some
+       DP-QPSK points the model chain's frame numbers depart from the
+       block's, those points are not measured, and the target then exits
+       with an error.
    * - Clipping at the reset AGC target
      - At the reset ``AIN_AGC.TARGET`` of 0x2000, SP-BPSK at 2.5 GBaud
        (2.88 samples per symbol) and Es/N0 7.7 dB, near the RTL's BER 10^-3

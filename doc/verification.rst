@@ -1009,6 +1009,12 @@ nothing.
      - 10.82 dB, 1.02 dB, -0.36 dB
      - ``make accept-budget``
 
+The anti-alias filter of nsy_tr and DD-LMS as the reset tracking setting
+came after this run. On the revision that holds both, ``make accept`` gives
+7.23 dB (0.44 dB) for SP-BPSK and 10.96 dB (1.16 dB) for DP-QPSK, 0.32 dB
+and 0.22 dB below the ``none`` row. The two changes were not measured apart
+on that revision, and the budget has not been run on it.
+
 No quantization stage that the models can replace carries a measurable part
 of the loss. The largest part of the DP-QPSK loss that the budget finds is
 the equalizer still converging after the 16th frame in SUP_TRACK (0.36 dB,
