@@ -54,6 +54,17 @@ Missed targets and failing tests
        DP-QPSK points the model chain's frame numbers depart from the
        block's, those points are not measured, and the target then exits
        with an error.
+   * - Acceptance 3 at 3.6 GBaud with -50 ppm (``make accept
+       ACCEPT_ONLY=acquire``, outside CI)
+     - On this release the corner run (``range-acquire 21 0 8 corners``)
+       meets the limit of 67,584 symbols in 35 of 36 runs. At 3.6 GBaud with
+       -50 ppm no good frame arrives within 101,632 symbols with the carrier
+       at +Rs/5, and the first good frame takes 63,152 symbols with the
+       carrier at -Rs/5, where the other rate points take 10,618 to 18,048.
+       Before the equalizer settle wait and DD-LMS as the reset tracking
+       setting every run met the limit (18,048 and 17,064 symbols at these
+       two corners). The cause has not been traced. The 2 x 300 kHz part of
+       the target was not run on this release.
    * - Clipping at the reset AGC target
      - At the reset ``AIN_AGC.TARGET`` of 0x2000, SP-BPSK at 2.5 GBaud
        (2.88 samples per symbol) and Es/N0 7.7 dB, near the RTL's BER 10^-3
