@@ -1554,7 +1554,12 @@ Acceptance 3 from ``make accept ACCEPT_ONLY=acquire`` (``range-acquire 21 0 8
 corners``, seed 21 plus the point index, SP-BPSK, Es/N0 12 dB, frame 1,024
 symbols, limit 67,584 symbols from the release of reset), with the figures of
 the first good frame in symbols for each sign pair of clock and carrier
-offset. Every one of the 36 runs met the limit.
+offset, from the revision with the anti-alias filter of nsy_tr and before
+the equalizer settle wait and DD-LMS as the reset tracking setting. Every one
+of the 36 runs met the limit there. On the integrated revision of this
+release the same corner run met it in 35 runs (10,618 to 63,152 symbols) and
+missed at 3.6 GBaud with -50 ppm and +Rs/5, where no good frame arrived
+within 101,632 symbols (known issues).
 
 .. list-table::
    :header-rows: 1
