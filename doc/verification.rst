@@ -1256,10 +1256,61 @@ without coverage data is listed and does not count.
 Results
 -------
 
-Results at this revision. ``make lint``, ``make elab``, ``make test`` and
-``make mutants`` figures come from ``bash .ci/run`` in a clean clone, the
-targets outside CI were run alone with ``make <target>``, and the acceptance
-figures come from ``make accept``.
+The first table gives the figures of this release, taken on the revision
+that holds every change of the release. ``make lint``, ``make elab``,
+``make test``, ``make formal`` and ``make mutants`` come from ``bash
+.ci/run`` in a clean clone with an empty home folder, and the acceptance
+figures from ``make accept`` with one part at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Result
+   * - ``make lint``, ``make elab``
+     - Pass, with every RTL file as ``verible-verilog-format`` writes it.
+   * - ``make test``
+     - 80 targets. 75 pass and 5 fail, each listed as a known issue, with no
+       unlisted failure: ``test-top-chain-cma``, ``test-top-dp-bpsk-mixed``,
+       ``test-top-nco-handover``, ``test-top-fade-doppler-steep`` and
+       ``test-top-range-dec64``. ``test-top-chain``,
+       ``test-top-sweep-alias``, ``test-top-dp-qpsk``, ``-dp-swap``,
+       ``-dp-offset``, ``test-top-range-wrap`` (no wrong decision in 2,048
+       in SUP_TRACK), ``-range-retune`` and ``test-top-stamp-d64`` pass, and
+       so does every chain-bench test with the nsy_sup model scoring every
+       nsy_sup output.
+   * - ``make formal``
+     - Passes. Repacker at k-induction depth 8, flywheel at depth 6, unwrap
+       for M = 2 and M = 4 at depth 4, about 10 s in all.
+   * - ``make mutants``
+     - 32 rows. The 25 that run are killed. M04, M17, M19, M25, M26, M31 and
+       M33 are proved equivalent and not run. None is waived.
+   * - ``make accept ACCEPT_ONLY=sp-bpsk``
+     - RTL BER 1.30·10^-3 at 7.0 dB and 7.40·10^-4 at 7.5 dB (111 and 118
+       errors), 7.23 dB at 10^-3, a loss of 0.44 dB: met. Floating-point
+       chain 7.05 dB, 0.26 dB.
+   * - ``make accept ACCEPT_ONLY=dp-qpsk``
+     - RTL BER 2.83·10^-3 at 10 dB, 1.53·10^-3 at 10.5 dB and 9.68·10^-4 at
+       11 dB (110 to 118 errors), 10.96 dB at 10^-3, a loss of 1.16 dB: met.
+   * - Acceptance 2 (``dv/accept/nsy_accept.py --only fade --nominal-db
+       7.23``, the fade part of ``make accept`` at the level of the SP-BPSK
+       run above)
+     - 10 dB fades from Es/N0 10.23 dB. 20 µs: recovered after 512 symbols,
+       BER 0 over the 8,256 symbols after the fade. 200 µs: 512 symbols, BER
+       8.1·10^-5. No misframed codeword and no numbering error: met.
+   * - Acceptance 3, corner run of ``make accept ACCEPT_ONLY=acquire``
+     - 35 of 36 runs met (10,618 to 63,152 symbols), missed at 3.6 GBaud
+       with -50 ppm and +Rs/5 (known issues). The 2 x 300 kHz run was not
+       made on this revision.
+   * - Not run on this revision
+     - ``make cover``, ``make prove-mutants`` (the proofs in
+       ``dv/mutants/equivalent.txt`` are from earlier revisions, see below),
+       ``make accept-budget``, ``make synth`` and ``make pnr`` of the changed
+       units, and the top-level tests outside CI.
+
+The rows below were recorded while the changes of this release were made,
+each on the revision it names, and are kept for their figures.
 
 .. list-table::
    :header-rows: 1
