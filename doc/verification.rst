@@ -659,7 +659,11 @@ rules of the chain test, and compares the hard decision of every nonzero LLR
 with the transmitted bit. The decision bound is zero errors among the
 codewords delivered while ``SUP_STATE`` is ``SUP_TRACK``, from which the
 ``nsy_sup`` chapter declares the output reliable. Errors before
-``SUP_TRACK`` are printed and not bounded.
+``SUP_TRACK`` are printed and not bounded. The decimation tests, the NCO wrap
+test and every reacquisition of ``test-top-range-retune`` go on for three
+frames after ``SUP_TRACK`` is reached, because the equalizer settle wait of
+``SUP_FRAME`` can hold the output out of ``SUP_TRACK`` for the whole
+acquisition run, and at least one decision in ``SUP_TRACK`` is required.
 
 * The decimation tests (``test-top-range-decN``) start from cold and
   require frame lock and three whole matched frames. The ``-narrow``

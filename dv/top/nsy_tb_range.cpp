@@ -1354,6 +1354,7 @@ int run_retune(uint64_t seed) {
     score.check(chain.retune(step.setup), "APB programming of the retune");
     const uint64_t retune_cycle = bench.cycle();
     chain.run_until(120000, [&] { return chain.tracking() && chain.epoch().frames_complete >= 2; });
+    run_tracked_frames(chain, 120000);
     char text[240];
     std::snprintf(text, sizeof(text), "after the retune of the %s", step.name);
     check_lock(chain, score, 2, text);
