@@ -152,6 +152,13 @@ Missed targets and failing tests
        other seven rate points meet the limit with 12,765 to 18,048
        symbols. The cause is the laser phase noise at these rates, as in
        ``test-top-range-dec64``.
+   * - Mutant equivalence proofs not repeated on this release
+     - ``make prove-mutants`` was not run on the integrated revision. M33 was
+       proved on the revision that added it. The proofs of M04, M17, M19,
+       M25, M26 and M31 date from earlier revisions, and ``nsy_llr_ring``
+       (M17), ``nsy_sup_sweep`` (M19) and ``nsy_llr_frame`` (M26) have
+       changed since, so those three rows rest on proofs of an earlier form
+       of their modules and are not run by ``make mutants``.
    * - Mutant equivalence proofs are not run by eqy or mcy
      - The requirements name eqy or mcy for proving a surviving mutant
        equivalent. M04 is proved by the Yosys ``equiv`` passes and M17, M19,
