@@ -152,13 +152,13 @@ Missed targets and failing tests
        other seven rate points meet the limit with 12,765 to 18,048
        symbols. The cause is the laser phase noise at these rates, as in
        ``test-top-range-dec64``.
-   * - Mutant equivalence proofs not repeated on this release
-     - ``make prove-mutants`` was not run on the integrated revision. M33 was
-       proved on the revision that added it. The proofs of M04, M17, M19,
-       M25, M26 and M31 date from earlier revisions, and ``nsy_llr_ring``
-       (M17), ``nsy_sup_sweep`` (M19) and ``nsy_llr_frame`` (M26) have
-       changed since, so those three rows rest on proofs of an earlier form
-       of their modules and are not run by ``make mutants``.
+   * - Mutant equivalence proofs on this release
+     - ``make prove-mutants`` was not run as a whole on the integrated
+       revision. M17, M19 and M26, whose modules changed in this release,
+       were proved again there with ``python3
+       dv/mutants/prove_equivalent.py M17 M19 M26`` (57 s, 6 s and 186 s).
+       M33 was proved on the revision that added it. The modules of M04,
+       M25 and M31 have not changed since their proofs.
    * - Mutant equivalence proofs are not run by eqy or mcy
      - The requirements name eqy or mcy for proving a surviving mutant
        equivalent. M04 is proved by the Yosys ``equiv`` passes and M17, M19,
@@ -169,17 +169,19 @@ Missed targets and failing tests
        outside CI, and one link of the M25 argument (the flush wiring in
        ``nsy_top``) was read, not proved.
    * - CI wall time over the ten-minute aim
-     - ``bash .ci/run`` took 13 min 57 s (13 min 31 s one revision earlier)
-       on 8 cores in a clean clone with an empty home folder while one
-       synthesis run shared the machine, and
-       16 min 52 s in an earlier run of this release with four (26 min 41 s
-       in the previous release). ``make mutants`` took 202 s and 237 s of it
-       for the 22 mutants that run, against 682 s before, because
-       ``.ci/run`` now installs ccache and every Verilator build goes through
-       it, so a mutant reuses the objects that ``make test`` compiled for its
-       unit wherever the mutation leaves the generated file alone. Most of
-       the rest is ``make test`` (69 targets) and the Verilator build of the
-       top-level harness.
+     - ``bash .ci/run`` took 13 min 18 s on 8 cores in a clean clone with an
+       empty home folder, while a top-level test build and three mutant
+       proofs shared the machine, and 15 min 57 s with four layout and
+       synthesis runs beside it. Of the 13 min 18 s, lint and elaboration
+       took about 2.5 minutes, ``make test`` about 7.5, ``make formal`` 10 s
+       and ``make mutants`` 181 s for 25 mutants. ``make test`` runs 80
+       targets whose own run times add up to about 3,600 s, most of it the
+       Verilator builds of the unit testbenches and model comparisons,
+       each of which builds its unit again, so eight jobs cannot finish in
+       less than about 7 minutes. This release starts the build of the
+       top-level harness first, beside the unit tests, so the top-level tests
+       no longer wait for it at the end. Sharing one build per unit between
+       its testbench and its model comparison was not tried.
    * - Synthesis and timing of every unit at its current RTL
      - The whole top has not been synthesized. ``nsy_csr`` (5eb9e8b) and
        ``nsy_sup`` (fc9bb22) were synthesized at their current RTL with no

@@ -1288,8 +1288,12 @@ figures from ``make accept`` with one part at a time.
      - Passes. Repacker at k-induction depth 8, flywheel at depth 6, unwrap
        for M = 2 and M = 4 at depth 4, about 10 s in all.
    * - ``make mutants``
-     - 32 rows. The 25 that run are killed. M04, M17, M19, M25, M26, M31 and
-       M33 are proved equivalent and not run. None is waived.
+     - 32 rows. The 25 that run are killed (181 s at 8 jobs). M04, M17, M19,
+       M25, M26, M31 and M33 are proved equivalent and not run, M17, M19 and
+       M26 proved again on this revision (``python3
+       dv/mutants/prove_equivalent.py M17 M19 M26``). None is waived.
+   * - ``bash .ci/run``
+     - Exit 0 in 13 min 18 s on 8 cores (known issues, CI wall time).
    * - ``make accept ACCEPT_ONLY=sp-bpsk``
      - RTL BER 1.30·10^-3 at 7.0 dB and 7.40·10^-4 at 7.5 dB (111 and 118
        errors), 7.23 dB at 10^-3, a loss of 0.44 dB: met. Floating-point
@@ -1308,8 +1312,8 @@ figures from ``make accept`` with one part at a time.
        with -50 ppm and +Rs/5 (known issues). The 2 x 300 kHz run was not
        made on this revision.
    * - Not run on this revision
-     - ``make cover``, ``make prove-mutants`` (the proofs in
-       ``dv/mutants/equivalent.txt`` are from earlier revisions, see below),
+     - ``make cover``, ``make prove-mutants`` as a whole (three of its
+       proofs were run, see above),
        ``make accept-budget``, ``make synth`` and ``make pnr`` of the changed
        units, and the top-level tests outside CI.
 

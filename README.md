@@ -92,13 +92,12 @@ measured it. Targets are those of the requirements.
 | Repacker lossless and in order at 4 lanes | proved, k-induction depth 8 | | `make formal` |
 | Frame flywheel advances once per frame length, any signal, F from 1,024 to 262,144 | proved, k-induction depth 6 | | `make formal` |
 | Unwrapped phase moves less than π/M between beats unless flagged, M = 2 and 4 | proved, k-induction depth 4 | | `make formal` |
-| `make formal` run time, three proofs | 11 s to 60 s on 8 cores shared with synthesis and layout runs, so CI runs it | | `make formal` |
+| `make formal` run time, three proofs | about 10 s | | `make formal` in `bash .ci/run` |
 | Line and branch coverage per unit, unit tests only | 91.4 % (`nsy_fsy`) to 98.6 % (`nsy_eq`), `nsy_csr` 62.1 % (missed, 95 of 96 uncovered points in constant functions); top-level tests not measured | 90 % | `make cover` |
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
-| Tests | 60 of 69 targets pass, 9 are listed known failures | | `make test` |
-| Mutants killed | 22 of 22 run in the last run of the whole table; M04, M17, M19, M25, M26 and M31 proved equivalent, none waived | at most two waived | `make mutants`, `make prove-mutants` |
-| Mutants of `nsy_ain` and `nsy_pol` (M32 to M35) | M32, M34 and M35 killed, M33 proved equivalent | | `python3 dv/mutants/run_mutants.py M32 M33 M34 M35`, `python3 dv/mutants/prove_equivalent.py M33` |
-| `make lint elab test mutants` wall time on 8 cores, clean clone, with one synthesis run sharing the machine | 13 min 57 s (mutants 22 of 22 killed) | ten minutes | `bash .ci/run` |
+| Tests | 75 of 80 targets pass, 5 are listed known failures | | `make test` in `bash .ci/run` |
+| Mutants killed | 25 of 25 run; M04, M17, M19, M25, M26, M31 and M33 proved equivalent (M17, M19 and M26 proved again on this release), none waived | at most two waived | `make mutants`, `make prove-mutants` |
+| `bash .ci/run` wall time (lint, elab, test, formal, mutants) on 8 cores, clean clone, empty home folder | 13 min 18 s with two short runs sharing the machine (15 min 57 s with four layout and synthesis runs sharing it) | ten minutes | `bash .ci/run` |
 | Unit synthesis on ASAP7, slow corner, before placement | `nsy_csr` (+622.2 ps) and `nsy_sup` (+83.3 ps) at the current RTL, `nsy_pol` (+124.5 ps) unchanged since its run; `nsy_ain`, `nsy_ddc`, `nsy_tr`, `nsy_cpe`, `nsy_fsy`, `nsy_llr` and `nsy_cfe` not synthesized since their last change; `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
 
 The synthesis figures per unit, with the RTL revision each was taken from,
