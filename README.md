@@ -45,12 +45,12 @@ make lint elab test formal mutants
 ```
 
 `bash .ci/run` installs what the checks need and runs the same five targets.
-The checks use Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
-Yices, g++ and Python 3 with NumPy and SciPy.
+The checks use Verilator 5.052, slang, Verible, Yosys with read_slang,
+SymbiYosys with Yices, g++ and Python 3 with NumPy and SciPy.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the simulation build and on the ASAP7 macro build |
+| `make lint` | Verilator `-Wall` and slang on the simulation build and on the ASAP7 macro build, and `verible-verilog-format --verify` on every RTL file |
 | `make elab` | Yosys elaboration of `nsy_top`, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit, model-comparison and top-level test, in parallel |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, for the units listed in `dv/mutants/enabled.txt` |
