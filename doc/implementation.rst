@@ -6,7 +6,12 @@ The block is synthesized and laid out with the OpenROAD flow on ASAP7 from
 Setup is timed at the slow corner (SS libraries, ``WC``) and hold at both
 corners, with the fast corner (FF libraries, ``BC``) added for layout. Every
 data port carries an input or output delay of 30 % of the period as its
-maximum and 20 ps as its minimum. Before placement the clock is ideal and
+maximum and 20 ps as its minimum, taken from the clock as it arrives at a
+register of the unit (``-reference_pin``). At the top the neighbouring units
+launch and capture on the same balanced clock tree, so a port delay counted
+from the ideal clock edge would credit a unit's own insertion delay to its
+input paths and turn every input into a hold violation once the clock is
+propagated. Before placement the clock is ideal and
 only data pins are timed, because the resets are not yet buffered. No path is
 declared false or multicycle other than the asynchronous reset input.
 

@@ -11,10 +11,18 @@ set data_inputs [all_inputs -no_clocks]
 if {[llength $reset_ports] > 0} {
   set data_inputs [delete_from_list $data_inputs $reset_ports]
 }
-set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $io_min -clock clk $data_inputs
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $io_min -clock clk [all_outputs]
+# port delays are taken from the clock at a register of this unit, because the
+# neighbouring units launch and capture on the same balanced tree; with the
+# ideal clock edge a deep unit tree turns every port into a hold violation
+set io_reference {}
+set clock_pins [all_registers -edge_triggered -clock_pins]
+if {[llength $clock_pins] > 0} {
+  set io_reference [list -reference_pin [lindex $clock_pins 0]]
+}
+set_input_delay -max $io_max -clock clk {*}$io_reference $data_inputs
+set_input_delay -min $io_min -clock clk {*}$io_reference $data_inputs
+set_output_delay -max $io_max -clock clk {*}$io_reference [all_outputs]
+set_output_delay -min $io_min -clock clk {*}$io_reference [all_outputs]
 
 # the asynchronous reset is released through the synchronizer
 if {[llength $reset_ports] > 0} {
