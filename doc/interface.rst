@@ -449,6 +449,11 @@ beat still in flight is less than 16,384 converter beats older than the
 newest one (the longest path, at D = 64, is about 8,400), so it still tests
 as faded.
 
+``nsy_sup`` reports the spans in which a loop was unlocked to ``nsy_llr`` in
+the same form (``sup_llr_ctl.unlock``), with the same test and the same onset
+rule. ``nsy_llr`` erases a beat that tests inside the unlock window or the
+fade window.
+
 Arithmetic conventions
 ----------------------
 
@@ -504,11 +509,11 @@ Soft output
 An LLR is the rounded and saturated value of log(P(b = 0) / P(b = 1)) scaled
 as ``nsy_llr`` specifies, so a positive LLR favours bit 0. LLRs are 6-bit
 two's complement, saturated to ±31. Zero marks an erasure. Erased, unresolved,
-faded and slipped symbols give zero LLRs. So does every symbol that reaches
-``nsy_llr`` while any of the timing, CMA, frequency and VV lock flags of
-``nsy_sup`` is clear. The first detected frame is still delivered at once,
-and its symbols carry LLRs only if those flags are set. The flags describe
-earlier symbols than the ones they erase, as the ``nsy_sup`` chapter states.
+faded and slipped symbols give zero LLRs. So does every symbol taken while
+any of the timing, CMA, frequency and VV lock flags of ``nsy_sup`` was clear,
+as the unlock window marks it. The first detected frame is still delivered at
+once, and its symbols carry LLRs only where those flags are set. The
+``nsy_sup`` chapter states how closely the window follows the flags.
 
 The payload LLRs of a frame, in bit-stream order, are cut into codewords of
 ``N_cw`` LLRs (a multiple of 32, from 32 to 16,384), starting at the frame's

@@ -42,7 +42,7 @@ Ports
    * - ``sup_llr_ctl``
      - in
      - ``llr_ctl_t``
-     - Flush and erase.
+     - Flush and unlock window.
    * - ``fsy_llr_valid``
      - in
      - logic
@@ -89,7 +89,7 @@ The configuration is static between flushes. ``pilots_on`` and
 
 ``csr_llr_mode``, ``csr_llr_cfg`` and ``sup_llr_ctl`` are registered at the
 unit input, so each acts from the clock after it reaches the port. In this
-chapter the flush, the erase control, the mode and the configuration of a
+chapter the flush, the unlock window, the mode and the configuration of a
 clock are those registered values. A flush therefore starts one clock after
 ``nsy_sup`` raises it, and the mode fields that ``nsy_csr`` keeps in the first
 flush clock at the port are the ones the unit sees in its own first flush
@@ -150,14 +150,17 @@ In the frame in which the unit first places LLRs after a reset or flush no
 frame has ended yet, so a flush there still closes a leftover with
 erasures.
 
-``sup_llr_ctl.erase`` is sampled with each accepted input beat, as
-registered at the unit input. A beat accepted while the registered value is
-high is handled from then on as if all eight of its
-``side.erase`` bits were set, so all its symbols give zero LLRs that set the
-erasure bit of their output beats, and the beat does not qualify for the noise
-estimate. Its lanes are still placed by frame position, so its frame and
-codewords are delivered as usual. ``nsy_sup`` holds ``erase`` high while any
-loop that the symbols depend on is not locked.
+``sup_llr_ctl.unlock`` is the unlock window of ``nsy_sup``, a window of
+converter-beat tags in the form of a fade window. Each accepted input beat
+is tested against the registered window with the tag test of the interface
+chapter, using ``side.tag`` (the tag of symbol 0). A beat whose tag falls
+inside is handled from then on as if all eight of its ``side.erase`` bits
+were set, so all its symbols give zero LLRs that set the erasure bit of their
+output beats, and the beat does not qualify for the noise estimate. Its lanes
+are still placed by frame position, so its frame and codewords are delivered
+as usual. ``nsy_sup`` keeps the window over the symbols taken while a loop
+that they depend on was not locked. A beat that passed the input before the
+window covered its tag keeps its LLRs.
 
 Bits and rails
 --------------
@@ -190,7 +193,7 @@ Noise estimate
 --------------
 
 A beat *qualifies* when ``side.fade`` is clear and ``side.erase`` is all
-zero (after the erase control is applied). Every qualifying beat adds its ``R`` rail values to two sums,
+zero (after the unlock window is applied). Every qualifying beat adds its ``R`` rail values to two sums,
 ``S1 = Σ|y|`` and ``S2 = Σy²``. After 64 qualifying beats the block holds
 ``N = 64R = 2^L`` values (``L`` is 9, 10, 10 or 11 by mode) and the estimate
 is formed, then both sums restart from zero.
@@ -236,8 +239,8 @@ and
 
 where ``sat31`` limits to -31 to +31. This is ``2Ay/σ²`` scaled by
 ``2^(s-4)``. A symbol's LLRs are forced to 0 when its lane's ``side.erase``
-bit is set, when ``side.fade`` is set, when its beat was accepted with
-``sup_llr_ctl.erase`` high, or when there is no estimate. A slip
+bit is set, when ``side.fade`` is set, when its beat's tag was inside the
+unlock window, or when there is no estimate. A slip
 flag on a beat means that 8 symbols were lost before it, and ``nsy_fsy`` has
 already advanced the beat's position over them, so the lost payload is filled
 by the position rules below.
@@ -426,7 +429,7 @@ Status
 The erased counts run from reset and are not cleared by a flush.
 ``erased_symbol_count`` counts payload symbols of one stream, so a DP lane
 counts two. It adds every payload position placed with LLRs forced to 0
-(``side.erase``, ``side.fade``, ``sup_llr_ctl.erase`` or no estimate) and
+(``side.erase``, ``side.fade``, the unlock window or no estimate) and
 every payload position filled by a skip or by a slip over a frame end. The
 zeros that close a codeword at an early frame end, a skip over 16 positions
 or a flush are not counted, and neither are discarded lanes.
@@ -491,10 +494,12 @@ stops with a failed check after 250,000 clock cycles.
        slip over the last 8 symbols
      - The codeword cut at the frame end is completed with erasures and
        delivered, the leftover discarded and counted.
-   * - SP-BPSK, N_cw = 256, erase control high over the first frame and 15
-       beats of the third
-     - Erased codewords delivered whole with their frame numbers, the noise
-       estimate taken from the other beats.
+   * - SP-BPSK, N_cw = 256, an unlock window open over the first frame, and
+       a second one over 15 beats of the third frame that reaches the unit
+       after 5 of them and ends 3 beats late
+     - Erased codewords delivered whole with their frame numbers, the 5
+       beats that passed before the window and the 3 after its finish tag
+       with their LLRs, the noise estimate taken from the other beats.
    * - SP-BPSK, N_cw = 256, a fade of 150 beats over a whole frame with
        unresolved symbols 20 beats past it
      - Every frame delivered with its three codewords and continuous frame

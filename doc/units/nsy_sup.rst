@@ -4,7 +4,8 @@ nsy_sup
 nsy_sup steers the receive chain. It runs the acquisition sequence from a
 flush, watches one lock detector per loop, flushes and reacquires on a step
 timeout, a loss of lock or a retune, detects fades from the DDC-output power
-and reports them as windows of converter-beat tags, holds the loops over a
+and reports them as windows of converter-beat tags, reports the spans in
+which a loop was unlocked to nsy_llr in the same form, holds the loops over a
 fade for a programmable maximum time, steps the front NCO in a coarse
 frequency sweep and hands carrier drift back to it under lock, converts the carrier residual of nsy_cfe for laser retuning,
 stamps each frame start with the system time, and keeps the statistics
@@ -36,7 +37,7 @@ Port                     Dir    Type               Meaning
 ``llr_sup_sts``          in     ``llr_sts_t``      dropped codewords and erasures for the statistics
 ``sup_dp_fade``          out    ``fade_t``         fade window, broadcast to every unit
 ``sup_ain_ctl`` ...      out    ``*_ctl_t``        one control struct per datapath unit
-``sup_llr_ctl``
+``sup_llr_ctl``                                    also carries the unlock window for nsy_llr
 ``sup_csr_sts``          out    ``sup_sts_t``      state, lock flags, statistics, events
 ``freq_report_valid``    out    logic              ``freq_report`` holds a new value
 ``freq_report``          out    logic [31:0]       residual carrier offset, cycles per converter
@@ -166,26 +167,22 @@ beat is valid, because the units upstream of it are flushed too and deliver no
 beats. ``llr.flush`` is also high in ``SUP_AGC`` to ``SUP_CARRIER``, so no
 codeword leaves the block before carrier lock.
 
-``llr.erase`` is high while any of the lock flags timing, CMA, frequency and
-VV (bits 1 to 4) is clear, in every state, and high in reset. The AGC flag is
-left out because the units behind nsy_ain normalize the level, so a gain held
-at a limit does not make the symbols unusable. ``llr.erase`` is registered
-from the flags in the same clock as ``sup_csr_sts.locks``. nsy_llr delivers
-every symbol that it accepts while ``llr.erase`` is high as an erasure. The
-frame delivered in ``SUP_FRAME`` (the first, tentative frame) therefore
-carries LLRs only while those loops are locked, and a flag that drops in any
-later state stops the LLRs until the loop locks again.
+``llr.unlock`` is the unlock window (`Unlock window`_). It is open while any
+of the lock flags timing, CMA, frequency and VV (bits 1 to 4) is clear, in
+every state, and in reset. The AGC flag is left out because the units behind
+nsy_ain normalize the level, so a gain held at a limit does not make the
+symbols unusable. The window is registered from the flags in the same clock
+as ``sup_csr_sts.locks``, and its edges are the converter-beat tags of the
+symbols that the flags describe. nsy_llr delivers every symbol whose tag falls
+inside the window as an erasure. The frame delivered in ``SUP_FRAME`` (the
+first, tentative frame) therefore carries LLRs only where those loops are
+locked, and a flag that drops in any later state erases the symbols from the
+one whose status first failed until the loop locks again.
 
-The level is not aligned with the symbols that a flag describes. A flag clears
-only after ``unlock_dwell`` ticks of a failed condition and sets again after
-``lock_dwell`` ticks, and a symbol reaches nsy_llr some 14 ticks (VV) to about
-80 ticks (timing) after the status that describes it was sampled, at D = 1 and
-2.88 samples per symbol. Symbols taken while a loop was unlocked can therefore
-still carry LLRs, and some taken just before a loss are erased. Codewords
-delivered in ``SUP_FRAME`` can also carry decision errors when the flags are
-set before the loops have settled, for example when the VV condition holds
-for ``lock_dwell`` ticks while the carrier frequency sweeps through its final
-value.
+Codewords delivered in ``SUP_FRAME`` can still carry decision errors when the
+flags are set before the loops have settled, for example when the VV
+condition holds for ``lock_dwell`` ticks while the carrier frequency sweeps
+through its final value.
 
 =================  ======  ======  ======  ======  ======  =======  ========  ========
 Control            IDLE    AGC     SWEEP   TIMING  CMA     CARRIER  FRAME     TRACK
@@ -197,11 +194,11 @@ Control            IDLE    AGC     SWEEP   TIMING  CMA     CARRIER  FRAME     TR
 ``cfe.loop_en``    0       0       0       0       1       1        1         1
 ``cfe.track``      0       0       0       0       0       0        settle    settle
 ``llr.flush``      1       1       1       1       1       1        0         0
-``llr.erase``      1       flags   flags   flags   flags   flags    flags     flags
+``llr.unlock``     open    flags   flags   flags   flags   flags    flags     flags
 =================  ======  ======  ======  ======  ======  =======  ========  ========
 
-In the ``llr.erase`` row, "flags" means high while any of lock flags 0 to 4 is
-clear. In the ``cfe.track`` row, "settle" means high once the carrier loop has
+In the ``llr.unlock`` row, "flags" means open while any of lock flags 1 to 4
+is clear. In the ``cfe.track`` row, "settle" means high once the carrier loop has
 run for its settle time, and in the ``eq.dd_wait`` row "DD" means the DD
 start condition of `Gear shifting`_. ``SUP_HOLDOVER`` drives the
 ``SUP_TRACK`` values and in addition sets ``ain.hold``, ``pol.freeze``,
@@ -448,6 +445,113 @@ symbols and the nsy_eq output modulus of 256 (1,024). ``freq_thresh`` is
 ``variance`` of nsy_cfe at low SNR overlaps its values at high SNR and gives
 no useful lock test at a fixed threshold. Carrier lock then rests on the VV
 flag.
+
+Unlock window
+~~~~~~~~~~~~~
+
+The unlock window tells nsy_llr which symbols were taken while a loop was
+unlocked. It has the form of a fade window (``fade_t``: ``active``,
+``onset``, ``ended``, ``finish``) and the tag test of the interface chapter,
+and it travels to nsy_llr as ``sup_llr_ctl.unlock``. It is open while
+``active`` is set and ``ended`` is clear.
+
+A status sampled on a tick describes symbols that left nsy_ddc some ticks
+earlier. This age is fixed by the pipelines between nsy_ddc and the status,
+which the unit chapters give in ticks before nsy_tr and in symbol beats after
+it. One symbol beat spans S/2 ticks at S DDC-output samples per symbol. The
+ages of the four flags that open the window are:
+
+=========  =================================================  ===============
+Flag       Status and the beat it describes                   Age A (ticks)
+=========  =================================================  ===============
+timing     ``ted_power``, window w, at nsy_tr input beat       22
+           w + 19
+CMA        ``dispersion``, nsy_eq input beat j, updated with   19 + 9 S/2
+           beat j + 9
+frequency  ``variance``, nsy_cfe window closed at beat c,      19 + 20 S/2
+           updated 14 beats later
+VV         ``vv_mag``, symbol 0 of the nsy_cpe output beat     19 + 49 S/2
+=========  =================================================  ===============
+
+nsy_sup forms A from ``tr.step_recip`` (S x 2^16) as
+a + ((b x ``step_recip`` + 2^16) >> 17) for the table entry a + b S/2, with
+``step_recip`` taken in the clock that uses it. One tick spans 2^n
+converter beats, n = ``dec_log2``, so a tick whose DDC-output beat has tag t
+describes the symbols of tag t - A x 2^n (modulo 2^16).
+
+Each of the four flags keeps an edge tag. A flag changes on the last tick of
+a run of ``unlock_dwell`` ticks (clearing) or ``lock_dwell`` ticks (setting)
+whose condition differs from the flag, as in the lock detectors above. The
+edge tag is then t - A x 2^n, with t the tag of the first tick of that run,
+so a dwell of 0 or 1 takes the tag of the changing tick itself. The dwell
+therefore delays the decision but not the edge. Ticks on which the flags are
+frozen change neither a run nor an edge tag. The edge tag is registered with
+its flag.
+
+The window is updated in every clock k from the flags and edge tags of clock
+k and shown from clock k + 1. A flag *falls* in clock k when it is clear in
+clock k and was set in clock k - 1, and *rises* when the reverse holds. In
+order of precedence:
+
+1. If the state register held ``SUP_IDLE`` in clock k - 1, the window becomes
+   open with ``onset`` 0 and ``finish`` 0. Tags restart from 0 with the
+   flush, so every symbol after it is inside until the flags are set.
+2. If any of the four flags is clear and the window is open, a falling flag
+   whose edge tag comes before ``onset`` (``onset`` minus the edge tag taken
+   modulo 2^16 is in [1, 2^15)) moves ``onset`` back to that edge tag. Of
+   several falling flags the earliest tag is taken. ``finish`` keeps the
+   latest edge tag of the flags that rose while the window was open.
+3. If any of the four flags is clear and the window is not open, the window
+   opens. ``active`` is set, ``ended`` cleared, and ``onset`` becomes the
+   earliest edge tag of the falling flags, unless the window was still held
+   after an end (``active`` and ``ended`` set), when ``onset`` keeps its value
+   as for a reopened fade. ``finish`` takes the new edge tag.
+4. If none of the four flags is clear and the window is open, ``ended`` is
+   set and ``finish`` becomes the latest of its value and the edge tags of
+   the rising flags.
+5. Otherwise, while the window is open and the newest tick tag t is
+   24,576 to 32,767 tags after ``onset``, ``onset`` becomes t - 16,384. An
+   ended window is closed (``active`` and ``ended`` cleared) once t is
+   H = 2^(8 + min(n, 6)) to 2^15 - 1 tags after ``finish``, the hold of the
+   fade window.
+
+Here t is the tag of the newest tick whose flag update is complete, cleared
+with the flags while the state register holds ``SUP_IDLE``. A window that
+stays open for long keeps its onset within the tag range by rule 5, since
+rules 2 and 3 move the onset only to edges that are at most a few hundred
+ticks old.
+
+The window is open in exactly the clocks in which a flag of bits 1 to 4 was
+clear in the clock before, and in reset, so its open state is the erase level
+of earlier releases and changes at the same time. Only its edges are new.
+
+Fades and the unlock window are independent, and nsy_llr erases a symbol
+inside either. The flags and the edge tags are frozen during a fade and its
+guard, so a window that is open when a fade starts stays open through it with
+its onset, and no window opens or ends on faded status.
+
+The edges land on the symbols that the flags describe only if the window
+reaches nsy_llr before them. A symbol of the DDC-output beat of tick c
+reaches the nsy_llr input about 19 + 57 S/2 ticks after tick c, which is
+M = 57 S/2 - 3 ticks after the timing status of that beat is sampled and
+M = 4 S ticks after its VV status. The change of a flag is decided d - 1
+ticks after the edge tick (d the dwell) and reaches nsy_llr 5 clocks later.
+When (d - 1) ticks plus 5 clocks exceed M, the symbols of the excess still
+pass with the old decision, that is with LLRs after an onset and as erasures
+after an end. At the reset dwells (``lock_dwell`` 16, ``unlock_dwell`` 64)
+the timing window is aligned at S = 2.88 (M = 79) and the VV window misses
+up to 60 ticks at the onset and 12 ticks at the end at S = 2 and D = 1. The VV window
+is aligned at both edges with both dwells at most 4 at every S.
+
+Where it is aligned, the window erases whole symbol beats, tested by the tag
+of symbol 0, and its edges are placed to one tick. The ages are counted from
+the latency tables of the unit chapters and leave out single register stages
+at the unit boundaries, which can add up to two ticks. An edge therefore lies
+within 8 + 48/S symbols (at most 32) of the first symbol whose status failed
+or passed. The ages count pipeline stages only. ``ted_power``, the dispersion and the variance are smoothed,
+which delays their response to a change of the symbols by their own time
+constants, and that delay is not taken off. The VV magnitude is a window
+centred on its symbol and has no such delay.
 
 Acquisition budget
 ------------------
@@ -1059,9 +1163,10 @@ Reset
 -----
 
 Reset clears every control register: state ``SUP_IDLE`` with the flush counter
-at 256, all flush outputs high, the other ctl fields low, ``sup_dp_fade``
-zero, lock flags, timers, counters, both parts of the sweep offset and stamp
-outputs zero, and ``freq_held`` set. The state register
+at 256, all flush outputs high, the unlock window open with ``onset`` and
+``finish`` 0, the other ctl fields low, ``sup_dp_fade`` zero, edge tags, lock
+flags, timers, counters, both parts of the sweep offset and stamp outputs
+zero, and ``freq_held`` set. The state register
 holds ``SUP_IDLE`` in the first 256 clocks after reset ends, so the flush
 outputs stay high for the first 257 clocks (the reset value, then the 256
 clocks that follow the state register) and ``SUP_AGC`` appears on the ctl
@@ -1099,6 +1204,8 @@ full sequence                      each step entered in order as the driven
                                    status meets its condition, controls per
                                    state, carrier waiting for both flags,
                                    ``ev_lock``, all lock flags
+unlock window                      not checked by this testbench (see the
+                                   verification chapter)
 loss of lock                       frame lock dropped in ``SUP_TRACK`` restarts
                                    exactly after ``unlock_dwell`` ticks,
                                    ``loss_count``, a flush of 256 clocks, sweep
@@ -1239,3 +1346,6 @@ pulses and reset values are as stated. Under lock it asserts that every
 no load follows a load, that the first load of a step does not come two
 clocks after a fade in effect,
 and it asserts that ``freq_held`` is set in the clock after a fade in effect.
+For the unlock window it asserts that ``ended`` implies ``active``, that the
+window is open exactly when a flag of bits 1 to 4 was clear in the clock
+before, and that it is open in reset.
