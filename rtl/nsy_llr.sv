@@ -30,7 +30,7 @@ module nsy_llr
   logic dual;
   logic [1:0] bits_log2;
 
-  // flush, erase, mode and configuration registered at the unit input, so that the flush
+  // flush, unlock window, mode and configuration registered at the unit input, so that the flush
   // close still sees the fields of its first clock
   llr_ctl_t sup_llr_ctl_q;
   mode_e csr_llr_mode_q;
@@ -68,11 +68,13 @@ module nsy_llr
     end
   end
 
-  // a beat accepted while erase is high is taken as if all its erase bits were set
+  // a beat whose tag is inside the unlock window is taken as if all its erase bits were set
   always_ff @(posedge clk) begin
     if (beat_en) begin
       in_beat_l0_q <= fsy_llr_beat;
-      in_beat_l0_q.sym.side.erase <= fsy_llr_beat.sym.side.erase | {SYM_PER_BEAT{sup_llr_ctl_q.erase}};
+      in_beat_l0_q.sym.side.erase <= fsy_llr_beat.sym.side.erase | {SYM_PER_BEAT{tag_in_fade(
+          sup_llr_ctl_q.unlock, fsy_llr_beat.sym.side.tag
+      )}};
     end
   end
 

@@ -441,8 +441,8 @@ package nsy_pkg;
   } llr_cfg_t;
 
   typedef struct packed {
-    logic flush;
-    logic erase;
+    logic  flush;
+    fade_t unlock;
   } llr_ctl_t;
 
   typedef struct packed {

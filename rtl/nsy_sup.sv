@@ -97,6 +97,12 @@ module nsy_sup
     end
   end
 
+  // the sequencer drives the flush of nsy_llr and the lock detectors its unlock window
+  // verilator lint_off UNUSEDSIGNAL
+  llr_ctl_t seq_llr_ctl;
+  // verilator lint_on UNUSEDSIGNAL
+  fade_t lock_llr_unlock;
+
   logic [SIDX_W-1:0] stamp_sidx;
   nsy_sup_lock u_lock (
       .clk                     (clk),
@@ -104,6 +110,9 @@ module nsy_sup
       .seq_lock_clear          (seq_idle),
       .fade_lock_hold          (fade_seq_open),
       .ddc_lock_tick           (ddc_sup_sts.beat_valid),
+      .ddc_lock_tag            (ddc_sup_sts.beat_tag),
+      .csr_lock_dec_log2       (csr_sup_cfg.ddc.dec_log2),
+      .csr_lock_step_recip     (csr_sup_cfg.tr.step_recip),
       .csr_lock_cfg            (csr_sup_cfg.sup),
       .ain_lock_agc            (ain_sup_sts.agc_locked),
       .tr_lock_ted_power       (tr_sup_sts.ted_power),
@@ -115,7 +124,8 @@ module nsy_sup
       .fsy_lock_locked         (fsy_sup_sts.locked),
       .lock_seq_flags          (lock_seq_flags),
       .lock_seq_tick           (lock_seq_tick),
-      .lock_seq_frozen         (lock_seq_frozen)
+      .lock_seq_frozen         (lock_seq_frozen),
+      .lock_llr_unlock         (lock_llr_unlock)
   );
 
   nsy_sup_sweep u_sweep (
@@ -203,7 +213,7 @@ module nsy_sup
       .sup_cfe_ctl            (sup_cfe_ctl),
       .sup_cpe_ctl            (sup_cpe_ctl),
       .sup_fsy_ctl            (sup_fsy_ctl),
-      .sup_llr_ctl            (sup_llr_ctl),
+      .sup_llr_ctl            (seq_llr_ctl),
       .seq_sts_state          (seq_sts_state),
       .seq_sts_locks          (seq_sts_locks),
       .seq_sts_fade           (seq_sts_fade),
@@ -273,6 +283,11 @@ module nsy_sup
       .eq_stats_reload         (eq_sup_sts.reload),
       .stats_sts_snapshot      (stats_sts_snapshot)
   );
+
+  always_comb begin
+    sup_llr_ctl = seq_llr_ctl;
+    sup_llr_ctl.unlock = lock_llr_unlock;
+  end
 
   // status to the registers
   always_comb begin

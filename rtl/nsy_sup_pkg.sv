@@ -9,6 +9,18 @@ package nsy_sup_pkg;
   localparam int unsigned LOCK_VV = 4;
   localparam int unsigned LOCK_FRAME = 5;
 
+  // age of the symbols a status describes, base ticks plus symbol beats of S/2 ticks
+  localparam int unsigned UNLOCK_AGE_TICKS = 22;
+
+  function automatic int unsigned unlock_age_beats(input int unsigned flag);
+    case (flag)
+      LOCK_CMA:  return 9;
+      LOCK_FREQ: return 20;
+      LOCK_VV:   return 49;
+      default:   return 0;
+    endcase
+  endfunction
+
   localparam int unsigned FLUSH_CLOCKS = 256;
   localparam int unsigned TIMEOUT_W = 20;
   localparam int unsigned HOLDOVER_W = 24;

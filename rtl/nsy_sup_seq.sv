@@ -99,7 +99,6 @@ module nsy_sup_seq
 
   logic ctl_flush_q;
   logic ctl_llr_flush_q;
-  logic ctl_llr_erase_q;
   logic ctl_freq_load_q;
   logic initial_load_q;
   logic initial_load;
@@ -349,7 +348,6 @@ module nsy_sup_seq
     if (!rst_n) begin
       ctl_flush_q <= 1'b1;
       ctl_llr_flush_q <= 1'b1;
-      ctl_llr_erase_q <= 1'b1;
       ctl_freq_load_q <= 1'b0;
       initial_load_q <= 1'b0;
       ctl_freq_q <= '0;
@@ -366,9 +364,6 @@ module nsy_sup_seq
     end else begin
       ctl_flush_q <= state_q == SUP_IDLE;
       ctl_llr_flush_q <= state_q inside {SUP_IDLE, SUP_AGC, SUP_SWEEP, SUP_TIMING, SUP_CMA, SUP_CARRIER};
-      // symbols leave nsy_llr as erasures while a loop they depend on is not locked; the
-      // units behind the agc normalize, so a gain at its limit erases nothing
-      ctl_llr_erase_q <= !(&lock_seq_flags[LOCK_VV:LOCK_TIMING]);
       // a step decided as the sequencer restarts is not loaded into a flushed NCO
       ctl_freq_load_q <= (state_q != SUP_IDLE) && (initial_load || sweep_seq_load || load_retry);
       initial_load_q <= initial_load;
@@ -506,7 +501,6 @@ module nsy_sup_seq
 
     sup_llr_ctl = '0;
     sup_llr_ctl.flush = ctl_llr_flush_q;
-    sup_llr_ctl.erase = ctl_llr_erase_q;
   end
 
   assign seq_idle = state_q == SUP_IDLE;

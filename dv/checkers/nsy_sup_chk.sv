@@ -82,6 +82,19 @@ module nsy_sup_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     sup_csr_sts.fade == (sup_dp_fade.active && !sup_dp_fade.ended));
 
+  // unlock window to nsy_llr, open exactly while a flag of bits 1 to 4 is clear
+  a_unlock_ended_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sup_llr_ctl.unlock.ended |-> sup_llr_ctl.unlock.active);
+
+  a_unlock_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sup_llr_ctl.unlock.active && !sup_llr_ctl.unlock.ended) == !(&sup_csr_sts.locks[4:1]));
+
+  a_unlock_in_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |->
+    sup_llr_ctl.unlock.active && !sup_llr_ctl.unlock.ended);
+
   a_holds_in_holdover :
   assert property (@(posedge clk) disable iff (!rst_n)
     sup_tr_ctl.holdover |-> sup_cfe_ctl.holdover && sup_eq_ctl.freeze && sup_ain_ctl.hold
