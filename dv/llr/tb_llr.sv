@@ -391,6 +391,7 @@ module tb_llr;
   longint gen_pos;
   longint gen_fnum;
   longint gen_g;
+  longint gen_tag;
   bit gen_framed;
 
   task automatic make_beat(input int idle_lanes, input int step, input bit slip, input bit fade,
@@ -405,6 +406,8 @@ module tb_llr;
     beat.frm.fnum = FNUM_W'(gen_fnum);
     beat.sym.side.slip = slip;
     beat.sym.side.fade = fade;
+    beat.sym.side.tag = TAG_W'(gen_tag);
+    gen_tag += 5;
     for (int i = 0; i < 8; i++) begin
       longint q;
       q = gen_pos + i;
@@ -454,21 +457,21 @@ module tb_llr;
     @(negedge clk);
     in_valid = 1'b1;
     in_beat  = beat;
-    ctl.erase = drive_erase;
+    ctl.unlock = drive_unlock;
     tready   = ready_now();
     collect();
-    // a beat taken with the erase control high one clock before counts as wholly erased,
-    // because nsy_llr registers the control at its input
-    if (erase_q) beat.sym.side.erase = '1;
+    // a beat whose tag lies in the window of one clock before counts as wholly erased,
+    // because nsy_llr registers the window at its input
+    if (tag_in_fade(unlock_q, beat.sym.side.tag)) beat.sym.side.erase = '1;
     ref_queue.push_back(beat);
     ref_kick = !ref_kick;
   endtask
 
   bit ref_kick = 0;
-  bit drive_erase = 0;
-  bit erase_q = 0;
+  fade_t drive_unlock = '0;
+  fade_t unlock_q = '0;
 
-  always @(posedge clk) erase_q <= ctl.erase;
+  always @(posedge clk) unlock_q <= ctl.unlock;
   bit flush_close = 0;
 
   always @(ref_kick or flush_close) begin
@@ -512,15 +515,28 @@ module tb_llr;
     end
   endtask
 
-  // erase control high over beats [from, to) of the run, counted from its first beat
-  task automatic run_erase_beats(input longint count, input longint from, input longint to);
+  // unlock window over the tags of beats [from, to) of the run, reported late_open beats
+  // after its onset and late_end beats after its finish, and closed 10 beats later; a
+  // negative from keeps the window already driven
+  task automatic run_unlock_beats(input longint count, input longint from, input longint to,
+                                  input longint late_open, input longint late_end);
+    longint onset;
+    longint finish;
     for (longint n = 0; n < count; n++) begin
       frm_beat_t beat;
+      if (n == from) onset = gen_tag;
+      if (n == to) finish = gen_tag;
+      if (from >= 0 && n == from + late_open) begin
+        drive_unlock = '{active: 1'b1, onset: TAG_W'(onset), ended: 1'b0, finish: '0};
+      end
+      if (n == to + late_end) begin
+        drive_unlock.ended  = 1'b1;
+        drive_unlock.finish = TAG_W'(finish);
+      end
+      if (n == to + late_end + 10) drive_unlock = '0;
       make_beat(0, 0, 1'b0, 1'b0, beat);
-      drive_erase = (n >= from && n < to);
       drive(beat);
     end
-    drive_erase = 1'b0;
   endtask
 
   bit start_by_reset = 0;
@@ -713,16 +729,17 @@ module tb_llr;
     drain(300);
     compare("frame ends", 0, 1);
 
-    // erase control over the first frame and again inside the third, erased codewords
-    // delivered with their frame numbers and the noise estimate taken only from the rest
+    // unlock window over the first frame and again inside the third, reported after 5 of
+    // its beats and ended 3 beats late, erased codewords delivered with their frame numbers
+    // and the noise estimate taken only from the rest
     start(MODE_SP_BPSK, 1024, 0, 64, 256, 0);
-    drive_erase = 1'b1;
+    drive_unlock = '{active: 1'b1, onset: TAG_W'(gen_tag), ended: 1'b0, finish: '0};
     acquire(80, 5);
-    run_erase_beats(128 * 4, 0, 140);
-    run_erase_beats(128, 30, 45);
+    run_unlock_beats(128 * 4, -1, 140, 0, 0);
+    run_unlock_beats(128, 30, 45, 5, 3);
     idle_tail(8);
     drain(300);
-    compare("erase control", 0, 1);
+    compare("unlock window", 0, 1);
     begin
       int erased_cw;
       erased_cw = 0;
@@ -733,7 +750,7 @@ module tb_llr;
             got_cw[c][b][AXIS_DATA_W+1];
         erased_cw += all_zero;
       end
-      expect_check("erase control: the first frame leaves as erasures", erased_cw >= 3);
+      expect_check("unlock window: the first frame leaves as erasures", erased_cw >= 3);
     end
 
     // slips over frame ends: the codeword that fills the payload of a frame exactly is cut by

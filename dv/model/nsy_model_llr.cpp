@@ -238,10 +238,10 @@ void Llr::place_lane(const Lane& lane, const LlrCfg& cfg) {
   expected_ = lane.pos + 1;
 }
 
-void Llr::step(const FrmBeat& accepted, Mode mode, const LlrCfg& cfg, bool erase) {
-  // the erase control acts as if every erase bit of the beat were set
+void Llr::step(const FrmBeat& accepted, Mode mode, const LlrCfg& cfg, const Fade& unlock) {
+  // a beat inside the unlock window is taken as if every erase bit were set
   FrmBeat in = accepted;
-  if (erase) in.sym.side.erase = 0xff;
+  if (tag_in_fade(unlock, in.sym.side.tag)) in.sym.side.erase = 0xff;
 
   const uint64_t n = beat_++;
   events_.clear();

@@ -72,7 +72,7 @@ class Llr {
   void flush(const LlrCfg& cfg);
 
   // one accepted beat
-  void step(const FrmBeat& in, Mode mode, const LlrCfg& cfg, bool erase = false);
+  void step(const FrmBeat& in, Mode mode, const LlrCfg& cfg, const Fade& unlock = Fade{});
 
   static Gain estimate(uint64_t sum_abs, uint64_t sum_sq, unsigned log2_count, unsigned noise_shift);
   static int8_t llr(int value, const Gain& gain);

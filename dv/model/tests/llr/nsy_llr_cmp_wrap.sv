@@ -11,7 +11,7 @@ module nsy_llr_cmp_wrap
     input  logic                        cfg_pilots_on,
     input  logic      [     PSPC_W-1:0] cfg_pilot_spacing,
     input  logic                        ctl_flush,
-    input  logic                        ctl_erase,
+    input  fade_t                       ctl_unlock,
     input  logic                        fsy_llr_valid,
     input  frm_beat_t                   fsy_llr_beat,
     output logic                        m_axis_tvalid,
@@ -43,7 +43,7 @@ module nsy_llr_cmp_wrap
   always_comb begin
     sup_llr_ctl = '0;
     sup_llr_ctl.flush = ctl_flush;
-    sup_llr_ctl.erase = ctl_erase;
+    sup_llr_ctl.unlock = ctl_unlock;
   end
 
   assign sts_snr = llr_sup_sts.snr;

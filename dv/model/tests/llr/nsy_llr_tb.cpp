@@ -36,8 +36,12 @@ class TagSource {
  public:
   explicit TagSource(const SourceConfig& cfg) : cfg_(cfg) {}
 
+  // converter-beat tag of beat n, a stride that wraps within the longer cases
+  static uint16_t tag_of(uint64_t n) { return static_cast<uint16_t>(n * 17); }
+
   void fill(nsy_cmp::Random& random, FrmBeat& out) {
     out = FrmBeat{};
+    out.sym.side.tag = tag_of(filled_++);
     const bool qpsk = mode_qpsk(cfg_.mode);
     const bool dual = mode_dp(cfg_.mode);
     for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
@@ -117,6 +121,7 @@ class TagSource {
   int64_t pos_ = 900;
   uint32_t frame_ = 5;
   unsigned idle_ = 0;
+  uint64_t filled_ = 0;
 };
 
 struct Case {
@@ -132,13 +137,39 @@ struct Case {
   bool expect_drop = false;
   uint64_t stall_from = UINT64_MAX;
   uint64_t stall_to = 0;
-  // sup_llr_ctl.erase for the cycle, given the beats accepted so far
-  std::function<bool(uint64_t produced, nsy_cmp::Random&)> erase = nullptr;
+  // sup_llr_ctl.unlock for the cycle, given the beats accepted so far
+  std::function<Fade(uint64_t produced, nsy_cmp::Random&)> unlock = nullptr;
 };
 
 std::string beat_text(const LlrBeat& beat) {
   return "start " + std::to_string(beat.cw_start) + " last " + std::to_string(beat.last) + " erasure " +
          std::to_string(beat.erasure) + " fnum " + std::to_string(beat.fnum);
+}
+
+// unlock windows that open, end, reopen and close at random, with edges up to 12 beats
+// behind the next beat, as nsy_sup reports them after a dwell. The events draw from their
+// own generator and the case stream takes one draw per cycle, as the erase level before
+// them did, so the gaps and the ready pattern of the case stay as they were.
+std::function<Fade(uint64_t, nsy_cmp::Random&)> random_windows(uint64_t seed) {
+  return [window = Fade{}, own = nsy_cmp::Random(seed)](uint64_t produced, nsy_cmp::Random& random) mutable {
+    if (random.range(0, 19) != 0) return window;
+    const uint16_t recent =
+        static_cast<uint16_t>(TagSource::tag_of(produced) - 17 * own.range(0, 12) + own.range(0, 16));
+    if (!window.active) {
+      window.active = true;
+      window.ended = false;
+      window.onset = recent;
+    } else if (!window.ended) {
+      window.ended = true;
+      window.finish = recent;
+    } else if (own.range(0, 1) == 0) {
+      window.ended = false;
+    } else {
+      window.active = false;
+      window.ended = false;
+    }
+    return window;
+  };
 }
 
 struct Result {
@@ -206,7 +237,7 @@ Result run_case(const Case& test) {
   FrmBeat beat;
   bool have_beat = false;
   bool flush_q = false;
-  bool erase_q = false;
+  Fade unlock_q;
   const uint64_t drain_cycles = 4000;
 
   while (drain < drain_cycles) {
@@ -219,9 +250,9 @@ Result run_case(const Case& test) {
       source.fill(random, beat);
       have_beat = true;
     }
-    const bool erase = test.erase ? test.erase(produced, random) : false;
+    const Fade unlock = test.unlock ? test.unlock(produced, random) : Fade{};
     dut->ctl_flush = flush;
-    dut->ctl_erase = erase;
+    to_port(unlock, dut->ctl_unlock);
     dut->fsy_llr_valid = valid;
     to_port(beat, dut->fsy_llr_beat);
     dut->m_axis_tready = ready;
@@ -279,6 +310,19 @@ Result run_case(const Case& test) {
         std::deque<Codeword>& reference = model.codewords();
         uint64_t skip = 0;
         while (skip < reference.size() && !(reference[skip] == current)) ++skip;
+        // codewords wholly erased within one frame are equal, so among equal ones the one
+        // that the FIFO model expects is taken
+        while (!exact_ids.empty() && fifo.dropped(exact_ids.front())) {
+          exact_ids.pop_front();
+          ++predicted_drops;
+        }
+        if (skip < reference.size() && !exact_ids.empty()) {
+          for (uint64_t k = skip + 1; k < reference.size(); ++k) {
+            if (model.codeword_ids()[k] != exact_ids.front()) continue;
+            if (reference[k] == current) skip = k;
+            break;
+          }
+        }
         if (skip == reference.size()) {
           std::string detail = "no match";
           if (!reference.empty()) {
@@ -330,7 +374,7 @@ Result run_case(const Case& test) {
       placed = true;
     }
     if (valid && !flush_q) {
-      model.step(beat, test.source.mode, test.cfg, erase_q);
+      model.step(beat, test.source.mode, test.cfg, unlock_q);
       placed = true;
       have_beat = false;
       ++produced;
@@ -357,7 +401,7 @@ Result run_case(const Case& test) {
     dut->eval();
     context.timeInc(1);
     flush_q = flush;
-    erase_q = erase;
+    unlock_q = unlock;
     ++cycle;
   }
 
@@ -437,7 +481,7 @@ int main(int argc, char** argv) {
     c.cfg.pilot_spacing = c.source.pilot_spacing;
     const double ready_share = 0.25 + 0.1 * round;
     c.ready = [ready_share](uint64_t, nsy_cmp::Random& random) { return random.uniform() < ready_share; };
-    c.erase = [](uint64_t, nsy_cmp::Random& random) { return random.range(0, 19) == 0; };
+    c.unlock = random_windows(c.seed ^ 0x77);
     cases.push_back(c);
   }
   // slips over the frame end, SP-BPSK with F = 1,024 and SP-QPSK with F = 1,027 and pilots
@@ -455,14 +499,28 @@ int main(int argc, char** argv) {
     c.expect_no_drop = true;
     cases.push_back(c);
   }
-  // erase control over the first frame and 15 beats of the third
+  // an unlock window over the start, and one over 15 beats of the third frame that comes
+  // 5 beats late and ends 3 beats late
   {
-    Case c{"erase_control", 605, 3000, 0.1, {}, {}, nullptr};
+    Case c{"unlock_window", 605, 3000, 0.1, {}, {}, nullptr};
     c.source.mode = Mode::sp_bpsk;
     c.source.frame_len = 1024;
     c.cfg.n_cw = 256;
     c.ready = [](uint64_t, nsy_cmp::Random&) { return true; };
-    c.erase = [](uint64_t produced, nsy_cmp::Random&) { return produced < 16 || (produced >= 150 && produced < 165); };
+    c.unlock = [](uint64_t produced, nsy_cmp::Random&) {
+      Fade window;
+      if (produced < 19) {
+        window.active = true;
+        window.ended = produced >= 16;
+        window.finish = TagSource::tag_of(16);
+      } else if (produced >= 155 && produced < 200) {
+        window.active = true;
+        window.onset = TagSource::tag_of(150);
+        window.ended = produced >= 168;
+        window.finish = TagSource::tag_of(165);
+      }
+      return window;
+    };
     c.expect_no_drop = true;
     cases.push_back(c);
   }
