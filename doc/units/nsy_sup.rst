@@ -466,91 +466,126 @@ Flag       Status and the beat it describes                   Age A (ticks)
 =========  =================================================  ===============
 timing     ``ted_power``, window w, at nsy_tr input beat       22
            w + 19
-CMA        ``dispersion``, nsy_eq input beat j, updated with   19 + 9 S/2
+CMA        ``dispersion``, nsy_eq input beat j, updated with   22 + 9 S/2
            beat j + 9
-frequency  ``variance``, nsy_cfe window closed at beat c,      19 + 20 S/2
+frequency  ``variance``, nsy_cfe window closed at beat c,      22 + 20 S/2
            updated 14 beats later
-VV         ``vv_mag``, symbol 0 of the nsy_cpe output beat     19 + 49 S/2
+VV         ``vv_mag``, symbol 0 of the nsy_cpe output beat     22 + 49 S/2
 =========  =================================================  ===============
 
+The tables give 19 ticks from the DDC-output beat to the nsy_eq input. The
+base of 22 ticks for CMA, frequency and VV adds the registers between the
+units, which the tables leave out. It was measured as the lag of the
+nsy_cpe output beat behind the newest tick in ``test-top-unlock-align``,
+89 to 93 ticks (mean 92.3) at S = 2.88, where the tables give 89.6. The
+timing age was not measured.
+
 nsy_sup forms A from ``tr.step_recip`` (S x 2^16) as
-a + ((b x ``step_recip`` + 2^16) >> 17) for the table entry a + b S/2, with
-``step_recip`` taken in the clock that uses it. One tick spans 2^n
-converter beats, n = ``dec_log2``, so a tick whose DDC-output beat has tag t
-describes the symbols of tag t - A x 2^n (modulo 2^16).
+a + ((b x ``step_recip`` + 2^16) >> 17) for the table entry a + b S/2. One
+tick spans 2^n converter beats, n = min(``dec_log2``, 6), so a tick whose
+DDC-output beat (``ddc_sup_sts.beat_tag``) has tag t0 describes the symbols
+of tag t0 - A x 2^n (modulo 2^16).
 
 Each of the four flags keeps an edge tag. A flag changes on the last tick of
 a run of ``unlock_dwell`` ticks (clearing) or ``lock_dwell`` ticks (setting)
 whose condition differs from the flag, as in the lock detectors above. The
-edge tag is then t - A x 2^n, with t the tag of the first tick of that run,
-so a dwell of 0 or 1 takes the tag of the changing tick itself. The dwell
-therefore delays the decision but not the edge. Ticks on which the flags are
-frozen change neither a run nor an edge tag. The edge tag is registered with
-its flag.
+edge tag is then t0 - A x 2^n, with t0 the tag of the first tick of that
+run, so a dwell of 0 or 1 takes the tag of the changing tick itself. The
+dwell therefore delays the decision but not the edge. A tick on which the
+flags are frozen changes neither a flag nor a dwell count, but its tag
+becomes the first tag of the run, so a run that spans a fade or its guard
+takes its edge from the last frozen tick and no edge is older than the
+fade. The edge tag is registered with its flag, and edge tags are cleared
+with the flags.
 
 The window is updated in every clock k from the flags and edge tags of clock
 k and shown from clock k + 1. A flag *falls* in clock k when it is clear in
-clock k and was set in clock k - 1, and *rises* when the reverse holds. In
-order of precedence:
+clock k and was set in clock k - 1, and *rises* when the reverse holds. An
+edge tag e comes before a tag x when (x - e) modulo 2^16 is in [1, 2^15].
+t is the tag of the newest tick whose flag update is complete. The onset is
+kept inside the tag range as for fades: o(k) is t - 16,384 while the window
+has not ended since rule 1 last applied, and also when t is 24,576 to 32,767
+tags after ``onset``. Otherwise o(k) is ``onset``. The first of these rules
+that applies is taken:
 
 1. If the state register held ``SUP_IDLE`` in clock k - 1, the window becomes
-   open with ``onset`` 0 and ``finish`` 0. Tags restart from 0 with the
-   flush, so every symbol after it is inside until the flags are set.
-2. If any of the four flags is clear and the window is open, a falling flag
-   whose edge tag comes before ``onset`` (``onset`` minus the edge tag taken
-   modulo 2^16 is in [1, 2^15)) moves ``onset`` back to that edge tag. Of
-   several falling flags the earliest tag is taken. ``finish`` keeps the
-   latest edge tag of the flags that rose while the window was open.
-3. If any of the four flags is clear and the window is not open, the window
-   opens. ``active`` is set, ``ended`` cleared, and ``onset`` becomes the
-   earliest edge tag of the falling flags, unless the window was still held
-   after an end (``active`` and ``ended`` set), when ``onset`` keeps its value
-   as for a reopened fade. ``finish`` takes the new edge tag.
+   open with ``onset`` and ``finish`` at t - 16,384. Until the window ends,
+   rule 2 keeps the onset 16,384 tags behind the newest tick, which covers
+   every beat in flight whether or not the tags restart with the flush.
+2. If any of the four flags is clear and the window is open, ``onset``
+   becomes the earliest edge tag of the falling flags if that comes before
+   ``onset``, and o(k) otherwise. ``finish`` becomes the latest of its value
+   and the edge tags of the rising flags, or the new ``onset`` if that is
+   later, so ``finish`` never comes before ``onset``.
+3. If any of the four flags is clear and the window is not open, ``active``
+   is set and ``ended`` cleared. If ``active`` was clear, ``onset`` and
+   ``finish`` both become the earliest edge tag of the falling flags. If the
+   window was still held after an end, ``onset`` becomes the earlier of its
+   value and that edge tag, as in rule 2, and ``finish`` becomes the new
+   ``onset``.
 4. If none of the four flags is clear and the window is open, ``ended`` is
    set and ``finish`` becomes the latest of its value and the edge tags of
    the rising flags.
-5. Otherwise, while the window is open and the newest tick tag t is
-   24,576 to 32,767 tags after ``onset``, ``onset`` becomes t - 16,384. An
-   ended window is closed (``active`` and ``ended`` cleared) once t is
-   H = 2^(8 + min(n, 6)) to 2^15 - 1 tags after ``finish``, the hold of the
-   fade window.
+5. If the window is held after an end and t is H = 2^(8 + min(n, 6)) to
+   2^15 - 1 tags after ``finish``, the window is closed (``active`` and
+   ``ended`` cleared). H is the hold of the fade window.
+6. If the window is held after an end, ``onset`` becomes o(k), and
+   ``finish`` becomes o(k) if it would otherwise come before it.
 
-Here t is the tag of the newest tick whose flag update is complete, cleared
-with the flags while the state register holds ``SUP_IDLE``. A window that
-stays open for long keeps its onset within the tag range by rule 5, since
-rules 2 and 3 move the onset only to edges that are at most a few hundred
-ticks old.
+The age A x 2^n and H are registered from ``step_recip`` and ``dec_log2``
+of the clock before the one that uses them. A window that stays open for long keeps
+its onset within the tag range by rule 2, since rules 2 and 3 move the onset
+only to edges that are at most a few hundred ticks old.
 
 The window is open in exactly the clocks in which a flag of bits 1 to 4 was
 clear in the clock before, and in reset, so its open state is the erase level
 of earlier releases and changes at the same time. Only its edges are new.
 
 Fades and the unlock window are independent, and nsy_llr erases a symbol
-inside either. The flags and the edge tags are frozen during a fade and its
-guard, so a window that is open when a fade starts stays open through it with
-its onset, and no window opens or ends on faded status.
+inside either. The flags are frozen during a fade and its guard, so a window
+that is open when a fade starts stays open through it with its onset, and no
+window opens or ends on faded status. The guard also hides the status of the
+first symbols after the fade. A loop that does not relock after a fade is
+seen only from the first tick after the guard, so its window opens at that
+tick less the age, about 256 - A ticks after the end decision (166 ticks or
+920 symbols for VV at S = 2.88). The symbols between the fade's ``finish``
+and that edge keep their LLRs.
 
 The edges land on the symbols that the flags describe only if the window
 reaches nsy_llr before them. A symbol of the DDC-output beat of tick c
-reaches the nsy_llr input about 19 + 57 S/2 ticks after tick c, which is
-M = 57 S/2 - 3 ticks after the timing status of that beat is sampled and
-M = 4 S ticks after its VV status. The change of a flag is decided d - 1
+reaches the nsy_llr input about 22 + 57 S/2 ticks after tick c. The margin
+M of a flag is that latency less its age: 57 S/2 (timing), 24 S (CMA),
+37 S/2 (frequency) and 4 S (VV) ticks. The change of a flag is decided d - 1
 ticks after the edge tick (d the dwell) and reaches nsy_llr 5 clocks later.
 When (d - 1) ticks plus 5 clocks exceed M, the symbols of the excess still
 pass with the old decision, that is with LLRs after an onset and as erasures
-after an end. At the reset dwells (``lock_dwell`` 16, ``unlock_dwell`` 64)
-the timing window is aligned at S = 2.88 (M = 79) and the VV window misses
-up to 60 ticks at the onset and 12 ticks at the end at S = 2 and D = 1. The VV window
-is aligned at both edges with both dwells at most 4 at every S.
+after an end. At D = 1 a tick can come in every clock, and the misses at the
+reset dwells (``unlock_dwell`` 64 at the onset, ``lock_dwell`` 16 at the end)
+are, in ticks:
+
+=========  ==============  ==============  ==============
+Flag       S = 2           S = 2.88        S = 4
+=========  ==============  ==============  ==============
+timing     11 and 0        0 and 0         0 and 0
+CMA        20 and 0        0 and 0         0 and 0
+frequency  31 and 0        15 and 0        0 and 0
+VV         60 and 12       57 and 9        52 and 4
+=========  ==============  ==============  ==============
+
+With the two ticks of lag variation below as slack, the VV window is
+aligned at both edges with both dwells at most 4 from S = 2.5 and at most 2
+at S = 2.
 
 Where it is aligned, the window erases whole symbol beats, tested by the tag
-of symbol 0, and its edges are placed to one tick. The ages are counted from
-the latency tables of the unit chapters and leave out single register stages
-at the unit boundaries, which can add up to two ticks. An edge therefore lies
+of symbol 0, and its edges are placed to one tick. The ages are fixed, while
+the lag of a beat behind the newest tick varies with the gaps of the
+converter input by up to two ticks either way. An edge therefore lies
 within 8 + 48/S symbols (at most 32) of the first symbol whose status failed
-or passed. The ages count pipeline stages only. ``ted_power``, the dispersion and the variance are smoothed,
-which delays their response to a change of the symbols by their own time
-constants, and that delay is not taken off. The VV magnitude is a window
+or passed. The ages count pipeline stages only. ``ted_power``, the
+dispersion and the variance are smoothed, which delays their response to a
+change of the symbols by their own time constants, and that delay is not
+taken off. The frequency age is counted from the close of the nsy_cfe
+window, so its edges can lag by up to one window length in addition. The VV magnitude is a window
 centred on its symbol and has no such delay.
 
 Acquisition budget
