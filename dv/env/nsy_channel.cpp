@@ -233,6 +233,9 @@ RxSample Channel::next_sample() {
                    cfg_.carrier_phase - lo_phase_;
   for (const PhaseJump& jump : cfg_.phase_jumps)
     if (time >= jump.start_s) carrier += jump.radians;
+  for (const FreqBurst& burst : cfg_.freq_bursts)
+    if (time >= burst.start_s)
+      carrier += 2.0 * M_PI * burst.hz * (std::min(time, burst.start_s + burst.length_s) - burst.start_s);
   std::complex<double> beat_note = std::polar(1.0, carrier);
   for (int p = 0; p < 2; ++p) {
     out.clean[p] = rx[p] * beat_note;

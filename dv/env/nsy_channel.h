@@ -44,6 +44,13 @@ struct PhaseJump {
   double radians;
 };
 
+// carrier frequency offset added over a time window, the phase continuous at both ends
+struct FreqBurst {
+  double start_s;
+  double length_s;
+  double hz;
+};
+
 struct ChannelConfig {
   double symbol_rate = 2.5e9;
   // transmit symbol clock against nominal, and the transmit symbol index at the first sample
@@ -68,6 +75,7 @@ struct ChannelConfig {
   double esn0_db = std::numeric_limits<double>::infinity();
   std::vector<Fade> fades;
   std::vector<PhaseJump> phase_jumps;
+  std::vector<FreqBurst> freq_bursts;
   // converter RMS in LSB, averaged over the four lanes
   double rms_lsb = 32.0;
   uint64_t seed = 1;
@@ -107,6 +115,7 @@ class Channel {
   // events added while running, in channel time
   void add_fade(const Fade& fade) { cfg_.fades.push_back(fade); }
   void add_phase_jump(const PhaseJump& jump) { cfg_.phase_jumps.push_back(jump); }
+  void add_freq_burst(const FreqBurst& burst) { cfg_.freq_bursts.push_back(burst); }
   double time() const { return static_cast<double>(sample_) / kConverterRate; }
   double symbol_rate() const { return tx_rate_; }
 

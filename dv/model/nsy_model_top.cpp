@@ -265,7 +265,7 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     }
   }
 
-  if (have[top_llr] && !flush[top_llr]) llr_.step(llr_in, input_q_.mode, input_q_.llr_cfg, input_q_.llr_erase);
+  if (have[top_llr] && !flush[top_llr]) llr_.step(llr_in, input_q_.mode, input_q_.llr_cfg, input_q_.llr_unlock);
   input_q_ = controls;
   ++cycle_;
 }

@@ -59,7 +59,7 @@ struct TopControls {
   FsyCtl fsy_ctl;
   LlrCfg llr_cfg;
   bool llr_flush = false;
-  bool llr_erase = false;
+  Fade llr_unlock;
 };
 
 // The unit models chained as in nsy_top. A unit steps in the cycles in which the

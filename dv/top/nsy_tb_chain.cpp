@@ -328,6 +328,8 @@ class Chain {
     watch_early_ = early;
   }
   long marks_due() const { return marks_due_; }
+  // receive time of the converter beat with this tag, negative if none was seen
+  double tag_time(uint16_t tag) const { return tag_time_[tag]; }
   long marks_missed() const { return marks_missed_; }
   long marks_stray() const { return marks_stray_; }
 
@@ -1602,6 +1604,197 @@ int run_jump(uint64_t seed, nsy_env::Mode mode, double radians) {
     score.check(chain.tracking(), "still in SUP_TRACK");
     // a codeword that holds symbols between the jump and its correction is not a misframe
     common_finish(score, tally, bench, chain, from, jump, corrected);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}
+
+// A carrier frequency burst of Rs/16 over 256 symbols in tracking turns the squared symbols
+// of each VV window by four full turns, so the VV flag clears. Each span in which the flag
+// is clear gives a window from the tags of the first ticks of its two dwell runs less the VV
+// age of the nsy_sup chapter, and the erased LLRs must be the symbols that the channel sent
+// in those converter beats. The burst adds 16 whole turns and leaves no phase step.
+int run_unlock_align(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  // the reset gains, with the carrier loop in its tracking gear before the burst
+  ChainSetup setup;
+  setup.seed = seed;
+  setup.pilots_on = true;
+  setup.pilot_spacing = 64;
+  overrides(setup);
+  const double rs = setup.symbol_rate;
+  const double sps = nsy_env::kConverterRate / rs / static_cast<double>(1u << setup.dec_log2);
+  // edge bound of the nsy_sup chapter, one symbol beat, one tick and two ticks of lag
+  const double bound = 8.0 + 48.0 / sps;
+  const unsigned dwell = 4;
+  // VV age of the nsy_sup chapter from TR_STEP_RECIP as program() writes it
+  const uint64_t step = static_cast<uint64_t>(std::llround(4294967296.0 / sps));
+  const uint64_t recip = static_cast<uint64_t>(std::llround(281474976710656.0 / static_cast<double>(step)));
+  const unsigned age = 22 + static_cast<unsigned>((49 * recip + (1u << 16)) >> 17);
+  const uint16_t age_tags = static_cast<uint16_t>(age << setup.dec_log2);
+  std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, pilots at %u, carrier burst of Rs/16 over 256 symbols in "
+              "tracking, lock and unlock dwells of %u ticks, VV age %u ticks, edge bound %.1f symbols\n",
+              setup.esn0_db, setup.pilot_spacing, dwell, age, bound);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    acquire(chain, bench, score, 80000, 2);
+    chain.run_until([&] { return chain.carrier_gear(); }, 40000);
+    score.check(chain.carrier_gear() && chain.tracking(), "carrier loop in its tracking gear in SUP_TRACK");
+    const uint32_t lock = (dwell << NSY_SUP_LOCK_LOCK_DWELL_SHIFT) | (dwell << NSY_SUP_LOCK_UNLOCK_DWELL_SHIFT) |
+                          (NSY_SUP_LOCK_RESET & NSY_SUP_LOCK_LOSS_MASK_MASK);
+    score.check(bench.apb().write(NSY_SUP_LOCK_OFFSET, lock), "SUP_LOCK written with dwells of 4 ticks");
+    bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_MASK);
+
+    // Ticks with their clocks, and the spans of a clear VV flag as tag pairs. The flag that
+    // sup_csr_sts shows in clock k was decided by the tick of clock k - 4, which closed a
+    // run of dwell ticks, so the run began dwell - 1 ticks before it. The lag of the nsy_cpe
+    // output beat behind the newest tick is reported as the pipeline age of the VV status.
+    struct Tick {
+      uint64_t clock;
+      uint16_t tag;
+    };
+    std::vector<Tick> ticks;
+    std::vector<std::pair<uint16_t, uint16_t>> spans;
+    bool vv_set = true;
+    bool open = false;
+    bool lost_tick = false;
+    uint16_t onset = 0;
+    double lag_sum = 0.0;
+    long lag_count = 0;
+    long lag_min = 1 << 16;
+    long lag_max = 0;
+    Vnsy_top& top_ = bench.top();
+    chain.set_cycle_hook([&] {
+      const uint64_t clock = bench.cycle();
+      if (PROBE(power_valid)) ticks.push_back({clock, static_cast<uint16_t>(PROBE(power_tag))});
+      if (PROBE(cpe_valid) && !ticks.empty()) {
+        const SymBeat beat = from_port<SymBeat>(PROBE(cpe_beat));
+        const long lag = static_cast<uint16_t>(ticks.back().tag - beat.side.tag) >> setup.dec_log2;
+        lag_sum += lag;
+        ++lag_count;
+        lag_min = std::min(lag_min, lag);
+        lag_max = std::max(lag_max, lag);
+      }
+      const bool now = PROBE(sup_locks) & 0x10u;
+      if (now == vv_set) return;
+      vv_set = now;
+      std::size_t decided = ticks.size();
+      while (decided > 0 && ticks[decided - 1].clock > clock - 4) --decided;
+      if (decided < dwell || ticks[decided - 1].clock != clock - 4) {
+        lost_tick = true;
+        return;
+      }
+      const uint16_t edge = static_cast<uint16_t>(ticks[decided - dwell].tag - age_tags);
+      if (!now) {
+        onset = edge;
+        open = true;
+      } else if (open) {
+        spans.push_back({onset, edge});
+        open = false;
+      }
+    });
+
+    // the burst from payload position 300 of the frame three frames ahead
+    nsy_env::Channel& channel = chain.channel();
+    const double from = channel.time();
+    const uint32_t frame = frame_at(chain, from) + 3;
+    const double span = 256.0;
+    const double length = span / rs;
+    const double burst = channel.symbol_time(static_cast<double>(frame) * setup.frame_len + 300.0 - 0.5);
+    channel.add_freq_burst({burst, length, rs / 16.0});
+    const double until = channel.symbol_time(static_cast<double>(frame + 5) * setup.frame_len);
+    run_to_time(chain, until + 2e-6);
+    if (open) spans.push_back({onset, onset});
+
+    // the windows in channel time, from the receive times of their converter beats
+    struct Window {
+      double from;
+      double to;
+    };
+    std::vector<Window> windows;
+    bool unseen = false;
+    for (const auto& pair : spans) {
+      const double on = chain.tag_time(pair.first);
+      const double off = pair.second == pair.first ? until : chain.tag_time(pair.second);
+      if (on < 0.0 || off < 0.0) unseen = true;
+      else windows.push_back({on, off});
+    }
+    char text[200];
+    std::printf("     nsy_cpe output beat %.1f ticks (%ld to %ld) behind the newest tick over %ld beats\n",
+                lag_count ? lag_sum / lag_count : 0.0, lag_min, lag_max, lag_count);
+    for (const Window& window : windows)
+      std::printf("     VV flag clear over symbols %+.1f to %+.1f of the burst start\n", (window.from - burst) * rs,
+                  (window.to - burst) * rs);
+    score.check(!lost_tick && !unseen, "every VV flag change traced to its tick and its tags to the channel");
+    score.check(!windows.empty(), "the VV flag cleared during the burst");
+
+    // LLRs inside a window by more than the bound must be zero, runs of zero LLRs must lie
+    // within a window widened by the bound, and the first window must open at the burst
+    const double margin = bound / rs;
+    long inside = 0;
+    long kept = 0;
+    long stray = 0;
+    double stray_at = 0.0;
+    int run = 0;
+    Counts before;
+    std::vector<double> first_zero(windows.size(), 1e9);
+    std::vector<double> last_zero(windows.size(), -1e9);
+    each_llr(chain, [&](double t, int llr, int bit) {
+      if (t < from || t >= until) return;
+      run = llr == 0 ? run + 1 : 0;
+      bool near = false;
+      for (std::size_t i = 0; i < windows.size(); ++i) {
+        if (t >= windows[i].from + margin && t < windows[i].to - margin) {
+          ++inside;
+          if (llr != 0) ++kept;
+        }
+        if (t >= windows[i].from - margin && t < windows[i].to + margin) {
+          near = true;
+          if (llr == 0) {
+            first_zero[i] = std::min(first_zero[i], t);
+            last_zero[i] = std::max(last_zero[i], t);
+          }
+        }
+      }
+      if (!near && run == kErasedRun) {
+        if (stray++ == 0) stray_at = t;
+      }
+      if (t < burst - margin && !near) count(before, llr, bit);
+    });
+    // the payload past a frame's last whole codeword and the preamble give no LLRs
+    for (std::size_t i = 0; i < windows.size(); ++i) {
+      if (first_zero[i] > last_zero[i])
+        std::printf("     window %zu: no zero LLR delivered near it\n", i + 1);
+      else
+        std::printf("     window %zu: zero LLRs from %+.1f symbols of its onset to %+.1f symbols of its end\n", i + 1,
+                    (first_zero[i] - windows[i].from) * rs, (last_zero[i] + 1.0 / rs - windows[i].to) * rs);
+    }
+    std::snprintf(text, sizeof(text), "%ld of %ld LLRs inside the windows, %.1f symbols in from each edge, not erased",
+                  kept, inside, bound);
+    score.check(inside > 0 && kept == 0, text);
+    std::snprintf(text, sizeof(text), "%ld runs of zero LLRs outside the windows widened by %.1f symbols (first %+.0f "
+                  "symbols from the burst start)", stray, bound, (stray_at - burst) * rs);
+    score.check(stray == 0, text);
+    if (!windows.empty()) {
+      std::snprintf(text, sizeof(text), "first window opens %+.1f symbols from the burst start, bound %.1f",
+                    (windows.front().from - burst) * rs, bound);
+      score.check(std::abs(windows.front().from - burst) * rs <= bound, text);
+      std::snprintf(text, sizeof(text), "first window ends %+.1f symbols from the burst end, bound %.1f",
+                    (windows.front().to - burst - length) * rs, bound);
+      score.check(std::abs(windows.front().to - burst - length) * rs <= bound, text);
+    }
+    check_ber(score, before, 1e-3, 1024, "tracking before the burst");
+    const uint32_t irq = read_reg(chain, NSY_IRQ_STATUS_OFFSET);
+    std::snprintf(text, sizeof(text), "IRQ_STATUS 0x%03x has no LOSS", irq);
+    score.check(!(irq & NSY_IRQ_STATUS_LOSS_MASK), text);
+    score.check(chain.tracking(), "still in SUP_TRACK");
+    common_finish(score, tally, bench, chain, from, burst,
+                  burst + (span + 4.0 * setup.pilot_spacing + 8.0 + 12.0 * 8.0) / rs);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
   score.passed += tally.passed();

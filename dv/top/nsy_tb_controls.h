@@ -121,7 +121,7 @@ inline TopControls probe_controls(const Vnsy_top& top_) {
   c.llr_cfg.pilots_on = PROBE(llr_pilots_on);
   c.llr_cfg.pilot_spacing = PROBE(llr_pilot_spacing);
   c.llr_flush = PROBE(llr_flush);
-  c.llr_erase = PROBE(llr_erase);
+  c.llr_unlock = from_port<Fade>(PROBE(llr_unlock));
   return c;
 }
 

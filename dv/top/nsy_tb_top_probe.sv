@@ -323,14 +323,14 @@ module nsy_tb_top_probe
   logic probe_llr_pilots_on  /*verilator public_flat_rd*/;
   logic [PSPC_W-1:0] probe_llr_pilot_spacing  /*verilator public_flat_rd*/;
   logic probe_llr_flush  /*verilator public_flat_rd*/;
-  logic probe_llr_erase  /*verilator public_flat_rd*/;
+  logic [$bits(fade_t)-1:0] probe_llr_unlock  /*verilator public_flat_rd*/;
 
   assign probe_llr_n_cw          = csr_all_cfg.llr.n_cw;
   assign probe_llr_noise_shift   = csr_all_cfg.llr.noise_shift;
   assign probe_llr_pilots_on     = csr_all_cfg.llr.pilots_on;
   assign probe_llr_pilot_spacing = csr_all_cfg.llr.pilot_spacing;
   assign probe_llr_flush         = sup_llr_ctl.flush;
-  assign probe_llr_erase         = sup_llr_ctl.erase;
+  assign probe_llr_unlock        = sup_llr_ctl.unlock;
 
   // status
   logic [3:0] probe_sup_state  /*verilator public_flat_rd*/;
