@@ -2096,3 +2096,74 @@ numbered F1 onwards.
        D = 1 as the reason. A steep case at D = 64 with the fades after h is
        complete is not built.
      - ``make test-top-fade-doppler-steep`` fails as listed.
+
+Unlock windows
+--------------
+
+The unlock window that ``nsy_sup`` reports to ``nsy_llr`` in converter-beat
+tags, in place of the erase level, was reviewed from the chapter text. The
+rows are numbered U1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - U1
+     - A window held after its end reopens on a flag whose edge comes before
+       the held onset, for example VV (age 93 ticks at S = 2.88) falling
+       after the smoothed timing flag has opened and ended a window. The
+       onset was kept, so about 22 ticks of symbols on which VV failed left
+       with LLRs.
+     - high
+     - A reopen takes the earlier of the held onset and the falling edge, as
+       an open window does.
+     - ``test-sup`` ends a timing window and reopens it within the hold by
+       a VV flag, whose edge becomes the onset. Passes.
+   * - U2
+     - A dwell run that spans a fade kept the tag of its first tick from
+       before the fade. After a fade of 73 to 146 µs at D = 1 the edge was
+       more than 2^15 tags old, the tag test aliased and nothing was erased
+       until the tags wrapped.
+     - high
+     - A tick with the flags frozen makes its own tag the first tag of the
+       run, so a run that spans a fade takes its edge from the last frozen
+       tick.
+     - None. No test runs a dwell across a fade.
+   * - U3
+     - The flags stay frozen for the 256-tick guard after a fade, so a loop
+       that does not relock is seen only after it. For VV at S = 2.88 about
+       920 symbols after the fade end keep their LLRs.
+     - medium
+     - Not fixed. The chapter states the gap and the known issues list it.
+       Freezing by the tag that a status describes is not built.
+     - None.
+   * - U4
+     - Rule 1 set the onset to 0 on the assumption that the tags restart
+       with the flush. A branch that keeps ``nsy_ain`` running through a
+       restart would leave every beat outside the window until the tags
+       wrap.
+     - high on merge
+     - From the flush until the window ends the onset trails 16,384 tags
+       behind the newest tick, which holds whether or not the tags restart.
+     - None with tags that run through a flush. The chain tests restart
+       the tags.
+   * - U5
+     - The chapter gave misses at the reset dwells for timing and VV only,
+       and the VV alignment at dwells of 4 had no slack at S = 2.
+     - low
+     - The chapter gives the misses of every flag at S = 2, 2.88 and 4, and
+       the VV alignment at dwells of at most 4 from S = 2.5 and 2 at S = 2.
+     - ``test-top-unlock-align`` runs dwells of 4 at S = 2.88.
+   * - U6
+     - The edges were verified nowhere.
+     - low
+     - ``test-top-unlock-align`` checks the VV edges against the channel,
+       and ``test-sup`` checks exact VV edges and the reopen. A run across
+       a fade and the trailing onset after a flush have no case (known
+       issues).
+     - ``test-top-unlock-align`` and ``test-sup`` pass.

@@ -578,13 +578,50 @@ Limits and weaknesses
        placement rests on the group delay 6(D - 1) of the nsy_ddc chapter,
        which ``test-top-range-stamps-d64`` confirms to within 0.1 DDC-output
        samples once the stamps settle.
-   * - The ``nsy_llr`` erase level lags the symbols that the lock flags
-       describe
-     - A flag clears after ``unlock_dwell`` ticks and the statuses describe
-       symbols 14 to about 80 ticks ahead of ``nsy_llr``, so symbols taken
-       while a loop was unlocked can still carry LLRs and some taken before a
-       loss are erased. An unlock window reported in converter-beat tags, as
-       for fades, would align the erasure with the data. Not built.
+   * - The unlock window misses its edges when a dwell outlasts the margin
+     - A flag change reaches ``nsy_llr`` (d - 1) ticks plus 5 clocks after
+       the edge tick, and the symbols of that edge reach it M ticks after
+       their status was sampled (4 S ticks for VV). Symbols past the
+       difference keep their LLRs after an onset and are erased after an
+       end. At the reset dwells (64 and 16) the VV window misses 52 to 60
+       ticks at the onset and 4 to 12 at the end, and the frequency window
+       up to 31 ticks at S = 2 (table in the ``nsy_sup`` chapter). Holding
+       the symbols in ``nsy_llr`` for the dwell would close the gap and is
+       not built.
+   * - The smoothed lock statuses lag the ages of their windows
+     - The window ages count pipeline stages only. ``ted_power``, the
+       dispersion and the variance are smoothed, and the frequency status
+       closes once per ``nsy_cfe`` window, so the timing, CMA and frequency
+       windows open and end later than the symbols that changed by their
+       time constants. Only the VV window is measured against the channel
+       (``test-top-unlock-align``).
+   * - A loop that fails to relock after a fade is erased only after the
+       guard
+     - The lock flags stay frozen for 256 ticks after a fade ends, so the
+       window of a loop that does not come back opens at the first tick
+       after the guard less its age, about 920 symbols after the end for VV
+       at 2.5 GBaud. The symbols in between keep their LLRs. Freezing by
+       the tag that a status describes, instead of for a fixed guard, would
+       close this and is not built.
+   * - The VV flag keeps clearing for 3,000 symbols after a carrier burst
+     - In ``test-top-unlock-align`` (reset carrier gains, dwells of 4
+       ticks) a carrier offset of Rs/16 over 256 symbols is followed by 14
+       more short VV windows over the next 3,000 symbols, with the VV
+       magnitude near its threshold (555 against 512) at the end of the
+       run. The erasures follow the flag, but the carrier recovery after
+       such a burst has not been traced.
+   * - Parts of the unlock window are run by no test, and ``cmp-sup``
+       fails
+     - The ``nsy_sup`` model does not form the window yet, so ``cmp-sup``
+       fails in all 12 cases on ``llr.flush`` in clock 0, where it reads
+       the new ``llr_ctl_t`` as flush and an erase level, and the top-level
+       benches compare only the window's open state with the model's erase
+       level. ``test-sup`` checks exact VV edges and a reopen within the
+       hold, and ``test-top-unlock-align`` the VV edges against the
+       channel. A dwell run across a fade, the onset trailing the newest
+       tick after a flush, a window held open past 2^15 tags and the
+       timing, CMA and frequency edges against the channel are run by no
+       test.
    * - The tentative mark of the first frame is not at the output
      - ``frm.tentative`` reaches ``nsy_llr`` but no ``tuser`` bit or register
        carries it, so a falsely detected first frame cannot be told apart.

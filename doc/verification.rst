@@ -120,6 +120,28 @@ Test targets
        between the jump and that point are left out of the misframe check,
        because the symbols of a slip keep their rotation until the
        correction. The QPSK runs use a carrier offset of Rs/16.
+   * - ``test-top-unlock-align``
+     - CI
+     - SP-BPSK at 2.5 GBaud, Es/N0 12 dB, pilots at 64, the reset carrier
+       gains, ``SUP_LOCK`` dwells of 4 ticks written in ``SUP_TRACK``. In the
+       third frame after the carrier loop is seen in its tracking gear, the
+       channel adds a carrier offset of Rs/16 for 256 symbols from payload
+       position 300, which turns the squared symbols of every VV window
+       inside it by four turns and adds 16 whole turns in all. The bench
+       records every tick with its tag and every change of the VV flag in
+       ``sup_csr_sts.locks``. A change shown in clock k was decided by the
+       tick of clock k - 4, and its edge is the tag of the tick ``dwell`` - 1
+       ticks before that, less the VV age of the nsy_sup chapter (93 ticks
+       at S = 2.88). Each span of a clear flag becomes a window in channel
+       time from the receive times of its two edge tags. Every LLR more than
+       the edge bound of the nsy_sup chapter (8 + 48/S symbols, 24.7 at
+       S = 2.88) inside a window must be zero, no run of four or more zero
+       LLRs may lie outside the windows widened by the bound, the first
+       window must open and end within the bound of the burst start and end,
+       the BER before the burst must be below 1e-3, and there must be no
+       LOSS, the sequencer still in ``SUP_TRACK``. The test also reports the
+       lag of the ``nsy_cpe`` output beat behind the newest tick, the
+       pipeline age of the VV status.
    * - ``test-top-sweep-dropout``
      - CI
      - SP-BPSK from cold with the carrier at Rs/5, so that the sweep takes
@@ -477,7 +499,11 @@ The chain bench (``dv/top/nsy_tb_chain.cpp``, every test built on it) runs
 the nsy_sup model (``dv/model/nsy_model_sup.h``) beside the block. The model
 takes the status structs of the units, ``time_in`` and the configuration as
 the block presents them to nsy_sup, and its fade window and ctl outputs drive
-the unit models in place of the design's. The configuration inputs of the unit
+the unit models in place of the design's. The model does not yet form the
+unlock window. Its erase level is compared with the open state of the
+design's window, which the nsy_sup chapter makes equal in every clock, and
+the window edges of the design drive the nsy_llr model. The edges themselves
+are checked only by ``test-top-unlock-align``. The configuration inputs of the unit
 models come from the values nsy_csr presents at the unit ports in the same
 cycle, or in the cycle before for the inputs that a unit registers at its
 boundary (the configuration of nsy_ain, nsy_ddc, nsy_cpe and nsy_fsy, the fade
@@ -1591,6 +1617,23 @@ each on the revision it names, and are kept for their figures.
        unit model comparison. With the model before the update,
        ``test-top-sweep-dropout`` fails at clock 670 on ``sup_dp_fade`` and
        ``test-top-fade-slow`` at clock 292,461 on ``cfe.loop_en``.
+   * - Unlock window in converter-beat tags, each target run alone with
+       ``make <target>``
+     - ``test-llr`` (52 checks), ``cmp-llr`` (84, with random windows whose
+       edges come up to 12 beats late), ``test-sup`` (29,133, with the
+       exact VV edges and the reopen) and ``make lint`` pass.
+       ``test-top-unlock-align`` passes 29 checks: the first window runs
+       from -9.8 to +262.5 symbols of the 256-symbol burst, its zero LLRs
+       from +2.3 symbols of its onset to +2.0 symbols of its end, and the
+       ``nsy_cpe`` output beat lags the newest tick by 89 to 93 ticks. After
+       the burst the VV magnitude stays near its threshold (555 against 512
+       at the end of the run), and the flag clears 14 more times over the
+       next 3,000 symbols. Each of those windows is followed in the same
+       way. The cause was not traced.
+       ``test-top-chain`` (40,064 clocks compared, no wrong decision in
+       67,177 and 66,530), ``test-top-fade`` and ``-fade-pilot`` (41,466
+       each) pass. ``cmp-sup`` fails all 12 cases until its model forms the
+       window (known issues).
 
 .. list-table::
    :header-rows: 1

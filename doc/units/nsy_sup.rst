@@ -1239,8 +1239,14 @@ full sequence                      each step entered in order as the driven
                                    status meets its condition, controls per
                                    state, carrier waiting for both flags,
                                    ``ev_lock``, all lock flags
-unlock window                      not checked by this testbench (see the
-                                   verification chapter)
+unlock window                      in ``SUP_TRACK`` with dwells of 3 and 4,
+                                   the onset and finish of a VV window
+                                   exactly at the tags of the first failing
+                                   and first passing ticks less the VV age,
+                                   the window closed after the hold, then a
+                                   timing window that ends and a VV window
+                                   within the hold that reopens it with the
+                                   earlier VV edge as its onset
 loss of lock                       frame lock dropped in ``SUP_TRACK`` restarts
                                    exactly after ``unlock_dwell`` ticks,
                                    ``loss_count``, a flush of 256 clocks, sweep

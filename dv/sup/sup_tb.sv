@@ -296,6 +296,21 @@ module sup_tb;
     when = change_clock;
   endtask
 
+  // tag of the first tick from the coming edge on, and an age in tags for b symbol beats
+  task automatic next_tick_tag(output logic [TAG_W-1:0] tag);
+    do @(posedge clk); while (!ddc_sts.beat_valid);
+    tag = ddc_sts.beat_tag;
+    @(negedge clk);
+  endtask
+
+  function automatic logic [TAG_W-1:0] age_tags(input int unsigned beats);
+    longint unsigned ticks;
+    int unsigned n;
+    ticks = 22 + ((longint'(beats) * longint'(cfg.tr.step_recip) + 65536) >> 17);
+    n = (cfg.ddc.dec_log2 > 6) ? 6 : int'(cfg.ddc.dec_log2);
+    return TAG_W'(ticks << n);
+  endfunction
+
   task automatic all_unlocked();
     ain_sts.agc_locked = 1'b0;
     tr_sts.ted_power = 16'hFFFF;
@@ -405,6 +420,9 @@ module sup_tb;
     int taken_before;
     int hand_loads;
     longint hand_taken;
+    logic [TAG_W-1:0] edge_a;
+    logic [TAG_W-1:0] edge_b;
+    logic [TAG_W-1:0] edge_c;
 
     rst_n = 1'b0;
     void'($urandom(32'h5eed_50b1));
@@ -678,16 +696,53 @@ module sup_tb;
     check(dd_start_clock >= cfe_rise_clock && cfe_rise_clock > 0, $sformatf(
           "DD-LMS in clock %0d, carrier gear in clock %0d", dd_start_clock, cfe_rise_clock));
 
-    // a VV flag that clears in SUP_TRACK stops DD-LMS with the reset loss mask
+    // a VV flag that clears in SUP_TRACK stops DD-LMS with the reset loss mask, and the
+    // unlock window takes the first failing and first passing ticks less the VV age
+    check(!llr_ctl.unlock.active, "no unlock window in SUP_TRACK");
     cpe_sts.vv_mag = 16'd0;
+    next_tick_tag(edge_a);
     wait_flag_vv(1'b0, 4000, "VV flag cleared in SUP_TRACK");
     @(negedge clk);
     check(sts.state == SUP_TRACK && eq_ctl.dd_en && eq_ctl.dd_wait,
           "CMA tracking while the VV flag is clear, no restart");
+    check(llr_ctl.unlock.active && !llr_ctl.unlock.ended &&
+          llr_ctl.unlock.onset == edge_a - age_tags(49), $sformatf(
+          "unlock window onset 0x%04x, expected 0x%04x", llr_ctl.unlock.onset, edge_a - age_tags(49)));
     cpe_sts.vv_mag = 16'hF000;
+    next_tick_tag(edge_b);
     wait_flag_vv(1'b1, 4000, "VV flag set again");
     @(negedge clk);
     check(sts.state == SUP_TRACK && eq_ctl.dd_en && !eq_ctl.dd_wait, "DD-LMS again with the VV flag");
+    check(llr_ctl.unlock.active && llr_ctl.unlock.ended && llr_ctl.unlock.onset == edge_a - age_tags(49) &&
+          llr_ctl.unlock.finish == edge_b - age_tags(49), $sformatf(
+          "unlock window finish 0x%04x, expected 0x%04x", llr_ctl.unlock.finish, edge_b - age_tags(49)));
+    clocks(300);
+    check(!llr_ctl.unlock.active, "ended unlock window closed after the hold");
+
+    // a timing window that ends, then a VV window within the hold whose edge, older by the
+    // larger age, comes before the held onset and moves it back
+    tr_sts.ted_power = 16'hFFFF;
+    next_tick_tag(edge_a);
+    while (sts.locks[1]) @(negedge clk);
+    tr_sts.ted_power = 16'd0;
+    next_tick_tag(edge_b);
+    while (!sts.locks[1]) @(negedge clk);
+    @(negedge clk);
+    check(llr_ctl.unlock.active && llr_ctl.unlock.ended && llr_ctl.unlock.onset == edge_a - age_tags(0) &&
+          llr_ctl.unlock.finish == edge_b - age_tags(0), $sformatf(
+          "timing window 0x%04x to 0x%04x, expected 0x%04x to 0x%04x", llr_ctl.unlock.onset,
+          llr_ctl.unlock.finish, edge_a - age_tags(0), edge_b - age_tags(0)));
+    cpe_sts.vv_mag = 16'd0;
+    next_tick_tag(edge_c);
+    wait_flag_vv(1'b0, 4000, "VV flag cleared within the hold");
+    @(negedge clk);
+    check(llr_ctl.unlock.active && !llr_ctl.unlock.ended && llr_ctl.unlock.onset == edge_c - age_tags(49) &&
+          llr_ctl.unlock.finish == edge_c - age_tags(49), $sformatf(
+          "reopened window onset 0x%04x, expected the earlier VV edge 0x%04x", llr_ctl.unlock.onset,
+          edge_c - age_tags(49)));
+    cpe_sts.vv_mag = 16'hF000;
+    wait_flag_vv(1'b1, 4000, "VV flag set after the reopened window");
+    @(negedge clk);
 
     // the carrier settle time already spent at carrier lock
     retune();
