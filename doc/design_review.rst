@@ -2123,7 +2123,8 @@ rows are numbered U1 onwards.
      - A reopen takes the earlier of the held onset and the falling edge, as
        an open window does.
      - ``test-sup`` ends a timing window and reopens it within the hold by
-       a VV flag, whose edge becomes the onset. Passes.
+       a VV flag, whose edge becomes the onset. Passes, and fails with the
+       held onset kept in a copy of the RTL.
    * - U2
      - A dwell run that spans a fade kept the tag of its first tick from
        before the fade. After a fade of 73 to 146 µs at D = 1 the edge was
@@ -2133,7 +2134,10 @@ rows are numbered U1 onwards.
      - A tick with the flags frozen makes its own tag the first tag of the
        run, so a run that spans a fade takes its edge from the last frozen
        tick.
-     - None. No test runs a dwell across a fade.
+     - ``test-sup`` runs a VV dwell of 100 ticks across a fade and its
+       guard and checks that the onset is at most the dwell and the age
+       behind the deciding tick. Passes, and fails with the rebase removed
+       in a copy of the RTL (2,152 tags against at most 700).
    * - U3
      - The flags stay frozen for the 256-tick guard after a fade, so a loop
        that does not relock is seen only after it. For VV at S = 2.88 about
@@ -2150,8 +2154,10 @@ rows are numbered U1 onwards.
      - high on merge
      - From the flush until the window ends the onset trails 16,384 tags
        behind the newest tick, which holds whether or not the tags restart.
-     - None with tags that run through a flush. The chain tests restart
-       the tags.
+     - ``test-sup``, whose tags run on through the flush, checks the onset
+       16,384 tags and at most 3 ticks behind the newest tick in
+       ``SUP_AGC`` after a retune. Passes. The chain tests restart the
+       tags.
    * - U5
      - The chapter gave misses at the reset dwells for timing and VV only,
        and the VV alignment at dwells of 4 had no slack at S = 2.
@@ -2163,7 +2169,7 @@ rows are numbered U1 onwards.
      - The edges were verified nowhere.
      - low
      - ``test-top-unlock-align`` checks the VV edges against the channel,
-       and ``test-sup`` checks exact VV edges and the reopen. A run across
-       a fade and the trailing onset after a flush have no case (known
-       issues).
+       and ``test-sup`` checks exact VV edges, the reopen, the trailing
+       onset after a flush and a run across a fade. The other flags are
+       not checked against the channel (known issues).
      - ``test-top-unlock-align`` and ``test-sup`` pass.

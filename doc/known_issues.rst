@@ -616,12 +616,11 @@ Limits and weaknesses
        fails in all 12 cases on ``llr.flush`` in clock 0, where it reads
        the new ``llr_ctl_t`` as flush and an erase level, and the top-level
        benches compare only the window's open state with the model's erase
-       level. ``test-sup`` checks exact VV edges and a reopen within the
-       hold, and ``test-top-unlock-align`` the VV edges against the
-       channel. A dwell run across a fade, the onset trailing the newest
-       tick after a flush, a window held open past 2^15 tags and the
-       timing, CMA and frequency edges against the channel are run by no
-       test.
+       level. ``test-sup`` checks exact VV edges, a reopen within the hold,
+       the onset trailing the newest tick after a flush and a dwell run
+       across a fade, and ``test-top-unlock-align`` the VV edges against
+       the channel. A window held open past 2^15 tags and the timing, CMA
+       and frequency edges against the channel are run by no test.
    * - The tentative mark of the first frame is not at the output
      - ``frm.tentative`` reaches ``nsy_llr`` but no ``tuser`` bit or register
        carries it, so a falsely detected first frame cannot be told apart.

@@ -1620,8 +1620,9 @@ each on the revision it names, and are kept for their figures.
    * - Unlock window in converter-beat tags, each target run alone with
        ``make <target>``
      - ``test-llr`` (52 checks), ``cmp-llr`` (84, with random windows whose
-       edges come up to 12 beats late), ``test-sup`` (29,133, with the
-       exact VV edges and the reopen) and ``make lint`` pass.
+       edges come up to 12 beats late), ``test-sup`` (29,139, with the
+       exact VV edges, the reopen, the trailing onset after a flush and a
+       run across a fade) and ``make lint`` pass.
        ``test-top-unlock-align`` passes 29 checks: the first window runs
        from -9.8 to +262.5 symbols of the 256-symbol burst, its zero LLRs
        from +2.3 symbols of its onset to +2.0 symbols of its end, and the

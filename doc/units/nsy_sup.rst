@@ -511,7 +511,10 @@ that applies is taken:
 1. If the state register held ``SUP_IDLE`` in clock k - 1, the window becomes
    open with ``onset`` and ``finish`` at t - 16,384. Until the window ends,
    rule 2 keeps the onset 16,384 tags behind the newest tick, which covers
-   every beat in flight whether or not the tags restart with the flush.
+   every beat in flight whether or not the tags restart with the flush. No
+   tick completes its flag update while the state register holds
+   ``SUP_IDLE``, so t stands still in the flush and the onset trails by up
+   to 256 more ticks until the first ticks after it are counted.
 2. If any of the four flags is clear and the window is open, ``onset``
    becomes the earliest edge tag of the falling flags if that comes before
    ``onset``, and o(k) otherwise. ``finish`` becomes the latest of its value
@@ -1246,7 +1249,14 @@ unlock window                      in ``SUP_TRACK`` with dwells of 3 and 4,
                                    the window closed after the hold, then a
                                    timing window that ends and a VV window
                                    within the hold that reopens it with the
-                                   earlier VV edge as its onset
+                                   earlier VV edge as its onset, the onset
+                                   16,384 tags and at most 3 ticks behind
+                                   the newest tick in ``SUP_AGC`` after a
+                                   retune, and a VV run of 20 ticks that
+                                   spans a fade and its guard at an
+                                   ``unlock_dwell`` of 100, whose onset is
+                                   at most the dwell and the age behind the
+                                   deciding tick
 loss of lock                       frame lock dropped in ``SUP_TRACK`` restarts
                                    exactly after ``unlock_dwell`` ticks,
                                    ``loss_count``, a flush of 256 clocks, sweep

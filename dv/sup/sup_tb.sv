@@ -748,6 +748,12 @@ module sup_tb;
     retune();
     all_unlocked();
     wait_state(SUP_AGC, 2000, "AGC with a long carrier step");
+    clocks(10);
+    check(llr_ctl.unlock.active && !llr_ctl.unlock.ended &&
+          16'(ddc_sts.beat_tag - llr_ctl.unlock.onset) >= 16'd16384 &&
+          16'(ddc_sts.beat_tag - llr_ctl.unlock.onset) <= 16'd16384 + 16'(tag_step * 3), $sformatf(
+          "unlock onset %0d tags behind the newest tick after a flush, expected 16,384 and up to 3 ticks",
+          16'(ddc_sts.beat_tag - llr_ctl.unlock.onset)));
     ain_sts.agc_locked = 1'b1;
     if (cfg.sup.sweep_en) begin
       wait_state(SUP_SWEEP, 200, "sweep with a long carrier step");
@@ -904,6 +910,31 @@ module sup_tb;
         "window closed %0d tags after its finish, expected 1024 behind 4 beats",
         16'(ddc_sts.beat_tag - first_tag)
         ));
+
+    // a VV dwell run that spans a fade and its guard takes its edge from the last frozen
+    // tick, so the onset is at most one dwell and the age behind the deciding tick
+    wait_state(SUP_TRACK, 20, "tracking before the fade inside a VV run");
+    clocks(600);
+    cfg.sup.unlock_dwell = 8'd100;
+    cpe_sts.vv_mag = 16'd0;
+    clocks(40);
+    check(sts.locks[4], "VV flag still set 20 ticks into its run");
+    while (!ddc_sts.beat_valid) @(negedge clk);
+    power_level = 24'd1000;
+    while (!fade.active || fade.ended) @(negedge clk);
+    clocks(200);
+    power_level = 24'd400_000;
+    while (!fade.ended) @(negedge clk);
+    wait_flag_vv(1'b0, 4000, "VV flag cleared after the fade and its guard");
+    check(llr_ctl.unlock.active && !llr_ctl.unlock.ended &&
+          16'(ddc_sts.beat_tag - llr_ctl.unlock.onset) <= age_tags(49) + 16'(tag_step * 104), $sformatf(
+          "unlock onset %0d tags behind the newest tick after a run across a fade, at most %0d",
+          16'(ddc_sts.beat_tag - llr_ctl.unlock.onset), age_tags(49) + 16'(tag_step * 104)));
+    cpe_sts.vv_mag = 16'hF000;
+    cfg.sup.unlock_dwell = 8'd3;
+    wait_flag_vv(1'b1, 4000, "VV flag set after the run across a fade");
+    while (fade.active) @(negedge clk);
+    clocks(600);
 
     // a fade after the close opens its own window
     while (!ddc_sts.beat_valid) @(negedge clk);
