@@ -278,6 +278,7 @@ module nsy_sup_lock
   logic [LOCK_VV:LOCK_TIMING] rising;
   logic any_falling;
   logic any_rising;
+  logic fall_earlier;
   logic [TAG_W-1:0] earliest_fall;
   logic [TAG_W-1:0] latest_rise;
   logic [TAG_W-1:0] onset_moved;
@@ -314,16 +315,13 @@ module nsy_sup_lock
     end
   end
 
-  // onset kept in the tag range, trailing the newest tick from a flush until the window ends,
-  // because the tags may or may not restart with the flush; finish never before onset
+  // onset kept in the tag range, and trailing the newest tick from a flush until the window
+  // ends because the tags may or may not restart with the flush
   assign onset_trail = newest_tag_q - TAG_QUARTER;
   assign onset_moved = (since_idle_q || onset_age[TAG_W-1:TAG_W-3] == 3'b011) ? onset_trail : unlock_q.onset;
-  assign onset_reopen = (any_falling && !tag_after(
-      earliest_fall, unlock_q.onset
-  )) ? earliest_fall : unlock_q.onset;
-  assign onset_next = (any_falling && !tag_after(
-      earliest_fall, unlock_q.onset
-  )) ? earliest_fall : onset_moved;
+  assign fall_earlier = any_falling && !tag_after(earliest_fall, unlock_q.onset);
+  assign onset_reopen = fall_earlier ? earliest_fall : unlock_q.onset;
+  assign onset_next = fall_earlier ? earliest_fall : onset_moved;
   assign finish_seen = (any_rising && tag_after(
       latest_rise, unlock_q.finish
   )) ? latest_rise : unlock_q.finish;
@@ -336,6 +334,7 @@ module nsy_sup_lock
       unlock_q <= '{active: 1'b1, onset: onset_trail, ended: 1'b0, finish: onset_trail};
       since_idle_q <= 1'b1;
     end else if (unlocked && window_open) begin
+      // finish is never before onset
       unlock_q.onset  <= onset_next;
       unlock_q.finish <= tag_after(finish_seen, onset_next) ? finish_seen : onset_next;
     end else if (unlocked) begin
