@@ -2141,7 +2141,7 @@ rows are numbered U1 onwards.
    * - U3
      - The flags stay frozen for the 256-tick guard after a fade, so a loop
        that does not relock is seen only after it. For VV at S = 2.88 about
-       920 symbols after the fade end keep their LLRs.
+       900 symbols after the fade end keep their LLRs.
      - medium
      - Not fixed. The chapter states the gap and the known issues list it.
        Freezing by the tag that a status describes is not built.

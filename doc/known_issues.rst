@@ -599,7 +599,7 @@ Limits and weaknesses
        guard
      - The lock flags stay frozen for 256 ticks after a fade ends, so the
        window of a loop that does not come back opens at the first tick
-       after the guard less its age, about 920 symbols after the end for VV
+       after the guard less its age, about 900 symbols after the end for VV
        at 2.5 GBaud. The symbols in between keep their LLRs. Freezing by
        the tag that a status describes, instead of for a fixed guard, would
        close this and is not built.

@@ -536,9 +536,9 @@ that applies is taken:
    ``finish`` becomes o(k) if it would otherwise come before it.
 
 The age A x 2^n and H are registered from ``step_recip`` and ``dec_log2``
-of the clock before the one that uses them. A window that stays open for long keeps
-its onset within the tag range by rule 2, since rules 2 and 3 move the onset
-only to edges that are at most a few hundred ticks old.
+of the clock before the one that uses them. A window that stays open for
+long keeps its onset within the tag range by rule 2, since rules 2 and 3
+move the onset only to edges that are at most a few hundred ticks old.
 
 The window is open in exactly the clocks in which a flag of bits 1 to 4 was
 clear in the clock before, and in reset, so its open state is the erase level
@@ -550,8 +550,8 @@ that is open when a fade starts stays open through it with its onset, and no
 window opens or ends on faded status. The guard also hides the status of the
 first symbols after the fade. A loop that does not relock after a fade is
 seen only from the first tick after the guard, so its window opens at that
-tick less the age, about 256 - A ticks after the end decision (166 ticks or
-920 symbols for VV at S = 2.88). The symbols between the fade's ``finish``
+tick less the age, about 256 - A ticks after the end decision (163 ticks or
+about 900 symbols for VV at S = 2.88). The symbols between the fade's ``finish``
 and that edge keep their LLRs.
 
 The edges land on the symbols that the flags describe only if the window
@@ -588,8 +588,8 @@ or passed. The ages count pipeline stages only. ``ted_power``, the
 dispersion and the variance are smoothed, which delays their response to a
 change of the symbols by their own time constants, and that delay is not
 taken off. The frequency age is counted from the close of the nsy_cfe
-window, so its edges can lag by up to one window length in addition. The VV magnitude is a window
-centred on its symbol and has no such delay.
+window, so its edges can lag by up to one window length in addition. The VV
+magnitude is a window centred on its symbol and has no such delay.
 
 Acquisition budget
 ------------------
