@@ -498,8 +498,9 @@ stops with a failed check after 250,000 clock cycles.
        a second one over 15 beats of the third frame that reaches the unit
        after 5 of them and ends 3 beats late
      - Erased codewords delivered whole with their frame numbers, the 5
-       beats that passed before the window and the 3 after its finish tag
-       with their LLRs, the noise estimate taken from the other beats.
+       beats that passed before the window with their LLRs and the 3 that
+       passed before its end as erasures, the noise estimate taken from the
+       other beats.
    * - SP-BPSK, N_cw = 256, a fade of 150 beats over a whole frame with
        unresolved symbols 20 beats past it
      - Every frame delivered with its three codewords and continuous frame
