@@ -585,9 +585,9 @@ Limits and weaknesses
        difference keep their LLRs after an onset and are erased after an
        end. At the reset dwells (64 and 16) the VV window misses 52 to 60
        ticks at the onset and 4 to 12 at the end, and the frequency window
-       up to 31 ticks at S = 2 (table in the ``nsy_sup`` chapter). Holding
-       the symbols in ``nsy_llr`` for the dwell would close the gap and is
-       not built.
+       up to 31 ticks at S = 2 (table in the ``nsy_sup`` chapter, computed
+       from the latencies and not measured). Holding the symbols in
+       ``nsy_llr`` for the dwell would close the gap and is not built.
    * - The smoothed lock statuses lag the ages of their windows
      - The window ages count pipeline stages only. ``ted_power``, the
        dispersion and the variance are smoothed, and the frequency status
