@@ -586,8 +586,10 @@ Limits and weaknesses
        end. At the reset dwells (64 and 16) the VV window misses 52 to 60
        ticks at the onset and 4 to 12 at the end, and the frequency window
        up to 31 ticks at S = 2 (table in the ``nsy_sup`` chapter, computed
-       from the latencies and not measured). Holding the symbols in
-       ``nsy_llr`` for the dwell would close the gap and is not built.
+       from the latencies). ``test-top-unlock-dwell`` measured the VV onset
+       miss at S = 2.88 as 314 symbols (57 ticks), and the other entries
+       were not measured. Holding the symbols in ``nsy_llr`` for the dwell
+       would close the gap and is not built.
    * - The smoothed lock statuses lag the ages of their windows
      - The window ages count pipeline stages only. ``ted_power``, the
        dispersion and the variance are smoothed, and the frequency status
@@ -608,8 +610,11 @@ Limits and weaknesses
        ticks) a carrier offset of Rs/16 over 256 symbols is followed by 14
        more short VV windows over the next 3,000 symbols, with the VV
        magnitude near its threshold (555 against 512) at the end of the
-       run. The erasures follow the flag, but the carrier recovery after
-       such a burst has not been traced.
+       run. In ``test-top-unlock-dwell`` a burst of 640 symbols leaves a
+       codeword about 1,000 symbols after its start with 149 of 256
+       decisions wrong, and both tests leave the two frames after the burst
+       out of their misframe check. The erasures follow the flag, but the
+       carrier recovery after such a burst has not been traced.
    * - Parts of the unlock window are run by no test, and ``cmp-sup``
        fails
      - The ``nsy_sup`` model does not form the window yet, so ``cmp-sup``

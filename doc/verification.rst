@@ -139,9 +139,20 @@ Test targets
        LLRs may lie outside the windows widened by the bound, the first
        window must open and end within the bound of the burst start and end,
        the BER before the burst must be below 1e-3, and there must be no
-       LOSS, the sequencer still in ``SUP_TRACK``. The test also reports the
-       lag of the ``nsy_cpe`` output beat behind the newest tick, the
-       pipeline age of the VV status.
+       LOSS, the sequencer still in ``SUP_TRACK``. Codewords from the burst
+       to two frames after it are left out of the misframe check while the
+       carrier loop recovers. The test also reports the lag of the
+       ``nsy_cpe`` output beat behind the newest tick, the pipeline age of
+       the VV status.
+   * - ``test-top-unlock-dwell``
+     - CI
+     - As ``test-top-unlock-align`` with the reset dwells (16 and 64 ticks)
+       and a burst of 640 symbols, 40 turns, long enough to clear the VV
+       flag. The window edges must still lie within the bound of the burst
+       start and end, and the erasures must follow the window moved by the
+       misses of the nsy_sup chapter, (d - 1) ticks to (d - 1) ticks plus 5
+       clocks after each edge less the margin of 4 S ticks (286 to 314
+       symbols at the onset, 19 to 47 at the end at S = 2.88).
    * - ``test-top-sweep-dropout``
      - CI
      - SP-BPSK from cold with the carrier at Rs/5, so that the sweep takes
@@ -1631,9 +1642,16 @@ each on the revision it names, and are kept for their figures.
        at the end of the run), and the flag clears 14 more times over the
        next 3,000 symbols. Each of those windows is followed in the same
        way. The cause was not traced.
-       ``test-top-chain`` (40,064 clocks compared, no wrong decision in
+       ``test-top-unlock-dwell`` passes 28 checks at the reset dwells: the
+       window runs from -9.8 to +640.2 symbols of the 640-symbol burst and
+       its zero LLRs start 314.2 symbols after its onset, where the chapter
+       gives 286 to 314. Its end is not observed, because the burst ends in
+       the payload past the frame's last whole codeword, which gives no
+       LLRs. ``test-top-chain`` (40,064 clocks compared, no wrong decision in
        67,177 and 66,530), ``test-top-fade`` and ``-fade-pilot`` (41,466
-       each) pass. ``cmp-sup`` fails all 12 cases until its model forms the
+       each), ``test-top-reset``, ``test-top-slip-in-fade``,
+       ``test-top-jump-bpsk-pi`` and ``test-top-registers`` pass, and
+       ``make elab`` passes. ``cmp-sup`` fails all 12 cases until its model forms the
        window (known issues).
 
 .. list-table::

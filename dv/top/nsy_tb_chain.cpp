@@ -1611,12 +1611,14 @@ int run_jump(uint64_t seed, nsy_env::Mode mode, double radians) {
   return score.finish();
 }
 
-// A carrier frequency burst of Rs/16 over 256 symbols in tracking turns the squared symbols
-// of each VV window by four full turns, so the VV flag clears. Each span in which the flag
-// is clear gives a window from the tags of the first ticks of its two dwell runs less the VV
-// age of the nsy_sup chapter, and the erased LLRs must be the symbols that the channel sent
-// in those converter beats. The burst adds 16 whole turns and leaves no phase step.
-int run_unlock_align(uint64_t seed) {
+// A carrier frequency burst of Rs/16 in tracking turns the squared symbols of each VV window
+// by four full turns, so the VV flag clears. Each span in which the flag is clear gives a
+// window from the tags of the first ticks of its two dwell runs less the VV age of the nsy_sup
+// chapter, and the erased LLRs must be the symbols that the channel sent in those converter
+// beats, moved by the misses that the chapter gives for the dwells. The burst adds whole
+// turns and leaves no phase step. Dwells of 4 ticks and a burst of 256 symbols leave no miss,
+// the reset dwells need a burst of 640 symbols to clear the flag.
+int run_unlock_align(uint64_t seed, bool reset_dwells) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
@@ -1630,24 +1632,40 @@ int run_unlock_align(uint64_t seed) {
   const double sps = nsy_env::kConverterRate / rs / static_cast<double>(1u << setup.dec_log2);
   // edge bound of the nsy_sup chapter, one symbol beat, one tick and two ticks of lag
   const double bound = 8.0 + 48.0 / sps;
-  const unsigned dwell = 4;
+  const unsigned lock_dwell = reset_dwells ? (NSY_SUP_LOCK_RESET & NSY_SUP_LOCK_LOCK_DWELL_MASK) : 4;
+  const unsigned unlock_dwell =
+      reset_dwells ? (NSY_SUP_LOCK_RESET & NSY_SUP_LOCK_UNLOCK_DWELL_MASK) >> NSY_SUP_LOCK_UNLOCK_DWELL_SHIFT : 4;
+  const double span = reset_dwells ? 640.0 : 256.0;
+  // misses of the nsy_sup chapter in symbols, the decision d - 1 ticks and up to 5 clocks after
+  // the edge against the margin of 4 S ticks to nsy_llr
+  const double tick = 16.0 / sps;
+  const double margin_ticks = 4.0 * sps;
+  const double onset_miss_low = std::max(0.0, unlock_dwell - 1.0 - margin_ticks) * tick;
+  const double onset_miss_high = std::max(0.0, unlock_dwell + 4.0 - margin_ticks) * tick;
+  const double end_miss_low = std::max(0.0, lock_dwell - 1.0 - margin_ticks) * tick;
+  const double end_miss_high = std::max(0.0, lock_dwell + 4.0 - margin_ticks) * tick;
   // VV age of the nsy_sup chapter from TR_STEP_RECIP as program() writes it
   const uint64_t step = static_cast<uint64_t>(std::llround(4294967296.0 / sps));
   const uint64_t recip = static_cast<uint64_t>(std::llround(281474976710656.0 / static_cast<double>(step)));
   const unsigned age = 22 + static_cast<unsigned>((49 * recip + (1u << 16)) >> 17);
   const uint16_t age_tags = static_cast<uint16_t>(age << setup.dec_log2);
-  std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, pilots at %u, carrier burst of Rs/16 over 256 symbols in "
-              "tracking, lock and unlock dwells of %u ticks, VV age %u ticks, edge bound %.1f symbols\n",
-              setup.esn0_db, setup.pilot_spacing, dwell, age, bound);
+  std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, pilots at %u, carrier burst of Rs/16 over %.0f symbols in "
+              "tracking, lock dwell %u and unlock dwell %u ticks, VV age %u ticks, edge bound %.1f symbols, "
+              "misses %.1f to %.1f symbols at the onset and %.1f to %.1f at the end\n",
+              setup.esn0_db, setup.pilot_spacing, span, lock_dwell, unlock_dwell, age, bound, onset_miss_low,
+              onset_miss_high, end_miss_low, end_miss_high);
   {
     Bench bench(seed, false);
     Chain chain(setup, bench);
     acquire(chain, bench, score, 80000, 2);
     chain.run_until([&] { return chain.carrier_gear(); }, 40000);
     score.check(chain.carrier_gear() && chain.tracking(), "carrier loop in its tracking gear in SUP_TRACK");
-    const uint32_t lock = (dwell << NSY_SUP_LOCK_LOCK_DWELL_SHIFT) | (dwell << NSY_SUP_LOCK_UNLOCK_DWELL_SHIFT) |
-                          (NSY_SUP_LOCK_RESET & NSY_SUP_LOCK_LOSS_MASK_MASK);
-    score.check(bench.apb().write(NSY_SUP_LOCK_OFFSET, lock), "SUP_LOCK written with dwells of 4 ticks");
+    if (!reset_dwells) {
+      const uint32_t lock = (lock_dwell << NSY_SUP_LOCK_LOCK_DWELL_SHIFT) |
+                            (unlock_dwell << NSY_SUP_LOCK_UNLOCK_DWELL_SHIFT) |
+                            (NSY_SUP_LOCK_RESET & NSY_SUP_LOCK_LOSS_MASK_MASK);
+      score.check(bench.apb().write(NSY_SUP_LOCK_OFFSET, lock), "SUP_LOCK written with dwells of 4 ticks");
+    }
     bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_MASK);
 
     // Ticks with their clocks, and the spans of a clear VV flag as tag pairs. The flag that
@@ -1685,7 +1703,12 @@ int run_unlock_align(uint64_t seed) {
       vv_set = now;
       std::size_t decided = ticks.size();
       while (decided > 0 && ticks[decided - 1].clock > clock - 4) --decided;
-      if (decided < dwell || ticks[decided - 1].clock != clock - 4) {
+      if (decided == 0 || ticks[decided - 1].clock != clock - 4) {
+        lost_tick = true;
+        return;
+      }
+      const unsigned dwell = now ? lock_dwell : unlock_dwell;
+      if (decided < dwell) {
         lost_tick = true;
         return;
       }
@@ -1703,7 +1726,6 @@ int run_unlock_align(uint64_t seed) {
     nsy_env::Channel& channel = chain.channel();
     const double from = channel.time();
     const uint32_t frame = frame_at(chain, from) + 3;
-    const double span = 256.0;
     const double length = span / rs;
     const double burst = channel.symbol_time(static_cast<double>(frame) * setup.frame_len + 300.0 - 0.5);
     channel.add_freq_burst({burst, length, rs / 16.0});
@@ -1733,9 +1755,14 @@ int run_unlock_align(uint64_t seed) {
     score.check(!lost_tick && !unseen, "every VV flag change traced to its tick and its tags to the channel");
     score.check(!windows.empty(), "the VV flag cleared during the burst");
 
-    // LLRs inside a window by more than the bound must be zero, runs of zero LLRs must lie
-    // within a window widened by the bound, and the first window must open at the burst
+    // LLRs inside a window moved by the misses, by more than the bound, must be zero, runs of
+    // zero LLRs must lie within the window moved by the misses and widened by the bound, and the
+    // first window must open and end at the burst
     const double margin = bound / rs;
+    const double erased_from = (onset_miss_high + bound) / rs;
+    const double erased_to = (end_miss_low - bound) / rs;
+    const double zero_from = (onset_miss_low - bound) / rs;
+    const double zero_to = (end_miss_high + bound) / rs;
     long inside = 0;
     long kept = 0;
     long stray = 0;
@@ -1749,11 +1776,11 @@ int run_unlock_align(uint64_t seed) {
       run = llr == 0 ? run + 1 : 0;
       bool near = false;
       for (std::size_t i = 0; i < windows.size(); ++i) {
-        if (t >= windows[i].from + margin && t < windows[i].to - margin) {
+        if (t >= windows[i].from + erased_from && t < windows[i].to + erased_to) {
           ++inside;
           if (llr != 0) ++kept;
         }
-        if (t >= windows[i].from - margin && t < windows[i].to + margin) {
+        if (t >= windows[i].from + zero_from && t < windows[i].to + zero_to) {
           near = true;
           if (llr == 0) {
             first_zero[i] = std::min(first_zero[i], t);
@@ -1774,11 +1801,11 @@ int run_unlock_align(uint64_t seed) {
         std::printf("     window %zu: zero LLRs from %+.1f symbols of its onset to %+.1f symbols of its end\n", i + 1,
                     (first_zero[i] - windows[i].from) * rs, (last_zero[i] + 1.0 / rs - windows[i].to) * rs);
     }
-    std::snprintf(text, sizeof(text), "%ld of %ld LLRs inside the windows, %.1f symbols in from each edge, not erased",
-                  kept, inside, bound);
+    std::snprintf(text, sizeof(text), "%ld of %ld LLRs inside the windows, moved by the misses and %.1f symbols in "
+                  "from each edge, not erased", kept, inside, bound);
     score.check(inside > 0 && kept == 0, text);
-    std::snprintf(text, sizeof(text), "%ld runs of zero LLRs outside the windows widened by %.1f symbols (first %+.0f "
-                  "symbols from the burst start)", stray, bound, (stray_at - burst) * rs);
+    std::snprintf(text, sizeof(text), "%ld runs of zero LLRs outside the windows moved by the misses and widened by "
+                  "%.1f symbols (first %+.0f symbols from the burst start)", stray, bound, (stray_at - burst) * rs);
     score.check(stray == 0, text);
     if (!windows.empty()) {
       std::snprintf(text, sizeof(text), "first window opens %+.1f symbols from the burst start, bound %.1f",
@@ -1793,8 +1820,9 @@ int run_unlock_align(uint64_t seed) {
     std::snprintf(text, sizeof(text), "IRQ_STATUS 0x%03x has no LOSS", irq);
     score.check(!(irq & NSY_IRQ_STATUS_LOSS_MASK), text);
     score.check(chain.tracking(), "still in SUP_TRACK");
-    common_finish(score, tally, bench, chain, from, burst,
-                  burst + (span + 4.0 * setup.pilot_spacing + 8.0 + 12.0 * 8.0) / rs);
+    // the carrier loop recovers from the burst over about a frame, and its decisions there are
+    // left out of the misframe check
+    common_finish(score, tally, bench, chain, from, burst, burst + (span + 2.0 * setup.frame_len) / rs);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
   score.passed += tally.passed();

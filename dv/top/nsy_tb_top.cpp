@@ -17,7 +17,7 @@ int run_ber(int argc, char** argv);
 int run_fade(uint64_t seed, bool pilot_resume, double length, double ramp);
 int run_fade_slow(uint64_t seed);
 int run_jump(uint64_t seed, nsy_env::Mode mode, double radians);
-int run_unlock_align(uint64_t seed);
+int run_unlock_align(uint64_t seed, bool reset_dwells);
 int run_slip_in_fade(uint64_t seed);
 int run_dual(uint64_t seed, nsy_env::Mode mode);
 int run_dual_mixed(uint64_t seed);
@@ -358,7 +358,8 @@ int main(int argc, char** argv) {
   if (test == "jump-qpsk-half-pi") return run_jump(seed, nsy_env::Mode::SpQpsk, M_PI / 2.0);
   if (test == "jump-qpsk-pi") return run_jump(seed, nsy_env::Mode::SpQpsk, M_PI);
   if (test == "slip-in-fade") return run_slip_in_fade(seed);
-  if (test == "unlock-align") return run_unlock_align(seed);
+  if (test == "unlock-align") return run_unlock_align(seed, false);
+  if (test == "unlock-dwell") return run_unlock_align(seed, true);
   if (test == "dp-qpsk") return run_dual(seed, nsy_env::Mode::DpQpsk);
   if (test == "dp-bpsk") return run_dual(seed, nsy_env::Mode::DpBpsk);
   if (test == "dp-bpsk-mixed") return run_dual_mixed(seed);
