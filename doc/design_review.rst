@@ -2164,7 +2164,9 @@ rows are numbered U1 onwards.
      - low
      - The chapter gives the misses of every flag at S = 2, 2.88 and 4, and
        the VV alignment at dwells of at most 4 from S = 2.5 and 2 at S = 2.
-     - ``test-top-unlock-align`` runs dwells of 4 at S = 2.88.
+     - ``test-top-unlock-align`` runs dwells of 4 at S = 2.88, and
+       ``test-top-unlock-dwell`` measures the VV onset miss at the reset
+       dwells (314 symbols against 286 to 314 computed). Both pass.
    * - U6
      - The edges were verified nowhere.
      - low
