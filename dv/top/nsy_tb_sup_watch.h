@@ -50,9 +50,9 @@ class SupWatch {
     ports.cfe_ctl = words(SUP_PROBE(sup_cfe_ctl), 36);
     ports.cpe_ctl = words(SUP_PROBE(sup_cpe_ctl), 1);
     ports.fsy_ctl = words(SUP_PROBE(sup_fsy_ctl), 2);
-    // The model still reads the nsy_llr struct as flush and an erase level. The open state
-    // of the unlock window equals that level in every clock, so it stands in for it, and
-    // the window edges drive the nsy_llr model from the design.
+    // The model reads the nsy_llr struct as flush and an erase level. The open state of the
+    // unlock window equals that level in every clock, so it stands in for it, and the window
+    // edges drive the nsy_llr model from the design.
     const nsy_model::Fade unlock = nsy_model::from_port<nsy_model::Fade>(SUP_PROBE(llr_unlock));
     ports.llr_ctl = {(static_cast<uint32_t>(SUP_PROBE(llr_flush)) << 1) | (unlock.active && !unlock.ended ? 1u : 0u)};
     ports.sts = words(SUP_PROBE(sup_sts), nsy_model::sup_sts_bits());

@@ -148,8 +148,8 @@ std::string beat_text(const LlrBeat& beat) {
 
 // unlock windows that open, end, reopen and close at random, with edges up to 12 beats
 // behind the next beat, as nsy_sup reports them after a dwell. The events draw from their
-// own generator and the case stream takes one draw per cycle, as the erase level before
-// them did, so the gaps and the ready pattern of the case stay as they were.
+// own generator and the case stream takes one draw per cycle, so the gaps and the ready
+// pattern of the case do not depend on the windows.
 std::function<Fade(uint64_t, nsy_cmp::Random&)> random_windows(uint64_t seed) {
   return [window = Fade{}, own = nsy_cmp::Random(seed)](uint64_t produced, nsy_cmp::Random& random) mutable {
     if (random.range(0, 19) != 0) return window;
