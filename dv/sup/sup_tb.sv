@@ -296,6 +296,21 @@ module sup_tb;
     when = change_clock;
   endtask
 
+  // tag of the first tick from the coming edge on, and an age in tags for b symbol beats
+  task automatic next_tick_tag(output logic [TAG_W-1:0] tag);
+    do @(posedge clk); while (!ddc_sts.beat_valid);
+    tag = ddc_sts.beat_tag;
+    @(negedge clk);
+  endtask
+
+  function automatic logic [TAG_W-1:0] age_tags(input int unsigned beats);
+    longint unsigned ticks;
+    int unsigned n;
+    ticks = 22 + ((longint'(beats) * longint'(cfg.tr.step_recip) + 65536) >> 17);
+    n = (cfg.ddc.dec_log2 > 6) ? 6 : int'(cfg.ddc.dec_log2);
+    return TAG_W'(ticks << n);
+  endfunction
+
   task automatic all_unlocked();
     ain_sts.agc_locked = 1'b0;
     tr_sts.ted_power = 16'hFFFF;
@@ -405,6 +420,9 @@ module sup_tb;
     int taken_before;
     int hand_loads;
     longint hand_taken;
+    logic [TAG_W-1:0] edge_a;
+    logic [TAG_W-1:0] edge_b;
+    logic [TAG_W-1:0] edge_c;
 
     rst_n = 1'b0;
     void'($urandom(32'h5eed_50b1));
@@ -678,21 +696,64 @@ module sup_tb;
     check(dd_start_clock >= cfe_rise_clock && cfe_rise_clock > 0, $sformatf(
           "DD-LMS in clock %0d, carrier gear in clock %0d", dd_start_clock, cfe_rise_clock));
 
-    // a VV flag that clears in SUP_TRACK stops DD-LMS with the reset loss mask
+    // a VV flag that clears in SUP_TRACK stops DD-LMS with the reset loss mask, and the
+    // unlock window takes the first failing and first passing ticks less the VV age
+    check(!llr_ctl.unlock.active, "no unlock window in SUP_TRACK");
     cpe_sts.vv_mag = 16'd0;
+    next_tick_tag(edge_a);
     wait_flag_vv(1'b0, 4000, "VV flag cleared in SUP_TRACK");
     @(negedge clk);
     check(sts.state == SUP_TRACK && eq_ctl.dd_en && eq_ctl.dd_wait,
           "CMA tracking while the VV flag is clear, no restart");
+    check(llr_ctl.unlock.active && !llr_ctl.unlock.ended &&
+          llr_ctl.unlock.onset == edge_a - age_tags(49), $sformatf(
+          "unlock window onset 0x%04x, expected 0x%04x", llr_ctl.unlock.onset, edge_a - age_tags(49)));
     cpe_sts.vv_mag = 16'hF000;
+    next_tick_tag(edge_b);
     wait_flag_vv(1'b1, 4000, "VV flag set again");
     @(negedge clk);
     check(sts.state == SUP_TRACK && eq_ctl.dd_en && !eq_ctl.dd_wait, "DD-LMS again with the VV flag");
+    check(llr_ctl.unlock.active && llr_ctl.unlock.ended && llr_ctl.unlock.onset == edge_a - age_tags(49) &&
+          llr_ctl.unlock.finish == edge_b - age_tags(49), $sformatf(
+          "unlock window finish 0x%04x, expected 0x%04x", llr_ctl.unlock.finish, edge_b - age_tags(49)));
+    clocks(300);
+    check(!llr_ctl.unlock.active, "ended unlock window closed after the hold");
+
+    // a timing window that ends, then a VV window within the hold whose edge, older by the
+    // larger age, comes before the held onset and moves it back
+    tr_sts.ted_power = 16'hFFFF;
+    next_tick_tag(edge_a);
+    while (sts.locks[1]) @(negedge clk);
+    tr_sts.ted_power = 16'd0;
+    next_tick_tag(edge_b);
+    while (!sts.locks[1]) @(negedge clk);
+    @(negedge clk);
+    check(llr_ctl.unlock.active && llr_ctl.unlock.ended && llr_ctl.unlock.onset == edge_a - age_tags(0) &&
+          llr_ctl.unlock.finish == edge_b - age_tags(0), $sformatf(
+          "timing window 0x%04x to 0x%04x, expected 0x%04x to 0x%04x", llr_ctl.unlock.onset,
+          llr_ctl.unlock.finish, edge_a - age_tags(0), edge_b - age_tags(0)));
+    cpe_sts.vv_mag = 16'd0;
+    next_tick_tag(edge_c);
+    wait_flag_vv(1'b0, 4000, "VV flag cleared within the hold");
+    @(negedge clk);
+    check(llr_ctl.unlock.active && !llr_ctl.unlock.ended && llr_ctl.unlock.onset == edge_c - age_tags(49) &&
+          llr_ctl.unlock.finish == edge_c - age_tags(49), $sformatf(
+          "reopened window onset 0x%04x, expected the earlier VV edge 0x%04x", llr_ctl.unlock.onset,
+          edge_c - age_tags(49)));
+    cpe_sts.vv_mag = 16'hF000;
+    wait_flag_vv(1'b1, 4000, "VV flag set after the reopened window");
+    @(negedge clk);
 
     // the carrier settle time already spent at carrier lock
     retune();
     all_unlocked();
     wait_state(SUP_AGC, 2000, "AGC with a long carrier step");
+    clocks(10);
+    check(llr_ctl.unlock.active && !llr_ctl.unlock.ended &&
+          16'(ddc_sts.beat_tag - llr_ctl.unlock.onset) >= 16'd16384 &&
+          16'(ddc_sts.beat_tag - llr_ctl.unlock.onset) <= 16'd16384 + 16'(tag_step * 3), $sformatf(
+          "unlock onset %0d tags behind the newest tick after a flush, expected 16,384 and up to 3 ticks",
+          16'(ddc_sts.beat_tag - llr_ctl.unlock.onset)));
     ain_sts.agc_locked = 1'b1;
     if (cfg.sup.sweep_en) begin
       wait_state(SUP_SWEEP, 200, "sweep with a long carrier step");
@@ -849,6 +910,31 @@ module sup_tb;
         "window closed %0d tags after its finish, expected 1024 behind 4 beats",
         16'(ddc_sts.beat_tag - first_tag)
         ));
+
+    // a VV dwell run that spans a fade and its guard takes its edge from the last frozen
+    // tick, so the onset is at most one dwell and the age behind the deciding tick
+    wait_state(SUP_TRACK, 20, "tracking before the fade inside a VV run");
+    clocks(600);
+    cfg.sup.unlock_dwell = 8'd100;
+    cpe_sts.vv_mag = 16'd0;
+    clocks(40);
+    check(sts.locks[4], "VV flag still set 20 ticks into its run");
+    while (!ddc_sts.beat_valid) @(negedge clk);
+    power_level = 24'd1000;
+    while (!fade.active || fade.ended) @(negedge clk);
+    clocks(200);
+    power_level = 24'd400_000;
+    while (!fade.ended) @(negedge clk);
+    wait_flag_vv(1'b0, 4000, "VV flag cleared after the fade and its guard");
+    check(llr_ctl.unlock.active && !llr_ctl.unlock.ended &&
+          16'(ddc_sts.beat_tag - llr_ctl.unlock.onset) <= age_tags(49) + 16'(tag_step * 104), $sformatf(
+          "unlock onset %0d tags behind the newest tick after a run across a fade, at most %0d",
+          16'(ddc_sts.beat_tag - llr_ctl.unlock.onset), age_tags(49) + 16'(tag_step * 104)));
+    cpe_sts.vv_mag = 16'hF000;
+    cfg.sup.unlock_dwell = 8'd3;
+    wait_flag_vv(1'b1, 4000, "VV flag set after the run across a fade");
+    while (fade.active) @(negedge clk);
+    clocks(600);
 
     // a fade after the close opens its own window
     while (!ddc_sts.beat_valid) @(negedge clk);
