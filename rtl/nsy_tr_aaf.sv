@@ -19,22 +19,19 @@ module nsy_tr_aaf
   localparam int unsigned RAILS = 2 * STREAMS;
   localparam int unsigned SPAN = SMP_PER_BEAT + 2 * AAF_HALF;
   localparam int unsigned PAIR_W = SMP_W + 1;
-  localparam int unsigned PROD_W = PAIR_W + AAF_COEF_W;
-  localparam int unsigned SUM_W = PROD_W + 3;
-  localparam int unsigned SCALED_W = SUM_W - AAF_SHIFT;
+  localparam int unsigned SCALED_W = AAF_SUM_W - AAF_SHIFT;
   localparam logic signed [SCALED_W-1:0] SMP_MAX = SCALED_W'((1 << (SMP_W - 1)) - 1);
 
   typedef logic signed [SMP_W-1:0] rail_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [PAIR_W-1:0] pair_t;
+  typedef logic signed [AAF_SUM_W-1:0] sum_t;
 
-  logic [1:0] band;
-  logic signed [AAF_COEF_W-1:0] coef_q[AAF_HALF+1];
-  logic [1:0] raw_live;
-  rail_t [RAILS-1:0][SMP_PER_BEAT-1:0] raw_now, raw_prev, raw_old;
-  smp_side_t side_prev;
+  logic [1:0] band, band_q;
+  logic [2:0] raw_live;
+  rail_t [RAILS-1:0][SMP_PER_BEAT-1:0] raw_now, raw_next, raw_centre;
+  rail_t [RAILS-1:0][AAF_HALF-1:0] raw_tail;
+  smp_side_t side_next, side_centre;
   rail_t [RAILS-1:0][SPAN-1:0] span;
-  prod_t [RAILS-1:0][SMP_PER_BEAT-1:0][AAF_HALF:0] prod_q;
-  smp_side_t side_q;
   rail_t [RAILS-1:0][SMP_PER_BEAT-1:0] filtered;
 
   // band from the nominal step, which is static while the unit runs
@@ -45,9 +42,9 @@ module nsy_tr_aaf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int k = 0; k <= AAF_HALF; k++) coef_q[k] <= '0;
+      band_q <= '0;
     end else begin
-      for (int k = 0; k <= AAF_HALF; k++) coef_q[k] <= AAF_COEF[band][k];
+      band_q <= band;
     end
   end
 
@@ -61,24 +58,29 @@ module nsy_tr_aaf
     end
   end
 
+  // beats accepted since reset or flush, saturating at three
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       raw_live <= '0;
-      aaf_live <= 1'b0;
     end else if (flush) begin
       raw_live <= '0;
-      aaf_live <= 1'b0;
     end else if (beat_en) begin
-      raw_live <= {raw_live[0], 1'b1};
-      aaf_live <= raw_live[0];
+      raw_live <= {raw_live[1:0], 1'b1};
     end
   end
 
+  assign aaf_live = raw_live[1];
+
+  // input beats b + 1 and b, and the last samples of b - 1
   always_ff @(posedge clk) begin
     if (beat_en) begin
-      raw_prev  <= raw_now;
-      raw_old   <= raw_prev;
-      side_prev <= in_side;
+      raw_next   <= raw_now;
+      raw_centre <= raw_next;
+      for (int r = 0; r < RAILS; r++) begin
+        raw_tail[r] <= raw_centre[r][SMP_PER_BEAT-1-:AAF_HALF];
+      end
+      side_next   <= in_side;
+      side_centre <= side_next;
     end
   end
 
@@ -86,40 +88,48 @@ module nsy_tr_aaf
   always_comb begin
     for (int r = 0; r < RAILS; r++) begin
       for (int i = 0; i < AAF_HALF; i++) begin
-        span[r][i] = raw_live[1] ? raw_old[r][SMP_PER_BEAT-AAF_HALF+i] : '0;
-        span[r][SMP_PER_BEAT+AAF_HALF+i] = raw_now[r][i];
+        span[r][i] = raw_live[2] ? raw_tail[r][i] : '0;
+        span[r][SMP_PER_BEAT+AAF_HALF+i] = raw_next[r][i];
       end
       for (int i = 0; i < SMP_PER_BEAT; i++) begin
-        span[r][AAF_HALF+i] = raw_prev[r][i];
+        span[r][AAF_HALF+i] = raw_centre[r][i];
       end
     end
   end
 
-  // pair sums and products of the beat before the accepted one
-  always_ff @(posedge clk) begin
-    if (beat_en) begin
-      for (int r = 0; r < RAILS; r++) begin
-        for (int i = 0; i < SMP_PER_BEAT; i++) begin
-          prod_q[r][i][0] <= PROD_W'(span[r][AAF_HALF+i]) * PROD_W'(coef_q[0]);
-          for (int k = 1; k <= AAF_HALF; k++) begin
-            prod_q[r][i][k] <= (PROD_W'(span[r][AAF_HALF+i-k]) + PROD_W'(span[r][AAF_HALF+i+k])) *
-                PROD_W'(coef_q[k]);
-          end
-        end
-      end
-      side_q <= side_prev;
-    end
-  end
-
-  // sum, rounding and saturation, registered by the window history
+  // pair sums, shifted terms of the band, sum, rounding and saturation
   always_comb begin
     for (int r = 0; r < RAILS; r++) begin
       for (int i = 0; i < SMP_PER_BEAT; i++) begin
-        logic signed [SUM_W-1:0] sum;
+        pair_t [AAF_HALF:0] pair;
+        sum_t [AAF_TERMS:0] level;
         logic signed [SCALED_W-1:0] scaled;
-        sum = SUM_W'(prod_q[r][i][0]) + SUM_W'(prod_q[r][i][1]) + (SUM_W'(prod_q[r][i][2]) +
-            SUM_W'(prod_q[r][i][3])) + SUM_W'(prod_q[r][i][4]) + SUM_W'(1 << (AAF_SHIFT - 1));
-        scaled = SCALED_W'(sum >>> AAF_SHIFT);
+
+        pair[0] = PAIR_W'(span[r][AAF_HALF+i]);
+        for (int k = 1; k <= AAF_HALF; k++) begin
+          pair[k] = PAIR_W'(span[r][AAF_HALF+i-k]) + PAIR_W'(span[r][AAF_HALF+i+k]);
+        end
+
+        // a negative term enters as its ones complement, the bias adds the ones back
+        for (int t = 0; t < AAF_TERMS; t++) begin
+          level[t] = '0;
+          for (int b = 0; b < AAF_BANDS; b++) begin
+            if (band_q == 2'(b) && AAF_TERM[b][t].on) begin
+              level[t] = (AAF_SUM_W'(pair[AAF_TERM_TAP[t]]) <<< AAF_TERM[b][t].shift) ^
+                  {AAF_SUM_W{AAF_TERM[b][t].negative}};
+            end
+          end
+        end
+        level[AAF_TERMS] = AAF_SUM_W'(AAF_BIAS[band_q]);
+
+        // balanced adder tree, the total ends in level 0
+        for (int step = 1; step <= AAF_TERMS; step = 2 * step) begin
+          for (int t = 0; t + step <= AAF_TERMS; t = t + 2 * step) begin
+            level[t] = level[t] + level[t+step];
+          end
+        end
+
+        scaled = SCALED_W'(level[0] >>> AAF_SHIFT);
         if (scaled > SMP_MAX) filtered[r][i] = SMP_MAX[SMP_W-1:0];
         else if (scaled < -SMP_MAX) filtered[r][i] = -SMP_MAX[SMP_W-1:0];
         else filtered[r][i] = scaled[SMP_W-1:0];
@@ -134,7 +144,7 @@ module nsy_tr_aaf
       aaf_y[i].re = filtered[2][i];
       aaf_y[i].im = filtered[3][i];
     end
-    aaf_side = side_q;
+    aaf_side = side_centre;
   end
 
 endmodule

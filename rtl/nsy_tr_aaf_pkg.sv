@@ -3,8 +3,10 @@ package nsy_tr_aaf_pkg;
 
   localparam int unsigned AAF_BANDS = 4;
   localparam int unsigned AAF_HALF = 4;
-  localparam int unsigned AAF_COEF_W = 10;
-  localparam int unsigned AAF_SHIFT = 8;
+  localparam int unsigned AAF_SHIFT = 7;
+  localparam int unsigned AAF_TERMS = 9;
+  localparam int unsigned AAF_TERM_SHIFT_W = 3;
+  localparam int unsigned AAF_SUM_W = 18;
 
   // band b is taken while step_nominal <= AAF_STEP_EDGE[b - 1]
   localparam logic [31:0] AAF_STEP_EDGE[AAF_BANDS-1] = '{
@@ -13,12 +15,67 @@ package nsy_tr_aaf_pkg;
       32'd1209849943
   };
 
-  // centre first, then the taps at distance 1 to AAF_HALF
-  localparam logic signed [AAF_COEF_W-1:0] AAF_COEF[AAF_BANDS][AAF_HALF+1] = '{
-      '{10'sd256, 10'sd0, 10'sd0, 10'sd0, 10'sd0},
-      '{10'sd162, 10'sd69, -10'sd26, -10'sd3, 10'sd7},
-      '{10'sd150, 10'sd74, -10'sd19, -10'sd10, 10'sd8},
-      '{10'sd138, 10'sd77, -10'sd6, -10'sd15, 10'sd3}
+  typedef struct packed {
+    logic on;
+    logic negative;
+    logic [AAF_TERM_SHIFT_W-1:0] shift;
+  } aaf_term_t;
+
+  // tap distance of every term
+  localparam int unsigned AAF_TERM_TAP[AAF_TERMS] = '{0, 0, 0, 1, 1, 2, 2, 3, 4};
+
+  // band 0: 128, 0, 0, 0, 0
+  // band 1: 84, 33, -14, -1, 4
+  // band 2: 76, 36, -10, -4, 4
+  // band 3: 68, 40, -4, -8, 2
+  localparam aaf_term_t AAF_TERM[AAF_BANDS][AAF_TERMS] = '{
+      '{
+          '{1'b1, 1'b0, 7},
+          '{1'b0, 1'b0, 0},
+          '{1'b0, 1'b0, 0},
+          '{1'b0, 1'b0, 0},
+          '{1'b0, 1'b0, 0},
+          '{1'b0, 1'b0, 0},
+          '{1'b0, 1'b0, 0},
+          '{1'b0, 1'b0, 0},
+          '{1'b0, 1'b0, 0}
+      },
+      '{
+          '{1'b1, 1'b0, 2},
+          '{1'b1, 1'b0, 4},
+          '{1'b1, 1'b0, 6},
+          '{1'b1, 1'b0, 0},
+          '{1'b1, 1'b0, 5},
+          '{1'b1, 1'b0, 1},
+          '{1'b1, 1'b1, 4},
+          '{1'b1, 1'b1, 0},
+          '{1'b1, 1'b0, 2}
+      },
+      '{
+          '{1'b1, 1'b1, 2},
+          '{1'b1, 1'b0, 4},
+          '{1'b1, 1'b0, 6},
+          '{1'b1, 1'b0, 2},
+          '{1'b1, 1'b0, 5},
+          '{1'b1, 1'b1, 1},
+          '{1'b1, 1'b1, 3},
+          '{1'b1, 1'b1, 2},
+          '{1'b1, 1'b0, 2}
+      },
+      '{
+          '{1'b1, 1'b0, 2},
+          '{1'b0, 1'b0, 0},
+          '{1'b1, 1'b0, 6},
+          '{1'b1, 1'b0, 3},
+          '{1'b1, 1'b0, 5},
+          '{1'b1, 1'b1, 2},
+          '{1'b0, 1'b0, 0},
+          '{1'b1, 1'b1, 3},
+          '{1'b1, 1'b0, 1}
+      }
   };
+
+  // rounding plus one for every negative term
+  localparam int unsigned AAF_BIAS[AAF_BANDS] = '{64, 66, 68, 66};
 
 endpackage

@@ -2,30 +2,44 @@
 """Generate the anti-alias filter table of nsy_tr.
 
 Writes rtl/nsy_tr_aaf_pkg.sv, the 9-tap symmetric low-pass of each band of
-input samples per symbol. Each band is a weighted least-squares fit that
-passes the RRC spectrum (roll-off 0.25) at the lowest rate of the band and
-stops the part of the spectrum that the T/2 resampling folds onto the signal
-band at its highest rate. Uses only the Python standard library.
+input samples per symbol, with every coefficient a sum of a few signed powers
+of two. Each band minimizes the weighted least-squares error that passes the
+RRC spectrum (roll-off 0.25) at the lowest rate of the band and stops the
+part of the spectrum that the T/2 resampling folds onto the signal band at
+its highest rate. Uses only the Python standard library.
 
     gen_tr_aaf.py [--out DIR] [--report]
 """
 
 import argparse
+import itertools
 import math
 import os
 import sys
 
 HALF = 4
-SCALE = 256
-COEF_W = 10
+SHIFT = 7
+SMP_MAX = 511
+SCALE = 1 << SHIFT
 ROLLOFF = 0.25
 PPM_MARGIN = 1.0002
 GRID = 400
 STOP_WEIGHT = 1.0
 
+# signed power-of-two terms allowed per tap, centre first
+TAP_TERMS = [3, 2, 2, 1, 1]
+
+# every band must meet these over its own edges
+MIN_REJECTION_DB = 20.8
+PASS_LOW_DB = -0.7
+PASS_HIGH_DB = 0.3
+
 # samples per symbol at the lower edge of each band, band 0 passes the input unchanged
 BAND_EDGES = [2.0, 2.6, 3.1, 3.55]
 SPS_MAX = 4.0
+
+# coefficient search window per tap, as a fraction of SCALE
+SEARCH = [(0.10, 0.45), (-0.20, 0.10), (-0.10, 0.10), (-0.10, 0.10)]
 
 
 def band_limits(index):
@@ -47,21 +61,22 @@ def basis(freq):
     return [1.0] + [2.0 * math.cos(2.0 * math.pi * freq * k) for k in range(1, HALF + 1)]
 
 
-def solve(matrix, vector):
-    size = len(vector)
-    rows = [matrix[r][:] + [vector[r]] for r in range(size)]
-    for col in range(size):
-        pivot = max(range(col, size), key=lambda r: abs(rows[r][col]))
-        rows[col], rows[pivot] = rows[pivot], rows[col]
-        for r in range(size):
-            if r != col:
-                factor = rows[r][col] / rows[col][col]
-                for k in range(col, size + 1):
-                    rows[r][k] -= factor * rows[col][k]
-    return [rows[r][size] / rows[r][r] for r in range(size)]
+def digits(value):
+    """Canonical signed-digit form as (shift, negative) pairs, highest first."""
+    terms = []
+    magnitude = abs(value)
+    shift = 0
+    while magnitude:
+        if magnitude & 1:
+            digit = 2 - (magnitude & 3)
+            terms.append((shift, (digit < 0) != (value < 0)))
+            magnitude -= digit
+        magnitude >>= 1
+        shift += 1
+    return terms[::-1]
 
 
-def design(fpass, fstop):
+def normal_equations(fpass, fstop):
     size = HALF + 1
     matrix = [[0.0] * size for _ in range(size)]
     vector = [0.0] * size
@@ -75,71 +90,177 @@ def design(fpass, fstop):
         for r in range(size):
             for c in range(size):
                 matrix[r][c] += STOP_WEIGHT * values[r] * values[c]
-    taps = solve(matrix, vector)
-    coef = [round(t * SCALE) for t in taps]
-    # unity DC gain: centre + 2 * sum of the others = SCALE
-    coef[0] = SCALE - 2 * sum(coef[1:])
-    return coef
+    return matrix, vector
 
 
 def response(coef, freq):
     return sum(c * v for c, v in zip(coef, basis(freq))) / SCALE
 
 
+def figures(coef, index):
+    low, high = band_limits(index)
+    fpass, fstop = pass_edge(low), stop_edge(high)
+    gains = [response(coef, fpass * i / 200) for i in range(201)]
+    stop = [abs(response(coef, fstop + (0.5 - fstop) * i / 200)) for i in range(201)]
+    if min(gains) <= 0.0:
+        return fpass, fstop, -math.inf, math.inf, 0.0
+    low_db = 20.0 * math.log10(min(gains))
+    high_db = 20.0 * math.log10(max(gains))
+    return fpass, fstop, low_db, high_db, -20.0 * math.log10(max(stop))
+
+
+def design(index):
+    low, high = band_limits(index)
+    matrix, vector = normal_equations(pass_edge(low), stop_edge(high))
+    choices = []
+    for k in range(1, HALF + 1):
+        first, last = SEARCH[k - 1]
+        choices.append([
+            v for v in range(math.ceil(first * SCALE), math.floor(last * SCALE) + 1)
+            if len(digits(v)) <= TAP_TERMS[k]
+        ])
+
+    # squared error up to a constant, unity DC gain fixes the centre tap
+    ranked = []
+    for rest in itertools.product(*choices):
+        centre = SCALE - 2 * sum(rest)
+        if len(digits(centre)) > TAP_TERMS[0]:
+            continue
+        taps = (centre,) + rest
+        error = 0.0
+        for r in range(HALF + 1):
+            row = matrix[r]
+            error += taps[r] * (sum(row[c] * taps[c] for c in range(HALF + 1)) / SCALE -
+                                2.0 * vector[r]) / SCALE
+        ranked.append((error, list(taps)))
+    ranked.sort()
+    for _, coef in ranked:
+        _, _, low_db, high_db, rejection = figures(coef, index)
+        if low_db >= PASS_LOW_DB and high_db <= PASS_HIGH_DB and rejection >= MIN_REJECTION_DB:
+            return coef
+    sys.exit(f"no coefficient set meets the limits in band {index}")
+
+
 def table():
     coefs = [[SCALE] + [0] * HALF]
     for index in range(1, len(BAND_EDGES)):
-        low, high = band_limits(index)
-        coefs.append(design(pass_edge(low), stop_edge(high)))
+        coefs.append(design(index))
     return coefs
+
+
+def term_slots(coefs):
+    """Place the terms of every band on the slots of each tap.
+
+    The digits of one tap go to the same slots in every band where they can,
+    so that a slot selects among as few shifts as possible.
+    """
+    slots = []
+    for k in range(HALF + 1):
+        width = TAP_TERMS[k]
+        per_band = [digits(coef[k]) for coef in coefs]
+        best = None
+        options = []
+        for terms in per_band:
+            padded = terms + [None] * (width - len(terms))
+            options.append(sorted(set(itertools.permutations(padded)), key=str))
+        for pick in itertools.product(*options):
+            cost = sum(len({p[j] for p in pick} - {None}) for j in range(width))
+            if best is None or cost < best[0]:
+                best = (cost, pick)
+        for j in range(width):
+            slots.append((k, [pick[j] for pick in best[1]]))
+    return slots
 
 
 def step_threshold(sps):
     return round(2**32 / sps)
 
 
-def package(coefs):
+def package(coefs, slots):
+    shift_w = max(t[0] for _, terms in slots for t in terms if t is not None).bit_length()
+    peak = max((SMP_MAX * (c[0] + 2 * sum(abs(v) for v in c[1:])) for c in coefs))
+    sum_w = (peak + SCALE).bit_length() + 1
     lines = [
         "// generated by dv/scripts/gen_tr_aaf.py, do not edit",
         "package nsy_tr_aaf_pkg;",
         "",
         f"  localparam int unsigned AAF_BANDS = {len(coefs)};",
         f"  localparam int unsigned AAF_HALF = {HALF};",
-        f"  localparam int unsigned AAF_COEF_W = {COEF_W};",
-        f"  localparam int unsigned AAF_SHIFT = {int(math.log2(SCALE))};",
+        f"  localparam int unsigned AAF_SHIFT = {SHIFT};",
+        f"  localparam int unsigned AAF_TERMS = {len(slots)};",
+        f"  localparam int unsigned AAF_TERM_SHIFT_W = {shift_w};",
+        f"  localparam int unsigned AAF_SUM_W = {sum_w};",
         "",
         "  // band b is taken while step_nominal <= AAF_STEP_EDGE[b - 1]",
-        f"  localparam logic [31:0] AAF_STEP_EDGE[AAF_BANDS-1] = '{{",
+        "  localparam logic [31:0] AAF_STEP_EDGE[AAF_BANDS-1] = '{",
     ]
     edges = [f"      32'd{step_threshold(sps)}" for sps in BAND_EDGES[1:]]
     lines.append(",\n".join(edges))
     lines.append("  };")
     lines.append("")
-    lines.append("  // centre first, then the taps at distance 1 to AAF_HALF")
-    lines.append(
-        f"  localparam logic signed [AAF_COEF_W-1:0] AAF_COEF[AAF_BANDS][AAF_HALF+1] = '{{")
+    lines.append("  typedef struct packed {")
+    lines.append("    logic on;")
+    lines.append("    logic negative;")
+    lines.append("    logic [AAF_TERM_SHIFT_W-1:0] shift;")
+    lines.append("  } aaf_term_t;")
+    lines.append("")
+    lines.append("  // tap distance of every term")
+    taps = ", ".join(str(k) for k, _ in slots)
+    lines.append(f"  localparam int unsigned AAF_TERM_TAP[AAF_TERMS] = '{{{taps}}};")
+    lines.append("")
+    for index, coef in enumerate(coefs):
+        lines.append(f"  // band {index}: " + ", ".join(str(c) for c in coef))
+    lines.append("  localparam aaf_term_t AAF_TERM[AAF_BANDS][AAF_TERMS] = '{")
     rows = []
-    for coef in coefs:
-        words = ", ".join(f"{'-' if c < 0 else ''}{COEF_W}'sd{abs(c)}" for c in coef)
-        rows.append(f"      '{{{words}}}")
+    for index in range(len(coefs)):
+        words = []
+        for _, terms in slots:
+            term = terms[index]
+            if term is None:
+                words.append("          '{1'b0, 1'b0, 0}")
+            else:
+                words.append(f"          '{{1'b1, 1'b{int(term[1])}, {term[0]}}}")
+        rows.append("      '{\n" + ",\n".join(words) + "\n      }")
     lines.append(",\n".join(rows))
     lines.append("  };")
+    lines.append("")
+    # -m is formed as ~m + 1, and the ones of every negative term join the rounding
+    lines.append("  // rounding plus one for every negative term")
+    bias = []
+    for index in range(len(coefs)):
+        negatives = sum(1 for _, terms in slots if terms[index] is not None and terms[index][1])
+        bias.append(str((1 << (SHIFT - 1)) + negatives))
+    lines.append(f"  localparam int unsigned AAF_BIAS[AAF_BANDS] = '{{{', '.join(bias)}}};")
     lines.append("")
     lines.append("endpackage")
     return "\n".join(lines) + "\n"
 
 
-def report(coefs):
+def check(coefs, slots):
+    limit = 1 << (SHIFT - 1)
+    for index, coef in enumerate(coefs):
+        if coef[0] + 2 * sum(coef[1:]) != SCALE or any(not -limit <= c < limit for c in coef[1:]):
+            sys.exit("filter table out of range")
+        for k in range(HALF + 1):
+            value = 0
+            for tap, terms in slots:
+                term = terms[index]
+                if tap == k and term is not None:
+                    value += -(1 << term[0]) if term[1] else 1 << term[0]
+            if value != coef[k]:
+                sys.exit(f"terms of band {index} tap {k} do not add up to {coef[k]}")
+
+
+def report(coefs, slots):
+    print(f"{len(slots)} terms per output sample, taps {[k for k, _ in slots]}")
     for index, coef in enumerate(coefs):
         low, high = band_limits(index)
-        print(f"band {index}: {low:.2f} to {high:.2f} samples per symbol, coef {coef}")
+        print(f"band {index}: {low:.2f} to {high:.2f} samples per symbol, coef {coef} / {SCALE}")
         if index == 0:
             continue
-        fpass, fstop = pass_edge(low), stop_edge(high)
-        gains = [20.0 * math.log10(abs(response(coef, fpass * i / 200))) for i in range(201)]
-        stop = [abs(response(coef, fstop + (0.5 - fstop) * i / 200)) for i in range(201)]
-        print(f"  passband 0 to {fpass:.4f}: {min(gains):+.3f} to {max(gains):+.3f} dB")
-        print(f"  stopband {fstop:.4f} to 0.5: {-20.0 * math.log10(max(stop)):.1f} dB")
+        fpass, fstop, low_db, high_db, rejection = figures(coef, index)
+        print(f"  passband 0 to {fpass:.4f}: {low_db:+.3f} to {high_db:+.3f} dB")
+        print(f"  stopband {fstop:.4f} to 0.5: {rejection:.1f} dB")
 
 
 def main():
@@ -149,15 +270,13 @@ def main():
     args = parser.parse_args()
 
     coefs = table()
-    limit = 1 << (COEF_W - 1)
-    for coef in coefs:
-        if coef[0] + 2 * sum(coef[1:]) != SCALE or any(not -limit <= c < limit for c in coef[1:]):
-            sys.exit("filter table out of range")
+    slots = term_slots(coefs)
+    check(coefs, slots)
 
     with open(os.path.join(args.out, "nsy_tr_aaf_pkg.sv"), "w") as handle:
-        handle.write(package(coefs))
+        handle.write(package(coefs, slots))
     if args.report:
-        report(coefs)
+        report(coefs, slots)
 
 
 if __name__ == "__main__":
