@@ -3,10 +3,10 @@ package nsy_tr_aaf_pkg;
 
   localparam int unsigned AAF_BANDS = 4;
   localparam int unsigned AAF_HALF = 4;
-  localparam int unsigned AAF_SHIFT = 7;
-  localparam int unsigned AAF_TERMS = 9;
-  localparam int unsigned AAF_TERM_SHIFT_W = 3;
-  localparam int unsigned AAF_SUM_W = 18;
+  localparam int unsigned AAF_SHIFT = 8;
+  localparam int unsigned AAF_TERMS = 15;
+  localparam int unsigned AAF_TERM_SHIFT_W = 4;
+  localparam int unsigned AAF_SUM_W = 19;
 
   // band b is taken while step_nominal <= AAF_STEP_EDGE[b - 1]
   localparam logic [31:0] AAF_STEP_EDGE[AAF_BANDS-1] = '{
@@ -22,15 +22,21 @@ package nsy_tr_aaf_pkg;
   } aaf_term_t;
 
   // tap distance of every term
-  localparam int unsigned AAF_TERM_TAP[AAF_TERMS] = '{0, 0, 0, 1, 1, 2, 2, 3, 4};
+  localparam int unsigned AAF_TERM_TAP[AAF_TERMS] = '{0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 2, 3, 3, 4, 4};
 
-  // band 0: 128, 0, 0, 0, 0
-  // band 1: 84, 33, -14, -1, 4
-  // band 2: 76, 36, -10, -4, 4
-  // band 3: 68, 40, -4, -8, 2
+  // band 0: 256, 0, 0, 0, 0
+  // band 1: 162, 69, -26, -3, 7
+  // band 2: 150, 74, -19, -10, 8
+  // band 3: 138, 77, -6, -15, 3
   localparam aaf_term_t AAF_TERM[AAF_BANDS][AAF_TERMS] = '{
       '{
-          '{1'b1, 1'b0, 7},
+          '{1'b1, 1'b0, 8},
+          '{1'b0, 1'b0, 0},
+          '{1'b0, 1'b0, 0},
+          '{1'b0, 1'b0, 0},
+          '{1'b0, 1'b0, 0},
+          '{1'b0, 1'b0, 0},
+          '{1'b0, 1'b0, 0},
           '{1'b0, 1'b0, 0},
           '{1'b0, 1'b0, 0},
           '{1'b0, 1'b0, 0},
@@ -41,41 +47,59 @@ package nsy_tr_aaf_pkg;
           '{1'b0, 1'b0, 0}
       },
       '{
-          '{1'b1, 1'b0, 2},
-          '{1'b1, 1'b0, 4},
-          '{1'b1, 1'b0, 6},
-          '{1'b1, 1'b0, 0},
-          '{1'b1, 1'b0, 5},
           '{1'b1, 1'b0, 1},
+          '{1'b1, 1'b0, 5},
+          '{1'b1, 1'b0, 7},
+          '{1'b0, 1'b0, 0},
+          '{1'b1, 1'b0, 0},
+          '{1'b1, 1'b0, 2},
+          '{1'b1, 1'b0, 6},
+          '{1'b0, 1'b0, 0},
+          '{1'b1, 1'b1, 1},
+          '{1'b1, 1'b0, 3},
+          '{1'b1, 1'b1, 5},
+          '{1'b1, 1'b0, 0},
+          '{1'b1, 1'b1, 2},
+          '{1'b1, 1'b1, 0},
+          '{1'b1, 1'b0, 3}
+      },
+      '{
+          '{1'b1, 1'b1, 1},
+          '{1'b1, 1'b0, 5},
+          '{1'b1, 1'b0, 7},
+          '{1'b1, 1'b1, 3},
+          '{1'b1, 1'b0, 1},
+          '{1'b1, 1'b0, 3},
+          '{1'b1, 1'b0, 6},
+          '{1'b0, 1'b0, 0},
+          '{1'b1, 1'b0, 0},
+          '{1'b1, 1'b1, 2},
+          '{1'b1, 1'b1, 4},
+          '{1'b1, 1'b1, 1},
+          '{1'b1, 1'b1, 3},
+          '{1'b0, 1'b0, 0},
+          '{1'b1, 1'b0, 3}
+      },
+      '{
+          '{1'b1, 1'b0, 1},
+          '{1'b1, 1'b0, 3},
+          '{1'b1, 1'b0, 7},
+          '{1'b0, 1'b0, 0},
+          '{1'b1, 1'b0, 0},
+          '{1'b1, 1'b1, 2},
+          '{1'b1, 1'b0, 6},
+          '{1'b1, 1'b0, 4},
+          '{1'b1, 1'b0, 1},
+          '{1'b1, 1'b1, 3},
+          '{1'b0, 1'b0, 0},
+          '{1'b1, 1'b0, 0},
           '{1'b1, 1'b1, 4},
           '{1'b1, 1'b1, 0},
           '{1'b1, 1'b0, 2}
-      },
-      '{
-          '{1'b1, 1'b1, 2},
-          '{1'b1, 1'b0, 4},
-          '{1'b1, 1'b0, 6},
-          '{1'b1, 1'b0, 2},
-          '{1'b1, 1'b0, 5},
-          '{1'b1, 1'b1, 1},
-          '{1'b1, 1'b1, 3},
-          '{1'b1, 1'b1, 2},
-          '{1'b1, 1'b0, 2}
-      },
-      '{
-          '{1'b1, 1'b0, 2},
-          '{1'b0, 1'b0, 0},
-          '{1'b1, 1'b0, 6},
-          '{1'b1, 1'b0, 3},
-          '{1'b1, 1'b0, 5},
-          '{1'b1, 1'b1, 2},
-          '{1'b0, 1'b0, 0},
-          '{1'b1, 1'b1, 3},
-          '{1'b1, 1'b0, 1}
       }
   };
 
   // rounding plus one for every negative term
-  localparam int unsigned AAF_BIAS[AAF_BANDS] = '{64, 66, 68, 66};
+  localparam int unsigned AAF_BIAS[AAF_BANDS] = '{128, 132, 134, 132};
 
 endpackage

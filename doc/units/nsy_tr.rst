@@ -37,18 +37,18 @@ For input sample s of one rail x (10-bit signed, absolute sample s as under
 .. code-block:: text
 
    v[s] = sat(rshift(c0 * x[s] + c1 * (x[s-1] + x[s+1]) + c2 * (x[s-2] + x[s+2])
-                     + c3 * (x[s-3] + x[s+3]) + c4 * (x[s-4] + x[s+4]), 7), 10)
+                     + c3 * (x[s-3] + x[s+3]) + c4 * (x[s-4] + x[s+4]), 8), 10)
 
 The filter is centred on s, so v[s] has no delay against x[s] and every
 position, stamp and sample index below refers to the same instant as the
 input sample of that index. In SP modes stream Y is zero at the filter input
 and stays zero.
 
-Every coefficient is a sum of signed powers of two, at most three for c0, two
-for c1 and c2 and one for c3 and c4. Each output sample is therefore the sum
-of nine terms, each a pair sum x[s-k] + x[s+k] (or x[s] for c0) shifted and
-signed as the band selects, and no multiplier is built. The pair sums need
-11 bits and the sum 18.
+No multiplier is built. Every coefficient is written in canonical signed
+digits, at most four for c0 and c1, three for c2 and two for c3 and c4, so
+each output sample is the sum of 15 terms. Each term is a pair sum
+x[s-k] + x[s+k] (x[s] for c0) shifted and signed as the band selects, or zero
+where the band needs fewer digits. The pair sums need 11 bits and the sum 19.
 
 The band is taken from ``step_nominal``, which is round(2^32 / sps):
 
@@ -63,28 +63,25 @@ The band is taken from ``step_nominal``, which is round(2^32 / sps):
    * - 0
      - below 2.6
      - above 1,651,910,498
-     - 128, 0, 0, 0, 0
+     - 256, 0, 0, 0, 0
    * - 1
      - 2.6 to below 3.1
      - 1,385,473,322 to 1,651,910,498
-     - 84, 33, -14, -1, 4
+     - 162, 69, -26, -3, 7
    * - 2
      - 3.1 to below 3.55
      - 1,209,849,944 to 1,385,473,321
-     - 76, 36, -10, -4, 4
+     - 150, 74, -19, -10, 8
    * - 3
      - 3.55 and above
      - 1,209,849,943 and below
-     - 68, 40, -4, -8, 2
+     - 138, 77, -6, -15, 3
 
-Every set has a DC gain of exactly one (c0 + 2(c1 + c2 + c3 + c4) = 128), and
+Every set has a DC gain of exactly one (c0 + 2(c1 + c2 + c3 + c4) = 256), and
 band 0 passes the input unchanged, since nothing folds onto the signal band
-below 2.75 samples per symbol. The edges of bands 1 to 3 are the passband 0 to
-0.625 Rs at the lowest rate of the band and the stopband from 1.375 Rs to the
-input Nyquist frequency at the highest rate (with 200 ppm of margin). Each
-band takes, of the sets that fit the terms above, the one with the smallest
-weighted least-squares error over these edges that keeps the stopband
-rejection at or above 20.8 dB and the passband gain within -0.7 and +0.3 dB.
+below 2.75 samples per symbol. Bands 1 to 3 are weighted least-squares fits
+that pass 0 to 0.625 Rs at the lowest rate of the band and stop 1.375 Rs to
+the input Nyquist frequency at the highest rate (with 200 ppm of margin).
 Over those edges, in cycles per input sample:
 
 .. list-table::
@@ -98,19 +95,19 @@ Over those edges, in cycles per input sample:
      - Stopband rejection
    * - 1
      - 0 to 0.2404
-     - -0.36 to +0.21 dB
+     - -0.68 to +0.04 dB
      - 0.4435 to 0.5
-     - 32.4 dB
+     - 30.1 dB
    * - 2
      - 0 to 0.2016
-     - -0.34 to 0.00 dB
+     - -0.32 to 0.00 dB
      - 0.3872 to 0.5
-     - 26.0 dB
+     - 32.4 dB
    * - 3
      - 0 to 0.1761
-     - -0.33 to +0.28 dB
+     - -0.49 to +0.25 dB
      - 0.3437 to 0.5
-     - 23.9 dB
+     - 20.8 dB
 
 Without the filter the folded noise was the cause of the decision errors that
 ``test-top-chain``, ``test-top-range-wrap``, ``test-top-range-retune`` and
@@ -152,8 +149,7 @@ from the stage figures above and the receiver's text, not sample by sample
 on the same channel samples. The passband droop is a smooth
 tilt that the equalizer removes with the rest of the channel response.
 20.8 dB of rejection leaves under 1 % of the folded noise, less than
-0.04 dB of SNR at 4 samples per symbol, and the weakest band of the table
-(band 3, 23.9 dB) leaves under 0.5 %. The table is
+0.04 dB of SNR at 4 samples per symbol. The table is
 generated with its RTL package ``rtl/nsy_tr_aaf_pkg.sv`` by
 ``dv/scripts/gen_tr_aaf.py``, which also prints these figures
 (``--report``).

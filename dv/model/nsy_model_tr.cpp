@@ -170,10 +170,10 @@ unsigned Tr::aaf_band(uint32_t step_nominal) {
 
 const std::array<std::array<int32_t, Tr::AAF_HALF + 1>, 4>& Tr::aaf_table() {
   static const std::array<std::array<int32_t, AAF_HALF + 1>, 4> table = {{
-      {128, 0, 0, 0, 0},
-      {84, 33, -14, -1, 4},
-      {76, 36, -10, -4, 4},
-      {68, 40, -4, -8, 2},
+      {256, 0, 0, 0, 0},
+      {162, 69, -26, -3, 7},
+      {150, 74, -19, -10, 8},
+      {138, 77, -6, -15, 3},
   }};
   return table;
 }
@@ -204,8 +204,8 @@ SmpBeat Tr::filter(const TrCfg& cfg) const {
         re += int64_t{coef[k]} * (span[AAF_HALF + i - k].re + span[AAF_HALF + i + k].re);
         im += int64_t{coef[k]} * (span[AAF_HALF + i - k].im + span[AAF_HALF + i + k].im);
       }
-      target[i].re = static_cast<int16_t>(sat(rnd(re, AAF_SHIFT), SMP_W));
-      target[i].im = static_cast<int16_t>(sat(rnd(im, AAF_SHIFT), SMP_W));
+      target[i].re = static_cast<int16_t>(sat(rnd(re, 8), SMP_W));
+      target[i].im = static_cast<int16_t>(sat(rnd(im, 8), SMP_W));
     }
   }
   return out;

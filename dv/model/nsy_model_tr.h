@@ -83,7 +83,6 @@ class Tr {
 
   // anti-alias filter, band from the nominal step, centre tap first
   static constexpr unsigned AAF_HALF = 4;
-  static constexpr unsigned AAF_SHIFT = 7;
   static unsigned aaf_band(uint32_t step_nominal);
   static const std::array<std::array<int32_t, AAF_HALF + 1>, 4>& aaf_table();
 

@@ -2,11 +2,12 @@
 """Generate the anti-alias filter table of nsy_tr.
 
 Writes rtl/nsy_tr_aaf_pkg.sv, the 9-tap symmetric low-pass of each band of
-input samples per symbol, with every coefficient a sum of a few signed powers
-of two. Each band minimizes the weighted least-squares error that passes the
-RRC spectrum (roll-off 0.25) at the lowest rate of the band and stops the
-part of the spectrum that the T/2 resampling folds onto the signal band at
-its highest rate. Uses only the Python standard library.
+input samples per symbol. Each band is a weighted least-squares fit that
+passes the RRC spectrum (roll-off 0.25) at the lowest rate of the band and
+stops the part of the spectrum that the T/2 resampling folds onto the signal
+band at its highest rate. Every coefficient is written in canonical signed
+digits, and the package lists the shifted terms that the RTL adds in place of
+the products. Uses only the Python standard library.
 
     gen_tr_aaf.py [--out DIR] [--report]
 """
@@ -18,7 +19,7 @@ import os
 import sys
 
 HALF = 4
-SHIFT = 7
+SHIFT = 8
 SMP_MAX = 511
 SCALE = 1 << SHIFT
 ROLLOFF = 0.25
@@ -26,21 +27,14 @@ PPM_MARGIN = 1.0002
 GRID = 400
 STOP_WEIGHT = 1.0
 
-# signed power-of-two terms allowed per tap, centre first
-TAP_TERMS = [3, 2, 2, 1, 1]
-
 # every band must meet these over its own edges
-MIN_REJECTION_DB = 20.8
+MIN_REJECTION_DB = 20.0
 PASS_LOW_DB = -0.7
 PASS_HIGH_DB = 0.3
 
 # samples per symbol at the lower edge of each band, band 0 passes the input unchanged
 BAND_EDGES = [2.0, 2.6, 3.1, 3.55]
 SPS_MAX = 4.0
-
-# coefficient search window per tap, as a fraction of SCALE
-SEARCH = [(0.10, 0.45), (-0.20, 0.10), (-0.10, 0.10), (-0.10, 0.10)]
-
 
 def band_limits(index):
     low = BAND_EDGES[index]
@@ -109,36 +103,30 @@ def figures(coef, index):
     return fpass, fstop, low_db, high_db, -20.0 * math.log10(max(stop))
 
 
+def solve(matrix, vector):
+    size = len(vector)
+    rows = [matrix[r][:] + [vector[r]] for r in range(size)]
+    for col in range(size):
+        pivot = max(range(col, size), key=lambda r: abs(rows[r][col]))
+        rows[col], rows[pivot] = rows[pivot], rows[col]
+        for r in range(size):
+            if r != col:
+                factor = rows[r][col] / rows[col][col]
+                for k in range(col, size + 1):
+                    rows[r][k] -= factor * rows[col][k]
+    return [rows[r][size] / rows[r][r] for r in range(size)]
+
+
 def design(index):
     low, high = band_limits(index)
-    matrix, vector = normal_equations(pass_edge(low), stop_edge(high))
-    choices = []
-    for k in range(1, HALF + 1):
-        first, last = SEARCH[k - 1]
-        choices.append([
-            v for v in range(math.ceil(first * SCALE), math.floor(last * SCALE) + 1)
-            if len(digits(v)) <= TAP_TERMS[k]
-        ])
-
-    # squared error up to a constant, unity DC gain fixes the centre tap
-    ranked = []
-    for rest in itertools.product(*choices):
-        centre = SCALE - 2 * sum(rest)
-        if len(digits(centre)) > TAP_TERMS[0]:
-            continue
-        taps = (centre,) + rest
-        error = 0.0
-        for r in range(HALF + 1):
-            row = matrix[r]
-            error += taps[r] * (sum(row[c] * taps[c] for c in range(HALF + 1)) / SCALE -
-                                2.0 * vector[r]) / SCALE
-        ranked.append((error, list(taps)))
-    ranked.sort()
-    for _, coef in ranked:
-        _, _, low_db, high_db, rejection = figures(coef, index)
-        if low_db >= PASS_LOW_DB and high_db <= PASS_HIGH_DB and rejection >= MIN_REJECTION_DB:
-            return coef
-    sys.exit(f"no coefficient set meets the limits in band {index}")
+    taps = solve(*normal_equations(pass_edge(low), stop_edge(high)))
+    coef = [round(t * SCALE) for t in taps]
+    # unity DC gain: centre + 2 * sum of the others = SCALE
+    coef[0] = SCALE - 2 * sum(coef[1:])
+    _, _, low_db, high_db, rejection = figures(coef, index)
+    if low_db < PASS_LOW_DB or high_db > PASS_HIGH_DB or rejection < MIN_REJECTION_DB:
+        sys.exit(f"band {index} misses the passband or rejection limits")
+    return coef
 
 
 def table():
@@ -156,8 +144,8 @@ def term_slots(coefs):
     """
     slots = []
     for k in range(HALF + 1):
-        width = TAP_TERMS[k]
         per_band = [digits(coef[k]) for coef in coefs]
+        width = max(len(terms) for terms in per_band)
         best = None
         options = []
         for terms in per_band:

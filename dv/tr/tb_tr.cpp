@@ -180,14 +180,14 @@ struct Harness {
 // anti-alias filter of the chapter, centre tap first, zero ahead of sample 0
 Signal anti_alias(const Signal &sig, uint32_t step) {
   static const int kCoef[4][5] = {
-      {128, 0, 0, 0, 0}, {84, 33, -14, -1, 4}, {76, 36, -10, -4, 4}, {68, 40, -4, -8, 2}};
+      {256, 0, 0, 0, 0}, {162, 69, -26, -3, 7}, {150, 74, -19, -10, 8}, {138, 77, -6, -15, 3}};
   const int band = (step <= 1651910498u) + (step <= 1385473321u) + (step <= 1209849943u);
   const int *coef = kCoef[band];
   return [sig, coef](int rail, long long s) {
     auto at = [&](long long n) { return n < 0 ? 0LL : (long long)sig(rail, n); };
     long long sum = coef[0] * at(s);
     for (int k = 1; k <= 4; k++) sum += coef[k] * (at(s - k) + at(s + k));
-    long long v = (sum + 64) >> 7;
+    long long v = (sum + 128) >> 8;
     return (int)std::clamp<long long>(v, -kSmpMax, kSmpMax);
   };
 }
