@@ -98,13 +98,13 @@ module nsy_tr_aaf
   end
 
   // pair sums, shifted terms of the band, sum, rounding and saturation
-  always_comb begin
-    for (int r = 0; r < RAILS; r++) begin
-      for (int i = 0; i < SMP_PER_BEAT; i++) begin
-        pair_t [AAF_HALF:0] pair;
-        sum_t [AAF_TERMS:0] level;
-        logic signed [SCALED_W-1:0] scaled;
+  for (genvar r = 0; r < RAILS; r++) begin : g_rail
+    for (genvar i = 0; i < SMP_PER_BEAT; i++) begin : g_sample
+      pair_t [AAF_HALF:0] pair;
+      sum_t [AAF_TERMS:0] level;
+      logic signed [SCALED_W-1:0] scaled;
 
+      always_comb begin
         pair[0] = PAIR_W'(span[r][AAF_HALF+i]);
         for (int k = 1; k <= AAF_HALF; k++) begin
           pair[k] = PAIR_W'(span[r][AAF_HALF+i-k]) + PAIR_W'(span[r][AAF_HALF+i+k]);
