@@ -606,10 +606,14 @@ Further environment variables change the range tests other than
      - ``AIN_AGC.TARGET`` (0x2000 otherwise)
    * - ``NSY_RANGE_CPE_WINDOW``
      - ``CPE.WIN_LEN``
+   * - ``NSY_RANGE_TR_SHIFT_DELTA``
+     - added to the four reset shifts of ``TR_ACQ`` and ``TR_TRK``
    * - ``NSY_RANGE_STAGE_SNR``
      - prints, for ``range-dec``, the mean magnitude and magnitude SNR of
        the X samples leaving nsy_tr (centres only), nsy_eq, nsy_cfe and
-       nsy_cpe in SUP_TRACK, and the BPSK decision SNR at nsy_cpe
+       nsy_cpe in SUP_TRACK, the BPSK decision SNR at nsy_cpe, and
+       ``TR_STATUS.TED_POWER`` and ``AIN_AGC_STATUS.GAIN`` at the end of the
+       run
    * - ``NSY_RANGE_FIXED_POL``
      - identity polarization state instead of a random one
    * - ``NSY_RANGE_STAGE_BLOCKS``

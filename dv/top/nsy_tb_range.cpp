@@ -33,6 +33,7 @@ unsigned frames_override = 0;
 double sps_override = 0.0;
 uint32_t agc_target = 0x2000;
 uint32_t cpe_window = 0;
+int tr_shift_delta = 0;
 bool stage_snr = false;
 bool stage_blocks = false;
 bool fixed_pol = false;
@@ -195,6 +196,17 @@ class RangeChain {
     ok &= apb.write(NSY_SUP_SWEEP_SPAN_OFFSET, sweep_span);
     ok &= apb.write(NSY_IRQ_ENABLE_OFFSET, NSY_IRQ_ENABLE_LOCK_MASK | NSY_IRQ_ENABLE_LOSS_MASK);
     if (cpe_window) ok &= apb.write(NSY_CPE_OFFSET, (NSY_CPE_RESET & ~NSY_CPE_WIN_LEN_MASK) | cpe_window);
+    if (tr_shift_delta) {
+      const auto shifted = [](uint32_t reset, uint32_t kp_mask, unsigned kp_shift, uint32_t ki_mask, unsigned ki_shift) {
+        const uint32_t kp = ((reset & kp_mask) >> kp_shift) + tr_shift_delta;
+        const uint32_t ki = ((reset & ki_mask) >> ki_shift) + tr_shift_delta;
+        return (reset & ~(kp_mask | ki_mask)) | ((kp << kp_shift) & kp_mask) | ((ki << ki_shift) & ki_mask);
+      };
+      ok &= apb.write(NSY_TR_ACQ_OFFSET, shifted(NSY_TR_ACQ_RESET, NSY_TR_ACQ_KP_MASK, NSY_TR_ACQ_KP_SHIFT,
+                                                 NSY_TR_ACQ_KI_MASK, NSY_TR_ACQ_KI_SHIFT));
+      ok &= apb.write(NSY_TR_TRK_OFFSET, shifted(NSY_TR_TRK_RESET, NSY_TR_TRK_KP_MASK, NSY_TR_TRK_KP_SHIFT,
+                                                 NSY_TR_TRK_KI_MASK, NSY_TR_TRK_KI_SHIFT));
+    }
     return ok;
   }
 
@@ -1001,6 +1013,13 @@ int run_dec(unsigned dec_log2, uint64_t seed, long max_cycles, double linewidth_
   check_decisions(chain, score);
   acquisition_figure(chain, nullptr);
   chain.stage_report();
+  if (stage_snr) {
+    const uint32_t tr_status = chain.read(NSY_TR_STATUS_OFFSET);
+    const uint32_t agc_status = chain.read(NSY_AIN_AGC_STATUS_OFFSET);
+    std::printf("     at the end: TR_STATUS.TED_POWER %u, AIN_AGC_STATUS.GAIN %u\n",
+                (tr_status & NSY_TR_STATUS_TED_POWER_MASK) >> NSY_TR_STATUS_TED_POWER_SHIFT,
+                (agc_status & NSY_AIN_AGC_STATUS_GAIN_MASK) >> NSY_AIN_AGC_STATUS_GAIN_SHIFT);
+  }
   check_common(chain, bench, score, &tally);
   return finish(score, tally, bench, start);
 }
@@ -1531,6 +1550,7 @@ int run_range(int argc, char** argv) {
   if (std::getenv("NSY_RANGE_FIXED_POL")) fixed_pol = true;
   if (const char* value = std::getenv("NSY_RANGE_AGC_TARGET")) agc_target = std::strtoul(value, nullptr, 0);
   if (const char* value = std::getenv("NSY_RANGE_CPE_WINDOW")) cpe_window = std::strtoul(value, nullptr, 0);
+  if (const char* value = std::getenv("NSY_RANGE_TR_SHIFT_DELTA")) tr_shift_delta = std::atoi(value);
   const std::string test = argc > 1 ? argv[1] : "";
   auto number = [&](int index, double otherwise) { return argc > index ? std::atof(argv[index]) : otherwise; };
   auto seed_at = [&](int index) { return argc > index ? std::strtoull(argv[index], nullptr, 0) : 1ull; };
