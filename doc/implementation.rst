@@ -121,12 +121,31 @@ window-length rule, and ``nsy_fsy`` lost the forced hand-over after an
 exchange.
 
 The anti-alias filter of ``nsy_tr`` (``nsy_tr_aaf``), added after every
-``nsy_tr`` run above, was synthesized alone outside the project flow, with
-Yosys (``read_slang``, ``synth``, ``dfflibmap`` and ABC onto the ASAP7 RVT
-slow-corner libraries). It maps to 165,752 cells and 17,189 µm², of which
-6,238 are flip-flops (2,274 µm²). Most of it is the 320 products of 11 by 10
-bits (16 samples, four rails, five coefficients). It has not been timed, and
-the full unit with it has not been through ``make synth DESIGN=nsy_tr``.
+``nsy_tr`` run above, was synthesized alone with ``make synth
+DESIGN=nsy_tr_aaf``, with the port budget on its own ports. It has no
+multiplier. Every output sample adds 15 pair sums, shifted and signed as the
+band selects (``nsy_tr`` chapter), and the filter is formed in one step from
+registered input beats.
+
+===================  ==========  ==========  ==========  ============  =============
+Form                 Cells       Area (µm²)  Flip-flops  Worst setup   Register to
+                                                         slack (ps)    register (ps)
+===================  ==========  ==========  ==========  ============  =============
+Shifted pair sums    130,506     15,076      1,497       -161.6        +1,582.2
+General products     219,414     26,428      7,454       +284.5        +810.3
+===================  ==========  ==========  ==========  ============  =============
+
+The general products are the form that the shifted pair sums replaced, 320
+products of 11 by 10 bits registered ahead of the sum, synthesized at
+eb3fa6e in the same flow. Both forms have the same coefficients and the same
+output, bit for bit. The shifted form has 40 % fewer cells and 43 % less
+area. Its worst path runs from the registered input beats through the whole
+filter to the output port ``aaf_x``, which carries the 30 % output budget, and
+misses it by 161.6 ps (total negative slack -55,872.7 ps). No filter path ends
+at a register inside the module, so its register-to-register figure covers
+only the beat counter. Inside ``nsy_tr`` the filter output feeds the history
+register of the timing loop directly, but the full unit has not been through
+``make synth DESIGN=nsy_tr`` with either form, so that path is not timed.
 
 The read path of the tap window is timed in the two unit runs that hold it.
 In ``nsy_eq_win`` the index port reaches the read register with +1,208.0 ps,

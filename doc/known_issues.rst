@@ -66,23 +66,49 @@ Missed targets and failing tests
        two corners). The cause has not been traced. The 2 x 300 kHz part of
        the target was not run on this release.
    * - Clipping at the reset AGC target
-     - At the reset ``AIN_AGC.TARGET`` of 0x2000, SP-BPSK at 2.5 GBaud
+     - Negligible clipping is taken to mean a cost of at most 0.05 dB of
+       SNR, a twentieth of the SP-BPSK loss target. The reset
+       ``AIN_AGC.TARGET`` of 0x2000 is kept, and whether it meets that
+       figure rests on an estimate, not a measurement. At SP-BPSK, 2.5 GBaud
        (2.88 samples per symbol) and Es/N0 7.7 dB, near the RTL's BER 10^-3
-       point, 0.54 % of the rail values at the ``nsy_pol`` output, 0.11 % at
-       ``nsy_ain`` and 0.03 % at ``nsy_tr`` reach ±511 (0.81 %, 0.04 % and
-       0.09 % at 12 dB). Negligible clipping is taken to mean a cost of at
-       most 0.05 dB of SNR, a twentieth of the SP-BPSK loss target. The
-       measured cost is larger: with the target at 0x1600 and 0x1000 the
-       magnitude SNR at the ``nsy_eq`` output rose from 10.27 dB to 10.32
-       and 10.43 dB at 7.7 dB (13.91 to 14.00 and 14.18 dB at 12 dB), and at
-       0x1000 only 0.004 % of the ``nsy_pol`` rails and none at ``nsy_tr``
-       clip. The reset target is not changed in this release, because a
-       lower level also lowers the ``nsy_tr`` detector gain, the
-       ``ted_power`` that the timing lock of ``nsy_sup`` judges and the level
-       that the ``nsy_ddc`` limiter holds (T_L), none of which has been
-       retuned and run over the feature tests. Runs: ``range-dec 0`` with
-       ``NSY_RANGE_SPS`` 2.88, ``NSY_RANGE_ESN0_DB``, ``NSY_RANGE_AGC_TARGET``
-       and ``NSY_RANGE_STAGE_SNR``, seed 3, eight frames.
+       point, 0.64 % of the rail values at the ``nsy_pol`` output and 0.02 %
+       at ``nsy_tr`` reach ±511 (0.88 % and 0.09 % at 12 dB). Taking the
+       rails as Gaussian, that clip rate at ``nsy_pol`` adds distortion
+       worth 0.015 dB of SNR at 7.7 dB and 0.045 dB at 12 dB, and 0.002 dB
+       and 0.005 dB at a target of 0x1800 (0.12 % and 0.13 % of the rails
+       clip). The stage figures cannot resolve these costs. The magnitude
+       SNR at the ``nsy_tr`` centres is 9.62 to 9.70 dB at 7.7 dB for every
+       target from 0x2000 to 0x0800 (12.55 to 12.61 dB at 12 dB), highest at
+       0x2000, because clipping narrows the magnitude spread that it
+       measures. The SNR at the ``nsy_eq`` output rises as the target falls
+       (10.59, 10.60, 10.66 and 10.86 dB at 0x2000, 0x1800, 0x1000 and
+       0x0800 at 7.7 dB, 14.18 to 14.64 dB at 12 dB), also from 0x1000 to
+       0x0800 where no rail clips anywhere, so most of that rise follows the
+       signal level through the equalizer and is not clipping. Its cause was
+       not traced. The earlier reading of this row, which took the rise at
+       the ``nsy_eq`` output as the cost of clipping, is withdrawn. The
+       decisions in ``SUP_TRACK`` (9 of 14,844 wrong at 0x2000, 9 to 10 of
+       about 18,500 at the lower targets) are too few to tell the targets
+       apart. A lower reset target was not made for these reasons: the
+       detector gain of ``nsy_tr`` and ``ted_power`` scale with the signal
+       power (``ted_power`` read once at the end of the 7.7 dB runs was 67,
+       48, 45 and 15 at the four targets, against the reset timing threshold
+       of 0x4000), so the loop shifts would need to fall by one per halving
+       of the target. At 0x1000 with the four shifts one lower the first
+       good frame came after 13,856 symbols at 7.7 dB, as at 0x2000, against
+       16,939 without the change (12,844, 12,844 and 11,794 at 12 dB). The
+       ``nsy_ddc`` limiter holds its level at T_L = 2^21 whatever the
+       target, so at D = 4 (720 MBaud, 12 dB) 0.84 % of the ``nsy_pol``
+       rails and 0.28 % of the ``nsy_tr`` rails clip at 0x1000 against
+       0.81 % and 0.26 % at 0x2000, and a lower level at D > 1 needs a
+       target input to ``nsy_ddc`` (design review L3). Every testbench also
+       writes 0x2000 itself. One more bit on the ``nsy_pol`` and ``nsy_tr``
+       rails changes the sample format of every unit downstream and was not
+       tried. Runs: ``range-dec 0`` seed 3 with ``NSY_RANGE_SPS`` 2.88,
+       ``NSY_RANGE_FRAMES`` 30 (about 24,000 centre samples in
+       ``SUP_TRACK``), ``NSY_RANGE_ESN0_DB``, ``NSY_RANGE_AGC_TARGET`` and
+       ``NSY_RANGE_STAGE_SNR``, ``NSY_RANGE_TR_SHIFT_DELTA`` -1 for the
+       shifted run (eight frames), and ``range-dec 2`` seed 3 for D = 4.
    * - ``test-top-fade-doppler-steep``
      - On a carrier ramp of 2.5·10^-7 cycles per symbol squared at 2.5 GBaud
        (1.56·10^12 Hz/s, about 7,800 times the largest Doppler rate of the
@@ -201,6 +227,11 @@ Missed targets and failing tests
        budgets, and ``nsy_eq_sym`` and ``nsy_eq_taps`` had not finished.
        The gradient stage of ``nsy_eq_taps`` with the three-multiply form and
        the gear logic of ``nsy_tr`` have not been timed in the flow.
+       ``make synth DESIGN=nsy_tr_aaf`` misses the port budget by 161.6 ps,
+       on paths from the registered input beats through the whole anti-alias
+       filter to its output port. Inside ``nsy_tr`` that output feeds the
+       history register of the timing loop directly, and that path has not
+       been timed.
    * - Area well over the estimate
      - The units sum to about 3.8 million cells (implementation chapter),
        6.4 to 8.5 times the estimate of 450,000 to 600,000 for the whole
@@ -212,12 +243,17 @@ Missed targets and failing tests
        from every window (``cma_decim`` and ``dd_decim`` 0), and sharing one
        gradient datapath over several windows changes that chapter and the
        DD-LMS loop latency.
-       The anti-alias filter
-       of ``nsy_tr`` adds about 165,752 cells in a synthesis of its own
-       (implementation chapter), from 320 general products whose
-       coefficients change only with the band. Products by the constants of
-       one band, or fewer taps in the bands that need less rejection, would
-       be smaller and were not tried.
+       The anti-alias filter of ``nsy_tr`` now forms its products from the
+       signed digits of its coefficients, as 15 shifted pair sums per
+       sample, and maps to
+       130,506 cells in ``make synth DESIGN=nsy_tr_aaf``, against 219,414 for
+       the 320 general products it replaced (implementation chapter). A
+       table of 9 terms per sample on 7 fractional bits (30.1, 26.0 and
+       23.9 dB of rejection in bands 1 to 3) made one wrong decision in the
+       first acquisition of ``test-top-chain``, in ``SUP_FRAME``, where the
+       test requires none, so the least-squares table was kept digit for
+       digit. Fewer taps in the bands that need less rejection were not
+       tried.
    * - No unit routed, ``nsy_csr`` stops in clock tree synthesis
      - ``make pnr DESIGN=nsy_csr`` at 5eb9e8b stopped in clock tree synthesis
        at the hold buffer limit, with -361.0 ps of hold slack left on the
@@ -549,13 +585,6 @@ Limits and weaknesses
        symbol was estimated at about 120 ticks from the unit latency tables,
        not measured. The guard also delays the detection of a real loss of
        lock that follows a fade by 256 ticks.
-
-       The anti-alias filter
-       of ``nsy_tr`` adds about 165,752 cells in a synthesis of its own
-       (implementation chapter), from 320 general products whose
-       coefficients change only with the band. Products by the constants of
-       one band, or fewer taps in the bands that need less rejection, would
-       be smaller and were not tried.
    * - Tap snapshot under adaptation not compared with the model
      - ``test-top-taps`` compares snapshots with loaded values only while
        adaptation is off. The snapshot taken in tracking is loaded back and

@@ -786,8 +786,8 @@ repacker step at beat w+15, 14 beats after the newest input beat it depends
 on, and later by the beats it waits in the repacker (at most two). Counted
 from the input, that is 16 input beats after the newest input beat it
 depends on. The Gardner loop latency is 20 beats. The anti-alias filter was
-synthesized alone (cells in the implementation chapter) and has not been
-timed.
+synthesized and timed alone before placement, with the port budget on its own
+ports (implementation chapter).
 
 Verification
 ------------
