@@ -41,8 +41,14 @@ For input sample s of one rail x (10-bit signed, absolute sample s as under
 
 The filter is centred on s, so v[s] has no delay against x[s] and every
 position, stamp and sample index below refers to the same instant as the
-input sample of that index. The products need 21 bits and the sum 24. In SP
-modes stream Y is zero at the filter input and stays zero.
+input sample of that index. In SP modes stream Y is zero at the filter input
+and stays zero.
+
+No multiplier is built. Every coefficient is written in canonical signed
+digits, at most four for c0 and c1, three for c2 and two for c3 and c4, so
+each output sample is the sum of 15 terms. Each term is a pair sum
+x[s-k] + x[s+k] (x[s] for c0) shifted and signed as the band selects, or zero
+where the band needs fewer digits. The pair sums need 11 bits and the sum 19.
 
 The band is taken from ``step_nominal``, which is round(2^32 / sps):
 
@@ -141,17 +147,18 @@ interpolator, so its resampling folds no noise, and this is the stage at
 which the bit-accurate chain departed from it. That comparison was made
 from the stage figures above and the receiver's text, not sample by sample
 on the same channel samples. The passband droop is a smooth
-tilt that the equalizer removes with the rest of the channel response. 20.8 dB of rejection leaves under 1 % of the folded
-noise, less than 0.04 dB of SNR at 4 samples per symbol. The table is
+tilt that the equalizer removes with the rest of the channel response.
+20.8 dB of rejection leaves under 1 % of the folded noise, less than
+0.04 dB of SNR at 4 samples per symbol. The table is
 generated with its RTL package ``rtl/nsy_tr_aaf_pkg.sv`` by
 ``dv/scripts/gen_tr_aaf.py``, which also prints these figures
 (``--report``).
 
 Because the filter looks four samples ahead, filtered beat b (samples 16b to
-16b+15) needs input beat b+1. It is formed in two steps, the pair sums and
-products on the clock that accepts input beat b+1 and the sum, rounding and
-saturation on the clock that accepts input beat b+2, which is when filtered
-beat b enters the timing loop. Filtered beat b keeps the tag, index, marker
+16b+15) needs input beat b+1. Input beats b+1 and b and the last four samples
+of input beat b-1 are held in registers, and filtered beat b is formed from
+them in one step on the clock that accepts input beat b+2, which is when it
+enters the timing loop. Filtered beat b keeps the tag, index, marker
 and fade bit of input beat b. The first two input beats after reset or flush
 complete no filtered beat.
 
@@ -779,8 +786,8 @@ repacker step at beat w+15, 14 beats after the newest input beat it depends
 on, and later by the beats it waits in the repacker (at most two). Counted
 from the input, that is 16 input beats after the newest input beat it
 depends on. The Gardner loop latency is 20 beats. The anti-alias filter was
-synthesized alone (cells in the implementation chapter) and has not been
-timed.
+synthesized and timed alone before placement, with the port budget on its own
+ports (implementation chapter).
 
 Verification
 ------------
