@@ -163,7 +163,17 @@ between flushes.
      - 1
      - While high, every state of the unit is held at its reset value and
        input beats are dropped. Beat numbering restarts at 0 with the first
-       beat after the flush.
+       beat after the flush. With ``keep`` high a numbered frame count
+       survives the flush (see `Numbered count`_).
+   * - ``keep``
+     - 1
+     - Sampled in every flush clock. High in the flush of a restart that
+       ``nsy_sup`` makes on its own, low after reset, a retune or a clear
+       of ``CTRL.ACQ_EN``.
+   * - ``coast_rate``
+     - 32
+     - Nominal symbols per converter beat x 2^28, unsigned. ``nsy_sup``
+       drives ``tr.step >> min(dec_log2, 6)``.
    * - ``hold``
      - 1
      - Sampled with each input beat. A beat accepted while ``hold`` is high is
@@ -280,9 +290,10 @@ Flywheel
 --------
 
 The flywheel has the states ``FSY_SEARCH``, ``FSY_VERIFY``, ``FSY_LOCK`` and
-``FSY_HOLD``. Outside search it holds ``P``, the position in the frame of
-lane 0 of the next beat to tag, and ``fnum``, its frame number. ``fnum``
-resets to 0xFFFF_FFFF so that the first frame is numbered 0.
+``FSY_HOLD``. Outside search, and in search once the count is numbered, it
+holds ``P``, the position in the frame of lane 0 of the next beat to tag, and
+``fnum``, its frame number. ``fnum`` resets to 0xFFFF_FFFF so that the first
+frame is numbered 0.
 
 Position counting
 ~~~~~~~~~~~~~~~~~
@@ -312,8 +323,10 @@ or ``P + i - F`` when that reaches ``F`` (the lane then belongs to frame
 
 The beat's ``frm.pos`` is ``P`` and ``frm.fnum`` is the frame number of lane
 0. ``frm.tentative`` is set when the state at the start of the step is
-``FSY_VERIFY`` or the step makes a detection in search. In search every lane
-is ``CLS_IDLE``, ``frm.pos`` is 0 and ``frm.fnum`` is the current ``fnum``.
+``FSY_VERIFY`` or the step makes a detection in search. In search without a
+numbered count every lane is ``CLS_IDLE``, ``frm.pos`` is 0 and ``frm.fnum``
+is the current ``fnum``. In search with a numbered count the beat is a coast
+beat (see `Numbered count`_).
 
 Search
 ~~~~~~
@@ -321,13 +334,119 @@ Search
 In ``FSY_SEARCH`` the best candidate of the 8 lanes is taken. When it exists
 at lane ``j`` the unit delivers the frame at once.
 
-* ``fnum`` increments and the state becomes ``FSY_VERIFY``.
+* ``fnum`` increments, or takes the value of `Numbering at a detection`_
+  when the count is numbered, and the state becomes ``FSY_VERIFY``.
 * Beat ``b`` is tagged with ``frm.pos = 63 - j`` and the new ``fnum``. Lanes
-  0 to ``j`` are ``CLS_IDLE``, and lanes ``j + 1`` to 7 are classed by
-  position, so lane ``j + 1`` is position 64.
+  0 to ``j`` are ``CLS_IDLE`` (``CLS_PREAMBLE`` when the count is numbered),
+  and lanes ``j + 1`` to 7 are classed by position, so lane ``j + 1`` is
+  position 64.
 * ``P`` for the next beat is ``71 - j``.
 * The preamble of this frame counts as checked.
 * A hand-over of quadrant and map follows, as below.
+
+Numbered count
+~~~~~~~~~~~~~~
+
+The count is numbered from the first detection after reset or after a flush
+with ``keep`` low. From then on ``P`` and ``fnum`` advance on every step in
+every state, search included, by the rules of `Position counting`_, so the
+flywheel counts frame periods on when the preamble is lost and the state
+returns to search. A flush with ``keep`` high clears the unit as usual but
+keeps ``P``, ``fnum``, the remaining symbols of the frame, the distance to
+the next pilot, the PRBS registers, the numbered mark, the lag ``Λ``, and the
+tag ``t_l`` and advance ``a_l`` of the last step before the flush (the
+converter-beat tag of the beat tagged in that step, and its advance
+``8 + Δ`` plus any slip advance). ``fsy_sup_sts.fnum`` and
+``fsy_sup_sts.renumbered`` keep their values. A flush with ``keep`` low
+clears all of these, and ``Λ`` is 0 after it.
+
+A coast beat is a beat tagged in search with a numbered count. It is tagged
+at ``P`` with the classes of `Tags`_, ``frm.tentative`` is set, and the unit
+sets all eight ``side.erase`` bits of the output beat, so ``nsy_llr``
+delivers its frame as erased codewords under its frame number. A coast beat
+raises no frame start event and gives no pilot report, and no preamble
+window or pilot check runs on it.
+
+The flush of a restart drops the beats in flight upstream, so the first beat
+after it lies later in the signal than ``P`` says. Step 1 after a flush with
+``keep`` high (the first step that tags a beat) measures that gap from the
+tags. With ``t`` the tag of the beat it tags and ``R`` the value of
+``coast_rate``:
+
+.. code-block:: none
+
+   g = (t - t_l) mod 2^16                  converter beats
+   A = (g * R + 2^27) >> 28                symbols from the last tagged beat
+   Λ' = Λ - c + max(A - a_l, 0)            in step 1
+
+``nsy_ain`` counts the tags through a flush (interface chapter), so ``g``
+covers the flush and the beats dropped in flight. The tag positions then
+catch up with the count. Every step in search adds ``c = min(Λ, 8)`` to its
+advance, with ``Λ`` taken before the step, and lowers ``Λ`` by ``c``. The
+count's position of the beat tagged at ``P`` is therefore ``P + Λ``. A coast
+beat advances at most 16 symbols past the beat before it, which ``nsy_llr``
+fills with erasures. ``Λ`` saturates at 2^20 - 1.
+
+Numbering at a detection
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A detection in search with a numbered count takes its frame number from the
+count. With ``x = P + Λ`` the count's position of beat ``b`` and ``e = 63 -
+j`` the position that the detection gives it, the drift is ``d = e - x``
+with a frame offset ``k = 0``. While ``2d <= -F`` and fewer than two
+corrections have been made, ``d`` becomes ``d + F`` and ``k`` becomes
+``k + 1``. Since ``e`` is at most 63 and ``x`` is not negative, ``d`` never
+exceeds ``F/2``, so no correction downwards is needed. The new ``fnum`` is ``fnum + k``, where ``fnum`` is the frame number of lane
+0 of beat ``b`` in the count, and ``Λ`` becomes 0. The first frame after a
+reacquisition therefore carries the number of frame periods counted since
+the count was numbered, whatever happened in between. ``P`` then follows the
+detection as in search.
+
+The numbering is exact while the count has drifted less than ``F/4``
+symbols from the signal. A detection with ``4|d| > F``, or with ``2d <= -F``
+after two corrections, is *ambiguous*. It still numbers the frame as above
+and sets ``fsy_sup_sts.renumbered``, which holds until the next detection
+that is not ambiguous or a flush with ``keep`` low. Beyond ``3F/4`` symbols
+the drift aliases to a smaller one and the number is off by one without a
+flag.
+
+The count drifts at the rate error of the symbol clock it follows. In a fade
+``nsy_tr`` holds the long-window frequency, within 0.5 ppm of the
+transmitter. After a flush ``nsy_tr`` starts again from the nominal
+``tr.step``, and ``coast_rate`` is nominal too, so until timing lock the
+count drifts at the whole clock offset. The tag quantization adds under one
+converter beat per restart (at most 8 symbols at D = 1 and 2 samples per
+symbol). The time to the ``F/4`` bound is ``F / (4 e Rs)`` at a rate error
+``e``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - ``F``
+     - Rate error
+     - 2.5 GBaud
+     - 28.125 MBaud
+   * - 1,024
+     - 50 ppm
+     - 2.05 ms
+     - 182 ms
+   * - 1,024
+     - 100 ppm
+     - 1.02 ms
+     - 91 ms
+   * - 262,144
+     - 50 ppm
+     - 524 ms
+     - 46.6 s
+   * - 1,024
+     - 0.5 ppm (holdover)
+     - 205 ms
+     - 18.2 s
+
+Software keeps ``holdover_max`` and the expected outage inside these times,
+or checks ``FSY_STATUS.RENUMBERED`` after every ``REACQ`` interrupt and takes
+the frame number from the stamps in that case.
 
 Preamble checks
 ~~~~~~~~~~~~~~~
@@ -638,6 +757,9 @@ Status
    * - ``degenerate``
      - 1
      - Pattern A was found on both streams at the last detection or hit.
+   * - ``renumbered``
+     - 1
+     - The last detection with a numbered count was ambiguous.
 
 Latency
 -------

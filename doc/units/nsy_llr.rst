@@ -282,6 +282,30 @@ Faded and erased lanes are placed like the others with zero LLRs, so a frame
 lost whole in a fade is delivered as codewords of erasures under its own frame
 number, as long as ``nsy_fsy`` keeps its flywheel through the fade.
 
+Frames of an outage
+~~~~~~~~~~~~~~~~~~~
+
+A restart that keeps the frame count (``nsy_sup`` chapter) does not flush
+this unit. ``nsy_fsy`` tags every beat from the restart to the next
+detection as a coast beat, with positions that advance by 8 to 16 symbols
+per beat, lanes classed by position and every ``side.erase`` bit set. The
+rules above place these beats like any others, so every frame of the outage
+and of the reacquisition leaves as whole codewords of erasures under its own
+frame number, in order. Skips of up to 16 positions are filled with zeros,
+and a coast beat never makes a larger one.
+
+The detection that ends the coast moves the positions once, by the drift of
+the count (``nsy_fsy`` chapter, Numbering at a detection):
+
+* When the count is ahead of the signal, the detected frame is the frame
+  being coasted. Its lanes up to the coasted position are repeats and are
+  ignored, so the first payload positions of that frame keep the erasures
+  placed while coasting, and the frame is delivered once.
+* When the count is behind, the detection starts the next frame. The coasted
+  frame ends normally and its last symbols, as many as the drift, are never
+  placed. A codeword cut there is discarded as the leftover, so when the
+  drift reaches past the frame's leftover that frame is delivered short.
+
 A slip can take the last symbols of a frame together with the first symbols
 of the next. ``nsy_fsy`` then tags the slipped beat with the next frame's
 number and a position ``frm.pos`` below 8, and its lanes are all preamble

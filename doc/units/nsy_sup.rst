@@ -141,8 +141,29 @@ of the same clock. Causes 3 and 4 count in ``loss_count`` and raise
 ``timeout_count`` and raises ``ev_timeout``. A retune clears nothing but the
 sequencer, the sweep offset, the fade window and the lock flags. A restart of
 causes 3 to 5 clears the same except the handover part of the sweep offset
-(`Handover under lock`_). Registers and statistics are untouched by a
+(`Handover under lock`_), and it keeps the frame count (`Frame count
+through a restart`_). Registers and statistics are untouched by a
 restart.
+
+Frame count through a restart
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A keep register is set in the clock in which a restart of causes 3 to 5 is
+decided, and cleared in reset and in every clock in which ``retune`` is high
+or ``acq_en`` is low. Clearing wins. ``fsy.keep`` is the keep register one
+clock later, like the flush outputs, so it is high through the flush of
+every restart that nsy_sup makes on its own and low through the flush that
+follows reset, a retune or ``acq_en`` low. nsy_fsy then keeps its frame
+count through the flush (nsy_fsy chapter, Numbered count).
+``fsy.coast_rate`` is ``tr.step >> min(dec_log2, 6)``, registered from the
+configuration of the clock before.
+
+While ``fsy.keep`` is high ``llr.flush`` stays low, also in ``SUP_IDLE`` and
+in ``SUP_AGC`` to ``SUP_CARRIER``. nsy_llr then goes on placing the coast
+beats of nsy_fsy, which carry their frame numbers and are erased, so the
+frames of the outage and of the reacquisition leave as erased codewords with
+their own numbers. ``llr.erase`` is high as usual until the timing, CMA,
+frequency and VV flags are set.
 
 Step timer
 ~~~~~~~~~~
@@ -164,7 +185,9 @@ exactly while the state register holds ``SUP_IDLE``, one clock later. A unit
 clears its state on every clock in which its flush is high, whether or not a
 beat is valid, because the units upstream of it are flushed too and deliver no
 beats. ``llr.flush`` is also high in ``SUP_AGC`` to ``SUP_CARRIER``, so no
-codeword leaves the block before carrier lock.
+codeword leaves the block before carrier lock, except while ``fsy.keep`` is
+high, when it stays low in every state and the codewords before carrier lock
+are erasures.
 
 ``llr.erase`` is high while any of the lock flags timing, CMA, frequency and
 VV (bits 1 to 4) is clear, in every state, and high in reset. The AGC flag is
@@ -879,11 +902,14 @@ values for the whole fade and the guard after it.
 A fade longer than ``holdover_max`` restarts the sequence in the clock in which
 the holdover timer reaches the limit. ``ev_loss``, ``ev_expire`` and
 ``ev_reacq`` are raised, ``loss_count`` counts, and the fade window is cleared.
-The flush completes an open codeword with erasures in nsy_llr, and codewords
-already in the output FIFO are still delivered. The flush also restarts the
-frame numbering of nsy_fsy, so the first frame after reacquisition is numbered
-0 and the numbers are not continuous across an expiry. The ``EXPIRE``
-interrupt and the frame stamps let software bridge the gap.
+The restart keeps the frame count, so nsy_llr is not flushed and nsy_fsy
+counts frame periods on through the flush and the reacquisition. The frames
+of the outage leave nsy_llr as erased codewords with their own numbers, and
+the first frame after reacquisition carries the number of frame periods that
+elapsed. The count drifts at the symbol clock error while the signal is
+absent. The nsy_fsy chapter states the drift bound and the ``renumbered``
+flag that reports a detection beyond it, so software checks
+``FSY_STATUS.RENUMBERED`` after the ``REACQ`` interrupt.
 
 A complete loss of signal is a fade like a 10 dB drop. The onset test holds for
 any power below the onset level, zero included, and the reference is not
@@ -1225,7 +1251,8 @@ failing for 150 clocks after the return, inside the guard, without a loss.
 
 The bound checker ``dv/checkers/nsy_sup_chk.sv`` asserts in every test that all
 flush outputs but that of nsy_llr are equal and high in reset, that nsy_llr is
-flushed whenever the others are, that no loop is enabled during a
+flushed whenever the others are and ``fsy.keep`` is low, that ``fsy.keep``
+is low in the flush that follows a retune, that no loop is enabled during a
 flush, that ``cma_en`` and ``dd_en`` are exclusive, that ``freq_load`` is a
 held only with a stable frequency and never during flush, that ``ended`` implies ``active`` and
 ``fade`` follows the window, that the holdover levels move together, that
