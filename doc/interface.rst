@@ -364,9 +364,8 @@ beat, element 0 of every sample or symbol array is the earliest.
      - The front NCO frequency changed on this beat.
    * - ``tag``
      - 16
-     - Converter-beat tag. ``nsy_ain`` counts valid converter beats from
-       reset, modulo 2^16, also while it is flushed, so that tags measure
-       the time across a flush.
+     - Converter-beat tag. ``nsy_ain`` counts valid converter beats from reset
+       or flush, modulo 2^16.
    * - ``didx``
      - 8
      - DDC-output beat index, counted by ``nsy_ddc`` modulo 256.

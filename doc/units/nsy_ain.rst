@@ -90,10 +90,8 @@ Beats
 
 A converter beat is accepted in a cycle in which ``adc_ain_valid`` is high and
 ``sup_ain_ctl.flush`` is low. Accepted beats are numbered n = 0, 1, 2, ...
-from the first accepted beat after the last flush or reset. The tag counts
-every converter beat with ``adc_ain_valid`` high since reset, modulo 2^16,
-including the beats of a flush, which are not accepted. The tag of a beat is
-the count before it. Every register of the datapath and of the loops
+from the first accepted beat after the last flush or reset, and the tag of
+beat n is n modulo 2^16. Every register of the datapath and of the loops
 advances only in cycles in which a beat is accepted, so all timing below is
 counted in accepted beats. A control value or fade window "arriving with beat
 k" is the value present in the cycle in which beat k is accepted.

@@ -379,8 +379,8 @@ tags. With ``t`` the tag of the beat it tags and ``R`` the value of
    A = (g * R + 2^27) >> 28                symbols from the last tagged beat
    Λ' = Λ - c + max(A - a_l, 0)            in step 1
 
-``nsy_ain`` counts the tags through a flush (interface chapter), so ``g``
-covers the flush and the beats dropped in flight. The tag positions then
+``nsy_ain`` is not flushed by such a restart (``nsy_sup`` chapter), so its
+tags count on and ``g`` covers the flush and the beats dropped in flight. The tag positions then
 catch up with the count. Every step in search adds ``c = min(Λ, 8)`` to its
 advance, with ``Λ`` taken before the step, and lowers ``Λ`` by ``c``. The
 count's position of the beat tagged at ``P`` is therefore ``P + Λ``. A coast

@@ -158,8 +158,10 @@ count through the flush (nsy_fsy chapter, Numbered count).
 ``fsy.coast_rate`` is ``tr.step >> min(dec_log2, 6)``, registered from the
 configuration of the clock before.
 
-While ``fsy.keep`` is high ``llr.flush`` stays low, also in ``SUP_IDLE`` and
-in ``SUP_AGC`` to ``SUP_CARRIER``. nsy_llr then goes on placing the coast
+While ``fsy.keep`` is high ``ain.flush`` and ``llr.flush`` stay low, also in
+``SUP_IDLE`` and in ``SUP_AGC`` to ``SUP_CARRIER``. nsy_ain therefore goes on
+counting its converter-beat tags, from which nsy_fsy measures the time
+across the flush, and its AGC reacquires from the gain it holds. nsy_llr then goes on placing the coast
 beats of nsy_fsy, which carry their frame numbers and are erased, so the
 frames of the outage and of the reacquisition leave as erased codewords with
 their own numbers. ``llr.erase`` is high as usual until the timing, CMA,
@@ -181,7 +183,8 @@ Controls per state
 ~~~~~~~~~~~~~~~~~~
 
 Every flush output (``sup_*_ctl.flush``) except that of nsy_llr is high
-exactly while the state register holds ``SUP_IDLE``, one clock later. A unit
+exactly while the state register holds ``SUP_IDLE``, one clock later, except
+that ``ain.flush`` stays low while ``fsy.keep`` is high. A unit
 clears its state on every clock in which its flush is high, whether or not a
 beat is valid, because the units upstream of it are flushed too and deliver no
 beats. ``llr.flush`` is also high in ``SUP_AGC`` to ``SUP_CARRIER``, so no
@@ -1250,9 +1253,10 @@ returns to ``SUP_TRACK`` without a loss, and it keeps the frame condition
 failing for 150 clocks after the return, inside the guard, without a loss.
 
 The bound checker ``dv/checkers/nsy_sup_chk.sv`` asserts in every test that all
-flush outputs but that of nsy_llr are equal and high in reset, that nsy_llr is
-flushed whenever the others are and ``fsy.keep`` is low, that ``fsy.keep``
-is low in the flush that follows a retune, that no loop is enabled during a
+flush outputs but those of nsy_ain and nsy_llr are equal and high in
+reset, that nsy_ain and nsy_llr are flushed whenever the others are and
+``fsy.keep`` is low, that ``fsy.keep`` is low in the flush that follows a
+retune, that no loop is enabled during a
 flush, that ``cma_en`` and ``dd_en`` are exclusive, that ``freq_load`` is a
 held only with a stable frequency and never during flush, that ``ended`` implies ``active`` and
 ``fade`` follows the window, that the holdover levels move together, that
