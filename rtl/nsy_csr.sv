@@ -669,7 +669,12 @@ module nsy_csr
     sts_word[S_CFE_STATUS] = {15'd0, cfe_sup_sts.freq_valid, cfe_sup_sts.variance};
     sts_word[S_CPE_STATUS] = {15'd0, cpe_sup_sts.resolved, cpe_sup_sts.vv_mag};
     sts_word[S_FSY_STATUS] = {
-      26'd0, fsy_sup_sts.degenerate, fsy_sup_sts.locked, 2'd0, fsy_sup_sts.state
+      25'd0,
+      fsy_sup_sts.renumbered,
+      fsy_sup_sts.degenerate,
+      fsy_sup_sts.locked,
+      2'd0,
+      fsy_sup_sts.state
     };
     sts_word[S_FSY_FNUM] = fsy_sup_sts.fnum;
     sts_word[S_LLR_SNR] = {16'd0, llr_sup_sts.snr};

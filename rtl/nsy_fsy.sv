@@ -69,12 +69,14 @@ module nsy_fsy
   logic [3:0] clean_pipe_q;
   logic [3:0] warm_pipe_q;
   logic step_en;
+  logic step_first;
   logic out_en;
 
   assign run_next = in_quiet ? 4'd0 : ((run_q == 4'd15) ? run_q : run_q + 4'd1);
   assign warm_next = (run_next >= 4'(CLEAN_RUN) && warm_count_q != 7'(WARM_STEPS)) ?
       warm_count_q + 7'd1 : warm_count_q;
   assign step_en = beat_en && (count_q >= 4'd6);
+  assign step_first = (count_q == 4'd6);
   assign out_en = (count_q >= 4'd8);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -194,6 +196,9 @@ module nsy_fsy
 
   // flywheel
   frm_side_t fly_out_frm;
+  logic fly_out_coast;
+  logic out_coast_q;
+  frm_beat_t out_llr_beat;
   logic [STREAMS-1:0] fly_rep_bit;
   logic fly_rep_doubt;
   logic fly_rep_map;
@@ -211,8 +216,11 @@ module nsy_fsy
       .clk                  (clk),
       .rst_n                (rst_n),
       .flush                (flush),
+      .keep                 (sup_fsy_ctl.keep),
+      .coast_rate           (sup_fsy_ctl.coast_rate),
       .beat_en              (beat_en),
       .step_en              (step_en),
+      .step_first           (step_first),
       .qpsk                 (qpsk),
       .dual                 (dual),
       .frame_len            (csr_fsy_cfg_q.frame_len),
@@ -237,12 +245,14 @@ module nsy_fsy
       .dly_fly_slip         (delay_q[DELAY-1].side.slip),
       .dly_fly_slip_next    (delay_q[DELAY-2].side.slip),
       .dly_fly_side         (delay_q[DELAY-1].side),
+      .dly_fly_tag_next     (delay_q[DELAY-2].side.tag),
       .dly_fly_side_back7   (side_back_q[6]),
       .dly_fly_side_back8   (side_back_q[7]),
       .dly_fly_x_prev       (out_join_prev_x),
       .dly_fly_x_cur        (out_join_x),
       .dly_fly_x_next       (delay_q[DELAY-1].x[0]),
       .fly_out_frm          (fly_out_frm),
+      .fly_out_coast        (fly_out_coast),
       .fly_rep_bit          (fly_rep_bit),
       .fly_rep_doubt        (fly_rep_doubt),
       .fly_rep_map          (fly_rep_map),
@@ -277,8 +287,26 @@ module nsy_fsy
       .out_join_prev_x     (out_join_prev_x),
       .out_rep_beat        (out_rep_beat),
       .fsy_llr_valid       (fsy_llr_valid),
-      .fsy_llr_beat        (fsy_llr_beat)
+      .fsy_llr_beat        (out_llr_beat)
   );
+
+  // coast beats leave with every symbol erased
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_coast_q <= 1'b0;
+    end else if (flush) begin
+      out_coast_q <= 1'b0;
+    end else if (beat_en) begin
+      out_coast_q <= fly_out_coast;
+    end
+  end
+
+  always_comb begin
+    fsy_llr_beat = out_llr_beat;
+    if (out_coast_q) begin
+      fsy_llr_beat.sym.side.erase = '1;
+    end
+  end
 
   // pilot reports and map boundary to nsy_cpe
   nsy_fsy_rep u_rep (

@@ -7,8 +7,11 @@ module nsy_fsy_fly
     input logic              clk,
     input logic              rst_n,
     input logic              flush,
+    input logic              keep,
+    input logic [      31:0] coast_rate,
     input logic              beat_en,
     input logic              step_en,
+    input logic              step_first,
     input logic              qpsk,
     input logic              dual,
     input logic [FLEN_W-1:0] frame_len,
@@ -37,6 +40,7 @@ module nsy_fsy_fly
     input logic                         dly_fly_slip,
     input logic                         dly_fly_slip_next,
     input sym_side_t                    dly_fly_side,
+    input logic      [       TAG_W-1:0] dly_fly_tag_next,
     input sym_side_t                    dly_fly_side_back7,
     input sym_side_t                    dly_fly_side_back8,
     input cplx_t                        dly_fly_x_prev,
@@ -45,6 +49,7 @@ module nsy_fsy_fly
 
     // tags and output correction
     output frm_side_t                      fly_out_frm,
+    output logic                           fly_out_coast,
     output logic        [STREAMS-1:0]      fly_rep_bit,
     output logic                           fly_rep_doubt,
     output logic                           fly_rep_map,
@@ -67,6 +72,10 @@ module nsy_fsy_fly
   localparam int unsigned TR_LEAD = 456;
   localparam int unsigned ZONE = 128;
   localparam int unsigned AHEAD_W = FLEN_W + 1;
+  localparam int unsigned LAG_W = 20;
+  localparam int unsigned GAP_W = TAG_W + 32;
+  localparam int unsigned DRIFT_W = LAG_W + 3;
+  localparam int unsigned CATCH_UP = 8;
 
 
   logic [3:0] miss_limit;
@@ -89,6 +98,15 @@ module nsy_fsy_fly
   logic [3:0] misses_q;
   logic [FNUM_W-1:0] prev_fnum_q;
   logic prev_wrap_fire_q;
+
+  // numbered count kept through a restart
+  logic numbered_q;
+  logic [LAG_W-1:0] lag_q;
+  logic [TAG_W-1:0] last_tag_q;
+  logic [ADV_W-1:0] last_advance_q;
+  logic resume_q;
+  logic [GAP_W-1:0] gap_product_q;
+  logic [31:0] coast_rate_q;
 
   // window decision, applied in the step after it is registered
   logic dec_valid_q;
@@ -125,7 +143,10 @@ module nsy_fsy_fly
   logic [3:0] misses_next;
   logic to_search;
 
+  logic coast;
+
   assign framed = (state_q != FSY_SEARCH);
+  assign coast = !framed && numbered_q && !step_first;
   assign detect = !framed && det_fly_best_valid_s5;
   assign det_lane = det_fly_best_lane_s5;
   assign hit = framed && dec_valid_q && (dec_outcome_q == WIN_HIT);
@@ -161,6 +182,38 @@ module nsy_fsy_fly
   assign pil_apply = framed && pil_dec_valid_q && !kill;
   assign delta = hit ? dec_delta_q : (pil_apply ? 6'(pil_dec_delta_q) : 6'sd0);
 
+  // numbering at a detection from the count, with at most two frame corrections
+  logic signed [DRIFT_W-1:0] drift_0;
+  logic signed [DRIFT_W-1:0] drift_1;
+  logic signed [DRIFT_W-1:0] drift_2;
+  logic signed [DRIFT_W-1:0] drift;
+  logic signed [DRIFT_W-1:0] frame_signed;
+  logic [1:0] frame_offset;
+  logic [DRIFT_W-1:0] drift_abs;
+  logic ambiguous;
+  logic [FNUM_W-1:0] detect_fnum;
+
+  assign frame_signed = $signed({{(DRIFT_W - FLEN_W) {1'b0}}, frame_len});
+  assign drift_0 = DRIFT_W'(63 - int'(det_lane)) - DRIFT_W'(pos_q) - DRIFT_W'(lag_q);
+  assign drift_1 = drift_0 + frame_signed;
+  assign drift_2 = drift_1 + frame_signed;
+
+  always_comb begin
+    if (2 * drift_0 > -frame_signed) begin
+      drift = drift_0;
+      frame_offset = 2'd0;
+    end else if (2 * drift_1 > -frame_signed) begin
+      drift = drift_1;
+      frame_offset = 2'd1;
+    end else begin
+      drift = drift_2;
+      frame_offset = 2'd2;
+    end
+    drift_abs   = (drift < 0) ? DRIFT_W'(-drift) : DRIFT_W'(drift);
+    ambiguous   = (2 * drift <= -frame_signed) || (4 * drift_abs > DRIFT_W'(frame_len));
+    detect_fnum = numbered_q ? fnum_q + FNUM_W'(frame_offset) : fnum_q + 1'b1;
+  end
+
   // tags of the beat
   frm_side_t tag;
   logic [SYM_PER_BEAT-1:0] lane_wrap;
@@ -179,16 +232,18 @@ module nsy_fsy_fly
     end
     if (detect) begin
       tag.tentative = 1'b1;
-      tag.fnum = fnum_q + 1'b1;
+      tag.fnum = detect_fnum;
       tag.pos = POS_W'(63 - det_lane);
       for (int i = 0; i < SYM_PER_BEAT; i++) begin
         if (i > int'(det_lane)) begin
           lane_pilot[i] = pilots_on && (i == int'(det_lane) + 1);
           tag.cls[i] = lane_pilot[i] ? CLS_PILOT : CLS_PAYLOAD;
+        end else if (numbered_q) begin
+          tag.cls[i] = CLS_PREAMBLE;
         end
       end
-    end else if (framed) begin
-      tag.tentative = (state_q == FSY_VERIFY);
+    end else if (framed || coast) begin
+      tag.tentative = (state_q == FSY_VERIFY) || coast;
       tag.pos = pos_q;
       for (int i = 0; i < SYM_PER_BEAT; i++) begin
         lane_wrap[i] = (FLEN_W'(i) >= rem_q);
@@ -229,7 +284,11 @@ module nsy_fsy_fly
     return {value[PRBS_W-2:0], value[PRBS_W-1] ^ value[PRBS_W-2]};
   endfunction
 
-  assign advance = ADV_W'(8) + ADV_W'(delta) + (dly_fly_slip_next ? ADV_W'(8) : ADV_W'(0));
+  // coast positions catch up with the count by at most 8 symbols a beat
+  logic [3:0] catch_up;
+
+  assign catch_up = (coast && lag_q != '0) ? ((lag_q >= LAG_W'(CATCH_UP)) ? 4'(CATCH_UP) : 4'(lag_q)) : 4'd0;
+  assign advance = ADV_W'(8) + ADV_W'(delta) + (dly_fly_slip_next ? ADV_W'(8) : ADV_W'(0)) + ADV_W'(catch_up);
   assign rem_trial = $signed({2'b00, rem_q}) - REM_W'(advance);
   assign wrap = (rem_trial <= 0);
   assign close_now = framed && !closed_q && (rem_q > FLEN_W'(7)) &&
@@ -271,12 +330,12 @@ module nsy_fsy_fly
     if (detect) begin
       pos_next = POS_W'(71 - det_lane);
       rem_next = frame_len - FLEN_W'(71 - det_lane);
-      fnum_next = fnum_q + 1'b1;
+      fnum_next = detect_fnum;
       dist_next = (det_lane == 3'd7) ? '0 : DIST_W'(spacing) + DIST_W'(det_lane) - DIST_W'(7);
       prbs_next = (pilots_on && det_lane != 3'd7) ? prbs_shift(PRBS_SEED_X) : PRBS_SEED_X;
       prbs_y_next = (pilots_on && det_lane != 3'd7) ? prbs_shift(PRBS_SEED_Y) : PRBS_SEED_Y;
       closed_next = 1'b1;
-    end else if (framed) begin
+    end else if (framed || coast) begin
       prbs_next   = pilot_in_beat ? prbs_shift(prbs_q) : prbs_q;
       prbs_y_next = pilot_in_beat ? prbs_shift(prbs_y_q) : prbs_y_q;
       closed_next = closed_q || close_now;
@@ -398,6 +457,12 @@ module nsy_fsy_fly
       misses_q <= '0;
       prev_fnum_q <= '1;
       prev_wrap_fire_q <= 1'b0;
+    end else if (flush && keep && numbered_q) begin
+      state_q <= FSY_SEARCH;
+      closed_q <= 1'b0;
+      misses_q <= '0;
+      prev_fnum_q <= '1;
+      prev_wrap_fire_q <= 1'b0;
     end else if (flush) begin
       state_q <= FSY_SEARCH;
       pos_q <= '0;
@@ -422,6 +487,74 @@ module nsy_fsy_fly
       misses_q <= misses_next;
       prev_fnum_q <= tag.fnum;
       prev_wrap_fire_q <= fire_wrap;
+    end
+  end
+
+  // numbered count, gap across a kept flush and lag of the coast positions
+  logic [TAG_W-1:0] gap_beats;
+  logic [GAP_W-1:0] gap_rounded;
+  logic [LAG_W+1:0] gap_symbols;
+  logic [LAG_W+1:0] gap_lag;
+  logic [LAG_W+2:0] lag_sum;
+  logic [LAG_W-1:0] lag_next;
+
+  assign gap_beats = dly_fly_tag_next - last_tag_q;
+  assign gap_rounded = gap_product_q + GAP_W'(2 ** 27);
+  assign gap_symbols = (LAG_W + 2)'(gap_rounded >> 28);
+  assign gap_lag = (gap_symbols > (LAG_W + 2)'(last_advance_q)) ?
+      gap_symbols - (LAG_W + 2)'(last_advance_q) : '0;
+
+  always_comb begin
+    lag_sum = (LAG_W + 3)'(lag_q) - (LAG_W + 3)'(catch_up);
+    if (resume_q) begin
+      lag_sum = lag_sum + (LAG_W + 3)'(gap_lag);
+    end
+    lag_next = (lag_sum > (LAG_W + 3)'({LAG_W{1'b1}})) ? '1 : LAG_W'(lag_sum);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coast_rate_q <= '0;
+    end else begin
+      coast_rate_q <= coast_rate;
+    end
+  end
+
+  // The gap product is taken in the first step after the flush from the tag of the beat
+  // that the second step tags, so the multiply has a clock of its own.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      numbered_q <= 1'b0;
+      lag_q <= '0;
+      last_tag_q <= '0;
+      last_advance_q <= '0;
+      resume_q <= 1'b0;
+      gap_product_q <= '0;
+    end else if (flush && keep && numbered_q) begin
+      resume_q <= 1'b1;
+    end else if (flush) begin
+      numbered_q <= 1'b0;
+      lag_q <= '0;
+      last_tag_q <= '0;
+      last_advance_q <= '0;
+      resume_q <= 1'b0;
+      gap_product_q <= '0;
+    end else if (step_en) begin
+      if (step_first) begin
+        gap_product_q <= GAP_W'(gap_beats) * GAP_W'(coast_rate_q);
+      end else begin
+        resume_q <= 1'b0;
+      end
+      if (detect) begin
+        numbered_q <= 1'b1;
+        lag_q <= '0;
+      end else if (coast) begin
+        lag_q <= lag_next;
+      end
+      if (detect || framed || coast) begin
+        last_tag_q <= dly_fly_side.tag;
+        last_advance_q <= detect ? ADV_W'(8) : advance;
+      end
     end
   end
 
@@ -495,6 +628,16 @@ module nsy_fsy_fly
       fly_out_frm <= '0;
     end else if (beat_en) begin
       fly_out_frm <= step_en ? tag : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fly_out_coast <= 1'b0;
+    end else if (flush) begin
+      fly_out_coast <= 1'b0;
+    end else if (beat_en) begin
+      fly_out_coast <= step_en && coast && !detect;
     end
   end
 
@@ -627,6 +770,11 @@ module nsy_fsy_fly
       fsy_sup_sts <= '0;
       fsy_sup_sts.state <= FSY_SEARCH;
       fsy_sup_sts.fnum <= '1;
+    end else if (flush && keep && numbered_q) begin
+      fsy_sup_sts.state <= FSY_SEARCH;
+      fsy_sup_sts.locked <= 1'b0;
+      fsy_sup_sts.frame_start <= 1'b0;
+      fsy_sup_sts.degenerate <= 1'b0;
     end else if (flush) begin
       fsy_sup_sts <= '0;
       fsy_sup_sts.state <= FSY_SEARCH;
@@ -647,6 +795,9 @@ module nsy_fsy_fly
         // every detection and hit, also a hit that makes no hand-over
         if (detect || hit) begin
           fsy_sup_sts.degenerate <= handover_info.degen;
+        end
+        if (detect) begin
+          fsy_sup_sts.renumbered <= numbered_q && ambiguous;
         end
       end
     end

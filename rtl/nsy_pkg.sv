@@ -390,12 +390,16 @@ package nsy_pkg;
     logic [5:0] map_lead;
   } fsy_cfg_t;
 
+  // fields added later lead, so flush and hold keep their bit positions
   typedef struct packed {
+    logic [31:0] coast_rate;
+    logic keep;
     logic flush;
     logic hold;
   } fsy_ctl_t;
 
   typedef struct packed {
+    logic renumbered;
     fsy_state_e state;
     logic locked;
     logic [FNUM_W-1:0] fnum;

@@ -97,7 +97,11 @@ module nsy_sup_seq
   logic ev_reacq_q;
   logic own_restart;
 
+  logic keep_q;
+  logic ctl_keep_q;
+  logic [31:0] ctl_coast_rate_q;
   logic ctl_flush_q;
+  logic ctl_ain_flush_q;
   logic ctl_llr_flush_q;
   logic ctl_llr_erase_q;
   logic ctl_freq_load_q;
@@ -138,6 +142,11 @@ module nsy_sup_seq
   logic eq_settled_q;
 
   assign cfg = csr_seq_cfg.sup;
+
+  logic [DEC_LOG2_W-1:0] coast_shift;
+
+  assign coast_shift = (csr_seq_cfg.ddc.dec_log2 > DEC_LOG2_W'(DEC_LOG2_MAX)) ? DEC_LOG2_W'(DEC_LOG2_MAX) :
+      csr_seq_cfg.ddc.dec_log2;
 
   // step conditions
   assign acquiring = state_q inside {SUP_AGC, SUP_SWEEP, SUP_TIMING, SUP_CMA, SUP_CARRIER, SUP_FRAME};
@@ -308,6 +317,17 @@ module nsy_sup_seq
     end
   end
 
+  // frame count kept through the restarts that the sequencer makes on its own
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_q <= 1'b0;
+    end else if (csr_seq_cfg.retune || !cfg.acq_en) begin
+      keep_q <= 1'b0;
+    end else if (own_restart) begin
+      keep_q <= 1'b1;
+    end
+  end
+
   // carrier loop settle time
   // The tracking gains wait until the loop has run this long at its acquisition gains,
   // because a rate term still carrying the pull-in transient would decay 8 times slower.
@@ -347,7 +367,10 @@ module nsy_sup_seq
   // registered controls
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ctl_keep_q <= 1'b0;
+      ctl_coast_rate_q <= '0;
       ctl_flush_q <= 1'b1;
+      ctl_ain_flush_q <= 1'b1;
       ctl_llr_flush_q <= 1'b1;
       ctl_llr_erase_q <= 1'b1;
       ctl_freq_load_q <= 1'b0;
@@ -364,8 +387,14 @@ module nsy_sup_seq
       sts_state_q <= SUP_IDLE;
       sts_locks_q <= '0;
     end else begin
+      ctl_keep_q <= keep_q;
+      ctl_coast_rate_q <= csr_seq_cfg.tr.step_nominal >> coast_shift;
       ctl_flush_q <= state_q == SUP_IDLE;
-      ctl_llr_flush_q <= state_q inside {SUP_IDLE, SUP_AGC, SUP_SWEEP, SUP_TIMING, SUP_CMA, SUP_CARRIER};
+      // with the frame count kept, nsy_ain counts its tags through the flush and nsy_llr
+      // places the erased coast beats of nsy_fsy
+      ctl_ain_flush_q <= (state_q == SUP_IDLE) && !keep_q;
+      ctl_llr_flush_q <= !keep_q &&
+          (state_q inside {SUP_IDLE, SUP_AGC, SUP_SWEEP, SUP_TIMING, SUP_CMA, SUP_CARRIER});
       // symbols leave nsy_llr as erasures while a loop they depend on is not locked; the
       // units behind the agc normalize, so a gain at its limit erases nothing
       ctl_llr_erase_q <= !(&lock_seq_flags[LOCK_VV:LOCK_TIMING]);
@@ -465,7 +494,7 @@ module nsy_sup_seq
 
   always_comb begin
     sup_ain_ctl = '0;
-    sup_ain_ctl.flush = ctl_flush_q;
+    sup_ain_ctl.flush = ctl_ain_flush_q;
     sup_ain_ctl.hold = ctl_hold_q;
 
     sup_ddc_ctl = '0;
@@ -503,6 +532,8 @@ module nsy_sup_seq
     sup_fsy_ctl = '0;
     sup_fsy_ctl.flush = ctl_flush_q;
     sup_fsy_ctl.hold = ctl_hold_q;
+    sup_fsy_ctl.keep = ctl_keep_q;
+    sup_fsy_ctl.coast_rate = ctl_coast_rate_q;
 
     sup_llr_ctl = '0;
     sup_llr_ctl.flush = ctl_llr_flush_q;

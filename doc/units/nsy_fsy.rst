@@ -173,7 +173,7 @@ between flushes.
    * - ``coast_rate``
      - 32
      - Nominal symbols per converter beat x 2^28, unsigned. ``nsy_sup``
-       drives ``tr.step >> min(dec_log2, 6)``.
+       drives ``tr.step_nominal >> min(dec_log2, 6)``.
    * - ``hold``
      - 1
      - Sampled with each input beat. A beat accepted while ``hold`` is high is
@@ -363,9 +363,10 @@ clears all of these, and ``Λ`` is 0 after it.
 A coast beat is a beat tagged in search with a numbered count. It is tagged
 at ``P`` with the classes of `Tags`_, ``frm.tentative`` is set, and the unit
 sets all eight ``side.erase`` bits of the output beat, so ``nsy_llr``
-delivers its frame as erased codewords under its frame number. A coast beat
-raises no frame start event and gives no pilot report, and no preamble
-window or pilot check runs on it.
+delivers its frame as erased codewords under its frame number. ``P``,
+``fnum``, the distance to the next pilot and the PRBS registers advance on a
+coast beat as on a framed beat. A coast beat raises no frame start event and
+gives no pilot report, and no preamble window or pilot check runs on it.
 
 The flush of a restart drops the beats in flight upstream, so the first beat
 after it lies later in the signal than ``P`` says. Step 1 after a flush with
@@ -413,7 +414,7 @@ flag.
 The count drifts at the rate error of the symbol clock it follows. In a fade
 ``nsy_tr`` holds the long-window frequency, within 0.5 ppm of the
 transmitter. After a flush ``nsy_tr`` starts again from the nominal
-``tr.step``, and ``coast_rate`` is nominal too, so until timing lock the
+``tr.step_nominal``, and ``coast_rate`` is nominal too, so until timing lock the
 count drifts at the whole clock offset. The tag quantization adds under one
 converter beat per restart (at most 8 symbols at D = 1 and 2 samples per
 symbol). The time to the ``F/4`` bound is ``F / (4 e Rs)`` at a rate error

@@ -19,7 +19,10 @@ module nsy_fsy_chk
     input eq_map_t                   fsy_eq_map,
     input logic         [ POS_W-1:0] pos_q,
     input logic         [FNUM_W-1:0] fnum_q,
-    input logic         [       2:0] det_lane
+    input logic         [       2:0] det_lane,
+    input logic                      coast,
+    input logic                      resume_q,
+    input logic         [      19:0] lag_q
 );
 
   // symbol index of every frame start outside search
@@ -73,10 +76,14 @@ module nsy_fsy_chk
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       step_en && state_q != FSY_SEARCH |-> 19'(tag.pos) < frame_len);
 
-  // search tags nothing
+  // search tags nothing but coast beats, which are tentative
   a_search_idle :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      step_en && state_q == FSY_SEARCH && !detect |-> tag.cls == '0);
+      step_en && state_q == FSY_SEARCH && !detect && !coast |-> tag.cls == '0);
+
+  a_coast_tentative :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      step_en && coast && !detect |-> tag.tentative);
 
   // hand-over pulses last one beat
   a_amb_one_beat :
@@ -120,8 +127,8 @@ module nsy_fsy_chk
     end else if (step_en) begin
       if (detect) begin
         ref_pos_q <= FLEN_W'(71 - int'(det_lane));
-        ref_fnum_q <= fnum_q + 1'b1;
-        fired_q <= fnum_q + 1'b1;
+        ref_fnum_q <= tag.fnum;
+        fired_q <= tag.fnum;
       end else if (framed) begin
         if ($signed(ref_sum) >= $signed((FLEN_W + 2)'(frame_len))) begin
           ref_pos_q <= FLEN_W'(ref_sum - (FLEN_W + 2)'(frame_len));
@@ -157,6 +164,34 @@ module nsy_fsy_chk
 
   // verilator lint_on SYNCASYNCNET
 
+  // the numbered count, coast position plus lag, advances by the symbols of each beat in search
+  longint count_now;
+  longint count_before_q;
+  longint count_step_q;
+  logic   count_check_q;
+
+  assign count_now = longint'(fnum_q) * longint'(frame_len) + longint'(pos_q) + longint'(lag_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_check_q <= 1'b0;
+      count_before_q <= '0;
+      count_step_q <= '0;
+    end else if (flush) begin
+      count_check_q <= 1'b0;
+    end else if (step_en) begin
+      count_check_q <= coast && !detect && !resume_q && (count_now < 64'h0000_0000_ffff_0000);
+      count_before_q <= count_now;
+      count_step_q <= 64'(8) + (dly_fly_slip_next ? 64'(8) : 64'(0));
+    end
+  end
+
+  // verilator lint_off SYNCASYNCNET
+  a_coast_count :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      count_check_q |-> count_now == count_before_q + count_step_q);
+  // verilator lint_on SYNCASYNCNET
+
   logic unused_ok;
   assign unused_ok = dly_fly_slip;
 
@@ -181,5 +216,8 @@ bind nsy_fsy_fly nsy_fsy_chk u_nsy_fsy_chk (
     .fsy_eq_map       (fsy_eq_map),
     .pos_q            (pos_q),
     .fnum_q           (fnum_q),
-    .det_lane         (det_lane)
+    .det_lane         (det_lane),
+    .coast            (coast),
+    .resume_q         (resume_q),
+    .lag_q            (lag_q)
 );

@@ -28,8 +28,9 @@ module nsy_sup_chk
   logic [NCO_W-1:0] step_magnitude;
   logic [NCO_W-1:0] step_limit;
 
+  // nsy_ain keeps counting its tags through a restart that keeps the frame count
   assign flushes = {
-    sup_ain_ctl.flush,
+    sup_ain_ctl.flush || (sup_fsy_ctl.keep && sup_ddc_ctl.flush),
     sup_ddc_ctl.flush,
     sup_pol_ctl.flush,
     sup_tr_ctl.flush,
@@ -46,7 +47,16 @@ module nsy_sup_chk
   // reset values from the second reset clock, the first may follow a reset without an edge
   // nsy_llr stays flushed until carrier lock
   a_llr_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) sup_ddc_ctl.flush |-> sup_llr_ctl.flush);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sup_ddc_ctl.flush && !sup_fsy_ctl.keep |-> sup_llr_ctl.flush);
+
+  // with the frame count kept, nsy_ain and nsy_llr run through the flush
+  a_keep_no_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sup_fsy_ctl.keep |-> !sup_ain_ctl.flush && !sup_llr_ctl.flush);
+
+  a_keep_cleared_by_retune :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_sup_cfg.retune |=> ##1 !sup_fsy_ctl.keep);
 
   a_llr_flush_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> sup_llr_ctl.flush);

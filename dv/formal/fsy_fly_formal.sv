@@ -5,8 +5,11 @@ module nsy_fsy_fly_formal
     input logic              clk,
     input logic              rst_n,
     input logic              flush,
+    input logic              keep,
+    input logic [      31:0] coast_rate,
     input logic              beat_en,
     input logic              step_en,
+    input logic              step_first,
     input logic              qpsk,
     input logic              dual,
     input logic [FLEN_W-1:0] frame_len,
@@ -33,6 +36,7 @@ module nsy_fsy_fly_formal
     input logic                         dly_fly_slip,
     input logic                         dly_fly_slip_next,
     input sym_side_t                    dly_fly_side,
+    input logic      [       TAG_W-1:0] dly_fly_tag_next,
     input sym_side_t                    dly_fly_side_back7,
     input sym_side_t                    dly_fly_side_back8,
     input cplx_t                        dly_fly_x_prev,
@@ -43,6 +47,7 @@ module nsy_fsy_fly_formal
   localparam int unsigned REF_W = FLEN_W + 2;
 
   frm_side_t fly_out_frm;
+  logic fly_out_coast;
   logic [STREAMS-1:0] fly_rep_bit;
   logic fly_rep_doubt;
   logic fly_rep_map;
@@ -61,8 +66,11 @@ module nsy_fsy_fly_formal
       .clk                  (clk),
       .rst_n                (rst_n),
       .flush                (flush),
+      .keep                 (keep),
+      .coast_rate           (coast_rate),
       .beat_en              (beat_en),
       .step_en              (step_en),
+      .step_first           (step_first),
       .qpsk                 (qpsk),
       .dual                 (dual),
       .frame_len            (frame_len),
@@ -87,12 +95,14 @@ module nsy_fsy_fly_formal
       .dly_fly_slip         (dly_fly_slip),
       .dly_fly_slip_next    (dly_fly_slip_next),
       .dly_fly_side         (dly_fly_side),
+      .dly_fly_tag_next     (dly_fly_tag_next),
       .dly_fly_side_back7   (dly_fly_side_back7),
       .dly_fly_side_back8   (dly_fly_side_back8),
       .dly_fly_x_prev       (dly_fly_x_prev),
       .dly_fly_x_cur        (dly_fly_x_cur),
       .dly_fly_x_next       (dly_fly_x_next),
       .fly_out_frm          (fly_out_frm),
+      .fly_out_coast        (fly_out_coast),
       .fly_rep_bit          (fly_rep_bit),
       .fly_rep_doubt        (fly_rep_doubt),
       .fly_rep_map          (fly_rep_map),
@@ -123,7 +133,7 @@ module nsy_fsy_fly_formal
     assume (frame_len >= FLEN_W'(FRAME_LEN_MIN) && frame_len <= FLEN_W'(FRAME_LEN_MAX));
     if (step_en) assume (beat_en);
     if (flush) assume (!beat_en);
-    if (started && rst_n && !flush) begin
+    if (started && rst_n && (!flush || keep)) begin
       assume (frame_len == frame_len_q);
     end
   end
@@ -154,8 +164,8 @@ module nsy_fsy_fly_formal
     end else if (step_en) begin
       if (dut.detect) begin
         ref_pos_q <= FLEN_W'(71 - int'(dut.det_lane));
-        ref_fnum_q <= dut.fnum_q + 1'b1;
-        fired_q <= dut.fnum_q + 1'b1;
+        ref_fnum_q <= dut.detect_fnum;
+        fired_q <= dut.detect_fnum;
       end else if (framed) begin
         if ($signed(ref_sum) >= $signed(REF_W'(frame_len))) begin
           ref_pos_q <= FLEN_W'(ref_sum - REF_W'(frame_len));

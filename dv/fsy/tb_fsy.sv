@@ -99,6 +99,7 @@ module tb_fsy;
   int err_starts;
   int err_tentative;
   int framed_beats;
+  int coast_beats;
   int first_frame;
   int fnum_offset;
   bit fnum_known;
@@ -277,7 +278,10 @@ module tb_fsy;
         err_tags++;
       end
       if (true_frame == first_frame && !out_beat.frm.tentative) err_tentative++;
-      if (true_frame >= first_frame + 2 && out_beat.frm.tentative) err_tentative++;
+      // after the first frames only coast beats are tentative, and they are wholly erased
+      if (true_frame >= first_frame + 2 && out_beat.frm.tentative && out_beat.sym.side.erase != '1) begin
+        err_tentative++;
+      end
       if (cls == int'(CLS_PAYLOAD) && (nosig_from < 0 || b < nosig_from)) begin
         tx_signs(g, 0, sign_re, sign_im);
         if ((out_beat.sym.x[i].re < 0) != (sign_re < 0)) err_symbols++;
@@ -290,6 +294,7 @@ module tb_fsy;
       end
     end
     if (out_beat.frm.cls != '0) framed_beats++;
+    if (out_beat.frm.cls != '0 && out_beat.sym.side.erase == '1 && out_beat.frm.tentative) coast_beats++;
   endtask
 
   function automatic int saturate_pilot(input int value);
@@ -525,6 +530,7 @@ module tb_fsy;
     err_starts = 0;
     err_tentative = 0;
     framed_beats = 0;
+    coast_beats = 0;
     first_frame = 0;
     fnum_offset = 0;
     fnum_known = 1'b0;
@@ -638,6 +644,9 @@ module tb_fsy;
     run_beats(128 * 12);
     finish_scenario("holdover", 4, 1'b0, 0);
     expect_check("holdover search", search_after_loss == 1);
+    // the count goes on in search, so the tag check above also covers the coast beats
+    expect_check("holdover coast beats tagged and erased", coast_beats > 100);
+    $display("holdover: coast beats %0d", coast_beats);
 
     // dp streams crossed, the map request swaps them back
     start_scenario(1024, 299, MODE_DP_QPSK, 0, 1'b1, 32);

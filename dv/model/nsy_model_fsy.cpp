@@ -73,6 +73,43 @@ void Fsy::reset() {
   trusted_ = true;
   check_ = PilotCheck{};
   faded_since_handover_ = false;
+  kept_ = Kept{};
+  renumbered_ = false;
+  epoch_ = Snapshot{};
+}
+
+Fsy::Snapshot Fsy::snapshot() const {
+  Snapshot snap;
+  snap.fly = fly_;
+  snap.prbs = prbs_;
+  snap.prbs_y = prbs_y_;
+  snap.kept = kept_;
+  snap.renumbered = renumbered_;
+  snap.start = start_;
+  return snap;
+}
+
+void Fsy::flush(bool keep) {
+  const size_t n = raw_.size();
+  const Snapshot last = n >= 7 ? snapshots_[(n - 7) % snapshots_.size()] : epoch_;
+  if (!keep || !last.fly.numbered) {
+    reset();
+    epoch_ = snapshot();
+    return;
+  }
+  reset();
+  fly_.pos = last.fly.pos;
+  fly_.fnum = last.fly.fnum;
+  fly_.numbered = true;
+  fly_.lag = last.fly.lag;
+  prbs_ = last.prbs;
+  prbs_y_ = last.prbs_y;
+  kept_ = last.kept;
+  kept_.resume = true;
+  renumbered_ = last.renumbered;
+  start_ = last.start;
+  start_.degenerate = false;
+  epoch_ = snapshot();
 }
 
 uint32_t Fsy::corr_metric(unsigned stream, int64_t end, uint64_t pattern, bool qpsk, uint8_t& quadrant) const {
@@ -246,8 +283,13 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
     acc_hist_.push_back(acc_);
     fly_hist_.push_back(fly_);
     report_hist_.push_back(result.report);
+    result.sts = start_;
     result.sts.state = fly_.state;
     result.sts.fnum = fly_.fnum;
+    result.sts.frame_start = false;
+    result.sts.locked = false;
+    result.sts.renumbered = renumbered_;
+    snapshots_[s % snapshots_.size()] = snapshot();
     return result;
   }
 
@@ -305,6 +347,7 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
   const uint64_t b = s - 1;
   if (faded_[b]) faded_since_handover_ = true;
   FrmSide tags;
+  bool coast = false;
   bool raise = false;
   uint64_t start_beat = b;
   unsigned start_lane = 0;
@@ -316,14 +359,33 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
     tags.fnum = fly_.fnum;
     if (best.valid) {
       const unsigned j = best.lane;
-      ++fly_.fnum;
+      if (fly_.numbered) {
+        // the frame of the count nearest to the detection, at most two frames on
+        const int64_t f = frame_len;
+        int64_t drift = int64_t{63} - j - fly_.pos - fly_.lag;
+        uint32_t offset = 0;
+        while (2 * drift <= -f && offset < 2) {
+          drift += f;
+          ++offset;
+        }
+        renumbered_ = 2 * drift <= -f || 4 * (drift < 0 ? -drift : drift) > f;
+        fly_.fnum += offset;
+      } else {
+        renumbered_ = false;
+        ++fly_.fnum;
+      }
+      const SymClass before = fly_.numbered ? SymClass::preamble : SymClass::idle;
+      fly_.numbered = true;
+      fly_.lag = 0;
+      kept_.last_tag = raw_[b].side.tag;
+      kept_.last_advance = 8;
       fly_.state = FsyState::verify;
       misses_ = 0;
       tags.fnum = fly_.fnum;
       tags.pos = 63 - j;
       tags.tentative = true;
       for (unsigned i = 0; i < SYM_PER_BEAT; ++i)
-        tags.cls[i] = i <= j ? SymClass::idle : position_class(63 - j + i, cfg);
+        tags.cls[i] = i <= j ? before : position_class(63 - j + i, cfg);
       fly_.pos = 71 - j;
       prbs_ = PRBS_SEED_X;
       prbs_y_ = PRBS_SEED_Y;
@@ -339,6 +401,31 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
       start_lane = j == 7 ? 0 : j + 1;
       handover(s, best, true, mode, cfg, result);
       degenerate_ = best.degenerate;
+    } else if (fly_.numbered) {
+      // coast beat: the count goes on, the positions catch up with it by at most 8 a beat
+      coast = true;
+      const uint32_t p = fly_.pos;
+      tags.pos = p;
+      tags.tentative = true;
+      for (unsigned i = 0; i < SYM_PER_BEAT; ++i) {
+        uint32_t q = p + i;
+        if (q >= frame_len) q -= frame_len;
+        tags.cls[i] = position_class(q, cfg);
+        if (tags.cls[i] == SymClass::pilot) shift_prbs();
+      }
+      const uint32_t catch_up = std::min<uint32_t>(fly_.lag, 8);
+      uint64_t lag = fly_.lag - catch_up;
+      if (kept_.resume) {
+        const uint16_t gap = static_cast<uint16_t>(raw_[b].side.tag - kept_.last_tag);
+        const uint64_t symbols = (uint64_t{gap} * ctl.coast_rate + (uint64_t{1} << 27)) >> 28;
+        if (symbols > kept_.last_advance) lag += symbols - kept_.last_advance;
+        kept_.resume = false;
+      }
+      fly_.lag = static_cast<uint32_t>(std::min<uint64_t>(lag, (1u << 20) - 1));
+      const uint32_t amount = 8 + (raw_[s].side.slip ? 8 : 0) + catch_up;
+      kept_.last_tag = raw_[b].side.tag;
+      kept_.last_advance = amount;
+      advance(amount, cfg);
     }
   } else {
     const bool trusted_before = trusted_;
@@ -465,6 +552,8 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
     // same advance reloads the registers, so trust is withdrawn ahead of the advance
     const bool slip_advance = raw_[s].side.slip;
     if (slip_advance || delta != 0) trusted_ = false;
+    kept_.last_tag = raw_[b].side.tag;
+    kept_.last_advance = static_cast<uint32_t>(8 + delta + (slip_advance ? 8 : 0));
     advance(static_cast<uint32_t>(8 + delta + (slip_advance ? 8 : 0)), cfg);
     result.report = report(b, tags, pilot_lane, pilot_bit_x, pilot_bit_y, trusted_before, mode, cfg);
   }
@@ -487,10 +576,13 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
   result.sts.fnum = tags.fnum;
   result.sts.frame_start = raise;
   result.sts.degenerate = degenerate_;
+  result.sts.renumbered = renumbered_;
   result.has_output = true;
   result.out = output(b, tags);
+  if (coast) result.out.sym.side.erase = 0xff;
   fly_hist_.push_back(fly_);
   report_hist_.push_back(result.report);
+  snapshots_[s % snapshots_.size()] = snapshot();
 
   // preamble zone 57 beats ahead
   if (result.sts.locked) {

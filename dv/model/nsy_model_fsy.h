@@ -25,6 +25,8 @@ struct FsyCfg {
 struct FsyCtl {
   bool flush = false;
   bool hold = false;
+  bool keep = false;
+  uint32_t coast_rate = 0;
 };
 
 struct FsySts {
@@ -38,6 +40,7 @@ struct FsySts {
   uint16_t start_mu = 0;
   uint8_t start_lane = 0;
   bool degenerate = false;
+  bool renumbered = false;
 };
 
 class Fsy {
@@ -60,6 +63,9 @@ class Fsy {
   Fsy() { reset(); }
 
   void reset();
+
+  // a flush clock; with keep set a numbered count survives it
+  void flush(bool keep);
 
   // one accepted beat s, runs step s
   Step step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl, const Fade& fade);
@@ -116,7 +122,26 @@ class Fsy {
     FsyState state = FsyState::search;
     uint32_t pos = 0;
     uint32_t fnum = 0xffffffffu;
+    // numbered count: the count of the beat tagged at pos is pos + lag
+    bool numbered = false;
+    uint32_t lag = 0;
   };
+  struct Kept {
+    uint16_t last_tag = 0;
+    uint32_t last_advance = 0;
+    bool resume = false;
+  };
+  // what a kept flush keeps, after a step; the unit runs step s with beat s + 6, so a
+  // flush keeps the state after step n - 7 of the n beats accepted
+  struct Snapshot {
+    Flywheel fly;
+    uint16_t prbs = PRBS_SEED_X;
+    uint16_t prbs_y = PRBS_SEED_Y;
+    Kept kept;
+    bool renumbered = false;
+    FsySts start;
+  };
+  Snapshot snapshot() const;
 
   uint32_t corr_metric(unsigned stream, int64_t end, uint64_t pattern, bool qpsk, uint8_t& quadrant) const;
   void advance(uint32_t amount, const FsyCfg& cfg);
@@ -156,6 +181,10 @@ class Fsy {
   bool trusted_ = true;
   PilotCheck check_;
   bool faded_since_handover_ = false;
+  Kept kept_;
+  bool renumbered_ = false;
+  Snapshot epoch_;
+  std::array<Snapshot, 8> snapshots_{};
 };
 
 }  // namespace nsy_model

@@ -133,7 +133,7 @@ void Top::flush_unit(unsigned unit, const TopControls& controls) {
       own_ref_ = FsyCpeRef();
       own_map_ = EqMap();
       own_defer_ = false;
-      fsy_.reset();
+      fsy_.flush(controls.fsy_ctl.keep);
       fsy_link_.clear();
       fsy_expected.clear();
       fsy_starts.clear();

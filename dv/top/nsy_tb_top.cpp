@@ -18,6 +18,7 @@ int run_fade(uint64_t seed, bool pilot_resume, double length, double ramp);
 int run_fade_slow(uint64_t seed);
 int run_jump(uint64_t seed, nsy_env::Mode mode, double radians);
 int run_slip_in_fade(uint64_t seed);
+int run_holdover_expiry(uint64_t seed);
 int run_dual(uint64_t seed, nsy_env::Mode mode);
 int run_dual_mixed(uint64_t seed);
 int run_dual_swap(uint64_t seed);
@@ -357,6 +358,7 @@ int main(int argc, char** argv) {
   if (test == "jump-qpsk-half-pi") return run_jump(seed, nsy_env::Mode::SpQpsk, M_PI / 2.0);
   if (test == "jump-qpsk-pi") return run_jump(seed, nsy_env::Mode::SpQpsk, M_PI);
   if (test == "slip-in-fade") return run_slip_in_fade(seed);
+  if (test == "holdover-expiry") return run_holdover_expiry(seed);
   if (test == "dp-qpsk") return run_dual(seed, nsy_env::Mode::DpQpsk);
   if (test == "dp-bpsk") return run_dual(seed, nsy_env::Mode::DpBpsk);
   if (test == "dp-bpsk-mixed") return run_dual_mixed(seed);

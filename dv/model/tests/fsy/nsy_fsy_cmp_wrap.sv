@@ -17,6 +17,8 @@ module nsy_fsy_cmp_wrap
     input  logic      [       5:0] cfg_map_lead,
     input  logic                   ctl_flush,
     input  logic                   ctl_hold,
+    input  logic                   ctl_keep,
+    input  logic      [      31:0] ctl_coast_rate,
     input  fade_t                  sup_fsy_fade,
     input  logic                   cpe_fsy_valid,
     input  sym_beat_t              cpe_fsy_beat,
@@ -50,7 +52,8 @@ module nsy_fsy_cmp_wrap
     output logic      [SIDX_W-1:0] sts_start_sidx,
     output logic      [  MU_W-1:0] sts_start_mu,
     output logic      [       2:0] sts_start_lane,
-    output logic                   sts_degenerate
+    output logic                   sts_degenerate,
+    output logic                   sts_renumbered
 );
 
   fsy_cfg_t csr_fsy_cfg;
@@ -78,6 +81,8 @@ module nsy_fsy_cmp_wrap
     sup_fsy_ctl = '0;
     sup_fsy_ctl.flush = ctl_flush;
     sup_fsy_ctl.hold = ctl_hold;
+    sup_fsy_ctl.keep = ctl_keep;
+    sup_fsy_ctl.coast_rate = ctl_coast_rate;
   end
 
   assign amb_valid = fsy_cpe_amb.valid;
@@ -108,6 +113,7 @@ module nsy_fsy_cmp_wrap
   assign sts_start_mu = fsy_sup_sts.start_mu;
   assign sts_start_lane = fsy_sup_sts.start_lane;
   assign sts_degenerate = fsy_sup_sts.degenerate;
+  assign sts_renumbered = fsy_sup_sts.renumbered;
 
   nsy_fsy u_fsy (
       .clk           (clk),

@@ -51,9 +51,15 @@ class FrameSource {
     for (uint64_t k = 0; k < cfg.skip; ++k) tx_.next();
   }
 
+  // beats lost ahead of the unit in a restart: their symbols pass and their tags count
+  void lose(uint64_t beats, uint64_t tag_error) {
+    for (uint64_t k = 0; k < 8 * beats; ++k) truth_.push_back(tx_.next());
+    lost_ += beats + tag_error;
+  }
+
   void fill(nsy_cmp::Random& random, uint64_t beat, SymBeat& out) {
     out = SymBeat{};
-    out.side.tag = static_cast<uint16_t>(beat);
+    out.side.tag = static_cast<uint16_t>(beat + lost_);
     out.side.didx = static_cast<uint8_t>(beat * 3);
     out.side.sidx = static_cast<uint8_t>(beat % 16);
     out.side.mu = static_cast<uint16_t>(beat * 4099);
@@ -123,6 +129,7 @@ class FrameSource {
   std::deque<std::complex<double>> delay_x_;
   std::vector<nsy_env::TxSymbol> truth_;
   bool repeat_ = false;
+  uint64_t lost_ = 0;
   unsigned slips_ = 0;
   unsigned pilot_slips_ = 0;
 };
@@ -135,6 +142,13 @@ struct Case {
   SourceConfig source;
   FsyCfg cfg;
   uint64_t flush_at = UINT64_MAX;
+  // a flush with keep, after which this many beats are lost ahead of the unit; tags count 8
+  // symbols each, and frame numbers must follow the transmitted frames throughout
+  bool keep = false;
+  uint64_t lost_beats = 0;
+  // extra converter beats in the tags of the lost beats, a count error of 8 symbols each
+  uint64_t tag_error = 0;
+  bool want_renumbered = false;
   unsigned hold_one_in = 0;
   Fade fade;
   FsyState want_final = FsyState::lock;
@@ -169,6 +183,11 @@ struct Result {
   unsigned pilot_slips = 0;
   unsigned boundaries = 0;
   uint64_t defer_beats = 0;
+  std::string numbering;
+  uint64_t numbering_checked = 0;
+  int64_t numbering_offset = 0;
+  bool renumbered = false;
+  uint64_t coast_beats = 0;
 };
 
 std::string ref_text(const FsyCpeRef& ref) {
@@ -189,12 +208,13 @@ std::string sts_text(const FsySts& sts) {
          " fnum " + std::to_string(sts.fnum) + " frame_start " + std::to_string(sts.frame_start) + " lane " +
          std::to_string(sts.start_lane) + " tag " + std::to_string(sts.start_tag) + " didx " +
          std::to_string(sts.start_didx) + " sidx " + std::to_string(sts.start_sidx) + " mu " +
-         std::to_string(sts.start_mu) + " degenerate " + std::to_string(sts.degenerate);
+         std::to_string(sts.start_mu) + " degenerate " + std::to_string(sts.degenerate) + " renumbered " +
+         std::to_string(sts.renumbered);
 }
 
 bool sts_equal(const FsySts& a, const FsySts& b) {
   if (a.state != b.state || a.locked != b.locked || a.fnum != b.fnum || a.frame_start != b.frame_start ||
-      a.degenerate != b.degenerate)
+      a.degenerate != b.degenerate || a.renumbered != b.renumbered)
     return false;
   if (!a.frame_start) return true;
   return a.start_tag == b.start_tag && a.start_didx == b.start_didx && a.start_sidx == b.start_sidx &&
@@ -247,13 +267,23 @@ Result run_case(const Case& test) {
     const bool flush = !flushed && produced == test.flush_at;
     FsyCtl ctl;
     ctl.flush = flush;
+    ctl.keep = flush && test.keep;
+    ctl.coast_rate = 1u << 31;
     ctl.hold = test.hold_one_in && random.range(0, test.hold_one_in - 1) == 0;
+    if (flush && test.keep && have_beat) {
+      // the beat waiting at the input is lost with the others
+      have_beat = false;
+      ++produced;
+    }
+    if (flush && test.keep) source.lose(test.lost_beats, test.tag_error);
     if (valid && !have_beat) {
       source.fill(random, produced, beat);
       have_beat = true;
     }
     dut->ctl_flush = ctl.flush;
     dut->ctl_hold = ctl.hold;
+    dut->ctl_keep = ctl.keep;
+    dut->ctl_coast_rate = ctl.coast_rate;
     dut->cpe_fsy_valid = valid;
     to_port(beat, dut->cpe_fsy_beat);
     dut->eval();
@@ -261,9 +291,9 @@ Result run_case(const Case& test) {
     const bool take = valid && !flush;
     if (flush) {
       flushed = true;
-      model.reset();
+      model.flush(ctl.keep);
       steps.clear();
-      first_beat = produced;
+      first_beat = produced + (ctl.keep ? test.lost_beats : 0);
     }
     if (take) {
       steps.push_back(model.step(beat, test.source.mode, cfg, ctl, test.fade));
@@ -293,8 +323,10 @@ Result run_case(const Case& test) {
         const FrmSide& tags = step.out.frm;
         const uint64_t b = t - 8 + first_beat;
         const FsyState state = steps[t - 7].sts.state;
-        if (result.truth.empty() && test.want_final != FsyState::search && 10 * b >= 7 * test.beats &&
-            (state == FsyState::verify || state == FsyState::lock)) {
+        if (step.out.frm.tentative && step.out.sym.side.erase == 0xff && state == FsyState::search)
+          ++result.coast_beats;
+        if (result.truth.empty() && test.want_final != FsyState::search &&
+            (10 * b >= 7 * test.beats || test.keep) && (state == FsyState::verify || state == FsyState::lock)) {
           // stream A is transmitted X, received on Y when swapped and then delayed
           const uint64_t shift = test.source.swap ? test.source.y_delay : test.source.x_delay;
           for (unsigned i = 0; i < SYM_PER_BEAT && result.truth.empty(); ++i) {
@@ -303,6 +335,19 @@ Result run_case(const Case& test) {
             uint32_t q = tags.pos + i;
             if (q >= cfg.frame_len) q -= cfg.frame_len;
             ++result.truth_checked;
+            if (test.keep && result.numbering.empty()) {
+              // one frame number offset against the transmitter over the whole run
+              const uint32_t frame = tags.fnum + (tags.pos + i >= cfg.frame_len ? 1u : 0u);
+              const int64_t offset = int64_t{frame} - int64_t{sym.frame};
+              if (result.numbering_checked++ == 0) {
+                result.numbering_offset = offset;
+              } else if (offset != result.numbering_offset) {
+                result.numbering = "output beat " + std::to_string(t - 8) + " lane " + std::to_string(i) +
+                                   ": frame " + std::to_string(frame) + " for transmitted frame " +
+                                   std::to_string(sym.frame) + ", offset " + std::to_string(offset) +
+                                   " where it was " + std::to_string(result.numbering_offset);
+              }
+            }
             if (q != sym.pos || static_cast<unsigned>(tags.cls[i]) != static_cast<unsigned>(sym.cls)) {
               result.truth = "output beat " + std::to_string(t - 8) + " lane " + std::to_string(i) +
                              ": model position " + std::to_string(q) + " class " +
@@ -325,6 +370,7 @@ Result run_case(const Case& test) {
         sts.start_mu = dut->sts_start_mu;
         sts.start_lane = dut->sts_start_lane;
         sts.degenerate = dut->sts_degenerate;
+        sts.renumbered = dut->sts_renumbered;
         if (result.status.empty() && !sts_equal(step.sts, sts))
           result.status = where + ", step " + std::to_string(t - 6) + ": fsy_sup_sts expected " +
                           sts_text(step.sts) + " seen " + sts_text(sts);
@@ -349,6 +395,7 @@ Result run_case(const Case& test) {
           result.quadrant_seen = step.amb.quadrant[0];
         }
         result.final_state = step.sts.state;
+        result.renumbered = step.sts.renumbered;
         result.states_seen |= 1u << static_cast<unsigned>(step.sts.state);
         if (step.sts.locked) ++result.locked_beats;
       }
@@ -616,6 +663,39 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
 
+  {
+    // loss of signal, a restart that keeps the count with 2.3 frames lost ahead of the unit,
+    // then signal again: coast beats, and the same frame numbers as the transmitter throughout
+    Case c{"keep_restart", 511, 4200, 0.2, {}, {}};
+    c.source.mode = Mode::sp_bpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 300;
+    c.source.pilots_on = true;
+    c.source.signal_until = 1200;
+    c.source.signal_back = 2000;
+    c.cfg.pilots_on = true;
+    c.flush_at = 1500;
+    c.keep = true;
+    c.lost_beats = 300;
+    cases.push_back(c);
+  }
+  {
+    // the same with tags that count 40 beats too many: a drift of 320 symbols, beyond F/4,
+    // numbered to the nearest frame and flagged
+    Case c{"keep_restart_drift", 512, 4200, 0.2, {}, {}};
+    c.source.mode = Mode::sp_qpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 700;
+    c.source.signal_until = 1200;
+    c.source.signal_back = 2000;
+    c.flush_at = 1500;
+    c.keep = true;
+    c.lost_beats = 300;
+    c.tag_error = 40;
+    c.want_renumbered = true;
+    cases.push_back(c);
+  }
+
   // NSY_CMP_CASE selects one case by name when debugging
   const char* only = std::getenv("NSY_CMP_CASE");
   for (const Case& test : cases) {
@@ -628,6 +708,16 @@ int main(int argc, char** argv) {
     tally.check(result.timing.empty(), label + " timing: " + result.timing);
     tally.check(result.ref.empty(), label + " pilot report: " + result.ref);
     tally.check(result.defer.empty(), label + " preamble zone: " + result.defer);
+    if (test.keep) {
+      std::printf("     %s: %llu coast beats, %llu lanes numbered against the transmitter, renumbered %d\n",
+                  test.name.c_str(), static_cast<unsigned long long>(result.coast_beats),
+                  static_cast<unsigned long long>(result.numbering_checked), result.renumbered);
+      tally.check(result.numbering.empty() && result.numbering_checked > 0,
+                  label + " frame numbers against the transmitter: " + result.numbering);
+      tally.check(result.coast_beats > 100, label + " coast beats " + std::to_string(result.coast_beats));
+      tally.check(result.renumbered == test.want_renumbered,
+                  label + " renumbered " + std::to_string(result.renumbered));
+    }
     if (!test.cfg.pilots_on)
       tally.check(result.reports == 0, label + " model pilot reports with pilots off: " + std::to_string(result.reports));
     if (test.want_reports)
