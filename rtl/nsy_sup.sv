@@ -56,6 +56,7 @@ module nsy_sup
   logic fade_seq_onset;
   logic fade_seq_end;
   logic seq_idle;
+  logic fsy_seq_numbered;
   logic seq_sweep_active;
   logic seq_fade_enable;
   sup_state_e seq_sts_state;
@@ -171,6 +172,9 @@ module nsy_sup
       .fade_seq_end     (fade_seq_end)
   );
 
+  // nsy_fsy has numbered a frame since a flush that did not keep its count
+  assign fsy_seq_numbered = fsy_sup_sts.fnum != '1;
+
   nsy_sup_seq u_seq (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -186,6 +190,7 @@ module nsy_sup
       .fade_seq_onset         (fade_seq_onset),
       .fade_seq_end           (fade_seq_end),
       .fsy_seq_degenerate     (fsy_sup_sts.degenerate),
+      .fsy_seq_numbered       (fsy_seq_numbered),
       .eq_seq_dispersion      (eq_sup_sts.dispersion),
       .eq_seq_dispersion_valid(eq_sup_sts.dispersion_valid),
       .ddc_seq_freq           (ddc_sup_sts.freq),

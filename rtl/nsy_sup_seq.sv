@@ -19,6 +19,7 @@ module nsy_sup_seq
     input  logic                        fade_seq_onset,
     input  logic                        fade_seq_end,
     input  logic                        fsy_seq_degenerate,
+    input  logic                        fsy_seq_numbered,
     input  logic       [          15:0] eq_seq_dispersion,
     input  logic                        eq_seq_dispersion_valid,
     input  logic       [     NCO_W-1:0] ddc_seq_freq,
@@ -323,7 +324,7 @@ module nsy_sup_seq
       keep_q <= 1'b0;
     end else if (csr_seq_cfg.retune || !cfg.acq_en) begin
       keep_q <= 1'b0;
-    end else if (own_restart) begin
+    end else if (own_restart && fsy_seq_numbered) begin
       keep_q <= 1'b1;
     end
   end

@@ -149,8 +149,11 @@ Frame count through a restart
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A keep register is set in the clock in which a restart of causes 3 to 5 is
-decided, and cleared in reset and in every clock in which ``retune`` is high
-or ``acq_en`` is low. Clearing wins. ``fsy.keep`` is the keep register one
+decided while ``fsy.fnum`` is not 0xFFFF_FFFF, that is once nsy_fsy has
+numbered a frame since a flush that did not keep its count. It is cleared in
+reset and in every clock in which ``retune`` is high or ``acq_en`` is low.
+Clearing wins, and a restart before the first frame leaves the register as
+it is. ``fsy.keep`` is the keep register one
 clock later, like the flush outputs, so it is high through the flush of
 every restart that nsy_sup makes on its own and low through the flush that
 follows reset, a retune or ``acq_en`` low. nsy_fsy then keeps its frame
