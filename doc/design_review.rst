@@ -2096,3 +2096,99 @@ numbered F1 onwards.
        D = 1 as the reason. A steep case at D = 64 with the fades after h is
        complete is not built.
      - ``make test-top-fade-doppler-steep`` fails as listed.
+
+Frame numbering through reacquisition
+-------------------------------------
+
+The frame count kept through a restart of nsy_sup, the coast beats and the
+numbering at a detection were reviewed from the nsy_fsy, nsy_sup, nsy_llr
+and nsy_ain chapters before the RTL was final. The review read the chapters
+and ran nothing. The rows are numbered N1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - N1
+     - 2.5 GBaud, D = 1, F = 1,024, signal present across a restart. The lag
+       after the flush is about 1,900 symbols and a detection can come
+       before the catch-up has cleared it. The coasted frame then ends at
+       the coast position, its later codewords are never placed, and with
+       a lag above 2F a frame number never appears.
+     - high
+     - A preamble in search is taken only while the lag is 0, so the
+       count's position of the beat is ``P``, one correction suffices and
+       the jump that nsy_llr sees is the drift alone.
+     - ``cmp-fsy`` cases ``keep_restart`` and ``keep_restart_drift``
+       (2,400 symbols lost in the restart, frame numbers against the
+       transmitter over the whole run), ``test-top-holdover-expiry``.
+   * - N2
+     - F = 1,024, N_cw = 128, count 200 symbols behind the signal at the
+       detection. The detection starts the next frame, the coasted frame
+       ends normally at position 823, one codeword is discarded as a
+       leftover and one is never opened.
+     - high
+     - A preamble found with the count behind is not a detection. It turns
+       into lag, the coast runs through the rest of the frame, which
+       nsy_llr delivers whole, and the next preamble is detected with a
+       drift near 0. No change to nsy_llr was needed.
+     - ``cmp-fsy`` ``keep_restart_drift`` and the chain tests run the rule.
+       No test forces the count behind by more than a frame leftover.
+   * - N3
+     - 2.5 GBaud, +50 ppm, F = 1,024, a complete loss of 7 ms. The count
+       falls 802 symbols behind, the drift aliases to -222 and the number
+       is one too low with no flag.
+     - high
+     - ``renumbered`` follows a bound on the drift as well as the measured
+       drift. The coasted count adds 8 symbols per coast beat, the gap of
+       each restart and an allowance of 4 symbols per restart, and a
+       preamble taken once it reaches ``F x 2^11`` (122 ppm of the coasted
+       symbols reaching F/4) sets the flag.
+     - ``cmp-fsy`` ``keep_restart_drift`` sets the flag from the measured
+       drift (320 symbols). No run coasts long enough to set it from the
+       bound.
+   * - N4
+     - 2.5 GBaud, D = 1, complete loss with a restart every 5 to 11 µs. The
+       gap taken from tags alone misses the sample index and mu of the two
+       beats, a bias of about -2.4 symbols per restart.
+     - medium
+     - The gap is the difference of the symbol times formed from the tag,
+       ``sidx`` and the upper bits of ``mu`` at a sixteenth of a converter
+       sample, scaled by ``coast_shift``. The table gives a row at
+       3.6 GBaud and the time to the flag.
+     - ``cmp-fsy`` compares the gap arithmetic with the model, and
+       ``test-top-holdover-expiry`` runs a complete loss with step-timeout
+       restarts at 2.88 samples per symbol.
+   * - N5
+     - ``REACQ`` is raised at the restart, before the detection that sets
+       or clears ``RENUMBERED``, and a later detection cleared the bit
+       before software could read it.
+     - medium
+     - ``RENUMBERED`` stays set until a retune or a clear of
+       ``CTRL.ACQ_EN``, and the chapter has software read it at the
+       ``LOCK`` interrupt after a reacquisition. An interrupt cause of its
+       own is not built (known issues).
+     - ``cmp-fsy`` ``keep_restart_drift`` checks the bit held to the end
+       of the run.
+   * - N6
+     - The nsy_llr noise estimate and the nsy_ain loop state survive a
+       restart that keeps the count, and neither chapter said so.
+     - low
+     - Both chapters state what such a restart leaves in place. The estimate
+       is not cleared, because the LLRs stay zero until the loops lock and
+       the first new block replaces it after 64 qualifying beats.
+     - None beyond ``test-top-holdover-expiry``, which checks the decisions
+       after the reacquisition.
+   * - N7
+     - The nsy_fsy verification text still said that search tags nothing and
+       gave no case for a kept flush, a lag or an ambiguous detection.
+     - low
+     - The checker text and the bound checker cover coast beats and the
+       count ``P + Λ``, and the case table names the kept-restart cases.
+     - ``test-fsy`` holdover case (coast beats), ``cmp-fsy`` kept-restart
+       cases, ``make formal-fsy``.

@@ -9,6 +9,7 @@ module nsy_fsy_fly
     input logic              flush,
     input logic              keep,
     input logic [      31:0] coast_rate,
+    input logic [       2:0] coast_shift,
     input logic              beat_en,
     input logic              step_en,
     input logic              step_first,
@@ -41,6 +42,8 @@ module nsy_fsy_fly
     input logic                         dly_fly_slip_next,
     input sym_side_t                    dly_fly_side,
     input logic      [       TAG_W-1:0] dly_fly_tag_next,
+    input logic      [      SIDX_W-1:0] dly_fly_sidx_next,
+    input logic      [             3:0] dly_fly_mu_next,
     input sym_side_t                    dly_fly_side_back7,
     input sym_side_t                    dly_fly_side_back8,
     input cplx_t                        dly_fly_x_prev,
@@ -73,9 +76,15 @@ module nsy_fsy_fly
   localparam int unsigned ZONE = 128;
   localparam int unsigned AHEAD_W = FLEN_W + 1;
   localparam int unsigned LAG_W = 20;
-  localparam int unsigned GAP_W = TAG_W + 32;
-  localparam int unsigned DRIFT_W = LAG_W + 3;
+  localparam int unsigned SYMBOL_TIME_W = TAG_W + 8;
+  localparam int unsigned GAP_W = SYMBOL_TIME_W + 32;
+  localparam int unsigned DRIFT_W = FLEN_W + 3;
   localparam int unsigned CATCH_UP = 8;
+  localparam int unsigned COASTED_W = 32;
+  // the count may drift by 2^-13 of the symbols it coasts (122 ppm, above the pull-in range of
+  // nsy_tr) and by 4 symbols per restart, both counted in coasted symbols
+  localparam int unsigned RATE_LOG2 = 13;
+  localparam int unsigned RESTART_ALLOWANCE = 4 << RATE_LOG2;
 
 
   logic [3:0] miss_limit;
@@ -102,11 +111,13 @@ module nsy_fsy_fly
   // numbered count kept through a restart
   logic numbered_q;
   logic [LAG_W-1:0] lag_q;
-  logic [TAG_W-1:0] last_tag_q;
+  logic [SYMBOL_TIME_W-1:0] last_time_q;
+  logic [COASTED_W-1:0] coasted_q;
   logic [ADV_W-1:0] last_advance_q;
   logic resume_q;
   logic [GAP_W-1:0] gap_product_q;
   logic [31:0] coast_rate_q;
+  logic [2:0] coast_shift_q;
 
   // window decision, applied in the step after it is registered
   logic dec_valid_q;
@@ -131,6 +142,24 @@ module nsy_fsy_fly
     end
   end
 
+  // drift of the count at a preamble in search, the lag being zero
+  logic behind;
+  logic signed [DRIFT_W-1:0] drift_0;
+  logic signed [DRIFT_W-1:0] drift_behind;
+  logic signed [DRIFT_W-1:0] frame_signed;
+  logic [DRIFT_W-1:0] drift_abs;
+  logic uncertain;
+  logic ambiguous;
+  logic [FNUM_W-1:0] detect_fnum;
+
+  assign frame_signed = $signed({{(DRIFT_W - FLEN_W) {1'b0}}, frame_len});
+  assign drift_0 = DRIFT_W'(63 - int'(det_fly_best_lane_s5)) - DRIFT_W'(pos_q);
+  assign drift_behind = drift_0 + frame_signed;
+  assign drift_abs = behind ? DRIFT_W'(drift_behind) : ((drift_0 < 0) ? DRIFT_W'(-drift_0) : DRIFT_W'(drift_0));
+  assign uncertain = (coasted_q >= (COASTED_W'(frame_len) << (RATE_LOG2 - 2)));
+  assign ambiguous = numbered_q && (uncertain || (4 * drift_abs > DRIFT_W'(frame_len)));
+  assign detect_fnum = numbered_q ? fnum_q : fnum_q + 1'b1;
+
   // step decisions
   logic framed;
   logic detect;
@@ -144,10 +173,16 @@ module nsy_fsy_fly
   logic to_search;
 
   logic coast;
+  logic candidate;
 
+  // With a numbered count a preamble is taken only once the coast positions have caught up
+  // with the count, and one found with the count behind turns into lag instead, so that
+  // nsy_llr places the end of the coasted frame.
   assign framed = (state_q != FSY_SEARCH);
   assign coast = !framed && numbered_q && !step_first;
-  assign detect = !framed && det_fly_best_valid_s5;
+  assign candidate = !framed && det_fly_best_valid_s5 && !(numbered_q && lag_q != '0);
+  assign behind = candidate && numbered_q && (2 * drift_0 <= -frame_signed);
+  assign detect = candidate && !behind;
   assign det_lane = det_fly_best_lane_s5;
   assign hit = framed && dec_valid_q && (dec_outcome_q == WIN_HIT);
 
@@ -181,38 +216,6 @@ module nsy_fsy_fly
   assign kill = framed && (hit || to_search || dly_fly_fade || dly_fly_slip);
   assign pil_apply = framed && pil_dec_valid_q && !kill;
   assign delta = hit ? dec_delta_q : (pil_apply ? 6'(pil_dec_delta_q) : 6'sd0);
-
-  // numbering at a detection from the count, with at most two frame corrections
-  logic signed [DRIFT_W-1:0] drift_0;
-  logic signed [DRIFT_W-1:0] drift_1;
-  logic signed [DRIFT_W-1:0] drift_2;
-  logic signed [DRIFT_W-1:0] drift;
-  logic signed [DRIFT_W-1:0] frame_signed;
-  logic [1:0] frame_offset;
-  logic [DRIFT_W-1:0] drift_abs;
-  logic ambiguous;
-  logic [FNUM_W-1:0] detect_fnum;
-
-  assign frame_signed = $signed({{(DRIFT_W - FLEN_W) {1'b0}}, frame_len});
-  assign drift_0 = DRIFT_W'(63 - int'(det_lane)) - DRIFT_W'(pos_q) - DRIFT_W'(lag_q);
-  assign drift_1 = drift_0 + frame_signed;
-  assign drift_2 = drift_1 + frame_signed;
-
-  always_comb begin
-    if (2 * drift_0 > -frame_signed) begin
-      drift = drift_0;
-      frame_offset = 2'd0;
-    end else if (2 * drift_1 > -frame_signed) begin
-      drift = drift_1;
-      frame_offset = 2'd1;
-    end else begin
-      drift = drift_2;
-      frame_offset = 2'd2;
-    end
-    drift_abs   = (drift < 0) ? DRIFT_W'(-drift) : DRIFT_W'(drift);
-    ambiguous   = (2 * drift <= -frame_signed) || (4 * drift_abs > DRIFT_W'(frame_len));
-    detect_fnum = numbered_q ? fnum_q + FNUM_W'(frame_offset) : fnum_q + 1'b1;
-  end
 
   // tags of the beat
   frm_side_t tag;
@@ -491,16 +494,34 @@ module nsy_fsy_fly
   end
 
   // numbered count, gap across a kept flush and lag of the coast positions
-  logic [TAG_W-1:0] gap_beats;
+  logic [SYMBOL_TIME_W-1:0] time_cur;
+  logic [SYMBOL_TIME_W-1:0] time_next;
+  logic [SYMBOL_TIME_W-1:0] gap_time;
   logic [GAP_W-1:0] gap_rounded;
   logic [LAG_W+1:0] gap_symbols;
   logic [LAG_W+1:0] gap_lag;
   logic [LAG_W+2:0] lag_sum;
   logic [LAG_W-1:0] lag_next;
+  logic [COASTED_W:0] coasted_sum;
 
-  assign gap_beats = dly_fly_tag_next - last_tag_q;
-  assign gap_rounded = gap_product_q + GAP_W'(2 ** 27);
-  assign gap_symbols = (LAG_W + 2)'(gap_rounded >> 28);
+  // time of symbol 0 of a beat in converter samples x 16, modulo the tag range
+  function automatic logic [SYMBOL_TIME_W-1:0] symbol_time(
+      input logic [TAG_W-1:0] beat_tag, input logic [SIDX_W-1:0] sidx, input logic [3:0] mu_high,
+      input logic [2:0] shift);
+    logic [SYMBOL_TIME_W-1:0] offset;
+    offset = SYMBOL_TIME_W'({sidx, mu_high}) << shift;
+    return {beat_tag, 8'd0} + offset;
+  endfunction
+
+  assign time_cur = symbol_time(
+      dly_fly_side.tag, dly_fly_side.sidx, dly_fly_side.mu[MU_W-1-:4], coast_shift_q
+  );
+  assign time_next = symbol_time(
+      dly_fly_tag_next, dly_fly_sidx_next, dly_fly_mu_next, coast_shift_q
+  );
+  assign gap_time = time_next - last_time_q;
+  assign gap_rounded = gap_product_q + (GAP_W'(1) << 35);
+  assign gap_symbols = (LAG_W + 2)'(gap_rounded >> 36);
   assign gap_lag = (gap_symbols > (LAG_W + 2)'(last_advance_q)) ?
       gap_symbols - (LAG_W + 2)'(last_advance_q) : '0;
 
@@ -512,11 +533,21 @@ module nsy_fsy_fly
     lag_next = (lag_sum > (LAG_W + 3)'({LAG_W{1'b1}})) ? '1 : LAG_W'(lag_sum);
   end
 
+  // symbols coasted since the count was last confirmed, with an allowance per restart
+  always_comb begin
+    coasted_sum = (COASTED_W + 1)'(coasted_q) + (dly_fly_slip_next ? (COASTED_W + 1)'(16) : (COASTED_W + 1)'(8));
+    if (resume_q) begin
+      coasted_sum = coasted_sum + (COASTED_W + 1)'(gap_symbols) + (COASTED_W + 1)'(RESTART_ALLOWANCE);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      coast_rate_q <= '0;
+      coast_rate_q  <= '0;
+      coast_shift_q <= '0;
     end else begin
-      coast_rate_q <= coast_rate;
+      coast_rate_q  <= coast_rate;
+      coast_shift_q <= coast_shift;
     end
   end
 
@@ -526,33 +557,42 @@ module nsy_fsy_fly
     if (!rst_n) begin
       numbered_q <= 1'b0;
       lag_q <= '0;
-      last_tag_q <= '0;
+      last_time_q <= '0;
       last_advance_q <= '0;
       resume_q <= 1'b0;
       gap_product_q <= '0;
+      coasted_q <= '0;
     end else if (flush && keep && numbered_q) begin
       resume_q <= 1'b1;
     end else if (flush) begin
       numbered_q <= 1'b0;
       lag_q <= '0;
-      last_tag_q <= '0;
+      last_time_q <= '0;
       last_advance_q <= '0;
       resume_q <= 1'b0;
       gap_product_q <= '0;
+      coasted_q <= '0;
     end else if (step_en) begin
       if (step_first) begin
-        gap_product_q <= GAP_W'(gap_beats) * GAP_W'(coast_rate_q);
+        gap_product_q <= GAP_W'(gap_time) * GAP_W'(coast_rate_q);
       end else begin
         resume_q <= 1'b0;
       end
       if (detect) begin
         numbered_q <= 1'b1;
         lag_q <= '0;
+      end else if (behind) begin
+        lag_q <= LAG_W'(drift_behind);
       end else if (coast) begin
         lag_q <= lag_next;
       end
+      if (detect || state_q == FSY_LOCK) begin
+        coasted_q <= '0;
+      end else if (coast) begin
+        coasted_q <= coasted_sum[COASTED_W] ? '1 : coasted_sum[COASTED_W-1:0];
+      end
       if (detect || framed || coast) begin
-        last_tag_q <= dly_fly_side.tag;
+        last_time_q <= time_cur;
         last_advance_q <= detect ? ADV_W'(8) : advance;
       end
     end
@@ -796,8 +836,8 @@ module nsy_fsy_fly
         if (detect || hit) begin
           fsy_sup_sts.degenerate <= handover_info.degen;
         end
-        if (detect) begin
-          fsy_sup_sts.renumbered <= numbered_q && ambiguous;
+        if ((detect || behind) && ambiguous) begin
+          fsy_sup_sts.renumbered <= 1'b1;
         end
       end
     end

@@ -392,6 +392,7 @@ package nsy_pkg;
 
   // fields added later lead, so flush and hold keep their bit positions
   typedef struct packed {
+    logic [2:0] coast_shift;
     logic [31:0] coast_rate;
     logic keep;
     logic flush;

@@ -101,6 +101,7 @@ module nsy_sup_seq
   logic keep_q;
   logic ctl_keep_q;
   logic [31:0] ctl_coast_rate_q;
+  logic [2:0] ctl_coast_shift_q;
   logic ctl_flush_q;
   logic ctl_ain_flush_q;
   logic ctl_llr_flush_q;
@@ -370,6 +371,7 @@ module nsy_sup_seq
     if (!rst_n) begin
       ctl_keep_q <= 1'b0;
       ctl_coast_rate_q <= '0;
+      ctl_coast_shift_q <= '0;
       ctl_flush_q <= 1'b1;
       ctl_ain_flush_q <= 1'b1;
       ctl_llr_flush_q <= 1'b1;
@@ -390,6 +392,7 @@ module nsy_sup_seq
     end else begin
       ctl_keep_q <= keep_q;
       ctl_coast_rate_q <= csr_seq_cfg.tr.step_nominal >> coast_shift;
+      ctl_coast_shift_q <= 3'(coast_shift);
       ctl_flush_q <= state_q == SUP_IDLE;
       // with the frame count kept, nsy_ain counts its tags through the flush and nsy_llr
       // places the erased coast beats of nsy_fsy
@@ -535,6 +538,7 @@ module nsy_sup_seq
     sup_fsy_ctl.hold = ctl_hold_q;
     sup_fsy_ctl.keep = ctl_keep_q;
     sup_fsy_ctl.coast_rate = ctl_coast_rate_q;
+    sup_fsy_ctl.coast_shift = ctl_coast_shift_q;
 
     sup_llr_ctl = '0;
     sup_llr_ctl.flush = ctl_llr_flush_q;

@@ -91,7 +91,10 @@ Beats
 A converter beat is accepted in a cycle in which ``adc_ain_valid`` is high and
 ``sup_ain_ctl.flush`` is low. Accepted beats are numbered n = 0, 1, 2, ...
 from the first accepted beat after the last flush or reset, and the tag of
-beat n is n modulo 2^16. Every register of the datapath and of the loops
+beat n is n modulo 2^16. A restart of nsy_sup that keeps the frame count does
+not flush this unit (nsy_sup chapter), so the tags, the means, the gain, the
+gear and the fade history run on through it, and the AGC reacquires from the
+gain it holds. Every register of the datapath and of the loops
 advances only in cycles in which a beat is accepted, so all timing below is
 counted in accepted beats. A control value or fade window "arriving with beat
 k" is the value present in the cycle in which beat k is accepted.

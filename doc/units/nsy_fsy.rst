@@ -174,6 +174,10 @@ between flushes.
      - 32
      - Nominal symbols per converter beat x 2^28, unsigned. ``nsy_sup``
        drives ``tr.step_nominal >> min(dec_log2, 6)``.
+   * - ``coast_shift``
+     - 3
+     - ``min(dec_log2, 6)``, the converter samples per DDC-output sample as
+       a power of two.
    * - ``hold``
      - 1
      - Sampled with each input beat. A beat accepted while ``hold`` is high is
@@ -353,12 +357,14 @@ every state, search included, by the rules of `Position counting`_, so the
 flywheel counts frame periods on when the preamble is lost and the state
 returns to search. A flush with ``keep`` high clears the unit as usual but
 keeps ``P``, ``fnum``, the remaining symbols of the frame, the distance to
-the next pilot, the PRBS registers, the numbered mark, the lag ``Λ``, and the
-tag ``t_l`` and advance ``a_l`` of the last step before the flush (the
-converter-beat tag of the beat tagged in that step, and its advance
-``8 + Δ`` plus any slip advance). ``fsy_sup_sts.fnum`` and
-``fsy_sup_sts.renumbered`` keep their values. A flush with ``keep`` low
-clears all of these, and ``Λ`` is 0 after it.
+the next pilot, the PRBS registers, the numbered mark, the lag ``Λ``, the
+coasted count ``C``, and the time ``τ_l`` and advance ``a_l`` of the last
+step before the flush (the time of symbol 0 of the beat tagged in that step,
+below, and the advance ``8 + Δ`` of that step with any slip advance and
+catch-up). The last step before a flush is step ``n - 7`` when ``n`` beats
+were accepted since the flush before, because step ``s`` runs with beat
+``s + 6``. ``fsy_sup_sts.fnum`` and ``fsy_sup_sts.renumbered`` keep their
+values. A flush with ``keep`` low clears all of these.
 
 A coast beat is a beat tagged in search with a numbered count. It is tagged
 at ``P`` with the classes of `Tags`_, ``frm.tentative`` is set, and the unit
@@ -370,84 +376,117 @@ gives no pilot report, and no preamble window or pilot check runs on it.
 
 The flush of a restart drops the beats in flight upstream, so the first beat
 after it lies later in the signal than ``P`` says. Step 1 after a flush with
-``keep`` high (the first step that tags a beat) measures that gap from the
-tags. With ``t`` the tag of the beat it tags and ``R`` the value of
-``coast_rate``:
+``keep`` high (the first step that tags a beat) measures that gap. The time
+of symbol 0 of a beat, in converter samples x 16 modulo 2^24, is formed from
+its sideband, with ``n = coast_shift`` (``min(dec_log2, 6)``):
 
 .. code-block:: none
 
-   g = (t - t_l) mod 2^16                  converter beats
-   A = (g * R + 2^27) >> 28                symbols from the last tagged beat
+   τ  = (tag << 8) + (((sidx << 4) | (mu >> 12)) << n)      mod 2^24
+   G  = (τ - τ_l) mod 2^24                 gap, converter samples x 16
+   A  = (G * R + 2^35) >> 36               symbols, R = coast_rate
    Λ' = Λ - c + max(A - a_l, 0)            in step 1
 
 ``nsy_ain`` is not flushed by such a restart (``nsy_sup`` chapter), so its
-tags count on and ``g`` covers the flush and the beats dropped in flight. The tag positions then
-catch up with the count. Every step in search adds ``c = min(Λ, 8)`` to its
-advance, with ``Λ`` taken before the step, and lowers ``Λ`` by ``c``. The
-count's position of the beat tagged at ``P`` is therefore ``P + Λ``. A coast
-beat advances at most 16 symbols past the beat before it, which ``nsy_llr``
-fills with erasures. ``Λ`` saturates at 2^20 - 1.
+tags count on and ``G`` covers the flush and the beats dropped in flight.
+The time resolves a sixteenth of a converter sample, so the measure is exact
+to a small fraction of a symbol. The tag positions then catch up with the
+count. Every step in search adds ``c = min(Λ, 8)`` to its advance, with
+``Λ`` taken before the step, and lowers ``Λ`` by ``c``. The count's position
+of the beat tagged at ``P`` is therefore ``P + Λ``. A coast beat advances at
+most 8 symbols plus a slip advance past the beat before it, and the first
+coast beat after a flush 8 more, because the beat tagged in the last step
+before the flush is never delivered. ``nsy_llr`` fills these skips with
+erasures. ``Λ`` saturates at 2^20 - 1. At D = 1 the lag after a flush is
+about 1,900 symbols at 2.5 GBaud and 2,650 at 3.6 GBaud, which the catch-up
+clears in under 340 steps.
+
+The coasted count ``C`` bounds the error of the count. It is cleared by a
+detection and by every step that starts in ``FSY_LOCK``. Every coast step
+adds 8, or 16 with a slip advance, and step 1 after a kept flush adds ``A``
+and a restart allowance of 4 x 2^13. ``C`` saturates at 2^32 - 1. The count
+can drift from the signal by at most 2^-13 of the symbols it coasts (122 ppm,
+beyond the ±100 ppm that ``nsy_tr`` pulls in) and by at most 4 symbols per
+restart, so ``C / 2^13`` is a bound on its drift in symbols. Steps in
+``FSY_HOLD`` do not add to ``C``, because ``nsy_tr`` holds its timing there
+within 0.5 ppm (0.7 symbols over the reset ``holdover_max`` at 2.5 GBaud).
 
 Numbering at a detection
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A detection in search with a numbered count takes its frame number from the
-count. With ``x = P + Λ`` the count's position of beat ``b`` and ``e = 63 -
-j`` the position that the detection gives it, the drift is ``d = e - x``
-with a frame offset ``k = 0``. While ``2d <= -F`` and fewer than two
-corrections have been made, ``d`` becomes ``d + F`` and ``k`` becomes
-``k + 1``. Since ``e`` is at most 63 and ``x`` is not negative, ``d`` never
-exceeds ``F/2``, so no correction downwards is needed. The new ``fnum`` is ``fnum + k``, where ``fnum`` is the frame number of lane
-0 of beat ``b`` in the count, and ``Λ`` becomes 0. The first frame after a
-reacquisition therefore carries the number of frame periods counted since
-the count was numbered, whatever happened in between. ``P`` then follows the
-detection as in search.
+With a numbered count a preamble in search is taken only while ``Λ`` is 0,
+so a detection waits until the coast positions have caught up, and the
+count's position of beat ``b`` is ``P``. With ``e = 63 - j`` the position
+that the preamble gives beat ``b``, the drift of the count is ``d = e - P``.
+``d`` lies between ``-F`` and 63.
 
-The numbering is exact while the count has drifted less than ``F/4``
-symbols from the signal. A detection with ``4|d| > F``, or with ``2d <= -F``
-after two corrections, is *ambiguous*. It still numbers the frame as above
-and sets ``fsy_sup_sts.renumbered``, which holds until the next detection
-that is not ambiguous or a flush with ``keep`` low. Beyond ``3F/4`` symbols
-the drift aliases to a smaller one and the number is off by one without a
-flag.
+* When ``2d > -F`` the count is at the signal or ahead of it. The detection
+  is made, and the frame keeps the count's number ``fnum`` (the frame number
+  of lane 0 of beat ``b``). ``P`` then follows the detection as in search.
+* When ``2d <= -F`` the count is behind the signal by ``d + F`` symbols and
+  the preamble belongs to the next frame of the count. No detection is made.
+  The beat is a coast beat and ``Λ`` becomes ``d + F``, so the coast
+  positions run through the rest of the frame, which ``nsy_llr`` delivers
+  whole, and the next preamble is detected with a drift near 0.
 
-The count drifts at the rate error of the symbol clock it follows. In a fade
-``nsy_tr`` holds the long-window frequency, within 0.5 ppm of the
-transmitter. After a flush ``nsy_tr`` starts again from the nominal
-``tr.step_nominal``, and ``coast_rate`` is nominal too, so until timing lock the
-count drifts at the whole clock offset. The tag quantization adds under one
-converter beat per restart (at most 8 symbols at D = 1 and 2 samples per
-symbol). The time to the ``F/4`` bound is ``F / (4 e Rs)`` at a rate error
-``e``:
+Without a numbered count ``fnum`` increments as before. The first frame after
+a reacquisition therefore carries the number of frame periods counted since
+the count was numbered.
+
+The numbering is exact while the drift stays below ``F/2``. A preamble taken
+in either case above is *ambiguous* when its drift exceeds ``F/4``
+(``4|d| > F`` for a detection, ``4(d + F) > F`` for a lag) or when
+``C >= F x 2^11``, that is when the bound on the drift has reached ``F/4``.
+It is numbered as above and sets ``fsy_sup_sts.renumbered``, which stays set
+until a flush with ``keep`` low (a retune or a clear of ``CTRL.ACQ_EN``).
+Because the flag follows the bound and not only the measured drift, a drift
+that has aliased past ``3F/4`` is flagged as well, unless the symbol clock
+is more than 122 ppm off or a restart misses by more than 4 symbols.
+
+The count drifts at the rate error of the symbol clock that ``nsy_tr``
+follows. In a fade ``nsy_tr`` holds the long-window frequency, within 0.5
+ppm of the transmitter. After a flush ``nsy_tr`` starts again from
+``tr.step_nominal``, so until timing lock the count drifts at the whole
+clock offset ``e``, and the numbering stays exact for ``F / (2 e Rs)`` of
+coasting. The flag comes after ``F x 2^11`` coasted symbols, less 2^15 per
+restart. The time to the flag without restarts, and the time at which a
+drift of ``F/4`` is reached at ``e``, are:
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 25 25 25
+   :widths: 16 21 21 21 21
 
    * - ``F``
-     - Rate error
+     - Rate
+     - Flag
+     - ``F/4`` at 50 ppm
+     - ``F/4`` at 100 ppm
+   * - 1,024
+     - 3.6 GBaud
+     - 0.58 ms
+     - 1.42 ms
+     - 0.71 ms
+   * - 1,024
      - 2.5 GBaud
-     - 28.125 MBaud
-   * - 1,024
-     - 50 ppm
+     - 0.84 ms
      - 2.05 ms
-     - 182 ms
-   * - 1,024
-     - 100 ppm
      - 1.02 ms
+   * - 1,024
+     - 28.125 MBaud
+     - 74.6 ms
+     - 182 ms
      - 91 ms
    * - 262,144
-     - 50 ppm
+     - 2.5 GBaud
+     - 215 ms
      - 524 ms
-     - 46.6 s
-   * - 1,024
-     - 0.5 ppm (holdover)
-     - 205 ms
-     - 18.2 s
+     - 262 ms
 
-Software keeps ``holdover_max`` and the expected outage inside these times,
-or checks ``FSY_STATUS.RENUMBERED`` after every ``REACQ`` interrupt and takes
-the frame number from the stamps in that case.
+In a complete loss the sequencer restarts on every step timeout, each
+restart adding 2^15 to ``C``. Software reads ``FSY_STATUS.RENUMBERED`` at the
+``LOCK`` interrupt that follows a reacquisition. When it is set, the frame
+numbers from that reacquisition on can be one off, and software takes the
+frame timing from the stamps.
 
 Preamble checks
 ~~~~~~~~~~~~~~~
@@ -803,8 +842,10 @@ a reported quadrant from beat ``s + 8`` and a requested map from ``L_map``
 beats after the pulse.
 The checker ``dv/checkers/nsy_fsy_chk.sv`` asserts that the flywheel wraps
 every ``F`` symbols while it runs without steps or slips, that positions stay
-inside the frame, that search tags nothing, that the state moves only on steps
-and that hand-over pulses last one beat. It also keeps its own count of the
+inside the frame, that search tags nothing but coast beats, which are
+tentative, that the count ``P + Λ`` of a numbered count advances by 8 per
+coast step plus 8 for a slip (step 1 after a kept flush excepted), that the
+state moves only on steps and that hand-over pulses last one beat. It also keeps its own count of the
 symbols from the last detection, 8 per step plus 8 for a slip plus ``Δ``,
 wrapped once at ``F``, and asserts that ``P`` and ``fnum`` equal it outside
 search, and that each frame start reports the next frame number, on the beat
@@ -831,7 +872,8 @@ check after 400,000 clock cycles.
      - Acquisition and wrap at the longest frame.
    * - Signal removed after lock
      - Holdover keeps the tags and wraps on the true boundaries, then the
-       flywheel returns to search.
+       flywheel returns to search and tags more than 100 coast beats, every
+       one wholly erased, at the true positions and frame numbers.
    * - Inverted SP-BPSK preamble, SP-QPSK rotated by 90 degrees
      - Quadrant 2 and 1 reported on ``fsy_cpe_amb``, payload signs right from
        the first delivered frame on.

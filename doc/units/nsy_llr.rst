@@ -287,24 +287,27 @@ Frames of an outage
 
 A restart that keeps the frame count (``nsy_sup`` chapter) does not flush
 this unit. ``nsy_fsy`` tags every beat from the restart to the next
-detection as a coast beat, with positions that advance by 8 to 16 symbols
-per beat, lanes classed by position and every ``side.erase`` bit set. The
-rules above place these beats like any others, so every frame of the outage
-and of the reacquisition leaves as whole codewords of erasures under its own
-frame number, in order. Skips of up to 16 positions are filled with zeros,
-and a coast beat never makes a larger one.
+detection as a coast beat, with lanes classed by position and every
+``side.erase`` bit set. Its positions skip at most 8 symbols plus a slip
+advance between beats, and 8 more at the first coast beat after a flush. The
+rules above place these beats like any others and fill the skips with zeros,
+so every frame of the outage and of the reacquisition leaves as whole
+codewords of erasures under its own frame number, in order.
 
-The detection that ends the coast moves the positions once, by the drift of
-the count (``nsy_fsy`` chapter, Numbering at a detection):
+The detection that ends the coast is made only when the count is at the
+signal or ahead of it (``nsy_fsy`` chapter, Numbering at a detection). The
+detected frame is then the frame being coasted. Its lanes up to the coasted
+position are repeats and are ignored, so the first payload positions of that
+frame keep the erasures placed while coasting, and the frame is delivered
+once and whole. When the count is behind, the coast runs on to the end of
+the frame first.
 
-* When the count is ahead of the signal, the detected frame is the frame
-  being coasted. Its lanes up to the coasted position are repeats and are
-  ignored, so the first payload positions of that frame keep the erasures
-  placed while coasting, and the frame is delivered once.
-* When the count is behind, the detection starts the next frame. The coasted
-  frame ends normally and its last symbols, as many as the drift, are never
-  placed. A codeword cut there is discarded as the leftover, so when the
-  drift reaches past the frame's leftover that frame is delivered short.
+The noise estimate, its partial sums and the placement state are not cleared
+by such a restart. The LLRs stay zero while ``sup_llr_ctl.erase`` is high and
+on coast beats, and the first symbols delivered after the reacquisition are
+scaled with the estimate from before the outage until the first new block of
+64 qualifying beats completes. ``llr_eq_snr`` holds the old estimate until
+then.
 
 A slip can take the last symbols of a frame together with the first symbols
 of the next. ``nsy_fsy`` then tags the slipped beat with the next frame's

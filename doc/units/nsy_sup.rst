@@ -158,7 +158,8 @@ clock later, like the flush outputs, so it is high through the flush of
 every restart that nsy_sup makes on its own and low through the flush that
 follows reset, a retune or ``acq_en`` low. nsy_fsy then keeps its frame
 count through the flush (nsy_fsy chapter, Numbered count).
-``fsy.coast_rate`` is ``tr.step_nominal >> min(dec_log2, 6)``, registered from the
+``fsy.coast_rate`` is ``tr.step_nominal >> min(dec_log2, 6)`` and
+``fsy.coast_shift`` is ``min(dec_log2, 6)``, both registered from the
 configuration of the clock before.
 
 While ``fsy.keep`` is high ``ain.flush`` and ``llr.flush`` stay low, also in

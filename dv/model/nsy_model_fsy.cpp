@@ -18,6 +18,12 @@ int16_t saturate_pilot(int value) {
   return static_cast<int16_t>(value > limit ? limit : (value < -limit ? -limit : value));
 }
 
+// time of symbol 0 of a beat in converter samples x 16, modulo 2^24
+uint32_t symbol_time(const SymSide& side, unsigned shift) {
+  const uint32_t within = ((uint32_t{side.sidx} << 4) | (uint32_t{side.mu} >> 12)) << shift;
+  return ((uint32_t{side.tag} << 8) + within) & 0xffffffu;
+}
+
 int16_t negate_sat(int16_t value) { return static_cast<int16_t>(value == -512 ? 511 : -value); }
 
 Cplx rotate_back(const Cplx& z, unsigned quadrant) {
@@ -75,6 +81,7 @@ void Fsy::reset() {
   faded_since_handover_ = false;
   kept_ = Kept{};
   renumbered_ = false;
+  coasted_ = 0;
   epoch_ = Snapshot{};
 }
 
@@ -85,6 +92,7 @@ Fsy::Snapshot Fsy::snapshot() const {
   snap.prbs_y = prbs_y_;
   snap.kept = kept_;
   snap.renumbered = renumbered_;
+  snap.coasted = coasted_;
   snap.start = start_;
   return snap;
 }
@@ -107,6 +115,7 @@ void Fsy::flush(bool keep) {
   kept_ = last.kept;
   kept_.resume = true;
   renumbered_ = last.renumbered;
+  coasted_ = last.coasted;
   start_ = last.start;
   start_.degenerate = false;
   epoch_ = snapshot();
@@ -357,27 +366,25 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
     for (const Candidate& c : cand)
       if (c.valid && (!best.valid || c.metric > best.metric)) best = c;
     tags.fnum = fly_.fnum;
-    if (best.valid) {
+    // with a numbered count a preamble counts only once the lag is zero, and one found with
+    // the count behind the signal becomes lag, so the coasted frame is placed to its end
+    const bool candidate = best.valid && !(fly_.numbered && fly_.lag != 0);
+    const int64_t f = frame_len;
+    const int64_t drift = candidate ? int64_t{63} - best.lane - fly_.pos : 0;
+    const bool behind = candidate && fly_.numbered && 2 * drift <= -f;
+    if (candidate && fly_.numbered) {
+      const int64_t magnitude = behind ? drift + f : (drift < 0 ? -drift : drift);
+      const bool uncertain = uint64_t{coasted_} >= (uint64_t{frame_len} << 11);
+      if (uncertain || 4 * magnitude > f) renumbered_ = true;
+    }
+    if (candidate && !behind) {
       const unsigned j = best.lane;
-      if (fly_.numbered) {
-        // the frame of the count nearest to the detection, at most two frames on
-        const int64_t f = frame_len;
-        int64_t drift = int64_t{63} - j - fly_.pos - fly_.lag;
-        uint32_t offset = 0;
-        while (2 * drift <= -f && offset < 2) {
-          drift += f;
-          ++offset;
-        }
-        renumbered_ = 2 * drift <= -f || 4 * (drift < 0 ? -drift : drift) > f;
-        fly_.fnum += offset;
-      } else {
-        renumbered_ = false;
-        ++fly_.fnum;
-      }
+      if (!fly_.numbered) ++fly_.fnum;
       const SymClass before = fly_.numbered ? SymClass::preamble : SymClass::idle;
       fly_.numbered = true;
       fly_.lag = 0;
-      kept_.last_tag = raw_[b].side.tag;
+      coasted_ = 0;
+      kept_.last_time = symbol_time(raw_[b].side, ctl.coast_shift);
       kept_.last_advance = 8;
       fly_.state = FsyState::verify;
       misses_ = 0;
@@ -415,15 +422,19 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
       }
       const uint32_t catch_up = std::min<uint32_t>(fly_.lag, 8);
       uint64_t lag = fly_.lag - catch_up;
+      uint64_t coasted = uint64_t{coasted_} + (raw_[s].side.slip ? 16 : 8);
       if (kept_.resume) {
-        const uint16_t gap = static_cast<uint16_t>(raw_[b].side.tag - kept_.last_tag);
-        const uint64_t symbols = (uint64_t{gap} * ctl.coast_rate + (uint64_t{1} << 27)) >> 28;
+        const uint32_t gap = (symbol_time(raw_[b].side, ctl.coast_shift) - kept_.last_time) & 0xffffffu;
+        const uint64_t symbols = (uint64_t{gap} * ctl.coast_rate + (uint64_t{1} << 35)) >> 36;
         if (symbols > kept_.last_advance) lag += symbols - kept_.last_advance;
+        coasted += symbols + (4u << 13);
         kept_.resume = false;
       }
       fly_.lag = static_cast<uint32_t>(std::min<uint64_t>(lag, (1u << 20) - 1));
+      if (behind) fly_.lag = static_cast<uint32_t>(drift + f);
+      coasted_ = static_cast<uint32_t>(std::min<uint64_t>(coasted, 0xffffffffu));
       const uint32_t amount = 8 + (raw_[s].side.slip ? 8 : 0) + catch_up;
-      kept_.last_tag = raw_[b].side.tag;
+      kept_.last_time = symbol_time(raw_[b].side, ctl.coast_shift);
       kept_.last_advance = amount;
       advance(amount, cfg);
     }
@@ -552,8 +563,9 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
     // same advance reloads the registers, so trust is withdrawn ahead of the advance
     const bool slip_advance = raw_[s].side.slip;
     if (slip_advance || delta != 0) trusted_ = false;
-    kept_.last_tag = raw_[b].side.tag;
+    kept_.last_time = symbol_time(raw_[b].side, ctl.coast_shift);
     kept_.last_advance = static_cast<uint32_t>(8 + delta + (slip_advance ? 8 : 0));
+    if (state_start == FsyState::lock) coasted_ = 0;
     advance(static_cast<uint32_t>(8 + delta + (slip_advance ? 8 : 0)), cfg);
     result.report = report(b, tags, pilot_lane, pilot_bit_x, pilot_bit_y, trusted_before, mode, cfg);
   }

@@ -27,6 +27,7 @@ struct FsyCtl {
   bool hold = false;
   bool keep = false;
   uint32_t coast_rate = 0;
+  uint8_t coast_shift = 0;
 };
 
 struct FsySts {
@@ -127,7 +128,7 @@ class Fsy {
     uint32_t lag = 0;
   };
   struct Kept {
-    uint16_t last_tag = 0;
+    uint32_t last_time = 0;
     uint32_t last_advance = 0;
     bool resume = false;
   };
@@ -139,6 +140,7 @@ class Fsy {
     uint16_t prbs_y = PRBS_SEED_Y;
     Kept kept;
     bool renumbered = false;
+    uint32_t coasted = 0;
     FsySts start;
   };
   Snapshot snapshot() const;
@@ -183,6 +185,8 @@ class Fsy {
   bool faded_since_handover_ = false;
   Kept kept_;
   bool renumbered_ = false;
+  // symbols coasted since the count was last confirmed, with an allowance per restart
+  uint32_t coasted_ = 0;
   Snapshot epoch_;
   std::array<Snapshot, 8> snapshots_{};
 };

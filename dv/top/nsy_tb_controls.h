@@ -117,6 +117,7 @@ inline TopControls probe_controls(const Vnsy_top& top_) {
   c.fsy_ctl.hold = PROBE(fsy_hold);
   c.fsy_ctl.keep = PROBE(fsy_keep);
   c.fsy_ctl.coast_rate = PROBE(fsy_coast_rate);
+  c.fsy_ctl.coast_shift = PROBE(fsy_coast_shift);
 
   c.llr_cfg.n_cw = PROBE(llr_n_cw);
   c.llr_cfg.noise_shift = PROBE(llr_noise_shift);

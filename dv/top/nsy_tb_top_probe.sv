@@ -306,6 +306,7 @@ module nsy_tb_top_probe
   logic probe_fsy_hold  /*verilator public_flat_rd*/;
   logic probe_fsy_keep  /*verilator public_flat_rd*/;
   logic [31:0] probe_fsy_coast_rate  /*verilator public_flat_rd*/;
+  logic [2:0] probe_fsy_coast_shift  /*verilator public_flat_rd*/;
 
   assign probe_fsy_frame_len     = csr_all_cfg.fsy.frame_len;
   assign probe_fsy_thresh_mult   = csr_all_cfg.fsy.thresh_mult;
@@ -320,6 +321,7 @@ module nsy_tb_top_probe
   assign probe_fsy_hold          = sup_fsy_ctl.hold;
   assign probe_fsy_keep          = sup_fsy_ctl.keep;
   assign probe_fsy_coast_rate    = sup_fsy_ctl.coast_rate;
+  assign probe_fsy_coast_shift   = sup_fsy_ctl.coast_shift;
 
   // llr
   logic [NCW_W-1:0] probe_llr_n_cw  /*verilator public_flat_rd*/;

@@ -19,6 +19,7 @@ module nsy_fsy_cmp_wrap
     input  logic                   ctl_hold,
     input  logic                   ctl_keep,
     input  logic      [      31:0] ctl_coast_rate,
+    input  logic      [       2:0] ctl_coast_shift,
     input  fade_t                  sup_fsy_fade,
     input  logic                   cpe_fsy_valid,
     input  sym_beat_t              cpe_fsy_beat,
@@ -83,6 +84,7 @@ module nsy_fsy_cmp_wrap
     sup_fsy_ctl.hold = ctl_hold;
     sup_fsy_ctl.keep = ctl_keep;
     sup_fsy_ctl.coast_rate = ctl_coast_rate;
+    sup_fsy_ctl.coast_shift = ctl_coast_shift;
   end
 
   assign amb_valid = fsy_cpe_amb.valid;

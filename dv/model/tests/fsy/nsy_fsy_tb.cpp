@@ -52,9 +52,9 @@ class FrameSource {
   }
 
   // beats lost ahead of the unit in a restart: their symbols pass and their tags count
-  void lose(uint64_t beats, uint64_t tag_error) {
+  void lose(uint64_t beats, int64_t tag_error) {
     for (uint64_t k = 0; k < 8 * beats; ++k) truth_.push_back(tx_.next());
-    lost_ += beats + tag_error;
+    lost_ += beats + static_cast<uint64_t>(tag_error);
   }
 
   void fill(nsy_cmp::Random& random, uint64_t beat, SymBeat& out) {
@@ -147,7 +147,7 @@ struct Case {
   bool keep = false;
   uint64_t lost_beats = 0;
   // extra converter beats in the tags of the lost beats, a count error of 8 symbols each
-  uint64_t tag_error = 0;
+  int64_t tag_error = 0;
   bool want_renumbered = false;
   unsigned hold_one_in = 0;
   Fade fade;
@@ -269,6 +269,7 @@ Result run_case(const Case& test) {
     ctl.flush = flush;
     ctl.keep = flush && test.keep;
     ctl.coast_rate = 1u << 31;
+    ctl.coast_shift = 0;
     ctl.hold = test.hold_one_in && random.range(0, test.hold_one_in - 1) == 0;
     if (flush && test.keep && have_beat) {
       // the beat waiting at the input is lost with the others
@@ -284,6 +285,7 @@ Result run_case(const Case& test) {
     dut->ctl_hold = ctl.hold;
     dut->ctl_keep = ctl.keep;
     dut->ctl_coast_rate = ctl.coast_rate;
+    dut->ctl_coast_shift = ctl.coast_shift;
     dut->cpe_fsy_valid = valid;
     to_port(beat, dut->cpe_fsy_beat);
     dut->eval();
@@ -692,6 +694,27 @@ int main(int argc, char** argv) {
     c.keep = true;
     c.lost_beats = 300;
     c.tag_error = 40;
+    c.want_renumbered = true;
+    cases.push_back(c);
+  }
+
+  {
+    // tags that count 40 beats too few: the count is 320 symbols behind, the preamble found
+    // turns into lag, and the next one is taken with the frame numbers still right
+    Case c{"keep_restart_behind", 513, 4600, 0.2, {}, {}};
+    c.source.mode = Mode::sp_bpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 500;
+    c.source.pilots_on = true;
+    c.source.pilot_spacing = 32;
+    c.source.signal_until = 1200;
+    c.source.signal_back = 2000;
+    c.cfg.pilots_on = true;
+    c.cfg.pilot_spacing = 32;
+    c.flush_at = 1500;
+    c.keep = true;
+    c.lost_beats = 300;
+    c.tag_error = -40;
     c.want_renumbered = true;
     cases.push_back(c);
   }
