@@ -321,14 +321,17 @@ Features not built
        of the largest Doppler rate (design review F1). No register overrides
        the choice, and no run has a complete held rate in a fade at D = 16 to
        64.
-   * - Frame numbering through reacquisition, unlock windows in tags, pilot
-       reports after a timing shift, ``nsy_cfe`` gains per window length
-     - These parts of the fade work are not built: the flywheel that counts
-       frame periods through a holdover expiry and the top-level test of a
-       loss longer than ``holdover_max``, the unlock windows reported in
-       converter-beat tags with their alignment test, the pilot reports that
-       wait for the pilot alignment check, and gains that suit every window
-       length. Each is a row of the limits below.
+   * - Unlock windows in tags, pilot reports after a timing shift,
+       ``nsy_cfe`` gains per window length
+     - These parts of the fade work are not built: the unlock windows
+       reported in converter-beat tags with their alignment test, the pilot
+       reports that wait for the pilot alignment check, and gains that suit
+       every window length. Each is a row of the limits below.
+   * - An interrupt cause for a renumbered frame
+     - ``FSY_STATUS.RENUMBERED`` is read-only and stays set until a retune
+       or a clear of ``CTRL.ACQ_EN``. No interrupt cause of its own and no
+       count exist, so software reads the bit at the ``LOCK`` interrupt
+       after a reacquisition (design review N5).
 
 
 Limits and weaknesses
@@ -540,10 +543,46 @@ Limits and weaknesses
        5-beat ``nsy_cfe`` schedule, which would allow 11 and 29. The stability
        of the tangential mode below a DD step of 3 is a root estimate and is
        not tested.
-   * - Frame numbering restarts after a holdover expiry
-     - The restart flushes ``nsy_fsy``, which numbers the first frame after
-       reacquisition 0, so numbers are continuous only through fades within
-       ``holdover_max``.
+   * - Frame numbering through a restart rests on a drift bound
+     - A restart by holdover expiry, loss of lock or step timeout keeps the
+       frame count once a frame has been numbered. The numbers stay exact
+       while the count drifts less than F/2 and are flagged
+       (``FSY_STATUS.RENUMBERED``) from a bound that assumes a symbol clock
+       within 122 ppm and at most 4 symbols per restart. A larger error
+       gives a number one off without the flag. The flag is raised after
+       ``F x 2^11`` coasted symbols (0.84 ms at 2.5 GBaud and F = 1,024),
+       well before the drift at 50 ppm is reached, so long outages at short
+       frames are flagged even when the numbers are right. The per-restart
+       error of the gap measure was reasoned from the ``nsy_tr`` chapter and
+       not measured, and no run coasts long enough to raise the flag from
+       the bound.
+   * - A count behind the signal delays the first frame after a
+       reacquisition
+     - A preamble found while the count is behind the signal becomes lag
+       instead of a detection, so that ``nsy_llr`` delivers the coasted
+       frame whole, and the first frame is delivered one frame period later.
+       A preamble is also taken only once the coast positions have caught up
+       with the count, about 340 steps after a restart at D = 1. Both delays
+       lie inside the acquisition budget, and no test measures them.
+   * - State kept through a restart that keeps the frame count
+     - ``nsy_ain`` and ``nsy_llr`` are not flushed by such a restart. The AGC
+       reacquires from the gain and gear it holds, and the first LLRs after
+       the reacquisition are scaled with the noise estimate from before the
+       outage until a new block of 64 qualifying beats completes. Only
+       ``test-top-holdover-expiry`` runs this path, on one seed.
+   * - The nsy_sup model does not keep the frame count
+     - The nsy_sup model has not yet followed the chapter on ``fsy.keep``,
+       ``fsy.coast_rate``, ``fsy.coast_shift`` and the unflushed ``nsy_ain``
+       and ``nsy_llr``, so ``cmp-sup`` and the chain bench's nsy_sup
+       scoring differ from the block after any restart that keeps the count.
+       ``test-top-holdover-expiry`` therefore runs without the unit model
+       comparison, whose units take their controls from that model, and
+       checks the block against the channel only.
+   * - The gap multiply and the drift logic of ``nsy_fsy`` are not timed
+     - The gap product (24 by 32 bits) is registered in the first step after
+       a flush and used in the next, and the drift, the lag and the coasted
+       count are formed in the flywheel step. ``nsy_fsy`` has not been
+       synthesized with them.
    * - The 256-tick lock guard after a fade rests on an estimate
      - The latency from the DDC output to the VV status at 4 samples per
        symbol was estimated at about 120 ticks from the unit latency tables,

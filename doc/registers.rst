@@ -261,7 +261,7 @@ Offset  Register           Access  Field             Bits   Reset  Field of the 
 0x478   FSY_STATUS         ro      STATE             1:0    0      ``fsy_sup_sts.state``              flywheel state, lock and degenerate equalizer
                                    LOCKED            4      0      ``fsy_sup_sts.locked``
                                    DEGENERATE        5      0      ``fsy_sup_sts.degenerate``
-                                   RENUMBERED        6      0      ``fsy_sup_sts.renumbered``         last detection numbered beyond the drift bound
+                                   RENUMBERED        6      0      ``fsy_sup_sts.renumbered``         a frame numbered beyond the drift bound since the last retune
 0x47C   FSY_FNUM           ro      FNUM              31:0   0      ``fsy_sup_sts.fnum``               current frame number
 0x480   LLR_SNR            ro      SNR               15:0   0      ``llr_sup_sts.snr``                SNR estimate
 0x484   LLR_DROP_COUNT     ro      COUNT             31:0   0      ``llr_sup_sts.drop_count``         codewords dropped at the output FIFO

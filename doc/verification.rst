@@ -135,6 +135,23 @@ Test targets
      - SP-BPSK, pilots off, a phase jump of π in the middle of a 4 µs loss of
        signal. The first preamble after the fade correlates inverted, and the
        fade checks below apply with decisions due from that frame's payload.
+   * - ``test-top-holdover-expiry``
+     - CI
+     - SP-BPSK with the fade test's channel, pilots at 64, F = 1,024 and
+       ``SUP_HOLDOVER`` 2,000 ticks (about 4.4 µs), a complete loss of
+       30 µs after two whole frames in SUP_TRACK, then signal again. The
+       sequencer must return to SUP_TRACK, ``SUP_LOSS_COUNT`` must rise and
+       ``IRQ_STATUS.EXPIRE`` be set, and ``FSY_STATUS.RENUMBERED`` must be
+       clear. From the last frame delivered before the loss to the end of
+       the run every frame number must appear once and in order with its
+       whole set of codewords, and more frames must be delivered than the
+       loss spans. Every codeword whose transmitted symbols lie inside the
+       loss must be wholly erased, and the decisions from the return to
+       SUP_TRACK for six frames, placed by the frame offset found before the
+       loss, must have a BER below 10^-2. The chain test's stream,
+       numbering and misframe checks apply. The unit models are not
+       compared, because the nsy_sup model that drives them does not keep
+       the frame count (known issues).
    * - ``test-top-dp-qpsk``, ``test-top-dp-bpsk``
      - CI
      - Dual polarization from cold at 2.5 GBaud, +50 ppm, Rs/8, random

@@ -799,7 +799,8 @@ Status
      - Pattern A was found on both streams at the last detection or hit.
    * - ``renumbered``
      - 1
-     - The last detection with a numbered count was ambiguous.
+     - A preamble taken with a numbered count was ambiguous since the last
+       flush with ``keep`` low.
 
 Latency
 -------

@@ -21,6 +21,7 @@ module nsy_fsy_chk
     input logic         [FNUM_W-1:0] fnum_q,
     input logic         [       2:0] det_lane,
     input logic                      coast,
+    input logic                      behind,
     input logic                      resume_q,
     input logic         [      19:0] lag_q
 );
@@ -180,7 +181,8 @@ module nsy_fsy_chk
     end else if (flush) begin
       count_check_q <= 1'b0;
     end else if (step_en) begin
-      count_check_q <= coast && !detect && !resume_q && (count_now < 64'h0000_0000_ffff_0000);
+      // a preamble found with the count behind moves the count to the signal
+      count_check_q <= coast && !detect && !behind && !resume_q && (count_now < 64'h0000_0000_ffff_0000);
       count_before_q <= count_now;
       count_step_q <= 64'(8) + (dly_fly_slip_next ? 64'(8) : 64'(0));
     end
@@ -218,6 +220,7 @@ bind nsy_fsy_fly nsy_fsy_chk u_nsy_fsy_chk (
     .fnum_q           (fnum_q),
     .det_lane         (det_lane),
     .coast            (coast),
+    .behind           (behind),
     .resume_q         (resume_q),
     .lag_q            (lag_q)
 );
