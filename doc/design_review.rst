@@ -2146,9 +2146,13 @@ and ran nothing. The rows are numbered N1 onwards.
      - high
      - ``renumbered`` follows a bound on the drift as well as the measured
        drift. The coasted count adds 8 symbols per coast beat, the gap of
-       each restart and an allowance of 4 symbols per restart, and a
-       preamble taken once it reaches ``F x 2^11`` (122 ppm of the coasted
-       symbols reaching F/4) sets the flag.
+       each restart and an allowance of 4 symbols per restart, and once it
+       reaches ``F x 2^11`` (122 ppm of the coasted symbols reaching F/4)
+       the flag is set. The drift is summed over the preambles taken since
+       the last verified one and judged at the next verify hit, because a
+       first run of ``test-top-holdover-expiry`` took a false preamble in
+       the loss, moved the count by more than F/4 and set the flag although
+       the numbers after the reacquisition were right.
      - ``cmp-fsy`` ``keep_restart_drift`` sets the flag from the measured
        drift (320 symbols). No run coasts long enough to set it from the
        bound.

@@ -1095,6 +1095,12 @@ products must be zero on a beat with a slip and on a beat after an excluded
 one, and each case must reach both, windows that take the fine angle and a
 flush with beats in the open window.
 
+``cmp-fsy`` also runs three kept restarts in a loss of signal, with 2,400
+symbols lost ahead of the unit and tags that count right, 320 symbols ahead
+and 320 symbols behind, and checks the frame numbers against the transmitter
+over the whole run, the coast beats and the ``renumbered`` flag (set only
+with the drift).
+
 ``cmp-fsy-slip-trust`` runs the ``pilot_slip_trust`` case of the ``cmp-fsy``
 harness alone: SP-BPSK with pilots every 16 symbols and a drop of 8 symbols
 about every 25 beats, none within 128 symbols of a preamble, so that about

@@ -147,7 +147,12 @@ module nsy_fsy_fly
   logic signed [DRIFT_W-1:0] drift_0;
   logic signed [DRIFT_W-1:0] drift_behind;
   logic signed [DRIFT_W-1:0] frame_signed;
-  logic [DRIFT_W-1:0] drift_abs;
+  logic signed [DRIFT_W-1:0] drift_step;
+  logic signed [DRIFT_W-1:0] drift_total;
+  logic signed [DRIFT_W-1:0] drift_next;
+  logic signed [DRIFT_W-1:0] drift_sum_q;
+  logic [DRIFT_W-1:0] drift_sum_abs;
+  logic drift_pending_q;
   logic uncertain;
   logic ambiguous;
   logic [FNUM_W-1:0] detect_fnum;
@@ -155,9 +160,24 @@ module nsy_fsy_fly
   assign frame_signed = $signed({{(DRIFT_W - FLEN_W) {1'b0}}, frame_len});
   assign drift_0 = DRIFT_W'(63 - int'(det_fly_best_lane_s5)) - DRIFT_W'(pos_q);
   assign drift_behind = drift_0 + frame_signed;
-  assign drift_abs = behind ? DRIFT_W'(drift_behind) : ((drift_0 < 0) ? DRIFT_W'(-drift_0) : DRIFT_W'(drift_0));
   assign uncertain = (coasted_q >= (COASTED_W'(frame_len) << (RATE_LOG2 - 2)));
-  assign ambiguous = numbered_q && (uncertain || (4 * drift_abs > DRIFT_W'(frame_len)));
+
+  // The drift is summed over the preambles taken since the last verified one and judged when
+  // the next one is verified, because a false detection in a loss moves the count as well.
+  assign drift_step = behind ? drift_behind : drift_0;
+  assign drift_total = drift_sum_q + drift_step;
+
+  always_comb begin
+    drift_next = drift_total;
+    if (2 * drift_total > frame_signed) begin
+      drift_next = drift_total - frame_signed;
+    end else if (2 * drift_total <= -frame_signed) begin
+      drift_next = drift_total + frame_signed;
+    end
+  end
+
+  assign drift_sum_abs = (drift_sum_q < 0) ? DRIFT_W'(-drift_sum_q) : DRIFT_W'(drift_sum_q);
+  assign ambiguous = drift_pending_q && (uncertain || (4 * drift_sum_abs > DRIFT_W'(frame_len)));
   assign detect_fnum = numbered_q ? fnum_q : fnum_q + 1'b1;
 
   // step decisions
@@ -551,6 +571,24 @@ module nsy_fsy_fly
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drift_sum_q <= '0;
+      drift_pending_q <= 1'b0;
+    end else if (flush && !(keep && numbered_q)) begin
+      drift_sum_q <= '0;
+      drift_pending_q <= 1'b0;
+    end else if (step_en && !flush) begin
+      if (state_q == FSY_VERIFY && hit) begin
+        drift_sum_q <= '0;
+        drift_pending_q <= 1'b0;
+      end else if ((detect && numbered_q) || behind) begin
+        drift_sum_q <= drift_next;
+        drift_pending_q <= 1'b1;
+      end
+    end
+  end
+
   // The gap product is taken in the first step after the flush from the tag of the beat
   // that the second step tags, so the multiply has a clock of its own.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -586,7 +624,7 @@ module nsy_fsy_fly
       end else if (coast) begin
         lag_q <= lag_next;
       end
-      if (detect || state_q == FSY_LOCK) begin
+      if (state_q == FSY_LOCK) begin
         coasted_q <= '0;
       end else if (coast) begin
         coasted_q <= coasted_sum[COASTED_W] ? '1 : coasted_sum[COASTED_W-1:0];
@@ -836,7 +874,7 @@ module nsy_fsy_fly
         if (detect || hit) begin
           fsy_sup_sts.degenerate <= handover_info.degen;
         end
-        if ((detect || behind) && ambiguous) begin
+        if (state_q == FSY_VERIFY && hit && ambiguous) begin
           fsy_sup_sts.renumbered <= 1'b1;
         end
       end

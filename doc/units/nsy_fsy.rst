@@ -401,8 +401,8 @@ erasures. ``Λ`` saturates at 2^20 - 1. At D = 1 the lag after a flush is
 about 1,900 symbols at 2.5 GBaud and 2,650 at 3.6 GBaud, which the catch-up
 clears in under 340 steps.
 
-The coasted count ``C`` bounds the error of the count. It is cleared by a
-detection and by every step that starts in ``FSY_LOCK``. Every coast step
+The coasted count ``C`` bounds the error of the count. It is cleared by
+every step that starts in ``FSY_LOCK``. Every coast step
 adds 8, or 16 with a slip advance, and step 1 after a kept flush adds ``A``
 and a restart allowance of 4 x 2^13. ``C`` saturates at 2^32 - 1. The count
 can drift from the signal by at most 2^-13 of the symbols it coasts (122 ppm,
@@ -433,12 +433,19 @@ Without a numbered count ``fnum`` increments as before. The first frame after
 a reacquisition therefore carries the number of frame periods counted since
 the count was numbered.
 
-The numbering is exact while the drift stays below ``F/2``. A preamble taken
-in either case above is *ambiguous* when its drift exceeds ``F/4``
-(``4|d| > F`` for a detection, ``4(d + F) > F`` for a lag) or when
-``C >= F x 2^11``, that is when the bound on the drift has reached ``F/4``.
-It is numbered as above and sets ``fsy_sup_sts.renumbered``, which stays set
-until a flush with ``keep`` low (a retune or a clear of ``CTRL.ACQ_EN``).
+The numbering is exact while the drift stays below ``F/2``. A false
+detection in noise moves the count as well, and the next true one moves it
+back, so the drift is judged over the preambles taken since the last
+verified one. Each preamble taken in either case above adds its drift
+(``d``, or ``d + F`` for a lag) to a sum ``D``, which is then brought into
+``(-F/2, F/2]`` by one addition or subtraction of ``F``. When the preamble
+window of ``FSY_VERIFY`` hits, the numbering is *ambiguous* if a preamble was
+taken since the last such hit and ``4|D| > F`` or ``C >= F x 2^11``, that is
+when the measured drift or the bound on it has reached ``F/4``. ``D`` is then
+cleared. An ambiguous numbering sets ``fsy_sup_sts.renumbered`` in that
+step, and the bit stays set until a flush with ``keep`` low (a retune or a
+clear of ``CTRL.ACQ_EN``). ``D`` and its mark are kept by a flush with
+``keep`` high.
 Because the flag follows the bound and not only the measured drift, a drift
 that has aliased past ``3F/4`` is flagged as well, unless the symbol clock
 is more than 122 ppm off or a restart misses by more than 4 symbols.

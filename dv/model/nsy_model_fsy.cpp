@@ -82,6 +82,8 @@ void Fsy::reset() {
   kept_ = Kept{};
   renumbered_ = false;
   coasted_ = 0;
+  drift_sum_ = 0;
+  drift_pending_ = false;
   epoch_ = Snapshot{};
 }
 
@@ -93,6 +95,8 @@ Fsy::Snapshot Fsy::snapshot() const {
   snap.kept = kept_;
   snap.renumbered = renumbered_;
   snap.coasted = coasted_;
+  snap.drift_sum = drift_sum_;
+  snap.drift_pending = drift_pending_;
   snap.start = start_;
   return snap;
 }
@@ -116,6 +120,8 @@ void Fsy::flush(bool keep) {
   kept_.resume = true;
   renumbered_ = last.renumbered;
   coasted_ = last.coasted;
+  drift_sum_ = last.drift_sum;
+  drift_pending_ = last.drift_pending;
   start_ = last.start;
   start_.degenerate = false;
   epoch_ = snapshot();
@@ -373,9 +379,12 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
     const int64_t drift = candidate ? int64_t{63} - best.lane - fly_.pos : 0;
     const bool behind = candidate && fly_.numbered && 2 * drift <= -f;
     if (candidate && fly_.numbered) {
-      const int64_t magnitude = behind ? drift + f : (drift < 0 ? -drift : drift);
-      const bool uncertain = uint64_t{coasted_} >= (uint64_t{frame_len} << 11);
-      if (uncertain || 4 * magnitude > f) renumbered_ = true;
+      // drift summed over the preambles taken since the last verified one, within half a frame
+      int64_t total = drift_sum_ + (behind ? drift + f : drift);
+      if (2 * total > f) total -= f;
+      else if (2 * total <= -f) total += f;
+      drift_sum_ = total;
+      drift_pending_ = true;
     }
     if (candidate && !behind) {
       const unsigned j = best.lane;
@@ -383,7 +392,6 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
       const SymClass before = fly_.numbered ? SymClass::preamble : SymClass::idle;
       fly_.numbered = true;
       fly_.lag = 0;
-      coasted_ = 0;
       kept_.last_time = symbol_time(raw_[b].side, ctl.coast_shift);
       kept_.last_advance = 8;
       fly_.state = FsyState::verify;
@@ -533,6 +541,14 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
         continue;
       }
       if (it->hit) {
+        if (fly_.state == FsyState::verify) {
+          // a verified preamble judges the drift summed since the last one
+          const int64_t magnitude = drift_sum_ < 0 ? -drift_sum_ : drift_sum_;
+          const bool uncertain = uint64_t{coasted_} >= (uint64_t{frame_len} << 11);
+          if (drift_pending_ && (uncertain || 4 * magnitude > int64_t{frame_len})) renumbered_ = true;
+          drift_sum_ = 0;
+          drift_pending_ = false;
+        }
         hit_now = true;
         fly_.state = FsyState::lock;
         misses_ = 0;

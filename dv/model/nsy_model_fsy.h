@@ -141,6 +141,8 @@ class Fsy {
     Kept kept;
     bool renumbered = false;
     uint32_t coasted = 0;
+    int64_t drift_sum = 0;
+    bool drift_pending = false;
     FsySts start;
   };
   Snapshot snapshot() const;
@@ -187,6 +189,9 @@ class Fsy {
   bool renumbered_ = false;
   // symbols coasted since the count was last confirmed, with an allowance per restart
   uint32_t coasted_ = 0;
+  // drift of the count summed over the preambles taken since the last verified one
+  int64_t drift_sum_ = 0;
+  bool drift_pending_ = false;
   Snapshot epoch_;
   std::array<Snapshot, 8> snapshots_{};
 };

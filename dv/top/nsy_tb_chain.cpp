@@ -1683,12 +1683,16 @@ int run_holdover_expiry(uint64_t seed) {
         count = 0;
       }
       if (cw.fnum != last) {
-        if (cw.fnum != last + 1) ++order_errors;
+        if (cw.fnum != last + 1 && order_errors++ < 3)
+          std::printf("     frame %u follows frame %u at cycle %llu\n", cw.fnum, last,
+                      static_cast<unsigned long long>(cw.cycle));
         if (last != first && count != per_frame) ++short_frames;
         last = cw.fnum;
         count = 0;
       }
-      if (cw.index != count) ++order_errors;
+      if (cw.index != count && order_errors++ < 3)
+        std::printf("     codeword %u of frame %u delivered as number %u at cycle %llu\n", cw.index, cw.fnum, count,
+                    static_cast<unsigned long long>(cw.cycle));
       ++count;
       const long frame = static_cast<long>(cw.fnum) + chain.frame_offset();
       if (frame < 0) continue;
