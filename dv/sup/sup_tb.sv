@@ -94,6 +94,7 @@ module sup_tb;
   logic frame_prev = 1'b0;
   logic [15:0] cpe_prev_slips = '0;
   int snapshots_taken = 0;
+  bit keep_ok;
 
   always #1 clk = ~clk;
 
@@ -638,6 +639,8 @@ module sup_tb;
     cfg.retune = 1'b0;
     while (!ddc_ctl.flush) @(negedge clk);
     check(cyc - start == 2, $sformatf("retune flush after %0d clocks", cyc - start));
+    // a retune does not keep the frame count, so every unit is flushed
+    check(!fsy_ctl.keep && ain_ctl.flush && llr_ctl.flush, "retune flush without the frame count kept");
     all_unlocked();
     cfg.nco_freq = 32'h0ABC_DEF0;
     ddc_gaps = 1'b1;
@@ -906,11 +909,25 @@ module sup_tb;
       end
     end
 
-    // holdover expiry
+    // holdover expiry, with a frame numbered, keeps the frame count through the restart
+    fsy_sts.fnum = 32'd17;
     cfg.sup.holdover_max = 24'd10;
     wait_state(SUP_IDLE, 100, "holdover expiry");
     check(sts.loss_count == 2, "expiry counted as a loss");
     check(!fade.active, "window cleared by the restart");
+    while (!ddc_ctl.flush) @(negedge clk);
+    start = cyc;
+    keep_ok = 1'b1;
+    while (ddc_ctl.flush) begin
+      keep_ok &= fsy_ctl.flush && fsy_ctl.keep && !ain_ctl.flush && !llr_ctl.flush &&
+          fsy_ctl.coast_rate == (cfg.tr.step_nominal >> cfg.ddc.dec_log2) &&
+          fsy_ctl.coast_shift == cfg.ddc.dec_log2;
+      @(negedge clk);
+    end
+    check(keep_ok && cyc - start >= 255 && cyc - start <= 257, $sformatf(
+          "flush of %0d clocks with the frame count kept, nsy_ain and nsy_llr unflushed", cyc - start));
+    wait_state(SUP_AGC, 100, "AGC after the kept restart");
+    check(fsy_ctl.keep && !llr_ctl.flush, "nsy_llr unflushed in acquisition after the kept restart");
     cfg.sup.holdover_max = 24'd0;
     tag_step = 16'd4;
     cfg.ddc.dec_log2 = 3'd2;

@@ -1677,10 +1677,11 @@ int run_holdover_expiry(uint64_t seed) {
     bool started = false;
     for (size_t k = delivered_before ? delivered_before - 1 : 0; k < delivered.size(); ++k) {
       const Delivered& cw = delivered[k];
+      // the walk starts inside the last frame delivered before the loss
       if (!started) {
         started = true;
         first = last = cw.fnum;
-        count = 0;
+        count = cw.index;
       }
       if (cw.fnum != last) {
         if (cw.fnum != last + 1 && order_errors++ < 3)
