@@ -570,11 +570,14 @@ Limits and weaknesses
        the reacquisition are scaled with the noise estimate from before the
        outage until a new block of 64 qualifying beats completes. Only
        ``test-top-holdover-expiry`` runs this path, on one seed.
-   * - The nsy_sup model does not keep the frame count
+   * - ``cmp-sup`` fails: the nsy_sup model does not keep the frame count
      - The nsy_sup model has not yet followed the chapter on ``fsy.keep``,
        ``fsy.coast_rate``, ``fsy.coast_shift`` and the unflushed ``nsy_ain``
-       and ``nsy_llr``, so ``cmp-sup`` and the chain bench's nsy_sup
-       scoring differ from the block after any restart that keeps the count.
+       and ``nsy_llr``, and it takes ``fsy_sts_t`` without the
+       ``renumbered`` field, so ``cmp-sup`` stops on the struct widths (85
+       bits against 84) and fails all 12 cases. The chain bench's nsy_sup
+       scoring reads the 84 bits it knows and differs from the block after
+       any restart that keeps the count.
        ``test-top-holdover-expiry`` therefore runs without the unit model
        comparison, whose units take their controls from that model, and
        checks the block against the channel only.

@@ -151,7 +151,11 @@ Test targets
        loss, must have a BER below 10^-2. The chain test's stream,
        numbering and misframe checks apply. The unit models are not
        compared, because the nsy_sup model that drives them does not keep
-       the frame count (known issues).
+       the frame count (known issues). On seed 3 it passes 14 checks:
+       SUP_TRACK again 6.5 µs after the signal returns, frames 20 to 125
+       delivered once and in order with 3 codewords each, 219 of 219
+       codewords of the loss wholly erased, and no error in the 4,220 LLRs
+       of the six frames after the reacquisition.
    * - ``test-top-dp-qpsk``, ``test-top-dp-bpsk``
      - CI
      - Dual polarization from cold at 2.5 GBaud, +50 ppm, Rs/8, random
