@@ -1147,6 +1147,7 @@ equalizer settle                   with the frame flag set, ``SUP_FRAME`` held
                                    one to three blocks after the dispersion
                                    is held constant
 retune                             flush on the second clock after the pulse,
+                                   every unit flushed with ``fsy.keep`` low,
                                    reacquisition to ``SUP_TRACK`` without reset,
                                    no relock counted
 DD start                           CMA tracking (``eq.dd_en`` high,
@@ -1184,7 +1185,12 @@ reopened long fade                 at ``dec_log2`` 6, after the long fade ends,
                                    ``finish`` reopens the window, and the newest
                                    beat tests as faded for 600 clocks
 holdover expiry                    restart after ``holdover_max`` ticks, counted
-                                   as a loss, window cleared
+                                   as a loss, window cleared, and with a frame
+                                   numbered ``fsy.keep`` high with
+                                   ``ain.flush`` and ``llr.flush`` low through
+                                   the flush of 255 to 257 clocks and in
+                                   ``SUP_AGC``, ``coast_rate`` and
+                                   ``coast_shift`` from the configuration
 fades in acquisition               no window in ``SUP_AGC`` at zero power, a fade
                                    in ``SUP_CMA`` holds the state, the step timer
                                    and the CMA flag for 400 clocks with the CMA
