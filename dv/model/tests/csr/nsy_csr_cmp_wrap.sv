@@ -46,14 +46,18 @@ module nsy_csr_cmp_wrap
   localparam int unsigned CFE_AT = EQ_AT + $bits(eq_sts_t);
   localparam int unsigned CPE_AT = CFE_AT + $bits(cfe_sts_t);
   localparam int unsigned FSY_AT = CPE_AT + $bits(cpe_sts_t);
-  localparam int unsigned LLR_AT = FSY_AT + $bits(fsy_sts_t);
+  // renumbered, the leading bit of fsy_sts_t, takes a bit past the others, so that the random
+  // stimulus of every other field stays as it was before the bit was added
+  localparam int unsigned FSY_W = $bits(fsy_sts_t) - 1;
+  localparam int unsigned LLR_AT = FSY_AT + FSY_W;
   localparam int unsigned SUP_AT = LLR_AT + $bits(llr_sts_t);
   localparam int unsigned AIN_TAP_AT = SUP_AT + $bits(sup_sts_t);
   localparam int unsigned DDC_TAP_AT = AIN_TAP_AT + $bits(smp_beat_t);
   localparam int unsigned POL_TAP_AT = DDC_TAP_AT + $bits(smp_beat_t);
   localparam int unsigned TR_TAP_AT = POL_TAP_AT + $bits(smp_beat_t);
   localparam int unsigned CPE_TAP_AT = TR_TAP_AT + $bits(t2_beat_t);
-  localparam int unsigned NOISE_END = CPE_TAP_AT + $bits(sym_beat_t);
+  localparam int unsigned RENUMBERED_AT = CPE_TAP_AT + $bits(sym_beat_t);
+  localparam int unsigned NOISE_END = RENUMBERED_AT + 1;
 
   if (NOISE_END > NOISE_W) begin : g_noise_short
     $error("status structs need %0d random bits, NOISE_W is %0d", NOISE_END, NOISE_W);
@@ -126,7 +130,7 @@ module nsy_csr_cmp_wrap
     eq_sup_sts = sts_noise[EQ_AT+:$bits(eq_sts_t)];
     cfe_sup_sts = sts_noise[CFE_AT+:$bits(cfe_sts_t)];
     cpe_sup_sts = sts_noise[CPE_AT+:$bits(cpe_sts_t)];
-    fsy_sup_sts = sts_noise[FSY_AT+:$bits(fsy_sts_t)];
+    fsy_sup_sts = {sts_noise[RENUMBERED_AT], sts_noise[FSY_AT+:FSY_W]};
     llr_sup_sts = sts_noise[LLR_AT+:$bits(llr_sts_t)];
     sup_csr_sts = sts_noise[SUP_AT+:$bits(sup_sts_t)];
 `include "nsy_csr_cmp_drive.svh"
