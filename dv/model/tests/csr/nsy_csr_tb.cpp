@@ -413,7 +413,10 @@ Transfer random_transfer(nsy_cmp::Random& random, const std::vector<uint32_t>& f
 // held for long stretches, other flags random
 std::function<void(nsy_cmp::Random&, uint64_t, Sources&)> status_drive(double renew, double event) {
   auto locked = std::make_shared<bool>(false);
-  return [renew, event, locked](nsy_cmp::Random& random, uint64_t, Sources& sources) {
+  // flags added to the table later draw from a stream of their own, so that the stimulus
+  // of every case stays as it was drawn
+  auto later = std::make_shared<nsy_cmp::Random>(0x52454e55u);
+  return [renew, event, locked, later](nsy_cmp::Random& random, uint64_t, Sources& sources) {
     sources.renew = random.uniform() < renew;
     if (random.uniform() < 0.01) *locked = !*locked;
     sources.tap_valid = static_cast<unsigned>(random.bits(5));
@@ -424,6 +427,8 @@ std::function<void(nsy_cmp::Random&, uint64_t, Sources&)> status_drive(double re
                             name == "fsy_sup_sts.frame_start";
       if (name == "fsy_sup_sts.locked") {
         sources.flags[index] = *locked;
+      } else if (name == "fsy_sup_sts.renumbered") {
+        sources.flags[index] = later->uniform() < 0.5;
       } else {
         sources.flags[index] = random.uniform() < (is_event ? event : 0.5);
       }
