@@ -168,8 +168,8 @@ between flushes.
    * - ``keep``
      - 1
      - Sampled in every flush clock. High in the flush of a restart that
-       ``nsy_sup`` makes on its own, low after reset, a retune or a clear
-       of ``CTRL.ACQ_EN``.
+       ``nsy_sup`` makes on its own once a frame has been numbered, low
+       after reset, a retune or a clear of ``CTRL.ACQ_EN``.
    * - ``coast_rate``
      - 32
      - Nominal symbols per converter beat x 2^28, unsigned. ``nsy_sup``
@@ -336,7 +336,9 @@ Search
 ~~~~~~
 
 In ``FSY_SEARCH`` the best candidate of the 8 lanes is taken. When it exists
-at lane ``j`` the unit delivers the frame at once.
+at lane ``j`` the unit delivers the frame at once, unless the count is
+numbered and the candidate is held back or turned into lag as stated in
+`Numbering at a detection`_.
 
 * ``fnum`` increments, or takes the value of `Numbering at a detection`_
   when the count is numbered, and the state becomes ``FSY_VERIFY``.
