@@ -155,7 +155,10 @@ Test targets
        SUP_TRACK again 6.5 µs after the signal returns, frames 20 to 125
        delivered once and in order with 3 codewords each, 219 of 219
        codewords of the loss wholly erased, and no error in the 4,220 LLRs
-       of the six frames after the reacquisition.
+       of the six frames after the reacquisition. The same binary with seed
+       5 (``build/top/Vnsy_top holdover-expiry 5``) and with seed 3 at
+       -50 ppm (``NSY_CHAIN_PPM=-50``) also passes its 14 checks, with
+       SUP_TRACK again 5.6 µs and 11.8 µs after the signal returns.
    * - ``test-top-dp-qpsk``, ``test-top-dp-bpsk``
      - CI
      - Dual polarization from cold at 2.5 GBaud, +50 ppm, Rs/8, random
