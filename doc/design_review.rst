@@ -2154,8 +2154,8 @@ and ran nothing. The rows are numbered N1 onwards.
        the loss, moved the count by more than F/4 and set the flag although
        the numbers after the reacquisition were right.
      - ``cmp-fsy`` ``keep_restart_drift`` sets the flag from the measured
-       drift (320 symbols). No run coasts long enough to set it from the
-       bound.
+       drift (320 symbols), and ``keep_restart_bound`` from the bound after
+       70 kept restarts with the numbers right.
    * - N4
      - 2.5 GBaud, D = 1, complete loss with a restart every 5 to 11 µs. The
        gap taken from tags alone misses the sample index and mu of the two

@@ -554,8 +554,9 @@ Limits and weaknesses
        well before the drift at 50 ppm is reached, so long outages at short
        frames are flagged even when the numbers are right. The per-restart
        error of the gap measure was reasoned from the ``nsy_tr`` chapter and
-       not measured, and no run coasts long enough to raise the flag from
-       the bound.
+       not measured on the chain. ``cmp-fsy`` raises the flag from the bound
+       with 70 kept restarts, and ``test-top-holdover-expiry`` runs one loss
+       with step-timeout restarts at 2.88 samples per symbol.
    * - A count behind the signal delays the first frame after a
        reacquisition
      - A preamble found while the count is behind the signal becomes lag

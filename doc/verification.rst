@@ -1104,9 +1104,10 @@ flush with beats in the open window.
 
 ``cmp-fsy`` also runs three kept restarts in a loss of signal, with 2,400
 symbols lost ahead of the unit and tags that count right, 320 symbols ahead
-and 320 symbols behind, and checks the frame numbers against the transmitter
-over the whole run, the coast beats and the ``renumbered`` flag (set only
-with the drift).
+and 320 symbols behind, and one loss with 70 kept restarts of 160 lost
+symbols each. It checks the frame numbers against the transmitter over the
+whole run, the coast beats and the ``renumbered`` flag (set with the drift
+and, in the long case, from the bound).
 
 ``cmp-fsy-slip-trust`` runs the ``pilot_slip_trust`` case of the ``cmp-fsy``
 harness alone: SP-BPSK with pilots every 16 symbols and a drop of 8 symbols

@@ -631,7 +631,8 @@ module nsy_fsy_fly
       end
       if (detect || framed || coast) begin
         last_time_q <= time_cur;
-        last_advance_q <= detect ? ADV_W'(8) : advance;
+        // the catch-up moves the tags, not the count, so it is left out of the advance
+        last_advance_q <= detect ? ADV_W'(8) : advance - ADV_W'(catch_up);
       end
     end
   end

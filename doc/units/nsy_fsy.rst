@@ -362,8 +362,8 @@ keeps ``P``, ``fnum``, the remaining symbols of the frame, the distance to
 the next pilot, the PRBS registers, the numbered mark, the lag ``Λ``, the
 coasted count ``C``, and the time ``τ_l`` and advance ``a_l`` of the last
 step before the flush (the time of symbol 0 of the beat tagged in that step,
-below, and the advance ``8 + Δ`` of that step with any slip advance and
-catch-up). The last step before a flush is step ``n - 7`` when ``n`` beats
+below, and the advance ``8 + Δ`` of that step with any slip advance, without
+the catch-up, which moves the tags and not the count). The last step before a flush is step ``n - 7`` when ``n`` beats
 were accepted since the flush before, because step ``s`` runs with beat
 ``s + 6``. ``fsy_sup_sts.fnum`` and ``fsy_sup_sts.renumbered`` keep their
 values. A flush with ``keep`` low clears all of these.

@@ -443,7 +443,7 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
       coasted_ = static_cast<uint32_t>(std::min<uint64_t>(coasted, 0xffffffffu));
       const uint32_t amount = 8 + (raw_[s].side.slip ? 8 : 0) + catch_up;
       kept_.last_time = symbol_time(raw_[b].side, ctl.coast_shift);
-      kept_.last_advance = amount;
+      kept_.last_advance = amount - catch_up;
       advance(amount, cfg);
     }
   } else {

@@ -42,6 +42,9 @@ struct SourceConfig {
   uint64_t fade_to = 0;
   int shift_in_fade = 0;
   bool same_on_y = false;
+  // symbol 0 of every beat on sample 0 of its converter beat, as the gap measure of a kept
+  // restart reads it, instead of sample index and mu drawn from the beat number
+  bool timed_side = false;
 };
 
 // transmitted frames as received symbols, with the frame position of every stream X symbol
@@ -61,8 +64,8 @@ class FrameSource {
     out = SymBeat{};
     out.side.tag = static_cast<uint16_t>(beat + lost_);
     out.side.didx = static_cast<uint8_t>(beat * 3);
-    out.side.sidx = static_cast<uint8_t>(beat % 16);
-    out.side.mu = static_cast<uint16_t>(beat * 4099);
+    out.side.sidx = cfg_.timed_side ? 0 : static_cast<uint8_t>(beat % 16);
+    out.side.mu = cfg_.timed_side ? 0 : static_cast<uint16_t>(beat * 4099);
     const uint32_t next_pos = truth_.empty() ? 0u : (truth_.back().pos + 1) % cfg_.frame_len;
     const bool near_preamble = next_pos < 128 || next_pos >= cfg_.frame_len - 128;
     if (cfg_.slip_one_in && beat > 200 && random.range(0, cfg_.slip_one_in - 1) == 0 &&
@@ -146,6 +149,9 @@ struct Case {
   // symbols each, and frame numbers must follow the transmitted frames throughout
   bool keep = false;
   uint64_t lost_beats = 0;
+  // further kept flushes every this many beats after flush_at, up to flush_count in all
+  uint64_t keep_every = 0;
+  unsigned flush_count = 1;
   // extra converter beats in the tags of the lost beats, a count error of 8 symbols each
   int64_t tag_error = 0;
   bool want_renumbered = false;
@@ -259,12 +265,14 @@ Result run_case(const Case& test) {
   uint64_t cycle = 0;
   uint64_t produced = 0;
   uint64_t first_beat = 0;
-  bool flushed = false;
+  unsigned flushes = 0;
+  uint64_t lost_total = 0;
+  uint64_t next_flush = test.flush_at;
   SymBeat beat;
   bool have_beat = false;
   while (produced < test.beats) {
     const bool valid = random.uniform() >= test.gap;
-    const bool flush = !flushed && produced == test.flush_at;
+    const bool flush = flushes < test.flush_count && produced == next_flush;
     FsyCtl ctl;
     ctl.flush = flush;
     ctl.keep = flush && test.keep;
@@ -292,10 +300,12 @@ Result run_case(const Case& test) {
 
     const bool take = valid && !flush;
     if (flush) {
-      flushed = true;
+      ++flushes;
+      next_flush = test.keep_every ? produced + test.keep_every : UINT64_MAX;
       model.flush(ctl.keep);
       steps.clear();
-      first_beat = produced + (ctl.keep ? test.lost_beats : 0);
+      if (ctl.keep) lost_total += test.lost_beats;
+      first_beat = produced + lost_total;
     }
     if (take) {
       steps.push_back(model.step(beat, test.source.mode, cfg, ctl, test.fade));
@@ -715,6 +725,27 @@ int main(int argc, char** argv) {
     c.keep = true;
     c.lost_beats = 300;
     c.tag_error = -40;
+    c.want_renumbered = true;
+    cases.push_back(c);
+  }
+
+  {
+    // 70 kept restarts in one loss, each losing 20 beats: the tags are right, but the restart
+    // allowance brings the bound on the drift to F/4, so the numbering is flagged
+    Case c{"keep_restart_bound", 514, 5600, 0.2, {}, {}};
+    c.source.mode = Mode::sp_bpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 300;
+    c.source.pilots_on = true;
+    c.source.signal_until = 1200;
+    c.source.signal_back = 3600;
+    c.cfg.pilots_on = true;
+    c.flush_at = 1300;
+    c.keep = true;
+    c.source.timed_side = true;
+    c.lost_beats = 20;
+    c.keep_every = 30;
+    c.flush_count = 70;
     c.want_renumbered = true;
     cases.push_back(c);
   }
