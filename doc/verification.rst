@@ -168,6 +168,30 @@ Test targets
      - SP-BPSK, pilots off, a phase jump of π in the middle of a 4 µs loss of
        signal. The first preamble after the fade correlates inverted, and the
        fade checks below apply with decisions due from that frame's payload.
+   * - ``test-top-holdover-expiry``
+     - CI
+     - SP-BPSK with the fade test's channel, pilots at 64, F = 1,024 and
+       ``SUP_HOLDOVER`` 2,000 ticks (about 4.4 µs), a complete loss of
+       30 µs after two whole frames in SUP_TRACK, then signal again. The
+       sequencer must return to SUP_TRACK, ``SUP_LOSS_COUNT`` must rise and
+       ``IRQ_STATUS.EXPIRE`` be set, and ``FSY_STATUS.RENUMBERED`` must be
+       clear. From the last frame delivered before the loss to the end of
+       the run every frame number must appear once and in order with its
+       whole set of codewords, and more frames must be delivered than the
+       loss spans. Every codeword whose transmitted symbols lie inside the
+       loss must be wholly erased, and the decisions from the return to
+       SUP_TRACK for six frames, placed by the frame offset found before the
+       loss, must have a BER below 10^-2. The chain test's stream,
+       numbering and misframe checks apply. The unit models are not
+       compared, because the nsy_sup model that drives them does not keep
+       the frame count (known issues). On seed 3 it passes 14 checks:
+       SUP_TRACK again 6.5 µs after the signal returns, frames 20 to 125
+       delivered once and in order with 3 codewords each, 219 of 219
+       codewords of the loss wholly erased, and no error in the 4,220 LLRs
+       of the six frames after the reacquisition. The same binary with seed
+       5 (``build/top/Vnsy_top holdover-expiry 5``) and with seed 3 at
+       -50 ppm (``NSY_CHAIN_PPM=-50``) also passes its 14 checks, with
+       SUP_TRACK again 5.6 µs and 11.8 µs after the signal returns.
    * - ``test-top-dp-qpsk``, ``test-top-dp-bpsk``
      - CI
      - Dual polarization from cold at 2.5 GBaud, +50 ppm, Rs/8, random
@@ -1118,6 +1142,13 @@ testbench from the estimator rules of the nsy_cfe chapter, the one-beat
 products must be zero on a beat with a slip and on a beat after an excluded
 one, and each case must reach both, windows that take the fine angle and a
 flush with beats in the open window.
+
+``cmp-fsy`` also runs three kept restarts in a loss of signal, with 2,400
+symbols lost ahead of the unit and tags that count right, 320 symbols ahead
+and 320 symbols behind, and one loss with 70 kept restarts of 160 lost
+symbols each. It checks the frame numbers against the transmitter over the
+whole run, the coast beats and the ``renumbered`` flag (set with the drift
+and, in the long case, from the bound).
 
 ``cmp-fsy-slip-trust`` runs the ``pilot_slip_trust`` case of the ``cmp-fsy``
 harness alone: SP-BPSK with pilots every 16 symbols and a drop of 8 symbols

@@ -7,8 +7,12 @@ module nsy_fsy_fly
     input logic              clk,
     input logic              rst_n,
     input logic              flush,
+    input logic              keep,
+    input logic [      31:0] coast_rate,
+    input logic [       2:0] coast_shift,
     input logic              beat_en,
     input logic              step_en,
+    input logic              step_first,
     input logic              qpsk,
     input logic              dual,
     input logic [FLEN_W-1:0] frame_len,
@@ -37,6 +41,9 @@ module nsy_fsy_fly
     input logic                         dly_fly_slip,
     input logic                         dly_fly_slip_next,
     input sym_side_t                    dly_fly_side,
+    input logic      [       TAG_W-1:0] dly_fly_tag_next,
+    input logic      [      SIDX_W-1:0] dly_fly_sidx_next,
+    input logic      [             3:0] dly_fly_mu_next,
     input sym_side_t                    dly_fly_side_back7,
     input sym_side_t                    dly_fly_side_back8,
     input cplx_t                        dly_fly_x_prev,
@@ -45,6 +52,7 @@ module nsy_fsy_fly
 
     // tags and output correction
     output frm_side_t                      fly_out_frm,
+    output logic                           fly_out_coast,
     output logic        [STREAMS-1:0]      fly_rep_bit,
     output logic                           fly_rep_doubt,
     output logic                           fly_rep_map,
@@ -67,6 +75,16 @@ module nsy_fsy_fly
   localparam int unsigned TR_LEAD = 456;
   localparam int unsigned ZONE = 128;
   localparam int unsigned AHEAD_W = FLEN_W + 1;
+  localparam int unsigned LAG_W = 20;
+  localparam int unsigned SYMBOL_TIME_W = TAG_W + 8;
+  localparam int unsigned GAP_W = SYMBOL_TIME_W + 32;
+  localparam int unsigned DRIFT_W = FLEN_W + 3;
+  localparam int unsigned CATCH_UP = 8;
+  localparam int unsigned COASTED_W = 32;
+  // the count may drift by 2^-13 of the symbols it coasts (122 ppm, above the pull-in range of
+  // nsy_tr) and by 4 symbols per restart, both counted in coasted symbols
+  localparam int unsigned RATE_LOG2 = 13;
+  localparam int unsigned RESTART_ALLOWANCE = 4 << RATE_LOG2;
 
 
   logic [3:0] miss_limit;
@@ -89,6 +107,17 @@ module nsy_fsy_fly
   logic [3:0] misses_q;
   logic [FNUM_W-1:0] prev_fnum_q;
   logic prev_wrap_fire_q;
+
+  // numbered count kept through a restart
+  logic numbered_q;
+  logic [LAG_W-1:0] lag_q;
+  logic [SYMBOL_TIME_W-1:0] last_time_q;
+  logic [COASTED_W-1:0] coasted_q;
+  logic [ADV_W-1:0] last_advance_q;
+  logic resume_q;
+  logic [GAP_W-1:0] gap_product_q;
+  logic [31:0] coast_rate_q;
+  logic [2:0] coast_shift_q;
 
   // window decision, applied in the step after it is registered
   logic dec_valid_q;
@@ -113,6 +142,44 @@ module nsy_fsy_fly
     end
   end
 
+  // drift of the count at a preamble in search, the lag being zero
+  logic behind;
+  logic signed [DRIFT_W-1:0] drift_0;
+  logic signed [DRIFT_W-1:0] drift_behind;
+  logic signed [DRIFT_W-1:0] frame_signed;
+  logic signed [DRIFT_W-1:0] drift_step;
+  logic signed [DRIFT_W-1:0] drift_total;
+  logic signed [DRIFT_W-1:0] drift_next;
+  logic signed [DRIFT_W-1:0] drift_sum_q;
+  logic [DRIFT_W-1:0] drift_sum_abs;
+  logic drift_pending_q;
+  logic uncertain;
+  logic ambiguous;
+  logic [FNUM_W-1:0] detect_fnum;
+
+  assign frame_signed = $signed({{(DRIFT_W - FLEN_W) {1'b0}}, frame_len});
+  assign drift_0 = DRIFT_W'(63 - int'(det_fly_best_lane_s5)) - DRIFT_W'(pos_q);
+  assign drift_behind = drift_0 + frame_signed;
+  assign uncertain = (coasted_q >= (COASTED_W'(frame_len) << (RATE_LOG2 - 2)));
+
+  // The drift is summed over the preambles taken since the last verified one and judged when
+  // the next one is verified, because a false detection in a loss moves the count as well.
+  assign drift_step = behind ? drift_behind : drift_0;
+  assign drift_total = drift_sum_q + drift_step;
+
+  always_comb begin
+    drift_next = drift_total;
+    if (2 * drift_total > frame_signed) begin
+      drift_next = drift_total - frame_signed;
+    end else if (2 * drift_total <= -frame_signed) begin
+      drift_next = drift_total + frame_signed;
+    end
+  end
+
+  assign drift_sum_abs = (drift_sum_q < 0) ? DRIFT_W'(-drift_sum_q) : DRIFT_W'(drift_sum_q);
+  assign ambiguous = drift_pending_q && (uncertain || (4 * drift_sum_abs > DRIFT_W'(frame_len)));
+  assign detect_fnum = numbered_q ? fnum_q : fnum_q + 1'b1;
+
   // step decisions
   logic framed;
   logic detect;
@@ -125,8 +192,17 @@ module nsy_fsy_fly
   logic [3:0] misses_next;
   logic to_search;
 
+  logic coast;
+  logic candidate;
+
+  // With a numbered count a preamble is taken only once the coast positions have caught up
+  // with the count, and one found with the count behind turns into lag instead, so that
+  // nsy_llr places the end of the coasted frame.
   assign framed = (state_q != FSY_SEARCH);
-  assign detect = !framed && det_fly_best_valid_s5;
+  assign coast = !framed && numbered_q && !step_first;
+  assign candidate = !framed && det_fly_best_valid_s5 && !(numbered_q && lag_q != '0);
+  assign behind = candidate && numbered_q && (2 * drift_0 <= -frame_signed);
+  assign detect = candidate && !behind;
   assign det_lane = det_fly_best_lane_s5;
   assign hit = framed && dec_valid_q && (dec_outcome_q == WIN_HIT);
 
@@ -179,16 +255,18 @@ module nsy_fsy_fly
     end
     if (detect) begin
       tag.tentative = 1'b1;
-      tag.fnum = fnum_q + 1'b1;
+      tag.fnum = detect_fnum;
       tag.pos = POS_W'(63 - det_lane);
       for (int i = 0; i < SYM_PER_BEAT; i++) begin
         if (i > int'(det_lane)) begin
           lane_pilot[i] = pilots_on && (i == int'(det_lane) + 1);
           tag.cls[i] = lane_pilot[i] ? CLS_PILOT : CLS_PAYLOAD;
+        end else if (numbered_q) begin
+          tag.cls[i] = CLS_PREAMBLE;
         end
       end
-    end else if (framed) begin
-      tag.tentative = (state_q == FSY_VERIFY);
+    end else if (framed || coast) begin
+      tag.tentative = (state_q == FSY_VERIFY) || coast;
       tag.pos = pos_q;
       for (int i = 0; i < SYM_PER_BEAT; i++) begin
         lane_wrap[i] = (FLEN_W'(i) >= rem_q);
@@ -229,7 +307,11 @@ module nsy_fsy_fly
     return {value[PRBS_W-2:0], value[PRBS_W-1] ^ value[PRBS_W-2]};
   endfunction
 
-  assign advance = ADV_W'(8) + ADV_W'(delta) + (dly_fly_slip_next ? ADV_W'(8) : ADV_W'(0));
+  // coast positions catch up with the count by at most 8 symbols a beat
+  logic [3:0] catch_up;
+
+  assign catch_up = (coast && lag_q != '0) ? ((lag_q >= LAG_W'(CATCH_UP)) ? 4'(CATCH_UP) : 4'(lag_q)) : 4'd0;
+  assign advance = ADV_W'(8) + ADV_W'(delta) + (dly_fly_slip_next ? ADV_W'(8) : ADV_W'(0)) + ADV_W'(catch_up);
   assign rem_trial = $signed({2'b00, rem_q}) - REM_W'(advance);
   assign wrap = (rem_trial <= 0);
   assign close_now = framed && !closed_q && (rem_q > FLEN_W'(7)) &&
@@ -271,12 +353,12 @@ module nsy_fsy_fly
     if (detect) begin
       pos_next = POS_W'(71 - det_lane);
       rem_next = frame_len - FLEN_W'(71 - det_lane);
-      fnum_next = fnum_q + 1'b1;
+      fnum_next = detect_fnum;
       dist_next = (det_lane == 3'd7) ? '0 : DIST_W'(spacing) + DIST_W'(det_lane) - DIST_W'(7);
       prbs_next = (pilots_on && det_lane != 3'd7) ? prbs_shift(PRBS_SEED_X) : PRBS_SEED_X;
       prbs_y_next = (pilots_on && det_lane != 3'd7) ? prbs_shift(PRBS_SEED_Y) : PRBS_SEED_Y;
       closed_next = 1'b1;
-    end else if (framed) begin
+    end else if (framed || coast) begin
       prbs_next   = pilot_in_beat ? prbs_shift(prbs_q) : prbs_q;
       prbs_y_next = pilot_in_beat ? prbs_shift(prbs_y_q) : prbs_y_q;
       closed_next = closed_q || close_now;
@@ -398,6 +480,12 @@ module nsy_fsy_fly
       misses_q <= '0;
       prev_fnum_q <= '1;
       prev_wrap_fire_q <= 1'b0;
+    end else if (flush && keep && numbered_q) begin
+      state_q <= FSY_SEARCH;
+      closed_q <= 1'b0;
+      misses_q <= '0;
+      prev_fnum_q <= '1;
+      prev_wrap_fire_q <= 1'b0;
     end else if (flush) begin
       state_q <= FSY_SEARCH;
       pos_q <= '0;
@@ -422,6 +510,130 @@ module nsy_fsy_fly
       misses_q <= misses_next;
       prev_fnum_q <= tag.fnum;
       prev_wrap_fire_q <= fire_wrap;
+    end
+  end
+
+  // numbered count, gap across a kept flush and lag of the coast positions
+  logic [SYMBOL_TIME_W-1:0] time_cur;
+  logic [SYMBOL_TIME_W-1:0] time_next;
+  logic [SYMBOL_TIME_W-1:0] gap_time;
+  logic [GAP_W-1:0] gap_rounded;
+  logic [LAG_W+1:0] gap_symbols;
+  logic [LAG_W+1:0] gap_lag;
+  logic [LAG_W+2:0] lag_sum;
+  logic [LAG_W-1:0] lag_next;
+  logic [COASTED_W:0] coasted_sum;
+
+  // time of symbol 0 of a beat in converter samples x 16, modulo the tag range
+  function automatic logic [SYMBOL_TIME_W-1:0] symbol_time(
+      input logic [TAG_W-1:0] beat_tag, input logic [SIDX_W-1:0] sidx, input logic [3:0] mu_high,
+      input logic [2:0] shift);
+    logic [SYMBOL_TIME_W-1:0] offset;
+    offset = SYMBOL_TIME_W'({sidx, mu_high}) << shift;
+    return {beat_tag, 8'd0} + offset;
+  endfunction
+
+  assign time_cur = symbol_time(
+      dly_fly_side.tag, dly_fly_side.sidx, dly_fly_side.mu[MU_W-1-:4], coast_shift_q
+  );
+  assign time_next = symbol_time(
+      dly_fly_tag_next, dly_fly_sidx_next, dly_fly_mu_next, coast_shift_q
+  );
+  assign gap_time = time_next - last_time_q;
+  assign gap_rounded = gap_product_q + (GAP_W'(1) << 35);
+  assign gap_symbols = (LAG_W + 2)'(gap_rounded >> 36);
+  assign gap_lag = (gap_symbols > (LAG_W + 2)'(last_advance_q)) ?
+      gap_symbols - (LAG_W + 2)'(last_advance_q) : '0;
+
+  always_comb begin
+    lag_sum = (LAG_W + 3)'(lag_q) - (LAG_W + 3)'(catch_up);
+    if (resume_q) begin
+      lag_sum = lag_sum + (LAG_W + 3)'(gap_lag);
+    end
+    lag_next = (lag_sum > (LAG_W + 3)'({LAG_W{1'b1}})) ? '1 : LAG_W'(lag_sum);
+  end
+
+  // symbols coasted since the count was last confirmed, with an allowance per restart
+  always_comb begin
+    coasted_sum = (COASTED_W + 1)'(coasted_q) + (dly_fly_slip_next ? (COASTED_W + 1)'(16) : (COASTED_W + 1)'(8));
+    if (resume_q) begin
+      coasted_sum = coasted_sum + (COASTED_W + 1)'(gap_symbols) + (COASTED_W + 1)'(RESTART_ALLOWANCE);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coast_rate_q  <= '0;
+      coast_shift_q <= '0;
+    end else begin
+      coast_rate_q  <= coast_rate;
+      coast_shift_q <= coast_shift;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drift_sum_q <= '0;
+      drift_pending_q <= 1'b0;
+    end else if (flush && !(keep && numbered_q)) begin
+      drift_sum_q <= '0;
+      drift_pending_q <= 1'b0;
+    end else if (step_en && !flush) begin
+      if (state_q == FSY_VERIFY && hit) begin
+        drift_sum_q <= '0;
+        drift_pending_q <= 1'b0;
+      end else if ((detect && numbered_q) || behind) begin
+        drift_sum_q <= drift_next;
+        drift_pending_q <= 1'b1;
+      end
+    end
+  end
+
+  // The gap product is taken in the first step after the flush from the tag of the beat
+  // that the second step tags, so the multiply has a clock of its own.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      numbered_q <= 1'b0;
+      lag_q <= '0;
+      last_time_q <= '0;
+      last_advance_q <= '0;
+      resume_q <= 1'b0;
+      gap_product_q <= '0;
+      coasted_q <= '0;
+    end else if (flush && keep && numbered_q) begin
+      resume_q <= 1'b1;
+    end else if (flush) begin
+      numbered_q <= 1'b0;
+      lag_q <= '0;
+      last_time_q <= '0;
+      last_advance_q <= '0;
+      resume_q <= 1'b0;
+      gap_product_q <= '0;
+      coasted_q <= '0;
+    end else if (step_en) begin
+      if (step_first) begin
+        gap_product_q <= GAP_W'(gap_time) * GAP_W'(coast_rate_q);
+      end else begin
+        resume_q <= 1'b0;
+      end
+      if (detect) begin
+        numbered_q <= 1'b1;
+        lag_q <= '0;
+      end else if (behind) begin
+        lag_q <= LAG_W'(drift_behind);
+      end else if (coast) begin
+        lag_q <= lag_next;
+      end
+      if (state_q == FSY_LOCK) begin
+        coasted_q <= '0;
+      end else if (coast) begin
+        coasted_q <= coasted_sum[COASTED_W] ? '1 : coasted_sum[COASTED_W-1:0];
+      end
+      if (detect || framed || coast) begin
+        last_time_q <= time_cur;
+        // the catch-up moves the tags, not the count, so it is left out of the advance
+        last_advance_q <= detect ? ADV_W'(8) : advance - ADV_W'(catch_up);
+      end
     end
   end
 
@@ -495,6 +707,16 @@ module nsy_fsy_fly
       fly_out_frm <= '0;
     end else if (beat_en) begin
       fly_out_frm <= step_en ? tag : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fly_out_coast <= 1'b0;
+    end else if (flush) begin
+      fly_out_coast <= 1'b0;
+    end else if (beat_en) begin
+      fly_out_coast <= step_en && coast && !detect;
     end
   end
 
@@ -627,6 +849,11 @@ module nsy_fsy_fly
       fsy_sup_sts <= '0;
       fsy_sup_sts.state <= FSY_SEARCH;
       fsy_sup_sts.fnum <= '1;
+    end else if (flush && keep && numbered_q) begin
+      fsy_sup_sts.state <= FSY_SEARCH;
+      fsy_sup_sts.locked <= 1'b0;
+      fsy_sup_sts.frame_start <= 1'b0;
+      fsy_sup_sts.degenerate <= 1'b0;
     end else if (flush) begin
       fsy_sup_sts <= '0;
       fsy_sup_sts.state <= FSY_SEARCH;
@@ -647,6 +874,9 @@ module nsy_fsy_fly
         // every detection and hit, also a hit that makes no hand-over
         if (detect || hit) begin
           fsy_sup_sts.degenerate <= handover_info.degen;
+        end
+        if (state_q == FSY_VERIFY && hit && ambiguous) begin
+          fsy_sup_sts.renumbered <= 1'b1;
         end
       end
     end

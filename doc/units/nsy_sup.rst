@@ -142,8 +142,35 @@ of the same clock. Causes 3 and 4 count in ``loss_count`` and raise
 ``timeout_count`` and raises ``ev_timeout``. A retune clears nothing but the
 sequencer, the sweep offset, the fade window and the lock flags. A restart of
 causes 3 to 5 clears the same except the handover part of the sweep offset
-(`Handover under lock`_). Registers and statistics are untouched by a
+(`Handover under lock`_), and it keeps the frame count (`Frame count
+through a restart`_). Registers and statistics are untouched by a
 restart.
+
+Frame count through a restart
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A keep register is set in the clock in which a restart of causes 3 to 5 is
+decided while ``fsy.fnum`` is not 0xFFFF_FFFF, that is once nsy_fsy has
+numbered a frame since a flush that did not keep its count. It is cleared in
+reset and in every clock in which ``retune`` is high or ``acq_en`` is low.
+Clearing wins, and a restart before the first frame leaves the register as
+it is. ``fsy.keep`` is the keep register one
+clock later, like the flush outputs, so it is high through the flush of
+every restart that nsy_sup makes on its own and low through the flush that
+follows reset, a retune or ``acq_en`` low. nsy_fsy then keeps its frame
+count through the flush (nsy_fsy chapter, Numbered count).
+``fsy.coast_rate`` is ``tr.step_nominal >> min(dec_log2, 6)`` and
+``fsy.coast_shift`` is ``min(dec_log2, 6)``, both registered from the
+configuration of the clock before.
+
+While ``fsy.keep`` is high ``ain.flush`` and ``llr.flush`` stay low, also in
+``SUP_IDLE`` and in ``SUP_AGC`` to ``SUP_CARRIER``. nsy_ain therefore goes on
+counting its converter-beat tags, from which nsy_fsy measures the time
+across the flush, and its AGC reacquires from the gain it holds. nsy_llr then goes on placing the coast
+beats of nsy_fsy, which carry their frame numbers and are erased, so the
+frames of the outage and of the reacquisition leave as erased codewords with
+their own numbers. ``llr.erase`` is high as usual until the timing, CMA,
+frequency and VV flags are set.
 
 Step timer
 ~~~~~~~~~~
@@ -161,11 +188,14 @@ Controls per state
 ~~~~~~~~~~~~~~~~~~
 
 Every flush output (``sup_*_ctl.flush``) except that of nsy_llr is high
-exactly while the state register holds ``SUP_IDLE``, one clock later. A unit
+exactly while the state register holds ``SUP_IDLE``, one clock later, except
+that ``ain.flush`` stays low while ``fsy.keep`` is high. A unit
 clears its state on every clock in which its flush is high, whether or not a
 beat is valid, because the units upstream of it are flushed too and deliver no
 beats. ``llr.flush`` is also high in ``SUP_AGC`` to ``SUP_CARRIER``, so no
-codeword leaves the block before carrier lock.
+codeword leaves the block before carrier lock, except while ``fsy.keep`` is
+high, when it stays low in every state and the codewords before carrier lock
+are erasures.
 
 ``llr.unlock`` is the unlock window (`Unlock window`_). It is open while any
 of the lock flags timing, CMA, frequency and VV (bits 1 to 4) is clear, in
@@ -1021,11 +1051,14 @@ values for the whole fade and the guard after it.
 A fade longer than ``holdover_max`` restarts the sequence in the clock in which
 the holdover timer reaches the limit. ``ev_loss``, ``ev_expire`` and
 ``ev_reacq`` are raised, ``loss_count`` counts, and the fade window is cleared.
-The flush completes an open codeword with erasures in nsy_llr, and codewords
-already in the output FIFO are still delivered. The flush also restarts the
-frame numbering of nsy_fsy, so the first frame after reacquisition is numbered
-0 and the numbers are not continuous across an expiry. The ``EXPIRE``
-interrupt and the frame stamps let software bridge the gap.
+The restart keeps the frame count, so nsy_llr is not flushed and nsy_fsy
+counts frame periods on through the flush and the reacquisition. The frames
+of the outage leave nsy_llr as erased codewords with their own numbers, and
+the first frame after reacquisition carries the number of frame periods that
+elapsed. The count drifts at the symbol clock error while the signal is
+absent. The nsy_fsy chapter states the drift bound and the ``renumbered``
+flag that reports a detection beyond it, so software checks
+``FSY_STATUS.RENUMBERED`` after the ``REACQ`` interrupt.
 
 A complete loss of signal is a fade like a 10 dB drop. The onset test holds for
 any power below the onset level, zero included, and the reference is not
@@ -1272,6 +1305,7 @@ equalizer settle                   with the frame flag set, ``SUP_FRAME`` held
                                    one to three blocks after the dispersion
                                    is held constant
 retune                             flush on the second clock after the pulse,
+                                   every unit flushed with ``fsy.keep`` low,
                                    reacquisition to ``SUP_TRACK`` without reset,
                                    no relock counted
 DD start                           CMA tracking (``eq.dd_en`` high,
@@ -1309,7 +1343,12 @@ reopened long fade                 at ``dec_log2`` 6, after the long fade ends,
                                    ``finish`` reopens the window, and the newest
                                    beat tests as faded for 600 clocks
 holdover expiry                    restart after ``holdover_max`` ticks, counted
-                                   as a loss, window cleared
+                                   as a loss, window cleared, and with a frame
+                                   numbered ``fsy.keep`` high with
+                                   ``ain.flush`` and ``llr.flush`` low through
+                                   the flush of 255 to 257 clocks and in
+                                   ``SUP_AGC``, ``coast_rate`` and
+                                   ``coast_shift`` from the configuration
 fades in acquisition               no window in ``SUP_AGC`` at zero power, a fade
                                    in ``SUP_CMA`` holds the state, the step timer
                                    and the CMA flag for 400 clocks with the CMA
@@ -1382,8 +1421,10 @@ returns to ``SUP_TRACK`` without a loss, and it keeps the frame condition
 failing for 150 clocks after the return, inside the guard, without a loss.
 
 The bound checker ``dv/checkers/nsy_sup_chk.sv`` asserts in every test that all
-flush outputs but that of nsy_llr are equal and high in reset, that nsy_llr is
-flushed whenever the others are, that no loop is enabled during a
+flush outputs but those of nsy_ain and nsy_llr are equal and high in
+reset, that nsy_ain and nsy_llr are flushed whenever the others are and
+``fsy.keep`` is low, that ``fsy.keep`` is low in the flush that follows a
+retune, that no loop is enabled during a
 flush, that ``cma_en`` and ``dd_en`` are exclusive, that ``freq_load`` is a
 held only with a stable frequency and never during flush, that ``ended`` implies ``active`` and
 ``fade`` follows the window, that the holdover levels move together, that

@@ -18,6 +18,12 @@ int16_t saturate_pilot(int value) {
   return static_cast<int16_t>(value > limit ? limit : (value < -limit ? -limit : value));
 }
 
+// time of symbol 0 of a beat in converter samples x 16, modulo 2^24
+uint32_t symbol_time(const SymSide& side, unsigned shift) {
+  const uint32_t within = ((uint32_t{side.sidx} << 4) | (uint32_t{side.mu} >> 12)) << shift;
+  return ((uint32_t{side.tag} << 8) + within) & 0xffffffu;
+}
+
 int16_t negate_sat(int16_t value) { return static_cast<int16_t>(value == -512 ? 511 : -value); }
 
 Cplx rotate_back(const Cplx& z, unsigned quadrant) {
@@ -73,6 +79,52 @@ void Fsy::reset() {
   trusted_ = true;
   check_ = PilotCheck{};
   faded_since_handover_ = false;
+  kept_ = Kept{};
+  renumbered_ = false;
+  coasted_ = 0;
+  drift_sum_ = 0;
+  drift_pending_ = false;
+  epoch_ = Snapshot{};
+}
+
+Fsy::Snapshot Fsy::snapshot() const {
+  Snapshot snap;
+  snap.fly = fly_;
+  snap.prbs = prbs_;
+  snap.prbs_y = prbs_y_;
+  snap.kept = kept_;
+  snap.renumbered = renumbered_;
+  snap.coasted = coasted_;
+  snap.drift_sum = drift_sum_;
+  snap.drift_pending = drift_pending_;
+  snap.start = start_;
+  return snap;
+}
+
+void Fsy::flush(bool keep) {
+  const size_t n = raw_.size();
+  const Snapshot last = n >= 7 ? snapshots_[(n - 7) % snapshots_.size()] : epoch_;
+  if (!keep || !last.fly.numbered) {
+    reset();
+    epoch_ = snapshot();
+    return;
+  }
+  reset();
+  fly_.pos = last.fly.pos;
+  fly_.fnum = last.fly.fnum;
+  fly_.numbered = true;
+  fly_.lag = last.fly.lag;
+  prbs_ = last.prbs;
+  prbs_y_ = last.prbs_y;
+  kept_ = last.kept;
+  kept_.resume = true;
+  renumbered_ = last.renumbered;
+  coasted_ = last.coasted;
+  drift_sum_ = last.drift_sum;
+  drift_pending_ = last.drift_pending;
+  start_ = last.start;
+  start_.degenerate = false;
+  epoch_ = snapshot();
 }
 
 uint32_t Fsy::corr_metric(unsigned stream, int64_t end, uint64_t pattern, bool qpsk, uint8_t& quadrant) const {
@@ -246,8 +298,13 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
     acc_hist_.push_back(acc_);
     fly_hist_.push_back(fly_);
     report_hist_.push_back(result.report);
+    result.sts = start_;
     result.sts.state = fly_.state;
     result.sts.fnum = fly_.fnum;
+    result.sts.frame_start = false;
+    result.sts.locked = false;
+    result.sts.renumbered = renumbered_;
+    snapshots_[s % snapshots_.size()] = snapshot();
     return result;
   }
 
@@ -305,6 +362,7 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
   const uint64_t b = s - 1;
   if (faded_[b]) faded_since_handover_ = true;
   FrmSide tags;
+  bool coast = false;
   bool raise = false;
   uint64_t start_beat = b;
   unsigned start_lane = 0;
@@ -314,16 +372,35 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
     for (const Candidate& c : cand)
       if (c.valid && (!best.valid || c.metric > best.metric)) best = c;
     tags.fnum = fly_.fnum;
-    if (best.valid) {
+    // with a numbered count a preamble counts only once the lag is zero, and one found with
+    // the count behind the signal becomes lag, so the coasted frame is placed to its end
+    const bool candidate = best.valid && !(fly_.numbered && fly_.lag != 0);
+    const int64_t f = frame_len;
+    const int64_t drift = candidate ? int64_t{63} - best.lane - fly_.pos : 0;
+    const bool behind = candidate && fly_.numbered && 2 * drift <= -f;
+    if (candidate && fly_.numbered) {
+      // drift summed over the preambles taken since the last verified one, within half a frame
+      int64_t total = drift_sum_ + (behind ? drift + f : drift);
+      if (2 * total > f) total -= f;
+      else if (2 * total <= -f) total += f;
+      drift_sum_ = total;
+      drift_pending_ = true;
+    }
+    if (candidate && !behind) {
       const unsigned j = best.lane;
-      ++fly_.fnum;
+      if (!fly_.numbered) ++fly_.fnum;
+      const SymClass before = fly_.numbered ? SymClass::preamble : SymClass::idle;
+      fly_.numbered = true;
+      fly_.lag = 0;
+      kept_.last_time = symbol_time(raw_[b].side, ctl.coast_shift);
+      kept_.last_advance = 8;
       fly_.state = FsyState::verify;
       misses_ = 0;
       tags.fnum = fly_.fnum;
       tags.pos = 63 - j;
       tags.tentative = true;
       for (unsigned i = 0; i < SYM_PER_BEAT; ++i)
-        tags.cls[i] = i <= j ? SymClass::idle : position_class(63 - j + i, cfg);
+        tags.cls[i] = i <= j ? before : position_class(63 - j + i, cfg);
       fly_.pos = 71 - j;
       prbs_ = PRBS_SEED_X;
       prbs_y_ = PRBS_SEED_Y;
@@ -339,6 +416,35 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
       start_lane = j == 7 ? 0 : j + 1;
       handover(s, best, true, mode, cfg, result);
       degenerate_ = best.degenerate;
+    } else if (fly_.numbered) {
+      // coast beat: the count goes on, the positions catch up with it by at most 8 a beat
+      coast = true;
+      const uint32_t p = fly_.pos;
+      tags.pos = p;
+      tags.tentative = true;
+      for (unsigned i = 0; i < SYM_PER_BEAT; ++i) {
+        uint32_t q = p + i;
+        if (q >= frame_len) q -= frame_len;
+        tags.cls[i] = position_class(q, cfg);
+        if (tags.cls[i] == SymClass::pilot) shift_prbs();
+      }
+      const uint32_t catch_up = std::min<uint32_t>(fly_.lag, 8);
+      uint64_t lag = fly_.lag - catch_up;
+      uint64_t coasted = uint64_t{coasted_} + (raw_[s].side.slip ? 16 : 8);
+      if (kept_.resume) {
+        const uint32_t gap = (symbol_time(raw_[b].side, ctl.coast_shift) - kept_.last_time) & 0xffffffu;
+        const uint64_t symbols = (uint64_t{gap} * ctl.coast_rate + (uint64_t{1} << 35)) >> 36;
+        if (symbols > kept_.last_advance) lag += symbols - kept_.last_advance;
+        coasted += symbols + (4u << 13);
+        kept_.resume = false;
+      }
+      fly_.lag = static_cast<uint32_t>(std::min<uint64_t>(lag, (1u << 20) - 1));
+      if (behind) fly_.lag = static_cast<uint32_t>(drift + f);
+      coasted_ = static_cast<uint32_t>(std::min<uint64_t>(coasted, 0xffffffffu));
+      const uint32_t amount = 8 + (raw_[s].side.slip ? 8 : 0) + catch_up;
+      kept_.last_time = symbol_time(raw_[b].side, ctl.coast_shift);
+      kept_.last_advance = amount - catch_up;
+      advance(amount, cfg);
     }
   } else {
     const bool trusted_before = trusted_;
@@ -435,6 +541,14 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
         continue;
       }
       if (it->hit) {
+        if (fly_.state == FsyState::verify) {
+          // a verified preamble judges the drift summed since the last one
+          const int64_t magnitude = drift_sum_ < 0 ? -drift_sum_ : drift_sum_;
+          const bool uncertain = uint64_t{coasted_} >= (uint64_t{frame_len} << 11);
+          if (drift_pending_ && (uncertain || 4 * magnitude > int64_t{frame_len})) renumbered_ = true;
+          drift_sum_ = 0;
+          drift_pending_ = false;
+        }
         hit_now = true;
         fly_.state = FsyState::lock;
         misses_ = 0;
@@ -465,6 +579,9 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
     // same advance reloads the registers, so trust is withdrawn ahead of the advance
     const bool slip_advance = raw_[s].side.slip;
     if (slip_advance || delta != 0) trusted_ = false;
+    kept_.last_time = symbol_time(raw_[b].side, ctl.coast_shift);
+    kept_.last_advance = static_cast<uint32_t>(8 + delta + (slip_advance ? 8 : 0));
+    if (state_start == FsyState::lock) coasted_ = 0;
     advance(static_cast<uint32_t>(8 + delta + (slip_advance ? 8 : 0)), cfg);
     result.report = report(b, tags, pilot_lane, pilot_bit_x, pilot_bit_y, trusted_before, mode, cfg);
   }
@@ -487,10 +604,13 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
   result.sts.fnum = tags.fnum;
   result.sts.frame_start = raise;
   result.sts.degenerate = degenerate_;
+  result.sts.renumbered = renumbered_;
   result.has_output = true;
   result.out = output(b, tags);
+  if (coast) result.out.sym.side.erase = 0xff;
   fly_hist_.push_back(fly_);
   report_hist_.push_back(result.report);
+  snapshots_[s % snapshots_.size()] = snapshot();
 
   // preamble zone 57 beats ahead
   if (result.sts.locked) {
