@@ -583,8 +583,21 @@ state of each polarization across it. The phase of an output stream of
 that beat carries no slip flag. A property on the unwrapped phase after
 ``nsy_cpe`` holds per polarization, not per output stream.
 
-The exchange reaches ``nsy_cpe`` with the beat, but ``nsy_fsy`` ends its own
-map correction after ``L_map`` beats. Both agree only when ``FSY.MAP_LEAD``
-holds its reset value of 48, the pipeline latency. With another value the
-symbols between the two ends leave ``nsy_fsy`` with the streams exchanged and
-are not erased.
+The exchange mark travels with its beat through ``nsy_cfe`` and ``nsy_cpe``
+to ``nsy_fsy``, which ends its own correction of the exchange on the marked
+beat. The streams therefore leave ``nsy_fsy`` in the right order for every
+value of ``FSY.MAP_LEAD``. The field only sets the end of the correction of a
+map request that changes the delays without an exchange. Its reset value of
+48 is the pipeline latency, and another value leaves up to
+``|MAP_LEAD - 48|`` beats with one stream shifted by up to two symbols
+against the other.
+
+A fade can shift the symbol timing by one symbol. With pilots on, the pilot
+alignment check of ``nsy_fsy`` finds the shift over 8 pilots and steps the
+frame position. Until then a pilot report could sit on a data symbol, so
+``nsy_fsy`` sends the first report after a fade (one pilot cannot tell the
+offsets apart) and later reports of the check only while the check's sums
+favour no shift. When the check steps the position, ``nsy_cpe`` returns to
+unresolved, and the rotation taken from the first report does not outlast
+the check. A fade that does not shift the timing resolves at the first
+pilot.

@@ -292,15 +292,13 @@ Features not built
      - ``make cover`` builds every unit and top-level test again with
        coverage and runs them on two jobs, which takes hours on the shared
        machine, so it runs outside CI. ``make formal`` runs in CI.
-   * - ``FSY.MAP_LEAD`` is writable
-     - ``nsy_fsy`` ends its own stream-map correction ``L_map`` beats after a
-       request, while ``nsy_eq`` and ``nsy_cpe`` change the streams on the
-       beat that carries the exchange mark. With any value other than 48 the
-       beats between the two ends leave ``nsy_fsy`` with the streams exchanged
-       (or exchanged twice) and are delivered as resolved. The bound checker of
-       ``nsy_cpe`` catches the mismatch in simulation only. Ending the
-       ``nsy_fsy`` correction on the mark, or fixing ``L_map`` at 48, is not
-       built.
+   * - ``FSY.MAP_LEAD`` on a request without an exchange
+     - ``nsy_fsy`` ends its correction of an exchange on the exchange mark,
+       but a map request that only changes the delays raises no mark, so its
+       correction still ends ``L_map`` beats after the request. With a value
+       other than 48 up to ``|MAP_LEAD - 48|`` beats leave ``nsy_fsy`` with
+       one stream shifted against the other by the relative delay. A mark of
+       every map change from ``nsy_eq`` is not built.
    * - A resolved flag per ``nsy_cpe`` lane
      - A Y row reload of ``nsy_eq`` clears the one resolved flag of
        ``nsy_cpe``, so both streams are erased until the next hand-over or
@@ -321,14 +319,12 @@ Features not built
        of the largest Doppler rate (design review F1). No register overrides
        the choice, and no run has a complete held rate in a fade at D = 16 to
        64.
-   * - Frame numbering through reacquisition, unlock windows in tags, pilot
-       reports after a timing shift, ``nsy_cfe`` gains per window length
+   * - Frame numbering through reacquisition, unlock windows in tags
      - These parts of the fade work are not built: the flywheel that counts
        frame periods through a holdover expiry and the top-level test of a
-       loss longer than ``holdover_max``, the unlock windows reported in
-       converter-beat tags with their alignment test, the pilot reports that
-       wait for the pilot alignment check, and gains that suit every window
-       length. Each is a row of the limits below.
+       loss longer than ``holdover_max``, and the unlock windows reported in
+       converter-beat tags with their alignment test. Each is a row of the
+       limits below.
 
 
 Limits and weaknesses
@@ -408,19 +404,13 @@ Limits and weaknesses
        magnitudes with a programmable threshold is not built. No top-level
        test runs between 150 and 900 MBaud with QPSK.
    * - ``win_log2`` changed under the ``nsy_cfe`` loop
-     - r, h and the window counts are rescaled with the length each window
-       was summed over, but the gains are taken later (beat c + 22), so 1 to
-       4 windows of the old length run with the new gains. The rescale sits
-       in front of the stage-24 sum of U and r, which no synthesis has timed
-       (design review F5). ``test-cfe`` changes to a shorter window on a
-       ramp, and no case changes to a longer one on a ramp. Windows of 256
-       beats and more have no acquisition gains (``nsy_cfe`` chapter,
-       Gears).
-   * - ``nsy_cfe`` gains are not scaled with the window
-     - The reset gains suit W = 32. Shorter windows need the larger shifts in
-       the chapter's table, and W = 4 with the reset gains diverges. Neither
-       a scaling of the gains with the window nor a register check that
-       rejects the diverging combinations is built.
+     - r, h and the window counts are rescaled, and the window offset of the
+       gains follows the length of each window, but the register shifts are
+       taken later (beat c + 22). Shifts written together with a new window
+       length can therefore meet 1 to 4 windows of the old length. The
+       rescale and the gain offset sit in front of the stage-24 sum of U and
+       r, which no synthesis has timed (design review F5). Windows of 256
+       beats and more have no acquisition gains (``nsy_cfe`` chapter, Gears).
    * - Front-NCO steps are undone in F while the carrier loop is off
      - ``nsy_cfe`` removes every marked front-NCO step from F, also before
        ``loop_en`` rises, so the initial load and the sweep steps are undone
@@ -493,13 +483,15 @@ Limits and weaknesses
        reaches 57 beats later, over the 24-cycle limit for feedback loops.
        The loop has no gain and its zone has margin for a drop in flight.
    * - Pilot reports after a fade that shifts the symbol timing
-     - Until the pilot alignment check of ``nsy_fsy`` steps the position,
-       reports are taken on the symbol next to the pilot, so ``nsy_cpe`` can
-       resolve or correct a stream wrongly until the next preamble hand-over.
-       Holding the reports until the check of 8 pilots has decided is not
-       built. It would also delay the pilot-aided resolution after every
-       fade by 8 pilot intervals, past the one interval that
-       ``test-top-fade-pilot`` allows.
+     - One pilot cannot tell the offsets of the alignment check apart, so the
+       first report after a fade is sent and resolves ``nsy_cpe`` also when
+       the fade shifted the timing. The rotation it sets can be wrong, and the
+       symbols from it to the step of the check (8 pilots and 4 beats) are
+       delivered with it. They are tagged one symbol off over the same span,
+       so their codewords are wrong in any case. The step then returns
+       ``nsy_cpe`` to unresolved (``realign``), and its streams are erased
+       until the next preamble hand-over or the first trusted pilot of the
+       next frame.
    * - Degenerate convergence in tracking
      - The detector of ``nsy_eq`` runs in the CMA setting only, that is until
        carrier lock, covers lags of one symbol, assumes independent data on

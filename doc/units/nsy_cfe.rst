@@ -48,11 +48,11 @@ Field                            Width  Meaning
 ``cfe_cfg_t.win_log2``           4      estimator window W = 2^min(max(win_log2, 2), 10) beats,
                                         2 to 7 for acquisition (Gears)
 ``cfe_cfg_t.lpf_shift``          4      smoother shift l, 0 to 15 (0 passes the measurement)
-``cfe_cfg_t.kf_acq``             5      frequency gain shift kf while ``track`` is low, 0 to 31
-``cfe_cfg_t.kr_acq``             5      rate gain shift kr while ``track`` is low, 0 to 30, and 31
+``cfe_cfg_t.kf_acq``             5      frequency gain shift at W = 32 while ``track`` is low, 0 to 31
+``cfe_cfg_t.kr_acq``             5      rate gain shift at W = 32 while ``track`` is low, 0 to 30, and 31
                                         turns the rate term off
-``cfe_cfg_t.kf_trk``             5      frequency gain shift kf while ``track`` is high
-``cfe_cfg_t.kr_trk``             5      rate gain shift kr while ``track`` is high
+``cfe_cfg_t.kf_trk``             5      frequency gain shift at W = 32 while ``track`` is high
+``cfe_cfg_t.kr_trk``             5      rate gain shift at W = 32 while ``track`` is high
 ``cfe_cfg_t.front_scale``        20     converter samples per symbol, unsigned, 11 fraction bits
 ``cfe_ctl_t.flush``              1      clear datapath and loop state while asserted
 ``cfe_ctl_t.loop_en``            1      loop updates frequency and rate
@@ -431,7 +431,7 @@ Stage  Step
 21     combined estimate X
 22     e - s, with ``lpf_shift``, gains and ``track`` sampled (``track`` also
        for h)
-23     s, deviation from e - s
+23     s, deviation from e - s, window offset added to kf and kr
 24     U, r and V, applied to the beat that reaches stage 1, beat c + 23
 25     n, q, wrap40(r - h) and the shift b
 26     h
@@ -465,34 +465,50 @@ faster pair kf = 2, kr = 5 settles in 1,370 beats but overshoots by 49 % and is
 not used. Shifts kf below 1 and kr below 4 are not recommended at W = 32.
 
 The shifts act once per window, so they must grow for shorter windows. With
-the W = 32 gains the loop model overshoots by 91 % at W = 8 and diverges at
-W = 4. Adding 5 - ``win_log2`` to kf and twice that to kr keeps the loop as it
-is at W = 32:
+unchanged shifts the loop model overshoots by 91 % at W = 8 and diverges at
+W = 4. The shifts of the ``CFE`` register are therefore those of W = 32, and
+the loop adds the window's own offset to them. For a window summed over
+W = 2^w beats, with w taken with its beat s + 12 and carried with the window
+(Loop section), the shifts used are
 
-=====  ==============  ==============  ========================================
-W      acquisition     tracking        loop model, acquisition from Rs/16
-=====  ==============  ==============  ========================================
-4      kf 5, kr 12     kf 7, kr 15     2,170 beats, overshoot 16 %
-8      kf 4, kr 10     kf 6, kr 13     2,180 beats, overshoot 17 %
-16     kf 3, kr 8      kf 5, kr 11     2,200 beats, overshoot 20 %
-32     kf 2, kr 6      kf 4, kr 9      2,230 beats, overshoot 30 %
-64     kf 1, kr 4      not derived     2,330 beats, overshoot 23 % (l = 0)
-128    kf 1, kr 3      not derived     2,450 beats, overshoot 30 % (l = 0)
-=====  ==============  ==============  ========================================
+.. code-block:: none
 
-The rows for W = 64 and 128 need l = 0. No gains with l of 0 to 2 keep the
-acquisition of larger windows near these figures (W = 256 takes 4,890 beats
-at kf 0, kr 2, l = 0), so windows of 256 beats and more are for tracking only,
-and the range of ``win_log2`` for acquisition is 2 to 7.
+   a  = max(5 - w, 0)
+   kf = min(kf_reg + a, 31)
+   kr = kr_reg = 31 ? 31 : min(kr_reg + 2a, 30)
+
+where ``kf_reg`` and ``kr_reg`` are the register shifts of the gear in use.
+Windows of 32 beats and more take the register shifts as they are. The offset
+follows the length of the window itself, so a change of ``win_log2`` never
+runs a window with the offset of another length, while the register shifts
+are still taken with beat c + 22. With the reset shifts the loop model gives
+(``dv/cfe/loop_gains.py --windows``, acquisition from Rs/16 to within 10^-4
+cycles per symbol, l = 1):
+
+=====  ==============  ==============  ===========================  =============================
+W      acquisition     tracking        acquisition, loop model      tracking, loop model
+=====  ==============  ==============  ===========================  =============================
+4      kf 5, kr 12     kf 7, kr 15     2,170 beats, overshoot 16 %  6,354 beats, overshoot 22 %
+8      kf 4, kr 10     kf 6, kr 13     2,182 beats, overshoot 17 %  6,318 beats, overshoot 22 %
+16     kf 3, kr 8      kf 5, kr 11     2,198 beats, overshoot 20 %  6,246 beats, overshoot 23 %
+32     kf 2, kr 6      kf 4, kr 9      2,230 beats, overshoot 30 %  6,102 beats, overshoot 24 %
+64     kf 2, kr 6      kf 4, kr 9      4,502 beats, overshoot 25 %  12,310 beats, overshoot 23 %
+128    kf 2, kr 6      kf 4, kr 9      8,982 beats, overshoot 23 %  converges, not settled in
+                                                                    20,000 beats
+=====  ==============  ==============  ===========================  =============================
+
+Every window length of the table converges with the reset shifts. Windows of
+64 and 128 beats settle more slowly in beats and at the same rate in windows.
+Writing kf 1, kr 4 with l = 0 at W = 64 settles in 2,330 beats (overshoot
+23 %), and no shifts with l of 0 to 2 keep the acquisition of windows of 256
+beats and more near these figures (W = 256 takes 4,890 beats at kf 0, kr 2,
+l = 0), so those windows are for tracking only and the range of ``win_log2``
+for acquisition is 2 to 7.
 
 A change of ``win_log2`` under the loop rescales r, h, n and q at the close
 of the first window summed at the new length (Loop section), so r and h
 always match the length of the window that adds them and F keeps its rate
-per symbol. The gains are taken with beat c + 22, later than the length, so
-windows of the old length run with the new gains (1 or 2 windows for an old
-length of 16 beats or more, 2 or 3 at 8 beats and 3 or 4 at 4 beats). The reset gains suit W = 32 only, and a change of ``win_log2`` is best
-made together with gains from the table above. Gains that diverge at the
-new length are not rejected by the register.
+per symbol.
 
 In ``test-cfe`` at Es/N0 13 dB the frequency error from beat 6,000 on is
 3.4·10^-5 cycles per symbol rms for SP-QPSK at Rs/16 and 1.4·10^-5 for SP-BPSK
@@ -721,6 +737,13 @@ window_ramp        SP-QPSK on a ramp of 2·10^-7 cycles per symbol per symbol, n
                    LSB, tracking gains from beat 3,000, ``win_log2`` 5 to 4 with beat
                    10,005: the largest frequency error from beat 10,100 on is
                    within twice that over beats 6,000 to 9,999 plus 5·10^-5
+window_lengths     SP-QPSK at +Rs/16 without noise, the reset gains throughout, one run
+                   at each ``win_log2`` of 2, 3, 4, 6 and 7 (W = 4 to 128, W = 32 is
+                   offset_qpsk): the frequency is within 10^-4 of the offset from
+                   beat 6,000 (W = 4 to 16), 10,000 (W = 64) or 16,000 (W = 128)
+window_ramp_up     as window_ramp with ``win_log2`` 5 to 6 with beat 10,005: the
+                   largest frequency error from beat 10,300 on is within twice
+                   that over beats 6,000 to 9,999 plus 5·10^-5
 holdover_noise     SP-BPSK without a ramp at noise 40 LSB, the acquisition gains in
                    both gears (r at its noisiest), holdover from beat 12,000 to
                    20,000: the held frequency moves by less than 6·10^-4 cycles per
@@ -750,8 +773,8 @@ or differs from one update to the next.
 Target                      Case
 ==========================  =======================================================
 ``test-cfe-latency``        frequency path: offset of 0.01 cycles per symbol from
-                            beat 0 at W = 8, 32 and 64 beats with acquisition gains
-                            scaled to the window, every update of the first windows
+                            beat 0 at W = 8, 32 and 64 beats with the reset
+                            acquisition gains, every update of the first windows
 ``test-cfe-rate-latency``   rate path: kf = 31, so only rnd(s, kr) + r reaches F,
                             then holdover in the acquisition gear, where F is
                             held on every beat of windows 10 to 15

@@ -40,6 +40,7 @@ Port                  Direction  Type                    Meaning
 ``fsy_cpe_ref``       in         ``fsy_cpe_ref_t``       pilot reports
 ``cpe_fsy_valid``     out        logic                   output beat valid
 ``cpe_fsy_beat``      out        ``sym_beat_t``          8 derotated symbols per stream
+``cpe_fsy_exchange``  out        logic                   stream exchange mark of the output beat
 ``cpe_eq_phase``      out        ``cpe_eq_phase_t``      causal phase estimate per stream
 ``cpe_sup_sts``       out        ``cpe_sts_t``           estimator magnitude, slip, resolution
 ====================  =========  ======================  ================================================
@@ -66,6 +67,7 @@ Field                               Width  Meaning
 ``fsy_cpe_timing_t``                51     locked, frame number, position (driven by nsy_fsy)
 ``fsy_cpe_ref_t.pilot``             1      a pilot report (driven by nsy_fsy)
 ``fsy_cpe_ref_t.map``               1      not used, the exchange mark gives the boundary
+``fsy_cpe_ref_t.realign``           1      nsy_fsy stepped its position after a pilot check
 ``fsy_cpe_ref_t.prod[s].present``   1      stream s has a pilot in the reported beat
 ``fsy_cpe_ref_t.prod[s].re, im``    2x11   pilot times conjugate reference, stream s
 ==================================  =====  ==========================================================
@@ -120,7 +122,9 @@ nsy_eq sets the mark on the first beat whose output streams are exchanged
 against the beat before it (the nsy_eq chapter). A lane therefore carries one
 polarization across any number of exchanges, and its window sums, unwrap and
 rotation run on without a break. The output undoes the crossing, so output
-stream t of beat n is lane t XOR c[n]. The same mapping is used for the
+stream t of beat n is lane t XOR c[n]. ``cpe_fsy_exchange`` is high with
+output beat n in DP modes when c[n] differs from c[n - 1], so the mark leaves
+with the beat it came with. The same mapping is used for the
 causal estimate, the status, the hand-over and the pilot reports, as given in
 their sections. An exchange changes neither resolved nor anchored, clears no
 pilot window and does not count as a slip.
@@ -276,6 +280,8 @@ When output beat n is formed:
 
 - If beat n is faded or carries the reload mark in a DP mode, resolved is
   cleared and a pending hand-over is discarded.
+- Otherwise, if the report taken with beat n has ``realign`` set and no
+  hand-over applies to beat n, resolved is cleared.
 - Otherwise, if a hand-over applies to beat n,
   q[s] = (h[s] + quadrant[s XOR c[n - 16]]) mod 4 for both lanes, where h
   is the rotation used for output beat n - 16 and c[n - 16] its crossing bit
@@ -387,15 +393,16 @@ flush, and clearing the windows also sets e to zero.
 Every output beat n is formed in this order, after the fade and hand-over
 rules above:
 
-1. A faded beat n, or one with the reload mark in a DP mode, also clears
-   the windows.
+1. A faded beat n, one with the reload mark in a DP mode, or one whose
+   report has ``realign`` set, also clears the windows.
 2. A hand-over applied to beat n also clears the windows.
 3. Otherwise, if the decision is valid, q[s] = (q[s] + d[s]) mod 4 for
    each stream, resolved is set, and the windows are cleared.
 
 The decision is then cleared in every case, so it lives for one beat.
-since becomes 0 on a faded beat and on a beat with the reload mark in a DP
-mode, and otherwise min(since + 1, 10). The slip
+since becomes 0 on a faded beat, on a beat with the reload mark in a DP
+mode and on a beat whose report has ``realign`` set, and otherwise
+min(since + 1, 10). The slip
 flag of beat n is set when anchored was set before beat n and q changed on beat n in either
 stream, or when the unwrap flags the beat (see Unwrapping). anchored is then
 set if resolved is set.
@@ -428,7 +435,16 @@ rotation, and the symbols from a fade to the next resolution are erased as
 unresolved.
 
 Barriers. A report of a beat before the last faded beat is dropped (since < 10), and so is any report in the first 10 beats after a
-flush. Reports of beats before a hand-over or a pilot correction are kept and
+flush.
+
+Realign. nsy_fsy sets ``realign`` when its pilot alignment check has moved
+the frame position by a symbol after a fade. Until then its pilot tags sat
+on data symbols, and the report that resolved the streams after the fade may
+have set a wrong rotation. The beat taken with that report therefore returns
+to unresolved, and the reports taken with the next 9 beats are dropped
+(since becomes 0). The streams are erased until the next hand-over or
+the next report that decides while unresolved. A hand-over that applies to
+the same beat still resolves. Reports of beats before a hand-over or a pilot correction are kept and
 compensated, because the reported symbols carry a known rotation.
 
 Correction delay. The report of beat b is taken with beat b + 10, evaluated

@@ -58,6 +58,10 @@ Ports
      - in
      - ``sym_beat_t``
      - 8 symbols per stream with the symbol sideband.
+   * - ``cpe_fsy_exchange``
+     - in
+     - logic
+     - Stream exchange mark of the input beat, DP modes only.
    * - ``fsy_llr_valid``
      - out
      - logic
@@ -147,10 +151,12 @@ between flushes.
      - 48
      - ``L_map``, the number of beats from the beat on which
        ``fsy_eq_map.valid`` rises to the first beat at this unit's input that
-       carries the new map. It follows from the pipeline latencies of
-       ``nsy_eq``, ``nsy_cfe`` and ``nsy_cpe`` (6, 9 and 34 beats) and from
-       ``nsy_eq`` applying a request from the fifth beat it accepts after the
-       cycle three cycles before the rise, which gives 48.
+       carries the new map, used only for a request without an exchange. It
+       follows from the pipeline latencies of ``nsy_eq``, ``nsy_cfe`` and
+       ``nsy_cpe`` (6, 9 and 34 beats) and from ``nsy_eq`` applying a request
+       from the fifth beat it accepts after the cycle three cycles before the
+       rise, which gives 48. A request with an exchange ends on the exchange
+       mark and does not use it.
 
 .. list-table:: ``fsy_ctl_t``
    :header-rows: 1
@@ -454,8 +460,19 @@ degenerate and the relative map is not the identity:
   output stream X by ``delay_x`` and Y by ``delay_y`` symbols. It applies the
   map to every beat that reaches this unit's input as beat ``s + 6 + L_map``
   or later.
-* This unit applies the relative map to its output beats ``s - 1`` to
-  ``s + 5 + L_map``.
+* This unit applies the relative map to its output beats from ``s - 1`` on.
+  When ``swap`` is set in the relative map the last corrected beat is the one
+  before the first beat from ``s - 1`` on that arrived with
+  ``cpe_fsy_exchange``, and at the latest beat ``s + 68``, the end for the
+  largest ``L_map`` of 63. When ``swap`` is clear no mark follows, and the last
+  corrected beat is ``s + 5 + L_map``.
+
+With an exchange the correction therefore ends on the beat where the streams
+change places at this unit's input, whatever the value of ``L_map``. A map
+request without an exchange only changes the delays, and a wrong ``L_map``
+then leaves up to ``|L_map - 48|`` beats with one stream shifted against the
+other by the relative delay. The latest end of ``s + 68`` only acts when
+``nsy_eq`` never applies the request, which does not happen without a flush.
 
 The absolute map is composed from the map last requested (identity after
 reset or flush). With the current map ``(sw, dx, dy)`` and a relative map
@@ -503,16 +520,14 @@ quadrant correction is active. All other sideband fields are those of beat
 Map boundary to nsy_cpe
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A map request made at step ``s`` with ``swap`` set in the relative map
-(pattern A seen on stream Y) exchanges the streams from beat
-``s + 6 + L_map`` on, the boundary beat. ``fsy_cpe_ref.map`` is high from the
-edge that accepts input beat ``s + 4 + L_map`` to the edge that accepts beat
-``s + 5 + L_map``, the output beat before the boundary beat. This needs
-``L_map`` of at least 4. A request without an exchange raises no boundary. A
-new request before the boundary of an earlier one replaces it. ``nsy_cpe``
-takes the exchange from the mark that ``nsy_eq`` sets on the boundary beat,
-and its bound checker requires that every boundary shown here falls on a beat
-with that mark, which checks ``L_map`` against the pipeline.
+``nsy_cpe`` passes the exchange mark that ``nsy_eq`` sets on the boundary
+beat on to this unit as ``cpe_fsy_exchange``, with the beat. In DP modes
+``fsy_cpe_ref.map`` is high with the report of output beat ``b`` when input
+beat ``b + 1`` arrived with the mark, that is from the edge that accepts input
+beat ``b + 8`` to the edge that accepts beat ``b + 9``. In SP modes the mark
+and ``map`` are ignored and zero. The bound checker of ``nsy_cpe`` requires
+that every boundary shown here falls on a beat where its lanes change places,
+which checks the path of the mark through this unit.
 
 Pilot reports
 ~~~~~~~~~~~~~
@@ -527,7 +542,8 @@ The report of input beat ``b`` is formed with output beat ``b`` and shown on
 that accepts beat ``b + 9``. ``pilot`` is set when the tags of ``b`` are not
 tentative, a lane ``i`` of ``b`` is ``CLS_PILOT``, ``fade(b)`` is clear,
 the map correction is not active for output beat ``b``, the pilot bits are
-trusted, and ``frm.pos`` of ``b`` lies outside the report zone. Otherwise
+trusted, ``frm.pos`` of ``b`` lies outside the report zone, the report is not
+withheld by a pilot alignment check and ``realign`` is clear. Otherwise
 ``pilot`` and ``prod`` are zero.
 
 Report zone. With ``p = frm.pos``, the zone is ``p >= F - 72`` or
@@ -560,6 +576,38 @@ set and, with ``(a, c)`` the input symbol of lane ``i`` as received from
 
 each saturated to -1,023 to 1,023. Stream Y uses ``r_y``. In SP modes stream
 Y is not present. ``map`` is independent of ``pilot`` and both can be set.
+
+Reports during an alignment check. A fade can leave the symbol timing one
+symbol off, and the pilot tags then sit on a data symbol until the alignment
+check steps the position. A report from such a tag would resolve ``nsy_cpe``
+at random after the fade. Holding every report until the check has decided
+would delay the resolution after every fade by 8 pilot intervals, so the
+reports are gated by the running sums of the check instead.
+
+The report of beat ``b`` is withheld when the step that tags ``b`` lies in a
+busy check (from its arming step up to and including step ``s_p + 4``, and
+not a step that drops it) and, with ``S`` the sums ``ur(o)`` and ``ui(o)``
+over the check's pilots in beats up to and including ``b``, the metric at
+``o = -1`` or at ``o = +1`` is larger than the metric at ``o = 0``. The
+metric is the one of the check (``|ur(o)|`` for BPSK, ``|ur(o)| + |ui(o)|``
+for QPSK). After the 8th pilot ``S`` keeps the final sums.
+
+One pilot does not tell the offsets apart, because every offset gives the
+same metric. The first report after a fade is therefore always sent, so a
+fade that did not shift the timing resumes with the first pilot. From the
+second pilot on a report is sent only while the offset 0 is at least as
+likely as either neighbour. With a true shift of one symbol the neighbour
+metric grows by 1 with every pilot while the metric at 0 walks at random,
+so later reports are mostly withheld, and the reports that are sent agree
+with the first one.
+
+Realign. When the check applies a nonzero ``Δ`` in step ``s_p + 4``, the
+report of the beat tagged by that step has ``realign`` set and carries no
+pilot. ``nsy_cpe`` then returns to unresolved (the ``nsy_cpe`` chapter), so a
+rotation taken from a report on a data symbol does not outlast the check.
+The streams are resolved again by the next preamble hand-over, which a fade
+always causes, or by the first report after the pilot bits are trusted
+again.
 
 Preamble zone to nsy_tr
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -676,8 +724,8 @@ Verification
 The testbench in ``dv/fsy`` drives symbol beats built from the frame format,
 with its own reference of positions, classes, frame numbers and transmitted
 signs. The testbench plays the part of ``nsy_cpe`` and ``nsy_eq``: it applies
-a reported quadrant from beat ``s + 8`` and a requested map from ``L_map``
-beats after the pulse.
+a reported quadrant from beat ``s + 8`` and a requested map 48 beats after
+the pulse, with the exchange mark on the first beat that carries it.
 The checker ``dv/checkers/nsy_fsy_chk.sv`` asserts that the flywheel wraps
 every ``F`` symbols while it runs without steps or slips, that positions stay
 inside the frame, that search tags nothing, that the state moves only on steps
@@ -729,6 +777,17 @@ check after 400,000 clock cycles.
    * - Map boundary, DP-QPSK with the streams crossed
      - ``fsy_cpe_ref.map`` is shown with the beat before the boundary beat,
        and no preamble hit after the exchange makes a hand-over.
+   * - ``map_lead`` of 16 and 60 against a pipeline of 48, DP-QPSK with the
+       streams crossed
+     - Both output streams carry the right signs from the first delivered
+       frame on, because the correction ends on the exchange mark.
+   * - Pilot reports after a fade, SP-BPSK and SP-QPSK, pilots at spacing 16,
+       with and without a symbol lost in the fade
+     - Without a shift the first pilot after the fade is reported and no
+       report of the check is withheld. With a shift the reports of the check
+       are exactly those the testbench's own sums allow, and the report of
+       the step that applies the position step has ``realign`` set and no
+       pilot.
    * - Preamble zone
      - ``fsy_tr_defer`` is high exactly while the position 57 beats ahead
        lies in the zone, against the testbench's own frame count.
