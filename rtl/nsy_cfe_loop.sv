@@ -27,6 +27,10 @@ module nsy_cfe_loop (
   localparam int unsigned SHIFT_W = 4;
   // the held rate averages 2^16 symbols, 2^(13 - log2 W) windows
   localparam int unsigned BASE_LOG2 = 13;
+  // register shifts are those of a window of 2^5 beats
+  localparam logic [3:0] GAIN_LOG2 = 4'd5;
+  localparam logic [4:0] KF_MAX = 5'd31;
+  localparam logic [4:0] KR_MAX = 5'd30;
 
   logic signed [LOOP_W-1:0] estimate;
   logic signed [LOOP_W-1:0] smooth_q;
@@ -49,6 +53,9 @@ module nsy_cfe_loop (
   logic track_a23;
   logic update_tracking;
   logic [VAR_W-1:0] dev_a23;
+  logic [2:0] gain_offset;
+  logic [5:0] kf_offset;
+  logic [5:0] kr_offset;
 
   // the rounded step fits the smoother once wrapped to its width
   /* verilator lint_off UNUSEDSIGNAL */
@@ -150,15 +157,24 @@ module nsy_cfe_loop (
     end
   end
 
+  // shorter windows act more often, so their shifts grow with the window's own length
+  assign gain_offset = (win_a22 < GAIN_LOG2) ? 3'(GAIN_LOG2 - win_a22) : 3'd0;
+  assign kf_offset   = {1'b0, kf_a22} + 6'(gain_offset);
+  assign kr_offset   = {1'b0, kr_a22} + 6'({gain_offset, 1'b0});
+
   always_ff @(posedge clk) begin
     if (beat_en) begin
       clean_a23 <= clean_a22;
       loop_en_a23 <= loop_en_a22;
-      kf_a23 <= kf_a22;
-      kr_a23 <= kr_a22;
-      win_a23 <= win_a22;
+      kf_a23 <= (kf_offset > 6'(KF_MAX)) ? KF_MAX : kf_offset[4:0];
+      if (kr_a22 == RATE_OFF) begin
+        kr_a23 <= RATE_OFF;
+      end else begin
+        kr_a23 <= (kr_offset > 6'(KR_MAX)) ? KR_MAX : kr_offset[4:0];
+      end
+      win_a23   <= win_a22;
       track_a23 <= track_a22;
-      dev_a23 <= (diff_scaled > DIFF_W'(16'hffff)) ? 16'hffff : diff_scaled[VAR_W-1:0];
+      dev_a23   <= (diff_scaled > DIFF_W'(16'hffff)) ? 16'hffff : diff_scaled[VAR_W-1:0];
     end
   end
 

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Linear window-rate model of the nsy_cfe loop, used to choose the gear gains.
 
-Usage: loop_gains.py [--latency N] [--holdover] [--estimators]
+Usage: loop_gains.py [--latency N] [--holdover] [--estimators] [--windows]
 
 Each window of W beats measures the mean residual frequency of its beats,
 the smoother, rate and update follow the nsy_cfe chapter without rounding,
@@ -97,7 +97,22 @@ def main():
     parser.add_argument("--latency", type=int, default=23)
     parser.add_argument("--holdover", action="store_true")
     parser.add_argument("--estimators", action="store_true")
+    parser.add_argument("--windows", action="store_true")
     args = parser.parse_args()
+    if args.windows:
+        print("reset shifts with the window offset of the unit, acquisition from Rs/16, l = 1")
+        print("   W  gear         kf kr  settle  overshoot")
+        for log2 in range(2, 8):
+            offset = max(5 - log2, 0)
+            for gear, (kf, kr) in (("acquisition", (2, 6)), ("tracking", (4, 9))):
+                kf_used = min(kf + offset, 31)
+                kr_used = min(kr + 2 * offset, 30)
+                step = run(kf_used, kr_used, args.latency, window=2**log2, beats=20000)
+                outside = np.flatnonzero(np.abs(step) > 1e-4)
+                settle = outside[-1] + 1 if len(outside) else 0
+                print("%4d  %-11s  %2d %2d  %6d  %8.2f" % (2**log2, gear, kf_used, kr_used, settle,
+                                                          -step.min() / (1 / 16)))
+        return
     if args.estimators:
         print("SP-QPSK, 600 kHz combined linewidth, rms error in cycles per symbol against the window mean")
         print("Es/N0   W   MBaud    offset    coarse    combined  selected")

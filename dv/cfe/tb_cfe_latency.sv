@@ -166,15 +166,13 @@ module tb_cfe_latency;
 
     if (path == "freq") begin
       // frequency path: a step of 0.01 cycles per symbol at beat 0
-      // gains of the chapter's table for each window
+      // reset acquisition gains, the unit adds the window offset
       int windows[3] = '{8, 32, 64};
       int logs[3] = '{3, 5, 6};
-      int kf[3] = '{4, 2, 1};
-      int kr[3] = '{10, 6, 4};
       for (int index = 0; index < 3; index++) begin
         int latency;
         int changes [$];
-        setup(5'(kf[index]), 5'(kr[index]), 4'(logs[index]));
+        setup(5'd2, 5'd6, 4'(logs[index]));
         do_flush();
         run_beats(8 * windows[index] + 64, 0.01, -1, -1);
         measure($sformatf("freq W=%0d", windows[index]), windows[index], 6, latency);

@@ -577,6 +577,39 @@ module tb_nsy_cfe;
       cfg.win_log2 = 4'd5;
     end
 
+    // window_ramp_up: W 32 -> 64 under the loop on the same ramp
+    begin
+      real rate;
+      do_flush();
+      mode = MODE_SP_QPSK;
+      rate = 2.0e-7;
+      run_stream(16000, 1'b1, -0.005, rate, 20.0, -1, 0, -1, -1, 3000, -1, 10005, 4'd6);
+      $display("window_ramp_up: largest error %e before the change, %e after it",
+               max_error(6000, 10000), max_error(10300, out_count));
+      check(max_error(10300, out_count) < 2.0 * max_error(6000, 10000) + 5.0e-5,
+            "window_ramp_up error after the change within twice that before it");
+      cfg.win_log2 = 4'd5;
+    end
+
+    // window_lengths: the reset acquisition gains at every window length of the gear table
+    begin
+      int logs[5] = '{2, 3, 4, 6, 7};
+      int settle[5] = '{6000, 6000, 6000, 10000, 16000};
+      for (int index = 0; index < 5; index++) begin
+        real worst;
+        do_flush();
+        mode = MODE_SP_QPSK;
+        cfg.win_log2 = 4'(logs[index]);
+        run_stream(settle[index] + 2000, 1'b1, 1.0 / 16.0, 0.0, 0.0, -1, 0, -1, -1, MAX_BEATS);
+        worst = max_error(settle[index], out_count);
+        $display("window_lengths: W = %0d, largest error %e from beat %0d", 1 << logs[index],
+                 worst, settle[index]);
+        check(worst < 1.0e-4, $sformatf("window_lengths W = %0d within 1e-4 with the reset gains",
+                                        1 << logs[index]));
+      end
+      cfg.win_log2 = 4'd5;
+    end
+
     // holdover_noise: without a ramp the held rate is the long mean, near zero, where the
     // last rate of the loop would carry its integrated noise
     begin

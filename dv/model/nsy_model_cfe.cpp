@@ -163,11 +163,14 @@ void Cfe::reset() {
 
 void Cfe::run_loop(const Close& close, const CfeCfg& cfg, bool track) {
   constexpr uint64_t mask40 = (uint64_t{1} << 40) - 1;
-  const unsigned kf = track ? cfg.kf_trk : cfg.kf_acq;
-  const unsigned kr = track ? cfg.kr_trk : cfg.kr_acq;
-  Update update{close.beat + LOOP_LATENCY, 0, variance_loop_, freq_valid_loop_};
-  // the length the window was summed over sets the rescale and the baseline
+  // the length the window was summed over sets the rescale, the baseline and the gain offset
   const unsigned win_log2 = close.win_log2;
+  const unsigned offset = win_log2 < 5 ? 5 - win_log2 : 0;
+  const unsigned kf_reg = track ? cfg.kf_trk : cfg.kf_acq;
+  const unsigned kr_reg = track ? cfg.kr_trk : cfg.kr_acq;
+  const unsigned kf = std::min(kf_reg + offset, 31u);
+  const unsigned kr = kr_reg == 31 ? 31u : std::min(kr_reg + 2 * offset, 30u);
+  Update update{close.beat + LOOP_LATENCY, 0, variance_loop_, freq_valid_loop_};
   const unsigned baseline = 1u << (13 - win_log2);
 
   // r and h are added once per window, so a new window length rescales them and the
