@@ -2096,3 +2096,91 @@ numbered F1 onwards.
        D = 1 as the reason. A steep case at D = 64 with the fades after h is
        complete is not built.
      - ``make test-top-fade-doppler-steep`` fails as listed.
+
+Pilot report gate, exchange mark and window gains
+-------------------------------------------------
+
+The ``nsy_fsy`` and ``nsy_cpe`` chapters for the report gate of the pilot
+alignment check and the ``realign`` mark, the end of the ``nsy_fsy`` map
+correction on the exchange mark, and the ``nsy_cfe`` chapter for the window
+offset of the loop gains were reviewed before their RTL was final. The rows
+are numbered P1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - P1
+     - A fade shifts the timing by one symbol and the first report after it,
+       on a data symbol, resolves ``nsy_cpe`` with a wrong rotation.
+       ``nsy_cpe`` takes the ``realign`` of beat b_r with its output beat
+       b_r + 10, so beats b_r + 1 to b_r + 9 leave with correct tags, the
+       wrong rotation and no erasure.
+     - high
+     - ``nsy_fsy`` erases its output beats b_r + 1 to b_r + 9 itself. It
+       also erases every beat for which the check gate disagrees, that is
+       every beat whose report it withholds and the beats between them.
+     - ``test-fsy`` shift gate cases (SP-BPSK and SP-QPSK) compare the erase
+       bits of every output beat and the ``realign`` beat with the
+       testbench's own sums, and the fade gate cases require no erasure
+       without a shift. ``cmp-fsy`` compares every output beat with the
+       model. All pass.
+   * - P2
+     - After a realign the step leaves the pilot bits untrusted until the
+       frame wraps, so ``nsy_cpe`` stays unresolved until the next preamble
+       hit. At F = 262,144 that is up to about 261,000 symbols of erasures,
+       far beyond one pilot interval.
+     - medium
+     - Not fixed. Keeping the bits trusted through a step of one symbol
+       needs one more or one less PRBS shift in the flywheel when the step
+       passes a pilot position, which is not built. The chapter states the
+       span of up to one frame, and the known issues list it.
+     - None at long frames. In ``test-fsy`` at F = 1,024 the reports resume
+       after the wrap.
+   * - P3
+     - A slip inside the check drops it without a realign, and later reports
+       from the shifted tags reach the resolved ``nsy_cpe``.
+     - medium
+     - No change. The slip also withdraws the trust of the pilot bits, so no
+       report follows until the frame wraps, where the preamble hit steps
+       the position and hands over after the fade, which clears the
+       windows. One report before that hit cannot confirm a correction.
+       The rotation of the first report and the shifted tags stay until the
+       hit without erasure, which the known issues list.
+     - None. No case drops a check by a slip.
+   * - P4
+     - A map request that only changes the delays raises no exchange mark,
+       so with ``FSY.MAP_LEAD`` at 16 the beats s + 22 to s + 53 leave with
+       stream Y one symbol off against X.
+     - medium
+     - Not fixed. A mark of every map change would have to come from
+       ``nsy_eq`` through ``nsy_cfe`` and ``nsy_cpe``. The known issues
+       list the span of ``|MAP_LEAD - 48|`` beats.
+     - None. The ``map_lead`` cases of ``test-fsy``, ``cmp-fsy`` and
+       ``test-top-dp-swap-lead`` have an exchange.
+   * - P5
+     - With the reset gains, windows of 64 and 128 beats settle in 4,502 and
+       8,982 beats from Rs/16, far beyond the 2,230 beats of W = 32 for
+       which the carrier step timeout of ``nsy_sup`` is set, yet the chapter
+       kept ``win_log2`` 6 and 7 in the acquisition range.
+     - medium
+     - The chapter gives 2 to 5 as the acquisition range with the reset
+       gains and the shifts that acquire at W = 64 and 128 (l = 0).
+     - ``test-cfe`` ``window_lengths`` runs every length of the table with
+       the reset gains in the unit and passes. No acquisition through
+       ``nsy_sup`` at 64 or 128 beats was run.
+   * - P6
+     - The new flows had no test of the beats around a realign, of a check
+       dropped by a slip, of a delay-only map with another lead, or of a
+       realign and a hand-over on the same ``nsy_cpe`` beat.
+     - low
+     - The erase check of P1 was added. The other cases are not built.
+       ``cmp-cpe`` sets ``realign`` at random on about one report in a
+       hundred beside random hand-overs, so the two can meet but are not
+       made to.
+     - ``test-fsy`` and ``cmp-cpe`` pass.

@@ -409,8 +409,11 @@ Limits and weaknesses
        taken later (beat c + 22). Shifts written together with a new window
        length can therefore meet 1 to 4 windows of the old length. The
        rescale and the gain offset sit in front of the stage-24 sum of U and
-       r, which no synthesis has timed (design review F5). Windows of 256
-       beats and more have no acquisition gains (``nsy_cfe`` chapter, Gears).
+       r, which no synthesis has timed (design review F5). With the reset
+       gains windows of 64 and 128 beats settle two and four times slower
+       in beats than W = 32 and are not for acquisition, and no acquisition
+       through ``nsy_sup`` was run at those lengths. Windows of 256 beats
+       and more have no acquisition gains (``nsy_cfe`` chapter, Gears).
    * - Front-NCO steps are undone in F while the carrier loop is off
      - ``nsy_cfe`` removes every marked front-NCO step from F, also before
        ``loop_en`` rises, so the initial load and the sweep steps are undone
@@ -485,13 +488,13 @@ Limits and weaknesses
    * - Pilot reports after a fade that shifts the symbol timing
      - One pilot cannot tell the offsets of the alignment check apart, so the
        first report after a fade is sent and resolves ``nsy_cpe`` also when
-       the fade shifted the timing. The rotation it sets can be wrong, and the
-       symbols from it to the step of the check (8 pilots and 4 beats) are
-       delivered with it. They are tagged one symbol off over the same span,
-       so their codewords are wrong in any case. The step then returns
-       ``nsy_cpe`` to unresolved (``realign``), and its streams are erased
-       until the next preamble hand-over or the first trusted pilot of the
-       next frame.
+       the fade shifted the timing. The rotation it sets can be wrong until
+       the check disagrees, which from the second pilot on erases the beats
+       in ``nsy_fsy``. After the step of the check (``realign``) the streams
+       are erased until the preamble hit of the next frame, up to one frame,
+       because the step withdraws the trust of the pilot bits. A slip that
+       drops the check leaves the rotation of the first report and the
+       shifted tags unerased until that hit (design review P2 and P3).
    * - Degenerate convergence in tracking
      - The detector of ``nsy_eq`` runs in the CMA setting only, that is until
        carrier lock, covers lags of one symbol, assumes independent data on

@@ -147,6 +147,12 @@ Test targets
      - As above with a fixed polarization state: DP-BPSK received as
        (x + jy)/√2 and (x - jy)/√2, DP-QPSK with X and Y swapped, and DP-QPSK
        with Y sent one symbol after X.
+   * - ``test-top-dp-swap-lead``
+     - CI
+     - As ``test-top-dp-swap`` with ``FSY.MAP_LEAD`` written to 40 before
+       acquisition, where the correction of ``nsy_fsy`` ends on the exchange
+       mark. It also requires at least one exchange mark at the ``nsy_cpe``
+       input, so that the run contains an exchange.
    * - ``test-top-dp-degenerate``
      - CI
      - DP-QPSK with pilots at 64. After the DD start in SUP_TRACK the Y row
@@ -1083,6 +1089,15 @@ harness alone: SP-BPSK with pilots every 16 symbols and a drop of 8 symbols
 about every 25 beats, none within 128 symbols of a preamble, so that about
 half of the drops take a pilot. Beside the unit comparison, at least 10 drops
 must take a pilot and every pilot report must carry the transmitted sign.
+In ``cmp-fsy`` the ``dp_swap_only``, ``dp_swap_lead16`` and ``dp_swap_lead60``
+cases play the part of nsy_eq. The source exchanges its streams 48 beats
+after each map request that changes the exchange and marks that beat on
+``cpe_fsy_exchange``, whatever ``map_lead`` holds. The two lead cases also
+require every framed payload symbol of the unit on both streams to carry the
+transmitted signs. The ``pilot_realign`` cases must show exactly one
+``realign`` mark, and ``pilot_fade_no_shift``, the same fade without a lost
+symbol, none.
+
 ``test-carrier`` runs nsy_cfe and nsy_cpe back to back, ``cmp-front`` chains
 nsy_ain to nsy_eq on the channel emulator, and ``test-env`` checks the
 emulator. The proofs of ``make formal`` are described below.

@@ -22,6 +22,7 @@ module nsy_cpe
     input  fsy_cpe_ref_t    fsy_cpe_ref,
     output logic            cpe_fsy_valid,
     output sym_beat_t       cpe_fsy_beat,
+    output logic            cpe_fsy_exchange,
     output cpe_eq_phase_t   cpe_eq_phase,
     output cpe_sts_t        cpe_sup_sts
 );
@@ -510,6 +511,9 @@ module nsy_cpe
     if (reset_final) begin
       resolved_next = 1'b0;
       clear_windows = 1'b1;
+    end else if (ref_now.realign && !(handover && !handover_skip)) begin
+      resolved_next = 1'b0;
+      clear_windows = 1'b1;
     end else if (handover && !handover_skip) begin
       // quadrants come per output stream of the beat they were measured on
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin
@@ -526,7 +530,11 @@ module nsy_cpe
       clear_windows = 1'b1;
     end
     if (resolved_next) anchored_next = 1'b1;
-    since_next = reset_final ? 4'd0 : ((since_q == 4'(REPORT_AGE)) ? since_q : since_q + 4'd1);
+    if (reset_final || ref_now.realign) begin
+      since_next = 4'd0;
+    end else begin
+      since_next = (since_q == 4'(REPORT_AGE)) ? since_q : since_q + 4'd1;
+    end
     slip_next = slip_q[33] ||
         (anchored_q && ((quadrant_next[0] != quadrant_q[0]) || (quadrant_next[1] != quadrant_q[1])));
   end
@@ -705,13 +713,16 @@ module nsy_cpe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpe_fsy_valid <= 1'b0;
-      cpe_sup_sts   <= '0;
+      cpe_fsy_exchange <= 1'b0;
+      cpe_sup_sts <= '0;
     end else if (flush) begin
       cpe_fsy_valid <= 1'b0;
-      cpe_sup_sts   <= '0;
+      cpe_fsy_exchange <= 1'b0;
+      cpe_sup_sts <= '0;
     end else begin
       cpe_fsy_valid <= out_step;
       if (out_step) begin
+        cpe_fsy_exchange <= mode_dp && (cross_q[OUT_AGE-1] != cross_history_q[0]);
         cpe_sup_sts.vv_mag <= vv_q[33];
         cpe_sup_sts.slip <= slip_next;
         cpe_sup_sts.resolved <= resolved_next;

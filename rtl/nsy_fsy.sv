@@ -9,6 +9,7 @@ module nsy_fsy
     input  fade_t           sup_fsy_fade,
     input  logic            cpe_fsy_valid,
     input  sym_beat_t       cpe_fsy_beat,
+    input  logic            cpe_fsy_exchange,
     output logic            fsy_llr_valid,
     output frm_beat_t       fsy_llr_beat,
     output fsy_cpe_amb_t    fsy_cpe_amb,
@@ -118,6 +119,19 @@ module nsy_fsy
     end
   end
 
+  // exchange marks beside the delay line
+  logic [DELAY-1:0] exchange_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exchange_q <= '0;
+    end else if (flush) begin
+      exchange_q <= '0;
+    end else if (beat_en) begin
+      exchange_q <= {exchange_q[DELAY-2:0], dual && cpe_fsy_exchange};
+    end
+  end
+
   // correlators
   logic [A_ENDS-1:0][METRIC_W-1:0] corr_det_ax_s3;
   logic [A_ENDS-1:0][METRIC_W-1:0] corr_det_ay_s3;
@@ -196,7 +210,9 @@ module nsy_fsy
   frm_side_t fly_out_frm;
   logic [STREAMS-1:0] fly_rep_bit;
   logic fly_rep_doubt;
-  logic fly_rep_map;
+  logic fly_rep_hold;
+  logic fly_rep_realign;
+  logic out_rep_map_on;
   sym_beat_t out_rep_beat;
   logic fly_out_rot_on;
   logic [STREAMS-1:0][1:0] fly_out_rot_quadrant;
@@ -245,7 +261,8 @@ module nsy_fsy
       .fly_out_frm          (fly_out_frm),
       .fly_rep_bit          (fly_rep_bit),
       .fly_rep_doubt        (fly_rep_doubt),
-      .fly_rep_map          (fly_rep_map),
+      .fly_rep_hold         (fly_rep_hold),
+      .fly_rep_realign      (fly_rep_realign),
       .fsy_tr_defer         (fsy_tr_defer),
       .fly_out_rot_on       (fly_out_rot_on),
       .fly_out_rot_quadrant (fly_out_rot_quadrant),
@@ -266,37 +283,44 @@ module nsy_fsy
       .beat_en             (beat_en),
       .out_en              (out_en),
       .dly_out_beat        (delay_q[DELAY-1]),
+      .dly_out_exchange    (exchange_q[DELAY-1]),
       .fly_out_frm         (fly_out_frm),
+      .fly_out_gate_erase  (fly_rep_hold),
+      .fly_out_realign     (fly_rep_realign),
       .fly_out_rot_on      (fly_out_rot_on),
       .fly_out_rot_quadrant(fly_out_rot_quadrant),
       .fly_out_map_on      (fly_out_map_on),
+      .fly_out_map_start   (fsy_eq_map.valid),
       .fly_out_map_swap    (fly_out_map_swap),
       .fly_out_map_offset  (fly_out_map_offset),
       .out_join_fade       (out_join_fade),
       .out_join_x          (out_join_x),
       .out_join_prev_x     (out_join_prev_x),
       .out_rep_beat        (out_rep_beat),
+      .out_rep_map_on      (out_rep_map_on),
       .fsy_llr_valid       (fsy_llr_valid),
       .fsy_llr_beat        (fsy_llr_beat)
   );
 
   // pilot reports and map boundary to nsy_cpe
   nsy_fsy_rep u_rep (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .flush         (flush),
-      .beat_en       (beat_en),
-      .qpsk          (qpsk),
-      .dual          (dual),
-      .frame_len     (csr_fsy_cfg_q.frame_len),
-      .verify_win    (csr_fsy_cfg_q.verify_win),
-      .fly_rep_frm   (fly_out_frm),
-      .fly_rep_bit   (fly_rep_bit),
-      .fly_rep_doubt (fly_rep_doubt),
-      .fly_rep_map_on(fly_out_map_on),
-      .fly_rep_map   (fly_rep_map),
-      .out_rep_beat  (out_rep_beat),
-      .fsy_cpe_ref   (fsy_cpe_ref)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .beat_en         (beat_en),
+      .qpsk            (qpsk),
+      .dual            (dual),
+      .frame_len       (csr_fsy_cfg_q.frame_len),
+      .verify_win      (csr_fsy_cfg_q.verify_win),
+      .fly_rep_frm     (fly_out_frm),
+      .fly_rep_bit     (fly_rep_bit),
+      .fly_rep_doubt   (fly_rep_doubt),
+      .fly_rep_hold    (fly_rep_hold),
+      .fly_rep_realign (fly_rep_realign),
+      .out_rep_map_on  (out_rep_map_on),
+      .dly_rep_exchange(exchange_q[DELAY-1]),
+      .out_rep_beat    (out_rep_beat),
+      .fsy_cpe_ref     (fsy_cpe_ref)
   );
 
   logic unused_ok;

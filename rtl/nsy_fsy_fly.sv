@@ -47,7 +47,8 @@ module nsy_fsy_fly
     output frm_side_t                      fly_out_frm,
     output logic        [STREAMS-1:0]      fly_rep_bit,
     output logic                           fly_rep_doubt,
-    output logic                           fly_rep_map,
+    output logic                           fly_rep_hold,
+    output logic                           fly_rep_realign,
     output logic                           fsy_tr_defer,
     output logic                           fly_out_rot_on,
     output logic        [STREAMS-1:0][1:0] fly_out_rot_quadrant,
@@ -470,7 +471,8 @@ module nsy_fsy_fly
       .dly_pil_x_cur(dly_fly_x_cur),
       .dly_pil_x_next(dly_fly_x_next),
       .pil_fly_valid(pil_dec_valid_q),
-      .pil_fly_delta(pil_dec_delta_q)
+      .pil_fly_delta(pil_dec_delta_q),
+      .pil_rep_hold(fly_rep_hold)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -519,15 +521,18 @@ module nsy_fsy_fly
   // pilot bits of the tagged beat, the seed's for the pilot of a detection beat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fly_rep_bit   <= '0;
-      fly_rep_doubt <= 1'b0;
+      fly_rep_bit     <= '0;
+      fly_rep_doubt   <= 1'b0;
+      fly_rep_realign <= 1'b0;
     end else if (flush) begin
-      fly_rep_bit   <= '0;
-      fly_rep_doubt <= 1'b0;
+      fly_rep_bit     <= '0;
+      fly_rep_doubt   <= 1'b0;
+      fly_rep_realign <= 1'b0;
     end else if (beat_en) begin
-      fly_rep_doubt  <= step_en && !detect && prbs_doubt_q;
-      fly_rep_bit[0] <= detect ? PRBS_SEED_X[PRBS_W-1] : prbs_q[PRBS_W-1];
-      fly_rep_bit[1] <= detect ? PRBS_SEED_Y[PRBS_W-1] : prbs_y_q[PRBS_W-1];
+      fly_rep_doubt   <= step_en && !detect && prbs_doubt_q;
+      fly_rep_realign <= step_en && pil_apply && (pil_dec_delta_q != 2'sd0);
+      fly_rep_bit[0]  <= detect ? PRBS_SEED_X[PRBS_W-1] : prbs_q[PRBS_W-1];
+      fly_rep_bit[1]  <= detect ? PRBS_SEED_Y[PRBS_W-1] : prbs_y_q[PRBS_W-1];
     end
   end
 
@@ -574,7 +579,8 @@ module nsy_fsy_fly
         fsy_cpe_amb.quadrant <= handover_quadrant;
       end
       if (step_en && handover_map) begin
-        map_left_q <= 7'd7 + 7'(map_lead);
+        // an exchange ends on its mark in nsy_fsy_out, the count only bounds it
+        map_left_q <= 7'd7 + (handover_info.sel_y ? 7'd63 : 7'(map_lead));
         fly_out_map_swap <= handover_info.sel_y;
         fly_out_map_offset <= handover_info.b_offset;
         map_swap_q <= map_swap_new;
@@ -585,17 +591,6 @@ module nsy_fsy_fly
         fsy_eq_map.delay_x <= map_delay_x_new;
         fsy_eq_map.delay_y <= map_delay_y_new;
       end
-    end
-  end
-
-  // map boundary to nsy_cpe, shown with the beat before the first beat of the new map
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fly_rep_map <= 1'b0;
-    end else if (flush) begin
-      fly_rep_map <= 1'b0;
-    end else if (beat_en) begin
-      fly_rep_map <= (map_left_q == 7'd11) && fly_out_map_swap && !(step_en && handover_map);
     end
   end
 

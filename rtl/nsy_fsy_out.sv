@@ -7,16 +7,21 @@ module nsy_fsy_out
     input  logic                                beat_en,
     input  logic                                out_en,
     input  sym_beat_t                           dly_out_beat,
+    input  logic                                dly_out_exchange,
     input  frm_side_t                           fly_out_frm,
+    input  logic                                fly_out_gate_erase,
+    input  logic                                fly_out_realign,
     input  logic                                fly_out_rot_on,
     input  logic        [     STREAMS-1:0][1:0] fly_out_rot_quadrant,
     input  logic                                fly_out_map_on,
+    input  logic                                fly_out_map_start,
     input  logic                                fly_out_map_swap,
     input  logic signed [             2:0]      fly_out_map_offset,
     output logic                                out_join_fade,
     output cplx_t       [SYM_PER_BEAT-1:0]      out_join_x,
     output cplx_t                               out_join_prev_x,
     output sym_beat_t                           out_rep_beat,
+    output logic                                out_rep_map_on,
     output logic                                fsy_llr_valid,
     output frm_beat_t                           fsy_llr_beat
 );
@@ -30,6 +35,59 @@ module nsy_fsy_out
     if (beat_en) begin
       join_q <= dly_out_beat;
       join_prev_q <= join_q;
+    end
+  end
+
+  // exchange mark of the joined beat
+  logic join_exchange_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      join_exchange_q <= 1'b0;
+    end else if (flush) begin
+      join_exchange_q <= 1'b0;
+    end else if (beat_en) begin
+      join_exchange_q <= dly_out_exchange;
+    end
+  end
+
+  // An exchange is undone here only up to the beat that carries its mark, because
+  // nsy_eq exchanges from that beat on whatever the register lead says.
+  logic map_cut_q;
+  logic map_cut_seen;
+  logic map_cut_now;
+  logic map_on;
+
+  assign map_cut_seen = map_cut_q && !fly_out_map_start;
+  assign map_cut_now = fly_out_map_on && fly_out_map_swap && join_exchange_q;
+  assign map_on = fly_out_map_on && !map_cut_seen && !map_cut_now;
+  assign out_rep_map_on = map_on;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_cut_q <= 1'b0;
+    end else if (flush) begin
+      map_cut_q <= 1'b0;
+    end else if (beat_en) begin
+      map_cut_q <= fly_out_map_on && (map_cut_seen || map_cut_now);
+    end
+  end
+
+  // A realign reaches nsy_cpe 10 beats after its own beat, so the 9 beats in between
+  // left nsy_cpe with the rotation of a report that may have been a data symbol.
+  logic [3:0] realign_left_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      realign_left_q <= '0;
+    end else if (flush) begin
+      realign_left_q <= '0;
+    end else if (beat_en) begin
+      if (fly_out_realign) begin
+        realign_left_q <= 4'd9;
+      end else if (realign_left_q != '0) begin
+        realign_left_q <= realign_left_q - 4'd1;
+      end
     end
   end
 
@@ -75,8 +133,8 @@ module nsy_fsy_out
     erase_x   = join_q.side.erase;
     erase_y   = join_q.side.erase;
     for (int t = 0; t < STREAMS; t++) begin
-      source_y = fly_out_map_on ? (fly_out_map_swap ? (t == 0) : (t == 1)) : (t == 1);
-      if (!fly_out_map_on) begin
+      source_y = map_on ? (fly_out_map_swap ? (t == 0) : (t == 1)) : (t == 1);
+      if (!map_on) begin
         delay = 2'd0;
       end else if (t == 0) begin
         delay = (fly_out_map_offset > 0) ? 2'(fly_out_map_offset) : 2'd0;
@@ -106,6 +164,9 @@ module nsy_fsy_out
       end
     end
     corrected.side.erase = erase_x | erase_y;
+    if (fly_out_gate_erase || (realign_left_q != '0)) begin
+      corrected.side.erase = '1;
+    end
 
     // symbols corrected here were left unresolved upstream
     if (fly_out_rot_on) begin

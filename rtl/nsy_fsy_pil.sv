@@ -17,7 +17,8 @@ module nsy_fsy_pil
     input  cplx_t       [SYM_PER_BEAT-1:0] dly_pil_x_cur,
     input  cplx_t                          dly_pil_x_next,
     output logic                           pil_fly_valid,
-    output logic signed [             1:0] pil_fly_delta
+    output logic signed [             1:0] pil_fly_delta,
+    output logic                           pil_rep_hold
 );
 
   logic kill;
@@ -31,6 +32,7 @@ module nsy_fsy_pil
   logic pil7_present_q;
   logic [2:0] pil7_lane_q;
   logic pil7_bit_q;
+  logic pil7_busy_q;
 
   assign pil_arm = fly_pil_arm_ok && !pil_busy_q && !kill;
 
@@ -39,11 +41,14 @@ module nsy_fsy_pil
       pil_busy_q <= 1'b0;
       pil7_arm_q <= 1'b0;
       pil7_present_q <= 1'b0;
+      pil7_busy_q <= 1'b0;
     end else if (flush) begin
       pil_busy_q <= 1'b0;
       pil7_arm_q <= 1'b0;
       pil7_present_q <= 1'b0;
+      pil7_busy_q <= 1'b0;
     end else if (step_en) begin
+      pil7_busy_q <= pil_arm || (pil_busy_q && !kill);
       if (kill) begin
         pil_busy_q <= 1'b0;
       end else if (pil_arm) begin
@@ -163,6 +168,38 @@ module nsy_fsy_pil
       end
     end
   end
+
+  // report gate, sums up to and including the pilot being reported
+  logic gate_counted;
+  logic signed [SUM_W-1:0] gate_sum_re[3];
+  logic signed [SUM_W-1:0] gate_sum_im[3];
+  logic [2:0][SUM_W:0] gate_metric;
+
+  assign gate_counted = pil7_present_q && (pil7_arm_q || (pil_on && pil_count != 4'd8));
+
+  always_comb begin
+    for (int o = 0; o < 3; o++) begin
+      logic signed [SUM_W:0] wide_re;
+      logic signed [SUM_W:0] wide_im;
+      logic [SUM_W:0] mag_re;
+      logic [SUM_W:0] mag_im;
+      gate_sum_re[o] = pil7_arm_q ? SUM_W'(0) : pil_sum_re[o];
+      gate_sum_im[o] = pil7_arm_q ? SUM_W'(0) : pil_sum_im[o];
+      if (gate_counted) begin
+        gate_sum_re[o] = gate_sum_re[o] + (match_re[o] ? SUM_W'(1) : -SUM_W'(1));
+        gate_sum_im[o] = gate_sum_im[o] + (match_im[o] ? SUM_W'(1) : -SUM_W'(1));
+      end
+      wide_re = (SUM_W + 1)'(gate_sum_re[o]);
+      wide_im = (SUM_W + 1)'(gate_sum_im[o]);
+      mag_re = (wide_re < 0) ? (SUM_W + 1)'(-wide_re) : (SUM_W + 1)'(wide_re);
+      mag_im = (wide_im < 0) ? (SUM_W + 1)'(-wide_im) : (SUM_W + 1)'(wide_im);
+      gate_metric[o] = qpsk ? mag_re + mag_im : mag_re;
+    end
+  end
+
+  // a neighbour offset ahead withholds the report, a tie lets it through
+  assign pil_rep_hold = pil7_busy_q &&
+      ((gate_metric[0] > gate_metric[1]) || (gate_metric[2] > gate_metric[1]));
 
   // s9 offset decision
   logic [2:0][SUM_W:0] pil_metric;

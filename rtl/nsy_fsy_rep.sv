@@ -15,8 +15,10 @@ module nsy_fsy_rep
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [STREAMS-1:0] fly_rep_bit,
     input  logic                       fly_rep_doubt,
-    input  logic                       fly_rep_map_on,
-    input  logic                       fly_rep_map,
+    input  logic                       fly_rep_hold,
+    input  logic                       fly_rep_realign,
+    input  logic                       out_rep_map_on,
+    input  logic                       dly_rep_exchange,
     input  sym_beat_t                  out_rep_beat,
     output fsy_cpe_ref_t               fsy_cpe_ref
 );
@@ -59,9 +61,11 @@ module nsy_fsy_rep
 
   always_comb begin
     report = '0;
-    report.map = fly_rep_map;
+    // boundary shown with the beat ahead of the marked one
+    report.map = dual && dly_rep_exchange;
+    report.realign = fly_rep_realign;
     report.pilot = pilot_found && !fly_rep_frm.tentative && !out_rep_beat.side.fade &&
-        !fly_rep_map_on && !fly_rep_doubt && !in_zone;
+        !out_rep_map_on && !fly_rep_doubt && !in_zone && !fly_rep_hold && !fly_rep_realign;
     for (int stream = 0; stream < STREAMS; stream++) begin
       cplx_t symbol;
       logic signed [WIDE_W-1:0] value_re;

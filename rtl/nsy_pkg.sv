@@ -429,6 +429,7 @@ package nsy_pkg;
   typedef struct packed {
     logic pilot;
     logic map;
+    logic realign;
     pilot_prod_t [STREAMS-1:0] prod;
   } fsy_cpe_ref_t;
 

@@ -83,6 +83,7 @@ module nsy_top
   logic cfe_cpe_reload;
   logic cpe_fsy_valid;
   sym_beat_t cpe_fsy_beat;
+  logic cpe_fsy_exchange;
   logic fsy_llr_valid;
   frm_beat_t fsy_llr_beat;
 
@@ -220,27 +221,29 @@ module nsy_top
       .fsy_cpe_ref     (fsy_cpe_ref),
       .cpe_fsy_valid   (cpe_fsy_valid),
       .cpe_fsy_beat    (cpe_fsy_beat),
+      .cpe_fsy_exchange(cpe_fsy_exchange),
       .cpe_eq_phase    (cpe_eq_phase),
       .cpe_sup_sts     (cpe_sup_sts)
   );
 
   nsy_fsy u_fsy (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .csr_fsy_mode  (csr_all_mode),
-      .csr_fsy_cfg   (csr_all_cfg.fsy),
-      .sup_fsy_ctl   (sup_fsy_ctl),
-      .sup_fsy_fade  (sup_dp_fade),
-      .cpe_fsy_valid (cpe_fsy_valid),
-      .cpe_fsy_beat  (cpe_fsy_beat),
-      .fsy_llr_valid (fsy_llr_valid),
-      .fsy_llr_beat  (fsy_llr_beat),
-      .fsy_cpe_amb   (fsy_cpe_amb),
-      .fsy_cpe_timing(fsy_cpe_timing),
-      .fsy_cpe_ref   (fsy_cpe_ref),
-      .fsy_tr_defer  (fsy_tr_defer),
-      .fsy_eq_map    (fsy_eq_map),
-      .fsy_sup_sts   (fsy_sup_sts)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .csr_fsy_mode    (csr_all_mode),
+      .csr_fsy_cfg     (csr_all_cfg.fsy),
+      .sup_fsy_ctl     (sup_fsy_ctl),
+      .sup_fsy_fade    (sup_dp_fade),
+      .cpe_fsy_valid   (cpe_fsy_valid),
+      .cpe_fsy_beat    (cpe_fsy_beat),
+      .cpe_fsy_exchange(cpe_fsy_exchange),
+      .fsy_llr_valid   (fsy_llr_valid),
+      .fsy_llr_beat    (fsy_llr_beat),
+      .fsy_cpe_amb     (fsy_cpe_amb),
+      .fsy_cpe_timing  (fsy_cpe_timing),
+      .fsy_cpe_ref     (fsy_cpe_ref),
+      .fsy_tr_defer    (fsy_tr_defer),
+      .fsy_eq_map      (fsy_eq_map),
+      .fsy_sup_sts     (fsy_sup_sts)
   );
 
   nsy_llr u_llr (

@@ -46,7 +46,7 @@ Fields
 Field                            Width  Meaning
 ===============================  =====  ==============================================================
 ``cfe_cfg_t.win_log2``           4      estimator window W = 2^min(max(win_log2, 2), 10) beats,
-                                        2 to 7 for acquisition (Gears)
+                                        2 to 5 for acquisition with the reset gains (Gears)
 ``cfe_cfg_t.lpf_shift``          4      smoother shift l, 0 to 15 (0 passes the measurement)
 ``cfe_cfg_t.kf_acq``             5      frequency gain shift at W = 32 while ``track`` is low, 0 to 31
 ``cfe_cfg_t.kr_acq``             5      rate gain shift at W = 32 while ``track`` is low, 0 to 30, and 31
@@ -498,12 +498,16 @@ W      acquisition     tracking        acquisition, loop model      tracking, lo
 =====  ==============  ==============  ===========================  =============================
 
 Every window length of the table converges with the reset shifts. Windows of
-64 and 128 beats settle more slowly in beats and at the same rate in windows.
-Writing kf 1, kr 4 with l = 0 at W = 64 settles in 2,330 beats (overshoot
-23 %), and no shifts with l of 0 to 2 keep the acquisition of windows of 256
-beats and more near these figures (W = 256 takes 4,890 beats at kf 0, kr 2,
-l = 0), so those windows are for tracking only and the range of ``win_log2``
-for acquisition is 2 to 7.
+64 and 128 beats settle at the same rate in windows and therefore take two
+and four times as many beats as W = 32, for which the carrier step timeout of
+the ``nsy_sup`` chapter is set. No acquisition through ``nsy_sup`` has been
+run at those lengths, and with the reset shifts the range of ``win_log2`` for
+acquisition is 2 to 5. Acquisition at W = 64 needs kf 1, kr 4 and l = 0, which
+settles in 2,330 beats (overshoot 23 %), and at W = 128 kf 1, kr 3 and l = 0
+(2,450 beats, overshoot 30 %). No shifts with l of 0 to 2 keep the
+acquisition of windows of 256 beats and more near these figures (W = 256
+takes 4,890 beats at kf 0, kr 2, l = 0), so those windows are for tracking
+only.
 
 A change of ``win_log2`` under the loop rescales r, h, n and q at the close
 of the first window summed at the new length (Loop section), so r and h

@@ -588,7 +588,9 @@ Verification
 The Y row reload mark is driven by the model comparison ``cmp-cpe`` (cases
 ``reload_random``, every mode, with exchanges, hand-overs, reports and
 flushes) and at the top by ``test-top-dp-degenerate``. The testbench below
-ties it low.
+ties it low. ``realign`` is set on about one report in a hundred in every
+random-report case of ``cmp-cpe``, and ``cpe_fsy_exchange`` is compared with
+the model on every output beat there. The testbench below drives neither.
 
 The SystemVerilog testbench in ``dv/cpe`` (run with Verilator and
 ``--assert``) drives the unit from a fixed-seed generator with valid applied

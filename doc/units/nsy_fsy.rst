@@ -513,9 +513,11 @@ is active the source symbol of stream ``u`` is multiplied by ``j^-q_u``:
      - re
 
 Negation saturates, so -(-512) gives 511. Output ``side.erase[i]`` is the OR
-of the erase bits of the two source symbols of lane ``i``, or 0 while the
-quadrant correction is active. All other sideband fields are those of beat
-``b``, with ``fade`` as defined above.
+of the erase bits of the two source symbols of lane ``i``. All 8 bits are set
+when the check gate disagrees for beat ``b`` or when ``b`` is one of the 9
+beats after a beat whose report has ``realign`` set (`Pilot reports`_). All
+erase bits are 0 while the quadrant correction is active. All other sideband
+fields are those of beat ``b``, with ``fade`` as defined above.
 
 Map boundary to nsy_cpe
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -584,13 +586,15 @@ at random after the fade. Holding every report until the check has decided
 would delay the resolution after every fade by 8 pilot intervals, so the
 reports are gated by the running sums of the check instead.
 
-The report of beat ``b`` is withheld when the step that tags ``b`` lies in a
-busy check (from its arming step up to and including step ``s_p + 4``, and
+The check gate disagrees for beat ``b`` when the step that tags ``b`` lies in
+a busy check (from its arming step up to and including step ``s_p + 4``, and
 not a step that drops it) and, with ``S`` the sums ``ur(o)`` and ``ui(o)``
 over the check's pilots in beats up to and including ``b``, the metric at
 ``o = -1`` or at ``o = +1`` is larger than the metric at ``o = 0``. The
 metric is the one of the check (``|ur(o)|`` for BPSK, ``|ur(o)| + |ui(o)|``
-for QPSK). After the 8th pilot ``S`` keeps the final sums.
+for QPSK). After the 8th pilot ``S`` keeps the final sums. The report of a
+beat for which the gate disagrees is withheld, and the beat leaves with all
+its erase bits set, whether or not it holds a pilot.
 
 One pilot does not tell the offsets apart, because every offset gives the
 same metric. The first report after a fade is therefore always sent, so a
@@ -603,11 +607,19 @@ with the first one.
 
 Realign. When the check applies a nonzero ``Δ`` in step ``s_p + 4``, the
 report of the beat tagged by that step has ``realign`` set and carries no
-pilot. ``nsy_cpe`` then returns to unresolved (the ``nsy_cpe`` chapter), so a
-rotation taken from a report on a data symbol does not outlast the check.
-The streams are resolved again by the next preamble hand-over, which a fade
-always causes, or by the first report after the pilot bits are trusted
-again.
+pilot. ``nsy_cpe`` takes that report with its output beat ``b_r + 10``, where
+``b_r`` is the realign beat, and returns to unresolved from that beat on (the
+``nsy_cpe`` chapter). The beats ``b_r + 1`` to ``b_r + 9`` have already left
+``nsy_cpe`` with the rotation of the first report, so this unit erases them
+itself. A rotation taken from a report on a data symbol therefore leaves no
+beat with corrected tags unerased. The ``Δ`` leaves the pilot bits untrusted
+until the frame wraps, so the streams are resolved again by the hand-over at
+the next preamble hit, which a fade always causes. The span of erasures after
+a realign is therefore up to one frame.
+
+A check that a slip drops leaves no realign. The slip also withdraws the
+trust of the pilot bits, so no report follows until the frame wraps, and the
+preamble hit at the wrap steps the position and hands over.
 
 Preamble zone to nsy_tr
 ~~~~~~~~~~~~~~~~~~~~~~~

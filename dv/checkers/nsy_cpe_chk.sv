@@ -20,8 +20,8 @@ module nsy_cpe_chk
     input logic                       slip_next,
     input logic                       exchange_in,
     input logic                       cross_first,
-    input logic                       cross_out,
-    input logic                       cross_previous,
+    input logic                       cross_reported,
+    input logic                       cross_reported_before,
     input fsy_cpe_ref_t               ref_now
 );
 
@@ -120,9 +120,9 @@ module nsy_cpe_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (beat_en && !exchange_in) |=> $stable(cross_first));
 
-  // the boundary shown by nsy_fsy lands on the beat where the lanes change places
+  // a boundary taken with beat n was marked on beat n - 9, where the lanes change places
   assert property (@(posedge clk) disable iff (!rst_n)
-      (out_step && mode_dp && ref_now.map) |-> (cross_out != cross_previous));
+      (out_step && mode_dp && ref_now.map) |-> (cross_reported != cross_reported_before));
 
   // unresolved beats are erased
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -150,7 +150,7 @@ bind nsy_cpe nsy_cpe_chk u_nsy_cpe_chk (
     .slip_next     (slip_next),
     .exchange_in   (exchange_in),
     .cross_first   (cross_q[0]),
-    .cross_out     (cross_q[33]),
-    .cross_previous(cross_history_q[0]),
+    .cross_reported(cross_history_q[8]),
+    .cross_reported_before(cross_history_q[9]),
     .ref_now       (ref_now)
 );

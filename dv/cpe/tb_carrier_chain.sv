@@ -62,6 +62,7 @@ module tb_carrier_chain;
       .fsy_cpe_timing  (timing),
       .cpe_fsy_valid   (out_valid),
       .cpe_fsy_beat    (out_beat),
+      .cpe_fsy_exchange(),
       .cpe_eq_phase    (cpe_phase),
       .cpe_sup_sts     (cpe_sts)
   );

@@ -19,6 +19,7 @@ module tb_cpe_fsy;
   sym_beat_t in_beat;
   logic cpe_valid;
   sym_beat_t cpe_beat;
+  logic cpe_exchange;
   cpe_eq_phase_t eq_phase;
   cpe_sts_t cpe_sts;
   fsy_cpe_amb_t amb;
@@ -48,6 +49,7 @@ module tb_cpe_fsy;
       .fsy_cpe_ref     (ref_link),
       .cpe_fsy_valid   (cpe_valid),
       .cpe_fsy_beat    (cpe_beat),
+      .cpe_fsy_exchange(cpe_exchange),
       .cpe_eq_phase    (eq_phase),
       .cpe_sup_sts     (cpe_sts)
   );
@@ -61,6 +63,7 @@ module tb_cpe_fsy;
       .sup_fsy_fade  (fade),
       .cpe_fsy_valid (cpe_valid),
       .cpe_fsy_beat  (cpe_beat),
+      .cpe_fsy_exchange(cpe_exchange),
       .fsy_llr_valid (out_valid),
       .fsy_llr_beat  (out_beat),
       .fsy_cpe_amb   (amb),

@@ -39,6 +39,7 @@ module tb_nsy_cpe;
       .fsy_cpe_ref     (ref_in),
       .cpe_fsy_valid   (out_valid),
       .cpe_fsy_beat    (out_beat),
+      .cpe_fsy_exchange(),
       .cpe_eq_phase    (eq_phase),
       .cpe_sup_sts     (sts)
   );
@@ -388,7 +389,7 @@ module tb_nsy_cpe;
     if (rst_n && !ctl.flush) begin
       if (ref_update_pending) begin
         ref_in = make_report(ref_seen - 1 - 8);
-        ref_in.map = (map_beat >= 0) && (ref_seen - 1 == map_beat - 2);
+        ref_in.map = (map_beat >= 0) && (ref_seen - 1 - 7 == map_beat);
         ref_update_pending = 1'b0;
       end
       if (out_valid) begin

@@ -60,6 +60,7 @@ CPE_FSY_SOURCES := \
 	$(addprefix $(RTL_DIR)/,$(shell cat $(RTL_DIR)/nsy_fsy.f)) \
 	$(CPE_DIR)/../checkers/nsy_cpe_chk.sv \
 	$(CPE_DIR)/../checkers/nsy_fsy_chk.sv \
+	$(CPE_DIR)/../checkers/nsy_fsy_chk_rep.sv \
 	$(CPE_DIR)/tb_cpe_fsy.sv
 
 UNIT_TESTS += test-cpe-fsy

@@ -45,7 +45,8 @@ module nsy_fsy_fly_formal
   frm_side_t fly_out_frm;
   logic [STREAMS-1:0] fly_rep_bit;
   logic fly_rep_doubt;
-  logic fly_rep_map;
+  logic fly_rep_hold;
+  logic fly_rep_realign;
   logic fsy_tr_defer;
   logic fly_out_rot_on;
   logic [STREAMS-1:0][1:0] fly_out_rot_quadrant;
@@ -95,7 +96,8 @@ module nsy_fsy_fly_formal
       .fly_out_frm          (fly_out_frm),
       .fly_rep_bit          (fly_rep_bit),
       .fly_rep_doubt        (fly_rep_doubt),
-      .fly_rep_map          (fly_rep_map),
+      .fly_rep_hold         (fly_rep_hold),
+      .fly_rep_realign      (fly_rep_realign),
       .fsy_tr_defer         (fsy_tr_defer),
       .fly_out_rot_on       (fly_out_rot_on),
       .fly_out_rot_quadrant (fly_out_rot_quadrant),

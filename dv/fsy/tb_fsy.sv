@@ -16,6 +16,7 @@ module tb_fsy;
   fade_t fade;
   logic in_valid;
   sym_beat_t in_beat;
+  logic in_exchange;
   logic out_valid;
   frm_beat_t out_beat;
   fsy_cpe_amb_t amb;
@@ -34,6 +35,7 @@ module tb_fsy;
       .sup_fsy_fade  (fade),
       .cpe_fsy_valid (in_valid),
       .cpe_fsy_beat  (in_beat),
+      .cpe_fsy_exchange(in_exchange),
       .fsy_llr_valid (out_valid),
       .fsy_llr_beat  (out_beat),
       .fsy_cpe_amb   (amb),
@@ -85,6 +87,8 @@ module tb_fsy;
   longint map_from;
   int map_swap;
   int map_pulses;
+  // beats from a map request to the first beat with the new map, as in the block
+  localparam longint EQ_LEAD = 48;
 
   // emulated nsy_cpe ambiguity correction
   int fix_quadrant;
@@ -124,6 +128,23 @@ module tb_fsy;
   int err_defer;
   int err_trust;
   int reports_resumed;
+
+  // own copy of the pilot alignment check after a fade, for the report gate
+  bit gate_on;
+  bit gate_active;
+  int gate_count;
+  int gate_sum_re[3];
+  int gate_sum_im[3];
+  longint gate_end;
+  int gate_delta;
+  int gate_pilots;
+  int gate_sent;
+  int gate_withheld;
+  int gate_first_sent;
+  int err_gate;
+  int realigns_seen;
+  int realign_left;
+  int gate_erased;
 
   function automatic int unsigned hash(input longint g, input int salt);
     int unsigned h;
@@ -231,11 +252,100 @@ module tb_fsy;
     beat.side.didx = DIDX_W'(n);
   endtask
 
+  function automatic int gate_metric(input int o);
+    int re;
+    int im;
+    re = (gate_sum_re[o] < 0) ? -gate_sum_re[o] : gate_sum_re[o];
+    im = (gate_sum_im[o] < 0) ? -gate_sum_im[o] : gate_sum_im[o];
+    return (qpsk != 0) ? re + im : re;
+  endfunction
+
+  // report gate and realign mark of output beat b, from the unit's own tags
+  task automatic check_gate(input longint b);
+    int lane;
+    bit withheld;
+    bit want_realign;
+    bit want_erase;
+    lane = -1;
+    for (int i = 0; i < SYM_PER_BEAT; i++) begin
+      if (out_beat.frm.cls[i] == CLS_PILOT) lane = i;
+    end
+    if (!gate_active && b == longint'(fade_from + fade_len) && sts.locked) begin
+      gate_active = 1'b1;
+      gate_count  = 0;
+      gate_end    = -1;
+      gate_delta  = 0;
+      for (int o = 0; o < 3; o++) begin
+        gate_sum_re[o] = 0;
+        gate_sum_im[o] = 0;
+      end
+    end
+    want_realign = 1'b0;
+    withheld = 1'b0;
+    if (gate_active) begin
+      if (lane >= 0 && gate_count < 8) begin
+        int pos;
+        int sign;
+        pos  = (int'(out_beat.frm.pos) + lane) % frame_len;
+        sign = pilot_bits[(pos-64)/pilot_spacing_int] ? -1 : 1;
+        for (int o = 0; o < 3; o++) begin
+          longint g;
+          cplx_t point;
+          g = 8 * b + lane + o - 1;
+          point = sent_beat[g/8].x[int'(g%8)];
+          gate_sum_re[o] += (point.re >= 0) ? sign : -sign;
+          gate_sum_im[o] += (point.im >= 0) ? sign : -sign;
+        end
+        gate_count++;
+        if (gate_count == 8) begin
+          int best;
+          best = (gate_metric(0) >= gate_metric(2)) ? 0 : 2;
+          gate_end = b + 4;
+          if (gate_metric(best) > gate_metric(1) && gate_metric(best) >= ((qpsk != 0) ? 12 : 6)) begin
+            gate_delta = 1 - best;
+          end
+        end
+      end
+      withheld = (gate_metric(0) > gate_metric(1)) || (gate_metric(2) > gate_metric(1));
+      want_realign = (b == gate_end) && (gate_delta != 0);
+      if (lane >= 0 && !want_realign) begin
+        gate_pilots++;
+        if (ref_out.pilot) gate_sent++;
+        if (withheld) gate_withheld++;
+        if (gate_pilots == 1) gate_first_sent = ref_out.pilot;
+        if (ref_out.pilot == withheld) begin
+          if (err_gate < 5) begin
+            $display("gate beat %0d: pilot %0d, own sums withhold %0d", b, ref_out.pilot, withheld);
+          end
+          err_gate++;
+        end
+      end
+      if (b == gate_end) gate_active = 1'b0;
+    end
+    // the gate's doubt and the 9 beats after a realign leave erased
+    want_erase = withheld || (realign_left > 0);
+    if (want_erase) gate_erased++;
+    if (out_beat.sym.side.erase != (want_erase ? 8'hff : 8'h00)) begin
+      if (err_gate < 5) begin
+        $display("erase beat %0d: 0x%02x, want %0d", b, out_beat.sym.side.erase, want_erase);
+      end
+      err_gate++;
+    end
+    if (want_realign) realign_left = 9;
+    else if (realign_left > 0) realign_left--;
+    if (ref_out.realign) realigns_seen++;
+    if (ref_out.realign != want_realign || (want_realign && ref_out.pilot)) begin
+      if (err_gate < 5) $display("realign beat %0d: %0d, want %0d", b, ref_out.realign, want_realign);
+      err_gate++;
+    end
+  endtask
+
   // output checks against the transmitted frame structure
   task automatic check_output();
     longint b;
     b = beats_out;
     beats_out++;
+    if (gate_on) check_gate(b);
     for (int i = 0; i < SYM_PER_BEAT; i++) begin
       longint g;
       int cls;
@@ -420,7 +530,7 @@ module tb_fsy;
       if (t >= 8) check_report(t - 8);
       check_defer(t);
       if (ref_out.map) boundaries_seen++;
-      if (ref_out.map != (map_at >= 0 && t == map_at + longint'(cfg.map_lead) - 2)) begin
+      if (ref_out.map != (map_at >= 0 && t == map_at + EQ_LEAD + 7)) begin
         if (err_boundary < 3) $display("map boundary after beat %0d: %0d, request after beat %0d", t, ref_out.map, map_at);
         err_boundary++;
       end
@@ -435,7 +545,7 @@ module tb_fsy;
     if (eq_map.valid) begin
       map_pulses++;
       map_swap = int'(eq_map.swap);
-      map_from = t + longint'(cfg.map_lead);
+      map_from = t + EQ_LEAD;
       map_at = eq_map.swap ? t : -1;
     end
     if (sts.state == FSY_SEARCH && fnum_known) search_after_loss = 1;
@@ -459,6 +569,7 @@ module tb_fsy;
       end else begin
         in_valid = 1'b1;
         make_beat(beats_in, in_beat);
+        in_exchange = (dual != 0) && (map_swap != 0) && (beats_in == map_from);
         sent_beat[beats_in] = in_beat;
         sent++;
       end
@@ -548,6 +659,17 @@ module tb_fsy;
     err_defer = 0;
     err_trust = 0;
     reports_resumed = 0;
+    gate_on = 1'b0;
+    gate_active = 1'b0;
+    gate_end = -1;
+    gate_pilots = 0;
+    gate_sent = 0;
+    gate_withheld = 0;
+    gate_first_sent = 0;
+    err_gate = 0;
+    realigns_seen = 0;
+    realign_left = 0;
+    gate_erased = 0;
     @(negedge clk);
     ctl.flush = 1'b1;
     @(negedge clk);
@@ -582,6 +704,8 @@ module tb_fsy;
              framed_beats, start_events, err_tags, err_symbols, amb_pulses);
   endtask
 
+  mode_e gate_modes[2] = '{MODE_SP_BPSK, MODE_SP_QPSK};
+
   initial begin
     mode = MODE_SP_BPSK;
     cfg = '0;
@@ -595,6 +719,7 @@ module tb_fsy;
     fade = '0;
     in_valid = 1'b0;
     in_beat = '0;
+    in_exchange = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -651,6 +776,53 @@ module tb_fsy;
     expect_check("dp crossed map",
                  map_pulses == 1 && map_swap == 1 && eq_map.delay_x == 0 &&
                  eq_map.delay_y == 0 && sts.degenerate == 1'b0);
+
+    // a register lead above the pipeline, the exchange mark still ends the correction
+    cfg.map_lead = 6'd60;
+    start_scenario(1024, 299, MODE_DP_QPSK, 0, 1'b1, 32);
+    chan_cross = 1;
+    check_ref = 1'b1;
+    run_beats(128 * 6);
+    finish_scenario("dp crossed lead 60", 4, 1'b0, 0);
+    check_pilots("dp crossed lead 60", 1'b1);
+    expect_check("dp crossed lead 60 map boundary", boundaries_seen == 1 && err_boundary == 0);
+    cfg.map_lead = 6'd16;
+
+    // a fade without a shift, every report of the check goes through
+    foreach (gate_modes[index]) begin
+      start_scenario(1024, 299, gate_modes[index], 0, 1'b1, 16);
+      fade_from = 128 * 4 + 80;
+      fade_len = 6;
+      check_ref = 1'b1;
+      gate_on = 1'b1;
+      run_beats(128 * 6);
+      finish_scenario($sformatf("fade gate %s", gate_modes[index].name()), 4, 1'b0, 0);
+      check_pilots($sformatf("fade gate %s", gate_modes[index].name()), 1'b1);
+      expect_check($sformatf("fade gate %s first pilot sent, none withheld",
+                             gate_modes[index].name()),
+                   err_gate == 0 && gate_pilots >= 8 && gate_first_sent == 1 &&
+                   gate_withheld == 0 && realigns_seen == 0 && gate_erased == 0);
+      $display("fade gate %s: %0d pilots in the check, %0d sent, %0d withheld",
+               gate_modes[index].name(), gate_pilots, gate_sent, gate_withheld);
+    end
+
+    // a symbol lost in the fade, the reports follow the sums and the step is marked
+    foreach (gate_modes[index]) begin
+      start_scenario(1024, 299, gate_modes[index], 0, 1'b1, 16);
+      fade_from = 128 * 4 + 80;
+      fade_len = 6;
+      lost_at = fade_from + 2;
+      gate_on = 1'b1;
+      run_beats(128 * 6);
+      finish_scenario($sformatf("shift gate %s", gate_modes[index].name()), 4, 1'b0, 0);
+      expect_check($sformatf("shift gate %s reports follow the sums, one realign",
+                             gate_modes[index].name()),
+                   err_gate == 0 && gate_pilots >= 8 && gate_withheld > 0 && realigns_seen == 1 &&
+                   gate_erased >= 9);
+      $display("shift gate %s: %0d pilots in the check, %0d sent, %0d withheld, %0d realign, %0d erased",
+               gate_modes[index].name(), gate_pilots, gate_sent, gate_withheld, realigns_seen,
+               gate_erased);
+    end
 
     // a symbol lost in a fade, realigned by the pilots
     start_scenario(1024, 299, MODE_SP_BPSK, 0, 1'b1, 16);

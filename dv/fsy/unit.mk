@@ -13,7 +13,8 @@ test-fsy:
 	  -CFLAGS -O1 -Mdir $(FSY_BUILD)/obj -o Vtb_fsy \
 	  $(FSY_RTL)/nsy_pkg.sv \
 	  $(addprefix $(FSY_RTL)/,$(shell cat $(FSY_RTL)/nsy_fsy.f)) \
-	  $(FSY_ROOT)/dv/checkers/nsy_fsy_chk.sv $(FSY_ROOT)/dv/fsy/tb_fsy.sv > $(FSY_BUILD)/build.log
+	  $(FSY_ROOT)/dv/checkers/nsy_fsy_chk.sv $(FSY_ROOT)/dv/checkers/nsy_fsy_chk_rep.sv \
+	  $(FSY_ROOT)/dv/fsy/tb_fsy.sv > $(FSY_BUILD)/build.log
 	$(FSY_BUILD)/obj/Vtb_fsy | tee $(FSY_BUILD)/run.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(FSY_BUILD)/run.log | tail -n 1 | grep -Eq ' 0 failed$$'
 

@@ -278,9 +278,10 @@ struct PilotProduct {
 struct FsyCpeRef {
   bool pilot = false;
   bool map = false;
+  bool realign = false;
   std::array<PilotProduct, STREAMS> prod{};
   bool operator==(const FsyCpeRef& other) const {
-    if (pilot != other.pilot || map != other.map) return false;
+    if (pilot != other.pilot || map != other.map || realign != other.realign) return false;
     for (unsigned u = 0; u < STREAMS; ++u) {
       const PilotProduct& a = prod[u];
       const PilotProduct& b = other.prod[u];

@@ -153,6 +153,10 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
     resolved_ = false;
     pending_ = false;
     cleared = true;
+  } else if (ref.realign && !(pending_ && n >= pending_beat_)) {
+    // nsy_fsy moved its frame position, the report that resolved may have been on data
+    resolved_ = false;
+    cleared = true;
   } else if (pending_ && n >= pending_beat_) {
     // the quadrants are per output stream, so a lane takes the one of the stream it formed then
     const unsigned then = n >= 16 && crossing_[n - 16] ? 1 : 0;
@@ -171,7 +175,7 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
   }
   if (cleared) clear_windows();
   decision_ = false;
-  since_ = restart ? 0 : (since_ + 1 < 10 ? since_ + 1 : 10);
+  since_ = restart || ref.realign ? 0 : (since_ + 1 < 10 ? since_ + 1 : 10);
   if (anchored_before && quadrant_ != quadrant_before) slip = true;
   if (resolved_) anchored_ = true;
   rotations_.push_back(quadrant_);
@@ -201,6 +205,7 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
   }
   out.beat.x = lanes[crossing];
   out.beat.y = lanes[crossing ^ 1];
+  out.exchange = crossing_[n] != (n > 0 && crossing_[n - 1]);
   if (!resolved_) out.beat.side.erase = 0xff;
 
   if (slip) ++slip_count_;

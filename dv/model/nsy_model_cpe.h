@@ -38,6 +38,8 @@ class Cpe {
   struct Out {
     SymBeat beat;
     CpeSts sts;
+    // stream exchange mark passed on with the beat, dp modes only
+    bool exchange = false;
   };
 
   struct Causal {

@@ -46,6 +46,8 @@ Cplx rotate_back(const Cplx& z, unsigned quadrant) {
 void Fsy::reset() {
   raw_.clear();
   faded_.clear();
+  exchanged_.clear();
+  realign_left_ = 0;
   for (auto& stream : words_)
     for (auto& rail : stream) rail.clear();
   acc_hist_.clear();
@@ -67,7 +69,6 @@ void Fsy::reset() {
   start_ = FsySts{};
   map_ = EqMap{};
   corrections_.clear();
-  requests_.clear();
   prbs_ = PRBS_SEED_X;
   prbs_y_ = PRBS_SEED_Y;
   trusted_ = true;
@@ -133,10 +134,10 @@ void Fsy::handover(uint64_t s, const Candidate& cand, bool quadrant_pulse, Mode 
     map_.delay_y = static_cast<uint8_t>(new_y);
     map_.valid = true;
     result.map = map_;
-    requests_.push_back({s, swap});
     Correction correction;
     correction.first = s - 1;
-    correction.last = s + 5 + cfg.map_lead;
+    // an exchange ends on its mark, s + 68 is the end for the largest lead
+    correction.last = swap ? s + 68 : s + 5 + cfg.map_lead;
     correction.map = true;
     correction.swap = swap;
     correction.d = cand.d;
@@ -151,12 +152,23 @@ void Fsy::shift_prbs() {
   }
 }
 
+const Fsy::Correction* Fsy::map_correction(uint64_t b) const {
+  const Correction* map = nullptr;
+  for (const Correction& correction : corrections_) {
+    if (!correction.map || b < correction.first || b > correction.last) continue;
+    bool marked = false;
+    if (correction.swap)
+      for (uint64_t k = correction.first; k <= b && !marked; ++k) marked = exchanged_[k];
+    map = marked ? nullptr : &correction;
+  }
+  return map;
+}
+
 FsyCpeRef Fsy::report(uint64_t b, const FrmSide& tags, int pilot_lane, bool sign_x, bool sign_y, bool trusted,
                       Mode mode, const FsyCfg& cfg) const {
   FsyCpeRef ref;
   if (pilot_lane < 0 || tags.tentative || faded_[b] || !trusted) return ref;
-  for (const Correction& correction : corrections_)
-    if (correction.map && b >= correction.first && b <= correction.last) return ref;
+  if (map_correction(b)) return ref;
   const uint32_t p = tags.pos;
   if (p + 72 >= cfg.frame_len || p < 56u + cfg.verify_win) return ref;
 
@@ -178,12 +190,11 @@ FsyCpeRef Fsy::report(uint64_t b, const FrmSide& tags, int pilot_lane, bool sign
   return ref;
 }
 
-FrmBeat Fsy::output(uint64_t b, const FrmSide& tags) const {
+FrmBeat Fsy::output(uint64_t b, const FrmSide& tags, bool erase_all) const {
   const Correction* quad = nullptr;
-  const Correction* map = nullptr;
+  const Correction* map = map_correction(b);
   for (const Correction& correction : corrections_) {
-    if (b < correction.first || b > correction.last) continue;
-    (correction.map ? map : quad) = &correction;
+    if (!correction.map && b >= correction.first && b <= correction.last) quad = &correction;
   }
   FrmBeat out;
   out.frm = tags;
@@ -206,14 +217,17 @@ FrmBeat Fsy::output(uint64_t b, const FrmSide& tags) const {
       if (!quad && ((source.side.erase >> lane) & 1)) erase |= static_cast<uint8_t>(1u << i);
     }
   }
+  if (erase_all && !quad) erase = 0xff;
   out.sym.side.erase = erase;
   return out;
 }
 
-Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl, const Fade& fade) {
+Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl, const Fade& fade,
+                    bool exchange) {
   const uint64_t s = raw_.size();
   const bool qpsk = mode_qpsk(mode);
   const bool dual = mode_dp(mode);
+  exchanged_.push_back(dual && exchange);
   const uint32_t frame_len = cfg.frame_len;
   const uint32_t win = cfg.verify_win;
   const unsigned miss_limit = cfg.miss_limit == 0 ? 1u : cfg.miss_limit;
@@ -303,6 +317,8 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
 
   // tagging of beat b
   const uint64_t b = s - 1;
+  bool withheld = false;
+  bool realign = false;
   if (faded_[b]) faded_since_handover_ = true;
   FrmSide tags;
   bool raise = false;
@@ -456,8 +472,19 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
 
     // a preamble hit or a return to search drops the pilot check
     if (check_.active && (hit_now || fly_.state == FsyState::search)) check_ = PilotCheck{};
+
+    // while the check is busy a report is sent only while no neighbour offset leads
+    if (check_.active) {
+      auto metric = [&](int o) {
+        const int64_t r = check_.sum_re[o + 1] < 0 ? -check_.sum_re[o + 1] : check_.sum_re[o + 1];
+        const int64_t m = check_.sum_im[o + 1] < 0 ? -check_.sum_im[o + 1] : check_.sum_im[o + 1];
+        return qpsk ? r + m : r;
+      };
+      withheld = metric(-1) > metric(0) || metric(1) > metric(0);
+    }
     if (check_.active && check_.decided && check_.apply_step == s) {
       delta = check_.delta;
+      realign = delta != 0;
       check_ = PilotCheck{};
     }
 
@@ -467,6 +494,8 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
     if (slip_advance || delta != 0) trusted_ = false;
     advance(static_cast<uint32_t>(8 + delta + (slip_advance ? 8 : 0)), cfg);
     result.report = report(b, tags, pilot_lane, pilot_bit_x, pilot_bit_y, trusted_before, mode, cfg);
+    if (withheld || realign) result.report = FsyCpeRef();
+    result.report.realign = realign;
   }
 
   if (raise) {
@@ -488,7 +517,10 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
   result.sts.frame_start = raise;
   result.sts.degenerate = degenerate_;
   result.has_output = true;
-  result.out = output(b, tags);
+  // the gate's doubt and the beats that left nsy_cpe before it saw a realign are erased
+  const bool erase_all = withheld || realign_left_ > 0;
+  realign_left_ = realign ? 9 : (realign_left_ > 0 ? realign_left_ - 1 : 0);
+  result.out = output(b, tags, erase_all);
   fly_hist_.push_back(fly_);
   report_hist_.push_back(result.report);
 
@@ -517,14 +549,11 @@ FsyCpeTiming Fsy::timing(uint64_t t, const FsyCfg& cfg) const {
   return timing;
 }
 
-FsyCpeRef Fsy::ref(uint64_t t, const FsyCfg& cfg) const {
+FsyCpeRef Fsy::ref(uint64_t t, const FsyCfg&) const {
   FsyCpeRef ref;
   if (t >= 7 && t - 7 < fly_hist_.size()) ref = report_hist_[t - 7];
-  for (auto it = requests_.rbegin(); it != requests_.rend(); ++it) {
-    if (it->step > t) continue;
-    ref.map = it->exchange && it->step + 4 + cfg.map_lead == t;
-    break;
-  }
+  // the boundary is shown with the beat ahead of the marked one
+  ref.map = t >= 7 && t - 7 < exchanged_.size() && exchanged_[t - 7];
   return ref;
 }
 

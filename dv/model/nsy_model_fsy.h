@@ -62,12 +62,13 @@ class Fsy {
   void reset();
 
   // one accepted beat s, runs step s
-  Step step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl, const Fade& fade);
+  Step step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl, const Fade& fade,
+            bool exchange = false);
 
   // fsy_cpe_timing after the edge that accepts beat t, from the state after step t - 7
   FsyCpeTiming timing(uint64_t t, const FsyCfg& cfg) const;
 
-  // fsy_cpe_ref after the edge that accepts beat t, the map bit from the requests up to step t
+  // fsy_cpe_ref after the edge that accepts beat t, the map bit from the exchange mark of beat t - 7
   FsyCpeRef ref(uint64_t t, const FsyCfg& cfg) const;
 
   uint64_t beats() const { return raw_.size(); }
@@ -98,10 +99,6 @@ class Fsy {
     bool swap = false;
     int d = 0;
   };
-  struct MapRequest {
-    uint64_t step;
-    bool exchange;
-  };
   struct PilotCheck {
     bool active = false;
     bool decided = false;
@@ -122,13 +119,16 @@ class Fsy {
   void advance(uint32_t amount, const FsyCfg& cfg);
   void handover(uint64_t s, const Candidate& cand, bool quadrant_pulse, Mode mode, const FsyCfg& cfg,
                 Step& result);
-  FrmBeat output(uint64_t b, const FrmSide& tags) const;
+  FrmBeat output(uint64_t b, const FrmSide& tags, bool erase_all) const;
+  const Correction* map_correction(uint64_t b) const;
   void shift_prbs();
   FsyCpeRef report(uint64_t b, const FrmSide& tags, int pilot_lane, bool sign_x, bool sign_y, bool trusted,
                    Mode mode, const FsyCfg& cfg) const;
 
   std::vector<SymBeat> raw_;
   std::vector<bool> faded_;
+  // exchange mark per accepted beat, dp modes only
+  std::vector<bool> exchanged_;
   std::array<std::array<std::vector<uint64_t>, 2>, STREAMS> words_;
   std::vector<uint32_t> acc_hist_;
   uint32_t acc_ = 0;
@@ -150,12 +150,13 @@ class Fsy {
   FsySts start_;
   EqMap map_;
   std::vector<Correction> corrections_;
-  std::vector<MapRequest> requests_;
   uint16_t prbs_ = PRBS_SEED_X;
   uint16_t prbs_y_ = PRBS_SEED_Y;
   bool trusted_ = true;
   PilotCheck check_;
   bool faded_since_handover_ = false;
+  // beats still to erase after a realign, which nsy_cpe sees 10 beats late
+  unsigned realign_left_ = 0;
 };
 
 }  // namespace nsy_model

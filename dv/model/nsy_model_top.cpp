@@ -52,6 +52,7 @@ void Top::reset() {
   eq_reloads_.clear();
   cfe_reloads_.clear();
   cpe_link_.clear();
+  cpe_marks_.clear();
   fsy_link_.clear();
   own_amb_ = FsyCpeAmb();
   own_ref_ = FsyCpeRef();
@@ -126,6 +127,7 @@ void Top::flush_unit(unsigned unit, const TopControls& controls) {
     case top_cpe:
       cpe_.reset();
       cpe_link_.clear();
+      cpe_marks_.clear();
       cpe_expected.clear();
       break;
     case top_fsy:
@@ -170,6 +172,7 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
   bool cfe_reload = false;
   bool cpe_reload = false;
   SymBeat fsy_in;
+  bool fsy_mark = false;
   FrmBeat llr_in;
   have[top_ain] = input_valid[top_ain];
   if (input_valid[top_ddc]) have[top_ddc] = take(ain_link_, top_ddc, ddc_in);
@@ -191,6 +194,10 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     cfe_reloads_.pop_front();
   }
   if (input_valid[top_fsy]) have[top_fsy] = take(cpe_link_, top_fsy, fsy_in);
+  if (have[top_fsy]) {
+    fsy_mark = cpe_marks_.front();
+    cpe_marks_.pop_front();
+  }
   if (input_valid[top_llr]) have[top_llr] = take(fsy_link_, top_llr, llr_in);
 
   // nsy_cpe keeps its fsy_cpe_amb history over a flush, so it sees this cycle's first
@@ -248,12 +255,13 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     cpe_.step(cpe_in, mode, input_q_.cpe_cfg, controls.fade, out_valid, out, causal_valid, causal, cpe_mark, cpe_reload);
     if (out_valid) {
       cpe_link_.push_back(out.beat);
+      cpe_marks_.push_back(out.exchange);
       cpe_expected.push_back(out.beat);
     }
   }
 
   if (have[top_fsy] && !flush[top_fsy]) {
-    const Fsy::Step step = fsy_.step(fsy_in, mode, input_q_.fsy_cfg, controls.fsy_ctl, controls.fade);
+    const Fsy::Step step = fsy_.step(fsy_in, mode, input_q_.fsy_cfg, controls.fsy_ctl, controls.fade, fsy_mark);
     own_amb_ = step.amb;
     own_map_ = step.map;
     own_defer_ = step.defer;

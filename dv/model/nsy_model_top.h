@@ -134,6 +134,7 @@ class Top {
   std::deque<bool> eq_reloads_;
   std::deque<bool> cfe_reloads_;
   std::deque<SymBeat> cpe_link_;
+  std::deque<bool> cpe_marks_;
   std::deque<FrmBeat> fsy_link_;
 
   uint64_t cycle_ = 0;

@@ -56,6 +56,7 @@ struct ChainSetup {
   uint32_t cfe = NSY_CFE_RESET;
   uint32_t cpe = NSY_CPE_RESET;
   uint32_t eq = NSY_EQ_RESET;
+  uint32_t fsy = NSY_FSY_RESET;
   uint32_t sweep_step = NSY_SUP_SWEEP_STEP_RESET;
   uint32_t sweep_span = NSY_SUP_SWEEP_SPAN_RESET;
   uint32_t sup_sweep = NSY_SUP_SWEEP_RESET;
@@ -146,6 +147,7 @@ class Chain {
     if (setup_.cfe != NSY_CFE_RESET) ok &= apb.write(NSY_CFE_OFFSET, setup_.cfe);
     if (setup_.cpe != NSY_CPE_RESET) ok &= apb.write(NSY_CPE_OFFSET, setup_.cpe);
     if (setup_.eq != NSY_EQ_RESET) ok &= apb.write(NSY_EQ_OFFSET, setup_.eq);
+    if (setup_.fsy != NSY_FSY_RESET) ok &= apb.write(NSY_FSY_OFFSET, setup_.fsy);
     if (setup_.sweep_step != NSY_SUP_SWEEP_STEP_RESET) ok &= apb.write(NSY_SUP_SWEEP_STEP_OFFSET, setup_.sweep_step);
     if (setup_.sweep_span != NSY_SUP_SWEEP_SPAN_RESET) ok &= apb.write(NSY_SUP_SWEEP_SPAN_OFFSET, setup_.sweep_span);
     if (setup_.sup_sweep != NSY_SUP_SWEEP_RESET) ok &= apb.write(NSY_SUP_SWEEP_OFFSET, setup_.sup_sweep);
@@ -365,6 +367,7 @@ class Chain {
   long bits_compared() const { return bits_compared_; }
   int apb_failures() const { return apb_failures_; }
   long stream_errors() const { return stream_errors_; }
+  long exchange_marks() const { return exchange_marks_; }
   long frame_errors() const { return frame_errors_; }
 
  private:
@@ -438,6 +441,7 @@ class Chain {
     seen_release_ = !in_reset;
     axis_monitor();
     if (!in_reset && PROBE(tr_valid)) ++eq_inputs_;
+    if (!in_reset && PROBE(cfe_valid) && PROBE(cfe_exchange)) ++exchange_marks_;
     if (!in_reset) fade_marks();
     if (trace_ && !in_reset) trace_beats();
     if (carrier_trace_ && !in_reset) trace_carrier();
@@ -793,6 +797,7 @@ class Chain {
   long bits_compared_ = 0;
   long erased_ = 0;
   long stream_errors_ = 0;
+  long exchange_marks_ = 0;
   long frame_errors_ = 0;
   uint32_t drops_seen_ = 0;
   uint32_t drops_at_codeword_ = 0;
@@ -1644,7 +1649,8 @@ int run_slip_in_fade(uint64_t seed) {
 }
 
 // chain from cold with a given mode, polarization and pilots; BER bound from the loss target
-int run_mode_chain(uint64_t seed, const ChainSetup& base, const char* title, double loss_db) {
+int run_mode_chain(uint64_t seed, const ChainSetup& base, const char* title, double loss_db,
+                   bool want_exchange = false) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
@@ -1682,6 +1688,10 @@ int run_mode_chain(uint64_t seed, const ChainSetup& base, const char* title, dou
     std::snprintf(text, sizeof(text), "%ld runs of %d or more zero LLRs in tracking", erased, kErasedRun);
     score.check(erased == 0, text);
     score.check(chain.tracking(), "still in SUP_TRACK");
+    if (want_exchange) {
+      std::snprintf(text, sizeof(text), "%ld stream exchange marks at the nsy_cpe input", chain.exchange_marks());
+      score.check(chain.exchange_marks() > 0, text);
+    }
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
@@ -1712,12 +1722,14 @@ int run_dual_mixed(uint64_t seed) {
 }
 
 // DP-QPSK with X and Y swapped by the channel
-int run_dual_swap(uint64_t seed) {
+int run_dual_swap(uint64_t seed, unsigned map_lead) {
   ChainSetup setup = feature_setup();
   setup.mode = nsy_env::Mode::DpQpsk;
   setup.set_pol = true;
   setup.pol_matrix = {0.0, 1.0, 1.0, 0.0};
-  return run_mode_chain(seed, setup, "DP-QPSK 2.5 GBaud, streams swapped", 1.5);
+  setup.fsy = (NSY_FSY_RESET & ~NSY_FSY_MAP_LEAD_MASK) | (map_lead << NSY_FSY_MAP_LEAD_SHIFT);
+  const std::string title = "DP-QPSK 2.5 GBaud, streams swapped, FSY.MAP_LEAD " + std::to_string(map_lead);
+  return run_mode_chain(seed, setup, title.c_str(), 1.5, map_lead != 48);
 }
 
 // SP-BPSK with nearly all the signal in X (alpha near 1) or in Y (alpha near 0)

@@ -96,6 +96,7 @@ inline TopControls probe_controls(const Vnsy_top& top_) {
   c.cpe_amb = from_port<FsyCpeAmb>(PROBE(cpe_amb));
   c.cpe_ref.pilot = PROBE(cpe_ref_pilot);
   c.cpe_ref.map = PROBE(cpe_ref_map);
+  c.cpe_ref.realign = PROBE(cpe_ref_realign);
   c.cpe_ref.prod[0].present = PROBE(cpe_ref_present) & 1;
   c.cpe_ref.prod[0].re = static_cast<int16_t>(PROBE(cpe_ref_x_re));
   c.cpe_ref.prod[0].im = static_cast<int16_t>(PROBE(cpe_ref_x_im));

@@ -20,7 +20,7 @@ int run_jump(uint64_t seed, nsy_env::Mode mode, double radians);
 int run_slip_in_fade(uint64_t seed);
 int run_dual(uint64_t seed, nsy_env::Mode mode);
 int run_dual_mixed(uint64_t seed);
-int run_dual_swap(uint64_t seed);
+int run_dual_swap(uint64_t seed, unsigned map_lead);
 int run_alpha(uint64_t seed, bool in_y);
 int run_pilots(uint64_t seed, uint32_t spacing);
 int run_stall(uint64_t seed);
@@ -360,7 +360,8 @@ int main(int argc, char** argv) {
   if (test == "dp-qpsk") return run_dual(seed, nsy_env::Mode::DpQpsk);
   if (test == "dp-bpsk") return run_dual(seed, nsy_env::Mode::DpBpsk);
   if (test == "dp-bpsk-mixed") return run_dual_mixed(seed);
-  if (test == "dp-swap") return run_dual_swap(seed);
+  if (test == "dp-swap") return run_dual_swap(seed, 48);
+  if (test == "dp-swap-lead") return run_dual_swap(seed, 40);
   if (test == "dp-degenerate") return run_degenerate(seed, true);
   if (test == "dp-degenerate-pilots-off") return run_degenerate(seed, false);
   if (test == "dd-sp-bpsk") return run_dd_start(seed, nsy_env::Mode::SpBpsk);

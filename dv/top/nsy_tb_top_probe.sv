@@ -106,6 +106,7 @@ module nsy_tb_top_probe
   // pilot reports and preamble zone, fed back to the models of nsy_cpe and nsy_tr
   logic probe_cpe_ref_pilot  /*verilator public_flat_rd*/;
   logic probe_cpe_ref_map  /*verilator public_flat_rd*/;
+  logic probe_cpe_ref_realign  /*verilator public_flat_rd*/;
   logic [1:0] probe_cpe_ref_present  /*verilator public_flat_rd*/;
   logic [15:0] probe_cpe_ref_x_re  /*verilator public_flat_rd*/;
   logic [15:0] probe_cpe_ref_x_im  /*verilator public_flat_rd*/;
@@ -114,6 +115,7 @@ module nsy_tb_top_probe
   logic probe_tr_defer  /*verilator public_flat_rd*/;
   assign probe_cpe_ref_pilot = fsy_cpe_ref.pilot;
   assign probe_cpe_ref_map = fsy_cpe_ref.map;
+  assign probe_cpe_ref_realign = fsy_cpe_ref.realign;
   assign probe_cpe_ref_present = {fsy_cpe_ref.prod[1].present, fsy_cpe_ref.prod[0].present};
   assign probe_cpe_ref_x_re = 16'(fsy_cpe_ref.prod[0].re);
   assign probe_cpe_ref_x_im = 16'(fsy_cpe_ref.prod[0].im);

@@ -33,6 +33,7 @@ TOP_TESTS += test-top-reset test-top-chain test-top-chain-cma \
 	test-top-dp-bpsk \
 	test-top-dp-bpsk-mixed \
 	test-top-dp-swap \
+	test-top-dp-swap-lead \
 	test-top-dp-degenerate \
 	test-top-dp-degenerate-pilots-off \
 	test-top-dd-sp-bpsk \
@@ -64,7 +65,7 @@ $(TOP_BIN): $(shell syn/expand_f.py $(RTL_DIR)/nsy_top.f 2>/dev/null) $(TOP_CHEC
 	flock $(TOP_OBJ)/.build.lock $(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) -F $(RTL_DIR)/nsy_top.f $(TOP_CHECKERS) $(TOP_BENCH_SV) \
 	  $(addprefix $(CURDIR)/,$(TOP_BENCH_CPP) $(TOP_MODEL_CPP) $(TOP_ENV_CPP)) -o Vnsy_top
 
-.PHONY: test-top-reset test-top-chain test-top-chain-cma test-top-fade test-top-fade-pilot test-top-fade-slow test-top-jump-bpsk-pi test-top-jump-qpsk-half-pi test-top-jump-qpsk-pi test-top-slip-in-fade test-top-dp-qpsk test-top-dp-bpsk test-top-dp-bpsk-mixed test-top-dp-swap test-top-dp-degenerate test-top-dp-degenerate-pilots-off test-top-dd-sp-bpsk test-top-dd-sp-qpsk test-top-dd-dp-bpsk test-top-dd-dp-qpsk test-top-dp-offset test-top-doppler test-top-nco-handover test-top-noisy-pilot test-top-fade-long test-top-alpha-x test-top-alpha-y test-top-pilots-off test-top-pilots-16 test-top-pilots-4096 test-top-registers test-top-stall test-top-taps test-top-fade-doppler test-top-sweep-alias test-top-capture test-top-capture-symbols test-top-fade-doppler-steep test-top-sweep-dropout
+.PHONY: test-top-reset test-top-chain test-top-chain-cma test-top-fade test-top-fade-pilot test-top-fade-slow test-top-jump-bpsk-pi test-top-jump-qpsk-half-pi test-top-jump-qpsk-pi test-top-slip-in-fade test-top-dp-qpsk test-top-dp-bpsk test-top-dp-bpsk-mixed test-top-dp-swap test-top-dp-swap-lead test-top-dp-degenerate test-top-dp-degenerate-pilots-off test-top-dd-sp-bpsk test-top-dd-sp-qpsk test-top-dd-dp-bpsk test-top-dd-dp-qpsk test-top-dp-offset test-top-doppler test-top-nco-handover test-top-noisy-pilot test-top-fade-long test-top-alpha-x test-top-alpha-y test-top-pilots-off test-top-pilots-16 test-top-pilots-4096 test-top-registers test-top-stall test-top-taps test-top-fade-doppler test-top-sweep-alias test-top-capture test-top-capture-symbols test-top-fade-doppler-steep test-top-sweep-dropout
 test-top-reset: $(TOP_BIN)
 	$(TOP_BIN) reset 1 +verilator+rand+reset+2 +verilator+seed+7
 
@@ -114,6 +115,10 @@ test-top-dp-bpsk-mixed: $(TOP_BIN)
 
 test-top-dp-swap: $(TOP_BIN)
 	$(TOP_BIN) dp-swap 3 +verilator+rand+reset+2 +verilator+seed+7
+
+# FSY.MAP_LEAD written to 40, the exchange mark ends the correction in nsy_fsy
+test-top-dp-swap-lead: $(TOP_BIN)
+	$(TOP_BIN) dp-swap-lead 3 +verilator+rand+reset+2 +verilator+seed+7
 
 test-top-dp-degenerate: $(TOP_BIN)
 	$(TOP_BIN) dp-degenerate 3 +verilator+rand+reset+2 +verilator+seed+7

@@ -23,6 +23,7 @@ module nsy_cpe_cmp_wrap
     input  logic      [  POS_W-1:0] timing_pos,
     input  logic                    ref_pilot,
     input  logic                    ref_map,
+    input  logic                    ref_realign,
     input  logic                    ref_present_x,
     input  logic      [PILOT_W-1:0] ref_re_x,
     input  logic      [PILOT_W-1:0] ref_im_x,
@@ -31,6 +32,7 @@ module nsy_cpe_cmp_wrap
     input  logic      [PILOT_W-1:0] ref_im_y,
     output logic                    cpe_fsy_valid,
     output sym_beat_t               cpe_fsy_beat,
+    output logic                    cpe_fsy_exchange,
     output logic                    phase_valid,
     output logic      [PHASE_W-1:0] phase_x,
     output logic      [PHASE_W-1:0] phase_y,
@@ -75,6 +77,7 @@ module nsy_cpe_cmp_wrap
     fsy_cpe_ref = '0;
     fsy_cpe_ref.pilot = ref_pilot;
     fsy_cpe_ref.map = ref_map;
+    fsy_cpe_ref.realign = ref_realign;
     fsy_cpe_ref.prod[0].present = ref_present_x;
     fsy_cpe_ref.prod[0].re = ref_re_x;
     fsy_cpe_ref.prod[0].im = ref_im_x;
@@ -107,6 +110,7 @@ module nsy_cpe_cmp_wrap
       .fsy_cpe_ref     (fsy_cpe_ref),
       .cpe_fsy_valid   (cpe_fsy_valid),
       .cpe_fsy_beat    (cpe_fsy_beat),
+      .cpe_fsy_exchange(cpe_fsy_exchange),
       .cpe_eq_phase    (cpe_eq_phase),
       .cpe_sup_sts     (cpe_sup_sts)
   );

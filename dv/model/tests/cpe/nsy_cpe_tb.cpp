@@ -159,6 +159,7 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
     ref.map = false;
     dut->ref_pilot = ref.pilot;
     dut->ref_map = ref.map;
+    dut->ref_realign = ref.realign;
     dut->ref_present_x = ref.prod[0].present;
     dut->ref_re_x = static_cast<uint16_t>(ref.prod[0].re) & 0x7ff;
     dut->ref_im_x = static_cast<uint16_t>(ref.prod[0].im) & 0x7ff;
@@ -194,6 +195,10 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
       const std::string diff = first_diff(out.beat, from_port<SymBeat>(dut->cpe_fsy_beat));
       if (result.beats.empty() && !diff.empty())
         result.beats = where + ", output beat " + std::to_string(model.beats() - 1 - Cpe::LATENCY) + ": " + diff;
+      if (result.beats.empty() && static_cast<bool>(dut->cpe_fsy_exchange) != out.exchange)
+        result.beats = where + ", output beat " + std::to_string(model.beats() - 1 - Cpe::LATENCY) +
+                       ": cpe_fsy_exchange " + std::to_string(dut->cpe_fsy_exchange) + ", expected " +
+                       std::to_string(out.exchange);
       CpeSts sts;
       sts.vv_mag = dut->sts_vv_mag;
       sts.slip = dut->sts_slip;
@@ -240,6 +245,7 @@ FsyCpeRef random_report(bool emitting, nsy_cmp::Random& random, double pilot, do
   FsyCpeRef ref;
   ref.pilot = emitting ? random.uniform() < pilot : random.bits(1);
   ref.map = emitting ? random.uniform() < map : random.bits(1);
+  ref.realign = emitting ? random.uniform() < 0.01 : random.bits(1);
   for (PilotProduct& prod : ref.prod) {
     prod.present = random.uniform() < 0.9;
     prod.re = static_cast<int16_t>(random.range(-1024, 1023));

@@ -20,6 +20,7 @@ module nsy_fsy_cmp_wrap
     input  fade_t                  sup_fsy_fade,
     input  logic                   cpe_fsy_valid,
     input  sym_beat_t              cpe_fsy_beat,
+    input  logic                   cpe_fsy_exchange,
     output logic                   fsy_llr_valid,
     output frm_beat_t              fsy_llr_beat,
     output logic                   amb_valid,
@@ -34,6 +35,7 @@ module nsy_fsy_cmp_wrap
     output logic      [       1:0] map_delay_y,
     output logic                   ref_pilot,
     output logic                   ref_map,
+    output logic                   ref_realign,
     output logic                   ref_x_present,
     output logic     [PILOT_W-1:0] ref_x_re,
     output logic     [PILOT_W-1:0] ref_x_im,
@@ -92,6 +94,7 @@ module nsy_fsy_cmp_wrap
   assign map_delay_y = fsy_eq_map.delay_y;
   assign ref_pilot = fsy_cpe_ref.pilot;
   assign ref_map = fsy_cpe_ref.map;
+  assign ref_realign = fsy_cpe_ref.realign;
   assign ref_x_present = fsy_cpe_ref.prod[0].present;
   assign ref_x_re = fsy_cpe_ref.prod[0].re;
   assign ref_x_im = fsy_cpe_ref.prod[0].im;
@@ -118,6 +121,7 @@ module nsy_fsy_cmp_wrap
       .sup_fsy_fade  (sup_fsy_fade),
       .cpe_fsy_valid (cpe_fsy_valid),
       .cpe_fsy_beat  (cpe_fsy_beat),
+      .cpe_fsy_exchange(cpe_fsy_exchange),
       .fsy_llr_valid (fsy_llr_valid),
       .fsy_llr_beat  (fsy_llr_beat),
       .fsy_cpe_amb   (fsy_cpe_amb),

@@ -81,8 +81,9 @@ class FrameSource {
       const nsy_env::TxSymbol sym = repeat_ ? truth_.back() : tx_.next();
       repeat_ = false;
       truth_.push_back(sym);
-      std::complex<double> x = cfg_.swap ? sym.y : sym.x;
-      std::complex<double> y = cfg_.same_on_y ? sym.x : (cfg_.swap ? sym.x : sym.y);
+      const bool swap = cfg_.swap != exchanged_;
+      std::complex<double> x = swap ? sym.y : sym.x;
+      std::complex<double> y = cfg_.same_on_y ? sym.x : (swap ? sym.x : sym.y);
       delay_.push_back(y);
       y = delay_.size() > cfg_.y_delay ? delay_.front() : std::complex<double>(0.0, 0.0);
       if (delay_.size() > cfg_.y_delay) delay_.pop_front();
@@ -103,6 +104,8 @@ class FrameSource {
   }
 
   const nsy_env::TxSymbol& truth(uint64_t g) const { return truth_[g]; }
+  // the streams change places from the next beat filled, as nsy_eq applies a map
+  void exchange() { exchanged_ = !exchanged_; }
   unsigned slips() const { return slips_; }
   unsigned pilot_slips() const { return pilot_slips_; }
 
@@ -123,6 +126,7 @@ class FrameSource {
   std::deque<std::complex<double>> delay_x_;
   std::vector<nsy_env::TxSymbol> truth_;
   bool repeat_ = false;
+  bool exchanged_ = false;
   unsigned slips_ = 0;
   unsigned pilot_slips_ = 0;
 };
@@ -147,6 +151,12 @@ struct Case {
   unsigned want_pilot_slips = 0;
   // run only when NSY_CMP_CASE names it, by its own target
   bool on_request = false;
+  // beats from the map request to the beat that nsy_eq marks, 0 leaves the source as it is
+  unsigned eq_lead = 0;
+  // every framed payload symbol of the unit on both streams carries the transmitted signs
+  bool want_streams = false;
+  // realign marks expected from the model, -1 when any number will do
+  int want_realigns = -1;
 };
 
 struct Result {
@@ -169,10 +179,15 @@ struct Result {
   unsigned pilot_slips = 0;
   unsigned boundaries = 0;
   uint64_t defer_beats = 0;
+  unsigned realigns = 0;
+  uint64_t stream_checked = 0;
+  uint64_t stream_wrong = 0;
+  std::string stream_first;
 };
 
 std::string ref_text(const FsyCpeRef& ref) {
-  std::string text = "pilot " + std::to_string(ref.pilot) + " map " + std::to_string(ref.map);
+  std::string text = "pilot " + std::to_string(ref.pilot) + " map " + std::to_string(ref.map) + " realign " +
+                     std::to_string(ref.realign);
   for (unsigned u = 0; u < STREAMS; ++u)
     text += (u ? " y " : " x ") + std::to_string(ref.prod[u].present) + " " + std::to_string(ref.prod[u].re) +
             " " + std::to_string(ref.prod[u].im);
@@ -242,6 +257,9 @@ Result run_case(const Case& test) {
   bool flushed = false;
   SymBeat beat;
   bool have_beat = false;
+  bool mark = false;
+  uint64_t exchange_at = UINT64_MAX;
+  bool swap_requested = false;
   while (produced < test.beats) {
     const bool valid = random.uniform() >= test.gap;
     const bool flush = !flushed && produced == test.flush_at;
@@ -249,12 +267,15 @@ Result run_case(const Case& test) {
     ctl.flush = flush;
     ctl.hold = test.hold_one_in && random.range(0, test.hold_one_in - 1) == 0;
     if (valid && !have_beat) {
+      mark = produced == exchange_at;
+      if (mark) source.exchange();
       source.fill(random, produced, beat);
       have_beat = true;
     }
     dut->ctl_flush = ctl.flush;
     dut->ctl_hold = ctl.hold;
     dut->cpe_fsy_valid = valid;
+    dut->cpe_fsy_exchange = mark;
     to_port(beat, dut->cpe_fsy_beat);
     dut->eval();
 
@@ -266,7 +287,7 @@ Result run_case(const Case& test) {
       first_beat = produced;
     }
     if (take) {
-      steps.push_back(model.step(beat, test.source.mode, cfg, ctl, test.fade));
+      steps.push_back(model.step(beat, test.source.mode, cfg, ctl, test.fade, mark));
       have_beat = false;
       ++produced;
     }
@@ -289,6 +310,21 @@ Result run_case(const Case& test) {
         const std::string diff = first_diff(step.out, seen);
         if (result.beats.empty() && !diff.empty())
           result.beats = where + ", output beat " + std::to_string(t - 8) + ": " + diff;
+        // the unit's payload against the transmitted streams, also across the exchange
+        if (test.want_streams) {
+          for (unsigned i = 0; i < SYM_PER_BEAT; ++i) {
+            if (seen.frm.cls[i] != SymClass::payload) continue;
+            const nsy_env::TxSymbol& sym = source.truth(8 * (t - 8 + first_beat) + i);
+            ++result.stream_checked;
+            const bool x_ok = (seen.sym.x[i].re < 0) == (sym.x.real() < 0) &&
+                              (seen.sym.x[i].im < 0) == (sym.x.imag() < 0);
+            const bool y_ok = (seen.sym.y[i].re < 0) == (sym.y.real() < 0) &&
+                              (seen.sym.y[i].im < 0) == (sym.y.imag() < 0);
+            if ((!x_ok || !y_ok) && result.stream_wrong++ == 0)
+              result.stream_first = "output beat " + std::to_string(t - 8) + " lane " + std::to_string(i) +
+                                    (x_ok ? " stream Y" : " stream X");
+          }
+        }
         // the model's tags against the transmitted frame positions once locked
         const FrmSide& tags = step.out.frm;
         const uint64_t b = t - 8 + first_beat;
@@ -344,6 +380,10 @@ Result run_case(const Case& test) {
                             std::to_string(dut->map_swap) + " " + std::to_string(dut->map_delay_x) + " " +
                             std::to_string(dut->map_delay_y);
         }
+        if (test.eq_lead && step.map.valid && step.map.swap != swap_requested) {
+          swap_requested = step.map.swap;
+          exchange_at = t + test.eq_lead;
+        }
         if (step.amb.valid) {
           ++result.handovers;
           result.quadrant_seen = step.amb.quadrant[0];
@@ -356,11 +396,13 @@ Result run_case(const Case& test) {
       FsyCpeRef seen_ref;
       seen_ref.pilot = dut->ref_pilot;
       seen_ref.map = dut->ref_map;
+      seen_ref.realign = dut->ref_realign;
       seen_ref.prod[0] = {static_cast<bool>(dut->ref_x_present), pilot_field(dut->ref_x_re), pilot_field(dut->ref_x_im)};
       seen_ref.prod[1] = {static_cast<bool>(dut->ref_y_present), pilot_field(dut->ref_y_re), pilot_field(dut->ref_y_im)};
       if (result.ref.empty() && want_ref != seen_ref)
         result.ref = where + ": fsy_cpe_ref expected " + ref_text(want_ref) + " seen " + ref_text(seen_ref);
       if (want_ref.map) ++result.boundaries;
+      if (want_ref.realign) ++result.realigns;
 
       // model reports against the transmitted pilot, whose sign the product removes
       if (want_ref.pilot && t >= Fsy::OUTPUT_LATENCY) {
@@ -458,6 +500,23 @@ int main(int argc, char** argv) {
     c.source.shift_in_fade = 1;
     c.cfg.pilots_on = true;
     c.cfg.pilot_spacing = 16;
+    c.want_realigns = 1;
+    cases.push_back(c);
+  }
+  {
+    // the same fade without a shift, the reports of the check all go through
+    Case c{"pilot_fade_no_shift", 518, 3200, 0.2, {}, {}};
+    c.source.mode = Mode::sp_bpsk;
+    c.source.sigma = 50.0;
+    c.source.skip = 400;
+    c.source.pilots_on = true;
+    c.source.pilot_spacing = 16;
+    c.source.fade_from = 1000;
+    c.source.fade_to = 1006;
+    c.cfg.pilots_on = true;
+    c.cfg.pilot_spacing = 16;
+    c.want_reports = true;
+    c.want_realigns = 0;
     cases.push_back(c);
   }
   {
@@ -472,6 +531,7 @@ int main(int argc, char** argv) {
     c.source.shift_in_fade = -1;
     c.cfg.pilots_on = true;
     c.cfg.pilot_spacing = 32;
+    c.want_realigns = 1;
     cases.push_back(c);
   }
   {
@@ -532,7 +592,24 @@ int main(int argc, char** argv) {
     c.source.skip = 300;
     c.source.swap = true;
     c.want_boundary = true;
+    c.eq_lead = 48;
     cases.push_back(c);
+  }
+  {
+    // the exchange ends the correction whatever the register lead
+    for (unsigned lead : {16u, 60u}) {
+      Case c{"dp_swap_lead" + std::to_string(lead), 517 + lead, 2000, 0.2, {}, {}};
+      c.source.mode = Mode::dp_qpsk;
+      // low noise, so that a wrong sign can only come from the stream order
+      c.source.sigma = 20.0;
+      c.source.skip = 300;
+      c.source.swap = true;
+      c.cfg.map_lead = static_cast<uint8_t>(lead);
+      c.want_boundary = true;
+      c.eq_lead = 48;
+      c.want_streams = true;
+      cases.push_back(c);
+    }
   }
   {
     // reports on both streams with their own PRBS
@@ -646,6 +723,15 @@ int main(int argc, char** argv) {
     }
     if (test.want_boundary)
       tally.check(result.boundaries > 0, label + " model raised no map boundary");
+    if (test.want_realigns >= 0)
+      tally.check(static_cast<int>(result.realigns) == test.want_realigns,
+                  label + " model realign marks " + std::to_string(result.realigns) + ", expected " +
+                      std::to_string(test.want_realigns));
+    if (test.want_streams)
+      tally.check(result.stream_checked > 0 && result.stream_wrong == 0,
+                  label + " unit payload on both streams: " + std::to_string(result.stream_wrong) + " of " +
+                      std::to_string(result.stream_checked) + " symbols with a wrong sign, first at " +
+                      result.stream_first);
     if (test.want_zone) tally.check(result.defer_beats > 0, label + " model preamble zone never raised");
     if (test.want_final != FsyState::search)
       tally.check(result.truth.empty() && result.truth_checked > 0,
