@@ -2122,9 +2122,12 @@ are numbered P1 onwards.
        b_r + 10, so beats b_r + 1 to b_r + 9 leave with correct tags, the
        wrong rotation and no erasure.
      - high
-     - ``nsy_fsy`` erases its output beats b_r + 1 to b_r + 9 itself. It
-       also erases every beat for which the check gate disagrees, that is
-       every beat whose report it withholds and the beats between them.
+     - ``nsy_fsy`` erases its output beats b_r + 1 to b_r + 9 itself. The
+       stronger rule, erasing every beat for which the check gate disagrees,
+       was built and removed again: in ``test-top-fade-pilot`` noise after
+       the 10 dB fade, which shifts nothing, let a neighbour lead and the
+       erasures ran past the resume point. The span before the step keeps
+       the rotation of the first report and is listed in the known issues.
      - ``test-fsy`` shift gate cases (SP-BPSK and SP-QPSK) compare the erase
        bits of every output beat and the ``realign`` beat with the
        testbench's own sums, and the fade gate cases require no erasure
@@ -2136,12 +2139,14 @@ are numbered P1 onwards.
        hit. At F = 262,144 that is up to about 261,000 symbols of erasures,
        far beyond one pilot interval.
      - medium
-     - Not fixed. Keeping the bits trusted through a step of one symbol
-       needs one more or one less PRBS shift in the flywheel when the step
-       passes a pilot position, which is not built. The chapter states the
-       span of up to one frame, and the known issues list it.
-     - None at long frames. In ``test-fsy`` at F = 1,024 the reports resume
-       after the wrap.
+     - The step of the check keeps the pilot bits trusted. When Δ = +1
+       passes a pilot position the registers shift once more, and when
+       Δ = -1 repeats the pilot of lane 7 they do not shift for it. The
+       first report after the realign resolves the streams again.
+     - ``test-fsy`` pilot realign and shift gate cases require reports
+       between the realign and the next wrap, each with the transmitted
+       sign, and ``cmp-fsy`` ``pilot_realign`` cases compare every report
+       with the model.
    * - P3
      - A slip inside the check drops it without a realign, and later reports
        from the shifted tags reach the resolved ``nsy_cpe``.

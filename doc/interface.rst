@@ -597,9 +597,8 @@ alignment check of ``nsy_fsy`` finds the shift over 8 pilots and steps the
 frame position. Until then a pilot report could sit on a data symbol, so
 ``nsy_fsy`` sends the first report after a fade (one pilot cannot tell the
 offsets apart) and later reports of the check only while the check's sums
-favour no shift. Beats for which the sums favour a shift are erased. When
-the check steps the position, ``nsy_cpe`` returns to unresolved and
+favour no shift. When the check steps the position, ``nsy_cpe`` returns to unresolved and
 ``nsy_fsy`` erases the beats that had already passed it, so the rotation
 taken from the first report does not outlast the check. The streams are then
-erased until the next preamble hit, up to one frame. A fade that does not
+erased until the first pilot report after the step. A fade that does not
 shift the timing resolves at the first pilot.

@@ -488,13 +488,16 @@ Limits and weaknesses
    * - Pilot reports after a fade that shifts the symbol timing
      - One pilot cannot tell the offsets of the alignment check apart, so the
        first report after a fade is sent and resolves ``nsy_cpe`` also when
-       the fade shifted the timing. The rotation it sets can be wrong until
-       the check disagrees, which from the second pilot on erases the beats
-       in ``nsy_fsy``. After the step of the check (``realign``) the streams
-       are erased until the preamble hit of the next frame, up to one frame,
-       because the step withdraws the trust of the pilot bits. A slip that
-       drops the check leaves the rotation of the first report and the
-       shifted tags unerased until that hit (design review P2 and P3).
+       the fade shifted the timing. The rotation it sets can be wrong, and
+       the beats from it to the step of the check (8 pilots and 4 beats)
+       leave with that rotation and unerased. Their tags are one symbol off
+       over the same span, so their codewords are wrong in any case. Erasing
+       the beats for which the check favours a shift was tried and removed,
+       because noise after a 10 dB fade without a shift erased beats past
+       the resume point of ``test-top-fade-pilot``. A slip that drops the
+       check leaves the rotation of the first report and the shifted tags
+       unerased until the preamble hit of the next frame (design review
+       P3).
    * - Degenerate convergence in tracking
      - The detector of ``nsy_eq`` runs in the CMA setting only, that is until
        carrier lock, covers lags of one symbol, assumes independent data on

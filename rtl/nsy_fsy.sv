@@ -285,7 +285,6 @@ module nsy_fsy
       .dly_out_beat        (delay_q[DELAY-1]),
       .dly_out_exchange    (exchange_q[DELAY-1]),
       .fly_out_frm         (fly_out_frm),
-      .fly_out_gate_erase  (fly_rep_hold),
       .fly_out_realign     (fly_rep_realign),
       .fly_out_rot_on      (fly_out_rot_on),
       .fly_out_rot_quadrant(fly_out_rot_quadrant),

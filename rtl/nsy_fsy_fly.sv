@@ -231,6 +231,15 @@ module nsy_fsy_fly
   endfunction
 
   assign advance = ADV_W'(8) + ADV_W'(delta) + (dly_fly_slip_next ? ADV_W'(8) : ADV_W'(0));
+
+  logic pil_step;
+  logic pil_step_over;
+  logic pil_step_back;
+
+  assign pil_step = pil_apply && (pil_dec_delta_q != 2'sd0);
+  assign pil_step_over = pil_step && (pil_dec_delta_q == 2'sd1) && pilots_on &&
+      (dist_q == DIST_W'(8)) && (pos_q + POS_W'(8) >= POS_W'(64));
+  assign pil_step_back = pil_step && (pil_dec_delta_q == -2'sd1) && lane_pilot[7];
   assign rem_trial = $signed({2'b00, rem_q}) - REM_W'(advance);
   assign wrap = (rem_trial <= 0);
   assign close_now = framed && !closed_q && (rem_q > FLEN_W'(7)) &&
@@ -280,6 +289,15 @@ module nsy_fsy_fly
     end else if (framed) begin
       prbs_next   = pilot_in_beat ? prbs_shift(prbs_q) : prbs_q;
       prbs_y_next = pilot_in_beat ? prbs_shift(prbs_y_q) : prbs_y_q;
+      // a pilot-check step keeps the bits: one shift more for a pilot stepped over,
+      // none for lane 7 when the next beat tags that pilot again
+      if (pil_step_over) begin
+        prbs_next   = prbs_shift(prbs_q);
+        prbs_y_next = prbs_shift(prbs_y_q);
+      end else if (pil_step_back) begin
+        prbs_next   = prbs_q;
+        prbs_y_next = prbs_y_q;
+      end
       closed_next = closed_q || close_now;
       if (wrap) begin
         pos_next = POS_W'(-rem_trial);
@@ -512,7 +530,7 @@ module nsy_fsy_fly
     end else if (step_en) begin
       if (detect || (framed && wrap)) begin
         prbs_doubt_q <= 1'b0;
-      end else if (framed && (dly_fly_slip_next || delta != 6'sd0)) begin
+      end else if (framed && (dly_fly_slip_next || (delta != 6'sd0 && !pil_step))) begin
         prbs_doubt_q <= 1'b1;
       end
     end
@@ -530,7 +548,7 @@ module nsy_fsy_fly
       fly_rep_realign <= 1'b0;
     end else if (beat_en) begin
       fly_rep_doubt   <= step_en && !detect && prbs_doubt_q;
-      fly_rep_realign <= step_en && pil_apply && (pil_dec_delta_q != 2'sd0);
+      fly_rep_realign <= step_en && pil_step;
       fly_rep_bit[0]  <= detect ? PRBS_SEED_X[PRBS_W-1] : prbs_q[PRBS_W-1];
       fly_rep_bit[1]  <= detect ? PRBS_SEED_Y[PRBS_W-1] : prbs_y_q[PRBS_W-1];
     end

@@ -9,7 +9,6 @@ module nsy_fsy_out
     input  sym_beat_t                           dly_out_beat,
     input  logic                                dly_out_exchange,
     input  frm_side_t                           fly_out_frm,
-    input  logic                                fly_out_gate_erase,
     input  logic                                fly_out_realign,
     input  logic                                fly_out_rot_on,
     input  logic        [     STREAMS-1:0][1:0] fly_out_rot_quadrant,
@@ -164,7 +163,7 @@ module nsy_fsy_out
       end
     end
     corrected.side.erase = erase_x | erase_y;
-    if (fly_out_gate_erase || (realign_left_q != '0)) begin
+    if (realign_left_q != '0) begin
       corrected.side.erase = '1;
     end
 

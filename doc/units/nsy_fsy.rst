@@ -514,9 +514,9 @@ is active the source symbol of stream ``u`` is multiplied by ``j^-q_u``:
 
 Negation saturates, so -(-512) gives 511. Output ``side.erase[i]`` is the OR
 of the erase bits of the two source symbols of lane ``i``. All 8 bits are set
-when the check gate disagrees for beat ``b`` or when ``b`` is one of the 9
-beats after a beat whose report has ``realign`` set (`Pilot reports`_). All
-erase bits are 0 while the quadrant correction is active. All other sideband
+when ``b`` is one of the 9 beats after a beat whose report has ``realign``
+set (`Pilot reports`_). All erase bits are 0 while the quadrant correction is
+active. All other sideband
 fields are those of beat ``b``, with ``fade`` as defined above.
 
 Map boundary to nsy_cpe
@@ -558,14 +558,23 @@ are therefore never reported, and neither is the pilot at position 64 when
 its beat starts below ``56 + W``.
 
 Trusted bits. ``r`` and ``r_y`` shift once per tagged pilot lane. A slip
-advance or a position step ``Δ`` can pass a pilot position without tagging
-it, or tag one twice, so after any step with a slip advance or a nonzero
-``Δ`` the bits are not trusted until the registers reload at a frame wrap or
-detection. A wrap in the advance of that same step reloads them, so the bits
-stay trusted. The first beat tagged after that step is the first without
-trust. For a slip advance this is the slipped beat itself, because the 8
-dropped symbols ahead of it can hold a pilot for which the registers did not
-shift.
+advance or a position step ``Δ`` of a preamble hit can pass a pilot position
+without tagging it, or tag one twice, so after any step with a slip advance
+or a nonzero ``Δ`` of a hit the bits are not trusted until the registers
+reload at a frame wrap or detection. A wrap in the advance of that same step
+reloads them, so the bits stay trusted. The first beat tagged after that step
+is the first without trust. For a slip advance this is the slipped beat
+itself, because the 8 dropped symbols ahead of it can hold a pilot for which
+the registers did not shift.
+
+The step of the pilot alignment check keeps the bits trusted, because it
+moves by one symbol and the unit knows the position it passes. When
+``Δ = +1`` and position ``P + 8`` of the step (the first lane of the next
+beat before the step) is a pilot position, ``r`` and ``r_y`` shift once more
+in that step, for the pilot that is never tagged. When ``Δ = -1`` and lane 7
+of the tagged beat is ``CLS_PILOT``, they do not shift for that lane,
+because the next beat tags the same position again. A wrap in the same
+advance reloads them as above.
 For stream X, and for stream Y in DP modes, ``present`` is
 set and, with ``(a, c)`` the input symbol of lane ``i`` as received from
 ``nsy_cpe`` (before this unit's own correction) and ``σ = +1`` for pilot bit
@@ -593,8 +602,10 @@ over the check's pilots in beats up to and including ``b``, the metric at
 ``o = -1`` or at ``o = +1`` is larger than the metric at ``o = 0``. The
 metric is the one of the check (``|ur(o)|`` for BPSK, ``|ur(o)| + |ui(o)|``
 for QPSK). After the 8th pilot ``S`` keeps the final sums. The report of a
-beat for which the gate disagrees is withheld, and the beat leaves with all
-its erase bits set, whether or not it holds a pilot.
+beat for which the gate disagrees is withheld. The beats themselves are not
+erased, because with noise a neighbour can lead for a pilot or two after a
+fade that did not shift the timing, and the erasures would delay the resume
+beyond one pilot interval.
 
 One pilot does not tell the offsets apart, because every offset gives the
 same metric. The first report after a fade is therefore always sent, so a
@@ -612,10 +623,10 @@ pilot. ``nsy_cpe`` takes that report with its output beat ``b_r + 10``, where
 ``nsy_cpe`` chapter). The beats ``b_r + 1`` to ``b_r + 9`` have already left
 ``nsy_cpe`` with the rotation of the first report, so this unit erases them
 itself. A rotation taken from a report on a data symbol therefore leaves no
-beat with corrected tags unerased. The ``Δ`` leaves the pilot bits untrusted
-until the frame wraps, so the streams are resolved again by the hand-over at
-the next preamble hit, which a fade always causes. The span of erasures after
-a realign is therefore up to one frame.
+beat with corrected tags unerased. The pilot bits stay trusted through the
+step (Trusted bits), and ``nsy_cpe`` drops the reports of the 9 beats after
+``b_r``, so the first report of a beat from ``b_r + 10`` on resolves the
+streams again.
 
 A check that a slip drops leaves no realign. The slip also withdraws the
 trust of the pilot bits, so no report follows until the frame wraps, and the
@@ -795,11 +806,15 @@ check after 400,000 clock cycles.
        frame on, because the correction ends on the exchange mark.
    * - Pilot reports after a fade, SP-BPSK and SP-QPSK, pilots at spacing 16,
        with and without a symbol lost in the fade
-     - Without a shift the first pilot after the fade is reported and no
-       report of the check is withheld. With a shift the reports of the check
-       are exactly those the testbench's own sums allow, and the report of
-       the step that applies the position step has ``realign`` set and no
-       pilot.
+     - Without a shift the first pilot after the fade is reported, no
+       report of the check is withheld and no beat is erased. With a shift
+       the reports of the check are exactly those the testbench's own sums
+       allow, the report of the step that applies the position step has
+       ``realign`` set and no pilot, exactly the 9 beats after it are erased,
+       and reports with the transmitted sign resume before the frame wraps.
+   * - The same shift at pilot spacing 40 with frames on a beat boundary
+     - The step passes a pilot position, and the reports after it carry the
+       transmitted sign before the frame wraps.
    * - Preamble zone
      - ``fsy_tr_defer`` is high exactly while the position 57 beats ahead
        lies in the zone, against the testbench's own frame count.

@@ -128,6 +128,7 @@ module tb_fsy;
   int err_defer;
   int err_trust;
   int reports_resumed;
+  int reports_early;
 
   // own copy of the pilot alignment check after a fade, for the report gate
   bit gate_on;
@@ -322,8 +323,8 @@ module tb_fsy;
       end
       if (b == gate_end) gate_active = 1'b0;
     end
-    // the gate's doubt and the 9 beats after a realign leave erased
-    want_erase = withheld || (realign_left > 0);
+    // the 9 beats after a realign leave erased
+    want_erase = realign_left > 0;
     if (want_erase) gate_erased++;
     if (out_beat.sym.side.erase != (want_erase ? 8'hff : 8'h00)) begin
       if (err_gate < 5) begin
@@ -358,7 +359,8 @@ module tb_fsy;
       g = 8 * b + i;
       if (lost_at >= 0 && b >= lost_at) begin
         g = g + 1;
-        if (b < lost_at + 40) continue;
+        // tags are checked again from the step of the pilot check on
+        if (b < lost_at + 40 || (gate_on && (gate_end < 0 || b <= gate_end))) continue;
       end
       cls = int'(out_beat.frm.cls[i]);
       if (cls == int'(CLS_IDLE)) continue;
@@ -518,13 +520,17 @@ module tb_fsy;
       last_event = index;
     end
     prev_state = sts.state;
-    // after the realigning step no report until the frame wraps, then again
+    // after the realigning step the reports carry the transmitted sign, also before the wrap
     if (lost_at >= 0 && t >= 8) begin
       longint wrap_beat;
       wrap_beat = (first_start + ((8 * longint'(lost_at + 40) - first_start) / frame_len + 1) *
                    frame_len) / 8;
-      if (ref_out.pilot && t - 8 >= lost_at + 40 && t - 8 < wrap_beat) err_trust++;
-      if (ref_out.pilot && t - 8 > wrap_beat) reports_resumed++;
+      if (ref_out.pilot && t - 8 >= lost_at + 40 && (!gate_on || (gate_end >= 0 && t - 8 > gate_end)))
+      begin
+        reports_resumed++;
+        if (t - 8 < wrap_beat) reports_early++;
+        if (ref_out.prod[0].re <= 0) err_trust++;
+      end
     end
     if (check_ref) begin
       if (t >= 8) check_report(t - 8);
@@ -659,6 +665,7 @@ module tb_fsy;
     err_defer = 0;
     err_trust = 0;
     reports_resumed = 0;
+    reports_early = 0;
     gate_on = 1'b0;
     gate_active = 1'b0;
     gate_end = -1;
@@ -705,6 +712,12 @@ module tb_fsy;
   endtask
 
   mode_e gate_modes[2] = '{MODE_SP_BPSK, MODE_SP_QPSK};
+
+  // steps of the pilot check over a pilot position, seen inside the flywheel
+  int step_overs;
+  always @(posedge clk) begin
+    if (u_dut.u_fly.step_en && u_dut.u_fly.pil_step_over) step_overs++;
+  end
 
   initial begin
     mode = MODE_SP_BPSK;
@@ -818,11 +831,31 @@ module tb_fsy;
       expect_check($sformatf("shift gate %s reports follow the sums, one realign",
                              gate_modes[index].name()),
                    err_gate == 0 && gate_pilots >= 8 && gate_withheld > 0 && realigns_seen == 1 &&
-                   gate_erased >= 9);
+                   gate_erased == 9);
+      expect_check($sformatf("shift gate %s reports resume before the wrap with the transmitted sign",
+                             gate_modes[index].name()),
+                   err_trust == 0 && reports_early > 0);
       $display("shift gate %s: %0d pilots in the check, %0d sent, %0d withheld, %0d realign, %0d erased",
                gate_modes[index].name(), gate_pilots, gate_sent, gate_withheld, realigns_seen,
                gate_erased);
     end
+
+    // frames on a beat boundary, so that the step passes a pilot position and the
+    // registers must shift once more, at a spacing that is not a divisor of the 32 symbols
+    // from the last pilot of the check to its step
+    step_overs = 0;
+    start_scenario(1024, 296, MODE_SP_BPSK, 0, 1'b1, 40);
+    fade_from = 128 * 4 + 80;
+    fade_len = 6;
+    lost_at = fade_from + 2;
+    gate_on = 1'b1;
+    run_beats(128 * 6);
+    finish_scenario("shift over a pilot", 4, 1'b0, 0);
+    expect_check("shift over a pilot, reports resume with the transmitted sign",
+                 err_gate == 0 && realigns_seen == 1 && step_overs == 1 && err_trust == 0 &&
+                 reports_early > 0);
+    $display("shift over a pilot: %0d steps over a pilot position, %0d reports before the wrap",
+             step_overs, reports_early);
 
     // a symbol lost in a fade, realigned by the pilots
     start_scenario(1024, 299, MODE_SP_BPSK, 0, 1'b1, 16);
@@ -831,7 +864,8 @@ module tb_fsy;
     lost_at   = fade_from + 2;
     run_beats(128 * 6);
     finish_scenario("pilot realign bpsk", 4, 1'b0, 0);
-    expect_check("pilot realign bpsk no report until the wrap", err_trust == 0 && reports_resumed > 0);
+    expect_check("pilot realign bpsk reports with the transmitted sign",
+                 err_trust == 0 && reports_resumed > 0);
 
     start_scenario(1024, 299, MODE_SP_QPSK, 0, 1'b1, 16);
     fade_from = 128 * 4 + 20;
@@ -839,7 +873,8 @@ module tb_fsy;
     lost_at   = fade_from + 2;
     run_beats(128 * 6);
     finish_scenario("pilot realign qpsk", 4, 1'b0, 0);
-    expect_check("pilot realign qpsk no report until the wrap", err_trust == 0 && reports_resumed > 0);
+    expect_check("pilot realign qpsk reports with the transmitted sign",
+                 err_trust == 0 && reports_resumed > 0);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -145,6 +145,13 @@ void Fsy::handover(uint64_t s, const Candidate& cand, bool quadrant_pulse, Mode 
   }
 }
 
+void Fsy::unshift_prbs() {
+  for (uint16_t* reg : {&prbs_, &prbs_y_}) {
+    const uint16_t oldest = static_cast<uint16_t>((*reg ^ (*reg >> 14)) & 1);
+    *reg = static_cast<uint16_t>((*reg >> 1) | (oldest << 14));
+  }
+}
+
 void Fsy::shift_prbs() {
   for (uint16_t* reg : {&prbs_, &prbs_y_}) {
     const uint16_t feedback = static_cast<uint16_t>(((*reg >> 14) ^ (*reg >> 13)) & 1);
@@ -491,7 +498,10 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
     // a slip advance or a position step can skip or repeat a pilot, and a wrap in the
     // same advance reloads the registers, so trust is withdrawn ahead of the advance
     const bool slip_advance = raw_[s].side.slip;
-    if (slip_advance || delta != 0) trusted_ = false;
+    if (slip_advance || (delta != 0 && !realign)) trusted_ = false;
+    // the check moves one symbol past a known position, so the registers follow it
+    if (realign && delta == 1 && p + 8 < frame_len && position_class(p + 8, cfg) == SymClass::pilot) shift_prbs();
+    if (realign && delta == -1 && tags.cls[7] == SymClass::pilot) unshift_prbs();
     advance(static_cast<uint32_t>(8 + delta + (slip_advance ? 8 : 0)), cfg);
     result.report = report(b, tags, pilot_lane, pilot_bit_x, pilot_bit_y, trusted_before, mode, cfg);
     if (withheld || realign) result.report = FsyCpeRef();
@@ -517,8 +527,8 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
   result.sts.frame_start = raise;
   result.sts.degenerate = degenerate_;
   result.has_output = true;
-  // the gate's doubt and the beats that left nsy_cpe before it saw a realign are erased
-  const bool erase_all = withheld || realign_left_ > 0;
+  // the beats that left nsy_cpe before it saw a realign are erased here
+  const bool erase_all = realign_left_ > 0;
   realign_left_ = realign ? 9 : (realign_left_ > 0 ? realign_left_ - 1 : 0);
   result.out = output(b, tags, erase_all);
   fly_hist_.push_back(fly_);

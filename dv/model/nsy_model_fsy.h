@@ -122,6 +122,7 @@ class Fsy {
   FrmBeat output(uint64_t b, const FrmSide& tags, bool erase_all) const;
   const Correction* map_correction(uint64_t b) const;
   void shift_prbs();
+  void unshift_prbs();
   FsyCpeRef report(uint64_t b, const FrmSide& tags, int pilot_lane, bool sign_x, bool sign_y, bool trusted,
                    Mode mode, const FsyCfg& cfg) const;
 

@@ -501,6 +501,7 @@ int main(int argc, char** argv) {
     c.cfg.pilots_on = true;
     c.cfg.pilot_spacing = 16;
     c.want_realigns = 1;
+    c.want_reports = true;
     cases.push_back(c);
   }
   {
@@ -532,6 +533,7 @@ int main(int argc, char** argv) {
     c.cfg.pilots_on = true;
     c.cfg.pilot_spacing = 32;
     c.want_realigns = 1;
+    c.want_reports = true;
     cases.push_back(c);
   }
   {
