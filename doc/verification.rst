@@ -1854,3 +1854,42 @@ known issues list with their reasons. ``c_alpha_near_zero`` and
 ``test-ddc``, ``c_doppler_through_zero`` in ``test-cfe``,
 ``c_fifo_full_drop`` in ``test-llr``, every register access outcome in
 ``test-csr``, and every sequencer state and transition in ``test-sup``.
+
+Pilot report gate, exchange mark and window gains
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The targets below were run on the revision that gates the pilot reports by
+the alignment check, ends the ``nsy_fsy`` map correction on the exchange mark
+and adds the window offset to the ``nsy_cfe`` gains. ``make test`` as a whole,
+``make mutants`` as a whole and ``make cover`` were not run on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Result
+   * - ``make test-cfe``, ``test-cfe-latency``, ``test-cfe-rate-latency``,
+       ``cmp-cfe``
+     - 124, 24, 202 and 52 checks pass. With the reset gains the frequency is
+       within 10^-4 of the offset from the settle beat of the chapter at
+       every window length of the gear table (largest error 1.3·10^-6 at
+       W = 128), and a change to a longer window on a ramp stays within its
+       bound (6.9·10^-5 after the change, 4.4·10^-5 before). The loop
+       latency is 23 beats at W = 8, 32 and 64.
+   * - ``make test-fsy``, ``cmp-fsy``, ``cmp-fsy-slip-trust``,
+       ``formal-fsy``
+     - 130, 200 and 11 checks pass, and the flywheel proof passes. In the
+       shift cases one report of the check is sent, 8 are withheld, one
+       ``realign`` is shown and exactly 9 beats are erased. Without a shift
+       every report of the check is sent and no beat is erased.
+   * - ``make test-cpe``, ``cmp-cpe``, ``test-cpe-fsy``
+     - Pass.
+   * - ``make test-top-dp-swap-lead``
+     - 22 checks pass with ``FSY.MAP_LEAD`` at 40, BER 3.5·10^-4 over six
+       frames in tracking against a bound of 10^-3.
+   * - ``make test-top-fade-pilot``, ``test-top-fade``, ``test-top-dp-swap``,
+       ``test-top-chain``
+     - 29, 29, 21 and 26 checks pass. In ``test-top-fade-pilot`` the BER
+       from the decisions due after each fade is 8.5·10^-4 and 7.4·10^-4,
+       with 38 and 33 zero LLRs.
