@@ -2124,10 +2124,12 @@ are numbered P1 onwards.
      - high
      - ``nsy_fsy`` erases its output beats b_r + 1 to b_r + 9 itself. The
        stronger rule, erasing every beat for which the check gate disagrees,
-       was built and removed again: in ``test-top-fade-pilot`` noise after
-       the 10 dB fade, which shifts nothing, let a neighbour lead and the
-       erasures ran past the resume point. The span before the step keeps
-       the rotation of the first report and is listed in the known issues.
+       was built and removed again, because with it
+       ``test-top-fade-pilot`` failed: after the 10 dB fade, which shifts
+       nothing, 164 LLRs were zero from the decisions due (38 without the
+       rule) and one run of zero LLRs lay past the resume point. The span
+       before the step keeps the rotation of the first report and is listed
+       in the known issues.
      - ``test-fsy`` shift gate cases (SP-BPSK and SP-QPSK) compare the erase
        bits of every output beat and the ``realign`` beat with the
        testbench's own sums, and the fade gate cases require no erasure

@@ -492,9 +492,9 @@ Limits and weaknesses
        the beats from it to the step of the check (8 pilots and 4 beats)
        leave with that rotation and unerased. Their tags are one symbol off
        over the same span, so their codewords are wrong in any case. Erasing
-       the beats for which the check favours a shift was tried and removed,
-       because noise after a 10 dB fade without a shift erased beats past
-       the resume point of ``test-top-fade-pilot``. A slip that drops the
+       also the beats for which the check favours a shift made
+       ``test-top-fade-pilot`` fail (design review P1) and is not built. A
+       slip that drops the
        check leaves the rotation of the first report and the shifted tags
        unerased until the preamble hit of the next frame (design review
        P3). The trust rule for a step of -1 that repeats a pilot in lane 7
