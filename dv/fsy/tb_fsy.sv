@@ -844,8 +844,10 @@ module tb_fsy;
     // registers must shift once more, at a spacing that is not a divisor of the 32 symbols
     // from the last pilot of the check to its step
     step_overs = 0;
+    // The fade is placed so that the pilots after the step include indices 14 and 15,
+    // where the bits from PRBS_SEED_X change, as a missing shift shows only there.
     start_scenario(1024, 296, MODE_SP_BPSK, 0, 1'b1, 40);
-    fade_from = 128 * 4 + 80;
+    fade_from = 128 * 4 + 57;
     fade_len = 6;
     lost_at = fade_from + 2;
     gate_on = 1'b1;
