@@ -2186,9 +2186,8 @@ are numbered P1 onwards.
        dropped by a slip, of a delay-only map with another lead, or of a
        realign and a hand-over on the same ``nsy_cpe`` beat.
      - low
-     - The erase check of P1 and a step of +1 over a pilot position
-       (P2) were added. The other cases, and a step of -1 that repeats a
-       pilot in lane 7, are not built.
+     - The erase check of P1 and the steps of +1 and -1 over a pilot
+       position (P2) were added. The other cases are not built.
        ``cmp-cpe`` sets ``realign`` at random on about one report in a
        hundred beside random hand-overs, so the two can meet but are not
        made to.

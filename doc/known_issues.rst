@@ -497,10 +497,7 @@ Limits and weaknesses
        slip that drops the
        check leaves the rotation of the first report and the shifted tags
        unerased until the preamble hit of the next frame (design review
-       P3). The trust rule for a step of -1 that repeats a pilot in lane 7
-       has no directed case. ``test-fsy`` covers the step of +1 over a pilot
-       position, and ``cmp-fsy`` compares the other direction with the model
-       only where its random cases reach it.
+       P3).
    * - Degenerate convergence in tracking
      - The detector of ``nsy_eq`` runs in the CMA setting only, that is until
        carrier lock, covers lags of one symbol, assumes independent data on

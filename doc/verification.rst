@@ -1879,13 +1879,14 @@ and adds the window offset to the ``nsy_cfe`` gains. ``make test`` as a whole,
        latency is 23 beats at W = 8, 32 and 64.
    * - ``make test-fsy``, ``cmp-fsy``, ``cmp-fsy-slip-trust``,
        ``formal-fsy``
-     - 130, 200 and 11 checks pass, and the flywheel proof passes. In the
+     - 131, 200 and 11 checks pass, and the flywheel proof passes. In the
        shift cases one report of the check is sent, 8 are withheld, one
        ``realign`` is shown and exactly 9 beats are erased. Without a shift
        every report of the check is sent and no beat is erased. A copy of
        ``nsy_fsy_fly`` without the extra shift for a step over a pilot
-       position fails the step-over case of ``test-fsy`` (129 pass, 1
-       fails).
+       position fails the step-over case of ``test-fsy``, and a copy that
+       shifts for the pilot of lane 7 on a step back fails the step-back
+       case.
    * - ``make test-cpe``, ``cmp-cpe``, ``test-cpe-fsy``
      - Pass.
    * - ``make test-top-dp-swap-lead``

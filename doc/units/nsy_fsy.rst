@@ -811,9 +811,13 @@ check after 400,000 clock cycles.
        allow, the report of the step that applies the position step has
        ``realign`` set and no pilot, exactly the 9 beats after it are erased,
        and reports with the transmitted sign resume before the frame wraps.
-   * - The same shift at pilot spacing 40 with frames on a beat boundary
-     - The step passes a pilot position, and the reports after it carry the
-       transmitted sign before the frame wraps.
+   * - The same shift at pilot spacing 40 with frames on a beat boundary,
+       and a repeated symbol at spacing 16 with every pilot in lane 7
+     - The step passes a pilot position (``Δ = +1``) or tags the pilot of
+       lane 7 again (``Δ = -1``), and the reports after it carry the
+       transmitted sign before the frame wraps. The pilots after the step
+       include those where the bits from ``PRBS_SEED_X`` change, so a shift
+       too many or too few shows.
    * - Preamble zone
      - ``fsy_tr_defer`` is high exactly while the position 57 beats ahead
        lies in the zone, against the testbench's own frame count.

@@ -76,6 +76,7 @@ module tb_fsy;
   int chan_quadrant;
   int nosig_from;
   int lost_at;
+  int dup_at;
   int fade_from;
   int fade_len;
   int sparse;
@@ -211,6 +212,7 @@ module tb_fsy;
       out_y = stream ^ (chan_cross ^ ((n >= map_from) ? map_swap : 0));
       g = 8 * n + i;
       if (lost_at >= 0 && n >= lost_at) g = g + 1;
+      if (dup_at >= 0 && n >= dup_at) g = g - 1;
       tx_signs(g, stream, sign_re, sign_im);
       if (nosig_from >= 0 && n >= nosig_from) begin
         re = noise(g, 3);
@@ -357,6 +359,10 @@ module tb_fsy;
       int sign_re;
       int sign_im;
       g = 8 * b + i;
+      if (dup_at >= 0 && b >= dup_at) begin
+        g = g - 1;
+        if (gate_end < 0 || b <= gate_end) continue;
+      end
       if (lost_at >= 0 && b >= lost_at) begin
         g = g + 1;
         // tags are checked again from the step of the pilot check on
@@ -521,11 +527,13 @@ module tb_fsy;
     end
     prev_state = sts.state;
     // after the realigning step the reports carry the transmitted sign, also before the wrap
-    if (lost_at >= 0 && t >= 8) begin
+    if ((lost_at >= 0 || dup_at >= 0) && t >= 8) begin
       longint wrap_beat;
-      wrap_beat = (first_start + ((8 * longint'(lost_at + 40) - first_start) / frame_len + 1) *
+      longint shift_at;
+      shift_at  = (lost_at >= 0) ? lost_at : dup_at;
+      wrap_beat = (first_start + ((8 * longint'(shift_at + 40) - first_start) / frame_len + 1) *
                    frame_len) / 8;
-      if (ref_out.pilot && t - 8 >= lost_at + 40 && (!gate_on || (gate_end >= 0 && t - 8 > gate_end)))
+      if (ref_out.pilot && t - 8 >= shift_at + 40 && (!gate_on || (gate_end >= 0 && t - 8 > gate_end)))
       begin
         reports_resumed++;
         if (t - 8 < wrap_beat) reports_early++;
@@ -613,6 +621,7 @@ module tb_fsy;
     chan_quadrant = quadrant;
     nosig_from = -1;
     lost_at = -1;
+    dup_at = -1;
     fade_from = 0;
     fade_len = 0;
     sparse = 0;
@@ -715,8 +724,10 @@ module tb_fsy;
 
   // steps of the pilot check over a pilot position, seen inside the flywheel
   int step_overs;
+  int step_backs;
   always @(posedge clk) begin
     if (u_dut.u_fly.step_en && u_dut.u_fly.pil_step_over) step_overs++;
+    if (u_dut.u_fly.step_en && u_dut.u_fly.pil_step_back) step_backs++;
   end
 
   initial begin
@@ -858,6 +869,21 @@ module tb_fsy;
                  reports_early > 0);
     $display("shift over a pilot: %0d steps over a pilot position, %0d reports before the wrap",
              step_overs, reports_early);
+
+    // a symbol repeated in the fade, pilots in lane 7, so that the step back tags the pilot of
+    // lane 7 again; the pilots after it reach indices 28 to 30, where the bits change
+    step_backs = 0;
+    start_scenario(1024, 295, MODE_SP_BPSK, 0, 1'b1, 16);
+    fade_from = 128 * 4 + 74;
+    fade_len = 6;
+    dup_at = fade_from + 2;
+    gate_on = 1'b1;
+    run_beats(128 * 6);
+    expect_check("shift back over a pilot, reports resume with the transmitted sign",
+                 err_gate == 0 && realigns_seen == 1 && step_backs == 1 && err_trust == 0 &&
+                 reports_early > 0 && err_tags == 0);
+    $display("shift back over a pilot: %0d steps back over a pilot, %0d reports before the wrap, %0d tag errors",
+             step_backs, reports_early, err_tags);
 
     // a symbol lost in a fade, realigned by the pilots
     start_scenario(1024, 299, MODE_SP_BPSK, 0, 1'b1, 16);
