@@ -494,10 +494,9 @@ Limits and weaknesses
        over the same span, so their codewords are wrong in any case. Erasing
        also the beats for which the check favours a shift made
        ``test-top-fade-pilot`` fail (design review P1) and is not built. A
-       slip that drops the
-       check leaves the rotation of the first report and the shifted tags
-       unerased until the preamble hit of the next frame (design review
-       P3).
+       slip that drops the check leaves the rotation of the first report and
+       the shifted tags unerased until the preamble hit of the next frame
+       (design review P3).
    * - Degenerate convergence in tracking
      - The detector of ``nsy_eq`` runs in the CMA setting only, that is until
        carrier lock, covers lags of one symbol, assumes independent data on
