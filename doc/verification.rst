@@ -204,6 +204,12 @@ Test targets
      - As above with a fixed polarization state: DP-BPSK received as
        (x + jy)/√2 and (x - jy)/√2, DP-QPSK with X and Y swapped, and DP-QPSK
        with Y sent one symbol after X.
+   * - ``test-top-dp-swap-lead``
+     - CI
+     - As ``test-top-dp-swap`` with ``FSY.MAP_LEAD`` written to 40 before
+       acquisition, where the correction of ``nsy_fsy`` ends on the exchange
+       mark. It also requires at least one exchange mark at the ``nsy_cpe``
+       input, so that the run contains an exchange.
    * - ``test-top-dp-degenerate``
      - CI
      - DP-QPSK with pilots at 64. After the DD start in SUP_TRACK the Y row
@@ -1155,6 +1161,15 @@ harness alone: SP-BPSK with pilots every 16 symbols and a drop of 8 symbols
 about every 25 beats, none within 128 symbols of a preamble, so that about
 half of the drops take a pilot. Beside the unit comparison, at least 10 drops
 must take a pilot and every pilot report must carry the transmitted sign.
+In ``cmp-fsy`` the ``dp_swap_only``, ``dp_swap_lead16`` and ``dp_swap_lead60``
+cases play the part of nsy_eq. The source exchanges its streams 48 beats
+after each map request that changes the exchange and marks that beat on
+``cpe_fsy_exchange``, whatever ``map_lead`` holds. The two lead cases also
+require every framed payload symbol of the unit on both streams to carry the
+transmitted signs. The ``pilot_realign`` cases must show exactly one
+``realign`` mark, and ``pilot_fade_no_shift``, the same fade without a lost
+symbol, none.
+
 ``test-carrier`` runs nsy_cfe and nsy_cpe back to back, ``cmp-front`` chains
 nsy_ain to nsy_eq on the channel emulator, and ``test-env`` checks the
 emulator. The proofs of ``make formal`` are described below.
@@ -1936,3 +1951,46 @@ known issues list with their reasons. ``c_alpha_near_zero`` and
 ``test-ddc``, ``c_doppler_through_zero`` in ``test-cfe``,
 ``c_fifo_full_drop`` in ``test-llr``, every register access outcome in
 ``test-csr``, and every sequencer state and transition in ``test-sup``.
+
+Pilot report gate, exchange mark and window gains
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The targets below were run on the revision that gates the pilot reports by
+the alignment check, ends the ``nsy_fsy`` map correction on the exchange mark
+and adds the window offset to the ``nsy_cfe`` gains. ``make test`` as a whole,
+``make mutants`` as a whole and ``make cover`` were not run on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Result
+   * - ``make test-cfe``, ``test-cfe-latency``, ``test-cfe-rate-latency``,
+       ``cmp-cfe``
+     - 124, 24, 202 and 52 checks pass. With the reset gains the frequency is
+       within 10^-4 of the offset from the settle beat of the chapter at
+       every window length of the gear table (largest error 1.3·10^-6 at
+       W = 128), and a change to a longer window on a ramp stays within its
+       bound (6.9·10^-5 after the change, 4.4·10^-5 before). The loop
+       latency is 23 beats at W = 8, 32 and 64.
+   * - ``make test-fsy``, ``cmp-fsy``, ``cmp-fsy-slip-trust``,
+       ``formal-fsy``
+     - 131, 200 and 11 checks pass, and the flywheel proof passes. In the
+       shift cases one report of the check is sent, 8 are withheld, one
+       ``realign`` is shown and exactly 9 beats are erased. Without a shift
+       every report of the check is sent and no beat is erased. A copy of
+       ``nsy_fsy_fly`` without the extra shift for a step over a pilot
+       position fails the step-over case of ``test-fsy``, and a copy that
+       shifts for the pilot of lane 7 on a step back fails the step-back
+       case.
+   * - ``make test-cpe``, ``cmp-cpe``, ``test-cpe-fsy``
+     - Pass.
+   * - ``make test-top-dp-swap-lead``
+     - 22 checks pass with ``FSY.MAP_LEAD`` at 40, BER 3.5·10^-4 over six
+       frames in tracking against a bound of 10^-3.
+   * - ``make test-top-fade-pilot``, ``test-top-fade``, ``test-top-dp-swap``,
+       ``test-top-chain``
+     - 29, 29, 21 and 26 checks pass. In ``test-top-fade-pilot`` the BER
+       from the decisions due after each fade is 8.5·10^-4 and 7.4·10^-4,
+       with 38 and 33 zero LLRs.

@@ -55,7 +55,8 @@ module nsy_fsy_fly
     output logic                           fly_out_coast,
     output logic        [STREAMS-1:0]      fly_rep_bit,
     output logic                           fly_rep_doubt,
-    output logic                           fly_rep_map,
+    output logic                           fly_rep_hold,
+    output logic                           fly_rep_realign,
     output logic                           fsy_tr_defer,
     output logic                           fly_out_rot_on,
     output logic        [STREAMS-1:0][1:0] fly_out_rot_quadrant,
@@ -312,6 +313,16 @@ module nsy_fsy_fly
 
   assign catch_up = (coast && lag_q != '0) ? ((lag_q >= LAG_W'(CATCH_UP)) ? 4'(CATCH_UP) : 4'(lag_q)) : 4'd0;
   assign advance = ADV_W'(8) + ADV_W'(delta) + (dly_fly_slip_next ? ADV_W'(8) : ADV_W'(0)) + ADV_W'(catch_up);
+
+  logic pil_step;
+  logic pil_step_over;
+  logic pil_step_back;
+
+  assign pil_step = pil_apply && (pil_dec_delta_q != 2'sd0);
+  assign pil_step_over = pil_step && (pil_dec_delta_q == 2'sd1) && pilots_on &&
+      (dist_q == DIST_W'(8)) && (pos_q + POS_W'(8) >= POS_W'(64));
+  assign pil_step_back = pil_step && (pil_dec_delta_q == -2'sd1) && lane_pilot[7];
+
   assign rem_trial = $signed({2'b00, rem_q}) - REM_W'(advance);
   assign wrap = (rem_trial <= 0);
   assign close_now = framed && !closed_q && (rem_q > FLEN_W'(7)) &&
@@ -361,6 +372,15 @@ module nsy_fsy_fly
     end else if (framed || coast) begin
       prbs_next   = pilot_in_beat ? prbs_shift(prbs_q) : prbs_q;
       prbs_y_next = pilot_in_beat ? prbs_shift(prbs_y_q) : prbs_y_q;
+      // a pilot-check step keeps the bits: one shift more for a pilot stepped over,
+      // none for lane 7 when the next beat tags that pilot again
+      if (pil_step_over) begin
+        prbs_next   = prbs_shift(prbs_q);
+        prbs_y_next = prbs_shift(prbs_y_q);
+      end else if (pil_step_back) begin
+        prbs_next   = prbs_q;
+        prbs_y_next = prbs_y_q;
+      end
       closed_next = closed_q || close_now;
       if (wrap) begin
         pos_next = POS_W'(-rem_trial);
@@ -682,7 +702,8 @@ module nsy_fsy_fly
       .dly_pil_x_cur(dly_fly_x_cur),
       .dly_pil_x_next(dly_fly_x_next),
       .pil_fly_valid(pil_dec_valid_q),
-      .pil_fly_delta(pil_dec_delta_q)
+      .pil_fly_delta(pil_dec_delta_q),
+      .pil_rep_hold(fly_rep_hold)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -732,7 +753,7 @@ module nsy_fsy_fly
     end else if (step_en) begin
       if (detect || (framed && wrap)) begin
         prbs_doubt_q <= 1'b0;
-      end else if (framed && (dly_fly_slip_next || delta != 6'sd0)) begin
+      end else if (framed && (dly_fly_slip_next || (delta != 6'sd0 && !pil_step))) begin
         prbs_doubt_q <= 1'b1;
       end
     end
@@ -741,15 +762,18 @@ module nsy_fsy_fly
   // pilot bits of the tagged beat, the seed's for the pilot of a detection beat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fly_rep_bit   <= '0;
-      fly_rep_doubt <= 1'b0;
+      fly_rep_bit     <= '0;
+      fly_rep_doubt   <= 1'b0;
+      fly_rep_realign <= 1'b0;
     end else if (flush) begin
-      fly_rep_bit   <= '0;
-      fly_rep_doubt <= 1'b0;
+      fly_rep_bit     <= '0;
+      fly_rep_doubt   <= 1'b0;
+      fly_rep_realign <= 1'b0;
     end else if (beat_en) begin
-      fly_rep_doubt  <= step_en && !detect && prbs_doubt_q;
-      fly_rep_bit[0] <= detect ? PRBS_SEED_X[PRBS_W-1] : prbs_q[PRBS_W-1];
-      fly_rep_bit[1] <= detect ? PRBS_SEED_Y[PRBS_W-1] : prbs_y_q[PRBS_W-1];
+      fly_rep_doubt   <= step_en && !detect && prbs_doubt_q;
+      fly_rep_realign <= step_en && pil_step;
+      fly_rep_bit[0]  <= detect ? PRBS_SEED_X[PRBS_W-1] : prbs_q[PRBS_W-1];
+      fly_rep_bit[1]  <= detect ? PRBS_SEED_Y[PRBS_W-1] : prbs_y_q[PRBS_W-1];
     end
   end
 
@@ -796,7 +820,8 @@ module nsy_fsy_fly
         fsy_cpe_amb.quadrant <= handover_quadrant;
       end
       if (step_en && handover_map) begin
-        map_left_q <= 7'd7 + 7'(map_lead);
+        // an exchange ends on its mark in nsy_fsy_out, the count only bounds it
+        map_left_q <= 7'd7 + (handover_info.sel_y ? 7'd63 : 7'(map_lead));
         fly_out_map_swap <= handover_info.sel_y;
         fly_out_map_offset <= handover_info.b_offset;
         map_swap_q <= map_swap_new;
@@ -807,17 +832,6 @@ module nsy_fsy_fly
         fsy_eq_map.delay_x <= map_delay_x_new;
         fsy_eq_map.delay_y <= map_delay_y_new;
       end
-    end
-  end
-
-  // map boundary to nsy_cpe, shown with the beat before the first beat of the new map
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fly_rep_map <= 1'b0;
-    end else if (flush) begin
-      fly_rep_map <= 1'b0;
-    end else if (beat_en) begin
-      fly_rep_map <= (map_left_q == 7'd11) && fly_out_map_swap && !(step_en && handover_map);
     end
   end
 

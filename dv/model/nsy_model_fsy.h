@@ -69,12 +69,13 @@ class Fsy {
   void flush(bool keep);
 
   // one accepted beat s, runs step s
-  Step step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl, const Fade& fade);
+  Step step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl, const Fade& fade,
+            bool exchange = false);
 
   // fsy_cpe_timing after the edge that accepts beat t, from the state after step t - 7
   FsyCpeTiming timing(uint64_t t, const FsyCfg& cfg) const;
 
-  // fsy_cpe_ref after the edge that accepts beat t, the map bit from the requests up to step t
+  // fsy_cpe_ref after the edge that accepts beat t, the map bit from the exchange mark of beat t - 7
   FsyCpeRef ref(uint64_t t, const FsyCfg& cfg) const;
 
   uint64_t beats() const { return raw_.size(); }
@@ -104,10 +105,6 @@ class Fsy {
     std::array<uint8_t, STREAMS> quadrant{};
     bool swap = false;
     int d = 0;
-  };
-  struct MapRequest {
-    uint64_t step;
-    bool exchange;
   };
   struct PilotCheck {
     bool active = false;
@@ -151,13 +148,17 @@ class Fsy {
   void advance(uint32_t amount, const FsyCfg& cfg);
   void handover(uint64_t s, const Candidate& cand, bool quadrant_pulse, Mode mode, const FsyCfg& cfg,
                 Step& result);
-  FrmBeat output(uint64_t b, const FrmSide& tags) const;
+  FrmBeat output(uint64_t b, const FrmSide& tags, bool erase_all) const;
+  const Correction* map_correction(uint64_t b) const;
   void shift_prbs();
+  void unshift_prbs();
   FsyCpeRef report(uint64_t b, const FrmSide& tags, int pilot_lane, bool sign_x, bool sign_y, bool trusted,
                    Mode mode, const FsyCfg& cfg) const;
 
   std::vector<SymBeat> raw_;
   std::vector<bool> faded_;
+  // exchange mark per accepted beat, dp modes only
+  std::vector<bool> exchanged_;
   std::array<std::array<std::vector<uint64_t>, 2>, STREAMS> words_;
   std::vector<uint32_t> acc_hist_;
   uint32_t acc_ = 0;
@@ -179,7 +180,6 @@ class Fsy {
   FsySts start_;
   EqMap map_;
   std::vector<Correction> corrections_;
-  std::vector<MapRequest> requests_;
   uint16_t prbs_ = PRBS_SEED_X;
   uint16_t prbs_y_ = PRBS_SEED_Y;
   bool trusted_ = true;
@@ -194,6 +194,8 @@ class Fsy {
   bool drift_pending_ = false;
   Snapshot epoch_;
   std::array<Snapshot, 8> snapshots_{};
+  // beats still to erase after a realign, which nsy_cpe sees 10 beats late
+  unsigned realign_left_ = 0;
 };
 
 }  // namespace nsy_model
