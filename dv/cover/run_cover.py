@@ -36,23 +36,67 @@ def unit_of(path):
     return name if name in UNITS else "common"
 
 
-def run_target(target, args, env):
-    start = time.time()
+def write_exclusions(table, config):
+    """coverage_off ranges of the functions named in the table, found in the current RTL."""
+    excluded = []
+    lines = ["`verilator_config"]
+    with open(table) as handle:
+        for row in handle:
+            if not row.strip() or row.startswith("#"):
+                continue
+            path, function, reason = row.split(None, 2)
+            start = end = None
+            with open(path) as source:
+                for number, text in enumerate(source, 1):
+                    if start is None and re.search(r"\bfunction\b.*\b%s\s*\(" % re.escape(function), text):
+                        start = number
+                    elif start is not None and re.match(r"\s*endfunction\b", text):
+                        end = number
+                        break
+            if start is None or end is None:
+                raise SystemExit("cover: function %s not found in %s" % (function, path))
+            lines.append('coverage_off -file "*%s" -lines %d-%d' % (path, start, end))
+            excluded.append("%s:%d-%d %s: %s" % (path, start, end, function, reason.strip()))
+    with open(config, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return excluded
+
+
+def run_make(target, args, env, jobs=1):
     log_path = os.path.join(args.out, "logs", target + ".log")
-    target_env = dict(env)
-    target_env["NSY_COVER_FILE"] = os.path.join(os.path.abspath(args.out), "data", target)
-    if target.startswith("test-top-") and not args.top_toggle:
-        target_env["NSY_COVER_TOGGLE"] = "0"
     with open(log_path, "w") as log:
         try:
             proc = subprocess.run(["make", "--no-print-directory", target, "BUILD=" + os.path.join(args.out, "build"),
-                                   "VERILATOR=verilator", "JOBS=1"],
-                                  stdout=log, stderr=subprocess.STDOUT, env=target_env, timeout=args.timeout)
-            code = proc.returncode
+                                   "VERILATOR=verilator", "JOBS=%d" % jobs],
+                                  stdout=log, stderr=subprocess.STDOUT, env=env, timeout=args.timeout)
+            return proc.returncode
         except subprocess.TimeoutExpired:
-            code = None
+            return None
+
+
+def top_env(env, args):
+    # toggle coverage of the whole top is left to the unit tests unless asked for
+    top = dict(env)
+    if not args.top_toggle:
+        top["NSY_COVER_TOGGLE"] = "0"
+    return top
+
+
+def run_target(target, args, env):
+    start = time.time()
+    target_env = top_env(env, args) if target.startswith("test-top-") else dict(env)
+    target_env["NSY_COVER_FILE"] = os.path.join(os.path.abspath(args.out), "data", target)
+    code = run_make(target, args, target_env)
     files = glob.glob(os.path.join(args.out, "data", target + ".*.dat"))
     return target, code, len(files), time.time() - start
+
+
+def run_top_build(args, env):
+    # built once before its tests, because two tests that start together would
+    # each verilate it again with their own bind file
+    start = time.time()
+    code = run_make("top-build", args, top_env(env, args), jobs=args.jobs)
+    return code, time.time() - start
 
 
 def main():
@@ -63,12 +107,16 @@ def main():
     parser.add_argument("--summary-only", action="store_true", help="summarize the data already written")
     parser.add_argument("--top-toggle", action="store_true",
                         help="toggle coverage in the top-level build too, which takes hours to compile")
+    parser.add_argument("--exclude", default="dv/cover/exclude.txt", help="functions left out of line coverage")
     parser.add_argument("targets", nargs="*")
     args = parser.parse_args()
 
     os.makedirs(os.path.join(args.out, "data"), exist_ok=True)
     os.makedirs(os.path.join(args.out, "logs"), exist_ok=True)
     report = []
+    missing = []
+    config = os.path.abspath(os.path.join(args.out, "exclude.vlt"))
+    excluded = write_exclusions(args.exclude, config)
     if not args.summary_only:
         real = shutil.which("verilator")
         if real is None:
@@ -76,17 +124,35 @@ def main():
             return 1
         env = dict(os.environ)
         env["NSY_COVER_VERILATOR"] = real
+        env["NSY_COVER_CONFIG"] = config
         env["PATH"] = os.path.abspath("dv/cover/bin") + os.pathsep + env["PATH"]
         targets = args.targets or subprocess.run(["make", "-s", "test-list"], capture_output=True, text=True,
                                                  check=True).stdout.split()
+        top_targets = [t for t in targets if t.startswith("test-top-")]
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            for target, code, files, elapsed in pool.map(lambda t: run_target(t, args, env), targets):
+            build = pool.submit(run_top_build, args, env) if top_targets else None
+            futures = [pool.submit(run_target, t, args, env) for t in targets if t not in top_targets]
+            if build is not None:
+                code, elapsed = build.result()
+                state = "time-out" if code is None else ("built" if code == 0 else "fail")
+                line = "%-32s %-8s %6.0f s" % ("top-build", state, elapsed)
+                print(line, flush=True)
+                report.append(line)
+                if code == 0:
+                    futures += [pool.submit(run_target, t, args, env) for t in top_targets]
+                else:
+                    for target in top_targets:
+                        report.append("%-32s not run, the top-level build failed" % target)
+                        missing.append(target)
+            for future in futures:
+                target, code, files, elapsed = future.result()
                 state = "time-out" if code is None else ("pass" if code == 0 else "fail")
                 line = "%-32s %-8s %3d data files %6.0f s" % (target, state, files, elapsed)
                 print(line, flush=True)
                 report.append(line)
                 if files == 0:
                     report.append("%-32s no coverage data, so the run does not count" % target)
+                    missing.append(target)
         # a --binary testbench also writes coverage.dat in the working folder
         if os.path.exists("coverage.dat"):
             os.remove("coverage.dat")
@@ -131,6 +197,10 @@ def main():
             toggle_hit, len(toggles[unit]), 100.0 * toggle_hit / max(1, len(toggles[unit]))))
 
     report.append("")
+    report.append("excluded from line coverage")
+    report.extend(excluded)
+
+    report.append("")
     report.append("cover points")
     for name in sorted(user):
         report.append("%10d  %s" % (user[name], name))
@@ -146,6 +216,9 @@ def main():
         handle.write("\n".join(report) + "\n")
     print("\n".join(report[:report.index("uncovered lines and branches")]))
     print("report in %s" % os.path.join(args.out, "report.txt"))
+    if missing:
+        print("cover: no coverage data from %s" % " ".join(missing), file=sys.stderr)
+        return 1
     return 0
 
 
