@@ -8,11 +8,13 @@ RTL_DIR := rtl
 TOP_F := $(RTL_DIR)/nsy_top.f
 JOBS ?= $(shell nproc)
 
-# each unit test fragment appends its phony target to UNIT_TESTS
+# each unit test fragment appends its phony target to UNIT_TESTS, and a build
+# that several targets share goes in SHARED_BUILDS as build-target=target-pattern
 UNIT_TESTS :=
 TOP_TESTS :=
+SHARED_BUILDS :=
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test test-list mutants mutants-draw
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-times test-list mutants mutants-draw
 
 all: lint elab test
 
@@ -43,11 +45,19 @@ elab:
 test-list:
 	@echo $(UNIT_TESTS) $(TOP_TESTS)
 
-# the first top-level test starts the shared harness build while the unit
-# tests run, so the other top-level tests do not wait for it at the end
+# The shared builds start first and their targets follow them. The other targets
+# start heaviest first by their recorded processor time, so that no long build
+# is left running alone at the end. A target without a recorded time starts early.
 test:
 	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build $(BUILD) --known dv/known_failing.txt \
-	  $(firstword $(TOP_TESTS)) $(UNIT_TESTS) $(wordlist 2,$(words $(TOP_TESTS)),$(TOP_TESTS))
+	  --times dv/scripts/test_times.txt $(foreach build,$(SHARED_BUILDS),--shared-build '$(build)') \
+	  $(UNIT_TESTS) $(TOP_TESTS)
+
+# processor seconds per target from one run of every target, for the order above
+test-times:
+	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build $(BUILD) --known dv/known_failing.txt \
+	  --write-times dv/scripts/test_times.txt $(foreach build,$(SHARED_BUILDS),--shared-build '$(build)') \
+	  $(UNIT_TESTS) $(TOP_TESTS)
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --table dv/mutants/mutants.tsv --jobs $(JOBS)

@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 """Run make test targets in parallel and score them by their closing lines."""
 import argparse
-import concurrent.futures
+import fnmatch
 import os
 import re
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 CLOSING = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed(?:, \d+ skipped)?\s*$")
@@ -24,19 +26,38 @@ def load_known(path):
     return known
 
 
-def run_target(target, build, timeout):
-    log_dir = os.path.join(build, "logs")
-    os.makedirs(log_dir, exist_ok=True)
-    log_path = os.path.join(log_dir, target + ".log")
-    start = time.time()
+def load_times(path):
+    times = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) >= 2 and not line.startswith("#"):
+                    times[fields[0]] = float(fields[1])
+    return times
+
+
+def run_make(target, build, log_path, timeout):
+    """Exit code (None after a time-out) and processor seconds of a make target and its children."""
     with open(log_path, "w") as log:
-        try:
-            proc = subprocess.run(["make", "--no-print-directory", target, "BUILD=" + build],
-                                  stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
-            code = None
-    elapsed = time.time() - start
+        proc = subprocess.Popen(["make", "--no-print-directory", target, "BUILD=" + build],
+                                stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+    deadline = time.time() + timeout
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            return proc.returncode, usage.ru_utime + usage.ru_stime
+        if time.time() > deadline:
+            # the simulator and compilers run below make, so the whole group goes
+            os.killpg(proc.pid, signal.SIGKILL)
+            _, _, usage = os.wait4(proc.pid, 0)
+            proc.returncode = -9
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.2)
+
+
+def score(log_path, code):
     passed = failed = 0
     closing_seen = False
     with open(log_path, errors="replace") as log:
@@ -47,16 +68,109 @@ def run_target(target, build, timeout):
                 passed += int(match.group(1))
                 failed += int(match.group(2))
     if code is None:
-        verdict, why = "FAIL", "wall-clock time-out"
-    elif code != 0:
-        verdict, why = "FAIL", "exit code %d" % code
-    elif not closing_seen:
-        verdict, why = "FAIL", "no closing line"
-    elif failed or not passed:
-        verdict, why = "FAIL", "%d checks failed, %d passed" % (failed, passed)
-    else:
-        verdict, why = "PASS", "%d checks passed" % passed
-    return target, verdict, why, elapsed, log_path
+        return "FAIL", "wall-clock time-out"
+    if code != 0:
+        return "FAIL", "exit code %d" % code
+    if not closing_seen:
+        return "FAIL", "no closing line"
+    if failed or not passed:
+        return "FAIL", "%d checks failed, %d passed" % (failed, passed)
+    return "PASS", "%d checks passed" % passed
+
+
+class Scheduler:
+    """Start the shared builds first, then the ready targets, heaviest first."""
+
+    def __init__(self, args, targets, builds, times):
+        self.args = args
+        self.build = os.path.abspath(args.build)
+        self.times = times
+        self.builds = list(builds)
+        self.waiting = {name: [t for t in targets if fnmatch.fnmatch(t, pattern)]
+                        for name, pattern in builds.items()}
+        gated = {t for group in self.waiting.values() for t in group}
+        self.ready = [t for t in targets if t not in gated]
+        self.lock = threading.Condition()
+        self.running = 0
+        self.results = []
+        self.failed_builds = {}
+        self.log_dir = os.path.join(self.build, "logs")
+        os.makedirs(self.log_dir, exist_ok=True)
+
+    def weight(self, target):
+        # a target without a recorded time goes early, because it may be long
+        return self.times.get(target, max(self.times.values(), default=0.0) + 1.0)
+
+    def next_job(self):
+        if self.builds:
+            return self.builds.pop(0), True
+        if not self.ready:
+            return None, False
+        self.ready.sort(key=self.weight)
+        return self.ready.pop(), False
+
+    def worker(self):
+        while True:
+            with self.lock:
+                target, is_build = self.next_job()
+                while target is None and self.running:
+                    self.lock.wait()
+                    target, is_build = self.next_job()
+                if target is None:
+                    self.lock.notify_all()
+                    return
+                self.running += 1
+            self.execute(target, is_build)
+            with self.lock:
+                self.running -= 1
+                self.lock.notify_all()
+
+    def execute(self, target, is_build):
+        start = time.time()
+        log_path = os.path.join(self.log_dir, target + ".log")
+        if not is_build and target in self.failed_builds:
+            with open(log_path, "w") as log:
+                log.write("not run, its build %s failed\n" % self.failed_builds[target])
+            self.report(target, "FAIL", "build %s failed" % self.failed_builds[target], 0.0, 0.0, log_path)
+            return
+        code, cpu = run_make(target, self.build, log_path, self.args.timeout)
+        elapsed = time.time() - start
+        if is_build:
+            verdict = "BUILT" if code == 0 else "FAIL"
+            why = "shared build" if code == 0 else ("wall-clock time-out" if code is None else "exit code %d" % code)
+            with self.lock:
+                dependents = self.waiting.pop(target, [])
+                if code != 0:
+                    for dependent in dependents:
+                        self.failed_builds[dependent] = target
+                self.ready.extend(dependents)
+                self.results.append((target, verdict, cpu))
+            self.print_line(verdict, target, elapsed, cpu, why, log_path if code != 0 else None)
+            return
+        verdict, why = score(log_path, code)
+        self.report(target, verdict, why, elapsed, cpu, log_path)
+
+    def report(self, target, verdict, why, elapsed, cpu, log_path):
+        tail_path = None
+        if verdict == "FAIL":
+            if target in self.args.known_map:
+                verdict = "KNOWN"
+                why += " (known issue: %s)" % self.args.known_map[target]
+            else:
+                tail_path = log_path
+        with self.lock:
+            self.results.append((target, verdict, cpu))
+        self.print_line(verdict, target, elapsed, cpu, why, tail_path)
+
+    def print_line(self, verdict, target, elapsed, cpu, why, tail_path):
+        text = "%-6s %-32s %6.1f s %7.1f s cpu  %s\n" % (verdict, target, elapsed, cpu, why)
+        if tail_path:
+            with open(tail_path, errors="replace") as log:
+                tail = "".join(log.readlines()[-15:])
+            text += "       --- tail of %s\n       %s\n" % (tail_path, tail.replace("\n", "\n       "))
+        with self.lock:
+            sys.stdout.write(text)
+            sys.stdout.flush()
 
 
 def main():
@@ -65,6 +179,10 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--known", default="")
     parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--times", default="", help="processor seconds per target, heaviest started first")
+    parser.add_argument("--write-times", default="", help="write the processor seconds of this run")
+    parser.add_argument("--shared-build", action="append", default=[], metavar="TARGET=PATTERN",
+                        help="make TARGET first, then the targets that match PATTERN")
     parser.add_argument("targets", nargs="*")
     args = parser.parse_args()
 
@@ -73,33 +191,32 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    known = load_known(args.known)
-    build = os.path.abspath(args.build)
-    results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_target, t, build, args.timeout) for t in args.targets]
-        for future in concurrent.futures.as_completed(futures):
-            target, verdict, why, elapsed, log_path = future.result()
-            results.append((target, verdict, why))
-            tail = ""
-            if verdict == "FAIL":
-                with open(log_path, errors="replace") as log:
-                    tail = "".join(log.readlines()[-15:])
-                if target in known:
-                    verdict = "KNOWN"
-                    why += " (known issue: %s)" % known[target]
-            print("%-6s %-28s %6.1fs  %s" % (verdict, target, elapsed, why), flush=True)
-            if tail and verdict == "FAIL":
-                print("       --- tail of %s" % log_path)
-                print("       " + tail.replace("\n", "\n       "))
+    args.known_map = load_known(args.known)
+    builds = dict(item.split("=", 1) for item in args.shared_build)
+    start = time.time()
+    scheduler = Scheduler(args, list(dict.fromkeys(args.targets)), builds, load_times(args.times))
+    workers = [threading.Thread(target=scheduler.worker) for _ in range(max(1, args.jobs))]
+    for worker in workers:
+        worker.start()
+    for worker in workers:
+        worker.join()
 
-    passed = sum(1 for _, v, _ in results if v == "PASS")
+    results = [(t, v) for t, v, _ in scheduler.results if t not in builds]
+    known = args.known_map
+    passed = sum(1 for _, v in results if v == "PASS")
     failed = len(results) - passed
-    unexpected = [t for t, v, _ in results if v != "PASS" and t not in known]
-    stale = [t for t, v, _ in results if v == "PASS" and t in known]
+    unexpected = [t for t, v, _ in scheduler.results if v == "FAIL"]
+    stale = [t for t, v in results if v == "PASS" and t in known]
     for target in stale:
         print("note: %s passes but is listed as a known issue" % target)
-    print("known issues failing: %d" % sum(1 for t, v, _ in results if v != "PASS" and t in known))
+    cpu = sum(c for _, _, c in scheduler.results)
+    print("wall time %.0f s, %.0f processor seconds, %d jobs" % (time.time() - start, cpu, args.jobs))
+    if args.write_times:
+        with open(args.write_times, "w") as handle:
+            handle.write("# processor seconds per make test target, written by dv/scripts/run_tests.py --write-times\n")
+            for target, _, seconds in sorted(scheduler.results, key=lambda r: -r[2]):
+                handle.write("%-32s %7.1f\n" % (target, seconds))
+    print("known issues failing: %d" % sum(1 for t, v in results if v != "PASS" and t in known))
     print("%d passed, %d failed" % (passed, failed))
     return 1 if unexpected else 0
 

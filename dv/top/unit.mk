@@ -15,9 +15,12 @@ TOP_BENCH_INC := dv/top/nsy_tb_accept.cpp dv/top/nsy_tb_stamp.cpp dv/top/nsy_tb_
 TOP_MODEL_CPP := $(addprefix dv/model/nsy_model_,ain.cpp ddc.cpp pol.cpp tr.cpp eq.cpp cfe.cpp cpe.cpp fsy.cpp llr.cpp top.cpp csr.cpp sup.cpp)
 TOP_ENV_CPP := dv/env/nsy_tx.cpp dv/env/nsy_channel.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h dv/model/*.h dv/env/*.h) dv/model/tests/common/nsy_cmp_util.h sw/nsy_regs.h
-TOP_FLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
+# the build is split in JOBS parts, and the code that runs once (the __Slow
+# files) is compiled without optimization because it takes a third of the time
+TOP_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module nsy_top -O2 -I$(MODEL_GEN_DIR) \
-	-CFLAGS "-O1 -std=c++17 -I$(CURDIR)/sw -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/model/tests/common -I$(CURDIR)/dv/env -I$(MODEL_GEN_DIR)"
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+	-CFLAGS "-std=c++17 -I$(CURDIR)/sw -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/model/tests/common -I$(CURDIR)/dv/env -I$(MODEL_GEN_DIR)"
 
 # test-top-fade-slow and test-top-fade-long run outside CI, see doc/verification.rst
 TOP_TESTS += test-top-reset test-top-chain test-top-chain-cma \
@@ -56,8 +59,23 @@ TOP_TESTS += test-top-reset test-top-chain test-top-chain-cma \
 	test-top-capture \
 	test-top-capture-symbols
 
-# the probe is bound into nsy_top for the testbench only, and the lock keeps the
-# parallel test runner from building the shared binary twice at once
+# make test builds the harness once, ahead of every top-level test
+SHARED_BUILDS += top-build=test-top-*
+.PHONY: top-build
+top-build: $(TOP_BIN)
+
+# a new top-level test takes one line, its name and then the harness arguments:
+# $(eval $(call nsy_top_test,fade-pilot,fade-pilot 3))
+TOP_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+7
+define nsy_top_test
+TOP_TESTS += test-top-$(1)
+.PHONY: test-top-$(1)
+test-top-$(1): $$(TOP_BIN)
+	$$(TOP_BIN) $(2) $$(TOP_RUN_ARGS)
+endef
+
+# the probe is bound into nsy_top for the testbench only, and the lock keeps a
+# second make of a top-level test from building the shared binary at the same time
 $(TOP_BIN): $(shell syn/expand_f.py $(RTL_DIR)/nsy_top.f 2>/dev/null) $(TOP_CHECKERS) $(TOP_BENCH_SV) $(TOP_BENCH_CPP) $(TOP_BENCH_INC) \
 	$(TOP_MODEL_CPP) $(TOP_ENV_CPP) $(TOP_HEADERS) $(MODEL_REGS_H) dv/top/unit.mk
 	mkdir -p $(TOP_OBJ)
