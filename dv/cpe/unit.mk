@@ -68,6 +68,7 @@ UNIT_TESTS += test-cpe-fsy
 test-cpe-fsy:
 	mkdir -p $(BUILD)/cpe_fsy
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_cpe_fsy \
-	  -Mdir $(BUILD)/cpe_fsy/obj -o Vtb_cpe_fsy -CFLAGS -O1 $(CPE_FSY_SOURCES) > $(BUILD)/cpe_fsy/build.log
+	  -Mdir $(BUILD)/cpe_fsy/obj -o Vtb_cpe_fsy -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	  $(CPE_FSY_SOURCES) > $(BUILD)/cpe_fsy/build.log
 	$(BUILD)/cpe_fsy/obj/Vtb_cpe_fsy | tee $(BUILD)/cpe_fsy/run.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/cpe_fsy/run.log | tail -n 1 | grep -Eq ' 0 failed$$'

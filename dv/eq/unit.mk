@@ -11,7 +11,7 @@ EQ_SOURCES := \
 
 EQ_VFLAGS := --cc --exe --build --assert -Wall -Wno-UNUSEDPARAM \
 	--top-module nsy_eq -Mdir $(EQ_BUILD)/obj \
-	-CFLAGS "-O1 -std=c++17 -I$(EQ_DIR)"
+	-CFLAGS "-std=c++17 -I$(EQ_DIR)" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 UNIT_TESTS += test-eq
 

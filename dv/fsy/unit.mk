@@ -4,13 +4,14 @@ FSY_BUILD := $(BUILD)/fsy
 RTL_DIR ?= rtl
 FSY_RTL := $(abspath $(RTL_DIR))
 
+# the runs take about a second, so the C++ is compiled without optimization
 UNIT_TESTS += test-fsy
 
 .PHONY: test-fsy
 test-fsy:
 	mkdir -p $(FSY_BUILD)
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_fsy \
-	  -CFLAGS -O1 -Mdir $(FSY_BUILD)/obj -o Vtb_fsy \
+	  -Mdir $(FSY_BUILD)/obj -o Vtb_fsy -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  $(FSY_RTL)/nsy_pkg.sv \
 	  $(addprefix $(FSY_RTL)/,$(shell cat $(FSY_RTL)/nsy_fsy.f)) \
 	  $(FSY_ROOT)/dv/checkers/nsy_fsy_chk.sv $(FSY_ROOT)/dv/fsy/tb_fsy.sv > $(FSY_BUILD)/build.log
@@ -24,7 +25,7 @@ UNIT_TESTS += test-gate-defer
 test-gate-defer:
 	mkdir -p $(FSY_BUILD)/gate
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_gate_defer \
-	  -Mdir $(FSY_BUILD)/gate/obj -o Vtb_gate_defer \
+	  -Mdir $(FSY_BUILD)/gate/obj -o Vtb_gate_defer -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  $(FSY_RTL)/nsy_pkg.sv $(FSY_RTL)/nsy_tr_gate.sv $(FSY_RTL)/nsy_tr_repack.sv \
 	  $(FSY_ROOT)/dv/fsy/tb_gate_defer.sv > $(FSY_BUILD)/gate/build.log
 	$(FSY_BUILD)/gate/obj/Vtb_gate_defer | tee $(FSY_BUILD)/gate/run.log

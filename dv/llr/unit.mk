@@ -4,13 +4,14 @@ LLR_BUILD := $(BUILD)/llr
 RTL_DIR ?= rtl
 LLR_RTL := $(abspath $(RTL_DIR))
 
+# the run takes about a second, so the C++ is compiled without optimization
 UNIT_TESTS += test-llr
 
 .PHONY: test-llr
 test-llr:
 	mkdir -p $(LLR_BUILD)
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_llr \
-	  -CFLAGS -O1 -Mdir $(LLR_BUILD)/obj -o Vtb_llr \
+	  -Mdir $(LLR_BUILD)/obj -o Vtb_llr -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  $(LLR_RTL)/nsy_pkg.sv $(LLR_RTL)/nsy_ram_1r1w.sv \
 	  $(addprefix $(LLR_RTL)/,$(shell cat $(LLR_RTL)/nsy_llr.f)) \
 	  $(LLR_ROOT)/dv/checkers/nsy_llr_chk.sv $(LLR_ROOT)/dv/llr/tb_llr.sv > $(LLR_BUILD)/build.log

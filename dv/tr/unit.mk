@@ -15,7 +15,8 @@ $(TR_BIN): $(TR_RTL) $(TR_TB) dv/tr/tb_tr.cpp
 	verilator --cc --exe --build -j 4 --assert -O2 -Wall -Wno-fatal -Wno-SYNCASYNCNET \
 	  --x-assign unique --x-initial unique dv/tr/lint.vlt \
 	  --top-module tb_tr_top --Mdir $(TR_BUILD)/obj \
-	  -CFLAGS "-O2 -std=c++17" $(TR_RTL) $(TR_TB) $(abspath dv/tr/tb_tr.cpp) \
+	  -CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+	  $(TR_RTL) $(TR_TB) $(abspath dv/tr/tb_tr.cpp) \
 	  > $(TR_BUILD)/verilate.log 2>&1 || (tail -40 $(TR_BUILD)/verilate.log; exit 1)
 
 test-tr: $(TR_BIN)
