@@ -14,7 +14,7 @@ UNIT_TESTS :=
 TOP_TESTS :=
 SHARED_BUILDS :=
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test test-times test-list mutants mutants-draw
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-list mutants mutants-draw
 
 all: lint elab test
 
@@ -46,18 +46,13 @@ test-list:
 	@echo $(UNIT_TESTS) $(TOP_TESTS)
 
 # The shared builds start first and their targets follow them. The other targets
-# start heaviest first by their recorded processor time, so that no long build
-# is left running alone at the end. A target without a recorded time starts early.
+# start heaviest first by their processor time in dv/scripts/test_times.txt,
+# which is a copy of the build/test_times.txt that every run writes. A target
+# without a recorded time starts early.
 test:
 	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build $(BUILD) --known dv/known_failing.txt \
-	  --times dv/scripts/test_times.txt $(foreach build,$(SHARED_BUILDS),--shared-build '$(build)') \
-	  $(UNIT_TESTS) $(TOP_TESTS)
-
-# processor seconds per target from one run of every target, for the order above
-test-times:
-	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build $(BUILD) --known dv/known_failing.txt \
-	  --write-times dv/scripts/test_times.txt $(foreach build,$(SHARED_BUILDS),--shared-build '$(build)') \
-	  $(UNIT_TESTS) $(TOP_TESTS)
+	  --times dv/scripts/test_times.txt --write-times $(BUILD)/test_times.txt \
+	  $(foreach build,$(SHARED_BUILDS),--shared-build '$(build)') $(UNIT_TESTS) $(TOP_TESTS)
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --table dv/mutants/mutants.tsv --jobs $(JOBS)

@@ -122,6 +122,8 @@ def main():
     parser.add_argument("--known", default="dv/known_failing.txt")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--times", default="dv/scripts/test_times.txt",
+                        help="processor seconds per test target, to start the longest mutants first")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("ids", nargs="*", help="run only these mutants")
     args = parser.parse_args()
@@ -145,6 +147,11 @@ def main():
                     failing.add(line.split()[0])
     selected = [row for row in rows if row["unit"] in enabled and (not args.ids or row["id"] in args.ids)]
     selected.sort(key=lambda row: enabled.index(row["unit"]))
+    # with recorded test times, the mutants whose tests take longest start first
+    times = read_times(args.times)
+    if times:
+        selected.sort(key=lambda row: -sum(times.get(test, 0.0) for test in row["test"].split()
+                                          if test not in failing))
     print("%d of %d mutants belong to units in CI" % (len(selected), len(rows)))
 
     # a mutant proved or shown equivalent cannot be killed, so its tests are not run
@@ -172,6 +179,17 @@ def main():
     bad = [row["id"] for row, v in results if v != "killed" and row["id"] not in listed]
     print("%d passed, %d failed" % (killed, len(results) - killed))
     return 1 if bad or not (results or skipped) else 0
+
+
+def read_times(path):
+    times = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) >= 2 and not line.startswith("#"):
+                    times[fields[0]] = float(fields[1])
+    return times
 
 
 def read_ids(path):
