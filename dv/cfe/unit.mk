@@ -34,17 +34,20 @@ CFE_LATENCY_SOURCES := \
 	$(CFE_DIR)/tb_cfe_latency.sv
 
 UNIT_TESTS += test-cfe-latency test-cfe-rate-latency
+SHARED_BUILDS += cfe-latency-build=test-cfe-*latency
 
-.PHONY: test-cfe-latency test-cfe-rate-latency
+.PHONY: test-cfe-latency test-cfe-rate-latency cfe-latency-build
+cfe-latency-build:
+	mkdir -p $(CFE_BUILD)/latency
+	verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_cfe_latency \
+	  -Mdir $(CFE_BUILD)/latency/obj -o Vtb_cfe_latency \
+	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	  $(CFE_LATENCY_SOURCES) > $(CFE_BUILD)/latency/build.log
+
 test-cfe-latency: CFE_LATENCY_PATH = freq
 test-cfe-rate-latency: CFE_LATENCY_PATH = rate
-test-cfe-latency test-cfe-rate-latency:
-	mkdir -p $(CFE_BUILD)/latency-$(CFE_LATENCY_PATH)
-	verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_cfe_latency \
-	  -Mdir $(CFE_BUILD)/latency-$(CFE_LATENCY_PATH)/obj -o Vtb_cfe_latency \
-	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	  $(CFE_LATENCY_SOURCES) > $(CFE_BUILD)/latency-$(CFE_LATENCY_PATH)/build.log
-	$(CFE_BUILD)/latency-$(CFE_LATENCY_PATH)/obj/Vtb_cfe_latency +verilator+quiet \
-	  +path=$(CFE_LATENCY_PATH) | tee $(CFE_BUILD)/latency-$(CFE_LATENCY_PATH)/run.log
-	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CFE_BUILD)/latency-$(CFE_LATENCY_PATH)/run.log \
+test-cfe-latency test-cfe-rate-latency: cfe-latency-build
+	$(CFE_BUILD)/latency/obj/Vtb_cfe_latency +verilator+quiet \
+	  +path=$(CFE_LATENCY_PATH) | tee $(CFE_BUILD)/latency/run-$(CFE_LATENCY_PATH).log
+	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CFE_BUILD)/latency/run-$(CFE_LATENCY_PATH).log \
 	  | tail -n 1 | grep -Eq '^[0-9]+ passed, 0 failed$$'

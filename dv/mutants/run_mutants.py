@@ -12,6 +12,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -68,17 +69,34 @@ def compiler_cache(build):
     return env
 
 
+def run_make(command, log, env, timeout):
+    """Exit code (None after a time-out) and processor seconds of make and everything below it."""
+    proc = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, env=env, start_new_session=True)
+    deadline = time.time() + timeout
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            return proc.returncode, usage.ru_utime + usage.ru_stime
+        if time.time() > deadline:
+            os.killpg(proc.pid, signal.SIGKILL)
+            _, _, usage = os.wait4(proc.pid, 0)
+            proc.returncode = -9
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.2)
+
+
 def run(row, build, timeout, failing):
     start = time.time()
-    row, verdict, detail = run_tests(row, build, timeout, failing)
-    return row, verdict, detail, time.time() - start
+    row, verdict, detail, cpu = run_tests(row, build, timeout, failing)
+    return row, verdict, detail, time.time() - start, cpu
 
 
 def run_tests(row, build, timeout, failing):
     work = os.path.abspath(os.path.join(build, row["id"]))
     rtl_copy = apply(row, work)
     if rtl_copy is None:
-        return row, "line-moved", ""
+        return row, "line-moved", "", 0.0
     # the mutated line sits in one unit, so linting that unit alone decides whether the copy builds
     unit_files = [os.path.join(rtl_copy, name) for name in ("nsy_pkg.sv", "nsy_rst_sync.sv", "nsy_ram_sp.sv", "nsy_ram_1r1w.sv")]
     lint = subprocess.run(["verilator", "--lint-only", "--top-module", "nsy_" + row["unit"]] + unit_files +
@@ -86,20 +104,17 @@ def run_tests(row, build, timeout, failing):
                            "-F", os.path.join(rtl_copy, "nsy_%s.f" % row["unit"])],
                           capture_output=True, text=True)
     if lint.returncode != 0:
-        return row, "no-build", lint.stderr[-400:]
+        return row, "no-build", lint.stderr[-400:], 0.0
     log_path = os.path.join(work, "test.log")
     verdict = "survived"
+    cpu = 0.0
     # a test that fails without the mutant proves nothing, so it is not run
     for test in [name for name in row["test"].split() if name not in failing]:
         with open(log_path, "a") as log:
-            try:
-                proc = subprocess.run(["make", "--no-print-directory", test, "RTL_DIR=" + rtl_copy,
-                                       "BUILD=" + os.path.join(work, "build")],
-                                      stdout=log, stderr=subprocess.STDOUT, timeout=timeout,
-                                      env=compiler_cache(build))
-                code = proc.returncode
-            except subprocess.TimeoutExpired:
-                code = None
+            code, seconds = run_make(["make", "--no-print-directory", test, "RTL_DIR=" + rtl_copy,
+                                      "BUILD=" + os.path.join(work, "build")],
+                                     log, compiler_cache(build), timeout)
+            cpu += seconds
         with open(log_path, errors="replace") as log:
             text = log.read()
         failed = sum(int(m.group(2)) for m in map(CLOSING.match, text.splitlines()) if m)
@@ -110,7 +125,7 @@ def run_tests(row, build, timeout, failing):
             break
         elif code != 0:
             verdict = "error"
-    return row, verdict, log_path
+    return row, verdict, log_path, cpu
 
 
 def main():
@@ -162,15 +177,18 @@ def main():
     runnable = [row for row in selected if row not in skipped]
 
     results = []
+    total_cpu = 0.0
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, verdict, detail, elapsed in pool.map(lambda r: run(r, args.build, args.timeout, failing),
-                                                      runnable):
+        for row, verdict, detail, elapsed, cpu in pool.map(lambda r: run(r, args.build, args.timeout, failing),
+                                                           runnable):
             results.append((row, verdict))
-            print("%-4s %-5s %-9s %5.0f s  %-9s %s:%s  %s" % (row["id"], row["unit"], verdict, elapsed,
-                                                             row["operator"], row["file"], row["line"],
-                                                             row["test"]), flush=True)
-    print("wall time %.0f s for %d mutants at %d jobs" % (time.time() - start, len(results), args.jobs))
+            total_cpu += cpu
+            print("%-4s %-5s %-9s %5.0f s %5.0f s cpu in make  %-9s %s:%s  %s" % (
+                row["id"], row["unit"], verdict, elapsed, cpu, row["operator"], row["file"], row["line"],
+                row["test"]), flush=True)
+    print("wall time %.0f s, %.0f processor seconds in make, for %d mutants at %d jobs" % (
+        time.time() - start, total_cpu, len(results), args.jobs))
 
     killed = sum(1 for _, v in results if v == "killed")
     for row, verdict in results:
