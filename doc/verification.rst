@@ -1202,18 +1202,44 @@ the top module whose ``final`` block writes the counts of each model to a
 file of its own, because some testbenches build several models in one run.
 The cover points of a unit are in ``dv/checkers/nsy_<unit>_cov.sv``. The
 wrapper adds them to every build that contains the unit's checker, and the
-top-level build takes them with the other checkers. Toggle coverage is taken
-from the unit tests only: with toggle coverage of the whole ``nsy_top`` the
-top-level build had not finished compiling after 44 minutes on the shared
-machine, one generated file alone taking more than 30, so the top-level
-build has line, branch and user coverage. ``--top-toggle`` of the script
-asks for toggle coverage there too. The data are merged with
-``verilator_coverage``, which also writes annotated sources to
-``build/cover/annotated``, and ``build/cover/report.txt`` gives per unit the
-covered line and branch points and toggle points (a point counts once,
-however many instances hit it), the count of every cover point, the targets
-that failed or wrote no data, and every uncovered line or branch. A run
-without coverage data is listed and does not count.
+top-level build takes them with the other checkers.
+
+The top-level harness is built once, before any top-level test starts,
+because two tests that start together would each build it again. It has line,
+branch and user coverage, and its C++ is compiled at ``-O0``: at ``-O1`` the
+coverage counters made one generated file take more than 30 minutes, and the
+build had not finished after 44. Toggle coverage is taken from the unit
+tests and the model comparisons only. ``--top-toggle`` of the script asks for
+toggle coverage of the top-level build too, which was not run.
+
+Functions that Verilator evaluates at elaboration are counted as lines that no
+simulation can execute. They are listed in ``dv/cover/exclude.txt`` with
+their reasons. The script finds each one in the current RTL and writes a
+``coverage_off`` line for its range into ``build/cover/exclude.vlt``, which
+the wrapper passes ahead of the sources, so the RTL itself is not changed.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Function
+     - Reason
+   * - ``cfg_word`` of ``nsy_csr.sv``
+     - Called only with the index of an unrolled loop or in a localparam.
+   * - ``sts_addr`` of ``nsy_csr.sv``
+     - Called only with the index of an unrolled loop.
+
+The two functions hold 97 line points of ``nsy_csr``. In ``test-csr`` 95 of
+them were never hit, which left the unit at 157 of 253 points (62.1 %), and
+with the exclusion ``test-csr`` covers 155 of 156.
+
+The data are merged with ``verilator_coverage``, which also writes annotated
+sources to ``build/cover/annotated``, and ``build/cover/report.txt`` gives per
+unit the covered line and branch points and toggle points (a point counts
+once, however many instances hit it), the exclusions, the count of every
+cover point, the targets that failed or wrote no data, and every uncovered
+line or branch. A target without coverage data is listed, does not count and
+makes ``make cover`` fail.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -1256,6 +1282,70 @@ without coverage data is listed and does not count.
      - ``nsy_csr``
      - Every outcome of an APB transfer: a read or write of each register
        class and every cause of ``pslverr``.
+
+CI run
+------
+
+``bash .ci/run`` starts ``make lint``, ``make elab`` and ``make formal`` in
+the background, each with its log in ``build/ci``, and runs ``make test``
+beside them, because each of the three keeps about one processor busy.
+``make mutants`` runs after ``make test``, so that the builds of a mutant can
+take the objects of its unit from the compiler cache. The script prints the
+log and the time of every stage and fails if any stage fails.
+
+``make test`` is run by ``dv/scripts/run_tests.py``. A build that several
+targets share is named in ``SHARED_BUILDS`` as ``build-target=pattern``. Each
+shared build starts before any other target, and the targets that match its
+pattern start when it is done. When a shared build fails, its targets fail
+without running.
+
+.. list-table:: Shared builds
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Build target
+     - Targets
+   * - ``top-build``
+     - every ``test-top-*`` target
+   * - ``cmp-fsy-build``
+     - ``cmp-fsy`` and ``cmp-fsy-slip-trust``
+   * - ``cfe-latency-build``
+     - ``test-cfe-latency`` and ``test-cfe-rate-latency``
+
+The other targets start in decreasing order of their processor time in
+``dv/scripts/test_times.txt``, so that the long unit builds start first and
+the short top-level runs fill the end. A target that the file does not list
+starts before those that it lists. Every run prints the wall and processor
+time of each target and writes ``build/test_times.txt``, and the committed
+file is a copy of that file from a run of every target. ``make mutants``
+starts the mutants whose tests take longest first, by the same file.
+
+A top-level test is added to ``dv/top/unit.mk`` in one line, with its name
+and the arguments of the harness::
+
+   $(eval $(call nsy_top_test,fade-pilot,fade-pilot 3))
+
+The C++ of each build is compiled at the lowest level that keeps its run
+short. The generated code that runs once (the ``__Slow`` files) is compiled
+at ``-O0`` everywhere.
+
+.. list-table:: C++ optimization of the builds
+   :header-rows: 1
+   :widths: 38 18 44
+
+   * - Builds
+     - Level
+     - Reason
+   * - top-level harness, model comparisons but ``cmp-front``, ``test-eq``,
+       ``test-tr``, ``test-tr-gate``
+     - ``-O1``
+     - runs of up to about 20 s at this level, which ``-O0`` would lengthen
+   * - the other Verilator testbenches and ``cmp-front``
+     - ``-O0``
+     - runs of at most about 20 s even at this level, so the build dominates
+
+The top-level harness is verilated in ``JOBS`` parts so that its compilation
+spreads over the processors.
 
 Results
 -------

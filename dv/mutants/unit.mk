@@ -12,7 +12,8 @@ test-tr-gate:
 	@mkdir -p $(GATE_BUILD)
 	verilator --cc --exe --build -j 2 --assert -O1 -Wall -Wno-fatal \
 	  --x-assign unique --x-initial unique --top-module nsy_tr_gate --Mdir $(GATE_BUILD)/obj \
-	  -CFLAGS "-O1 -std=c++17" $(RTL_DIR)/nsy_tr_gate.sv $(abspath dv/tr/tb_gate.cpp) \
+	  -CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+	  $(RTL_DIR)/nsy_tr_gate.sv $(abspath dv/tr/tb_gate.cpp) \
 	  > $(GATE_BUILD)/verilate.log 2>&1 || (tail -40 $(GATE_BUILD)/verilate.log; exit 1)
 	$(GATE_BUILD)/obj/Vnsy_tr_gate
 
