@@ -44,7 +44,8 @@ The test command is
 make lint elab test formal mutants
 ```
 
-`bash .ci/run` installs what the checks need and runs the same five targets.
+`bash .ci/run` installs what the checks need and runs the same five targets,
+with lint, elab and formal beside the tests and the mutants after them.
 The checks use Verilator 5.052, slang, Verible, Yosys with read_slang,
 SymbiYosys with Yices, g++ and Python 3 with NumPy and SciPy.
 
@@ -52,10 +53,10 @@ SymbiYosys with Yices, g++ and Python 3 with NumPy and SciPy.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation build and on the ASAP7 macro build, and `verible-verilog-format --verify` on every RTL file |
 | `make elab` | Yosys elaboration of `nsy_top`, failing on any latch, combinational loop, undriven or multiply driven net |
-| `make test` | every unit, model-comparison and top-level test, in parallel |
+| `make test` | every unit, model-comparison and top-level test, in parallel, the shared builds first and the other targets by decreasing processor time in `dv/scripts/test_times.txt` |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, for the units listed in `dv/mutants/enabled.txt` |
 | `make formal` | SymbiYosys proofs of the repacker, the frame flywheel and the phase unwrap |
-| `make cover` | line, toggle and cover-point coverage of the unit and top-level tests, one report in `build/cover/report.txt` (not run in CI) |
+| `make cover` | line and cover-point coverage of every target of `make test`, toggle coverage of the unit tests and model comparisons, one report in `build/cover/report.txt` (not run in CI) |
 | `make prove-mutants` | equivalence proofs of the mutants in `dv/mutants/equivalent.txt` (not run in CI) |
 | `make accept` | acceptances 1 to 3, the losses against SciPy theory; `ACCEPT_ONLY=sp-bpsk`, `dp-qpsk`, `fade` or `acquire` runs one part, `ACCEPT_EQ=cma` selects CMA equalizer tracking instead of the reset DD-LMS (not run in CI) |
 | `make accept-budget` | the loss budget of acceptance 1, the model chain with one stage at a time in floating point (not run in CI) |
