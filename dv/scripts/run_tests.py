@@ -85,7 +85,7 @@ class Scheduler:
         self.args = args
         self.build = os.path.abspath(args.build)
         self.times = times
-        self.builds = sorted(builds, key=self.weight, reverse=True)
+        self.builds = sorted(builds, key=lambda name: times.get(name, 0.0), reverse=True)
         self.waiting = {name: [t for t in targets if fnmatch.fnmatch(t, pattern)]
                         for name, pattern in builds.items()}
         gated = {t for group in self.waiting.values() for t in group}
