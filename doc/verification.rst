@@ -1347,6 +1347,49 @@ at ``-O0`` everywhere.
 The top-level harness is verilated in ``JOBS`` parts so that its compilation
 spreads over the processors.
 
+The stage times below come from two runs on the shared machine, while
+synthesis, layout and the tests of other branches kept between 20 and 44
+processes runnable on its 8 cores, so their wall times mean little. The
+processor time of every target was taken from each run, and the wall time on
+8 idle cores was computed from it by sharing the processors among the running
+targets in the start order of ``make test``. Processor times grow when the
+machine is loaded, so the computed figures lean high.
+
+.. list-table:: Stage times
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Stage
+     - Before, processor time (``make test JOBS=2`` of the previous
+       structure)
+     - After, processor time (``JOBS=2 bash .ci/run``)
+     - After, computed for 8 idle cores
+   * - ``make lint``, ``make elab``, ``make formal``
+     - 40 s, 179 s and 16 s, one after the other before the tests
+     - run beside ``make test`` (359 s, 1,289 s and 121 s of wall time)
+     - hidden behind ``make test``
+   * - ``make test``, 80 targets
+     - 2,675 s, of which the top-level build 333 s and the 48 top-level
+       runs 584 s
+     - 2,316 s, of which the top-level build 322 s and the 48 top-level
+       runs 412 s
+     - 319 s with the three stages above beside it, the top-level build
+       done after 114 s
+   * - ``make mutants``, 25 mutants
+     - 181 s of wall time at 8 jobs in the last release run
+     - 954 s in the test builds and runs, every mutant killed
+     - 132 s
+   * - ``bash .ci/run``
+     - 13 min 18 s measured at 8 jobs in the last release run
+     - exit 0 in 41 min 35 s of wall time at 2 jobs on the loaded machine
+     - about 7.5 minutes and the Python setup
+
+The ``make test`` run of the new structure did not yet share the
+``cmp-fsy`` and ``nsy_cfe`` latency builds, which took another 41 s and 24 s
+of processor time in it. The Python setup of ``.ci/run`` (a virtual
+environment with NumPy and SciPy) took the remaining 266 s of that run and is
+not in the computed figure. No run at 8 jobs was made on a quiet machine.
+
 Results
 -------
 
