@@ -91,6 +91,12 @@ def run_target(target, args, env):
     return target, code, len(files), time.time() - start
 
 
+def builds_rtl(target, args):
+    # the channel emulator self-test is plain C++ and never calls verilator
+    with open(os.path.join(args.out, "logs", target + ".log"), errors="replace") as log:
+        return "verilator" in log.read()
+
+
 def run_top_build(args, env):
     # built once before its tests, because two tests that start together would
     # each verilate it again with their own bind file
@@ -150,7 +156,9 @@ def main():
                 line = "%-32s %-8s %3d data files %6.0f s" % (target, state, files, elapsed)
                 print(line, flush=True)
                 report.append(line)
-                if files == 0:
+                if files == 0 and not builds_rtl(target, args):
+                    report.append("%-32s builds no RTL, so it has no coverage data" % target)
+                elif files == 0:
                     report.append("%-32s no coverage data, so the run does not count" % target)
                     missing.append(target)
         # a --binary testbench also writes coverage.dat in the working folder
