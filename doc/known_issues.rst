@@ -168,20 +168,21 @@ Missed targets and failing tests
        on the parent. No eqy or mcy configuration exists. The proofs run
        outside CI, and one link of the M25 argument (the flush wiring in
        ``nsy_top``) was read, not proved.
-   * - CI wall time over the ten-minute aim
-     - ``bash .ci/run`` took 13 min 18 s on 8 cores in a clean clone with an
-       empty home folder, while a top-level test build and three mutant
-       proofs shared the machine, and 15 min 57 s with four layout and
-       synthesis runs beside it. Of the 13 min 18 s, lint and elaboration
-       took about 2.5 minutes, ``make test`` about 7.5, ``make formal`` 10 s
-       and ``make mutants`` 181 s for 25 mutants. ``make test`` runs 80
-       targets whose own run times add up to about 3,600 s, most of it the
-       Verilator builds of the unit testbenches and model comparisons,
-       each of which builds its unit again, so eight jobs cannot finish in
-       less than about 7 minutes. This release starts the build of the
-       top-level harness first, beside the unit tests, so the top-level tests
-       no longer wait for it at the end. Sharing one build per unit between
-       its testbench and its model comparison was not tried.
+   * - CI wall time under ten minutes not measured
+     - The last release run of ``bash .ci/run`` took 13 min 18 s on 8 cores.
+       With lint, elaboration and the proofs beside ``make test``, the shared
+       builds first, the other targets by decreasing processor time and the
+       run-once code and short runs compiled without optimization,
+       ``JOBS=2 bash .ci/run`` in a clean clone passed in 41 min 35 s on the
+       shared machine with 20 to 44 processes runnable. From the processor
+       time of every target of that run, 8 idle cores would take about 319 s
+       for ``make test`` with the three other stages beside it and 132 s for
+       ``make mutants``, about 7.5 minutes without the Python setup, which
+       took 266 s in that run. The machine was never quiet enough for a run
+       at 8 jobs, so the ten minutes are computed, not measured (see the
+       verification chapter, CI run). A unit testbench and its model
+       comparison still build the unit twice, because their top modules
+       differ (an SV testbench and a wrapper driven from C++).
    * - Synthesis and timing of every unit at its current RTL
      - The whole top has not been synthesized. ``nsy_csr`` (5eb9e8b) and
        ``nsy_sup`` (fc9bb22) were synthesized at their current RTL with no
