@@ -248,36 +248,21 @@ Missed targets and failing tests
        that look into the RTL capture block. The reset from X is checked
        apart, in Icarus on the platform's cell models, for the outputs and one
        APB read only.
-   * - ``make cover`` incomplete: no coverage of the top-level tests and the
-       model comparisons
-     - The top-level build with coverage did not finish on the shared
-       machine: with toggle coverage it was stopped after 44 minutes of
-       compiling and with line coverage only after more than 30. The unit
-       tests have coverage (see the verification chapter). The top-level
-       figures, and the cover points that only top-level tests reach, are
-       not measured.
-   * - ``nsy_csr`` line coverage 62.1 % in ``test-csr``, under 90 %
-     - 95 of the 96 uncovered points are the case items of the constant
-       lookup functions ``cfg_word`` and ``sts_addr`` of ``nsy_csr.sv``
-       (lines 171 to 216 and 223 to 271), which Verilator folds when it
-       builds the model, so no simulation can execute them. The last is the
-       stream Y branch of the ``nsy_tr`` capture tap in ``nsy_csr_capture.sv``
-       (line 112), which ``test-csr`` does not select. Without the folded
-       items the unit has 157 of 158 points.
-   * - Cover points not hit
-     - ``c_slip_in_fade``: ``test-fsy`` has no fade followed by a rotated
-       preamble, and ``test-top-slip-in-fade``, which makes one, has no
-       coverage data. ``c_decimation_change_in_traffic``: ``test-ddc``
-       changes the decimation only between runs, and
-       ``test-top-range-retune`` has no coverage data.
-       ``c_restart_sweep``, ``c_restart_timing``, ``c_restart_cma`` and
-       ``c_restart_frame``: ``test-sup`` restarts the sequencer only from
-       ``SUP_AGC``, ``SUP_CARRIER``, ``SUP_TRACK`` and ``SUP_HOLDOVER``, and
-       no test forces a timeout or a retune in the other acquisition steps.
-   * - Uncovered lines of the units at or above 90 %
-     - ``build/cover/report.txt`` lists them (187 points in ten units and the
-       shared modules, 78 of them in ``nsy_fsy``). Their reasons have not
-       been worked through.
+   * - No toggle coverage of the top-level tests
+     - ``make cover`` builds the top-level harness with line and cover-point
+       coverage only, compiled at ``-O0``, because with toggle coverage at
+       ``-O1`` the build did not finish in 44 minutes. The toggle figures of
+       the verification chapter come from the unit tests and model
+       comparisons. A top-level build with toggle coverage at ``-O0`` was
+       started once and broke off after 6 minutes, when the wrapper script
+       it was running was edited, so its build time is not known.
+   * - Uncovered points not worked through
+     - Every unit has at least 90 % of its line and branch points covered.
+       Of the uncovered points, the branches of ``sector`` in ``nsy_cpe.sv``,
+       five in ``nsy_llr_ring.sv``, one in ``nsy_llr_count.sv`` and four in
+       ``nsy_tr_loop.sv`` and ``nsy_tr_ted.sv``, and the level tracker of
+       ``nsy_ddc_gear.sv``, are not reached by any test for a reason that
+       has not been worked out (verification chapter, coverage table).
 
 
 Features not built
@@ -291,7 +276,7 @@ Features not built
      - Reason
    * - Coverage in CI
      - ``make cover`` builds every unit and top-level test again with
-       coverage and runs them on two jobs, which takes hours on the shared
+       coverage, which took about 70 minutes on six jobs of the shared
        machine, so it runs outside CI. ``make formal`` runs in CI.
    * - ``FSY.MAP_LEAD`` is writable
      - ``nsy_fsy`` ends its own stream-map correction ``L_map`` beats after a

@@ -1600,18 +1600,14 @@ each on the revision it names, and are kept for their figures.
        of their known issues, with no assertion. The other top-level tests
        were not run again with them.
    * - ``make cover`` (outside CI)
-     - Not completed. The unit tests ran with coverage and passed:
-       ``test-ain``, ``test-cfe``, ``test-cfe-latency``,
-       ``test-cfe-rate-latency``, ``test-cpe``, ``test-carrier``,
-       ``test-cpe-fsy``, ``test-csr``, ``test-ddc``, ``test-eq``,
-       ``test-fsy``, ``test-gate-defer``, ``test-llr``, ``test-pol``,
-       ``test-sup``, ``test-tr`` and ``test-tr-gate``, run by
-       ``dv/cover/run_cover.py`` with these targets in several parts on one
-       or two jobs. The top-level build with coverage was stopped twice
-       while compiling (44 minutes with toggle coverage, and more than 30
-       minutes with line coverage only, on the shared machine), so no
-       top-level test and no model comparison has coverage data. The figures
-       below are from the unit tests alone.
+     - Every target of ``make test`` ran with coverage and wrote data, in
+       four parts of ``dv/cover/run_cover.py`` merged with
+       ``--summary-only`` (see the coverage table below). The top-level
+       build with line coverage at ``-O0`` took 228 s on four jobs of the
+       shared machine, and the parts took about 70 minutes there. The five
+       top-level tests of the known issues failed as in ``make test``, every
+       other target passed. Toggle coverage of the top-level build was not
+       tried again.
    * - ``make accept`` (full, all parts)
      - Acceptance 1: SP-BPSK meets the loss target with CMA equalizer
        tracking in the RTL and in the floating-point chain (table below).
@@ -1903,8 +1899,16 @@ them ``make accept ACCEPT_ONLY=acquire`` exits with an error although every
 acceptance 3 run meets the limit. The acceptance part took 172 s and the
 2 x 300 kHz part 278 s on the shared machine.
 
-Coverage of the unit tests from ``make cover`` (points covered of the
-points in the unit's RTL files, line and branch points together):
+Coverage of every target of ``make test``, from ``dv/cover/run_cover.py``
+(points covered of the points in the unit's RTL files, line and branch points
+together, with the exclusions of ``dv/cover/exclude.txt``). Toggle coverage
+is that of the unit tests and model comparisons, because the top-level build
+has line coverage only. The script ran in four parts on the shared machine:
+the 48 top-level tests at four jobs, the unit tests and model comparisons in
+two halves, and ``cmp-sup`` again after its harness was changed to call the
+final blocks of the model, without which it wrote no coverage data. The data
+of the four parts were merged with ``--summary-only``. ``make cover`` runs
+the same script over every target at once.
 
 .. list-table::
    :header-rows: 1
@@ -1915,60 +1919,103 @@ points in the unit's RTL files, line and branch points together):
      - Toggle
      - Line target of 90 %
    * - ``nsy_ain``
-     - 152 of 159, 95.6 %
-     - 76.2 %
-     - met
-   * - ``nsy_ddc``
-     - 222 of 235, 94.5 %
-     - 97.6 %
-     - met
-   * - ``nsy_pol``
-     - 240 of 245, 98.0 %
-     - 86.0 %
-     - met
-   * - ``nsy_tr``
-     - 383 of 405, 94.6 %
-     - 79.5 %
-     - met
-   * - ``nsy_eq``
-     - 421 of 427, 98.6 %
-     - 96.5 %
-     - met
-   * - ``nsy_cfe``
-     - 219 of 226, 96.9 %
-     - 92.8 %
-     - met
-   * - ``nsy_cpe``
-     - 298 of 306, 97.4 %
+     - 157 of 162, 96.9 %
      - 96.3 %
      - met
+   * - ``nsy_ddc``
+     - 225 of 238, 94.5 %
+     - 97.8 %
+     - met
+   * - ``nsy_pol``
+     - 245 of 249, 98.4 %
+     - 92.4 %
+     - met
+   * - ``nsy_tr``
+     - 360 of 374, 96.3 %
+     - 87.1 %
+     - met
+   * - ``nsy_eq``
+     - 434 of 440, 98.6 %
+     - 99.5 %
+     - met
+   * - ``nsy_cfe``
+     - 235 of 236, 99.6 %
+     - 97.0 %
+     - met
+   * - ``nsy_cpe``
+     - 309 of 314, 98.4 %
+     - 99.0 %
+     - met
    * - ``nsy_fsy``
-     - 832 of 910, 91.4 %
-     - 71.2 %
+     - 455 of 458, 99.3 %
+     - 87.6 %
      - met
    * - ``nsy_llr``
-     - 346 of 374, 92.5 %
-     - 80.9 %
+     - 364 of 379, 96.0 %
+     - 84.7 %
      - met
    * - ``nsy_sup``
-     - 320 of 327, 97.9 %
-     - 62.7 %
+     - 336 of 338, 99.4 %
+     - 71.3 %
      - met
    * - ``nsy_csr``
-     - 157 of 253, 62.1 %
-     - 73.6 %
-     - missed, see the known issues
-   * - shared modules (``nsy_cordic``, ``nsy_mpower``, ``nsy_rot`` and
-       others)
-     - 101 of 107, 94.4 %
-     - 95.1 %
+     - 156 of 156, 100.0 %
+     - 87.2 %
+     - met
+   * - shared modules (``nsy_cordic``, ``nsy_mpower``, ``nsy_rot`` and others)
+     - 98 of 102, 96.1 %
+     - 95.7 %
      - met
 
-Every cover point was hit in the unit tests except ``c_slip_in_fade``,
-``c_decimation_change_in_traffic`` and ``c_restart_sweep``,
-``c_restart_timing``, ``c_restart_cma`` and ``c_restart_frame``, which the
-known issues list with their reasons. ``c_alpha_near_zero`` and
-``c_alpha_near_one`` were hit in ``test-pol``, ``c_nco_two_wraps`` in
-``test-ddc``, ``c_doppler_through_zero`` in ``test-cfe``,
-``c_fifo_full_drop`` in ``test-llr``, every register access outcome in
-``test-csr``, and every sequencer state and transition in ``test-sup``.
+The figures of earlier revisions counted a point twice when two builds named
+its file by different paths (one absolute, one relative), so they are not
+comparable with these. ``test-env`` builds no RTL and has no coverage data.
+
+Every unit is at or above 90 %. The uncovered points fall into the groups
+below (file and line, all in ``rtl/``).
+
+.. list-table:: Uncovered points
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Points
+     - Reason
+   * - Saturation at the largest or smallest code: ``nsy_ain.sv`` 63, 65,
+       72, 74, ``nsy_ain_agc.sv`` 160, ``nsy_mpower.sv`` 44, 45,
+       ``nsy_rot.sv`` 29, 30, ``nsy_ddc_gear.sv`` 102, 104, 117, 119,
+       ``nsy_ddc_hb.sv`` 57, 59, ``nsy_ddc_mix.sv`` 57, 59,
+       ``nsy_pol_comb.sv`` 48, 50, ``nsy_pol_lag.sv`` 58, 60,
+       ``nsy_eq_disp.sv`` 37, ``nsy_eq_sep.sv`` 83, 84, ``nsy_fsy_rep.sv``
+       30, 31, ``nsy_llr_calc.sv`` 103, 104, ``nsy_llr_est.sv`` 272, 288,
+       290, ``nsy_cpe.sv`` 453, ``nsy_tr_loop.sv`` 79, 80, 178, 180, 187,
+       189, 261, ``nsy_tr_pos.sv`` 48
+     - The clamp branch of a saturating result, a loop integrator or a
+       counter. The tests keep every signal inside its range, and none
+       overdrives an input or runs a loop into its limit.
+   * - A shift or step of zero or above its range: ``nsy_cfe_loop.sv`` 101,
+       ``nsy_tr_loop.sv`` 70, ``nsy_eq_taps.sv`` 55, 56,
+       ``nsy_llr_calc.sv`` 97, 98, 99, ``nsy_ddc_gear.sv`` 125,
+       ``nsy_sup_freq.sv`` 102
+     - No test programs a loop gain shift or LMS step of zero or out of
+       range, a decimation above 64, or reaches a zero LLR scaling shift.
+   * - The level tracker of the decimation gear at its floor or exactly on
+       target: ``nsy_ddc_gear.sv`` 350, 355, 358, 359
+     - No test takes the level tracker to its floor or through these arms.
+       Why the stimulus misses them has not been worked out.
+   * - The most negative code: ``nsy_fsy_out.sv`` 42, ``nsy_eq_win.sv`` 26
+     - The symbols and accumulators never reach the one code whose negation
+       overflows.
+   * - ``default`` of the state case: ``nsy_sup_seq.sv`` 185
+     - Unreachable, since every state encoding has its own item.
+   * - Other branches: ``nsy_cpe.sv`` 179, 181, 183, 185 (``sector``),
+       ``nsy_llr_ring.sv`` 109, 112, 115, 351, 352 (both arms),
+       ``nsy_llr_count.sv`` 96, ``nsy_tr_loop.sv`` 87, 90, 232,
+       ``nsy_tr_ted.sv`` 70 (both arms)
+     - Not reached by any test. Why the stimulus misses each one has not
+       been worked out.
+
+Every cover point of the table above was hit. ``c_slip_in_fade`` was hit in
+``test-cpe-fsy`` and in the top-level tests,
+``c_decimation_change_in_traffic`` in ``test-ddc``, ``cmp-ddc`` and the
+top-level tests, and ``c_restart_sweep``, ``c_restart_timing``,
+``c_restart_cma`` and ``c_restart_frame`` in ``cmp-sup``.

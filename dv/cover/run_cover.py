@@ -28,6 +28,11 @@ def read_points(path):
     return points
 
 
+def source_name(path):
+    match = re.search(r"(?:^|/)(rtl/[^/]+)$", path)
+    return match.group(1) if match else path
+
+
 def unit_of(path):
     match = UNIT_FILE.search(path)
     if not match:
@@ -39,6 +44,7 @@ def unit_of(path):
 def write_exclusions(table, config):
     """coverage_off ranges of the functions named in the table, found in the current RTL."""
     excluded = []
+    ranges = []
     lines = ["`verilator_config"]
     with open(table) as handle:
         for row in handle:
@@ -57,9 +63,10 @@ def write_exclusions(table, config):
                 raise SystemExit("cover: function %s not found in %s" % (function, path))
             lines.append('coverage_off -file "*%s" -lines %d-%d' % (path, start, end))
             excluded.append("%s:%d-%d %s: %s" % (path, start, end, function, reason.strip()))
+            ranges.append((path, start, end))
     with open(config, "w") as handle:
         handle.write("\n".join(lines) + "\n")
-    return excluded
+    return excluded, ranges
 
 
 def run_make(target, args, env, jobs=1):
@@ -122,7 +129,7 @@ def main():
     report = []
     missing = []
     config = os.path.abspath(os.path.join(args.out, "exclude.vlt"))
-    excluded = write_exclusions(args.exclude, config)
+    excluded, ranges = write_exclusions(args.exclude, config)
     if not args.summary_only:
         real = shutil.which("verilator")
         if real is None:
@@ -187,9 +194,14 @@ def main():
             user[name.strip()] = user.get(name.strip(), 0) + count
             continue
         unit = unit_of(path)
+        # data of a build made before an exclusion was listed still holds its points
+        number = int(fields.get("l", 0))
+        if any(source_name(path) == name and start <= number <= end for name, start, end in ranges):
+            continue
         if unit is None:
             continue
-        key = (path, int(fields.get("l", 0)), fields.get("o", ""), fields.get("n", ""))
+        # the same source is named by an absolute path in some builds and a relative one in others
+        key = (source_name(path), int(fields.get("l", 0)), fields.get("o", ""), fields.get("n", ""))
         table = toggles if page.startswith("v_toggle") else lines
         table[unit][key] = table[unit].get(key, 0) + count
 
@@ -212,6 +224,11 @@ def main():
     report.append("cover points")
     for name in sorted(user):
         report.append("%10d  %s" % (user[name], name))
+
+    names = collections.defaultdict(int)
+    for name, count in user.items():
+        names[name.split()[-1]] += count
+    report.append("cover points never hit: %s" % (" ".join(sorted(n for n, c in names.items() if not c)) or "none"))
 
     report.append("")
     report.append("uncovered lines and branches")

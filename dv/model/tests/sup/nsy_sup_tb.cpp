@@ -417,6 +417,11 @@ struct Case {
 // before the next edge
 std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
   auto dut = std::make_unique<Vnsy_sup_cmp_wrap>();
+  // final blocks run on every return, which is where a coverage build writes its counts
+  struct Finish {
+    Vnsy_sup_cmp_wrap& wrap;
+    ~Finish() { wrap.final(); }
+  } finish{*dut};
   Plant plant(test.profile, test.seed);
   Sup model;
   SupScore score;

@@ -94,7 +94,7 @@ measured it. Targets are those of the requirements.
 | Frame flywheel advances once per frame length, any signal, F from 1,024 to 262,144 | proved, k-induction depth 6 | | `make formal` |
 | Unwrapped phase moves less than π/M between beats unless flagged, M = 2 and 4 | proved, k-induction depth 4 | | `make formal` |
 | `make formal` run time, three proofs | about 10 s | | `make formal` in `bash .ci/run` |
-| Line and branch coverage per unit, unit tests only | 91.4 % (`nsy_fsy`) to 98.6 % (`nsy_eq`), `nsy_csr` 62.1 % (missed, 95 of 96 uncovered points in constant functions); top-level tests not measured | 90 % | `make cover` |
+| Line and branch coverage per unit, every unit, model-comparison and top-level test, with the exclusions of `dv/cover/exclude.txt` | 94.5 % (`nsy_ddc`) to 100 % (`nsy_csr`), every cover point hit; toggle 71.3 % (`nsy_sup`) to 99.5 % (`nsy_eq`) from the unit tests and model comparisons only | 90 % | `make cover` (run in four parts of `dv/cover/run_cover.py`, merged) |
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
 | Tests | 75 of 80 targets pass, 5 are listed known failures | | `make test` in `bash .ci/run` |
 | Mutants killed | 25 of 25 run; M04, M17, M19, M25, M26, M31 and M33 proved equivalent (M17, M19 and M26 proved again on this release), none waived | at most two waived | `make mutants`, `make prove-mutants` |
