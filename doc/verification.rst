@@ -1212,11 +1212,13 @@ build had not finished after 44. Toggle coverage is taken from the unit
 tests and the model comparisons only. ``--top-toggle`` of the script asks for
 toggle coverage of the top-level build too, which was not run.
 
-Functions that Verilator evaluates at elaboration are counted as lines that no
-simulation can execute. They are listed in ``dv/cover/exclude.txt`` with
+Functions that Verilator evaluates or folds at elaboration are counted as
+lines that no simulation can execute. They are listed in ``dv/cover/exclude.txt`` with
 their reasons. The script finds each one in the current RTL and writes a
 ``coverage_off`` line for its range into ``build/cover/exclude.vlt``, which
 the wrapper passes ahead of the sources, so the RTL itself is not changed.
+The summary leaves the same ranges out of data written before a function was
+listed.
 
 .. list-table:: Exclusions
    :header-rows: 1
@@ -1228,6 +1230,12 @@ the wrapper passes ahead of the sources, so the RTL itself is not changed.
      - Called only with the index of an unrolled loop or in a localparam.
    * - ``sts_addr`` of ``nsy_csr.sv``
      - Called only with the index of an unrolled loop.
+   * - ``sine_rows`` of ``nsy_sincos.sv``, ``recip_table`` of
+       ``nsy_llr_est.sv``
+     - Called only for a localparam, so their loops never run in simulation.
+   * - ``rail_value`` of ``nsy_llr_calc.sv``
+     - Called only with the rail index of an unrolled loop, so each call
+       folds to one of its case items.
 
 The two functions hold 97 line points of ``nsy_csr``. In ``test-csr`` 95 of
 them were never hit, which left the unit at 157 of 253 points (62.1 %), and
