@@ -15,8 +15,8 @@ TOP_BENCH_INC := dv/top/nsy_tb_accept.cpp dv/top/nsy_tb_stamp.cpp dv/top/nsy_tb_
 TOP_MODEL_CPP := $(addprefix dv/model/nsy_model_,ain.cpp ddc.cpp pol.cpp tr.cpp eq.cpp cfe.cpp cpe.cpp fsy.cpp llr.cpp top.cpp csr.cpp sup.cpp)
 TOP_ENV_CPP := dv/env/nsy_tx.cpp dv/env/nsy_channel.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h dv/model/*.h dv/env/*.h) dv/model/tests/common/nsy_cmp_util.h sw/nsy_regs.h
-# the build is split in JOBS parts, and the code that runs once (the __Slow
-# files) is compiled without optimization because it takes a third of the time
+# The build is split in JOBS parts. The code that runs once (the __Slow files)
+# is compiled without optimization, which takes a third of the time of -O1.
 TOP_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module nsy_top -O2 -I$(MODEL_GEN_DIR) \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
