@@ -276,8 +276,8 @@ Features not built
      - Reason
    * - Coverage in CI
      - ``make cover`` builds every unit and top-level test again with
-       coverage, which took about 70 minutes on six jobs of the shared
-       machine, so it runs outside CI. ``make formal`` runs in CI.
+       coverage, which took about 50 minutes on up to twelve jobs of the
+       shared machine, so it runs outside CI. ``make formal`` runs in CI.
    * - ``FSY.MAP_LEAD`` is writable
      - ``nsy_fsy`` ends its own stream-map correction ``L_map`` beats after a
        request, while ``nsy_eq`` and ``nsy_cpe`` change the streams on the

@@ -1612,7 +1612,8 @@ each on the revision it names, and are kept for their figures.
        four parts of ``dv/cover/run_cover.py`` merged with
        ``--summary-only`` (see the coverage table below). The top-level
        build with line coverage at ``-O0`` took 228 s on four jobs of the
-       shared machine, and the parts took about 70 minutes there. The five
+       shared machine. The unit part took 42 minutes and the top-level part
+       about 50, side by side on up to twelve jobs. The five
        top-level tests of the known issues failed as in ``make test``, every
        other target passed. Toggle coverage of the top-level build was not
        tried again.
