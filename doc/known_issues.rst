@@ -194,20 +194,21 @@ Missed targets and failing tests
        on the parent. No eqy or mcy configuration exists. The proofs run
        outside CI, and one link of the M25 argument (the flush wiring in
        ``nsy_top``) was read, not proved.
-   * - CI wall time over the ten-minute aim
-     - ``bash .ci/run`` took 13 min 18 s on 8 cores in a clean clone with an
-       empty home folder, while a top-level test build and three mutant
-       proofs shared the machine, and 15 min 57 s with four layout and
-       synthesis runs beside it. Of the 13 min 18 s, lint and elaboration
-       took about 2.5 minutes, ``make test`` about 7.5, ``make formal`` 10 s
-       and ``make mutants`` 181 s for 25 mutants. ``make test`` runs 80
-       targets whose own run times add up to about 3,600 s, most of it the
-       Verilator builds of the unit testbenches and model comparisons,
-       each of which builds its unit again, so eight jobs cannot finish in
-       less than about 7 minutes. This release starts the build of the
-       top-level harness first, beside the unit tests, so the top-level tests
-       no longer wait for it at the end. Sharing one build per unit between
-       its testbench and its model comparison was not tried.
+   * - CI wall time under ten minutes not measured
+     - The last release run of ``bash .ci/run`` took 13 min 18 s on 8 cores.
+       With lint, elaboration and the proofs beside ``make test``, the shared
+       builds first, the other targets by decreasing processor time and the
+       run-once code and short runs compiled without optimization,
+       ``JOBS=2 bash .ci/run`` in a clean clone passed in 41 min 35 s on the
+       shared machine with 20 to 44 processes runnable. From the processor
+       time of every target of that run, 8 idle cores would take about 319 s
+       for ``make test`` with the three other stages beside it and 132 s for
+       ``make mutants``, about 7.5 minutes without the Python setup, which
+       took 266 s in that run. The machine was never quiet enough for a run
+       at 8 jobs, so the ten minutes are computed, not measured (see the
+       verification chapter, CI run). A unit testbench and its model
+       comparison still build the unit twice, because their top modules
+       differ (an SV testbench and a wrapper driven from C++).
    * - Synthesis and timing of every unit at its current RTL
      - The whole top has not been synthesized. ``nsy_csr`` (5eb9e8b) and
        ``nsy_sup`` (fc9bb22) were synthesized at their current RTL with no
@@ -283,36 +284,21 @@ Missed targets and failing tests
        that look into the RTL capture block. The reset from X is checked
        apart, in Icarus on the platform's cell models, for the outputs and one
        APB read only.
-   * - ``make cover`` incomplete: no coverage of the top-level tests and the
-       model comparisons
-     - The top-level build with coverage did not finish on the shared
-       machine: with toggle coverage it was stopped after 44 minutes of
-       compiling and with line coverage only after more than 30. The unit
-       tests have coverage (see the verification chapter). The top-level
-       figures, and the cover points that only top-level tests reach, are
-       not measured.
-   * - ``nsy_csr`` line coverage 62.1 % in ``test-csr``, under 90 %
-     - 95 of the 96 uncovered points are the case items of the constant
-       lookup functions ``cfg_word`` and ``sts_addr`` of ``nsy_csr.sv``
-       (lines 171 to 216 and 223 to 271), which Verilator folds when it
-       builds the model, so no simulation can execute them. The last is the
-       stream Y branch of the ``nsy_tr`` capture tap in ``nsy_csr_capture.sv``
-       (line 112), which ``test-csr`` does not select. Without the folded
-       items the unit has 157 of 158 points.
-   * - Cover points not hit
-     - ``c_slip_in_fade``: ``test-fsy`` has no fade followed by a rotated
-       preamble, and ``test-top-slip-in-fade``, which makes one, has no
-       coverage data. ``c_decimation_change_in_traffic``: ``test-ddc``
-       changes the decimation only between runs, and
-       ``test-top-range-retune`` has no coverage data.
-       ``c_restart_sweep``, ``c_restart_timing``, ``c_restart_cma`` and
-       ``c_restart_frame``: ``test-sup`` restarts the sequencer only from
-       ``SUP_AGC``, ``SUP_CARRIER``, ``SUP_TRACK`` and ``SUP_HOLDOVER``, and
-       no test forces a timeout or a retune in the other acquisition steps.
-   * - Uncovered lines of the units at or above 90 %
-     - ``build/cover/report.txt`` lists them (187 points in ten units and the
-       shared modules, 78 of them in ``nsy_fsy``). Their reasons have not
-       been worked through.
+   * - No toggle coverage of the top-level tests
+     - ``make cover`` builds the top-level harness with line and cover-point
+       coverage only, compiled at ``-O0``, because with toggle coverage at
+       ``-O1`` the build did not finish in 44 minutes. The toggle figures of
+       the verification chapter come from the unit tests and model
+       comparisons. A top-level build with toggle coverage at ``-O0`` was
+       started once and broke off after 6 minutes, when the wrapper script
+       it was running was edited, so its build time is not known.
+   * - Uncovered points not worked through
+     - Every unit has at least 90 % of its line and branch points covered.
+       Of the uncovered points, the branches of ``sector`` in ``nsy_cpe.sv``,
+       five in ``nsy_llr_ring.sv``, one in ``nsy_llr_count.sv`` and four in
+       ``nsy_tr_loop.sv`` and ``nsy_tr_ted.sv``, and the level tracker of
+       ``nsy_ddc_gear.sv``, are not reached by any test for a reason that
+       has not been worked out (verification chapter, coverage table).
 
 
 Features not built
@@ -326,8 +312,8 @@ Features not built
      - Reason
    * - Coverage in CI
      - ``make cover`` builds every unit and top-level test again with
-       coverage and runs them on two jobs, which takes hours on the shared
-       machine, so it runs outside CI. ``make formal`` runs in CI.
+       coverage, which took about 50 minutes on up to twelve jobs of the
+       shared machine, so it runs outside CI. ``make formal`` runs in CI.
    * - ``FSY.MAP_LEAD`` on a request without an exchange
      - ``nsy_fsy`` ends its correction of an exchange on the exchange mark,
        but a map request that only changes the delays raises no mark, so its

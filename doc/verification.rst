@@ -1289,18 +1289,52 @@ the top module whose ``final`` block writes the counts of each model to a
 file of its own, because some testbenches build several models in one run.
 The cover points of a unit are in ``dv/checkers/nsy_<unit>_cov.sv``. The
 wrapper adds them to every build that contains the unit's checker, and the
-top-level build takes them with the other checkers. Toggle coverage is taken
-from the unit tests only: with toggle coverage of the whole ``nsy_top`` the
-top-level build had not finished compiling after 44 minutes on the shared
-machine, one generated file alone taking more than 30, so the top-level
-build has line, branch and user coverage. ``--top-toggle`` of the script
-asks for toggle coverage there too. The data are merged with
-``verilator_coverage``, which also writes annotated sources to
-``build/cover/annotated``, and ``build/cover/report.txt`` gives per unit the
-covered line and branch points and toggle points (a point counts once,
-however many instances hit it), the count of every cover point, the targets
-that failed or wrote no data, and every uncovered line or branch. A run
-without coverage data is listed and does not count.
+top-level build takes them with the other checkers.
+
+The top-level harness is built once, before any top-level test starts,
+because two tests that start together would each build it again. It has line,
+branch and user coverage, and its C++ is compiled at ``-O0``: at ``-O1`` the
+coverage counters made one generated file take more than 30 minutes, and the
+build had not finished after 44. Toggle coverage is taken from the unit
+tests and the model comparisons only. ``--top-toggle`` of the script asks for
+toggle coverage of the top-level build too, which was not run.
+
+Functions that Verilator evaluates or folds at elaboration are counted as
+lines that no simulation can execute. They are listed in ``dv/cover/exclude.txt`` with
+their reasons. The script finds each one in the current RTL and writes a
+``coverage_off`` line for its range into ``build/cover/exclude.vlt``, which
+the wrapper passes ahead of the sources, so the RTL itself is not changed.
+The summary leaves the same ranges out of data written before a function was
+listed.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Function
+     - Reason
+   * - ``cfg_word`` of ``nsy_csr.sv``
+     - Called only with the index of an unrolled loop or in a localparam.
+   * - ``sts_addr`` of ``nsy_csr.sv``
+     - Called only with the index of an unrolled loop.
+   * - ``sine_rows`` of ``nsy_sincos.sv``, ``recip_table`` of
+       ``nsy_llr_est.sv``
+     - Called only for a localparam, so their loops never run in simulation.
+   * - ``rail_value`` of ``nsy_llr_calc.sv``
+     - Called only with the rail index of an unrolled loop, so each call
+       folds to one of its case items.
+
+The two functions hold 97 line points of ``nsy_csr``. In ``test-csr`` 95 of
+them were never hit, which left the unit at 157 of 253 points (62.1 %), and
+with the exclusion ``test-csr`` covers 155 of 156.
+
+The data are merged with ``verilator_coverage``, which also writes annotated
+sources to ``build/cover/annotated``, and ``build/cover/report.txt`` gives per
+unit the covered line and branch points and toggle points (a point counts
+once, however many instances hit it), the exclusions, the count of every
+cover point, the targets that failed or wrote no data, and every uncovered
+line or branch. A target without coverage data is listed, does not count and
+makes ``make cover`` fail.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -1343,6 +1377,113 @@ without coverage data is listed and does not count.
      - ``nsy_csr``
      - Every outcome of an APB transfer: a read or write of each register
        class and every cause of ``pslverr``.
+
+CI run
+------
+
+``bash .ci/run`` starts ``make lint``, ``make elab`` and ``make formal`` in
+the background, each with its log in ``build/ci``, and runs ``make test``
+beside them, because each of the three keeps about one processor busy.
+``make mutants`` runs after ``make test``, so that the builds of a mutant can
+take the objects of its unit from the compiler cache. The script prints the
+log and the time of every stage and fails if any stage fails.
+
+``make test`` is run by ``dv/scripts/run_tests.py``. A build that several
+targets share is named in ``SHARED_BUILDS`` as ``build-target=pattern``. Each
+shared build starts before any other target, and the targets that match its
+pattern start when it is done. When a shared build fails, its targets fail
+without running.
+
+.. list-table:: Shared builds
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Build target
+     - Targets
+   * - ``top-build``
+     - every ``test-top-*`` target
+   * - ``cmp-fsy-build``
+     - ``cmp-fsy`` and ``cmp-fsy-slip-trust``
+   * - ``cfe-latency-build``
+     - ``test-cfe-latency`` and ``test-cfe-rate-latency``
+
+The other targets start in decreasing order of their processor time in
+``dv/scripts/test_times.txt``, so that the long unit builds start first and
+the short top-level runs fill the end. A target that the file does not list
+starts before those that it lists. Every run prints the wall and processor
+time of each target and writes ``build/test_times.txt``, and the committed
+file is a copy of that file from a run of every target. ``make mutants``
+starts the mutants whose tests take longest first, by the same file.
+
+A top-level test is added to ``dv/top/unit.mk`` in one line, with its name
+and the arguments of the harness::
+
+   $(eval $(call nsy_top_test,fade-pilot,fade-pilot 3))
+
+The C++ of each build is compiled at the lowest level that keeps its run
+short. The generated code that runs once (the ``__Slow`` files) is compiled
+at ``-O0`` everywhere.
+
+.. list-table:: C++ optimization of the builds
+   :header-rows: 1
+   :widths: 38 18 44
+
+   * - Builds
+     - Level
+     - Reason
+   * - top-level harness, model comparisons but ``cmp-front``, ``test-eq``,
+       ``test-tr``, ``test-tr-gate``
+     - ``-O1``
+     - runs of up to about 20 s at this level, which ``-O0`` would lengthen
+   * - the other Verilator testbenches and ``cmp-front``
+     - ``-O0``
+     - runs of at most about 20 s even at this level, so the build dominates
+
+The top-level harness is verilated in ``JOBS`` parts so that its compilation
+spreads over the processors.
+
+The stage times below come from two runs on the shared machine, while
+synthesis, layout and the tests of other branches kept between 20 and 44
+processes runnable on its 8 cores, so their wall times mean little. The
+processor time of every target was taken from each run, and the wall time on
+8 idle cores was computed from it by sharing the processors among the running
+targets in the start order of ``make test``. Processor times grow when the
+machine is loaded, so the computed figures lean high.
+
+.. list-table:: Stage times
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Stage
+     - Before, processor time (``make test JOBS=2`` of the previous
+       structure)
+     - After, processor time (``JOBS=2 bash .ci/run``)
+     - After, computed for 8 idle cores
+   * - ``make lint``, ``make elab``, ``make formal``
+     - 40 s, 179 s and 16 s, one after the other before the tests
+     - run beside ``make test`` (359 s, 1,289 s and 121 s of wall time)
+     - hidden behind ``make test``
+   * - ``make test``, 80 targets
+     - 2,675 s, of which the top-level build 333 s and the 48 top-level
+       runs 584 s
+     - 2,316 s, of which the top-level build 322 s and the 48 top-level
+       runs 412 s
+     - 319 s with the three stages above beside it, the top-level build
+       done after 114 s
+   * - ``make mutants``, 25 mutants
+     - 181 s of wall time at 8 jobs in the last release run
+     - 954 s in the test builds and runs, every mutant killed
+     - 132 s
+   * - ``bash .ci/run``
+     - 13 min 18 s measured at 8 jobs in the last release run
+     - exit 0 in 41 min 35 s of wall time at 2 jobs on the loaded machine
+     - about 7.5 minutes and the Python setup
+
+The ``make test`` run of the new structure did not yet share the
+``cmp-fsy`` and ``nsy_cfe`` latency builds, which took another 41 s and 24 s
+of processor time in it. The Python setup of ``.ci/run`` (a virtual
+environment with NumPy and SciPy) took the remaining 266 s of that run and is
+not in the computed figure. No run at 8 jobs was made on a quiet machine.
 
 Results
 -------
@@ -1554,18 +1695,15 @@ each on the revision it names, and are kept for their figures.
        of their known issues, with no assertion. The other top-level tests
        were not run again with them.
    * - ``make cover`` (outside CI)
-     - Not completed. The unit tests ran with coverage and passed:
-       ``test-ain``, ``test-cfe``, ``test-cfe-latency``,
-       ``test-cfe-rate-latency``, ``test-cpe``, ``test-carrier``,
-       ``test-cpe-fsy``, ``test-csr``, ``test-ddc``, ``test-eq``,
-       ``test-fsy``, ``test-gate-defer``, ``test-llr``, ``test-pol``,
-       ``test-sup``, ``test-tr`` and ``test-tr-gate``, run by
-       ``dv/cover/run_cover.py`` with these targets in several parts on one
-       or two jobs. The top-level build with coverage was stopped twice
-       while compiling (44 minutes with toggle coverage, and more than 30
-       minutes with line coverage only, on the shared machine), so no
-       top-level test and no model comparison has coverage data. The figures
-       below are from the unit tests alone.
+     - Every target of ``make test`` ran with coverage and wrote data, in
+       four parts of ``dv/cover/run_cover.py`` merged with
+       ``--summary-only`` (see the coverage table below). The top-level
+       build with line coverage at ``-O0`` took 228 s on four jobs of the
+       shared machine. The unit part took 42 minutes and the top-level part
+       about 50, side by side on up to twelve jobs. The five
+       top-level tests of the known issues failed as in ``make test``, every
+       other target passed. Toggle coverage of the top-level build was not
+       tried again.
    * - ``make accept`` (full, all parts)
      - Acceptance 1: SP-BPSK meets the loss target with CMA equalizer
        tracking in the RTL and in the floating-point chain (table below).
@@ -1882,8 +2020,16 @@ them ``make accept ACCEPT_ONLY=acquire`` exits with an error although every
 acceptance 3 run meets the limit. The acceptance part took 172 s and the
 2 x 300 kHz part 278 s on the shared machine.
 
-Coverage of the unit tests from ``make cover`` (points covered of the
-points in the unit's RTL files, line and branch points together):
+Coverage of every target of ``make test``, from ``dv/cover/run_cover.py``
+(points covered of the points in the unit's RTL files, line and branch points
+together, with the exclusions of ``dv/cover/exclude.txt``). Toggle coverage
+is that of the unit tests and model comparisons, because the top-level build
+has line coverage only. The script ran in four parts on the shared machine:
+the 48 top-level tests at four jobs, the unit tests and model comparisons in
+two halves, and ``cmp-sup`` again after its harness was changed to call the
+final blocks of the model, without which it wrote no coverage data. The data
+of the four parts were merged with ``--summary-only``. ``make cover`` runs
+the same script over every target at once.
 
 .. list-table::
    :header-rows: 1
@@ -1894,63 +2040,106 @@ points in the unit's RTL files, line and branch points together):
      - Toggle
      - Line target of 90 %
    * - ``nsy_ain``
-     - 152 of 159, 95.6 %
-     - 76.2 %
-     - met
-   * - ``nsy_ddc``
-     - 222 of 235, 94.5 %
-     - 97.6 %
-     - met
-   * - ``nsy_pol``
-     - 240 of 245, 98.0 %
-     - 86.0 %
-     - met
-   * - ``nsy_tr``
-     - 383 of 405, 94.6 %
-     - 79.5 %
-     - met
-   * - ``nsy_eq``
-     - 421 of 427, 98.6 %
-     - 96.5 %
-     - met
-   * - ``nsy_cfe``
-     - 219 of 226, 96.9 %
-     - 92.8 %
-     - met
-   * - ``nsy_cpe``
-     - 298 of 306, 97.4 %
+     - 157 of 162, 96.9 %
      - 96.3 %
      - met
+   * - ``nsy_ddc``
+     - 225 of 238, 94.5 %
+     - 97.8 %
+     - met
+   * - ``nsy_pol``
+     - 245 of 249, 98.4 %
+     - 92.4 %
+     - met
+   * - ``nsy_tr``
+     - 360 of 374, 96.3 %
+     - 87.1 %
+     - met
+   * - ``nsy_eq``
+     - 434 of 440, 98.6 %
+     - 99.5 %
+     - met
+   * - ``nsy_cfe``
+     - 235 of 236, 99.6 %
+     - 97.0 %
+     - met
+   * - ``nsy_cpe``
+     - 309 of 314, 98.4 %
+     - 99.0 %
+     - met
    * - ``nsy_fsy``
-     - 832 of 910, 91.4 %
-     - 71.2 %
+     - 455 of 458, 99.3 %
+     - 87.6 %
      - met
    * - ``nsy_llr``
-     - 346 of 374, 92.5 %
-     - 80.9 %
+     - 364 of 379, 96.0 %
+     - 84.7 %
      - met
    * - ``nsy_sup``
-     - 320 of 327, 97.9 %
-     - 62.7 %
+     - 336 of 338, 99.4 %
+     - 71.3 %
      - met
    * - ``nsy_csr``
-     - 157 of 253, 62.1 %
-     - 73.6 %
-     - missed, see the known issues
-   * - shared modules (``nsy_cordic``, ``nsy_mpower``, ``nsy_rot`` and
-       others)
-     - 101 of 107, 94.4 %
-     - 95.1 %
+     - 156 of 156, 100.0 %
+     - 87.2 %
+     - met
+   * - shared modules (``nsy_cordic``, ``nsy_mpower``, ``nsy_rot`` and others)
+     - 98 of 102, 96.1 %
+     - 95.7 %
      - met
 
-Every cover point was hit in the unit tests except ``c_slip_in_fade``,
-``c_decimation_change_in_traffic`` and ``c_restart_sweep``,
-``c_restart_timing``, ``c_restart_cma`` and ``c_restart_frame``, which the
-known issues list with their reasons. ``c_alpha_near_zero`` and
-``c_alpha_near_one`` were hit in ``test-pol``, ``c_nco_two_wraps`` in
-``test-ddc``, ``c_doppler_through_zero`` in ``test-cfe``,
-``c_fifo_full_drop`` in ``test-llr``, every register access outcome in
-``test-csr``, and every sequencer state and transition in ``test-sup``.
+The figures of earlier revisions counted a point twice when two builds named
+its file by different paths (one absolute, one relative), so they are not
+comparable with these. ``test-env`` builds no RTL and has no coverage data.
+
+Every unit is at or above 90 %. The uncovered points fall into the groups
+below (file and line, all in ``rtl/``).
+
+.. list-table:: Uncovered points
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Points
+     - Reason
+   * - Saturation at the largest or smallest code: ``nsy_ain.sv`` 63, 65,
+       72, 74, ``nsy_ain_agc.sv`` 160, ``nsy_mpower.sv`` 44, 45,
+       ``nsy_rot.sv`` 29, 30, ``nsy_ddc_gear.sv`` 102, 104, 117, 119,
+       ``nsy_ddc_hb.sv`` 57, 59, ``nsy_ddc_mix.sv`` 57, 59,
+       ``nsy_pol_comb.sv`` 48, 50, ``nsy_pol_lag.sv`` 58, 60,
+       ``nsy_eq_disp.sv`` 37, ``nsy_eq_sep.sv`` 83, 84, ``nsy_fsy_rep.sv``
+       30, 31, ``nsy_llr_calc.sv`` 103, 104, ``nsy_llr_est.sv`` 272, 288,
+       290, ``nsy_cpe.sv`` 453, ``nsy_tr_loop.sv`` 79, 80, 178, 180, 187,
+       189, 261, ``nsy_tr_pos.sv`` 48
+     - The clamp branch of a saturating result, a loop integrator or a
+       counter. The tests keep every signal inside its range, and none
+       overdrives an input or runs a loop into its limit.
+   * - A shift or step of zero or above its range: ``nsy_cfe_loop.sv`` 101,
+       ``nsy_tr_loop.sv`` 70, ``nsy_eq_taps.sv`` 55, 56,
+       ``nsy_llr_calc.sv`` 97, 98, 99, ``nsy_ddc_gear.sv`` 125,
+       ``nsy_sup_freq.sv`` 102
+     - No test programs a loop gain shift or LMS step of zero or out of
+       range, a decimation above 64, or reaches a zero LLR scaling shift.
+   * - The level tracker of the decimation gear at its floor or exactly on
+       target: ``nsy_ddc_gear.sv`` 350, 355, 358, 359
+     - No test takes the level tracker to its floor or through these arms.
+       Why the stimulus misses them has not been worked out.
+   * - The most negative code: ``nsy_fsy_out.sv`` 42, ``nsy_eq_win.sv`` 26
+     - The symbols and accumulators never reach the one code whose negation
+       overflows.
+   * - ``default`` of the state case: ``nsy_sup_seq.sv`` 185
+     - Unreachable, since every state encoding has its own item.
+   * - Other branches: ``nsy_cpe.sv`` 179, 181, 183, 185 (``sector``),
+       ``nsy_llr_ring.sv`` 109, 112, 115, 351, 352 (both arms),
+       ``nsy_llr_count.sv`` 96, ``nsy_tr_loop.sv`` 87, 90, 232,
+       ``nsy_tr_ted.sv`` 70 (both arms)
+     - Not reached by any test. Why the stimulus misses each one has not
+       been worked out.
+
+Every cover point of the table above was hit. ``c_slip_in_fade`` was hit in
+``test-cpe-fsy`` and in the top-level tests,
+``c_decimation_change_in_traffic`` in ``test-ddc``, ``cmp-ddc`` and the
+top-level tests, and ``c_restart_sweep``, ``c_restart_timing``,
+``c_restart_cma`` and ``c_restart_frame`` in ``cmp-sup``.
 
 Pilot report gate, exchange mark and window gains
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

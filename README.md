@@ -44,7 +44,8 @@ The test command is
 make lint elab test formal mutants
 ```
 
-`bash .ci/run` installs what the checks need and runs the same five targets.
+`bash .ci/run` installs what the checks need and runs the same five targets,
+with lint, elab and formal beside the tests and the mutants after them.
 The checks use Verilator 5.052, slang, Verible, Yosys with read_slang,
 SymbiYosys with Yices, g++ and Python 3 with NumPy and SciPy.
 
@@ -52,10 +53,10 @@ SymbiYosys with Yices, g++ and Python 3 with NumPy and SciPy.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation build and on the ASAP7 macro build, and `verible-verilog-format --verify` on every RTL file |
 | `make elab` | Yosys elaboration of `nsy_top`, failing on any latch, combinational loop, undriven or multiply driven net |
-| `make test` | every unit, model-comparison and top-level test, in parallel |
+| `make test` | every unit, model-comparison and top-level test, in parallel, the shared builds first and the other targets by decreasing processor time in `dv/scripts/test_times.txt` |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, for the units listed in `dv/mutants/enabled.txt` |
 | `make formal` | SymbiYosys proofs of the repacker, the frame flywheel and the phase unwrap |
-| `make cover` | line, toggle and cover-point coverage of the unit and top-level tests, one report in `build/cover/report.txt` (not run in CI) |
+| `make cover` | line and cover-point coverage of every target of `make test`, toggle coverage of the unit tests and model comparisons, one report in `build/cover/report.txt` (not run in CI) |
 | `make prove-mutants` | equivalence proofs of the mutants in `dv/mutants/equivalent.txt` (not run in CI) |
 | `make accept` | acceptances 1 to 3, the losses against SciPy theory; `ACCEPT_ONLY=sp-bpsk`, `dp-qpsk`, `fade` or `acquire` runs one part, `ACCEPT_EQ=cma` selects CMA equalizer tracking instead of the reset DD-LMS (not run in CI) |
 | `make accept-budget` | the loss budget of acceptance 1, the model chain with one stage at a time in floating point (not run in CI) |
@@ -96,11 +97,11 @@ measured it. Targets are those of the requirements.
 | Frame flywheel advances once per frame length, any signal, F from 1,024 to 262,144 | proved, k-induction depth 6 | | `make formal` |
 | Unwrapped phase moves less than π/M between beats unless flagged, M = 2 and 4 | proved, k-induction depth 4 | | `make formal` |
 | `make formal` run time, three proofs | about 10 s | | `make formal` in `bash .ci/run` |
-| Line and branch coverage per unit, unit tests only | 91.4 % (`nsy_fsy`) to 98.6 % (`nsy_eq`), `nsy_csr` 62.1 % (missed, 95 of 96 uncovered points in constant functions); top-level tests not measured | 90 % | `make cover` |
+| Line and branch coverage per unit, every unit, model-comparison and top-level test, with the exclusions of `dv/cover/exclude.txt` | 94.5 % (`nsy_ddc`) to 100 % (`nsy_csr`), every cover point hit; toggle 71.3 % (`nsy_sup`) to 99.5 % (`nsy_eq`) from the unit tests and model comparisons only | 90 % | `make cover` (run in four parts of `dv/cover/run_cover.py`, merged) |
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
 | Tests | 75 of 80 targets pass, 5 are listed known failures | | `make test` in `bash .ci/run` |
 | Mutants killed | 25 of 25 run; M04, M17, M19, M25, M26, M31 and M33 proved equivalent (M17, M19 and M26 proved again on this release), none waived | at most two waived | `make mutants`, `make prove-mutants` |
-| `bash .ci/run` wall time (lint, elab, test, formal, mutants) on 8 cores, clean clone, empty home folder | 13 min 18 s with two short runs sharing the machine (15 min 57 s with four layout and synthesis runs sharing it) | ten minutes | `bash .ci/run` |
+| `bash .ci/run` wall time (lint, elab, test, formal, mutants) on 8 cores, clean clone, empty home folder | 13 min 18 s measured before lint, elab and formal ran beside the tests; now about 7.5 minutes plus the Python setup, computed from the processor time of every target of a `JOBS=2` run (41 min 35 s on the loaded machine), not measured at 8 jobs | ten minutes | `bash .ci/run` |
 | Unit synthesis on ASAP7, slow corner, before placement | `nsy_csr` (+622.2 ps) and `nsy_sup` (+83.3 ps) at the current RTL, `nsy_pol` (+124.5 ps) unchanged since its run; `nsy_ain`, `nsy_ddc`, `nsy_tr`, `nsy_cpe`, `nsy_fsy`, `nsy_llr` and `nsy_cfe` not synthesized since their last change; `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
 
 The synthesis figures per unit, with the RTL revision each was taken from,
