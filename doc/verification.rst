@@ -615,6 +615,9 @@ Further environment variables change the range tests other than
    * - ``NSY_RANGE_STAGE_BLOCKS``
      - with ``NSY_RANGE_STAGE_SNR``, also prints the nsy_tr figures for
        every 2,048 centre samples
+   * - ``NSY_RANGE_STATE_LOG``
+     - prints every change of the sequencer state, the lock flags, the fade
+       in effect and the front NCO frequency, with its clock
 
 .. list-table::
    :header-rows: 1

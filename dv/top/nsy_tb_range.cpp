@@ -36,6 +36,7 @@ uint32_t cpe_window = 0;
 bool stage_snr = false;
 bool stage_blocks = false;
 bool fixed_pol = false;
+bool state_log = false;
 
 constexpr uint32_t kSupTrack = 7;
 constexpr unsigned kSupCma = 4;
@@ -252,6 +253,29 @@ class RangeChain {
   }
 
   bool tracking() const { return PROBE(sup_state) == kSupTrack; }
+
+  // every change of the sequencer state, its lock flags, the fade window and the front NCO,
+  // with NSY_RANGE_STATE_LOG set
+  void log_state() {
+    const unsigned state = PROBE(sup_state);
+    const unsigned locks = PROBE(sup_locks);
+    const Fade window = from_port<Fade>(PROBE(fade));
+    const bool fade = window.active && !window.ended;
+    const uint32_t freq = PROBE(ddc_freq);
+    if (state == logged_state_ && locks == logged_locks_ && fade == logged_fade_ && freq == logged_freq_) return;
+    std::printf("     state log cycle %7llu: sup state %u locks 0x%02x%s, front %.2f MHz\n",
+                static_cast<unsigned long long>(bench_.cycle()), state, locks, fade ? ", fade" : "",
+                static_cast<int32_t>(freq) / 4294967296.0 * nsy_env::kConverterRate / 1e6);
+    logged_state_ = state;
+    logged_locks_ = locks;
+    logged_fade_ = fade;
+    logged_freq_ = freq;
+  }
+  unsigned logged_state_ = ~0u;
+  unsigned logged_locks_ = ~0u;
+  bool logged_fade_ = false;
+  uint32_t logged_freq_ = 0;
+
   Epoch& epoch() { return *epochs_.back(); }
   Epoch& epoch(std::size_t index) { return *epochs_[index]; }
   std::size_t epochs() const { return epochs_.size(); }
@@ -388,6 +412,7 @@ class RangeChain {
     }
     axis_monitor();
     stamp_monitor(in_reset);
+    if (state_log && !in_reset) log_state();
     if (stage_snr && !in_reset && tracking()) stage_statistics();
     if (!epochs_.back()->setup.compare_models) return;
     if (in_reset) {
@@ -1529,6 +1554,7 @@ int run_range(int argc, char** argv) {
   if (std::getenv("NSY_RANGE_STAGE_SNR")) stage_snr = true;
   if (std::getenv("NSY_RANGE_STAGE_BLOCKS")) stage_blocks = true;
   if (std::getenv("NSY_RANGE_FIXED_POL")) fixed_pol = true;
+  if (std::getenv("NSY_RANGE_STATE_LOG")) state_log = true;
   if (const char* value = std::getenv("NSY_RANGE_AGC_TARGET")) agc_target = std::strtoul(value, nullptr, 0);
   if (const char* value = std::getenv("NSY_RANGE_CPE_WINDOW")) cpe_window = std::strtoul(value, nullptr, 0);
   const std::string test = argc > 1 ? argv[1] : "";
