@@ -153,7 +153,8 @@ state register, provided the state register did not hold ``SUP_IDLE`` in any
 of clocks c to c + 2 and the lock flags are not frozen in clock c + 3 (see
 the lock detectors). A counted tick makes the timer t + 1, and if the state's
 timeout is nonzero and t + 1 is at least the timeout, the sequencer restarts
-in that clock. A fade and the guard after it pause the timer. The timer
+in that clock. A fade and the guard after it pause the timer, and a fade
+that lasts the timeout re-arms the fade detector instead (`Fade detection`_). The timer
 saturates at 2^20 - 1.
 
 Controls per state
@@ -897,6 +898,27 @@ cannot lock ends by its timeout, which restarts the sequence and
 counts in ``timeout_count``, until the signal returns. A step whose timeout is
 zero waits for the signal instead.
 
+A fade that is still in effect in ``SUP_SWEEP`` to ``SUP_FRAME`` when the
+holdover timer has reached the nonzero timeout of the state re-arms the
+detector. In every clock in which the state register holds one of these
+states, a fade is in effect, the state's timeout t is nonzero and the
+holdover timer is at least t, the detector is disabled as in ``SUP_AGC``.
+This clears the window and the reference, so the fade ends without
+``ev_fade_off``, the guard of the lock flags follows as after any fade, and
+the next decided power sample gives a new reference. A ``holdover_max``
+below t restarts the sequence first.
+
+The re-arm is there because the AGC flag is set at the first attack of
+nsy_ain, while its acquisition gear still ripples the gain by about a
+quarter for another 255 updates. A run of power samples in a ripple trough
+can fall below the onset level. nsy_ain then restores and holds the trough
+gain for as long as the fade lasts, so the power stays below the end level
+and the fade does not end by itself. With the step timer paused, the
+sequencer waited for ``holdover_max`` (``range-acquire`` at 3.6 GBaud and
+-50 ppm held the sweep in such a fade for the whole run). A genuine loss of
+signal that outlasts t is also re-armed, and the new reference is then
+taken from noise, as after a restart in a complete loss.
+
 A fade that starts during acquisition is handled by step:
 
 - In ``SUP_IDLE`` and ``SUP_AGC`` no fade is detected. The step waits for its
@@ -904,8 +926,9 @@ A fade that starts during acquisition is handled by step:
 - In ``SUP_SWEEP`` the window opens as in tracking and every unit marks the
   faded beats. The sweep takes no estimate and makes no step while the fade
   is in effect (`Front NCO and sweep`_), the step timer pauses and the
-  holdover timer counts, so a fade past ``holdover_max`` restarts the
-  sequence as below.
+  holdover timer counts, so a fade past ``sweep_timeout`` re-arms the
+  detector and one past a lower ``holdover_max`` restarts the sequence as
+  below.
 - In ``SUP_TIMING`` to ``SUP_FRAME`` the window opens as in tracking and every
   unit marks the faded beats. The frozen lock flags cannot complete a step and
   the step timer pauses, so the sequencer stays in its state, except that a
@@ -913,7 +936,8 @@ A fade that starts during acquisition is handled by step:
   when a tick completes the timing flag three clocks before the fade takes
   effect and the CMA flag is already set. The
   holdover levels stay low, since they belong to ``SUP_HOLDOVER`` only. The
-  holdover timer counts, and if it reaches ``holdover_max`` the sequence
+  holdover timer counts. If it reaches the timeout of the state the detector
+  is re-armed, and if it reaches a lower ``holdover_max`` the sequence
   restarts, counted as a loss and an expiry although lock was not reached.
 
 If the converter words stop (no ``adc_valid``), no DDC-output beat arrives.
