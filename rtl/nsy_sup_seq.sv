@@ -83,6 +83,7 @@ module nsy_sup_seq
   logic step_timeout;
   logic restart;
   logic enter_track;
+  logic fade_rearm;
 
   logic [31:0] fade_count_q;
   logic [31:0] relock_count_q;
@@ -514,8 +515,12 @@ module nsy_sup_seq
   assign seq_hand_track = state_q == SUP_TRACK;
   assign seq_hand_done = load_done;
   assign seq_sweep_drop = csr_seq_cfg.retune || !cfg.acq_en;
+  // A fade that lasts the step timeout in acquisition clears the detector for a new
+  // reference, because an AGC ripple trough held by nsy_ain would never end it.
+  assign fade_rearm = acquiring && (state_q != SUP_AGC) && fade_seq_open && (timeout != '0) &&
+      (hold_timer_q >= HOLDOVER_W'(timeout));
   assign seq_fade_enable = state_q inside {SUP_SWEEP, SUP_TIMING, SUP_CMA, SUP_CARRIER, SUP_FRAME, SUP_TRACK,
-                                           SUP_HOLDOVER};
+                                           SUP_HOLDOVER} && !fade_rearm;
 
   assign seq_sts_state = sts_state_q;
   assign seq_sts_locks = sts_locks_q;

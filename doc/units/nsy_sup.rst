@@ -1181,7 +1181,10 @@ fades in acquisition               no window in ``SUP_AGC`` at zero power, a fad
                                    and the CMA flag for 400 clocks with the CMA
                                    condition met, the holdover levels low and
                                    ``cfe.loop_en`` low, then CMA lock after
-                                   the end, and a fade in
+                                   the end, a fade in ``SUP_CARRIER`` as long
+                                   as ``carrier_timeout`` re-arms the detector
+                                   with no restart and no new fade on the low
+                                   power, and a fade in
                                    ``SUP_CARRIER`` past ``holdover_max`` restarts
                                    as a loss
 loss of signal                     zero power in ``SUP_TRACK`` opens a fade,

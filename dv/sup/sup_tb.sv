@@ -927,13 +927,14 @@ module sup_tb;
     power_level = 24'd1_000_000;
     ain_sts.agc_locked = 1'b1;
 
-    // a fade in SUP_CMA holds the step, its timer and the lock flags
+    // a fade in SUP_CMA holds the step, its timer and the lock flags; the fade stays below
+    // the timeout, which re-arms the detector, and the ticks of the fade and its guard exceed it
     wait_state(SUP_TIMING, 200, "timing for the fade case");
     clocks(100);
     tr_sts.ted_power = 16'd10;
     wait_state(SUP_CMA, 200, "CMA for the fade case");
     relock_before = sts.timeout_count;
-    cfg.sup.cma_timeout = 20'd40;
+    cfg.sup.cma_timeout = 20'd300;
     power_level = 24'd1000;
     while (!fade.active) @(negedge clk);
     eq_sts.dispersion = 16'd10;
@@ -946,6 +947,24 @@ module sup_tb;
     wait_state(SUP_CARRIER, 1500, "CMA lock after the fade and its guard");
     check(sts.timeout_count == relock_before, "no timeout across the fade");
     cfg.sup.cma_timeout = 20'd0;
+
+    // a fade that lasts the step timeout in acquisition re-arms the detector, whose new
+    // reference then holds the low power unfaded
+    relock_before = sts.timeout_count;
+    sweep_fades = sts.fade_count;
+    cfg.sup.carrier_timeout = 20'd60;
+    power_level = 24'd1000;
+    while (!fade.active) @(negedge clk);
+    start = cyc;
+    while (fade.active && cyc - start < 400) @(negedge clk);
+    check(!fade.active && !fade.ended && cyc - start >= 2 * 60 && cyc - start <= 2 * 60 + 10, $sformatf(
+          "window cleared %0d clocks after it opened, 60 ticks of 2 clocks", cyc - start));
+    clocks(300);
+    check(!fade.active && sts.state == SUP_CARRIER && sts.timeout_count == relock_before &&
+          sts.fade_count == sweep_fades + 1, "no restart and no new fade on the low power");
+    cfg.sup.carrier_timeout = 20'd0;
+    power_level = 24'd1_000_000;
+    clocks(600);
 
     // a fade in acquisition longer than the holdover maximum restarts
     relock_before = sts.loss_count;
