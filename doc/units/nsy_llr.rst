@@ -84,8 +84,8 @@ Ports
 Configuration
 -------------
 
-The configuration is static between flushes. ``pilots_on`` and
-``pilot_spacing`` must hold the same values as in ``nsy_fsy``.
+The configuration is static between flushes. ``frame_len``, ``pilots_on``
+and ``pilot_spacing`` must hold the same values as in ``nsy_fsy``.
 
 ``csr_llr_mode``, ``csr_llr_cfg`` and ``sup_llr_ctl`` are registered at the
 unit input, so each acts from the clock after it reaches the port. In this
@@ -122,6 +122,10 @@ after reset, one clock before the first beat.
      - 13
      - 64
      - Pilot spacing ``P``, 16 to 4,096.
+   * - ``frame_len``
+     - 19
+     - 1,024
+     - Frame length ``F`` in symbols, 1,024 to 262,144.
 
 ``sup_llr_ctl.flush`` closes the open codeword with erasures (as for an early
 frame end) in its first cycle, and while it is high holds the LLR path, the
@@ -139,15 +143,28 @@ the old mode fields in the first flush clock.
 
 The open codeword can also be the frame's leftover past its last whole
 codeword, which a normal frame end discards. The unit counts the LLRs placed
-in the current frame (``k``, zero fills included) and keeps the count of the
-last frame that ended normally (``k_end``), since the frame format changes
-only through a flush. In the first flush clock the open codeword is the
-leftover when a normal frame end has occurred since the last reset or flush
-and ``k - i + N_cw > k_end``, with ``i`` the LLRs of the open codeword. The
-flush then discards it as a normal frame end would, and its placed LLRs count
-in ``discard_count``. Otherwise the flush closes it with erasures as above.
-In the frame in which the unit first places LLRs after a reset or flush no
-frame has ended yet, so a flush there still closes a leftover with
+in the current frame (``k``, zero fills included) and compares them with the
+payload LLRs of a whole frame,
+
+.. code-block:: none
+
+   K = B * (F - 64 - N_p)      N_p = ceil((F - 64) / P) with pilots on, else 0
+
+In the first flush clock the open codeword is the leftover when
+``k - i + N_cw > K``, with ``i`` the LLRs of the open codeword. The flush then
+discards it as a normal frame end would, and its placed LLRs count in
+``discard_count``. Otherwise the flush closes it with erasures as above.
+
+``N_p`` comes from a restoring division of ``F - 64 + P - 1`` by ``P`` that
+takes one quotient bit per clock. It starts again in every clock in which the
+registered ``frame_len``, ``pilots_on`` or ``pilot_spacing`` differs from the
+values it started with, and its result is valid from the 20th clock after the
+start. In the block the configuration changes only in the first clocks of a
+flush of at least 256 clocks, so the quotient is valid before the first beat
+after it. For a quotient that is not yet valid, and for ``frame_len`` 0, the
+unit also keeps the ``k`` of the last frame that ended normally since the last
+reset or flush (``k_end``) and uses it in place of ``K``. Without a valid
+quotient and without such a frame end the flush closes the open codeword with
 erasures.
 
 ``sup_llr_ctl.erase`` is sampled with each accepted input beat, as
@@ -509,3 +526,8 @@ stops with a failed check after 250,000 clock cycles.
        after a normal frame end
      - The open codeword is the frame's leftover, it is discarded and
        counted, and nothing is delivered.
+   * - DP-BPSK, N_cw = 4,096, F = 2,017, flush inside the first frame after
+       a flush, and SP-QPSK, pilots at 16, F = 1,027, N_cw = 512, flush
+       inside the leftover of the first frame
+     - The leftover of the first frame is discarded and counted, nothing of
+       it is delivered, and the whole codewords before it are delivered.
