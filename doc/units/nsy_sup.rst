@@ -902,7 +902,8 @@ A fade that is still in effect in ``SUP_SWEEP`` to ``SUP_FRAME`` when the
 holdover timer has reached the nonzero timeout of the state re-arms the
 detector. In every clock in which the state register holds one of these
 states, a fade is in effect, the state's timeout t is nonzero and the
-holdover timer is at least t, the detector is disabled as in ``SUP_AGC``.
+holdover timer register, before the count of that clock, is at least t, the
+detector is disabled as in ``SUP_AGC``.
 This clears the window and the reference, so the fade ends without
 ``ev_fade_off``, the guard of the lock flags follows as after any fade, and
 the next decided power sample gives a new reference. A ``holdover_max``
