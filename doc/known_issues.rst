@@ -27,23 +27,39 @@ Missed targets and failing tests
        been traced.
    * - ``test-top-dp-bpsk-mixed`` (passed before the anti-alias filter of
        ``nsy_tr``)
-     - With the filter, the first acquisition of the test's seed leaves
-       the CMA step at its timeout, the sequencer starts again, and after the
-       relock the frame numbers restart and the six frames counted are
-       delivered as erasures (8,802 zero LLRs of 8,802). A copy of the design
-       with every band set to the identity, which keeps the two input beats
-       of filter latency, also failed, so the added latency changes the
-       acquisition, not the filter response. The test runs one seed. With
-       channel seeds 4, 5, 6 and 8 in place of 3, it passed one of four runs
-       without the filter and two of four with it.
+     - The first acquisition of the test's seed leaves ``SUP_CARRIER`` at
+       its timeout (2,048 ticks, clocks 882 to 3,164), because the two rows
+       of nsy_eq do not separate. In that step the dispersion of the X output
+       rises from 1.3 to 2.0 and the VV flag is never set. The next
+       acquisition reaches ``SUP_TRACK`` with the rows partly mixed, the VV
+       flag clears there (VV 171), frame lock is lost, and after two more
+       relocks the frame numbers restart and the six frames counted are
+       delivered as erasures (8,802 zero LLRs of 8,802). In a copy without
+       the two beats of filter latency the same first carrier step ended on
+       the VV flag at clock 3,047, 117 clocks before its timeout, and the
+       carrier estimate then wandered to -573 MHz before it settled, so the
+       test passed by a small margin. With ``agc_locked`` waiting for the AGC
+       tracking gear (acceptance 3 row below) the test passed, but
+       ``test-top-dd-dp-bpsk`` then entered ``SUP_FRAME`` with its rows
+       unseparated (output dispersion 2.0) and failed its frame rule, so that
+       change was not kept. The DP-BPSK separation of nsy_eq within the
+       carrier step is the part to work on. With channel seeds 4, 5, 6 and 8
+       in place of 3, the test passed one of four runs without the filter
+       and two of four with it.
    * - ``test-top-nco-handover`` (passed before the anti-alias filter of
        ``nsy_tr``)
-     - With the filter, the test's seed reaches SUP_TRACK at cycle 1,664
-       with 3 wrong decisions in the first codeword of frame 3, and that
-       frame is delivered with 1 codeword instead of 4, so the frame rule
-       fails. The handover itself meets every check (96 steps, each marked
-       once, no wrong decision in the 240,936 decisions of the ramp). A copy
-       with every filter band set to the identity failed the same way. With
+     - At the test's seed nsy_fsy detects frame 2 in ``SUP_FRAME`` (clock
+       944). nsy_cpe flags a phase slip at clock 1,123, just before the
+       preamble of frame 3, the check of that preamble fails, and nsy_fsy
+       returns to search. nsy_llr ends frame 3 early after its first
+       codeword, which it closes with erasures (3 wrong decisions), and
+       nsy_fsy detects frame 4 at clock 1,350. The frame rule of the test
+       counts frames from the first matched codeword, in ``SUP_FRAME``
+       too, so it fails. The handover itself meets every check (96 steps,
+       each marked once, no wrong decision in the 231,257 decisions of the
+       ramp). With ``agc_locked`` waiting for the AGC tracking gear the test
+       passed, because the acquisition took another course, and
+       ``test-top-dd-dp-bpsk`` failed the same frame rule instead. With
        channel seeds 4, 5 and 6 in place of 3 it passed with and without the
        filter, and with seed 8 it failed 4 checks with and without it.
    * - Loss budget (``make accept-budget``, outside CI)
@@ -54,17 +70,37 @@ Missed targets and failing tests
        DP-QPSK points the model chain's frame numbers depart from the
        block's, those points are not measured, and the target then exits
        with an error.
-   * - Acceptance 3 at 3.6 GBaud with -50 ppm (``make accept
-       ACCEPT_ONLY=acquire``, outside CI)
-     - On this release the corner run (``range-acquire 21 0 8 corners``)
-       meets the limit of 67,584 symbols in 35 of 36 runs. At 3.6 GBaud with
-       -50 ppm no good frame arrives within 101,632 symbols with the carrier
-       at +Rs/5, and the first good frame takes 63,152 symbols with the
-       carrier at -Rs/5, where the other rate points take 10,618 to 18,048.
-       Before the equalizer settle wait and DD-LMS as the reset tracking
-       setting every run met the limit (18,048 and 17,064 symbols at these
-       two corners). The cause has not been traced. The 2 x 300 kHz part of
-       the target was not run on this release.
+   * - False fades in acquisition while the AGC ripples
+     - The AGC flag follows ``agc_locked`` of nsy_ain, which is set at the
+       first attack, while the acquisition gear still ripples the gain by
+       about a quarter for 255 more updates. The fade detector, enabled from
+       ``SUP_SWEEP``, can open a fade on a ripple trough, and nsy_ain holds the
+       trough gain for the whole fade, so the power stays under the end level.
+       At 3.6 GBaud and -50 ppm (``range-acquire 21 0 0 corners``, printed
+       with ``NSY_RANGE_STATE_LOG``) the reference was taken at 2.24·10^6
+       and the held power was about 1.08·10^6, under the onset level of
+       about 1.26·10^6 and the end level of about 1.54·10^6. The sweep then
+       waited in the fade for the whole run at +Rs/5 (no good frame within
+       101,632 symbols) and for 5,730 clocks at -Rs/5 (63,152 symbols). Such a fade now re-arms the detector
+       once it has lasted the step timeout (nsy_sup chapter, Fade detection),
+       which bounds its cost to one timeout, and the two corners take 35,472
+       and 33,440 symbols. The false fade itself is not removed. An
+       ``agc_locked`` that also waits for the tracking gear met the four
+       3.6 GBaud corners at 19,072 to 21,136 symbols with ``agc_timeout`` at
+       1,024, but it moves every acquisition, and ``test-top-dd-dp-bpsk``
+       then failed its frame rule (rows of nsy_eq not separated at carrier
+       lock), so it was not kept. ``test-top-noisy-pilot`` also opens such a
+       fade in ``SUP_SWEEP`` and is re-armed at clock 2,952.
+   * - The nsy_sup model does not re-arm the fade detector
+     - The model of nsy_sup keeps a fade open in acquisition past the step
+       timeout, while the RTL re-arms the detector there, as the nsy_sup
+       chapter states. ``cmp-sup`` fails in its ``fades_random_settings``
+       (clock 50,888) and ``random`` (clock 76,051) cases on
+       ``sup_dp_fade``, and ``test-top-noisy-pilot`` fails its model
+       comparisons from clock 2,952, where the RTL re-arms. Every check of
+       that test on the block's own output passes (no wrong decision in the
+       6,070 decisions of the six frames). Both pass again once the model
+       follows the chapter.
    * - Clipping at the reset AGC target
      - At the reset ``AIN_AGC.TARGET`` of 0x2000, SP-BPSK at 2.5 GBaud
        (2.88 samples per symbol) and Es/N0 7.7 dB, near the RTL's BER 10^-3
@@ -595,7 +631,12 @@ Limits and weaknesses
        such count, so a flush meeting that frame's leftover still closes it
        with erasures and delivers a codeword the transmitter never sent.
        ``test-top-range-retune`` retunes inside the leftover of a later
-       frame only.
+       frame only. Telling the leftover in that frame needs the payload LLR
+       count of a frame, B (F - 64 - ceil((F - 64) / P)) with pilots on, but
+       ``llr_cfg_t`` does not carry the frame length F and nsy_llr has no
+       divider by P. Adding ``FRAME_LEN`` to the configuration of
+       nsy_llr changes its boundary and needs a design review, which has not
+       been started.
    * - ``POL`` fields other than ``LPF_SHIFT`` written during a run
      - ``ACC_LOG2`` and ``ACC_STRIDE`` can change while ``nsy_pol`` sums a
        window, and ``ALPHA_MIN`` while an estimate is in progress. The
