@@ -1311,9 +1311,10 @@ figures from ``make accept`` with one part at a time.
        BER 0 over the 8,256 symbols after the fade. 200 µs: 512 symbols, BER
        8.1·10^-5. No misframed codeword and no numbering error: met.
    * - Acceptance 3, corner run of ``make accept ACCEPT_ONLY=acquire``
-     - 35 of 36 runs met (10,618 to 63,152 symbols), missed at 3.6 GBaud
-       with -50 ppm and +Rs/5 (known issues). The 2 x 300 kHz run was not
-       made on this revision.
+     - With the re-arm of the fade detector, 36 of 36 runs met (10,618 to
+       35,472 symbols). Before it, 35 of 36 met, and at 3.6 GBaud with
+       -50 ppm and +Rs/5 a false fade held the sweep for the whole run
+       (known issues).
    * - Not run on this revision
      - ``make cover``, ``make prove-mutants`` as a whole (three of its
        proofs were run, see above),
@@ -1616,12 +1617,12 @@ Acceptance 3 from ``make accept ACCEPT_ONLY=acquire`` (``range-acquire 21 0 8
 corners``, seed 21 plus the point index, SP-BPSK, Es/N0 12 dB, frame 1,024
 symbols, limit 67,584 symbols from the release of reset), with the figures of
 the first good frame in symbols for each sign pair of clock and carrier
-offset, from the revision with the anti-alias filter of nsy_tr and before
-the equalizer settle wait and DD-LMS as the reset tracking setting. Every one
-of the 36 runs met the limit there. On the integrated revision of this
-release the same corner run met it in 35 runs (10,618 to 63,152 symbols) and
-missed at 3.6 GBaud with -50 ppm and +Rs/5, where no good frame arrived
-within 101,632 symbols (known issues).
+offset, on the revision with the re-arm of the fade detector in acquisition.
+Every one of the 36 runs meets the limit. The two 3.6 GBaud runs at -50 ppm
+open a false fade in ``SUP_SWEEP`` and are re-armed after the sweep timeout,
+and without the re-arm no good frame arrived within 101,632 symbols at +Rs/5
+and the first took 63,152 symbols at -Rs/5. Every other run gives the same
+figure as before the re-arm.
 
 .. list-table::
    :header-rows: 1
@@ -1638,9 +1639,9 @@ within 101,632 symbols (known issues).
      - 1
      - 432,000
      - 18,048
-     - 18,048
+     - 35,472
      - 17,064
-     - 17,064
+     - 33,440
    * - 2.5 GBaud
      - 1
      - 300,000
