@@ -131,7 +131,7 @@ Offset  Register         Access  Field     Bits   Reset       Field of the struc
                                  DEC_LOG2  10:8   0           ``ddc.dec_log2``                                                     decimation 2^n
 0x104   NCO_FREQ         rw      FREQ      31:0   0           ``nco_freq``                                                         front NCO frequency, cycles per converter sample x 2^32
 0x108   TR_STEP          rw      STEP      31:0   0x80000000  ``tr.step_nominal``                                                  nominal timing NCO step, symbols per DDC-output sample x 2^32
-0x10C   FRAME_LEN        rw      LEN       18:0   0x400       ``fsy.frame_len``                                                    frame length in symbols
+0x10C   FRAME_LEN        rw      LEN       18:0   0x400       ``fsy.frame_len``, ``llr.frame_len``                                 frame length in symbols
 0x110   PILOT            rw      EN        0      0           ``cpe.pilots_on``, ``fsy.pilots_on``, ``llr.pilots_on``              pilots, for nsy_cpe, nsy_fsy and nsy_llr together
                                  SPACING   28:16  0x40        ``cpe.pilot_spacing``, ``fsy.pilot_spacing``, ``llr.pilot_spacing``
 0x114   PATTERN_A_LO     rw      BITS      31:0   0xFD1238DE  ``fsy.pattern_a[31:0]``                                              preamble pattern A, bits 31 to 0

@@ -703,6 +703,7 @@ module nsy_csr
     csr_all_cfg.nco_freq = cfg_act[W_NCO_FREQ];
     csr_all_cfg.tr.step_nominal = cfg_act[W_TR_STEP];
     csr_all_cfg.fsy.frame_len = cfg_act[W_FRAME_LEN][18:0];
+    csr_all_cfg.llr.frame_len = cfg_act[W_FRAME_LEN][18:0];
     csr_all_cfg.cpe.pilots_on = cfg_act[W_PILOT][0];
     csr_all_cfg.fsy.pilots_on = cfg_act[W_PILOT][0];
     csr_all_cfg.llr.pilots_on = cfg_act[W_PILOT][0];

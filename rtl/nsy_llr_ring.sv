@@ -12,6 +12,10 @@ module nsy_llr_ring
     input  logic                               flush,
     input  logic                               beat_en,
     input  logic [       NCW_W-1:0]            n_cw,
+    input  logic [      FLEN_W-1:0]            frame_len,
+    input  logic                               pilots_on,
+    input  logic [      PSPC_W-1:0]            pilot_spacing,
+    input  logic [             1:0]            bits_log2,
     input  logic                               frame_place_valid_l3,
     input  logic                               frame_place_close_before_l3,
     input  logic                               frame_place_discard_before_l3,
@@ -171,16 +175,83 @@ module nsy_llr_ring
   assign open_head = (ic_head != '0) && (drop_left_q == '0);
   assign phase_a   = flush_close || frame_place_close_before_l3 || frame_place_discard_before_l3;
 
-  // a flush meeting the leftover of a frame discards it as the frame end would, once a
-  // normal frame end has given the llrs of a frame
+  // pilots per frame, ceil((F - 64) / P), one quotient bit per clock
+  localparam int unsigned DIV_W = FLEN_W + 1;
+  localparam int unsigned DIV_STEPS = DIV_W;
+
+  logic [FLEN_W-1:0] div_frame_len_q;
+  logic div_pilots_on_q;
+  logic [PSPC_W-1:0] div_spacing_q;
+  logic div_started_q;
+  logic [$clog2(DIV_STEPS+1)-1:0] div_step_q;
+  logic [DIV_W-1:0] div_num_q;
+  logic [PSPC_W-1:0] div_rem_q;
+  logic [FLEN_W-1:0] div_quot_q;
+  logic div_start;
+  logic div_done;
+  logic [PSPC_W:0] div_trial;
+  logic [PSPC_W+1:0] div_diff;
+
+  assign div_start = !div_started_q || (frame_len != div_frame_len_q) || (pilots_on != div_pilots_on_q) ||
+      (pilot_spacing != div_spacing_q);
+  assign div_done = (div_step_q == DIV_STEPS[$clog2(DIV_STEPS+1)-1:0]);
+  assign div_trial = {div_rem_q, div_num_q[DIV_W-1]};
+  assign div_diff = {1'b0, div_trial} - (PSPC_W + 2)'(div_spacing_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_frame_len_q <= '0;
+      div_pilots_on_q <= 1'b0;
+      div_spacing_q <= '0;
+      div_started_q <= 1'b0;
+      div_step_q <= '0;
+      div_num_q <= '0;
+      div_rem_q <= '0;
+      div_quot_q <= '0;
+    end else if (div_start) begin
+      div_frame_len_q <= frame_len;
+      div_pilots_on_q <= pilots_on;
+      div_spacing_q <= pilot_spacing;
+      div_started_q <= 1'b1;
+      div_step_q <= '0;
+      div_num_q <= DIV_W'(frame_len) - DIV_W'(65) + DIV_W'(pilot_spacing);
+      div_rem_q <= '0;
+      div_quot_q <= '0;
+    end else if (!div_done) begin
+      div_step_q <= div_step_q + 1'b1;
+      div_num_q  <= div_num_q << 1;
+      if (!div_diff[PSPC_W+1]) begin
+        div_rem_q  <= div_diff[PSPC_W-1:0];
+        div_quot_q <= {div_quot_q[FLEN_W-2:0], 1'b1};
+      end else begin
+        div_rem_q  <= div_trial[PSPC_W-1:0];
+        div_quot_q <= {div_quot_q[FLEN_W-2:0], 1'b0};
+      end
+    end
+  end
+
+  // payload llrs of a whole frame, known once the quotient is complete
+  logic [K_W-1:0] kframe;
+  logic kframe_valid;
+  logic [FLEN_W-1:0] frame_payload;
+
+  assign frame_payload = div_frame_len_q - FLEN_W'(64) - (div_pilots_on_q ? div_quot_q : '0);
+  assign kframe = K_W'(frame_payload) << bits_log2;
+  assign kframe_valid = div_done && !div_start && (div_frame_len_q > FLEN_W'(64)) &&
+      !(div_pilots_on_q && div_spacing_q == '0);
+
+  // a flush meeting the leftover of a frame discards it as the frame end would, by the
+  // frame's payload count, or by that of the last normal frame end before the quotient
   logic [K_W-1:0] k_q;
   logic [K_W-1:0] kend_q;
   logic kend_valid_q;
   logic [K_W-1:0] k_b0;
   logic flush_leftover;
   logic end_leftover;
+  logic [K_W-1:0] k_need;
 
-  assign flush_leftover = kend_valid_q && (k_q - K_W'(ic_head) + K_W'(n_cw) > kend_q);
+  assign k_need = k_q - K_W'(ic_head) + K_W'(n_cw);
+  assign flush_leftover = kframe_valid ? (k_need > kframe) : (kend_valid_q && (k_need > kend_q));
   assign end_leftover = act && (flush_close ? flush_leftover : frame_place_discard_before_l3);
   assign discard_a = end_leftover && open_head;
   assign close_a = act && (flush_close || frame_place_close_before_l3) && open_head && !discard_a;

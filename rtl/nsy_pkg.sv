@@ -438,6 +438,7 @@ package nsy_pkg;
     logic [3:0] noise_shift;
     logic pilots_on;
     logic [PSPC_W-1:0] pilot_spacing;
+    logic [FLEN_W-1:0] frame_len;
   } llr_cfg_t;
 
   typedef struct packed {

@@ -158,7 +158,7 @@ discards it as a normal frame end would, and its placed LLRs count in
 ``N_p`` comes from a restoring division of ``F - 64 + P - 1`` by ``P`` that
 takes one quotient bit per clock. It starts again in every clock in which the
 registered ``frame_len``, ``pilots_on`` or ``pilot_spacing`` differs from the
-values it started with, and its result is valid from the 20th clock after the
+values it started with, and its result is valid from the 21st clock after the
 start. In the block the configuration changes only in the first clocks of a
 flush of at least 256 clocks, so the quotient is valid before the first beat
 after it. For a quotient that is not yet valid, and for ``frame_len`` 0, the
@@ -522,12 +522,12 @@ stops with a failed check after 250,000 clock cycles.
      - Whole codewords dropped and counted, no partial codeword.
    * - DP-BPSK, N_cw = 256, flush inside a whole codeword
      - The open codeword completes with erasures and is delivered.
-   * - DP-BPSK, N_cw = 4,096, longer than the 3,906 LLRs of a frame, flush
+   * - DP-BPSK, N_cw = 4,096, longer than the 3,968 LLRs of a frame, flush
        after a normal frame end
      - The open codeword is the frame's leftover, it is discarded and
        counted, and nothing is delivered.
-   * - DP-BPSK, N_cw = 4,096, F = 2,017, flush inside the first frame after
-       a flush, and SP-QPSK, pilots at 16, F = 1,027, N_cw = 512, flush
-       inside the leftover of the first frame
+   * - DP-BPSK, N_cw = 4,096, F = 2,048, flush 100 beats into the first
+       frame after a flush, and SP-QPSK, pilots at 16, F = 1,027,
+       N_cw = 512, flush in the first frame after its three whole codewords
      - The leftover of the first frame is discarded and counted, nothing of
        it is delivered, and the whole codewords before it are delivered.

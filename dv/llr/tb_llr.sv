@@ -366,10 +366,28 @@ module tb_llr;
     ref_beat++;
   endtask
 
+  // payload llrs of a whole frame from the frame length, 0 when the length gives none
+  function automatic longint ref_frame_llrs();
+    longint positions;
+    longint pilot_count;
+    if (frame_len <= 64) return 0;
+    positions = longint'(frame_len) - 64;
+    pilot_count = pilots ? (positions + spacing - 1) / spacing : 0;
+    return longint'(bits) * (positions - pilot_count);
+  endfunction
+
   task automatic ref_flush();
+    longint whole;
+    bit known;
     if (ref_mode != 0) ref_frame_end();
     // a leftover met by the flush is discarded as at a normal frame end
-    if (ref_kend_valid && cw_llr.size() > 0 && ref_k - longint'(cw_llr.size()) + longint'(ncw) > ref_kend)
+    whole = ref_frame_llrs();
+    known = whole > 0;
+    if (!known) begin
+      whole = ref_kend;
+      known = ref_kend_valid;
+    end
+    if (known && cw_llr.size() > 0 && ref_k - longint'(cw_llr.size()) + longint'(ncw) > whole)
       discard_codeword();
     ref_kend_valid = 0;
     ref_k = 0;
@@ -537,6 +555,7 @@ module tb_llr;
     cfg.n_cw = NCW_W'(codeword);
     cfg.pilots_on = pilot_on[0];
     cfg.pilot_spacing = PSPC_W'(pilot_spacing);
+    cfg.frame_len = FLEN_W'(length);
     ready_mode = 0;
     exp_cw.delete();
     got_cw.delete();
@@ -833,7 +852,7 @@ module tb_llr;
                  got_cw.size() > 0 &&
                  got_cw[got_cw.size()-1][got_cw[got_cw.size()-1].size()-1][AXIS_DATA_W+1]);
 
-    // flush in a leftover, every codeword of 4,096 is longer than the 3,906 llrs of a frame
+    // flush in a leftover, every codeword of 4,096 is longer than the 3,968 llrs of a frame
     start(MODE_DP_BPSK, 2048, 0, 64, 4096, 0);
     acquire(80, 4);
     run_frame_beats(400, -1, 0, -1);
@@ -848,6 +867,40 @@ module tb_llr;
     drain(600);
     compare("flush in a leftover", 0, 1, 1);
     expect_check("flush in a leftover delivers nothing", got_cw.size() == 0);
+
+    // flush in the leftover of the first frame after a flush, with no normal frame end
+    // before it, once with a frame shorter than a codeword and once after three whole
+    // codewords with pilots
+    start(MODE_DP_BPSK, 2048, 0, 64, 4096, 0);
+    acquire(80, 4);
+    run_frame_beats(100, -1, 0, -1);
+    @(negedge clk);
+    in_valid  = 1'b0;
+    ctl.flush = 1'b1;
+    ref_queue.delete();
+    ref_flush();
+    collect();
+    drain(4);
+    ctl.flush = 1'b0;
+    drain(600);
+    compare("flush in the first frame's leftover", 0, 1, 1);
+    expect_check("flush in the first frame's leftover delivers nothing", got_cw.size() == 0);
+
+    start(MODE_SP_QPSK, 1027, 1, 16, 512, 0);
+    acquire(80, 2);
+    run_frame_beats(115, -1, 0, -1);
+    @(negedge clk);
+    in_valid  = 1'b0;
+    ctl.flush = 1'b1;
+    ref_queue.delete();
+    ref_flush();
+    collect();
+    drain(4);
+    ctl.flush = 1'b0;
+    drain(600);
+    compare("flush in the first frame's leftover with pilots", 0, 1);
+    expect_check("first frame's three whole codewords delivered and its leftover not",
+                 got_cw.size() == 3);
 
     // reset in a codeword, the next scenario starts without a flush
     start(MODE_DP_BPSK, 2048, 0, 64, 4096, 0);

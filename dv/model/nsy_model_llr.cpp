@@ -48,9 +48,17 @@ void Llr::flush(const LlrCfg& cfg) {
   events_.clear();
   if (track_ != Track::idle) count_frame_end();
 
-  // the frame's leftover is discarded as at a normal frame end, once a frame has ended normally
+  // the frame's leftover is discarded as at a normal frame end, by the payload count of a
+  // frame from its length, or without one by the count of the last normal frame end
   const uint64_t open = open_llr_.size();
-  if (frame_llrs_valid_ && open != 0 && index_ - open + cfg.n_cw > frame_llrs_) {
+  const bool by_length = cfg.frame_len > 64 && !(cfg.pilots_on && cfg.pilot_spacing == 0);
+  uint64_t whole = frame_llrs_;
+  if (by_length) {
+    const uint64_t positions = cfg.frame_len - 64;
+    const uint64_t pilots = cfg.pilots_on ? (positions + cfg.pilot_spacing - 1) / cfg.pilot_spacing : 0;
+    whole = bits_ * (positions - pilots);
+  }
+  if ((by_length || frame_llrs_valid_) && open != 0 && index_ - open + cfg.n_cw > whole) {
     discard_count_ += static_cast<uint32_t>(open);
     events_.cut.push_back(open_cw_);
     open_llr_.clear();
@@ -254,6 +262,7 @@ void Llr::step(const FrmBeat& accepted, Mode mode, const LlrCfg& cfg, bool erase
   const bool qpsk = mode_qpsk(mode);
   const bool dual = mode_dp(mode);
   const unsigned count = (qpsk ? 2u : 1u) * (dual ? 2u : 1u);
+  bits_ = count;
   Pending pending;
   pending.slip = in.sym.side.slip;
   uint64_t sum_abs = 0;

@@ -15,6 +15,7 @@ struct LlrCfg {
   uint8_t noise_shift = 5;
   bool pilots_on = false;
   uint16_t pilot_spacing = 64;
+  uint32_t frame_len = 1024;
 };
 
 struct LlrSts {

@@ -10,6 +10,7 @@ module nsy_llr_cmp_wrap
     input  logic      [            3:0] cfg_noise_shift,
     input  logic                        cfg_pilots_on,
     input  logic      [     PSPC_W-1:0] cfg_pilot_spacing,
+    input  logic      [     FLEN_W-1:0] cfg_frame_len,
     input  logic                        ctl_flush,
     input  logic                        ctl_erase,
     input  logic                        fsy_llr_valid,
@@ -38,6 +39,7 @@ module nsy_llr_cmp_wrap
     csr_llr_cfg.noise_shift = cfg_noise_shift;
     csr_llr_cfg.pilots_on = cfg_pilots_on;
     csr_llr_cfg.pilot_spacing = cfg_pilot_spacing;
+    csr_llr_cfg.frame_len = cfg_frame_len;
   end
 
   always_comb begin

@@ -179,6 +179,7 @@ Result run_case(const Case& test) {
   dut->cfg_noise_shift = test.cfg.noise_shift;
   dut->cfg_pilots_on = test.cfg.pilots_on;
   dut->cfg_pilot_spacing = test.cfg.pilot_spacing;
+  dut->cfg_frame_len = test.cfg.frame_len;
   dut->eval();
 
   // the unit registers its mode and configuration, so they reach it one clock before the first beat
@@ -517,6 +518,8 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
 
+  // the unit takes the frame length of the tagged source, as nsy_fsy would
+  for (Case& test : cases) test.cfg.frame_len = test.source.frame_len;
   for (const Case& test : cases) {
     const Result result = run_case(test);
     const std::string label = "nsy_llr " + test.name + " seed " + std::to_string(test.seed);
