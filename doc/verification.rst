@@ -719,7 +719,12 @@ acquisition run, and at least one decision in ``SUP_TRACK`` is required.
   32 trailing zero LLRs and the erasure bit on their beats. After the
   fourth it requires the last codeword delivered before the new numbering
   to be the frame's last whole codeword, so that no leftover is
-  delivered. The modulation stays
+  delivered. A fifth retune, to 2.5 GBaud with the carrier at -Rs/7, is
+  followed by a sixth once the whole codewords of the first frame delivered
+  after the fifth have left and nsy_fsy hands nsy_llr a beat in that frame's
+  leftover, with no other frame delivered before it. nsy_llr has then seen
+  no normal frame end since its flush, and the test requires the same as
+  after the fourth. The modulation stays
   SP-BPSK, so a retune between modulation formats is not run.
 * ``test-top-range-wrap`` runs 1.8 GBaud at D = 1 (4 samples per symbol,
   four turns of the nsy_tr NCO per clock) with ``NCO_FREQ`` at 1 GHz

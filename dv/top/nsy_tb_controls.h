@@ -120,6 +120,7 @@ inline TopControls probe_controls(const Vnsy_top& top_) {
   c.llr_cfg.noise_shift = PROBE(llr_noise_shift);
   c.llr_cfg.pilots_on = PROBE(llr_pilots_on);
   c.llr_cfg.pilot_spacing = PROBE(llr_pilot_spacing);
+  c.llr_cfg.frame_len = PROBE(llr_frame_len);
   c.llr_flush = PROBE(llr_flush);
   c.llr_erase = PROBE(llr_erase);
   return c;

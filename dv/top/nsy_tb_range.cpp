@@ -135,6 +135,8 @@ class RangeChain {
     epoch->tx = std::make_unique<nsy_env::Transmitter>(tx_config);
     epoch->start_beats = adc_beats_;
     epoch->start_cycle = bench_.cycle();
+    llr_flushed_ = false;
+    llr_released_ = false;
     nsy_env::ChannelConfig config;
     config.symbol_rate = setup.symbol_rate;
     config.clock_ppm = setup.ppm;
@@ -275,6 +277,9 @@ class RangeChain {
   unsigned logged_locks_ = ~0u;
   bool logged_fade_ = false;
   uint32_t logged_freq_ = 0;
+  // nsy_llr flushed and released again since the newest epoch started
+  bool llr_flushed_ = false;
+  bool llr_released_ = false;
 
   Epoch& epoch() { return *epochs_.back(); }
   Epoch& epoch(std::size_t index) { return *epochs_[index]; }
@@ -410,6 +415,8 @@ class RangeChain {
         slip_tracking_.push_back(tracking());
       }
     }
+    if (!in_reset && PROBE(llr_flush)) llr_flushed_ = true;
+    else if (llr_flushed_) llr_released_ = true;
     axis_monitor();
     stamp_monitor(in_reset);
     if (state_log && !in_reset) log_state();
@@ -624,11 +631,13 @@ class RangeChain {
   }
 
   // The output moves on to the next epoch at the first codeword whose frame number does not
-  // continue the current epoch, because the retune flush restarts the numbering.
+  // continue the current epoch, because the retune flush restarts the numbering, or at the
+  // first codeword after nsy_llr left the flush of the retune, since the output FIFO has
+  // drained the codewords from before it by then.
   std::size_t epoch_for(uint32_t fnum) {
     Epoch& current = *epochs_[out_epoch_];
-    if (out_epoch_ + 1 < epochs_.size() && current.fnum_valid && fnum != current.current_fnum &&
-        fnum != current.current_fnum + 1) {
+    if (out_epoch_ + 1 < epochs_.size() && current.fnum_valid &&
+        ((fnum != current.current_fnum && fnum != current.current_fnum + 1) || llr_released_)) {
       const Epoch& next = *epochs_[out_epoch_ + 1];
       cuts_.push_back({current.last_tail_zeros, current.last_tail_flagged, current.last_full,
                        epochs_[out_epoch_]->setup.n_cw, fnum,
@@ -1417,6 +1426,51 @@ int run_retune(uint64_t seed) {
     std::printf("     %s\n", text);
     acquisition_figure(chain, nullptr);
   }
+  // a retune inside the leftover of the first frame that nsy_llr places after the flush of
+  // the retune before, where no frame has ended since that flush
+  {
+    RangeSetup again = back;
+    again.carrier_hz = -first.symbol_rate / 7.0;
+    RangeSetup after = back;
+    after.carrier_hz = first.symbol_rate / 8.0;
+    const uint32_t whole = chain.epoch().tx->codewords_per_frame(again.n_cw);
+    const uint32_t lo = 64 + whole * again.n_cw + 48;
+    const uint32_t hi = again.frame_len - 24;
+    describe(again, "retune to");
+    score.check(chain.retune(again), "APB programming of the retune");
+    describe(after, "retune to");
+    score.check(chain.program_mode(after), "APB programming of the pending mode registers");
+    uint32_t pos = 0;
+    bool in_first = false;
+    chain.run_until(60000, [&] {
+      const Epoch& epoch = chain.epoch();
+      in_first = chain.output_epoch() + 1 == chain.epochs() && epoch.fnum_valid &&
+                 epoch.current_fnum == epoch.first_fnum && epoch.codewords == static_cast<long>(whole) &&
+                 epoch.cw_index == whole && chain.fsy_pos(pos) && pos >= lo && pos < hi;
+      return in_first;
+    });
+    char text[240];
+    std::snprintf(text, sizeof(text), "nsy_fsy at frame position %u, in the leftover of the first frame delivered "
+                  "after the retune, with no frame delivered before it", pos);
+    std::printf("     %s\n", text);
+    score.check(in_first, text);
+    const std::size_t cuts_before = chain.cuts().size();
+    score.check(chain.retune(after), "APB programming of the retune");
+    chain.run_until(120000, [&] { return chain.tracking() && chain.epoch().frames_complete >= 2; });
+    run_tracked_frames(chain, 120000);
+    check_lock(chain, score, 2, "after the retune inside the first frame's leftover");
+    if (chain.cuts().size() == cuts_before) {
+      score.check(false, "retune inside the first frame's leftover: the output never moved on to the new frame numbering");
+    } else {
+      const RangeChain::Cut& cut = chain.cuts().back();
+      std::snprintf(text, sizeof(text), "retune inside the first frame's leftover: last codeword delivered before the "
+                    "flush is index %u of %u whole codewords per frame, no leftover delivered",
+                    cut.last_index, cut.per_frame);
+      std::printf("     %s\n", text);
+      score.check(cut.full && cut.last_index + 1 == cut.per_frame, text);
+    }
+  }
+
   char text[80];
   std::snprintf(text, sizeof(text), "frame number jumps within an epoch: %ld", chain.numbering_errors());
   score.check(chain.numbering_errors() == 0, text);

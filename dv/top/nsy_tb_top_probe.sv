@@ -322,6 +322,7 @@ module nsy_tb_top_probe
   logic [3:0] probe_llr_noise_shift  /*verilator public_flat_rd*/;
   logic probe_llr_pilots_on  /*verilator public_flat_rd*/;
   logic [PSPC_W-1:0] probe_llr_pilot_spacing  /*verilator public_flat_rd*/;
+  logic [FLEN_W-1:0] probe_llr_frame_len  /*verilator public_flat_rd*/;
   logic probe_llr_flush  /*verilator public_flat_rd*/;
   logic probe_llr_erase  /*verilator public_flat_rd*/;
 
@@ -329,6 +330,7 @@ module nsy_tb_top_probe
   assign probe_llr_noise_shift   = csr_all_cfg.llr.noise_shift;
   assign probe_llr_pilots_on     = csr_all_cfg.llr.pilots_on;
   assign probe_llr_pilot_spacing = csr_all_cfg.llr.pilot_spacing;
+  assign probe_llr_frame_len     = csr_all_cfg.llr.frame_len;
   assign probe_llr_flush         = sup_llr_ctl.flush;
   assign probe_llr_erase         = sup_llr_ctl.erase;
 
