@@ -1776,8 +1776,10 @@ after the acceptance, are listed as limits at the low rates:
 The two misses are the laser phase noise of 2 x 300 kHz at these rates
 (Δν·Ts of 10^-2 and 2.1·10^-2), which the known issues list. Because of
 them ``make accept ACCEPT_ONLY=acquire`` exits with an error although every
-acceptance 3 run meets the limit. The acceptance part took 172 s and the
-2 x 300 kHz part 278 s on the shared machine.
+acceptance 3 run meets the limit. The run with the re-arm of the fade
+detector gave every figure of this table again. Its acceptance part took
+605 s and its 2 x 300 kHz part 1,800 s on the shared machine beside several
+other runs.
 
 Coverage of the unit tests from ``make cover`` (points covered of the
 points in the unit's RTL files, line and branch points together):

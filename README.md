@@ -78,7 +78,7 @@ measured it. Targets are those of the requirements.
 | Fade recovery (acceptance 2), 10 dB fades from 3 dB above the RTL's BER 1e-3 point (Es/N0 10.23 dB) at 2.5 GBaud | 20 µs: 512 symbols, BER 0; 200 µs: 512 symbols, BER 8.1e-5; no frame misaligned (both met) | BER below 1e-2 within 8,192 symbols plus one pilot interval | `dv/accept/nsy_accept.py --only fade --nominal-db 7.23`, the fade part of `make accept` with the level of `make accept ACCEPT_ONLY=sp-bpsk` |
 | Fade marking at D = 64 (28.125 MBaud, 3,375 Hz per laser, `SUP_FADE` 0x2000B000), one 10 dB fade of 500 symbols at Es/N0 11 dB | 54 of 54 `nsy_fsy` output beats from the detection latency to the fade end marked, none outside; BER 3.3e-4 from the decisions due after the fade | | `make test-top-fade-slow` |
 | Cold acquisition, first good frame (acceptance 3), linewidth of acceptance 1 scaled to the symbol rate, ±50 ppm and ±Rs/5 in all four sign pairs at each of the nine rate points | met in 36 of 36 runs (10,618 to 35,472 symbols) | two frame periods plus 65,536 symbols | `make accept ACCEPT_ONLY=acquire` (its corner run) |
-| Same at 2 x 300 kHz at every rate, signs alternating, measured before the equalizer settle wait | met at the seven points from 3.6 GBaud to 200 MBaud (12,765 to 18,048 symbols); missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64), laser phase noise | two frame periods plus 65,536 symbols | `make test-top-range-acquire` |
+| Same at 2 x 300 kHz at every rate, signs alternating | met at the seven points from 3.6 GBaud to 200 MBaud (12,765 to 18,048 symbols); missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64), laser phase noise | two frame periods plus 65,536 symbols | `make test-top-range-acquire` |
 | Carrier frequency loop latency, window close to the first corrected beat | 23 beats at W = 8, 32 and 64 | at most 24 | `make test-cfe-latency` |
 | Decision-directed LMS loop latency | 9 beats, 10 in DP-BPSK | at most 24 | `make test-eq` |
 | AGC loop latency, 12 dB power step to the first gain change | 7 beats | at most 24 | `make test-ain` |
