@@ -624,19 +624,16 @@ Limits and weaknesses
    * - The tentative mark of the first frame is not at the output
      - ``frm.tentative`` reaches ``nsy_llr`` but no ``tuser`` bit or register
        carries it, so a falsely detected first frame cannot be told apart.
-   * - A flush meeting the leftover of the first frame delivers it
-     - ``nsy_llr`` tells the frame's leftover from a whole codeword by the
-       LLR count of the last frame that ended normally since reset or flush.
-       In the first frame that it places after a reset or flush there is no
-       such count, so a flush meeting that frame's leftover still closes it
-       with erasures and delivers a codeword the transmitter never sent.
-       ``test-top-range-retune`` retunes inside the leftover of a later
-       frame only. Telling the leftover in that frame needs the payload LLR
-       count of a frame, B (F - 64 - ceil((F - 64) / P)) with pilots on, but
-       ``llr_cfg_t`` does not carry the frame length F and nsy_llr has no
-       divider by P. Adding ``FRAME_LEN`` to the configuration of
-       nsy_llr changes its boundary and needs a design review, which has not
-       been started.
+   * - The leftover test of nsy_llr just after a configuration change
+     - nsy_llr tells a frame's leftover at a flush from the frame length,
+       with a quotient by the pilot spacing that is valid from the 21st
+       clock after ``frame_len``, ``pilots_on`` or ``pilot_spacing`` last
+       changed. A flush within those clocks falls back to the count of the
+       last normal frame end, and without one it closes a leftover with
+       erasures. In the block the configuration changes only at the start of
+       a flush of at least 256 clocks, so this is reached only by driving
+       the unit alone. The nsy_llr model has no clocks and always takes the
+       quotient as valid.
    * - ``POL`` fields other than ``LPF_SHIFT`` written during a run
      - ``ACC_LOG2`` and ``ACC_STRIDE`` can change while ``nsy_pol`` sums a
        window, and ``ALPHA_MIN`` while an estimate is in progress. The
