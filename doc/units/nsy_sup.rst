@@ -154,8 +154,8 @@ of clocks c to c + 2 and the lock flags are not frozen in clock c + 3 (see
 the lock detectors). A counted tick makes the timer t + 1, and if the state's
 timeout is nonzero and t + 1 is at least the timeout, the sequencer restarts
 in that clock. A fade and the guard after it pause the timer, and a fade
-that lasts the timeout re-arms the fade detector instead (`Fade detection`_). The timer
-saturates at 2^20 - 1.
+that lasts the timeout re-arms the fade detector instead (`Fade
+detection`_). The timer saturates at 2^20 - 1.
 
 Controls per state
 ~~~~~~~~~~~~~~~~~~
@@ -903,11 +903,10 @@ holdover timer has reached the nonzero timeout of the state re-arms the
 detector. In every clock in which the state register holds one of these
 states, a fade is in effect, the state's timeout t is nonzero and the
 holdover timer register, before the count of that clock, is at least t, the
-detector is disabled as in ``SUP_AGC``.
-This clears the window and the reference, so the fade ends without
-``ev_fade_off``, the guard of the lock flags follows as after any fade, and
-the next decided power sample gives a new reference. A ``holdover_max``
-below t restarts the sequence first.
+detector is disabled as in ``SUP_AGC``. This clears the window and the
+reference, so the fade ends without ``ev_fade_off``, the guard of the lock
+flags follows as after any fade, and the next decided power sample gives a
+new reference. A ``holdover_max`` below t restarts the sequence first.
 
 The re-arm is there because the AGC flag is set at the first attack of
 nsy_ain, while its acquisition gear still ripples the gain by about a
