@@ -1781,6 +1781,40 @@ detector gave every figure of this table again. Its acceptance part took
 605 s and its 2 x 300 kHz part 1,800 s on the shared machine beside several
 other runs.
 
+The re-arm of the fade detector and the frame length in nsy_llr were run
+target by target, not through ``bash .ci/run``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Target
+     - Result
+   * - ``make lint``, ``make elab``
+     - Pass.
+   * - ``make test-sup``
+     - Passes, with the re-arm case and the CMA fade case at a timeout of
+       300 ticks.
+   * - ``make cmp-sup``
+     - Fails in ``fades_random_settings`` and ``random``, where the RTL
+       re-arms and the nsy_sup model does not yet (known issues). The other
+       10 cases pass.
+   * - ``make test-llr``, ``make cmp-llr``
+     - Pass (62 and 84 checks). With the flush rule of the previous release
+       in a copy of ``nsy_llr_ring``, both first-frame cases of
+       ``test-llr`` fail.
+   * - ``make test-csr``, ``make cmp-csr``
+     - Pass, with ``llr.frame_len`` driven from ``FRAME_LEN``.
+   * - ``make test-top-range-retune``
+     - Passes 54 checks. After the sixth retune the last codeword before
+       the flush is index 2 of 3 whole codewords. With the previous flush
+       rule in a copy it is index 3, and the nsy_llr model comparison fails.
+   * - Every other top-level target
+     - Pass, except the listed ``test-top-chain-cma``,
+       ``-fade-doppler-steep``, ``-dp-bpsk-mixed``, ``-nco-handover`` and
+       ``-range-dec64``, and ``test-top-noisy-pilot``, whose own checks pass
+       and whose model comparisons fail from the re-arm at clock 2,952.
+
 Coverage of the unit tests from ``make cover`` (points covered of the
 points in the unit's RTL files, line and branch points together):
 
