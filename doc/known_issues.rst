@@ -624,6 +624,11 @@ Limits and weaknesses
    * - The tentative mark of the first frame is not at the output
      - ``frm.tentative`` reaches ``nsy_llr`` but no ``tuser`` bit or register
        carries it, so a falsely detected first frame cannot be told apart.
+   * - Design review of ``frame_len`` in the nsy_llr configuration
+     - The change to ``llr_cfg_t`` and the frame-length rule of the flush
+       were submitted for review with their chapter text, and no findings
+       had come back when the RTL was committed. The design review chapter
+       has no rows for it yet.
    * - The leftover test of nsy_llr just after a configuration change
      - nsy_llr tells a frame's leftover at a flush from the frame length,
        with a quotient by the pilot spacing that is valid from the 21st
