@@ -686,6 +686,9 @@ Further environment variables change the range tests other than
    * - ``NSY_RANGE_STAGE_BLOCKS``
      - with ``NSY_RANGE_STAGE_SNR``, also prints the nsy_tr figures for
        every 2,048 centre samples
+   * - ``NSY_RANGE_STATE_LOG``
+     - prints every change of the sequencer state, the lock flags, the fade
+       in effect and the front NCO frequency, with its clock
 
 .. list-table::
    :header-rows: 1
@@ -787,7 +790,12 @@ acquisition run, and at least one decision in ``SUP_TRACK`` is required.
   32 trailing zero LLRs and the erasure bit on their beats. After the
   fourth it requires the last codeword delivered before the new numbering
   to be the frame's last whole codeword, so that no leftover is
-  delivered. The modulation stays
+  delivered. A fifth retune, to 2.5 GBaud with the carrier at -Rs/7, is
+  followed by a sixth once the whole codewords of the first frame delivered
+  after the fifth have left and nsy_fsy hands nsy_llr a beat in that frame's
+  leftover, with no other frame delivered before it. nsy_llr has then seen
+  no normal frame end since its flush, and the test requires the same as
+  after the fourth. The modulation stays
   SP-BPSK, so a retune between modulation formats is not run.
 * ``test-top-range-wrap`` runs 1.8 GBaud at D = 1 (4 samples per symbol,
   four turns of the nsy_tr NCO per clock) with ``NCO_FREQ`` at 1 GHz
@@ -1536,9 +1544,10 @@ figures from ``make accept`` with one part at a time.
        BER 0 over the 8,256 symbols after the fade. 200 µs: 512 symbols, BER
        8.1·10^-5. No misframed codeword and no numbering error: met.
    * - Acceptance 3, corner run of ``make accept ACCEPT_ONLY=acquire``
-     - 35 of 36 runs met (10,618 to 63,152 symbols), missed at 3.6 GBaud
-       with -50 ppm and +Rs/5 (known issues). The 2 x 300 kHz run was not
-       made on this revision.
+     - With the re-arm of the fade detector, 36 of 36 runs met (10,618 to
+       35,472 symbols). Before it, 35 of 36 met, and at 3.6 GBaud with
+       -50 ppm and +Rs/5 a false fade held the sweep for the whole run
+       (known issues).
    * - Not run on this revision
      - ``make cover``, ``make prove-mutants`` as a whole (three of its
        proofs were run, see above),
@@ -1863,12 +1872,12 @@ Acceptance 3 from ``make accept ACCEPT_ONLY=acquire`` (``range-acquire 21 0 8
 corners``, seed 21 plus the point index, SP-BPSK, Es/N0 12 dB, frame 1,024
 symbols, limit 67,584 symbols from the release of reset), with the figures of
 the first good frame in symbols for each sign pair of clock and carrier
-offset, from the revision with the anti-alias filter of nsy_tr and before
-the equalizer settle wait and DD-LMS as the reset tracking setting. Every one
-of the 36 runs met the limit there. On the integrated revision of this
-release the same corner run met it in 35 runs (10,618 to 63,152 symbols) and
-missed at 3.6 GBaud with -50 ppm and +Rs/5, where no good frame arrived
-within 101,632 symbols (known issues).
+offset, on the revision with the re-arm of the fade detector in acquisition.
+Every one of the 36 runs meets the limit. The two 3.6 GBaud runs at -50 ppm
+open a false fade in ``SUP_SWEEP`` and are re-armed after the sweep timeout,
+and without the re-arm no good frame arrived within 101,632 symbols at +Rs/5
+and the first took 63,152 symbols at -Rs/5. Every other run gives the same
+figure as before the re-arm.
 
 .. list-table::
    :header-rows: 1
@@ -1885,9 +1894,9 @@ within 101,632 symbols (known issues).
      - 1
      - 432,000
      - 18,048
-     - 18,048
+     - 35,472
      - 17,064
-     - 17,064
+     - 33,440
    * - 2.5 GBaud
      - 1
      - 300,000
@@ -2017,8 +2026,44 @@ after the acceptance, are listed as limits at the low rates:
 The two misses are the laser phase noise of 2 x 300 kHz at these rates
 (Δν·Ts of 10^-2 and 2.1·10^-2), which the known issues list. Because of
 them ``make accept ACCEPT_ONLY=acquire`` exits with an error although every
-acceptance 3 run meets the limit. The acceptance part took 172 s and the
-2 x 300 kHz part 278 s on the shared machine.
+acceptance 3 run meets the limit. The run with the re-arm of the fade
+detector gave every figure of this table again. Its acceptance part took
+605 s and its 2 x 300 kHz part 1,800 s on the shared machine beside several
+other runs.
+
+The re-arm of the fade detector and the frame length in nsy_llr were run
+target by target, not through ``bash .ci/run``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Target
+     - Result
+   * - ``make lint``, ``make elab``
+     - Pass.
+   * - ``make test-sup``
+     - Passes, with the re-arm case and the CMA fade case at a timeout of
+       300 ticks.
+   * - ``make cmp-sup``
+     - Fails in ``fades_random_settings`` and ``random``, where the RTL
+       re-arms and the nsy_sup model does not yet (known issues). The other
+       10 cases pass.
+   * - ``make test-llr``, ``make cmp-llr``
+     - Pass (62 and 84 checks). With the flush rule of the previous release
+       in a copy of ``nsy_llr_ring``, both first-frame cases of
+       ``test-llr`` fail.
+   * - ``make test-csr``, ``make cmp-csr``
+     - Pass, with ``llr.frame_len`` driven from ``FRAME_LEN``.
+   * - ``make test-top-range-retune``
+     - Passes 54 checks. After the sixth retune the last codeword before
+       the flush is index 2 of 3 whole codewords. With the previous flush
+       rule in a copy it is index 3, and the nsy_llr model comparison fails.
+   * - Every other top-level target
+     - Pass, except the listed ``test-top-chain-cma``,
+       ``-fade-doppler-steep``, ``-dp-bpsk-mixed``, ``-nco-handover`` and
+       ``-range-dec64``, and ``test-top-noisy-pilot``, whose own checks pass
+       and whose model comparisons fail from the re-arm at clock 2,952.
 
 Coverage of every target of ``make test``, from ``dv/cover/run_cover.py``
 (points covered of the points in the unit's RTL files, line and branch points

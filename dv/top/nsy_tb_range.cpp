@@ -37,6 +37,7 @@ int tr_shift_delta = 0;
 bool stage_snr = false;
 bool stage_blocks = false;
 bool fixed_pol = false;
+bool state_log = false;
 
 constexpr uint32_t kSupTrack = 7;
 constexpr unsigned kSupCma = 4;
@@ -135,6 +136,8 @@ class RangeChain {
     epoch->tx = std::make_unique<nsy_env::Transmitter>(tx_config);
     epoch->start_beats = adc_beats_;
     epoch->start_cycle = bench_.cycle();
+    llr_flushed_ = false;
+    llr_released_ = false;
     nsy_env::ChannelConfig config;
     config.symbol_rate = setup.symbol_rate;
     config.clock_ppm = setup.ppm;
@@ -264,6 +267,32 @@ class RangeChain {
   }
 
   bool tracking() const { return PROBE(sup_state) == kSupTrack; }
+
+  // every change of the sequencer state, its lock flags, the fade window and the front NCO,
+  // with NSY_RANGE_STATE_LOG set
+  void log_state() {
+    const unsigned state = PROBE(sup_state);
+    const unsigned locks = PROBE(sup_locks);
+    const Fade window = from_port<Fade>(PROBE(fade));
+    const bool fade = window.active && !window.ended;
+    const uint32_t freq = PROBE(ddc_freq);
+    if (state == logged_state_ && locks == logged_locks_ && fade == logged_fade_ && freq == logged_freq_) return;
+    std::printf("     state log cycle %7llu: sup state %u locks 0x%02x%s, front %.2f MHz\n",
+                static_cast<unsigned long long>(bench_.cycle()), state, locks, fade ? ", fade" : "",
+                static_cast<int32_t>(freq) / 4294967296.0 * nsy_env::kConverterRate / 1e6);
+    logged_state_ = state;
+    logged_locks_ = locks;
+    logged_fade_ = fade;
+    logged_freq_ = freq;
+  }
+  unsigned logged_state_ = ~0u;
+  unsigned logged_locks_ = ~0u;
+  bool logged_fade_ = false;
+  uint32_t logged_freq_ = 0;
+  // nsy_llr flushed and released again since the newest epoch started
+  bool llr_flushed_ = false;
+  bool llr_released_ = false;
+
   Epoch& epoch() { return *epochs_.back(); }
   Epoch& epoch(std::size_t index) { return *epochs_[index]; }
   std::size_t epochs() const { return epochs_.size(); }
@@ -398,8 +427,11 @@ class RangeChain {
         slip_tracking_.push_back(tracking());
       }
     }
+    if (!in_reset && PROBE(llr_flush)) llr_flushed_ = true;
+    else if (llr_flushed_) llr_released_ = true;
     axis_monitor();
     stamp_monitor(in_reset);
+    if (state_log && !in_reset) log_state();
     if (stage_snr && !in_reset && tracking()) stage_statistics();
     if (!epochs_.back()->setup.compare_models) return;
     if (in_reset) {
@@ -611,11 +643,13 @@ class RangeChain {
   }
 
   // The output moves on to the next epoch at the first codeword whose frame number does not
-  // continue the current epoch, because the retune flush restarts the numbering.
+  // continue the current epoch, because the retune flush restarts the numbering, or at the
+  // first codeword after nsy_llr left the flush of the retune, since the output FIFO has
+  // drained the codewords from before it by then.
   std::size_t epoch_for(uint32_t fnum) {
     Epoch& current = *epochs_[out_epoch_];
-    if (out_epoch_ + 1 < epochs_.size() && current.fnum_valid && fnum != current.current_fnum &&
-        fnum != current.current_fnum + 1) {
+    if (out_epoch_ + 1 < epochs_.size() && current.fnum_valid &&
+        ((fnum != current.current_fnum && fnum != current.current_fnum + 1) || llr_released_)) {
       const Epoch& next = *epochs_[out_epoch_ + 1];
       cuts_.push_back({current.last_tail_zeros, current.last_tail_flagged, current.last_full,
                        epochs_[out_epoch_]->setup.n_cw, fnum,
@@ -1411,6 +1445,51 @@ int run_retune(uint64_t seed) {
     std::printf("     %s\n", text);
     acquisition_figure(chain, nullptr);
   }
+  // a retune inside the leftover of the first frame that nsy_llr places after the flush of
+  // the retune before, where no frame has ended since that flush
+  {
+    RangeSetup again = back;
+    again.carrier_hz = -first.symbol_rate / 7.0;
+    RangeSetup after = back;
+    after.carrier_hz = first.symbol_rate / 8.0;
+    const uint32_t whole = chain.epoch().tx->codewords_per_frame(again.n_cw);
+    const uint32_t lo = 64 + whole * again.n_cw + 48;
+    const uint32_t hi = again.frame_len - 24;
+    describe(again, "retune to");
+    score.check(chain.retune(again), "APB programming of the retune");
+    describe(after, "retune to");
+    score.check(chain.program_mode(after), "APB programming of the pending mode registers");
+    uint32_t pos = 0;
+    bool in_first = false;
+    chain.run_until(60000, [&] {
+      const Epoch& epoch = chain.epoch();
+      in_first = chain.output_epoch() + 1 == chain.epochs() && epoch.fnum_valid &&
+                 epoch.current_fnum == epoch.first_fnum && epoch.codewords == static_cast<long>(whole) &&
+                 epoch.cw_index == whole && chain.fsy_pos(pos) && pos >= lo && pos < hi;
+      return in_first;
+    });
+    char text[240];
+    std::snprintf(text, sizeof(text), "nsy_fsy at frame position %u, in the leftover of the first frame delivered "
+                  "after the retune, with no frame delivered before it", pos);
+    std::printf("     %s\n", text);
+    score.check(in_first, text);
+    const std::size_t cuts_before = chain.cuts().size();
+    score.check(chain.retune(after), "APB programming of the retune");
+    chain.run_until(120000, [&] { return chain.tracking() && chain.epoch().frames_complete >= 2; });
+    run_tracked_frames(chain, 120000);
+    check_lock(chain, score, 2, "after the retune inside the first frame's leftover");
+    if (chain.cuts().size() == cuts_before) {
+      score.check(false, "retune inside the first frame's leftover: the output never moved on to the new frame numbering");
+    } else {
+      const RangeChain::Cut& cut = chain.cuts().back();
+      std::snprintf(text, sizeof(text), "retune inside the first frame's leftover: last codeword delivered before the "
+                    "flush is index %u of %u whole codewords per frame, no leftover delivered",
+                    cut.last_index, cut.per_frame);
+      std::printf("     %s\n", text);
+      score.check(cut.full && cut.last_index + 1 == cut.per_frame, text);
+    }
+  }
+
   char text[80];
   std::snprintf(text, sizeof(text), "frame number jumps within an epoch: %ld", chain.numbering_errors());
   score.check(chain.numbering_errors() == 0, text);
@@ -1548,6 +1627,7 @@ int run_range(int argc, char** argv) {
   if (std::getenv("NSY_RANGE_STAGE_SNR")) stage_snr = true;
   if (std::getenv("NSY_RANGE_STAGE_BLOCKS")) stage_blocks = true;
   if (std::getenv("NSY_RANGE_FIXED_POL")) fixed_pol = true;
+  if (std::getenv("NSY_RANGE_STATE_LOG")) state_log = true;
   if (const char* value = std::getenv("NSY_RANGE_AGC_TARGET")) agc_target = std::strtoul(value, nullptr, 0);
   if (const char* value = std::getenv("NSY_RANGE_CPE_WINDOW")) cpe_window = std::strtoul(value, nullptr, 0);
   if (const char* value = std::getenv("NSY_RANGE_TR_SHIFT_DELTA")) tr_shift_delta = std::atoi(value);
