@@ -18,6 +18,7 @@
 #include "nsy_tb_bench.h"
 #include "nsy_tb_controls.h"
 #include "nsy_tb_stamp_check.h"
+#include "nsy_tb_sup_watch.h"
 #include "nsy_tx.h"
 
 using namespace nsy_model;
@@ -116,7 +117,8 @@ class RangeChain {
         cfe_board_("nsy_cfe"),
         cpe_board_("nsy_cpe"),
         fsy_board_("nsy_fsy"),
-        llr_board_("nsy_llr") {
+        llr_board_("nsy_llr"),
+        sup_watch_(bench.top()) {
     start_epoch(setup);
     bench_.set_driver([this] { drive(); });
     bench_.set_monitor([this] { monitor(); });
@@ -272,8 +274,10 @@ class RangeChain {
 
   void finish_models(nsy_cmp::Tally& tally) {
     std::printf(
-        "     model comparison: each unit model takes the cfg, ctl and fade values that nsy_csr and nsy_sup\n"
-        "     present at its ports and the cross-unit feedback nets of the block. Data inputs are chained.\n");
+        "     model comparison: each unit model takes the cfg values that nsy_csr presents at its ports, the\n"
+        "     ctl and fade values of the nsy_sup model and the cross-unit feedback nets of the block. The nsy_sup\n"
+        "     model takes the unit statuses of the block. Data inputs are chained model to model.\n");
+    sup_watch_.finish(tally);
     owed(ain_board_, model_.ain_expected, tally);
     owed(ddc_board_, model_.ddc_expected, tally);
     owed(pol_board_, model_.pol_expected, tally);
@@ -390,6 +394,8 @@ class RangeChain {
     stamp_monitor(in_reset);
     if (stage_snr && !in_reset && tracking()) stage_statistics();
     if (!epochs_.back()->setup.compare_models) return;
+    TopControls controls = probe_controls(top_);
+    sup_watch_.cycle(bench_.cycle(), in_reset, controls);
     if (in_reset) {
       model_.reset();
       return;
@@ -417,7 +423,7 @@ class RangeChain {
     input_valid[top_llr] = PROBE(fsy_valid);
     AdcBeat adc;
     if (top_.adc_valid) adc = from_port<AdcBeat>(top_.adc_data);
-    model_.cycle(probe_controls(top_), input_valid, adc);
+    model_.cycle(controls, input_valid, adc);
   }
 
   // Output beat j of nsy_ddc enters the time log in the clock after its input beat
@@ -815,6 +821,7 @@ class RangeChain {
   nsy_cmp::Scoreboard<SymBeat> cpe_board_;
   nsy_cmp::Scoreboard<FrmBeat> fsy_board_;
   nsy_cmp::Scoreboard<LlrBeat> llr_board_;
+  SupWatch sup_watch_;
 
   uint64_t adc_beats_ = 0;
   bool fsy_valid_now_ = false;
