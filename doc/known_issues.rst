@@ -350,12 +350,13 @@ Limits and weaknesses
        frame's later codewords, so that frame is delivered short. A skip that
        large needs a preamble step near the largest ``verify_win`` together
        with a slip, and an early end needs the flywheel to return to search.
-   * - The range bench takes nsy_sup outputs from the design
-     - The chain bench scores nsy_sup against its model and drives the unit
-       models from it, but ``dv/top/nsy_tb_range.cpp`` still takes the ctl
-       and fade values of nsy_sup from the design, so the range tests do not
-       check nsy_sup. In both benches the nsy_sup model takes the unit
-       statuses of the block, not those of the unit models. The register
+   * - The nsy_sup model takes the unit statuses of the block
+     - The chain and range benches score nsy_sup against its model and drive
+       the unit models from it, but the model takes the status structs of
+       the block, not those of the unit models, so a status that departs
+       from its chapter is seen only through the unit test of the unit that
+       forms it. ``test-top-range-acquire`` and the acceptance 3 run compare
+       no model and do not check nsy_sup. The register
        model of nsy_csr (``dv/model/nsy_model_csr.h``, checked by
        ``cmp-csr``) runs beside the block in ``test-top-registers`` and
        ``test-top-tunables`` only, so the other top tests take the nsy_csr

@@ -473,8 +473,9 @@ compared in order, and delivered codewords are compared with the codewords
 the nsy_llr model commits, where only codewords counted as dropped by
 ``LLR_DROP_COUNT`` may be skipped.
 
-The chain bench (``dv/top/nsy_tb_chain.cpp``, every test built on it) runs
-the nsy_sup model (``dv/model/nsy_model_sup.h``) beside the block. The model
+The chain bench (``dv/top/nsy_tb_chain.cpp``) and the range bench
+(``dv/top/nsy_tb_range.cpp``), with every test built on them, run the nsy_sup
+model (``dv/model/nsy_model_sup.h``) beside the block. The model
 takes the status structs of the units, ``time_in`` and the configuration as
 the block presents them to nsy_sup, and its fade window and ctl outputs drive
 the unit models in place of the design's. The configuration inputs of the unit
@@ -490,9 +491,9 @@ inputs of the unit models come from the design, and the feedback nets
 between units (``fsy_eq_map``, ``fsy_cpe_amb``, ``cfe_eq_phase``,
 ``cpe_eq_phase``, ``llr_eq_snr``) come from the block. A feedback value is
 therefore checked only through the unit that forms it, not as the receiving
-unit sees it. The range bench (``dv/top/nsy_tb_range.cpp``) still takes the
-nsy_sup outputs from the design. The output of ``test-top-chain`` states
-these limits.
+unit sees it. ``test-top-range-acquire`` and the acceptance 3 run built on it
+compare no model, so there the unit ports take every control from the design.
+The output of ``test-top-chain`` and of every range test states these limits.
 
 The nsy_sup chapter gives the clock of every output except the running
 counters (``fade_count``, ``relock_count``, ``loss_count`` and
@@ -653,8 +654,10 @@ Further environment variables change the range tests other than
      - 4
      - ``test-top-range-dec64``, ``test-top-range-doppler``
 
-Every range test compares each unit's output beats and the delivered
-codewords with the chained models, applies the AXI4-Stream and frame-number
+Every range test but ``test-top-range-acquire`` compares each unit's output
+beats and the delivered codewords with the chained models, scores every
+output of nsy_sup against its model in every clock as the chain test does
+(Model comparison), applies the AXI4-Stream and frame-number
 rules of the chain test, and compares the hard decision of every nonzero LLR
 with the transmitted bit. The decision bound is zero errors among the
 codewords delivered while ``SUP_STATE`` is ``SUP_TRACK``, from which the
