@@ -37,6 +37,7 @@ void Sup::reset() {
   state_ = state_prev_ = sup_idle;
   flush_count_ = kFlushClocks;
   tracked_since_retune_ = false;
+  keep_ = keep_next_ = false;
   frozen_ = false;
   guard_ = 0;
   flags_ = 0;
@@ -113,6 +114,7 @@ void Sup::clock(const SupIn& in) {
 
   state_prev_ = state_;
   state_ = next_state_;
+  keep_ = keep_next_;
   out_ = next;
 }
 
@@ -187,6 +189,12 @@ void Sup::sequencer(const SupIn& in, SupOut& next) {
       ++next.timeout_count;
     }
   }
+
+  // a restart of causes 3 to 5 keeps the frame count once nsy_fsy has numbered a frame,
+  // a retune or acq_en low clears it
+  keep_next_ = keep_;
+  if (restart && in.fnum != 0xffffffffu) keep_next_ = true;
+  if (in.cfg.retune || !in.cfg.acq_en) keep_next_ = false;
 
   if (following == sup_track && state != sup_track) {
     if (tracked_since_retune_) ++next.relock_count;
@@ -318,9 +326,12 @@ void Sup::controls(const SupIn& in, SupOut& next) {
   // a tick of clock c counts in clock c + 3, as for the step timer
   const bool tick_counts = timer_ticks_[2].valid && timer_ticks_[2].active && out_.cfe_loop_en && !frozen_;
 
-  next.ain_flush = next.ddc_flush = next.pol_flush = next.tr_flush = idle;
+  next.ddc_flush = next.pol_flush = next.tr_flush = idle;
   next.eq_flush = next.cfe_flush = next.cpe_flush = next.fsy_flush = idle;
-  next.llr_flush = state <= sup_carrier;
+  next.fsy_keep = keep_;
+  next.ain_flush = idle && !keep_;
+  next.llr_flush = state <= sup_carrier && !keep_;
+  next.fsy_coast_rate = in.cfg.step_nominal >> std::min<unsigned>(in.cfg.dec_log2, 6);
   next.llr_erase = (flags_ & 0x1e) != 0x1e;
   next.tr_track = state >= sup_cma;
   next.ain_hold = next.pol_freeze = next.tr_holdover = holdover;
@@ -755,13 +766,15 @@ class Fields {
 
 constexpr unsigned kSupCfgBits = 1 + 1 + 6 + 8 + 8 + 6 * 20 + 4 * 16 + 32 + 32 + 16 + 4 + 16 + 16 + 4 + 5 + 24 + 32 + 24;
 constexpr unsigned kSupStsBits = 4 + 6 + 1 + 32 + 32 + 1 + 1 + 4 * 32 + 32 + 64 + 4 + 16 + 9 + SUP_STATS * 32;
-constexpr std::array<unsigned, 9> kStatusBits{58, 81, 98, 115, 24, 49, 34, 84, 176};
+constexpr std::array<unsigned, 9> kStatusBits{58, 81, 98, 115, 24, 49, 34, 85, 176};
+constexpr std::array<unsigned, 9> kControlBits{2, 34, 2, 3, 6, 36, 1, 35, 2};
 
 }  // namespace
 
 unsigned sup_cfg_bits() { return kSupCfgBits; }
 unsigned sup_sts_bits() { return kSupStsBits; }
 std::array<unsigned, 9> sup_status_bits() { return kStatusBits; }
+std::array<unsigned, 9> sup_control_bits() { return kControlBits; }
 
 void sup_unpack_inputs(const SupPorts& ports, SupIn& in) {
   Fields cfg(ports.sup_cfg, kSupCfgBits);
@@ -828,7 +841,7 @@ void sup_unpack_inputs(const SupPorts& ports, SupIn& in) {
   in.cpe_slip_count = cpe.take(16);
 
   Fields fsy(ports.fsy_sts, kStatusBits[7]);
-  fsy.take(2);
+  fsy.take(1 + 2);
   in.fsy_locked = fsy.take(1);
   in.fnum = fsy.take(32);
   in.frame_start = fsy.take(1);
@@ -854,39 +867,41 @@ void sup_unpack_outputs(const SupPorts& ports, SupOut& out) {
   out.fade.ended = fade.take(1);
   out.fade.finish = fade.take(16);
 
-  Fields ain(ports.ain_ctl, 2);
+  Fields ain(ports.ain_ctl, kControlBits[0]);
   out.ain_flush = ain.take(1);
   out.ain_hold = ain.take(1);
-  Fields ddc(ports.ddc_ctl, 34);
+  Fields ddc(ports.ddc_ctl, kControlBits[1]);
   out.ddc_flush = ddc.take(1);
   out.ddc_freq_load = ddc.take(1);
   out.ddc_freq = ddc.take(32);
-  Fields pol(ports.pol_ctl, 2);
+  Fields pol(ports.pol_ctl, kControlBits[2]);
   out.pol_flush = pol.take(1);
   out.pol_freeze = pol.take(1);
-  Fields tr(ports.tr_ctl, 3);
+  Fields tr(ports.tr_ctl, kControlBits[3]);
   out.tr_flush = tr.take(1);
   out.tr_track = tr.take(1);
   out.tr_holdover = tr.take(1);
-  Fields eq(ports.eq_ctl, 6);
+  Fields eq(ports.eq_ctl, kControlBits[4]);
   out.eq_flush = eq.take(1);
   out.eq_cma_en = eq.take(1);
   out.eq_dd_en = eq.take(1);
   out.eq_freeze = eq.take(1);
   out.eq_ortho = eq.take(1);
   out.eq_dd_wait = eq.take(1);
-  Fields cfe(ports.cfe_ctl, 36);
+  Fields cfe(ports.cfe_ctl, kControlBits[5]);
   out.cfe_flush = cfe.take(1);
   out.cfe_loop_en = cfe.take(1);
   out.cfe_track = cfe.take(1);
   out.cfe_holdover = cfe.take(1);
   out.cfe_front_step = cfe.take(32);
-  Fields cpe(ports.cpe_ctl, 1);
+  Fields cpe(ports.cpe_ctl, kControlBits[6]);
   out.cpe_flush = cpe.take(1);
-  Fields fsy(ports.fsy_ctl, 2);
+  Fields fsy(ports.fsy_ctl, kControlBits[7]);
+  out.fsy_coast_rate = fsy.take(32);
+  out.fsy_keep = fsy.take(1);
   out.fsy_flush = fsy.take(1);
   out.fsy_hold = fsy.take(1);
-  Fields llr(ports.llr_ctl, 2);
+  Fields llr(ports.llr_ctl, kControlBits[8]);
   out.llr_flush = llr.take(1);
   out.llr_erase = llr.take(1);
 
@@ -959,6 +974,8 @@ const std::vector<FieldAccess>& field_table() {
       NSY_SUP_FIELD("cpe.flush", 0, o.cpe_flush),
       NSY_SUP_FIELD("fsy.flush", 0, o.fsy_flush),
       NSY_SUP_FIELD("fsy.hold", 0, o.fsy_hold),
+      NSY_SUP_FIELD("fsy.keep", 0, o.fsy_keep),
+      NSY_SUP_FIELD("fsy.coast_rate", 0, o.fsy_coast_rate),
       NSY_SUP_FIELD("llr.flush", 0, o.llr_flush),
       NSY_SUP_FIELD("llr.erase", 0, o.llr_erase),
       NSY_SUP_FIELD("sts.state", 0, o.state),

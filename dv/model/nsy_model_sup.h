@@ -68,6 +68,7 @@ struct SupCfg {
   uint32_t nco_freq = 0;
   uint8_t dec_log2 = 0;
   uint32_t step_recip = 0;
+  uint32_t step_nominal = 0;
 };
 
 // the status fields of the units that nsy_sup reads, in one clock
@@ -119,7 +120,8 @@ struct SupOut {
   bool cfe_flush = true, cfe_loop_en = false, cfe_track = false, cfe_holdover = false;
   uint32_t cfe_front_step = 0;
   bool cpe_flush = true;
-  bool fsy_flush = true, fsy_hold = false;
+  bool fsy_flush = true, fsy_hold = false, fsy_keep = false;
+  uint32_t fsy_coast_rate = 0;
   bool llr_flush = true, llr_erase = true;
 
   // sup_csr_sts
@@ -221,6 +223,9 @@ class Sup {
   uint8_t next_state_ = sup_idle;
   uint32_t flush_count_ = 256;
   bool tracked_since_retune_ = false;
+  // set by a restart of nsy_sup's own, the frame count survives the flush
+  bool keep_ = false;
+  bool keep_next_ = false;
 
   // lock detectors
   bool frozen_ = false;
@@ -334,6 +339,8 @@ unsigned sup_cfg_bits();
 unsigned sup_sts_bits();
 // widths of ain, ddc, pol, tr, eq, cfe, cpe, fsy and llr status structs
 std::array<unsigned, 9> sup_status_bits();
+// widths of ain, ddc, pol, tr, eq, cfe, cpe, fsy and llr control structs
+std::array<unsigned, 9> sup_control_bits();
 
 // the inputs from the packed structs, with the fields outside sup_cfg_t set by the caller
 void sup_unpack_inputs(const SupPorts& ports, SupIn& in);

@@ -42,15 +42,16 @@ class SupWatch {
     ports.fsy_sts = words(SUP_PROBE(sup_fsy_sts), bits[7]);
     ports.llr_sts = words(SUP_PROBE(sup_llr_sts), bits[8]);
     ports.fade = words(SUP_PROBE(fade), nsy_model::Fade::WIDTH);
-    ports.ain_ctl = words(SUP_PROBE(sup_ain_ctl), 2);
-    ports.ddc_ctl = words(SUP_PROBE(sup_ddc_ctl), 34);
-    ports.pol_ctl = words(SUP_PROBE(sup_pol_ctl), 2);
-    ports.tr_ctl = words(SUP_PROBE(sup_tr_ctl), 3);
-    ports.eq_ctl = words(SUP_PROBE(sup_eq_ctl), 6);
-    ports.cfe_ctl = words(SUP_PROBE(sup_cfe_ctl), 36);
-    ports.cpe_ctl = words(SUP_PROBE(sup_cpe_ctl), 1);
-    ports.fsy_ctl = words(SUP_PROBE(sup_fsy_ctl), 2);
-    ports.llr_ctl = words(SUP_PROBE(sup_llr_ctl), 2);
+    const auto controls_bits = nsy_model::sup_control_bits();
+    ports.ain_ctl = words(SUP_PROBE(sup_ain_ctl), controls_bits[0]);
+    ports.ddc_ctl = words(SUP_PROBE(sup_ddc_ctl), controls_bits[1]);
+    ports.pol_ctl = words(SUP_PROBE(sup_pol_ctl), controls_bits[2]);
+    ports.tr_ctl = words(SUP_PROBE(sup_tr_ctl), controls_bits[3]);
+    ports.eq_ctl = words(SUP_PROBE(sup_eq_ctl), controls_bits[4]);
+    ports.cfe_ctl = words(SUP_PROBE(sup_cfe_ctl), controls_bits[5]);
+    ports.cpe_ctl = words(SUP_PROBE(sup_cpe_ctl), controls_bits[6]);
+    ports.fsy_ctl = words(SUP_PROBE(sup_fsy_ctl), controls_bits[7]);
+    ports.llr_ctl = words(SUP_PROBE(sup_llr_ctl), controls_bits[8]);
     ports.sts = words(SUP_PROBE(sup_sts), nsy_model::sup_sts_bits());
 
     nsy_model::SupIn in;
@@ -61,6 +62,7 @@ class SupWatch {
     in.cfg.nco_freq = SUP_PROBE(sup_nco_freq);
     in.cfg.dec_log2 = SUP_PROBE(ddc_dec_log2);
     in.cfg.step_recip = SUP_PROBE(tr_step_recip);
+    in.cfg.step_nominal = SUP_PROBE(tr_step_nominal);
 
     nsy_model::SupOut seen;
     nsy_model::sup_unpack_outputs(ports, seen);
@@ -135,6 +137,8 @@ class SupWatch {
     c.cpe_flush = out.cpe_flush;
     c.fsy_ctl.flush = out.fsy_flush;
     c.fsy_ctl.hold = out.fsy_hold;
+    c.fsy_ctl.keep = out.fsy_keep;
+    c.fsy_ctl.coast_rate = out.fsy_coast_rate;
     c.llr_flush = out.llr_flush;
     c.llr_erase = out.llr_erase;
   }

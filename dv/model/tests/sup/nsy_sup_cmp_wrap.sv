@@ -12,6 +12,7 @@ module nsy_sup_cmp_wrap
     input  logic [              NCO_W-1:0] cfg_nco_freq,
     input  logic [         DEC_LOG2_W-1:0] cfg_dec_log2,
     input  logic [                   18:0] cfg_step_recip,
+    input  logic [              NCO_W-1:0] cfg_step_nominal,
     input  logic                           cfg_dd_lms,
     input  logic [   $bits(ain_sts_t)-1:0] ain_sts,
     input  logic [   $bits(ddc_sts_t)-1:0] ddc_sts,
@@ -54,6 +55,7 @@ module nsy_sup_cmp_wrap
     csr_sup_cfg.nco_freq = cfg_nco_freq;
     csr_sup_cfg.ddc.dec_log2 = cfg_dec_log2;
     csr_sup_cfg.tr.step_recip = cfg_step_recip;
+    csr_sup_cfg.tr.step_nominal = cfg_step_nominal;
     csr_sup_cfg.eq.dd_lms = cfg_dd_lms;
   end
 

@@ -76,6 +76,7 @@ void drive_inputs(Vnsy_sup_cmp_wrap& dut, const SupIn& in, bool dd_lms) {
   dut.cfg_nco_freq = c.nco_freq;
   dut.cfg_dec_log2 = c.dec_log2;
   dut.cfg_step_recip = c.step_recip;
+  dut.cfg_step_nominal = c.step_nominal;
   dut.cfg_dd_lms = dd_lms;
   dut.time_in = in.time;
 
@@ -99,7 +100,7 @@ void drive_inputs(Vnsy_sup_cmp_wrap& dut, const SupIn& in, bool dd_lms) {
   drive(dut.cfe_sts, Packer(bits[5]).put(in.freq_valid, 1).put(static_cast<uint32_t>(in.cfe_freq), 32).put(in.variance, 16).words());
   drive(dut.cpe_sts, Packer(bits[6]).put(in.vv_mag, 16).put(0, 2).put(in.cpe_slip_count, 16).words());
   drive(dut.fsy_sts, Packer(bits[7])
-                         .put(0, 2)
+                         .put(0, 1 + 2)
                          .put(in.fsy_locked, 1)
                          .put(in.fnum, 32)
                          .put(in.frame_start, 1)
@@ -120,17 +121,18 @@ void drive_inputs(Vnsy_sup_cmp_wrap& dut, const SupIn& in, bool dd_lms) {
 }
 
 SupOut read_outputs(const Vnsy_sup_cmp_wrap& dut) {
+  const auto bits = sup_control_bits();
   SupPorts ports;
   ports.fade = words(dut.fade, Fade::WIDTH);
-  ports.ain_ctl = words(dut.ain_ctl, 2);
-  ports.ddc_ctl = words(dut.ddc_ctl, 34);
-  ports.pol_ctl = words(dut.pol_ctl, 2);
-  ports.tr_ctl = words(dut.tr_ctl, 3);
-  ports.eq_ctl = words(dut.eq_ctl, 6);
-  ports.cfe_ctl = words(dut.cfe_ctl, 36);
-  ports.cpe_ctl = words(dut.cpe_ctl, 1);
-  ports.fsy_ctl = words(dut.fsy_ctl, 2);
-  ports.llr_ctl = words(dut.llr_ctl, 2);
+  ports.ain_ctl = words(dut.ain_ctl, bits[0]);
+  ports.ddc_ctl = words(dut.ddc_ctl, bits[1]);
+  ports.pol_ctl = words(dut.pol_ctl, bits[2]);
+  ports.tr_ctl = words(dut.tr_ctl, bits[3]);
+  ports.eq_ctl = words(dut.eq_ctl, bits[4]);
+  ports.cfe_ctl = words(dut.cfe_ctl, bits[5]);
+  ports.cpe_ctl = words(dut.cpe_ctl, bits[6]);
+  ports.fsy_ctl = words(dut.fsy_ctl, bits[7]);
+  ports.llr_ctl = words(dut.llr_ctl, bits[8]);
   ports.sts = words(dut.sts, sup_sts_bits());
   SupOut out;
   sup_unpack_outputs(ports, out);
@@ -204,10 +206,15 @@ struct Profile {
 // controls of the unit under test and fades on request
 class Plant {
  public:
-  Plant(const Profile& profile, uint64_t seed) : p_(profile), random_(seed), reload_random_(seed + 1000), dispersion_random_(seed + 2000) {
+  Plant(const Profile& profile, uint64_t seed) : p_(profile),
+        random_(seed),
+        reload_random_(seed + 1000),
+        dispersion_random_(seed + 2000),
+        step_random_(seed + 3000) {
     in_.cfg = reset_cfg();
     in_.cfg.nco_freq = static_cast<uint32_t>(random_.bits(32));
     in_.tr_step = 0x5a000000u + static_cast<uint32_t>(random_.bits(20));
+    in_.cfg.step_nominal = 0x40000000u + static_cast<uint32_t>(step_random_.bits(30));
     in_.time = random_.bits(40);
     target_ = static_cast<int32_t>(random_.range(0x9000000, 0x18000000)) * (random_.bits(1) ? 1 : -1);
     if (p_.random_cfg) {
@@ -226,7 +233,10 @@ class Plant {
     SupCfg& c = in.cfg;
     ++in.time;
     // mode fields change only with a retune, three clocks after the pulse
-    if (mode_change_ > 0 && --mode_change_ == 0) c.dec_log2 = static_cast<uint8_t>(random_.range(0, 7));
+    if (mode_change_ > 0 && --mode_change_ == 0) {
+      c.dec_log2 = static_cast<uint8_t>(random_.range(0, 7));
+      c.step_nominal = 0x40000000u + static_cast<uint32_t>(step_random_.bits(30));
+    }
     c.retune = p_.retune > 0 && random_.uniform() < p_.retune;
     if (c.retune && p_.random_cfg) mode_change_ = 3;
     if (acq_off_ > 0) --acq_off_;
@@ -304,6 +314,9 @@ class Plant {
       in.lag_im = static_cast<int32_t>(residual >> 9) + static_cast<int32_t>(random_.range(-2000, 2000));
     }
 
+    // nsy_fsy numbers no frame after a flush that does not keep its count
+    if (out.fsy_flush && !out.fsy_keep) in.fnum = 0xffffffffu;
+
     // frame starts held for one to three clocks
     if (start_left_ > 0) {
       --start_left_;
@@ -360,6 +373,7 @@ class Plant {
   // reload events draw from their own stream, so the other statuses of a seed stay as they were
   nsy_cmp::Random reload_random_;
   nsy_cmp::Random dispersion_random_;
+  nsy_cmp::Random step_random_;
   SupIn in_;
   long since_flush_ = 0;
   long since_eq_flush_ = 0;
@@ -396,6 +410,9 @@ enum Event : unsigned {
   ev_sweep_fade,
   ev_fade_held,
   ev_fade_followed,
+  ev_keep,
+  ev_no_keep,
+  ev_unnumbered,
   EVENTS
 };
 
@@ -403,7 +420,8 @@ const char* const kEventNames[EVENTS] = {"sweep steps", "handover steps", "fades
                                          "timeouts", "relocks", "snapshots", "stamps", "reports", "ortho pulses",
                                          "reload events", "DD starts", "DD stops without flush", "settle waits", "retunes",
                                          "saturated snapshots", "fades in the sweep", "held frequency in holdover",
-                                         "held rate in holdover"};
+                                         "held rate in holdover", "flushes keeping the frame count",
+                                         "flushes after the first clearing it", "own restarts before a numbered frame"};
 
 struct Case {
   std::string name;
@@ -478,6 +496,11 @@ std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
     events[ev_sweep_fade] += seen.sts_fade && !before.sts_fade && seen.state == sup_sweep;
     events[ev_fade_held] += seen.state == sup_holdover && before.sts_fade && !seen.cfe_loop_en;
     events[ev_fade_followed] += seen.state == sup_holdover && before.sts_fade && seen.cfe_loop_en;
+    if (seen.fsy_flush && !before.fsy_flush) {
+      if (seen.fsy_keep) ++events[ev_keep];
+      else if (clock > 300) ++events[ev_no_keep];
+      if (!seen.fsy_keep && before.ev_reacq) ++events[ev_unnumbered];
+    }
     for (unsigned stat = 0; stat < SUP_STATS; ++stat)
       events[ev_saturated] += seen.stat[stat] == 0xffffffffu && before.stat[stat] != 0xffffffffu;
     before = seen;
@@ -563,7 +586,7 @@ int main(int argc, char** argv) {
     p.dropout = 0.001;
     p.random_cfg = true;
     p.clocks = 120000;
-    cases.push_back({"loss_and_timeouts", 16, p, {ev_loss, ev_timeout, ev_relock}});
+    cases.push_back({"loss_and_timeouts", 16, p, {ev_loss, ev_timeout, ev_relock, ev_keep, ev_unnumbered}});
   }
   {
     Profile p;
@@ -625,7 +648,7 @@ int main(int argc, char** argv) {
     p.reload = 0.0005;
     p.converge = 500;
     p.clocks = 200000;
-    cases.push_back({"random", 21, p, {ev_fade, ev_loss, ev_timeout, ev_retune, ev_sweep_step, ev_expiry}});
+    cases.push_back({"random", 21, p, {ev_fade, ev_loss, ev_timeout, ev_retune, ev_sweep_step, ev_expiry, ev_keep, ev_no_keep}});
   }
 
   const char* only = std::getenv("NSY_CMP_CASE");
