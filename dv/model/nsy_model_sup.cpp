@@ -19,6 +19,24 @@ constexpr unsigned kSettleShift = 4;
 constexpr uint32_t kHandHoldTicks = 256;
 constexpr uint32_t kHandThreshMin = 1u << 24;
 constexpr unsigned kReportDelay = 6;
+constexpr uint8_t kUnlockFlags = 0x1e;
+
+// age of the symbols that a status describes, a + b S/2 ticks
+struct Age {
+  uint32_t base;
+  uint32_t beats;
+};
+constexpr std::array<Age, LOCK_FLAGS> kAges{{{0, 0}, {22, 0}, {22, 9}, {22, 20}, {22, 49}, {0, 0}}};
+
+uint32_t age_ticks(unsigned flag, uint32_t step_recip) {
+  return kAges[flag].base + ((kAges[flag].beats * step_recip + (1u << 16)) >> 17);
+}
+
+// tag comes before ref_tag when ref_tag - tag is in [1, 2^15]
+bool tag_before(uint16_t tag, uint16_t ref_tag) {
+  const uint16_t diff = static_cast<uint16_t>(ref_tag - tag);
+  return diff != 0 && diff <= 0x8000u;
+}
 
 uint32_t step_timeout(const SupCfg& cfg, uint8_t state) {
   if (state < sup_agc || state > sup_frame) return 0;
@@ -42,6 +60,12 @@ void Sup::reset() {
   guard_ = 0;
   flags_ = 0;
   dwell_ = {};
+  edge_ = lock_run_tag_ = {};
+  newest_tag_ = 0;
+  flags_before_ = 0;
+  trailing_ = false;
+  age_ = {};
+  hold_ = 0;
   cma_seen_ = freq_seen_ = false;
   dispersion_held_ = variance_held_ = 0;
   tick1_ = tick2_ = Tick();
@@ -106,11 +130,17 @@ void Sup::clock(const SupIn& in) {
   front_nco(in, next);
   sequencer(in, next);
   controls(in, next);
+  unlock_window(next);
   equalizer_settle(in);
   detectors(in);
   frequency_report(in, next);
   stamps(in, next);
   statistics(in, next);
+
+  // unlock ages and hold, registered for the next clock
+  const unsigned n = std::min<unsigned>(in.cfg.dec_log2, 6);
+  for (unsigned flag = 0; flag < LOCK_FLAGS; ++flag) age_[flag] = age_ticks(flag, in.cfg.step_recip) << n;
+  hold_ = 1u << (8 + n);
 
   state_prev_ = state_;
   state_ = next_state_;
@@ -239,15 +269,21 @@ void Sup::detectors(const SupIn& in) {
 
   // stage 3, update of a tick two clocks old
   const bool update = tick2_.valid && tick2_.active && !idle;
+  // the newest tag follows every tick that reaches this stage, also one that meets a restart here
+  if (tick2_.valid && tick2_.active) newest_tag_ = tick2_.tag;
   if (idle) {
     flags_ = 0;
     dwell_ = {};
     guard_ = 0;
+    edge_ = {};
   } else if (in_effect()) {
     guard_ = kGuardTicks;
+    if (update) lock_run_tag_.fill(tick2_.tag);
   } else if (update) {
+    // a frozen tick restarts the first tag of every run, so no edge is older than the fade
     if (frozen_) {
       if (guard_ > 0) --guard_;
+      lock_run_tag_.fill(tick2_.tag);
     } else {
       for (unsigned flag = 0; flag < LOCK_FLAGS; ++flag) {
         const bool x = (conditions_ >> flag) & 1u;
@@ -256,9 +292,12 @@ void Sup::detectors(const SupIn& in) {
           dwell_[flag] = 0;
           continue;
         }
+        // the edge is placed on the symbols that the first tick of the run describes
+        if (dwell_[flag] == 0) lock_run_tag_[flag] = tick2_.tag;
         const unsigned dwell = f ? in.cfg.unlock_dwell : in.cfg.lock_dwell;
         if (dwell_[flag] + 1u >= dwell) {
           flags_ ^= static_cast<uint8_t>(1u << flag);
+          edge_[flag] = static_cast<uint16_t>(lock_run_tag_[flag] - age_[flag]);
           dwell_[flag] = 0;
         } else {
           ++dwell_[flag];
@@ -296,6 +335,7 @@ void Sup::detectors(const SupIn& in) {
   }
   tick1_.valid = in.beat_valid;
   tick1_.active = !idle;
+  if (in.beat_valid) tick1_.tag = in.beat_tag;
   if (in.beat_valid) {
     sampled_.agc = in.agc_locked;
     sampled_.ted_power = in.ted_power;
@@ -332,7 +372,6 @@ void Sup::controls(const SupIn& in, SupOut& next) {
   next.ain_flush = idle && !keep_;
   next.llr_flush = state <= sup_carrier && !keep_;
   next.fsy_coast_rate = in.cfg.step_nominal >> std::min<unsigned>(in.cfg.dec_log2, 6);
-  next.llr_erase = (flags_ & 0x1e) != 0x1e;
   next.tr_track = state >= sup_cma;
   next.ain_hold = next.pol_freeze = next.tr_holdover = holdover;
   next.eq_freeze = next.cfe_holdover = next.fsy_hold = holdover;
@@ -361,6 +400,64 @@ void Sup::controls(const SupIn& in, SupOut& next) {
   else ortho_count_ = rise ? kOrthoClocks : (ortho_count_ > 0 ? ortho_count_ - 1 : 0);
   next.eq_ortho = ortho_count_ > 0;
   degenerate_prev_ = in.degenerate;
+}
+
+// unlock window from the flags and edge tags of this clock
+void Sup::unlock_window(SupOut& next) {
+  Fade window = out_.llr_unlock;
+  const uint8_t clear = static_cast<uint8_t>(~flags_ & kUnlockFlags);
+  const uint8_t falling = static_cast<uint8_t>(flags_before_ & clear);
+  const uint8_t rising = static_cast<uint8_t>(~flags_before_ & flags_ & kUnlockFlags);
+  const bool open = window.active && !window.ended;
+  const bool held = window.active && window.ended;
+  const uint16_t t = newest_tag_;
+  const uint16_t trail = static_cast<uint16_t>(t - 16384);
+
+  bool any_falling = false;
+  uint16_t earliest = 0;
+  uint16_t latest = window.finish;
+  for (unsigned flag = 0; flag < LOCK_FLAGS; ++flag) {
+    if ((falling >> flag) & 1u) {
+      if (!any_falling || tag_before(edge_[flag], earliest)) earliest = edge_[flag];
+      any_falling = true;
+    }
+    if (((rising >> flag) & 1u) && tag_before(latest, edge_[flag])) latest = edge_[flag];
+  }
+
+  // onset kept inside the tag range, trailing the newest tick until the first end
+  const uint16_t since = static_cast<uint16_t>(t - window.onset);
+  const uint16_t kept = trailing_ || (since >= 24576 && since < 32768) ? trail : window.onset;
+
+  if (state_prev_ == sup_idle) {
+    window = Fade{true, trail, false, trail};
+    trailing_ = true;
+  } else if (clear && open) {
+    window.onset = any_falling && tag_before(earliest, window.onset) ? earliest : kept;
+    window.finish = tag_before(latest, window.onset) ? window.onset : latest;
+  } else if (clear) {
+    if (!window.active) {
+      if (any_falling) window.onset = window.finish = earliest;
+    } else {
+      if (any_falling && tag_before(earliest, window.onset)) window.onset = earliest;
+      window.finish = window.onset;
+    }
+    window.active = true;
+    window.ended = false;
+  } else if (open) {
+    window.ended = true;
+    window.finish = latest;
+    trailing_ = false;
+  } else if (held) {
+    const uint16_t after = static_cast<uint16_t>(t - window.finish);
+    if (after >= hold_ && after < 32768) {
+      window.active = window.ended = false;
+    } else {
+      window.onset = kept;
+      if (tag_before(window.finish, kept)) window.finish = kept;
+    }
+  }
+  next.llr_unlock = window;
+  flags_before_ = flags_;
 }
 
 // equalizer settle, block sums of the dispersion on the ticks of the step timer
@@ -767,7 +864,7 @@ class Fields {
 constexpr unsigned kSupCfgBits = 1 + 1 + 6 + 8 + 8 + 6 * 20 + 4 * 16 + 32 + 32 + 16 + 4 + 16 + 16 + 4 + 5 + 24 + 32 + 24;
 constexpr unsigned kSupStsBits = 4 + 6 + 1 + 32 + 32 + 1 + 1 + 4 * 32 + 32 + 64 + 4 + 16 + 9 + SUP_STATS * 32;
 constexpr std::array<unsigned, 9> kStatusBits{58, 81, 98, 115, 24, 49, 34, 85, 176};
-constexpr std::array<unsigned, 9> kControlBits{2, 34, 2, 3, 6, 36, 1, 35, 2};
+constexpr std::array<unsigned, 9> kControlBits{2, 34, 2, 3, 6, 36, 1, 35, 1 + Fade::WIDTH};
 
 }  // namespace
 
@@ -903,7 +1000,10 @@ void sup_unpack_outputs(const SupPorts& ports, SupOut& out) {
   out.fsy_hold = fsy.take(1);
   Fields llr(ports.llr_ctl, kControlBits[8]);
   out.llr_flush = llr.take(1);
-  out.llr_erase = llr.take(1);
+  out.llr_unlock.active = llr.take(1);
+  out.llr_unlock.onset = llr.take(16);
+  out.llr_unlock.ended = llr.take(1);
+  out.llr_unlock.finish = llr.take(16);
 
   Fields sts(ports.sts, kSupStsBits);
   out.state = sts.take(4);
@@ -977,7 +1077,9 @@ const std::vector<FieldAccess>& field_table() {
       NSY_SUP_FIELD("fsy.keep", 0, o.fsy_keep),
       NSY_SUP_FIELD("fsy.coast_rate", 0, o.fsy_coast_rate),
       NSY_SUP_FIELD("llr.flush", 0, o.llr_flush),
-      NSY_SUP_FIELD("llr.erase", 0, o.llr_erase),
+      NSY_SUP_FIELD("llr.unlock", 0,
+                    (uint64_t{o.llr_unlock.active} << 33) | (uint64_t{o.llr_unlock.onset} << 17) |
+                        (uint64_t{o.llr_unlock.ended} << 16) | o.llr_unlock.finish),
       NSY_SUP_FIELD("sts.state", 0, o.state),
       NSY_SUP_FIELD("sts.locks", 0, o.locks),
       NSY_SUP_FIELD("sts.fade", 0, o.sts_fade),

@@ -122,7 +122,8 @@ struct SupOut {
   bool cpe_flush = true;
   bool fsy_flush = true, fsy_hold = false, fsy_keep = false;
   uint32_t fsy_coast_rate = 0;
-  bool llr_flush = true, llr_erase = true;
+  bool llr_flush = true;
+  Fade llr_unlock = {true, 0, false, 0};
 
   // sup_csr_sts
   uint8_t state = sup_idle;
@@ -170,6 +171,7 @@ class Sup {
   struct Tick {
     bool valid = false;
     bool active = false;
+    uint16_t tag = 0;
   };
 
   struct Sampled {
@@ -204,6 +206,7 @@ class Sup {
   void step_timer(const SupIn& in);
   void holdover_timer(const SupIn& in);
   void controls(const SupIn& in, SupOut& next);
+  void unlock_window(SupOut& next);
   void equalizer_settle(const SupIn& in);
   void front_nco(const SupIn& in, SupOut& next);
   void fade_detector(const SupIn& in, SupOut& next);
@@ -232,6 +235,15 @@ class Sup {
   uint32_t guard_ = 0;
   uint8_t flags_ = 0;
   std::array<uint8_t, LOCK_FLAGS> dwell_{};
+  // unlock window: edge tags of the flags, the first tag of each run, flags of the clock before
+  std::array<uint16_t, LOCK_FLAGS> edge_{};
+  std::array<uint16_t, LOCK_FLAGS> lock_run_tag_{};
+  uint16_t newest_tag_ = 0;
+  uint8_t flags_before_ = 0;
+  // the window has not ended since the flush
+  bool trailing_ = false;
+  std::array<uint32_t, LOCK_FLAGS> age_{};
+  uint32_t hold_ = 0;
   bool cma_seen_ = false;
   uint16_t dispersion_held_ = 0;
   bool freq_seen_ = false;

@@ -140,7 +140,7 @@ class SupWatch {
     c.fsy_ctl.keep = out.fsy_keep;
     c.fsy_ctl.coast_rate = out.fsy_coast_rate;
     c.llr_flush = out.llr_flush;
-    c.llr_erase = out.llr_erase;
+    c.llr_unlock = out.llr_unlock;
   }
 
   Vnsy_top& top_;

@@ -413,6 +413,10 @@ enum Event : unsigned {
   ev_keep,
   ev_no_keep,
   ev_unnumbered,
+  ev_unlock_open,
+  ev_unlock_end,
+  ev_unlock_close,
+  ev_unlock_back,
   EVENTS
 };
 
@@ -421,7 +425,9 @@ const char* const kEventNames[EVENTS] = {"sweep steps", "handover steps", "fades
                                          "reload events", "DD starts", "DD stops without flush", "settle waits", "retunes",
                                          "saturated snapshots", "fades in the sweep", "held frequency in holdover",
                                          "held rate in holdover", "flushes keeping the frame count",
-                                         "flushes after the first clearing it", "own restarts before a numbered frame"};
+                                         "flushes after the first clearing it", "own restarts before a numbered frame",
+                                         "unlock windows opened outside a flush", "unlock windows ended",
+                                         "unlock windows closed", "unlock onsets moved back"};
 
 struct Case {
   std::string name;
@@ -501,6 +507,15 @@ std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
       else if (clock > 300) ++events[ev_no_keep];
       if (!seen.fsy_keep && before.ev_reacq) ++events[ev_unnumbered];
     }
+    const Fade& unlock = seen.llr_unlock;
+    const Fade& unlock_before = before.llr_unlock;
+    const bool unlock_open = unlock.active && !unlock.ended;
+    const bool unlock_was_open = unlock_before.active && !unlock_before.ended;
+    events[ev_unlock_open] += unlock_open && !unlock_was_open && seen.state != sup_idle;
+    events[ev_unlock_end] += unlock.ended && !unlock_before.ended;
+    events[ev_unlock_close] += !unlock.active && unlock_before.active;
+    events[ev_unlock_back] += unlock_open && unlock_was_open && unlock.onset != unlock_before.onset &&
+                              static_cast<uint16_t>(unlock_before.onset - unlock.onset) < 0x8000u;
     for (unsigned stat = 0; stat < SUP_STATS; ++stat)
       events[ev_saturated] += seen.stat[stat] == 0xffffffffu && before.stat[stat] != 0xffffffffu;
     before = seen;
@@ -586,7 +601,9 @@ int main(int argc, char** argv) {
     p.dropout = 0.001;
     p.random_cfg = true;
     p.clocks = 120000;
-    cases.push_back({"loss_and_timeouts", 16, p, {ev_loss, ev_timeout, ev_relock, ev_keep, ev_unnumbered}});
+    cases.push_back({"loss_and_timeouts", 16, p,
+                     {ev_loss, ev_timeout, ev_relock, ev_keep, ev_unnumbered, ev_unlock_open, ev_unlock_end,
+                      ev_unlock_close}});
   }
   {
     Profile p;
@@ -613,7 +630,8 @@ int main(int argc, char** argv) {
     p.dropout = 0.0003;
     p.dropout_only = lock_vv;
     p.clocks = 80000;
-    cases.push_back({"handover_fades_gears", 19, p, {ev_hand_step, ev_fade, ev_ortho, ev_reload, ev_dd_start, ev_dd_stop}});
+    cases.push_back({"handover_fades_gears", 19, p,
+                     {ev_hand_step, ev_fade, ev_ortho, ev_reload, ev_dd_start, ev_dd_stop, ev_unlock_open, ev_unlock_end}});
   }
   {
     Profile p;
