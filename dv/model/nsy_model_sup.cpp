@@ -252,6 +252,7 @@ void Sup::step_timer(const SupIn& in) {
 // holdover timer, ticks of a fade in effect counted in clock c + 3
 void Sup::holdover_timer(const SupIn& in) {
   expire_ = false;
+  holdover_start_ = holdover_;
   if (!in_effect()) {
     holdover_ = 0;
     return;
@@ -628,7 +629,11 @@ void Sup::fade_detector(const SupIn& in, SupOut& next) {
   fade_changed_on_ = fade_changed_off_ = false;
   const uint32_t onset_sum = (static_cast<uint32_t>(in.cfg.fade_thresh) + in.cfg.fade_hyst) & 0x1ffff;
 
-  const bool enabled = state_ >= sup_sweep;
+  // a fade that lasts the step timeout in acquisition re-arms the detector, judged on the
+  // holdover timer as it stands before the count of this clock
+  const uint32_t timeout = state_ >= sup_sweep ? step_timeout(in.cfg, state_) : 0;
+  const bool rearm = in_effect() && timeout != 0 && holdover_start_ >= timeout;
+  const bool enabled = state_ >= sup_sweep && !rearm;
   if (!enabled) {
     samples_.clear();
     reference_ = 0;

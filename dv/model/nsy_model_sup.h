@@ -256,6 +256,7 @@ class Sup {
   uint32_t step_timer_ = 0;
   bool timeout_ = false;
   uint32_t holdover_ = 0;
+  uint32_t holdover_start_ = 0;
   bool expire_ = false;
 
   // gears

@@ -199,6 +199,8 @@ struct Profile {
   bool counters_wrap = false;
   bool random_cfg = false;
   bool dd_lms_toggle = false;
+  // fixed decimation, or random with random_cfg when negative
+  int dec_log2 = -1;
   uint64_t clocks = 60000;
 };
 
@@ -221,6 +223,7 @@ class Plant {
       randomize_cfg();
       in_.cfg.dec_log2 = static_cast<uint8_t>(random_.range(0, 7));
     }
+    if (p_.dec_log2 >= 0) in_.cfg.dec_log2 = static_cast<uint8_t>(p_.dec_log2);
     if (!p_.sweep) in_.cfg.sweep_en = false;
   }
 
@@ -417,6 +420,7 @@ enum Event : unsigned {
   ev_unlock_end,
   ev_unlock_close,
   ev_unlock_back,
+  ev_rearm,
   EVENTS
 };
 
@@ -427,7 +431,7 @@ const char* const kEventNames[EVENTS] = {"sweep steps", "handover steps", "fades
                                          "held rate in holdover", "flushes keeping the frame count",
                                          "flushes after the first clearing it", "own restarts before a numbered frame",
                                          "unlock windows opened outside a flush", "unlock windows ended",
-                                         "unlock windows closed", "unlock onsets moved back"};
+                                         "unlock windows closed", "unlock onsets moved back", "fade detector re-arms"};
 
 struct Case {
   std::string name;
@@ -516,6 +520,8 @@ std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
     events[ev_unlock_close] += !unlock.active && unlock_before.active;
     events[ev_unlock_back] += unlock_open && unlock_was_open && unlock.onset != unlock_before.onset &&
                               static_cast<uint16_t>(unlock_before.onset - unlock.onset) < 0x8000u;
+    events[ev_rearm] += before.sts_fade && !seen.fade.active && !seen.ev_fade_off && seen.state >= sup_sweep &&
+                        seen.state <= sup_frame;
     for (unsigned stat = 0; stat < SUP_STATS; ++stat)
       events[ev_saturated] += seen.stat[stat] == 0xffffffffu && before.stat[stat] != 0xffffffffu;
     before = seen;
@@ -594,7 +600,7 @@ int main(int argc, char** argv) {
     p.random_cfg = true;
     p.converge = 500;
     p.clocks = 120000;
-    cases.push_back({"fades_random_settings", 15, p, {ev_fade, ev_expiry, ev_timeout, ev_fade_followed}});
+    cases.push_back({"fades_random_settings", 15, p, {ev_fade, ev_expiry, ev_timeout, ev_rearm}});
   }
   {
     Profile p;
@@ -652,6 +658,14 @@ int main(int argc, char** argv) {
   }
   {
     Profile p;
+    p.fade = 0.0004;
+    p.fade_len = 3000;
+    p.dec_log2 = 6;
+    p.clocks = 120000;
+    cases.push_back({"fades_decimated", 23, p, {ev_fade, ev_holdover, ev_relock, ev_fade_followed}});
+  }
+  {
+    Profile p;
     p.tick = 0.6;
     p.fade = 0.0003;
     p.fade_len = 1000;
@@ -666,7 +680,8 @@ int main(int argc, char** argv) {
     p.reload = 0.0005;
     p.converge = 500;
     p.clocks = 200000;
-    cases.push_back({"random", 21, p, {ev_fade, ev_loss, ev_timeout, ev_retune, ev_sweep_step, ev_expiry, ev_keep, ev_no_keep}});
+    cases.push_back({"random", 21, p,
+                     {ev_fade, ev_loss, ev_timeout, ev_retune, ev_sweep_step, ev_expiry, ev_keep, ev_no_keep, ev_rearm}});
   }
 
   const char* only = std::getenv("NSY_CMP_CASE");
