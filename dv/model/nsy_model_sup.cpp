@@ -372,7 +372,8 @@ void Sup::controls(const SupIn& in, SupOut& next) {
   next.fsy_keep = keep_;
   next.ain_flush = idle && !keep_;
   next.llr_flush = state <= sup_carrier && !keep_;
-  next.fsy_coast_rate = in.cfg.step_nominal >> std::min<unsigned>(in.cfg.dec_log2, 6);
+  next.fsy_coast_shift = static_cast<uint8_t>(std::min<unsigned>(in.cfg.dec_log2, 6));
+  next.fsy_coast_rate = in.cfg.step_nominal >> next.fsy_coast_shift;
   next.tr_track = state >= sup_cma;
   next.ain_hold = next.pol_freeze = next.tr_holdover = holdover;
   next.eq_freeze = next.cfe_holdover = next.fsy_hold = holdover;
@@ -869,7 +870,7 @@ class Fields {
 constexpr unsigned kSupCfgBits = 1 + 1 + 6 + 8 + 8 + 6 * 20 + 4 * 16 + 32 + 32 + 16 + 4 + 16 + 16 + 4 + 5 + 24 + 32 + 24;
 constexpr unsigned kSupStsBits = 4 + 6 + 1 + 32 + 32 + 1 + 1 + 4 * 32 + 32 + 64 + 4 + 16 + 9 + SUP_STATS * 32;
 constexpr std::array<unsigned, 9> kStatusBits{58, 81, 98, 115, 24, 49, 34, 85, 176};
-constexpr std::array<unsigned, 9> kControlBits{2, 34, 2, 3, 6, 36, 1, 35, 1 + Fade::WIDTH};
+constexpr std::array<unsigned, 9> kControlBits{2, 34, 2, 3, 6, 36, 1, 38, 1 + Fade::WIDTH};
 
 }  // namespace
 
@@ -999,6 +1000,7 @@ void sup_unpack_outputs(const SupPorts& ports, SupOut& out) {
   Fields cpe(ports.cpe_ctl, kControlBits[6]);
   out.cpe_flush = cpe.take(1);
   Fields fsy(ports.fsy_ctl, kControlBits[7]);
+  out.fsy_coast_shift = fsy.take(3);
   out.fsy_coast_rate = fsy.take(32);
   out.fsy_keep = fsy.take(1);
   out.fsy_flush = fsy.take(1);
@@ -1081,6 +1083,7 @@ const std::vector<FieldAccess>& field_table() {
       NSY_SUP_FIELD("fsy.hold", 0, o.fsy_hold),
       NSY_SUP_FIELD("fsy.keep", 0, o.fsy_keep),
       NSY_SUP_FIELD("fsy.coast_rate", 0, o.fsy_coast_rate),
+      NSY_SUP_FIELD("fsy.coast_shift", 0, o.fsy_coast_shift),
       NSY_SUP_FIELD("llr.flush", 0, o.llr_flush),
       NSY_SUP_FIELD("llr.unlock", 0,
                     (uint64_t{o.llr_unlock.active} << 33) | (uint64_t{o.llr_unlock.onset} << 17) |

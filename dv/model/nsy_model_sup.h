@@ -122,6 +122,7 @@ struct SupOut {
   bool cpe_flush = true;
   bool fsy_flush = true, fsy_hold = false, fsy_keep = false;
   uint32_t fsy_coast_rate = 0;
+  uint8_t fsy_coast_shift = 0;
   bool llr_flush = true;
   Fade llr_unlock = {true, 0, false, 0};
 

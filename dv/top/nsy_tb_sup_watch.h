@@ -139,6 +139,7 @@ class SupWatch {
     c.fsy_ctl.hold = out.fsy_hold;
     c.fsy_ctl.keep = out.fsy_keep;
     c.fsy_ctl.coast_rate = out.fsy_coast_rate;
+    c.fsy_ctl.coast_shift = out.fsy_coast_shift;
     c.llr_flush = out.llr_flush;
     c.llr_unlock = out.llr_unlock;
   }
