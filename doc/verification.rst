@@ -500,8 +500,8 @@ counters (``fade_count``, ``relock_count``, ``loss_count`` and
 ``timeout_count``) and the copies of the report and stamp in
 ``sup_csr_sts``. These may differ from the model for up to two consecutive
 clocks. Every other output is compared exactly in every clock, among them
-``cfe.front_step`` in a flush, ``sweep_offset``, ``fade``, ``hand_busy``
-and ``eq.dd_wait``.
+``cfe.front_step`` in a flush, ``sweep_offset``, ``fade``, ``hand_busy``,
+``eq.dd_wait`` and ``fsy.keep``.
 
 Where the chapter leaves a point open, the model takes the reading below.
 
@@ -559,6 +559,11 @@ Where the chapter leaves a point open, the model takes the reading below.
      - No. Software writes ``SUP_FADE`` for the symbol rate, and nsy_sup
        takes ``fade_thresh`` and ``fade_hyst`` as nsy_csr presents them.
        Nothing in the unit or its model depends on the samples per symbol.
+   * - Which ``fsy.fnum`` decides whether a restart sets the keep register?
+     - The one nsy_fsy presents in the clock in which the restart is
+       decided. ``cmp-sup`` sets ``fnum`` to 0xFFFF_FFFF after every flush
+       with ``fsy.keep`` low, as nsy_fsy does, and counts the restarts made
+       before a numbered frame.
 
 ``cmp-sup`` keeps ``dec_log2`` constant except in the clocks that follow a
 retune, because it is a mode field, and keeps ``step_recip`` between 2 and 4
@@ -1069,7 +1074,10 @@ relocks, snapshots, stamps, reports, ``eq.ortho`` pulses, reload events,
 DD starts, DD stops without a flush, settle waits with the frame flag set,
 retunes, saturated snapshots, fades that open in ``SUP_SWEEP``, or
 ``SUP_HOLDOVER`` clocks after a fade in effect with ``cfe.loop_en`` low at
-``dec_log2`` below 4 and high from 4 up).
+``dec_log2`` below 4 and high from 4 up). ``loss_and_timeouts`` must reach
+flushes with ``fsy.keep`` high and restarts before a numbered frame, which
+leave it low, and ``random`` must reach flushes with ``fsy.keep`` high and
+low.
 
 The ``estimator_*`` cases of ``cmp-cfe`` run a carrier that the fine angle
 follows, in every mode, with slips that drop 8 symbols from the source,
