@@ -366,6 +366,12 @@ Limits and weaknesses
        of the report and stamp in ``sup_csr_sts``, and the model of nsy_sup
        compares them with two clocks of slack (``doc/verification.rst``,
        Model comparison).
+   * - One clause of the unlock window is not checked
+     - Rule 6 of the unlock window moves ``finish`` of a held window up to
+       o(k) when it would come before it. No ``cmp-sup`` case reaches that
+       clause, because rule 5 closes a held window before o(k) can pass
+       ``finish``, and a copy of the model without it still passes every
+       case. The rest of the window is compared in every clock.
    * - ``TR_ACQ.LW_SHIFT`` is static in nsy_tr
      - The register table makes the ``TR_ACQ`` word a tunable, and nsy_tr
        takes its gain shifts with every beat, but ``LW_SHIFT`` is static in

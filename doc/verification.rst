@@ -501,7 +501,7 @@ counters (``fade_count``, ``relock_count``, ``loss_count`` and
 ``sup_csr_sts``. These may differ from the model for up to two consecutive
 clocks. Every other output is compared exactly in every clock, among them
 ``cfe.front_step`` in a flush, ``sweep_offset``, ``fade``, ``hand_busy``,
-``eq.dd_wait`` and ``fsy.keep``.
+``eq.dd_wait``, ``fsy.keep`` and ``llr.unlock``.
 
 Where the chapter leaves a point open, the model takes the reading below.
 
@@ -564,6 +564,14 @@ Where the chapter leaves a point open, the model takes the reading below.
        decided. ``cmp-sup`` sets ``fnum`` to 0xFFFF_FFFF after every flush
        with ``fsy.keep`` low, as nsy_fsy does, and counts the restarts made
        before a numbered frame.
+   * - Which ticks give t, "the tag of the newest tick whose flag update is
+       complete", in the unlock window rules?
+     - Every tick that was outside ``SUP_IDLE`` in its tick clock and in the
+       clock after, also one that meets a restart in the clock of its flag
+       update and so leaves the flags alone. A flush does not clear t. A
+       model that takes only the ticks that update the flags places the
+       onset of rule 1 one tick earlier at a restart, and ``cmp-sup`` fails
+       ``fades_random_settings`` at its first restart.
 
 ``cmp-sup`` keeps ``dec_log2`` constant except in the clocks that follow a
 retune, because it is a mode field, and keeps ``step_recip`` between 2 and 4
@@ -1077,7 +1085,9 @@ retunes, saturated snapshots, fades that open in ``SUP_SWEEP``, or
 ``dec_log2`` below 4 and high from 4 up). ``loss_and_timeouts`` must reach
 flushes with ``fsy.keep`` high and restarts before a numbered frame, which
 leave it low, and ``random`` must reach flushes with ``fsy.keep`` high and
-low.
+low. ``loss_and_timeouts`` and ``handover_fades_gears`` must also open, end
+and close unlock windows outside a flush. The ``finish`` clause of unlock
+window rule 6 is reached by no case (known issues).
 
 The ``estimator_*`` cases of ``cmp-cfe`` run a carrier that the fine angle
 follows, in every mode, with slips that drop 8 symbols from the source,
