@@ -572,6 +572,12 @@ Where the chapter leaves a point open, the model takes the reading below.
        model that takes only the ticks that update the flags places the
        onset of rule 1 one tick earlier at a restart, and ``cmp-sup`` fails
        ``fades_random_settings`` at its first restart.
+   * - Which value of the holdover timer re-arms the fade detector in
+       acquisition?
+     - The timer as it stands in the clock, before the count of that
+       clock. The expiry compares the counted value. A model that re-arms on
+       the counted value clears the window one clock early in
+       ``fades_random_settings``.
 
 ``cmp-sup`` keeps ``dec_log2`` constant except in the clocks that follow a
 retune, because it is a mode field, and keeps ``step_recip`` between 2 and 4
@@ -1065,13 +1071,14 @@ random input gaps, fades on request and counts frames, slips and drops. Its
 the next one, as nsy_eq holds it, and the dispersion falls to a floor over
 3,000 clocks (500 in the two cases with random settings) once the CMA
 condition holds, so that ``SUP_FRAME`` waits for the settle detector. Its
-twelve cases cover the full sequence, tick gaps, the sweep, fades with
+thirteen cases cover the full sequence, tick gaps, the sweep, fades with
 holdover and relock, fades of zero power with random settings, losses and
 step timeouts, retunes and ``acq_en`` low, handover steps, handover with
 fades, degenerate reports, reload events and VV flag dropouts in tracking,
 statistics snapshots with counts that saturate the live counters, a fade of
-1,500 clocks that starts 60 clocks into every visit of ``SUP_SWEEP``, and
-all of these together. The fades of the last case last at most 1,000 clocks,
+1,500 clocks that starts 60 clocks into every visit of ``SUP_SWEEP``, fades
+with holdover at ``dec_log2`` 6 (``fades_decimated``), and all of these
+together. The fades of the last case last at most 1,000 clocks,
 because each fade in ``SUP_SWEEP`` now holds the sweep, and with fades of up
 to 2,000 clocks the case reached ``SUP_TRACK`` in none of its 200,000
 clocks. ``EQ.DD_LMS`` is toggled at random in two cases,
@@ -1082,7 +1089,11 @@ relocks, snapshots, stamps, reports, ``eq.ortho`` pulses, reload events,
 DD starts, DD stops without a flush, settle waits with the frame flag set,
 retunes, saturated snapshots, fades that open in ``SUP_SWEEP``, or
 ``SUP_HOLDOVER`` clocks after a fade in effect with ``cfe.loop_en`` low at
-``dec_log2`` below 4 and high from 4 up). ``loss_and_timeouts`` must reach
+``dec_log2`` below 4 and high from 4 up, in ``fades`` and
+``fades_decimated``). ``fades_random_settings`` and ``random`` must re-arm
+the fade detector in acquisition, which moved the fades of
+``fades_random_settings`` so that it no longer reaches ``SUP_HOLDOVER``
+with ``cfe.loop_en`` high, and ``fades_decimated`` reaches it instead. ``loss_and_timeouts`` must reach
 flushes with ``fsy.keep`` high and restarts before a numbered frame, which
 leave it low, and ``random`` must reach flushes with ``fsy.keep`` high and
 low. ``loss_and_timeouts`` and ``handover_fades_gears`` must also open, end
