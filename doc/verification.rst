@@ -1623,6 +1623,46 @@ each on the revision it names, and are kept for their figures.
        unit model comparison. With the model before the update,
        ``test-top-sweep-dropout`` fails at clock 670 on ``sup_dp_fade`` and
        ``test-top-fade-slow`` at clock 292,461 on ``cfe.loop_en``.
+   * - Range bench with the nsy_sup model, each target run alone with
+       ``make <target>``
+     - ``test-top-range-retune`` (33,035 clocks compared), ``-range-wrap``
+       (7,322), ``-range-slip-fast`` (94,700), ``-range-slip-slow``
+       (93,676), ``-range-stamps-d1`` (5,273) and ``-range-stamps-d64``
+       (337,125) pass with the nsy_sup model driving the unit models and
+       every nsy_sup output equal to it in every clock.
+       ``test-top-range-dec64`` fails only its listed decision count, with
+       the nsy_sup comparison passing over 598,312 clocks. A copy of the
+       model that stamps every frame with the number of lane 0 fails
+       ``test-top-range-stamps-d1`` at clock 2,452 and
+       ``test-top-range-retune`` at clock 1,563 on ``stamp_frame``.
+   * - nsy_sup model with the kept frame count, each target run alone on
+       the revision with the matching nsy_sup, nsy_fsy and nsy_llr design
+     - ``cmp-sup`` passes its 12 cases, with 245 flushes that keep the
+       frame count and 48 restarts before a numbered frame. Copies of the
+       model without the ``fnum`` condition or without the clear by
+       ``retune`` fail three and two cases on ``ain.flush``.
+       ``test-top-chain``, ``test-top-fade`` and the six range tests above
+       pass, and ``test-top-range-dec64`` gives the same verdict.
+   * - nsy_sup model with the unlock window, each target run alone on the
+       revision with the matching nsy_sup and nsy_llr design
+     - ``cmp-sup`` passes its 12 cases with ``llr.unlock`` compared in
+       every clock. A copy of the model with a VV base age of 19 ticks
+       fails 11 of them. ``test-top-chain``, ``test-top-fade``,
+       ``-fade-pilot``, ``test-top-unlock-align`` (12,472 clocks) and the
+       six range tests above pass with the window of the model driving the
+       nsy_llr model, and ``test-top-range-dec64`` gives the same verdict.
+   * - nsy_sup model with the re-arm of the fade detector, each target run
+       alone on the revision with the matching nsy_sup design
+     - ``cmp-sup`` passes its 13 cases, with 4 re-arms in
+       ``fades_random_settings`` and 2 in ``random``. On the revision
+       without the re-arm the same model fails both cases on
+       ``sup_dp_fade``. ``test-top-chain``, ``test-top-fade``,
+       ``test-top-sweep-dropout`` and the range tests above pass.
+   * - Not run for these rows
+     - ``make test`` as a whole, the range tests outside CI
+       (``make range-long``), and the three nsy_sup changes above on one
+       revision, so ``cmp-sup`` has not compared the model with all three
+       at once.
 
 .. list-table::
    :header-rows: 1
