@@ -1656,8 +1656,11 @@ each on the revision it names, and are kept for their figures.
      - ``cmp-sup`` passes its 13 cases, with 4 re-arms in
        ``fades_random_settings`` and 2 in ``random``. On the revision
        without the re-arm the same model fails both cases on
-       ``sup_dp_fade``. ``test-top-chain``, ``test-top-fade``,
-       ``test-top-sweep-dropout`` and the range tests above pass.
+       ``sup_dp_fade``. ``test-top-noisy-pilot``, whose fade in
+       ``SUP_SWEEP`` is re-armed at clock 2,952, passes with every unit
+       model comparison. ``test-top-chain``, ``test-top-fade``,
+       ``test-top-sweep-dropout`` and the six range tests above pass, and
+       ``test-top-range-dec64`` gives the same verdict.
    * - Not run for these rows
      - ``make test`` as a whole, the range tests outside CI
        (``make range-long``), and the three nsy_sup changes above on one
