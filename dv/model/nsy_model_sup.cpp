@@ -336,8 +336,8 @@ void Sup::detectors(const SupIn& in) {
   }
   tick1_.valid = in.beat_valid;
   tick1_.active = !idle;
-  if (in.beat_valid) tick1_.tag = in.beat_tag;
   if (in.beat_valid) {
+    tick1_.tag = in.beat_tag;
     sampled_.agc = in.agc_locked;
     sampled_.ted_power = in.ted_power;
     sampled_.cma_seen = cma_seen_;

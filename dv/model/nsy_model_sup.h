@@ -236,7 +236,7 @@ class Sup {
   uint32_t guard_ = 0;
   uint8_t flags_ = 0;
   std::array<uint8_t, LOCK_FLAGS> dwell_{};
-  // unlock window: edge tags of the flags, the first tag of each run, flags of the clock before
+  // unlock window edges, the first tag of each run and the flags of the clock before
   std::array<uint16_t, LOCK_FLAGS> edge_{};
   std::array<uint16_t, LOCK_FLAGS> lock_run_tag_{};
   uint16_t newest_tag_ = 0;
