@@ -369,9 +369,10 @@ Limits and weaknesses
    * - One clause of the unlock window is not checked
      - Rule 6 of the unlock window moves ``finish`` of a held window up to
        o(k) when it would come before it. No ``cmp-sup`` case reaches that
-       clause, because rule 5 closes a held window before o(k) can pass
-       ``finish``, and a copy of the model without it still passes every
-       case. The rest of the window is compared in every clock.
+       clause, and a copy of the model without it still passes every case.
+       Read from the rules, rule 5 closes a held window once t is H past
+       ``finish``, before o(k) = t - 16,384 can pass it, so the clause may
+       be unreachable. The rest of the window is compared in every clock.
    * - ``TR_ACQ.LW_SHIFT`` is static in nsy_tr
      - The register table makes the ``TR_ACQ`` word a tunable, and nsy_tr
        takes its gain shifts with every beat, but ``LW_SHIFT`` is static in
