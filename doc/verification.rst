@@ -1642,7 +1642,12 @@ each on the revision it names, and are kept for their figures.
        model without the ``fnum`` condition or without the clear by
        ``retune`` fail three and two cases on ``ain.flush``.
        ``test-top-chain``, ``test-top-fade`` and the six range tests above
-       pass, and ``test-top-range-dec64`` gives the same verdict.
+       pass, and ``test-top-range-dec64`` gives the same verdict. On the
+       revision with both the kept frame count and the re-arm, a copy of
+       ``test-top-holdover-expiry`` with the unit model comparison switched
+       on passes 24 of 24 checks, the nsy_sup model compared over 27,964
+       clocks through the expiry and the restart that keeps the count, and
+       ``cmp-sup`` passes its 13 cases.
    * - nsy_sup model with the unlock window, each target run alone on the
        revision with the matching nsy_sup and nsy_llr design
      - ``cmp-sup`` passes its 12 cases with ``llr.unlock`` compared in
