@@ -1656,6 +1656,10 @@ each on the revision it names, and are kept for their figures.
        ``-fade-pilot``, ``test-top-unlock-align`` (12,472 clocks) and the
        six range tests above pass with the window of the model driving the
        nsy_llr model, and ``test-top-range-dec64`` gives the same verdict.
+       On the revision with both the unlock window and the re-arm,
+       ``cmp-sup`` passes its 13 cases, and ``test-top-chain``,
+       ``-fade``, ``-noisy-pilot``, ``-unlock-align``, ``-sweep-dropout``
+       and ``-range-retune`` pass.
    * - nsy_sup model with the re-arm of the fade detector, each target run
        alone on the revision with the matching nsy_sup design
      - ``cmp-sup`` passes its 13 cases, with 4 re-arms in
@@ -1668,9 +1672,9 @@ each on the revision it names, and are kept for their figures.
        ``test-top-range-dec64`` gives the same verdict.
    * - Not run for these rows
      - ``make test`` as a whole, the range tests outside CI
-       (``make range-long``), and the three nsy_sup changes above on one
-       revision, so ``cmp-sup`` has not compared the model with all three
-       at once.
+       (``make range-long``), and the kept frame count together with the
+       unlock window, so ``cmp-sup`` has not compared the model with all
+       three changes at once.
 
 .. list-table::
    :header-rows: 1
