@@ -403,12 +403,13 @@ Limits and weaknesses
        frame's later codewords, so that frame is delivered short. A skip that
        large needs a preamble step near the largest ``verify_win`` together
        with a slip, and an early end needs the flywheel to return to search.
-   * - The range bench takes nsy_sup outputs from the design
-     - The chain bench scores nsy_sup against its model and drives the unit
-       models from it, but ``dv/top/nsy_tb_range.cpp`` still takes the ctl
-       and fade values of nsy_sup from the design, so the range tests do not
-       check nsy_sup. In both benches the nsy_sup model takes the unit
-       statuses of the block, not those of the unit models. The register
+   * - The nsy_sup model takes the unit statuses of the block
+     - The chain and range benches score nsy_sup against its model and drive
+       the unit models from it, but the model takes the status structs of
+       the block, not those of the unit models, so a status that departs
+       from its chapter is seen only through the unit test of the unit that
+       forms it. ``test-top-range-acquire`` and the acceptance 3 run compare
+       no model and do not check nsy_sup. The register
        model of nsy_csr (``dv/model/nsy_model_csr.h``, checked by
        ``cmp-csr``) runs beside the block in ``test-top-registers`` and
        ``test-top-tunables`` only, so the other top tests take the nsy_csr
@@ -418,6 +419,13 @@ Limits and weaknesses
        of the report and stamp in ``sup_csr_sts``, and the model of nsy_sup
        compares them with two clocks of slack (``doc/verification.rst``,
        Model comparison).
+   * - One clause of the unlock window is not checked
+     - Rule 6 of the unlock window moves ``finish`` of a held window up to
+       o(k) when it would come before it. No ``cmp-sup`` case reaches that
+       clause, and a copy of the model without it still passes every case.
+       Read from the rules, rule 5 closes a held window once t is H past
+       ``finish``, before o(k) = t - 16,384 can pass it, so the clause may
+       be unreachable. The rest of the window is compared in every clock.
    * - ``TR_ACQ.LW_SHIFT`` is static in nsy_tr
      - The register table makes the ``TR_ACQ`` word a tunable, and nsy_tr
        takes its gain shifts with every beat, but ``LW_SHIFT`` is static in

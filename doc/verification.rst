@@ -536,8 +536,9 @@ compared in order, and delivered codewords are compared with the codewords
 the nsy_llr model commits, where only codewords counted as dropped by
 ``LLR_DROP_COUNT`` may be skipped.
 
-The chain bench (``dv/top/nsy_tb_chain.cpp``, every test built on it) runs
-the nsy_sup model (``dv/model/nsy_model_sup.h``) beside the block. The model
+The chain bench (``dv/top/nsy_tb_chain.cpp``) and the range bench
+(``dv/top/nsy_tb_range.cpp``), with every test built on them, run the nsy_sup
+model (``dv/model/nsy_model_sup.h``) beside the block. The model
 takes the status structs of the units, ``time_in`` and the configuration as
 the block presents them to nsy_sup, and its fade window and ctl outputs drive
 the unit models in place of the design's. The model does not yet form the
@@ -557,17 +558,17 @@ inputs of the unit models come from the design, and the feedback nets
 between units (``fsy_eq_map``, ``fsy_cpe_amb``, ``cfe_eq_phase``,
 ``cpe_eq_phase``, ``llr_eq_snr``) come from the block. A feedback value is
 therefore checked only through the unit that forms it, not as the receiving
-unit sees it. The range bench (``dv/top/nsy_tb_range.cpp``) still takes the
-nsy_sup outputs from the design. The output of ``test-top-chain`` states
-these limits.
+unit sees it. ``test-top-range-acquire`` and the acceptance 3 run built on it
+compare no model, so there the unit ports take every control from the design.
+The output of ``test-top-chain`` and of every range test states these limits.
 
 The nsy_sup chapter gives the clock of every output except the running
 counters (``fade_count``, ``relock_count``, ``loss_count`` and
 ``timeout_count``) and the copies of the report and stamp in
 ``sup_csr_sts``. These may differ from the model for up to two consecutive
 clocks. Every other output is compared exactly in every clock, among them
-``cfe.front_step`` in a flush, ``sweep_offset``, ``fade``, ``hand_busy``
-and ``eq.dd_wait``.
+``cfe.front_step`` in a flush, ``sweep_offset``, ``fade``, ``hand_busy``,
+``eq.dd_wait``, ``fsy.keep`` and ``llr.unlock``.
 
 Where the chapter leaves a point open, the model takes the reading below.
 
@@ -625,6 +626,25 @@ Where the chapter leaves a point open, the model takes the reading below.
      - No. Software writes ``SUP_FADE`` for the symbol rate, and nsy_sup
        takes ``fade_thresh`` and ``fade_hyst`` as nsy_csr presents them.
        Nothing in the unit or its model depends on the samples per symbol.
+   * - Which ``fsy.fnum`` decides whether a restart sets the keep register?
+     - The one nsy_fsy presents in the clock in which the restart is
+       decided. ``cmp-sup`` sets ``fnum`` to 0xFFFF_FFFF after every flush
+       with ``fsy.keep`` low, as nsy_fsy does, and counts the restarts made
+       before a numbered frame.
+   * - Which ticks give t, "the tag of the newest tick whose flag update is
+       complete", in the unlock window rules?
+     - Every tick that was outside ``SUP_IDLE`` in its tick clock and in the
+       clock after, also one that meets a restart in the clock of its flag
+       update and so leaves the flags alone. A flush does not clear t. A
+       model that takes only the ticks that update the flags places the
+       onset of rule 1 one tick earlier at a restart, and ``cmp-sup`` fails
+       ``fades_random_settings`` at its first restart.
+   * - Which value of the holdover timer re-arms the fade detector in
+       acquisition?
+     - The timer as it stands in the clock, before the count of that
+       clock. The expiry compares the counted value. A model that re-arms on
+       the counted value clears the window one clock early in
+       ``fades_random_settings``.
 
 ``cmp-sup`` keeps ``dec_log2`` constant except in the clocks that follow a
 retune, because it is a mode field, and keeps ``step_recip`` between 2 and 4
@@ -727,8 +747,10 @@ Further environment variables change the range tests other than
      - 4
      - ``test-top-range-dec64``, ``test-top-range-doppler``
 
-Every range test compares each unit's output beats and the delivered
-codewords with the chained models, applies the AXI4-Stream and frame-number
+Every range test but ``test-top-range-acquire`` compares each unit's output
+beats and the delivered codewords with the chained models, scores every
+output of nsy_sup against its model in every clock as the chain test does
+(Model comparison), applies the AXI4-Stream and frame-number
 rules of the chain test, and compares the hard decision of every nonzero LLR
 with the transmitted bit. The decision bound is zero errors among the
 codewords delivered while ``SUP_STATE`` is ``SUP_TRACK``, from which the
@@ -1128,13 +1150,14 @@ random input gaps, fades on request and counts frames, slips and drops. Its
 the next one, as nsy_eq holds it, and the dispersion falls to a floor over
 3,000 clocks (500 in the two cases with random settings) once the CMA
 condition holds, so that ``SUP_FRAME`` waits for the settle detector. Its
-twelve cases cover the full sequence, tick gaps, the sweep, fades with
+thirteen cases cover the full sequence, tick gaps, the sweep, fades with
 holdover and relock, fades of zero power with random settings, losses and
 step timeouts, retunes and ``acq_en`` low, handover steps, handover with
 fades, degenerate reports, reload events and VV flag dropouts in tracking,
 statistics snapshots with counts that saturate the live counters, a fade of
-1,500 clocks that starts 60 clocks into every visit of ``SUP_SWEEP``, and
-all of these together. The fades of the last case last at most 1,000 clocks,
+1,500 clocks that starts 60 clocks into every visit of ``SUP_SWEEP``, fades
+with holdover at ``dec_log2`` 6 (``fades_decimated``), and all of these
+together. The fades of the last case last at most 1,000 clocks,
 because each fade in ``SUP_SWEEP`` now holds the sweep, and with fades of up
 to 2,000 clocks the case reached ``SUP_TRACK`` in none of its 200,000
 clocks. ``EQ.DD_LMS`` is toggled at random in two cases,
@@ -1145,7 +1168,16 @@ relocks, snapshots, stamps, reports, ``eq.ortho`` pulses, reload events,
 DD starts, DD stops without a flush, settle waits with the frame flag set,
 retunes, saturated snapshots, fades that open in ``SUP_SWEEP``, or
 ``SUP_HOLDOVER`` clocks after a fade in effect with ``cfe.loop_en`` low at
-``dec_log2`` below 4 and high from 4 up).
+``dec_log2`` below 4 and high from 4 up, in ``fades`` and
+``fades_decimated``). ``fades_random_settings`` and ``random`` must re-arm
+the fade detector in acquisition, which moved the fades of
+``fades_random_settings`` so that it no longer reaches ``SUP_HOLDOVER``
+with ``cfe.loop_en`` high, and ``fades_decimated`` reaches it instead. ``loss_and_timeouts`` must reach
+flushes with ``fsy.keep`` high and restarts before a numbered frame, which
+leave it low, and ``random`` must reach flushes with ``fsy.keep`` high and
+low. ``loss_and_timeouts`` and ``handover_fades_gears`` must also open, end
+and close unlock windows outside a flush. The ``finish`` clause of unlock
+window rule 6 is reached by no case (known issues).
 
 The ``estimator_*`` cases of ``cmp-cfe`` run a carrier that the fine angle
 follows, in every mode, with slips that drop 8 symbols from the source,
@@ -1848,8 +1880,59 @@ each on the revision it names, and are kept for their figures.
        67,177 and 66,530), ``test-top-fade`` and ``-fade-pilot`` (41,466
        each), ``test-top-reset``, ``test-top-slip-in-fade``,
        ``test-top-jump-bpsk-pi`` and ``test-top-registers`` pass, and
-       ``make elab`` passes. ``cmp-sup`` fails all 12 cases until its model forms the
-       window (known issues).
+       ``make elab`` passes.
+   * - Range bench with the nsy_sup model, each target run alone with
+       ``make <target>``
+     - ``test-top-range-retune`` (33,035 clocks compared), ``-range-wrap``
+       (7,322), ``-range-slip-fast`` (94,700), ``-range-slip-slow``
+       (93,676), ``-range-stamps-d1`` (5,273) and ``-range-stamps-d64``
+       (337,125) pass with the nsy_sup model driving the unit models and
+       every nsy_sup output equal to it in every clock.
+       ``test-top-range-dec64`` fails only its listed decision count, with
+       the nsy_sup comparison passing over 598,312 clocks. A copy of the
+       model that stamps every frame with the number of lane 0 fails
+       ``test-top-range-stamps-d1`` at clock 2,452 and
+       ``test-top-range-retune`` at clock 1,563 on ``stamp_frame``.
+   * - nsy_sup model with the kept frame count, each target run alone on
+       the revision with the matching nsy_sup, nsy_fsy and nsy_llr design
+     - ``cmp-sup`` passes its 12 cases, with 245 flushes that keep the
+       frame count and 48 restarts before a numbered frame. Copies of the
+       model without the ``fnum`` condition or without the clear by
+       ``retune`` fail three and two cases on ``ain.flush``.
+       ``test-top-chain``, ``test-top-fade`` and the six range tests above
+       pass, and ``test-top-range-dec64`` gives the same verdict. On the
+       revision with both the kept frame count and the re-arm, a copy of
+       ``test-top-holdover-expiry`` with the unit model comparison switched
+       on passes 24 of 24 checks, the nsy_sup model compared over 27,964
+       clocks through the expiry and the restart that keeps the count, and
+       ``cmp-sup`` passes its 13 cases.
+   * - nsy_sup model with the unlock window, each target run alone on the
+       revision with the matching nsy_sup and nsy_llr design
+     - ``cmp-sup`` passes its 12 cases with ``llr.unlock`` compared in
+       every clock. A copy of the model with a VV base age of 19 ticks
+       fails 11 of them. ``test-top-chain``, ``test-top-fade``,
+       ``-fade-pilot``, ``test-top-unlock-align`` (12,472 clocks) and the
+       six range tests above pass with the window of the model driving the
+       nsy_llr model, and ``test-top-range-dec64`` gives the same verdict.
+       On the revision with both the unlock window and the re-arm,
+       ``cmp-sup`` passes its 13 cases, and ``test-top-chain``,
+       ``-fade``, ``-noisy-pilot``, ``-unlock-align``, ``-sweep-dropout``
+       and ``-range-retune`` pass.
+   * - nsy_sup model with the re-arm of the fade detector, each target run
+       alone on the revision with the matching nsy_sup design
+     - ``cmp-sup`` passes its 13 cases, with 4 re-arms in
+       ``fades_random_settings`` and 2 in ``random``. On the revision
+       without the re-arm the same model fails both cases on
+       ``sup_dp_fade``. ``test-top-noisy-pilot``, whose fade in
+       ``SUP_SWEEP`` is re-armed at clock 2,952, passes with every unit
+       model comparison. ``test-top-chain``, ``test-top-fade``,
+       ``test-top-sweep-dropout`` and the six range tests above pass, and
+       ``test-top-range-dec64`` gives the same verdict.
+   * - Not run for these rows
+     - ``make test`` as a whole, the range tests outside CI
+       (``make range-long``), and the kept frame count together with the
+       unlock window, so ``cmp-sup`` has not compared the model with all
+       three changes at once.
 
 .. list-table::
    :header-rows: 1

@@ -68,6 +68,7 @@ struct SupCfg {
   uint32_t nco_freq = 0;
   uint8_t dec_log2 = 0;
   uint32_t step_recip = 0;
+  uint32_t step_nominal = 0;
 };
 
 // the status fields of the units that nsy_sup reads, in one clock
@@ -119,8 +120,11 @@ struct SupOut {
   bool cfe_flush = true, cfe_loop_en = false, cfe_track = false, cfe_holdover = false;
   uint32_t cfe_front_step = 0;
   bool cpe_flush = true;
-  bool fsy_flush = true, fsy_hold = false;
-  bool llr_flush = true, llr_erase = true;
+  bool fsy_flush = true, fsy_hold = false, fsy_keep = false;
+  uint32_t fsy_coast_rate = 0;
+  uint8_t fsy_coast_shift = 0;
+  bool llr_flush = true;
+  Fade llr_unlock = {true, 0, false, 0};
 
   // sup_csr_sts
   uint8_t state = sup_idle;
@@ -168,6 +172,7 @@ class Sup {
   struct Tick {
     bool valid = false;
     bool active = false;
+    uint16_t tag = 0;
   };
 
   struct Sampled {
@@ -202,6 +207,7 @@ class Sup {
   void step_timer(const SupIn& in);
   void holdover_timer(const SupIn& in);
   void controls(const SupIn& in, SupOut& next);
+  void unlock_window(SupOut& next);
   void equalizer_settle(const SupIn& in);
   void front_nco(const SupIn& in, SupOut& next);
   void fade_detector(const SupIn& in, SupOut& next);
@@ -221,12 +227,24 @@ class Sup {
   uint8_t next_state_ = sup_idle;
   uint32_t flush_count_ = 256;
   bool tracked_since_retune_ = false;
+  // set by a restart of nsy_sup's own, the frame count survives the flush
+  bool keep_ = false;
+  bool keep_next_ = false;
 
   // lock detectors
   bool frozen_ = false;
   uint32_t guard_ = 0;
   uint8_t flags_ = 0;
   std::array<uint8_t, LOCK_FLAGS> dwell_{};
+  // unlock window edges, the first tag of each run and the flags of the clock before
+  std::array<uint16_t, LOCK_FLAGS> edge_{};
+  std::array<uint16_t, LOCK_FLAGS> lock_run_tag_{};
+  uint16_t newest_tag_ = 0;
+  uint8_t flags_before_ = 0;
+  // the window has not ended since the flush
+  bool trailing_ = false;
+  std::array<uint32_t, LOCK_FLAGS> age_{};
+  uint32_t hold_ = 0;
   bool cma_seen_ = false;
   uint16_t dispersion_held_ = 0;
   bool freq_seen_ = false;
@@ -239,6 +257,7 @@ class Sup {
   uint32_t step_timer_ = 0;
   bool timeout_ = false;
   uint32_t holdover_ = 0;
+  uint32_t holdover_start_ = 0;
   bool expire_ = false;
 
   // gears
@@ -334,6 +353,8 @@ unsigned sup_cfg_bits();
 unsigned sup_sts_bits();
 // widths of ain, ddc, pol, tr, eq, cfe, cpe, fsy and llr status structs
 std::array<unsigned, 9> sup_status_bits();
+// widths of ain, ddc, pol, tr, eq, cfe, cpe, fsy and llr control structs
+std::array<unsigned, 9> sup_control_bits();
 
 // the inputs from the packed structs, with the fields outside sup_cfg_t set by the caller
 void sup_unpack_inputs(const SupPorts& ports, SupIn& in);
