@@ -2199,6 +2199,7 @@ and ran nothing. The rows are numbered N1 onwards.
        before the catch-up has cleared it. The coasted frame then ends at
        the coast position, its later codewords are never placed, and with
        a lag above 2F a frame number never appears.
+     - high
      - A preamble in search is taken only while the lag is 0, so the
        count's position of the beat is ``P``, one correction suffices and
        the jump that nsy_llr sees is the drift alone.
@@ -2210,6 +2211,7 @@ and ran nothing. The rows are numbered N1 onwards.
        detection. The detection starts the next frame, the coasted frame
        ends normally at position 823, one codeword is discarded as a
        leftover and one is never opened.
+     - high
      - A preamble found with the count behind is not a detection. It turns
        into lag, the coast runs through the rest of the frame, which
        nsy_llr delivers whole, and the next preamble is detected with a
@@ -2220,6 +2222,7 @@ and ran nothing. The rows are numbered N1 onwards.
      - 2.5 GBaud, +50 ppm, F = 1,024, a complete loss of 7 ms. The count
        falls 802 symbols behind, the drift aliases to -222 and the number
        is one too low with no flag.
+     - high
      - ``renumbered`` follows a bound on the drift as well as the measured
        drift. The coasted count adds 8 symbols per coast beat, the gap of
        each restart and an allowance of 4 symbols per restart, and once it
@@ -2236,6 +2239,7 @@ and ran nothing. The rows are numbered N1 onwards.
      - 2.5 GBaud, D = 1, complete loss with a restart every 5 to 11 µs. The
        gap taken from tags alone misses the sample index and mu of the two
        beats, a bias of about -2.4 symbols per restart.
+     - medium
      - The gap is the difference of the symbol times formed from the tag,
        ``sidx`` and the upper bits of ``mu`` at a sixteenth of a converter
        sample, scaled by ``coast_shift``. The table gives a row at
@@ -2247,6 +2251,7 @@ and ran nothing. The rows are numbered N1 onwards.
      - ``REACQ`` is raised at the restart, before the detection that sets
        or clears ``RENUMBERED``, and a later detection cleared the bit
        before software could read it.
+     - medium
      - ``RENUMBERED`` stays set until a retune or a clear of
        ``CTRL.ACQ_EN``, and the chapter has software read it at the
        ``LOCK`` interrupt after a reacquisition. An interrupt cause of its
@@ -2256,6 +2261,7 @@ and ran nothing. The rows are numbered N1 onwards.
    * - N6
      - The nsy_llr noise estimate and the nsy_ain loop state survive a
        restart that keeps the count, and neither chapter said so.
+     - low
      - Both chapters state what such a restart leaves in place. The estimate
        is not cleared, because the LLRs stay zero until the loops lock and
        the first new block replaces it after 64 qualifying beats.
@@ -2264,6 +2270,7 @@ and ran nothing. The rows are numbered N1 onwards.
    * - N7
      - The nsy_fsy verification text still said that search tags nothing and
        gave no case for a kept flush, a lag or an ambiguous detection.
+     - low
      - The checker text and the bound checker cover coast beats and the
        count ``P + Λ``, and the case table names the kept-restart cases.
      - ``test-fsy`` holdover case (coast beats), ``cmp-fsy`` kept-restart
