@@ -1843,9 +1843,6 @@ int run_holdover_expiry(uint64_t seed) {
   Score score;
   nsy_cmp::Tally tally;
   ChainSetup setup = fade_setup(seed);
-  // the nsy_sup model does not keep the frame count through a restart, so the unit models,
-  // which take their controls from it, are not compared in this test
-  setup.compare_models = false;
   overrides(setup);
   // 2,000 ticks are about 11,100 symbols (4.4 us) at 2.88 samples per symbol
   constexpr uint32_t kHoldoverTicks = 2000;

@@ -130,6 +130,7 @@ test-top-unlock-align: $(TOP_BIN)
 
 test-top-unlock-dwell: $(TOP_BIN)
 	$(TOP_BIN) unlock-dwell 3 +verilator+rand+reset+2 +verilator+seed+7
+
 # a complete loss longer than holdover_max, frame numbers continuous through the reacquisition
 test-top-holdover-expiry: $(TOP_BIN)
 	$(TOP_BIN) holdover-expiry 3 +verilator+rand+reset+2 +verilator+seed+7
