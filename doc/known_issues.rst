@@ -91,16 +91,6 @@ Missed targets and failing tests
        then failed its frame rule (rows of nsy_eq not separated at carrier
        lock), so it was not kept. ``test-top-noisy-pilot`` also opens such a
        fade in ``SUP_SWEEP`` and is re-armed at clock 2,952.
-   * - The nsy_sup model does not re-arm the fade detector
-     - The model of nsy_sup keeps a fade open in acquisition past the step
-       timeout, while the RTL re-arms the detector there, as the nsy_sup
-       chapter states. ``cmp-sup`` fails in its ``fades_random_settings``
-       (clock 50,888) and ``random`` (clock 76,051) cases on
-       ``sup_dp_fade``, and ``test-top-noisy-pilot`` fails its model
-       comparisons from clock 2,952, where the RTL re-arms. Every check of
-       that test on the block's own output passes (no wrong decision in the
-       6,070 decisions of the six frames). Both pass again once the model
-       follows the chapter.
    * - Clipping at the reset AGC target
      - Negligible clipping is taken to mean a cost of at most 0.05 dB of
        SNR, a twentieth of the SP-BPSK loss target. The reset
@@ -630,17 +620,6 @@ Limits and weaknesses
        the reacquisition are scaled with the noise estimate from before the
        outage until a new block of 64 qualifying beats completes. Only
        ``test-top-holdover-expiry`` runs this path, on one seed.
-   * - ``cmp-sup`` fails: the nsy_sup model does not keep the frame count
-     - The nsy_sup model has not yet followed the chapter on ``fsy.keep``,
-       ``fsy.coast_rate``, ``fsy.coast_shift`` and the unflushed ``nsy_ain``
-       and ``nsy_llr``, and it takes ``fsy_sts_t`` without the
-       ``renumbered`` field, so ``cmp-sup`` stops on the struct widths (85
-       bits against 84) and fails all 12 cases. The chain bench's nsy_sup
-       scoring reads the 84 bits it knows and differs from the block after
-       any restart that keeps the count.
-       ``test-top-holdover-expiry`` therefore runs without the unit model
-       comparison, whose units take their controls from that model, and
-       checks the block against the channel only.
    * - The gap multiply and the drift logic of ``nsy_fsy`` are not timed
      - The gap product (24 by 32 bits) is registered in the first step after
        a flush and used in the next, and the drift, the lag and the coasted
@@ -710,17 +689,14 @@ Limits and weaknesses
        decisions wrong, and both tests leave the two frames after the burst
        out of their misframe check. The erasures follow the flag, but the
        carrier recovery after such a burst has not been traced.
-   * - Parts of the unlock window are run by no test, and ``cmp-sup``
-       fails
-     - The ``nsy_sup`` model does not form the window yet, so ``cmp-sup``
-       fails in all 12 cases on ``llr.flush`` in clock 0, where it reads
-       the new ``llr_ctl_t`` as flush and an erase level, and the top-level
-       benches compare only the window's open state with the model's erase
-       level. ``test-sup`` checks exact VV edges, a reopen within the hold,
-       the onset trailing the newest tick after a flush and a dwell run
-       across a fade, and ``test-top-unlock-align`` the VV edges against
-       the channel. A window held open past 2^15 tags and the timing, CMA
-       and frequency edges against the channel are run by no test.
+   * - Parts of the unlock window are run by no test
+     - ``test-sup`` checks exact VV edges, a reopen within the hold, the
+       onset trailing the newest tick after a flush and a dwell run across
+       a fade, ``cmp-sup`` compares ``llr.unlock`` with the nsy_sup model in
+       every clock, and ``test-top-unlock-align`` checks the VV edges
+       against the channel. A window held open past 2^15 tags and the
+       timing, CMA and frequency edges against the channel are run by no
+       test.
    * - The tentative mark of the first frame is not at the output
      - ``frm.tentative`` reaches ``nsy_llr`` but no ``tuser`` bit or register
        carries it, so a falsely detected first frame cannot be told apart.
