@@ -684,9 +684,10 @@ interface chapters. The rows are numbered T1 onwards.
    * - T4
      - A retune flush meeting a frame's leftover delivers it as a codeword.
      - medium
-     - Stated in the interface chapter and listed as a known issue of
-       ``nsy_llr``.
-     - Not run.
+     - nsy_llr now tells the leftover from the frame length at the flush and
+       discards it (nsy_llr chapter, interface chapter).
+     - ``test-llr`` first-frame cases and the fourth and sixth retunes of
+       ``test-top-range-retune`` pass.
    * - T5
      - The clock in which a stamp takes ``step_recip`` was not stated.
      - note
@@ -2371,3 +2372,61 @@ are numbered P1 onwards.
        hundred beside random hand-overs, so the two can meet but are not
        made to.
      - ``test-fsy`` and ``cmp-cpe`` pass.
+
+Frame length in the nsy_llr configuration
+-----------------------------------------
+
+The ``frame_len`` field of the nsy_llr configuration and the rule by which a
+flush tells a frame's leftover from the frame length were reviewed from the
+nsy_llr, interface and registers chapters after the RTL was committed. The
+review read the chapters and ran nothing. The rows are numbered L1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - L1
+     - SP-BPSK, F = 1,024, pilots off, N_cw = 256, a retune at frame
+       position 1,000. The interface chapter still said that the flush
+       delivers the leftover as a known issue, and that a leftover being
+       dropped at the FIFO counts as a dropped codeword, while nsy_llr
+       discards it into ``discard_count``. Row T4 pointed to that sentence.
+     - medium
+     - The interface chapter states the discard and the count, and row T4
+       names the change and its tests.
+     - ``test-llr`` and ``test-top-range-retune`` pass on the integrated
+       revision.
+   * - L2
+     - The ``discard_count`` row, the FIFO section and the status timing did
+       not name the discard at a flush.
+     - low
+     - All three name it, with the first edge with ``flush`` high as the
+       placement edge.
+     - Wording.
+   * - L3
+     - ``frame_len`` 64 or less and pilots on with spacing 0 fall back to
+       ``k_end`` in the RTL and the model, while the chapter named only
+       ``frame_len`` 0, and did not say that the quotient wait applies with
+       pilots off.
+     - low
+     - The chapter states the fallback conditions as built and what the
+       fallback serves in the block.
+     - Wording.
+   * - L4
+     - The quotient window was given as the 20th clock, the 21st, and
+       "after the field last changed".
+     - low
+     - The known issue counts from the registered value (21st clock, 22nd
+       after the port), as the chapter and RTL do.
+     - Wording.
+   * - L5
+     - No test lengthens the frame at a flush in its leftover, so a one-clock
+       change in the timing of the mode fields at a retune would pass CI.
+     - low
+     - Not built, listed in the known issues.
+     - None.

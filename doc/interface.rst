@@ -155,8 +155,9 @@ codeword open when the flush begins is completed with erasures to the length
 it was opened with, even when the retune changes ``LLR_NCW``, and is delivered
 with ``tlast``, unless it is being dropped at the output FIFO, in which case it
 counts in the dropped codewords. A flush that meets the leftover of a frame
-(the LLRs past its last whole codeword) closes and delivers it the same way,
-where a frame end would discard it. This is a known issue.
+(the LLRs past its last whole codeword) discards it as a frame end would, and
+its placed LLRs count in the discarded LLRs, also while it is being dropped
+at the output FIFO. The nsy_llr chapter gives the rule.
 
 Converter input
 ---------------

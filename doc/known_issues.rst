@@ -700,16 +700,18 @@ Limits and weaknesses
    * - The tentative mark of the first frame is not at the output
      - ``frm.tentative`` reaches ``nsy_llr`` but no ``tuser`` bit or register
        carries it, so a falsely detected first frame cannot be told apart.
-   * - Design review of ``frame_len`` in the nsy_llr configuration
-     - The change to ``llr_cfg_t`` and the frame-length rule of the flush
-       were submitted for review with their chapter text, and no findings
-       had come back when the RTL was committed. The design review chapter
-       has no rows for it yet.
+   * - No test lengthens the frame at a flush in its leftover
+     - The leftover rule is right at a retune because nsy_csr keeps the old
+       mode fields in the first flush clock, so nsy_llr judges the leftover
+       with the old frame length. Every leftover flush at the top level keeps
+       F at 1,024 with pilots off, so a change of that timing by one clock
+       would pass CI. A retune from F = 1,024 to 2,048 with the flush in the
+       leftover is not built (design review L5).
    * - The leftover test of nsy_llr just after a configuration change
      - nsy_llr tells a frame's leftover at a flush from the frame length,
        with a quotient by the pilot spacing that is valid from the 21st
-       clock after ``frame_len``, ``pilots_on`` or ``pilot_spacing`` last
-       changed. A flush within those clocks falls back to the count of the
+       clock after the registered ``frame_len``, ``pilots_on`` or
+       ``pilot_spacing`` last changed (the 22nd after the port). A flush within those clocks falls back to the count of the
        last normal frame end, and without one it closes a leftover with
        erasures. In the block the configuration changes only at the start of
        a flush of at least 256 clocks, so this is reached only by driving

@@ -161,9 +161,13 @@ registered ``frame_len``, ``pilots_on`` or ``pilot_spacing`` differs from the
 values it started with, and its result is valid from the 21st clock after the
 start. In the block the configuration changes only in the first clocks of a
 flush of at least 256 clocks, so the quotient is valid before the first beat
-after it. For a quotient that is not yet valid, and for ``frame_len`` 0, the
-unit also keeps the ``k`` of the last frame that ended normally since the last
-reset or flush (``k_end``) and uses it in place of ``K``. Without a valid
+after it, with pilots on or off. While the quotient is not valid, and for
+``frame_len`` of 64 or less or pilots on with ``pilot_spacing`` 0 (outside
+the register ranges, ``frame_len`` 0 being the unit's reset value), the unit
+keeps the ``k`` of the last frame that ended normally since the last reset or
+flush (``k_end``) and uses it in place of ``K``. In the block this fallback
+serves only the reset value, because a configuration change comes with a
+flush, which clears ``k_end``. Without a valid
 quotient and without such a frame end the flush closes the open codeword with
 erasures.
 
@@ -390,8 +394,9 @@ are not stored. Placement resumes with the codeword after it. A reader
 therefore never sees a partial codeword and the datapath never waits.
 
 A dropped codeword adds 1 to ``drop_count`` when its last index passes, or
-when it is closed early. When a normal frame end cuts it, it was the frame's
-leftover, so its placed LLRs count in ``discard_count`` instead.
+when it is closed early. When a normal frame end cuts it, or a flush meets
+it as the frame's leftover, its placed LLRs count in ``discard_count``
+instead.
 
 The cycle rules, which decide which codewords a stall drops, are these.
 Edges are clock edges, and a value "before edge E" is the value registered on
@@ -455,8 +460,8 @@ Status
      - Codewords dropped because the FIFO was full, modulo 2^32.
    * - ``discard_count``
      - 32
-     - Payload LLRs discarded at normal frame ends and in ``DISCARD``, modulo
-       2^32.
+     - Payload LLRs discarded at normal frame ends, at a flush that meets a
+       frame's leftover and in ``DISCARD``, modulo 2^32.
    * - ``cw_count``
      - 32
      - Codewords committed to the FIFO, modulo 2^32.
@@ -468,7 +473,8 @@ Status
      - Frames placed wholly as erasures, modulo 2^32 (see below).
 
 ``cw_count`` changes on the edge that commits. ``drop_count`` and
-``discard_count`` change one edge after the placement edge of their event.
+``discard_count`` change one edge after the placement edge of their event,
+which for a flush is the first edge with ``flush`` high.
 
 The erased counts run from reset and are not cleared by a flush.
 ``erased_symbol_count`` counts payload symbols of one stream, so a DP lane
