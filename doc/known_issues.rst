@@ -25,43 +25,6 @@ Missed targets and failing tests
        DD-LMS tracking, decides without error. At 12 dB theory gives about
        10^-8, so the error comes from the implementation. The cause has not
        been traced.
-   * - ``test-top-dp-bpsk-mixed`` (passed before the anti-alias filter of
-       ``nsy_tr``)
-     - The first acquisition of the test's seed leaves ``SUP_CARRIER`` at
-       its timeout (2,048 ticks, clocks 882 to 3,164), because the two rows
-       of nsy_eq do not separate. In that step the dispersion of the X output
-       rises from 1.3 to 2.0 and the VV flag is never set. The next
-       acquisition reaches ``SUP_TRACK`` with the rows partly mixed, the VV
-       flag clears there (VV 171), frame lock is lost, and after two more
-       relocks the frame numbers restart and the six frames counted are
-       delivered as erasures (8,802 zero LLRs of 8,802). In a copy without
-       the two beats of filter latency the same first carrier step ended on
-       the VV flag at clock 3,047, 117 clocks before its timeout, and the
-       carrier estimate then wandered to -573 MHz before it settled, so the
-       test passed by a small margin. With ``agc_locked`` waiting for the AGC
-       tracking gear (acceptance 3 row below) the test passed, but
-       ``test-top-dd-dp-bpsk`` then entered ``SUP_FRAME`` with its rows
-       unseparated (output dispersion 2.0) and failed its frame rule, so that
-       change was not kept. The DP-BPSK separation of nsy_eq within the
-       carrier step is the part to work on. With channel seeds 4, 5, 6 and 8
-       in place of 3, the test passed one of four runs without the filter
-       and two of four with it.
-   * - ``test-top-nco-handover`` (passed before the anti-alias filter of
-       ``nsy_tr``)
-     - At the test's seed nsy_fsy detects frame 2 in ``SUP_FRAME`` (clock
-       944). nsy_cpe flags a phase slip at clock 1,123, just before the
-       preamble of frame 3, the check of that preamble fails, and nsy_fsy
-       returns to search. nsy_llr ends frame 3 early after its first
-       codeword, which it closes with erasures (3 wrong decisions), and
-       nsy_fsy detects frame 4 at clock 1,350. The frame rule of the test
-       counts frames from the first matched codeword, in ``SUP_FRAME``
-       too, so it fails. The handover itself meets every check (96 steps,
-       each marked once, no wrong decision in the 231,257 decisions of the
-       ramp). With ``agc_locked`` waiting for the AGC tracking gear the test
-       passed, because the acquisition took another course, and
-       ``test-top-dd-dp-bpsk`` failed the same frame rule instead. With
-       channel seeds 4, 5 and 6 in place of 3 it passed with and without the
-       filter, and with seed 8 it failed 4 checks with and without it.
    * - Loss budget (``make accept-budget``, outside CI)
      - The budget was run before the anti-alias filter of ``nsy_tr`` and
        DD-LMS as the reset tracking setting, and not again on the revision
@@ -383,6 +346,21 @@ Limits and weaknesses
 
    * - Item
      - Reason
+   * - Small acquisition margins of ``test-top-dp-bpsk-mixed`` and
+       ``test-top-nco-handover``
+     - Both pass on this revision. With the anti-alias filter of ``nsy_tr``
+       and before the fade re-arm, the unlock window, the kept frame count
+       and the pilot-report gate were merged, both failed on their seeds.
+       In ``test-top-dp-bpsk-mixed`` the first ``SUP_CARRIER`` step ended at
+       its timeout (2,048 ticks) because the two rows of nsy_eq did not
+       separate, and later relocks restarted the frame numbers. In
+       ``test-top-nco-handover`` a phase slip flagged by nsy_cpe just before
+       the preamble of frame 3 in ``SUP_FRAME`` failed that preamble's
+       check, and frame 3 was delivered with one codeword. Which change of
+       this revision moved the two acquisitions was not traced, and each
+       test runs one seed. With channel seeds 4, 5, 6 and 8 the mixed test
+       had passed one or two of four runs. The DP-BPSK separation of nsy_eq
+       within the carrier step is the part to work on.
    * - Capacity at 3.6 GBaud with a fast transmitter clock
      - The chain carries at most 8 symbols per clock. Above that rate the
        slip gate of ``nsy_tr`` erases 8 symbols at a time (about 5·10^-5 of
