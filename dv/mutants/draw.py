@@ -37,7 +37,17 @@ CONTROL = re.compile(r"\b(if|case|state|valid|ready|en|enable|count|cnt|flush|lo
 SKIP = re.compile(r"^\s*(//|/\*|\*|module\b|endmodule|import\b|input\b|output\b|logic\b|localparam\b|parameter\b|typedef\b|end\b|begin\b|else\s*begin\b|`|assert\b|cover\b)")
 
 
-def candidate_lines(rtl_dir, units):
+def added_lines(since, path):
+    out = subprocess.run(["git", "diff", "-U0", since, "--", path], capture_output=True, text=True, check=True)
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out.stdout, re.MULTILINE):
+        first = int(match.group(1))
+        count = int(match.group(2)) if match.group(2) is not None else 1
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidate_lines(rtl_dir, units, since=None):
     rows = []
     for unit in units:
         list_path = os.path.join(rtl_dir, "nsy_%s.f" % unit)
@@ -47,9 +57,12 @@ def candidate_lines(rtl_dir, units):
             files = [line.strip() for line in handle if line.strip() and not line.startswith("-")]
         for name in files:
             path = os.path.join(rtl_dir, name)
+            added = added_lines(since, path) if since else None
             with open(path) as src:
                 for number, text in enumerate(src, start=1):
                     body = text.rstrip("\n")
+                    if added is not None and number not in added:
+                        continue
                     if not body.strip() or SKIP.match(body):
                         continue
                     code = body.split("//")[0]
@@ -82,6 +95,7 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="nisyros")
     parser.add_argument("--units", default=",".join(UNITS), help="comma-separated units to draw from")
+    parser.add_argument("--since", help="draw only from lines added or changed since this revision")
     args = parser.parse_args()
 
     existing = []
@@ -95,7 +109,7 @@ def main():
     if unknown:
         print("unknown units: %s" % " ".join(unknown), file=sys.stderr)
         return 1
-    pool = [row for row in candidate_lines(args.rtl, units) if (row[1], str(row[2])) not in taken]
+    pool = [row for row in candidate_lines(args.rtl, units, args.since) if (row[1], str(row[2])) not in taken]
     keys = {"%s:%d" % (row[1], row[2]): row for row in pool}
     control = sorted(k for k, row in keys.items() if row[3] == "control")
     datapath = sorted(k for k, row in keys.items() if row[3] == "datapath")
