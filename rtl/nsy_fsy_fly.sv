@@ -114,7 +114,7 @@ module nsy_fsy_fly
   logic [LAG_W-1:0] lag_q;
   logic [SYMBOL_TIME_W-1:0] last_time_q;
   logic [COASTED_W-1:0] coasted_q;
-  logic [ADV_W-1:0] last_advance_q;
+  logic signed [ADV_W-1:0] last_advance_q;
   logic resume_q;
   logic [GAP_W-1:0] gap_product_q;
   logic [31:0] coast_rate_q;
@@ -539,7 +539,8 @@ module nsy_fsy_fly
   logic [SYMBOL_TIME_W-1:0] gap_time;
   logic [GAP_W-1:0] gap_rounded;
   logic [LAG_W+1:0] gap_symbols;
-  logic [LAG_W+1:0] gap_lag;
+  logic signed [LAG_W+3:0] gap_excess;
+  logic [LAG_W+2:0] gap_lag;
   logic [LAG_W+2:0] lag_sum;
   logic [LAG_W-1:0] lag_next;
   logic [COASTED_W:0] coasted_sum;
@@ -562,8 +563,8 @@ module nsy_fsy_fly
   assign gap_time = time_next - last_time_q;
   assign gap_rounded = gap_product_q + (GAP_W'(1) << 35);
   assign gap_symbols = (LAG_W + 2)'(gap_rounded >> 36);
-  assign gap_lag = (gap_symbols > (LAG_W + 2)'(last_advance_q)) ?
-      gap_symbols - (LAG_W + 2)'(last_advance_q) : '0;
+  assign gap_excess = $signed({2'b00, gap_symbols}) - (LAG_W + 4)'(last_advance_q);
+  assign gap_lag = (gap_excess > 0) ? (LAG_W + 3)'(gap_excess) : '0;
 
   always_comb begin
     lag_sum = (LAG_W + 3)'(lag_q) - (LAG_W + 3)'(catch_up);
@@ -864,10 +865,10 @@ module nsy_fsy_fly
       fsy_sup_sts.state <= FSY_SEARCH;
       fsy_sup_sts.fnum <= '1;
     end else if (flush && keep && numbered_q) begin
+      fsy_sup_sts <= '0;
       fsy_sup_sts.state <= FSY_SEARCH;
-      fsy_sup_sts.locked <= 1'b0;
-      fsy_sup_sts.frame_start <= 1'b0;
-      fsy_sup_sts.degenerate <= 1'b0;
+      fsy_sup_sts.fnum <= fsy_sup_sts.fnum;
+      fsy_sup_sts.renumbered <= fsy_sup_sts.renumbered;
     end else if (flush) begin
       fsy_sup_sts <= '0;
       fsy_sup_sts.state <= FSY_SEARCH;

@@ -123,8 +123,9 @@ void Fsy::flush(bool keep) {
   coasted_ = last.coasted;
   drift_sum_ = last.drift_sum;
   drift_pending_ = last.drift_pending;
-  start_ = last.start;
-  start_.degenerate = false;
+  start_ = FsySts{};
+  start_.fnum = last.start.fnum;
+  start_.renumbered = last.start.renumbered;
   epoch_ = snapshot();
 }
 
@@ -457,7 +458,8 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
       if (kept_.resume) {
         const uint32_t gap = (symbol_time(raw_[b].side, ctl.coast_shift) - kept_.last_time) & 0xffffffu;
         const uint64_t symbols = (uint64_t{gap} * ctl.coast_rate + (uint64_t{1} << 35)) >> 36;
-        if (symbols > kept_.last_advance) lag += symbols - kept_.last_advance;
+        const int64_t excess = static_cast<int64_t>(symbols) - kept_.last_advance;
+        if (excess > 0) lag += static_cast<uint64_t>(excess);
         coasted += symbols + (4u << 13);
         kept_.resume = false;
       }
@@ -466,7 +468,7 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
       coasted_ = static_cast<uint32_t>(std::min<uint64_t>(coasted, 0xffffffffu));
       const uint32_t amount = 8 + (raw_[s].side.slip ? 8 : 0) + catch_up;
       kept_.last_time = symbol_time(raw_[b].side, ctl.coast_shift);
-      kept_.last_advance = amount - catch_up;
+      kept_.last_advance = static_cast<int32_t>(amount - catch_up);
       advance(amount, cfg);
     }
   } else {
@@ -617,7 +619,7 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
     if (realign && delta == 1 && p + 8 < frame_len && position_class(p + 8, cfg) == SymClass::pilot) shift_prbs();
     if (realign && delta == -1 && tags.cls[7] == SymClass::pilot) unshift_prbs();
     kept_.last_time = symbol_time(raw_[b].side, ctl.coast_shift);
-    kept_.last_advance = static_cast<uint32_t>(8 + delta + (slip_advance ? 8 : 0));
+    kept_.last_advance = 8 + delta + (slip_advance ? 8 : 0);
     if (state_start == FsyState::lock) coasted_ = 0;
     advance(static_cast<uint32_t>(8 + delta + (slip_advance ? 8 : 0)), cfg);
     result.report = report(b, tags, pilot_lane, pilot_bit_x, pilot_bit_y, trusted_before, mode, cfg);

@@ -126,7 +126,7 @@ class Fsy {
   };
   struct Kept {
     uint32_t last_time = 0;
-    uint32_t last_advance = 0;
+    int32_t last_advance = 0;
     bool resume = false;
   };
   // what a kept flush keeps, after a step; the unit runs step s with beat s + 6, so a
