@@ -399,13 +399,18 @@ its sideband, with ``n = coast_shift`` (``min(dec_log2, 6)``):
 tags count on and ``G`` covers the flush and the beats dropped in flight.
 The time resolves a sixteenth of a converter sample, so the measure is exact
 to a small fraction of a symbol. The tag positions then catch up with the
-count. Every step in search adds ``c = min(Λ, 8)`` to its advance, with
-``Λ`` taken before the step, and lowers ``Λ`` by ``c``. The count's position
-of the beat tagged at ``P`` is therefore ``P + Λ``. A coast beat advances at
-most 8 symbols plus a slip advance past the beat before it, and the first
-coast beat after a flush 8 more, because the beat tagged in the last step
-before the flush is never delivered. ``nsy_llr`` fills these skips with
-erasures. ``Λ`` saturates at 2^20 - 1. At D = 1 the lag after a flush is
+count. Every step in search without a slip advance adds ``c = min(Λ, 8)``
+to its advance, with ``Λ`` taken before the step, and lowers ``Λ`` by ``c``.
+A step with a slip advance has ``c = 0``. The count's position of the beat
+tagged at ``P`` is therefore ``P + Λ``, and every step advances at most 8
+symbols more than the 8 of a beat. A coast beat skips at most 8 symbols past
+the beat before it. The first coast beat after a flush skips at most 16,
+because the beat tagged in the last step before the flush is never
+delivered and the extra advances of two steps fall into one skip.
+``nsy_llr`` fills skips of up to 16 symbols with erasures, so the outage
+frame is delivered whole. Without the rule for the slip step, a catch-up
+and a slip in each of the two steps would give a skip of 32, which
+``nsy_llr`` takes as a broken frame. ``Λ`` saturates at 2^20 - 1. At D = 1 the lag after a flush is
 about 1,900 symbols at 2.5 GBaud and 2,650 at 3.6 GBaud, which the catch-up
 clears in under 340 steps.
 
