@@ -363,16 +363,22 @@ The count is numbered from the first detection after reset or after a flush
 with ``keep`` low. From then on ``P`` and ``fnum`` advance on every step in
 every state, search included, by the rules of `Position counting`_, so the
 flywheel counts frame periods on when the preamble is lost and the state
-returns to search. A flush with ``keep`` high clears the unit as usual but
-keeps ``P``, ``fnum``, the remaining symbols of the frame, the distance to
-the next pilot, the PRBS registers, the numbered mark, the lag ``Λ``, the
-coasted count ``C``, and the time ``τ_l`` and advance ``a_l`` of the last
-step before the flush (the time of symbol 0 of the beat tagged in that step,
-below, and the advance ``8 + Δ`` of that step with any slip advance, without
-the catch-up, which moves the tags and not the count). The last step before a flush is step ``n - 7`` when ``n`` beats
-were accepted since the flush before, because step ``s`` runs with beat
-``s + 6``. ``fsy_sup_sts.fnum`` and ``fsy_sup_sts.renumbered`` keep their
-values. A flush with ``keep`` low clears all of these.
+returns to search. A flush with ``keep`` high clears the unit as usual
+except for the count. The beat tagged in the last step before the flush
+never leaves the unit, so the count resumes from the step before that one.
+The last step before a flush is step ``n - 7`` when ``n`` beats were
+accepted since the flush before, because step ``s`` runs with beat
+``s + 6``. The unit therefore keeps the following as they were after step
+``n - 8``, or as the flush before left them when ``n`` is below 8: ``P``,
+``fnum``, the remaining symbols of the frame, the distance to the next
+pilot, the PRBS registers, the numbered mark, the lag ``Λ``, the coasted
+count ``C``, the drift sum and its pending mark, ``fsy_sup_sts.fnum``,
+``fsy_sup_sts.renumbered``, and the time ``τ_l`` and advance ``a_l`` of
+that step (the time of symbol 0 of the beat tagged in it, below, and the
+advance ``8 + Δ`` with any slip advance, without the catch-up, which moves
+the tags and not the count). The count is kept only when the numbered mark
+of that state is set. Otherwise, and with ``keep`` low, the flush clears
+all of these.
 
 A coast beat is a beat tagged in search with a numbered count. It is tagged
 at ``P`` with the classes of `Tags`_, ``frm.tentative`` is set, and the unit
@@ -399,18 +405,16 @@ its sideband, with ``n = coast_shift`` (``min(dec_log2, 6)``):
 tags count on and ``G`` covers the flush and the beats dropped in flight.
 The time resolves a sixteenth of a converter sample, so the measure is exact
 to a small fraction of a symbol. The tag positions then catch up with the
-count. Every step in search without a slip advance adds ``c = min(Λ, 8)``
-to its advance, with ``Λ`` taken before the step, and lowers ``Λ`` by ``c``.
-A step with a slip advance has ``c = 0``. The count's position of the beat
-tagged at ``P`` is therefore ``P + Λ``, and every step advances at most 8
-symbols more than the 8 of a beat. A coast beat skips at most 8 symbols past
-the beat before it. The first coast beat after a flush skips at most 16,
-because the beat tagged in the last step before the flush is never
-delivered and the extra advances of two steps fall into one skip.
-``nsy_llr`` fills skips of up to 16 symbols with erasures, so the outage
-frame is delivered whole. Without the rule for the slip step, a catch-up
-and a slip in each of the two steps would give a skip of 32, which
-``nsy_llr`` takes as a broken frame. ``Λ`` saturates at 2^20 - 1. At D = 1 the lag after a flush is
+count. Every step in search adds ``c = min(Λ, 8)`` to its advance, with
+``Λ`` taken before the step, and lowers ``Λ`` by ``c``. The count's position
+of the beat tagged at ``P`` is therefore ``P + Λ``. A coast beat skips at
+most 16 symbols past the beat before it (a catch-up of 8 and a slip advance
+in the step that tagged that beat). The first coast beat after a kept flush
+follows the last beat that left the unit, so the same bound holds there.
+``nsy_llr`` fills skips of up to 16 symbols with erasures. Resuming from
+the step after that of the lost beat would add 8 and the extra advance of
+a second step to this skip, up to 40 symbols, which ``nsy_llr`` takes as a
+broken frame and cuts short. ``Λ`` saturates at 2^20 - 1. At D = 1 the lag after a flush is
 about 1,900 symbols at 2.5 GBaud and 2,650 at 3.6 GBaud, which the catch-up
 clears in under 340 steps.
 

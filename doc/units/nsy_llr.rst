@@ -291,10 +291,10 @@ Frames of an outage
 A restart that keeps the frame count (``nsy_sup`` chapter) does not flush
 this unit. ``nsy_fsy`` tags every beat from the restart to the next
 detection as a coast beat, with lanes classed by position and every
-``side.erase`` bit set. Its positions skip at most 8 symbols between beats,
-and at most 16 at the first coast beat after a flush (``nsy_fsy`` chapter,
-Numbered count). The rules above place these beats like any others and fill
-the skips with zeros,
+``side.erase`` bit set. Its positions skip at most 16 symbols between beats,
+the first coast beat after a flush included (``nsy_fsy`` chapter, Numbered
+count). The rules above place these beats like any others and fill the
+skips with zeros,
 so every frame of the outage and of the reacquisition leaves as whole
 codewords of erasures under its own frame number, in order.
 
