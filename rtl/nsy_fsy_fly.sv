@@ -120,6 +120,30 @@ module nsy_fsy_fly
   logic [31:0] coast_rate_q;
   logic [2:0] coast_shift_q;
 
+  // count state before the last step, which a kept flush resumes from
+  typedef struct packed {
+    logic numbered;
+    logic [POS_W-1:0] pos;
+    logic [FLEN_W-1:0] rem;
+    logic [FNUM_W-1:0] fnum;
+    logic [DIST_W-1:0] pilot_distance;
+    logic [PRBS_W-1:0] prbs;
+    logic [PRBS_W-1:0] prbs_y;
+    logic [LAG_W-1:0] lag;
+    logic [SYMBOL_TIME_W-1:0] last_time;
+    logic signed [ADV_W-1:0] last_advance;
+    logic [COASTED_W-1:0] coasted;
+    logic signed [DRIFT_W-1:0] drift_sum;
+    logic drift_pending;
+    logic [FNUM_W-1:0] sts_fnum;
+    logic sts_renumbered;
+  } kept_state_t;
+
+  kept_state_t kept_q;
+  logic resume_keep;
+
+  assign resume_keep = flush && keep && kept_q.numbered;
+
   // window decision, applied in the step after it is registered
   logic dec_valid_q;
   win_outcome_e dec_outcome_q;
@@ -500,8 +524,14 @@ module nsy_fsy_fly
       misses_q <= '0;
       prev_fnum_q <= '1;
       prev_wrap_fire_q <= 1'b0;
-    end else if (flush && keep && numbered_q) begin
+    end else if (resume_keep) begin
       state_q <= FSY_SEARCH;
+      pos_q <= kept_q.pos;
+      rem_q <= kept_q.rem;
+      fnum_q <= kept_q.fnum;
+      dist_q <= kept_q.pilot_distance;
+      prbs_q <= kept_q.prbs;
+      prbs_y_q <= kept_q.prbs_y;
       closed_q <= 1'b0;
       misses_q <= '0;
       prev_fnum_q <= '1;
@@ -596,10 +626,13 @@ module nsy_fsy_fly
     if (!rst_n) begin
       drift_sum_q <= '0;
       drift_pending_q <= 1'b0;
-    end else if (flush && !(keep && numbered_q)) begin
+    end else if (resume_keep) begin
+      drift_sum_q <= kept_q.drift_sum;
+      drift_pending_q <= kept_q.drift_pending;
+    end else if (flush) begin
       drift_sum_q <= '0;
       drift_pending_q <= 1'b0;
-    end else if (step_en && !flush) begin
+    end else if (step_en) begin
       if (state_q == FSY_VERIFY && hit) begin
         drift_sum_q <= '0;
         drift_pending_q <= 1'b0;
@@ -621,8 +654,13 @@ module nsy_fsy_fly
       resume_q <= 1'b0;
       gap_product_q <= '0;
       coasted_q <= '0;
-    end else if (flush && keep && numbered_q) begin
+    end else if (resume_keep) begin
+      numbered_q <= 1'b1;
+      lag_q <= kept_q.lag;
+      last_time_q <= kept_q.last_time;
+      last_advance_q <= kept_q.last_advance;
       resume_q <= 1'b1;
+      coasted_q <= kept_q.coasted;
     end else if (flush) begin
       numbered_q <= 1'b0;
       lag_q <= '0;
@@ -655,6 +693,35 @@ module nsy_fsy_fly
         // the catch-up moves the tags, not the count, so it is left out of the advance
         last_advance_q <= detect ? ADV_W'(8) : advance - ADV_W'(catch_up);
       end
+    end
+  end
+
+  // the beat of the last step never leaves the unit when a flush follows it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_q <= '0;
+      kept_q.fnum <= '1;
+      kept_q.sts_fnum <= '1;
+    end else if (flush && !resume_keep) begin
+      kept_q <= '0;
+      kept_q.fnum <= '1;
+      kept_q.sts_fnum <= '1;
+    end else if (step_en && !flush) begin
+      kept_q.numbered <= numbered_q;
+      kept_q.pos <= pos_q;
+      kept_q.rem <= rem_q;
+      kept_q.fnum <= fnum_q;
+      kept_q.pilot_distance <= dist_q;
+      kept_q.prbs <= prbs_q;
+      kept_q.prbs_y <= prbs_y_q;
+      kept_q.lag <= lag_q;
+      kept_q.last_time <= last_time_q;
+      kept_q.last_advance <= last_advance_q;
+      kept_q.coasted <= coasted_q;
+      kept_q.drift_sum <= drift_sum_q;
+      kept_q.drift_pending <= drift_pending_q;
+      kept_q.sts_fnum <= fsy_sup_sts.fnum;
+      kept_q.sts_renumbered <= fsy_sup_sts.renumbered;
     end
   end
 
@@ -864,11 +931,11 @@ module nsy_fsy_fly
       fsy_sup_sts <= '0;
       fsy_sup_sts.state <= FSY_SEARCH;
       fsy_sup_sts.fnum <= '1;
-    end else if (flush && keep && numbered_q) begin
+    end else if (resume_keep) begin
       fsy_sup_sts <= '0;
       fsy_sup_sts.state <= FSY_SEARCH;
-      fsy_sup_sts.fnum <= fsy_sup_sts.fnum;
-      fsy_sup_sts.renumbered <= fsy_sup_sts.renumbered;
+      fsy_sup_sts.fnum <= kept_q.sts_fnum;
+      fsy_sup_sts.renumbered <= kept_q.sts_renumbered;
     end else if (flush) begin
       fsy_sup_sts <= '0;
       fsy_sup_sts.state <= FSY_SEARCH;

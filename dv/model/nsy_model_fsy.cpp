@@ -104,7 +104,8 @@ Fsy::Snapshot Fsy::snapshot() const {
 
 void Fsy::flush(bool keep) {
   const size_t n = raw_.size();
-  const Snapshot last = n >= 7 ? snapshots_[(n - 7) % snapshots_.size()] : epoch_;
+  // the beat tagged in the last step is lost in the flush, so the count resumes from the step before
+  const Snapshot last = n >= 8 ? snapshots_[(n - 8) % snapshots_.size()] : epoch_;
   if (!keep || !last.fly.numbered) {
     reset();
     epoch_ = snapshot();

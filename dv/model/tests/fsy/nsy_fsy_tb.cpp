@@ -204,6 +204,9 @@ struct Result {
   int64_t numbering_offset = 0;
   bool renumbered = false;
   uint64_t coast_beats = 0;
+  // largest skip of positions between framed lanes of one frame in consecutive output beats
+  int64_t widest_skip = 0;
+  std::string widest_at;
   unsigned realigns = 0;
   uint64_t stream_checked = 0;
   uint64_t stream_wrong = 0;
@@ -285,6 +288,9 @@ Result run_case(const Case& test) {
   uint64_t next_flush = test.flush_at;
   SymBeat beat;
   bool have_beat = false;
+  bool have_framed = false;
+  uint32_t framed_fnum = 0;
+  int64_t framed_end = 0;
   bool mark = false;
   uint64_t exchange_at = UINT64_MAX;
   bool swap_requested = false;
@@ -327,6 +333,7 @@ Result run_case(const Case& test) {
       steps.clear();
       if (ctl.keep) lost_total += test.lost_beats;
       first_beat = produced + lost_total;
+      if (!ctl.keep) have_framed = false;
     }
     if (take) {
       steps.push_back(model.step(beat, test.source.mode, cfg, ctl, test.fade, mark));
@@ -367,6 +374,27 @@ Result run_case(const Case& test) {
                                     (x_ok ? " stream Y" : " stream X");
           }
         }
+        // skip of the unit's own output tags, which nsy_llr fills only up to 16 symbols
+        int64_t first_framed = -1;
+        int64_t last_framed = -1;
+        for (unsigned i = 0; i < SYM_PER_BEAT; ++i) {
+          if (seen.frm.cls[i] != SymClass::payload && seen.frm.cls[i] != SymClass::pilot) continue;
+          if (first_framed < 0) first_framed = seen.frm.pos + i;
+          last_framed = seen.frm.pos + i;
+        }
+        if (first_framed >= 0 && have_framed && seen.frm.fnum == framed_fnum) {
+          const int64_t skip = first_framed - framed_end;
+          if (skip > result.widest_skip) {
+            result.widest_skip = skip;
+            result.widest_at = "output beat " + std::to_string(t - 8);
+          }
+        }
+        if (first_framed >= 0) {
+          have_framed = true;
+          framed_fnum = seen.frm.fnum;
+          framed_end = last_framed + 1;
+        }
+
         // the model's tags against the transmitted frame positions once locked
         const FrmSide& tags = step.out.frm;
         const uint64_t b = t - 8 + first_beat;
@@ -829,6 +857,28 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
 
+  {
+    // kept restarts every 30 beats that each lose 40, so the catch-up of 320 symbols is
+    // still running at every flush, with slips in the loss
+    Case c{"keep_restart_catch_up", 515, 5600, 0.2, {}, {}};
+    c.source.mode = Mode::sp_bpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 300;
+    c.source.pilots_on = true;
+    c.source.signal_until = 1200;
+    c.source.signal_back = 3000;
+    c.source.slip_one_in = 50;
+    c.cfg.pilots_on = true;
+    c.flush_at = 1300;
+    c.keep = true;
+    c.source.timed_side = true;
+    c.lost_beats = 40;
+    c.keep_every = 30;
+    c.flush_count = 70;
+    c.want_renumbered = true;
+    cases.push_back(c);
+  }
+
   // NSY_CMP_CASE selects one case by name when debugging
   const char* only = std::getenv("NSY_CMP_CASE");
   for (const Case& test : cases) {
@@ -848,6 +898,10 @@ int main(int argc, char** argv) {
       tally.check(result.numbering.empty() && result.numbering_checked > 0,
                   label + " frame numbers against the transmitter: " + result.numbering);
       tally.check(result.coast_beats > 100, label + " coast beats " + std::to_string(result.coast_beats));
+      std::printf("     %s: widest skip %lld at %s\n", test.name.c_str(), static_cast<long long>(result.widest_skip),
+                  result.widest_at.c_str());
+      tally.check(result.widest_skip <= 16,
+                  label + " skip of " + std::to_string(result.widest_skip) + " symbols at " + result.widest_at);
       tally.check(result.renumbered == test.want_renumbered,
                   label + " renumbered " + std::to_string(result.renumbered));
     }
