@@ -218,61 +218,61 @@ Offset  Register         Access  Field         Bits   Reset       Field of the s
 Status registers
 ~~~~~~~~~~~~~~~~
 
-======  =================  ======  ================  =====  =====  =================================  ============================================================================
-Offset  Register           Access  Field             Bits   Reset  Field of the struct                Meaning
-======  =================  ======  ================  =====  =====  =================================  ============================================================================
-0x400   SUP_STATE          ro      STATE             3:0    0      ``sup_csr_sts.state``              sequencer state, fade and lock flags, report held, handover step in flight
-                                   FADE              4      0      ``sup_csr_sts.fade``
-                                   LOCKS             13:8   0      ``sup_csr_sts.locks``
-                                   FREQ_HELD         16     1      ``sup_csr_sts.freq_held``
-                                   HAND_BUSY         17     0      ``sup_csr_sts.hand_busy``
-0x404   SUP_FADE_COUNT     ro      COUNT             31:0   0      ``sup_csr_sts.fade_count``         fades detected
-0x408   SUP_RELOCK_COUNT   ro      COUNT             31:0   0      ``sup_csr_sts.relock_count``       returns to tracking
-0x40C   SUP_LOSS_COUNT     ro      COUNT             31:0   0      ``sup_csr_sts.loss_count``         losses of lock
-0x410   SUP_TIMEOUT_COUNT  ro      COUNT             31:0   0      ``sup_csr_sts.timeout_count``      acquisition step timeouts
-0x414   SUP_SWEEP_OFFSET   ro      OFFSET            31:0   0      ``sup_csr_sts.sweep_offset``       sweep and handover offset added to NCO_FREQ
-0x418   SUP_FREQ_REPORT    ro      FREQ              31:0   0      ``sup_csr_sts.freq_report``        last residual carrier offset, cycles per converter sample x 2^32
-0x41C   STAMP_FRAME        ro      FRAME             31:0   0      ``sup_csr_sts.stamp_frame``        frame number of the last stamp
-0x420   STAMP_TIME_LO      ro      TIME              31:0   0      ``sup_csr_sts.stamp_time[31:0]``   last stamp time, bits 31 to 0, a read holds the upper half for STAMP_TIME_HI
-0x424   STAMP_TIME_HI      ro      TIME              31:0   0      ``sup_csr_sts.stamp_time[63:32]``  last stamp time, bits 63 to 32, as held by the last STAMP_TIME_LO read
-0x428   STAMP_FRAC         ro      MU                15:0   0      ``sup_csr_sts.stamp_frac``         last stamp mu and sample index
-                                   SIDX              19:16  0      ``sup_csr_sts.stamp_sidx``
-0x440   AIN_POWER          ro      POWER             23:0   0      ``ain_sup_sts.power``              converter-rate power
-0x444   AIN_AGC_STATUS     ro      GAIN              15:0   0      ``ain_sup_sts.agc_gain``           AGC gain and lock
-                                   LOCKED            16     0      ``ain_sup_sts.agc_locked``
-0x448   DDC_FREQ           ro      FREQ              31:0   0      ``ddc_sup_sts.freq``               front NCO frequency in use
-0x44C   POL_EST            ro      ALPHA             15:0   0      ``pol_sup_sts.alpha``              combiner alpha and phi
-                                   PHI               31:16  0      ``pol_sup_sts.phi``
-0x450   POL_FLAGS          ro      PHI_FROZEN        0      0      ``pol_sup_sts.phi_frozen``         combiner flags
-0x454   POL_LAG_RE         ro      VALUE             31:0   0      ``pol_sup_sts.lag_re``             lag-one autocorrelation, real part
-0x458   POL_LAG_IM         ro      VALUE             31:0   0      ``pol_sup_sts.lag_im``             lag-one autocorrelation, imaginary part
-0x45C   TR_STEP_NOW        ro      STEP              31:0   0      ``tr_sup_sts.step``                timing NCO step in use
-0x460   TR_STEP_LONG       ro      STEP              31:0   0      ``tr_sup_sts.step_long``           long-window timing NCO step
-0x464   TR_STATUS          ro      TED_POWER         15:0   0      ``tr_sup_sts.ted_power``           timing detector power, long-window validity and repacker fill
-                                   STEP_LONG_VALID   16     0      ``tr_sup_sts.step_long_valid``
-                                   FULL              17     0      ``tr_sup_sts.full``
-0x468   EQ_STATUS          ro      DISPERSION        15:0   0      ``eq_sup_sts.dispersion``          CMA dispersion
-                                   DISPERSION_VALID  16     0      ``eq_sup_sts.dispersion_valid``
-0x46C   CFE_FREQ           ro      FREQ              31:0   0      ``cfe_sup_sts.freq``               carrier residual, cycles per symbol x 2^32
-0x470   CFE_STATUS         ro      VARIANCE          15:0   0      ``cfe_sup_sts.variance``           carrier frequency variance
-                                   FREQ_VALID        16     0      ``cfe_sup_sts.freq_valid``
-0x474   CPE_STATUS         ro      VV_MAG            15:0   0      ``cpe_sup_sts.vv_mag``             Viterbi-Viterbi magnitude and phase resolution
-                                   RESOLVED          16     0      ``cpe_sup_sts.resolved``
-0x478   FSY_STATUS         ro      STATE             1:0    0      ``fsy_sup_sts.state``              flywheel state, lock and degenerate equalizer
-                                   LOCKED            4      0      ``fsy_sup_sts.locked``
-                                   DEGENERATE        5      0      ``fsy_sup_sts.degenerate``
-                                   RENUMBERED        6      0      ``fsy_sup_sts.renumbered``         a frame numbered beyond the drift bound since the last retune
-0x47C   FSY_FNUM           ro      FNUM              31:0   0      ``fsy_sup_sts.fnum``               current frame number
-0x480   LLR_SNR            ro      SNR               15:0   0      ``llr_sup_sts.snr``                SNR estimate
-0x484   LLR_DROP_COUNT     ro      COUNT             31:0   0      ``llr_sup_sts.drop_count``         codewords dropped at the output FIFO
-0x488   LLR_DISCARD_COUNT  ro      COUNT             31:0   0      ``llr_sup_sts.discard_count``      LLRs discarded at frame ends
-0x48C   LLR_CW_COUNT       ro      COUNT             31:0   0      ``llr_sup_sts.cw_count``           codewords delivered
-0x490   TR_SLIP_COUNT      ro      COUNT             31:0   0      ``tr_sup_sts.slip_count``          slip drops since reset or flush
-0x494   CPE_SLIP_COUNT     ro      COUNT             15:0   0      ``cpe_sup_sts.slip_count``         cycle slips corrected
-0x498   DDC_POWER          ro      POWER             23:0   0      ``ddc_sup_sts.beat_power``         power of the latest DDC-output beat
-0x49C   EQ_TAP_STATUS      ro      LOAD_PENDING      0      0      ``eq_csr_tap.load_pending``        a tap load is requested and not yet applied or dropped
-                                   LOAD_DROPPED      1      0      ``sup_eq_ctl.flush``               the last tap load was dropped by a flush
-======  =================  ======  ================  =====  =====  =================================  ============================================================================
+======  =================  ======  ================  =====  ===========  =================================  ============================================================================
+Offset  Register           Access  Field             Bits   Reset        Field of the struct                Meaning
+======  =================  ======  ================  =====  ===========  =================================  ============================================================================
+0x400   SUP_STATE          ro      STATE             3:0    0            ``sup_csr_sts.state``              sequencer state, fade and lock flags, report held, handover step in flight
+                                   FADE              4      0            ``sup_csr_sts.fade``
+                                   LOCKS             13:8   0            ``sup_csr_sts.locks``
+                                   FREQ_HELD         16     1            ``sup_csr_sts.freq_held``
+                                   HAND_BUSY         17     0            ``sup_csr_sts.hand_busy``
+0x404   SUP_FADE_COUNT     ro      COUNT             31:0   0            ``sup_csr_sts.fade_count``         fades detected
+0x408   SUP_RELOCK_COUNT   ro      COUNT             31:0   0            ``sup_csr_sts.relock_count``       returns to tracking
+0x40C   SUP_LOSS_COUNT     ro      COUNT             31:0   0            ``sup_csr_sts.loss_count``         losses of lock
+0x410   SUP_TIMEOUT_COUNT  ro      COUNT             31:0   0            ``sup_csr_sts.timeout_count``      acquisition step timeouts
+0x414   SUP_SWEEP_OFFSET   ro      OFFSET            31:0   0            ``sup_csr_sts.sweep_offset``       sweep and handover offset added to NCO_FREQ
+0x418   SUP_FREQ_REPORT    ro      FREQ              31:0   0            ``sup_csr_sts.freq_report``        last residual carrier offset, cycles per converter sample x 2^32
+0x41C   STAMP_FRAME        ro      FRAME             31:0   0            ``sup_csr_sts.stamp_frame``        frame number of the last stamp
+0x420   STAMP_TIME_LO      ro      TIME              31:0   0            ``sup_csr_sts.stamp_time[31:0]``   last stamp time, bits 31 to 0, a read holds the upper half for STAMP_TIME_HI
+0x424   STAMP_TIME_HI      ro      TIME              31:0   0            ``sup_csr_sts.stamp_time[63:32]``  last stamp time, bits 63 to 32, as held by the last STAMP_TIME_LO read
+0x428   STAMP_FRAC         ro      MU                15:0   0            ``sup_csr_sts.stamp_frac``         last stamp mu and sample index
+                                   SIDX              19:16  0            ``sup_csr_sts.stamp_sidx``
+0x440   AIN_POWER          ro      POWER             23:0   0            ``ain_sup_sts.power``              converter-rate power
+0x444   AIN_AGC_STATUS     ro      GAIN              15:0   0            ``ain_sup_sts.agc_gain``           AGC gain and lock
+                                   LOCKED            16     0            ``ain_sup_sts.agc_locked``
+0x448   DDC_FREQ           ro      FREQ              31:0   0            ``ddc_sup_sts.freq``               front NCO frequency in use
+0x44C   POL_EST            ro      ALPHA             15:0   0            ``pol_sup_sts.alpha``              combiner alpha and phi
+                                   PHI               31:16  0            ``pol_sup_sts.phi``
+0x450   POL_FLAGS          ro      PHI_FROZEN        0      0            ``pol_sup_sts.phi_frozen``         combiner flags
+0x454   POL_LAG_RE         ro      VALUE             31:0   0            ``pol_sup_sts.lag_re``             lag-one autocorrelation, real part
+0x458   POL_LAG_IM         ro      VALUE             31:0   0            ``pol_sup_sts.lag_im``             lag-one autocorrelation, imaginary part
+0x45C   TR_STEP_NOW        ro      STEP              31:0   0            ``tr_sup_sts.step``                timing NCO step in use
+0x460   TR_STEP_LONG       ro      STEP              31:0   0            ``tr_sup_sts.step_long``           long-window timing NCO step
+0x464   TR_STATUS          ro      TED_POWER         15:0   0            ``tr_sup_sts.ted_power``           timing detector power, long-window validity and repacker fill
+                                   STEP_LONG_VALID   16     0            ``tr_sup_sts.step_long_valid``
+                                   FULL              17     0            ``tr_sup_sts.full``
+0x468   EQ_STATUS          ro      DISPERSION        15:0   0            ``eq_sup_sts.dispersion``          CMA dispersion
+                                   DISPERSION_VALID  16     0            ``eq_sup_sts.dispersion_valid``
+0x46C   CFE_FREQ           ro      FREQ              31:0   0            ``cfe_sup_sts.freq``               carrier residual, cycles per symbol x 2^32
+0x470   CFE_STATUS         ro      VARIANCE          15:0   0            ``cfe_sup_sts.variance``           carrier frequency variance
+                                   FREQ_VALID        16     0            ``cfe_sup_sts.freq_valid``
+0x474   CPE_STATUS         ro      VV_MAG            15:0   0            ``cpe_sup_sts.vv_mag``             Viterbi-Viterbi magnitude and phase resolution
+                                   RESOLVED          16     0            ``cpe_sup_sts.resolved``
+0x478   FSY_STATUS         ro      STATE             1:0    0            ``fsy_sup_sts.state``              flywheel state, lock and degenerate equalizer
+                                   LOCKED            4      0            ``fsy_sup_sts.locked``
+                                   DEGENERATE        5      0            ``fsy_sup_sts.degenerate``
+                                   RENUMBERED        6      0            ``fsy_sup_sts.renumbered``         a frame numbered beyond the drift bound since the last retune or clear of ACQ_EN
+0x47C   FSY_FNUM           ro      FNUM              31:0   0xFFFF_FFFF  ``fsy_sup_sts.fnum``               current frame number
+0x480   LLR_SNR            ro      SNR               15:0   0            ``llr_sup_sts.snr``                SNR estimate
+0x484   LLR_DROP_COUNT     ro      COUNT             31:0   0            ``llr_sup_sts.drop_count``         codewords dropped at the output FIFO
+0x488   LLR_DISCARD_COUNT  ro      COUNT             31:0   0            ``llr_sup_sts.discard_count``      LLRs discarded at frame ends
+0x48C   LLR_CW_COUNT       ro      COUNT             31:0   0            ``llr_sup_sts.cw_count``           codewords delivered
+0x490   TR_SLIP_COUNT      ro      COUNT             31:0   0            ``tr_sup_sts.slip_count``          slip drops since reset or flush
+0x494   CPE_SLIP_COUNT     ro      COUNT             15:0   0            ``cpe_sup_sts.slip_count``         cycle slips corrected
+0x498   DDC_POWER          ro      POWER             23:0   0            ``ddc_sup_sts.beat_power``         power of the latest DDC-output beat
+0x49C   EQ_TAP_STATUS      ro      LOAD_PENDING      0      0            ``eq_csr_tap.load_pending``        a tap load is requested and not yet applied or dropped
+                                   LOAD_DROPPED      1      0            ``sup_eq_ctl.flush``               the last tap load was dropped by a flush
+======  =================  ======  ================  =====  ===========  =================================  ============================================================================
 
 Statistics registers
 ~~~~~~~~~~~~~~~~~~~~
