@@ -781,7 +781,7 @@ metric is the one of the check (``|ur(o)|`` for BPSK, ``|ur(o)| + |ui(o)|``
 for QPSK). After the 8th pilot ``S`` keeps the final sums. The report of a
 beat for which the gate disagrees is withheld. The beats themselves are not
 erased, because erasing them delayed the resume after a 10 dB fade that did
-not shift the timing (design review P1).
+not shift the timing.
 
 One pilot does not tell the offsets apart, because every offset gives the
 same metric. The first report after a fade is therefore always sent, so a

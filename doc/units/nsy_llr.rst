@@ -307,11 +307,11 @@ once and whole. When the count is behind, the coast runs on to the end of
 the frame first.
 
 The noise estimate, its partial sums and the placement state are not cleared
-by such a restart. The LLRs stay zero while ``sup_llr_ctl.erase`` is high and
-on coast beats, and the first symbols delivered after the reacquisition are
-scaled with the estimate from before the outage until the first new block of
-64 qualifying beats completes. ``llr_eq_snr`` holds the old estimate until
-then.
+by such a restart. The LLRs stay zero for beats whose tag is inside the
+unlock window and on coast beats, and the first symbols delivered after the
+reacquisition are scaled with the estimate from before the outage until the
+first new block of 64 qualifying beats completes. ``llr_eq_snr`` holds the
+old estimate until then.
 
 A slip can take the last symbols of a frame together with the first symbols
 of the next. ``nsy_fsy`` then tags the slipped beat with the next frame's

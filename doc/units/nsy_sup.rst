@@ -169,8 +169,8 @@ counting its converter-beat tags, from which nsy_fsy measures the time
 across the flush, and its AGC reacquires from the gain it holds. nsy_llr then goes on placing the coast
 beats of nsy_fsy, which carry their frame numbers and are erased, so the
 frames of the outage and of the reacquisition leave as erased codewords with
-their own numbers. ``llr.erase`` is high as usual until the timing, CMA,
-frequency and VV flags are set.
+their own numbers. The unlock window stays open until the timing, CMA,
+frequency and VV flags are set, so these codewords are erasures.
 
 Step timer
 ~~~~~~~~~~
