@@ -160,8 +160,10 @@ every restart that nsy_sup makes on its own and low through the flush that
 follows reset, a retune or ``acq_en`` low. nsy_fsy then keeps its frame
 count through the flush (nsy_fsy chapter, Numbered count).
 ``fsy.coast_rate`` is ``tr.step_nominal >> min(dec_log2, 6)`` and
-``fsy.coast_shift`` is ``min(dec_log2, 6)``, both registered from the
-configuration of the clock before.
+``fsy.coast_shift`` is ``min(dec_log2, 6)``. Both are registered from the
+configuration while the sequencer is in ``SUP_IDLE``, which every restart
+and retune passes through after the mode registers change. nsy_fsy uses
+them without a register of its own.
 
 While ``fsy.keep`` is high ``ain.flush`` and ``llr.flush`` stay low, also in
 ``SUP_IDLE`` and in ``SUP_AGC`` to ``SUP_CARRIER``. nsy_ain therefore goes on
