@@ -108,9 +108,16 @@ module nsy_sup_lock
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_s1_q <= '0;
+    end else if (ddc_lock_tick) begin
+      tag_s1_q <= ddc_lock_tag;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (ddc_lock_tick) begin
-      tag_s1_q <= ddc_lock_tag;
       agc_s1_q <= ain_lock_agc;
       ted_s1_q <= tr_lock_ted_power;
       disp_s1_q <= disp_now;
@@ -131,9 +138,16 @@ module nsy_sup_lock
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_s2_q <= '0;
+    end else if (tick_s1_q) begin
+      tag_s2_q <= tag_s1_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (tick_s1_q) begin
-      tag_s2_q <= tag_s1_q;
       cond_s2_q[LOCK_AGC] <= agc_s1_q;
       cond_s2_q[LOCK_TIMING] <= ted_s1_q <= csr_lock_cfg.timing_thresh;
       cond_s2_q[LOCK_CMA] <= disp_seen_s1_q && (disp_s1_q <= csr_lock_cfg.cma_thresh);
@@ -218,7 +232,7 @@ module nsy_sup_lock
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         age_tags_q <= '0;
-      end else begin
+      end else if (tick_s1_q) begin
         age_tags_q <= TAG_W'(age) << dec_shift;
       end
     end
@@ -250,22 +264,31 @@ module nsy_sup_lock
   // unlock window, open while a loop that the symbols depend on is unlocked
   assign dec_shift = (csr_lock_dec_log2 > 3'd6) ? 3'd6 : csr_lock_dec_log2;
 
+  logic [TAG_W-1:0] hold_tags;
+
+  assign hold_tags = TAG_W'(1) << (CLOSE_BASE_LOG2 + int'(dec_shift));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_tags_q <= '0;
-    end else begin
-      hold_tags_q <= TAG_W'(1) << (CLOSE_BASE_LOG2 + int'(dec_shift));
+    end else if (hold_tags_q != hold_tags) begin
+      hold_tags_q <= hold_tags;
     end
   end
 
+  // edge detectors, loaded only when their input moves
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flag_prev_q  <= '0;
       idle_prev_q  <= 1'b1;
       newest_tag_q <= '0;
     end else begin
-      flag_prev_q <= flag_q[LOCK_VV:LOCK_TIMING];
-      idle_prev_q <= seq_lock_clear;
+      if (flag_prev_q != flag_q[LOCK_VV:LOCK_TIMING]) begin
+        flag_prev_q <= flag_q[LOCK_VV:LOCK_TIMING];
+      end
+      if (idle_prev_q != seq_lock_clear) begin
+        idle_prev_q <= seq_lock_clear;
+      end
       if (tick_s2_q) begin
         newest_tag_q <= tag_s2_q;
       end

@@ -365,12 +365,28 @@ module nsy_sup_seq
     end
   end
 
-  // registered controls
+  // coast fields, taken while the sequencer is idle because the mode registers only change there
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_coast_rate_q  <= '0;
+      ctl_coast_shift_q <= '0;
+    end else if (state_q == SUP_IDLE) begin
+      ctl_coast_rate_q  <= csr_seq_cfg.tr.step_nominal >> coast_shift;
+      ctl_coast_shift_q <= 3'(coast_shift);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_keep_q <= 1'b0;
-      ctl_coast_rate_q <= '0;
-      ctl_coast_shift_q <= '0;
+    end else if (ctl_keep_q != keep_q) begin
+      ctl_keep_q <= keep_q;
+    end
+  end
+
+  // registered controls
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       ctl_flush_q <= 1'b1;
       ctl_ain_flush_q <= 1'b1;
       ctl_llr_flush_q <= 1'b1;
@@ -388,9 +404,6 @@ module nsy_sup_seq
       sts_state_q <= SUP_IDLE;
       sts_locks_q <= '0;
     end else begin
-      ctl_keep_q <= keep_q;
-      ctl_coast_rate_q <= csr_seq_cfg.tr.step_nominal >> coast_shift;
-      ctl_coast_shift_q <= 3'(coast_shift);
       ctl_flush_q <= state_q == SUP_IDLE;
       // with the frame count kept, nsy_ain counts its tags through the flush and nsy_llr
       // places the erased coast beats of nsy_fsy

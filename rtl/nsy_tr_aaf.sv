@@ -43,7 +43,7 @@ module nsy_tr_aaf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       band_q <= '0;
-    end else begin
+    end else if (band_q != band) begin
       band_q <= band;
     end
   end
