@@ -7,12 +7,12 @@ module nsy_fsy_fly
     input logic              clk,
     input logic              rst_n,
     input logic              flush,
-    input logic              keep,
-    input logic [      31:0] coast_rate,
-    input logic [       2:0] coast_shift,
+    input logic              sup_fly_keep,
+    input logic [      31:0] sup_fly_coast_rate,
+    input logic [       2:0] sup_fly_coast_shift,
     input logic              beat_en,
     input logic              step_en,
-    input logic              step_first,
+    input logic              fsy_fly_step_first,
     input logic              qpsk,
     input logic              dual,
     input logic [FLEN_W-1:0] frame_len,
@@ -117,8 +117,6 @@ module nsy_fsy_fly
   logic signed [ADV_W-1:0] last_advance_q;
   logic resume_q;
   logic [GAP_W-1:0] gap_product_q;
-  logic [31:0] coast_rate_q;
-  logic [2:0] coast_shift_q;
 
   // count state before the last step, which a kept flush resumes from
   typedef struct packed {
@@ -142,7 +140,7 @@ module nsy_fsy_fly
   kept_state_t kept_q;
   logic resume_keep;
 
-  assign resume_keep = flush && keep && kept_q.numbered;
+  assign resume_keep = flush && sup_fly_keep && kept_q.numbered;
 
   // window decision, applied in the step after it is registered
   logic dec_valid_q;
@@ -187,8 +185,7 @@ module nsy_fsy_fly
   assign drift_behind = drift_0 + frame_signed;
   assign uncertain = (coasted_q >= (COASTED_W'(frame_len) << (RATE_LOG2 - 2)));
 
-  // The drift is summed over the preambles taken since the last verified one and judged when
-  // the next one is verified, because a false detection in a loss moves the count as well.
+  // drift judged at the next verified preamble
   assign drift_step = behind ? drift_behind : drift_0;
   assign drift_total = drift_sum_q + drift_step;
 
@@ -220,11 +217,9 @@ module nsy_fsy_fly
   logic coast;
   logic candidate;
 
-  // With a numbered count a preamble is taken only once the coast positions have caught up
-  // with the count, and one found with the count behind turns into lag instead, so that
-  // nsy_llr places the end of the coasted frame.
+  // no detection while the coast positions lag, and a count found behind turns into lag
   assign framed = (state_q != FSY_SEARCH);
-  assign coast = !framed && numbered_q && !step_first;
+  assign coast = !framed && numbered_q && !fsy_fly_step_first;
   assign candidate = !framed && det_fly_best_valid_s5 && !(numbered_q && lag_q != '0);
   assign behind = candidate && numbered_q && (2 * drift_0 <= -frame_signed);
   assign detect = candidate && !behind;
@@ -585,10 +580,10 @@ module nsy_fsy_fly
   endfunction
 
   assign time_cur = symbol_time(
-      dly_fly_side.tag, dly_fly_side.sidx, dly_fly_side.mu[MU_W-1-:4], coast_shift_q
+      dly_fly_side.tag, dly_fly_side.sidx, dly_fly_side.mu[MU_W-1-:4], sup_fly_coast_shift
   );
   assign time_next = symbol_time(
-      dly_fly_tag_next, dly_fly_sidx_next, dly_fly_mu_next, coast_shift_q
+      dly_fly_tag_next, dly_fly_sidx_next, dly_fly_mu_next, sup_fly_coast_shift
   );
   assign gap_time = time_next - last_time_q;
   assign gap_rounded = gap_product_q + (GAP_W'(1) << 35);
@@ -614,16 +609,6 @@ module nsy_fsy_fly
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      coast_rate_q  <= '0;
-      coast_shift_q <= '0;
-    end else begin
-      coast_rate_q  <= coast_rate;
-      coast_shift_q <= coast_shift;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       drift_sum_q <= '0;
       drift_pending_q <= 1'b0;
     end else if (resume_keep) begin
@@ -643,8 +628,7 @@ module nsy_fsy_fly
     end
   end
 
-  // The gap product is taken in the first step after the flush from the tag of the beat
-  // that the second step tags, so the multiply has a clock of its own.
+  // gap product in the first step after the flush, a clock ahead of its use
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       numbered_q <= 1'b0;
@@ -670,8 +654,8 @@ module nsy_fsy_fly
       gap_product_q <= '0;
       coasted_q <= '0;
     end else if (step_en) begin
-      if (step_first) begin
-        gap_product_q <= GAP_W'(gap_time) * GAP_W'(coast_rate_q);
+      if (fsy_fly_step_first) begin
+        gap_product_q <= GAP_W'(gap_time) * GAP_W'(sup_fly_coast_rate);
       end else begin
         resume_q <= 1'b0;
       end

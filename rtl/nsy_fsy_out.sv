@@ -50,8 +50,7 @@ module nsy_fsy_out
     end
   end
 
-  // An exchange is undone here only up to the beat that carries its mark, because
-  // nsy_eq exchanges from that beat on whatever the register lead says.
+  // undo an exchange only up to its marked beat, where nsy_eq takes over
   logic map_cut_q;
   logic map_cut_seen;
   logic map_cut_now;
@@ -72,8 +71,7 @@ module nsy_fsy_out
     end
   end
 
-  // A realign reaches nsy_cpe 10 beats after its own beat, so the 9 beats in between
-  // left nsy_cpe with the rotation of a report that may have been a data symbol.
+  // erase the beats already past nsy_cpe
   logic [3:0] realign_left_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -390,7 +390,7 @@ package nsy_pkg;
     logic [5:0] map_lead;
   } fsy_cfg_t;
 
-  // fields added later lead, so flush and hold keep their bit positions
+  // flush and hold stay at the low bits
   typedef struct packed {
     logic [2:0] coast_shift;
     logic [31:0] coast_rate;
