@@ -23,6 +23,7 @@ module nsy_fsy_chk
     input logic                      coast,
     input logic                      behind,
     input logic                      resume_q,
+    input logic                      numbered_q,
     input logic         [      19:0] lag_q
 );
 
@@ -108,6 +109,7 @@ module nsy_fsy_chk
   logic [FNUM_W-1:0] ref_fnum_q;
   logic [FNUM_W-1:0] fired_q;
   logic [FNUM_W-1:0] reported;
+  logic [FNUM_W-1:0] detect_expected;
   logic boundary_in_beat;
 
   assign framed = (state_q != FSY_SEARCH);
@@ -115,6 +117,9 @@ module nsy_fsy_chk
       (dly_fly_slip_next ? (FLEN_W + 2)'(8) : '0);
   assign boundary_in_beat = 32'(ref_pos_q) + 32'd7 >= 32'(frame_len);
   assign reported = boundary_in_beat ? fnum_q + 1'b1 : fnum_q;
+
+  // a detection continues a numbered count and starts the next frame otherwise
+  assign detect_expected = numbered_q ? fnum_q : fnum_q + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,8 +133,8 @@ module nsy_fsy_chk
     end else if (step_en) begin
       if (detect) begin
         ref_pos_q <= FLEN_W'(71 - int'(det_lane));
-        ref_fnum_q <= tag.fnum;
-        fired_q <= tag.fnum;
+        ref_fnum_q <= detect_expected;
+        fired_q <= detect_expected;
       end else if (framed) begin
         if ($signed(ref_sum) >= $signed((FLEN_W + 2)'(frame_len))) begin
           ref_pos_q <= FLEN_W'(ref_sum - (FLEN_W + 2)'(frame_len));
@@ -148,6 +153,10 @@ module nsy_fsy_chk
   a_frame_count :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       framed |-> (pos_q == POS_W'(ref_pos_q)) && (fnum_q == ref_fnum_q));
+
+  a_detect_number :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      step_en && detect |-> tag.fnum == detect_expected);
 
   // one frame start per frame, on the beat that holds symbol 0
   a_start_once :
@@ -222,5 +231,6 @@ bind nsy_fsy_fly nsy_fsy_chk u_nsy_fsy_chk (
     .coast            (coast),
     .behind           (behind),
     .resume_q         (resume_q),
+    .numbered_q       (numbered_q),
     .lag_q            (lag_q)
 );
