@@ -1151,10 +1151,16 @@ flush with beats in the open window.
 
 ``cmp-fsy`` also runs three kept restarts in a loss of signal, with 2,400
 symbols lost ahead of the unit and tags that count right, 320 symbols ahead
-and 320 symbols behind, and one loss with 70 kept restarts of 160 lost
-symbols each. It checks the frame numbers against the transmitter over the
-whole run, the coast beats and the ``renumbered`` flag (set with the drift
-and, in the long case, from the bound).
+and 320 symbols behind, and two losses with 70 kept restarts each. In the
+first every restart loses 160 symbols. In the second
+(``keep_restart_catch_up``) every restart loses 320 symbols, 30 beats after
+the one before, so the catch-up is still running at every flush, and a drop
+of 8 symbols comes about every 50 beats. It checks the frame numbers against
+the transmitter over the whole run, the coast beats and the ``renumbered``
+flag (set with the drift and, in the long cases, from the bound). In every
+kept-restart case the skip between the payload and pilot lanes of one frame
+in consecutive output beats of the unit must stay within the 16 symbols
+that ``nsy_llr`` fills.
 
 ``cmp-fsy-slip-trust`` runs the ``pilot_slip_trust`` case of the ``cmp-fsy``
 harness alone: SP-BPSK with pilots every 16 symbols and a drop of 8 symbols
