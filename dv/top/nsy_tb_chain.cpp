@@ -1828,24 +1828,43 @@ int run_unlock_align(uint64_t seed, bool reset_dwells) {
     // the carrier loop recovers from the burst over about a frame, and its decisions there are
     // left out of the misframe check
     common_finish(score, tally, bench, chain, from, burst, burst + (span + 2.0 * setup.frame_len) / rs);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}
+
 // a complete loss longer than holdover_max, then signal again: the restart keeps the frame
 // count, the frames of the outage leave as erasures, and after reacquisition the frame numbers
 // still name the channel's frames
 int run_holdover_expiry(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
   ChainSetup setup = fade_setup(seed);
   // the nsy_sup model does not keep the frame count through a restart, so the unit models,
   // which take their controls from it, are not compared in this test
   setup.compare_models = false;
+  overrides(setup);
   // 2,000 ticks are about 11,100 symbols (4.4 us) at 2.88 samples per symbol
   constexpr uint32_t kHoldoverTicks = 2000;
   constexpr double kLength = 30e-6;
   std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, pilots at %u, frames of %u symbols, holdover_max %u ticks, "
               "complete loss of %.0f us\n",
               setup.esn0_db, setup.pilot_spacing, setup.frame_len, kHoldoverTicks, kLength * 1e6);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
     chain.report_every(20000);
+    acquire(chain, bench, score, 80000, 2);
     bench.apb().write(NSY_SUP_HOLDOVER_OFFSET, kHoldoverTicks);
     const uint32_t losses_before = read_reg(chain, NSY_SUP_LOSS_COUNT_OFFSET);
+    bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_MASK);
+
     // the tunable applies at the next frame start, which comes well before the loss
+    nsy_env::Channel& channel = chain.channel();
+    const double from = channel.time();
     const nsy_env::Fade loss{from + 4e-6, kLength, kLossDb};
     channel.add_fade(loss);
     const double back = loss.start_s + loss.length_s;
@@ -1853,18 +1872,22 @@ int run_holdover_expiry(uint64_t seed) {
     run_to_time(chain, back);
     const bool relocked = chain.run_until([&] { return chain.tracking(); }, 200000);
     const double relock = channel.time();
+    char text[200];
     std::snprintf(text, sizeof(text), "SUP_TRACK again %.1f us after the signal returned", (relock - back) * 1e6);
     std::printf("     %s\n", text);
     score.check(relocked, text);
     const double until = relock + 6.0 * setup.frame_len / setup.symbol_rate;
     run_to_time(chain, until);
+
     const uint32_t losses_after = read_reg(chain, NSY_SUP_LOSS_COUNT_OFFSET);
+    const uint32_t irq = read_reg(chain, NSY_IRQ_STATUS_OFFSET);
     const uint32_t fsy = read_reg(chain, NSY_FSY_STATUS_OFFSET);
     std::snprintf(text, sizeof(text), "SUP_LOSS_COUNT went from %u to %u, IRQ_STATUS 0x%03x has EXPIRE", losses_before,
                   losses_after, irq);
     score.check(losses_after != losses_before && (irq & NSY_IRQ_STATUS_EXPIRE_MASK), text);
     std::snprintf(text, sizeof(text), "FSY_STATUS 0x%08x, RENUMBERED clear", fsy);
     score.check(!(fsy & NSY_FSY_STATUS_RENUMBERED_MASK), text);
+
     // every frame number from the last frame before the loss on, once and in order, each with
     // its whole set of codewords, and the numbers tied to the channel's frames by the offset
     // found before the loss
@@ -1885,6 +1908,7 @@ int run_holdover_expiry(uint64_t seed) {
         started = true;
         first = last = cw.fnum;
         count = cw.index;
+      }
       if (cw.fnum != last) {
         if (cw.fnum != last + 1 && order_errors++ < 3)
           std::printf("     frame %u follows frame %u at cycle %llu\n", cw.fnum, last,
@@ -1892,6 +1916,7 @@ int run_holdover_expiry(uint64_t seed) {
         if (last != first && count != per_frame) ++short_frames;
         last = cw.fnum;
         count = 0;
+      }
       if (cw.index != count && order_errors++ < 3)
         std::printf("     codeword %u of frame %u delivered as number %u at cycle %llu\n", cw.index, cw.fnum, count,
                     static_cast<unsigned long long>(cw.cycle));
@@ -1905,6 +1930,8 @@ int run_holdover_expiry(uint64_t seed) {
         long zeros = 0;
         for (int llr : cw.llrs) zeros += llr == 0;
         if (zeros == static_cast<long>(cw.llrs.size())) ++erased_in_loss;
+      }
+    }
     const long frames_in_loss = static_cast<long>(kLength * setup.symbol_rate / setup.frame_len);
     std::snprintf(text, sizeof(text),
                   "frames %u to %u delivered once and in order: %ld order errors, %ld frames without %u codewords",
@@ -1919,6 +1946,7 @@ int run_holdover_expiry(uint64_t seed) {
     score.check(codewords_in_loss >= (frames_in_loss - 2) * static_cast<long>(per_frame) &&
                     erased_in_loss == codewords_in_loss,
                 text);
+
     // decisions after reacquisition against the channel frame that the numbering names
     const Counts after = counts_between(chain, relock, until);
     std::printf("     after reacquisition: %ld errors, %ld zero LLRs in %ld\n", after.errors, after.zeros, after.llrs);
