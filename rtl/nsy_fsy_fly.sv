@@ -7,12 +7,12 @@ module nsy_fsy_fly
     input logic              clk,
     input logic              rst_n,
     input logic              flush,
-    input logic              keep,
-    input logic [      31:0] coast_rate,
-    input logic [       2:0] coast_shift,
+    input logic              sup_fly_keep,
+    input logic [      31:0] sup_fly_coast_rate,
+    input logic [       2:0] sup_fly_coast_shift,
     input logic              beat_en,
     input logic              step_en,
-    input logic              step_first,
+    input logic              fsy_fly_step_first,
     input logic              qpsk,
     input logic              dual,
     input logic [FLEN_W-1:0] frame_len,
@@ -114,11 +114,33 @@ module nsy_fsy_fly
   logic [LAG_W-1:0] lag_q;
   logic [SYMBOL_TIME_W-1:0] last_time_q;
   logic [COASTED_W-1:0] coasted_q;
-  logic [ADV_W-1:0] last_advance_q;
+  logic signed [ADV_W-1:0] last_advance_q;
   logic resume_q;
   logic [GAP_W-1:0] gap_product_q;
-  logic [31:0] coast_rate_q;
-  logic [2:0] coast_shift_q;
+
+  // count state before the last step, which a kept flush resumes from
+  typedef struct packed {
+    logic numbered;
+    logic [POS_W-1:0] pos;
+    logic [FLEN_W-1:0] rem;
+    logic [FNUM_W-1:0] fnum;
+    logic [DIST_W-1:0] pilot_distance;
+    logic [PRBS_W-1:0] prbs;
+    logic [PRBS_W-1:0] prbs_y;
+    logic [LAG_W-1:0] lag;
+    logic [SYMBOL_TIME_W-1:0] last_time;
+    logic signed [ADV_W-1:0] last_advance;
+    logic [COASTED_W-1:0] coasted;
+    logic signed [DRIFT_W-1:0] drift_sum;
+    logic drift_pending;
+    logic [FNUM_W-1:0] sts_fnum;
+    logic sts_renumbered;
+  } kept_state_t;
+
+  kept_state_t kept_q;
+  logic resume_keep;
+
+  assign resume_keep = flush && sup_fly_keep && kept_q.numbered;
 
   // window decision, applied in the step after it is registered
   logic dec_valid_q;
@@ -163,8 +185,7 @@ module nsy_fsy_fly
   assign drift_behind = drift_0 + frame_signed;
   assign uncertain = (coasted_q >= (COASTED_W'(frame_len) << (RATE_LOG2 - 2)));
 
-  // The drift is summed over the preambles taken since the last verified one and judged when
-  // the next one is verified, because a false detection in a loss moves the count as well.
+  // drift judged at the next verified preamble
   assign drift_step = behind ? drift_behind : drift_0;
   assign drift_total = drift_sum_q + drift_step;
 
@@ -196,11 +217,9 @@ module nsy_fsy_fly
   logic coast;
   logic candidate;
 
-  // With a numbered count a preamble is taken only once the coast positions have caught up
-  // with the count, and one found with the count behind turns into lag instead, so that
-  // nsy_llr places the end of the coasted frame.
+  // no detection while the coast positions lag, and a count found behind turns into lag
   assign framed = (state_q != FSY_SEARCH);
-  assign coast = !framed && numbered_q && !step_first;
+  assign coast = !framed && numbered_q && !fsy_fly_step_first;
   assign candidate = !framed && det_fly_best_valid_s5 && !(numbered_q && lag_q != '0);
   assign behind = candidate && numbered_q && (2 * drift_0 <= -frame_signed);
   assign detect = candidate && !behind;
@@ -500,8 +519,14 @@ module nsy_fsy_fly
       misses_q <= '0;
       prev_fnum_q <= '1;
       prev_wrap_fire_q <= 1'b0;
-    end else if (flush && keep && numbered_q) begin
+    end else if (resume_keep) begin
       state_q <= FSY_SEARCH;
+      pos_q <= kept_q.pos;
+      rem_q <= kept_q.rem;
+      fnum_q <= kept_q.fnum;
+      dist_q <= kept_q.pilot_distance;
+      prbs_q <= kept_q.prbs;
+      prbs_y_q <= kept_q.prbs_y;
       closed_q <= 1'b0;
       misses_q <= '0;
       prev_fnum_q <= '1;
@@ -539,7 +564,8 @@ module nsy_fsy_fly
   logic [SYMBOL_TIME_W-1:0] gap_time;
   logic [GAP_W-1:0] gap_rounded;
   logic [LAG_W+1:0] gap_symbols;
-  logic [LAG_W+1:0] gap_lag;
+  logic signed [LAG_W+3:0] gap_excess;
+  logic [LAG_W+2:0] gap_lag;
   logic [LAG_W+2:0] lag_sum;
   logic [LAG_W-1:0] lag_next;
   logic [COASTED_W:0] coasted_sum;
@@ -554,16 +580,16 @@ module nsy_fsy_fly
   endfunction
 
   assign time_cur = symbol_time(
-      dly_fly_side.tag, dly_fly_side.sidx, dly_fly_side.mu[MU_W-1-:4], coast_shift_q
+      dly_fly_side.tag, dly_fly_side.sidx, dly_fly_side.mu[MU_W-1-:4], sup_fly_coast_shift
   );
   assign time_next = symbol_time(
-      dly_fly_tag_next, dly_fly_sidx_next, dly_fly_mu_next, coast_shift_q
+      dly_fly_tag_next, dly_fly_sidx_next, dly_fly_mu_next, sup_fly_coast_shift
   );
   assign gap_time = time_next - last_time_q;
   assign gap_rounded = gap_product_q + (GAP_W'(1) << 35);
   assign gap_symbols = (LAG_W + 2)'(gap_rounded >> 36);
-  assign gap_lag = (gap_symbols > (LAG_W + 2)'(last_advance_q)) ?
-      gap_symbols - (LAG_W + 2)'(last_advance_q) : '0;
+  assign gap_excess = $signed({2'b00, gap_symbols}) - (LAG_W + 4)'(last_advance_q);
+  assign gap_lag = (gap_excess > 0) ? (LAG_W + 3)'(gap_excess) : '0;
 
   always_comb begin
     lag_sum = (LAG_W + 3)'(lag_q) - (LAG_W + 3)'(catch_up);
@@ -583,22 +609,15 @@ module nsy_fsy_fly
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      coast_rate_q  <= '0;
-      coast_shift_q <= '0;
-    end else begin
-      coast_rate_q  <= coast_rate;
-      coast_shift_q <= coast_shift;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       drift_sum_q <= '0;
       drift_pending_q <= 1'b0;
-    end else if (flush && !(keep && numbered_q)) begin
+    end else if (resume_keep) begin
+      drift_sum_q <= kept_q.drift_sum;
+      drift_pending_q <= kept_q.drift_pending;
+    end else if (flush) begin
       drift_sum_q <= '0;
       drift_pending_q <= 1'b0;
-    end else if (step_en && !flush) begin
+    end else if (step_en) begin
       if (state_q == FSY_VERIFY && hit) begin
         drift_sum_q <= '0;
         drift_pending_q <= 1'b0;
@@ -609,8 +628,7 @@ module nsy_fsy_fly
     end
   end
 
-  // The gap product is taken in the first step after the flush from the tag of the beat
-  // that the second step tags, so the multiply has a clock of its own.
+  // gap product in the first step after the flush, a clock ahead of its use
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       numbered_q <= 1'b0;
@@ -620,8 +638,13 @@ module nsy_fsy_fly
       resume_q <= 1'b0;
       gap_product_q <= '0;
       coasted_q <= '0;
-    end else if (flush && keep && numbered_q) begin
+    end else if (resume_keep) begin
+      numbered_q <= 1'b1;
+      lag_q <= kept_q.lag;
+      last_time_q <= kept_q.last_time;
+      last_advance_q <= kept_q.last_advance;
       resume_q <= 1'b1;
+      coasted_q <= kept_q.coasted;
     end else if (flush) begin
       numbered_q <= 1'b0;
       lag_q <= '0;
@@ -631,8 +654,8 @@ module nsy_fsy_fly
       gap_product_q <= '0;
       coasted_q <= '0;
     end else if (step_en) begin
-      if (step_first) begin
-        gap_product_q <= GAP_W'(gap_time) * GAP_W'(coast_rate_q);
+      if (fsy_fly_step_first) begin
+        gap_product_q <= GAP_W'(gap_time) * GAP_W'(sup_fly_coast_rate);
       end else begin
         resume_q <= 1'b0;
       end
@@ -654,6 +677,35 @@ module nsy_fsy_fly
         // the catch-up moves the tags, not the count, so it is left out of the advance
         last_advance_q <= detect ? ADV_W'(8) : advance - ADV_W'(catch_up);
       end
+    end
+  end
+
+  // the beat of the last step never leaves the unit when a flush follows it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_q <= '0;
+      kept_q.fnum <= '1;
+      kept_q.sts_fnum <= '1;
+    end else if (flush && !resume_keep) begin
+      kept_q <= '0;
+      kept_q.fnum <= '1;
+      kept_q.sts_fnum <= '1;
+    end else if (step_en && !flush) begin
+      kept_q.numbered <= numbered_q;
+      kept_q.pos <= pos_q;
+      kept_q.rem <= rem_q;
+      kept_q.fnum <= fnum_q;
+      kept_q.pilot_distance <= dist_q;
+      kept_q.prbs <= prbs_q;
+      kept_q.prbs_y <= prbs_y_q;
+      kept_q.lag <= lag_q;
+      kept_q.last_time <= last_time_q;
+      kept_q.last_advance <= last_advance_q;
+      kept_q.coasted <= coasted_q;
+      kept_q.drift_sum <= drift_sum_q;
+      kept_q.drift_pending <= drift_pending_q;
+      kept_q.sts_fnum <= fsy_sup_sts.fnum;
+      kept_q.sts_renumbered <= fsy_sup_sts.renumbered;
     end
   end
 
@@ -863,11 +915,11 @@ module nsy_fsy_fly
       fsy_sup_sts <= '0;
       fsy_sup_sts.state <= FSY_SEARCH;
       fsy_sup_sts.fnum <= '1;
-    end else if (flush && keep && numbered_q) begin
+    end else if (resume_keep) begin
+      fsy_sup_sts <= '0;
       fsy_sup_sts.state <= FSY_SEARCH;
-      fsy_sup_sts.locked <= 1'b0;
-      fsy_sup_sts.frame_start <= 1'b0;
-      fsy_sup_sts.degenerate <= 1'b0;
+      fsy_sup_sts.fnum <= kept_q.sts_fnum;
+      fsy_sup_sts.renumbered <= kept_q.sts_renumbered;
     end else if (flush) begin
       fsy_sup_sts <= '0;
       fsy_sup_sts.state <= FSY_SEARCH;

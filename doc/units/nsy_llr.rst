@@ -312,9 +312,10 @@ Frames of an outage
 A restart that keeps the frame count (``nsy_sup`` chapter) does not flush
 this unit. ``nsy_fsy`` tags every beat from the restart to the next
 detection as a coast beat, with lanes classed by position and every
-``side.erase`` bit set. Its positions skip at most 8 symbols plus a slip
-advance between beats, and 8 more at the first coast beat after a flush. The
-rules above place these beats like any others and fill the skips with zeros,
+``side.erase`` bit set. Its positions skip at most 16 symbols between beats,
+the first coast beat after a flush included (``nsy_fsy`` chapter, Numbered
+count). The rules above place these beats like any others and fill the
+skips with zeros,
 so every frame of the outage and of the reacquisition leaves as whole
 codewords of erasures under its own frame number, in order.
 
@@ -327,11 +328,11 @@ once and whole. When the count is behind, the coast runs on to the end of
 the frame first.
 
 The noise estimate, its partial sums and the placement state are not cleared
-by such a restart. The LLRs stay zero while ``sup_llr_ctl.erase`` is high and
-on coast beats, and the first symbols delivered after the reacquisition are
-scaled with the estimate from before the outage until the first new block of
-64 qualifying beats completes. ``llr_eq_snr`` holds the old estimate until
-then.
+by such a restart. The LLRs stay zero for beats whose tag is inside the
+unlock window and on coast beats, and the first symbols delivered after the
+reacquisition are scaled with the estimate from before the outage until the
+first new block of 64 qualifying beats completes. ``llr_eq_snr`` holds the
+old estimate until then.
 
 A slip can take the last symbols of a frame together with the first symbols
 of the next. ``nsy_fsy`` then tags the slipped beat with the next frame's
