@@ -58,9 +58,19 @@ def candidate_lines(rtl_dir, units, since=None):
         for name in files:
             path = os.path.join(rtl_dir, name)
             added = added_lines(since, path) if since else None
+            reset_indent = None
             with open(path) as src:
                 for number, text in enumerate(src, start=1):
                     body = text.rstrip("\n")
+                    indent = len(body) - len(body.lstrip())
+                    # lines of a reset branch are skipped up to the end at the depth of its if
+                    if reset_indent is not None:
+                        if body.strip().startswith("end") and indent <= reset_indent:
+                            reset_indent = None
+                        continue
+                    if re.search(r"\bif\s*\(\s*!rst_n\s*\)\s*begin", body):
+                        reset_indent = indent
+                        continue
                     if added is not None and number not in added:
                         continue
                     if not body.strip() or SKIP.match(body):
