@@ -346,6 +346,16 @@ Limits and weaknesses
 
    * - Item
      - Reason
+   * - ``test-top-fade-long`` (outside CI) delivers one misframed codeword
+     - On the integrated revision the test fails one check: after the
+       200 µs complete loss, codeword 2 of frame 1037 (transmitted frame
+       1047) leaves with 130 wrong decisions of 256 while the sequencer is
+       back in ``SUP_FRAME``, and codeword 1 of the same frame with 19. Both
+       fades meet their BER bounds over the decisions due after them
+       (7.0·10^-4 after the loss) and every unit model comparison passes. The
+       cause was not traced. A wrong rotation from the first pilot report
+       after a fade that shifted the timing (row on pilot reports below) is
+       one candidate.
    * - Small acquisition margins of ``test-top-dp-bpsk-mixed`` and
        ``test-top-nco-handover``
      - Both pass on this revision. With the anti-alias filter of ``nsy_tr``

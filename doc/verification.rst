@@ -182,9 +182,10 @@ Test targets
        loss must be wholly erased, and the decisions from the return to
        SUP_TRACK for six frames, placed by the frame offset found before the
        loss, must have a BER below 10^-2. The chain test's stream,
-       numbering and misframe checks apply. The unit models are not
-       compared, because the nsy_sup model that drives them does not keep
-       the frame count (known issues). On seed 3 it passes 14 checks:
+       numbering and misframe checks apply, and the unit models are compared
+       as in the chain test, driven by the nsy_sup model through the kept
+       restart. On seed 3 it passes 24 checks (14 before the unit model
+       comparison was switched on):
        SUP_TRACK again 6.5 µs after the signal returns, frames 20 to 125
        delivered once and in order with 3 codewords each, 219 of 219
        codewords of the loss wholly erased, and no error in the 4,220 LLRs
