@@ -1489,9 +1489,9 @@ at ``-O0`` everywhere.
 The top-level harness is verilated in ``JOBS`` parts so that its compilation
 spreads over the processors.
 
-The stage times below come from two runs on the shared machine, while
-synthesis, layout and the tests of other branches kept between 20 and 44
-processes runnable on its 8 cores, so their wall times mean little. The
+The stage times below come from two runs at two jobs with synthesis,
+layout and other test runs beside them on the 8 cores, so their wall times
+mean little. The
 processor time of every target was taken from each run, and the wall time on
 8 idle cores was computed from it by sharing the processors among the running
 targets in the start order of ``make test``. Processor times grow when the
@@ -2164,7 +2164,13 @@ the 48 top-level tests at four jobs, the unit tests and model comparisons in
 two halves, and ``cmp-sup`` again after its harness was changed to call the
 final blocks of the model, without which it wrote no coverage data. The data
 of the four parts were merged with ``--summary-only``. ``make cover`` runs
-the same script over every target at once.
+the same script over every target at once. These figures were taken on the
+RTL of the previous release (eb3fa6e), before the kept frame count, the
+unlock window, the pilot-report gate, the fade re-arm, the frame length in
+nsy_llr and the smaller anti-alias filter were merged. ``make cover`` was not
+run again on the revision that holds them, so the figures of nsy_sup,
+nsy_fsy, nsy_llr, nsy_cpe, nsy_cfe and nsy_tr do not describe their final
+RTL.
 
 .. list-table::
    :header-rows: 1
