@@ -233,27 +233,37 @@ examined.
 No unit has been routed yet, so the table has no line. ``make pnr-report
 DESIGN=<unit>`` gives the line of a unit once its layout has finished.
 
-The layout of ``nsy_csr`` at 5eb9e8b stopped in clock tree synthesis. The hold
-repair met -559.5 ps of hold slack on the paths from the input ports into
-registers (worst ``pwdata`` into ``u_taps.wdata_q``), inserted 6,650 hold
-buffers and stopped at the flow's buffer limit (RSZ-0060) with -361.0 ps left,
-worst on the capture tap ports into ``u_capture.tap_line_q``. The ports carry
-a minimum input delay of 20 ps against a propagated clock, whose insertion
-delay in this die is large, because the nine ``fakeram7_2048x39`` tiles set
-the die at 289 µm square for 5 % standard-cell utilization. At the top these
-inputs come from registers on the same clock tree. The layout of ``nsy_csr`` at fc9bb22
-stopped in the same step in the same way (-582.3 ps before repair, -334.6 ps
-after 6,421 buffers, worst into ``irq_status_q``), so the wait state of the
-tap window read is not the cause. No change was tried against it: a minimum
-input delay that includes the launching unit's clock latency, or a smaller
-die, are the next attempts.
+Both layouts below ran on the RTL of eb3fa6e with the port delays taken from
+the clock at a register of the unit. Neither unit changed in a way that
+affects its layout after that revision other than the registers named in
+the synthesis table.
 
-``nsy_sup`` at fc9bb22 passed clock tree synthesis and global routing and was
-in detailed routing when these figures were recorded. After global routing
-the worst setup slack was -4.3 ps on 4 endpoints, worst from the input
-``llr_sup_sts[0]`` into ``u_stats.increment_q[95]`` with the 30 % port budget,
-and the worst hold slack was +9.2 ps. At the top that input comes from a
-register of ``nsy_llr``. No change was tried against it.
+``nsy_sup`` passed clock tree synthesis with 46 hold buffers and no setup
+violation (worst setup slack +22.8 ps). The clock reaches its registers 286
+to 332 ps after the clock port (46 ps of skew). After global routing the
+worst setup slack was -0.31 ps on one endpoint, from the input
+``csr_sup_cfg[81]`` (a register of nsy_csr) into ``u_fade.ref_q[30]``, and
+no hold path was violated after 74 more hold buffers. Detailed routing took
+about 10.5 GB and was still in its second iteration, with 5,965 violations
+left from the first, when these figures were recorded, so the unit has no
+routed figure. With the port delays counted from the ideal clock edge, a
+layout of fc9bb22 had reached the same step at -4.3 ps (from
+``llr_sup_sts[0]``).
+
+``nsy_csr`` was the unit that stopped in clock tree synthesis before: with
+the 20 ps minimum input delay counted from the ideal clock edge, the hold
+repair met -559.5 ps on the paths from the input ports, inserted 6,650 hold
+buffers and stopped at the flow's buffer limit (RSZ-0060). Counting the port
+delays from the clock at a register of the unit removes that fault by
+construction. A first layout with this constraint did not finish global
+placement: its routability passes kept reverting (overflow near 0.6 after
+3,700 iterations and 12 routability passes), because the nine
+``fakeram7_2048x39`` tiles set the die at 289 µm square for 5 % standard-cell
+utilization and crowd the cells around them. A second layout with the
+routability passes off (``GPL_ROUTABILITY_DRIVEN=0`` on the make command
+line) placed the unit and was in detailed placement when these figures were
+recorded. Neither layout reached clock tree synthesis in the time, so
+whether the hold fault is gone is not shown by a run.
 
 Units of more than about 60,000 cells are not laid out here. OpenROAD on
 ASAP7 needs about 18 GB for a layout of 60,000 cells, and the machine used
