@@ -268,9 +268,9 @@ whether the hold fault is gone is not shown by a run.
 Units of more than about 60,000 cells are not laid out here. OpenROAD on
 ASAP7 needs about 18 GB for a layout of 60,000 cells, and the machine used
 has 23 GB shared with other work, so every unit from ``nsy_fsy`` (83,444 cells) up
-needs more memory than is available. ``nsy_sup`` took at most 0.85 GB in any
-step of its layout up to clock tree synthesis, and detailed routing, the
-largest step, had not run. Routing also takes about an hour per 30,000
+needs more memory than is available. ``nsy_sup`` (about 30,500 cells) took at most
+1.2 GB in any step up to global routing and about 10.5 GB in detailed
+routing, which agrees with that figure. Routing also takes about an hour per 30,000
 cells, so even ``nsy_fsy`` would take about three hours.
 
 ==========  ===========  =====================================================
