@@ -1550,48 +1550,53 @@ figures from ``make accept`` with one part at a time.
    * - ``make lint``, ``make elab``
      - Pass, with every RTL file as ``verible-verilog-format`` writes it.
    * - ``make test``
-     - 80 targets. 75 pass and 5 fail, each listed as a known issue, with no
-       unlisted failure: ``test-top-chain-cma``, ``test-top-dp-bpsk-mixed``,
-       ``test-top-nco-handover``, ``test-top-fade-doppler-steep`` and
-       ``test-top-range-dec64``. ``test-top-chain``,
-       ``test-top-sweep-alias``, ``test-top-dp-qpsk``, ``-dp-swap``,
-       ``-dp-offset``, ``test-top-range-wrap`` (no wrong decision in 2,048
-       in SUP_TRACK), ``-range-retune`` and ``test-top-stamp-d64`` pass, and
-       so does every chain-bench test with the nsy_sup model scoring every
-       nsy_sup output.
+     - 84 targets. 81 pass and 3 fail, each listed as a known issue, with no
+       unlisted failure: ``test-top-chain-cma``,
+       ``test-top-fade-doppler-steep`` and ``test-top-range-dec64``.
+       ``test-top-holdover-expiry`` (24 checks with the unit models),
+       ``test-top-unlock-align``, ``-unlock-dwell``, ``-dp-swap-lead``,
+       ``test-top-dp-bpsk-mixed``, ``-nco-handover`` and ``cmp-sup`` pass,
+       and so does every chain-bench and range-bench test with the nsy_sup
+       model scoring every nsy_sup output. 377 s at 8 jobs.
    * - ``make formal``
      - Passes. Repacker at k-induction depth 8, flywheel at depth 6, unwrap
-       for M = 2 and M = 4 at depth 4, about 10 s in all.
+       for M = 2 and M = 4 at depth 4, 60 s beside ``make test``.
    * - ``make mutants``
-     - 32 rows. The 25 that run are killed (181 s at 8 jobs). M04, M17, M19,
-       M25, M26, M31 and M33 are proved equivalent and not run, M17, M19 and
-       M26 proved again on this revision (``python3
-       dv/mutants/prove_equivalent.py M17 M19 M26``). None is waived.
+     - 44 rows. 37 run, 33 killed, and M39, M40, M41 and M45 survive and
+       are listed (known issues), 323 s at 8 jobs. M04, M17, M19, M25,
+       M26, M31 and M33 are proved equivalent and not run, M17 proved again
+       on this revision (``python3 dv/mutants/prove_equivalent.py M17``).
+       None is waived.
    * - ``bash .ci/run``
-     - Exit 0 in 13 min 18 s on 8 cores (known issues, CI wall time).
+     - Exit 0 in 12 min 23 s on 8 cores with two layout runs beside it at
+       the lowest priority. ``make lint`` took 233 s, ``make elab`` 400 s
+       and ``make formal`` 60 s beside ``make test``.
    * - ``make accept ACCEPT_ONLY=sp-bpsk``
-     - RTL BER 1.30·10^-3 at 7.0 dB and 7.40·10^-4 at 7.5 dB (111 and 118
-       errors), 7.23 dB at 10^-3, a loss of 0.44 dB: met. Floating-point
-       chain 7.05 dB, 0.26 dB.
+     - RTL 7.23 dB at 10^-3, a loss of 0.44 dB: met. Floating-point chain
+       7.05 dB, 0.26 dB.
    * - ``make accept ACCEPT_ONLY=dp-qpsk``
-     - RTL BER 2.83·10^-3 at 10 dB, 1.53·10^-3 at 10.5 dB and 9.68·10^-4 at
-       11 dB (110 to 118 errors), 10.96 dB at 10^-3, a loss of 1.16 dB: met.
+     - Not run on this revision. On the previous release 10.96 dB at 10^-3,
+       a loss of 1.16 dB.
    * - Acceptance 2 (``dv/accept/nsy_accept.py --only fade --nominal-db
        7.23``, the fade part of ``make accept`` at the level of the SP-BPSK
        run above)
      - 10 dB fades from Es/N0 10.23 dB. 20 µs: recovered after 512 symbols,
        BER 0 over the 8,256 symbols after the fade. 200 µs: 512 symbols, BER
-       8.1·10^-5. No misframed codeword and no numbering error: met.
+       8.1·10^-5. No misframed codeword and no numbering error: met. ``make
+       accept ACCEPT_ONLY=fade`` alone exits with an error, because without
+       ``--nominal-db`` it has no measured BER 10^-3 point.
    * - Acceptance 3, corner run of ``make accept ACCEPT_ONLY=acquire``
      - With the re-arm of the fade detector, 36 of 36 runs met (10,618 to
-       35,472 symbols). Before it, 35 of 36 met, and at 3.6 GBaud with
-       -50 ppm and +Rs/5 a false fade held the sweep for the whole run
-       (known issues).
+       35,472 symbols), on the revision of the re-arm before the other
+       changes of this release were merged.
+   * - ``make test-top-fade-slow``, ``make test-top-fade-long``
+     - ``test-top-fade-slow`` passes 24 checks. ``test-top-fade-long``
+       fails one misframe check (known issues).
    * - Not run on this revision
-     - ``make cover``, ``make prove-mutants`` as a whole (three of its
-       proofs were run, see above),
-       ``make accept-budget``, ``make synth`` and ``make pnr`` of the changed
-       units, and the top-level tests outside CI.
+     - ``make cover``, ``make prove-mutants`` as a whole (M17 was proved
+       again), ``make accept-budget``, ``make accept ACCEPT_ONLY=dp-qpsk``
+       and ``acquire``, ``make synth`` and ``make pnr`` of the changed units,
+       and the range tests outside CI.
 
 The rows below were recorded while the changes of this release were made,
 each on the revision it names, and are kept for their figures.

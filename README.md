@@ -101,7 +101,7 @@ measured it. Targets are those of the requirements.
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
 | Tests | 81 of 84 targets pass, 3 are listed known failures | | `make test` in `bash .ci/run` |
 | Mutants killed | 33 of 37 run; M39, M40, M41 and M45, drawn from the lines this release changed, survive and are listed; M04, M17, M19, M25, M26, M31 and M33 proved equivalent (M17 proved again on this release), none waived | at most two waived | `make mutants`, `make prove-mutants` |
-| `bash .ci/run` wall time (lint, elab, test, formal, mutants) on 8 cores, clean clone, empty home folder | 13 min 18 s measured before lint, elab and formal ran beside the tests; now about 7.5 minutes plus the Python setup, computed from the processor time of every target of a `JOBS=2` run (41 min 35 s on the loaded machine), not measured at 8 jobs | ten minutes | `bash .ci/run` |
+| `bash .ci/run` wall time (lint, elab, test, formal, mutants) on 8 cores, clean clone, empty home folder | 12 min 23 s measured with two layout runs beside it at the lowest priority (make test 377 s, make mutants 323 s); about 7.5 minutes plus the Python setup computed from processor times, not measured on 8 idle cores | ten minutes | `bash .ci/run` |
 | Unit synthesis on ASAP7, slow corner, before placement | `nsy_pol` (+124.5 ps) unchanged since its run; `nsy_csr` (+622.2 ps) and `nsy_sup` (+83.3 ps) on the previous release; the anti-alias filter alone -161.6 ps on its output port (130,506 cells); `nsy_ain`, `nsy_ddc`, `nsy_tr`, `nsy_cpe`, `nsy_fsy`, `nsy_llr` and `nsy_cfe` not synthesized since their last change; `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
 
 The synthesis figures per unit, with the RTL revision each was taken from,
