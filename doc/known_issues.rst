@@ -198,21 +198,14 @@ Missed targets and failing tests
        on the parent. No eqy or mcy configuration exists. The proofs run
        outside CI, and one link of the M25 argument (the flush wiring in
        ``nsy_top``) was read, not proved.
-   * - CI wall time under ten minutes not measured
-     - The last release run of ``bash .ci/run`` took 13 min 18 s on 8 cores.
-       With lint, elaboration and the proofs beside ``make test``, the shared
-       builds first, the other targets by decreasing processor time and the
-       run-once code and short runs compiled without optimization,
-       ``JOBS=2 bash .ci/run`` in a clean clone passed in 41 min 35 s on the
-       shared machine with 20 to 44 processes runnable. From the processor
-       time of every target of that run, 8 idle cores would take about 319 s
-       for ``make test`` with the three other stages beside it and 132 s for
-       ``make mutants``, about 7.5 minutes without the Python setup, which
-       took 266 s in that run. The machine was never quiet enough for a run
-       at 8 jobs, so the ten minutes are computed, not measured (see the
-       verification chapter, CI run). A unit testbench and its model
-       comparison still build the unit twice, because their top modules
-       differ (an SV testbench and a wrapper driven from C++).
+   * - CI wall time over ten minutes
+     - ``bash .ci/run`` on the release revision passed in 12 min 23 s on 8
+       cores in a clean clone, with two layout runs beside it at the lowest
+       priority: ``make test`` 377 s with lint, elaboration and the proofs
+       beside it, and ``make mutants`` 323 s for 37 mutants. From the
+       processor time of every target of an earlier ``JOBS=2`` run, 8 idle
+       cores would take about 7.5 minutes plus the Python setup. No run on
+       8 idle cores was made, so the ten-minute aim is not shown to be met.
    * - Synthesis and timing of every unit at its current RTL
      - The whole top has not been synthesized. ``nsy_csr`` (5eb9e8b) and
        ``nsy_sup`` (fc9bb22) were synthesized at their current RTL with no
