@@ -1736,7 +1736,7 @@ each on the revision it names, and are kept for their figures.
    * - ``make formal``
      - Passes. The repacker is proved at depth 8, the flywheel at depth 6 and
        the unwrap for M = 2 and M = 4 at depth 4, in 11 s to 60 s on the
-       shared machine.
+       build machine.
    * - Checker changes of this revision
      - The flywheel assertions of ``nsy_fsy_chk``, the cover-point modules of
        ``dv/checkers`` and the watchdogs were run in ``make test-fsy`` and in
@@ -1752,7 +1752,7 @@ each on the revision it names, and are kept for their figures.
        four parts of ``dv/cover/run_cover.py`` merged with
        ``--summary-only`` (see the coverage table below). The top-level
        build with line coverage at ``-O0`` took 228 s on four jobs of the
-       shared machine. The unit part took 42 minutes and the top-level part
+       build machine. The unit part took 42 minutes and the top-level part
        about 50, side by side on up to twelve jobs. The five
        top-level tests of the known issues failed as in ``make test``, every
        other target passed. Toggle coverage of the top-level build was not
@@ -2123,7 +2123,7 @@ The two misses are the laser phase noise of 2 x 300 kHz at these rates
 them ``make accept ACCEPT_ONLY=acquire`` exits with an error although every
 acceptance 3 run meets the limit. The run with the re-arm of the fade
 detector gave every figure of this table again. Its acceptance part took
-605 s and its 2 x 300 kHz part 1,800 s on the shared machine beside several
+605 s and its 2 x 300 kHz part 1,800 s on the build machine beside several
 other runs.
 
 The re-arm of the fade detector and the frame length in nsy_llr were run
@@ -2164,7 +2164,7 @@ Coverage of every target of ``make test``, from ``dv/cover/run_cover.py``
 (points covered of the points in the unit's RTL files, line and branch points
 together, with the exclusions of ``dv/cover/exclude.txt``). Toggle coverage
 is that of the unit tests and model comparisons, because the top-level build
-has line coverage only. The script ran in four parts on the shared machine:
+has line coverage only. The script ran in four parts on the build machine:
 the 48 top-level tests at four jobs, the unit tests and model comparisons in
 two halves, and ``cmp-sup`` again after its harness was changed to call the
 final blocks of the model, without which it wrote no coverage data. The data
