@@ -309,8 +309,8 @@ Features not built
      - Reason
    * - Coverage in CI
      - ``make cover`` builds every unit and top-level test again with
-       coverage, which took about 50 minutes on up to twelve jobs of the
-       shared machine, so it runs outside CI. ``make formal`` runs in CI.
+       coverage, which took about 50 minutes on up to twelve jobs, so it runs
+       outside CI. ``make formal`` runs in CI.
    * - ``FSY.MAP_LEAD`` on a request without an exchange
      - ``nsy_fsy`` ends its correction of an exchange on the exchange mark,
        but a map request that only changes the delays raises no mark, so its
