@@ -12,10 +12,12 @@ import csv
 import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import time
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
+from run_tests import run_group  # noqa: E402
 
 CLOSING = re.compile(r"^(?:[\w-]+:\s*)?(\d+) passed, (\d+) failed")
 ASSERTION = re.compile(r"Assertion failed|watchdog|MISMATCH|%Error: .*\$stop", re.IGNORECASE)
@@ -69,23 +71,6 @@ def compiler_cache(build):
     return env
 
 
-def run_make(command, log, env, timeout):
-    """Exit code (None after a time-out) and processor seconds of make and everything below it."""
-    proc = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, env=env, start_new_session=True)
-    deadline = time.time() + timeout
-    while True:
-        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
-        if pid:
-            proc.returncode = os.waitstatus_to_exitcode(status)
-            return proc.returncode, usage.ru_utime + usage.ru_stime
-        if time.time() > deadline:
-            os.killpg(proc.pid, signal.SIGKILL)
-            _, _, usage = os.wait4(proc.pid, 0)
-            proc.returncode = -9
-            return None, usage.ru_utime + usage.ru_stime
-        time.sleep(0.2)
-
-
 def run(row, build, timeout, failing):
     start = time.time()
     row, verdict, detail, cpu = run_tests(row, build, timeout, failing)
@@ -111,9 +96,9 @@ def run_tests(row, build, timeout, failing):
     # a test that fails without the mutant proves nothing, so it is not run
     for test in [name for name in row["test"].split() if name not in failing]:
         with open(log_path, "a") as log:
-            code, seconds = run_make(["make", "--no-print-directory", test, "RTL_DIR=" + rtl_copy,
-                                      "BUILD=" + os.path.join(work, "build")],
-                                     log, compiler_cache(build), timeout)
+            code, seconds = run_group(["make", "--no-print-directory", test, "RTL_DIR=" + rtl_copy,
+                                       "BUILD=" + os.path.join(work, "build")],
+                                      log, timeout, compiler_cache(build))
             cpu += seconds
         with open(log_path, errors="replace") as log:
             text = log.read()

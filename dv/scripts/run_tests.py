@@ -37,11 +37,9 @@ def load_times(path):
     return times
 
 
-def run_make(target, build, log_path, timeout):
-    """Exit code (None after a time-out) and processor seconds of a make target and its children."""
-    with open(log_path, "w") as log:
-        proc = subprocess.Popen(["make", "--no-print-directory", target, "BUILD=" + build],
-                                stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+def run_group(command, log, timeout, env=None):
+    """Exit code (None after a time-out) and processor seconds of a command and its children."""
+    proc = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, env=env, start_new_session=True)
     deadline = time.time() + timeout
     while True:
         pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
@@ -55,6 +53,11 @@ def run_make(target, build, log_path, timeout):
             proc.returncode = -9
             return None, usage.ru_utime + usage.ru_stime
         time.sleep(0.2)
+
+
+def run_make(target, build, log_path, timeout):
+    with open(log_path, "w") as log:
+        return run_group(["make", "--no-print-directory", target, "BUILD=" + build], log, timeout)
 
 
 def score(log_path, code):
