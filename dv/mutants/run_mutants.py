@@ -73,7 +73,14 @@ def compiler_cache(build):
 
 def run(row, build, timeout, failing):
     start = time.time()
-    row, verdict, detail, cpu = run_tests(row, build, timeout, failing)
+    try:
+        row, verdict, detail, cpu = run_tests(row, build, timeout, failing)
+    finally:
+        # a mutant's Verilator build takes about 330 MB, most of it precompiled
+        # headers; the compiler cache keeps what the next mutant reuses, so only the
+        # test log and the mutated copy of the RTL stay
+        shutil.rmtree(os.path.join(os.path.abspath(os.path.join(build, row["id"])), "build"),
+                      ignore_errors=True)
     return row, verdict, detail, time.time() - start, cpu
 
 
