@@ -78,6 +78,24 @@ module nsy_sup
   logic fsy_frame_rise;
   logic ev_reload_q;
 
+  // the supervisor fields are registered at the unit input, because their paths into
+  // the detectors and counters do not fit the port budget; a write applies one clock later
+  sup_cfg_t csr_sup_cfg_q;
+  nsy_cfg_t csr_seq_cfg;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_sup_cfg_q <= '0;
+    end else begin
+      csr_sup_cfg_q <= csr_sup_cfg.sup;
+    end
+  end
+
+  always_comb begin
+    csr_seq_cfg     = csr_sup_cfg;
+    csr_seq_cfg.sup = csr_sup_cfg_q;
+  end
+
   // frame_start is held for a whole beat, so a frame is taken at its rise
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,7 +132,7 @@ module nsy_sup
       .ddc_lock_tag            (ddc_sup_sts.beat_tag),
       .csr_lock_dec_log2       (csr_sup_cfg.ddc.dec_log2),
       .csr_lock_step_recip     (csr_sup_cfg.tr.step_recip),
-      .csr_lock_cfg            (csr_sup_cfg.sup),
+      .csr_lock_cfg            (csr_sup_cfg_q),
       .ain_lock_agc            (ain_sup_sts.agc_locked),
       .tr_lock_ted_power       (tr_sup_sts.ted_power),
       .eq_lock_dispersion      (eq_sup_sts.dispersion),
@@ -136,7 +154,7 @@ module nsy_sup
       .seq_sweep_drop      (seq_sweep_drop),
       .seq_sweep_active    (seq_sweep_active),
       .fade_sweep_open     (fade_seq_open),
-      .csr_sweep_cfg       (csr_sup_cfg.sup),
+      .csr_sweep_cfg       (csr_sup_cfg_q),
       .pol_sweep_valid     (pol_sup_sts.lag_valid),
       .pol_sweep_lag_re    (pol_sup_sts.lag_re),
       .pol_sweep_lag_im    (pol_sup_sts.lag_im),
@@ -157,8 +175,8 @@ module nsy_sup
       .seq_hand_done     (seq_hand_done),
       .lock_hand_frozen  (lock_seq_frozen),
       .lock_hand_tick    (lock_seq_tick),
-      .csr_hand_thresh   (csr_sup_cfg.sup.hand_thresh),
-      .csr_hand_step     (csr_sup_cfg.sup.hand_step),
+      .csr_hand_thresh   (csr_sup_cfg_q.hand_thresh),
+      .csr_hand_step     (csr_sup_cfg_q.hand_step),
       .csr_hand_dec_log2 (csr_sup_cfg.ddc.dec_log2),
       .cfe_hand_valid    (cfe_sup_sts.freq_valid),
       .cfe_hand_freq     (cfe_sup_sts.freq),
@@ -171,7 +189,7 @@ module nsy_sup
       .clk              (clk),
       .rst_n            (rst_n),
       .seq_fade_enable  (seq_fade_enable),
-      .csr_fade_cfg     (csr_sup_cfg.sup),
+      .csr_fade_cfg     (csr_sup_cfg_q),
       .csr_fade_dec_log2(csr_sup_cfg.ddc.dec_log2),
       .ddc_fade_valid   (ddc_sup_sts.beat_valid),
       .ddc_fade_power   (ddc_sup_sts.beat_power),
@@ -188,7 +206,7 @@ module nsy_sup
   nsy_sup_seq u_seq (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .csr_seq_cfg            (csr_sup_cfg),
+      .csr_seq_cfg            (csr_seq_cfg),
       .lock_seq_flags         (lock_seq_flags),
       .lock_seq_tick          (lock_seq_tick),
       .lock_seq_frozen        (lock_seq_frozen),
