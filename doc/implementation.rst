@@ -53,6 +53,7 @@ nsy_cpe     ``csr_cpe_cfg``                          into the register-file tile
 nsy_fsy     ``csr_fsy_cfg``                          into ``fsy_tr_defer``, -62 ps
 nsy_llr     ``sup_llr_ctl``, ``csr_llr_cfg``,        into the FIFO tiles, -144.6 ps
             ``csr_llr_mode``
+nsy_sup     ``csr_sup_cfg.sup``                      ``holdover_max`` into the loss count, -138.3 ps
 ==========  =======================================  ==================================================
 
 nsy_llr registers its mode and configuration with the controls, so that the

@@ -53,8 +53,10 @@ Configuration fields
 
 nsy_sup reads ``csr_sup_cfg.sup`` (``sup_cfg_t``), ``csr_sup_cfg.retune``,
 ``csr_sup_cfg.stats_snapshot``, ``csr_sup_cfg.nco_freq``,
-``csr_sup_cfg.ddc.dec_log2`` and ``csr_sup_cfg.tr.step_recip``. Every field is used as it stands in the clock
-that uses it. Register addresses
+``csr_sup_cfg.ddc.dec_log2`` and ``csr_sup_cfg.tr.step_recip``. The
+``sup_cfg_t`` fields are registered at the unit input, so a write to a
+``SUP_*`` register applies one clock after it reaches the port. The other
+fields are used as they stand in the clock that uses them. Register addresses
 and reset values are in the register map. Timeouts and the holdover maximum
 count ticks. A timeout or holdover maximum of zero disables it.
 
