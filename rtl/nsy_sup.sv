@@ -79,7 +79,8 @@ module nsy_sup
   logic ev_reload_q;
 
   // the supervisor fields are registered at the unit input, because their paths into
-  // the detectors and counters do not fit the port budget; a write applies one clock later
+  // the detectors and counters do not fit the port budget; acq_en stays direct so that
+  // the flush after reset and after an enable keeps its length
   sup_cfg_t csr_sup_cfg_q;
   nsy_cfg_t csr_seq_cfg;
 
@@ -92,8 +93,9 @@ module nsy_sup
   end
 
   always_comb begin
-    csr_seq_cfg     = csr_sup_cfg;
-    csr_seq_cfg.sup = csr_sup_cfg_q;
+    csr_seq_cfg            = csr_sup_cfg;
+    csr_seq_cfg.sup        = csr_sup_cfg_q;
+    csr_seq_cfg.sup.acq_en = csr_sup_cfg.sup.acq_en;
   end
 
   // frame_start is held for a whole beat, so a frame is taken at its rise

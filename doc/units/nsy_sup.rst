@@ -54,8 +54,9 @@ Configuration fields
 nsy_sup reads ``csr_sup_cfg.sup`` (``sup_cfg_t``), ``csr_sup_cfg.retune``,
 ``csr_sup_cfg.stats_snapshot``, ``csr_sup_cfg.nco_freq``,
 ``csr_sup_cfg.ddc.dec_log2`` and ``csr_sup_cfg.tr.step_recip``. The
-``sup_cfg_t`` fields are registered at the unit input, so a write to a
-``SUP_*`` register applies one clock after it reaches the port. The other
+``sup_cfg_t`` fields other than ``acq_en`` are registered at the unit input,
+so a write to a threshold, timeout, dwell, sweep, fade, holdover or hand-over
+field applies one clock after it reaches the port. ``acq_en`` and the other
 fields are used as they stand in the clock that uses them. Register addresses
 and reset values are in the register map. Timeouts and the holdover maximum
 count ticks. A timeout or holdover maximum of zero disables it.

@@ -48,9 +48,41 @@ uint32_t saturating_add(uint64_t value, uint64_t add) {
   return sum > 0xffffffffull ? 0xffffffffu : static_cast<uint32_t>(sum);
 }
 
+// the sup_cfg_t fields of a configuration
+void copy_sup_fields(SupCfg& to, const SupCfg& from) {
+  to.acq_en = from.acq_en;
+  to.sweep_en = from.sweep_en;
+  to.loss_mask = from.loss_mask;
+  to.lock_dwell = from.lock_dwell;
+  to.unlock_dwell = from.unlock_dwell;
+  to.timeout = from.timeout;
+  to.timing_thresh = from.timing_thresh;
+  to.cma_thresh = from.cma_thresh;
+  to.freq_thresh = from.freq_thresh;
+  to.vv_thresh = from.vv_thresh;
+  to.sweep_step = from.sweep_step;
+  to.sweep_span = from.sweep_span;
+  to.sweep_tol = from.sweep_tol;
+  to.sweep_settle = from.sweep_settle;
+  to.fade_thresh = from.fade_thresh;
+  to.fade_hyst = from.fade_hyst;
+  to.fade_win = from.fade_win;
+  to.fade_ref_shift = from.fade_ref_shift;
+  to.holdover_max = from.holdover_max;
+  to.hand_thresh = from.hand_thresh;
+  to.hand_step = from.hand_step;
+}
+
 }  // namespace
 
 void Sup::reset() {
+  // the input register of the sup_cfg_t fields resets to zero
+  SupCfg cleared;
+  cleared.acq_en = false;
+  cleared.sweep_en = false;
+  cleared.loss_mask = 0;
+  copy_sup_fields(registered_cfg_, cleared);
+
   out_ = SupOut();
   state_ = state_prev_ = sup_idle;
   flush_count_ = kFlushClocks;
@@ -114,7 +146,14 @@ void Sup::reset() {
   expire_ = timeout_ = false;
 }
 
-void Sup::clock(const SupIn& in) {
+void Sup::clock(const SupIn& port) {
+  // the sup_cfg_t fields but acq_en arrive one clock late, through the input register
+  SupIn in = port;
+  const bool acq_en = port.cfg.acq_en;
+  copy_sup_fields(in.cfg, registered_cfg_);
+  in.cfg.acq_en = acq_en;
+  copy_sup_fields(registered_cfg_, port.cfg);
+
   SupOut next = out_;
   next.ev_lock = next.ev_loss = next.ev_fade_on = next.ev_fade_off = false;
   next.ev_expire = next.ev_timeout = next.ev_stamp = next.ev_reacq = next.ev_reload = false;

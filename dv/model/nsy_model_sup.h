@@ -160,7 +160,7 @@ class Sup {
   Sup() { reset(); }
 
   void reset();
-  void clock(const SupIn& in);
+  void clock(const SupIn& port);
   const SupOut& out() const { return out_; }
 
   // the sequencer state register, one clock ahead of out().state
@@ -168,6 +168,8 @@ class Sup {
   bool frozen() const { return frozen_; }
 
  private:
+  SupCfg registered_cfg_;
+
   // one tick on its way through the detector pipeline
   struct Tick {
     bool valid = false;
