@@ -571,3 +571,11 @@ stops with a failed check after 250,000 clock cycles.
        N_cw = 512, flush in the first frame after its three whole codewords
      - The leftover of the first frame is discarded and counted, nothing of
        it is delivered, and the whole codewords before it are delivered.
+   * - SP-BPSK, F = 1,024, N_cw = 256, flush in a frame's leftover with
+       ``frame_len`` 2,048 and ``n_cw`` 512 from the second flush clock,
+       after a normal frame end, in the first frame after a flush, and in
+       the first frame after a flush with pilots at 64
+     - The leftover is judged with the old frame length, discarded and
+       counted, the three whole codewords before it are delivered, and the
+       frames of 2,048 symbols after the flush are placed with the new
+       settings.

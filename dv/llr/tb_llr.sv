@@ -634,6 +634,44 @@ module tb_llr;
     end
   endtask
 
+  // flush with the configuration changed in its second clock, as nsy_csr presents a retune,
+  // then a new acquisition under the new settings
+  task automatic flush_retune(input int length, input int pilot_on, input int pilot_spacing,
+                              input int codeword);
+    @(negedge clk);
+    in_valid  = 1'b0;
+    ctl.flush = 1'b1;
+    ref_queue.delete();
+    ref_flush();
+    collect();
+
+    @(negedge clk);
+    frame_len = length;
+    pilots = pilot_on;
+    spacing = pilot_spacing;
+    ncw = codeword;
+    cfg.n_cw = NCW_W'(codeword);
+    cfg.pilots_on = pilot_on[0];
+    cfg.pilot_spacing = PSPC_W'(pilot_spacing);
+    cfg.frame_len = FLEN_W'(length);
+    tready = ready_now();
+    collect();
+    drain(3);
+    ctl.flush = 1'b0;
+
+    gen_pos = 0;
+    gen_fnum = 0;
+    gen_framed = 0;
+  endtask
+
+  // codewords delivered under one frame number
+  function automatic int codewords_of(input longint fnum);
+    int count;
+    count = 0;
+    foreach (got_cw[c]) count += longint'(got_cw[c][0][AXIS_DATA_W+2+:32]) == fnum;
+    return count;
+  endfunction
+
   // delivered codewords are the reference with whole codewords missing
   task automatic compare(input string name, input int expect_drops, input int check_discard,
                          input bit allow_empty = 0);
@@ -918,6 +956,44 @@ module tb_llr;
     compare("flush in the first frame's leftover with pilots", 0, 1);
     expect_check("first frame's three whole codewords delivered and its leftover not",
                  got_cw.size() == 3);
+
+    // frame lengthened from 1,024 to 2,048 by a retune whose flush meets a leftover, judged
+    // with the old length, after a normal frame end and in the first frame after a flush
+    start(MODE_SP_BPSK, 1024, 0, 64, 256, 0);
+    acquire(80, 4);
+    run_frame_beats(128 + 110, -1, 0, -1);
+    flush_retune(2048, 0, 64, 512);
+    acquire(80, 3);
+    run_frame_beats(256 * 2, -1, 0, -1);
+    idle_tail(8);
+    drain(600);
+    compare("leftover at a lengthening flush", 0, 1);
+    expect_check("leftover at a lengthening flush: three whole codewords of the cut frame, no leftover",
+                 codewords_of(41) == 3);
+
+    start(MODE_SP_BPSK, 1024, 0, 64, 256, 0);
+    acquire(80, 4);
+    run_frame_beats(110, -1, 0, -1);
+    flush_retune(2048, 0, 64, 512);
+    acquire(80, 3);
+    run_frame_beats(256 * 2, -1, 0, -1);
+    idle_tail(8);
+    drain(600);
+    compare("first frame's leftover at a lengthening flush", 0, 1);
+    expect_check("first frame's leftover at a lengthening flush: three whole codewords, no leftover",
+                 codewords_of(40) == 3);
+
+    start(MODE_SP_BPSK, 1024, 1, 64, 256, 0);
+    acquire(80, 4);
+    run_frame_beats(110, -1, 0, -1);
+    flush_retune(2048, 1, 64, 512);
+    acquire(80, 3);
+    run_frame_beats(256 * 2, -1, 0, -1);
+    idle_tail(8);
+    drain(600);
+    compare("first frame's leftover at a lengthening flush with pilots", 0, 1);
+    expect_check("first frame's leftover at a lengthening flush with pilots: three whole codewords, no leftover",
+                 codewords_of(40) == 3);
 
     // reset in a codeword, the next scenario starts without a flush
     start(MODE_DP_BPSK, 2048, 0, 64, 4096, 0);
