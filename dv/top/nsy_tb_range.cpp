@@ -4,6 +4,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <map>
 #include <memory>
 #include <random>
@@ -50,6 +51,8 @@ struct RangeSetup {
   double symbol_rate = 2.5e9;
   unsigned dec_log2 = 0;
   uint32_t frame_len = 1024;
+  bool pilots_on = false;
+  uint32_t pilot_spacing = 64;
   uint32_t n_cw = 256;
   double esn0_db = 12.0;
   double ppm = 50.0;
@@ -133,7 +136,8 @@ class RangeChain {
     nsy_env::TxConfig tx_config;
     tx_config.mode = nsy_env::Mode::SpBpsk;
     tx_config.frame_len = setup.frame_len;
-    tx_config.pilots_on = false;
+    tx_config.pilots_on = setup.pilots_on;
+    tx_config.pilot_spacing = setup.pilot_spacing;
     tx_config.payload_seed = static_cast<uint32_t>(setup.seed + epochs_.size() * 7919) | 1u;
     epoch->tx = std::make_unique<nsy_env::Transmitter>(tx_config);
     epoch->start_beats = adc_beats_;
@@ -170,7 +174,8 @@ class RangeChain {
     ok &= apb.write(NSY_TR_STEP_RECIP_OFFSET, recip);
     ok &= apb.write(NSY_CFE_FRONT_SCALE_OFFSET, scale);
     ok &= apb.write(NSY_FRAME_LEN_OFFSET, setup.frame_len << NSY_FRAME_LEN_LEN_SHIFT);
-    ok &= apb.write(NSY_PILOT_OFFSET, NSY_PILOT_RESET & ~NSY_PILOT_EN_MASK);
+    ok &= apb.write(NSY_PILOT_OFFSET, (setup.pilot_spacing << NSY_PILOT_SPACING_SHIFT) |
+                                          (setup.pilots_on ? NSY_PILOT_EN_MASK : 0u));
     ok &= apb.write(NSY_LLR_NCW_OFFSET, setup.n_cw << NSY_LLR_NCW_NCW_SHIFT);
     return ok;
   }
@@ -235,6 +240,14 @@ class RangeChain {
     start_epoch(setup);
     bool ok = program_mode(setup);
     ok &= bench_.apb().write(NSY_COMMAND_OFFSET, NSY_COMMAND_RETUNE_MASK);
+    ok &= program_rest(setup);
+    return ok;
+  }
+
+  // the same with the mode registers already written, so the flush follows within a few clocks
+  bool retune_pending(const RangeSetup& setup) {
+    start_epoch(setup);
+    bool ok = bench_.apb().write(NSY_COMMAND_OFFSET, NSY_COMMAND_RETUNE_MASK);
     ok &= program_rest(setup);
     return ok;
   }
@@ -422,6 +435,7 @@ class RangeChain {
     if (fsy_valid_now_) {
       frm = from_port<FrmBeat>(PROBE(fsy_beat));
       fsy_pos_now_ = frm.frm.pos;
+      fsy_fnum_now_ = frm.frm.fnum;
       if (frm.sym.side.slip) fsy_slips_.push_back({frm.frm.fnum, frm.frm.pos, tracking()});
     }
     if (!in_reset && PROBE(tr_valid)) {
@@ -433,6 +447,7 @@ class RangeChain {
     }
     if (!in_reset && PROBE(llr_flush)) llr_flushed_ = true;
     else if (llr_flushed_) llr_released_ = true;
+    llr_flush_monitor(in_reset);
     axis_monitor();
     stamp_monitor(in_reset);
     if (state_log && !in_reset) log_state();
@@ -661,7 +676,7 @@ class RangeChain {
                        epochs_[out_epoch_]->setup.n_cw, fnum,
                        symbols_since(next, adc_beats_) / static_cast<double>(next.setup.frame_len),
                        current.cw_index == 0 ? 0 : current.cw_index - 1,
-                       current.tx->codewords_per_frame(current.setup.n_cw)});
+                       current.tx->codewords_per_frame(current.setup.n_cw), current.offset_valid, early_.size()});
       if (!early_.empty()) std::printf("     %zu unmatched codewords left at the end of an epoch\n", early_.size());
       early_.clear();
       ++out_epoch_;
@@ -847,10 +862,85 @@ class RangeChain {
     double frames_elapsed;
     uint32_t last_index;
     uint32_t per_frame;
+    bool offset_valid;
+    std::size_t unmatched;
   };
   const std::vector<Cut>& cuts() const { return cuts_; }
 
+  // the mode fields at the nsy_llr port
+  struct LlrFields {
+    uint32_t frame_len = 0;
+    uint32_t n_cw = 0;
+    bool pilots_on = false;
+    uint32_t pilot_spacing = 0;
+    bool matches(const RangeSetup& setup) const {
+      return frame_len == setup.frame_len && n_cw == setup.n_cw && pilots_on == setup.pilots_on &&
+             pilot_spacing == setup.pilot_spacing;
+    }
+  };
+
+  struct InputBeat {
+    uint32_t fnum;
+    uint32_t pos;
+  };
+
+  // nsy_llr at the rise of its flush: the mode fields in the first two flush clocks, the
+  // discard count before the close and 16 clocks on, and the last input beats it placed
+  struct FlushSeen {
+    uint64_t cycle = 0;
+    LlrFields first;
+    LlrFields second;
+    uint32_t discard_before = 0;
+    uint32_t discard_after = 0;
+    bool settled = false;
+    std::vector<InputBeat> placed;
+  };
+  const std::vector<FlushSeen>& flushes_seen() const { return flushes_seen_; }
+
  private:
+  LlrFields llr_fields() const {
+    LlrFields fields;
+    fields.frame_len = PROBE(llr_frame_len);
+    fields.n_cw = PROBE(llr_n_cw);
+    fields.pilots_on = PROBE(llr_pilots_on);
+    fields.pilot_spacing = PROBE(llr_pilot_spacing);
+    return fields;
+  }
+
+  // A beat is accepted in a clock whose flush, as nsy_llr registers it at its input, is low,
+  // so the beat of the first clock with the flush at the port still counts.
+  void llr_flush_monitor(bool in_reset) {
+    if (in_reset) {
+      accepted_.clear();
+      llr_flush_q_ = false;
+      return;
+    }
+    const bool flush = PROBE(llr_flush);
+    if (fsy_valid_now_ && !llr_flush_q_) {
+      accepted_.push_back({fsy_fnum_now_, fsy_pos_now_});
+      if (accepted_.size() > 64) accepted_.pop_front();
+    }
+    const uint64_t now = bench_.cycle();
+    if (flush && !llr_flush_q_) {
+      FlushSeen seen;
+      seen.cycle = now;
+      seen.first = llr_fields();
+      seen.discard_before = PROBE(llr_discard_count);
+      // the last four beats accepted before a flush are never placed
+      if (accepted_.size() > 4) seen.placed.assign(accepted_.begin(), accepted_.end() - 4);
+      accepted_.clear();
+      flushes_seen_.push_back(seen);
+    } else if (!flushes_seen_.empty()) {
+      FlushSeen& last = flushes_seen_.back();
+      if (now == last.cycle + 1) last.second = llr_fields();
+      if (now == last.cycle + 16) {
+        last.discard_after = PROBE(llr_discard_count);
+        last.settled = true;
+      }
+    }
+    llr_flush_q_ = flush;
+  }
+
   Bench& bench_;
   Vnsy_top& top_;
   std::mt19937_64 rng_;
@@ -872,6 +962,10 @@ class RangeChain {
   uint64_t adc_beats_ = 0;
   bool fsy_valid_now_ = false;
   uint32_t fsy_pos_now_ = 0;
+  uint32_t fsy_fnum_now_ = 0;
+  std::deque<InputBeat> accepted_;
+  bool llr_flush_q_ = false;
+  std::vector<FlushSeen> flushes_seen_;
   std::vector<uint64_t> slip_beats_;
   std::vector<bool> slip_tracking_;
   std::vector<FsySlip> fsy_slips_;
@@ -953,11 +1047,13 @@ long limit_cycles(const RangeSetup& setup) {
 
 void describe(const RangeSetup& setup, const char* what) {
   std::printf("     %s: SP-BPSK %.4g MBaud, D = %u (%.3f samples per symbol at nsy_tr), %+.1f ppm, carrier %+.3f MHz "
-              "(%+.3f Rs)%s, Es/N0 %.1f dB, frame %u, N_cw %u\n",
+              "(%+.3f Rs)%s, Es/N0 %.1f dB, frame %u, N_cw %u",
               what, setup.symbol_rate / 1e6, 1u << setup.dec_log2,
               nsy_env::kConverterRate / setup.symbol_rate / (1u << setup.dec_log2), setup.ppm, setup.carrier_hz / 1e6,
               setup.carrier_hz / setup.symbol_rate, setup.doppler_hz_per_s != 0.0 ? " ramping" : "", setup.esn0_db,
               setup.frame_len, setup.n_cw);
+  if (setup.pilots_on) std::printf(", pilots at %u", setup.pilot_spacing);
+  std::printf("\n");
 }
 
 // first good frame of the current epoch against the limit, printed either way
@@ -1505,6 +1601,196 @@ int run_retune(uint64_t seed) {
   return finish(score, tally, bench, start);
 }
 
+// payload positions of an SP-BPSK frame from 64 up to end, one LLR each
+uint32_t payload_before(const RangeSetup& setup, uint32_t end) {
+  uint32_t count = 0;
+  for (uint32_t pos = nsy_env::kPreambleLen; pos < std::min(end, setup.frame_len); ++pos)
+    count += nsy_env::symbol_class(pos, setup.pilots_on, setup.pilot_spacing) == nsy_env::SymClass::Payload;
+  return count;
+}
+
+// Payload LLRs that nsy_llr placed in its open frame before a flush. The open frame is that of
+// the last placed beat with a pilot or payload position, because the preamble lanes of the next
+// frame do not end a frame.
+long placed_in_open_frame(const RangeSetup& setup, const std::vector<RangeChain::InputBeat>& placed, uint32_t& fnum) {
+  auto framed = [&](const RangeChain::InputBeat& beat) {
+    return beat.pos + 8 > nsy_env::kPreambleLen && beat.pos < setup.frame_len;
+  };
+  const auto last = std::find_if(placed.rbegin(), placed.rend(), framed);
+  if (last == placed.rend()) return -1;
+  fnum = last->fnum;
+  uint32_t end = 0;
+  for (const RangeChain::InputBeat& beat : placed)
+    if (beat.fnum == fnum && framed(beat)) end = std::max(end, beat.pos + 8);
+  return payload_before(setup, end);
+}
+
+// first frame position past the last whole codeword of a frame
+uint32_t leftover_start(const RangeSetup& setup, uint32_t whole) {
+  uint32_t pos = nsy_env::kPreambleLen;
+  while (pos < setup.frame_len && payload_before(setup, pos) < whole * setup.n_cw) ++pos;
+  return pos;
+}
+
+// frame length changed at retunes whose flush meets a frame's leftover: range-retune-len SEED
+int run_retune_len(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  RangeSetup first;
+  first.seed = seed;
+  first.acquisition_gains = !reset_gains;
+  first.ppm = 30.0;
+  RangeSetup longer = first;
+  longer.frame_len = 2048;
+  longer.n_cw = 512;
+  longer.carrier_hz = -first.symbol_rate / 6.0;
+  RangeSetup shorter_pilots = first;
+  shorter_pilots.pilots_on = true;
+  shorter_pilots.carrier_hz = first.symbol_rate / 6.5;
+  RangeSetup longer_pilots = longer;
+  longer_pilots.pilots_on = true;
+  longer_pilots.carrier_hz = -first.symbol_rate / 7.0;
+  RangeSetup shorter = first;
+  shorter.carrier_hz = first.symbol_rate / 7.5;
+  RangeSetup longer_again = longer;
+  longer_again.carrier_hz = -first.symbol_rate / 8.0;
+  RangeSetup shorter_pilots_again = shorter_pilots;
+  shorter_pilots_again.carrier_hz = first.symbol_rate / 8.5;
+  RangeSetup longer_pilots_again = longer_pilots;
+  longer_pilots_again.carrier_hz = -first.symbol_rate / 9.0;
+  // A step marked first_frame is taken in the leftover of the first frame that nsy_llr places
+  // after the flush of the step before, so no frame has ended normally since that flush.
+  struct Step {
+    const char* name;
+    RangeSetup setup;
+    bool first_frame;
+  };
+  const std::vector<Step> steps = {
+      {"1,024 to 2,048 symbols", longer, false},
+      {"2,048 to 1,024 symbols with pilots at 64", shorter_pilots, false},
+      {"1,024 to 2,048 symbols with pilots at 64", longer_pilots, false},
+      {"2,048 symbols with pilots to 1,024 without", shorter, false},
+      {"1,024 to 2,048 symbols in the first frame after a flush", longer_again, true},
+      {"2,048 to 1,024 symbols with pilots at 64", shorter_pilots_again, false},
+      {"1,024 to 2,048 symbols with pilots at 64 in the first frame after a flush", longer_pilots_again, true}};
+  describe(first, "from cold");
+  Bench bench(seed, false);
+  RangeChain chain(first, bench);
+  chain.report_every(10000);
+  score.check(chain.cold(first), "APB programming of mode and settings");
+  chain.run_until(60000, [&] { return chain.tracking() && chain.epoch().frames_complete >= 3; });
+  check_lock(chain, score, 3, "after the cold acquisition");
+
+  char text[300];
+  for (std::size_t index = 0; index < steps.size(); ++index) {
+    const Step& step = steps[index];
+    const RangeSetup old = chain.epoch().setup;
+    const uint32_t whole = chain.epoch().tx->codewords_per_frame(old.n_cw);
+    // At least six beats past the last whole codeword, so that four beats of placement delay
+    // still leave leftover LLRs placed, and six beats before the frame end for the few clocks
+    // from the command to the flush.
+    const uint32_t lo = leftover_start(old, whole) + 48;
+    const uint32_t hi = old.frame_len - 48;
+    describe(step.setup, "retune to");
+    score.check(chain.program_mode(step.setup), "APB programming of the pending mode registers");
+    uint32_t pos = 0;
+    bool reached = false;
+    if (step.first_frame) {
+      chain.run_until(60000, [&] {
+        const Epoch& epoch = chain.epoch();
+        reached = chain.output_epoch() + 1 == chain.epochs() && epoch.fnum_valid &&
+                  epoch.current_fnum == epoch.first_fnum && epoch.codewords == static_cast<long>(whole) &&
+                  epoch.cw_index == whole && chain.fsy_pos(pos) && pos >= lo && pos < hi;
+        return reached;
+      });
+      std::snprintf(text, sizeof(text), "retune of %s: nsy_fsy at frame position %u, in the leftover of the first "
+                    "frame delivered after the flush, with no frame delivered before it", step.name, pos);
+    } else {
+      chain.run_until(20000, [&] {
+        reached = chain.tracking() && chain.fsy_pos(pos) && pos >= lo && pos < hi;
+        return reached;
+      });
+      std::snprintf(text, sizeof(text), "retune of %s: nsy_fsy at frame position %u in SUP_TRACK, in the leftover "
+                    "from position %u", step.name, pos, lo - 48);
+    }
+    std::printf("     %s\n", text);
+    score.check(reached, text);
+
+    const std::size_t cuts_before = chain.cuts().size();
+    const std::size_t flushes_before = chain.flushes_seen().size();
+    score.check(chain.retune_pending(step.setup), "APB programming of the retune");
+    const uint64_t retune_cycle = bench.cycle();
+    const bool next_first = index + 1 < steps.size() && steps[index + 1].first_frame;
+    if (next_first) {
+      chain.run_until(60000, [&] { return chain.cuts().size() > cuts_before; });
+    } else {
+      chain.run_until(120000, [&] { return chain.tracking() && chain.epoch().frames_complete >= 2; });
+      run_tracked_frames(chain, 120000);
+      std::snprintf(text, sizeof(text), "after the retune of %s", step.name);
+      check_lock(chain, score, 2, text);
+      std::snprintf(text, sizeof(text), "output flowing after the retune of %s: last beat taken %llu cycles before "
+                    "the end", step.name, static_cast<unsigned long long>(bench.cycle() - chain.last_axis_cycle()));
+      score.check(chain.last_axis_cycle() > retune_cycle && bench.cycle() - chain.last_axis_cycle() < 2000, text);
+    }
+
+    // the mode fields at nsy_llr change in the second flush clock
+    if (chain.flushes_seen().size() == flushes_before) {
+      std::snprintf(text, sizeof(text), "retune of %s: no flush seen at nsy_llr", step.name);
+      score.check(false, text);
+      continue;
+    }
+    const RangeChain::FlushSeen& flush = chain.flushes_seen()[flushes_before];
+    std::snprintf(text, sizeof(text), "retune of %s: nsy_llr sees frame %u, N_cw %u, pilots %u at %u in the first "
+                  "flush clock and frame %u, N_cw %u, pilots %u at %u in the second", step.name,
+                  flush.first.frame_len, flush.first.n_cw, flush.first.pilots_on, flush.first.pilot_spacing,
+                  flush.second.frame_len, flush.second.n_cw, flush.second.pilots_on, flush.second.pilot_spacing);
+    std::printf("     %s\n", text);
+    score.check(flush.first.matches(old) && flush.second.matches(step.setup), text);
+
+    // the open codeword is the leftover, discarded into discard_count
+    uint32_t open_fnum = 0;
+    const long placed = placed_in_open_frame(old, flush.placed, open_fnum);
+    const long leftover = placed - static_cast<long>(whole * old.n_cw);
+    const long discarded = static_cast<long>(flush.discard_after - flush.discard_before);
+    std::snprintf(text, sizeof(text), "retune of %s: %ld payload LLRs of frame %u placed before the flush, %ld past "
+                  "its %u whole codewords, discard count up by %ld", step.name, placed, open_fnum, leftover, whole,
+                  discarded);
+    std::printf("     %s\n", text);
+    score.check(placed >= 0 && flush.settled && leftover > 0 && leftover < static_cast<long>(old.n_cw) &&
+                    discarded == leftover,
+                text);
+
+    // no leftover delivered, the frame's last whole codeword is the last one out
+    if (chain.cuts().size() == cuts_before) {
+      std::snprintf(text, sizeof(text), "retune of %s: the output never moved on to the new frame numbering",
+                    step.name);
+      score.check(false, text);
+      continue;
+    }
+    const RangeChain::Cut& cut = chain.cuts()[cuts_before];
+    std::snprintf(text, sizeof(text), "retune of %s: last codeword delivered before the flush is index %u of %u "
+                  "whole codewords per frame, no leftover delivered", step.name, cut.last_index, cut.per_frame);
+    std::printf("     %s\n", text);
+    score.check(cut.full && cut.last_index + 1 == cut.per_frame, text);
+    // codewords delivered before SUP_TRACK of the first frame can be too noisy to match
+    std::snprintf(text, sizeof(text), "retune of %s: every codeword before the flush matched a transmitted "
+                  "codeword, %zu unmatched", step.name, cut.unmatched);
+    std::printf("     %s%s\n", text, step.first_frame ? " (not bounded in the first frame after a flush)" : "");
+    if (!step.first_frame) score.check(cut.offset_valid && cut.unmatched == 0, text);
+    std::snprintf(text, sizeof(text), "retune of %s: frame numbering restarted, first number %u with %.1f frames "
+                  "transmitted since the retune", step.name, cut.next_fnum, cut.frames_elapsed);
+    std::printf("     %s\n", text);
+    score.check(cut.next_fnum <= cut.frames_elapsed, text);
+  }
+
+  std::snprintf(text, sizeof(text), "frame number jumps within an epoch: %ld", chain.numbering_errors());
+  score.check(chain.numbering_errors() == 0, text);
+  check_decisions(chain, score);
+  check_common(chain, bench, score, &tally);
+  return finish(score, tally, bench, start);
+}
+
 // front NCO above two turns per clock and nsy_tr at 4 samples per symbol: range-wrap SEED
 int run_wrap(uint64_t seed) {
   const auto start = std::chrono::steady_clock::now();
@@ -1647,6 +1933,7 @@ int run_range(int argc, char** argv) {
     return run_dec(static_cast<unsigned>(number(2, 6)), seed_at(3), static_cast<long>(number(4, 400000)), linewidth);
   if (test == "range-slip") return run_slip(number(2, 50.0), seed_at(3), static_cast<long>(number(4, 90000)));
   if (test == "range-retune") return run_retune(seed_at(2));
+  if (test == "range-retune-len") return run_retune_len(seed_at(2));
   if (test == "range-stamps")
     return run_stamps(static_cast<unsigned>(number(2, 0)), seed_at(3), static_cast<long>(number(4, 200000)));
   if (test == "range-wrap") return run_wrap(seed_at(2));

@@ -223,13 +223,13 @@ test-top-fade-long: $(TOP_BIN)
 
 # run-time range: decimation bands, slip gate, retunes and NCO corners
 TOP_TESTS += test-top-range-dec64 test-top-range-slip-fast test-top-range-slip-slow test-top-range-retune \
-	test-top-range-wrap test-top-range-stamps-d1 test-top-range-stamps-d64
+	test-top-range-retune-len test-top-range-wrap test-top-range-stamps-d1 test-top-range-stamps-d64
 RANGE_LONG := test-top-range-dec2 test-top-range-dec4 test-top-range-dec8 test-top-range-dec16 test-top-range-dec32 \
 	test-top-range-dec16-narrow test-top-range-dec32-narrow test-top-range-dec64-narrow \
 	test-top-range-doppler test-top-range-acquire
 
 .PHONY: test-top-range-dec64 test-top-range-slip-fast test-top-range-slip-slow test-top-range-retune \
-	test-top-range-wrap test-top-range-stamps-d1 test-top-range-stamps-d64 range-long $(RANGE_LONG)
+	test-top-range-retune-len test-top-range-wrap test-top-range-stamps-d1 test-top-range-stamps-d64 range-long $(RANGE_LONG)
 test-top-range-dec64: $(TOP_BIN)
 	$(TOP_BIN) range-dec 6 3 300000 +verilator+rand+reset+2 +verilator+seed+7
 
@@ -266,6 +266,10 @@ test-top-range-slip-slow: $(TOP_BIN)
 
 test-top-range-retune: $(TOP_BIN)
 	$(TOP_BIN) range-retune 9 +verilator+rand+reset+2 +verilator+seed+7
+
+# frame length lengthened and shortened at flushes inside a frame's leftover, pilots off and at 64
+test-top-range-retune-len: $(TOP_BIN)
+	$(TOP_BIN) range-retune-len 9 +verilator+rand+reset+2 +verilator+seed+7
 
 test-top-range-stamps-d1: $(TOP_BIN)
 	$(TOP_BIN) range-stamps 0 3 200000 +verilator+rand+reset+2 +verilator+seed+7
