@@ -2428,5 +2428,11 @@ review read the chapters and ran nothing. The rows are numbered L1 onwards.
      - No test lengthens the frame at a flush in its leftover, so a one-clock
        change in the timing of the mode fields at a retune would pass CI.
      - low
-     - Not built, listed in the known issues.
-     - None.
+     - ``test-top-range-retune-len`` retunes from F = 1,024 to 2,048 and
+       back with pilots off and at 64, every flush in a leftover, two of
+       them in the first frame after a flush, and checks the mode fields at
+       the nsy_llr port in the first two flush clocks. ``test-llr`` has the
+       same lengthening at the unit. No timing fault in nsy_csr was run
+       against it (known issues).
+     - ``test-top-range-retune-len`` (89 checks) and ``test-llr`` (77)
+       pass.

@@ -696,13 +696,19 @@ Limits and weaknesses
    * - The tentative mark of the first frame is not at the output
      - ``frm.tentative`` reaches ``nsy_llr`` but no ``tuser`` bit or register
        carries it, so a falsely detected first frame cannot be told apart.
-   * - No test lengthens the frame at a flush in its leftover
-     - The leftover rule is right at a retune because nsy_csr keeps the old
-       mode fields in the first flush clock, so nsy_llr judges the leftover
-       with the old frame length. Every leftover flush at the top level keeps
-       F at 1,024 with pilots off, so a change of that timing by one clock
-       would pass CI. A retune from F = 1,024 to 2,048 with the flush in the
-       leftover is not built (design review L5).
+   * - The leftover retune test was not run against a timing fault in
+       nsy_csr
+     - ``test-top-range-retune-len`` lengthens the frame from 1,024 to 2,048
+       symbols at flushes in a leftover and checks the mode fields at the
+       nsy_llr port in the first two flush clocks. No copy of nsy_csr with
+       the mode fields one clock early or late was run against it. Only the
+       ``test-llr`` copy with the configuration changed one clock early was
+       run, and it fails the two first-frame cases. After a normal frame
+       end the same fault leaves the leftover decision unchanged, so in the
+       five tracking steps only the port check and the model comparison
+       would see it. In the two first-frame steps the codewords before the
+       flush match no transmitted codeword, and the leftover is judged by
+       codeword index, discard count and model comparison.
    * - The leftover test of nsy_llr just after a configuration change
      - nsy_llr tells a frame's leftover at a flush from the frame length,
        with a quotient by the pilot spacing that is valid from the 21st

@@ -387,10 +387,11 @@ Test targets
        linewidth of the range ``-narrow`` targets.
    * - ``test-top-range-dec64``, ``test-top-range-slip-fast``,
        ``test-top-range-slip-slow``, ``test-top-range-retune``,
-       ``test-top-range-wrap``
+       ``test-top-range-retune-len``, ``test-top-range-wrap``
      - CI
      - Run-time range: 28.125 MBaud at D = 64, the slip gate at 3.6 GBaud,
-       retunes under traffic and NCO wrap. See Range tests.
+       retunes under traffic, frame length changes at a flush in a leftover
+       and NCO wrap. See Range tests.
    * - ``test-top-range-stamps-d1``, ``test-top-range-stamps-d64``
      - CI
      - Frame stamps at 1.8 GBaud with D = 1 and at 28.125 MBaud with D = 64
@@ -820,6 +821,41 @@ acquisition run, and at least one decision in ``SUP_TRACK`` is required.
   no normal frame end since its flush, and the test requires the same as
   after the fourth. The modulation stays
   SP-BPSK, so a retune between modulation formats is not run.
+* ``test-top-range-retune-len`` acquires 2.5 GBaud with a frame of 1,024
+  symbols, ``N_cw`` = 256 and pilots off, then retunes seven times between
+  frames of 1,024 symbols with ``N_cw`` = 256 and frames of 2,048 symbols
+  with ``N_cw`` = 512, with pilots off or at 64 and a new carrier offset
+  each time. The mode registers are written ahead, and ``COMMAND.RETUNE``
+  is issued when nsy_fsy hands nsy_llr a beat at least 48 positions past
+  the frame's last whole codeword and 48 before the frame end, so every
+  flush meets a leftover. Five retunes are taken in ``SUP_TRACK`` after
+  two whole frames. The other two, from 1,024 to 2,048 symbols with pilots
+  off and at 64, are taken in the leftover of the first frame that nsy_llr
+  places after the flush before, so no normal frame end precedes them. At
+  each flush the test requires the following:
+
+  * the old ``frame_len``, ``n_cw``, ``pilots_on`` and ``pilot_spacing``
+    at the nsy_llr port in the first flush clock and the new ones in the
+    second,
+  * a rise of ``llr_sup_sts.discard_count`` over the first 16 flush clocks
+    equal to the payload LLRs placed past the frame's last whole codeword,
+    which the testbench counts from the frame positions of the beats that
+    nsy_llr accepted before the flush, less the last four,
+  * the frame's last whole codeword as the last codeword delivered before
+    the new numbering, and in the ``SUP_TRACK`` steps every codeword of the
+    old settings matched to a transmitted codeword,
+  * reacquisition and a restarted numbering as in ``test-top-range-retune``.
+
+  The codewords of the first frame after a flush leave before
+  ``SUP_TRACK`` and match no transmitted codeword, so in the two
+  first-frame steps the leftover is judged by codeword index, the discard
+  count and the model comparison, not against the transmitted bits. Those
+  two steps are needed because a frame length that reached nsy_llr one
+  clock early would restart its pilot quotient in the first flush clock,
+  and after a normal frame end the count of that frame decides the
+  leftover as the old length does. Without a frame end since the flush
+  the leftover would be closed with erasures and delivered, as the
+  ``test-llr`` run below shows.
 * ``test-top-range-wrap`` runs 1.8 GBaud at D = 1 (4 samples per symbol,
   four turns of the nsy_tr NCO per clock) with ``NCO_FREQ`` at 1 GHz
   (2.22 turns of the front NCO per clock) and the carrier 1 GHz plus an
@@ -2159,6 +2195,30 @@ target by target, not through ``bash .ci/run``:
        ``-fade-doppler-steep``, ``-dp-bpsk-mixed``, ``-nco-handover`` and
        ``-range-dec64``, and ``test-top-noisy-pilot``, whose own checks pass
        and whose model comparisons fail from the re-arm at clock 2,952.
+
+The leftover retune cases were run target by target:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Target
+     - Result
+   * - ``make test-llr``
+     - Passes 77 checks. With the configuration changed in the first
+       flush clock instead of the second, in a copy of the testbench, the
+       two first-frame cases fail 8 checks (the leftover is closed with
+       erasures and delivered) and the case after a normal frame end
+       passes.
+   * - ``make test-top-range-retune-len``
+     - Passes 89 checks in 38,830 clocks. The seven flushes find 49 to 105
+       leftover LLRs placed, each counted in ``discard_count``.
+   * - ``make test-top-range-retune``
+     - Passes 55 checks.
+   * - ``make test-top-range-wrap``, ``-range-stamps-d1``,
+       ``-range-slip-fast``
+     - Pass (19, 28 and 26 checks), run after the range testbench took
+       pilots and the flush records.
 
 Coverage of every target of ``make test``, from ``dv/cover/run_cover.py``
 (points covered of the points in the unit's RTL files, line and branch points
