@@ -829,9 +829,10 @@ acquisition run, and at least one decision in ``SUP_TRACK`` is required.
   is issued when nsy_fsy hands nsy_llr a beat at least 48 positions past
   the frame's last whole codeword and 48 before the frame end, so every
   flush meets a leftover. Five retunes are taken in ``SUP_TRACK`` after
-  two whole frames. The other two, from 1,024 to 2,048 symbols with pilots
-  off and at 64, are taken in the leftover of the first frame that nsy_llr
-  places after the flush before, so no normal frame end precedes them. At
+  at least two whole frames. The other two, from 1,024 to 2,048 symbols
+  with pilots off and at 64, are taken in the leftover of the first frame
+  that nsy_llr places after the flush of the retune before, so no normal
+  frame end precedes them. At
   each flush the test requires the following:
 
   * the old ``frame_len``, ``n_cw``, ``pilots_on`` and ``pilot_spacing``
