@@ -707,8 +707,9 @@ Limits and weaknesses
        end the same fault leaves the leftover decision unchanged, so in the
        five tracking steps only the port check and the model comparison
        would see it. In the two first-frame steps the codewords before the
-       flush match no transmitted codeword, and the leftover is judged by
-       codeword index, discard count and model comparison.
+       flush carry only zero LLRs, so they cannot be matched to the
+       transmitted bits, and the leftover is judged by codeword index,
+       discard count and model comparison.
    * - The leftover test of nsy_llr just after a configuration change
      - nsy_llr tells a frame's leftover at a flush from the frame length,
        with a quotient by the pilot spacing that is valid from the 21st

@@ -848,9 +848,9 @@ acquisition run, and at least one decision in ``SUP_TRACK`` is required.
   * reacquisition and a restarted numbering as in ``test-top-range-retune``.
 
   The codewords of the first frame after a flush leave before
-  ``SUP_TRACK`` and match no transmitted codeword, so in the two
-  first-frame steps the leftover is judged by codeword index, the discard
-  count and the model comparison, not against the transmitted bits. Those
+  ``SUP_TRACK`` with every LLR zero, so in the two first-frame steps the
+  leftover is judged by codeword index, the discard count and the model
+  comparison, not against the transmitted bits. Those
   two steps are needed because a frame length that reached nsy_llr one
   clock early would restart its pilot quotient in the first flush clock,
   and after a normal frame end the count of that frame decides the
