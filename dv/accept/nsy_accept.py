@@ -182,9 +182,9 @@ def main():
     parser.add_argument("--work", required=True, help="scratch folder for sample files")
     parser.add_argument("--mode", choices=("full", "short"), default="full")
     parser.add_argument("--only", choices=("all", "sp-bpsk", "dp-qpsk", "fade"), default="all",
-                        help="run one part, the fade part then takes its nominal level from --nominal-db")
+                        help="run one part, the fade part alone measuring its BER 1e-3 point on the RTL first")
     parser.add_argument("--nominal-db", type=float, default=None,
-                        help="Es/N0 of the BER 1e-3 point for the fades, when acceptance 1 is not run")
+                        help="Es/N0 of the BER 1e-3 point for the fades instead of the one measured on the RTL")
     parser.add_argument("--eq", choices=tuple(EQ_SETTINGS), default="dd",
                         help="equalizer tracking setting of the RTL runs, dd (EQ reset value) or cma (EQ.DD_LMS clear)")
     parser.add_argument("--seed", type=int, default=21)
@@ -238,6 +238,12 @@ def main():
         passed += loss_rows("implementation loss at BER 1e-3 against theory, DP-QPSK", [("RTL", at)],
                             reference_qpsk, TARGET_LOSS_DP_QPSK_DB, misses)
         checks += 1
+
+    if args.only == "fade" and args.nominal_db is None:
+        print("BER 1e-3 point of the RTL for the fade level, SP-BPSK as in acceptance 1")
+        rtl_at = sweep("RTL (Vnsy_top ber)", lambda x: rtl_point(args, x, rtl_bits, rtl_cycles), rtl_grid, misses)
+        if rtl_at is not None:
+            print(f"  BER 1e-3 at Es/N0 {rtl_at:.2f} dB, loss {rtl_at - reference:.2f} dB against theory")
 
     if args.only in ("all", "fade"):
         if args.nominal_db is not None:
