@@ -1148,7 +1148,22 @@ int run_ber(int argc, char** argv) {
   chain.settle_frames(settle);
   chain.stop_at(min_errors, max_bits);
   chain.report_every(50000);
+  uint64_t dd_start = 0;
+  chain.set_cycle_hook([&] {
+    if (!dd_start && chain.dd_started()) dd_start = bench.cycle();
+  });
   chain.run(0, max_cycles, 0xffffffffu);
+
+  // zero when DD-LMS never started or no codeword was counted
+  uint64_t counted_from = 0;
+  for (const Delivered& codeword : chain.delivered()) {
+    if (codeword.tracking) {
+      counted_from = codeword.cycle;
+      break;
+    }
+  }
+  std::printf("%s dd_start_cycle %llu counted_from_cycle %llu\n", argv[1], static_cast<unsigned long long>(dd_start),
+              static_cast<unsigned long long>(counted_from));
 
   // in steady tracking only, a zero LLR counted as half an error
   const long bits = chain.track_bits() + chain.track_zeros();
