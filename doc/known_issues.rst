@@ -41,13 +41,15 @@ Missed targets and failing tests
        equivalent at the block level. It was not proved. The four are listed
        in ``dv/known_failing.txt``, so ``make mutants`` reports them as known.
    * - Loss budget (``make accept-budget``, outside CI)
-     - The budget was run before the anti-alias filter of ``nsy_tr`` and
-       DD-LMS as the reset tracking setting, and not again on the revision
-       that holds them. It has no row for converter and AGC quantization or
-       for the resampling to T/2 (verification chapter, Loss budget). At some
-       DP-QPSK points the model chain's frame numbers depart from the
-       block's, those points are not measured, and the target then exits
-       with an error.
+     - On revision 79da5fa the ``none`` rows give 7.23 dB (0.44 dB) in
+       SP-BPSK and 10.96 dB (1.16 dB) in DP-QPSK, no stage row moves by more
+       than 0.07 dB, and ``late`` gains 0.15 dB and 0.22 dB. The budget has
+       no row for converter and AGC quantization or for the resampling to
+       T/2 (verification chapter, Loss budget). In DP-QPSK the model chain's
+       frame numbers depart from the block's at 10.0 and 10.5 dB in the
+       ``ddc`` row, at 10.0 dB in ``interpolator`` and at 9.5 and 10.0 dB in
+       ``carrier``. Those points are not measured, the ``ddc`` crossing
+       spans 9.5 to 11.0 dB, and the target exits with an error.
    * - False fades in acquisition while the AGC ripples
      - The AGC flag follows ``agc_locked`` of nsy_ain, which is set at the
        first attack, while the acquisition gear still ripples the gain by
@@ -572,16 +574,17 @@ Limits and weaknesses
        ``test-top-dd-*`` tests, one per format, and fades pause the DD settle
        counter, so the other tests run CMA tracking in ``SUP_TRACK``
        whatever ``EQ.DD_LMS`` says. Their chain status lines show no DD
-       start. The acceptance points stop at 100 errors, and the DP-QPSK
-       points from 10 to 11.5 dB stop within 80,640 bits of the 16th frame
-       in ``SUP_TRACK``, before the DD start, so ``make ACCEPT_ONLY=dp-qpsk
-       accept`` measures the CMA tracking interval after lock. A DP-QPSK
-       point at 11 dB counted from the 80th frame in ``SUP_TRACK``
+       start. The acceptance points stop at 100 errors. On revision 79da5fa
+       the DP-QPSK points from 10 to 11 dB count from clock 9,626, and
+       DD-LMS starts at about clock 11,450 and the runs end at clocks 11,808
+       to 15,650, so ``make accept ACCEPT_ONLY=dp-qpsk`` measures the CMA
+       tracking interval after lock followed by up to 4,200 clocks of
+       DD-LMS. The 11 dB point counted from the 80th frame in ``SUP_TRACK``
        (``Vnsy_top ber 21 11.0 100 4000000 3000000 80 dp-qpsk``) gave
-       8.5·10^-4 (111 errors in 130,048 bits) with DD-LMS and 7.6·10^-4
-       (113 in 148,992) with ``NSY_CHAIN_EQ`` 0x00070005, against 1.9·10^-3
-       from the 16th frame in the acceptance run. ``test-top-chain-cma`` is
-       the one top-level test of CMA tracking.
+       7.1·10^-4 (114.5 errors in 161,792 bits) with DD-LMS and 6.7·10^-4
+       (111 in 166,912) with ``NSY_CHAIN_EQ`` 0x00070005, against
+       9.7·10^-4 from the 16th frame in the acceptance run.
+       ``test-top-chain-cma`` is the one top-level test of CMA tracking.
    * - DD-LMS phase references are old
      - The extrapolated ``nsy_cfe`` phase is 15 beats old and the ``nsy_cpe``
        estimate that starts the residual phase tracker 33 beats, also with the

@@ -950,7 +950,9 @@ Both receivers see the channel of the chain test at a range of Es/N0.
   counted codewords are compared with the transmitted bits, a zero LLR as half
   an error, until 100 errors or a bit limit (2,000,000 bits or 1,500,000
   clocks in the full mode). A bracketing point with fewer than 100 errors is
-  reported as a miss.
+  reported as a miss. Beside its result the mode prints the clock of the DD
+  start and the delivery clock of the first counted codeword
+  (``dd_start_cycle`` and ``counted_from_cycle``, zero when none).
 * The floating-point chain combines the polarizations on the principal
   eigenvector (MRC), removes a coarse carrier offset from the line of the
   squared signal, applies an RRC matched filter, recovers timing with a
@@ -976,9 +978,14 @@ the polarizations for SP-BPSK and has no DP-QPSK path.
 
 Acceptance 2 runs the ``accept-fade`` mode of the harness twice, with one
 10 dB fade of 20 µs and one of 200 µs, at an Es/N0 3 dB above the BER 1e-3
-point that acceptance 1 has just measured on the RTL (``--nominal-db`` gives
-the point when acceptance 1 is not run). Each run acquires with the settings
-of ``test-top-fade`` and places every LLR at the receive time of its symbol.
+point of the RTL. In ``make accept`` that point is the one acceptance 1 has
+just measured. ``ACCEPT_ONLY=fade`` first runs the SP-BPSK RTL sweep of
+acceptance 1, with the same grid and limits, to measure it and gives no loss
+verdict for it. The ``--nominal-db`` option of the script sets the point
+instead. A point that the sweep does not bracket is a miss, and the fades
+then start 3 dB above theory plus the loss target (10.79 dB). Each run
+acquires with the settings of ``test-top-fade`` and places every LLR at the
+receive time of its symbol.
 
 * The recovery time is the start of the first 512-symbol bin after the end
   of the fade from which no bin with at least 128 LLRs has a BER of 1e-2 or
@@ -1055,24 +1062,24 @@ miss, and the target then fails.
 Converter and AGC quantization and the resampling to T/2 have no row. The
 8-bit converter words and the 10-bit rails are the beat formats between the
 units, so a model stage cannot pass a floating-point value across them, and
-the converter words are quantized in the channel emulator. The resampling
-loss is that of the missing filter ahead of nsy_tr (known issues, where
-model runs put it at about 0.37 dB of the SP-BPSK loss). Equalizer
-misadjustment is measured through the tracking setting, CMA against DD-LMS
-(``ACCEPT_EQ=dd``), and through the ``late`` row.
+the converter words are quantized in the channel emulator. The anti-alias
+filter ahead of the nsy_tr interpolators stays bit-accurate in every row,
+the ``interpolator`` row included. Equalizer misadjustment is measured
+through the tracking setting (``ACCEPT_EQ=cma`` against the reset DD-LMS)
+and through the ``late`` row.
 
-The budget below comes from one ``make accept-budget`` run (CMA equalizer
-tracking, seed 21) on the revision with the equalizer settle wait. Each
-figure is the Es/N0 at BER 10^-3, its loss against theory and its change
-against the row it replaces, ``feedback`` for the stage rows and ``none``
-for ``late``. A bracketing point of 100 to 120 errors leaves each crossing
-uncertain by about 0.1 dB, which is more than any stage row moves. In DP-QPSK
-the model's own frame numbers departed from the block's at one point of the
-``ddc`` row, two of ``interpolator`` and ``equalizer`` and three of
-``carrier``. Those points are not measured, and the crossing is taken
-between the nearest measured points around 10^-3, up to 1.5 dB apart. The
-DP-QPSK point at 9.5 dB lost lock in the block (BER 0.2) and brackets
-nothing.
+The budget below comes from one ``make accept-budget`` run on revision
+79da5fa with the reset ``EQ`` (DD-LMS tracking) and seed 21. Each figure is
+the Es/N0 at BER 10^-3, its loss against theory and its change against the
+row it replaces, ``feedback`` for the stage rows and ``none`` for ``late``.
+A bracketing point of 100 to 120 errors leaves each crossing uncertain by
+about 0.1 dB, which is more than any stage row moves. Every SP-BPSK row
+brackets 10^-3 between 7.0 and 7.5 dB. In DP-QPSK the model's own frame
+numbers departed from the block's at 10.0 and 10.5 dB in the ``ddc`` row, at
+10.0 dB in ``interpolator`` and at 9.5 and 10.0 dB in ``carrier``. Those
+points are not measured and the target exits with an error. The ``ddc``
+crossing is therefore taken between 9.5 and 11.0 dB, and every other DP-QPSK
+row brackets 10^-3 between 10.5 and 11.0 dB.
 
 .. list-table::
    :header-rows: 1
@@ -1083,57 +1090,62 @@ nothing.
      - DP-QPSK, Es/N0, loss, change
      - Make target
    * - ``none``
-     - 7.55 dB, 0.76 dB
-     - 11.18 dB, 1.38 dB
+     - 7.23 dB, 0.44 dB
+     - 10.96 dB, 1.16 dB
      - ``make accept-budget``
    * - ``feedback``
-     - 7.55 dB, 0.76 dB, +0.00 dB
-     - 11.18 dB, 1.38 dB, +0.00 dB
+     - 7.23 dB, 0.44 dB, +0.00 dB
+     - 10.96 dB, 1.16 dB, +0.00 dB
      - ``make accept-budget``
    * - ``ddc``
-     - 7.54 dB, 0.75 dB, -0.01 dB
-     - 11.20 dB, 1.40 dB, +0.02 dB
+     - 7.23 dB, 0.44 dB, -0.01 dB
+     - 10.89 dB, 1.09 dB, -0.07 dB
      - ``make accept-budget``
    * - ``interpolator``
-     - 7.55 dB, 0.76 dB, -0.00 dB
-     - 11.14 dB, 1.34 dB, -0.04 dB
+     - 7.23 dB, 0.44 dB, +0.00 dB
+     - 10.89 dB, 1.09 dB, -0.07 dB
      - ``make accept-budget``
    * - ``equalizer``
-     - 7.56 dB, 0.77 dB, +0.00 dB
-     - 11.26 dB, 1.46 dB, +0.08 dB
+     - 7.21 dB, 0.42 dB, -0.02 dB
+     - 10.89 dB, 1.09 dB, -0.07 dB
      - ``make accept-budget``
    * - ``carrier``
-     - 7.55 dB, 0.76 dB, -0.00 dB
-     - 11.17 dB, 1.37 dB, -0.02 dB
+     - 7.22 dB, 0.43 dB, -0.01 dB
+     - 10.97 dB, 1.17 dB, +0.01 dB
      - ``make accept-budget``
    * - ``llr``
-     - 7.57 dB, 0.78 dB, +0.02 dB
-     - 11.22 dB, 1.42 dB, +0.04 dB
+     - 7.27 dB, 0.48 dB, +0.04 dB
+     - 10.94 dB, 1.14 dB, -0.03 dB
      - ``make accept-budget``
    * - ``late``
-     - 7.48 dB, 0.69 dB, -0.07 dB
-     - 10.82 dB, 1.02 dB, -0.36 dB
+     - 7.09 dB, 0.30 dB, -0.15 dB
+     - 10.75 dB, 0.95 dB, -0.22 dB
      - ``make accept-budget``
 
-The anti-alias filter of nsy_tr and DD-LMS as the reset tracking setting
-came after this run. On the revision that holds both, ``make accept`` gives
-7.23 dB (0.44 dB) for SP-BPSK and 10.96 dB (1.16 dB) for DP-QPSK, 0.32 dB
-and 0.22 dB below the ``none`` row. The two changes were not measured apart
-on that revision, and the budget has not been run on it.
+The ``none`` rows repeat the figures of ``make accept ACCEPT_ONLY=sp-bpsk``
+and ``ACCEPT_ONLY=dp-qpsk`` on the same revision. An earlier run with CMA
+tracking, before the anti-alias filter of nsy_tr, gave 7.55 dB (0.76 dB) and
+11.18 dB (1.38 dB) in the ``none`` row, ``late`` at -0.07 dB and -0.36 dB,
+and every stage row within 0.08 dB of ``feedback``.
 
 No quantization stage that the models can replace carries a measurable part
-of the loss. The largest part of the DP-QPSK loss that the budget finds is
-the equalizer still converging after the 16th frame in SUP_TRACK (0.36 dB,
-``late``), and with it the equalizer tracking setting. Before the settle wait
-of ``SUP_FRAME`` the same acceptance gave 1.89 dB, and with DD-LMS tracking
-it gives 1.08 dB against 1.38 dB with CMA tracking (``make accept
-ACCEPT_ONLY=dp-qpsk`` with and without ``ACCEPT_EQ=dd``, Results). The rest,
-about 1.0 dB in DP-QPSK and 0.7 dB in SP-BPSK, lies in the algorithms that
-the floating-point forms keep (equalizer misadjustment at its steps, carrier
-and timing estimation), in the 8-bit converter words and 10-bit rails, and
-in the resampling to T/2, none of which this budget separates. The
-floating-point chain of acceptance 1, with an 11-tap equalizer and its own
-estimators, reaches 0.26 dB in SP-BPSK.
+of the loss. The largest part that the budget finds is the loop settling
+still going on after the 16th frame in SUP_TRACK (``late``, 0.15 dB in
+SP-BPSK and 0.22 dB in DP-QPSK). The counted interval of the DP-QPSK points
+starts at clock 9,626 and DD-LMS starts at about clock 11,450 (the ``ber``
+lines ``counted_from_cycle`` and ``dd_start_cycle``), so the points up to
+11 dB count CMA tracking first and DD-LMS after it. In SP-BPSK the two
+clocks are 8,625 and 10,325. From the 80th frame the DP-QPSK point at 11 dB
+gives 7.1·10^-4 (114.5 errors in 161,792 bits) with DD-LMS and 6.7·10^-4
+(111 in 166,912) with ``EQ.DD_LMS`` clear (``Vnsy_top ber 21 11.0 100
+4000000 3000000 80 dp-qpsk`` with ``NSY_CHAIN_EQ`` 0x10070005 and
+0x00070005). At that distance from lock the tracking setting makes no
+difference that 100 errors can resolve. The rest, about 0.9 dB in DP-QPSK and 0.3 dB in SP-BPSK, lies in
+the algorithms that the floating-point forms keep (equalizer misadjustment
+at its steps, carrier and timing estimation), in the 8-bit converter words
+and 10-bit rails, and in the anti-alias filter and resampling to T/2, none of
+which this budget separates. The floating-point chain of acceptance 1, with
+an 11-tap equalizer and its own estimators, reaches 0.26 dB in SP-BPSK.
 
 Unit tests and mutants
 ----------------------
@@ -1572,19 +1584,26 @@ figures from ``make accept`` with one part at a time.
        the lowest priority. ``make lint`` took 233 s, ``make elab`` 400 s
        and ``make formal`` 60 s beside ``make test``.
    * - ``make accept ACCEPT_ONLY=sp-bpsk``
-     - RTL 7.23 dB at 10^-3, a loss of 0.44 dB: met. Floating-point chain
-       7.05 dB, 0.26 dB.
+     - RTL 7.23 dB at 10^-3, a loss of 0.44 dB against the 1.0 dB target:
+       met. Floating-point chain 7.05 dB, 0.26 dB. Run again on revision
+       79da5fa with the same figures, the RTL at 1.30·10^-3 (7.0 dB, 111
+       errors) and 7.40·10^-4 (7.5 dB, 118 errors).
    * - ``make accept ACCEPT_ONLY=dp-qpsk``
-     - Not run on this revision. On the previous release 10.96 dB at 10^-3,
-       a loss of 1.16 dB.
-   * - Acceptance 2 (``dv/accept/nsy_accept.py --only fade --nominal-db
-       7.23``, the fade part of ``make accept`` at the level of the SP-BPSK
-       run above)
-     - 10 dB fades from Es/N0 10.23 dB. 20 µs: recovered after 512 symbols,
-       BER 0 over the 8,256 symbols after the fade. 200 µs: 512 symbols, BER
-       8.1·10^-5. No misframed codeword and no numbering error: met. ``make
-       accept ACCEPT_ONLY=fade`` alone exits with an error, because without
-       ``--nominal-db`` it has no measured BER 10^-3 point.
+     - On revision 79da5fa the RTL BER is 2.83·10^-3 at 10 dB,
+       1.53·10^-3 at 10.5 dB and 9.68·10^-4 at 11 dB, over 117.5, 115 and
+       110 errors. Es/N0 at 10^-3 is 10.96 dB, a loss of 1.16 dB against
+       the 1.5 dB target: met.
+   * - ``make accept ACCEPT_ONLY=fade``
+     - On revision 79da5fa with the BER 10^-3 point measured in the same
+       run (7.23 dB), 10 dB fades from Es/N0 10.23 dB. 20 µs: recovered
+       after 512 symbols, BER 0 over 12,288 LLRs from 8,256 symbols after the
+       fade. 200 µs: 512 symbols, BER 8.1·10^-5 over 12,289 LLRs. No
+       misframed codeword and no numbering error: met, exit 0.
+   * - ``make accept-budget``
+     - On revision 79da5fa, the table under Loss budget. Every row is
+       bracketed, and the target exits with an error because five DP-QPSK
+       points of the ``ddc``, ``interpolator`` and ``carrier`` rows have no
+       model codeword for some delivered codewords (known issues).
    * - Acceptance 3, corner run of ``make accept ACCEPT_ONLY=acquire``
      - With the re-arm of the fade detector, 36 of 36 runs met (10,618 to
        35,472 symbols), on the revision of the re-arm before the other
@@ -1594,8 +1613,8 @@ figures from ``make accept`` with one part at a time.
        fails one misframe check (known issues).
    * - Not run on this revision
      - ``make cover``, ``make prove-mutants`` as a whole (M17 was proved
-       again), ``make accept-budget``, ``make accept ACCEPT_ONLY=dp-qpsk``
-       and ``acquire``, ``make synth`` and ``make pnr`` of the changed units,
+       again), ``make accept ACCEPT_ONLY=acquire`` and ``make accept`` with
+       every part, ``make synth`` and ``make pnr`` of the changed units,
        and the range tests outside CI.
 
 The rows below were recorded while the changes of this release were made,
