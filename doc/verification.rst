@@ -1604,18 +1604,20 @@ figures from ``make accept`` with one part at a time.
        bracketed, and the target exits with an error because five DP-QPSK
        points of the ``ddc``, ``interpolator`` and ``carrier`` rows have no
        model codeword for some delivered codewords (known issues).
-   * - Acceptance 3, corner run of ``make accept ACCEPT_ONLY=acquire``
-     - With the re-arm of the fade detector, 36 of 36 runs met (10,618 to
-       35,472 symbols), on the revision of the re-arm before the other
-       changes of this release were merged.
+   * - ``make accept``, every part
+     - On revision 79da5fa acceptances 1 and 2 give the figures of the rows
+       above (5 passed, no miss), and acceptance 3 meets the limit in 36 of
+       36 corner runs (10,618 to 35,472 symbols, the acceptance 3 table
+       below). The 2 x 300 kHz run of ``test-top-range-acquire`` that
+       follows misses 60 MBaud and 28.125 MBaud as the known issues state,
+       so the target exits with an error.
    * - ``make test-top-fade-slow``, ``make test-top-fade-long``
      - ``test-top-fade-slow`` passes 24 checks. ``test-top-fade-long``
        fails one misframe check (known issues).
    * - Not run on this revision
      - ``make cover``, ``make prove-mutants`` as a whole (M17 was proved
-       again), ``make accept ACCEPT_ONLY=acquire`` and ``make accept`` with
-       every part, ``make synth`` and ``make pnr`` of the changed units,
-       and the range tests outside CI.
+       again), ``make synth`` and ``make pnr`` of the changed units, and the
+       range tests outside CI other than ``test-top-range-acquire``.
 
 The rows below were recorded while the changes of this release were made,
 each on the revision it names, and are kept for their figures.
@@ -2143,7 +2145,8 @@ them ``make accept ACCEPT_ONLY=acquire`` exits with an error although every
 acceptance 3 run meets the limit. The run with the re-arm of the fade
 detector gave every figure of this table again. Its acceptance part took
 605 s and its 2 x 300 kHz part 1,800 s on the build machine beside several
-other runs.
+other runs. ``make accept`` on revision 79da5fa gave every figure of both
+tables again, the corner run in 173 s and the 2 x 300 kHz run in 274 s.
 
 The re-arm of the fade detector and the frame length in nsy_llr were run
 target by target, not through ``bash .ci/run``:
