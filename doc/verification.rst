@@ -1551,7 +1551,10 @@ The first table gives the figures of this release, taken on the revision
 that holds every change of the release. ``make lint``, ``make elab``,
 ``make test``, ``make formal`` and ``make mutants`` come from ``bash
 .ci/run`` in a clean clone with an empty home folder, and the acceptance
-figures from ``make accept`` with one part at a time.
+figures from ``make accept`` with one part at a time. Rows that name revision
+79da5fa were run on its RTL. The fade part run alone and the DD start clocks
+of the ``ber`` mode come from acceptance script and harness changes made after
+that revision, which leave the RTL unchanged.
 
 .. list-table::
    :header-rows: 1
