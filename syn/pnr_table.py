@@ -29,16 +29,6 @@ def corners(path):
     return found
 
 
-def antenna_violations(path):
-    with open(path) as handle:
-        text = handle.read()
-    nets = re.search(r"Found (\d+) net violations", text)
-    pins = re.search(r"Found (\d+) pin violations", text)
-    if not nets or not pins:
-        raise ValueError(f"no antenna summary in {path}")
-    return int(nets.group(1)), int(pins.group(1))
-
-
 def unit_row(work, design, corner_names):
     logs = base_dir(work, "logs", design)
     reports = base_dir(work, "reports", design)
@@ -55,7 +45,9 @@ def unit_row(work, design, corner_names):
     row.append(f"{metric(finish, 'finish__design__instance__area'):.0f}")
     row.append(f"{100 * metric(finish, 'finish__design__instance__utilization'):.1f}")
     row.append(str(metric(route, "detailedroute__route__drc_errors")))
-    nets, pins = antenna_violations(os.path.join(reports, "drt_antennas.log"))
+    # the antenna report file lists violating nets only, so the counts come from the metrics
+    nets = metric(route, "detailedroute__antenna__violating__nets")
+    pins = metric(route, "detailedroute__antenna__violating__pins")
     row.append(f"{nets}/{pins}")
     return row
 
