@@ -77,6 +77,11 @@ module tb_fsy;
   int nosig_from;
   int lost_at;
   int dup_at;
+  // the signal steps back by jump_len symbols at beats jump_first and jump_second
+  int jump_len;
+  longint jump_first;
+  longint jump_second;
+  longint jump_check_from;
   int fade_from;
   int fade_len;
   int sparse;
@@ -187,6 +192,14 @@ module tb_fsy;
     sign_im = bit_im ? -1 : 1;
   endtask
 
+  function automatic longint jump_shift(input longint n);
+    longint shift;
+    shift = 0;
+    if (jump_first >= 0 && n >= jump_first) shift += jump_len;
+    if (jump_second >= 0 && n >= jump_second) shift += jump_len;
+    return shift;
+  endfunction
+
   function automatic int noise(input longint g, input int salt);
     return int'(hash(g, salt) % (2 * NOISE + 1)) - NOISE;
   endfunction
@@ -214,6 +227,7 @@ module tb_fsy;
       g = 8 * n + i;
       if (lost_at >= 0 && n >= lost_at) g = g + 1;
       if (dup_at >= 0 && n >= dup_at) g = g - 1;
+      g = g - jump_shift(n);
       tx_signs(g, stream, sign_re, sign_im);
       if (nosig_from >= 0 && n >= nosig_from) begin
         re = noise(g, 3);
@@ -368,6 +382,11 @@ module tb_fsy;
         g = g + 1;
         // tags are checked again from the step of the pilot check on
         if (b < lost_at + 40 || (gate_on && (gate_end < 0 || b <= gate_end))) continue;
+      end
+      if (jump_first >= 0) begin
+        g = g - jump_shift(b);
+        // the count is off the signal from the first step back until the last lock
+        if (b >= jump_first && b < jump_check_from) continue;
       end
       cls = int'(out_beat.frm.cls[i]);
       if (cls == int'(CLS_IDLE)) continue;
@@ -627,6 +646,10 @@ module tb_fsy;
     nosig_from = -1;
     lost_at = -1;
     dup_at = -1;
+    jump_len = 0;
+    jump_first = -1;
+    jump_second = -1;
+    jump_check_from = 0;
     fade_from = 0;
     fade_len = 0;
     sparse = 0;
@@ -727,6 +750,7 @@ module tb_fsy;
   endtask
 
   mode_e gate_modes[2] = '{MODE_SP_BPSK, MODE_SP_QPSK};
+  int drift_jumps[2] = '{461, 300};
 
   // steps of the pilot check over a pilot position, seen inside the flywheel
   int step_overs;
@@ -893,6 +917,45 @@ module tb_fsy;
                  reports_early > 0 && err_tags == 0);
     $display("shift back over a pilot: %0d steps back over a pilot, %0d reports before the wrap, %0d tag errors",
              step_backs, reports_early, err_tags);
+
+    // The signal steps back twice, in lock and in verification, so that two detections with a
+    // numbered count each add a drift of minus the step. A step of 461 takes the sum below
+    // minus half a frame and its wrap back inside a quarter frame, and a step of 300 leaves it
+    // outside.
+    foreach (drift_jumps[index]) begin
+      int drift;
+      int drift_sum;
+      bit want_renumbered;
+      string name;
+      name = $sformatf("drift sum %0d", drift_jumps[index]);
+      start_scenario(1024, 299, MODE_SP_BPSK, 0, 1'b0, 64);
+      jump_len = drift_jumps[index];
+      jump_first = 700;
+      jump_second = 1200;
+      jump_check_from = (first_start + 10 * frame_len + 2 * jump_len + 200) / 8;
+      run_beats(1720);
+
+      // numbering check of the flywheel chapter, from the steps the testbench made
+      drift = -jump_len;
+      if (2 * drift <= -frame_len) drift += frame_len;
+      drift_sum = 0;
+      repeat (2) begin
+        drift_sum += drift;
+        if (2 * drift_sum <= -frame_len) drift_sum += frame_len;
+        else if (2 * drift_sum > frame_len) drift_sum -= frame_len;
+      end
+      want_renumbered = 4 * ((drift_sum < 0) ? -drift_sum : drift_sum) > frame_len;
+
+      expect_check({name, " two detections after the first"}, amb_pulses == 3);
+      expect_check({name, " locked with the transmitted tags"},
+                   sts.state == FSY_LOCK && err_tags == 0 && err_symbols == 0 && err_tentative == 0 &&
+                   framed_beats > 0);
+      // the coasted count stays far below F x 2^11, so only the drift sum decides
+      expect_check({name, " coasted count negligible"}, 8 * beats_in < (longint'(frame_len) << 11));
+      expect_check({name, " renumbered"}, sts.renumbered == want_renumbered);
+      $display("%s: drift sum %0d, renumbered %0d, want %0d, hand-overs %0d, tag errors %0d", name,
+               drift_sum, sts.renumbered, want_renumbered, amb_pulses, err_tags);
+    end
 
     // a symbol lost in a fade, realigned by the pilots
     start_scenario(1024, 299, MODE_SP_BPSK, 0, 1'b1, 16);
