@@ -634,6 +634,19 @@ module tb_llr;
     end
   endtask
 
+  // flush with the last four beats still ahead of placement
+  task automatic flush_in_frame();
+    @(negedge clk);
+    in_valid  = 1'b0;
+    ctl.flush = 1'b1;
+    ref_queue.delete();
+    ref_flush();
+    collect();
+    drain(4);
+    ctl.flush = 1'b0;
+    drain(600);
+  endtask
+
   // delivered codewords are the reference with whole codewords missing
   task automatic compare(input string name, input int expect_drops, input int check_discard,
                          input bit allow_empty = 0);
@@ -918,6 +931,26 @@ module tb_llr;
     compare("flush in the first frame's leftover with pilots", 0, 1);
     expect_check("first frame's three whole codewords delivered and its leftover not",
                  got_cw.size() == 3);
+
+    // SP-BPSK, F = 1,088 and pilots at 64 give K = 1,008, 16 below the payload count
+    // without pilots. With N_cw = 256 the fourth codeword of a frame is its leftover, and a
+    // flush there discards it. A flush in the third codeword closes it with erasures.
+    start(MODE_SP_BPSK, 1088, 1, 64, 256, 0);
+    acquire(80, 4);
+    run_frame_beats(116, -1, 0, -1);
+    flush_in_frame();
+    compare("flush in the fourth codeword with pilots", 0, 1);
+    expect_check("flush in the fourth codeword with pilots: three whole codewords, leftover discarded",
+                 got_cw.size() == 3 && ref_discard > 0);
+
+    start(MODE_SP_BPSK, 1088, 1, 64, 256, 0);
+    acquire(80, 4);
+    run_frame_beats(83, -1, 0, -1);
+    flush_in_frame();
+    compare("flush in a whole codeword with pilots", 0, 1);
+    expect_check("flush in a whole codeword with pilots: the open codeword closed with erasures",
+                 got_cw.size() == 3 && ref_discard == 0 &&
+                 got_cw[2][got_cw[2].size()-1][AXIS_DATA_W+1]);
 
     // reset in a codeword, the next scenario starts without a flush
     start(MODE_DP_BPSK, 2048, 0, 64, 4096, 0);

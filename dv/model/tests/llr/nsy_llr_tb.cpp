@@ -133,6 +133,8 @@ struct Case {
   LlrCfg cfg;
   std::function<bool(uint64_t cycle, nsy_cmp::Random&)> ready;
   uint64_t flush_cycle = UINT64_MAX;
+  // 1 when the flush must meet the frame's leftover, 0 when it must close a whole codeword
+  int flush_meets_leftover = -1;
   bool expect_no_drop = false;
   bool expect_drop = false;
   uint64_t stall_from = UINT64_MAX;
@@ -183,6 +185,8 @@ struct Result {
   uint64_t drops = 0;
   uint64_t kept_in_stall = 0;
   uint16_t model_snr = 0;
+  uint64_t flush_discarded = 0;
+  uint64_t flush_closed = 0;
 };
 
 Result run_case(const Case& test) {
@@ -371,7 +375,11 @@ Result run_case(const Case& test) {
     bool placed = false;
     if (flush_q) {
       LlrCfg cfg = test.cfg;
+      const uint32_t discarded = model.discard_count();
+      const uint64_t committed = model.committed();
       model.flush(cfg);
+      result.flush_discarded += model.discard_count() - discarded;
+      result.flush_closed += model.committed() - committed;
       placed = true;
     }
     if (valid && !flush_q) {
@@ -576,6 +584,26 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
 
+  // SP-BPSK, F = 1,088 and pilots at 64 give K = 1,008. The first whole frame starts at
+  // beat 24, and a flush in cycle 147 falls in its fourth codeword of 256, the leftover,
+  // and one in cycle 114 in its third.
+  for (unsigned round = 0; round < 2; ++round) {
+    Case c{round == 0 ? "flush_in_leftover_pilots" : "flush_in_codeword_pilots", 607 + round, 1000, 0.0, {}, {},
+           nullptr};
+    c.source.mode = Mode::sp_bpsk;
+    c.source.frame_len = 1088;
+    c.source.pilots_on = true;
+    c.source.pilot_spacing = 64;
+    c.cfg.n_cw = 256;
+    c.cfg.pilots_on = true;
+    c.cfg.pilot_spacing = 64;
+    c.ready = [](uint64_t, nsy_cmp::Random&) { return true; };
+    c.flush_cycle = round == 0 ? 147 : 114;
+    c.flush_meets_leftover = round == 0 ? 1 : 0;
+    c.expect_no_drop = true;
+    cases.push_back(c);
+  }
+
   // the unit takes the frame length of the tagged source, as nsy_fsy would
   for (Case& test : cases) test.cfg.frame_len = test.source.frame_len;
   for (const Case& test : cases) {
@@ -587,6 +615,14 @@ int main(int argc, char** argv) {
     tally.check(result.fifo_valid.empty(), label + " FIFO cycle model, output timing: " + result.fifo_valid);
     tally.check(result.fifo.empty(), label + " FIFO cycle model, dropped codewords: " + result.fifo);
     tally.check(result.counters_by_edge.empty(), label + " FIFO cycle model, counters: " + result.counters_by_edge);
+    if (test.flush_meets_leftover == 1)
+      tally.check(result.flush_discarded > 0 && result.flush_closed == 0,
+                  label + " flush: the model did not discard a leftover (discarded " +
+                      std::to_string(result.flush_discarded) + ", closed " + std::to_string(result.flush_closed) + ")");
+    if (test.flush_meets_leftover == 0)
+      tally.check(result.flush_discarded == 0 && result.flush_closed == 1,
+                  label + " flush: the model did not close a codeword (discarded " +
+                      std::to_string(result.flush_discarded) + ", closed " + std::to_string(result.flush_closed) + ")");
     if (test.source.sigma > 0.0) {
       // the estimate against the stimulus, A^2 / sigma^2 with 8 fraction bits
       const double amp = mode_qpsk(test.source.mode) ? 181.0 : 256.0;
