@@ -963,6 +963,14 @@ check after 400,000 clock cycles.
      - Holdover keeps the tags and wraps on the true boundaries, then the
        flywheel returns to search and tags more than 100 coast beats, every
        one wholly erased, at the true positions and frame numbers.
+   * - Signal stepped back by 461 symbols in lock and again in verification,
+       F = 1,024, and the same with steps of 300 symbols
+     - Two detections with a numbered count, each with a drift of minus the
+       step, and the tags and frame numbers of the transmitted frames after
+       the next hit. ``fsy_sup_sts.renumbered`` equals the value the
+       testbench computes from its steps with the rule of `Numbering at a
+       detection`_. It stays clear for 461, whose drift sum of -922 wraps
+       to 102, and is set for 300, whose sum of -600 wraps to 424.
    * - Inverted SP-BPSK preamble, SP-QPSK rotated by 90 degrees
      - Quadrant 2 and 1 reported on ``fsy_cpe_amb``, payload signs right from
        the first delivered frame on.

@@ -571,3 +571,13 @@ stops with a failed check after 250,000 clock cycles.
        N_cw = 512, flush in the first frame after its three whole codewords
      - The leftover of the first frame is discarded and counted, nothing of
        it is delivered, and the whole codewords before it are delivered.
+   * - SP-BPSK, F = 1,088, pilots at 64, N_cw = 256, flush in the fourth
+       codeword of the first frame after a flush, and flush in its third
+     - ``K`` is 1,008, so the fourth codeword is the leftover. It is
+       discarded and counted, and the three codewords before it are
+       delivered. The flush in the third codeword closes it with erasures
+       and delivers it. A payload count without the pilots (1,024) would
+       close the fourth codeword instead. ``cmp-llr`` makes the same two
+       flushes in the first whole frame after reset against the model (cases ``flush_in_leftover_pilots`` and
+       ``flush_in_codeword_pilots``) and checks that the model takes the
+       intended path.
