@@ -25,21 +25,6 @@ Missed targets and failing tests
        DD-LMS tracking, decides without error. At 12 dB theory gives about
        10^-8, so the error comes from the implementation. The cause has not
        been traced.
-   * - Mutants M39, M40, M41 and M45 survive
-     - These rows were drawn from the lines this release changed, and four
-       of the twelve survive their tests. M39 (``nsy_fsy_fly``, the wrap of
-       the drift sum of the numbering check) needs a drift sum below minus
-       half a frame, which no test reaches. M40 and M41 (``nsy_llr_ring``,
-       the end and the zero bit of the pilot quotient) need a flush whose
-       leftover test changes with the pilot count. SP-BPSK with
-       F = 1,088, pilots at 64 and N_cw = 256, flushed in the fourth
-       codeword, would tell K = 1,008 from the 1,024 of a missing quotient,
-       and a flush inside a whole codeword with pilots on would catch a
-       quotient of ones. Neither case is built. M45 (``nsy_cpe``, the flush
-       value of ``cpe_fsy_exchange``) is read by nsy_fsy only with
-       ``cpe_fsy_valid``, which the same flush clears, so it may be
-       equivalent at the block level. It was not proved. The four are listed
-       in ``dv/known_failing.txt``, so ``make mutants`` reports them as known.
    * - Loss budget (``make accept-budget``, outside CI)
      - The budget was run before the anti-alias filter of ``nsy_tr`` and
        DD-LMS as the reset tracking setting, and not again on the revision

@@ -1229,7 +1229,7 @@ the beat, which the full-unit testbench does not.
 
 The ``nsy_fsy`` and ``nsy_llr`` testbenches carry a cycle watchdog that
 ends the run with a failed check after 400,000 and 250,000 clock cycles.
-A normal run takes 106,942 and 54,846 cycles, and ``+watchdog=<cycles>``
+A normal run takes 115,794 and 59,110 cycles, and ``+watchdog=<cycles>``
 changes the limit. Each watchdog was seen to fire on a copy of its
 testbench that waits forever after reset: the run printed the watchdog line
 and a closing line with one failure, which ``run_mutants.py`` counts as a
@@ -1566,7 +1566,12 @@ figures from ``make accept`` with one part at a time.
        are listed (known issues), 323 s at 8 jobs. M04, M17, M19, M25,
        M26, M31 and M33 are proved equivalent and not run, M17 proved again
        on this revision (``python3 dv/mutants/prove_equivalent.py M17``).
-       None is waived.
+       None is waived. After that run, new cases of ``test-fsy`` and
+       ``test-llr`` kill M39, M40 and M41 (``python3
+       dv/mutants/run_mutants.py --jobs 2 --build build/mutants M39 M40 M41
+       M45``, 151 s at 2 jobs), and M45 is proved equivalent
+       (``python3 dv/mutants/prove_equivalent.py M45``, 195 s), so it is no
+       longer run. The whole table was not run again.
    * - ``bash .ci/run``
      - Exit 0 in 12 min 23 s on 8 cores with two layout runs beside it at
        the lowest priority. ``make lint`` took 233 s, ``make elab`` 400 s
@@ -1594,9 +1599,9 @@ figures from ``make accept`` with one part at a time.
        fails one misframe check (known issues).
    * - Not run on this revision
      - ``make cover``, ``make prove-mutants`` as a whole (M17 was proved
-       again), ``make accept-budget``, ``make accept ACCEPT_ONLY=dp-qpsk``
-       and ``acquire``, ``make synth`` and ``make pnr`` of the changed units,
-       and the range tests outside CI.
+       again and M45 proved), ``make accept-budget``, ``make accept
+       ACCEPT_ONLY=dp-qpsk`` and ``acquire``, ``make synth`` and ``make pnr``
+       of the changed units, and the range tests outside CI.
 
 The rows below were recorded while the changes of this release were made,
 each on the revision it names, and are kept for their figures.
