@@ -578,6 +578,6 @@ stops with a failed check after 250,000 clock cycles.
        delivered. The flush in the third codeword closes it with erasures
        and delivers it. A payload count without the pilots (1,024) would
        close the fourth codeword instead. ``cmp-llr`` makes the same two
-       flushes in the first whole frame after reset against the model (cases ``flush_in_leftover_pilots`` and
-       ``flush_in_codeword_pilots``) and checks that the model takes the
-       intended path.
+       flushes in the first whole frame after reset against the model
+       (cases ``flush_in_leftover_pilots`` and ``flush_in_codeword_pilots``)
+       and checks that the model takes the intended path.
