@@ -38,7 +38,11 @@ export SETUP_SLACK_MARGIN ?= 5
 
 # the routability passes of global placement did not converge on nsy_csr (overflow
 # held near 0.6 through every pass and the run did not finish), so it is placed
-# for wire length and timing only; its utilization is 41 %
+# for wire length and timing only
+# the nine capture tiles are 92 % of its area, and at 40 % utilization the die is
+# 289 um square with the cells spread thin, which left 300 ps of clock skew and hold
+# repair stopped at the buffer limit, so the die is drawn tighter
 ifeq ($(DESIGN_NAME),nsy_csr)
 export GPL_ROUTABILITY_DRIVEN ?= 0
+export CORE_UTILIZATION = 65
 endif
