@@ -324,30 +324,55 @@ module nsy_sup_lock
   assign onset_age = newest_tag_q - unlock_q.onset;
   assign finish_age = newest_tag_q - unlock_q.finish;
 
-  // earliest falling and latest rising edge of the four flags
+  // every tag comparison of the edges is made side by side from registers, so that the
+  // picks below are small selects instead of a chain of four subtractions
+  logic [LOCK_VV:LOCK_TIMING][LOCK_VV:LOCK_TIMING] edge_before;
+  logic [LOCK_VV:LOCK_TIMING] edge_before_onset;
+  logic [LOCK_VV:LOCK_TIMING] edge_after_finish;
+  logic [2:0] fall_index;
+  logic [2:0] rise_index;
+
   always_comb begin
-    earliest_fall = unlock_q.onset;
-    latest_rise   = unlock_q.finish;
-    for (int f = LOCK_VV; f >= int'(LOCK_TIMING); f--) begin
-      if (falling[f]) earliest_fall = edge_q[f];
-      if (rising[f]) latest_rise = edge_q[f];
-    end
     for (int f = LOCK_TIMING; f <= int'(LOCK_VV); f++) begin
-      if (falling[f] && !tag_after(edge_q[f], earliest_fall)) earliest_fall = edge_q[f];
-      if (rising[f] && tag_after(edge_q[f], latest_rise)) latest_rise = edge_q[f];
+      for (int g = LOCK_TIMING; g <= int'(LOCK_VV); g++) begin
+        edge_before[f][g] = !tag_after(edge_q[f], edge_q[g]);
+      end
+      edge_before_onset[f] = !tag_after(edge_q[f], unlock_q.onset);
+      edge_after_finish[f] = tag_after(edge_q[f], unlock_q.finish);
     end
   end
+
+  // earliest falling and latest rising edge of the four flags, scanned in flag order
+  always_comb begin
+    logic fall_found;
+    logic rise_found;
+    fall_found = 1'b0;
+    rise_found = 1'b0;
+    fall_index = 3'(LOCK_TIMING);
+    rise_index = 3'(LOCK_TIMING);
+    for (int f = LOCK_TIMING; f <= int'(LOCK_VV); f++) begin
+      if (falling[f]) begin
+        if (!fall_found || edge_before[f][fall_index]) fall_index = 3'(f);
+        fall_found = 1'b1;
+      end
+      if (rising[f]) begin
+        if (!rise_found || !edge_before[f][rise_index]) rise_index = 3'(f);
+        rise_found = 1'b1;
+      end
+    end
+  end
+
+  assign earliest_fall = any_falling ? edge_q[fall_index] : unlock_q.onset;
+  assign latest_rise = any_rising ? edge_q[rise_index] : unlock_q.finish;
 
   // onset kept in the tag range, and trailing the newest tick from a flush until the window
   // ends because the tags may or may not restart with the flush
   assign onset_trail = newest_tag_q - TAG_QUARTER;
   assign onset_moved = (since_idle_q || onset_age[TAG_W-1:TAG_W-3] == 3'b011) ? onset_trail : unlock_q.onset;
-  assign fall_earlier = any_falling && !tag_after(earliest_fall, unlock_q.onset);
+  assign fall_earlier = any_falling && edge_before_onset[fall_index];
   assign onset_reopen = fall_earlier ? earliest_fall : unlock_q.onset;
   assign onset_next = fall_earlier ? earliest_fall : onset_moved;
-  assign finish_seen = (any_rising && tag_after(
-      latest_rise, unlock_q.finish
-  )) ? latest_rise : unlock_q.finish;
+  assign finish_seen = (any_rising && edge_after_finish[rise_index]) ? latest_rise : unlock_q.finish;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
