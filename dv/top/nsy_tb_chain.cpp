@@ -407,6 +407,7 @@ class Chain {
     top_.adc_valid = valid;
     if (valid) {
       channel_.next_beat(adc_beat_);
+      if (dump_codes_) dump_converter_beat();
       uint32_t words[nsy_env::kAdcWords];
       nsy_env::Channel::pack(adc_beat_, words);
       for (int word = 0; word < nsy_env::kAdcWords; ++word) top_.adc_data[word] = words[word];
@@ -447,6 +448,7 @@ class Chain {
     if (!in_reset) fade_marks();
     if (trace_ && !in_reset) trace_beats();
     if (carrier_trace_ && !in_reset) trace_carrier();
+    if (dump_beats_ && !in_reset) dump_stage_beats();
     if (!setup_.compare_models) return;
     TopControls controls = probe_controls(top_);
     sup_watch_.cycle(bench_.cycle(), in_reset, controls);
@@ -1032,6 +1034,78 @@ class Chain {
         std::printf("     carrier cycle %llu: pilot report at %+.0f deg\n", cycle, degrees);
     }
   }
+  // stage dump with NSY_CHAIN_DUMP set, read by dv/scripts/nsy_eq_stage_snr.py: PREFIX.codes
+  // holds the converter codes (XI XQ YI YQ per sample), PREFIX.beats the stream X samples of
+  // every nsy_tr, nsy_eq, nsy_cfe and nsy_fsy output beat and the hxx taps every 64 beats, and
+  // PREFIX.symbols the sign and class of every transmitted symbol
+  const char* dump_prefix_ = std::getenv("NSY_CHAIN_DUMP");
+  std::FILE* dump_codes_ = dump_prefix_ ? std::fopen((std::string(dump_prefix_) + ".codes").c_str(), "wb") : nullptr;
+  std::FILE* dump_beats_ = dump_prefix_ ? std::fopen((std::string(dump_prefix_) + ".beats").c_str(), "w") : nullptr;
+  long dump_eq_beats_ = 0;
+
+  void dump_converter_beat() {
+    std::array<int8_t, nsy_env::kLanes * nsy_env::kSamplesPerBeat> row{};
+    for (int sample = 0; sample < nsy_env::kSamplesPerBeat; ++sample)
+      for (int lane = 0; lane < nsy_env::kLanes; ++lane)
+        row[sample * nsy_env::kLanes + lane] = adc_beat_.lane[lane][sample];
+    std::fwrite(row.data(), 1, row.size(), dump_codes_);
+  }
+
+  template <std::size_t N>
+  void dump_line(const char* stage, uint16_t tag, const std::array<Cplx, N>& samples, const char* extra) {
+    std::fprintf(dump_beats_, "%s %llu %u %u %s", stage, static_cast<unsigned long long>(bench_.cycle()),
+                 PROBE(sup_state), tag, extra);
+    for (const Cplx& x : samples) std::fprintf(dump_beats_, " %d %d", x.re, x.im);
+    std::fprintf(dump_beats_, "\n");
+  }
+
+  void dump_stage_beats() {
+    if (PROBE(tr_valid)) {
+      const T2Beat beat = from_port<T2Beat>(PROBE(tr_beat));
+      dump_line("tr", beat.side.tag, beat.x, "-");
+    }
+    if (PROBE(eq_valid)) {
+      const SymBeat beat = from_port<SymBeat>(PROBE(eq_beat));
+      dump_line("eq", beat.side.tag, beat.x, "-");
+      if (dump_eq_beats_++ % 64 == 0 && setup_.compare_models) {
+        std::fprintf(dump_beats_, "taps %llu", static_cast<unsigned long long>(bench_.cycle()));
+        for (const auto& acc : model_.eq().taps()[Eq::HXX]) std::fprintf(dump_beats_, " %d %d", acc.re, acc.im);
+        std::fprintf(dump_beats_, "\n");
+      }
+    }
+    if (PROBE(cfe_valid)) {
+      const SymBeat beat = from_port<SymBeat>(PROBE(cfe_beat));
+      dump_line("cfe", beat.side.tag, beat.x, "-");
+    }
+    if (PROBE(fsy_valid)) {
+      const FrmBeat beat = from_port<FrmBeat>(PROBE(fsy_beat));
+      char extra[64];
+      std::snprintf(extra, sizeof(extra), "%u %u %u", beat.frm.fnum, beat.frm.pos, beat.sym.side.erase);
+      dump_line("fsy", beat.sym.side.tag, beat.sym.x, extra);
+    }
+  }
+
+ public:
+  // ends the dump with the transmitted symbols and the frame offset found by the codeword match
+  void finish_dump() {
+    if (!dump_prefix_) return;
+    std::fprintf(dump_beats_, "offset %ld\n", frame_offset_valid_ ? frame_offset_ : 0L);
+    std::fclose(dump_codes_);
+    std::fclose(dump_beats_);
+    dump_codes_ = nullptr;
+    dump_beats_ = nullptr;
+    std::FILE* out = std::fopen((std::string(dump_prefix_) + ".symbols").c_str(), "wb");
+    if (!out) return;
+    nsy_env::Transmitter again(tx_config());
+    for (uint64_t index = 0; index < tx_.symbols_sent(); ++index) {
+      const nsy_env::TxSymbol symbol = again.next();
+      const int8_t record[2] = {static_cast<int8_t>(symbol.x.real() > 0 ? 1 : -1), static_cast<int8_t>(symbol.cls)};
+      std::fwrite(record, 1, 2, out);
+    }
+    std::fclose(out);
+  }
+
+ private:
   std::function<void()> cycle_hook_;
   bool record_cpe_ = false;
   std::vector<CpeRecord> cpe_record_;
@@ -1084,6 +1158,7 @@ int run_chain(uint64_t seed, bool cma_tracking) {
     score.check(chain.program(), "APB programming of mode and settings");
     chain.run(20000, 60000, 6);
     chain.finish(score, 6, false);
+    chain.finish_dump();
 
     // reset with the chain running, then acquire again
     chain.reset_in_traffic(score);

@@ -304,3 +304,13 @@ TOP_TESTS += test-top-tunables
 .PHONY: test-top-tunables
 test-top-tunables: $(TOP_BIN)
 	$(TOP_BIN) tunables 3 +verilator+rand+reset+2 +verilator+seed+7
+
+# outside CI: the nsy_eq input and output SNR of test-top-chain-cma and the NumPy receiver on
+# the same converter codes. The test verdict is not the result here, so its exit status is
+# ignored, and the script fails on a dump that did not reach the end of the first acquisition.
+.PHONY: eq-stage-snr
+eq-stage-snr: $(TOP_BIN)
+	mkdir -p $(BUILD)/eq-stage
+	rm -f $(BUILD)/eq-stage/chain-cma.*
+	-NSY_CHAIN_DUMP=$(BUILD)/eq-stage/chain-cma $(TOP_BIN) chain-cma 11 $(TOP_RUN_ARGS) > $(BUILD)/eq-stage/chain-cma.log
+	python3 dv/scripts/nsy_eq_stage_snr.py $(BUILD)/eq-stage/chain-cma --float

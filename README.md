@@ -59,6 +59,7 @@ SymbiYosys with Yices, g++ and Python 3 with NumPy and SciPy.
 | `make cover` | line and cover-point coverage of every target of `make test`, toggle coverage of the unit tests and model comparisons, one report in `build/cover/report.txt` (not run in CI) |
 | `make prove-mutants` | equivalence proofs of the mutants in `dv/mutants/equivalent.txt` (not run in CI) |
 | `make accept` | acceptances 1 to 3, the losses against SciPy theory; `ACCEPT_ONLY=sp-bpsk`, `dp-qpsk`, `fade` or `acquire` runs one part, `ACCEPT_EQ=cma` selects CMA equalizer tracking instead of the reset DD-LMS (not run in CI) |
+| `make eq-stage-snr` | the SNR of the `nsy_eq` input and output in `test-top-chain-cma`, beside the NumPy receiver on the same converter codes (not run in CI) |
 | `make accept-budget` | the loss budget of acceptance 1, the model chain with one stage at a time in floating point (not run in CI) |
 | `make synth DESIGN=nsy_tr` | OpenROAD flow synthesis of one unit on ASAP7 (not run in CI) |
 | `make pnr DESIGN=nsy_tr` | OpenROAD flow to a routed unit on ASAP7, then `make pnr-report` (not run in CI) |
