@@ -234,7 +234,7 @@ staging entries into the taps with one beat. Where requests meet:
   the same beat: the load wins for both rows. A load also clears the
   detector and the DP-BPSK separation statistic, so a reload noted before it
   never overwrites the loaded taps.
-- A pending load and a flush: the flush sets the identity taps and drops the
+- A pending load and a flush: the flush sets the start taps and drops the
   load. The staging buffer keeps its content. A load requested in a flush
   cycle is ignored.
 - A snapshot in a cycle that also accepts a beat or flushes: the snapshot

@@ -334,7 +334,10 @@ Equalizer tap window
 ``EQ_TAPS`` holds two words for each of the 28 complex tap accumulators of
 nsy_eq. Tap i of branch b (0 hxx, 1 hxy, 2 hyx, 3 hyy) has index 7b + i, and
 its real and imaginary parts are at the offsets below. The value is the 24-bit
-accumulator (unity is 0x200000).
+accumulator (unity is 0x200000). Reset and flush set the start taps of the
+nsy_eq chapter. Their real parts of hxx and hyy (taps 0 to 6) read
+0xFFFD1000, 0xFFFEE000, 0x000AC000, 0x00127000, 0x000AC000, 0xFFFEE000 and
+0xFFFD1000 after a snapshot, and every other entry reads zero.
 
 The window has its own access type, because a read and a write reach two
 different buffers. A read returns the snapshot entry and a write goes to the

@@ -295,7 +295,7 @@ Test targets
        while armed or triggered and is read back in ``CAPTURE_STATUS.STATE``.
        A command acts in the setup clock of the next transfer, which still
        sees the state from before it. The tap snapshot reads zero until the
-       first ``TAP_SNAP`` and the identity taps after it, because no beat
+       first ``TAP_SNAP`` and the start taps after it, because no beat
        reaches nsy_eq. Other status registers and the capture window contents
        are checked for ``pslverr`` only. The register model of nsy_csr
        (``dv/model/nsy_model_csr.h``) runs beside the block in every clock,
@@ -319,7 +319,7 @@ Test targets
      - CI
      - SP-BPSK at 2.5 GBaud with the sequencer held in ``SUP_SWEEP`` (sweep
        tolerance zero, timeout off), where nsy_eq takes beats with both
-       adaptations off. A snapshot must read the identity taps, then 28
+       adaptations off. A snapshot must read the start taps, then 28
        random taps near the identity are written and loaded, and a second
        snapshot must read them exactly. A write without ``pstrb[2]`` must
        fail. ``LOAD_PENDING`` must read one in the transfer right after
@@ -379,6 +379,13 @@ Test targets
        (``sp-bpsk`` or ``dp-qpsk``) runs one mode, ``BUDGET_STAGES`` selects
        the stages and ``BUDGET_JOBS`` the number of sweeps run at once
        (2 by default).
+   * - ``eq-stage-snr``
+     - outside CI
+     - The SNR of the nsy_eq input and output in ``test-top-chain-cma``
+       (``dv/scripts/nsy_eq_stage_snr.py`` on the ``NSY_CHAIN_DUMP`` files of
+       the harness), with the NumPy receiver of ``make accept`` on the same
+       converter codes. The run's own verdict is not taken. The figures are
+       in the nsy_eq chapter (Tap state).
    * - ``test-top-stamp-d1``, ``test-top-stamp-d64``,
        ``test-top-stamp-d64-narrow``
      - CI

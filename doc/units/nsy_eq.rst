@@ -699,10 +699,58 @@ this interval, and not the DD update, made the faults of the DD runs of
 Tap state
 ---------
 
-The tap state is the 4 x 7 complex accumulators. Reset and flush set the
-centre taps of hxx and hyy to unity (acc = 2^21 + j0) and every other tap to
-zero, which is the identity in every mode. The Y row is then orthogonal to the
-X row in the sense below.
+The tap state is the 4 x 7 complex accumulators. Reset and flush load hxx
+and hyy with the start set S and set every tap of hxy and hyx to zero. S is
+real, and its accumulator values are S[i] = s[i] * 2^12 with
+
+====  =====  =====  =====  =====  =====  =====  =====
+i     0      1      2      3      4      5      6
+s[i]  -47    -18    172    295    172    -18    -47
+====  =====  =====  =====  =====  =====  =====  =====
+
+so the coefficients c = s[i] are exact. s is the transmit pulse (root-raised
+cosine, roll-off 0.25) sampled at T/2 from -1.5 to +1.5 symbols and scaled so
+that its gain on a symbol centre of that pulse is one. With the pulse taken
+as 1 at its centre, the sum of s[i] times the pulse samples is 512.4, against
+512 for the unity tap. S is symmetric, so the Y row is orthogonal to the X row
+in the sense below.
+
+The equalizer is the only receive matched filter of the chain, and nsy_tr
+passes most of the noise between 0.625 Rs and Rs to its T/2 output. From S
+the taps start at the matched filter, while from a unity centre tap they must
+find it by adaptation. The direction from the unity tap to the matched filter
+is excited only by that out-of-band noise, so the updates move along it
+slowly, and at the tracking step the taps had not converged within the first
+10^5 symbols after carrier lock. ``make eq-stage-snr`` measures the SNR of
+the unit output in ``test-top-chain-cma`` (SP-BPSK, Es/N0 12 dB, first
+acquisition to symbol 99,000, blocks of 4,096 symbols, phase taken from the
+transmitted symbols over 33 symbols). On the same nsy_tr samples it measures
+the centre samples alone and the least-squares 7-tap filter, and on the same
+converter codes the NumPy receiver of ``make accept``:
+
+===============================  ===================  ===================
+Quantity                         ``SUP_FRAME``        ``SUP_TRACK``
+===============================  ===================  ===================
+nsy_tr centre samples alone      9.5 to 9.6 dB        9.5 to 9.7 dB
+least-squares 7-tap filter       11.4 to 11.6 dB      11.5 to 11.7 dB
+unit output, start set S         11.3 to 11.5 dB      11.4 to 11.6 dB
+unit output, unity centre tap    10.2 to 10.5 dB      10.6 to 11.1 dB
+NumPy receiver, after its CMA    11.3 to 11.4 dB      11.0 to 11.5 dB
+===============================  ===================  ===================
+
+The unity row was measured by the same target on the revision before S. With
+the unity start the two taps next to the centre stood between -0.05 and
++0.01 of the centre tap in ``SUP_FRAME`` and reached 0.11 and 0.12 by symbol
+99,000, where the least-squares filter has 0.55 to 0.66. That loss made the
+one wrong decision of ``test-top-chain-cma`` on that revision, in
+``SUP_FRAME`` at payload symbol 305 of a frame. The unit output of that
+symbol was -0.015 of the symbol level, where the least-squares filter on the
+same samples gives +0.42 and the NumPy receiver +0.42 after its equalizer.
+With S the unit output of
+that symbol is +0.42 (``dv/scripts/nsy_eq_stage_snr.py`` with ``--symbol``).
+The CMA and DD updates then refine S toward the least-squares filter, whose
+outer taps (at 1 and 1.5 symbols) are -0.12 to -0.18 and -0.05 to -0.08 of
+the centre tap instead of the -0.06 and -0.16 of the sampled pulse.
 
 When ``ortho`` is high in the cycle beat n is accepted, the Y row is loaded
 from the X row as it was before beat n (before the X row update applied with
@@ -877,7 +925,7 @@ dispersion sample. The taps keep their values and the outputs keep flowing.
 
 While ``flush`` is high no beat is accepted, the sample histories, pipeline
 valid bits, pending updates, stream map and map history, window count and
-dispersion state return to their reset values and the taps to the identity.
+dispersion state return to their reset values and the taps to the start set.
 The CSR configuration is not touched.
 
 Tap window
@@ -922,7 +970,7 @@ load and the degenerate detector            the load clears the detector states 
 load and the DP-BPSK statistic              the load clears Qs and drops the samples
                                             of windows computed with the old taps
 load and ``freeze`` with one beat           the load is applied, freeze only discards updates
-load pending and ``flush``                  the flush sets the identity taps and drops the load,
+load pending and ``flush``                  the flush sets the start taps and drops the load,
                                             the staging buffer keeps its content
 snapshot and an accepted beat in one cycle  the snapshot takes the taps before that beat
 snapshot and ``flush`` in one cycle         the snapshot takes the taps before the flush
@@ -1051,8 +1099,8 @@ beat.
 =============  =====================================================================
 Case           Checks
 =============  =====================================================================
-identity       initial taps pass the centre samples unchanged in all four modes,
-               checked against the input samples directly
+start          the start taps filter the input samples in all four modes, checked
+               against the filter computed from the input samples directly
 fir_sp         SP-QPSK adapting for 2,500 beats, then frozen. While frozen a repeated
                input beat must give identical output beats
 fir_dp         the same in DP-QPSK
@@ -1167,7 +1215,7 @@ The checker asserts that:
   ``flush`` is high or a load is applied,
 - the snapshot changes only in a cycle with ``snap`` high, and a load is
   applied only with an accepted beat while ``load_pending`` is set,
-- a flush leaves the identity taps,
+- a flush leaves the start taps,
 - SP beats leave the Y sample history and the hyy products unchanged, and the
   hxy, hyx and hyy taps change only with a DP update, ``ortho``, a detector
   reload or ``flush``,
