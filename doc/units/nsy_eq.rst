@@ -1129,8 +1129,9 @@ cma_track      SP-QPSK and DP-QPSK, 1,600 beats of CMA at s = 5, then 3,000 beat
 dd_converge    SP-BPSK and DP-QPSK through a unitary Jones matrix, RRC pulses, noise,
                a carrier offset of 1/64 cycle per symbol and a phase walk, CMA for
                2,000 beats and DD for 4,000. Over the last 1,000 beats every
-               derotated decision must be right and the mean squared decision error
-               must be below that of CMA alone continued on the same input
+               derotated decision must be right. The mean squared decision error
+               must be below that of CMA alone continued on the same input in
+               DP-QPSK, and at most 5 % above it in SP-BPSK
 dd_latency     DD setting, one update from window 64 (the first selected after the
                settle) on a constant input: the first window whose output changes
                must follow by 9 windows (10 in DP-BPSK), and the case fails above 24
@@ -1179,6 +1180,18 @@ degenerate     DP-QPSK adapted, then a load that copies the X row into the Y row
                detector is within 10 % of its threshold, and a load of separated
                taps, which no reload may overwrite over the next 1,500 beats
 =============  =====================================================================
+
+In SP-BPSK the DD error also carries the noise across the real axis, which
+the CMA error of a BPSK symbol does not, so at one step the DD setting is
+not better than the CMA tracking setting once the taps lie near the
+matched filter. The case was run by hand with its seeds raised by 0 to 230
+in steps of 10 (24 channels). DD was below CMA alone in SP-BPSK on 15 of
+them with the unity start and on 5 with the start set S, and in DP-QPSK on
+all 24 with either. With S the SP-BPSK ratio of the two was 1.02 in the
+median and 1.008 on the seed of the case, and 18 of the 23 channels without
+a wrong decision lay within 5 % (19 with the unity start). The DD error
+itself fell by 9 % in SP-BPSK and by 20 % in DP-QPSK against the unity start
+(medians).
 
 The chain test ``test-top-chain`` (SP-BPSK, 2.5 GBaud, Es/N0 12 dB, 2 x 300
 kHz) runs the reset DD setting, and ``test-top-chain-cma`` runs the same chain
