@@ -4,7 +4,6 @@ package nsy_eq_pkg;
 
   // butterfly geometry
   localparam int unsigned TAPS = 7;
-  localparam int unsigned CENTRE_TAP = 3;
   localparam int unsigned HEAD = 2;
   localparam int unsigned TAIL = 3;
   localparam int unsigned WIN_LEN = TAIL + T2_PER_BEAT + HEAD;
@@ -75,7 +74,10 @@ package nsy_eq_pkg;
   localparam int unsigned TAP_COUNT = 4 * TAPS;
 
   localparam int signed R2 = 65536;
-  localparam logic signed [ACC_W-1:0] ACC_UNITY = ACC_W'(1 << 21);
+
+  // rrc transmit pulse at T/2, unit gain on a symbol centre
+  localparam int START_COEF[TAPS] = '{-47, -18, 172, 295, 172, -18, -47};
+
   localparam logic signed [ACC_W-1:0] ACC_MAX = ACC_W'((1 << (ACC_W - 1)) - 1);
   localparam logic signed [SYM_W-1:0] SYM_MAX = SYM_W'((1 << (SYM_W - 1)) - 1);
 
@@ -207,11 +209,13 @@ package nsy_eq_pkg;
     return result;
   endfunction
 
-  function automatic taps_t taps_identity();
+  function automatic taps_t taps_start();
     taps_t taps;
     taps = '0;
-    taps.xx[CENTRE_TAP].re = ACC_UNITY;
-    taps.yy[CENTRE_TAP].re = ACC_UNITY;
+    for (int i = 0; i < TAPS; i++) begin
+      taps.xx[i].re = ACC_W'(START_COEF[i] * (1 << ACC_DROP));
+      taps.yy[i].re = ACC_W'(START_COEF[i] * (1 << ACC_DROP));
+    end
     return taps;
   endfunction
 

@@ -167,9 +167,9 @@ module nsy_eq_taps
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      taps_q <= taps_identity();
+      taps_q <= taps_start();
     end else if (sup_tap_flush) begin
-      taps_q <= taps_identity();
+      taps_q <= taps_start();
     end else if (win_tap_advance) begin
       taps_q <= taps_next;
     end

@@ -94,7 +94,7 @@ module nsy_eq_chk
 
   a_flush_identity :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sup_flush |=> tap_all_taps == taps_identity());
+    sup_flush |=> tap_all_taps == taps_start());
 
   // SP beats leave the Y branches alone
   a_sp_y_history :

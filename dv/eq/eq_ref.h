@@ -19,6 +19,8 @@ constexpr int kWin = 21;
 constexpr int64_t kR2 = 65536;
 constexpr int64_t kAccMax = (1 << 23) - 1;
 constexpr int64_t kAccUnity = 1 << 21;
+// start set of hxx and hyy as coefficients, accumulator = coefficient * 2^12
+constexpr std::array<int64_t, kTaps> kStart = {-47, -18, 172, 295, 172, -18, -47};
 constexpr int kSymMax = 511;
 
 struct Cplx {
@@ -116,7 +118,7 @@ class Model {
 
   void flush() {
     n_ = 0;
-    taps_ = identity();
+    taps_ = start();
     cfe_.clear();
     cpe_.clear();
     cand_.clear();
@@ -163,10 +165,12 @@ class Model {
     reload_windows_.clear();
   }
 
-  static Taps identity() {
+  static Taps start() {
     Taps t{};
-    t[XX][3].re = kAccUnity;
-    t[YY][3].re = kAccUnity;
+    for (int i = 0; i < kTaps; i++) {
+      t[XX][i].re = kStart[i] * 4096;
+      t[YY][i].re = kStart[i] * 4096;
+    }
     return t;
   }
 

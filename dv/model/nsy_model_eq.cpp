@@ -73,8 +73,10 @@ void Eq::reset() {
 
 void Eq::flush() {
   for (auto& filter : taps_) filter.fill(Acc{});
-  taps_[HXX][3].re = UNITY;
-  taps_[HYY][3].re = UNITY;
+  for (unsigned tap = 0; tap < TAPS; ++tap) {
+    taps_[HXX][tap].re = START[tap] * (1 << COEF_SHIFT);
+    taps_[HYY][tap].re = START[tap] * (1 << COEF_SHIFT);
+  }
   beat_ = 0;
   for (auto& beat : x_history_) beat.fill(Cplx{});
   for (auto& beat : y_history_) beat.fill(Cplx{});

@@ -76,7 +76,9 @@ class Eq {
   static constexpr unsigned SUM_SHIFT = 9;
   static constexpr unsigned MAP_BEATS = 5;
   static constexpr int64_t R2 = 65536;
-  static constexpr int32_t UNITY = 1 << 21;
+  // start taps of hxx and hyy, as coefficients: the rrc transmit pulse at T/2 with unit
+  // gain on a symbol centre
+  static constexpr std::array<int32_t, TAPS> START = {-47, -18, 172, 295, 172, -18, -47};
   static constexpr unsigned ACC_W = 24;
   static constexpr unsigned ENTRIES = TAPS * FILTERS;
   static constexpr unsigned PULSES_KEPT = 8;

@@ -5,11 +5,12 @@ For blocks of symbols of stream X it prints the SNR of the nsy_tr centre samples
 least-squares 7-tap T/2 filter fitted on the same nsy_tr samples, and of the nsy_eq output, each
 derotated by the nsy_cfe NCO phase and with the phase taken from the transmitted symbols over
 33 symbols, so that carrier recovery does not enter. It lists the hxx taps and the fitted taps
-relative to their centre tap, and every wrong decision at the nsy_fsy output. With --float the
+relative to their centre tap, and the stage values of every wrong decision at the nsy_fsy output
+and of the symbols asked for. With --float the
 NumPy receiver of make accept runs on the same converter codes, and its stages are scored the
 same way.
 
-    nsy_eq_stage_snr.py PREFIX [--block 4096] [--float]
+    nsy_eq_stage_snr.py PREFIX [--block 4096] [--float] [--symbol INDEX ...]
 """
 
 import argparse
@@ -65,6 +66,7 @@ def main():
     parser.add_argument("prefix")
     parser.add_argument("--block", type=int, default=4096)
     parser.add_argument("--float", action="store_true", help="score the NumPy receiver on the same codes")
+    parser.add_argument("--symbol", type=int, nargs="*", default=[], help="transmitted symbol indices to show")
     args = parser.parse_args()
     beats, taps, offset, symbols = read_dump(args.prefix)
     sign = symbols[:, 0].astype(float)
@@ -140,7 +142,8 @@ def main():
               + " ".join(f"{v:+.2f}" for v in (fitted / fitted[TAPS // 2]).real))
 
     print(f"{len(errors)} wrong decisions at the nsy_fsy output")
-    for symbol, at, in_state, lane in errors:
+    errors += [(symbol, 0, 0, symbol % 8) for symbol in args.symbol if symbol not in [e[0] for e in errors]]
+    for symbol, *_ in errors:
         row = np.flatnonzero(index == symbol)
         if not row.size:
             continue
@@ -148,8 +151,8 @@ def main():
         around = keep & (np.abs(index - symbol) < args.block // 2)
         fitted = min(fitted_blocks.items(), key=lambda b: abs(b[0] + args.block // 2 - symbol))[1]
         least = data_aided(window @ fitted * nco, data)
-        print(f"  symbol {symbol} (frame {symbol // 1024} position {symbol % 1024}, lane {lane}), cycle {at}, "
-              f"state {in_state}: nsy_eq {equalized[row].real / snr_db(equalized[around])[1]:+.3f}, "
+        print(f"  symbol {symbol} (frame {symbol // 1024} position {symbol % 1024}), cycle {cycle[row]}, "
+              f"state {state[row]}: nsy_eq {equalized[row].real / snr_db(equalized[around])[1]:+.3f}, "
               f"least squares {least[row].real / snr_db(least[around])[1]:+.3f}, "
               f"nsy_tr centre {centre[row].real / snr_db(centre[around])[1]:+.3f} of the symbol level")
 

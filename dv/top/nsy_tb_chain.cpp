@@ -2255,11 +2255,22 @@ struct TapValue {
 
 using TapSet = std::array<TapValue, kTapEntries>;
 
-// reset and flush value: unity centre taps of hxx and hyy
+// unity centre taps of hxx and hyy
 TapSet identity_taps() {
   TapSet taps{};
   taps[0 * 7 + 3].re = kTapUnity;
   taps[3 * 7 + 3].re = kTapUnity;
+  return taps;
+}
+
+// reset and flush value: the start set of the nsy_eq chapter in hxx and hyy
+TapSet start_taps() {
+  const int32_t coefficients[7] = {-47, -18, 172, 295, 172, -18, -47};
+  TapSet taps{};
+  for (unsigned tap = 0; tap < 7; ++tap) {
+    taps[0 * 7 + tap].re = coefficients[tap] * 4096;
+    taps[3 * 7 + tap].re = coefficients[tap] * 4096;
+  }
   return taps;
 }
 
@@ -2370,11 +2381,11 @@ int run_taps(uint64_t seed) {
     std::printf("     %s\n", text);
     score.check(held && chain.sup_state() == kSupSweep && chain.eq_inputs() - beats_held > 1000, text);
 
-    // the flush of the retune left the identity taps
+    // the flush of the retune left the start taps
     TapSet read{};
     bool ok = snapshot_taps(chain, bench, read);
-    int differ = tap_differences(read, identity_taps(), text, sizeof(text));
-    score.check(ok && differ == 0, differ ? text : "snapshot before any load holds the identity taps");
+    int differ = tap_differences(read, start_taps(), text, sizeof(text));
+    score.check(ok && differ == 0, differ ? text : "snapshot before any load holds the start taps");
 
     // a load of the identity with small random offsets, one failing write in between
     TapSet loaded = identity_taps();

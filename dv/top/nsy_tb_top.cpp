@@ -186,8 +186,8 @@ class RegisterModel {
       if (!write && !busy) known = 0;
       return write || busy;
     }
-    // The tap snapshot reads zero until the first TAP_SNAP and the identity taps from then on,
-    // because no beat reaches nsy_eq to apply a load or an update.
+    // The tap snapshot reads zero until the first TAP_SNAP and the start taps of the nsy_eq
+    // chapter from then on, because no beat reaches nsy_eq to apply a load or an update.
     if (addr >= NSY_EQ_TAPS_BASE && addr < NSY_EQ_TAPS_BASE + NSY_EQ_TAPS_SIZE) {
       // A load stays pending without beats, so staging writes fail until a retune flush
       // drops it. The flush comes two transfers after the retune command.
@@ -198,7 +198,9 @@ class RegisterModel {
       }
       const uint32_t entry = (addr - NSY_EQ_TAPS_BASE) / 8;
       const bool imag = addr & 4u;
-      read = (snapped_ && !imag && (entry == 3 || entry == 24)) ? (1u << 21) : 0;
+      const int32_t start[7] = {-47, -18, 172, 295, 172, -18, -47};
+      const bool row = entry < 7 || (entry >= 21 && entry < 28);
+      read = (snapped_ && !imag && row) ? static_cast<uint32_t>(start[entry % 7] * 4096) : 0;
       return false;
     }
     const int index = find(addr);

@@ -375,7 +375,7 @@ class Bench {
     clock();
     model_cycle(model_, start, unused);
 
-    // a second flush cycle snaps the identity taps, so a case that stopped early leaves no trace
+    // a second flush cycle snaps the start taps, so a case that stopped early leaves no trace
     start.controls.tap.snap = true;
     drive(start);
     clock();
@@ -502,10 +502,10 @@ int main(int argc, char** argv) {
 
   std::vector<Case> cases;
 
-  // identity taps on raw samples
+  // start taps on raw samples
   for (Mode mode : {Mode::sp_bpsk, Mode::sp_qpsk, Mode::dp_bpsk, Mode::dp_qpsk}) {
     Case test;
-    test.name = "identity_mode" + std::to_string(static_cast<int>(mode));
+    test.name = "start_mode" + std::to_string(static_cast<int>(mode));
     test.seed = 11 + static_cast<int>(mode);
     test.beats = 300;
     test.waveform = false;
