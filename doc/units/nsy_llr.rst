@@ -84,7 +84,9 @@ Ports
 Configuration
 -------------
 
-The configuration is static between flushes. ``frame_len``, ``pilots_on``
+The configuration is static between flushes, except ``noise_shift``, which
+is a tunable and can change at a frame boundary under lock (`Noise
+estimate`_ says which value a block takes). ``frame_len``, ``pilots_on``
 and ``pilot_spacing`` must hold the same values as in ``nsy_fsy``.
 
 ``csr_llr_mode``, ``csr_llr_cfg`` and ``sup_llr_ctl`` are registered at the
@@ -244,8 +246,11 @@ and every LLR is 0. ``snr`` is ``A²/σ²`` with 8 fractional bits, limited to
 65,535, and drives ``llr_eq_snr`` and ``llr_sup_sts.snr``.
 
 A block whose 64th qualifying beat is input beat ``n`` loads the new gain and
-SNR for input beats ``n + 12`` onward. Until the first block completes after
-reset or a flush there is no estimate, every LLR is 0 and ``snr`` is 0.
+SNR for input beats ``n + 12`` onward. Its ``s`` is the ``noise_shift`` of
+the clock in which input beat ``n + 11`` is accepted, the beat with which the
+gain is formed, so a change of ``noise_shift`` acts on a block that completed
+up to 11 beats before it. Until the first block completes after reset or a
+flush there is no estimate, every LLR is 0 and ``snr`` is 0.
 
 LLR
 ---
