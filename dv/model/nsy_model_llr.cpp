@@ -21,6 +21,7 @@ void Llr::reset() {
   qualified_ = 0;
   gain_ = Gain{};
   gain_queue_.clear();
+  blocks_.clear();
   pipe_.clear();
   track_ = Track::idle;
   frame_ = 0;
@@ -73,6 +74,7 @@ void Llr::flush(const LlrCfg& cfg) {
   qualified_ = 0;
   gain_ = Gain{};
   gain_queue_.clear();
+  blocks_.clear();
   pipe_.clear();
   track_ = Track::idle;
   frame_ = 0;
@@ -257,6 +259,11 @@ void Llr::step(const FrmBeat& accepted, Mode mode, const LlrCfg& cfg, const Fade
     gain_ = gain_queue_.front().second;
     gain_queue_.pop_front();
   }
+  while (!blocks_.empty() && blocks_.front().form_beat <= n) {
+    const Block& block = blocks_.front();
+    gain_queue_.emplace_back(n + 1, estimate(block.sum_abs, block.sum_sq, block.log2_count, cfg.noise_shift));
+    blocks_.pop_front();
+  }
 
   // rails in bit-stream order
   const bool qpsk = mode_qpsk(mode);
@@ -298,7 +305,7 @@ void Llr::step(const FrmBeat& accepted, Mode mode, const LlrCfg& cfg, const Fade
     sum_sq_ += sum_sq;
     if (++qualified_ == 64) {
       const unsigned log2_count = 9 + (count >= 2) + (count >= 4);
-      gain_queue_.emplace_back(n + GAIN_LATENCY, estimate(sum_abs_, sum_sq_, log2_count, cfg.noise_shift));
+      blocks_.push_back({n + GAIN_LATENCY - 1, sum_abs_, sum_sq_, log2_count});
       sum_abs_ = 0;
       sum_sq_ = 0;
       qualified_ = 0;

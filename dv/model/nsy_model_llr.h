@@ -121,6 +121,14 @@ class Llr {
   unsigned qualified_ = 0;
   Gain gain_;
   std::deque<std::pair<uint64_t, Gain>> gain_queue_;
+  // completed blocks whose gain is formed with a later beat, which supplies noise_shift
+  struct Block {
+    uint64_t form_beat = 0;
+    uint64_t sum_abs = 0;
+    uint64_t sum_sq = 0;
+    unsigned log2_count = 0;
+  };
+  std::deque<Block> blocks_;
   std::deque<Pending> pipe_;
 
   Track track_ = Track::idle;
