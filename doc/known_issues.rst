@@ -15,16 +15,6 @@ Missed targets and failing tests
 
    * - Item
      - Reason
-   * - ``test-top-chain-cma`` sees one decision error
-     - With CMA equalizer tracking one hard decision of 67,142 is wrong at
-       Es/N0 12 dB, where the test requires zero, and every unit output
-       matches its model. The codeword is delivered in ``SUP_FRAME`` during
-       the equalizer settle wait, so the 55,552 decisions delivered in
-       ``SUP_TRACK`` of the first acquisition have no error.
-       ``test-top-chain``, which runs the same channel with the reset
-       DD-LMS tracking, decides without error. At 12 dB theory gives about
-       10^-8, so the error comes from the implementation. The cause has not
-       been traced.
    * - Mutants M39, M40, M41 and M45 survive
      - These rows were drawn from the lines this release changed, and four
        of the twelve survive their tests. M39 (``nsy_fsy_fly``, the wrap of
@@ -117,14 +107,16 @@ Missed targets and failing tests
      - On a carrier ramp of 2.5·10^-7 cycles per symbol squared at 2.5 GBaud
        (1.56·10^12 Hz/s, about 7,800 times the largest Doppler rate of the
        ``nsy_cfe`` chapter) the BER over the decisions due one pilot interval
-       after the two fades is 1.1·10^-2 and 2.1·10^-2 against 10^-2, and 4
-       codewords are misframed, because F is held in every fade at D = 1
+       after the two fades is 2.9·10^-2 and 1.5·10^-3 against 10^-2, and one
+       codeword is misframed, because F is held in every fade at D = 1
        and falls behind the ramp (see the Doppler row of the limits). The
        held rate is also not complete when the fades begin. A ramp this
        steep is physical only at D = 64, where the held rate is added, and
-       no test runs it there with a complete held rate. These were the figures of
+       no test runs it there with a complete held rate. Before the start
+       taps of ``nsy_eq`` the figures were 1.1·10^-2 and 2.1·10^-2 with 4
+       misframed codewords. Those were also the figures of
        ``test-top-fade-doppler`` at this rate before that test was set to the
-       largest stated rate, and they are the same with the carrier loop held
+       largest stated rate, and they were the same with the carrier loop held
        or enabled in these fades.
    * - Laser phase noise at low symbol rates (``test-top-range-dec64``;
        ``test-top-stamp-d64`` passes on this release)
@@ -133,10 +125,14 @@ Missed targets and failing tests
        beat, beyond what Viterbi-Viterbi over windows of 8 or more symbols
        can follow in BPSK. ``test-top-range-dec64`` reached SUP_TRACK, but
        2,688 of 5,358 decisions were wrong and two frames were matched where
-       three are wanted. With the gear steps of the nsy_tr chapter it keeps
+       three are wanted. With the gear steps of the nsy_tr chapter it kept
        frame lock in SUP_TRACK to the end of the run, but none of the 27
-       codewords delivered matches a transmitted codeword within the test's
-       rule, so no frame is matched. ``test-top-stamp-d64`` did not reach SUP_TRACK
+       codewords delivered matched a transmitted codeword within the test's
+       rule, so no frame was matched. With the start taps of nsy_eq it
+       matches 5 whole frames, but 130 of the 256 decisions delivered in
+       SUP_TRACK and 2,488 of 4,774 overall are wrong, and frame lock is
+       lost before the end of the run (``SUP_STATE`` 0x00010000).
+       ``test-top-stamp-d64`` did not reach SUP_TRACK
        within 400,000 cycles with its seed. With the gear steps it reaches
        SUP_TRACK at cycle 142,016 and its first four stamps lie -0.015 to
        -0.007 symbols from the channel's frame starts, but lock is lost

@@ -743,12 +743,11 @@ the unity start the two taps next to the centre stood between -0.05 and
 +0.01 of the centre tap in ``SUP_FRAME`` and reached 0.11 and 0.12 by symbol
 99,000, where the least-squares filter has 0.55 to 0.66. That loss made the
 one wrong decision of ``test-top-chain-cma`` on that revision, in
-``SUP_FRAME`` at payload symbol 305 of a frame. The unit output of that
-symbol was -0.015 of the symbol level, where the least-squares filter on the
-same samples gives +0.42 and the NumPy receiver +0.42 after its equalizer.
-With S the unit output of
-that symbol is +0.42 (``dv/scripts/nsy_eq_stage_snr.py`` with ``--symbol``).
-The CMA and DD updates then refine S toward the least-squares filter, whose
+``SUP_FRAME`` at position 305 of a frame. The unit output of that symbol was
+-0.015 of the symbol level, where the least-squares filter on the same
+samples gives +0.42 and the NumPy receiver +0.42 after its equalizer. With S
+the unit output of that symbol is +0.42 (``dv/scripts/nsy_eq_stage_snr.py``
+with ``--symbol``). The CMA and DD updates then refine S toward the least-squares filter, whose
 outer taps (at 1 and 1.5 symbols) are -0.12 to -0.18 and -0.05 to -0.08 of
 the centre tap instead of the -0.06 and -0.16 of the sampled pulse.
 
