@@ -1,14 +1,5 @@
 #!/usr/bin/env python3
-"""SNR of the nsy_eq input and output of one SP-BPSK chain run, from the NSY_CHAIN_DUMP files.
-
-For blocks of symbols of stream X it prints the SNR of the nsy_tr centre samples alone, of the
-least-squares 7-tap T/2 filter fitted on the same nsy_tr samples, and of the nsy_eq output, each
-derotated by the nsy_cfe NCO phase and with the phase taken from the transmitted symbols over
-33 symbols, so that carrier recovery does not enter. It lists the hxx taps and the fitted taps
-relative to their centre tap, and the stage values of every wrong decision at the nsy_fsy output
-and of the symbols asked for. With --float the
-NumPy receiver of make accept runs on the same converter codes, and its stages are scored the
-same way.
+"""nsy_eq input and output SNR of one SP-BPSK chain run, from the NSY_CHAIN_DUMP files.
 
     nsy_eq_stage_snr.py PREFIX [--block 4096] [--float] [--symbol INDEX ...]
 """
@@ -20,6 +11,7 @@ import sys
 import numpy as np
 
 TAPS = 7
+FRAME_LEN = 1024
 PAYLOAD = 3
 HALF_WINDOW = 16
 ERASED_FRAME = 0xFFFFFFFF
@@ -78,7 +70,7 @@ def main():
         fnum, pos, erase = (int(v) for v in beat["extra"])
         if fnum == ERASED_FRAME:
             continue
-        first[beat["tag"]] = (fnum + offset) * 1024 + pos
+        first[beat["tag"]] = (fnum + offset) * FRAME_LEN + pos
         for lane in range(8):
             index = first[beat["tag"]] + lane
             if 0 <= index < len(sign) and symbols[index, 1] == PAYLOAD and not (erase >> lane) & 1:
@@ -88,10 +80,10 @@ def main():
     # frames decided before nsy_fsy resolved the sign are mostly wrong, and scoring starts after them
     frames = {}
     for index, wrong, *_ in decisions:
-        frames.setdefault(index // 1024, []).append(wrong)
+        frames.setdefault(index // FRAME_LEN, []).append(wrong)
     resolved = [frame for frame, wrong in sorted(frames.items()) if np.mean(wrong) < 0.02]
-    start = resolved[0] * 1024
-    errors = [(d[0], d[2], d[3], d[4]) for d in decisions if d[1] and d[0] >= start and d[0] // 1024 in resolved]
+    start = resolved[0] * FRAME_LEN
+    errors = [(d[0], d[2], d[3], d[4]) for d in decisions if d[1] and d[0] >= start and d[0] // FRAME_LEN in resolved]
 
     # one row per symbol: its seven nsy_tr samples, the nsy_eq output and the NCO phase
     stream = np.concatenate([beat["x"] for beat in beats["tr"]])
@@ -151,7 +143,7 @@ def main():
         around = keep & (np.abs(index - symbol) < args.block // 2)
         fitted = min(fitted_blocks.items(), key=lambda b: abs(b[0] + args.block // 2 - symbol))[1]
         least = data_aided(window @ fitted * nco, data)
-        print(f"  symbol {symbol} (frame {symbol // 1024} position {symbol % 1024}), cycle {cycle[row]}, "
+        print(f"  symbol {symbol} (frame {symbol // FRAME_LEN} position {symbol % FRAME_LEN}), cycle {cycle[row]}, "
               f"state {state[row]}: nsy_eq {equalized[row].real / snr_db(equalized[around])[1]:+.3f}, "
               f"least squares {least[row].real / snr_db(least[around])[1]:+.3f}, "
               f"nsy_tr centre {centre[row].real / snr_db(centre[around])[1]:+.3f} of the symbol level")
@@ -181,12 +173,12 @@ def score_float(args, sign, symbols, first_symbol, last_symbol, wrong):
     decided = rx.viterbi_viterbi(rx.fine_frequency(equalized))
 
     # the transmitted index of every receiver symbol, from the payload of one frame
-    starts = np.flatnonzero((symbols[:, 1] == 1) & (np.arange(len(symbols)) % 1024 == 0))
+    starts = np.flatnonzero((symbols[:, 1] == 1) & (np.arange(len(symbols)) % FRAME_LEN == 0))
     shift = None
     for found, polarity in rx.frames(decided)[2:]:
-        guess = np.where(decided[found + 64:found + 1024].real * polarity >= 0, 1, -1)
-        misses, at = min((np.count_nonzero(guess != sign[t + 64:t + 1024]), t)
-                         for t in starts if t + 1024 <= len(sign))
+        guess = np.where(decided[found + 64:found + FRAME_LEN].real * polarity >= 0, 1, -1)
+        misses, at = min((np.count_nonzero(guess != sign[t + 64:t + FRAME_LEN]), t)
+                         for t in starts if t + FRAME_LEN <= len(sign))
         if misses < 100:
             shift = at - found
             break
