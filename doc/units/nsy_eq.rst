@@ -1183,8 +1183,8 @@ degenerate     DP-QPSK adapted, then a load that copies the X row into the Y row
 In SP-BPSK the DD error also carries the noise across the real axis, which
 the CMA error of a BPSK symbol does not, so at one step the DD setting is
 not better than the CMA tracking setting once the taps lie near the
-matched filter. The case was run by hand with its seeds raised by 0 to 230
-in steps of 10 (24 channels). DD was below CMA alone in SP-BPSK on 15 of
+matched filter. A copy of the testbench ran the case with its seeds raised
+by 0 to 230 in steps of 10 (24 channels). DD was below CMA alone in SP-BPSK on 15 of
 them with the unity start and on 5 with the start set S, and in DP-QPSK on
 all 24 with either. With S the SP-BPSK ratio of the two was 1.02 in the
 median and 1.008 on the seed of the case, and 18 of the 23 channels without

@@ -73,11 +73,11 @@ measured it. Targets are those of the requirements.
 
 | Result | Value | Target | Make target |
 |---|---|---|---|
-| SP-BPSK implementation loss at BER 1e-3, 2.5 GBaud, +50 ppm, carrier Rs/8, 300 kHz per laser, random polarization, counted in steady tracking, reset equalizer tracking (DD-LMS after the settle wait) | 0.44 dB (met, at least 111 errors per point) | at most 1.0 dB | `make accept ACCEPT_ONLY=sp-bpsk` |
-| Same, CMA equalizer tracking, measured on an earlier revision when CMA was the reset setting | 0.91 dB (met, at least 112 errors per point) | at most 1.0 dB | `make accept ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=cma` |
+| SP-BPSK implementation loss at BER 1e-3, 2.5 GBaud, +50 ppm, carrier Rs/8, 300 kHz per laser, random polarization, counted in steady tracking, reset equalizer tracking (DD-LMS after the settle wait) | 0.22 dB (met, at least 110 errors per point; 0.44 dB before the start taps of `nsy_eq`) | at most 1.0 dB | `make accept ACCEPT_ONLY=sp-bpsk` |
+| Same, CMA equalizer tracking (`EQ.DD_LMS` clear) | 0.20 dB (met, at least 111 errors per point; 0.91 dB on an earlier revision when CMA was the reset setting) | at most 1.0 dB | `make accept ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=cma` |
 | Same conditions, NumPy floating-point receiver | 0.26 dB | | `make accept` |
-| DP-QPSK implementation loss at BER 1e-3, same conditions, carrier Rs/16, reset equalizer tracking | 1.16 dB (met, at least 110 errors per point; 1.89 dB on the previous release) | at most 1.5 dB | `make accept ACCEPT_ONLY=dp-qpsk` |
-| Fade recovery (acceptance 2), 10 dB fades from 3 dB above the RTL's BER 1e-3 point (Es/N0 10.23 dB) at 2.5 GBaud | 20 µs: 512 symbols, BER 0; 200 µs: 512 symbols, BER 8.1e-5; no frame misaligned (both met) | BER below 1e-2 within 8,192 symbols plus one pilot interval | `dv/accept/nsy_accept.py --only fade --nominal-db 7.23`, the fade part of `make accept` with the level of `make accept ACCEPT_ONLY=sp-bpsk` |
+| DP-QPSK implementation loss at BER 1e-3, same conditions, carrier Rs/16, reset equalizer tracking | 0.69 dB (met, at least 106 errors per point; 1.16 dB before the start taps of `nsy_eq`, 1.89 dB on the previous release) | at most 1.5 dB | `make accept ACCEPT_ONLY=dp-qpsk` |
+| Fade recovery (acceptance 2), 10 dB fades from 3 dB above the RTL's BER 1e-3 point (Es/N0 10.23 dB) at 2.5 GBaud, measured before the start taps of `nsy_eq` and not run again | 20 µs: 512 symbols, BER 0; 200 µs: 512 symbols, BER 8.1e-5; no frame misaligned (both met) | BER below 1e-2 within 8,192 symbols plus one pilot interval | `dv/accept/nsy_accept.py --only fade --nominal-db 7.23`, the fade part of `make accept` with the level of `make accept ACCEPT_ONLY=sp-bpsk` |
 | Fade marking at D = 64 (28.125 MBaud, 3,375 Hz per laser, `SUP_FADE` 0x2000B000), one 10 dB fade of 500 symbols at Es/N0 11 dB | 54 of 54 `nsy_fsy` output beats from the detection latency to the fade end marked, none outside; BER 3.3e-4 from the decisions due after the fade | | `make test-top-fade-slow` |
 | Unlock window against the channel, VV flag, lock and unlock dwells of 4 ticks, 2.5 GBaud, carrier offset of Rs/16 over 256 symbols in tracking | window from -9.8 to +262.5 symbols of the burst, zero LLRs from +2.3 symbols of its onset to +2.0 symbols of its end (bound 24.7) | | `make test-top-unlock-align` |
 | Same at the reset dwells (16 and 64 ticks), burst of 640 symbols | window from -9.8 to +640.2 symbols of the burst, zero LLRs from 314.2 symbols after its onset (286 to 314 computed, bound 24.7) | | `make test-top-unlock-dwell` |
