@@ -578,6 +578,17 @@ Limits and weaknesses
        (113 in 148,992) with ``NSY_CHAIN_EQ`` 0x00070005, against 1.9·10^-3
        from the 16th frame in the acceptance run. ``test-top-chain-cma`` is
        the one top-level test of CMA tracking.
+   * - DD-LMS is no better than CMA tracking in SP-BPSK at one step
+     - With the start taps of nsy_eq, the ``dd_converge`` case of
+       ``test-eq`` gave a mean squared decision error 1.02 times that of
+       CMA tracking alone in SP-BPSK (median of the 23 channels of 24
+       without a wrong decision, 0.70 to 1.14), where DP-QPSK gives 0.99 and
+       DD is lower on all 24. The DD error of a BPSK symbol also carries the
+       noise across the real axis, which the CMA error does not. The case
+       therefore holds SP-BPSK to within 5 % of CMA tracking and no longer
+       to a lower error (``nsy_eq`` chapter, Verification). In acceptance 1
+       the two settings gave losses of 0.22 dB (DD-LMS) and 0.20 dB (CMA
+       tracking). The reset value of ``EQ.DD_LMS`` was not revisited.
    * - DD-LMS phase references are old
      - The extrapolated ``nsy_cfe`` phase is 15 beats old and the ``nsy_cpe``
        estimate that starts the residual phase tracker 33 beats, also with the
