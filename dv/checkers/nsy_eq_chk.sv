@@ -92,7 +92,7 @@ module nsy_eq_chk
       tap_all_taps
   ));
 
-  a_flush_identity :
+  a_flush_start :
   assert property (@(posedge clk) disable iff (!rst_n)
     sup_flush |=> tap_all_taps == taps_start());
 
