@@ -92,9 +92,9 @@ module nsy_eq_chk
       tap_all_taps
   ));
 
-  a_flush_identity :
+  a_flush_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sup_flush |=> tap_all_taps == taps_identity());
+    sup_flush |=> tap_all_taps == taps_start());
 
   // SP beats leave the Y branches alone
   a_sp_y_history :
