@@ -94,8 +94,7 @@ Unit              RTL          Cells     Macros                  Worst slack  Wo
 ================  ===========  ========  ======================  ===========  ==============================================
 nsy_csr           2477f9a      19,860    9 fakeram7_2048x39      +612.0       +1,109.0 ps, capture state to the
                                                                               capture start row
-nsy_sup           7f80fd1      34,714    2 fakeregfile_128x64    -27.6        -16.5 ps, lock flags to the unlock
-                                                                              window (``nsy_sup_lock``)
+nsy_sup           b6aeee7      35,166    2 fakeregfile_128x64    +45.5        +268.3 ps, hold timer to relock count
 nsy_ain           80bdc82      227,641   4 fakeregfile_128x64    -49.9        +419 ps, AGC lock count to the AGC gain
 nsy_pol           80bdc82      288,607   none                    +124.5       +124.5 ps, CORDIC iteration index to
                                                                               ``cordic_q`` in ``nsy_pol_est``
@@ -127,15 +126,22 @@ gained the timing gear steps, ``nsy_cpe`` the per-lane stream state and the
 window-length rule, and ``nsy_fsy`` lost the forced hand-over after an
 exchange.
 
-The ``nsy_csr`` and ``nsy_sup`` rows come from the synthesis step of their
-layout runs (``make pnr``), read with ``syn/synth_timing.tcl`` as ``make
-synth`` does. Before its configuration fields were registered, ``nsy_sup``
-missed the port budget by 138.3 ps from ``csr_sup_cfg.sup.holdover_max`` into
-the loss count (Unit boundaries). At the revision in the table it misses by
-27.6 ps from the status input ``llr_sup_sts`` into the increment register of
-the statistics, and by 16.5 ps inside ``nsy_sup_lock`` from the lock flags
-to the unlock window. Both are figures before placement. The layout section
-gives the same unit after repair and routing.
+The ``nsy_csr`` row comes from the synthesis step of its layout run (``make
+pnr``), read with ``syn/synth_timing.tcl`` as ``make synth`` does, and the
+``nsy_sup`` row from ``make synth DESIGN=nsy_sup``. Before its configuration
+fields were registered, ``nsy_sup`` missed the port budget by 138.3 ps from
+``csr_sup_cfg.sup.holdover_max`` into the loss count (Unit boundaries). With
+the registers (7f80fd1) it missed by 27.6 ps from the status input
+``llr_sup_sts`` into the increment register of the statistics and by 16.5 ps
+inside ``nsy_sup_lock``, from the lock flags through a chain of four tag
+comparisons that picked the earliest and latest lock edge to the unlock
+window. Its layout reached -46.2 ps on that path after global routing (see
+Layout). The pick now takes every tag comparison side by side from registers
+and selects in flag order. It was checked against the previous module with
+``eqy`` (registers matched by name, every partition proved), and
+``test-sup``, ``cmp-sup``, ``test-top-unlock-align`` and
+``test-top-unlock-dwell`` pass. The worst path of the unit is then the
+statistics input at +45.5 ps.
 
 The anti-alias filter of ``nsy_tr`` (``nsy_tr_aaf``), added after every
 ``nsy_tr`` run above, was synthesized alone with ``make synth
