@@ -14,4 +14,8 @@ extern "C" void nsy_cover_write() {
   std::string name = std::string(base ? base : "coverage") + "." + std::to_string(getpid()) + "." +
                      std::to_string(count++) + ".dat";
   Verilated::threadContextp()->coveragep()->write(name.c_str());
+
+  // The points stay registered after their model is deleted, and a later write
+  // reads the freed counters, so they are cleared once written.
+  Verilated::threadContextp()->coveragep()->clear();
 }
