@@ -1,6 +1,6 @@
 module nsy_cover_dump;
 
-  import "DPI-C" function void nsy_cover_write();
+  import "DPI-C" context function void nsy_cover_write();
 
   final nsy_cover_write();
 
