@@ -290,13 +290,26 @@ Missed targets and failing tests
        started once and broke off after 6 minutes, when the wrapper script
        it was running was edited, so its build time is not known.
    * - Uncovered points not worked through
-     - Every unit has at least 90 % of its line and branch points covered.
-       Of the uncovered points, the branches of ``sector`` in ``nsy_cpe.sv``,
-       five in ``nsy_llr_ring.sv``, one in ``nsy_llr_count.sv`` and four in
-       ``nsy_tr_loop.sv`` and ``nsy_tr_ted.sv``, and the level tracker of
-       ``nsy_ddc_gear.sv``, are not reached by any test for a reason that
-       has not been worked out (verification chapter, coverage table).
-
+     - Every unit has at least 90 % of its line and branch points covered
+       on a376333 (verification chapter, coverage table). Of the uncovered
+       points, the level tracker of ``nsy_ddc_gear.sv`` at lines 350, 355,
+       358 and 359 is not reached by any test for a reason that has not been
+       worked out.
+   * - Arms that return from a function are counted as uncovered
+     - Verilator 5.052 never counts the taken arm of an ``if`` whose arm
+       returns from a function, and ``dv/cover/run_cover.py`` does not
+       correct for it. The coverage table counts 36 such points in
+       ``nsy_cfe``, ``nsy_cpe``, ``nsy_tr``, ``nsy_llr``, ``nsy_eq``,
+       ``nsy_ain``, ``nsy_ddc``, ``nsy_pol`` and the shared modules as
+       uncovered. The counts recovered from the data show 23 of them reached.
+       For the other 13, the three QPSK arms of ``sector`` in ``nsy_cpe.sv``
+       and five pairs of clamp arms, the data give only a nonzero sum for
+       each group.
+   * - ``c_slip_in_fade`` is not hit by ``test-top-slip-in-fade``
+     - On a376333 the cover point was hit only in ``test-cpe-fsy`` and in
+       ``test-top-fade-doppler-steep``, which fails. ``test-top-slip-in-fade``
+       passes but its first preamble after the fade does not meet the
+       condition of the point. Why has not been worked out.
 
 Features not built
 ------------------

@@ -1371,6 +1371,9 @@ wrapper of ``verilator`` in ``dv/cover/bin``, placed first on the path, adds
 line, toggle and user coverage to every build, and binds a small module into
 the top module whose ``final`` block writes the counts of each model to a
 file of its own, because some testbenches build several models in one run.
+The writer takes the context of its own model through the DPI scope and
+clears the points once written, because a deleted model leaves its points
+registered with freed counters behind.
 The cover points of a unit are in ``dv/checkers/nsy_<unit>_cov.sv``. The
 wrapper adds them to every build that contains the unit's checker, and the
 top-level build takes them with the other checkers.
@@ -2225,18 +2228,23 @@ Coverage of every target of ``make test``, from ``dv/cover/run_cover.py``
 (points covered of the points in the unit's RTL files, line and branch points
 together, with the exclusions of ``dv/cover/exclude.txt``). Toggle coverage
 is that of the unit tests and model comparisons, because the top-level build
-has line coverage only. The script ran in four parts on the build machine:
-the 48 top-level tests at four jobs, the unit tests and model comparisons in
-two halves, and ``cmp-sup`` again after its harness was changed to call the
-final blocks of the model, without which it wrote no coverage data. The data
-of the four parts were merged with ``--summary-only``. ``make cover`` runs
-the same script over every target at once. These figures were taken on the
-RTL of the previous release (eb3fa6e), before the kept frame count, the
-unlock window, the pilot-report gate, the fade re-arm, the frame length in
-nsy_llr and the smaller anti-alias filter were merged. ``make cover`` was not
-run again on the revision that holds them, so the figures of nsy_sup,
-nsy_fsy, nsy_llr, nsy_cpe, nsy_cfe and nsy_tr do not describe their final
-RTL.
+has line coverage only. The figures were taken on the RTL of a376333, which
+holds the kept frame count, the unlock window, the pilot-report gate, the
+fade re-arm, the frame length in nsy_llr and the smaller anti-alias filter.
+The script ran in parts, each with ``nice -n 10``: the 32 unit tests and
+model comparisons at two jobs, the top-level build with
+``test-top-reset`` at two jobs (the build took 394 s), and the other 52
+top-level tests at three jobs. The ten targets that build several models in
+one run (``test-eq``, ``test-tr``, ``cmp-cfe``, ``cmp-cpe``, ``cmp-csr``,
+``cmp-front``, ``cmp-fsy``, ``cmp-llr``, ``cmp-sup`` and ``cmp-tr``) were run
+again on 3f115d7, which changes only the coverage writer, and their first data
+were dropped. The data of the parts were merged with ``--summary-only``.
+``make cover`` runs the same script over every target at once.
+
+Every target wrote coverage data except ``test-env``, which builds no RTL.
+``test-top-chain-cma``, ``test-top-fade-doppler-steep`` and
+``test-top-range-dec64`` failed as listed in ``dv/known_failing.txt`` and
+wrote their data, and every other target passed.
 
 .. list-table::
    :header-rows: 1
@@ -2259,32 +2267,32 @@ RTL.
      - 92.4 %
      - met
    * - ``nsy_tr``
-     - 360 of 374, 96.3 %
-     - 87.1 %
+     - 359 of 373, 96.2 %
+     - 93.5 %
      - met
    * - ``nsy_eq``
      - 434 of 440, 98.6 %
      - 99.5 %
      - met
    * - ``nsy_cfe``
-     - 235 of 236, 99.6 %
-     - 97.0 %
+     - 243 of 244, 99.6 %
+     - 97.1 %
      - met
    * - ``nsy_cpe``
-     - 309 of 314, 98.4 %
+     - 310 of 315, 98.4 %
      - 99.0 %
      - met
    * - ``nsy_fsy``
-     - 455 of 458, 99.3 %
-     - 87.6 %
+     - 568 of 573, 99.1 %
+     - 85.5 %
      - met
    * - ``nsy_llr``
-     - 364 of 379, 96.0 %
-     - 84.7 %
+     - 374 of 388, 96.4 %
+     - 84.8 %
      - met
    * - ``nsy_sup``
-     - 336 of 338, 99.4 %
-     - 71.3 %
+     - 425 of 429, 99.1 %
+     - 73.1 %
      - met
    * - ``nsy_csr``
      - 156 of 156, 100.0 %
@@ -2295,9 +2303,17 @@ RTL.
      - 95.7 %
      - met
 
-The figures of earlier revisions counted a point twice when two builds named
-its file by different paths (one absolute, one relative), so they are not
-comparable with these. ``test-env`` builds no RTL and has no coverage data.
+Until 3f115d7 the writer saved the coverage of the thread's context and kept
+its points after the model was deleted. In a run that builds several models
+one after the other, every file after the first then read the freed counters
+of the first model, so points of later models were lost and counts that no
+code produced were added. In the data of ``cmp-sup`` written that way the
+``default`` item of the ``nsy_sup_seq`` state case had 748,324 hits, although
+a copy of the RTL with a ``$display`` in that item printed nothing in the
+same run, and ``nsy_sup`` showed 429 of 429 points and 99.8 % toggle. The
+figures of earlier revisions used such data, so they are not comparable with
+these. The writer now takes the context of its own model through the DPI
+scope and clears the points once they are written.
 
 Every unit is at or above 90 %. The uncovered points fall into the groups
 below (file and line, all in ``rtl/``).
@@ -2308,45 +2324,122 @@ below (file and line, all in ``rtl/``).
 
    * - Points
      - Reason
-   * - Saturation at the largest or smallest code: ``nsy_ain.sv`` 63, 65,
-       72, 74, ``nsy_ain_agc.sv`` 160, ``nsy_mpower.sv`` 44, 45,
-       ``nsy_rot.sv`` 29, 30, ``nsy_ddc_gear.sv`` 102, 104, 117, 119,
+   * - An ``if`` whose arm returns from a function: ``nsy_cfe_loop.sv``
+       108, ``nsy_cpe.sv`` 180, 182, 184, 186 (``sector``),
+       ``nsy_tr_loop.sv`` 70, 79, 80, 87, 90, ``nsy_llr_calc.sv`` 97, 103,
+       104, ``nsy_llr_ring.sv`` 113, 116, 119, ``nsy_mpower.sv`` 44, 45,
+       ``nsy_rot.sv`` 29, 30, ``nsy_eq_disp.sv`` 37, ``nsy_eq_sep.sv`` 83,
+       84, ``nsy_eq_taps.sv`` 55, 56, ``nsy_eq_win.sv`` 26
+     - Reached, but not counted by Verilator 5.052 (see below).
+   * - Pairs of clamp arms that return from a function: ``nsy_ain.sv``
+       63 and 65, 72 and 74, ``nsy_ddc_gear.sv`` 102 and 104, 117 and 119,
+       ``nsy_pol_comb.sv`` 48 and 50
+     - Reached, but not counted by Verilator 5.052 (see below). The data
+       give the clamped calls of each pair together (56, 245,791, 394,365,
+       25,923 and 190,490) and not of each arm.
+   * - Saturation at the largest or smallest code: ``nsy_ain_agc.sv`` 160,
        ``nsy_ddc_hb.sv`` 57, 59, ``nsy_ddc_mix.sv`` 57, 59,
-       ``nsy_pol_comb.sv`` 48, 50, ``nsy_pol_lag.sv`` 58, 60,
-       ``nsy_eq_disp.sv`` 37, ``nsy_eq_sep.sv`` 83, 84, ``nsy_fsy_rep.sv``
-       30, 31, ``nsy_llr_calc.sv`` 103, 104, ``nsy_llr_est.sv`` 272, 288,
-       290, ``nsy_cpe.sv`` 453, ``nsy_tr_loop.sv`` 79, 80, 178, 180, 187,
-       189, 261, ``nsy_tr_pos.sv`` 48
+       ``nsy_pol_lag.sv`` 58, 60, ``nsy_fsy_rep.sv`` 32, 33,
+       ``nsy_llr_est.sv`` 272, 288, 290, ``nsy_cpe.sv`` 454,
+       ``nsy_tr_loop.sv`` 178, 180, 187, 189, 232, 261
      - The clamp branch of a saturating result, a loop integrator or a
-       counter. The tests keep every signal inside its range, and none
-       overdrives an input or runs a loop into its limit.
-   * - A shift or step of zero or above its range: ``nsy_cfe_loop.sv`` 101,
-       ``nsy_tr_loop.sv`` 70, ``nsy_eq_taps.sv`` 55, 56,
-       ``nsy_llr_calc.sv`` 97, 98, 99, ``nsy_ddc_gear.sv`` 125,
-       ``nsy_sup_freq.sv`` 102
-     - No test programs a loop gain shift or LMS step of zero or out of
-       range, a decimation above 64, or reaches a zero LLR scaling shift.
+       level. The tests keep these signals inside their range.
+   * - The lag and the coasted count of the frame count at their ceiling:
+       ``nsy_fsy_fly.sv`` 599, 673
+     - ``Λ`` saturates at 2^20 - 1 and ``C`` at 2^32 - 1. The lag after a
+       flush is about 2,650 symbols at 3.6 GBaud and D = 1, and ``C`` needs
+       2^29 coast steps to saturate.
+   * - A shift or step of zero or above its range: ``nsy_llr_calc.sv`` 98,
+       99, ``nsy_ddc_gear.sv`` 125, ``nsy_sup_freq.sv`` 102
+     - A zero LLR scaling shift was reached 2,016 times, every time with a
+       nonzero, positive product. No test programs a decimation above 64.
    * - The level tracker of the decimation gear at its floor or exactly on
        target: ``nsy_ddc_gear.sv`` 350, 355, 358, 359
      - No test takes the level tracker to its floor or through these arms.
        Why the stimulus misses them has not been worked out.
-   * - The most negative code: ``nsy_fsy_out.sv`` 42, ``nsy_eq_win.sv`` 26
-     - The symbols and accumulators never reach the one code whose negation
-       overflows.
-   * - ``default`` of the state case: ``nsy_sup_seq.sv`` 185
-     - Unreachable, since every state encoding has its own item.
-   * - Other branches: ``nsy_cpe.sv`` 179, 181, 183, 185 (``sector``),
-       ``nsy_llr_ring.sv`` 109, 112, 115, 351, 352 (both arms),
-       ``nsy_llr_count.sv`` 96, ``nsy_tr_loop.sv`` 87, 90, 232,
-       ``nsy_tr_ted.sv`` 70 (both arms)
-     - Not reached by any test. Why the stimulus misses each one has not
-       been worked out.
+   * - The most negative code: ``nsy_fsy_out.sv`` 97
+     - The symbols never reach the one code whose negation overflows.
+   * - Fewer than two or more than 17 outputs in a window of
+       ``nsy_tr``: ``nsy_tr_ted.sv`` 70 (both arms), ``nsy_tr_pos.sv`` 48
+     - Unreachable. At 2 to 4 input samples per symbol a window of 16
+       samples has 7 to 17 outputs.
+   * - A frame leftover dropped at its close: ``nsy_llr_ring.sv`` 422, 423
+       (both arms)
+     - Needs a frame to close with a partial codeword that has no slot
+       while the FIFO is full. The full-FIFO cases of ``test-llr`` never
+       close a frame at that point.
+   * - The unlock window of ``nsy_sup_lock``: ``nsy_sup_lock.sv`` 336, 382
+     - Line 336 needs two lock flags to fall in one clock with the later
+       flag in flag order tagged before the first. Line 382 needs an ended
+       window to stay active for more than a quarter of the tag range after
+       its finish. No test does either.
+   * - ``default`` of the state case: ``nsy_sup_seq.sv`` 196
+     - Unreachable, since the state register is only loaded with the nine
+       states and every one has its own item.
+
+Verilator 5.052 never counts the taken arm of an ``if`` whose arm returns
+from a function. A 20-line module in which every such arm was taken, built
+outside the repository with the same Verilator, counted each of them zero.
+The count can still be recovered from the data, as the count of the
+function's first line (or of the ``else`` arm of the ``if`` before it) less
+the count of the ``else`` arm of the point itself. The script does not make
+this correction, so the table counts these points as uncovered. The counts
+recovered this way from the merged data are below.
+
+.. list-table:: Arms that return from a function
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Point
+     - Taken
+     - Reached
+   * - ``nsy_cfe_loop.sv`` 108 (zero shift)
+     - 2,748,376
+     - 12,874,005
+   * - ``nsy_tr_loop.sv`` 70, 79, 80
+     - 312, 71, 64
+     - 5,876,456, 5,876,456, 5,876,385
+   * - ``nsy_tr_loop.sv`` 87, 90 (``toward``)
+     - 3,082,101, 19,155
+     - 5,876,255, 2,794,154
+   * - ``nsy_cpe.sv`` 182, 184, 186 (``sector`` in QPSK)
+     - 41,808 together
+     - 639,662
+   * - ``nsy_llr_calc.sv`` 97, 103, 104
+     - 2,016, 3,480,174, 3,435,366
+     - 21,035,156, 21,033,140, 17,552,966
+   * - ``nsy_llr_ring.sv`` 113, 116, 119 (``bic_add``)
+     - 85,907, 16,868, 1,510,978
+     - 12,846,094, 12,760,187, 12,743,319
+   * - ``nsy_mpower.sv`` 44, 45
+     - 61,484, 74,574
+     - 17,393,952, 17,332,468
+   * - ``nsy_rot.sv`` 29, 30
+     - 25,027, 25,103
+     - 62,326,752, 62,301,725
+   * - ``nsy_eq_disp.sv`` 37, ``nsy_eq_sep.sv`` 83, 84
+     - 6,947, 324, 363
+     - 1,153,399, 236,450, 236,126
+   * - ``nsy_eq_taps.sv`` 55, 56, ``nsy_eq_win.sv`` 26
+     - 144,172, 113,666, 1
+     - 22,513,820, 22,369,648, 18,343
+
+``nsy_cpe.sv`` 180 is the BPSK arm, taken 5,190,482 times. The data do not
+tell which of the three QPSK sectors were returned. The counts include
+evaluations of combinational logic during reset and between beats, so a
+small count (the single hit of ``nsy_eq_win.sv`` 26, for instance) does not
+show that a test drives the case on purpose. The same recovery gives zero for
+``nsy_fsy_rep.sv`` 32 and 33, ``nsy_llr_calc.sv`` 98 and the pairs of
+``nsy_ddc_hb.sv``, ``nsy_ddc_mix.sv`` and ``nsy_pol_lag.sv``, which are
+listed with their own reasons above.
 
 Every cover point of the table above was hit. ``c_slip_in_fade`` was hit in
-``test-cpe-fsy`` and in the top-level tests,
-``c_decimation_change_in_traffic`` in ``test-ddc``, ``cmp-ddc`` and the
-top-level tests, and ``c_restart_sweep``, ``c_restart_timing``,
-``c_restart_cma`` and ``c_restart_frame`` in ``cmp-sup``.
+``test-cpe-fsy`` and ``test-top-fade-doppler-steep`` only,
+``c_decimation_change_in_traffic`` in ``test-ddc``, ``cmp-ddc`` and
+``test-top-range-retune``, ``c_restart_sweep`` in ``cmp-sup``,
+``test-top-holdover-expiry`` and ``test-top-taps``, ``c_restart_frame`` in
+``cmp-sup``, ``test-top-range-retune`` and ``test-top-range-retune-len``, and
+``c_restart_timing`` and ``c_restart_cma`` in ``cmp-sup`` only.
 
 Pilot report gate, exchange mark and window gains
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
