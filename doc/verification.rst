@@ -2304,16 +2304,16 @@ wrote their data, and every other target passed.
      - met
 
 Until 3f115d7 the writer saved the coverage of the thread's context and kept
-its points after the model was deleted. In a run that builds several models
-one after the other, every file after the first then read the freed counters
-of the first model, so points of later models were lost and counts that no
-code produced were added. In the data of ``cmp-sup`` written that way the
-``default`` item of the ``nsy_sup_seq`` state case had 748,324 hits, although
-a copy of the RTL with a ``$display`` in that item printed nothing in the
-same run, and ``nsy_sup`` showed 429 of 429 points and 99.8 % toggle. The
-figures of earlier revisions used such data, so they are not comparable with
-these. The writer now takes the context of its own model through the DPI
-scope and clears the points once they are written.
+the points of a model after the model was deleted. In a run that builds
+several models one after the other, every file after the first then read
+freed counters. One case item of the ``nsy_sup_seq`` state case counted 425
+in the first file of ``cmp-sup`` and 3,211,539,272 in the second, and the
+``default`` item counted 748,324 in all, although a coverage run of
+``cmp-sup`` on a copy of the RTL with a ``$display`` in that item printed
+nothing. With such data ``nsy_sup`` showed 429 of 429 points and 99.8 %
+toggle. The figures of earlier revisions used data written this way, so they
+are not comparable with these. The writer now takes the context of its own
+model through the DPI scope and clears the points once they are written.
 
 Every unit is at or above 90 %. The uncovered points fall into the groups
 below (file and line, all in ``rtl/``).
