@@ -2330,7 +2330,9 @@ below (file and line, all in ``rtl/``).
        104, ``nsy_llr_ring.sv`` 113, 116, 119, ``nsy_mpower.sv`` 44, 45,
        ``nsy_rot.sv`` 29, 30, ``nsy_eq_disp.sv`` 37, ``nsy_eq_sep.sv`` 83,
        84, ``nsy_eq_taps.sv`` 55, 56, ``nsy_eq_win.sv`` 26
-     - Reached, but not counted by Verilator 5.052 (see below).
+     - Reached, but not counted by Verilator 5.052 (see below). Of the
+       three QPSK arms of ``sector`` (182, 184, 186) the data show only that
+       at least one was taken.
    * - Pairs of clamp arms that return from a function: ``nsy_ain.sv``
        63 and 65, 72 and 74, ``nsy_ddc_gear.sv`` 102 and 104, 117 and 119,
        ``nsy_pol_comb.sv`` 48 and 50
@@ -2361,8 +2363,8 @@ below (file and line, all in ``rtl/``).
      - The symbols never reach the one code whose negation overflows.
    * - Fewer than two or more than 17 outputs in a window of
        ``nsy_tr``: ``nsy_tr_ted.sv`` 70 (both arms), ``nsy_tr_pos.sv`` 48
-     - Unreachable. At 2 to 4 input samples per symbol a window of 16
-       samples has 7 to 17 outputs.
+     - Not reachable in the input range of 2 to 4 samples per symbol, in
+       which a window of 16 samples has 7 to 17 outputs.
    * - A frame leftover dropped at its close: ``nsy_llr_ring.sv`` 422, 423
        (both arms)
      - Needs a frame to close with a partial codeword that has no slot
