@@ -41,8 +41,9 @@ export SETUP_SLACK_MARGIN ?= 5
 # for wire length and timing only
 # the nine capture tiles are 92 % of its area, and at 40 % utilization the die is
 # 289 um square with the cells spread thin, which left 300 ps of clock skew and hold
-# repair stopped at the buffer limit, so the die is drawn tighter
+# repair stopped at the buffer limit, so the die is drawn tighter (at 65 % the power
+# grid found no room in the channel between the tiles and the core edge)
 ifeq ($(DESIGN_NAME),nsy_csr)
 export GPL_ROUTABILITY_DRIVEN ?= 0
-export CORE_UTILIZATION = 65
+export CORE_UTILIZATION = 55
 endif
