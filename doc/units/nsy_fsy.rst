@@ -98,10 +98,16 @@ Ports
 Configuration and control
 -------------------------
 
-The configuration fields are registered at the unit input and used from the
-clock after they reach the port, on every beat. Software changes them only
-while ``sup_fsy_ctl.flush`` is held, and the model treats them as constant
-between flushes.
+The configuration fields and the coast fields of ``sup_fsy_ctl``
+(``coast_rate`` and ``coast_shift``) are registered at the unit input and
+used from the clock after they reach the port, on every beat. Software
+changes the configuration only while ``sup_fsy_ctl.flush`` is held, and
+``nsy_sup`` changes the coast fields only in clocks in which it holds the
+flush. The model treats both as constant between flushes. A coast field is
+used first in the step of the seventh beat accepted after the flush, so the
+register adds no delay that the model can see.
+``flush``, ``keep`` and ``hold`` act in the clock in which they reach the
+port.
 
 .. list-table:: ``fsy_cfg_t``
    :header-rows: 1

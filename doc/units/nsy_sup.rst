@@ -162,8 +162,9 @@ count through the flush (nsy_fsy chapter, Numbered count).
 ``fsy.coast_rate`` is ``tr.step_nominal >> min(dec_log2, 6)`` and
 ``fsy.coast_shift`` is ``min(dec_log2, 6)``. Both are registered from the
 configuration while the sequencer is in ``SUP_IDLE``, which every restart
-and retune passes through after the mode registers change. nsy_fsy uses
-them without a register of its own.
+and retune passes through after the mode registers change. They therefore
+change only in clocks in which the flush outputs are high. nsy_fsy registers
+them at its input (nsy_fsy chapter).
 
 While ``fsy.keep`` is high ``ain.flush`` and ``llr.flush`` stay low, also in
 ``SUP_IDLE`` and in ``SUP_AGC`` to ``SUP_CARRIER``. nsy_ain therefore goes on
