@@ -33,14 +33,20 @@ module nsy_fsy
   logic qpsk;
   logic dual;
 
-  // configuration registered at the unit input
+  // configuration and coast fields registered at the unit input
   fsy_cfg_t csr_fsy_cfg_q;
+  logic [31:0] sup_fsy_coast_rate_q;
+  logic [2:0] sup_fsy_coast_shift_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_fsy_cfg_q <= '0;
+      sup_fsy_coast_rate_q <= '0;
+      sup_fsy_coast_shift_q <= '0;
     end else begin
       csr_fsy_cfg_q <= csr_fsy_cfg;
+      sup_fsy_coast_rate_q <= sup_fsy_ctl.coast_rate;
+      sup_fsy_coast_shift_q <= sup_fsy_ctl.coast_shift;
     end
   end
 
@@ -233,8 +239,8 @@ module nsy_fsy
       .rst_n                (rst_n),
       .flush                (flush),
       .sup_fly_keep         (sup_fsy_ctl.keep),
-      .sup_fly_coast_rate   (sup_fsy_ctl.coast_rate),
-      .sup_fly_coast_shift  (sup_fsy_ctl.coast_shift),
+      .sup_fly_coast_rate   (sup_fsy_coast_rate_q),
+      .sup_fly_coast_shift  (sup_fsy_coast_shift_q),
       .beat_en              (beat_en),
       .step_en              (step_en),
       .fsy_fly_step_first   (step_first),
