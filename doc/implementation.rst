@@ -170,6 +170,49 @@ output ``phase_win_cfe_ok``, which carries the input and the output budget
 although both ends lie inside ``nsy_eq``. A submodule run cannot time it, and
 the whole unit has not.
 
+Generic ABC pass
+----------------
+
+``syn/config.mk`` passes ``SYNTH_ARGS = -noabc`` to the flow, which has no
+default for it. The flow's ``scripts/synth.tcl`` hands these arguments to the
+two Yosys ``synth`` calls (up to the fine step, and from it), and nowhere
+else. In ``synth`` the option leaves out the generic ABC pass at the end of
+the fine step (``abc`` onto the Yosys internal gates, and the ``opt -fast``
+after it). The adders are built before that pass in both cases, as
+Kogge-Stone carry networks from the flow's ``-extra-map`` file
+(``platforms/common/lcu_kogge_stone.v``). The mapping onto the ASAP7 cells
+(``abc`` with ``abc_speed.script`` and the liberty files) also runs in both
+cases, and it turns the whole netlist, adders included, into one
+and-inverter graph before it restructures and maps it. With ``-noabc`` the
+prefix networks therefore reach the cell mapping as they were built, but
+they do not stay out of ABC. Without it they are rewritten once more by the
+generic pass first.
+
+``nsy_fsy`` at 79da5fa was synthesized both ways, the second time with
+``SYNTH_ARGS`` cleared on the make command line and ``syn/config.mk`` as it
+is:
+
+.. code-block:: none
+
+   make synth DESIGN=nsy_fsy JOBS=2 BUILD=build
+   make synth DESIGN=nsy_fsy JOBS=2 BUILD=build_abc SYNTH_ARGS=
+
+=================  ==========  ===========  =============  ============  =============  ===========
+SYNTH_ARGS         Cells       Area (µm²)   Worst setup    Total neg.    Register to    Yosys time
+                                            slack (ps)     slack (ps)    register (ps)  (min)
+=================  ==========  ===========  =============  ============  =============  ===========
+``-noabc``         92,688      12,579.8     -531.2         -7,985.2      +43.0          9.3
+empty              90,032      12,300.7     -684.5         -10,056.5     -134.4         21.1
+=================  ==========  ===========  =============  ============  =============  ===========
+
+Without ``-noabc`` the unit has 2.9 % fewer cells and 2.2 % less area, and
+its timing is worse. Both worst paths run from ``sup_fsy_ctl.coast_shift``
+into the gap product of the flywheel (``u_fly.gap_product_q``), 153.3 ps
+apart, and both register-to-register paths run from the delay line into the
+same product, where the generic pass loses 177.4 ps and turns the slack
+negative. Yosys also took more than twice as long. The comparison covers
+this one unit.
+
 Area
 ----
 
