@@ -51,6 +51,8 @@ nsy_ddc     ``csr_ddc_cfg``                          into the gearbox scale, -11
 nsy_tr      ``sup_tr_fade``                          into the loop integrator, -116 ps
 nsy_cpe     ``csr_cpe_cfg``                          into the register-file tiles, -352.4 ps
 nsy_fsy     ``csr_fsy_cfg``                          into ``fsy_tr_defer``, -62 ps
+nsy_fsy     ``coast_rate`` and ``coast_shift`` of    into the gap product of the flywheel, -531.2 ps
+            ``sup_fsy_ctl``                          (79da5fa)
 nsy_llr     ``sup_llr_ctl``, ``csr_llr_cfg``,        into the FIFO tiles, -144.6 ps
             ``csr_llr_mode``
 ==========  =======================================  ==================================================
@@ -101,29 +103,64 @@ nsy_ddc           80bdc82      553,012   none                    -118.7       +4
                                                                               scale register
 nsy_tr            earlier      671,552   none                    -116         +311 ps, inside a Farrow interpolator
 nsy_eq            -            -         -                       -            not finished, see below
-nsy_eq_win        5eb9e8b      12,947    none                    +864.0       +1,208.0 ps from the index port into the
-(in nsy_eq)                                                                   read register
-nsy_eq_err        e1c6de8      8,597     none                    +148.3       +910.6 ps, ``err_disp_mod_e1`` to
+nsy_eq_win        5318ed3      12,947    none                    +864.0       +1,897.6 ps, snapshot to the read
+(in nsy_eq)                                                                   register
+nsy_eq_err        5318ed3      8,597     none                    +148.3       +910.6 ps, ``err_disp_mod_e1`` to
 (in nsy_eq)                                                                   ``err_tap_err_e2``
-nsy_eq_phase      e1c6de8      10,673    none                    -24.5        +903.1 ps, ``cfe_count_q`` to
+nsy_eq_phase      5318ed3      10,673    none                    -24.5        +903.1 ps, ``cfe_count_q`` to
 (in nsy_eq)                                                                   ``ext_y_t1``
 nsy_cfe           80bdc82      423,721   none                    +135.3       +135.3 ps, held-rate shift to the held
                                                                               rate
 nsy_cpe           earlier      466,028   30 fakeregfile_128x64   -352.4       +499.5 ps, inside the CORDIC
-nsy_fsy           earlier      83,444    none                    -62          +466 ps, miss count to ``fsy_tr_defer``
-nsy_llr           80bdc82      102,335   16 fakeregfile_128x64   -144.6       +425.2 ps, frame discard flag to the FIFO
+nsy_fsy           3534714      93,461    none                    -52.8        -52.8 ps, flywheel state to
+                                                                              ``fsy_tr_defer``
+nsy_llr           3534714      104,413   16 fakeregfile_128x64   +233.1       +346.9 ps, registered ``N_cw`` to the FIFO
                                                                               tiles
 ================  ===========  ========  ======================  ===========  ==============================================
 
-"Earlier" marks a run on the RTL of the release before 80bdc82. Every negative
-figure is a path from a unit input that is now registered at the unit
-boundary (see Unit boundaries), and those six units have not been synthesized
-since. The register-to-register paths of these runs all have positive slack.
-``nsy_pol`` has the same RTL in 80bdc82 and 5eb9e8b. ``nsy_cfe`` changed after
-its run in the rounding function of ``nsy_cfe_est`` (same values), ``nsy_tr``
-gained the timing gear steps, ``nsy_cpe`` the per-lane stream state and the
-window-length rule, and ``nsy_fsy`` lost the forced hand-over after an
-exchange.
+"Earlier" marks a run on the RTL of the release before 80bdc82. The
+negative figures of ``nsy_ain``, ``nsy_ddc``, ``nsy_tr`` and ``nsy_cpe`` are
+paths from a unit input that is now registered at the unit boundary (see
+Unit boundaries), and these units have not been synthesized since. The
+register-to-register paths of those runs all have positive slack. These
+units changed after their run:
+
+- ``nsy_ain`` and ``nsy_ddc`` register ``csr_ain_cfg`` and ``csr_ddc_cfg``.
+- ``nsy_pol`` discards a lag window that holds a faded beat.
+- ``nsy_cfe`` forms both differentials with one rounded conjugate product
+  (same values), rescales its window sums and counts when the window length
+  changes, shifts its window offset on the loop for each window length,
+  holds the Doppler rate in fades and passes the Y row reload mark on.
+- ``nsy_tr`` gained the timing gear steps and the anti-alias filter, and
+  registers ``sup_tr_fade``.
+- ``nsy_cpe`` gained the per-lane stream state, the window-length rule, the
+  reload and realign marks and the register on ``csr_cpe_cfg``.
+
+``nsy_fsy`` and ``nsy_llr`` were synthesized at 3534714, with every register
+of the unit-boundary table in place. ``nsy_llr`` meets timing, and its worst
+path runs from the input ``fsy_llr_valid`` into the FIFO tiles. Every port
+path of ``nsy_fsy`` meets its budget. Its worst slack is on 22 register
+endpoints in the flywheel, with a total of -318.2 ps:
+
+=====================================  ===========  ================================================
+Endpoint in ``u_fly``                  Worst slack  Start of the worst path
+                                       (ps)
+=====================================  ===========  ================================================
+``fsy_tr_defer``                       -52.8        flywheel state (``state_q``)
+``gap_product_q``, 6 bits              -40.1        registered ``coast_shift``, through the symbol
+                                                    time and the gap into the product
+``drift_sum_q``, 15 bits               -13.3        registered ``frame_len``
+=====================================  ===========  ================================================
+
+The path into ``fsy_tr_defer`` did not change with the coast registers, and
+the netlist of the 79da5fa run times it at +63.9 ps, so the mapping alone
+moves it by about 117 ps from one run to the next. The gap product forms a 24-bit difference and a 24 by
+32-bit product in one clock. None of these paths has been repaired.
+
+The ``nsy_eq`` submodules were synthesized again at 5318ed3, which has their
+RTL of e1c6de8 and 5eb9e8b up to the layout of the source text, and gave the
+figures of those runs. The runs of 3534714 and 5318ed3 were made one at a
+time beside two layout runs. None was stopped for memory.
 
 The anti-alias filter of ``nsy_tr`` (``nsy_tr_aaf``), added after every
 ``nsy_tr`` run above, was synthesized alone with ``make synth
@@ -232,11 +269,11 @@ nsy_cpe         466,028     16 symbols
 nsy_cfe         423,721     16 symbols
 nsy_pol         288,607     32 complex samples
 nsy_ain         227,641     64 converter samples
-nsy_llr         102,335     16 symbols, up to 32 LLRs
-nsy_fsy         83,444      16 symbols
+nsy_llr         104,413     16 symbols, up to 32 LLRs
+nsy_fsy         93,461      16 symbols
 nsy_sup         30,544      control
 nsy_csr         19,455      registers and capture
-Sum             ~3,816,000
+Sum             ~3,828,000
 ==============  ==========  ======================================================
 
 The three largest contributors are these.
@@ -310,7 +347,7 @@ whether the hold fault is gone is not shown by a run.
 
 Units of more than about 60,000 cells are not laid out here. OpenROAD on
 ASAP7 needs about 18 GB for a layout of 60,000 cells, and the machine used
-has 23 GB shared with other work, so every unit from ``nsy_fsy`` (83,444 cells) up
+has 23 GB shared with other work, so every unit from ``nsy_fsy`` (93,461 cells) up
 needs more memory than is available. ``nsy_sup`` (about 30,500 cells) took at most
 1.2 GB in any step up to global routing and about 10.5 GB in detailed
 routing, which agrees with that figure. Routing also takes about an hour per 30,000
@@ -319,8 +356,8 @@ cells, so even ``nsy_fsy`` would take about three hours.
 ==========  ===========  =====================================================
 Unit        Cells        What stops the layout
 ==========  ===========  =====================================================
-nsy_fsy     83,444       memory (about 25 GB at 18 GB per 60,000 cells)
-nsy_llr     102,335      memory (about 31 GB)
+nsy_fsy     93,461       memory (about 28 GB at 18 GB per 60,000 cells)
+nsy_llr     104,413      memory (about 31 GB)
 nsy_ain     227,641      memory (about 68 GB)
 nsy_pol     288,607      memory (about 87 GB)
 nsy_cfe     423,721      memory (about 127 GB)

@@ -209,18 +209,19 @@ Missed targets and failing tests
    * - Synthesis and timing of every unit at its current RTL
      - The whole top has not been synthesized. ``nsy_csr`` (5eb9e8b) and
        ``nsy_sup`` (fc9bb22) were synthesized at their current RTL with no
-       negative slack, and ``nsy_pol`` has the RTL of its run (80bdc82). The
-       configuration, fade and control inputs of ``nsy_ain``, ``nsy_ddc``,
-       ``nsy_tr``, ``nsy_cpe``, ``nsy_fsy`` and ``nsy_llr`` are now registered
-       at the unit input, and these six units and ``nsy_cfe`` have not been
-       synthesized since (implementation chapter), so their port paths are
-       not yet timed with the registers. Their figures, and the port paths
-       that failed the 30 % budget before (``nsy_cpe`` -352.4 ps, ``nsy_llr``
-       -144.6 ps, ``nsy_ddc`` -118.7 ps, ``nsy_tr`` -116 ps, ``nsy_fsy``
-       -62 ps, ``nsy_ain`` -49.9 ps), are from earlier RTL. ``nsy_eq`` has
-       not finished a whole-unit run in two hours. Of its submodules run
-       alone, ``nsy_eq_err`` meets timing, ``nsy_eq_phase`` has -24.5 ps on a
-       path from its input ``win_phase_count`` to its output
+       negative slack. ``nsy_llr`` (3534714) meets timing at its current RTL.
+       In ``make synth DESIGN=nsy_fsy`` at 3534714 every port path meets its
+       budget, but 22 register paths in the flywheel miss the clock (worst
+       -52.8 ps into ``fsy_tr_defer`` and -40.1 ps into the gap product,
+       total -318.2 ps), and none has been repaired. ``nsy_ain``, ``nsy_ddc``, ``nsy_tr``, ``nsy_cpe``, ``nsy_cfe``
+       and ``nsy_pol`` changed after their last finished run, so their
+       figures are from earlier RTL, and the port paths of the first four
+       that failed the 30 % budget (``nsy_cpe`` -352.4 ps, ``nsy_ddc``
+       -118.7 ps, ``nsy_tr`` -116 ps, ``nsy_ain`` -49.9 ps) are registered
+       now but not yet timed with the registers. ``nsy_eq`` has not finished
+       a whole-unit run in two hours. Of its submodules run alone,
+       ``nsy_eq_err`` and ``nsy_eq_win`` meet timing, ``nsy_eq_phase`` has
+       -24.5 ps on a path from its input ``win_phase_count`` to its output
        ``phase_win_cfe_ok`` that lies inside ``nsy_eq`` and carries both port
        budgets, and ``nsy_eq_sym`` and ``nsy_eq_taps`` had not finished.
        The gradient stage of ``nsy_eq_taps`` with the three-multiply form and
