@@ -160,7 +160,12 @@ moves it by about 117 ps from one run to the next. The gap product forms a 24-bi
 The ``nsy_eq`` submodules were synthesized again at 5318ed3, which has their
 RTL of e1c6de8 and 5eb9e8b up to the layout of the source text, and gave the
 figures of those runs. The runs of 3534714 and 5318ed3 were made one at a
-time beside two layout runs. None was stopped for memory.
+time beside two layout runs. ``make synth DESIGN=nsy_cfe`` at 5318ed3 was
+stopped for time after 37.8 minutes, the last 27 of them in the mapping onto
+the ASAP7 cells, so ``nsy_cfe`` has no figure at its current RTL. At least
+4.5 GB of memory was free throughout that run, and no run was stopped for
+memory. ``nsy_cpe``, ``nsy_ain``, ``nsy_pol`` and ``nsy_tr`` were not
+started for time.
 
 The anti-alias filter of ``nsy_tr`` (``nsy_tr_aaf``), added after every
 ``nsy_tr`` run above, was synthesized alone with ``make synth

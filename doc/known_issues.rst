@@ -213,12 +213,15 @@ Missed targets and failing tests
        In ``make synth DESIGN=nsy_fsy`` at 3534714 every port path meets its
        budget, but 22 register paths in the flywheel miss the clock (worst
        -52.8 ps into ``fsy_tr_defer`` and -40.1 ps into the gap product,
-       total -318.2 ps), and none has been repaired. ``nsy_ain``, ``nsy_ddc``, ``nsy_tr``, ``nsy_cpe``, ``nsy_cfe``
-       and ``nsy_pol`` changed after their last finished run, so their
-       figures are from earlier RTL, and the port paths of the first four
-       that failed the 30 % budget (``nsy_cpe`` -352.4 ps, ``nsy_ddc``
-       -118.7 ps, ``nsy_tr`` -116 ps, ``nsy_ain`` -49.9 ps) are registered
-       now but not yet timed with the registers. ``nsy_eq`` has not finished
+       total -318.2 ps), and none has been repaired. ``nsy_ain``,
+       ``nsy_ddc``, ``nsy_tr``, ``nsy_cpe``, ``nsy_cfe`` and ``nsy_pol``
+       changed after their last finished run, so their figures are from
+       earlier RTL, and the port paths of the first four that failed the
+       30 % budget (``nsy_cpe`` -352.4 ps, ``nsy_ddc`` -118.7 ps, ``nsy_tr``
+       -116 ps, ``nsy_ain`` -49.9 ps) are registered now but not yet timed
+       with the registers. A run of ``nsy_cfe`` at its current RTL was
+       stopped for time after 37.8 minutes, in the cell mapping. ``nsy_eq``
+       has not finished
        a whole-unit run in two hours. Of its submodules run alone,
        ``nsy_eq_err`` and ``nsy_eq_win`` meet timing, ``nsy_eq_phase`` has
        -24.5 ps on a path from its input ``win_phase_count`` to its output
