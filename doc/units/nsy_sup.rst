@@ -33,7 +33,7 @@ Port                     Dir    Type               Meaning
 ``eq_sup_sts``           in     ``eq_sts_t``       CMA dispersion, Y row reload event
 ``cfe_sup_sts``          in     ``cfe_sts_t``      residual frequency and its variance
 ``cpe_sup_sts``          in     ``cpe_sts_t``      Viterbi-Viterbi magnitude
-``fsy_sup_sts``          in     ``fsy_sts_t``      frame lock, frame start and its position
+``fsy_sup_sts``          in     ``fsy_sts_t``      lock, state, frame start and its position
 ``llr_sup_sts``          in     ``llr_sts_t``      dropped codewords and erasures for the statistics
 ``sup_dp_fade``          out    ``fade_t``         fade window, broadcast to every unit
 ``sup_ain_ctl`` ...      out    ``*_ctl_t``        one control struct per datapath unit
@@ -1152,11 +1152,17 @@ in the clock after that::
 
   stamp_time  = log[didx]
   stamp_frac  = mu
-  stamp_frame = fsy.fnum + (L != 0)
+  stamp_frame = fsy.fnum + (L != 0 and not detected)
 
-``fsy.fnum`` is the frame number of lane 0 of the beat, which belongs to the
-previous frame unless the frame starts in lane 0, so one is added for any
-other lane.
+``fsy.fnum`` is the frame number of lane 0 of the beat tagged in the step that
+raised the frame start. Outside a detection that beat holds symbol 0, and its
+lane 0 belongs to the previous frame unless the frame starts there, so one is
+added for any other lane. A frame start is *detected* when ``fsy.state`` in
+the clock before the frame start clock is ``FSY_SEARCH``, because nsy_fsy
+raises a frame start from search only at a detection. The tagged beat then
+lies seven or eight beats after the one holding symbol 0 and already carries
+the detected frame, so nothing is added. Note that ``fsy.state`` is taken
+before the step, since the detection itself moves it to ``FSY_VERIFY``.
 
 ``stamp_valid`` is high for one clock, 4 clocks after the frame start clock,
 and ``ev_stamp`` with it. The stamp outputs hold until the next stamp.
@@ -1397,7 +1403,9 @@ time log stamps                    300 frame starts at one beat per clock and
                                    and ``step_recip``, against a log kept by the
                                    testbench, 4 clocks after the frame start,
                                    with the frame number one above ``fnum``
-                                   for a lane other than 0
+                                   for a lane other than 0 unless the state
+                                   before the frame start was ``FSY_SEARCH``
+                                   (a quarter of them)
 statistics                         a snapshot after the earlier cases against
                                    the running counters, 40 intervals of random
                                    frame starts (held for one or more clocks),
