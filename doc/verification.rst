@@ -400,7 +400,8 @@ Test targets
        every stamp time must be the ``time_in`` of one of them. The stamps
        under frame lock from ``SUP_CMA`` on are placed on the converter
        samples through the converter beats that opened each stamped beat and
-       judged as in the stamp tests below. At D = 1 the frame numbers must
+       judged as in the stamp tests below, together with the stamp of the
+       detection that they follow. At D = 1 the frame numbers must
        also agree with the codewords matched to the transmitted bits.
    * - ``range-long``
      - outside CI
@@ -853,7 +854,11 @@ unit model comparison. The
 2.5 GBaud run has D = 1, the 28.125 MBaud runs D = 64 with the sweep scaled as
 in ``test-top-fade-slow``. In ``SUP_TRACK`` each of six ``stamp_valid``
 pulses is recorded, and ``STAMP_FRAME``, ``STAMP_TIME_LO``,
-``STAMP_TIME_HI`` and ``STAMP_FRAC`` are read right after it.
+``STAMP_TIME_HI`` and ``STAMP_FRAC`` are read right after it. The stamp of
+the detection that lock followed is kept as well. It is the last stamp
+before ``SUP_TRACK`` whose frame start the nsy_fsy model made from
+``FSY_SEARCH``, and it is judged on its frame and numbering only, because the
+timing loop may still be in its acquisition gear.
 
 The stamp is turned into a converter sample with the rules of the unit
 chapters. The log tick of DDC-output beat j comes the cycle after DDC input
@@ -901,6 +906,10 @@ stamped point. The test fails on any of the following.
 * The transmitted frame minus ``stamp_frame`` changes. When delivered
   codewords have been matched to the transmitter, it must equal their
   offset, because ``stamp_frame`` is the number of the stamped frame.
+* No detection stamp is found ahead of the judged stamps, or the stamp of
+  that detection lies half a symbol or more from the first symbol of a
+  transmitted frame, or its transmitted frame minus ``stamp_frame`` differs
+  from that of the judged stamps.
 
 Tunable shadows
 ~~~~~~~~~~~~~~~

@@ -67,6 +67,7 @@ void Top::reset() {
   cpe_expected.clear();
   fsy_expected.clear();
   fsy_starts.clear();
+  fsy_state_ = FsyState::search;
   starved_unit_ = TOP_UNITS;
   starved_text_.clear();
 }
@@ -139,6 +140,7 @@ void Top::flush_unit(unsigned unit, const TopControls& controls) {
       fsy_link_.clear();
       fsy_expected.clear();
       fsy_starts.clear();
+      fsy_state_ = FsyState::search;
       break;
     case top_llr:
       llr_.flush(controls.llr_cfg);
@@ -266,7 +268,8 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     own_map_ = step.map;
     own_defer_ = step.defer;
     own_ref_ = step.report;
-    if (step.sts.frame_start) fsy_starts.push_back(step.sts);
+    if (step.sts.frame_start) fsy_starts.push_back({step.sts, fsy_state_ == FsyState::search});
+    fsy_state_ = step.sts.state;
     if (step.has_output) {
       fsy_link_.push_back(step.out);
       fsy_expected.push_back(step.out);

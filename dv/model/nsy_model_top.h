@@ -87,8 +87,13 @@ class Top {
   std::deque<SymBeat> cpe_expected;
   std::deque<FrmBeat> fsy_expected;
 
-  // nsy_fsy status of every step that reports a frame start, oldest first, for the caller to drain
-  std::deque<FsySts> fsy_starts;
+  // nsy_fsy status of every step that reports a frame start, oldest first, for the caller to drain,
+  // marked when the step started in FSY_SEARCH and so made a detection
+  struct FsyStart {
+    FsySts sts;
+    bool detection = false;
+  };
+  std::deque<FsyStart> fsy_starts;
 
   // committed codewords in order
   std::deque<Codeword>& codewords() { return llr_.codewords(); }
@@ -119,6 +124,7 @@ class Top {
   Cfe cfe_;
   Cpe cpe_;
   Fsy fsy_;
+  FsyState fsy_state_ = FsyState::search;
   Llr llr_;
 
   std::deque<SmpBeat> ain_link_;

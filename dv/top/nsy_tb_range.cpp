@@ -1278,6 +1278,7 @@ StampRecord record(const RangeChain::Stamp& stamp, const Settled& settled) {
   out.judged = settled(stamp);
   out.flushes = stamp.flushes;
   out.modelled = stamp.expected.modelled;
+  out.detection = stamp.expected.detection;
   out.want_frame = stamp.expected.want_frame;
   out.want_time = stamp.expected.want_time;
   out.want_sidx = stamp.expected.want_sidx;

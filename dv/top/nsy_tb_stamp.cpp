@@ -134,6 +134,17 @@ int run_stamp(int argc, char** argv) {
                 stamps.size(), wanted);
   score.check(stamps.size() == wanted, text);
 
+  // the stamp of the detection that lock followed, taken before SUP_TRACK
+  const uint64_t first_tracked = stamps.empty() ? bench.cycle() : stamps.front().cycle;
+  for (auto pulse = pulses.rbegin(); pulse != pulses.rend(); ++pulse) {
+    if (pulse->cycle >= first_tracked || !pulse->detection) continue;
+    StampRecord stamp = *pulse;
+    stamp.judged = false;
+    if (stamp.time >= 8 && stamp.time + 8 <= stamp.cycle) stamp.sample = stamp_sample(stamp, word_at, dec_log2);
+    stamps.insert(stamps.begin(), stamp);
+    break;
+  }
+
   StampRules rules;
   rules.channel = &chain.channel();
   rules.frame_len = setup.frame_len;

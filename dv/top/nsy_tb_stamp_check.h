@@ -12,6 +12,7 @@
 #include "Vnsy_top___024root.h"
 #include "nsy_channel.h"
 #include "nsy_model_fsy.h"
+#include "nsy_model_top.h"
 #include "nsy_regs.h"
 #include "nsy_tb_bench.h"
 
@@ -27,6 +28,8 @@ struct StampRecord {
   // taken under frame lock with the timing loop in its tracking gear
   bool judged = true;
   uint64_t flushes = 0;
+  // the frame start came from a detection in search, as the nsy_fsy model made it
+  bool detection = false;
   // the stamp that the nsy_fsy model's frame start and the testbench's time log give
   bool modelled = false;
   uint32_t want_frame = 0;
@@ -43,7 +46,7 @@ struct StampRecord {
 class StampExpect {
  public:
   // every cycle before the edge, with the frame starts the model has reported so far
-  void cycle(const Vnsy_top& top, std::deque<nsy_model::FsySts>& starts, uint64_t now) {
+  void cycle(const Vnsy_top& top, std::deque<nsy_model::Top::FsyStart>& starts, uint64_t now) {
     const bool reset = !STAMP_PROBE(rst_sync_n);
     if (reset || STAMP_PROBE(ddc_flush)) {
       inputs_ = 0;
@@ -67,13 +70,15 @@ class StampExpect {
   // and reads the log at the resulting beat.
   void fill(StampRecord& stamp) {
     if (pending_.empty()) return;
-    const nsy_model::FsySts sts = pending_.front();
+    const nsy_model::FsySts sts = pending_.front().sts;
+    stamp.detection = pending_.front().detection;
     pending_.pop_front();
     const uint32_t pos = (static_cast<uint32_t>(sts.start_sidx) << 16) + sts.start_mu + sts.start_lane * step_recip_;
     const unsigned didx = (sts.start_didx + (pos >> 20)) & 0xFFu;
     stamp.want_sidx = (pos >> 16) & 0xFu;
     stamp.want_mu = pos & 0xFFFFu;
-    stamp.want_frame = sts.fnum + (sts.start_lane != 0 ? 1u : 0u);
+    // at a detection fnum is that of a later beat, which already carries the detected frame
+    stamp.want_frame = sts.fnum + (sts.start_lane != 0 && !stamp.detection ? 1u : 0u);
     if (times_.empty()) return;
     const std::size_t last = times_.size() - 1;
     const std::size_t back = (last - didx) & 0xFFu;
@@ -85,7 +90,7 @@ class StampExpect {
  private:
   uint64_t inputs_ = 0;
   std::vector<uint64_t> times_;
-  std::deque<nsy_model::FsySts> pending_;
+  std::deque<nsy_model::Top::FsyStart> pending_;
   uint32_t step_recip_ = 0;
 };
 
@@ -144,7 +149,8 @@ struct StampRules {
 // Every stamp must equal the model stamp. Against the channel each judged stamp must name the
 // first symbol of a transmitted frame within a quarter symbol, lie within half a DDC-output sample
 // of its centre with mu within a quarter sample of the centre's fraction, and consecutive stamps
-// must be one frame apart.
+// must be one frame apart. The stamp of the detection ahead of the judged stamps must lie within
+// half a symbol of a frame's first symbol and carry the numbering of the judged stamps.
 inline void check_stamps(Score& score, const std::vector<StampRecord>& stamps, const StampRules& rules) {
   const nsy_env::Channel& channel = *rules.channel;
   const double dec = static_cast<double>(1u << rules.dec_log2);
@@ -209,6 +215,39 @@ inline void check_stamps(Score& score, const std::vector<StampRecord>& stamps, c
       ++numbering;
     }
   }
+  // the detection that each run of judged stamps follows: on the first symbol of a transmitted frame
+  // and numbered like the stamps that follow it
+  long detections = 0;
+  long detections_wrong = 0;
+  for (std::size_t i = 0; i < stamps.size(); ++i) {
+    const StampRecord& stamp = stamps[i];
+    if (!stamp.detection) continue;
+    bool leads = false;
+    for (std::size_t k = i + 1; k < stamps.size() && !stamps[k].detection && stamps[k].flushes == stamp.flushes; ++k)
+      leads |= stamps[k].judged && stamps[k].sample >= 0.0;
+    if (!leads) continue;
+    ++detections;
+    if (stamp.sample < 0.0 || !have_offset) {
+      ++detections_wrong;
+      std::printf("FAIL: stamp of the detection of frame %u cannot be placed on the channel\n", stamp.frame);
+      continue;
+    }
+    const long frame = std::lround(stamp.sample / sps / rules.frame_len);
+    const double centre = channel.symbol_time(static_cast<double>(frame) * rules.frame_len) * nsy_env::kConverterRate;
+    const double error = (stamp.sample - centre) / sps;
+    const bool right = std::fabs(error) < 0.5 && frame - static_cast<long>(stamp.frame) == offset;
+    detections_wrong += !right;
+    std::printf("     %sstamp of the detection: frame %u, transmitted frame %ld, %+.3f symbols from its start, "
+                "numbered %ld ahead where the judged stamps are %ld ahead\n",
+                right ? "" : "FAIL: ", stamp.frame, frame, error, frame - static_cast<long>(stamp.frame), offset);
+  }
+  std::snprintf(text, sizeof(text),
+                "%ld detection stamps ahead of the judged stamps, %ld off the first symbol of a transmitted frame or "
+                "numbered unlike the judged stamps",
+                detections, detections_wrong);
+  std::printf("     %s\n", text);
+  score.check(detections > 0 && detections_wrong == 0, text);
+
   std::snprintf(text, sizeof(text), "%zu stamps under frame lock placed on the channel's converter samples, at least %zu",
                 placed, rules.min_stamps);
   std::printf("     %s\n", text);
