@@ -718,16 +718,6 @@ Limits and weaknesses
        window, and ``ALPHA_MIN`` while an estimate is in progress. The
        ``nsy_pol`` chapter treats them as static and no test writes them
        during a run.
-   * - The stamp of a detected frame is numbered one high
-     - At a detection ``fsy_sup_sts.fnum`` is the number of the tagged beat,
-       which already carries the detected frame, while the start lane
-       ``j + 1`` comes from the beat eight earlier. ``nsy_sup_stamp.sv``
-       adds 1 for any start lane but 0, so a frame detected with its
-       preamble ending in lanes 0 to 6 is stamped ``N + 1`` and the next
-       frame start, a wrap, is stamped ``N + 1`` again. With a numbered count
-       the duplicate falls inside a continuous numbering. The stamp check of
-       the top-level benches takes stamps under frame lock only, so no test
-       sees it. This was found by reading the RTL and has not been run.
    * - A first restart in frame 0xFFFF_FFFF loses the numbering
      - ``nsy_sup`` takes a numbered count from ``fsy_sup_sts.fnum`` differing
        from its reset value 0xFFFF_FFFF, which is also a legal frame number.

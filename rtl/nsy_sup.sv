@@ -76,6 +76,7 @@ module nsy_sup
   logic [STATS-1:0][STAT_W-1:0] stats_sts_snapshot;
   logic fsy_frame_start_q;
   logic fsy_frame_rise;
+  logic fsy_search_q;
   logic ev_reload_q;
 
   // frame_start is held for a whole beat, so a frame is taken at its rise
@@ -88,6 +89,15 @@ module nsy_sup
   end
 
   assign fsy_frame_rise = fsy_sup_sts.frame_start && !fsy_frame_start_q;
+
+  // flywheel state before the step that raises a frame start, since a detection leaves search
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsy_search_q <= 1'b1;
+    end else begin
+      fsy_search_q <= fsy_sup_sts.state == FSY_SEARCH;
+    end
+  end
 
   // equalizer reload event for the interrupt status
   always_ff @(posedge clk or negedge rst_n) begin
@@ -252,23 +262,24 @@ module nsy_sup
   );
 
   nsy_sup_stamp u_stamp (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .time_in        (time_in),
-      .ddc_stamp_valid(ddc_sup_sts.beat_valid),
-      .ddc_stamp_didx (ddc_sup_sts.beat_didx),
-      .fsy_stamp_start(fsy_frame_rise),
-      .fsy_stamp_didx (fsy_sup_sts.start_didx),
-      .fsy_stamp_sidx (fsy_sup_sts.start_sidx),
-      .fsy_stamp_mu   (fsy_sup_sts.start_mu),
-      .fsy_stamp_fnum (fsy_sup_sts.fnum),
-      .fsy_stamp_lane (fsy_sup_sts.start_lane),
-      .csr_stamp_recip(csr_sup_cfg.tr.step_recip),
-      .stamp_valid    (stamp_valid),
-      .stamp_frame    (stamp_frame),
-      .stamp_time     (stamp_time),
-      .stamp_frac     (stamp_frac),
-      .stamp_sidx     (stamp_sidx)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .time_in           (time_in),
+      .ddc_stamp_valid   (ddc_sup_sts.beat_valid),
+      .ddc_stamp_didx    (ddc_sup_sts.beat_didx),
+      .fsy_stamp_start   (fsy_frame_rise),
+      .fsy_stamp_detected(fsy_search_q),
+      .fsy_stamp_didx    (fsy_sup_sts.start_didx),
+      .fsy_stamp_sidx    (fsy_sup_sts.start_sidx),
+      .fsy_stamp_mu      (fsy_sup_sts.start_mu),
+      .fsy_stamp_fnum    (fsy_sup_sts.fnum),
+      .fsy_stamp_lane    (fsy_sup_sts.start_lane),
+      .csr_stamp_recip   (csr_sup_cfg.tr.step_recip),
+      .stamp_valid       (stamp_valid),
+      .stamp_frame       (stamp_frame),
+      .stamp_time        (stamp_time),
+      .stamp_frac        (stamp_frac),
+      .stamp_sidx        (stamp_sidx)
   );
 
   nsy_sup_stats u_stats (

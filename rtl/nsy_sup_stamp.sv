@@ -7,6 +7,7 @@ module nsy_sup_stamp
     input  logic                    ddc_stamp_valid,
     input  logic [      DIDX_W-1:0] ddc_stamp_didx,
     input  logic                    fsy_stamp_start,
+    input  logic                    fsy_stamp_detected,
     input  logic [      DIDX_W-1:0] fsy_stamp_didx,
     input  logic [      SIDX_W-1:0] fsy_stamp_sidx,
     input  logic [        MU_W-1:0] fsy_stamp_mu,
@@ -33,6 +34,7 @@ module nsy_sup_stamp
   logic [MU_W-1:0] mu_s1_q;
   logic [FNUM_W-1:0] fnum_s1_q;
   logic [2:0] lane_s1_q;
+  logic detected_s1_q;
   logic [18:0] recip_s1_q;
 
   logic start_s2_q;
@@ -90,17 +92,19 @@ module nsy_sup_stamp
       mu_s1_q <= fsy_stamp_mu;
       fnum_s1_q <= fsy_stamp_fnum;
       lane_s1_q <= fsy_stamp_lane;
+      detected_s1_q <= fsy_stamp_detected;
       recip_s1_q <= csr_stamp_recip;
     end
   end
 
   // Move from symbol 0 of the beat to the frame's first symbol. The flywheel reports the
-  // frame number of lane 0, which belongs to the previous frame unless the frame starts there.
+  // frame number of lane 0 of the tagged beat, which belongs to the previous frame unless the
+  // frame starts there. A detection tags a later beat that already carries the new frame.
   always_ff @(posedge clk) begin
     if (start_s1_q) begin
       didx_s2_q <= didx_s1_q;
       pos_s2_q  <= OFFSET_W'({sidx_s1_q, mu_s1_q}) + OFFSET_W'(lane_s1_q) * OFFSET_W'(recip_s1_q);
-      fnum_s2_q <= fnum_s1_q + FNUM_W'(lane_s1_q != '0);
+      fnum_s2_q <= fnum_s1_q + FNUM_W'((lane_s1_q != '0) && !detected_s1_q);
     end
   end
 

@@ -102,6 +102,7 @@ void Sup::reset() {
   reports_.clear();
   log_write_ = false;
   frame_start_prev_ = false;
+  fsy_search_prev_ = true;
   stamp_pipe_ = {};
   live_ = {};
   pending_ = {};
@@ -800,9 +801,11 @@ void Sup::stamps(const SupIn& in, SupOut& next) {
     job.didx = static_cast<uint8_t>(in.start_didx + (pos >> 20));
     job.sidx = static_cast<uint8_t>((pos >> 16) & 15);
     job.mu = static_cast<uint16_t>(pos);
-    job.frame = in.fnum + (in.start_lane != 0 ? 1 : 0);
+    // a detection reports the number of a later beat, which already carries the new frame
+    job.frame = in.fnum + (in.start_lane != 0 && !fsy_search_prev_ ? 1 : 0);
     stamp_pipe_[0] = job;
   }
+  fsy_search_prev_ = in.fsy_search;
 }
 
 // statistics, events of clock c reach the live counters at the end of clock c + 1
@@ -944,7 +947,8 @@ void sup_unpack_inputs(const SupPorts& ports, SupIn& in) {
   in.cpe_slip_count = cpe.take(16);
 
   Fields fsy(ports.fsy_sts, kStatusBits[7]);
-  fsy.take(1 + 2);
+  fsy.take(1);
+  in.fsy_search = fsy.take(2) == 0;
   in.fsy_locked = fsy.take(1);
   in.fnum = fsy.take(32);
   in.frame_start = fsy.take(1);

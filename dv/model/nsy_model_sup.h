@@ -96,6 +96,7 @@ struct SupIn {
   uint16_t vv_mag = 0;
   uint16_t cpe_slip_count = 0;
   bool fsy_locked = false;
+  bool fsy_search = true;
   uint32_t fnum = 0;
   bool frame_start = false;
   uint8_t start_didx = 0;
@@ -321,6 +322,7 @@ class Sup {
   uint8_t log_addr_ = 0;
   uint64_t log_data_ = 0;
   bool frame_start_prev_ = false;
+  bool fsy_search_prev_ = true;
   struct StampJob {
     bool valid = false;
     uint8_t didx = 0;

@@ -413,6 +413,7 @@ module sup_tb;
     logic [TAG_W-1:0] first_tag;
     int unsigned didx;
     int unsigned lane;
+    bit detected;
     logic [21:0] pos;
     logic [31:0] relock_before;
     logic [31:0] sweep_fades;
@@ -1129,10 +1130,14 @@ module sup_tb;
       tick_period = (rate == 0) ? 1 : 3;
       clocks(600);
       for (int n = 0; n < 150; n++) begin
+        // a detection is a frame start raised from search, and its step leaves search
+        detected = $urandom_range(3) == 0;
+        fsy_sts.state = detected ? FSY_SEARCH : fsy_state_e'(1 + $urandom_range(2));
         clocks($urandom_range(5));
         @(negedge clk);
         didx = (ddc_sts.beat_didx - 4 - $urandom_range(100)) & 8'hFF;
         lane = $urandom_range(7);
+        fsy_sts.state = detected ? FSY_VERIFY : fsy_state_e'($urandom_range(3));
         fsy_sts.frame_start = 1'b1;
         fsy_sts.start_didx = 8'(didx);
         fsy_sts.start_sidx = 4'($urandom);
@@ -1149,12 +1154,13 @@ module sup_tb;
         didx = (didx + 32'(pos[21:20])) & 8'hFF;
         check(
             stamp_time == time_log[didx] && stamp_frac == pos[15:0] &&
-            stamp_frame == fsy_sts.fnum + (lane != 0 ? 32'd1 : 32'd0),
-            $sformatf("stamp of beat %0d", didx));
+            stamp_frame == fsy_sts.fnum + ((lane != 0 && !detected) ? 32'd1 : 32'd0),
+            $sformatf("stamp of beat %0d, lane %0d, detected %0d", didx, lane, detected));
         check(sts.stamp_time == stamp_time && sts.stamp_sidx == pos[19:16] && sts.ev_stamp,
               "stamp in the status");
       end
     end
+    fsy_sts.state = FSY_SEARCH;
 
     // statistics snapshots against the model
     snapshot();

@@ -100,7 +100,8 @@ void drive_inputs(Vnsy_sup_cmp_wrap& dut, const SupIn& in, bool dd_lms) {
   drive(dut.cfe_sts, Packer(bits[5]).put(in.freq_valid, 1).put(static_cast<uint32_t>(in.cfe_freq), 32).put(in.variance, 16).words());
   drive(dut.cpe_sts, Packer(bits[6]).put(in.vv_mag, 16).put(0, 2).put(in.cpe_slip_count, 16).words());
   drive(dut.fsy_sts, Packer(bits[7])
-                         .put(0, 1 + 2)
+                         .put(0, 1)
+                         .put(in.fsy_search ? 0 : (in.fsy_locked ? 2 : 1), 2)
                          .put(in.fsy_locked, 1)
                          .put(in.fnum, 32)
                          .put(in.frame_start, 1)
@@ -212,7 +213,8 @@ class Plant {
         random_(seed),
         reload_random_(seed + 1000),
         dispersion_random_(seed + 2000),
-        step_random_(seed + 3000) {
+        step_random_(seed + 3000),
+        search_random_(seed + 4000) {
     in_.cfg = reset_cfg();
     in_.cfg.nco_freq = static_cast<uint32_t>(random_.bits(32));
     in_.tr_step = 0x5a000000u + static_cast<uint32_t>(random_.bits(20));
@@ -327,6 +329,8 @@ class Plant {
     } else if (in.fsy_locked && random_.uniform() < 0.004) {
       start_left_ = random_.range(2, 4);
       in.frame_start = true;
+      // a frame start raised from search is a detection, which leaves search
+      in.fsy_search = false;
       ++in.fnum;
       in.start_didx = static_cast<uint8_t>(in.beat_didx - random_.range(2, 60));
       in.start_sidx = static_cast<uint8_t>(random_.bits(4));
@@ -335,6 +339,7 @@ class Plant {
       c.step_recip = static_cast<uint32_t>(random_.range(0x20000, 0x40000));
     } else {
       in.frame_start = false;
+      if (search_random_.uniform() < 0.002) in.fsy_search = !in.fsy_search;
     }
     in.eq_reload = !in.eq_reload && p_.reload > 0 && reload_random_.uniform() < p_.reload;
     in.degenerate = p_.degenerate > 0 && (in.degenerate ? random_.uniform() < 0.9 : random_.uniform() < p_.degenerate);
@@ -377,6 +382,7 @@ class Plant {
   nsy_cmp::Random reload_random_;
   nsy_cmp::Random dispersion_random_;
   nsy_cmp::Random step_random_;
+  nsy_cmp::Random search_random_;
   SupIn in_;
   long since_flush_ = 0;
   long since_eq_flush_ = 0;
@@ -421,6 +427,7 @@ enum Event : unsigned {
   ev_unlock_close,
   ev_unlock_back,
   ev_rearm,
+  ev_detected,
   EVENTS
 };
 
@@ -431,7 +438,8 @@ const char* const kEventNames[EVENTS] = {"sweep steps", "handover steps", "fades
                                          "held rate in holdover", "flushes keeping the frame count",
                                          "flushes after the first clearing it", "own restarts before a numbered frame",
                                          "unlock windows opened outside a flush", "unlock windows ended",
-                                         "unlock windows closed", "unlock onsets moved back", "fade detector re-arms"};
+                                         "unlock windows closed", "unlock onsets moved back", "fade detector re-arms",
+                                         "detected frame starts off lane 0"};
 
 struct Case {
   std::string name;
@@ -484,8 +492,14 @@ std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
   SupOut before;
   bool held_in_frame = false;
   std::deque<std::string> history;
+  bool search_before = true;
+  bool start_before = false;
   for (uint64_t clock = 0; clock < test.profile.clocks; ++clock) {
     const SupOut seen = read_outputs(*dut);
+    const SupIn& now = plant.in();
+    events[ev_detected] += now.frame_start && !start_before && search_before && now.start_lane != 0;
+    search_before = now.fsy_search;
+    start_before = now.frame_start;
     score.compare(clock, model.out(), seen);
     if (seen.state < reached.size()) ++reached[seen.state];
     if (seen.ddc_freq_load && seen.cfe_front_step != 0 && !before.ddc_freq_load && seen.cfe_front_step != before.cfe_front_step)
@@ -575,14 +589,14 @@ int main(int argc, char** argv) {
 
   {
     Profile p;
-    cases.push_back({"sequence", 11, p, {ev_stamp, ev_report, ev_snapshot, ev_dd_start, ev_settle_wait}});
+    cases.push_back({"sequence", 11, p, {ev_stamp, ev_detected, ev_report, ev_snapshot, ev_dd_start, ev_settle_wait}});
   }
   {
     Profile p;
     p.tick = 0.3;
     p.accept = 0.4;
     p.clocks = 80000;
-    cases.push_back({"tick_gaps", 12, p, {ev_stamp, ev_dd_start, ev_settle_wait}});
+    cases.push_back({"tick_gaps", 12, p, {ev_stamp, ev_detected, ev_dd_start, ev_settle_wait}});
   }
   {
     Profile p;
@@ -651,7 +665,7 @@ int main(int argc, char** argv) {
     p.degenerate = 0.001;
     p.reload = 0.002;
     p.clocks = 60000;
-    cases.push_back({"statistics", 20, p, {ev_snapshot, ev_stamp, ev_ortho, ev_reload, ev_saturated}});
+    cases.push_back({"statistics", 20, p, {ev_snapshot, ev_stamp, ev_detected, ev_ortho, ev_reload, ev_saturated}});
   }
   {
     Profile p;
