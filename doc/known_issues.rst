@@ -355,15 +355,35 @@ Limits and weaknesses
    * - Item
      - Reason
    * - ``test-top-fade-long`` (outside CI) delivers one misframed codeword
-     - On the integrated revision the test fails one check: after the
-       200 µs complete loss, codeword 2 of frame 1037 (transmitted frame
-       1047) leaves with 130 wrong decisions of 256 while the sequencer is
-       back in ``SUP_FRAME``, and codeword 1 of the same frame with 19. Both
-       fades meet their BER bounds over the decisions due after them
-       (7.0·10^-4 after the loss) and every unit model comparison passes. The
-       cause was not traced. A wrong rotation from the first pilot report
-       after a fade that shifted the timing (row on pilot reports below) is
-       one candidate.
+     - After the 200 µs complete loss, codeword 2 of frame 1037 (transmitted
+       frame 1047) leaves with 130 wrong decisions of 256 in ``SUP_TRACK``,
+       and codeword 1 of the same frame, mostly erased, with 19. Both fades
+       meet their BER bounds over the decisions due after them (7.0·10^-4
+       after the loss) and every unit model comparison passes. The cause is
+       the frequency that ``nsy_tr`` holds in the loss. Neither fade has a
+       long-window result (``step_long_valid`` is 0 at both holdover edges),
+       because the 10 dB fade begins about 7,600 clocks after ``track`` rose
+       and the loss about 6,000 clocks after the 10 dB fade ended, while a
+       window takes 2^15 qualifying input beats. The integrator is then held
+       without a load, as the nsy_tr chapter states. In the 10 dB fade the
+       step was +50.71 ppm of nominal against the channel's +50 ppm, and the
+       timing drifted by -0.26 symbols. Pulling that error in afterwards
+       took the step down to +27.4 ppm, and at the onset of the loss, 12 µs
+       later, it had come back only to +48.07 ppm. Through the loss the
+       timing drifted by +0.96 symbols, the loop settled on the next symbol
+       when the signal returned, and frame 1037 was delivered one symbol off
+       until the preamble of frame 1038 moved the flywheel position by one.
+       The pilot reports of frame 1037 (two of them near 180 degrees) follow
+       the shifted symbols, so neither the carrier phase nor the hand-over
+       is the cause. The quarter-symbol holdover bound of the nsy_tr chapter
+       rests on a long-window result, which these fades come too early to
+       have. A fallback for holdover without one (the value held in the
+       previous fade, or an integrator frozen while the phase is pulled in
+       after a fade) changes the timing loop, needs a design review and is
+       not built. The figures come from ``NSY_CHAIN_ALIGN_TRACE`` on the
+       harness run of this target, which prints the channel symbol at each
+       ``nsy_fsy`` output beat against the one its number and position name,
+       and the ``nsy_tr`` step at the holdover edges.
    * - Small acquisition margins of ``test-top-dp-bpsk-mixed`` and
        ``test-top-nco-handover``
      - Both pass on this revision. With the anti-alias filter of ``nsy_tr``

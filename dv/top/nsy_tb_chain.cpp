@@ -447,6 +447,7 @@ class Chain {
     if (!in_reset) fade_marks();
     if (trace_ && !in_reset) trace_beats();
     if (carrier_trace_ && !in_reset) trace_carrier();
+    if (align_trace_ && !in_reset) trace_alignment();
     if (!setup_.compare_models) return;
     TopControls controls = probe_controls(top_);
     sup_watch_.cycle(bench_.cycle(), in_reset, controls);
@@ -1032,6 +1033,54 @@ class Chain {
         std::printf("     carrier cycle %llu: pilot report at %+.0f deg\n", cycle, degrees);
     }
   }
+  // alignment trace with NSY_CHAIN_ALIGN_TRACE set: the channel symbol at the sampling point of lane 0
+  // of each nsy_fsy output beat less the symbol that its frame number and position name, printed when
+  // it moves by a tenth of a symbol and every 1,024 beats, with the nsy_tr step and its holdover edges.
+  // Filter delays make the difference a constant under lock.
+  bool align_trace_ = std::getenv("NSY_CHAIN_ALIGN_TRACE") != nullptr;
+  double align_printed_ = 0.0;
+  long align_beats_ = 0;
+
+  bool align_holdover_ = false;
+
+  // bits [low, low + width) of a wide probe, width at most 32
+  template <class Port>
+  static uint32_t probe_bits(const Port& port, unsigned low, unsigned width) {
+    uint64_t value = port[low / 32];
+    if (low % 32 + width > 32) value |= static_cast<uint64_t>(port[low / 32 + 1]) << 32;
+    return static_cast<uint32_t>((value >> (low % 32)) & ((uint64_t{1} << width) - 1));
+  }
+
+  void trace_alignment() {
+    // nsy_tr status at each holdover edge: step (bits 83 to 114), long-window step and its valid bit (50)
+    if (PROBE(tr_holdover) != align_holdover_) {
+      align_holdover_ = PROBE(tr_holdover);
+      const auto& sts = PROBE(sup_tr_sts);
+      const double nominal = static_cast<double>(PROBE(tr_step_nominal));
+      std::printf("     align cycle %llu: holdover %d, nsy_tr step %+.3f ppm of nominal, long-window step %+.3f ppm, "
+                  "valid %u\n",
+                  static_cast<unsigned long long>(bench_.cycle()), align_holdover_,
+                  (probe_bits(sts, 83, 32) / nominal - 1.0) * 1e6, (probe_bits(sts, 51, 32) / nominal - 1.0) * 1e6,
+                  probe_bits(sts, 50, 1));
+    }
+    if (!PROBE(fsy_valid) || !frame_offset_valid_) return;
+    const FrmBeat beat = from_port<FrmBeat>(PROBE(fsy_beat));
+    const double t = tag_time_[beat.sym.side.tag];
+    if (t < 0.0) return;
+    const double dec = static_cast<double>(1u << setup_.dec_log2);
+    const double sample = t + dec * (beat.sym.side.sidx + beat.sym.side.mu / 65536.0) / nsy_env::kConverterRate;
+    const double symbol = (sample - channel_.symbol_time(0.0)) * channel_.symbol_rate();
+    const double named = (static_cast<double>(beat.frm.fnum) + frame_offset_) * setup_.frame_len + beat.frm.pos;
+    const double error = symbol - named;
+    if (std::fabs(error - align_printed_) < 0.1 && align_beats_++ % 1024 != 0) return;
+    const double step = probe_bits(PROBE(sup_tr_sts), 83, 32) / static_cast<double>(PROBE(tr_step_nominal));
+    std::printf("     align cycle %llu: frame %u pos %u tag 0x%04x, %+.3f symbols, nsy_tr step %+.3f ppm, sup state %u%s%s\n",
+                static_cast<unsigned long long>(bench_.cycle()), beat.frm.fnum, beat.frm.pos, beat.sym.side.tag, error,
+                (step - 1.0) * 1e6, PROBE(sup_state), beat.sym.side.fade ? ", fade" : "",
+                beat.sym.side.erase ? ", erased" : "");
+    align_printed_ = error;
+  }
+
   std::function<void()> cycle_hook_;
   bool record_cpe_ = false;
   std::vector<CpeRecord> cpe_record_;
