@@ -354,36 +354,42 @@ Limits and weaknesses
 
    * - Item
      - Reason
-   * - ``test-top-fade-long`` (outside CI) delivers one misframed codeword
-     - After the 200 µs complete loss, codeword 2 of frame 1037 (transmitted
-       frame 1047) leaves with 130 wrong decisions of 256 in ``SUP_TRACK``,
-       and codeword 1 of the same frame, mostly erased, with 19. Both fades
-       meet their BER bounds over the decisions due after them (7.0·10^-4
-       after the loss) and every unit model comparison passes. The cause is
-       the frequency that ``nsy_tr`` holds in the loss. Neither fade has a
-       long-window result (``step_long_valid`` is 0 at both holdover edges),
-       because the 10 dB fade begins about 7,600 clocks after ``track`` rose
-       and the loss about 6,000 clocks after the 10 dB fade ended, while a
-       window takes 2^15 qualifying input beats. The integrator is then held
-       without a load, as the nsy_tr chapter states. In the 10 dB fade the
-       step was +50.71 ppm of nominal against the channel's +50 ppm, and the
-       timing drifted by -0.26 symbols. Pulling that error in afterwards
-       took the step down to +27.4 ppm, and at the onset of the loss, 12 µs
-       later, it had come back only to +48.07 ppm. Through the loss the
-       timing drifted by +0.96 symbols, the loop settled on the next symbol
-       when the signal returned, and frame 1037 was delivered one symbol off
-       until the preamble of frame 1038 moved the flywheel position by one.
-       The pilot reports of frame 1037 (two of them near 180 degrees) follow
-       the shifted symbols, so neither the carrier phase nor the hand-over
-       is the cause. The quarter-symbol holdover bound of the nsy_tr chapter
-       rests on a long-window result, which these fades come too early to
-       have. A fallback for holdover without one (the value held in the
-       previous fade, or an integrator frozen while the phase is pulled in
-       after a fade) changes the timing loop, needs a design review and is
-       not built. The figures come from ``NSY_CHAIN_ALIGN_TRACE`` on the
-       harness run of this target, which prints the channel symbol at each
-       ``nsy_fsy`` output beat against the one its number and position name,
-       and the ``nsy_tr`` step at the holdover edges.
+   * - Holdover before the first long-window result
+     - A fade that comes within about 73 µs of clean tracking after lock or
+       after an earlier fade (2^15 input beats at 2.88 samples per symbol)
+       finds no long-window result, and ``nsy_tr`` then runs on the
+       integrator value of the first such holdover (nsy_tr chapter). In
+       ``test-top-fade-long`` that value was +50.69 ppm of nominal against
+       the channel's +50 ppm, taken 7,600 clocks after ``track`` rose, and
+       the two 200 µs fades drifted by -0.26 and -0.24 symbols. The error of
+       that value is the settling error of the loop and is not bounded by
+       the specification. More than 1 ppm would drift past half a symbol in
+       a 200 µs fade at 2.5 GBaud, and the bound of the coasted count in
+       ``FSY_HOLD`` (nsy_fsy chapter) also takes 0.5 ppm. Before the held
+       value the second fade of that test ran on an integrator that was still
+       1.9 ppm low from pulling in the drift of the first, drifted by +0.96
+       symbols and left frame 1037 one symbol off (130 wrong decisions of 256
+       in one codeword). Only that test and the ``held`` case of ``test-tr``
+       and ``held_holdover`` of ``cmp-tr`` run this path.
+   * - The pilot alignment check after a fade can be split by the
+       resolution of ``nsy_cpe``
+     - In the run of ``test-top-fade-long`` above that left frame 1037 one
+       symbol off, the check armed at position 423 of that frame decided
+       with metrics 4, 2 and 4 for the offsets -1, 0 and +1, under the BPSK
+       threshold of 6, and moved nothing. At the offset -1, where the pilots
+       lay, the first two pilots had the opposite sign to the other six. The
+       first report after a fade is always sent, its tag lay on a data
+       symbol, and ``nsy_cpe`` resolved its rotation from it a half turn
+       from before. ``nsy_cpe`` takes the report of beat b with its beat
+       b + 10 (nsy_cpe chapter), so at spacing 64 (a pilot every 8 beats) the
+       rotation changes between the second and the third pilot of the check
+       whenever that report turns ``nsy_cpe`` by a half turn, and the sum at
+       the true offset is then at most 4. The run was read from the
+       ``nsy_fsy`` model, which matched the RTL in it, and the other cases
+       are reasoned, not measured. No test runs a shifted fade through
+       ``nsy_cpe``, because the fade cases of the nsy_fsy chapter drive the
+       unit alone. Sums taken apart before and after the resolution, or a
+       check that starts after it, are not built.
    * - Small acquisition margins of ``test-top-dp-bpsk-mixed`` and
        ``test-top-nco-handover``
      - Both pass on this revision. With the anti-alias filter of ``nsy_tr``

@@ -1591,16 +1591,19 @@ figures from ``make accept`` with one part at a time.
        run above)
      - 10 dB fades from Es/N0 10.23 dB. 20 µs: recovered after 512 symbols,
        BER 0 over the 8,256 symbols after the fade. 200 µs: 512 symbols, BER
-       8.1·10^-5. No misframed codeword and no numbering error: met. ``make
-       accept ACCEPT_ONLY=fade`` alone exits with an error, because without
-       ``--nominal-db`` it has no measured BER 10^-3 point.
+       8.1·10^-5. No misframed codeword and no numbering error: met. The
+       same figures were measured again with the held value of the nsy_tr
+       holdover. ``make accept ACCEPT_ONLY=fade`` alone exits with an error,
+       because without ``--nominal-db`` it has no measured BER 10^-3 point.
    * - Acceptance 3, corner run of ``make accept ACCEPT_ONLY=acquire``
      - With the re-arm of the fade detector, 36 of 36 runs met (10,618 to
        35,472 symbols), on the revision of the re-arm before the other
        changes of this release were merged.
    * - ``make test-top-fade-slow``, ``make test-top-fade-long``
      - ``test-top-fade-slow`` passes 24 checks. ``test-top-fade-long``
-       fails one misframe check (known issues).
+       passes 29 checks with the held value of the nsy_tr holdover, where it
+       failed one misframe check before (known issues, Holdover before the
+       first long-window result).
    * - Not run on this revision
      - ``make cover``, ``make prove-mutants`` as a whole (M17 was proved
        again), ``make accept-budget``, ``make accept ACCEPT_ONLY=dp-qpsk``

@@ -18,8 +18,8 @@ nothing and leaves as zeros.
 
 A long-window frequency measured while the loop is locked is kept for
 holdover. When nsy_sup asserts holdover, the integrator is loaded with it and
-the proportional path is switched off. Before the first window completes, a
-holdover runs on the integrator value of the previous holdover instead.
+the proportional path is switched off. When no such frequency is usable, a
+holdover runs on the integrator value that the previous holdover ran on.
 
 Anti-alias filter
 -----------------
