@@ -372,7 +372,7 @@ Limits and weaknesses
        in one codeword). Only that test and the ``held`` case of ``test-tr``
        and ``held_holdover`` of ``cmp-tr`` run this path.
    * - The pilot alignment check after a fade can be split by the
-       resolution of ``nsy_cpe``
+       resolution of ``nsy_cpe`` (``test-fsy-half-turn`` fails)
      - In the run of ``test-top-fade-long`` above that left frame 1037 one
        symbol off, the check armed at position 423 of that frame decided
        with metrics 4, 2 and 4 for the offsets -1, 0 and +1, under the BPSK
@@ -385,11 +385,15 @@ Limits and weaknesses
        rotation changes between the second and the third pilot of the check
        whenever that report turns ``nsy_cpe`` by a half turn, and the sum at
        the true offset is then at most 4. The run was read from the
-       ``nsy_fsy`` model, which matched the RTL in it, and the other cases
-       are reasoned, not measured. No test runs a shifted fade through
-       ``nsy_cpe``, because the fade cases of the nsy_fsy chapter drive the
-       unit alone. Sums taken apart before and after the resolution, or a
-       check that starts after it, are not built.
+       ``nsy_fsy`` model, which matched the RTL in it. ``test-fsy-half-turn``
+       drives nsy_fsy alone with a symbol lost in a fade at spacing 64. Without
+       a turn the check decides with metrics 8, 0 and 0 and realigns. With a
+       half turn of the input from 16 beats after the fade, between the
+       second and the third pilot, it decides with 4, 0 and 0, moves nothing,
+       and 440 tag errors follow until the next preamble. No top-level test
+       runs a shifted fade through ``nsy_cpe``. Sums taken apart before and
+       after the resolution, or a check that starts after it, are not
+       built.
    * - Small acquisition margins of ``test-top-dp-bpsk-mixed`` and
        ``test-top-nco-handover``
      - Both pass on this revision. With the anti-alias filter of ``nsy_tr``

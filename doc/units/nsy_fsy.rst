@@ -1002,6 +1002,13 @@ check after 400,000 clock cycles.
        transmitted sign before the frame wraps. The pilots after the step
        include those where the bits from ``PRBS_SEED_X`` change, so a shift
        too many or too few shows.
+   * - A symbol lost in a fade at pilot spacing 64, without and with a half
+       turn of the input from 16 beats after the fade
+       (``make test-fsy-half-turn``, run alone with ``+half_turn``)
+     - Both must realign the position with no tag error afterwards. The
+       half turn stands for ``nsy_cpe`` resolving the first report of the
+       check the other way. Without the turn the check realigns, and with it
+       the check moves nothing, so the target fails (known issues).
    * - Preamble zone
      - ``fsy_tr_defer`` is high exactly while the position 57 beats ahead
        lies in the zone, against the testbench's own frame count.

@@ -77,6 +77,7 @@ module tb_fsy;
   int nosig_from;
   int lost_at;
   int dup_at;
+  longint turn_from;
   int fade_from;
   int fade_len;
   int sparse;
@@ -196,6 +197,7 @@ module tb_fsy;
     beat = '0;
     quadrant = (n >= fix_from) ? (chan_quadrant - fix_quadrant_next) & 3 :
         (chan_quadrant - fix_quadrant) & 3;
+    if (turn_from >= 0 && n >= turn_from) quadrant = (quadrant + 2) & 3;
     for (int k = 0; k < 2 * SYM_PER_BEAT; k++) begin
       longint g;
       int i;
@@ -627,6 +629,7 @@ module tb_fsy;
     nosig_from = -1;
     lost_at = -1;
     dup_at = -1;
+    turn_from = -1;
     fade_from = 0;
     fade_len = 0;
     sparse = 0;
@@ -752,6 +755,31 @@ module tb_fsy;
     in_exchange = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    // A symbol lost in a fade at pilot spacing 64, and then a half turn of the input between
+    // the second and the third pilot of the alignment check, as nsy_cpe makes when the first
+    // report after the fade, taken from a data symbol, resolves it the other way. The check
+    // then moves nothing (known issues), so this runs alone under its own target.
+    if ($test$plusargs("half_turn")) begin
+      for (int turned = 0; turned < 2; turned++) begin
+        start_scenario(1024, 299, MODE_SP_BPSK, 0, 1'b1, 64);
+        // right after the preamble of frame 4, so that no preamble hit drops the check
+        fade_from = 128 * 4 + 48;
+        fade_len = 6;
+        lost_at = fade_from + 2;
+        if (turned != 0) turn_from = fade_from + fade_len + 16;
+        gate_on = 1'b1;
+        run_beats(128 * 6);
+        expect_check(turned != 0 ? "half turn in the check, the lost symbol is found" :
+                                   "no turn, the lost symbol is found",
+                     err_gate == 0 && gate_pilots >= 8 && realigns_seen == 1 && err_tags == 0);
+        $display("%s: %0d pilots in the check, metrics %0d %0d %0d, %0d realign, %0d tag errors",
+                 turned != 0 ? "half turn" : "no turn", gate_pilots, gate_metric(0), gate_metric(1),
+                 gate_metric(2), realigns_seen, err_tags);
+      end
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
 
     // frame length 1024
     start_scenario(1024, 299, MODE_SP_BPSK, 0, 1'b0, 64);

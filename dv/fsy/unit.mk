@@ -31,3 +31,19 @@ test-gate-defer:
 	  $(FSY_ROOT)/dv/fsy/tb_gate_defer.sv > $(FSY_BUILD)/gate/build.log
 	$(FSY_BUILD)/gate/obj/Vtb_gate_defer | tee $(FSY_BUILD)/gate/run.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(FSY_BUILD)/gate/run.log | tail -n 1 | grep -Eq ' 0 failed$$'
+
+# the pilot alignment check after a fade with a half turn of its input after the second pilot,
+# run alone from its own build because it fails (dv/known_failing.txt)
+UNIT_TESTS += test-fsy-half-turn
+
+.PHONY: test-fsy-half-turn
+test-fsy-half-turn:
+	mkdir -p $(FSY_BUILD)/half-turn
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_fsy \
+	  -Mdir $(FSY_BUILD)/half-turn/obj -o Vtb_fsy -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	  $(FSY_RTL)/nsy_pkg.sv \
+	  $(addprefix $(FSY_RTL)/,$(shell cat $(FSY_RTL)/nsy_fsy.f)) \
+	  $(FSY_ROOT)/dv/checkers/nsy_fsy_chk.sv $(FSY_ROOT)/dv/checkers/nsy_fsy_chk_rep.sv \
+	  $(FSY_ROOT)/dv/fsy/tb_fsy.sv > $(FSY_BUILD)/half-turn/build.log
+	$(FSY_BUILD)/half-turn/obj/Vtb_fsy +half_turn | tee $(FSY_BUILD)/half-turn/run.log
+	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(FSY_BUILD)/half-turn/run.log | tail -n 1 | grep -Eq ' 0 failed$$'
