@@ -354,16 +354,46 @@ Limits and weaknesses
 
    * - Item
      - Reason
-   * - ``test-top-fade-long`` (outside CI) delivers one misframed codeword
-     - On the integrated revision the test fails one check: after the
-       200 µs complete loss, codeword 2 of frame 1037 (transmitted frame
-       1047) leaves with 130 wrong decisions of 256 while the sequencer is
-       back in ``SUP_FRAME``, and codeword 1 of the same frame with 19. Both
-       fades meet their BER bounds over the decisions due after them
-       (7.0·10^-4 after the loss) and every unit model comparison passes. The
-       cause was not traced. A wrong rotation from the first pilot report
-       after a fade that shifted the timing (row on pilot reports below) is
-       one candidate.
+   * - Holdover before the first long-window result
+     - A fade that comes within about 73 µs of clean tracking after lock or
+       after an earlier fade (2^15 input beats at 2.88 samples per symbol)
+       finds no long-window result, and ``nsy_tr`` then runs on the
+       integrator value of the first such holdover (nsy_tr chapter). In
+       ``test-top-fade-long`` that value was +50.69 ppm of nominal against
+       the channel's +50 ppm, taken 7,600 clocks after ``track`` rose, and
+       the two 200 µs fades drifted by -0.26 and -0.24 symbols. The error of
+       that value is the settling error of the loop and is not bounded by
+       the specification. More than 1 ppm would drift past half a symbol in
+       a 200 µs fade at 2.5 GBaud, and the bound of the coasted count in
+       ``FSY_HOLD`` (nsy_fsy chapter) also takes 0.5 ppm. Before the held
+       value the second fade of that test ran on an integrator that was still
+       1.9 ppm low from pulling in the drift of the first, drifted by +0.96
+       symbols and left frame 1037 one symbol off (130 wrong decisions of 256
+       in one codeword). Only that test and the ``held`` case of ``test-tr``
+       and ``held_holdover`` of ``cmp-tr`` run this path.
+   * - The pilot alignment check after a fade can be split by the
+       resolution of ``nsy_cpe`` (``test-fsy-half-turn`` fails)
+     - In the run of ``test-top-fade-long`` above that left frame 1037 one
+       symbol off, the check armed at position 423 of that frame decided
+       with metrics 4, 2 and 4 for the offsets -1, 0 and +1, under the BPSK
+       threshold of 6, and moved nothing. At the offset -1, where the pilots
+       lay, the first two pilots had the opposite sign to the other six. The
+       first report after a fade is always sent, its tag lay on a data
+       symbol, and ``nsy_cpe`` resolved its rotation from it a half turn
+       from before. ``nsy_cpe`` takes the report of beat b with its beat
+       b + 10 (nsy_cpe chapter), so at spacing 64 (a pilot every 8 beats) the
+       rotation changes between the second and the third pilot of the check
+       whenever that report turns ``nsy_cpe`` by a half turn, and the sum at
+       the true offset is then at most 4. The run was read from the
+       ``nsy_fsy`` model, which matched the RTL in it. ``test-fsy-half-turn``
+       drives nsy_fsy alone with a symbol lost in a fade at spacing 64. Without
+       a turn the check decides with metrics 8, 0 and 0 and realigns. With a
+       half turn of the input from 16 beats after the fade, between the
+       second and the third pilot, it decides with 4, 0 and 0, moves nothing,
+       and 440 tag errors follow until the next preamble. No top-level test
+       runs a shifted fade through ``nsy_cpe``. Sums taken apart before and
+       after the resolution, or a check that starts after it, are not
+       built.
    * - Small acquisition margins of ``test-top-dp-bpsk-mixed`` and
        ``test-top-nco-handover``
      - Both pass on this revision. With the anti-alias filter of ``nsy_tr``
@@ -737,16 +767,6 @@ Limits and weaknesses
        window, and ``ALPHA_MIN`` while an estimate is in progress. The
        ``nsy_pol`` chapter treats them as static and no test writes them
        during a run.
-   * - The stamp of a detected frame is numbered one high
-     - At a detection ``fsy_sup_sts.fnum`` is the number of the tagged beat,
-       which already carries the detected frame, while the start lane
-       ``j + 1`` comes from the beat eight earlier. ``nsy_sup_stamp.sv``
-       adds 1 for any start lane but 0, so a frame detected with its
-       preamble ending in lanes 0 to 6 is stamped ``N + 1`` and the next
-       frame start, a wrap, is stamped ``N + 1`` again. With a numbered count
-       the duplicate falls inside a continuous numbering. The stamp check of
-       the top-level benches takes stamps under frame lock only, so no test
-       sees it. This was found by reading the RTL and has not been run.
    * - A first restart in frame 0xFFFF_FFFF loses the numbering
      - ``nsy_sup`` takes a numbered count from ``fsy_sup_sts.fnum`` differing
        from its reset value 0xFFFF_FFFF, which is also a legal frame number.
