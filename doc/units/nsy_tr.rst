@@ -268,9 +268,8 @@ Configuration and control
      - moves the loop gains in steps to the tracking gains (gear shift) and
        enables the long window
    * - ``holdover``
-     - loads the long-window frequency, or without one the held value H,
-       into the integrator on its rising edge, then holds the integrator and
-       zeroes the proportional path
+     - loads the long-window frequency into the integrator on its rising
+       edge, then holds the integrator and zeroes the proportional path
 
 The four gain shifts are tunables. They are sampled with every input beat and
 take effect through the gear steps described under `Gear steps`_, so a write
