@@ -52,8 +52,6 @@ module nsy_tr_loop
   logic [TAG_W-1:0] tag_l1, tag_l2;
 
   logic signed [INT_W-1:0] integ_l2;
-  logic signed [INT_W-1:0] held_l2;
-  logic held_valid_l2;
   logic signed [PROP_W-1:0] prop_l2;
   logic signed [DELTA_W:0] integ_sum;
   logic signed [INT_W-1:0] integ_next;
@@ -184,8 +182,6 @@ module nsy_tr_loop
       end else begin
         integ_next = INT_W'(load_diff);
       end
-    end else if (hold_l1 && !hold_prev_l1 && held_valid_l2) begin
-      integ_next = held_l2;
     end else if (hold_l1) begin
       integ_next = integ_l2;
     end else if (integ_sum > (DELTA_W + 1)'(INT_MAX)) begin
@@ -213,21 +209,6 @@ module nsy_tr_loop
       prop_l2 <= hold_l1 ? '0 : prop_l1;
       qualify_l2 <= qualify_l1;
       tag_l2 <= tag_l1;
-    end
-  end
-
-  // A fade soon after lock or after another fade finds no long result while the integrator still
-  // swings from pulling in the last drift, so each holdover keeps its value for the next one.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_l2 <= '0;
-      held_valid_l2 <= 1'b0;
-    end else if (flush) begin
-      held_l2 <= '0;
-      held_valid_l2 <= 1'b0;
-    end else if (beat_en && hold_l1 && !hold_prev_l1) begin
-      held_l2 <= integ_next;
-      held_valid_l2 <= 1'b1;
     end
   end
 

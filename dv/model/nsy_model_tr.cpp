@@ -49,8 +49,6 @@ void Tr::reset() {
   results_.clear();
   r0_ = Long{};
   r1_ = Long{};
-  held_ = 0;
-  held_valid_ = false;
   status_ = TrSts{};
   slip_count_ = 0;
 }
@@ -298,8 +296,7 @@ bool Tr::core(const SmpBeat& in, const TrCfg& cfg, const TrCtl& ctl, const Fade&
   const int64_t delta = rnd(scaled, ki);
   const int64_t proportional = hold1 ? 0 : sat(rnd(scaled, kp), 30);
   if (hold1 && !hold2) {
-    // newest usable long result, r1 before r0, then the value of the previous holdover,
-    // otherwise the integrator holds
+    // newest usable long result, r1 before r0, otherwise the integrator holds
     const Long* usable = nullptr;
     for (const Long* candidate : {&r1_, &r0_}) {
       if (usable == nullptr && candidate->valid &&
@@ -311,12 +308,7 @@ bool Tr::core(const SmpBeat& in, const TrCfg& cfg, const TrCtl& ctl, const Fade&
       integrator_ = static_cast<int32_t>(sat(int64_t{usable->value} - cfg.step_nominal, 26));
       ++loads_;
       if (usable == &r0_) ++older_loads_;
-    } else if (held_valid_) {
-      integrator_ = held_;
-      ++held_loads_;
     }
-    held_ = integrator_;
-    held_valid_ = true;
   } else if (!hold1) {
     integrator_ = static_cast<int32_t>(sat(int64_t{integrator_} + delta, 26));
   }

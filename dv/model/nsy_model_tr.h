@@ -103,7 +103,6 @@ class Tr {
   long slips() const { return slip_count_; }
   long loads() const { return loads_; }
   long older_loads() const { return older_loads_; }
-  long held_loads() const { return held_loads_; }
   unsigned max_outputs() const { return max_outputs_; }
   unsigned fill() const { return fill_; }
 
@@ -185,9 +184,6 @@ class Tr {
   uint32_t slip_count_ = 0;
   long loads_ = 0;
   long older_loads_ = 0;
-  long held_loads_ = 0;
-  int32_t held_ = 0;
-  bool held_valid_ = false;
   unsigned max_outputs_ = 0;
 };
 

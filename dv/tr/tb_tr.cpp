@@ -714,82 +714,6 @@ int case_history(Score &sc) {
   return 0;
 }
 
-// Holdovers without a long result: the first holds the integrator, a later one loads the value
-// the first held, and a flush forgets it. lw_shift 15 keeps every result out of reach.
-int case_held(Score &sc) {
-  Harness h;
-  const long double sps = 2.88L;
-  h.set_step(step_of(sps));
-  h.top->mode = 1;
-  h.top->lw_shift = 15;
-
-  // input at ppm from the current beat on, with a timing step where it starts
-  auto input = [&](long double ppm, unsigned seed) {
-    auto ch = std::make_shared<Channel>(sps * (1.0L + ppm * 1e-6L), seed, 40000);
-    const long long start = 16 * h.beats;
-    h.signal = [ch, start](int rail, long long s) { return rail < 2 ? ch->value(rail, s - start) : 0; };
-  };
-  auto run = [&](int beats) {
-    for (int b = 0; b < beats; b++) h.send_beat();
-  };
-
-  // the step reported from 8 beats after the rise of holdover on must not change, and is returned
-  auto holdover = [&](const char *what) {
-    const size_t rise = h.loop_log.size();
-    h.top->holdover = 1;
-    run(300);
-    h.top->holdover = 0;
-    const uint32_t held = h.loop_log[rise + 8].step;
-    long changed = 0;
-    for (size_t k = rise + 8; k < h.loop_log.size(); k++) changed += h.loop_log[k].step != held;
-    sc.check(changed == 0, what, changed, 0);
-    return std::make_pair(rise, held);
-  };
-  // the integrator as it stood when holdover rose, within the reporting delay
-  auto near_rise = [&](size_t rise, uint32_t value) {
-    for (size_t k = rise >= 4 ? rise - 4 : 0; k < rise + 8; k++)
-      if (h.loop_log[k].step == value) return true;
-    return false;
-  };
-
-  input(50, 12);
-  run(2000);
-  h.top->track = 1;
-  run(4000);
-  sc.check(!h.top->sts_step_long_valid, "no long result before the first holdover", 0, 0);
-  const auto first = holdover("first holdover holds its step");
-  sc.check(near_rise(first.first, first.second), "first holdover runs on the integrator", first.second, 0);
-
-  input(60, 13);
-  run(1000);
-  const uint32_t moved = h.top->sts_step;
-  const long double swing = std::fabs(((long double)moved / first.second - 1.0L) * 1e6L);
-  sc.check(swing > 1.0L, "step moved by more than 1 ppm before the second holdover", std::llround(swing), 1);
-  sc.check(!h.top->sts_step_long_valid, "no long result before the second holdover", 0, 0);
-  const auto second = holdover("second holdover holds its step");
-  sc.check(second.second == first.second, "second holdover loads the value of the first", second.second,
-           first.second);
-
-  h.top->flush = 1;
-  h.clock();
-  h.clock();
-  h.top->flush = 0;
-  h.top->track = 0;
-  h.loop_log.clear();
-  h.beats = 0;
-  input(60, 14);
-  run(2000);
-  h.top->track = 1;
-  run(4000);
-  const auto third = holdover("holdover after the flush holds its step");
-  sc.check(near_rise(third.first, third.second) && third.second != first.second,
-           "holdover after the flush runs on the integrator", third.second, first.second);
-  std::printf("  held value: first %+.3f ppm, moved to %+.3f ppm, second %+.3f ppm, after the flush %+.3f ppm\n",
-              ((double)first.second / step_of(sps) - 1.0) * 1e6, ((double)moved / step_of(sps) - 1.0) * 1e6,
-              ((double)second.second / step_of(sps) - 1.0) * 1e6, ((double)third.second / step_of(sps) - 1.0) * 1e6);
-  return 0;
-}
-
 // a quiet input gives a zero error, so the first step change shows the loop delay
 int case_latency(Score &sc) {
   for (int start : {40, 57}) {
@@ -909,7 +833,6 @@ const Case kCases[] = {
     {"poly", case_poly},           {"slip", case_slip}, {"sideband", case_sideband},
     {"flush", case_flush},
     {"loop", case_loop},           {"holdover", case_holdover}, {"history", case_history},
-    {"held", case_held},
     {"latency", case_latency},     {"gear", case_gear},
 };
 

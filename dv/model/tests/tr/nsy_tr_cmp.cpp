@@ -45,7 +45,6 @@ struct Case {
   bool expect_slips = false;
   bool expect_lock = false;
   bool expect_load = false;
-  bool expect_held = false;
   // beats of uncompared traffic ahead of the reset that starts the case
   long prologue = 0;
 };
@@ -167,10 +166,11 @@ void check_model(nsy_cmp::Tally& tally, const Case& test) {
                       1.0) *
                      1e6;
   std::printf(
-      "     %s model: %ld outputs, max %u per beat, %ld slips, %ld loads (%ld from r0, %ld of the held "
-      "value), step error %.1f ppm, centre/edge %.2f\n",
+      "     %s model: %ld outputs, max %u per beat, %ld slips, %ld loads (%ld from r0), step error "
+      "%.1f ppm, "
+      "centre/edge %.2f\n",
       test.name.c_str(), outputs, model.max_outputs(), model.slips(), model.loads(),
-      model.older_loads(), model.held_loads(), ppm, edge_power > 0.0 ? centre_power / edge_power : 0.0);
+      model.older_loads(), ppm, edge_power > 0.0 ? centre_power / edge_power : 0.0);
   std::string error;
   if (test.expect_max_outputs != 0 && model.max_outputs() != test.expect_max_outputs) {
     error = "max outputs per beat " + std::to_string(model.max_outputs());
@@ -184,11 +184,8 @@ void check_model(nsy_cmp::Tally& tally, const Case& test) {
     error = "holdover loads " + std::to_string(model.loads()) + ", from r0 " +
             std::to_string(model.older_loads());
   }
-  if (test.expect_held && (model.held_loads() < 2 || model.loads() != 0))
-    error = "held value loads " + std::to_string(model.held_loads()) + ", long result loads " +
-            std::to_string(model.loads());
-  const bool checked = test.expect_max_outputs != 0 || test.expect_slips || test.expect_lock ||
-                       test.expect_load || test.expect_held;
+  const bool checked =
+      test.expect_max_outputs != 0 || test.expect_slips || test.expect_lock || test.expect_load;
   if (checked) tally.check(error.empty(), "tr " + test.name + " model: " + error);
 }
 
@@ -496,28 +493,6 @@ int main(int argc, char** argv) {
       controls.fade.onset = static_cast<uint16_t>(in.side.tag - 200);
     };
     test.expect_load = true;
-    cases.push_back(test);
-  }
-
-  // holdovers before any long window result, each after the first loading the held value
-  {
-    Case test;
-    test.name = "held_holdover";
-    test.seed = 442;
-    test.beats = 4000;
-    test.density = 0.9;
-    test.sps = 2.88;
-    test.ppm = 60.0;
-    test.wave = shaped(false, true);
-    test.controls.mode = Mode::sp_qpsk;
-    test.controls.cfg = config_for(2.88, false);
-    test.controls.cfg.lw_shift = 15;
-    test.hook = [](long beat, nsy_cmp::Random&, Controls&, Controls& controls, SmpBeat&) {
-      controls.ctl.track = beat >= 800;
-      controls.ctl.holdover = (beat >= 1800 && beat < 2000) || (beat >= 2600 && beat < 2700) ||
-                              (beat >= 3400 && beat < 3500);
-    };
-    test.expect_held = true;
     cases.push_back(test);
   }
 
