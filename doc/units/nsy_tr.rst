@@ -18,8 +18,7 @@ nothing and leaves as zeros.
 
 A long-window frequency measured while the loop is locked is kept for
 holdover. When nsy_sup asserts holdover, the integrator is loaded with it and
-the proportional path is switched off. When no such frequency is usable, a
-holdover runs on the integrator value that the previous holdover ran on.
+the proportional path is switched off.
 
 Anti-alias filter
 -----------------
@@ -328,7 +327,7 @@ with E_j = 0 and hold(j) = 0 for j < 0:
    P(b)   = hold(b-1) ? 0 : sat(rshift(E[b-20] * 2^16, kp), 30)
 
    I(b) = load(b)                  if hold(b-1) and not hold(b-2) and a long
-                                   result is usable at beat b or H is valid
+                                   result is usable at beat b
         = I(b-1)                   else if hold(b-1)
         = sat(I(b-1) + dI(b), 26)  otherwise
    I(-1) = 0
@@ -682,22 +681,8 @@ The end tag is the tag of the newest input beat whose error reached A(b).
 A result is usable at beat b' when it is valid and not (``fade.active`` and
 tag_after(end tag, ``fade.onset``)), with the fade sampled with beat b'.
 load(b') is sat(R - step_nominal, 26) for the newest usable result R, R1 before
-R0. If neither is usable, load(b') is the held value H when H is valid, and
-otherwise I is held without a load. While holdover is high, P is zero and I is
-held, so the NCO runs on step_nominal + I.
-
-H is a 26-bit register with a valid bit. It takes I(b') at the first beat of
-every holdover (hold(b'-1) and not hold(b'-2)), whichever of the three cases
-gave that value, and becomes valid there. Reset and flush clear it. A window
-needs 2^lw_shift clean beats in tracking (about 73 µs at 2.5 GBaud), so a fade
-that comes sooner after lock or after another fade finds no result. Without H
-the integrator would then still carry the frequency swing with which the loop
-pulled in the timing drift of the previous fade. In ``test-top-fade-long``
-that swing left the step 1.9 ppm low 12 µs after a 200 µs fade, the next
-200 µs fade drifted by 0.96 symbols and the loop returned on the neighbouring
-symbol. With H a chain of fades without a window runs on the integrator as it
-stood at the first of them, whose error against the true rate is that of the
-loop in tracking and is not bounded by this chapter.
+R0. If neither is usable, I is held without a load. While holdover is high, P
+is zero and I is held, so the NCO runs on step_nominal + I.
 
 Holdover depends only on ``holdover``. The fade bits depend on
 tag_after, which orders tags within 32,768 converter beats, so a longer fade
@@ -876,12 +861,6 @@ own copy of the table under `Anti-alias filter`_.
      - two fades whose onset lies 10 beats after and 10 beats before the end
        tag of the newest long result, which must load the newest and the
        previous result respectively
-   * - held value
-     - lock at 2.88 sps and +50 ppm with lw_shift 15 and a holdover before the
-       first long result, which must hold the integrator. The input then
-       moves to +60 ppm for 1,000 beats, and a second holdover must load the
-       integrator value of the first. After a flush and a new lock a holdover
-       must again hold the integrator.
    * - latency
      - zero input followed by tones from input beat B. Window B-1 and the
        first move after beat B+20 are counted in filtered beats, so the step
