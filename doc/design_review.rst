@@ -2436,3 +2436,59 @@ review read the chapters and ran nothing. The rows are numbered L1 onwards.
        against it (known issues).
      - ``test-top-range-retune-len`` (89 checks) and ``test-llr`` (77)
        pass.
+
+Held value of the timing holdover (withdrawn)
+---------------------------------------------
+
+A held value H for the ``nsy_tr`` holdover, taken at the first beat of every
+holdover and loaded by a later holdover that finds no long-window result,
+was reviewed from the ``nsy_tr`` chapter before it was merged. It made
+``test-top-fade-long`` pass. The review showed that H carries the settling
+error of the loop without a bound, so the change was withdrawn and the
+chapter, RTL and model keep the integrator as it stands when no long-window
+result is usable. The rows are numbered H1 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - H1
+     - 2.5 GBaud, +50 ppm. A 20 µs fade 7,600 beats after ``track`` rises,
+       with the integrator 1.1 ppm high, sets H. A 200 µs loss 6,000 beats
+       after it loads H and drifts -0.55 symbol, so the loop relocks on the
+       neighbouring symbol. More than 1 ppm in H passes half a symbol in
+       200 µs, and 0.34 ppm over the reset ``holdover_max``.
+     - high
+     - Change withdrawn. A long window that a ridden-through fade does not
+       restart, so that a result exists 2^15 beats after ``track`` rises,
+       is proposed and not built (known issues, ``test-top-fade-long``).
+     - ``test-top-fade-long`` fails again as listed.
+   * - H2
+     - A first fade while the gear still steps sets H from an integrator
+       that still carries the pull-in, and a later loss reuses it where the
+       loop had settled since.
+     - medium
+     - Change withdrawn.
+     - None.
+   * - H3
+     - The ``nsy_fsy`` chapter and the architecture bound the holdover
+       frequency at 0.5 ppm for the coasted count, which an unbounded H
+       breaks.
+     - medium
+     - Change withdrawn. The same bound is assumed by a holdover that holds
+       an unsettled integrator (known issues).
+     - None.
+   * - H4
+     - The span without a long-window result was stated at 2.5 GBaud only
+       (36 µs at 3.6 GBaud, 4.66 ms at 28.125 MBaud), the load rule of the
+       recurrence could be read as loading H on every beat, the first
+       holdover was left out, and the drift figures did not reconcile.
+     - low
+     - The spans at both ends of the rate range are in the known-issues row.
+       The other points lapse with the change.
+     - Wording.
