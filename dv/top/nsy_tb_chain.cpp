@@ -1033,6 +1033,9 @@ class Chain {
       carrier_pilot_[1] += degrees * degrees;
       if (std::abs(degrees) > 45.0)
         std::printf("     carrier cycle %llu: pilot report at %+.0f deg\n", cycle, degrees);
+    }
+  }
+
   // alignment trace with NSY_CHAIN_ALIGN_TRACE set: the channel symbol at the sampling point of lane 0
   // of each nsy_fsy output beat less the symbol that its frame number and position name, printed when
   // it moves by a tenth of a symbol and every 1,024 beats, with the nsy_tr step and its holdover edges.
@@ -1081,8 +1084,6 @@ class Chain {
     align_printed_ = error;
   }
 
-    }
-  }
   // stage dump with NSY_CHAIN_DUMP set, read by dv/scripts/nsy_eq_stage_snr.py: PREFIX.codes
   // holds the converter codes (XI XQ YI YQ per sample), PREFIX.beats the stream X samples of
   // every nsy_tr, nsy_eq, nsy_cfe and nsy_fsy output beat and the hxx taps every 64 beats, and
