@@ -2467,7 +2467,8 @@ result is usable. The rows are numbered H1 onwards.
      - Change withdrawn. A long window that a ridden-through fade does not
        restart, so that a result exists 2^15 beats after ``track`` rises,
        is proposed and not built (known issues, ``test-top-fade-long``).
-     - ``test-top-fade-long`` fails again as listed.
+     - ``test-top-fade-long`` passes on this revision without the held
+       value (29 checks), not traced further.
    * - H2
      - A first fade while the gear still steps sets H from an integrator
        that still carries the pull-in, and a later loss reuses it where the

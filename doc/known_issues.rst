@@ -354,29 +354,29 @@ Limits and weaknesses
 
    * - Item
      - Reason
-   * - ``test-top-fade-long`` (outside CI) delivers one misframed codeword
-     - After the 200 µs complete loss, frame 1037 leaves one symbol off (130
-       wrong decisions of 256 in one codeword) while the sequencer is back in
-       ``SUP_FRAME``. The cause is the timing holdover of ``nsy_tr``. Neither
-       fade of the test finds a long-window result (2^15 input beats, about
-       73 µs at 2.5 GBaud and 2.88 samples per symbol, 36 µs at 3.6 GBaud
-       and 4.66 ms at 28.125 MBaud), so the loop holds its integrator as it
-       stands. Pulling in the -0.26 symbol drift of the first fade swung the
-       step from +50.69 to +27.4 ppm of nominal against the channel's
-       +50 ppm, and at the start of the loss it was still 1.9 ppm low
-       (+48.07 ppm). The timing drifted by +0.96 symbols through the loss.
-       The pilot alignment check did not correct it (next row). A holdover
-       that loads the integrator value of the previous holdover passed the
-       test and was withdrawn after its design review, because the error of
-       that value is not bounded either (more than 1 ppm drifts past half a
-       symbol in 200 µs at 2.5 GBaud) and a later fade would reuse a value
-       taken before the loop settled. The fix the review proposed, a long
-       window that is not restarted by a fade that is ridden through, is not
-       built. The trace is printed with ``NSY_CHAIN_ALIGN_TRACE``.
+   * - Timing holdover before the first long-window result
+     - A fade that comes within 2^15 input beats of lock or of an earlier fade
+       (about 73 µs at 2.5 GBaud and 2.88 samples per symbol, 36 µs at
+       3.6 GBaud, 4.66 ms at 28.125 MBaud) finds no long-window result, and
+       ``nsy_tr`` holds its integrator as it stands, with whatever settling
+       error it carries. More than 1 ppm drifts past half a symbol in a
+       200 µs fade at 2.5 GBaud. Before the ``nsy_eq`` start taps,
+       ``test-top-fade-long`` (outside CI) left frame 1037 one symbol off
+       after the 200 µs loss for this reason: pulling in the -0.26 symbol
+       drift of the first fade swung the step from +50.69 to +27.4 ppm of
+       nominal against the channel's +50 ppm, it was still 1.9 ppm low at the
+       start of the loss, and the timing drifted by +0.96 symbols. The pilot
+       alignment check did not correct it (next row). On this revision the
+       test passes (29 checks), which was not traced further, so the
+       weakness stands by reasoning. A holdover that loads the integrator
+       value of the previous holdover was withdrawn after its design review
+       (rows H1 to H4), and the proposed fix, a long window that a
+       ridden-through fade does not restart, is not built. The trace is
+       printed with ``NSY_CHAIN_ALIGN_TRACE``.
    * - The pilot alignment check after a fade can be split by the
        resolution of ``nsy_cpe`` (``test-fsy-half-turn`` fails)
-     - In ``test-top-fade-long``, where frame 1037 leaves one symbol off, the
-       check armed at position 423 of that frame decided
+     - In the run of ``test-top-fade-long`` before the ``nsy_eq`` start taps,
+       where frame 1037 left one symbol off, the check armed at position 423 of that frame decided
        with metrics 4, 2 and 4 for the offsets -1, 0 and +1, under the BPSK
        threshold of 6, and moved nothing. At the offset -1, where the pilots
        lay, the first two pilots had the opposite sign to the other six. The
