@@ -625,7 +625,7 @@ Limits and weaknesses
        therefore holds SP-BPSK to within 5 % of CMA tracking and no longer
        to a lower error (``nsy_eq`` chapter, Verification). In acceptance 1
        the two settings gave losses of 0.22 dB (DD-LMS) and 0.20 dB (CMA
-       tracking). The reset value of ``EQ.DD_LMS`` was not revisited.
+       tracking), again on revision bd12ecd. The reset value of ``EQ.DD_LMS`` was not revisited.
    * - DD-LMS phase references are old
      - The extrapolated ``nsy_cfe`` phase is 15 beats old and the ``nsy_cpe``
        estimate that starts the residual phase tracker 33 beats, also with the

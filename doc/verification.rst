@@ -1607,10 +1607,12 @@ The first table gives the figures of this release, taken on the revision
 that holds every change of the release. ``make lint``, ``make elab``,
 ``make test``, ``make formal`` and ``make mutants`` come from ``bash
 .ci/run`` in a clean clone with an empty home folder, and the acceptance
-figures from ``make accept`` with one part at a time. Rows that name revision
-79da5fa were run on its RTL. The fade part run alone and the DD start clocks
-of the ``ber`` mode come from acceptance script and harness changes made after
-that revision, which leave the RTL unchanged.
+figures from ``make accept`` with one part at a time. The acceptance rows
+give the figures of revision bd12ecd and name the revision of every earlier
+figure that they keep. Rows that name revision 79da5fa were run on its RTL.
+The fade part run alone and the DD start clocks of the ``ber`` mode come from
+acceptance script and harness changes made after that revision, which leave
+the RTL unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -1648,40 +1650,66 @@ that revision, which leave the RTL unchanged.
        the lowest priority. ``make lint`` took 233 s, ``make elab`` 400 s
        and ``make formal`` 60 s beside ``make test``.
    * - ``make accept ACCEPT_ONLY=sp-bpsk``
-     - RTL 7.23 dB at 10^-3, a loss of 0.44 dB against the 1.0 dB target:
-       met. Floating-point chain 7.05 dB, 0.26 dB. Run again on revision
-       79da5fa with the same figures, the RTL at 1.30·10^-3 (7.0 dB, 111
-       errors) and 7.40·10^-4 (7.5 dB, 118 errors).
+     - On revision bd12ecd with the reset ``EQ`` (DD-LMS tracking), the
+       RTL BER is 1.62·10^-3 at 6.5 dB, 1.01·10^-3 at 7.0 dB and
+       5.30·10^-4 at 7.5 dB, over 116, 113 and 110.5 errors. Es/N0 at
+       10^-3 is 7.01 dB, a loss of 0.22 dB against the 1.0 dB target: met.
+       These points are those of the SP-BPSK sweep that ``make accept
+       ACCEPT_ONLY=fade`` runs first with the grid and limits of this part.
+       Before the start taps of nsy_eq, on revision 79da5fa, the RTL gave
+       7.23 dB (0.44 dB), at 1.30·10^-3 (7.0 dB, 111 errors) and
+       7.40·10^-4 (7.5 dB, 118 errors).
+   * - ``make accept ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=cma``
+     - On revision bd12ecd, with ``EQ`` 0x00070005 written and read back,
+       the RTL BER is 1.66·10^-3 at 6.5 dB and 9.90·10^-4 at 7.0 dB, over
+       115 and 111.5 errors. Es/N0 at 10^-3 is 6.99 dB, a loss of 0.20 dB
+       against the 1.0 dB target: met. The floating-point chain gives
+       1.91·10^-3, 1.06·10^-3 and 5.73·10^-4 at 6.5, 7.0 and 7.5 dB over
+       354,240 bits each, 7.05 dB at 10^-3 and a loss of 0.26 dB. Exit 0
+       in 99 s.
    * - ``make accept ACCEPT_ONLY=dp-qpsk``
-     - On revision 79da5fa the RTL BER is 2.83·10^-3 at 10 dB,
-       1.53·10^-3 at 10.5 dB and 9.68·10^-4 at 11 dB, over 117.5, 115 and
-       110 errors. Es/N0 at 10^-3 is 10.96 dB, a loss of 1.16 dB against
-       the 1.5 dB target: met.
+     - On revision bd12ecd the RTL BER is 1.77·10^-3 at 10 dB and
+       9.86·10^-4 at 10.5 dB, over 112.5 and 106.5 errors. Es/N0 at 10^-3
+       is 10.49 dB, a loss of 0.69 dB against the 1.5 dB target: met, exit
+       0 in 12 s. Before the start taps of nsy_eq, on revision 79da5fa, the
+       RTL gave 2.83·10^-3 at 10 dB, 1.53·10^-3 at 10.5 dB and
+       9.68·10^-4 at 11 dB, 10.96 dB at 10^-3 and a loss of 1.16 dB.
    * - ``make accept ACCEPT_ONLY=fade``
-     - On revision 79da5fa with the BER 10^-3 point measured in the same
-       run (7.23 dB), 10 dB fades from Es/N0 10.23 dB. 20 µs: recovered
+     - On revision bd12ecd with the BER 10^-3 point measured in the same
+       run (7.01 dB), 10 dB fades from Es/N0 10.01 dB. 20 µs: recovered
        after 512 symbols, BER 0 over 12,288 LLRs from 8,256 symbols after the
        fade. 200 µs: 512 symbols, BER 8.1·10^-5 over 12,289 LLRs. No
-       misframed codeword and no numbering error: met, exit 0.
+       misframed codeword and no numbering error: met, exit 0 in 76 s. On
+       revision 79da5fa, from 10.23 dB, the fades gave the same recovery
+       and BER figures.
    * - ``make accept-budget``
      - On revision 79da5fa, the table under Loss budget. Every row is
        bracketed, and the target exits with an error because five DP-QPSK
        points of the ``ddc``, ``interpolator`` and ``carrier`` rows have no
        model codeword for some delivered codewords (known issues).
+   * - ``make accept ACCEPT_ONLY=acquire``
+     - On revision bd12ecd acceptance 3 meets the limit in 36 of 36 corner
+       runs (10,618 to 34,464 symbols, the acceptance 3 table below). The
+       2 x 300 kHz run of ``test-top-range-acquire`` that follows meets the
+       limit at the seven points from 3.6 GBaud to 200 MBaud and misses
+       60 MBaud and 28.125 MBaud as the known issues state, so the target
+       exits with an error (625 s).
    * - ``make accept``, every part
-     - On revision 79da5fa acceptances 1 and 2 give the figures of the rows
-       above (5 passed, no miss), and acceptance 3 meets the limit in 36 of
-       36 corner runs (10,618 to 35,472 symbols, the acceptance 3 table
-       below). The 2 x 300 kHz run of ``test-top-range-acquire`` that
-       follows misses 60 MBaud and 28.125 MBaud as the known issues state,
-       so the target exits with an error.
+     - On revision 79da5fa acceptances 1 and 2 give the figures of that
+       revision in the rows above (5 passed, no miss), and acceptance 3
+       meets the limit in 36 of 36 corner runs (10,618 to 35,472 symbols).
+       The 2 x 300 kHz run of ``test-top-range-acquire`` that follows misses
+       60 MBaud and 28.125 MBaud as the known issues state, so the target
+       exits with an error. Not run with every part at once on bd12ecd.
    * - ``make test-top-fade-slow``, ``make test-top-fade-long``
      - ``test-top-fade-slow`` passes 24 checks. ``test-top-fade-long``
        fails one misframe check (known issues).
    * - Not run on this revision
-     - ``make cover``, ``make prove-mutants`` as a whole (M17 was proved
-       again and M45 proved), ``make synth`` and ``make pnr`` of the changed units, and the
-       range tests outside CI other than ``test-top-range-acquire``.
+     - ``make accept`` with every part at once and ``make accept-budget``
+       on bd12ecd, ``make cover``, ``make prove-mutants`` as a whole (M17
+       was proved again and M45 proved), ``make synth`` and ``make pnr`` of
+       the changed units, and the range tests outside CI other than
+       ``test-top-range-acquire``.
 
 The rows below were recorded while the changes of this release were made,
 each on the revision it names, and are kept for their figures.
@@ -2052,12 +2080,20 @@ Acceptance 3 from ``make accept ACCEPT_ONLY=acquire`` (``range-acquire 21 0 8
 corners``, seed 21 plus the point index, SP-BPSK, Es/N0 12 dB, frame 1,024
 symbols, limit 67,584 symbols from the release of reset), with the figures of
 the first good frame in symbols for each sign pair of clock and carrier
-offset, on the revision with the re-arm of the fade detector in acquisition.
-Every one of the 36 runs meets the limit. The two 3.6 GBaud runs at -50 ppm
-open a false fade in ``SUP_SWEEP`` and are re-armed after the sweep timeout,
-and without the re-arm no good frame arrived within 101,632 symbols at +Rs/5
-and the first took 63,152 symbols at -Rs/5. Every other run gives the same
-figure as before the re-arm.
+offset, on revision bd12ecd. Every one of the 36 runs meets the limit (72
+checks passed, no miss, 270 s). Nine runs differ from the revision with the
+re-arm of the fade detector in acquisition and from 79da5fa, each by about
+one frame. At 3.6 GBaud and -50 ppm the first good frame came after 34,464
+symbols at both carrier signs (35,472 at +Rs/5 and 33,440 at -Rs/5 before),
+and at 2.5 GBaud, -50 ppm and -Rs/5 after 14,883 (13,856). At 1.2 GBaud
+it came after 12,768 at +50 ppm at both carrier signs (13,792) and 13,797 at
+-50 ppm and -Rs/5 (12,779), at 720 MBaud after 12,765 at +50 ppm and +Rs/5
+and at -50 ppm and -Rs/5 (13,790), and at 200 MBaud after 12,748 at +50 ppm
+and +Rs/5 (13,769). On the revision with the re-arm, the two 3.6 GBaud runs
+at -50 ppm opened a false fade in ``SUP_SWEEP`` and were re-armed after the
+sweep timeout, and without the re-arm no good frame arrived within 101,632
+symbols at +Rs/5 and the first took 63,152 symbols at -Rs/5. The acquisition
+states of these runs were not traced again on bd12ecd.
 
 .. list-table::
    :header-rows: 1
@@ -2074,16 +2110,16 @@ figure as before the re-arm.
      - 1
      - 432,000
      - 18,048
-     - 35,472
+     - 34,464
      - 17,064
-     - 33,440
+     - 34,464
    * - 2.5 GBaud
      - 1
      - 300,000
      - 14,883
      - 14,883
      - 14,883
-     - 13,856
+     - 14,883
    * - 1.8 GBaud
      - 1
      - 216,000
@@ -2094,17 +2130,17 @@ figure as before the re-arm.
    * - 1.2 GBaud
      - 2
      - 144,000
-     - 13,792
+     - 12,768
      - 12,779
-     - 13,792
-     - 12,779
+     - 12,768
+     - 13,797
    * - 720 MBaud
      - 4
      - 86,400
-     - 13,790
+     - 12,765
      - 12,765
      - 13,790
-     - 13,790
+     - 12,765
    * - 257.14 MBaud
      - 8
      - 30,857
@@ -2115,7 +2151,7 @@ figure as before the re-arm.
    * - 200 MBaud
      - 16
      - 24,000
-     - 13,769
+     - 12,748
      - 12,748
      - 12,748
      - 12,748
@@ -2136,7 +2172,10 @@ figure as before the re-arm.
 
 The same points at 2 x 300 kHz, the run of ``test-top-range-acquire``
 (``range-acquire 21 0 8``), which ``make accept ACCEPT_ONLY=acquire`` runs
-after the acceptance, are listed as limits at the low rates:
+after the acceptance, are listed as limits at the low rates. The figures are
+those of revision bd12ecd, where 257.14 MBaud took 11,675 symbols (15,772 on
+the revision with the re-arm and on 79da5fa) and every other point gave the
+figure of those revisions:
 
 .. list-table::
    :header-rows: 1
@@ -2182,7 +2221,7 @@ after the acceptance, are listed as limits at the low rates:
      - 8
      - -50 ppm
      - +Rs/5
-     - 15,772 symbols
+     - 11,675 symbols
      - met
    * - 200 MBaud
      - 16
@@ -2206,11 +2245,11 @@ after the acceptance, are listed as limits at the low rates:
 The two misses are the laser phase noise of 2 x 300 kHz at these rates
 (Δν·Ts of 10^-2 and 2.1·10^-2), which the known issues list. Because of
 them ``make accept ACCEPT_ONLY=acquire`` exits with an error although every
-acceptance 3 run meets the limit. The run with the re-arm of the fade
-detector gave every figure of this table again. Its acceptance part took
-605 s and its 2 x 300 kHz part 1,800 s on the build machine beside several
-other runs. ``make accept`` on revision 79da5fa gave every figure of both
-tables again, the corner run in 173 s and the 2 x 300 kHz run in 274 s.
+acceptance 3 run meets the limit. On revision bd12ecd the target took 625 s
+beside layout runs, 270 s for the corner run and 353 s for the 2 x 300 kHz
+run (16 checks passed, the two misses failed). Earlier runs took 605 s and
+1,800 s for the two parts with the re-arm of the fade detector, and 173 s and
+274 s in ``make accept`` on revision 79da5fa.
 
 The re-arm of the fade detector and the frame length in nsy_llr were run
 target by target, not through ``bash .ci/run``:
