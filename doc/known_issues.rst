@@ -366,36 +366,33 @@ Limits and weaknesses
        drift of the first fade swung the step from +50.69 to +27.4 ppm of
        nominal against the channel's +50 ppm, it was still 1.9 ppm low at the
        start of the loss, and the timing drifted by +0.96 symbols. The pilot
-       alignment check did not correct it (next row). On this revision the
+       alignment check did not correct it, because a turn of ``nsy_cpe``
+       split its sums (next row). On this revision the
        test passes (29 checks), which was not traced further, so the
        weakness stands by reasoning. A holdover that loads the integrator
        value of the previous holdover was withdrawn after its design review
        (rows H1 to H4), and the proposed fix, a long window that a
        ridden-through fade does not restart, is not built. The trace is
        printed with ``NSY_CHAIN_ALIGN_TRACE``.
-   * - The pilot alignment check after a fade can be split by the
-       resolution of ``nsy_cpe`` (``test-fsy-half-turn`` fails)
-     - In the run of ``test-top-fade-long`` before the ``nsy_eq`` start taps,
-       where frame 1037 left one symbol off, the check armed at position 423 of that frame decided
-       with metrics 4, 2 and 4 for the offsets -1, 0 and +1, under the BPSK
-       threshold of 6, and moved nothing. At the offset -1, where the pilots
-       lay, the first two pilots had the opposite sign to the other six. The
-       first report after a fade is always sent, its tag lay on a data
-       symbol, and ``nsy_cpe`` resolved its rotation from it a half turn
-       from before. ``nsy_cpe`` takes the report of beat b with its beat
-       b + 10 (nsy_cpe chapter), so at spacing 64 (a pilot every 8 beats) the
-       rotation changes between the second and the third pilot of the check
-       whenever that report turns ``nsy_cpe`` by a half turn, and the sum at
-       the true offset is then at most 4. The run was read from the
-       ``nsy_fsy`` model, which matched the RTL in it. ``test-fsy-half-turn``
-       drives nsy_fsy alone with a symbol lost in a fade at spacing 64. Without
-       a turn the check decides with metrics 8, 0 and 0 and realigns. With a
-       half turn of the input from 16 beats after the fade, between the
-       second and the third pilot, it decides with 4, 0 and 0, moves nothing,
-       and 440 tag errors follow until the next preamble. No top-level test
-       runs a shifted fade through ``nsy_cpe``. Sums taken apart before and
-       after the resolution, or a check that starts after it, are not
-       built.
+   * - The pilot alignment check after a fade needs every BPSK pilot sign
+       right, and assumes one turn of ``nsy_cpe`` inside it
+     - The check sums its pilots in two parts, before and after the beat from
+       which ``nsy_cpe`` applies its resolution from the first report of the
+       check, and adds their magnitudes, so a turn between the parts leaves
+       the metric. With a single sum, in the run of ``test-top-fade-long``
+       before the ``nsy_eq`` start taps, the first report of the check lay on
+       a data symbol, ``nsy_cpe`` turned by a half turn between the second
+       and the third pilot, the metric at the true offset fell to 4 under the
+       threshold of 6, and frame 1037 stayed one symbol off.
+       ``test-fsy-half-turn`` drives that case and passes. Sums taken apart
+       raise the metric of random signs, so the threshold is 8 of 8 in BPSK
+       and 14 of 16 in QPSK. At a pilot sign error rate of 1% a shift is
+       therefore found in 91% of checks in BPSK, where the single sum found
+       98% when no turn came (``make fsy-pil-odds``). The parts follow the
+       first pilot of the check. When ``nsy_cpe`` resolves from a later
+       report, or corrects a slip from four later reports inside the check,
+       the turn can fall inside a part, which is not covered. No top-level
+       test runs a shifted fade through ``nsy_cpe``.
    * - Small acquisition margins of ``test-top-dp-bpsk-mixed`` and
        ``test-top-nco-handover``
      - Both pass on this revision. With the anti-alias filter of ``nsy_tr``

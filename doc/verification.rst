@@ -1280,7 +1280,12 @@ after each map request that changes the exchange and marks that beat on
 require every framed payload symbol of the unit on both streams to carry the
 transmitted signs. The ``pilot_realign`` cases must show exactly one
 ``realign`` mark, and ``pilot_fade_no_shift``, the same fade without a lost
-symbol, none.
+symbol, none. The turn cases turn the source from 16 beats after a fade at
+pilot spacing 64, between the second and the third pilot of the alignment
+check. ``pilot_half_turn_bpsk`` (a lost symbol and a half turn) and
+``pilot_quarter_turn_qpsk`` (a repeated symbol and a quarter turn) must
+show one ``realign`` mark, and ``pilot_turn_no_shift_qpsk`` (three quarter
+turns and the timing kept) none.
 
 ``test-carrier`` runs nsy_cfe and nsy_cpe back to back, ``cmp-front`` chains
 nsy_ain to nsy_eq on the channel emulator, and ``test-env`` checks the

@@ -72,10 +72,12 @@ module nsy_fsy_pil
   cplx_t [SYM_PER_BEAT+1:0] pil_window;
   logic [2:0] match_re;
   logic [2:0] match_im;
+  logic [2:0] part_late;
   logic pil8_arm_q;
   logic pil8_present_q;
   logic [2:0] pil8_match_re_q;
   logic [2:0] pil8_match_im_q;
+  logic [2:0] pil8_part_late_q;
 
   always_comb begin
     pil_window[0] = dly_pil_x_prev;
@@ -104,34 +106,39 @@ module nsy_fsy_pil
 
   always_ff @(posedge clk) begin
     if (step_en) begin
-      pil8_match_re_q <= match_re;
-      pil8_match_im_q <= match_im;
+      pil8_match_re_q  <= match_re;
+      pil8_match_im_q  <= match_im;
+      pil8_part_late_q <= part_late;
     end
   end
 
-  // s8 accumulation over 8 pilots
+  // s8 accumulation over 8 pilots, apart before and after the resolution
   logic pil_acc_on_q;
   logic [3:0] pil_count_q;
-  logic signed [SUM_W-1:0] pil_sum_re_q[3];
-  logic signed [SUM_W-1:0] pil_sum_im_q[3];
+  logic signed [SUM_W-1:0] pil_sum_re_q[2][3];
+  logic signed [SUM_W-1:0] pil_sum_im_q[2][3];
   logic pil_done_q;
   logic pil_on;
   logic [3:0] pil_count;
-  logic signed [SUM_W-1:0] pil_sum_re[3];
-  logic signed [SUM_W-1:0] pil_sum_im[3];
+  logic signed [SUM_W-1:0] pil_sum_re[2][3];
+  logic signed [SUM_W-1:0] pil_sum_im[2][3];
 
   always_comb begin
     pil_on = pil_acc_on_q || pil8_arm_q;
     pil_count = pil8_arm_q ? 4'd0 : pil_count_q;
-    for (int o = 0; o < 3; o++) begin
-      pil_sum_re[o] = pil8_arm_q ? SUM_W'(0) : pil_sum_re_q[o];
-      pil_sum_im[o] = pil8_arm_q ? SUM_W'(0) : pil_sum_im_q[o];
+    for (int part = 0; part < 2; part++) begin
+      for (int o = 0; o < 3; o++) begin
+        pil_sum_re[part][o] = pil8_arm_q ? SUM_W'(0) : pil_sum_re_q[part][o];
+        pil_sum_im[part][o] = pil8_arm_q ? SUM_W'(0) : pil_sum_im_q[part][o];
+      end
     end
     if (pil_on && pil8_present_q) begin
       pil_count = pil_count + 4'd1;
       for (int o = 0; o < 3; o++) begin
-        pil_sum_re[o] = pil_sum_re[o] + (pil8_match_re_q[o] ? SUM_W'(1) : -SUM_W'(1));
-        pil_sum_im[o] = pil_sum_im[o] + (pil8_match_im_q[o] ? SUM_W'(1) : -SUM_W'(1));
+        pil_sum_re[pil8_part_late_q[o]][o] = pil_sum_re[pil8_part_late_q[o]][o] +
+            (pil8_match_re_q[o] ? SUM_W'(1) : -SUM_W'(1));
+        pil_sum_im[pil8_part_late_q[o]][o] = pil_sum_im[pil8_part_late_q[o]][o] +
+            (pil8_match_im_q[o] ? SUM_W'(1) : -SUM_W'(1));
       end
     end
   end
@@ -141,18 +148,14 @@ module nsy_fsy_pil
       pil_acc_on_q <= 1'b0;
       pil_count_q  <= '0;
       pil_done_q   <= 1'b0;
-      for (int o = 0; o < 3; o++) begin
-        pil_sum_re_q[o] <= '0;
-        pil_sum_im_q[o] <= '0;
-      end
+      pil_sum_re_q <= '{default: '0};
+      pil_sum_im_q <= '{default: '0};
     end else if (flush) begin
       pil_acc_on_q <= 1'b0;
       pil_count_q  <= '0;
       pil_done_q   <= 1'b0;
-      for (int o = 0; o < 3; o++) begin
-        pil_sum_re_q[o] <= '0;
-        pil_sum_im_q[o] <= '0;
-      end
+      pil_sum_re_q <= '{default: '0};
+      pil_sum_im_q <= '{default: '0};
     end else if (step_en) begin
       if (kill) begin
         pil_acc_on_q <= 1'b0;
@@ -161,39 +164,76 @@ module nsy_fsy_pil
         pil_done_q   <= pil_on && (pil_count == 4'd8);
         pil_acc_on_q <= pil_on && (pil_count != 4'd8);
         pil_count_q  <= pil_count;
-        for (int o = 0; o < 3; o++) begin
-          pil_sum_re_q[o] <= pil_sum_re[o];
-          pil_sum_im_q[o] <= pil_sum_im[o];
-        end
+        pil_sum_re_q <= pil_sum_re;
+        pil_sum_im_q <= pil_sum_im;
       end
     end
   end
 
+  // magnitudes of both parts, so that a turn between them leaves the metric
+  function automatic logic [SUM_W:0] check_metric(
+      input logic signed [SUM_W-1:0] re_early, input logic signed [SUM_W-1:0] re_late,
+      input logic signed [SUM_W-1:0] im_early, input logic signed [SUM_W-1:0] im_late,
+      input logic qpsk_mode);
+    logic [SUM_W-1:0] mag[4];
+    mag[0] = (re_early < 0) ? SUM_W'(-re_early) : SUM_W'(re_early);
+    mag[1] = (re_late < 0) ? SUM_W'(-re_late) : SUM_W'(re_late);
+    mag[2] = (im_early < 0) ? SUM_W'(-im_early) : SUM_W'(im_early);
+    mag[3] = (im_late < 0) ? SUM_W'(-im_late) : SUM_W'(im_late);
+    return qpsk_mode ? (SUM_W + 1)'(mag[0]) + (SUM_W + 1)'(mag[1]) + (SUM_W + 1)'(mag[2]) +
+        (SUM_W + 1)'(mag[3]) : (SUM_W + 1)'(mag[0]) + (SUM_W + 1)'(mag[1]);
+  endfunction
+
   // report gate, sums up to and including the pilot being reported
   logic gate_counted;
-  logic signed [SUM_W-1:0] gate_sum_re[3];
-  logic signed [SUM_W-1:0] gate_sum_im[3];
+  logic signed [SUM_W-1:0] gate_sum_re[2][3];
+  logic signed [SUM_W-1:0] gate_sum_im[2][3];
   logic [2:0][SUM_W:0] gate_metric;
 
   assign gate_counted = pil7_present_q && (pil7_arm_q || (pil_on && pil_count != 4'd8));
 
+  // beats since the first pilot of the check. nsy_cpe resolves from its report and
+  // applies the rotation 12 beats later, so the symbols from then on go to the late part.
+  logic pil_first;
+  logic [3:0] pil_dist;
+  logic [3:0] pil_dist_q;
+
+  assign pil_first = gate_counted && (pil7_arm_q || pil_count == 4'd0);
+  assign pil_dist  = pil_first ? 4'd0 : pil_dist_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pil_dist_q <= '0;
+    end else if (flush) begin
+      pil_dist_q <= '0;
+    end else if (step_en) begin
+      pil_dist_q <= (pil_dist == 4'd13) ? 4'd13 : pil_dist + 4'd1;
+    end
+  end
+
+  // a neighbour symbol can lie in the beat before or after the pilot
   always_comb begin
-    for (int o = 0; o < 3; o++) begin
-      logic signed [SUM_W:0] wide_re;
-      logic signed [SUM_W:0] wide_im;
-      logic [SUM_W:0] mag_re;
-      logic [SUM_W:0] mag_im;
-      gate_sum_re[o] = pil7_arm_q ? SUM_W'(0) : pil_sum_re[o];
-      gate_sum_im[o] = pil7_arm_q ? SUM_W'(0) : pil_sum_im[o];
-      if (gate_counted) begin
-        gate_sum_re[o] = gate_sum_re[o] + (match_re[o] ? SUM_W'(1) : -SUM_W'(1));
-        gate_sum_im[o] = gate_sum_im[o] + (match_im[o] ? SUM_W'(1) : -SUM_W'(1));
+    part_late[0] = (pil7_lane_q == 3'd0) ? (pil_dist >= 4'd13) : (pil_dist >= 4'd12);
+    part_late[1] = pil_dist >= 4'd12;
+    part_late[2] = (pil7_lane_q == 3'd7) ? (pil_dist >= 4'd11) : (pil_dist >= 4'd12);
+  end
+
+  always_comb begin
+    for (int part = 0; part < 2; part++) begin
+      for (int o = 0; o < 3; o++) begin
+        gate_sum_re[part][o] = pil7_arm_q ? SUM_W'(0) : pil_sum_re[part][o];
+        gate_sum_im[part][o] = pil7_arm_q ? SUM_W'(0) : pil_sum_im[part][o];
       end
-      wide_re = (SUM_W + 1)'(gate_sum_re[o]);
-      wide_im = (SUM_W + 1)'(gate_sum_im[o]);
-      mag_re = (wide_re < 0) ? (SUM_W + 1)'(-wide_re) : (SUM_W + 1)'(wide_re);
-      mag_im = (wide_im < 0) ? (SUM_W + 1)'(-wide_im) : (SUM_W + 1)'(wide_im);
-      gate_metric[o] = qpsk ? mag_re + mag_im : mag_re;
+    end
+    if (gate_counted) begin
+      for (int o = 0; o < 3; o++) begin
+        gate_sum_re[part_late[o]][o] = gate_sum_re[part_late[o]][o] + (match_re[o] ? SUM_W'(1) : -SUM_W'(1));
+        gate_sum_im[part_late[o]][o] = gate_sum_im[part_late[o]][o] + (match_im[o] ? SUM_W'(1) : -SUM_W'(1));
+      end
+    end
+    for (int o = 0; o < 3; o++) begin
+      gate_metric[o] = check_metric(gate_sum_re[0][o], gate_sum_re[1][o], gate_sum_im[0][o],
+                                    gate_sum_im[1][o], qpsk);
     end
   end
 
@@ -206,15 +246,8 @@ module nsy_fsy_pil
 
   always_comb begin
     for (int o = 0; o < 3; o++) begin
-      logic signed [SUM_W:0] wide_re;
-      logic signed [SUM_W:0] wide_im;
-      logic [SUM_W:0] mag_re;
-      logic [SUM_W:0] mag_im;
-      wide_re = (SUM_W + 1)'(pil_sum_re_q[o]);
-      wide_im = (SUM_W + 1)'(pil_sum_im_q[o]);
-      mag_re = (wide_re < 0) ? (SUM_W + 1)'(-wide_re) : (SUM_W + 1)'(wide_re);
-      mag_im = (wide_im < 0) ? (SUM_W + 1)'(-wide_im) : (SUM_W + 1)'(wide_im);
-      pil_metric[o] = qpsk ? mag_re + mag_im : mag_re;
+      pil_metric[o] = check_metric(pil_sum_re_q[0][o], pil_sum_re_q[1][o], pil_sum_im_q[0][o],
+                                   pil_sum_im_q[1][o], qpsk);
     end
   end
 
@@ -236,7 +269,7 @@ module nsy_fsy_pil
         best = late ? pil_metric[2] : pil_metric[0];
         pil_fly_valid <= pil_done_q;
         if (pil_done_q && best > pil_metric[1] &&
-            best >= (qpsk ? (SUM_W + 1)'(12) : (SUM_W + 1)'(6))) begin
+            best >= (qpsk ? (SUM_W + 1)'(14) : (SUM_W + 1)'(8))) begin
           pil_fly_delta <= late ? -2'sd1 : 2'sd1;
         end else begin
           pil_fly_delta <= '0;

@@ -565,19 +565,77 @@ With pilots on, a fade can leave the symbol timing one symbol off. In
 ``b - 1`` was faded arms a check of the next 8 pilot lanes, starting with beat
 ``b``. For each pilot at global index ``g`` the expected pilot sign is
 ``a = +1`` for pilot bit 0 and ``-1`` for bit 1, and for ``o = -1, 0, +1``
-the sums ``ur(o) += a * sgn(re_X(g + o))`` and ``ui(o) += a * sgn(im_X(g + o))``
-are taken on the raw input symbols of stream X, with ``sgn(v) = +1`` for
-``v >= 0`` and -1 otherwise. The metric is ``|ur(o)|`` for BPSK and
-``|ur(o)| + |ui(o)|`` for QPSK.
+the products ``a * sgn(re_X(g + o))`` and ``a * sgn(im_X(g + o))`` are taken
+on the raw input symbols of stream X, with ``sgn(v) = +1`` for ``v >= 0`` and
+-1 otherwise.
+
+``nsy_cpe`` resolves its rotation after the fade from the first report, which
+is the report of the first pilot of the check, in beat ``b_1``. Its decision
+applies from input beat ``b_1 + 12`` (the ``nsy_cpe`` chapter), and the symbols
+from that beat on can be turned by a quarter or a half turn against the
+earlier ones. The products are therefore summed in two parts. Part A holds the
+products whose symbol ``g + o`` lies in a beat before ``b_1 + 12``, and part B
+the others, so a product at a neighbour offset can fall in the other part than
+its pilot. The parts follow ``b_1`` also when that pilot gives no report
+(`Pilot reports`_). With ``ur_A(o)``, ``ui_A(o)``, ``ur_B(o)`` and ``ui_B(o)`` the sums
+of the real and imaginary products of each part, the metric adds magnitudes:
+
+.. code-block:: none
+
+   BPSK:  m(o) = |ur_A(o)| + |ur_B(o)|
+   QPSK:  m(o) = |ur_A(o)| + |ui_A(o)| + |ur_B(o)| + |ui_B(o)|
+
+A half turn negates the sums of a part, and a quarter turn exchanges its real
+and imaginary sums with a sign, so the metric does not change when the rotation
+turns between the parts.
 
 After the step ``s_p`` that tags the 8th pilot, the better of ``o = -1`` and
 ``o = +1`` (-1 on a tie) is chosen. When its metric is larger than the metric
-at ``o = 0`` and at least 6 (BPSK) or 12 (QPSK), step ``s_p + 4`` applies
+at ``o = 0`` and at least 8 (BPSK) or 14 (QPSK), step ``s_p + 4`` applies
 ``Δ = -o``. The check is dropped without effect when, in a step from the
 arming step to ``s_p + 4``, the tagged beat is faded or slipped, a preamble
 hit is decided, or the state returns to ``FSY_SEARCH``. A check stays busy up
 to and including step ``s_p + 4`` (or the step that drops it), and a new check
 can be armed from the following step.
+
+Part A holds 6 pilots at spacing 16, 3 at 32 and 40, 2 from 48 to 80 and 1
+from 96 on. Between these spacings the count depends on the lane of the first
+pilot, and it is never below 1 or above 6, so part B holds 2 to 7 pilots. At
+the offset of the pilots the metric is 8 (BPSK) or 16 (QPSK) without noise,
+whether or not the rotation turned. BPSK therefore needs every pilot sign
+right at that offset, and QPSK allows one wrong sign.
+
+The threshold is set by the chance of random signs, which a neighbour offset
+sees on data symbols when the timing is right and every offset sees on noise
+alone. Such signs reach a BPSK metric of 8 only when each part agrees within
+itself, a chance of 1 in 64 for every split. A single sum over the 8 pilots
+with a threshold of 6, which a turn between its pilots can pull under the
+threshold, is reached by random signs with a chance of 7.0%, and the two parts
+with that threshold would be reached with 12.5% to 14.1%. With the timing
+right and every pilot sign right, offset 0 has the largest possible metric
+and no neighbour can exceed it, so a wrong step needs wrong pilot signs as
+well. The odds of the check follow from enumeration of the sums
+(``make fsy-pil-odds``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Case
+     - BPSK
+     - QPSK
+   * - Random signs reach the threshold at one offset
+     - 1.6%
+     - 0.37% to 0.42%
+   * - Noise alone makes a step
+     - 3.1%
+     - 0.73% to 0.83%
+   * - Timing right, pilot sign error rate 1%, a step is made
+     - 0.21% to 0.24%
+     - 0.012% to 0.016%
+   * - Timing one symbol off, pilot sign error rate 1%, the step is made
+     - 91% to 92%
+     - 98.8% to 99.1%
 
 The pilot bits come from a PRBS-15 register ``r[14:0]`` (stage 1 is bit 0,
 stage 15 is bit 14). The pilot bit is ``r[14]``, and after each ``CLS_PILOT``
@@ -780,11 +838,10 @@ reports are gated by the running sums of the check instead.
 
 The check gate disagrees for beat ``b`` when the step that tags ``b`` lies in
 a busy check (from its arming step up to and including step ``s_p + 4``, and
-not a step that drops it) and, with ``S`` the sums ``ur(o)`` and ``ui(o)``
-over the check's pilots in beats up to and including ``b``, the metric at
-``o = -1`` or at ``o = +1`` is larger than the metric at ``o = 0``. The
-metric is the one of the check (``|ur(o)|`` for BPSK, ``|ur(o)| + |ui(o)|``
-for QPSK). After the 8th pilot ``S`` keeps the final sums. The report of a
+not a step that drops it) and, with ``S`` the sums of both parts over the
+check's pilots in beats up to and including ``b``, the metric ``m(o)`` of
+``S`` at ``o = -1`` or at ``o = +1`` is larger than the metric at ``o = 0``.
+After the 8th pilot ``S`` keeps the final sums. The report of a
 beat for which the gate disagrees is withheld. The beats themselves are not
 erased, because erasing them delayed the resume after a 10 dB fade that did
 not shift the timing.
@@ -1019,10 +1076,19 @@ check after 400,000 clock cycles.
    * - A symbol lost in a fade at pilot spacing 64, without and with a half
        turn of the input from 16 beats after the fade
        (``make test-fsy-half-turn``, run alone with ``+half_turn``)
-     - Both must realign the position with no tag error afterwards. The
-       half turn stands for ``nsy_cpe`` resolving the first report of the
-       check the other way. Without the turn the check realigns, and with it
-       the check moves nothing, so the target fails (known issues).
+     - Both realign the position with no tag error afterwards. The half
+       turn stands for ``nsy_cpe`` resolving the first report of the check
+       the other way. The reports of the check and the realign follow the
+       testbench's own sums in two parts.
+   * - The same turn in SP-QPSK by a quarter and a half turn, with and without
+       the lost symbol, and in SP-BPSK by a half turn without it
+       (``test-fsy-half-turn``)
+     - With the lost symbol the check realigns with no tag error, and with
+       the timing kept it makes no step.
+   * - Noise alone from the beat before the fade, SP-BPSK and SP-QPSK, pilots
+       at spacing 64 (``test-fsy-half-turn``)
+     - The reports follow the testbench's own sums, and the check makes no
+       step.
    * - Preamble zone
      - ``fsy_tr_defer`` is high exactly while the position 57 beats ahead
        lies in the zone, against the testbench's own frame count.

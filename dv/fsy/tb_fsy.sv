@@ -78,6 +78,7 @@ module tb_fsy;
   int lost_at;
   int dup_at;
   longint turn_from;
+  int turn_by;
   // the signal steps back by jump_len symbols at beats jump_first and jump_second
   int jump_len;
   longint jump_first;
@@ -142,8 +143,9 @@ module tb_fsy;
   bit gate_on;
   bit gate_active;
   int gate_count;
-  int gate_sum_re[3];
-  int gate_sum_im[3];
+  int gate_sum_re[2][3];
+  int gate_sum_im[2][3];
+  longint gate_first;
   longint gate_end;
   int gate_delta;
   int gate_pilots;
@@ -210,7 +212,7 @@ module tb_fsy;
     beat = '0;
     quadrant = (n >= fix_from) ? (chan_quadrant - fix_quadrant_next) & 3 :
         (chan_quadrant - fix_quadrant) & 3;
-    if (turn_from >= 0 && n >= turn_from) quadrant = (quadrant + 2) & 3;
+    if (turn_from >= 0 && n >= turn_from) quadrant = (quadrant + turn_by) & 3;
     for (int k = 0; k < 2 * SYM_PER_BEAT; k++) begin
       longint g;
       int i;
@@ -273,11 +275,13 @@ module tb_fsy;
   endtask
 
   function automatic int gate_metric(input int o);
-    int re;
-    int im;
-    re = (gate_sum_re[o] < 0) ? -gate_sum_re[o] : gate_sum_re[o];
-    im = (gate_sum_im[o] < 0) ? -gate_sum_im[o] : gate_sum_im[o];
-    return (qpsk != 0) ? re + im : re;
+    int metric;
+    metric = 0;
+    for (int part = 0; part < 2; part++) begin
+      metric += (gate_sum_re[part][o] < 0) ? -gate_sum_re[part][o] : gate_sum_re[part][o];
+      if (qpsk != 0) metric += (gate_sum_im[part][o] < 0) ? -gate_sum_im[part][o] : gate_sum_im[part][o];
+    end
+    return metric;
   endfunction
 
   // report gate and realign mark of output beat b, from the unit's own tags
@@ -295,9 +299,11 @@ module tb_fsy;
       gate_count  = 0;
       gate_end    = -1;
       gate_delta  = 0;
-      for (int o = 0; o < 3; o++) begin
-        gate_sum_re[o] = 0;
-        gate_sum_im[o] = 0;
+      for (int part = 0; part < 2; part++) begin
+        for (int o = 0; o < 3; o++) begin
+          gate_sum_re[part][o] = 0;
+          gate_sum_im[part][o] = 0;
+        end
       end
     end
     want_realign = 1'b0;
@@ -308,20 +314,24 @@ module tb_fsy;
         int sign;
         pos  = (int'(out_beat.frm.pos) + lane) % frame_len;
         sign = pilot_bits[(pos-64)/pilot_spacing_int] ? -1 : 1;
+        // nsy_cpe resolves from the first report and turns from 12 beats after it
+        if (gate_count == 0) gate_first = b;
         for (int o = 0; o < 3; o++) begin
           longint g;
+          int part;
           cplx_t point;
           g = 8 * b + lane + o - 1;
+          part = (g / 8 >= gate_first + 12) ? 1 : 0;
           point = sent_beat[g/8].x[int'(g%8)];
-          gate_sum_re[o] += (point.re >= 0) ? sign : -sign;
-          gate_sum_im[o] += (point.im >= 0) ? sign : -sign;
+          gate_sum_re[part][o] += (point.re >= 0) ? sign : -sign;
+          gate_sum_im[part][o] += (point.im >= 0) ? sign : -sign;
         end
         gate_count++;
         if (gate_count == 8) begin
           int best;
           best = (gate_metric(0) >= gate_metric(2)) ? 0 : 2;
           gate_end = b + 4;
-          if (gate_metric(best) > gate_metric(1) && gate_metric(best) >= ((qpsk != 0) ? 12 : 6)) begin
+          if (gate_metric(best) > gate_metric(1) && gate_metric(best) >= ((qpsk != 0) ? 14 : 8)) begin
             gate_delta = 1 - best;
           end
         end
@@ -643,6 +653,7 @@ module tb_fsy;
     map_swap = 0;
     map_pulses = 0;
     turn_from = -1;
+    turn_by = 2;
     frame_len = length;
     first_start = offset;
     chan_quadrant = quadrant;
@@ -782,8 +793,7 @@ module tb_fsy;
 
     // A symbol lost in a fade at pilot spacing 64, and then a half turn of the input between
     // the second and the third pilot of the alignment check, as nsy_cpe makes when the first
-    // report after the fade, taken from a data symbol, resolves it the other way. The check
-    // then moves nothing (known issues), so this runs alone under its own target.
+    // report after the fade, taken from a data symbol, resolves it the other way.
     if ($test$plusargs("half_turn")) begin
       for (int turned = 0; turned < 2; turned++) begin
         start_scenario(1024, 299, MODE_SP_BPSK, 0, 1'b1, 64);
@@ -800,6 +810,48 @@ module tb_fsy;
         $display("%s: %0d pilots in the check, metrics %0d %0d %0d, %0d realign, %0d tag errors",
                  turned != 0 ? "half turn" : "no turn", gate_pilots, gate_metric(0), gate_metric(1),
                  gate_metric(2), realigns_seen, err_tags);
+      end
+
+      // the same in QPSK with a quarter and a half turn, and in both modes a turn after a fade
+      // that kept the timing, which must not step
+      foreach (gate_modes[index]) begin
+        for (int turn = 1; turn <= 2; turn++) begin
+          for (int lost = 0; lost < 2; lost++) begin
+            string name;
+            // the half turn of a lost symbol in BPSK is the case above
+            if (gate_modes[index] == MODE_SP_BPSK && (turn == 1 || lost != 0)) continue;
+            name = $sformatf("%s turn %0d%s", gate_modes[index].name(), turn,
+                             (lost != 0) ? " lost symbol" : " timing kept");
+            start_scenario(1024, 299, gate_modes[index], 0, 1'b1, 64);
+            fade_from = 128 * 4 + 48;
+            fade_len = 6;
+            if (lost != 0) lost_at = fade_from + 2;
+            turn_from = fade_from + fade_len + 16;
+            turn_by = turn;
+            gate_on = 1'b1;
+            run_beats(128 * 6);
+            expect_check({name, (lost != 0) ? ", the lost symbol is found" : ", no step"},
+                         err_gate == 0 && gate_pilots >= 8 && realigns_seen == lost && err_tags == 0);
+            $display("%s: %0d pilots in the check, metrics %0d %0d %0d, %0d realign, %0d tag errors",
+                     name, gate_pilots, gate_metric(0), gate_metric(1), gate_metric(2), realigns_seen,
+                     err_tags);
+          end
+        end
+      end
+
+      // noise alone from before the fade, so the check sums noise at every offset
+      foreach (gate_modes[index]) begin
+        start_scenario(1024, 299, gate_modes[index], 0, 1'b1, 64);
+        fade_from = 128 * 4 + 48;
+        fade_len = 6;
+        nosig_from = fade_from - 1;
+        gate_on = 1'b1;
+        run_beats(128 * 6);
+        expect_check($sformatf("%s noise alone, no step", gate_modes[index].name()),
+                     err_gate == 0 && gate_pilots >= 8 && realigns_seen == 0);
+        $display("%s noise alone: %0d pilots in the check, metrics %0d %0d %0d, %0d realign",
+                 gate_modes[index].name(), gate_pilots, gate_metric(0), gate_metric(1),
+                 gate_metric(2), realigns_seen);
       end
       $display("%0d passed, %0d failed", passed, failed);
       $finish;

@@ -32,8 +32,8 @@ test-gate-defer:
 	$(FSY_BUILD)/gate/obj/Vtb_gate_defer | tee $(FSY_BUILD)/gate/run.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(FSY_BUILD)/gate/run.log | tail -n 1 | grep -Eq ' 0 failed$$'
 
-# the pilot alignment check after a fade with a half turn of its input after the second pilot,
-# run alone from its own build because it fails (dv/known_failing.txt)
+# the pilot alignment check after a fade with a turn of its input after the second pilot, and
+# on noise alone, from its own build
 UNIT_TESTS += test-fsy-half-turn
 
 .PHONY: test-fsy-half-turn
@@ -47,3 +47,8 @@ test-fsy-half-turn:
 	  $(FSY_ROOT)/dv/fsy/tb_fsy.sv > $(FSY_BUILD)/half-turn/build.log
 	$(FSY_BUILD)/half-turn/obj/Vtb_fsy +half_turn | tee $(FSY_BUILD)/half-turn/run.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(FSY_BUILD)/half-turn/run.log | tail -n 1 | grep -Eq ' 0 failed$$'
+
+# exact odds of the pilot alignment check, the table of the nsy_fsy chapter
+.PHONY: fsy-pil-odds
+fsy-pil-odds:
+	python3 $(FSY_ROOT)/dv/scripts/fsy_pil_check_odds.py

@@ -199,6 +199,18 @@ void Fsy::handover(uint64_t s, const Candidate& cand, bool quadrant_pulse, Mode 
   }
 }
 
+// magnitudes of the two parts, so that a turn between them leaves the metric
+int64_t Fsy::check_metric(int offset, bool qpsk) const {
+  int64_t metric = 0;
+  for (size_t part = 0; part < 2; ++part) {
+    const int64_t re = check_.sum_re[part][static_cast<size_t>(offset + 1)];
+    const int64_t im = check_.sum_im[part][static_cast<size_t>(offset + 1)];
+    metric += re < 0 ? -re : re;
+    if (qpsk) metric += im < 0 ? -im : im;
+  }
+  return metric;
+}
+
 void Fsy::unshift_prbs() {
   for (uint16_t* reg : {&prbs_, &prbs_y_}) {
     const uint16_t oldest = static_cast<uint16_t>((*reg ^ (*reg >> 14)) & 1);
@@ -505,25 +517,23 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
       }
       shift_prbs();
       if (!check_.active || check_.decided) continue;
+      if (check_.count == 0) check_.first_beat = b;
       const int64_t g = static_cast<int64_t>(8 * b + i);
       for (int o = -1; o <= 1; ++o) {
         const int64_t index = g + o;
         if (index < 0) continue;
         const Cplx& z = raw_[static_cast<size_t>(index / 8)].x[static_cast<size_t>(index % 8)];
-        check_.sum_re[o + 1] += sign * (z.re >= 0 ? 1 : -1);
-        check_.sum_im[o + 1] += sign * (z.im >= 0 ? 1 : -1);
+        const size_t part = static_cast<uint64_t>(index / 8) >= check_.first_beat + 12 ? 1 : 0;
+        check_.sum_re[part][o + 1] += sign * (z.re >= 0 ? 1 : -1);
+        check_.sum_im[part][o + 1] += sign * (z.im >= 0 ? 1 : -1);
       }
       if (++check_.count == 8) {
-        auto metric = [&](int o) {
-          const int64_t r = check_.sum_re[o + 1] < 0 ? -check_.sum_re[o + 1] : check_.sum_re[o + 1];
-          const int64_t m = check_.sum_im[o + 1] < 0 ? -check_.sum_im[o + 1] : check_.sum_im[o + 1];
-          return qpsk ? r + m : r;
-        };
         // the check stays busy up to step s_p + 4 whether or not it moves the flywheel
-        const int o = metric(-1) >= metric(1) ? -1 : 1;
+        const int o = check_metric(-1, qpsk) >= check_metric(1, qpsk) ? -1 : 1;
         check_.decided = true;
         check_.apply_step = s + 4;
-        check_.delta = metric(o) > metric(0) && metric(o) >= (qpsk ? 12 : 6) ? -o : 0;
+        check_.delta =
+            check_metric(o, qpsk) > check_metric(0, qpsk) && check_metric(o, qpsk) >= (qpsk ? 14 : 8) ? -o : 0;
       }
     }
 
@@ -599,12 +609,7 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
 
     // while the check is busy a report is sent only while no neighbour offset leads
     if (check_.active) {
-      auto metric = [&](int o) {
-        const int64_t r = check_.sum_re[o + 1] < 0 ? -check_.sum_re[o + 1] : check_.sum_re[o + 1];
-        const int64_t m = check_.sum_im[o + 1] < 0 ? -check_.sum_im[o + 1] : check_.sum_im[o + 1];
-        return qpsk ? r + m : r;
-      };
-      withheld = metric(-1) > metric(0) || metric(1) > metric(0);
+      withheld = check_metric(-1, qpsk) > check_metric(0, qpsk) || check_metric(1, qpsk) > check_metric(0, qpsk);
     }
     if (check_.active && check_.decided && check_.apply_step == s) {
       delta = check_.delta;

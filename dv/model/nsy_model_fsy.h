@@ -113,8 +113,11 @@ class Fsy {
     uint64_t apply_step = 0;
     unsigned count = 0;
     int delta = 0;
-    std::array<int64_t, 3> sum_re{};
-    std::array<int64_t, 3> sum_im{};
+    // beat of the first pilot, from whose report nsy_cpe resolves
+    uint64_t first_beat = 0;
+    // sums before and after the beat where that resolution applies, by offset
+    std::array<std::array<int64_t, 3>, 2> sum_re{};
+    std::array<std::array<int64_t, 3>, 2> sum_im{};
   };
   struct Flywheel {
     FsyState state = FsyState::search;
@@ -152,6 +155,7 @@ class Fsy {
   const Correction* map_correction(uint64_t b) const;
   void shift_prbs();
   void unshift_prbs();
+  int64_t check_metric(int offset, bool qpsk) const;
   FsyCpeRef report(uint64_t b, const FrmSide& tags, int pilot_lane, bool sign_x, bool sign_y, bool trusted,
                    Mode mode, const FsyCfg& cfg) const;
 

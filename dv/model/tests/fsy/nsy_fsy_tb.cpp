@@ -41,6 +41,9 @@ struct SourceConfig {
   uint64_t fade_from = UINT64_MAX;
   uint64_t fade_to = 0;
   int shift_in_fade = 0;
+  // quarter turns added to the rotation from this beat on, as nsy_cpe resolving after a fade
+  uint64_t turn_from = UINT64_MAX;
+  unsigned turn_by = 0;
   bool same_on_y = false;
   // symbol 0 of every beat on sample 0 of its converter beat, as the gap measure of a kept
   // restart reads it, instead of sample index and mu drawn from the beat number
@@ -99,7 +102,8 @@ class FrameSource {
       delay_x_.push_back(x);
       x = delay_x_.size() > cfg_.x_delay ? delay_x_.front() : std::complex<double>(0.0, 0.0);
       if (delay_x_.size() > cfg_.x_delay) delay_x_.pop_front();
-      const std::complex<double> turn = std::pow(std::complex<double>(0.0, 1.0), cfg_.quadrant);
+      const unsigned quadrant = cfg_.quadrant + (beat >= cfg_.turn_from ? cfg_.turn_by : 0u);
+      const std::complex<double> turn = std::pow(std::complex<double>(0.0, 1.0), quadrant);
       x *= 256.0 * turn;
       y *= 256.0 * turn;
       if (!signal) x = y = 0.0;
@@ -621,6 +625,53 @@ int main(int argc, char** argv) {
     c.cfg.pilot_spacing = 32;
     c.want_realigns = 1;
     c.want_reports = true;
+    cases.push_back(c);
+  }
+  {
+    // one symbol lost in a fade at spacing 64 and a half turn between the second and the
+    // third pilot of the check
+    Case c{"pilot_half_turn_bpsk", 530, 2000, 0.2, {}, {}};
+    c.source.mode = Mode::sp_bpsk;
+    c.source.sigma = 50.0;
+    c.source.skip = 400;
+    c.source.pilots_on = true;
+    c.source.fade_from = 990;
+    c.source.fade_to = 996;
+    c.source.shift_in_fade = 1;
+    c.source.turn_from = 1012;
+    c.source.turn_by = 2;
+    c.cfg.pilots_on = true;
+    c.want_realigns = 1;
+    cases.push_back(c);
+  }
+  {
+    Case c{"pilot_quarter_turn_qpsk", 531, 2000, 0.2, {}, {}};
+    c.source.mode = Mode::sp_qpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 400;
+    c.source.pilots_on = true;
+    c.source.fade_from = 990;
+    c.source.fade_to = 996;
+    c.source.shift_in_fade = -1;
+    c.source.turn_from = 1012;
+    c.source.turn_by = 1;
+    c.cfg.pilots_on = true;
+    c.want_realigns = 1;
+    cases.push_back(c);
+  }
+  {
+    // a turn after a fade that kept the timing must not step
+    Case c{"pilot_turn_no_shift_qpsk", 532, 2000, 0.2, {}, {}};
+    c.source.mode = Mode::sp_qpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 400;
+    c.source.pilots_on = true;
+    c.source.fade_from = 990;
+    c.source.fade_to = 996;
+    c.source.turn_from = 1012;
+    c.source.turn_by = 3;
+    c.cfg.pilots_on = true;
+    c.want_realigns = 0;
     cases.push_back(c);
   }
   {
