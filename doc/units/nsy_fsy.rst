@@ -598,12 +598,12 @@ hit is decided, or the state returns to ``FSY_SEARCH``. A check stays busy up
 to and including step ``s_p + 4`` (or the step that drops it), and a new check
 can be armed from the following step.
 
-Part A holds 6 pilots at spacing 16, 3 at 32 and 40, 2 from 48 to 80 and 1
-from 96 on. Between these spacings the count depends on the lane of the first
-pilot, and it is never below 1 or above 6, so part B holds 2 to 7 pilots. At
-the offset of the pilots the metric is 8 (BPSK) or 16 (QPSK) without noise,
-whether or not the rotation turned. BPSK therefore needs every pilot sign
-right at that offset, and QPSK allows one wrong sign.
+With ``l`` the lane of the first pilot and ``P_s`` the spacing, part A holds
+``ceil((96 - l) / P_s)`` of the 8 pilots: 6 at spacing 16, 3 at 32 and 40, 2
+from 48 to 88 and 1 from 96 on. It is never below 1 or above 6, so part B
+holds 2 to 7 pilots. At the offset of the pilots the metric is 8 (BPSK) or
+16 (QPSK) without noise, whether or not the rotation turned. BPSK therefore
+needs every pilot sign right at that offset, and QPSK allows one wrong sign.
 
 The threshold is set by the chance of random signs, which a neighbour offset
 sees on data symbols when the timing is right and every offset sees on noise
