@@ -557,21 +557,27 @@ module tb_llr;
     end
   endtask
 
+  // frame settings of the reference and of the unit
+  task automatic configure(input int length, input int pilot_on, input int pilot_spacing,
+                           input int codeword);
+    frame_len = length;
+    pilots = pilot_on;
+    spacing = pilot_spacing;
+    ncw = codeword;
+    cfg.n_cw = NCW_W'(codeword);
+    cfg.pilots_on = pilot_on[0];
+    cfg.pilot_spacing = PSPC_W'(pilot_spacing);
+    cfg.frame_len = FLEN_W'(length);
+  endtask
+
   bit start_by_reset = 0;
 
   task automatic start(input mode_e scenario_mode, input int length, input int pilot_on,
                        input int pilot_spacing, input int codeword, input int erase);
     mode = scenario_mode;
     bits = (scenario_mode == MODE_SP_BPSK) ? 1 : (scenario_mode == MODE_DP_QPSK) ? 4 : 2;
-    frame_len = length;
-    pilots = pilot_on;
-    spacing = pilot_spacing;
-    ncw = codeword;
+    configure(length, pilot_on, pilot_spacing, codeword);
     erase_rate = erase;
-    cfg.n_cw = NCW_W'(codeword);
-    cfg.pilots_on = pilot_on[0];
-    cfg.pilot_spacing = PSPC_W'(pilot_spacing);
-    cfg.frame_len = FLEN_W'(length);
     ready_mode = 0;
     exp_cw.delete();
     got_cw.delete();
@@ -634,26 +640,24 @@ module tb_llr;
     end
   endtask
 
-  // flush with the configuration changed in its second clock, as nsy_csr presents a retune,
-  // then a new acquisition under the new settings
-  task automatic flush_retune(input int length, input int pilot_on, input int pilot_spacing,
-                              input int codeword);
+  // flush raised at the next clock, the reference flushed with it
+  task automatic raise_flush();
     @(negedge clk);
     in_valid  = 1'b0;
     ctl.flush = 1'b1;
     ref_queue.delete();
     ref_flush();
     collect();
+  endtask
+
+  // flush with the configuration changed in its second clock, as nsy_csr presents a retune,
+  // then a new acquisition under the new settings
+  task automatic flush_retune(input int length, input int pilot_on, input int pilot_spacing,
+                              input int codeword);
+    raise_flush();
 
     @(negedge clk);
-    frame_len = length;
-    pilots = pilot_on;
-    spacing = pilot_spacing;
-    ncw = codeword;
-    cfg.n_cw = NCW_W'(codeword);
-    cfg.pilots_on = pilot_on[0];
-    cfg.pilot_spacing = PSPC_W'(pilot_spacing);
-    cfg.frame_len = FLEN_W'(length);
+    configure(length, pilot_on, pilot_spacing, codeword);
     tready = ready_now();
     collect();
     drain(3);
@@ -672,16 +676,28 @@ module tb_llr;
     return count;
   endfunction
 
-  // flush with the last four beats still ahead of placement
-  task automatic flush_in_frame();
-    @(negedge clk);
-    in_valid  = 1'b0;
-    ctl.flush = 1'b1;
-    ref_queue.delete();
-    ref_flush();
-    collect();
+  // flush with the last four beats still ahead of placement, after a fresh acquisition
+  task automatic flush_after(input mode_e scenario_mode, input int length, input int pilot_on,
+                             input int pilot_spacing, input int codeword, input int lane,
+                             input longint beats);
+    start(scenario_mode, length, pilot_on, pilot_spacing, codeword, 0);
+    acquire(80, lane);
+    run_frame_beats(beats, -1, 0, -1);
+    raise_flush();
     drain(4);
     ctl.flush = 1'b0;
+    drain(600);
+  endtask
+
+  // SP-BPSK frame lengthened from 1,024 to 2,048 by a retune after the given beats
+  task automatic lengthen_at_flush(input int pilot_on, input longint beats);
+    start(MODE_SP_BPSK, 1024, pilot_on, 64, 256, 0);
+    acquire(80, 4);
+    run_frame_beats(beats, -1, 0, -1);
+    flush_retune(2048, pilot_on, 64, 512);
+    acquire(80, 3);
+    run_frame_beats(256 * 2, -1, 0, -1);
+    idle_tail(8);
     drain(600);
   endtask
 
@@ -903,107 +919,42 @@ module tb_llr;
     compare("long stall", 1, 0);
 
     // flush in a whole codeword of the frame
-    start(MODE_DP_BPSK, 2048, 0, 64, 256, 0);
-    acquire(80, 4);
-    run_frame_beats(400, -1, 0, -1);
-    @(negedge clk);
-    in_valid  = 1'b0;
-    ctl.flush = 1'b1;
-    ref_queue.delete();
-    ref_flush();
-    collect();
-    drain(4);
-    ctl.flush = 1'b0;
-    drain(600);
+    flush_after(MODE_DP_BPSK, 2048, 0, 64, 256, 4, 400);
     compare("flush", 0, 1);
     expect_check("flush erasure",
                  got_cw.size() > 0 &&
                  got_cw[got_cw.size()-1][got_cw[got_cw.size()-1].size()-1][AXIS_DATA_W+1]);
 
     // flush in a leftover, every codeword of 4,096 is longer than the 3,968 llrs of a frame
-    start(MODE_DP_BPSK, 2048, 0, 64, 4096, 0);
-    acquire(80, 4);
-    run_frame_beats(400, -1, 0, -1);
-    @(negedge clk);
-    in_valid  = 1'b0;
-    ctl.flush = 1'b1;
-    ref_queue.delete();
-    ref_flush();
-    collect();
-    drain(4);
-    ctl.flush = 1'b0;
-    drain(600);
+    flush_after(MODE_DP_BPSK, 2048, 0, 64, 4096, 4, 400);
     compare("flush in a leftover", 0, 1, 1);
     expect_check("flush in a leftover delivers nothing", got_cw.size() == 0);
 
     // flush in the leftover of the first frame after a flush, with no normal frame end
     // before it, once with a frame shorter than a codeword and once after three whole
     // codewords with pilots
-    start(MODE_DP_BPSK, 2048, 0, 64, 4096, 0);
-    acquire(80, 4);
-    run_frame_beats(100, -1, 0, -1);
-    @(negedge clk);
-    in_valid  = 1'b0;
-    ctl.flush = 1'b1;
-    ref_queue.delete();
-    ref_flush();
-    collect();
-    drain(4);
-    ctl.flush = 1'b0;
-    drain(600);
+    flush_after(MODE_DP_BPSK, 2048, 0, 64, 4096, 4, 100);
     compare("flush in the first frame's leftover", 0, 1, 1);
     expect_check("flush in the first frame's leftover delivers nothing", got_cw.size() == 0);
 
-    start(MODE_SP_QPSK, 1027, 1, 16, 512, 0);
-    acquire(80, 2);
-    run_frame_beats(115, -1, 0, -1);
-    @(negedge clk);
-    in_valid  = 1'b0;
-    ctl.flush = 1'b1;
-    ref_queue.delete();
-    ref_flush();
-    collect();
-    drain(4);
-    ctl.flush = 1'b0;
-    drain(600);
+    flush_after(MODE_SP_QPSK, 1027, 1, 16, 512, 2, 115);
     compare("flush in the first frame's leftover with pilots", 0, 1);
     expect_check("first frame's three whole codewords delivered and its leftover not",
                  got_cw.size() == 3);
 
     // frame lengthened from 1,024 to 2,048 by a retune whose flush meets a leftover, judged
     // with the old length, after a normal frame end and in the first frame after a flush
-    start(MODE_SP_BPSK, 1024, 0, 64, 256, 0);
-    acquire(80, 4);
-    run_frame_beats(128 + 110, -1, 0, -1);
-    flush_retune(2048, 0, 64, 512);
-    acquire(80, 3);
-    run_frame_beats(256 * 2, -1, 0, -1);
-    idle_tail(8);
-    drain(600);
+    lengthen_at_flush(0, 128 + 110);
     compare("leftover at a lengthening flush", 0, 1);
     expect_check("leftover at a lengthening flush: three whole codewords of the cut frame, no leftover",
                  codewords_of(41) == 3);
 
-    start(MODE_SP_BPSK, 1024, 0, 64, 256, 0);
-    acquire(80, 4);
-    run_frame_beats(110, -1, 0, -1);
-    flush_retune(2048, 0, 64, 512);
-    acquire(80, 3);
-    run_frame_beats(256 * 2, -1, 0, -1);
-    idle_tail(8);
-    drain(600);
+    lengthen_at_flush(0, 110);
     compare("first frame's leftover at a lengthening flush", 0, 1);
     expect_check("first frame's leftover at a lengthening flush: three whole codewords, no leftover",
                  codewords_of(40) == 3);
 
-    start(MODE_SP_BPSK, 1024, 1, 64, 256, 0);
-    acquire(80, 4);
-    run_frame_beats(110, -1, 0, -1);
-    flush_retune(2048, 1, 64, 512);
-    acquire(80, 3);
-    run_frame_beats(256 * 2, -1, 0, -1);
-    idle_tail(8);
-    drain(600);
+    lengthen_at_flush(1, 110);
     compare("first frame's leftover at a lengthening flush with pilots", 0, 1);
     expect_check("first frame's leftover at a lengthening flush with pilots: three whole codewords, no leftover",
                  codewords_of(40) == 3);
@@ -1011,18 +962,12 @@ module tb_llr;
     // SP-BPSK, F = 1,088 and pilots at 64 give K = 1,008, 16 below the payload count
     // without pilots. With N_cw = 256 the fourth codeword of a frame is its leftover, and a
     // flush there discards it. A flush in the third codeword closes it with erasures.
-    start(MODE_SP_BPSK, 1088, 1, 64, 256, 0);
-    acquire(80, 4);
-    run_frame_beats(116, -1, 0, -1);
-    flush_in_frame();
+    flush_after(MODE_SP_BPSK, 1088, 1, 64, 256, 4, 116);
     compare("flush in the fourth codeword with pilots", 0, 1);
     expect_check("flush in the fourth codeword with pilots: three whole codewords, leftover discarded",
                  got_cw.size() == 3 && ref_discard > 0);
 
-    start(MODE_SP_BPSK, 1088, 1, 64, 256, 0);
-    acquire(80, 4);
-    run_frame_beats(83, -1, 0, -1);
-    flush_in_frame();
+    flush_after(MODE_SP_BPSK, 1088, 1, 64, 256, 4, 83);
     compare("flush in a whole codeword with pilots", 0, 1);
     expect_check("flush in a whole codeword with pilots: the open codeword closed with erasures",
                  got_cw.size() == 3 && ref_discard == 0 &&
