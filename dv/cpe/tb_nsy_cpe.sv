@@ -227,6 +227,14 @@ module tb_nsy_cpe;
     cfg.pilots_on = 1'b0;
   endtask
 
+  task automatic start_case(input mode_e case_mode, input real case_sigma, input real phase_x);
+    do_flush();
+    mode = case_mode;
+    use_qpsk = (case_mode == MODE_SP_QPSK || case_mode == MODE_DP_QPSK);
+    sigma = case_sigma;
+    phase_start[0] = phase_x;
+  endtask
+
   function automatic real phase_of(input int stream, input int symbol);
     return phase_start[stream] + TWO_PI * phase_freq * real'(symbol)
         + ((symbol >= step_symbol) ? phase_step * step_gain[stream] : 0.0);
@@ -513,11 +521,7 @@ module tb_nsy_cpe;
     begin
       int early_wrong;
       int late_wrong;
-      do_flush();
-      mode = MODE_SP_QPSK;
-      use_qpsk = 1'b1;
-      sigma = 40.0;
-      phase_start[0] = 1.2;
+      start_case(MODE_SP_QPSK, 40.0, 1.2);
       phase_start[1] = 0.0;
       pulse_beat = 600;
       pulse_quadrant = '0;
@@ -556,11 +560,7 @@ module tb_nsy_cpe;
 
     // phase_ramp: DP-QPSK, 2e-4 cycles per symbol over 40,000 symbols per stream
     begin
-      do_flush();
-      mode = MODE_DP_QPSK;
-      use_qpsk = 1'b1;
-      sigma = 30.0;
-      phase_start[0] = 0.1;
+      start_case(MODE_DP_QPSK, 30.0, 0.1);
       phase_start[1] = -0.5;
       phase_freq = 2.0e-4;
       pulse_beat = 100;
@@ -579,11 +579,7 @@ module tb_nsy_cpe;
 
     // bpsk_phase: SP-BPSK at 2.0 rad, sign hand-over
     begin
-      do_flush();
-      mode = MODE_SP_BPSK;
-      use_qpsk = 1'b0;
-      sigma = 40.0;
-      phase_start[0] = 2.0;
+      start_case(MODE_SP_BPSK, 40.0, 2.0);
       pulse_beat = 300;
       pulse_quadrant = '0;
       pulse_quadrant[0] = expected_quadrant(2.0);
@@ -598,11 +594,7 @@ module tb_nsy_cpe;
 
     // quadrant: every rotation, hand-over in a gap, accumulation
     for (int quadrant = 0; quadrant < 4; quadrant++) begin
-      do_flush();
-      mode = MODE_SP_QPSK;
-      use_qpsk = 1'b1;
-      sigma = 20.0;
-      phase_start[0] = 0.2;
+      start_case(MODE_SP_QPSK, 20.0, 0.2);
       pulse_beat = 200;
       pulse_in_gap = (quadrant % 2 == 1);
       pulse_quadrant = '0;
@@ -619,11 +611,7 @@ module tb_nsy_cpe;
     // fade: a faded beat clears resolved until the next hand-over
     begin
       int erased_wrong;
-      do_flush();
-      mode = MODE_SP_QPSK;
-      use_qpsk = 1'b1;
-      sigma = 20.0;
-      phase_start[0] = 0.2;
+      start_case(MODE_SP_QPSK, 20.0, 0.2);
       pulse_beat = 100;
       pulse_quadrant = '0;
       fade_beat = 400;
@@ -645,12 +633,8 @@ module tb_nsy_cpe;
       int  length;
       real worst;
       length = (length_index == 0) ? 8 : (length_index == 1) ? 37 : 128;
-      do_flush();
+      start_case(MODE_SP_QPSK, 0.0, 0.2);
       cfg.win_len = 8'(length);
-      mode = MODE_SP_QPSK;
-      use_qpsk = 1'b1;
-      sigma = 0.0;
-      phase_start[0] = 0.2;
       phase_step = 0.4;
       step_symbol = 4003;
       run_stream(1000);
@@ -681,13 +665,9 @@ module tb_nsy_cpe;
     // fast_phase: phase moving more than pi/4 per beat is flagged as a slip
     begin
       int flagged;
-      do_flush();
+      start_case(MODE_SP_QPSK, 0.0, 0.1);
       // odd length, so the window is centred exactly on the symbol
       cfg.win_len = 8'd9;
-      mode = MODE_SP_QPSK;
-      use_qpsk = 1'b1;
-      sigma = 0.0;
-      phase_start[0] = 0.1;
       phase_freq = 0.02;
       pulse_beat = 100;
       pulse_quadrant = '0;
@@ -704,11 +684,7 @@ module tb_nsy_cpe;
     // causal: trailing estimate timing and value
     begin
       real worst;
-      do_flush();
-      mode = MODE_DP_QPSK;
-      use_qpsk = 1'b1;
-      sigma = 20.0;
-      phase_start[0] = 0.3;
+      start_case(MODE_DP_QPSK, 20.0, 0.3);
       phase_start[1] = -0.6;
       run_stream(400);
       $display("causal: first estimate after %0d beats, %0d estimates", first_causal_after,
@@ -741,40 +717,15 @@ module tb_nsy_cpe;
       int  third;
       int  fourth;
       int  corrected;
-      do_flush();
+      // SP-BPSK by pi, SP-QPSK by pi/2 and by pi, DP-QPSK by pi/2 on stream Y only
+      start_case(jump_case == 0 ? MODE_SP_BPSK : jump_case == 3 ? MODE_DP_QPSK : MODE_SP_QPSK, 20.0, 0.9);
       cfg.pilots_on = 1'b1;
       pilots_tb = 1'b1;
       pilot_spacing_tb = 16;
-      sigma = 20.0;
-      phase_start[0] = 0.9;
       phase_start[1] = -2.2;
-      case (jump_case)
-        0: begin
-          mode = MODE_SP_BPSK;
-          use_qpsk = 1'b0;
-          jump = TWO_PI / 2.0;
-          hit = 0;
-        end
-        1: begin
-          mode = MODE_SP_QPSK;
-          use_qpsk = 1'b1;
-          jump = TWO_PI / 4.0;
-          hit = 0;
-        end
-        2: begin
-          mode = MODE_SP_QPSK;
-          use_qpsk = 1'b1;
-          jump = TWO_PI / 2.0;
-          hit = 0;
-        end
-        default: begin
-          mode = MODE_DP_QPSK;
-          use_qpsk = 1'b1;
-          jump = TWO_PI / 4.0;
-          hit = 1;
-          step_gain[0] = 0.0;
-        end
-      endcase
+      jump = (jump_case % 2 == 1) ? TWO_PI / 4.0 : TWO_PI / 2.0;
+      hit = (jump_case == 3);
+      if (hit == 1) step_gain[0] = 0.0;
       step_beat = 400;
       step_symbol = step_beat * SYM_PER_BEAT + 3;
       phase_step = jump;
@@ -802,14 +753,10 @@ module tb_nsy_cpe;
 
     // pilot_noisy: single wrong pilots never turn a resolved interval
     for (int noisy_case = 0; noisy_case < 2; noisy_case++) begin
-      do_flush();
-      mode = (noisy_case == 0) ? MODE_SP_QPSK : MODE_SP_BPSK;
-      use_qpsk = (noisy_case == 0);
+      start_case((noisy_case == 0) ? MODE_SP_QPSK : MODE_SP_BPSK, 20.0, 0.7);
       cfg.pilots_on = 1'b1;
       pilots_tb = 1'b1;
       pilot_spacing_tb = 16;
-      sigma = 20.0;
-      phase_start[0] = 0.7;
       noisy_beat[0] = pilot_beat_after(200 * SYM_PER_BEAT, 0);
       noisy_turn[0] = (noisy_case == 0) ? 1 : 2;
       noisy_beat[1] = pilot_beat_after(200 * SYM_PER_BEAT, 5);
@@ -825,14 +772,10 @@ module tb_nsy_cpe;
       int first_pilot;
       int resolve;
       int wrong;
-      do_flush();
-      mode = MODE_SP_QPSK;
-      use_qpsk = 1'b1;
+      start_case(MODE_SP_QPSK, 20.0, 0.4);
       cfg.pilots_on = 1'b1;
       pilots_tb = 1'b1;
       pilot_spacing_tb = 64;
-      sigma = 20.0;
-      phase_start[0] = 0.4;
       fade_beat = 300;
       fade_last = 302;
       step_symbol = 301 * SYM_PER_BEAT;
@@ -857,14 +800,10 @@ module tb_nsy_cpe;
     begin
       int first_pilot;
       int resolve;
-      do_flush();
-      mode = MODE_SP_QPSK;
-      use_qpsk = 1'b1;
+      start_case(MODE_SP_QPSK, 20.0, 0.4);
       cfg.pilots_on = 1'b1;
       pilots_tb = 1'b1;
       pilot_spacing_tb = 64;
-      sigma = 20.0;
-      phase_start[0] = 0.4;
       fade_beat = 300;
       fade_last = 305;
       fade_silent = 1'b1;
@@ -886,16 +825,12 @@ module tb_nsy_cpe;
     // at 2.5 GBaud, N = 32 and pilots at 64
     begin
       int errors;
-      do_flush();
-      mode = MODE_SP_QPSK;
-      use_qpsk = 1'b1;
+      start_case(MODE_SP_QPSK, 45.5, 0.3);
       cfg.win_len = 8'd32;
       cfg.pilots_on = 1'b1;
       pilots_tb = 1'b1;
       pilot_spacing_tb = 64;
-      sigma = 45.5;
       walk_sigma = 0.0388;
-      phase_start[0] = 0.3;
       pulse_beat = 100;
       pulse_quadrant = '0;
       run_stream(5000);
@@ -911,12 +846,8 @@ module tb_nsy_cpe;
     // pilot_spacing: pilots off with hand-overs only
     begin
       int corrected;
-      do_flush();
-      mode = MODE_SP_BPSK;
-      use_qpsk = 1'b0;
+      start_case(MODE_SP_BPSK, 20.0, 2.0);
       cfg.pilots_on = 1'b1;
-      sigma = 20.0;
-      phase_start[0] = 2.0;
       pulse_beat = 100;
       pulse_quadrant = '0;
       pulse_quadrant[0] = expected_quadrant(2.0);
@@ -941,14 +872,10 @@ module tb_nsy_cpe;
       int third;
       int fourth;
       int corrected;
-      do_flush();
-      mode = MODE_SP_BPSK;
-      use_qpsk = 1'b0;
+      start_case(MODE_SP_BPSK, 20.0, 1.0);
       cfg.pilots_on = 1'b1;
       pilots_tb = 1'b1;
       pilot_spacing_tb = 4096;
-      sigma = 20.0;
-      phase_start[0] = 1.0;
       step_symbol = 700 * SYM_PER_BEAT + 5;
       phase_step = TWO_PI / 2.0;
       run_stream(2700);
@@ -967,14 +894,10 @@ module tb_nsy_cpe;
     // pilot_spacing: 16 with pilots_on clear in the unit
     begin
       int resolved_beats;
-      do_flush();
-      mode = MODE_SP_QPSK;
-      use_qpsk = 1'b1;
+      start_case(MODE_SP_QPSK, 20.0, 0.4);
       cfg.pilots_on = 1'b0;
       pilots_tb = 1'b1;
       pilot_spacing_tb = 16;
-      sigma = 20.0;
-      phase_start[0] = 0.4;
       run_stream(300);
       resolved_beats = 0;
       for (int beat = 0; beat < out_count; beat++) if (seen_resolved[beat]) resolved_beats++;
@@ -987,15 +910,11 @@ module tb_nsy_cpe;
       int unresolved;
       int corrected;
       real causal_worst;
-      do_flush();
-      mode = MODE_DP_QPSK;
-      use_qpsk = 1'b1;
+      start_case(MODE_DP_QPSK, 30.0, 0.3);
       cfg.pilots_on = 1'b1;
       cfg.win_len = 8'd128;
       pilots_tb = 1'b1;
       pilot_spacing_tb = 64;
-      sigma = 30.0;
-      phase_start[0] = 0.3;
       phase_start[1] = -0.7;
       phase_freq = 5.0e-5;
       swap_beat = 300;
@@ -1044,12 +963,8 @@ module tb_nsy_cpe;
     begin
       int rotated;
       int unresolved;
-      do_flush();
-      mode = MODE_DP_QPSK;
-      use_qpsk = 1'b1;
+      start_case(MODE_DP_QPSK, 30.0, 0.3 + TWO_PI / 4.0);
       cfg.win_len = 8'd64;
-      sigma = 30.0;
-      phase_start[0] = 0.3 + TWO_PI / 4.0;
       phase_start[1] = -0.2 + TWO_PI / 2.0;
       swap_beat = 200;
       pulse_beat = 240;
@@ -1069,18 +984,12 @@ module tb_nsy_cpe;
     // exchange_flush: a mark still in the pipeline is dropped by a flush
     begin
       int rotated;
-      do_flush();
-      mode = MODE_DP_QPSK;
-      use_qpsk = 1'b1;
-      sigma = 30.0;
-      phase_start[0] = 0.4;
+      start_case(MODE_DP_QPSK, 30.0, 0.4);
       phase_start[1] = -0.6;
       swap_beat = 20;
       run_stream(40);
-      do_flush();
-      mode = MODE_DP_QPSK;
-      use_qpsk = 1'b1;
-      sigma = 30.0;
+      start_case(MODE_DP_QPSK, 30.0, 0.4);
+      phase_start[1] = -0.6;
       pulse_beat = 100;
       pulse_quadrant = '0;
       run_stream(300);
@@ -1093,15 +1002,11 @@ module tb_nsy_cpe;
     begin
       int resolve;
       int unresolved;
-      do_flush();
-      mode = MODE_DP_QPSK;
-      use_qpsk = 1'b1;
+      start_case(MODE_DP_QPSK, 30.0, 0.3);
       cfg.pilots_on = 1'b1;
       cfg.win_len = 8'd128;
       pilots_tb = 1'b1;
       pilot_spacing_tb = 64;
-      sigma = 30.0;
-      phase_start[0] = 0.3;
       phase_start[1] = -0.7;
       swap_beat = 300;
       swap_beat2 = 305;
@@ -1124,11 +1029,7 @@ module tb_nsy_cpe;
     begin
       int rotated;
       cfg.win_len = 8'd32;
-      do_flush();
-      mode = MODE_DP_QPSK;
-      use_qpsk = 1'b1;
-      sigma = 30.0;
-      phase_start[0] = 0.3;
+      start_case(MODE_DP_QPSK, 30.0, 0.3);
       phase_start[1] = -0.5;
       phase_freq = 5.0e-5;
       pulse_beat = 100;
