@@ -4,45 +4,9 @@ module tb_nsy_cfe;
   localparam int MAX_BEATS = 24000;
   localparam int OUT_LATENCY = 9;
   localparam int LOOP_LATENCY = 23;
-  localparam real TWO_PI = 6.283185307179586;
-  localparam real AMPLITUDE = 256.0;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  mode_e mode;
-  cfe_cfg_t cfg;
-  cfe_ctl_t ctl;
-  fade_t fade;
-  logic in_valid;
-  sym_beat_t in_beat;
-  logic out_valid;
-  sym_beat_t out_beat;
-  cfe_eq_phase_t eq_phase;
-  cfe_sts_t sts;
+  `include "tb_cfe_dut.svh"
 
-  nsy_cfe dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .csr_cfe_mode    (mode),
-      .csr_cfe_cfg     (cfg),
-      .sup_cfe_ctl     (ctl),
-      .sup_cfe_fade    (fade),
-      .eq_cfe_valid    (in_valid),
-      .eq_cfe_beat     (in_beat),
-      .eq_cfe_exchange (1'b0),
-      .eq_cfe_reload   (1'b0),
-      .cfe_cpe_valid   (out_valid),
-      .cfe_cpe_beat    (out_beat),
-      .cfe_cpe_exchange(),
-      .cfe_cpe_reload  (),
-      .cfe_eq_phase    (eq_phase),
-      .cfe_sup_sts     (sts)
-  );
-
-  always #5 clk = ~clk;
-
-  int passed = 0;
-  int failed = 0;
   longint unsigned rng_state = 64'h2545_f491_4f6c_dd1d;
 
   // stimulus and recorded outputs
@@ -81,15 +45,6 @@ module tb_nsy_cfe;
     if (rounded < -511.0) rounded = -511.0;
     return SYM_W'($rtoi(rounded));
   endfunction
-
-  task automatic check(input bit condition, input string name);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("FAIL %s", name);
-    end
-  endtask
 
   // beats taken by the unit, counted at the clock edge
   always @(posedge clk) begin

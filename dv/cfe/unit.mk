@@ -11,7 +11,7 @@ CFE_SOURCES := \
 	$(CFE_DIR)/tb_nsy_cfe.sv
 
 # the testbench is short, so the C++ is compiled without optimization to save build time
-CFE_VFLAGS := --binary --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_nsy_cfe \
+CFE_VFLAGS := --binary --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_nsy_cfe -I$(CFE_DIR) \
 	-Mdir $(CFE_BUILD)/obj -o Vtb_nsy_cfe \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
@@ -39,7 +39,7 @@ SHARED_BUILDS += cfe-latency-build=test-cfe-*latency
 .PHONY: test-cfe-latency test-cfe-rate-latency cfe-latency-build
 cfe-latency-build:
 	mkdir -p $(CFE_BUILD)/latency
-	verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_cfe_latency \
+	verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_cfe_latency -I$(CFE_DIR) \
 	  -Mdir $(CFE_BUILD)/latency/obj -o Vtb_cfe_latency \
 	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  $(CFE_LATENCY_SOURCES) > $(CFE_BUILD)/latency/build.log
