@@ -1447,15 +1447,84 @@ int run_stamps(unsigned dec_log2, uint64_t seed, long max_cycles) {
   return finish(score, tally, bench, start);
 }
 
+// SP-BPSK at 2.5 GBaud with acquisition gains, the cold start of the retune tests
+RangeSetup retune_first(uint64_t seed) {
+  RangeSetup first;
+  first.seed = seed;
+  first.acquisition_gains = !reset_gains;
+  first.ppm = 30.0;
+  return first;
+}
+
+void acquire_cold(RangeChain& chain, Score& score, const RangeSetup& setup) {
+  chain.report_every(10000);
+  score.check(chain.cold(setup), "APB programming of mode and settings");
+  chain.run_until(60000, [&] { return chain.tracking() && chain.epoch().frames_complete >= 3; });
+  check_lock(chain, score, 3, "after the cold acquisition");
+}
+
+// Runs until nsy_fsy is between lo and hi in the leftover of the first frame that nsy_llr
+// places after the last flush, with no frame delivered before it.
+bool reach_first_leftover(RangeChain& chain, uint32_t whole, uint32_t lo, uint32_t hi, uint32_t& pos) {
+  bool reached = false;
+  chain.run_until(60000, [&] {
+    const Epoch& epoch = chain.epoch();
+    reached = chain.output_epoch() + 1 == chain.epochs() && epoch.fnum_valid &&
+              epoch.current_fnum == epoch.first_fnum && epoch.codewords == static_cast<long>(whole) &&
+              epoch.cw_index == whole && chain.fsy_pos(pos) && pos >= lo && pos < hi;
+    return reached;
+  });
+  return reached;
+}
+
+void retrack(RangeChain& chain, Score& score, const std::string& when) {
+  chain.run_until(120000, [&] { return chain.tracking() && chain.epoch().frames_complete >= 2; });
+  run_tracked_frames(chain, 120000);
+  check_lock(chain, score, 2, when.c_str());
+}
+
+void check_flowing(RangeChain& chain, Bench& bench, Score& score, uint64_t retune_cycle, const std::string& what) {
+  char text[300];
+  std::snprintf(text, sizeof(text), "output flowing after the retune of %s: last beat taken %llu cycles before the end",
+                what.c_str(), static_cast<unsigned long long>(bench.cycle() - chain.last_axis_cycle()));
+  score.check(chain.last_axis_cycle() > retune_cycle && bench.cycle() - chain.last_axis_cycle() < 2000, text);
+}
+
+// the leftover is discarded as at a frame end, so the frame's last whole codeword is the last one out
+void check_no_leftover(Score& score, const RangeChain::Cut& cut, const std::string& what) {
+  char text[300];
+  std::snprintf(text, sizeof(text), "%s: last codeword delivered before the flush is index %u of %u whole codewords "
+                "per frame, no leftover delivered", what.c_str(), cut.last_index, cut.per_frame);
+  std::printf("     %s\n", text);
+  score.check(cut.full && cut.last_index + 1 == cut.per_frame, text);
+}
+
+// The flush restarts the numbering at 0, so the first number delivered counts the frames
+// that nsy_fsy numbered before nsy_llr left its flush.
+void check_restart(Score& score, const RangeChain::Cut& cut, const std::string& what) {
+  char text[300];
+  std::snprintf(text, sizeof(text), "%s: frame numbering restarted, first number %u with %.1f frames transmitted "
+                "since the retune", what.c_str(), cut.next_fnum, cut.frames_elapsed);
+  std::printf("     %s\n", text);
+  score.check(cut.next_fnum <= cut.frames_elapsed, text);
+}
+
+int finish_retune(RangeChain& chain, Bench& bench, Score& score, nsy_cmp::Tally& tally,
+                  std::chrono::steady_clock::time_point start) {
+  char text[80];
+  std::snprintf(text, sizeof(text), "frame number jumps within an epoch: %ld", chain.numbering_errors());
+  score.check(chain.numbering_errors() == 0, text);
+  check_decisions(chain, score);
+  check_common(chain, bench, score, &tally);
+  return finish(score, tally, bench, start);
+}
+
 // retunes under traffic, each cutting a codeword: range-retune SEED
 int run_retune(uint64_t seed) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
-  RangeSetup first;
-  first.seed = seed;
-  first.acquisition_gains = !reset_gains;
-  first.ppm = 30.0;
+  const RangeSetup first = retune_first(seed);
   RangeSetup format = first;
   format.frame_len = 2048;
   format.n_cw = 512;
@@ -1484,10 +1553,7 @@ int run_retune(uint64_t seed) {
   describe(first, "from cold");
   Bench bench(seed, false);
   RangeChain chain(first, bench);
-  chain.report_every(10000);
-  score.check(chain.cold(first), "APB programming of mode and settings");
-  chain.run_until(60000, [&] { return chain.tracking() && chain.epoch().frames_complete >= 3; });
-  check_lock(chain, score, 3, "after the cold acquisition");
+  acquire_cold(chain, score, first);
 
   for (const Step& step : steps) {
     // the retune lands inside the first codeword of a frame, or past the frame's last whole
@@ -1510,14 +1576,10 @@ int run_retune(uint64_t seed) {
     const std::size_t cuts_before = chain.cuts().size();
     score.check(chain.retune(step.setup), "APB programming of the retune");
     const uint64_t retune_cycle = bench.cycle();
-    chain.run_until(120000, [&] { return chain.tracking() && chain.epoch().frames_complete >= 2; });
-    run_tracked_frames(chain, 120000);
+    const std::string what = std::string("the ") + step.name;
+    retrack(chain, score, "after the retune of " + what);
+    check_flowing(chain, bench, score, retune_cycle, what);
     char text[240];
-    std::snprintf(text, sizeof(text), "after the retune of the %s", step.name);
-    check_lock(chain, score, 2, text);
-    std::snprintf(text, sizeof(text), "output flowing after the retune of the %s: last beat taken %llu cycles before the end",
-                  step.name, static_cast<unsigned long long>(bench.cycle() - chain.last_axis_cycle()));
-    score.check(chain.last_axis_cycle() > retune_cycle && bench.cycle() - chain.last_axis_cycle() < 2000, text);
     if (chain.cuts().size() == cuts_before) {
       std::snprintf(text, sizeof(text), "retune of the %s: the output never moved on to the new frame numbering",
                     step.name);
@@ -1526,11 +1588,7 @@ int run_retune(uint64_t seed) {
     }
     const RangeChain::Cut& cut = chain.cuts().back();
     if (step.leftover) {
-      // the leftover is discarded as at a frame end, so the frame's last whole codeword is the last one out
-      std::snprintf(text, sizeof(text), "retune of the %s: last codeword delivered before the flush is index %u "
-                    "of %u whole codewords per frame, no leftover delivered", step.name, cut.last_index, cut.per_frame);
-      std::printf("     %s\n", text);
-      score.check(cut.full && cut.last_index + 1 == cut.per_frame, text);
+      check_no_leftover(score, cut, "retune of " + what);
     } else {
       std::snprintf(text, sizeof(text), "retune of the %s: codeword open at the flush delivered with %u LLRs and tlast, "
                     "%ld trailing zero LLRs (at least 32), erasure bit on their beats",
@@ -1538,12 +1596,7 @@ int run_retune(uint64_t seed) {
       std::printf("     %s%s\n", text, cut.full && cut.tail_flagged ? "" : " - not so");
       score.check(cut.full && cut.tail_zeros >= 32 && cut.tail_flagged, text);
     }
-    // the flush restarts the numbering at 0, so the first number delivered counts the frames
-    // that nsy_fsy numbered before nsy_llr left its flush
-    std::snprintf(text, sizeof(text), "retune of the %s: frame numbering restarted, first number %u with %.1f frames "
-                  "transmitted since the retune", step.name, cut.next_fnum, cut.frames_elapsed);
-    std::printf("     %s\n", text);
-    score.check(cut.next_fnum <= cut.frames_elapsed, text);
+    check_restart(score, cut, "retune of " + what);
     std::snprintf(text, sizeof(text), "after the retune of the %s: %ld bit errors in SUP_TRACK in %ld hard decisions",
                   step.name, chain.epoch().track_errors, chain.epoch().track_bits);
     std::printf("     %s\n", text);
@@ -1564,14 +1617,7 @@ int run_retune(uint64_t seed) {
     describe(after, "retune to");
     score.check(chain.program_mode(after), "APB programming of the pending mode registers");
     uint32_t pos = 0;
-    bool in_first = false;
-    chain.run_until(60000, [&] {
-      const Epoch& epoch = chain.epoch();
-      in_first = chain.output_epoch() + 1 == chain.epochs() && epoch.fnum_valid &&
-                 epoch.current_fnum == epoch.first_fnum && epoch.codewords == static_cast<long>(whole) &&
-                 epoch.cw_index == whole && chain.fsy_pos(pos) && pos >= lo && pos < hi;
-      return in_first;
-    });
+    const bool in_first = reach_first_leftover(chain, whole, lo, hi, pos);
     char text[240];
     std::snprintf(text, sizeof(text), "nsy_fsy at frame position %u, in the leftover of the first frame delivered "
                   "after the retune, with no frame delivered before it", pos);
@@ -1579,27 +1625,15 @@ int run_retune(uint64_t seed) {
     score.check(in_first, text);
     const std::size_t cuts_before = chain.cuts().size();
     score.check(chain.retune(after), "APB programming of the retune");
-    chain.run_until(120000, [&] { return chain.tracking() && chain.epoch().frames_complete >= 2; });
-    run_tracked_frames(chain, 120000);
-    check_lock(chain, score, 2, "after the retune inside the first frame's leftover");
+    retrack(chain, score, "after the retune inside the first frame's leftover");
     if (chain.cuts().size() == cuts_before) {
       score.check(false, "retune inside the first frame's leftover: the output never moved on to the new frame numbering");
     } else {
-      const RangeChain::Cut& cut = chain.cuts().back();
-      std::snprintf(text, sizeof(text), "retune inside the first frame's leftover: last codeword delivered before the "
-                    "flush is index %u of %u whole codewords per frame, no leftover delivered",
-                    cut.last_index, cut.per_frame);
-      std::printf("     %s\n", text);
-      score.check(cut.full && cut.last_index + 1 == cut.per_frame, text);
+      check_no_leftover(score, chain.cuts().back(), "retune inside the first frame's leftover");
     }
   }
 
-  char text[80];
-  std::snprintf(text, sizeof(text), "frame number jumps within an epoch: %ld", chain.numbering_errors());
-  score.check(chain.numbering_errors() == 0, text);
-  check_decisions(chain, score);
-  check_common(chain, bench, score, &tally);
-  return finish(score, tally, bench, start);
+  return finish_retune(chain, bench, score, tally, start);
 }
 
 // payload positions of an SP-BPSK frame from 64 up to end, one LLR each
@@ -1638,10 +1672,7 @@ int run_retune_len(uint64_t seed) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
-  RangeSetup first;
-  first.seed = seed;
-  first.acquisition_gains = !reset_gains;
-  first.ppm = 30.0;
+  const RangeSetup first = retune_first(seed);
   RangeSetup longer = first;
   longer.frame_len = 2048;
   longer.n_cw = 512;
@@ -1678,10 +1709,7 @@ int run_retune_len(uint64_t seed) {
   describe(first, "from cold");
   Bench bench(seed, false);
   RangeChain chain(first, bench);
-  chain.report_every(10000);
-  score.check(chain.cold(first), "APB programming of mode and settings");
-  chain.run_until(60000, [&] { return chain.tracking() && chain.epoch().frames_complete >= 3; });
-  check_lock(chain, score, 3, "after the cold acquisition");
+  acquire_cold(chain, score, first);
 
   char text[300];
   for (std::size_t index = 0; index < steps.size(); ++index) {
@@ -1698,13 +1726,7 @@ int run_retune_len(uint64_t seed) {
     uint32_t pos = 0;
     bool reached = false;
     if (step.first_frame) {
-      chain.run_until(60000, [&] {
-        const Epoch& epoch = chain.epoch();
-        reached = chain.output_epoch() + 1 == chain.epochs() && epoch.fnum_valid &&
-                  epoch.current_fnum == epoch.first_fnum && epoch.codewords == static_cast<long>(whole) &&
-                  epoch.cw_index == whole && chain.fsy_pos(pos) && pos >= lo && pos < hi;
-        return reached;
-      });
+      reached = reach_first_leftover(chain, whole, lo, hi, pos);
       std::snprintf(text, sizeof(text), "retune of %s: nsy_fsy at frame position %u, in the leftover of the first "
                     "frame delivered after the flush, with no frame delivered before it", step.name, pos);
     } else {
@@ -1726,13 +1748,8 @@ int run_retune_len(uint64_t seed) {
     if (next_first) {
       chain.run_until(60000, [&] { return chain.cuts().size() > cuts_before; });
     } else {
-      chain.run_until(120000, [&] { return chain.tracking() && chain.epoch().frames_complete >= 2; });
-      run_tracked_frames(chain, 120000);
-      std::snprintf(text, sizeof(text), "after the retune of %s", step.name);
-      check_lock(chain, score, 2, text);
-      std::snprintf(text, sizeof(text), "output flowing after the retune of %s: last beat taken %llu cycles before "
-                    "the end", step.name, static_cast<unsigned long long>(bench.cycle() - chain.last_axis_cycle()));
-      score.check(chain.last_axis_cycle() > retune_cycle && bench.cycle() - chain.last_axis_cycle() < 2000, text);
+      retrack(chain, score, std::string("after the retune of ") + step.name);
+      check_flowing(chain, bench, score, retune_cycle, step.name);
     }
 
     // the mode fields at nsy_llr change in the second flush clock
@@ -1770,26 +1787,16 @@ int run_retune_len(uint64_t seed) {
       continue;
     }
     const RangeChain::Cut& cut = chain.cuts()[cuts_before];
-    std::snprintf(text, sizeof(text), "retune of %s: last codeword delivered before the flush is index %u of %u "
-                  "whole codewords per frame, no leftover delivered", step.name, cut.last_index, cut.per_frame);
-    std::printf("     %s\n", text);
-    score.check(cut.full && cut.last_index + 1 == cut.per_frame, text);
+    check_no_leftover(score, cut, std::string("retune of ") + step.name);
     // codewords delivered before SUP_TRACK of the first frame can be too noisy to match
     std::snprintf(text, sizeof(text), "retune of %s: every codeword before the flush matched a transmitted "
                   "codeword, %zu unmatched", step.name, cut.unmatched);
     std::printf("     %s%s\n", text, step.first_frame ? " (not bounded in the first frame after a flush)" : "");
     if (!step.first_frame) score.check(cut.offset_valid && cut.unmatched == 0, text);
-    std::snprintf(text, sizeof(text), "retune of %s: frame numbering restarted, first number %u with %.1f frames "
-                  "transmitted since the retune", step.name, cut.next_fnum, cut.frames_elapsed);
-    std::printf("     %s\n", text);
-    score.check(cut.next_fnum <= cut.frames_elapsed, text);
+    check_restart(score, cut, std::string("retune of ") + step.name);
   }
 
-  std::snprintf(text, sizeof(text), "frame number jumps within an epoch: %ld", chain.numbering_errors());
-  score.check(chain.numbering_errors() == 0, text);
-  check_decisions(chain, score);
-  check_common(chain, bench, score, &tally);
-  return finish(score, tally, bench, start);
+  return finish_retune(chain, bench, score, tally, start);
 }
 
 // front NCO above two turns per clock and nsy_tr at 4 samples per symbol: range-wrap SEED
