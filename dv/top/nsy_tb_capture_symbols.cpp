@@ -23,8 +23,7 @@ int run_capture_symbols(uint64_t seed) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
-  ChainSetup setup = feature_setup();
-  setup.seed = seed;
+  ChainSetup setup = feature_setup(seed);
   overrides(setup);
   std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, symbol tap of stream X captured in SUP_TRACK\n",
               setup.esn0_db);
@@ -127,7 +126,5 @@ int run_capture_symbols(uint64_t seed) {
     common_finish(score, tally, bench, chain, from);
   }
   std::printf("     %.1f s\n", elapsed(start));
-  score.passed += tally.passed();
-  score.failed += tally.failed();
-  return score.finish();
+  return finish(score, tally);
 }

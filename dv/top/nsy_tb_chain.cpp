@@ -1161,6 +1161,13 @@ class Chain {
   std::vector<CpeRecord> cpe_record_;
 };
 
+// the unit model comparisons count with the bench's own checks
+int finish(Score& score, const nsy_cmp::Tally& tally) {
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}
+
 // diagnostic overrides of the channel and thresholds, unused in CI
 void overrides(ChainSetup& setup) {
   if (const char* value = std::getenv("NSY_CHAIN_CARRIER_HZ")) setup.carrier_hz = std::atof(value);
@@ -1227,9 +1234,7 @@ int run_chain(uint64_t seed, bool cma_tracking) {
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()),
                 std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count());
   }
-  score.passed += tally.passed();
-  score.failed += tally.failed();
-  return score.finish();
+  return finish(score, tally);
 }
 
 // BER of the hard decisions in steady tracking:
@@ -1318,6 +1323,12 @@ ChainSetup feature_setup() {
   setup.cfe = (NSY_CFE_RESET & ~(NSY_CFE_KF_TRK_MASK | NSY_CFE_KR_TRK_MASK)) |
               (((NSY_CFE_RESET & NSY_CFE_KF_ACQ_MASK) >> NSY_CFE_KF_ACQ_SHIFT) << NSY_CFE_KF_TRK_SHIFT) |
               (((NSY_CFE_RESET & NSY_CFE_KR_ACQ_MASK) >> NSY_CFE_KR_ACQ_SHIFT) << NSY_CFE_KR_TRK_SHIFT);
+  return setup;
+}
+
+ChainSetup feature_setup(uint64_t seed) {
+  ChainSetup setup = feature_setup();
+  setup.seed = seed;
   return setup;
 }
 
@@ -1554,8 +1565,7 @@ double next_frame_payload(const Chain& chain, double time) {
 uint32_t read_reg(Chain& chain, uint32_t offset) { return chain.read(offset); }
 
 ChainSetup fade_setup(uint64_t seed) {
-  ChainSetup setup = feature_setup();
-  setup.seed = seed;
+  ChainSetup setup = feature_setup(seed);
   // 3 dB above the BER 1e-3 point of 8.05 dB measured by make accept
   setup.esn0_db = 11.0;
   setup.pilots_on = true;
@@ -1614,9 +1624,7 @@ int run_fade(uint64_t seed, bool pilot_resume, double length, double ramp) {
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
-  score.passed += tally.passed();
-  score.failed += tally.failed();
-  return score.finish();
+  return finish(score, tally);
 }
 
 // a 10 dB fade of 500 symbols at 28.125 MBaud, D = 64
@@ -1673,9 +1681,7 @@ int run_fade_slow(uint64_t seed) {
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
-  score.passed += tally.passed();
-  score.failed += tally.failed();
-  return score.finish();
+  return finish(score, tally);
 }
 
 namespace {
@@ -1751,9 +1757,7 @@ int run_jump(uint64_t seed, nsy_env::Mode mode, double radians) {
     common_finish(score, tally, bench, chain, from, jump, corrected);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
-  score.passed += tally.passed();
-  score.failed += tally.failed();
-  return score.finish();
+  return finish(score, tally);
 }
 
 // A carrier frequency burst of Rs/16 in tracking turns the squared symbols of each VV window
@@ -1970,9 +1974,7 @@ int run_unlock_align(uint64_t seed, bool reset_dwells) {
     common_finish(score, tally, bench, chain, from, burst, burst + (span + 2.0 * setup.frame_len) / rs);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
-  score.passed += tally.passed();
-  score.failed += tally.failed();
-  return score.finish();
+  return finish(score, tally);
 }
 
 // a complete loss longer than holdover_max, then signal again: the restart keeps the frame
@@ -2091,9 +2093,7 @@ int run_holdover_expiry(uint64_t seed) {
     common_finish(score, tally, bench, chain, from, loss.start_s, relock);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
-  score.passed += tally.passed();
-  score.failed += tally.failed();
-  return score.finish();
+  return finish(score, tally);
 }
 
 // a phase jump of pi inside a complete loss, found from the inverted preamble after it
@@ -2125,9 +2125,7 @@ int run_slip_in_fade(uint64_t seed) {
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
-  score.passed += tally.passed();
-  score.failed += tally.failed();
-  return score.finish();
+  return finish(score, tally);
 }
 
 // chain from cold with a given mode, polarization and pilots; BER bound from the loss target
@@ -2177,9 +2175,7 @@ int run_mode_chain(uint64_t seed, const ChainSetup& base, const char* title, dou
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
-  score.passed += tally.passed();
-  score.failed += tally.failed();
-  return score.finish();
+  return finish(score, tally);
 }
 
 int run_dual(uint64_t seed, nsy_env::Mode mode) {
@@ -2239,8 +2235,7 @@ int run_stall(uint64_t seed) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
-  ChainSetup setup = feature_setup();
-  setup.seed = seed;
+  ChainSetup setup = feature_setup(seed);
   overrides(setup);
   std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, m_axis_tready low for 20,000 cycles in tracking\n", setup.esn0_db);
   {
@@ -2301,9 +2296,7 @@ int run_stall(uint64_t seed) {
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
-  score.passed += tally.passed();
-  score.failed += tally.failed();
-  return score.finish();
+  return finish(score, tally);
 }
 
 namespace {
@@ -2419,8 +2412,7 @@ int run_taps(uint64_t seed) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
-  ChainSetup setup = feature_setup();
-  setup.seed = seed;
+  ChainSetup setup = feature_setup(seed);
   overrides(setup);
   // a zero tolerance with the timeout off keeps the sweep from ever finding the carrier
   setup.sup_sweep = NSY_SUP_SWEEP_RESET & ~NSY_SUP_SWEEP_TOL_MASK;
@@ -2496,9 +2488,7 @@ int run_taps(uint64_t seed) {
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
-  score.passed += tally.passed();
-  score.failed += tally.failed();
-  return score.finish();
+  return finish(score, tally);
 }
 
 // DP-QPSK with the Y row of the equalizer loaded as a copy of the X row in tracking, so both
@@ -2510,12 +2500,11 @@ int run_degenerate(uint64_t seed, bool pilots) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
-  ChainSetup setup = feature_setup();
+  ChainSetup setup = feature_setup(seed);
   setup.mode = nsy_env::Mode::DpQpsk;
   setup.carrier_hz = setup.symbol_rate / 16.0;
   setup.pilots_on = pilots;
   setup.pilot_spacing = 64;
-  setup.seed = seed;
   overrides(setup);
   std::printf("     DP-QPSK 2.5 GBaud, Es/N0 %.1f dB, pilots %s, Y row loaded as a copy of the X row in tracking\n",
               setup.esn0_db, pilots ? "at 64" : "off");
@@ -2601,9 +2590,7 @@ int run_degenerate(uint64_t seed, bool pilots) {
     common_finish(score, tally, bench, chain, settled);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
-  score.passed += tally.passed();
-  score.failed += tally.failed();
-  return score.finish();
+  return finish(score, tally);
 }
 
 // every format from cold with the reset EQ: the equalizer tracks by CMA from carrier lock,
@@ -2648,9 +2635,7 @@ int run_dd_start(uint64_t seed, nsy_env::Mode mode) {
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
-  score.passed += tally.passed();
-  score.failed += tally.failed();
-  return score.finish();
+  return finish(score, tally);
 }
 
 // DP-QPSK with Y one symbol behind X
@@ -2666,8 +2651,7 @@ int run_doppler(uint64_t seed) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
-  ChainSetup setup = feature_setup();
-  setup.seed = seed;
+  ChainSetup setup = feature_setup(seed);
   // 2e-6 cycles per symbol squared, the steepest ramp of the nsy_cfe test plan,
   // through zero 15 us after the start
   setup.doppler_hz_per_s = 2e-6 * setup.symbol_rate * setup.symbol_rate;
@@ -2719,9 +2703,7 @@ int run_doppler(uint64_t seed) {
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
-  score.passed += tally.passed();
-  score.failed += tally.failed();
-  return score.finish();
+  return finish(score, tally);
 }
 
 // a Doppler ramp that carries the residual past the handover threshold in tracking, with a
@@ -2730,8 +2712,7 @@ int run_nco_handover(uint64_t seed) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
-  ChainSetup setup = feature_setup();
-  setup.seed = seed;
+  ChainSetup setup = feature_setup(seed);
   const double rs = setup.symbol_rate;
   // 1e-6 cycles per symbol squared, half the steepest ramp of the nsy_cfe test plan, through
   // zero 15 us after the start, so the carrier moves more than Rs/4 from the front NCO of the
@@ -2893,9 +2874,7 @@ int run_nco_handover(uint64_t seed) {
     common_finish(score, tally, bench, chain, from, fade.start_s - 0.1e-6, fade.start_s + fade.length_s + 2e-6);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
-  score.passed += tally.passed();
-  score.failed += tally.failed();
-  return score.finish();
+  return finish(score, tally);
 }
 
 // SP-QPSK with a carrier near Rs/5, outside the ±Rs/8 range of the fourth-power estimator
@@ -2903,8 +2882,7 @@ int run_sweep_alias(uint64_t seed) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
-  ChainSetup setup = feature_setup();
-  setup.seed = seed;
+  ChainSetup setup = feature_setup(seed);
   setup.mode = nsy_env::Mode::SpQpsk;
   setup.carrier_hz = setup.symbol_rate / 5.0;
   overrides(setup);
@@ -2965,9 +2943,7 @@ int run_sweep_alias(uint64_t seed) {
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
-  score.passed += tally.passed();
-  score.failed += tally.failed();
-  return score.finish();
+  return finish(score, tally);
 }
 
 // one pilot received with the wrong sign in tracking
@@ -2975,8 +2951,7 @@ int run_noisy_pilot(uint64_t seed) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
-  ChainSetup setup = feature_setup();
-  setup.seed = seed;
+  ChainSetup setup = feature_setup(seed);
   setup.pilots_on = true;
   setup.pilot_spacing = 64;
   overrides(setup);
@@ -3008,9 +2983,7 @@ int run_noisy_pilot(uint64_t seed) {
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
-  score.passed += tally.passed();
-  score.failed += tally.failed();
-  return score.finish();
+  return finish(score, tally);
 }
 
 // acceptance 2 and frame stamps, built on the chain bench above
@@ -3024,8 +2997,7 @@ int run_sweep_dropout(uint64_t seed) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
-  ChainSetup setup = feature_setup();
-  setup.seed = seed;
+  ChainSetup setup = feature_setup(seed);
   setup.carrier_hz = setup.symbol_rate / 5.0;
   overrides(setup);
   std::printf("     SP-BPSK 2.5 GBaud from cold, carrier %.1f MHz (Rs/5), Es/N0 %.1f dB, loss of signal of 2 us from "
@@ -3083,7 +3055,5 @@ int run_sweep_dropout(uint64_t seed) {
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
-  score.passed += tally.passed();
-  score.failed += tally.failed();
-  return score.finish();
+  return finish(score, tally);
 }

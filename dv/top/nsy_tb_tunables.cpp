@@ -121,8 +121,7 @@ int run_tunables(uint64_t seed) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
-  ChainSetup setup = feature_setup();
-  setup.seed = seed;
+  ChainSetup setup = feature_setup(seed);
   // a converter word in every cycle keeps the frame period steady enough to aim at a clock
   setup.density = 1.0;
   std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, a converter word in every cycle, tunables written in SUP_TRACK\n",
@@ -322,7 +321,5 @@ int run_tunables(uint64_t seed) {
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
-  score.passed += tally.passed();
-  score.failed += tally.failed();
-  return score.finish();
+  return finish(score, tally);
 }
