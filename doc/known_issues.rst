@@ -105,6 +105,30 @@ Missed targets and failing tests
        ``test-top-fade-doppler`` at this rate before that test was set to the
        largest stated rate, and they were the same with the carrier loop held
        or enabled in these fades.
+   * - ``test-top-fade-shift``, ``test-top-fade-shift-qpsk``
+     - The channel's path delay grows by one symbol inside the 10 dB fade
+       and shrinks by one inside the complete loss. After each fade the
+       pilot alignment check finds the shift, shows one ``realign`` report
+       and steps the position by -1 and +1, 579 to 582 symbols after the
+       fade end. From the settle point after the realignment none of 44,283
+       LLRs is wrong in SP-BPSK and one of 103,158 in SP-QPSK, and no
+       codeword after it is misframed or misnumbered. The BER from the decisions due
+       one pilot interval after each fade is 1.27·10^-2 and 1.29·10^-2 in
+       SP-BPSK and 1.77·10^-2 and 1.12·10^-2 in SP-QPSK, against 10^-2. The
+       first pilot report after each fade lies on a data symbol and
+       resolves ``nsy_cpe`` with a half turn (both SP-BPSK fades) or with
+       three quarter turns and a half turn (SP-QPSK). The decisions from
+       that report to the realignment keep the rotation and carry tags one
+       symbol off (row on pilot reports after a fade that shifts the symbol
+       timing), which gives 203 and 198 wrong decisions and 180 zero LLRs in
+       566 in SP-BPSK. In SP-QPSK the VV flag also clears for 96 clocks
+       about 1 µs after the first fade, and 352 symbols around the preamble
+       two frames after the fade end are erased, a run of zero LLRs outside
+       the recovery span. The same run without the delay steps has no such
+       window, and neither has seed 5 (``build/top/Vnsy_top
+       fade-shift-qpsk 5``), whose BER from the decisions due is
+       1.07·10^-2 and 1.09·10^-2 with the same rotation span. The cause of
+       the VV window was not traced.
    * - Laser phase noise at low symbol rates (``test-top-range-dec64``;
        ``test-top-stamp-d64`` passes on this release)
      - The range tests use 2 x 300 kHz at every rate. At 28.125 MBaud that
@@ -391,8 +415,11 @@ Limits and weaknesses
        98% when no turn came (``make fsy-pil-odds``). The parts follow the
        first pilot of the check. When ``nsy_cpe`` resolves from a later
        report, or corrects a slip from four later reports inside the check,
-       the turn can fall inside a part, which is not covered. No top-level
-       test runs a shifted fade through ``nsy_cpe``.
+       the turn can fall inside a part, which is not covered.
+       ``test-top-fade-shift`` and ``-qpsk`` run a shifted fade through
+       ``nsy_cpe`` at the top level with the resolution from the first
+       report of the check (failing rows above). A resolution from a later
+       report inside the check is run by no top-level test.
    * - Small acquisition margins of ``test-top-dp-bpsk-mixed`` and
        ``test-top-nco-handover``
      - Both pass on this revision. With the anti-alias filter of ``nsy_tr``

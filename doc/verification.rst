@@ -33,8 +33,9 @@ Environment
      - ``dv/env``. Transmitter with the frame format of ``doc/interface.rst``
        and a channel with RRC pulses (roll-off 0.25), AWGN at a given Es/N0 per
        polarization, Wiener phase noise per laser, carrier offset and Doppler,
-       symbol clock offset, polarization rotation, fades and 8-bit
-       quantization into converter words.
+       symbol clock offset, steps of the path delay by whole symbols,
+       polarization rotation, fades and 8-bit quantization into converter
+       words.
    * - Unit models
      - ``dv/model``. Bit-accurate C++ models of the nine datapath units,
        written from the unit chapters. ``nsy_model_top`` chains them as in
@@ -87,6 +88,25 @@ Test targets
      - As ``test-top-fade-pilot`` on a carrier ramp of 2.5·10^-7 cycles per
        symbol squared (1.56·10^12 Hz/s), the largest rate of the ``nsy_cfe``
        chapter in cycles per symbol squared, which is that of 28.125 MBaud.
+   * - ``test-top-fade-shift``, ``test-top-fade-shift-qpsk``
+     - CI
+     - As ``test-top-fade-pilot``, in SP-BPSK and in SP-QPSK (Es/N0 14 dB,
+       carrier Rs/16), with the channel's path delay one symbol longer from
+       the middle of the 10 dB fade and one symbol shorter again from the
+       middle of the complete loss. Each fade ends where frame position 96
+       arrives, so no preamble falls inside the pilot alignment check. After
+       each fade exactly one ``realign`` report and exactly one position
+       step at the ``nsy_fsy`` output must be seen, of -1 after the first
+       fade and +1 after the second, no later than L plus 8 pilot
+       intervals plus 40 symbols after the fade end. Zero LLRs are allowed up to the
+       settle point, 192 symbols plus one pilot interval after that bound,
+       which covers the 9 beats that nsy_fsy erases and the resolution by
+       the next report. The BER windows of the fade tests apply as in
+       ``test-top-fade-pilot``, and the BER from the settle point to the
+       next fade must also be below 1e-2. Codewords with a symbol from the
+       early margin before a fade to its settle point are left out of the
+       misframe check. The first pilot report after each fade and the
+       sector that ``nsy_cpe`` takes from it are printed.
    * - ``test-top-fade-long``
      - outside CI
      - As ``test-top-fade`` with fades of 200 µs.
@@ -2575,3 +2595,34 @@ and adds the window offset to the ``nsy_cfe`` gains. ``make test`` as a whole,
      - 29, 29, 21 and 26 checks pass. In ``test-top-fade-pilot`` the BER
        from the decisions due after each fade is 8.5·10^-4 and 7.4·10^-4,
        with 38 and 33 zero LLRs.
+
+Fades that shift the symbol timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The targets below were run on the revision that adds the delay steps of the
+channel emulator and the two ``test-top-fade-shift`` targets, which leaves the
+RTL unchanged. ``make test`` as a whole was not run on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Result
+   * - ``make test-env``
+     - 30 checks pass, among them a step of the path delay by +1 and -1
+       symbol against the sent symbols (largest matched-filter error
+       1.3·10^-3) and the receive times of the symbols across the steps.
+   * - ``make test-top-fade-shift``
+     - Fails 2 of 38 checks (known issue). After both fades one ``realign``
+       report and one position step (-1, then +1) are seen 579 to 582
+       symbols after the fade end, against a bound of 646, and no LLR from
+       the settle point is wrong. The BER from the decisions due is
+       1.27·10^-2 and 1.29·10^-2 against 10^-2.
+   * - ``make test-top-fade-shift-qpsk``
+     - Fails 3 of 38 checks (known issue), the two BER windows from the
+       decisions due (1.77·10^-2 and 1.12·10^-2) and one run of zero LLRs
+       outside the recovery spans. The realignments are as in SP-BPSK.
+   * - ``make test-top-fade-pilot``, ``test-top-fade``,
+       ``test-top-slip-in-fade``, ``test-top-jump-bpsk-pi``
+     - 29, 29, 24 and 24 checks pass.

@@ -152,6 +152,28 @@ const TxSymbol* Channel::symbol(uint64_t index) const {
   return &window_[static_cast<size_t>(offset)];
 }
 
+void Channel::add_delay_step(const DelayStep& step) {
+  // the window keeps one symbol before the pulse span, so the delay grows by one symbol at most
+  if (step.symbols > 1) throw std::invalid_argument("delay step");
+  auto at = cfg_.delay_steps.begin();
+  while (at != cfg_.delay_steps.end() && at->start_s <= step.start_s) ++at;
+  cfg_.delay_steps.insert(at, step);
+}
+
+int Channel::delay_symbols(double time) const {
+  int delay = 0;
+  for (const DelayStep& step : cfg_.delay_steps)
+    if (time >= step.start_s) delay += step.symbols;
+  return delay;
+}
+
+double Channel::symbol_time(double index) const {
+  double delay = 0.0;
+  for (const DelayStep& step : cfg_.delay_steps)
+    if ((index - cfg_.start_symbol + delay) / tx_rate_ >= step.start_s) delay += step.symbols;
+  return (index - cfg_.start_symbol + delay) / tx_rate_;
+}
+
 bool Channel::in_fade(double time) const {
   for (const Fade& fade : cfg_.fades)
     if (time >= fade.start_s && time < fade.start_s + fade.length_s) return true;
@@ -184,7 +206,7 @@ RxSample Channel::next_sample() {
   out.time = time;
 
   // pulse-shaped transmit field at the receiver sample time
-  double u = time * tx_rate_ + cfg_.start_symbol;
+  double u = time * tx_rate_ + cfg_.start_symbol - delay_symbols(time);
   int half = cfg_.span / 2;
   int64_t first = static_cast<int64_t>(std::ceil(u - half));
   int64_t last = static_cast<int64_t>(std::floor(u + half));

@@ -51,6 +51,12 @@ struct FreqBurst {
   double hz;
 };
 
+// path delay changed by a whole number of symbols at a time, kept from then on
+struct DelayStep {
+  double start_s;
+  int symbols;
+};
+
 struct ChannelConfig {
   double symbol_rate = 2.5e9;
   // transmit symbol clock against nominal, and the transmit symbol index at the first sample
@@ -76,6 +82,7 @@ struct ChannelConfig {
   std::vector<Fade> fades;
   std::vector<PhaseJump> phase_jumps;
   std::vector<FreqBurst> freq_bursts;
+  std::vector<DelayStep> delay_steps;
   // converter RMS in LSB, averaged over the four lanes
   double rms_lsb = 32.0;
   uint64_t seed = 1;
@@ -116,16 +123,19 @@ class Channel {
   void add_fade(const Fade& fade) { cfg_.fades.push_back(fade); }
   void add_phase_jump(const PhaseJump& jump) { cfg_.phase_jumps.push_back(jump); }
   void add_freq_burst(const FreqBurst& burst) { cfg_.freq_bursts.push_back(burst); }
+  void add_delay_step(const DelayStep& step);
   double time() const { return static_cast<double>(sample_) / kConverterRate; }
   double symbol_rate() const { return tx_rate_; }
 
-  // receive time of the centre of transmitted symbol index
-  double symbol_time(double index) const { return (index - cfg_.start_symbol) / tx_rate_; }
+  // receive time of the centre of transmitted symbol index. A symbol that a delay step
+  // repeats takes its first time, and one that a step skips lies within a symbol before it.
+  double symbol_time(double index) const;
 
  private:
   double pulse(double t) const;
   void fill_until(int64_t last);
   void jones(double time, std::complex<double> m[2][2]) const;
+  int delay_symbols(double time) const;
 
   ChannelConfig cfg_;
   Transmitter& tx_;

@@ -9,6 +9,7 @@
 #include <cstdlib>
 #include <random>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vnsy_top___024root.h"
@@ -330,6 +331,24 @@ class Chain {
     watch_early_ = early;
   }
   long marks_due() const { return marks_due_; }
+
+  // position steps at the nsy_fsy output, realign reports and stream X pilot reports, each
+  // with the receive time of its beat
+  struct PositionStep {
+    double time;
+    int delta;
+    uint32_t fnum;
+    uint32_t pos;
+  };
+  struct PilotReport {
+    double time;
+    int re;
+    int im;
+  };
+  void watch_alignment() { watch_alignment_ = true; }
+  const std::vector<PositionStep>& position_steps() const { return position_steps_; }
+  const std::vector<double>& realigns() const { return realigns_; }
+  const std::vector<PilotReport>& pilot_reports() const { return pilot_reports_; }
   // receive time of the converter beat with this tag, negative if none was seen
   double tag_time(uint16_t tag) const { return tag_time_[tag]; }
   long marks_missed() const { return marks_missed_; }
@@ -446,6 +465,7 @@ class Chain {
     if (!in_reset && PROBE(tr_valid)) ++eq_inputs_;
     if (!in_reset && PROBE(cfe_valid) && PROBE(cfe_exchange)) ++exchange_marks_;
     if (!in_reset) fade_marks();
+    if (watch_alignment_ && !in_reset) alignment_marks();
     if (trace_ && !in_reset) trace_beats();
     if (align_trace_ && !in_reset) trace_alignment();
     if (carrier_trace_ && !in_reset) trace_carrier();
@@ -859,6 +879,36 @@ class Chain {
     } else if (beat.sym.side.fade && (t < watch_from_ - watch_early_ || t >= watch_to_ + watch_early_)) {
       ++marks_stray_;
     }
+  }
+
+  bool watch_alignment_ = false;
+  bool alignment_started_ = false;
+  uint32_t alignment_pos_ = 0;
+  std::vector<PositionStep> position_steps_;
+  std::vector<double> realigns_;
+  std::vector<PilotReport> pilot_reports_;
+
+  // A report is shown while nsy_fsy accepts the beat 8 after the reported one, so its time
+  // is taken from the tag of the nsy_cpe output beat less 8 beats.
+  void alignment_marks() {
+    if (PROBE(cpe_valid)) {
+      const SymBeat cpe = from_port<SymBeat>(PROBE(cpe_beat));
+      const double t = tag_time_[cpe.side.tag] - 64.0 / setup_.symbol_rate;
+      if (PROBE(cpe_ref_realign)) realigns_.push_back(t);
+      if (PROBE(cpe_ref_pilot) && (PROBE(cpe_ref_present) & 1u))
+        pilot_reports_.push_back(
+            {t, static_cast<int16_t>(PROBE(cpe_ref_x_re)), static_cast<int16_t>(PROBE(cpe_ref_x_im))});
+    }
+    if (!PROBE(fsy_valid)) return;
+    const FrmBeat beat = from_port<FrmBeat>(PROBE(fsy_beat));
+    const uint32_t frame = setup_.frame_len;
+    const uint32_t offset = (beat.frm.pos + 2 * frame - alignment_pos_ - 8) % frame;
+    if (alignment_started_ && offset != 0) {
+      const int delta = static_cast<int>(offset) - (offset > frame / 2 ? static_cast<int>(frame) : 0);
+      position_steps_.push_back({tag_time_[beat.sym.side.tag], delta, beat.frm.fnum, beat.frm.pos});
+    }
+    alignment_pos_ = beat.frm.pos;
+    alignment_started_ = true;
   }
 
   bool trace_ = std::getenv("NSY_CHAIN_TRACE") != nullptr;
@@ -1363,9 +1413,11 @@ Counts counts_between(const Chain& chain, double from, double until) {
   return counts;
 }
 
+using Span = std::pair<double, double>;
+
 // decisions that match neither the transmitted codeword nor its inverse; codewords with a
-// symbol in [skip_from, skip_to) are left out, as a slip keeps its rotation until corrected
-long misframed(const Chain& chain, double from, double skip_from = 0.0, double skip_to = 0.0) {
+// symbol in one of the skipped spans are left out, as a slip keeps its rotation until corrected
+long misframed(const Chain& chain, double from, const std::vector<Span>& skips) {
   long bad = 0;
   if (!chain.aligned()) return 0;
   const nsy_env::Channel& channel = const_cast<Chain&>(chain).channel();
@@ -1376,9 +1428,11 @@ long misframed(const Chain& chain, double from, double skip_from = 0.0, double s
     if (bits.empty()) continue;
     const std::vector<uint64_t> symbols = chain.llr_symbols(static_cast<uint32_t>(frame), cw.index);
     if (channel.symbol_time(static_cast<double>(symbols.front())) < from) continue;
-    if (channel.symbol_time(static_cast<double>(symbols.back())) >= skip_from &&
-        channel.symbol_time(static_cast<double>(symbols.front())) < skip_to)
-      continue;
+    bool skipped = false;
+    for (const Span& skip : skips)
+      skipped |= channel.symbol_time(static_cast<double>(symbols.back())) >= skip.first &&
+                 channel.symbol_time(static_cast<double>(symbols.front())) < skip.second;
+    if (skipped) continue;
     Counts counts;
     for (std::size_t k = 0; k < cw.llrs.size(); ++k) count(counts, cw.llrs[k], bits[k]);
     const long decided = counts.llrs - counts.zeros;
@@ -1390,6 +1444,8 @@ long misframed(const Chain& chain, double from, double skip_from = 0.0, double s
   }
   return bad;
 }
+
+long misframed(const Chain& chain, double from) { return misframed(chain, from, std::vector<Span>{}); }
 
 // codewords with an error, with the time of their first symbol, for the carrier trace
 void codeword_log(const Chain& chain, double from) {
@@ -1431,18 +1487,23 @@ void run_to_time(Chain& chain, double until) {
 }
 
 void common_finish(Score& score, nsy_cmp::Tally& tally, Bench& bench, Chain& chain, double from,
-                   double skip_from = 0.0, double skip_to = 0.0) {
+                   const std::vector<Span>& skips) {
   if (chain.setup().compare_models) chain.finish_models(tally);
   score.check(bench.axis_errors() == 0, "AXI4-Stream beats stay stable while stalled");
   score.check(chain.stream_errors() == 0, "AXI4-Stream codeword start, tlast and length");
   score.check(chain.frame_errors() == 0, "frame numbers continuous with whole frames of codewords");
-  const long bad = misframed(chain, from, skip_from, skip_to);
+  const long bad = misframed(chain, from, skips);
   char text[120];
   std::snprintf(text, sizeof(text), "%ld misframed codewords", bad);
   score.check(bad == 0, text);
   score.check(chain.apb_failures() == 0, "every status read completed");
   std::snprintf(text, sizeof(text), "bound checker assertions: %d cycles with a failure", bench.assertion_failures());
   score.check(bench.assertion_failures() == 0, text);
+}
+
+void common_finish(Score& score, nsy_cmp::Tally& tally, Bench& bench, Chain& chain, double from,
+                   double skip_from = 0.0, double skip_to = 0.0) {
+  common_finish(score, tally, bench, chain, from, std::vector<Span>{{skip_from, skip_to}});
 }
 
 void check_ber(Score& score, const Counts& counts, double bound, long min_llrs, const char* what) {
@@ -1473,8 +1534,10 @@ struct FadeRules {
 };
 
 // erasure span and recovery around each fade; resume is where decisions are due again
+// Zero runs are allowed up to erased_until when it is given, and up to resume otherwise.
 void check_fades(Score& score, Chain& chain, const std::vector<nsy_env::Fade>& fades,
-                 const std::vector<double>& resume, double from, double until, bool ber_windows) {
+                 const std::vector<double>& resume, double from, double until, bool ber_windows,
+                 const std::vector<double>& erased_until = {}) {
   const ChainSetup& setup = chain.setup();
   const FadeRules rules(setup);
   const double rs = setup.symbol_rate;
@@ -1496,7 +1559,8 @@ void check_fades(Score& score, Chain& chain, const std::vector<nsy_env::Fade>& f
     for (std::size_t i = 0; i < fades.size(); ++i) {
       const double start = fades[i].start_s;
       const double end = start + fades[i].length_s;
-      if (t >= start - rules.early_s && t < resume[i]) clean = false;
+      const double quiet = erased_until.empty() ? resume[i] : erased_until[i];
+      if (t >= start - rules.early_s && t < quiet) clean = false;
       const double later = i + 1 < fades.size() ? fades[i + 1].start_s - rules.early_s : until;
       if (t >= start - rules.early_s && t < later && llr == 0) {
         first_zero[i] = std::min(first_zero[i], t - start);
@@ -1612,6 +1676,160 @@ int run_fade(uint64_t seed, bool pilot_resume, double length, double ramp) {
                 text);
     score.check(chain.tracking(), "back in SUP_TRACK after the fades");
     common_finish(score, tally, bench, chain, from);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  score.passed += tally.passed();
+  score.failed += tally.failed();
+  return score.finish();
+}
+
+// The path delay grows by one symbol in the middle of a 10 dB fade and shrinks by one in the
+// middle of the complete loss that follows, so each fade leaves the frame count one symbol off
+// and the pilot alignment check of nsy_fsy must step it back.
+int run_fade_shift(uint64_t seed, nsy_env::Mode mode) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup = fade_setup(seed);
+  setup.mode = mode;
+  const bool qpsk = nsy_env::is_qpsk(mode);
+  if (qpsk) {
+    // the bit energy of the BPSK runs, and a carrier inside the QPSK estimator range of Rs/8
+    setup.esn0_db += 3.0;
+    setup.carrier_hz = setup.symbol_rate / 16.0;
+  }
+  overrides(setup);
+  constexpr double kLength = 20e-6;
+  const std::array<int, 2> shift = {1, -1};
+  std::printf("     %s 2.5 GBaud, Es/N0 %.1f dB, pilots at %u, a 10 dB fade and a complete loss of %.0f us, the "
+              "path delay stepped by %+d and %+d symbols in their middles\n",
+              qpsk ? "SP-QPSK" : "SP-BPSK", setup.esn0_db, setup.pilot_spacing, kLength * 1e6, shift[0], shift[1]);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    chain.report_every(2000);
+    acquire(chain, bench, score, 80000, 2);
+    const uint32_t fades_before = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET);
+    bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_MASK);
+    chain.watch_alignment();
+
+    // Each fade ends at frame position 96, so the 8 pilots of the check lie between two
+    // preambles. A preamble hit inside the check would drop it and make the step itself.
+    nsy_env::Channel& channel = chain.channel();
+    const double from = channel.time();
+    const double frame_s = setup.frame_len / channel.symbol_rate();
+    std::vector<nsy_env::Fade> fades;
+    double earliest = from + 4e-6 + kLength;
+    int delay = 0;
+    for (std::size_t i = 0; i < shift.size(); ++i) {
+      delay += shift[i];
+      const uint64_t frame = static_cast<uint64_t>(std::ceil(earliest / frame_s));
+      const double end = channel.symbol_time(static_cast<double>(frame * setup.frame_len) + 96.0) +
+                         delay / channel.symbol_rate();
+      fades.push_back({end - kLength, kLength, i == 0 ? 10.0 : kLossDb});
+      earliest = end + 12e-6 + kLength;
+    }
+    for (std::size_t i = 0; i < fades.size(); ++i) {
+      channel.add_fade(fades[i]);
+      channel.add_delay_step({fades[i].start_s + fades[i].length_s / 2.0, shift[i]});
+    }
+    const double until = fades.back().start_s + kLength + 12e-6;
+    run_to_time(chain, until + 2e-6);
+
+    // The check is armed by the first beat after the fade and decides 4 steps after the beat
+    // of its 8th pilot. nsy_fsy erases the 9 beats after the realign beat, and nsy_cpe is
+    // resolved again by the next report, whose decision applies 12 beats after its beat.
+    const FadeRules rules(setup);
+    const double rs = setup.symbol_rate;
+    const double spacing = setup.pilot_spacing;
+    std::vector<double> resume;
+    std::vector<double> realign_by;
+    std::vector<double> settled;
+    std::vector<Span> skips;
+    for (const nsy_env::Fade& fade : fades) {
+      const double end = fade.start_s + fade.length_s + rules.latency_s;
+      resume.push_back(end + (spacing + 16.0) / rs);
+      realign_by.push_back(end + (8.0 * spacing + 5.0 * 8.0) / rs);
+      settled.push_back(realign_by.back() + (10.0 * 8.0 + spacing + 12.0 * 8.0 + 16.0) / rs);
+      skips.push_back({fade.start_s - rules.early_s, settled.back()});
+    }
+    check_fades(score, chain, fades, resume, from, until, true, settled);
+
+    char text[240];
+    for (std::size_t i = 0; i < fades.size(); ++i) {
+      const double end = fades[i].start_s + fades[i].length_s;
+      const double next = i + 1 < fades.size() ? fades[i + 1].start_s - rules.early_s : until;
+
+      // the first report after the fade resolves nsy_cpe, sector of the nsy_cpe chapter
+      const Chain::PilotReport* first = nullptr;
+      for (const Chain::PilotReport& report : chain.pilot_reports())
+        if (report.time >= end) {
+          first = &report;
+          break;
+        }
+      if (first) {
+        int sector = first->re < 0 ? 2 : 0;
+        if (qpsk) {
+          sector = 0;
+          if (first->im > std::abs(first->re)) sector = 1;
+          else if (-first->re > std::abs(first->im)) sector = 2;
+          else if (-first->im > std::abs(first->re)) sector = 3;
+        }
+        std::printf("     fade %zu: first pilot report %.0f symbols after its end, x (%d, %d), nsy_cpe turns by %d "
+                    "quarter turns\n",
+                    i + 1, (first->time - end) * rs, first->re, first->im, sector);
+      }
+      std::snprintf(text, sizeof(text), "fade %zu: a pilot report after its end", i + 1);
+      score.check(first != nullptr, text);
+
+      long realigns = 0;
+      double realign_at = end;
+      for (double t : chain.realigns())
+        if (t >= fades[i].start_s && t < next) {
+          if (realigns++ == 0) realign_at = t;
+        }
+      std::snprintf(text, sizeof(text), "fade %zu: %ld realign reports, the first %.0f symbols after its end, "
+                    "bound %.0f", i + 1, realigns, (realign_at - end) * rs, (realign_by[i] - end) * rs);
+      std::printf("     %s\n", text);
+      score.check(realigns == 1 && realign_at >= end && realign_at < realign_by[i], text);
+
+      const Counts between = counts_between(chain, resume[i], settled[i]);
+      std::printf("     fade %zu: from the decisions due to the realignment: %ld errors, %ld zero LLRs in %ld\n",
+                  i + 1, between.errors, between.zeros, between.llrs);
+
+      long steps = 0;
+      int delta = 0;
+      double step_at = 0.0;
+      for (const Chain::PositionStep& step : chain.position_steps())
+        if (step.time >= fades[i].start_s && step.time < next) {
+          if (steps++ == 0) {
+            delta = step.delta;
+            step_at = step.time;
+          }
+          std::printf("     fade %zu: position step %+d to frame %u position %u, %.0f symbols after its end\n",
+                      i + 1, step.delta, step.fnum, step.pos, (step.time - end) * rs);
+        }
+      std::snprintf(text, sizeof(text), "fade %zu: %ld position steps, the first %+d, the delay moved by %+d symbols",
+                    i + 1, steps, delta, shift[i]);
+      score.check(steps == 1 && delta == -shift[i] && step_at >= end && step_at < realign_by[i] + 16.0 / rs, text);
+
+      std::snprintf(text, sizeof(text), "fade %zu: from the realignment", i + 1);
+      check_ber(score, counts_between(chain, settled[i], next), 1e-2, 1024, text);
+    }
+    std::snprintf(text, sizeof(text), "%zu position steps in all, two realignments", chain.position_steps().size());
+    score.check(chain.position_steps().size() == 2, text);
+
+    const uint32_t fades_after = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET);
+    const uint32_t irq = read_reg(chain, NSY_IRQ_STATUS_OFFSET);
+    std::snprintf(text, sizeof(text), "SUP_FADE_COUNT went from %u to %u, two fades", fades_before, fades_after);
+    score.check(fades_after - fades_before == 2, text);
+    std::snprintf(text, sizeof(text), "IRQ_STATUS 0x%03x has FADE_ON and FADE_OFF, no LOSS", irq);
+    score.check((irq & NSY_IRQ_STATUS_FADE_ON_MASK) && (irq & NSY_IRQ_STATUS_FADE_OFF_MASK) &&
+                    !(irq & NSY_IRQ_STATUS_LOSS_MASK),
+                text);
+    score.check(chain.tracking(), "back in SUP_TRACK after the fades");
+    // codewords with a symbol from a fade to its realignment carry the shifted tags
+    common_finish(score, tally, bench, chain, from, skips);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
   score.passed += tally.passed();

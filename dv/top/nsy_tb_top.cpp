@@ -16,6 +16,7 @@ int run_chain(uint64_t seed, bool cma_tracking);
 int run_ber(int argc, char** argv);
 int run_fade(uint64_t seed, bool pilot_resume, double length, double ramp);
 int run_fade_slow(uint64_t seed);
+int run_fade_shift(uint64_t seed, nsy_env::Mode mode);
 int run_jump(uint64_t seed, nsy_env::Mode mode, double radians);
 int run_unlock_align(uint64_t seed, bool reset_dwells);
 int run_slip_in_fade(uint64_t seed);
@@ -357,6 +358,8 @@ int main(int argc, char** argv) {
   if (test == "fade-doppler-steep") return run_fade(seed, true, 20e-6, 2.5e-7);
   if (test == "noisy-pilot") return run_noisy_pilot(seed);
   if (test == "fade-slow") return run_fade_slow(seed);
+  if (test == "fade-shift") return run_fade_shift(seed, nsy_env::Mode::SpBpsk);
+  if (test == "fade-shift-qpsk") return run_fade_shift(seed, nsy_env::Mode::SpQpsk);
   if (test == "jump-bpsk-pi") return run_jump(seed, nsy_env::Mode::SpBpsk, M_PI);
   if (test == "jump-qpsk-half-pi") return run_jump(seed, nsy_env::Mode::SpQpsk, M_PI / 2.0);
   if (test == "jump-qpsk-pi") return run_jump(seed, nsy_env::Mode::SpQpsk, M_PI);

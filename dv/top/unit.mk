@@ -110,6 +110,10 @@ test-top-fade-doppler: $(TOP_BIN)
 test-top-fade-doppler-steep: $(TOP_BIN)
 	$(TOP_BIN) fade-doppler-steep 3 +verilator+rand+reset+2 +verilator+seed+7
 
+# the path delay stepped by one symbol inside each fade, realigned by the pilot alignment check
+$(eval $(call nsy_top_test,fade-shift,fade-shift 3))
+$(eval $(call nsy_top_test,fade-shift-qpsk,fade-shift-qpsk 3))
+
 test-top-fade-slow: $(TOP_BIN)
 	$(TOP_BIN) fade-slow 5 +verilator+rand+reset+2 +verilator+seed+7
 

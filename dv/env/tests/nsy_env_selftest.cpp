@@ -556,6 +556,39 @@ void test_phase_jump_and_fixed_pol() {
 
 }  // namespace
 
+void test_delay_step() {
+  TxConfig tx_cfg;
+  tx_cfg.mode = Mode::SpQpsk;
+  tx_cfg.pilots_on = false;
+  ChannelConfig ch;
+  ch.start_symbol = 0.37;
+  const double rs = ch.symbol_rate;
+  const double later = (2000.0 - ch.start_symbol) / rs;
+  const double earlier = (4000.0 - ch.start_symbol) / rs;
+  ch.delay_steps = {{later, 1}, {earlier, -1}};
+  Capture cap = run(tx_cfg, ch, 2000);
+
+  // the matched filter at the sample time of symbol k sees symbol k - delay
+  double worst = 0.0;
+  for (int64_t k = 40; k < 5500; ++k) {
+    if (std::abs(k - 2000) < 20 || std::abs(k - 4000) < 20) continue;
+    const int delay = k >= 2000 && k < 4000 ? 1 : 0;
+    const cplx y = matched(cap, 0, ch.start_symbol, k, 0.25, false);
+    worst = std::max(worst, std::abs(y - cap.symbols[static_cast<size_t>(k - delay)].x));
+  }
+  check(worst < 0.05, "delay step of one symbol and back, matched filter against the sent symbols", "%.3g", worst);
+
+  // receive times follow the step, the repeated symbol 1999 keeps its first time
+  Transmitter tx(tx_cfg);
+  Channel channel(ch, tx);
+  const double error = std::abs(channel.symbol_time(1000.0) - (1000.0 - ch.start_symbol) / rs) +
+                       std::abs(channel.symbol_time(1999.0) - (1999.0 - ch.start_symbol) / rs) +
+                       std::abs(channel.symbol_time(2000.0) - (2001.0 - ch.start_symbol) / rs) +
+                       std::abs(channel.symbol_time(3000.0) - (3001.0 - ch.start_symbol) / rs) +
+                       std::abs(channel.symbol_time(4001.0) - (4001.0 - ch.start_symbol) / rs);
+  check(error * rs < 1e-6, "receive times of symbols across the delay steps", "%.2g symbols", error * rs);
+}
+
 int main() {
   test_frame_format();
   test_esn0();
@@ -566,6 +599,7 @@ int main() {
   test_polarization_and_fade();
   test_packing();
   test_phase_jump_and_fixed_pol();
+  test_delay_step();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
