@@ -41,9 +41,9 @@ module nsy_fsy_fly
     input logic                         dly_fly_slip,
     input logic                         dly_fly_slip_next,
     input sym_side_t                    dly_fly_side,
-    input logic      [       TAG_W-1:0] dly_fly_tag_next,
-    input logic      [      SIDX_W-1:0] dly_fly_sidx_next,
-    input logic      [             3:0] dly_fly_mu_next,
+    input logic      [       TAG_W-1:0] dly_fly_tag_ahead,
+    input logic      [      SIDX_W-1:0] dly_fly_sidx_ahead,
+    input logic      [             3:0] dly_fly_mu_ahead,
     input sym_side_t                    dly_fly_side_back7,
     input sym_side_t                    dly_fly_side_back8,
     input cplx_t                        dly_fly_x_prev,
@@ -75,7 +75,7 @@ module nsy_fsy_fly
   localparam int unsigned REM_W = FLEN_W + 2;
   localparam int unsigned TR_LEAD = 456;
   localparam int unsigned ZONE = 128;
-  localparam int unsigned AHEAD_W = FLEN_W + 1;
+  localparam int unsigned ZONE_W = FLEN_W + 3;
   localparam int unsigned LAG_W = 20;
   localparam int unsigned SYMBOL_TIME_W = TAG_W + 8;
   localparam int unsigned GAP_W = SYMBOL_TIME_W + 32;
@@ -168,10 +168,15 @@ module nsy_fsy_fly
   // drift of the count at a preamble in search, the lag being zero
   logic behind;
   logic signed [DRIFT_W-1:0] drift_0;
-  logic signed [DRIFT_W-1:0] drift_behind;
+  logic [LAG_W-1:0] lag_behind;
   logic signed [DRIFT_W-1:0] frame_signed;
-  logic signed [DRIFT_W-1:0] drift_step;
+  logic signed [DRIFT_W-1:0] drift_sum_minus;
+  logic signed [DRIFT_W-1:0] drift_sum_plus;
+  logic signed [DRIFT_W-1:0] drift_sum_plus2;
   logic signed [DRIFT_W-1:0] drift_total;
+  logic signed [DRIFT_W-1:0] drift_total_minus;
+  logic signed [DRIFT_W-1:0] drift_total_plus;
+  logic signed [DRIFT_W-1:0] drift_total_plus2;
   logic signed [DRIFT_W-1:0] drift_next;
   logic signed [DRIFT_W-1:0] drift_sum_q;
   logic [DRIFT_W-1:0] drift_sum_abs;
@@ -182,19 +187,36 @@ module nsy_fsy_fly
 
   assign frame_signed = $signed({{(DRIFT_W - FLEN_W) {1'b0}}, frame_len});
   assign drift_0 = DRIFT_W'(63 - int'(det_fly_best_lane_s5)) - DRIFT_W'(pos_q);
-  assign drift_behind = drift_0 + frame_signed;
+  assign lag_behind = LAG_W'(drift_0 + frame_signed);
   assign uncertain = (coasted_q >= (COASTED_W'(frame_len) << (RATE_LOG2 - 2)));
 
   // drift judged at the next verified preamble
-  assign drift_step = behind ? drift_behind : drift_0;
-  assign drift_total = drift_sum_q + drift_step;
+  //
+  // Every sum with F added or taken off is formed from the drift sum beside the drift of the
+  // preamble, which leaves one addition and a select between the position and the register.
+  assign drift_sum_minus = drift_sum_q - frame_signed;
+  assign drift_sum_plus = drift_sum_q + frame_signed;
+  assign drift_sum_plus2 = drift_sum_plus + frame_signed;
+  assign drift_total = drift_sum_q + drift_0;
+  assign drift_total_minus = drift_sum_minus + drift_0;
+  assign drift_total_plus = drift_sum_plus + drift_0;
+  assign drift_total_plus2 = drift_sum_plus2 + drift_0;
 
   always_comb begin
-    drift_next = drift_total;
-    if (2 * drift_total > frame_signed) begin
-      drift_next = drift_total - frame_signed;
-    end else if (2 * drift_total <= -frame_signed) begin
-      drift_next = drift_total + frame_signed;
+    if (behind) begin
+      drift_next = drift_total_plus;
+      if (2 * drift_total_plus > frame_signed) begin
+        drift_next = drift_total;
+      end else if (2 * drift_total_plus <= -frame_signed) begin
+        drift_next = drift_total_plus2;
+      end
+    end else begin
+      drift_next = drift_total;
+      if (2 * drift_total > frame_signed) begin
+        drift_next = drift_total_minus;
+      end else if (2 * drift_total <= -frame_signed) begin
+        drift_next = drift_total_plus;
+      end
     end
   end
 
@@ -210,7 +232,9 @@ module nsy_fsy_fly
   logic kill;
   logic pil_apply;
   logic signed [5:0] delta;
+  fsy_state_e state_step;
   fsy_state_e state_next;
+  logic [3:0] misses_step;
   logic [3:0] misses_next;
   logic to_search;
 
@@ -226,24 +250,23 @@ module nsy_fsy_fly
   assign det_lane = det_fly_best_lane_s5;
   assign hit = framed && dec_valid_q && (dec_outcome_q == WIN_HIT);
 
+  // A framed step makes no detection, so its state comes from the window decision alone. The
+  // kill and the preamble zone take this state to keep the drift compare off their paths.
   always_comb begin
-    state_next  = state_q;
-    misses_next = misses_q;
-    if (detect) begin
-      state_next  = FSY_VERIFY;
-      misses_next = '0;
-    end else if (framed && dec_valid_q) begin
+    state_step  = state_q;
+    misses_step = misses_q;
+    if (framed && dec_valid_q) begin
       unique case (dec_outcome_q)
         WIN_HIT: begin
-          state_next  = FSY_LOCK;
-          misses_next = '0;
+          state_step  = FSY_LOCK;
+          misses_step = '0;
         end
         WIN_MISS: begin
           if (state_q == FSY_VERIFY) begin
-            state_next = FSY_SEARCH;
+            state_step = FSY_SEARCH;
           end else begin
-            misses_next = misses_q + 4'd1;
-            state_next  = (misses_q + 4'd1 >= miss_limit) ? FSY_SEARCH : FSY_HOLD;
+            misses_step = misses_q + 4'd1;
+            state_step  = (misses_q + 4'd1 >= miss_limit) ? FSY_SEARCH : FSY_HOLD;
           end
         end
         default: begin
@@ -252,7 +275,9 @@ module nsy_fsy_fly
     end
   end
 
-  assign to_search = framed && (state_next == FSY_SEARCH);
+  assign state_next = detect ? FSY_VERIFY : state_step;
+  assign misses_next = detect ? '0 : misses_step;
+  assign to_search = framed && (state_step == FSY_SEARCH);
   assign kill = framed && (hit || to_search || dly_fly_fade || dly_fly_slip);
   assign pil_apply = framed && pil_dec_valid_q && !kill;
   assign delta = hit ? dec_delta_q : (pil_apply ? 6'(pil_dec_delta_q) : 6'sd0);
@@ -314,6 +339,8 @@ module nsy_fsy_fly
   logic signed [ADV_W-1:0] advance;
   logic signed [REM_W-1:0] rem_trial;
   logic wrap;
+  logic [POS_W-1:0] pos_advanced;
+  logic [POS_W-1:0] pos_step;
   logic [POS_W-1:0] pos_next;
   logic [FLEN_W-1:0] rem_next;
   logic [FNUM_W-1:0] fnum_next;
@@ -344,6 +371,8 @@ module nsy_fsy_fly
 
   assign rem_trial = $signed({2'b00, rem_q}) - REM_W'(advance);
   assign wrap = (rem_trial <= 0);
+  assign pos_advanced = POS_W'($signed({1'b0, pos_q}) + (POS_W + 1)'(advance));
+  assign pos_step = wrap ? POS_W'(-rem_trial) : pos_advanced;
   assign close_now = framed && !closed_q && (rem_q > FLEN_W'(7)) &&
       (pos_q + POS_W'(7) >= POS_W'(win_hi));
 
@@ -401,8 +430,8 @@ module nsy_fsy_fly
         prbs_y_next = prbs_y_q;
       end
       closed_next = closed_q || close_now;
+      pos_next = pos_step;
       if (wrap) begin
-        pos_next = POS_W'(-rem_trial);
         rem_next = FLEN_W'(rem_trial + $signed({2'b00, frame_len}));
         fnum_next = fnum_q + 1'b1;
         dist_next = DIST_W'(64) - DIST_W'(POS_W'(-rem_trial));
@@ -410,7 +439,6 @@ module nsy_fsy_fly
         prbs_y_next = PRBS_SEED_Y;
         closed_next = 1'b0;
       end else begin
-        pos_next  = POS_W'($signed({1'b0, pos_q}) + (POS_W + 1)'(advance));
         rem_next  = FLEN_W'(rem_trial);
         dist_next = dist_step;
       end
@@ -560,8 +588,8 @@ module nsy_fsy_fly
 
   // numbered count, gap across a kept flush and lag of the coast positions
   logic [SYMBOL_TIME_W-1:0] time_cur;
-  logic [SYMBOL_TIME_W-1:0] time_next;
-  logic [SYMBOL_TIME_W-1:0] gap_time;
+  logic [SYMBOL_TIME_W-1:0] time_ahead;
+  logic [SYMBOL_TIME_W-1:0] dly_product_gap_q;
   logic [GAP_W-1:0] gap_rounded;
   logic [LAG_W+1:0] gap_symbols;
   logic signed [LAG_W+3:0] gap_excess;
@@ -582,10 +610,9 @@ module nsy_fsy_fly
   assign time_cur = symbol_time(
       dly_fly_side.tag, dly_fly_side.sidx, dly_fly_side.mu[MU_W-1-:4], sup_fly_coast_shift
   );
-  assign time_next = symbol_time(
-      dly_fly_tag_next, dly_fly_sidx_next, dly_fly_mu_next, sup_fly_coast_shift
+  assign time_ahead = symbol_time(
+      dly_fly_tag_ahead, dly_fly_sidx_ahead, dly_fly_mu_ahead, sup_fly_coast_shift
   );
-  assign gap_time = time_next - last_time_q;
   assign gap_rounded = gap_product_q + (GAP_W'(1) << 35);
   assign gap_symbols = (LAG_W + 2)'(gap_rounded >> 36);
   assign gap_excess = $signed({2'b00, gap_symbols}) - (LAG_W + 4)'(last_advance_q);
@@ -628,6 +655,18 @@ module nsy_fsy_fly
     end
   end
 
+  // The gap of the first step is taken a beat early from the beat behind the next one, which is
+  // the next beat of the first step. No step runs before it, so the last time is already final.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dly_product_gap_q <= '0;
+    end else if (flush) begin
+      dly_product_gap_q <= '0;
+    end else if (beat_en && !step_en) begin
+      dly_product_gap_q <= time_ahead - last_time_q;
+    end
+  end
+
   // gap product in the first step after the flush, a clock ahead of its use
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -655,7 +694,7 @@ module nsy_fsy_fly
       coasted_q <= '0;
     end else if (step_en) begin
       if (fsy_fly_step_first) begin
-        gap_product_q <= GAP_W'(gap_time) * GAP_W'(sup_fly_coast_rate);
+        gap_product_q <= GAP_W'(dly_product_gap_q) * GAP_W'(sup_fly_coast_rate);
       end else begin
         resume_q <= 1'b0;
       end
@@ -663,7 +702,7 @@ module nsy_fsy_fly
         numbered_q <= 1'b1;
         lag_q <= '0;
       end else if (behind) begin
-        lag_q <= LAG_W'(drift_behind);
+        lag_q <= lag_behind;
       end else if (coast) begin
         lag_q <= lag_next;
       end
@@ -888,11 +927,28 @@ module nsy_fsy_fly
   end
 
   // preamble zone for the slip gate of nsy_tr, TR_LEAD symbols ahead of the next tagged beat
-  logic [AHEAD_W-1:0] ahead;
-  logic [AHEAD_W-1:0] ahead_wrapped;
+  //
+  // P + TR_LEAD, wrapped once at F, lies in the zone within ZONE of a frame start. P is compared
+  // with bounds formed from F alone, and lock and hold are framed, so P is the framed position.
+  logic signed [ZONE_W-1:0] frame_zone;
+  logic signed [ZONE_W-1:0] pos_zone;
+  logic signed [ZONE_W-1:0] zone_wrap_bound;
+  logic signed [ZONE_W-1:0] zone_near_bound;
+  logic signed [ZONE_W-1:0] zone_late_bound;
+  logic signed [ZONE_W-1:0] zone_early_bound;
+  logic ahead_wraps;
+  logic in_zone;
 
-  assign ahead = AHEAD_W'(pos_next) + AHEAD_W'(TR_LEAD);
-  assign ahead_wrapped = (ahead >= AHEAD_W'(frame_len)) ? ahead - AHEAD_W'(frame_len) : ahead;
+  assign frame_zone = $signed(ZONE_W'(frame_len));
+  assign pos_zone = $signed(ZONE_W'(pos_step));
+  assign zone_wrap_bound = frame_zone - ZONE_W'(TR_LEAD);
+  assign zone_near_bound = frame_zone - ZONE_W'(TR_LEAD + ZONE);
+  assign zone_late_bound = 2 * frame_zone - ZONE_W'(TR_LEAD + ZONE);
+  assign zone_early_bound = frame_zone - ZONE_W'(TR_LEAD - ZONE);
+
+  assign ahead_wraps = (pos_zone >= zone_wrap_bound);
+  assign in_zone = ahead_wraps ? ((pos_zone >= zone_late_bound) || (pos_zone < zone_early_bound)) :
+      (pos_zone >= zone_near_bound);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -900,9 +956,7 @@ module nsy_fsy_fly
     end else if (flush) begin
       fsy_tr_defer <= 1'b0;
     end else if (step_en) begin
-      fsy_tr_defer <= ((state_next == FSY_LOCK) || (state_next == FSY_HOLD)) &&
-          ((ahead_wrapped + AHEAD_W'(ZONE) >= AHEAD_W'(frame_len)) ||
-           (ahead_wrapped < AHEAD_W'(ZONE)));
+      fsy_tr_defer <= ((state_step == FSY_LOCK) || (state_step == FSY_HOLD)) && in_zone;
     end
   end
 
