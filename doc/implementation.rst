@@ -113,7 +113,7 @@ nsy_eq_phase      5318ed3      10,673    none                    -24.5        +9
 nsy_cfe           80bdc82      423,721   none                    +135.3       +135.3 ps, held-rate shift to the held
                                                                               rate
 nsy_cpe           earlier      466,028   30 fakeregfile_128x64   -352.4       +499.5 ps, inside the CORDIC
-nsy_fsy           3534714      93,461    none                    -52.8        -52.8 ps, flywheel state to
+nsy_fsy           dac6eba      93,830    none                    +161.5       +569.4 ps, lag of the coast positions to
                                                                               ``fsy_tr_defer``
 nsy_llr           3534714      104,413   16 fakeregfile_128x64   +233.1       +346.9 ps, registered ``N_cw`` to the FIFO
                                                                               tiles
@@ -137,26 +137,54 @@ units changed after their run:
 - ``nsy_cpe`` gained the per-lane stream state, the window-length rule, the
   reload and realign marks and the register on ``csr_cpe_cfg``.
 
-``nsy_fsy`` and ``nsy_llr`` were synthesized at 3534714, with every register
-of the unit-boundary table in place. ``nsy_llr`` meets timing, and its worst
-path runs from the input ``fsy_llr_valid`` into the FIFO tiles. Every port
-path of ``nsy_fsy`` meets its budget. Its worst slack is on 22 register
-endpoints in the flywheel, with a total of -318.2 ps:
+``nsy_llr`` was synthesized at 3534714, with every register of the
+unit-boundary table in place. It meets timing, and its worst path runs from
+the input ``fsy_llr_valid`` into the FIFO tiles.
 
-=====================================  ===========  ================================================
-Endpoint in ``u_fly``                  Worst slack  Start of the worst path
-                                       (ps)
-=====================================  ===========  ================================================
-``fsy_tr_defer``                       -52.8        flywheel state (``state_q``)
-``gap_product_q``, 6 bits              -40.1        registered ``coast_shift``, through the symbol
-                                                    time and the gap into the product
-``drift_sum_q``, 15 bits               -13.3        registered ``frame_len``
-=====================================  ===========  ================================================
+At 3534714 every port path of ``nsy_fsy`` met its budget, but 22 register
+endpoints in the flywheel missed the clock, with a total of -318.2 ps. The
+netlist of the 79da5fa run timed the path into ``fsy_tr_defer`` at +63.9 ps
+on the same RTL, so the mapping alone moves a path by about 117 ps from one
+run to the next. At dac6eba these paths are shortened without a change of
+any output value or cycle, and ``make synth DESIGN=nsy_fsy`` on that RTL has
+no negative slack:
 
-The path into ``fsy_tr_defer`` did not change with the coast registers, and
-the netlist of the 79da5fa run times it at +63.9 ps, so the mapping alone
-moves it by about 117 ps from one run to the next. The gap product forms a 24-bit difference and a 24 by
-32-bit product in one clock. None of these paths has been repaired.
+=====================  ===========  ===========  ===============================================
+Endpoint in ``u_fly``  3534714      dac6eba      Change at dac6eba
+                       (ps)         (ps)
+=====================  ===========  ===========  ===============================================
+``fsy_tr_defer``       -52.8        +569.4       A framed step takes its state from the window
+                                                 decision alone, without the drift compare of a
+                                                 detection, and the position after the step is
+                                                 compared with bounds formed from the frame
+                                                 length. The worst path before started at
+                                                 ``state_q`` and now starts at ``lag_q``.
+``gap_product_q``      -40.1        +587.1       The 24-bit gap of the first step after a flush
+                                                 is formed and registered with the beat before
+                                                 it (``dly_product_gap_q``), so the 24 by 32-bit
+                                                 product has the clock alone. Before, the path
+                                                 ran from the registered ``coast_shift`` through
+                                                 the symbol time and the gap.
+``drift_sum_q``        -13.3        +603.6       Every drift sum with the frame length added or
+                                                 taken off is formed beside the drift of the
+                                                 preamble, which leaves one addition and a
+                                                 select. The worst path before started at the
+                                                 registered ``frame_len``.
+=====================  ===========  ===========  ===============================================
+
+The worst path of the unit is now the port path from ``cpe_fsy_valid``
+into ``dly_product_gap_q`` at +161.5 ps against the 30 % input budget, and
+the unit has 369 cells more than at 3534714. Its Yosys step took 19.9
+minutes. A repeated run on the RTL of
+3534714 gave its figures again. Apart from the gap register, the flywheel of
+dac6eba was checked against that of 3534714 with the Yosys equivalence
+passes (``equiv_make`` with the registers matched by name, ``equiv_simple``
+and ``equiv_induct``), and all 2,816 equivalence points were proved. The gap
+register is covered by ``test-fsy`` and ``cmp-fsy``, whose kept-flush cases
+measure the gap against the model with beats lost ahead of the unit. Both
+pass at dac6eba, and so do ``make formal``, ``test-gate-defer``,
+``test-top-chain``, ``test-top-fade``, ``test-top-fade-long``,
+``test-top-holdover-expiry`` and ``test-top-stamp-d1``.
 
 The ``nsy_eq`` submodules were synthesized again at 5318ed3, which has their
 RTL of e1c6de8 and 5eb9e8b up to the layout of the source text, and gave the
@@ -293,10 +321,10 @@ nsy_cfe         423,721     16 symbols
 nsy_pol         288,607     32 complex samples
 nsy_ain         227,641     64 converter samples
 nsy_llr         104,413     16 symbols, up to 32 LLRs
-nsy_fsy         93,461      16 symbols
+nsy_fsy         93,830      16 symbols
 nsy_sup         30,544      control
 nsy_csr         19,455      registers and capture
-Sum             ~3,828,000
+Sum             ~3,829,000
 ==============  ==========  ======================================================
 
 The three largest contributors are these.
@@ -370,7 +398,7 @@ whether the hold fault is gone is not shown by a run.
 
 Units of more than about 60,000 cells are not laid out here. OpenROAD on
 ASAP7 needs about 18 GB for a layout of 60,000 cells, and the machine used
-has 23 GB shared with other work, so every unit from ``nsy_fsy`` (93,461 cells) up
+has 23 GB shared with other work, so every unit from ``nsy_fsy`` (93,830 cells) up
 needs more memory than is available. ``nsy_sup`` (about 30,500 cells) took at most
 1.2 GB in any step up to global routing and about 10.5 GB in detailed
 routing, which agrees with that figure. Routing also takes about an hour per 30,000
@@ -379,7 +407,7 @@ cells, so even ``nsy_fsy`` would take about three hours.
 ==========  ===========  =====================================================
 Unit        Cells        What stops the layout
 ==========  ===========  =====================================================
-nsy_fsy     93,461       memory (about 28 GB at 18 GB per 60,000 cells)
+nsy_fsy     93,830       memory (about 28 GB at 18 GB per 60,000 cells)
 nsy_llr     104,413      memory (about 31 GB)
 nsy_ain     227,641      memory (about 68 GB)
 nsy_pol     288,607      memory (about 87 GB)

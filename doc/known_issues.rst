@@ -193,10 +193,10 @@ Missed targets and failing tests
      - The whole top has not been synthesized. ``nsy_csr`` (5eb9e8b) and
        ``nsy_sup`` (fc9bb22) were synthesized at their current RTL with no
        negative slack. ``nsy_llr`` (3534714) meets timing at its current RTL.
-       In ``make synth DESIGN=nsy_fsy`` at 3534714 every port path meets its
-       budget, but 22 register paths in the flywheel miss the clock (worst
-       -52.8 ps into ``fsy_tr_defer`` and -40.1 ps into the gap product,
-       total -318.2 ps), and none has been repaired. ``nsy_ain``,
+       ``nsy_fsy`` (dac6eba) meets timing at its current RTL, with the
+       worst register path at +569.4 ps and the worst port path at
+       +161.5 ps, after the 22 flywheel paths that missed the clock at
+       3534714 (total -318.2 ps) were shortened. ``nsy_ain``,
        ``nsy_ddc``, ``nsy_tr``, ``nsy_cpe``, ``nsy_cfe`` and ``nsy_pol``
        changed after their last finished run, so their figures are from
        earlier RTL, and the port paths of the first four that failed the

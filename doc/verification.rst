@@ -1642,7 +1642,12 @@ that revision, which leave the RTL unchanged.
        dv/mutants/run_mutants.py --jobs 2 --build build/mutants M39 M40 M41
        M45``, 151 s at 2 jobs), and M45 is proved equivalent
        (``python3 dv/mutants/prove_equivalent.py M45``, 195 s), so it is no
-       longer run. The whole table was not run again.
+       longer run. The whole table was not run again. At dac6eba the drift
+       fold of the flywheel forms each folded sum apart, and M39 now selects
+       the sum less F where the upward fold selects the sum plus F, which is
+       its former meaning. ``test-fsy`` kills it (``python3
+       dv/mutants/run_mutants.py --jobs 1 --build build/mutants M39``,
+       253 s).
    * - ``bash .ci/run``
      - Exit 0 in 12 min 23 s on 8 cores with two layout runs beside it at
        the lowest priority. ``make lint`` took 233 s, ``make elab`` 400 s

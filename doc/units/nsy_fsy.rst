@@ -103,9 +103,10 @@ The configuration fields and the coast fields of ``sup_fsy_ctl``
 used from the clock after they reach the port, on every beat. Software
 changes the configuration only while ``sup_fsy_ctl.flush`` is held, and
 ``nsy_sup`` changes the coast fields only in clocks in which it holds the
-flush. The model treats both as constant between flushes. A coast field is
-used first in the step of the seventh beat accepted after the flush, so the
-register adds no delay that the model can see.
+flush. The model treats both as constant between flushes. ``coast_shift``
+is used first with the sixth beat accepted after the flush, where the gap of
+the first step is formed a beat early, and ``coast_rate`` in the step of the
+seventh, so the register adds no delay that the model can see.
 ``flush``, ``keep`` and ``hold`` act in the clock in which they reach the
 port.
 
