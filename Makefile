@@ -8,6 +8,11 @@ RTL_DIR := rtl
 TOP_F := $(RTL_DIR)/nsy_top.f
 JOBS ?= $(shell nproc)
 
+# Verilator's DFG optimizer numbers the temporaries that it declares in the class
+# header, so a one-line change of the RTL alters the header and every file of the
+# build misses the compiler cache. The unit builds that make mutants repeats turn it off.
+UNIT_VFLAGS := -fno-dfg
+
 # each unit test fragment appends its phony target to UNIT_TESTS, and a build
 # that several targets share goes in SHARED_BUILDS as build-target=target-pattern
 UNIT_TESTS :=

@@ -10,7 +10,7 @@ AIN_SOURCES := \
 	-F $(RTL_DIR)/nsy_ain.f \
 	$(AIN_ROOT)/dv/checkers/nsy_ain_chk.sv
 
-AIN_VFLAGS := --cc --exe --build --assert -Wall -Wno-UNUSEDPARAM \
+AIN_VFLAGS := --cc --exe --build --assert $(UNIT_VFLAGS) -Wall -Wno-UNUSEDPARAM \
 	--top-module nsy_ain -Mdir $(AIN_BUILD)/obj \
 	-CFLAGS "-O0 -std=c++17 -I$(AIN_DIR)" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 

@@ -11,7 +11,7 @@ CFE_SOURCES := \
 	$(CFE_DIR)/tb_nsy_cfe.sv
 
 # the testbench is short, so the C++ is compiled without optimization to save build time
-CFE_VFLAGS := --binary --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_nsy_cfe \
+CFE_VFLAGS := --binary --assert $(UNIT_VFLAGS) -Wno-fatal -Wno-lint -Wno-style --top-module tb_nsy_cfe \
 	-Mdir $(CFE_BUILD)/obj -o Vtb_nsy_cfe \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 

@@ -12,7 +12,7 @@ CPE_SOURCES := \
 	$(CPE_DIR)/tb_nsy_cpe.sv
 
 # the testbench is short, so the C++ is compiled without optimization to save build time
-CPE_VFLAGS := --binary --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_nsy_cpe \
+CPE_VFLAGS := --binary --assert $(UNIT_VFLAGS) -Wno-fatal -Wno-lint -Wno-style --top-module tb_nsy_cpe \
 	-Mdir $(CPE_BUILD)/obj -o Vtb_nsy_cpe \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 

@@ -11,7 +11,7 @@ DDC_SOURCES := \
 	$(DDC_ROOT)/dv/checkers/nsy_ddc_chk.sv \
 	$(DDC_ROOT)/dv/checkers/nsy_ddc_gear_chk.sv
 
-DDC_VFLAGS := --cc --exe --build --assert -Wall -Wno-UNUSEDPARAM \
+DDC_VFLAGS := --cc --exe --build --assert $(UNIT_VFLAGS) -Wall -Wno-UNUSEDPARAM \
 	--top-module nsy_ddc -Mdir $(DDC_BUILD)/obj \
 	-CFLAGS "-O0 -std=c++17 -I$(DDC_DIR)" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 

@@ -9,7 +9,7 @@ EQ_SOURCES := \
 	-F $(RTL_DIR)/nsy_eq.f \
 	$(EQ_DIR)/../checkers/nsy_eq_chk.sv
 
-EQ_VFLAGS := --cc --exe --build --assert -Wall -Wno-UNUSEDPARAM \
+EQ_VFLAGS := --cc --exe --build --assert $(UNIT_VFLAGS) -Wall -Wno-UNUSEDPARAM \
 	--top-module nsy_eq -Mdir $(EQ_BUILD)/obj \
 	-CFLAGS "-std=c++17 -I$(EQ_DIR)" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 

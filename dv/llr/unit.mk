@@ -10,7 +10,7 @@ UNIT_TESTS += test-llr
 .PHONY: test-llr
 test-llr:
 	mkdir -p $(LLR_BUILD)
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_llr \
+	verilator --binary --timing --assert $(UNIT_VFLAGS) -Wno-fatal -Wno-lint -Wno-style --top-module tb_llr \
 	  -Mdir $(LLR_BUILD)/obj -o Vtb_llr -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  $(LLR_RTL)/nsy_pkg.sv $(LLR_RTL)/nsy_ram_1r1w.sv \
 	  $(addprefix $(LLR_RTL)/,$(shell cat $(LLR_RTL)/nsy_llr.f)) \

@@ -74,21 +74,21 @@ def compiler_cache(build):
 def run(row, build, timeout, failing):
     start = time.time()
     try:
-        row, verdict, detail, cpu = run_tests(row, build, timeout, failing)
+        row, verdict, ran, cpu = run_tests(row, build, timeout, failing)
     finally:
         # a mutant's Verilator build takes about 330 MB, most of it precompiled
         # headers; the compiler cache keeps what the next mutant reuses, so only the
         # test log and the mutated copy of the RTL stay
         shutil.rmtree(os.path.join(os.path.abspath(os.path.join(build, row["id"])), "build"),
                       ignore_errors=True)
-    return row, verdict, detail, time.time() - start, cpu
+    return row, verdict, ran, time.time() - start, cpu
 
 
 def run_tests(row, build, timeout, failing):
     work = os.path.abspath(os.path.join(build, row["id"]))
     rtl_copy = apply(row, work)
     if rtl_copy is None:
-        return row, "line-moved", "", 0.0
+        return row, "line-moved", [], 0.0
     # the mutated line sits in one unit, so linting that unit alone decides whether the copy builds
     unit_files = [os.path.join(rtl_copy, name) for name in ("nsy_pkg.sv", "nsy_rst_sync.sv", "nsy_ram_sp.sv", "nsy_ram_1r1w.sv")]
     lint = subprocess.run(["verilator", "--lint-only", "--top-module", "nsy_" + row["unit"]] + unit_files +
@@ -96,12 +96,15 @@ def run_tests(row, build, timeout, failing):
                            "-F", os.path.join(rtl_copy, "nsy_%s.f" % row["unit"])],
                           capture_output=True, text=True)
     if lint.returncode != 0:
-        return row, "no-build", lint.stderr[-400:], 0.0
+        print("%s %s\n%s" % (row["id"], "no-build", lint.stderr[-400:]), flush=True)
+        return row, "no-build", [], 0.0
     log_path = os.path.join(work, "test.log")
     verdict = "survived"
     cpu = 0.0
+    ran = []
     # a test that fails without the mutant proves nothing, so it is not run
     for test in [name for name in row["test"].split() if name not in failing]:
+        ran.append(test)
         with open(log_path, "a") as log:
             code, seconds = run_group(["make", "--no-print-directory", test, "RTL_DIR=" + rtl_copy,
                                        "BUILD=" + os.path.join(work, "build")],
@@ -117,7 +120,7 @@ def run_tests(row, build, timeout, failing):
             break
         elif code != 0:
             verdict = "error"
-    return row, verdict, log_path, cpu
+    return row, verdict, ran, cpu
 
 
 def main():
@@ -172,13 +175,13 @@ def main():
     total_cpu = 0.0
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, verdict, detail, elapsed, cpu in pool.map(lambda r: run(r, args.build, args.timeout, failing),
-                                                           runnable):
+        for row, verdict, ran, elapsed, cpu in pool.map(lambda r: run(r, args.build, args.timeout, failing),
+                                                        runnable):
             results.append((row, verdict))
             total_cpu += cpu
-            print("%-4s %-5s %-9s %5.0f s %5.0f s cpu in make  %-9s %s:%s  %s" % (
+            print("%-4s %-5s %-9s %5.0f s %5.0f s cpu in make  %-9s %s:%s  ran %s" % (
                 row["id"], row["unit"], verdict, elapsed, cpu, row["operator"], row["file"], row["line"],
-                row["test"]), flush=True)
+                " ".join(ran) or "nothing"), flush=True)
     print("wall time %.0f s, %.0f processor seconds in make, for %d mutants at %d jobs" % (
         time.time() - start, total_cpu, len(results), args.jobs))
 

@@ -10,7 +10,7 @@ UNIT_TESTS += test-tr-gate
 # exactly on the end of a beat
 test-tr-gate:
 	@mkdir -p $(GATE_BUILD)
-	verilator --cc --exe --build -j 2 --assert -O1 -Wall -Wno-fatal \
+	verilator --cc --exe --build -j 2 --assert $(UNIT_VFLAGS) -O1 -Wall -Wno-fatal \
 	  --x-assign unique --x-initial unique --top-module nsy_tr_gate --Mdir $(GATE_BUILD)/obj \
 	  -CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
 	  $(RTL_DIR)/nsy_tr_gate.sv $(abspath dv/tr/tb_gate.cpp) \

@@ -9,7 +9,7 @@ POL_SOURCES := \
 	-F $(RTL_DIR)/nsy_pol.f \
 	$(POL_ROOT)/dv/checkers/nsy_pol_chk.sv
 
-POL_VFLAGS := --cc --exe --build --assert -Wall -Wno-UNUSEDPARAM \
+POL_VFLAGS := --cc --exe --build --assert $(UNIT_VFLAGS) -Wall -Wno-UNUSEDPARAM \
 	--top-module nsy_pol -Mdir $(POL_BUILD)/obj \
 	-CFLAGS "-O0 -std=c++17 -I$(POL_DIR)" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 

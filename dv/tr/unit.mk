@@ -12,7 +12,7 @@ UNIT_TESTS += test-tr
 # the checker samples rst_n in disable iff as well as in its own async resets
 $(TR_BIN): $(TR_RTL) $(TR_TB) dv/tr/tb_tr.cpp
 	@mkdir -p $(TR_BUILD)
-	verilator --cc --exe --build -j 4 --assert -O2 -Wall -Wno-fatal -Wno-SYNCASYNCNET \
+	verilator --cc --exe --build -j 4 --assert $(UNIT_VFLAGS) -O2 -Wall -Wno-fatal -Wno-SYNCASYNCNET \
 	  --x-assign unique --x-initial unique dv/tr/lint.vlt \
 	  --top-module tb_tr_top --Mdir $(TR_BUILD)/obj \
 	  -CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
