@@ -59,8 +59,11 @@ test:
 	  --times dv/scripts/test_times.txt --write-times $(BUILD)/test_times.txt \
 	  $(foreach build,$(SHARED_BUILDS),--shared-build '$(build)') $(UNIT_TESTS) $(TOP_TESTS)
 
+# the mutants start longest first by dv/mutants/mutant_times.txt, a copy of the
+# $(BUILD)/mutant_times.txt that every run writes
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --table dv/mutants/mutants.tsv --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --table dv/mutants/mutants.tsv --jobs $(JOBS) \
+	  --write-times $(BUILD)/mutant_times.txt
 
 # layout, outside CI: make synth DESIGN=nsy_tr, make pnr DESIGN=nsy_tr
 DESIGN ?= nsy_top

@@ -134,6 +134,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--times", default="dv/scripts/test_times.txt",
                         help="processor seconds per test target, to start the longest mutants first")
+    parser.add_argument("--mutant-times", default="dv/mutants/mutant_times.txt",
+                        help="processor seconds per mutant of an earlier run, ahead of the test times")
+    parser.add_argument("--write-times", default="", help="write the processor seconds of this run per mutant")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("ids", nargs="*", help="run only these mutants")
     args = parser.parse_args()
@@ -157,11 +160,13 @@ def main():
                     failing.add(line.split()[0])
     selected = [row for row in rows if row["unit"] in enabled and (not args.ids or row["id"] in args.ids)]
     selected.sort(key=lambda row: enabled.index(row["unit"]))
-    # with recorded test times, the mutants whose tests take longest start first
+    # the mutants that took longest in an earlier run start first, and a mutant without
+    # a recorded time is weighed by the times of its tests
     times = read_times(args.times)
-    if times:
-        selected.sort(key=lambda row: -sum(times.get(test, 0.0) for test in row["test"].split()
-                                          if test not in failing))
+    mutant_times = read_times(args.mutant_times)
+    if times or mutant_times:
+        selected.sort(key=lambda row: -mutant_times.get(row["id"], sum(
+            times.get(test, 0.0) for test in row["test"].split() if test not in failing)))
     print("%d of %d mutants belong to units in CI" % (len(selected), len(rows)))
 
     # a mutant proved or shown equivalent cannot be killed, so its tests are not run
@@ -172,18 +177,25 @@ def main():
     runnable = [row for row in selected if row not in skipped]
 
     results = []
+    seconds = {}
     total_cpu = 0.0
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for row, verdict, ran, elapsed, cpu in pool.map(lambda r: run(r, args.build, args.timeout, failing),
                                                         runnable):
             results.append((row, verdict))
+            seconds[row["id"]] = cpu
             total_cpu += cpu
             print("%-4s %-5s %-9s %5.0f s %5.0f s cpu in make  %-9s %s:%s  ran %s" % (
                 row["id"], row["unit"], verdict, elapsed, cpu, row["operator"], row["file"], row["line"],
                 " ".join(ran) or "nothing"), flush=True)
     print("wall time %.0f s, %.0f processor seconds in make, for %d mutants at %d jobs" % (
         time.time() - start, total_cpu, len(results), args.jobs))
+    if args.write_times:
+        with open(args.write_times, "w") as handle:
+            handle.write("# processor seconds in make per mutant, written by dv/mutants/run_mutants.py --write-times\n")
+            for name, value in sorted(seconds.items(), key=lambda item: -item[1]):
+                handle.write("%-6s %7.1f\n" % (name, value))
 
     killed = sum(1 for _, v in results if v == "killed")
     for row, verdict in results:

@@ -12,7 +12,7 @@ SHARED_BUILDS += cmp-fsy-build=cmp-fsy*
 
 cmp-fsy-build:
 	@mkdir -p $(BUILD)/cmp-fsy
-	$(VERILATOR) $(MODEL_VFLAGS) --top-module nsy_fsy_cmp_wrap --Mdir $(abspath $(BUILD))/cmp-fsy \
+	$(VERILATOR) $(MODEL_VFLAGS) $(UNIT_VFLAGS) --top-module nsy_fsy_cmp_wrap --Mdir $(abspath $(BUILD))/cmp-fsy \
 	  -CFLAGS "$(MODEL_CFLAGS)" -o cmp_fsy $(call model_sources,fsy) $(FSY_CMP_COMMON) -CFLAGS -I$(FSY_CMP_ENV) \
 	  $(MODEL_DIR)/nsy_model_fsy.cpp $(FSY_CMP_ENV)/nsy_tx.cpp $(MODEL_TEST_DIR)/fsy/nsy_fsy_cmp_wrap.sv \
 	  $(MODEL_TEST_DIR)/fsy/nsy_fsy_tb.cpp > $(BUILD)/cmp-fsy/build.log 2>&1 || \
