@@ -182,13 +182,15 @@ Missed targets and failing tests
        outside CI, and one link of the M25 argument (the flush wiring in
        ``nsy_top``) was read, not proved.
    * - CI wall time over ten minutes
-     - ``bash .ci/run`` on the release revision passed in 12 min 23 s on 8
-       cores in a clean clone, with two layout runs beside it at the lowest
-       priority: ``make test`` 377 s with lint, elaboration and the proofs
-       beside it, and ``make mutants`` 323 s for 37 mutants. From the
-       processor time of every target of an earlier ``JOBS=2`` run, 8 idle
-       cores would take about 7.5 minutes plus the Python setup. No run on
-       8 idle cores was made, so the ten-minute aim is not shown to be met.
+     - The ten-minute aim is shown by computation only. ``bash .ci/run`` on
+       revision 9f1d909 passed in 17 min 24 s on 8 cores in a clean clone
+       with an empty home folder, with layout, synthesis and other test runs
+       beside it (load average 15 to 39): ``make test`` 693 s and
+       ``make mutants`` 314 s, with lint, elaboration and the proofs beside
+       them. From the processor time of every target and every mutant of
+       that run, 8 idle cores would take about 8.6 minutes with the 28 s
+       setup, and the processor times of a loaded machine lean high. No run
+       on 8 idle cores was made.
    * - Synthesis and timing of every unit at its current RTL
      - The whole top has not been synthesized. ``nsy_csr`` (5eb9e8b) and
        ``nsy_sup`` (fc9bb22) were synthesized at their current RTL with no

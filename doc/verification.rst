@@ -1497,11 +1497,13 @@ CI run
 ------
 
 ``bash .ci/run`` starts ``make lint``, ``make elab`` and ``make formal`` in
-the background, each with its log in ``build/ci``, and runs ``make test``
-beside them, because each of the three keeps about one processor busy.
-``make mutants`` runs after ``make test``, so that the builds of a mutant can
-take the objects of its unit from the compiler cache. The script prints the
-log and the time of every stage and fails if any stage fails.
+the background, each with its log in ``build/ci``, because each of the three
+keeps about one processor busy. ``make test`` runs beside them, and
+``make mutants`` starts as soon as ``make test`` ends, without waiting for the
+three, because the builds of a mutant take the objects of its unit from the
+compiler cache that ``make test`` filled. The script prints the log, the wall
+time and the processor time of every stage and the hit rate of the compiler
+cache over the mutant builds. It fails if any stage fails.
 
 ``make test`` is run by ``dv/scripts/run_tests.py``. A build that several
 targets share is named in ``SHARED_BUILDS`` as ``build-target=pattern``. Each
@@ -1519,6 +1521,8 @@ without running.
      - every ``test-top-*`` target
    * - ``cmp-fsy-build``
      - ``cmp-fsy`` and ``cmp-fsy-slip-trust``
+   * - ``fsy-build``
+     - ``test-fsy`` and ``test-fsy-half-turn``
    * - ``cfe-latency-build``
      - ``test-cfe-latency`` and ``test-cfe-rate-latency``
 
@@ -1528,7 +1532,10 @@ the short top-level runs fill the end. A target that the file does not list
 starts before those that it lists. Every run prints the wall and processor
 time of each target and writes ``build/test_times.txt``, and the committed
 file is a copy of that file from a run of every target. ``make mutants``
-starts the mutants whose tests take longest first, by the same file.
+starts the mutants that took longest first, by their processor time in
+``dv/mutants/mutant_times.txt``, a copy of the ``build/mutant_times.txt`` that
+every run of ``make mutants`` writes. A mutant that the file does not list is
+weighed by the processor time of its tests in ``dv/scripts/test_times.txt``.
 
 A top-level test is added to ``dv/top/unit.mk`` in one line, with its name
 and the arguments of the harness::
@@ -1554,51 +1561,68 @@ at ``-O0`` everywhere.
      - ``-O0``
      - runs of at most about 20 s even at this level, so the build dominates
 
+Verilator's DFG optimizer is turned off (``UNIT_VFLAGS``, which is
+``-fno-dfg``) in the unit testbenches and the unit model comparisons, which
+are the builds that ``make mutants`` repeats. The optimizer declares its
+temporaries in the root header of the model and numbers them anew when the
+logic changes. Every file of the model includes that header, so with the
+optimizer on, a one-line mutant missed the compiler cache in nearly every
+file. ``cmp-front``, ``cmp-beats`` and the top-level harness keep the
+optimizer, because no mutant runs them. The runs below show no clear change
+of the compile time either way (``cmp-front`` 190 s with the optimizer and
+214 s without it, ``test-llr`` 103 s with it and 96 s to 100 s without it).
+
 The top-level harness is verilated in ``JOBS`` parts so that its compilation
 spreads over the processors.
 
-The stage times below come from two runs at two jobs with synthesis,
-layout and other test runs beside them on the 8 cores, so their wall times
-mean little. The
-processor time of every target was taken from each run, and the wall time on
-8 idle cores was computed from it by sharing the processors among the running
-targets in the start order of ``make test``. Processor times grow when the
-machine is loaded, so the computed figures lean high.
+The stage times below were taken on the 8 cores while layout and synthesis
+runs and other test builds ran beside them (load average 15 to 39), so the
+wall times mean little. The processor time of every target and every mutant
+was taken from each run, and the wall time on 8 idle cores was computed from
+it by sharing the processors among the running jobs in the start order of
+``make test`` and ``make mutants``. The computation lets the top-level build
+use 8 processors after 40 s of verilation, the model comparisons, the shared
+builds and ``test-tr`` 2 to 4 after 10 s, and every other job one processor.
+Processor times grow when the machine is loaded (the top-level build took
+316 s in one run and 391 s in another), so the computed figures lean high.
 
 .. list-table:: Stage times
    :header-rows: 1
    :widths: 22 26 26 26
 
    * - Stage
-     - Before, processor time (``make test JOBS=2`` of the previous
-       structure)
-     - After, processor time (``JOBS=2 bash .ci/run``)
+     - Before, processor time
+     - After, processor time (``bash .ci/run`` on 9f1d909)
      - After, computed for 8 idle cores
    * - ``make lint``, ``make elab``, ``make formal``
-     - 40 s, 179 s and 16 s, one after the other before the tests
-     - run beside ``make test`` (359 s, 1,289 s and 121 s of wall time)
+     - 53 s and 185 s, each target run alone
+     - 45 s, 166 s and 16 s (295 s, 538 s and 98 s of wall time)
      - hidden behind ``make test``
-   * - ``make test``, 80 targets
-     - 2,675 s, of which the top-level build 333 s and the 48 top-level
-       runs 584 s
-     - 2,316 s, of which the top-level build 322 s and the 48 top-level
-       runs 412 s
-     - 319 s with the three stages above beside it, the top-level build
-       done after 114 s
-   * - ``make mutants``, 25 mutants
-     - 181 s of wall time at 8 jobs in the last release run
-     - 954 s in the test builds and runs, every mutant killed
-     - 132 s
+   * - ``make test``, 86 targets
+     - 2,469 s at ``JOBS=2`` on bd12ecd, of which the top-level build
+       351 s. ``cmp-front``, ``test-tr``, ``test-llr``, ``test-sup``,
+       ``cmp-cfe`` and ``cmp-ain`` were measured again in a run of their own,
+       because a stopped earlier run had filled the cache for the first three
+       and the other three had picked up the changed flags
+     - 2,313 s, of which the top-level build 316 s
+     - 318 s with the three stages above beside it
+   * - ``make mutants``, 36 mutants
+     - M03 alone 88 s, 4 of its 33 compiles hit the cache. The whole table
+       took 323 s of wall time at 8 jobs in the last release run
+     - 1,203 s in the test builds and runs, 664 of 918 compiles hit, every
+       mutant killed by its first test
+     - 168 s after ``make test``
    * - ``bash .ci/run``
-     - 13 min 18 s measured at 8 jobs in the last release run
-     - exit 0 in 41 min 35 s of wall time at 2 jobs on the loaded machine
-     - about 7.5 minutes and the Python setup
+     - 12 min 23 s measured in the last release run
+     - exit 0 in 17 min 24 s of wall time, 28 s of it the Python setup,
+       3,841 processor seconds in all
+     - 486 s and the setup, about 8.6 minutes
 
-The ``make test`` run of the new structure did not yet share the
-``cmp-fsy`` and ``nsy_cfe`` latency builds, which took another 41 s and 24 s
-of processor time in it. The Python setup of ``.ci/run`` (a virtual
-environment with NumPy and SciPy) took the remaining 266 s of that run and is
-not in the computed figure. No run at 8 jobs was made on a quiet machine.
+An earlier run of the new structure, before the model comparisons outside
+the mutant table got their optimizer back and before the mutants were ordered
+by their own times, took 21 min 37 s on the loaded machine with 2,687 s of
+processor time in ``make test`` and 1,427 s in ``make mutants``, which computes
+to 607 s and the setup. No run was made on 8 idle cores.
 
 Results
 -------
