@@ -8,6 +8,11 @@ RTL_DIR := rtl
 TOP_F := $(RTL_DIR)/nsy_top.f
 JOBS ?= $(shell nproc)
 
+# Verilator's DFG optimizer numbers the temporaries that it declares in the class
+# header, so a one-line change of the RTL alters the header and every file of the
+# build misses the compiler cache. The unit builds that make mutants repeats turn it off.
+UNIT_VFLAGS := -fno-dfg
+
 # each unit test fragment appends its phony target to UNIT_TESTS, and a build
 # that several targets share goes in SHARED_BUILDS as build-target=target-pattern
 UNIT_TESTS :=
@@ -54,8 +59,11 @@ test:
 	  --times dv/scripts/test_times.txt --write-times $(BUILD)/test_times.txt \
 	  $(foreach build,$(SHARED_BUILDS),--shared-build '$(build)') $(UNIT_TESTS) $(TOP_TESTS)
 
+# the mutants start longest first by dv/mutants/mutant_times.txt, a copy of the
+# $(BUILD)/mutant_times.txt that every run writes
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --table dv/mutants/mutants.tsv --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --table dv/mutants/mutants.tsv --jobs $(JOBS) \
+	  --write-times $(BUILD)/mutant_times.txt
 
 # layout, outside CI: make synth DESIGN=nsy_tr, make pnr DESIGN=nsy_tr
 DESIGN ?= nsy_top
