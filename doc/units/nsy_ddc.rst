@@ -336,5 +336,11 @@ level limiter                     a clean tone at D = 16 and D = 64 that starts 
                                   reference through a faded span at D = 64, the lowest L
                                   below 1536 and the final sample power below half the
                                   first
+level on target                   a constant of 233 at D = 16, with which L settles at 563,
+                                  where every output sample is 256 and B_L = T_L, then a
+                                  constant of 500, which takes L below 512, where the decay
+                                  step is one, every output sample and beat log entry against
+                                  the reference, at least 10 updates on T_L, 10 output beats
+                                  of power 2^21 and one decay step of one
 committed tables                  the generator output equals the committed packages
 ================================  =============================================================

@@ -11,6 +11,8 @@ import subprocess
 import sys
 import time
 
+import return_arms
+
 FIELD = re.compile(r"\x01(\w+)\x02([^\x01]*)")
 UNIT_FILE = re.compile(r"(?:^|/)rtl/nsy_([a-z0-9]+?)(?:_[a-z0-9_]+)?\.sv$")
 UNITS = ["ain", "ddc", "pol", "tr", "eq", "cfe", "cpe", "fsy", "llr", "sup", "csr", "top"]
@@ -205,6 +207,24 @@ def main():
         table = toggles if page.startswith("v_toggle") else lines
         table[unit][key] = table[unit].get(key, 0) + count
 
+    # arms that return from a function, counted from the points around them
+    arms = []
+    sources = collections.defaultdict(lambda: collections.defaultdict(int))
+    for unit in lines:
+        for (path, number, what, _), count in lines[unit].items():
+            sources[(unit, path)][(number, what)] += count
+    for (unit, path), points in sorted(sources.items()):
+        skip = [(start, end) for name, start, end in ranges if name == path]
+        for arm in return_arms.recover(path, points, skip):
+            arm["unit"] = unit
+            arm["path"] = path
+            arms.append(arm)
+            if arm["state"] != "recovered" or not arm["count"]:
+                continue
+            for key in lines[unit]:
+                if key[:3] == (path, arm["line"], arm["kind"]) and lines[unit][key] == 0:
+                    lines[unit][key] = arm["count"]
+
     report.append("")
     report.append("%-8s %18s %18s" % ("unit", "line and branch", "toggle"))
     for unit in UNITS + ["common"]:
@@ -229,6 +249,18 @@ def main():
     for name, count in user.items():
         names[name.split()[-1]] += count
     report.append("cover points never hit: %s" % (" ".join(sorted(n for n, c in names.items() if not c)) or "none"))
+
+    report.append("")
+    report.append("arms that return from a function, counted as the calls that reach the if less its other arms")
+    for arm in arms:
+        where = "%-6s %s:%d %s (%s)" % (arm["unit"], arm["path"], arm["line"], arm["kind"], arm["function"])
+        if arm["state"] == "recovered":
+            report.append("%s taken %d of %d reached" % (where, arm["count"], arm["reach"]))
+        elif arm["state"] == "group":
+            report.append("%s not known alone, the returning arms of its if were taken %d times together of %d"
+                          % (where, arm["count"], arm["reach"]))
+        else:
+            report.append("%s not known, %s" % (where, arm["state"]))
 
     report.append("")
     report.append("uncovered lines and branches")

@@ -34,6 +34,15 @@ inline bool tag_in_fade(const Fade& f, uint16_t tag) {
   return f.active && tag_after(tag, f.onset) && !(f.ended && tag_after(tag, f.finish));
 }
 
+// level updates by row of the limiter table, and the decay steps of one
+struct LevelRows {
+  uint64_t held = 0;
+  uint64_t attack = 0;
+  uint64_t decay = 0;
+  uint64_t equal = 0;
+  uint64_t decay_unit = 0;
+};
+
 struct OutBeat {
   Cplx x[16];
   Cplx y[16];
@@ -89,6 +98,7 @@ class Model {
 
   unsigned latency() const { return 7 + 4 * n_; }
   int64_t lowest_level() const { return lowest_level_; }
+  const LevelRows& level_rows() const { return rows_; }
   unsigned n() const { return n_; }
   uint32_t freq() const { return f_; }
 
@@ -141,11 +151,23 @@ class Model {
   }
 
   // level limiter: U of output beat j applies to samples formed from beat e_j + 6
-  int64_t level_update(int64_t level, uint32_t power, bool faded) const {
+  int64_t level_update(int64_t level, uint32_t power, bool faded) {
     const int64_t target = int64_t{1} << 21;
     if (n_ == 0) return 2048;
-    if (faded || power == target) return level;
-    if (power > target) return std::max<int64_t>(level - std::max<int64_t>(1, level >> 6), 64);
+    if (faded) {
+      ++rows_.held;
+      return level;
+    }
+    if (power == target) {
+      ++rows_.equal;
+      return level;
+    }
+    if (power > target) {
+      ++rows_.attack;
+      return std::max<int64_t>(level - std::max<int64_t>(1, level >> 6), 64);
+    }
+    ++rows_.decay;
+    rows_.decay_unit += (level >> 9) == 0;
     return std::min<int64_t>(level + std::max<int64_t>(1, level >> 9), 2048);
   }
 
@@ -202,6 +224,7 @@ class Model {
   int64_t level_ = 2048;
   int64_t chain_level_ = 2048;
   int64_t lowest_level_ = 2048;
+  LevelRows rows_;
   uint64_t fixed_power_ = 0;
   std::deque<std::pair<uint64_t, int64_t>> levels_;
   int64_t qsin_[257];

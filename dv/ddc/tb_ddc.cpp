@@ -13,6 +13,7 @@
 
 using ddc_ref::Cplx;
 using ddc_ref::Fade;
+using ddc_ref::LevelRows;
 using ddc_ref::OutBeat;
 
 namespace {
@@ -62,6 +63,7 @@ struct Bench {
   bool fresh = true;
   int passed = 0;
   int64_t lowest_level = 2048;
+  LevelRows level_rows;
   int failed = 0;
 
   Bench() : ctx(new VerilatedContext), top(new Vnsy_ddc(ctx.get())) {
@@ -164,6 +166,7 @@ struct Bench {
     check(get_bits(reinterpret_cast<const uint32_t*>(&top->ddc_sup_sts[0]), 0, 32) == model.freq(),
           name + " frequency status");
     lowest_level = model.lowest_level();
+    level_rows = model.level_rows();
     return seen;
   }
 
@@ -247,6 +250,29 @@ Bench::Input tone_input(size_t beats, double freq, double amp) {
   in.freq.assign(beats, 0);
   in.load[0] = 1;
   return in;
+}
+
+// a constant input per stream, x real and y imaginary, whose amplitude steps once
+Bench::Input step_input(size_t beats, size_t step, int first, int second) {
+  Bench::Input in;
+  for (size_t i = 0; i < 16 * beats; ++i) {
+    const int amp = i < 16 * step ? first : second;
+    in.x.push_back(Cplx{amp, 0});
+    in.y.push_back(Cplx{0, amp});
+  }
+  in.load.assign(beats, 0);
+  in.freq.assign(beats, 0);
+  in.load[0] = 1;
+  return in;
+}
+
+uint64_t beat_power(const OutBeat& beat) {
+  uint64_t sum = 0;
+  for (int s = 0; s < 16; ++s) {
+    sum += uint64_t(beat.x[s].re * beat.x[s].re + beat.x[s].im * beat.x[s].im);
+    sum += uint64_t(beat.y[s].re * beat.y[s].re + beat.y[s].im * beat.y[s].im);
+  }
+  return sum;
 }
 
 double stream_power(const std::vector<OutBeat>& beats, size_t skip) {
@@ -353,6 +379,26 @@ int main(int argc, char** argv) {
                 static_cast<long long>(bench.lowest_level), first, last);
     bench.check(bench.lowest_level < 1536 && last < first / 2, "level limiter reduces a clean tone at D=" +
                                                                    std::to_string(1u << n));
+  }
+
+  // level limiter held exactly on its target, then small decay steps below 512
+  {
+    // At D = 16 a constant 233 mixes to 1,863 and the limiter settles at L = 563, where every
+    // output sample is 256 and the beat power equals T_L. The input of 500 then takes L down to
+    // about 260, where the decay steps are one.
+    const size_t step = 110 * 16;
+    Bench::Input in = step_input(step + 60 * 16, step, 233, 500);
+    std::vector<OutBeat> out = bench.run("level on target D=16", 4, in, Fade{}, 0.2);
+    const LevelRows rows = bench.level_rows;
+    long on_target = 0;
+    for (const OutBeat& beat : out) on_target += beat_power(beat) == (uint64_t{1} << 21);
+    std::printf("level on target D=16: updates %llu attack, %llu decay (%llu of one), %llu on target, %llu held, "
+                "%ld output beats of power 2^21, lowest L %lld\n",
+                static_cast<unsigned long long>(rows.attack), static_cast<unsigned long long>(rows.decay),
+                static_cast<unsigned long long>(rows.decay_unit), static_cast<unsigned long long>(rows.equal),
+                static_cast<unsigned long long>(rows.held), on_target, static_cast<long long>(bench.lowest_level));
+    bench.check(rows.equal >= 10 && on_target >= 10, "level limiter held on T_L");
+    bench.check(rows.decay_unit > 0 && bench.lowest_level < 512, "level limiter decay steps of one below 512");
   }
 
   // flush in the middle of a run restarts didx and the decimation phase

@@ -17,7 +17,7 @@ DDC_VFLAGS := --cc --exe --build --assert -Wall -Wno-UNUSEDPARAM \
 
 UNIT_TESTS += test-ddc
 
-.PHONY: test-ddc test-ddc-tables
+.PHONY: test-ddc test-ddc-tables ddc-level-bound
 test-ddc: test-ddc-tables
 	mkdir -p $(DDC_BUILD)
 	verilator $(DDC_VFLAGS) $(DDC_SOURCES) $(DDC_DIR)/tb_ddc.cpp
@@ -31,3 +31,7 @@ test-ddc-tables:
 		&& diff -q $(DDC_BUILD)/tables/nsy_sine_pkg.sv $(RTL_DIR)/nsy_sine_pkg.sv \
 		&& diff -q $(DDC_BUILD)/tables/nsy_pol_lut_pkg.sv $(RTL_DIR)/nsy_pol_lut_pkg.sv \
 		&& echo "1 passed, 0 failed" || (echo "0 passed, 1 failed"; exit 1)
+
+# B_L stays below T_L at the lowest levels, so the attack from the floor is never taken
+ddc-level-bound:
+	python3 $(DDC_ROOT)/dv/ddc/level_bound.py

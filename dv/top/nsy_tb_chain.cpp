@@ -2104,24 +2104,50 @@ int run_slip_in_fade(uint64_t seed) {
   ChainSetup setup = fade_setup(seed);
   setup.esn0_db = 12.0;
   setup.pilots_on = false;
+  // The rotation after a loss is the jump plus the phase walk over it, rounded to a multiple
+  // of pi. The lasers are therefore run without phase noise and the loss is short, because
+  // 2 x 300 kHz over 4 us walks about 3.9 rad rms and leaves the rotation to chance.
+  setup.linewidth_hz = 0.0;
   overrides(setup);
-  std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, pilots off, phase jump of pi inside a 4 us loss of signal\n",
-              setup.esn0_db);
+  const double loss = 0.4e-6;
+  std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, pilots off, lasers %.0f kHz, phase jump of pi inside a %.1f us "
+              "loss of signal\n",
+              setup.esn0_db, setup.linewidth_hz / 1e3, loss * 1e6);
   {
     Bench bench(seed, false);
     Chain chain(setup, bench);
     acquire(chain, bench, score, 80000, 2);
     nsy_env::Channel& channel = chain.channel();
     const double from = channel.time();
-    std::vector<nsy_env::Fade> fades = {{from + 3e-6, 4e-6, kLossDb}};
+    std::vector<nsy_env::Fade> fades = {{from + 3e-6, loss, kLossDb}};
     channel.add_fade(fades.front());
-    channel.add_phase_jump({from + 5e-6, M_PI});
+    channel.add_phase_jump({from + 3e-6 + loss / 2.0, M_PI});
+
+    // quadrants of the first hand-over after the holdover
+    const Vnsy_top& top_ = bench.top();
+    bool held = false;
+    int handed = -1;
+    chain.set_cycle_hook([&] {
+      held = held || PROBE(sup_state) == kSupHoldover;
+      const uint32_t amb = PROBE(cpe_amb);
+      if (held && handed < 0 && (amb & 0x10u)) handed = static_cast<int>(amb & 0xfu);
+    });
+
     const FadeRules rules(setup);
-    std::vector<double> resume = {next_frame_payload(chain, from + 7e-6 + rules.latency_s)};
-    const double until = from + 7e-6 + 8192.0 / setup.symbol_rate + 4e-6;
+    std::vector<double> resume = {next_frame_payload(chain, from + 3e-6 + loss + rules.latency_s)};
+    const double until = from + 3e-6 + loss + 8192.0 / setup.symbol_rate + 4e-6;
     run_to_time(chain, until + 2e-6);
+    chain.set_cycle_hook(nullptr);
     check_fades(score, chain, fades, resume, from, until, true);
     score.check(chain.tracking(), "back in SUP_TRACK after the fade");
+    char text[120];
+    if (handed < 0) {
+      std::snprintf(text, sizeof(text), "no hand-over after the fade, quadrant x 2 wanted");
+    } else {
+      std::snprintf(text, sizeof(text), "first hand-over after the fade: quadrant x %d y %d, x 2 wanted", handed & 3,
+                    handed >> 2);
+    }
+    score.check(handed == 2, text);
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
