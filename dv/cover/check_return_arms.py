@@ -33,6 +33,10 @@ def expected():
             counts[("steps", "twice > 40")] += 1
         if min(value, 3) == 2:
             counts[("first_if", "result == 2")] += 1
+        if value < 0:
+            counts[("pick", "value < 0")] += 1
+        elif value > 25:
+            counts[("pick", "value > 25")] += 1
     return counts
 
 
@@ -78,11 +82,11 @@ def main():
         failed += not ok
         print("%-4s %s line %d (%s): %s, %d calls" % ("ok" if ok else "FAIL", arm["function"], arm["line"],
                                                      arm["condition"], got, arm["truth"]))
-    # every returning if of the module is found, and two of clamp only as a group
+    # every returning arm of the module is found, and the two of clamp only as a group
     kinds = collections.Counter(arm["state"] for arm in arms)
-    complete = kinds == collections.Counter({"recovered": 5, "group": 2})
+    complete = kinds == collections.Counter({"recovered": 7, "group": 2})
     failed += not complete
-    print("%-4s %d arms recovered and %d in a group, 5 and 2 wanted" % ("ok" if complete else "FAIL",
+    print("%-4s %d arms recovered and %d in a group, 7 and 2 wanted" % ("ok" if complete else "FAIL",
                                                                        kinds["recovered"], kinds["group"]))
     print("%d passed, %d failed" % (len(arms) + 1 - failed, failed))
     return 1 if failed else 0

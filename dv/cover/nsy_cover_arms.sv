@@ -32,12 +32,21 @@ module nsy_cover_arms;
     return result;
   endfunction
 
+  function automatic int pick(input int value);
+    if (value < 0) begin
+      return value < -15 ? -2 : -1;
+    end else if (value > 25) begin
+      return 2;
+    end
+    return 0;
+  endfunction
+
   int sum;
 
   initial begin
     sum = 0;
     for (int value = -20; value <= 30; value++) begin
-      sum += clamp(value) + steps(value) + first_if(value);
+      sum += clamp(value) + steps(value) + first_if(value) + pick(value);
     end
     $display("sum %0d", sum);
     $finish;

@@ -82,8 +82,10 @@ class Parser:
                 other = self.statement()
             return ("if", line, then, other)
         if word == "return":
+            first = self.pos
             self.skip_to_semicolon()
-            return ("return", line)
+            words = [token for token, _ in self.toks[first:self.pos]]
+            return ("return", line, words.count("?"), self.toks[self.pos - 1][1])
         if word in LOOPS:
             self.take()
             self.skip_parens()
@@ -130,6 +132,15 @@ def always_returns(stmt):
     if kind == "if":
         return stmt[3] is not None and always_returns(stmt[2]) and always_returns(stmt[3])
     return False
+
+
+def first_return(stmt):
+    """The line of a return that opens stmt on a line of its own with one conditional, or None."""
+    while stmt[0] == "block" and stmt[2]:
+        stmt = stmt[2][0]
+    if stmt[0] == "return" and stmt[2] == 1 and stmt[1] == stmt[3]:
+        return stmt[1]
+    return None
 
 
 def chain(stmt):
@@ -240,8 +251,22 @@ class Recovery:
             return None
 
         returning = [number for number, part in enumerate(parts) if part[2] is not None and contains_return(part[2])]
-        rest = reach - sum(part[3] for number, part in enumerate(parts) if number not in returning)
         taken = {}
+
+        # a conditional in the return that opens an arm is counted, so it gives that arm
+        for number in list(returning):
+            line, kind, body, _ = parts[number]
+            opening = first_return(body)
+            if opening is None or opening == line:
+                continue
+            then, other = self.count(opening, "cond_then"), self.count(opening, "cond_else")
+            if then is not None and other is not None:
+                taken[number] = then + other
+                self.note(line, kind, "recovered", taken[number], reach)
+                returning.remove(number)
+        rest = reach - sum(part[3] for number, part in enumerate(parts) if number not in returning and
+                           number not in taken) - sum(taken.values())
+        solved = list(taken)
         if rest < 0:
             for number in returning:
                 line, kind, body, _ = parts[number]
@@ -261,7 +286,7 @@ class Recovery:
         # an arm that always returns lets nothing through, whatever it was taken
         leaving = 0
         for number, (_, _, body, value) in enumerate(parts):
-            arm_reach = taken.get(number) if number in returning else value
+            arm_reach = taken.get(number) if number in returning or number in solved else value
             if body is None:
                 leaving += value
             elif always_returns(body):
