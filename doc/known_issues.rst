@@ -276,27 +276,51 @@ Missed targets and failing tests
        comparisons. A top-level build with toggle coverage at ``-O0`` was
        started once and broke off after 6 minutes, when the wrapper script
        it was running was edited, so its build time is not known.
-   * - Uncovered points not worked through
-     - Every unit has at least 90 % of its line and branch points covered
-       on a376333 (verification chapter, coverage table). Of the uncovered
-       points, the level tracker of ``nsy_ddc_gear.sv`` at lines 350, 355,
-       358 and 359 is not reached by any test for a reason that has not been
-       worked out.
-   * - Arms that return from a function are counted as uncovered
+   * - Level limiter arms of ``nsy_ddc_gear.sv`` at its floor
+     - Lines 350 and 355 cannot be reached from the ports of ``nsy_ddc`` and
+       stay uncovered. Line 350 applies only below L = 64, which L never
+       takes. Line 355 needs B_L > T_L while L = 64, with the samples of the
+       beat scaled with L = 64 or 65, and B_L at L = 65 is bounded by
+       1.60·10^6 against T_L = 2^21 (``make ddc-level-bound``, bound in the
+       verification chapter, Uncovered points). Lines 358 and 359, which no
+       test reached on a376333, are run by the ``level on target`` case of
+       ``test-ddc`` from 0ea1e27.
+   * - Arms that return from a function and share an ``if`` chain
      - Verilator 5.052 never counts the taken arm of an ``if`` whose arm
-       returns from a function, and ``dv/cover/run_cover.py`` does not
-       correct for it. The coverage table counts 36 such points in
-       ``nsy_cfe``, ``nsy_cpe``, ``nsy_tr``, ``nsy_llr``, ``nsy_eq``,
-       ``nsy_ain``, ``nsy_ddc``, ``nsy_pol`` and the shared modules as
-       uncovered. The counts recovered from the data show 23 of them reached.
-       For the other 13, the three QPSK arms of ``sector`` in ``nsy_cpe.sv``
-       and five pairs of clamp arms, the data give only a nonzero sum for
-       each group.
-   * - ``c_slip_in_fade`` is not hit by ``test-top-slip-in-fade``
-     - On a376333 the cover point was hit only in ``test-cpe-fsy`` and in
-       ``test-top-fade-doppler-steep``, which fails. ``test-top-slip-in-fade``
-       passes but its first preamble after the fade does not meet the
-       condition of the point. Why has not been worked out.
+       returns from a function. From 9e1d651 ``dv/cover/run_cover.py``
+       counts such an arm from the conditional of its return, or as the
+       calls that reach its ``if`` less the counts of its other arms. Where
+       two arms of one chain are left to that difference, the data give only
+       their sum, so 13 points stay uncovered although their sums show each
+       group reached: the three QPSK arms of ``sector`` in
+       ``nsy_cpe.sv`` (182, 184 and 186) and the clamp pairs ``nsy_ain.sv``
+       63 and 65, 72 and 74, ``nsy_ddc_gear.sv`` 102 and 104, 117 and 119
+       and ``nsy_pol_comb.sv`` 48 and 50. The coverage table of the
+       verification chapter was taken on a376333 before the correction and
+       counts 36 such points as uncovered.
+   * - ``test-top-slip-in-fade`` runs without laser phase noise
+     - ``nsy_cpe`` leaves the phase walk over a fade as a multiple of π
+       in BPSK, so the quadrant that the first hand-over after the fade
+       carries is the jump plus that walk, rounded to a multiple of π.
+       Up to bd12ecd the test ran a 4 µs loss at 2 x 300 kHz, which
+       walks about 3.9 rad rms, and with its seed 3 the hand-over
+       carried quadrant 0, so ``c_slip_in_fade`` was not hit (quadrant 2
+       with seeds 1, 2, 4 and 5). At 2 x 1 kHz the same loss still gave
+       quadrant 0 with seeds 2 and 5, because the held ``nsy_cfe``
+       frequency also leaves a drift (about 0.4 rad/µs before the fade
+       in a run of seed 3 without phase noise). From 0ea1e27 the lasers
+       have no phase noise, the loss lasts 0.4 µs, and the test checks
+       quadrant 2. Seeds 1 to 11 all handed over quadrant 2 this way,
+       where the 0.4 µs loss at 2 x 300 kHz gave quadrant 0 with seeds 2
+       and 3 of 1 to 5. A slip inside a long fade at the acceptance
+       linewidth cannot be told from the walk, and no test runs one.
+   * - A fade that does not end after a complete loss
+     - ``test-top-slip-in-fade`` of bd12ecd with ``NSY_CHAIN_LINEWIDTH_HZ``
+       1000 and seed 4 (``Vnsy_top slip-in-fade 4``) returned to
+       ``SUP_TRACK`` after the 4 µs loss, opened a new fade 118 clocks later
+       and stayed in ``SUP_HOLDOVER`` to the end of the run 4,500 clocks
+       on, with every LLR after the loss zero (3 of 24 checks failed). Seeds
+       1, 2, 3 and 5 passed. The cause was not traced.
 
 Features not built
 ------------------

@@ -165,9 +165,11 @@ Test targets
        misframe and model checks of the chain test.
    * - ``test-top-slip-in-fade``
      - CI
-     - SP-BPSK, pilots off, a phase jump of π in the middle of a 4 µs loss of
-       signal. The first preamble after the fade correlates inverted, and the
-       fade checks below apply with decisions due from that frame's payload.
+     - SP-BPSK, pilots off, lasers without phase noise, a phase jump of π in
+       the middle of a 0.4 µs loss of signal. The first preamble after the
+       fade correlates inverted, and its hand-over must carry quadrant 2 for
+       stream X. The fade checks below apply with decisions due from that
+       frame's payload.
    * - ``test-top-holdover-expiry``
      - CI
      - SP-BPSK with the fade test's channel, pilots at 64, F = 1,024 and
@@ -2361,8 +2363,9 @@ toggle. The figures of earlier revisions used data written this way, so they
 are not comparable with these. The writer now takes the context of its own
 model through the DPI scope and clears the points once they are written.
 
-Every unit is at or above 90 %. The uncovered points fall into the groups
-below (file and line, all in ``rtl/``).
+Every unit is at or above 90 %. The uncovered points of that run fall into
+the groups below (file and line, all in ``rtl/``). The table and this list
+were taken before the script counted the arms that return from a function.
 
 .. list-table:: Uncovered points
    :header-rows: 1
@@ -2376,15 +2379,17 @@ below (file and line, all in ``rtl/``).
        104, ``nsy_llr_ring.sv`` 113, 116, 119, ``nsy_mpower.sv`` 44, 45,
        ``nsy_rot.sv`` 29, 30, ``nsy_eq_disp.sv`` 37, ``nsy_eq_sep.sv`` 83,
        84, ``nsy_eq_taps.sv`` 55, 56, ``nsy_eq_win.sv`` 26
-     - Reached, but not counted by Verilator 5.052 (see below). Of the
-       three QPSK arms of ``sector`` (182, 184, 186) the data show only that
-       at least one was taken.
+     - Reached, but not counted by Verilator 5.052 (see below). The script
+       now counts every one of them except the three QPSK arms of ``sector``
+       (182, 184, 186), of which the data show only that at least one was
+       taken.
    * - Pairs of clamp arms that return from a function: ``nsy_ain.sv``
        63 and 65, 72 and 74, ``nsy_ddc_gear.sv`` 102 and 104, 117 and 119,
        ``nsy_pol_comb.sv`` 48 and 50
      - Reached, but not counted by Verilator 5.052 (see below). The data
        give the clamped calls of each pair together (56, 245,791, 394,365,
-       25,923 and 190,490) and not of each arm.
+       25,923 and 190,490) and not of each arm, so the script leaves both
+       arms of every pair uncovered.
    * - Saturation at the largest or smallest code: ``nsy_ain_agc.sv`` 160,
        ``nsy_ddc_hb.sv`` 57, 59, ``nsy_ddc_mix.sv`` 57, 59,
        ``nsy_pol_lag.sv`` 58, 60, ``nsy_fsy_rep.sv`` 32, 33,
@@ -2401,10 +2406,23 @@ below (file and line, all in ``rtl/``).
        99, ``nsy_ddc_gear.sv`` 125, ``nsy_sup_freq.sv`` 102
      - A zero LLR scaling shift was reached 2,016 times, every time with a
        nonzero, positive product. No test programs a decimation above 64.
-   * - The level tracker of the decimation gear at its floor or exactly on
-       target: ``nsy_ddc_gear.sv`` 350, 355, 358, 359
-     - No test takes the level tracker to its floor or through these arms.
-       Why the stimulus misses them has not been worked out.
+   * - The level limiter of the decimation gear at its floor:
+       ``nsy_ddc_gear.sv`` 350, 355
+     - Not reachable from the ports of ``nsy_ddc``. Line 350 is the attack
+       step of one, which applies only below L = 64, and reset, flush and
+       the clamp of line 355 never set L below 64. Line 355 needs
+       B_L > T_L while L = 64, with the samples of the beat scaled with
+       L = 64 or 65. At D = 64 one output sample has a magnitude of at most
+       8,209, from the L1 norm 1.416 of the six halfband stages and a mixer
+       output of at most 5,792, and two samples of a stream 64 converter
+       samples apart at most 13,793 together (L1 norm 2.379). That bounds
+       B_L at L = 65 to 1.60·10^6 against T_L = 2^21 (``make
+       ddc-level-bound``). Every other decimation scales its output by
+       half as much or less.
+   * - The level limiter exactly on target and in its decay step of one:
+       ``nsy_ddc_gear.sv`` 358 (``else``), 359
+     - Reached by no test on a376333. The ``level on target`` case of
+       ``test-ddc`` covers both from 0ea1e27 (see below).
    * - The most negative code: ``nsy_fsy_out.sv`` 97
      - The symbols never reach the one code whose negation overflows.
    * - Fewer than two or more than 17 outputs in a window of
@@ -2430,9 +2448,25 @@ from a function. A 20-line module in which every such arm was taken, built
 outside the repository with the same Verilator, counted each of them zero.
 The count can still be recovered from the data, as the count of the
 function's first line (or of the ``else`` arm of the ``if`` before it) less
-the count of the ``else`` arm of the point itself. The script does not make
-this correction, so the table counts these points as uncovered. The counts
-recovered this way from the merged data are below.
+the count of the ``else`` arm of the point itself. The table above was taken
+without this correction. The counts recovered by hand from its merged data
+are below.
+
+From 9e1d651 the script makes the correction itself
+(``dv/cover/return_arms.py``). It parses every function of the RTL and takes
+the calls that reach the first statement from the block point on the
+function line, or from the arms of a first ``if`` that does not return. A
+returning arm that opens with a return holding one conditional takes the
+count of that conditional, which Verilator counts. Any other returning arm is
+counted as the calls that reach its ``if`` less the counts of the other arms
+of that ``if``, and a later statement is reached by what the statements
+before it let through, also inside an arm. The report lists every such arm
+with its count and the calls that reached it. Where two arms of one ``if``
+chain are left to that difference, the data give only their sum, and both
+arms stay uncovered, or are counted as misses where the sum is zero. ``make
+cover-return-arms`` builds a module of four functions with nine returning
+arms whose calls are known (``dv/cover/nsy_cover_arms.sv``) and checks the
+seven single counts and the one sum against them (10 checks, pass).
 
 .. list-table:: Arms that return from a function
    :header-rows: 1
@@ -2482,12 +2516,86 @@ show that a test drives the case on purpose. The same recovery gives zero for
 listed with their own reasons above.
 
 Every cover point of the table above was hit. ``c_slip_in_fade`` was hit in
-``test-cpe-fsy`` and ``test-top-fade-doppler-steep`` only,
+``test-cpe-fsy`` and ``test-top-fade-doppler-steep`` only on a376333 (see
+below for ``test-top-slip-in-fade`` from 0ea1e27),
 ``c_decimation_change_in_traffic`` in ``test-ddc``, ``cmp-ddc`` and
 ``test-top-range-retune``, ``c_restart_sweep`` in ``cmp-sup``,
 ``test-top-holdover-expiry`` and ``test-top-taps``, ``c_restart_frame`` in
 ``cmp-sup``, ``test-top-range-retune`` and ``test-top-range-retune-len``, and
 ``c_restart_timing`` and ``c_restart_cma`` in ``cmp-sup`` only.
+
+Coverage with the returning arms counted
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On 9e1d651, whose RTL is that of bd12ecd, the 33 targets of ``make
+test-list`` outside the top level were run again with coverage as one part
+of ``python3 dv/cover/run_cover.py --out build/cover --jobs 2`` with their
+names, and ``test-top-slip-in-fade`` as a second part into the same folder,
+both under ``choom -n 900``. The data were merged with ``--summary-only``.
+Every target wrote data except ``test-env``, which builds no RTL.
+``test-fsy-half-turn`` failed as listed in ``dv/known_failing.txt``, and
+every other target passed. The other top-level tests were not run, so these
+figures cover less stimulus than the table above and are not compared with
+it. The first column is the same data summarized by the script of bd12ecd.
+
+.. list-table:: Coverage of the unit tests, model comparisons and ``test-top-slip-in-fade`` on 9e1d651
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Unit
+     - Line and branch, returning arms not counted
+     - Line and branch, returning arms counted
+   * - ``nsy_ain``
+     - 157 of 162, 96.9 %
+     - 157 of 162, 96.9 %
+   * - ``nsy_ddc``
+     - 227 of 238, 95.4 %
+     - 227 of 238, 95.4 %
+   * - ``nsy_pol``
+     - 245 of 249, 98.4 %
+     - 245 of 249, 98.4 %
+   * - ``nsy_tr``
+     - 359 of 373, 96.2 %
+     - 364 of 373, 97.6 %
+   * - ``nsy_eq``
+     - 434 of 440, 98.6 %
+     - 440 of 440, 100.0 %
+   * - ``nsy_cfe``
+     - 243 of 244, 99.6 %
+     - 244 of 244, 100.0 %
+   * - ``nsy_cpe``
+     - 310 of 315, 98.4 %
+     - 311 of 315, 98.7 %
+   * - ``nsy_fsy``
+     - 568 of 573, 99.1 %
+     - 568 of 573, 99.1 %
+   * - ``nsy_llr``
+     - 373 of 388, 96.1 %
+     - 379 of 388, 97.7 %
+   * - ``nsy_sup``
+     - 435 of 438, 99.3 %
+     - 435 of 438, 99.3 %
+   * - ``nsy_csr``
+     - 156 of 156, 100.0 %
+     - 156 of 156, 100.0 %
+   * - shared modules
+     - 98 of 102, 96.1 %
+     - 102 of 102, 100.0 %
+
+The report lists 45 returning arms. The script counts 32 of them alone, 23
+as taken, with the same points as the hand count of a376333 above, and 9 as
+never taken (``nsy_ddc_hb.sv`` 57 and 59, ``nsy_ddc_mix.sv`` 57 and 59,
+``nsy_fsy_rep.sv`` 32 and 33, ``nsy_llr_calc.sv`` 98, ``nsy_pol_lag.sv`` 58
+and 60). The other 13 are given as sums only (known issues). ``nsy_cpe.sv``
+180 is counted from the conditional of its return (183,596 calls), and the
+three QPSK arms after it were taken 41,586 times together.
+
+``test-ddc`` alone covers 227 of the 238 points of ``nsy_ddc`` (95.4 %),
+against 225 (94.5 %) on bd12ecd, which missed ``nsy_ddc_gear.sv`` 358 and
+359. Its ``level on target`` case made 22 updates on T_L and 5 decay steps
+of one, with L down to 258. ``c_slip_in_fade`` was hit once in
+``test-top-slip-in-fade`` (25 checks, pass). Whether the shorter loss of
+that test leaves out points that the 4 µs loss reached was not checked.
 
 Pilot report gate, exchange mark and window gains
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
