@@ -324,22 +324,22 @@ Missed targets and failing tests
        and ``nsy_pol_comb.sv`` 48 and 50. The coverage table of the
        verification chapter was taken on a376333 before the correction and
        counts 36 such points as uncovered.
-   * - ``test-top-slip-in-fade`` runs without laser phase noise
+   * - ``c_slip_in_fade`` rests on a test without laser phase noise
      - ``nsy_cpe`` leaves the phase walk over a fade as a multiple of π
        in BPSK, so the quadrant that the first hand-over after the fade
        carries is the jump plus that walk, rounded to a multiple of π.
-       Up to bd12ecd the test ran a 4 µs loss at 2 x 300 kHz, which
-       walks about 3.9 rad rms, and with its seed 3 the hand-over
-       carried quadrant 0, so ``c_slip_in_fade`` was not hit (quadrant 2
+       ``test-top-slip-in-fade`` runs a 4 µs loss at 2 x 300 kHz, which
+       walks about 3.9 rad rms, and with its seed 3 the hand-over carried
+       quadrant 0 on bd12ecd, so ``c_slip_in_fade`` was not hit (quadrant 2
        with seeds 1, 2, 4 and 5). At 2 x 1 kHz the same loss still gave
        quadrant 0 with seeds 2 and 5, because the held ``nsy_cfe``
-       frequency also leaves a drift (about 0.4 rad/µs before the fade
-       in a run of seed 3 without phase noise). From 0ea1e27 the lasers
-       have no phase noise, the loss lasts 0.4 µs, and the test checks
-       quadrant 2. Seeds 1 to 11 all handed over quadrant 2 this way,
-       where the 0.4 µs loss at 2 x 300 kHz gave quadrant 0 with seeds 2
-       and 3 of 1 to 5. A slip inside a long fade at the acceptance
-       linewidth cannot be told from the walk, and no test runs one.
+       frequency also leaves a drift (about 0.4 rad/µs before the fade in
+       a run of seed 3 without phase noise). ``test-top-slip-in-fade-clean``
+       runs the lasers without phase noise over a 0.4 µs loss and checks
+       quadrant 2. Seeds 1 to 11 all handed over quadrant 2 this way, where
+       the 0.4 µs loss at 2 x 300 kHz gave quadrant 0 with seeds 2 and 3 of
+       1 to 5. A slip inside a long fade at the acceptance linewidth cannot
+       be told from the walk, so the point is hit only in the clean form.
    * - A fade that does not end after a complete loss
      - ``test-top-slip-in-fade`` of bd12ecd with ``NSY_CHAIN_LINEWIDTH_HZ``
        1000 and seed 4 (``Vnsy_top slip-in-fade 4``) returned to

@@ -185,11 +185,15 @@ Test targets
        misframe and model checks of the chain test.
    * - ``test-top-slip-in-fade``
      - CI
-     - SP-BPSK, pilots off, lasers without phase noise, a phase jump of π in
-       the middle of a 0.4 µs loss of signal. The first preamble after the
-       fade correlates inverted, and its hand-over must carry quadrant 2 for
-       stream X. The fade checks below apply with decisions due from that
-       frame's payload.
+     - SP-BPSK, pilots off, a phase jump of π in the middle of a 4 µs loss of
+       signal. The first preamble after the fade correlates inverted, and the
+       fade checks below apply with decisions due from that frame's payload.
+   * - ``test-top-slip-in-fade-clean``
+     - CI
+     - As ``test-top-slip-in-fade`` with lasers without phase noise and a
+       0.4 µs loss, so that the rotation after the loss is the jump alone.
+       The hand-over of the first preamble after the fade must also carry
+       quadrant 2 for stream X.
    * - ``test-top-holdover-expiry``
      - CI
      - SP-BPSK with the fade test's channel, pilots at 64, F = 1,024 and
@@ -2610,7 +2614,7 @@ listed with their own reasons above.
 
 Every cover point of the table above was hit. ``c_slip_in_fade`` was hit in
 ``test-cpe-fsy`` and ``test-top-fade-doppler-steep`` only on a376333 (see
-below for ``test-top-slip-in-fade`` from 0ea1e27),
+below for ``test-top-slip-in-fade-clean``),
 ``c_decimation_change_in_traffic`` in ``test-ddc``, ``cmp-ddc`` and
 ``test-top-range-retune``, ``c_restart_sweep`` in ``cmp-sup``,
 ``test-top-holdover-expiry`` and ``test-top-taps``, ``c_restart_frame`` in
@@ -2687,8 +2691,10 @@ three QPSK arms after it were taken 41,586 times together.
 against 225 (94.5 %) on bd12ecd, which missed ``nsy_ddc_gear.sv`` 358 and
 359. Its ``level on target`` case made 22 updates on T_L and 5 decay steps
 of one, with L down to 258. ``c_slip_in_fade`` was hit once in
-``test-top-slip-in-fade`` (25 checks, pass). Whether the shorter loss of
-that test leaves out points that the 4 µs loss reached was not checked.
+the clean form of ``test-top-slip-in-fade`` (25 checks, pass), which was
+then the test's only form. ``test-top-slip-in-fade`` runs the 4 µs loss at
+2 x 300 kHz again, and the clean form is the target
+``test-top-slip-in-fade-clean``.
 
 Pilot report gate, exchange mark and window gains
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -2314,8 +2314,9 @@ int run_holdover_expiry(uint64_t seed) {
   return finish(score, tally);
 }
 
-// a phase jump of pi inside a complete loss, found from the inverted preamble after it
-int run_slip_in_fade(uint64_t seed) {
+// a phase jump of pi inside a complete loss, found from the inverted preamble after it; the
+// clean form also checks the quadrant of the first hand-over after the loss
+int run_slip_in_fade(uint64_t seed, bool clean) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
@@ -2323,11 +2324,11 @@ int run_slip_in_fade(uint64_t seed) {
   setup.esn0_db = 12.0;
   setup.pilots_on = false;
   // The rotation after a loss is the jump plus the phase walk over it, rounded to a multiple
-  // of pi. The lasers are therefore run without phase noise and the loss is short, because
+  // of pi. The clean form runs the lasers without phase noise over a short loss, because
   // 2 x 300 kHz over 4 us walks about 3.9 rad rms and leaves the rotation to chance.
-  setup.linewidth_hz = 0.0;
+  if (clean) setup.linewidth_hz = 0.0;
   overrides(setup);
-  const double loss = 0.4e-6;
+  const double loss = clean ? 0.4e-6 : 4e-6;
   std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, pilots off, lasers %.0f kHz, phase jump of pi inside a %.1f us "
               "loss of signal\n",
               setup.esn0_db, setup.linewidth_hz / 1e3, loss * 1e6);
@@ -2358,14 +2359,16 @@ int run_slip_in_fade(uint64_t seed) {
     chain.set_cycle_hook(nullptr);
     check_fades(score, chain, fades, resume, from, until, true);
     score.check(chain.tracking(), "back in SUP_TRACK after the fade");
-    char text[120];
-    if (handed < 0) {
-      std::snprintf(text, sizeof(text), "no hand-over after the fade, quadrant x 2 wanted");
-    } else {
-      std::snprintf(text, sizeof(text), "first hand-over after the fade: quadrant x %d y %d, x 2 wanted", handed & 3,
-                    handed >> 2);
+    if (clean) {
+      char text[120];
+      if (handed < 0) {
+        std::snprintf(text, sizeof(text), "no hand-over after the fade, quadrant x 2 wanted");
+      } else {
+        std::snprintf(text, sizeof(text), "first hand-over after the fade: quadrant x %d y %d, x 2 wanted",
+                      handed & 3, handed >> 2);
+      }
+      score.check(handed == 2, text);
     }
-    score.check(handed == 2, text);
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }

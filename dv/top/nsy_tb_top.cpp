@@ -19,7 +19,7 @@ int run_fade_slow(uint64_t seed);
 int run_fade_shift(uint64_t seed, nsy_env::Mode mode);
 int run_jump(uint64_t seed, nsy_env::Mode mode, double radians);
 int run_unlock_align(uint64_t seed, bool reset_dwells);
-int run_slip_in_fade(uint64_t seed);
+int run_slip_in_fade(uint64_t seed, bool clean);
 int run_holdover_expiry(uint64_t seed);
 int run_dual(uint64_t seed, nsy_env::Mode mode);
 int run_dual_mixed(uint64_t seed);
@@ -363,7 +363,8 @@ int main(int argc, char** argv) {
   if (test == "jump-bpsk-pi") return run_jump(seed, nsy_env::Mode::SpBpsk, M_PI);
   if (test == "jump-qpsk-half-pi") return run_jump(seed, nsy_env::Mode::SpQpsk, M_PI / 2.0);
   if (test == "jump-qpsk-pi") return run_jump(seed, nsy_env::Mode::SpQpsk, M_PI);
-  if (test == "slip-in-fade") return run_slip_in_fade(seed);
+  if (test == "slip-in-fade") return run_slip_in_fade(seed, false);
+  if (test == "slip-in-fade-clean") return run_slip_in_fade(seed, true);
   if (test == "unlock-align") return run_unlock_align(seed, false);
   if (test == "unlock-dwell") return run_unlock_align(seed, true);
   if (test == "holdover-expiry") return run_holdover_expiry(seed);

@@ -31,7 +31,7 @@ TOP_TESTS += test-top-reset test-top-chain test-top-chain-cma \
 	test-top-jump-bpsk-pi \
 	test-top-jump-qpsk-half-pi \
 	test-top-jump-qpsk-pi \
-	test-top-slip-in-fade \
+	test-top-slip-in-fade test-top-slip-in-fade-clean \
 	test-top-unlock-align \
 	test-top-unlock-dwell \
 	test-top-holdover-expiry \
@@ -86,7 +86,7 @@ $(TOP_BIN): $(shell syn/expand_f.py $(RTL_DIR)/nsy_top.f 2>/dev/null) $(TOP_CHEC
 	flock $(TOP_OBJ)/.build.lock $(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) -F $(RTL_DIR)/nsy_top.f $(TOP_CHECKERS) $(TOP_BENCH_SV) \
 	  $(addprefix $(CURDIR)/,$(TOP_BENCH_CPP) $(TOP_MODEL_CPP) $(TOP_ENV_CPP)) -o Vnsy_top
 
-.PHONY: test-top-reset test-top-chain test-top-chain-cma test-top-fade test-top-fade-pilot test-top-fade-slow test-top-jump-bpsk-pi test-top-jump-qpsk-half-pi test-top-jump-qpsk-pi test-top-slip-in-fade test-top-dp-qpsk test-top-dp-bpsk test-top-dp-bpsk-mixed test-top-dp-swap test-top-dp-degenerate test-top-dp-degenerate-pilots-off test-top-dd-sp-bpsk test-top-dd-sp-qpsk test-top-dd-dp-bpsk test-top-dd-dp-qpsk test-top-dp-offset test-top-doppler test-top-nco-handover test-top-noisy-pilot test-top-fade-long test-top-alpha-x test-top-alpha-y test-top-pilots-off test-top-pilots-16 test-top-pilots-4096 test-top-registers test-top-stall test-top-taps test-top-fade-doppler test-top-sweep-alias test-top-capture test-top-capture-symbols test-top-fade-doppler-steep test-top-sweep-dropout test-top-unlock-align test-top-unlock-dwell test-top-holdover-expiry test-top-dp-swap-lead
+.PHONY: test-top-reset test-top-chain test-top-chain-cma test-top-fade test-top-fade-pilot test-top-fade-slow test-top-jump-bpsk-pi test-top-jump-qpsk-half-pi test-top-jump-qpsk-pi test-top-slip-in-fade test-top-slip-in-fade-clean test-top-dp-qpsk test-top-dp-bpsk test-top-dp-bpsk-mixed test-top-dp-swap test-top-dp-degenerate test-top-dp-degenerate-pilots-off test-top-dd-sp-bpsk test-top-dd-sp-qpsk test-top-dd-dp-bpsk test-top-dd-dp-qpsk test-top-dp-offset test-top-doppler test-top-nco-handover test-top-noisy-pilot test-top-fade-long test-top-alpha-x test-top-alpha-y test-top-pilots-off test-top-pilots-16 test-top-pilots-4096 test-top-registers test-top-stall test-top-taps test-top-fade-doppler test-top-sweep-alias test-top-capture test-top-capture-symbols test-top-fade-doppler-steep test-top-sweep-dropout test-top-unlock-align test-top-unlock-dwell test-top-holdover-expiry test-top-dp-swap-lead
 test-top-reset: $(TOP_BIN)
 	$(TOP_BIN) reset 1 +verilator+rand+reset+2 +verilator+seed+7
 
@@ -128,6 +128,9 @@ test-top-jump-qpsk-pi: $(TOP_BIN)
 
 test-top-slip-in-fade: $(TOP_BIN)
 	$(TOP_BIN) slip-in-fade 3 +verilator+rand+reset+2 +verilator+seed+7
+
+test-top-slip-in-fade-clean: $(TOP_BIN)
+	$(TOP_BIN) slip-in-fade-clean 3 +verilator+rand+reset+2 +verilator+seed+7
 
 test-top-unlock-align: $(TOP_BIN)
 	$(TOP_BIN) unlock-align 3 +verilator+rand+reset+2 +verilator+seed+7
