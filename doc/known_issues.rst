@@ -213,7 +213,10 @@ Missed targets and failing tests
        ``make mutants`` 314 s, with lint, elaboration and the proofs beside
        them. From the processor time of every target and every mutant of
        that run, 8 idle cores would take about 8.6 minutes with the 28 s
-       setup, and the processor times of a loaded machine lean high. No run
+       setup, and the processor times of a loaded machine lean high. The
+       release revision 71c1504 passed in 15 min 42 s under a similar load
+       (two layout runs at raised priority, a unit synthesis and two test
+       runs beside it): ``make test`` 609 s, ``make mutants`` 299 s. No run
        on 8 idle cores was made.
    * - Synthesis and timing of every unit at its current RTL
      - The whole top has not been synthesized. ``nsy_csr`` (5eb9e8b) and

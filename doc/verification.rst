@@ -1658,14 +1658,17 @@ to 607 s and the setup. No run was made on 8 idle cores.
 Results
 -------
 
-The first table gives the figures of this release, taken on the revision
-that holds every change of the release. ``make lint``, ``make elab``,
-``make test``, ``make formal`` and ``make mutants`` come from ``bash
-.ci/run`` in a clean clone with an empty home folder, and the acceptance
-figures from ``make accept`` with one part at a time. The acceptance rows
-give the figures of revision bd12ecd and name the revision of every earlier
-figure that they keep. Rows that name revision 79da5fa were run on its RTL.
-The fade part run alone and the DD start clocks of the ``ber`` mode come from
+The first table gives the figures of this release. ``make lint``, ``make
+elab``, ``make test``, ``make formal`` and ``make mutants`` come from ``bash
+.ci/run`` on revision 71c1504 in a clean clone with an empty home folder,
+and the acceptance figures from ``make accept`` with one part at a time. The
+acceptance rows give the figures of revision bd12ecd, whose RTL differs from
+that of the release only in ``nsy_fsy`` (the pilot alignment check in two
+parts and the flywheel registers of dac6eba), and name the revision of every
+earlier figure that they keep. ``ACCEPT_ONLY=fade`` and ``ACCEPT_ONLY=dp-qpsk``
+were run again on 5a9eb00, which holds both ``nsy_fsy`` changes, with the
+same figures. Rows that name revision 79da5fa were run on its RTL. The fade
+part run alone and the DD start clocks of the ``ber`` mode come from
 acceptance script and harness changes made after that revision, which leave
 the RTL unchanged.
 
@@ -1676,39 +1679,28 @@ the RTL unchanged.
    * - Target
      - Result
    * - ``make lint``, ``make elab``
-     - Pass, with every RTL file as ``verible-verilog-format`` writes it.
+     - Pass, with every RTL file as ``verible-verilog-format`` writes it
+       (216 s and 414 s beside ``make test``).
    * - ``make test``
-     - 84 targets. 81 pass and 3 fail, each listed as a known issue, with no
-       unlisted failure: ``test-top-chain-cma``,
+     - 89 targets. 85 pass and 4 fail, each listed as a known issue, with no
+       unlisted failure: ``test-top-fade-shift``, ``test-top-fade-shift-qpsk``,
        ``test-top-fade-doppler-steep`` and ``test-top-range-dec64``.
-       ``test-top-holdover-expiry`` (24 checks with the unit models),
-       ``test-top-unlock-align``, ``-unlock-dwell``, ``-dp-swap-lead``,
-       ``test-top-dp-bpsk-mixed``, ``-nco-handover`` and ``cmp-sup`` pass,
-       and so does every chain-bench and range-bench test with the nsy_sup
-       model scoring every nsy_sup output. 377 s at 8 jobs.
+       ``test-fsy-half-turn`` passes. 609 s at 8 jobs.
    * - ``make formal``
      - Passes. Repacker at k-induction depth 8, flywheel at depth 6, unwrap
-       for M = 2 and M = 4 at depth 4, 60 s beside ``make test``.
+       for M = 2 and M = 4 at depth 4, 66 s beside ``make test``.
    * - ``make mutants``
-     - 44 rows. 37 run, 33 killed, and M39, M40, M41 and M45 survive and
-       are listed (known issues), 323 s at 8 jobs. M04, M17, M19, M25,
-       M26, M31 and M33 are proved equivalent and not run, M17 proved again
-       on this revision (``python3 dv/mutants/prove_equivalent.py M17``).
-       None is waived. After that run, new cases of ``test-fsy`` and
-       ``test-llr`` kill M39, M40 and M41 (``python3
-       dv/mutants/run_mutants.py --jobs 2 --build build/mutants M39 M40 M41
-       M45``, 151 s at 2 jobs), and M45 is proved equivalent
-       (``python3 dv/mutants/prove_equivalent.py M45``, 195 s), so it is no
-       longer run. The whole table was not run again. At dac6eba the drift
-       fold of the flywheel forms each folded sum apart, and M39 now selects
-       the sum less F where the upward fold selects the sum plus F, which is
-       its former meaning. ``test-fsy`` kills it (``python3
-       dv/mutants/run_mutants.py --jobs 1 --build build/mutants M39``,
-       253 s).
+     - 44 rows. 36 run and 36 killed, each by the first test its row names,
+       299 s at 8 jobs, with 664 of the 918 compilations of the mutant builds
+       taken from the compiler cache. M04, M17, M19, M25, M26, M31, M33 and
+       M45 are proved equivalent and not run. None is waived. M39 selects
+       the drift sum less F where the upward fold of the flywheel selects
+       the sum plus F, its meaning before the flywheel registers of dac6eba,
+       and M38 moved with the alignment check.
    * - ``bash .ci/run``
-     - Exit 0 in 12 min 23 s on 8 cores with two layout runs beside it at
-       the lowest priority. ``make lint`` took 233 s, ``make elab`` 400 s
-       and ``make formal`` 60 s beside ``make test``.
+     - Exit 0 in 15 min 42 s on 8 cores, with two layout runs at raised
+       priority, a unit synthesis and two other test runs beside it. The
+       ten-minute aim rests on the computation of the CI section.
    * - ``make accept ACCEPT_ONLY=sp-bpsk``
      - On revision bd12ecd with the reset ``EQ`` (DD-LMS tracking), the
        RTL BER is 1.62·10^-3 at 6.5 dB, 1.01·10^-3 at 7.0 dB and
@@ -1762,14 +1754,15 @@ the RTL unchanged.
        60 MBaud and 28.125 MBaud as the known issues state, so the target
        exits with an error. Not run with every part at once on bd12ecd.
    * - ``make test-top-fade-slow``, ``make test-top-fade-long``
-     - ``test-top-fade-slow`` passes 24 checks. ``test-top-fade-long``
-       fails one misframe check (known issues).
+     - ``test-top-fade-slow`` passes 24 checks on bd12ecd.
+       ``test-top-fade-long`` passes 29 checks on 5a9eb00.
    * - Not run on this revision
-     - ``make accept`` with every part at once and ``make accept-budget``
-       on bd12ecd, ``make cover``, ``make prove-mutants`` as a whole (M17
-       was proved again and M45 proved), ``make synth`` and ``make pnr`` of
-       the changed units, and the range tests outside CI other than
-       ``test-top-range-acquire``.
+     - ``make accept`` with every part at once, ``make accept-budget``,
+       ``make cover`` as a whole (the unit tests and model comparisons were
+       run with coverage on 9e1d651, see Coverage), ``make prove-mutants`` as
+       a whole, and the range tests outside CI other than
+       ``test-top-range-acquire`` (on bd12ecd). ``make synth`` and ``make
+       pnr`` are given with their revisions in the implementation chapter.
 
 The rows below were recorded while the changes of this release were made,
 each on the revision it names, and are kept for their figures.

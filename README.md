@@ -99,11 +99,11 @@ measured it. Targets are those of the requirements.
 | Frame flywheel advances once per frame length, any signal, F from 1,024 to 262,144 | proved, k-induction depth 6 | | `make formal` |
 | Unwrapped phase moves less than π/M between beats unless flagged, M = 2 and 4 | proved, k-induction depth 4 | | `make formal` |
 | `make formal` run time, three proofs | about 10 s | | `make formal` in `bash .ci/run` |
-| Line and branch coverage per unit, every unit, model-comparison and top-level test, with the exclusions of `dv/cover/exclude.txt` | 94.5 % (`nsy_ddc`) to 100 % (`nsy_csr`), every cover point hit; toggle 71.3 % (`nsy_sup`) to 99.5 % (`nsy_eq`) from the unit tests and model comparisons only; taken on the RTL of the previous release, not run again on this one | 90 % | `make cover` (run in four parts of `dv/cover/run_cover.py`, merged) |
+| Line and branch coverage per unit, every unit, model-comparison and top-level test, with the exclusions of `dv/cover/exclude.txt` | 94.5 % (`nsy_ddc`) to 100 % (`nsy_csr`), every cover point hit; toggle 71.3 % (`nsy_sup`) to 99.5 % (`nsy_eq`) from the unit tests and model comparisons only; taken on a376333 of this release before the `nsy_fsy` changes, not run again as a whole. The unit tests, model comparisons and `test-top-slip-in-fade` alone on 9e1d651, with the returning arms counted: 95.4 % (`nsy_ddc`) to 100 % | 90 % | `make cover` (run in four parts of `dv/cover/run_cover.py`, merged) |
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
-| Tests | 81 of 84 targets pass, 3 are listed known failures | | `make test` in `bash .ci/run` |
-| Mutants killed | 33 of 37 run in the last run of the whole table. M39, M40 and M41 were killed since by new cases of `test-fsy` and `test-llr`, run alone. M04, M17, M19, M25, M26, M31, M33 and M45 proved equivalent (M17 proved again on this release, M45 proved alone), none waived | at most two waived | `make mutants`, `make prove-mutants`, `python3 dv/mutants/run_mutants.py M39 M40 M41 M45`, `python3 dv/mutants/prove_equivalent.py M45` |
-| `bash .ci/run` wall time (lint, elab, test, formal, mutants) on 8 cores, clean clone, empty home folder | 17 min 24 s measured on revision 9f1d909 with layout, synthesis and other test runs beside it (load average 15 to 39): make test 693 s, make mutants 314 s, setup 28 s. About 8.6 minutes with the setup computed from the processor times of that run (3,841 s in all), not measured on 8 idle cores | ten minutes | `bash .ci/run` |
+| Tests | 85 of 89 targets pass, 4 are listed known failures (71c1504) | | `make test` in `bash .ci/run` |
+| Mutants killed | 36 of 36 run (71c1504). M04, M17, M19, M25, M26, M31, M33 and M45 proved equivalent, none waived | at most two waived | `make mutants` in `bash .ci/run`, `make prove-mutants` |
+| `bash .ci/run` wall time (lint, elab, test, formal, mutants) on 8 cores, clean clone, empty home folder | 15 min 42 s measured on 71c1504 with two layout runs at raised priority, a unit synthesis and two test runs beside it: make test 609 s, make mutants 299 s. 17 min 24 s on 9f1d909 under a similar load, where about 8.6 minutes with the setup was computed from the processor times of the run (3,841 s in all); not measured on 8 idle cores | ten minutes | `bash .ci/run` |
 | Unit synthesis on ASAP7, slow corner, before placement | `nsy_pol` (+124.5 ps) unchanged since its run; `nsy_csr` (+622.2 ps) and `nsy_sup` (+83.3 ps) on the previous release; the anti-alias filter alone -161.6 ps on its output port (130,506 cells); `nsy_ain`, `nsy_ddc`, `nsy_tr`, `nsy_cpe`, `nsy_fsy`, `nsy_llr` and `nsy_cfe` not synthesized since their last change; `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
 
 The synthesis figures per unit, with the RTL revision each was taken from,
