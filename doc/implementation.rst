@@ -97,8 +97,9 @@ Unit              RTL          Cells     Macros                  Worst slack  Wo
 nsy_csr           2477f9a      19,860    9 fakeram7_2048x39      +612.0       +1,109.0 ps, capture state to the
                                                                               capture start row
 nsy_sup           b6aeee7      35,166    2 fakeregfile_128x64    +45.5        +268.3 ps, hold timer to relock count
-nsy_ain           80bdc82      227,641   4 fakeregfile_128x64    -49.9        +419 ps, AGC lock count to the AGC gain
-nsy_pol           80bdc82      288,607   none                    +124.5       +124.5 ps, CORDIC iteration index to
+nsy_ain           bd12ecd      230,323   4 fakeregfile_128x64    +323.5       +431.1 ps, AGC lock count to the AGC gain
+nsy_pol           bd12ecd      288,934   none                    +98.2        +98.2 ps, ``cordic_q`` through two
+                                                                              CORDIC iterations back to
                                                                               ``cordic_q`` in ``nsy_pol_est``
 nsy_ddc           80bdc82      553,012   none                    -118.7       +455 ps, mixer output to the gearbox
                                                                               scale register
@@ -110,8 +111,9 @@ nsy_eq_err        5318ed3      8,597     none                    +148.3       +9
 (in nsy_eq)                                                                   ``err_tap_err_e2``
 nsy_eq_phase      5318ed3      10,673    none                    -24.5        +903.1 ps, ``cfe_count_q`` to
 (in nsy_eq)                                                                   ``ext_y_t1``
-nsy_cfe           80bdc82      423,721   none                    +135.3       +135.3 ps, held-rate shift to the held
-                                                                              rate
+nsy_cfe           bd12ecd      427,560   none                    +118.2       +118.2 ps, registered window length
+                                                                              through the rate rescale to the
+                                                                              frequency update
 nsy_cpe           earlier      466,028   30 fakeregfile_128x64   -352.4       +499.5 ps, inside the CORDIC
 nsy_fsy           3534714      93,461    none                    -52.8        -52.8 ps, flywheel state to
                                                                               ``fsy_tr_defer``
@@ -120,22 +122,51 @@ nsy_llr           3534714      104,413   16 fakeregfile_128x64   +233.1       +3
 ================  ===========  ========  ======================  ===========  ==============================================
 
 "Earlier" marks a run on the RTL of the release before 80bdc82. The
-negative figures of ``nsy_ain``, ``nsy_ddc``, ``nsy_tr`` and ``nsy_cpe`` are
-paths from a unit input that is now registered at the unit boundary (see
-Unit boundaries), and these units have not been synthesized since. The
+negative figures of ``nsy_ddc``, ``nsy_tr`` and ``nsy_cpe`` are paths from a
+unit input that is now registered at the unit boundary (see Unit
+boundaries), and these units have not finished a run since. The
 register-to-register paths of those runs all have positive slack. These
 units changed after their run:
 
-- ``nsy_ain`` and ``nsy_ddc`` register ``csr_ain_cfg`` and ``csr_ddc_cfg``.
-- ``nsy_pol`` discards a lag window that holds a faded beat.
-- ``nsy_cfe`` forms both differentials with one rounded conjugate product
-  (same values), rescales its window sums and counts when the window length
-  changes, shifts its window offset on the loop for each window length,
-  holds the Doppler rate in fades and passes the Y row reload mark on.
+- ``nsy_ddc`` registers ``csr_ddc_cfg``.
 - ``nsy_tr`` gained the timing gear steps and the anti-alias filter, and
   registers ``sup_tr_fade``.
 - ``nsy_cpe`` gained the per-lane stream state, the window-length rule, the
   reload and realign marks and the register on ``csr_cpe_cfg``.
+
+``nsy_ain``, ``nsy_pol`` and ``nsy_cfe`` were synthesized at bd12ecd and
+have no path with negative slack. With ``csr_ain_cfg`` registered, the worst
+path of ``nsy_ain`` runs from the AGC gain register to the status output
+``ain_sup_sts`` and meets the output budget by 323.5 ps. The worst path of
+``nsy_cfe`` lies inside its loop. It starts at the registered window length,
+runs through the rescale of the rate to a new window length and ends at the
+frequency update. In ``nsy_pol`` the worst path is the CORDIC of the
+polarization estimate, which takes two iterations per clock. At 80bdc82 it
+was also the worst path, from the iteration index (+124.5 ps).
+
+The runs at bd12ecd were made two at a time beside two layout runs and the
+test runs of other work, with a load average of 13 to 41 on the 8 cores. The
+available memory stayed at 11 GB or more while the three finished runs ran,
+and it fell to 3.4 GB with the two later runs beside a layout run. No run was
+stopped for memory. Most of each Yosys step was spent in the mapping onto the ASAP7
+cells.
+
+==============  ============  ============  ==============================================
+Unit            Yosys step    Peak memory   State when these figures were recorded
+                (min)         (GB)
+==============  ============  ============  ==============================================
+nsy_ain         51.3          1.2           finished
+nsy_pol         46.2          1.4           finished
+nsy_cfe         94.4          2.0           finished
+nsy_tr          -             -             in the cell mapping after 27 min
+nsy_cpe         -             -             in the coarse optimization after 18 min
+nsy_ddc         -             -             not started for time
+nsy_eq_sym      -             -             not started for time
+nsy_eq_taps     -             -             not started for time
+==============  ============  ============  ==============================================
+
+The Yosys step is ``1_2_yosys`` of the flow, and the figures are its elapsed
+time and peak memory from the flow's log.
 
 ``nsy_fsy`` and ``nsy_llr`` were synthesized at 3534714, with every register
 of the unit-boundary table in place. ``nsy_llr`` meets timing, and its worst
@@ -161,12 +192,7 @@ moves it by about 117 ps from one run to the next. The gap product forms a 24-bi
 The ``nsy_eq`` submodules were synthesized again at 5318ed3, which has their
 RTL of e1c6de8 and 5eb9e8b up to the layout of the source text, and gave the
 figures of those runs. The runs of 3534714 and 5318ed3 were made one at a
-time beside two layout runs. ``make synth DESIGN=nsy_cfe`` at 5318ed3 was
-stopped for time after 37.8 minutes, the last 27 of them in the mapping onto
-the ASAP7 cells, so ``nsy_cfe`` has no figure at its current RTL. At least
-4.5 GB of memory was free throughout that run, and no run was stopped for
-memory. ``nsy_cpe``, ``nsy_ain``, ``nsy_pol`` and ``nsy_tr`` were not
-started for time.
+time beside two layout runs. No run was stopped for memory.
 
 The ``nsy_csr`` row comes from the synthesis step of its layout run (``make
 pnr``), read with ``syn/synth_timing.tcl`` as ``make synth`` does, and the
@@ -209,8 +235,9 @@ filter to the output port ``aaf_x``, which carries the 30 % output budget, and
 misses it by 161.6 ps (total negative slack -55,872.7 ps). No filter path ends
 at a register inside the module, so its register-to-register figure covers
 only the beat counter. Inside ``nsy_tr`` the filter output feeds the history
-register of the timing loop directly, but the full unit has not been through
-``make synth DESIGN=nsy_tr`` with either form, so that path is not timed.
+register of the timing loop directly. ``make synth DESIGN=nsy_tr`` at
+bd12ecd, with the shifted pair sums, had not finished when these figures were
+recorded, so that path is not timed yet.
 
 The read path of the tap window is timed in the two unit runs that hold it.
 In ``nsy_eq_win`` the index port reaches the read register with +1,208.0 ps,
@@ -289,14 +316,14 @@ nsy_eq          ~950,000    16 output symbols (8 per stream) from 32 T/2 samples
 nsy_tr          671,552     up to 16 interpolated T/2 samples per stream
 nsy_ddc         553,012     32 complex rotations and the halfband stages
 nsy_cpe         466,028     16 symbols
-nsy_cfe         423,721     16 symbols
-nsy_pol         288,607     32 complex samples
-nsy_ain         227,641     64 converter samples
+nsy_cfe         427,560     16 symbols
+nsy_pol         288,934     32 complex samples
+nsy_ain         230,323     64 converter samples
 nsy_llr         104,413     16 symbols, up to 32 LLRs
 nsy_fsy         93,461      16 symbols
-nsy_sup         30,544      control
-nsy_csr         19,455      registers and capture
-Sum             ~3,828,000
+nsy_sup         35,166      control
+nsy_csr         19,860      registers and capture
+Sum             ~3,840,000
 ==============  ==========  ======================================================
 
 The three largest contributors are these.
@@ -381,9 +408,9 @@ Unit        Cells        What stops the layout
 ==========  ===========  =====================================================
 nsy_fsy     93,461       memory (about 28 GB at 18 GB per 60,000 cells)
 nsy_llr     104,413      memory (about 31 GB)
-nsy_ain     227,641      memory (about 68 GB)
-nsy_pol     288,607      memory (about 87 GB)
-nsy_cfe     423,721      memory (about 127 GB)
+nsy_ain     230,323      memory (about 69 GB)
+nsy_pol     288,934      memory (about 87 GB)
+nsy_cfe     427,560      memory (about 128 GB)
 nsy_cpe     466,028      memory (about 140 GB)
 nsy_ddc     553,012      memory (about 166 GB)
 nsy_tr      671,552      memory (about 201 GB)

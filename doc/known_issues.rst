@@ -193,30 +193,31 @@ Missed targets and failing tests
      - The whole top has not been synthesized. ``nsy_csr`` (5eb9e8b) and
        ``nsy_sup`` (fc9bb22) were synthesized at their current RTL with no
        negative slack. ``nsy_llr`` (3534714) meets timing at its current RTL.
+       ``nsy_ain``, ``nsy_pol`` and ``nsy_cfe`` (bd12ecd) meet timing at
+       their current RTL, ``nsy_ain`` with ``csr_ain_cfg`` registered.
        In ``make synth DESIGN=nsy_fsy`` at 3534714 every port path meets its
        budget, but 22 register paths in the flywheel miss the clock (worst
        -52.8 ps into ``fsy_tr_defer`` and -40.1 ps into the gap product,
-       total -318.2 ps), and none has been repaired. ``nsy_ain``,
-       ``nsy_ddc``, ``nsy_tr``, ``nsy_cpe``, ``nsy_cfe`` and ``nsy_pol``
-       changed after their last finished run, so their figures are from
-       earlier RTL, and the port paths of the first four that failed the
-       30 % budget (``nsy_cpe`` -352.4 ps, ``nsy_ddc`` -118.7 ps, ``nsy_tr``
-       -116 ps, ``nsy_ain`` -49.9 ps) are registered now but not yet timed
-       with the registers. A run of ``nsy_cfe`` at its current RTL was
-       stopped for time after 37.8 minutes, in the cell mapping. ``nsy_eq``
-       has not finished
-       a whole-unit run in two hours. Of its submodules run alone,
-       ``nsy_eq_err`` and ``nsy_eq_win`` meet timing, ``nsy_eq_phase`` has
-       -24.5 ps on a path from its input ``win_phase_count`` to its output
-       ``phase_win_cfe_ok`` that lies inside ``nsy_eq`` and carries both port
-       budgets, and ``nsy_eq_sym`` and ``nsy_eq_taps`` had not finished.
-       The gradient stage of ``nsy_eq_taps`` with the three-multiply form and
-       the gear logic of ``nsy_tr`` have not been timed in the flow.
+       total -318.2 ps), and none has been repaired. ``nsy_ddc``,
+       ``nsy_tr`` and ``nsy_cpe`` changed after their last finished run, so
+       their figures are from earlier RTL, and the port paths of the first
+       three that failed the 30 % budget (``nsy_cpe`` -352.4 ps, ``nsy_ddc``
+       -118.7 ps, ``nsy_tr`` -116 ps) are registered now but not yet timed
+       with the registers. The runs of ``nsy_tr`` and ``nsy_cpe`` at bd12ecd
+       had not finished when these figures were recorded, and ``nsy_ddc``
+       was not started for time. ``nsy_eq`` has not finished a whole-unit
+       run in two hours. Of its submodules run alone, ``nsy_eq_err`` and
+       ``nsy_eq_win`` meet timing, ``nsy_eq_phase`` has -24.5 ps on a path
+       from its input ``win_phase_count`` to its output ``phase_win_cfe_ok``
+       that lies inside ``nsy_eq`` and carries both port budgets, and ``nsy_eq_sym`` and ``nsy_eq_taps`` had not finished and
+       were not started again for time. The gradient stage of ``nsy_eq_taps``
+       with the three-multiply form and the gear logic of ``nsy_tr`` have not
+       been timed in the flow.
        ``make synth DESIGN=nsy_tr_aaf`` misses the port budget by 161.6 ps,
        on paths from the registered input beats through the whole anti-alias
        filter to its output port. Inside ``nsy_tr`` that output feeds the
        history register of the timing loop directly, and that path has not
-       been timed.
+       been timed, because the ``nsy_tr`` run has not finished.
    * - Area well over the estimate
      - The units sum to about 3.8 million cells (implementation chapter),
        6.4 to 8.5 times the estimate of 450,000 to 600,000 for the whole

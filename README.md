@@ -103,7 +103,7 @@ measured it. Targets are those of the requirements.
 | Tests | 81 of 84 targets pass, 3 are listed known failures | | `make test` in `bash .ci/run` |
 | Mutants killed | 33 of 37 run in the last run of the whole table. M39, M40 and M41 were killed since by new cases of `test-fsy` and `test-llr`, run alone. M04, M17, M19, M25, M26, M31, M33 and M45 proved equivalent (M17 proved again on this release, M45 proved alone), none waived | at most two waived | `make mutants`, `make prove-mutants`, `python3 dv/mutants/run_mutants.py M39 M40 M41 M45`, `python3 dv/mutants/prove_equivalent.py M45` |
 | `bash .ci/run` wall time (lint, elab, test, formal, mutants) on 8 cores, clean clone, empty home folder | 12 min 23 s measured with two layout runs beside it at the lowest priority (make test 377 s, make mutants 323 s); about 7.5 minutes plus the Python setup computed from processor times, not measured on 8 idle cores | ten minutes | `bash .ci/run` |
-| Unit synthesis on ASAP7, slow corner, before placement | `nsy_pol` (+124.5 ps) unchanged since its run; `nsy_csr` (+622.2 ps) and `nsy_sup` (+83.3 ps) on the previous release; the anti-alias filter alone -161.6 ps on its output port (130,506 cells); `nsy_ain`, `nsy_ddc`, `nsy_tr`, `nsy_cpe`, `nsy_fsy`, `nsy_llr` and `nsy_cfe` not synthesized since their last change; `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
+| Unit synthesis on ASAP7, slow corner, before placement | Met by `nsy_ain` (+323.5 ps), `nsy_pol` (+98.2 ps) and `nsy_cfe` (+118.2 ps) at bd12ecd, and by `nsy_llr` (+233.1 ps), `nsy_csr` (+612.0 ps) and `nsy_sup` (+45.5 ps) at earlier revisions. The anti-alias filter alone misses its output port budget by 161.6 ps (130,506 cells). `nsy_ddc`, `nsy_tr`, `nsy_cpe` and `nsy_fsy` not synthesized since their last change, `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
 
 The synthesis figures per unit, with the RTL revision each was taken from,
 are in the implementation chapter of `doc/`. `make accept` counts RTL errors
