@@ -261,13 +261,18 @@ Missed targets and failing tests
        arcs of the fast cells, XOR and XNOR among them, have no match in the
        slow cells. The effect on the fast-corner slack of ``make pnr`` has not
        been examined.
-   * - ``test-csr-netlist`` runs the csr testbench on two-state models
-     - Verilator has no X, so the netlist run of the csr testbench starts
-       every flop and RAM word from random values on three seeds instead of
-       from X, and it leaves out the two stimulus counts and the bound checker
-       that look into the RTL capture block. The reset from X is checked
-       apart, in Icarus on the platform's cell models, for the outputs and one
-       APB read only.
+   * - ``test-csr-netlist`` leaves checks out of the run from X
+     - Icarus takes no concurrent assertions, so the bound APB checker runs
+       on the netlist only in the two-state Verilator run, where every flop
+       and RAM word starts from random values instead of X. The two stimulus
+       counts and the checker that look into the RTL capture block are left
+       out of both netlist runs, because the netlist keeps none of those
+       signals. Icarus takes no seed for the process stream of ``$urandom``,
+       so its run always draws the same stimulus. The cell models have no
+       delays, and no timing annotation is simulated. The testbench sees the
+       netlist outputs 0.2 ns after they change, so that a process woken by
+       a clock edge takes the values from before the edge, as it does on
+       the RTL.
    * - No toggle coverage of the top-level tests
      - ``make cover`` builds the top-level harness with line and cover-point
        coverage only, compiled at ``-O0``, because with toggle coverage at

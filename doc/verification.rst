@@ -363,16 +363,22 @@ Test targets
        reset ``EQ``, default) or ``cma`` (``EQ.DD_LMS`` clear).
    * - ``test-csr-netlist``
      - outside CI
-     - The synthesized netlist of nsy_csr (``CSR_NETLIST``, by default the
-       output of ``make synth DESIGN=nsy_csr``). The csr testbench runs on it in
-       Verilator, with the cell functions that yosys takes from the ASAP7
-       liberty files and a model of ``fakeram7_2048x39``, and with every flop
-       and RAM word started from random values on seeds 1 to 3, because
-       Verilator has no X. The two stimulus counts that look at signals of the
-       RTL capture block, and its bound checker, are left out there, because
-       the netlist is flat. Icarus then runs the netlist on the platform's
-       cell models from X: every output must be known after reset, and an
-       APB read of ``ID`` must return the block identifier.
+     - The csr testbench on the synthesized netlist of nsy_csr
+       (``CSR_NETLIST``, by default the output of
+       ``make synth DESIGN=nsy_csr``), in two simulators. Icarus runs it on
+       the platform's ASAP7 cell models with the ``fakeram7_2048x39`` model
+       of ``dv/csr``, every flop and RAM word starting from X and nothing
+       forced. Every register access and outcome, the interrupts, the
+       counters, the capture cases and the tap window are checked through
+       the ports with the expected values of the RTL run, every output
+       must be known in every clock from the first reset release on, and
+       every transfer must return a known ``prdata`` and ``pslverr``.
+       Capture data is read only from words that a capture has written.
+       Verilator runs the same testbench with the bound APB checker, on the
+       cell functions that yosys takes from the liberty files, with every
+       flop and RAM word started from random values on seeds 1 to 3. The
+       two stimulus counts that look at signals of the RTL capture block,
+       and its bound checker, are left out of both runs.
    * - ``accept-budget``
      - outside CI
      - The loss budget of acceptance 1 (see Loss budget). ``BUDGET_ONLY``

@@ -1,6 +1,16 @@
+`ifdef NSY_CSR_ICARUS
+`timescale 1ns / 10ps
+`define CSR_TB_OUT(name) dut_``name
+`else
+`define CSR_TB_OUT(name) name
+`endif
+
 module csr_tb;
   import nsy_pkg::*;
 
+`ifdef NSY_CSR_ICARUS
+  `include "csr_table.svh"
+`else
   import "DPI-C" function int reg_count();
   import "DPI-C" function int reg_offset(input int i);
   import "DPI-C" function int reg_reset(input int i);
@@ -25,8 +35,7 @@ module csr_tb;
   import "DPI-C" function int offset_stamp_lo();
   import "DPI-C" function int offset_stamp_hi();
   import "DPI-C" function int offset_id();
-
-  `include "csr_expect.svh"
+`endif
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -63,14 +72,38 @@ module csr_tb;
   logic cpe_csr_valid = 1'b0;
   sym_beat_t cpe_csr_beat = '0;
   eq_tap_req_t csr_eq_tap;
+
+  // The zero-delay netlist changes its outputs within the clock edge, racing the testbench
+  // processes woken by that edge. They see the outputs a tenth of a clock late, so they take
+  // the values from before the edge as they do on the RTL.
+`ifdef NSY_CSR_ICARUS
+  logic [APB_DATA_W-1:0] dut_prdata;
+  logic dut_pready;
+  logic dut_pslverr;
+  logic dut_irq;
+  nsy_cfg_t dut_csr_all_cfg;
+  eq_tap_req_t dut_csr_eq_tap;
+  assign #0.2 prdata = dut_prdata;
+  assign #0.2 pready = dut_pready;
+  assign #0.2 pslverr = dut_pslverr;
+  assign #0.2 irq = dut_irq;
+  assign #0.2 csr_all_cfg = dut_csr_all_cfg;
+  assign #0.2 csr_eq_tap = dut_csr_eq_tap;
+`endif
   eq_tap_rsp_t eq_csr_tap;
 
   int passed = 0;
   int failed = 0;
 
-  logic [31:0] pend[int unsigned];
-  logic [31:0] act[int unsigned];
-  logic [31:0] mask[int unsigned];
+  // register copies by byte offset, fixed arrays so that Icarus takes them too
+  localparam int unsigned REG_SPACE = 32'h1000;
+  logic [31:0] pend[REG_SPACE];
+  logic [31:0] act[REG_SPACE];
+  logic [31:0] mask[REG_SPACE];
+  bit rw_reg[REG_SPACE];
+
+  `include "csr_expect.svh"
+
   int unsigned rw_list[$];
   int unsigned ro_list[$];
 
@@ -90,7 +123,7 @@ module csr_tb;
   longint tap_snap_clock[$];
   longint tap_load_clock[$];
   longint tap_write_clock[$];
-  eq_tap_req_t tap_write_request[$];
+  logic [$bits(eq_tap_req_t)-1:0] tap_write_request[$];
 
   function automatic logic [EQ_TAP_W-1:0] tap_word(input int unsigned index, input bit rail);
     logic [31:0] mix;
@@ -219,11 +252,11 @@ module csr_tb;
       .pwdata     (pwdata),
       .pstrb      (pstrb),
       .pprot      (pprot),
-      .prdata     (prdata),
-      .pready     (pready),
-      .pslverr    (pslverr),
-      .irq        (irq),
-      .csr_all_cfg(csr_all_cfg),
+      .prdata     (`CSR_TB_OUT(prdata)),
+      .pready     (`CSR_TB_OUT(pready)),
+      .pslverr    (`CSR_TB_OUT(pslverr)),
+      .irq        (`CSR_TB_OUT(irq)),
+      .csr_all_cfg(`CSR_TB_OUT(csr_all_cfg)),
       .ain_sup_sts(ain_sup_sts),
       .ddc_sup_sts(ddc_sup_sts),
       .pol_sup_sts(pol_sup_sts),
@@ -244,10 +277,26 @@ module csr_tb;
       .tr_csr_beat(tr_csr_beat),
       .cpe_csr_valid(cpe_csr_valid),
       .cpe_csr_beat(cpe_csr_beat),
-      .csr_eq_tap(csr_eq_tap),
+      .csr_eq_tap(`CSR_TB_OUT(csr_eq_tap)),
       .eq_csr_tap(eq_csr_tap),
       .sup_csr_eq_flush(tap_flush)
   );
+
+  // outputs known from the first reset release on, which a netlist run from X must show, tested
+  // by reduction because $isunknown of a concatenation is wrong in Icarus
+  bit reset_released = 1'b0;
+  int unknown_clocks = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) reset_released = 1'b1;
+    if (reset_released && (^{prdata, pready, pslverr, irq, csr_all_cfg, csr_eq_tap}) === 1'bx) begin
+      if (unknown_clocks < 8) begin
+        $display("FAIL: unknown output at clock %0d: prdata %h pready %b pslverr %b irq %b", tb_clock,
+                 prdata, pready, pslverr, irq);
+      end
+      unknown_clocks++;
+    end
+  end
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -295,6 +344,7 @@ module csr_tb;
     end
     rdata = prdata;
     err   = pslverr;
+    check((^{rdata, err}) !== 1'bx, $sformatf("known answer at 0x%04x", addr[15:0]));
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
@@ -308,7 +358,7 @@ module csr_tb;
     apb(1'b1, addr, data, strb, rdata, err, waits);
     check(err == expect_err, $sformatf("write 0x%04x error %0d", addr, err));
     check(waits == 0, $sformatf("write 0x%04x took %0d wait states", addr, waits));
-    if (!expect_err && pend.exists(addr)) begin
+    if (!expect_err && addr < REG_SPACE && rw_reg[addr]) begin
       pend[addr] = ((pend[addr] & ~byte_mask(strb)) | (data & byte_mask(strb))) & mask[addr];
     end
   endtask
@@ -346,7 +396,7 @@ module csr_tb;
 
   function automatic nsy_cfg_t expected_cfg();
     nsy_cfg_t cfg;
-    cfg = expect_cfg(act);
+    cfg = expect_cfg();
     cfg.retune = csr_all_cfg.retune;
     cfg.stats_snapshot = csr_all_cfg.stats_snapshot;
     return cfg;
@@ -400,8 +450,8 @@ module csr_tb;
 
   // the model's active copies of every tunable follow their pending copies
   task automatic apply_tunables();
-    foreach (pend[addr]) begin
-      if (class_of(addr) == class_tunable()) act[addr] = pend[addr];
+    foreach (rw_list[k]) begin
+      if (class_of(rw_list[k]) == class_tunable()) act[rw_list[k]] = pend[rw_list[k]];
     end
   endtask
 
@@ -427,6 +477,7 @@ module csr_tb;
     int pending;
     bit half;
     logic [19:0] sample;
+    logic [SMP_PER_BEAT*20-1:0] line;
 
     tap_sel = tap;
     tap_stream = stream;
@@ -519,7 +570,8 @@ module csr_tb;
 
     for (int r = 0; r < reads; r++) begin
       i = (reads >= 8192) ? r : $urandom_range(8191);
-      sample = tap_line[first+i/16][(i%16)*20+:20];
+      line = tap_line[first+i/16];
+      sample = line[(i%16)*20+:20];
       read_expect(CAPTURE_BASE + 4 * ((start + i) % 8192),
                   {{6{sample[19]}}, sample[19:10], {6{sample[9]}}, sample[9:0]},
                   $sformatf("capture sample %0d", i));
@@ -527,19 +579,19 @@ module csr_tb;
   endtask
 
   task automatic model_reset();
-    foreach (pend[addr]) begin
+    foreach (rw_list[k]) begin
       for (int i = 0; i < reg_count(); i++) begin
-        if (reg_offset(i) == int'(addr)) begin
-          pend[addr] = reg_reset(i);
-          act[addr]  = reg_reset(i);
+        if (reg_offset(i) == int'(rw_list[k])) begin
+          pend[rw_list[k]] = reg_reset(i);
+          act[rw_list[k]]  = reg_reset(i);
         end
       end
     end
   endtask
 
   task automatic retune();
-    foreach (pend[addr]) begin
-      act[addr] = pend[addr];
+    foreach (rw_list[k]) begin
+      act[rw_list[k]] = pend[rw_list[k]];
     end
   endtask
 
@@ -583,7 +635,10 @@ module csr_tb;
     logic [63:0] stamp_b;
 
     rst_n = 1'b0;
+    // Icarus takes no seed of the process stream, its own stream starts alike on every run
+`ifndef NSY_CSR_ICARUS
     void'($urandom(32'h5eed_c5a1));
+`endif
     irq_addr = offset_irq_status();
     cmd_addr = offset_command();
 
@@ -593,6 +648,7 @@ module csr_tb;
         pend[addr] = reg_reset(i);
         act[addr]  = reg_reset(i);
         mask[addr] = reg_mask(i);
+        rw_reg[addr] = 1'b1;
         rw_list.push_back(addr);
       end else if (reg_access(i) == access_ro()) begin
         ro_list.push_back(addr);
@@ -1113,10 +1169,12 @@ module csr_tb;
     // -2^23 is taken as -(2^23 - 1), and the window ends at 0x10FF
     for (int k = 0; k < 2; k++) begin
       logic [31:0] data;
+      eq_tap_req_t request;
       data = k == 0 ? 32'h0080_0000 : 32'hFF80_0000;
       reg_write(TAPS_BASE + 4, data, 4'hF, 1'b0);
       @(negedge clk);
-      check(tap_write_request.size() == 1 && tap_write_request[0].data_im == 24'h80_0001,
+      request = tap_write_request.size() > 0 ? tap_write_request[0] : '0;
+      check(tap_write_request.size() == 1 && request.data_im == 24'h80_0001,
             $sformatf("tap write of 0x%08x saturates to -(2^23 - 1)", data));
       tap_write_clock.delete();
       tap_write_request.delete();
@@ -1248,6 +1306,7 @@ module csr_tb;
     penable = 1'b0;
 
     repeat (4) @(negedge clk);
+    check(unknown_clocks == 0, $sformatf("outputs unknown in %0d clocks after reset", unknown_clocks));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "csr test failed");

@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Write the testbench's expected register map from the register table.
 
-The output defines expect_cfg(), which builds the nsy_cfg_t that the register
-words should drive, expect_sts(), which builds each status word from the
-status structs, and the list of nsy_cfg_t fields that no register drives,
-found by reading the struct bodies in nsy_pkg.sv.
+The output defines expect_cfg(), which builds the nsy_cfg_t that the
+testbench's active register copies act[] should drive, expect_sts(), which
+builds each status word from the status structs, and the list of nsy_cfg_t
+fields that no register drives, found by reading the struct bodies in
+nsy_pkg.sv.
 """
 import re
 import sys
@@ -58,7 +59,7 @@ def main():
 
     lines = []
     targets = set()
-    lines.append("function automatic nsy_cfg_t expect_cfg(input logic [31:0] word[int unsigned]);")
+    lines.append("function automatic nsy_cfg_t expect_cfg();")
     lines.append("  nsy_cfg_t cfg;")
     lines.append("  cfg = '0;")
     for reg in table["registers"]:
@@ -69,7 +70,7 @@ def main():
                     continue
                 targets.add(re.sub(r"\[.*\]", "", target))
                 hi = field["lsb"] + field["width"] - 1
-                value = "word['h%03x][%d:%d]" % (reg["offset"], hi, field["lsb"])
+                value = "act['h%03x][%d:%d]" % (reg["offset"], hi, field["lsb"])
                 ftype = leaf_type(structs, re.sub(r"\[.*\]", "", target))
                 if ftype and ftype.endswith("_e"):
                     value = "%s'(%s)" % (ftype, value)

@@ -18,8 +18,8 @@ test-csr:
 	$(CSR_BUILD)/obj/Vcsr_tb
 
 # the synthesized netlist of nsy_csr, outside CI: the csr testbench in Verilator on cell functions
-# that yosys takes from the liberty files, with random flop values at start on each seed because
-# Verilator has no X, then a reset from X in Icarus on the platform's cell models
+# that yosys takes from the liberty files, with random flop values at start on each seed and the
+# bound port checker, then the same testbench in Icarus on the platform's cell models from X
 CSR_NETLIST ?= $(BUILD)/flow/nsy_csr/results/asap7/nsy_csr/base/1_2_yosys.v
 CSR_NETLIST_BUILD = $(BUILD)/csr-netlist
 CSR_NETLIST_SEEDS ?= 1 2 3
@@ -28,8 +28,6 @@ CSR_CELL_LIBS = $(wildcard $(CSR_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
 CSR_MACRO_LIBS = $(CSR_LIB_DIR)/fakeram7_2048x39.lib $(CSR_LIB_DIR)/fakeregfile_128x64.lib
 CSR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-CSR_BLOCK_ID = $(shell sed -n 's/^\#define NSY_BLOCK_ID 0x\([0-9a-fA-F]*\)u.*/\1/p' sw/nsy_regs.h)
-CSR_ID_OFFSET = $(shell sed -n 's/^\#define NSY_ID_OFFSET 0x\([0-9a-fA-F]*\)u.*/\1/p' sw/nsy_regs.h)
 IVERILOG ?= iverilog
 VVP ?= vvp
 
@@ -38,8 +36,10 @@ VVP ?= vvp
 test-csr-netlist:
 	@test -f $(CSR_NETLIST) || { echo "FAIL: no netlist $(CSR_NETLIST), run make synth DESIGN=nsy_csr first"; exit 1; }
 	@test -n "$(CSR_CELL_LIBS)" || { echo "FAIL: no ASAP7 liberty files in $(CSR_LIB_DIR)"; exit 1; }
+	@test -n "$(filter %SEQ_RVT_TT_220101.v,$(CSR_CELL_MODELS))" || { echo "FAIL: no ASAP7 cell models"; exit 1; }
 	mkdir -p $(CSR_NETLIST_BUILD)
 	$(PYTHON) dv/csr/gen_csr_expect.py sw/nsy_regs.yaml $(RTL_DIR)/nsy_pkg.sv $(CSR_NETLIST_BUILD)/csr_expect.svh
+	$(PYTHON) dv/csr/gen_csr_table.py sw/nsy_regs.h $(CSR_NETLIST_BUILD)/csr_table.svh
 	CELL_LIBS="$(CSR_CELL_LIBS)" MACRO_LIBS="$(CSR_MACRO_LIBS)" NETLIST=$(CSR_NETLIST) \
 	  MODEL=$(CSR_NETLIST_BUILD)/nsy_csr_cells.v TMPDIR=/tmp \
 	  $(YOSYS) -q -l $(CSR_NETLIST_BUILD)/yosys.log -c dv/csr/netlist_model.tcl
@@ -53,10 +53,10 @@ test-csr-netlist:
 	  echo "seed $$seed"; \
 	  $(CSR_NETLIST_BUILD)/obj/Vcsr_tb +verilator+rand+reset+2 +verilator+seed+$$seed || exit 1; \
 	done
-	$(PYTHON) dv/csr/netlist_ports.py $(CSR_NETLIST) $(CSR_NETLIST_BUILD)/nsy_csr_ports.vh
-	$(IVERILOG) -g2012 -o $(CSR_NETLIST_BUILD)/reset.vvp -I$(CSR_NETLIST_BUILD) \
-	  -DNSY_BLOCK_ID=32\'h$(CSR_BLOCK_ID) -DNSY_ID_OFFSET=16\'h$(CSR_ID_OFFSET) \
-	  dv/csr/csr_netlist_reset_tb.sv $(CSR_NETLIST) $(CSR_CELL_MODELS) dv/csr/fakeram7_2048x39_sim.sv \
+	$(IVERILOG) -g2012 -DNSY_CSR_NETLIST -DNSY_CSR_ICARUS -o $(CSR_NETLIST_BUILD)/csr_tb.vvp \
+	  -I$(CSR_NETLIST_BUILD) -s csr_tb $(CSR_CELL_MODELS) $(CSR_NETLIST) dv/csr/fakeram7_2048x39_sim.sv \
+	  $(RTL_DIR)/nsy_pkg.sv dv/csr/csr_tb.sv \
 	  > $(CSR_NETLIST_BUILD)/iverilog.log 2>&1 || (tail -40 $(CSR_NETLIST_BUILD)/iverilog.log; exit 1)
-	$(VVP) -n $(CSR_NETLIST_BUILD)/reset.vvp | tee $(CSR_NETLIST_BUILD)/reset.log
-	grep -q '^1 passed, 0 failed$$' $(CSR_NETLIST_BUILD)/reset.log
+	$(VVP) -n $(CSR_NETLIST_BUILD)/csr_tb.vvp > $(CSR_NETLIST_BUILD)/icarus.log 2>&1; \
+	  status=$$?; tail -20 $(CSR_NETLIST_BUILD)/icarus.log; \
+	  test $$status -eq 0 && grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(CSR_NETLIST_BUILD)/icarus.log

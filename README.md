@@ -64,7 +64,7 @@ SymbiYosys with Yices, g++ and Python 3 with NumPy and SciPy.
 | `make synth DESIGN=nsy_tr` | OpenROAD flow synthesis of one unit on ASAP7 (not run in CI) |
 | `make pnr DESIGN=nsy_tr` | OpenROAD flow to a routed unit on ASAP7, then `make pnr-report` (not run in CI) |
 | `make pnr-report DESIGN=nsy_csr` | slack per corner, area, utilization, DRC and antenna counts of a routed unit, as a table (not run in CI) |
-| `make test-csr-netlist` | the csr testbench on the synthesized `nsy_csr` netlist, and a reset from X on the ASAP7 cell models (not run in CI) |
+| `make test-csr-netlist` | the csr testbench on the synthesized `nsy_csr` netlist, in Icarus on the ASAP7 cell models from X and in Verilator from random initial values (not run in CI) |
 
 ## Measured results
 
