@@ -370,15 +370,17 @@ Test targets
        of ``dv/csr``, every flop and RAM word starting from X and nothing
        forced. Every register access and outcome, the interrupts, the
        counters, the capture cases and the tap window are checked through
-       the ports with the expected values of the RTL run, every output
-       must be known in every clock from the first reset release on, and
-       every transfer must return a known ``prdata`` and ``pslverr``.
+       the ports with the same expected values as in ``test-csr``. Every
+       output must be known in every clock from the first reset release on,
+       and every transfer must return a known ``prdata`` and ``pslverr``.
        Capture data is read only from words that a capture has written.
        Verilator runs the same testbench with the bound APB checker, on the
        cell functions that yosys takes from the liberty files, with every
        flop and RAM word started from random values on seeds 1 to 3. The
        two stimulus counts that look at signals of the RTL capture block,
-       and its bound checker, are left out of both runs.
+       and its bound checker, are left out of both runs. On a copy of the
+       netlist with the reset value of one flop of ``TR_STEP_RECIP``
+       inverted, both runs fail the reset value check of that register.
    * - ``accept-budget``
      - outside CI
      - The loss budget of acceptance 1 (see Loss budget). ``BUDGET_ONLY``

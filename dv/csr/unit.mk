@@ -36,7 +36,7 @@ VVP ?= vvp
 test-csr-netlist:
 	@test -f $(CSR_NETLIST) || { echo "FAIL: no netlist $(CSR_NETLIST), run make synth DESIGN=nsy_csr first"; exit 1; }
 	@test -n "$(CSR_CELL_LIBS)" || { echo "FAIL: no ASAP7 liberty files in $(CSR_LIB_DIR)"; exit 1; }
-	@test -n "$(filter %SEQ_RVT_TT_220101.v,$(CSR_CELL_MODELS))" || { echo "FAIL: no ASAP7 cell models"; exit 1; }
+	@test -n "$(filter %.v,$(filter-out %/empty.v,$(CSR_CELL_MODELS)))" || { echo "FAIL: no ASAP7 cell models"; exit 1; }
 	mkdir -p $(CSR_NETLIST_BUILD)
 	$(PYTHON) dv/csr/gen_csr_expect.py sw/nsy_regs.yaml $(RTL_DIR)/nsy_pkg.sv $(CSR_NETLIST_BUILD)/csr_expect.svh
 	$(PYTHON) dv/csr/gen_csr_table.py sw/nsy_regs.h $(CSR_NETLIST_BUILD)/csr_table.svh
