@@ -1712,6 +1712,18 @@ the RTL unchanged.
    * - ``make test-top-fade-slow``, ``make test-top-fade-long``
      - ``test-top-fade-slow`` passes 24 checks. ``test-top-fade-long``
        fails one misframe check (known issues).
+   * - ``make test-csr-netlist``
+     - On the netlist of ``make synth DESIGN=nsy_csr`` (19,860 cells),
+       the Verilator run passes 90,281 checks on each of seeds 1 to 3. The
+       Icarus run of the bench before its tap request records were moved
+       into the clock-counting process passed 90,318 checks and failed 28,
+       every one a check of the clock in which a tap window ``write``,
+       ``snap`` or ``load`` request came, because Icarus ran the recording
+       process after the clock count had moved on (41 minutes). With the
+       records moved, a local Icarus run with the capture cases taken out
+       passes 6,685 checks, the tap window cases among them. The full Icarus
+       run of the bench as committed had not finished when this table was
+       written.
    * - Not run on this revision
      - ``make accept`` with every part at once and ``make accept-budget``
        on bd12ecd, ``make cover``, ``make prove-mutants`` as a whole (M17

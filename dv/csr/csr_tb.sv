@@ -148,15 +148,6 @@ module csr_tb;
     eq_csr_tap.data_im = tap_read_im;
   end
 
-  always @(posedge clk) begin
-    if (csr_eq_tap.snap) tap_snap_clock.push_back(tb_clock);
-    if (csr_eq_tap.load) tap_load_clock.push_back(tb_clock);
-    if (csr_eq_tap.write != '0) begin
-      tap_write_clock.push_back(tb_clock);
-      tap_write_request.push_back(csr_eq_tap);
-    end
-  end
-
   // capture taps: random beats, and the selected samples with their clocks
   localparam int unsigned CAPTURE_BASE = 32'h8000;
   localparam int unsigned CAPTURE_CTRL = 32'h0800;
@@ -179,9 +170,17 @@ module csr_tb;
     return tap_stream ? y : x;
   endfunction
 
+  // Every record of tb_clock is taken in this process, ahead of the increment. Icarus may run
+  // another process woken by the same edge after it, one clock late.
   always @(posedge clk) begin
     if (psel && penable && pready) done_clock = tb_clock;
     if (csr_all_cfg.stats_snapshot) snapshot_clock = tb_clock;
+    if (csr_eq_tap.snap) tap_snap_clock.push_back(tb_clock);
+    if (csr_eq_tap.load) tap_load_clock.push_back(tb_clock);
+    if (csr_eq_tap.write != '0) begin
+      tap_write_clock.push_back(tb_clock);
+      tap_write_request.push_back(csr_eq_tap);
+    end
 `ifndef NSY_CSR_NETLIST
     if (tap_sel == 4 && dut.u_capture.csr_capture_arm && cpe_csr_valid && dut.u_capture.symbol_upper_q)
       arms_on_half_row++;
