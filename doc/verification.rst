@@ -389,16 +389,24 @@ Test targets
        reset ``EQ``, default) or ``cma`` (``EQ.DD_LMS`` clear).
    * - ``test-csr-netlist``
      - outside CI
-     - The synthesized netlist of nsy_csr (``CSR_NETLIST``, by default the
-       output of ``make synth DESIGN=nsy_csr``). The csr testbench runs on it in
-       Verilator, with the cell functions that yosys takes from the ASAP7
-       liberty files and a model of ``fakeram7_2048x39``, and with every flop
-       and RAM word started from random values on seeds 1 to 3, because
-       Verilator has no X. The two stimulus counts that look at signals of the
-       RTL capture block, and its bound checker, are left out there, because
-       the netlist is flat. Icarus then runs the netlist on the platform's
-       cell models from X: every output must be known after reset, and an
-       APB read of ``ID`` must return the block identifier.
+     - The csr testbench on the synthesized netlist of nsy_csr
+       (``CSR_NETLIST``, by default the output of
+       ``make synth DESIGN=nsy_csr``), in two simulators. Icarus runs it on
+       the platform's ASAP7 cell models with the ``fakeram7_2048x39`` model
+       of ``dv/csr``, every flop and RAM word starting from X and nothing
+       forced. Every register access and outcome, the interrupts, the
+       counters, the capture cases and the tap window are checked through
+       the ports with the same expected values as in ``test-csr``. Every
+       output must be known in every clock from the first reset release on,
+       and every transfer must return a known ``prdata`` and ``pslverr``.
+       Capture data is read only from words that a capture has written.
+       Verilator runs the same testbench with the bound APB checker, on the
+       cell functions that yosys takes from the liberty files, with every
+       flop and RAM word started from random values on seeds 1 to 3. The
+       two stimulus counts that look at signals of the RTL capture block,
+       and its bound checker, are left out of both runs. On a copy of the
+       netlist with the reset value of one flop of ``TR_STEP_RECIP``
+       inverted, both runs fail the reset value check of that register.
    * - ``accept-budget``
      - outside CI
      - The loss budget of acceptance 1 (see Loss budget). ``BUDGET_ONLY``
@@ -1756,6 +1764,18 @@ the RTL unchanged.
    * - ``make test-top-fade-slow``, ``make test-top-fade-long``
      - ``test-top-fade-slow`` passes 24 checks on bd12ecd.
        ``test-top-fade-long`` passes 29 checks on 5a9eb00.
+   * - ``make test-csr-netlist``
+     - On the netlist of ``make synth DESIGN=nsy_csr`` (19,860 cells),
+       the Verilator run passes 90,281 checks on each of seeds 1 to 3. The
+       Icarus run of the bench before its tap request records were moved
+       into the clock-counting process passed 90,318 checks and failed 28,
+       every one a check of the clock in which a tap window ``write``,
+       ``snap`` or ``load`` request came, because Icarus ran the recording
+       process after the clock count had moved on (41 minutes). With the
+       records moved, a local Icarus run with the capture cases taken out
+       passes 6,685 checks, the tap window cases among them. The full Icarus
+       run of the bench as committed had not finished when this table was
+       written.
    * - Not run on this revision
      - ``make accept`` with every part at once, ``make accept-budget``,
        ``make cover`` as a whole (the unit tests and model comparisons were
