@@ -388,40 +388,57 @@ timing arcs of the fast cells (XOR and XNOR among them) have no match in the
 slow cells (STA-1111). Their effect on the fast-corner figures has not been
 examined.
 
-No unit has been routed yet, so the table has no line. ``make pnr-report
-DESIGN=<unit>`` gives the line of a unit once its layout has finished.
+Both units below were laid out with the port delays taken from the clock at
+a register of the unit and a setup repair margin of 5 ps (``syn/config.mk``).
+The flow stages and their figures come from the ``make pnr`` logs.
 
-Both layouts below ran on the RTL of eb3fa6e with the port delays taken from
-the clock at a register of the unit. Neither unit changed in a way that
-affects its layout after that revision other than the registers named in
-the synthesis table.
+``nsy_sup`` was laid out at bd12ecd, whose RTL is that of the release. It
+came out of clock tree synthesis with no setup violation and 219 hold
+buffers, and out of global routing with no setup or hold violation (clock
+slack +25.5 ps, 20 min). Detailed routing had finished its first pass with
+7,339 violations and was in its second when these figures were recorded, so
+the unit has no routed figure on this revision.
 
-``nsy_sup`` passed clock tree synthesis with 46 hold buffers and no setup
-violation (worst setup slack +22.8 ps). The clock reaches its registers 286
-to 332 ps after the clock port (46 ps of skew). After global routing the
-worst setup slack was -0.31 ps on one endpoint, from the input
-``csr_sup_cfg[81]`` (a register of nsy_csr) into ``u_fade.ref_q[30]``, and
-no hold path was violated after 74 more hold buffers. Detailed routing took
-about 10.5 GB and was still in its second iteration, with 5,965 violations
-left from the first, when these figures were recorded, so the unit has no
-routed figure. With the port delays counted from the ideal clock edge, a
-layout of fc9bb22 had reached the same step at -4.3 ps (from
-``llr_sup_sts[0]``).
+A layout of 7f80fd1, before the lock edges of ``nsy_sup_lock`` were compared
+side by side, had stopped the setup repair after global routing at -46.2 ps
+on 15 endpoints of the unlock window (``lock_llr_unlock``), through the chain
+of four tag comparisons that the side-by-side form replaced.
 
-``nsy_csr`` was the unit that stopped in clock tree synthesis before: with
-the 20 ps minimum input delay counted from the ideal clock edge, the hold
-repair met -559.5 ps on the paths from the input ports, inserted 6,650 hold
-buffers and stopped at the flow's buffer limit (RSZ-0060). Counting the port
-delays from the clock at a register of the unit removes that fault by
-construction. A first layout with this constraint did not finish global
-placement: its routability passes kept reverting (overflow near 0.6 after
-3,700 iterations and 12 routability passes), because the nine
-``fakeram7_2048x39`` tiles set the die at 289 µm square for 5 % standard-cell
-utilization and crowd the cells around them. A second layout with the
-routability passes off (``GPL_ROUTABILITY_DRIVEN=0`` on the make command
-line) placed the unit and was in detailed placement when these figures were
-recorded. Neither layout reached clock tree synthesis in the time, so
-whether the hold fault is gone is not shown by a run.
+``nsy_csr`` has nine ``fakeram7_2048x39`` capture tiles, 92 % of its area,
+and every layout of it stopped in clock tree synthesis or before, so it has
+no routed figure. The attempts:
+
+=============================  ===========  ==============================================
+Layout                         RTL          Where it stopped
+=============================  ===========  ==============================================
+40 % utilization, routability  2477f9a      hold repair at the buffer limit (RSZ-0060):
+passes of global placement                  626 endpoints, -406.5 ps before repair and
+off                                         -221.3 ps after 6,470 hold buffers
+65 % utilization               2477f9a      power grid insertion, no channel between the
+                                            tiles and the core edge (PDN-0179)
+55 % utilization (the setting  bd12ecd      hold repair at the buffer limit: 617
+of ``syn/config.mk``)                       endpoints, -504.5 ps before repair and
+                                            -275.1 ps after 6,013 hold buffers
+55 %, clock buffers at most    bd12ecd      the same, -503.6 ps before repair
+40 µm apart
+55 %, one clock cluster per    bd12ecd      the same, 592 endpoints, -503.6 ps before
+tile, buffers 40 µm apart                   repair and -312.6 ps after 6,016 buffers
+=============================  ===========  ==============================================
+
+The failing endpoints are the data inputs of the tiles (``wd_in``), written
+from the tap line registers of the capture block. On the 55 % placement with
+the clock tree built and no repair (247 µm square die), the register tree
+reaches those registers through six levels at 389 ps, while the tiles' clock
+pins hang on the second level of a tree of their own, five tiles on one
+buffer over wires of about 420 µm, and see the clock at 640 ps, 370 ps of
+it in the last wire (slew 877 ps). That leaves 254 ps of hold skew against
+paths of about 130 ps, and the flow's latency balancing inserted no delay
+buffer. The tree options of the last two rows (``CTS_BUF_DISTANCE``, and
+``-macro_clustering_size 1`` through ``CTS_ARGS``) left the tile tree as it
+was, with no leaf buffer, so they are not kept in ``syn/config.mk``. Not
+tried: the tiles placed as one compact array beside the capture logic, a
+clock buffer placed by hand at each tile, and a register stage at the tile
+inputs clocked from the tile tree.
 
 Units of more than about 60,000 cells are not laid out here. OpenROAD on
 ASAP7 needs about 18 GB for a layout of 60,000 cells, and the machine used

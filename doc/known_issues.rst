@@ -214,10 +214,11 @@ Missed targets and failing tests
        them. From the processor time of every target and every mutant of
        that run, 8 idle cores would take about 8.6 minutes with the 28 s
        setup, and the processor times of a loaded machine lean high. The
-       release revision 71c1504 passed in 15 min 42 s under a similar load
-       (two layout runs at raised priority, a unit synthesis and two test
-       runs beside it): ``make test`` 609 s, ``make mutants`` 299 s. No run
-       on 8 idle cores was made.
+       release revision 190f34a passed in 13 min 23 s with a layout run at
+       raised priority, three unit syntheses and a netlist simulation beside
+       it: ``make test`` 538 s, ``make mutants`` 233 s. No run on 8 idle
+       cores was made, because the layout runs of the release held the
+       machine.
    * - Synthesis and timing of every unit at its current RTL
      - The whole top has not been synthesized. ``nsy_csr`` (5eb9e8b) and
        ``nsy_sup`` (fc9bb22) were synthesized at their current RTL with no
@@ -270,22 +271,25 @@ Missed targets and failing tests
        test requires none, so the least-squares table was kept digit for
        digit. Fewer taps in the bands that need less rejection were not
        tried.
-   * - No unit routed, ``nsy_csr`` stops in clock tree synthesis
-     - ``make pnr DESIGN=nsy_csr`` at 5eb9e8b stopped in clock tree synthesis
-       at the hold buffer limit, with -361.0 ps of hold slack left on the
-       capture tap ports into ``u_capture.tap_line_q`` (-559.5 ps before
-       repair, ``pwdata`` into ``u_taps.wdata_q``), because the ports' minimum
-       input delay of 20 ps meets the insertion delay of a clock tree spread
-       over a die that the capture RAM tiles make 95 % empty. The layout of
-       ``nsy_csr`` at fc9bb22 stopped in the same way (-334.6 ps left). No
-       change against it was tried. ``nsy_sup`` had not finished detailed
-       routing. After global routing it had -4.3 ps of setup slack, from the
-       input ``llr_sup_sts[0]`` into ``u_stats.increment_q[95]`` with the
-       port budget. Every other unit has more
-       than 60,000 cells, and a layout of that size needs about 18 GB in this
-       flow, more than the machine used could give beside other work. The
-       implementation chapter lists each unit's cell count and scaled memory
-       need.
+   * - ``nsy_csr`` not routed, it stops in clock tree synthesis
+     - Every layout of ``nsy_csr`` stopped in clock tree synthesis at the
+       flow's hold buffer limit (RSZ-0060), or in power grid insertion at
+       65 % utilization. On the release RTL at 55 % utilization the hold
+       repair met 617 endpoints at the data inputs of the capture tiles,
+       -504.5 ps before repair and -275.1 ps after 6,013 buffers, because the
+       tiles' clock pins hang on long unbuffered wires of a tree of their own
+       and see the clock about 250 ps after the tap line registers that write
+       them. Two runs with other clock tree options left that tree as it was
+       (implementation chapter, Layout, with the untried remedies). The
+       requirement to route ``nsy_csr`` at both corners is missed after
+       these attempts. ``nsy_sup`` on the release RTL came out of global
+       routing with no setup or hold violation, but its detailed routing had
+       not finished when these figures were recorded, so no unit has a routed
+       figure at both corners on this release. Every unit other than ``nsy_sup``
+       and ``nsy_csr`` has more than 60,000 cells, and a layout of that size
+       needs about 18 GB in this flow, more than the machine used could give
+       beside other work. The implementation chapter lists each unit's cell
+       count and scaled memory need.
    * - Fast-corner libraries of another release
      - The platform's fast-corner standard-cell libraries are a later release
        than the slow-corner ones, and the flow warns (STA-1111) that some

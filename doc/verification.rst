@@ -1668,7 +1668,7 @@ Results
 
 The first table gives the figures of this release. ``make lint``, ``make
 elab``, ``make test``, ``make formal`` and ``make mutants`` come from ``bash
-.ci/run`` on revision 71c1504 in a clean clone with an empty home folder,
+.ci/run`` on revision 190f34a in a clean clone with an empty home folder,
 and the acceptance figures from ``make accept`` with one part at a time. The
 acceptance rows give the figures of revision bd12ecd, whose RTL differs from
 that of the release only in ``nsy_fsy`` (the pilot alignment check in two
@@ -1688,27 +1688,29 @@ the RTL unchanged.
      - Result
    * - ``make lint``, ``make elab``
      - Pass, with every RTL file as ``verible-verilog-format`` writes it
-       (216 s and 414 s beside ``make test``).
+       (220 s and 406 s beside ``make test``).
    * - ``make test``
      - 89 targets. 85 pass and 4 fail, each listed as a known issue, with no
        unlisted failure: ``test-top-fade-shift``, ``test-top-fade-shift-qpsk``,
        ``test-top-fade-doppler-steep`` and ``test-top-range-dec64``.
-       ``test-fsy-half-turn`` passes. 609 s at 8 jobs.
+       ``test-fsy-half-turn`` passes. 538 s at 8 jobs.
    * - ``make formal``
      - Passes. Repacker at k-induction depth 8, flywheel at depth 6, unwrap
-       for M = 2 and M = 4 at depth 4, 66 s beside ``make test``.
+       for M = 2 and M = 4 at depth 4, 65 s beside ``make test``.
    * - ``make mutants``
      - 44 rows. 36 run and 36 killed, each by the first test its row names,
-       299 s at 8 jobs, with 664 of the 918 compilations of the mutant builds
+       233 s at 8 jobs, with 663 of the 920 compilations of the mutant builds
        taken from the compiler cache. M04, M17, M19, M25, M26, M31, M33 and
        M45 are proved equivalent and not run. None is waived. M39 selects
        the drift sum less F where the upward fold of the flywheel selects
        the sum plus F, its meaning before the flywheel registers of dac6eba,
        and M38 moved with the alignment check.
    * - ``bash .ci/run``
-     - Exit 0 in 15 min 42 s on 8 cores, with two layout runs at raised
-       priority, a unit synthesis and two other test runs beside it. The
-       ten-minute aim rests on the computation of the CI section.
+     - Exit 0 in 13 min 23 s on 8 cores, with a layout run at raised
+       priority, three unit syntheses and a netlist simulation beside it.
+       Revision 71c1504, without the netlist bench changes of ``test-csr``,
+       passed in 15 min 42 s under a heavier load. The ten-minute aim rests
+       on the computation of the CI section.
    * - ``make accept ACCEPT_ONLY=sp-bpsk``
      - On revision bd12ecd with the reset ``EQ`` (DD-LMS tracking), the
        RTL BER is 1.62·10^-3 at 6.5 dB, 1.01·10^-3 at 7.0 dB and

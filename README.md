@@ -101,9 +101,9 @@ measured it. Targets are those of the requirements.
 | `make formal` run time, three proofs | about 10 s | | `make formal` in `bash .ci/run` |
 | Line and branch coverage per unit, every unit, model-comparison and top-level test, with the exclusions of `dv/cover/exclude.txt` | 94.5 % (`nsy_ddc`) to 100 % (`nsy_csr`), every cover point hit; toggle 71.3 % (`nsy_sup`) to 99.5 % (`nsy_eq`) from the unit tests and model comparisons only; taken on a376333 of this release before the `nsy_fsy` changes, not run again as a whole. The unit tests, model comparisons and `test-top-slip-in-fade` alone on 9e1d651, with the returning arms counted: 95.4 % (`nsy_ddc`) to 100 % | 90 % | `make cover` (run in four parts of `dv/cover/run_cover.py`, merged) |
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
-| Tests | 85 of 89 targets pass, 4 are listed known failures (71c1504) | | `make test` in `bash .ci/run` |
-| Mutants killed | 36 of 36 run (71c1504). M04, M17, M19, M25, M26, M31, M33 and M45 proved equivalent, none waived | at most two waived | `make mutants` in `bash .ci/run`, `make prove-mutants` |
-| `bash .ci/run` wall time (lint, elab, test, formal, mutants) on 8 cores, clean clone, empty home folder | 15 min 42 s measured on 71c1504 with two layout runs at raised priority, a unit synthesis and two test runs beside it: make test 609 s, make mutants 299 s. 17 min 24 s on 9f1d909 under a similar load, where about 8.6 minutes with the setup was computed from the processor times of the run (3,841 s in all); not measured on 8 idle cores | ten minutes | `bash .ci/run` |
+| Tests | 85 of 89 targets pass, 4 are listed known failures (190f34a) | | `make test` in `bash .ci/run` |
+| Mutants killed | 36 of 36 run (190f34a). M04, M17, M19, M25, M26, M31, M33 and M45 proved equivalent, none waived | at most two waived | `make mutants` in `bash .ci/run`, `make prove-mutants` |
+| `bash .ci/run` wall time (lint, elab, test, formal, mutants) on 8 cores, clean clone, empty home folder | 13 min 23 s measured on 190f34a with a layout run at raised priority, three unit syntheses and a netlist simulation beside it: make test 538 s, make mutants 233 s. 15 min 42 s on 71c1504 and 17 min 24 s on 9f1d909 under a similar load, where about 8.6 minutes with the setup was computed from the processor times of the run (3,841 s in all); not measured on 8 idle cores | ten minutes | `bash .ci/run` |
 | Unit synthesis on ASAP7, slow corner, before placement | Met by `nsy_ain` (+323.5 ps), `nsy_pol` (+98.2 ps) and `nsy_cfe` (+118.2 ps) at bd12ecd, and by `nsy_llr` (+233.1 ps), `nsy_csr` (+612.0 ps) and `nsy_sup` (+45.5 ps) at earlier revisions. The anti-alias filter alone misses its output port budget by 161.6 ps (130,506 cells). `nsy_fsy` (+161.5 ps) at dac6eba after its flywheel paths were shortened. `nsy_ddc`, `nsy_tr` and `nsy_cpe` not synthesized since their last change, `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
 
 The synthesis figures per unit, with the RTL revision each was taken from,
