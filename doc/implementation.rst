@@ -115,8 +115,8 @@ nsy_cfe           bd12ecd      427,560   none                    +118.2       +1
                                                                               through the rate rescale to the
                                                                               frequency update
 nsy_cpe           earlier      466,028   30 fakeregfile_128x64   -352.4       +499.5 ps, inside the CORDIC
-nsy_fsy           dac6eba      93,830    none                    +161.5       +569.4 ps, lag of the coast positions to
-                                                                              ``fsy_tr_defer``
+nsy_fsy           190f34a      96,073    none                    +224.5       +659.3 ps, part bit of the alignment
+                                                                              check to the reference of ``u_rep``
 nsy_llr           3534714      104,413   16 fakeregfile_128x64   +233.1       +346.9 ps, registered ``N_cw`` to the FIFO
                                                                               tiles
 ================  ===========  ========  ======================  ===========  ==============================================
@@ -147,9 +147,11 @@ was also the worst path, from the iteration index (+124.5 ps).
 The runs at bd12ecd were made two at a time beside two layout runs and the
 test runs of other work, with a load average of 13 to 41 on the 8 cores. The
 available memory stayed at 11 GB or more while the three finished runs ran,
-and it fell to 3.4 GB with the two later runs beside a layout run. No run was
-stopped for memory. Most of each Yosys step was spent in the mapping onto the ASAP7
-cells.
+and it fell under 2 GB with the two later runs beside a layout run in
+detailed routing. Those two runs were then stopped for memory, ``nsy_cpe``
+at a resident size of 5.9 GB and ``nsy_tr`` at 4.5 GB, so that the layout
+could go on. Most of each finished Yosys step was spent in the mapping onto
+the ASAP7 cells.
 
 ==============  ============  ============  ==============================================
 Unit            Yosys step    Peak memory   State when these figures were recorded
@@ -158,8 +160,9 @@ Unit            Yosys step    Peak memory   State when these figures were record
 nsy_ain         51.3          1.2           finished
 nsy_pol         46.2          1.4           finished
 nsy_cfe         94.4          2.0           finished
-nsy_tr          -             -             in the cell mapping after 27 min
-nsy_cpe         -             -             in the coarse optimization after 18 min
+nsy_tr          -             -             stopped for memory in the cell mapping after 40 min
+nsy_cpe         -             -             stopped for memory in the coarse optimization after
+                                            21 min
 nsy_ddc         -             -             not started for time
 nsy_eq_sym      -             -             not started for time
 nsy_eq_taps     -             -             not started for time
@@ -216,6 +219,12 @@ measure the gap against the model with beats lost ahead of the unit. Both
 pass at dac6eba, and so do ``make formal``, ``test-gate-defer``,
 ``test-top-chain``, ``test-top-fade``, ``test-top-fade-long``,
 ``test-top-holdover-expiry`` and ``test-top-stamp-d1``.
+
+The table row of ``nsy_fsy`` is the run of 190f34a, which adds the pilot
+alignment check in two parts (``nsy_fsy`` chapter) to the flywheel of
+dac6eba. It has 96,073 cells and 12,928.5 µm², no negative slack, and its
+worst path is the port path from ``sup_fsy_ctl`` into ``dly_product_gap_q``
+at +224.5 ps. Its Yosys step took 14.3 minutes and 1.2 GB.
 
 The ``nsy_eq`` submodules were synthesized again at 5318ed3, which has their
 RTL of e1c6de8 and 5eb9e8b up to the layout of the source text, and gave the
@@ -348,10 +357,10 @@ nsy_cfe         427,560     16 symbols
 nsy_pol         288,934     32 complex samples
 nsy_ain         230,323     64 converter samples
 nsy_llr         104,413     16 symbols, up to 32 LLRs
-nsy_fsy         93,830      16 symbols
+nsy_fsy         96,073      16 symbols
 nsy_sup         35,166      control
 nsy_csr         19,860      registers and capture
-Sum             ~3,840,000
+Sum             ~3,842,000
 ==============  ==========  ======================================================
 
 The three largest contributors are these.
@@ -442,7 +451,7 @@ inputs clocked from the tile tree.
 
 Units of more than about 60,000 cells are not laid out here. OpenROAD on
 ASAP7 needs about 18 GB for a layout of 60,000 cells, and the machine used
-has 23 GB shared with other work, so every unit from ``nsy_fsy`` (93,830 cells) up
+has 23 GB shared with other work, so every unit from ``nsy_fsy`` (96,073 cells) up
 needs more memory than is available. ``nsy_sup`` (about 30,500 cells) took at most
 1.2 GB in any step up to global routing and about 10.5 GB in detailed
 routing, which agrees with that figure. Routing also takes about an hour per 30,000
@@ -451,7 +460,7 @@ cells, so even ``nsy_fsy`` would take about three hours.
 ==========  ===========  =====================================================
 Unit        Cells        What stops the layout
 ==========  ===========  =====================================================
-nsy_fsy     93,830       memory (about 28 GB at 18 GB per 60,000 cells)
+nsy_fsy     96,073       memory (about 29 GB at 18 GB per 60,000 cells)
 nsy_llr     104,413      memory (about 31 GB)
 nsy_ain     230,323      memory (about 69 GB)
 nsy_pol     288,934      memory (about 87 GB)

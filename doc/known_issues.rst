@@ -225,17 +225,17 @@ Missed targets and failing tests
        negative slack. ``nsy_llr`` (3534714) meets timing at its current RTL.
        ``nsy_ain``, ``nsy_pol`` and ``nsy_cfe`` (bd12ecd) meet timing at
        their current RTL, ``nsy_ain`` with ``csr_ain_cfg`` registered.
-       ``nsy_fsy`` (dac6eba) meets timing at its current RTL, with the
-       worst register path at +569.4 ps and the worst port path at
-       +161.5 ps, after the 22 flywheel paths that missed the clock at
+       ``nsy_fsy`` (190f34a) meets timing at its current RTL, with the
+       worst register path at +659.3 ps and the worst port path at
+       +224.5 ps, after the 22 flywheel paths that missed the clock at
        3534714 (total -318.2 ps) were shortened. ``nsy_ddc``,
        ``nsy_tr`` and ``nsy_cpe`` changed after their last finished run, so
        their figures are from earlier RTL, and the port paths of the first
        three that failed the 30 % budget (``nsy_cpe`` -352.4 ps, ``nsy_ddc``
        -118.7 ps, ``nsy_tr`` -116 ps) are registered now but not yet timed
        with the registers. The runs of ``nsy_tr`` and ``nsy_cpe`` at bd12ecd
-       had not finished when these figures were recorded, and ``nsy_ddc``
-       was not started for time. ``nsy_eq`` has not finished a whole-unit
+       were stopped for memory beside a layout run in detailed routing, and
+       ``nsy_ddc`` was not started for time. ``nsy_eq`` has not finished a whole-unit
        run in two hours. Of its submodules run alone, ``nsy_eq_err`` and
        ``nsy_eq_win`` meet timing, ``nsy_eq_phase`` has -24.5 ps on a path
        from its input ``win_phase_count`` to its output ``phase_win_cfe_ok``
