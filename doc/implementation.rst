@@ -404,9 +404,24 @@ The flow stages and their figures come from the ``make pnr`` logs.
 ``nsy_sup`` was laid out at bd12ecd, whose RTL is that of the release. It
 came out of clock tree synthesis with no setup violation and 219 hold
 buffers, and out of global routing with no setup or hold violation (clock
-slack +25.5 ps, 20 min). Detailed routing had finished its first pass with
-7,339 violations and was in its second when these figures were recorded, so
-the unit has no routed figure on this revision.
+slack +25.5 ps, 20 min). Detailed routing took 83 min and 12.5 GB and
+ended with no DRC violation. ``make pnr-report`` on the routed unit gives:
+
+=======  ========  =======  ========  =======  =========  ======  ==========  =====  ===  =========
+Unit     WC setup  WC hold  BC setup  BC hold  Standard   Macros  Area (µm²)  Util.  DRC  Antenna
+         (ps)      (ps)     (ps)      (ps)     cells                          (%)         nets/pins
+=======  ========  =======  ========  =======  =========  ======  ==========  =====  ===  =========
+nsy_sup  +62.2     -0.4     +854.6    -4.9     41,530     2       5,832       42.8   0    0/0
+=======  ========  =======  ========  =======  =========  ======  ==========  =====  ===  =========
+
+Setup is met at both corners. Hold misses by a few picoseconds on 43
+endpoints (total -80.4 ps), all introduced by the routed parasitics after
+the last hold repair of the flow, which runs after global routing: at the
+slow corner on one endpoint, the registered ``csr_sup_cfg`` field 188 from
+its input port (-0.4 ps), and at the fast corner on the write address and
+data of the stamp log tile (``u_stamp.u_log``, worst -4.9 ps on
+``waddr_in[6]``). The flow has no hold repair after detailed routing, and
+none was added.
 
 A layout of 7f80fd1, before the lock edges of ``nsy_sup_lock`` were compared
 side by side, had stopped the setup repair after global routing at -46.2 ps
@@ -452,8 +467,8 @@ inputs clocked from the tile tree.
 Units of more than about 60,000 cells are not laid out here. OpenROAD on
 ASAP7 needs about 18 GB for a layout of 60,000 cells, and the machine used
 has 23 GB shared with other work, so every unit from ``nsy_fsy`` (96,073 cells) up
-needs more memory than is available. ``nsy_sup`` (about 30,500 cells) took at most
-1.2 GB in any step up to global routing and about 10.5 GB in detailed
+needs more memory than is available. ``nsy_sup`` (41,530 cells after layout) took at
+most 1.3 GB in any step up to global routing and 12.5 GB in detailed
 routing, which agrees with that figure. Routing also takes about an hour per 30,000
 cells, so even ``nsy_fsy`` would take about three hours.
 

@@ -271,7 +271,7 @@ Missed targets and failing tests
        test requires none, so the least-squares table was kept digit for
        digit. Fewer taps in the bands that need less rejection were not
        tried.
-   * - ``nsy_csr`` not routed, it stops in clock tree synthesis
+   * - ``nsy_csr`` not routed, ``nsy_sup`` routed with small hold misses
      - Every layout of ``nsy_csr`` stopped in clock tree synthesis at the
        flow's hold buffer limit (RSZ-0060), or in power grid insertion at
        65 % utilization. On the release RTL at 55 % utilization the hold
@@ -282,10 +282,11 @@ Missed targets and failing tests
        them. Two runs with other clock tree options left that tree as it was
        (implementation chapter, Layout, with the untried remedies). The
        requirement to route ``nsy_csr`` at both corners is missed after
-       these attempts. ``nsy_sup`` on the release RTL came out of global
-       routing with no setup or hold violation, but its detailed routing had
-       not finished when these figures were recorded, so no unit has a routed
-       figure at both corners on this release. Every unit other than ``nsy_sup``
+       these attempts. ``nsy_sup`` is routed at both corners on the
+       release RTL with setup met, but hold misses by 0.4 ps at the slow
+       corner and by 4.9 ps at the fast corner on 43 endpoints after
+       detailed routing, for which the flow has no repair (implementation
+       chapter, Layout). Every unit other than ``nsy_sup``
        and ``nsy_csr`` has more than 60,000 cells, and a layout of that size
        needs about 18 GB in this flow, more than the machine used could give
        beside other work. The implementation chapter lists each unit's cell
