@@ -105,7 +105,7 @@ measured it. Targets are those of the requirements.
 | Mutants killed | 36 of 36 run (190f34a). M04, M17, M19, M25, M26, M31, M33 and M45 proved equivalent, none waived | at most two waived | `make mutants` in `bash .ci/run`, `make prove-mutants` |
 | `bash .ci/run` wall time (lint, elab, test, formal, mutants) on 8 cores, clean clone, empty home folder | 13 min 23 s measured on 190f34a with a layout run at raised priority, three unit syntheses and a netlist simulation beside it: make test 538 s, make mutants 233 s. 15 min 42 s on 71c1504 and 17 min 24 s on 9f1d909 under a similar load, where about 8.6 minutes with the setup was computed from the processor times of the run (3,841 s in all); not measured on 8 idle cores | ten minutes | `bash .ci/run` |
 | Unit synthesis on ASAP7, slow corner, before placement | Met by `nsy_ain` (+323.5 ps), `nsy_pol` (+98.2 ps) and `nsy_cfe` (+118.2 ps) at bd12ecd, and by `nsy_llr` (+233.1 ps), `nsy_csr` (+612.0 ps) and `nsy_sup` (+45.5 ps) at earlier revisions. The anti-alias filter alone misses its output port budget by 161.6 ps (130,506 cells). `nsy_fsy` (+224.5 ps) at 190f34a after its flywheel paths were shortened. `nsy_ddc`, `nsy_tr` and `nsy_cpe` not synthesized since their last change, `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
-| Layout on ASAP7, routed, slow and fast corners | `nsy_sup` (release RTL): setup +62.2 ps (slow) and +854.6 ps (fast), hold -0.4 ps and -4.9 ps on 43 endpoints after detailed routing, 0 DRC, 0 antenna; `nsy_csr` stops in clock tree synthesis at the hold buffer limit (-275.1 ps after repair) in every layout tried; larger units not laid out for memory | no negative slack | `make pnr DESIGN=nsy_sup`, `make pnr DESIGN=nsy_csr` |
+| Layout on ASAP7, routed, slow and fast corners | `nsy_sup` (release RTL): setup +62.2 ps (slow) and +854.6 ps (fast), hold -0.4 ps and -4.9 ps on 43 endpoints after detailed routing, 0 DRC, 0 antenna; `nsy_csr` stops in clock tree synthesis at the hold buffer limit (-275.1 ps after repair) in every layout tried; larger units not laid out for memory | every net routed, no router DRC violation, no negative setup or hold slack at either corner | `make pnr DESIGN=nsy_sup`, `make pnr DESIGN=nsy_csr` |
 
 The synthesis figures per unit, with the RTL revision each was taken from,
 are in the implementation chapter of `doc/`. `make accept` counts RTL errors
