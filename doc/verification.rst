@@ -1775,9 +1775,10 @@ the RTL unchanged.
        ``snap`` or ``load`` request came, because Icarus ran the recording
        process after the clock count had moved on (41 minutes). With the
        records moved, a local Icarus run with the capture cases taken out
-       passes 6,685 checks, the tap window cases among them. The full Icarus
-       run of the bench as committed had not finished when this table was
-       written.
+       passes 6,685 checks, the tap window cases among them. On 7f340ba,
+       whose nsy_csr RTL is that of bd12ecd, the whole target passes with
+       the netlist of bd12ecd: 90,281 checks on each Verilator seed and
+       90,346 in Icarus from X with none failed (2,363 s in all).
    * - Not run on this revision
      - ``make accept`` with every part at once, ``make accept-budget``,
        ``make cover`` as a whole (the unit tests and model comparisons were
