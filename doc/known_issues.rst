@@ -171,7 +171,9 @@ Missed targets and failing tests
        ``-dec64-narrow`` 1 of 2,560 before it. With the gear steps of the nsy_tr chapter
        ``test-top-range-dec32`` still had 1,663 of 3,071 wrong, so the
        timing loop is not the cause at this rate. ``test-top-range-dec2``
-       and ``-dec4`` pass with the filter (none of 2,560 wrong in either).
+       and ``-dec4`` pass with the filter (none of 2,560 wrong in either), and
+       again on 5a9eb00, which has the release RTL, with none of 1,792 and
+       2,048 decisions in SUP_TRACK wrong (none of 7,344 and 16,557 overall).
    * - ``test-top-range-doppler`` (outside CI)
      - At 28.125 MBaud (D = 64, 2 x 300 kHz) SUP_TRACK is reached, but none
        of the 42 codewords delivered matches a transmitted codeword within
