@@ -531,6 +531,22 @@ Result run_case(const Case& test) {
   return result;
 }
 
+// pilots on both sides at one spacing, 400 symbols skipped, a fade over the given beats
+Case pilot_fade_case(const char* name, uint64_t seed, uint64_t beats, Mode mode, double sigma,
+                     uint16_t spacing, uint64_t fade_from, uint64_t fade_to) {
+  Case c{name, seed, beats, 0.2, {}, {}};
+  c.source.mode = mode;
+  c.source.sigma = sigma;
+  c.source.skip = 400;
+  c.source.pilots_on = true;
+  c.source.pilot_spacing = spacing;
+  c.source.fade_from = fade_from;
+  c.source.fade_to = fade_to;
+  c.cfg.pilots_on = true;
+  c.cfg.pilot_spacing = spacing;
+  return c;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -580,49 +596,22 @@ int main(int argc, char** argv) {
   }
   {
     // one symbol lost inside a fade while locked, found again from the pilots
-    Case c{"pilot_realign_bpsk", 508, 3200, 0.2, {}, {}};
-    c.source.mode = Mode::sp_bpsk;
-    c.source.sigma = 50.0;
-    c.source.skip = 400;
-    c.source.pilots_on = true;
-    c.source.pilot_spacing = 16;
-    c.source.fade_from = 1000;
-    c.source.fade_to = 1006;
+    Case c = pilot_fade_case("pilot_realign_bpsk", 508, 3200, Mode::sp_bpsk, 50.0, 16, 1000, 1006);
     c.source.shift_in_fade = 1;
-    c.cfg.pilots_on = true;
-    c.cfg.pilot_spacing = 16;
     c.want_realigns = 1;
     c.want_reports = true;
     cases.push_back(c);
   }
   {
     // the same fade without a shift, the reports of the check all go through
-    Case c{"pilot_fade_no_shift", 518, 3200, 0.2, {}, {}};
-    c.source.mode = Mode::sp_bpsk;
-    c.source.sigma = 50.0;
-    c.source.skip = 400;
-    c.source.pilots_on = true;
-    c.source.pilot_spacing = 16;
-    c.source.fade_from = 1000;
-    c.source.fade_to = 1006;
-    c.cfg.pilots_on = true;
-    c.cfg.pilot_spacing = 16;
+    Case c = pilot_fade_case("pilot_fade_no_shift", 518, 3200, Mode::sp_bpsk, 50.0, 16, 1000, 1006);
     c.want_reports = true;
     c.want_realigns = 0;
     cases.push_back(c);
   }
   {
-    Case c{"pilot_realign_qpsk", 509, 3200, 0.2, {}, {}};
-    c.source.mode = Mode::sp_qpsk;
-    c.source.sigma = 40.0;
-    c.source.skip = 400;
-    c.source.pilots_on = true;
-    c.source.pilot_spacing = 32;
-    c.source.fade_from = 1500;
-    c.source.fade_to = 1503;
+    Case c = pilot_fade_case("pilot_realign_qpsk", 509, 3200, Mode::sp_qpsk, 40.0, 32, 1500, 1503);
     c.source.shift_in_fade = -1;
-    c.cfg.pilots_on = true;
-    c.cfg.pilot_spacing = 32;
     c.want_realigns = 1;
     c.want_reports = true;
     cases.push_back(c);
@@ -630,47 +619,26 @@ int main(int argc, char** argv) {
   {
     // one symbol lost in a fade at spacing 64 and a half turn between the second and the
     // third pilot of the check
-    Case c{"pilot_half_turn_bpsk", 530, 2000, 0.2, {}, {}};
-    c.source.mode = Mode::sp_bpsk;
-    c.source.sigma = 50.0;
-    c.source.skip = 400;
-    c.source.pilots_on = true;
-    c.source.fade_from = 990;
-    c.source.fade_to = 996;
+    Case c = pilot_fade_case("pilot_half_turn_bpsk", 530, 2000, Mode::sp_bpsk, 50.0, 64, 990, 996);
     c.source.shift_in_fade = 1;
     c.source.turn_from = 1012;
     c.source.turn_by = 2;
-    c.cfg.pilots_on = true;
     c.want_realigns = 1;
     cases.push_back(c);
   }
   {
-    Case c{"pilot_quarter_turn_qpsk", 531, 2000, 0.2, {}, {}};
-    c.source.mode = Mode::sp_qpsk;
-    c.source.sigma = 40.0;
-    c.source.skip = 400;
-    c.source.pilots_on = true;
-    c.source.fade_from = 990;
-    c.source.fade_to = 996;
+    Case c = pilot_fade_case("pilot_quarter_turn_qpsk", 531, 2000, Mode::sp_qpsk, 40.0, 64, 990, 996);
     c.source.shift_in_fade = -1;
     c.source.turn_from = 1012;
     c.source.turn_by = 1;
-    c.cfg.pilots_on = true;
     c.want_realigns = 1;
     cases.push_back(c);
   }
   {
     // a turn after a fade that kept the timing must not step
-    Case c{"pilot_turn_no_shift_qpsk", 532, 2000, 0.2, {}, {}};
-    c.source.mode = Mode::sp_qpsk;
-    c.source.sigma = 40.0;
-    c.source.skip = 400;
-    c.source.pilots_on = true;
-    c.source.fade_from = 990;
-    c.source.fade_to = 996;
+    Case c = pilot_fade_case("pilot_turn_no_shift_qpsk", 532, 2000, Mode::sp_qpsk, 40.0, 64, 990, 996);
     c.source.turn_from = 1012;
     c.source.turn_by = 3;
-    c.cfg.pilots_on = true;
     c.want_realigns = 0;
     cases.push_back(c);
   }
