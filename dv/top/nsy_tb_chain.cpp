@@ -1628,6 +1628,20 @@ double next_frame_payload(const Chain& chain, double time) {
 
 uint32_t read_reg(Chain& chain, uint32_t offset) { return chain.read(offset); }
 
+// fade count, interrupt status and tracking state after a run of two fades
+void check_two_fades(Score& score, Chain& chain, uint32_t fades_before) {
+  const uint32_t fades_after = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET);
+  const uint32_t irq = read_reg(chain, NSY_IRQ_STATUS_OFFSET);
+  char text[160];
+  std::snprintf(text, sizeof(text), "SUP_FADE_COUNT went from %u to %u, two fades", fades_before, fades_after);
+  score.check(fades_after - fades_before == 2, text);
+  std::snprintf(text, sizeof(text), "IRQ_STATUS 0x%03x has FADE_ON and FADE_OFF, no LOSS", irq);
+  score.check((irq & NSY_IRQ_STATUS_FADE_ON_MASK) && (irq & NSY_IRQ_STATUS_FADE_OFF_MASK) &&
+                  !(irq & NSY_IRQ_STATUS_LOSS_MASK),
+              text);
+  score.check(chain.tracking(), "back in SUP_TRACK after the fades");
+}
+
 ChainSetup fade_setup(uint64_t seed) {
   ChainSetup setup = feature_setup(seed);
   // 3 dB above the BER 1e-3 point of 8.05 dB measured by make accept
@@ -1675,16 +1689,7 @@ int run_fade(uint64_t seed, bool pilot_resume, double length, double ramp) {
     }
     check_fades(score, chain, fades, resume, from, until, true);
 
-    const uint32_t fades_after = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET);
-    const uint32_t irq = read_reg(chain, NSY_IRQ_STATUS_OFFSET);
-    char text[160];
-    std::snprintf(text, sizeof(text), "SUP_FADE_COUNT went from %u to %u, two fades", fades_before, fades_after);
-    score.check(fades_after - fades_before == 2, text);
-    std::snprintf(text, sizeof(text), "IRQ_STATUS 0x%03x has FADE_ON and FADE_OFF, no LOSS", irq);
-    score.check((irq & NSY_IRQ_STATUS_FADE_ON_MASK) && (irq & NSY_IRQ_STATUS_FADE_OFF_MASK) &&
-                    !(irq & NSY_IRQ_STATUS_LOSS_MASK),
-                text);
-    score.check(chain.tracking(), "back in SUP_TRACK after the fades");
+    check_two_fades(score, chain, fades_before);
     common_finish(score, tally, bench, chain, from);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
@@ -1827,15 +1832,7 @@ int run_fade_shift(uint64_t seed, nsy_env::Mode mode) {
     std::snprintf(text, sizeof(text), "%zu position steps in all, two realignments", chain.position_steps().size());
     score.check(chain.position_steps().size() == 2, text);
 
-    const uint32_t fades_after = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET);
-    const uint32_t irq = read_reg(chain, NSY_IRQ_STATUS_OFFSET);
-    std::snprintf(text, sizeof(text), "SUP_FADE_COUNT went from %u to %u, two fades", fades_before, fades_after);
-    score.check(fades_after - fades_before == 2, text);
-    std::snprintf(text, sizeof(text), "IRQ_STATUS 0x%03x has FADE_ON and FADE_OFF, no LOSS", irq);
-    score.check((irq & NSY_IRQ_STATUS_FADE_ON_MASK) && (irq & NSY_IRQ_STATUS_FADE_OFF_MASK) &&
-                    !(irq & NSY_IRQ_STATUS_LOSS_MASK),
-                text);
-    score.check(chain.tracking(), "back in SUP_TRACK after the fades");
+    check_two_fades(score, chain, fades_before);
     // codewords with a symbol from a fade to its realignment carry the shifted tags
     common_finish(score, tally, bench, chain, from, skips);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
