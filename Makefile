@@ -4,6 +4,7 @@ SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 YOSYS ?= yosys
 PYTHON ?= python3
+SHELL := /bin/bash
 RTL_DIR := rtl
 TOP_F := $(RTL_DIR)/nsy_top.f
 JOBS ?= $(shell nproc)
@@ -74,10 +75,11 @@ FLOW_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk NSY_ROOT=$(CUR
 .PHONY: synth pnr pnr-report
 SYNTH_RESULTS = $(CURDIR)/$(BUILD)/flow/$(DESIGN)/results/asap7/$(DESIGN)/base
 
-# flow synthesis, then cells and the worst setup paths before placement
+# flow synthesis, then cells and the worst setup paths before placement; a failed
+# timing run fails the target through pipefail
 synth:
 	$(MAKE) $(FLOW_ARGS) synth
-	LIB_FILES="$$($(MAKE) -s $(FLOW_ARGS) print-LIB_FILES | sed 's/^LIB_FILES: //')" \
+	set -o pipefail; LIB_FILES="$$($(MAKE) -s $(FLOW_ARGS) print-LIB_FILES | sed 's/^LIB_FILES: //')" \
 	  RESULTS_DIR=$(SYNTH_RESULTS) DESIGN_NAME=$(DESIGN) \
 	  sta -no_splash -exit syn/synth_timing.tcl 2>&1 | grep -v -i "^\\[\?warning" | tee $(BUILD)/flow/$(DESIGN)/synth_timing.txt
 	grep -A3 "Chip area for module '.$(DESIGN)'" $(BUILD)/flow/$(DESIGN)/reports/asap7/$(DESIGN)/base/synth_stat.txt

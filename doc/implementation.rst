@@ -11,9 +11,17 @@ register of the unit (``-reference_pin``). At the top the neighbouring units
 launch and capture on the same balanced clock tree, so a port delay counted
 from the ideal clock edge would credit a unit's own insertion delay to its
 input paths and turn every input into a hold violation once the clock is
-propagated. Before placement the clock is ideal and
-only data pins are timed, because the resets are not yet buffered. No path is
-declared false or multicycle other than the asynchronous reset input.
+propagated. Every input is driven by a library register output
+(``DFFHQNx1_ASAP7_75t_R``), and every output drives 6.4 fF, four inverter
+inputs and some wire.
+
+The raw reset input of ``nsy_top`` is the only false path, because it is
+released through ``nsy_rst_sync``. The ``rst_n`` port of a unit is the output
+of the synchronizer's second flop, so it carries the delay of a register
+output (90 ps maximum, 20 ps minimum), and the recovery and removal checks of
+every flop it resets are timed and reported. Before placement the clock is
+ideal and only data pins are timed, because the resets are not yet buffered.
+No path is declared multicycle.
 
 =============================  ===================================================================
 Target                         Result
@@ -23,10 +31,11 @@ Target                         Result
                                the worst register-to-register path apart
 ``make pnr DESIGN=<unit>``     the whole flow to a routed unit, then ``make pnr-report``
 ``make pnr-report``            ``syn/pnr_corners.tcl`` on the routed unit with its extracted
-                               parasitics, worst setup and hold slack at each corner, and
-                               ``syn/pnr_table.py``, which adds standard cells, macros, area,
-                               utilization, router DRC count and antenna violations from the
-                               flow's reports and fails on any report that is missing or unparsed
+                               parasitics, worst setup, hold, recovery and removal slack at each
+                               corner, and ``syn/pnr_table.py``, which adds standard cells,
+                               macros, area, utilization, router DRC count and antenna violations
+                               from the flow's reports. It fails on any negative slack, DRC or
+                               antenna violation, and on any report that is missing or unparsed
 ``make test-csr-netlist``      the synthesized netlist of nsy_csr in simulation (verification
                                chapter)
 =============================  ===================================================================

@@ -31,10 +31,11 @@ export SYNTH_MEMORY_MAX_BITS = 8192
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 
-# setup repair aims 5 ps beyond zero slack, because detailed routing moves the
-# slack of a path by a few picoseconds after the last repair (nsy_sup came out of
-# global routing at -0.31 ps without it)
+# setup and hold repair aim beyond zero slack, because detailed routing moves the
+# slack of a path by a few picoseconds after the last repair and the flow repairs
+# nothing after it (nsy_sup came out of detailed routing with hold at -4.9 ps)
 export SETUP_SLACK_MARGIN ?= 5
+export HOLD_SLACK_MARGIN ?= 10
 
 # the routability passes of global placement did not converge on nsy_csr (overflow
 # held near 0.6 through every pass and the run did not finish), so it is placed

@@ -1,4 +1,5 @@
-# worst setup and hold slack of the routed unit at every corner, with the extracted parasitics
+# worst setup and hold slack of the routed unit at every corner, with the extracted
+# parasitics, and apart from them the recovery and removal slack of the reset pins
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
@@ -15,8 +16,12 @@ if { ![info exists ::env(CORNERS)] || [llength $::env(CORNERS)] == 0 } {
 set out [open $::env(REPORTS_DIR)/pnr_corners.txt w]
 foreach name $::env(CORNERS) {
   set line "corner $name"
-  foreach {check delay} {setup max hold min} {
-    set paths [find_timing_paths -path_delay $delay -corner $name -group_path_count 1 -sort_by_slack]
+  foreach {check delay group} {setup max {} hold min {} recovery max asynchronous removal min asynchronous} {
+    set group_args {}
+    if { $group ne "" } {
+      set group_args [list -path_group $group]
+    }
+    set paths [find_timing_paths -path_delay $delay -corner $name {*}$group_args -group_path_count 1 -sort_by_slack]
     if { [llength $paths] == 0 } {
       error "no $check path at corner $name"
     }

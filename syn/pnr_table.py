@@ -5,6 +5,8 @@ import os
 import re
 import sys
 
+CHECKS = ("setup", "hold", "recovery", "removal")
+
 
 def base_dir(work, kind, design):
     return os.path.join(work, kind, "asap7", design, "base")
@@ -20,36 +22,47 @@ def metric(path, key):
 
 def corners(path):
     found = {}
+    pattern = r"corner (\S+)" + "".join(rf" {check} (\S+)" for check in CHECKS) + r"\s*"
     with open(path) as handle:
         for line in handle:
-            match = re.fullmatch(r"corner (\S+) setup (\S+) hold (\S+)\s*", line)
+            match = re.fullmatch(pattern, line)
             if not match:
                 raise ValueError(f"unparsed line in {path}: {line.rstrip()}")
-            found[match.group(1)] = (float(match.group(2)), float(match.group(3)))
+            found[match.group(1)] = [float(value) for value in match.groups()[1:]]
     return found
 
 
 def unit_row(work, design, corner_names):
+    """One table row and the list of sign-off violations of a routed unit."""
     logs = base_dir(work, "logs", design)
     reports = base_dir(work, "reports", design)
     slack = corners(os.path.join(reports, "pnr_corners.txt"))
     finish = os.path.join(logs, "6_report.json")
     route = os.path.join(logs, "5_2_route.json")
     row = [design]
+    violations = []
     for name in corner_names:
         if name not in slack:
             raise KeyError(f"corner {name} missing for {design}")
-        row += [f"{slack[name][0]:+.1f}", f"{slack[name][1]:+.1f}"]
+        for check, value in zip(CHECKS, slack[name]):
+            row.append(f"{value:+.1f}")
+            if value < 0:
+                violations.append(f"{check} slack {value:+.1f} ps at {name}")
     row.append(str(metric(finish, "finish__design__instance__count__stdcell")))
     row.append(str(metric(finish, "finish__design__instance__count__macros")))
     row.append(f"{metric(finish, 'finish__design__instance__area'):.0f}")
     row.append(f"{100 * metric(finish, 'finish__design__instance__utilization'):.1f}")
-    row.append(str(metric(route, "detailedroute__route__drc_errors")))
+    drc = metric(route, "detailedroute__route__drc_errors")
+    row.append(str(drc))
+    if drc != 0:
+        violations.append(f"{drc} router DRC violations")
     # the antenna report file lists violating nets only, so the counts come from the metrics
     nets = metric(route, "detailedroute__antenna__violating__nets")
     pins = metric(route, "detailedroute__antenna__violating__pins")
     row.append(f"{nets}/{pins}")
-    return row
+    if nets != 0 or pins != 0:
+        violations.append(f"antenna violations on {nets} nets and {pins} pins")
+    return row, violations
 
 
 def main():
@@ -62,16 +75,21 @@ def main():
     corner_names = args.corners.split()
     header = ["Unit"]
     for name in corner_names:
-        header += [f"{name} setup (ps)", f"{name} hold (ps)"]
+        header += [f"{name} {check} (ps)" for check in CHECKS]
     header += ["Std cells", "Macros", "Area (um2)", "Util. (%)", "DRC", "Antenna nets/pins"]
 
     rows = []
     failed = False
     for design in args.designs:
         try:
-            rows.append(unit_row(os.path.join(args.flow, design), design, corner_names))
+            row, violations = unit_row(os.path.join(args.flow, design), design, corner_names)
         except (OSError, KeyError, ValueError) as error:
             print(f"FAIL {design}: {error}", file=sys.stderr)
+            failed = True
+            continue
+        rows.append(row)
+        for violation in violations:
+            print(f"FAIL {design}: {violation}", file=sys.stderr)
             failed = True
 
     widths = [max(len(str(row[i])) for row in [header] + rows) for i in range(len(header))]
