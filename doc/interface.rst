@@ -121,7 +121,8 @@ All ports are synchronous to the rising edge of ``clk`` (450 MHz nominal).
    * - ``stamp_valid``
      - out
      - 1
-     - One pulse per delivered frame boundary.
+     - One pulse per frame start that nsy_fsy reports. Frames coasted
+       through an outage are delivered without a stamp.
    * - ``stamp_frame``
      - out
      - 32
@@ -512,9 +513,14 @@ as ``nsy_llr`` specifies, so a positive LLR favours bit 0. LLRs are 6-bit
 two's complement, saturated to ±31. Zero marks an erasure. Erased, unresolved,
 faded and slipped symbols give zero LLRs. So does every symbol taken while
 any of the timing, CMA, frequency and VV lock flags of ``nsy_sup`` was clear,
-as the unlock window marks it. The first detected frame is still delivered at
-once, and its symbols carry LLRs only where those flags are set. The
-``nsy_sup`` chapter states how closely the window follows the flags.
+as the unlock window marks it. After a reset, a retune or a clear of
+``CTRL.ACQ_EN`` no codeword leaves the block before carrier lock. The first
+frame detected in SUP_FRAME is delivered at once, and its symbols carry LLRs
+only where those flags are set. A frame detected earlier is not delivered, and
+the payload of the frame open when SUP_FRAME begins counts in
+``LLR_DISCARD_COUNT``, so the first delivered frame can be frame 1 or later. The
+``nsy_sup`` chapter states how closely the window follows the flags and the
+restart that keeps the frame count.
 
 The payload LLRs of a frame, in bit-stream order, are cut into codewords of
 ``N_cw`` LLRs (a multiple of 32, from 32 to 16,384), starting at the frame's

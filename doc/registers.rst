@@ -221,7 +221,7 @@ Status registers
 ======  =================  ======  ================  =====  ===========  =================================  ============================================================================
 Offset  Register           Access  Field             Bits   Reset        Field of the struct                Meaning
 ======  =================  ======  ================  =====  ===========  =================================  ============================================================================
-0x400   SUP_STATE          ro      STATE             3:0    0            ``sup_csr_sts.state``              sequencer state, fade and lock flags, report held, handover step in flight
+0x400   SUP_STATE          ro      STATE             3:0    0            ``sup_csr_sts.state``              sequencer state (0 IDLE, 1 AGC, 2 SWEEP, 3 TIMING, 4 CMA, 5 CARRIER, 6 FRAME, 7 TRACK, 8 HOLDOVER), fade and lock flags, report held, handover step in flight
                                    FADE              4      0            ``sup_csr_sts.fade``
                                    LOCKS             13:8   0            ``sup_csr_sts.locks``
                                    FREQ_HELD         16     1            ``sup_csr_sts.freq_held``
@@ -238,10 +238,10 @@ Offset  Register           Access  Field             Bits   Reset        Field o
 0x428   STAMP_FRAC         ro      MU                15:0   0            ``sup_csr_sts.stamp_frac``         last stamp mu and sample index
                                    SIDX              19:16  0            ``sup_csr_sts.stamp_sidx``
 0x440   AIN_POWER          ro      POWER             23:0   0            ``ain_sup_sts.power``              converter-rate power
-0x444   AIN_AGC_STATUS     ro      GAIN              15:0   0            ``ain_sup_sts.agc_gain``           AGC gain and lock
+0x444   AIN_AGC_STATUS     ro      GAIN              15:0   0x1000       ``ain_sup_sts.agc_gain``           AGC gain and lock
                                    LOCKED            16     0            ``ain_sup_sts.agc_locked``
 0x448   DDC_FREQ           ro      FREQ              31:0   0            ``ddc_sup_sts.freq``               front NCO frequency in use
-0x44C   POL_EST            ro      ALPHA             15:0   0            ``pol_sup_sts.alpha``              combiner alpha and phi
+0x44C   POL_EST            ro      ALPHA             15:0   0x7FFE       ``pol_sup_sts.alpha``              combiner alpha and phi
                                    PHI               31:16  0            ``pol_sup_sts.phi``
 0x450   POL_FLAGS          ro      PHI_FROZEN        0      0            ``pol_sup_sts.phi_frozen``         combiner flags
 0x454   POL_LAG_RE         ro      VALUE             31:0   0            ``pol_sup_sts.lag_re``             lag-one autocorrelation, real part
@@ -258,7 +258,7 @@ Offset  Register           Access  Field             Bits   Reset        Field o
                                    FREQ_VALID        16     0            ``cfe_sup_sts.freq_valid``
 0x474   CPE_STATUS         ro      VV_MAG            15:0   0            ``cpe_sup_sts.vv_mag``             Viterbi-Viterbi magnitude and phase resolution
                                    RESOLVED          16     0            ``cpe_sup_sts.resolved``
-0x478   FSY_STATUS         ro      STATE             1:0    0            ``fsy_sup_sts.state``              flywheel state, lock and degenerate equalizer
+0x478   FSY_STATUS         ro      STATE             1:0    0            ``fsy_sup_sts.state``              flywheel state (0 SEARCH, 1 VERIFY, 2 LOCK, 3 HOLD), lock and degenerate equalizer
                                    LOCKED            4      0            ``fsy_sup_sts.locked``
                                    DEGENERATE        5      0            ``fsy_sup_sts.degenerate``
                                    RENUMBERED        6      0            ``fsy_sup_sts.renumbered``         a frame numbered beyond the drift bound since the last retune or clear of ACQ_EN

@@ -232,6 +232,12 @@ three rows of the table do not count), saturating at 1023, which is also its
 reset and flush value. ``agc_locked`` = (age < 1023) and 64 < G < 65535, read
 from the registers in the same cycle as ``agc_gain``.
 
+With the gain limited to 65535 (16 times), rails at u LSB rms give a beat
+power of at most 64 (16 u)^2. At the reset target (T = 2^21) the AGC
+therefore settles only for converter rails above about 11 LSB rms. A weaker
+input leaves the gain at its limit, ``agc_locked`` low and the sequencer in
+SUP_AGC, and needs a lower ``AIN_AGC.TARGET``.
+
 Fade restore
 ------------
 

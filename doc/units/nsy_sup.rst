@@ -1231,9 +1231,6 @@ from the clock after the snapshot and hold until the next one. Reset clears the
 live counters and the snapshots. A flush, a retune and a restart leave them
 alone.
 
-nsy_llr drives ``erased_frame_count`` and ``erased_symbol_count`` as zero in
-this release, so those two statistics read zero.
-
 =====================  =====  ======================================================
 ``sup_sts_t`` field    Width  Meaning
 =====================  =====  ======================================================
