@@ -27,8 +27,9 @@ No path is declared multicycle.
 Target                         Result
 =============================  ===================================================================
 ``make synth DESIGN=<unit>``   flow synthesis, then ``syn/synth_timing.tcl`` in OpenSTA: cells, the
-                               worst setup slack over all paths with the three worst paths, and
-                               the worst register-to-register path apart
+                               worst setup slack of the clock group with the three worst paths,
+                               and the worst register-to-register path apart. A failed timing run
+                               fails the target
 ``make pnr DESIGN=<unit>``     the whole flow to a routed unit, then ``make pnr-report``
 ``make pnr-report``            ``syn/pnr_corners.tcl`` on the routed unit with its extracted
                                parasitics, worst setup, hold, recovery and removal slack at each
