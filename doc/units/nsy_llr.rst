@@ -311,6 +311,26 @@ Faded and erased lanes are placed like the others with zero LLRs, so a frame
 lost whole in a fade is delivered as codewords of erasures under its own frame
 number, as long as ``nsy_fsy`` keeps its flywheel through the fade.
 
+Skips over a frame end
+~~~~~~~~~~~~~~~~~~~~~~
+
+A skip can cross the end of frame ``fc``. A slip can take the last symbols
+of a frame together with the first symbols of the next, and the catch-up of
+a coast (`Frames of an outage`_) can step over the frame end. The first beat
+after the skip then holds frame ``fc + 1`` from lane 0 at a position below
+16, so all its lanes are preamble lanes, and the rules above would end frame
+``fc`` with its last positions never placed.
+
+When lane 0 of a beat is of class ``CLS_PREAMBLE`` with ``frm.fnum = fc + 1``,
+the mode is ``RUN`` and the skip ``F - p_exp + frm.pos`` is at most 16, a
+zero LLR is placed for each rail of every payload position from ``p_exp`` to
+``F - 1`` before the lanes are handled, and ``p_exp`` becomes ``F``. The rule
+does not look at ``side.slip``. A codeword cut by the skip is thereby
+completed with erasures and committed, and the LLRs past the frame's last
+whole codeword remain the leftover that the frame end discards. A longer skip
+over the frame end is not filled, and the frame ends normally at the first
+pilot or payload lane of frame ``fc + 1``.
+
 Frames of an outage
 ~~~~~~~~~~~~~~~~~~~
 
@@ -320,7 +340,7 @@ detection as a coast beat, with lanes classed by position and every
 ``side.erase`` bit set. Its positions skip at most 16 symbols between beats,
 the first coast beat after a flush included (``nsy_fsy`` chapter, Numbered
 count). The rules above place these beats like any others and fill the
-skips with zeros,
+skips with zeros, within a frame and over its end,
 so every frame of the outage and of the reacquisition leaves as whole
 codewords of erasures under its own frame number, in order.
 
@@ -339,18 +359,6 @@ reacquisition are scaled with the estimate from before the outage until the
 first new block of 64 qualifying beats completes. ``llr_eq_snr`` holds the
 old estimate until then.
 
-A slip can take the last symbols of a frame together with the first symbols
-of the next. ``nsy_fsy`` then tags the slipped beat with the next frame's
-number and a position ``frm.pos`` below 8, and its lanes are all preamble
-lanes. When a beat has ``side.slip`` set, lane 0 of class ``CLS_PREAMBLE``,
-``frm.fnum = fc + 1``, ``frm.pos < 8`` and the mode is ``RUN``, the slip took
-the last ``8 - frm.pos`` symbols of frame ``fc``. Before its lanes are
-handled, a zero LLR is placed for each rail of every payload position from
-``p_exp`` to ``p_exp + 7 - frm.pos``, and ``p_exp`` becomes
-``p_exp + 8 - frm.pos``. A codeword cut by the slip is thereby completed with
-erasures and committed, and the LLRs past the frame's last whole codeword
-remain the leftover that the frame end discards.
-
 The RTL applies these rules a beat at a time and relies on the beats that
 ``nsy_fsy`` produces: a beat holds at most one frame change, its idle lanes
 come before or after all of its pilot and payload lanes, and a preamble lane
@@ -367,7 +375,7 @@ with LLR ``k mod 32`` of a beat at ``tdata[6(k mod 32) +: 6]``.
 
 * A normal frame end discards the open codeword, which is the frame's
   leftover. Its placed LLRs count in ``discard_count``. A codeword cut by a
-  slip over the frame end has already been completed by the rule above.
+  skip over the frame end has already been completed by its fill.
 * An early frame end, a skip over 16 positions and a flush close the open
   codeword with erasures. Its missing LLRs are 0 and it is committed. A
   flush that meets the frame's leftover discards it instead, as described
@@ -380,10 +388,12 @@ to 0 from a small rail value does not set it.
 FIFO
 ----
 
-Committed codewords are held in a FIFO of 512 beats of 32 LLRs in
-``nsy_ram_1r1w`` (512 words of 236 bits: 192 LLR bits, the frame number, the
-codeword start, last and erasure flags, and a 9-bit count of closing zero
-beats). A write buffer of 8 beats sits ahead of the array. A codeword is
+Committed codewords are held in a FIFO of 512 beats of 32 LLRs, an array of
+512 words of 236 bits (192 LLR bits, the frame number, the codeword start,
+last and erasure flags, and a 9-bit count of closing zero beats). The array
+is built from four banks of ``nsy_ram_1r1w`` of 128 words, with word ``a``
+in bank ``a mod 4``, so that four consecutive words can be written in one
+clock. A write buffer of 8 beats sits ahead of the array. A codeword is
 written as it arrives and becomes visible to the reader only when its last
 beat is written. The beats added when a codeword is closed with erasures are
 not stored. The word holding the last placed LLR carries their count and the
@@ -412,12 +422,13 @@ an earlier edge.
   flush close on the first edge with flush high). The overflow test counts the
   write buffer as it stands before that edge, so a move into the array on the
   same edge is not counted.
-* The writer moves the oldest complete buffer beat into the array on edge
-  ``W`` when the words written before ``W``, less the reads issued before
-  ``W`` and less one more if a read is issued on ``W``, number fewer than
-  512. It does not move a beat on an edge on which an open codeword (one that
-  holds placed LLRs) is dropped or discarded, wherever its beats are (write
-  buffer, array or both).
+* With ``u`` the words written before edge ``W``, less the reads issued
+  before ``W`` and less one more if a read is issued on ``W``, the writer
+  moves the ``m`` oldest complete buffer beats into the array on ``W``, where
+  ``m`` is the smallest of 4, ``512 - u`` and the number of complete beats
+  before ``W``. It moves no beat on an edge on which an open codeword (one
+  that holds placed LLRs) is dropped or discarded, wherever its beats are
+  (write buffer, array or both).
 * A word with the last flag written on edge ``E`` commits its codeword, and
   the first read of it can be issued on edge ``E + 1``. The last flag is
   always set in the write buffer, before the word is moved: a close marks the
@@ -438,6 +449,21 @@ an earlier edge.
 The write buffer lets codewords of 16,384 LLRs run back to back at 32 LLRs per
 clock with ``m_axis_tready`` held high. The reader starts on a committed
 codeword while the next one fills the buffer.
+
+One input beat places at most 96 LLRs (a skip of 16 positions and 8 lanes
+in DP-QPSK), which complete at most three buffer beats, or five with the
+closes of a frame end. The writer moves up to four beats per clock, so a
+placement overflows the buffer only when the array has lacked room for the
+complete buffer beats on one of the 8 edges before it.
+
+The reader delivers one word of 32 LLRs per clock. Only the catch-up of a
+coast in DP-QPSK places more than that over many beats, up to 64 LLRs per
+beat, and the array holds the difference beside the open codeword. A
+catch-up at one beat per clock (3.6 GBaud) gains at most one word on the
+reader per beat and lowers the lag by 8 symbols, so an array that holds only
+the open codeword fills after a lag of about ``8 * (512 - N_cw/32)``
+symbols, and at 2.5 GBaud after about ``14 * (512 - N_cw/32)``. A longer
+catch-up drops codewords with ``m_axis_tready`` high (see the known issues).
 
 AXI4-Stream
 -----------
@@ -486,7 +512,7 @@ The erased counts run from reset and are not cleared by a flush.
 ``erased_symbol_count`` counts payload symbols of one stream, so a DP lane
 counts two. It adds every payload position placed with LLRs forced to 0
 (``side.erase``, ``side.fade``, the unlock window or no estimate) and
-every payload position filled by a skip or by a slip over a frame end. The
+every payload position filled by a skip, within a frame or over its end. The
 zeros that close a codeword at an early frame end, a skip over 16 positions
 or a flush are not counted, and neither are discarded lanes.
 ``erased_frame_count`` adds one when the placement of a frame ends (a lane
