@@ -23,6 +23,8 @@ module nsy_llr
   localparam int unsigned SHIFT_W = 5;
   localparam int unsigned FIFO_PTR_W = 10;
   localparam int unsigned WORD_W = AXIS_DATA_W + FNUM_W + 9 + 3;
+  localparam int unsigned BANKS = 4;
+  localparam int unsigned BANK_ADDR_W = FIFO_PTR_W - 3;
 
   logic flush;
   logic beat_en;
@@ -131,17 +133,6 @@ module nsy_llr
       .est_snr            (est_snr)
   );
 
-  // slip flag alongside the llr pipeline
-  logic slip_l1_q;
-  logic slip_l2_q;
-
-  always_ff @(posedge clk) begin
-    if (beat_en) begin
-      slip_l1_q <= in_beat_l0_q.sym.side.slip;
-      slip_l2_q <= slip_l1_q;
-    end
-  end
-
   // frame placement
   logic frame_place_valid_l3;
   logic frame_place_close_before_l3;
@@ -163,8 +154,8 @@ module nsy_llr
       .bits_log2                    (bits_log2),
       .pilots_on                    (csr_llr_cfg_q.pilots_on),
       .spacing                      (csr_llr_cfg_q.pilot_spacing),
+      .frame_len                    (csr_llr_cfg_q.frame_len),
       .calc_frame_valid_l2          (calc_frame_valid_l2),
-      .calc_frame_slip_l2           (slip_l2_q),
       .calc_frame_side_l2           (calc_frame_side_l2),
       .calc_frame_llr_l2            (calc_frame_llr_l2),
       .calc_frame_forced_l2         (calc_frame_forced_l2),
@@ -183,9 +174,9 @@ module nsy_llr
 
   // write buffer and fifo
   logic [FIFO_PTR_W-1:0] fifo_ring_rd_next;
-  logic ring_fifo_wr_en;
-  logic [FIFO_PTR_W-2:0] ring_fifo_wr_addr;
-  logic [WORD_W-1:0] ring_fifo_wr_data;
+  logic [BANKS-1:0] ring_fifo_wr_en;
+  logic [BANKS-1:0][BANK_ADDR_W-1:0] ring_fifo_wr_addr;
+  logic [BANKS-1:0][WORD_W-1:0] ring_fifo_wr_data;
   logic [FIFO_PTR_W-1:0] ring_fifo_commit;
   logic [31:0] ring_drop_count;
   logic [31:0] ring_discard_count;

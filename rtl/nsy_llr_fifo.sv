@@ -3,23 +3,26 @@ module nsy_llr_fifo
 #(
     localparam int unsigned FIFO_PTR_W = 10,
     localparam int unsigned PAD_W = 9,
-    localparam int unsigned WORD_W = AXIS_DATA_W + FNUM_W + PAD_W + 3
+    localparam int unsigned WORD_W = AXIS_DATA_W + FNUM_W + PAD_W + 3,
+    localparam int unsigned BANKS = 4,
+    localparam int unsigned BANK_ADDR_W = FIFO_PTR_W - 3
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   ring_fifo_wr_en,
-    input  logic [ FIFO_PTR_W-2:0] ring_fifo_wr_addr,
-    input  logic [     WORD_W-1:0] ring_fifo_wr_data,
-    input  logic [ FIFO_PTR_W-1:0] ring_fifo_commit,
-    output logic [ FIFO_PTR_W-1:0] fifo_ring_rd_next,
-    output logic                   m_axis_tvalid,
-    input  logic                   m_axis_tready,
-    output logic [AXIS_DATA_W-1:0] m_axis_tdata,
-    output logic [AXIS_USER_W-1:0] m_axis_tuser,
-    output logic                   m_axis_tlast
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic [      BANKS-1:0]                  ring_fifo_wr_en,
+    input  logic [      BANKS-1:0][BANK_ADDR_W-1:0] ring_fifo_wr_addr,
+    input  logic [      BANKS-1:0][     WORD_W-1:0] ring_fifo_wr_data,
+    input  logic [ FIFO_PTR_W-1:0]                  ring_fifo_commit,
+    output logic [ FIFO_PTR_W-1:0]                  fifo_ring_rd_next,
+    output logic                                    m_axis_tvalid,
+    input  logic                                    m_axis_tready,
+    output logic [AXIS_DATA_W-1:0]                  m_axis_tdata,
+    output logic [AXIS_USER_W-1:0]                  m_axis_tuser,
+    output logic                                    m_axis_tlast
 );
 
   localparam int unsigned DEPTH = LLR_FIFO_DEPTH / LLR_PER_BEAT;
+  localparam int unsigned BANK_DEPTH = DEPTH / BANKS;
   localparam int unsigned BUF = 3;
 
   typedef struct packed {
@@ -45,22 +48,38 @@ module nsy_llr_fifo
   assign issue = (rd_ptr_q != ring_fifo_commit) && (2'(inflight_q) + buf_count_q < 2'(BUF));
   assign fifo_ring_rd_next = rd_ptr_q + FIFO_PTR_W'(issue);
 
-  nsy_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WORD_W)
-  ) u_ram (
-      .clk    (clk),
-      .wr_en  (ring_fifo_wr_en),
-      .wr_addr(ring_fifo_wr_addr),
-      .wr_data(ring_fifo_wr_data),
-      .rd_en  (issue),
-      .rd_addr(rd_ptr_q[FIFO_PTR_W-2:0]),
-      .rd_data(rd_word)
-  );
+  // word a in bank a mod 4, read one word per clock
+  logic [BANKS-1:0][WORD_W-1:0] bank_rd_data;
+  logic [1:0] rd_bank_q;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    nsy_ram_1r1w #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (ring_fifo_wr_en[b]),
+        .wr_addr(ring_fifo_wr_addr[b]),
+        .wr_data(ring_fifo_wr_data[b]),
+        .rd_en  (issue && (rd_ptr_q[1:0] == 2'(b))),
+        .rd_addr(rd_ptr_q[FIFO_PTR_W-2:2]),
+        .rd_data(bank_rd_data[b])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_bank_q <= '0;
+    end else if (issue) begin
+      rd_bank_q <= rd_ptr_q[1:0];
+    end
+  end
+
+  assign rd_word = bank_rd_data[rd_bank_q];
 
   // output stage with closing zero beats
   assign load = !m_axis_tvalid || m_axis_tready;
-  assign pop  = load && (pad_left_q == '0) && (buf_count_q != '0);
+  assign pop = load && (pad_left_q == '0) && (buf_count_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

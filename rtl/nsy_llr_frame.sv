@@ -8,8 +8,8 @@ module nsy_llr_frame
     input  logic      [             1:0]                       bits_log2,
     input  logic                                               pilots_on,
     input  logic      [      PSPC_W-1:0]                       spacing,
+    input  logic      [      FLEN_W-1:0]                       frame_len,
     input  logic                                               calc_frame_valid_l2,
-    input  logic                                               calc_frame_slip_l2,
     // verilator lint_off UNUSEDSIGNAL
     // tentative frames are placed like verified ones
     input  frm_side_t                                          calc_frame_side_l2,
@@ -176,21 +176,23 @@ module nsy_llr_frame
     end
   end
 
-  // a slip over a frame end took the last 8 - pos symbols of frame fc, which are
-  // filled with zeros so that a codeword cut there is completed
+  // a skip of up to 16 positions over the end of frame fc, by a slip or a coast catch-up,
+  // leaves p_exp to F - 1 unplaced, and the fill completes a codeword cut there
+  localparam int unsigned TAIL_W = PEXP_W + 1;
+
   logic tail;
-  logic [3:0] tail_len;
+  logic [4:0] tail_len;
   logic [PEXP_W-1:0] tail_end;
   logic tail_pilot;
-  logic [3:0] tail_payload;
+  logic [4:0] tail_payload;
 
-  assign tail = calc_frame_valid_l2 && calc_frame_slip_l2 && (mode_q == TRACK_RUN) &&
+  assign tail = calc_frame_valid_l2 && (mode_q == TRACK_RUN) &&
       (calc_frame_side_l2.cls[0] == CLS_PREAMBLE) && (calc_frame_side_l2.fnum == fc_q + 1'b1) &&
-      (calc_frame_side_l2.pos < POS_W'(SYM_PER_BEAT));
-  assign tail_len = 4'(SYM_PER_BEAT) - 4'(calc_frame_side_l2.pos);
-  assign tail_end = pexp_q + PEXP_W'(tail_len);
+      (TAIL_W'(pexp_q) + TAIL_W'(MAX_SKIP) >= TAIL_W'(frame_len) + TAIL_W'(calc_frame_side_l2.pos));
+  assign tail_len = 5'(frame_len - FLEN_W'(pexp_q));
+  assign tail_end = PEXP_W'(frame_len);
   assign tail_pilot = pilots_on && (pilot_next_q < tail_end);
-  assign tail_payload = tail_len - 4'(tail_pilot);
+  assign tail_payload = tail_len - 5'(tail_pilot);
 
   // placement request
   logic place_run;

@@ -5,36 +5,38 @@ module nsy_llr_ring
     localparam int unsigned RING_PTR_W = 4,
     localparam int unsigned FIFO_PTR_W = 10,
     localparam int unsigned PAD_W = 9,
-    localparam int unsigned WORD_W = AXIS_DATA_W + FNUM_W + PAD_W + 3
+    localparam int unsigned WORD_W = AXIS_DATA_W + FNUM_W + PAD_W + 3,
+    localparam int unsigned BANKS = 4,
+    localparam int unsigned BANK_ADDR_W = FIFO_PTR_W - 3
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               flush,
-    input  logic                               beat_en,
-    input  logic [       NCW_W-1:0]            n_cw,
-    input  logic [      FLEN_W-1:0]            frame_len,
-    input  logic                               pilots_on,
-    input  logic [      PSPC_W-1:0]            pilot_spacing,
-    input  logic [             1:0]            bits_log2,
-    input  logic                               frame_place_valid_l3,
-    input  logic                               frame_place_close_before_l3,
-    input  logic                               frame_place_discard_before_l3,
-    input  logic                               frame_place_start_l3,
-    input  logic                               frame_place_close_after_l3,
-    input  logic [             6:0]            frame_place_zeros_l3,
-    input  logic [             5:0]            frame_place_count_l3,
-    input  logic [      FNUM_W-1:0]            frame_place_fnum_l3,
-    input  logic [LLR_PER_BEAT-1:0][LLR_W-1:0] frame_place_llr_l3,
-    input  logic [LLR_PER_BEAT-1:0]            frame_place_forced_l3,
-    input  logic [             5:0]            frame_place_discard_l3,
-    input  logic [  FIFO_PTR_W-1:0]            fifo_ring_rd_next,
-    output logic                               ring_fifo_wr_en,
-    output logic [  FIFO_PTR_W-2:0]            ring_fifo_wr_addr,
-    output logic [      WORD_W-1:0]            ring_fifo_wr_data,
-    output logic [  FIFO_PTR_W-1:0]            ring_fifo_commit,
-    output logic [            31:0]            ring_drop_count,
-    output logic [            31:0]            ring_discard_count,
-    output logic [            31:0]            ring_cw_count
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     flush,
+    input  logic                                     beat_en,
+    input  logic [       NCW_W-1:0]                  n_cw,
+    input  logic [      FLEN_W-1:0]                  frame_len,
+    input  logic                                     pilots_on,
+    input  logic [      PSPC_W-1:0]                  pilot_spacing,
+    input  logic [             1:0]                  bits_log2,
+    input  logic                                     frame_place_valid_l3,
+    input  logic                                     frame_place_close_before_l3,
+    input  logic                                     frame_place_discard_before_l3,
+    input  logic                                     frame_place_start_l3,
+    input  logic                                     frame_place_close_after_l3,
+    input  logic [             6:0]                  frame_place_zeros_l3,
+    input  logic [             5:0]                  frame_place_count_l3,
+    input  logic [      FNUM_W-1:0]                  frame_place_fnum_l3,
+    input  logic [LLR_PER_BEAT-1:0][      LLR_W-1:0] frame_place_llr_l3,
+    input  logic [LLR_PER_BEAT-1:0]                  frame_place_forced_l3,
+    input  logic [             5:0]                  frame_place_discard_l3,
+    input  logic [  FIFO_PTR_W-1:0]                  fifo_ring_rd_next,
+    output logic [       BANKS-1:0]                  ring_fifo_wr_en,
+    output logic [       BANKS-1:0][BANK_ADDR_W-1:0] ring_fifo_wr_addr,
+    output logic [       BANKS-1:0][     WORD_W-1:0] ring_fifo_wr_data,
+    output logic [  FIFO_PTR_W-1:0]                  ring_fifo_commit,
+    output logic [            31:0]                  ring_drop_count,
+    output logic [            31:0]                  ring_discard_count,
+    output logic [            31:0]                  ring_cw_count
 );
 
   localparam int unsigned SPAN = 4;
@@ -568,26 +570,72 @@ module nsy_llr_ring
     end
   end
 
-  // array writer, blocked in a cycle that rewinds
-  logic push;
+  // array writer, up to four complete beats per clock and none in a cycle that rewinds
+  localparam int unsigned MOVE_W = 3;
+
+  logic [RING_PTR_W-1:0] complete;
   logic [FIFO_PTR_W-1:0] space_used;
-  entry_t head_entry;
+  logic [BANKS-1:0] move_on;
+  logic [MOVE_W-1:0] moves;
+  entry_t [BANKS-1:0] move_entry;
 
-  assign head_entry = ring_q[head_q[2:0]];
+  assign complete   = fill_ptr_q - head_q;
   assign space_used = wr_ptr_q - fifo_ring_rd_next;
-  assign push = (head_q != fill_ptr_q) && (space_used < FIFO_PTR_W'(FIFO_DEPTH)) &&
-      !(act && rewound);
 
-  assign ring_fifo_wr_en = push;
-  assign ring_fifo_wr_addr = wr_ptr_q[FIFO_PTR_W-2:0];
-  assign ring_fifo_wr_data = {
-    head_entry.pad,
-    head_entry.fnum,
-    head_entry.erasure,
-    head_entry.last,
-    head_entry.cw_start,
-    head_entry.llr
-  };
+  always_comb begin
+    moves = '0;
+    for (int i = 0; i < BANKS; i++) begin
+      move_on[i] = (complete > RING_PTR_W'(i)) && (space_used < FIFO_PTR_W'(FIFO_DEPTH - i)) &&
+          !(act && rewound);
+      move_entry[i] = ring_q[3'(head_q+RING_PTR_W'(i))];
+      if (move_on[i]) begin
+        moves = MOVE_W'(i + 1);
+      end
+    end
+  end
+
+  // word a goes to bank a mod 4
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_write
+    logic [1:0] slot;
+
+    assign slot = 2'(b) - wr_ptr_q[1:0];
+    assign ring_fifo_wr_en[b] = move_on[slot];
+    assign ring_fifo_wr_addr[b] = wr_ptr_q[FIFO_PTR_W-2:2] + BANK_ADDR_W'(3'(wr_ptr_q[1:0]) > 3'(b));
+    assign ring_fifo_wr_data[b] = {
+      move_entry[slot].pad,
+      move_entry[slot].fnum,
+      move_entry[slot].erasure,
+      move_entry[slot].last,
+      move_entry[slot].cw_start,
+      move_entry[slot].llr
+    };
+  end
+
+  // commits, the newest codeword start and the first beat of the open codeword among the moves
+  logic [FIFO_PTR_W-1:0] commit_next;
+  logic [MOVE_W-1:0] commits;
+  logic [FIFO_PTR_W-1:0] cw_addr_next;
+  logic open_moved;
+
+  always_comb begin
+    commit_next = ring_fifo_commit;
+    commits = '0;
+    cw_addr_next = cw_addr_q;
+    open_moved = 1'b0;
+    for (int i = 0; i < BANKS; i++) begin
+      if (move_on[i] && move_entry[i].cw_start) begin
+        cw_addr_next = wr_ptr_q + FIFO_PTR_W'(i);
+      end
+      if (move_on[i] && move_entry[i].last) begin
+        commit_next = wr_ptr_q + FIFO_PTR_W'(i + 1);
+        commits = commits + 1'b1;
+      end
+      if (move_on[i] && (head_q + RING_PTR_W'(i) == cw_first_q) && move_entry[i].cw_start &&
+          !move_entry[i].last) begin
+        open_moved = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (act) begin
@@ -625,19 +673,15 @@ module nsy_llr_ring
       end
       if (act && (rewound || phase_a || close_after_any || cwid_next != cwid_q)) begin
         open_in_ram_q <= 1'b0;
-      end else if (push && head_q == cw_first_q && head_entry.cw_start && !head_entry.last) begin
+      end else if (open_moved) begin
         open_in_ram_q <= 1'b1;
       end
-      if (push) begin
-        head_q   <= head_q + 1'b1;
-        wr_ptr_q <= wr_ptr_q + 1'b1;
-        if (head_entry.cw_start) begin
-          cw_addr_q <= wr_ptr_q;
-        end
-        if (head_entry.last) begin
-          ring_fifo_commit <= wr_ptr_q + 1'b1;
-          ring_cw_count <= ring_cw_count + 32'd1;
-        end
+      if (move_on[0]) begin
+        head_q <= head_q + RING_PTR_W'(moves);
+        wr_ptr_q <= wr_ptr_q + FIFO_PTR_W'(moves);
+        cw_addr_q <= cw_addr_next;
+        ring_fifo_commit <= commit_next;
+        ring_cw_count <= ring_cw_count + 32'(commits);
       end else if (act && rewind_ram) begin
         wr_ptr_q <= cw_addr_q;
       end

@@ -77,8 +77,29 @@ module nsy_llr_ring_chk
     input logic       alloc_q,
     input logic [9:0] wr_ptr_q,
     input logic [9:0] fifo_ring_rd_next,
-    input logic [9:0] ring_fifo_commit
+    input logic [9:0] ring_fifo_commit,
+    input logic       act,
+    input logic       overflow,
+    input logic [3:0] complete,
+    input logic [9:0] space_used,
+    input logic [2:0] moves
 );
+
+  // edges since the array last lacked room for the complete buffer beats, up to 8
+  logic       limited;
+  logic [3:0] since_limited_q;
+
+  assign limited = (complete > 4'(moves)) && (11'(space_used) + 11'(moves) >= 11'd512);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_limited_q <= 4'd8;
+    end else if (limited) begin
+      since_limited_q <= '0;
+    end else if (since_limited_q < 4'd8) begin
+      since_limited_q <= since_limited_q + 4'd1;
+    end
+  end
 
   // verilator lint_off SYNCASYNCNET
   // the assertions sample the asynchronous reset synchronously in disable iff
@@ -96,6 +117,17 @@ module nsy_llr_ring_chk
   a_commit_behind :
   assert property (@(posedge clk) disable iff (!rst_n)
       (10'(wr_ptr_q - ring_fifo_commit) <= 10'd512));
+
+  // the writer moves complete beats only, into free words only
+  a_move_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) (4'(moves) <= complete) && (moves <= 3'd4));
+
+  a_move_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (11'(space_used) + 11'(moves) <= 11'd512));
+
+  // the buffer overflows only behind a full array
+  a_overflow_behind_full :
+  assert property (@(posedge clk) disable iff (!rst_n) act && overflow |-> since_limited_q < 4'd8);
 
   // verilator lint_on SYNCASYNCNET
 
@@ -122,5 +154,10 @@ bind nsy_llr_ring nsy_llr_ring_chk u_nsy_llr_ring_chk (
     .alloc_q          (alloc_q),
     .wr_ptr_q         (wr_ptr_q),
     .fifo_ring_rd_next(fifo_ring_rd_next),
-    .ring_fifo_commit (ring_fifo_commit)
+    .ring_fifo_commit (ring_fifo_commit),
+    .act              (act),
+    .overflow         (overflow),
+    .complete         (complete),
+    .space_used       (space_used),
+    .moves            (moves)
 );
