@@ -230,7 +230,7 @@ void Llr::place_lane(const Lane& lane, const LlrCfg& cfg) {
     return;
   }
   if (lane.pos < expected_) return;
-  if (lane.pos - expected_ > 16) {
+  if (lane.pos - expected_ > MAX_SKIP) {
     close_open(cfg);
     track_ = Track::discard;
     if (payload) discard_count_ += lane.count;
@@ -271,7 +271,6 @@ void Llr::step(const FrmBeat& accepted, Mode mode, const LlrCfg& cfg, const Fade
   const unsigned count = (qpsk ? 2u : 1u) * (dual ? 2u : 1u);
   bits_ = count;
   Pending pending;
-  pending.slip = in.sym.side.slip;
   uint64_t sum_abs = 0;
   uint64_t sum_sq = 0;
   for (unsigned i = 0; i < SYM_PER_BEAT; ++i) {
@@ -316,16 +315,16 @@ void Llr::step(const FrmBeat& accepted, Mode mode, const LlrCfg& cfg, const Fade
   if (pipe_.size() > PLACE_LATENCY) {
     const Pending& beat = pipe_.front();
 
-    // a slip over the frame end: erasures for the slipped tail of the frame
+    // a skip of up to 16 positions over the frame end, slip or not: erasures for the tail of the frame
     const Lane& first = beat.lanes[0];
-    if (beat.slip && first.cls == SymClass::preamble && track_ == Track::run && first.fnum == frame_ + 1 &&
-        first.pos < SYM_PER_BEAT) {
-      for (uint32_t q = expected_; q <= expected_ + 7 - first.pos; ++q) {
+    if (first.cls == SymClass::preamble && track_ == Track::run && first.fnum == frame_ + 1 &&
+        uint64_t{cfg.frame_len} + first.pos <= uint64_t{expected_} + MAX_SKIP) {
+      for (uint32_t q = expected_; q < cfg.frame_len; ++q) {
         if (!payload_position(q, cfg)) continue;
         count_position(true, first.streams);
         for (unsigned r = 0; r < first.count; ++r) put(0, true, cfg);
       }
-      expected_ += SYM_PER_BEAT - first.pos;
+      expected_ = cfg.frame_len;
     }
 
     for (const Lane& lane : beat.lanes) place_lane(lane, cfg);
@@ -346,8 +345,8 @@ void LlrFifo::cycle(const LlrEvents* events, bool ready) {
   bool dropping = false;
 
   // the writer sees the buffer as registered at the start of the cycle
-  const bool movable = !buffer_.empty() && buffer_.front().complete;
-  const Entry front = movable ? buffer_.front() : Entry{};
+  unsigned movable = 0;
+  while (movable < buffer_.size() && buffer_[movable].complete) ++movable;
 
   // placement, checked against the buffer as it stood at the start of the cycle
   if (events) {
@@ -408,9 +407,10 @@ void LlrFifo::cycle(const LlrEvents* events, bool ready) {
     --held_;
   }
 
-  // writer moves the oldest complete beat
-  if (!dropping && movable && !buffer_.empty() && buffer_.front().cw == front.cw &&
-      buffer_.front().beat == front.beat && held_ < ARRAY_WORDS) {
+  // writer moves up to four of the beats that were complete, while the array has room; an edge
+  // that drops nothing open leaves the front of the buffer as it was
+  for (unsigned moved = 0; !dropping && moved < movable && moved < WRITES_PER_CLOCK && held_ < ARRAY_WORDS;
+       ++moved) {
     const Entry entry = buffer_.front();
     buffer_.pop_front();
     if (writing_.empty() || writing_cw_ != entry.cw) {

@@ -56,6 +56,8 @@ class Llr {
  public:
   static constexpr unsigned PLACE_LATENCY = 4;
   static constexpr unsigned GAIN_LATENCY = 12;
+  // longest skip filled with erasures, within a frame or over its end
+  static constexpr unsigned MAX_SKIP = 16;
 
   struct Gain {
     bool valid = false;
@@ -103,7 +105,6 @@ class Llr {
   };
   struct Pending {
     std::array<Lane, SYM_PER_BEAT> lanes;
-    bool slip = false;
   };
   enum class Track { idle, run, discard };
 
@@ -158,11 +159,12 @@ class Llr {
   LlrEvents events_;
 };
 
-// store-and-forward FIFO at cycle level: write buffer of 8 beats, array of 512 words,
-// reader with up to 3 words in flight or waiting and one output register
+// store-and-forward FIFO at cycle level: write buffer of 8 beats, a writer of up to four beats
+// per clock, array of 512 words, reader with up to 3 words in flight or waiting and one output register
 class LlrFifo {
  public:
   static constexpr unsigned BUFFER_BEATS = 8;
+  static constexpr unsigned WRITES_PER_CLOCK = 4;
   static constexpr unsigned ARRAY_WORDS = 512;
   static constexpr unsigned READ_AHEAD = 3;
 
