@@ -554,7 +554,10 @@ codewords missing, and the missing count must equal the change of
 each scenario compares them with the change of the two erased counts. The checker ``dv/checkers/nsy_llr_chk.sv`` asserts that no
 transfer is offered in reset, that ``tvalid``, ``tdata``, ``tuser`` and
 ``tlast`` hold while stalled, that only a codeword's first beat carries the
-start flag, and the write buffer and FIFO pointer bounds. The testbench
+start flag, that the writer moves only complete buffer beats and only into
+free words, that the write buffer overflows only within 8 edges of an edge on
+which the array lacked room, and the write buffer and FIFO pointer bounds.
+The testbench
 stops with a failed check after 250,000 clock cycles.
 
 .. list-table::
@@ -589,6 +592,17 @@ stops with a failed check after 250,000 clock cycles.
        numbers, the frame inside the fade as erasures.
    * - DP-QPSK, N_cw = 1,024, tready low in about one cycle of four
      - Drops counted exactly, delivered codewords intact.
+   * - DP-QPSK, F = 1,536, N_cw = 512, tready high, coast beats with a
+       catch-up of 8 symbols (64 LLRs a beat) for 300 beats at 0.69 beats
+       per clock and for 300 at one beat per clock, then 150 at one beat per
+       clock with a slip on every fourth (96 LLRs)
+     - No drops, every codeword equal to the reference, the frames inside the
+       catch-ups delivered with their 11 codewords.
+   * - SP-BPSK, F = 1,024, N_cw = 192, and SP-QPSK, F = 1,088, pilots at
+       64, N_cw = 224, coast beats with a catch-up of 8 symbols over six
+       frame ends, each skipping the last 4 positions of its frame, no slip
+     - The skipped positions are filled, every frame leaves with all its
+       codewords (5 and 9), and nothing is discarded.
    * - DP-QPSK, N_cw = 2,048, tready low for 2,500 cycles
      - Whole codewords dropped and counted, no partial codeword.
    * - DP-BPSK, N_cw = 256, flush inside a whole codeword
@@ -620,3 +634,12 @@ stops with a failed check after 250,000 clock cycles.
        counted, the three whole codewords before it are delivered, and the
        frames of 2,048 symbols after the flush are placed with the new
        settings.
+
+``cmp-llr`` runs the unit beside the model of ``dv/model``, with the FIFO
+modelled at cycle level. Its cases ``coast_catch_up_dp_qpsk`` (0.69 beats
+per clock, lags of 1,500 to 2,500 symbols) and ``coast_catch_up_full_rate``
+(one beat per clock, pilots, a slip on about one catch-up beat in five) also
+require that nothing is dropped, and ``coast_frame_ends_0`` and
+``coast_frame_ends_1`` (SP-BPSK and SP-QPSK, coasts over frame ends with a
+whole number of codewords in every frame) that nothing is dropped or
+discarded.

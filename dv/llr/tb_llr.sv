@@ -253,11 +253,12 @@ module tb_llr;
       void'(pend_gain.pop_front());
       void'(pend_shift.pop_front());
     end
-    // a slip over the frame end: zeros for the lost tail of the frame
-    if (ref_mode == 1 && beat.sym.side.slip && beat.frm.cls[0] == CLS_PREAMBLE &&
-        longint'(beat.frm.fnum) == ((ref_fc + 1) & 64'hffff_ffff) && beat.frm.pos < 8) begin
+    // a skip of up to 16 positions over the frame end, slip or not: zeros for its tail
+    if (ref_mode == 1 && beat.frm.cls[0] == CLS_PREAMBLE &&
+        longint'(beat.frm.fnum) == ((ref_fc + 1) & 64'hffff_ffff) &&
+        longint'(frame_len) - ref_pexp + longint'(beat.frm.pos) <= 16) begin
       longint tail_end;
-      tail_end = ref_pexp + 8 - longint'(beat.frm.pos);
+      tail_end = longint'(frame_len);
       for (longint x = ref_pexp; x < tail_end; x++) begin
         if (is_payload_pos(x)) begin
           ref_erased_llrs += bits;
@@ -519,6 +520,25 @@ module tb_llr;
       frm_beat_t beat;
       make_beat(0, (n == step_at) ? step : 0, n == slip_at, 1'b0, beat);
       drive(beat);
+    end
+  endtask
+
+  // coast beats of a catch-up, every erase bit set and catch_up symbols skipped after each
+  // beat, a slip on every slip_every-th beat, and idle_num idle clocks per idle_den beats
+  task automatic run_coast_beats(input longint count, input int catch_up, input int slip_every,
+                                 input int idle_num, input int idle_den);
+    int idle_acc;
+    idle_acc = 0;
+    for (longint n = 0; n < count; n++) begin
+      frm_beat_t beat;
+      make_beat(0, catch_up, slip_every != 0 && (n % slip_every) == slip_every - 1, 1'b0, beat);
+      beat.sym.side.erase = '1;
+      drive(beat);
+      idle_acc += idle_num;
+      while (idle_den != 0 && idle_acc >= idle_den) begin
+        drain(1);
+        idle_acc -= idle_den;
+      end
     end
   endtask
 
@@ -917,6 +937,59 @@ module tb_llr;
     idle_tail(8);
     drain(3000);
     compare("long stall", 1, 0);
+
+    // coast catch-up in DP-QPSK with tready high: 64 llrs a beat at 0.69 beats per clock and
+    // at one beat per clock, then 96 llrs on every fourth beat with a slip, none dropped
+    start(MODE_DP_QPSK, 1536, 0, 64, 512, 0);
+    acquire(80, 3);
+    run_frame_beats(100, -1, 0, -1);
+    run_coast_beats(300, 8, 0, 4, 9);
+    run_frame_beats(100, -1, 0, -1);
+    drain(800);
+    run_coast_beats(300, 8, 0, 0, 0);
+    run_frame_beats(100, -1, 0, -1);
+    drain(800);
+    run_coast_beats(150, 8, 4, 0, 0);
+    run_frame_beats(100, -1, 0, -1);
+    idle_tail(8);
+    drain(1500);
+    compare("coast catch-up", 0, 1);
+    expect_check("coast catch-up: frames inside the three catch-ups of eleven codewords",
+                 codewords_of(41) == 11 && codewords_of(45) == 11 && codewords_of(48) == 11);
+
+    // coast catch-up over frame ends without a slip, the payload a whole number of
+    // codewords: the skipped tail of every frame is filled and nothing is discarded
+    start(MODE_SP_BPSK, 1024, 0, 64, 192, 0);
+    acquire(80, 3);
+    run_frame_beats(128, -1, 0, -1);
+    run_coast_beats(64 * 6, 8, 0, 0, 0);
+    run_frame_beats(128, -1, 0, -1);
+    idle_tail(8);
+    drain(600);
+    compare("skip over frame ends", 0, 1);
+    begin
+      bit whole;
+      whole = 1;
+      for (longint f = 41; f <= 47; f++) whole &= codewords_of(f) == 5;
+      expect_check("skip over frame ends: five codewords in every frame, none discarded",
+                   whole && ref_discard == 0 && longint'(sts.discard_count) == discard_base);
+    end
+
+    start(MODE_SP_QPSK, 1088, 1, 64, 224, 0);
+    acquire(80, 3);
+    run_frame_beats(136, -1, 0, -1);
+    run_coast_beats(68 * 6, 8, 0, 0, 0);
+    run_frame_beats(136, -1, 0, -1);
+    idle_tail(8);
+    drain(600);
+    compare("skip over frame ends with pilots", 0, 1);
+    begin
+      bit whole;
+      whole = 1;
+      for (longint f = 41; f <= 47; f++) whole &= codewords_of(f) == 9;
+      expect_check("skip over frame ends with pilots: nine codewords in every frame, none discarded",
+                   whole && ref_discard == 0 && longint'(sts.discard_count) == discard_base);
+    end
 
     // flush in a whole codeword of the frame
     flush_after(MODE_DP_BPSK, 2048, 0, 64, 256, 4, 400);

@@ -29,12 +29,21 @@ struct SourceConfig {
   unsigned erase_one_in = 0;
   // a slip over the frame end on about one in this many beats that would straddle it
   unsigned end_slip_one_in = 0;
+  // position of the first beat, in frame 5
+  int64_t start_pos = 900;
+  // coasts, one every coast_every beats, that catch up a lag drawn from coast_lag_min to
+  // coast_lag_max symbols at up to 8 a beat, with every erase bit set, and a slip on
+  // about one in coast_slip_one_in of their beats
+  uint64_t coast_every = 0;
+  unsigned coast_lag_min = 0;
+  unsigned coast_lag_max = 0;
+  unsigned coast_slip_one_in = 0;
 };
 
 // framed beats as nsy_fsy tags them, with position steps, slips, early ends and erasures
 class TagSource {
  public:
-  explicit TagSource(const SourceConfig& cfg) : cfg_(cfg) {}
+  explicit TagSource(const SourceConfig& cfg) : cfg_(cfg), pos_(cfg.start_pos) {}
 
   // converter-beat tag of beat n, a stride that wraps within the longer cases
   static uint16_t tag_of(uint64_t n) { return static_cast<uint16_t>(n * 17); }
@@ -58,6 +67,28 @@ class TagSource {
     if (cfg_.erase_one_in && random.range(0, cfg_.erase_one_in - 1) == 0)
       out.sym.side.erase = static_cast<uint8_t>(random.bits(8));
     if (cfg_.erase_one_in && random.range(0, 4 * cfg_.erase_one_in - 1) == 0) out.sym.side.fade = true;
+
+    // a coast starts with its lag and runs on for a few beats after the catch-up
+    if (cfg_.coast_every && filled_ % cfg_.coast_every == cfg_.coast_every / 2) {
+      lag_ = static_cast<unsigned>(random.range(cfg_.coast_lag_min, cfg_.coast_lag_max));
+      coast_after_ = static_cast<unsigned>(random.range(0, 30));
+      coasting_ = true;
+    }
+    unsigned catch_up = 0;
+    if (coasting_) {
+      out.sym.side.erase = 0xff;
+      catch_up = lag_ < 8 ? lag_ : 8;
+      lag_ -= catch_up;
+      if (lag_ == 0 && coast_after_-- == 0) coasting_ = false;
+      if (cfg_.coast_slip_one_in && random.range(0, cfg_.coast_slip_one_in - 1) == 0) {
+        pos_ += 8;
+        out.sym.side.slip = true;
+        if (pos_ >= cfg_.frame_len) {
+          pos_ -= cfg_.frame_len;
+          ++frame_;
+        }
+      }
+    }
 
     if (idle_ > 0) {
       --idle_;
@@ -109,7 +140,7 @@ class TagSource {
                               : (cfg_.pilots_on && (q - 64) % cfg_.pilot_spacing == 0 ? SymClass::pilot
                                                                                         : SymClass::payload);
     }
-    pos_ += 8;
+    pos_ += 8 + catch_up;
     if (pos_ >= cfg_.frame_len) {
       pos_ -= cfg_.frame_len;
       ++frame_;
@@ -118,10 +149,13 @@ class TagSource {
 
  private:
   SourceConfig cfg_;
-  int64_t pos_ = 900;
+  int64_t pos_;
   uint32_t frame_ = 5;
   unsigned idle_ = 0;
   uint64_t filled_ = 0;
+  bool coasting_ = false;
+  unsigned lag_ = 0;
+  unsigned coast_after_ = 0;
 };
 
 struct Case {
@@ -137,6 +171,8 @@ struct Case {
   int flush_meets_leftover = -1;
   bool expect_no_drop = false;
   bool expect_drop = false;
+  // every frame whole from its preamble and a whole number of codewords
+  bool expect_no_discard = false;
   uint64_t stall_from = UINT64_MAX;
   uint64_t stall_to = 0;
   // sup_llr_ctl.unlock for the cycle, given the beats accepted so far
@@ -442,6 +478,8 @@ Result run_case(const Case& test) {
     counts += " snr " + std::to_string(dut->llr_eq_snr) + "/" + std::to_string(dut->sts_snr) + " expected " +
               std::to_string(model.snr()) + ";";
   if (test.expect_no_drop && result.drops != 0) counts += " drops with tready high;";
+  if (test.expect_no_discard && dut->sts_discard_count != 0)
+    counts += " discard_count " + std::to_string(dut->sts_discard_count) + " with whole codewords in every frame;";
   if (test.expect_drop && result.drops == 0) counts += " no drop in a stall longer than the FIFO;";
   if (model.committed() == 0) counts += " the reference committed no codeword;";
 
@@ -601,6 +639,57 @@ int main(int argc, char** argv) {
     c.flush_cycle = round == 0 ? 147 : 114;
     c.flush_meets_leftover = round == 0 ? 1 : 0;
     c.expect_no_drop = true;
+    cases.push_back(c);
+  }
+
+  // coast catch-ups in DP-QPSK with tready high, at 0.69 beats per clock (2.5 GBaud) with lags
+  // up to that of a restart, and at one beat per clock with slips on the catch-up beats
+  {
+    Case c{"coast_catch_up_dp_qpsk", 609, 6000, 0.31, {}, {}, nullptr};
+    c.source.mode = Mode::dp_qpsk;
+    c.source.frame_len = 1536;
+    c.source.coast_every = 1500;
+    c.source.coast_lag_min = 1500;
+    c.source.coast_lag_max = 2500;
+    c.cfg.n_cw = 512;
+    c.ready = [](uint64_t, nsy_cmp::Random&) { return true; };
+    c.expect_no_drop = true;
+    cases.push_back(c);
+  }
+  {
+    Case c{"coast_catch_up_full_rate", 610, 3000, 0.0, {}, {}, nullptr};
+    c.source.mode = Mode::dp_qpsk;
+    c.source.frame_len = 1100;
+    c.source.pilots_on = true;
+    c.source.pilot_spacing = 32;
+    c.source.coast_every = 2400;
+    c.source.coast_lag_min = 2000;
+    c.source.coast_lag_max = 2600;
+    c.source.coast_slip_one_in = 5;
+    c.cfg.n_cw = 256;
+    c.cfg.pilots_on = true;
+    c.cfg.pilot_spacing = 32;
+    c.ready = [](uint64_t, nsy_cmp::Random&) { return true; };
+    c.expect_no_drop = true;
+    cases.push_back(c);
+  }
+  // coasts over frame ends, the payload a whole number of codewords
+  for (unsigned round = 0; round < 2; ++round) {
+    Case c{"coast_frame_ends_" + std::to_string(round), 611 + round, 8000, 0.1, {}, {}, nullptr};
+    c.source.mode = round == 0 ? Mode::sp_bpsk : Mode::sp_qpsk;
+    c.source.frame_len = round == 0 ? 1024 : 1088;
+    c.source.pilots_on = round == 1;
+    c.source.pilot_spacing = 64;
+    c.source.start_pos = 56;
+    c.source.coast_every = 900;
+    c.source.coast_lag_min = 1000;
+    c.source.coast_lag_max = 6000;
+    c.cfg.n_cw = round == 0 ? 192 : 224;
+    c.cfg.pilots_on = c.source.pilots_on;
+    c.cfg.pilot_spacing = c.source.pilot_spacing;
+    c.ready = [](uint64_t, nsy_cmp::Random&) { return true; };
+    c.expect_no_drop = true;
+    c.expect_no_discard = true;
     cases.push_back(c);
   }
 
