@@ -172,8 +172,10 @@ The Yosys step is ``1_2_yosys`` of the flow, and the figures are its elapsed
 time and peak memory from the flow's log.
 
 ``nsy_llr`` was synthesized at 3534714, with every register of the
-unit-boundary table in place. It meets timing, and its worst path runs from
-the input ``fsy_llr_valid`` into the FIFO tiles.
+unit-boundary table in place. It met timing, and its worst path ran from
+the input ``fsy_llr_valid`` into the FIFO tiles. The FIFO array is now four
+banks of 128 words written up to four at a time, with the same 16 tiles, and
+that RTL has not been synthesized.
 
 At 3534714 every port path of ``nsy_fsy`` met its budget, but 22 register
 endpoints in the flywheel missed the clock, with a total of -318.2 ps. The

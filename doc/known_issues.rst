@@ -224,7 +224,9 @@ Missed targets and failing tests
    * - Synthesis and timing of every unit at its current RTL
      - The whole top has not been synthesized. ``nsy_csr`` (5eb9e8b) and
        ``nsy_sup`` (fc9bb22) were synthesized at their current RTL with no
-       negative slack. ``nsy_llr`` (3534714) meets timing at its current RTL.
+       negative slack. ``nsy_llr`` met timing at 3534714, and its FIFO array
+       banks and writer of up to four beats per clock, added since, have not
+       been synthesized.
        ``nsy_ain``, ``nsy_pol`` and ``nsy_cfe`` (bd12ecd) meet timing at
        their current RTL, ``nsy_ain`` with ``csr_ain_cfg`` registered.
        ``nsy_fsy`` (190f34a) meets timing at its current RTL, with the
