@@ -214,10 +214,10 @@ The gear is set by a run counter R (8 bits), cleared by reset and flush. Each
 applied update (rows 4 to 6 of the table) makes R = min(R + 1, 255) when
 ``agc_locked`` is high before the update and the power is not an underload
 (4P >= T), and R = 0 otherwise. The update uses the tracking gear when
-R = 255 before it. A restore load leaves R unchanged. The loop thus needs 255
-updates in a row without a beat at a quarter of the target or less, so a gain
-still far below its settled value, whose peaks may already exceed T, keeps
-the acquisition gear. The gear returns to acquisition after a flush, on an
+R = 255 before it. A restore load sets R from the history (`Fade restore`_).
+The loop thus needs 255 updates in a row without a beat at a quarter of the
+target or less, so a gain still far below its settled value, whose peaks may
+already exceed T, keeps the acquisition gear. The gear returns to acquisition after a flush, on an
 underload and whenever the loop loses ``agc_locked``, for example when no
 attack has been taken for 1023 updates after the power fell.
 
@@ -232,36 +232,75 @@ three rows of the table do not count), saturating at 1023, which is also its
 reset and flush value. ``agc_locked`` = (age < 1023) and 64 < G < 65535, read
 from the registers in the same cycle as ``agc_gain``.
 
+A gain average A (24 bits unsigned, value = A / 2^8 gain units) is kept for
+the fade restore. It is 4096 * 2^8 after reset and flush and changes only with
+an applied update, from the gain register G as it stands before the update:
+
+  A' = A + rnd(G * 2^8 - A, 8)      when ``agc_locked`` is high before the update
+
+  A' = G * 2^8                      otherwise
+
+The difference is formed at 26 bits. A stays between the smallest and the
+largest gain it has averaged, so A >> 8 lies in [64, 65535]. With its time
+constant of 256 updates the average carries only a small part of the ripple of
+the acquisition gear. While the loop is not locked the average equals the
+gain, so it does not lag the ramp of an acquisition.
+
 Fade restore
 ------------
 
-The fade decision comes late, so the gain of the beats between the onset and
-the decision has already moved. The gain of every beat is written at stage 6
-into a history of 2048 entries addressed by the low 11 bits of the tag. The
-history is a 512 x 64 ``nsy_ram_1r1w`` holding four gains per word, and the
-gains of the group of four being filled wait in flops until the group is
-complete. The
-history covers 2048 converter beats, which is the decision delay of the fade
-detector at D = 64 (20 DDC-output beats, 1,280 converter beats) plus the
-nsy_ddc latency with margin.
+The fade decision comes late, so the loop has already updated on the beats
+between the onset and the decision, and in a deep fade those are underloads.
+The restore returns the loop to its state before the onset. The loop state of
+every beat is written at stage 6 into a history of 2048 entries addressed by
+the low 11 bits of the tag. An entry holds A >> 8 (16 bits), R (8 bits) and
+the attack age (10 bits) as they stand in the cycle the beat is written, which
+is the state that gave the gain of that beat. The history is a 512 x 136
+``nsy_ram_1r1w`` holding four entries per word, and the entries of the group of
+four being filled wait in flops until the group is complete. The history
+covers 2048 converter beats, which is the decision delay of the fade detector
+at D = 64 (20 DDC-output beats, 1,280 converter beats) plus the nsy_ddc
+latency with margin.
 
-A restore is requested in the cycle beat k is accepted when ``agc_en`` is set,
-``fade.active`` arriving with beat k is set and ``fade.active`` arriving with
-the previous accepted beat was clear (after a flush or reset the previous
-value is clear). With ``onset`` arriving with beat k, let
+A fade is in effect for beat k when ``fade.active`` arriving with beat k is set
+and ``fade.ended`` is clear. A restore is requested in the cycle beat k is
+accepted when ``agc_en`` is set, a fade is in effect for beat k and none was
+for the previous accepted beat (after a flush or reset there is no previous
+fade). The request reads one of two sources.
 
-  delta = (tag(k-5) - onset + 1) mod 2^16.
+- A new window, ``fade.active`` arriving with the previous accepted beat clear.
+  With ``onset`` arriving with beat k, let
 
-The restore is performed only when 1 <= delta <= min(2047, k-5). Otherwise
-the onset is in the future (nothing to undo) or older than the history, and
-nothing is done. When it is performed, the gain register is loaded in the
-cycle beat k+1 is accepted with the gain that applied to the beat tagged
-onset-1, in place of the normal update of that cycle, and the attack age is
-not changed in that cycle. The history is read in the request cycle, so the
-stage 6 write of the load cycle is never seen by the restore, even at
-delta = 2047 where both use the same address. In beat terms, G(k-4)
-follows the normal rule and G(k-3) = G(tag onset-1). A new fade that starts
-while ``fade.active`` stays high is not restored.
+    delta = (tag(k-5) - onset + 1) mod 2^16.
+
+  The history entry of the beat tagged onset-1 is read when
+  1 <= delta <= min(2047, k-5). Otherwise the onset is in the future (nothing
+  to undo) or older than the history, and nothing is done.
+- A reopened window, ``fade.active`` arriving with the previous accepted beat
+  set. The fade detector reopens an ended window with its earlier onset, so
+  the window again marks every beat from that onset as faded. The kept entry
+  below is read when it is valid, and otherwise nothing is done.
+
+An entry loaded from the history is also kept in flops. The kept entry
+becomes valid with that load and invalid when a beat is accepted with
+``fade.active`` clear, which takes precedence, and on a flush.
+
+When an entry (g, r, e) is read, the loop is loaded in the cycle beat k+1 is
+accepted, in place of the normal update of that cycle, with G = g,
+A = g * 2^8, R = r and attack age e. The history is read in the request
+cycle, so the stage 6 write of the load cycle is never seen by the restore,
+even at delta = 2047 where both use the same address. In beat terms, G(k-4)
+follows the normal rule and G(k-3) = g. A change of ``onset`` while a fade is
+in effect, as when the detector moves the onset of a long fade, requests
+nothing.
+
+The gain is loaded from the average, not from the gain of the beat before the
+onset, because in the acquisition gear that gain can lie in a ripple trough.
+Held through the fade, a trough gain keeps the power of a returning signal
+under the end level of the fade detector, and the fade does not end. Loading R
+and the age keeps the gear the loop had before the onset, which the
+underloads of the faded beats would otherwise return to acquisition after
+every deep fade.
 
 Fade bit and sideband
 ---------------------
@@ -276,15 +315,17 @@ Status
 In the cycle after beat k is accepted, with k >= 10, ``power_valid`` is high
 for one cycle and ``power`` and ``power_tag`` hold P(k-10) and the tag of beat
 k-10. ``agc_gain`` is the gain register, which in that cycle holds G(k-4).
+``power`` and ``power_tag`` are 0 after reset and keep their values through a
+flush.
 
 Flush and reset
 ---------------
 
 ``flush`` acts in every cycle in which it is high, whether or not a beat is
 presented, and the beat of that cycle is dropped. It clears the tag counter,
-the deskew history, the DC means, the gain (to 4096), the attack age, the
-previous fade state, the count of history entries written and every valid
-bit. The history contents are not cleared, because the restore condition
+the deskew history, the DC means, the gain (to 4096), the gain average, the
+attack age, the run counter, the previous fade state, the kept entry, the
+count of history entries written and every valid bit. The history contents are not cleared, because the restore condition
 excludes entries written before the flush.
 
 Latency and loops
