@@ -24,12 +24,13 @@ module nsy_ain_agc
   localparam logic [GAIN_W-1:0] GAIN_UNITY = 16'd4096;
   localparam logic [GAIN_W-1:0] GAIN_MIN = 16'd64;
   localparam logic [GAIN_W-1:0] GAIN_MAX = 16'hffff;
+  localparam int unsigned AVG_FRAC = 8;
+  localparam int unsigned AVG_W = GAIN_W + AVG_FRAC;
   localparam int unsigned HIST_DEPTH = 2048;
   localparam int unsigned HIST_ADDR_W = $clog2(HIST_DEPTH);
   localparam int unsigned HIST_PACK = 4;
   localparam int unsigned HIST_LANE_W = $clog2(HIST_PACK);
   localparam int unsigned HIST_WORDS = HIST_DEPTH / HIST_PACK;
-  localparam int unsigned HIST_WORD_W = HIST_PACK * GAIN_W;
   localparam int unsigned SQ_W = 2 * SMP_W - 2;
   localparam int unsigned RAILS = ADC_LANES * SMP_PER_BEAT;
   localparam int unsigned POWER_W = 24;
@@ -39,6 +40,16 @@ module nsy_ain_agc
   localparam int unsigned GEAR_SHIFT = 4;
   localparam int unsigned RUN_W = 8;
   localparam logic [RUN_W-1:0] TRACK_RUN = '1;
+
+  // loop state of one beat in the restore history
+  typedef struct packed {
+    logic [GAIN_W-1:0] gain;
+    logic [RUN_W-1:0]  run;
+    logic [AGE_W-1:0]  age;
+  } loop_state_t;
+
+  localparam int unsigned STATE_W = $bits(loop_state_t);
+  localparam int unsigned HIST_WORD_W = HIST_PACK * STATE_W;
 
   // power pipeline
   logic [4:1] power_valid_q;
@@ -63,6 +74,10 @@ module nsy_ain_agc
   logic gain_update;
   logic gain_held;
 
+  logic [AVG_W-1:0] gain_avg_q;
+  logic signed [AVG_W+1:0] gain_avg_diff;
+  logic [AVG_W-1:0] gain_avg_next;
+
   logic [AGE_W-1:0] attack_age_q;
   logic [RUN_W-1:0] lock_run_q;
   logic agc_locked;
@@ -70,23 +85,31 @@ module nsy_ain_agc
   logic [3:0] attack_shift;
   logic [3:0] decay_shift;
 
+  logic fade_in_effect;
   logic fade_active_prev_q;
+  logic fade_effect_prev_q;
   logic restore_request;
   logic restore_in_range;
+  logic restore_kept_rd;
   logic restore_pending_q;
+  logic restore_from_kept_q;
   logic [TAG_W-1:0] restore_delta;
   logic [HIST_ADDR_W-1:0] hist_count_q;
   logic hist_wr_en;
   logic hist_word_wr_en;
+  loop_state_t hist_wr_state;
   logic [HIST_WORD_W-1:0] hist_wr_word;
   logic hist_rd_en;
   logic [TAG_W-1:0] hist_rd_tag;
   logic [HIST_WORD_W-1:0] hist_rd_word;
-  logic [GAIN_W-1:0] hist_pack_q[HIST_PACK-1];
+  loop_state_t hist_pack_q[HIST_PACK-1];
   logic [HIST_LANE_W-1:0] restore_lane_q;
   logic restore_from_pack_q;
-  logic [GAIN_W-1:0] restore_pack_gain_q;
-  logic [GAIN_W-1:0] restore_gain;
+  loop_state_t restore_pack_state_q;
+  loop_state_t restore_hist_state;
+  loop_state_t restore_state;
+  loop_state_t kept_state_q;
+  logic kept_valid_q;
 
   function automatic logic [GAIN_W-1:0] gain_step(input logic [GAIN_W-1:0] gain,
                                                   input logic [3:0] shift);
@@ -109,8 +132,13 @@ module nsy_ain_agc
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (ain_agc_accept) begin
+  // the tag and the power of the last stage are status, so they are reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 1; stage <= 4; stage++) begin
+        power_tag_q[stage] <= '0;
+      end
+    end else if (ain_agc_accept) begin
       power_tag_q[1] <= ain_agc_tag;
       for (int stage = 2; stage <= 4; stage++) begin
         power_tag_q[stage] <= power_tag_q[stage-1];
@@ -142,11 +170,18 @@ module nsy_ain_agc
         power_sum_p3_q[idx] <= (SQ_W + 4)'(power_sum_p2_q[4*idx]) + (SQ_W + 4)'(power_sum_p2_q[4*idx+1])
                              + (SQ_W + 4)'(power_sum_p2_q[4*idx+2]) + (SQ_W + 4)'(power_sum_p2_q[4*idx+3]);
       end
-      power_p4_q <= power_total;
       power_above_p4_q <= power_total > power_target;
       power_below_p4_q <= power_total < power_target;
-      power_over_p4_q <= {1'b0, power_total} > {power_target, 1'b0};
+      power_over_p4_q  <= {1'b0, power_total} > {power_target, 1'b0};
       power_under_p4_q <= {power_total, 2'b00} < {2'b00, power_target};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_p4_q <= '0;
+    end else if (ain_agc_accept) begin
+      power_p4_q <= power_total;
     end
   end
 
@@ -180,7 +215,7 @@ module nsy_ain_agc
     end else if (sup_agc_flush) begin
       gain_q <= GAIN_UNITY;
     end else if (ain_agc_accept && restore_pending_q) begin
-      gain_q <= restore_gain;
+      gain_q <= restore_state.gain;
     end else if (gain_update) begin
       if (power_above_p4_q) begin
         gain_q <= (gain_attack[GAIN_W] || gain_attack[GAIN_W-1:0] < GAIN_MIN) ? GAIN_MIN : gain_attack[GAIN_W-1:0];
@@ -195,7 +230,9 @@ module nsy_ain_agc
       attack_age_q <= AGE_MAX;
     end else if (sup_agc_flush) begin
       attack_age_q <= AGE_MAX;
-    end else if (gain_update && !restore_pending_q) begin
+    end else if (ain_agc_accept && restore_pending_q) begin
+      attack_age_q <= restore_state.age;
+    end else if (gain_update) begin
       if (power_above_p4_q) begin
         attack_age_q <= '0;
       end else if (attack_age_q != AGE_MAX) begin
@@ -212,7 +249,9 @@ module nsy_ain_agc
       lock_run_q <= '0;
     end else if (sup_agc_flush) begin
       lock_run_q <= '0;
-    end else if (gain_update && !restore_pending_q) begin
+    end else if (ain_agc_accept && restore_pending_q) begin
+      lock_run_q <= restore_state.run;
+    end else if (gain_update) begin
       if (!agc_locked || power_under_p4_q) begin
         lock_run_q <= '0;
       end else if (lock_run_q != TRACK_RUN) begin
@@ -221,48 +260,91 @@ module nsy_ain_agc
     end
   end
 
-  // gain history for fade restore
-  assign hist_wr_en = ain_agc_accept && ain_agc_wr_valid;
-  assign restore_request = ain_agc_accept && csr_agc_en && sup_agc_fade.active && !fade_active_prev_q;
-  assign restore_delta = ain_agc_wr_tag - sup_agc_fade.onset + 1'b1;
-  assign restore_in_range = (restore_delta != '0) && (restore_delta < TAG_W'(HIST_DEPTH))
-      && (restore_delta <= TAG_W'(hist_count_q));
-  assign hist_rd_en = restore_request && restore_in_range;
-  assign hist_rd_tag = sup_agc_fade.onset - 1'b1;
+  // gain average, following the gain while the loop is unlocked
+  assign gain_avg_diff = (AVG_W + 2)'({gain_q, 8'h80}) - (AVG_W + 2)'(gain_avg_q);
+  assign gain_avg_next = gain_avg_q + AVG_W'(gain_avg_diff >>> AVG_FRAC);
 
-  // four gains per word, the word of the group being filled waits in flops
-  assign hist_word_wr_en = hist_wr_en && (ain_agc_wr_tag[HIST_LANE_W-1:0] == '1);
-  assign hist_wr_word = {gain_q, hist_pack_q[2], hist_pack_q[1], hist_pack_q[0]};
-
-  always_ff @(posedge clk) begin
-    if (hist_wr_en && ain_agc_wr_tag[HIST_LANE_W-1:0] != '1) begin
-      hist_pack_q[ain_agc_wr_tag[HIST_LANE_W-1:0]] <= gain_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_avg_q <= {GAIN_UNITY, 8'h00};
+    end else if (sup_agc_flush) begin
+      gain_avg_q <= {GAIN_UNITY, 8'h00};
+    end else if (ain_agc_accept && restore_pending_q) begin
+      gain_avg_q <= {restore_state.gain, 8'h00};
+    end else if (gain_update) begin
+      gain_avg_q <= agc_locked ? gain_avg_next : {gain_q, 8'h00};
     end
   end
 
-  // a gain of the unfinished group is not in the ram yet
+  // loop state history for fade restore
+  assign fade_in_effect = sup_agc_fade.active && !sup_agc_fade.ended;
+  assign hist_wr_en = ain_agc_accept && ain_agc_wr_valid;
+  assign restore_request = ain_agc_accept && csr_agc_en && fade_in_effect && !fade_effect_prev_q;
+  assign restore_delta = ain_agc_wr_tag - sup_agc_fade.onset + 1'b1;
+  assign restore_in_range = (restore_delta != '0) && (restore_delta < TAG_W'(HIST_DEPTH))
+      && (restore_delta <= TAG_W'(hist_count_q));
+  assign hist_rd_en = restore_request && !fade_active_prev_q && restore_in_range;
+  assign hist_rd_tag = sup_agc_fade.onset - 1'b1;
+
+  // a reopened window keeps its onset, so it takes the state kept from its first restore
+  assign restore_kept_rd = restore_request && fade_active_prev_q && kept_valid_q;
+
+  // four entries per word, the word of the group being filled waits in flops
+  assign hist_wr_state.gain = gain_avg_q[AVG_W-1:AVG_FRAC];
+  assign hist_wr_state.run = lock_run_q;
+  assign hist_wr_state.age = attack_age_q;
+  assign hist_word_wr_en = hist_wr_en && (ain_agc_wr_tag[HIST_LANE_W-1:0] == '1);
+  assign hist_wr_word = {hist_wr_state, hist_pack_q[2], hist_pack_q[1], hist_pack_q[0]};
+
+  always_ff @(posedge clk) begin
+    if (hist_wr_en && ain_agc_wr_tag[HIST_LANE_W-1:0] != '1) begin
+      hist_pack_q[ain_agc_wr_tag[HIST_LANE_W-1:0]] <= hist_wr_state;
+    end
+  end
+
+  // an entry of the unfinished group is not in the ram yet
   always_ff @(posedge clk) begin
     if (hist_rd_en) begin
       restore_lane_q <= hist_rd_tag[HIST_LANE_W-1:0];
       restore_from_pack_q <= hist_rd_tag[TAG_W-1:HIST_LANE_W] == ain_agc_wr_tag[TAG_W-1:HIST_LANE_W];
-      restore_pack_gain_q <= hist_pack_q[hist_rd_tag[HIST_LANE_W-1:0]];
+      restore_pack_state_q <= hist_pack_q[hist_rd_tag[HIST_LANE_W-1:0]];
     end
   end
 
-  assign restore_gain = restore_from_pack_q ? restore_pack_gain_q : hist_rd_word[restore_lane_q*GAIN_W+:GAIN_W];
+  assign restore_hist_state = restore_from_pack_q ? restore_pack_state_q : hist_rd_word[restore_lane_q*STATE_W+:STATE_W];
+  assign restore_state = restore_from_kept_q ? kept_state_q : restore_hist_state;
+
+  always_ff @(posedge clk) begin
+    if (ain_agc_accept && restore_pending_q) begin
+      kept_state_q <= restore_state;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fade_active_prev_q <= 1'b0;
+      fade_effect_prev_q <= 1'b0;
       restore_pending_q <= 1'b0;
+      restore_from_kept_q <= 1'b0;
+      kept_valid_q <= 1'b0;
       hist_count_q <= '0;
     end else if (sup_agc_flush) begin
       fade_active_prev_q <= 1'b0;
+      fade_effect_prev_q <= 1'b0;
       restore_pending_q <= 1'b0;
+      restore_from_kept_q <= 1'b0;
+      kept_valid_q <= 1'b0;
       hist_count_q <= '0;
     end else if (ain_agc_accept) begin
-      fade_active_prev_q <= sup_agc_fade.active;
-      restore_pending_q  <= hist_rd_en;
+      fade_active_prev_q  <= sup_agc_fade.active;
+      fade_effect_prev_q  <= fade_in_effect;
+      restore_pending_q   <= hist_rd_en || restore_kept_rd;
+      restore_from_kept_q <= restore_kept_rd;
+      if (!sup_agc_fade.active) begin
+        kept_valid_q <= 1'b0;
+      end else if (restore_pending_q) begin
+        kept_valid_q <= 1'b1;
+      end
       if (ain_agc_wr_valid && hist_count_q != '1) begin
         hist_count_q <= hist_count_q + 1'b1;
       end
