@@ -12,13 +12,17 @@ void Ain::reset() {
   mean_.fill(0);
   for (Stage& stage : stage_) stage = Stage{};
   gain_ = GAIN_UNITY;
+  average_ = GAIN_UNITY << AVERAGE_FRAC;
   age_ = AGE_MAX;
   run_ = 0;
   previous_active_ = false;
+  previous_effect_ = false;
   restore_pending_ = false;
-  restore_beat_ = 0;
-  gains_.clear();
-  gains_base_ = 0;
+  restore_state_ = LoopState{};
+  kept_ = LoopState{};
+  kept_valid_ = false;
+  states_.clear();
+  states_base_ = 0;
   powers_.clear();
   status_ = AinSts{};
 }
@@ -36,6 +40,9 @@ uint32_t Ain::update_gain(uint32_t power, const AinCfg& cfg, const AinCtl& ctl, 
   const bool overload = int64_t{power} > 2 * target;
   const bool underload = 4 * int64_t{power} < target;
   run_ = locked && !underload ? std::min(run_ + 1, RUN_MAX) : 0;
+  // the average moves with every applied update, from the gain before it
+  const int64_t scaled = gain << AVERAGE_FRAC;
+  average_ = static_cast<uint32_t>(locked ? average_ + rnd(scaled - average_, AVERAGE_FRAC) : scaled);
   const unsigned attack = tracking && !overload ? std::min(cfg.agc_attack + 4u, 15u) : cfg.agc_attack;
   const unsigned decay = tracking && !underload ? std::min(cfg.agc_decay + 4u, 15u) : cfg.agc_decay;
 
@@ -86,11 +93,11 @@ bool Ain::step(const AdcBeat& in, const AinCfg& cfg, const AinCtl& ctl, const Fa
         sample = static_cast<int32_t>(sat(rnd(int64_t{sample} * gain_, 14), SMP_W));
       }
     }
-    if (gains_.empty()) gains_base_ = scaled.beat;
-    gains_.push_back(gain_);
-    while (gains_.size() > HISTORY + 8) {
-      gains_.pop_front();
-      ++gains_base_;
+    if (states_.empty()) states_base_ = scaled.beat;
+    states_.push_back(LoopState{average_ >> AVERAGE_FRAC, run_, age_});
+    while (states_.size() > HISTORY + 8) {
+      states_.pop_front();
+      ++states_base_;
     }
   }
 
@@ -153,10 +160,16 @@ bool Ain::step(const AdcBeat& in, const AinCfg& cfg, const AinCtl& ctl, const Fa
   stage_[1] = summed;
   stage_[0] = deskewed;
 
-  // gain register, G(k-4) from P(k-11), a pending restore replaces the update
+  // loop registers, G(k-4) from P(k-11), a pending restore replaces the update
+  const bool kept_valid = kept_valid_;
   if (restore_pending_) {
     restore_pending_ = false;
-    gain_ = gains_[static_cast<std::size_t>(restore_beat_ - gains_base_)];
+    gain_ = restore_state_.gain;
+    average_ = restore_state_.gain << AVERAGE_FRAC;
+    run_ = restore_state_.run;
+    age_ = restore_state_.age;
+    kept_ = restore_state_;
+    kept_valid_ = true;
     ++restores_;
   } else if (k >= static_cast<long>(POWER_LATENCY)) {
     const Power& power = powers_.front();
@@ -166,16 +179,26 @@ bool Ain::step(const AdcBeat& in, const AinCfg& cfg, const AinCtl& ctl, const Fa
     powers_.pop_front();
   }
 
-  // fade restore request on a rising fade.active
-  if (cfg.agc_en && fade.active && !previous_active_ && k >= 6) {
-    const uint16_t tag_now = static_cast<uint16_t>(k - 5);
-    const long delta = static_cast<uint16_t>(tag_now - fade.onset + 1);
-    if (delta >= 1 && delta <= std::min<long>(2047, k - 5)) {
+  if (!fade.active) kept_valid_ = false;
+
+  // restore request on the rise of a fade in effect, from the history for a new window and
+  // from the kept state for a reopened one
+  const bool in_effect = fade.active && !fade.ended;
+  if (cfg.agc_en && in_effect && !previous_effect_) {
+    if (!previous_active_ && k >= 6) {
+      const uint16_t tag_now = static_cast<uint16_t>(k - 5);
+      const long delta = static_cast<uint16_t>(tag_now - fade.onset + 1);
+      if (delta >= 1 && delta <= std::min<long>(2047, k - 5)) {
+        restore_pending_ = true;
+        restore_state_ = states_[static_cast<std::size_t>(k - 5 - delta - states_base_)];
+      }
+    } else if (previous_active_ && kept_valid) {
       restore_pending_ = true;
-      restore_beat_ = k - 5 - delta;
+      restore_state_ = kept_;
     }
   }
   previous_active_ = fade.active;
+  previous_effect_ = in_effect;
 
   // status for the cycle after this beat
   status_.power_valid = false;

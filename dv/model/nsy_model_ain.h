@@ -60,10 +60,12 @@ class Ain {
   static constexpr unsigned AGE_MAX = 1023;
   static constexpr unsigned RUN_MAX = 255;
   static constexpr unsigned HISTORY = 2048;
+  static constexpr unsigned AVERAGE_FRAC = 8;
 
   Ain() { reset(); }
 
-  // state after reset or flush
+  // state after reset or flush, with the reset values of power and power_tag, which a flush
+  // keeps and which are defined only with power_valid after it
   void reset();
 
   // one accepted beat with the controls of its cycle, true when output beat n-6 follows
@@ -81,6 +83,8 @@ class Ain {
   }
 
   uint32_t gain() const { return gain_; }
+  uint32_t average() const { return average_; }
+  bool tracking() const { return run_ == RUN_MAX; }
   long beats() const { return beat_; }
   long restores() const { return restores_; }
 
@@ -98,6 +102,13 @@ class Ain {
     uint32_t value = 0;
   };
 
+  // loop state of one beat in the restore history
+  struct LoopState {
+    uint32_t gain = GAIN_UNITY;
+    unsigned run = 0;
+    unsigned age = AGE_MAX;
+  };
+
   uint32_t update_gain(uint32_t power, const AinCfg& cfg, const AinCtl& ctl, const Fade& fade);
 
   long beat_ = 0;
@@ -105,13 +116,17 @@ class Ain {
   std::array<int32_t, ADC_LANES> mean_{};
   std::array<Stage, LATENCY - 1> stage_{};
   uint32_t gain_ = GAIN_UNITY;
+  uint32_t average_ = GAIN_UNITY << AVERAGE_FRAC;
   unsigned age_ = AGE_MAX;
   unsigned run_ = 0;
   bool previous_active_ = false;
+  bool previous_effect_ = false;
   bool restore_pending_ = false;
-  long restore_beat_ = 0;
-  std::deque<uint32_t> gains_;
-  long gains_base_ = 0;
+  LoopState restore_state_;
+  LoopState kept_;
+  bool kept_valid_ = false;
+  std::deque<LoopState> states_;
+  long states_base_ = 0;
   std::deque<Power> powers_;
   AinSts status_;
   long restores_ = 0;
