@@ -364,10 +364,27 @@ AGC step response             noise input until the tracking gear is set, then a
                               and the first gain change after the step (a fast attack of more
                               than 6 %) comes at most 7 beats after it, the stated loop
                               latency, and at most 24
-AGC hold and fade restore     gain restored to the value of the beat before the onset and held
-                              through the fade, fade bits by tag
+AGC hold and fade restore     gain restored to the average of the beat before the onset and
+                              held through the fade, fade bits by tag
+AGC gear after a fade         tracking gear set, then a 20 dB fade of 300 beats decided 16 beats
+                              after its onset. No one-beat gain fall in the 600 beats after the
+                              fade exceeds 2 % (a tracking attack is 0.8 %, an acquisition
+                              attack 12.5 %)
+Fade in a ripple trough       acquisition gear kept by one beat of zeros in 150, and a window
+                              opened on an unfaded signal after the deepest gain trough (at
+                              least 10 % under the mean gain). The restored gain lies within
+                              5 % of the mean gain of the 1000 beats before the onset, and the
+                              mean beat power while held is at least 0.6875 (the reset end
+                              level of the fade detector) of the mean before the onset
+Reopened fade                 a window that ends and is reopened by a second 20 dB fade reloads
+                              the gain of its first restore, holds it to the end of the second
+                              fade and leaves the tracking gear as in the gear case
+Reset after a run             ``power``, ``power_tag`` and ``power_valid`` read 0 in every
+                              reset cycle and after it
 ============================  ===================================================================
 
 Every case also compares every output beat, every power status word and the
 gain register after every beat with the model, with random gaps between the
-valid converter words.
+valid converter words. The model comparison ``cmp-ain`` runs the model of
+dv/model against the unit, including windows that are reopened with an onset
+inside and outside the history.

@@ -98,9 +98,10 @@ class Model {
       corrected_.push_back(v);
     }
 
-    // gain write and products of beat k-5 use the register before this update
+    // state write and products of beat k-5 use the registers before this update
     if (k >= 5) {
       gain_of_.push_back(gain_);
+      state_of_.push_back(State{avg_ >> 8, run_, age_});
       const auto& v = corrected_[k - 5];
       std::vector<std::vector<int64_t>> o(4, std::vector<int64_t>(16));
       uint64_t power = 0;
@@ -117,8 +118,15 @@ class Model {
     // gain register update in this cycle
     bool restore_now = restore_pending_;
     restore_pending_ = false;
+    const bool kept_ok = kept_ok_;
     if (restore_now) {
-      gain_ = restore_value_;
+      gain_ = restore_value_.gain;
+      avg_ = int64_t(restore_value_.gain) << 8;
+      run_ = restore_value_.run;
+      age_ = restore_value_.age;
+      kept_ = restore_value_;
+      kept_ok_ = true;
+      ++restores_;
     } else if (k >= 11) {
       bool held = !cfg_.agc_en || hold || tag_in_fade(fade, tag(k - 11));
       if (!held) {
@@ -132,6 +140,7 @@ class Model {
         const unsigned attack = track && p <= 2 * target ? gear(cfg_.agc_attack) : cfg_.agc_attack;
         const unsigned decay = track && 4 * p >= target ? gear(cfg_.agc_decay) : cfg_.agc_decay;
         run_ = locked && 4 * p >= target ? (run_ < 255 ? run_ + 1 : 255) : 0;
+        avg_ = locked ? avg_ + rnd(int64_t(gain_) * 256 - avg_, 8) : int64_t(gain_) * 256;
         if (p > target) {
           int64_t st = rnd(gain_, attack);
           if (st < 1) st = 1;
@@ -150,16 +159,25 @@ class Model {
       }
     }
 
-    // restore request in this cycle, loaded with the next beat
-    if (cfg_.agc_en && fade.active && !fade_prev_ && k >= 5) {
-      uint16_t delta = uint16_t(tag(k - 5) - fade.onset + 1);
-      int64_t limit = k - 5 < 2047 ? k - 5 : 2047;
-      if (delta >= 1 && delta <= limit) {
+    if (!fade.active) kept_ok_ = false;
+
+    // restore request in this cycle on the rise of a fade in effect, loaded with the next beat
+    const bool effect = fade.active && !fade.ended;
+    if (cfg_.agc_en && effect && !effect_prev_) {
+      if (!fade_prev_ && k >= 5) {
+        uint16_t delta = uint16_t(tag(k - 5) - fade.onset + 1);
+        int64_t limit = k - 5 < 2047 ? k - 5 : 2047;
+        if (delta >= 1 && delta <= limit) {
+          restore_pending_ = true;
+          restore_value_ = state_of_[k - 5 - delta];
+        }
+      } else if (fade_prev_ && kept_ok) {
         restore_pending_ = true;
-        restore_value_ = gain_of_[k - 5 - delta];
+        restore_value_ = kept_;
       }
     }
     fade_prev_ = fade.active;
+    effect_prev_ = effect;
 
     out = Out{};
     if (k >= 6) {
@@ -181,11 +199,21 @@ class Model {
 
   unsigned gain() const { return gain_; }
   bool tracking() const { return run_ == 255; }
-  // gain that applied to beat m
+  // gain average in units of 2^-8
+  int64_t average() const { return avg_; }
+  long restores() const { return restores_; }
+  // gain that applied to beat m, and the gain of the history entry written with it
   unsigned gain_of(int64_t m) const { return gain_of_[m]; }
+  unsigned entry_gain_of(int64_t m) const { return unsigned(state_of_[m].gain); }
   int64_t beats() const { return k_; }
 
  private:
+  struct State {
+    int64_t gain = 4096;
+    unsigned run = 0;
+    unsigned age = 1023;
+  };
+
   static uint16_t tag(int64_t k) { return uint16_t(k); }
   static unsigned gear(unsigned shift) { return shift + 4 > 15 ? 15 : shift + 4; }
 
@@ -197,13 +225,19 @@ class Model {
   std::vector<std::vector<std::vector<int64_t>>> outputs_;
   std::vector<uint64_t> powers_;
   std::vector<unsigned> gain_of_;
+  std::vector<State> state_of_;
   int64_t mean_[4] = {0, 0, 0, 0};
   unsigned gain_ = 4096;
+  int64_t avg_ = 4096 * 256;
   unsigned age_ = 1023;
   unsigned run_ = 0;
   bool fade_prev_ = false;
+  bool effect_prev_ = false;
   bool restore_pending_ = false;
-  unsigned restore_value_ = 0;
+  State restore_value_;
+  State kept_;
+  bool kept_ok_ = false;
+  long restores_ = 0;
 };
 
 }  // namespace ain_ref

@@ -60,6 +60,9 @@ struct Trace {
   std::vector<Out> out;       // output seen after accepted beat k
   std::vector<Sts> sts;       // status after accepted beat k
   std::vector<unsigned> gain; // gain register after accepted beat k
+  // from the reference: tracking gear after accepted beat k, gain of the history entry of beat m
+  std::vector<bool> tracking;
+  std::vector<unsigned> entry_gain;
 };
 
 struct Bench {
@@ -202,9 +205,29 @@ struct Bench {
       trace.out.push_back(got);
       trace.sts.push_back(got_sts);
       trace.gain.push_back(got_sts.gain);
+      trace.tracking.push_back(model.tracking());
     }
+    for (int64_t m = 0; m + 5 < model.beats(); ++m) trace.entry_gain.push_back(model.entry_gain_of(m));
     check(out_checks > 0, name + " output beats compared");
     return trace;
+  }
+
+  // a reset after a run clears the power status at once, before any beat
+  void reset_status(const std::string& name) {
+    top->adc_ain_valid = 0;
+    top->rst_n = 0;
+    top->eval();
+    for (int cycle = 0; cycle < 3; ++cycle) {
+      uint64_t sts = top->ain_sup_sts;
+      check(((sts >> 17) & 0xffffffu) == 0 && ((sts >> 41) & 0xffffu) == 0 && ((sts >> 57) & 1u) == 0,
+            name + ": power, power_tag and power_valid read 0 in reset cycle " + std::to_string(cycle));
+      tick();
+    }
+    top->rst_n = 1;
+    tick();
+    uint64_t sts = top->ain_sup_sts;
+    check(((sts >> 17) & 0xffffffu) == 0 && ((sts >> 41) & 0xffffu) == 0,
+          name + ": power and power_tag read 0 after reset");
   }
 };
 
@@ -403,9 +426,9 @@ int main(int argc, char** argv) {
     for (size_t k = finish + 100; k < finish + 110; ++k) st.hold[k] = 1;
     std::string name = "fade restore " + std::to_string(onset) + "/" + std::to_string(decide);
     Trace tr = bench.run(name, cfg, st, 0.2);
-    // gain of beat m is the register after beat m + 4
-    unsigned pre_onset = tr.gain[onset - 1 + 4];
-    bench.check(tr.gain[decide + 1] == pre_onset, name + ": restored gain equals the gain of the beat before onset (" +
+    // the history entry of the beat before the onset holds the gain average of that beat
+    unsigned pre_onset = tr.entry_gain[onset - 1];
+    bench.check(tr.gain[decide + 1] == pre_onset, name + ": restored gain equals the average of the beat before onset (" +
                                                       std::to_string(tr.gain[decide + 1]) + "/" +
                                                       std::to_string(pre_onset) + ")");
     // pre-onset powers still in the loop may move the gain for a few beats
@@ -417,6 +440,149 @@ int main(int argc, char** argv) {
     for (size_t k = decide + 6; k < finish; ++k) marked = marked && tr.out[k].fade == (k - 6 >= onset);
     bench.check(marked, name + ": fade bits by tag");
   }
+
+  // beat power from the status words of a trace, by tag
+  auto powers_of = [](const Trace& tr) {
+    std::vector<double> power(tr.sts.size(), -1.0);
+    for (const Sts& sts : tr.sts)
+      if (sts.power_valid && sts.power_tag < power.size()) power[sts.power_tag] = double(sts.power);
+    return power;
+  };
+  auto mean_of = [](const std::vector<double>& values, size_t from, size_t to) {
+    double sum = 0;
+    for (size_t m = from; m < to; ++m) sum += values[m];
+    return sum / double(to - from);
+  };
+  // largest one-beat fall of the gain of beats from..to, relative to the gain before it
+  auto largest_fall = [](const Trace& tr, size_t from, size_t to) {
+    double fall = 0;
+    for (size_t m = from; m < to; ++m)
+      fall = std::max(fall, 1.0 - double(tr.gain[m + 4]) / double(tr.gain[m + 3]));
+    return fall;
+  };
+
+  // the gear survives a deep fade: tracking before, a 20 dB fade of 300 beats decided 16
+  // beats after its onset, and only tracking-size attacks (2^-7, under 1 %) in the 600
+  // beats after it, where an acquisition attack is 2^-3
+  {
+    Cfg cfg;
+    cfg.agc_en = true;
+    cfg.agc_target = 400;
+    cfg.agc_attack = 3;
+    cfg.agc_decay = 8;
+    const size_t onset = 2000, decide = 2016, finish = 2300;
+    auto amp = [&](size_t k) { return (k >= onset && k < finish) ? 1.2 : 12.0; };
+    Stim st = noise(rng, finish + 700, amp, no_offset);
+    for (size_t k = decide; k < st.fade.size(); ++k) {
+      st.fade[k].active = true;
+      st.fade[k].onset = uint16_t(onset);
+      st.fade[k].ended = k >= finish + 20;
+      st.fade[k].finish = uint16_t(finish);
+    }
+    Trace tr = bench.run("gear after a fade", cfg, st, 0.2);
+    bench.check(tr.tracking[onset - 1], "gear after a fade: the reference is in the tracking gear before the onset");
+    const double fall = largest_fall(tr, finish + 20, finish + 620);
+    char text[160];
+    std::snprintf(text, sizeof(text), "gear after a fade: largest gain step %.2f %% in the 600 beats after the fade",
+                  100 * fall);
+    std::printf("     %s\n", text);
+    bench.check(fall < 0.02, text);
+  }
+
+  // a window opened in a ripple trough of the acquisition gear on an unfaded signal: the
+  // restored gain is the average level, so the power while held reaches the end level of the
+  // fade detector (0.6875 of its reference at the reset SUP_FADE). One beat of zeros in 150
+  // is an underload that keeps the acquisition gear.
+  {
+    Cfg cfg;
+    cfg.agc_en = true;
+    cfg.agc_target = 400;
+    cfg.agc_attack = 4;
+    cfg.agc_decay = 7;
+    const size_t beats = 3200;
+    Stim st = noise(rng, beats, [](size_t) { return 12.0; }, no_offset);
+    for (size_t k = 150; k < beats; k += 150)
+      for (auto& lane : st.raw[k])
+        for (int& smp : lane) smp = 0;
+    // the gain trace of the reference alone places the onset after the deepest trough
+    ain_ref::Model pre(cfg);
+    for (size_t k = 0; k < beats; ++k) {
+      Out out;
+      Sts sts;
+      int raw[4][16];
+      for (int lane = 0; lane < 4; ++lane)
+        for (int smp = 0; smp < 16; ++smp) raw[lane][smp] = st.raw[k][lane][smp];
+      pre.step(raw, false, Fade{}, out, sts);
+    }
+    size_t trough = 1800;
+    for (size_t m = 1800; m < 2400; ++m)
+      if (pre.gain_of(m) < pre.gain_of(trough)) trough = m;
+    const size_t onset = trough + 1, decide = onset + 16, finish = onset + 400;
+    for (size_t k = decide; k < beats; ++k) {
+      st.fade[k].active = true;
+      st.fade[k].onset = uint16_t(onset);
+      st.fade[k].ended = k >= finish + 20;
+      st.fade[k].finish = uint16_t(finish);
+    }
+    Trace tr = bench.run("trough fade", cfg, st, 0.2);
+    std::vector<double> gain(tr.gain.size() - 4);
+    for (size_t m = 0; m < gain.size(); ++m) gain[m] = tr.gain[m + 4];
+    const double level = mean_of(gain, onset - 1000, onset);
+    const double restored = tr.gain[decide + 1];
+    const std::vector<double> power = powers_of(tr);
+    const double before = mean_of(power, onset - 1000, onset);
+    const double held = mean_of(power, decide + 12, finish);
+    bench.check(!tr.tracking[onset - 1] && gain[onset - 1] < 0.9 * level,
+                "trough fade: onset after a trough in the acquisition gear (" + std::to_string(gain[onset - 1]) +
+                    " against a mean of " + std::to_string(level) + ")");
+    char text[200];
+    std::snprintf(text, sizeof(text), "trough fade: restored gain %.0f, %.3f of the mean gain before the onset",
+                  restored, restored / level);
+    std::printf("     %s\n", text);
+    bench.check(std::fabs(restored / level - 1.0) < 0.05, text);
+    std::snprintf(text, sizeof(text), "trough fade: power while held %.3f of the power before the onset, end level 0.6875",
+                  held / before);
+    std::printf("     %s\n", text);
+    bench.check(held / before >= 0.6875, text);
+  }
+
+  // a window that ends and is reopened by a second fade reloads the state of its first
+  // restore and holds it to the end, then the gear is still the tracking gear
+  {
+    Cfg cfg;
+    cfg.agc_en = true;
+    cfg.agc_target = 400;
+    cfg.agc_attack = 3;
+    cfg.agc_decay = 8;
+    const size_t onset = 2000, decide = 2016, finish = 2150;
+    const size_t second = 2200, reopen = 2216, second_end = 2400;
+    auto amp = [&](size_t k) {
+      return ((k >= onset && k < finish) || (k >= second && k < second_end)) ? 1.2 : 12.0;
+    };
+    Stim st = noise(rng, second_end + 700, amp, no_offset);
+    for (size_t k = decide; k < st.fade.size(); ++k) {
+      st.fade[k].active = true;
+      st.fade[k].onset = uint16_t(onset);
+      st.fade[k].ended = (k >= finish + 20 && k < reopen) || k >= second_end + 20;
+      st.fade[k].finish = uint16_t(k < reopen ? finish : second_end);
+    }
+    Trace tr = bench.run("reopened fade", cfg, st, 0.2);
+    const unsigned first = tr.gain[decide + 1];
+    bench.check(tr.gain[reopen + 1] == first, "reopened fade: the reopening reloads the gain of the first restore (" +
+                                                  std::to_string(tr.gain[reopen + 1]) + "/" +
+                                                  std::to_string(first) + ")");
+    bool held = true;
+    for (size_t k = reopen + 1; k < second_end + 4; ++k) held = held && tr.gain[k] == first;
+    bench.check(held, "reopened fade: gain held to the end of the second fade");
+    const double fall = largest_fall(tr, second_end + 20, second_end + 620);
+    char text[160];
+    std::snprintf(text, sizeof(text), "reopened fade: largest gain step %.2f %% in the 600 beats after the fade",
+                  100 * fall);
+    std::printf("     %s\n", text);
+    bench.check(fall < 0.02, text);
+  }
+
+  bench.reset_status("reset after a run");
 
   bench.top->final();
   std::printf("%d passed, %d failed\n", bench.passed, bench.failed);

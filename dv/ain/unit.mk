@@ -8,7 +8,8 @@ AIN_SOURCES := \
 	$(RTL_DIR)/nsy_pkg.sv \
 	$(RTL_DIR)/nsy_ram_1r1w.sv \
 	-F $(RTL_DIR)/nsy_ain.f \
-	$(AIN_ROOT)/dv/checkers/nsy_ain_chk.sv
+	$(AIN_ROOT)/dv/checkers/nsy_ain_chk.sv \
+	$(AIN_ROOT)/dv/checkers/nsy_ain_chk_agc.sv
 
 AIN_VFLAGS := --cc --exe --build --assert $(UNIT_VFLAGS) -Wall -Wno-UNUSEDPARAM \
 	--top-module nsy_ain -Mdir $(AIN_BUILD)/obj \

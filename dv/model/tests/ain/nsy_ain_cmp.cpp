@@ -46,6 +46,8 @@ struct Case {
   // check of the reference alone on its gain trace, empty when it behaves
   std::function<std::string(const std::vector<uint32_t>& gains)> expect_gains;
   bool expect_restores = false;
+  // exact number of fade restores of the reference, unchecked when 0
+  long restore_count = 0;
 };
 
 struct CycleInput {
@@ -123,6 +125,10 @@ void check_model(nsy_cmp::Tally& tally, const Case& test) {
   std::string error = test.expect_gains ? test.expect_gains(gains) : std::string();
   std::printf("     %s model: %ld fade restores\n", test.name.c_str(), model.restores());
   if (test.expect_restores && model.restores() == 0) error = "no fade restore taken";
+  if (test.restore_count > 0 && model.restores() != test.restore_count) {
+    error = std::to_string(model.restores()) + " fade restores, " + std::to_string(test.restore_count) +
+            " expected";
+  }
   if (error.empty()) {
     std::printf("ok   ain %s model\n", test.name.c_str());
     tally.pass();
@@ -464,6 +470,52 @@ int main(int argc, char** argv) {
       controls.ctl.hold = phase >= 1000 && phase < 1020;
     };
     test.expect_restores = true;
+    cases.push_back(test);
+  }
+
+  // a window that ends and is reopened by a second fade with its first onset, four times,
+  // the last with an onset older than the history, so neither fade restores
+  {
+    Case test;
+    test.name = "agc_reopen";
+    test.seed = 145;
+    test.beats = 12000;
+    test.wave = converter_wave(24.0);
+    test.controls.cfg.dc_shift = 6;
+    test.controls.cfg.agc_en = true;
+    test.controls.cfg.agc_target = 150;
+    test.controls.cfg.agc_attack = 3;
+    test.controls.cfg.agc_decay = 7;
+    test.hook = [](long beat, nsy_cmp::Random& random, Controls& held, Controls& controls) {
+      const long period = 3000;
+      const long phase = beat % period;
+      const long base = beat - phase;
+      const long cycle = beat / period;
+      const long second = 830 + 60 * cycle;
+      if (phase == 0) {
+        held.fade = Fade{};
+        held.decision = random.range(5, 40);
+      }
+      const bool low = (phase >= 600 && phase < 800) || (phase >= second && phase < second + 150);
+      controls.level = low ? 0.05 : 1.0;
+      if (phase == 600 + held.decision) {
+        held.fade.active = true;
+        held.fade.onset = static_cast<uint16_t>(base + (cycle == 3 ? 600 - 2100 : 600));
+      }
+      if (phase == 820) {
+        held.fade.ended = true;
+        held.fade.finish = static_cast<uint16_t>(base + 800);
+      }
+      if (phase == second + held.decision) held.fade.ended = false;
+      if (phase == second + 170) {
+        held.fade.ended = true;
+        held.fade.finish = static_cast<uint16_t>(base + second + 150);
+      }
+      if (phase == 2600) held.fade = Fade{};
+      controls.fade = held.fade;
+    };
+    test.expect_restores = true;
+    test.restore_count = 6;
     cases.push_back(test);
   }
 
