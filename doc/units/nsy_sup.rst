@@ -1029,8 +1029,10 @@ units and faded by downstream units. Because the ended window is held for H
 tags only, this can happen only for a second fade that starts within H of
 the first one's ``finish``, which is 0.57 µs at D = 1 and doubles with each
 step of D up to 36 µs at D = 64. Such a second fade also keeps ``active``
-high, so nsy_ain and nsy_pol, which restore their state on a rise of
-``active``, keep the updates they made on its first N + 4 power samples.
+high, so nsy_pol, which restores its state on a rise of ``active``, keeps the
+updates it made on its first N + 4 power samples. nsy_ain restores on the
+rise of a fade in effect and reloads the state it took for the onset of the
+window (nsy_ain chapter).
 
 Holdover
 ~~~~~~~~
@@ -1089,16 +1091,15 @@ reference, so the fade ends without ``ev_fade_off``, the guard of the lock
 flags follows as after any fade, and the next decided power sample gives a
 new reference. A ``holdover_max`` below t restarts the sequence first.
 
-The re-arm is there because the AGC flag is set at the first attack of
-nsy_ain, while its acquisition gear still ripples the gain by about a
-quarter for another 255 updates. A run of power samples in a ripple trough
-can fall below the onset level. nsy_ain then restores and holds the trough
-gain for as long as the fade lasts, so the power stays below the end level
-and the fade does not end by itself. With the step timer paused, the
-sequencer waited for ``holdover_max`` (``range-acquire`` at 3.6 GBaud and
--50 ppm held the sweep in such a fade for the whole run). A genuine loss of
-signal that outlasts t is also re-armed, and the new reference is then
-taken from noise, as after a restart in a complete loss.
+The re-arm bounds the time an acquisition step waits in a fade that does
+not end, because the step timer is paused in a fade. The AGC flag is set at
+the first attack of nsy_ain, while its acquisition gear still ripples the
+gain by about a quarter for another 255 updates, and a run of power samples
+in a ripple trough can fall below the onset level. nsy_ain restores its gain
+average for such a fade, not the trough gain (nsy_ain chapter, Fade
+restore), so the power returns above the end level and the fade ends by
+itself. A genuine loss of signal that outlasts t is re-armed, and the new
+reference is then taken from noise, as after a restart in a complete loss.
 
 A fade that starts during acquisition is handled by step:
 
