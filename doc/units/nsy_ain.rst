@@ -211,15 +211,23 @@ the acquisition attack a' = a and an underload (4P < T) the acquisition decay
 d' = d, so a large power step is followed at the acquisition speed.
 
 The gear is set by a run counter R (8 bits), cleared by reset and flush. Each
-applied update (rows 4 to 6 of the table) makes R = min(R + 1, 255) when
-``agc_locked`` is high before the update and the power is not an underload
-(4P >= T), and R = 0 otherwise. The update uses the tracking gear when
-R = 255 before it. A restore load sets R from the history (`Fade restore`_).
-The loop thus needs 255 updates in a row without a beat at a quarter of the
-target or less, so a gain still far below its settled value, whose peaks may
-already exceed T, keeps the acquisition gear. The gear returns to acquisition after a flush, on an
-underload and whenever the loop loses ``agc_locked``, for example when no
-attack has been taken for 1023 updates after the power fell.
+applied update (rows 4 to 6 of the table) makes R = 0 when ``agc_locked`` is
+low before the update, or when the power is an underload (4P < T) and R is
+below 255. Otherwise it makes R = min(R + 1, 255). The update uses the
+tracking gear when R = 255 before it. A restore load sets R from the history
+(`Fade restore`_). The loop thus needs 255 updates in a row without a beat at
+a quarter of the target or less to reach the tracking gear, so a gain still
+far below its settled value, whose peaks may already exceed T, keeps the
+acquisition gear. The gear returns to acquisition after a flush and whenever
+the loop loses ``agc_locked``, for example when no attack has been taken for
+1023 updates after the power fell.
+
+An underload in the tracking gear takes the acquisition decay but keeps the
+gear. The beats of a deep fade that reach the loop before the fade decision
+are underloads or close to it, and in the acquisition gear the loop follows
+a 10 dB fade within about 150 beats at d = 7. At a low Es/N0 that is sooner
+than the fade detector finds its run of low power samples, so the fade would
+not be detected at all.
 
 The ratio of the two steps, and with it the settled level, is kept only while
 a + 4 and d + 4 are at most 15 and rnd(G, d') is at least 1, so ``agc_attack``
@@ -298,9 +306,9 @@ The gain is loaded from the average, not from the gain of the beat before the
 onset, because in the acquisition gear that gain can lie in a ripple trough.
 Held through the fade, a trough gain keeps the power of a returning signal
 under the end level of the fade detector, and the fade does not end. Loading R
-and the age keeps the gear the loop had before the onset, which the
-underloads of the faded beats would otherwise return to acquisition after
-every deep fade.
+and the age returns the loop to the gear it had before the onset. The faded
+beats before the decision take no attack, and at D = 64 the decision delay
+alone saturates the age, which clears ``agc_locked`` and with it R.
 
 Fade bit and sideband
 ---------------------
