@@ -241,7 +241,8 @@ module nsy_ain_agc
     end
   end
 
-  // locked updates in a row without an underload, saturating; a full run selects the tracking gear
+  // a full run of locked updates without an underload selects the tracking gear, which an
+  // underload does not leave
   assign agc_locked = (attack_age_q != AGE_MAX) && (gain_q != GAIN_MIN) && (gain_q != GAIN_MAX);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -252,7 +253,7 @@ module nsy_ain_agc
     end else if (ain_agc_accept && restore_pending_q) begin
       lock_run_q <= restore_state.run;
     end else if (gain_update) begin
-      if (!agc_locked || power_under_p4_q) begin
+      if (!agc_locked || (power_under_p4_q && !gear_track)) begin
         lock_run_q <= '0;
       end else if (lock_run_q != TRACK_RUN) begin
         lock_run_q <= lock_run_q + 1'b1;
