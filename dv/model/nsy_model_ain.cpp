@@ -39,7 +39,7 @@ uint32_t Ain::update_gain(uint32_t power, const AinCfg& cfg, const AinCtl& ctl, 
   const bool locked = age_ < AGE_MAX && gain_ > GAIN_MIN && gain_ < GAIN_MAX;
   const bool overload = int64_t{power} > 2 * target;
   const bool underload = 4 * int64_t{power} < target;
-  run_ = locked && !underload ? std::min(run_ + 1, RUN_MAX) : 0;
+  run_ = locked && (!underload || tracking) ? std::min(run_ + 1, RUN_MAX) : 0;
   // the average moves with every applied update, from the gain before it
   const int64_t scaled = gain << AVERAGE_FRAC;
   average_ = static_cast<uint32_t>(locked ? average_ + rnd(scaled - average_, AVERAGE_FRAC) : scaled);
