@@ -375,9 +375,10 @@ AGC step response             noise input until the tracking gear is set, then a
 AGC hold and fade restore     gain restored to the average of the beat before the onset and
                               held through the fade, fade bits by tag
 AGC gear after a fade         tracking gear set, then a 20 dB fade of 300 beats decided 16 beats
-                              after its onset. No one-beat gain fall in the 600 beats after the
-                              fade exceeds 2 % (a tracking attack is 0.8 %, an acquisition
-                              attack 12.5 %)
+                              after the window's onset, once with the onset at the start of the
+                              fade and once 30 beats into it. No one-beat gain fall in the 600
+                              beats after the fade exceeds 2 % (a tracking attack is 0.8 %, an
+                              acquisition attack 12.5 %)
 Fade in a ripple trough       acquisition gear kept by one beat of zeros in 150, and a window
                               opened on an unfaded signal after the deepest gain trough (at
                               least 10 % under the mean gain). The restored gain lies within

@@ -132,14 +132,14 @@ class Model {
       if (!held) {
         uint64_t p = powers_[k - 11];
         uint64_t target = uint64_t(cfg_.agc_target) * 256;
-        // tracking gear after 255 locked updates in a row without an underload, steps 2^-4 of the
-        // acquisition steps
+        // tracking gear after 255 locked updates in a row without an underload, kept through
+        // underloads, steps 2^-4 of the acquisition steps
         // except the attack above twice the target and the decay below a quarter of it
         const bool locked = age_ < 1023 && gain_ != 64 && gain_ != 65535;
         const bool track = run_ == 255;
         const unsigned attack = track && p <= 2 * target ? gear(cfg_.agc_attack) : cfg_.agc_attack;
         const unsigned decay = track && 4 * p >= target ? gear(cfg_.agc_decay) : cfg_.agc_decay;
-        run_ = locked && 4 * p >= target ? (run_ < 255 ? run_ + 1 : 255) : 0;
+        run_ = locked && (4 * p >= target || track) ? (run_ < 255 ? run_ + 1 : 255) : 0;
         avg_ = locked ? avg_ + rnd(int64_t(gain_) * 256 - avg_, 8) : int64_t(gain_) * 256;
         if (p > target) {
           int64_t st = rnd(gain_, attack);

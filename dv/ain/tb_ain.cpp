@@ -462,16 +462,17 @@ int main(int argc, char** argv) {
   };
 
   // the gear survives a deep fade: tracking before, a 20 dB fade of 300 beats decided 16
-  // beats after its onset, and only tracking-size attacks (2^-7, under 1 %) in the 600
-  // beats after it, where an acquisition attack is 2^-3
-  {
+  // beats after the window's onset, and only tracking-size attacks (2^-7, under 1 %) in the
+  // 600 beats after it, where an acquisition attack is 2^-3. In the second case the window
+  // opens 30 beats after the fade began, as when noise breaks the detector's first run.
+  for (size_t late : {size_t{0}, size_t{30}}) {
     Cfg cfg;
     cfg.agc_en = true;
     cfg.agc_target = 400;
     cfg.agc_attack = 3;
     cfg.agc_decay = 8;
-    const size_t onset = 2000, decide = 2016, finish = 2300;
-    auto amp = [&](size_t k) { return (k >= onset && k < finish) ? 1.2 : 12.0; };
+    const size_t start = 2000, onset = start + late, decide = onset + 16, finish = 2300;
+    auto amp = [&](size_t k) { return (k >= start && k < finish) ? 1.2 : 12.0; };
     Stim st = noise(rng, finish + 700, amp, no_offset);
     for (size_t k = decide; k < st.fade.size(); ++k) {
       st.fade[k].active = true;
@@ -479,11 +480,12 @@ int main(int argc, char** argv) {
       st.fade[k].ended = k >= finish + 20;
       st.fade[k].finish = uint16_t(finish);
     }
-    Trace tr = bench.run("gear after a fade", cfg, st, 0.2);
-    bench.check(tr.tracking[onset - 1], "gear after a fade: the reference is in the tracking gear before the onset");
+    const std::string name = late == 0 ? "gear after a fade" : "gear after a late window";
+    Trace tr = bench.run(name, cfg, st, 0.2);
+    bench.check(tr.tracking[start - 1], name + ": the reference is in the tracking gear before the fade");
     const double fall = largest_fall(tr, finish + 20, finish + 620);
     char text[160];
-    std::snprintf(text, sizeof(text), "gear after a fade: largest gain step %.2f %% in the 600 beats after the fade",
+    std::snprintf(text, sizeof(text), "%s: largest gain step %.2f %% in the 600 beats after the fade", name.c_str(),
                   100 * fall);
     std::printf("     %s\n", text);
     bench.check(fall < 0.02, text);
