@@ -133,6 +133,9 @@ units changed after their run:
   registers ``sup_tr_fade``.
 - ``nsy_cpe`` gained the per-lane stream state, the window-length rule, the
   reload and realign marks and the register on ``csr_cpe_cfg``.
+- ``nsy_ain`` gained the AGC gain average and a restore history of 512 x 136
+  bits in place of 512 x 64 (12 ``fakeregfile_128x64`` tiles in place of 4),
+  and has not been synthesized since.
 
 ``nsy_ain``, ``nsy_pol`` and ``nsy_cfe`` were synthesized at bd12ecd and
 have no path with negative slack. With ``csr_ain_cfg`` registered, the worst

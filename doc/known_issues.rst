@@ -29,23 +29,19 @@ Missed targets and failing tests
      - The AGC flag follows ``agc_locked`` of nsy_ain, which is set at the
        first attack, while the acquisition gear still ripples the gain by
        about a quarter for 255 more updates. The fade detector, enabled from
-       ``SUP_SWEEP``, can open a fade on a ripple trough, and nsy_ain holds the
-       trough gain for the whole fade, so the power stays under the end level.
-       At 3.6 GBaud and -50 ppm (``range-acquire 21 0 0 corners``, printed
-       with ``NSY_RANGE_STATE_LOG``) the reference was taken at 2.24·10^6
-       and the held power was about 1.08·10^6, under the onset level of
-       about 1.26·10^6 and the end level of about 1.54·10^6. The sweep then
-       waited in the fade for the whole run at +Rs/5 (no good frame within
-       101,632 symbols) and for 5,730 clocks at -Rs/5 (63,152 symbols). Such a fade now re-arms the detector
-       once it has lasted the step timeout (nsy_sup chapter, Fade detection),
-       which bounds its cost to one timeout, and the two corners take 35,472
-       and 33,440 symbols. The false fade itself is not removed. An
-       ``agc_locked`` that also waits for the tracking gear met the four
-       3.6 GBaud corners at 19,072 to 21,136 symbols with ``agc_timeout`` at
-       1,024, but it moves every acquisition, and ``test-top-dd-dp-bpsk``
-       then failed its frame rule (rows of nsy_eq not separated at carrier
-       lock), so it was not kept. ``test-top-noisy-pilot`` also opens such a
-       fade in ``SUP_SWEEP`` and is re-armed at clock 2,952.
+       ``SUP_SWEEP``, can open a fade on a ripple trough. nsy_ain restores its
+       gain average for the fade, not the trough gain (nsy_ain chapter, Fade
+       restore), so the fade ends by itself. In ``range-acquire 21 0 0
+       corners`` (printed with ``NSY_RANGE_STATE_LOG``) the two 3.6 GBaud
+       corners at -50 ppm each open such a fade in ``SUP_SWEEP``, which ends
+       24 and 26 clocks later, and their first good frames come after 19,072
+       (+Rs/5) and 18,048 symbols (-Rs/5). ``test-top-noisy-pilot`` also opens
+       one in ``SUP_SWEEP`` and reaches ``SUP_TRACK`` at clock 5,568. The false
+       fade itself is not removed. An ``agc_locked`` that also waits for the
+       tracking gear met the four 3.6 GBaud corners at 19,072 to 21,136
+       symbols with ``agc_timeout`` at 1,024, but it moves every acquisition,
+       and ``test-top-dd-dp-bpsk`` then failed its frame rule (rows of nsy_eq
+       not separated at carrier lock), so it was not kept.
    * - Clipping at the reset AGC target
      - Negligible clipping is taken to mean a cost of at most 0.05 dB of
        SNR, a twentieth of the SP-BPSK loss target. The reset
@@ -94,9 +90,14 @@ Missed targets and failing tests
      - On a carrier ramp of 2.5·10^-7 cycles per symbol squared at 2.5 GBaud
        (1.56·10^12 Hz/s, about 7,800 times the largest Doppler rate of the
        ``nsy_cfe`` chapter) the BER over the decisions due one pilot interval
-       after the two fades is 2.9·10^-2 and 1.5·10^-3 against 10^-2, and one
-       codeword is misframed, because F is held in every fade at D = 1
-       and falls behind the ramp (see the Doppler row of the limits). The
+       after the two fades is 2.9·10^-2 and 2.3·10^-2 against 10^-2, the
+       zero LLRs after the complete loss last to 6,839 symbols after its end,
+       one run of zero LLRs falls outside the fades and their recovery spans,
+       and one codeword is misframed, because F is held in every fade at
+       D = 1 and falls behind the ramp (see the Doppler row of the limits).
+       The figure after the loss varies with the draw: seeds 1, 2, 4, 5 and 6
+       give 4.1·10^-3, 0, 2.1·10^-3, 4.6·10^-2 and 8.7·10^-3
+       (``build/top/Vnsy_top fade-doppler-steep`` with the seed). The
        held rate is also not complete when the fades begin. A ramp this
        steep is physical only at D = 64, where the held rate is added, and
        no test runs it there with a complete held rate. Before the start
@@ -114,21 +115,15 @@ Missed targets and failing tests
        LLRs is wrong in SP-BPSK and one of 103,158 in SP-QPSK, and no
        codeword after it is misframed or misnumbered. The BER from the decisions due
        one pilot interval after each fade is 1.27·10^-2 and 1.29·10^-2 in
-       SP-BPSK and 1.77·10^-2 and 1.12·10^-2 in SP-QPSK, against 10^-2. The
+       SP-BPSK and 1.12·10^-2 after both fades in SP-QPSK, against 10^-2. The
        first pilot report after each fade lies on a data symbol and
        resolves ``nsy_cpe`` with a half turn (both SP-BPSK fades) or with
-       three quarter turns and a half turn (SP-QPSK). The decisions from
+       three quarter turns and one quarter turn (SP-QPSK). The decisions from
        that report to the realignment keep the rotation and carry tags one
        symbol off (row on pilot reports after a fade that shifts the symbol
        timing), which gives 203 and 198 wrong decisions and 180 zero LLRs in
-       566 in SP-BPSK. In SP-QPSK the VV flag also clears for 96 clocks
-       about 1 µs after the first fade, and 352 symbols around the preamble
-       two frames after the fade end are erased, a run of zero LLRs outside
-       the recovery span. The same run without the delay steps has no such
-       window, and neither has seed 5 (``build/top/Vnsy_top
-       fade-shift-qpsk 5``), whose BER from the decisions due is
-       1.07·10^-2 and 1.09·10^-2 with the same rotation span. The cause of
-       the VV window was not traced.
+       566 in SP-BPSK, and 401 and 389 wrong decisions and 394 and 396 zero
+       LLRs in 1,388 in SP-QPSK.
    * - Laser phase noise at low symbol rates (``test-top-range-dec64``;
        ``test-top-stamp-d64`` passes on this release)
      - The range tests use 2 x 300 kHz at every rate. At 28.125 MBaud that
@@ -357,13 +352,6 @@ Missed targets and failing tests
        the 0.4 µs loss at 2 x 300 kHz gave quadrant 0 with seeds 2 and 3 of
        1 to 5. A slip inside a long fade at the acceptance linewidth cannot
        be told from the walk, so the point is hit only in the clean form.
-   * - A fade that does not end after a complete loss
-     - ``test-top-slip-in-fade`` of bd12ecd with ``NSY_CHAIN_LINEWIDTH_HZ``
-       1000 and seed 4 (``Vnsy_top slip-in-fade 4``) returned to
-       ``SUP_TRACK`` after the 4 µs loss, opened a new fade 118 clocks later
-       and stayed in ``SUP_HOLDOVER`` to the end of the run 4,500 clocks
-       on, with every LLR after the loss zero (3 of 24 checks failed). Seeds
-       1, 2, 3 and 5 passed. The cause was not traced.
 
 Features not built
 ------------------
@@ -602,17 +590,10 @@ Limits and weaknesses
        chapter. ``test-top-fade-slow`` passes with them at 4 samples per
        symbol, and no other point between 3 and 4 samples per symbol was run.
        A detector that decided on the mean of the last N samples marked
-       every faded beat of ``test-top-fade-slow`` at the reset levels, but in
-       ``test-top-fade`` it opened a second fade on a power dip that follows
-       the 10 dB fade, so it was not kept.
-   * - Power dip after a 10 dB fade at 2.5 GBaud
-     - In ``test-top-fade`` the DDC-output power falls to about 0.5 to 0.7 of
-       the reference for about 40 power samples, starting about 0.4 µs after
-       the end of the 10 dB fade, with the run-rule detector and with the
-       mean-rule detector that was tried (power samples printed with
-       ``NSY_CHAIN_POWER_TRACE`` set). Its cause, most likely the ``nsy_ain``
-       gain after the hold, was not found. The run rule does not open a fade
-       on it in that test.
+       every faded beat of ``test-top-fade-slow`` at the reset levels. In
+       ``test-top-fade`` it also opened a second fade on a power dip after
+       the 10 dB fade, which nsy_ain no longer makes since it keeps its AGC
+       gear through a fade, and it has not been tried again.
    * - ``freq_report`` across a restart
      - ``freq_report`` keeps its last value after a restart while
        ``SUP_SWEEP_OFFSET`` is cleared, so the two do not add up to the
