@@ -355,7 +355,7 @@ module nsy_ain_agc
   nsy_ram_1r1w #(
       .DEPTH(HIST_WORDS),
       .WIDTH(HIST_WORD_W)
-  ) u_gain_hist (
+  ) u_state_hist (
       .clk    (clk),
       .wr_en  (hist_word_wr_en),
       .wr_addr(ain_agc_wr_tag[HIST_ADDR_W-1:HIST_LANE_W]),
