@@ -211,15 +211,23 @@ the acquisition attack a' = a and an underload (4P < T) the acquisition decay
 d' = d, so a large power step is followed at the acquisition speed.
 
 The gear is set by a run counter R (8 bits), cleared by reset and flush. Each
-applied update (rows 4 to 6 of the table) makes R = min(R + 1, 255) when
-``agc_locked`` is high before the update and the power is not an underload
-(4P >= T), and R = 0 otherwise. The update uses the tracking gear when
-R = 255 before it. A restore load leaves R unchanged. The loop thus needs 255
-updates in a row without a beat at a quarter of the target or less, so a gain
-still far below its settled value, whose peaks may already exceed T, keeps
-the acquisition gear. The gear returns to acquisition after a flush, on an
-underload and whenever the loop loses ``agc_locked``, for example when no
-attack has been taken for 1023 updates after the power fell.
+applied update (rows 4 to 6 of the table) makes R = 0 when ``agc_locked`` is
+low before the update, or when the power is an underload (4P < T) and R is
+below 255. Otherwise it makes R = min(R + 1, 255). The update uses the
+tracking gear when R = 255 before it. A restore load sets R from the history
+(`Fade restore`_). The loop thus needs 255 updates in a row without a beat at
+a quarter of the target or less to reach the tracking gear, so a gain still
+far below its settled value, whose peaks may already exceed T, keeps the
+acquisition gear. The gear returns to acquisition after a flush and whenever
+the loop loses ``agc_locked``, for example when no attack has been taken for
+1023 updates after the power fell.
+
+An underload in the tracking gear takes the acquisition decay but keeps the
+gear. The beats of a deep fade that reach the loop before the fade decision
+are underloads or close to it, and in the acquisition gear the loop follows
+a 10 dB fade within about 150 beats at d = 7. At a low Es/N0 that is sooner
+than the fade detector finds its run of low power samples, so the fade would
+not be detected at all.
 
 The ratio of the two steps, and with it the settled level, is kept only while
 a + 4 and d + 4 are at most 15 and rnd(G, d') is at least 1, so ``agc_attack``
@@ -238,36 +246,75 @@ therefore settles only for converter rails above about 11 LSB rms. A weaker
 input leaves the gain at its limit, ``agc_locked`` low and the sequencer in
 SUP_AGC, and needs a lower ``AIN_AGC.TARGET``.
 
+A gain average A (24 bits unsigned, value = A / 2^8 gain units) is kept for
+the fade restore. It is 4096 * 2^8 after reset and flush and changes only with
+an applied update, from the gain register G as it stands before the update:
+
+  A' = A + rnd(G * 2^8 - A, 8)      when ``agc_locked`` is high before the update
+
+  A' = G * 2^8                      otherwise
+
+The difference is formed at 26 bits. A stays between the smallest and the
+largest gain it has averaged, so A >> 8 lies in [64, 65535]. With its time
+constant of 256 updates the average carries only a small part of the ripple of
+the acquisition gear. While the loop is not locked the average equals the
+gain, so it does not lag the ramp of an acquisition.
+
 Fade restore
 ------------
 
-The fade decision comes late, so the gain of the beats between the onset and
-the decision has already moved. The gain of every beat is written at stage 6
-into a history of 2048 entries addressed by the low 11 bits of the tag. The
-history is a 512 x 64 ``nsy_ram_1r1w`` holding four gains per word, and the
-gains of the group of four being filled wait in flops until the group is
-complete. The
-history covers 2048 converter beats, which is the decision delay of the fade
-detector at D = 64 (20 DDC-output beats, 1,280 converter beats) plus the
-nsy_ddc latency with margin.
+The fade decision comes late, so the loop has already updated on the beats
+between the onset and the decision, and in a deep fade those are underloads.
+The restore returns the loop to its state before the onset. The loop state of
+every beat is written at stage 6 into a history of 2048 entries addressed by
+the low 11 bits of the tag. An entry holds A >> 8 (16 bits), R (8 bits) and
+the attack age (10 bits) as they stand in the cycle the beat is written, which
+is the state that gave the gain of that beat. The history is a 512 x 136
+``nsy_ram_1r1w`` holding four entries per word, and the entries of the group of
+four being filled wait in flops until the group is complete. The history
+covers 2048 converter beats, which is the decision delay of the fade detector
+at D = 64 (20 DDC-output beats, 1,280 converter beats) plus the nsy_ddc
+latency with margin.
 
-A restore is requested in the cycle beat k is accepted when ``agc_en`` is set,
-``fade.active`` arriving with beat k is set and ``fade.active`` arriving with
-the previous accepted beat was clear (after a flush or reset the previous
-value is clear). With ``onset`` arriving with beat k, let
+A fade is in effect for beat k when ``fade.active`` arriving with beat k is set
+and ``fade.ended`` is clear. A restore is requested in the cycle beat k is
+accepted when ``agc_en`` is set, a fade is in effect for beat k and none was
+for the previous accepted beat (after a flush or reset there is no previous
+fade). The request reads one of two sources.
 
-  delta = (tag(k-5) - onset + 1) mod 2^16.
+- A new window, ``fade.active`` arriving with the previous accepted beat clear.
+  With ``onset`` arriving with beat k, let
 
-The restore is performed only when 1 <= delta <= min(2047, k-5). Otherwise
-the onset is in the future (nothing to undo) or older than the history, and
-nothing is done. When it is performed, the gain register is loaded in the
-cycle beat k+1 is accepted with the gain that applied to the beat tagged
-onset-1, in place of the normal update of that cycle, and the attack age is
-not changed in that cycle. The history is read in the request cycle, so the
-stage 6 write of the load cycle is never seen by the restore, even at
-delta = 2047 where both use the same address. In beat terms, G(k-4)
-follows the normal rule and G(k-3) = G(tag onset-1). A new fade that starts
-while ``fade.active`` stays high is not restored.
+    delta = (tag(k-5) - onset + 1) mod 2^16.
+
+  The history entry of the beat tagged onset-1 is read when
+  1 <= delta <= min(2047, k-5). Otherwise the onset is in the future (nothing
+  to undo) or older than the history, and nothing is done.
+- A reopened window, ``fade.active`` arriving with the previous accepted beat
+  set. The fade detector reopens an ended window with its earlier onset, so
+  the window again marks every beat from that onset as faded. The kept entry
+  below is read when it is valid, and otherwise nothing is done.
+
+An entry loaded from the history is also kept in flops. The kept entry
+becomes valid with that load and invalid when a beat is accepted with
+``fade.active`` clear, which takes precedence, and on a flush.
+
+When an entry (g, r, e) is read, the loop is loaded in the cycle beat k+1 is
+accepted, in place of the normal update of that cycle, with G = g,
+A = g * 2^8, R = r and attack age e. The history is read in the request
+cycle, so the stage 6 write of the load cycle is never seen by the restore,
+even at delta = 2047 where both use the same address. In beat terms, G(k-4)
+follows the normal rule and G(k-3) = g. A change of ``onset`` while a fade is
+in effect, as when the detector moves the onset of a long fade, requests
+nothing.
+
+The gain is loaded from the average, not from the gain of the beat before the
+onset, because in the acquisition gear that gain can lie in a ripple trough.
+Held through the fade, a trough gain keeps the power of a returning signal
+under the end level of the fade detector, and the fade does not end. Loading R
+and the age returns the loop to the gear it had before the onset. The faded
+beats before the decision take no attack, and at D = 64 the decision delay
+alone saturates the age, which clears ``agc_locked`` and with it R.
 
 Fade bit and sideband
 ---------------------
@@ -282,15 +329,17 @@ Status
 In the cycle after beat k is accepted, with k >= 10, ``power_valid`` is high
 for one cycle and ``power`` and ``power_tag`` hold P(k-10) and the tag of beat
 k-10. ``agc_gain`` is the gain register, which in that cycle holds G(k-4).
+``power`` and ``power_tag`` are 0 after reset and keep their values through a
+flush.
 
 Flush and reset
 ---------------
 
 ``flush`` acts in every cycle in which it is high, whether or not a beat is
 presented, and the beat of that cycle is dropped. It clears the tag counter,
-the deskew history, the DC means, the gain (to 4096), the attack age, the
-previous fade state, the count of history entries written and every valid
-bit. The history contents are not cleared, because the restore condition
+the deskew history, the DC means, the gain (to 4096), the gain average, the
+attack age, the run counter, the previous fade state, the kept entry, the
+count of history entries written and every valid bit. The history contents are not cleared, because the restore condition
 excludes entries written before the flush.
 
 Latency and loops
@@ -329,10 +378,28 @@ AGC step response             noise input until the tracking gear is set, then a
                               and the first gain change after the step (a fast attack of more
                               than 6 %) comes at most 7 beats after it, the stated loop
                               latency, and at most 24
-AGC hold and fade restore     gain restored to the value of the beat before the onset and held
-                              through the fade, fade bits by tag
+AGC hold and fade restore     gain restored to the average of the beat before the onset and
+                              held through the fade, fade bits by tag
+AGC gear after a fade         tracking gear set, then a 20 dB fade of 300 beats decided 16 beats
+                              after the window's onset, once with the onset at the start of the
+                              fade and once 30 beats into it. No one-beat gain fall in the 600
+                              beats after the fade exceeds 2 % (a tracking attack is 0.8 %, an
+                              acquisition attack 12.5 %)
+Fade in a ripple trough       acquisition gear kept by one beat of zeros in 150, and a window
+                              opened on an unfaded signal after the deepest gain trough (at
+                              least 10 % under the mean gain). The restored gain lies within
+                              5 % of the mean gain of the 1000 beats before the onset, and the
+                              mean beat power while held is at least 0.6875 (the reset end
+                              level of the fade detector) of the mean before the onset
+Reopened fade                 a window that ends and is reopened by a second 20 dB fade reloads
+                              the gain of its first restore, holds it to the end of the second
+                              fade and leaves the tracking gear as in the gear case
+Reset after a run             ``power``, ``power_tag`` and ``power_valid`` read 0 in every
+                              reset cycle and after it
 ============================  ===================================================================
 
 Every case also compares every output beat, every power status word and the
 gain register after every beat with the model, with random gaps between the
-valid converter words.
+valid converter words. The model comparison ``cmp-ain`` runs the model of
+dv/model against the unit, including windows that are reopened with an onset
+inside and outside the history.
