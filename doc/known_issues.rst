@@ -463,6 +463,21 @@ Limits and weaknesses
        ``nsy_cpe`` at the top level with the resolution from the first
        report of the check (failing rows above). A resolution from a later
        report inside the check is run by no top-level test.
+   * - DP acquisition time not run against acceptance 3
+     - In the DP modes ``SUP_CMA`` waits for the dispersion to level off at
+       the acquisition step, about four blocks of 1,024 ticks before frame
+       search (32,768 symbols at 2 samples per symbol), which uses the
+       carrier allotment and, with a fifth block, the margin of the
+       ``nsy_sup`` acquisition budget. ``make accept ACCEPT_ONLY=acquire``
+       runs SP-BPSK only, so no DP acquisition has been measured against
+       the limit of two frames plus 65,536 symbols.
+   * - The SP modes judge the equalizer settle at the tracking step
+     - The SP modes reach ``SUP_FRAME`` before the settle wait, and the
+       block test of ``nsy_sup`` then runs at the tracking step, where a
+       QPSK equalizer that is still converging can lose less than a
+       sixteenth of its dispersion per block. ``SUP_TRACK`` can then come
+       before the SP equalizer has settled. This stands by reasoning, since
+       the SP start taps already match the pulse and no run has shown it.
    * - Small acquisition margins of ``test-top-dp-bpsk-mixed`` and
        ``test-top-nco-handover``
      - Both pass on this revision. With the anti-alias filter of ``nsy_tr``

@@ -195,7 +195,7 @@ Offset  Register         Access  Field         Bits   Reset       Field of the s
 0x284   SUP_TMO_AGC      rw      TICKS         19:0   0x200       ``sup.agc_timeout``      AGC step timeout in ticks, zero disables
 0x288   SUP_TMO_SWEEP    rw      TICKS         19:0   0x800       ``sup.sweep_timeout``    sweep step timeout in ticks, zero disables
 0x28C   SUP_TMO_TIMING   rw      TICKS         19:0   0x800       ``sup.timing_timeout``   timing step timeout in ticks, zero disables
-0x290   SUP_TMO_CMA      rw      TICKS         19:0   0x800       ``sup.cma_timeout``      CMA step timeout in ticks, zero disables
+0x290   SUP_TMO_CMA      rw      TICKS         19:0   0x2000      ``sup.cma_timeout``      CMA step timeout in ticks, zero disables
 0x294   SUP_TMO_CARRIER  rw      TICKS         19:0   0x800       ``sup.carrier_timeout``  carrier step timeout in ticks, zero disables
 0x298   SUP_TMO_FRAME    rw      TICKS         19:0   0x10000     ``sup.frame_timeout``    frame search step timeout in ticks, zero disables
 0x29C   SUP_THR_LOOP     rw      TIMING        15:0   0x4000      ``sup.timing_thresh``    timing and CMA lock thresholds

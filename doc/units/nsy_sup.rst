@@ -32,7 +32,7 @@ Port                     Dir    Type               Meaning
 ``tr_sup_sts``           in     ``tr_sts_t``       NCO step and TED power
 ``eq_sup_sts``           in     ``eq_sts_t``       CMA dispersion, Y row reload event
 ``cfe_sup_sts``          in     ``cfe_sts_t``      residual frequency and its variance
-``cpe_sup_sts``          in     ``cpe_sts_t``      Viterbi-Viterbi magnitude
+``cpe_sup_sts``          in     ``cpe_sts_t``      Viterbi-Viterbi magnitude, slip count
 ``fsy_sup_sts``          in     ``fsy_sts_t``      lock, state, frame start and its position
 ``llr_sup_sts``          in     ``llr_sts_t``      dropped codewords and erasures for the statistics
 ``sup_dp_fade``          out    ``fade_t``         fade window, broadcast to every unit
@@ -51,9 +51,10 @@ Port                     Dir    Type               Meaning
 Configuration fields
 --------------------
 
-nsy_sup reads ``csr_sup_cfg.sup`` (``sup_cfg_t``), ``csr_sup_cfg.retune``,
-``csr_sup_cfg.stats_snapshot``, ``csr_sup_cfg.nco_freq``,
-``csr_sup_cfg.ddc.dec_log2`` and ``csr_sup_cfg.tr.step_recip``. The
+nsy_sup reads ``csr_sup_cfg.sup`` (``sup_cfg_t``), ``csr_sup_cfg.mode``,
+``csr_sup_cfg.retune``, ``csr_sup_cfg.stats_snapshot``,
+``csr_sup_cfg.nco_freq``, ``csr_sup_cfg.ddc.dec_log2`` and
+``csr_sup_cfg.tr.step_recip``. The
 ``sup_cfg_t`` fields other than ``acq_en`` are registered at the unit input,
 so a write to a threshold, timeout, dwell, sweep, fade, holdover or hand-over
 field applies one clock after it reaches the port. ``acq_en`` and the other
@@ -118,9 +119,11 @@ State               Leaves when                                      Next state
                                                                      ``SUP_TIMING``
 ``SUP_SWEEP``       an in-range sweep evaluation                     ``SUP_TIMING``
 ``SUP_TIMING``      timing flag set                                  ``SUP_CMA``
-``SUP_CMA``         CMA flag set                                     ``SUP_CARRIER``
+``SUP_CMA``         CMA flag set, in DP modes also equalizer         ``SUP_CARRIER``
+                    settled
 ``SUP_CARRIER``     frequency and VV flags both set                  ``SUP_FRAME``
-``SUP_FRAME``       frame flag set and equalizer settled             ``SUP_TRACK``
+``SUP_FRAME``       frame flag set, equalizer and carrier loop       ``SUP_TRACK``
+                    settled
 ``SUP_TRACK``       fade in effect                                   ``SUP_HOLDOVER``
 ``SUP_HOLDOVER``    fade no longer in effect                         ``SUP_TRACK``
 ==================  ===============================================  ==================
@@ -360,50 +363,88 @@ write begins with a settle in nsy_eq.
 CMA runs concurrently with timing and the carrier loop starts with CMA
 convergence (``cfe.loop_en``).
 
-Equalizer settle
-~~~~~~~~~~~~~~~~
+Settle detector
+~~~~~~~~~~~~~~~
 
 The CMA flag is set at a dispersion well above the noise floor, so the
 equalizer can still be converging when frame lock is reached. In QPSK the
 first frames of ``SUP_TRACK`` then carried several times the steady error
 rate (``test-top-sweep-alias``, ``test-top-dp-swap``, ``test-top-dp-offset``),
 and the DP-QPSK acceptance counted that transient as implementation loss.
-``SUP_FRAME`` therefore waits for the frame flag and for the dispersion to
-level off. The frames delivered in the meantime leave nsy_llr as in the
-rest of ``SUP_FRAME``.
+The lock flags of the carrier loop can also be set while the loop still
+pulls in or slips. A settle detector therefore tells the sequencer when the
+dispersion has levelled off and when the carrier loop has held its lock for
+a while. ``SUP_FRAME`` waits for both, so ``SUP_TRACK`` comes only after the
+equalizer and the carrier loop have settled, in every format. The frames
+delivered in the meantime leave nsy_llr as in the rest of ``SUP_FRAME``.
 
-The settle detector sums ``eq_sup_sts.dispersion`` over blocks of 1,024
-ticks. A tick in clock c is counted in clock c + 3 under the conditions of
-the step timer, in every state but ``SUP_IDLE``, when
-``eq_sup_sts.dispersion_valid`` is high in clock c + 3, and it adds the
-``dispersion`` of clock c + 3 to the block sum. With the last tick of a
-block, the settled flag becomes true when the completed block sum B plus
-B >> 4 is at least the sum of the block before it, that is when the
-dispersion fell by less than about a sixteenth over the block, and false
-otherwise. The completed sum is kept for the next comparison. The flag is
-therefore false until two blocks have been counted after a flush, and it
-holds the outcome of the newest comparison. The block counter, both sums and
-the flag are cleared while the state register holds ``SUP_IDLE``.
+The DP modes (``mode`` ``MODE_DP_BPSK`` or ``MODE_DP_QPSK``) also wait in
+``SUP_CMA``. Their start taps separate the two polarizations only when the
+channel happens to align them, and a row that carries the mix a X + b Y of
+two unit-modulus QPSK streams (a^2 + b^2 = 1) has a dispersion of
+8,192 a^2 b^2 without noise, at most 2,048, the reset ``cma_thresh``. The CMA
+flag therefore does not show that the rows have separated. With the entry
+to ``SUP_FRAME`` the equalizer changes to its tracking step, a quarter of
+the acquisition step at the reset ``EQ``, and a mixed DP equalizer can hold
+its dispersion there for thousands of clocks, a plateau that the block test
+below takes for settled. ``SUP_CMA`` keeps the acquisition step until the
+dispersion has levelled off. In SP modes the start taps already match the
+pulse, and the CMA flag alone ends ``SUP_CMA``.
+
+The detector sums ``eq_sup_sts.dispersion`` over blocks of 1,024 ticks. A
+tick in clock c is counted in clock c + 3 under the conditions of the step
+timer, when the state register holds one of ``SUP_TIMING`` to
+``SUP_HOLDOVER`` in clock c + 3 and ``eq_sup_sts.dispersion_valid`` is high
+in clock c + 3, and it adds the ``dispersion`` of clock c + 3 to the block
+sum. With the last tick of a block, the equalizer settled flag becomes true
+when the completed block sum B plus B >> 4 is at least the sum of the block
+before it, that is when the dispersion fell by less than about a sixteenth
+over the block, and false otherwise. The completed sum is kept for the next
+comparison. The flag is therefore false until two blocks have been counted
+after the entry to ``SUP_TIMING``, and it holds the outcome of the newest
+comparison. The block counter, both sums and the flag are cleared while the
+state register holds ``SUP_IDLE``, ``SUP_AGC`` or ``SUP_SWEEP``. The
+equalizer does not adapt in those states (``eq.cma_en`` and ``eq.dd_en``
+low), so a flat dispersion there says nothing about convergence.
+
+The carrier settled flag is set by a run counter of 11 bits. A tick of
+clock c is taken in clock c + 3 under the conditions of the step timer, in
+any state. The counter is cleared in every clock in which the state register
+holds ``SUP_IDLE``, ``SUP_AGC`` or ``SUP_SWEEP``, in which
+``cpe_sup_sts.slip_count`` differs from its value in the clock before, or in
+which a tick is taken while the frequency or the VV lock flag of that clock
+is clear. Otherwise each tick taken adds one, up to 1,024, and the flag is
+set while the counter holds 1,024. Ticks on which the flags are frozen
+neither count nor clear the run, while a slip reported in a fade or its
+guard clears it. The carrier loop counts as settled in a clock in which the
+carrier settled flag and the frequency and VV lock flags are set. A loop
+that slips, or whose VV condition fails for ``unlock_dwell`` ticks,
+therefore starts the run again, and ``SUP_TRACK`` does not begin while it
+does.
 
 A block of 1,024 ticks holds about 700 dispersion samples at 2.88 samples
 per symbol. By estimate the sample of one lane has a relative spread of
 about 1.4 at the QPSK acceptance SNR, so two block sums differ by about 8 %
 from noise alone, and a fall of 20 % per block passes for settled in about
 one comparison in twenty. The block is a compromise between that spread and
-the wait, which is at least two blocks from the flush and, at D = 64, about
-64 clocks per tick. Blocks of 2,048 ticks kept ``test-top-stamp-d64-narrow``
-from ``SUP_TRACK`` within its 400,000 clocks, and a comparison against no
-fall at all held SP-BPSK in ``SUP_FRAME`` for over 18,000 clocks in
-``test-top-chain`` while CMA tracking still lowered the dispersion by a few
-percent per block. The wait is counted by the frame step timer, so
+the wait, which is at least two blocks from the entry to ``SUP_TIMING`` and,
+at D = 64, about 64 clocks per tick. Blocks of 2,048 ticks kept
+``test-top-stamp-d64-narrow`` from ``SUP_TRACK`` within its 400,000 clocks,
+and a comparison against no fall at all held SP-BPSK in ``SUP_FRAME`` for
+over 18,000 clocks in ``test-top-chain`` while CMA tracking still lowered the
+dispersion by a few percent per block. The acquisition step of a DP
+equalizer brings the dispersion down within about two blocks, and the test
+then needs the block after the fall and the one after that, so ``SUP_CMA``
+of the DP modes lasts about four blocks. The wait is counted by the step
+timers of ``SUP_CMA`` and ``SUP_FRAME``, so ``cma_timeout`` and
 ``frame_timeout`` must leave room for it. A return from ``SUP_HOLDOVER``
 does not wait.
 
-The test suits the CMA acquisition step, which holds until the DD start with
-``EQ.DD_LMS`` set. At the smaller CMA tracking step, which follows carrier
-lock with the bit clear, a QPSK equalizer that is still converging can lose
-less than a sixteenth of its dispersion per block, so the wait can end
-before it has settled (known issues).
+The block test suits the acquisition step. The SP modes reach ``SUP_FRAME``
+before the wait and adapt at the tracking step from there, where a QPSK
+equalizer that is still converging can lose less than a sixteenth of its
+dispersion per block, so the wait can end before it has settled (known
+issues).
 
 Control timing
 ~~~~~~~~~~~~~~
@@ -648,17 +689,23 @@ total                                              57,344
 =================================================  =======
 
 The remaining 8,192 symbols are margin. Frame search then finds a preamble
-within one frame period and delivers that frame at once. The equalizer
-settle wait of ``SUP_FRAME`` follows the first delivered frame and is not part
-of this budget. With
+within one frame period and delivers that frame at once. The settle wait of
+``SUP_FRAME`` follows the first delivered frame and is not part of this
+budget. In the DP modes the settle wait of ``SUP_CMA`` comes before frame
+search and lasts about four blocks of 1,024 ticks from the entry to
+``SUP_TIMING``, 32,768 symbols at S = 2, with the carrier loop running
+meanwhile. That is the timing and CMA allotment and the carrier allotment
+together when the carrier step then ends within its lock dwell, and a fifth
+block takes the margin. With
 ``EQ.DD_LMS`` set, frames are delivered in the CMA tracking setting until
 the DD start, which comes at least 8,191 ticks after carrier lock (65,528
 symbols at S = 2) and is not part of this budget.
 
 Timeouts count ticks, and one tick is 16 DDC-output samples, which is 16/S
-symbols at S samples per symbol. The reset values of the timeouts are the
-allotment at S = 2 (8 symbols per tick). At S = 4 software doubles them to keep
-the same allotment in symbols.
+symbols at S samples per symbol. The reset values of the timeouts other than
+``cma_timeout`` are the allotment at S = 2 (8 symbols per tick), and
+``cma_timeout`` leaves room for eight blocks of the settle wait of the DP
+modes. At S = 4 software doubles them to keep the same allotment in symbols.
 
 =====================  ===========  ==========================================
 Timeout                Reset value  Symbols at S = 2
@@ -666,7 +713,8 @@ Timeout                Reset value  Symbols at S = 2
 ``agc_timeout``        512          4,096
 ``sweep_timeout``      2,048        16,384
 ``timing_timeout``     2,048        16,384, shared with CMA
-``cma_timeout``        2,048        16,384 after timing lock
+``cma_timeout``        8,192        65,536 after timing lock, settle wait
+                                    of the DP modes included
 ``carrier_timeout``    2,048        16,384
 ``frame_timeout``      65,536       524,288, two frames of the largest length
 =====================  ===========  ==========================================
@@ -1334,12 +1382,29 @@ loss of lock                       frame lock dropped in ``SUP_TRACK`` restarts
 qualifier                          after a flush the CMA flag waits for
                                    ``dispersion_valid`` and then uses the held
                                    value
-equalizer settle                   with the frame flag set, ``SUP_FRAME`` held
-                                   while the dispersion falls
-                                   by 8 per tick from 65,000 over three
-                                   blocks of 1,024 ticks, then ``SUP_TRACK``
-                                   one to three blocks after the dispersion
-                                   is held constant
+equalizer settle                   after a sweep of three blocks with the
+                                   dispersion constant, and with the frame
+                                   flag set, ``SUP_FRAME`` held while the
+                                   dispersion falls by 8 per tick from 65,000
+                                   over three blocks of 1,024 ticks, then
+                                   ``SUP_TRACK`` one to three blocks after the
+                                   dispersion is held constant
+DP settle in ``SUP_CMA``           in DP-QPSK with the CMA flag set,
+                                   ``SUP_CMA`` held while the dispersion falls
+                                   by 8 per tick over three blocks, then
+                                   ``SUP_CARRIER`` one to three blocks after
+                                   the dispersion is held constant, and in
+                                   SP-BPSK on the same dispersion
+                                   ``SUP_CARRIER`` within 8 ticks of the CMA
+                                   flag
+carrier settle                     in DP-QPSK with the frame flag set and the
+                                   dispersion constant at 0x550,
+                                   ``SUP_FRAME`` held while nsy_cpe reports a
+                                   slip every 300 ticks and while the VV
+                                   condition fails for 100 ticks every 600
+                                   ticks, then ``SUP_TRACK`` 1,024 to 1,026
+                                   ticks after the last slip and after the
+                                   last VV relock
 retune                             flush on the second clock after the pulse,
                                    every unit flushed with ``fsy.keep`` low,
                                    reacquisition to ``SUP_TRACK`` without reset,
@@ -1472,8 +1537,9 @@ held only with a stable frequency and never during flush, that ``ended`` implies
 ``ev_reacq`` is high exactly with ``ev_loss`` or ``ev_timeout``, that
 ``tr.track``, ``cfe.track`` and ``eq.dd_en`` fall only with a flush, that
 ``eq.dd_wait`` is low only with ``eq.dd_en``, ``cfe.track`` and the VV flag,
-and that the event
-pulses and reset values are as stated. Under lock it asserts that every
+that ``SUP_TRACK`` is
+entered from ``SUP_FRAME`` only with the frame, frequency and VV flags set,
+and that the event pulses and reset values are as stated. Under lock it asserts that every
 ``freq_load`` asks for a nonzero step of at most 2^(22 - ``dec_log2``), that
 ``front_step`` equals ``freq`` less the frequency the front NCO reports, that
 no load follows a load, that the first load of a step does not come two
