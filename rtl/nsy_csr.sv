@@ -199,7 +199,7 @@ module nsy_csr
       W_SUP_TMO_AGC: return '{16'h0284, 1'b0, 32'h000F_FFFF, 32'h0000_0200};
       W_SUP_TMO_SWEEP: return '{16'h0288, 1'b0, 32'h000F_FFFF, 32'h0000_0800};
       W_SUP_TMO_TIMING: return '{16'h028C, 1'b0, 32'h000F_FFFF, 32'h0000_0800};
-      W_SUP_TMO_CMA: return '{16'h0290, 1'b0, 32'h000F_FFFF, 32'h0000_0800};
+      W_SUP_TMO_CMA: return '{16'h0290, 1'b0, 32'h000F_FFFF, 32'h0000_2000};
       W_SUP_TMO_CARRIER: return '{16'h0294, 1'b0, 32'h000F_FFFF, 32'h0000_0800};
       W_SUP_TMO_FRAME: return '{16'h0298, 1'b0, 32'h000F_FFFF, 32'h0001_0000};
       W_SUP_THR_LOOP: return '{16'h029C, 1'b0, 32'hFFFF_FFFF, 32'h0800_4000};

@@ -3,6 +3,7 @@ nsy_sup_lock.sv
 nsy_sup_sweep.sv
 nsy_sup_hand.sv
 nsy_sup_fade.sv
+nsy_sup_settle.sv
 nsy_sup_seq.sv
 nsy_sup_freq.sv
 nsy_sup_stamp.sv

@@ -20,10 +20,11 @@ module nsy_sup_seq
     input  logic                        fade_seq_end,
     input  logic                        fsy_seq_degenerate,
     input  logic                        fsy_seq_numbered,
-    input  logic       [          15:0] eq_seq_dispersion,
-    input  logic                        eq_seq_dispersion_valid,
+    input  logic                        settle_seq_equalizer,
+    input  logic                        settle_seq_carrier,
     input  logic       [     NCO_W-1:0] ddc_seq_freq,
     output logic                        seq_idle,
+    output logic                        seq_settle_clear,
     output logic                        seq_sweep_active,
     output logic                        seq_fade_enable,
     output logic                        seq_hand_track,
@@ -134,16 +135,12 @@ module nsy_sup_seq
   logic ctl_ortho_q;
   sup_state_e sts_state_q;
   logic [LOCK_FLAGS-1:0] sts_locks_q;
-  logic [EQ_BLOCK_W-1:0] eq_block_cnt_q;
-  logic [EQ_BLOCK_W+15:0] eq_block_sum_q;
-  logic [EQ_BLOCK_W+15:0] eq_block_prev_q;
-  logic [EQ_BLOCK_W+15:0] eq_block_sum_next;
-  logic [EQ_BLOCK_W+16:0] eq_block_raised;
-  logic eq_block_prev_valid_q;
-  logic eq_block_count;
-  logic eq_settled_q;
+  logic dual;
 
-  assign cfg = csr_seq_cfg.sup;
+  assign cfg  = csr_seq_cfg.sup;
+
+  // dual-polarization modes
+  assign dual = csr_seq_cfg.mode inside {MODE_DP_BPSK, MODE_DP_QPSK};
 
   logic [DEC_LOG2_W-1:0] coast_shift;
 
@@ -175,7 +172,9 @@ module nsy_sup_seq
       end
       SUP_CMA: begin
         timeout   = cfg.cma_timeout;
-        advance   = lock_seq_flags[LOCK_CMA];
+        // a DP row that mixes the polarizations meets cma_thresh, so the DP modes keep the
+        // acquisition step until the dispersion has levelled off
+        advance   = lock_seq_flags[LOCK_CMA] && (!dual || settle_seq_equalizer);
         next_step = SUP_CARRIER;
       end
       SUP_CARRIER: begin
@@ -184,8 +183,9 @@ module nsy_sup_seq
         next_step = SUP_FRAME;
       end
       SUP_FRAME: begin
-        timeout   = cfg.frame_timeout;
-        advance   = lock_seq_flags[LOCK_FRAME] && eq_settled_q;
+        timeout = cfg.frame_timeout;
+        advance   = lock_seq_flags[LOCK_FRAME] && settle_seq_equalizer && settle_seq_carrier
+            && lock_seq_flags[LOCK_FREQ] && lock_seq_flags[LOCK_VV];
         next_step = SUP_TRACK;
       end
       SUP_IDLE, SUP_TRACK, SUP_HOLDOVER: begin
@@ -428,39 +428,6 @@ module nsy_sup_seq
     end
   end
 
-  // equalizer settle
-  // CMA locks well above the noise floor, so SUP_TRACK waits until the dispersion summed
-  // over a block of ticks has fallen by less than a sixteenth against the block before
-  assign eq_block_count = lock_seq_tick && !lock_seq_frozen && eq_seq_dispersion_valid;
-  assign eq_block_sum_next = eq_block_sum_q + (EQ_BLOCK_W + 16)'(eq_seq_dispersion);
-  assign eq_block_raised = {1'b0, eq_block_sum_next} + (EQ_BLOCK_W + 17)'(eq_block_sum_next >> EQ_SETTLE_SHIFT);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eq_block_cnt_q <= '0;
-      eq_block_sum_q <= '0;
-      eq_block_prev_q <= '0;
-      eq_block_prev_valid_q <= 1'b0;
-      eq_settled_q <= 1'b0;
-    end else if (state_q == SUP_IDLE) begin
-      eq_block_cnt_q <= '0;
-      eq_block_sum_q <= '0;
-      eq_block_prev_q <= '0;
-      eq_block_prev_valid_q <= 1'b0;
-      eq_settled_q <= 1'b0;
-    end else if (eq_block_count) begin
-      eq_block_cnt_q <= eq_block_cnt_q + 1'b1;
-      if (&eq_block_cnt_q) begin
-        eq_block_sum_q <= '0;
-        eq_block_prev_q <= eq_block_sum_next;
-        eq_block_prev_valid_q <= 1'b1;
-        eq_settled_q <= eq_block_prev_valid_q && (eq_block_raised >= {1'b0, eq_block_prev_q});
-      end else begin
-        eq_block_sum_q <= eq_block_sum_next;
-      end
-    end
-  end
-
   // equalizer reload after a degenerate detection
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -554,6 +521,7 @@ module nsy_sup_seq
   end
 
   assign seq_idle = state_q == SUP_IDLE;
+  assign seq_settle_clear = state_q inside {SUP_IDLE, SUP_AGC, SUP_SWEEP};
   assign seq_sweep_active = state_q == SUP_SWEEP;
   assign seq_hand_track = state_q == SUP_TRACK;
   assign seq_hand_done = load_done;
