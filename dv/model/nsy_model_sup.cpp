@@ -16,6 +16,7 @@ constexpr uint32_t kSettleTicks = 8191;
 constexpr uint32_t kOrthoClocks = 256;
 constexpr uint32_t kSettleBlockTicks = 1024;
 constexpr unsigned kSettleShift = 4;
+constexpr uint32_t kCarrierRunTicks = 1024;
 constexpr uint32_t kHandHoldTicks = 256;
 constexpr uint32_t kHandThreshMin = 1u << 24;
 constexpr unsigned kReportDelay = 6;
@@ -112,6 +113,8 @@ void Sup::reset() {
   block_ticks_ = 0;
   block_sum_ = block_prev_ = 0;
   block_prev_valid_ = eq_settled_ = false;
+  carrier_run_ = 0;
+  settle_slip_prev_ = 0;
   sweep_part_ = hand_part_ = 0;
   sweep_settle_ = 0;
   lag_pipe_ = {};
@@ -171,7 +174,7 @@ void Sup::clock(const SupIn& port) {
   sequencer(in, next);
   controls(in, next);
   unlock_window(next);
-  equalizer_settle(in);
+  settle(in);
   detectors(in);
   frequency_report(in, next);
   stamps(in, next);
@@ -235,20 +238,24 @@ void Sup::sequencer(const SupIn& in, SupOut& next) {
         if (advance) following = sup_cma;
         break;
       case sup_cma:
-        advance = flags_ & (1u << lock_cma);
+        // the DP modes also wait for the dispersion to level off
+        advance = (flags_ & (1u << lock_cma)) && (in.cfg.mode < 2 || eq_settled_);
         if (advance) following = sup_carrier;
         break;
       case sup_carrier:
         advance = (flags_ & (1u << lock_freq)) && (flags_ & (1u << lock_vv));
         if (advance) following = sup_frame;
         break;
-      case sup_frame:
-        advance = (flags_ & (1u << lock_frame)) && eq_settled_;
+      case sup_frame: {
+        const uint8_t carrier = (1u << lock_freq) | (1u << lock_vv);
+        advance = (flags_ & (1u << lock_frame)) && eq_settled_ && carrier_run_ >= kCarrierRunTicks &&
+                  (flags_ & carrier) == carrier;
         if (advance) {
           following = sup_track;
           next.ev_lock = true;
         }
         break;
+      }
       default:
         break;
     }
@@ -502,16 +509,28 @@ void Sup::unlock_window(SupOut& next) {
   flags_before_ = flags_;
 }
 
-// equalizer settle, block sums of the dispersion on the ticks of the step timer
-void Sup::equalizer_settle(const SupIn& in) {
-  if (state_ == sup_idle) {
+// settle detector, cleared in the states in which the equalizer does not adapt; a tick of
+// clock c is taken in clock c + 3 as for the step timer
+void Sup::settle(const SupIn& in) {
+  const bool clear = state_ == sup_idle || state_ == sup_agc || state_ == sup_sweep;
+  const Tick& tick = timer_ticks_[2];
+  const bool taken = tick.valid && tick.active && !frozen_;
+
+  // run of ticks with the frequency and VV flags set and no slip from nsy_cpe
+  const uint8_t carrier = (1u << lock_freq) | (1u << lock_vv);
+  const bool slip = in.cpe_slip_count != settle_slip_prev_;
+  settle_slip_prev_ = in.cpe_slip_count;
+  if (clear || slip || (taken && (flags_ & carrier) != carrier)) carrier_run_ = 0;
+  else if (taken) carrier_run_ = std::min(carrier_run_ + 1, kCarrierRunTicks);
+
+  // dispersion block sums
+  if (clear) {
     block_ticks_ = 0;
     block_sum_ = block_prev_ = 0;
     block_prev_valid_ = eq_settled_ = false;
     return;
   }
-  const Tick& tick = timer_ticks_[2];
-  if (!tick.valid || !tick.active || frozen_ || !in.dispersion_valid) return;
+  if (!taken || !in.dispersion_valid) return;
   block_sum_ += in.dispersion;
   if (++block_ticks_ < kSettleBlockTicks) return;
   if (block_prev_valid_) eq_settled_ = block_sum_ + (block_sum_ >> kSettleShift) >= block_prev_;

@@ -63,6 +63,8 @@ struct SupCfg {
   uint32_t hand_thresh = 0;
   uint32_t hand_step = 0;
 
+  // mode_e, the DP modes are 2 and 3
+  uint8_t mode = 0;
   bool retune = false;
   bool stats_snapshot = false;
   uint32_t nco_freq = 0;
@@ -211,7 +213,7 @@ class Sup {
   void holdover_timer(const SupIn& in);
   void controls(const SupIn& in, SupOut& next);
   void unlock_window(SupOut& next);
-  void equalizer_settle(const SupIn& in);
+  void settle(const SupIn& in);
   void front_nco(const SupIn& in, SupOut& next);
   void fade_detector(const SupIn& in, SupOut& next);
   void frequency_report(const SupIn& in, SupOut& next);
@@ -268,12 +270,14 @@ class Sup {
   uint32_t dd_settle_ = 0;
   uint32_t ortho_count_ = 0;
 
-  // equalizer settle detector
+  // settle detector, dispersion blocks and the run of carrier lock
   uint32_t block_ticks_ = 0;
   uint64_t block_sum_ = 0;
   uint64_t block_prev_ = 0;
   bool block_prev_valid_ = false;
   bool eq_settled_ = false;
+  uint32_t carrier_run_ = 0;
+  uint16_t settle_slip_prev_ = 0;
   bool degenerate_prev_ = false;
 
   // front NCO, sweep and handover

@@ -57,6 +57,7 @@ class SupWatch {
     nsy_model::SupIn in;
     nsy_model::sup_unpack_inputs(ports, in);
     in.time = top_.time_in;
+    in.cfg.mode = SUP_PROBE(mode);
     in.cfg.retune = SUP_PROBE(sup_retune);
     in.cfg.stats_snapshot = SUP_PROBE(sup_snapshot);
     in.cfg.nco_freq = SUP_PROBE(sup_nco_freq);
