@@ -1397,14 +1397,16 @@ DP settle in ``SUP_CMA``           in DP-QPSK with the CMA flag set,
                                    SP-BPSK on the same dispersion
                                    ``SUP_CARRIER`` within 8 ticks of the CMA
                                    flag
-carrier settle                     in DP-QPSK with the frame flag set and the
-                                   dispersion constant at 0x550,
-                                   ``SUP_FRAME`` held while nsy_cpe reports a
-                                   slip every 300 ticks and while the VV
-                                   condition fails for 100 ticks every 600
-                                   ticks, then ``SUP_TRACK`` 1,024 to 1,026
-                                   ticks after the last slip and after the
-                                   last VV relock
+carrier settle                     in DP-QPSK with the dispersion constant
+                                   at 0x550 under ``cma_thresh`` 0x800 and the
+                                   frame flag set, ``SUP_FRAME`` held through
+                                   12 slips of nsy_cpe 300 ticks apart, and in
+                                   a second acquisition through four VV
+                                   dropouts of 100 ticks 500 ticks apart, then
+                                   ``SUP_TRACK`` shown exactly 6 clocks after
+                                   the 1,024th tick taken after the last slip,
+                                   or from the tick that set the VV flag
+                                   again
 retune                             flush on the second clock after the pulse,
                                    every unit flushed with ``fsy.keep`` low,
                                    reacquisition to ``SUP_TRACK`` without reset,

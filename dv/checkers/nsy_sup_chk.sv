@@ -137,6 +137,14 @@ module nsy_sup_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !sup_eq_ctl.dd_wait |-> sup_eq_ctl.dd_en && sup_cfe_ctl.track && sup_csr_sts.locks[4]);
 
+  // SUP_TRACK comes from SUP_FRAME only with the frame, frequency and VV flags set
+  a_track_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) sup_csr_sts.state == SUP_TRACK && $past(
+      sup_csr_sts.state
+  ) == SUP_FRAME |-> &$past(
+      sup_csr_sts.locks[5:3]
+  ));
+
   a_cfe_gear_kept :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       sup_cfe_ctl.track

@@ -1,16 +1,21 @@
 module nsy_sup_cov
   import nsy_pkg::*;
+  import nsy_sup_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input sup_state_e state_q,
-    input sup_state_e state_d,
-    input logic       retune,
-    input logic       acq_en,
-    input logic       expire,
-    input logic       loss,
-    input logic       step_timeout,
-    input logic       restart
+    input logic                        clk,
+    input logic                        rst_n,
+    input sup_state_e                  state_q,
+    input sup_state_e                  state_d,
+    input logic                        retune,
+    input logic                        acq_en,
+    input logic                        expire,
+    input logic                        loss,
+    input logic                        step_timeout,
+    input logic                        restart,
+    input logic                        dual,
+    input logic       [LOCK_FLAGS-1:0] flags,
+    input logic                        settle_equalizer,
+    input logic                        settle_carrier
 );
 
   // verilator lint_off SYNCASYNCNET
@@ -93,19 +98,31 @@ module nsy_sup_cov
   cover property (@(posedge clk) disable iff (!rst_n)
       restart && acq_en && !retune && !expire && !loss && step_timeout);
 
+  // settle waits, a DP mode in SUP_CMA with the CMA flag and SUP_FRAME with the frame flag
+  c_cma_settle_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == SUP_CMA && dual && flags[LOCK_CMA] && !settle_equalizer);
+  c_frame_carrier_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == SUP_FRAME && flags[LOCK_FRAME] && settle_equalizer && !settle_carrier);
+
   // verilator lint_on SYNCASYNCNET
 
 endmodule
 
 bind nsy_sup_seq nsy_sup_cov u_nsy_sup_seq_cov (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .state_q     (state_q),
-    .state_d     (state_d),
-    .retune      (csr_seq_cfg.retune),
-    .acq_en      (cfg.acq_en),
-    .expire      (expire),
-    .loss        (loss),
-    .step_timeout(step_timeout),
-    .restart     (restart)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .state_q         (state_q),
+    .state_d         (state_d),
+    .retune          (csr_seq_cfg.retune),
+    .acq_en          (cfg.acq_en),
+    .expire          (expire),
+    .loss            (loss),
+    .step_timeout    (step_timeout),
+    .restart         (restart),
+    .dual            (dual),
+    .flags           (lock_seq_flags),
+    .settle_equalizer(settle_seq_equalizer),
+    .settle_carrier  (settle_seq_carrier)
 );

@@ -79,6 +79,8 @@ module sup_tb;
   localparam int DD_SETTLE_TICKS = 8191;
   // equalizer settle blocks, and a dispersion that falls by eight every tick when set
   localparam int EQ_BLOCK_TICKS = 1024;
+  // clean carrier ticks before SUP_TRACK
+  localparam int CARRIER_RUN_TICKS = 1024;
   bit disp_fall = 1'b0;
   int frame_ticks = 0;
   int guard_ticks = 0;
@@ -370,6 +372,47 @@ module sup_tb;
         {"controls in ", what});
   endtask
 
+  // the DP modes leave SUP_CMA once the settle detector has compared two blocks
+  task automatic wait_carrier_step(input string what);
+    wait_state(SUP_CARRIER, (cfg.mode inside {MODE_DP_BPSK, MODE_DP_QPSK}) ?
+               (3 * EQ_BLOCK_TICKS + 100) * tick_period : 200, what);
+  endtask
+
+  // a retune that brings a new mode, applied from its pulse
+  task automatic retune_mode(input mode_e mode);
+    @(negedge clk);
+    cfg.retune = 1'b1;
+    cfg.mode   = mode;
+    @(negedge clk);
+    cfg.retune = 1'b0;
+  endtask
+
+  // AGC, sweep and timing steps up to SUP_CMA
+  task automatic reach_cma(input string what);
+    wait_state(SUP_AGC, 2000, what);
+    ain_sts.agc_locked = 1'b1;
+    if (cfg.sup.sweep_en) begin
+      wait_state(SUP_SWEEP, 200, what);
+      repeat (4) lag(32'sd1000, 32'sd0);
+    end
+    wait_state(SUP_TIMING, 200, what);
+    tr_sts.ted_power = 16'd10;
+    wait_state(SUP_CMA, 200, what);
+  endtask
+
+  // clock in which SUP_TRACK must show after a run of clean carrier ticks from tick clock first
+  function automatic longint carrier_run_end(input longint first);
+    int taken;
+    taken = 0;
+    foreach (tick_clock[i]) begin
+      if (tick_clock[i] >= first) begin
+        taken++;
+        if (taken == CARRIER_RUN_TICKS) return tick_clock[i] + 6;
+      end
+    end
+    return -1;
+  endfunction
+
   // drive every step to lock and reach tracking
   task automatic acquire(input string what);
     wait_state(SUP_AGC, 2000, what);
@@ -382,7 +425,7 @@ module sup_tb;
     tr_sts.ted_power = 16'd10;
     wait_state(SUP_CMA, 200, what);
     eq_sts.dispersion = 16'd10;
-    wait_state(SUP_CARRIER, 200, what);
+    wait_carrier_step(what);
     cfe_sts.variance = 16'd10;
     cpe_sts.vv_mag   = 16'hF000;
     wait_state(SUP_FRAME, 200, what);
@@ -767,7 +810,7 @@ module sup_tb;
     tr_sts.ted_power = 16'd10;
     wait_state(SUP_CMA, 200, "CMA with a long carrier step");
     eq_sts.dispersion = 16'd10;
-    wait_state(SUP_CARRIER, 200, "carrier with a long carrier step");
+    wait_carrier_step("carrier with a long carrier step");
     while (loop_ticks < CFE_SETTLE_TICKS + CFE_SETTLE_SLACK) @(negedge clk);
     check(eq_ctl.cma_en && !eq_ctl.dd_en && eq_ctl.dd_wait && !cfe_ctl.track,
           "CMA and no carrier gear in SUP_CARRIER");
@@ -789,16 +832,16 @@ module sup_tb;
           $sformatf("DD-LMS at %0d ticks from carrier lock", frame_ticks));
 
     // equalizer settle: SUP_FRAME holds while the dispersion falls by more than a sixteenth
-    // per block and leaves one to three blocks after it stops
-    retune();
+    // per block and leaves one to three blocks after it stops; a sweep of three blocks with
+    // a constant dispersion before it counts no block
+    retune_mode(MODE_SP_BPSK);
     all_unlocked();
     relock_before = sts.relock_count;
     wait_state(SUP_AGC, 2000, "AGC before the settle case");
     ain_sts.agc_locked = 1'b1;
-    if (cfg.sup.sweep_en) begin
-      wait_state(SUP_SWEEP, 200, "sweep before the settle case");
-      repeat (4) lag(32'sd1000, 32'sd0);
-    end
+    wait_state(SUP_SWEEP, 200, "sweep before the settle case");
+    clocks(3 * EQ_BLOCK_TICKS * tick_period + 100);
+    repeat (4) lag(32'sd1000, 32'sd0);
     wait_state(SUP_TIMING, 200, "timing before the settle case");
     tr_sts.ted_power = 16'd10;
     wait_state(SUP_CMA, 200, "CMA before the settle case");
@@ -827,6 +870,109 @@ module sup_tb;
           "SUP_TRACK %0d ticks after the dispersion stopped falling, one to three blocks wanted",
           ticks_seen));
     check(sts.locks == 6'b111111 && sts.relock_count == relock_before, "settle wait counts no relock");
+
+    // DP settle in SUP_CMA: a DP mode keeps the acquisition step while the dispersion falls,
+    // an SP mode leaves SUP_CMA with the CMA flag
+    retune_mode(MODE_DP_QPSK);
+    all_unlocked();
+    reach_cma("CMA before the DP settle case");
+    eq_sts.dispersion = 16'd65000;
+    disp_fall = 1'b1;
+    start = cyc;
+    while (cyc - start < 3 * EQ_BLOCK_TICKS * tick_period && sts.state == SUP_CMA) @(negedge clk);
+    check(sts.state == SUP_CMA && sts.locks[2] && eq_ctl.cma_en, $sformatf(
+          "DP-QPSK held in SUP_CMA with the CMA flag for three blocks of a falling dispersion (%s)",
+          sts.state.name()));
+    @(negedge clk);
+    disp_fall = 1'b0;
+    ticks_seen = 0;
+    while (sts.state == SUP_CMA && ticks_seen < 3 * EQ_BLOCK_TICKS + 64) begin
+      @(negedge clk);
+      if (ddc_sts.beat_valid) ticks_seen++;
+    end
+    check(sts.state == SUP_CARRIER && ticks_seen >= EQ_BLOCK_TICKS, $sformatf(
+          "DP-QPSK SUP_CARRIER %0d ticks after the dispersion stopped falling, one to three blocks wanted",
+          ticks_seen));
+    retune_mode(MODE_SP_BPSK);
+    all_unlocked();
+    reach_cma("CMA before the SP case of the DP settle");
+    eq_sts.dispersion = 16'd65000;
+    disp_fall = 1'b1;
+    while (!sts.locks[2]) @(negedge clk);
+    ticks_seen = 0;
+    while (sts.state == SUP_CMA && ticks_seen < 100) begin
+      @(negedge clk);
+      if (ddc_sts.beat_valid) ticks_seen++;
+    end
+    check(sts.state == SUP_CARRIER && ticks_seen <= 8, $sformatf(
+          "SP-BPSK SUP_CARRIER %0d ticks after the CMA flag on a falling dispersion", ticks_seen));
+    disp_fall = 1'b0;
+    cfg.sup.cma_thresh = 16'h0800;
+
+    // carrier settle: on a DP-QPSK dispersion plateau below cma_thresh, SUP_FRAME holds while
+    // nsy_cpe reports slips and SUP_TRACK follows the run of clean ticks after the last one
+    retune_mode(MODE_DP_QPSK);
+    all_unlocked();
+    relock_before = sts.relock_count;
+    reach_cma("CMA before the carrier settle case");
+    eq_sts.dispersion = 16'h0550;
+    wait_carrier_step("CMA lock on a dispersion plateau");
+    cfe_sts.variance = 16'd10;
+    cpe_sts.vv_mag   = 16'hF000;
+    wait_state(SUP_FRAME, 200, "carrier lock on a dispersion plateau");
+    fsy_sts.locked = 1'b1;
+    for (int n = 0; n < 12; n++) begin
+      ticks_seen = 0;
+      while (sts.state == SUP_FRAME && ticks_seen < 300) begin
+        @(negedge clk);
+        if (ddc_sts.beat_valid) ticks_seen++;
+      end
+      check(sts.state == SUP_FRAME, $sformatf("SUP_FRAME held between slips, slip %0d", n));
+      cpe_sts.slip_count = cpe_sts.slip_count + 16'd1;
+      start = cyc;
+    end
+    while (sts.state == SUP_FRAME && cyc - start < (CARRIER_RUN_TICKS + 100) * tick_period) @(negedge clk);
+    @(negedge clk);
+    // the slip clears the run in its own clock, which takes the ticks of the two clocks before
+    expect_clock = carrier_run_end(start - 2);
+    check(sts.state == SUP_TRACK && change_clock == expect_clock, $sformatf(
+          "SUP_TRACK in clock %0d after the last slip, expected %0d", change_clock, expect_clock));
+
+    // the same with VV dropouts of 100 ticks every 600 ticks
+    retune_mode(MODE_DP_QPSK);
+    all_unlocked();
+    reach_cma("CMA before the VV dropouts");
+    eq_sts.dispersion = 16'h0550;
+    wait_carrier_step("CMA lock before the VV dropouts");
+    cfe_sts.variance = 16'd10;
+    cpe_sts.vv_mag   = 16'hF000;
+    wait_state(SUP_FRAME, 200, "carrier lock before the VV dropouts");
+    fsy_sts.locked = 1'b1;
+    for (int n = 0; n < 4; n++) begin
+      ticks_seen = 0;
+      while (sts.state == SUP_FRAME && ticks_seen < 500) begin
+        @(negedge clk);
+        if (ddc_sts.beat_valid) ticks_seen++;
+      end
+      cpe_sts.vv_mag = 16'h0000;
+      ticks_seen = 0;
+      while (sts.state == SUP_FRAME && ticks_seen < 100) begin
+        @(negedge clk);
+        if (ddc_sts.beat_valid) ticks_seen++;
+      end
+      check(sts.state == SUP_FRAME && !sts.locks[4], $sformatf("SUP_FRAME held in VV dropout %0d", n));
+      cpe_sts.vv_mag = 16'hF000;
+    end
+    while (!sts.locks[4]) @(negedge clk);
+    start = cyc;
+    while (sts.state == SUP_FRAME && cyc - start < (CARRIER_RUN_TICKS + 100) * tick_period) @(negedge clk);
+    @(negedge clk);
+    // the status shows the flag one clock after the flag, which the tick of four clocks before set
+    expect_clock = carrier_run_end(start - 4);
+    check(sts.state == SUP_TRACK && change_clock == expect_clock, $sformatf(
+          "SUP_TRACK in clock %0d after the last VV relock, expected %0d", change_clock, expect_clock));
+    check(sts.relock_count == relock_before, "carrier settle waits count no relock");
+    retune_mode(MODE_SP_BPSK);
     cfg.sup.cma_thresh = 16'd100;
 
     // step timeout
@@ -1311,6 +1457,9 @@ module sup_tb;
     clocks(2000);
     check(loads_taken == hand_loads, "threshold raised to the Rs/256 floor");
     cfe_sts.freq = -32'sh0100_0001;
+    // the NCO takes one load in four, so the step may need several loads
+    start = cyc;
+    while (loads_taken == hand_loads && cyc - start < 200) @(negedge clk);
     clocks(20);
     check(loads_taken == hand_loads + 1 && cfe_ctl.front_step == -32'd300,
           "step just beyond the floor");
@@ -1399,10 +1548,10 @@ module sup_tb;
     $finish;
   end
 
-  // cycle watchdog, the full run takes about 11,000 clocks
+  // cycle watchdog
   initial begin
-    repeat (200000) @(posedge clk);
-    $display("watchdog: no end after 200000 clocks");
+    repeat (300000) @(posedge clk);
+    $display("watchdog: no end after 300000 clocks");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $fatal(1, "sup test hung");
   end

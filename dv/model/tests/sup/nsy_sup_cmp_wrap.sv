@@ -7,6 +7,7 @@ module nsy_sup_cmp_wrap
     input  logic                           rst_n,
     input  logic [             TIME_W-1:0] time_in,
     input  logic [   $bits(sup_cfg_t)-1:0] cfg_sup,
+    input  logic [                    1:0] cfg_mode,
     input  logic                           cfg_retune,
     input  logic                           cfg_stats_snapshot,
     input  logic [              NCO_W-1:0] cfg_nco_freq,
@@ -50,6 +51,7 @@ module nsy_sup_cmp_wrap
   always_comb begin
     csr_sup_cfg = '0;
     csr_sup_cfg.sup = cfg_sup;
+    csr_sup_cfg.mode = mode_e'(cfg_mode);
     csr_sup_cfg.retune = cfg_retune;
     csr_sup_cfg.stats_snapshot = cfg_stats_snapshot;
     csr_sup_cfg.nco_freq = cfg_nco_freq;

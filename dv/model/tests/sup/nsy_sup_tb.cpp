@@ -71,6 +71,7 @@ void drive_inputs(Vnsy_sup_cmp_wrap& dut, const SupIn& in, bool dd_lms) {
   cfg.put(c.fade_thresh, 16).put(c.fade_hyst, 16).put(c.fade_win, 4).put(c.fade_ref_shift, 5);
   cfg.put(c.holdover_max, 24).put(c.hand_thresh, 32).put(c.hand_step, 24);
   drive(dut.cfg_sup, cfg.words());
+  dut.cfg_mode = c.mode;
   dut.cfg_retune = c.retune;
   dut.cfg_stats_snapshot = c.stats_snapshot;
   dut.cfg_nco_freq = c.nco_freq;
@@ -153,7 +154,7 @@ SupCfg reset_cfg() {
   c.loss_mask = 0x20;
   c.lock_dwell = 16;
   c.unlock_dwell = 64;
-  c.timeout = {512, 2048, 2048, 2048, 2048, 65536 & 0xfffff};
+  c.timeout = {512, 2048, 2048, 8192, 2048, 65536 & 0xfffff};
   c.timing_thresh = 0x4000;
   c.cma_thresh = 0x0800;
   c.freq_thresh = 0xffff;
@@ -193,6 +194,10 @@ struct Profile {
   double reload = 0.0;
   // clocks over which the dispersion falls to its floor after the CMA condition holds
   double converge = 3000.0;
+  // clocks after the VV condition holds in which nsy_cpe still slips often
+  long pull_in = 1500;
+  // mode_e, or drawn anew with every retune when negative
+  int mode = 0;
   // flag that a dropout clears, or any flag
   int dropout_only = -1;
   bool sweep = false;
@@ -214,7 +219,8 @@ class Plant {
         reload_random_(seed + 1000),
         dispersion_random_(seed + 2000),
         step_random_(seed + 3000),
-        search_random_(seed + 4000) {
+        search_random_(seed + 4000),
+        mode_random_(seed + 5000) {
     in_.cfg = reset_cfg();
     in_.cfg.nco_freq = static_cast<uint32_t>(random_.bits(32));
     in_.tr_step = 0x5a000000u + static_cast<uint32_t>(random_.bits(20));
@@ -227,6 +233,7 @@ class Plant {
     }
     if (p_.dec_log2 >= 0) in_.cfg.dec_log2 = static_cast<uint8_t>(p_.dec_log2);
     if (!p_.sweep) in_.cfg.sweep_en = false;
+    in_.cfg.mode = static_cast<uint8_t>(p_.mode >= 0 ? p_.mode : mode_random_.range(0, 3));
   }
 
   const SupIn& in() const { return in_; }
@@ -239,11 +246,12 @@ class Plant {
     ++in.time;
     // mode fields change only with a retune, three clocks after the pulse
     if (mode_change_ > 0 && --mode_change_ == 0) {
-      c.dec_log2 = static_cast<uint8_t>(random_.range(0, 7));
-      c.step_nominal = 0x40000000u + static_cast<uint32_t>(step_random_.bits(30));
+      if (p_.random_cfg) c.dec_log2 = static_cast<uint8_t>(random_.range(0, 7));
+      if (p_.random_cfg) c.step_nominal = 0x40000000u + static_cast<uint32_t>(step_random_.bits(30));
+      if (p_.mode < 0) c.mode = static_cast<uint8_t>(mode_random_.range(0, 3));
     }
     c.retune = p_.retune > 0 && random_.uniform() < p_.retune;
-    if (c.retune && p_.random_cfg) mode_change_ = 3;
+    if (c.retune && (p_.random_cfg || p_.mode < 0)) mode_change_ = 3;
     if (acq_off_ > 0) --acq_off_;
     else if (p_.acq_off > 0 && random_.uniform() < p_.acq_off) acq_off_ = random_.range(1, 600);
     c.acq_en = acq_off_ == 0;
@@ -346,8 +354,11 @@ class Plant {
 
     // running counts of the units
     in.tr_slip = random_.uniform() < 0.003;
+    // nsy_cpe slips often until the carrier loop has pulled in and rarely after
+    const bool pulling = since_flush_ < p_.delay[4] + p_.pull_in;
     if (out.cpe_flush) in.cpe_slip_count = 0;
-    else if (random_.uniform() < 0.002) in.cpe_slip_count = static_cast<uint16_t>(in.cpe_slip_count + random_.range(1, 3));
+    else if (random_.uniform() < (pulling ? 0.002 : 0.0002))
+      in.cpe_slip_count = static_cast<uint16_t>(in.cpe_slip_count + random_.range(1, 3));
     if (random_.uniform() < 0.002) in.drop_count += static_cast<uint32_t>(random_.range(1, 4));
     if (p_.counters_wrap && random_.uniform() < 0.001) {
       in.drop_count += 0x80000000u;
@@ -383,6 +394,7 @@ class Plant {
   nsy_cmp::Random dispersion_random_;
   nsy_cmp::Random step_random_;
   nsy_cmp::Random search_random_;
+  nsy_cmp::Random mode_random_;
   SupIn in_;
   long since_flush_ = 0;
   long since_eq_flush_ = 0;
@@ -428,6 +440,8 @@ enum Event : unsigned {
   ev_unlock_back,
   ev_rearm,
   ev_detected,
+  ev_cma_wait,
+  ev_frame_slip,
   EVENTS
 };
 
@@ -439,7 +453,8 @@ const char* const kEventNames[EVENTS] = {"sweep steps", "handover steps", "fades
                                          "flushes after the first clearing it", "own restarts before a numbered frame",
                                          "unlock windows opened outside a flush", "unlock windows ended",
                                          "unlock windows closed", "unlock onsets moved back", "fade detector re-arms",
-                                         "detected frame starts off lane 0"};
+                                         "detected frame starts off lane 0", "DP settle waits in SUP_CMA",
+                                         "slips in SUP_FRAME"};
 
 struct Case {
   std::string name;
@@ -491,6 +506,8 @@ std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
   std::array<uint64_t, EVENTS> events{};
   SupOut before;
   bool held_in_frame = false;
+  bool held_in_cma = false;
+  uint16_t slips_before = 0;
   std::deque<std::string> history;
   bool search_before = true;
   bool start_before = false;
@@ -519,7 +536,13 @@ std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
     events[ev_dd_start] += !seen.eq_dd_wait && before.eq_dd_wait;
     events[ev_settle_wait] += seen.state == sup_frame && before.state == sup_frame && (seen.locks & (1u << lock_frame)) &&
                               (before.locks & (1u << lock_frame)) && !held_in_frame;
-    held_in_frame = seen.state == sup_frame && (seen.locks & (1u << lock_frame)) && (before.locks & (1u << lock_frame));
+    held_in_frame = seen.state == sup_frame && before.state == sup_frame && (seen.locks & (1u << lock_frame)) &&
+                    (before.locks & (1u << lock_frame));
+    const bool cma_flag = seen.locks & (1u << lock_cma);
+    events[ev_cma_wait] += seen.state == sup_cma && cma_flag && now.cfg.mode >= 2 && !held_in_cma;
+    held_in_cma = seen.state == sup_cma && cma_flag && now.cfg.mode >= 2;
+    events[ev_frame_slip] += seen.state == sup_frame && now.cpe_slip_count != slips_before;
+    slips_before = now.cpe_slip_count;
     events[ev_dd_stop] += seen.eq_dd_wait && !before.eq_dd_wait && seen.eq_dd_en && !seen.eq_flush;
     events[ev_retune] += plant.in().cfg.retune;
     events[ev_sweep_fade] += seen.sts_fade && !before.sts_fade && seen.state == sup_sweep;
@@ -606,6 +629,17 @@ int main(int argc, char** argv) {
   }
   {
     Profile p;
+    p.mode = 3;
+    p.converge = 800;
+    p.pull_in = 7000;
+    p.dropout = 0.0002;
+    p.dropout_only = lock_vv;
+    p.retune = 0.00005;
+    p.clocks = 120000;
+    cases.push_back({"dual_settle", 24, p, {ev_cma_wait, ev_settle_wait, ev_frame_slip, ev_retune, ev_stamp, ev_dd_start}});
+  }
+  {
+    Profile p;
     p.fade = 0.0004;
     p.fade_len = 3000;
     p.clocks = 120000;
@@ -617,6 +651,7 @@ int main(int argc, char** argv) {
     p.fade_len = 3000;
     p.fade_depth = 0.0;
     p.random_cfg = true;
+    p.mode = 2;
     p.converge = 500;
     p.clocks = 120000;
     cases.push_back({"fades_random_settings", 15, p, {ev_fade, ev_expiry, ev_timeout, ev_rearm}});
@@ -625,6 +660,7 @@ int main(int argc, char** argv) {
     Profile p;
     p.dropout = 0.001;
     p.random_cfg = true;
+    p.mode = 3;
     p.clocks = 120000;
     cases.push_back({"loss_and_timeouts", 16, p,
                      {ev_loss, ev_timeout, ev_relock, ev_keep, ev_unnumbered, ev_unlock_open, ev_unlock_end,
@@ -698,6 +734,8 @@ int main(int argc, char** argv) {
     p.degenerate = 0.0005;
     p.reload = 0.0005;
     p.converge = 500;
+    p.mode = -1;
+    p.pull_in = 500;
     p.clocks = 200000;
     cases.push_back({"random", 21, p,
                      {ev_fade, ev_loss, ev_timeout, ev_retune, ev_sweep_step, ev_expiry, ev_keep, ev_no_keep, ev_rearm}});
