@@ -109,19 +109,19 @@ Missed targets and failing tests
      - The channel's path delay grows by one symbol inside the 10 dB fade
        and shrinks by one inside the complete loss. After each fade the
        pilot alignment check finds the shift, shows one ``realign`` report
-       and steps the position by -1 and +1, 579 to 582 symbols after the
+       and steps the position by -1 and +1, 577 to 583 symbols after the
        fade end. From the settle point after the realignment none of 44,283
        LLRs is wrong in SP-BPSK and one of 103,158 in SP-QPSK, and no
        codeword after it is misframed or misnumbered. The BER from the decisions due
-       one pilot interval after each fade is 1.27·10^-2 and 1.29·10^-2 in
+       one pilot interval after each fade is 1.21·10^-2 and 1.27·10^-2 in
        SP-BPSK and 1.77·10^-2 and 1.12·10^-2 in SP-QPSK, against 10^-2. The
-       first pilot report after each fade lies on a data symbol and
-       resolves ``nsy_cpe`` with a half turn (both SP-BPSK fades) or with
-       three quarter turns and a half turn (SP-QPSK). The decisions from
-       that report to the realignment keep the rotation and carry tags one
-       symbol off (row on pilot reports after a fade that shifts the symbol
-       timing), which gives 203 and 198 wrong decisions and 180 zero LLRs in
-       566 in SP-BPSK. In SP-QPSK the VV flag also clears for 96 clocks
+       first pilot report after each fade lies on a data symbol and leaves
+       ``nsy_cpe`` unturned (both SP-BPSK fades) or turns it by three
+       quarter turns and a half turn (SP-QPSK). The decisions from that
+       report to the realignment carry tags one symbol off, in SP-QPSK with
+       the rotation (row on pilot reports after a fade that shifts the
+       symbol timing), which gives 189 and 194 wrong decisions and 180 zero
+       LLRs in 566 in SP-BPSK. In SP-QPSK the VV flag also clears for 96 clocks
        about 1 µs after the first fade, and 352 symbols around the preamble
        two frames after the fade end are erased, a run of zero LLRs outside
        the recovery span. The same run without the delay steps has no such

@@ -1248,9 +1248,16 @@ that locks each loop a while after every flush, follows ``freq_load`` with
 random input gaps, fades on request and counts frames, slips and drops. Its
 ``dispersion_valid`` is high from 300 clocks after the equalizer flush until
 the next one, as nsy_eq holds it, and the dispersion falls to a floor over
-3,000 clocks (500 in the two cases with random settings) once the CMA
-condition holds, so that ``SUP_FRAME`` waits for the settle detector. Its
-thirteen cases cover the full sequence, tick gaps, the sweep, fades with
+3,000 clocks (800 in ``dual_settle``, 500 in the cases with random settings)
+once the CMA condition holds, so that ``SUP_FRAME`` waits for the settle
+detector. nsy_cpe slips with a chance of 0.002 per clock until 1,500 clocks
+after the VV condition holds (7,000 in ``dual_settle``, 500 in ``random``)
+and of 0.0002 after that. The mode is SP-BPSK, DP-BPSK in
+``fades_random_settings``, DP-QPSK in ``dual_settle`` and
+``loss_and_timeouts``, and drawn anew with every retune in ``random``. Its
+fourteen cases cover the full sequence, tick gaps, the sweep, DP-QPSK with
+the settle wait of ``SUP_CMA``, VV dropouts and slips in ``SUP_FRAME``
+(``dual_settle``), fades with
 holdover and relock, fades of zero power with random settings, losses and
 step timeouts, retunes and ``acq_en`` low, handover steps, handover with
 fades, degenerate reports, reload events and VV flag dropouts in tracking,
@@ -1266,7 +1273,9 @@ as in the chain bench, and each case must reach the events it names (sweep
 steps, handover steps, fades, holdovers, expiries, losses, timeouts,
 relocks, snapshots, stamps, reports, ``eq.ortho`` pulses, reload events,
 DD starts, DD stops without a flush, settle waits with the frame flag set,
-retunes, saturated snapshots, fades that open in ``SUP_SWEEP``, or
+DP settle waits in ``SUP_CMA`` with the CMA flag set, slips in
+``SUP_FRAME``, retunes, saturated snapshots, fades that open in
+``SUP_SWEEP``, or
 ``SUP_HOLDOVER`` clocks after a fade in effect with ``cfe.loop_en`` low at
 ``dec_log2`` below 4 and high from 4 up, in ``fades`` and
 ``fades_decimated``). ``fades_random_settings`` and ``random`` must re-arm
@@ -2774,10 +2783,10 @@ RTL unchanged. ``make test`` as a whole was not run on it.
        1.3·10^-3) and the receive times of the symbols across the steps.
    * - ``make test-top-fade-shift``
      - Fails 2 of 38 checks (known issue). After both fades one ``realign``
-       report and one position step (-1, then +1) are seen 579 to 582
+       report and one position step (-1, then +1) are seen 577 to 583
        symbols after the fade end, against a bound of 646, and no LLR from
        the settle point is wrong. The BER from the decisions due is
-       1.27·10^-2 and 1.29·10^-2 against 10^-2.
+       1.21·10^-2 and 1.27·10^-2 against 10^-2.
    * - ``make test-top-fade-shift-qpsk``
      - Fails 3 of 38 checks (known issue), the two BER windows from the
        decisions due (1.77·10^-2 and 1.12·10^-2) and one run of zero LLRs
