@@ -389,7 +389,11 @@ the acquisition step at the reset ``EQ``, and a mixed DP equalizer can hold
 its dispersion there for thousands of clocks, a plateau that the block test
 below takes for settled. ``SUP_CMA`` keeps the acquisition step until the
 dispersion has levelled off. In SP modes the start taps already match the
-pulse, and the CMA flag alone ends ``SUP_CMA``.
+pulse, and the CMA flag alone ends ``SUP_CMA``. After the wait of ``SUP_CMA``
+the carrier and frame flags are usually set already, so ``SUP_TRACK`` can
+follow ``SUP_FRAME`` within a few clocks. The first codewords after the
+nsy_llr flush, whose LLRs are 0 until nsy_llr has completed its first noise
+block (nsy_llr chapter), then leave in ``SUP_TRACK``.
 
 The detector sums ``eq_sup_sts.dispersion`` over blocks of 1,024 ticks. A
 tick in clock c is counted in clock c + 3 under the conditions of the step
