@@ -438,8 +438,10 @@ and a comparison against no fall at all held SP-BPSK in ``SUP_FRAME`` for
 over 18,000 clocks in ``test-top-chain`` while CMA tracking still lowered the
 dispersion by a few percent per block. The acquisition step of a DP
 equalizer brings the dispersion down within about two blocks, and the test
-then needs the block after the fall and the one after that, so ``SUP_CMA``
-of the DP modes lasts about four blocks. The wait is counted by the step
+then needs the block after the fall and the one after that. In the ten DP
+top-level tests (``test-top-dp-*``, ``test-top-dd-dp-*``) ``SUP_CMA`` ended
+with the second to the fifth block after the entry to ``SUP_TIMING``, in
+seven of them with the fourth. The wait is counted by the step
 timers of ``SUP_CMA`` and ``SUP_FRAME``, so ``cma_timeout`` and
 ``frame_timeout`` must leave room for it. A return from ``SUP_HOLDOVER``
 does not wait.
