@@ -41,6 +41,7 @@ struct ChainSetup {
   double symbol_rate = kSymbolRate;
   unsigned dec_log2 = 0;
   uint32_t frame_len = 1024;
+  uint32_t codeword_len = kCodeword;
   bool pilots_on = false;
   uint32_t pilot_spacing = 64;
   double esn0_db = 12.0;
@@ -134,7 +135,7 @@ class Chain {
                                           (setup_.pilot_spacing << NSY_PILOT_SPACING_SHIFT));
     if (setup_.sup_fade != NSY_SUP_FADE_RESET) ok &= apb.write(NSY_SUP_FADE_OFFSET, setup_.sup_fade);
     if (setup_.sup_fade_win != NSY_SUP_FADE_WIN_RESET) ok &= apb.write(NSY_SUP_FADE_WIN_OFFSET, setup_.sup_fade_win);
-    ok &= apb.write(NSY_LLR_NCW_OFFSET, kCodeword << NSY_LLR_NCW_NCW_SHIFT);
+    ok &= apb.write(NSY_LLR_NCW_OFFSET, setup_.codeword_len << NSY_LLR_NCW_NCW_SHIFT);
     // The converter runs about 15 dB below the AGC target, which the reset decay shift
     // cannot close within the reset AGC timeout, so the decay is shortened.
     ok &= apb.write(NSY_AIN_AGC_OFFSET, (1u << NSY_AIN_AGC_EN_SHIFT) | (0xAu << NSY_AIN_AGC_DC_SHIFT_SHIFT) |
@@ -362,18 +363,18 @@ class Chain {
           payload_pos_.push_back(pos);
     }
     const uint32_t per_symbol = nsy_env::bits_per_symbol_time(setup_.mode);
-    std::vector<uint64_t> out(kCodeword);
-    for (uint32_t k = 0; k < kCodeword; ++k) {
-      const uint32_t payload = (index * kCodeword + k) / per_symbol;
+    std::vector<uint64_t> out(setup_.codeword_len);
+    for (uint32_t k = 0; k < setup_.codeword_len; ++k) {
+      const uint32_t payload = (index * setup_.codeword_len + k) / per_symbol;
       out[k] = static_cast<uint64_t>(frame) * setup_.frame_len + payload_pos_.at(payload);
     }
     return out;
   }
 
   std::vector<uint8_t> transmitted(uint32_t frame, uint32_t index) const {
-    if (frame >= tx_.frames_started() || index >= tx_.codewords_per_frame(kCodeword)) return {};
-    if (tx_.frame_bits(frame).size() < (index + 1) * static_cast<size_t>(kCodeword)) return {};
-    return tx_.codeword_bits(frame, kCodeword, index);
+    if (frame >= tx_.frames_started() || index >= tx_.codewords_per_frame(setup_.codeword_len)) return {};
+    if (tx_.frame_bits(frame).size() < (index + 1) * static_cast<size_t>(setup_.codeword_len)) return {};
+    return tx_.codeword_bits(frame, setup_.codeword_len, index);
   }
 
   void stop_at(long errors, long bits) {
@@ -536,9 +537,9 @@ class Chain {
     for (int8_t llr : beat.llr) erased |= llr == 0;
     if (beat.erasure && !erased) stream_error("tuser erasure bit set on a beat without a zero LLR");
     partial_.push_back(beat);
-    if (partial_.size() > kCodeword / LLR_PER_BEAT) stream_error("codeword longer than N_cw without tlast");
+    if (partial_.size() > setup_.codeword_len / LLR_PER_BEAT) stream_error("codeword longer than N_cw without tlast");
     if (!beat.last) return;
-    if (partial_.size() != kCodeword / LLR_PER_BEAT) stream_error("tlast before the end of the codeword");
+    if (partial_.size() != setup_.codeword_len / LLR_PER_BEAT) stream_error("tlast before the end of the codeword");
     codeword(partial_);
     partial_.clear();
   }
@@ -558,12 +559,12 @@ class Chain {
     const bool dropped = PROBE(llr_drop_count) != 0;
     if (current_fnum_valid_ && fnum != current_fnum_) {
       if (dropped) {
-        if (fnum != current_fnum_ + 1 || cw_index_ != tx_.codewords_per_frame(kCodeword)) ++frames_cut_;
+        if (fnum != current_fnum_ + 1 || cw_index_ != tx_.codewords_per_frame(setup_.codeword_len)) ++frames_cut_;
       } else if (fnum != current_fnum_ + 1) {
         frame_error("frame number jumped from " + std::to_string(current_fnum_) + " to " + std::to_string(fnum));
         numbering_broken_ = true;
       }
-      if (frame_offset_valid_ && cw_index_ == tx_.codewords_per_frame(kCodeword)) ++frames_complete_;
+      if (frame_offset_valid_ && cw_index_ == tx_.codewords_per_frame(setup_.codeword_len)) ++frames_complete_;
       else if (frame_offset_valid_ && !dropped)
         frame_error("frame " + std::to_string(current_fnum_) + " delivered " + std::to_string(cw_index_) +
                     " codewords");
@@ -608,7 +609,7 @@ class Chain {
       }
       long decided = 0;
       for (int llr : llrs) decided += llr != 0;
-      if (best_errors < 0 || decided < static_cast<long>(kCodeword) / 2 || best_errors > decided / 8) {
+      if (best_errors < 0 || decided < static_cast<long>(setup_.codeword_len) / 2 || best_errors > decided / 8) {
         early_.push_back({fnum, index, llrs, tracking});
         return;
       }
@@ -642,9 +643,9 @@ class Chain {
   // and do not follow a model whose carrier phase or polarization settled on another of the
   // equivalent solutions, so the model codeword takes the one with the fewest errors.
   void resolve_model(std::vector<int>& llrs, uint32_t frame, uint32_t index) const {
-    if (frame >= tx_.frames_started() || index >= tx_.codewords_per_frame(kCodeword)) return;
-    if (tx_.frame_bits(frame).size() < (index + 1) * static_cast<size_t>(kCodeword)) return;
-    const std::vector<uint8_t> bits = tx_.codeword_bits(frame, kCodeword, index);
+    if (frame >= tx_.frames_started() || index >= tx_.codewords_per_frame(setup_.codeword_len)) return;
+    if (tx_.frame_bits(frame).size() < (index + 1) * static_cast<size_t>(setup_.codeword_len)) return;
+    const std::vector<uint8_t> bits = tx_.codeword_bits(frame, setup_.codeword_len, index);
     const bool qpsk = nsy_env::is_qpsk(setup_.mode);
     const unsigned streams = nsy_env::bits_per_symbol_time(setup_.mode) / (qpsk ? 2u : 1u);
     const unsigned rails = qpsk ? 2u : 1u;
@@ -709,7 +710,7 @@ class Chain {
     const long frame = static_cast<long>(fnum) + frame_offset_;
     long best = -1;
     uint32_t best_at = cw_index_;
-    for (uint32_t index = 0; frame >= 0 && index < tx_.codewords_per_frame(kCodeword); ++index) {
+    for (uint32_t index = 0; frame >= 0 && index < tx_.codewords_per_frame(setup_.codeword_len); ++index) {
       const long errors = count_errors(llrs, static_cast<uint32_t>(frame), index, nullptr);
       if (errors >= 0 && (best < 0 || errors < best)) {
         best = errors;
@@ -742,9 +743,9 @@ class Chain {
   }
 
   long count_errors(const std::vector<int>& llrs, uint32_t frame, uint32_t index, long* compared) const {
-    if (frame >= tx_.frames_started() || index >= tx_.codewords_per_frame(kCodeword)) return -1;
-    if (tx_.frame_bits(frame).size() < (index + 1) * static_cast<size_t>(kCodeword)) return -1;
-    const std::vector<uint8_t> bits = tx_.codeword_bits(frame, kCodeword, index);
+    if (frame >= tx_.frames_started() || index >= tx_.codewords_per_frame(setup_.codeword_len)) return -1;
+    if (tx_.frame_bits(frame).size() < (index + 1) * static_cast<size_t>(setup_.codeword_len)) return -1;
+    const std::vector<uint8_t> bits = tx_.codeword_bits(frame, setup_.codeword_len, index);
     long errors = 0;
     long count = 0;
     for (size_t i = 0; i < llrs.size() && i < bits.size(); ++i) {
@@ -928,7 +929,7 @@ class Chain {
 
   // errors of a codeword by bit position within a symbol group of four (DP-QPSK: XI, XQ, YI, YQ)
   void trace_codeword(uint32_t fnum, uint32_t index, const std::vector<int>& llrs, uint32_t frame) const {
-    const std::vector<uint8_t> bits = tx_.codeword_bits(frame, kCodeword, index);
+    const std::vector<uint8_t> bits = tx_.codeword_bits(frame, setup_.codeword_len, index);
     std::array<long, 4> split{};
     for (size_t i = 0; i < llrs.size() && i < bits.size(); ++i)
       if (llrs[i] != 0) split[i % 4] += (llrs[i] < 0) != (bits[i] != 0);
