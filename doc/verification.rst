@@ -210,15 +210,33 @@ Test targets
        loss, must have a BER below 10^-2. The chain test's stream,
        numbering and misframe checks apply, and the unit models are compared
        as in the chain test, driven by the nsy_sup model through the kept
-       restart. On seed 3 it passes 24 checks (14 before the unit model
-       comparison was switched on):
-       SUP_TRACK again 6.5 µs after the signal returns, frames 20 to 125
+       restart. On seed 3 it passes 24 checks:
+       SUP_TRACK again 7.6 µs after the signal returns, frames 12 to 120
        delivered once and in order with 3 codewords each, 219 of 219
-       codewords of the loss wholly erased, and no error in the 4,220 LLRs
+       codewords of the loss wholly erased, and no error in the 4,228 LLRs
        of the six frames after the reacquisition. The same binary with seed
        5 (``build/top/Vnsy_top holdover-expiry 5``) and with seed 3 at
-       -50 ppm (``NSY_CHAIN_PPM=-50``) also passes its 14 checks, with
-       SUP_TRACK again 5.6 µs and 11.8 µs after the signal returns.
+       -50 ppm (``NSY_CHAIN_PPM=-50``) also passes its 24 checks, with
+       SUP_TRACK again 6.5 µs and 8.0 µs after the signal returns.
+   * - ``test-top-outage-dp-qpsk``
+     - CI
+     - As ``test-top-holdover-expiry`` in DP-QPSK at Es/N0 25 dB, carrier
+       Rs/16, ``LLR_NCW`` 512, ``m_axis_tready`` high in every clock and a
+       complete loss of 15 µs. A coast beat with a catch-up step places 16
+       symbol positions, 64 LLRs, into the output FIFO. With the sink always
+       ready no codeword may be dropped, so ``LLR_DROP_COUNT`` must read 0 and
+       ``IRQ_STATUS.CW_DROP`` must be clear at the end, besides the checks of
+       ``test-top-holdover-expiry``.
+   * - ``test-top-outage-frame-end``
+     - CI
+     - As ``test-top-holdover-expiry`` with pilots off, F = 7,168 and
+       ``LLR_NCW`` 192, which cut a frame into 37 codewords with no leftover,
+       ``m_axis_tready`` high in every clock, ``SUP_TMO_AGC`` to
+       ``SUP_TMO_CARRIER`` written to 407 ticks in SUP_TRACK and a complete
+       loss of 67 µs. The loss then holds many step-timeout restarts, and
+       the catch-up skips of their coasts cross frame ends. Every frame of
+       the outage must leave with its 37 codewords, ``LLR_DISCARD_COUNT``
+       must not change over the outage and ``LLR_DROP_COUNT`` must read 0.
    * - ``test-top-dp-qpsk``, ``test-top-dp-bpsk``
      - CI
      - Dual polarization from cold at 2.5 GBaud, +50 ppm, Rs/8, random

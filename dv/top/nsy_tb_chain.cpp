@@ -2193,125 +2193,6 @@ int run_unlock_align(uint64_t seed, bool reset_dwells) {
   return finish(score, tally);
 }
 
-// a complete loss longer than holdover_max, then signal again: the restart keeps the frame
-// count, the frames of the outage leave as erasures, and after reacquisition the frame numbers
-// still name the channel's frames
-int run_holdover_expiry(uint64_t seed) {
-  const auto start = std::chrono::steady_clock::now();
-  Score score;
-  nsy_cmp::Tally tally;
-  ChainSetup setup = fade_setup(seed);
-  overrides(setup);
-  // 2,000 ticks are about 11,100 symbols (4.4 us) at 2.88 samples per symbol
-  constexpr uint32_t kHoldoverTicks = 2000;
-  constexpr double kLength = 30e-6;
-  std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, pilots at %u, frames of %u symbols, holdover_max %u ticks, "
-              "complete loss of %.0f us\n",
-              setup.esn0_db, setup.pilot_spacing, setup.frame_len, kHoldoverTicks, kLength * 1e6);
-  {
-    Bench bench(seed, false);
-    Chain chain(setup, bench);
-    chain.report_every(20000);
-    acquire(chain, bench, score, 80000, 2);
-    bench.apb().write(NSY_SUP_HOLDOVER_OFFSET, kHoldoverTicks);
-    const uint32_t losses_before = read_reg(chain, NSY_SUP_LOSS_COUNT_OFFSET);
-    bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_MASK);
-
-    // the tunable applies at the next frame start, which comes well before the loss
-    nsy_env::Channel& channel = chain.channel();
-    const double from = channel.time();
-    const nsy_env::Fade loss{from + 4e-6, kLength, kLossDb};
-    channel.add_fade(loss);
-    const double back = loss.start_s + loss.length_s;
-    const size_t delivered_before = chain.delivered().size();
-    run_to_time(chain, back);
-    const bool relocked = chain.run_until([&] { return chain.tracking(); }, 200000);
-    const double relock = channel.time();
-    char text[200];
-    std::snprintf(text, sizeof(text), "SUP_TRACK again %.1f us after the signal returned", (relock - back) * 1e6);
-    std::printf("     %s\n", text);
-    score.check(relocked, text);
-    const double until = relock + 6.0 * setup.frame_len / setup.symbol_rate;
-    run_to_time(chain, until);
-
-    const uint32_t losses_after = read_reg(chain, NSY_SUP_LOSS_COUNT_OFFSET);
-    const uint32_t irq = read_reg(chain, NSY_IRQ_STATUS_OFFSET);
-    const uint32_t fsy = read_reg(chain, NSY_FSY_STATUS_OFFSET);
-    std::snprintf(text, sizeof(text), "SUP_LOSS_COUNT went from %u to %u, IRQ_STATUS 0x%03x has EXPIRE", losses_before,
-                  losses_after, irq);
-    score.check(losses_after != losses_before && (irq & NSY_IRQ_STATUS_EXPIRE_MASK), text);
-    std::snprintf(text, sizeof(text), "FSY_STATUS 0x%08x, RENUMBERED clear", fsy);
-    score.check(!(fsy & NSY_FSY_STATUS_RENUMBERED_MASK), text);
-
-    // every frame number from the last frame before the loss on, once and in order, each with
-    // its whole set of codewords, and the numbers tied to the channel's frames by the offset
-    // found before the loss
-    const std::vector<Delivered>& delivered = chain.delivered();
-    const uint32_t per_frame = chain.tx().codewords_per_frame(kCodeword);
-    long order_errors = 0;
-    long short_frames = 0;
-    long erased_in_loss = 0;
-    long codewords_in_loss = 0;
-    uint32_t first = 0;
-    uint32_t last = 0;
-    uint32_t count = 0;
-    bool started = false;
-    for (size_t k = delivered_before ? delivered_before - 1 : 0; k < delivered.size(); ++k) {
-      const Delivered& cw = delivered[k];
-      // the walk starts inside the last frame delivered before the loss
-      if (!started) {
-        started = true;
-        first = last = cw.fnum;
-        count = cw.index;
-      }
-      if (cw.fnum != last) {
-        if (cw.fnum != last + 1 && order_errors++ < 3)
-          std::printf("     frame %u follows frame %u at cycle %llu\n", cw.fnum, last,
-                      static_cast<unsigned long long>(cw.cycle));
-        if (last != first && count != per_frame) ++short_frames;
-        last = cw.fnum;
-        count = 0;
-      }
-      if (cw.index != count && order_errors++ < 3)
-        std::printf("     codeword %u of frame %u delivered as number %u at cycle %llu\n", cw.index, cw.fnum, count,
-                    static_cast<unsigned long long>(cw.cycle));
-      ++count;
-      const long frame = static_cast<long>(cw.fnum) + chain.frame_offset();
-      if (frame < 0) continue;
-      const std::vector<uint64_t> symbols = chain.llr_symbols(static_cast<uint32_t>(frame), cw.index);
-      if (channel.symbol_time(static_cast<double>(symbols.front())) >= loss.start_s &&
-          channel.symbol_time(static_cast<double>(symbols.back())) < back) {
-        ++codewords_in_loss;
-        long zeros = 0;
-        for (int llr : cw.llrs) zeros += llr == 0;
-        if (zeros == static_cast<long>(cw.llrs.size())) ++erased_in_loss;
-      }
-    }
-    const long frames_in_loss = static_cast<long>(kLength * setup.symbol_rate / setup.frame_len);
-    std::snprintf(text, sizeof(text),
-                  "frames %u to %u delivered once and in order: %ld order errors, %ld frames without %u codewords",
-                  first, last, order_errors, short_frames, per_frame);
-    std::printf("     %s\n", text);
-    score.check(started && order_errors == 0 && short_frames == 0 &&
-                    static_cast<long>(last - first) > frames_in_loss + 6,
-                text);
-    std::snprintf(text, sizeof(text), "%ld of %ld codewords of the loss (about %ld frames) wholly erased",
-                  erased_in_loss, codewords_in_loss, frames_in_loss);
-    std::printf("     %s\n", text);
-    score.check(codewords_in_loss >= (frames_in_loss - 2) * static_cast<long>(per_frame) &&
-                    erased_in_loss == codewords_in_loss,
-                text);
-
-    // decisions after reacquisition against the channel frame that the numbering names
-    const Counts after = counts_between(chain, relock, until);
-    std::printf("     after reacquisition: %ld errors, %ld zero LLRs in %ld\n", after.errors, after.zeros, after.llrs);
-    check_ber(score, after, 1e-2, 2048, "frame numbers after reacquisition name the transmitted frames");
-    common_finish(score, tally, bench, chain, from, loss.start_s, relock);
-    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
-  }
-  return finish(score, tally);
-}
-
 // a phase jump of pi inside a complete loss, found from the inverted preamble after it; the
 // clean form also checks the quadrant of the first hand-over after the loss
 int run_slip_in_fade(uint64_t seed, bool clean) {
@@ -3236,6 +3117,7 @@ int run_noisy_pilot(uint64_t seed) {
 #include "nsy_tb_stamp.cpp"
 #include "nsy_tb_tunables.cpp"
 #include "nsy_tb_capture_symbols.cpp"
+#include "nsy_tb_outage.cpp"
 
 // a complete loss of signal in the front-NCO sweep, which must neither end the sweep nor step it
 int run_sweep_dropout(uint64_t seed) {

@@ -15,6 +15,7 @@ TOP_BENCH_INC := dv/top/nsy_tb_accept.cpp dv/top/nsy_tb_stamp.cpp dv/top/nsy_tb_
 TOP_MODEL_CPP := $(addprefix dv/model/nsy_model_,ain.cpp ddc.cpp pol.cpp tr.cpp eq.cpp cfe.cpp cpe.cpp fsy.cpp llr.cpp top.cpp csr.cpp sup.cpp)
 TOP_ENV_CPP := dv/env/nsy_tx.cpp dv/env/nsy_channel.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h dv/model/*.h dv/env/*.h) dv/model/tests/common/nsy_cmp_util.h sw/nsy_regs.h
+TOP_BENCH_INC += dv/top/nsy_tb_outage.cpp
 # The build is split in JOBS parts. The code that runs once (the __Slow files)
 # is compiled without optimization, which takes a third of the time of -O1.
 TOP_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
@@ -141,6 +142,11 @@ test-top-unlock-dwell: $(TOP_BIN)
 # a complete loss longer than holdover_max, frame numbers continuous through the reacquisition
 test-top-holdover-expiry: $(TOP_BIN)
 	$(TOP_BIN) holdover-expiry 3 +verilator+rand+reset+2 +verilator+seed+7
+
+# the same loss in DP-QPSK with the sink always ready, and at F = 7,168 with N_cw 192 and
+# step timeouts of 407 ticks, whose catch-up skips cross frame ends
+$(eval $(call nsy_top_test,outage-dp-qpsk,outage-dp-qpsk 3))
+$(eval $(call nsy_top_test,outage-frame-end,outage-frame-end 3))
 
 test-top-dp-qpsk: $(TOP_BIN)
 	$(TOP_BIN) dp-qpsk 3 +verilator+rand+reset+2 +verilator+seed+7
