@@ -143,6 +143,15 @@ Missed targets and failing tests
        last codeword of the frame stays a few LLRs short and is discarded as
        the leftover. 12 frames of the 67 µs outage leave with 36 of their 37
        codewords and ``LLR_DISCARD_COUNT`` rises by 2,228.
+   * - ``test-top-dp-bpsk-pair-y``
+     - Both rows of ``nsy_eq`` converge on polarization Y in acquisition, at
+       the same delay. ``nsy_fsy`` detects pattern A only and reports a
+       degenerate pair only when both streams detect it, and the detector of
+       ``nsy_eq`` stops at carrier lock, so the pair is not found. The
+       sequencer enters SUP_FRAME near clock 2,000 and stays there without a
+       detection until the frame step timeout. The acquisition after the
+       restart separates the rows, and the first good frame comes 382,311
+       symbols after the release of reset against the limit of 69,410.
    * - Laser phase noise at low symbol rates (``test-top-range-dec64``;
        ``test-top-stamp-d64`` passes on this release)
      - The range tests use 2 x 300 kHz at every rate. At 28.125 MBaud that

@@ -249,6 +249,17 @@ Test targets
      - As above with a fixed polarization state: DP-BPSK received as
        (x + jy)/√2 and (x - jy)/√2, DP-QPSK with X and Y swapped, and DP-QPSK
        with Y sent one symbol after X.
+   * - ``test-top-dp-bpsk-pair-y``
+     - CI
+     - As ``test-top-dp-bpsk-mixed`` with the state turned to
+       cos(a) x + j sin(a) y and sin(a) x - j cos(a) y at a = 0.824 rad,
+       Es/N0 25 dB, no clock offset, carrier 5 MHz, F = 1,937 and
+       ``LLR_NCW`` 512. On seed 3 both rows of ``nsy_eq`` converge on
+       polarization Y in acquisition, at the same delay. The first good
+       frame (acceptance 3: delivered whole, no wrong decision, at most 1 %
+       of its LLRs zero, timed by the channel when the sink takes its last
+       codeword) must come within two frame periods plus 65,536 symbols of
+       the release of reset, besides the checks of ``test-top-dp-bpsk``.
    * - ``test-top-dp-swap-lead``
      - CI
      - As ``test-top-dp-swap`` with ``FSY.MAP_LEAD`` written to 40 before

@@ -2254,9 +2254,69 @@ int run_slip_in_fade(uint64_t seed, bool clean) {
   return finish(score, tally);
 }
 
-// chain from cold with a given mode, polarization and pilots; BER bound from the loss target
+namespace {
+
+// acquisition limit of acceptance 3 in symbols
+double acquisition_limit(const ChainSetup& setup) { return 2.0 * setup.frame_len + 65536.0; }
+
+// Acceptance 3: the first frame delivered whole, with no wrong decision and at most 1 % of its
+// LLRs zero, within the limit from the release of reset. Each codeword is timed by the channel
+// when the sink took it.
+void check_first_good_frame(Score& score, const Chain& chain, double released, const std::vector<double>& taken,
+                            unsigned state_at_limit) {
+  const ChainSetup& setup = chain.setup();
+  const double limit = acquisition_limit(setup);
+  const uint32_t per_frame = chain.tx().codewords_per_frame(setup.codeword_len);
+  const std::vector<Delivered>& delivered = chain.delivered();
+  double symbols = -1.0;
+  uint32_t good = 0;
+  uint32_t count = 0;
+  long errors = 0;
+  long zeros = 0;
+  for (size_t k = 0; chain.aligned() && k < delivered.size() && k < taken.size() && symbols < 0.0; ++k) {
+    const Delivered& cw = delivered[k];
+    if (k == 0 || cw.fnum != delivered[k - 1].fnum) {
+      count = 0;
+      errors = 0;
+      zeros = 0;
+    }
+    const long frame = static_cast<long>(cw.fnum) + chain.frame_offset();
+    const std::vector<uint8_t> bits =
+        frame >= 0 && !cw.after_break ? chain.transmitted(static_cast<uint32_t>(frame), cw.index) : std::vector<uint8_t>{};
+    if (bits.empty() || cw.index != count) {
+      count = per_frame + 1;
+      continue;
+    }
+    ++count;
+    for (size_t i = 0; i < cw.llrs.size() && i < bits.size(); ++i) {
+      if (cw.llrs[i] == 0) ++zeros;
+      else errors += (cw.llrs[i] < 0) != (bits[i] != 0);
+    }
+    if (count == per_frame && errors == 0 && zeros * 100 <= static_cast<long>(per_frame * setup.codeword_len)) {
+      symbols = (taken[k] - released) * setup.symbol_rate;
+      good = cw.fnum;
+    }
+  }
+  char text[200];
+  if (symbols < 0.0) {
+    std::snprintf(text, sizeof(text), "no good frame in the run, limit %.0f symbols (sequencer state %u at the limit)",
+                  limit, state_at_limit);
+  } else {
+    std::snprintf(text, sizeof(text),
+                  "first good frame (frame %u) %.0f symbols after the release of reset, limit %.0f symbols "
+                  "(sequencer state %u at the limit)",
+                  good, symbols, limit, state_at_limit);
+  }
+  std::printf("     %s\n", text);
+  score.check(symbols >= 0.0 && symbols <= limit, text);
+}
+
+}  // namespace
+
+// chain from cold with a given mode, polarization and pilots; BER bound from the loss target,
+// and with acquisition_figure the first good frame against the limit of acceptance 3
 int run_mode_chain(uint64_t seed, const ChainSetup& base, const char* title, double loss_db,
-                   bool want_exchange = false) {
+                   bool want_exchange = false, bool acquisition_figure = false) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
@@ -2269,10 +2329,27 @@ int run_mode_chain(uint64_t seed, const ChainSetup& base, const char* title, dou
   {
     Bench bench(seed, false);
     Chain chain(setup, bench);
+    double released = -1.0;
+    std::vector<double> taken;
+    unsigned state_at_limit = 0;
+    if (acquisition_figure) {
+      const double limit_s = acquisition_limit(setup) / setup.symbol_rate;
+      chain.set_cycle_hook([&] {
+        const double now = chain.channel().time();
+        if (released < 0.0 && bench.top().rst_n) released = now;
+        while (taken.size() < chain.delivered().size()) taken.push_back(now);
+        if (released >= 0.0 && now - released <= limit_s) state_at_limit = chain.sup_state();
+      });
+    }
     acquire(chain, bench, score, 120000, 2);
     const double from = chain.channel().time();
     const double until = from + 6.0 * setup.frame_len / setup.symbol_rate;
     run_to_time(chain, until + 2e-6);
+    if (acquisition_figure) {
+      run_to_time(chain, released + acquisition_limit(setup) / setup.symbol_rate + 2e-6);
+      check_first_good_frame(score, chain, released, taken, state_at_limit);
+    }
+    chain.set_cycle_hook(nullptr);
     Counts counts;
     long erased = 0;
     int run = 0;

@@ -198,3 +198,21 @@ int run_outage_frame_end(uint64_t seed) {
   outage.length_s = 67e-6;
   return run_outage(seed, outage);
 }
+
+// DP-BPSK from cold received as cos(a) x + j sin(a) y and sin(a) x - j cos(a) y, the state of
+// test-top-dp-bpsk-mixed turned from a = pi/4 to 0.824 rad. On seed 3 without a clock offset both
+// rows of nsy_eq converge on polarization Y in acquisition, at the same delay.
+int run_dual_pair_y(uint64_t seed) {
+  ChainSetup setup = feature_setup();
+  setup.mode = nsy_env::Mode::DpBpsk;
+  setup.esn0_db = 25.0;
+  setup.ppm = 0.0;
+  setup.carrier_hz = 5e6;
+  setup.frame_len = 1937;
+  setup.codeword_len = 512;
+  setup.set_pol = true;
+  const double angle = 0.824;
+  const std::complex<double> j(0.0, 1.0);
+  setup.pol_matrix = {std::cos(angle), j * std::sin(angle), std::sin(angle), -j * std::cos(angle)};
+  return run_mode_chain(seed, setup, "DP-BPSK 2.5 GBaud from cold, unitary state of 0.824 rad", 1.0, false, true);
+}

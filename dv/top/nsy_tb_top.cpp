@@ -23,6 +23,7 @@ int run_slip_in_fade(uint64_t seed, bool clean);
 int run_holdover_expiry(uint64_t seed);
 int run_outage_dp_qpsk(uint64_t seed);
 int run_outage_frame_end(uint64_t seed);
+int run_dual_pair_y(uint64_t seed);
 int run_dual(uint64_t seed, nsy_env::Mode mode);
 int run_dual_mixed(uint64_t seed);
 int run_dual_swap(uint64_t seed, unsigned map_lead);
@@ -372,6 +373,7 @@ int main(int argc, char** argv) {
   if (test == "holdover-expiry") return run_holdover_expiry(seed);
   if (test == "outage-dp-qpsk") return run_outage_dp_qpsk(seed);
   if (test == "outage-frame-end") return run_outage_frame_end(seed);
+  if (test == "dp-bpsk-pair-y") return run_dual_pair_y(seed);
   if (test == "dp-qpsk") return run_dual(seed, nsy_env::Mode::DpQpsk);
   if (test == "dp-bpsk") return run_dual(seed, nsy_env::Mode::DpBpsk);
   if (test == "dp-bpsk-mixed") return run_dual_mixed(seed);

@@ -157,6 +157,10 @@ test-top-dp-bpsk: $(TOP_BIN)
 test-top-dp-bpsk-mixed: $(TOP_BIN)
 	$(TOP_BIN) dp-bpsk-mixed 3 +verilator+rand+reset+2 +verilator+seed+7
 
+# a fixed polarization state in which both rows of nsy_eq can end on Y, first good frame
+# against the acquisition limit
+$(eval $(call nsy_top_test,dp-bpsk-pair-y,dp-bpsk-pair-y 3))
+
 test-top-dp-swap: $(TOP_BIN)
 	$(TOP_BIN) dp-swap 3 +verilator+rand+reset+2 +verilator+seed+7
 
