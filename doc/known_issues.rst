@@ -152,6 +152,12 @@ Missed targets and failing tests
        detection until the frame step timeout. The acquisition after the
        restart separates the rows, and the first good frame comes 382,311
        symbols after the release of reset against the limit of 69,410.
+   * - ``test-top-dp-degenerate-pair-y``
+     - With both rows of ``nsy_eq`` loaded onto polarization Y in SUP_TRACK,
+       no stream carries pattern A. ``nsy_fsy`` reports no degenerate pair,
+       so the Y row is never reloaded (``IRQ_STATUS.RELOAD`` clear,
+       ``STAT_RELOADS`` 0). The preamble checks miss until frame lock is
+       lost, and the sequencer restarts.
    * - Laser phase noise at low symbol rates (``test-top-range-dec64``;
        ``test-top-stamp-d64`` passes on this release)
      - The range tests use 2 x 300 kHz at every rate. At 28.125 MBaud that

@@ -283,6 +283,11 @@ Test targets
      - CI
      - The same with pilots off, so the streams are resolved again by the
        hand-over of ``nsy_fsy`` at the next preamble hit.
+   * - ``test-top-dp-degenerate-pair-y``
+     - CI
+     - As ``test-top-dp-degenerate`` with the X row loaded as a copy of the
+       Y row, so both rows carry polarization Y and neither stream carries
+       pattern A. The same reload, statistics, erasure and BER checks apply.
    * - ``test-top-dd-sp-bpsk``, ``-dd-sp-qpsk``, ``-dd-dp-bpsk``,
        ``-dd-dp-qpsk``
      - CI

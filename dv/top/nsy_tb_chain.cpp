@@ -2698,8 +2698,9 @@ int run_taps(uint64_t seed) {
 // rows carry one polarization: nsy_fsy reports the degenerate equalizer at the next preamble,
 // nsy_sup reloads the Y row, the reload is reported in the status, the statistics and the
 // interrupt status, and nsy_cpe erases the streams until a pilot or, with pilots off, the
-// hand-over at the next preamble hit resolves them again
-int run_degenerate(uint64_t seed, bool pilots) {
+// hand-over at the next preamble hit resolves them again. With pair_on_y the X row is loaded
+// as a copy of the Y row instead, so both rows carry polarization Y.
+int run_degenerate(uint64_t seed, bool pilots, bool pair_on_y) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
@@ -2709,8 +2710,9 @@ int run_degenerate(uint64_t seed, bool pilots) {
   setup.pilots_on = pilots;
   setup.pilot_spacing = 64;
   overrides(setup);
-  std::printf("     DP-QPSK 2.5 GBaud, Es/N0 %.1f dB, pilots %s, Y row loaded as a copy of the X row in tracking\n",
-              setup.esn0_db, pilots ? "at 64" : "off");
+  std::printf("     DP-QPSK 2.5 GBaud, Es/N0 %.1f dB, pilots %s, %s in tracking\n", setup.esn0_db,
+              pilots ? "at 64" : "off",
+              pair_on_y ? "X row loaded as a copy of the Y row" : "Y row loaded as a copy of the X row");
   {
     Bench bench(seed, false);
     Chain chain(setup, bench);
@@ -2728,13 +2730,15 @@ int run_degenerate(uint64_t seed, bool pilots) {
     bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_MASK);
     score.check(!(read_reg(chain, NSY_IRQ_STATUS_OFFSET) & NSY_IRQ_STATUS_RELOAD_MASK), "no reload before the load");
 
-    // hyx takes hxx and hyy takes hxy
+    // hyx takes hxx and hyy takes hxy, or for a pair on Y hxx takes hyx and hxy takes hyy
     TapSet taps{};
     score.check(snapshot_taps(chain, bench, taps), "snapshot of the adapted taps");
     TapSet copied = taps;
+    const unsigned from_row = pair_on_y ? 2 : 0;
+    const unsigned to_row = pair_on_y ? 0 : 2;
     for (unsigned tap = 0; tap < 7; ++tap) {
-      copied[2 * 7 + tap] = taps[0 * 7 + tap];
-      copied[3 * 7 + tap] = taps[1 * 7 + tap];
+      copied[to_row * 7 + tap] = taps[from_row * 7 + tap];
+      copied[(to_row + 1) * 7 + tap] = taps[(from_row + 1) * 7 + tap];
     }
     score.check(write_taps(chain, bench, copied), "staging writes of the degenerate taps");
     const double loaded_at = chain.channel().time();
@@ -2749,8 +2753,10 @@ int run_degenerate(uint64_t seed, bool pilots) {
           return true;
         },
         4 * setup.frame_len);
-    std::snprintf(text, sizeof(text), "IRQ_STATUS.RELOAD set %.2f us after the load",
-                  (reload_at - loaded_at) * 1e6);
+    if (reported)
+      std::snprintf(text, sizeof(text), "IRQ_STATUS.RELOAD set %.2f us after the load", (reload_at - loaded_at) * 1e6);
+    else
+      std::snprintf(text, sizeof(text), "IRQ_STATUS.RELOAD not set within %u cycles of the load", 4 * setup.frame_len);
     std::printf("     %s\n", text);
     score.check(reported, text);
     bench.apb().write(NSY_COMMAND_OFFSET, NSY_COMMAND_SNAPSHOT_MASK);

@@ -174,6 +174,9 @@ test-top-dp-degenerate: $(TOP_BIN)
 test-top-dp-degenerate-pilots-off: $(TOP_BIN)
 	$(TOP_BIN) dp-degenerate-pilots-off 3 +verilator+rand+reset+2 +verilator+seed+7
 
+# the X row loaded as a copy of the Y row, so both rows carry polarization Y
+$(eval $(call nsy_top_test,dp-degenerate-pair-y,dp-degenerate-pair-y 3))
+
 # every format from cold through the DD start
 test-top-dd-sp-bpsk: $(TOP_BIN)
 	$(TOP_BIN) dd-sp-bpsk 3 +verilator+rand+reset+2 +verilator+seed+7
