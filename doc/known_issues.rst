@@ -129,20 +129,6 @@ Missed targets and failing tests
        fade-shift-qpsk 5``), whose BER from the decisions due is
        1.07·10^-2 and 1.09·10^-2 with the same rotation span. The cause of
        the VV window was not traced.
-   * - ``test-top-outage-dp-qpsk``
-     - In DP-QPSK a coast beat with a catch-up step places 16 symbol
-       positions, 64 LLRs, more than the 32 LLRs a clock that the write
-       buffer of ``nsy_llr`` moves into the FIFO array. With
-       ``m_axis_tready`` high in every clock the FIFO drops 81 codewords in
-       the 15 µs outage, ``IRQ_STATUS.CW_DROP`` is set and 28 frames leave
-       without their 7 codewords.
-   * - ``test-top-outage-frame-end``
-     - A coast beat whose catch-up skip crosses the end of a frame starts with
-       preamble lanes of the next frame. ``nsy_llr`` fills the positions
-       skipped over a frame end only on a beat with ``side.slip``, so the
-       last codeword of the frame stays a few LLRs short and is discarded as
-       the leftover. 12 frames of the 67 µs outage leave with 36 of their 37
-       codewords and ``LLR_DISCARD_COUNT`` rises by 2,228.
    * - ``test-top-dp-bpsk-pair-y``
      - Both rows of ``nsy_eq`` converge on polarization Y in acquisition, at
        the same delay. ``nsy_fsy`` detects pattern A only and reports a
