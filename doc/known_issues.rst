@@ -652,9 +652,11 @@ Limits and weaknesses
        carrier lock, covers lags of one symbol, assumes independent data on
        the two polarizations and has no stability limit measured for DP-BPSK
        below s = 5 (``nsy_eq`` chapter). A degenerate convergence in
-       tracking is found by ``nsy_fsy`` at the next preamble hit, and until
-       then stream Y carries the data of X and is delivered as resolved
-       (``test-top-dp-degenerate`` prints the count of that interval).
+       tracking, on either polarization and up to two symbols apart, is found
+       by ``nsy_fsy`` at the next preamble check, and until then one stream
+       carries the data of the other and is delivered as resolved
+       (``test-top-dp-degenerate`` prints the count of that interval). Rows
+       three or more symbols apart on one polarization are not found.
    * - Erasures after a Y row reload
      - After a reload ``nsy_cpe`` erases both streams until the first pilot
        report 10 beats on or, with pilots off, until the hand-over at the

@@ -369,19 +369,29 @@ The detector belongs to the CMA setting. With every accepted beat while
 ``cma_en`` is low, and with a beat that applies a load, the three states and
 a noted reload are cleared, and samples from windows computed with the taps
 from before a load (windows n-10 to n-2 for a load with beat n) are dropped.
-A flush clears them too. The tracking settings therefore never reload the Y
-row, and a load is never overwritten by a reload. The reload and nsy_sup's
-``ortho`` have the same effect and can meet on one beat.
+A flush clears them too. The detector therefore never reloads the Y row in a
+tracking setting, and a load is never overwritten by a reload. The reload and
+nsy_sup's ``ortho`` have the same effect and can meet on one beat.
 
 The rule assumes independent data on the two polarizations. Identical
 payloads on X and Y give a mean cross product near R2 on separated rows, and
 the Y row is then reloaded about every 44 selected windows for as long as CMA
-runs. Rows that are two symbols apart on one polarization are not seen,
-because the lags stop at one symbol. That case, like every other one the
-detector misses, is left to the degenerate report of nsy_fsy and the
-``ortho`` of nsy_sup. Y row updates still in flight when the reload applies
-are kept, as after ``ortho``. They come from a converged degenerate row, so
-they are small against the reloaded taps, and CMA continues from there.
+runs. Y row updates still in flight when the reload applies are kept, as
+after ``ortho``. They come from a converged degenerate row, so they are small
+against the reloaded taps, and CMA continues from there.
+
+A pair is found in one of two ways:
+
+- In the CMA setting this detector finds a pair on either polarization at the
+  same symbol or one symbol apart.
+- nsy_fsy finds a pair on either polarization up to two symbols apart from
+  the preambles, at its detection in search and at every preamble check, in
+  every setting, and nsy_sup answers its degenerate report with ``ortho``
+  (nsy_fsy chapter). A pair that forms in a tracking setting, or that this
+  detector misses, is therefore reloaded after the next detection or preamble
+  check.
+
+Rows three or more symbols apart on one polarization are seen by neither.
 
 Reload report
 -------------

@@ -255,8 +255,10 @@ tags beat ``b = s - 1``. For each lane ``j``:
 
 * ``MAX(j)`` is the pattern A metric on stream X at ``e_j``, and in DP modes
   ``MAY(j)`` is the pattern A metric on stream Y at ``e_j``.
-* In DP modes, pattern B metrics on both streams are formed at ``e_j + d``
-  for ``d = -2..2``. Beat ``s`` is used for ``d > 0``.
+* In DP modes, the metrics of both patterns on both streams are formed at
+  ``e_j + d`` for ``d = -2..2``. Beat ``s`` is used for ``d > 0``.
+  ``MBX(j)`` and ``MBY(j)`` are the pattern B metrics on streams X and Y at
+  ``e_j``.
 
 Noise estimate and detection
 ----------------------------
@@ -276,13 +278,24 @@ used by step ``s`` is formed four steps back, ``T_s = acc_(s-4) * K``, with
 ``acc`` taken as 0 before step 0. Step ``s`` is *warm* when at least 64 of the
 steps 0 to ``s`` were clean.
 
-Lane ``j`` of stream ``u`` detects in step ``s`` when the step is clean and
-warm, ``M >= M_min`` and ``M * 2048 > T_s``.
+A metric ``M`` of step ``s`` detects when the step is clean and warm,
+``M >= M_min`` and ``M * 2048 > T_s``. Stream ``u`` detects a pattern at an
+end when the metric of that pattern on ``u`` at that end detects.
 
 In SP modes the candidate of lane ``j`` is the stream X pattern A result. In
-DP modes the candidate stream is Y when ``MAY(j) > MAX(j)`` and X otherwise,
-and the lane's candidate detects when that stream detects. The lane is
-*degenerate* when both streams detect pattern A.
+DP modes the pattern A candidate has stream Y when ``MAY(j) > MAX(j)`` and X
+otherwise, and it detects when that stream detects pattern A at ``e_j``.
+When it does not detect, the lane's candidate is the pattern B candidate
+instead. Its stream is Y when ``MBY(j) > MBX(j)`` and X otherwise, its metric
+is the B metric of that stream at ``e_j``, and it detects only when that
+stream detects pattern B at ``e_j`` and the other stream detects pattern B at
+one of the ends ``e_j + d``, ``d = -2..2``. A pattern B candidate is
+therefore always a pair on the polarization of pattern B.
+
+In DP modes the lane is *degenerate* when the other stream detects the
+candidate's own pattern at one of the ends ``e_j + d``, ``d = -2..2``. Both
+rows of ``nsy_eq`` then carry one polarization, X for pattern A and Y for
+pattern B, at most two symbols apart.
 
 The best candidate of a set of lanes is the detecting lane with the largest
 metric. Ties go to the lowest lane in the step and, across steps, to the
@@ -296,7 +309,8 @@ the other stream ``o`` at ``e + d``. The offsets are tried in the order 0,
 -1, +1, -2, +2, and the first with the largest B metric wins. B is *found*
 when that metric is at least ``M_min``. The quadrant of stream ``o`` is the
 quadrant of that B correlation. When B is not found the quadrant of stream
-``o`` is reported as 0.
+``o`` is reported as 0. The check is the same for a pattern B candidate, whose
+B is always found.
 
 The relative map is ``swap = (a is Y)`` and offset ``d``. Stream ``o``'s
 preamble ends ``d`` symbols after stream ``a``'s. The map that aligns them
@@ -678,10 +692,11 @@ a hand-over, so one is made even when every quadrant is zero. After a
 degenerate report ``nsy_sup`` reloads the Y row of ``nsy_eq``, and
 ``nsy_cpe`` erases its streams from the reload on, so the next hit must
 resolve them even when no rotation is needed. A stream exchange
-needs none, because ``nsy_cpe`` keeps the state of each stream across it. It reports a
-quadrant per stream (the A candidate's quadrant for its stream, the B quadrant
-for the other stream in DP modes, 0 for stream Y in SP modes and 0 when B is
-not found). For a hand-over decided at step ``s``:
+needs none, because ``nsy_cpe`` keeps the state of each stream across it. It
+reports a quadrant per stream (the quadrant of the candidate's own correlation
+for its stream, the quadrant of the pattern B check for the other stream in DP
+modes, 0 for stream Y in SP modes and 0 when B is not found). For a hand-over
+decided at step ``s``:
 
 * ``fsy_cpe_amb.valid`` is high for one beat, from the edge that accepts
   input beat ``s + 6`` to the edge that accepts beat ``s + 7``, with
@@ -903,6 +918,18 @@ every detection and hit, also at a hit that makes no hand-over, and holds it
 until the next one. When it is set no map is requested, and the next hit
 makes a hand-over.
 
+A pair of rows on polarization X shows pattern A on both streams, and a pair
+on Y shows pattern B on both streams and no pattern A at all. The pattern B
+candidate lets such a pair give a detection in search and a hit in a preamble
+check, so the unit reports a pair on either polarization, up to two symbols
+apart, at the first detection in acquisition and at the next preamble check
+in tracking. ``nsy_sup`` answers the rise of the flag with ``ortho``, which
+reloads the Y row of ``nsy_eq`` orthogonal to the X row, so the reloaded row
+carries the other polarization. The next hit then finds pattern A on one
+stream and pattern B on the other, hands over and requests the map that
+orders them. Rows three or more symbols apart on one polarization are not
+seen.
+
 Timing to nsy_cpe
 -----------------
 
@@ -948,7 +975,8 @@ Status
      - Lane of symbol 0 in that beat.
    * - ``degenerate``
      - 1
-     - Pattern A was found on both streams at the last detection or hit.
+     - The other stream carried the candidate's pattern at the last detection
+       or hit (`Noise estimate and detection`_).
    * - ``renumbered``
      - 1
      - A preamble taken with a numbered count was ambiguous since the last
