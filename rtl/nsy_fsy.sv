@@ -23,7 +23,7 @@ module nsy_fsy
   localparam int unsigned DELAY = 7;
   localparam int unsigned SIDE_BACK = 8;
   localparam int unsigned METRIC_W = 8;
-  localparam int unsigned A_ENDS = 8;
+  localparam int unsigned A_ENDS = 12;
   localparam int unsigned B_ENDS = 12;
   localparam int unsigned CLEAN_RUN = 11;
   localparam int unsigned WARM_STEPS = 64;

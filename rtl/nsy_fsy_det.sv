@@ -2,7 +2,7 @@ module nsy_fsy_det
   import nsy_pkg::*;
   import nsy_fsy_pkg::*;
 #(
-    localparam int unsigned A_ENDS = 8,
+    localparam int unsigned A_ENDS = 12,
     localparam int unsigned B_ENDS = 12,
     localparam int unsigned METRIC_W = 8,
     localparam int unsigned ACC_W = 15,
@@ -39,6 +39,9 @@ module nsy_fsy_det
     output logic [       ACC_W-1:0]               det_noise_acc
 );
 
+  localparam int unsigned OFFSETS = 5;
+  localparam int unsigned CENTRE = 2;
+
   logic [METRIC_W-1:0] metric_min;
   assign metric_min = qpsk ? METRIC_W'(64) : METRIC_W'(32);
 
@@ -47,25 +50,33 @@ module nsy_fsy_det
   logic [THR_W-1:0] thr_q;
   logic [10:0] noise_sum_s5_q;
 
-  // s4 detection flags, stream choice, pattern b search
-  logic clean_s4_q;
-  logic [SYM_PER_BEAT-1:0] det_x_s4_q;
-  logic [SYM_PER_BEAT-1:0] det_y_s4_q;
-  logic [SYM_PER_BEAT-1:0] sel_y_s4_q;
-  logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] ax_s4_q;
-  logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] ay_s4_q;
-  logic [SYM_PER_BEAT-1:0][1:0] qax_s4_q;
-  logic [SYM_PER_BEAT-1:0][1:0] qay_s4_q;
-  logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] bx_best_s4_q;
-  logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] by_best_s4_q;
-  logic [SYM_PER_BEAT-1:0][2:0] bx_offset_s4_q;
-  logic [SYM_PER_BEAT-1:0][2:0] by_offset_s4_q;
-  logic [SYM_PER_BEAT-1:0][1:0] qbx_s4_q;
-  logic [SYM_PER_BEAT-1:0][1:0] qby_s4_q;
-  logic [3:0][8:0] pair_sum_s4_q;
+  function automatic logic detects(input logic [METRIC_W-1:0] metric,
+                                   input logic [METRIC_W-1:0] floor_metric,
+                                   input logic [THR_W-1:0] threshold);
+    return (metric >= floor_metric) && (24'({metric, 11'd0}) > 24'(threshold));
+  endfunction
 
-  logic [SYM_PER_BEAT-1:0] det_x;
-  logic [SYM_PER_BEAT-1:0] det_y;
+  // s3 detection at every end, e_j is end j + CENTRE
+  logic live;
+  logic [A_ENDS-1:0] det_ax;
+  logic [A_ENDS-1:0] det_ay;
+  logic [B_ENDS-1:0] det_bx;
+  logic [B_ENDS-1:0] det_by;
+
+  assign live = clean_s3 && warm_s3;
+
+  always_comb begin
+    for (int r = 0; r < A_ENDS; r++) begin
+      det_ax[r] = live && detects(corr_det_ax_s3[r], metric_min, thr_q);
+      det_ay[r] = dual && live && detects(corr_det_ay_s3[r], metric_min, thr_q);
+    end
+    for (int r = 0; r < B_ENDS; r++) begin
+      det_bx[r] = dual && live && detects(corr_det_bx_s3[r], metric_min, thr_q);
+      det_by[r] = dual && live && detects(corr_det_by_s3[r], metric_min, thr_q);
+    end
+  end
+
+  // offsets tried in the order 0, -1, +1, -2, +2, the first largest wins
   logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] bx_best;
   logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] by_best;
   logic [SYM_PER_BEAT-1:0][2:0] bx_offset;
@@ -75,22 +86,12 @@ module nsy_fsy_det
 
   always_comb begin
     for (int j = 0; j < SYM_PER_BEAT; j++) begin
-      det_x[j] = clean_s3 && warm_s3 && (corr_det_ax_s3[j] >= metric_min) &&
-          (24'({corr_det_ax_s3[j], 11'd0}) > 24'(thr_q));
-      det_y[j] = dual && clean_s3 && warm_s3 && (corr_det_ay_s3[j] >= metric_min) &&
-          (24'({corr_det_ay_s3[j], 11'd0}) > 24'(thr_q));
-    end
-  end
-
-  // offsets tried in the order 0, -1, +1, -2, +2, the first largest wins
-  always_comb begin
-    for (int j = 0; j < SYM_PER_BEAT; j++) begin
-      bx_best[j] = corr_det_bx_s3[j+2];
-      by_best[j] = corr_det_by_s3[j+2];
+      bx_best[j] = corr_det_bx_s3[j+CENTRE];
+      by_best[j] = corr_det_by_s3[j+CENTRE];
       bx_offset[j] = 3'd0;
       by_offset[j] = 3'd0;
-      qbx[j] = corr_det_qbx_s3[j+2];
-      qby[j] = corr_det_qby_s3[j+2];
+      qbx[j] = corr_det_qbx_s3[j+CENTRE];
+      qby[j] = corr_det_qby_s3[j+CENTRE];
       for (int k = 1; k < 5; k++) begin
         logic [2:0] offset;
         logic [3:0] index;
@@ -100,7 +101,7 @@ module nsy_fsy_det
           3: offset = 3'b110;
           default: offset = 3'b010;
         endcase
-        index = 4'(j + 2) + {offset[2], offset};
+        index = 4'(j + CENTRE) + {offset[2], offset};
         if (corr_det_bx_s3[index] > bx_best[j]) begin
           bx_best[j] = corr_det_bx_s3[index];
           bx_offset[j] = offset;
@@ -115,6 +116,56 @@ module nsy_fsy_det
     end
   end
 
+  // s3 candidate per lane, pattern a first, then a pair on pattern b
+  logic [SYM_PER_BEAT-1:0] cand;
+  logic [SYM_PER_BEAT-1:0] sel_y;
+  logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] cand_metric;
+  logic [SYM_PER_BEAT-1:0][1:0] cand_quadrant;
+  logic [SYM_PER_BEAT-1:0] cand_degen;
+
+  always_comb begin
+    for (int j = 0; j < SYM_PER_BEAT; j++) begin
+      logic a_sel_y;
+      logic a_det;
+      logic a_pair;
+      logic b_sel_y;
+      logic b_det;
+      a_sel_y = dual && (corr_det_ay_s3[j+CENTRE] > corr_det_ax_s3[j+CENTRE]);
+      a_det = a_sel_y ? det_ay[j+CENTRE] : det_ax[j+CENTRE];
+      a_pair = a_sel_y ? |det_ax[j+:OFFSETS] : |det_ay[j+:OFFSETS];
+      b_sel_y = corr_det_by_s3[j+CENTRE] > corr_det_bx_s3[j+CENTRE];
+      b_det = b_sel_y ? (det_by[j+CENTRE] && |det_bx[j+:OFFSETS]) :
+          (det_bx[j+CENTRE] && |det_by[j+:OFFSETS]);
+      cand[j] = a_det || b_det;
+      if (a_det || !b_det) begin
+        sel_y[j] = a_sel_y;
+        cand_metric[j] = a_sel_y ? corr_det_ay_s3[j+CENTRE] : corr_det_ax_s3[j+CENTRE];
+        cand_quadrant[j] = a_sel_y ? corr_det_qay_s3[j+CENTRE] : corr_det_qax_s3[j+CENTRE];
+        cand_degen[j] = a_pair;
+      end else begin
+        sel_y[j] = b_sel_y;
+        cand_metric[j] = b_sel_y ? corr_det_by_s3[j+CENTRE] : corr_det_bx_s3[j+CENTRE];
+        cand_quadrant[j] = b_sel_y ? corr_det_qby_s3[j+CENTRE] : corr_det_qbx_s3[j+CENTRE];
+        cand_degen[j] = 1'b1;
+      end
+    end
+  end
+
+  // s4 candidates and the pattern b check
+  logic clean_s4_q;
+  logic [SYM_PER_BEAT-1:0] cand_s4_q;
+  logic [SYM_PER_BEAT-1:0] sel_y_s4_q;
+  logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] metric_s4_q;
+  logic [SYM_PER_BEAT-1:0][1:0] qa_s4_q;
+  logic [SYM_PER_BEAT-1:0] degen_s4_q;
+  logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] bx_best_s4_q;
+  logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] by_best_s4_q;
+  logic [SYM_PER_BEAT-1:0][2:0] bx_offset_s4_q;
+  logic [SYM_PER_BEAT-1:0][2:0] by_offset_s4_q;
+  logic [SYM_PER_BEAT-1:0][1:0] qbx_s4_q;
+  logic [SYM_PER_BEAT-1:0][1:0] qby_s4_q;
+  logic [3:0][8:0] pair_sum_s4_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clean_s4_q <= 1'b0;
@@ -127,30 +178,24 @@ module nsy_fsy_det
 
   always_ff @(posedge clk) begin
     if (beat_en) begin
-      det_x_s4_q <= det_x;
-      det_y_s4_q <= det_y;
-      ax_s4_q <= corr_det_ax_s3;
-      ay_s4_q <= corr_det_ay_s3;
-      qax_s4_q <= corr_det_qax_s3;
-      qay_s4_q <= corr_det_qay_s3;
+      cand_s4_q <= cand;
+      sel_y_s4_q <= sel_y;
+      metric_s4_q <= cand_metric;
+      qa_s4_q <= cand_quadrant;
+      degen_s4_q <= cand_degen;
       bx_best_s4_q <= bx_best;
       by_best_s4_q <= by_best;
       bx_offset_s4_q <= bx_offset;
       by_offset_s4_q <= by_offset;
       qbx_s4_q <= qbx;
       qby_s4_q <= qby;
-      for (int j = 0; j < SYM_PER_BEAT; j++) begin
-        sel_y_s4_q[j] <= dual && (corr_det_ay_s3[j] > corr_det_ax_s3[j]);
-      end
       for (int k = 0; k < 4; k++) begin
-        pair_sum_s4_q[k] <= 9'(corr_det_ax_s3[2*k]) + 9'(corr_det_ax_s3[2*k+1]);
+        pair_sum_s4_q[k] <= 9'(corr_det_ax_s3[2*k+CENTRE]) + 9'(corr_det_ax_s3[2*k+CENTRE+1]);
       end
     end
   end
 
-  // s5 candidate per lane and best lane of the step
-  logic [SYM_PER_BEAT-1:0] cand;
-  logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] cand_metric;
+  // s5 best lane of the step
   // verilator lint_off UNUSEDSIGNAL
   // the search needs only the lane of the best candidate
   best_t best;
@@ -159,11 +204,7 @@ module nsy_fsy_det
   logic [2:0] best_lane;
 
   always_comb begin
-    for (int j = 0; j < SYM_PER_BEAT; j++) begin
-      cand[j] = sel_y_s4_q[j] ? det_y_s4_q[j] : det_x_s4_q[j];
-      cand_metric[j] = sel_y_s4_q[j] ? ay_s4_q[j] : ax_s4_q[j];
-    end
-    best = best_of8(cand, cand_metric);
+    best = best_of8(cand_s4_q, metric_s4_q);
     best_valid = best.valid;
     best_lane = best.lane;
   end
@@ -179,25 +220,25 @@ module nsy_fsy_det
       det_fly_best_valid_s5 <= 1'b0;
     end else if (beat_en) begin
       det_fly_clean_s5 <= clean_s4_q;
-      det_fly_cand_s5 <= cand;
+      det_fly_cand_s5 <= cand_s4_q;
       det_fly_best_valid_s5 <= best_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (beat_en) begin
-      det_fly_metric_s5 <= cand_metric;
+      det_fly_metric_s5 <= metric_s4_q;
       det_fly_best_lane_s5 <= best_lane;
       noise_sum_s5_q <= 11'(pair_sum_s4_q[0]) + 11'(pair_sum_s4_q[1]) +
           11'(pair_sum_s4_q[2]) + 11'(pair_sum_s4_q[3]);
+      det_fly_sel_y_s5 <= sel_y_s4_q;
+      det_fly_qa_s5 <= qa_s4_q;
+      det_fly_degen_s5 <= degen_s4_q;
       for (int j = 0; j < SYM_PER_BEAT; j++) begin
-        det_fly_sel_y_s5[j] <= sel_y_s4_q[j];
-        det_fly_qa_s5[j] <= sel_y_s4_q[j] ? qay_s4_q[j] : qax_s4_q[j];
         det_fly_b_found_s5[j] <= dual &&
             ((sel_y_s4_q[j] ? bx_best_s4_q[j] : by_best_s4_q[j]) >= metric_min);
         det_fly_b_offset_s5[j] <= sel_y_s4_q[j] ? bx_offset_s4_q[j] : by_offset_s4_q[j];
         det_fly_qb_s5[j] <= sel_y_s4_q[j] ? qbx_s4_q[j] : qby_s4_q[j];
-        det_fly_degen_s5[j] <= dual && det_x_s4_q[j] && det_y_s4_q[j];
       end
     end
   end

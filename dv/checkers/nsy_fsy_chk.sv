@@ -17,6 +17,7 @@ module nsy_fsy_chk
     input frm_side_t                 tag,
     input fsy_cpe_amb_t              fsy_cpe_amb,
     input eq_map_t                   fsy_eq_map,
+    input fsy_sts_t                  fsy_sup_sts,
     input logic         [ POS_W-1:0] pos_q,
     input logic         [FNUM_W-1:0] fnum_q,
     input logic         [       2:0] det_lane,
@@ -95,6 +96,11 @@ module nsy_fsy_chk
   a_map_one_beat :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       beat_en && fsy_eq_map.valid |=> !fsy_eq_map.valid);
+
+  // rows on one polarization are reloaded, not ordered
+  a_map_not_degenerate :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      fsy_eq_map.valid |-> !fsy_sup_sts.degenerate);
 
   // state moves only on steps
   a_state_on_step :
@@ -225,6 +231,7 @@ bind nsy_fsy_fly nsy_fsy_chk u_nsy_fsy_chk (
     .tag              (tag),
     .fsy_cpe_amb      (fsy_cpe_amb),
     .fsy_eq_map       (fsy_eq_map),
+    .fsy_sup_sts      (fsy_sup_sts),
     .pos_q            (pos_q),
     .fnum_q           (fnum_q),
     .det_lane         (det_lane),
