@@ -351,38 +351,65 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
   };
   std::array<Candidate, SYM_PER_BEAT> cand{};
   uint32_t sum_x = 0;
+  static const int order[5] = {0, -1, 1, -2, 2};
   for (unsigned j = 0; j < SYM_PER_BEAT; ++j) {
     const int64_t e = static_cast<int64_t>(8 * (s - 1) + j);
-    uint8_t q_x = 0;
-    uint8_t q_y = 0;
-    const uint32_t m_x = corr_metric(0, e, cfg.pattern_a, qpsk, q_x);
-    const uint32_t m_y = dual ? corr_metric(1, e, cfg.pattern_a, qpsk, q_y) : 0;
-    sum_x += m_x;
+    std::array<uint8_t, STREAMS> q_a{};
+    std::array<uint8_t, STREAMS> q_b{};
+    std::array<uint32_t, STREAMS> m_a{};
+    std::array<uint32_t, STREAMS> m_b{};
+    m_a[0] = corr_metric(0, e, cfg.pattern_a, qpsk, q_a[0]);
+    sum_x += m_a[0];
+    if (dual) {
+      m_a[1] = corr_metric(1, e, cfg.pattern_a, qpsk, q_a[1]);
+      m_b[0] = corr_metric(0, e, cfg.pattern_b, qpsk, q_b[0]);
+      m_b[1] = corr_metric(1, e, cfg.pattern_b, qpsk, q_b[1]);
+    }
+    // the stream detects the pattern at one of the ends e - 2 to e + 2
+    auto near = [&](unsigned stream, uint64_t pattern) {
+      for (int d : order) {
+        uint8_t q = 0;
+        if (detects(corr_metric(stream, e + d, pattern, qpsk, q))) return true;
+      }
+      return false;
+    };
     Candidate& c = cand[j];
     c.lane = j;
-    c.stream = dual && m_y > m_x ? 1 : 0;
-    c.metric = c.stream ? m_y : m_x;
+    c.stream = dual && m_a[1] > m_a[0] ? 1 : 0;
+    c.metric = m_a[c.stream];
     c.valid = detects(c.metric);
-    c.degenerate = dual && detects(m_x) && detects(m_y);
-    c.quadrant[c.stream] = c.stream ? q_y : q_x;
+    c.quadrant[c.stream] = q_a[c.stream];
+    c.degenerate = dual && near(1 - c.stream, cfg.pattern_a);
+    if (dual && !c.valid) {
+      // a pair of rows on the polarization of pattern B
+      const unsigned stream = m_b[1] > m_b[0] ? 1 : 0;
+      if (detects(m_b[stream]) && near(1 - stream, cfg.pattern_b)) {
+        c = Candidate{};
+        c.lane = j;
+        c.stream = stream;
+        c.metric = m_b[stream];
+        c.valid = true;
+        c.quadrant[stream] = q_b[stream];
+        c.degenerate = true;
+      }
+    }
     if (dual) {
       const unsigned other = 1 - c.stream;
-      static const int order[5] = {0, -1, 1, -2, 2};
       uint32_t best = 0;
       bool first = true;
-      uint8_t q_b = 0;
+      uint8_t q_other = 0;
       for (int d : order) {
         uint8_t q = 0;
         const uint32_t m = corr_metric(other, e + d, cfg.pattern_b, qpsk, q);
         if (first || m > best) {
           best = m;
           c.d = d;
-          q_b = q;
+          q_other = q;
           first = false;
         }
       }
       c.b_found = best >= m_min;
-      c.quadrant[other] = c.b_found ? q_b : 0;
+      c.quadrant[other] = c.b_found ? q_other : 0;
     }
   }
 
