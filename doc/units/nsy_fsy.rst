@@ -1029,8 +1029,9 @@ coast step plus 8 for a slip (step 1 after a kept flush excepted), that the
 state moves only on steps and that hand-over pulses last one beat. It also keeps its own count of the
 symbols from the last detection, 8 per step plus 8 for a slip plus ``Δ``,
 wrapped once at ``F``, and asserts that ``P`` and ``fnum`` equal it outside
-search, and that each frame start reports the next frame number, on the beat
-that holds symbol 0 and at its lane. ``make formal-fsy`` proves the same
+search, that each frame start reports the next frame number, on the beat
+that holds symbol 0 and at its lane, and that no map is requested while
+``fsy_sup_sts.degenerate`` is set. ``make formal-fsy`` proves the same
 count and frame starts for every input sequence and every ``F`` from 1,024 to
 262,144 (see the verification chapter). The testbench stops with a failed
 check after 400,000 clock cycles.
@@ -1083,6 +1084,16 @@ check after 400,000 clock cycles.
    * - Map boundary, DP-QPSK with the streams crossed
      - ``fsy_cpe_ref.map`` is shown with the beat before the boundary beat,
        and no preamble hit after the exchange makes a hand-over.
+   * - Both rows on one polarization: DP-BPSK and DP-QPSK pairs on Y from
+       cold (the Y row at the same symbol and one symbol late), and after
+       lock a DP-BPSK pair on Y, a DP-QPSK pair on X one symbol apart and a
+       DP-BPSK pair on X two symbols apart. The testbench reloads the Y row
+       50 beats after the degenerate report rises.
+     - Detection and tags as above, exactly one degenerate report, no
+       return to hold or search after the first detection, one map request
+       with ``swap`` set for a pair on Y and none for a pair on X, the report
+       clear at the end, and both streams with the transmitted signs from
+       the hit after the reload.
    * - ``map_lead`` of 16 and 60 against a pipeline of 48, DP-QPSK with the
        streams crossed
      - Both output streams carry the right signs from the first delivered

@@ -97,6 +97,19 @@ module tb_fsy;
   int map_pulses;
   // beats from a map request to the first beat with the new map, as in the block
   localparam longint EQ_LEAD = 48;
+  // Both rows of nsy_eq on the transmitted stream pair_stream from beat pair_from, the Y row
+  // pair_delay symbols late. The testbench reloads the Y row RELOAD_LEAD beats after the
+  // degenerate report rises, and the rows then carry pair_stream on X and the other on Y.
+  localparam longint RELOAD_LEAD = 50;
+  int pair_stream;
+  int pair_delay;
+  longint pair_from;
+  longint pair_until;
+  int degenerate_rises;
+  bit degenerate_prev;
+  bit left_lock;
+  longint symbols_from;
+  int pair_symbols;
 
   // emulated nsy_cpe ambiguity correction
   int fix_quadrant;
@@ -225,10 +238,14 @@ module tb_fsy;
       int rot_re;
       int rot_im;
       i = k % SYM_PER_BEAT;
-      stream = k / SYM_PER_BEAT;
-      if (stream == 1 && dual == 0) continue;
-      out_y = stream ^ (chan_cross ^ ((n >= map_from) ? map_swap : 0));
+      out_y = k / SYM_PER_BEAT;
+      if (out_y == 1 && dual == 0) continue;
+      stream = out_y ^ (chan_cross ^ ((n >= map_from) ? map_swap : 0));
       g = 8 * n + i;
+      if (pair_stream >= 0 && n >= pair_from && n < pair_until) begin
+        stream = pair_stream;
+        if (out_y != 0) g = g - pair_delay;
+      end
       if (lost_at >= 0 && n >= lost_at) g = g + 1;
       if (dup_at >= 0 && n >= dup_at) g = g - 1;
       g = g - jump_shift(n);
@@ -431,7 +448,10 @@ module tb_fsy;
       if (true_frame >= first_frame + 2 && out_beat.frm.tentative && out_beat.sym.side.erase != '1) begin
         err_tentative++;
       end
-      if (cls == int'(CLS_PAYLOAD) && (nosig_from < 0 || b < nosig_from)) begin
+      // the streams are wrong from the pair to the hit that orders the reloaded rows
+      if (cls == int'(CLS_PAYLOAD) && (nosig_from < 0 || b < nosig_from) &&
+          !(pair_stream >= 0 && b >= pair_from && b < symbols_from)) begin
+        if (pair_stream >= 0 && b >= symbols_from) pair_symbols++;
         tx_signs(g, 0, sign_re, sign_im);
         if ((out_beat.sym.x[i].re < 0) != (sign_re < 0)) err_symbols++;
         if (qpsk != 0 && ((out_beat.sym.x[i].im < 0) != (sign_im < 0))) err_symbols++;
@@ -599,6 +619,17 @@ module tb_fsy;
       map_at = eq_map.swap ? t : -1;
     end
     if (sts.state == FSY_SEARCH && fnum_known) search_after_loss = 1;
+    if (fnum_known && sts.state != FSY_LOCK && sts.state != FSY_VERIFY && sts.state != FSY_SEARCH)
+      left_lock = 1'b1;
+    if (sts.degenerate && !degenerate_prev) begin
+      degenerate_rises++;
+      if (pair_stream >= 0 && t < pair_until) begin
+        pair_until = t + RELOAD_LEAD;
+        chan_cross = pair_stream;
+      end
+    end
+    if (!sts.degenerate && degenerate_prev && pair_stream >= 0) symbols_from = t;
+    degenerate_prev = sts.degenerate;
   endtask
 
   task automatic run_beats(input longint count);
@@ -652,6 +683,15 @@ module tb_fsy;
     map_from = 64'h7fff_ffff_ffff;
     map_swap = 0;
     map_pulses = 0;
+    pair_stream = -1;
+    pair_delay = 0;
+    pair_from = 0;
+    pair_until = 64'h7fff_ffff_ffff;
+    degenerate_rises = 0;
+    degenerate_prev = 1'b0;
+    left_lock = 1'b0;
+    symbols_from = 64'h7fff_ffff_ffff;
+    pair_symbols = 0;
     turn_from = -1;
     turn_by = 2;
     frame_len = length;
@@ -764,6 +804,20 @@ module tb_fsy;
   endtask
 
   mode_e gate_modes[2] = '{MODE_SP_BPSK, MODE_SP_QPSK};
+
+  typedef struct {
+    mode_e  mode;
+    int     stream;
+    int     delay;
+    longint from;
+  } pair_case_t;
+  pair_case_t pair_cases[5] = '{
+      '{MODE_DP_BPSK, 1, 0, 0},
+      '{MODE_DP_QPSK, 1, 1, 0},
+      '{MODE_DP_BPSK, 1, 0, 128 * 3 + 40},
+      '{MODE_DP_QPSK, 0, 1, 128 * 3 + 40},
+      '{MODE_DP_BPSK, 0, 2, 128 * 3 + 40}
+  };
   int drift_jumps[2] = '{461, 300};
 
   // steps of the pilot check over a pilot position, seen inside the flywheel
@@ -924,6 +978,34 @@ module tb_fsy;
     check_pilots("dp crossed lead 60", 1'b1);
     expect_check("dp crossed lead 60 map boundary", boundaries_seen == 1 && err_boundary == 0);
     cfg.map_lead = 6'd16;
+
+    // Both rows on one polarization, from cold or after lock, at the same symbol or the Y row
+    // one or two symbols late. The unit must report the pair at its detection or at the next
+    // preamble check, and after the reload of the Y row order the streams with one map
+    // request (pattern B pair) or none (pattern A pair) without leaving the lock.
+    foreach (pair_cases[index]) begin
+      string name;
+      string when;
+      when = "from cold";
+      if (pair_cases[index].from != 0) when = "in lock";
+      name = $sformatf("%s pair on %s, %0d late, %s", pair_cases[index].mode.name(),
+                       (pair_cases[index].stream != 0) ? "y" : "x", pair_cases[index].delay, when);
+      start_scenario(1024, 299, pair_cases[index].mode, 0, 1'b0, 64);
+      pair_stream = pair_cases[index].stream;
+      pair_delay = pair_cases[index].delay;
+      pair_from = pair_cases[index].from;
+      run_beats(128 * 8);
+      finish_scenario(name, 4, 1'b0, 0);
+      expect_check({name, ", one degenerate report and the streams ordered after the reload"},
+                   degenerate_rises == 1 && sts.degenerate == 1'b0 && pair_symbols > 1000);
+      expect_check({name, ", map request"},
+                   (pair_cases[index].stream != 0) ? (map_pulses == 1 && map_swap == 1) :
+                                                     (map_pulses == 0));
+      expect_check({name, ", lock kept"},
+                   sts.state == FSY_LOCK && !left_lock && search_after_loss == 0);
+      $display("%s: degenerate reports %0d, map requests %0d, symbols checked after the pair %0d", name,
+               degenerate_rises, map_pulses, pair_symbols);
+    end
 
     // a fade without a shift, every report of the check goes through
     foreach (gate_modes[index]) begin

@@ -44,7 +44,11 @@ struct SourceConfig {
   // quarter turns added to the rotation from this beat on, as nsy_cpe resolving after a fade
   uint64_t turn_from = UINT64_MAX;
   unsigned turn_by = 0;
+  // both rows on one polarization from pair_from until the Y row reload: stream X symbols on
+  // Y (same_on_y) or stream Y symbols on X (same_on_x)
   bool same_on_y = false;
+  bool same_on_x = false;
+  uint64_t pair_from = 0;
   // symbol 0 of every beat on sample 0 of its converter beat, as the gap measure of a kept
   // restart reads it, instead of sample index and mu drawn from the beat number
   bool timed_side = false;
@@ -94,8 +98,9 @@ class FrameSource {
       repeat_ = false;
       truth_.push_back(sym);
       const bool swap = cfg_.swap != exchanged_;
-      std::complex<double> x = swap ? sym.y : sym.x;
-      std::complex<double> y = cfg_.same_on_y ? sym.x : (swap ? sym.x : sym.y);
+      const bool pair = beat >= cfg_.pair_from && !reloaded_;
+      std::complex<double> x = (pair && cfg_.same_on_x) ? sym.y : (swap ? sym.y : sym.x);
+      std::complex<double> y = (pair && cfg_.same_on_y) ? sym.x : (swap ? sym.x : sym.y);
       delay_.push_back(y);
       y = delay_.size() > cfg_.y_delay ? delay_.front() : std::complex<double>(0.0, 0.0);
       if (delay_.size() > cfg_.y_delay) delay_.pop_front();
@@ -119,6 +124,12 @@ class FrameSource {
   const nsy_env::TxSymbol& truth(uint64_t g) const { return truth_[g]; }
   // the streams change places from the next beat filled, as nsy_eq applies a map
   void exchange() { exchanged_ = !exchanged_; }
+  // The Y row reloaded orthogonal to the X row from the next beat filled, so the rows carry
+  // the polarization of the pair on X and the other one on Y.
+  void reload() {
+    reloaded_ = true;
+    cfg_.swap = cfg_.same_on_x;
+  }
   unsigned slips() const { return slips_; }
   unsigned pilot_slips() const { return pilot_slips_; }
 
@@ -141,6 +152,7 @@ class FrameSource {
   bool repeat_ = false;
   uint64_t lost_ = 0;
   bool exchanged_ = false;
+  bool reloaded_ = false;
   unsigned slips_ = 0;
   unsigned pilot_slips_ = 0;
 };
@@ -181,6 +193,10 @@ struct Case {
   bool want_streams = false;
   // realign marks expected from the model, -1 when any number will do
   int want_realigns = -1;
+  // beats from the rise of the degenerate report to the Y row reload of the source, 0 for none
+  unsigned reload_lead = 0;
+  // rises of the degenerate report expected from the model, -1 when any number will do
+  int want_degenerate = -1;
 };
 
 struct Result {
@@ -215,6 +231,8 @@ struct Result {
   uint64_t stream_checked = 0;
   uint64_t stream_wrong = 0;
   std::string stream_first;
+  unsigned degenerate_rises = 0;
+  bool degenerate_final = false;
 };
 
 std::string ref_text(const FsyCpeRef& ref) {
@@ -298,6 +316,10 @@ Result run_case(const Case& test) {
   bool mark = false;
   uint64_t exchange_at = UINT64_MAX;
   bool swap_requested = false;
+  uint64_t reload_at = UINT64_MAX;
+  bool degenerate_prev = false;
+  // with a reload the streams are checked from the hit after it, where the report falls
+  uint64_t stream_from = test.reload_lead ? UINT64_MAX : 0;
   while (produced < test.beats) {
     const bool valid = random.uniform() >= test.gap;
     const bool flush = flushes < test.flush_count && produced == next_flush;
@@ -314,6 +336,7 @@ Result run_case(const Case& test) {
     }
     if (flush && test.keep) source.lose(test.lost_beats, test.tag_error);
     if (valid && !have_beat) {
+      if (produced == reload_at) source.reload();
       mark = produced == exchange_at;
       if (mark) source.exchange();
       source.fill(random, produced, beat);
@@ -364,15 +387,17 @@ Result run_case(const Case& test) {
         if (result.beats.empty() && !diff.empty())
           result.beats = where + ", output beat " + std::to_string(t - 8) + ": " + diff;
         // the unit's payload against the transmitted streams, also across the exchange
-        if (test.want_streams) {
+        if (test.want_streams && t >= stream_from) {
           for (unsigned i = 0; i < SYM_PER_BEAT; ++i) {
             if (seen.frm.cls[i] != SymClass::payload) continue;
             const nsy_env::TxSymbol& sym = source.truth(8 * (t - 8 + first_beat) + i);
             ++result.stream_checked;
+            // BPSK carries nothing on the imaginary rail
+            const bool qpsk = mode_qpsk(test.source.mode);
             const bool x_ok = (seen.sym.x[i].re < 0) == (sym.x.real() < 0) &&
-                              (seen.sym.x[i].im < 0) == (sym.x.imag() < 0);
+                              (!qpsk || (seen.sym.x[i].im < 0) == (sym.x.imag() < 0));
             const bool y_ok = (seen.sym.y[i].re < 0) == (sym.y.real() < 0) &&
-                              (seen.sym.y[i].im < 0) == (sym.y.imag() < 0);
+                              (!qpsk || (seen.sym.y[i].im < 0) == (sym.y.imag() < 0));
             if ((!x_ok || !y_ok) && result.stream_wrong++ == 0)
               result.stream_first = "output beat " + std::to_string(t - 8) + " lane " + std::to_string(i) +
                                     (x_ok ? " stream Y" : " stream X");
@@ -478,6 +503,13 @@ Result run_case(const Case& test) {
           ++result.handovers;
           result.quadrant_seen = step.amb.quadrant[0];
         }
+        if (step.sts.degenerate && !degenerate_prev) {
+          ++result.degenerate_rises;
+          if (test.reload_lead && reload_at == UINT64_MAX) reload_at = t + test.reload_lead;
+        }
+        if (!step.sts.degenerate && degenerate_prev && test.reload_lead) stream_from = t;
+        degenerate_prev = step.sts.degenerate;
+        result.degenerate_final = step.sts.degenerate;
         result.final_state = step.sts.state;
         result.renumbered = step.sts.renumbered;
         result.states_seen |= 1u << static_cast<unsigned>(step.sts.state);
@@ -653,6 +685,60 @@ int main(int argc, char** argv) {
     c.fade.onset = 1400;
     c.fade.ended = true;
     c.fade.finish = 1460;
+    cases.push_back(c);
+  }
+  {
+    // both rows on polarization Y from cold, so pattern B alone is found; the report is followed
+    // by a reload, the hit after it requests the exchange, and the streams are right from there
+    Case c{"dp_pair_y_cold", 520, 3000, 0.2, {}, {}};
+    c.source.mode = Mode::dp_bpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 600;
+    c.source.same_on_x = true;
+    c.reload_lead = 50;
+    c.eq_lead = 48;
+    c.want_boundary = true;
+    c.want_streams = true;
+    c.want_degenerate = 1;
+    cases.push_back(c);
+  }
+  {
+    // the same pair formed after lock, found at the next preamble check
+    Case c{"dp_pair_y_lock", 521, 3400, 0.2, {}, {}};
+    c.source.mode = Mode::dp_qpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 300;
+    c.source.same_on_x = true;
+    c.source.pair_from = 1200;
+    c.reload_lead = 50;
+    c.eq_lead = 48;
+    c.want_boundary = true;
+    c.want_streams = true;
+    c.want_degenerate = 1;
+    cases.push_back(c);
+  }
+  {
+    // a pair on Y with the Y row one symbol late and no reload, reported at every hit
+    Case c{"dp_pair_y_late", 522, 2600, 0.2, {}, {}};
+    c.source.mode = Mode::dp_qpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 800;
+    c.source.same_on_x = true;
+    c.source.y_delay = 1;
+    c.want_degenerate = 1;
+    cases.push_back(c);
+  }
+  {
+    // a pair on X two symbols apart after lock, then the reload
+    Case c{"dp_pair_x_apart_lock", 523, 3400, 0.2, {}, {}};
+    c.source.mode = Mode::dp_bpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 300;
+    c.source.same_on_y = true;
+    c.source.y_delay = 2;
+    c.source.pair_from = 1200;
+    c.reload_lead = 50;
+    c.want_degenerate = 1;
     cases.push_back(c);
   }
   {
@@ -952,6 +1038,12 @@ int main(int argc, char** argv) {
                       std::to_string(result.stream_checked) + " symbols with a wrong sign, first at " +
                       result.stream_first);
     if (test.want_zone) tally.check(result.defer_beats > 0, label + " model preamble zone never raised");
+    if (test.want_degenerate >= 0)
+      tally.check(static_cast<int>(result.degenerate_rises) == test.want_degenerate &&
+                      (!test.reload_lead || !result.degenerate_final),
+                  label + " model degenerate reports " + std::to_string(result.degenerate_rises) + ", expected " +
+                      std::to_string(test.want_degenerate) + ", set at the end " +
+                      std::to_string(result.degenerate_final));
     if (test.want_final != FsyState::search)
       tally.check(result.truth.empty() && result.truth_checked > 0,
                   label + " model against the transmitted frame: " +
