@@ -124,6 +124,18 @@ Missed targets and failing tests
        timing), which gives 203 and 198 wrong decisions and 180 zero LLRs in
        566 in SP-BPSK, and 401 and 389 wrong decisions and 394 and 396 zero
        LLRs in 1,388 in SP-QPSK.
+   * - ``test-top-dp-degenerate-pair-y``
+     - Both rows of ``nsy_eq`` are loaded onto polarization Y in SUP_TRACK,
+       with pilots at 64. ``nsy_fsy`` reports the pair at the next preamble
+       check and the Y row is reloaded, so the reloaded row carries X and
+       the streams are exchanged until the next preamble hit requests the
+       map. The first pilot report after the reload already resolves
+       ``nsy_cpe`` while the streams are exchanged (the ``nsy_fsy`` output is
+       erased for 120 symbols), so about 350 symbols up to that hit leave
+       unerased with about half their bits wrong. The non-erased LLRs of the two frames
+       after the reload have a BER of 1.38·10^-2 against 10^-3 (seed 3, and
+       5.3·10^-3 on seed 5). With pilots off the same load passes, because
+       the streams stay erased until the hand-over that also orders them.
    * - Laser phase noise at low symbol rates (``test-top-range-dec64``;
        ``test-top-stamp-d64`` passes on this release)
      - The range tests use 2 x 300 kHz at every rate. At 28.125 MBaud that
@@ -648,9 +660,11 @@ Limits and weaknesses
        carrier lock, covers lags of one symbol, assumes independent data on
        the two polarizations and has no stability limit measured for DP-BPSK
        below s = 5 (``nsy_eq`` chapter). A degenerate convergence in
-       tracking is found by ``nsy_fsy`` at the next preamble hit, and until
-       then stream Y carries the data of X and is delivered as resolved
-       (``test-top-dp-degenerate`` prints the count of that interval).
+       tracking, on either polarization and up to two symbols apart, is found
+       by ``nsy_fsy`` at the next preamble check, and until then one stream
+       carries the data of the other and is delivered as resolved
+       (``test-top-dp-degenerate`` prints the count of that interval). Rows
+       three or more symbols apart on one polarization are not found.
    * - Erasures after a Y row reload
      - After a reload ``nsy_cpe`` erases both streams until the first pilot
        report 10 beats on or, with pilots off, until the hand-over at the

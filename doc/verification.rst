@@ -210,15 +210,33 @@ Test targets
        loss, must have a BER below 10^-2. The chain test's stream,
        numbering and misframe checks apply, and the unit models are compared
        as in the chain test, driven by the nsy_sup model through the kept
-       restart. On seed 3 it passes 24 checks (14 before the unit model
-       comparison was switched on):
-       SUP_TRACK again 6.5 µs after the signal returns, frames 20 to 125
+       restart. On seed 3 it passes 24 checks:
+       SUP_TRACK again 7.6 µs after the signal returns, frames 12 to 120
        delivered once and in order with 3 codewords each, 219 of 219
-       codewords of the loss wholly erased, and no error in the 4,220 LLRs
+       codewords of the loss wholly erased, and no error in the 4,228 LLRs
        of the six frames after the reacquisition. The same binary with seed
        5 (``build/top/Vnsy_top holdover-expiry 5``) and with seed 3 at
-       -50 ppm (``NSY_CHAIN_PPM=-50``) also passes its 14 checks, with
-       SUP_TRACK again 5.6 µs and 11.8 µs after the signal returns.
+       -50 ppm (``NSY_CHAIN_PPM=-50``) also passes its 24 checks, with
+       SUP_TRACK again 6.5 µs and 8.0 µs after the signal returns.
+   * - ``test-top-outage-dp-qpsk``
+     - CI
+     - As ``test-top-holdover-expiry`` in DP-QPSK at Es/N0 25 dB, carrier
+       Rs/16, ``LLR_NCW`` 512, ``m_axis_tready`` high in every clock and a
+       complete loss of 15 µs. A coast beat with a catch-up step places 16
+       symbol positions, 64 LLRs, into the output FIFO. With the sink always
+       ready no codeword may be dropped, so ``LLR_DROP_COUNT`` must read 0 and
+       ``IRQ_STATUS.CW_DROP`` must be clear at the end, besides the checks of
+       ``test-top-holdover-expiry``.
+   * - ``test-top-outage-frame-end``
+     - CI
+     - As ``test-top-holdover-expiry`` with pilots off, F = 7,168 and
+       ``LLR_NCW`` 192, which cut a frame into 37 codewords with no leftover,
+       ``m_axis_tready`` high in every clock, ``SUP_TMO_AGC`` to
+       ``SUP_TMO_CARRIER`` written to 407 ticks in SUP_TRACK and a complete
+       loss of 67 µs. The loss then holds many step-timeout restarts, and
+       the catch-up skips of their coasts cross frame ends. Every frame of
+       the outage must leave with its 37 codewords, ``LLR_DISCARD_COUNT``
+       must not change over the outage and ``LLR_DROP_COUNT`` must read 0.
    * - ``test-top-dp-qpsk``, ``test-top-dp-bpsk``
      - CI
      - Dual polarization from cold at 2.5 GBaud, +50 ppm, Rs/8, random
@@ -231,6 +249,17 @@ Test targets
      - As above with a fixed polarization state: DP-BPSK received as
        (x + jy)/√2 and (x - jy)/√2, DP-QPSK with X and Y swapped, and DP-QPSK
        with Y sent one symbol after X.
+   * - ``test-top-dp-bpsk-pair-y``
+     - CI
+     - As ``test-top-dp-bpsk-mixed`` with the state turned to
+       cos(a) x + j sin(a) y and sin(a) x - j cos(a) y at a = 0.824 rad,
+       Es/N0 25 dB, no clock offset, carrier 5 MHz, F = 1,937 and
+       ``LLR_NCW`` 512. On seed 3 both rows of ``nsy_eq`` converge on
+       polarization Y in acquisition, at the same delay. The first good
+       frame (acceptance 3: delivered whole, no wrong decision, at most 1 %
+       of its LLRs zero, timed by the channel when the sink takes its last
+       codeword) must come within two frame periods plus 65,536 symbols of
+       the release of reset, besides the checks of ``test-top-dp-bpsk``.
    * - ``test-top-dp-swap-lead``
      - CI
      - As ``test-top-dp-swap`` with ``FSY.MAP_LEAD`` written to 40 before
@@ -254,6 +283,11 @@ Test targets
      - CI
      - The same with pilots off, so the streams are resolved again by the
        hand-over of ``nsy_fsy`` at the next preamble hit.
+   * - ``test-top-dp-degenerate-pair-y``
+     - CI
+     - As ``test-top-dp-degenerate`` with the X row loaded as a copy of the
+       Y row, so both rows carry polarization Y and neither stream carries
+       pattern A. The same reload, statistics, erasure and BER checks apply.
    * - ``test-top-dd-sp-bpsk``, ``-dd-sp-qpsk``, ``-dd-dp-bpsk``,
        ``-dd-dp-qpsk``
      - CI
@@ -1316,6 +1350,16 @@ harness alone: SP-BPSK with pilots every 16 symbols and a drop of 8 symbols
 about every 25 beats, none within 128 symbols of a preamble, so that about
 half of the drops take a pilot. Beside the unit comparison, at least 10 drops
 must take a pilot and every pilot report must carry the transmitted sign.
+The ``dp_pair`` cases of ``cmp-fsy`` put both rows on one polarization: a
+DP-BPSK pair on Y from cold, a DP-QPSK pair on Y formed after lock, a DP-QPSK
+pair on Y with the Y row one symbol late and no reload, and a DP-BPSK pair on
+X two symbols apart formed after lock. Where a reload is played, the source
+gives the Y row the other polarization 50 beats after the degenerate report
+rises. Beside the unit comparison, the model must raise the report exactly
+once, clear it by the end where the rows are reloaded, and reach
+``FSY_LOCK`` with the transmitted tags. The two pairs on Y with a reload also
+require a map boundary and every framed payload symbol of the unit on both
+streams to carry the transmitted signs from the hit after the reload.
 In ``cmp-fsy`` the ``dp_swap_only``, ``dp_swap_lead16`` and ``dp_swap_lead60``
 cases play the part of nsy_eq. The source exchanges its streams 48 beats
 after each map request that changes the exchange and marks that beat on

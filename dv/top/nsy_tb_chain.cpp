@@ -41,6 +41,7 @@ struct ChainSetup {
   double symbol_rate = kSymbolRate;
   unsigned dec_log2 = 0;
   uint32_t frame_len = 1024;
+  uint32_t codeword_len = kCodeword;
   bool pilots_on = false;
   uint32_t pilot_spacing = 64;
   double esn0_db = 12.0;
@@ -134,7 +135,7 @@ class Chain {
                                           (setup_.pilot_spacing << NSY_PILOT_SPACING_SHIFT));
     if (setup_.sup_fade != NSY_SUP_FADE_RESET) ok &= apb.write(NSY_SUP_FADE_OFFSET, setup_.sup_fade);
     if (setup_.sup_fade_win != NSY_SUP_FADE_WIN_RESET) ok &= apb.write(NSY_SUP_FADE_WIN_OFFSET, setup_.sup_fade_win);
-    ok &= apb.write(NSY_LLR_NCW_OFFSET, kCodeword << NSY_LLR_NCW_NCW_SHIFT);
+    ok &= apb.write(NSY_LLR_NCW_OFFSET, setup_.codeword_len << NSY_LLR_NCW_NCW_SHIFT);
     // The converter runs about 15 dB below the AGC target, which the reset decay shift
     // cannot close within the reset AGC timeout, so the decay is shortened.
     ok &= apb.write(NSY_AIN_AGC_OFFSET, (1u << NSY_AIN_AGC_EN_SHIFT) | (0xAu << NSY_AIN_AGC_DC_SHIFT_SHIFT) |
@@ -362,18 +363,18 @@ class Chain {
           payload_pos_.push_back(pos);
     }
     const uint32_t per_symbol = nsy_env::bits_per_symbol_time(setup_.mode);
-    std::vector<uint64_t> out(kCodeword);
-    for (uint32_t k = 0; k < kCodeword; ++k) {
-      const uint32_t payload = (index * kCodeword + k) / per_symbol;
+    std::vector<uint64_t> out(setup_.codeword_len);
+    for (uint32_t k = 0; k < setup_.codeword_len; ++k) {
+      const uint32_t payload = (index * setup_.codeword_len + k) / per_symbol;
       out[k] = static_cast<uint64_t>(frame) * setup_.frame_len + payload_pos_.at(payload);
     }
     return out;
   }
 
   std::vector<uint8_t> transmitted(uint32_t frame, uint32_t index) const {
-    if (frame >= tx_.frames_started() || index >= tx_.codewords_per_frame(kCodeword)) return {};
-    if (tx_.frame_bits(frame).size() < (index + 1) * static_cast<size_t>(kCodeword)) return {};
-    return tx_.codeword_bits(frame, kCodeword, index);
+    if (frame >= tx_.frames_started() || index >= tx_.codewords_per_frame(setup_.codeword_len)) return {};
+    if (tx_.frame_bits(frame).size() < (index + 1) * static_cast<size_t>(setup_.codeword_len)) return {};
+    return tx_.codeword_bits(frame, setup_.codeword_len, index);
   }
 
   void stop_at(long errors, long bits) {
@@ -536,9 +537,9 @@ class Chain {
     for (int8_t llr : beat.llr) erased |= llr == 0;
     if (beat.erasure && !erased) stream_error("tuser erasure bit set on a beat without a zero LLR");
     partial_.push_back(beat);
-    if (partial_.size() > kCodeword / LLR_PER_BEAT) stream_error("codeword longer than N_cw without tlast");
+    if (partial_.size() > setup_.codeword_len / LLR_PER_BEAT) stream_error("codeword longer than N_cw without tlast");
     if (!beat.last) return;
-    if (partial_.size() != kCodeword / LLR_PER_BEAT) stream_error("tlast before the end of the codeword");
+    if (partial_.size() != setup_.codeword_len / LLR_PER_BEAT) stream_error("tlast before the end of the codeword");
     codeword(partial_);
     partial_.clear();
   }
@@ -558,12 +559,12 @@ class Chain {
     const bool dropped = PROBE(llr_drop_count) != 0;
     if (current_fnum_valid_ && fnum != current_fnum_) {
       if (dropped) {
-        if (fnum != current_fnum_ + 1 || cw_index_ != tx_.codewords_per_frame(kCodeword)) ++frames_cut_;
+        if (fnum != current_fnum_ + 1 || cw_index_ != tx_.codewords_per_frame(setup_.codeword_len)) ++frames_cut_;
       } else if (fnum != current_fnum_ + 1) {
         frame_error("frame number jumped from " + std::to_string(current_fnum_) + " to " + std::to_string(fnum));
         numbering_broken_ = true;
       }
-      if (frame_offset_valid_ && cw_index_ == tx_.codewords_per_frame(kCodeword)) ++frames_complete_;
+      if (frame_offset_valid_ && cw_index_ == tx_.codewords_per_frame(setup_.codeword_len)) ++frames_complete_;
       else if (frame_offset_valid_ && !dropped)
         frame_error("frame " + std::to_string(current_fnum_) + " delivered " + std::to_string(cw_index_) +
                     " codewords");
@@ -608,7 +609,7 @@ class Chain {
       }
       long decided = 0;
       for (int llr : llrs) decided += llr != 0;
-      if (best_errors < 0 || decided < static_cast<long>(kCodeword) / 2 || best_errors > decided / 8) {
+      if (best_errors < 0 || decided < static_cast<long>(setup_.codeword_len) / 2 || best_errors > decided / 8) {
         early_.push_back({fnum, index, llrs, tracking});
         return;
       }
@@ -642,9 +643,9 @@ class Chain {
   // and do not follow a model whose carrier phase or polarization settled on another of the
   // equivalent solutions, so the model codeword takes the one with the fewest errors.
   void resolve_model(std::vector<int>& llrs, uint32_t frame, uint32_t index) const {
-    if (frame >= tx_.frames_started() || index >= tx_.codewords_per_frame(kCodeword)) return;
-    if (tx_.frame_bits(frame).size() < (index + 1) * static_cast<size_t>(kCodeword)) return;
-    const std::vector<uint8_t> bits = tx_.codeword_bits(frame, kCodeword, index);
+    if (frame >= tx_.frames_started() || index >= tx_.codewords_per_frame(setup_.codeword_len)) return;
+    if (tx_.frame_bits(frame).size() < (index + 1) * static_cast<size_t>(setup_.codeword_len)) return;
+    const std::vector<uint8_t> bits = tx_.codeword_bits(frame, setup_.codeword_len, index);
     const bool qpsk = nsy_env::is_qpsk(setup_.mode);
     const unsigned streams = nsy_env::bits_per_symbol_time(setup_.mode) / (qpsk ? 2u : 1u);
     const unsigned rails = qpsk ? 2u : 1u;
@@ -709,7 +710,7 @@ class Chain {
     const long frame = static_cast<long>(fnum) + frame_offset_;
     long best = -1;
     uint32_t best_at = cw_index_;
-    for (uint32_t index = 0; frame >= 0 && index < tx_.codewords_per_frame(kCodeword); ++index) {
+    for (uint32_t index = 0; frame >= 0 && index < tx_.codewords_per_frame(setup_.codeword_len); ++index) {
       const long errors = count_errors(llrs, static_cast<uint32_t>(frame), index, nullptr);
       if (errors >= 0 && (best < 0 || errors < best)) {
         best = errors;
@@ -742,9 +743,9 @@ class Chain {
   }
 
   long count_errors(const std::vector<int>& llrs, uint32_t frame, uint32_t index, long* compared) const {
-    if (frame >= tx_.frames_started() || index >= tx_.codewords_per_frame(kCodeword)) return -1;
-    if (tx_.frame_bits(frame).size() < (index + 1) * static_cast<size_t>(kCodeword)) return -1;
-    const std::vector<uint8_t> bits = tx_.codeword_bits(frame, kCodeword, index);
+    if (frame >= tx_.frames_started() || index >= tx_.codewords_per_frame(setup_.codeword_len)) return -1;
+    if (tx_.frame_bits(frame).size() < (index + 1) * static_cast<size_t>(setup_.codeword_len)) return -1;
+    const std::vector<uint8_t> bits = tx_.codeword_bits(frame, setup_.codeword_len, index);
     long errors = 0;
     long count = 0;
     for (size_t i = 0; i < llrs.size() && i < bits.size(); ++i) {
@@ -928,7 +929,7 @@ class Chain {
 
   // errors of a codeword by bit position within a symbol group of four (DP-QPSK: XI, XQ, YI, YQ)
   void trace_codeword(uint32_t fnum, uint32_t index, const std::vector<int>& llrs, uint32_t frame) const {
-    const std::vector<uint8_t> bits = tx_.codeword_bits(frame, kCodeword, index);
+    const std::vector<uint8_t> bits = tx_.codeword_bits(frame, setup_.codeword_len, index);
     std::array<long, 4> split{};
     for (size_t i = 0; i < llrs.size() && i < bits.size(); ++i)
       if (llrs[i] != 0) split[i % 4] += (llrs[i] < 0) != (bits[i] != 0);
@@ -2192,125 +2193,6 @@ int run_unlock_align(uint64_t seed, bool reset_dwells) {
   return finish(score, tally);
 }
 
-// a complete loss longer than holdover_max, then signal again: the restart keeps the frame
-// count, the frames of the outage leave as erasures, and after reacquisition the frame numbers
-// still name the channel's frames
-int run_holdover_expiry(uint64_t seed) {
-  const auto start = std::chrono::steady_clock::now();
-  Score score;
-  nsy_cmp::Tally tally;
-  ChainSetup setup = fade_setup(seed);
-  overrides(setup);
-  // 2,000 ticks are about 11,100 symbols (4.4 us) at 2.88 samples per symbol
-  constexpr uint32_t kHoldoverTicks = 2000;
-  constexpr double kLength = 30e-6;
-  std::printf("     SP-BPSK 2.5 GBaud, Es/N0 %.1f dB, pilots at %u, frames of %u symbols, holdover_max %u ticks, "
-              "complete loss of %.0f us\n",
-              setup.esn0_db, setup.pilot_spacing, setup.frame_len, kHoldoverTicks, kLength * 1e6);
-  {
-    Bench bench(seed, false);
-    Chain chain(setup, bench);
-    chain.report_every(20000);
-    acquire(chain, bench, score, 80000, 2);
-    bench.apb().write(NSY_SUP_HOLDOVER_OFFSET, kHoldoverTicks);
-    const uint32_t losses_before = read_reg(chain, NSY_SUP_LOSS_COUNT_OFFSET);
-    bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_MASK);
-
-    // the tunable applies at the next frame start, which comes well before the loss
-    nsy_env::Channel& channel = chain.channel();
-    const double from = channel.time();
-    const nsy_env::Fade loss{from + 4e-6, kLength, kLossDb};
-    channel.add_fade(loss);
-    const double back = loss.start_s + loss.length_s;
-    const size_t delivered_before = chain.delivered().size();
-    run_to_time(chain, back);
-    const bool relocked = chain.run_until([&] { return chain.tracking(); }, 200000);
-    const double relock = channel.time();
-    char text[200];
-    std::snprintf(text, sizeof(text), "SUP_TRACK again %.1f us after the signal returned", (relock - back) * 1e6);
-    std::printf("     %s\n", text);
-    score.check(relocked, text);
-    const double until = relock + 6.0 * setup.frame_len / setup.symbol_rate;
-    run_to_time(chain, until);
-
-    const uint32_t losses_after = read_reg(chain, NSY_SUP_LOSS_COUNT_OFFSET);
-    const uint32_t irq = read_reg(chain, NSY_IRQ_STATUS_OFFSET);
-    const uint32_t fsy = read_reg(chain, NSY_FSY_STATUS_OFFSET);
-    std::snprintf(text, sizeof(text), "SUP_LOSS_COUNT went from %u to %u, IRQ_STATUS 0x%03x has EXPIRE", losses_before,
-                  losses_after, irq);
-    score.check(losses_after != losses_before && (irq & NSY_IRQ_STATUS_EXPIRE_MASK), text);
-    std::snprintf(text, sizeof(text), "FSY_STATUS 0x%08x, RENUMBERED clear", fsy);
-    score.check(!(fsy & NSY_FSY_STATUS_RENUMBERED_MASK), text);
-
-    // every frame number from the last frame before the loss on, once and in order, each with
-    // its whole set of codewords, and the numbers tied to the channel's frames by the offset
-    // found before the loss
-    const std::vector<Delivered>& delivered = chain.delivered();
-    const uint32_t per_frame = chain.tx().codewords_per_frame(kCodeword);
-    long order_errors = 0;
-    long short_frames = 0;
-    long erased_in_loss = 0;
-    long codewords_in_loss = 0;
-    uint32_t first = 0;
-    uint32_t last = 0;
-    uint32_t count = 0;
-    bool started = false;
-    for (size_t k = delivered_before ? delivered_before - 1 : 0; k < delivered.size(); ++k) {
-      const Delivered& cw = delivered[k];
-      // the walk starts inside the last frame delivered before the loss
-      if (!started) {
-        started = true;
-        first = last = cw.fnum;
-        count = cw.index;
-      }
-      if (cw.fnum != last) {
-        if (cw.fnum != last + 1 && order_errors++ < 3)
-          std::printf("     frame %u follows frame %u at cycle %llu\n", cw.fnum, last,
-                      static_cast<unsigned long long>(cw.cycle));
-        if (last != first && count != per_frame) ++short_frames;
-        last = cw.fnum;
-        count = 0;
-      }
-      if (cw.index != count && order_errors++ < 3)
-        std::printf("     codeword %u of frame %u delivered as number %u at cycle %llu\n", cw.index, cw.fnum, count,
-                    static_cast<unsigned long long>(cw.cycle));
-      ++count;
-      const long frame = static_cast<long>(cw.fnum) + chain.frame_offset();
-      if (frame < 0) continue;
-      const std::vector<uint64_t> symbols = chain.llr_symbols(static_cast<uint32_t>(frame), cw.index);
-      if (channel.symbol_time(static_cast<double>(symbols.front())) >= loss.start_s &&
-          channel.symbol_time(static_cast<double>(symbols.back())) < back) {
-        ++codewords_in_loss;
-        long zeros = 0;
-        for (int llr : cw.llrs) zeros += llr == 0;
-        if (zeros == static_cast<long>(cw.llrs.size())) ++erased_in_loss;
-      }
-    }
-    const long frames_in_loss = static_cast<long>(kLength * setup.symbol_rate / setup.frame_len);
-    std::snprintf(text, sizeof(text),
-                  "frames %u to %u delivered once and in order: %ld order errors, %ld frames without %u codewords",
-                  first, last, order_errors, short_frames, per_frame);
-    std::printf("     %s\n", text);
-    score.check(started && order_errors == 0 && short_frames == 0 &&
-                    static_cast<long>(last - first) > frames_in_loss + 6,
-                text);
-    std::snprintf(text, sizeof(text), "%ld of %ld codewords of the loss (about %ld frames) wholly erased",
-                  erased_in_loss, codewords_in_loss, frames_in_loss);
-    std::printf("     %s\n", text);
-    score.check(codewords_in_loss >= (frames_in_loss - 2) * static_cast<long>(per_frame) &&
-                    erased_in_loss == codewords_in_loss,
-                text);
-
-    // decisions after reacquisition against the channel frame that the numbering names
-    const Counts after = counts_between(chain, relock, until);
-    std::printf("     after reacquisition: %ld errors, %ld zero LLRs in %ld\n", after.errors, after.zeros, after.llrs);
-    check_ber(score, after, 1e-2, 2048, "frame numbers after reacquisition name the transmitted frames");
-    common_finish(score, tally, bench, chain, from, loss.start_s, relock);
-    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
-  }
-  return finish(score, tally);
-}
-
 // a phase jump of pi inside a complete loss, found from the inverted preamble after it; the
 // clean form also checks the quadrant of the first hand-over after the loss
 int run_slip_in_fade(uint64_t seed, bool clean) {
@@ -2372,9 +2254,69 @@ int run_slip_in_fade(uint64_t seed, bool clean) {
   return finish(score, tally);
 }
 
-// chain from cold with a given mode, polarization and pilots; BER bound from the loss target
+namespace {
+
+// acquisition limit of acceptance 3 in symbols
+double acquisition_limit(const ChainSetup& setup) { return 2.0 * setup.frame_len + 65536.0; }
+
+// Acceptance 3: the first frame delivered whole, with no wrong decision and at most 1 % of its
+// LLRs zero, within the limit from the release of reset. Each codeword is timed by the channel
+// when the sink took it.
+void check_first_good_frame(Score& score, const Chain& chain, double released, const std::vector<double>& taken,
+                            unsigned state_at_limit) {
+  const ChainSetup& setup = chain.setup();
+  const double limit = acquisition_limit(setup);
+  const uint32_t per_frame = chain.tx().codewords_per_frame(setup.codeword_len);
+  const std::vector<Delivered>& delivered = chain.delivered();
+  double symbols = -1.0;
+  uint32_t good = 0;
+  uint32_t count = 0;
+  long errors = 0;
+  long zeros = 0;
+  for (size_t k = 0; chain.aligned() && k < delivered.size() && k < taken.size() && symbols < 0.0; ++k) {
+    const Delivered& cw = delivered[k];
+    if (k == 0 || cw.fnum != delivered[k - 1].fnum) {
+      count = 0;
+      errors = 0;
+      zeros = 0;
+    }
+    const long frame = static_cast<long>(cw.fnum) + chain.frame_offset();
+    const std::vector<uint8_t> bits =
+        frame >= 0 && !cw.after_break ? chain.transmitted(static_cast<uint32_t>(frame), cw.index) : std::vector<uint8_t>{};
+    if (bits.empty() || cw.index != count) {
+      count = per_frame + 1;
+      continue;
+    }
+    ++count;
+    for (size_t i = 0; i < cw.llrs.size() && i < bits.size(); ++i) {
+      if (cw.llrs[i] == 0) ++zeros;
+      else errors += (cw.llrs[i] < 0) != (bits[i] != 0);
+    }
+    if (count == per_frame && errors == 0 && zeros * 100 <= static_cast<long>(per_frame * setup.codeword_len)) {
+      symbols = (taken[k] - released) * setup.symbol_rate;
+      good = cw.fnum;
+    }
+  }
+  char text[200];
+  if (symbols < 0.0) {
+    std::snprintf(text, sizeof(text), "no good frame in the run, limit %.0f symbols (sequencer state %u at the limit)",
+                  limit, state_at_limit);
+  } else {
+    std::snprintf(text, sizeof(text),
+                  "first good frame (frame %u) %.0f symbols after the release of reset, limit %.0f symbols "
+                  "(sequencer state %u at the limit)",
+                  good, symbols, limit, state_at_limit);
+  }
+  std::printf("     %s\n", text);
+  score.check(symbols >= 0.0 && symbols <= limit, text);
+}
+
+}  // namespace
+
+// chain from cold with a given mode, polarization and pilots; BER bound from the loss target,
+// and with acquisition_figure the first good frame against the limit of acceptance 3
 int run_mode_chain(uint64_t seed, const ChainSetup& base, const char* title, double loss_db,
-                   bool want_exchange = false) {
+                   bool want_exchange = false, bool acquisition_figure = false) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
@@ -2387,10 +2329,27 @@ int run_mode_chain(uint64_t seed, const ChainSetup& base, const char* title, dou
   {
     Bench bench(seed, false);
     Chain chain(setup, bench);
+    double released = -1.0;
+    std::vector<double> taken;
+    unsigned state_at_limit = 0;
+    if (acquisition_figure) {
+      const double limit_s = acquisition_limit(setup) / setup.symbol_rate;
+      chain.set_cycle_hook([&] {
+        const double now = chain.channel().time();
+        if (released < 0.0 && bench.top().rst_n) released = now;
+        while (taken.size() < chain.delivered().size()) taken.push_back(now);
+        if (released >= 0.0 && now - released <= limit_s) state_at_limit = chain.sup_state();
+      });
+    }
     acquire(chain, bench, score, 120000, 2);
     const double from = chain.channel().time();
     const double until = from + 6.0 * setup.frame_len / setup.symbol_rate;
     run_to_time(chain, until + 2e-6);
+    if (acquisition_figure) {
+      run_to_time(chain, released + acquisition_limit(setup) / setup.symbol_rate + 2e-6);
+      check_first_good_frame(score, chain, released, taken, state_at_limit);
+    }
+    chain.set_cycle_hook(nullptr);
     Counts counts;
     long erased = 0;
     int run = 0;
@@ -2739,8 +2698,9 @@ int run_taps(uint64_t seed) {
 // rows carry one polarization: nsy_fsy reports the degenerate equalizer at the next preamble,
 // nsy_sup reloads the Y row, the reload is reported in the status, the statistics and the
 // interrupt status, and nsy_cpe erases the streams until a pilot or, with pilots off, the
-// hand-over at the next preamble hit resolves them again
-int run_degenerate(uint64_t seed, bool pilots) {
+// hand-over at the next preamble hit resolves them again. With pair_on_y the X row is loaded
+// as a copy of the Y row instead, so both rows carry polarization Y.
+int run_degenerate(uint64_t seed, bool pilots, bool pair_on_y) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
@@ -2750,8 +2710,9 @@ int run_degenerate(uint64_t seed, bool pilots) {
   setup.pilots_on = pilots;
   setup.pilot_spacing = 64;
   overrides(setup);
-  std::printf("     DP-QPSK 2.5 GBaud, Es/N0 %.1f dB, pilots %s, Y row loaded as a copy of the X row in tracking\n",
-              setup.esn0_db, pilots ? "at 64" : "off");
+  std::printf("     DP-QPSK 2.5 GBaud, Es/N0 %.1f dB, pilots %s, %s in tracking\n", setup.esn0_db,
+              pilots ? "at 64" : "off",
+              pair_on_y ? "X row loaded as a copy of the Y row" : "Y row loaded as a copy of the X row");
   {
     Bench bench(seed, false);
     Chain chain(setup, bench);
@@ -2769,13 +2730,15 @@ int run_degenerate(uint64_t seed, bool pilots) {
     bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_MASK);
     score.check(!(read_reg(chain, NSY_IRQ_STATUS_OFFSET) & NSY_IRQ_STATUS_RELOAD_MASK), "no reload before the load");
 
-    // hyx takes hxx and hyy takes hxy
+    // hyx takes hxx and hyy takes hxy, or for a pair on Y hxx takes hyx and hxy takes hyy
     TapSet taps{};
     score.check(snapshot_taps(chain, bench, taps), "snapshot of the adapted taps");
     TapSet copied = taps;
+    const unsigned from_row = pair_on_y ? 2 : 0;
+    const unsigned to_row = pair_on_y ? 0 : 2;
     for (unsigned tap = 0; tap < 7; ++tap) {
-      copied[2 * 7 + tap] = taps[0 * 7 + tap];
-      copied[3 * 7 + tap] = taps[1 * 7 + tap];
+      copied[to_row * 7 + tap] = taps[from_row * 7 + tap];
+      copied[(to_row + 1) * 7 + tap] = taps[(from_row + 1) * 7 + tap];
     }
     score.check(write_taps(chain, bench, copied), "staging writes of the degenerate taps");
     const double loaded_at = chain.channel().time();
@@ -2790,8 +2753,10 @@ int run_degenerate(uint64_t seed, bool pilots) {
           return true;
         },
         4 * setup.frame_len);
-    std::snprintf(text, sizeof(text), "IRQ_STATUS.RELOAD set %.2f us after the load",
-                  (reload_at - loaded_at) * 1e6);
+    if (reported)
+      std::snprintf(text, sizeof(text), "IRQ_STATUS.RELOAD set %.2f us after the load", (reload_at - loaded_at) * 1e6);
+    else
+      std::snprintf(text, sizeof(text), "IRQ_STATUS.RELOAD not set within %u cycles of the load", 4 * setup.frame_len);
     std::printf("     %s\n", text);
     score.check(reported, text);
     bench.apb().write(NSY_COMMAND_OFFSET, NSY_COMMAND_SNAPSHOT_MASK);
@@ -3235,6 +3200,7 @@ int run_noisy_pilot(uint64_t seed) {
 #include "nsy_tb_stamp.cpp"
 #include "nsy_tb_tunables.cpp"
 #include "nsy_tb_capture_symbols.cpp"
+#include "nsy_tb_outage.cpp"
 
 // a complete loss of signal in the front-NCO sweep, which must neither end the sweep nor step it
 int run_sweep_dropout(uint64_t seed) {
