@@ -1066,7 +1066,9 @@ search, that each frame start reports the next frame number, on the beat
 that holds symbol 0 and at its lane, and that no map is requested while
 ``fsy_sup_sts.degenerate`` is set. ``make formal-fsy`` proves the same
 count and frame starts for every input sequence and every ``F`` from 1,024 to
-262,144 (see the verification chapter). The testbench stops with a failed
+262,144, with ``llr_fsy_room`` free, together with the coast count: a coast
+step moves ``P + Λ`` by 8, or 16 with a slip advance, wrapped at the frame
+end, and a step without room keeps ``Λ`` (see the verification chapter). The testbench stops with a failed
 check after 400,000 clock cycles.
 
 .. list-table::
@@ -1089,6 +1091,13 @@ check after 400,000 clock cycles.
      - Holdover keeps the tags and wraps on the true boundaries, then the
        flywheel returns to search and tags more than 100 coast beats, every
        one wholly erased, at the true positions and frame numbers.
+   * - Restart that keeps the count (``cmp-fsy``, case ``keep_restart_room``),
+       with ``llr_fsy_room`` low in runs of 5 to 40 beats during the
+       catch-up
+     - Tags, status and frame numbers equal to the model's, which takes the
+       room of the clock of each step. The catch-up waits in some steps,
+       the frame numbers follow the transmitted frames, and no coast beat
+       skips more than 16 symbols.
    * - Signal stepped back by 461 symbols in lock and again in verification,
        F = 1,024, and the same with steps of 300 symbols
      - Two detections with a numbered count, each with a drift of minus the

@@ -643,6 +643,8 @@ stops with a failed check after 250,000 clock cycles.
        codewords (5 and 9), and nothing is discarded.
    * - DP-QPSK, N_cw = 2,048, tready low for 2,500 cycles
      - Whole codewords dropped and counted, no partial codeword.
+       ``llr_fsy_room`` is low at the end of the stall and high once the
+       FIFO is drained.
    * - DP-BPSK, N_cw = 256, flush inside a whole codeword
      - The open codeword completes with erasures and is delivered.
    * - DP-BPSK, N_cw = 4,096, longer than the 3,968 LLRs of a frame, flush
@@ -680,4 +682,12 @@ per clock, lags of 1,500 to 2,500 symbols) and ``coast_catch_up_full_rate``
 require that nothing is dropped, and ``coast_frame_ends_0`` and
 ``coast_frame_ends_1`` (SP-BPSK and SP-QPSK, coasts over frame ends with a
 whole number of codewords in every frame) that nothing is dropped or
-discarded.
+discarded. The cases ``coast_catch_up_reset_ncw`` (0.69 beats per clock,
+lags of 1,850 to 1,950 symbols) and ``coast_catch_up_reset_ncw_full_rate``
+(one beat per clock, lags of 2,600 to 2,700) run DP-QPSK at ``N_cw`` of
+16,384 and F = 65,536 with a source that makes a catch-up step only when
+``llr_fsy_room`` was high in the clock of the step, and require that the
+catch-up waited at least once and that nothing is dropped.
+``coast_catch_up_reset_ncw_unpaced`` makes the same catch-up as the first
+without the pacing and requires a drop, which shows that the case can fail.
+Every case compares ``llr_fsy_room`` with the FIFO model in every cycle.

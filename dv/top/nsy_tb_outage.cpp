@@ -4,6 +4,8 @@ namespace {
 struct Outage {
   ChainSetup setup;
   double length_s = 30e-6;
+  // from the write of holdover_max to the loss, which must hold a frame start
+  double lead_s = 4e-6;
   uint32_t holdover_ticks = 2000;
   // SUP_TMO_AGC to SUP_TMO_CARRIER, the reset values when zero
   uint32_t step_timeout = 0;
@@ -31,9 +33,9 @@ int run_outage(uint64_t seed, Outage outage) {
   setup.seed = seed;
   overrides(setup);
   const bool always_ready = setup.ready >= 1.0;
-  std::printf("     %s 2.5 GBaud, Es/N0 %.1f dB, pilots %s, frames of %u symbols, N_cw %u, holdover_max %u ticks, "
+  std::printf("     %s %.3g GBaud, Es/N0 %.1f dB, pilots %s, frames of %u symbols, N_cw %u, holdover_max %u ticks, "
               "step timeouts %s, m_axis_tready %s, complete loss of %.0f us\n",
-              mode_title(setup.mode), setup.esn0_db, setup.pilots_on ? std::to_string(setup.pilot_spacing).c_str() : "off",
+              mode_title(setup.mode), setup.symbol_rate * 1e-9, setup.esn0_db, setup.pilots_on ? std::to_string(setup.pilot_spacing).c_str() : "off",
               setup.frame_len, setup.codeword_len, outage.holdover_ticks,
               outage.step_timeout ? std::to_string(outage.step_timeout).c_str() : "at reset",
               always_ready ? "high in every clock" : "random", outage.length_s * 1e6);
@@ -56,7 +58,7 @@ int run_outage(uint64_t seed, Outage outage) {
     // the tunables apply at the next frame start, which comes well before the loss
     nsy_env::Channel& channel = chain.channel();
     const double from = channel.time();
-    const nsy_env::Fade loss{from + 4e-6, outage.length_s, kLossDb};
+    const nsy_env::Fade loss{from + outage.lead_s, outage.length_s, kLossDb};
     channel.add_fade(loss);
     const double back = loss.start_s + loss.length_s;
     const size_t delivered_before = chain.delivered().size();
@@ -182,6 +184,23 @@ int run_outage_dp_qpsk(uint64_t seed) {
   outage.setup.codeword_len = 512;
   outage.setup.ready = 1.0;
   outage.length_s = 15e-6;
+  return run_outage(seed, outage);
+}
+
+// DP-QPSK at the reset N_cw of 16,384 with F 65,536, where the open codeword alone can fill the
+// FIFO array while the catch-up of the restart places 64 LLRs a beat
+int run_outage_dp_qpsk_reset_ncw(uint64_t seed, double symbol_rate) {
+  Outage outage;
+  outage.setup = fade_setup(seed);
+  outage.setup.mode = nsy_env::Mode::DpQpsk;
+  outage.setup.symbol_rate = symbol_rate;
+  outage.setup.carrier_hz = symbol_rate / 16.0;
+  outage.setup.esn0_db = 25.0;
+  outage.setup.frame_len = 65536;
+  outage.setup.codeword_len = 16384;
+  outage.setup.ready = 1.0;
+  outage.length_s = 15e-6;
+  outage.lead_s = 4e-6 + outage.setup.frame_len / symbol_rate;
   return run_outage(seed, outage);
 }
 

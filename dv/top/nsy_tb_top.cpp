@@ -22,6 +22,7 @@ int run_unlock_align(uint64_t seed, bool reset_dwells);
 int run_slip_in_fade(uint64_t seed, bool clean);
 int run_holdover_expiry(uint64_t seed);
 int run_outage_dp_qpsk(uint64_t seed);
+int run_outage_dp_qpsk_reset_ncw(uint64_t seed, double symbol_rate);
 int run_outage_frame_end(uint64_t seed);
 int run_dual_pair_y(uint64_t seed);
 int run_dual(uint64_t seed, nsy_env::Mode mode);
@@ -372,6 +373,8 @@ int main(int argc, char** argv) {
   if (test == "unlock-dwell") return run_unlock_align(seed, true);
   if (test == "holdover-expiry") return run_holdover_expiry(seed);
   if (test == "outage-dp-qpsk") return run_outage_dp_qpsk(seed);
+  if (test == "outage-dp-qpsk-reset-ncw") return run_outage_dp_qpsk_reset_ncw(seed, 2.5e9);
+  if (test == "outage-dp-qpsk-reset-ncw-fast") return run_outage_dp_qpsk_reset_ncw(seed, 3.6e9);
   if (test == "outage-frame-end") return run_outage_frame_end(seed);
   if (test == "dp-bpsk-pair-y") return run_dual_pair_y(seed);
   if (test == "dp-degenerate-pair-y") return run_degenerate(seed, true, true);

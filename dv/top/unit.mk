@@ -148,6 +148,11 @@ test-top-holdover-expiry: $(TOP_BIN)
 $(eval $(call nsy_top_test,outage-dp-qpsk,outage-dp-qpsk 3))
 $(eval $(call nsy_top_test,outage-frame-end,outage-frame-end 3))
 
+# DP-QPSK at the reset N_cw of 16,384 and F = 65,536 with the sink always ready, at 2.5 and
+# 3.6 GBaud, where the catch-up after the restart waits for room in the nsy_llr FIFO
+$(eval $(call nsy_top_test,outage-dp-qpsk-reset-ncw,outage-dp-qpsk-reset-ncw 3))
+$(eval $(call nsy_top_test,outage-dp-qpsk-reset-ncw-fast,outage-dp-qpsk-reset-ncw-fast 3))
+
 test-top-dp-qpsk: $(TOP_BIN)
 	$(TOP_BIN) dp-qpsk 3 +verilator+rand+reset+2 +verilator+seed+7
 
