@@ -32,10 +32,12 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 
 # setup and hold repair aim beyond zero slack, because detailed routing moves the
-# slack of a path by a few picoseconds after the last repair and the flow repairs
-# nothing after it (nsy_sup came out of detailed routing with hold at -4.9 ps)
+# slack of a path after the last repair and the flow repairs nothing after it. The
+# hold margin is wide for the register-file write ports: their 50 ps hold time is
+# the same at both corners, and on nsy_sup detailed routing took 16 ps off the fast
+# corner hold of those paths, which had passed global routing with a 10 ps margin.
 export SETUP_SLACK_MARGIN ?= 5
-export HOLD_SLACK_MARGIN ?= 10
+export HOLD_SLACK_MARGIN ?= 30
 
 # the routability passes of global placement did not converge on nsy_csr (overflow
 # held near 0.6 through every pass and the run did not finish), so it is placed
