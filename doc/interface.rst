@@ -514,13 +514,17 @@ two's complement, saturated to ±31. Zero marks an erasure. Erased, unresolved,
 faded and slipped symbols give zero LLRs. So does every symbol taken while
 any of the timing, CMA, frequency and VV lock flags of ``nsy_sup`` was clear,
 as the unlock window marks it. After a reset, a retune or a clear of
-``CTRL.ACQ_EN`` no codeword leaves the block before carrier lock. The first
-frame detected in SUP_FRAME is delivered at once, and its symbols carry LLRs
-only where those flags are set. A frame detected earlier is not delivered, and
-the payload of the frame open when SUP_FRAME begins counts in
-``LLR_DISCARD_COUNT``, so the first delivered frame can be frame 1 or later. The
-``nsy_sup`` chapter states how closely the window follows the flags and the
-restart that keeps the frame count.
+``CTRL.ACQ_EN`` no codeword of the new acquisition leaves the block before
+carrier lock. Codewords committed before the flush, and the codeword the
+flush closes, are still delivered (nsy_llr chapter). The first frame detected
+in SUP_FRAME is delivered at once, and its symbols carry LLRs only where those
+flags are set. A frame detected earlier is not delivered, unless its
+placement starts within 16 payload positions when the flush ends, in which
+case it is delivered with the positions before that start as erasures. The
+payload lanes of an undelivered frame that arrive after the flush ends count
+in ``LLR_DISCARD_COUNT``. The first delivered frame can therefore be frame 1
+or later. The ``nsy_sup`` chapter states how closely the window follows the
+flags and the restart that keeps the frame count.
 
 The payload LLRs of a frame, in bit-stream order, are cut into codewords of
 ``N_cw`` LLRs (a multiple of 32, from 32 to 16,384), starting at the frame's
