@@ -125,6 +125,43 @@ Test targets
        more than L before the start or after the end may carry it, with L as
        below and the receive time of a beat taken from its converter-beat
        tag.
+   * - ``test-top-fade-end-loss``
+     - CI
+     - SP-BPSK at 2.5 GBaud with the reset tunables, Es/N0 18 dB, carrier
+       +2 MHz, pilots at 64, six complete losses of 4 µs in SUP_TRACK, 8.8 µs
+       apart. For each loss ``AIN_AGC_STATUS.GAIN`` is read back to back over
+       the 1,000 converter beats before the onset and the 1,000 beats from the
+       end decision, and its peak-to-peak range must be below 8 % of its mean
+       both times, the tracking-gear bound of the nsy_ain chapter.
+       ``SUP_STATE`` must read SUP_TRACK without a fade in effect 8,192
+       symbols plus one pilot interval after the end, ``SUP_FADE_COUNT`` must
+       rise by exactly one per loss, and the fade checks below apply with
+       decisions due one pilot interval plus 16 symbols after L. Seed 1 places
+       the fifth loss so that an AGC left in its acquisition gear would open
+       a second fade on a ripple trough after it.
+   * - ``test-top-fade-end-accept``
+     - CI
+     - The conditions of acceptance 2 with the reset tunables: SP-BPSK at
+       2.5 GBaud, Es/N0 9.79 dB (3 dB above the theory BER 10^-3 point),
+       2 x 300 kHz, +50 ppm, carrier -Rs/8, frames of 4,096 symbols, pilots
+       at 64, and 10 dB fades of 20, 20, 20 and 200 µs in SUP_TRACK. The
+       gain, state and fade count checks of ``test-top-fade-end-loss``
+       apply, and the BER from 8,192 symbols plus one pilot interval after
+       each fade to the next must be below 10^-2, with a zero LLR counted as
+       half an error. Seed 8 places the third fade so that an AGC left in its
+       acquisition gear would reopen it within the held window.
+   * - ``test-top-fade-end-acquire``
+     - CI
+     - SP-BPSK at 2.5 GBaud with the reset tunables on a clean link, Es/N0
+       14 dB, +20 ppm, carrier +20 MHz, frames of 1,024 symbols, pilots off.
+       Ten acquisitions in a row, each from a reset in traffic and the
+       programming with its ``COMMAND.RETUNE``. Each must deliver a good
+       frame (whole, every decision right and at most 1 % of its LLRs zero)
+       within two frame periods plus 65,536 symbols of the end of the
+       retune flush (acceptance 3). The fades opened in each acquisition and
+       the state in which the first took effect are printed. With seed 1 the
+       fifth and tenth acquisitions reach ``SUP_FRAME`` while the AGC is still
+       in its acquisition gear, where a ripple trough opens a fade.
    * - ``test-top-jump-bpsk-pi``, ``test-top-jump-qpsk-half-pi``,
        ``test-top-jump-qpsk-pi``
      - CI

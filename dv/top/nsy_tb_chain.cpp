@@ -3301,3 +3301,6 @@ int run_sweep_dropout(uint64_t seed) {
   }
   return finish(score, tally);
 }
+
+// fade ends, built on the chain bench above
+#include "nsy_tb_fade_end.cpp"

@@ -42,6 +42,9 @@ int run_stamp(int argc, char** argv);
 int run_capture(uint64_t seed);
 int run_tunables(uint64_t seed);
 int run_capture_symbols(uint64_t seed);
+int run_fade_end_loss(uint64_t seed);
+int run_fade_end_accept(uint64_t seed);
+int run_fade_end_acquire(uint64_t seed);
 
 namespace {
 
@@ -389,6 +392,9 @@ int main(int argc, char** argv) {
   if (test == "capture") return run_capture(seed);
   if (test == "tunables") return run_tunables(seed);
   if (test == "capture-symbols") return run_capture_symbols(seed);
+  if (test == "fade-end-loss") return run_fade_end_loss(seed);
+  if (test == "fade-end-accept") return run_fade_end_accept(seed);
+  if (test == "fade-end-acquire") return run_fade_end_acquire(seed);
   if (test == "dp-offset") return run_dual_offset(seed);
   if (test == "doppler") return run_doppler(seed);
   if (test == "nco-handover") return run_nco_handover(seed);

@@ -11,7 +11,8 @@ TOP_BENCH_SV := dv/top/nsy_tb_top_probe.sv dv/top/nsy_tb_csr_probe.sv
 TOP_BENCH_CPP := dv/top/nsy_tb_top.cpp dv/top/nsy_tb_chain.cpp dv/top/nsy_tb_range.cpp \
 	dv/top/nsy_tb_capture.cpp
 # compiled inside nsy_tb_chain.cpp
-TOP_BENCH_INC := dv/top/nsy_tb_accept.cpp dv/top/nsy_tb_stamp.cpp dv/top/nsy_tb_tunables.cpp dv/top/nsy_tb_capture_symbols.cpp
+TOP_BENCH_INC := dv/top/nsy_tb_accept.cpp dv/top/nsy_tb_stamp.cpp dv/top/nsy_tb_tunables.cpp dv/top/nsy_tb_capture_symbols.cpp \
+	dv/top/nsy_tb_fade_end.cpp
 TOP_MODEL_CPP := $(addprefix dv/model/nsy_model_,ain.cpp ddc.cpp pol.cpp tr.cpp eq.cpp cfe.cpp cpe.cpp fsy.cpp llr.cpp top.cpp csr.cpp sup.cpp)
 TOP_ENV_CPP := dv/env/nsy_tx.cpp dv/env/nsy_channel.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h dv/model/*.h dv/env/*.h) dv/model/tests/common/nsy_cmp_util.h sw/nsy_regs.h
@@ -116,6 +117,12 @@ $(eval $(call nsy_top_test,fade-shift-qpsk,fade-shift-qpsk 3))
 
 test-top-fade-slow: $(TOP_BIN)
 	$(TOP_BIN) fade-slow 5 +verilator+rand+reset+2 +verilator+seed+7
+
+# fades that must end with the signal's return: six complete losses at 18 dB, 10 dB fades
+# at 9.79 dB (acceptance 2) and ten cold acquisitions on a clean link (acceptance 3)
+$(eval $(call nsy_top_test,fade-end-loss,fade-end-loss 1))
+$(eval $(call nsy_top_test,fade-end-accept,fade-end-accept 8))
+$(eval $(call nsy_top_test,fade-end-acquire,fade-end-acquire 1))
 
 test-top-jump-bpsk-pi: $(TOP_BIN)
 	$(TOP_BIN) jump-bpsk-pi 3 +verilator+rand+reset+2 +verilator+seed+7

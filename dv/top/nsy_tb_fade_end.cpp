@@ -1,0 +1,251 @@
+#include <map>
+
+namespace {
+
+// 1,000 converter beats, the span of the tracking-gear ripple bound of the nsy_ain chapter
+constexpr double kRippleSpan = 1000.0 * nsy_env::kSamplesPerBeat / nsy_env::kConverterRate;
+constexpr double kTrackingRipple = 0.08;
+
+// peak-to-peak AIN_AGC_STATUS.GAIN over its mean, read back to back until the channel reaches until
+double gain_ripple(Chain& chain, double until) {
+  double low = 1e9;
+  double high = 0.0;
+  double sum = 0.0;
+  long reads = 0;
+  while (chain.channel().time() < until) {
+    const double gain = chain.read(NSY_AIN_AGC_STATUS_OFFSET) & NSY_AIN_AGC_STATUS_GAIN_MASK;
+    low = std::min(low, gain);
+    high = std::max(high, gain);
+    sum += gain;
+    ++reads;
+  }
+  return reads > 100 ? (high - low) / (sum / static_cast<double>(reads)) : 1.0;
+}
+
+struct FadeEndCase {
+  const char* title;
+  double esn0_db;
+  double carrier_hz;
+  uint32_t frame_len;
+  double depth_db;
+  std::vector<double> lengths;
+  // the fade rules of check_fades, or acceptance 2 alone
+  bool fade_rules;
+};
+
+// Fades in SUP_TRACK with the reset tunables. After each fade the AGC must be back in the
+// gear it had before it, SUP_TRACK must hold without a fade once 8,192 symbols and a pilot
+// interval have passed, every fade must open exactly one window, and the payload must meet
+// acceptance 2 (and with fade_rules every rule of check_fades).
+int run_fade_end(uint64_t seed, const FadeEndCase& c) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup;
+  setup.seed = seed;
+  setup.esn0_db = c.esn0_db;
+  setup.carrier_hz = c.carrier_hz;
+  setup.frame_len = c.frame_len;
+  setup.pilots_on = true;
+  setup.pilot_spacing = 64;
+  overrides(setup);
+  const double rs = setup.symbol_rate;
+  const double recovery = (8192.0 + setup.pilot_spacing) / rs;
+  std::printf("     %s: SP-BPSK 2.5 GBaud, %+.0f ppm, carrier %+.1f MHz, Es/N0 %.2f dB, 2 x %.0f kHz, frame %u, "
+              "pilots at %u, N_cw %u, reset tunables, %zu fades of %.0f dB in SUP_TRACK\n",
+              c.title, setup.ppm, setup.carrier_hz / 1e6, setup.esn0_db, setup.linewidth_hz / 1e3, setup.frame_len,
+              setup.pilot_spacing, kCodeword, c.lengths.size(), c.depth_db);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    chain.report_every(20000);
+    acquire(chain, bench, score, 80000, 2);
+    const uint32_t fades_before = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET);
+    nsy_env::Channel& channel = chain.channel();
+    const FadeRules rules(setup);
+
+    // each fade after the ripple span, the recovery span and 8,192 payload symbols
+    const double from = channel.time();
+    const double gap = kRippleSpan + recovery + 8192.0 / rs;
+    std::vector<nsy_env::Fade> fades;
+    double at = from + gap;
+    for (double length : c.lengths) {
+      fades.push_back({at, length, c.depth_db});
+      at += length + gap;
+    }
+    for (const nsy_env::Fade& fade : fades) channel.add_fade(fade);
+    const double until = at - kRippleSpan;
+
+    char text[240];
+    std::vector<double> resume;
+    for (std::size_t i = 0; i < fades.size(); ++i) {
+      const double onset = fades[i].start_s;
+      const double end = onset + fades[i].length_s;
+      run_to_time(chain, onset - kRippleSpan - 2.0 * rules.sample_s);
+      const double before = gain_ripple(chain, onset - 2.0 * rules.sample_s);
+      run_to_time(chain, end + rules.latency_s);
+      const double after = gain_ripple(chain, end + rules.latency_s + kRippleSpan);
+      std::snprintf(text, sizeof(text),
+                    "fade %zu: AGC gain ripple peak to peak %.1f %% over 1,000 beats from its end decision, %.1f %% "
+                    "before it, tracking-gear bound %.0f %%",
+                    i + 1, 100.0 * after, 100.0 * before, 100.0 * kTrackingRipple);
+      std::printf("     %s\n", text);
+      score.check(before < kTrackingRipple && after < kTrackingRipple, text);
+      run_to_time(chain, end + recovery);
+      const uint32_t state = read_reg(chain, NSY_SUP_STATE_OFFSET);
+      std::snprintf(text, sizeof(text),
+                    "fade %zu: SUP_STATE 0x%05x 8,192 symbols plus one pilot interval after its end, SUP_TRACK without "
+                    "a fade in effect wanted",
+                    i + 1, state);
+      std::printf("     %s\n", text);
+      score.check((state & NSY_SUP_STATE_STATE_MASK) == kSupTrack && !(state & NSY_SUP_STATE_FADE_MASK), text);
+      resume.push_back(end + rules.latency_s + (setup.pilot_spacing + 16.0) / rs);
+    }
+    run_to_time(chain, until + 2e-6);
+
+    if (c.fade_rules) {
+      check_fades(score, chain, fades, resume, from, until, true);
+    } else {
+      for (std::size_t i = 0; i < fades.size(); ++i) {
+        const double end = fades[i].start_s + fades[i].length_s;
+        const double next = i + 1 < fades.size() ? fades[i + 1].start_s - rules.early_s : until;
+        std::snprintf(text, sizeof(text), "fade %zu (%.0f us): from 8,192 symbols plus one pilot interval after its end",
+                      i + 1, fades[i].length_s * 1e6);
+        check_ber(score, counts_between(chain, end + recovery, next), 1e-2, 4096, text);
+      }
+    }
+
+    const uint32_t fades_after = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET);
+    std::snprintf(text, sizeof(text), "SUP_FADE_COUNT went from %u to %u, one opening per fade", fades_before,
+                  fades_after);
+    std::printf("     %s\n", text);
+    score.check(fades_after - fades_before == fades.size(), text);
+    score.check(chain.tracking(), "in SUP_TRACK after the fades");
+    common_finish(score, tally, bench, chain, from);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  return finish(score, tally);
+}
+
+}  // namespace
+
+// complete losses of 4 us at Es/N0 18 dB and a carrier of +2 MHz
+int run_fade_end_loss(uint64_t seed) {
+  const FadeEndCase c = {"complete losses", 18.0, 2e6, 1024, kLossDb, std::vector<double>(6, 4e-6), true};
+  return run_fade_end(seed, c);
+}
+
+// 10 dB fades of 20 and 200 us from 3 dB above the theory BER 1e-3 point of SP-BPSK (6.79 dB),
+// carrier at -Rs/8 and frames of 4,096 symbols
+int run_fade_end_accept(uint64_t seed) {
+  const FadeEndCase c = {"acceptance 2", 9.79, -kSymbolRate / 8.0, 4096, 10.0, {20e-6, 20e-6, 20e-6, 200e-6}, false};
+  return run_fade_end(seed, c);
+}
+
+// Cold acquisitions in a row on a clean link, each from a reset in traffic and the retune of
+// the programming, against the limit of acceptance 3 from the end of the retune flush. A good
+// frame is delivered whole, with every decision right and at most 1 % of its LLRs zero.
+int run_fade_end_acquire(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup;
+  setup.seed = seed;
+  setup.esn0_db = 14.0;
+  setup.ppm = 20.0;
+  setup.carrier_hz = 20e6;
+  overrides(setup);
+  constexpr int kAcquisitions = 10;
+  const double rs = setup.symbol_rate;
+  const double limit = 2.0 * setup.frame_len + 65536.0;
+  std::printf("     SP-BPSK 2.5 GBaud, %+.0f ppm, carrier %+.1f MHz, Es/N0 %.1f dB, 2 x %.0f kHz, frame %u, pilots "
+              "off, reset tunables, %d acquisitions, first good frame within %.0f symbols of the end of the retune "
+              "flush\n",
+              setup.ppm, setup.carrier_hz / 1e6, setup.esn0_db, setup.linewidth_hz / 1e3, setup.frame_len,
+              kAcquisitions, limit);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    chain.report_every(1u << 30);
+    const Vnsy_top& top_ = bench.top();
+    const uint32_t per_frame = chain.tx().codewords_per_frame(kCodeword);
+
+    bool armed = false;
+    unsigned previous_state = 0;
+    double flush_end = -1.0;
+    double good_at = -1.0;
+    unsigned fade_state = 0;
+    std::size_t seen = 0;
+    std::map<uint32_t, Counts> frames;
+    std::map<uint32_t, uint32_t> frame_codewords;
+    chain.set_cycle_hook([&] {
+      const unsigned state = PROBE(sup_state);
+      if (armed && previous_state == 0 && state != 0) flush_end = chain.channel().time();
+      previous_state = state;
+      const Fade window = from_port<Fade>(PROBE(fade));
+      if (flush_end >= 0.0 && window.active && !window.ended && !fade_state) fade_state = state;
+      if (!chain.aligned()) return;
+      for (; seen < chain.delivered().size(); ++seen) {
+        const Delivered& cw = chain.delivered()[seen];
+        const long frame = static_cast<long>(cw.fnum) + chain.frame_offset();
+        const std::vector<uint8_t> bits =
+            frame >= 0 ? chain.transmitted(static_cast<uint32_t>(frame), cw.index) : std::vector<uint8_t>{};
+        if (bits.empty()) continue;
+        Counts& counts = frames[cw.fnum];
+        for (std::size_t k = 0; k < cw.llrs.size() && k < bits.size(); ++k) count(counts, cw.llrs[k], bits[k]);
+        const bool whole = ++frame_codewords[cw.fnum] == per_frame;
+        if (whole && counts.errors == 0 && counts.zeros * 100 <= counts.llrs && good_at < 0.0)
+          good_at = chain.channel().time();
+      }
+    });
+
+    char text[240];
+    long misses = 0;
+    for (int run = 0; run < kAcquisitions; ++run) {
+      if (run == 0) {
+        bench.top().rst_n = 0;
+        for (int cycle = 0; cycle < 8; ++cycle) bench.tick();
+        bench.top().rst_n = 1;
+      } else {
+        chain.reset_in_traffic(score);
+      }
+      armed = false;
+      flush_end = -1.0;
+      good_at = -1.0;
+      fade_state = 0;
+      seen = 0;
+      frames.clear();
+      frame_codewords.clear();
+      score.check(chain.program(), "APB programming of mode and settings with the retune");
+      armed = true;
+      const bool flushed = chain.run_until([&] { return flush_end >= 0.0; }, 2000);
+      score.check(flushed, "the retune flush ends");
+      chain.run_until([&] { return good_at >= 0.0 || chain.channel().time() > flush_end + limit / rs; }, 200000);
+      const uint32_t fades = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET);
+      const uint32_t state = read_reg(chain, NSY_SUP_STATE_OFFSET);
+      char opened[80] = "";
+      if (fade_state) std::snprintf(opened, sizeof(opened), ", the first in effect in state %u", fade_state);
+      if (good_at >= 0.0)
+        std::snprintf(text, sizeof(text), "acquisition %d: first good frame %.0f symbols after the flush, limit %.0f, "
+                      "%u fades opened%s, SUP_STATE 0x%05x",
+                      run + 1, (good_at - flush_end) * rs, limit, fades, opened, state);
+      else
+        std::snprintf(text, sizeof(text), "acquisition %d: no good frame within %.0f symbols of the flush, %u fades "
+                      "opened%s, SUP_STATE 0x%05x",
+                      run + 1, limit, fades, opened, state);
+      std::printf("     %s\n", text);
+      const bool met = good_at >= 0.0 && (good_at - flush_end) * rs <= limit;
+      misses += !met;
+      score.check(met, text);
+    }
+    std::printf("     %ld of %d acquisitions missed the limit\n", misses, kAcquisitions);
+    chain.set_cycle_hook(nullptr);
+    chain.finish_models(tally);
+    score.check(bench.axis_errors() == 0, "AXI4-Stream beats stay stable while stalled");
+    score.check(chain.stream_errors() == 0, "AXI4-Stream codeword start, tlast and length");
+    score.check(chain.apb_failures() == 0, "every status read completed");
+    score.check(bench.assertion_failures() == 0, "bound checker assertions");
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  return finish(score, tally);
+}
