@@ -162,6 +162,20 @@ Test targets
        the state in which the first took effect are printed. With seed 1 the
        fifth and tenth acquisitions reach ``SUP_FRAME`` while the AGC is still
        in its acquisition gear, where a ripple trough opens a fade.
+   * - ``test-top-settle-dp-qpsk``
+     - CI
+     - DP-QPSK at 2.5 GBaud from cold with the reset tunables, Es/N0 25 dB,
+       carrier +7 MHz, frames of 1,039 symbols, a fixed random polarization
+       (seed 45) on which the CMA dispersion stays near 0x550 for several
+       thousand clocks before it falls. Every decision delivered in
+       SUP_TRACK, over 40 frames from its entry, must meet the BER bound of
+       ``test-top-dp-qpsk`` (the 1.5 dB loss target). In ``SUP_STATE`` reads
+       every 64 clocks in SUP_TRACK all six lock flags must be set,
+       ``CPE_SLIP_COUNT`` must not change, and ``NCO_FREQ`` plus
+       ``SUP_SWEEP_OFFSET`` plus ``SUP_FREQ_REPORT`` must lie within Rs/100
+       of the carrier in every read with ``FREQ_HELD`` and ``HAND_BUSY``
+       clear. The misframe and model checks of the chain test apply from
+       the entry to SUP_TRACK.
    * - ``test-top-jump-bpsk-pi``, ``test-top-jump-qpsk-half-pi``,
        ``test-top-jump-qpsk-pi``
      - CI

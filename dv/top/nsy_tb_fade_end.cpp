@@ -249,3 +249,109 @@ int run_fade_end_acquire(uint64_t seed) {
   }
   return finish(score, tally);
 }
+
+namespace {
+
+// BER bound of a clean link from the implementation loss target, as in run_mode_chain
+double loss_bound(const ChainSetup& setup, double loss_db, long llrs) {
+  const double esn0 = std::pow(10.0, (setup.esn0_db - loss_db) / 10.0);
+  const double q = nsy_env::is_qpsk(setup.mode) ? std::sqrt(esn0) : std::sqrt(2.0 * esn0);
+  const double expected = 0.5 * std::erfc(q / std::sqrt(2.0));
+  return std::min(1e-2, std::max(3.0 * expected, 10.0 / std::max<long>(llrs, 1)));
+}
+
+}  // namespace
+
+// DP-QPSK from cold on a clean link with the reset tunables. Every decision delivered in
+// SUP_TRACK must meet the bound of the 1.5 dB loss target, and from the entry to SUP_TRACK
+// the lock flags stay set, no slip is counted and the frequency report adds up to the carrier.
+int run_settle_dp(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup;
+  setup.seed = seed;
+  setup.mode = nsy_env::Mode::DpQpsk;
+  setup.esn0_db = 25.0;
+  setup.carrier_hz = 7e6;
+  setup.frame_len = 1039;
+  overrides(setup);
+  const double rs = setup.symbol_rate;
+  const double tolerance = rs / 100.0;
+  std::printf("     DP-QPSK 2.5 GBaud from cold, %+.0f ppm, carrier %+.1f MHz, Es/N0 %.1f dB, 2 x %.0f kHz, random "
+              "polarization, frame %u, N_cw %u, reset tunables\n",
+              setup.ppm, setup.carrier_hz / 1e6, setup.esn0_db, setup.linewidth_hz / 1e3, setup.frame_len, kCodeword);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    chain.report_every(2000);
+    bench.top().rst_n = 0;
+    for (int cycle = 0; cycle < 8; ++cycle) bench.tick();
+    bench.top().rst_n = 1;
+    score.check(chain.program(), "APB programming of mode and settings");
+    const bool tracking = chain.run_until([&] { return chain.tracking(); }, 80000);
+    const uint64_t track_clock = bench.cycle();
+    const double track_time = chain.channel().time();
+    std::printf("     SUP_TRACK %s at clock %llu\n", tracking ? "reached" : "not reached",
+                static_cast<unsigned long long>(track_clock));
+    score.check(tracking, "SUP_TRACK reached within 80,000 clocks");
+
+    // status reads every 64 clocks in SUP_TRACK over 40 frames
+    const uint32_t slips_at_track = read_reg(chain, NSY_CPE_SLIP_COUNT_OFFSET);
+    const uint32_t dispersion_at_track = read_reg(chain, NSY_EQ_STATUS_OFFSET) & NSY_EQ_STATUS_DISPERSION_MASK;
+    long reads = 0;
+    long unlocked = 0;
+    long reports = 0;
+    long off = 0;
+    double worst = 0.0;
+    const double until = track_time + 40.0 * setup.frame_len / rs;
+    chain.run_until(
+        [&] {
+          if (chain.channel().time() >= until) return true;
+          const uint32_t state = read_reg(chain, NSY_SUP_STATE_OFFSET);
+          if ((state & NSY_SUP_STATE_STATE_MASK) != kSupTrack) return false;
+          ++reads;
+          unlocked += (state & NSY_SUP_STATE_LOCKS_MASK) != NSY_SUP_STATE_LOCKS_MASK;
+          if (state & (NSY_SUP_STATE_FREQ_HELD_MASK | NSY_SUP_STATE_HAND_BUSY_MASK)) return false;
+          const uint32_t offset = read_reg(chain, NSY_SUP_SWEEP_OFFSET_OFFSET);
+          const uint32_t report = read_reg(chain, NSY_SUP_FREQ_REPORT_OFFSET);
+          const double seen = static_cast<int32_t>(offset + report) / 4294967296.0 * nsy_env::kConverterRate;
+          ++reports;
+          worst = std::max(worst, std::fabs(seen - setup.carrier_hz));
+          off += std::fabs(seen - setup.carrier_hz) > tolerance;
+          return false;
+        },
+        200000);
+    const uint32_t slips = read_reg(chain, NSY_CPE_SLIP_COUNT_OFFSET);
+    const uint32_t dispersion = read_reg(chain, NSY_EQ_STATUS_OFFSET) & NSY_EQ_STATUS_DISPERSION_MASK;
+
+    char text[240];
+    std::printf("     SUP_TRACK from clock %llu, EQ_STATUS.DISPERSION 0x%04x a few clocks after the entry, 0x%04x at the "
+                "end\n",
+                static_cast<unsigned long long>(track_clock), dispersion_at_track, dispersion);
+    const long llrs = chain.track_bits() + chain.track_zeros();
+    Counts counts;
+    counts.llrs = llrs;
+    counts.errors = chain.track_errors();
+    counts.zeros = chain.track_zeros();
+    check_ber(score, counts, loss_bound(setup, 1.5, llrs), 8192, "every decision delivered in SUP_TRACK");
+    std::snprintf(text, sizeof(text), "%ld of %ld SUP_STATE reads in SUP_TRACK without all six lock flags", unlocked,
+                  reads);
+    std::printf("     %s\n", text);
+    score.check(reads > 50 && unlocked == 0, text);
+    std::snprintf(text, sizeof(text), "CPE_SLIP_COUNT went from %u to %u in SUP_TRACK on a clean link", slips_at_track,
+                  slips);
+    std::printf("     %s\n", text);
+    score.check(slips == slips_at_track, text);
+    std::snprintf(text, sizeof(text),
+                  "NCO_FREQ plus SUP_SWEEP_OFFSET plus SUP_FREQ_REPORT within %.0f MHz of the carrier in %ld of %ld "
+                  "reads with FREQ_HELD and HAND_BUSY clear, worst %.1f MHz",
+                  tolerance / 1e6, reports - off, reports, worst / 1e6);
+    std::printf("     %s\n", text);
+    score.check(reports > 20 && off == 0, text);
+    score.check(chain.tracking(), "still in SUP_TRACK");
+    common_finish(score, tally, bench, chain, track_time);
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  return finish(score, tally);
+}

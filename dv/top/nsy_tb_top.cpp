@@ -45,6 +45,7 @@ int run_capture_symbols(uint64_t seed);
 int run_fade_end_loss(uint64_t seed);
 int run_fade_end_accept(uint64_t seed);
 int run_fade_end_acquire(uint64_t seed);
+int run_settle_dp(uint64_t seed);
 
 namespace {
 
@@ -395,6 +396,7 @@ int main(int argc, char** argv) {
   if (test == "fade-end-loss") return run_fade_end_loss(seed);
   if (test == "fade-end-accept") return run_fade_end_accept(seed);
   if (test == "fade-end-acquire") return run_fade_end_acquire(seed);
+  if (test == "settle-dp-qpsk") return run_settle_dp(seed);
   if (test == "dp-offset") return run_dual_offset(seed);
   if (test == "doppler") return run_doppler(seed);
   if (test == "nco-handover") return run_nco_handover(seed);

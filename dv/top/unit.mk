@@ -124,6 +124,9 @@ $(eval $(call nsy_top_test,fade-end-loss,fade-end-loss 1))
 $(eval $(call nsy_top_test,fade-end-accept,fade-end-accept 8))
 $(eval $(call nsy_top_test,fade-end-acquire,fade-end-acquire 1))
 
+# DP-QPSK from cold, every decision of SUP_TRACK, on a polarization whose equalizer converges slowly
+$(eval $(call nsy_top_test,settle-dp-qpsk,settle-dp-qpsk 45))
+
 test-top-jump-bpsk-pi: $(TOP_BIN)
 	$(TOP_BIN) jump-bpsk-pi 3 +verilator+rand+reset+2 +verilator+seed+7
 
