@@ -176,6 +176,14 @@ Test targets
        of the carrier in every read with ``FREQ_HELD`` and ``HAND_BUSY``
        clear. The misframe and model checks of the chain test apply from
        the entry to SUP_TRACK.
+   * - ``test-top-reset-status``
+     - CI
+     - Every status register read in the start-up flush after the power-on
+       reset, and again after a reset in traffic from SP-BPSK tracking, must
+       equal its reset value in the register table, and ``SUP_STATE`` read
+       after them must still show ``SUP_IDLE``. ``AIN_POWER``,
+       ``DDC_POWER``, ``POL_LAG_RE`` and ``POL_LAG_IM`` must be nonzero
+       before the reset in traffic.
    * - ``test-top-jump-bpsk-pi``, ``test-top-jump-qpsk-half-pi``,
        ``test-top-jump-qpsk-pi``
      - CI

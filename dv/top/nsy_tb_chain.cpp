@@ -3302,5 +3302,5 @@ int run_sweep_dropout(uint64_t seed) {
   return finish(score, tally);
 }
 
-// fade ends and the equalizer settle, built on the chain bench above
+// fade ends, the equalizer settle and status reset values, built on the chain bench above
 #include "nsy_tb_fade_end.cpp"

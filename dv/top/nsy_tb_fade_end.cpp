@@ -355,3 +355,65 @@ int run_settle_dp(uint64_t seed) {
   }
   return finish(score, tally);
 }
+
+namespace {
+
+// every status register read back to back against its reset column
+void check_status_reset(Chain& chain, Score& score, const char* when) {
+  long wrong = 0;
+  long read = 0;
+  for (int index = 0; index < NSY_REG_COUNT; ++index) {
+    const nsy_reg_info_t& reg = nsy_reg_table[index];
+    if (reg.reg_class != NSY_CLASS_STATUS) continue;
+    const uint32_t value = chain.read(reg.offset);
+    ++read;
+    if (value == reg.reset) continue;
+    ++wrong;
+    char text[200];
+    std::snprintf(text, sizeof(text), "%s: %s reads 0x%08x, reset value 0x%08x", when, reg.name, value, reg.reset);
+    score.check(false, text);
+  }
+  const uint32_t state = chain.read(NSY_SUP_STATE_OFFSET);
+  char text[200];
+  std::snprintf(text, sizeof(text), "%s: %ld status registers read in the start-up flush, %ld at their reset value",
+                when, read, read - wrong);
+  std::printf("     %s\n", text);
+  score.check(read > 0 && (state & NSY_SUP_STATE_STATE_MASK) == 0, text);
+}
+
+}  // namespace
+
+// Status registers after the power-on reset and after a reset in traffic, read in the
+// start-up flush, where every source still holds its reset value.
+int run_reset_status(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  ChainSetup setup = feature_setup(seed);
+  setup.compare_models = false;
+  overrides(setup);
+  std::printf("     every status register in the start-up flush after the power-on reset, and after a reset in "
+              "traffic from SP-BPSK tracking\n");
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    chain.report_every(1u << 30);
+    bench.top().rst_n = 0;
+    for (int cycle = 0; cycle < 8; ++cycle) bench.tick();
+    bench.top().rst_n = 1;
+    check_status_reset(chain, score, "after the power-on reset");
+
+    score.check(chain.program(), "APB programming of mode and settings");
+    const bool locked = chain.run_until([&] { return chain.tracking(); }, 60000);
+    score.check(locked, "SUP_TRACK reached before the reset");
+    const uint32_t moved[4] = {NSY_AIN_POWER_OFFSET, NSY_DDC_POWER_OFFSET, NSY_POL_LAG_RE_OFFSET,
+                               NSY_POL_LAG_IM_OFFSET};
+    long zero = 0;
+    for (uint32_t offset : moved) zero += read_reg(chain, offset) == 0;
+    score.check(zero == 0, "AIN_POWER, DDC_POWER, POL_LAG_RE and POL_LAG_IM nonzero before the reset");
+    chain.reset_in_traffic(score);
+    check_status_reset(chain, score, "after a reset in traffic");
+    score.check(chain.apb_failures() == 0, "every status read completed");
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  return score.finish();
+}

@@ -46,6 +46,7 @@ int run_fade_end_loss(uint64_t seed);
 int run_fade_end_accept(uint64_t seed);
 int run_fade_end_acquire(uint64_t seed);
 int run_settle_dp(uint64_t seed);
+int run_reset_status(uint64_t seed);
 
 namespace {
 
@@ -397,6 +398,7 @@ int main(int argc, char** argv) {
   if (test == "fade-end-accept") return run_fade_end_accept(seed);
   if (test == "fade-end-acquire") return run_fade_end_acquire(seed);
   if (test == "settle-dp-qpsk") return run_settle_dp(seed);
+  if (test == "reset-status") return run_reset_status(seed);
   if (test == "dp-offset") return run_dual_offset(seed);
   if (test == "doppler") return run_doppler(seed);
   if (test == "nco-handover") return run_nco_handover(seed);

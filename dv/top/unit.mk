@@ -127,6 +127,9 @@ $(eval $(call nsy_top_test,fade-end-acquire,fade-end-acquire 1))
 # DP-QPSK from cold, every decision of SUP_TRACK, on a polarization whose equalizer converges slowly
 $(eval $(call nsy_top_test,settle-dp-qpsk,settle-dp-qpsk 45))
 
+# every status register at its reset value in the start-up flush
+$(eval $(call nsy_top_test,reset-status,reset-status 3))
+
 test-top-jump-bpsk-pi: $(TOP_BIN)
 	$(TOP_BIN) jump-bpsk-pi 3 +verilator+rand+reset+2 +verilator+seed+7
 
