@@ -139,7 +139,7 @@ Test targets
        decisions due one pilot interval plus 16 symbols after L. Seed 1 places
        the fifth loss so that an AGC left in its acquisition gear would open
        a second fade on a ripple trough after it.
-   * - ``test-top-fade-end-accept``
+   * - ``test-top-fade-end-accept``, ``test-top-fade-end-hidden``
      - CI
      - The conditions of acceptance 2 with the reset tunables: SP-BPSK at
        2.5 GBaud, Es/N0 9.79 dB (3 dB above the theory BER 10^-3 point),
@@ -150,6 +150,9 @@ Test targets
        each fade to the next must be below 10^-2, with a zero LLR counted as
        half an error. Seed 8 places the third fade so that an AGC left in its
        acquisition gear would reopen it within the held window.
+       ``test-top-fade-end-hidden`` runs the first two fades with seed 5,
+       where noise breaks the first runs of low power samples of the second
+       fade.
    * - ``test-top-fade-end-acquire``
      - CI
      - SP-BPSK at 2.5 GBaud with the reset tunables on a clean link, Es/N0

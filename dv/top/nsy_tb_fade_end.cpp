@@ -142,6 +142,14 @@ int run_fade_end_accept(uint64_t seed) {
   return run_fade_end(seed, c);
 }
 
+// the first two fades of run_fade_end_accept, on a seed where noise breaks the first run of
+// low samples of the second fade
+int run_fade_end_hidden(uint64_t seed) {
+  const FadeEndCase c = {"acceptance 2, a fade hidden by the gain", 9.79, -kSymbolRate / 8.0, 4096, 10.0,
+                         {20e-6, 20e-6}, false};
+  return run_fade_end(seed, c);
+}
+
 // Cold acquisitions in a row on a clean link, each from a reset in traffic and the retune of
 // the programming, against the limit of acceptance 3 from the end of the retune flush. A good
 // frame is delivered whole, with every decision right and at most 1 % of its LLRs zero.

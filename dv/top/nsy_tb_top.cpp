@@ -44,6 +44,7 @@ int run_tunables(uint64_t seed);
 int run_capture_symbols(uint64_t seed);
 int run_fade_end_loss(uint64_t seed);
 int run_fade_end_accept(uint64_t seed);
+int run_fade_end_hidden(uint64_t seed);
 int run_fade_end_acquire(uint64_t seed);
 int run_settle_dp(uint64_t seed);
 int run_reset_status(uint64_t seed);
@@ -396,6 +397,7 @@ int main(int argc, char** argv) {
   if (test == "capture-symbols") return run_capture_symbols(seed);
   if (test == "fade-end-loss") return run_fade_end_loss(seed);
   if (test == "fade-end-accept") return run_fade_end_accept(seed);
+  if (test == "fade-end-hidden") return run_fade_end_hidden(seed);
   if (test == "fade-end-acquire") return run_fade_end_acquire(seed);
   if (test == "settle-dp-qpsk") return run_settle_dp(seed);
   if (test == "reset-status") return run_reset_status(seed);

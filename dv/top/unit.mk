@@ -122,6 +122,7 @@ test-top-fade-slow: $(TOP_BIN)
 # at 9.79 dB (acceptance 2) and ten cold acquisitions on a clean link (acceptance 3)
 $(eval $(call nsy_top_test,fade-end-loss,fade-end-loss 1))
 $(eval $(call nsy_top_test,fade-end-accept,fade-end-accept 8))
+$(eval $(call nsy_top_test,fade-end-hidden,fade-end-hidden 5))
 $(eval $(call nsy_top_test,fade-end-acquire,fade-end-acquire 1))
 
 # DP-QPSK from cold, every decision of SUP_TRACK, on a polarization whose equalizer converges slowly
