@@ -90,18 +90,17 @@ Missed targets and failing tests
      - On a carrier ramp of 2.5·10^-7 cycles per symbol squared at 2.5 GBaud
        (1.56·10^12 Hz/s, about 7,800 times the largest Doppler rate of the
        ``nsy_cfe`` chapter) the BER over the decisions due one pilot interval
-       after the two fades is 2.9·10^-2 and 2.3·10^-2 against 10^-2, the
-       zero LLRs after the complete loss last to 6,839 symbols after its end,
-       one run of zero LLRs falls outside the fades and their recovery spans,
-       and one codeword is misframed, because F is held in every fade at
-       D = 1 and falls behind the ramp (see the Doppler row of the limits).
-       The figure after the loss varies with the draw: seeds 1, 2, 4, 5 and 6
-       give 4.1·10^-3, 0, 2.1·10^-3, 4.6·10^-2 and 8.7·10^-3
-       (``build/top/Vnsy_top fade-doppler-steep`` with the seed). The
-       held rate is also not complete when the fades begin. A ramp this
-       steep is physical only at D = 64, where the held rate is added, and
-       no test runs it there with a complete held rate. Before the start
-       taps of ``nsy_eq`` the figures were 1.1·10^-2 and 2.1·10^-2 with 4
+       after the two fades is 1.3·10^-3 and 1.02·10^-2 against 10^-2,
+       because F is held in every fade at D = 1 and falls behind the ramp
+       (see the Doppler row of the limits). The figures vary with the draw.
+       With the nsy_ain fade mend alone (371d3ea) they were 2.9·10^-2 and
+       2.3·10^-2 with one misframed codeword, and seeds 1, 2, 4, 5 and 6
+       gave 4.1·10^-3, 0, 2.1·10^-3, 4.6·10^-2 and 8.7·10^-3 after the loss
+       (``build/top/Vnsy_top fade-doppler-steep`` with the seed). The held
+       rate is also not complete when the fades begin. A ramp this steep is
+       physical only at D = 64, where the held rate is added, and no test
+       runs it there with a complete held rate. Before the start taps of
+       ``nsy_eq`` the figures were 1.1·10^-2 and 2.1·10^-2 with 4
        misframed codewords. Those were also the figures of
        ``test-top-fade-doppler`` at this rate before that test was set to the
        largest stated rate, and they were the same with the carrier loop held
@@ -110,20 +109,20 @@ Missed targets and failing tests
      - The channel's path delay grows by one symbol inside the 10 dB fade
        and shrinks by one inside the complete loss. After each fade the
        pilot alignment check finds the shift, shows one ``realign`` report
-       and steps the position by -1 and +1, 579 to 582 symbols after the
+       and steps the position by -1 and +1, 577 to 582 symbols after the
        fade end. From the settle point after the realignment none of 44,283
        LLRs is wrong in SP-BPSK and one of 103,158 in SP-QPSK, and no
        codeword after it is misframed or misnumbered. The BER from the decisions due
-       one pilot interval after each fade is 1.27·10^-2 and 1.29·10^-2 in
+       one pilot interval after each fade is 1.21·10^-2 and 1.27·10^-2 in
        SP-BPSK and 1.12·10^-2 after both fades in SP-QPSK, against 10^-2. The
-       first pilot report after each fade lies on a data symbol and
-       resolves ``nsy_cpe`` with a half turn (both SP-BPSK fades) or with
-       three quarter turns and one quarter turn (SP-QPSK). The decisions from
-       that report to the realignment keep the rotation and carry tags one
-       symbol off (row on pilot reports after a fade that shifts the symbol
-       timing), which gives 203 and 198 wrong decisions and 180 zero LLRs in
-       566 in SP-BPSK, and 401 and 389 wrong decisions and 394 and 396 zero
-       LLRs in 1,388 in SP-QPSK.
+       first pilot report after each fade lies on a data symbol and leaves
+       ``nsy_cpe`` unturned or turns it by a half turn (SP-BPSK), or by
+       three quarter turns and one quarter turn (SP-QPSK). The decisions
+       from that report to the realignment carry tags one symbol off, in
+       SP-QPSK with the rotation (row on pilot reports after a fade that
+       shifts the symbol timing), which gives 189 and 194 wrong decisions
+       and 180 zero LLRs in 566 in SP-BPSK, and 401 and 389 wrong decisions
+       and 394 and 396 zero LLRs in 1,388 in SP-QPSK.
    * - Laser phase noise at low symbol rates (``test-top-range-dec64``;
        ``test-top-stamp-d64`` passes on this release)
      - The range tests use 2 x 300 kHz at every rate. At 28.125 MBaud that
@@ -451,6 +450,21 @@ Limits and weaknesses
        ``nsy_cpe`` at the top level with the resolution from the first
        report of the check (failing rows above). A resolution from a later
        report inside the check is run by no top-level test.
+   * - DP acquisition time not run against acceptance 3
+     - In the DP modes ``SUP_CMA`` waits for the dispersion to level off at
+       the acquisition step, about four blocks of 1,024 ticks before frame
+       search (32,768 symbols at 2 samples per symbol), which uses the
+       carrier allotment and, with a fifth block, the margin of the
+       ``nsy_sup`` acquisition budget. ``make accept ACCEPT_ONLY=acquire``
+       runs SP-BPSK only, so no DP acquisition has been measured against
+       the limit of two frames plus 65,536 symbols.
+   * - The SP modes judge the equalizer settle at the tracking step
+     - The SP modes reach ``SUP_FRAME`` before the settle wait, and the
+       block test of ``nsy_sup`` then runs at the tracking step, where a
+       QPSK equalizer that is still converging can lose less than a
+       sixteenth of its dispersion per block. ``SUP_TRACK`` can then come
+       before the SP equalizer has settled. This stands by reasoning, since
+       the SP start taps already match the pulse and no run has shown it.
    * - Small acquisition margins of ``test-top-dp-bpsk-mixed`` and
        ``test-top-nco-handover``
      - Both pass on this revision. With the anti-alias filter of ``nsy_tr``
