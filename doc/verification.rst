@@ -186,7 +186,10 @@ Test targets
        equal its reset value in the register table, and ``SUP_STATE`` read
        after them must still show ``SUP_IDLE``. ``AIN_POWER``,
        ``DDC_POWER``, ``POL_LAG_RE`` and ``POL_LAG_IM`` must be nonzero
-       before the reset in traffic.
+       before the reset in traffic. The bench builds the model on a context
+       of its own, which does not take ``+verilator+rand+reset+2``, so every
+       flop starts at zero and only the read after the reset in traffic can
+       find a source without reset.
    * - ``test-top-jump-bpsk-pi``, ``test-top-jump-qpsk-half-pi``,
        ``test-top-jump-qpsk-pi``
      - CI
