@@ -165,6 +165,18 @@ Test targets
        the state in which the first took effect are printed. With seed 1 the
        fifth and tenth acquisitions reach ``SUP_FRAME`` while the AGC is still
        in its acquisition gear, where a ripple trough opens a fade.
+   * - ``test-top-fade-end-restart``
+     - CI
+     - DP-QPSK at 3.6 GBaud with the fade test's settings, Es/N0 25 dB,
+       carrier Rs/16, frames of 65,536 symbols, ``m_axis_tready`` high. Two
+       whole frames into SUP_TRACK ``SUP_HOLDOVER`` is written with 2,000
+       ticks and a complete loss of 15 µs starts 4 µs later. The write takes
+       effect at the next frame start, inside the loss, so the holdover timer
+       expires there and the sequencer restarts with the frame count kept
+       while the signal is absent, which the test checks. The first good
+       frame after the signal returns must come within two frame periods
+       plus 65,536 symbols (acceptance 3), and the chain test's checks apply
+       outside the span from the loss to that frame.
    * - ``test-top-settle-dp-qpsk``
      - CI
      - DP-QPSK at 2.5 GBaud from cold with the reset tunables, Es/N0 25 dB,

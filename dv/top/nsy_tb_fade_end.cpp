@@ -150,6 +150,54 @@ int run_fade_end_hidden(uint64_t seed) {
   return run_fade_end(seed, c);
 }
 
+namespace {
+
+// The first good frame: delivered whole, every decision right and at most 1 % of its LLRs zero,
+// counting only the codewords delivered from a start time on. Called every clock.
+class GoodFrame {
+ public:
+  explicit GoodFrame(Chain& chain) : chain_(chain), per_frame_(chain.tx().codewords_per_frame(kCodeword)) {}
+
+  void restart(double from) {
+    from_ = from;
+    at_ = -1.0;
+    seen_ = 0;
+    frames_.clear();
+    codewords_.clear();
+  }
+
+  void update() {
+    if (!chain_.aligned()) return;
+    for (; seen_ < chain_.delivered().size(); ++seen_) {
+      if (chain_.channel().time() < from_) continue;
+      const Delivered& cw = chain_.delivered()[seen_];
+      const long frame = static_cast<long>(cw.fnum) + chain_.frame_offset();
+      const std::vector<uint8_t> bits =
+          frame >= 0 && !cw.after_break ? chain_.transmitted(static_cast<uint32_t>(frame), cw.index)
+                                        : std::vector<uint8_t>{};
+      if (bits.empty()) continue;
+      Counts& counts = frames_[cw.fnum];
+      for (std::size_t k = 0; k < cw.llrs.size() && k < bits.size(); ++k) count(counts, cw.llrs[k], bits[k]);
+      const bool whole = ++codewords_[cw.fnum] == per_frame_;
+      if (whole && counts.errors == 0 && counts.zeros * 100 <= counts.llrs && at_ < 0.0) at_ = chain_.channel().time();
+    }
+  }
+
+  bool found() const { return at_ >= 0.0; }
+  double at() const { return at_; }
+
+ private:
+  Chain& chain_;
+  const uint32_t per_frame_;
+  double from_ = 0.0;
+  double at_ = -1.0;
+  std::size_t seen_ = 0;
+  std::map<uint32_t, Counts> frames_;
+  std::map<uint32_t, uint32_t> codewords_;
+};
+
+}  // namespace
+
 // Cold acquisitions in a row on a clean link, each from a reset in traffic and the retune of
 // the programming, against the limit of acceptance 3 from the end of the retune flush. A good
 // frame is delivered whole, with every decision right and at most 1 % of its LLRs zero.
@@ -176,35 +224,19 @@ int run_fade_end_acquire(uint64_t seed) {
     Chain chain(setup, bench);
     chain.report_every(1u << 30);
     const Vnsy_top& top_ = bench.top();
-    const uint32_t per_frame = chain.tx().codewords_per_frame(kCodeword);
 
     bool armed = false;
     unsigned previous_state = 0;
     double flush_end = -1.0;
-    double good_at = -1.0;
     unsigned fade_state = 0;
-    std::size_t seen = 0;
-    std::map<uint32_t, Counts> frames;
-    std::map<uint32_t, uint32_t> frame_codewords;
+    GoodFrame good(chain);
     chain.set_cycle_hook([&] {
       const unsigned state = PROBE(sup_state);
       if (armed && previous_state == 0 && state != 0) flush_end = chain.channel().time();
       previous_state = state;
       const Fade window = from_port<Fade>(PROBE(fade));
       if (flush_end >= 0.0 && window.active && !window.ended && !fade_state) fade_state = state;
-      if (!chain.aligned()) return;
-      for (; seen < chain.delivered().size(); ++seen) {
-        const Delivered& cw = chain.delivered()[seen];
-        const long frame = static_cast<long>(cw.fnum) + chain.frame_offset();
-        const std::vector<uint8_t> bits =
-            frame >= 0 ? chain.transmitted(static_cast<uint32_t>(frame), cw.index) : std::vector<uint8_t>{};
-        if (bits.empty()) continue;
-        Counts& counts = frames[cw.fnum];
-        for (std::size_t k = 0; k < cw.llrs.size() && k < bits.size(); ++k) count(counts, cw.llrs[k], bits[k]);
-        const bool whole = ++frame_codewords[cw.fnum] == per_frame;
-        if (whole && counts.errors == 0 && counts.zeros * 100 <= counts.llrs && good_at < 0.0)
-          good_at = chain.channel().time();
-      }
+      good.update();
     });
 
     char text[240];
@@ -219,30 +251,27 @@ int run_fade_end_acquire(uint64_t seed) {
       }
       armed = false;
       flush_end = -1.0;
-      good_at = -1.0;
       fade_state = 0;
-      seen = 0;
-      frames.clear();
-      frame_codewords.clear();
+      good.restart(0.0);
       score.check(chain.program(), "APB programming of mode and settings with the retune");
       armed = true;
       const bool flushed = chain.run_until([&] { return flush_end >= 0.0; }, 2000);
       score.check(flushed, "the retune flush ends");
-      chain.run_until([&] { return good_at >= 0.0 || chain.channel().time() > flush_end + limit / rs; }, 200000);
+      chain.run_until([&] { return good.found() || chain.channel().time() > flush_end + limit / rs; }, 200000);
       const uint32_t fades = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET);
       const uint32_t state = read_reg(chain, NSY_SUP_STATE_OFFSET);
       char opened[80] = "";
       if (fade_state) std::snprintf(opened, sizeof(opened), ", the first in effect in state %u", fade_state);
-      if (good_at >= 0.0)
+      if (good.found())
         std::snprintf(text, sizeof(text), "acquisition %d: first good frame %.0f symbols after the flush, limit %.0f, "
                       "%u fades opened%s, SUP_STATE 0x%05x",
-                      run + 1, (good_at - flush_end) * rs, limit, fades, opened, state);
+                      run + 1, (good.at() - flush_end) * rs, limit, fades, opened, state);
       else
         std::snprintf(text, sizeof(text), "acquisition %d: no good frame within %.0f symbols of the flush, %u fades "
                       "opened%s, SUP_STATE 0x%05x",
                       run + 1, limit, fades, opened, state);
       std::printf("     %s\n", text);
-      const bool met = good_at >= 0.0 && (good_at - flush_end) * rs <= limit;
+      const bool met = good.found() && (good.at() - flush_end) * rs <= limit;
       misses += !met;
       score.check(met, text);
     }
@@ -424,4 +453,85 @@ int run_reset_status(uint64_t seed) {
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
   return score.finish();
+}
+
+// A complete loss of 15 us in SUP_TRACK, 4 us after SUP_HOLDOVER is written with 2,000 ticks.
+// The write takes effect at the next frame start, inside the loss, so the holdover timer expires
+// there and the sequencer restarts with the frame count kept while the signal is still absent.
+// The first good frame after the signal returns must come within two frame periods plus 65,536
+// symbols (acceptance 3).
+int run_fade_end_restart(uint64_t seed) {
+  const auto start = std::chrono::steady_clock::now();
+  Score score;
+  nsy_cmp::Tally tally;
+  ChainSetup setup = fade_setup(seed);
+  setup.mode = nsy_env::Mode::DpQpsk;
+  setup.symbol_rate = 3.6e9;
+  setup.carrier_hz = setup.symbol_rate / 16.0;
+  setup.esn0_db = 25.0;
+  setup.frame_len = 65536;
+  setup.ready = 1.0;
+  overrides(setup);
+  constexpr uint32_t kHoldoverTicks = 2000;
+  constexpr double kLead = 4e-6;
+  constexpr double kLength = 15e-6;
+  const double rs = setup.symbol_rate;
+  const double limit = 2.0 * setup.frame_len + 65536.0;
+  std::printf("     DP-QPSK 3.6 GBaud, Es/N0 %.1f dB, carrier Rs/16, pilots at %u, frames of %u symbols, N_cw %u, "
+              "m_axis_tready high, complete loss of %.0f us from %.0f us after SUP_HOLDOVER is written with %u "
+              "ticks, first good frame within %.0f symbols of the return\n",
+              setup.esn0_db, setup.pilot_spacing, setup.frame_len, kCodeword, kLength * 1e6, kLead * 1e6,
+              kHoldoverTicks, limit);
+  {
+    Bench bench(seed, false);
+    Chain chain(setup, bench);
+    chain.report_every(20000);
+    acquire(chain, bench, score, 120000, 2);
+    const uint32_t fades_before = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET);
+    const uint32_t losses_before = read_reg(chain, NSY_SUP_LOSS_COUNT_OFFSET);
+    score.check(bench.apb().write(NSY_SUP_HOLDOVER_OFFSET, kHoldoverTicks), "SUP_HOLDOVER written");
+    nsy_env::Channel& channel = chain.channel();
+    const double from = channel.time();
+    const nsy_env::Fade loss{from + kLead, kLength, kLossDb};
+    channel.add_fade(loss);
+    const double back = loss.start_s + loss.length_s;
+
+    // restarts inside the loss, and the states after it
+    const Vnsy_top& top_ = bench.top();
+    bool restarted = false;
+    unsigned previous = PROBE(sup_state);
+    GoodFrame good(chain);
+    good.restart(back);
+    chain.set_cycle_hook([&] {
+      const unsigned state = PROBE(sup_state);
+      const double now = channel.time();
+      if (state == 0 && now >= loss.start_s && now < back) restarted = true;
+      if (state != previous && now >= loss.start_s)
+        std::printf("     state %u at %+.3f us from the return\n", state, (now - back) * 1e6);
+      previous = state;
+      good.update();
+    });
+    run_to_time(chain, back);
+    chain.run_until([&] { return good.found() || channel.time() > back + limit / rs; }, 400000);
+    chain.set_cycle_hook(nullptr);
+
+    char text[240];
+    const uint32_t fades = read_reg(chain, NSY_SUP_FADE_COUNT_OFFSET) - fades_before;
+    const uint32_t losses = read_reg(chain, NSY_SUP_LOSS_COUNT_OFFSET) - losses_before;
+    std::snprintf(text, sizeof(text), "the holdover expiry restarts the sequencer inside the loss (%u restarts by "
+                  "loss or expiry in all)", losses);
+    std::printf("     %s\n", text);
+    score.check(restarted && losses > 0, text);
+    if (good.found())
+      std::snprintf(text, sizeof(text), "first good frame %.0f symbols after the signal returned, limit %.0f, %u fades "
+                    "opened", (good.at() - back) * rs, limit, fades);
+    else
+      std::snprintf(text, sizeof(text), "no good frame within %.0f symbols of the signal's return, %u fades opened, "
+                    "SUP_STATE 0x%05x", limit, fades, read_reg(chain, NSY_SUP_STATE_OFFSET));
+    std::printf("     %s\n", text);
+    score.check(good.found() && (good.at() - back) * rs <= limit, text);
+    common_finish(score, tally, bench, chain, from, loss.start_s, good.found() ? good.at() : channel.time());
+    std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
+  }
+  return finish(score, tally);
 }

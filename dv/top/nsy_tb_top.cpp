@@ -48,6 +48,7 @@ int run_fade_end_hidden(uint64_t seed);
 int run_fade_end_acquire(uint64_t seed);
 int run_settle_dp(uint64_t seed);
 int run_reset_status(uint64_t seed);
+int run_fade_end_restart(uint64_t seed);
 
 namespace {
 
@@ -401,6 +402,7 @@ int main(int argc, char** argv) {
   if (test == "fade-end-acquire") return run_fade_end_acquire(seed);
   if (test == "settle-dp-qpsk") return run_settle_dp(seed);
   if (test == "reset-status") return run_reset_status(seed);
+  if (test == "fade-end-restart") return run_fade_end_restart(seed);
   if (test == "dp-offset") return run_dual_offset(seed);
   if (test == "doppler") return run_doppler(seed);
   if (test == "nco-handover") return run_nco_handover(seed);

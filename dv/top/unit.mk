@@ -119,11 +119,13 @@ test-top-fade-slow: $(TOP_BIN)
 	$(TOP_BIN) fade-slow 5 +verilator+rand+reset+2 +verilator+seed+7
 
 # fades that must end with the signal's return: six complete losses at 18 dB, 10 dB fades
-# at 9.79 dB (acceptance 2) and ten cold acquisitions on a clean link (acceptance 3)
+# at 9.79 dB (acceptance 2), ten cold acquisitions on a clean link and a reacquisition after
+# a holdover expiry inside a loss (acceptance 3)
 $(eval $(call nsy_top_test,fade-end-loss,fade-end-loss 1))
 $(eval $(call nsy_top_test,fade-end-accept,fade-end-accept 8))
 $(eval $(call nsy_top_test,fade-end-hidden,fade-end-hidden 5))
 $(eval $(call nsy_top_test,fade-end-acquire,fade-end-acquire 1))
+$(eval $(call nsy_top_test,fade-end-restart,fade-end-restart 3))
 
 # DP-QPSK from cold, every decision of SUP_TRACK, on a polarization whose equalizer converges slowly
 $(eval $(call nsy_top_test,settle-dp-qpsk,settle-dp-qpsk 45))
