@@ -42,6 +42,28 @@ Missed targets and failing tests
        symbols with ``agc_timeout`` at 1,024, but it moves every acquisition,
        and ``test-top-dd-dp-bpsk`` then failed its frame rule (rows of nsy_eq
        not separated at carrier lock), so it was not kept.
+   * - ``test-top-fade-end-restart``
+     - After a holdover expiry inside a complete loss the sequencer
+       restarts with the frame count kept, so nsy_ain is not flushed, and
+       its gain sits at 65,535 with ``agc_locked`` low while the loss lasts.
+       When the signal returns the first attacks set ``agc_locked`` and end
+       ``SUP_AGC``, and the fade detector of ``SUP_SWEEP`` takes its
+       reference from the first decided power sample, about 7.5·10^6 at the
+       overloaded gain. At the settled gain (about 16,000) the power is
+       about 1.0·10^6, under the onset level, so a fade opens, and the
+       restore loads the gain average before the onset, 64,548, which was
+       formed while the gain was held at the limit. The power is back at
+       the reference, the fade ends on N high samples, the attack begins
+       again and the next fade opens about 0.14 µs later. Each fade ends
+       before the sweep timeout, so the re-arm never acts, and the step
+       timer is paused by every fade and the guard after it. In the test
+       (DP-QPSK at 3.6 GBaud, seed 3) 403 fades open and the sequencer stays
+       in ``SUP_SWEEP``, with no good frame within 196,608 symbols of the
+       signal's return (a run of 400,000 more clocks opened 2,960). The
+       same stimulus on the release before the restore of the gain average
+       held one trough fade until ``holdover_max`` restarted the sequence
+       again and delivered the first good frame 127,840 symbols after the
+       return.
    * - Clipping at the reset AGC target
      - Negligible clipping is taken to mean a cost of at most 0.05 dB of
        SNR, a twentieth of the SP-BPSK loss target. The reset
@@ -90,18 +112,17 @@ Missed targets and failing tests
      - On a carrier ramp of 2.5·10^-7 cycles per symbol squared at 2.5 GBaud
        (1.56·10^12 Hz/s, about 7,800 times the largest Doppler rate of the
        ``nsy_cfe`` chapter) the BER over the decisions due one pilot interval
-       after the two fades is 2.9·10^-2 and 2.3·10^-2 against 10^-2, the
-       zero LLRs after the complete loss last to 6,839 symbols after its end,
-       one run of zero LLRs falls outside the fades and their recovery spans,
-       and one codeword is misframed, because F is held in every fade at
-       D = 1 and falls behind the ramp (see the Doppler row of the limits).
-       The figure after the loss varies with the draw: seeds 1, 2, 4, 5 and 6
-       give 4.1·10^-3, 0, 2.1·10^-3, 4.6·10^-2 and 8.7·10^-3
-       (``build/top/Vnsy_top fade-doppler-steep`` with the seed). The
-       held rate is also not complete when the fades begin. A ramp this
-       steep is physical only at D = 64, where the held rate is added, and
-       no test runs it there with a complete held rate. Before the start
-       taps of ``nsy_eq`` the figures were 1.1·10^-2 and 2.1·10^-2 with 4
+       after the two fades is 1.3·10^-3 and 1.02·10^-2 against 10^-2,
+       because F is held in every fade at D = 1 and falls behind the ramp
+       (see the Doppler row of the limits). The figures vary with the draw.
+       With the nsy_ain fade mend alone (371d3ea) they were 2.9·10^-2 and
+       2.3·10^-2 with one misframed codeword, and seeds 1, 2, 4, 5 and 6
+       gave 4.1·10^-3, 0, 2.1·10^-3, 4.6·10^-2 and 8.7·10^-3 after the loss
+       (``build/top/Vnsy_top fade-doppler-steep`` with the seed). The held
+       rate is also not complete when the fades begin. A ramp this steep is
+       physical only at D = 64, where the held rate is added, and no test
+       runs it there with a complete held rate. Before the start taps of
+       ``nsy_eq`` the figures were 1.1·10^-2 and 2.1·10^-2 with 4
        misframed codewords. Those were also the figures of
        ``test-top-fade-doppler`` at this rate before that test was set to the
        largest stated rate, and they were the same with the carrier loop held
@@ -110,20 +131,20 @@ Missed targets and failing tests
      - The channel's path delay grows by one symbol inside the 10 dB fade
        and shrinks by one inside the complete loss. After each fade the
        pilot alignment check finds the shift, shows one ``realign`` report
-       and steps the position by -1 and +1, 579 to 582 symbols after the
+       and steps the position by -1 and +1, 577 to 582 symbols after the
        fade end. From the settle point after the realignment none of 44,283
        LLRs is wrong in SP-BPSK and one of 103,158 in SP-QPSK, and no
        codeword after it is misframed or misnumbered. The BER from the decisions due
-       one pilot interval after each fade is 1.27·10^-2 and 1.29·10^-2 in
+       one pilot interval after each fade is 1.21·10^-2 and 1.27·10^-2 in
        SP-BPSK and 1.12·10^-2 after both fades in SP-QPSK, against 10^-2. The
-       first pilot report after each fade lies on a data symbol and
-       resolves ``nsy_cpe`` with a half turn (both SP-BPSK fades) or with
-       three quarter turns and one quarter turn (SP-QPSK). The decisions from
-       that report to the realignment keep the rotation and carry tags one
-       symbol off (row on pilot reports after a fade that shifts the symbol
-       timing), which gives 203 and 198 wrong decisions and 180 zero LLRs in
-       566 in SP-BPSK, and 401 and 389 wrong decisions and 394 and 396 zero
-       LLRs in 1,388 in SP-QPSK.
+       first pilot report after each fade lies on a data symbol and leaves
+       ``nsy_cpe`` unturned or turns it by a half turn (SP-BPSK), or by
+       three quarter turns and one quarter turn (SP-QPSK). The decisions
+       from that report to the realignment carry tags one symbol off, in
+       SP-QPSK with the rotation (row on pilot reports after a fade that
+       shifts the symbol timing), which gives 189 and 194 wrong decisions
+       and 180 zero LLRs in 566 in SP-BPSK, and 401 and 389 wrong decisions
+       and 394 and 396 zero LLRs in 1,388 in SP-QPSK.
    * - ``test-top-dp-degenerate-pair-y``
      - Both rows of ``nsy_eq`` are loaded onto polarization Y in SUP_TRACK,
        with pilots at 64. ``nsy_fsy`` reports the pair at the next preamble

@@ -3267,3 +3267,6 @@ int run_sweep_dropout(uint64_t seed) {
   }
   return finish(score, tally);
 }
+
+// fade ends, the equalizer settle and status reset values, built on the chain bench above
+#include "nsy_tb_fade_end.cpp"
