@@ -505,21 +505,19 @@ Limits and weaknesses
      - The chain carries at most 8 symbols per clock. Above that rate the
        slip gate of ``nsy_tr`` erases 8 symbols at a time (about 5·10^-5 of
        the symbols at +50 ppm). This is a limit of the architecture.
-   * - Catch-up of a coast in DP-QPSK at 3.6 GBaud
-     - The catch-up after a restart that keeps the frame count waits for
-       room in the ``nsy_llr`` FIFO, and at 3.6 GBaud in DP-QPSK the output
-       has only the LLRs of the preamble, the pilots and the frame leftover
-       to spare (``nsy_fsy`` chapter, Numbered count). With pilots off and a
-       frame that holds a whole number of codewords, a lag of 2,650 symbols
-       takes about 42 frames to clear, and no preamble is taken before it
-       clears. From ``F`` of about 12,000 symbols upward that is longer than
-       the reset ``frame_timeout`` of 65,536 ticks, so the sequencer restarts
-       again before the detection, each restart adds its own lag, and the
-       block does not reacquire while the count is kept. These figures are
-       computed, not measured. With ``F`` of 65,536 and pilots at 64 the
-       frame leftover clears the lag at the first frame end, and
-       ``test-top-outage-dp-qpsk-reset-ncw-fast`` returns to SUP_TRACK
-       69.8 µs after the signal with no codeword dropped.
+   * - A coast catch-up in DP-QPSK longer than the FIFO takes
+     - A catch-up places up to 64 LLRs per beat against the 32 per clock of
+       the AXI4-Stream, and ``nsy_llr`` holds the difference in its FIFO
+       beside the open codeword (``nsy_llr`` chapter, FIFO). By the cycle
+       rules, a lag of more than about ``8 * (512 - N_cw/32)`` symbols at
+       3.6 GBaud, or ``14 * (512 - N_cw/32)`` at 2.5 GBaud, drops codewords
+       with ``m_axis_tready`` high. The restart lag at D = 1 (about 2,650
+       symbols at 3.6 GBaud and 1,900 at 2.5 GBaud) stays within it for
+       ``N_cw`` up to about 5,700 and 12,000 LLRs, but a lag set at a late
+       detection (``d + F``, up to ``F/2``) can pass it in long frames. These
+       figures are computed, not measured. ``test-llr`` and ``cmp-llr``
+       catch up lags of 2,400 to 2,600 symbols at ``N_cw`` of 256 and 512
+       without a drop.
    * - The rest of a frame after a position skip of more than 16 symbols, or
        after an early frame end
      - ``nsy_llr`` closes the open codeword with erasures and drops the

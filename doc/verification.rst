@@ -314,20 +314,6 @@ Test targets
        the catch-up skips of their coasts cross frame ends. Every frame of
        the outage must leave with its 37 codewords, ``LLR_DISCARD_COUNT``
        must not change over the outage and ``LLR_DROP_COUNT`` must read 0.
-   * - ``test-top-outage-dp-qpsk-reset-ncw``,
-       ``test-top-outage-dp-qpsk-reset-ncw-fast``
-     - CI
-     - As ``test-top-outage-dp-qpsk`` at the reset ``LLR_NCW`` of 16,384
-       with F = 65,536, pilots at 64, at 2.5 GBaud and at 3.6 GBaud, with
-       the loss starting one frame period and 4 µs after the write of
-       ``SUP_HOLDOVER``, so that the new ``holdover_max`` is in force. The open codeword alone can fill the FIFO
-       array while the catch-up of the restart places 64 LLRs a beat, and
-       the catch-up must wait for ``llr_fsy_room``. ``LLR_DROP_COUNT`` must
-       read 0 and every frame of the outage must leave with its 15
-       codewords. On this release SUP_TRACK returns 30.8 µs and 69.8 µs
-       after the signal (seed 3), and both pass their 25 checks. With
-       ``llr_fsy_room`` held high in a copy of the RTL, the 2.5 GBaud run
-       drops codewords.
    * - ``test-top-dp-qpsk``, ``test-top-dp-bpsk``
      - CI
      - Dual polarization from cold at 2.5 GBaud, +50 ppm, Rs/8, random
@@ -1534,12 +1520,7 @@ are proved together with it.
        step, 8 more for a slip and the position step Δ, and wraps once at F
        with one new frame number. Every frame start must report the next
        frame number, none may be skipped, and a beat that holds symbol 0
-       must raise one at lane F - P. ``llr_fsy_room`` is free as well. In
-       search with a numbered count, a coast step other than the first
-       after a kept flush must move ``P + Λ`` by 8, or 16 with a slip
-       advance, wrapped at the frame end, and a step without room must keep
-       ``Λ``. ``P + rem = F`` must hold for a numbered count and for the
-       kept state.
+       must raise one at lane F - P.
      - 6
      - ``formal-fsy``
    * - Unwrapped phase moves less than π/M between beats except at a

@@ -10,7 +10,6 @@ module nsy_fsy_fly
     input logic              sup_fly_keep,
     input logic [      31:0] sup_fly_coast_rate,
     input logic [       2:0] sup_fly_coast_shift,
-    input logic              llr_fly_room,
     input logic              beat_en,
     input logic              step_en,
     input logic              fsy_fly_step_first,
@@ -354,10 +353,10 @@ module nsy_fsy_fly
     return {value[PRBS_W-2:0], value[PRBS_W-1] ^ value[PRBS_W-2]};
   endfunction
 
-  // coast positions catch up with the count by at most 8 symbols a beat, while nsy_llr has room
+  // coast positions catch up with the count by at most 8 symbols a beat
   logic [3:0] catch_up;
 
-  assign catch_up = (coast && lag_q != '0 && llr_fly_room) ? ((lag_q >= LAG_W'(CATCH_UP)) ? 4'(CATCH_UP) : 4'(lag_q)) : 4'd0;
+  assign catch_up = (coast && lag_q != '0) ? ((lag_q >= LAG_W'(CATCH_UP)) ? 4'(CATCH_UP) : 4'(lag_q)) : 4'd0;
   assign advance = ADV_W'(8) + ADV_W'(delta) + (dly_fly_slip_next ? ADV_W'(8) : ADV_W'(0)) + ADV_W'(catch_up);
 
   logic pil_step;

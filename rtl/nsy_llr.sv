@@ -14,8 +14,7 @@ module nsy_llr
     output logic      [AXIS_USER_W-1:0] m_axis_tuser,
     output logic                        m_axis_tlast,
     output logic      [           15:0] llr_eq_snr,
-    output llr_sts_t                    llr_sup_sts,
-    output logic                        llr_fsy_room
+    output llr_sts_t                    llr_sup_sts
 );
 
   localparam int unsigned RAILS = 4 * SYM_PER_BEAT;
@@ -211,8 +210,7 @@ module nsy_llr
       .ring_fifo_commit             (ring_fifo_commit),
       .ring_drop_count              (ring_drop_count),
       .ring_discard_count           (ring_discard_count),
-      .ring_cw_count                (ring_cw_count),
-      .llr_fsy_room                 (llr_fsy_room)
+      .ring_cw_count                (ring_cw_count)
   );
 
   nsy_llr_fifo u_fifo (

@@ -36,8 +36,7 @@ module nsy_llr_ring
     output logic [  FIFO_PTR_W-1:0]                  ring_fifo_commit,
     output logic [            31:0]                  ring_drop_count,
     output logic [            31:0]                  ring_discard_count,
-    output logic [            31:0]                  ring_cw_count,
-    output logic                                     llr_fsy_room
+    output logic [            31:0]                  ring_cw_count
 );
 
   localparam int unsigned SPAN = 4;
@@ -635,23 +634,6 @@ module nsy_llr_ring
           !move_entry[i].last) begin
         open_moved = 1'b1;
       end
-    end
-  end
-
-  // room for a catch-up beat of nsy_fsy, free array words plus free buffer beats
-  localparam int unsigned FREE_W = FIFO_PTR_W + 1;
-  localparam int unsigned ROOM_MIN = 48;
-
-  logic [FREE_W-1:0] free_words;
-
-  assign free_words = FREE_W'(FIFO_DEPTH) - FREE_W'(space_used) + FREE_W'(RING) - FREE_W'(complete) -
-      FREE_W'(alloc_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      llr_fsy_room <= 1'b0;
-    end else begin
-      llr_fsy_room <= (free_words >= FREE_W'(ROOM_MIN));
     end
   end
 

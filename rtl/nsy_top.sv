@@ -86,7 +86,6 @@ module nsy_top
   logic cpe_fsy_exchange;
   logic fsy_llr_valid;
   frm_beat_t fsy_llr_beat;
-  logic llr_fsy_room;
 
   eq_map_t fsy_eq_map;
   cfe_eq_phase_t cfe_eq_phase;
@@ -237,7 +236,6 @@ module nsy_top
       .cpe_fsy_valid   (cpe_fsy_valid),
       .cpe_fsy_beat    (cpe_fsy_beat),
       .cpe_fsy_exchange(cpe_fsy_exchange),
-      .llr_fsy_room    (llr_fsy_room),
       .fsy_llr_valid   (fsy_llr_valid),
       .fsy_llr_beat    (fsy_llr_beat),
       .fsy_cpe_amb     (fsy_cpe_amb),
@@ -262,8 +260,7 @@ module nsy_top
       .m_axis_tuser (llr_axis_tuser),
       .m_axis_tlast (m_axis_tlast),
       .llr_eq_snr   (llr_eq_snr),
-      .llr_sup_sts  (llr_sup_sts),
-      .llr_fsy_room (llr_fsy_room)
+      .llr_sup_sts  (llr_sup_sts)
   );
 
   nsy_sup u_sup (

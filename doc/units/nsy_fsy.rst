@@ -62,11 +62,6 @@ Ports
      - in
      - logic
      - Stream exchange mark of the input beat, DP modes only.
-   * - ``llr_fsy_room``
-     - in
-     - logic
-     - The ``nsy_llr`` FIFO can take a catch-up beat (see `Numbered
-       count`_).
    * - ``fsy_llr_valid``
      - out
      - logic
@@ -431,12 +426,9 @@ its sideband, with ``n = coast_shift`` (``min(dec_log2, 6)``):
 tags count on and ``G`` covers the flush and the beats dropped in flight.
 The time resolves a sixteenth of a converter sample, so the measure is exact
 to a small fraction of a symbol. The tag positions then catch up with the
-count. Every step in search adds ``c`` to its advance and lowers ``Λ`` by
-``c``, where ``c = min(Λ, 8)`` when ``llr_fsy_room`` is high in the clock of
-the step and ``c = 0`` when it is low, with ``Λ`` taken before the step. The
-count's position of the beat tagged at ``P`` is therefore ``P + Λ``, and a
-step without room leaves the count, ``C`` and the drift as they would be
-with room. A coast beat skips at
+count. Every step in search adds ``c = min(Λ, 8)`` to its advance, with
+``Λ`` taken before the step, and lowers ``Λ`` by ``c``. The count's position
+of the beat tagged at ``P`` is therefore ``P + Λ``. A coast beat skips at
 most 16 symbols past the beat before it (a catch-up of 8 and a slip advance
 in the step that tagged that beat). The first coast beat after a kept flush
 follows the last beat that left the unit, so the same bound holds there.
@@ -445,30 +437,7 @@ the step after that of the lost beat would add 8 and the extra advance of
 a second step to this skip, up to 40 symbols, which ``nsy_llr`` takes as a
 broken frame and cuts short. ``Λ`` saturates at 2^20 - 1. At D = 1 the lag after a flush is
 about 1,900 symbols at 2.5 GBaud and 2,650 at 3.6 GBaud, which the catch-up
-clears in under 340 steps when ``llr_fsy_room`` stays high.
-
-A catch-up step places up to ``8B`` more LLRs in ``nsy_llr`` than the beat
-carries, and in DP-QPSK that is 64 LLRs a beat against the 32 that the
-AXI4-Stream takes per clock. ``llr_fsy_room`` paces the catch-up by the room
-left in the FIFO (``nsy_llr`` chapter, Room for the catch-up), so the
-erasures of the catch-up leave at the rate that the output has to spare and
-no codeword is dropped with ``m_axis_tready`` high. While the room is low the
-coast beats are tagged ``Λ`` symbols behind the count. They keep their
-classes by position, their frame numbers change ``Λ`` symbols late, and
-every frame of the coast still leaves whole. A preamble is taken only once
-``Λ`` is 0, so the detection that ends the coast waits for the catch-up.
-
-In DP-QPSK at 3.6 GBaud a beat arrives on every clock and carries the 32
-LLRs that the output takes, so the FIFO gains room only from the positions
-that give no LLRs (the 64 preamble symbols and the pilots of a frame) and
-from the leftover that a normal frame end discards. With ``N_cw`` of 16,384
-and ``F`` of 65,536 the leftover of 16,128 LLRs frees enough at the first
-frame end to clear a lag of 2,650 symbols. Without pilots and with a frame
-that holds a whole number of codewords, the catch-up gains only the 64
-preamble symbols a frame, so a lag of 2,650 symbols takes about 42 frames
-to clear, and the detection waits as long (known issues). At 2.5 GBaud the
-output has 31 % to spare, so a lag of 1,900 symbols (7,600 LLRs in DP-QPSK)
-clears in about 780 clocks once the FIFO has room.
+clears in under 340 steps.
 
 The coasted count ``C`` bounds the error of the count. It is cleared by
 every step that starts in ``FSY_LOCK``. Every coast step
@@ -1032,8 +1001,6 @@ Latency
      - 4 (``T_s`` uses ``acc_(s-4)``)
    * - Flywheel loop
      - 1
-   * - ``llr_fsy_room`` to the catch-up of a step
-     - 0 (the step of the same clock)
    * - ``fsy_cpe_timing`` lead over the input
      - 2
    * - Input beat ``b`` to its pilot report
@@ -1066,9 +1033,7 @@ search, that each frame start reports the next frame number, on the beat
 that holds symbol 0 and at its lane, and that no map is requested while
 ``fsy_sup_sts.degenerate`` is set. ``make formal-fsy`` proves the same
 count and frame starts for every input sequence and every ``F`` from 1,024 to
-262,144, with ``llr_fsy_room`` free, together with the coast count: a coast
-step moves ``P + Λ`` by 8, or 16 with a slip advance, wrapped at the frame
-end, and a step without room keeps ``Λ`` (see the verification chapter). The testbench stops with a failed
+262,144 (see the verification chapter). The testbench stops with a failed
 check after 400,000 clock cycles.
 
 .. list-table::
@@ -1091,13 +1056,6 @@ check after 400,000 clock cycles.
      - Holdover keeps the tags and wraps on the true boundaries, then the
        flywheel returns to search and tags more than 100 coast beats, every
        one wholly erased, at the true positions and frame numbers.
-   * - Restart that keeps the count (``cmp-fsy``, case ``keep_restart_room``),
-       with ``llr_fsy_room`` low in runs of 5 to 40 beats during the
-       catch-up
-     - Tags, status and frame numbers equal to the model's, which takes the
-       room of the clock of each step. The catch-up waits in some steps,
-       the frame numbers follow the transmitted frames, and no coast beat
-       skips more than 16 symbols.
    * - Signal stepped back by 461 symbols in lock and again in verification,
        F = 1,024, and the same with steps of 300 symbols
      - Two detections with a numbered count, each with a drift of minus the

@@ -80,10 +80,6 @@ Ports
      - out
      - ``llr_sts_t``
      - Status and counters.
-   * - ``llr_fsy_room``
-     - out
-     - logic
-     - The FIFO can take a coast catch-up beat. Low in reset.
 
 Configuration
 -------------
@@ -460,46 +456,14 @@ closes of a frame end. The writer moves up to four beats per clock, so a
 placement overflows the buffer only when the array has lacked room for the
 complete buffer beats on one of the 8 edges before it.
 
-Room for the catch-up
-~~~~~~~~~~~~~~~~~~~~~
-
-The reader delivers one word of 32 LLRs per clock. The catch-up of a coast
-places up to 8 more symbols per beat (``nsy_fsy`` chapter, Numbered count),
-which in DP-QPSK is 64 LLRs a beat. A catch-up at that rate outruns the
-reader, and with ``N_cw`` of 16,384 the open codeword alone can fill the
-array. ``nsy_fsy`` therefore makes a catch-up step only while
-``llr_fsy_room`` is high.
-
-The free words are the array words not written or already read
-(``512 - u`` as in the cycle rules) plus the write buffer beats not
-allocated, 0 to 520. ``llr_fsy_room`` is registered. It is high after edge
-``E`` when the free words before ``E`` number at least 48, and low in reset.
-
-The threshold covers every placement that the room seen by a step does not
-yet show. A step of ``nsy_fsy`` on edge ``E`` reads the room formed from the
-state before ``E - 1``. From edge ``E - 1`` up to the placement of the beat
-that carries the catch-up, at most 9 beats are placed (that beat and the 8
-ahead of it, by the pipeline latencies of the two units), and one placement opens at
-most 4 buffer beats (96 LLRs over 4 grid beats with a partly filled first
-one, or 3 and the zero beat of a close). At least 12 words are therefore
-free at the placement of a catch-up beat, so the array has room for 4 beats
-and the writer empties the buffer as in the cycle rules. Reads only add free
-words.
-
-A beat placed without a catch-up gives at most ``8B`` LLRs plus the fill of
-a slip, so apart from slips no mode places more than 32 LLRs a beat, which
-the reader takes at one word per clock at any rate. The slip gate of
-``nsy_tr`` drops 8 symbols about once in 20,000 beats at 3.6 GBaud, which
-the 64 preamble symbols of every frame more than make up, and while the
-reader has no committed word the array holds only the open codeword, which
-fits. No codeword is therefore dropped with ``m_axis_tready`` high, in any
-mode and at any rate.
-
-At 3.6 GBaud a beat arrives on every clock, so in DP-QPSK the output has no
-capacity to spare. The free words then grow only at the positions that give
-no LLRs (preamble and pilots) and when a normal frame end discards the
-leftover, and the catch-up proceeds only as fast as they grow (the ``nsy_fsy``
-chapter gives what this means for the tags and the detection).
+The reader delivers one word of 32 LLRs per clock. Only the catch-up of a
+coast in DP-QPSK places more than that over many beats, up to 64 LLRs per
+beat, and the array holds the difference beside the open codeword. A
+catch-up at one beat per clock (3.6 GBaud) gains at most one word on the
+reader per beat and lowers the lag by 8 symbols, so an array that holds only
+the open codeword fills after a lag of about ``8 * (512 - N_cw/32)``
+symbols, and at 2.5 GBaud after about ``14 * (512 - N_cw/32)``. A longer
+catch-up drops codewords with ``m_axis_tready`` high (see the known issues).
 
 AXI4-Stream
 -----------
@@ -571,8 +535,6 @@ Latency
      - 4 beats
    * - Block end to gain use
      - 12 beats
-   * - Free words to ``llr_fsy_room``
-     - 1 cycle
    * - Placement of the last LLR to the first beat of the codeword on the AXI
      - at least 4 cycles with an empty FIFO (write, read, buffer, output
        register)
@@ -643,8 +605,6 @@ stops with a failed check after 250,000 clock cycles.
        codewords (5 and 9), and nothing is discarded.
    * - DP-QPSK, N_cw = 2,048, tready low for 2,500 cycles
      - Whole codewords dropped and counted, no partial codeword.
-       ``llr_fsy_room`` is low at the end of the stall and high once the
-       FIFO is drained.
    * - DP-BPSK, N_cw = 256, flush inside a whole codeword
      - The open codeword completes with erasures and is delivered.
    * - DP-BPSK, N_cw = 4,096, longer than the 3,968 LLRs of a frame, flush
@@ -682,12 +642,4 @@ per clock, lags of 1,500 to 2,500 symbols) and ``coast_catch_up_full_rate``
 require that nothing is dropped, and ``coast_frame_ends_0`` and
 ``coast_frame_ends_1`` (SP-BPSK and SP-QPSK, coasts over frame ends with a
 whole number of codewords in every frame) that nothing is dropped or
-discarded. The cases ``coast_catch_up_reset_ncw`` (0.69 beats per clock,
-lags of 1,850 to 1,950 symbols) and ``coast_catch_up_reset_ncw_full_rate``
-(one beat per clock, lags of 2,600 to 2,700) run DP-QPSK at ``N_cw`` of
-16,384 and F = 65,536 with a source that makes a catch-up step only when
-``llr_fsy_room`` was high in the clock of the step, and require that the
-catch-up waited at least once and that nothing is dropped.
-``coast_catch_up_reset_ncw_unpaced`` makes the same catch-up as the first
-without the pacing and requires a drop, which shows that the case can fail.
-Every case compares ``llr_fsy_room`` with the FIFO model in every cycle.
+discarded.

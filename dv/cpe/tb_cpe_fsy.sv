@@ -64,7 +64,6 @@ module tb_cpe_fsy;
       .cpe_fsy_valid (cpe_valid),
       .cpe_fsy_beat  (cpe_beat),
       .cpe_fsy_exchange(cpe_exchange),
-      .llr_fsy_room  (1'b1),
       .fsy_llr_valid (out_valid),
       .fsy_llr_beat  (out_beat),
       .fsy_cpe_amb   (amb),

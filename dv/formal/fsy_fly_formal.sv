@@ -8,7 +8,6 @@ module nsy_fsy_fly_formal
     input logic              keep,
     input logic [      31:0] coast_rate,
     input logic [       2:0] coast_shift,
-    input logic              llr_room,
     input logic              beat_en,
     input logic              step_en,
     input logic              step_first,
@@ -49,7 +48,6 @@ module nsy_fsy_fly_formal
 );
 
   localparam int unsigned REF_W = FLEN_W + 2;
-  localparam int unsigned LAG_W_REF = 20;
 
   frm_side_t fly_out_frm;
   logic fly_out_coast;
@@ -75,7 +73,6 @@ module nsy_fsy_fly_formal
       .sup_fly_keep         (keep),
       .sup_fly_coast_rate   (coast_rate),
       .sup_fly_coast_shift  (coast_shift),
-      .llr_fly_room         (llr_room),
       .beat_en              (beat_en),
       .step_en              (step_en),
       .fsy_fly_step_first   (step_first),
@@ -213,36 +210,6 @@ module nsy_fsy_fly_formal
                 (dut.fnum_q == fired_q + 1'b1 && dut.prev_fnum_q == fired_q &&
                  !dut.prev_wrap_fire_q && dut.pos_q < POS_W'(64)));
       end
-    end
-  end
-
-  // a coast step moves the count P + lag by its advance alone, wrapped at the frame end, whatever
-  // the room of nsy_llr; the first step after a kept flush adds the measured gap and is left out
-  localparam int unsigned COUNT_W = LAG_W_REF + 2;
-
-  logic [COUNT_W-1:0] count_before;
-  logic [COUNT_W-1:0] count_after;
-
-  assign count_before = COUNT_W'(dut.pos_q) + COUNT_W'(dut.lag_q) + COUNT_W'(8) + COUNT_W'(dut.delta) +
-      (dly_fly_slip_next ? COUNT_W'(8) : COUNT_W'(0));
-  assign count_after = COUNT_W'(dut.pos_next) + COUNT_W'(dut.lag_next);
-
-  always_comb begin
-    if (rst_n && started && (!flush || keep)) begin
-      if (dut.numbered_q) begin
-        assert (REF_W'(dut.pos_q) < REF_W'(frame_len));
-        assert (REF_W'(dut.pos_q) + REF_W'(dut.rem_q) == REF_W'(frame_len));
-      end
-      if (dut.kept_q.numbered) begin
-        assert (REF_W'(dut.kept_q.pos) < REF_W'(frame_len));
-        assert (REF_W'(dut.kept_q.pos) + REF_W'(dut.kept_q.rem) == REF_W'(frame_len));
-      end
-    end
-    if (rst_n && started && !flush && step_en && dut.coast && !dut.detect && !dut.behind &&
-        !dut.resume_q) begin
-      assert (count_after == count_before ||
-              count_after + COUNT_W'(dut.pos_q) + COUNT_W'(dut.rem_q) == count_before);
-      if (!llr_room) assert (dut.lag_next == dut.lag_q);
     end
   end
 

@@ -36,7 +36,6 @@ module tb_fsy;
       .cpe_fsy_valid (in_valid),
       .cpe_fsy_beat  (in_beat),
       .cpe_fsy_exchange(in_exchange),
-      .llr_fsy_room  (1'b1),
       .fsy_llr_valid (out_valid),
       .fsy_llr_beat  (out_beat),
       .fsy_cpe_amb   (amb),

@@ -18,7 +18,6 @@ module tb_llr;
   logic tlast;
   logic [15:0] snr;
   llr_sts_t sts;
-  logic room;
 
   nsy_llr u_dut (
       .clk          (clk),
@@ -34,8 +33,7 @@ module tb_llr;
       .m_axis_tuser (tuser),
       .m_axis_tlast (tlast),
       .llr_eq_snr   (snr),
-      .llr_sup_sts  (sts),
-      .llr_fsy_room (room)
+      .llr_sup_sts  (sts)
   );
 
   int passed = 0;
@@ -80,7 +78,6 @@ module tb_llr;
   int ready_mode;
   int stall_from;
   int stall_len;
-  logic room_stall_end;
   longint cycle;
 
   // reference estimator
@@ -456,7 +453,6 @@ module tb_llr;
 
   // handshake of the coming edge, taken at the falling edge before it
   task automatic collect();
-    if (ready_mode == 2 && cycle == longint'(stall_from + stall_len - 1)) room_stall_end = room;
     if (tvalid && tready) begin
       got_cur.push_back({tlast, tuser, tdata});
       if (tlast) begin
@@ -941,8 +937,6 @@ module tb_llr;
     idle_tail(8);
     drain(3000);
     compare("long stall", 1, 0);
-    expect_check("long stall: llr_fsy_room low with the FIFO full at the end of the stall, high once drained",
-                 room_stall_end === 1'b0 && room === 1'b1);
 
     // coast catch-up in DP-QPSK with tready high: 64 llrs a beat at 0.69 beats per clock and
     // at one beat per clock, then 96 llrs on every fourth beat with a slip, none dropped

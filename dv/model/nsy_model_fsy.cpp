@@ -296,7 +296,7 @@ FrmBeat Fsy::output(uint64_t b, const FrmSide& tags, bool erase_all) const {
 }
 
 Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl, const Fade& fade,
-                    bool exchange, bool room) {
+                    bool exchange) {
   const uint64_t s = raw_.size();
   const bool qpsk = mode_qpsk(mode);
   const bool dual = mode_dp(mode);
@@ -482,7 +482,6 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
       degenerate_ = best.degenerate;
     } else if (fly_.numbered) {
       // coast beat: the count goes on, the positions catch up with it by at most 8 a beat
-      // while nsy_llr has room
       coast = true;
       const uint32_t p = fly_.pos;
       tags.pos = p;
@@ -493,7 +492,7 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
         tags.cls[i] = position_class(q, cfg);
         if (tags.cls[i] == SymClass::pilot) shift_prbs();
       }
-      const uint32_t catch_up = room ? std::min<uint32_t>(fly_.lag, 8) : 0;
+      const uint32_t catch_up = std::min<uint32_t>(fly_.lag, 8);
       uint64_t lag = fly_.lag - catch_up;
       uint64_t coasted = uint64_t{coasted_} + (raw_[s].side.slip ? 16 : 8);
       if (kept_.resume) {

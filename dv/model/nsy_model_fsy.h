@@ -69,9 +69,8 @@ class Fsy {
   void flush(bool keep);
 
   // one accepted beat s, runs step s
-  // room is llr_fsy_room in the clock that accepts the beat, which gates the catch-up of the step
   Step step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl, const Fade& fade,
-            bool exchange = false, bool room = true);
+            bool exchange = false);
 
   // fsy_cpe_timing after the edge that accepts beat t, from the state after step t - 7
   FsyCpeTiming timing(uint64_t t, const FsyCfg& cfg) const;
@@ -80,8 +79,6 @@ class Fsy {
   FsyCpeRef ref(uint64_t t, const FsyCfg& cfg) const;
 
   uint64_t beats() const { return raw_.size(); }
-  // lag of the coast positions behind the count
-  uint32_t lag() const { return fly_.lag; }
 
  private:
   struct Candidate {

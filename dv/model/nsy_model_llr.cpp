@@ -343,8 +343,6 @@ void LlrFifo::forget(uint64_t cw) {
 void LlrFifo::cycle(const LlrEvents* events, bool ready) {
   const bool taken = out_valid_ && ready;
   bool dropping = false;
-  const unsigned buffer_before = static_cast<unsigned>(buffer_.size());
-  const unsigned held_before = held_;
 
   // the writer sees the buffer as registered at the start of the cycle
   unsigned movable = 0;
@@ -408,10 +406,6 @@ void LlrFifo::cycle(const LlrEvents* events, bool ready) {
     committed_.pop_front();
     --held_;
   }
-
-  // room from the array words left after this clock's read and the buffer before the placement
-  const unsigned used = held_before - static_cast<unsigned>(issued.size());
-  room_ = (ARRAY_WORDS - used) + (BUFFER_BEATS - buffer_before) >= ROOM_MIN;
 
   // writer moves up to four of the beats that were complete, while the array has room; an edge
   // that drops nothing open leaves the front of the buffer as it was

@@ -167,8 +167,6 @@ class LlrFifo {
   static constexpr unsigned WRITES_PER_CLOCK = 4;
   static constexpr unsigned ARRAY_WORDS = 512;
   static constexpr unsigned READ_AHEAD = 3;
-  // free words, array and write buffer, for llr_fsy_room
-  static constexpr unsigned ROOM_MIN = 48;
 
   // one clock cycle with this cycle's placement (null when nothing was placed)
   void cycle(const LlrEvents* events, bool ready);
@@ -176,8 +174,6 @@ class LlrFifo {
   bool dropped(uint64_t cw) const { return dropped_.count(cw) != 0; }
   uint64_t commits() const { return commits_; }
   bool valid() const { return out_valid_; }
-  // llr_fsy_room after the clock
-  bool room() const { return room_; }
 
  private:
   struct Entry {
@@ -205,7 +201,6 @@ class LlrFifo {
   bool out_valid_ = false;
   unsigned zeros_pending_ = 0;
   uint64_t commits_ = 0;
-  bool room_ = false;
 };
 
 }  // namespace nsy_model

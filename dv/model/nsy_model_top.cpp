@@ -54,7 +54,6 @@ void Top::reset() {
   cpe_link_.clear();
   cpe_marks_.clear();
   fsy_link_.clear();
-  fsy_pending_.clear();
   own_amb_ = FsyCpeAmb();
   own_ref_ = FsyCpeRef();
   own_map_ = EqMap();
@@ -137,11 +136,6 @@ void Top::flush_unit(unsigned unit, const TopControls& controls) {
       own_ref_ = FsyCpeRef();
       own_map_ = EqMap();
       own_defer_ = false;
-      // the steps of the beats still pending never run, but the model takes the kept count
-      // from its record of every accepted beat
-      for (const FsyInput& input : fsy_pending_)
-        fsy_.step(input.beat, input.mode, input.cfg, input.ctl, input.fade, input.mark);
-      fsy_pending_.clear();
       fsy_.flush(controls.fsy_ctl.keep);
       fsy_link_.clear();
       fsy_expected.clear();
@@ -269,34 +263,22 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
   }
 
   if (have[top_fsy] && !flush[top_fsy]) {
-    // with a floating-point stage the model closes the nsy_fsy feedback itself and steps each
-    // beat as it arrives, with room
-    fsy_pending_.push_back({fsy_in, fsy_mark, mode, input_q_.fsy_cfg, controls.fsy_ctl, controls.fade});
-    const size_t lead = stage_ == FloatStage::none ? Fsy::STEP_LATENCY : 0;
-    if (fsy_pending_.size() > lead) {
-      const FsyInput input = fsy_pending_.front();
-      fsy_pending_.pop_front();
-      fsy_step(input, stage_ == FloatStage::none ? controls.fsy_room : true);
+    const Fsy::Step step = fsy_.step(fsy_in, mode, input_q_.fsy_cfg, controls.fsy_ctl, controls.fade, fsy_mark);
+    own_amb_ = step.amb;
+    own_map_ = step.map;
+    own_defer_ = step.defer;
+    own_ref_ = step.report;
+    if (step.sts.frame_start) fsy_starts.push_back({step.sts, fsy_state_ == FsyState::search});
+    fsy_state_ = step.sts.state;
+    if (step.has_output) {
+      fsy_link_.push_back(step.out);
+      fsy_expected.push_back(step.out);
     }
   }
 
   if (have[top_llr] && !flush[top_llr]) llr_.step(llr_in, input_q_.mode, input_q_.llr_cfg, input_q_.llr_unlock);
   input_q_ = controls;
   ++cycle_;
-}
-
-void Top::fsy_step(const FsyInput& input, bool room) {
-  const Fsy::Step step = fsy_.step(input.beat, input.mode, input.cfg, input.ctl, input.fade, input.mark, room);
-  own_amb_ = step.amb;
-  own_map_ = step.map;
-  own_defer_ = step.defer;
-  own_ref_ = step.report;
-  if (step.sts.frame_start) fsy_starts.push_back({step.sts, fsy_state_ == FsyState::search});
-  fsy_state_ = step.sts.state;
-  if (step.has_output) {
-    fsy_link_.push_back(step.out);
-    fsy_expected.push_back(step.out);
-  }
 }
 
 }  // namespace nsy_model

@@ -57,7 +57,6 @@ struct TopControls {
   bool tr_defer = false;
   FsyCfg fsy_cfg;
   FsyCtl fsy_ctl;
-  bool fsy_room = true;
   LlrCfg llr_cfg;
   bool llr_flush = false;
   Fade llr_unlock;
@@ -143,18 +142,6 @@ class Top {
   std::deque<SymBeat> cpe_link_;
   std::deque<bool> cpe_marks_;
   std::deque<FrmBeat> fsy_link_;
-  // beats accepted by nsy_fsy whose step has not run: step t runs in the clock that accepts
-  // beat t + 6, with llr_fsy_room of that clock
-  struct FsyInput {
-    SymBeat beat;
-    bool mark = false;
-    Mode mode = Mode::sp_bpsk;
-    FsyCfg cfg;
-    FsyCtl ctl;
-    Fade fade;
-  };
-  std::deque<FsyInput> fsy_pending_;
-  void fsy_step(const FsyInput& input, bool room);
 
   uint64_t cycle_ = 0;
   unsigned starved_unit_ = TOP_UNITS;

@@ -104,7 +104,6 @@ inline TopControls probe_controls(const Vnsy_top& top_) {
   c.cpe_ref.prod[1].re = static_cast<int16_t>(PROBE(cpe_ref_y_re));
   c.cpe_ref.prod[1].im = static_cast<int16_t>(PROBE(cpe_ref_y_im));
   c.tr_defer = PROBE(tr_defer);
-  c.fsy_room = PROBE(fsy_room);
 
   c.fsy_cfg.frame_len = PROBE(fsy_frame_len);
   c.fsy_cfg.thresh_mult = PROBE(fsy_thresh_mult);

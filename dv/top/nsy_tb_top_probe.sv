@@ -39,7 +39,6 @@ module nsy_tb_top_probe
     input fsy_cpe_amb_t fsy_cpe_amb,
     input fsy_cpe_ref_t fsy_cpe_ref,
     input logic fsy_tr_defer,
-    input logic llr_fsy_room,
     input sup_sts_t sup_csr_sts,
     input ain_sts_t ain_sup_sts,
     input ddc_sts_t ddc_sup_sts,
@@ -114,7 +113,6 @@ module nsy_tb_top_probe
   logic [15:0] probe_cpe_ref_y_re  /*verilator public_flat_rd*/;
   logic [15:0] probe_cpe_ref_y_im  /*verilator public_flat_rd*/;
   logic probe_tr_defer  /*verilator public_flat_rd*/;
-  logic probe_fsy_room  /*verilator public_flat_rd*/;
   assign probe_cpe_ref_pilot = fsy_cpe_ref.pilot;
   assign probe_cpe_ref_map = fsy_cpe_ref.map;
   assign probe_cpe_ref_realign = fsy_cpe_ref.realign;
@@ -124,7 +122,6 @@ module nsy_tb_top_probe
   assign probe_cpe_ref_y_re = 16'(fsy_cpe_ref.prod[1].re);
   assign probe_cpe_ref_y_im = 16'(fsy_cpe_ref.prod[1].im);
   assign probe_tr_defer = fsy_tr_defer;
-  assign probe_fsy_room = llr_fsy_room;
 
   // mode and ain
   logic [1:0] probe_mode  /*verilator public_flat_rd*/;

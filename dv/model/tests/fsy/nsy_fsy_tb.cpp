@@ -197,15 +197,7 @@ struct Case {
   unsigned reload_lead = 0;
   // rises of the degenerate report expected from the model, -1 when any number will do
   int want_degenerate = -1;
-  // llr_fsy_room low in runs of beats instead of always high
-  bool room_runs = false;
 };
-
-// llr_fsy_room in the clock that accepts input beat u, low in runs of 5 to 40 beats
-bool room_at(const Case& test, uint64_t u) {
-  if (!test.room_runs) return true;
-  return ((u / 5) % 7 != 3) && ((u / 40) % 3 != 1);
-}
 
 struct Result {
   std::string beats;
@@ -232,8 +224,6 @@ struct Result {
   int64_t numbering_offset = 0;
   bool renumbered = false;
   uint64_t coast_beats = 0;
-  // coast beats that follow a step taken without room while the tags lagged the count
-  uint64_t paced_beats = 0;
   // largest skip of positions between framed lanes of one frame in consecutive output beats
   int64_t widest_skip = 0;
   std::string widest_at;
@@ -359,7 +349,6 @@ Result run_case(const Case& test) {
     dut->ctl_coast_shift = ctl.coast_shift;
     dut->cpe_fsy_valid = valid;
     dut->cpe_fsy_exchange = mark;
-    dut->llr_fsy_room = room_at(test, model.beats());
     to_port(beat, dut->cpe_fsy_beat);
     dut->eval();
 
@@ -374,11 +363,7 @@ Result run_case(const Case& test) {
       if (!ctl.keep) have_framed = false;
     }
     if (take) {
-      // the step of beat t runs in the clock that accepts beat t + 6
-      const bool room = room_at(test, model.beats() + Fsy::STEP_LATENCY);
-      const uint32_t lag_before = model.lag();
-      steps.push_back(model.step(beat, test.source.mode, cfg, ctl, test.fade, mark, room));
-      if (!room && lag_before != 0 && model.lag() == lag_before) ++result.paced_beats;
+      steps.push_back(model.step(beat, test.source.mode, cfg, ctl, test.fade, mark));
       have_beat = false;
       ++produced;
     }
@@ -978,24 +963,6 @@ int main(int argc, char** argv) {
   }
 
   {
-    // the restart of keep_restart with llr_fsy_room low in runs, so the catch-up waits
-    // in some steps and the detection waits for it
-    Case c{"keep_restart_room", 516, 4200, 0.2, {}, {}};
-    c.source.mode = Mode::sp_bpsk;
-    c.source.sigma = 40.0;
-    c.source.skip = 300;
-    c.source.pilots_on = true;
-    c.source.signal_until = 1200;
-    c.source.signal_back = 2000;
-    c.cfg.pilots_on = true;
-    c.flush_at = 1500;
-    c.keep = true;
-    c.lost_beats = 300;
-    c.room_runs = true;
-    cases.push_back(c);
-  }
-
-  {
     // kept restarts every 30 beats that each lose 40, so the catch-up of 320 symbols is
     // still running at every flush, with slips in the loss
     Case c{"keep_restart_catch_up", 515, 5600, 0.2, {}, {}};
@@ -1042,11 +1009,6 @@ int main(int argc, char** argv) {
                   label + " skip of " + std::to_string(result.widest_skip) + " symbols at " + result.widest_at);
       tally.check(result.renumbered == test.want_renumbered,
                   label + " renumbered " + std::to_string(result.renumbered));
-    }
-    if (test.room_runs) {
-      std::printf("     %s: %llu steps without room while the tags lagged\n", test.name.c_str(),
-                  static_cast<unsigned long long>(result.paced_beats));
-      tally.check(result.paced_beats > 20, label + " steps without room " + std::to_string(result.paced_beats));
     }
     if (!test.cfg.pilots_on)
       tally.check(result.reports == 0, label + " model pilot reports with pilots off: " + std::to_string(result.reports));

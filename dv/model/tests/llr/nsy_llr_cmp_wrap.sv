@@ -26,8 +26,7 @@ module nsy_llr_cmp_wrap
     output logic      [           31:0] sts_discard_count,
     output logic      [           31:0] sts_erased_symbol_count,
     output logic      [           31:0] sts_erased_frame_count,
-    output logic      [           31:0] sts_cw_count,
-    output logic                        llr_fsy_room
+    output logic      [           31:0] sts_cw_count
 );
 
   llr_cfg_t csr_llr_cfg;
@@ -70,8 +69,7 @@ module nsy_llr_cmp_wrap
       .m_axis_tuser (m_axis_tuser),
       .m_axis_tlast (m_axis_tlast),
       .llr_eq_snr   (llr_eq_snr),
-      .llr_sup_sts  (llr_sup_sts),
-      .llr_fsy_room (llr_fsy_room)
+      .llr_sup_sts  (llr_sup_sts)
   );
 
 endmodule

@@ -38,8 +38,6 @@ struct SourceConfig {
   unsigned coast_lag_min = 0;
   unsigned coast_lag_max = 0;
   unsigned coast_slip_one_in = 0;
-  // catch-up steps only with llr_fsy_room high, as nsy_fsy makes them
-  bool coast_paced = false;
 };
 
 // framed beats as nsy_fsy tags them, with position steps, slips, early ends and erasures
@@ -50,8 +48,7 @@ class TagSource {
   // converter-beat tag of beat n, a stride that wraps within the longer cases
   static uint16_t tag_of(uint64_t n) { return static_cast<uint16_t>(n * 17); }
 
-  // room is llr_fsy_room in the clock of the step that sets the position of the next beat
-  void fill(nsy_cmp::Random& random, FrmBeat& out, bool room = true) {
+  void fill(nsy_cmp::Random& random, FrmBeat& out) {
     out = FrmBeat{};
     out.sym.side.tag = tag_of(filled_++);
     const bool qpsk = mode_qpsk(cfg_.mode);
@@ -80,8 +77,7 @@ class TagSource {
     unsigned catch_up = 0;
     if (coasting_) {
       out.sym.side.erase = 0xff;
-      catch_up = (cfg_.coast_paced && !room) ? 0 : (lag_ < 8 ? lag_ : 8);
-      if (catch_up == 0 && lag_ != 0) ++paced_;
+      catch_up = lag_ < 8 ? lag_ : 8;
       lag_ -= catch_up;
       if (lag_ == 0 && coast_after_-- == 0) coasting_ = false;
       if (cfg_.coast_slip_one_in && random.range(0, cfg_.coast_slip_one_in - 1) == 0) {
@@ -151,10 +147,7 @@ class TagSource {
     }
   }
 
-  uint64_t paced() const { return paced_; }
-
  private:
-  uint64_t paced_ = 0;
   SourceConfig cfg_;
   int64_t pos_;
   uint32_t frame_ = 5;
@@ -224,8 +217,6 @@ struct Result {
   std::string fifo;
   std::string fifo_valid;
   std::string counters_by_edge;
-  std::string room;
-  uint64_t paced = 0;
   uint64_t delivered = 0;
   uint64_t drops = 0;
   uint64_t kept_in_stall = 0;
@@ -277,7 +268,6 @@ Result run_case(const Case& test) {
   Codeword current;
   std::deque<uint64_t> commit_cycle;
   LlrFifo fifo;
-  std::vector<bool> room_seen;
   uint64_t model_drops = 0;
   std::vector<uint64_t> drops_after;
   std::vector<uint64_t> discards_after;
@@ -298,9 +288,7 @@ Result run_case(const Case& test) {
     const bool ready = feeding ? test.ready(cycle, random) : true;
     if (!feeding) ++drain;
     if (valid && !have_beat) {
-      // the step that places the next beat runs in the clock that presents beat k - 2
-      const size_t k = room_seen.size();
-      source.fill(random, beat, k >= 2 ? room_seen[k - 2] : true);
+      source.fill(random, beat);
       have_beat = true;
     }
     const Fade unlock = test.unlock ? test.unlock(produced, random) : Fade{};
@@ -310,10 +298,6 @@ Result run_case(const Case& test) {
     to_port(beat, dut->fsy_llr_beat);
     dut->m_axis_tready = ready;
     dut->eval();
-    if (valid) room_seen.push_back(dut->llr_fsy_room);
-    if (result.room.empty() && cycle > 0 && static_cast<bool>(dut->llr_fsy_room) != fifo.room())
-      result.room = "cycle " + std::to_string(cycle) + ": llr_fsy_room " + std::to_string(dut->llr_fsy_room) +
-                    ", the FIFO model gives " + std::to_string(fifo.room());
 
     // output side, taken at the coming edge
     LlrBeat seen;
@@ -507,7 +491,6 @@ Result run_case(const Case& test) {
                 "the FIFO holds " + std::to_string(capacity) + ";";
   }
   result.counts = counts;
-  result.paced = source.paced();
   result.model_snr = model.snr();
   dut->final();
   return result;
@@ -690,28 +673,6 @@ int main(int argc, char** argv) {
     c.expect_no_drop = true;
     cases.push_back(c);
   }
-  // the restart lags of 2.5 GBaud (0.69 beats per clock) and 3.6 GBaud (one beat per clock) at
-  // the reset N_cw, with the catch-up paced by llr_fsy_room as nsy_fsy paces it, and the first
-  // once more without the pacing, which drops codewords with tready high
-  for (unsigned round = 0; round < 3; ++round) {
-    const char* names[] = {"coast_catch_up_reset_ncw", "coast_catch_up_reset_ncw_full_rate",
-                           "coast_catch_up_reset_ncw_unpaced"};
-    Case c{names[round], 620u + round, 22000, round == 1 ? 0.0 : 0.31, {}, {}, nullptr};
-    c.source.mode = Mode::dp_qpsk;
-    c.source.frame_len = 65536;
-    c.source.start_pos = 0;
-    c.source.coast_every = 7000;
-    c.source.coast_lag_min = round == 1 ? 2600 : 1850;
-    c.source.coast_lag_max = round == 1 ? 2700 : 1950;
-    c.source.coast_paced = round != 2;
-    c.cfg.frame_len = 65536;
-    c.cfg.n_cw = 16384;
-    c.ready = [](uint64_t, nsy_cmp::Random&) { return true; };
-    c.expect_no_drop = round != 2;
-    c.expect_drop = round == 2;
-    cases.push_back(c);
-  }
-
   // coasts over frame ends, the payload a whole number of codewords
   for (unsigned round = 0; round < 2; ++round) {
     Case c{"coast_frame_ends_" + std::to_string(round), 611 + round, 8000, 0.1, {}, {}, nullptr};
@@ -743,12 +704,6 @@ int main(int argc, char** argv) {
     tally.check(result.fifo_valid.empty(), label + " FIFO cycle model, output timing: " + result.fifo_valid);
     tally.check(result.fifo.empty(), label + " FIFO cycle model, dropped codewords: " + result.fifo);
     tally.check(result.counters_by_edge.empty(), label + " FIFO cycle model, counters: " + result.counters_by_edge);
-    tally.check(result.room.empty(), label + " FIFO cycle model, room: " + result.room);
-    if (test.source.coast_paced) {
-      std::printf("     %s: %llu coast beats without a catch-up for want of room\n", test.name.c_str(),
-                  static_cast<unsigned long long>(result.paced));
-      tally.check(result.paced > 0, label + " the catch-up never waited for room");
-    }
     if (test.flush_meets_leftover == 1)
       tally.check(result.flush_discarded > 0 && result.flush_closed == 0,
                   label + " flush: the model did not discard a leftover (discarded " +

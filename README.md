@@ -96,7 +96,7 @@ measured it. Targets are those of the requirements.
 | Timing holdover drift over 200 µs at +50 ppm, noise-free | -0.001 symbol | a quarter symbol | `make test-tr` |
 | Frame stamps at D = 64 (28.125 MBaud, 3,375 Hz per laser) against the channel | -0.014 to +0.004 symbols, every stamp equal to the model stamp | a quarter symbol | `make test-top-stamp-d64-narrow` |
 | Repacker lossless and in order at 4 lanes | proved, k-induction depth 8 | | `make formal` |
-| Frame flywheel advances once per frame length, any signal, F from 1,024 to 262,144, and a coast step moves the count by its advance alone with `llr_fsy_room` free | proved, k-induction depth 6 | | `make formal` |
+| Frame flywheel advances once per frame length, any signal, F from 1,024 to 262,144 | proved, k-induction depth 6 | | `make formal` |
 | Unwrapped phase moves less than π/M between beats unless flagged, M = 2 and 4 | proved, k-induction depth 4 | | `make formal` |
 | `make formal` run time, three proofs | about 10 s | | `make formal` in `bash .ci/run` |
 | Line and branch coverage per unit, every unit, model-comparison and top-level test, with the exclusions of `dv/cover/exclude.txt` | 94.5 % (`nsy_ddc`) to 100 % (`nsy_csr`), every cover point hit; toggle 71.3 % (`nsy_sup`) to 99.5 % (`nsy_eq`) from the unit tests and model comparisons only; taken on a376333 of this release before the `nsy_fsy` changes, not run again as a whole. The unit tests, model comparisons and `test-top-slip-in-fade` alone on 9e1d651, with the returning arms counted: 95.4 % (`nsy_ddc`) to 100 % | 90 % | `make cover` (run in four parts of `dv/cover/run_cover.py`, merged) |
