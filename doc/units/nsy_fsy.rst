@@ -1104,14 +1104,17 @@ check after 400,000 clock cycles.
        and no preamble hit after the exchange makes a hand-over.
    * - Both rows on one polarization: DP-BPSK and DP-QPSK pairs on Y from
        cold (the Y row at the same symbol and one symbol late), and after
-       lock a DP-BPSK pair on Y, a DP-QPSK pair on X one symbol apart and a
-       DP-BPSK pair on X two symbols apart. The testbench reloads the Y row
-       50 beats after the degenerate report rises.
+       lock a DP-BPSK pair on Y, a DP-QPSK pair on X one symbol apart, a
+       DP-BPSK pair on X two symbols apart, a DP-QPSK pair on Y with pilots
+       at spacing 16 and a DP-BPSK pair on X with pilots and the streams
+       crossed by the channel. The testbench reloads the Y row 50 beats
+       after the degenerate report rises.
      - Detection and tags as above, exactly one degenerate report, no
-       return to hold or search after the first detection, one map request
-       with ``swap`` set for a pair on Y and none for a pair on X, the report
-       clear at the end, and both streams with the transmitted signs from
-       the hit after the reload.
+       return to hold or search after the first detection, the map requests
+       that leave ``swap`` set for a pair on Y and clear for a pair on X, the
+       report clear at the end, both streams with the transmitted signs once
+       the reload and the map request of the report apply, and every pilot
+       report from the reload on with the transmitted sign on both streams.
    * - ``map_lead`` of 16 and 60 against a pipeline of 48, DP-QPSK with the
        streams crossed
      - Both output streams carry the right signs from the first delivered
