@@ -178,7 +178,6 @@ module nsy_fsy
   logic [SYM_PER_BEAT-1:0][2:0] det_fly_b_offset_s5;
   logic [SYM_PER_BEAT-1:0][1:0] det_fly_qb_s5;
   logic [SYM_PER_BEAT-1:0] det_fly_degen_s5;
-  logic [SYM_PER_BEAT-1:0] det_fly_pat_b_s5;
   logic det_fly_best_valid_s5;
   logic [2:0] det_fly_best_lane_s5;
   logic [14:0] det_noise_acc;
@@ -210,7 +209,6 @@ module nsy_fsy
       .det_fly_b_offset_s5  (det_fly_b_offset_s5),
       .det_fly_qb_s5        (det_fly_qb_s5),
       .det_fly_degen_s5     (det_fly_degen_s5),
-      .det_fly_pat_b_s5     (det_fly_pat_b_s5),
       .det_fly_best_valid_s5(det_fly_best_valid_s5),
       .det_fly_best_lane_s5 (det_fly_best_lane_s5),
       .det_noise_acc        (det_noise_acc)
@@ -263,7 +261,6 @@ module nsy_fsy
       .det_fly_b_offset_s5  (det_fly_b_offset_s5),
       .det_fly_qb_s5        (det_fly_qb_s5),
       .det_fly_degen_s5     (det_fly_degen_s5),
-      .det_fly_pat_b_s5     (det_fly_pat_b_s5),
       .det_fly_best_valid_s5(det_fly_best_valid_s5),
       .det_fly_best_lane_s5 (det_fly_best_lane_s5),
       .dly_fly_fade_prev    (out_join_fade),

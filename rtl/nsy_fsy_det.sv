@@ -34,7 +34,6 @@ module nsy_fsy_det
     output logic [SYM_PER_BEAT-1:0][         2:0] det_fly_b_offset_s5,
     output logic [SYM_PER_BEAT-1:0][         1:0] det_fly_qb_s5,
     output logic [SYM_PER_BEAT-1:0]               det_fly_degen_s5,
-    output logic [SYM_PER_BEAT-1:0]               det_fly_pat_b_s5,
     output logic                                  det_fly_best_valid_s5,
     output logic [             2:0]               det_fly_best_lane_s5,
     output logic [       ACC_W-1:0]               det_noise_acc
@@ -123,7 +122,6 @@ module nsy_fsy_det
   logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] cand_metric;
   logic [SYM_PER_BEAT-1:0][1:0] cand_quadrant;
   logic [SYM_PER_BEAT-1:0] cand_degen;
-  logic [SYM_PER_BEAT-1:0] cand_pat_b;
 
   always_comb begin
     for (int j = 0; j < SYM_PER_BEAT; j++) begin
@@ -139,7 +137,6 @@ module nsy_fsy_det
       b_det = b_sel_y ? (det_by[j+CENTRE] && |det_bx[j+:OFFSETS]) :
           (det_bx[j+CENTRE] && |det_by[j+:OFFSETS]);
       cand[j] = a_det || b_det;
-      cand_pat_b[j] = !a_det && b_det;
       if (a_det || !b_det) begin
         sel_y[j] = a_sel_y;
         cand_metric[j] = a_sel_y ? corr_det_ay_s3[j+CENTRE] : corr_det_ax_s3[j+CENTRE];
@@ -161,7 +158,6 @@ module nsy_fsy_det
   logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] metric_s4_q;
   logic [SYM_PER_BEAT-1:0][1:0] qa_s4_q;
   logic [SYM_PER_BEAT-1:0] degen_s4_q;
-  logic [SYM_PER_BEAT-1:0] pat_b_s4_q;
   logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] bx_best_s4_q;
   logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] by_best_s4_q;
   logic [SYM_PER_BEAT-1:0][2:0] bx_offset_s4_q;
@@ -187,7 +183,6 @@ module nsy_fsy_det
       metric_s4_q <= cand_metric;
       qa_s4_q <= cand_quadrant;
       degen_s4_q <= cand_degen;
-      pat_b_s4_q <= cand_pat_b;
       bx_best_s4_q <= bx_best;
       by_best_s4_q <= by_best;
       bx_offset_s4_q <= bx_offset;
@@ -239,7 +234,6 @@ module nsy_fsy_det
       det_fly_sel_y_s5 <= sel_y_s4_q;
       det_fly_qa_s5 <= qa_s4_q;
       det_fly_degen_s5 <= degen_s4_q;
-      det_fly_pat_b_s5 <= pat_b_s4_q;
       for (int j = 0; j < SYM_PER_BEAT; j++) begin
         det_fly_b_found_s5[j] <= dual &&
             ((sel_y_s4_q[j] ? bx_best_s4_q[j] : by_best_s4_q[j]) >= metric_min);

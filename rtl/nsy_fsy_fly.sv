@@ -32,7 +32,6 @@ module nsy_fsy_fly
     input logic [SYM_PER_BEAT-1:0][         2:0] det_fly_b_offset_s5,
     input logic [SYM_PER_BEAT-1:0][         1:0] det_fly_qb_s5,
     input logic [SYM_PER_BEAT-1:0]               det_fly_degen_s5,
-    input logic [SYM_PER_BEAT-1:0]               det_fly_pat_b_s5,
     input logic                                  det_fly_best_valid_s5,
     input logic [             2:0]               det_fly_best_lane_s5,
 
@@ -163,7 +162,6 @@ module nsy_fsy_fly
       lane_info[i].b_offset = det_fly_b_offset_s5[i];
       lane_info[i].qb = det_fly_qb_s5[i];
       lane_info[i].degen = det_fly_degen_s5[i];
-      lane_info[i].pat_b = det_fly_pat_b_s5[i];
     end
   end
 
@@ -533,14 +531,6 @@ module nsy_fsy_fly
     map_delay_x_new = (delay_a > 3'd3) ? 2'd3 : delay_a[1:0];
     map_delay_y_new = (delay_b > 3'd3) ? 2'd3 : delay_b[1:0];
   end
-
-  // The Y row reload leaves the X row on the polarization of the pair, so at the rise of a
-  // degenerate report swap must become set for a pair on Y and clear for a pair on X.
-  logic degen_rise;
-  logic degen_map;
-
-  assign degen_rise = (detect || hit) && dual && handover_info.degen && !fsy_sup_sts.degenerate;
-  assign degen_map  = degen_rise && (map_swap_q != handover_info.pat_b);
 
   // flywheel registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -931,19 +921,6 @@ module nsy_fsy_fly
         fsy_eq_map.swap <= map_swap_new;
         fsy_eq_map.delay_x <= map_delay_x_new;
         fsy_eq_map.delay_y <= map_delay_y_new;
-      end
-      // each row keeps its delay
-      if (step_en && degen_map) begin
-        map_left_q <= 7'd7 + 7'd63;
-        fly_out_map_swap <= 1'b1;
-        fly_out_map_offset <= '0;
-        map_swap_q <= !map_swap_q;
-        map_delay_x_q <= map_delay_y_q;
-        map_delay_y_q <= map_delay_x_q;
-        fsy_eq_map.valid <= 1'b1;
-        fsy_eq_map.swap <= !map_swap_q;
-        fsy_eq_map.delay_x <= map_delay_y_q;
-        fsy_eq_map.delay_y <= map_delay_x_q;
       end
     end
   end

@@ -16,7 +16,6 @@ package nsy_fsy_pkg;
     logic [2:0] b_offset;
     logic [1:0] qb;
     logic degen;
-    logic pat_b;
   } cand_info_t;
 
   // best lane of a step, a tree so that the depth is three compares

@@ -708,11 +708,8 @@ decided at step ``s``:
   ``s + 7`` and clears their ``side.erase`` bits, because ``nsy_cpe`` marked
   those symbols unresolved.
 
-In DP modes a map is requested at every detection or hit where B is found,
-the lane is not degenerate and the relative map is not the identity, and at a
-detection or hit that raises the degenerate report when the rows need an
-exchange after the reload (`DP degenerate equalizer`_). For a request decided
-at step ``s``:
+In DP modes, at every detection or hit where B is found, the lane is not
+degenerate and the relative map is not the identity:
 
 * ``fsy_eq_map`` is loaded with the new absolute map, ``valid`` is high for
   the same beat as above, and the map fields hold their value afterwards.
@@ -740,10 +737,7 @@ reset or flush). With the current map ``(sw, dx, dy)`` and a relative map
 gets the current delay of the stream on which A was seen plus ``max(d, 0)``,
 and the new B stream (output Y) the current delay of the other stream plus
 ``max(-d, 0)``. The smaller of the two is then subtracted from both, and each
-is limited to 3. The request of a degenerate report has the relative map of
-an exchange, ``swap`` set and ``d = 0``, taking the current output Y as the A
-stream, so the new map is ``(NOT sw, dy, dx)`` and each row of ``nsy_eq``
-keeps its delay.
+is limited to 3.
 
 Output correction
 ~~~~~~~~~~~~~~~~~
@@ -921,31 +915,20 @@ DP degenerate equalizer
 
 ``fsy_sup_sts.degenerate`` takes the degenerate flag of the chosen lane at
 every detection and hit, also at a hit that makes no hand-over, and holds it
-until the next one. ``nsy_sup`` answers a rise of the flag with ``ortho``,
-which reloads the Y row of ``nsy_eq`` orthogonal to the X row. The X row
-keeps the polarization of the pair and the reloaded row carries the other
-one, so after the reload the streams are in order only when the map has
-``swap`` set for a pair on Y and clear for a pair on X.
-
-At a detection or hit that raises the flag (set by this step, clear before
-it), the unit therefore requests the exchange of the streams when ``swap`` of
-the current map differs from the pattern of the candidate (set for pattern
-B). While the flag stays set no other map is requested, and the next hit
-makes a hand-over. With pilots on, ``nsy_cpe`` resolves its streams after the
-reload from the first pilot report, and the report of each stream uses the
-pilot bits of its own polarization, so the streams must be in order by then.
-The pilot reports are withheld while the exchange is corrected in this unit
-(`Pilot reports`_), and the correction ends on the exchange mark, so no report
-is taken from streams out of order.
+until the next one. When it is set no map is requested, and the next hit
+makes a hand-over.
 
 A pair of rows on polarization X shows pattern A on both streams, and a pair
 on Y shows pattern B on both streams and no pattern A at all. The pattern B
 candidate lets such a pair give a detection in search and a hit in a preamble
 check, so the unit reports a pair on either polarization, up to two symbols
 apart, at the first detection in acquisition and at the next preamble check
-in tracking. The hit after the reload finds pattern A on stream X and pattern
-B on stream Y, hands over and requests a map only for the delays of the rows.
-Rows three or more symbols apart on one polarization are not seen.
+in tracking. ``nsy_sup`` answers the rise of the flag with ``ortho``, which
+reloads the Y row of ``nsy_eq`` orthogonal to the X row, so the reloaded row
+carries the other polarization. The next hit then finds pattern A on one
+stream and pattern B on the other, hands over and requests the map that
+orders them. Rows three or more symbols apart on one polarization are not
+seen.
 
 Timing to nsy_cpe
 -----------------
@@ -1047,9 +1030,8 @@ state moves only on steps and that hand-over pulses last one beat. It also keeps
 symbols from the last detection, 8 per step plus 8 for a slip plus ``Δ``,
 wrapped once at ``F``, and asserts that ``P`` and ``fnum`` equal it outside
 search, that each frame start reports the next frame number, on the beat
-that holds symbol 0 and at its lane, and that a map requested with
-``fsy_sup_sts.degenerate`` set comes in the step that raises it and exchanges
-the streams with each row keeping its delay. ``make formal-fsy`` proves the same
+that holds symbol 0 and at its lane, and that no map is requested while
+``fsy_sup_sts.degenerate`` is set. ``make formal-fsy`` proves the same
 count and frame starts for every input sequence and every ``F`` from 1,024 to
 262,144 (see the verification chapter). The testbench stops with a failed
 check after 400,000 clock cycles.
@@ -1104,17 +1086,14 @@ check after 400,000 clock cycles.
        and no preamble hit after the exchange makes a hand-over.
    * - Both rows on one polarization: DP-BPSK and DP-QPSK pairs on Y from
        cold (the Y row at the same symbol and one symbol late), and after
-       lock a DP-BPSK pair on Y, a DP-QPSK pair on X one symbol apart, a
-       DP-BPSK pair on X two symbols apart, a DP-QPSK pair on Y with pilots
-       at spacing 16 and a DP-BPSK pair on X with pilots and the streams
-       crossed by the channel. The testbench reloads the Y row 50 beats
-       after the degenerate report rises.
+       lock a DP-BPSK pair on Y, a DP-QPSK pair on X one symbol apart and a
+       DP-BPSK pair on X two symbols apart. The testbench reloads the Y row
+       50 beats after the degenerate report rises.
      - Detection and tags as above, exactly one degenerate report, no
-       return to hold or search after the first detection, the map requests
-       that leave ``swap`` set for a pair on Y and clear for a pair on X, the
-       report clear at the end, both streams with the transmitted signs once
-       the reload and the map request of the report apply, and every pilot
-       report from the reload on with the transmitted sign on both streams.
+       return to hold or search after the first detection, one map request
+       with ``swap`` set for a pair on Y and none for a pair on X, the report
+       clear at the end, and both streams with the transmitted signs from
+       the hit after the reload.
    * - ``map_lead`` of 16 and 60 against a pipeline of 48, DP-QPSK with the
        streams crossed
      - Both output streams carry the right signs from the first delivered

@@ -97,13 +97,10 @@ module nsy_fsy_chk
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       beat_en && fsy_eq_map.valid |=> !fsy_eq_map.valid);
 
-  // with a degenerate report only its rise orders the rows, each row keeping its delay
-  a_map_degenerate :
+  // rows on one polarization are reloaded, not ordered
+  a_map_not_degenerate :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      $rose(fsy_eq_map.valid) && fsy_sup_sts.degenerate |->
-      $rose(fsy_sup_sts.degenerate) && (fsy_eq_map.swap != $past(fsy_eq_map.swap)) &&
-      (fsy_eq_map.delay_x == $past(fsy_eq_map.delay_y)) &&
-      (fsy_eq_map.delay_y == $past(fsy_eq_map.delay_x)));
+      fsy_eq_map.valid |-> !fsy_sup_sts.degenerate);
 
   // state moves only on steps
   a_state_on_step :

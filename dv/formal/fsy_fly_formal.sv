@@ -29,7 +29,6 @@ module nsy_fsy_fly_formal
     input logic [SYM_PER_BEAT-1:0][    2:0] det_fly_b_offset_s5,
     input logic [SYM_PER_BEAT-1:0][    1:0] det_fly_qb_s5,
     input logic [SYM_PER_BEAT-1:0]          det_fly_degen_s5,
-    input logic [SYM_PER_BEAT-1:0]          det_fly_pat_b_s5,
     input logic                             det_fly_best_valid_s5,
     input logic [             2:0]          det_fly_best_lane_s5,
 
@@ -94,7 +93,6 @@ module nsy_fsy_fly_formal
       .det_fly_b_offset_s5  (det_fly_b_offset_s5),
       .det_fly_qb_s5        (det_fly_qb_s5),
       .det_fly_degen_s5     (det_fly_degen_s5),
-      .det_fly_pat_b_s5     (det_fly_pat_b_s5),
       .det_fly_best_valid_s5(det_fly_best_valid_s5),
       .det_fly_best_lane_s5 (det_fly_best_lane_s5),
       .dly_fly_fade_prev    (dly_fly_fade_prev),

@@ -1,7 +1,6 @@
 #include "nsy_model_fsy.h"
 
 #include <algorithm>
-#include <utility>
 
 namespace nsy_model {
 
@@ -198,21 +197,6 @@ void Fsy::handover(uint64_t s, const Candidate& cand, bool quadrant_pulse, Mode 
     correction.d = cand.d;
     corrections_.push_back(correction);
   }
-  // the rise of a degenerate report orders the rows that the Y row reload leaves, each row
-  // keeping its delay
-  if (mode_dp(mode) && cand.degenerate && !degenerate_ && map_.swap != cand.pattern_b) {
-    std::swap(map_.delay_x, map_.delay_y);
-    map_.swap = !map_.swap;
-    map_.valid = true;
-    result.map = map_;
-    Correction correction;
-    correction.first = s - 1;
-    correction.last = s + 68;
-    correction.map = true;
-    correction.swap = true;
-    correction.d = 0;
-    corrections_.push_back(correction);
-  }
 }
 
 // magnitudes of the two parts, so that a turn between them leaves the metric
@@ -407,7 +391,6 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
         c.valid = true;
         c.quadrant[stream] = q_b[stream];
         c.degenerate = true;
-        c.pattern_b = true;
       }
     }
     if (dual) {

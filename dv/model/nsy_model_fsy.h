@@ -91,7 +91,6 @@ class Fsy {
     bool b_found = false;
     int d = 0;
     bool degenerate = false;
-    bool pattern_b = false;
   };
   struct Decision {
     uint64_t step;
