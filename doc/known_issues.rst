@@ -658,10 +658,24 @@ Limits and weaknesses
        (``test-top-dp-degenerate`` prints the count of that interval). Rows
        three or more symbols apart on one polarization are not found.
    * - Erasures after a Y row reload
-     - After a reload ``nsy_cpe`` erases both streams until the first pilot
-       report 10 beats on or, with pilots off, until the hand-over at the
-       next preamble hit, up to one frame (1,954 zero LLRs in
-       ``test-top-dp-degenerate-pilots-off`` at a frame of 1,024 symbols).
+     - After a reload that follows a degenerate report of ``nsy_fsy``,
+       ``nsy_cpe`` erases both streams until the hand-over at the next
+       preamble hit, up to one frame, with pilots on as with pilots off,
+       because ``nsy_fsy`` withholds its pilot reports while the report is
+       set (1,954 zero LLRs in ``test-top-dp-degenerate-pilots-off`` at a
+       frame of 1,024 symbols).
+   * - Pilot reports after a reload by the detector of ``nsy_eq``
+     - ``nsy_fsy`` does not see a reload that the detector of ``nsy_eq``
+       makes in the CMA setting, so it goes on reporting pilots, and with
+       pilots on ``nsy_cpe`` resolves the reloaded streams from the first
+       report 10 beats after the reload. After a reload of a pair on Y that
+       report comes from exchanged streams, and with the X row off centre
+       from a shifted one, until the next preamble hit orders them. With
+       pilots off the streams stay erased until a hand-over, which a hit
+       makes only with a nonzero quadrant or after a fade. Found by reading
+       the chapters of ``nsy_eq``, ``nsy_cpe`` and ``nsy_fsy``, not run.
+       ``nsy_fsy`` would need the reload mark of the input beat, as it has
+       the exchange mark, to treat these reloads as its own.
    * - DD-LMS is the reset tracking setting
      - ``EQ.DD_LMS`` resets to 1. The equalizer runs CMA tracking from
        carrier lock and DD-LMS from the DD start, 8,191 clean ticks after

@@ -802,7 +802,8 @@ that accepts beat ``b + 9``. ``pilot`` is set when the tags of ``b`` are not
 tentative, a lane ``i`` of ``b`` is ``CLS_PILOT``, ``fade(b)`` is clear,
 the map correction is not active for output beat ``b``, the pilot bits are
 trusted, ``frm.pos`` of ``b`` lies outside the report zone, the report is not
-withheld by a pilot alignment check and ``realign`` is clear. Otherwise
+withheld by a pilot alignment check, ``realign`` is clear and
+``fsy_sup_sts.degenerate`` is clear after the step that tags ``b``. Otherwise
 ``pilot`` and ``prod`` are zero.
 
 Report zone. With ``p = frm.pos``, the zone is ``p >= F - 72`` or
@@ -915,20 +916,29 @@ DP degenerate equalizer
 
 ``fsy_sup_sts.degenerate`` takes the degenerate flag of the chosen lane at
 every detection and hit, also at a hit that makes no hand-over, and holds it
-until the next one. When it is set no map is requested, and the next hit
-makes a hand-over.
+until the next one. When it is set no map is requested, no pilot is reported
+(`Pilot reports`_), and the next hit makes a hand-over.
 
 A pair of rows on polarization X shows pattern A on both streams, and a pair
 on Y shows pattern B on both streams and no pattern A at all. The pattern B
 candidate lets such a pair give a detection in search and a hit in a preamble
 check, so the unit reports a pair on either polarization, up to two symbols
 apart, at the first detection in acquisition and at the next preamble check
-in tracking. ``nsy_sup`` answers the rise of the flag with ``ortho``, which
-reloads the Y row of ``nsy_eq`` orthogonal to the X row, so the reloaded row
-carries the other polarization. The next hit then finds pattern A on one
-stream and pattern B on the other, hands over and requests the map that
-orders them. Rows three or more symbols apart on one polarization are not
+in tracking. Rows three or more symbols apart on one polarization are not
 seen.
+
+``nsy_sup`` answers the rise of the flag with ``ortho``, which reloads the Y
+row of ``nsy_eq`` as the para-unitary complement of the X row. The X row
+keeps the polarization of the pair and the reloaded row carries the other
+one, so after a reload of a pair on Y the streams are exchanged. The reload
+also mirrors the taps of the X row, which shifts the reloaded stream against
+the frame by ``3 - k`` symbols when ``k`` is the main tap of the X row. A
+pilot report between the reload and the next hit could therefore come from
+the wrong polarization or from a data symbol, and ``nsy_cpe``, which is
+unresolved from the reload on, would take it as deciding. With the reports
+withheld, ``nsy_cpe`` stays unresolved until the hand-over of the next hit,
+which finds pattern A on one stream and pattern B on the other and requests
+the map that orders and aligns them, with pilots on as with pilots off.
 
 Timing to nsy_cpe
 -----------------
