@@ -222,6 +222,7 @@ module nsy_fsy
   logic [STREAMS-1:0] fly_rep_bit;
   logic fly_rep_doubt;
   logic fly_rep_hold;
+  logic fly_rep_degen;
   logic fly_rep_realign;
   logic out_rep_map_on;
   sym_beat_t out_rep_beat;
@@ -281,6 +282,7 @@ module nsy_fsy
       .fly_rep_bit          (fly_rep_bit),
       .fly_rep_doubt        (fly_rep_doubt),
       .fly_rep_hold         (fly_rep_hold),
+      .fly_rep_degen        (fly_rep_degen),
       .fly_rep_realign      (fly_rep_realign),
       .fsy_tr_defer         (fsy_tr_defer),
       .fly_out_rot_on       (fly_out_rot_on),
@@ -352,6 +354,7 @@ module nsy_fsy
       .fly_rep_bit     (fly_rep_bit),
       .fly_rep_doubt   (fly_rep_doubt),
       .fly_rep_hold    (fly_rep_hold),
+      .fly_rep_degen   (fly_rep_degen),
       .fly_rep_realign (fly_rep_realign),
       .out_rep_map_on  (out_rep_map_on),
       .dly_rep_exchange(exchange_q[DELAY-1]),

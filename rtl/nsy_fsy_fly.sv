@@ -56,6 +56,7 @@ module nsy_fsy_fly
     output logic        [STREAMS-1:0]      fly_rep_bit,
     output logic                           fly_rep_doubt,
     output logic                           fly_rep_hold,
+    output logic                           fly_rep_degen,
     output logic                           fly_rep_realign,
     output logic                           fsy_tr_defer,
     output logic                           fly_out_rot_on,
@@ -849,18 +850,27 @@ module nsy_fsy_fly
     end
   end
 
+  // Pilots are not reported while the degenerate report is set, because the Y row reload that
+  // follows it can leave the streams exchanged or the reloaded one shifted until the next hit.
+  logic degen_next;
+
+  assign degen_next = (detect || hit) ? handover_info.degen : fsy_sup_sts.degenerate;
+
   // pilot bits of the tagged beat, the seed's for the pilot of a detection beat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fly_rep_bit     <= '0;
       fly_rep_doubt   <= 1'b0;
+      fly_rep_degen   <= 1'b0;
       fly_rep_realign <= 1'b0;
     end else if (flush) begin
       fly_rep_bit     <= '0;
       fly_rep_doubt   <= 1'b0;
+      fly_rep_degen   <= 1'b0;
       fly_rep_realign <= 1'b0;
     end else if (beat_en) begin
       fly_rep_doubt   <= step_en && !detect && prbs_doubt_q;
+      fly_rep_degen   <= step_en && degen_next;
       fly_rep_realign <= step_en && pil_step;
       fly_rep_bit[0]  <= detect ? PRBS_SEED_X[PRBS_W-1] : prbs_q[PRBS_W-1];
       fly_rep_bit[1]  <= detect ? PRBS_SEED_Y[PRBS_W-1] : prbs_y_q[PRBS_W-1];

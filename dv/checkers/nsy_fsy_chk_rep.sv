@@ -7,6 +7,7 @@ module nsy_fsy_chk_rep
     input logic         beat_en,
     input logic         dual,
     input logic         fly_rep_hold,
+    input logic         fly_rep_degen,
     input logic         fly_rep_realign,
     input fsy_cpe_ref_t fsy_cpe_ref
 );
@@ -15,6 +16,10 @@ module nsy_fsy_chk_rep
   a_hold_no_pilot :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       beat_en && fly_rep_hold |=> !fsy_cpe_ref.pilot);
+
+  a_degen_no_pilot :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      beat_en && fly_rep_degen |=> !fsy_cpe_ref.pilot);
 
   a_realign_no_pilot :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -34,6 +39,7 @@ bind nsy_fsy_rep nsy_fsy_chk_rep u_nsy_fsy_chk_rep (
     .beat_en        (beat_en),
     .dual           (dual),
     .fly_rep_hold   (fly_rep_hold),
+    .fly_rep_degen  (fly_rep_degen),
     .fly_rep_realign(fly_rep_realign),
     .fsy_cpe_ref    (fsy_cpe_ref)
 );

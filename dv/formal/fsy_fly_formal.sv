@@ -54,6 +54,7 @@ module nsy_fsy_fly_formal
   logic [STREAMS-1:0] fly_rep_bit;
   logic fly_rep_doubt;
   logic fly_rep_hold;
+  logic fly_rep_degen;
   logic fly_rep_realign;
   logic fsy_tr_defer;
   logic fly_out_rot_on;
@@ -113,6 +114,7 @@ module nsy_fsy_fly_formal
       .fly_rep_bit          (fly_rep_bit),
       .fly_rep_doubt        (fly_rep_doubt),
       .fly_rep_hold         (fly_rep_hold),
+      .fly_rep_degen        (fly_rep_degen),
       .fly_rep_realign      (fly_rep_realign),
       .fsy_tr_defer         (fsy_tr_defer),
       .fly_out_rot_on       (fly_out_rot_on),
