@@ -656,7 +656,8 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
     if (state_start == FsyState::lock) coasted_ = 0;
     advance(static_cast<uint32_t>(8 + delta + (slip_advance ? 8 : 0)), cfg);
     result.report = report(b, tags, pilot_lane, pilot_bit_x, pilot_bit_y, trusted_before, mode, cfg);
-    if (withheld || realign) result.report = FsyCpeRef();
+    // no report while the degenerate report is set, the reload can leave the streams out of order
+    if (withheld || realign || degenerate_) result.report = FsyCpeRef();
     result.report.realign = realign;
   }
 
