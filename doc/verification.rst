@@ -1308,15 +1308,19 @@ about every 25 beats, none within 128 symbols of a preamble, so that about
 half of the drops take a pilot. Beside the unit comparison, at least 10 drops
 must take a pilot and every pilot report must carry the transmitted sign.
 The ``dp_pair`` cases of ``cmp-fsy`` put both rows on one polarization: a
-DP-BPSK pair on Y from cold, a DP-QPSK pair on Y formed after lock, a DP-QPSK
-pair on Y with the Y row one symbol late and no reload, and a DP-BPSK pair on
-X two symbols apart formed after lock. Where a reload is played, the source
-gives the Y row the other polarization 50 beats after the degenerate report
-rises. Beside the unit comparison, the model must raise the report exactly
-once, clear it by the end where the rows are reloaded, and reach
-``FSY_LOCK`` with the transmitted tags. The two pairs on Y with a reload also
-require a map boundary and every framed payload symbol of the unit on both
-streams to carry the transmitted signs from the hit after the reload.
+DP-BPSK pair on Y from cold, a DP-QPSK pair on Y formed after lock with
+pilots at spacing 16, a DP-QPSK pair on Y with the Y row one symbol late and
+no reload, a DP-BPSK pair on X formed after lock with pilots and the streams
+crossed by the channel, and a DP-BPSK pair on X two symbols apart formed
+after lock. Where a reload is played, the source gives the Y row the other
+polarization 50 beats after the degenerate report rises. Beside the unit
+comparison, the model must raise the report exactly once, clear it by the
+end where the rows are reloaded, and reach ``FSY_LOCK`` with the transmitted
+tags. The pairs with pilots require every model pilot report from the reload
+on to carry the transmitted sign on both streams, and the cases that play
+the exchange require a map boundary and every framed payload symbol of the
+unit on both streams to carry the transmitted signs from the hit after the
+reload.
 In ``cmp-fsy`` the ``dp_swap_only``, ``dp_swap_lead16`` and ``dp_swap_lead60``
 cases play the part of nsy_eq. The source exchanges its streams 48 beats
 after each map request that changes the exchange and marks that beat on

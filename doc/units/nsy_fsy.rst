@@ -1041,7 +1041,10 @@ symbols from the last detection, 8 per step plus 8 for a slip plus ``Δ``,
 wrapped once at ``F``, and asserts that ``P`` and ``fnum`` equal it outside
 search, that each frame start reports the next frame number, on the beat
 that holds symbol 0 and at its lane, and that no map is requested while
-``fsy_sup_sts.degenerate`` is set. ``make formal-fsy`` proves the same
+``fsy_sup_sts.degenerate`` is set. The checker of the report path,
+``dv/checkers/nsy_fsy_chk_rep.sv``, asserts that a beat withheld by the
+pilot alignment check or tagged while the degenerate report is set gives no
+pilot report. ``make formal-fsy`` proves the same
 count and frame starts for every input sequence and every ``F`` from 1,024 to
 262,144 (see the verification chapter). The testbench stops with a failed
 check after 400,000 clock cycles.
@@ -1096,14 +1099,20 @@ check after 400,000 clock cycles.
        and no preamble hit after the exchange makes a hand-over.
    * - Both rows on one polarization: DP-BPSK and DP-QPSK pairs on Y from
        cold (the Y row at the same symbol and one symbol late), and after
-       lock a DP-BPSK pair on Y, a DP-QPSK pair on X one symbol apart and a
-       DP-BPSK pair on X two symbols apart. The testbench reloads the Y row
-       50 beats after the degenerate report rises.
+       lock a DP-BPSK pair on Y, a DP-QPSK pair on X one symbol apart, a
+       DP-BPSK pair on X two symbols apart and, with pilots at spacing 16, a
+       DP-QPSK pair on Y, a DP-BPSK pair on X with the channel crossed and a
+       DP-QPSK pair on X whose reloaded row comes one symbol early. The
+       testbench reloads the Y row 50 beats after the degenerate report
+       rises, applies the map requests with their delays 48 beats after
+       the pulse, and runs these cases with ``map_lead`` 48.
      - Detection and tags as above, exactly one degenerate report, no
-       return to hold or search after the first detection, one map request
-       with ``swap`` set for a pair on Y and none for a pair on X, the report
-       clear at the end, and both streams with the transmitted signs from
-       the hit after the reload.
+       return to hold or search after the first detection, the map requests
+       that leave ``swap`` set for a pair on Y and clear for a pair on X
+       (one more for the early row), the report clear at the end, both
+       streams with the transmitted signs from the hit after the reload, and
+       every pilot report from the reload on with the transmitted sign on
+       both streams.
    * - ``map_lead`` of 16 and 60 against a pipeline of 48, DP-QPSK with the
        streams crossed
      - Both output streams carry the right signs from the first delivered

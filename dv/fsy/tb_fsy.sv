@@ -94,6 +94,10 @@ module tb_fsy;
   int chan_cross;
   longint map_from;
   int map_swap;
+  int map_swap_before;
+  // map delays of the output streams, as nsy_eq applies them
+  int map_delay[2];
+  int map_delay_before[2];
   int map_pulses;
   // beats from a map request to the first beat with the new map, as in the block
   localparam longint EQ_LEAD = 48;
@@ -103,6 +107,8 @@ module tb_fsy;
   localparam longint RELOAD_LEAD = 50;
   int pair_stream;
   int pair_delay;
+  // symbols by which the reloaded row is late, negative when early
+  int reload_shift;
   longint pair_from;
   longint pair_until;
   int degenerate_rises;
@@ -110,6 +116,8 @@ module tb_fsy;
   bit left_lock;
   longint symbols_from;
   int pair_symbols;
+  int pair_reports;
+  int err_pair_reports;
 
   // emulated nsy_cpe ambiguity correction
   int fix_quadrant;
@@ -240,11 +248,16 @@ module tb_fsy;
       i = k % SYM_PER_BEAT;
       out_y = k / SYM_PER_BEAT;
       if (out_y == 1 && dual == 0) continue;
-      stream = out_y ^ (chan_cross ^ ((n >= map_from) ? map_swap : 0));
-      g = 8 * n + i;
+      stream = out_y ^ (chan_cross ^ ((n >= map_from) ? map_swap : map_swap_before));
+      g = 8 * n + i - ((n >= map_from) ? map_delay[out_y] : map_delay_before[out_y]);
       if (pair_stream >= 0 && n >= pair_from && n < pair_until) begin
         stream = pair_stream;
         if (out_y != 0) g = g - pair_delay;
+      end
+      // the reloaded row is the Y row of nsy_eq, on the output the map gives it
+      if (pair_stream >= 0 && n >= pair_until &&
+          (out_y ^ ((n >= map_from) ? map_swap : map_swap_before)) == 1) begin
+        g = g - reload_shift;
       end
       if (lost_at >= 0 && n >= lost_at) g = g + 1;
       if (dup_at >= 0 && n >= dup_at) g = g - 1;
@@ -614,7 +627,13 @@ module tb_fsy;
     end
     if (eq_map.valid) begin
       map_pulses++;
+      if (t >= map_from) begin
+        map_swap_before = map_swap;
+        map_delay_before = map_delay;
+      end
       map_swap = int'(eq_map.swap);
+      map_delay[0] = int'(eq_map.delay_x);
+      map_delay[1] = int'(eq_map.delay_y);
       map_from = t + EQ_LEAD;
       map_at = eq_map.swap ? t : -1;
     end
@@ -630,6 +649,17 @@ module tb_fsy;
     end
     if (!sts.degenerate && degenerate_prev && pair_stream >= 0) symbols_from = t;
     degenerate_prev = sts.degenerate;
+    // from the reload on nsy_cpe resolves from any report, which must match the pilot sent
+    if (pair_stream >= 0 && ref_out.pilot && t >= 8 && t - 8 >= pair_until) begin
+      pair_reports++;
+      if (ref_out.prod[0].re <= 0 || (dual != 0 && ref_out.prod[1].re <= 0)) begin
+        if (err_pair_reports < 3) begin
+          $display("report of beat %0d after the reload: x %0d y %0d", t - 8, ref_out.prod[0].re,
+                   ref_out.prod[1].re);
+        end
+        err_pair_reports++;
+      end
+    end
   endtask
 
   task automatic run_beats(input longint count);
@@ -650,7 +680,7 @@ module tb_fsy;
       end else begin
         in_valid = 1'b1;
         make_beat(beats_in, in_beat);
-        in_exchange = (dual != 0) && (map_swap != 0) && (beats_in == map_from);
+        in_exchange = (dual != 0) && (map_swap != map_swap_before) && (beats_in == map_from);
         sent_beat[beats_in] = in_beat;
         sent++;
       end
@@ -682,9 +712,13 @@ module tb_fsy;
     chan_cross = 0;
     map_from = 64'h7fff_ffff_ffff;
     map_swap = 0;
+    map_swap_before = 0;
+    map_delay = '{0, 0};
+    map_delay_before = '{0, 0};
     map_pulses = 0;
     pair_stream = -1;
     pair_delay = 0;
+    reload_shift = 0;
     pair_from = 0;
     pair_until = 64'h7fff_ffff_ffff;
     degenerate_rises = 0;
@@ -692,6 +726,8 @@ module tb_fsy;
     left_lock = 1'b0;
     symbols_from = 64'h7fff_ffff_ffff;
     pair_symbols = 0;
+    pair_reports = 0;
+    err_pair_reports = 0;
     turn_from = -1;
     turn_by = 2;
     frame_len = length;
@@ -810,13 +846,19 @@ module tb_fsy;
     int     stream;
     int     delay;
     longint from;
+    bit     pilots;
+    int     crossed;
+    int     shift;
   } pair_case_t;
-  pair_case_t pair_cases[5] = '{
-      '{MODE_DP_BPSK, 1, 0, 0},
-      '{MODE_DP_QPSK, 1, 1, 0},
-      '{MODE_DP_BPSK, 1, 0, 128 * 3 + 40},
-      '{MODE_DP_QPSK, 0, 1, 128 * 3 + 40},
-      '{MODE_DP_BPSK, 0, 2, 128 * 3 + 40}
+  pair_case_t pair_cases[8] = '{
+      '{MODE_DP_BPSK, 1, 0, 0, 1'b0, 0, 0},
+      '{MODE_DP_QPSK, 1, 1, 0, 1'b0, 0, 0},
+      '{MODE_DP_BPSK, 1, 0, 128 * 3 + 40, 1'b0, 0, 0},
+      '{MODE_DP_QPSK, 0, 1, 128 * 3 + 40, 1'b0, 0, 0},
+      '{MODE_DP_BPSK, 0, 2, 128 * 3 + 40, 1'b0, 0, 0},
+      '{MODE_DP_QPSK, 1, 0, 128 * 3 + 40, 1'b1, 0, 0},
+      '{MODE_DP_BPSK, 0, 0, 128 * 3 + 40, 1'b1, 1, 0},
+      '{MODE_DP_QPSK, 0, 0, 128 * 3 + 40, 1'b1, 0, -1}
   };
   int drift_jumps[2] = '{461, 300};
 
@@ -980,32 +1022,48 @@ module tb_fsy;
     cfg.map_lead = 6'd16;
 
     // Both rows on one polarization, from cold or after lock, at the same symbol or the Y row
-    // one or two symbols late. The unit must report the pair at its detection or at the next
-    // preamble check, and after the reload of the Y row order the streams with one map
-    // request (pattern B pair) or none (pattern A pair) without leaving the lock.
+    // one or two symbols late, with pilots at spacing 16 in the last three cases, the channel
+    // crossed in the second last and the reloaded row one symbol early in the last, as a
+    // reload from an X row off centre leaves it. The unit must report the pair at its
+    // detection or at the next preamble check, order and align the rows that the reload leaves
+    // with the map of the next hit without leaving the lock, and send no pilot report from
+    // streams out of order or shifted after the reload. The map lead is that of the testbench,
+    // so that a request of delays alone ends its correction where the new delays apply.
     foreach (pair_cases[index]) begin
       string name;
       string when;
+      int want_maps;
       when = "from cold";
       if (pair_cases[index].from != 0) when = "in lock";
+      if (pair_cases[index].pilots) when = {when, ", pilots"};
+      if (pair_cases[index].crossed != 0) when = {when, ", crossed"};
+      if (pair_cases[index].shift != 0) when = {when, $sformatf(", reload %0d late", pair_cases[index].shift)};
       name = $sformatf("%s pair on %s, %0d late, %s", pair_cases[index].mode.name(),
                        (pair_cases[index].stream != 0) ? "y" : "x", pair_cases[index].delay, when);
-      start_scenario(1024, 299, pair_cases[index].mode, 0, 1'b0, 64);
+      cfg.map_lead = 6'(EQ_LEAD);
+      start_scenario(1024, 299, pair_cases[index].mode, 0, pair_cases[index].pilots, 16);
+      chan_cross = pair_cases[index].crossed;
+      reload_shift = pair_cases[index].shift;
       pair_stream = pair_cases[index].stream;
       pair_delay = pair_cases[index].delay;
       pair_from = pair_cases[index].from;
       run_beats(128 * 8);
       finish_scenario(name, 4, 1'b0, 0);
+      want_maps = pair_cases[index].crossed + ((pair_stream != pair_cases[index].crossed) ? 1 : 0) +
+          ((reload_shift != 0) ? 1 : 0);
       expect_check({name, ", one degenerate report and the streams ordered after the reload"},
                    degenerate_rises == 1 && sts.degenerate == 1'b0 && pair_symbols > 1000);
-      expect_check({name, ", map request"},
-                   (pair_cases[index].stream != 0) ? (map_pulses == 1 && map_swap == 1) :
-                                                     (map_pulses == 0));
+      expect_check({name, ", map requests"}, map_pulses == want_maps && map_swap == pair_stream);
       expect_check({name, ", lock kept"},
                    sts.state == FSY_LOCK && !left_lock && search_after_loss == 0);
-      $display("%s: degenerate reports %0d, map requests %0d, symbols checked after the pair %0d", name,
-               degenerate_rises, map_pulses, pair_symbols);
+      if (pair_cases[index].pilots) begin
+        expect_check({name, ", pilot reports after the reload"},
+                     pair_reports > 0 && err_pair_reports == 0);
+      end
+      $display("%s: degenerate reports %0d, map requests %0d, symbols checked after the pair %0d, reports after the reload %0d, %0d wrong",
+               name, degenerate_rises, map_pulses, pair_symbols, pair_reports, err_pair_reports);
     end
+    cfg.map_lead = 6'd16;
 
     // a fade without a shift, every report of the check goes through
     foreach (gate_modes[index]) begin

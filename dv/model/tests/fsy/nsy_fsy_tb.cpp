@@ -233,6 +233,8 @@ struct Result {
   std::string stream_first;
   unsigned degenerate_rises = 0;
   bool degenerate_final = false;
+  uint64_t reports_reloaded = 0;
+  uint64_t reports_reloaded_right = 0;
 };
 
 std::string ref_text(const FsyCpeRef& ref) {
@@ -531,7 +533,13 @@ Result run_case(const Case& test) {
       if (want_ref.pilot && t >= Fsy::OUTPUT_LATENCY) {
         ++result.reports;
         const FsyCpeRef& report = steps[t - 7].report;
-        if (report.prod[0].re > 0 && (!report.prod[1].present || report.prod[1].re > 0)) ++result.reports_right;
+        const bool right = report.prod[0].re > 0 && (!report.prod[1].present || report.prod[1].re > 0);
+        if (right) ++result.reports_right;
+        // nsy_cpe resolves the reloaded streams from any report after the reload
+        if (reload_at != UINT64_MAX && t - 8 >= reload_at) {
+          ++result.reports_reloaded;
+          if (right) ++result.reports_reloaded_right;
+        }
       }
 
       const bool want_defer = t >= Fsy::STEP_LATENCY && steps[t - Fsy::STEP_LATENCY].defer;
@@ -703,11 +711,17 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
   {
-    // the same pair formed after lock, found at the next preamble check
+    // the same pair formed after lock with pilots, found at the next preamble check; every
+    // pilot report after the reload must come from streams in order
     Case c{"dp_pair_y_lock", 521, 3400, 0.2, {}, {}};
     c.source.mode = Mode::dp_qpsk;
-    c.source.sigma = 40.0;
+    // low noise, so that a wrong sign can only come from the stream order
+    c.source.sigma = 20.0;
     c.source.skip = 300;
+    c.source.pilots_on = true;
+    c.source.pilot_spacing = 16;
+    c.cfg.pilots_on = true;
+    c.cfg.pilot_spacing = 16;
     c.source.same_on_x = true;
     c.source.pair_from = 1200;
     c.reload_lead = 50;
@@ -725,6 +739,27 @@ int main(int argc, char** argv) {
     c.source.skip = 800;
     c.source.same_on_x = true;
     c.source.y_delay = 1;
+    c.want_degenerate = 1;
+    cases.push_back(c);
+  }
+  {
+    // a pair on X after lock with the streams crossed by the channel, so the map exchanges
+    // them; the rise of the report must take the exchange back
+    Case c{"dp_pair_x_crossed_lock", 524, 3400, 0.2, {}, {}};
+    c.source.mode = Mode::dp_bpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 300;
+    c.source.swap = true;
+    c.source.pilots_on = true;
+    c.source.pilot_spacing = 16;
+    c.cfg.pilots_on = true;
+    c.cfg.pilot_spacing = 16;
+    c.source.same_on_y = true;
+    c.source.pair_from = 1200;
+    c.reload_lead = 50;
+    c.eq_lead = 48;
+    c.want_boundary = true;
+    c.want_streams = true;
     c.want_degenerate = 1;
     cases.push_back(c);
   }
@@ -1038,6 +1073,10 @@ int main(int argc, char** argv) {
                       std::to_string(result.stream_checked) + " symbols with a wrong sign, first at " +
                       result.stream_first);
     if (test.want_zone) tally.check(result.defer_beats > 0, label + " model preamble zone never raised");
+    if (test.want_degenerate >= 0 && test.reload_lead && test.cfg.pilots_on)
+      tally.check(result.reports_reloaded > 0 && result.reports_reloaded_right == result.reports_reloaded,
+                  label + " model pilot reports after the reload " + std::to_string(result.reports_reloaded) + ", " +
+                      std::to_string(result.reports_reloaded_right) + " with the transmitted sign");
     if (test.want_degenerate >= 0)
       tally.check(static_cast<int>(result.degenerate_rises) == test.want_degenerate &&
                       (!test.reload_lead || !result.degenerate_final),
