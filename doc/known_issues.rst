@@ -662,8 +662,9 @@ Limits and weaknesses
        ``nsy_cpe`` erases both streams until the hand-over at the next
        preamble hit, up to one frame, with pilots on as with pilots off,
        because ``nsy_fsy`` withholds its pilot reports while the report is
-       set (1,954 zero LLRs in ``test-top-dp-degenerate-pilots-off`` at a
-       frame of 1,024 symbols).
+       set. At a frame of 1,024 symbols ``test-top-dp-degenerate-pilots-off``
+       counts 1,952 zero LLRs from the load to two frames after the reload
+       and ``test-top-dp-degenerate`` (pilots at 64) 1,756.
    * - Pilot reports after a reload by the detector of ``nsy_eq``
      - ``nsy_fsy`` does not see a reload that the detector of ``nsy_eq``
        makes in the CMA setting, so it goes on reporting pilots, and with
