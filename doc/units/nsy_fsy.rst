@@ -802,7 +802,8 @@ that accepts beat ``b + 9``. ``pilot`` is set when the tags of ``b`` are not
 tentative, a lane ``i`` of ``b`` is ``CLS_PILOT``, ``fade(b)`` is clear,
 the map correction is not active for output beat ``b``, the pilot bits are
 trusted, ``frm.pos`` of ``b`` lies outside the report zone, the report is not
-withheld by a pilot alignment check and ``realign`` is clear. Otherwise
+withheld by a pilot alignment check, ``realign`` is clear and
+``fsy_sup_sts.degenerate`` is clear after the step that tags ``b``. Otherwise
 ``pilot`` and ``prod`` are zero.
 
 Report zone. With ``p = frm.pos``, the zone is ``p >= F - 72`` or
@@ -915,20 +916,29 @@ DP degenerate equalizer
 
 ``fsy_sup_sts.degenerate`` takes the degenerate flag of the chosen lane at
 every detection and hit, also at a hit that makes no hand-over, and holds it
-until the next one. When it is set no map is requested, and the next hit
-makes a hand-over.
+until the next one. When it is set no map is requested, no pilot is reported
+(`Pilot reports`_), and the next hit makes a hand-over.
 
 A pair of rows on polarization X shows pattern A on both streams, and a pair
 on Y shows pattern B on both streams and no pattern A at all. The pattern B
 candidate lets such a pair give a detection in search and a hit in a preamble
 check, so the unit reports a pair on either polarization, up to two symbols
 apart, at the first detection in acquisition and at the next preamble check
-in tracking. ``nsy_sup`` answers the rise of the flag with ``ortho``, which
-reloads the Y row of ``nsy_eq`` orthogonal to the X row, so the reloaded row
-carries the other polarization. The next hit then finds pattern A on one
-stream and pattern B on the other, hands over and requests the map that
-orders them. Rows three or more symbols apart on one polarization are not
+in tracking. Rows three or more symbols apart on one polarization are not
 seen.
+
+``nsy_sup`` answers the rise of the flag with ``ortho``, which reloads the Y
+row of ``nsy_eq`` as the para-unitary complement of the X row. The X row
+keeps the polarization of the pair and the reloaded row carries the other
+one, so after a reload of a pair on Y the streams are exchanged. The reload
+also mirrors the taps of the X row, which shifts the reloaded stream against
+the frame by ``3 - k`` symbols when ``k`` is the main tap of the X row. A
+pilot report between the reload and the next hit could therefore come from
+the wrong polarization or from a data symbol, and ``nsy_cpe``, which is
+unresolved from the reload on, would take it as deciding. With the reports
+withheld, ``nsy_cpe`` stays unresolved until the hand-over of the next hit,
+which finds pattern A on one stream and pattern B on the other and requests
+the map that orders and aligns them, with pilots on as with pilots off.
 
 Timing to nsy_cpe
 -----------------
@@ -1031,7 +1041,10 @@ symbols from the last detection, 8 per step plus 8 for a slip plus ``Δ``,
 wrapped once at ``F``, and asserts that ``P`` and ``fnum`` equal it outside
 search, that each frame start reports the next frame number, on the beat
 that holds symbol 0 and at its lane, and that no map is requested while
-``fsy_sup_sts.degenerate`` is set. ``make formal-fsy`` proves the same
+``fsy_sup_sts.degenerate`` is set. The checker of the report path,
+``dv/checkers/nsy_fsy_chk_rep.sv``, asserts that a beat withheld by the
+pilot alignment check or tagged while the degenerate report is set gives no
+pilot report. ``make formal-fsy`` proves the same
 count and frame starts for every input sequence and every ``F`` from 1,024 to
 262,144 (see the verification chapter). The testbench stops with a failed
 check after 400,000 clock cycles.
@@ -1086,14 +1099,20 @@ check after 400,000 clock cycles.
        and no preamble hit after the exchange makes a hand-over.
    * - Both rows on one polarization: DP-BPSK and DP-QPSK pairs on Y from
        cold (the Y row at the same symbol and one symbol late), and after
-       lock a DP-BPSK pair on Y, a DP-QPSK pair on X one symbol apart and a
-       DP-BPSK pair on X two symbols apart. The testbench reloads the Y row
-       50 beats after the degenerate report rises.
+       lock a DP-BPSK pair on Y, a DP-QPSK pair on X one symbol apart, a
+       DP-BPSK pair on X two symbols apart and, with pilots at spacing 16, a
+       DP-QPSK pair on Y, a DP-BPSK pair on X with the channel crossed and a
+       DP-QPSK pair on X whose reloaded row comes one symbol early. The
+       testbench reloads the Y row 50 beats after the degenerate report
+       rises, applies the map requests with their delays 48 beats after
+       the pulse, and runs these cases with ``map_lead`` 48.
      - Detection and tags as above, exactly one degenerate report, no
-       return to hold or search after the first detection, one map request
-       with ``swap`` set for a pair on Y and none for a pair on X, the report
-       clear at the end, and both streams with the transmitted signs from
-       the hit after the reload.
+       return to hold or search after the first detection, the map requests
+       that leave ``swap`` set for a pair on Y and clear for a pair on X
+       (one more for the early row), the report clear at the end, both
+       streams with the transmitted signs from the hit after the reload, and
+       every pilot report from the reload on with the transmitted sign on
+       both streams.
    * - ``map_lead`` of 16 and 60 against a pipeline of 48, DP-QPSK with the
        streams crossed
      - Both output streams carry the right signs from the first delivered
