@@ -129,18 +129,6 @@ Missed targets and failing tests
        fade-shift-qpsk 5``), whose BER from the decisions due is
        1.07·10^-2 and 1.09·10^-2 with the same rotation span. The cause of
        the VV window was not traced.
-   * - ``test-top-dp-degenerate-pair-y``
-     - Both rows of ``nsy_eq`` are loaded onto polarization Y in SUP_TRACK,
-       with pilots at 64. ``nsy_fsy`` reports the pair at the next preamble
-       check and the Y row is reloaded, so the reloaded row carries X and
-       the streams are exchanged until the next preamble hit requests the
-       map. The first pilot report after the reload already resolves
-       ``nsy_cpe`` while the streams are exchanged (the ``nsy_fsy`` output is
-       erased for 120 symbols), so about 350 symbols up to that hit leave
-       unerased with about half their bits wrong. The non-erased LLRs of the two frames
-       after the reload have a BER of 1.38·10^-2 against 10^-3 (seed 3, and
-       5.3·10^-3 on seed 5). With pilots off the same load passes, because
-       the streams stay erased until the hand-over that also orders them.
    * - Laser phase noise at low symbol rates (``test-top-range-dec64``;
        ``test-top-stamp-d64`` passes on this release)
      - The range tests use 2 x 300 kHz at every rate. At 28.125 MBaud that
