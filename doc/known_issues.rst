@@ -743,8 +743,10 @@ Limits and weaknesses
        frames are flagged even when the numbers are right. The per-restart
        error of the gap measure was reasoned from the ``nsy_tr`` chapter and
        not measured on the chain. ``cmp-fsy`` raises the flag from the bound
-       with 70 kept restarts, and ``test-top-holdover-expiry`` runs one loss
-       with step-timeout restarts at 2.88 samples per symbol.
+       with 70 kept restarts. ``test-top-holdover-expiry``,
+       ``test-top-outage-dp-qpsk`` and ``test-top-outage-frame-end`` each run
+       one loss with step-timeout restarts at 2.88 samples per symbol (3, 6
+       and, with timeouts of 407 ticks, 39 of them).
    * - A count behind the signal delays the first frame after a
        reacquisition
      - A preamble found while the count is behind the signal becomes lag
@@ -757,8 +759,9 @@ Limits and weaknesses
      - ``nsy_ain`` and ``nsy_llr`` are not flushed by such a restart. The AGC
        reacquires from the gain and gear it holds, and the first LLRs after
        the reacquisition are scaled with the noise estimate from before the
-       outage until a new block of 64 qualifying beats completes. Only
-       ``test-top-holdover-expiry`` runs this path, on one seed.
+       outage until a new block of 64 qualifying beats completes.
+       ``test-top-holdover-expiry`` (SP-BPSK), ``test-top-outage-dp-qpsk``
+       and ``test-top-outage-frame-end`` run this path, each on one seed.
    * - The gap multiply and the drift logic of ``nsy_fsy`` are not timed
      - The gap product (24 by 32 bits) is registered in the first step after
        a flush and used in the next, and the drift, the lag and the coasted

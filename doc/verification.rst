@@ -211,13 +211,14 @@ Test targets
        numbering and misframe checks apply, and the unit models are compared
        as in the chain test, driven by the nsy_sup model through the kept
        restart. On seed 3 it passes 24 checks:
-       SUP_TRACK again 7.6 µs after the signal returns, frames 12 to 120
+       SUP_TRACK again 7.9 µs after the signal returns, 3 step timeouts in
+       the outage, frames 12 to 121
        delivered once and in order with 3 codewords each, 219 of 219
-       codewords of the loss wholly erased, and no error in the 4,228 LLRs
+       codewords of the loss wholly erased, and no error in the 4,073 LLRs
        of the six frames after the reacquisition. The same binary with seed
        5 (``build/top/Vnsy_top holdover-expiry 5``) and with seed 3 at
        -50 ppm (``NSY_CHAIN_PPM=-50``) also passes its 24 checks, with
-       SUP_TRACK again 6.5 µs and 8.0 µs after the signal returns.
+       SUP_TRACK again 13.4 µs and 7.9 µs after the signal returns.
    * - ``test-top-outage-dp-qpsk``
      - CI
      - As ``test-top-holdover-expiry`` in DP-QPSK at Es/N0 25 dB, carrier

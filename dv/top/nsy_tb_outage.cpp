@@ -49,6 +49,7 @@ int run_outage(uint64_t seed, Outage outage) {
         bench.apb().write(offset, outage.step_timeout);
     }
     const uint32_t losses_before = read_reg(chain, NSY_SUP_LOSS_COUNT_OFFSET);
+    const uint32_t timeouts_before = read_reg(chain, NSY_SUP_TIMEOUT_COUNT_OFFSET);
     const uint32_t drops_before = read_reg(chain, NSY_LLR_DROP_COUNT_OFFSET);
     const uint32_t discards_before = read_reg(chain, NSY_LLR_DISCARD_COUNT_OFFSET);
     bench.apb().write(NSY_IRQ_STATUS_OFFSET, NSY_IRQ_STATUS_MASK);
@@ -71,6 +72,7 @@ int run_outage(uint64_t seed, Outage outage) {
     run_to_time(chain, until);
 
     const uint32_t losses_after = read_reg(chain, NSY_SUP_LOSS_COUNT_OFFSET);
+    const uint32_t timeouts_after = read_reg(chain, NSY_SUP_TIMEOUT_COUNT_OFFSET);
     const uint32_t drops_after = read_reg(chain, NSY_LLR_DROP_COUNT_OFFSET);
     const uint32_t discards_after = read_reg(chain, NSY_LLR_DISCARD_COUNT_OFFSET);
     const uint32_t irq = read_reg(chain, NSY_IRQ_STATUS_OFFSET);
@@ -80,8 +82,8 @@ int run_outage(uint64_t seed, Outage outage) {
     score.check(losses_after != losses_before && (irq & NSY_IRQ_STATUS_EXPIRE_MASK), text);
     std::snprintf(text, sizeof(text), "FSY_STATUS 0x%08x, RENUMBERED clear", fsy);
     score.check(!(fsy & NSY_FSY_STATUS_RENUMBERED_MASK), text);
-    std::printf("     LLR_DROP_COUNT %u to %u, LLR_DISCARD_COUNT %u to %u over the outage\n", drops_before, drops_after,
-                discards_before, discards_after);
+    std::printf("     %u step timeouts, LLR_DROP_COUNT %u to %u, LLR_DISCARD_COUNT %u to %u over the outage\n",
+                timeouts_after - timeouts_before, drops_before, drops_after, discards_before, discards_after);
     if (always_ready) {
       std::snprintf(text, sizeof(text),
                     "m_axis_tready high in every clock: LLR_DROP_COUNT %u, IRQ_STATUS 0x%03x without CW_DROP",

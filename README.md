@@ -92,7 +92,7 @@ measured it. Targets are those of the requirements.
 | Slip-gate drops at 3.6 GBaud, +50 ppm | 4 in 90,004 converter beats, mean spacing 20,003 beats | about one per 20,000 beats | `make test-top-range-slip-fast` |
 | Slip-gate drops at 3.6 GBaud, -50 ppm | none | none | `make test-top-range-slip-slow` |
 | Halfband passband loss and stopband rejection | 0.005 dB, 51.4 dB | | `make test-ddc` |
-| Frame numbering through a holdover expiry, 30 µs complete loss with `holdover_max` of 2,000 ticks (4.4 µs), F = 1,024 | frames 12 to 120 delivered once and in order, 219 of 219 codewords of the loss erased, 0 errors in 4,228 LLRs after reacquisition | numbering continuous | `make test-top-holdover-expiry` |
+| Frame numbering through a holdover expiry, 30 µs complete loss with `holdover_max` of 2,000 ticks (4.4 µs), F = 1,024 | frames 12 to 121 delivered once and in order, 219 of 219 codewords of the loss erased, 0 errors in 4,073 LLRs after reacquisition | numbering continuous | `make test-top-holdover-expiry` |
 | Timing holdover drift over 200 µs at +50 ppm, noise-free | -0.001 symbol | a quarter symbol | `make test-tr` |
 | Frame stamps at D = 64 (28.125 MBaud, 3,375 Hz per laser) against the channel | -0.014 to +0.004 symbols, every stamp equal to the model stamp | a quarter symbol | `make test-top-stamp-d64-narrow` |
 | Repacker lossless and in order at 4 lanes | proved, k-induction depth 8 | | `make formal` |
