@@ -145,18 +145,6 @@ Missed targets and failing tests
        shifts the symbol timing), which gives 189 and 194 wrong decisions
        and 180 zero LLRs in 566 in SP-BPSK, and 401 and 389 wrong decisions
        and 394 and 396 zero LLRs in 1,388 in SP-QPSK.
-   * - ``test-top-dp-degenerate-pair-y``
-     - Both rows of ``nsy_eq`` are loaded onto polarization Y in SUP_TRACK,
-       with pilots at 64. ``nsy_fsy`` reports the pair at the next preamble
-       check and the Y row is reloaded, so the reloaded row carries X and
-       the streams are exchanged until the next preamble hit requests the
-       map. The first pilot report after the reload already resolves
-       ``nsy_cpe`` while the streams are exchanged (the ``nsy_fsy`` output is
-       erased for 120 symbols), so about 350 symbols up to that hit leave
-       unerased with about half their bits wrong. The non-erased LLRs of the two frames
-       after the reload have a BER of 1.38·10^-2 against 10^-3 (seed 3, and
-       5.3·10^-3 on seed 5). With pilots off the same load passes, because
-       the streams stay erased until the hand-over that also orders them.
    * - Laser phase noise at low symbol rates (``test-top-range-dec64``;
        ``test-top-stamp-d64`` passes on this release)
      - The range tests use 2 x 300 kHz at every rate. At 28.125 MBaud that
@@ -757,8 +745,10 @@ Limits and weaknesses
        frames are flagged even when the numbers are right. The per-restart
        error of the gap measure was reasoned from the ``nsy_tr`` chapter and
        not measured on the chain. ``cmp-fsy`` raises the flag from the bound
-       with 70 kept restarts, and ``test-top-holdover-expiry`` runs one loss
-       with step-timeout restarts at 2.88 samples per symbol.
+       with 70 kept restarts. ``test-top-holdover-expiry``,
+       ``test-top-outage-dp-qpsk`` and ``test-top-outage-frame-end`` each run
+       one loss with step-timeout restarts at 2.88 samples per symbol (3, 6
+       and, with timeouts of 407 ticks, 39 of them).
    * - A count behind the signal delays the first frame after a
        reacquisition
      - A preamble found while the count is behind the signal becomes lag
@@ -771,8 +761,9 @@ Limits and weaknesses
      - ``nsy_ain`` and ``nsy_llr`` are not flushed by such a restart. The AGC
        reacquires from the gain and gear it holds, and the first LLRs after
        the reacquisition are scaled with the noise estimate from before the
-       outage until a new block of 64 qualifying beats completes. Only
-       ``test-top-holdover-expiry`` runs this path, on one seed.
+       outage until a new block of 64 qualifying beats completes.
+       ``test-top-holdover-expiry`` (SP-BPSK), ``test-top-outage-dp-qpsk``
+       and ``test-top-outage-frame-end`` run this path, each on one seed.
    * - The gap multiply and the drift logic of ``nsy_fsy`` are not timed
      - The gap product (24 by 32 bits) is registered in the first step after
        a flush and used in the next, and the drift, the lag and the coasted
