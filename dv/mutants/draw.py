@@ -2,8 +2,9 @@
 """Draw the mutant lines once and append them to the mutant table.
 
 Lines are drawn with shuf from the unit RTL, half from control logic and half
-from datapath logic, and each drawn line gets one fault from OPERATORS. Rows
-already in the table are kept; a later draw only adds rows.
+from datapath logic, and each drawn line gets one fault from OPERATORS. Lines
+of reset branches and lines that name rst_n are drawn like any other. Rows
+already in the table are kept, and a later draw only adds rows.
 """
 import argparse
 import csv
@@ -58,32 +59,27 @@ def candidate_lines(rtl_dir, units, since=None):
         for name in files:
             path = os.path.join(rtl_dir, name)
             added = added_lines(since, path) if since else None
-            reset_indent = None
             with open(path) as src:
                 for number, text in enumerate(src, start=1):
                     body = text.rstrip("\n")
-                    indent = len(body) - len(body.lstrip())
-                    # lines of a reset branch are skipped up to the end at the depth of its if
-                    if reset_indent is not None:
-                        if body.strip().startswith("end") and indent <= reset_indent:
-                            reset_indent = None
-                        continue
-                    if re.search(r"\bif\s*\(\s*!rst_n\s*\)\s*begin", body):
-                        reset_indent = indent
-                        continue
                     if added is not None and number not in added:
                         continue
                     if not body.strip() or SKIP.match(body):
                         continue
                     code = body.split("//")[0]
-                    # a reset branch fault stops everything and tells nothing about the tests
-                    if "rst_n" in code:
-                        continue
                     if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                         continue
                     kind = "control" if CONTROL.search(code) else "datapath"
                     rows.append((unit, "rtl/" + name, number, kind, body))
     return rows
+
+
+def tests_of(unit):
+    # the unit test, then the model comparison where the unit has one
+    tests = ["test-%s" % unit]
+    if os.path.isdir(os.path.join("dv", "model", "tests", unit)):
+        tests.append("cmp-%s" % unit)
+    return tests
 
 
 def shuf(lines, count, seed):
@@ -139,7 +135,7 @@ def main():
         new = body[:match.start()] + repl + body[match.end():]
         rows.append({"id": "M%02d" % next_id, "unit": unit, "file": path, "line": str(number),
                      "class": kind, "operator": name, "old": body.strip(), "new": new.strip(),
-                     "test": "test-%s" % unit})
+                     "test": " ".join(tests_of(unit))})
         next_id += 1
 
     with open(args.table, "w", newline="") as handle:
