@@ -63,7 +63,7 @@ test:
 # $(BUILD)/mutant_times.txt that every run writes
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --table dv/mutants/mutants.tsv --jobs $(JOBS) \
-	  --write-times $(BUILD)/mutant_times.txt
+	  --write-times $(BUILD)/mutant_times.txt --logs $(BUILD)/logs
 
 # layout, outside CI: make synth DESIGN=nsy_tr, make pnr DESIGN=nsy_tr
 DESIGN ?= nsy_top

@@ -2,25 +2,21 @@
 """Apply each mutant of the table to a copy of the RTL and run its catching test.
 
 These are deliberate test bugs. Each one is applied to a private copy of rtl/,
-never to the product. A mutant counts as killed only when its test reports a
-failed check or an assertion; a build error or a wall-clock time-out is not a
-kill.
+never to the product. A mutant is killed when a test's closing line counts a
+failed check or the simulator prints a failed assertion or a $stop. A build
+error, a crash and a wall-clock time-out are no kill.
 """
 import argparse
 import concurrent.futures
 import csv
 import os
-import re
 import shutil
 import subprocess
 import sys
 import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
-from run_tests import run_group  # noqa: E402
-
-CLOSING = re.compile(r"^(?:[\w-]+:\s*)?(\d+) passed, (\d+) failed")
-ASSERTION = re.compile(r"Assertion failed|watchdog|MISMATCH|%Error: .*\$stop", re.IGNORECASE)
+from run_tests import load_known, read_log, run_group  # noqa: E402
 
 
 def load(path):
@@ -71,20 +67,32 @@ def compiler_cache(build):
     return env
 
 
-def run(row, build, timeout, failing):
+def run(row, build, timeout, known):
     start = time.time()
     try:
-        row, verdict, ran, cpu = run_tests(row, build, timeout, failing)
+        row, verdict, ran, cpu = run_tests(row, build, timeout, known)
     finally:
         # a mutant's Verilator build takes about 330 MB, most of it precompiled
         # headers; the compiler cache keeps what the next mutant reuses, so only the
-        # test log and the mutated copy of the RTL stay
+        # test logs and the mutated copy of the RTL stay
         shutil.rmtree(os.path.join(os.path.abspath(os.path.join(build, row["id"])), "build"),
                       ignore_errors=True)
     return row, verdict, ran, time.time() - start, cpu
 
 
-def run_tests(row, build, timeout, failing):
+def outcome(log, code, entry):
+    """killed, timeout, error or survived, for one test run against a mutant."""
+    if code is None:
+        return "timeout"
+    # a listed known failure kills only by a failure that its entry does not expect
+    if log.unexpected(entry):
+        return "killed"
+    if not log.closing or (code != 0 and (entry is None or log.exit != "Error 1")):
+        return "error"
+    return "survived"
+
+
+def run_tests(row, build, timeout, known):
     work = os.path.abspath(os.path.join(build, row["id"]))
     rtl_copy = apply(row, work)
     if rtl_copy is None:
@@ -98,29 +106,58 @@ def run_tests(row, build, timeout, failing):
     if lint.returncode != 0:
         print("%s %s\n%s" % (row["id"], "no-build", lint.stderr[-400:]), flush=True)
         return row, "no-build", [], 0.0
-    log_path = os.path.join(work, "test.log")
     verdict = "survived"
     cpu = 0.0
     ran = []
-    # a test that fails without the mutant proves nothing, so it is not run
-    for test in [name for name in row["test"].split() if name not in failing]:
+    for test in row["test"].split():
         ran.append(test)
-        with open(log_path, "a") as log:
+        log_path = os.path.join(work, test + ".log")
+        with open(log_path, "w") as log:
             code, seconds = run_group(["make", "--no-print-directory", test, "RTL_DIR=" + rtl_copy,
                                        "BUILD=" + os.path.join(work, "build")],
                                       log, timeout, compiler_cache(build))
             cpu += seconds
-        with open(log_path, errors="replace") as log:
-            text = log.read()
-        failed = sum(int(m.group(2)) for m in map(CLOSING.match, text.splitlines()) if m)
-        if code is None:
-            verdict = "timeout"
-        elif failed or ASSERTION.search(text):
-            verdict = "killed"
+        result = outcome(read_log(log_path), code, known.get(test))
+        if result == "killed":
+            verdict = result
             break
-        elif code != 0:
-            verdict = "error"
+        if result != "survived":
+            verdict = result
     return row, verdict, ran, cpu
+
+
+def newest(folders):
+    # the mutant table and the lists beside the tests do not change a test's output
+    stamp = 0.0
+    for folder in folders:
+        for root, _, names in os.walk(folder):
+            if os.path.relpath(root).startswith(os.path.join("dv", "mutants")):
+                continue
+            for name in names:
+                if not name.endswith((".txt", ".rst")):
+                    stamp = max(stamp, os.path.getmtime(os.path.join(root, name)))
+    return stamp
+
+
+def baseline(test, logs, build, timeout, known):
+    """The outcome of a test on the unmodified RTL, which must be survived.
+
+    The kill rule is applied to the log that make test wrote, or to a run of the
+    test on rtl/ when that log is missing or older than the RTL and testbenches,
+    so that a test that fails or prints a kill line without any mutant scores no
+    kill.
+    """
+    path = os.path.join(logs, test + ".log")
+    if os.path.exists(path) and os.path.getmtime(path) > newest(["rtl", "dv"]):
+        log = read_log(path)
+        return test, outcome(log, 0 if log.exit is None else 2, known.get(test)), path
+    work = os.path.abspath(os.path.join(build, "baseline"))
+    os.makedirs(work, exist_ok=True)
+    path = os.path.join(work, test + ".log")
+    with open(path, "w") as log:
+        code, _ = run_group(["make", "--no-print-directory", test, "BUILD=" + os.path.join(work, "build")],
+                            log, timeout, compiler_cache(build))
+    return test, outcome(read_log(path), code, known.get(test)), path
 
 
 def main():
@@ -131,6 +168,7 @@ def main():
     parser.add_argument("--equivalent", default="dv/mutants/equivalent.txt")
     parser.add_argument("--known", default="dv/known_failing.txt")
     parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--logs", default="build/logs", help="the test logs of make test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--times", default="dv/scripts/test_times.txt",
                         help="processor seconds per test target, to start the longest mutants first")
@@ -147,17 +185,9 @@ def main():
     enabled = read_ids(args.enabled)
     waived = read_ids(args.waived)
     proved = read_ids(args.equivalent)
-    # survivors still waiting for a new test are listed as known issues, with the
-    # known failing tests
-    listed = set()
-    failing = set()
-    if os.path.exists(args.known):
-        with open(args.known) as handle:
-            for line in handle:
-                if line.startswith("mutant-"):
-                    listed.add(line.split()[0][len("mutant-"):])
-                elif line.strip() and not line.startswith("#"):
-                    failing.add(line.split()[0])
+    # survivors still waiting for a new test are listed as known issues as mutant-<id>
+    known = load_known(args.known)
+    listed = {target[len("mutant-"):] for target in known if target.startswith("mutant-")}
     selected = [row for row in rows if row["unit"] in enabled and (not args.ids or row["id"] in args.ids)]
     selected.sort(key=lambda row: enabled.index(row["unit"]))
     # the mutants that took longest in an earlier run start first, and a mutant without
@@ -166,7 +196,7 @@ def main():
     mutant_times = read_times(args.mutant_times)
     if times or mutant_times:
         selected.sort(key=lambda row: -mutant_times.get(row["id"], sum(
-            times.get(test, 0.0) for test in row["test"].split() if test not in failing)))
+            times.get(test, 0.0) for test in row["test"].split())))
     print("%d of %d mutants belong to units in CI" % (len(selected), len(rows)))
 
     # a mutant proved or shown equivalent cannot be killed, so its tests are not run
@@ -180,8 +210,18 @@ def main():
     seconds = {}
     total_cpu = 0.0
     start = time.time()
+    tests = sorted({test for row in runnable for test in row["test"].split()})
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, verdict, ran, elapsed, cpu in pool.map(lambda r: run(r, args.build, args.timeout, failing),
+        unsound = []
+        for test, result, path in pool.map(lambda t: baseline(t, args.logs, args.build, args.timeout, known), tests):
+            if result != "survived":
+                unsound.append(test)
+                print("%s is scored %s without a mutant, see %s" % (test, result, path), flush=True)
+        if unsound:
+            print("0 passed, %d failed" % len(unsound))
+            return 1
+        print("%d tests scored without a kill on the unmodified RTL" % len(tests), flush=True)
+        for row, verdict, ran, elapsed, cpu in pool.map(lambda r: run(r, args.build, args.timeout, known),
                                                         runnable):
             results.append((row, verdict))
             seconds[row["id"]] = cpu

@@ -10,20 +10,107 @@ import sys
 import threading
 import time
 
-CLOSING = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed(?:, \d+ skipped)?\s*$")
+CLOSING = re.compile(r"^(?:[\w-]+:\s*)?(\d+) passed, (\d+) failed(?:, \d+ skipped)?\s*$")
+FAILURE = re.compile(r"^FAIL\b")
+# the simulator's own lines for a failed assertion and for $stop
+ASSERTION = re.compile(r"%Error: \S+: Assertion failed")
+STOP = re.compile(r"%Error: \S+: Verilog \$stop")
+VERDICT = re.compile(r"%Fatal: ")
+MAKE_EXIT = re.compile(r"^make: \*\*\* \[[^]]*\] (.*?)\s*$")
+
+
+class Known:
+    """One entry of the known failures: the reason and the FAIL lines it expects."""
+
+    def __init__(self, target, reason):
+        self.target = target
+        self.reason = reason
+        self.checks = []
+
+    def expects(self, line):
+        return any(pattern.fullmatch(line) for pattern in self.checks)
 
 
 def load_known(path):
+    """Entries of the known failures by target.
+
+    A line that starts in the first column names a make target (or a surviving
+    mutant as mutant-<id>) and gives the reason. Each indented line below it is a
+    FAIL line that the target is expected to print, in which * stands for any text.
+    """
     known = {}
-    if path and os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                line = line.strip()
-                if not line or line.startswith("#"):
-                    continue
-                target, _, reason = line.partition(" ")
-                known[target] = reason.strip()
+    if not path:
+        return known
+    entry = None
+    with open(path) as handle:
+        for number, raw in enumerate(handle, start=1):
+            line = raw.rstrip("\n")
+            if not line.strip() or line.lstrip().startswith("#"):
+                continue
+            where = "%s:%d" % (path, number)
+            if line[0].isspace():
+                if entry is None or entry.target.startswith("mutant-"):
+                    raise ValueError("%s: an expected FAIL line belongs under a make target" % where)
+                if not FAILURE.match(line.strip()):
+                    raise ValueError("%s: an expected line must start with FAIL" % where)
+                entry.checks.append(re.compile(".*".join(map(re.escape, line.strip().split("*")))))
+                continue
+            target, _, reason = line.partition(" ")
+            if not reason.strip():
+                raise ValueError("%s: %s gives no reason" % (where, target))
+            if target in known:
+                raise ValueError("%s: %s is listed twice" % (where, target))
+            entry = known[target] = Known(target, reason.strip())
+    for entry in known.values():
+        if not entry.checks and not entry.target.startswith("mutant-"):
+            raise ValueError("%s: %s names no FAIL line that it expects" % (path, entry.target))
     return known
+
+
+class Log:
+    """What a test log shows: its closing lines, FAIL lines, simulator lines and make's exit."""
+
+    def __init__(self, text):
+        self.closing = False
+        self.passed = self.failed = 0
+        self.failures = []
+        self.assertions = []
+        self.exit = None
+        previous = ""
+        for raw in text.splitlines():
+            line = raw.strip()
+            match = CLOSING.match(line)
+            if match:
+                self.closing = True
+                self.passed += int(match.group(1))
+                self.failed += int(match.group(2))
+            if FAILURE.match(line):
+                self.failures.append(line)
+            # a $stop that follows a $fatal ends the testbench after its own verdict,
+            # which its closing line already counts
+            if ASSERTION.search(line) or (STOP.search(line) and not VERDICT.search(previous)):
+                self.assertions.append(line)
+            match = MAKE_EXIT.match(line)
+            if match:
+                self.exit = match.group(1)
+            previous = line
+
+    def unexpected(self, entry=None):
+        """The failures that neither a passing run nor the known failure entry allows."""
+        found = ["simulator: " + line for line in self.assertions]
+        if entry is None:
+            if self.failed:
+                found.append("%d checks failed" % self.failed)
+            return found
+        found += ["not listed: " + line for line in self.failures if not entry.expects(line)]
+        if self.failed > len(self.failures):
+            found.append("%d checks failed and %d FAIL lines" % (self.failed, len(self.failures)))
+        return found
+
+
+def read_log(path):
+    with open(path, errors="replace") as log:
+        return Log(log.read())
 
 
 def load_times(path):
@@ -60,25 +147,32 @@ def run_make(target, build, log_path, timeout):
         return run_group(["make", "--no-print-directory", target, "BUILD=" + build], log, timeout)
 
 
-def score(log_path, code):
-    passed = failed = 0
-    closing_seen = False
-    with open(log_path, errors="replace") as log:
-        for line in log:
-            match = CLOSING.match(line.strip())
-            if match:
-                closing_seen = True
-                passed += int(match.group(1))
-                failed += int(match.group(2))
+def score(log_path, code, entry=None):
+    """PASS, KNOWN or FAIL and the reason, for a target with or without a known failure entry."""
+    log = read_log(log_path)
     if code is None:
         return "FAIL", "wall-clock time-out"
-    if code != 0:
-        return "FAIL", "exit code %d" % code
-    if not closing_seen:
-        return "FAIL", "no closing line"
-    if failed or not passed:
-        return "FAIL", "%d checks failed, %d passed" % (failed, passed)
-    return "PASS", "%d checks passed" % passed
+    if entry is None:
+        if code != 0:
+            return "FAIL", "exit code %d" % code
+        if not log.closing:
+            return "FAIL", "no closing line"
+        if log.failed or not log.passed:
+            return "FAIL", "%d checks failed, %d passed" % (log.failed, log.passed)
+        return "PASS", "%d checks passed" % log.passed
+    # a listed target fails only the checks of its entry, and by its own failure exit
+    if not log.closing:
+        return "FAIL", "exit code %d without a closing line" % code
+    if code == 0 and not log.failed and log.passed and not log.assertions:
+        return "PASS", "%d checks passed" % log.passed
+    unexpected = log.unexpected(entry)
+    if unexpected:
+        return "FAIL", "; ".join(unexpected[:3])
+    if not log.failed:
+        return "FAIL", "exit code %d with no failed check" % code
+    if log.exit != "Error 1":
+        return "FAIL", "ended by %s, not by the testbench's failure exit" % (log.exit or "exit code %d" % code)
+    return "KNOWN", "%d checks failed as listed, %d passed" % (log.failed, log.passed)
 
 
 class Scheduler:
@@ -150,17 +244,13 @@ class Scheduler:
                 self.results.append((target, verdict, cpu))
             self.print_line(verdict, target, elapsed, cpu, why, log_path if code != 0 else None)
             return
-        verdict, why = score(log_path, code)
+        verdict, why = score(log_path, code, self.args.known_map.get(target))
         self.report(target, verdict, why, elapsed, cpu, log_path)
 
     def report(self, target, verdict, why, elapsed, cpu, log_path):
-        tail_path = None
-        if verdict == "FAIL":
-            if target in self.args.known_map:
-                verdict = "KNOWN"
-                why += " (known issue: %s)" % self.args.known_map[target]
-            else:
-                tail_path = log_path
+        tail_path = log_path if verdict == "FAIL" else None
+        if target in self.args.known_map and verdict != "PASS":
+            why += " (known issue: %s)" % self.args.known_map[target].reason
         with self.lock:
             self.results.append((target, verdict, cpu))
         self.print_line(verdict, target, elapsed, cpu, why, tail_path)
@@ -219,7 +309,7 @@ def main():
             handle.write("# processor seconds per make test target, written by dv/scripts/run_tests.py --write-times\n")
             for target, _, seconds in sorted(scheduler.results, key=lambda r: -r[2]):
                 handle.write("%-32s %7.1f\n" % (target, seconds))
-    print("known issues failing: %d" % sum(1 for t, v in results if v != "PASS" and t in known))
+    print("known issues failing as listed: %d" % sum(1 for _, v in results if v == "KNOWN"))
     print("%d passed, %d failed" % (passed, failed))
     return 1 if unexpected else 0
 
