@@ -47,6 +47,11 @@ def yosys(script, log, cwd):
     return proc.returncode == 0
 
 
+def escape(name):
+    # a cut submodule inside a generate loop gives port names with brackets
+    return name if re.fullmatch(r"[A-Za-z_][A-Za-z0-9_$]*", name) else "\\%s " % name
+
+
 def miter_wrapper(ports, environment=""):
     if "in_clk" not in ports or "in_rst_n" not in ports:
         return None
@@ -54,15 +59,15 @@ def miter_wrapper(ports, environment=""):
     # the inputs keep the port names of the module, so that an environment can name them
     local = {name: name[3:] for name in inputs}
     lines = ["module nsy_prove_top ("]
-    lines.append(",\n".join("    input wire [%d:0] %s" % (ports[name][1] - 1, local[name]) for name in inputs))
+    lines.append(",\n".join("    input wire [%d:0] %s" % (ports[name][1] - 1, escape(local[name])) for name in inputs))
     lines.append(");")
     outputs = [name for name, (direction, _) in ports.items() if direction == "output"]
     lines.append("  reg start_q = 1'b1;")
-    lines += ["  wire [%d:0] %s;" % (ports[name][1] - 1, name) for name in outputs]
+    lines += ["  wire [%d:0] %s;" % (ports[name][1] - 1, escape(name)) for name in outputs]
     lines.append("  always @(posedge clk) start_q <= 1'b0;")
     lines.append("  miter u_miter (")
-    connections = ["      .%s(%s)" % (name, name) for name in outputs]
-    connections += ["      .\\%s (%s)" % (name, local[name]) for name in inputs]
+    connections = ["      .%s(%s)" % (escape(name), escape(name)) for name in outputs]
+    connections += ["      .\\%s (%s)" % (name, escape(local[name])) for name in inputs]
     if "power_up" in ports:
         connections.append("      .power_up(start_q)")
     lines.append(",\n".join(connections))
