@@ -4,7 +4,8 @@ Known issues
 Each line names a missing feature, a failing test or a missed target, with
 the reason. Tests listed here still run in ``make test`` and are reported as
 known failures. The make targets among them are kept, with the same reasons,
-in ``dv/known_failing.txt``.
+in ``dv/known_failing.txt``, each with the FAIL lines that it is expected to
+print. Any other failure of such a target fails ``make test``.
 
 Missed targets and failing tests
 --------------------------------
@@ -191,22 +192,15 @@ Missed targets and failing tests
        other seven rate points meet the limit with 12,765 to 18,048
        symbols. The cause is the laser phase noise at these rates, as in
        ``test-top-range-dec64``.
-   * - Mutant equivalence proofs on this release
-     - ``make prove-mutants`` was not run as a whole on the integrated
-       revision. M17, M19 and M26, whose modules changed in this release,
-       were proved again there with ``python3
-       dv/mutants/prove_equivalent.py M17 M19 M26`` (57 s, 6 s and 186 s).
-       M33 was proved on the revision that added it. The modules of M04,
-       M25 and M31 have not changed since their proofs.
    * - Mutant equivalence proofs are not run by eqy or mcy
      - The requirements name eqy or mcy for proving a surviving mutant
        equivalent. M04 is proved by the Yosys ``equiv`` passes and M17, M19,
-       M25, M26 and M31 by SymbiYosys k-induction on a miter of the original
-       and the mutated module (``make prove-mutants``,
-       ``dv/mutants/README.rst``), with the assumptions of M19 and M25 proved
-       on the parent. No eqy or mcy configuration exists. The proofs run
-       outside CI, and one link of the M25 argument (the flush wiring in
-       ``nsy_top``) was read, not proved.
+       M25, M26, M31, M33, M43, M45, M51, M53, M56 and M57 by SymbiYosys on a
+       miter of the original and the mutated module, by k-induction or, for
+       M51, by ``abc pdr`` (``make prove-mutants``, ``dv/mutants/README.rst``),
+       with the assumptions of M19 and M25 proved on the parent. No eqy or mcy
+       configuration exists. The proofs run outside CI, and one link of the
+       M25 argument (the flush wiring in ``nsy_top``) was read, not proved.
    * - CI wall time over ten minutes
      - The ten-minute aim is shown by computation only. ``bash .ci/run`` on
        revision 9f1d909 passed in 17 min 24 s on 8 cores in a clean clone
@@ -421,6 +415,15 @@ Limits and weaknesses
 
    * - Item
      - Reason
+   * - Mutant M54 is waived, not proved
+     - M54 resets the band of the ``nsy_tr`` anti-alias filter to 3 instead
+       of 0. It is argued equivalent in ``dv/mutants/waived.txt``: both
+       copies hold the band of the nominal step from the first clock after
+       reset, before the filter output can be taken. A miter of ``nsy_tr``
+       with its other submodules cut out passed its base case, but its
+       induction did not finish in 900 s, because it has to show the two
+       copies of the filter datapath equal. It is the only waiver of the
+       two that the requirements allow.
    * - Timing holdover before the first long-window result
      - A fade that comes within 2^15 input beats of lock or of an earlier fade
        (about 73 µs at 2.5 GBaud and 2.88 samples per symbol, 36 µs at

@@ -1341,11 +1341,16 @@ kill.
 
 ``make mutants`` applies each deliberate test bug of ``dv/mutants/mutants.tsv``
 to a copy of the RTL and runs the tests listed for it (see
-``dv/mutants/README.rst``). A test failure or an assertion kills a mutant. A
-build error or a time-out does not. Mutants proved equivalent by ``make
-prove-mutants`` (outside CI) or waived are not run. Survivors that still need
-a new test or a proof are listed in ``dv/known_failing.txt`` and
-``doc/known_issues.rst``.
+``dv/mutants/README.rst``). A mutant is killed only by a failed check counted
+on the closing line of a test or by a failed assertion or ``$stop`` that the
+simulator prints. Other log text, a build error, a crash and a time-out do not
+kill. Before any mutant runs, the same rule is applied to each of the tests on
+the unmodified RTL, and ``make mutants`` fails if it would score a kill there.
+A listed known failure kills only by a failure that its entry in
+``dv/known_failing.txt`` does not expect (see Known failures). Mutants proved
+equivalent by ``make prove-mutants`` (outside CI) or waived are not run.
+Survivors that still need a new test or a proof are listed in
+``dv/known_failing.txt`` and ``doc/known_issues.rst``.
 
 Formal proofs
 -------------
@@ -1648,8 +1653,7 @@ Processor times grow when the machine is loaded (the top-level build took
    * - ``make mutants``, 36 mutants
      - M03 alone 88 s, 4 of its 33 compiles hit the cache. The whole table
        took 323 s of wall time at 8 jobs in the last release run
-     - 1,203 s in the test builds and runs, 664 of 918 compiles hit, every
-       mutant killed by its first test
+     - 1,203 s in the test builds and runs, 664 of 918 compiles hit
      - 168 s after ``make test``
    * - ``bash .ci/run``
      - 12 min 23 s measured in the last release run
@@ -1663,12 +1667,50 @@ by their own times, took 21 min 37 s on the loaded machine with 2,687 s of
 processor time in ``make test`` and 1,427 s in ``make mutants``, which computes
 to 607 s and the setup. No run was made on 8 idle cores.
 
+Known failures
+~~~~~~~~~~~~~~
+
+``run_tests.py`` scores each target from its log. An unlisted target passes
+when make exits with status 0 and its closing line (``<n> passed, <m>
+failed``) counts no failed check and at least one passed check. A target
+listed in ``dv/known_failing.txt`` may fail only in the way its entry
+states. An entry starts in the first column with the target and the reason
+it is a known issue, as ``doc/known_issues.rst`` gives it. Each line indented
+below it is a FAIL line that the target is expected to print, copied from a
+log with the figures of the run written as ``*``, which stands for any
+text::
+
+   test-top-fade-shift a fade that moves the timing by one symbol ...
+     FAIL: fade 1: from the decisions due after it: BER * (* errors, * zero LLRs in *), bound 1e-02
+     FAIL: fade 2: from the decisions due after it: BER * (* errors, * zero LLRs in *), bound 1e-02
+
+A listed target is reported as ``KNOWN`` when all of these hold:
+
+- its log holds its closing line and make reports the failure exit of the
+  testbench (``Error 1``),
+- every line of the log that starts with ``FAIL`` matches a line of its
+  entry,
+- the closing line counts no more failed checks than the log has FAIL
+  lines, so that no check failed without a line,
+- the simulator printed no failed assertion and no ``$stop`` other than the
+  one that follows the testbench's own ``$fatal``.
+
+Any other failure of a listed target fails ``make test``, and so do a crash,
+a log without a closing line and the wall-clock limit of 1,200 s. A listed
+target that passes is reported as ``PASS`` with a note, so that its entry can
+be removed. A target entry without an expected line, an indented line that
+does not start with ``FAIL`` and a target listed twice stop the run with an
+error. Surviving mutants are listed as ``mutant-<id>`` with a reason and no
+FAIL lines.
+
 Results
 -------
 
 The first table gives the figures of this release. ``make lint``, ``make
-elab``, ``make test``, ``make formal`` and ``make mutants`` come from ``bash
-.ci/run`` on revision 190f34a in a clean clone with an empty home folder,
+elab``, ``make test`` and ``make formal`` come from ``bash .ci/run`` on
+revision 190f34a in a clean clone with an empty home folder, ``make
+mutants``, ``make prove-mutants`` and the scoring of the known failures from
+runs on revision 9e97994, whose RTL and testbenches are those of 1033085,
 and the acceptance figures from ``make accept`` with one part at a time. The
 acceptance rows give the figures of revision bd12ecd, whose RTL differs from
 that of the release only in ``nsy_fsy`` (the pilot alignment check in two
@@ -1693,18 +1735,35 @@ the RTL unchanged.
      - 89 targets. 85 pass and 4 fail, each listed as a known issue, with no
        unlisted failure: ``test-top-fade-shift``, ``test-top-fade-shift-qpsk``,
        ``test-top-fade-doppler-steep`` and ``test-top-range-dec64``.
-       ``test-fsy-half-turn`` passes. 538 s at 8 jobs.
+       ``test-fsy-half-turn`` passes. 538 s at 8 jobs. The whole target
+       was not run again after the known failures got their expected FAIL
+       lines. On revision 9e97994 the four listed targets, run alone through
+       ``dv/scripts/run_tests.py``, are reported ``KNOWN``, each failing
+       only checks of its entry: ``test-top-fade-doppler-steep`` 2 of 29,
+       ``test-top-range-dec64`` 2 of 19, ``test-top-fade-shift`` 2 of 38
+       and ``test-top-fade-shift-qpsk`` 3 of 38. The 22 unit tests and model
+       comparisons that the mutant table names pass there (685 processor
+       seconds at 2 jobs).
    * - ``make formal``
      - Passes. Repacker at k-induction depth 8, flywheel at depth 6, unwrap
        for M = 2 and M = 4 at depth 4, 65 s beside ``make test``.
    * - ``make mutants``
-     - 44 rows. 36 run and 36 killed, each by the first test its row names,
-       233 s at 8 jobs, with 663 of the 920 compilations of the mutant builds
-       taken from the compiler cache. M04, M17, M19, M25, M26, M31, M33 and
-       M45 are proved equivalent and not run. None is waived. M39 selects
+     - 54 rows. On revision 9e97994, 40 run and 40 killed, 207 s at 3 jobs
+       after the unit tests had filled the compiler cache (1,037 of the
+       1,038 compilations of the mutant builds taken from it). 32 kills are
+       failed checks on a closing line and 8 failed assertions of a bound
+       checker. M04, M17, M19, M25, M26, M31, M33, M43, M45, M51, M53, M56
+       and M57 are proved equivalent and not run, and M54 is waived (see
+       ``dv/mutants/README.rst``). Of the ten rows drawn with reset lines in
+       the pool, M48, M49, M50, M52 and M55 are killed, M51, M53, M56 and
+       M57 are proved equivalent and M54 is waived. M39 selects
        the drift sum less F where the upward fold of the flywheel selects
        the sum plus F, its meaning before the flywheel registers of dac6eba,
        and M38 moved with the alignment check.
+   * - ``make prove-mutants``
+     - On revision 9e97994 all 13 proofs of ``dv/mutants/equivalent.txt``
+       pass in 712 s, the longest M33 (157 s), M45 (111 s), M26 (96 s) and
+       M04 (90 s).
    * - ``bash .ci/run``
      - Exit 0 in 13 min 23 s on 8 cores, with a layout run at raised
        priority, three unit syntheses and a netlist simulation beside it.
@@ -1782,8 +1841,7 @@ the RTL unchanged.
    * - Not run on this revision
      - ``make accept`` with every part at once, ``make accept-budget``,
        ``make cover`` as a whole (the unit tests and model comparisons were
-       run with coverage on 9e1d651, see Coverage), ``make prove-mutants`` as
-       a whole, and the range tests outside CI other than
+       run with coverage on 9e1d651, see Coverage), and the range tests outside CI other than
        ``test-top-range-acquire`` (on bd12ecd). ``make synth`` and ``make
        pnr`` are given with their revisions in the implementation chapter.
 
