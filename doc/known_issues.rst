@@ -369,6 +369,26 @@ Missed targets and failing tests
        the 0.4 µs loss at 2 x 300 kHz gave quadrant 0 with seeds 2 and 3 of
        1 to 5. A slip inside a long fade at the acceptance linewidth cannot
        be told from the walk, so the point is hit only in the clean form.
+   * - ``test-top-outage-dp-qpsk-reset-ncw`` and
+       ``test-top-outage-dp-qpsk-reset-ncw-fast``
+     - In DP-QPSK a catch-up step of the coast places up to 64 LLRs per
+       beat against the 32 per clock of the AXI4-Stream, and ``nsy_llr``
+       holds the difference in its FIFO beside the open codeword. At the
+       reset ``N_cw`` of 16,384 the open codeword can fill the FIFO, so the
+       catch-up after a restart that keeps the frame count drops codewords
+       with ``m_axis_tready`` high: 4 at 2.5 GBaud and 5 at 3.6 GBaud (F =
+       65,536, pilots at 64), each counted in ``LLR_DROP_COUNT``. By the
+       cycle rules drops start once the lag passes about ``8 * (512 -
+       N_cw/32)`` symbols at 3.6 GBaud or ``14 * (512 - N_cw/32)`` at 2.5
+       GBaud, and the restart lag at D = 1 is about 2,650 and 1,900 symbols,
+       so ``N_cw`` up to about 5,700 and 12,000 LLRs is free of drops at a
+       restart (computed). Holding the catch-up back while the FIFO lacks
+       room was built and taken out again, because at the top rate, and
+       behind a slow or stalled sink, the FIFO never frees that room and the
+       block then never reacquires. The mend is a coast that runs in real
+       time through a kept flush, with ``nsy_fsy`` counting converter beats
+       while the units behind ``nsy_ain`` are flushed, so that no restart
+       lag forms. It is not built.
 
 Features not built
 ------------------
@@ -496,19 +516,6 @@ Limits and weaknesses
      - The chain carries at most 8 symbols per clock. Above that rate the
        slip gate of ``nsy_tr`` erases 8 symbols at a time (about 5·10^-5 of
        the symbols at +50 ppm). This is a limit of the architecture.
-   * - A coast catch-up in DP-QPSK longer than the FIFO takes
-     - A catch-up places up to 64 LLRs per beat against the 32 per clock of
-       the AXI4-Stream, and ``nsy_llr`` holds the difference in its FIFO
-       beside the open codeword (``nsy_llr`` chapter, FIFO). By the cycle
-       rules, a lag of more than about ``8 * (512 - N_cw/32)`` symbols at
-       3.6 GBaud, or ``14 * (512 - N_cw/32)`` at 2.5 GBaud, drops codewords
-       with ``m_axis_tready`` high. The restart lag at D = 1 (about 2,650
-       symbols at 3.6 GBaud and 1,900 at 2.5 GBaud) stays within it for
-       ``N_cw`` up to about 5,700 and 12,000 LLRs, but a lag set at a late
-       detection (``d + F``, up to ``F/2``) can pass it in long frames. These
-       figures are computed, not measured. ``test-llr`` and ``cmp-llr``
-       catch up lags of 2,400 to 2,600 symbols at ``N_cw`` of 256 and 512
-       without a drop.
    * - The rest of a frame after a position skip of more than 16 symbols, or
        after an early frame end
      - ``nsy_llr`` closes the open codeword with erasures and drops the

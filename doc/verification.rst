@@ -315,6 +315,15 @@ Test targets
        the catch-up skips of their coasts cross frame ends. Every frame of
        the outage must leave with its 37 codewords, ``LLR_DISCARD_COUNT``
        must not change over the outage and ``LLR_DROP_COUNT`` must read 0.
+   * - ``test-top-outage-dp-qpsk-reset-ncw``,
+       ``test-top-outage-dp-qpsk-reset-ncw-fast``
+     - CI
+     - As ``test-top-outage-dp-qpsk`` at the reset ``LLR_NCW`` of 16,384
+       with F = 65,536 and pilots at 64, at 2.5 GBaud and at 3.6 GBaud. The
+       loss starts one frame period and 4 µs after the write of
+       ``SUP_HOLDOVER``, so that the new ``holdover_max`` is in force.
+       ``LLR_DROP_COUNT`` must read 0 and every frame of the outage must
+       leave with its 15 codewords. Both are listed known failures.
    * - ``test-top-dp-qpsk``, ``test-top-dp-bpsk``
      - CI
      - Dual polarization from cold at 2.5 GBaud, +50 ppm, Rs/8, random
