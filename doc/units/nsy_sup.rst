@@ -32,7 +32,7 @@ Port                     Dir    Type               Meaning
 ``tr_sup_sts``           in     ``tr_sts_t``       NCO step and TED power
 ``eq_sup_sts``           in     ``eq_sts_t``       CMA dispersion, Y row reload event
 ``cfe_sup_sts``          in     ``cfe_sts_t``      residual frequency and its variance
-``cpe_sup_sts``          in     ``cpe_sts_t``      Viterbi-Viterbi magnitude, slip count
+``cpe_sup_sts``          in     ``cpe_sts_t``      Viterbi-Viterbi magnitude
 ``fsy_sup_sts``          in     ``fsy_sts_t``      lock, state, frame start and its position
 ``llr_sup_sts``          in     ``llr_sts_t``      dropped codewords and erasures for the statistics
 ``sup_dp_fade``          out    ``fade_t``         fade window, broadcast to every unit
@@ -372,7 +372,7 @@ first frames of ``SUP_TRACK`` then carried several times the steady error
 rate (``test-top-sweep-alias``, ``test-top-dp-swap``, ``test-top-dp-offset``),
 and the DP-QPSK acceptance counted that transient as implementation loss.
 The lock flags of the carrier loop can also be set while the loop still
-pulls in or slips. A settle detector therefore tells the sequencer when the
+pulls in. A settle detector therefore tells the sequencer when the
 dispersion has levelled off and when the carrier loop has held its lock for
 a while. ``SUP_FRAME`` waits for both, so ``SUP_TRACK`` comes only after the
 equalizer and the carrier loop have settled, in every format. The frames
@@ -414,17 +414,18 @@ low), so a flat dispersion there says nothing about convergence.
 The carrier settled flag is set by a run counter of 11 bits. A tick of
 clock c is taken in clock c + 3 under the conditions of the step timer, in
 any state. The counter is cleared in every clock in which the state register
-holds ``SUP_IDLE``, ``SUP_AGC`` or ``SUP_SWEEP``, in which
-``cpe_sup_sts.slip_count`` differs from its value in the clock before, or in
-which a tick is taken while the frequency or the VV lock flag of that clock
-is clear. Otherwise each tick taken adds one, up to 1,024, and the flag is
-set while the counter holds 1,024. Ticks on which the flags are frozen
-neither count nor clear the run, while a slip reported in a fade or its
-guard clears it. The carrier loop counts as settled in a clock in which the
-carrier settled flag and the frequency and VV lock flags are set. A loop
-that slips, or whose VV condition fails for ``unlock_dwell`` ticks,
-therefore starts the run again, and ``SUP_TRACK`` does not begin while it
-does.
+holds ``SUP_IDLE``, ``SUP_AGC`` or ``SUP_SWEEP``, or in which a tick is taken
+while the frequency or the VV lock flag of that clock is clear. Otherwise
+each tick taken adds one, up to 1,024, and the flag is set while the counter
+holds 1,024. Ticks on which the flags are frozen neither count nor clear the
+run. The carrier loop counts as settled in a clock in which the carrier
+settled flag and the frequency and VV lock flags are set. A loop whose VV
+condition fails for ``unlock_dwell`` ticks therefore starts the run again,
+and ``SUP_TRACK`` does not begin while it does. Slips flagged by nsy_cpe do
+not clear the run, because they come with the laser phase noise on a locked
+loop as well. At 2 x 300 kHz and 28.125 MBaud (``test-top-stamp-d64``)
+nsy_cpe flagged a slip every 200 to 440 ticks in ``SUP_FRAME``, and a run
+cleared by slips never reached 1,024 ticks there.
 
 A block of 1,024 ticks holds about 700 dispersion samples at 2.88 samples
 per symbol. By estimate the sample of one lane has a relative spread of
@@ -1405,14 +1406,15 @@ DP settle in ``SUP_CMA``           in DP-QPSK with the CMA flag set,
                                    flag
 carrier settle                     in DP-QPSK with the dispersion constant
                                    at 0x550 under ``cma_thresh`` 0x800 and the
-                                   frame flag set, ``SUP_FRAME`` held through
-                                   12 slips of nsy_cpe 300 ticks apart, and in
-                                   a second acquisition through four VV
-                                   dropouts of 100 ticks 500 ticks apart, then
-                                   ``SUP_TRACK`` shown exactly 6 clocks after
-                                   the 1,024th tick taken after the last slip,
-                                   or from the tick that set the VV flag
-                                   again
+                                   frame flag set, ``SUP_TRACK`` shown exactly
+                                   6 clocks after the 1,024th tick taken from
+                                   the tick that set the carrier flags,
+                                   through slips of nsy_cpe every 100 ticks,
+                                   and in a second acquisition ``SUP_FRAME``
+                                   held through four VV dropouts of 100 ticks
+                                   500 ticks apart and ``SUP_TRACK`` 6 clocks
+                                   after the 1,024th tick from the tick that
+                                   set the VV flag again
 retune                             flush on the second clock after the pulse,
                                    every unit flushed with ``fsy.keep`` low,
                                    reacquisition to ``SUP_TRACK`` without reset,
