@@ -227,7 +227,6 @@ module nsy_sup
       .lock_settle_carrier       (lock_seq_flags[LOCK_FREQ] && lock_seq_flags[LOCK_VV]),
       .eq_settle_dispersion      (eq_sup_sts.dispersion),
       .eq_settle_dispersion_valid(eq_sup_sts.dispersion_valid),
-      .cpe_settle_slips          (cpe_sup_sts.slip_count),
       .settle_seq_equalizer      (settle_seq_equalizer),
       .settle_seq_carrier        (settle_seq_carrier)
   );

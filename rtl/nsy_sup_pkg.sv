@@ -30,7 +30,7 @@ package nsy_sup_pkg;
   // 8,191 ticks or 4,095 to 8,191 beats
   localparam int unsigned CFE_SETTLE_W = 13;
   // settle detector, dispersion blocks of 2^EQ_BLOCK_W ticks and a run of 2^CARRIER_RUN_W
-  // ticks of carrier lock without a slip
+  // ticks of carrier lock
   localparam int unsigned EQ_BLOCK_W = 10;
   localparam int unsigned EQ_SETTLE_SHIFT = 4;
   localparam int unsigned CARRIER_RUN_W = 10;

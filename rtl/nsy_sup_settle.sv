@@ -2,17 +2,16 @@ module nsy_sup_settle
   import nsy_pkg::*;
   import nsy_sup_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  seq_settle_clear,
-    input  logic                  lock_settle_tick,
-    input  logic                  lock_settle_frozen,
-    input  logic                  lock_settle_carrier,
-    input  logic [          15:0] eq_settle_dispersion,
-    input  logic                  eq_settle_dispersion_valid,
-    input  logic [CPE_SLIP_W-1:0] cpe_settle_slips,
-    output logic                  settle_seq_equalizer,
-    output logic                  settle_seq_carrier
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        seq_settle_clear,
+    input  logic        lock_settle_tick,
+    input  logic        lock_settle_frozen,
+    input  logic        lock_settle_carrier,
+    input  logic [15:0] eq_settle_dispersion,
+    input  logic        eq_settle_dispersion_valid,
+    output logic        settle_seq_equalizer,
+    output logic        settle_seq_carrier
 );
 
   logic [EQ_BLOCK_W-1:0] block_cnt_q;
@@ -20,7 +19,6 @@ module nsy_sup_settle
   logic [EQ_BLOCK_W+15:0] block_prev_q;
   logic block_prev_valid_q;
   logic equalizer_settled_q;
-  logic [CPE_SLIP_W-1:0] slips_prev_q;
   logic [CARRIER_RUN_W:0] carrier_run_q;
 
   logic block_count;
@@ -60,17 +58,9 @@ module nsy_sup_settle
     end
   end
 
-  // run of ticks with the carrier flags set and no slip reported by nsy_cpe
-  assign carrier_count = lock_settle_tick && !lock_settle_frozen;
-  assign carrier_broken = (cpe_settle_slips != slips_prev_q) || (carrier_count && !lock_settle_carrier);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slips_prev_q <= '0;
-    end else begin
-      slips_prev_q <= cpe_settle_slips;
-    end
-  end
+  // run of ticks with the carrier flags set
+  assign carrier_count  = lock_settle_tick && !lock_settle_frozen;
+  assign carrier_broken = carrier_count && !lock_settle_carrier;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
