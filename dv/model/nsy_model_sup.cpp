@@ -114,7 +114,6 @@ void Sup::reset() {
   block_sum_ = block_prev_ = 0;
   block_prev_valid_ = eq_settled_ = false;
   carrier_run_ = 0;
-  settle_slip_prev_ = 0;
   sweep_part_ = hand_part_ = 0;
   sweep_settle_ = 0;
   lag_pipe_ = {};
@@ -516,11 +515,9 @@ void Sup::settle(const SupIn& in) {
   const Tick& tick = timer_ticks_[2];
   const bool taken = tick.valid && tick.active && !frozen_;
 
-  // run of ticks with the frequency and VV flags set and no slip from nsy_cpe
+  // run of ticks with the frequency and VV flags set
   const uint8_t carrier = (1u << lock_freq) | (1u << lock_vv);
-  const bool slip = in.cpe_slip_count != settle_slip_prev_;
-  settle_slip_prev_ = in.cpe_slip_count;
-  if (clear || slip || (taken && (flags_ & carrier) != carrier)) carrier_run_ = 0;
+  if (clear || (taken && (flags_ & carrier) != carrier)) carrier_run_ = 0;
   else if (taken) carrier_run_ = std::min(carrier_run_ + 1, kCarrierRunTicks);
 
   // dispersion block sums

@@ -277,7 +277,6 @@ class Sup {
   bool block_prev_valid_ = false;
   bool eq_settled_ = false;
   uint32_t carrier_run_ = 0;
-  uint16_t settle_slip_prev_ = 0;
   bool degenerate_prev_ = false;
 
   // front NCO, sweep and handover
