@@ -1250,14 +1250,11 @@ random input gaps, fades on request and counts frames, slips and drops. Its
 the next one, as nsy_eq holds it, and the dispersion falls to a floor over
 3,000 clocks (800 in ``dual_settle``, 500 in the cases with random settings)
 once the CMA condition holds, so that ``SUP_FRAME`` waits for the settle
-detector. nsy_cpe slips with a chance of 0.002 per clock until 1,500 clocks
-after the VV condition holds (7,000 in ``dual_settle``, 500 in ``random``)
-and of 0.0002 after that. The mode is SP-BPSK, DP-BPSK in
-``fades_random_settings``, DP-QPSK in ``dual_settle`` and
-``loss_and_timeouts``, and drawn anew with every retune in ``random``. Its
-fourteen cases cover the full sequence, tick gaps, the sweep, DP-QPSK with
-the settle wait of ``SUP_CMA``, VV dropouts and slips in ``SUP_FRAME``
-(``dual_settle``), fades with
+detector. The mode is SP-BPSK, DP-BPSK in ``fades_random_settings``,
+DP-QPSK in ``dual_settle`` and drawn anew with every retune in ``random``.
+Its fourteen cases cover the full sequence, tick gaps, the sweep, DP-QPSK
+with the settle wait of ``SUP_CMA``, a VV condition that holds only after
+it, VV dropouts and slips in ``SUP_FRAME`` (``dual_settle``), fades with
 holdover and relock, fades of zero power with random settings, losses and
 step timeouts, retunes and ``acq_en`` low, handover steps, handover with
 fades, degenerate reports, reload events and VV flag dropouts in tracking,

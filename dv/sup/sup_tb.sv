@@ -909,8 +909,8 @@ module sup_tb;
     disp_fall = 1'b0;
     cfg.sup.cma_thresh = 16'h0800;
 
-    // carrier settle: on a DP-QPSK dispersion plateau below cma_thresh, SUP_FRAME holds while
-    // nsy_cpe reports slips and SUP_TRACK follows the run of clean ticks after the last one
+    // carrier settle: on a DP-QPSK dispersion plateau below cma_thresh, SUP_TRACK follows a run
+    // of 1,024 ticks from the tick that set the carrier flags, and slips of nsy_cpe do not count
     retune_mode(MODE_DP_QPSK);
     all_unlocked();
     relock_before = sts.relock_count;
@@ -919,24 +919,23 @@ module sup_tb;
     wait_carrier_step("CMA lock on a dispersion plateau");
     cfe_sts.variance = 16'd10;
     cpe_sts.vv_mag   = 16'hF000;
+    while (!(sts.locks[3] && sts.locks[4])) @(negedge clk);
+    start = cyc;
     wait_state(SUP_FRAME, 200, "carrier lock on a dispersion plateau");
     fsy_sts.locked = 1'b1;
-    for (int n = 0; n < 12; n++) begin
+    while (sts.state == SUP_FRAME && cyc - start < (CARRIER_RUN_TICKS + 100) * tick_period) begin
       ticks_seen = 0;
-      while (sts.state == SUP_FRAME && ticks_seen < 300) begin
+      while (sts.state == SUP_FRAME && ticks_seen < 100) begin
         @(negedge clk);
         if (ddc_sts.beat_valid) ticks_seen++;
       end
-      check(sts.state == SUP_FRAME, $sformatf("SUP_FRAME held between slips, slip %0d", n));
       cpe_sts.slip_count = cpe_sts.slip_count + 16'd1;
-      start = cyc;
     end
-    while (sts.state == SUP_FRAME && cyc - start < (CARRIER_RUN_TICKS + 100) * tick_period) @(negedge clk);
     @(negedge clk);
-    // the slip clears the run in its own clock, which takes the ticks of the two clocks before
-    expect_clock = carrier_run_end(start - 2);
+    // the status shows the flags one clock after the flags, which the tick of four clocks before set
+    expect_clock = carrier_run_end(start - 4);
     check(sts.state == SUP_TRACK && change_clock == expect_clock, $sformatf(
-          "SUP_TRACK in clock %0d after the last slip, expected %0d", change_clock, expect_clock));
+          "SUP_TRACK in clock %0d through slips of nsy_cpe, expected %0d", change_clock, expect_clock));
 
     // the same with VV dropouts of 100 ticks every 600 ticks
     retune_mode(MODE_DP_QPSK);

@@ -194,8 +194,6 @@ struct Profile {
   double reload = 0.0;
   // clocks over which the dispersion falls to its floor after the CMA condition holds
   double converge = 3000.0;
-  // clocks after the VV condition holds in which nsy_cpe still slips often
-  long pull_in = 1500;
   // mode_e, or drawn anew with every retune when negative
   int mode = 0;
   // flag that a dropout clears, or any flag
@@ -354,11 +352,8 @@ class Plant {
 
     // running counts of the units
     in.tr_slip = random_.uniform() < 0.003;
-    // nsy_cpe slips often until the carrier loop has pulled in and rarely after
-    const bool pulling = since_flush_ < p_.delay[4] + p_.pull_in;
     if (out.cpe_flush) in.cpe_slip_count = 0;
-    else if (random_.uniform() < (pulling ? 0.002 : 0.0002))
-      in.cpe_slip_count = static_cast<uint16_t>(in.cpe_slip_count + random_.range(1, 3));
+    else if (random_.uniform() < 0.002) in.cpe_slip_count = static_cast<uint16_t>(in.cpe_slip_count + random_.range(1, 3));
     if (random_.uniform() < 0.002) in.drop_count += static_cast<uint32_t>(random_.range(1, 4));
     if (p_.counters_wrap && random_.uniform() < 0.001) {
       in.drop_count += 0x80000000u;
@@ -631,7 +626,8 @@ int main(int argc, char** argv) {
     Profile p;
     p.mode = 3;
     p.converge = 800;
-    p.pull_in = 7000;
+    // the VV condition after the DP settle wait, so that SUP_FRAME waits for the carrier run
+    p.delay = {400, 900, 1400, 1800, 7500, 3500};
     p.dropout = 0.0002;
     p.dropout_only = lock_vv;
     p.retune = 0.00005;
@@ -660,7 +656,6 @@ int main(int argc, char** argv) {
     Profile p;
     p.dropout = 0.001;
     p.random_cfg = true;
-    p.mode = 3;
     p.clocks = 120000;
     cases.push_back({"loss_and_timeouts", 16, p,
                      {ev_loss, ev_timeout, ev_relock, ev_keep, ev_unnumbered, ev_unlock_open, ev_unlock_end,
@@ -735,10 +730,11 @@ int main(int argc, char** argv) {
     p.reload = 0.0005;
     p.converge = 500;
     p.mode = -1;
-    p.pull_in = 500;
     p.clocks = 200000;
+    // losses are required of loss_and_timeouts; this case reaches SUP_TRACK for a few hundred
+    // clocks only, before its carrier drifts out of the sweep span
     cases.push_back({"random", 21, p,
-                     {ev_fade, ev_loss, ev_timeout, ev_retune, ev_sweep_step, ev_expiry, ev_keep, ev_no_keep, ev_rearm}});
+                     {ev_fade, ev_timeout, ev_retune, ev_sweep_step, ev_expiry, ev_keep, ev_no_keep, ev_rearm}});
   }
 
   const char* only = std::getenv("NSY_CMP_CASE");
