@@ -424,8 +424,8 @@ condition fails for ``unlock_dwell`` ticks therefore starts the run again,
 and ``SUP_TRACK`` does not begin while it does. Slips flagged by nsy_cpe do
 not clear the run, because they come with the laser phase noise on a locked
 loop as well. At 2 x 300 kHz and 28.125 MBaud (``test-top-stamp-d64``)
-nsy_cpe flagged a slip every 200 to 440 ticks in ``SUP_FRAME``, and a run
-cleared by slips never reached 1,024 ticks there.
+nsy_cpe flagged slips in ``SUP_FRAME`` so often that a run cleared by them
+never passed 440 ticks.
 
 A block of 1,024 ticks holds about 700 dispersion samples at 2.88 samples
 per symbol. By estimate the sample of one lane has a relative spread of
