@@ -467,8 +467,8 @@ Limits and weaknesses
      - In the DP modes ``SUP_CMA`` waits for the dispersion to level off at
        the acquisition step, about four blocks of 1,024 ticks before frame
        search (32,768 symbols at 2 samples per symbol), which uses the
-       carrier allotment and, with a fifth block, the margin of the
-       ``nsy_sup`` acquisition budget. ``make accept ACCEPT_ONLY=acquire``
+       carrier allotment and, with a fifth block when the CMA flag sets late
+       in the wait, the margin of the ``nsy_sup`` acquisition budget. ``make accept ACCEPT_ONLY=acquire``
        runs SP-BPSK only, so no DP acquisition has been measured against
        the limit of two frames plus 65,536 symbols.
    * - The SP modes judge the equalizer settle at the tracking step

@@ -401,12 +401,19 @@ timer, when the state register holds one of ``SUP_TIMING`` to
 ``SUP_HOLDOVER`` in clock c + 3 and ``eq_sup_sts.dispersion_valid`` is high
 in clock c + 3, and it adds the ``dispersion`` of clock c + 3 to the block
 sum. With the last tick of a block, the equalizer settled flag becomes true
-when the completed block sum B plus B >> 4 is at least the sum of the block
-before it, that is when the dispersion fell by less than about a sixteenth
-over the block, and false otherwise. The completed sum is kept for the next
+when the CMA lock flag of that clock is set and the completed block sum B
+plus B >> 4 is at least the sum of the block before it, that is when the
+dispersion fell by less than about a sixteenth over the block, and false
+otherwise. In every other clock in which the CMA lock flag is clear, the
+settled flag becomes false. The completed sum is kept for the next
 comparison. The flag is therefore false until two blocks have been counted
 after the entry to ``SUP_TIMING``, and it holds the outcome of the newest
-comparison. The block counter, both sums and the flag are cleared while the
+comparison made while the CMA flag is set. A DP dispersion that sits on a
+plateau above ``cma_thresh`` near the equal-power mix passes the block test
+before the rows separate, and the CMA flag sets in the fall that follows.
+Only a comparison that includes the fall can then end ``SUP_CMA``. The
+sums, unlike the flag, are kept when the CMA flag clears. The block
+counter, both sums and the flag are cleared while the
 state register holds ``SUP_IDLE``, ``SUP_AGC`` or ``SUP_SWEEP``. The
 equalizer does not adapt in those states (``eq.cma_en`` and ``eq.dd_en``
 low), so a flat dispersion there says nothing about convergence.
@@ -702,8 +709,10 @@ budget. In the DP modes the settle wait of ``SUP_CMA`` comes before frame
 search and lasts about four blocks of 1,024 ticks from the entry to
 ``SUP_TIMING``, 32,768 symbols at S = 2, with the carrier loop running
 meanwhile. That is the timing and CMA allotment and the carrier allotment
-together when the carrier step then ends within its lock dwell, and a fifth
-block takes the margin. With
+together when the carrier step then ends within its lock dwell. A CMA flag
+that sets late in the wait, after a plateau above ``cma_thresh``, can cost
+one more block (8,192 symbols at S = 2), because only a comparison made
+while the flag is set counts, and that block takes the margin. With
 ``EQ.DD_LMS`` set, frames are delivered in the CMA tracking setting until
 the DD start, which comes at least 8,191 ticks after carrier lock (65,528
 symbols at S = 2) and is not part of this budget.
@@ -1403,7 +1412,13 @@ DP settle in ``SUP_CMA``           in DP-QPSK with the CMA flag set,
                                    the dispersion is held constant, and in
                                    SP-BPSK on the same dispersion
                                    ``SUP_CARRIER`` within 8 ticks of the CMA
-                                   flag
+                                   flag; in DP-QPSK a dispersion held at
+                                   0x900 above ``cma_thresh`` 0x800 for three
+                                   blocks, then falling by 1 per tick from
+                                   0x7F8 for one block, ``SUP_CMA`` held
+                                   through the fall with the CMA flag set and
+                                   ``SUP_CARRIER`` one to three blocks after
+                                   the dispersion is held constant
 carrier settle                     in DP-QPSK with the dispersion constant
                                    at 0x550 under ``cma_thresh`` 0x800 and the
                                    frame flag set, ``SUP_TRACK`` shown exactly
