@@ -32,7 +32,7 @@ Port                     Dir    Type               Meaning
 ``tr_sup_sts``           in     ``tr_sts_t``       NCO step and TED power
 ``eq_sup_sts``           in     ``eq_sts_t``       CMA dispersion, Y row reload event
 ``cfe_sup_sts``          in     ``cfe_sts_t``      residual frequency and its variance
-``cpe_sup_sts``          in     ``cpe_sts_t``      Viterbi-Viterbi magnitude, slip count
+``cpe_sup_sts``          in     ``cpe_sts_t``      Viterbi-Viterbi magnitude
 ``fsy_sup_sts``          in     ``fsy_sts_t``      lock, state, frame start and its position
 ``llr_sup_sts``          in     ``llr_sts_t``      dropped codewords and erasures for the statistics
 ``sup_dp_fade``          out    ``fade_t``         fade window, broadcast to every unit
@@ -372,7 +372,7 @@ first frames of ``SUP_TRACK`` then carried several times the steady error
 rate (``test-top-sweep-alias``, ``test-top-dp-swap``, ``test-top-dp-offset``),
 and the DP-QPSK acceptance counted that transient as implementation loss.
 The lock flags of the carrier loop can also be set while the loop still
-pulls in or slips. A settle detector therefore tells the sequencer when the
+pulls in. A settle detector therefore tells the sequencer when the
 dispersion has levelled off and when the carrier loop has held its lock for
 a while. ``SUP_FRAME`` waits for both, so ``SUP_TRACK`` comes only after the
 equalizer and the carrier loop have settled, in every format. The frames
@@ -401,12 +401,19 @@ timer, when the state register holds one of ``SUP_TIMING`` to
 ``SUP_HOLDOVER`` in clock c + 3 and ``eq_sup_sts.dispersion_valid`` is high
 in clock c + 3, and it adds the ``dispersion`` of clock c + 3 to the block
 sum. With the last tick of a block, the equalizer settled flag becomes true
-when the completed block sum B plus B >> 4 is at least the sum of the block
-before it, that is when the dispersion fell by less than about a sixteenth
-over the block, and false otherwise. The completed sum is kept for the next
+when the CMA lock flag of that clock is set and the completed block sum B
+plus B >> 4 is at least the sum of the block before it, that is when the
+dispersion fell by less than about a sixteenth over the block, and false
+otherwise. In every other clock in which the CMA lock flag is clear, the
+settled flag becomes false. The completed sum is kept for the next
 comparison. The flag is therefore false until two blocks have been counted
 after the entry to ``SUP_TIMING``, and it holds the outcome of the newest
-comparison. The block counter, both sums and the flag are cleared while the
+comparison made while the CMA flag is set. A DP dispersion that sits on a
+plateau above ``cma_thresh`` near the equal-power mix passes the block test
+before the rows separate, and the CMA flag sets in the fall that follows.
+Only a comparison that includes the fall can then end ``SUP_CMA``. The
+sums, unlike the flag, are kept when the CMA flag clears. The block
+counter, both sums and the flag are cleared while the
 state register holds ``SUP_IDLE``, ``SUP_AGC`` or ``SUP_SWEEP``. The
 equalizer does not adapt in those states (``eq.cma_en`` and ``eq.dd_en``
 low), so a flat dispersion there says nothing about convergence.
@@ -414,17 +421,18 @@ low), so a flat dispersion there says nothing about convergence.
 The carrier settled flag is set by a run counter of 11 bits. A tick of
 clock c is taken in clock c + 3 under the conditions of the step timer, in
 any state. The counter is cleared in every clock in which the state register
-holds ``SUP_IDLE``, ``SUP_AGC`` or ``SUP_SWEEP``, in which
-``cpe_sup_sts.slip_count`` differs from its value in the clock before, or in
-which a tick is taken while the frequency or the VV lock flag of that clock
-is clear. Otherwise each tick taken adds one, up to 1,024, and the flag is
-set while the counter holds 1,024. Ticks on which the flags are frozen
-neither count nor clear the run, while a slip reported in a fade or its
-guard clears it. The carrier loop counts as settled in a clock in which the
-carrier settled flag and the frequency and VV lock flags are set. A loop
-that slips, or whose VV condition fails for ``unlock_dwell`` ticks,
-therefore starts the run again, and ``SUP_TRACK`` does not begin while it
-does.
+holds ``SUP_IDLE``, ``SUP_AGC`` or ``SUP_SWEEP``, or in which a tick is taken
+while the frequency or the VV lock flag of that clock is clear. Otherwise
+each tick taken adds one, up to 1,024, and the flag is set while the counter
+holds 1,024. Ticks on which the flags are frozen neither count nor clear the
+run. The carrier loop counts as settled in a clock in which the carrier
+settled flag and the frequency and VV lock flags are set. A loop whose VV
+condition fails for ``unlock_dwell`` ticks therefore starts the run again,
+and ``SUP_TRACK`` does not begin while it does. Slips flagged by nsy_cpe do
+not clear the run, because they come with the laser phase noise on a locked
+loop as well. At 2 x 300 kHz and 28.125 MBaud (``test-top-stamp-d64``)
+nsy_cpe flagged slips in ``SUP_FRAME`` so often that a run cleared by them
+never passed 440 ticks.
 
 A block of 1,024 ticks holds about 700 dispersion samples at 2.88 samples
 per symbol. By estimate the sample of one lane has a relative spread of
@@ -701,8 +709,10 @@ budget. In the DP modes the settle wait of ``SUP_CMA`` comes before frame
 search and lasts about four blocks of 1,024 ticks from the entry to
 ``SUP_TIMING``, 32,768 symbols at S = 2, with the carrier loop running
 meanwhile. That is the timing and CMA allotment and the carrier allotment
-together when the carrier step then ends within its lock dwell, and a fifth
-block takes the margin. With
+together when the carrier step then ends within its lock dwell. A CMA flag
+that sets late in the wait, after a plateau above ``cma_thresh``, can cost
+one more block (8,192 symbols at S = 2), because only a comparison made
+while the flag is set counts, and that block takes the margin. With
 ``EQ.DD_LMS`` set, frames are delivered in the CMA tracking setting until
 the DD start, which comes at least 8,191 ticks after carrier lock (65,528
 symbols at S = 2) and is not part of this budget.
@@ -1400,17 +1410,24 @@ DP settle in ``SUP_CMA``           in DP-QPSK with the CMA flag set,
                                    the dispersion is held constant, and in
                                    SP-BPSK on the same dispersion
                                    ``SUP_CARRIER`` within 8 ticks of the CMA
-                                   flag
+                                   flag; in DP-QPSK a dispersion held at
+                                   0x900 above ``cma_thresh`` 0x800 for three
+                                   blocks, then falling by 1 per tick from
+                                   0x7F8 for one block, ``SUP_CMA`` held
+                                   through the fall with the CMA flag set and
+                                   ``SUP_CARRIER`` one to three blocks after
+                                   the dispersion is held constant
 carrier settle                     in DP-QPSK with the dispersion constant
                                    at 0x550 under ``cma_thresh`` 0x800 and the
-                                   frame flag set, ``SUP_FRAME`` held through
-                                   12 slips of nsy_cpe 300 ticks apart, and in
-                                   a second acquisition through four VV
-                                   dropouts of 100 ticks 500 ticks apart, then
-                                   ``SUP_TRACK`` shown exactly 6 clocks after
-                                   the 1,024th tick taken after the last slip,
-                                   or from the tick that set the VV flag
-                                   again
+                                   frame flag set, ``SUP_TRACK`` shown exactly
+                                   6 clocks after the 1,024th tick taken from
+                                   the tick that set the carrier flags,
+                                   through slips of nsy_cpe every 100 ticks,
+                                   and in a second acquisition ``SUP_FRAME``
+                                   held through four VV dropouts of 100 ticks
+                                   500 ticks apart and ``SUP_TRACK`` 6 clocks
+                                   after the 1,024th tick from the tick that
+                                   set the VV flag again
 retune                             flush on the second clock after the pulse,
                                    every unit flushed with ``fsy.keep`` low,
                                    reacquisition to ``SUP_TRACK`` without reset,
