@@ -250,15 +250,19 @@ A gain average A (24 bits unsigned, value = A / 2^8 gain units) is kept for
 the fade restore. It is 4096 * 2^8 after reset and flush and changes only with
 an applied update, from the gain register G as it stands before the update:
 
-  A' = A + rnd(G * 2^8 - A, 8)      when ``agc_locked`` is high before the update
+  A' = A + rnd(G * 2^8 - A, 8)      when ``agc_locked`` is high before the
+                                    update and the power is not an overload
 
   A' = G * 2^8                      otherwise
 
-The difference is formed at 26 bits. A stays between the smallest and the
-largest gain it has averaged, so A >> 8 lies in [64, 65535]. With its time
-constant of 256 updates the average carries only a small part of the ripple of
-the acquisition gear. While the loop is not locked the average equals the
-gain, so it does not lag the ramp of an acquisition.
+with overload meaning P > 2T as in the gear rule. The difference is formed at
+26 bits. A stays between the smallest and the largest gain it has averaged, so
+A >> 8 lies in [64, 65535]. With its time constant of 256 updates the average
+carries only a small part of the ripple of the acquisition gear, whose peaks
+stay below an overload. The average equals the gain while the loop is not
+locked and on every overload attack, so it follows both ramps of an
+acquisition: the decay from a low gain, and the run of overload attacks that
+brings the gain down from its limit when a signal returns after a loss.
 
 Fade restore
 ------------
@@ -272,32 +276,37 @@ the attack age (10 bits) as they stand in the cycle the beat is written, which
 is the state that gave the gain of that beat. The history is a 512 x 136
 ``nsy_ram_1r1w`` holding four entries per word, and the entries of the group of
 four being filled wait in flops until the group is complete. The history
-covers 2048 converter beats, which is the decision delay of the fade detector
-at D = 64 (20 DDC-output beats, 1,280 converter beats) plus the nsy_ddc
-latency with margin.
+covers 2048 converter beats. At D = 64 the fade detector decides about
+64(N + 3) + 97 converter beats after the onset, with N = ``fade_win``
+(nsy_sup chapter), which is about 800 beats at the reset N of 8 and 1,250 at
+N = 15.
 
 A fade is in effect for beat k when ``fade.active`` arriving with beat k is set
 and ``fade.ended`` is clear. A restore is requested in the cycle beat k is
 accepted when ``agc_en`` is set, a fade is in effect for beat k and none was
 for the previous accepted beat (after a flush or reset there is no previous
-fade). The request reads one of two sources.
+fade). With ``onset`` arriving with beat k, the request reads the first of
+these sources that applies.
 
-- A new window, ``fade.active`` arriving with the previous accepted beat clear.
-  With ``onset`` arriving with beat k, let
+- The kept entry below, when it is valid and its onset equals ``onset``. This
+  is a reopened window. The fade detector reopens an ended window with its
+  earlier onset, so the window again marks every beat from that onset as
+  faded, and the history entry of onset-1 may already be overwritten.
+- The history entry of the beat tagged onset-1, when
+  1 <= delta <= min(2047, k-5) with
 
     delta = (tag(k-5) - onset + 1) mod 2^16.
 
-  The history entry of the beat tagged onset-1 is read when
-  1 <= delta <= min(2047, k-5). Otherwise the onset is in the future (nothing
-  to undo) or older than the history, and nothing is done.
-- A reopened window, ``fade.active`` arriving with the previous accepted beat
-  set. The fade detector reopens an ended window with its earlier onset, so
-  the window again marks every beat from that onset as faded. The kept entry
-  below is read when it is valid, and otherwise nothing is done.
+  Otherwise the onset is in the future (nothing to undo) or older than the
+  history, and nothing is done.
 
-An entry loaded from the history is also kept in flops. The kept entry
-becomes valid with that load and invalid when a beat is accepted with
-``fade.active`` clear, which takes precedence, and on a flush.
+An entry loaded from the history is also kept in flops, together with the
+``onset`` of the request that read it. The kept entry becomes valid with that
+load and invalid when a beat is accepted with ``fade.active`` clear, which
+takes precedence, and on a flush. A window that opens with a new onset in the
+clock after an ended window closes is not taken for a reopen, even when no
+beat is accepted in the clock of the closed state, because its onset differs
+from the kept one.
 
 When an entry (g, r, e) is read, the loop is loaded in the cycle beat k+1 is
 accepted, in place of the normal update of that cycle, with G = g,
@@ -312,9 +321,7 @@ The gain is loaded from the average, not from the gain of the beat before the
 onset, because in the acquisition gear that gain can lie in a ripple trough.
 Held through the fade, a trough gain keeps the power of a returning signal
 under the end level of the fade detector, and the fade does not end. Loading R
-and the age returns the loop to the gear it had before the onset. The faded
-beats before the decision take no attack, and at D = 64 the decision delay
-alone saturates the age, which clears ``agc_locked`` and with it R.
+and the age returns the loop to the gear it had before the onset.
 
 Fade bit and sideband
 ---------------------
@@ -382,9 +389,9 @@ AGC hold and fade restore     gain restored to the average of the beat before th
                               held through the fade, fade bits by tag
 AGC gear after a fade         tracking gear set, then a 20 dB fade of 300 beats decided 16 beats
                               after the window's onset, once with the onset at the start of the
-                              fade and once 30 beats into it. No one-beat gain fall in the 600
-                              beats after the fade exceeds 2 % (a tracking attack is 0.8 %, an
-                              acquisition attack 12.5 %)
+                              fade and once 30 beats into it, at ``agc_attack`` = 3. No one-beat
+                              gain fall in the 600 beats after the fade exceeds 2 % (a tracking
+                              attack is 0.8 %, an acquisition attack 12.5 %)
 Fade in a ripple trough       acquisition gear kept by one beat of zeros in 150, and a window
                               opened on an unfaded signal after the deepest gain trough (at
                               least 10 % under the mean gain). The restored gain lies within
@@ -394,6 +401,13 @@ Fade in a ripple trough       acquisition gear kept by one beat of zeros in 150,
 Reopened fade                 a window that ends and is reopened by a second 20 dB fade reloads
                               the gain of its first restore, holds it to the end of the second
                               fade and leaves the tracking gear as in the gear case
+Window after a closed window  a window held after its end closes in a clock without a valid
+                              converter word, and a window with a new onset opens in the next
+                              accepted beat. The restored gain is the average of the beat before
+                              the new onset, not the kept entry of the first window
+Fade after a return           gain at its limit on a weak input, then a 20 dB rise and a fade
+                              window opened 60 beats after the first attack. The restored gain
+                              lies within 2 dB of the gain of the beat before the onset
 Reset after a run             ``power``, ``power_tag`` and ``power_valid`` read 0 in every
                               reset cycle and after it
 ============================  ===================================================================
