@@ -86,7 +86,6 @@ module nsy_ain_agc
   logic [3:0] decay_shift;
 
   logic fade_in_effect;
-  logic fade_active_prev_q;
   logic fade_effect_prev_q;
   logic restore_request;
   logic restore_in_range;
@@ -109,6 +108,7 @@ module nsy_ain_agc
   loop_state_t restore_hist_state;
   loop_state_t restore_state;
   loop_state_t kept_state_q;
+  logic [TAG_W-1:0] kept_onset_q;
   logic kept_valid_q;
 
   function automatic logic [GAIN_W-1:0] gain_step(input logic [GAIN_W-1:0] gain,
@@ -261,7 +261,7 @@ module nsy_ain_agc
     end
   end
 
-  // gain average, following the gain while the loop is unlocked
+  // gain average, following the gain while the loop is unlocked and on an overload
   assign gain_avg_diff = (AVG_W + 2)'({gain_q, 8'h80}) - (AVG_W + 2)'(gain_avg_q);
   assign gain_avg_next = gain_avg_q + AVG_W'(gain_avg_diff >>> AVG_FRAC);
 
@@ -273,7 +273,7 @@ module nsy_ain_agc
     end else if (ain_agc_accept && restore_pending_q) begin
       gain_avg_q <= {restore_state.gain, 8'h00};
     end else if (gain_update) begin
-      gain_avg_q <= agc_locked ? gain_avg_next : {gain_q, 8'h00};
+      gain_avg_q <= (agc_locked && !power_over_p4_q) ? gain_avg_next : {gain_q, 8'h00};
     end
   end
 
@@ -284,11 +284,10 @@ module nsy_ain_agc
   assign restore_delta = ain_agc_wr_tag - sup_agc_fade.onset + 1'b1;
   assign restore_in_range = (restore_delta != '0) && (restore_delta < TAG_W'(HIST_DEPTH))
       && (restore_delta <= TAG_W'(hist_count_q));
-  assign hist_rd_en = restore_request && !fade_active_prev_q && restore_in_range;
-  assign hist_rd_tag = sup_agc_fade.onset - 1'b1;
-
   // a reopened window keeps its onset, so it takes the state kept from its first restore
-  assign restore_kept_rd = restore_request && fade_active_prev_q && kept_valid_q;
+  assign restore_kept_rd = restore_request && kept_valid_q && (kept_onset_q == sup_agc_fade.onset);
+  assign hist_rd_en = restore_request && !restore_kept_rd && restore_in_range;
+  assign hist_rd_tag = sup_agc_fade.onset - 1'b1;
 
   // four entries per word, the word of the group being filled waits in flops
   assign hist_wr_state.gain = gain_avg_q[AVG_W-1:AVG_FRAC];
@@ -321,23 +320,27 @@ module nsy_ain_agc
     end
   end
 
+  // no other request comes before the load, so the onset can be taken at the read
+  always_ff @(posedge clk) begin
+    if (hist_rd_en) begin
+      kept_onset_q <= sup_agc_fade.onset;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fade_active_prev_q <= 1'b0;
       fade_effect_prev_q <= 1'b0;
       restore_pending_q <= 1'b0;
       restore_from_kept_q <= 1'b0;
       kept_valid_q <= 1'b0;
       hist_count_q <= '0;
     end else if (sup_agc_flush) begin
-      fade_active_prev_q <= 1'b0;
       fade_effect_prev_q <= 1'b0;
       restore_pending_q <= 1'b0;
       restore_from_kept_q <= 1'b0;
       kept_valid_q <= 1'b0;
       hist_count_q <= '0;
     end else if (ain_agc_accept) begin
-      fade_active_prev_q  <= sup_agc_fade.active;
       fade_effect_prev_q  <= fade_in_effect;
       restore_pending_q   <= hist_rd_en || restore_kept_rd;
       restore_from_kept_q <= restore_kept_rd;
