@@ -15,11 +15,11 @@ void Ain::reset() {
   average_ = GAIN_UNITY << AVERAGE_FRAC;
   age_ = AGE_MAX;
   run_ = 0;
-  previous_active_ = false;
   previous_effect_ = false;
   restore_pending_ = false;
   restore_state_ = LoopState{};
   kept_ = LoopState{};
+  kept_onset_ = 0;
   kept_valid_ = false;
   states_.clear();
   states_base_ = 0;
@@ -40,9 +40,11 @@ uint32_t Ain::update_gain(uint32_t power, const AinCfg& cfg, const AinCtl& ctl, 
   const bool overload = int64_t{power} > 2 * target;
   const bool underload = 4 * int64_t{power} < target;
   run_ = locked && (!underload || tracking) ? std::min(run_ + 1, RUN_MAX) : 0;
-  // the average moves with every applied update, from the gain before it
+  // the average moves with every applied update, from the gain before it, and takes the
+  // gain itself while unlocked or on an overload
   const int64_t scaled = gain << AVERAGE_FRAC;
-  average_ = static_cast<uint32_t>(locked ? average_ + rnd(scaled - average_, AVERAGE_FRAC) : scaled);
+  average_ = static_cast<uint32_t>(locked && !overload ? average_ + rnd(scaled - average_, AVERAGE_FRAC)
+                                                       : scaled);
   const unsigned attack = tracking && !overload ? std::min(cfg.agc_attack + 4u, 15u) : cfg.agc_attack;
   const unsigned decay = tracking && !underload ? std::min(cfg.agc_decay + 4u, 15u) : cfg.agc_decay;
 
@@ -181,23 +183,23 @@ bool Ain::step(const AdcBeat& in, const AinCfg& cfg, const AinCtl& ctl, const Fa
 
   if (!fade.active) kept_valid_ = false;
 
-  // restore request on the rise of a fade in effect, from the history for a new window and
-  // from the kept state for a reopened one
+  // restore request on the rise of a fade in effect, from the kept state for a reopened
+  // window with the kept onset and from the history otherwise
   const bool in_effect = fade.active && !fade.ended;
   if (cfg.agc_en && in_effect && !previous_effect_) {
-    if (!previous_active_ && k >= 6) {
+    if (kept_valid && kept_onset_ == fade.onset) {
+      restore_pending_ = true;
+      restore_state_ = kept_;
+    } else if (k >= 6) {
       const uint16_t tag_now = static_cast<uint16_t>(k - 5);
       const long delta = static_cast<uint16_t>(tag_now - fade.onset + 1);
       if (delta >= 1 && delta <= std::min<long>(2047, k - 5)) {
         restore_pending_ = true;
         restore_state_ = states_[static_cast<std::size_t>(k - 5 - delta - states_base_)];
+        kept_onset_ = fade.onset;
       }
-    } else if (previous_active_ && kept_valid) {
-      restore_pending_ = true;
-      restore_state_ = kept_;
     }
   }
-  previous_active_ = fade.active;
   previous_effect_ = in_effect;
 
   // status for the cycle after this beat

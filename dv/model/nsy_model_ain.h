@@ -119,11 +119,11 @@ class Ain {
   uint32_t average_ = GAIN_UNITY << AVERAGE_FRAC;
   unsigned age_ = AGE_MAX;
   unsigned run_ = 0;
-  bool previous_active_ = false;
   bool previous_effect_ = false;
   bool restore_pending_ = false;
   LoopState restore_state_;
   LoopState kept_;
+  uint16_t kept_onset_ = 0;
   bool kept_valid_ = false;
   std::deque<LoopState> states_;
   long states_base_ = 0;
