@@ -140,7 +140,8 @@ class Model {
         const unsigned attack = track && p <= 2 * target ? gear(cfg_.agc_attack) : cfg_.agc_attack;
         const unsigned decay = track && 4 * p >= target ? gear(cfg_.agc_decay) : cfg_.agc_decay;
         run_ = locked && (4 * p >= target || track) ? (run_ < 255 ? run_ + 1 : 255) : 0;
-        avg_ = locked ? avg_ + rnd(int64_t(gain_) * 256 - avg_, 8) : int64_t(gain_) * 256;
+        const bool overload = p > 2 * target;
+        avg_ = locked && !overload ? avg_ + rnd(int64_t(gain_) * 256 - avg_, 8) : int64_t(gain_) * 256;
         if (p > target) {
           int64_t st = rnd(gain_, attack);
           if (st < 1) st = 1;
@@ -164,19 +165,19 @@ class Model {
     // restore request in this cycle on the rise of a fade in effect, loaded with the next beat
     const bool effect = fade.active && !fade.ended;
     if (cfg_.agc_en && effect && !effect_prev_) {
-      if (!fade_prev_ && k >= 5) {
+      if (kept_ok && kept_onset_ == fade.onset) {
+        restore_pending_ = true;
+        restore_value_ = kept_;
+      } else if (k >= 5) {
         uint16_t delta = uint16_t(tag(k - 5) - fade.onset + 1);
         int64_t limit = k - 5 < 2047 ? k - 5 : 2047;
         if (delta >= 1 && delta <= limit) {
           restore_pending_ = true;
           restore_value_ = state_of_[k - 5 - delta];
+          kept_onset_ = fade.onset;
         }
-      } else if (fade_prev_ && kept_ok) {
-        restore_pending_ = true;
-        restore_value_ = kept_;
       }
     }
-    fade_prev_ = fade.active;
     effect_prev_ = effect;
 
     out = Out{};
@@ -231,11 +232,11 @@ class Model {
   int64_t avg_ = 4096 * 256;
   unsigned age_ = 1023;
   unsigned run_ = 0;
-  bool fade_prev_ = false;
   bool effect_prev_ = false;
   bool restore_pending_ = false;
   State restore_value_;
   State kept_;
+  uint16_t kept_onset_ = 0;
   bool kept_ok_ = false;
   long restores_ = 0;
 };

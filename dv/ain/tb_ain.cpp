@@ -54,6 +54,8 @@ struct Stim {
   std::vector<std::vector<std::vector<int>>> raw;  // [beat][lane][sample]
   std::vector<int> hold;
   std::vector<Fade> fade;
+  // one idle clock with the fade window closed before the beat
+  std::vector<int> closed_before;
 };
 
 struct Trace {
@@ -142,6 +144,11 @@ struct Bench {
     std::bernoulli_distribution idle(gap);
     int out_checks = 0;
     for (size_t k = 0; k < stim.raw.size(); ++k) {
+      if (stim.closed_before[k]) {
+        top->adc_ain_valid = 0;
+        top->sup_ain_fade = 0;
+        tick();
+      }
       while (idle(rng)) {
         top->adc_ain_valid = 0;
         tick();
@@ -247,6 +254,7 @@ Stim noise(std::mt19937& rng, size_t beats, const std::function<double(size_t)>&
   }
   st.hold.assign(beats, 0);
   st.fade.assign(beats, Fade{});
+  st.closed_before.assign(beats, 0);
   return st;
 }
 
@@ -582,6 +590,87 @@ int main(int argc, char** argv) {
                   100 * fall);
     std::printf("     %s\n", text);
     bench.check(fall < 0.02, text);
+  }
+
+  // a held window closes in a clock without a converter word and a window with a new onset
+  // opens with the next beat: it restores the entry of its own onset, not the kept entry of
+  // the older fade, after the level has moved by 2.5 dB between the two
+  {
+    Cfg cfg;
+    cfg.agc_en = true;
+    cfg.agc_target = 400;
+    cfg.agc_attack = 3;
+    cfg.agc_decay = 8;
+    const size_t onset = 2000, decide = 2016, finish = 2150;
+    const size_t second = 3290, opened = 3300, second_end = 3500;
+    auto amp = [&](size_t k) {
+      if ((k >= onset && k < finish) || (k >= second && k < second_end)) return 1.2;
+      return k < onset ? 12.0 : 9.0;
+    };
+    Stim st = noise(rng, second_end + 300, amp, no_offset);
+    for (size_t k = decide; k < st.fade.size(); ++k) {
+      const bool first_window = k < opened;
+      st.fade[k].active = true;
+      st.fade[k].onset = uint16_t(first_window ? onset : second);
+      st.fade[k].ended = first_window ? k >= finish + 20 : k >= second_end + 20;
+      st.fade[k].finish = uint16_t(first_window ? finish : second_end);
+    }
+    st.closed_before[opened] = 1;
+    Trace tr = bench.run("window after a closed window", cfg, st, 0.2);
+    const unsigned first = tr.gain[decide + 1];
+    const unsigned own = tr.entry_gain[second - 1];
+    const unsigned restored = tr.gain[opened + 1];
+    const std::string text = "window after a closed window: restored gain " + std::to_string(restored) +
+                             ", entry of its own onset " + std::to_string(own) + ", first restore " +
+                             std::to_string(first);
+    std::printf("     %s\n", text.c_str());
+    bench.check(own != first, "window after a closed window: the level moved between the two fades");
+    bench.check(restored == own, text);
+  }
+
+  // a signal that returns after the gain sat at its limit is followed by a run of overload
+  // attacks, and a fade decided 60 beats after the first attack is restored to the gain the
+  // loop has reached, not to the limit
+  {
+    Cfg cfg;
+    cfg.agc_en = true;
+    cfg.agc_target = 400;
+    cfg.agc_attack = 4;
+    cfg.agc_decay = 7;
+    const size_t rise = 1500, beats = 2600;
+    Stim st = noise(rng, beats, [&](size_t k) { return k < rise ? 1.0 : 12.0; }, no_offset);
+    ain_ref::Model pre(cfg);
+    for (size_t k = 0; k < beats; ++k) {
+      Out out;
+      Sts sts;
+      int raw[4][16];
+      for (int lane = 0; lane < 4; ++lane)
+        for (int smp = 0; smp < 16; ++smp) raw[lane][smp] = st.raw[k][lane][smp];
+      pre.step(raw, false, Fade{}, out, sts);
+    }
+    size_t first_attack = rise;
+    while (first_attack < beats && pre.gain_of(first_attack) >= pre.gain_of(first_attack - 1)) ++first_attack;
+    const size_t onset = first_attack + 60, decide = onset + 16, finish = onset + 300;
+    for (size_t k = onset; k < finish; ++k)
+      for (auto& lane : st.raw[k])
+        for (int& smp : lane) smp = int(std::lround(smp / 10.0));
+    for (size_t k = decide; k < beats; ++k) {
+      st.fade[k].active = true;
+      st.fade[k].onset = uint16_t(onset);
+      st.fade[k].ended = k >= finish + 20;
+      st.fade[k].finish = uint16_t(finish);
+    }
+    Trace tr = bench.run("fade after a return", cfg, st, 0.2);
+    const double before = tr.gain[onset - 1 + 4];
+    const double restored = tr.gain[decide + 1];
+    char text[200];
+    std::snprintf(text, sizeof(text),
+                  "fade after a return: gain %.0f before the limit, %.0f before the onset, restored %.0f (%.2f dB)",
+                  double(pre.gain_of(rise - 1)), before, restored, 20 * std::log10(restored / before));
+    std::printf("     %s\n", text);
+    bench.check(pre.gain_of(rise - 1) == 65535 && first_attack < rise + 20,
+                "fade after a return: gain at the limit before the rise and attacked after it");
+    bench.check(std::fabs(20 * std::log10(restored / before)) < 2.0, text);
   }
 
   bench.reset_status("reset after a run");

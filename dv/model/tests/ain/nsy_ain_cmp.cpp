@@ -25,6 +25,10 @@ struct Controls {
   std::array<double, ADC_LANES> offset{};
   // hook scratch, the fade decision beat
   long decision = 0;
+  // converter word valid in this cycle, for the hook
+  bool word_valid = false;
+  // hook scratch, a window replaced
+  bool switched = false;
 };
 
 // held carries state a hook keeps from beat to beat
@@ -68,6 +72,7 @@ class Stimulus {
     CycleInput input;
     input.controls = test_.controls;
     input.valid = gaps_.next();
+    input.controls.word_valid = input.valid;
     if (test_.hook) test_.hook(beat, random_, held_, input.controls);
     const Controls& controls = input.controls;
     for (unsigned s = 0; s < SMP_PER_BEAT; ++s) {
@@ -516,6 +521,99 @@ int main(int argc, char** argv) {
     };
     test.expect_restores = true;
     test.restore_count = 6;
+    cases.push_back(test);
+  }
+
+  // a held window closes in a clock without a converter word and a window with a new onset
+  // opens in the next clock, after the level has moved between the two fades
+  {
+    Case test;
+    test.name = "agc_closed_window";
+    test.seed = 147;
+    test.beats = 12000;
+    test.wave = converter_wave(24.0);
+    test.controls.cfg.dc_shift = 6;
+    test.controls.cfg.agc_en = true;
+    test.controls.cfg.agc_target = 150;
+    test.controls.cfg.agc_attack = 3;
+    test.controls.cfg.agc_decay = 7;
+    test.hook = [](long beat, nsy_cmp::Random& random, Controls& held, Controls& controls) {
+      const long period = 4000;
+      const long phase = beat % period;
+      const long base = beat - phase;
+      if (phase == 0) {
+        held.fade = Fade{};
+        held.decision = random.range(5, 40);
+        held.switched = false;
+      }
+      const bool low = (phase >= 600 && phase < 800) || (phase >= 1800 && phase < 2000);
+      controls.level = low ? 0.05 : (phase < 600 ? 1.0 : 0.6);
+      if (phase == 600 + held.decision) {
+        held.fade.active = true;
+        held.fade.onset = static_cast<uint16_t>(base + 600);
+      }
+      if (phase == 820) {
+        held.fade.ended = true;
+        held.fade.finish = static_cast<uint16_t>(base + 800);
+      }
+      // the closed state shows in one clock only, and that clock has no converter word
+      if (!held.switched && phase >= 1800 + held.decision && !controls.word_valid) {
+        held.switched = true;
+        held.fade = Fade{};
+        held.fade.active = true;
+        held.fade.onset = static_cast<uint16_t>(base + 1800);
+        controls.fade = Fade{};
+        return;
+      }
+      if (phase == 2020) {
+        held.fade.ended = true;
+        held.fade.finish = static_cast<uint16_t>(base + 2000);
+      }
+      if (phase == 3600) held.fade = Fade{};
+      controls.fade = held.fade;
+    };
+    test.expect_restores = true;
+    test.restore_count = 6;
+    cases.push_back(test);
+  }
+
+  // a signal returns after the gain sat at its limit, and a fade is decided 80 beats later,
+  // while the overload attacks have brought the gain down by more than 10 dB
+  {
+    Case test;
+    test.name = "agc_return_fade";
+    test.seed = 148;
+    test.beats = 3000;
+    test.wave = converter_wave(24.0);
+    test.controls.cfg.dc_shift = 6;
+    test.controls.cfg.agc_en = true;
+    test.controls.cfg.agc_target = 150;
+    test.controls.cfg.agc_attack = 4;
+    test.controls.cfg.agc_decay = 7;
+    test.hook = [](long beat, nsy_cmp::Random&, Controls&, Controls& controls) {
+      const long onset = 1580, decision = onset + 16, finish = onset + 300;
+      controls.level = beat < 1500 ? 0.05 : ((beat >= onset && beat < finish) ? 0.1 : 1.0);
+      if (beat >= decision) {
+        controls.fade.active = true;
+        controls.fade.onset = static_cast<uint16_t>(onset);
+        controls.fade.ended = beat >= finish + 20;
+        controls.fade.finish = static_cast<uint16_t>(finish);
+      }
+    };
+    test.expect_gains = [](const std::vector<uint32_t>& gains) -> std::string {
+      // gains[k] is the register after beat k, the gain of beat k-4
+      const double limit = gains[1490];
+      const double before = gains[1579 + 4];
+      const double restored = gains[1597];
+      std::printf("     gain %.0f before the return, %.0f before the onset, %.0f restored\n", limit,
+                  before, restored);
+      if (limit != 65535) return "gain not at its limit before the return";
+      if (before > limit / 4) return "gain not brought down by the return";
+      if (std::fabs(20 * std::log10(restored / before)) >= 2.0) return "restored gain more than 2 dB off";
+      return "";
+    };
+    test.expect_restores = true;
+    test.restore_count = 1;
     cases.push_back(test);
   }
 
