@@ -259,7 +259,7 @@ with overload meaning P > 2T as in the gear rule. The difference is formed at
 26 bits. A stays between the smallest and the largest gain it has averaged, so
 A >> 8 lies in [64, 65535]. With its time constant of 256 updates the average
 carries only a small part of the ripple of the acquisition gear, whose peaks
-stay below an overload. The average equals the gain while the loop is not
+stay below an overload in steady state. The average equals the gain while the loop is not
 locked and on every overload attack, so it follows both ramps of an
 acquisition: the decay from a low gain, and the run of overload attacks that
 brings the gain down from its limit when a signal returns after a loss.
@@ -397,7 +397,8 @@ Fade in a ripple trough       acquisition gear kept by one beat of zeros in 150,
                               least 10 % under the mean gain). The restored gain lies within
                               5 % of the mean gain of the 1000 beats before the onset, and the
                               mean beat power while held is at least 0.6875 (the reset end
-                              level of the fade detector) of the mean before the onset
+                              level of the fade detector) of the mean before the onset. No beat
+                              power in the 1000 beats before the onset is an overload
 Reopened fade                 a window that ends and is reopened by a second 20 dB fade reloads
                               the gain of its first restore, holds it to the end of the second
                               fade and leaves the tracking gear as in the gear case
@@ -416,4 +417,5 @@ Every case also compares every output beat, every power status word and the
 gain register after every beat with the model, with random gaps between the
 valid converter words. The model comparison ``cmp-ain`` runs the model of
 dv/model against the unit, including windows that are reopened with an onset
-inside and outside the history.
+inside and outside the history, a window with a new onset that opens in the
+clock after a closed one, and a fade shortly after a signal's return.

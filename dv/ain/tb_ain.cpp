@@ -554,6 +554,12 @@ int main(int argc, char** argv) {
                   held / before);
     std::printf("     %s\n", text);
     bench.check(held / before >= 0.6875, text);
+    // the ripple of the acquisition gear stays below an overload, so the average still smooths it
+    double peak = 0;
+    for (size_t m = 1000; m < onset; ++m) peak = std::max(peak, power[m]);
+    std::snprintf(text, sizeof(text), "trough fade: largest beat power before the onset %.3f of 2T", peak / (2.0 * 400 * 256));
+    std::printf("     %s\n", text);
+    bench.check(peak <= 2.0 * 400 * 256, text);
   }
 
   // a window that ends and is reopened by a second fade reloads the state of its first
