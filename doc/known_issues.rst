@@ -41,29 +41,13 @@ Missed targets and failing tests
        tracking gear met the four 3.6 GBaud corners at 19,072 to 21,136
        symbols with ``agc_timeout`` at 1,024, but it moves every acquisition,
        and ``test-top-dd-dp-bpsk`` then failed its frame rule (rows of nsy_eq
-       not separated at carrier lock), so it was not kept.
-   * - ``test-top-fade-end-restart``
-     - After a holdover expiry inside a complete loss the sequencer
-       restarts with the frame count kept, so nsy_ain is not flushed, and
-       its gain sits at 65,535 with ``agc_locked`` low while the loss lasts.
-       When the signal returns the first attacks set ``agc_locked`` and end
-       ``SUP_AGC``, and the fade detector of ``SUP_SWEEP`` takes its
-       reference from the first decided power sample, about 7.5·10^6 at the
-       overloaded gain. At the settled gain (about 16,000) the power is
-       about 1.0·10^6, under the onset level, so a fade opens, and the
-       restore loads the gain average before the onset, 64,548, which was
-       formed while the gain was held at the limit. The power is back at
-       the reference, the fade ends on N high samples, the attack begins
-       again and the next fade opens about 0.14 µs later. Each fade ends
-       before the sweep timeout, so the re-arm never acts, and the step
-       timer is paused by every fade and the guard after it. In the test
-       (DP-QPSK at 3.6 GBaud, seed 3) 403 fades open and the sequencer stays
-       in ``SUP_SWEEP``, with no good frame within 196,608 symbols of the
-       signal's return (a run of 400,000 more clocks opened 2,960). The
-       same stimulus on the release before the restore of the gain average
-       held one trough fade until ``holdover_max`` restarted the sequence
-       again and delivered the first good frame 127,840 symbols after the
-       return.
+       not separated at carrier lock), so it was not kept. After a holdover
+       expiry inside a complete loss (``test-top-fade-end-restart``) the
+       reference is taken while the gain is still coming down from its limit,
+       and the fade that opens on the undershoot is held until
+       ``holdover_max`` restarts the sequence again, 4.6 µs after the
+       signal's return. The first good frame then comes 127,840 symbols after
+       the return, within the 196,608 of acceptance 3.
    * - Clipping at the reset AGC target
      - Negligible clipping is taken to mean a cost of at most 0.05 dB of
        SNR, a twentieth of the SP-BPSK loss target. The reset
