@@ -13,6 +13,9 @@ JOBS ?= $(shell nproc)
 # build misses the compiler cache. The unit builds that make mutants repeats turn it off.
 UNIT_VFLAGS := -fno-dfg
 
+# every Verilator run starts from random initial values on a fixed seed
+RANDOM_INIT_ARGS := +verilator+rand+reset+2 +verilator+seed+7
+
 # each unit test fragment appends its phony target to UNIT_TESTS, and a build
 # that several targets share goes in SHARED_BUILDS as build-target=target-pattern
 UNIT_TESTS :=

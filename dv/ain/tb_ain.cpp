@@ -10,6 +10,7 @@
 
 #include "Vnsy_ain.h"
 #include "ain_ref.h"
+#include "nsy_tb_context.h"
 #include "verilated.h"
 
 using ain_ref::Cfg;
@@ -70,7 +71,8 @@ struct Bench {
   int passed = 0;
   int failed = 0;
 
-  Bench() : ctx(new VerilatedContext), top(new Vnsy_ain(ctx.get())) {
+  Bench() : ctx(nsy_tb::make_context()), top(new Vnsy_ain(ctx.get())) {
+    nsy_tb::check_initial_state(*top, top->adc_ain_data, "adc_ain_data");
     top->clk = 0;
     top->rst_n = 1;
     top->adc_ain_valid = 0;
@@ -230,7 +232,7 @@ Stim noise(std::mt19937& rng, size_t beats, const std::function<double(size_t)>&
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
+  nsy_tb::keep_arguments(argc, argv);
   Bench bench;
   std::mt19937 rng(99u);
   auto no_offset = [](size_t, int) { return 0; };

@@ -12,7 +12,7 @@ AIN_SOURCES := \
 
 AIN_VFLAGS := --cc --exe --build --assert $(UNIT_VFLAGS) -Wall -Wno-UNUSEDPARAM \
 	--top-module nsy_ain -Mdir $(AIN_BUILD)/obj \
-	-CFLAGS "-O0 -std=c++17 -I$(AIN_DIR)" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+	-CFLAGS "-O0 -std=c++17 -I$(AIN_DIR) -I$(AIN_ROOT)/dv/model/tests/common" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
 UNIT_TESTS += test-ain
 
@@ -20,4 +20,4 @@ UNIT_TESTS += test-ain
 test-ain:
 	mkdir -p $(AIN_BUILD)
 	verilator $(AIN_VFLAGS) $(AIN_SOURCES) $(AIN_DIR)/tb_ain.cpp
-	$(AIN_BUILD)/obj/Vnsy_ain
+	$(AIN_BUILD)/obj/Vnsy_ain $(RANDOM_INIT_ARGS)

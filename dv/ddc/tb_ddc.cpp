@@ -9,6 +9,7 @@
 
 #include "Vnsy_ddc.h"
 #include "ddc_ref.h"
+#include "nsy_tb_context.h"
 #include "verilated.h"
 
 using ddc_ref::Cplx;
@@ -66,7 +67,8 @@ struct Bench {
   LevelRows level_rows;
   int failed = 0;
 
-  Bench() : ctx(new VerilatedContext), top(new Vnsy_ddc(ctx.get())) {
+  Bench() : ctx(nsy_tb::make_context()), top(new Vnsy_ddc(ctx.get())) {
+    nsy_tb::check_initial_state(*top, top->ain_ddc_beat, "ain_ddc_beat");
     top->clk = 0;
     top->rst_n = 1;
     top->ain_ddc_valid = 0;
@@ -290,7 +292,7 @@ double stream_power(const std::vector<OutBeat>& beats, size_t skip) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
+  nsy_tb::keep_arguments(argc, argv);
   Bench bench;
   std::mt19937 rng(7u);
 

@@ -13,7 +13,7 @@ DDC_SOURCES := \
 
 DDC_VFLAGS := --cc --exe --build --assert $(UNIT_VFLAGS) -Wall -Wno-UNUSEDPARAM \
 	--top-module nsy_ddc -Mdir $(DDC_BUILD)/obj \
-	-CFLAGS "-O0 -std=c++17 -I$(DDC_DIR)" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+	-CFLAGS "-O0 -std=c++17 -I$(DDC_DIR) -I$(DDC_ROOT)/dv/model/tests/common" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
 UNIT_TESTS += test-ddc
 
@@ -21,7 +21,7 @@ UNIT_TESTS += test-ddc
 test-ddc: test-ddc-tables
 	mkdir -p $(DDC_BUILD)
 	verilator $(DDC_VFLAGS) $(DDC_SOURCES) $(DDC_DIR)/tb_ddc.cpp
-	$(DDC_BUILD)/obj/Vnsy_ddc
+	$(DDC_BUILD)/obj/Vnsy_ddc $(RANDOM_INIT_ARGS)
 
 # the committed tables must match their generator
 test-ddc-tables:

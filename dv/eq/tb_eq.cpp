@@ -13,6 +13,7 @@
 
 #include "Vnsy_eq.h"
 #include "eq_ref.h"
+#include "nsy_tb_context.h"
 #include "verilated.h"
 
 using eqref::BeatIn;
@@ -128,8 +129,9 @@ struct Result {
 class Bench {
  public:
   explicit Bench(uint32_t seed) : rng_(seed) {
-    ctx_ = std::make_unique<VerilatedContext>();
+    ctx_ = nsy_tb::make_context();
     top_ = std::make_unique<Vnsy_eq>(ctx_.get());
+    nsy_tb::check_initial_state(*top_, top_->tr_eq_beat, "tr_eq_beat");
     top_->clk = 0;
     top_->rst_n = 1;
     top_->tr_eq_valid = 0;
@@ -1629,7 +1631,7 @@ bool case_sp_gating(long& checks) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
+  nsy_tb::keep_arguments(argc, argv);
   const std::string only = argc > 1 && argv[1][0] != '+' ? argv[1] : "";
   struct Case {
     const char* name;

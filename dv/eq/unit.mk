@@ -11,7 +11,7 @@ EQ_SOURCES := \
 
 EQ_VFLAGS := --cc --exe --build --assert $(UNIT_VFLAGS) -Wall -Wno-UNUSEDPARAM \
 	--top-module nsy_eq -Mdir $(EQ_BUILD)/obj \
-	-CFLAGS "-std=c++17 -I$(EQ_DIR)" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+	-CFLAGS "-std=c++17 -I$(EQ_DIR) -I$(EQ_DIR)/../model/tests/common" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 UNIT_TESTS += test-eq
 
@@ -19,4 +19,4 @@ UNIT_TESTS += test-eq
 test-eq:
 	mkdir -p $(EQ_BUILD)
 	verilator $(EQ_VFLAGS) $(EQ_SOURCES) $(EQ_DIR)/tb_eq.cpp
-	$(EQ_BUILD)/obj/Vnsy_eq
+	$(EQ_BUILD)/obj/Vnsy_eq $(RANDOM_INIT_ARGS)

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "Vnsy_pol.h"
+#include "nsy_tb_context.h"
 #include "pol_ref.h"
 #include "verilated.h"
 
@@ -71,7 +72,8 @@ struct Bench {
   int passed = 0;
   int failed = 0;
 
-  Bench() : ctx(new VerilatedContext), top(new Vnsy_pol(ctx.get())) {
+  Bench() : ctx(nsy_tb::make_context()), top(new Vnsy_pol(ctx.get())) {
+    nsy_tb::check_initial_state(*top, top->ddc_pol_beat, "ddc_pol_beat");
     top->clk = 0;
     top->rst_n = 1;
     top->ddc_pol_valid = 0;
@@ -250,7 +252,7 @@ double out_power(const std::vector<Beat>& out, size_t from) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
+  nsy_tb::keep_arguments(argc, argv);
   Bench bench;
   std::mt19937 rng(2718u);
 

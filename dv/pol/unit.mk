@@ -11,7 +11,7 @@ POL_SOURCES := \
 
 POL_VFLAGS := --cc --exe --build --assert $(UNIT_VFLAGS) -Wall -Wno-UNUSEDPARAM \
 	--top-module nsy_pol -Mdir $(POL_BUILD)/obj \
-	-CFLAGS "-O0 -std=c++17 -I$(POL_DIR)" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+	-CFLAGS "-O0 -std=c++17 -I$(POL_DIR) -I$(POL_ROOT)/dv/model/tests/common" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
 UNIT_TESTS += test-pol
 
@@ -19,4 +19,4 @@ UNIT_TESTS += test-pol
 test-pol:
 	mkdir -p $(POL_BUILD)
 	verilator $(POL_VFLAGS) $(POL_SOURCES) $(POL_DIR)/tb_pol.cpp
-	$(POL_BUILD)/obj/Vnsy_pol
+	$(POL_BUILD)/obj/Vnsy_pol $(RANDOM_INIT_ARGS)

@@ -9,6 +9,7 @@
 
 #include "Vnsy_top.h"
 #include "nsy_tb_apb.h"
+#include "nsy_tb_context.h"
 #include "verilated.h"
 
 struct Score {
@@ -32,8 +33,10 @@ struct Score {
 class Bench {
  public:
   explicit Bench(uint64_t seed, bool fatal_assertions = true)
-      : rng_(seed), top_(new Vnsy_top(&context_)), apb_(*top_, [this] { tick(); }) {
-    context_.fatalOnError(fatal_assertions);
+      : context_(nsy_tb::make_context()), rng_(seed), top_(new Vnsy_top(context_.get())),
+        apb_(*top_, [this] { tick(); }) {
+    nsy_tb::check_initial_state(*top_, top_->adc_data, "adc_data");
+    context_->fatalOnError(fatal_assertions);
 
     // power-on reset, a falling edge before the first clock edge
     top_->clk = 0;
@@ -83,12 +86,12 @@ class Bench {
     if (monitor_) monitor_();
     top_->clk = 1;
     top_->eval();
-    if (context_.gotError()) {
+    if (context_->gotError()) {
       ++assertion_failures_;
-      context_.gotError(false);
+      context_->gotError(false);
     }
     ++cycle_;
-    context_.timeInc(1);
+    context_->timeInc(1);
   }
 
   int axis_errors() const { return axis_errors_; }
@@ -112,7 +115,7 @@ class Bench {
     std::memcpy(last_tdata_, top_->m_axis_tdata.data(), sizeof(last_tdata_));
   }
 
-  VerilatedContext context_;
+  std::unique_ptr<VerilatedContext> context_;
   std::mt19937_64 rng_;
   std::unique_ptr<Vnsy_top> top_;
   ApbMaster<Vnsy_top> apb_;

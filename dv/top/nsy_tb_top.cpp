@@ -341,7 +341,7 @@ int run_registers(uint64_t seed) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
+  nsy_tb::keep_arguments(argc, argv);
   std::string test = argc > 1 ? argv[1] : "reset";
   uint64_t seed = argc > 2 ? std::strtoull(argv[2], nullptr, 0) : 1;
   if (test == "reset") return run_reset(seed);

@@ -14,7 +14,7 @@ TOP_BENCH_CPP := dv/top/nsy_tb_top.cpp dv/top/nsy_tb_chain.cpp dv/top/nsy_tb_ran
 TOP_BENCH_INC := dv/top/nsy_tb_accept.cpp dv/top/nsy_tb_stamp.cpp dv/top/nsy_tb_tunables.cpp dv/top/nsy_tb_capture_symbols.cpp
 TOP_MODEL_CPP := $(addprefix dv/model/nsy_model_,ain.cpp ddc.cpp pol.cpp tr.cpp eq.cpp cfe.cpp cpe.cpp fsy.cpp llr.cpp top.cpp csr.cpp sup.cpp)
 TOP_ENV_CPP := dv/env/nsy_tx.cpp dv/env/nsy_channel.cpp
-TOP_HEADERS := $(wildcard dv/top/*.h dv/model/*.h dv/env/*.h) dv/model/tests/common/nsy_cmp_util.h sw/nsy_regs.h
+TOP_HEADERS := $(wildcard dv/top/*.h dv/model/*.h dv/env/*.h) $(wildcard dv/model/tests/common/nsy_*.h) sw/nsy_regs.h
 # The build is split in JOBS parts. The code that runs once (the __Slow files)
 # is compiled without optimization, which takes a third of the time of -O1.
 TOP_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \

@@ -10,6 +10,7 @@
 #include "nsy_cmp_signal.h"
 #include "nsy_cmp_util.h"
 #include "nsy_model_ain.h"
+#include "nsy_tb_context.h"
 #include "verilated.h"
 
 using namespace nsy_model;
@@ -133,10 +134,11 @@ void check_model(nsy_cmp::Tally& tally, const Case& test) {
 
 class Bench {
  public:
-  Bench() : context_(std::make_unique<VerilatedContext>()) {
+  Bench() : context_(nsy_tb::make_context()) {
     // bound checker failures are reported as a mismatch instead of aborting
     context_->fatalOnError(false);
     top_ = std::make_unique<Vnsy_ain_cmp_wrap>(context_.get());
+    nsy_tb::check_initial_state(*top_, top_->adc_ain_data, "adc_ain_data");
     drive(Controls{}, false, AdcBeat{});
     top_->rst_n = 0;
     for (int cycle = 0; cycle < 4; ++cycle) clock();
@@ -269,7 +271,7 @@ nsy_cmp::WaveConfig converter_wave(double amplitude) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
+  nsy_tb::keep_arguments(argc, argv);
   nsy_cmp::Tally tally;
   Bench bench;
   std::vector<Case> cases;

@@ -5,6 +5,7 @@
 #include "Vnsy_beats_probe.h"
 #include "nsy_cmp_util.h"
 #include "nsy_model_beats.h"
+#include "nsy_tb_context.h"
 #include "verilated.h"
 
 using namespace nsy_model;
@@ -56,9 +57,10 @@ uint64_t raw_of(const T& value) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  auto context = std::make_unique<VerilatedContext>();
-  context->commandArgs(argc, argv);
+  nsy_tb::keep_arguments(argc, argv);
+  auto context = nsy_tb::make_context();
   auto probe = std::make_unique<Vnsy_beats_probe>(context.get());
+  nsy_tb::check_initial_state(*probe, probe->smp, "smp");
   nsy_cmp::Tally tally;
   nsy_cmp::Random random(0x5eed0001);
 

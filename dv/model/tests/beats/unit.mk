@@ -12,4 +12,4 @@ cmp-beats:
 	  $(MODEL_RTL_DIR)/nsy_pkg.sv $(BEATS_DIR)/nsy_beats_probe.sv $(BEATS_DIR)/nsy_beats_tb.cpp \
 	  > $(BUILD)/cmp-beats/build.log 2>&1 || \
 	  { tail -40 $(BUILD)/cmp-beats/build.log; echo "FAIL beats: build failed"; echo "0 passed, 1 failed"; exit 1; }
-	$(abspath $(BUILD))/cmp-beats/cmp_beats
+	$(abspath $(BUILD))/cmp-beats/cmp_beats $(RANDOM_INIT_ARGS)

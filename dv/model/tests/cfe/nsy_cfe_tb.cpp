@@ -9,6 +9,7 @@
 #include "nsy_cmp_util.h"
 #include "nsy_model_beats.h"
 #include "nsy_model_cfe.h"
+#include "nsy_tb_context.h"
 #include "verilated.h"
 
 using namespace nsy_model;
@@ -142,8 +143,9 @@ struct Result {
 // runs one case from reset, the beat comparison stops at its first mismatch and the
 // status comparison keeps its own first mismatch
 Result run_case(const Case& test, std::vector<Cfe::Out>& history, std::vector<Record>& records) {
-  VerilatedContext context;
-  auto dut = std::make_unique<Vnsy_cfe_cmp_wrap>(&context);
+  auto context = nsy_tb::make_context();
+  auto dut = std::make_unique<Vnsy_cfe_cmp_wrap>(context.get());
+  nsy_tb::check_initial_state(*dut, dut->eq_cfe_beat, "eq_cfe_beat");
   Result result;
   nsy_cmp::Random random(test.seed);
   Cfe model;
@@ -218,7 +220,7 @@ Result run_case(const Case& test, std::vector<Cfe::Out>& history, std::vector<Re
 
     dut->clk = 1;
     dut->eval();
-    context.timeInc(1);
+    context->timeInc(1);
 
     CfePhase phase;
     phase.valid = dut->phase_valid;
@@ -253,7 +255,7 @@ Result run_case(const Case& test, std::vector<Cfe::Out>& history, std::vector<Re
 
     dut->clk = 0;
     dut->eval();
-    context.timeInc(1);
+    context->timeInc(1);
     ++cycle;
   }
   dut->final();
@@ -360,7 +362,7 @@ std::string estimator_check(const std::vector<Record>& records, Mode mode) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
+  nsy_tb::keep_arguments(argc, argv);
   nsy_cmp::Tally tally;
   std::vector<Case> cases;
 

@@ -9,6 +9,7 @@
 #include "nsy_cmp_util.h"
 #include "nsy_model_beats.h"
 #include "nsy_model_cpe.h"
+#include "nsy_tb_context.h"
 #include "verilated.h"
 
 using namespace nsy_model;
@@ -101,8 +102,9 @@ std::string sts_text(const CpeSts& sts) {
 }
 
 Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
-  VerilatedContext context;
-  auto dut = std::make_unique<Vnsy_cpe_cmp_wrap>(&context);
+  auto context = nsy_tb::make_context();
+  auto dut = std::make_unique<Vnsy_cpe_cmp_wrap>(context.get());
+  nsy_tb::check_initial_state(*dut, dut->cfe_cpe_beat, "cfe_cpe_beat");
   nsy_cmp::Random random(test.seed);
   Cpe model;
   Result result;
@@ -183,7 +185,7 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
 
     dut->clk = 1;
     dut->eval();
-    context.timeInc(1);
+    context->timeInc(1);
 
     const std::string where = "cycle " + std::to_string(cycle) + " input beat " +
                               std::to_string(model.beats() - 1) + " (counted from reset or flush)";
@@ -223,7 +225,7 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
 
     dut->clk = 0;
     dut->eval();
-    context.timeInc(1);
+    context->timeInc(1);
     cfg_q = stim.cfg;
     ++cycle;
   }
@@ -318,7 +320,7 @@ std::string settled(const std::vector<Cpe::Out>& history, bool qpsk, double limi
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
+  nsy_tb::keep_arguments(argc, argv);
   nsy_cmp::Tally tally;
   std::vector<Case> cases;
 

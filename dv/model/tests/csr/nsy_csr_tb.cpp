@@ -11,6 +11,7 @@
 #include "Vnsy_csr_cmp_wrap.h"
 #include "nsy_cmp_util.h"
 #include "nsy_model_csr.h"
+#include "nsy_tb_context.h"
 #include "verilated.h"
 
 using namespace nsy_model;
@@ -76,9 +77,10 @@ class Bench {
  public:
   std::string run(const Case& test) {
     dut_.reset();
-    context_ = std::make_unique<VerilatedContext>();
+    context_ = nsy_tb::make_context();
     context_->fatalOnError(false);
     dut_ = std::make_unique<Vnsy_csr_cmp_wrap>(context_.get());
+    nsy_tb::check_initial_state(*dut_, dut_->pwdata, "pwdata");
     nsy_cmp::Random random(test.seed);
     Csr model;
     error_.clear();
@@ -696,7 +698,7 @@ void chapter_capture(nsy_cmp::Tally& tally) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
+  nsy_tb::keep_arguments(argc, argv);
   nsy_cmp::Tally tally;
   const char* only = std::getenv("NSY_CMP_CASE");
 

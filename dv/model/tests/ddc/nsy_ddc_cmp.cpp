@@ -10,6 +10,7 @@
 #include "nsy_cmp_signal.h"
 #include "nsy_cmp_util.h"
 #include "nsy_model_ddc.h"
+#include "nsy_tb_context.h"
 #include "verilated.h"
 
 using namespace nsy_model;
@@ -93,10 +94,11 @@ class Stimulus {
 
 class Bench {
  public:
-  Bench() : context_(std::make_unique<VerilatedContext>()) {
+  Bench() : context_(nsy_tb::make_context()) {
     // bound checker failures are reported as a mismatch instead of aborting
     context_->fatalOnError(false);
     top_ = std::make_unique<Vnsy_ddc_cmp_wrap>(context_.get());
+    nsy_tb::check_initial_state(*top_, top_->ain_ddc_beat, "ain_ddc_beat");
     drive(Controls{}, false, SmpBeat{});
     top_->rst_n = 0;
     for (int cycle = 0; cycle < 4; ++cycle) clock();
@@ -278,7 +280,7 @@ void check_tone(nsy_cmp::Tally& tally) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
+  nsy_tb::keep_arguments(argc, argv);
   nsy_cmp::Tally tally;
   check_tone(tally);
   Bench bench;

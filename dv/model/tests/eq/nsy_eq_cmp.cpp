@@ -11,6 +11,7 @@
 #include "nsy_cmp_signal.h"
 #include "nsy_cmp_util.h"
 #include "nsy_model_eq.h"
+#include "nsy_tb_context.h"
 #include "verilated.h"
 
 using namespace nsy_model;
@@ -305,10 +306,11 @@ void as_acquisition(Controls& controls) {
 
 class Bench {
  public:
-  Bench() : context_(std::make_unique<VerilatedContext>()) {
+  Bench() : context_(nsy_tb::make_context()) {
     // bound checker failures are reported as a mismatch instead of aborting
     context_->fatalOnError(false);
     top_ = std::make_unique<Vnsy_eq_cmp_wrap>(context_.get());
+    nsy_tb::check_initial_state(*top_, top_->tr_eq_beat, "tr_eq_beat");
     drive(CycleInput{});
     top_->rst_n = 0;
     for (int cycle = 0; cycle < 4; ++cycle) clock();
@@ -496,7 +498,7 @@ nsy_cmp::WaveConfig dp_wave(double angle, double phase, double ellipticity) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
+  nsy_tb::keep_arguments(argc, argv);
   nsy_cmp::Tally tally;
   Bench bench;
 

@@ -11,6 +11,7 @@
 #include "nsy_model_eq.h"
 #include "nsy_model_pol.h"
 #include "nsy_model_tr.h"
+#include "nsy_tb_context.h"
 #include "nsy_tx.h"
 #include "verilated.h"
 
@@ -41,10 +42,11 @@ struct Link {
 class Front {
  public:
   explicit Front(const Setup& setup)
-      : setup_(setup), context_(std::make_unique<VerilatedContext>()) {
+      : setup_(setup), context_(nsy_tb::make_context()) {
     // bound checker failures are reported as a mismatch instead of aborting
     context_->fatalOnError(false);
     top_ = std::make_unique<Vnsy_front_cmp_wrap>(context_.get());
+    nsy_tb::check_initial_state(*top_, top_->adc_data, "adc_data");
     configure();
   }
 
@@ -277,7 +279,7 @@ class Front {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
+  nsy_tb::keep_arguments(argc, argv);
   nsy_cmp::Tally tally;
   {
     Setup setup;

@@ -27,4 +27,4 @@ cmp-front:
 	  $(FRONT_ENV)/nsy_tx.cpp $(FRONT_ENV)/nsy_channel.cpp $(FRONT_DIR)/nsy_front_cmp.cpp \
 	  > $(BUILD)/cmp-front/build.log 2>&1 || \
 	  { tail -40 $(BUILD)/cmp-front/build.log; echo "FAIL front: build failed"; echo "0 passed, 1 failed"; exit 1; }
-	$(abspath $(BUILD))/cmp-front/cmp_front
+	$(abspath $(BUILD))/cmp-front/cmp_front $(RANDOM_INIT_ARGS)

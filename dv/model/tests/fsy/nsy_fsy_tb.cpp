@@ -10,6 +10,7 @@
 #include "nsy_cmp_util.h"
 #include "nsy_model_beats.h"
 #include "nsy_model_fsy.h"
+#include "nsy_tb_context.h"
 #include "nsy_tx.h"
 #include "verilated.h"
 
@@ -250,8 +251,9 @@ bool sts_equal(const FsySts& a, const FsySts& b) {
 }
 
 Result run_case(const Case& test) {
-  VerilatedContext context;
-  auto dut = std::make_unique<Vnsy_fsy_cmp_wrap>(&context);
+  auto context = nsy_tb::make_context();
+  auto dut = std::make_unique<Vnsy_fsy_cmp_wrap>(context.get());
+  nsy_tb::check_initial_state(*dut, dut->cpe_fsy_beat, "cpe_fsy_beat");
   nsy_cmp::Random random(test.seed);
   FrameSource source(test.source);
   Fsy model;
@@ -347,7 +349,7 @@ Result run_case(const Case& test) {
 
     dut->clk = 1;
     dut->eval();
-    context.timeInc(1);
+    context->timeInc(1);
 
     if (take) {
       const uint64_t t = model.beats() - 1;
@@ -522,7 +524,7 @@ Result run_case(const Case& test) {
 
     dut->clk = 0;
     dut->eval();
-    context.timeInc(1);
+    context->timeInc(1);
     ++cycle;
   }
   dut->final();
@@ -550,7 +552,7 @@ Case pilot_fade_case(const char* name, uint64_t seed, uint64_t beats, Mode mode,
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
+  nsy_tb::keep_arguments(argc, argv);
   nsy_cmp::Tally tally;
   std::vector<Case> cases;
 

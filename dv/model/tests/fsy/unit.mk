@@ -19,4 +19,4 @@ cmp-fsy-build:
 	  { tail -40 $(BUILD)/cmp-fsy/build.log; echo "FAIL nsy_fsy: build failed"; echo "0 passed, 1 failed"; exit 1; }
 
 cmp-fsy-slip-trust: cmp-fsy-build
-	NSY_CMP_CASE=pilot_slip_trust $(abspath $(BUILD))/cmp-fsy/cmp_fsy
+	NSY_CMP_CASE=pilot_slip_trust $(abspath $(BUILD))/cmp-fsy/cmp_fsy $(RANDOM_INIT_ARGS)

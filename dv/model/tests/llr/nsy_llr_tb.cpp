@@ -8,6 +8,7 @@
 #include "nsy_cmp_util.h"
 #include "nsy_model_beats.h"
 #include "nsy_model_llr.h"
+#include "nsy_tb_context.h"
 #include "verilated.h"
 
 using namespace nsy_model;
@@ -190,8 +191,9 @@ struct Result {
 };
 
 Result run_case(const Case& test) {
-  VerilatedContext context;
-  auto dut = std::make_unique<Vnsy_llr_cmp_wrap>(&context);
+  auto context = nsy_tb::make_context();
+  auto dut = std::make_unique<Vnsy_llr_cmp_wrap>(context.get());
+  nsy_tb::check_initial_state(*dut, dut->fsy_llr_beat, "fsy_llr_beat");
   nsy_cmp::Random random(test.seed);
   TagSource source(test.source);
   Llr model;
@@ -400,7 +402,7 @@ Result run_case(const Case& test) {
 
     dut->clk = 1;
     dut->eval();
-    context.timeInc(1);
+    context->timeInc(1);
 
     // the SNR of the gain that applies to the beat just accepted
     if (result.snr.empty() && valid && !flush_q && (dut->llr_eq_snr != model.snr() || dut->sts_snr != model.snr()))
@@ -408,7 +410,7 @@ Result run_case(const Case& test) {
                    ", sts.snr " + std::to_string(dut->sts_snr) + ", expected " + std::to_string(model.snr());
     dut->clk = 0;
     dut->eval();
-    context.timeInc(1);
+    context->timeInc(1);
     flush_q = flush;
     unlock_q = unlock;
     ++cycle;
@@ -461,7 +463,7 @@ Result run_case(const Case& test) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
+  nsy_tb::keep_arguments(argc, argv);
   nsy_cmp::Tally tally;
   std::vector<Case> cases;
 

@@ -10,6 +10,7 @@
 #include "Vnsy_sup_cmp_wrap.h"
 #include "nsy_cmp_util.h"
 #include "nsy_model_sup.h"
+#include "nsy_tb_context.h"
 #include "verilated.h"
 
 using namespace nsy_model;
@@ -452,7 +453,9 @@ struct Case {
 // one clock edge; the model takes the inputs of the clock and the outputs are compared
 // before the next edge
 std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
-  auto dut = std::make_unique<Vnsy_sup_cmp_wrap>();
+  auto context = nsy_tb::make_context();
+  auto dut = std::make_unique<Vnsy_sup_cmp_wrap>(context.get());
+  nsy_tb::check_initial_state(*dut, dut->time_in, "time_in");
   // final blocks run on every return, which is where a coverage build writes its counts
   struct Finish {
     Vnsy_sup_cmp_wrap& wrap;
@@ -583,7 +586,7 @@ std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
+  nsy_tb::keep_arguments(argc, argv);
   nsy_cmp::Tally tally;
   std::vector<Case> cases;
 

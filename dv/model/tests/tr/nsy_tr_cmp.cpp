@@ -10,6 +10,7 @@
 #include "nsy_cmp_signal.h"
 #include "nsy_cmp_util.h"
 #include "nsy_model_tr.h"
+#include "nsy_tb_context.h"
 #include "verilated.h"
 
 using namespace nsy_model;
@@ -191,10 +192,11 @@ void check_model(nsy_cmp::Tally& tally, const Case& test) {
 
 class Bench {
  public:
-  Bench() : context_(std::make_unique<VerilatedContext>()) {
+  Bench() : context_(nsy_tb::make_context()) {
     // bound checker failures are reported as a mismatch instead of aborting
     context_->fatalOnError(false);
     top_ = std::make_unique<Vnsy_tr_cmp_wrap>(context_.get());
+    nsy_tb::check_initial_state(*top_, top_->pol_tr_beat, "pol_tr_beat");
     Controls controls;
     controls.cfg = config_for(2.0, false);
     drive(controls, false, SmpBeat{});
@@ -352,7 +354,7 @@ nsy_cmp::WaveConfig shaped(bool dual, bool qpsk) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
+  nsy_tb::keep_arguments(argc, argv);
   nsy_cmp::Tally tally;
   std::vector<Case> cases;
 
