@@ -152,8 +152,7 @@ Result run_case(const Case& test, std::vector<Cfe::Out>& history, std::vector<Re
   std::deque<Cfe::Out> expected;
   uint64_t accepted = 0;
 
-  dut->clk = 0;
-  dut->rst_n = 0;
+  nsy_tb::power_on_reset(*dut);
   dut->eq_cfe_valid = 0;
   dut->eval();
   for (int i = 0; i < 4; ++i) {

@@ -81,4 +81,16 @@ inline void check_initial_state(const VerilatedModel& model, uint64_t input, con
   check_initial_words(model, words, 2, name);
 }
 
+// Reset held low from the first evaluation makes no falling edge, and the flops
+// with an asynchronous reset would keep their drawn values up to the first clock
+// edge. The power-on reset therefore rises and then falls before any clock edge.
+template <class Model>
+void power_on_reset(Model& model) {
+  model.clk = 0;
+  model.rst_n = 1;
+  model.eval();
+  model.rst_n = 0;
+  model.eval();
+}
+
 }  // namespace nsy_tb

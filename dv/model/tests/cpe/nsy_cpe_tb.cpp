@@ -109,8 +109,7 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
   Cpe model;
   Result result;
 
-  dut->clk = 0;
-  dut->rst_n = 0;
+  nsy_tb::power_on_reset(*dut);
   dut->cfe_cpe_valid = 0;
   dut->eval();
   for (int i = 0; i < 4; ++i) {

@@ -89,7 +89,7 @@ class Bench {
     noise_.assign(NOISE_WORDS, 0);
     flags_.assign(regs::SOURCE_COUNT, false);
     idle_inputs();
-    dut_->rst_n = 0;
+    nsy_tb::power_on_reset(*dut_);
     for (int n = 0; n < 3; ++n) edge();
     dut_->rst_n = 1;
     model.reset();

@@ -312,7 +312,7 @@ class Bench {
     top_ = std::make_unique<Vnsy_eq_cmp_wrap>(context_.get());
     nsy_tb::check_initial_state(*top_, top_->tr_eq_beat, "tr_eq_beat");
     drive(CycleInput{});
-    top_->rst_n = 0;
+    nsy_tb::power_on_reset(*top_);
     for (int cycle = 0; cycle < 4; ++cycle) clock();
     top_->rst_n = 1;
     clock();

@@ -74,7 +74,7 @@ class Front {
     nsy_cmp::Scoreboard<T2Beat> tr_board(prefix + "nsy_tr");
     nsy_cmp::Scoreboard<SymBeat> eq_board(prefix + "nsy_eq");
 
-    top_->rst_n = 0;
+    nsy_tb::power_on_reset(*top_);
     for (int cycle = 0; cycle < 4; ++cycle) clock();
     top_->rst_n = 1;
     clock();
@@ -192,6 +192,7 @@ class Front {
     eq_ctl_.cma_en = true;
 
     top_->fade = 0;
+    top_->adc_valid = 0;
     top_->ain_cfg_deskew_0 = 0;
     top_->ain_cfg_deskew_1 = 0;
     top_->ain_cfg_deskew_2 = 0;

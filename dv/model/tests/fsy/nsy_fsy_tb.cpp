@@ -260,8 +260,7 @@ Result run_case(const Case& test) {
   std::vector<Fsy::Step> steps;
   Result result;
 
-  dut->clk = 0;
-  dut->rst_n = 0;
+  nsy_tb::power_on_reset(*dut);
   dut->cpe_fsy_valid = 0;
   dut->eval();
   for (int i = 0; i < 4; ++i) {

@@ -199,8 +199,7 @@ Result run_case(const Case& test) {
   Llr model;
   Result result;
 
-  dut->clk = 0;
-  dut->rst_n = 0;
+  nsy_tb::power_on_reset(*dut);
   dut->fsy_llr_valid = 0;
   dut->m_axis_tready = 0;
   dut->eval();

@@ -194,7 +194,7 @@ class Bench {
     top_ = std::make_unique<Vnsy_pol_cmp_wrap>(context_.get());
     nsy_tb::check_initial_state(*top_, top_->ddc_pol_beat, "ddc_pol_beat");
     drive(Controls{}, false, SmpBeat{});
-    top_->rst_n = 0;
+    nsy_tb::power_on_reset(*top_);
     for (int cycle = 0; cycle < 4; ++cycle) clock();
     top_->rst_n = 1;
     clock();

@@ -465,8 +465,7 @@ std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
   Sup model;
   SupScore score;
 
-  dut->clk = 0;
-  dut->rst_n = 0;
+  nsy_tb::power_on_reset(*dut);
   drive_inputs(*dut, plant.in(), plant.dd_lms());
   dut->eval();
   for (int clock = 0; clock < 4; ++clock) {

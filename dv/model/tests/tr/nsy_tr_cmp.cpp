@@ -200,7 +200,7 @@ class Bench {
     Controls controls;
     controls.cfg = config_for(2.0, false);
     drive(controls, false, SmpBeat{});
-    top_->rst_n = 0;
+    nsy_tb::power_on_reset(*top_);
     for (int cycle = 0; cycle < 4; ++cycle) clock();
     top_->rst_n = 1;
     clock();
