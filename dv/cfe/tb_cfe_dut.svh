@@ -2,7 +2,10 @@
   localparam real AMPLITUDE = 256.0;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // power-on reset falls at time 0, so that the asynchronous resets see an edge
+  initial rst_n = 1'b0;
   mode_e mode;
   cfe_cfg_t cfg;
   cfe_ctl_t ctl;

@@ -21,7 +21,7 @@ UNIT_TESTS += test-cfe
 test-cfe:
 	mkdir -p $(CFE_BUILD)
 	verilator $(CFE_VFLAGS) $(CFE_SOURCES) > $(CFE_BUILD)/build.log
-	$(CFE_BUILD)/obj/Vtb_nsy_cfe +verilator+quiet | tee $(CFE_BUILD)/run.log
+	$(CFE_BUILD)/obj/Vtb_nsy_cfe +verilator+quiet $(RANDOM_INIT_ARGS) | tee $(CFE_BUILD)/run.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CFE_BUILD)/run.log | tail -n 1 \
 	  | grep -Eq '^[0-9]+ passed, 0 failed$$'
 
@@ -47,7 +47,7 @@ cfe-latency-build:
 test-cfe-latency: CFE_LATENCY_PATH = freq
 test-cfe-rate-latency: CFE_LATENCY_PATH = rate
 test-cfe-latency test-cfe-rate-latency: cfe-latency-build
-	$(CFE_BUILD)/latency/obj/Vtb_cfe_latency +verilator+quiet \
+	$(CFE_BUILD)/latency/obj/Vtb_cfe_latency +verilator+quiet $(RANDOM_INIT_ARGS) \
 	  +path=$(CFE_LATENCY_PATH) | tee $(CFE_BUILD)/latency/run-$(CFE_LATENCY_PATH).log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CFE_BUILD)/latency/run-$(CFE_LATENCY_PATH).log \
 	  | tail -n 1 | grep -Eq '^[0-9]+ passed, 0 failed$$'

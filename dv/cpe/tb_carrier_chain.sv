@@ -7,7 +7,10 @@ module tb_carrier_chain;
   localparam int CHECK_FROM = 5100;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // power-on reset falls at time 0, so that the asynchronous resets see an edge
+  initial rst_n = 1'b0;
   cfe_cfg_t cfe_cfg;
   cfe_ctl_t cfe_ctl;
   cpe_cfg_t cpe_cfg;
@@ -60,6 +63,7 @@ module tb_carrier_chain;
       .cfe_cpe_reload  (mid_reload),
       .fsy_cpe_amb     (amb),
       .fsy_cpe_timing  (timing),
+      .fsy_cpe_ref     ('0),
       .cpe_fsy_valid   (out_valid),
       .cpe_fsy_beat    (out_beat),
       .cpe_fsy_exchange(),

@@ -8,7 +8,10 @@ module tb_cpe_fsy;
   localparam real AMPLITUDE = 256.0;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // power-on reset falls at time 0, so that the asynchronous resets see an edge
+  initial rst_n = 1'b0;
   mode_e mode;
   cpe_cfg_t cpe_cfg;
   cpe_ctl_t cpe_ctl;

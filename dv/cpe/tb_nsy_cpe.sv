@@ -7,7 +7,10 @@ module tb_nsy_cpe;
   localparam int LATENCY = 34;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // power-on reset falls at time 0, so that the asynchronous resets see an edge
+  initial rst_n = 1'b0;
   mode_e mode;
   cpe_cfg_t cfg;
   cpe_ctl_t ctl;

@@ -22,7 +22,7 @@ UNIT_TESTS += test-cpe
 test-cpe:
 	mkdir -p $(CPE_BUILD)
 	verilator $(CPE_VFLAGS) $(CPE_SOURCES) > $(CPE_BUILD)/build.log
-	$(CPE_BUILD)/obj/Vtb_nsy_cpe +verilator+quiet | tee $(CPE_BUILD)/run.log
+	$(CPE_BUILD)/obj/Vtb_nsy_cpe +verilator+quiet $(RANDOM_INIT_ARGS) | tee $(CPE_BUILD)/run.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CPE_BUILD)/run.log | tail -n 1 \
 	  | grep -Eq '^[0-9]+ passed, 0 failed$$'
 
@@ -47,7 +47,7 @@ UNIT_TESTS += test-carrier
 test-carrier:
 	mkdir -p $(BUILD)/carrier
 	verilator $(CARRIER_VFLAGS) $(CARRIER_SOURCES) > $(BUILD)/carrier/build.log
-	$(BUILD)/carrier/obj/Vtb_carrier_chain +verilator+quiet | tee $(BUILD)/carrier/run.log
+	$(BUILD)/carrier/obj/Vtb_carrier_chain +verilator+quiet $(RANDOM_INIT_ARGS) | tee $(BUILD)/carrier/run.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/carrier/run.log | tail -n 1 \
 	  | grep -Eq '^[0-9]+ passed, 0 failed$$'
 
@@ -71,5 +71,5 @@ test-cpe-fsy:
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_cpe_fsy \
 	  -Mdir $(BUILD)/cpe_fsy/obj -o Vtb_cpe_fsy -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  $(CPE_FSY_SOURCES) > $(BUILD)/cpe_fsy/build.log
-	$(BUILD)/cpe_fsy/obj/Vtb_cpe_fsy | tee $(BUILD)/cpe_fsy/run.log
+	$(BUILD)/cpe_fsy/obj/Vtb_cpe_fsy $(RANDOM_INIT_ARGS) | tee $(BUILD)/cpe_fsy/run.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/cpe_fsy/run.log | tail -n 1 | grep -Eq ' 0 failed$$'

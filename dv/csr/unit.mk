@@ -15,7 +15,7 @@ test-csr:
 	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  $(RTL_DIR)/nsy_pkg.sv $(RTL_DIR)/nsy_ram_sp.sv -F $(RTL_DIR)/nsy_csr.f dv/checkers/nsy_csr_chk.sv dv/csr/csr_tb.sv dv/csr/csr_dpi.cpp \
 	  > $(CSR_BUILD)/build.log 2>&1 || (cat $(CSR_BUILD)/build.log; exit 1)
-	$(CSR_BUILD)/obj/Vcsr_tb
+	$(CSR_BUILD)/obj/Vcsr_tb $(RANDOM_INIT_ARGS)
 
 # the synthesized netlist of nsy_csr, outside CI: the csr testbench in Verilator on cell functions
 # that yosys takes from the liberty files, with random flop values at start on each seed and the

@@ -8,7 +8,10 @@ module tb_gate_defer;
   localparam int DEFER_FILL = 28;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // power-on reset falls at time 0, so that the asynchronous resets see an edge
+  initial rst_n = 1'b0;
   logic beat_en;
   logic flush;
   logic in_live;

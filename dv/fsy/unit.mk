@@ -19,14 +19,14 @@ fsy-build:
 	  $(FSY_ROOT)/dv/fsy/tb_fsy.sv > $(FSY_BUILD)/build.log
 
 test-fsy: fsy-build
-	$(FSY_BUILD)/obj/Vtb_fsy | tee $(FSY_BUILD)/run.log
+	$(FSY_BUILD)/obj/Vtb_fsy $(RANDOM_INIT_ARGS) | tee $(FSY_BUILD)/run.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(FSY_BUILD)/run.log | tail -n 1 | grep -Eq ' 0 failed$$'
 
 # the pilot alignment check after a fade with a turn of its input after the second pilot, and
 # on noise alone
 test-fsy-half-turn: fsy-build
 	mkdir -p $(FSY_BUILD)/half-turn
-	$(FSY_BUILD)/obj/Vtb_fsy +half_turn | tee $(FSY_BUILD)/half-turn/run.log
+	$(FSY_BUILD)/obj/Vtb_fsy +half_turn $(RANDOM_INIT_ARGS) | tee $(FSY_BUILD)/half-turn/run.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(FSY_BUILD)/half-turn/run.log | tail -n 1 | grep -Eq ' 0 failed$$'
 
 # slip gate of nsy_tr with the preamble zone from nsy_fsy
@@ -39,7 +39,7 @@ test-gate-defer:
 	  -Mdir $(FSY_BUILD)/gate/obj -o Vtb_gate_defer -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  $(FSY_RTL)/nsy_pkg.sv $(FSY_RTL)/nsy_tr_gate.sv $(FSY_RTL)/nsy_tr_repack.sv \
 	  $(FSY_ROOT)/dv/fsy/tb_gate_defer.sv > $(FSY_BUILD)/gate/build.log
-	$(FSY_BUILD)/gate/obj/Vtb_gate_defer | tee $(FSY_BUILD)/gate/run.log
+	$(FSY_BUILD)/gate/obj/Vtb_gate_defer $(RANDOM_INIT_ARGS) | tee $(FSY_BUILD)/gate/run.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(FSY_BUILD)/gate/run.log | tail -n 1 | grep -Eq ' 0 failed$$'
 
 # exact odds of the pilot alignment check, the table of the nsy_fsy chapter

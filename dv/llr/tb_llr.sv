@@ -2,7 +2,10 @@ module tb_llr;
   import nsy_pkg::*;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // power-on reset falls at time 0, so that the asynchronous resets see an edge
+  initial rst_n = 1'b0;
 
   always #1 clk = ~clk;
 

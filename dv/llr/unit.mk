@@ -15,5 +15,5 @@ test-llr:
 	  $(LLR_RTL)/nsy_pkg.sv $(LLR_RTL)/nsy_ram_1r1w.sv \
 	  $(addprefix $(LLR_RTL)/,$(shell cat $(LLR_RTL)/nsy_llr.f)) \
 	  $(LLR_ROOT)/dv/checkers/nsy_llr_chk.sv $(LLR_ROOT)/dv/llr/tb_llr.sv > $(LLR_BUILD)/build.log
-	$(LLR_BUILD)/obj/Vtb_llr | tee $(LLR_BUILD)/run.log
+	$(LLR_BUILD)/obj/Vtb_llr $(RANDOM_INIT_ARGS) | tee $(LLR_BUILD)/run.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(LLR_BUILD)/run.log | tail -n 1 | grep -Eq ' 0 failed$$'

@@ -15,7 +15,7 @@ test-tr-gate:
 	  -CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
 	  $(RTL_DIR)/nsy_tr_gate.sv $(abspath dv/tr/tb_gate.cpp) \
 	  > $(GATE_BUILD)/verilate.log 2>&1 || (tail -40 $(GATE_BUILD)/verilate.log; exit 1)
-	$(GATE_BUILD)/obj/Vnsy_tr_gate
+	$(GATE_BUILD)/obj/Vnsy_tr_gate $(RANDOM_INIT_ARGS)
 
 # equivalence proofs of the mutants in equivalent.txt, outside CI
 prove-mutants:

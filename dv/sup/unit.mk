@@ -11,4 +11,4 @@ test-sup:
 	  -Mdir $(SUP_BUILD)/obj -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  $(RTL_DIR)/nsy_pkg.sv $(RTL_DIR)/nsy_ram_1r1w.sv -F $(RTL_DIR)/nsy_sup.f dv/checkers/nsy_sup_chk.sv dv/sup/sup_tb.sv \
 	  > $(SUP_BUILD)/build.log 2>&1 || (cat $(SUP_BUILD)/build.log; exit 1)
-	$(SUP_BUILD)/obj/Vsup_tb
+	$(SUP_BUILD)/obj/Vsup_tb $(RANDOM_INIT_ARGS)
