@@ -18,7 +18,12 @@ Environment
      - Contents
    * - Top harness
      - ``dv/top``. nsy_top is built with ``--assert``, random initial state
-       and every bound checker of ``dv/checkers``. The C++ testbench drives
+       and every bound checker of ``dv/checkers``. A model draws its initial
+       values in its constructor from its own ``VerilatedContext``, which
+       ``Verilated::commandArgs`` does not reach, so the testbench passes the
+       command arguments to each context it makes before the model is built
+       (``dv/model/tests/common/nsy_tb_context.h``, shared with the C++ unit
+       testbenches and model comparisons). The C++ testbench drives
        ``clk``, ``rst_n``, the converter words and ``m_axis_tready``, owns an
        APB4 master (``nsy_tb_apb.h``) and programs the block through the
        offsets and fields of ``sw/nsy_regs.h``. A probe module
@@ -1242,6 +1247,17 @@ Every unit has a testbench of its own under ``dv/<unit>`` (target
 unit chapter inside the testbench. Every datapath unit, nsy_csr and nsy_sup
 also have a comparison against their C++ models under ``dv/model/tests``
 (target ``cmp-<unit>``).
+
+Unit tests and model comparisons run from random initial values on seed 7
+(``RANDOM_INIT_ARGS`` in the ``Makefile``), as the top-level tests do, except
+``test-tr``. The C++ testbenches of ``dv/top``, ``dv/model/tests`` and of
+nsy_ain, nsy_ddc, nsy_pol and nsy_eq read an input of the model before
+driving it and fail when the value does not follow ``+verilator+rand+reset``
+(zero for 0, not zero for 1 and 2). These testbenches and the SystemVerilog
+ones raise ``rst_n`` at power-on and lower it before the first clock edge,
+because a reset held low from the start gives no edge to the flops with
+asynchronous reset, which then keep their random values up to the first
+clock edge.
 
 ``cmp-sup`` runs nsy_sup alone against its model on the statuses of a plant
 that locks each loop a while after every flush, follows ``freq_load`` with
