@@ -200,6 +200,8 @@ Result run_case(const Case& test) {
   Result result;
 
   nsy_tb::power_on_reset(*dut);
+  dut->ctl_flush = 0;
+  to_port(Fade{}, dut->ctl_unlock);
   dut->fsy_llr_valid = 0;
   dut->m_axis_tready = 0;
   dut->eval();
