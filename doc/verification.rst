@@ -1257,7 +1257,10 @@ driving it and fail when the value does not follow ``+verilator+rand+reset``
 ones raise ``rst_n`` at power-on and lower it before the first clock edge,
 because a reset held low from the start gives no edge to the flops with
 asynchronous reset, which then keep their random values up to the first
-clock edge.
+clock edge. Every target of ``make test`` but ``test-tr`` and ``test-env`` was
+also run once on seeds 1, 2 and 3 (``RANDOM_INIT_ARGS`` given to make, and the
+seed argument changed on the ``build/top/Vnsy_top`` command lines), with the
+same results as on seed 7.
 
 ``cmp-sup`` runs nsy_sup alone against its model on the statuses of a plant
 that locks each loop a while after every flush, follows ``freq_load`` with
