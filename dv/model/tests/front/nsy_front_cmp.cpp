@@ -11,6 +11,7 @@
 #include "nsy_model_eq.h"
 #include "nsy_model_pol.h"
 #include "nsy_model_tr.h"
+#include "nsy_tb_context.h"
 #include "nsy_tx.h"
 #include "verilated.h"
 
@@ -41,10 +42,11 @@ struct Link {
 class Front {
  public:
   explicit Front(const Setup& setup)
-      : setup_(setup), context_(std::make_unique<VerilatedContext>()) {
+      : setup_(setup), context_(nsy_tb::make_context()) {
     // bound checker failures are reported as a mismatch instead of aborting
     context_->fatalOnError(false);
     top_ = std::make_unique<Vnsy_front_cmp_wrap>(context_.get());
+    nsy_tb::check_initial_state(*top_, top_->adc_data, "adc_data");
     configure();
   }
 
@@ -72,7 +74,7 @@ class Front {
     nsy_cmp::Scoreboard<T2Beat> tr_board(prefix + "nsy_tr");
     nsy_cmp::Scoreboard<SymBeat> eq_board(prefix + "nsy_eq");
 
-    top_->rst_n = 0;
+    nsy_tb::power_on_reset(*top_);
     for (int cycle = 0; cycle < 4; ++cycle) clock();
     top_->rst_n = 1;
     clock();
@@ -190,6 +192,7 @@ class Front {
     eq_ctl_.cma_en = true;
 
     top_->fade = 0;
+    top_->adc_valid = 0;
     top_->ain_cfg_deskew_0 = 0;
     top_->ain_cfg_deskew_1 = 0;
     top_->ain_cfg_deskew_2 = 0;
@@ -277,7 +280,7 @@ class Front {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
+  nsy_tb::keep_arguments(argc, argv);
   nsy_cmp::Tally tally;
   {
     Setup setup;
