@@ -16,7 +16,7 @@ FAILURE = re.compile(r"^FAIL\b")
 ASSERTION = re.compile(r"%Error: \S+: Assertion failed")
 STOP = re.compile(r"%Error: \S+: Verilog \$stop")
 VERDICT = re.compile(r"%Fatal: ")
-MAKE_EXIT = re.compile(r"^make: \*\*\* \[[^]]*\] (.*?)\s*$")
+MAKE_EXIT = re.compile(r"^make(?:\[\d+\])?: \*\*\* \[[^]]*\] (.*?)\s*$")
 
 
 class Known:
