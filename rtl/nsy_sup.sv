@@ -224,6 +224,7 @@ module nsy_sup
       .seq_settle_clear          (seq_settle_clear),
       .lock_settle_tick          (lock_seq_tick),
       .lock_settle_frozen        (lock_seq_frozen),
+      .lock_settle_cma           (lock_seq_flags[LOCK_CMA]),
       .lock_settle_carrier       (lock_seq_flags[LOCK_FREQ] && lock_seq_flags[LOCK_VV]),
       .eq_settle_dispersion      (eq_sup_sts.dispersion),
       .eq_settle_dispersion_valid(eq_sup_sts.dispersion_valid),

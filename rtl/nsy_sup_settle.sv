@@ -7,6 +7,7 @@ module nsy_sup_settle
     input  logic        seq_settle_clear,
     input  logic        lock_settle_tick,
     input  logic        lock_settle_frozen,
+    input  logic        lock_settle_cma,
     input  logic        lock_settle_carrier,
     input  logic [15:0] eq_settle_dispersion,
     input  logic        eq_settle_dispersion_valid,
@@ -27,7 +28,8 @@ module nsy_sup_settle
   logic carrier_count;
   logic carrier_broken;
 
-  // dispersion block sums
+  // dispersion block sums; a verdict stands only while the CMA flag is set, because a DP
+  // plateau above cma_thresh passes the block test before the rows separate
   assign block_count = lock_settle_tick && !lock_settle_frozen && eq_settle_dispersion_valid;
   assign block_sum_next = block_sum_q + (EQ_BLOCK_W + 16)'(eq_settle_dispersion);
   assign block_raised = {1'b0, block_sum_next} + (EQ_BLOCK_W + 17)'(block_sum_next >> EQ_SETTLE_SHIFT);
@@ -51,10 +53,13 @@ module nsy_sup_settle
         block_sum_q <= '0;
         block_prev_q <= block_sum_next;
         block_prev_valid_q <= 1'b1;
-        equalizer_settled_q <= block_prev_valid_q && (block_raised >= {1'b0, block_prev_q});
+        equalizer_settled_q <= lock_settle_cma && block_prev_valid_q && (block_raised >= {1'b0, block_prev_q});
       end else begin
         block_sum_q <= block_sum_next;
+        equalizer_settled_q <= equalizer_settled_q && lock_settle_cma;
       end
+    end else if (!lock_settle_cma) begin
+      equalizer_settled_q <= 1'b0;
     end
   end
 
