@@ -520,21 +520,25 @@ void Sup::settle(const SupIn& in) {
   if (clear || (taken && (flags_ & carrier) != carrier)) carrier_run_ = 0;
   else if (taken) carrier_run_ = std::min(carrier_run_ + 1, kCarrierRunTicks);
 
-  // dispersion block sums
+  // dispersion block sums, with a verdict that stands only while the CMA flag is set
   if (clear) {
     block_ticks_ = 0;
     block_sum_ = block_prev_ = 0;
     block_prev_valid_ = eq_settled_ = false;
     return;
   }
-  if (!taken || !in.dispersion_valid) return;
-  block_sum_ += in.dispersion;
-  if (++block_ticks_ < kSettleBlockTicks) return;
-  if (block_prev_valid_) eq_settled_ = block_sum_ + (block_sum_ >> kSettleShift) >= block_prev_;
-  block_prev_ = block_sum_;
-  block_prev_valid_ = true;
-  block_sum_ = 0;
-  block_ticks_ = 0;
+  const bool cma = flags_ & (1u << lock_cma);
+  if (taken && in.dispersion_valid) {
+    block_sum_ += in.dispersion;
+    if (++block_ticks_ == kSettleBlockTicks) {
+      eq_settled_ = block_prev_valid_ && block_sum_ + (block_sum_ >> kSettleShift) >= block_prev_;
+      block_prev_ = block_sum_;
+      block_prev_valid_ = true;
+      block_sum_ = 0;
+      block_ticks_ = 0;
+    }
+  }
+  if (!cma) eq_settled_ = false;
 }
 
 // front NCO, sweep and handover
