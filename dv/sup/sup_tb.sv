@@ -82,6 +82,7 @@ module sup_tb;
   // clean carrier ticks before SUP_TRACK
   localparam int CARRIER_RUN_TICKS = 1024;
   bit disp_fall = 1'b0;
+  logic [15:0] disp_fall_step = 16'd8;
   int frame_ticks = 0;
   int guard_ticks = 0;
   bit fade_prev = 0;
@@ -177,7 +178,7 @@ module sup_tb;
       if (!(sts.state inside {SUP_FRAME, SUP_TRACK, SUP_HOLDOVER})) frame_ticks = 0;
       else if (ddc_sts.beat_valid && cfe_ctl.loop_en && !sts.fade) frame_ticks++;
       stat_step();
-      if (ddc_sts.beat_valid && disp_fall) eq_sts.dispersion = eq_sts.dispersion - 16'd8;
+      if (ddc_sts.beat_valid && disp_fall) eq_sts.dispersion = eq_sts.dispersion - disp_fall_step;
       if (ddc_sts.beat_valid) begin
         tick_clock.push_back(cyc);
         time_log[ddc_sts.beat_didx]  = time_in;
@@ -908,6 +909,38 @@ module sup_tb;
           "SP-BPSK SUP_CARRIER %0d ticks after the CMA flag on a falling dispersion", ticks_seen));
     disp_fall = 1'b0;
     cfg.sup.cma_thresh = 16'h0800;
+
+    // a DP plateau above cma_thresh passes the block test, but SUP_CMA waits for a comparison
+    // made with the CMA flag set, which the fall after the plateau fails
+    retune_mode(MODE_DP_QPSK);
+    all_unlocked();
+    reach_cma("CMA before the plateau above the CMA threshold");
+    eq_sts.dispersion = 16'h0900;
+    clocks(3 * EQ_BLOCK_TICKS * tick_period);
+    check(sts.state == SUP_CMA && !sts.locks[2], "SUP_CMA on a plateau above the CMA threshold");
+    @(negedge clk);
+    eq_sts.dispersion = 16'h07F8;
+    disp_fall_step = 16'd1;
+    disp_fall = 1'b1;
+    ticks_seen = 0;
+    while (ticks_seen < EQ_BLOCK_TICKS) begin
+      @(negedge clk);
+      if (ddc_sts.beat_valid) ticks_seen++;
+      if (sts.state != SUP_CMA) break;
+    end
+    check(sts.state == SUP_CMA && sts.locks[2], $sformatf(
+          "SUP_CMA held with the CMA flag through a block of the fall after the plateau (%s)",
+          sts.state.name()));
+    disp_fall = 1'b0;
+    disp_fall_step = 16'd8;
+    ticks_seen = 0;
+    while (sts.state == SUP_CMA && ticks_seen < 3 * EQ_BLOCK_TICKS + 64) begin
+      @(negedge clk);
+      if (ddc_sts.beat_valid) ticks_seen++;
+    end
+    check(sts.state == SUP_CARRIER && ticks_seen >= EQ_BLOCK_TICKS, $sformatf(
+          "SUP_CARRIER %0d ticks after the fall after the plateau ended, one to three blocks wanted",
+          ticks_seen));
 
     // carrier settle: on a DP-QPSK dispersion plateau below cma_thresh, SUP_TRACK follows a run
     // of 1,024 ticks from the tick that set the carrier flags, and slips of nsy_cpe do not count
