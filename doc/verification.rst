@@ -1251,10 +1251,13 @@ the next one, as nsy_eq holds it, and the dispersion falls to a floor over
 3,000 clocks (800 in ``dual_settle``, 500 in the cases with random settings)
 once the CMA condition holds, so that ``SUP_FRAME`` waits for the settle
 detector. The mode is SP-BPSK, DP-BPSK in ``fades_random_settings``,
-DP-QPSK in ``dual_settle`` and drawn anew with every retune in ``random``.
-Its fourteen cases cover the full sequence, tick gaps, the sweep, DP-QPSK
-with the settle wait of ``SUP_CMA``, a VV condition that holds only after
-it, VV dropouts and slips in ``SUP_FRAME`` (``dual_settle``), fades with
+DP-QPSK in ``dual_settle`` and ``dual_plateau`` and drawn anew with every
+retune in ``random``. Its fifteen cases cover the full sequence, tick gaps,
+the sweep, DP-QPSK with the settle wait of ``SUP_CMA``, a VV condition that
+holds only after it, VV dropouts and slips in ``SUP_FRAME``
+(``dual_settle``), DP-QPSK with about three blocks of a dispersion above
+``cma_thresh`` in ``SUP_CMA`` before the CMA condition holds
+(``dual_plateau``), fades with
 holdover and relock, fades of zero power with random settings, losses and
 step timeouts, retunes and ``acq_en`` low, handover steps, handover with
 fades, degenerate reports, reload events and VV flag dropouts in tracking,

@@ -635,6 +635,16 @@ int main(int argc, char** argv) {
     cases.push_back({"dual_settle", 24, p, {ev_cma_wait, ev_settle_wait, ev_frame_slip, ev_retune, ev_stamp, ev_dd_start}});
   }
   {
+    // about three blocks of a dispersion above cma_thresh in SUP_CMA before the CMA condition
+    Profile p;
+    p.mode = 3;
+    p.converge = 800;
+    p.delay = {400, 900, 4000, 1800, 2300, 3500};
+    p.retune = 0.00005;
+    p.clocks = 120000;
+    cases.push_back({"dual_plateau", 25, p, {ev_cma_wait, ev_retune, ev_stamp, ev_dd_start}});
+  }
+  {
     Profile p;
     p.fade = 0.0004;
     p.fade_len = 3000;
