@@ -271,7 +271,7 @@ Offset  Register           Access  Field             Bits   Reset        Field o
 0x494   CPE_SLIP_COUNT     ro      COUNT             15:0   0            ``cpe_sup_sts.slip_count``         cycle slips corrected
 0x498   DDC_POWER          ro      POWER             23:0   0            ``ddc_sup_sts.beat_power``         power of the latest DDC-output beat
 0x49C   EQ_TAP_STATUS      ro      LOAD_PENDING      0      0            ``eq_csr_tap.load_pending``        a tap load is requested and not yet applied or dropped
-                                   LOAD_DROPPED      1      0            ``sup_eq_ctl.flush``               the last tap load was dropped by a flush
+                                   LOAD_DROPPED      1      0            ``eq_csr_flush``                   the last tap load was dropped by a flush
 ======  =================  ======  ================  =====  ===========  =================================  ============================================================================
 
 Statistics registers

@@ -75,6 +75,11 @@ software, which knows the decimation D and the samples per symbol at the
 nsy_tr input. It is their product, the number of converter samples per symbol,
 with 11 fraction bits (4,096 at 2 converter samples per symbol).
 
+``sup_cfe_ctl.flush`` is registered at the unit input. A flush therefore acts
+from the clock after it reaches the port and ends one clock after it falls
+there, and in this chapter the flush of a clock is the registered value. The
+other fields of ``sup_cfe_ctl`` act in the clock in which they reach the port.
+
 Number formats
 --------------
 
@@ -620,7 +625,7 @@ Input                      Takes effect
 ``lpf_shift``, gains,      loop update of the window closing with beat c, sampled
 ``track``                  with beat c + 22
 ``front_scale``            marked beat n, sampled with beat n
-``flush``                  every cycle, level
+``flush``                  every cycle, level, one clock after the port
 ``loop_en``                window closing with beat c, sampled with beat c
 ``holdover``               beat n, sampled with beat n
 ``front_step``             marked beat n, sampled with beat n

@@ -72,6 +72,11 @@ Field                               Width  Meaning
 ``fsy_cpe_ref_t.prod[s].re, im``    2x11   pilot times conjugate reference, stream s
 ==================================  =====  ==========================================================
 
+``sup_cpe_ctl.flush`` is registered at the unit input. A flush therefore acts
+from the clock after it reaches the port and ends one clock after it falls
+there, and in this chapter the flush of a clock is the registered value. The
+slip count of the status is the exception described under `Status`_.
+
 Number formats
 --------------
 
@@ -509,7 +514,11 @@ Status
 ``slip`` is the slip flag of the beat, ``slip_count`` counts beats with the
 slip flag set since the flush (modulo 2^16, the beat included), and
 ``resolved`` is the flag used for the beat. All fields are zero after reset
-and flush.
+and flush. ``slip_count`` is also cleared in every clock in which
+``sup_cpe_ctl.flush`` is high at the port, one clock ahead of the rest of the
+unit, because nsy_sup takes the previous slip count as zero after exactly
+those clocks (nsy_sup chapter, Statistics). An output beat that leaves in the
+clock after the flush reaches the port is therefore not counted.
 
 The slip flag of a beat is set when the unwrap flags it or when a hand-over
 or a pilot decision changes q on it while the stream is anchored. The output
@@ -530,7 +539,7 @@ Input                  Takes effect
                        causal window of beat n with the value sampled with beat n+7
 ``pilots_on``          change only with a flush
 ``pilot_spacing``      no effect
-``flush``              every cycle, level
+``flush``              every cycle, level, one clock after the port
 ``sup_cpe_fade``       fade flag of beat n, sampled with beat n
 ``cfe_cpe_exchange``   crossing bit of beat n, sampled with beat n
 ``cfe_cpe_reload``     reload mark of beat n, sampled with beat n

@@ -51,8 +51,9 @@ Port                    Dir    Type               Meaning
 ``cpe_csr_beat``        in     ``sym_beat_t``
 ``csr_eq_tap``          out    ``eq_tap_req_t``   equalizer tap window request
 ``eq_csr_tap``          in     ``eq_tap_rsp_t``   tap snapshot entry and load state
-``sup_csr_eq_flush``    in     logic              the flush of nsy_eq (``sup_eq_ctl.flush``), which
-                                                  also restarts the symbol pairing of the capture
+``sup_csr_eq_flush``    in     logic              the flush of nsy_eq as registered at its input
+                                                  (``eq_csr_flush``), which also restarts the symbol
+                                                  pairing of the capture
 ======================  =====  =================  ===========================================
 
 APB transfers

@@ -53,6 +53,12 @@ Field                           Width  Meaning
 flush. ``csr_ddc_cfg`` is registered at the unit input, so the unit uses a new
 value from the clock after it reaches the port.
 
+``sup_ddc_ctl.flush`` is registered at the unit input too. A flush therefore
+acts from the clock after it reaches the port and ends one clock after it
+falls there, and in this chapter the flush of a clock is the registered
+value. ``freq_load`` and ``freq`` act in the clock in which they reach the
+port.
+
 Number formats
 --------------
 

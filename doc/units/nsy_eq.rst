@@ -48,6 +48,7 @@ Port                  Direction  Type                Meaning
 ``eq_cfe_exchange``   out        logic               stream exchange mark of the output beat
 ``eq_cfe_reload``     out        logic               Y row reload mark of the output beat
 ``eq_csr_tap``        out        ``eq_tap_rsp_t``    tap window read data and load state
+``eq_csr_flush``      out        logic               the flush as registered at the unit input
 ``eq_sup_sts``        out        ``eq_sts_t``        dispersion estimate, DD state and reload event
 ====================  =========  ==================  =================================================
 
@@ -89,6 +90,13 @@ Field                           Width  Meaning
                                        zero for 28 to 31
 ``eq_tap_rsp_t.load_pending``   1      a load has been requested and has not been applied yet
 ==============================  =====  ============================================================
+
+``sup_eq_ctl.flush`` is registered at the unit input. A flush therefore acts
+from the clock after it reaches the port and ends one clock after it falls
+there, and in this chapter the flush of a clock is the registered value.
+``eq_csr_flush`` carries it to nsy_csr, which judges the tap window requests
+against the same flush clocks. The other fields of ``sup_eq_ctl`` act in the
+clock in which they reach the port.
 
 Number formats
 --------------
@@ -995,7 +1003,7 @@ Input              Takes effect
 ``freeze``         updates applied with beat n, sampled with beat n
 ``ortho``          Y row reload with beat n, sampled with beat n
 ``dd_wait``        update of window j, sampled with beat j+1
-``flush``          every cycle, level
+``flush``          every cycle, level, one clock after the port
 ``sup_eq_fade``    fade flag of beat n, sampled with beat n
 ``fsy_eq_map``     from the fifth beat accepted after cycle t-4 (rise in cycle t)
 ``llr_eq_snr``     DD step of window j, sampled with beat j+1

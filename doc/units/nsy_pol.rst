@@ -82,6 +82,11 @@ can be written while the unit runs and is sampled once per window (see
 `Estimate`_), so it goes to the estimator without that register. SP means
 ``MODE_SP_BPSK`` or ``MODE_SP_QPSK``.
 
+``sup_pol_ctl.flush`` is registered at the unit input. A flush therefore acts
+from the clock after it reaches the port and ends one clock after it falls
+there, and in this chapter the flush of a clock is the registered value.
+``freeze`` acts in the clock in which it reaches the port.
+
 Number formats
 --------------
 

@@ -279,6 +279,11 @@ them into a register every clock, so they must be stable from the clock
 before the first beat after reset or flush. The mode is sampled with every
 input beat and applies to that beat.
 
+``flush`` is registered at the unit input. A flush therefore acts from the
+clock after it reaches the port and ends one clock after it falls there, and
+in this chapter the flush of a clock is the registered value. ``track`` and
+``holdover`` act in the clock in which they reach the port.
+
 Beats and windows
 -----------------
 
