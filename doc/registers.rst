@@ -238,10 +238,10 @@ Offset  Register           Access  Field             Bits   Reset        Field o
 0x428   STAMP_FRAC         ro      MU                15:0   0            ``sup_csr_sts.stamp_frac``         last stamp mu and sample index
                                    SIDX              19:16  0            ``sup_csr_sts.stamp_sidx``
 0x440   AIN_POWER          ro      POWER             23:0   0            ``ain_sup_sts.power``              converter-rate power
-0x444   AIN_AGC_STATUS     ro      GAIN              15:0   0            ``ain_sup_sts.agc_gain``           AGC gain and lock
+0x444   AIN_AGC_STATUS     ro      GAIN              15:0   0x1000       ``ain_sup_sts.agc_gain``           AGC gain and lock
                                    LOCKED            16     0            ``ain_sup_sts.agc_locked``
 0x448   DDC_FREQ           ro      FREQ              31:0   0            ``ddc_sup_sts.freq``               front NCO frequency in use
-0x44C   POL_EST            ro      ALPHA             15:0   0            ``pol_sup_sts.alpha``              combiner alpha and phi
+0x44C   POL_EST            ro      ALPHA             15:0   0x7FFE       ``pol_sup_sts.alpha``              combiner alpha and phi
                                    PHI               31:16  0            ``pol_sup_sts.phi``
 0x450   POL_FLAGS          ro      PHI_FROZEN        0      0            ``pol_sup_sts.phi_frozen``         combiner flags
 0x454   POL_LAG_RE         ro      VALUE             31:0   0            ``pol_sup_sts.lag_re``             lag-one autocorrelation, real part

@@ -294,7 +294,9 @@ Flush and reset
 ``flush`` acts in every cycle in which it is high, and the beat of that cycle
 is dropped. It clears the phase accumulator, the filter histories, the
 decimation phases, the gearbox, the output beat counter, the pending marker
-and every valid bit, and sets L to 2048. Reset also clears F and its multiples.
+and every valid bit, and sets L to 2048. Reset also clears F and its multiples
+and ``beat_power``, which a flush leaves at the power of the last beat log
+entry.
 
 Latency and loops
 -----------------

@@ -355,7 +355,9 @@ Flush and reset
 is dropped. It clears the window and lag sums and counters, the low-pass
 states, theta_a and phi_a, the weight pipeline (to the weights of zero
 angles), ``phi_frozen``, the estimate in progress, the history, the previous
-fade state and every valid bit.
+fade state and every valid bit. ``lag_re`` and ``lag_im`` keep the values of
+the last ``lag_valid`` pulse until the next one, through a flush, and reset
+sets them to zero.
 
 The window sums, the estimate and the lag sums run in every mode. In DP the
 weights are computed but not used, and the status is the same function of
