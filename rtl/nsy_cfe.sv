@@ -39,6 +39,7 @@ module nsy_cfe
   localparam logic [NCO_W-1:0] LUT_ROUND = 32'd2097152;
 
   logic beat_en;
+  logic sup_cfe_flush_q;
   logic flush;
   logic mode_qpsk;
   logic mode_dp;
@@ -140,7 +141,16 @@ module nsy_cfe
     return count > age;
   endfunction
 
-  assign flush = sup_cfe_ctl.flush;
+  // flush registered at the unit input
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sup_cfe_flush_q <= 1'b0;
+    end else begin
+      sup_cfe_flush_q <= sup_cfe_ctl.flush;
+    end
+  end
+
+  assign flush = sup_cfe_flush_q;
   assign beat_en = eq_cfe_valid && !flush;
   assign mode_qpsk = (csr_cfe_mode == MODE_SP_QPSK) || (csr_cfe_mode == MODE_DP_QPSK);
   assign mode_dp = (csr_cfe_mode == MODE_DP_BPSK) || (csr_cfe_mode == MODE_DP_QPSK);

@@ -139,6 +139,10 @@ module nsy_cpe
   logic [PHASE_W-1:0] phase_last_q[31:33][STREAMS];
   /* verilator lint_on UNUSEDSIGNAL */
   logic out_step;
+  logic [15:0] sts_vv_mag_q;
+  logic sts_slip_q;
+  logic sts_resolved_q;
+  logic [15:0] sts_slip_count_q;
   logic eq_valid_q;
   logic [STREAMS-1:0][PHASE_W-1:0] eq_lane_q;
   logic eq_cross_q;
@@ -215,20 +219,23 @@ module nsy_cpe
     return result;
   endfunction
 
-  // configuration registered at the unit input
+  // configuration and flush registered at the unit input
   /* verilator lint_off UNUSEDSIGNAL */
   cpe_cfg_t csr_cpe_cfg_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic sup_cpe_flush_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_cpe_cfg_q <= '0;
+      csr_cpe_cfg_q   <= '0;
+      sup_cpe_flush_q <= 1'b0;
     end else begin
-      csr_cpe_cfg_q <= csr_cpe_cfg;
+      csr_cpe_cfg_q   <= csr_cpe_cfg;
+      sup_cpe_flush_q <= sup_cpe_ctl.flush;
     end
   end
 
-  assign flush = sup_cpe_ctl.flush;
+  assign flush = sup_cpe_flush_q;
   assign beat_en = cfe_cpe_valid && !flush;
   assign mode_qpsk = (csr_cpe_mode == MODE_SP_QPSK) || (csr_cpe_mode == MODE_DP_QPSK);
   assign mode_dp = (csr_cpe_mode == MODE_DP_BPSK) || (csr_cpe_mode == MODE_DP_QPSK);
@@ -714,21 +721,43 @@ module nsy_cpe
     if (!rst_n) begin
       cpe_fsy_valid <= 1'b0;
       cpe_fsy_exchange <= 1'b0;
-      cpe_sup_sts <= '0;
+      sts_vv_mag_q <= '0;
+      sts_slip_q <= 1'b0;
+      sts_resolved_q <= 1'b0;
     end else if (flush) begin
       cpe_fsy_valid <= 1'b0;
       cpe_fsy_exchange <= 1'b0;
-      cpe_sup_sts <= '0;
+      sts_vv_mag_q <= '0;
+      sts_slip_q <= 1'b0;
+      sts_resolved_q <= 1'b0;
     end else begin
       cpe_fsy_valid <= out_step;
       if (out_step) begin
         cpe_fsy_exchange <= mode_dp && (cross_q[OUT_AGE-1] != cross_history_q[0]);
-        cpe_sup_sts.vv_mag <= vv_q[33];
-        cpe_sup_sts.slip <= slip_next;
-        cpe_sup_sts.resolved <= resolved_next;
-        cpe_sup_sts.slip_count <= cpe_sup_sts.slip_count + 16'(slip_next);
+        sts_vv_mag_q <= vv_q[33];
+        sts_slip_q <= slip_next;
+        sts_resolved_q <= resolved_next;
       end
     end
+  end
+
+  // The slip count clears on the flush at the port, a clock ahead of the unit, because nsy_sup
+  // takes it as zero after those clocks and would otherwise count it again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_slip_count_q <= '0;
+    end else if (sup_cpe_ctl.flush) begin
+      sts_slip_count_q <= '0;
+    end else if (out_step) begin
+      sts_slip_count_q <= sts_slip_count_q + 16'(slip_next);
+    end
+  end
+
+  always_comb begin
+    cpe_sup_sts.vv_mag = sts_vv_mag_q;
+    cpe_sup_sts.slip = sts_slip_q;
+    cpe_sup_sts.resolved = sts_resolved_q;
+    cpe_sup_sts.slip_count = sts_slip_count_q;
   end
 
   // causal estimate

@@ -35,18 +35,21 @@ module nsy_ddc
   logic [TAG_W-1:0] gear_sts_tag;
   logic [23:0] gear_sts_power;
 
-  // configuration registered at the unit input
+  // configuration and flush registered at the unit input
   ddc_cfg_t csr_ddc_cfg_q;
+  logic sup_ddc_flush_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_ddc_cfg_q <= '0;
+      csr_ddc_cfg_q   <= '0;
+      sup_ddc_flush_q <= 1'b0;
     end else begin
-      csr_ddc_cfg_q <= csr_ddc_cfg;
+      csr_ddc_cfg_q   <= csr_ddc_cfg;
+      sup_ddc_flush_q <= sup_ddc_ctl.flush;
     end
   end
 
-  assign beat_accept = ain_ddc_valid && !sup_ddc_ctl.flush;
+  assign beat_accept = ain_ddc_valid && !sup_ddc_flush_q;
   assign dec_log2 = (csr_ddc_cfg_q.dec_log2 > DEC_LOG2_W'(DEC_LOG2_MAX)) ? DEC_LOG2_W'(DEC_LOG2_MAX)
       : csr_ddc_cfg_q.dec_log2;
 
@@ -57,7 +60,7 @@ module nsy_ddc
   ) u_mix (
       .clk              (clk),
       .rst_n            (rst_n),
-      .ddc_mix_flush    (sup_ddc_ctl.flush),
+      .ddc_mix_flush    (sup_ddc_flush_q),
       .ddc_mix_accept   (beat_accept),
       .sup_mix_freq_load(sup_ddc_ctl.freq_load),
       .sup_mix_freq     (sup_ddc_ctl.freq),
@@ -97,7 +100,7 @@ module nsy_ddc
     ) u_hb (
         .clk             (clk),
         .rst_n           (rst_n),
-        .ddc_hb_flush    (sup_ddc_ctl.flush),
+        .ddc_hb_flush    (sup_ddc_flush_q),
         .ddc_hb_accept   (beat_accept),
         .ddc_hb_en       (DEC_LOG2_W'(stage) <= dec_log2),
         .in_hb_valid     (stage_valid[stage-1]),
@@ -130,7 +133,7 @@ module nsy_ddc
   ) u_gear (
       .clk              (clk),
       .rst_n            (rst_n),
-      .ddc_gear_flush   (sup_ddc_ctl.flush),
+      .ddc_gear_flush   (sup_ddc_flush_q),
       .ddc_gear_accept  (beat_accept),
       .ddc_gear_dec_log2(dec_log2),
       .sup_gear_fade    (sup_ddc_fade),

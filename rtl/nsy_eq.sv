@@ -23,6 +23,7 @@ module nsy_eq
     output logic                 eq_cfe_exchange,
     output logic                 eq_cfe_reload,
     output eq_tap_rsp_t          eq_csr_tap,
+    output logic                 eq_csr_flush,
     output eq_sts_t              eq_sup_sts
 );
 
@@ -166,8 +167,21 @@ module nsy_eq
   taps_t tap_all_taps;
   coefs_t tap_sym_coefs;
 
+  // flush registered at the unit input, shared with the tap window of nsy_csr
+  logic sup_eq_flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sup_eq_flush_q <= 1'b0;
+    end else begin
+      sup_eq_flush_q <= sup_eq_ctl.flush;
+    end
+  end
+
+  assign eq_csr_flush = sup_eq_flush_q;
+
   // accepted beat
-  assign win_all_advance = tr_eq_valid && !sup_eq_ctl.flush;
+  assign win_all_advance = tr_eq_valid && !sup_eq_flush_q;
   assign beat_dp = (csr_eq_mode == MODE_DP_BPSK) || (csr_eq_mode == MODE_DP_QPSK);
   assign beat_fade = tr_eq_beat.side.fade || tag_in_fade(sup_eq_fade, tr_eq_beat.side.tag);
 
@@ -185,7 +199,7 @@ module nsy_eq
       side_b1 <= '0;
       side_b2 <= '0;
       valid_b1 <= 1'b0;
-    end else if (sup_eq_ctl.flush) begin
+    end else if (sup_eq_flush_q) begin
       x_b1 <= '0;
       x_b2 <= '0;
       x_b3 <= '0;
@@ -208,7 +222,7 @@ module nsy_eq
       y_b1 <= '0;
       y_b2 <= '0;
       y_b3 <= '0;
-    end else if (sup_eq_ctl.flush) begin
+    end else if (sup_eq_flush_q) begin
       y_b1 <= '0;
       y_b2 <= '0;
       y_b3 <= '0;
@@ -240,7 +254,7 @@ module nsy_eq
     if (!rst_n) begin
       reload_last_q <= 1'b0;
       reload_sts_q  <= 1'b0;
-    end else if (sup_eq_ctl.flush) begin
+    end else if (sup_eq_flush_q) begin
       reload_last_q <= 1'b0;
       reload_sts_q  <= 1'b0;
     end else begin
@@ -260,7 +274,7 @@ module nsy_eq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dd_hold_q <= '0;
-    end else if (sup_eq_ctl.flush) begin
+    end else if (sup_eq_flush_q) begin
       dd_hold_q <= '0;
     end else if (win_all_advance) begin
       if (hold_trigger) dd_hold_q <= DD_HOLD_W'(DD_HOLD_LOAD);
@@ -276,7 +290,7 @@ module nsy_eq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dd_settle_q <= DD_SETTLE_W'(DD_SETTLE_LOAD);
-    end else if (sup_eq_ctl.flush) begin
+    end else if (sup_eq_flush_q) begin
       dd_settle_q <= DD_SETTLE_W'(DD_SETTLE_LOAD);
     end else if (win_all_advance) begin
       if (!win_dd || beat_fade || reload_beat) dd_settle_q <= DD_SETTLE_W'(DD_SETTLE_LOAD);
@@ -318,7 +332,7 @@ module nsy_eq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_count_q <= '0;
-    end else if (sup_eq_ctl.flush) begin
+    end else if (sup_eq_flush_q) begin
       win_count_q <= '0;
     end else if (win_all_advance && valid_b1) begin
       win_count_q <= win_count_q + 1'b1;
@@ -336,7 +350,7 @@ module nsy_eq
       ctl_e1 <= '0;
       ctl_e2 <= '0;
       ctl_e3 <= '0;
-    end else if (sup_eq_ctl.flush) begin
+    end else if (sup_eq_flush_q) begin
       ctl_a  <= '0;
       ctl_m  <= '0;
       ctl_t1 <= '0;
@@ -381,7 +395,7 @@ module nsy_eq
     if (!rst_n) begin
       dd_active_q <= 1'b0;
       dd_step_q   <= '0;
-    end else if (sup_eq_ctl.flush) begin
+    end else if (sup_eq_flush_q) begin
       dd_active_q <= 1'b0;
       dd_step_q   <= '0;
     end else if (win_all_advance && ctl_e1.chosen) begin
@@ -509,7 +523,7 @@ module nsy_eq
     if (!rst_n) begin
       sym_prev_x_q <= '0;
       sym_prev_y_q <= '0;
-    end else if (sup_eq_ctl.flush) begin
+    end else if (sup_eq_flush_q) begin
       sym_prev_x_q <= '0;
       sym_prev_y_q <= '0;
     end else if (win_all_advance && ctl_r.valid) begin
@@ -530,7 +544,7 @@ module nsy_eq
   nsy_eq_sep u_sep_x (
       .clk              (clk),
       .rst_n            (rst_n),
-      .sup_sep_flush    (sup_eq_ctl.flush),
+      .sup_sep_flush    (sup_eq_flush_q),
       .win_sep_advance  (win_all_advance),
       .win_sep_load     (tap_load),
       .win_sep_use_r    (sep_use_r),
@@ -547,7 +561,7 @@ module nsy_eq
   nsy_eq_sep u_sep_y (
       .clk              (clk),
       .rst_n            (rst_n),
-      .sup_sep_flush    (sup_eq_ctl.flush),
+      .sup_sep_flush    (sup_eq_flush_q),
       .win_sep_advance  (win_all_advance),
       .win_sep_load     (tap_load),
       .win_sep_use_r    (sep_use_r),
@@ -565,7 +579,7 @@ module nsy_eq
   nsy_eq_degen u_degen (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .sup_degen_flush     (sup_eq_ctl.flush),
+      .sup_degen_flush     (sup_eq_flush_q),
       .win_degen_advance   (win_all_advance),
       .win_degen_load      (tap_load),
       .sup_degen_cma       (sup_eq_ctl.cma_en),
@@ -592,7 +606,7 @@ module nsy_eq
   nsy_eq_taps u_taps (
       .clk             (clk),
       .rst_n           (rst_n),
-      .sup_tap_flush   (sup_eq_ctl.flush),
+      .sup_tap_flush   (sup_eq_flush_q),
       .sup_tap_freeze  (sup_eq_ctl.freeze),
       .sup_tap_ortho   ((sup_eq_ctl.ortho || degen_reload) && win_all_advance),
       .win_tap_load    (tap_load),
@@ -613,7 +627,7 @@ module nsy_eq
   nsy_eq_phase u_phase (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .sup_phase_flush     (sup_eq_ctl.flush),
+      .sup_phase_flush     (sup_eq_flush_q),
       .win_phase_advance   (win_all_advance),
       .cfe_phase_pulse     (cfe_eq_phase),
       .cpe_phase_pulse     (cpe_eq_phase),
@@ -638,7 +652,7 @@ module nsy_eq
   nsy_eq_win u_win (
       .clk             (clk),
       .rst_n           (rst_n),
-      .sup_win_flush   (sup_eq_ctl.flush),
+      .sup_win_flush   (sup_eq_flush_q),
       .win_tap_advance (win_all_advance),
       .csr_win_request (csr_eq_tap),
       .tap_win_taps    (tap_all_taps),
@@ -651,7 +665,7 @@ module nsy_eq
   nsy_eq_disp u_disp (
       .clk                (clk),
       .rst_n              (rst_n),
-      .sup_disp_flush     (sup_eq_ctl.flush),
+      .sup_disp_flush     (sup_eq_flush_q),
       .win_disp_advance   (win_all_advance),
       .win_disp_sample_e1 (ctl_e1.sample),
       .win_disp_dp_e1     (ctl_e1.dp),
@@ -665,7 +679,7 @@ module nsy_eq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reload_mark_q <= 1'b0;
-    end else if (sup_eq_ctl.flush) begin
+    end else if (sup_eq_flush_q) begin
       reload_mark_q <= 1'b0;
     end else if (win_all_advance && ctl_r.valid) begin
       reload_mark_q <= ctl_r.reload && ctl_r.dp;
@@ -678,7 +692,7 @@ module nsy_eq
   nsy_eq_map u_map (
       .clk             (clk),
       .rst_n           (rst_n),
-      .sup_map_flush   (sup_eq_ctl.flush),
+      .sup_map_flush   (sup_eq_flush_q),
       .fsy_map_request (fsy_eq_map),
       .win_map_advance (win_all_advance),
       .win_map_valid_r (ctl_r.valid),

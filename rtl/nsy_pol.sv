@@ -14,6 +14,7 @@ module nsy_pol
     output pol_sts_t  pol_sup_sts
 );
 
+  logic sup_pol_flush_q;
   logic beat_accept;
   logic sp_mode;
   logic sp_mode_c0_q;
@@ -33,18 +34,20 @@ module nsy_pol
   logic signed [31:0] lag_re;
   logic signed [31:0] lag_im;
 
-  assign beat_accept = ddc_pol_valid && !sup_pol_ctl.flush;
+  assign beat_accept = ddc_pol_valid && !sup_pol_flush_q;
 
-  // static configuration, registered off the port
+  // flush and static configuration, registered off the port
   // lpf_shift is not registered here. It can be written during a run and must reach
   // the estimator with the beat it arrives with.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sup_pol_flush_q <= 1'b0;
       sp_mode_c0_q <= 1'b0;
       acc_log2_c0_q <= '0;
       acc_stride_c0_q <= '0;
       alpha_min_c0_q <= '0;
     end else begin
+      sup_pol_flush_q <= sup_pol_ctl.flush;
       sp_mode_c0_q <= (csr_pol_mode == MODE_SP_BPSK) || (csr_pol_mode == MODE_SP_QPSK);
       acc_log2_c0_q <= csr_pol_cfg.acc_log2;
       acc_stride_c0_q <= csr_pol_cfg.acc_stride;
@@ -65,7 +68,7 @@ module nsy_pol
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid_c0_q <= 1'b0;
-    end else if (sup_pol_ctl.flush) begin
+    end else if (sup_pol_flush_q) begin
       in_valid_c0_q <= 1'b0;
     end else if (beat_accept) begin
       in_valid_c0_q <= 1'b1;
@@ -81,7 +84,7 @@ module nsy_pol
   nsy_pol_comb u_comb (
       .clk            (clk),
       .rst_n          (rst_n),
-      .pol_comb_flush (sup_pol_ctl.flush),
+      .pol_comb_flush (sup_pol_flush_q),
       .pol_comb_accept(beat_accept),
       .csr_comb_sp    (sp_mode),
       .sup_comb_fade  (sup_pol_fade),
@@ -98,7 +101,7 @@ module nsy_pol
   nsy_pol_est u_est (
       .clk               (clk),
       .rst_n             (rst_n),
-      .pol_est_flush     (sup_pol_ctl.flush),
+      .pol_est_flush     (sup_pol_flush_q),
       .pol_est_accept    (beat_accept),
       .csr_est_cfg       (est_cfg),
       .sup_est_freeze    (sup_pol_ctl.freeze),
@@ -113,7 +116,7 @@ module nsy_pol
   nsy_pol_lag u_lag (
       .clk             (clk),
       .rst_n           (rst_n),
-      .pol_lag_flush   (sup_pol_ctl.flush),
+      .pol_lag_flush   (sup_pol_flush_q),
       .pol_lag_accept  (beat_accept),
       .csr_lag_acc_log2(acc_log2_c0_q),
       .comb_lag_valid  (comb_lag_valid),

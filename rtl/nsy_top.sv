@@ -93,6 +93,7 @@ module nsy_top
   logic [15:0] llr_eq_snr;
   eq_tap_req_t csr_eq_tap;
   eq_tap_rsp_t eq_csr_tap;
+  logic eq_csr_flush;
   fsy_cpe_amb_t fsy_cpe_amb;
   fsy_cpe_timing_t fsy_cpe_timing;
   fsy_cpe_ref_t fsy_cpe_ref;
@@ -183,6 +184,7 @@ module nsy_top
       .eq_cfe_exchange(eq_cfe_exchange),
       .eq_cfe_reload  (eq_cfe_reload),
       .eq_csr_tap     (eq_csr_tap),
+      .eq_csr_flush   (eq_csr_flush),
       .eq_sup_sts     (eq_sup_sts)
   );
 
@@ -333,7 +335,7 @@ module nsy_top
       .cpe_csr_beat    (cpe_fsy_beat),
       .csr_eq_tap      (csr_eq_tap),
       .eq_csr_tap      (eq_csr_tap),
-      .sup_csr_eq_flush(sup_eq_ctl.flush)
+      .sup_csr_eq_flush(eq_csr_flush)
   );
 
 endmodule

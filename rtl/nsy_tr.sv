@@ -138,18 +138,21 @@ module nsy_tr
   slot_t [T2_PER_BEAT-1:0] out_slot;
   logic [T2_PER_BEAT-1:0] out_marker, out_fade;
 
-  // fade window registered at the unit input
+  // fade window and flush registered at the unit input
   fade_t sup_tr_fade_q;
+  logic  sup_tr_flush_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sup_tr_fade_q <= '0;
+      sup_tr_fade_q  <= '0;
+      sup_tr_flush_q <= 1'b0;
     end else begin
-      sup_tr_fade_q <= sup_tr_fade;
+      sup_tr_fade_q  <= sup_tr_fade;
+      sup_tr_flush_q <= sup_tr_ctl.flush;
     end
   end
 
-  assign flush   = sup_tr_ctl.flush;
+  assign flush   = sup_tr_flush_q;
   assign beat_en = pol_tr_valid && !flush;
   assign core_en = beat_en && aaf_live;
 

@@ -324,7 +324,8 @@ Verification
 
 The directed testbench in dv/ddc compares every output beat and status entry
 with an independent reference written from this chapter (a Python model of
-the NCO, the halfband chain and the gearbox).
+the NCO, the halfband chain and the gearbox). The flush latency case checks
+the output tags and the frequency status alone.
 
 ================================  =============================================================
 Case                              Check
@@ -339,6 +340,10 @@ front NCO phase wrap              F = 0x2A000000 (16 F = 2.625 turns per clock) 
 passband and stopband at D = 2    tone at 0.1 of the input rate within 0.1 dB, tone at 0.42
                                   rejected by more than 45 dB
 flush                             didx and decimation phase restart
+flush latency                     at D = 1 with a beat in every clock and the flush high at the
+                                  port for three clocks, the frequency load of the beat of the
+                                  first flush clock is taken and the first output after the
+                                  flush comes from the second beat after the port flush falls
 level limiter                     a clean tone at D = 16 and D = 64 that starts above T_L,
                                   every output sample and beat log entry against the
                                   reference through a faded span at D = 64, the lowest L

@@ -404,7 +404,11 @@ fade restore                         state changes at the onset, decision 15 bea
 lpf_shift written in a window        written from 4 to 5 with beat e + 5, e + 6 or e + 7 of window 1,
                                      whose input differs from window 0, every beat as the model
 lpf_shift 15                         both cross-correlation states negative, every beat as the model
+flush latency                        DP pass-through with a beat in every clock and the flush high at
+                                     the port for three clocks, the first output after the flush
+                                     comes from the second beat after the port flush falls
 ===================================  ==============================================================
 
-Every case also compares every output beat and the status after every beat
-with the model, with random gaps between the input beats.
+Every case but the flush latency also compares every output beat and the
+status after every beat with the model, with random gaps between the input
+beats.

@@ -20,12 +20,14 @@ module tb_cfe_latency;
     end
   end
 
+  // the unit registers the flush, so it lasts a clock after the port
   task automatic do_flush();
     @(negedge clk);
     ctl.flush = 1'b1;
     in_valid  = 1'b0;
     repeat (2) @(negedge clk);
     ctl.flush = 1'b0;
+    @(negedge clk);
     out_count = 0;
   endtask
 

@@ -46,9 +46,9 @@ module tb_nsy_cfe;
     return SYM_W'($rtoi(rounded));
   endfunction
 
-  // beats taken by the unit, counted at the clock edge
+  // beats taken by the unit, counted at the clock edge with the flush the unit registers
   always @(posedge clk) begin
-    if (rst_n && in_valid && !ctl.flush) taken++;
+    if (rst_n && in_valid && !dut.flush) taken++;
   end
 
   // output recorder
@@ -66,6 +66,7 @@ module tb_nsy_cfe;
     end
   end
 
+  // the unit registers the flush, so it lasts a clock after the port
   task automatic do_flush();
     @(negedge clk);
     ctl.flush = 1'b1;
@@ -73,6 +74,7 @@ module tb_nsy_cfe;
     @(negedge clk);
     @(negedge clk);
     ctl.flush = 1'b0;
+    @(negedge clk);
     out_count = 0;
     accepted = 0;
     taken = 0;

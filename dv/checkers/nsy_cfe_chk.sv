@@ -4,6 +4,7 @@ module nsy_cfe_chk
     input logic                 clk,
     input logic                 rst_n,
     input logic                 eq_cfe_valid,
+    input logic                 flush,
     input cfe_ctl_t             sup_cfe_ctl,
     input logic                 cfe_cpe_valid,
     input sym_beat_t            cfe_cpe_beat,
@@ -19,7 +20,7 @@ module nsy_cfe_chk
   logic symbols_in_range;
   logic tracked_q;
 
-  assign beat_en = eq_cfe_valid && !sup_cfe_ctl.flush;
+  assign beat_en = eq_cfe_valid && !flush;
 
   always_comb begin
     symbols_in_range = 1'b1;
@@ -45,7 +46,7 @@ module nsy_cfe_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tracked_q <= 1'b0;
-    end else if (sup_cfe_ctl.flush) begin
+    end else if (flush) begin
       tracked_q <= 1'b0;
     end else if (sup_cfe_ctl.track) begin
       tracked_q <= 1'b1;
@@ -59,7 +60,7 @@ module nsy_cfe_chk
       freq_q[39:38] == '0 || freq_q[39:38] == '1));
 
   // frequency register moves only with a beat
-  assert property (@(posedge clk) disable iff (!rst_n) (!beat_en && !sup_cfe_ctl.flush) |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) (!beat_en && !flush) |=> $stable(
       freq_q
   ));
 
@@ -69,6 +70,7 @@ bind nsy_cfe nsy_cfe_chk u_nsy_cfe_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .eq_cfe_valid (eq_cfe_valid),
+    .flush        (flush),
     .sup_cfe_ctl  (sup_cfe_ctl),
     .cfe_cpe_valid(cfe_cpe_valid),
     .cfe_cpe_beat (cfe_cpe_beat),

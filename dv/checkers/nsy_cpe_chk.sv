@@ -4,7 +4,7 @@ module nsy_cpe_chk
     input logic                       clk,
     input logic                       rst_n,
     input logic                       cfe_cpe_valid,
-    input cpe_ctl_t                   sup_cpe_ctl,
+    input logic                       flush,
     input logic                       cpe_fsy_valid,
     input sym_beat_t                  cpe_fsy_beat,
     input cpe_sts_t                   cpe_sup_sts,
@@ -34,7 +34,7 @@ module nsy_cpe_chk
   logic [PHASE_W-1:0] previous_q[STREAMS];
   logic [STREAMS-1:0] move_ok;
 
-  assign beat_en = cfe_cpe_valid && !sup_cpe_ctl.flush;
+  assign beat_en = cfe_cpe_valid && !flush;
 
   always_comb begin
     symbols_in_range = 1'b1;
@@ -51,7 +51,7 @@ module nsy_cpe_chk
     if (!rst_n) begin
       have_previous_q <= 1'b0;
       for (int stream = 0; stream < STREAMS; stream++) previous_q[stream] <= '0;
-    end else if (sup_cpe_ctl.flush) begin
+    end else if (flush) begin
       have_previous_q <= 1'b0;
     end else if (beat_en && count_q > LAST_AGE) begin
       have_previous_q <= 1'b1;
@@ -96,7 +96,7 @@ module nsy_cpe_chk
     if (!rst_n) begin
       out_previous_q <= 1'b0;
       for (int stream = 0; stream < STREAMS; stream++) out_phase_q[stream] <= '0;
-    end else if (sup_cpe_ctl.flush) begin
+    end else if (flush) begin
       out_previous_q <= 1'b0;
     end else if (out_step) begin
       out_previous_q <= resolved_next;
@@ -115,7 +115,7 @@ module nsy_cpe_chk
 
   // the crossing bit turns only with the exchange mark of an accepted beat
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!sup_cpe_ctl.flush && !beat_en) |=> $stable(cross_first));
+      (!flush && !beat_en) |=> $stable(cross_first));
 
   assert property (@(posedge clk) disable iff (!rst_n)
       (beat_en && !exchange_in) |=> $stable(cross_first));
@@ -134,7 +134,7 @@ bind nsy_cpe nsy_cpe_chk u_nsy_cpe_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .cfe_cpe_valid (cfe_cpe_valid),
-    .sup_cpe_ctl   (sup_cpe_ctl),
+    .flush         (flush),
     .cpe_fsy_valid (cpe_fsy_valid),
     .cpe_fsy_beat  (cpe_fsy_beat),
     .cpe_sup_sts   (cpe_sup_sts),

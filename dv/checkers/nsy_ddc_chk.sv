@@ -96,7 +96,7 @@ endmodule
 bind nsy_ddc nsy_ddc_chk u_nsy_ddc_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .sup_ddc_flush(sup_ddc_ctl.flush),
+    .sup_ddc_flush(sup_ddc_flush_q),
     .ain_ddc_valid(ain_ddc_valid),
     .ddc_pol_valid(ddc_pol_valid),
     .ddc_pol_x    (ddc_pol_beat.x),

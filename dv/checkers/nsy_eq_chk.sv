@@ -169,7 +169,7 @@ endmodule
 bind nsy_eq nsy_eq_chk u_nsy_eq_chk (
     .clk            (clk),
     .rst_n          (rst_n),
-    .sup_flush      (sup_eq_ctl.flush),
+    .sup_flush      (sup_eq_flush_q),
     .sup_freeze     (sup_eq_ctl.freeze),
     .sup_ortho      (sup_eq_ctl.ortho || degen_reload),
     .tr_eq_valid    (tr_eq_valid),

@@ -87,7 +87,7 @@ endmodule
 bind nsy_pol nsy_pol_chk u_nsy_pol_chk (
     .clk              (clk),
     .rst_n            (rst_n),
-    .sup_pol_flush    (sup_pol_ctl.flush),
+    .sup_pol_flush    (sup_pol_flush_q),
     .sp_mode          (sp_mode),
     .ddc_pol_valid    (ddc_pol_valid),
     .pol_tr_valid     (pol_tr_valid),

@@ -230,6 +230,8 @@ module tb_cpe_fsy;
     @(negedge clk);
     cpe_ctl.flush = 1'b0;
     fsy_ctl.flush = 1'b0;
+    // nsy_cpe registers its flush, so it lasts a clock after the port
+    @(negedge clk);
     for (int beat = 0; beat < beats; beat++) begin
       while ((next_random() & 3) == 0) begin
         @(negedge clk);

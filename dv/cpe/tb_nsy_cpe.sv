@@ -103,9 +103,9 @@ module tb_nsy_cpe;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // beats taken by the unit, counted at the clock edge
+  // beats taken by the unit, counted at the clock edge with the flush the unit registers
   always @(posedge clk) begin
-    if (rst_n && in_valid && !ctl.flush) taken++;
+    if (rst_n && in_valid && !dut.flush) taken++;
   end
 
   // beats whose windows the unit holds after a change of win_len, the window
@@ -185,6 +185,8 @@ module tb_nsy_cpe;
     @(negedge clk);
     @(negedge clk);
     ctl.flush = 1'b0;
+    // the unit registers the flush, so it lasts a clock after the port
+    @(negedge clk);
     out_count = 0;
     causal_count = 0;
     accepted = 0;

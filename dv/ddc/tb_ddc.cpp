@@ -97,11 +97,34 @@ struct Bench {
     }
   }
 
+  // the unit registers the flush, so it acts from the clock after the port and ends a clock
+  // after the port flush falls
   void flush() {
     top->ain_ddc_valid = 0;
     top->sup_ddc_ctl = uint64_t{1} << 33;
     tick();
     tick();
+    top->sup_ddc_ctl = 0;
+    tick();
+  }
+
+  uint32_t status_freq() const {
+    return uint32_t(get_bits(reinterpret_cast<const uint32_t*>(&top->ddc_sup_sts[0]), 0, 32));
+  }
+
+  // one input beat of a constant sample with the given tag and controls
+  void drive_beat(uint16_t tag, uint64_t ctl) {
+    uint32_t words[21] = {0};
+    for (int s = 0; s < 16; ++s) {
+      put_bits(words, 20 * s, 10, 100);
+      put_bits(words, kBeatY + 20 * s, 10, uint64_t(-100));
+    }
+    put_bits(words, kSideTag, 16, tag);
+    for (int w = 0; w < 21; ++w) top->ain_ddc_beat[w] = words[w];
+    top->ain_ddc_valid = 1;
+    top->sup_ddc_ctl = ctl;
+    tick();
+    top->ain_ddc_valid = 0;
     top->sup_ddc_ctl = 0;
   }
 
@@ -408,6 +431,35 @@ int main(int argc, char** argv) {
     Bench::Input second = random_input(rng, 200, 300);
     std::vector<OutBeat> out = bench.run("after flush", 3, second, Fade{}, 0.1);
     bench.check(!out.empty() && out.front().didx == 0, "didx restarts after flush");
+  }
+
+  // one clock of flush latency at D = 1 with a beat in every clock: the beat presented with the
+  // first port flush clock is still accepted and its frequency load taken, and the beat of the
+  // clock after the port flush falls is dropped, so the first output after the flush carries
+  // the tag of the beat after it
+  {
+    bench.top->csr_ddc_cfg = 0;
+    bench.flush();
+    const uint64_t flush = uint64_t{1} << 33;
+    const uint64_t load = uint64_t{1} << 32;
+    const uint32_t freq = 0x12345678u;
+    for (uint16_t tag = 0x100; tag < 0x10a; ++tag) bench.drive_beat(tag, 0);
+    bench.drive_beat(0x200, flush | load | freq);
+    bench.drive_beat(0x201, flush);
+    bench.drive_beat(0x202, flush);
+    bench.drive_beat(0x203, 0);
+    std::vector<uint16_t> tags;
+    for (uint16_t tag = 0x204; tag < 0x214; ++tag) {
+      bench.drive_beat(tag, 0);
+      if (bench.top->ddc_pol_valid) {
+        tags.push_back(uint16_t(get_bits(reinterpret_cast<const uint32_t*>(&bench.top->ddc_pol_beat[0]), kSideTag, 16)));
+      }
+    }
+    bench.check(bench.status_freq() == freq, "frequency load with the first port flush clock taken");
+    bench.check(!tags.empty() && tags.front() == 0x204,
+                "first output after the flush from the second beat after the port flush, tag " +
+                    std::to_string(tags.empty() ? 0 : tags.front()));
+    bench.dut_freq = freq;
   }
 
   bench.top->final();

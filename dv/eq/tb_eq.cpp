@@ -178,6 +178,8 @@ class Bench {
   // one clock; returns true if a beat was accepted
   bool cycle(const BeatIn* beat) {
     const bool valid = beat != nullptr;
+    // the unit registers the flush, so the port flush of the cycle before acts in this one
+    const bool flushed = flush_q_;
     top_->tr_eq_valid = valid;
     if (valid) pack_beat(*beat);
     drive();
@@ -214,7 +216,7 @@ class Bench {
     req |= uint64_t(cfg.snap) << kTapSnap;
     top_->csr_eq_tap = req;
     top_->eval();
-    const bool accept = valid && !cfg.flush;
+    const bool accept = valid && !flushed;
 
     // read port shows the snapshot entry of the index of the cycle before, from a register
     {
@@ -238,7 +240,7 @@ class Bench {
     std::optional<BeatOut> expect;
     bool load_now = false;
     bool reload_now = false;
-    if (cfg.flush) {
+    if (flushed) {
       model.flush();
       accept_cycles_.clear();
       cfe_due_.clear();
@@ -287,8 +289,8 @@ class Bench {
         accepted_since_flush_++;
       }
     }
-    if (cfg.flush) accepted_since_flush_ = 0;
-    if (!cfg.flush) {
+    if (flushed) accepted_since_flush_ = 0;
+    if (!flushed) {
       if (cfe_now) {
         model.cfe_pulse(cfe_value.first, cfe_value.second);
         cfe_sent_++;
@@ -332,6 +334,7 @@ class Bench {
     top_->eval();
     ctx_->timeInc(1);
     cycles_++;
+    flush_q_ = cfg.flush;
     return accept;
   }
 
@@ -469,6 +472,7 @@ class Bench {
   long cfe_sent_ = 0, cpe_sent_ = 0;
   long last_cfe_ = -1, last_cpe_ = -1;
   long accepted_since_flush_ = 0;
+  bool flush_q_ = false;
   bool load_pending_ = false;
   int64_t read_re_ = 0;
   int64_t read_im_ = 0;

@@ -63,6 +63,11 @@ void Cpe::reset() {
   held_product_ = {};
 }
 
+void Cpe::port_flush(Out& out) {
+  slip_count_ = 0;
+  out.sts.slip_count = 0;
+}
+
 void Cpe::clear_windows() {
   for (std::deque<Vector>& window : window_) window.clear();
   sector_ = {};

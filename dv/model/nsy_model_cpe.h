@@ -59,6 +59,10 @@ class Cpe {
   void step(const SymBeat& in, Mode mode, const CpeCfg& cfg, const Fade& fade, bool& out_valid, Out& out,
             bool& causal_valid, Causal& causal, bool exchange = false, bool reload = false);
 
+  // a cycle with the flush high at the port, a cycle ahead of the unit's own flush, after any
+  // step of the cycle: the slip count clears, also in the status of a beat formed in it
+  void port_flush(Out& out);
+
   uint64_t beats() const { return beats_.size(); }
 
  private:

@@ -152,9 +152,10 @@ void Top::flush_unit(unsigned unit, const TopControls& controls) {
 
 void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& input_valid, const AdcBeat& adc) {
   const Mode mode = controls.mode;
-  const bool flush[TOP_UNITS] = {controls.ain_ctl.flush, controls.ddc_ctl.flush, controls.pol_ctl.flush,
-                                 controls.tr_ctl.flush,  controls.eq_ctl.flush,  controls.cfe_ctl.flush,
-                                 controls.cpe_flush,     controls.fsy_ctl.flush, input_q_.llr_flush};
+  // nsy_ddc to nsy_cpe and nsy_llr register their flush at the unit input
+  const bool flush[TOP_UNITS] = {controls.ain_ctl.flush, input_q_.ddc_ctl.flush, input_q_.pol_ctl.flush,
+                                 input_q_.tr_ctl.flush,  input_q_.eq_ctl.flush,  input_q_.cfe_ctl.flush,
+                                 input_q_.cpe_flush,     controls.fsy_ctl.flush, input_q_.llr_flush};
 
   eq_.cycle_begin(controls.eq_tap, controls.eq_snr);
 
@@ -255,11 +256,15 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     Cpe::Out out;
     Cpe::Causal causal;
     cpe_.step(cpe_in, mode, input_q_.cpe_cfg, controls.fade, out_valid, out, causal_valid, causal, cpe_mark, cpe_reload);
+    if (controls.cpe_flush) cpe_.port_flush(out);
     if (out_valid) {
       cpe_link_.push_back(out.beat);
       cpe_marks_.push_back(out.exchange);
       cpe_expected.push_back(out.beat);
     }
+  } else if (controls.cpe_flush) {
+    Cpe::Out unused;
+    cpe_.port_flush(unused);
   }
 
   if (have[top_fsy] && !flush[top_fsy]) {

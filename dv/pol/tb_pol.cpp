@@ -101,16 +101,33 @@ struct Bench {
     }
   }
 
+  // one input beat with the given tag and controls, and the tag of the output beat of that clock
+  int drive_beat(uint16_t tag, uint64_t ctl) {
+    uint32_t w[21] = {0};
+    for (int s = 0; s < 16; ++s) put_bits(w, 20 * s, 10, uint64_t(s * 7));
+    put_bits(w, 648, 16, tag);
+    for (int i = 0; i < 21; ++i) top->ddc_pol_beat[i] = w[i];
+    top->ddc_pol_valid = 1;
+    top->sup_pol_ctl = ctl;
+    tick();
+    top->ddc_pol_valid = 0;
+    top->sup_pol_ctl = 0;
+    if (!top->pol_tr_valid) return -1;
+    return int(get_bits(reinterpret_cast<const uint32_t*>(&top->pol_tr_beat[0]), 648, 16));
+  }
+
   Trace run(const std::string& name, const Cfg& cfg, const Stim& st, double gap, size_t shift_beat = SIZE_MAX,
             unsigned shift_to = 0) {
     top->csr_pol_mode = cfg.sp ? 1 : 3;
     top->csr_pol_cfg = (cfg.acc_log2 << 22) | (cfg.acc_stride << 20) | (cfg.lpf_shift << 16) | cfg.alpha_min;
-    // the first case starts from reset, every later one from a flush
+    // the first case starts from reset, every later one from a flush, which the unit registers,
+    // so it lasts a clock after the port
     top->ddc_pol_valid = 0;
     if (!fresh) {
       top->sup_pol_ctl = 2;
       tick();
       top->sup_pol_ctl = 0;
+      tick();
     }
     fresh = false;
     pol_ref::Model model(cfg);
@@ -454,6 +471,23 @@ int main(int argc, char** argv) {
     cfg.lpf_shift = 15;
     Stim st = sp_signal(rng, 240, [](size_t) { return 0.5; }, [](size_t) { return -135.0; }, amp, 10.0, false);
     bench.run("lpf_shift 15", cfg, st, 0.2);
+  }
+
+  // one clock of flush latency, DP pass-through with a beat in every clock: the beat of the
+  // clock after the port flush falls is dropped, so the first output after the flush is the
+  // beat after it
+  {
+    bench.top->csr_pol_mode = 3;
+    for (uint16_t tag = 0x100; tag < 0x10a; ++tag) bench.drive_beat(tag, 0);
+    for (uint16_t tag = 0x200; tag < 0x203; ++tag) bench.drive_beat(tag, 2);
+    int first = bench.drive_beat(0x203, 0);
+    for (uint16_t tag = 0x204; tag < 0x20c && first < 0; ++tag) first = bench.drive_beat(tag, 0);
+    bench.check(first == 0x204, "first output after the flush from the second beat after the port flush, tag " +
+                                    std::to_string(first));
+    bench.top->sup_pol_ctl = 2;
+    bench.tick();
+    bench.top->sup_pol_ctl = 0;
+    bench.tick();
   }
 
   bench.top->final();

@@ -16,7 +16,7 @@ module nsy_tb_csr_probe
     input llr_sts_t llr_sup_sts,
     input sup_sts_t sup_csr_sts,
     input eq_tap_rsp_t eq_csr_tap,
-    input eq_ctl_t sup_eq_ctl
+    input logic eq_csr_flush
 );
 
   logic [`NSY_CSR_CMP_SOURCES-1:0][63:0] cmp_sources  /*verilator public_flat_rd*/;
@@ -33,7 +33,7 @@ module nsy_tb_csr_probe
   assign probe_eq_load_pending = eq_csr_tap.load_pending;
   assign probe_eq_data_re      = eq_csr_tap.data_re;
   assign probe_eq_data_im      = eq_csr_tap.data_im;
-  assign probe_eq_flush        = sup_eq_ctl.flush;
+  assign probe_eq_flush        = eq_csr_flush;
 
 endmodule
 

@@ -43,12 +43,15 @@ struct StampRecord {
 // Expected stamps from the nsy_fsy model and a time log kept by the testbench. Output
 // beat j of nsy_ddc enters the log in the clock after its input beat (j + 1) D - 1 + 9 + 4n,
 // input beats counted from the flush, at log address j mod 256, with the time_in of that clock.
+// nsy_ddc registers its flush, so the count restarts on the port flush of the clock before.
 class StampExpect {
  public:
   // every cycle before the edge, with the frame starts the model has reported so far
   void cycle(const Vnsy_top& top, std::deque<nsy_model::Top::FsyStart>& starts, uint64_t now) {
     const bool reset = !STAMP_PROBE(rst_sync_n);
-    if (reset || STAMP_PROBE(ddc_flush)) {
+    const bool ddc_flush = ddc_flush_q_;
+    ddc_flush_q_ = !reset && STAMP_PROBE(ddc_flush);
+    if (reset || ddc_flush) {
       inputs_ = 0;
       times_.clear();
     } else if (STAMP_PROBE(ain_valid)) {
@@ -89,6 +92,7 @@ class StampExpect {
 
  private:
   uint64_t inputs_ = 0;
+  bool ddc_flush_q_ = false;
   std::vector<uint64_t> times_;
   std::deque<nsy_model::Top::FsyStart> pending_;
   uint32_t step_recip_ = 0;

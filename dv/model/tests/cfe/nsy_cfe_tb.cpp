@@ -166,6 +166,8 @@ Result run_case(const Case& test, std::vector<Cfe::Out>& history, std::vector<Re
   uint64_t cycle = 0;
   bool flushed = false;
   (void)flushed;
+  // the unit registers the flush, so the port flush of a cycle acts in the next
+  bool flush_q = false;
   Stimulus stim;
   while (accepted < test.beats) {
     stim.valid = random.uniform() >= test.gap;
@@ -194,8 +196,8 @@ Result run_case(const Case& test, std::vector<Cfe::Out>& history, std::vector<Re
     dut->eq_cfe_exchange = stim.exchange;
     dut->eval();
 
-    const bool take = stim.valid && !stim.flush;
-    if (stim.flush) {
+    const bool take = stim.valid && !flush_q;
+    if (flush_q) {
       result.flush_fill.push_back(model.window_fill());
       model.reset();
       expected.clear();
@@ -254,6 +256,7 @@ Result run_case(const Case& test, std::vector<Cfe::Out>& history, std::vector<Re
     dut->clk = 0;
     dut->eval();
     context.timeInc(1);
+    flush_q = stim.flush;
     ++cycle;
   }
   dut->final();
@@ -566,7 +569,7 @@ int main(int argc, char** argv) {
     };
     auto state = std::make_shared<State>();
     state->source = std::make_shared<SymbolSource>(qpsk, (qpsk ? 0.011 : 0.023) * (round % 2 ? -1.0 : 1.0), 0.0, 8.0);
-    state->flush_at = 1705 + 2 * static_cast<uint64_t>(round);
+    state->flush_at = 1702 + 2 * static_cast<uint64_t>(round);
     cases.push_back({"estimator_" + std::to_string(round), mode, 360 + static_cast<uint64_t>(round), 3000, 0.25,
                      [state, mode](uint64_t n, uint64_t, nsy_cmp::Random& random, Stimulus& stim) {
                        stim.cfg = acquisition_cfg();

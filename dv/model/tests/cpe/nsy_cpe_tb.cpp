@@ -128,6 +128,8 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
   cfg_q.win_len = 0;
   cfg_q.pilots_on = false;
   cfg_q.pilot_spacing = 0;
+  // and the flush, which acts in the cycle after the port, except on the slip count
+  bool flush_q = false;
   while (accepted < test.beats) {
     stim.valid = random.uniform() >= test.gap;
     stim.flush = false;
@@ -168,18 +170,19 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
     dut->ref_im_y = static_cast<uint16_t>(ref.prod[1].im) & 0x7ff;
     dut->eval();
 
-    const bool take = stim.valid && !stim.flush;
+    const bool take = stim.valid && !flush_q;
     model.cycle(stim.amb, ref);
-    if (stim.flush) model.reset();
+    if (flush_q) model.reset();
     bool out_valid = false;
     bool causal_valid = false;
     Cpe::Out out;
     Cpe::Causal causal;
     if (take) {
       model.step(stim.beat, test.mode, cfg_q, stim.fade, out_valid, out, causal_valid, causal, stim.exchange, stim.reload);
-      if (out_valid) history.push_back(out);
       ++accepted;
     }
+    if (stim.flush) model.port_flush(out);
+    if (out_valid) history.push_back(out);
 
     dut->clk = 1;
     dut->eval();
@@ -225,6 +228,7 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
     dut->eval();
     context.timeInc(1);
     cfg_q = stim.cfg;
+    flush_q = stim.flush;
     ++cycle;
   }
   dut->final();

@@ -122,7 +122,8 @@ class Bench {
     Stimulus stimulus(test);
 
     // one idle cycle to let the last output leave, then change the decimation with a flush,
-    // load the starting frequency with one beat and flush again
+    // load the starting frequency with one beat and flush again. The unit registers the
+    // flush, so it acts in the cycle after the port and the load beat waits for its end.
     Controls controls = test.controls;
     controls.cfg = last_cfg_;
     drive(controls, false, SmpBeat{});
@@ -132,8 +133,10 @@ class Bench {
     controls.ctl.flush = true;
     drive(controls, false, SmpBeat{});
     clock();
-    model_.flush();
     controls.ctl.flush = false;
+    drive(controls, false, SmpBeat{});
+    clock();
+    model_.flush();
     controls.ctl.freq_load = true;
     controls.ctl.freq = test.start_freq;
     drive(controls, true, SmpBeat{});
@@ -143,7 +146,8 @@ class Bench {
     controls.ctl.flush = true;
     drive(controls, false, SmpBeat{});
     clock();
-    model_.flush();
+    // the flush of the port above acts in the first cycle below
+    bool flush_q = true;
 
     long beat = 0;
     long cycle = 0;
@@ -163,7 +167,7 @@ class Bench {
       bool emitted = false;
       SmpBeat expected;
       DdcSts sts = model_.idle_status();
-      if (controls.ctl.flush) {
+      if (flush_q) {
         model_.flush();
         sts = model_.idle_status();
       } else if (input.valid) {
@@ -200,7 +204,8 @@ class Bench {
         status.error(where + " freq expected " + std::to_string(sts.freq) + " seen " +
                      std::to_string(top_->sts_freq));
       }
-      if (input.valid && !controls.ctl.flush) ++beat;
+      if (input.valid && !flush_q) ++beat;
+      flush_q = controls.ctl.flush;
       ++cycle;
     }
     status.finish(tally);

@@ -180,12 +180,13 @@ class Stimulus {
   std::deque<Due> cpe_due_;
 };
 
-// every cycle of the model in the order the unit sees it
-bool model_cycle(Eq& model, const CycleInput& input, SymBeat& out) {
+// every cycle of the model in the order the unit sees it, flushed when the unit's own flush is
+// high, which against the rtl is the port flush of the cycle before
+bool model_cycle(Eq& model, const CycleInput& input, bool flushed, SymBeat& out) {
   const Controls& controls = input.controls;
   bool emitted = false;
   model.cycle_begin(controls.tap, controls.snr);
-  if (controls.ctl.flush) {
+  if (flushed) {
     model.flush();
     model.map_cycle(controls.map, false, true);
   } else {
@@ -194,7 +195,7 @@ bool model_cycle(Eq& model, const CycleInput& input, SymBeat& out) {
     }
     model.map_cycle(controls.map, input.valid, false);
   }
-  model.cycle_end(input.cfe, input.cpe, controls.tap, controls.ctl.flush);
+  model.cycle_end(input.cfe, input.cpe, controls.tap, flushed);
   return emitted;
 }
 
@@ -207,7 +208,7 @@ void check_model(nsy_cmp::Tally& tally, const Case& test) {
   long dd_beats = 0;
   while (beat < test.beats) {
     const CycleInput input = stimulus.next(beat);
-    model_cycle(model, input, out);
+    model_cycle(model, input, input.controls.ctl.flush, out);
     if (input.controls.ctl.flush || !input.valid) continue;
     if (model.status().dd_active) ++dd_beats;
     ++beat;
@@ -257,7 +258,7 @@ ModelRun run_model(const Case& test, const std::function<void(Controls&)>& trans
   while (beat < test.beats) {
     CycleInput input = stimulus.next(beat);
     if (transform) transform(input.controls);
-    if (model_cycle(model, input, out)) run.beats.push_back(out);
+    if (model_cycle(model, input, input.controls.ctl.flush, out)) run.beats.push_back(out);
     if (input.controls.ctl.flush || !input.valid) continue;
     run.status.push_back(model.status());
     ++beat;
@@ -315,6 +316,7 @@ class Bench {
     top_->rst_n = 1;
     clock();
     model_.reset();
+    flush_q_ = false;
   }
 
   ~Bench() { top_->final(); }
@@ -371,15 +373,19 @@ class Bench {
     start.controls.map = EqMap{};
     start.controls.tap = EqTapReq{};
     SymBeat unused;
-    drive(start);
-    clock();
-    model_cycle(model_, start, unused);
+    for (int cycle = 0; cycle < 2; ++cycle) {
+      drive(start);
+      clock();
+      model_cycle(model_, start, flush_q_, unused);
+      flush_q_ = true;
+    }
 
-    // a second flush cycle snaps the start taps, so a case that stopped early leaves no trace
+    // a flush cycle of the unit after the first snaps the start taps, so a case that stopped
+    // early leaves no trace
     start.controls.tap.snap = true;
     drive(start);
     clock();
-    model_cycle(model_, start, unused);
+    model_cycle(model_, start, flush_q_, unused);
 
     long beat = 0;
     long cycle = 0;
@@ -397,8 +403,12 @@ class Bench {
       window.compared();
       const int64_t read_re = sign_extend(top_->tap_read_re, 24);
       const int64_t read_im = sign_extend(top_->tap_read_im, 24);
-      if (top_->tap_load_pending != rsp.load_pending || read_re != rsp.data_re ||
-          read_im != rsp.data_im) {
+      // the flush that nsy_csr is shown is the unit's own, the port flush of the cycle before
+      if (static_cast<bool>(top_->tap_flush) != flush_q_) {
+        window.error(where + " eq_csr_flush expected " + std::to_string(flush_q_) + " seen " +
+                     std::to_string(top_->tap_flush));
+      } else if (top_->tap_load_pending != rsp.load_pending || read_re != rsp.data_re ||
+                 read_im != rsp.data_im) {
         window.error(where + " index " + std::to_string(controls.tap.index) + " expected " +
                      std::to_string(rsp.data_re) + "/" + std::to_string(rsp.data_im) +
                      " pending " + std::to_string(rsp.load_pending) + " seen " +
@@ -413,7 +423,7 @@ class Bench {
       }
 
       SymBeat expected;
-      const bool emitted = model_cycle(model_, input, expected);
+      const bool emitted = model_cycle(model_, input, flush_q_, expected);
       if (emitted) {
         board.expect(expected);
         expected_marks.push_back(model_.exchange());
@@ -454,7 +464,8 @@ class Bench {
                      std::to_string(top_->sts_reload));
       }
       reload_events += sts.reload ? 1 : 0;
-      if (input.valid && !controls.ctl.flush) ++beat;
+      if (input.valid && !flush_q_) ++beat;
+      flush_q_ = controls.ctl.flush;
       ++cycle;
     }
     board.finish(tally, Eq::OUTPUT_LATENCY);
@@ -474,6 +485,8 @@ class Bench {
 
  private:
   bool asserted_ = false;
+  // the port flush of the last cycle driven, which the unit registers
+  bool flush_q_ = false;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vnsy_eq_cmp_wrap> top_;
   Eq model_;

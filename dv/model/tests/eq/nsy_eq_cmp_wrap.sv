@@ -44,6 +44,7 @@ module nsy_eq_cmp_wrap
     output logic          [ 4:0] sts_dd_step,
     output logic                 sts_reload,
     output logic                 tap_load_pending,
+    output logic                 tap_flush,
     output logic          [23:0] tap_read_re,
     output logic          [23:0] tap_read_im
 );
@@ -125,6 +126,7 @@ module nsy_eq_cmp_wrap
       .eq_cfe_exchange(eq_cfe_exchange),
       .eq_cfe_reload  (eq_cfe_reload),
       .eq_csr_tap     (eq_csr_tap),
+      .eq_csr_flush   (tap_flush),
       .eq_sup_sts     (eq_sup_sts)
   );
 

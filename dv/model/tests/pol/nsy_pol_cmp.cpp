@@ -230,6 +230,8 @@ class Bench {
     drive(controls, false, SmpBeat{});
     clock();
     model.reset();
+    // the unit registers the flush, so each port flush acts in the cycle after it
+    bool flush_q = true;
 
     long beat = 0;
     long cycle = 0;
@@ -247,7 +249,7 @@ class Bench {
       bool emitted = false;
       SmpBeat expected;
       PolSts sts = model.idle_status();
-      if (controls.ctl.flush) {
+      if (flush_q) {
         model.reset();
         sts = model.idle_status();
       } else if (input.valid) {
@@ -283,7 +285,8 @@ class Bench {
                      std::to_string(static_cast<int32_t>(top_->sts_lag_re)) + "/" +
                      std::to_string(static_cast<int32_t>(top_->sts_lag_im)));
       }
-      if (input.valid && !controls.ctl.flush) ++beat;
+      if (input.valid && !flush_q) ++beat;
+      flush_q = controls.ctl.flush;
       ++cycle;
     }
     board.finish(tally, Pol::LATENCY - 1);

@@ -260,8 +260,10 @@ class Bench {
     clock();
     clock();
     model.reset();
-    // the unit registers sup_tr_fade at its input, so a beat takes the window of the clock before
+    // the unit registers sup_tr_fade and the flush at its input, so a beat takes the window and
+    // the flush of the clock before
     Fade fade_q = controls.fade;
+    bool flush_q = controls.ctl.flush;
 
     long beat = 0;
     long cycle = 0;
@@ -279,8 +281,8 @@ class Bench {
       bool emitted = false;
       T2Beat expected;
       TrSts sts = model.idle_status();
-      const bool accepted = input.valid && !controls.ctl.flush;
-      if (controls.ctl.flush) {
+      const bool accepted = input.valid && !flush_q;
+      if (flush_q) {
         model.reset();
         sts = model.idle_status();
       } else if (input.valid) {
@@ -318,6 +320,7 @@ class Bench {
       }
       if (accepted) ++beat;
       fade_q = controls.fade;
+      flush_q = controls.ctl.flush;
       ++cycle;
     }
     board.finish(tally, 3);
