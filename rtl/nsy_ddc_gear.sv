@@ -317,14 +317,24 @@ module nsy_ddc_gear
           end
           power_sum_p2_q[view][idx] <= group_sum;
         end
-        begin
-          logic [POWER_W-1:0] beat_sum;
-          beat_sum = '0;
-          for (int idx = 0; idx < RAILS / 8; idx++) begin
-            beat_sum = beat_sum + POWER_W'(power_sum_p2_q[view][idx]);
-          end
-          power_p3_q[view] <= beat_sum;
+      end
+    end
+  end
+
+  // the beat power is a status register source, so it is reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int view = 0; view < VIEWS; view++) begin
+        power_p3_q[view] <= '0;
+      end
+    end else if (ddc_gear_accept) begin
+      for (int view = 0; view < VIEWS; view++) begin
+        logic [POWER_W-1:0] beat_sum;
+        beat_sum = '0;
+        for (int idx = 0; idx < RAILS / 8; idx++) begin
+          beat_sum = beat_sum + POWER_W'(power_sum_p2_q[view][idx]);
         end
+        power_p3_q[view] <= beat_sum;
       end
     end
   end

@@ -155,9 +155,12 @@ module nsy_pol_lag
     end
   end
 
-  // l5, per-beat value
-  always_ff @(posedge clk) begin
-    if (pol_lag_accept && sum_done_q) begin
+  // l5, per-beat value, reset because the status registers show it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_re_q <= '0;
+      out_im_q <= '0;
+    end else if (pol_lag_accept && sum_done_q) begin
       out_re_q <= norm(sum_re_q, acc_log2);
       out_im_q <= norm(sum_im_q, acc_log2);
     end

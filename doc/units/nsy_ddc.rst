@@ -344,6 +344,7 @@ flush latency                     at D = 1 with a beat in every clock and the fl
                                   port for three clocks, the frequency load of the beat of the
                                   first flush clock is taken and the first output after the
                                   flush comes from the second beat after the port flush falls
+reset                             ``beat_power`` kept by a flush, zero in reset and after it
 level limiter                     a clean tone at D = 16 and D = 64 that starts above T_L,
                                   every output sample and beat log entry against the
                                   reference through a faded span at D = 64, the lowest L

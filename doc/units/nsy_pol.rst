@@ -407,6 +407,8 @@ lpf_shift 15                         both cross-correlation states negative, eve
 flush latency                        DP pass-through with a beat in every clock and the flush high at
                                      the port for three clocks, the first output after the flush
                                      comes from the second beat after the port flush falls
+reset                                ``lag_re`` and ``lag_im`` of a tone kept by a flush, zero in
+                                     reset and after it
 ===================================  ==============================================================
 
 Every case but the flush latency also compares every output beat and the

@@ -108,6 +108,10 @@ struct Bench {
     tick();
   }
 
+  uint64_t status_power() const {
+    return get_bits(reinterpret_cast<const uint32_t*>(&top->ddc_sup_sts[0]), 32, 24);
+  }
+
   uint32_t status_freq() const {
     return uint32_t(get_bits(reinterpret_cast<const uint32_t*>(&top->ddc_sup_sts[0]), 0, 32));
   }
@@ -431,6 +435,22 @@ int main(int argc, char** argv) {
     Bench::Input second = random_input(rng, 200, 300);
     std::vector<OutBeat> out = bench.run("after flush", 3, second, Fade{}, 0.1);
     bench.check(!out.empty() && out.front().didx == 0, "didx restarts after flush");
+  }
+
+  // reset clears the beat power of the status, which a flush keeps
+  {
+    Bench::Input in = random_input(rng, 200, 300);
+    bench.run("power before reset", 1, in, Fade{}, 0.1);
+    const uint64_t before = bench.status_power();
+    bench.flush();
+    bench.check(before != 0 && bench.status_power() == before, "beat power kept by a flush");
+    bench.top->rst_n = 0;
+    bench.tick();
+    bench.check(bench.status_power() == 0, "beat power cleared in reset");
+    bench.top->rst_n = 1;
+    for (int i = 0; i < 4; ++i) bench.tick();
+    bench.check(bench.status_power() == 0, "beat power zero after reset, was " + std::to_string(before));
+    bench.dut_freq = 0;
   }
 
   // one clock of flush latency at D = 1 with a beat in every clock: the beat presented with the

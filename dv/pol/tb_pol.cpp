@@ -101,6 +101,9 @@ struct Bench {
     }
   }
 
+  int64_t lag_re() const { return sext(get_bits(reinterpret_cast<const uint32_t*>(&top->pol_sup_sts[0]), 32, 32), 32); }
+  int64_t lag_im() const { return sext(get_bits(reinterpret_cast<const uint32_t*>(&top->pol_sup_sts[0]), 0, 32), 32); }
+
   // one input beat with the given tag and controls, and the tag of the output beat of that clock
   int drive_beat(uint16_t tag, uint64_t ctl) {
     uint32_t w[21] = {0};
@@ -488,6 +491,38 @@ int main(int argc, char** argv) {
     bench.tick();
     bench.top->sup_pol_ctl = 0;
     bench.tick();
+  }
+
+  // reset clears lag_re and lag_im, which a flush keeps
+  {
+    Cfg cfg;
+    cfg.acc_log2 = 5;
+    Stim st;
+    for (size_t k = 0; k < 120; ++k) {
+      Beat b;
+      for (int s = 0; s < 16; ++s) {
+        double ph = 2.0 * M_PI * 0.01 * double(16 * k + s);
+        b.x[s] = Cplx{clamp10(200.0 * std::cos(ph)), clamp10(200.0 * std::sin(ph))};
+      }
+      b.tag = uint16_t(k);
+      st.beats.push_back(b);
+    }
+    st.freeze.assign(st.beats.size(), 0);
+    st.fade.assign(st.beats.size(), Fade{});
+    bench.run("lag before reset", cfg, st, 0.1);
+    const int64_t re = bench.lag_re(), im = bench.lag_im();
+    bench.top->sup_pol_ctl = 2;
+    bench.tick();
+    bench.top->sup_pol_ctl = 0;
+    bench.tick();
+    bench.check(re != 0 && im != 0 && bench.lag_re() == re && bench.lag_im() == im, "lag kept by a flush");
+    bench.top->rst_n = 0;
+    bench.tick();
+    bench.check(bench.lag_re() == 0 && bench.lag_im() == 0, "lag cleared in reset");
+    bench.top->rst_n = 1;
+    for (int i = 0; i < 4; ++i) bench.tick();
+    bench.check(bench.lag_re() == 0 && bench.lag_im() == 0,
+                "lag zero after reset, was " + std::to_string(re) + "/" + std::to_string(im));
   }
 
   bench.top->final();
