@@ -887,10 +887,16 @@ beats, which makes every slot distinct, so no slot is lost, duplicated or
 reordered, that the fill equals
 the queue length and never exceeds 48, that only sample 0 of a beat carries
 ``slip``, that sample 0 is a centre, that each slip drop removes exactly 16
-slots, that positions rise within a window, that n <= 17 and A <= 17 × 2^31,
-that ``tr_eq_valid`` follows an input valid, that the dwell count never
+slots, that positions rise within a window and n <= 17 wherever the
+positions are live (the counts ahead of them have no reset), that
+A <= 17 × 2^31, that ``tr_eq_valid`` follows an input valid, that the dwell count never
 exceeds the dwell of its gear and that the gear holds while the count is
 above 1.
+
+``make test-tr-random-state`` runs every case again from random initial
+state (``+verilator+rand+reset+2``, seeds 1, 3 and 5), with the bound checker
+on. The testbench hands the arguments to the context of every harness and
+ties ``fsy_tr_defer`` low, so no initial value reaches a result.
 
 ``make formal-tr`` proves the repacker at four lanes (12 slots) with
 SymbiYosys by k-induction of depth 8, which is an unbounded proof. Every input

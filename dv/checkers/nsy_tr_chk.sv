@@ -168,7 +168,7 @@ module nsy_tr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) pos_live |-> ordered);
 
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) pos_count <= 5'(OUTS));
+  assert property (@(posedge clk) disable iff (!rst_n) pos_live |-> pos_count <= 5'(OUTS));
 
   a_advance_range :
   assert property (@(posedge clk) disable iff (!rst_n) nco_advance <= 36'(17) << 31);

@@ -47,6 +47,16 @@ int clamp_sample(long double v) {
   return (int)r;
 }
 
+// the command line, so that +verilator+rand+reset and +verilator+seed reach the context of every harness
+int g_argc = 0;
+char **g_argv = nullptr;
+
+VerilatedContext *new_context() {
+  VerilatedContext *context = new VerilatedContext;
+  context->commandArgs(g_argc, g_argv);
+  return context;
+}
+
 // one rail of the input, indexed by absolute sample
 using Signal = std::function<int(int rail, long long s)>;
 
@@ -73,7 +83,7 @@ struct Harness {
 
   ~Harness() { top->final(); }
 
-  Harness() : ctx(new VerilatedContext), top(new Vtb_tr_top(ctx.get())) {
+  Harness() : ctx(new_context()), top(new Vtb_tr_top(ctx.get())) {
     top->clk = 0;
     top->rst_n = 0;
     top->in_valid = 0;
@@ -840,6 +850,8 @@ const Case kCases[] = {
 
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
+  g_argc = argc;
+  g_argv = argv;
   std::string want = argc > 1 ? argv[1] : "all";
   Score total;
   int ran = 0;

@@ -93,6 +93,7 @@ module tb_tr_top
       .csr_tr_cfg  (cfg),
       .sup_tr_ctl  (ctl),
       .sup_tr_fade (fade),
+      .fsy_tr_defer(1'b0),
       .pol_tr_valid(in_valid),
       .pol_tr_beat (beat),
       .tr_eq_valid (out_valid),

@@ -5,9 +5,11 @@ TR_RTL := $(RTL_DIR)/nsy_pkg.sv $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_DIR)/n
 TR_TB := dv/tr/tb_tr_top.sv dv/checkers/nsy_tr_chk.sv
 TR_BIN := $(TR_BUILD)/obj/Vtb_tr_top
 
-UNIT_TESTS += test-tr
+# the two runs share one build, which also holds back test-tr-gate of dv/mutants
+UNIT_TESTS += test-tr test-tr-random-state
+SHARED_BUILDS += tr-build=test-tr*
 
-.PHONY: test-tr formal-tr lint-tr
+.PHONY: tr-build test-tr test-tr-random-state formal-tr lint-tr
 
 # the checker samples rst_n in disable iff as well as in its own async resets
 $(TR_BIN): $(TR_RTL) $(TR_TB) dv/tr/tb_tr.cpp
@@ -19,8 +21,16 @@ $(TR_BIN): $(TR_RTL) $(TR_TB) dv/tr/tb_tr.cpp
 	  $(TR_RTL) $(TR_TB) $(abspath dv/tr/tb_tr.cpp) \
 	  > $(TR_BUILD)/verilate.log 2>&1 || (tail -40 $(TR_BUILD)/verilate.log; exit 1)
 
+tr-build: $(TR_BIN)
+
 test-tr: $(TR_BIN)
 	$(TR_BIN) all
+
+# every case again from random initial state, with the bound checker on
+test-tr-random-state: $(TR_BIN)
+	$(TR_BIN) all +verilator+rand+reset+2 +verilator+seed+1
+	$(TR_BIN) all +verilator+rand+reset+2 +verilator+seed+3
+	$(TR_BIN) all +verilator+rand+reset+2 +verilator+seed+5
 
 lint-tr:
 	verilator --lint-only -Wall dv/tr/lint.vlt $(TR_RTL) --top-module nsy_tr
