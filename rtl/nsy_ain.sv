@@ -77,24 +77,27 @@ module nsy_ain
     return value[SMP_W-1:0];
   endfunction
 
-  // configuration registered at the unit input
+  // configuration and flush registered at the unit input
   ain_cfg_t csr_ain_cfg_q;
+  logic sup_ain_flush_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_ain_cfg_q <= '0;
+      csr_ain_cfg_q   <= '0;
+      sup_ain_flush_q <= 1'b0;
     end else begin
-      csr_ain_cfg_q <= csr_ain_cfg;
+      csr_ain_cfg_q   <= csr_ain_cfg;
+      sup_ain_flush_q <= sup_ain_ctl.flush;
     end
   end
 
-  assign beat_accept = adc_ain_valid && !sup_ain_ctl.flush;
+  assign beat_accept = adc_ain_valid && !sup_ain_flush_q;
 
   // converter-beat tag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_count_q <= '0;
-    end else if (sup_ain_ctl.flush) begin
+    end else if (sup_ain_flush_q) begin
       tag_count_q <= '0;
     end else if (beat_accept) begin
       tag_count_q <= tag_count_q + 1'b1;
@@ -104,7 +107,7 @@ module nsy_ain
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q <= '0;
-    end else if (sup_ain_ctl.flush) begin
+    end else if (sup_ain_flush_q) begin
       stage_valid_q <= '0;
     end else if (beat_accept) begin
       stage_valid_q <= {stage_valid_q[6:1], 1'b1};
@@ -141,7 +144,7 @@ module nsy_ain
         for (int idx = 0; idx < HIST_SMP; idx++) begin
           raw_hist_q[lane][idx] <= '0;
         end
-      end else if (sup_ain_ctl.flush) begin
+      end else if (sup_ain_flush_q) begin
         for (int idx = 0; idx < HIST_SMP; idx++) begin
           raw_hist_q[lane][idx] <= '0;
         end
@@ -191,7 +194,7 @@ module nsy_ain
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         dc_mean_q[lane] <= '0;
-      end else if (sup_ain_ctl.flush) begin
+      end else if (sup_ain_flush_q) begin
         dc_mean_q[lane] <= '0;
       end else if (beat_accept && stage_valid_q[2] && !dc_hold) begin
         dc_mean_q[lane] <= MEAN_W'(dc_mean_q[lane] + mean_step);
@@ -266,7 +269,7 @@ module nsy_ain
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_pulse_q <= 1'b0;
-    end else if (sup_ain_ctl.flush) begin
+    end else if (sup_ain_flush_q) begin
       out_pulse_q <= 1'b0;
     end else begin
       out_pulse_q <= beat_accept && stage_valid_q[6];
@@ -298,7 +301,7 @@ module nsy_ain
       .csr_agc_target  (csr_ain_cfg_q.agc_target),
       .csr_agc_attack  (csr_ain_cfg_q.agc_attack),
       .csr_agc_decay   (csr_ain_cfg_q.agc_decay),
-      .sup_agc_flush   (sup_ain_ctl.flush),
+      .sup_agc_flush   (sup_ain_flush_q),
       .sup_agc_hold    (sup_ain_ctl.hold),
       .sup_agc_fade    (sup_ain_fade),
       .ain_agc_accept  (beat_accept),

@@ -64,6 +64,11 @@ after it reaches the port. The register fields are static during a run. A
 change takes effect on the beat that reaches the stage using the field in
 that clock, and the model is not required to follow the transition.
 
+``sup_ain_ctl.flush`` is registered at the unit input too. A flush therefore
+acts from the clock after it reaches the port and ends one clock after it
+falls there, and in this chapter the flush of a clock is the registered
+value. ``hold`` acts in the clock in which it reaches the port.
+
 Number formats
 --------------
 

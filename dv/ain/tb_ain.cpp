@@ -115,11 +115,13 @@ struct Bench {
     for (int i = 0; i < 4; ++i) top->csr_ain_cfg[i] = w[i];
   }
 
+  // the unit registers the flush, so it lasts a clock after the port
   void flush() {
     top->adc_ain_valid = 0;
     top->sup_ain_ctl = 2;
     tick();
     top->sup_ain_ctl = 0;
+    tick();
   }
 
   // drives the beats and compares every output beat, status word and gain

@@ -80,7 +80,7 @@ endmodule
 bind nsy_ain nsy_ain_chk u_nsy_ain_chk (
     .clk                (clk),
     .rst_n              (rst_n),
-    .sup_ain_flush      (sup_ain_ctl.flush),
+    .sup_ain_flush      (sup_ain_flush_q),
     .adc_ain_valid      (adc_ain_valid),
     .ain_ddc_valid      (ain_ddc_valid),
     .ain_ddc_x          (ain_ddc_beat.x),

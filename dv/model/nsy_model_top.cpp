@@ -152,8 +152,8 @@ void Top::flush_unit(unsigned unit, const TopControls& controls) {
 
 void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& input_valid, const AdcBeat& adc) {
   const Mode mode = controls.mode;
-  // nsy_ddc to nsy_cpe and nsy_llr register their flush at the unit input
-  const bool flush[TOP_UNITS] = {controls.ain_ctl.flush, input_q_.ddc_ctl.flush, input_q_.pol_ctl.flush,
+  // nsy_ain to nsy_cpe and nsy_llr register their flush at the unit input
+  const bool flush[TOP_UNITS] = {input_q_.ain_ctl.flush, input_q_.ddc_ctl.flush, input_q_.pol_ctl.flush,
                                  input_q_.tr_ctl.flush,  input_q_.eq_ctl.flush,  input_q_.cfe_ctl.flush,
                                  input_q_.cpe_flush,     controls.fsy_ctl.flush, input_q_.llr_flush};
 

@@ -113,7 +113,7 @@ class Top {
 
   // controls of the clock before, for the inputs registered at the unit boundary: the
   // configuration of nsy_ain, nsy_ddc, nsy_cpe and nsy_fsy, the fade window of nsy_tr, the
-  // flush of nsy_ddc to nsy_cpe, and the mode, configuration, flush and erase of nsy_llr
+  // flush of nsy_ain to nsy_cpe, and the mode, configuration, flush and erase of nsy_llr
   TopControls input_q_;
 
   Ain ain_;

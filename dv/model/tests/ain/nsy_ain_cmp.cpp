@@ -180,8 +180,10 @@ class Bench {
     drive(controls, false, AdcBeat{});
     clock();
     model.reset();
-    // the unit registers csr_ain_cfg at its input, so a beat takes the setting of the clock before
+    // the unit registers csr_ain_cfg and the flush at its input, so a beat takes the setting and
+    // the flush of the clock before
     AinCfg cfg_q = controls.cfg;
+    bool flush_q = true;
 
     long beat = 0;
     long cycle = 0;
@@ -199,7 +201,7 @@ class Bench {
       bool emitted = false;
       SmpBeat expected;
       AinSts sts = model.idle_status();
-      if (controls.ctl.flush) {
+      if (flush_q) {
         model.reset();
         sts = model.idle_status();
       } else if (input.valid) {
@@ -232,8 +234,9 @@ class Bench {
                      std::to_string(top_->sts_agc_gain) + "/" +
                      std::to_string(top_->sts_agc_locked));
       }
-      if (input.valid && !controls.ctl.flush) ++beat;
+      if (input.valid && !flush_q) ++beat;
       cfg_q = controls.cfg;
+      flush_q = controls.ctl.flush;
       ++cycle;
     }
     board.finish(tally, Ain::LATENCY - 1);
