@@ -33,24 +33,30 @@ module nsy_fsy
   logic qpsk;
   logic dual;
 
-  // configuration and coast fields registered at the unit input
+  // configuration, flush, keep and coast fields registered at the unit input
   fsy_cfg_t csr_fsy_cfg_q;
+  logic sup_fsy_flush_q;
+  logic sup_fsy_keep_q;
   logic [31:0] sup_fsy_coast_rate_q;
   logic [2:0] sup_fsy_coast_shift_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_fsy_cfg_q <= '0;
+      sup_fsy_flush_q <= 1'b0;
+      sup_fsy_keep_q <= 1'b0;
       sup_fsy_coast_rate_q <= '0;
       sup_fsy_coast_shift_q <= '0;
     end else begin
       csr_fsy_cfg_q <= csr_fsy_cfg;
+      sup_fsy_flush_q <= sup_fsy_ctl.flush;
+      sup_fsy_keep_q <= sup_fsy_ctl.keep;
       sup_fsy_coast_rate_q <= sup_fsy_ctl.coast_rate;
       sup_fsy_coast_shift_q <= sup_fsy_ctl.coast_shift;
     end
   end
 
-  assign flush = sup_fsy_ctl.flush;
+  assign flush = sup_fsy_flush_q;
   assign beat_en = cpe_fsy_valid && !flush;
   assign qpsk = (csr_fsy_mode == MODE_SP_QPSK) || (csr_fsy_mode == MODE_DP_QPSK);
   assign dual = (csr_fsy_mode == MODE_DP_BPSK) || (csr_fsy_mode == MODE_DP_QPSK);
@@ -238,7 +244,7 @@ module nsy_fsy
       .clk                  (clk),
       .rst_n                (rst_n),
       .flush                (flush),
-      .sup_fly_keep         (sup_fsy_ctl.keep),
+      .sup_fly_keep         (sup_fsy_keep_q),
       .sup_fly_coast_rate   (sup_fsy_coast_rate_q),
       .sup_fly_coast_shift  (sup_fsy_coast_shift_q),
       .beat_en              (beat_en),

@@ -107,7 +107,10 @@ flush. The model treats both as constant between flushes. ``coast_shift``
 is used first with the sixth beat accepted after the flush, where the gap of
 the first step is formed a beat early, and ``coast_rate`` in the step of the
 seventh, so the register adds no delay that the model can see.
-``flush``, ``keep`` and ``hold`` act in the clock in which they reach the
+``flush`` and ``keep`` are registered at the unit input as well. A flush
+therefore acts from the clock after it reaches the port and ends one clock
+after it falls there, and in this chapter the flush and ``keep`` of a clock
+are the registered values. ``hold`` acts in the clock in which it reaches the
 port.
 
 .. list-table:: ``fsy_cfg_t``

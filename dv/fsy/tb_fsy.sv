@@ -734,6 +734,8 @@ module tb_fsy;
     @(negedge clk);
     @(negedge clk);
     ctl.flush = 1'b0;
+    // the unit registers the flush, so it lasts a clock after the port
+    @(negedge clk);
   endtask
 
   task automatic check_pilots(input string name, input bit pilots);

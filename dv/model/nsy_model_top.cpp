@@ -152,10 +152,10 @@ void Top::flush_unit(unsigned unit, const TopControls& controls) {
 
 void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& input_valid, const AdcBeat& adc) {
   const Mode mode = controls.mode;
-  // nsy_ain to nsy_cpe and nsy_llr register their flush at the unit input
+  // every unit registers its flush at the unit input, nsy_fsy its keep with it
   const bool flush[TOP_UNITS] = {input_q_.ain_ctl.flush, input_q_.ddc_ctl.flush, input_q_.pol_ctl.flush,
                                  input_q_.tr_ctl.flush,  input_q_.eq_ctl.flush,  input_q_.cfe_ctl.flush,
-                                 input_q_.cpe_flush,     controls.fsy_ctl.flush, input_q_.llr_flush};
+                                 input_q_.cpe_flush,     input_q_.fsy_ctl.flush, input_q_.llr_flush};
 
   eq_.cycle_begin(controls.eq_tap, controls.eq_snr);
 
@@ -205,7 +205,7 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
 
   // nsy_cpe keeps its fsy_cpe_amb history over a flush, so it sees this cycle's first
   for (unsigned unit = 0; unit < TOP_UNITS; ++unit) {
-    if (flush[unit] && unit != top_cpe) flush_unit(unit, unit == top_llr ? input_q_ : controls);
+    if (flush[unit] && unit != top_cpe) flush_unit(unit, input_q_);
   }
 
   if (have[top_ain] && !flush[top_ain] && ain_.step(adc, input_q_.ain_cfg, controls.ain_ctl, controls.fade, smp)) {
@@ -249,7 +249,7 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
   }
 
   cpe_.cycle(own ? own_amb_ : controls.cpe_amb, own ? own_ref_ : controls.cpe_ref);
-  if (flush[top_cpe]) flush_unit(top_cpe, controls);
+  if (flush[top_cpe]) flush_unit(top_cpe, input_q_);
   if (have[top_cpe] && !flush[top_cpe]) {
     bool out_valid = false;
     bool causal_valid = false;

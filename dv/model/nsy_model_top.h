@@ -111,9 +111,9 @@ class Top {
 
   void flush_unit(unsigned unit, const TopControls& controls);
 
-  // controls of the clock before, for the inputs registered at the unit boundary: the
-  // configuration of nsy_ain, nsy_ddc, nsy_cpe and nsy_fsy, the fade window of nsy_tr, the
-  // flush of nsy_ain to nsy_cpe, and the mode, configuration, flush and erase of nsy_llr
+  // controls of the clock before, for the inputs registered at the unit boundary: the flush
+  // of every unit, the configuration of nsy_ain, nsy_ddc, nsy_cpe and nsy_fsy, the keep of
+  // nsy_fsy, the fade window of nsy_tr, and the mode, configuration and erase of nsy_llr
   TopControls input_q_;
 
   Ain ain_;

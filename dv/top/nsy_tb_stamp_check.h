@@ -43,7 +43,8 @@ struct StampRecord {
 // Expected stamps from the nsy_fsy model and a time log kept by the testbench. Output
 // beat j of nsy_ddc enters the log in the clock after its input beat (j + 1) D - 1 + 9 + 4n,
 // input beats counted from the flush, at log address j mod 256, with the time_in of that clock.
-// nsy_ddc registers its flush, so the count restarts on the port flush of the clock before.
+// nsy_ddc and nsy_fsy register their flush, so the count and the pending frame starts restart
+// on the port flush of the clock before.
 class StampExpect {
  public:
   // every cycle before the edge, with the frame starts the model has reported so far
@@ -61,7 +62,9 @@ class StampExpect {
       const uint64_t count = ++inputs_;
       if (count >= delay + dec && (count - delay) % dec == 0) times_.push_back(now + 1);
     }
-    if (reset || STAMP_PROBE(fsy_flush)) pending_.clear();
+    const bool fsy_flush = fsy_flush_q_;
+    fsy_flush_q_ = !reset && STAMP_PROBE(fsy_flush);
+    if (reset || fsy_flush) pending_.clear();
     while (!starts.empty()) {
       pending_.push_back(starts.front());
       starts.pop_front();
@@ -93,6 +96,7 @@ class StampExpect {
  private:
   uint64_t inputs_ = 0;
   bool ddc_flush_q_ = false;
+  bool fsy_flush_q_ = false;
   std::vector<uint64_t> times_;
   std::deque<nsy_model::Top::FsyStart> pending_;
   uint32_t step_recip_ = 0;

@@ -298,21 +298,30 @@ Result run_case(const Case& test) {
   bool mark = false;
   uint64_t exchange_at = UINT64_MAX;
   bool swap_requested = false;
+  // the unit registers flush and keep, so it acts on those of the cycle before
+  bool flush_q = false;
+  bool keep_q = false;
   while (produced < test.beats) {
     const bool valid = random.uniform() >= test.gap;
     const bool flush = flushes < test.flush_count && produced == next_flush;
+    if (flush) {
+      ++flushes;
+      next_flush = test.keep_every ? produced + test.keep_every : UINT64_MAX;
+    }
     FsyCtl ctl;
     ctl.flush = flush;
     ctl.keep = flush && test.keep;
     ctl.coast_rate = 1u << 31;
     ctl.coast_shift = 0;
     ctl.hold = test.hold_one_in && random.range(0, test.hold_one_in - 1) == 0;
-    if (flush && test.keep && have_beat) {
+    const bool unit_flush = flush_q;
+    const bool unit_keep = keep_q;
+    if (unit_flush && unit_keep && have_beat) {
       // the beat waiting at the input is lost with the others
       have_beat = false;
       ++produced;
     }
-    if (flush && test.keep) source.lose(test.lost_beats, test.tag_error);
+    if (unit_flush && unit_keep) source.lose(test.lost_beats, test.tag_error);
     if (valid && !have_beat) {
       mark = produced == exchange_at;
       if (mark) source.exchange();
@@ -329,15 +338,13 @@ Result run_case(const Case& test) {
     to_port(beat, dut->cpe_fsy_beat);
     dut->eval();
 
-    const bool take = valid && !flush;
-    if (flush) {
-      ++flushes;
-      next_flush = test.keep_every ? produced + test.keep_every : UINT64_MAX;
-      model.flush(ctl.keep);
+    const bool take = valid && !unit_flush;
+    if (unit_flush) {
+      model.flush(unit_keep);
       steps.clear();
-      if (ctl.keep) lost_total += test.lost_beats;
+      if (unit_keep) lost_total += test.lost_beats;
       first_beat = produced + lost_total;
-      if (!ctl.keep) have_framed = false;
+      if (!unit_keep) have_framed = false;
     }
     if (take) {
       steps.push_back(model.step(beat, test.source.mode, cfg, ctl, test.fade, mark));
@@ -523,6 +530,8 @@ Result run_case(const Case& test) {
     dut->clk = 0;
     dut->eval();
     context.timeInc(1);
+    flush_q = ctl.flush;
+    keep_q = ctl.keep;
     ++cycle;
   }
   dut->final();
