@@ -464,7 +464,8 @@ class Chain {
     axis_monitor();
     if (!in_reset && PROBE(tr_valid)) ++eq_inputs_;
     if (!in_reset && PROBE(cfe_valid) && PROBE(cfe_exchange)) ++exchange_marks_;
-    if (!in_reset) fade_marks();
+    if (in_reset) ain_flush_q_ = false;
+    else fade_marks();
     if (watch_alignment_ && !in_reset) alignment_marks();
     if (trace_ && !in_reset) trace_beats();
     if (align_trace_ && !in_reset) trace_alignment();
@@ -848,6 +849,7 @@ class Chain {
   // receive time of every converter-beat tag, and the fade marks of the nsy_fsy output beats
   std::vector<double> tag_time_ = std::vector<double>(1u << 16, -1.0);
   uint32_t tag_count_ = 0;
+  bool ain_flush_q_ = false;
   bool watch_fade_ = false;
   double watch_from_ = 0.0;
   double watch_to_ = 0.0;
@@ -856,8 +858,11 @@ class Chain {
   long marks_missed_ = 0;
   long marks_stray_ = 0;
 
+  // nsy_ain registers its flush, so its tags restart on the port flush of the clock before
   void fade_marks() {
-    if (PROBE(ain_flush)) {
+    const bool ain_flush = ain_flush_q_;
+    ain_flush_q_ = PROBE(ain_flush);
+    if (ain_flush) {
       tag_count_ = 0;
     } else if (top_.adc_valid) {
       tag_time_[tag_count_ & 0xffffu] = channel_.time() - 16.0 / nsy_env::kConverterRate;
@@ -2990,6 +2995,8 @@ int run_nco_handover(uint64_t seed) {
     int32_t step_now = 0;
     bool ddc_due = false;
     bool cfe_due = false;
+    // nsy_cfe takes a beat on the flush it registered from the clock before
+    bool cfe_flush_q = false;
     double largest = 0.0;
     chain.set_cycle_hook([&] {
       const unsigned state = PROBE(sup_state);
@@ -3019,7 +3026,9 @@ int run_nco_handover(uint64_t seed) {
         else if (locked) ++markers_stray;
         ddc_due = false;
       }
-      if (PROBE(eq_valid) && !PROBE(cfe_flush) && from_port<SymBeat>(PROBE(eq_beat)).side.marker) {
+      const bool cfe_flush = cfe_flush_q;
+      cfe_flush_q = PROBE(cfe_flush);
+      if (PROBE(eq_valid) && !cfe_flush && from_port<SymBeat>(PROBE(eq_beat)).side.marker) {
         if (locked && cfe_due) {
           ++cfe_markers;
           cfe_markers_wrong += static_cast<int32_t>(PROBE(cfe_front_step)) != step_now;

@@ -487,17 +487,23 @@ class RangeChain {
 
   // Output beat j of nsy_ddc enters the time log in the clock after its input beat
   // (j + 1) * D - 1 + 9 + 4n is accepted, input beats counted from the flush, so the
-  // bench can tell which beat a stamp time belongs to from the input beats alone.
+  // bench can tell which beat a stamp time belongs to from the input beats alone. nsy_ain
+  // and nsy_ddc register their flush, so both counts restart on the port flush of the clock
+  // before.
   void stamp_monitor(bool in_reset) {
     const unsigned dec_log2 = PROBE(ddc_dec_log2);
     const uint64_t now = bench_.cycle();
     expect_.cycle(top_, model_.fsy_starts, now);
-    if (in_reset || PROBE(ain_flush)) {
+    const bool ain_flush = ain_flush_q_;
+    const bool ddc_flush = ddc_flush_q_;
+    ain_flush_q_ = !in_reset && PROBE(ain_flush);
+    ddc_flush_q_ = !in_reset && PROBE(ddc_flush);
+    if (in_reset || ain_flush) {
       ain_samples_.clear();
     } else if (top_.adc_valid) {
       ain_samples_.push_back(beat_sample_);
     }
-    if (in_reset || PROBE(ddc_flush)) {
+    if (in_reset || ddc_flush) {
       if (ddc_inputs_ != 0) ++flushes_;
       ddc_inputs_ = 0;
       log_times_.clear();
@@ -989,6 +995,8 @@ class RangeChain {
   uint64_t report_every_ = 0;
   uint64_t last_axis_cycle_ = 0;
   uint64_t ddc_inputs_ = 0;
+  bool ain_flush_q_ = false;
+  bool ddc_flush_q_ = false;
   uint64_t beat_sample_ = 0;
   std::vector<uint64_t> ain_samples_;
   std::map<uint64_t, long> log_times_;
