@@ -56,10 +56,16 @@ nsy_fsy     ``coast_rate`` and ``coast_shift`` of    into the gap product of the
 nsy_llr     ``sup_llr_ctl``, ``csr_llr_cfg``,        into the FIFO tiles, -144.6 ps
             ``csr_llr_mode``
 nsy_sup     ``csr_sup_cfg.sup``                      ``holdover_max`` into the loss count, -138.3 ps
+nsy_ain to  ``flush`` of ``sup_*_ctl``, in nsy_fsy   not timed, one nsy_sup flop drove every state flop
+nsy_fsy     with ``keep``                            of these units
 ==========  =======================================  ==================================================
 
 nsy_llr registers its mode and configuration with the controls, so that the
-flush still closes a codeword with the ``N_cw`` of its own first clock.
+flush still closes a codeword with the ``N_cw`` of its own first clock. With
+the flush registered in every unit, all units flush in the same clocks, one
+clock after the outputs of nsy_sup. nsy_eq passes its registered flush to the
+tap window of nsy_csr (``eq_csr_flush``), and nsy_cpe clears its status slip
+count on the port flush (nsy_cpe chapter, Status).
 
 The equalizer tap window read is registered in ``nsy_eq_win``, and a read takes
 one APB wait state (nsy_csr chapter). The index register of nsy_csr drives
