@@ -19,8 +19,8 @@ control     In the clock after the write completes. Includes the interrupt
             registers and the commands.
 mode        At the next retune. A write goes to a pending copy, which is what a
             read returns. ``COMMAND.RETUNE`` copies every pending mode register to
-            the active one, which drives the units from the fourth clock after
-            the command completes, the second clock of the flush that nsy_sup
+            the active one, which drives the units from the fifth clock after
+            the command completes, the third clock of the flush that nsy_sup
             then issues before it reacquires with the new values. A mode write
             that completes after the command waits for the next retune.
 tunable     At a frame boundary. A write goes to a pending copy, which is what a

@@ -878,8 +878,8 @@ acquisition run, and at least one decision in ``SUP_TRACK`` is required.
   each flush the test requires the following:
 
   * the old ``frame_len``, ``n_cw``, ``pilots_on`` and ``pilot_spacing``
-    at the nsy_llr port in the first flush clock and the new ones in the
-    second,
+    at the nsy_llr port in the first two flush clocks and the new ones in
+    the third,
   * a rise of ``llr_sup_sts.discard_count`` over the first 16 flush clocks
     equal to the payload LLRs placed past the frame's last whole codeword,
     which the testbench counts from the frame positions of the beats that

@@ -119,13 +119,16 @@ A write of one to ``COMMAND.RETUNE`` (with ``pstrb[0]`` set)
 raises ``csr_all_cfg.retune`` for exactly the clock after the completing
 clock. Every pending mode word is copied to a stage register at the end of
 the clock after the pulse, and the stage to the active copy at the end of the
-next clock. The new mode fields therefore appear on ``csr_all_cfg`` four
-clocks after the completing clock, which is the second clock in which nsy_sup
-holds every flush high, so no unit sees a mode change outside a flush. The
-first flush clock still carries the old fields because nsy_llr closes its
-open codeword with erasures in that clock, and the codeword must keep the
-length ``LLR_NCW`` gave it when it was opened. The flush lasts 256 clocks. A
-mode write that completes in the clock of the copy to the stage (the second
+second clock after that. The new mode fields therefore appear on
+``csr_all_cfg`` five clocks after the completing clock, which is the third
+clock in which nsy_sup holds every flush high and the second clock of the
+flush that every unit registers at its input, so no unit sees a mode change
+outside its own flush. The units run one clock into the flush of nsy_sup,
+and the status they report from that clock reaches nsy_sup in the second
+flush clock, where the frequency report and the frame stamps still meet the
+old fields. nsy_llr closes its open codeword with erasures in its first flush
+clock with the length ``LLR_NCW`` gave it when it was opened. The flush lasts
+256 clocks. A mode write that completes in the clock of the copy to the stage (the second
 clock after the command completes, the earliest for a back-to-back transfer)
 or later stays pending for the next retune. nsy_sup then
 reacquires. The datapath units sample the fields on their own beats as their
@@ -303,7 +306,7 @@ byte strobes                      each single-byte ``pstrb`` changes only its by
 field map                         a write of a register field appears on its
                                   ``csr_all_cfg`` field and nowhere else
 mode class and retune             a mode write is invisible on ``csr_all_cfg``
-                                  until ``RETUNE``, then appears three clocks
+                                  until ``RETUNE``, then appears four clocks
                                   after a one-clock ``retune``; mode writes
                                   completing two and three clocks after the
                                   command wait for the next retune

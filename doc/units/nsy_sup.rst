@@ -130,7 +130,7 @@ every datapath unit and begins the sequence again. Restart causes, in priority
 order:
 
 1. ``retune`` high (a one-clock pulse from nsy_csr, which applies the new mode
-   registers three clocks later, in the second clock of the flush).
+   registers four clocks later, in the third clock of the flush).
 2. ``acq_en`` low. The sequencer stays in ``SUP_IDLE`` with flush asserted
    until ``acq_en`` is set, and then flushes for 256 more clocks.
 3. Holdover expiry, in any state but ``SUP_IDLE``.
@@ -1149,8 +1149,9 @@ x 2^16) as the symbol spacing::
 The nominal spacing is used, so the error is L times the relative clock
 offset of a symbol (below 0.003 samples at 100 ppm). The start fields and
 ``step_recip`` are taken in the frame start clock. A frame start that rises in
-the first clock of a retune flush is stamped like any other, with the old
-``step_recip``, because the new mode fields reach nsy_sup a clock later. The log is read at didx
+the first two clocks of a retune flush (nsy_fsy registers its flush, so it
+can report one in the second) is stamped like any other, with the old
+``step_recip``, because the new mode fields reach nsy_sup in the third. The log is read at didx
 two clocks after the frame start clock, and the stamp outputs are loaded
 in the clock after that::
 
