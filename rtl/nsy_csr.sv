@@ -328,6 +328,7 @@ module nsy_csr
   logic taps_pending;
   logic taps_dropped;
   logic csr_apply_wait_q;
+  logic csr_apply_hold_q;
   logic csr_apply_q;
   logic csr_tunable_apply;
   logic fsy_frame_start_q;
@@ -490,19 +491,22 @@ module nsy_csr
 
   assign csr_tunable_apply = !fsy_sup_sts.locked || (fsy_sup_sts.frame_start && !fsy_frame_start_q);
 
-  // Retune command. The mode words change one clock after the flush begins, because
-  // nsy_llr closes its open codeword in the first flush clock with the old codeword length.
+  // Retune command. The mode words change two clocks after the flush begins, in the second
+  // clock of the flush that the units register, because the units still run in the first
+  // flush clock and nsy_sup takes their status of that clock with the old fields.
   assign csr_retune_d = apb_write_ok && apb_cmd_hit_q && pstrb[0] && pwdata[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_retune_q <= 1'b0;
       csr_apply_wait_q <= 1'b0;
+      csr_apply_hold_q <= 1'b0;
       csr_apply_q <= 1'b0;
     end else begin
       csr_retune_q <= csr_retune_d;
       csr_apply_wait_q <= csr_retune_q;
-      csr_apply_q <= csr_apply_wait_q;
+      csr_apply_hold_q <= csr_apply_wait_q;
+      csr_apply_q <= csr_apply_hold_q;
     end
   end
 

@@ -746,9 +746,11 @@ module csr_tb;
     check_cfg("in the clock after the retune pulse");
     @(negedge clk);
     check_cfg("two clocks after the retune pulse");
-    retune();
     @(negedge clk);
     check_cfg("three clocks after the retune pulse");
+    retune();
+    @(negedge clk);
+    check_cfg("four clocks after the retune pulse");
 
     // a mode write completing in the second clock after the retune command, back to back
     // with it, waits for the next retune, and so does one completing a clock later

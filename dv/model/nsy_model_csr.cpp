@@ -120,6 +120,7 @@ void Csr::reset() {
   stamp_hold_ = 0;
   irq_ = false;
   copy_ = false;
+  copy_hold_ = false;
   copy_late_ = false;
   stage_ = words_;
   snapshot_ = false;
@@ -348,14 +349,16 @@ void Csr::clock(const ApbIn& in) {
   }
 
   // the pending mode words go to a stage at the end of the clock after the retune pulse and
-  // on to the active copy one clock later, so the first flush clock still carries the old fields
+  // on to the active copy two clocks later, so the first two flush clocks still carry the old
+  // fields
   if (copy_late_) {
     for (unsigned index = 0; index < regs::REGISTER_COUNT; ++index) {
       if (regs::registers[index].reg_class == Class::mode) active_[index] = stage_[index];
     }
   }
   if (copy_) stage_ = old_words;
-  copy_late_ = copy_;
+  copy_late_ = copy_hold_;
+  copy_hold_ = copy_;
   copy_ = retune_now;
 
   // pending tunables are copied in the clock in which frame_start rises, and in every clock

@@ -147,6 +147,7 @@ class Csr {
   uint32_t stamp_hold_ = 0;
   bool irq_ = false;
   bool copy_ = false;
+  bool copy_hold_ = false;
   bool copy_late_ = false;
   std::vector<uint32_t> stage_;
   bool snapshot_ = false;

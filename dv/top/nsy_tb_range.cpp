@@ -890,12 +890,13 @@ class RangeChain {
     uint32_t pos;
   };
 
-  // nsy_llr at the rise of its flush: the mode fields in the first two flush clocks, the
+  // nsy_llr at the rise of its flush: the mode fields in the first three flush clocks, the
   // discard count before the close and 16 clocks on, and the last input beats it placed
   struct FlushSeen {
     uint64_t cycle = 0;
     LlrFields first;
     LlrFields second;
+    LlrFields third;
     uint32_t discard_before = 0;
     uint32_t discard_after = 0;
     bool settled = false;
@@ -939,6 +940,7 @@ class RangeChain {
     } else if (!flushes_seen_.empty()) {
       FlushSeen& last = flushes_seen_.back();
       if (now == last.cycle + 1) last.second = llr_fields();
+      if (now == last.cycle + 2) last.third = llr_fields();
       if (now == last.cycle + 16) {
         last.discard_after = PROBE(llr_discard_count);
         last.settled = true;
@@ -1760,19 +1762,19 @@ int run_retune_len(uint64_t seed) {
       check_flowing(chain, bench, score, retune_cycle, step.name);
     }
 
-    // the mode fields at nsy_llr change in the second flush clock
+    // the mode fields at nsy_llr change in the third flush clock at its port
     if (chain.flushes_seen().size() == flushes_before) {
       std::snprintf(text, sizeof(text), "retune of %s: no flush seen at nsy_llr", step.name);
       score.check(false, text);
       continue;
     }
     const RangeChain::FlushSeen& flush = chain.flushes_seen()[flushes_before];
-    std::snprintf(text, sizeof(text), "retune of %s: nsy_llr sees frame %u, N_cw %u, pilots %u at %u in the first "
-                  "flush clock and frame %u, N_cw %u, pilots %u at %u in the second", step.name,
-                  flush.first.frame_len, flush.first.n_cw, flush.first.pilots_on, flush.first.pilot_spacing,
-                  flush.second.frame_len, flush.second.n_cw, flush.second.pilots_on, flush.second.pilot_spacing);
+    std::snprintf(text, sizeof(text), "retune of %s: nsy_llr sees frame %u, N_cw %u, pilots %u at %u in the first two "
+                  "flush clocks and frame %u, N_cw %u, pilots %u at %u in the third", step.name,
+                  flush.second.frame_len, flush.second.n_cw, flush.second.pilots_on, flush.second.pilot_spacing,
+                  flush.third.frame_len, flush.third.n_cw, flush.third.pilots_on, flush.third.pilot_spacing);
     std::printf("     %s\n", text);
-    score.check(flush.first.matches(old) && flush.second.matches(step.setup), text);
+    score.check(flush.first.matches(old) && flush.second.matches(old) && flush.third.matches(step.setup), text);
 
     // the open codeword is the leftover, discarded into discard_count
     uint32_t open_fnum = 0;

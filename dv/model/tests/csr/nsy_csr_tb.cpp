@@ -498,7 +498,7 @@ void chapter_timing(nsy_cmp::Tally& tally) {
   model.write(irq_status, 1);
   tally.check(model.stored(irq_status) == 0, "chapter_timing: write one did not clear");
 
-  // mode fields four clocks after the RETUNE write, a write in the copy clock stays pending
+  // mode fields five clocks after the RETUNE write, a write in the copy clock stays pending
   const uint32_t mode = offset_of("MODE");
   model.write(mode, 3);
   tally.check(model.cfg("mode") == 0 && model.read(mode).data == 3, "chapter_timing: a mode write reached csr_all_cfg");
@@ -507,6 +507,8 @@ void chapter_timing(nsy_cmp::Tally& tally) {
   model.idle();
   pulse = pulse && !model.retune() && model.cfg("mode") == 0;
   model.write(mode, 1);
+  pulse = pulse && model.cfg("mode") == 0;
+  model.idle();
   tally.check(pulse && model.cfg("mode") == 3, "chapter_timing: retune pulse or mode copy out of place");
   tally.check(model.read(mode).data == 1 && model.cfg("mode") == 3,
               "chapter_timing: a mode write in the copy clock was not left pending");
