@@ -53,6 +53,12 @@ Field                           Width  Meaning
 flush. ``csr_ddc_cfg`` is registered at the unit input, so the unit uses a new
 value from the clock after it reaches the port.
 
+``sup_ddc_ctl.flush`` is registered at the unit input too. A flush therefore
+acts from the clock after it reaches the port and ends one clock after it
+falls there, and in this chapter the flush of a clock is the registered
+value. ``freq_load`` and ``freq`` act in the clock in which they reach the
+port.
+
 Number formats
 --------------
 
@@ -288,7 +294,9 @@ Flush and reset
 ``flush`` acts in every cycle in which it is high, and the beat of that cycle
 is dropped. It clears the phase accumulator, the filter histories, the
 decimation phases, the gearbox, the output beat counter, the pending marker
-and every valid bit, and sets L to 2048. Reset also clears F and its multiples.
+and every valid bit, and sets L to 2048. Reset also clears F and its multiples
+and ``beat_power``, which a flush leaves at the power of the last beat log
+entry.
 
 Latency and loops
 -----------------
@@ -316,7 +324,8 @@ Verification
 
 The directed testbench in dv/ddc compares every output beat and status entry
 with an independent reference written from this chapter (a Python model of
-the NCO, the halfband chain and the gearbox).
+the NCO, the halfband chain and the gearbox). The flush latency case checks
+the output tags and the frequency status alone.
 
 ================================  =============================================================
 Case                              Check
@@ -331,6 +340,11 @@ front NCO phase wrap              F = 0x2A000000 (16 F = 2.625 turns per clock) 
 passband and stopband at D = 2    tone at 0.1 of the input rate within 0.1 dB, tone at 0.42
                                   rejected by more than 45 dB
 flush                             didx and decimation phase restart
+flush latency                     at D = 1 with a beat in every clock and the flush high at the
+                                  port for three clocks, the frequency load of the beat of the
+                                  first flush clock is taken and the first output after the
+                                  flush comes from the second beat after the port flush falls
+reset                             ``beat_power`` kept by a flush, zero in reset and after it
 level limiter                     a clean tone at D = 16 and D = 64 that starts above T_L,
                                   every output sample and beat log entry against the
                                   reference through a faded span at D = 64, the lowest L

@@ -82,6 +82,11 @@ can be written while the unit runs and is sampled once per window (see
 `Estimate`_), so it goes to the estimator without that register. SP means
 ``MODE_SP_BPSK`` or ``MODE_SP_QPSK``.
 
+``sup_pol_ctl.flush`` is registered at the unit input. A flush therefore acts
+from the clock after it reaches the port and ends one clock after it falls
+there, and in this chapter the flush of a clock is the registered value.
+``freeze`` acts in the clock in which it reaches the port.
+
 Number formats
 --------------
 
@@ -350,7 +355,9 @@ Flush and reset
 is dropped. It clears the window and lag sums and counters, the low-pass
 states, theta_a and phi_a, the weight pipeline (to the weights of zero
 angles), ``phi_frozen``, the estimate in progress, the history, the previous
-fade state and every valid bit.
+fade state and every valid bit. ``lag_re`` and ``lag_im`` keep the values of
+the last ``lag_valid`` pulse until the next one, through a flush, and reset
+sets them to zero.
 
 The window sums, the estimate and the lag sums run in every mode. In DP the
 weights are computed but not used, and the status is the same function of
@@ -397,7 +404,13 @@ fade restore                         state changes at the onset, decision 15 bea
 lpf_shift written in a window        written from 4 to 5 with beat e + 5, e + 6 or e + 7 of window 1,
                                      whose input differs from window 0, every beat as the model
 lpf_shift 15                         both cross-correlation states negative, every beat as the model
+flush latency                        DP pass-through with a beat in every clock and the flush high at
+                                     the port for three clocks, the first output after the flush
+                                     comes from the second beat after the port flush falls
+reset                                ``lag_re`` and ``lag_im`` of a tone kept by a flush, zero in
+                                     reset and after it
 ===================================  ==============================================================
 
-Every case also compares every output beat and the status after every beat
-with the model, with random gaps between the input beats.
+Every case but the flush latency also compares every output beat and the
+status after every beat with the model, with random gaps between the input
+beats.

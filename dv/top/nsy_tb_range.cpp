@@ -487,17 +487,23 @@ class RangeChain {
 
   // Output beat j of nsy_ddc enters the time log in the clock after its input beat
   // (j + 1) * D - 1 + 9 + 4n is accepted, input beats counted from the flush, so the
-  // bench can tell which beat a stamp time belongs to from the input beats alone.
+  // bench can tell which beat a stamp time belongs to from the input beats alone. nsy_ain
+  // and nsy_ddc register their flush, so both counts restart on the port flush of the clock
+  // before.
   void stamp_monitor(bool in_reset) {
     const unsigned dec_log2 = PROBE(ddc_dec_log2);
     const uint64_t now = bench_.cycle();
     expect_.cycle(top_, model_.fsy_starts, now);
-    if (in_reset || PROBE(ain_flush)) {
+    const bool ain_flush = ain_flush_q_;
+    const bool ddc_flush = ddc_flush_q_;
+    ain_flush_q_ = !in_reset && PROBE(ain_flush);
+    ddc_flush_q_ = !in_reset && PROBE(ddc_flush);
+    if (in_reset || ain_flush) {
       ain_samples_.clear();
     } else if (top_.adc_valid) {
       ain_samples_.push_back(beat_sample_);
     }
-    if (in_reset || PROBE(ddc_flush)) {
+    if (in_reset || ddc_flush) {
       if (ddc_inputs_ != 0) ++flushes_;
       ddc_inputs_ = 0;
       log_times_.clear();
@@ -884,12 +890,13 @@ class RangeChain {
     uint32_t pos;
   };
 
-  // nsy_llr at the rise of its flush: the mode fields in the first two flush clocks, the
+  // nsy_llr at the rise of its flush: the mode fields in the first three flush clocks, the
   // discard count before the close and 16 clocks on, and the last input beats it placed
   struct FlushSeen {
     uint64_t cycle = 0;
     LlrFields first;
     LlrFields second;
+    LlrFields third;
     uint32_t discard_before = 0;
     uint32_t discard_after = 0;
     bool settled = false;
@@ -933,6 +940,7 @@ class RangeChain {
     } else if (!flushes_seen_.empty()) {
       FlushSeen& last = flushes_seen_.back();
       if (now == last.cycle + 1) last.second = llr_fields();
+      if (now == last.cycle + 2) last.third = llr_fields();
       if (now == last.cycle + 16) {
         last.discard_after = PROBE(llr_discard_count);
         last.settled = true;
@@ -989,6 +997,8 @@ class RangeChain {
   uint64_t report_every_ = 0;
   uint64_t last_axis_cycle_ = 0;
   uint64_t ddc_inputs_ = 0;
+  bool ain_flush_q_ = false;
+  bool ddc_flush_q_ = false;
   uint64_t beat_sample_ = 0;
   std::vector<uint64_t> ain_samples_;
   std::map<uint64_t, long> log_times_;
@@ -1752,19 +1762,19 @@ int run_retune_len(uint64_t seed) {
       check_flowing(chain, bench, score, retune_cycle, step.name);
     }
 
-    // the mode fields at nsy_llr change in the second flush clock
+    // the mode fields at nsy_llr change in the third flush clock at its port
     if (chain.flushes_seen().size() == flushes_before) {
       std::snprintf(text, sizeof(text), "retune of %s: no flush seen at nsy_llr", step.name);
       score.check(false, text);
       continue;
     }
     const RangeChain::FlushSeen& flush = chain.flushes_seen()[flushes_before];
-    std::snprintf(text, sizeof(text), "retune of %s: nsy_llr sees frame %u, N_cw %u, pilots %u at %u in the first "
-                  "flush clock and frame %u, N_cw %u, pilots %u at %u in the second", step.name,
-                  flush.first.frame_len, flush.first.n_cw, flush.first.pilots_on, flush.first.pilot_spacing,
-                  flush.second.frame_len, flush.second.n_cw, flush.second.pilots_on, flush.second.pilot_spacing);
+    std::snprintf(text, sizeof(text), "retune of %s: nsy_llr sees frame %u, N_cw %u, pilots %u at %u in the first two "
+                  "flush clocks and frame %u, N_cw %u, pilots %u at %u in the third", step.name,
+                  flush.second.frame_len, flush.second.n_cw, flush.second.pilots_on, flush.second.pilot_spacing,
+                  flush.third.frame_len, flush.third.n_cw, flush.third.pilots_on, flush.third.pilot_spacing);
     std::printf("     %s\n", text);
-    score.check(flush.first.matches(old) && flush.second.matches(step.setup), text);
+    score.check(flush.first.matches(old) && flush.second.matches(old) && flush.third.matches(step.setup), text);
 
     // the open codeword is the leftover, discarded into discard_count
     uint32_t open_fnum = 0;
