@@ -99,11 +99,8 @@ Missed targets and failing tests
        ``nsy_cfe`` chapter) the BER over the decisions due one pilot interval
        after the two fades is 1.3·10^-3 and 1.02·10^-2 against 10^-2,
        because F is held in every fade at D = 1 and falls behind the ramp
-       (see the Doppler row of the limits). The figures vary with the draw.
-       With the nsy_ain fade mend alone (371d3ea) they were 2.9·10^-2 and
-       2.3·10^-2 with one misframed codeword, and seeds 1, 2, 4, 5 and 6
-       gave 4.1·10^-3, 0, 2.1·10^-3, 4.6·10^-2 and 8.7·10^-3 after the loss
-       (``build/top/Vnsy_top fade-doppler-steep`` with the seed). The held
+       (see the Doppler row of the limits). The figures vary with the draw
+       (``build/top/Vnsy_top fade-doppler-steep`` with another seed). The held
        rate is also not complete when the fades begin. A ramp this steep is
        physical only at D = 64, where the held rate is added, and no test
        runs it there with a complete held rate. Before the start taps of
