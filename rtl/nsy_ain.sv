@@ -84,7 +84,7 @@ module nsy_ain
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_ain_cfg_q   <= '0;
-      sup_ain_flush_q <= 1'b0;
+      sup_ain_flush_q <= 1'b1;
     end else begin
       csr_ain_cfg_q   <= csr_ain_cfg;
       sup_ain_flush_q <= sup_ain_ctl.flush;

@@ -67,7 +67,8 @@ that clock, and the model is not required to follow the transition.
 ``sup_ain_ctl.flush`` is registered at the unit input too. A flush therefore
 acts from the clock after it reaches the port and ends one clock after it
 falls there, and in this chapter the flush of a clock is the registered
-value. ``hold`` acts in the clock in which it reaches the port.
+value. Reset sets the register, as nsy_sup holds its flush outputs high in
+reset, so no converter beat is accepted in the first clock after reset. ``hold`` acts in the clock in which it reaches the port.
 
 Number formats
 --------------

@@ -32,6 +32,8 @@ void Top::set_float(FloatStage stage) {
 
 void Top::reset() {
   input_q_ = TopControls{};
+  // nsy_ain's flush register is set by reset, since nsy_sup holds its flushes high in reset
+  input_q_.ain_ctl.flush = true;
   ain_.reset();
   ddc_.reset();
   pol_.reset();
