@@ -396,10 +396,9 @@ Features not built
        every map change from ``nsy_eq`` is not built.
    * - A resolved flag per ``nsy_cpe`` lane
      - A Y row reload of ``nsy_eq`` clears the one resolved flag of
-       ``nsy_cpe``, so both streams are erased until the next hand-over or
-       pilot, and the first pilot report then decides the rotation of the X
-       lane alone although that lane did not change (design review E2).
-       Clearing only the lane fed by the Y row is not built.
+       ``nsy_cpe``, so both streams are erased until the hand-over at the
+       next preamble hit although the X lane did not change. Clearing only
+       the lane fed by the Y row is not built.
    * - Concurrent acquisition steps and step timeouts per decimation band
      - The ``nsy_sup`` sequencer runs its acquisition steps one after the
        other with one set of timeouts. Acceptance 3 is met at seven of nine
@@ -684,25 +683,12 @@ Limits and weaknesses
        (``test-top-dp-degenerate`` prints the count of that interval). Rows
        three or more symbols apart on one polarization are not found.
    * - Erasures after a Y row reload
-     - After a reload that follows a degenerate report of ``nsy_fsy``,
-       ``nsy_cpe`` erases both streams until the hand-over at the next
-       preamble hit, up to one frame, with pilots on as with pilots off,
-       because ``nsy_fsy`` withholds its pilot reports while the report is
-       set. At a frame of 1,024 symbols ``test-top-dp-degenerate-pilots-off``
+     - After every reload, ``nsy_cpe`` erases both streams until the
+       hand-over at the next preamble hit, up to one frame, with pilots on
+       as with pilots off, because ``nsy_fsy`` withholds its pilot reports
+       from the reload mark to that hand-over. At a frame of 1,024 symbols ``test-top-dp-degenerate-pilots-off``
        counts 1,952 zero LLRs from the load to two frames after the reload
        and ``test-top-dp-degenerate`` (pilots at 64) 1,756.
-   * - Pilot reports after a reload by the detector of ``nsy_eq``
-     - ``nsy_fsy`` does not see a reload that the detector of ``nsy_eq``
-       makes in the CMA setting, so it goes on reporting pilots, and with
-       pilots on ``nsy_cpe`` resolves the reloaded streams from the first
-       report 10 beats after the reload. After a reload of a pair on Y that
-       report comes from exchanged streams, and with the X row off centre
-       from a shifted one, until the next preamble hit orders them. With
-       pilots off the streams stay erased until a hand-over, which a hit
-       makes only with a nonzero quadrant or after a fade. Found by reading
-       the chapters of ``nsy_eq``, ``nsy_cpe`` and ``nsy_fsy``, not run.
-       ``nsy_fsy`` would need the reload mark of the input beat, as it has
-       the exchange mark, to treat these reloads as its own.
    * - DD-LMS is the reset tracking setting
      - ``EQ.DD_LMS`` resets to 1. The equalizer runs CMA tracking from
        carrier lock and DD-LMS from the DD start, 8,191 clean ticks after

@@ -41,6 +41,7 @@ Port                  Direction  Type                    Meaning
 ``cpe_fsy_valid``     out        logic                   output beat valid
 ``cpe_fsy_beat``      out        ``sym_beat_t``          8 derotated symbols per stream
 ``cpe_fsy_exchange``  out        logic                   stream exchange mark of the output beat
+``cpe_fsy_reload``    out        logic                   Y row reload mark of the output beat
 ``cpe_eq_phase``      out        ``cpe_eq_phase_t``      causal phase estimate per stream
 ``cpe_sup_sts``       out        ``cpe_sts_t``           estimator magnitude, slip, resolution
 ====================  =========  ======================  ================================================
@@ -141,17 +142,22 @@ faded beat is: resolved is cleared, a pending hand-over is discarded, the
 pilot windows are cleared and ``since`` becomes 0 (`Ambiguity and
 resolution`_ and `Pilot-aided correction`_). Its fade flag, its erase bits as
 input and the unwrap are not changed. Both lanes are then erased from output
-beat n on until the next hand-over, or with pilots on until the first pilot
-report taken 10 or more beats after beat n, which decides alone while the
-unit is unresolved. The unit keeps one resolved flag, so the lane that
-did not change is erased with the other. In SP modes the mark is ignored.
+beat n on until the next hand-over, or until the first pilot report taken 10
+or more beats after beat n, which decides alone while the unit is
+unresolved. The unit keeps one resolved flag, so the lane that did not
+change is erased with the other. In SP modes the mark is ignored.
+
+``cpe_fsy_reload`` is high with output beat n in DP modes when input beat n
+carried the mark, so the mark leaves with its beat as the exchange mark does.
+nsy_fsy reports no pilot from the marked beat on and hands over at its next
+preamble hit (the nsy_fsy chapter), so after every reload, whether nsy_sup or
+the detector of nsy_eq raised it, the streams are resolved by that hand-over,
+with pilots on as with pilots off.
 
 The lane windows span the reload for up to N symbols, so the unwrap of the
 reloaded lane can flag a slip on the beats after the mark. Such a flag counts
 in ``slip_count`` like any other, and the beats carry no LLRs because they are
-unresolved. With pilots off the streams are resolved by the hand-over that
-nsy_fsy makes at the first preamble hit after its degenerate report, which is
-what raised the reload (the nsy_fsy chapter).
+unresolved.
 
 A change of ``delay_x`` or ``delay_y`` in nsy_eq repeats or drops up to two
 symbols of a stream. The lane takes them like any other symbols, so its
@@ -561,6 +567,7 @@ unwrap recurrence                   1 beat
 hand-over pulse to output           second beat emitted in or after the first pulse cycle
 pilot report of beat b              taken with beat b + 10, applied to beat b + 12
 exchange mark of input beat n       output beat n
+reload mark of input beat n         output beat n
 ==================================  ==============================================
 
 The window of symbol m reaches at most 63 symbols ahead, and the symbols wait
@@ -589,8 +596,9 @@ The Y row reload mark is driven by the model comparison ``cmp-cpe`` (cases
 ``reload_random``, every mode, with exchanges, hand-overs, reports and
 flushes) and at the top by ``test-top-dp-degenerate``. The testbench below
 ties it low. ``realign`` is set on about one report in a hundred in every
-random-report case of ``cmp-cpe``, and ``cpe_fsy_exchange`` is compared with
-the model on every output beat there. The testbench below drives neither.
+random-report case of ``cmp-cpe``, and ``cpe_fsy_exchange`` and
+``cpe_fsy_reload`` are compared with the model on every output beat there.
+The testbench below drives neither.
 
 The SystemVerilog testbench in ``dv/cpe`` (run with Verilator and
 ``--assert``) drives the unit from a fixed-seed generator with valid applied

@@ -62,6 +62,10 @@ Ports
      - in
      - logic
      - Stream exchange mark of the input beat, DP modes only.
+   * - ``cpe_fsy_reload``
+     - in
+     - logic
+     - Y row reload mark of the input beat, DP modes only.
    * - ``fsy_llr_valid``
      - out
      - logic
@@ -686,12 +690,12 @@ a fixed number of beats later.
 
 A hand-over is made at every detection in search, and at a preamble hit
 decided at step ``s`` when a quadrant is nonzero, when a beat tagged since
-the previous hand-over was faded, or when ``fsy_sup_sts.degenerate`` is set
-from the previous detection or hit. ``nsy_cpe`` resolves its streams only on
-a hand-over, so one is made even when every quadrant is zero. After a
-degenerate report ``nsy_sup`` reloads the Y row of ``nsy_eq``, and
-``nsy_cpe`` erases its streams from the reload on, so the next hit must
-resolve them even when no rotation is needed. A stream exchange
+the previous hand-over was faded, when the reload flag (`Y row reload`_) is
+set before the step, or when ``fsy_sup_sts.degenerate`` is set from the
+previous detection or hit. ``nsy_cpe`` resolves its streams only on a
+hand-over, so one is made even when every quadrant is zero. ``nsy_cpe``
+erases its streams from a Y row reload of ``nsy_eq`` on, so the next hit
+must resolve them even when no rotation is needed. A stream exchange
 needs none, because ``nsy_cpe`` keeps the state of each stream across it. It
 reports a quadrant per stream (the quadrant of the candidate's own correlation
 for its stream, the quadrant of the pattern B check for the other stream in DP
@@ -788,6 +792,30 @@ and ``map`` are ignored and zero. The bound checker of ``nsy_cpe`` requires
 that every boundary shown here falls on a beat where its lanes change places,
 which checks the path of the mark through this unit.
 
+Y row reload
+~~~~~~~~~~~~
+
+``nsy_cpe`` passes the reload mark that ``nsy_eq`` sets on the first beat
+computed with a reloaded Y row on to this unit as ``cpe_fsy_reload``, with
+the beat. The reload flag is set by a step that tags a beat that arrived with
+the mark and makes no hand-over, and cleared by a step that makes a hand-over
+and by a flush. In SP modes the mark is ignored and the flag stays clear.
+
+A reload changes the polarization of the stream fed by the Y row and can
+leave the streams exchanged or one of them shifted against the frame, and
+``nsy_cpe`` is unresolved from the marked beat on. While the flag is set no
+pilot is reported (`Pilot reports`_), and the next preamble hit makes a
+hand-over and requests the map that orders and aligns the streams, as after
+a degenerate report (`DP degenerate equalizer`_). This holds for a reload
+that ``nsy_sup`` makes after a degenerate report and for one that the
+detector of ``nsy_eq`` makes on its own in the CMA setting.
+
+A mark on a beat tagged by the step of a hit or later is left for the next
+hit, because the flag before the step decides the hand-over. A hit whose
+preamble spans the reload can measure the reloaded stream wrongly. That hit
+still hands over, and the next hit finds a nonzero quadrant or a map that is
+not the identity and corrects it.
+
 Pilot reports
 ~~~~~~~~~~~~~
 
@@ -802,8 +830,9 @@ that accepts beat ``b + 9``. ``pilot`` is set when the tags of ``b`` are not
 tentative, a lane ``i`` of ``b`` is ``CLS_PILOT``, ``fade(b)`` is clear,
 the map correction is not active for output beat ``b``, the pilot bits are
 trusted, ``frm.pos`` of ``b`` lies outside the report zone, the report is not
-withheld by a pilot alignment check, ``realign`` is clear and
-``fsy_sup_sts.degenerate`` is clear after the step that tags ``b``. Otherwise
+withheld by a pilot alignment check, ``realign`` is clear, and
+``fsy_sup_sts.degenerate`` and the reload flag are clear after the step that
+tags ``b``. Otherwise
 ``pilot`` and ``prod`` are zero.
 
 Report zone. With ``p = frm.pos``, the zone is ``p >= F - 72`` or
@@ -936,9 +965,10 @@ the frame by ``3 - k`` symbols when ``k`` is the main tap of the X row. A
 pilot report between the reload and the next hit could therefore come from
 the wrong polarization or from a data symbol, and ``nsy_cpe``, which is
 unresolved from the reload on, would take it as deciding. With the reports
-withheld, ``nsy_cpe`` stays unresolved until the hand-over of the next hit,
-which finds pattern A on one stream and pattern B on the other and requests
-the map that orders and aligns them, with pilots on as with pilots off.
+withheld, first by the degenerate report and then by the reload flag,
+``nsy_cpe`` stays unresolved until the hand-over of the next hit, which
+finds pattern A on one stream and pattern B on the other and requests the
+map that orders and aligns them, with pilots on as with pilots off.
 
 Timing to nsy_cpe
 -----------------
