@@ -23,6 +23,7 @@ module nsy_cpe
     output logic            cpe_fsy_valid,
     output sym_beat_t       cpe_fsy_beat,
     output logic            cpe_fsy_exchange,
+    output logic            cpe_fsy_reload,
     output cpe_eq_phase_t   cpe_eq_phase,
     output cpe_sts_t        cpe_sup_sts
 );
@@ -714,15 +715,18 @@ module nsy_cpe
     if (!rst_n) begin
       cpe_fsy_valid <= 1'b0;
       cpe_fsy_exchange <= 1'b0;
+      cpe_fsy_reload <= 1'b0;
       cpe_sup_sts <= '0;
     end else if (flush) begin
       cpe_fsy_valid <= 1'b0;
       cpe_fsy_exchange <= 1'b0;
+      cpe_fsy_reload <= 1'b0;
       cpe_sup_sts <= '0;
     end else begin
       cpe_fsy_valid <= out_step;
       if (out_step) begin
         cpe_fsy_exchange <= mode_dp && (cross_q[OUT_AGE-1] != cross_history_q[0]);
+        cpe_fsy_reload <= reload_q[33];
         cpe_sup_sts.vv_mag <= vv_q[33];
         cpe_sup_sts.slip <= slip_next;
         cpe_sup_sts.resolved <= resolved_next;

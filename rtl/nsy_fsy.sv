@@ -10,6 +10,7 @@ module nsy_fsy
     input  logic            cpe_fsy_valid,
     input  sym_beat_t       cpe_fsy_beat,
     input  logic            cpe_fsy_exchange,
+    input  logic            cpe_fsy_reload,
     output logic            fsy_llr_valid,
     output frm_beat_t       fsy_llr_beat,
     output fsy_cpe_amb_t    fsy_cpe_amb,
@@ -127,16 +128,20 @@ module nsy_fsy
     end
   end
 
-  // exchange marks beside the delay line
+  // exchange and reload marks beside the delay line
   logic [DELAY-1:0] exchange_q;
+  logic [DELAY-1:0] reload_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exchange_q <= '0;
+      reload_q   <= '0;
     end else if (flush) begin
       exchange_q <= '0;
+      reload_q   <= '0;
     end else if (beat_en) begin
       exchange_q <= {exchange_q[DELAY-2:0], dual && cpe_fsy_exchange};
+      reload_q   <= {reload_q[DELAY-2:0], dual && cpe_fsy_reload};
     end
   end
 
@@ -223,6 +228,7 @@ module nsy_fsy
   logic fly_rep_doubt;
   logic fly_rep_hold;
   logic fly_rep_degen;
+  logic fly_rep_reload;
   logic fly_rep_realign;
   logic out_rep_map_on;
   sym_beat_t out_rep_beat;
@@ -266,6 +272,7 @@ module nsy_fsy
       .det_fly_best_lane_s5 (det_fly_best_lane_s5),
       .dly_fly_fade_prev    (out_join_fade),
       .dly_fly_fade         (delay_q[DELAY-1].side.fade),
+      .dly_fly_reload       (reload_q[DELAY-1]),
       .dly_fly_slip         (delay_q[DELAY-1].side.slip),
       .dly_fly_slip_next    (delay_q[DELAY-2].side.slip),
       .dly_fly_side         (delay_q[DELAY-1].side),
@@ -283,6 +290,7 @@ module nsy_fsy
       .fly_rep_doubt        (fly_rep_doubt),
       .fly_rep_hold         (fly_rep_hold),
       .fly_rep_degen        (fly_rep_degen),
+      .fly_rep_reload       (fly_rep_reload),
       .fly_rep_realign      (fly_rep_realign),
       .fsy_tr_defer         (fsy_tr_defer),
       .fly_out_rot_on       (fly_out_rot_on),
@@ -355,6 +363,7 @@ module nsy_fsy
       .fly_rep_doubt   (fly_rep_doubt),
       .fly_rep_hold    (fly_rep_hold),
       .fly_rep_degen   (fly_rep_degen),
+      .fly_rep_reload  (fly_rep_reload),
       .fly_rep_realign (fly_rep_realign),
       .out_rep_map_on  (out_rep_map_on),
       .dly_rep_exchange(exchange_q[DELAY-1]),

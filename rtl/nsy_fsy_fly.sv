@@ -38,6 +38,7 @@ module nsy_fsy_fly
     // delay line around the tagged beat
     input logic                         dly_fly_fade_prev,
     input logic                         dly_fly_fade,
+    input logic                         dly_fly_reload,
     input logic                         dly_fly_slip,
     input logic                         dly_fly_slip_next,
     input sym_side_t                    dly_fly_side,
@@ -57,6 +58,7 @@ module nsy_fsy_fly
     output logic                           fly_rep_doubt,
     output logic                           fly_rep_hold,
     output logic                           fly_rep_degen,
+    output logic                           fly_rep_reload,
     output logic                           fly_rep_realign,
     output logic                           fsy_tr_defer,
     output logic                           fly_out_rot_on,
@@ -481,12 +483,14 @@ module nsy_fsy_fly
   logic handover_rot;
   logic handover_map;
 
-  // every detection and every hit with a rotation, after a fade or after a degenerate report
-  // hands over, the last because nsy_cpe erases its streams from the Y row reload on
+  // every detection and every hit with a rotation, after a fade, after a Y row reload or after a
+  // degenerate report hands over, the last two because nsy_cpe erases its streams from the reload on
   logic faded_since_q;
+  logic reload_since_q;
 
   assign handover_info = detect ? lane_info[det_lane] : dec_info_q;
-  assign handover = detect || (hit && (handover_quadrant != '0 || faded_since_q || fsy_sup_sts.degenerate));
+  assign handover = detect || (hit && (handover_quadrant != '0 || faded_since_q || reload_since_q ||
+      fsy_sup_sts.degenerate));
 
   always_comb begin
     logic [1:0] other_q;
@@ -811,6 +815,21 @@ module nsy_fsy_fly
     end
   end
 
+  // reload flag
+  logic reload_next;
+
+  assign reload_next = !handover && (reload_since_q || dly_fly_reload);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reload_since_q <= 1'b0;
+    end else if (flush) begin
+      reload_since_q <= 1'b0;
+    end else if (step_en) begin
+      reload_since_q <= reload_next;
+    end
+  end
+
   // tag register for the join stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -850,8 +869,8 @@ module nsy_fsy_fly
     end
   end
 
-  // Pilots are not reported while the degenerate report is set, because the Y row reload that
-  // follows it can leave the streams exchanged or the reloaded one shifted until the next hit.
+  // Pilots are not reported while the degenerate report or the reload flag is set, because a Y
+  // row reload can leave the streams exchanged or the reloaded one shifted until the next hit.
   logic degen_next;
 
   assign degen_next = (detect || hit) ? handover_info.degen : fsy_sup_sts.degenerate;
@@ -862,15 +881,18 @@ module nsy_fsy_fly
       fly_rep_bit     <= '0;
       fly_rep_doubt   <= 1'b0;
       fly_rep_degen   <= 1'b0;
+      fly_rep_reload  <= 1'b0;
       fly_rep_realign <= 1'b0;
     end else if (flush) begin
       fly_rep_bit     <= '0;
       fly_rep_doubt   <= 1'b0;
       fly_rep_degen   <= 1'b0;
+      fly_rep_reload  <= 1'b0;
       fly_rep_realign <= 1'b0;
     end else if (beat_en) begin
       fly_rep_doubt   <= step_en && !detect && prbs_doubt_q;
       fly_rep_degen   <= step_en && degen_next;
+      fly_rep_reload  <= step_en && reload_next;
       fly_rep_realign <= step_en && pil_step;
       fly_rep_bit[0]  <= detect ? PRBS_SEED_X[PRBS_W-1] : prbs_q[PRBS_W-1];
       fly_rep_bit[1]  <= detect ? PRBS_SEED_Y[PRBS_W-1] : prbs_y_q[PRBS_W-1];

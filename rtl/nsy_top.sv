@@ -84,6 +84,7 @@ module nsy_top
   logic cpe_fsy_valid;
   sym_beat_t cpe_fsy_beat;
   logic cpe_fsy_exchange;
+  logic cpe_fsy_reload;
   logic fsy_llr_valid;
   frm_beat_t fsy_llr_beat;
 
@@ -222,6 +223,7 @@ module nsy_top
       .cpe_fsy_valid   (cpe_fsy_valid),
       .cpe_fsy_beat    (cpe_fsy_beat),
       .cpe_fsy_exchange(cpe_fsy_exchange),
+      .cpe_fsy_reload  (cpe_fsy_reload),
       .cpe_eq_phase    (cpe_eq_phase),
       .cpe_sup_sts     (cpe_sup_sts)
   );
@@ -236,6 +238,7 @@ module nsy_top
       .cpe_fsy_valid   (cpe_fsy_valid),
       .cpe_fsy_beat    (cpe_fsy_beat),
       .cpe_fsy_exchange(cpe_fsy_exchange),
+      .cpe_fsy_reload  (cpe_fsy_reload),
       .fsy_llr_valid   (fsy_llr_valid),
       .fsy_llr_beat    (fsy_llr_beat),
       .fsy_cpe_amb     (fsy_cpe_amb),

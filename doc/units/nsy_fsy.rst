@@ -1073,8 +1073,8 @@ search, that each frame start reports the next frame number, on the beat
 that holds symbol 0 and at its lane, and that no map is requested while
 ``fsy_sup_sts.degenerate`` is set. The checker of the report path,
 ``dv/checkers/nsy_fsy_chk_rep.sv``, asserts that a beat withheld by the
-pilot alignment check or tagged while the degenerate report is set gives no
-pilot report. ``make formal-fsy`` proves the same
+pilot alignment check or tagged while the degenerate report or the reload
+flag is set gives no pilot report. ``make formal-fsy`` proves the same
 count and frame starts for every input sequence and every ``F`` from 1,024 to
 262,144 (see the verification chapter). The testbench stops with a failed
 check after 400,000 clock cycles.
@@ -1143,6 +1143,13 @@ check after 400,000 clock cycles.
        streams with the transmitted signs from the hit after the reload, and
        every pilot report from the reload on with the transmitted sign on
        both streams.
+   * - A Y row reload mark in lock without a degenerate report and with the
+       streams left in order, DP-BPSK with pilots off and DP-QPSK with
+       pilots at spacing 16
+     - The hand-over of the hit that ends within 16 beats of the next
+       preamble, no other hand-over after the mark, no degenerate report, no
+       pilot report of a beat from the mark to that hand-over and reports
+       with the transmitted sign after it.
    * - ``map_lead`` of 16 and 60 against a pipeline of 48, DP-QPSK with the
        streams crossed
      - Both output streams carry the right signs from the first delivered

@@ -8,6 +8,7 @@ module nsy_fsy_chk_rep
     input logic         dual,
     input logic         fly_rep_hold,
     input logic         fly_rep_degen,
+    input logic         fly_rep_reload,
     input logic         fly_rep_realign,
     input fsy_cpe_ref_t fsy_cpe_ref
 );
@@ -20,6 +21,10 @@ module nsy_fsy_chk_rep
   a_degen_no_pilot :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       beat_en && fly_rep_degen |=> !fsy_cpe_ref.pilot);
+
+  a_reload_no_pilot :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      beat_en && fly_rep_reload |=> !fsy_cpe_ref.pilot);
 
   a_realign_no_pilot :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -40,6 +45,7 @@ bind nsy_fsy_rep nsy_fsy_chk_rep u_nsy_fsy_chk_rep (
     .dual           (dual),
     .fly_rep_hold   (fly_rep_hold),
     .fly_rep_degen  (fly_rep_degen),
+    .fly_rep_reload (fly_rep_reload),
     .fly_rep_realign(fly_rep_realign),
     .fsy_cpe_ref    (fsy_cpe_ref)
 );

@@ -67,6 +67,7 @@ module tb_carrier_chain;
       .cpe_fsy_valid   (out_valid),
       .cpe_fsy_beat    (out_beat),
       .cpe_fsy_exchange(),
+      .cpe_fsy_reload  (),
       .cpe_eq_phase    (cpe_phase),
       .cpe_sup_sts     (cpe_sts)
   );

@@ -23,6 +23,7 @@ module tb_cpe_fsy;
   logic cpe_valid;
   sym_beat_t cpe_beat;
   logic cpe_exchange;
+  logic cpe_reload;
   cpe_eq_phase_t eq_phase;
   cpe_sts_t cpe_sts;
   fsy_cpe_amb_t amb;
@@ -53,6 +54,7 @@ module tb_cpe_fsy;
       .cpe_fsy_valid   (cpe_valid),
       .cpe_fsy_beat    (cpe_beat),
       .cpe_fsy_exchange(cpe_exchange),
+      .cpe_fsy_reload  (cpe_reload),
       .cpe_eq_phase    (eq_phase),
       .cpe_sup_sts     (cpe_sts)
   );
@@ -67,6 +69,7 @@ module tb_cpe_fsy;
       .cpe_fsy_valid (cpe_valid),
       .cpe_fsy_beat  (cpe_beat),
       .cpe_fsy_exchange(cpe_exchange),
+      .cpe_fsy_reload(cpe_reload),
       .fsy_llr_valid (out_valid),
       .fsy_llr_beat  (out_beat),
       .fsy_cpe_amb   (amb),

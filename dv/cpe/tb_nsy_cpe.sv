@@ -43,6 +43,7 @@ module tb_nsy_cpe;
       .cpe_fsy_valid   (out_valid),
       .cpe_fsy_beat    (out_beat),
       .cpe_fsy_exchange(),
+      .cpe_fsy_reload  (),
       .cpe_eq_phase    (eq_phase),
       .cpe_sup_sts     (sts)
   );

@@ -20,6 +20,7 @@ module tb_fsy;
   logic in_valid;
   sym_beat_t in_beat;
   logic in_exchange;
+  logic in_reload;
   logic out_valid;
   frm_beat_t out_beat;
   fsy_cpe_amb_t amb;
@@ -39,6 +40,7 @@ module tb_fsy;
       .cpe_fsy_valid (in_valid),
       .cpe_fsy_beat  (in_beat),
       .cpe_fsy_exchange(in_exchange),
+      .cpe_fsy_reload(in_reload),
       .fsy_llr_valid (out_valid),
       .fsy_llr_beat  (out_beat),
       .fsy_cpe_amb   (amb),
@@ -79,6 +81,13 @@ module tb_fsy;
   int chan_quadrant;
   int nosig_from;
   int lost_at;
+  // a Y row reload mark on this beat, as the detector of nsy_eq raises one on its own, open
+  // until the first hand-over after it
+  longint reload_mark_at;
+  bit reload_open;
+  longint reload_amb_at;
+  int reload_withheld;
+  int reload_pulses;
   int dup_at;
   longint turn_from;
   int turn_by;
@@ -517,6 +526,11 @@ module tb_fsy;
       start = int'((8 * b - first_start) % frame_len);
       if (start >= frame_len - 72 || start < 56 + int'(cfg.verify_win)) faded = 1'b1;
     end
+    // no report from the reload mark to the hand-over of the next hit
+    if (reload_open && b >= reload_mark_at) begin
+      if (!faded && lane >= 0 && frame > first_frame) reload_withheld++;
+      faded = 1'b1;
+    end
     if (ref_out.pilot) reports_seen++;
     if (!fnum_known || frame < 0 || frame <= first_frame || faded) begin
       if (ref_out.pilot && (!fnum_known || frame <= first_frame || faded)) begin
@@ -621,6 +635,13 @@ module tb_fsy;
         err_boundary++;
       end
     end
+    if (reload_mark_at >= 0 && t - 7 >= reload_mark_at) begin
+      if (amb.valid) reload_pulses++;
+      if (amb.valid && reload_open) begin
+        reload_open = 1'b0;
+        reload_amb_at = t;
+      end
+    end
     if (amb.valid) begin
       amb_pulses++;
       if (amb_pulses == 1) amb_quadrant = int'(amb.quadrant[0]);
@@ -684,6 +705,7 @@ module tb_fsy;
         in_valid = 1'b1;
         make_beat(beats_in, in_beat);
         in_exchange = (dual != 0) && (map_swap != map_swap_before) && (beats_in == map_from);
+        in_reload = (beats_in == reload_mark_at);
         sent_beat[beats_in] = in_beat;
         sent++;
       end
@@ -738,6 +760,11 @@ module tb_fsy;
     chan_quadrant = quadrant;
     nosig_from = -1;
     lost_at = -1;
+    reload_mark_at = -1;
+    reload_open = 1'b0;
+    reload_amb_at = -1;
+    reload_withheld = 0;
+    reload_pulses = 0;
     dup_at = -1;
     jump_len = 0;
     jump_first = -1;
@@ -887,6 +914,7 @@ module tb_fsy;
     in_valid = 1'b0;
     in_beat = '0;
     in_exchange = 1'b0;
+    in_reload = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -1067,6 +1095,32 @@ module tb_fsy;
                name, degenerate_rises, map_pulses, pair_symbols, pair_reports, err_pair_reports);
     end
     cfg.map_lead = 6'd16;
+
+    // A Y row reload mark in lock with no degenerate report and the streams left in order, as
+    // the detector of nsy_eq raises one in the CMA setting, with pilots off and at spacing 16.
+    // The next hit must hand over although its quadrants are zero, and no pilot may be reported
+    // from the mark to that hand-over.
+    for (int index = 0; index < 2; index++) begin
+      string name;
+      longint next_hit;
+      name = (index == 0) ? "dp-bpsk reload mark, pilots off" : "dp-qpsk reload mark, pilots 16";
+      start_scenario(1024, 299, (index == 0) ? MODE_DP_BPSK : MODE_DP_QPSK, 0, index != 0, 16);
+      check_ref = 1'b1;
+      reload_mark_at = 128 * 4 + 100;
+      reload_open = 1'b1;
+      run_beats(128 * 8);
+      finish_scenario(name, 4, 1'b0, 0);
+      check_pilots(name, index != 0);
+      // the preamble after the mark ends in this beat, and its step is decided within 16 beats
+      next_hit = (first_start + ((8 * reload_mark_at - first_start) / frame_len + 1) * frame_len + 64) / 8;
+      expect_check({name, ", hand-over at the next hit"},
+                   !reload_open && reload_amb_at - 6 >= next_hit && reload_amb_at - 6 <= next_hit + 16);
+      expect_check({name, ", no other hand-over after the mark"}, reload_pulses == 1);
+      if (index != 0) expect_check({name, ", pilots withheld after the mark"}, reload_withheld > 0);
+      expect_check({name, ", no degenerate report"}, degenerate_rises == 0 && sts.degenerate == 1'b0);
+      $display("%s: mark at beat %0d, next preamble ends in beat %0d, hand-over pulse after beat %0d, %0d pilots withheld",
+               name, reload_mark_at, next_hit, reload_amb_at, reload_withheld);
+    end
 
     // a fade without a shift, every report of the check goes through
     foreach (gate_modes[index]) begin

@@ -206,6 +206,7 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
   out.beat.x = lanes[crossing];
   out.beat.y = lanes[crossing ^ 1];
   out.exchange = crossing_[n] != (n > 0 && crossing_[n - 1]);
+  out.reload = reloaded_[n];
   if (!resolved_) out.beat.side.erase = 0xff;
 
   if (slip) ++slip_count_;

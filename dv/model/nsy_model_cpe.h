@@ -40,6 +40,8 @@ class Cpe {
     CpeSts sts;
     // stream exchange mark passed on with the beat, dp modes only
     bool exchange = false;
+    // y row reload mark passed on with the beat, dp modes only
+    bool reload = false;
   };
 
   struct Causal {

@@ -53,6 +53,7 @@ void Fsy::reset() {
   raw_.clear();
   faded_.clear();
   exchanged_.clear();
+  reloaded_.clear();
   realign_left_ = 0;
   for (auto& stream : words_)
     for (auto& rail : stream) rail.clear();
@@ -80,6 +81,7 @@ void Fsy::reset() {
   trusted_ = true;
   check_ = PilotCheck{};
   faded_since_handover_ = false;
+  reload_since_handover_ = false;
   kept_ = Kept{};
   renumbered_ = false;
   coasted_ = 0;
@@ -165,6 +167,7 @@ void Fsy::handover(uint64_t s, const Candidate& cand, bool quadrant_pulse, Mode 
   if (!mode_dp(mode)) quadrant[1] = 0;
   if (quadrant_pulse || quadrant[0] != 0 || quadrant[1] != 0) {
     faded_since_handover_ = false;
+    reload_since_handover_ = false;
     result.amb.valid = true;
     result.amb.quadrant = quadrant;
     Correction correction;
@@ -296,11 +299,12 @@ FrmBeat Fsy::output(uint64_t b, const FrmSide& tags, bool erase_all) const {
 }
 
 Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl, const Fade& fade,
-                    bool exchange) {
+                    bool exchange, bool reload) {
   const uint64_t s = raw_.size();
   const bool qpsk = mode_qpsk(mode);
   const bool dual = mode_dp(mode);
   exchanged_.push_back(dual && exchange);
+  reloaded_.push_back(dual && reload);
   const uint32_t frame_len = cfg.frame_len;
   const uint32_t win = cfg.verify_win;
   const unsigned miss_limit = cfg.miss_limit == 0 ? 1u : cfg.miss_limit;
@@ -616,8 +620,9 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
         fly_.state = FsyState::lock;
         misses_ = 0;
         delta = 63 - static_cast<int64_t>(it->best.pos);
-        // after a degenerate report the next hit resolves the streams that nsy_cpe erased
-        handover(s, it->best, faded_since_handover_ || degenerate_, mode, cfg, result);
+        // after a y row reload or a degenerate report the next hit resolves the streams that nsy_cpe erased
+        handover(s, it->best, faded_since_handover_ || reload_since_handover_ || degenerate_, mode, cfg,
+                 result);
         degenerate_ = it->best.degenerate;
       } else if (!it->blind) {
         if (fly_.state == FsyState::verify) {
@@ -656,10 +661,14 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
     if (state_start == FsyState::lock) coasted_ = 0;
     advance(static_cast<uint32_t>(8 + delta + (slip_advance ? 8 : 0)), cfg);
     result.report = report(b, tags, pilot_lane, pilot_bit_x, pilot_bit_y, trusted_before, mode, cfg);
-    // no report while the degenerate report is set, the reload can leave the streams out of order
-    if (withheld || realign || degenerate_) result.report = FsyCpeRef();
+    // no report while the degenerate report or the reload flag is set, a reload can leave the
+    // streams out of order
+    const bool reload_after = reload_since_handover_ || (reloaded_[b] && !result.amb.valid);
+    if (withheld || realign || degenerate_ || reload_after) result.report = FsyCpeRef();
     result.report.realign = realign;
   }
+  // a mark of the tagged beat waits for the next hand-over unless this step made one
+  if (reloaded_[b] && !result.amb.valid) reload_since_handover_ = true;
 
   if (raise) {
     const SymSide& side = raw_[start_beat].side;

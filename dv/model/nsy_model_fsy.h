@@ -70,7 +70,7 @@ class Fsy {
 
   // one accepted beat s, runs step s
   Step step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl, const Fade& fade,
-            bool exchange = false);
+            bool exchange = false, bool reload = false);
 
   // fsy_cpe_timing after the edge that accepts beat t, from the state after step t - 7
   FsyCpeTiming timing(uint64_t t, const FsyCfg& cfg) const;
@@ -163,6 +163,8 @@ class Fsy {
   std::vector<bool> faded_;
   // exchange mark per accepted beat, dp modes only
   std::vector<bool> exchanged_;
+  // y row reload mark per accepted beat, dp modes only
+  std::vector<bool> reloaded_;
   std::array<std::array<std::vector<uint64_t>, 2>, STREAMS> words_;
   std::vector<uint32_t> acc_hist_;
   uint32_t acc_ = 0;
@@ -189,6 +191,8 @@ class Fsy {
   bool trusted_ = true;
   PilotCheck check_;
   bool faded_since_handover_ = false;
+  // reload flag, a marked beat tagged since the last hand-over
+  bool reload_since_handover_ = false;
   Kept kept_;
   bool renumbered_ = false;
   // symbols coasted since the count was last confirmed, with an allowance per restart

@@ -53,6 +53,7 @@ void Top::reset() {
   cfe_reloads_.clear();
   cpe_link_.clear();
   cpe_marks_.clear();
+  cpe_reloads_.clear();
   fsy_link_.clear();
   own_amb_ = FsyCpeAmb();
   own_ref_ = FsyCpeRef();
@@ -129,6 +130,7 @@ void Top::flush_unit(unsigned unit, const TopControls& controls) {
       cpe_.reset();
       cpe_link_.clear();
       cpe_marks_.clear();
+  cpe_reloads_.clear();
       cpe_expected.clear();
       break;
     case top_fsy:
@@ -175,6 +177,7 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
   bool cpe_reload = false;
   SymBeat fsy_in;
   bool fsy_mark = false;
+  bool fsy_reload = false;
   FrmBeat llr_in;
   have[top_ain] = input_valid[top_ain];
   if (input_valid[top_ddc]) have[top_ddc] = take(ain_link_, top_ddc, ddc_in);
@@ -199,6 +202,8 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
   if (have[top_fsy]) {
     fsy_mark = cpe_marks_.front();
     cpe_marks_.pop_front();
+    fsy_reload = cpe_reloads_.front();
+    cpe_reloads_.pop_front();
   }
   if (input_valid[top_llr]) have[top_llr] = take(fsy_link_, top_llr, llr_in);
 
@@ -258,12 +263,14 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
     if (out_valid) {
       cpe_link_.push_back(out.beat);
       cpe_marks_.push_back(out.exchange);
+      cpe_reloads_.push_back(out.reload);
       cpe_expected.push_back(out.beat);
     }
   }
 
   if (have[top_fsy] && !flush[top_fsy]) {
-    const Fsy::Step step = fsy_.step(fsy_in, mode, input_q_.fsy_cfg, controls.fsy_ctl, controls.fade, fsy_mark);
+    const Fsy::Step step = fsy_.step(fsy_in, mode, input_q_.fsy_cfg, controls.fsy_ctl, controls.fade, fsy_mark,
+                                     fsy_reload);
     own_amb_ = step.amb;
     own_map_ = step.map;
     own_defer_ = step.defer;

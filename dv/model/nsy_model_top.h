@@ -141,6 +141,7 @@ class Top {
   std::deque<bool> cfe_reloads_;
   std::deque<SymBeat> cpe_link_;
   std::deque<bool> cpe_marks_;
+  std::deque<bool> cpe_reloads_;
   std::deque<FrmBeat> fsy_link_;
 
   uint64_t cycle_ = 0;

@@ -33,6 +33,7 @@ module nsy_cpe_cmp_wrap
     output logic                    cpe_fsy_valid,
     output sym_beat_t               cpe_fsy_beat,
     output logic                    cpe_fsy_exchange,
+    output logic                    cpe_fsy_reload,
     output logic                    phase_valid,
     output logic      [PHASE_W-1:0] phase_x,
     output logic      [PHASE_W-1:0] phase_y,
@@ -111,6 +112,7 @@ module nsy_cpe_cmp_wrap
       .cpe_fsy_valid   (cpe_fsy_valid),
       .cpe_fsy_beat    (cpe_fsy_beat),
       .cpe_fsy_exchange(cpe_fsy_exchange),
+      .cpe_fsy_reload  (cpe_fsy_reload),
       .cpe_eq_phase    (cpe_eq_phase),
       .cpe_sup_sts     (cpe_sup_sts)
   );

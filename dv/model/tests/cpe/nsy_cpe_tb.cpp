@@ -200,6 +200,10 @@ Result run_case(const Case& test, std::vector<Cpe::Out>& history) {
         result.beats = where + ", output beat " + std::to_string(model.beats() - 1 - Cpe::LATENCY) +
                        ": cpe_fsy_exchange " + std::to_string(dut->cpe_fsy_exchange) + ", expected " +
                        std::to_string(out.exchange);
+      if (result.beats.empty() && static_cast<bool>(dut->cpe_fsy_reload) != out.reload)
+        result.beats = where + ", output beat " + std::to_string(model.beats() - 1 - Cpe::LATENCY) +
+                       ": cpe_fsy_reload " + std::to_string(dut->cpe_fsy_reload) + ", expected " +
+                       std::to_string(out.reload);
       CpeSts sts;
       sts.vv_mag = dut->sts_vv_mag;
       sts.slip = dut->sts_slip;
@@ -571,6 +575,14 @@ int main(int argc, char** argv) {
     tally.check(result.status.empty(), label + " status: " + result.status);
     tally.check(result.causal.empty(), label + " causal estimate: " + result.causal);
     if (result.beats.empty()) std::printf("PASS %s, %zu output beats\n", label.c_str(), history.size());
+    // the reload marks leave with their beats in DP modes and never in SP modes
+    if (test.name.rfind("reload_random_", 0) == 0) {
+      size_t marks = 0;
+      for (const Cpe::Out& out : history) marks += out.reload ? 1 : 0;
+      std::printf("     %s: %zu reload marks passed on\n", test.name.c_str(), marks);
+      tally.check(mode_dp(test.mode) ? marks > 0 : marks == 0,
+                  label + " reload marks passed on " + std::to_string(marks));
+    }
     if (test.sanity) {
       const std::string sanity = test.sanity(history);
       tally.check(sanity.empty(), "nsy_cpe model " + test.name + ": " + sanity);

@@ -198,6 +198,9 @@ struct Case {
   unsigned reload_lead = 0;
   // rises of the degenerate report expected from the model, -1 when any number will do
   int want_degenerate = -1;
+  // a Y row reload mark on this beat with the streams left as they are, as the detector of
+  // nsy_eq raises one without a degenerate report
+  uint64_t reload_mark_at = UINT64_MAX;
 };
 
 struct Result {
@@ -236,6 +239,12 @@ struct Result {
   bool degenerate_final = false;
   uint64_t reports_reloaded = 0;
   uint64_t reports_reloaded_right = 0;
+  // first step from the one that tags the marked beat on that hands over, and the model
+  // reports of beats from the mark to two before that step, and of beats from that step on
+  uint64_t mark_handover = UINT64_MAX;
+  uint64_t reports_marked = 0;
+  uint64_t reports_resolved = 0;
+  uint64_t reports_resolved_right = 0;
 };
 
 std::string ref_text(const FsyCpeRef& ref) {
@@ -317,6 +326,7 @@ Result run_case(const Case& test) {
   uint32_t framed_fnum = 0;
   int64_t framed_end = 0;
   bool mark = false;
+  bool reload_mark = false;
   uint64_t exchange_at = UINT64_MAX;
   bool swap_requested = false;
   uint64_t reload_at = UINT64_MAX;
@@ -342,6 +352,7 @@ Result run_case(const Case& test) {
       if (produced == reload_at) source.reload();
       mark = produced == exchange_at;
       if (mark) source.exchange();
+      reload_mark = produced == test.reload_mark_at;
       source.fill(random, produced, beat);
       have_beat = true;
     }
@@ -352,6 +363,7 @@ Result run_case(const Case& test) {
     dut->ctl_coast_shift = ctl.coast_shift;
     dut->cpe_fsy_valid = valid;
     dut->cpe_fsy_exchange = mark;
+    dut->cpe_fsy_reload = reload_mark;
     to_port(beat, dut->cpe_fsy_beat);
     dut->eval();
 
@@ -366,7 +378,7 @@ Result run_case(const Case& test) {
       if (!ctl.keep) have_framed = false;
     }
     if (take) {
-      steps.push_back(model.step(beat, test.source.mode, cfg, ctl, test.fade, mark));
+      steps.push_back(model.step(beat, test.source.mode, cfg, ctl, test.fade, mark, reload_mark));
       have_beat = false;
       ++produced;
     }
@@ -505,6 +517,9 @@ Result run_case(const Case& test) {
         if (step.amb.valid) {
           ++result.handovers;
           result.quadrant_seen = step.amb.quadrant[0];
+          const uint64_t s = t - Fsy::STEP_LATENCY;
+          if (test.reload_mark_at != UINT64_MAX && s > test.reload_mark_at && result.mark_handover == UINT64_MAX)
+            result.mark_handover = s;
         }
         if (step.sts.degenerate && !degenerate_prev) {
           ++result.degenerate_rises;
@@ -540,6 +555,14 @@ Result run_case(const Case& test) {
         if (reload_at != UINT64_MAX && t - 8 >= reload_at) {
           ++result.reports_reloaded;
           if (right) ++result.reports_reloaded_right;
+        }
+        if (t - 8 >= test.reload_mark_at) {
+          if (result.mark_handover == UINT64_MAX || t - 8 + 2 <= result.mark_handover) {
+            ++result.reports_marked;
+          } else if (t - 8 >= result.mark_handover) {
+            ++result.reports_resolved;
+            if (right) ++result.reports_resolved_right;
+          }
         }
       }
 
@@ -1020,6 +1043,35 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
 
+  {
+    // a Y row reload by the detector of nsy_eq after lock, with no degenerate report and the
+    // streams left in order: the next hit hands over although every quadrant is zero
+    Case c{"dp_reload_mark_bpsk", 540, 3000, 0.2, {}, {}};
+    c.source.mode = Mode::dp_bpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 600;
+    c.reload_mark_at = 1500;
+    c.want_streams = true;
+    c.want_degenerate = 0;
+    cases.push_back(c);
+  }
+  {
+    // the same with pilots at spacing 16, every report from the mark to that hand-over withheld
+    Case c{"dp_reload_mark_qpsk_pilots", 541, 3000, 0.2, {}, {}};
+    c.source.mode = Mode::dp_qpsk;
+    c.source.sigma = 20.0;
+    c.source.skip = 300;
+    c.source.pilots_on = true;
+    c.source.pilot_spacing = 16;
+    c.cfg.pilots_on = true;
+    c.cfg.pilot_spacing = 16;
+    c.reload_mark_at = 1560;
+    c.want_streams = true;
+    c.want_degenerate = 0;
+    c.want_reports = true;
+    cases.push_back(c);
+  }
+
   // NSY_CMP_CASE selects one case by name when debugging
   const char* only = std::getenv("NSY_CMP_CASE");
   for (const Case& test : cases) {
@@ -1084,6 +1136,27 @@ int main(int argc, char** argv) {
                   label + " model degenerate reports " + std::to_string(result.degenerate_rises) + ", expected " +
                       std::to_string(test.want_degenerate) + ", set at the end " +
                       std::to_string(result.degenerate_final));
+    if (test.reload_mark_at != UINT64_MAX) {
+      // the next preamble after the mark lies within one frame of it
+      const uint64_t frame_beats = test.cfg.frame_len / SYM_PER_BEAT + 16;
+      std::printf("     %s: reload mark at beat %llu, hand-over at step %llu, model reports %llu before it, "
+                  "%llu after it with %llu of the transmitted sign\n",
+                  test.name.c_str(), static_cast<unsigned long long>(test.reload_mark_at),
+                  static_cast<unsigned long long>(result.mark_handover),
+                  static_cast<unsigned long long>(result.reports_marked),
+                  static_cast<unsigned long long>(result.reports_resolved),
+                  static_cast<unsigned long long>(result.reports_resolved_right));
+      tally.check(result.mark_handover != UINT64_MAX && result.mark_handover <= test.reload_mark_at + frame_beats,
+                  label + " model hand-over at the first hit after the reload mark, step " +
+                      std::to_string(result.mark_handover));
+      if (test.cfg.pilots_on)
+        tally.check(result.reports_marked == 0 && result.reports_resolved > 0 &&
+                        result.reports_resolved_right == result.reports_resolved,
+                    label + " model pilot reports from the reload mark to the hand-over " +
+                        std::to_string(result.reports_marked) + ", after it " +
+                        std::to_string(result.reports_resolved) + " with " +
+                        std::to_string(result.reports_resolved_right) + " of the transmitted sign");
+    }
     if (test.want_final != FsyState::search)
       tally.check(result.truth.empty() && result.truth_checked > 0,
                   label + " model against the transmitted frame: " +
