@@ -407,9 +407,9 @@ beat, element 0 of every sample or symbol array is the earliest.
      - Fractional timing phase of symbol 0.
 
 The stream exchange mark and the Y row reload mark are bits that travel
-beside the symbol beat from ``nsy_eq`` through ``nsy_cfe`` to ``nsy_cpe``,
-valid with the beat they belong to. They are kept out of ``sym_side_t``
-because no unit after ``nsy_cpe`` needs them.
+beside the symbol beat from ``nsy_eq`` through ``nsy_cfe`` and ``nsy_cpe`` to
+``nsy_fsy``, valid with the beat they belong to. They are kept out of
+``sym_side_t`` because no unit after ``nsy_fsy`` needs them.
 
 .. list-table:: Stream exchange and reload marks
    :header-rows: 1
@@ -432,6 +432,13 @@ because no unit after ``nsy_cpe`` needs them.
    * - ``cfe_cpe_reload``
      - ``nsy_cfe`` to ``nsy_cpe``
      - The same bit, delayed with its beat.
+   * - ``cpe_fsy_exchange``
+     - ``nsy_cpe`` to ``nsy_fsy``
+     - Set with output beat n when the crossing bit of beat n differs from
+       that of beat n - 1, so the mark leaves with the beat it came with.
+   * - ``cpe_fsy_reload``
+     - ``nsy_cpe`` to ``nsy_fsy``
+     - Set with output beat n when input beat n carried the reload mark.
 
 Fade windows
 ------------

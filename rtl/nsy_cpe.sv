@@ -37,6 +37,7 @@ module nsy_cpe
   localparam int unsigned SYMBOL_AGE = 30;
   localparam int unsigned ANGLE_AGE = 27;
   localparam int unsigned OUT_AGE = 34;
+  localparam int unsigned RELOAD_HOLD = 9;
   localparam int unsigned CAUSAL_AGE = 18;
   localparam int unsigned VV_AGE = 18;
   localparam int unsigned HISTORY = 16;
@@ -465,6 +466,29 @@ module nsy_cpe
   assign handover_skip = amb_rise ? !cpe_fsy_valid : pending_skip_q;
   assign handover_quadrant = amb_rise ? fsy_cpe_amb.quadrant : pending_quadrant_q;
 
+  // A hand-over is ignored on the 9 beats after a reload mark, because its quadrant was
+  // measured on a preamble before the reload.
+  logic [3:0] reload_age_q;
+  logic reload_recent;
+  logic handover_apply;
+
+  assign reload_recent  = (reload_age_q < 4'(RELOAD_HOLD));
+  assign handover_apply = handover && !handover_skip && !reload_recent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reload_age_q <= 4'(RELOAD_HOLD);
+    end else if (flush) begin
+      reload_age_q <= 4'(RELOAD_HOLD);
+    end else if (out_step) begin
+      if (reload_q[33]) begin
+        reload_age_q <= '0;
+      end else if (reload_recent) begin
+        reload_age_q <= reload_age_q + 4'd1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       amb_valid_q <= 1'b0;
@@ -512,10 +536,10 @@ module nsy_cpe
     if (reset_final) begin
       resolved_next = 1'b0;
       clear_windows = 1'b1;
-    end else if (ref_now.realign && !(handover && !handover_skip)) begin
+    end else if (ref_now.realign && !handover_apply) begin
       resolved_next = 1'b0;
       clear_windows = 1'b1;
-    end else if (handover && !handover_skip) begin
+    end else if (handover_apply) begin
       // quadrants come per output stream of the beat they were measured on
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin
         quadrant_next[stream] = quadrant_history_q[HISTORY-1][stream] +

@@ -313,6 +313,7 @@ module nsy_fsy
       .out_en              (out_en),
       .dly_out_beat        (delay_q[DELAY-1]),
       .dly_out_exchange    (exchange_q[DELAY-1]),
+      .dly_out_reload      (reload_q[DELAY-1]),
       .fly_out_frm         (fly_out_frm),
       .fly_out_realign     (fly_rep_realign),
       .fly_out_rot_on      (fly_out_rot_on),

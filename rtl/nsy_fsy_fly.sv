@@ -815,10 +815,10 @@ module nsy_fsy_fly
     end
   end
 
-  // reload flag
+  // reload flag, a mark tagged by the step of a hand-over waits for the next one
   logic reload_next;
 
-  assign reload_next = !handover && (reload_since_q || dly_fly_reload);
+  assign reload_next = dly_fly_reload || (reload_since_q && !handover);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

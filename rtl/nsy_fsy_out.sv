@@ -8,6 +8,7 @@ module nsy_fsy_out
     input  logic                                out_en,
     input  sym_beat_t                           dly_out_beat,
     input  logic                                dly_out_exchange,
+    input  logic                                dly_out_reload,
     input  frm_side_t                           fly_out_frm,
     input  logic                                fly_out_realign,
     input  logic                                fly_out_rot_on,
@@ -37,16 +38,37 @@ module nsy_fsy_out
     end
   end
 
-  // exchange mark of the joined beat
+  // exchange and reload marks of the joined beat
   logic join_exchange_q;
+  logic join_reload_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       join_exchange_q <= 1'b0;
+      join_reload_q   <= 1'b0;
     end else if (flush) begin
       join_exchange_q <= 1'b0;
+      join_reload_q   <= 1'b0;
     end else if (beat_en) begin
       join_exchange_q <= dly_out_exchange;
+      join_reload_q   <= dly_out_reload;
+    end
+  end
+
+  // A quadrant correction leaves the erase bits of nsy_cpe from a reload mark on, because
+  // there nsy_cpe erased the streams for the reload and ignores the hand-over.
+  logic rot_marked_q;
+  logic rot_marked;
+
+  assign rot_marked = fly_out_rot_on && (rot_marked_q || join_reload_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_marked_q <= 1'b0;
+    end else if (flush) begin
+      rot_marked_q <= 1'b0;
+    end else if (beat_en) begin
+      rot_marked_q <= rot_marked;
     end
   end
 
@@ -166,7 +188,7 @@ module nsy_fsy_out
     end
 
     // symbols corrected here were left unresolved upstream
-    if (fly_out_rot_on) begin
+    if (fly_out_rot_on && !rot_marked) begin
       corrected.side.erase = '0;
     end
   end

@@ -150,9 +150,12 @@ change is erased with the other. In SP modes the mark is ignored.
 ``cpe_fsy_reload`` is high with output beat n in DP modes when input beat n
 carried the mark, so the mark leaves with its beat as the exchange mark does.
 nsy_fsy reports no pilot from the marked beat on and hands over at its next
-preamble hit (the nsy_fsy chapter), so after every reload, whether nsy_sup or
-the detector of nsy_eq raised it, the streams are resolved by that hand-over,
-with pilots on as with pilots off.
+preamble hit whose step comes after the one that tags the marked beat (the
+nsy_fsy chapter). A hand-over of an earlier hit that reaches this unit within
+9 beats after the mark is discarded (`Ambiguity and resolution`_). After every
+reload, whether nsy_sup or the detector of nsy_eq raised it, the streams are
+therefore resolved by a hand-over measured after the reload, with pilots on
+as with pilots off.
 
 The lane windows span the reload for up to N symbols, so the unwrap of the
 reloaded lane can flag a slip on the beats after the mark. Such a flag counts
@@ -286,6 +289,10 @@ When output beat n is formed:
 
 - If beat n is faded or carries the reload mark in a DP mode, resolved is
   cleared and a pending hand-over is discarded.
+- A hand-over that applies to beat n is also discarded, and acts as if it
+  had not been made, when one of the beats n - 9 to n - 1 carried the reload
+  mark in a DP mode, because its quadrant was measured on a preamble before
+  the reload.
 - Otherwise, if the report taken with beat n has ``realign`` set and no
   hand-over applies to beat n, resolved is cleared.
 - Otherwise, if a hand-over applies to beat n,

@@ -777,7 +777,9 @@ Negation saturates, so -(-512) gives 511. Output ``side.erase[i]`` is the OR
 of the erase bits of the two source symbols of lane ``i``. All 8 bits are set
 when ``b`` is one of the 9 beats after a beat whose report has ``realign``
 set (`Pilot reports`_). All erase bits are 0 while the quadrant correction is
-active. All other sideband
+active, except on a beat from the first beat of the correction on that
+arrived with ``cpe_fsy_reload``, and on every later beat of the same
+correction, which take their erase bits as above. All other sideband
 fields are those of beat ``b``, with ``fade`` as defined above.
 
 Map boundary to nsy_cpe
@@ -797,9 +799,10 @@ Y row reload
 
 ``nsy_cpe`` passes the reload mark that ``nsy_eq`` sets on the first beat
 computed with a reloaded Y row on to this unit as ``cpe_fsy_reload``, with
-the beat. The reload flag is set by a step that tags a beat that arrived with
-the mark and makes no hand-over, and cleared by a step that makes a hand-over
-and by a flush. In SP modes the mark is ignored and the flag stays clear.
+the beat. The reload flag is set by every step that tags a beat that arrived
+with the mark, also one that makes a hand-over. It is cleared by a step that
+makes a hand-over and tags no marked beat, and by a flush. In SP modes the
+mark is ignored and the flag stays clear.
 
 A reload changes the polarization of the stream fed by the Y row and can
 leave the streams exchanged or one of them shifted against the frame, and
@@ -811,10 +814,15 @@ that ``nsy_sup`` makes after a degenerate report and for one that the
 detector of ``nsy_eq`` makes on its own in the CMA setting.
 
 A mark on a beat tagged by the step of a hit or later is left for the next
-hit, because the flag before the step decides the hand-over. A hit whose
-preamble spans the reload can measure the reloaded stream wrongly. That hit
-still hands over, and the next hit finds a nonzero quadrant or a map that is
-not the identity and corrects it.
+hit, because the flag before the step decides the hand-over. When the hit at
+step ``s`` hands over and one of the beats ``s - 1`` to ``s + 7`` carries the
+mark, ``nsy_cpe`` discards that hand-over, and this unit keeps the erase bits
+that ``nsy_cpe`` set from the marked beat on in its own correction (`Output
+correction`_), so no beat after the reload leaves with a quadrant measured
+before it. A hit whose preamble spans an earlier mark (beats ``s - 8`` to
+``s - 2``) can measure the reloaded stream wrongly. That hit still hands
+over, and the next hit finds a nonzero quadrant or a map that is not the
+identity and corrects it.
 
 Pilot reports
 ~~~~~~~~~~~~~

@@ -34,6 +34,7 @@ module nsy_fsy_fly_formal
 
     input logic                         dly_fly_fade_prev,
     input logic                         dly_fly_fade,
+    input logic                         dly_fly_reload,
     input logic                         dly_fly_slip,
     input logic                         dly_fly_slip_next,
     input sym_side_t                    dly_fly_side,
@@ -55,6 +56,7 @@ module nsy_fsy_fly_formal
   logic fly_rep_doubt;
   logic fly_rep_hold;
   logic fly_rep_degen;
+  logic fly_rep_reload;
   logic fly_rep_realign;
   logic fsy_tr_defer;
   logic fly_out_rot_on;
@@ -98,6 +100,7 @@ module nsy_fsy_fly_formal
       .det_fly_best_lane_s5 (det_fly_best_lane_s5),
       .dly_fly_fade_prev    (dly_fly_fade_prev),
       .dly_fly_fade         (dly_fly_fade),
+      .dly_fly_reload       (dly_fly_reload),
       .dly_fly_slip         (dly_fly_slip),
       .dly_fly_slip_next    (dly_fly_slip_next),
       .dly_fly_side         (dly_fly_side),
@@ -115,6 +118,7 @@ module nsy_fsy_fly_formal
       .fly_rep_doubt        (fly_rep_doubt),
       .fly_rep_hold         (fly_rep_hold),
       .fly_rep_degen        (fly_rep_degen),
+      .fly_rep_reload       (fly_rep_reload),
       .fly_rep_realign      (fly_rep_realign),
       .fsy_tr_defer         (fsy_tr_defer),
       .fly_out_rot_on       (fly_out_rot_on),

@@ -149,15 +149,20 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
   bool cleared = false;
   // a reloaded y row of nsy_eq takes the final stage back to unresolved as a fade does
   const bool restart = faded || reloaded_[n];
+  // a hand-over due within 9 beats after a reload mark was measured before the reload
+  const bool due = pending_ && n >= pending_beat_;
+  bool recent = false;
+  for (uint64_t k = n >= 9 ? n - 9 : 0; k < n; ++k) recent = recent || reloaded_[k];
+  const bool apply = due && !recent;
   if (restart) {
     resolved_ = false;
     pending_ = false;
     cleared = true;
-  } else if (ref.realign && !(pending_ && n >= pending_beat_)) {
+  } else if (ref.realign && !apply) {
     // nsy_fsy moved its frame position, the report that resolved may have been on data
     resolved_ = false;
     cleared = true;
-  } else if (pending_ && n >= pending_beat_) {
+  } else if (apply) {
     // the quadrants are per output stream, so a lane takes the one of the stream it formed then
     const unsigned then = n >= 16 && crossing_[n - 16] ? 1 : 0;
     for (unsigned stream = 0; stream < STREAMS; ++stream) {
@@ -173,6 +178,7 @@ Cpe::Out Cpe::finish(uint64_t n, Mode mode, const CpeCfg& cfg) {
     resolved_ = true;
     cleared = true;
   }
+  if (due) pending_ = false;
   if (cleared) clear_windows();
   decision_ = false;
   since_ = restart || ref.realign ? 0 : (since_ + 1 < 10 ? since_ + 1 : 10);

@@ -293,7 +293,21 @@ FrmBeat Fsy::output(uint64_t b, const FrmSide& tags, bool erase_all) const {
       if (!quad && ((source.side.erase >> lane) & 1)) erase |= static_cast<uint8_t>(1u << i);
     }
   }
-  if (erase_all && !quad) erase = 0xff;
+  // from a marked beat on nsy_cpe erased the streams for the reload, not for the hand-over
+  bool marked = false;
+  if (quad)
+    for (uint64_t k = quad->first; k <= b; ++k) marked = marked || reloaded_[k];
+  if (marked) {
+    for (unsigned t = 0; t < STREAMS; ++t) {
+      for (unsigned i = 0; i < SYM_PER_BEAT; ++i) {
+        int64_t g = static_cast<int64_t>(8 * b + i);
+        if (map) g -= t == 0 ? std::max(map->d, 0) : std::max(-map->d, 0);
+        const SymBeat& source = raw_[static_cast<size_t>(g / 8)];
+        if ((source.side.erase >> static_cast<unsigned>(g % 8)) & 1) erase |= static_cast<uint8_t>(1u << i);
+      }
+    }
+  }
+  if (erase_all && (!quad || marked)) erase = 0xff;
   out.sym.side.erase = erase;
   return out;
 }
@@ -663,12 +677,12 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
     result.report = report(b, tags, pilot_lane, pilot_bit_x, pilot_bit_y, trusted_before, mode, cfg);
     // no report while the degenerate report or the reload flag is set, a reload can leave the
     // streams out of order
-    const bool reload_after = reload_since_handover_ || (reloaded_[b] && !result.amb.valid);
+    const bool reload_after = reload_since_handover_ || reloaded_[b];
     if (withheld || realign || degenerate_ || reload_after) result.report = FsyCpeRef();
     result.report.realign = realign;
   }
-  // a mark of the tagged beat waits for the next hand-over unless this step made one
-  if (reloaded_[b] && !result.amb.valid) reload_since_handover_ = true;
+  // a mark of the tagged beat waits for the hand-over of a later step
+  if (reloaded_[b]) reload_since_handover_ = true;
 
   if (raise) {
     const SymSide& side = raw_[start_beat].side;

@@ -201,6 +201,8 @@ struct Case {
   // a Y row reload mark on this beat with the streams left as they are, as the detector of
   // nsy_eq raises one without a degenerate report
   uint64_t reload_mark_at = UINT64_MAX;
+  // a second mark, placed near the step of the hand-over that the first one causes
+  uint64_t reload_mark_second = UINT64_MAX;
 };
 
 struct Result {
@@ -245,6 +247,10 @@ struct Result {
   uint64_t reports_marked = 0;
   uint64_t reports_resolved = 0;
   uint64_t reports_resolved_right = 0;
+  // first hand-over decided by a step after the one that tags the second mark, and unit
+  // output beats of the six from that mark on without every erase bit
+  uint64_t second_handover = UINT64_MAX;
+  uint64_t second_unerased = 0;
 };
 
 std::string ref_text(const FsyCpeRef& ref) {
@@ -352,8 +358,11 @@ Result run_case(const Case& test) {
       if (produced == reload_at) source.reload();
       mark = produced == exchange_at;
       if (mark) source.exchange();
-      reload_mark = produced == test.reload_mark_at;
+      reload_mark = produced == test.reload_mark_at || produced == test.reload_mark_second;
       source.fill(random, produced, beat);
+      // nsy_cpe erases the streams from a mark on, 16 beats stand for its wait
+      for (uint64_t at : {test.reload_mark_at, test.reload_mark_second})
+        if (at != UINT64_MAX && produced >= at && produced < at + 16) beat.side.erase = 0xff;
       have_beat = true;
     }
     dut->ctl_flush = ctl.flush;
@@ -401,6 +410,9 @@ Result run_case(const Case& test) {
         const std::string diff = first_diff(step.out, seen);
         if (result.beats.empty() && !diff.empty())
           result.beats = where + ", output beat " + std::to_string(t - 8) + ": " + diff;
+        if (test.reload_mark_second != UINT64_MAX && t - 8 >= test.reload_mark_second &&
+            t - 8 < test.reload_mark_second + 6 && seen.sym.side.erase != 0xff)
+          ++result.second_unerased;
         // the unit's payload against the transmitted streams, also across the exchange
         if (test.want_streams && t >= stream_from) {
           for (unsigned i = 0; i < SYM_PER_BEAT; ++i) {
@@ -520,6 +532,9 @@ Result run_case(const Case& test) {
           const uint64_t s = t - Fsy::STEP_LATENCY;
           if (test.reload_mark_at != UINT64_MAX && s > test.reload_mark_at && result.mark_handover == UINT64_MAX)
             result.mark_handover = s;
+          if (test.reload_mark_second != UINT64_MAX && s > test.reload_mark_second + 1 &&
+              result.second_handover == UINT64_MAX)
+            result.second_handover = s;
         }
         if (step.sts.degenerate && !degenerate_prev) {
           ++result.degenerate_rises;
@@ -1072,6 +1087,27 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
 
+  {
+    // a second mark on the beat before, two after and eight after the step of the hit that
+    // hands over for the first; the next hit must hand over again
+    const struct {
+      const char* name;
+      int offset;
+    } near[] = {{"dp_reload_mark_hit_minus1", -1}, {"dp_reload_mark_hit_plus2", 2}, {"dp_reload_mark_hit_plus8", 8}};
+    for (const auto& entry : near) {
+      Case c{entry.name, 540, 3000, 0.2, {}, {}};
+      c.source.mode = Mode::dp_bpsk;
+      c.source.sigma = 40.0;
+      c.source.skip = 600;
+      c.reload_mark_at = 1500;
+      // the hand-over step of dp_reload_mark_bpsk, the same seed and stimulus up to there
+      c.reload_mark_second = static_cast<uint64_t>(1601 + entry.offset);
+      c.want_streams = true;
+      c.want_degenerate = 0;
+      cases.push_back(c);
+    }
+  }
+
   // NSY_CMP_CASE selects one case by name when debugging
   const char* only = std::getenv("NSY_CMP_CASE");
   for (const Case& test : cases) {
@@ -1149,7 +1185,20 @@ int main(int argc, char** argv) {
       tally.check(result.mark_handover != UINT64_MAX && result.mark_handover <= test.reload_mark_at + frame_beats,
                   label + " model hand-over at the first hit after the reload mark, step " +
                       std::to_string(result.mark_handover));
-      if (test.cfg.pilots_on)
+      if (test.reload_mark_second != UINT64_MAX) {
+        std::printf("     %s: second mark at beat %llu, next hand-over at step %llu, %llu of its six beats unerased\n",
+                    test.name.c_str(), static_cast<unsigned long long>(test.reload_mark_second),
+                    static_cast<unsigned long long>(result.second_handover),
+                    static_cast<unsigned long long>(result.second_unerased));
+        tally.check(result.second_handover != UINT64_MAX &&
+                        result.second_handover <= test.reload_mark_second + frame_beats,
+                    label + " model hand-over at the first hit after the second mark, step " +
+                        std::to_string(result.second_handover));
+        tally.check(result.second_unerased == 0,
+                    label + " unit beats after the second mark without every erase bit: " +
+                        std::to_string(result.second_unerased));
+      }
+      if (test.cfg.pilots_on && test.reload_mark_second == UINT64_MAX)
         tally.check(result.reports_marked == 0 && result.reports_resolved > 0 &&
                         result.reports_resolved_right == result.reports_resolved,
                     label + " model pilot reports from the reload mark to the hand-over " +
