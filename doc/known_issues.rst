@@ -686,9 +686,31 @@ Limits and weaknesses
      - After every reload, ``nsy_cpe`` erases both streams until the
        hand-over at the next preamble hit, up to one frame, with pilots on
        as with pilots off, because ``nsy_fsy`` withholds its pilot reports
-       from the reload mark to that hand-over. At a frame of 1,024 symbols ``test-top-dp-degenerate-pilots-off``
+       from the reload mark to that hand-over. A mark on the beats of a
+       hand-over (``s - 1`` to ``s + 7``) waits for the hit after it, so the
+       erasure then lasts up to one frame more. At a frame of 1,024 symbols ``test-top-dp-degenerate-pilots-off``
        counts 1,952 zero LLRs from the load to two frames after the reload
        and ``test-top-dp-degenerate`` (pilots at 64) 1,756.
+   * - Detector reloads after the frame is found, tested at the top
+     - The reload mark path to ``nsy_fsy`` is covered by ``test-fsy`` and
+       ``cmp-fsy`` (marks in mid-frame and on the beat before, two after
+       and eight after the step of a hit that hands over) and at the top
+       only by ``test-top-dp-bpsk-pair-y``, pilots off. A top-level test
+       that loads a degenerate Y row through the tap window in ``SUP_CMA``
+       after the frame is found, with pilots on and off, and unit cases with
+       a mark inside a blind window are not built.
+   * - Seed of ``test-top-dp-bpsk-pair-y-fsy``
+     - On seed 6 ``nsy_fsy`` reports a degenerate pair (one rise of
+       ``FSY_STATUS.DEGENERATE``), which seed 3 no longer shows. On the
+       sources of revision 12b8f12 (whose RTL is that of 1033085) seed 6
+       detects the frame without a degenerate report and passes, so it does
+       not reproduce the acquisition that never detected on that revision.
+       Only seed 3 does, and no seed that does both has been found (seeds 1
+       to 25 were run on this branch, seeds 3 and 6 on 12b8f12).
+   * - Seed 21 of ``test-top-dp-bpsk-pair-y``
+     - Run by hand, seed 21 reaches its first good frame after 105,306
+       symbols against the limit of 69,410, with three runs of Y row
+       reloads and no degenerate report. The cause was not traced.
    * - DD-LMS is the reset tracking setting
      - ``EQ.DD_LMS`` resets to 1. The equalizer runs CMA tracking from
        carrier lock and DD-LMS from the DD start, 8,191 clean ticks after

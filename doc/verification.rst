@@ -346,12 +346,20 @@ Test targets
      - As ``test-top-dp-bpsk-mixed`` with the state turned to
        cos(a) x + j sin(a) y and sin(a) x - j cos(a) y at a = 0.824 rad,
        Es/N0 25 dB, no clock offset, carrier 5 MHz, F = 1,937 and
-       ``LLR_NCW`` 512. On seed 3 both rows of ``nsy_eq`` converge on
-       polarization Y in acquisition, at the same delay. The first good
-       frame (acceptance 3: delivered whole, no wrong decision, at most 1 %
-       of its LLRs zero, timed by the channel when the sink takes its last
-       codeword) must come within two frame periods plus 65,536 symbols of
-       the release of reset, besides the checks of ``test-top-dp-bpsk``.
+       ``LLR_NCW`` 512, seed 3. Both rows of ``nsy_eq`` converge on
+       polarization Y in acquisition, the detector of ``nsy_eq`` reloads the
+       Y row before ``nsy_fsy`` detects the frame and once more after it, in
+       ``SUP_CMA`` with pilots off, so only the hand-over at the next hit
+       resolves ``nsy_cpe``. The first good frame (acceptance 3: delivered
+       whole, no wrong decision, at most 1 % of its LLRs zero, timed by the
+       channel when the sink takes its last codeword) must come within two
+       frame periods plus 65,536 symbols of the release of reset, besides
+       the checks of ``test-top-dp-bpsk``. The run prints the rises of
+       ``FSY_STATUS.DEGENERATE`` and the runs of Y row reloads.
+   * - ``test-top-dp-bpsk-pair-y-fsy``
+     - CI
+     - As ``test-top-dp-bpsk-pair-y`` on seed 6, where ``nsy_fsy`` reports a
+       degenerate pair. ``FSY_STATUS.DEGENERATE`` must rise at least once.
    * - ``test-top-dp-swap-lead``
      - CI
      - As ``test-top-dp-swap`` with ``FSY.MAP_LEAD`` written to 40 before
@@ -1467,6 +1475,20 @@ on to carry the transmitted sign on both streams, and the cases that play
 the exchange require a map boundary and every framed payload symbol of the
 unit on both streams to carry the transmitted signs from the hit after the
 reload.
+The ``dp_reload_mark`` cases of ``cmp-fsy`` raise ``cpe_fsy_reload`` on one
+beat in lock with no pair and no degenerate report, as the detector of
+nsy_eq does after a reload that leaves the streams in order, in DP-BPSK with
+pilots off and in DP-QPSK with pilots at spacing 16. Beside the unit
+comparison, the model must hand over at a step no later than one frame plus
+16 beats after the mark, and with pilots it must report no pilot of a beat
+from the mark to two beats before that step and only pilots with the
+transmitted sign from that step on. The ``dp_reload_mark_hit`` cases add a
+second mark on the beat before, two beats after and eight beats after the
+step of the hand-over that the first mark causes. The source sets every
+erase bit of the 16 beats from each mark, as nsy_cpe erases them. The next
+hand-over must come from a later hit within one frame plus 16 beats of the
+second mark, and the six unit output beats from the second mark on must
+keep every erase bit.
 In ``cmp-fsy`` the ``dp_swap_only``, ``dp_swap_lead16`` and ``dp_swap_lead60``
 cases play the part of nsy_eq. The source exchanges its streams 48 beats
 after each map request that changes the exchange and marks that beat on

@@ -314,6 +314,8 @@ class Chain {
   unsigned frames_complete() const { return frames_complete_; }
   bool tracking() const { return PROBE(sup_state) == kSupTrack; }
   unsigned sup_state() const { return PROBE(sup_state); }
+  uint64_t degenerate_rises() const { return sup_watch_.degenerate_rises(); }
+  uint64_t reload_runs() const { return sup_watch_.reloads(); }
   long eq_inputs() const { return eq_inputs_; }
   bool carrier_gear() const { return PROBE(cfe_track); }
   // the DD setting of nsy_eq: EQ.DD_LMS as written and the DD start of nsy_sup
@@ -2316,7 +2318,7 @@ void check_first_good_frame(Score& score, const Chain& chain, double released, c
 // chain from cold with a given mode, polarization and pilots; BER bound from the loss target,
 // and with acquisition_figure the first good frame against the limit of acceptance 3
 int run_mode_chain(uint64_t seed, const ChainSetup& base, const char* title, double loss_db,
-                   bool want_exchange = false, bool acquisition_figure = false) {
+                   bool want_exchange = false, bool acquisition_figure = false, bool want_degenerate = false) {
   const auto start = std::chrono::steady_clock::now();
   Score score;
   nsy_cmp::Tally tally;
@@ -2371,6 +2373,15 @@ int run_mode_chain(uint64_t seed, const ChainSetup& base, const char* title, dou
     std::snprintf(text, sizeof(text), "%ld runs of %d or more zero LLRs in tracking", erased, kErasedRun);
     score.check(erased == 0, text);
     score.check(chain.tracking(), "still in SUP_TRACK");
+    if (nsy_env::is_dual(setup.mode))
+      std::printf("     FSY_STATUS.DEGENERATE rose %llu times, nsy_eq reported %llu runs of Y row reloads\n",
+                  static_cast<unsigned long long>(chain.degenerate_rises()),
+                  static_cast<unsigned long long>(chain.reload_runs()));
+    if (want_degenerate) {
+      std::snprintf(text, sizeof(text), "FSY_STATUS.DEGENERATE rose %llu times, at least once expected",
+                    static_cast<unsigned long long>(chain.degenerate_rises()));
+      score.check(chain.degenerate_rises() > 0, text);
+    }
     if (want_exchange) {
       std::snprintf(text, sizeof(text), "%ld stream exchange marks at the nsy_cpe input", chain.exchange_marks());
       score.check(chain.exchange_marks() > 0, text);

@@ -221,9 +221,10 @@ int run_outage_frame_end(uint64_t seed) {
 }
 
 // DP-BPSK from cold received as cos(a) x + j sin(a) y and sin(a) x - j cos(a) y, the state of
-// test-top-dp-bpsk-mixed turned from a = pi/4 to 0.824 rad. On seed 3 without a clock offset both
-// rows of nsy_eq converge on polarization Y in acquisition, at the same delay.
-int run_dual_pair_y(uint64_t seed) {
+// test-top-dp-bpsk-mixed turned from a = pi/4 to 0.824 rad. Without a clock offset both rows of
+// nsy_eq can converge on polarization Y in acquisition. With want_degenerate the run must also
+// see nsy_fsy report the pair.
+int run_dual_pair_y(uint64_t seed, bool want_degenerate) {
   ChainSetup setup = feature_setup();
   setup.mode = nsy_env::Mode::DpBpsk;
   setup.esn0_db = 25.0;
@@ -235,5 +236,6 @@ int run_dual_pair_y(uint64_t seed) {
   const double angle = 0.824;
   const std::complex<double> j(0.0, 1.0);
   setup.pol_matrix = {std::cos(angle), j * std::sin(angle), std::sin(angle), -j * std::cos(angle)};
-  return run_mode_chain(seed, setup, "DP-BPSK 2.5 GBaud from cold, unitary state of 0.824 rad", 1.0, false, true);
+  return run_mode_chain(seed, setup, "DP-BPSK 2.5 GBaud from cold, unitary state of 0.824 rad", 1.0, false, true,
+                        want_degenerate);
 }

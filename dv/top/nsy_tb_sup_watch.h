@@ -78,6 +78,9 @@ class SupWatch {
     if (seen.ddc_freq_load && seen.state == nsy_model::sup_track) ++loads_;
     if (seen.ev_fade_on) ++fades_;
     if (seen.stamp_valid) ++stamps_;
+    if (in.degenerate && !degenerate_prev_) ++degenerate_rises_;
+    degenerate_prev_ = in.degenerate;
+    if (in.eq_reload) ++reloads_;
 
     apply(model_.out(), controls);
     model_.clock(in);
@@ -95,6 +98,9 @@ class SupWatch {
   }
 
   bool failed() const { return score_.failed(); }
+  // rises of FSY_STATUS.DEGENERATE and runs of Y row reloads that nsy_eq reported
+  uint64_t degenerate_rises() const { return degenerate_rises_; }
+  uint64_t reloads() const { return reloads_; }
   const nsy_model::Sup& model() const { return model_; }
 
  private:
@@ -151,4 +157,7 @@ class SupWatch {
   uint64_t loads_ = 0;
   uint64_t fades_ = 0;
   uint64_t stamps_ = 0;
+  uint64_t degenerate_rises_ = 0;
+  bool degenerate_prev_ = false;
+  uint64_t reloads_ = 0;
 };

@@ -182,6 +182,9 @@ test-top-dp-bpsk-mixed: $(TOP_BIN)
 # against the acquisition limit
 $(eval $(call nsy_top_test,dp-bpsk-pair-y,dp-bpsk-pair-y 3))
 
+# the same state on a seed where nsy_fsy reports the pair
+$(eval $(call nsy_top_test,dp-bpsk-pair-y-fsy,dp-bpsk-pair-y-fsy 6))
+
 test-top-dp-swap: $(TOP_BIN)
 	$(TOP_BIN) dp-swap 3 +verilator+rand+reset+2 +verilator+seed+7
 
