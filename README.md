@@ -62,9 +62,9 @@ SymbiYosys with Yices, g++ and Python 3 with NumPy and SciPy.
 | `make accept` | acceptances 1 to 3, the losses against SciPy theory; `ACCEPT_ONLY=sp-bpsk`, `dp-qpsk`, `fade` or `acquire` runs one part, `ACCEPT_EQ=cma` selects CMA equalizer tracking instead of the reset DD-LMS (not run in CI) |
 | `make eq-stage-snr` | the SNR of the `nsy_eq` input and output in `test-top-chain-cma`, beside the NumPy receiver on the same converter codes (not run in CI) |
 | `make accept-budget` | the loss budget of acceptance 1, the model chain with one stage at a time in floating point (not run in CI) |
-| `make synth DESIGN=nsy_tr` | OpenROAD flow synthesis of one unit on ASAP7 (not run in CI) |
+| `make synth DESIGN=nsy_tr` | OpenROAD flow synthesis of one unit on ASAP7, then the worst setup paths of its clock group; a failed timing run fails the target (not run in CI) |
 | `make pnr DESIGN=nsy_tr` | OpenROAD flow to a routed unit on ASAP7, then `make pnr-report` (not run in CI) |
-| `make pnr-report DESIGN=nsy_csr` | slack per corner, area, utilization, DRC and antenna counts of a routed unit, as a table (not run in CI) |
+| `make pnr-report DESIGN=nsy_csr` | setup, hold, recovery and removal slack per corner, area, utilization, DRC and antenna counts of a routed unit, as a table; fails on any negative slack, router DRC or antenna violation (not run in CI) |
 | `make test-csr-netlist` | the csr testbench on the synthesized `nsy_csr` netlist, in Icarus on the ASAP7 cell models from X and in Verilator from random initial values (not run in CI) |
 
 ## Measured results
