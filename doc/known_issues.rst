@@ -99,11 +99,8 @@ Missed targets and failing tests
        ``nsy_cfe`` chapter) the BER over the decisions due one pilot interval
        after the two fades is 1.3·10^-3 and 1.02·10^-2 against 10^-2,
        because F is held in every fade at D = 1 and falls behind the ramp
-       (see the Doppler row of the limits). The figures vary with the draw.
-       With the nsy_ain fade mend alone (371d3ea) they were 2.9·10^-2 and
-       2.3·10^-2 with one misframed codeword, and seeds 1, 2, 4, 5 and 6
-       gave 4.1·10^-3, 0, 2.1·10^-3, 4.6·10^-2 and 8.7·10^-3 after the loss
-       (``build/top/Vnsy_top fade-doppler-steep`` with the seed). The held
+       (see the Doppler row of the limits). The figures vary with the draw
+       (``build/top/Vnsy_top fade-doppler-steep`` with another seed). The held
        rate is also not complete when the fades begin. A ramp this steep is
        physical only at D = 64, where the held rate is added, and no test
        runs it there with a complete held rate. Before the start taps of
@@ -396,10 +393,9 @@ Features not built
        every map change from ``nsy_eq`` is not built.
    * - A resolved flag per ``nsy_cpe`` lane
      - A Y row reload of ``nsy_eq`` clears the one resolved flag of
-       ``nsy_cpe``, so both streams are erased until the next hand-over or
-       pilot, and the first pilot report then decides the rotation of the X
-       lane alone although that lane did not change (design review E2).
-       Clearing only the lane fed by the Y row is not built.
+       ``nsy_cpe``, so both streams are erased until the hand-over at the
+       next preamble hit although the X lane did not change. Clearing only
+       the lane fed by the Y row is not built.
    * - Concurrent acquisition steps and step timeouts per decimation band
      - The ``nsy_sup`` sequencer runs its acquisition steps one after the
        other with one set of timeouts. Acceptance 3 is met at seven of nine
@@ -684,25 +680,34 @@ Limits and weaknesses
        (``test-top-dp-degenerate`` prints the count of that interval). Rows
        three or more symbols apart on one polarization are not found.
    * - Erasures after a Y row reload
-     - After a reload that follows a degenerate report of ``nsy_fsy``,
-       ``nsy_cpe`` erases both streams until the hand-over at the next
-       preamble hit, up to one frame, with pilots on as with pilots off,
-       because ``nsy_fsy`` withholds its pilot reports while the report is
-       set. At a frame of 1,024 symbols ``test-top-dp-degenerate-pilots-off``
+     - After every reload, ``nsy_cpe`` erases both streams until the
+       hand-over at the next preamble hit, up to one frame, with pilots on
+       as with pilots off, because ``nsy_fsy`` withholds its pilot reports
+       from the reload mark to that hand-over. A mark on the beats of a
+       hand-over (``s - 1`` to ``s + 7``) waits for the hit after it, so the
+       erasure then lasts up to one frame more. At a frame of 1,024 symbols ``test-top-dp-degenerate-pilots-off``
        counts 1,952 zero LLRs from the load to two frames after the reload
        and ``test-top-dp-degenerate`` (pilots at 64) 1,756.
-   * - Pilot reports after a reload by the detector of ``nsy_eq``
-     - ``nsy_fsy`` does not see a reload that the detector of ``nsy_eq``
-       makes in the CMA setting, so it goes on reporting pilots, and with
-       pilots on ``nsy_cpe`` resolves the reloaded streams from the first
-       report 10 beats after the reload. After a reload of a pair on Y that
-       report comes from exchanged streams, and with the X row off centre
-       from a shifted one, until the next preamble hit orders them. With
-       pilots off the streams stay erased until a hand-over, which a hit
-       makes only with a nonzero quadrant or after a fade. Found by reading
-       the chapters of ``nsy_eq``, ``nsy_cpe`` and ``nsy_fsy``, not run.
-       ``nsy_fsy`` would need the reload mark of the input beat, as it has
-       the exchange mark, to treat these reloads as its own.
+   * - Detector reloads after the frame is found, tested at the top
+     - The reload mark path to ``nsy_fsy`` is covered by ``test-fsy`` and
+       ``cmp-fsy`` (marks in mid-frame and on the beat before, two after
+       and eight after the step of a hit that hands over) and at the top
+       only by ``test-top-dp-bpsk-pair-y``, pilots off. A top-level test
+       that loads a degenerate Y row through the tap window in ``SUP_CMA``
+       after the frame is found, with pilots on and off, and unit cases with
+       a mark inside a blind window are not built.
+   * - Seed of ``test-top-dp-bpsk-pair-y-fsy``
+     - On seed 6 ``nsy_fsy`` reports a degenerate pair (one rise of
+       ``FSY_STATUS.DEGENERATE``), which seed 3 no longer shows. On the
+       sources of revision 12b8f12 (whose RTL is that of 1033085) seed 6
+       detects the frame without a degenerate report and passes, so it does
+       not reproduce the acquisition that never detected on that revision.
+       Only seed 3 does, and no seed that does both has been found (seeds 1
+       to 25 were run on this branch, seeds 3 and 6 on 12b8f12).
+   * - Seed 21 of ``test-top-dp-bpsk-pair-y``
+     - Run by hand, seed 21 reaches its first good frame after 105,306
+       symbols against the limit of 69,410, with three runs of Y row
+       reloads and no degenerate report. The cause was not traced.
    * - DD-LMS is the reset tracking setting
      - ``EQ.DD_LMS`` resets to 1. The equalizer runs CMA tracking from
        carrier lock and DD-LMS from the DD start, 8,191 clean ticks after

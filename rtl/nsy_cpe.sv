@@ -23,6 +23,7 @@ module nsy_cpe
     output logic            cpe_fsy_valid,
     output sym_beat_t       cpe_fsy_beat,
     output logic            cpe_fsy_exchange,
+    output logic            cpe_fsy_reload,
     output cpe_eq_phase_t   cpe_eq_phase,
     output cpe_sts_t        cpe_sup_sts
 );
@@ -36,6 +37,7 @@ module nsy_cpe
   localparam int unsigned SYMBOL_AGE = 30;
   localparam int unsigned ANGLE_AGE = 27;
   localparam int unsigned OUT_AGE = 34;
+  localparam int unsigned RELOAD_HOLD = 9;
   localparam int unsigned CAUSAL_AGE = 18;
   localparam int unsigned VV_AGE = 18;
   localparam int unsigned HISTORY = 16;
@@ -471,6 +473,29 @@ module nsy_cpe
   assign handover_skip = amb_rise ? !cpe_fsy_valid : pending_skip_q;
   assign handover_quadrant = amb_rise ? fsy_cpe_amb.quadrant : pending_quadrant_q;
 
+  // A hand-over is ignored on the 9 beats after a reload mark, because its quadrant was
+  // measured on a preamble before the reload.
+  logic [3:0] reload_age_q;
+  logic reload_recent;
+  logic handover_apply;
+
+  assign reload_recent  = (reload_age_q < 4'(RELOAD_HOLD));
+  assign handover_apply = handover && !handover_skip && !reload_recent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reload_age_q <= 4'(RELOAD_HOLD);
+    end else if (flush) begin
+      reload_age_q <= 4'(RELOAD_HOLD);
+    end else if (out_step) begin
+      if (reload_q[33]) begin
+        reload_age_q <= '0;
+      end else if (reload_recent) begin
+        reload_age_q <= reload_age_q + 4'd1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       amb_valid_q <= 1'b0;
@@ -518,10 +543,10 @@ module nsy_cpe
     if (reset_final) begin
       resolved_next = 1'b0;
       clear_windows = 1'b1;
-    end else if (ref_now.realign && !(handover && !handover_skip)) begin
+    end else if (ref_now.realign && !handover_apply) begin
       resolved_next = 1'b0;
       clear_windows = 1'b1;
-    end else if (handover && !handover_skip) begin
+    end else if (handover_apply) begin
       // quadrants come per output stream of the beat they were measured on
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin
         quadrant_next[stream] = quadrant_history_q[HISTORY-1][stream] +
@@ -721,12 +746,14 @@ module nsy_cpe
     if (!rst_n) begin
       cpe_fsy_valid <= 1'b0;
       cpe_fsy_exchange <= 1'b0;
+      cpe_fsy_reload <= 1'b0;
       sts_vv_mag_q <= '0;
       sts_slip_q <= 1'b0;
       sts_resolved_q <= 1'b0;
     end else if (flush) begin
       cpe_fsy_valid <= 1'b0;
       cpe_fsy_exchange <= 1'b0;
+      cpe_fsy_reload <= 1'b0;
       sts_vv_mag_q <= '0;
       sts_slip_q <= 1'b0;
       sts_resolved_q <= 1'b0;
@@ -734,6 +761,7 @@ module nsy_cpe
       cpe_fsy_valid <= out_step;
       if (out_step) begin
         cpe_fsy_exchange <= mode_dp && (cross_q[OUT_AGE-1] != cross_history_q[0]);
+        cpe_fsy_reload <= reload_q[33];
         sts_vv_mag_q <= vv_q[33];
         sts_slip_q <= slip_next;
         sts_resolved_q <= resolved_next;

@@ -62,6 +62,10 @@ Ports
      - in
      - logic
      - Stream exchange mark of the input beat, DP modes only.
+   * - ``cpe_fsy_reload``
+     - in
+     - logic
+     - Y row reload mark of the input beat, DP modes only.
    * - ``fsy_llr_valid``
      - out
      - logic
@@ -689,12 +693,12 @@ a fixed number of beats later.
 
 A hand-over is made at every detection in search, and at a preamble hit
 decided at step ``s`` when a quadrant is nonzero, when a beat tagged since
-the previous hand-over was faded, or when ``fsy_sup_sts.degenerate`` is set
-from the previous detection or hit. ``nsy_cpe`` resolves its streams only on
-a hand-over, so one is made even when every quadrant is zero. After a
-degenerate report ``nsy_sup`` reloads the Y row of ``nsy_eq``, and
-``nsy_cpe`` erases its streams from the reload on, so the next hit must
-resolve them even when no rotation is needed. A stream exchange
+the previous hand-over was faded, when the reload flag (`Y row reload`_) is
+set before the step, or when ``fsy_sup_sts.degenerate`` is set from the
+previous detection or hit. ``nsy_cpe`` resolves its streams only on a
+hand-over, so one is made even when every quadrant is zero. ``nsy_cpe``
+erases its streams from a Y row reload of ``nsy_eq`` on, so the next hit
+must resolve them even when no rotation is needed. A stream exchange
 needs none, because ``nsy_cpe`` keeps the state of each stream across it. It
 reports a quadrant per stream (the quadrant of the candidate's own correlation
 for its stream, the quadrant of the pattern B check for the other stream in DP
@@ -776,7 +780,9 @@ Negation saturates, so -(-512) gives 511. Output ``side.erase[i]`` is the OR
 of the erase bits of the two source symbols of lane ``i``. All 8 bits are set
 when ``b`` is one of the 9 beats after a beat whose report has ``realign``
 set (`Pilot reports`_). All erase bits are 0 while the quadrant correction is
-active. All other sideband
+active, except on a beat from the first beat of the correction on that
+arrived with ``cpe_fsy_reload``, and on every later beat of the same
+correction, which take their erase bits as above. All other sideband
 fields are those of beat ``b``, with ``fade`` as defined above.
 
 Map boundary to nsy_cpe
@@ -790,6 +796,36 @@ beat ``b + 8`` to the edge that accepts beat ``b + 9``. In SP modes the mark
 and ``map`` are ignored and zero. The bound checker of ``nsy_cpe`` requires
 that every boundary shown here falls on a beat where its lanes change places,
 which checks the path of the mark through this unit.
+
+Y row reload
+~~~~~~~~~~~~
+
+``nsy_cpe`` passes the reload mark that ``nsy_eq`` sets on the first beat
+computed with a reloaded Y row on to this unit as ``cpe_fsy_reload``, with
+the beat. The reload flag is set by every step that tags a beat that arrived
+with the mark, also one that makes a hand-over. It is cleared by a step that
+makes a hand-over and tags no marked beat, and by a flush. In SP modes the
+mark is ignored and the flag stays clear.
+
+A reload changes the polarization of the stream fed by the Y row and can
+leave the streams exchanged or one of them shifted against the frame, and
+``nsy_cpe`` is unresolved from the marked beat on. While the flag is set no
+pilot is reported (`Pilot reports`_), and the next preamble hit makes a
+hand-over and requests the map that orders and aligns the streams, as after
+a degenerate report (`DP degenerate equalizer`_). This holds for a reload
+that ``nsy_sup`` makes after a degenerate report and for one that the
+detector of ``nsy_eq`` makes on its own in the CMA setting.
+
+A mark on a beat tagged by the step of a hit or later is left for the next
+hit, because the flag before the step decides the hand-over. When the hit at
+step ``s`` hands over and one of the beats ``s - 1`` to ``s + 7`` carries the
+mark, ``nsy_cpe`` discards that hand-over, and this unit keeps the erase bits
+that ``nsy_cpe`` set from the marked beat on in its own correction (`Output
+correction`_), so no beat after the reload leaves with a quadrant measured
+before it. A hit whose preamble spans an earlier mark (beats ``s - 8`` to
+``s - 2``) can measure the reloaded stream wrongly. That hit still hands
+over, and the next hit finds a nonzero quadrant or a map that is not the
+identity and corrects it.
 
 Pilot reports
 ~~~~~~~~~~~~~
@@ -805,8 +841,9 @@ that accepts beat ``b + 9``. ``pilot`` is set when the tags of ``b`` are not
 tentative, a lane ``i`` of ``b`` is ``CLS_PILOT``, ``fade(b)`` is clear,
 the map correction is not active for output beat ``b``, the pilot bits are
 trusted, ``frm.pos`` of ``b`` lies outside the report zone, the report is not
-withheld by a pilot alignment check, ``realign`` is clear and
-``fsy_sup_sts.degenerate`` is clear after the step that tags ``b``. Otherwise
+withheld by a pilot alignment check, ``realign`` is clear, and
+``fsy_sup_sts.degenerate`` and the reload flag are clear after the step that
+tags ``b``. Otherwise
 ``pilot`` and ``prod`` are zero.
 
 Report zone. With ``p = frm.pos``, the zone is ``p >= F - 72`` or
@@ -939,9 +976,10 @@ the frame by ``3 - k`` symbols when ``k`` is the main tap of the X row. A
 pilot report between the reload and the next hit could therefore come from
 the wrong polarization or from a data symbol, and ``nsy_cpe``, which is
 unresolved from the reload on, would take it as deciding. With the reports
-withheld, ``nsy_cpe`` stays unresolved until the hand-over of the next hit,
-which finds pattern A on one stream and pattern B on the other and requests
-the map that orders and aligns them, with pilots on as with pilots off.
+withheld, first by the degenerate report and then by the reload flag,
+``nsy_cpe`` stays unresolved until the hand-over of the next hit, which
+finds pattern A on one stream and pattern B on the other and requests the
+map that orders and aligns them, with pilots on as with pilots off.
 
 Timing to nsy_cpe
 -----------------
@@ -1046,8 +1084,8 @@ search, that each frame start reports the next frame number, on the beat
 that holds symbol 0 and at its lane, and that no map is requested while
 ``fsy_sup_sts.degenerate`` is set. The checker of the report path,
 ``dv/checkers/nsy_fsy_chk_rep.sv``, asserts that a beat withheld by the
-pilot alignment check or tagged while the degenerate report is set gives no
-pilot report. ``make formal-fsy`` proves the same
+pilot alignment check or tagged while the degenerate report or the reload
+flag is set gives no pilot report. ``make formal-fsy`` proves the same
 count and frame starts for every input sequence and every ``F`` from 1,024 to
 262,144 (see the verification chapter). The testbench stops with a failed
 check after 400,000 clock cycles.
@@ -1116,6 +1154,13 @@ check after 400,000 clock cycles.
        streams with the transmitted signs from the hit after the reload, and
        every pilot report from the reload on with the transmitted sign on
        both streams.
+   * - A Y row reload mark in lock without a degenerate report and with the
+       streams left in order, DP-BPSK with pilots off and DP-QPSK with
+       pilots at spacing 16
+     - The hand-over of the hit that ends within 16 beats of the next
+       preamble, no other hand-over after the mark, no degenerate report, no
+       pilot report of a beat from the mark to that hand-over and reports
+       with the transmitted sign after it.
    * - ``map_lead`` of 16 and 60 against a pipeline of 48, DP-QPSK with the
        streams crossed
      - Both output streams carry the right signs from the first delivered

@@ -198,6 +198,11 @@ struct Case {
   unsigned reload_lead = 0;
   // rises of the degenerate report expected from the model, -1 when any number will do
   int want_degenerate = -1;
+  // a Y row reload mark on this beat with the streams left as they are, as the detector of
+  // nsy_eq raises one without a degenerate report
+  uint64_t reload_mark_at = UINT64_MAX;
+  // a second mark, placed near the step of the hand-over that the first one causes
+  uint64_t reload_mark_second = UINT64_MAX;
 };
 
 struct Result {
@@ -236,6 +241,16 @@ struct Result {
   bool degenerate_final = false;
   uint64_t reports_reloaded = 0;
   uint64_t reports_reloaded_right = 0;
+  // first step from the one that tags the marked beat on that hands over, and the model
+  // reports of beats from the mark to two before that step, and of beats from that step on
+  uint64_t mark_handover = UINT64_MAX;
+  uint64_t reports_marked = 0;
+  uint64_t reports_resolved = 0;
+  uint64_t reports_resolved_right = 0;
+  // first hand-over decided by a step after the one that tags the second mark, and unit
+  // output beats of the six from that mark on without every erase bit
+  uint64_t second_handover = UINT64_MAX;
+  uint64_t second_unerased = 0;
 };
 
 std::string ref_text(const FsyCpeRef& ref) {
@@ -317,6 +332,7 @@ Result run_case(const Case& test) {
   uint32_t framed_fnum = 0;
   int64_t framed_end = 0;
   bool mark = false;
+  bool reload_mark = false;
   uint64_t exchange_at = UINT64_MAX;
   bool swap_requested = false;
   uint64_t reload_at = UINT64_MAX;
@@ -351,7 +367,11 @@ Result run_case(const Case& test) {
       if (produced == reload_at) source.reload();
       mark = produced == exchange_at;
       if (mark) source.exchange();
+      reload_mark = produced == test.reload_mark_at || produced == test.reload_mark_second;
       source.fill(random, produced, beat);
+      // nsy_cpe erases the streams from a mark on, 16 beats stand for its wait
+      for (uint64_t at : {test.reload_mark_at, test.reload_mark_second})
+        if (at != UINT64_MAX && produced >= at && produced < at + 16) beat.side.erase = 0xff;
       have_beat = true;
     }
     dut->ctl_flush = ctl.flush;
@@ -361,6 +381,7 @@ Result run_case(const Case& test) {
     dut->ctl_coast_shift = ctl.coast_shift;
     dut->cpe_fsy_valid = valid;
     dut->cpe_fsy_exchange = mark;
+    dut->cpe_fsy_reload = reload_mark;
     to_port(beat, dut->cpe_fsy_beat);
     dut->eval();
 
@@ -373,7 +394,7 @@ Result run_case(const Case& test) {
       if (!unit_keep) have_framed = false;
     }
     if (take) {
-      steps.push_back(model.step(beat, test.source.mode, cfg, ctl, test.fade, mark));
+      steps.push_back(model.step(beat, test.source.mode, cfg, ctl, test.fade, mark, reload_mark));
       have_beat = false;
       ++produced;
     }
@@ -396,6 +417,9 @@ Result run_case(const Case& test) {
         const std::string diff = first_diff(step.out, seen);
         if (result.beats.empty() && !diff.empty())
           result.beats = where + ", output beat " + std::to_string(t - 8) + ": " + diff;
+        if (test.reload_mark_second != UINT64_MAX && t - 8 >= test.reload_mark_second &&
+            t - 8 < test.reload_mark_second + 6 && seen.sym.side.erase != 0xff)
+          ++result.second_unerased;
         // the unit's payload against the transmitted streams, also across the exchange
         if (test.want_streams && t >= stream_from) {
           for (unsigned i = 0; i < SYM_PER_BEAT; ++i) {
@@ -512,6 +536,12 @@ Result run_case(const Case& test) {
         if (step.amb.valid) {
           ++result.handovers;
           result.quadrant_seen = step.amb.quadrant[0];
+          const uint64_t s = t - Fsy::STEP_LATENCY;
+          if (test.reload_mark_at != UINT64_MAX && s > test.reload_mark_at && result.mark_handover == UINT64_MAX)
+            result.mark_handover = s;
+          if (test.reload_mark_second != UINT64_MAX && s > test.reload_mark_second + 1 &&
+              result.second_handover == UINT64_MAX)
+            result.second_handover = s;
         }
         if (step.sts.degenerate && !degenerate_prev) {
           ++result.degenerate_rises;
@@ -547,6 +577,14 @@ Result run_case(const Case& test) {
         if (reload_at != UINT64_MAX && t - 8 >= reload_at) {
           ++result.reports_reloaded;
           if (right) ++result.reports_reloaded_right;
+        }
+        if (t - 8 >= test.reload_mark_at) {
+          if (result.mark_handover == UINT64_MAX || t - 8 + 2 <= result.mark_handover) {
+            ++result.reports_marked;
+          } else if (t - 8 >= result.mark_handover) {
+            ++result.reports_resolved;
+            if (right) ++result.reports_resolved_right;
+          }
         }
       }
 
@@ -1029,6 +1067,56 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
 
+  {
+    // a Y row reload by the detector of nsy_eq after lock, with no degenerate report and the
+    // streams left in order: the next hit hands over although every quadrant is zero
+    Case c{"dp_reload_mark_bpsk", 540, 3000, 0.2, {}, {}};
+    c.source.mode = Mode::dp_bpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 600;
+    c.reload_mark_at = 1500;
+    c.want_streams = true;
+    c.want_degenerate = 0;
+    cases.push_back(c);
+  }
+  {
+    // the same with pilots at spacing 16, every report from the mark to that hand-over withheld
+    Case c{"dp_reload_mark_qpsk_pilots", 541, 3000, 0.2, {}, {}};
+    c.source.mode = Mode::dp_qpsk;
+    c.source.sigma = 20.0;
+    c.source.skip = 300;
+    c.source.pilots_on = true;
+    c.source.pilot_spacing = 16;
+    c.cfg.pilots_on = true;
+    c.cfg.pilot_spacing = 16;
+    c.reload_mark_at = 1560;
+    c.want_streams = true;
+    c.want_degenerate = 0;
+    c.want_reports = true;
+    cases.push_back(c);
+  }
+
+  {
+    // a second mark on the beat before, two after and eight after the step of the hit that
+    // hands over for the first; the next hit must hand over again
+    const struct {
+      const char* name;
+      int offset;
+    } near[] = {{"dp_reload_mark_hit_minus1", -1}, {"dp_reload_mark_hit_plus2", 2}, {"dp_reload_mark_hit_plus8", 8}};
+    for (const auto& entry : near) {
+      Case c{entry.name, 540, 3000, 0.2, {}, {}};
+      c.source.mode = Mode::dp_bpsk;
+      c.source.sigma = 40.0;
+      c.source.skip = 600;
+      c.reload_mark_at = 1500;
+      // the hand-over step of dp_reload_mark_bpsk, the same seed and stimulus up to there
+      c.reload_mark_second = static_cast<uint64_t>(1601 + entry.offset);
+      c.want_streams = true;
+      c.want_degenerate = 0;
+      cases.push_back(c);
+    }
+  }
+
   // NSY_CMP_CASE selects one case by name when debugging
   const char* only = std::getenv("NSY_CMP_CASE");
   for (const Case& test : cases) {
@@ -1093,6 +1181,40 @@ int main(int argc, char** argv) {
                   label + " model degenerate reports " + std::to_string(result.degenerate_rises) + ", expected " +
                       std::to_string(test.want_degenerate) + ", set at the end " +
                       std::to_string(result.degenerate_final));
+    if (test.reload_mark_at != UINT64_MAX) {
+      // the next preamble after the mark lies within one frame of it
+      const uint64_t frame_beats = test.cfg.frame_len / SYM_PER_BEAT + 16;
+      std::printf("     %s: reload mark at beat %llu, hand-over at step %llu, model reports %llu before it, "
+                  "%llu after it with %llu of the transmitted sign\n",
+                  test.name.c_str(), static_cast<unsigned long long>(test.reload_mark_at),
+                  static_cast<unsigned long long>(result.mark_handover),
+                  static_cast<unsigned long long>(result.reports_marked),
+                  static_cast<unsigned long long>(result.reports_resolved),
+                  static_cast<unsigned long long>(result.reports_resolved_right));
+      tally.check(result.mark_handover != UINT64_MAX && result.mark_handover <= test.reload_mark_at + frame_beats,
+                  label + " model hand-over at the first hit after the reload mark, step " +
+                      std::to_string(result.mark_handover));
+      if (test.reload_mark_second != UINT64_MAX) {
+        std::printf("     %s: second mark at beat %llu, next hand-over at step %llu, %llu of its six beats unerased\n",
+                    test.name.c_str(), static_cast<unsigned long long>(test.reload_mark_second),
+                    static_cast<unsigned long long>(result.second_handover),
+                    static_cast<unsigned long long>(result.second_unerased));
+        tally.check(result.second_handover != UINT64_MAX &&
+                        result.second_handover <= test.reload_mark_second + frame_beats,
+                    label + " model hand-over at the first hit after the second mark, step " +
+                        std::to_string(result.second_handover));
+        tally.check(result.second_unerased == 0,
+                    label + " unit beats after the second mark without every erase bit: " +
+                        std::to_string(result.second_unerased));
+      }
+      if (test.cfg.pilots_on && test.reload_mark_second == UINT64_MAX)
+        tally.check(result.reports_marked == 0 && result.reports_resolved > 0 &&
+                        result.reports_resolved_right == result.reports_resolved,
+                    label + " model pilot reports from the reload mark to the hand-over " +
+                        std::to_string(result.reports_marked) + ", after it " +
+                        std::to_string(result.reports_resolved) + " with " +
+                        std::to_string(result.reports_resolved_right) + " of the transmitted sign");
+    }
     if (test.want_final != FsyState::search)
       tally.check(result.truth.empty() && result.truth_checked > 0,
                   label + " model against the transmitted frame: " +
