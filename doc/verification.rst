@@ -1896,10 +1896,11 @@ elab``, ``make test`` and ``make formal`` come from ``bash .ci/run`` on
 revision 190f34a in a clean clone with an empty home folder, the scoring
 of the known failures from runs on revision 9e97994, whose RTL and
 testbenches are those of 1033085, ``make mutants`` and ``make
-prove-mutants`` from runs on revisions 29d5d01 and 9c4ac14, which hold the
-registered flush and the ``nsy_ain``, ``nsy_llr``, ``nsy_fsy``,
-``nsy_sup`` and ``nsy_csr`` changes made after 1033085, and the acceptance
-figures from ``make accept`` with one part at a time. The acceptance rows give the figures of revision bd12ecd, whose RTL differs from
+prove-mutants`` from runs on revision d7aa857, which holds the registered
+flush, the reload mark of ``nsy_cpe`` and ``nsy_fsy`` and the ``nsy_ain``,
+``nsy_llr``, ``nsy_sup`` and ``nsy_csr`` changes made after 1033085, and
+the acceptance figures from ``make accept`` with one part at a time. The
+acceptance rows give the figures of revision bd12ecd, whose RTL differs from
 that of the release only in ``nsy_fsy`` (the pilot alignment check in two
 parts and the flywheel registers of dac6eba), and name the revision of every
 earlier figure that they keep. ``ACCEPT_ONLY=fade`` and ``ACCEPT_ONLY=dp-qpsk``
@@ -1935,14 +1936,14 @@ the RTL unchanged.
      - Passes. Repacker at k-induction depth 8, flywheel at depth 6, unwrap
        for M = 2 and M = 4 at depth 4, 65 s beside ``make test``.
    * - ``make mutants``
-     - 53 rows. On revision 29d5d01, 39 run and 39 killed, 541 s at 3 jobs
-       with an empty compiler cache and no logs of ``make test``, so the
-       22 tests of the table first ran on the unmodified RTL, where none
-       scored a kill. 31 kills are failed checks on a closing line (7 of
-       them with a failed assertion as well) and 8 failed assertions of a
-       bound checker alone. M22 left the table with its line, and M08
-       follows its line to the registered flush. M04, M17, M19, M25, M26,
-       M31, M33, M43, M45, M51, M53, M56 and M57 are proved equivalent and not run, and M54 is waived (see
+     - 53 rows. On revision d7aa857, 39 run and 39 killed, 331 s at 3 jobs
+       without logs of ``make test``, so the 22 tests of the table first ran
+       on the unmodified RTL, where none scored a kill. 31 kills are failed
+       checks on a closing line (7 of them with a failed assertion as well)
+       and 8 failed assertions of a bound checker alone. M22 left the table
+       with its line, and M08 follows its line to the registered flush. M04,
+       M17, M19, M25, M26, M31, M33, M43, M45, M51, M53, M56 and M57 are
+       proved equivalent and not run, and M54 is waived (see
        ``dv/mutants/README.rst``). Of the ten rows drawn with reset lines in
        the pool, M48, M49, M50, M52 and M55 are killed, M51, M53, M56 and
        M57 are proved equivalent and M54 is waived. M39 selects
@@ -1950,12 +1951,13 @@ the RTL unchanged.
        the sum plus F, its meaning before the flywheel registers of dac6eba,
        and M38 moved with the alignment check.
    * - ``make prove-mutants``
-     - All 13 proofs of ``dv/mutants/equivalent.txt`` pass, on revision
-       9c4ac14 (M17, M19, M26, M33, M45, M53 and M56 on 29d5d01, whose RTL
-       and proof files for them are the same), in 778 s in all, the longest M26 (182 s), M33 (136 s), M25
-       (98 s) and M45 (81 s). M25 needed a new environment, because the
-       prefix of ``nsy_cpe`` now sees the first flush in the second clock
-       after reset (see ``dv/mutants/README.rst``).
+     - All 13 proofs of ``dv/mutants/equivalent.txt`` pass. M25, M31, M33,
+       M45, M51 and M56 were run on revision d7aa857 (620 s, the longest M33
+       with 206 s, M45 with 156 s and M56 with 132 s). The other seven were
+       run on 29d5d01 and 9c4ac14, whose modules and guarantee proofs for
+       them are those of d7aa857 (M26 the longest with 182 s). M25 needed a new
+       environment, because the prefix of ``nsy_cpe`` now sees the first
+       flush in the second clock after reset (see ``dv/mutants/README.rst``).
    * - ``bash .ci/run``
      - Exit 0 in 13 min 23 s on 8 cores, with a layout run at raised
        priority, three unit syntheses and a netlist simulation beside it.

@@ -102,7 +102,7 @@ measured it. Targets are those of the requirements.
 | Line and branch coverage per unit, every unit, model-comparison and top-level test, with the exclusions of `dv/cover/exclude.txt` | 94.5 % (`nsy_ddc`) to 100 % (`nsy_csr`), every cover point hit; toggle 71.3 % (`nsy_sup`) to 99.5 % (`nsy_eq`) from the unit tests and model comparisons only; taken on a376333 of this release before the `nsy_fsy` changes, not run again as a whole. The unit tests, model comparisons and `test-top-slip-in-fade` alone on 9e1d651, with the returning arms counted: 95.4 % (`nsy_ddc`) to 100 % | 90 % | `make cover` (run in four parts of `dv/cover/run_cover.py`, merged) |
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
 | Tests | 85 of 89 targets pass, 4 are listed known failures (190f34a). On 9e97994 the 4 listed targets fail only the checks of their entries (2, 2, 2 and 3) and the 22 unit tests and model comparisons of the mutant table pass; the other targets were not run there | | `make test` in `bash .ci/run` (190f34a), the targets alone through `dv/scripts/run_tests.py` (9e97994) |
-| Mutants killed | 39 of 39 run, 53 rows, 541 s at 3 jobs with the baselines of its 22 tests (29d5d01). M04, M17, M19, M25, M26, M31, M33, M43, M45, M51, M53, M56 and M57 proved equivalent (9c4ac14, the same RTL and table), M54 waived | at most two waived | `make mutants JOBS=3`, `make prove-mutants` |
+| Mutants killed | 39 of 39 run, 53 rows, 331 s at 3 jobs with the baselines of its 22 tests (d7aa857). M04, M17, M19, M25, M26, M31, M33, M43, M45, M51, M53, M56 and M57 proved equivalent (M25, M31, M33, M45, M51 and M56 on d7aa857, the others on 29d5d01 and 9c4ac14 with the same modules), M54 waived | at most two waived | `make mutants JOBS=3`, `make prove-mutants` |
 | `bash .ci/run` wall time (lint, elab, test, formal, mutants) on 8 cores, clean clone, empty home folder | 13 min 23 s measured on 190f34a with a layout run at raised priority, three unit syntheses and a netlist simulation beside it: make test 538 s, make mutants 233 s. 15 min 42 s on 71c1504 and 17 min 24 s on 9f1d909 under a similar load, where about 8.6 minutes with the setup was computed from the processor times of the run (3,841 s in all); not measured on 8 idle cores | ten minutes | `bash .ci/run` |
 | Unit synthesis on ASAP7, slow corner, before placement | Met by `nsy_ain` (+323.5 ps), `nsy_pol` (+98.2 ps) and `nsy_cfe` (+118.2 ps) at bd12ecd, and by `nsy_llr` (+233.1 ps), `nsy_csr` (+612.0 ps) and `nsy_sup` (+45.5 ps) at earlier revisions. The anti-alias filter alone misses its output port budget by 161.6 ps (130,506 cells). `nsy_fsy` (+224.5 ps) at 190f34a after its flywheel paths were shortened. `nsy_ddc`, `nsy_tr` and `nsy_cpe` not synthesized since their last change, `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
 | Layout on ASAP7, routed, slow and fast corners | `nsy_sup` (release RTL): setup +62.2 ps (slow) and +854.6 ps (fast), hold -0.4 ps and -4.9 ps on 43 endpoints after detailed routing, 0 DRC, 0 antenna; `nsy_csr` stops in clock tree synthesis at the hold buffer limit (-275.1 ps after repair) in every layout tried; larger units not laid out for memory | every net routed, no router DRC violation, no negative setup or hold slack at either corner | `make pnr DESIGN=nsy_sup`, `make pnr DESIGN=nsy_csr` |
