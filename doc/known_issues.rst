@@ -97,8 +97,9 @@ Missed targets and failing tests
      - On a carrier ramp of 2.5·10^-7 cycles per symbol squared at 2.5 GBaud
        (1.56·10^12 Hz/s, about 7,800 times the largest Doppler rate of the
        ``nsy_cfe`` chapter) the BER over the decisions due one pilot interval
-       after the two fades is 1.3·10^-3 and 1.02·10^-2 against 10^-2,
-       because F is held in every fade at D = 1 and falls behind the ramp
+       after the second fade is 1.74·10^-2 against 10^-2, with one run of
+       zero LLRs outside the fades, because F is held in every fade at D = 1
+       and falls behind the ramp
        (see the Doppler row of the limits). The figures vary with the draw
        (``build/top/Vnsy_top fade-doppler-steep`` with another seed). The held
        rate is also not complete when the fades begin. A ramp this steep is
@@ -109,6 +110,21 @@ Missed targets and failing tests
        ``test-top-fade-doppler`` at this rate before that test was set to the
        largest stated rate, and they were the same with the carrier loop held
        or enabled in these fades.
+   * - ``test-top-dp-bpsk-pair-y-fsy``
+     - The scenario of ``test-top-dp-bpsk-pair-y`` on seed 6 was chosen
+       because both rows of ``nsy_eq`` reached ``nsy_fsy`` on polarization Y.
+       With the flush registered at the unit inputs the degenerate detector
+       of ``nsy_eq`` splits them first, so the bench's precondition
+       (``FSY_STATUS.DEGENERATE`` rises at least once) fails while the block
+       acquires normally. No seed was found whose run reaches the pair-on-Y
+       detection of ``nsy_fsy`` in acquisition and also fails on the
+       revision before that detection for the original reason. The
+       detection itself is run by ``test-fsy`` and ``cmp-fsy``, and in
+       tracking by ``test-top-dp-degenerate-pair-y``.
+   * - ``test-top-dp-bpsk-mixed`` on other seeds
+     - The make target runs seed 3, which passes. Seed 4 fails one check:
+       six frames in tracking give a BER of 1.0·10^-2 against a bound of
+       9·10^-4. This was found by a seed sweep and was not traced.
    * - ``test-top-fade-shift``, ``test-top-fade-shift-qpsk``
      - The channel's path delay grows by one symbol inside the 10 dB fade
        and shrinks by one inside the complete loss. After each fade the
