@@ -121,10 +121,6 @@ Missed targets and failing tests
        revision before that detection for the original reason. The
        detection itself is run by ``test-fsy`` and ``cmp-fsy``, and in
        tracking by ``test-top-dp-degenerate-pair-y``.
-   * - ``test-top-dp-bpsk-mixed`` on other seeds
-     - The make target runs seed 3, which passes. Seed 4 fails one check:
-       six frames in tracking give a BER of 1.0·10^-2 against a bound of
-       9·10^-4. This was found by a seed sweep and was not traced.
    * - ``test-top-fade-shift``, ``test-top-fade-shift-qpsk``
      - The channel's path delay grows by one symbol inside the 10 dB fade
        and shrinks by one inside the complete loss. After each fade the
