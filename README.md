@@ -78,7 +78,7 @@ measured it. Targets are those of the requirements.
 | Same, CMA equalizer tracking (`EQ.DD_LMS` clear) | 0.20 dB on revision bd12ecd (met, at least 111 errors per point; 0.91 dB on an earlier revision when CMA was the reset setting) | at most 1.0 dB | `make accept ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=cma` |
 | Same conditions, NumPy floating-point receiver | 0.26 dB, run again on revision bd12ecd | | `make accept ACCEPT_ONLY=sp-bpsk`, on bd12ecd in the `ACCEPT_EQ=cma` run (the floating-point receiver has no EQ setting) |
 | DP-QPSK implementation loss at BER 1e-3, same conditions, carrier Rs/16, reset equalizer tracking | 0.69 dB on revision bd12ecd (met, at least 106 errors per point; 1.16 dB before the start taps of `nsy_eq`, 1.89 dB on the previous release) | at most 1.5 dB | `make accept ACCEPT_ONLY=dp-qpsk` |
-| Fade recovery (acceptance 2), 10 dB fades from 3 dB above the RTL's BER 1e-3 point at 2.5 GBaud | On revision bd12ecd from Es/N0 10.01 dB (BER 1e-3 point 7.01 dB): 20 µs: 512 symbols, BER 0; 200 µs: 512 symbols, BER 8.1e-5; no frame misaligned (both met, the same figures as from 10.23 dB before the start taps of `nsy_eq`) | BER below 1e-2 within 8,192 symbols plus one pilot interval | `make accept ACCEPT_ONLY=fade`, with its BER 1e-3 point measured in the same run |
+| Fade recovery (acceptance 2), 10 dB fades from 3 dB above the RTL's BER 1e-3 point at 2.5 GBaud | On revision d85d7aa from Es/N0 10.00 dB (BER 1e-3 point 7.00 dB measured in the same run, 0.21 dB from theory): 20 µs: 512 symbols, BER 0; 200 µs: 512 symbols, BER 8.1e-5; no frame misaligned (both met) | BER below 1e-2 within 8,192 symbols plus one pilot interval | `make accept ACCEPT_ONLY=fade`, with its BER 1e-3 point measured in the same run |
 | Fade marking at D = 64 (28.125 MBaud, 3,375 Hz per laser, `SUP_FADE` 0x2000B000), one 10 dB fade of 500 symbols at Es/N0 11 dB | 54 of 54 `nsy_fsy` output beats from the detection latency to the fade end marked, none outside; BER 3.3e-4 from the decisions due after the fade | | `make test-top-fade-slow` |
 | Unlock window against the channel, VV flag, lock and unlock dwells of 4 ticks, 2.5 GBaud, carrier offset of Rs/16 over 256 symbols in tracking | window from -9.8 to +262.5 symbols of the burst, zero LLRs from +2.3 symbols of its onset to +2.0 symbols of its end (bound 24.7) | | `make test-top-unlock-align` |
 | Same at the reset dwells (16 and 64 ticks), burst of 640 symbols | window from -9.8 to +640.2 symbols of the burst, zero LLRs from 314.2 symbols after its onset (286 to 314 computed, bound 24.7) | | `make test-top-unlock-dwell` |
@@ -101,9 +101,9 @@ measured it. Targets are those of the requirements.
 | `make formal` run time, three proofs | about 10 s | | `make formal` in `bash .ci/run` |
 | Line and branch coverage per unit, every unit, model-comparison and top-level test, with the exclusions of `dv/cover/exclude.txt` | 94.5 % (`nsy_ddc`) to 100 % (`nsy_csr`), every cover point hit; toggle 71.3 % (`nsy_sup`) to 99.5 % (`nsy_eq`) from the unit tests and model comparisons only; taken on a376333 of this release before the `nsy_fsy` changes, not run again as a whole. The unit tests, model comparisons and `test-top-slip-in-fade` alone on 9e1d651, with the returning arms counted: 95.4 % (`nsy_ddc`) to 100 % | 90 % | `make cover` (run in four parts of `dv/cover/run_cover.py`, merged) |
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
-| Tests | 85 of 89 targets pass, 4 are listed known failures (190f34a). On 9e97994 the 4 listed targets fail only the checks of their entries (2, 2, 2 and 3) and the 22 unit tests and model comparisons of the mutant table pass; the other targets were not run there | | `make test` in `bash .ci/run` (190f34a), the targets alone through `dv/scripts/run_tests.py` (9e97994) |
-| Mutants killed | 39 of 39 run, 53 rows, 331 s at 3 jobs with the baselines of its 22 tests (d7aa857). M04, M17, M19, M25, M26, M31, M33, M43, M45, M51, M53, M56 and M57 proved equivalent (M25, M31, M33, M45, M51 and M56 on d7aa857, the others on 29d5d01 and 9c4ac14 with the same modules), M54 waived | at most two waived | `make mutants JOBS=3`, `make prove-mutants` |
-| `bash .ci/run` wall time (lint, elab, test, formal, mutants) on 8 cores, clean clone, empty home folder | 13 min 23 s measured on 190f34a with a layout run at raised priority, three unit syntheses and a netlist simulation beside it: make test 538 s, make mutants 233 s. 15 min 42 s on 71c1504 and 17 min 24 s on 9f1d909 under a similar load, where about 8.6 minutes with the setup was computed from the processor times of the run (3,841 s in all); not measured on 8 idle cores | ten minutes | `bash .ci/run` |
+| Tests | 97 of 104 targets pass and 7 are listed known failures, each failing only the checks of its entry (d85d7aa) | | `make test` in `bash .ci/run` |
+| Mutants killed | 39 of 39 run, 53 rows (d85d7aa). M04, M17, M19, M25, M26, M31, M33, M43, M45, M51, M53, M56 and M57 proved equivalent (M25, M31, M33, M45, M51 and M56 on d7aa857, the others on 29d5d01 and 9c4ac14 with the same modules), M54 waived | at most two waived | `make mutants` in `bash .ci/run`, `make prove-mutants` |
+| `bash .ci/run` wall time (lint, elab, test, formal, mutants) on 8 cores, clean clone, empty home folder | 7 min 42 s measured on d85d7aa with a layout and unit syntheses running beside it: make test 222 s, make mutants 224 s | ten minutes | `bash .ci/run` |
 | Unit synthesis on ASAP7, slow corner, before placement | Met by `nsy_ain` (+323.5 ps), `nsy_pol` (+98.2 ps) and `nsy_cfe` (+118.2 ps) at bd12ecd, and by `nsy_llr` (+233.1 ps), `nsy_csr` (+612.0 ps) and `nsy_sup` (+45.5 ps) at earlier revisions. The anti-alias filter alone misses its output port budget by 161.6 ps (130,506 cells). `nsy_fsy` (+224.5 ps) at 190f34a after its flywheel paths were shortened. `nsy_ddc`, `nsy_tr` and `nsy_cpe` not synthesized since their last change, `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
 | Layout on ASAP7, routed, slow and fast corners | `nsy_sup` (release RTL): setup +62.2 ps (slow) and +854.6 ps (fast), hold -0.4 ps and -4.9 ps on 43 endpoints after detailed routing, 0 DRC, 0 antenna; `nsy_csr` stops in clock tree synthesis at the hold buffer limit (-275.1 ps after repair) in every layout tried; larger units not laid out for memory | every net routed, no router DRC violation, no negative setup or hold slack at either corner | `make pnr DESIGN=nsy_sup`, `make pnr DESIGN=nsy_csr` |
 
