@@ -74,16 +74,16 @@ measured it. Targets are those of the requirements.
 
 | Result | Value | Target | Make target |
 |---|---|---|---|
-| SP-BPSK implementation loss at BER 1e-3, 2.5 GBaud, +50 ppm, carrier Rs/8, 300 kHz per laser, random polarization, counted in steady tracking, reset equalizer tracking (DD-LMS after the settle wait) | 0.22 dB on revision bd12ecd (met, at least 110 errors per point; 0.44 dB before the start taps of `nsy_eq`) | at most 1.0 dB | `make accept ACCEPT_ONLY=sp-bpsk`, on bd12ecd the same sweep run first by `make accept ACCEPT_ONLY=fade` |
-| Same, CMA equalizer tracking (`EQ.DD_LMS` clear) | 0.20 dB on revision bd12ecd (met, at least 111 errors per point; 0.91 dB on an earlier revision when CMA was the reset setting) | at most 1.0 dB | `make accept ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=cma` |
-| Same conditions, NumPy floating-point receiver | 0.26 dB, run again on revision bd12ecd | | `make accept ACCEPT_ONLY=sp-bpsk`, on bd12ecd in the `ACCEPT_EQ=cma` run (the floating-point receiver has no EQ setting) |
+| SP-BPSK implementation loss at BER 1e-3, 2.5 GBaud, +50 ppm, carrier Rs/8, 300 kHz per laser, random polarization, counted in steady tracking, reset equalizer tracking (DD-LMS after the settle wait) | 0.21 dB on revision d85d7aa (met, at least 110 errors per point; 0.22 dB on bd12ecd) | at most 1.0 dB | `make accept ACCEPT_ONLY=sp-bpsk` |
+| Same, CMA equalizer tracking (`EQ.DD_LMS` clear) | 0.20 dB on revision bd12ecd (met, at least 111 errors per point), not run again on d85d7aa | at most 1.0 dB | `make accept ACCEPT_ONLY=sp-bpsk ACCEPT_EQ=cma` |
+| Same conditions, NumPy floating-point receiver | 0.26 dB, run again on revision d85d7aa | | `make accept ACCEPT_ONLY=sp-bpsk` |
 | DP-QPSK implementation loss at BER 1e-3, same conditions, carrier Rs/16, reset equalizer tracking | 0.67 dB on revision d85d7aa (met, at least 109 errors per point; 0.69 dB on bd12ecd) | at most 1.5 dB | `make accept ACCEPT_ONLY=dp-qpsk` |
 | Fade recovery (acceptance 2), 10 dB fades from 3 dB above the RTL's BER 1e-3 point at 2.5 GBaud | On revision d85d7aa from Es/N0 10.00 dB (BER 1e-3 point 7.00 dB measured in the same run, 0.21 dB from theory): 20 µs: 512 symbols, BER 0; 200 µs: 512 symbols, BER 8.1e-5; no frame misaligned (both met) | BER below 1e-2 within 8,192 symbols plus one pilot interval | `make accept ACCEPT_ONLY=fade`, with its BER 1e-3 point measured in the same run |
 | Fade marking at D = 64 (28.125 MBaud, 3,375 Hz per laser, `SUP_FADE` 0x2000B000), one 10 dB fade of 500 symbols at Es/N0 11 dB | 54 of 54 `nsy_fsy` output beats from the detection latency to the fade end marked, none outside; BER 3.3e-4 from the decisions due after the fade | | `make test-top-fade-slow` |
 | Unlock window against the channel, VV flag, lock and unlock dwells of 4 ticks, 2.5 GBaud, carrier offset of Rs/16 over 256 symbols in tracking | window from -9.8 to +262.5 symbols of the burst, zero LLRs from +2.3 symbols of its onset to +2.0 symbols of its end (bound 24.7) | | `make test-top-unlock-align` |
 | Same at the reset dwells (16 and 64 ticks), burst of 640 symbols | window from -9.8 to +640.2 symbols of the burst, zero LLRs from 314.2 symbols after its onset (286 to 314 computed, bound 24.7) | | `make test-top-unlock-dwell` |
 | Cold acquisition, first good frame (acceptance 3), SP-BPSK, linewidth of acceptance 1 scaled to the symbol rate, ±50 ppm and ±Rs/5 in all four sign pairs at each of the nine rate points | met in 36 of 36 runs on revision d85d7aa (10,618 to 18,048 symbols) | two frame periods plus 65,536 symbols | `make accept ACCEPT_ONLY=acquire` (its corner run) |
-| Same at 2 x 300 kHz at every rate, signs alternating | met on revision bd12ecd at the seven points from 3.6 GBaud to 200 MBaud (11,675 to 18,048 symbols); missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64), laser phase noise | two frame periods plus 65,536 symbols | `make test-top-range-acquire`, run on bd12ecd as the second run of `make accept ACCEPT_ONLY=acquire` |
+| Same at 2 x 300 kHz at every rate, signs alternating | met on revision d85d7aa at the seven points from 3.6 GBaud to 200 MBaud (11,740 to 18,048 symbols); missed at 60 MBaud (D = 32) and 28.125 MBaud (D = 64), laser phase noise | two frame periods plus 65,536 symbols | `make test-top-range-acquire`, the second run of `make accept ACCEPT_ONLY=acquire` |
 | Carrier frequency loop latency, window close to the first corrected beat | 23 beats at W = 8, 32 and 64 | at most 24 | `make test-cfe-latency` |
 | Decision-directed LMS loop latency | 9 beats, 10 in DP-BPSK | at most 24 | `make test-eq` |
 | AGC loop latency, 12 dB power step to the first gain change | 7 beats | at most 24 | `make test-ain` |
