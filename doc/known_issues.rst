@@ -198,7 +198,7 @@ Missed targets and failing tests
        requirements do not set for these rates, no frame is delivered whole
        and without a wrong decision within 1.5 times the limit of 67,584
        symbols at these two points (101,380 and 101,378 symbols run). The
-       other seven rate points meet the limit with 12,765 to 18,048
+       other seven rate points meet the limit with 11,740 to 18,048
        symbols. The cause is the laser phase noise at these rates, as in
        ``test-top-range-dec64``.
    * - Mutant equivalence proofs are not run by eqy or mcy
@@ -210,20 +210,6 @@ Missed targets and failing tests
        with the assumptions of M19 and M25 proved on the parent. No eqy or mcy
        configuration exists. The proofs run outside CI, and one link of the
        M25 argument (the flush wiring in ``nsy_top``) was read, not proved.
-   * - CI wall time over ten minutes
-     - The ten-minute aim is shown by computation only. ``bash .ci/run`` on
-       revision 9f1d909 passed in 17 min 24 s on 8 cores in a clean clone
-       with an empty home folder, with layout, synthesis and other test runs
-       beside it (load average 15 to 39): ``make test`` 693 s and
-       ``make mutants`` 314 s, with lint, elaboration and the proofs beside
-       them. From the processor time of every target and every mutant of
-       that run, 8 idle cores would take about 8.6 minutes with the 28 s
-       setup, and the processor times of a loaded machine lean high. The
-       release revision 190f34a passed in 13 min 23 s with a layout run at
-       raised priority, three unit syntheses and a netlist simulation beside
-       it: ``make test`` 538 s, ``make mutants`` 233 s. No run on 8 idle
-       cores was made, because the layout runs of the release held the
-       machine.
    * - Synthesis and timing of every unit at its current RTL
      - The whole top has not been synthesized. ``nsy_csr`` (5eb9e8b) and
        ``nsy_sup`` (fc9bb22) were synthesized at their current RTL with no
