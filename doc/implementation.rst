@@ -418,36 +418,32 @@ timing arcs of the fast cells (XOR and XNOR among them) have no match in the
 slow cells (STA-1111). Their effect on the fast-corner figures has not been
 examined.
 
-Both units below were laid out with the port delays taken from the clock at
-a register of the unit and a setup repair margin of 5 ps (``syn/config.mk``).
-The flow stages and their figures come from the ``make pnr`` logs.
+``nsy_sup`` was laid out from its RTL of ec6f1d0, which is that of this
+release, with the constraints above, a
+setup repair margin of 5 ps and a hold repair margin of 30 ps
+(``syn/config.mk``). Clock tree synthesis found 627 endpoints with hold
+violations and inserted 1,079 hold buffers. After global routing the setup
+repair left +4.1 ps and the hold repair four more buffers. Detailed routing
+took 40 minutes and 12.1 GB and ended with no DRC violation.
+``make pnr-report`` on the routed unit gives:
 
-``nsy_sup`` was laid out at bd12ecd, whose RTL is that of the release. It
-came out of clock tree synthesis with no setup violation and 219 hold
-buffers, and out of global routing with no setup or hold violation (clock
-slack +25.5 ps, 20 min). Detailed routing took 83 min and 12.5 GB and
-ended with no DRC violation. ``make pnr-report`` on the routed unit gives:
+=======  ========  =======  ==========  =========  ========  =======  ==========  =========  =========  ======  ==========  =====  ===  =========
+Unit     WC setup  WC hold  WC          WC         BC setup  BC hold  BC          BC         Standard   Macros  Area (µm²)  Util.  DRC  Antenna
+         (ps)      (ps)     recovery    removal    (ps)      (ps)     recovery    removal    cells                          (%)         nets/pins
+                            (ps)        (ps)                          (ps)        (ps)
+=======  ========  =======  ==========  =========  ========  =======  ==========  =========  =========  ======  ==========  =====  ===  =========
+nsy_sup  +42.1     +50.0    +1,329.0    +81.7      +860.4    +26.9    +1,705.0    +49.3      41,856     2       5,858       43.4   0    0/0
+=======  ========  =======  ==========  =========  ========  =======  ==========  =========  =========  ======  ==========  =====  ===  =========
 
-=======  ========  =======  ========  =======  =========  ======  ==========  =====  ===  =========
-Unit     WC setup  WC hold  BC setup  BC hold  Standard   Macros  Area (µm²)  Util.  DRC  Antenna
-         (ps)      (ps)     (ps)      (ps)     cells                          (%)         nets/pins
-=======  ========  =======  ========  =======  =========  ======  ==========  =====  ===  =========
-nsy_sup  +62.2     -0.4     +854.6    -4.9     41,530     2       5,832       42.8   0    0/0
-=======  ========  =======  ========  =======  =========  ======  ==========  =====  ===  =========
-
-Setup is met at both corners. Hold misses by a few picoseconds on 43
-endpoints (total -80.4 ps), all introduced by the routed parasitics after
-the last hold repair of the flow, which runs after global routing: at the
-slow corner on one endpoint, the registered ``csr_sup_cfg`` field 188 from
-its input port (-0.4 ps), and at the fast corner on the write address and
-data of the stamp log tile (``u_stamp.u_log``, worst -4.9 ps on
-``waddr_in[6]``). The flow has no hold repair after detailed routing, and
-none was added.
-
-A layout of 7f80fd1, before the lock edges of ``nsy_sup_lock`` were compared
-side by side, had stopped the setup repair after global routing at -46.2 ps
-on 15 endpoints of the unlock window (``lock_llr_unlock``), through the chain
-of four tag comparisons that the side-by-side form replaced.
+Every slack is positive at both corners, so the unit passes the layout
+gate. The hold margin is 30 ps because the write ports of the
+``fakeregfile_128x64`` tiles have a hold time of 50 ps at both corners
+while a register's clock-to-output time is much shorter at the fast corner,
+and detailed routing moved the fast-corner hold of the stamp log's write
+address by 16 ps after the last repair. With a margin of 10 ps the same
+flow on the ``nsy_sup`` RTL of the previous release passed global routing
+with no hold violation and ended at -6.1 ps fast-corner hold on 13
+endpoints of that write address, which ``make pnr-report`` failed.
 
 ``nsy_csr`` has nine ``fakeram7_2048x39`` capture tiles, 92 % of its area,
 and every layout of it stopped in clock tree synthesis or before, so it has
