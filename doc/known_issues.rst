@@ -264,7 +264,7 @@ Missed targets and failing tests
        test requires none, so the least-squares table was kept digit for
        digit. Fewer taps in the bands that need less rejection were not
        tried.
-   * - ``nsy_csr`` not routed, ``nsy_sup`` routed with small hold misses
+   * - ``nsy_csr`` not routed, and no layout of the larger units
      - Every layout of ``nsy_csr`` stopped in clock tree synthesis at the
        flow's hold buffer limit (RSZ-0060), or in power grid insertion at
        65 % utilization. On the release RTL at 55 % utilization the hold
@@ -275,10 +275,11 @@ Missed targets and failing tests
        them. Two runs with other clock tree options left that tree as it was
        (implementation chapter, Layout, with the untried remedies). The
        requirement to route ``nsy_csr`` at both corners is missed after
-       these attempts. ``nsy_sup`` is routed at both corners on the
-       release RTL with setup met, but hold misses by 0.4 ps at the slow
-       corner and by 4.9 ps at the fast corner on 43 endpoints after
-       detailed routing, for which the flow has no repair (implementation
+       these attempts, and ``nsy_csr`` has not been laid out with the
+       driving cells, loads and reset timing of ``syn/constraint.sdc`` or
+       since its RTL last changed (the retune mode fields one clock later).
+       ``test-csr-netlist`` runs a netlist synthesized before that change.
+       ``nsy_sup`` passes the layout gate at both corners (implementation
        chapter, Layout). Every unit other than ``nsy_sup``
        and ``nsy_csr`` has more than 60,000 cells, and a layout of that size
        needs about 18 GB in this flow, more than the machine used could give
