@@ -278,7 +278,7 @@ Missed targets and failing tests
        these attempts, and ``nsy_csr`` has not been laid out with the
        driving cells, loads and reset timing of ``syn/constraint.sdc`` or
        since its RTL last changed (the retune mode fields one clock later).
-       ``test-csr-netlist`` runs a netlist synthesized before that change.
+       ``make test-csr-netlist`` has not been run since that change.
        ``nsy_sup`` passes the layout gate at both corners (implementation
        chapter, Layout). Every unit other than ``nsy_sup``
        and ``nsy_csr`` has more than 60,000 cells, and a layout of that size
