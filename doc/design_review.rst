@@ -2493,3 +2493,184 @@ result is usable. The rows are numbered H1 onwards.
      - The spans at both ends of the rate range are in the known-issues row.
        The other points lapse with the change.
      - Wording.
+
+AGC fade restore, degenerate pairs, settle wait and FIFO writer
+---------------------------------------------------------------
+
+The ``nsy_ain`` chapter for the fade restore of the gain average, lock run
+and attack age, the ``nsy_fsy`` and ``nsy_eq`` chapters for degenerate pairs
+on either polarization, the ``nsy_sup`` chapter for the equalizer and
+carrier settle before SUP_TRACK, and the ``nsy_llr`` chapter for the FIFO
+writer of up to four beats per clock were reviewed from the specification
+alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - G1
+     - DP-QPSK, pilots on, both rows drift onto Y in tracking. After the
+       reload the first pilot report is formed against the other
+       polarization's pilot sequence and resolves ``nsy_cpe``, so about a
+       frame of exchanged LLRs leaves unerased. A pair on X with the X row
+       off centre shifts the reloaded stream the same way.
+     - medium
+     - ``nsy_fsy`` makes no pilot report while its degenerate report is set,
+       so only the hand-over of the next hit resolves.
+     - ``test-fsy`` pilot cases of a pair on Y, on X crossed and on X one
+       symbol early, ``cmp-fsy``, ``test-top-dp-degenerate-pair-y``. All
+       pass.
+   * - G2
+     - DP modes. The dispersion sits on a plateau above ``cma_thresh`` for
+       two blocks and then falls. The CMA flag sets in the middle of the
+       next block and ``SUP_CMA`` leaves on the settled verdict of the
+       plateau while the rows are still separating.
+     - medium
+     - A settled verdict counts only while the CMA flag is set.
+     - ``test-sup`` plateau-then-fall case and ``cmp-sup`` ``dual_plateau``.
+       Both pass.
+   * - G3
+     - DP-QPSK at the reset ``N_cw`` of 16,384. The catch-up after a restart
+       that keeps the count places 64 LLRs a beat while the open codeword
+       fills the FIFO, so codewords are dropped with ``m_axis_tready`` high.
+     - medium
+     - A catch-up paced by FIFO room was built and taken out again after
+       rows V1 and V2. Not fixed. A coast that runs in real time through a
+       kept flush is the proposed fix (known issues).
+     - ``test-top-outage-dp-qpsk-reset-ncw`` and ``-fast``, listed known
+       failures.
+   * - G4
+     - D = 1. A held window closes and a new one opens on consecutive
+       decisions with a converter gap in the one closed clock, so the new
+       window reloads the kept state of the earlier fade.
+     - low
+     - The kept entry stores its onset and is reloaded only for a window
+       with the same onset.
+     - ``test-ain`` and ``cmp-ain`` window after a closed window. Both pass.
+   * - G5
+     - The gain average follows the gain only while the loop is unlocked,
+       so it lags a downward ramp. After a complete loss at high SNR a fade
+       in the first microsecond restores a gain up to 11 dB too high and the
+       window flickers. The same lag kept ``SUP_SWEEP`` in a cycle of fades
+       after a holdover expiry inside a loss.
+     - low
+     - The average is also set to the gain on every overload update.
+     - ``test-ain`` and ``cmp-ain`` fade after a return,
+       ``test-top-fade-end-restart``. All pass.
+   * - G6
+     - The ``nsy_ain`` chapter said the decision delay at D = 64 saturates
+       the attack age, and its gear case named attack figures of another
+       shift.
+     - low
+     - Figures recomputed, the shift of the case stated.
+     - Wording.
+   * - G7
+     - The interface said no codeword leaves before carrier lock after a
+       retune and that a frame detected before SUP_FRAME is never
+       delivered, against the ``nsy_llr`` placement rules.
+     - low
+     - Reworded to the codewords of the new acquisition, with the frame
+       whose placement starts within 16 positions.
+     - Wording.
+
+Flush registered at the unit inputs and a paced catch-up
+--------------------------------------------------------
+
+The chapters for the flush registered at the input of every unit, and for a
+catch-up of the coast paced by a room signal from ``nsy_llr`` to
+``nsy_fsy``, were reviewed from the specification alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - V1
+     - DP-QPSK at 3.6 GBaud, reset ``N_cw``, pilots off, one codeword per
+       frame. The free FIFO words stay at 8 to 16, never reach the room
+       threshold, and the catch-up stops short of the restart lag, so no
+       preamble is taken and every step timeout adds lag. The block never
+       reacquires while the count is kept.
+     - high
+     - The paced catch-up was taken out (row G3).
+     - ``test-top-outage-dp-qpsk-reset-ncw-fast`` reacquires and drops
+       codewords, listed known failure.
+   * - V2
+     - A sink slower than the input, or a long stall after a kept restart,
+       holds the room signal low, so the lag never clears, and a saturated
+       lag can misnumber frames without ``RENUMBERED``.
+     - high
+     - The paced catch-up was taken out (row G3).
+     - ``test-top-stall`` and ``test-top-holdover-expiry`` pass.
+   * - V3
+     - A retune from D = 1 to D = 64. ``nsy_cfe`` takes a beat in the
+       second port-flush clock, and ``nsy_sup`` scales its residual with the
+       new decimation.
+     - low
+     - ``nsy_csr`` applies the mode fields of a retune one clock later.
+     - ``test-csr`` and ``cmp-csr`` retune timing. Both pass. No top-level
+       test hits the exact clock.
+   * - V4
+     - A retune that changes S under frame lock. A frame start in the second
+       port-flush clock is stamped with the new ``step_recip``.
+     - low
+     - As V3.
+     - As V3.
+
+Reload mark to nsy_fsy
+----------------------
+
+The ``nsy_cpe`` and ``nsy_fsy`` chapters for the Y row reload mark carried
+on to ``nsy_fsy``, which then hands over at the next hit and makes no pilot
+report until it, were reviewed from the specification alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - J1
+     - The reload mark lands on the beats of a hit that hands over.
+       ``nsy_cpe`` resolves from the next beat with a quadrant measured
+       before the reload, and ``nsy_fsy`` clears the erase bits of the
+       reloaded beats, so the reloaded stream can leave unerased with a
+       wrong quadrant for up to a frame.
+     - medium
+     - ``nsy_cpe`` ignores a hand-over within 9 beats after a mark, and
+       ``nsy_fsy`` keeps the erase bits from a marked beat on.
+     - ``test-fsy`` and ``cmp-fsy`` marks on s-1, s+2 and s+8 of a hit,
+       ``cmp-cpe``. All pass.
+   * - J2
+     - A mark on the beat tagged by the step of the handing-over hit never
+       set the reload flag, so pilot reports resumed at once.
+     - low
+     - Every step that tags a marked beat sets the flag, and only a later
+       hand-over clears it.
+     - As J1.
+   * - J3
+     - The interface still said no unit after ``nsy_cpe`` needs the marks.
+     - low
+     - Both marks are in the interface.
+     - Wording.
+   * - J4
+     - The reload flag was run by no test with a reload that ``nsy_fsy`` did
+       not report itself.
+     - medium
+     - Unit cases and a checker assertion that no pilot is reported while
+       the flag is set.
+     - ``test-fsy``, ``cmp-fsy`` and ``test-top-dp-bpsk-pair-y`` pass. A
+       top-level test that loads a degenerate row in ``SUP_CMA`` after the
+       frame is found is not built (known issues).
