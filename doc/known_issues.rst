@@ -211,17 +211,15 @@ Missed targets and failing tests
        configuration exists. The proofs run outside CI, and one link of the
        M25 argument (the flush wiring in ``nsy_top``) was read, not proved.
    * - Synthesis and timing of every unit at its current RTL
-     - The whole top has not been synthesized. ``nsy_csr`` (5eb9e8b) and
-       ``nsy_sup`` (fc9bb22) were synthesized at their current RTL with no
-       negative slack. ``nsy_llr`` met timing at 3534714, and its FIFO array
-       banks and writer of up to four beats per clock, added since, have not
-       been synthesized.
-       ``nsy_ain``, ``nsy_pol`` and ``nsy_cfe`` (bd12ecd) meet timing at
-       their current RTL, ``nsy_ain`` with ``csr_ain_cfg`` registered.
-       ``nsy_fsy`` (190f34a) meets timing at its current RTL, with the
-       worst register path at +659.3 ps and the worst port path at
-       +224.5 ps, after the 22 flywheel paths that missed the clock at
-       3534714 (total -318.2 ps) were shortened. ``nsy_ddc``,
+     - The whole top has not been synthesized. ``nsy_sup`` (ec6f1d0),
+       ``nsy_fsy`` (703208f) and ``nsy_llr`` (7be19bc) meet timing at their
+       current RTL with the constraints of this release. ``nsy_csr``
+       (5eb9e8b), ``nsy_ain`` (41555d3) and ``nsy_pol`` and ``nsy_cfe``
+       (bd12ecd) met timing at earlier RTL without the driving cells, loads
+       and reset timing of this release, and each has changed since:
+       ``nsy_ain``, ``nsy_pol`` and ``nsy_cfe`` register their flush input,
+       ``nsy_ain`` also restores a gain average, and ``nsy_csr`` applies the
+       mode fields of a retune a clock later. ``nsy_ddc``,
        ``nsy_tr`` and ``nsy_cpe`` changed after their last finished run, so
        their figures are from earlier RTL, and the port paths of the first
        three that failed the 30 % budget (``nsy_cpe`` -352.4 ps, ``nsy_ddc``
