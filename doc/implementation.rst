@@ -110,11 +110,11 @@ the change is listed below the table.
 Unit              RTL          Cells     Macros                  Worst slack  Worst register-to-register path
                                                                  (ps)
 ================  ===========  ========  ======================  ===========  ==============================================
-nsy_csr           2477f9a      19,860    9 fakeram7_2048x39      +612.0       +1,109.0 ps, capture state to the
-                                                                              capture start row
+nsy_csr           703208f      19,775    9 fakeram7_2048x39      +577.2       +1,206.5 ps, capture state to the
+                                                                              capture tiles
 nsy_sup           ec6f1d0      35,512    2 fakeregfile_128x64    +118.0       +311.8 ps, hold timer to the timeout
                                                                               count
-nsy_ain           bd12ecd      230,323   4 fakeregfile_128x64    +323.5       +431.1 ps, AGC lock count to the AGC gain
+nsy_ain           703208f      230,719   12 fakeregfile_128x64   +292.8       +387.2 ps, AGC lock run to the AGC gain
 nsy_pol           bd12ecd      288,934   none                    +98.2        +98.2 ps, ``cordic_q`` through two
                                                                               CORDIC iterations back to
                                                                               ``cordic_q`` in ``nsy_pol_est``
@@ -138,13 +138,16 @@ nsy_llr           7be19bc      114,335   16 fakeregfile_128x64   +155.9       +2
                                                                               codeword division to the FIFO tiles
 ================  ===========  ========  ======================  ===========  ==============================================
 
-The rows of ``nsy_sup`` (the synthesis step of its layout), ``nsy_fsy`` and
-``nsy_llr`` were taken with the constraints of this release, that is with
+The rows of ``nsy_sup`` (the synthesis step of its layout), ``nsy_ain``,
+``nsy_csr``, ``nsy_fsy`` and ``nsy_llr`` were taken with the constraints of
+this release, that is with
 the driving cell, the output load and the timed reset port of the unit
 (see the start of this chapter), and their RTL is that of this release. The
 worst path of ``nsy_fsy`` is the port path from ``cpe_fsy_valid`` into the
-gap register of the flywheel, and that of ``nsy_llr`` the port path from
-``fsy_llr_valid`` to the write enable of a FIFO tile. The other rows were
+gap register of the flywheel, that of ``nsy_llr`` the port path from
+``fsy_llr_valid`` to the write enable of a FIFO tile, that of ``nsy_ain``
+the port path from ``sup_ain_fade`` into the restore history tiles, and that
+of ``nsy_csr`` the APB read path from ``pwrite`` to ``prdata``. The other rows were
 taken before, without driving cells, loads or a timed reset. "Earlier" marks
 a run on the RTL of the release before 80bdc82. The
 negative figures of ``nsy_ddc``, ``nsy_tr`` and ``nsy_cpe`` are paths from a
@@ -158,16 +161,9 @@ units changed after their run:
   registers ``sup_tr_fade``.
 - ``nsy_cpe`` gained the per-lane stream state, the window-length rule, the
   reload and realign marks and the register on ``csr_cpe_cfg``.
-- ``nsy_ain`` gained the AGC gain average and a restore history of 512 x 136
-  bits in place of 512 x 64 (12 ``fakeregfile_128x64`` tiles in place of 4),
-  and registers its flush. At 41555d3, before the flush register and the
-  onset match of the kept entry, it had 230,580 cells and no negative slack
-  (+290.6 ps from ``sup_ain_fade`` into the history tiles, +341.0 ps from the
-  lock run to the gain register).
 - ``nsy_ddc``, ``nsy_pol``, ``nsy_tr``, ``nsy_eq``, ``nsy_cfe`` and
   ``nsy_cpe`` register their flush at the unit input, and ``nsy_cpe``
   passes the Y row reload mark on to ``nsy_fsy``.
-- ``nsy_csr`` applies the mode fields of a retune one clock later.
 
 ``nsy_ain``, ``nsy_pol`` and ``nsy_cfe`` were synthesized at bd12ecd and
 have no path with negative slack. With ``csr_ain_cfg`` registered, the worst

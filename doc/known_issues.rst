@@ -212,14 +212,11 @@ Missed targets and failing tests
        M25 argument (the flush wiring in ``nsy_top``) was read, not proved.
    * - Synthesis and timing of every unit at its current RTL
      - The whole top has not been synthesized. ``nsy_sup`` (ec6f1d0),
-       ``nsy_fsy`` (703208f) and ``nsy_llr`` (7be19bc) meet timing at their
-       current RTL with the constraints of this release. ``nsy_csr``
-       (5eb9e8b), ``nsy_ain`` (41555d3) and ``nsy_pol`` and ``nsy_cfe``
-       (bd12ecd) met timing at earlier RTL without the driving cells, loads
-       and reset timing of this release, and each has changed since:
-       ``nsy_ain``, ``nsy_pol`` and ``nsy_cfe`` register their flush input,
-       ``nsy_ain`` also restores a gain average, and ``nsy_csr`` applies the
-       mode fields of a retune a clock later. ``nsy_ddc``,
+       ``nsy_ain``, ``nsy_csr`` and ``nsy_fsy`` (703208f) and ``nsy_llr``
+       (7be19bc) meet timing at their current RTL with the constraints of
+       this release. ``nsy_pol`` and ``nsy_cfe`` (bd12ecd) met timing at
+       earlier RTL without the driving cells, loads and reset timing of this
+       release, and both register their flush input since. ``nsy_ddc``,
        ``nsy_tr`` and ``nsy_cpe`` changed after their last finished run, so
        their figures are from earlier RTL, and the port paths of the first
        three that failed the 30 % budget (``nsy_cpe`` -352.4 ps, ``nsy_ddc``
