@@ -165,10 +165,8 @@ units changed after their run:
   ``nsy_cpe`` register their flush at the unit input, and ``nsy_cpe``
   passes the Y row reload mark on to ``nsy_fsy``.
 
-``nsy_ain``, ``nsy_pol`` and ``nsy_cfe`` were synthesized at bd12ecd and
-have no path with negative slack. With ``csr_ain_cfg`` registered, the worst
-path of ``nsy_ain`` runs from the AGC gain register to the status output
-``ain_sup_sts`` and meets the output budget by 323.5 ps. The worst path of
+``nsy_pol`` and ``nsy_cfe`` were synthesized at bd12ecd and have no path
+with negative slack. The worst path of
 ``nsy_cfe`` lies inside its loop. It starts at the registered window length,
 runs through the rescale of the rate to a new window length and ends at the
 frequency update. In ``nsy_pol`` the worst path is the CORDIC of the
@@ -264,9 +262,7 @@ RTL of e1c6de8 and 5eb9e8b up to the layout of the source text, and gave the
 figures of those runs. The runs of 3534714 and 5318ed3 were made one at a
 time beside two layout runs. No run was stopped for memory.
 
-The ``nsy_csr`` row comes from the synthesis step of its layout run (``make
-pnr``), read with ``syn/synth_timing.tcl`` as ``make synth`` does, and the
-``nsy_sup`` row from ``make synth DESIGN=nsy_sup``. Before its configuration
+Before its configuration
 fields were registered, ``nsy_sup`` missed the port budget by 138.3 ps from
 ``csr_sup_cfg.sup.holdover_max`` into the loss count (Unit boundaries). With
 the registers (7f80fd1) it missed by 27.6 ps from the status input
