@@ -274,8 +274,9 @@ Layout). The pick now takes every tag comparison side by side from registers
 and selects in flag order. It was checked against the previous module with
 ``eqy`` (registers matched by name, every partition proved), and
 ``test-sup``, ``cmp-sup``, ``test-top-unlock-align`` and
-``test-top-unlock-dwell`` pass. The worst path of the unit is then the
-statistics input at +45.5 ps.
+``test-top-unlock-dwell`` pass. At b6aeee7 the worst path of the unit was
+then the statistics input at +45.5 ps, and at ec6f1d0 it is a port path at
++118.0 ps (table above).
 
 The anti-alias filter of ``nsy_tr`` (``nsy_tr_aaf``), added after every
 ``nsy_tr`` run above, was synthesized alone with ``make synth
