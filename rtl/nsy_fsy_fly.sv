@@ -1022,9 +1022,7 @@ module nsy_fsy_fly
           fsy_sup_sts.start_lane <= fire_lane;
         end
         // every detection and hit, also a hit that makes no hand-over
-        if (detect || hit) begin
-          fsy_sup_sts.degenerate <= handover_info.degen;
-        end
+        fsy_sup_sts.degenerate <= degen_next;
         if (state_q == FSY_VERIFY && hit && ambiguous) begin
           fsy_sup_sts.renumbered <= 1'b1;
         end
