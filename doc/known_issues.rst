@@ -364,6 +364,13 @@ Missed targets and failing tests
        time through a kept flush, with ``nsy_fsy`` counting converter beats
        while the units behind ``nsy_ain`` are flushed, so that no restart
        lag forms. It is not built.
+   * - ``test-top-outage-dp-qpsk-short``
+     - The same drop at the reset ``N_cw`` with frames of about 4,700
+       symbols at 2.5 GBaud. On 7497dbf seeds 2, 3 and 5 each drop one
+       codeword of the outage with ``m_axis_tready`` high, counted in
+       ``LLR_DROP_COUNT`` and seen as a missing frame number, and seed 4
+       drops none. Requirement 4 allows a drop only behind a stall, so the
+       drop is a defect.
 
 Features not built
 ------------------

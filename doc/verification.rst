@@ -329,6 +329,15 @@ Test targets
        ``SUP_HOLDOVER``, so that the new ``holdover_max`` is in force.
        ``LLR_DROP_COUNT`` must read 0 and every frame of the outage must
        leave with its 15 codewords. Both are listed known failures.
+   * - ``test-top-outage-dp-qpsk-short``
+     - CI
+     - As ``test-top-outage-dp-qpsk`` at the reset ``LLR_NCW`` of 16,384
+       with a carrier of +5 MHz and short frames, one codeword and a
+       leftover to a frame. Four seeds run in turn (2 to 5), each with a
+       frame length drawn from its seed between 4,599 and 4,969 symbols
+       (4,659, 4,653, 4,816 and 4,730), and the checks of
+       ``test-top-outage-dp-qpsk`` apply to each. It is a listed known
+       failure.
    * - ``test-top-dp-qpsk``, ``test-top-dp-bpsk``
      - CI
      - Dual polarization from cold at 2.5 GBaud, +50 ppm, Rs/8, random

@@ -25,10 +25,8 @@ const char* mode_title(nsy_env::Mode mode) {
 // The restart keeps the frame count, the frames of the outage leave as erasures, and after
 // reacquisition the frame numbers still name the channel's frames. With m_axis_tready high in
 // every clock no codeword may be dropped, and a frame without a leftover discards nothing.
-int run_outage(uint64_t seed, Outage outage) {
+void outage_case(uint64_t seed, Outage outage, Score& score, nsy_cmp::Tally& tally) {
   const auto start = std::chrono::steady_clock::now();
-  Score score;
-  nsy_cmp::Tally tally;
   ChainSetup& setup = outage.setup;
   setup.seed = seed;
   overrides(setup);
@@ -166,6 +164,12 @@ int run_outage(uint64_t seed, Outage outage) {
     common_finish(score, tally, bench, chain, from, loss.start_s, relock);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
+}
+
+int run_outage(uint64_t seed, Outage outage) {
+  Score score;
+  nsy_cmp::Tally tally;
+  outage_case(seed, outage, score, tally);
   return finish(score, tally);
 }
 
@@ -204,6 +208,34 @@ int run_outage_dp_qpsk_reset_ncw(uint64_t seed, double symbol_rate) {
   outage.length_s = 15e-6;
   outage.lead_s = 4e-6 + outage.setup.frame_len / symbol_rate;
   return run_outage(seed, outage);
+}
+
+// frame length of the short-frame outage runs, drawn from the seed
+uint32_t short_frame_len(uint64_t seed) {
+  std::mt19937_64 draw(seed ^ 0x6f757461ull);
+  return std::uniform_int_distribution<uint32_t>(4599, 4969)(draw);
+}
+
+// DP-QPSK at the reset N_cw of 16,384 with frames of 4,599 to 4,969 symbols, one codeword and
+// a leftover to a frame, carrier +5 MHz and the sink always ready. Four seeds from seed run
+// in turn, each with its own frame length, and their checks add up to one result.
+int run_outage_dp_qpsk_short(uint64_t seed) {
+  Score score;
+  nsy_cmp::Tally tally;
+  for (uint64_t run = seed; run < seed + 4; ++run) {
+    Outage outage;
+    outage.setup = fade_setup(run);
+    outage.setup.mode = nsy_env::Mode::DpQpsk;
+    outage.setup.carrier_hz = 5e6;
+    outage.setup.esn0_db = 25.0;
+    outage.setup.frame_len = short_frame_len(run);
+    outage.setup.codeword_len = 16384;
+    outage.setup.ready = 1.0;
+    outage.length_s = 15e-6;
+    std::printf("     seed %llu\n", static_cast<unsigned long long>(run));
+    outage_case(run, outage, score, tally);
+  }
+  return finish(score, tally);
 }
 
 // SP-BPSK with F 7,168 and N_cw 192, 37 codewords to a frame and no leftover, and step timeouts

@@ -169,6 +169,9 @@ $(eval $(call nsy_top_test,outage-frame-end,outage-frame-end 3))
 $(eval $(call nsy_top_test,outage-dp-qpsk-reset-ncw,outage-dp-qpsk-reset-ncw 3))
 $(eval $(call nsy_top_test,outage-dp-qpsk-reset-ncw-fast,outage-dp-qpsk-reset-ncw-fast 3))
 
+# the reset N_cw with frames of 4,599 to 4,969 symbols, carrier +5 MHz, four seeds in one run
+$(eval $(call nsy_top_test,outage-dp-qpsk-short,outage-dp-qpsk-short 2))
+
 test-top-dp-qpsk: $(TOP_BIN)
 	$(TOP_BIN) dp-qpsk 3 +verilator+rand+reset+2 +verilator+seed+7
 
