@@ -132,7 +132,7 @@ nsy_cfe           bd12ecd      427,560   none                    +118.2       +1
                                                                               through the rate rescale to the
                                                                               frequency update
 nsy_cpe           earlier      466,028   30 fakeregfile_128x64   -352.4       +499.5 ps, inside the CORDIC
-nsy_fsy           703208f      106,073   none                    +274.6       +653.5 ps, best lane of the detector to
+nsy_fsy           7497dbf      106,361   none                    +86.8        +652.7 ps, best lane of the detector to
                                                                               the drift sum of the flywheel
 nsy_llr           7be19bc      114,335   16 fakeregfile_128x64   +155.9       +225.8 ps, quotient register of the
                                                                               codeword division to the FIFO tiles

@@ -212,7 +212,7 @@ Missed targets and failing tests
        M25 argument (the flush wiring in ``nsy_top``) was read, not proved.
    * - Synthesis and timing of every unit at its current RTL
      - The whole top has not been synthesized. ``nsy_sup`` (ec6f1d0),
-       ``nsy_ain``, ``nsy_csr`` and ``nsy_fsy`` (703208f) and ``nsy_llr``
+       ``nsy_ain`` and ``nsy_csr`` (703208f), ``nsy_fsy`` (7497dbf) and ``nsy_llr``
        (7be19bc) meet timing at their current RTL with the constraints of
        this release. ``nsy_pol`` and ``nsy_cfe`` (bd12ecd) met timing at
        earlier RTL without the driving cells, loads and reset timing of this
@@ -371,6 +371,36 @@ Missed targets and failing tests
        ``LLR_DROP_COUNT`` and seen as a missing frame number, and seed 4
        drops none. Requirement 4 allows a drop only behind a stall, so the
        drop is a defect.
+   * - DP stream delivered exchanged when pattern B is not found
+     - In DP modes ``nsy_fsy`` looks for pattern B on the other stream only
+       at offsets -2 to +2. When the equalizer rows converge more than two
+       symbols apart, or B is missed in noise, no map is requested and the
+       hand-over reports quadrant 0 for the other stream, which ``nsy_cpe``
+       then treats as resolved. That stream is delivered with the exchange,
+       delay and rotation that the equalizer left, in every frame and
+       without erasure. Seen in DP-BPSK at 3.6 GBaud after a holdover
+       expiry in a 50 µs loss, with the rows three symbols apart and stream
+       X carrying the transmitted Y stream 3 symbols late and inverted. Not
+       mended, and no test of the project reproduces it yet.
+   * - False QPSK carrier lock after a restart in a complete loss
+     - After a holdover expiry inside a complete loss the sequence restarts
+       on noise, and its sweep can end on a filtered-noise estimate. Nothing
+       evaluates the sweep again when the signal returns, so with the
+       residual outside ±Rs/8 the QPSK carrier loop locks a quarter of the
+       symbol rate off with the frequency and VV flags set, and frame search
+       waits for the frame step timeout (65,536 ticks, about 364,000 symbols
+       at 2.5 GBaud) instead of the two frame periods plus 65,536 symbols of
+       acceptance 3. Seen in DP-QPSK at 2.5 GBaud with ``SUP_SWEEP_OFFSET``
+       0x0C000000. A check of the lag estimates against twice the in-range
+       window in ``SUP_TIMING`` to ``SUP_FRAME``, restarting the sequence on
+       four consecutive estimates outside it, was tried and not kept,
+       because it also restarted the ordinary DP acquisition of
+       ``test-top-dp-swap-lead`` 982 clocks into the run. It restarted the
+       reacquisitions of ``test-top-holdover-expiry`` and
+       ``test-top-outage-frame-end`` as well, which the model without the
+       check did not expect, and whether those restarts were due was not
+       examined. Not mended, and no test of the project reproduces the
+       false lock yet.
 
 Features not built
 ------------------
