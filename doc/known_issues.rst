@@ -392,15 +392,9 @@ Missed targets and failing tests
        at 2.5 GBaud) instead of the two frame periods plus 65,536 symbols of
        acceptance 3. Seen in DP-QPSK at 2.5 GBaud with ``SUP_SWEEP_OFFSET``
        0x0C000000. A check of the lag estimates against twice the in-range
-       window in ``SUP_TIMING`` to ``SUP_FRAME``, restarting the sequence on
-       four consecutive estimates outside it, was tried and not kept,
-       because it also restarted the ordinary DP acquisition of
-       ``test-top-dp-swap-lead`` 982 clocks into the run. It restarted the
-       reacquisitions of ``test-top-holdover-expiry`` and
-       ``test-top-outage-frame-end`` as well, which the model without the
-       check did not expect, and whether those restarts were due was not
-       examined. Not mended, and no test of the project reproduces the
-       false lock yet.
+       window after the sweep restarts the ordinary DP acquisition of
+       ``test-top-dp-swap-lead``, so it is not a mend as it stands. Not
+       mended, and no test of the project reproduces the false lock yet.
 
 Features not built
 ------------------
