@@ -50,6 +50,10 @@ Ports
      - in
      - ``fade_t``
      - Fade window as converter-beat tags.
+   * - ``ain_fsy_valid``
+     - in
+     - logic
+     - A converter beat left ``nsy_ain``, for the coast through a kept flush.
    * - ``cpe_fsy_valid``
      - in
      - logic
@@ -399,8 +403,8 @@ accepted since the flush before, because step ``s`` runs with beat
 ``s + 6``. The unit therefore keeps the following as they were after step
 ``n - 8``, or as the flush before left them when ``n`` is below 8: ``P``,
 ``fnum``, the remaining symbols of the frame, the distance to the next
-pilot, the PRBS registers, the numbered mark, the lag ``Λ``, the coasted
-count ``C``, the drift sum and its pending mark, ``fsy_sup_sts.fnum``,
+pilot, the PRBS registers, the numbered mark, the lag ``Λ``, the free-coast
+symbols ``E`` (`Coast through a kept flush`_), the coasted count ``C``, the drift sum and its pending mark, ``fsy_sup_sts.fnum``,
 ``fsy_sup_sts.renumbered``, and the time ``τ_l`` and advance ``a_l`` of
 that step (the time of symbol 0 of the beat tagged in it, below, and the
 advance ``8 + Δ`` with any slip advance, without the catch-up, which moves
@@ -416,39 +420,83 @@ delivers its frame as erased codewords under its frame number. ``P``,
 coast beat as on a framed beat. A coast beat raises no frame start event and
 gives no pilot report, and no preamble window or pilot check runs on it.
 
-The flush of a restart drops the beats in flight upstream, so the first beat
-after it lies later in the signal than ``P`` says. Step 1 after a flush with
-``keep`` high (the first step that tags a beat) measures that gap. The time
-of symbol 0 of a beat, in converter samples x 16 modulo 2^24, is formed from
-its sideband, with ``n = coast_shift`` (``min(dec_log2, 6)``):
+Coast through a kept flush
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The flush of a restart drops the beats in flight upstream, and no beat
+reaches this unit until the units behind ``nsy_ain`` have filled again. The
+unit therefore coasts on in real time through such a flush. ``nsy_ain`` is
+not flushed by a restart that keeps the count (``nsy_sup`` chapter), and
+``ain_fsy_valid`` is high in every clock in which a converter beat leaves
+it. The port is registered at the unit input like ``flush``, and below it
+means the registered value.
+
+The *free coast* starts in the first clock of a flush with ``keep`` high
+whose kept count is numbered, in which the unit resumes from the kept state
+as stated above, and it ends in the clock of step 1 after the flush, or in
+a clock with a flush whose ``keep`` is low. While the free coast runs, a
+further flush with ``keep`` high resumes nothing and clears none of the
+kept values, so the count runs on from where the free coast has brought it.
+An accumulator ``Q`` (33 bits, in units of 2^-28 symbols) is cleared in the
+first clock of the free coast. In each later clock of the free coast, with
+``Q`` as it stood before the clock:
+
+* A *free step* is made when ``Q >= 8 x 2^28`` and the clock is not that of
+  step 1. It tags one beat as a coast beat at ``P`` and advances the count
+  as a coast step without a slip, without catch-up and without changing
+  ``Λ`` or ``C`` (the advance is exactly 8).
+* ``Q`` becomes ``Q - 8 x 2^28`` after a free step, and ``R`` is added when
+  ``ain_fsy_valid`` is high, with ``R = coast_rate``.
+
+A converter beat holds 16 samples, so it adds ``R / 2^28`` symbols, which
+is at most 8 at 3.6 GBaud. The free steps therefore follow the signal in
+real time at one beat per clock at most. The beat of a free step leaves the
+unit as an output beat in the next clock, with every symbol zero, every
+``side.erase`` bit set, the other sideband fields zero, and the tags of the
+step. It raises no frame start event and gives no pilot report, and it
+counts as a coast beat in `Numbering at a detection`_. ``fsy_sup_sts.fnum``
+follows it like any tagged beat. Its output clock never holds an output
+beat of a step, because the first of those leaves at least two clocks after
+step 1.
+
+``E`` counts the symbols of the free steps since the step that set ``τ_l``
+(8 per free step, saturating at 2^20 - 1). It is cleared by every step that
+tags a beat from an input beat and is kept with the count. Step 1 after a
+kept flush (the first step that tags an input beat) measures the rest of
+the gap. The time of symbol 0 of a beat, in converter samples x 16 modulo
+2^24, is formed from its sideband, with ``n = coast_shift``
+(``min(dec_log2, 6)``):
 
 .. code-block:: none
 
    τ  = (tag << 8) + (((sidx << 4) | (mu >> 12)) << n)      mod 2^24
    G  = (τ - τ_l) mod 2^24                 gap, converter samples x 16
    A  = (G * R + 2^35) >> 36               symbols, R = coast_rate
-   Λ' = Λ - c + max(A - a_l, 0)            in step 1
+   Λ' = Λ - c + max(A - a_l - E, 0)        in step 1
 
-``nsy_ain`` is not flushed by such a restart (``nsy_sup`` chapter), so its
-tags count on and ``G`` covers the flush and the beats dropped in flight.
-The time resolves a sixteenth of a converter sample, so the measure is exact
-to a small fraction of a symbol. The tag positions then catch up with the
-count. Every step in search adds ``c = min(Λ, 8)`` to its advance, with
-``Λ`` taken before the step, and lowers ``Λ`` by ``c``. The count's position
-of the beat tagged at ``P`` is therefore ``P + Λ``. A coast beat skips at
-most 16 symbols past the beat before it (a catch-up of 8 and a slip advance
-in the step that tagged that beat). The first coast beat after a kept flush
-follows the last beat that left the unit, so the same bound holds there.
-``nsy_llr`` fills skips of up to 16 symbols with erasures. Resuming from
-the step after that of the lost beat would add 8 and the extra advance of
-a second step to this skip, up to 40 symbols, which ``nsy_llr`` takes as a
-broken frame and cuts short. ``Λ`` saturates at 2^20 - 1. At D = 1 the lag after a flush is
-about 1,900 symbols at 2.5 GBaud and 2,650 at 3.6 GBaud, which the catch-up
-clears in under 340 steps.
+Because ``nsy_ain`` counts its tags on, ``G`` covers the flush and the
+beats dropped in flight. The time resolves a sixteenth of a converter
+sample, so the measure is exact to a small fraction of a symbol, and ``E``
+differs from ``A - a_l`` only by the change of the pipeline latency across
+the restart, a few beats. When the free steps have run ahead of the signal
+the count is ahead, which a detection resolves (`Numbering at a
+detection`_). Otherwise the tag positions catch up with the count. Every
+step in search adds ``c = min(Λ, 8)`` to its advance, with ``Λ`` taken
+before the step, and lowers ``Λ`` by ``c``. The count's position of the
+beat tagged at ``P`` is therefore ``P + Λ``. ``Λ`` saturates at 2^20 - 1.
+
+A coast beat skips at most 16 symbols past the beat before it (a catch-up
+of 8 and a slip advance in the step that tagged that beat). The first coast
+beat after a kept flush follows the last beat that left the unit, so the
+same bound holds there. ``nsy_llr`` fills skips of up to 16 symbols with
+erasures. Resuming from the step after that of the lost beat would add 8
+and the extra advance of a second step to this skip, up to 40 symbols,
+which ``nsy_llr`` takes as a broken frame and cuts short.
 
 The coasted count ``C`` bounds the error of the count. It is cleared by
-every step that starts in ``FSY_LOCK``. Every coast step
-adds 8, or 16 with a slip advance, and step 1 after a kept flush adds ``A``
+every step that starts in ``FSY_LOCK``. Every coast step that tags an
+input beat adds 8, or 16 with a slip advance, a free step adds nothing, and
+step 1 after a kept flush adds ``A``
 and a restart allowance of 4 x 2^13. ``C`` saturates at 2^32 - 1. The count
 can drift from the signal by at most 2^-13 of the symbols it coasts (122 ppm,
 beyond the ±100 ppm that ``nsy_tr`` pulls in) and by at most 4 symbols per
@@ -1061,7 +1109,8 @@ Latency
    * - Preamble zone loop through ``nsy_tr`` (drop to ``P`` to the flag)
      - 57
 
-The first 8 beats after reset or a flush produce no output. Events of step
+The first 8 beats after reset or a flush produce no output, apart from the
+beats of free steps. Events of step
 ``s`` appear after the edge that accepts input beat ``s + 6``.
 
 Verification

@@ -337,7 +337,9 @@ Frames of an outage
 A restart that keeps the frame count (``nsy_sup`` chapter) does not flush
 this unit. ``nsy_fsy`` tags every beat from the restart to the next
 detection as a coast beat, with lanes classed by position and every
-``side.erase`` bit set. Its positions skip at most 16 symbols between beats,
+``side.erase`` bit set, also in real time while the units behind
+``nsy_ain`` refill after the flush (``nsy_fsy`` chapter, Coast through a
+kept flush). Its positions skip at most 16 symbols between beats,
 the first coast beat after a flush included (``nsy_fsy`` chapter, Numbered
 count). The rules above place these beats like any others and fill the
 skips with zeros, within a frame and over its end,
@@ -456,14 +458,14 @@ closes of a frame end. The writer moves up to four beats per clock, so a
 placement overflows the buffer only when the array has lacked room for the
 complete buffer beats on one of the 8 edges before it.
 
-The reader delivers one word of 32 LLRs per clock. Only the catch-up of a
-coast in DP-QPSK places more than that over many beats, up to 64 LLRs per
-beat, and the array holds the difference beside the open codeword. A
-catch-up at one beat per clock (3.6 GBaud) gains at most one word on the
-reader per beat and lowers the lag by 8 symbols, so an array that holds only
-the open codeword fills after a lag of about ``8 * (512 - N_cw/32)``
-symbols, and at 2.5 GBaud after about ``14 * (512 - N_cw/32)``. A longer
-catch-up drops codewords with ``m_axis_tready`` high (see the known issues).
+The reader delivers one word of 32 LLRs per clock, which is the rate of
+DP-QPSK at 3.6 GBaud, so at that rate only the pilots and preambles leave
+room for more. ``nsy_fsy`` coasts through the flush of a restart in real
+time, and the catch-up after it covers only the change of the pipeline
+latency across the restart, up to about 4 beats of 8 symbols, so a restart
+adds at most a few words to the array. A longer catch-up at the reset
+``N_cw`` would fill the array beside the open codeword and drop codewords
+with ``m_axis_tready`` high.
 
 AXI4-Stream
 -----------

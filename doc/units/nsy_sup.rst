@@ -174,8 +174,8 @@ them at its input (nsy_fsy chapter).
 
 While ``fsy.keep`` is high ``ain.flush`` and ``llr.flush`` stay low, also in
 ``SUP_IDLE`` and in ``SUP_AGC`` to ``SUP_CARRIER``. nsy_ain therefore goes on
-counting its converter-beat tags, from which nsy_fsy measures the time
-across the flush, and its AGC reacquires from the gain it holds. nsy_llr then goes on placing the coast
+counting its converter beats, by which nsy_fsy coasts through the flush
+in real time and measures the time across it, and its AGC reacquires from the gain it holds. nsy_llr then goes on placing the coast
 beats of nsy_fsy, which carry their frame numbers and are erased, so the
 frames of the outage and of the reacquisition leave as erased codewords with
 their own numbers. The unlock window stays open until the timing, CMA,
