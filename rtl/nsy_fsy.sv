@@ -7,6 +7,7 @@ module nsy_fsy
     input  fsy_cfg_t        csr_fsy_cfg,
     input  fsy_ctl_t        sup_fsy_ctl,
     input  fade_t           sup_fsy_fade,
+    input  logic            ain_fsy_valid,
     input  logic            cpe_fsy_valid,
     input  sym_beat_t       cpe_fsy_beat,
     input  logic            cpe_fsy_exchange,
@@ -40,6 +41,7 @@ module nsy_fsy
   logic sup_fsy_keep_q;
   logic [31:0] sup_fsy_coast_rate_q;
   logic [2:0] sup_fsy_coast_shift_q;
+  logic ain_fsy_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -48,12 +50,14 @@ module nsy_fsy
       sup_fsy_keep_q <= 1'b0;
       sup_fsy_coast_rate_q <= '0;
       sup_fsy_coast_shift_q <= '0;
+      ain_fsy_valid_q <= 1'b0;
     end else begin
       csr_fsy_cfg_q <= csr_fsy_cfg;
       sup_fsy_flush_q <= sup_fsy_ctl.flush;
       sup_fsy_keep_q <= sup_fsy_ctl.keep;
       sup_fsy_coast_rate_q <= sup_fsy_ctl.coast_rate;
       sup_fsy_coast_shift_q <= sup_fsy_ctl.coast_shift;
+      ain_fsy_valid_q <= ain_fsy_valid;
     end
   end
 
@@ -229,7 +233,10 @@ module nsy_fsy
   frm_side_t fly_out_frm;
   logic fly_out_coast;
   logic out_coast_q;
+  logic out_llr_valid;
   frm_beat_t out_llr_beat;
+  logic fly_out_free_valid;
+  frm_side_t fly_out_free_frm;
   logic [STREAMS-1:0] fly_rep_bit;
   logic fly_rep_doubt;
   logic fly_rep_hold;
@@ -254,6 +261,7 @@ module nsy_fsy
       .sup_fly_keep         (sup_fsy_keep_q),
       .sup_fly_coast_rate   (sup_fsy_coast_rate_q),
       .sup_fly_coast_shift  (sup_fsy_coast_shift_q),
+      .ain_fly_valid        (ain_fsy_valid_q),
       .beat_en              (beat_en),
       .step_en              (step_en),
       .fsy_fly_step_first   (step_first),
@@ -292,6 +300,8 @@ module nsy_fsy
       .dly_fly_x_next       (delay_q[DELAY-1].x[0]),
       .fly_out_frm          (fly_out_frm),
       .fly_out_coast        (fly_out_coast),
+      .fly_out_free_valid   (fly_out_free_valid),
+      .fly_out_free_frm     (fly_out_free_frm),
       .fly_rep_bit          (fly_rep_bit),
       .fly_rep_doubt        (fly_rep_doubt),
       .fly_rep_hold         (fly_rep_hold),
@@ -333,7 +343,7 @@ module nsy_fsy
       .out_join_prev_x     (out_join_prev_x),
       .out_rep_beat        (out_rep_beat),
       .out_rep_map_on      (out_rep_map_on),
-      .fsy_llr_valid       (fsy_llr_valid),
+      .fsy_llr_valid       (out_llr_valid),
       .fsy_llr_beat        (out_llr_beat)
   );
 
@@ -348,9 +358,16 @@ module nsy_fsy
     end
   end
 
+  // beats of free steps never meet an output beat of a step
   always_comb begin
-    fsy_llr_beat = out_llr_beat;
+    fsy_llr_valid = out_llr_valid || fly_out_free_valid;
+    fsy_llr_beat  = out_llr_beat;
     if (out_coast_q) begin
+      fsy_llr_beat.sym.side.erase = '1;
+    end
+    if (fly_out_free_valid) begin
+      fsy_llr_beat = '0;
+      fsy_llr_beat.frm = fly_out_free_frm;
       fsy_llr_beat.sym.side.erase = '1;
     end
   end

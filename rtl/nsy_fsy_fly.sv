@@ -10,6 +10,7 @@ module nsy_fsy_fly
     input logic              sup_fly_keep,
     input logic [      31:0] sup_fly_coast_rate,
     input logic [       2:0] sup_fly_coast_shift,
+    input logic              ain_fly_valid,
     input logic              beat_en,
     input logic              step_en,
     input logic              fsy_fly_step_first,
@@ -54,6 +55,8 @@ module nsy_fsy_fly
     // tags and output correction
     output frm_side_t                      fly_out_frm,
     output logic                           fly_out_coast,
+    output logic                           fly_out_free_valid,
+    output frm_side_t                      fly_out_free_frm,
     output logic        [STREAMS-1:0]      fly_rep_bit,
     output logic                           fly_rep_doubt,
     output logic                           fly_rep_hold,
@@ -89,6 +92,9 @@ module nsy_fsy_fly
   // nsy_tr) and by 4 symbols per restart, both counted in coasted symbols
   localparam int unsigned RATE_LOG2 = 13;
   localparam int unsigned RESTART_ALLOWANCE = 4 << RATE_LOG2;
+  // free coast accumulator in 2^-28 symbols, one converter beat adds coast_rate
+  localparam int unsigned FREE_W = 33;
+  localparam logic [FREE_W-1:0] FREE_STEP = FREE_W'(8) << 28;
 
 
   logic [3:0] miss_limit;
@@ -134,6 +140,7 @@ module nsy_fsy_fly
     logic [SYMBOL_TIME_W-1:0] last_time;
     logic signed [ADV_W-1:0] last_advance;
     logic [COASTED_W-1:0] coasted;
+    logic [LAG_W-1:0] free_symbols;
     logic signed [DRIFT_W-1:0] drift_sum;
     logic drift_pending;
     logic [FNUM_W-1:0] sts_fnum;
@@ -142,8 +149,23 @@ module nsy_fsy_fly
 
   kept_state_t kept_q;
   logic resume_keep;
+  logic resume_load;
+  logic count_clear;
 
+  // free coast through a kept flush, up to step 1 after it
+  logic free_q;
+  logic [FREE_W-1:0] free_acc_q;
+  logic [LAG_W-1:0] free_symbols_q;
+  logic free_step;
+  logic step_any;
+
+  // a kept flush during the free coast leaves the count running
   assign resume_keep = flush && sup_fly_keep && kept_q.numbered;
+  assign resume_load = resume_keep && !free_q;
+  assign count_clear = flush && !resume_keep;
+  assign free_step = free_q && (state_q == FSY_SEARCH) && !count_clear && !step_en &&
+      (free_acc_q >= FREE_STEP);
+  assign step_any = step_en || free_step;
 
   // window decision, applied in the step after it is registered
   logic dec_valid_q;
@@ -245,8 +267,8 @@ module nsy_fsy_fly
 
   // no detection while the coast positions lag, and a count found behind turns into lag
   assign framed = (state_q != FSY_SEARCH);
-  assign coast = !framed && numbered_q && !fsy_fly_step_first;
-  assign candidate = !framed && det_fly_best_valid_s5 && !(numbered_q && lag_q != '0);
+  assign coast = !framed && numbered_q && (free_step || !fsy_fly_step_first);
+  assign candidate = !framed && !free_step && det_fly_best_valid_s5 && !(numbered_q && lag_q != '0);
   assign behind = candidate && numbered_q && (2 * drift_0 <= -frame_signed);
   assign detect = candidate && !behind;
   assign det_lane = det_fly_best_lane_s5;
@@ -359,8 +381,10 @@ module nsy_fsy_fly
   // coast positions catch up with the count by at most 8 symbols a beat
   logic [3:0] catch_up;
 
-  assign catch_up = (coast && lag_q != '0) ? ((lag_q >= LAG_W'(CATCH_UP)) ? 4'(CATCH_UP) : 4'(lag_q)) : 4'd0;
-  assign advance = ADV_W'(8) + ADV_W'(delta) + (dly_fly_slip_next ? ADV_W'(8) : ADV_W'(0)) + ADV_W'(catch_up);
+  assign catch_up = (coast && !free_step && lag_q != '0) ?
+      ((lag_q >= LAG_W'(CATCH_UP)) ? 4'(CATCH_UP) : 4'(lag_q)) : 4'd0;
+  assign advance = ADV_W'(8) + ADV_W'(delta) + ((dly_fly_slip_next && !free_step) ? ADV_W'(8) : ADV_W'(0)) +
+      ADV_W'(catch_up);
 
   logic pil_step;
   logic pil_step_over;
@@ -551,7 +575,7 @@ module nsy_fsy_fly
       misses_q <= '0;
       prev_fnum_q <= '1;
       prev_wrap_fire_q <= 1'b0;
-    end else if (resume_keep) begin
+    end else if (resume_load) begin
       state_q <= FSY_SEARCH;
       pos_q <= kept_q.pos;
       rem_q <= kept_q.rem;
@@ -563,7 +587,7 @@ module nsy_fsy_fly
       misses_q <= '0;
       prev_fnum_q <= '1;
       prev_wrap_fire_q <= 1'b0;
-    end else if (flush) begin
+    end else if (count_clear) begin
       state_q <= FSY_SEARCH;
       pos_q <= '0;
       rem_q <= FLEN_W'(FRAME_LEN_MIN);
@@ -575,7 +599,7 @@ module nsy_fsy_fly
       misses_q <= '0;
       prev_fnum_q <= '1;
       prev_wrap_fire_q <= 1'b0;
-    end else if (step_en) begin
+    end else if (step_any) begin
       state_q <= state_next;
       pos_q <= pos_next;
       rem_q <= rem_next;
@@ -619,7 +643,11 @@ module nsy_fsy_fly
   );
   assign gap_rounded = gap_product_q + (GAP_W'(1) << 35);
   assign gap_symbols = (LAG_W + 2)'(gap_rounded >> 36);
-  assign gap_excess = $signed({2'b00, gap_symbols}) - (LAG_W + 4)'(last_advance_q);
+  assign gap_excess = $signed(
+      {2'b00, gap_symbols}
+  ) - (LAG_W + 4)'(last_advance_q) - $signed(
+      (LAG_W + 4)'(free_symbols_q)
+  );
   assign gap_lag = (gap_excess > 0) ? (LAG_W + 3)'(gap_excess) : '0;
 
   always_comb begin
@@ -642,10 +670,10 @@ module nsy_fsy_fly
     if (!rst_n) begin
       drift_sum_q <= '0;
       drift_pending_q <= 1'b0;
-    end else if (resume_keep) begin
+    end else if (resume_load) begin
       drift_sum_q <= kept_q.drift_sum;
       drift_pending_q <= kept_q.drift_pending;
-    end else if (flush) begin
+    end else if (count_clear) begin
       drift_sum_q <= '0;
       drift_pending_q <= 1'b0;
     end else if (step_en) begin
@@ -681,14 +709,14 @@ module nsy_fsy_fly
       resume_q <= 1'b0;
       gap_product_q <= '0;
       coasted_q <= '0;
-    end else if (resume_keep) begin
+    end else if (resume_load) begin
       numbered_q <= 1'b1;
       lag_q <= kept_q.lag;
       last_time_q <= kept_q.last_time;
       last_advance_q <= kept_q.last_advance;
       resume_q <= 1'b1;
       coasted_q <= kept_q.coasted;
-    end else if (flush) begin
+    end else if (count_clear) begin
       numbered_q <= 1'b0;
       lag_q <= '0;
       last_time_q <= '0;
@@ -745,10 +773,52 @@ module nsy_fsy_fly
       kept_q.last_time <= last_time_q;
       kept_q.last_advance <= last_advance_q;
       kept_q.coasted <= coasted_q;
+      kept_q.free_symbols <= free_symbols_q;
       kept_q.drift_sum <= drift_sum_q;
       kept_q.drift_pending <= drift_pending_q;
       kept_q.sts_fnum <= fsy_sup_sts.fnum;
       kept_q.sts_renumbered <= fsy_sup_sts.renumbered;
+    end
+  end
+
+  // free coast, one 8-symbol step for each 8 symbols of converter beats
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q <= 1'b0;
+      free_acc_q <= '0;
+      free_symbols_q <= '0;
+    end else if (count_clear) begin
+      free_q <= 1'b0;
+      free_acc_q <= '0;
+      free_symbols_q <= '0;
+    end else if (resume_load) begin
+      free_q <= 1'b1;
+      free_acc_q <= '0;
+      free_symbols_q <= kept_q.free_symbols;
+    end else begin
+      if (step_en) begin
+        free_q <= 1'b0;
+      end
+      if (step_en && (detect || framed || coast)) begin
+        free_symbols_q <= '0;
+      end else if (free_step && free_symbols_q != '1) begin
+        free_symbols_q <= (free_symbols_q > '1 - LAG_W'(8)) ? '1 : free_symbols_q + LAG_W'(8);
+      end
+      if (free_q) begin
+        free_acc_q <= free_acc_q - (free_step ? FREE_STEP : '0) + (ain_fly_valid ? FREE_W'(sup_fly_coast_rate) : '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fly_out_free_valid <= 1'b0;
+      fly_out_free_frm   <= '0;
+    end else begin
+      fly_out_free_valid <= free_step;
+      if (free_step) begin
+        fly_out_free_frm <= tag;
+      end
     end
   end
 
@@ -999,18 +1069,18 @@ module nsy_fsy_fly
       fsy_sup_sts <= '0;
       fsy_sup_sts.state <= FSY_SEARCH;
       fsy_sup_sts.fnum <= '1;
-    end else if (resume_keep) begin
+    end else if (resume_load) begin
       fsy_sup_sts <= '0;
       fsy_sup_sts.state <= FSY_SEARCH;
       fsy_sup_sts.fnum <= kept_q.sts_fnum;
       fsy_sup_sts.renumbered <= kept_q.sts_renumbered;
-    end else if (flush) begin
+    end else if (count_clear) begin
       fsy_sup_sts <= '0;
       fsy_sup_sts.state <= FSY_SEARCH;
       fsy_sup_sts.fnum <= '1;
-    end else if (beat_en) begin
+    end else if (beat_en || free_step) begin
       fsy_sup_sts.frame_start <= step_en && fire;
-      if (step_en) begin
+      if (step_any) begin
         fsy_sup_sts.state  <= state_next;
         fsy_sup_sts.locked <= (state_next == FSY_LOCK) || (state_next == FSY_HOLD);
         fsy_sup_sts.fnum   <= tag.fnum;

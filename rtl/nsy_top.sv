@@ -237,6 +237,7 @@ module nsy_top
       .csr_fsy_cfg     (csr_all_cfg.fsy),
       .sup_fsy_ctl     (sup_fsy_ctl),
       .sup_fsy_fade    (sup_dp_fade),
+      .ain_fsy_valid   (ain_ddc_valid),
       .cpe_fsy_valid   (cpe_fsy_valid),
       .cpe_fsy_beat    (cpe_fsy_beat),
       .cpe_fsy_exchange(cpe_fsy_exchange),

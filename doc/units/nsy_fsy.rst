@@ -433,8 +433,9 @@ means the registered value.
 
 The *free coast* starts in the first clock of a flush with ``keep`` high
 whose kept count is numbered, in which the unit resumes from the kept state
-as stated above, and it ends in the clock of step 1 after the flush, or in
-a clock with a flush whose ``keep`` is low. While the free coast runs, a
+as stated above, and it ends in the clock of step 0 after the flush (the
+first step, which tags no beat), or in a clock with a flush whose ``keep``
+is low. While the free coast runs, a
 further flush with ``keep`` high resumes nothing and clears none of the
 kept values, so the count runs on from where the free coast has brought it.
 An accumulator ``Q`` (33 bits, in units of 2^-28 symbols) is cleared in the
@@ -442,7 +443,7 @@ first clock of the free coast. In each later clock of the free coast, with
 ``Q`` as it stood before the clock:
 
 * A *free step* is made when ``Q >= 8 x 2^28`` and the clock is not that of
-  step 1. It tags one beat as a coast beat at ``P`` and advances the count
+  step 0. It tags one beat as a coast beat at ``P`` and advances the count
   as a coast step without a slip, without catch-up and without changing
   ``Λ`` or ``C`` (the advance is exactly 8).
 * ``Q`` becomes ``Q - 8 x 2^28`` after a free step, and ``R`` is added when
@@ -456,8 +457,8 @@ unit as an output beat in the next clock, with every symbol zero, every
 step. It raises no frame start event and gives no pilot report, and it
 counts as a coast beat in `Numbering at a detection`_. ``fsy_sup_sts.fnum``
 follows it like any tagged beat. Its output clock never holds an output
-beat of a step, because the first of those leaves at least two clocks after
-step 1.
+beat of a step, because the first of those, the beat of step 1, leaves two
+input beats after step 0.
 
 ``E`` counts the symbols of the free steps since the step that set ``τ_l``
 (8 per free step, saturating at 2^20 - 1). It is cleared by every step that

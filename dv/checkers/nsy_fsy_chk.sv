@@ -25,7 +25,8 @@ module nsy_fsy_chk
     input logic                      behind,
     input logic                      resume_q,
     input logic                      numbered_q,
-    input logic         [      19:0] lag_q
+    input logic         [      19:0] lag_q,
+    input logic                      free_step
 );
 
   // symbol index of every frame start outside search
@@ -209,6 +210,28 @@ module nsy_fsy_chk
       count_check_q |-> count_now == count_before_q + count_step_q);
   // verilator lint_on SYNCASYNCNET
 
+  // a free step tags a coast beat in search and moves the count by exactly 8
+  logic   free_check_q;
+  longint free_before_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_check_q  <= 1'b0;
+      free_before_q <= '0;
+    end else begin
+      free_check_q  <= free_step;
+      free_before_q <= count_now;
+    end
+  end
+
+  a_free_coast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_step |-> state_q == FSY_SEARCH && coast && !detect && !step_en && tag.tentative);
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_check_q && numbered_q |-> count_now == free_before_q + 64'(8));
+
   logic unused_ok;
   assign unused_ok = dly_fly_slip;
 
@@ -239,5 +262,6 @@ bind nsy_fsy_fly nsy_fsy_chk u_nsy_fsy_chk (
     .behind           (behind),
     .resume_q         (resume_q),
     .numbered_q       (numbered_q),
-    .lag_q            (lag_q)
+    .lag_q            (lag_q),
+    .free_step        (free_step)
 );

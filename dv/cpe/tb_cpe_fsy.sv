@@ -66,6 +66,7 @@ module tb_cpe_fsy;
       .csr_fsy_cfg   (fsy_cfg),
       .sup_fsy_ctl   (fsy_ctl),
       .sup_fsy_fade  (fade),
+      .ain_fsy_valid (1'b1),
       .cpe_fsy_valid (cpe_valid),
       .cpe_fsy_beat  (cpe_beat),
       .cpe_fsy_exchange(cpe_exchange),

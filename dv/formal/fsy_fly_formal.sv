@@ -8,6 +8,7 @@ module nsy_fsy_fly_formal
     input logic              keep,
     input logic [      31:0] coast_rate,
     input logic [       2:0] coast_shift,
+    input logic              ain_valid,
     input logic              beat_en,
     input logic              step_en,
     input logic              step_first,
@@ -52,6 +53,8 @@ module nsy_fsy_fly_formal
 
   frm_side_t fly_out_frm;
   logic fly_out_coast;
+  logic fly_out_free_valid;
+  frm_side_t fly_out_free_frm;
   logic [STREAMS-1:0] fly_rep_bit;
   logic fly_rep_doubt;
   logic fly_rep_hold;
@@ -76,6 +79,7 @@ module nsy_fsy_fly_formal
       .sup_fly_keep         (keep),
       .sup_fly_coast_rate   (coast_rate),
       .sup_fly_coast_shift  (coast_shift),
+      .ain_fly_valid        (ain_valid),
       .beat_en              (beat_en),
       .step_en              (step_en),
       .fsy_fly_step_first   (step_first),
@@ -114,6 +118,8 @@ module nsy_fsy_fly_formal
       .dly_fly_x_next       (dly_fly_x_next),
       .fly_out_frm          (fly_out_frm),
       .fly_out_coast        (fly_out_coast),
+      .fly_out_free_valid   (fly_out_free_valid),
+      .fly_out_free_frm     (fly_out_free_frm),
       .fly_rep_bit          (fly_rep_bit),
       .fly_rep_doubt        (fly_rep_doubt),
       .fly_rep_hold         (fly_rep_hold),
@@ -190,6 +196,11 @@ module nsy_fsy_fly_formal
         if (dut.fire) fired_q <= reported;
       end
     end
+  end
+
+  // the free coast runs in search only, flush or not
+  always_comb begin
+    if (rst_n && started) assert (!dut.free_q || dut.state_q == FSY_SEARCH);
   end
 
   always_comb begin

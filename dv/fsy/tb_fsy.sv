@@ -37,6 +37,7 @@ module tb_fsy;
       .csr_fsy_cfg   (cfg),
       .sup_fsy_ctl   (ctl),
       .sup_fsy_fade  (fade),
+      .ain_fsy_valid (1'b1),
       .cpe_fsy_valid (in_valid),
       .cpe_fsy_beat  (in_beat),
       .cpe_fsy_exchange(in_exchange),
