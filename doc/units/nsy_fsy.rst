@@ -1132,7 +1132,8 @@ symbols from the last detection, 8 per step plus 8 for a slip plus ``Δ``,
 wrapped once at ``F``, and asserts that ``P`` and ``fnum`` equal it outside
 search, that each frame start reports the next frame number, on the beat
 that holds symbol 0 and at its lane, and that no map is requested while
-``fsy_sup_sts.degenerate`` is set. The checker of the report path,
+``fsy_sup_sts.degenerate`` is set, and that a free step tags a tentative
+coast beat in search and moves the count by exactly 8. The checker of the report path,
 ``dv/checkers/nsy_fsy_chk_rep.sv``, asserts that a beat withheld by the
 pilot alignment check or tagged while the degenerate report or the reload
 flag is set gives no pilot report. ``make formal-fsy`` proves the same
