@@ -401,7 +401,8 @@ never leaves the unit, so the count resumes from the step before that one.
 The last step before a flush is step ``n - 7`` when ``n`` beats were
 accepted since the flush before, because step ``s`` runs with beat
 ``s + 6``. The unit therefore keeps the following as they were after step
-``n - 8``, or as the flush before left them when ``n`` is below 8: ``P``,
+``n - 8``, or as they stand when ``n`` is below 8 (the state that the flush
+before left, moved on by the free steps since it): ``P``,
 ``fnum``, the remaining symbols of the frame, the distance to the next
 pilot, the PRBS registers, the numbered mark, the lag ``Λ``, the free-coast
 symbols ``E`` (`Coast through a kept flush`_), the coasted count ``C``, the drift sum and its pending mark, ``fsy_sup_sts.fnum``,
@@ -1062,7 +1063,8 @@ Status
      - State is ``FSY_LOCK`` or ``FSY_HOLD``.
    * - ``fnum``
      - 32
-     - Frame number of lane 0 of the latest tagged beat.
+     - Frame number of lane 0 of the latest tagged beat. Step 0 after a
+       flush, which tags no beat, sets the frame number of ``P``.
    * - ``frame_start``
      - 1
      - High for one beat, from the edge of the step that tags the beat
