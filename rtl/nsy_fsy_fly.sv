@@ -93,8 +93,11 @@ module nsy_fsy_fly
   localparam int unsigned RATE_LOG2 = 13;
   localparam int unsigned RESTART_ALLOWANCE = 4 << RATE_LOG2;
   // free coast accumulator in 2^-28 symbols, one converter beat adds coast_rate
-  localparam int unsigned FREE_W = 33;
+  localparam int unsigned FREE_W = 34;
   localparam logic [FREE_W-1:0] FREE_STEP = FREE_W'(8) << 28;
+  // The refilled pipeline runs a few beats shorter than before the restart, so the coast starts
+  // four beats ahead to centre the catch-up that remains.
+  localparam logic [FREE_W-1:0] FREE_LEAD = FREE_W'(32) << 28;
 
 
   logic [3:0] miss_limit;
@@ -793,7 +796,7 @@ module nsy_fsy_fly
       free_symbols_q <= '0;
     end else if (resume_load) begin
       free_q <= 1'b1;
-      free_acc_q <= '0;
+      free_acc_q <= FREE_LEAD;
       free_symbols_q <= kept_q.free_symbols;
     end else begin
       if (step_en) begin

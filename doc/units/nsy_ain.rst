@@ -24,7 +24,7 @@ Port                Direction  Type                      Meaning
 ``sup_ain_fade``    in         ``fade_t``                fade window as converter-beat tags
 ``adc_ain_valid``   in         logic                     converter word valid
 ``adc_ain_data``    in         logic [ADC_DATA_W-1:0]    lane L sample s at bits [L*128 + s*8 +: 8]
-``ain_ddc_valid``   out        logic                     output beat valid
+``ain_ddc_valid``   out        logic                     output beat valid, also to nsy_fsy
 ``ain_ddc_beat``    out        ``smp_beat_t``            16 corrected samples per stream
 ``ain_sup_sts``     out        ``ain_sts_t``             beat power and AGC state
 ==================  =========  ========================  ===============================================

@@ -11,7 +11,9 @@ preamble zone to the slip gate of ``nsy_tr``, and frame starts to
 
 The unit is a fixed-latency pipeline of valid-qualified beats. Every register
 advances only when ``cpe_fsy_valid`` is high, so all timing below is counted
-in input beats. Input beats are numbered ``n = 0, 1, 2, ...`` from the first
+in input beats. The one exception is the coast through a flush that keeps the
+frame count, which runs on the converter beats of ``nsy_ain`` (`Coast
+through a kept flush`_). Input beats are numbered ``n = 0, 1, 2, ...`` from the first
 beat accepted after reset or after a flush. The global index of lane ``i`` of
 beat ``n`` is ``g = 8n + i``.
 
@@ -111,7 +113,9 @@ The configuration fields and the coast fields of ``sup_fsy_ctl``
 used from the clock after they reach the port, on every beat. Software
 changes the configuration only while ``sup_fsy_ctl.flush`` is held, and
 ``nsy_sup`` changes the coast fields only in clocks in which it holds the
-flush. The model treats both as constant between flushes. ``coast_shift``
+flush, and it holds them through a restart that keeps the count, so the free
+coast sees one ``coast_rate``. The model treats both as constant between
+flushes. ``coast_shift``
 is used first with the sixth beat accepted after the flush, where the gap of
 the first step is formed a beat early, and ``coast_rate`` in the step of the
 seventh, so the register adds no delay that the model can see.
@@ -439,8 +443,8 @@ first step, which tags no beat), or in a clock with a flush whose ``keep``
 is low. While the free coast runs, a
 further flush with ``keep`` high resumes nothing and clears none of the
 kept values, so the count runs on from where the free coast has brought it.
-An accumulator ``Q`` (33 bits, in units of 2^-28 symbols) is cleared in the
-first clock of the free coast. In each later clock of the free coast, with
+An accumulator ``Q`` (34 bits, in units of 2^-28 symbols) is set to
+32 x 2^28 in the first clock of the free coast. In each later clock of the free coast, with
 ``Q`` as it stood before the clock:
 
 * A *free step* is made when ``Q >= 8 x 2^28`` and the clock is not that of
@@ -452,12 +456,18 @@ first clock of the free coast. In each later clock of the free coast, with
 
 A converter beat holds 16 samples, so it adds ``R / 2^28`` symbols, which
 is at most 8 at 3.6 GBaud. The free steps therefore follow the signal in
-real time at one beat per clock at most. The beat of a free step leaves the
+real time at one beat per clock at most. They start four beats ahead,
+because the units behind ``nsy_ain`` refill with a latency a few beats
+shorter than before the restart. With a lead of two beats the catch-up left
+after step 1 was 0 to 24 symbols, mostly 14 to 19, at D = 1 in
+``test-top-outage-dp-qpsk-reset-ncw``, ``-fast``, ``test-top-holdover-expiry``
+and ``test-top-outage-frame-end``, so four beats leave the least catch-up
+or lead. The beat of a free step leaves the
 unit as an output beat in the next clock, with every symbol zero, every
 ``side.erase`` bit set, the other sideband fields zero, and the tags of the
 step. It raises no frame start event and gives no pilot report, and it
 counts as a coast beat in `Numbering at a detection`_. ``fsy_sup_sts.fnum``
-follows it like any tagged beat. Its output clock never holds an output
+follows it like any tagged beat, and the state stays ``FSY_SEARCH``. Its output clock never holds an output
 beat of a step, because the first of those, the beat of step 1, leaves two
 input beats after step 0.
 
@@ -477,7 +487,11 @@ the gap. The time of symbol 0 of a beat, in converter samples x 16 modulo
    Λ' = Λ - c + max(A - a_l - E, 0)        in step 1
 
 Because ``nsy_ain`` counts its tags on, ``G`` covers the flush and the
-beats dropped in flight. The time resolves a sixteenth of a converter
+beats dropped in flight. ``G`` is taken modulo 2^24, so step 1 must come
+within 65,536 converter beats (146 µs) of the beat of ``τ_l``. A free coast
+that restarts over and over before step 0, with a step timeout shorter than
+the refill of the units behind ``nsy_ain``, can exceed that, and the lag is
+then lost while the numbering is still judged at the next detection. The time resolves a sixteenth of a converter
 sample, so the measure is exact to a small fraction of a symbol, and ``E``
 differs from ``A - a_l`` only by the change of the pipeline latency across
 the restart, a few beats. When the free steps have run ahead of the signal

@@ -340,8 +340,8 @@ detection as a coast beat, with lanes classed by position and every
 ``side.erase`` bit set, also in real time while the units behind
 ``nsy_ain`` refill after the flush (``nsy_fsy`` chapter, Coast through a
 kept flush). Its positions skip at most 16 symbols between beats,
-the first coast beat after a flush included (``nsy_fsy`` chapter, Numbered
-count). The rules above place these beats like any others and fill the
+the first coast beat after a flush included (``nsy_fsy`` chapter, Coast
+through a kept flush). The rules above place these beats like any others and fill the
 skips with zeros, within a frame and over its end,
 so every frame of the outage and of the reacquisition leaves as whole
 codewords of erasures under its own frame number, in order.
@@ -460,12 +460,17 @@ complete buffer beats on one of the 8 edges before it.
 
 The reader delivers one word of 32 LLRs per clock, which is the rate of
 DP-QPSK at 3.6 GBaud, so at that rate only the pilots and preambles leave
-room for more. ``nsy_fsy`` coasts through the flush of a restart in real
-time, and the catch-up after it covers only the change of the pipeline
-latency across the restart, up to about 4 beats of 8 symbols, so a restart
-adds at most a few words to the array. A longer catch-up at the reset
-``N_cw`` would fill the array beside the open codeword and drop codewords
-with ``m_axis_tready`` high.
+room for more. With ``N_cw`` of 16,384 and ``m_axis_tready`` high the
+array then holds the codeword being read beside the open one, and any word
+placed above the read rate waits in the write buffer until the next
+preamble or pilot gives the reader a free clock. A codeword is dropped once
+the buffer overflows. ``nsy_fsy`` coasts through the flush of a restart in
+real time, and the catch-up or lead left after it covers only the change of
+the pipeline latency across the restart, so a restart places a few words
+above the read rate (one word per beat of 8 symbols of catch-up or lead in
+DP-QPSK), as a slip advance does. Without the real-time coast the catch-up
+of the whole restart lag (about 2,650 symbols at 3.6 GBaud) would fill the
+array and drop codewords with ``m_axis_tready`` high.
 
 AXI4-Stream
 -----------
