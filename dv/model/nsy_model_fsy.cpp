@@ -88,6 +88,11 @@ void Fsy::reset() {
   drift_sum_ = 0;
   drift_pending_ = false;
   epoch_ = Snapshot{};
+  accepted_ = 0;
+  free_coast_ = false;
+  free_first_ = false;
+  free_acc_ = 0;
+  pending_.clear();
 }
 
 Fsy::Snapshot Fsy::snapshot() const {
@@ -105,7 +110,19 @@ Fsy::Snapshot Fsy::snapshot() const {
 }
 
 void Fsy::flush(bool keep) {
-  const size_t n = raw_.size();
+  const uint64_t n = accepted_;
+  // a kept flush in a free coast keeps the count where the free steps have brought it
+  if (keep && free_coast_) {
+    const Snapshot live = snapshot();
+    const uint64_t free_acc = free_acc_;
+    const bool free_first = free_first_;
+    reset();
+    restore(live);
+    free_coast_ = true;
+    free_first_ = free_first;
+    free_acc_ = free_acc;
+    return;
+  }
   // the beat tagged in the last step is lost in the flush, so the count resumes from the step before
   const Snapshot last = n >= 8 ? snapshots_[(n - 8) % snapshots_.size()] : epoch_;
   if (!keep || !last.fly.numbered) {
@@ -114,6 +131,12 @@ void Fsy::flush(bool keep) {
     return;
   }
   reset();
+  restore(last);
+  free_coast_ = true;
+  free_first_ = true;
+}
+
+void Fsy::restore(const Snapshot& last) {
   fly_.pos = last.fly.pos;
   fly_.fnum = last.fly.fnum;
   fly_.numbered = true;
@@ -130,6 +153,76 @@ void Fsy::flush(bool keep) {
   start_.fnum = last.start.fnum;
   start_.renumbered = last.start.renumbered;
   epoch_ = snapshot();
+}
+
+std::vector<Fsy::Step> Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl,
+                                 const Fade& fade, bool exchange, bool reload) {
+  ++accepted_;
+  std::vector<Step> steps;
+  if (!free_coast_) {
+    steps.push_back(run_step(in, mode, cfg, ctl, fade, exchange, reload));
+    return steps;
+  }
+  pending_.push_back({in, mode, cfg, ctl, fade, exchange, reload});
+  if (accepted_ < Fsy::STEP_LATENCY + 1) return steps;
+  // step 1 ends the free coast, and no free step is made in its clock
+  if (accepted_ > Fsy::STEP_LATENCY + 1) free_coast_ = false;
+  const size_t count = free_coast_ ? 1 : pending_.size();
+  for (size_t k = 0; k < count; ++k) {
+    const Pending& beat = pending_[k];
+    steps.push_back(run_step(beat.in, beat.mode, beat.cfg, beat.ctl, beat.fade, beat.exchange, beat.reload));
+  }
+  pending_.erase(pending_.begin(), pending_.begin() + static_cast<std::ptrdiff_t>(count));
+  return steps;
+}
+
+std::optional<FrmBeat> Fsy::clock(bool ain_valid, const FsyCfg& cfg, const FsyCtl& ctl) {
+  if (!free_coast_) return std::nullopt;
+  if (free_first_) {
+    free_first_ = false;
+    free_acc_ = 0;
+    return std::nullopt;
+  }
+  constexpr uint64_t beat_symbols = uint64_t{8} << 28;
+  std::optional<FrmBeat> out;
+  if (free_acc_ >= beat_symbols) {
+    free_acc_ -= beat_symbols;
+    out = free_step(cfg);
+  }
+  if (ain_valid) free_acc_ = (free_acc_ + ctl.coast_rate) & ((uint64_t{1} << 33) - 1);
+  return out;
+}
+
+FrmBeat Fsy::free_step(const FsyCfg& cfg) {
+  FrmBeat out;
+  FrmSide& tags = out.frm;
+  tags.fnum = fly_.fnum;
+  tags.pos = fly_.pos;
+  tags.tentative = true;
+  for (unsigned i = 0; i < SYM_PER_BEAT; ++i) {
+    uint32_t q = fly_.pos + i;
+    if (q >= cfg.frame_len) q -= cfg.frame_len;
+    tags.cls[i] = position_class(q, cfg);
+    if (tags.cls[i] == SymClass::pilot) shift_prbs();
+  }
+  advance(8, cfg);
+  kept_.free_symbols = std::min<uint32_t>(kept_.free_symbols + 8, (1u << 20) - 1);
+  start_.fnum = tags.fnum;
+  prev_tagged_ = true;
+  prev_lane0_fnum_ = tags.fnum;
+  prev_raised_ = false;
+  out.sym.side.erase = 0xff;
+  // the state after step 0 goes on with the free steps up to step 1, whose beat is the first
+  // that a flush can lose
+  if (!raw_.empty()) snapshots_[0] = snapshot();
+  return out;
+}
+
+FsySts Fsy::free_status() const {
+  FsySts sts;
+  sts.fnum = start_.fnum;
+  sts.renumbered = renumbered_;
+  return sts;
 }
 
 uint32_t Fsy::corr_metric(unsigned stream, int64_t end, uint64_t pattern, bool qpsk, uint8_t& quadrant) const {
@@ -312,8 +405,8 @@ FrmBeat Fsy::output(uint64_t b, const FrmSide& tags, bool erase_all) const {
   return out;
 }
 
-Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl, const Fade& fade,
-                    bool exchange, bool reload) {
+Fsy::Step Fsy::run_step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl, const Fade& fade,
+                        bool exchange, bool reload) {
   const uint64_t s = raw_.size();
   const bool qpsk = mode_qpsk(mode);
   const bool dual = mode_dp(mode);
@@ -353,7 +446,6 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
     report_hist_.push_back(result.report);
     result.sts = start_;
     result.sts.state = fly_.state;
-    result.sts.fnum = fly_.fnum;
     result.sts.frame_start = false;
     result.sts.locked = false;
     result.sts.renumbered = renumbered_;
@@ -516,7 +608,7 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
       if (kept_.resume) {
         const uint32_t gap = (symbol_time(raw_[b].side, ctl.coast_shift) - kept_.last_time) & 0xffffffu;
         const uint64_t symbols = (uint64_t{gap} * ctl.coast_rate + (uint64_t{1} << 35)) >> 36;
-        const int64_t excess = static_cast<int64_t>(symbols) - kept_.last_advance;
+        const int64_t excess = static_cast<int64_t>(symbols) - kept_.last_advance - kept_.free_symbols;
         if (excess > 0) lag += static_cast<uint64_t>(excess);
         coasted += symbols + (4u << 13);
         kept_.resume = false;
@@ -695,6 +787,8 @@ Fsy::Step Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCt
   prev_tagged_ = true;
   prev_lane0_fnum_ = tags.fnum;
   prev_raised_ = raise;
+  start_.fnum = tags.fnum;
+  kept_.free_symbols = 0;
 
   result.sts = start_;
   result.sts.state = fly_.state;

@@ -2,6 +2,7 @@
 
 #include <array>
 #include <cstdint>
+#include <optional>
 #include <vector>
 
 #include "nsy_model_beats.h"
@@ -68,9 +69,20 @@ class Fsy {
   // a flush clock; with keep set a numbered count survives it
   void flush(bool keep);
 
-  // one accepted beat s, runs step s
-  Step step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl, const Fade& fade,
-            bool exchange = false, bool reload = false);
+  // One accepted beat. The steps are run as soon as their beat is in, except in a free
+  // coast, where they wait for the clocks the unit runs them in: step 0 with beat 6 and
+  // steps 1 to 7 with beat 7, after every free step. The steps run are returned in order.
+  std::vector<Step> step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl, const Fade& fade,
+                         bool exchange = false, bool reload = false);
+
+  // Every clock, after flush() and step() of that clock, with the registered ain_fsy_valid
+  // and controls. Returns the beat of a free step made in this clock, which the unit
+  // presents in the next clock.
+  std::optional<FrmBeat> clock(bool ain_valid, const FsyCfg& cfg, const FsyCtl& ctl);
+
+  // fsy_sup_sts while a free coast runs, after the edge of a clock with a free step
+  FsySts free_status() const;
+  bool free_coast() const { return free_coast_; }
 
   // fsy_cpe_timing after the edge that accepts beat t, from the state after step t - 7
   FsyCpeTiming timing(uint64_t t, const FsyCfg& cfg) const;
@@ -78,7 +90,8 @@ class Fsy {
   // fsy_cpe_ref after the edge that accepts beat t, the map bit from the exchange mark of beat t - 7
   FsyCpeRef ref(uint64_t t, const FsyCfg& cfg) const;
 
-  uint64_t beats() const { return raw_.size(); }
+  // beats accepted since reset or the last flush
+  uint64_t beats() const { return accepted_; }
 
  private:
   struct Candidate {
@@ -131,6 +144,17 @@ class Fsy {
     uint32_t last_time = 0;
     int32_t last_advance = 0;
     bool resume = false;
+    // symbols of the free steps since the step that set last_time
+    uint32_t free_symbols = 0;
+  };
+  struct Pending {
+    SymBeat in;
+    Mode mode;
+    FsyCfg cfg;
+    FsyCtl ctl;
+    Fade fade;
+    bool exchange;
+    bool reload;
   };
   // what a kept flush keeps, after a step; the unit runs step s with beat s + 6, so a
   // flush keeps the state after step n - 7 of the n beats accepted
@@ -146,6 +170,11 @@ class Fsy {
     FsySts start;
   };
   Snapshot snapshot() const;
+  void restore(const Snapshot& last);
+
+  Step run_step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl, const Fade& fade, bool exchange,
+                bool reload);
+  FrmBeat free_step(const FsyCfg& cfg);
 
   uint32_t corr_metric(unsigned stream, int64_t end, uint64_t pattern, bool qpsk, uint8_t& quadrant) const;
   void advance(uint32_t amount, const FsyCfg& cfg);
@@ -204,6 +233,13 @@ class Fsy {
   std::array<Snapshot, 8> snapshots_{};
   // beats still to erase after a realign, which nsy_cpe sees 10 beats late
   unsigned realign_left_ = 0;
+
+  uint64_t accepted_ = 0;
+  // free coast through a kept flush, its first clock and the accumulator Q in 2^-28 symbols
+  bool free_coast_ = false;
+  bool free_first_ = false;
+  uint64_t free_acc_ = 0;
+  std::vector<Pending> pending_;
 };
 
 }  // namespace nsy_model

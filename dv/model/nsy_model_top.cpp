@@ -71,6 +71,7 @@ void Top::reset() {
   fsy_expected.clear();
   fsy_starts.clear();
   fsy_state_ = FsyState::search;
+  ain_fsy_valid_q_ = false;
   starved_unit_ = TOP_UNITS;
   starved_text_.clear();
 }
@@ -276,19 +277,26 @@ void Top::cycle(const TopControls& controls, const std::array<bool, TOP_UNITS>& 
   }
 
   if (have[top_fsy] && !flush[top_fsy]) {
-    const Fsy::Step step = fsy_.step(fsy_in, mode, input_q_.fsy_cfg, controls.fsy_ctl, controls.fade, fsy_mark,
-                                     fsy_reload);
-    own_amb_ = step.amb;
-    own_map_ = step.map;
-    own_defer_ = step.defer;
-    own_ref_ = step.report;
-    if (step.sts.frame_start) fsy_starts.push_back({step.sts, fsy_state_ == FsyState::search});
-    fsy_state_ = step.sts.state;
-    if (step.has_output) {
-      fsy_link_.push_back(step.out);
-      fsy_expected.push_back(step.out);
+    for (const Fsy::Step& step :
+         fsy_.step(fsy_in, mode, input_q_.fsy_cfg, controls.fsy_ctl, controls.fade, fsy_mark, fsy_reload)) {
+      own_amb_ = step.amb;
+      own_map_ = step.map;
+      own_defer_ = step.defer;
+      own_ref_ = step.report;
+      if (step.sts.frame_start) fsy_starts.push_back({step.sts, fsy_state_ == FsyState::search});
+      fsy_state_ = step.sts.state;
+      if (step.has_output) {
+        fsy_link_.push_back(step.out);
+        fsy_expected.push_back(step.out);
+      }
     }
   }
+  // free steps of a coast through a kept flush, on the converter beats that left nsy_ain
+  if (const auto free = fsy_.clock(ain_fsy_valid_q_, input_q_.fsy_cfg, input_q_.fsy_ctl)) {
+    fsy_link_.push_back(*free);
+    fsy_expected.push_back(*free);
+  }
+  ain_fsy_valid_q_ = input_valid[top_ddc];
 
   if (have[top_llr] && !flush[top_llr]) llr_.step(llr_in, input_q_.mode, input_q_.llr_cfg, input_q_.llr_unlock);
   input_q_ = controls;

@@ -125,6 +125,8 @@ class Top {
   Cpe cpe_;
   Fsy fsy_;
   FsyState fsy_state_ = FsyState::search;
+  // ain_fsy_valid as registered at the nsy_fsy input
+  bool ain_fsy_valid_q_ = false;
   Llr llr_;
 
   std::deque<SmpBeat> ain_link_;
