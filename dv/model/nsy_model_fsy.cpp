@@ -164,13 +164,15 @@ std::vector<Fsy::Step> Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg
     return steps;
   }
   pending_.push_back({in, mode, cfg, ctl, fade, exchange, reload});
-  if (accepted_ < Fsy::STEP_LATENCY + 1) return steps;
-  // step 1 ends the free coast, and no free step is made in its clock
-  if (accepted_ > Fsy::STEP_LATENCY + 1) free_coast_ = false;
+  if (accepted_ < STEP_LATENCY + 1) return steps;
+  // the step that ends the free coast, with no free step in its clock
+  if (accepted_ >= STEP_LATENCY + 1 + FREE_END_STEP) free_coast_ = false;
   const size_t count = free_coast_ ? 1 : pending_.size();
   for (size_t k = 0; k < count; ++k) {
     const Pending& beat = pending_[k];
     steps.push_back(run_step(beat.in, beat.mode, beat.cfg, beat.ctl, beat.fade, beat.exchange, beat.reload));
+    // a kept flush before step 1 resumes from where the free coast has brought the count
+    if (raw_.size() == 1) epoch_ = snapshot();
   }
   pending_.erase(pending_.begin(), pending_.begin() + static_cast<std::ptrdiff_t>(count));
   return steps;

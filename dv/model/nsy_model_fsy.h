@@ -49,6 +49,8 @@ class Fsy {
  public:
   static constexpr unsigned STEP_LATENCY = 6;
   static constexpr unsigned OUTPUT_LATENCY = 8;
+  // the free coast ends in the clock of this step after the flush
+  static constexpr unsigned FREE_END_STEP = 0;
 
   // results of step s, shown after the edge accepting beat s + 6 (output beat s - 1 one beat later)
   struct Step {
@@ -70,8 +72,8 @@ class Fsy {
   void flush(bool keep);
 
   // One accepted beat. The steps are run as soon as their beat is in, except in a free
-  // coast, where they wait for the clocks the unit runs them in: step 0 with beat 6 and
-  // steps 1 to 7 with beat 7, after every free step. The steps run are returned in order.
+  // coast, where they wait for the clock that ends it, after every free step. The steps run
+  // are returned in order.
   std::vector<Step> step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const FsyCtl& ctl, const Fade& fade,
                          bool exchange = false, bool reload = false);
 

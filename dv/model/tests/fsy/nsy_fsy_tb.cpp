@@ -53,18 +53,21 @@ struct SourceConfig {
   // symbol 0 of every beat on sample 0 of its converter beat, as the gap measure of a kept
   // restart reads it, instead of sample index and mu drawn from the beat number
   bool timed_side = false;
+  // with a rate, the sideband carries the time of symbol 0 at coast_rate and coast_shift
+  uint32_t rate = 0;
+  unsigned shift = 0;
 };
 
 // transmitted frames as received symbols, with the frame position of every stream X symbol
 class FrameSource {
  public:
   explicit FrameSource(const SourceConfig& cfg) : cfg_(cfg), tx_(make_tx(cfg)) {
-    for (uint64_t k = 0; k < cfg.skip; ++k) tx_.next();
+    for (uint64_t k = 0; k < cfg.skip; ++k) next_symbol();
   }
 
   // beats lost ahead of the unit in a restart: their symbols pass and their tags count
   void lose(uint64_t beats, int64_t tag_error) {
-    for (uint64_t k = 0; k < 8 * beats; ++k) truth_.push_back(tx_.next());
+    for (uint64_t k = 0; k < 8 * beats; ++k) truth_.push_back(next_symbol());
     lost_ += beats + static_cast<uint64_t>(tag_error);
   }
 
@@ -74,12 +77,21 @@ class FrameSource {
     out.side.didx = static_cast<uint8_t>(beat * 3);
     out.side.sidx = cfg_.timed_side ? 0 : static_cast<uint8_t>(beat % 16);
     out.side.mu = cfg_.timed_side ? 0 : static_cast<uint16_t>(beat * 4099);
+    if (cfg_.rate) {
+      // converter samples x 16, taken down to the resolution of the sample index
+      const unsigned __int128 scaled = static_cast<unsigned __int128>(sent_) << 36;
+      const uint64_t time = static_cast<uint64_t>(scaled / cfg_.rate) + (lost_ << 8);
+      const uint32_t within = static_cast<uint32_t>(time & 0xff) >> cfg_.shift;
+      out.side.tag = static_cast<uint16_t>(time >> 8);
+      out.side.sidx = static_cast<uint8_t>(within >> 4);
+      out.side.mu = static_cast<uint16_t>((within & 15) << 12);
+    }
     const uint32_t next_pos = truth_.empty() ? 0u : (truth_.back().pos + 1) % cfg_.frame_len;
     const bool near_preamble = next_pos < 128 || next_pos >= cfg_.frame_len - 128;
     if (cfg_.slip_one_in && beat > 200 && random.range(0, cfg_.slip_one_in - 1) == 0 &&
         !(cfg_.slip_clear_of_preamble && near_preamble)) {
       bool pilot = false;
-      for (int k = 0; k < 8; ++k) pilot |= tx_.next().cls == nsy_env::SymClass::Pilot;
+      for (int k = 0; k < 8; ++k) pilot |= next_symbol().cls == nsy_env::SymClass::Pilot;
       out.side.slip = true;
       ++slips_;
       pilot_slips_ += pilot;
@@ -90,12 +102,12 @@ class FrameSource {
 
     // timing moves by one symbol inside the fade
     if (faded && beat == cfg_.fade_from + 1) {
-      if (cfg_.shift_in_fade > 0) tx_.next();
+      if (cfg_.shift_in_fade > 0) next_symbol();
       if (cfg_.shift_in_fade < 0) repeat_ = true;
     }
     const bool dual = mode_dp(cfg_.mode);
     for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
-      const nsy_env::TxSymbol sym = repeat_ ? truth_.back() : tx_.next();
+      const nsy_env::TxSymbol sym = repeat_ ? truth_.back() : next_symbol();
       repeat_ = false;
       truth_.push_back(sym);
       const bool swap = cfg_.swap != exchanged_;
@@ -123,6 +135,8 @@ class FrameSource {
   }
 
   const nsy_env::TxSymbol& truth(uint64_t g) const { return truth_[g]; }
+  // beats filled or lost so far, the index of the next beat in the truth
+  uint64_t filled() const { return truth_.size() / SYM_PER_BEAT; }
   // the streams change places from the next beat filled, as nsy_eq applies a map
   void exchange() { exchanged_ = !exchanged_; }
   // The Y row reloaded orthogonal to the X row from the next beat filled, so the rows carry
@@ -145,8 +159,14 @@ class FrameSource {
     return nsy_env::Transmitter(tx);
   }
 
+  nsy_env::TxSymbol next_symbol() {
+    ++sent_;
+    return tx_.next();
+  }
+
   SourceConfig cfg_;
   nsy_env::Transmitter tx_;
+  uint64_t sent_ = 0;
   std::deque<std::complex<double>> delay_;
   std::deque<std::complex<double>> delay_x_;
   std::vector<nsy_env::TxSymbol> truth_;
@@ -203,6 +223,25 @@ struct Case {
   uint64_t reload_mark_at = UINT64_MAX;
   // a second mark, placed near the step of the hand-over that the first one causes
   uint64_t reload_mark_second = UINT64_MAX;
+  // converter beats leaving nsy_ain, the fraction of clocks with ain_fsy_valid high
+  double ain_density = 0.7;
+  uint32_t coast_rate = 1u << 31;
+  uint8_t coast_shift = 0;
+  // clocks of each flush
+  unsigned flush_clocks = 1;
+  // Beats made in real time, coast_rate / 2^28 symbols per converter beat, which reach the
+  // unit after a pipeline of this many clocks. A flush drops the beats in the pipeline and
+  // those made while it lasts, and the pipeline after it is longer by latency_change clocks.
+  bool real_time = false;
+  unsigned latency = 40;
+  int latency_change = 0;
+  // one more flush when this many beats have been accepted since the first one ended, with
+  // no beat accepted in the clock that raises it
+  uint64_t second_at = UINT64_MAX;
+  bool second_keep = true;
+  unsigned second_clocks = 1;
+  // free beats expected from the model
+  bool want_free = false;
 };
 
 struct Result {
@@ -251,6 +290,8 @@ struct Result {
   // output beats of the six from that mark on without every erase bit
   uint64_t second_handover = UINT64_MAX;
   uint64_t second_unerased = 0;
+  uint64_t free_beats = 0;
+  uint64_t free_in_flush = 0;
 };
 
 std::string ref_text(const FsyCpeRef& ref) {
@@ -339,31 +380,80 @@ Result run_case(const Case& test) {
   bool degenerate_prev = false;
   // with a reload the streams are checked from the hit after it, where the report falls
   uint64_t stream_from = test.reload_lead ? UINT64_MAX : 0;
-  // the unit registers flush and keep, so it acts on those of the cycle before
+  // the unit registers flush, keep, coast fields and ain_fsy_valid, so it acts on those of the cycle before
   bool flush_q = false;
+  bool flush_q_prev = false;
   bool keep_q = false;
+  bool ain_q = false;
+  FsyCtl ctl_q;
+  nsy_cmp::Random ain_random(test.seed * 7919 + 1);
+  unsigned flush_left = 0;
+  bool flush_keep = false;
+  bool second_done = false;
+  bool renumber = false;
+  // real-time beats in the pipeline ahead of the unit
+  struct Flight {
+    SymBeat beat;
+    uint64_t index;
+    uint64_t ready;
+  };
+  std::deque<Flight> pipeline;
+  const bool trace = std::getenv("NSY_CMP_TRACE") != nullptr;
+  uint64_t credit = 0;
+  unsigned latency = test.latency;
+  bool first_pending = false;
   while (produced < test.beats) {
-    const bool valid = random.uniform() >= test.gap;
-    const bool flush = flushes < test.flush_count && produced == next_flush;
-    if (flush) {
+    bool valid = random.uniform() >= test.gap;
+    const bool ain = ain_random.uniform() < test.ain_density;
+    bool hold_back = false;
+    if (flush_left == 0 && flushes < test.flush_count && produced == next_flush) {
       ++flushes;
       next_flush = test.keep_every ? produced + test.keep_every : UINT64_MAX;
+      flush_left = test.flush_clocks;
+      flush_keep = test.keep;
+    } else if (flush_left == 0 && flushes > 0 && !second_done && !flush_q && model.beats() == test.second_at) {
+      second_done = true;
+      flush_left = test.second_clocks;
+      flush_keep = test.second_keep;
+      hold_back = true;
     }
+    const bool flush = flush_left > 0;
+    if (flush) --flush_left;
     FsyCtl ctl;
     ctl.flush = flush;
-    ctl.keep = flush && test.keep;
-    ctl.coast_rate = 1u << 31;
-    ctl.coast_shift = 0;
+    ctl.keep = flush && flush_keep;
+    ctl.coast_rate = test.coast_rate;
+    ctl.coast_shift = test.coast_shift;
     ctl.hold = test.hold_one_in && random.range(0, test.hold_one_in - 1) == 0;
     const bool unit_flush = flush_q;
     const bool unit_keep = keep_q;
-    if (unit_flush && unit_keep && have_beat) {
+    // the restart drops the beats in flight, and those made while the flush lasts
+    if (test.real_time && flush && !flush_q) {
+      pipeline.clear();
+      latency = static_cast<unsigned>(static_cast<int>(test.latency) + test.latency_change);
+    }
+    if (hold_back) valid = false;
+    if (!test.real_time && unit_flush && unit_keep && have_beat) {
       // the beat waiting at the input is lost with the others
       have_beat = false;
       ++produced;
     }
-    if (unit_flush && unit_keep) source.lose(test.lost_beats, test.tag_error);
-    if (valid && !have_beat) {
+    if (!test.real_time && unit_flush && unit_keep && !flush_q_prev) source.lose(test.lost_beats, test.tag_error);
+    if (test.real_time) {
+      if (ain) {
+        credit += test.coast_rate;
+        while (credit >= (uint64_t{8} << 28)) {
+          credit -= uint64_t{8} << 28;
+          Flight flight{SymBeat{}, source.filled(), cycle + latency};
+          source.fill(random, flight.index, flight.beat);
+          ++produced;
+          if (!flush) pipeline.push_back(flight);
+        }
+      }
+      valid = !hold_back && !pipeline.empty() && pipeline.front().ready <= cycle;
+      have_beat = valid;
+      if (valid) beat = pipeline.front().beat;
+    } else if (valid && !have_beat) {
       if (produced == reload_at) source.reload();
       mark = produced == exchange_at;
       if (mark) source.exchange();
@@ -379,6 +469,7 @@ Result run_case(const Case& test) {
     dut->ctl_keep = ctl.keep;
     dut->ctl_coast_rate = ctl.coast_rate;
     dut->ctl_coast_shift = ctl.coast_shift;
+    dut->ain_fsy_valid = ain;
     dut->cpe_fsy_valid = valid;
     dut->cpe_fsy_exchange = mark;
     dut->cpe_fsy_reload = reload_mark;
@@ -389,28 +480,94 @@ Result run_case(const Case& test) {
     if (unit_flush) {
       model.flush(unit_keep);
       steps.clear();
-      if (unit_keep) lost_total += test.lost_beats;
+      if (unit_keep && !flush_q_prev) lost_total += test.lost_beats;
       first_beat = produced + lost_total;
-      if (!unit_keep) have_framed = false;
+      first_pending = true;
+      if (!unit_keep) {
+        have_framed = false;
+        renumber = true;
+      }
+    }
+    if (test.real_time && valid) {
+      if (take && first_pending) first_beat = pipeline.front().index;
+      pipeline.pop_front();
     }
     if (take) {
-      steps.push_back(model.step(beat, test.source.mode, cfg, ctl, test.fade, mark, reload_mark));
+      first_pending = false;
+      for (const Fsy::Step& step : model.step(beat, test.source.mode, cfg, ctl, test.fade, mark, reload_mark))
+        steps.push_back(step);
       have_beat = false;
-      ++produced;
+      if (!test.real_time) ++produced;
     }
+    const std::optional<FrmBeat> free = model.clock(ain_q, cfg, ctl_q);
 
     dut->clk = 1;
     dut->eval();
     context->timeInc(1);
 
+    // skip of the unit's own output tags, which nsy_llr fills only up to 16 symbols
+    auto track_skip = [&](const FrmBeat& seen, const std::string& at) {
+      int64_t first_framed = -1;
+      int64_t last_framed = -1;
+      for (unsigned i = 0; i < SYM_PER_BEAT; ++i) {
+        if (seen.frm.cls[i] != SymClass::payload && seen.frm.cls[i] != SymClass::pilot) continue;
+        if (first_framed < 0) first_framed = seen.frm.pos + i;
+        last_framed = seen.frm.pos + i;
+      }
+      if (first_framed >= 0 && have_framed && seen.frm.fnum == framed_fnum) {
+        const int64_t skip = first_framed - framed_end;
+        if (skip > result.widest_skip) {
+          result.widest_skip = skip;
+          result.widest_at = at;
+        }
+      }
+      if (first_framed >= 0) {
+        have_framed = true;
+        framed_fnum = seen.frm.fnum;
+        framed_end = last_framed + 1;
+      }
+    };
+
+    if (trace && (flush_q || model.free_coast() || free))
+      std::printf("trace cycle %llu flush %d/%d ain %d take %d beats %llu model free %d pos %u fnum %u, unit valid %d "
+                  "pos %u fnum %u erase %02x\n",
+                  static_cast<unsigned long long>(cycle), ctl.flush, flush_q, ain_q, take,
+                  static_cast<unsigned long long>(model.beats()), free.has_value(), free ? free->frm.pos : 0u,
+                  free ? free->frm.fnum : 0u, dut->fsy_llr_valid, from_port<FrmBeat>(dut->fsy_llr_beat).frm.pos,
+                  from_port<FrmBeat>(dut->fsy_llr_beat).frm.fnum, from_port<FrmBeat>(dut->fsy_llr_beat).sym.side.erase);
+
+    // the beat of a free step, presented in the clock after it
+    if (free) {
+      const std::string where = "cycle " + std::to_string(cycle) + ", free step at position " +
+                                std::to_string(free->frm.pos) + " of frame " + std::to_string(free->frm.fnum);
+      ++result.free_beats;
+      if (flush_q) ++result.free_in_flush;
+      const FrmBeat seen = from_port<FrmBeat>(dut->fsy_llr_beat);
+      if (result.beats.empty() && !dut->fsy_llr_valid) result.beats = where + ": fsy_llr_valid 0, expected 1";
+      const std::string diff = first_diff(*free, seen);
+      if (result.beats.empty() && !diff.empty()) result.beats = where + ": " + diff;
+      track_skip(seen, where);
+      FsySts sts;
+      sts.state = static_cast<FsyState>(dut->sts_state);
+      sts.locked = dut->sts_locked;
+      sts.fnum = dut->sts_fnum;
+      sts.frame_start = dut->sts_frame_start;
+      sts.degenerate = dut->sts_degenerate;
+      sts.renumbered = dut->sts_renumbered;
+      if (result.status.empty() && !sts_equal(model.free_status(), sts))
+        result.status = where + ": fsy_sup_sts expected " + sts_text(model.free_status()) + " seen " + sts_text(sts);
+    }
+
     if (take) {
       const uint64_t t = model.beats() - 1;
       const std::string where = "input beat " + std::to_string(t) + " (counted from reset or flush)";
       const bool out_due = t >= Fsy::OUTPUT_LATENCY;
-      if (result.beats.empty() && static_cast<bool>(dut->fsy_llr_valid) != out_due) {
+      if (result.beats.empty() && static_cast<bool>(dut->fsy_llr_valid) != (out_due || free)) {
         result.beats = where + ": fsy_llr_valid " + std::to_string(dut->fsy_llr_valid) + ", expected " +
-                       std::to_string(out_due);
+                       std::to_string(out_due || free);
       }
+      if (out_due && free && result.beats.empty())
+        result.beats = where + ": model free step in the output clock of a step";
       if (out_due) {
         const Fsy::Step& step = steps[t - 7];
         const FrmBeat seen = from_port<FrmBeat>(dut->fsy_llr_beat);
@@ -437,26 +594,7 @@ Result run_case(const Case& test) {
                                     (x_ok ? " stream Y" : " stream X");
           }
         }
-        // skip of the unit's own output tags, which nsy_llr fills only up to 16 symbols
-        int64_t first_framed = -1;
-        int64_t last_framed = -1;
-        for (unsigned i = 0; i < SYM_PER_BEAT; ++i) {
-          if (seen.frm.cls[i] != SymClass::payload && seen.frm.cls[i] != SymClass::pilot) continue;
-          if (first_framed < 0) first_framed = seen.frm.pos + i;
-          last_framed = seen.frm.pos + i;
-        }
-        if (first_framed >= 0 && have_framed && seen.frm.fnum == framed_fnum) {
-          const int64_t skip = first_framed - framed_end;
-          if (skip > result.widest_skip) {
-            result.widest_skip = skip;
-            result.widest_at = "output beat " + std::to_string(t - 8);
-          }
-        }
-        if (first_framed >= 0) {
-          have_framed = true;
-          framed_fnum = seen.frm.fnum;
-          framed_end = last_framed + 1;
-        }
+        track_skip(seen, "output beat " + std::to_string(t - 8));
 
         // the model's tags against the transmitted frame positions once locked
         const FrmSide& tags = step.out.frm;
@@ -475,10 +613,12 @@ Result run_case(const Case& test) {
             if (q >= cfg.frame_len) q -= cfg.frame_len;
             ++result.truth_checked;
             if (test.keep && result.numbering.empty()) {
-              // one frame number offset against the transmitter over the whole run
+              // one frame number offset against the transmitter, over the whole run or from a flush
+              // with keep low on
               const uint32_t frame = tags.fnum + (tags.pos + i >= cfg.frame_len ? 1u : 0u);
               const int64_t offset = int64_t{frame} - int64_t{sym.frame};
-              if (result.numbering_checked++ == 0) {
+              if (result.numbering_checked++ == 0 || renumber) {
+                renumber = false;
                 result.numbering_offset = offset;
               } else if (offset != result.numbering_offset) {
                 result.numbering = "output beat " + std::to_string(t - 8) + " lane " + std::to_string(i) +
@@ -510,9 +650,11 @@ Result run_case(const Case& test) {
         sts.start_lane = dut->sts_start_lane;
         sts.degenerate = dut->sts_degenerate;
         sts.renumbered = dut->sts_renumbered;
-        if (result.status.empty() && !sts_equal(step.sts, sts))
+        // a free step in the clock of step 0 is the latest tagged beat
+        const FsySts want_sts = free ? model.free_status() : step.sts;
+        if (result.status.empty() && !sts_equal(want_sts, sts))
           result.status = where + ", step " + std::to_string(t - 6) + ": fsy_sup_sts expected " +
-                          sts_text(step.sts) + " seen " + sts_text(sts);
+                          sts_text(want_sts) + " seen " + sts_text(sts);
         const bool amb_ok = dut->amb_valid == step.amb.valid &&
                             (!step.amb.valid || (dut->amb_quadrant_x == step.amb.quadrant[0] &&
                                                  dut->amb_quadrant_y == step.amb.quadrant[1]));
@@ -602,15 +744,18 @@ Result run_case(const Case& test) {
                         std::to_string(dut->timing_locked) + " " + std::to_string(dut->timing_fnum) + " " +
                         std::to_string(dut->timing_pos);
       }
-    } else if (result.beats.empty() && dut->fsy_llr_valid) {
-      result.beats = "cycle " + std::to_string(cycle) + ": fsy_llr_valid without an accepted beat";
+    } else if (result.beats.empty() && dut->fsy_llr_valid && !free) {
+      result.beats = "cycle " + std::to_string(cycle) + ": fsy_llr_valid without an accepted beat or a free step";
     }
 
     dut->clk = 0;
     dut->eval();
     context->timeInc(1);
+    flush_q_prev = flush_q;
     flush_q = ctl.flush;
     keep_q = ctl.keep;
+    ain_q = ain;
+    ctl_q = ctl;
     ++cycle;
   }
   dut->final();
@@ -1117,6 +1262,89 @@ int main(int argc, char** argv) {
     }
   }
 
+  // Kept restarts with the signal on, coasted in real time through a flush of a numbered count:
+  // 3.6 and 2.5 GBaud at D = 1, with the pipeline after the restart longer and shorter, and
+  // D = 64. The frame numbers must follow the transmitter throughout.
+  auto coast_case = [](const char* name, uint64_t seed, Mode mode, uint32_t rate, uint8_t shift, double density) {
+    Case c{name, seed, 3600, 0.0, {}, {}};
+    c.source.mode = mode;
+    c.source.sigma = 40.0;
+    c.source.skip = 300;
+    c.source.pilots_on = true;
+    c.source.rate = rate;
+    c.source.shift = shift;
+    c.cfg.pilots_on = true;
+    c.flush_at = 1500;
+    c.keep = true;
+    c.real_time = true;
+    c.coast_rate = rate;
+    c.coast_shift = shift;
+    c.ain_density = density;
+    c.flush_clocks = 200;
+    c.want_free = true;
+    return c;
+  };
+  {
+    Case c = coast_case("coast_d1_3g6", 520, Mode::sp_bpsk, 1u << 31, 0, 1.0);
+    c.latency_change = 3;
+    cases.push_back(c);
+  }
+  {
+    Case c = coast_case("coast_d1_3g6_random", 521, Mode::sp_qpsk, 1u << 31, 0, 0.8);
+    c.latency_change = -3;
+    cases.push_back(c);
+  }
+  {
+    Case c = coast_case("coast_d1_2g5", 522, Mode::sp_bpsk, 1491308089u, 0, 1.0);
+    c.latency_change = 2;
+    c.flush_clocks = 300;
+    cases.push_back(c);
+  }
+  {
+    Case c = coast_case("coast_d1_2g5_random", 523, Mode::dp_qpsk, 1491308089u, 0, 0.6);
+    c.latency_change = -2;
+    cases.push_back(c);
+  }
+  {
+    // one beat in 64 clocks, so a free step in 64 clocks
+    Case c = coast_case("coast_d64", 524, Mode::sp_bpsk, 1u << 25, 6, 1.0);
+    c.beats = 1800;
+    c.flush_at = 900;
+    c.flush_clocks = 3000;
+    c.latency = 200;
+    c.latency_change = 64;
+    cases.push_back(c);
+  }
+  {
+    // a second kept flush after three beats, in the free coast
+    Case c = coast_case("coast_second_keep", 525, Mode::sp_bpsk, 1u << 31, 0, 0.9);
+    c.second_at = 3;
+    c.second_clocks = 20;
+    cases.push_back(c);
+  }
+  {
+    // the same just before step 1, with step 0 made
+    Case c = coast_case("coast_keep_before_step1", 526, Mode::sp_bpsk, 1491308089u, 0, 1.0);
+    c.second_at = 7;
+    c.second_clocks = 5;
+    cases.push_back(c);
+  }
+  {
+    // a kept flush in the clock after step 1, which resumes from the free steps before it
+    Case c = coast_case("coast_keep_after_step1", 527, Mode::sp_qpsk, 1u << 31, 0, 1.0);
+    c.second_at = 8;
+    c.second_clocks = 30;
+    cases.push_back(c);
+  }
+  {
+    // a flush with keep low in the free coast, after which the count starts again from a detection
+    Case c = coast_case("coast_keep_low", 528, Mode::sp_bpsk, 1u << 31, 0, 1.0);
+    c.second_at = 4;
+    c.second_keep = false;
+    c.second_clocks = 10;
+    cases.push_back(c);
+  }
+
   // NSY_CMP_CASE selects one case by name when debugging
   const char* only = std::getenv("NSY_CMP_CASE");
   for (const Case& test : cases) {
@@ -1135,7 +1363,15 @@ int main(int argc, char** argv) {
                   static_cast<unsigned long long>(result.numbering_checked), result.renumbered);
       tally.check(result.numbering.empty() && result.numbering_checked > 0,
                   label + " frame numbers against the transmitter: " + result.numbering);
-      tally.check(result.coast_beats > 100, label + " coast beats " + std::to_string(result.coast_beats));
+      std::printf("     %s: %llu free beats, %llu of them in a flush\n", test.name.c_str(),
+                  static_cast<unsigned long long>(result.free_beats),
+                  static_cast<unsigned long long>(result.free_in_flush));
+      tally.check(result.coast_beats + result.free_beats > 100,
+                  label + " coast beats " + std::to_string(result.coast_beats) + " and free beats " +
+                      std::to_string(result.free_beats));
+      if (test.want_free)
+        tally.check(result.free_in_flush > 0, label + " model free beats in a flush " +
+                                                  std::to_string(result.free_in_flush));
       std::printf("     %s: widest skip %lld at %s\n", test.name.c_str(), static_cast<long long>(result.widest_skip),
                   result.widest_at.c_str());
       tally.check(result.widest_skip <= 16,
