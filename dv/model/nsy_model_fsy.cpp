@@ -448,6 +448,7 @@ Fsy::Step Fsy::run_step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const F
     report_hist_.push_back(result.report);
     result.sts = start_;
     result.sts.state = fly_.state;
+    result.sts.fnum = fly_.fnum;
     result.sts.frame_start = false;
     result.sts.locked = false;
     result.sts.renumbered = renumbered_;
