@@ -1468,6 +1468,42 @@ kept-restart case the skip between the payload and pilot lanes of one frame
 in consecutive output beats of the unit must stay within the 16 symbols
 that ``nsy_llr`` fills.
 
+``ain_fsy_valid`` is driven in every case, high in 70 % of the clocks at
+random unless a case says otherwise, and the beat of every free step is
+compared with the model in the clock after it, with the status. The
+``coast_*`` cases run the coast through a kept flush in real time: beats
+are made at ``coast_rate / 2^28`` symbols per converter beat and reach the
+unit through a pipeline of 40 clocks, and a flush of 200 clocks drops the
+beats in it and those made while it lasts. The sideband carries the time of
+symbol 0 at that rate. The cases are listed below. Every one must make free
+steps in the flush, keep one frame number offset against the transmitter
+(from the detection after a flush with ``keep`` low on), stay within the
+skip of 16 symbols and leave ``renumbered`` clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Case
+     - Stimulus
+   * - ``coast_d1_3g6``, ``coast_d1_3g6_random``
+     - D = 1, ``coast_rate`` 2^31, ``ain_fsy_valid`` always high and at
+       80 %, the pipeline 3 clocks longer and 3 shorter after the flush
+       (SP-BPSK, SP-QPSK).
+   * - ``coast_d1_2g5``, ``coast_d1_2g5_random``
+     - D = 1, ``coast_rate`` 1,491,308,089, always high with a flush of 300
+       clocks and at 60 % (SP-BPSK, DP-QPSK).
+   * - ``coast_d64``
+     - D = 64, ``coast_rate`` 2^25, ``coast_shift`` 6, a flush of 3,000
+       clocks, a pipeline of 200 clocks that grows by 64.
+   * - ``coast_second_keep``, ``coast_keep_before_step1``
+     - A second kept flush 3 beats after the first, in the free coast, and
+       one with 7 beats accepted, in the clock after step 0.
+   * - ``coast_keep_after_step1``
+     - A second kept flush with 8 beats accepted, in the clock after step 1.
+   * - ``coast_keep_low``
+     - A flush with ``keep`` low 4 beats after the first, in the free coast.
+
 ``cmp-fsy-slip-trust`` runs the ``pilot_slip_trust`` case of the ``cmp-fsy``
 harness alone: SP-BPSK with pilots every 16 symbols and a drop of 8 symbols
 about every 25 beats, none within 128 symbols of a preamble, so that about
