@@ -182,7 +182,7 @@ std::optional<FrmBeat> Fsy::clock(bool ain_valid, const FsyCfg& cfg, const FsyCt
   if (!free_coast_) return std::nullopt;
   if (free_first_) {
     free_first_ = false;
-    free_acc_ = 0;
+    free_acc_ = FREE_LEAD;
     return std::nullopt;
   }
   constexpr uint64_t beat_symbols = uint64_t{8} << 28;
@@ -191,7 +191,7 @@ std::optional<FrmBeat> Fsy::clock(bool ain_valid, const FsyCfg& cfg, const FsyCt
     free_acc_ -= beat_symbols;
     out = free_step(cfg);
   }
-  if (ain_valid) free_acc_ = (free_acc_ + ctl.coast_rate) & ((uint64_t{1} << 33) - 1);
+  if (ain_valid) free_acc_ = (free_acc_ + ctl.coast_rate) & ((uint64_t{1} << 34) - 1);
   return out;
 }
 

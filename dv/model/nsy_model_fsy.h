@@ -51,6 +51,8 @@ class Fsy {
   static constexpr unsigned OUTPUT_LATENCY = 8;
   // the free coast ends in the clock of this step after the flush
   static constexpr unsigned FREE_END_STEP = 0;
+  // Q in the first clock of a free coast, four beats of 8 symbols in 2^-28 symbols
+  static constexpr uint64_t FREE_LEAD = uint64_t{32} << 28;
 
   // results of step s, shown after the edge accepting beat s + 6 (output beat s - 1 one beat later)
   struct Step {
