@@ -2540,10 +2540,10 @@ alone.
        fills the FIFO, so codewords are dropped with ``m_axis_tready`` high.
      - medium
      - A catch-up paced by FIFO room was built and taken out again after
-       rows V1 and V2. Not fixed. A coast that runs in real time through a
-       kept flush is the proposed fix (known issues).
-     - ``test-top-outage-dp-qpsk-reset-ncw`` and ``-fast``, listed known
-       failures.
+       rows V1 and V2. ``nsy_fsy`` now coasts in real time through a kept
+       flush (rows K1 to K4).
+     - ``test-top-outage-dp-qpsk-reset-ncw``, ``-fast`` and ``-short``
+       pass.
    * - G4
      - D = 1. A held window closes and a new one opens on consecutive
        decisions with a converter gap in the one closed clock, so the new
@@ -2674,3 +2674,60 @@ report until it, were reviewed from the specification alone.
      - ``test-fsy``, ``cmp-fsy`` and ``test-top-dp-bpsk-pair-y`` pass. A
        top-level test that loads a degenerate row in ``SUP_CMA`` after the
        frame is found is not built (known issues).
+
+Coast in real time through a kept flush
+---------------------------------------
+
+The ``nsy_fsy``, ``nsy_llr`` and ``nsy_sup`` chapters for the free coast,
+in which ``nsy_fsy`` counts the converter beats of ``nsy_ain`` through a
+flush that keeps the frame count and tags an erased coast beat for every 8
+symbols, were reviewed from the specification alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - K1
+     - A second kept flush that reaches ``nsy_fsy`` after step 0 and before
+       step 1. Read as written, the kept state was the one that the flush
+       before left, without the free steps that had already left the unit,
+       so frames would repeat and the whole restart lag would come back as
+       catch-up.
+     - medium
+     - The kept state below 8 accepted beats is the state as it stands,
+       with the free steps.
+     - ``cmp-fsy`` coast cases with kept flushes at 7 and 8 beats. Pass.
+   * - K2
+     - DP-QPSK at 3.6 GBaud, ``N_cw`` of 16,384, pilots off. The reader has
+       no spare clock but at preambles, and a restart that leaves 32
+       symbols of catch-up, with the two clocks before the first free step,
+       places about 8 words above the read rate, the limit of the write
+       buffer.
+     - medium
+     - The free coast starts four beats ahead, which leaves a catch-up or
+       lead of -16 to +8 symbols after step 1 at D = 1, and the ``nsy_llr``
+       chapter states the margin.
+     - ``test-top-outage-dp-qpsk-reset-ncw``, ``-fast`` and ``-short``
+       pass with no drop. No run with pilots off and F = 262,144 at +50
+       ppm was made.
+   * - K3
+     - A step timeout shorter than the refill after a flush restarts the
+       free coast over and over before step 0. The gap is measured modulo
+       2^24, so after 65,536 converter beats the lag is lost.
+     - low
+     - Stated as a limit in the ``nsy_fsy`` chapter and in the known
+       issues. The numbering is still judged at the next detection.
+     - None.
+   * - K4
+     - The chapters still called ``nsy_fsy`` a pipeline that moves only on
+       its input beats, cited the skip bound from the wrong section, and
+       did not state the state of a free step or the port of ``nsy_ain``.
+     - low
+     - Reworded.
+     - Wording.
+

@@ -344,33 +344,21 @@ Missed targets and failing tests
        the 0.4 µs loss at 2 x 300 kHz gave quadrant 0 with seeds 2 and 3 of
        1 to 5. A slip inside a long fade at the acceptance linewidth cannot
        be told from the walk, so the point is hit only in the clean form.
-   * - ``test-top-outage-dp-qpsk-reset-ncw`` and
-       ``test-top-outage-dp-qpsk-reset-ncw-fast``
-     - In DP-QPSK a catch-up step of the coast places up to 64 LLRs per
-       beat against the 32 per clock of the AXI4-Stream, and ``nsy_llr``
-       holds the difference in its FIFO beside the open codeword. At the
-       reset ``N_cw`` of 16,384 the open codeword can fill the FIFO, so the
-       catch-up after a restart that keeps the frame count drops codewords
-       with ``m_axis_tready`` high: 4 at 2.5 GBaud and 5 at 3.6 GBaud (F =
-       65,536, pilots at 64), each counted in ``LLR_DROP_COUNT``. By the
-       cycle rules drops start once the lag passes about ``8 * (512 -
-       N_cw/32)`` symbols at 3.6 GBaud or ``14 * (512 - N_cw/32)`` at 2.5
-       GBaud, and the restart lag at D = 1 is about 2,650 and 1,900 symbols,
-       so ``N_cw`` up to about 5,700 and 12,000 LLRs is free of drops at a
-       restart (computed). Holding the catch-up back while the FIFO lacks
-       room was built and taken out again, because at the top rate, and
-       behind a slow or stalled sink, the FIFO never frees that room and the
-       block then never reacquires. The mend is a coast that runs in real
-       time through a kept flush, with ``nsy_fsy`` counting converter beats
-       while the units behind ``nsy_ain`` are flushed, so that no restart
-       lag forms. It is not built.
-   * - ``test-top-outage-dp-qpsk-short``
-     - The same drop at the reset ``N_cw`` with frames of about 4,700
-       symbols at 2.5 GBaud. On 7497dbf seeds 2, 3 and 5 each drop one
-       codeword of the outage with ``m_axis_tready`` high, counted in
-       ``LLR_DROP_COUNT`` and seen as a missing frame number, and seed 4
-       drops none. Requirement 4 allows a drop only behind a stall, so the
-       drop is a defect.
+   * - Gap of a free coast measured modulo 2^24
+     - ``nsy_fsy`` measures the time across a kept flush modulo 2^24
+       sixteenths of a converter sample, so step 1 must come within 65,536
+       converter beats (146 µs) of the last beat that left before the
+       restart. A step timeout shorter than the refill of the units behind
+       ``nsy_ain`` restarts the free coast again and again before step 0,
+       and the lag is then lost. The numbering is still judged at the next
+       detection. No test runs such a timeout.
+   * - Budget of the ``nsy_llr`` FIFO at a restart with pilots off
+     - At 3.6 GBaud in DP-QPSK with ``N_cw`` of 16,384 and pilots off the
+       reader has a spare clock only at preambles, and the catch-up or lead
+       that a restart leaves (-16 to +8 symbols at D = 1) adds up to two
+       words above the read rate, as a slip does. The margin of the write
+       buffer was worked out by hand from the cycle rules, and no run with
+       pilots off, F = 262,144 and +50 ppm was made.
    * - DP stream delivered exchanged when pattern B is not found
      - In DP modes ``nsy_fsy`` looks for pattern B on the other stream only
        at offsets -2 to +2. When the equalizer rows converge more than two

@@ -305,8 +305,7 @@ Test targets
      - CI
      - As ``test-top-holdover-expiry`` in DP-QPSK at Es/N0 25 dB, carrier
        Rs/16, ``LLR_NCW`` 512, ``m_axis_tready`` high in every clock and a
-       complete loss of 15 µs. A coast beat with a catch-up step places 16
-       symbol positions, 64 LLRs, into the output FIFO. With the sink always
+       complete loss of 15 µs. With the sink always
        ready no codeword may be dropped, so ``LLR_DROP_COUNT`` must read 0 and
        ``IRQ_STATUS.CW_DROP`` must be clear at the end, besides the checks of
        ``test-top-holdover-expiry``.
@@ -328,7 +327,7 @@ Test targets
        loss starts one frame period and 4 µs after the write of
        ``SUP_HOLDOVER``, so that the new ``holdover_max`` is in force.
        ``LLR_DROP_COUNT`` must read 0 and every frame of the outage must
-       leave with its 15 codewords. Both are listed known failures.
+       leave with its 15 codewords.
    * - ``test-top-outage-dp-qpsk-short``
      - CI
      - As ``test-top-outage-dp-qpsk`` at the reset ``LLR_NCW`` of 16,384
@@ -336,8 +335,7 @@ Test targets
        leftover to a frame. Four seeds run in turn (2 to 5), each with a
        frame length drawn from its seed between 4,599 and 4,969 symbols
        (4,659, 4,653, 4,816 and 4,730), and the checks of
-       ``test-top-outage-dp-qpsk`` apply to each. It is a listed known
-       failure.
+       ``test-top-outage-dp-qpsk`` apply to each.
    * - ``test-top-dp-qpsk``, ``test-top-dp-bpsk``
      - CI
      - Dual polarization from cold at 2.5 GBaud, +50 ppm, Rs/8, random
