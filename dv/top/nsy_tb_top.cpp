@@ -25,6 +25,7 @@ int run_outage_dp_qpsk(uint64_t seed);
 int run_outage_dp_qpsk_reset_ncw(uint64_t seed, double symbol_rate);
 int run_outage_frame_end(uint64_t seed);
 int run_outage_dp_qpsk_short(uint64_t seed);
+int run_outage_sink(uint64_t seed, bool stalled);
 int run_dual_pair_y(uint64_t seed, bool want_degenerate);
 int run_dual(uint64_t seed, nsy_env::Mode mode);
 int run_dual_mixed(uint64_t seed);
@@ -385,6 +386,8 @@ int main(int argc, char** argv) {
   if (test == "outage-dp-qpsk-reset-ncw-fast") return run_outage_dp_qpsk_reset_ncw(seed, 3.6e9);
   if (test == "outage-frame-end") return run_outage_frame_end(seed);
   if (test == "outage-dp-qpsk-short") return run_outage_dp_qpsk_short(seed);
+  if (test == "outage-slow-sink") return run_outage_sink(seed, false);
+  if (test == "outage-stalled-sink") return run_outage_sink(seed, true);
   if (test == "dp-bpsk-pair-y") return run_dual_pair_y(seed, false);
   if (test == "dp-bpsk-pair-y-fsy") return run_dual_pair_y(seed, true);
   if (test == "dp-degenerate-pair-y") return run_degenerate(seed, true, true);

@@ -349,6 +349,7 @@ module nsy_tb_top_probe
   logic [FNUM_W-1:0] probe_fsy_fnum  /*verilator public_flat_rd*/;
   logic [31:0] probe_llr_drop_count  /*verilator public_flat_rd*/;
   logic [31:0] probe_llr_discard_count  /*verilator public_flat_rd*/;
+  logic [31:0] probe_llr_cw_count  /*verilator public_flat_rd*/;
 
   assign probe_sup_state         = sup_csr_sts.state;
   assign probe_sup_locks         = sup_csr_sts.locks;
@@ -356,6 +357,7 @@ module nsy_tb_top_probe
   assign probe_fsy_fnum          = fsy_sup_sts.fnum;
   assign probe_llr_drop_count    = llr_sup_sts.drop_count;
   assign probe_llr_discard_count = llr_sup_sts.discard_count;
+  assign probe_llr_cw_count      = llr_sup_sts.cw_count;
 
   // carrier statuses, for the carrier trace of the chain bench
   logic [31:0] probe_cfe_freq  /*verilator public_flat_rd*/;

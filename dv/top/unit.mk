@@ -172,6 +172,11 @@ $(eval $(call nsy_top_test,outage-dp-qpsk-reset-ncw-fast,outage-dp-qpsk-reset-nc
 # the reset N_cw with frames of 4,599 to 4,969 symbols, carrier +5 MHz, four seeds in one run
 $(eval $(call nsy_top_test,outage-dp-qpsk-short,outage-dp-qpsk-short 2))
 
+# the reset N_cw and F = 65,536 behind a sink ready in 90 % of clocks, and behind one held low
+# for 100 us from the restart, each at 3.6 and 2.5 GBaud in one run
+$(eval $(call nsy_top_test,outage-slow-sink,outage-slow-sink 3))
+$(eval $(call nsy_top_test,outage-stalled-sink,outage-stalled-sink 3))
+
 test-top-dp-qpsk: $(TOP_BIN)
 	$(TOP_BIN) dp-qpsk 3 +verilator+rand+reset+2 +verilator+seed+7
 
