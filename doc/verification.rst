@@ -336,6 +336,55 @@ Test targets
        frame length drawn from its seed between 4,599 and 4,969 symbols
        (4,659, 4,653, 4,816 and 4,730), and the checks of
        ``test-top-outage-dp-qpsk`` apply to each.
+   * - ``test-top-outage-slow-sink``,
+       ``test-top-outage-stalled-sink``
+     - CI
+     - As ``test-top-outage-dp-qpsk-reset-ncw``, at 3.6 GBaud and then at
+       2.5 GBaud in one run, behind a sink that lets the output FIFO fill.
+       In ``-slow-sink`` ``m_axis_tready`` is high in 90 % of clocks at
+       random from the write of ``SUP_HOLDOVER`` on, which at 3.6 GBaud
+       takes fewer words than the block delivers. In ``-stalled-sink`` it
+       is held low for 100 µs from the first restart in the loss and is
+       then high in every clock. Codewords may be dropped, and the checks
+       below replace those of the frames of the outage.
+
+       * SUP_TRACK with frame lock within 2F + 65,536 symbols (196,608) of
+         the signal's return, the limit of acceptance 3. This holds in the
+         stall as well, because the datapath never waits for the sink.
+       * From the frame after the last one delivered before the loss to the
+         frame before the last one delivered, the delivered codewords and
+         the drops of each frame add up to its 15 codewords. A drop is
+         charged to the frame of the beat entering ``nsy_llr`` in the clock
+         in which ``drop_count`` changes, which lies in the same frame
+         because a codeword's last index is thousands of symbols from
+         either end of its frame.
+       * Frame numbers never go back, and the codewords that carry
+         decisions come in index order within their frame.
+       * ``LLR_DROP_COUNT`` covers these drops, ``IRQ_STATUS.CW_DROP`` is
+         set exactly when it rose, and the stall drops at least one
+         codeword.
+       * The first good frame is delivered within 2F + 65,536 symbols and
+         the sink time of the return, or of the end of the stall. A good
+         frame has no decision error and at most 1 % zero LLRs, and it is
+         delivered whole, or behind the slow sink with every missing
+         codeword counted as dropped. The sink time is
+         (512 + N_cw/32 + 64) / r clocks at a ready fraction r (the
+         array's 512 words ahead of the frame's last codeword, that
+         codeword's 512 beats, and 64 clocks, more than five standard
+         deviations of the random draw). It adds 9,671 and 6,716 symbols
+         behind the slow sink and 8,704 and 6,044 after the stall, at 3.6
+         and 2.5 GBaud.
+       * At most 3 clocks in a row with ``m_axis_tready`` high, a committed
+         codeword not yet taken and no transfer, since a codeword committed
+         into an idle FIFO is on the output after 3 edges. Committed
+         codewords are counted by ``cw_count``.
+       * After the stall only the codeword open at its end can still be
+         dropped, so no drop is counted later than 2 N_cw / B symbols
+         (8,192) after the release.
+
+       Both pass with seeds 1 to 5 on the coast with a catch-up after the
+       flush. A coast that held its catch-up back for room in the FIFO
+       would fail the first check in both.
    * - ``test-top-dp-qpsk``, ``test-top-dp-bpsk``
      - CI
      - Dual polarization from cold at 2.5 GBaud, +50 ppm, Rs/8, random
