@@ -383,8 +383,9 @@ Test targets
          (8,192) after the release.
 
        Both pass with seeds 1 to 5 on the coast with a catch-up after the
-       flush. A coast that held its catch-up back for room in the FIFO
-       would fail the first check in both.
+       flush. A coast that holds its catch-up back until the FIFO has room
+       cannot reacquire while the stall lasts, which the first check
+       catches. Such a coast was not run against these tests.
    * - ``test-top-dp-qpsk``, ``test-top-dp-bpsk``
      - CI
      - Dual polarization from cold at 2.5 GBaud, +50 ppm, Rs/8, random
