@@ -382,10 +382,11 @@ Test targets
          dropped, so no drop is counted later than 2 N_cw / B symbols
          (8,192) after the release.
 
-       Both pass with seeds 1 to 5 on the coast with a catch-up after the
-       flush. A coast that holds its catch-up back until the FIFO has room
-       cannot reacquire while the stall lasts, which the first check
-       catches. Such a coast was not run against these tests.
+       Both pass with seeds 1 to 5 on the coast with a catch-up of the
+       whole restart lag after the flush (388b0b3) and with seeds 1 to 3 on
+       the real-time coast. A coast that holds its catch-up back until the
+       FIFO has room cannot reacquire while the stall lasts, which the first
+       check catches. Such a coast was not run against these tests.
    * - ``test-top-dp-qpsk``, ``test-top-dp-bpsk``
      - CI
      - Dual polarization from cold at 2.5 GBaud, +50 ppm, Rs/8, random
