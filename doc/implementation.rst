@@ -142,7 +142,8 @@ The rows of ``nsy_sup`` (the synthesis step of its layout), ``nsy_ain``,
 ``nsy_csr``, ``nsy_fsy`` and ``nsy_llr`` were taken with the constraints of
 this release, that is with
 the driving cell, the output load and the timed reset port of the unit
-(see the start of this chapter), and their RTL is that of this release. The
+(see the start of this chapter), and their RTL is that of this release except
+for ``nsy_fsy`` (listed below). The
 worst path of ``nsy_fsy`` is the port path from ``cpe_fsy_valid`` into the
 gap register of the flywheel, that of ``nsy_llr`` the port path from
 ``fsy_llr_valid`` to the write enable of a FIFO tile, that of ``nsy_ain``
@@ -164,6 +165,8 @@ units changed after their run:
 - ``nsy_ddc``, ``nsy_pol``, ``nsy_tr``, ``nsy_eq``, ``nsy_cfe`` and
   ``nsy_cpe`` register their flush at the unit input, and ``nsy_cpe``
   passes the Y row reload mark on to ``nsy_fsy``.
+- ``nsy_fsy`` gained the real-time coast through a kept flush after its run
+  at 7497dbf.
 
 ``nsy_pol`` and ``nsy_cfe`` were synthesized at bd12ecd and have no path
 with negative slack. The worst path of
