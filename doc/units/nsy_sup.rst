@@ -140,7 +140,8 @@ order:
 4. Loss of lock, in ``SUP_TRACK`` while no fade is in effect: a lock flag
    selected by ``loss_mask`` is clear. A fade in effect moves ``SUP_TRACK`` to
    ``SUP_HOLDOVER`` instead.
-5. Step timeout, in ``SUP_AGC`` to ``SUP_FRAME``.
+5. Step timeout, in ``SUP_AGC`` to ``SUP_FRAME``, or a failed sweep check in
+   ``SUP_TIMING`` to ``SUP_FRAME`` (`Sweep check`_).
 
 A state change to the next acquisition state takes precedence over a timeout
 of the same clock. Causes 3 and 4 count in ``loss_count`` and raise
@@ -482,6 +483,10 @@ sweep lag estimate (``lag_valid``)          evaluated in c + 5, when in
                                             ``sweep_offset`` at c + 7 and in
                                             ``freq``, ``freq_load`` and
                                             ``front_step`` at c + 8
+last lag estimate of a sweep check block    taken in c + 1, restart decided
+                                            in c + 13 when out of range,
+                                            ``SUP_IDLE`` in the state register
+                                            at c + 14
 ``cfe.freq`` sampled for a handover         ``freq``, ``freq_load`` and
                                             ``front_step`` at c + 3
 new residual taken                          ``freq_report_valid`` at c + 6
@@ -832,6 +837,99 @@ The step must be smaller than the window, or the sweep can jump across it.
 The reset values (a step of Rs/32 and a window of about Rs/32 either side at
 D = 1 and 2 samples per symbol) meet this.
 
+Sweep check
+~~~~~~~~~~~
+
+The sweep ends on a single in-range estimate, and a single estimate is
+noisy. In DP-QPSK at an Es/N0 of 12 dB and 2.88 samples per symbol the lag
+angle of one window scatters with a standard deviation of about 0.045 rad,
+against an in-range window of ±0.098 rad at the reset ``sweep_tol``. The
+sweep can therefore end with a residual well outside the window. In
+``test-top-dp-swap-lead`` it ended on an estimate of 0.087 rad, while the
+next 128 estimates averaged 0.180 rad (200 MHz or 0.08 Rs), which nsy_cfe
+pulls in. A sweep that runs on noise after a restart in a complete loss ends
+on an estimate that tells nothing about the signal, and the residual that the
+signal then shows can lie outside the range of the carrier loop, where the
+QPSK loop locks a quarter of the symbol rate off with its flags set. The
+sweep check measures the residual again after the sweep with an average of
+16 estimates, and restarts the acquisition when it lies outside the range of
+the carrier loop, ±Rs/8 in the QPSK modes and ±Rs/4 in the BPSK modes
+(nsy_cfe chapter).
+
+The check is *active* in a clock in which the state register holds
+``SUP_TIMING``, ``SUP_CMA``, ``SUP_CARRIER`` or ``SUP_FRAME``, ``sweep_en``
+is set and no fade is in effect. It keeps a block count k (4 bits) and the
+signed block sums Br and Bi (36 bits, exact), all three cleared in every
+clock in which the check is not active. The estimate of a ``lag_valid``
+clock c is taken in clock c + 1 if the check is active in clock c + 1.
+Taking an estimate adds ``lag_re`` and ``lag_im`` of clock c to Br and Bi
+and adds one to k. When k was 15 before the estimate, the estimate completes
+a block: the block is B = Br + j Bi including this estimate, and k, Br and
+Bi become zero in the same clock. Estimates that are not taken are lost, so
+a block holds 16 estimates taken without a clock of inactivity between them.
+
+The block angle a is the angle of B by the normalization and the vectoring
+CORDIC of the nsy_cfe chapter with 18-bit angles and I = 14 iterations,
+read as a signed value in [-2^17, 2^17) with 2^18 for one turn, that is one
+cycle per DDC-output sample. With ``step_recip`` (S x 2^16) taken in clock
+c + 11 the residual is::
+
+  r = |a| * (step_recip >> 3)
+
+in units of 2^-31 cycles per symbol. The block is out of range when
+r >= 2^28 in ``MODE_SP_QPSK`` and ``MODE_DP_QPSK`` and when r >= 2^29 in
+``MODE_SP_BPSK`` and ``MODE_DP_BPSK``, with ``mode`` taken in clock c + 12.
+An out-of-range block whose last estimate has its ``lag_valid`` in clock c
+fails the check in clock c + 13, whatever happens to the block sums
+meanwhile. If the state register holds ``SUP_TIMING`` to ``SUP_FRAME`` in
+clock c + 13, the sequencer restarts in that clock as a step timeout (cause
+5): ``timeout_count`` counts, ``ev_timeout`` and ``ev_reacq`` are raised,
+the frame count and the handover part of the sweep offset are kept, and a
+step timeout of the same clock makes the same single restart. Causes 1 to 4
+take precedence, and a state change to the next acquisition state in clock
+c + 13 takes precedence too, in which case the failure is dropped and the
+next block decides. A failure in any other state is ignored. A fade that
+begins between the last estimate and clock c + 13 does not cancel the
+failure, since the block was summed before it.
+
+The check does not run with ``sweep_en`` clear, because the restart would
+place the front NCO at the same frequency again. No estimate is discarded at
+the entry to ``SUP_TIMING``, because the window that ended the sweep was
+already summed after the settle count and every later window follows it.
+A fade clears the block, so no block mixes the two sides of a fade, and
+nsy_pol drops the lag windows with faded beats.
+
+Averaging 16 estimates divides the scatter by about 4, to about 0.011 rad
+in the DP-QPSK case above, where the range of the loop is π / (4 S) =
+0.273 rad of lag angle and the residual of ``test-top-dp-swap-lead`` lies 8
+standard deviations inside it. A residual within about three standard
+deviations of the range edge (0.015 Rs at 2.88 samples per symbol) can fail
+or pass the check, as the period chosen by the loop can go either way
+there. A residual outside that band is caught by the first complete block,
+and one that a block misses is tested again by the next. During a complete
+loss the blocks measure noise, and a noise block out of range restarts an
+acquisition that had no signal to lock to anyway.
+
+A block spans 16 lag windows of N nsy_pol output beats of 16 samples each,
+that is 8,192 DDC-output samples at the reset N of 32, or 2,048 to 4,096
+symbols at 4 to 2 samples per symbol. A signal that returns while the check
+is active is measured by the first block that starts after it, so a failing
+residual restarts the sequence within two blocks and the pipeline of
+nsy_pol, at most 16,384 / S symbols after the return. The flush takes
+another 4,096 / S symbols at D = 1 and fewer at higher decimation. Against
+the 8,192 symbols of margin in the acquisition budget below, the two fit
+from S = 2.5 up, and at S = 2 they exceed the margin by up to 2,048 symbols,
+which only the acquisitions measured below their allotments cover. A
+residual that the loop resolves never waits for the check, because the check
+holds no step back.
+
+The lag angle of noise that the halfband filters correlate between
+neighbouring samples is near zero, so noise mixed into a block pulls its
+angle towards zero and the check towards passing. At an Es/N0 of 11 to
+12 dB the averages of ``test-top-chain``, ``test-top-dp-qpsk``,
+``test-top-sweep-alias`` and ``test-top-dp-swap-lead`` matched the carrier
+offsets left by the sweep within 0.006 rad, and no lower SNR was measured.
+
 Handover under lock
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1143,7 +1241,10 @@ from the first decided power sample, which is noise while the loss lasts, so
 a sweep on that noise can end on a filtered-noise estimate. Each step that
 cannot lock ends by its timeout, which restarts the sequence and
 counts in ``timeout_count``, until the signal returns. A step whose timeout is
-zero waits for the signal instead.
+zero waits for the signal instead. When the signal returns in ``SUP_TIMING``
+to ``SUP_FRAME`` after a sweep on noise, the sweep check restarts the
+acquisition if the residual lies outside the range of the carrier loop
+(`Sweep check`_).
 
 A fade that is still in effect in ``SUP_SWEEP`` to ``SUP_FRAME`` when the
 holdover timer has reached the nonzero timeout of the state re-arms the
@@ -1254,7 +1355,7 @@ Counter             Counts
 ``relock_count``    entries to ``SUP_TRACK`` other than the first after a reset
                     or retune
 ``loss_count``      restarts by loss of lock or holdover expiry
-``timeout_count``   restarts by a step timeout
+``timeout_count``   restarts by a step timeout or a failed sweep check
 ==================  ============================================================
 
 The statistics are a second set of ten 32-bit counters, read as one
@@ -1370,6 +1471,17 @@ fade in the sweep                  a fade opens in ``SUP_SWEEP``, and no
                                    step and no exit follow estimates taken
                                    in it, one in-range estimate after it is
                                    discarded at a settle count of 0
+sweep check                        in ``SUP_CMA`` after a sweep at
+                                   S = 2.88, blocks of 16 estimates at lag
+                                   angles 5 % inside and outside the range
+                                   of the carrier loop in SP-QPSK and in
+                                   SP-BPSK: no restart inside, and outside a
+                                   restart decided exactly 13 clocks after
+                                   the 16th estimate, counted in
+                                   ``timeout_count`` with ``ev_timeout``;
+                                   15 outside estimates and a fade before
+                                   the 16th make no restart, nor does a
+                                   block with ``sweep_en`` clear
 full sequence                      each step entered in order as the driven
                                    status meets its condition, controls per
                                    state, carrier waiting for both flags,
