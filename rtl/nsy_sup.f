@@ -1,6 +1,7 @@
 nsy_sup_pkg.sv
 nsy_sup_lock.sv
 nsy_sup_sweep.sv
+nsy_sup_check.sv
 nsy_sup_hand.sv
 nsy_sup_fade.sv
 nsy_sup_settle.sv

@@ -44,6 +44,9 @@ module nsy_sup
   logic [NCO_W-1:0] sweep_seq_offset;
   logic [NCO_W-1:0] sweep_seq_front_step;
   logic sweep_seq_load;
+  logic check_seq_fail;
+  logic seq_check_state;
+  logic seq_check_active;
   logic seq_hand_track;
   logic seq_hand_done;
   logic hand_sweep_step;
@@ -232,6 +235,21 @@ module nsy_sup
       .settle_seq_carrier        (settle_seq_carrier)
   );
 
+  // the sweep result is measured again over blocks of lag estimates after the sweep
+  assign seq_check_active = seq_check_state && csr_sup_cfg_q.sweep_en && !fade_seq_open;
+
+  nsy_sup_check u_check (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .seq_check_active(seq_check_active),
+      .csr_check_qpsk  (csr_sup_cfg.mode inside {MODE_SP_QPSK, MODE_DP_QPSK}),
+      .csr_check_recip (csr_sup_cfg.tr.step_recip[18:3]),
+      .pol_check_valid (pol_sup_sts.lag_valid),
+      .pol_check_lag_re(pol_sup_sts.lag_re),
+      .pol_check_lag_im(pol_sup_sts.lag_im),
+      .check_seq_fail  (check_seq_fail)
+  );
+
   nsy_sup_seq u_seq (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -243,6 +261,7 @@ module nsy_sup
       .sweep_seq_offset     (sweep_seq_offset),
       .sweep_seq_front_step (sweep_seq_front_step),
       .sweep_seq_load       (sweep_seq_load),
+      .check_seq_fail       (check_seq_fail),
       .fade_seq_open        (fade_seq_open),
       .fade_seq_onset       (fade_seq_onset),
       .fade_seq_end         (fade_seq_end),
@@ -254,6 +273,7 @@ module nsy_sup
       .seq_idle             (seq_idle),
       .seq_settle_clear     (seq_settle_clear),
       .seq_sweep_active     (seq_sweep_active),
+      .seq_check_state      (seq_check_state),
       .seq_fade_enable      (seq_fade_enable),
       .seq_hand_track       (seq_hand_track),
       .seq_hand_done        (seq_hand_done),

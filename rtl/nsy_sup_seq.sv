@@ -15,6 +15,7 @@ module nsy_sup_seq
     input  logic       [     NCO_W-1:0] sweep_seq_offset,
     input  logic       [     NCO_W-1:0] sweep_seq_front_step,
     input  logic                        sweep_seq_load,
+    input  logic                        check_seq_fail,
     input  logic                        fade_seq_open,
     input  logic                        fade_seq_onset,
     input  logic                        fade_seq_end,
@@ -26,6 +27,7 @@ module nsy_sup_seq
     output logic                        seq_idle,
     output logic                        seq_settle_clear,
     output logic                        seq_sweep_active,
+    output logic                        seq_check_state,
     output logic                        seq_fade_enable,
     output logic                        seq_hand_track,
     output logic                        seq_hand_done,
@@ -83,6 +85,7 @@ module nsy_sup_seq
   logic expire;
   logic loss;
   logic step_timeout;
+  logic check_fail;
   logic restart;
   logic enter_track;
   logic fade_rearm;
@@ -205,6 +208,9 @@ module nsy_sup_seq
   assign step_next = {1'b0, step_timer_q} + 1'b1;
   assign step_timeout = step_count && (timeout != '0) && (step_next >= {1'b0, timeout});
 
+  // a failed sweep check restarts like a step timeout
+  assign check_fail = check_seq_fail && (state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER, SUP_FRAME});
+
   assign hold_next = {1'b0, hold_timer_q} + 1'b1;
   assign expire = (state_q != SUP_IDLE) && fade_seq_open && lock_seq_tick
       && (cfg.holdover_max != '0) && (hold_next >= {1'b0, cfg.holdover_max});
@@ -229,7 +235,7 @@ module nsy_sup_seq
       state_d = next_step;
     end else if (state_q == SUP_TRACK && fade_seq_open) begin
       state_d = SUP_HOLDOVER;
-    end else if (loss || step_timeout) begin
+    end else if (loss || step_timeout || check_fail) begin
       state_d = SUP_IDLE;
       restart = 1'b1;
     end else if (state_q == SUP_HOLDOVER && !fade_seq_open) begin
@@ -523,6 +529,7 @@ module nsy_sup_seq
   assign seq_idle = state_q == SUP_IDLE;
   assign seq_settle_clear = state_q inside {SUP_IDLE, SUP_AGC, SUP_SWEEP};
   assign seq_sweep_active = state_q == SUP_SWEEP;
+  assign seq_check_state = state_q inside {SUP_TIMING, SUP_CMA, SUP_CARRIER, SUP_FRAME};
   assign seq_hand_track = state_q == SUP_TRACK;
   assign seq_hand_done = load_done;
   assign seq_sweep_drop = csr_seq_cfg.retune || !cfg.acq_en;
