@@ -3,23 +3,31 @@ module nsy_sup_chk
 (
     // verilator lint_off UNUSEDSIGNAL
     // the checker watches only some fields of each struct
-    input logic     clk,
-    input logic     rst_n,
-    input nsy_cfg_t csr_sup_cfg,
-    input ddc_sts_t ddc_sup_sts,
-    input fade_t    sup_dp_fade,
-    input ain_ctl_t sup_ain_ctl,
-    input ddc_ctl_t sup_ddc_ctl,
-    input pol_ctl_t sup_pol_ctl,
-    input tr_ctl_t  sup_tr_ctl,
-    input eq_ctl_t  sup_eq_ctl,
-    input cfe_ctl_t sup_cfe_ctl,
-    input cpe_ctl_t sup_cpe_ctl,
-    input fsy_ctl_t sup_fsy_ctl,
-    input llr_ctl_t sup_llr_ctl,
-    input sup_sts_t sup_csr_sts,
-    input logic     stamp_valid,
-    input logic     freq_report_valid
+    input logic             clk,
+    input logic             rst_n,
+    input nsy_cfg_t         csr_sup_cfg,
+    input ddc_sts_t         ddc_sup_sts,
+    input fade_t            sup_dp_fade,
+    input ain_ctl_t         sup_ain_ctl,
+    input ddc_ctl_t         sup_ddc_ctl,
+    input pol_ctl_t         sup_pol_ctl,
+    input tr_ctl_t          sup_tr_ctl,
+    input eq_ctl_t          sup_eq_ctl,
+    input cfe_ctl_t         sup_cfe_ctl,
+    input cpe_ctl_t         sup_cpe_ctl,
+    input fsy_ctl_t         sup_fsy_ctl,
+    input llr_ctl_t         sup_llr_ctl,
+    input sup_sts_t         sup_csr_sts,
+    input logic             stamp_valid,
+    input logic             freq_report_valid,
+    // sweep check and sequencer state inside nsy_sup
+    input logic             seq_check_active,
+    input logic             seq_check_state,
+    input logic             check_seq_fail,
+    input logic             check_block_complete,
+    input logic       [3:0] check_block_count,
+    input sup_state_e       seq_state,
+    input sup_state_e       seq_state_next
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -181,27 +189,56 @@ module nsy_sup_chk
       sup_csr_sts.fade
   ) |-> sup_csr_sts.freq_held);
 
+  // sweep check
+  a_check_idle_block :
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_check_active |=> check_block_count == '0);
+
+  a_check_active_states :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_check_active |-> seq_check_state);
+
+  a_check_fail_after_block :
+  assert property (@(posedge clk) disable iff (!rst_n) check_seq_fail |-> $past(
+      check_block_complete, 12
+  ));
+
+  // a failed check leaves the state, by the restart or by a step that took precedence
+  a_check_fail_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_seq_fail && seq_check_state |-> seq_state_next != seq_state);
+
+  a_check_restart_is_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_seq_fail && seq_check_state && seq_state_next == SUP_IDLE && !csr_sup_cfg.retune
+      && csr_sup_cfg.sup.acq_en |=> sup_csr_sts.ev_timeout && !sup_csr_sts.ev_loss);
+
   a_outputs_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !stamp_valid && !freq_report_valid);
 
 endmodule
 
 bind nsy_sup nsy_sup_chk u_nsy_sup_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .csr_sup_cfg      (csr_sup_cfg),
-    .ddc_sup_sts      (ddc_sup_sts),
-    .sup_dp_fade      (sup_dp_fade),
-    .sup_ain_ctl      (sup_ain_ctl),
-    .sup_ddc_ctl      (sup_ddc_ctl),
-    .sup_pol_ctl      (sup_pol_ctl),
-    .sup_tr_ctl       (sup_tr_ctl),
-    .sup_eq_ctl       (sup_eq_ctl),
-    .sup_cfe_ctl      (sup_cfe_ctl),
-    .sup_cpe_ctl      (sup_cpe_ctl),
-    .sup_fsy_ctl      (sup_fsy_ctl),
-    .sup_llr_ctl      (sup_llr_ctl),
-    .sup_csr_sts      (sup_csr_sts),
-    .stamp_valid      (stamp_valid),
-    .freq_report_valid(freq_report_valid)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .csr_sup_cfg         (csr_sup_cfg),
+    .ddc_sup_sts         (ddc_sup_sts),
+    .sup_dp_fade         (sup_dp_fade),
+    .sup_ain_ctl         (sup_ain_ctl),
+    .sup_ddc_ctl         (sup_ddc_ctl),
+    .sup_pol_ctl         (sup_pol_ctl),
+    .sup_tr_ctl          (sup_tr_ctl),
+    .sup_eq_ctl          (sup_eq_ctl),
+    .sup_cfe_ctl         (sup_cfe_ctl),
+    .sup_cpe_ctl         (sup_cpe_ctl),
+    .sup_fsy_ctl         (sup_fsy_ctl),
+    .sup_llr_ctl         (sup_llr_ctl),
+    .sup_csr_sts         (sup_csr_sts),
+    .stamp_valid         (stamp_valid),
+    .freq_report_valid   (freq_report_valid),
+    .seq_check_active    (seq_check_active),
+    .seq_check_state     (seq_check_state),
+    .check_seq_fail      (check_seq_fail),
+    .check_block_complete(u_check.complete),
+    .check_block_count   (u_check.count_q),
+    .seq_state           (u_seq.state_q),
+    .seq_state_next      (u_seq.state_d)
 );

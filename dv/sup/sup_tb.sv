@@ -434,6 +434,47 @@ module sup_tb;
     wait_track(what);
   endtask
 
+
+  // lag estimates at an angle, 1e6 in magnitude, five clocks apart
+  task automatic lag_block(input int count, input real angle);
+    repeat (count) begin
+      lag(32'($rtoi($floor(1.0e6 * $cos(angle) + 0.5))), 32'($rtoi($floor(1.0e6 * $sin(angle) + 0.5))));
+      clocks(3);
+    end
+  endtask
+
+  // lag angle of the carrier loop range, Rs/8 for QPSK and Rs/4 for BPSK, at the programmed S
+  function automatic real range_angle(input bit qpsk);
+    real samples;
+    samples = real'(cfg.tr.step_recip) / 65536.0;
+    return 2.0 * 3.14159265358979 / ((qpsk ? 8.0 : 4.0) * samples);
+  endfunction
+
+  // the sweep check restarts exactly 15 clocks after the last estimate of a failing block,
+  // when the reported state shows the flush, and counts a timeout
+  task automatic check_block_restart(input int leading, input real angle, input string what);
+    logic [31:0] timeouts;
+    logic [31:0] losses;
+    timeouts = sts.timeout_count;
+    losses = sts.loss_count;
+    lag_block(leading, angle);
+    lag(32'($rtoi($floor(1.0e6 * $cos(angle) + 0.5))), 32'($rtoi($floor(1.0e6 * $sin(angle) + 0.5))));
+    while (change_clock <= lag_clock && cyc < lag_clock + 40) @(negedge clk);
+    check(sts.state == SUP_IDLE && change_clock - lag_clock == 15, $sformatf(
+          "%s: restart %0d clocks after the last estimate, expected 15", what, change_clock - lag_clock));
+    check(sts.timeout_count == timeouts + 1 && sts.loss_count == losses, {what, ": counted as a timeout"});
+  endtask
+
+  task automatic check_block_pass(input int count, input real angle, input string what);
+    logic [31:0] timeouts;
+    sup_state_e state;
+    timeouts = sts.timeout_count;
+    state = sts.state;
+    lag_block(count, angle);
+    clocks(30);
+    check(sts.state == state && sts.timeout_count == timeouts, {what, ": no restart"});
+  endtask
+
   // reference of the frequency report
   function automatic logic [31:0] expect_report(input logic [31:0] f, input logic [31:0] s,
                                                 input int n);
@@ -469,6 +510,8 @@ module sup_tb;
     logic [TAG_W-1:0] edge_a;
     logic [TAG_W-1:0] edge_b;
     logic [TAG_W-1:0] edge_c;
+    logic sweep_saved;
+    mode_e mode_saved;
 
     rst_n = 1'b0;
     void'($urandom(32'h5eed_50b1));
@@ -1549,6 +1592,41 @@ module sup_tb;
     check(sts.sweep_offset == 0 && ddc_ctl.freq == cfg.nco_freq,
           "retune clears the handover offset");
     cfg.sup.hand_thresh = 32'd0;
+
+    // sweep check: blocks of 16 estimates against the carrier loop range at 2.88 samples per
+    // symbol, 5 % inside and outside it
+    sweep_saved = cfg.sup.sweep_en;
+    mode_saved = cfg.mode;
+    cfg.sup.sweep_en = 1'b1;
+    cfg.tr.step_recip = 19'd188744;
+    all_unlocked();
+    retune_mode(MODE_SP_QPSK);
+    wait_state(SUP_IDLE, 20, "retune for the sweep check");
+    reach_cma("sweep check in SP-QPSK");
+    check_block_pass(16, 0.95 * range_angle(1'b1), "SP-QPSK block inside the range");
+    check_block_pass(16, -0.95 * range_angle(1'b1), "SP-QPSK block inside the range, negative");
+    check_block_restart(15, -1.05 * range_angle(1'b1), "SP-QPSK block outside the range");
+    reach_cma("sweep check after its restart");
+    check_block_pass(15, 1.05 * range_angle(1'b1), "SP-QPSK 15 estimates outside");
+    power_level = 24'd1000;
+    while (!fade.active) @(negedge clk);
+    clocks(20);
+    power_level = 24'd1_000_000;
+    while (sts.fade) @(negedge clk);
+    check_block_pass(15, 1.05 * range_angle(1'b1), "SP-QPSK block cleared by a fade");
+    check_block_restart(0, 1.05 * range_angle(1'b1), "SP-QPSK 16th estimate after the fade");
+    retune_mode(MODE_SP_BPSK);
+    wait_state(SUP_IDLE, 20, "retune for the sweep check");
+    reach_cma("sweep check in SP-BPSK");
+    check_block_pass(16, 0.95 * range_angle(1'b0), "SP-BPSK block inside the range");
+    check_block_restart(15, 1.05 * range_angle(1'b0), "SP-BPSK block outside the range");
+    reach_cma("sweep check without sweep_en");
+    cfg.sup.sweep_en = 1'b0;
+    check_block_pass(32, 1.05 * range_angle(1'b0), "block with sweep_en clear");
+    cfg.sup.sweep_en = sweep_saved;
+    cfg.tr.step_recip = 19'd131072;
+    all_unlocked();
+    retune_mode(mode_saved);
 
     // acquisition disabled holds the flush
     cfg.sup.acq_en = 1'b0;
