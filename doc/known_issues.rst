@@ -372,17 +372,19 @@ Missed targets and failing tests
        mended, and no test of the project reproduces it yet.
    * - False QPSK carrier lock after a restart in a complete loss
      - After a holdover expiry inside a complete loss the sequence restarts
-       on noise, and its sweep can end on a filtered-noise estimate. Nothing
-       evaluates the sweep again when the signal returns, so with the
-       residual outside ±Rs/8 the QPSK carrier loop locks a quarter of the
-       symbol rate off with the frequency and VV flags set, and frame search
-       waits for the frame step timeout (65,536 ticks, about 364,000 symbols
-       at 2.5 GBaud) instead of the two frame periods plus 65,536 symbols of
-       acceptance 3. Seen in DP-QPSK at 2.5 GBaud with ``SUP_SWEEP_OFFSET``
-       0x0C000000. A check of the lag estimates against twice the in-range
-       window after the sweep restarts the ordinary DP acquisition of
-       ``test-top-dp-swap-lead``, so it is not a mend as it stands. Not
-       mended, and no test of the project reproduces the false lock yet.
+       on noise, and its sweep can end on a filtered-noise estimate. With
+       the residual outside ±Rs/8 the QPSK carrier loop locks a quarter of
+       the symbol rate off with the frequency and VV flags set, and frame
+       search waits for the frame step timeout. The sweep check of nsy_sup
+       (nsy_sup chapter, Sweep check) now restarts such an acquisition
+       within two blocks of 16 lag estimates of the return. test-sup covers
+       the check, and ``test-top-holdover-expiry`` and
+       ``test-top-outage-frame-end`` reacquire with it, the check restarting
+       acquisitions that ran on noise in the loss. The nsy_sup model does
+       not have the check yet, so those two tests fail on the model
+       comparison from the first such restart (``ev_timeout``) while every
+       check on the block's own outputs passes. No test of the project
+       reproduces the false lock yet, so the mend has not been run on it.
 
 Features not built
 ------------------
@@ -636,7 +638,7 @@ Limits and weaknesses
        and passes, but no test places the loss so that such a window falls
        in range. After a restart in a complete loss the reference is taken
        from noise, no fade opens, and the sweep can end on filtered noise
-       until a step timeout restarts the sequence.
+       until a step timeout or the sweep check restarts the sequence.
    * - Fade levels are set by software per samples per symbol
      - The detector needs runs of N low samples, and at 4 samples per symbol
        at the DDC output one faded sample in ten tests high at the reset
