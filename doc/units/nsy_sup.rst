@@ -1685,7 +1685,8 @@ For the sweep check it asserts that the block count is zero after a clock
 in which the check is inactive, that the check is active only in
 ``SUP_TIMING`` to ``SUP_FRAME``, that a failure comes exactly 12 clocks
 after a completed block, and that a failure in those states always leaves
-the state and, when it restarts, raises ``ev_timeout`` and not ``ev_loss``.
+the state and, when it restarts, raises ``ev_timeout`` and not ``ev_loss``,
+unless a holdover expiry of the same clock takes precedence.
 For the unlock window it asserts that ``ended`` implies ``active``, that the
 window is open exactly when a flag of bits 1 to 4 was clear in the clock
 before, and that it is open in reset.

@@ -209,7 +209,8 @@ module nsy_sup_chk
   a_check_restart_is_timeout :
   assert property (@(posedge clk) disable iff (!rst_n)
       check_seq_fail && seq_check_state && seq_state_next == SUP_IDLE && !csr_sup_cfg.retune
-      && csr_sup_cfg.sup.acq_en |=> sup_csr_sts.ev_timeout && !sup_csr_sts.ev_loss);
+      && csr_sup_cfg.sup.acq_en |=> (sup_csr_sts.ev_timeout && !sup_csr_sts.ev_loss) ||
+      sup_csr_sts.ev_expire);
 
   a_outputs_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !stamp_valid && !freq_report_valid);
