@@ -638,7 +638,8 @@ Limits and weaknesses
        and passes, but no test places the loss so that such a window falls
        in range. After a restart in a complete loss the reference is taken
        from noise, no fade opens, and the sweep can end on filtered noise
-       until a step timeout or the sweep check restarts the sequence.
+       until the sweep check finds the carrier loop on an alias or a step timeout
+       restarts the sequence.
    * - Fade levels are set by software per samples per symbol
      - The detector needs runs of N low samples, and at 4 samples per symbol
        at the DDC output one faded sample in ten tests high at the reset

@@ -239,15 +239,17 @@ module nsy_sup
   assign seq_check_active = seq_check_state && csr_sup_cfg_q.sweep_en && !fade_seq_open;
 
   nsy_sup_check u_check (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .seq_check_active(seq_check_active),
-      .csr_check_qpsk  (csr_sup_cfg.mode inside {MODE_SP_QPSK, MODE_DP_QPSK}),
-      .csr_check_recip (csr_sup_cfg.tr.step_recip[18:3]),
-      .pol_check_valid (pol_sup_sts.lag_valid),
-      .pol_check_lag_re(pol_sup_sts.lag_re),
-      .pol_check_lag_im(pol_sup_sts.lag_im),
-      .check_seq_fail  (check_seq_fail)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_check_active  (seq_check_active),
+      .csr_check_qpsk    (csr_sup_cfg.mode inside {MODE_SP_QPSK, MODE_DP_QPSK}),
+      .csr_check_recip   (csr_sup_cfg.tr.step_recip[18:3]),
+      .lock_check_carrier(lock_seq_flags[LOCK_FREQ] && lock_seq_flags[LOCK_VV]),
+      .cfe_check_freq    (cfe_sup_sts.freq),
+      .pol_check_valid   (pol_sup_sts.lag_valid),
+      .pol_check_lag_re  (pol_sup_sts.lag_re),
+      .pol_check_lag_im  (pol_sup_sts.lag_im),
+      .check_seq_fail    (check_seq_fail)
   );
 
   nsy_sup_seq u_seq (

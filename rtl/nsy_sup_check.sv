@@ -6,6 +6,8 @@ module nsy_sup_check
     input  logic               seq_check_active,
     input  logic               csr_check_qpsk,
     input  logic        [15:0] csr_check_recip,
+    input  logic               lock_check_carrier,
+    input  logic signed [31:0] cfe_check_freq,
     input  logic               pol_check_valid,
     input  logic signed [31:0] pol_check_lag_re,
     input  logic signed [31:0] pol_check_lag_im,
@@ -17,10 +19,11 @@ module nsy_sup_check
   localparam int unsigned ANGLE_ITER = 14;
   localparam int unsigned CORDIC_LATENCY = 8;
   localparam int unsigned BLOCK_LOG2 = 4;
-  localparam int unsigned PRODUCT_W = 34;
-  // Rs/8 and Rs/4 in 2^-31 cycles per symbol
-  localparam logic [PRODUCT_W-1:0] RANGE_QPSK = PRODUCT_W'(1) << 28;
-  localparam logic [PRODUCT_W-1:0] RANGE_BPSK = PRODUCT_W'(1) << 29;
+  // the product is kept modulo one cycle per symbol after doubling
+  localparam int unsigned PRODUCT_W = 31;
+  // half the alias spacing, Rs/8 and Rs/4 in 2^-32 cycles per symbol
+  localparam logic [31:0] ALIAS_QPSK = 32'd1 << 29;
+  localparam logic [31:0] ALIAS_BPSK = 32'd1 << 30;
 
   logic valid_s1_q;
   logic signed [31:0] re_s1_q;
@@ -40,14 +43,15 @@ module nsy_sup_check
 
   logic [CORDIC_LATENCY-1:0] angle_valid_q;
   logic [ANGLE_W-1:0] angle;
-  logic [ANGLE_W-1:0] angle_magnitude;
 
-  logic magnitude_s11_q;
-  logic [ANGLE_W-1:0] magnitude_s11_value_q;
+  logic angle_s11_q;
+  logic signed [ANGLE_W-1:0] angle_s11_value_q;
   logic product_s12_q;
-  logic [31:0] product_lo_s12_q;
-  logic [17:0] product_hi_s12_q;
-  logic [PRODUCT_W-1:0] residual;
+  logic signed [PRODUCT_W-1:0] product_s12_value_q;
+  logic carrier_s12_q;
+  logic signed [31:0] freq_s12_q;
+  logic signed [31:0] alias_distance;
+  logic [31:0] alias_magnitude;
   logic fail_q;
 
   // lag estimate
@@ -125,45 +129,41 @@ module nsy_sup_check
     end
   end
 
-  // residual per symbol
-  assign angle_magnitude = angle[ANGLE_W-1] ? ~angle + 1'b1 : angle;
-
+  // residual per symbol against the carrier loop, twice the product in 2^-32 cycles per symbol
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      magnitude_s11_q <= 1'b0;
+      angle_s11_q   <= 1'b0;
+      product_s12_q <= 1'b0;
+      carrier_s12_q <= 1'b0;
     end else begin
-      magnitude_s11_q <= angle_valid_q[CORDIC_LATENCY-1];
+      angle_s11_q   <= angle_valid_q[CORDIC_LATENCY-1];
+      product_s12_q <= angle_s11_q;
+      carrier_s12_q <= lock_check_carrier;
     end
   end
 
   always_ff @(posedge clk) begin
     if (angle_valid_q[CORDIC_LATENCY-1]) begin
-      magnitude_s11_value_q <= angle_magnitude;
+      angle_s11_value_q <= angle;
+    end
+    if (angle_s11_q) begin
+      product_s12_value_q <= PRODUCT_W'(angle_s11_value_q) * PRODUCT_W'($signed(
+          {1'b0, csr_check_recip}
+      ));
+      freq_s12_q <= cfe_check_freq;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      product_s12_q <= 1'b0;
-    end else begin
-      product_s12_q <= magnitude_s11_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (magnitude_s11_q) begin
-      product_lo_s12_q <= 32'(magnitude_s11_value_q[15:0]) * 32'(csr_check_recip);
-      product_hi_s12_q <= 18'(magnitude_s11_value_q[17:16]) * 18'(csr_check_recip);
-    end
-  end
-
-  assign residual = PRODUCT_W'(product_lo_s12_q) + {product_hi_s12_q, 16'd0};
+  // the distance wraps at one cycle per symbol, an alias of the loop lies a quarter or half away
+  assign alias_distance  = $signed({product_s12_value_q, 1'b0}) - freq_s12_q;
+  assign alias_magnitude = alias_distance[31] ? 32'(-alias_distance) : 32'(alias_distance);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fail_q <= 1'b0;
     end else begin
-      fail_q <= product_s12_q && (residual >= (csr_check_qpsk ? RANGE_QPSK : RANGE_BPSK));
+      fail_q <= product_s12_q && carrier_s12_q &&
+          (alias_magnitude >= (csr_check_qpsk ? ALIAS_QPSK : ALIAS_BPSK));
     end
   end
 

@@ -840,21 +840,16 @@ D = 1 and 2 samples per symbol) meet this.
 Sweep check
 ~~~~~~~~~~~
 
-The sweep ends on a single in-range estimate, and a single estimate is
-noisy. In DP-QPSK at an Es/N0 of 12 dB and 2.88 samples per symbol the lag
-angle of one window scatters with a standard deviation of about 0.045 rad,
-against an in-range window of ±0.098 rad at the reset ``sweep_tol``. The
-sweep can therefore end with a residual well outside the window. In
-``test-top-dp-swap-lead`` it ended on an estimate of 0.087 rad, while the
-next 128 estimates averaged 0.180 rad (200 MHz or 0.08 Rs), which nsy_cfe
-pulls in. A sweep that runs on noise after a restart in a complete loss ends
-on an estimate that tells nothing about the signal, and the residual that the
-signal then shows can lie outside the range of the carrier loop, where the
-QPSK loop locks a quarter of the symbol rate off with its flags set. The
-sweep check measures the residual again after the sweep with an average of
-16 estimates, and restarts the acquisition when it lies outside the range of
-the carrier loop, ±Rs/8 in the QPSK modes and ±Rs/4 in the BPSK modes
-(nsy_cfe chapter).
+A sweep that runs on noise after a restart in a complete loss ends on an
+estimate that tells nothing about the signal. When the signal returns, its
+residual can lie outside the range of the carrier loop, ±Rs/8 in the QPSK
+modes and ±Rs/4 in the BPSK modes (nsy_cfe chapter), and the loop then
+locks on an alias, a quarter of the symbol rate off in QPSK and half of it
+in BPSK, with its flags set. The lag-one angle has no such ambiguity. The
+sweep check therefore measures the residual again after the sweep with an
+average of 16 lag estimates, and restarts the acquisition when it disagrees
+with the frequency of the locked carrier loop by half the alias spacing or
+more.
 
 The check is *active* in a clock in which the state register holds
 ``SUP_TIMING``, ``SUP_CMA``, ``SUP_CARRIER`` or ``SUP_FRAME``, ``sweep_en``
@@ -871,64 +866,61 @@ a block holds 16 estimates taken without a clock of inactivity between them.
 The block angle a is the angle of B by the normalization and the vectoring
 CORDIC of the nsy_cfe chapter with 18-bit angles and I = 14 iterations,
 read as a signed value in [-2^17, 2^17) with 2^18 for one turn, that is one
-cycle per DDC-output sample. With ``step_recip`` (S x 2^16) taken in clock
-c + 11 the residual is::
+cycle per DDC-output sample. With ``step_recip`` (S x 2^16), ``cfe.freq``
+(F, signed, cycles per symbol x 2^32) and the frequency and VV lock flags
+all taken in clock c + 11, the distance to the loop is::
 
-  r = |a| * (step_recip >> 3)
+  r = (a * (step_recip >> 3)) mod 2^31         2^-31 cycles per symbol
+  d = (2 r - F) mod 2^32, read as signed        2^-32 cycles per symbol
 
-in units of 2^-31 cycles per symbol. The block is out of range when
-r >= 2^28 in ``MODE_SP_QPSK`` and ``MODE_DP_QPSK`` and when r >= 2^29 in
+The block fails when both lock flags were set in clock c + 11 and
+|d| >= 2^29 in ``MODE_SP_QPSK`` and ``MODE_DP_QPSK`` or |d| >= 2^30 in
 ``MODE_SP_BPSK`` and ``MODE_DP_BPSK``, with ``mode`` taken in clock c + 12.
-An out-of-range block whose last estimate has its ``lag_valid`` in clock c
-fails the check in clock c + 13, whatever happens to the block sums
-meanwhile. If the state register holds ``SUP_TIMING`` to ``SUP_FRAME`` in
-clock c + 13, the sequencer restarts in that clock as a step timeout (cause
-5): ``timeout_count`` counts, ``ev_timeout`` and ``ev_reacq`` are raised,
-the frame count and the handover part of the sweep offset are kept, and a
-step timeout of the same clock makes the same single restart. Causes 1 to 4
+A block completed while either flag is clear decides nothing. A failing
+block whose last estimate has its ``lag_valid`` in clock c fails the check
+in clock c + 13, whatever happens to the block sums meanwhile. If the state
+register holds ``SUP_TIMING`` to ``SUP_FRAME`` in clock c + 13, the
+sequencer restarts in that clock as a step timeout (cause 5):
+``timeout_count`` counts, ``ev_timeout`` and ``ev_reacq`` are raised, the
+frame count and the handover part of the sweep offset are kept, and a step
+timeout of the same clock makes the same single restart. Causes 1 to 4
 take precedence, and a state change to the next acquisition state in clock
 c + 13 takes precedence too, in which case the failure is dropped and the
 next block decides. A failure in any other state is ignored. A fade that
 begins between the last estimate and clock c + 13 does not cancel the
 failure, since the block was summed before it.
 
-The check does not run with ``sweep_en`` clear, because the restart would
-place the front NCO at the same frequency again. No estimate is discarded at
-the entry to ``SUP_TIMING``, because the window that ended the sweep was
-already summed after the settle count and every later window follows it.
-A fade clears the block, so no block mixes the two sides of a fade, and
-nsy_pol drops the lag windows with faded beats.
+nsy_ddc mixes by exp(-j 2 pi freq n / 2^32) and the derotator of nsy_cfe
+rotates by -F, so both a positive lag angle and a positive F mean a carrier
+above the front NCO, and a correct lock gives d near 0. The check does not
+run with ``sweep_en`` clear, because the restart would place the front NCO
+at the same frequency again. A fade clears the block, so no block mixes the
+two sides of a fade, and nsy_pol drops the lag windows with faded beats.
+In a complete loss the lock flags stay clear, so blocks of noise decide
+nothing.
 
-Averaging 16 estimates divides the scatter by about 4, to about 0.011 rad
-in the DP-QPSK case above, where the range of the loop is π / (4 S) =
-0.273 rad of lag angle and the residual of ``test-top-dp-swap-lead`` lies 8
-standard deviations inside it. A residual within about three standard
-deviations of the range edge (0.015 Rs at 2.88 samples per symbol) can fail
-or pass the check, as the period chosen by the loop can go either way
-there. A residual outside that band is caught by the first complete block,
-and one that a block misses is tested again by the next. During a complete
-loss the blocks measure noise, and a noise block out of range restarts an
-acquisition that had no signal to lock to anyway.
+In DP-QPSK at an Es/N0 of 12 dB and 2.88 samples per symbol the lag angle
+of one window scatters with a standard deviation of about 0.045 rad (0.02
+Rs), and a block of 16 with about 0.011 rad (0.005 Rs), mostly from the
+data rather than the noise. A correct lock therefore lies about 25 standard
+deviations of a block inside the limit, and a lock on an alias as far
+outside it, at any Doppler rate that the loop tracks, because F and the lag
+angle follow the carrier together. The frequency that F reports is the
+mean over a window of nsy_cfe and the block spans up to 4,096 symbols, so
+at the largest Doppler rate of the nsy_cfe chapter the two differ by about
+10^-3 cycles per symbol, far below the limit.
 
 A block spans 16 lag windows of N nsy_pol output beats of 16 samples each,
 that is 8,192 DDC-output samples at the reset N of 32, or 2,048 to 4,096
-symbols at 4 to 2 samples per symbol. A signal that returns while the check
-is active is measured by the first block that starts after it, so a failing
-residual restarts the sequence within two blocks and the pipeline of
-nsy_pol, at most 16,384 / S symbols after the return. The flush takes
-another 4,096 / S symbols at D = 1 and fewer at higher decimation. Against
-the 8,192 symbols of margin in the acquisition budget below, the two fit
-from S = 2.5 up, and at S = 2 they exceed the margin by up to 2,048 symbols,
-which only the acquisitions measured below their allotments cover. A
-residual that the loop resolves never waits for the check, because the check
+symbols at 4 to 2 samples per symbol. After the carrier flags set on an
+alias, the first block that completes with them set fails, at most two
+blocks and the pipeline of nsy_pol later, 16,384 / S symbols. The flush
+takes another 4,096 / S symbols at D = 1 and fewer at higher decimation.
+Against the 8,192 symbols of margin in the acquisition budget below, the
+two fit from S = 2.5 up, and at S = 2 they exceed the margin by up to
+2,048 symbols. A larger ``acc_log2`` lengthens the blocks in proportion.
+A lock that the loop resolves never waits for the check, because the check
 holds no step back.
-
-The lag angle of noise that the halfband filters correlate between
-neighbouring samples is near zero, so noise mixed into a block pulls its
-angle towards zero and the check towards passing. At an Es/N0 of 11 to
-12 dB the averages of ``test-top-chain``, ``test-top-dp-qpsk``,
-``test-top-sweep-alias`` and ``test-top-dp-swap-lead`` matched the carrier
-offsets left by the sweep within 0.006 rad, and no lower SNR was measured.
 
 Handover under lock
 ~~~~~~~~~~~~~~~~~~~
@@ -1242,9 +1234,8 @@ a sweep on that noise can end on a filtered-noise estimate. Each step that
 cannot lock ends by its timeout, which restarts the sequence and
 counts in ``timeout_count``, until the signal returns. A step whose timeout is
 zero waits for the signal instead. When the signal returns in ``SUP_TIMING``
-to ``SUP_FRAME`` after a sweep on noise, the sweep check restarts the
-acquisition if the residual lies outside the range of the carrier loop
-(`Sweep check`_).
+to ``SUP_FRAME`` after a sweep on noise and the carrier loop locks on an
+alias, the sweep check restarts the acquisition (`Sweep check`_).
 
 A fade that is still in effect in ``SUP_SWEEP`` to ``SUP_FRAME`` when the
 holdover timer has reached the nonzero timeout of the state re-arms the

@@ -450,6 +450,20 @@ module sup_tb;
     return 2.0 * 3.14159265358979 / ((qpsk ? 8.0 : 4.0) * samples);
   endfunction
 
+  // carrier loop locked with its frequency and VV flags, reporting the residual of a lag angle
+  // plus an alias offset in cycles per symbol x 2^32
+  task automatic carrier_locked(input real angle, input longint alias_offset, input string what);
+    real samples;
+    longint residual;
+    samples = real'(cfg.tr.step_recip) / 65536.0;
+    residual = longint'($rtoi($floor(angle / (2.0 * 3.14159265358979) * samples * 4294967296.0 + 0.5)));
+    cfe_sts.freq = 32'(residual + alias_offset);
+    cfe_sts.variance = 16'd10;
+    cpe_sts.vv_mag = 16'hF000;
+    for (int n = 0; n < 4000 && !(sts.locks[3] && sts.locks[4]); n++) @(negedge clk);
+    check(sts.locks[3] && sts.locks[4], {what, ": frequency and VV flags set"});
+  endtask
+
   // the sweep check restarts exactly 15 clocks after the last estimate of a failing block,
   // when the reported state shows the flush, and counts a timeout
   task automatic check_block_restart(input int leading, input real angle, input string what);
@@ -1603,10 +1617,18 @@ module sup_tb;
     retune_mode(MODE_SP_QPSK);
     wait_state(SUP_IDLE, 20, "retune for the sweep check");
     reach_cma("sweep check in SP-QPSK");
+    check_block_pass(16, 1.05 * range_angle(1'b1), "SP-QPSK block outside with the carrier flags clear");
+    carrier_locked(0.0, 0, "sweep check in SP-QPSK");
     check_block_pass(16, 0.95 * range_angle(1'b1), "SP-QPSK block inside the range");
     check_block_pass(16, -0.95 * range_angle(1'b1), "SP-QPSK block inside the range, negative");
     check_block_restart(15, -1.05 * range_angle(1'b1), "SP-QPSK block outside the range");
     reach_cma("sweep check after its restart");
+    carrier_locked(1.5 * range_angle(1'b1), 0, "sweep check, loop on the residual");
+    check_block_pass(16, 1.5 * range_angle(1'b1), "SP-QPSK loop locked beyond Rs/8 on the residual");
+    carrier_locked(0.5 * range_angle(1'b1), 64'sd1 << 30, "sweep check, loop on an alias");
+    check_block_restart(15, 0.5 * range_angle(1'b1), "SP-QPSK loop locked a quarter of Rs off");
+    reach_cma("sweep check after the alias");
+    carrier_locked(0.0, 0, "sweep check after the alias");
     check_block_pass(15, 1.05 * range_angle(1'b1), "SP-QPSK 15 estimates outside");
     power_level = 24'd1000;
     while (!fade.active) @(negedge clk);
@@ -1618,9 +1640,14 @@ module sup_tb;
     retune_mode(MODE_SP_BPSK);
     wait_state(SUP_IDLE, 20, "retune for the sweep check");
     reach_cma("sweep check in SP-BPSK");
+    carrier_locked(0.0, 0, "sweep check in SP-BPSK");
     check_block_pass(16, 0.95 * range_angle(1'b0), "SP-BPSK block inside the range");
     check_block_restart(15, 1.05 * range_angle(1'b0), "SP-BPSK block outside the range");
+    reach_cma("sweep check in SP-BPSK, alias");
+    carrier_locked(-0.5 * range_angle(1'b0), 64'sd1 << 31, "sweep check, BPSK loop on an alias");
+    check_block_restart(15, -0.5 * range_angle(1'b0), "SP-BPSK loop locked half of Rs off");
     reach_cma("sweep check without sweep_en");
+    carrier_locked(0.0, 0, "sweep check without sweep_en");
     cfg.sup.sweep_en = 1'b0;
     check_block_pass(32, 1.05 * range_angle(1'b0), "block with sweep_en clear");
     cfg.sup.sweep_en = sweep_saved;
