@@ -59,46 +59,6 @@ Cplx derotate_float(const Cplx& z, double turns) {
   return out;
 }
 
-int64_t cordic_angle(int64_t sum_re, int64_t sum_im, unsigned angle_bits, unsigned iterations) {
-  // normalize to 16 bits by the larger one's-complement magnitude
-  const uint64_t ca = static_cast<uint64_t>(sum_re >= 0 ? sum_re : -sum_re - 1);
-  const uint64_t ci = static_cast<uint64_t>(sum_im >= 0 ? sum_im : -sum_im - 1);
-  const uint64_t larger = ca > ci ? ca : ci;
-  unsigned length = 0;
-  while (length < 64 && (larger >> length) != 0) ++length;
-  const unsigned shift = length > 15 ? length - 15 : 0;
-  const int64_t x0 = sum_re >> shift;
-  const int64_t y0 = sum_im >> shift;
-  if (x0 == 0 && y0 == 0) return 0;
-
-  int64_t x = x0;
-  int64_t y = y0;
-  int64_t z = 0;
-  if (x0 < 0) {
-    x = -x0;
-    y = -y0;
-    z = int64_t{1} << (angle_bits - 1);
-  }
-  for (unsigned i = 0; i < iterations; ++i) {
-    const int64_t step =
-        static_cast<int64_t>(std::floor(std::ldexp(std::atan(std::ldexp(1.0, -static_cast<int>(i))) / (2.0 * M_PI),
-                                                   static_cast<int>(angle_bits)) +
-                                        0.5));
-    const int64_t xs = x >> i;
-    const int64_t ys = y >> i;
-    if (y >= 0) {
-      x += ys;
-      y -= xs;
-      z += step;
-    } else {
-      x -= ys;
-      y += xs;
-      z -= step;
-    }
-  }
-  return wrap(z, angle_bits);
-}
-
 Cplx derotate(const Cplx& z, unsigned phase10) {
   const std::array<int32_t, 257>& table = sine_table();
   const unsigned quadrant = (phase10 >> 8) & 3;

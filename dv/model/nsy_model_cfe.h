@@ -22,9 +22,6 @@ MPower mth_power_float(const Cplx& z, bool qpsk);
 int64_t angle_float(int64_t sum_re, int64_t sum_im, unsigned angle_bits);
 Cplx derotate_float(const Cplx& z, double turns);
 
-// vectoring CORDIC on a normalized sum, angle of angle_bits with 2^angle_bits a turn
-int64_t cordic_angle(int64_t sum_re, int64_t sum_im, unsigned angle_bits, unsigned iterations);
-
 // rotation of a symbol by minus the 10-bit derotator phase p
 Cplx derotate(const Cplx& z, unsigned phase10);
 
