@@ -4,6 +4,8 @@
 #include <cstdio>
 #include <cstdlib>
 
+#include "nsy_model_math.h"
+
 namespace nsy_model {
 
 namespace {
@@ -21,6 +23,9 @@ constexpr uint32_t kHandHoldTicks = 256;
 constexpr uint32_t kHandThreshMin = 1u << 24;
 constexpr unsigned kReportDelay = 6;
 constexpr uint8_t kUnlockFlags = 0x1e;
+constexpr unsigned kCheckBlock = 16;
+constexpr uint64_t kCheckRangeQpsk = uint64_t{1} << 28;
+constexpr uint64_t kCheckRangeBpsk = uint64_t{1} << 29;
 
 // age of the symbols that a status describes, a + b S/2 ticks
 struct Age {
@@ -147,6 +152,18 @@ void Sup::reset() {
   holdover_ticks_ = {};
   sweep_evaluates_ = false;
   expire_ = timeout_ = false;
+  check_lag_ = CheckLag();
+  check_count_ = 0;
+  check_re_ = check_im_ = 0;
+  check_pipe_ = {};
+  check_fail_ = false;
+  check_counts_ = SupCheckCounts();
+}
+
+int Sup::check_due() const {
+  for (unsigned stage = 0; stage < check_pipe_.size(); ++stage)
+    if (check_pipe_[stage].valid) return static_cast<int>(check_pipe_.size() - 1 - stage);
+  return -1;
 }
 
 void Sup::clock(const SupIn& port) {
@@ -170,6 +187,7 @@ void Sup::clock(const SupIn& port) {
   holdover_timer(in);
   fade_detector(in, next);
   front_nco(in, next);
+  sweep_check(in);
   sequencer(in, next);
   controls(in, next);
   unlock_window(next);
@@ -258,12 +276,24 @@ void Sup::sequencer(const SupIn& in, SupOut& next) {
       default:
         break;
     }
-    if (!advance && timeout_) {
+    // a failed sweep check counts as a step timeout, and the two make one restart
+    const bool check = check_fail_ && state >= sup_timing && state <= sup_frame;
+    if (check) {
+      if (advance) ++check_counts_.dropped;
+      else if (timeout_) ++check_counts_.with_timeout;
+      else ++check_counts_.restarts;
+    }
+    if (!advance && (timeout_ || check)) {
       following = sup_idle;
       restart = true;
       next.ev_timeout = next.ev_reacq = true;
       ++next.timeout_count;
     }
+  }
+  if (check_fail_) {
+    if (effect) ++check_counts_.in_fade;
+    if (state < sup_timing || state > sup_frame) ++check_counts_.ignored;
+    else if (restart && !next.ev_timeout) ++check_counts_.with_higher;
   }
 
   // a restart of causes 3 to 5 keeps the frame count once nsy_fsy has numbered a frame,
@@ -681,6 +711,51 @@ void Sup::front_nco(const SupIn& in, SupOut& next) {
   hand_part_ = hand_next;
   next.sweep_offset = sweep_part_ + hand_part_;
   next.hand_busy = hand_flight_;
+}
+
+// sweep check, blocks of 16 lag estimates after the sweep
+void Sup::sweep_check(const SupIn& in) {
+  // decision, comparison with the mode and scaling by step_recip of the blocks in flight
+  CheckBlock& deciding = check_pipe_[11];
+  check_fail_ = deciding.valid && deciding.out;
+  if (check_fail_) ++check_counts_.failures;
+  CheckBlock& comparing = check_pipe_[10];
+  if (comparing.valid) {
+    comparing.out = comparing.residual >= (mode_qpsk(static_cast<Mode>(in.cfg.mode & 3)) ? kCheckRangeQpsk : kCheckRangeBpsk);
+    if (!comparing.out) ++check_counts_.passes;
+  }
+  CheckBlock& scaling = check_pipe_[9];
+  if (scaling.valid) {
+    const uint64_t magnitude = static_cast<uint64_t>(scaling.angle < 0 ? -scaling.angle : scaling.angle);
+    scaling.residual = magnitude * (in.cfg.step_recip >> 3);
+  }
+  for (unsigned stage = check_pipe_.size() - 1; stage > 0; --stage) check_pipe_[stage] = check_pipe_[stage - 1];
+
+  // block sums, cleared in every clock in which the check is inactive
+  const bool states = state_ >= sup_timing && state_ <= sup_frame;
+  const bool active = states && in.cfg.sweep_en && !in_effect();
+  CheckBlock block;
+  if (!active) {
+    if (check_count_ > 0) {
+      if (!states) ++check_counts_.cleared_state;
+      else if (!in.cfg.sweep_en) ++check_counts_.cleared_sweep_en;
+      else ++check_counts_.cleared_fade;
+    }
+    check_count_ = 0;
+    check_re_ = check_im_ = 0;
+  } else if (check_lag_.valid) {
+    check_re_ += check_lag_.re;
+    check_im_ += check_lag_.im;
+    if (++check_count_ == kCheckBlock) {
+      block.valid = true;
+      block.angle = cordic_angle(check_re_, check_im_, 18, 14);
+      ++check_counts_.blocks;
+      check_count_ = 0;
+      check_re_ = check_im_ = 0;
+    }
+  }
+  check_pipe_[0] = block;
+  check_lag_ = CheckLag{in.lag_valid, in.lag_re, in.lag_im};
 }
 
 // fade detection on the DDC-output beat power

@@ -156,6 +156,25 @@ struct SupOut {
   bool stamp_time_known = true;
 };
 
+// what became of the sweep check blocks, for the coverage of the testbenches
+struct SupCheckCounts {
+  uint64_t blocks = 0;
+  uint64_t passes = 0;
+  uint64_t failures = 0;
+  uint64_t restarts = 0;
+  // failures in the clock of a step timeout, of a higher restart cause or of a state change
+  uint64_t with_timeout = 0;
+  uint64_t with_higher = 0;
+  uint64_t dropped = 0;
+  // failures outside SUP_TIMING to SUP_FRAME, and failures while a fade is in effect
+  uint64_t ignored = 0;
+  uint64_t in_fade = 0;
+  // partial blocks cleared by the state, by sweep_en low or by a fade
+  uint64_t cleared_state = 0;
+  uint64_t cleared_sweep_en = 0;
+  uint64_t cleared_fade = 0;
+};
+
 // nsy_sup by clock: clock() takes the inputs of clock c and leaves out() at the
 // register values of clock c + 1
 class Sup {
@@ -169,6 +188,13 @@ class Sup {
   // the sequencer state register, one clock ahead of out().state
   uint8_t state() const { return state_; }
   bool frozen() const { return frozen_; }
+  uint32_t step_timer() const { return step_timer_; }
+  uint32_t holdover_timer() const { return holdover_; }
+  // estimates of the open sweep check block, counting the one registered for the next clock
+  unsigned check_estimates() const { return (check_count_ + (check_lag_.valid ? 1u : 0u)) & 15u; }
+  // clocks from the next clock to the decision of the newest block in flight, or -1
+  int check_due() const;
+  const SupCheckCounts& check_counts() const { return check_counts_; }
 
  private:
   SupCfg registered_cfg_;
@@ -215,6 +241,7 @@ class Sup {
   void unlock_window(SupOut& next);
   void settle(const SupIn& in);
   void front_nco(const SupIn& in, SupOut& next);
+  void sweep_check(const SupIn& in);
   void fade_detector(const SupIn& in, SupOut& next);
   void frequency_report(const SupIn& in, SupOut& next);
   void stamps(const SupIn& in, SupOut& next);
@@ -300,6 +327,27 @@ class Sup {
   bool hand_loading_ = false;
   uint32_t hand_ticks_ = 0;
   bool hand_counting_ = false;
+
+  // sweep check, a block taken in clock T is scaled in T + 10, compared in T + 11 and
+  // decides in T + 12
+  struct CheckLag {
+    bool valid = false;
+    int64_t re = 0;
+    int64_t im = 0;
+  };
+  struct CheckBlock {
+    bool valid = false;
+    int64_t angle = 0;
+    uint64_t residual = 0;
+    bool out = false;
+  };
+  CheckLag check_lag_;
+  unsigned check_count_ = 0;
+  int64_t check_re_ = 0;
+  int64_t check_im_ = 0;
+  std::array<CheckBlock, 12> check_pipe_{};
+  bool check_fail_ = false;
+  SupCheckCounts check_counts_;
 
   // fade detector
   std::deque<PowerSample> samples_;
