@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -175,6 +176,10 @@ SupCfg reset_cfg() {
   return c;
 }
 
+// what a case places around the decision of a failing sweep check block: the exit of
+// SUP_TIMING, a step timeout, or a retune, acq_en low and a holdover expiry in turn
+enum class Sync { none, state, timeout, causes };
+
 // knobs of one case
 struct Profile {
   double tick = 1.0;
@@ -207,6 +212,22 @@ struct Profile {
   // fixed decimation, or random with random_cfg when negative
   int dec_log2 = -1;
   uint64_t clocks = 60000;
+  // lag estimates per clock in the check states
+  double lag_rate = 0.03;
+  // sweep check blocks in SUP_TIMING to SUP_FRAME, each at an angle drawn as a multiple of
+  // the range edge of the mode, or at random angles and magnitudes
+  bool check = false;
+  double edge_low = 0.95;
+  double edge_high = 1.05;
+  double noise_blocks = 0.0;
+  // per clock: step_recip redrawn, QPSK and BPSK exchanged, sweep_en cleared for a while
+  double recip_change = 0.0;
+  double mode_flip = 0.0;
+  double sweep_off = 0.0;
+  Sync sync = Sync::none;
+  // fixed fade window and holdover maximum, or the reset values when negative
+  int fade_win = -1;
+  long holdover_max = -1;
 };
 
 // statuses of a receive chain that locks a while after each flush, follows the
@@ -219,7 +240,8 @@ class Plant {
         dispersion_random_(seed + 2000),
         step_random_(seed + 3000),
         search_random_(seed + 4000),
-        mode_random_(seed + 5000) {
+        mode_random_(seed + 5000),
+        check_random_(seed + 6000) {
     in_.cfg = reset_cfg();
     in_.cfg.nco_freq = static_cast<uint32_t>(random_.bits(32));
     in_.tr_step = 0x5a000000u + static_cast<uint32_t>(random_.bits(20));
@@ -232,17 +254,22 @@ class Plant {
     }
     if (p_.dec_log2 >= 0) in_.cfg.dec_log2 = static_cast<uint8_t>(p_.dec_log2);
     if (!p_.sweep) in_.cfg.sweep_en = false;
+    if (p_.fade_win >= 0) in_.cfg.fade_win = static_cast<uint8_t>(p_.fade_win);
+    if (p_.holdover_max >= 0) in_.cfg.holdover_max = static_cast<uint32_t>(p_.holdover_max);
     in_.cfg.mode = static_cast<uint8_t>(p_.mode >= 0 ? p_.mode : mode_random_.range(0, 3));
   }
 
   const SupIn& in() const { return in_; }
   bool dd_lms() const { return dd_lms_; }
+  // the sweep check cases time their estimates by the block count of the model
+  void attach(const Sup& model) { model_ = &model; }
 
   // inputs of the next clock from the outputs of this one
   void next(const SupOut& out) {
     SupIn& in = in_;
     SupCfg& c = in.cfg;
     ++in.time;
+    ++clock_;
     // mode fields change only with a retune, three clocks after the pulse
     if (mode_change_ > 0 && --mode_change_ == 0) {
       if (p_.random_cfg) c.dec_log2 = static_cast<uint8_t>(random_.range(0, 7));
@@ -257,6 +284,15 @@ class Plant {
     c.stats_snapshot = random_.uniform() < p_.snapshot;
     if (p_.random_cfg && random_.uniform() < 0.0005) randomize_cfg();
     if (!p_.sweep) c.sweep_en = false;
+    if (p_.sweep_off > 0) {
+      if (sweep_off_left_ > 0) --sweep_off_left_;
+      else if (check_random_.uniform() < p_.sweep_off) sweep_off_left_ = check_random_.range(1, 300);
+      c.sweep_en = p_.sweep && sweep_off_left_ == 0;
+    }
+    if (p_.recip_change > 0 && check_random_.uniform() < p_.recip_change)
+      c.step_recip = static_cast<uint32_t>(check_random_.range(0x20000, 0x40000));
+    if (p_.mode_flip > 0 && check_random_.uniform() < p_.mode_flip) c.mode ^= 1u;
+    if (p_.check) plan_check(c);
     if (p_.dd_lms_toggle && random_.uniform() < 0.0003) dd_lms_ = !dd_lms_;
 
     // the front NCO takes a load with an accepted converter beat
@@ -268,6 +304,7 @@ class Plant {
     if (out.state == sup_sweep) ++in_sweep_;
     else in_sweep_ = 0;
     if (p_.sweep_fade >= 0 && in_sweep_ == p_.sweep_fade) fade_left_ = p_.fade_len;
+    if (clock_ == plan_.fade) fade_left_ = p_.fade_len + 1;
     if (fade_left_ > 0) --fade_left_;
     else if (p_.fade > 0 && random_.uniform() < p_.fade) fade_left_ = random_.range(p_.fade_len / 4, p_.fade_len);
     if (dropout_left_ > 0) --dropout_left_;
@@ -277,6 +314,7 @@ class Plant {
     }
 
     auto good = [&](unsigned flag) {
+      if (flag == lock_timing && p_.sync == Sync::state && !released_) return false;
       return since_flush_ > p_.delay[flag] && !(dropout_left_ > 0 && dropout_flag_ == flag);
     };
 
@@ -325,6 +363,7 @@ class Plant {
       in.lag_re = 0x100000 + static_cast<int32_t>(random_.range(-4000, 4000));
       in.lag_im = static_cast<int32_t>(residual >> 9) + static_cast<int32_t>(random_.range(-2000, 2000));
     }
+    if (p_.check) check_estimate(in);
 
     // nsy_fsy numbers no frame after a flush that does not keep its count
     if (out.fsy_flush && !out.fsy_keep) in.fnum = 0xffffffffu;
@@ -364,6 +403,92 @@ class Plant {
   }
 
  private:
+  static constexpr uint64_t kNever = ~uint64_t{0};
+
+  // clocks of the last estimate of a block and of what is placed around its decision
+  struct Plan {
+    bool armed = false;
+    uint64_t last = kNever;
+    uint64_t release = kNever;
+    uint64_t retune = kNever;
+    uint64_t acq_off = kNever;
+    uint64_t fade = kNever;
+  };
+
+  static bool check_state(uint8_t state) { return state >= sup_timing && state <= sup_frame; }
+
+  // arms a plan when the next estimate would complete a block and no block is in flight;
+  // the model's state() is the state register of the clock being driven
+  void plan_check(SupCfg& c) {
+    const uint8_t state = model_->state();
+    if (state == sup_idle) {
+      released_ = false;
+      if (p_.sync == Sync::timeout) c.timeout[sup_timing - sup_agc] = reset_cfg().timeout[sup_timing - sup_agc];
+    }
+    if (plan_.armed && clock_ > plan_.last + 16) plan_ = Plan();
+    const bool timing_only = p_.sync == Sync::state || p_.sync == Sync::timeout;
+    if (p_.sync != Sync::none && !plan_.armed && check_state(state) && (!timing_only || state == sup_timing) &&
+        model_->check_estimates() == 15 && model_->check_due() < 0) {
+      const unsigned attempt = attempts_++;
+      plan_ = Plan();
+      plan_.armed = true;
+      plan_.last = clock_ + 10;
+      // the block decides 13 clocks after the lag_valid of its last estimate
+      const uint64_t decision = plan_.last + 13;
+      const int64_t near = static_cast<int64_t>(attempt % 3) - 1;
+      if (p_.sync == Sync::state) {
+        // the first of lock_dwell passing ticks, whose flag the sequencer reads 3 clocks later
+        const int64_t offset = static_cast<int64_t>(attempt % 5) - 2;
+        const unsigned dwell = std::max<unsigned>(c.lock_dwell, 1);
+        plan_.release = decision + offset - dwell - 2;
+      } else if (p_.sync == Sync::timeout) {
+        // one tick counted in every clock, so the timer reaches this value in the decision clock
+        const uint64_t reached = model_->step_timer() + (decision - clock_ + 1);
+        c.timeout[sup_timing - sup_agc] = static_cast<uint32_t>(reached + near);
+      } else {
+        const unsigned kind = attempt % 3;
+        const int64_t shift = static_cast<int64_t>(attempt / 3 % 3) - 1;
+        if (kind == 0) plan_.retune = decision + shift;
+        else if (kind == 1) plan_.acq_off = decision + shift;
+        else plan_.fade = plan_.last + static_cast<int64_t>(attempt / 3 % 7) - 5;
+      }
+    }
+    if (clock_ == plan_.retune) c.retune = true;
+    if (clock_ == plan_.acq_off) c.acq_en = false;
+    if (clock_ == plan_.release) released_ = true;
+  }
+
+  // lag estimates of the check states, drawn anew for every block
+  void check_estimate(SupIn& in) {
+    if (!check_state(model_->state())) return;
+    if (plan_.armed) in.lag_valid = clock_ == plan_.last;
+    else in.lag_valid = check_random_.uniform() < p_.lag_rate;
+    if (!in.lag_valid) return;
+
+    if (model_->check_estimates() == 0) {
+      noise_block_ = check_random_.uniform() < p_.noise_blocks;
+      factor_ = p_.edge_low + (p_.edge_high - p_.edge_low) * check_random_.uniform();
+      sign_ = check_random_.bits(1) ? 1.0 : -1.0;
+      magnitude_ = std::ldexp(1.0, 12) * std::pow(2.0, 18.9 * check_random_.uniform());
+    }
+    if (noise_block_) {
+      const unsigned shift = static_cast<unsigned>(check_random_.range(0, 20));
+      in.lag_re = static_cast<int32_t>(static_cast<uint32_t>(check_random_.bits(32))) >> shift;
+      in.lag_im = static_cast<int32_t>(static_cast<uint32_t>(check_random_.bits(32))) >> shift;
+      return;
+    }
+    // range edge in cycles per sample, Rs/8 or Rs/4 over S samples per symbol
+    const double samples = static_cast<double>(in.cfg.step_recip) / 65536.0;
+    const double edge = (mode_qpsk(static_cast<Mode>(in.cfg.mode & 3)) ? 0.125 : 0.25) / samples;
+    const double angle = 2.0 * M_PI * factor_ * edge * sign_;
+    const double spread = magnitude_ * 0.002;
+    const double re = magnitude_ * std::cos(angle) + spread * check_random_.normal();
+    const double im = magnitude_ * std::sin(angle) + spread * check_random_.normal();
+    const double limit = 2147483647.0;
+    in.lag_re = static_cast<int32_t>(std::llround(std::max(-limit, std::min(limit, re))));
+    in.lag_im = static_cast<int32_t>(std::llround(std::max(-limit, std::min(limit, im))));
+  }
+
   void randomize_cfg() {
     SupCfg& c = in_.cfg;
     const uint8_t dwells[] = {0, 1, 2, 5, 16, 64};
@@ -391,6 +516,7 @@ class Plant {
   nsy_cmp::Random step_random_;
   nsy_cmp::Random search_random_;
   nsy_cmp::Random mode_random_;
+  nsy_cmp::Random check_random_;
   SupIn in_;
   long since_flush_ = 0;
   long since_eq_flush_ = 0;
@@ -403,6 +529,17 @@ class Plant {
   long mode_change_ = 0;
   int32_t target_ = 0;
   bool dd_lms_ = false;
+
+  const Sup* model_ = nullptr;
+  uint64_t clock_ = 0;
+  long sweep_off_left_ = 0;
+  bool noise_block_ = false;
+  double factor_ = 1.0;
+  double sign_ = 1.0;
+  double magnitude_ = 1048576.0;
+  Plan plan_;
+  unsigned attempts_ = 0;
+  bool released_ = false;
 };
 
 enum Event : unsigned {
@@ -438,6 +575,18 @@ enum Event : unsigned {
   ev_detected,
   ev_cma_wait,
   ev_frame_slip,
+  ev_check_block,
+  ev_check_pass,
+  ev_check_fail,
+  ev_check_restart,
+  ev_check_timeout,
+  ev_check_higher,
+  ev_check_dropped,
+  ev_check_ignored,
+  ev_check_in_fade,
+  ev_check_cleared_state,
+  ev_check_cleared_sweep_en,
+  ev_check_cleared_fade,
   EVENTS
 };
 
@@ -450,7 +599,12 @@ const char* const kEventNames[EVENTS] = {"sweep steps", "handover steps", "fades
                                          "unlock windows opened outside a flush", "unlock windows ended",
                                          "unlock windows closed", "unlock onsets moved back", "fade detector re-arms",
                                          "detected frame starts off lane 0", "DP settle waits in SUP_CMA",
-                                         "slips in SUP_FRAME"};
+                                         "slips in SUP_FRAME", "check blocks", "check passes", "check failures",
+                                         "check restarts", "check failures with a step timeout",
+                                         "check failures with a higher cause", "check failures at a state change",
+                                         "check failures ignored", "check failures in a fade",
+                                         "check blocks cleared by the state", "check blocks cleared by sweep_en",
+                                         "check blocks cleared by a fade"};
 
 struct Case {
   std::string name;
@@ -473,6 +627,7 @@ std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
   } finish{*dut};
   Plant plant(test.profile, test.seed);
   Sup model;
+  plant.attach(model);
   SupScore score;
 
   nsy_tb::power_on_reset(*dut);
@@ -587,6 +742,19 @@ std::string run_case(const Case& test, nsy_cmp::Tally& tally) {
     drive_inputs(*dut, plant.in(), plant.dd_lms());
     dut->eval();
   }
+  const SupCheckCounts& check = model.check_counts();
+  events[ev_check_block] = check.blocks;
+  events[ev_check_pass] = check.passes;
+  events[ev_check_fail] = check.failures;
+  events[ev_check_restart] = check.restarts;
+  events[ev_check_timeout] = check.with_timeout;
+  events[ev_check_higher] = check.with_higher;
+  events[ev_check_dropped] = check.dropped;
+  events[ev_check_ignored] = check.ignored;
+  events[ev_check_in_fade] = check.in_fade;
+  events[ev_check_cleared_state] = check.cleared_state;
+  events[ev_check_cleared_sweep_en] = check.cleared_sweep_en;
+  events[ev_check_cleared_fade] = check.cleared_fade;
   std::printf("     %s: %llu clocks, clocks per state", test.name.c_str(),
               static_cast<unsigned long long>(score.compared()));
   for (uint64_t count : reached) std::printf(" %llu", static_cast<unsigned long long>(count));
@@ -747,6 +915,115 @@ int main(int argc, char** argv) {
     // clocks only, before its carrier drifts out of the sweep span
     cases.push_back({"random", 21, p,
                      {ev_fade, ev_timeout, ev_retune, ev_sweep_step, ev_expiry, ev_keep, ev_no_keep, ev_rearm}});
+  }
+
+  {
+    Profile p;
+    p.sweep = true;
+    p.check = true;
+    p.mode = 1;
+    p.lag_rate = 0.1;
+    p.recip_change = 0.002;
+    p.clocks = 150000;
+    cases.push_back({"check_qpsk", 26, p, {ev_check_pass, ev_check_restart, ev_check_cleared_state}});
+  }
+  {
+    Profile p;
+    p.sweep = true;
+    p.check = true;
+    p.mode = 2;
+    p.lag_rate = 0.1;
+    p.recip_change = 0.002;
+    p.clocks = 150000;
+    cases.push_back({"check_bpsk", 27, p, {ev_check_pass, ev_check_restart, ev_check_cleared_state}});
+  }
+  {
+    // blocks mostly inside the range, so that acquisitions reach SUP_TRACK with a block open
+    Profile p;
+    p.sweep = true;
+    p.check = true;
+    p.mode = 1;
+    p.lag_rate = 0.05;
+    p.edge_low = 0.5;
+    p.edge_high = 1.01;
+    p.clocks = 150000;
+    cases.push_back({"check_track", 33, p, {ev_check_pass, ev_check_cleared_state, ev_dd_start}});
+  }
+  {
+    // blocks between the two range edges while the mode and step_recip change under them
+    Profile p;
+    p.sweep = true;
+    p.check = true;
+    p.mode = 1;
+    p.lag_rate = 0.1;
+    p.edge_low = 0.9;
+    p.edge_high = 2.1;
+    p.mode_flip = 0.05;
+    p.recip_change = 0.05;
+    p.clocks = 150000;
+    cases.push_back({"check_mode_edge", 28, p, {ev_check_pass, ev_check_restart}});
+  }
+  {
+    Profile p;
+    p.sweep = true;
+    p.check = true;
+    p.mode = 3;
+    p.tick = 0.7;
+    p.lag_rate = 0.1;
+    p.noise_blocks = 0.25;
+    p.fade = 0.001;
+    p.fade_len = 600;
+    p.sweep_off = 0.002;
+    p.clocks = 150000;
+    cases.push_back({"check_fades", 29, p,
+                     {ev_check_pass, ev_check_restart, ev_check_cleared_state, ev_check_cleared_sweep_en,
+                      ev_check_cleared_fade}});
+  }
+  {
+    Profile p;
+    p.sweep = true;
+    p.check = true;
+    p.mode = 1;
+    p.tick = 1.0;
+    p.lag_rate = 0.1;
+    p.edge_low = 1.3;
+    p.edge_high = 1.4;
+    p.delay[lock_timing] = 0;
+    p.sync = Sync::state;
+    p.clocks = 100000;
+    cases.push_back({"check_state_change", 30, p, {ev_check_dropped, ev_check_restart}});
+  }
+  {
+    Profile p;
+    p.sweep = true;
+    p.check = true;
+    p.mode = 1;
+    p.tick = 1.0;
+    p.lag_rate = 0.1;
+    p.edge_low = 1.3;
+    p.edge_high = 1.4;
+    p.delay[lock_timing] = 100000000;
+    p.sync = Sync::timeout;
+    p.clocks = 100000;
+    cases.push_back({"check_step_timeout", 31, p, {ev_check_timeout, ev_check_restart, ev_check_ignored}});
+  }
+  {
+    Profile p;
+    p.sweep = true;
+    p.check = true;
+    p.mode = 0;
+    p.tick = 1.0;
+    p.lag_rate = 0.1;
+    p.edge_low = 1.3;
+    p.edge_high = 1.4;
+    p.fade_len = 200;
+    p.fade_win = 1;
+    p.holdover_max = 9;
+    p.sync = Sync::causes;
+    p.clocks = 150000;
+    cases.push_back({"check_causes", 32, p,
+                     {ev_check_higher, ev_check_restart, ev_check_ignored, ev_check_in_fade, ev_check_cleared_fade,
+                      ev_retune, ev_expiry}});
   }
 
   const char* only = std::getenv("NSY_CMP_CASE");
