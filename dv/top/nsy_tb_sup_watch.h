@@ -93,6 +93,10 @@ class SupWatch {
         "     its ctl and fade outputs drive the unit models\n",
         static_cast<unsigned long long>(score_.compared()), static_cast<unsigned long long>(loads_),
         static_cast<unsigned long long>(fades_), static_cast<unsigned long long>(stamps_));
+    const nsy_model::SupCheckCounts& check = model_.check_counts();
+    std::printf("     sweep check of the model: %llu blocks, %llu out of range, %llu restarts\n",
+                static_cast<unsigned long long>(check.blocks), static_cast<unsigned long long>(check.failures),
+                static_cast<unsigned long long>(check.restarts + check.with_timeout));
     if (score_.failed()) tally.fail("nsy_sup model: " + score_.first());
     else if (score_.compared() > 0) tally.pass();
   }
