@@ -1458,7 +1458,7 @@ the next one, as nsy_eq holds it, and the dispersion falls to a floor over
 once the CMA condition holds, so that ``SUP_FRAME`` waits for the settle
 detector. The mode is SP-BPSK, DP-BPSK in ``fades_random_settings``,
 DP-QPSK in ``dual_settle`` and ``dual_plateau`` and drawn anew with every
-retune in ``random``. Its fifteen cases cover the full sequence, tick gaps,
+retune in ``random``. Its first fifteen cases cover the full sequence, tick gaps,
 the sweep, DP-QPSK with the settle wait of ``SUP_CMA``, a VV condition that
 holds only after it, VV dropouts and slips in ``SUP_FRAME``
 (``dual_settle``), DP-QPSK with about three blocks of a dispersion above
@@ -1493,6 +1493,33 @@ leave it low, and ``random`` must reach flushes with ``fsy.keep`` high and
 low. ``loss_and_timeouts`` and ``handover_fades_gears`` must also open, end
 and close unlock windows outside a flush. The ``finish`` clause of unlock
 window rule 6 is reached by no case (known issues).
+
+Eight further cases of ``cmp-sup`` drive the sweep check. In ``SUP_TIMING``
+to ``SUP_FRAME`` their lag estimates come at 0.05 or 0.1 per clock, and each
+block of 16 is drawn at an angle that is a multiple of the range edge of the
+mode at the ``step_recip`` of the moment, with magnitudes from 2^12 to
+2^31 and a scatter of 0.2 % per estimate. ``check_qpsk`` (SP-QPSK) and
+``check_bpsk`` (DP-BPSK) draw the multiple from 0.95 to 1.05 and redraw
+``step_recip`` at random. ``check_track`` (SP-QPSK, 0.5 to 1.01) reaches
+``SUP_TRACK`` with a block open. ``check_mode_edge`` draws from 0.9 to 2.1
+while the mode changes between SP-QPSK and SP-BPSK and ``step_recip`` is
+redrawn, each with a probability of 0.05 per clock, so that the clocks in
+which the check takes them decide. ``check_fades`` (DP-QPSK) adds fades,
+``sweep_en`` low for up to 300 clocks and blocks of random estimates in all
+four quadrants. The last three cases draw every block outside the range and
+place something around its decision, which they time by the block count of
+the model. ``check_state_change`` lets the timing flag rise at the decision
+clock and up to two clocks either side of it, ``check_step_timeout`` writes
+``timing_timeout`` so that the step timer expires one clock before, in or
+one clock after the decision clock, and ``check_causes`` raises ``retune``
+or lowers ``acq_en`` in the same clocks or starts a fade from five clocks
+before to one clock after the last estimate at a ``holdover_max`` of 9 and a
+``fade_win`` of 1. Each case must reach the outcomes it names among passing
+blocks, restarts, failures dropped at a state change, failures merged with a
+step timeout, failures under a higher cause, failures ignored outside the
+check states, failures in a fade, and blocks cleared by the state,
+``sweep_en`` or a fade, which the model counts. The top-level benches print
+the blocks, failures and restarts of the check.
 
 The ``estimator_*`` cases of ``cmp-cfe`` run a carrier that the fine angle
 follows, in every mode, with slips that drop 8 symbols from the source,
