@@ -1501,10 +1501,12 @@ mode at the ``step_recip`` of the moment, with magnitudes from 2^12 to
 2^31 and a scatter of 0.2 % per estimate. ``check_qpsk`` (SP-QPSK) and
 ``check_bpsk`` (DP-BPSK) draw the multiple from 0.95 to 1.05 and redraw
 ``step_recip`` at random. ``check_track`` (SP-QPSK, 0.5 to 1.01) reaches
-``SUP_TRACK`` with a block open. ``check_mode_edge`` draws from 0.9 to 2.1
-while the mode changes between SP-QPSK and SP-BPSK and ``step_recip`` is
-redrawn, each with a probability of 0.05 per clock, so that the clocks in
-which the check takes them decide. ``check_fades`` (DP-QPSK) adds fades,
+``SUP_TRACK`` with a block open. ``check_mode_edge`` draws from 1.05 to
+1.95 times the QPSK edge, between the two edges, while the mode changes
+between SP-QPSK and SP-BPSK with a probability of 0.2 per clock and
+``step_recip`` is redrawn with 0.1, so that the clocks in which the check
+takes them decide. A model that takes the mode or ``step_recip`` one clock
+early fails this case. ``check_fades`` (DP-QPSK) adds fades,
 ``sweep_en`` low for up to 300 clocks and blocks of random estimates in all
 four quadrants. The last three cases draw every block outside the range and
 place something around its decision, which they time by the block count of

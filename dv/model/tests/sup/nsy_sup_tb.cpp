@@ -220,6 +220,8 @@ struct Profile {
   double edge_low = 0.95;
   double edge_high = 1.05;
   double noise_blocks = 0.0;
+  // the multiple taken of the QPSK edge in every mode
+  bool qpsk_edge = false;
   // per clock: step_recip redrawn, QPSK and BPSK exchanged, sweep_en cleared for a while
   double recip_change = 0.0;
   double mode_flip = 0.0;
@@ -479,7 +481,8 @@ class Plant {
     }
     // range edge in cycles per sample, Rs/8 or Rs/4 over S samples per symbol
     const double samples = static_cast<double>(in.cfg.step_recip) / 65536.0;
-    const double edge = (mode_qpsk(static_cast<Mode>(in.cfg.mode & 3)) ? 0.125 : 0.25) / samples;
+    const bool qpsk = p_.qpsk_edge || mode_qpsk(static_cast<Mode>(in.cfg.mode & 3));
+    const double edge = (qpsk ? 0.125 : 0.25) / samples;
     const double angle = 2.0 * M_PI * factor_ * edge * sign_;
     const double spread = magnitude_ * 0.002;
     const double re = magnitude_ * std::cos(angle) + spread * check_random_.normal();
@@ -956,10 +959,11 @@ int main(int argc, char** argv) {
     p.check = true;
     p.mode = 1;
     p.lag_rate = 0.1;
-    p.edge_low = 0.9;
-    p.edge_high = 2.1;
-    p.mode_flip = 0.05;
-    p.recip_change = 0.05;
+    p.qpsk_edge = true;
+    p.edge_low = 1.05;
+    p.edge_high = 1.95;
+    p.mode_flip = 0.2;
+    p.recip_change = 0.1;
     p.clocks = 150000;
     cases.push_back({"check_mode_edge", 28, p, {ev_check_pass, ev_check_restart}});
   }
