@@ -24,8 +24,9 @@ constexpr uint32_t kHandThreshMin = 1u << 24;
 constexpr unsigned kReportDelay = 6;
 constexpr uint8_t kUnlockFlags = 0x1e;
 constexpr unsigned kCheckBlock = 16;
-constexpr uint64_t kCheckRangeQpsk = uint64_t{1} << 28;
-constexpr uint64_t kCheckRangeBpsk = uint64_t{1} << 29;
+// half the alias spacing of the carrier loop, Rs/8 and Rs/4 in 2^-32 cycles per symbol
+constexpr uint64_t kCheckAliasQpsk = uint64_t{1} << 29;
+constexpr uint64_t kCheckAliasBpsk = uint64_t{1} << 30;
 
 // age of the symbols that a status describes, a + b S/2 ticks
 struct Age {
@@ -721,13 +722,19 @@ void Sup::sweep_check(const SupIn& in) {
   if (check_fail_) ++check_counts_.failures;
   CheckBlock& comparing = check_pipe_[10];
   if (comparing.valid) {
-    comparing.out = comparing.residual >= (mode_qpsk(static_cast<Mode>(in.cfg.mode & 3)) ? kCheckRangeQpsk : kCheckRangeBpsk);
+    const int64_t distance = comparing.distance;
+    const uint64_t magnitude = static_cast<uint64_t>(distance < 0 ? -distance : distance);
+    comparing.out = comparing.carrier &&
+                    magnitude >= (mode_qpsk(static_cast<Mode>(in.cfg.mode & 3)) ? kCheckAliasQpsk : kCheckAliasBpsk);
     if (!comparing.out) ++check_counts_.passes;
   }
   CheckBlock& scaling = check_pipe_[9];
   if (scaling.valid) {
-    const uint64_t magnitude = static_cast<uint64_t>(scaling.angle < 0 ? -scaling.angle : scaling.angle);
-    scaling.residual = magnitude * (in.cfg.step_recip >> 3);
+    // residual modulo one cycle per symbol at 2^-31, doubled against F at 2^-32
+    const int64_t residual = scaling.angle * static_cast<int64_t>(in.cfg.step_recip >> 3);
+    const uint32_t doubled = static_cast<uint32_t>(static_cast<uint64_t>(residual) << 1);
+    scaling.distance = static_cast<int32_t>(doubled - static_cast<uint32_t>(in.cfe_freq));
+    scaling.carrier = (flags_ & (1u << lock_freq)) && (flags_ & (1u << lock_vv));
   }
   for (unsigned stage = check_pipe_.size() - 1; stage > 0; --stage) check_pipe_[stage] = check_pipe_[stage - 1];
 

@@ -338,7 +338,9 @@ class Sup {
   struct CheckBlock {
     bool valid = false;
     int64_t angle = 0;
-    uint64_t residual = 0;
+    // distance to the carrier loop, 2^-32 cycles per symbol, and its lock flags
+    int32_t distance = 0;
+    bool carrier = false;
     bool out = false;
   };
   CheckLag check_lag_;

@@ -227,6 +227,9 @@ struct Profile {
   double mode_flip = 0.0;
   double sweep_off = 0.0;
   Sync sync = Sync::none;
+  // the state whose exit or timeout a plan meets, and the lock flag that ends it
+  uint8_t sync_state = sup_timing;
+  unsigned sync_flag = lock_timing;
   // fixed fade window and holdover maximum, or the reset values when negative
   int fade_win = -1;
   long holdover_max = -1;
@@ -316,7 +319,7 @@ class Plant {
     }
 
     auto good = [&](unsigned flag) {
-      if (flag == lock_timing && p_.sync == Sync::state && !released_) return false;
+      if (flag == p_.sync_flag && p_.sync == Sync::state && !released_) return false;
       return since_flush_ > p_.delay[flag] && !(dropout_left_ > 0 && dropout_flag_ == flag);
     };
 
@@ -425,11 +428,11 @@ class Plant {
     const uint8_t state = model_->state();
     if (state == sup_idle) {
       released_ = false;
-      if (p_.sync == Sync::timeout) c.timeout[sup_timing - sup_agc] = reset_cfg().timeout[sup_timing - sup_agc];
+      if (p_.sync == Sync::timeout) c.timeout[p_.sync_state - sup_agc] = reset_cfg().timeout[p_.sync_state - sup_agc];
     }
     if (plan_.armed && clock_ > plan_.last + 16) plan_ = Plan();
     const bool timing_only = p_.sync == Sync::state || p_.sync == Sync::timeout;
-    if (p_.sync != Sync::none && !plan_.armed && check_state(state) && (!timing_only || state == sup_timing) &&
+    if (p_.sync != Sync::none && !plan_.armed && check_state(state) && (!timing_only || state == p_.sync_state) &&
         model_->check_estimates() == 15 && model_->check_due() < 0) {
       const unsigned attempt = attempts_++;
       plan_ = Plan();
@@ -446,7 +449,7 @@ class Plant {
       } else if (p_.sync == Sync::timeout) {
         // one tick counted in every clock, so the timer reaches this value in the decision clock
         const uint64_t reached = model_->step_timer() + (decision - clock_ + 1);
-        c.timeout[sup_timing - sup_agc] = static_cast<uint32_t>(reached + near);
+        c.timeout[p_.sync_state - sup_agc] = static_cast<uint32_t>(reached + near);
       } else {
         const unsigned kind = attempt % 3;
         const int64_t shift = static_cast<int64_t>(attempt / 3 % 3) - 1;
@@ -993,8 +996,14 @@ int main(int argc, char** argv) {
     p.edge_low = 1.3;
     p.edge_high = 1.4;
     p.delay[lock_timing] = 0;
+    p.delay[lock_cma] = 0;
     p.sync = Sync::state;
+    p.sync_state = sup_cma;
+    p.sync_flag = lock_cma;
     p.clocks = 100000;
+    // the carrier flags set from the start, so that a block can fail in the early states
+    p.delay[lock_freq] = 0;
+    p.delay[lock_vv] = 0;
     cases.push_back({"check_state_change", 30, p, {ev_check_dropped, ev_check_restart}});
   }
   {
@@ -1006,9 +1015,14 @@ int main(int argc, char** argv) {
     p.lag_rate = 0.1;
     p.edge_low = 1.3;
     p.edge_high = 1.4;
-    p.delay[lock_timing] = 100000000;
+    p.delay[lock_timing] = 0;
+    p.delay[lock_cma] = 100000000;
     p.sync = Sync::timeout;
+    p.sync_state = sup_cma;
     p.clocks = 100000;
+    // the carrier flags set from the start, so that a block can fail in the early states
+    p.delay[lock_freq] = 0;
+    p.delay[lock_vv] = 0;
     cases.push_back({"check_step_timeout", 31, p, {ev_check_timeout, ev_check_restart, ev_check_ignored}});
   }
   {
@@ -1025,6 +1039,9 @@ int main(int argc, char** argv) {
     p.holdover_max = 9;
     p.sync = Sync::causes;
     p.clocks = 150000;
+    // the carrier flags set from the start, so that a block can fail in the early states
+    p.delay[lock_freq] = 0;
+    p.delay[lock_vv] = 0;
     cases.push_back({"check_causes", 32, p,
                      {ev_check_higher, ev_check_restart, ev_check_ignored, ev_check_in_fade, ev_check_cleared_fade,
                       ev_retune, ev_expiry}});
