@@ -100,11 +100,11 @@ Offset  Register    Access  Field     Bits   Reset       Field of the struct    
                             FADE_ON   2      0           ``sup_csr_sts.ev_fade_on``                 fade onset
                             FADE_OFF  3      0           ``sup_csr_sts.ev_fade_off``                fade end
                             EXPIRE    4      0           ``sup_csr_sts.ev_expire``                  holdover maximum reached
-                            TIMEOUT   5      0           ``sup_csr_sts.ev_timeout``                 acquisition step timeout
+                            TIMEOUT   5      0           ``sup_csr_sts.ev_timeout``                 acquisition step timeout or failed sweep check
                             STAMP     6      0           ``sup_csr_sts.ev_stamp``                   frame stamp taken
                             CW_DROP   7      0           ``llr_sup_sts.drop_count``                 codeword dropped
                             SLIP      8      0           ``tr_sup_sts.slip``, ``cpe_sup_sts.slip``  timing or phase slip
-                            REACQ     9      0           ``sup_csr_sts.ev_reacq``                   acquisition restarted by loss of lock, holdover expiry or a step timeout
+                            REACQ     9      0           ``sup_csr_sts.ev_reacq``                   acquisition restarted by loss of lock, holdover expiry, a step timeout or a failed sweep check
                             CAPTURE   10     0                                                      capture done
                             RELOAD    11     0           ``sup_csr_sts.ev_reload``                  Y row of the equalizer reloaded after a degenerate convergence
 0x014   IRQ_ENABLE  rw      LOCK      0      0                                                      interrupt enables, same bits as IRQ_STATUS
@@ -229,7 +229,7 @@ Offset  Register           Access  Field             Bits   Reset        Field o
 0x404   SUP_FADE_COUNT     ro      COUNT             31:0   0            ``sup_csr_sts.fade_count``         fades detected
 0x408   SUP_RELOCK_COUNT   ro      COUNT             31:0   0            ``sup_csr_sts.relock_count``       returns to tracking
 0x40C   SUP_LOSS_COUNT     ro      COUNT             31:0   0            ``sup_csr_sts.loss_count``         losses of lock
-0x410   SUP_TIMEOUT_COUNT  ro      COUNT             31:0   0            ``sup_csr_sts.timeout_count``      acquisition step timeouts
+0x410   SUP_TIMEOUT_COUNT  ro      COUNT             31:0   0            ``sup_csr_sts.timeout_count``      acquisition step timeouts and failed sweep checks
 0x414   SUP_SWEEP_OFFSET   ro      OFFSET            31:0   0            ``sup_csr_sts.sweep_offset``       sweep and handover offset added to NCO_FREQ
 0x418   SUP_FREQ_REPORT    ro      FREQ              31:0   0            ``sup_csr_sts.freq_report``        last residual carrier offset, cycles per converter sample x 2^32
 0x41C   STAMP_FRAME        ro      FRAME             31:0   0            ``sup_csr_sts.stamp_frame``        frame number of the last stamp
@@ -294,8 +294,8 @@ Offset  Register             Access  Field  Bits   Reset  Field of the struct   
 0x4AC   STAT_CW_DROPS        ro      COUNT  31:0   0      ``sup_csr_sts.stat_cw_drops``        codewords dropped at the output FIFO
 0x4B0   STAT_CYCLE_SLIPS     ro      COUNT  31:0   0      ``sup_csr_sts.stat_cycle_slips``     beats flagged as a phase slip by nsy_cpe
 0x4B4   STAT_FADES           ro      COUNT  31:0   0      ``sup_csr_sts.stat_fades``           fade openings
-0x4B8   STAT_REACQS          ro      COUNT  31:0   0      ``sup_csr_sts.stat_reacqs``          restarts by loss of lock, holdover expiry or a step timeout
-0x4BC   STAT_TIMEOUTS        ro      COUNT  31:0   0      ``sup_csr_sts.stat_timeouts``        restarts by a step timeout
+0x4B8   STAT_REACQS          ro      COUNT  31:0   0      ``sup_csr_sts.stat_reacqs``          restarts by loss of lock, holdover expiry, a step timeout or a failed sweep check
+0x4BC   STAT_TIMEOUTS        ro      COUNT  31:0   0      ``sup_csr_sts.stat_timeouts``        restarts by a step timeout or a failed sweep check
 0x4C0   STAT_GATE_DROPS      ro      COUNT  31:0   0      ``sup_csr_sts.stat_gate_drops``      beats flagged by the slip gate of nsy_tr
 0x4C4   STAT_RELOADS         ro      COUNT  31:0   0      ``sup_csr_sts.stat_reloads``         Y row reloads of nsy_eq
 ======  ===================  ======  =====  =====  =====  ===================================  ============================================================

@@ -1498,7 +1498,10 @@ Eight further cases of ``cmp-sup`` drive the sweep check. In ``SUP_TIMING``
 to ``SUP_FRAME`` their lag estimates come at 0.05 or 0.1 per clock, and each
 block of 16 is drawn at an angle that is a multiple of the range edge of the
 mode at the ``step_recip`` of the moment, with magnitudes from 2^12 to
-2^31 and a scatter of 0.2 % per estimate. ``check_qpsk`` (SP-QPSK) and
+2^31 and a scatter of 0.2 % per estimate. ``cfe.freq`` follows the chain
+of the other cases, within ±2^25 of zero, so a block decides as the distance
+of its angle from that frequency while the frequency and VV flags are set.
+``check_qpsk`` (SP-QPSK) and
 ``check_bpsk`` (DP-BPSK) draw the multiple from 0.95 to 1.05 and redraw
 ``step_recip`` at random. ``check_track`` (SP-QPSK, 0.5 to 1.01) reaches
 ``SUP_TRACK`` with a block open. ``check_mode_edge`` draws from 1.05 to
@@ -1510,9 +1513,10 @@ early fails this case. ``check_fades`` (DP-QPSK) adds fades,
 ``sweep_en`` low for up to 300 clocks and blocks of random estimates in all
 four quadrants. The last three cases draw every block outside the range and
 place something around its decision, which they time by the block count of
-the model. ``check_state_change`` lets the timing flag rise at the decision
-clock and up to two clocks either side of it, ``check_step_timeout`` writes
-``timing_timeout`` so that the step timer expires one clock before, in or
+the model, with the frequency and VV flags set from the flush.
+``check_state_change`` lets the CMA flag rise at the decision clock and up to
+two clocks either side of it, ``check_step_timeout`` holds ``SUP_CMA`` and
+writes ``cma_timeout`` so that the step timer expires one clock before, in or
 one clock after the decision clock, and ``check_causes`` raises ``retune``
 or lowers ``acq_en`` in the same clocks or starts a fade from five clocks
 before to one clock after the last estimate at a ``holdover_max`` of 9 and a

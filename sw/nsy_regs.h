@@ -644,7 +644,7 @@
 #define NSY_SUP_LOSS_COUNT_COUNT_WIDTH 32
 #define NSY_SUP_LOSS_COUNT_COUNT_MASK 0xffffffffu
 
-/* acquisition step timeouts, ro, status */
+/* acquisition step timeouts and failed sweep checks, ro, status */
 #define NSY_SUP_TIMEOUT_COUNT_OFFSET 0x0410u
 #define NSY_SUP_TIMEOUT_COUNT_RESET 0x00000000u
 #define NSY_SUP_TIMEOUT_COUNT_MASK 0xffffffffu
@@ -976,7 +976,7 @@
 #define NSY_STAT_FADES_COUNT_WIDTH 32
 #define NSY_STAT_FADES_COUNT_MASK 0xffffffffu
 
-/* restarts of acquisition by loss of lock, holdover expiry or a step timeout, in the last snapshot, ro, status */
+/* restarts of acquisition by loss of lock, holdover expiry, a step timeout or a failed sweep check, in the last snapshot, ro, status */
 #define NSY_STAT_REACQS_OFFSET 0x04b8u
 #define NSY_STAT_REACQS_RESET 0x00000000u
 #define NSY_STAT_REACQS_MASK 0xffffffffu
@@ -984,7 +984,7 @@
 #define NSY_STAT_REACQS_COUNT_WIDTH 32
 #define NSY_STAT_REACQS_COUNT_MASK 0xffffffffu
 
-/* restarts of acquisition by a step timeout, in the last snapshot, ro, status */
+/* restarts of acquisition by a step timeout or a failed sweep check, in the last snapshot, ro, status */
 #define NSY_STAT_TIMEOUTS_OFFSET 0x04bcu
 #define NSY_STAT_TIMEOUTS_RESET 0x00000000u
 #define NSY_STAT_TIMEOUTS_MASK 0xffffffffu

@@ -1362,9 +1362,9 @@ Statistic                Counts                                              Sou
 ``stat_cw_drops``        codewords dropped at the output FIFO                ``llr.drop_count``
 ``stat_cycle_slips``     beats flagged as a phase slip by nsy_cpe            ``cpe.slip_count``
 ``stat_fades``           fade openings                                       ``ev_fade_on``
-``stat_reacqs``          restarts by loss of lock, holdover expiry or a      ``ev_reacq``
-                         step timeout
-``stat_timeouts``        restarts by a step timeout                          ``ev_timeout``
+``stat_reacqs``          restarts by loss of lock, holdover expiry, a step   ``ev_reacq``
+                         timeout or a failed sweep check
+``stat_timeouts``        restarts by a step timeout or a failed sweep check  ``ev_timeout``
 ``stat_gate_drops``      beats flagged by the slip gate of nsy_tr            ``tr.slip``
 ``stat_reloads``         Y row reloads of nsy_eq, by its degenerate          ``eq.reload``
                          detector or by ``eq.ortho``
@@ -1463,16 +1463,21 @@ fade in the sweep                  a fade opens in ``SUP_SWEEP``, and no
                                    in it, one in-range estimate after it is
                                    discarded at a settle count of 0
 sweep check                        in ``SUP_CMA`` after a sweep at
-                                   S = 2.88, blocks of 16 estimates at lag
-                                   angles 5 % inside and outside the range
-                                   of the carrier loop in SP-QPSK and in
-                                   SP-BPSK: no restart inside, and outside a
-                                   restart decided exactly 13 clocks after
-                                   the 16th estimate, counted in
-                                   ``timeout_count`` with ``ev_timeout``;
-                                   15 outside estimates and a fade before
-                                   the 16th make no restart, nor does a
-                                   block with ``sweep_en`` clear
+                                   S = 2.88, blocks of 16 estimates at
+                                   distances of 5 % inside and outside half
+                                   the alias spacing from the reported
+                                   ``cfe.freq`` in SP-QPSK and in SP-BPSK:
+                                   no restart inside, and outside a restart
+                                   decided exactly 13 clocks after the 16th
+                                   estimate, counted in ``timeout_count``
+                                   with ``ev_timeout``; a loop locked on the
+                                   residual beyond Rs/8 makes no restart,
+                                   one locked a quarter (QPSK) or half
+                                   (BPSK) of Rs off restarts; a block with
+                                   the carrier flags clear, 15 outside
+                                   estimates, a fade before the 16th and a
+                                   block with ``sweep_en`` clear make no
+                                   restart
 full sequence                      each step entered in order as the driven
                                    status meets its condition, controls per
                                    state, carrier waiting for both flags,
