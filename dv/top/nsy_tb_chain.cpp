@@ -3290,3 +3290,4 @@ int run_sweep_dropout(uint64_t seed) {
 
 // fade ends, the equalizer settle and status reset values, built on the chain bench above
 #include "nsy_tb_fade_end.cpp"
+#include "nsy_tb_return.cpp"

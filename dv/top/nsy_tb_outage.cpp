@@ -16,6 +16,12 @@ struct Outage {
   // FIFO fill, so drops are then accounted for frame by frame.
   double sink_ready = 1.0;
   double stall_s = 0.0;
+  // the run lasts at least this long after the signal returns
+  double after_return_s = 0.0;
+  // extra hooks: every clock, once when the signal returns, and after the outage checks
+  std::function<void(Chain&)> each_clock;
+  std::function<void(Chain&, double back)> returned;
+  std::function<void(Chain&, Bench&, Score&, double back, double relock)> review;
 };
 
 // The output stream and the drops of nsy_llr, clock by clock. A ready clock counts as idle
@@ -102,6 +108,12 @@ class SinkWatch {
   std::map<uint32_t, uint32_t> dropped_;
   std::vector<double> delivered_at_;
 };
+
+// unitary polarization state cos(a) x + j sin(a) y, sin(a) x - j cos(a) y
+std::array<std::complex<double>, 4> unitary_state(double angle) {
+  const std::complex<double> j(0.0, 1.0);
+  return {std::cos(angle), j * std::sin(angle), std::sin(angle), -j * std::cos(angle)};
+}
 
 const char* mode_title(nsy_env::Mode mode) {
   switch (mode) {
@@ -285,7 +297,10 @@ void outage_case(uint64_t seed, Outage outage, Score& score, nsy_cmp::Tally& tal
     Chain chain(setup, bench);
     chain.report_every(20000);
     SinkWatch watch(chain, bench, outage, seed);
-    chain.set_cycle_hook([&] { watch.cycle(); });
+    chain.set_cycle_hook([&] {
+      watch.cycle();
+      if (outage.each_clock) outage.each_clock(chain);
+    });
     acquire(chain, bench, score, 120000, 2);
     bench.apb().write(NSY_SUP_HOLDOVER_OFFSET, outage.holdover_ticks);
     if (outage.step_timeout) {
@@ -308,6 +323,7 @@ void outage_case(uint64_t seed, Outage outage, Score& score, nsy_cmp::Tally& tal
     const double back = loss.start_s + loss.length_s;
     const size_t delivered_before = chain.delivered().size();
     run_to_time(chain, back);
+    if (outage.returned) outage.returned(chain, back);
     const bool relocked = chain.run_until([&] { return chain.tracking(); }, 200000);
     const double relock = channel.time();
     char text[200];
@@ -315,7 +331,8 @@ void outage_case(uint64_t seed, Outage outage, Score& score, nsy_cmp::Tally& tal
     std::printf("     %s\n", text);
     score.check(relocked, text);
     const double resume = outage.stall_s > 0.0 && watch.restart() >= 0.0 ? watch.restart() + outage.stall_s : back;
-    const double until = std::max(relock, resume) + 6.0 * setup.frame_len / setup.symbol_rate;
+    const double until = std::max(std::max(relock, resume) + 6.0 * setup.frame_len / setup.symbol_rate,
+                                  back + outage.after_return_s);
     run_to_time(chain, until);
 
     const uint32_t losses_after = read_reg(chain, NSY_SUP_LOSS_COUNT_OFFSET);
@@ -412,6 +429,8 @@ void outage_case(uint64_t seed, Outage outage, Score& score, nsy_cmp::Tally& tal
     const Counts after = counts_between(chain, relock, until);
     std::printf("     after reacquisition: %ld errors, %ld zero LLRs in %ld\n", after.errors, after.zeros, after.llrs);
     check_ber(score, after, 1e-2, 2048, "frame numbers after reacquisition name the transmitted frames");
+    if (outage.review) outage.review(chain, bench, score, back, relock);
+    chain.set_cycle_hook(nullptr);
     common_finish(score, tally, bench, chain, from, loss.start_s, relock);
     std::printf("     %llu cycles, %.1f s\n", static_cast<unsigned long long>(bench.cycle()), elapsed(start));
   }
@@ -543,9 +562,7 @@ int run_dual_pair_y(uint64_t seed, bool want_degenerate) {
   setup.frame_len = 1937;
   setup.codeword_len = 512;
   setup.set_pol = true;
-  const double angle = 0.824;
-  const std::complex<double> j(0.0, 1.0);
-  setup.pol_matrix = {std::cos(angle), j * std::sin(angle), std::sin(angle), -j * std::cos(angle)};
+  setup.pol_matrix = unitary_state(0.824);
   return run_mode_chain(seed, setup, "DP-BPSK 2.5 GBaud from cold, unitary state of 0.824 rad", 1.0, false, true,
                         want_degenerate);
 }

@@ -6,6 +6,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <vector>
 
 #include "nsy_regs.h"
 #include "nsy_tb_bench.h"
@@ -55,8 +56,19 @@ int run_fade_end_acquire(uint64_t seed);
 int run_settle_dp(uint64_t seed);
 int run_reset_status(uint64_t seed);
 int run_fade_end_restart(uint64_t seed);
+int run_return_dp_pair(const std::vector<uint64_t>& seeds);
+int run_return_false_lock(const std::vector<uint64_t>& seeds);
 
 namespace {
+
+// every argument from the seed on up to the simulator's plus arguments
+std::vector<uint64_t> seed_list(int argc, char** argv) {
+  std::vector<uint64_t> seeds;
+  for (int index = 2; index < argc && argv[index][0] != '+'; ++index)
+    seeds.push_back(std::strtoull(argv[index], nullptr, 0));
+  if (seeds.empty()) seeds.push_back(1);
+  return seeds;
+}
 
 bool writable(const nsy_reg_info_t& reg) { return reg.access == NSY_ACCESS_RW; }
 
@@ -419,6 +431,8 @@ int main(int argc, char** argv) {
   if (test == "settle-dp-qpsk") return run_settle_dp(seed);
   if (test == "reset-status") return run_reset_status(seed);
   if (test == "fade-end-restart") return run_fade_end_restart(seed);
+  if (test == "return-dp-pair") return run_return_dp_pair(seed_list(argc, argv));
+  if (test == "return-false-lock") return run_return_false_lock(seed_list(argc, argv));
   if (test == "dp-offset") return run_dual_offset(seed);
   if (test == "doppler") return run_doppler(seed);
   if (test == "nco-handover") return run_nco_handover(seed);

@@ -16,7 +16,7 @@ TOP_BENCH_INC := dv/top/nsy_tb_accept.cpp dv/top/nsy_tb_stamp.cpp dv/top/nsy_tb_
 TOP_MODEL_CPP := $(addprefix dv/model/nsy_model_,ain.cpp ddc.cpp pol.cpp tr.cpp eq.cpp cfe.cpp cpe.cpp fsy.cpp llr.cpp top.cpp csr.cpp sup.cpp)
 TOP_ENV_CPP := dv/env/nsy_tx.cpp dv/env/nsy_channel.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h dv/model/*.h dv/env/*.h) $(wildcard dv/model/tests/common/nsy_*.h) sw/nsy_regs.h
-TOP_BENCH_INC += dv/top/nsy_tb_outage.cpp
+TOP_BENCH_INC += dv/top/nsy_tb_outage.cpp dv/top/nsy_tb_return.cpp
 # The build is split in JOBS parts. The code that runs once (the __Slow files)
 # is compiled without optimization, which takes a third of the time of -O1.
 TOP_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
@@ -176,6 +176,11 @@ $(eval $(call nsy_top_test,outage-dp-qpsk-short,outage-dp-qpsk-short 2))
 # for 100 us from the restart, each at 3.6 and 2.5 GBaud in one run
 $(eval $(call nsy_top_test,outage-slow-sink,outage-slow-sink 3))
 $(eval $(call nsy_top_test,outage-stalled-sink,outage-stalled-sink 3))
+# a complete loss of 50 us in which the holdover expires and the sequence restarts on noise:
+# in DP-BPSK at 3.6 GBaud the rows of nsy_eq come back three or four symbols apart, and in
+# DP-QPSK at 2.5 GBaud the sweep of the restart ends on noise
+$(eval $(call nsy_top_test,return-dp-pair,return-dp-pair 41 44 60))
+$(eval $(call nsy_top_test,return-false-lock,return-false-lock 1 3 16))
 
 test-top-dp-qpsk: $(TOP_BIN)
 	$(TOP_BIN) dp-qpsk 3 +verilator+rand+reset+2 +verilator+seed+7
