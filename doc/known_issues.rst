@@ -368,8 +368,28 @@ Missed targets and failing tests
        delay and rotation that the equalizer left, in every frame and
        without erasure. Seen in DP-BPSK at 3.6 GBaud after a holdover
        expiry in a 50 µs loss, with the rows three symbols apart and stream
-       X carrying the transmitted Y stream 3 symbols late and inverted. Not
-       mended, and no test of the project reproduces it yet.
+       X carrying the transmitted Y stream 3 symbols late and inverted.
+       ``test-top-return-dp-pair`` reproduces it on 388b0b3 with seeds 41,
+       44 and 60. In seed 41 output X carries the transmitted Y stream 3
+       symbols early and inverted, and output Y carries X aligned. In seed
+       44 output X carries Y 4 symbols late and inverted, and in seed 60
+       output Y carries Y 3 symbols late while X is right. The tap
+       snapshot peaks at tap 1 in the X row and at tap 5 in the Y row in
+       all three. Every codeword in SUP_TRACK after the reacquisition
+       carries wrong LLRs, and no good frame arrives within the limit of
+       acceptance 3. Seeds 1 to 40 of the same scenario pass these checks.
+       Not mended.
+   * - Late DP-BPSK reacquisition after a holdover expiry
+     - In the scenario of ``test-top-return-dp-pair`` on 388b0b3, seeds 43,
+       47 and 56 of 1 to 60 reach ``SUP_FRAME`` 2,145 to 4,337 clocks after
+       the signal's return with the CMA and frame flags clear (``SUP_STATE``
+       0x01B06) and stay in frame search until the frame step timeout. Their
+       first good frames come 576,360, 117,168 and 92,648 symbols after the
+       return, against a limit of 67,838. In seeds 43 and 47 the carrier
+       estimate is 0.020 and 0.028 cycles per symbol off when ``SUP_FRAME``
+       is reached. Seed 58 takes two step timeouts after the return and
+       delivers its first good frame after 74,504 symbols. The cause was not
+       traced, and no make target runs these seeds.
    * - False QPSK carrier lock after a restart in a complete loss
      - After a holdover expiry inside a complete loss the sequence restarts
        on noise, and its sweep can end on a filtered-noise estimate. With

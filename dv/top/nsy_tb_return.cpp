@@ -93,7 +93,8 @@ struct StreamFit {
 };
 
 // the transmitted stream, delay and rotation that explain the LLRs of one output stream of a
-// codeword best, over delays of -4 to 4 symbols within the frame
+// codeword best, over delays of -4 to 4 symbols within the frame; at a delay of d symbols late,
+// payload symbol p of the output carries transmitted payload symbol p - d
 StreamFit fit_stream(const Chain& chain, const Delivered& cw, uint32_t frame, unsigned stream) {
   const ChainSetup& setup = chain.setup();
   const bool qpsk = nsy_env::is_qpsk(setup.mode);
@@ -134,9 +135,10 @@ void print_fit(const char* output, const StreamFit& fit, bool qpsk) {
     std::printf("     output stream %s: no decided LLR\n", output);
     return;
   }
-  std::printf("     output stream %s fits transmitted stream %c %d symbols %s, turned by %u %s: %ld of %ld wrong\n",
+  std::printf("     output stream %s fits transmitted stream %c %d symbols %s, turned by %u quarter turns: %ld of %ld "
+              "wrong\n",
               output, fit.source ? 'Y' : 'X', std::abs(fit.late), fit.late >= 0 ? "late" : "early",
-              qpsk ? fit.turns : 2 * fit.turns, "quarter turns", fit.wrong, fit.decided);
+              qpsk ? fit.turns : 2 * fit.turns, fit.wrong, fit.decided);
 }
 
 // peak tap of each branch of the snapshot

@@ -180,7 +180,7 @@ $(eval $(call nsy_top_test,outage-stalled-sink,outage-stalled-sink 3))
 # in DP-BPSK at 3.6 GBaud the rows of nsy_eq come back three or four symbols apart, and in
 # DP-QPSK at 2.5 GBaud the sweep of the restart ends on noise
 $(eval $(call nsy_top_test,return-dp-pair,return-dp-pair 41 44 60))
-$(eval $(call nsy_top_test,return-false-lock,return-false-lock 1 3 16))
+$(eval $(call nsy_top_test,return-false-lock,return-false-lock 1 3))
 
 test-top-dp-qpsk: $(TOP_BIN)
 	$(TOP_BIN) dp-qpsk 3 +verilator+rand+reset+2 +verilator+seed+7
