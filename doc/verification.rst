@@ -389,30 +389,30 @@ Test targets
        check catches. Such a coast was not run against these tests.
    * - ``test-top-return-dp-pair``
      - CI
-     - As ``test-top-holdover-expiry`` with the reset tunables in DP-BPSK
-       at 3.6 GBaud, -50 ppm, carrier +32.6 MHz, Es/N0 12 dB, pilots off,
-       F = 1,151, ``LLR_NCW`` 256 and the fixed unitary state cos(a) x +
-       j sin(a) y, sin(a) x - j cos(a) y with a = 0.803 rad.
-       ``SUP_HOLDOVER`` is written to 20,000 ticks and the loss lasts
-       50 µs, so the holdover expires inside it and the sequence restarts
-       on noise with the reset step timeouts. Besides the checks of
-       ``test-top-holdover-expiry``, every codeword taken in SUP_TRACK
-       after the reacquisition is scored stream by stream against the
-       transmitted bits of that stream (X on X, Y on Y), placed by the
-       frame offset found before the loss. Zero LLRs are not errors. A
-       codeword may carry at most k wrong non-zero LLRs, where k is the
-       smallest count whose binomial tail over ``N_cw`` LLRs stays below
-       10^-6 at the bit error probability of the Es/N0 less the loss
-       target (2.6·10^-7 here, so k = 1). The first good frame must be
-       taken within two frame periods plus 65,536 symbols of the signal's
-       return. A good frame has all its codewords taken after the return
-       under the frame number that names it, at most 1 % of its LLRs zero
-       and fewer than 1 % of its non-zero LLRs wrong. The bench also
-       prints the carrier estimate when SUP_FRAME is reached, the peak tap
-       of each equalizer branch at the end, and for the first failing
-       codeword the transmitted stream, delay and rotation that fit each
-       output stream best. Seeds 41, 44 and 60 run in turn. It is a listed
-       known failure.
+     - As ``test-top-holdover-expiry`` with the reset tunables in DP-BPSK at
+       3.6 GBaud, -50 ppm, carrier +32.6 MHz, Es/N0 12 dB, pilots off, F =
+       1,151, ``LLR_NCW`` 256 and the fixed unitary state cos(a) x + j sin(a)
+       y, sin(a) x - j cos(a) y with a = 0.803 rad. ``SUP_HOLDOVER`` is written
+       to 20,000 ticks and the loss lasts 50 µs, so the holdover expires inside
+       it and the sequence restarts on noise with the reset step timeouts. The
+       checks of ``test-top-holdover-expiry`` apply except the BER after the
+       reacquisition, which counts zero LLRs as half errors, because a stream
+       may stay erased in SUP_TRACK until it is resolved. Instead, every
+       codeword taken in SUP_TRACK after the reacquisition is scored stream by
+       stream against the transmitted bits of that stream (X on X, Y on Y),
+       placed by the frame offset found before the loss. Zero LLRs are not
+       errors. A codeword may carry at most k wrong non-zero LLRs, where k is
+       the smallest count whose binomial tail over ``N_cw`` LLRs stays below
+       10^-6 at the bit error probability of the Es/N0 less the loss target
+       (2.6·10^-7 here, so k = 1). The first good frame must be taken within
+       two frame periods plus 65,536 symbols of the signal's return. A good
+       frame has all its codewords taken after the return under the frame
+       number that names it, at most 1 % of its LLRs zero and fewer than 1 % of
+       its non-zero LLRs wrong. The bench also prints the carrier estimate when
+       SUP_FRAME is reached, the peak tap of each equalizer branch at the end,
+       and for the first failing codeword the transmitted stream, delay and
+       rotation that fit each output stream best. Seeds 41, 44 and 60 run in
+       turn. It is a listed known failure.
    * - ``test-top-return-false-lock``
      - CI
      - As ``test-top-return-dp-pair`` in DP-QPSK at 2.5 GBaud, -50 ppm,

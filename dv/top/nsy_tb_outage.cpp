@@ -18,6 +18,8 @@ struct Outage {
   double stall_s = 0.0;
   // the run lasts at least this long after the signal returns
   double after_return_s = 0.0;
+  // BER of the decisions from SUP_TRACK on, with a zero LLR counted as half an error
+  bool relock_ber = true;
   // extra hooks: every clock, once when the signal returns, and after the outage checks
   std::function<void(Chain&)> each_clock;
   std::function<void(Chain&, double back)> returned;
@@ -428,7 +430,8 @@ void outage_case(uint64_t seed, Outage outage, Score& score, nsy_cmp::Tally& tal
     // decisions after reacquisition against the channel frame that the numbering names
     const Counts after = counts_between(chain, relock, until);
     std::printf("     after reacquisition: %ld errors, %ld zero LLRs in %ld\n", after.errors, after.zeros, after.llrs);
-    check_ber(score, after, 1e-2, 2048, "frame numbers after reacquisition name the transmitted frames");
+    if (outage.relock_ber)
+      check_ber(score, after, 1e-2, 2048, "frame numbers after reacquisition name the transmitted frames");
     if (outage.review) outage.review(chain, bench, score, back, relock);
     chain.set_cycle_hook(nullptr);
     common_finish(score, tally, bench, chain, from, loss.start_s, relock);

@@ -279,6 +279,9 @@ int run_return(const std::vector<uint64_t>& seeds, const ChainSetup& base, doubl
     outage.length_s = 50e-6;
     outage.holdover_ticks = 20000;
     outage.after_return_s = (acquisition_limit(base) + 2.0 * base.frame_len) / base.symbol_rate;
+    // A stream may stay erased in SUP_TRACK until it is resolved, so the stream scores of
+    // review_return take the place of the BER check, which counts erasures.
+    outage.relock_ber = false;
     ReturnWatch watch(outage.length_s);
     outage.each_clock = [&](Chain& chain) { watch.clock(chain); };
     outage.returned = at_return;
