@@ -378,6 +378,9 @@ Missed targets and failing tests
        all three. Every codeword in SUP_TRACK after the reacquisition
        carries wrong LLRs, and no good frame arrives within the limit of
        acceptance 3. Seeds 1 to 40 of the same scenario pass these checks.
+       Seed 41 also delivers codewords in ``SUP_TRACK`` before the loss
+       with both streams one symbol late (frame 36 on), so 60 of its 173
+       misframed codewords come before the loss. That shift was not traced.
        Not mended.
    * - Late DP-BPSK reacquisition after a holdover expiry
      - In the scenario of ``test-top-return-dp-pair`` on 388b0b3, seeds 43,
