@@ -612,8 +612,16 @@ beat. The streams therefore leave ``nsy_fsy`` in the right order for every
 value of ``FSY.MAP_LEAD``. The field only sets the end of the correction of a
 map request that changes the delays without an exchange. Its reset value of
 48 is the pipeline latency, and another value leaves up to
-``|MAP_LEAD - 48|`` beats with one stream shifted by up to two symbols
+``|MAP_LEAD - 48|`` beats with one stream shifted by up to three symbols
 against the other.
+
+In DP modes ``nsy_fsy`` resolves the streams only from a preamble that shows
+pattern A on one stream and pattern B on the other within three symbols of
+it, which tells the order, the relative delay and the rotation of both. A
+preamble whose pattern B is not found hands nothing over, so streams that are
+unresolved after an acquisition, a fade or a reload stay erased until a
+preamble is found on both, and streams already resolved keep their rotation
+and map.
 
 A fade can shift the symbol timing by one symbol. With pilots on, the pilot
 alignment check of ``nsy_fsy`` finds the shift over 8 pilots and steps the

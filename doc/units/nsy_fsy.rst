@@ -271,7 +271,7 @@ tags beat ``b = s - 1``. For each lane ``j``:
 * ``MAX(j)`` is the pattern A metric on stream X at ``e_j``, and in DP modes
   ``MAY(j)`` is the pattern A metric on stream Y at ``e_j``.
 * In DP modes, the metrics of both patterns on both streams are formed at
-  ``e_j + d`` for ``d = -2..2``. Beat ``s`` is used for ``d > 0``.
+  ``e_j + d`` for ``d = -3..3``. Beat ``s`` is used for ``d > 0``.
   ``MBX(j)`` and ``MBY(j)`` are the pattern B metrics on streams X and Y at
   ``e_j``.
 
@@ -304,13 +304,13 @@ When it does not detect, the lane's candidate is the pattern B candidate
 instead. Its stream is Y when ``MBY(j) > MBX(j)`` and X otherwise, its metric
 is the B metric of that stream at ``e_j``, and it detects only when that
 stream detects pattern B at ``e_j`` and the other stream detects pattern B at
-one of the ends ``e_j + d``, ``d = -2..2``. A pattern B candidate is
+one of the ends ``e_j + d``, ``d = -3..3``. A pattern B candidate is
 therefore always a pair on the polarization of pattern B.
 
 In DP modes the lane is *degenerate* when the other stream detects the
-candidate's own pattern at one of the ends ``e_j + d``, ``d = -2..2``. Both
+candidate's own pattern at one of the ends ``e_j + d``, ``d = -3..3``. Both
 rows of ``nsy_eq`` then carry one polarization, X for pattern A and Y for
-pattern B, at most two symbols apart.
+pattern B, at most three symbols apart.
 
 The best candidate of a set of lanes is the detecting lane with the largest
 metric. Ties go to the lowest lane in the step and, across steps, to the
@@ -321,11 +321,20 @@ Pattern B check (DP)
 
 For a chosen candidate on stream ``a`` at ``e``, pattern B is looked for on
 the other stream ``o`` at ``e + d``. The offsets are tried in the order 0,
--1, +1, -2, +2, and the first with the largest B metric wins. B is *found*
-when that metric is at least ``M_min``. The quadrant of stream ``o`` is the
-quadrant of that B correlation. When B is not found the quadrant of stream
-``o`` is reported as 0. The check is the same for a pattern B candidate, whose
-B is always found.
+-1, +1, -2, +2, -3, +3, and the first with the largest B metric wins. B is
+*found* when that metric is at least ``M_min``. The quadrant of stream ``o``
+is the quadrant of that B correlation. When B is not found the quadrant of
+stream ``o`` is reported as 0. The check is the same for a pattern B
+candidate, whose B is always found. The 7 T/2-spaced taps of ``nsy_eq`` let
+its rows converge up to three symbols apart, so the offsets cover every
+relative delay of the rows.
+
+A chosen candidate in a DP mode is *unpaired* when it is not degenerate and
+its B is not found. The unit then knows the polarization, timing and rotation
+of stream ``a`` only, and stream ``o`` can carry the other polarization at a
+delay beyond the check, the same polarization as ``a``, or noise. An unpaired
+detection or hit therefore resolves nothing (`Unpaired preamble`_). A
+candidate in an SP mode is never unpaired.
 
 The relative map is ``swap = (a is Y)`` and offset ``d``. Stream ``o``'s
 preamble ends ``d`` symbols after stream ``a``'s. The map that aligns them
@@ -755,18 +764,20 @@ has passed ``nsy_cpe`` unresolved. The unit therefore applies the correction
 itself to the delayed symbols and hands it over to ``nsy_cpe`` and ``nsy_eq``
 a fixed number of beats later.
 
-A hand-over is made at every detection in search, and at a preamble hit
-decided at step ``s`` when a quadrant is nonzero, when a beat tagged since
+A hand-over is made at every detection in search that is not unpaired
+(`Unpaired preamble`_), and at a preamble hit that is not unpaired,
+decided at step ``s``, when a quadrant is nonzero, when a beat tagged since
 the previous hand-over was faded, when the reload flag (`Y row reload`_) is
-set before the step, or when ``fsy_sup_sts.degenerate`` is set from the
-previous detection or hit. ``nsy_cpe`` resolves its streams only on a
+set before the step, or when ``fsy_sup_sts.degenerate`` or the unpaired flag
+is set from the previous detection or hit. ``nsy_cpe`` resolves its streams only on a
 hand-over, so one is made even when every quadrant is zero. ``nsy_cpe``
 erases its streams from a Y row reload of ``nsy_eq`` on, so the next hit
 must resolve them even when no rotation is needed. A stream exchange
 needs none, because ``nsy_cpe`` keeps the state of each stream across it. It
 reports a quadrant per stream (the quadrant of the candidate's own correlation
 for its stream, the quadrant of the pattern B check for the other stream in DP
-modes, 0 for stream Y in SP modes and 0 when B is not found). For a hand-over
+modes, 0 for stream Y in SP modes and 0 when B is not found, which in a
+hand-over of a DP mode happens only for a degenerate candidate). For a hand-over
 decided at step ``s``:
 
 * ``fsy_cpe_amb.valid`` is high for one beat, from the edge that accepts
@@ -809,6 +820,36 @@ gets the current delay of the stream on which A was seen plus ``max(d, 0)``,
 and the new B stream (output Y) the current delay of the other stream plus
 ``max(-d, 0)``. The smaller of the two is then subtracted from both, and each
 is limited to 3.
+
+Unpaired preamble
+~~~~~~~~~~~~~~~~~
+
+An unpaired detection or hit (`Pattern B check (DP)`_) makes no hand-over and
+requests no map. ``fsy_cpe_amb.valid`` and ``fsy_eq_map.valid`` stay low,
+the unit applies no quadrant or map correction to its output beats and keeps
+their erase bits, and ``nsy_cpe`` and ``nsy_eq`` keep the state they had. In
+every other respect the step acts as a detection or hit: the state, tags,
+numbering, position step and frame start are those stated in `Flywheel`_.
+Because no hand-over is made, the flag of a faded beat and the reload flag
+stay set through the step.
+
+The unpaired flag takes the unpaired value of the chosen candidate at every
+detection and hit, also at a hit that would make no hand-over for other
+reasons, and holds it until the next one. It is cleared by every flush and
+stays clear in SP modes. While it is set no pilot is reported (`Pilot
+reports`_), because a report would resolve ``nsy_cpe`` from the symbols of
+stream ``o`` as they are. The next hit that is not unpaired makes a
+hand-over, and when B is found at a relative map that is not the identity it
+requests the map that orders and aligns the streams.
+
+``nsy_cpe`` is unresolved after a flush, from a faded beat, from a reload
+mark and from a realign, and it erases both streams while it is. An unpaired
+preamble leaves it so, and the streams leave ``nsy_llr`` as erasures until a
+hit finds B and hands over. With ``nsy_cpe`` resolved, an unpaired hit (B
+missed in noise in tracking) leaves the rotations of ``nsy_cpe`` and the map
+of ``nsy_eq`` as they are, because nothing shows that they are wrong. A
+nonzero quadrant of such a hit is not applied, and the pilot reports stop
+until the next hit, which hands over.
 
 Output correction
 ~~~~~~~~~~~~~~~~~
@@ -906,8 +947,8 @@ tentative, a lane ``i`` of ``b`` is ``CLS_PILOT``, ``fade(b)`` is clear,
 the map correction is not active for output beat ``b``, the pilot bits are
 trusted, ``frm.pos`` of ``b`` lies outside the report zone, the report is not
 withheld by a pilot alignment check, ``realign`` is clear, and
-``fsy_sup_sts.degenerate`` and the reload flag are clear after the step that
-tags ``b``. Otherwise
+``fsy_sup_sts.degenerate``, the unpaired flag and the reload flag are clear
+after the step that tags ``b``. Otherwise
 ``pilot`` and ``prod`` are zero.
 
 Report zone. With ``p = frm.pos``, the zone is ``p >= F - 72`` or
@@ -1026,10 +1067,9 @@ until the next one. When it is set no map is requested, no pilot is reported
 A pair of rows on polarization X shows pattern A on both streams, and a pair
 on Y shows pattern B on both streams and no pattern A at all. The pattern B
 candidate lets such a pair give a detection in search and a hit in a preamble
-check, so the unit reports a pair on either polarization, up to two symbols
+check, so the unit reports a pair on either polarization, up to three symbols
 apart, at the first detection in acquisition and at the next preamble check
-in tracking. Rows three or more symbols apart on one polarization are not
-seen.
+in tracking.
 
 ``nsy_sup`` answers the rise of the flag with ``ortho``, which reloads the Y
 row of ``nsy_eq`` as the para-unitary complement of the X row. The X row
@@ -1149,10 +1189,12 @@ wrapped once at ``F``, and asserts that ``P`` and ``fnum`` equal it outside
 search, that each frame start reports the next frame number, on the beat
 that holds symbol 0 and at its lane, and that no map is requested while
 ``fsy_sup_sts.degenerate`` is set, and that a free step tags a tentative
-coast beat in search and moves the count by exactly 8. The checker of the report path,
-``dv/checkers/nsy_fsy_chk_rep.sv``, asserts that a beat withheld by the
-pilot alignment check or tagged while the degenerate report or the reload
-flag is set gives no pilot report. ``make formal-fsy`` proves the same
+coast beat in search and moves the count by exactly 8. It also asserts that
+an unpaired detection or hit makes neither a hand-over nor a map request.
+The checker of the report path, ``dv/checkers/nsy_fsy_chk_rep.sv``, asserts
+that a beat withheld by the pilot alignment check or tagged while the
+degenerate report, the unpaired flag or the reload flag is set gives no
+pilot report. ``make formal-fsy`` proves the same
 count and frame starts for every input sequence and every ``F`` from 1,024 to
 262,144 (see the verification chapter). The testbench stops with a failed
 check after 400,000 clock cycles.
@@ -1228,6 +1270,28 @@ check after 400,000 clock cycles.
        preamble, no other hand-over after the mark, no degenerate report, no
        pilot report of a beat from the mark to that hand-over and reports
        with the transmitted sign after it.
+   * - Rows three symbols apart: DP-BPSK with stream Y three symbols early,
+       DP-QPSK with stream X three symbols early and pilots at spacing 16,
+       and DP-BPSK with the streams crossed and stream X three symbols early
+     - One map request with a delay of 3 on the early stream (and ``swap``
+       set for the crossed streams), and from the hit after the request
+       the tags of the transmitted frame and the transmitted signs on both
+       streams. With stream Y early the tags and signs are right from the
+       first delivered frame on.
+   * - Pattern B absent from stream Y for the first frames, DP-QPSK with
+       pilots at spacing 16, with the streams in order and crossed. The
+       testbench sets every erase bit of its input beats until a hand-over
+       applies, as ``nsy_cpe`` does while unresolved.
+     - No hand-over, map request or pilot report while B is absent, every
+       output payload beat before the hand-over erased, exactly one
+       hand-over, at the first hit after B returns, one map request with
+       ``swap`` set for the crossed streams, and the transmitted signs on
+       both streams of every beat that is not erased.
+   * - Pattern B absent from stream Y for one preamble in lock, DP-BPSK with
+       pilots at spacing 16
+     - No hand-over at that hit, one at the next hit, no pilot report of a
+       beat tagged between the two, and the transmitted signs on both
+       streams throughout.
    * - ``map_lead`` of 16 and 60 against a pipeline of 48, DP-QPSK with the
        streams crossed
      - Both output streams carry the right signs from the first delivered
