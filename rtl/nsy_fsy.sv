@@ -25,8 +25,8 @@ module nsy_fsy
   localparam int unsigned DELAY = 7;
   localparam int unsigned SIDE_BACK = 8;
   localparam int unsigned METRIC_W = 8;
-  localparam int unsigned A_ENDS = 12;
-  localparam int unsigned B_ENDS = 12;
+  localparam int unsigned A_ENDS = 14;
+  localparam int unsigned B_ENDS = 14;
   localparam int unsigned CLEAN_RUN = 11;
   localparam int unsigned WARM_STEPS = 64;
 
@@ -241,6 +241,7 @@ module nsy_fsy
   logic fly_rep_doubt;
   logic fly_rep_hold;
   logic fly_rep_degen;
+  logic fly_rep_unpaired;
   logic fly_rep_reload;
   logic fly_rep_realign;
   logic out_rep_map_on;
@@ -306,6 +307,7 @@ module nsy_fsy
       .fly_rep_doubt        (fly_rep_doubt),
       .fly_rep_hold         (fly_rep_hold),
       .fly_rep_degen        (fly_rep_degen),
+      .fly_rep_unpaired     (fly_rep_unpaired),
       .fly_rep_reload       (fly_rep_reload),
       .fly_rep_realign      (fly_rep_realign),
       .fsy_tr_defer         (fsy_tr_defer),
@@ -387,6 +389,7 @@ module nsy_fsy
       .fly_rep_doubt   (fly_rep_doubt),
       .fly_rep_hold    (fly_rep_hold),
       .fly_rep_degen   (fly_rep_degen),
+      .fly_rep_unpaired(fly_rep_unpaired),
       .fly_rep_reload  (fly_rep_reload),
       .fly_rep_realign (fly_rep_realign),
       .out_rep_map_on  (out_rep_map_on),

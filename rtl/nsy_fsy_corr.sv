@@ -2,8 +2,8 @@ module nsy_fsy_corr
   import nsy_pkg::*;
 #(
     localparam int unsigned HIST_W   = 88,
-    localparam int unsigned A_ENDS   = 12,
-    localparam int unsigned B_ENDS   = 12,
+    localparam int unsigned A_ENDS   = 14,
+    localparam int unsigned B_ENDS   = 14,
     localparam int unsigned GROUPS   = 8,
     localparam int unsigned METRIC_W = 8
 ) (
@@ -63,16 +63,16 @@ module nsy_fsy_corr
 
   always_comb begin
     for (int r = 0; r < A_ENDS; r++) begin
-      window[r][0]        = hist_xr_q[7+r+:PREAMBLE_LEN] ^ pattern_a;
-      window[r][1]        = hist_xi_q[7+r+:PREAMBLE_LEN] ^ pattern_a;
-      window[A_ENDS+r][0] = hist_yr_q[7+r+:PREAMBLE_LEN] ^ pattern_a;
-      window[A_ENDS+r][1] = hist_yi_q[7+r+:PREAMBLE_LEN] ^ pattern_a;
+      window[r][0]        = hist_xr_q[6+r+:PREAMBLE_LEN] ^ pattern_a;
+      window[r][1]        = hist_xi_q[6+r+:PREAMBLE_LEN] ^ pattern_a;
+      window[A_ENDS+r][0] = hist_yr_q[6+r+:PREAMBLE_LEN] ^ pattern_a;
+      window[A_ENDS+r][1] = hist_yi_q[6+r+:PREAMBLE_LEN] ^ pattern_a;
     end
     for (int r = 0; r < B_ENDS; r++) begin
-      window[2*A_ENDS+r][0]        = hist_xr_q[7+r+:PREAMBLE_LEN] ^ pattern_b;
-      window[2*A_ENDS+r][1]        = hist_xi_q[7+r+:PREAMBLE_LEN] ^ pattern_b;
-      window[2*A_ENDS+B_ENDS+r][0] = hist_yr_q[7+r+:PREAMBLE_LEN] ^ pattern_b;
-      window[2*A_ENDS+B_ENDS+r][1] = hist_yi_q[7+r+:PREAMBLE_LEN] ^ pattern_b;
+      window[2*A_ENDS+r][0]        = hist_xr_q[6+r+:PREAMBLE_LEN] ^ pattern_b;
+      window[2*A_ENDS+r][1]        = hist_xi_q[6+r+:PREAMBLE_LEN] ^ pattern_b;
+      window[2*A_ENDS+B_ENDS+r][0] = hist_yr_q[6+r+:PREAMBLE_LEN] ^ pattern_b;
+      window[2*A_ENDS+B_ENDS+r][1] = hist_yi_q[6+r+:PREAMBLE_LEN] ^ pattern_b;
     end
   end
 

@@ -2,8 +2,8 @@ module nsy_fsy_det
   import nsy_pkg::*;
   import nsy_fsy_pkg::*;
 #(
-    localparam int unsigned A_ENDS = 12,
-    localparam int unsigned B_ENDS = 12,
+    localparam int unsigned A_ENDS = 14,
+    localparam int unsigned B_ENDS = 14,
     localparam int unsigned METRIC_W = 8,
     localparam int unsigned ACC_W = 15,
     localparam int unsigned THR_W = 23
@@ -39,8 +39,8 @@ module nsy_fsy_det
     output logic [       ACC_W-1:0]               det_noise_acc
 );
 
-  localparam int unsigned OFFSETS = 5;
-  localparam int unsigned CENTRE = 2;
+  localparam int unsigned OFFSETS = 7;
+  localparam int unsigned CENTRE = 3;
 
   logic [METRIC_W-1:0] metric_min;
   assign metric_min = qpsk ? METRIC_W'(64) : METRIC_W'(32);
@@ -76,7 +76,36 @@ module nsy_fsy_det
     end
   end
 
-  // offsets tried in the order 0, -1, +1, -2, +2, the first largest wins
+  // offsets in the order 0, -1, +1, -2, +2, -3, +3, the first largest wins
+  typedef struct packed {
+    logic [METRIC_W-1:0] metric;
+    logic [2:0] offset;
+    logic [1:0] quadrant;
+  } b_end_t;
+
+  // The earlier offsets sit on the left of every compare and keep a tie, so the tree of
+  // three levels picks the same end as a scan in that order.
+  function automatic b_end_t b_pick(input b_end_t left, input b_end_t right);
+    return (right.metric > left.metric) ? right : left;
+  endfunction
+
+  function automatic b_end_t b_best_of(input logic [B_ENDS-1:0][METRIC_W-1:0] metric,
+                                       input logic [B_ENDS-1:0][1:0] quadrant, input int centre);
+    b_end_t [OFFSETS-1:0] leaf;
+    b_end_t early;
+    b_end_t late;
+    for (int k = 0; k < OFFSETS; k++) begin
+      int offset;
+      offset = (k % 2 == 0) ? k / 2 : -((k + 1) / 2);
+      leaf[k].metric = metric[centre+offset];
+      leaf[k].offset = 3'(offset);
+      leaf[k].quadrant = quadrant[centre+offset];
+    end
+    early = b_pick(b_pick(leaf[0], leaf[1]), b_pick(leaf[2], leaf[3]));
+    late  = b_pick(b_pick(leaf[4], leaf[5]), leaf[6]);
+    return b_pick(early, late);
+  endfunction
+
   logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] bx_best;
   logic [SYM_PER_BEAT-1:0][METRIC_W-1:0] by_best;
   logic [SYM_PER_BEAT-1:0][2:0] bx_offset;
@@ -86,33 +115,16 @@ module nsy_fsy_det
 
   always_comb begin
     for (int j = 0; j < SYM_PER_BEAT; j++) begin
-      bx_best[j] = corr_det_bx_s3[j+CENTRE];
-      by_best[j] = corr_det_by_s3[j+CENTRE];
-      bx_offset[j] = 3'd0;
-      by_offset[j] = 3'd0;
-      qbx[j] = corr_det_qbx_s3[j+CENTRE];
-      qby[j] = corr_det_qby_s3[j+CENTRE];
-      for (int k = 1; k < 5; k++) begin
-        logic [2:0] offset;
-        logic [3:0] index;
-        unique case (k)
-          1: offset = 3'b111;
-          2: offset = 3'b001;
-          3: offset = 3'b110;
-          default: offset = 3'b010;
-        endcase
-        index = 4'(j + CENTRE) + {offset[2], offset};
-        if (corr_det_bx_s3[index] > bx_best[j]) begin
-          bx_best[j] = corr_det_bx_s3[index];
-          bx_offset[j] = offset;
-          qbx[j] = corr_det_qbx_s3[index];
-        end
-        if (corr_det_by_s3[index] > by_best[j]) begin
-          by_best[j] = corr_det_by_s3[index];
-          by_offset[j] = offset;
-          qby[j] = corr_det_qby_s3[index];
-        end
-      end
+      b_end_t best_x;
+      b_end_t best_y;
+      best_x = b_best_of(corr_det_bx_s3, corr_det_qbx_s3, j + CENTRE);
+      best_y = b_best_of(corr_det_by_s3, corr_det_qby_s3, j + CENTRE);
+      bx_best[j] = best_x.metric;
+      by_best[j] = best_y.metric;
+      bx_offset[j] = best_x.offset;
+      by_offset[j] = best_y.offset;
+      qbx[j] = best_x.quadrant;
+      qby[j] = best_y.quadrant;
     end
   end
 

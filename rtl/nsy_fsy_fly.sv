@@ -61,6 +61,7 @@ module nsy_fsy_fly
     output logic                           fly_rep_doubt,
     output logic                           fly_rep_hold,
     output logic                           fly_rep_degen,
+    output logic                           fly_rep_unpaired,
     output logic                           fly_rep_reload,
     output logic                           fly_rep_realign,
     output logic                           fsy_tr_defer,
@@ -516,8 +517,18 @@ module nsy_fsy_fly
   logic reload_since_q;
 
   assign handover_info = detect ? lane_info[det_lane] : dec_info_q;
-  assign handover = detect || (hit && (handover_quadrant != '0 || faded_since_q || reload_since_q ||
-      fsy_sup_sts.degenerate));
+
+  // A DP preamble without pattern B on the other stream says nothing of that stream, so it
+  // resolves nothing. The late detect only gates the final terms.
+  logic det_unpaired;
+  logic hit_unpaired;
+  logic unpaired_q;
+
+  assign det_unpaired = dual && !lane_info[det_lane].degen && !lane_info[det_lane].b_found;
+  assign hit_unpaired = dual && !dec_info_q.degen && !dec_info_q.b_found;
+  assign handover = (detect && !det_unpaired) || (hit && !hit_unpaired &&
+      (handover_quadrant != '0 || faded_since_q || reload_since_q || fsy_sup_sts.degenerate ||
+      unpaired_q));
 
   always_comb begin
     logic [1:0] other_q;
@@ -948,27 +959,45 @@ module nsy_fsy_fly
 
   assign degen_next = (detect || hit) ? handover_info.degen : fsy_sup_sts.degenerate;
 
+  // unpaired flag, held from a detection or hit to the next one
+  logic unpaired_next;
+
+  assign unpaired_next = detect ? det_unpaired : (hit ? hit_unpaired : unpaired_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unpaired_q <= 1'b0;
+    end else if (flush) begin
+      unpaired_q <= 1'b0;
+    end else if (step_en) begin
+      unpaired_q <= unpaired_next;
+    end
+  end
+
   // pilot bits of the tagged beat, the seed's for the pilot of a detection beat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fly_rep_bit     <= '0;
-      fly_rep_doubt   <= 1'b0;
-      fly_rep_degen   <= 1'b0;
-      fly_rep_reload  <= 1'b0;
-      fly_rep_realign <= 1'b0;
+      fly_rep_bit      <= '0;
+      fly_rep_doubt    <= 1'b0;
+      fly_rep_degen    <= 1'b0;
+      fly_rep_unpaired <= 1'b0;
+      fly_rep_reload   <= 1'b0;
+      fly_rep_realign  <= 1'b0;
     end else if (flush) begin
-      fly_rep_bit     <= '0;
-      fly_rep_doubt   <= 1'b0;
-      fly_rep_degen   <= 1'b0;
-      fly_rep_reload  <= 1'b0;
-      fly_rep_realign <= 1'b0;
+      fly_rep_bit      <= '0;
+      fly_rep_doubt    <= 1'b0;
+      fly_rep_degen    <= 1'b0;
+      fly_rep_unpaired <= 1'b0;
+      fly_rep_reload   <= 1'b0;
+      fly_rep_realign  <= 1'b0;
     end else if (beat_en) begin
-      fly_rep_doubt   <= step_en && !detect && prbs_doubt_q;
-      fly_rep_degen   <= step_en && degen_next;
-      fly_rep_reload  <= step_en && reload_next;
+      fly_rep_doubt <= step_en && !detect && prbs_doubt_q;
+      fly_rep_degen <= step_en && degen_next;
+      fly_rep_unpaired <= step_en && unpaired_next;
+      fly_rep_reload <= step_en && reload_next;
       fly_rep_realign <= step_en && pil_step;
-      fly_rep_bit[0]  <= detect ? PRBS_SEED_X[PRBS_W-1] : prbs_q[PRBS_W-1];
-      fly_rep_bit[1]  <= detect ? PRBS_SEED_Y[PRBS_W-1] : prbs_y_q[PRBS_W-1];
+      fly_rep_bit[0] <= detect ? PRBS_SEED_X[PRBS_W-1] : prbs_q[PRBS_W-1];
+      fly_rep_bit[1] <= detect ? PRBS_SEED_Y[PRBS_W-1] : prbs_y_q[PRBS_W-1];
     end
   end
 

@@ -17,6 +17,7 @@ module nsy_fsy_rep
     input  logic                       fly_rep_doubt,
     input  logic                       fly_rep_hold,
     input  logic                       fly_rep_degen,
+    input  logic                       fly_rep_unpaired,
     input  logic                       fly_rep_reload,
     input  logic                       fly_rep_realign,
     input  logic                       out_rep_map_on,
@@ -68,7 +69,7 @@ module nsy_fsy_rep
     report.realign = fly_rep_realign;
     report.pilot = pilot_found && !fly_rep_frm.tentative && !out_rep_beat.side.fade &&
         !out_rep_map_on && !fly_rep_doubt && !in_zone && !fly_rep_hold && !fly_rep_degen &&
-        !fly_rep_reload && !fly_rep_realign;
+        !fly_rep_unpaired && !fly_rep_reload && !fly_rep_realign;
     for (int stream = 0; stream < STREAMS; stream++) begin
       cplx_t symbol;
       logic signed [WIDE_W-1:0] value_re;

@@ -1,5 +1,6 @@
 module nsy_fsy_chk
   import nsy_pkg::*;
+  import nsy_fsy_pkg::*;
 (
     input logic                      clk,
     input logic                      rst_n,
@@ -8,6 +9,10 @@ module nsy_fsy_chk
     input logic                      step_en,
     input fsy_state_e                state_q,
     input logic                      detect,
+    input logic                      hit,
+    input logic                      dual,
+    input cand_info_t   [SYM_PER_BEAT-1:0] lane_info,
+    input cand_info_t                dec_info_q,
     input logic                      fire,
     input logic         [       2:0] fire_lane,
     input logic signed  [       5:0] delta,
@@ -102,6 +107,32 @@ module nsy_fsy_chk
   a_map_not_degenerate :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       fsy_eq_map.valid |-> !fsy_sup_sts.degenerate);
+
+  // a dp preamble without pattern b hands nothing over, and the next paired hit does
+  cand_info_t chosen;
+  logic chosen_unpaired;
+  logic unpaired_seen_q;
+
+  assign chosen = detect ? lane_info[det_lane] : dec_info_q;
+  assign chosen_unpaired = dual && !chosen.degen && !chosen.b_found;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unpaired_seen_q <= 1'b0;
+    end else if (flush) begin
+      unpaired_seen_q <= 1'b0;
+    end else if (step_en && (detect || hit)) begin
+      unpaired_seen_q <= chosen_unpaired;
+    end
+  end
+
+  a_unpaired_no_handover :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      step_en && (detect || hit) && chosen_unpaired |=> !fsy_cpe_amb.valid && !fsy_eq_map.valid);
+
+  a_paired_after_unpaired :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      step_en && hit && !detect && !chosen_unpaired && unpaired_seen_q |=> fsy_cpe_amb.valid);
 
   // state moves only on steps
   a_state_on_step :
@@ -245,6 +276,10 @@ bind nsy_fsy_fly nsy_fsy_chk u_nsy_fsy_chk (
     .step_en          (step_en),
     .state_q          (state_q),
     .detect           (detect),
+    .hit              (hit),
+    .dual             (dual),
+    .lane_info        (lane_info),
+    .dec_info_q       (dec_info_q),
     .fire             (fire),
     .fire_lane        (fire_lane),
     .delta            (delta),

@@ -8,6 +8,7 @@ module nsy_fsy_chk_rep
     input logic         dual,
     input logic         fly_rep_hold,
     input logic         fly_rep_degen,
+    input logic         fly_rep_unpaired,
     input logic         fly_rep_reload,
     input logic         fly_rep_realign,
     input fsy_cpe_ref_t fsy_cpe_ref
@@ -21,6 +22,10 @@ module nsy_fsy_chk_rep
   a_degen_no_pilot :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       beat_en && fly_rep_degen |=> !fsy_cpe_ref.pilot);
+
+  a_unpaired_no_pilot :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      beat_en && fly_rep_unpaired |=> !fsy_cpe_ref.pilot);
 
   a_reload_no_pilot :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -45,6 +50,7 @@ bind nsy_fsy_rep nsy_fsy_chk_rep u_nsy_fsy_chk_rep (
     .dual           (dual),
     .fly_rep_hold   (fly_rep_hold),
     .fly_rep_degen  (fly_rep_degen),
+    .fly_rep_unpaired(fly_rep_unpaired),
     .fly_rep_reload (fly_rep_reload),
     .fly_rep_realign(fly_rep_realign),
     .fsy_cpe_ref    (fsy_cpe_ref)
