@@ -341,6 +341,16 @@ preamble ends ``d`` symbols after stream ``a``'s. The map that aligns them
 delays the A stream by ``max(d, 0)`` and the B stream by ``max(-d, 0)``. The
 relative map is the identity when ``swap`` is 0 and ``d`` is 0.
 
+The *map step* ``σ`` of a candidate is ``d`` when the candidate requests a map
+with ``d > 0`` (a DP mode, B found, not degenerate) and 0 otherwise. Such a
+map delays stream ``a`` by ``d``, and this unit delays it by ``d`` itself
+from the tagged beat on (`Output correction`_), so the frame of the aligned
+streams ends its preamble ``σ`` symbols after the end that stream ``a``
+shows. The flywheel counts that frame: a detection or hit places the
+preamble end at ``e + σ``. Without it the frame would be tagged ``σ``
+symbols early until the next hit, and an offset of 3 would fall outside a
+window of ``W = 2``.
+
 Flywheel
 --------
 
@@ -393,11 +403,12 @@ numbered and the candidate is held back or turned into lag as stated in
 
 * ``fnum`` increments, or takes the value of `Numbering at a detection`_
   when the count is numbered, and the state becomes ``FSY_VERIFY``.
-* Beat ``b`` is tagged with ``frm.pos = 63 - j`` and the new ``fnum``. Lanes
-  0 to ``j`` are ``CLS_IDLE`` (``CLS_PREAMBLE`` when the count is numbered),
-  and lanes ``j + 1`` to 7 are classed by position, so lane ``j + 1`` is
-  position 64.
-* ``P`` for the next beat is ``71 - j``.
+* Beat ``b`` is tagged with ``frm.pos = 63 - j - σ`` and the new ``fnum``,
+  with ``σ`` the map step of the candidate. Lanes 0 to ``j`` are
+  ``CLS_IDLE`` (``CLS_PREAMBLE`` when the count is numbered), and lanes
+  ``j + 1`` to 7 are classed by position, so lane ``j + 1 + σ`` is position
+  64 when it lies in the beat.
+* ``P`` for the next beat is ``71 - j - σ``.
 * The preamble of this frame counts as checked.
 * A hand-over of quadrant and map follows, as below.
 
@@ -534,7 +545,7 @@ Numbering at a detection
 
 With a numbered count a preamble in search is taken only while ``Λ`` is 0,
 so a detection waits until the coast positions have caught up, and the
-count's position of beat ``b`` is ``P``. With ``e = 63 - j`` the position
+count's position of beat ``b`` is ``P``. With ``e = 63 - j - σ`` the position
 that the preamble gives beat ``b``, the drift of the count is ``d = e - P``.
 ``d`` lies between ``-F`` and 63.
 
@@ -648,7 +659,8 @@ the old state and positions. The outcomes are:
 
 A miss in ``FSY_LOCK`` or ``FSY_HOLD`` that brings misses to ``miss_limit``
 returns the state to ``FSY_SEARCH``. On a hit at position ``q`` the decision
-step applies ``Δ = 63 - q``. A hit can also make a hand-over, as below. The beat
+step applies ``Δ = 63 - q - σ``, with ``σ`` the map step of the window's best
+candidate. A hit can also make a hand-over, as below. The beat
 tagged in the step that changes the state to search keeps its tags, and later
 beats are ``CLS_IDLE``.
 
@@ -745,8 +757,9 @@ Frame start events
 ``fsy_sup_sts.frame_start`` is raised for the step that tags the beat holding
 symbol 0 of a frame.
 
-* After a detection in search, symbol 0 is at ``8b + j - 63``, which is lane
-  ``j + 1`` of beat ``b - 8`` (or lane 0 of beat ``b - 7`` when ``j = 7``).
+* After a detection in search, symbol 0 is at ``8b + j + σ - 63``, which is
+  lane ``j + 1 + σ`` of beat ``b - 8`` when ``j + 1 + σ < 8``, and lane
+  ``j + σ - 7`` of beat ``b - 7`` otherwise.
 * Outside search, it is lane ``F - P`` of a beat with ``P + 7 >= F``, and lane
   0 of a beat whose lane 0 has a new frame number when the previous tagged
   beat did not raise the event (this covers ``P = 0`` and a slip advance over
@@ -800,6 +813,9 @@ degenerate and the relative map is not the identity:
   map to every beat that reaches this unit's input as beat ``s + 6 + L_map``
   or later.
 * This unit applies the relative map to its output beats from ``s - 1`` on.
+  At a hit with a map step ``σ`` the beat ``s - 1`` keeps the tags from
+  before the step, so its lanes of stream ``a`` are ``σ`` symbols late
+  against them.
   When ``swap`` is set in the relative map the last corrected beat is the one
   before the first beat from ``s - 1`` on that arrived with
   ``cpe_fsy_exchange``, and at the latest beat ``s + 68``, the end for the
@@ -819,7 +835,11 @@ reset or flush). With the current map ``(sw, dx, dy)`` and a relative map
 gets the current delay of the stream on which A was seen plus ``max(d, 0)``,
 and the new B stream (output Y) the current delay of the other stream plus
 ``max(-d, 0)``. The smaller of the two is then subtracted from both, and each
-is limited to 3.
+is limited to 3. When the current map is the identity, as after every flush,
+the new map delays the streams exactly as the relative map does. Otherwise the
+subtraction or the limit can leave both streams moved by a common number of
+symbols where ``nsy_eq`` applies the map, and the next hit steps the position
+by that number.
 
 Unpaired preamble
 ~~~~~~~~~~~~~~~~~
