@@ -194,6 +194,24 @@ module nsy_fsy_fly
     end
   end
 
+  // A map that delays the A stream by d moves the aligned frame d symbols past its preamble,
+  // and the output correction delays that stream from the tagged beat on, so the count follows.
+  function automatic logic [1:0] map_step(input logic b_found, input logic degen,
+                                          input logic signed [2:0] offset, input logic dp);
+    return (dp && b_found && !degen && offset > 0) ? offset[1:0] : 2'd0;
+  endfunction
+
+  logic [1:0] hit_shift;
+  logic [3:0] det_end;
+
+  assign hit_shift = map_step(dec_info_q.b_found, dec_info_q.degen, dec_info_q.b_offset, dual);
+  assign det_end = 4'(det_fly_best_lane_s5) + 4'(map_step(
+      det_fly_b_found_s5[det_fly_best_lane_s5],
+      det_fly_degen_s5[det_fly_best_lane_s5],
+      det_fly_b_offset_s5[det_fly_best_lane_s5],
+      dual
+  ));
+
   // drift of the count at a preamble in search, the lag being zero
   logic behind;
   logic signed [DRIFT_W-1:0] drift_0;
@@ -215,7 +233,7 @@ module nsy_fsy_fly
   logic [FNUM_W-1:0] detect_fnum;
 
   assign frame_signed = $signed({{(DRIFT_W - FLEN_W) {1'b0}}, frame_len});
-  assign drift_0 = DRIFT_W'(63 - int'(det_fly_best_lane_s5)) - DRIFT_W'(pos_q);
+  assign drift_0 = DRIFT_W'(63 - int'(det_end)) - DRIFT_W'(pos_q);
   assign lag_behind = LAG_W'(drift_0 + frame_signed);
   assign uncertain = (coasted_q >= (COASTED_W'(frame_len) << (RATE_LOG2 - 2)));
 
@@ -308,7 +326,7 @@ module nsy_fsy_fly
   assign to_search = framed && (state_step == FSY_SEARCH);
   assign kill = framed && (hit || to_search || dly_fly_fade || dly_fly_slip);
   assign pil_apply = framed && pil_dec_valid_q && !kill;
-  assign delta = hit ? dec_delta_q : (pil_apply ? 6'(pil_dec_delta_q) : 6'sd0);
+  assign delta = hit ? dec_delta_q - 6'(hit_shift) : (pil_apply ? 6'(pil_dec_delta_q) : 6'sd0);
 
   // tags of the beat
   frm_side_t tag;
@@ -329,11 +347,15 @@ module nsy_fsy_fly
     if (detect) begin
       tag.tentative = 1'b1;
       tag.fnum = detect_fnum;
-      tag.pos = POS_W'(63 - det_lane);
+      tag.pos = POS_W'(63 - int'(det_end));
       for (int i = 0; i < SYM_PER_BEAT; i++) begin
         if (i > int'(det_lane)) begin
-          lane_pilot[i] = pilots_on && (i == int'(det_lane) + 1);
-          tag.cls[i] = lane_pilot[i] ? CLS_PILOT : CLS_PAYLOAD;
+          lane_pilot[i] = pilots_on && (i == int'(det_end) + 1);
+          if (lane_pilot[i]) begin
+            tag.cls[i] = CLS_PILOT;
+          end else begin
+            tag.cls[i] = (i > int'(det_end)) ? CLS_PAYLOAD : CLS_PREAMBLE;
+          end
         end else if (numbered_q) begin
           tag.cls[i] = CLS_PREAMBLE;
         end
@@ -440,12 +462,13 @@ module nsy_fsy_fly
     prbs_y_next = prbs_y_q;
     closed_next = closed_q;
     if (detect) begin
-      pos_next = POS_W'(71 - det_lane);
-      rem_next = frame_len - FLEN_W'(71 - det_lane);
+      pos_next = POS_W'(71 - int'(det_end));
+      rem_next = frame_len - FLEN_W'(71 - int'(det_end));
       fnum_next = detect_fnum;
-      dist_next = (det_lane == 3'd7) ? '0 : DIST_W'(spacing) + DIST_W'(det_lane) - DIST_W'(7);
-      prbs_next = (pilots_on && det_lane != 3'd7) ? prbs_shift(PRBS_SEED_X) : PRBS_SEED_X;
-      prbs_y_next = (pilots_on && det_lane != 3'd7) ? prbs_shift(PRBS_SEED_Y) : PRBS_SEED_Y;
+      dist_next = (det_end >= 4'd7) ? DIST_W'(det_end - 4'd7) :
+          DIST_W'(spacing) + DIST_W'(det_end) - DIST_W'(7);
+      prbs_next = (pilots_on && det_end < 4'd7) ? prbs_shift(PRBS_SEED_X) : PRBS_SEED_X;
+      prbs_y_next = (pilots_on && det_end < 4'd7) ? prbs_shift(PRBS_SEED_Y) : PRBS_SEED_Y;
       closed_next = 1'b1;
     end else if (framed || coast) begin
       prbs_next   = pilot_in_beat ? prbs_shift(prbs_q) : prbs_q;
@@ -491,8 +514,8 @@ module nsy_fsy_fly
     fire_side = dly_fly_side;
     if (detect) begin
       fire = 1'b1;
-      fire_lane = (det_lane == 3'd7) ? 3'd0 : det_lane + 3'd1;
-      fire_side = (det_lane == 3'd7) ? dly_fly_side_back7 : dly_fly_side_back8;
+      fire_lane = 3'(det_end + 4'd1);
+      fire_side = (det_end >= 4'd7) ? dly_fly_side_back7 : dly_fly_side_back8;
     end else if (framed) begin
       fire_wrap = (rem_q <= FLEN_W'(7));
       if (fire_wrap) begin

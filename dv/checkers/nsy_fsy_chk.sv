@@ -110,11 +110,16 @@ module nsy_fsy_chk
 
   // a dp preamble without pattern b hands nothing over, and the next paired hit does
   cand_info_t chosen;
+  int det_shift;
   logic chosen_unpaired;
   logic unpaired_seen_q;
 
   assign chosen = detect ? lane_info[det_lane] : dec_info_q;
   assign chosen_unpaired = dual && !chosen.degen && !chosen.b_found;
+
+  // a map that delays the stream of pattern a moves the frame with it
+  assign det_shift = (dual && lane_info[det_lane].b_found && !lane_info[det_lane].degen &&
+      $signed(lane_info[det_lane].b_offset) > 0) ? int'(lane_info[det_lane].b_offset) : 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,7 +175,7 @@ module nsy_fsy_chk
       fired_q <= '1;
     end else if (step_en) begin
       if (detect) begin
-        ref_pos_q <= FLEN_W'(71 - int'(det_lane));
+        ref_pos_q <= FLEN_W'(71 - int'(det_lane) - det_shift);
         ref_fnum_q <= detect_expected;
         fired_q <= detect_expected;
       end else if (framed) begin

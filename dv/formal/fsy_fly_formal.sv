@@ -59,6 +59,7 @@ module nsy_fsy_fly_formal
   logic fly_rep_doubt;
   logic fly_rep_hold;
   logic fly_rep_degen;
+  logic fly_rep_unpaired;
   logic fly_rep_reload;
   logic fly_rep_realign;
   logic fsy_tr_defer;
@@ -124,6 +125,7 @@ module nsy_fsy_fly_formal
       .fly_rep_doubt        (fly_rep_doubt),
       .fly_rep_hold         (fly_rep_hold),
       .fly_rep_degen        (fly_rep_degen),
+      .fly_rep_unpaired     (fly_rep_unpaired),
       .fly_rep_reload       (fly_rep_reload),
       .fly_rep_realign      (fly_rep_realign),
       .fsy_tr_defer         (fsy_tr_defer),
@@ -172,6 +174,12 @@ module nsy_fsy_fly_formal
   assign ref_sum = REF_W'(ref_pos_q) + advance;
   assign reported = dut.fire_wrap ? dut.fnum_q + 1'b1 : dut.fnum_q;
 
+  // a map that delays the stream of pattern a moves the frame with it
+  logic [1:0] det_shift;
+
+  assign det_shift = (dual && det_fly_b_found_s5[dut.det_lane] && !det_fly_degen_s5[dut.det_lane] &&
+      $signed(det_fly_b_offset_s5[dut.det_lane]) > 0) ? det_fly_b_offset_s5[dut.det_lane][1:0] : 2'd0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_pos_q <= '0;
@@ -183,7 +191,7 @@ module nsy_fsy_fly_formal
       fired_q <= '1;
     end else if (step_en) begin
       if (dut.detect) begin
-        ref_pos_q <= FLEN_W'(71 - int'(dut.det_lane));
+        ref_pos_q <= FLEN_W'(71 - int'(dut.det_lane) - int'(det_shift));
         ref_fnum_q <= dut.detect_fnum;
         fired_q <= dut.detect_fnum;
       end else if (framed) begin

@@ -132,6 +132,30 @@ module tb_fsy;
   int pair_reports;
   int err_pair_reports;
 
+  // transmitted stream early_stream leaves the channel early_by symbols early
+  int early_stream;
+  int early_by;
+  // pattern B replaced by data on stream Y in the frames that start from b_absent_from up to
+  // b_absent_until (symbol indices)
+  longint b_absent_from;
+  longint b_absent_until;
+  // input beats erased until the first hand-over applies, as nsy_cpe leaves them unresolved
+  bit cpe_unresolved;
+  longint resolved_from;
+  // output beats before this one are not checked
+  longint check_from_beat;
+  int erased_payload;
+  int unerased_early;
+  longint first_amb_t;
+  longint last_amb_t;
+  int reports_before_amb;
+  longint gap_from;
+  longint gap_until;
+  int reports_gap;
+  longint sign_check_from;
+  int late_reports;
+  int err_late_reports;
+
   // emulated nsy_cpe ambiguity correction
   int fix_quadrant;
   longint fix_from;
@@ -217,8 +241,12 @@ module tb_fsy;
     if (g >= first_start) begin
       pos = int'((g - first_start) % frame_len);
       if (pos < PREAMBLE_LEN) begin
-        bit_re = (stream == 0) ? int'(cfg.pattern_a[pos]) : int'(cfg.pattern_b[pos]);
-        bit_im = bit_re;
+        longint start;
+        start = g - pos;
+        if (stream == 0 || start < b_absent_from || start >= b_absent_until) begin
+          bit_re = (stream == 0) ? int'(cfg.pattern_a[pos]) : int'(cfg.pattern_b[pos]);
+          bit_im = bit_re;
+        end
       end else if (class_of(pos) == int'(CLS_PILOT)) begin
         bit_re = (stream == 0) ? int'(pilot_bits[(pos-64)/pilot_spacing_int]) :
             int'(pilot_bits_y[(pos-64)/pilot_spacing_int]);
@@ -272,6 +300,7 @@ module tb_fsy;
           (out_y ^ ((n >= map_from) ? map_swap : map_swap_before)) == 1) begin
         g = g - reload_shift;
       end
+      if (early_stream >= 0 && stream == early_stream) g = g + early_by;
       if (lost_at >= 0 && n >= lost_at) g = g + 1;
       if (dup_at >= 0 && n >= dup_at) g = g - 1;
       g = g - jump_shift(n);
@@ -312,6 +341,7 @@ module tb_fsy;
         beat.x[i].im = SYM_W'(rot_im);
       end
     end
+    if (cpe_unresolved && n < resolved_from) beat.side.erase = '1;
     beat.side.tag  = TAG_W'(n);
     beat.side.fade = (fade_len > 0 && n >= fade_from && n < fade_from + fade_len);
     beat.side.didx = DIDX_W'(n);
@@ -443,6 +473,7 @@ module tb_fsy;
         // the count is off the signal from the first step back until the last lock
         if (b >= jump_first && b < jump_check_from) continue;
       end
+      if (b < check_from_beat) continue;
       cls = int'(out_beat.frm.cls[i]);
       if (cls == int'(CLS_IDLE)) continue;
       pos   = int'(out_beat.frm.pos) + i;
@@ -475,6 +506,14 @@ module tb_fsy;
         err_tentative++;
       end
       // the streams are wrong from the pair to the hit that orders the reloaded rows
+      // an unresolved beat must leave erased, and then its symbols are not checked
+      if (cpe_unresolved && cls == int'(CLS_PAYLOAD)) begin
+        if (out_beat.sym.side.erase == '1) begin
+          erased_payload++;
+          continue;
+        end
+        if (amb_pulses == 0) unerased_early++;
+      end
       if (cls == int'(CLS_PAYLOAD) && (nosig_from < 0 || b < nosig_from) &&
           !(pair_stream >= 0 && b >= pair_from && b < symbols_from)) begin
         if (pair_stream >= 0 && b >= symbols_from) pair_symbols++;
@@ -598,7 +637,9 @@ module tb_fsy;
     if (sts.frame_start) begin
       start_events++;
       if (sts.state == FSY_VERIFY && prev_state == FSY_SEARCH) begin
-        index = (sts.start_lane != 0) ? 8 * (b - 8) + longint'(sts.start_lane) : 8 * (b - 7);
+        // beat b - 8, or b - 7 when the frame starts after the detection beat's own lanes
+        index = ((sts.start_tag == TAG_W'(b - 7)) ? 8 * (b - 7) : 8 * (b - 8)) +
+            longint'(sts.start_lane);
       end else begin
         index = 8 * b + longint'(sts.start_lane);
       end
@@ -643,9 +684,22 @@ module tb_fsy;
         reload_amb_at = t;
       end
     end
+    if (ref_out.pilot && t >= 8) begin
+      if (amb_pulses == 0) reports_before_amb++;
+      if (t - 8 >= gap_from && t - 8 < gap_until) reports_gap++;
+      if (t - 8 >= sign_check_from) begin
+        late_reports++;
+        if (ref_out.prod[0].re <= 0 || (dual != 0 && ref_out.prod[1].re <= 0)) err_late_reports++;
+      end
+    end
     if (amb.valid) begin
       amb_pulses++;
-      if (amb_pulses == 1) amb_quadrant = int'(amb.quadrant[0]);
+      if (amb_pulses == 1) begin
+        amb_quadrant = int'(amb.quadrant[0]);
+        first_amb_t = t;
+        resolved_from = t + 2;
+      end
+      last_amb_t = t;
       fix_quadrant = fix_quadrant_next;
       fix_quadrant_next = (fix_quadrant_next + int'(amb.quadrant[0])) & 3;
       fix_from = t + 2;
@@ -736,6 +790,24 @@ module tb_fsy;
     qpsk = (scenario_mode == MODE_SP_QPSK || scenario_mode == MODE_DP_QPSK) ? 1 : 0;
     dual = (scenario_mode == MODE_DP_BPSK || scenario_mode == MODE_DP_QPSK) ? 1 : 0;
     chan_cross = 0;
+    early_stream = -1;
+    early_by = 0;
+    b_absent_from = -1;
+    b_absent_until = -1;
+    cpe_unresolved = 1'b0;
+    resolved_from = 64'h7fff_ffff_ffff;
+    check_from_beat = 0;
+    erased_payload = 0;
+    unerased_early = 0;
+    first_amb_t = -1;
+    last_amb_t = -1;
+    reports_before_amb = 0;
+    gap_from = -1;
+    gap_until = -1;
+    reports_gap = 0;
+    sign_check_from = 64'h7fff_ffff_ffff;
+    late_reports = 0;
+    err_late_reports = 0;
     map_from = 64'h7fff_ffff_ffff;
     map_swap = 0;
     map_swap_before = 0;
@@ -1096,6 +1168,90 @@ module tb_fsy;
       end
       $display("%s: degenerate reports %0d, map requests %0d, symbols checked after the pair %0d, reports after the reload %0d, %0d wrong",
                name, degenerate_rises, map_pulses, pair_symbols, pair_reports, err_pair_reports);
+    end
+    cfg.map_lead = 6'd16;
+
+    // Rows three symbols apart, the widest offset of the equalizer taps. With stream Y early the
+    // map delays Y. With stream X early it delays X, and the frame count moves with it from the
+    // detection beat on.
+    for (int index = 0; index < 3; index++) begin
+      string name;
+      mode_e row_mode;
+      int want_delay[2];
+      row_mode = (index == 1) ? MODE_DP_QPSK : MODE_DP_BPSK;
+      name = (index == 0) ? "dp-bpsk stream y 3 early" :
+          ((index == 1) ? "dp-qpsk stream x 3 early, pilots" : "dp-bpsk crossed, stream x 3 early");
+      cfg.map_lead = 6'(EQ_LEAD);
+      start_scenario(1024, 299, row_mode, 0, index == 1, 16);
+      chan_cross = (index == 2) ? 1 : 0;
+      early_stream = (index == 0) ? 1 : 0;
+      early_by = 3;
+      sign_check_from = 0;
+      run_beats(128 * 8);
+      want_delay = (index == 0) ? '{0, 3} : '{3, 0};
+      finish_scenario(name, 4, 1'b0, 0);
+      if (index == 1) expect_check({name, ", pilot reports"}, late_reports > 0 && err_late_reports == 0);
+      expect_check({name, ", one map request with a delay of 3"},
+                   map_pulses == 1 && map_swap == chan_cross && map_delay[0] == want_delay[0] &&
+                   map_delay[1] == want_delay[1] && sts.degenerate == 1'b0);
+      expect_check({name, ", lock kept"}, sts.state == FSY_LOCK && !left_lock && search_after_loss == 0);
+      $display("%s: map swap %0d delays %0d %0d, %0d requests, tag errors %0d, symbol errors %0d, reports %0d, %0d wrong",
+               name, map_swap, map_delay[0], map_delay[1], map_pulses, err_tags, err_symbols,
+               late_reports, err_late_reports);
+    end
+
+    // Pattern B absent from stream Y in the first three frames, so the detection and the next
+    // hits are unpaired and the streams stay unresolved until the hit of frame 3 hands over.
+    for (int index = 0; index < 2; index++) begin
+      string name;
+      longint next_hit;
+      name = (index == 0) ? "dp-qpsk b absent" : "dp-qpsk b absent, crossed";
+      cfg.map_lead = 6'(EQ_LEAD);
+      start_scenario(1024, 299, MODE_DP_QPSK, 0, 1'b1, 16);
+      chan_cross = index;
+      b_absent_from = 0;
+      b_absent_until = first_start + 3 * frame_len;
+      cpe_unresolved = 1'b1;
+      next_hit = (first_start + 3 * frame_len + 64) / 8;
+      sign_check_from = next_hit;
+      run_beats(128 * 7);
+      finish_scenario(name, 4, 1'b0, 0);
+      expect_check({name, ", one hand-over, at the first hit with pattern b"},
+                   amb_pulses == 1 && first_amb_t - 6 >= next_hit && first_amb_t - 6 <= next_hit + 16);
+      expect_check({name, ", map request"},
+                   map_pulses == index && map_swap == index && map_delay[0] == 0 && map_delay[1] == 0);
+      expect_check({name, ", unresolved beats erased"}, unerased_early == 0 && erased_payload > 1000);
+      expect_check({name, ", no pilot report before the hand-over"}, reports_before_amb == 0);
+      expect_check({name, ", pilot reports after it"}, late_reports > 0 && err_late_reports == 0);
+      $display("%s: hand-overs %0d after beat %0d, next hit ends in beat %0d, maps %0d, erased payload lanes %0d, reports %0d, %0d wrong",
+               name, amb_pulses, first_amb_t, next_hit, map_pulses, erased_payload, late_reports,
+               err_late_reports);
+    end
+
+    // Pattern B missed in one preamble in lock: the resolved streams stay as they are, the
+    // reports stop until the next hit and that hit hands over.
+    begin
+      string name;
+      longint frame3;
+      name = "dp-bpsk b absent in lock";
+      cfg.map_lead = 6'(EQ_LEAD);
+      start_scenario(1024, 299, MODE_DP_BPSK, 0, 1'b1, 16);
+      frame3 = first_start + 3 * frame_len;
+      b_absent_from = frame3;
+      b_absent_until = frame3 + 1;
+      gap_from = (frame3 + 128) / 8;
+      gap_until = (frame3 + frame_len - 72) / 8;
+      sign_check_from = (frame3 + frame_len + 128) / 8;
+      run_beats(128 * 7);
+      finish_scenario(name, 4, 1'b0, 0);
+      expect_check({name, ", one more hand-over, at the next hit"},
+                   amb_pulses == 2 && last_amb_t - 6 >= (frame3 + frame_len + 64) / 8 &&
+                   last_amb_t - 6 <= (frame3 + frame_len + 64) / 8 + 16);
+      expect_check({name, ", no map request"}, map_pulses == 0);
+      expect_check({name, ", no pilot report between the hits"}, reports_gap == 0);
+      expect_check({name, ", pilot reports after the next hit"}, late_reports > 0 && err_late_reports == 0);
+      $display("%s: hand-overs %0d, last after beat %0d, reports between the hits %0d, after %0d, %0d wrong",
+               name, amb_pulses, last_amb_t, reports_gap, late_reports, err_late_reports);
     end
     cfg.map_lead = 6'd16;
 
