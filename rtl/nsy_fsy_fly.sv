@@ -196,20 +196,20 @@ module nsy_fsy_fly
 
   // A map that delays the A stream by d moves the aligned frame d symbols past its preamble,
   // and the output correction delays that stream from the tagged beat on, so the count follows.
+  // The detector finds B only in DP modes, which keeps the mode port off the drift path.
   function automatic logic [1:0] map_step(input logic b_found, input logic degen,
-                                          input logic signed [2:0] offset, input logic dp);
-    return (dp && b_found && !degen && offset > 0) ? offset[1:0] : 2'd0;
+                                          input logic signed [2:0] offset);
+    return (b_found && !degen && offset > 0) ? offset[1:0] : 2'd0;
   endfunction
 
   logic [1:0] hit_shift;
   logic [3:0] det_end;
 
-  assign hit_shift = map_step(dec_info_q.b_found, dec_info_q.degen, dec_info_q.b_offset, dual);
+  assign hit_shift = map_step(dec_info_q.b_found, dec_info_q.degen, dec_info_q.b_offset);
   assign det_end = 4'(det_fly_best_lane_s5) + 4'(map_step(
       det_fly_b_found_s5[det_fly_best_lane_s5],
       det_fly_degen_s5[det_fly_best_lane_s5],
-      det_fly_b_offset_s5[det_fly_best_lane_s5],
-      dual
+      det_fly_b_offset_s5[det_fly_best_lane_s5]
   ));
 
   // drift of the count at a preamble in search, the lag being zero

@@ -118,7 +118,7 @@ module nsy_fsy_chk
   assign chosen_unpaired = dual && !chosen.degen && !chosen.b_found;
 
   // a map that delays the stream of pattern a moves the frame with it
-  assign det_shift = (dual && lane_info[det_lane].b_found && !lane_info[det_lane].degen &&
+  assign det_shift = (lane_info[det_lane].b_found && !lane_info[det_lane].degen &&
       $signed(lane_info[det_lane].b_offset) > 0) ? int'(lane_info[det_lane].b_offset) : 0;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -177,7 +177,7 @@ module nsy_fsy_fly_formal
   // a map that delays the stream of pattern a moves the frame with it
   logic [1:0] det_shift;
 
-  assign det_shift = (dual && det_fly_b_found_s5[dut.det_lane] && !det_fly_degen_s5[dut.det_lane] &&
+  assign det_shift = (det_fly_b_found_s5[dut.det_lane] && !det_fly_degen_s5[dut.det_lane] &&
       $signed(det_fly_b_offset_s5[dut.det_lane]) > 0) ? det_fly_b_offset_s5[dut.det_lane][1:0] : 2'd0;
 
   always_ff @(posedge clk or negedge rst_n) begin
