@@ -615,11 +615,12 @@ map request that changes the delays without an exchange. Its reset value of
 ``|MAP_LEAD - 48|`` beats with one stream shifted by up to three symbols
 against the other.
 
-In DP modes ``nsy_fsy`` resolves the streams only from a preamble that shows
+In DP modes ``nsy_fsy`` resolves the streams from a preamble that shows
 pattern A on one stream and pattern B on the other within three symbols of
-it, which tells the order, the relative delay and the rotation of both. A
-preamble whose pattern B is not found hands nothing over, so streams that are
-unresolved after an acquisition, a fade or a reload stay erased until a
+it, which tells the order, the relative delay and the rotation of both, or
+from a degenerate pair as its chapter states. A preamble with pattern A on
+one stream and no pattern B on the other hands nothing over, so streams that
+are unresolved after an acquisition, a fade or a reload stay erased until a
 preamble is found on both, and streams already resolved keep their rotation
 and map.
 
