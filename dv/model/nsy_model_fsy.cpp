@@ -73,6 +73,7 @@ void Fsy::reset() {
   prev_tagged_ = false;
   prev_raised_ = false;
   degenerate_ = false;
+  unpaired_ = false;
   start_ = FsySts{};
   map_ = EqMap{};
   corrections_.clear();
@@ -258,6 +259,8 @@ void Fsy::advance(uint32_t amount, const FsyCfg& cfg) {
 
 void Fsy::handover(uint64_t s, const Candidate& cand, bool quadrant_pulse, Mode mode, const FsyCfg& cfg,
                    Step& result) {
+  // an unpaired preamble resolves nothing, so the faded and reload flags stay set
+  if (cand.unpaired) return;
   std::array<uint8_t, STREAMS> quadrant = cand.quadrant;
   if (!mode_dp(mode)) quadrant[1] = 0;
   if (quadrant_pulse || quadrant[0] != 0 || quadrant[1] != 0) {
@@ -464,7 +467,7 @@ Fsy::Step Fsy::run_step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const F
   };
   std::array<Candidate, SYM_PER_BEAT> cand{};
   uint32_t sum_x = 0;
-  static const int order[5] = {0, -1, 1, -2, 2};
+  static const int order[7] = {0, -1, 1, -2, 2, -3, 3};
   for (unsigned j = 0; j < SYM_PER_BEAT; ++j) {
     const int64_t e = static_cast<int64_t>(8 * (s - 1) + j);
     std::array<uint8_t, STREAMS> q_a{};
@@ -478,7 +481,7 @@ Fsy::Step Fsy::run_step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const F
       m_b[0] = corr_metric(0, e, cfg.pattern_b, qpsk, q_b[0]);
       m_b[1] = corr_metric(1, e, cfg.pattern_b, qpsk, q_b[1]);
     }
-    // the stream detects the pattern at one of the ends e - 2 to e + 2
+    // the stream detects the pattern at one of the ends e - 3 to e + 3
     auto near = [&](unsigned stream, uint64_t pattern) {
       for (int d : order) {
         uint8_t q = 0;
@@ -523,6 +526,7 @@ Fsy::Step Fsy::run_step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const F
       }
       c.b_found = best >= m_min;
       c.quadrant[other] = c.b_found ? q_other : 0;
+      c.unpaired = !c.degenerate && !c.b_found;
     }
   }
 
@@ -593,6 +597,7 @@ Fsy::Step Fsy::run_step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const F
       start_lane = j == 7 ? 0 : j + 1;
       handover(s, best, true, mode, cfg, result);
       degenerate_ = best.degenerate;
+      unpaired_ = best.unpaired;
     } else if (fly_.numbered) {
       // coast beat: the count goes on, the positions catch up with it by at most 8 a beat
       coast = true;
@@ -729,10 +734,12 @@ Fsy::Step Fsy::run_step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const F
         fly_.state = FsyState::lock;
         misses_ = 0;
         delta = 63 - static_cast<int64_t>(it->best.pos);
-        // after a y row reload or a degenerate report the next hit resolves the streams that nsy_cpe erased
-        handover(s, it->best, faded_since_handover_ || reload_since_handover_ || degenerate_, mode, cfg,
-                 result);
+        // after a y row reload, a degenerate report or an unpaired preamble the next hit resolves
+        // the streams that nsy_cpe erased
+        handover(s, it->best, faded_since_handover_ || reload_since_handover_ || degenerate_ || unpaired_, mode,
+                 cfg, result);
         degenerate_ = it->best.degenerate;
+        unpaired_ = it->best.unpaired;
       } else if (!it->blind) {
         if (fly_.state == FsyState::verify) {
           fly_.state = FsyState::search;
@@ -770,10 +777,10 @@ Fsy::Step Fsy::run_step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const F
     if (state_start == FsyState::lock) coasted_ = 0;
     advance(static_cast<uint32_t>(8 + delta + (slip_advance ? 8 : 0)), cfg);
     result.report = report(b, tags, pilot_lane, pilot_bit_x, pilot_bit_y, trusted_before, mode, cfg);
-    // no report while the degenerate report or the reload flag is set, a reload can leave the
-    // streams out of order
+    // no report while the degenerate report, the unpaired flag or the reload flag is set, a reload
+    // can leave the streams out of order
     const bool reload_after = reload_since_handover_ || reloaded_[b];
-    if (withheld || realign || degenerate_ || reload_after) result.report = FsyCpeRef();
+    if (withheld || realign || degenerate_ || unpaired_ || reload_after) result.report = FsyCpeRef();
     result.report.realign = realign;
   }
   // a mark of the tagged beat waits for the hand-over of a later step

@@ -108,6 +108,7 @@ class Fsy {
     bool b_found = false;
     int d = 0;
     bool degenerate = false;
+    bool unpaired = false;
   };
   struct Decision {
     uint64_t step;
@@ -216,6 +217,8 @@ class Fsy {
   bool prev_tagged_ = false;
   bool prev_raised_ = false;
   bool degenerate_ = false;
+  // the last detection or hit found no pattern B and was not degenerate
+  bool unpaired_ = false;
   FsySts start_;
   EqMap map_;
   std::vector<Correction> corrections_;
