@@ -527,6 +527,7 @@ Fsy::Step Fsy::run_step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const F
       c.b_found = best >= m_min;
       c.quadrant[other] = c.b_found ? q_other : 0;
       c.unpaired = !c.degenerate && !c.b_found;
+      c.map_step = c.b_found && !c.degenerate && c.d > 0 ? static_cast<unsigned>(c.d) : 0;
     }
   }
 
@@ -557,7 +558,7 @@ Fsy::Step Fsy::run_step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const F
     // the count behind the signal becomes lag, so the coasted frame is placed to its end
     const bool candidate = best.valid && !(fly_.numbered && fly_.lag != 0);
     const int64_t f = frame_len;
-    const int64_t drift = candidate ? int64_t{63} - best.lane - fly_.pos : 0;
+    const int64_t drift = candidate ? int64_t{63} - best.lane - best.map_step - fly_.pos : 0;
     const bool behind = candidate && fly_.numbered && 2 * drift <= -f;
     if (candidate && fly_.numbered) {
       // drift summed over the preambles taken since the last verified one, within half a frame
@@ -569,6 +570,7 @@ Fsy::Step Fsy::run_step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const F
     }
     if (candidate && !behind) {
       const unsigned j = best.lane;
+      const unsigned sigma = best.map_step;
       if (!fly_.numbered) ++fly_.fnum;
       const SymClass before = fly_.numbered ? SymClass::preamble : SymClass::idle;
       fly_.numbered = true;
@@ -578,11 +580,11 @@ Fsy::Step Fsy::run_step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const F
       fly_.state = FsyState::verify;
       misses_ = 0;
       tags.fnum = fly_.fnum;
-      tags.pos = 63 - j;
+      tags.pos = 63 - j - sigma;
       tags.tentative = true;
       for (unsigned i = 0; i < SYM_PER_BEAT; ++i)
-        tags.cls[i] = i <= j ? before : position_class(63 - j + i, cfg);
-      fly_.pos = 71 - j;
+        tags.cls[i] = i <= j ? before : position_class(63 - j - sigma + i, cfg);
+      fly_.pos = 71 - j - sigma;
       prbs_ = PRBS_SEED_X;
       prbs_y_ = PRBS_SEED_Y;
       trusted_ = true;
@@ -593,8 +595,9 @@ Fsy::Step Fsy::run_step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const F
       window_best_ = Candidate{};
       decisions_.clear();
       raise = true;
-      start_beat = j == 7 ? b - 7 : b - 8;
-      start_lane = j == 7 ? 0 : j + 1;
+      const unsigned start = j + 1 + sigma;
+      start_beat = start < 8 ? b - 8 : b - 7;
+      start_lane = start < 8 ? start : start - 8;
       handover(s, best, true, mode, cfg, result);
       degenerate_ = best.degenerate;
       unpaired_ = best.unpaired;
@@ -733,7 +736,7 @@ Fsy::Step Fsy::run_step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const F
         hit_now = true;
         fly_.state = FsyState::lock;
         misses_ = 0;
-        delta = 63 - static_cast<int64_t>(it->best.pos);
+        delta = 63 - static_cast<int64_t>(it->best.pos) - it->best.map_step;
         // after a y row reload, a degenerate report or an unpaired preamble the next hit resolves
         // the streams that nsy_cpe erased
         handover(s, it->best, faded_since_handover_ || reload_since_handover_ || degenerate_ || unpaired_, mode,

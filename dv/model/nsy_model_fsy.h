@@ -109,6 +109,8 @@ class Fsy {
     int d = 0;
     bool degenerate = false;
     bool unpaired = false;
+    // symbols by which the requested map delays stream a, and the frame end with it
+    unsigned map_step = 0;
   };
   struct Decision {
     uint64_t step;

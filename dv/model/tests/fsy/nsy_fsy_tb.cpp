@@ -1,3 +1,5 @@
+#include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -50,6 +52,15 @@ struct SourceConfig {
   bool same_on_y = false;
   bool same_on_x = false;
   uint64_t pair_from = 0;
+  // the rows of nsy_eq after the channel, with the swap and delays of the applied map requests,
+  // and the preamble of transmitted Y replaced by random symbols in the transmitted frames
+  // b_absent_from to b_absent_to - 1
+  bool eq_rows = false;
+  uint32_t b_absent_from = 0;
+  uint32_t b_absent_to = 0;
+  // the channel delay of the Y row becomes y_delay_later from this beat on, eq_rows only
+  uint64_t y_delay_from = UINT64_MAX;
+  unsigned y_delay_later = 0;
   // symbol 0 of every beat on sample 0 of its converter beat, as the gap measure of a kept
   // restart reads it, instead of sample index and mu drawn from the beat number
   bool timed_side = false;
@@ -120,6 +131,24 @@ class FrameSource {
       delay_x_.push_back(x);
       x = delay_x_.size() > cfg_.x_delay ? delay_x_.front() : std::complex<double>(0.0, 0.0);
       if (delay_x_.size() > cfg_.x_delay) delay_x_.pop_front();
+
+      // rows of nsy_eq, and pattern B removed from transmitted Y
+      if (cfg_.eq_rows && beat == cfg_.y_delay_from && k == 0) cfg_.y_delay = cfg_.y_delay_later;
+      if (cfg_.eq_rows) {
+        std::complex<double> sent_y = sym.y;
+        if (sym.cls == nsy_env::SymClass::Preamble && sym.frame >= cfg_.b_absent_from &&
+            sym.frame < cfg_.b_absent_to) {
+          const bool qpsk = mode_qpsk(cfg_.mode);
+          const double scale = qpsk ? M_SQRT1_2 : 1.0;
+          const double re = random.uniform() < 0.5 ? -scale : scale;
+          const double im = qpsk ? (random.uniform() < 0.5 ? -scale : scale) : 0.0;
+          sent_y = std::complex<double>(re, im);
+        }
+        rows_[0].push_back((pair && cfg_.same_on_x) ? sent_y : (cfg_.swap ? sent_y : sym.x));
+        rows_[1].push_back((pair && cfg_.same_on_y) ? sym.x : (cfg_.swap ? sym.x : sent_y));
+        x = row_tap(eq_swap_ ? 1 : 0, eq_delay_x_);
+        y = row_tap(eq_swap_ ? 0 : 1, eq_delay_y_);
+      }
       const unsigned quadrant = cfg_.quadrant + (beat >= cfg_.turn_from ? cfg_.turn_by : 0u);
       const std::complex<double> turn = std::pow(std::complex<double>(0.0, 1.0), quadrant);
       x *= 256.0 * turn;
@@ -145,10 +174,31 @@ class FrameSource {
     reloaded_ = true;
     cfg_.swap = cfg_.same_on_x;
   }
+  // a map request applied by nsy_eq from the next beat filled, true when the streams change places
+  bool apply_map(const EqMap& map) {
+    const bool exchange = map.swap != eq_swap_;
+    eq_swap_ = map.swap;
+    eq_delay_x_ = map.delay_x;
+    eq_delay_y_ = map.delay_y;
+    return exchange;
+  }
+  // symbols by which transmitted X reaches the unit late, through the channel and the rows
+  unsigned a_delay() const {
+    const unsigned row = cfg_.swap ? 1 : 0;
+    const unsigned channel = row == 0 ? cfg_.x_delay : cfg_.y_delay;
+    if (!cfg_.eq_rows) return channel;
+    return channel + ((eq_swap_ ? 1u : 0u) == row ? eq_delay_x_ : eq_delay_y_);
+  }
   unsigned slips() const { return slips_; }
   unsigned pilot_slips() const { return pilot_slips_; }
 
  private:
+  std::complex<double> row_tap(unsigned row, unsigned eq_delay) const {
+    const size_t delay = (row == 0 ? cfg_.x_delay : cfg_.y_delay) + eq_delay;
+    const std::vector<std::complex<double>>& history = rows_[row];
+    return history.size() > delay ? history[history.size() - 1 - delay] : std::complex<double>(0.0, 0.0);
+  }
+
   static nsy_env::Transmitter make_tx(const SourceConfig& cfg) {
     nsy_env::TxConfig tx;
     tx.mode = static_cast<nsy_env::Mode>(static_cast<unsigned>(cfg.mode));
@@ -174,6 +224,10 @@ class FrameSource {
   uint64_t lost_ = 0;
   bool exchanged_ = false;
   bool reloaded_ = false;
+  std::array<std::vector<std::complex<double>>, 2> rows_;
+  bool eq_swap_ = false;
+  unsigned eq_delay_x_ = 0;
+  unsigned eq_delay_y_ = 0;
   unsigned slips_ = 0;
   unsigned pilot_slips_ = 0;
 };
@@ -218,6 +272,14 @@ struct Case {
   unsigned reload_lead = 0;
   // rises of the degenerate report expected from the model, -1 when any number will do
   int want_degenerate = -1;
+  // every erase bit of the input beats set until the first hand-over applies, as nsy_cpe
+  // erases its streams while unresolved; the stream check then skips erased lanes
+  bool erase_until_resolved = false;
+  // hand-overs and map requests expected from the model, -1 when any number will do
+  int want_handovers = -1;
+  int want_maps = -1;
+  // the last map request expected from the channel, checked when want_maps is above 0
+  EqMap want_map;
   // a Y row reload mark on this beat with the streams left as they are, as the detector of
   // nsy_eq raises one without a degenerate report
   uint64_t reload_mark_at = UINT64_MAX;
@@ -286,6 +348,14 @@ struct Result {
   uint64_t reports_marked = 0;
   uint64_t reports_resolved = 0;
   uint64_t reports_resolved_right = 0;
+  // transmitted frames of the beats tagged in the steps of model hand-overs and map requests
+  std::vector<uint32_t> handover_frames;
+  std::vector<uint32_t> map_frames;
+  EqMap last_map;
+  // model reports of beats tagged while the last hit had no pattern B
+  uint64_t reports_absent = 0;
+  // unit output beats before the first hand-over without every erase bit
+  uint64_t unerased_early = 0;
   // first hand-over decided by a step after the one that tags the second mark, and unit
   // output beats of the six from that mark on without every erase bit
   uint64_t second_handover = UINT64_MAX;
@@ -377,6 +447,10 @@ Result run_case(const Case& test) {
   uint64_t exchange_at = UINT64_MAX;
   bool swap_requested = false;
   uint64_t reload_at = UINT64_MAX;
+  EqMap pending_map;
+  uint64_t map_at = UINT64_MAX;
+  // input beat from which the first hand-over applies
+  uint64_t resolved_at = UINT64_MAX;
   bool degenerate_prev = false;
   // with a reload the streams are checked from the hit after it, where the report falls
   uint64_t stream_from = test.reload_lead ? UINT64_MAX : 0;
@@ -457,11 +531,13 @@ Result run_case(const Case& test) {
       if (produced == reload_at) source.reload();
       mark = produced == exchange_at;
       if (mark) source.exchange();
+      if (produced == map_at) mark = source.apply_map(pending_map);
       reload_mark = produced == test.reload_mark_at || produced == test.reload_mark_second;
       source.fill(random, produced, beat);
       // nsy_cpe erases the streams from a mark on, 16 beats stand for its wait
       for (uint64_t at : {test.reload_mark_at, test.reload_mark_second})
         if (at != UINT64_MAX && produced >= at && produced < at + 16) beat.side.erase = 0xff;
+      if (test.erase_until_resolved && produced < resolved_at) beat.side.erase = 0xff;
       have_beat = true;
     }
     dut->ctl_flush = ctl.flush;
@@ -577,11 +653,15 @@ Result run_case(const Case& test) {
         if (test.reload_mark_second != UINT64_MAX && t - 8 >= test.reload_mark_second &&
             t - 8 < test.reload_mark_second + 6 && seen.sym.side.erase != 0xff)
           ++result.second_unerased;
+        if (test.erase_until_resolved && t + 1 < resolved_at && seen.sym.side.erase != 0xff) ++result.unerased_early;
         // the unit's payload against the transmitted streams, also across the exchange
         if (test.want_streams && t >= stream_from) {
           for (unsigned i = 0; i < SYM_PER_BEAT; ++i) {
             if (seen.frm.cls[i] != SymClass::payload) continue;
-            const nsy_env::TxSymbol& sym = source.truth(8 * (t - 8 + first_beat) + i);
+            if (test.erase_until_resolved && ((seen.sym.side.erase >> i) & 1)) continue;
+            // aligned rows carry both streams as late as the later row of the channel
+            const uint64_t late = test.source.eq_rows ? std::max(test.source.x_delay, test.source.y_delay) : 0;
+            const nsy_env::TxSymbol& sym = source.truth(8 * (t - 8 + first_beat) + i - late);
             ++result.stream_checked;
             // BPSK carries nothing on the imaginary rail
             const bool qpsk = mode_qpsk(test.source.mode);
@@ -605,7 +685,7 @@ Result run_case(const Case& test) {
         if (result.truth.empty() && test.want_final != FsyState::search &&
             (10 * b >= 7 * test.beats || test.keep) && (state == FsyState::verify || state == FsyState::lock)) {
           // stream A is transmitted X, received on Y when swapped and then delayed
-          const uint64_t shift = test.source.swap ? test.source.y_delay : test.source.x_delay;
+          const uint64_t shift = source.a_delay();
           for (unsigned i = 0; i < SYM_PER_BEAT && result.truth.empty(); ++i) {
             if (tags.cls[i] == SymClass::idle) continue;
             const nsy_env::TxSymbol& sym = source.truth(8 * b + i - shift);
@@ -671,12 +751,22 @@ Result run_case(const Case& test) {
                             std::to_string(dut->map_swap) + " " + std::to_string(dut->map_delay_x) + " " +
                             std::to_string(dut->map_delay_y);
         }
-        if (test.eq_lead && step.map.valid && step.map.swap != swap_requested) {
+        if (test.eq_lead && test.source.eq_rows && step.map.valid) {
+          pending_map = step.map;
+          map_at = t + test.eq_lead;
+        }
+        if (step.map.valid) {
+          result.map_frames.push_back(source.truth(8 * (t - 7 + first_beat) + 7).frame);
+          result.last_map = step.map;
+        }
+        if (test.eq_lead && !test.source.eq_rows && step.map.valid && step.map.swap != swap_requested) {
           swap_requested = step.map.swap;
           exchange_at = t + test.eq_lead;
         }
         if (step.amb.valid) {
           ++result.handovers;
+          if (resolved_at == UINT64_MAX) resolved_at = t + 2;
+          result.handover_frames.push_back(source.truth(8 * (t - 7 + first_beat) + 7).frame);
           result.quadrant_seen = step.amb.quadrant[0];
           const uint64_t s = t - Fsy::STEP_LATENCY;
           if (test.reload_mark_at != UINT64_MAX && s > test.reload_mark_at && result.mark_handover == UINT64_MAX)
@@ -715,6 +805,15 @@ Result run_case(const Case& test) {
         const FsyCpeRef& report = steps[t - 7].report;
         const bool right = report.prod[0].re > 0 && (!report.prod[1].present || report.prod[1].re > 0);
         if (right) ++result.reports_right;
+        // beats tagged from the step that decides the hit on the first preamble without B to the
+        // step before the one that decides the hit on the first preamble with it: a window closes
+        // in a step that tags position 56 + W to 63 + W and is decided three steps later
+        const nsy_env::TxSymbol& lane0 = source.truth(8 * (t - 8 + first_beat));
+        const uint32_t decided = 80u + cfg.verify_win;
+        const bool unpaired = (lane0.frame == test.source.b_absent_from && lane0.pos >= decided + 8) ||
+                              (lane0.frame > test.source.b_absent_from && lane0.frame < test.source.b_absent_to) ||
+                              (lane0.frame == test.source.b_absent_to && lane0.pos < decided);
+        if (test.source.b_absent_to > test.source.b_absent_from && unpaired) ++result.reports_absent;
         // nsy_cpe resolves the reloaded streams from any report after the reload
         if (reload_at != UINT64_MAX && t - 8 >= reload_at) {
           ++result.reports_reloaded;
@@ -965,6 +1064,8 @@ int main(int argc, char** argv) {
     c.source.same_on_y = true;
     c.source.y_delay = 2;
     c.source.pair_from = 1200;
+    c.source.eq_rows = true;
+    c.eq_lead = 48;
     c.reload_lead = 50;
     c.want_degenerate = 1;
     cases.push_back(c);
@@ -992,8 +1093,204 @@ int main(int argc, char** argv) {
     c.source.sigma = 40.0;
     c.source.skip = 500;
     c.source.y_delay = 2;
+    c.source.eq_rows = true;
+    c.eq_lead = 48;
     cases.push_back(c);
   }
+  {
+    // rows three symbols apart, mapped by the rows of the source 48 beats after each request:
+    // stream Y early, stream X early with pilots, and both with the channel crossed
+    const struct {
+      const char* name;
+      uint64_t seed;
+      Mode mode;
+      bool swap;
+      unsigned x_delay;
+      unsigned y_delay;
+      bool pilots;
+      EqMap map;
+    } apart[] = {
+        {"dp_rows3_y_early_bpsk", 550, Mode::dp_bpsk, false, 3, 0, false, {true, false, 0, 3}},
+        {"dp_rows3_x_early_qpsk_pilots", 551, Mode::dp_qpsk, false, 0, 3, true, {true, false, 3, 0}},
+        {"dp_rows3_crossed_x_early_bpsk", 552, Mode::dp_bpsk, true, 0, 3, false, {true, true, 0, 3}},
+        {"dp_rows3_crossed_y_early_qpsk", 553, Mode::dp_qpsk, true, 3, 0, false, {true, true, 3, 0}},
+    };
+    for (const auto& entry : apart) {
+      Case c{entry.name, entry.seed, 3000, 0.2, {}, {}};
+      c.source.mode = entry.mode;
+      c.source.sigma = 30.0;
+      c.source.skip = 300;
+      c.source.swap = entry.swap;
+      c.source.x_delay = entry.x_delay;
+      c.source.y_delay = entry.y_delay;
+      c.source.eq_rows = true;
+      c.source.pilots_on = entry.pilots;
+      c.source.pilot_spacing = 16;
+      c.cfg.pilots_on = entry.pilots;
+      c.cfg.pilot_spacing = 16;
+      c.eq_lead = 48;
+      c.want_boundary = entry.swap;
+      c.want_streams = true;
+      c.want_reports = entry.pilots;
+      c.want_handovers = 1;
+      c.want_maps = 1;
+      c.want_map = entry.map;
+      c.want_degenerate = 0;
+      cases.push_back(c);
+    }
+  }
+  {
+    // pattern B of transmitted Y replaced by random symbols in the first three frames, so the
+    // detection and the hits before it are unpaired, with the streams in order and crossed
+    for (bool swap : {false, true}) {
+      Case c{swap ? "dp_b_absent_cold_crossed_qpsk" : "dp_b_absent_cold_qpsk", swap ? 555u : 554u, 3000, 0.2, {},
+             {}};
+      c.source.mode = Mode::dp_qpsk;
+      c.source.sigma = 20.0;
+      c.source.skip = 300;
+      c.source.swap = swap;
+      c.source.eq_rows = true;
+      c.source.pilots_on = true;
+      c.source.pilot_spacing = 16;
+      c.source.b_absent_to = 3;
+      c.cfg.pilots_on = true;
+      c.cfg.pilot_spacing = 16;
+      c.eq_lead = 48;
+      c.erase_until_resolved = true;
+      c.want_boundary = swap;
+      c.want_streams = true;
+      c.want_reports = true;
+      c.want_handovers = 1;
+      c.want_maps = swap ? 1 : 0;
+      c.want_map = {true, true, 0, 0};
+      c.want_degenerate = 0;
+      cases.push_back(c);
+    }
+  }
+  {
+    // pattern B missed at one hit in lock: that hit keeps the state of nsy_cpe, and the next
+    // one hands over
+    Case c{"dp_b_absent_lock_bpsk", 556, 3000, 0.2, {}, {}};
+    c.source.mode = Mode::dp_bpsk;
+    c.source.sigma = 30.0;
+    c.source.skip = 300;
+    c.source.pilots_on = true;
+    c.source.pilot_spacing = 16;
+    c.source.eq_rows = true;
+    c.source.b_absent_from = 5;
+    c.source.b_absent_to = 6;
+    c.cfg.pilots_on = true;
+    c.cfg.pilot_spacing = 16;
+    c.want_streams = true;
+    c.want_reports = true;
+    c.want_handovers = 2;
+    c.want_maps = 0;
+    c.want_degenerate = 0;
+    cases.push_back(c);
+  }
+  {
+    // the Y row falls three symbols behind in lock, so a hit requests the map and moves the
+    // count with it
+    Case c{"dp_rows3_y_late_in_lock_qpsk", 561, 3000, 0.2, {}, {}};
+    c.source.mode = Mode::dp_qpsk;
+    c.source.sigma = 30.0;
+    c.source.skip = 300;
+    c.source.eq_rows = true;
+    c.source.y_delay_from = 1200;
+    c.source.y_delay_later = 3;
+    c.eq_lead = 48;
+    c.want_handovers = 1;
+    c.want_maps = 1;
+    c.want_map = {true, false, 3, 0};
+    c.want_degenerate = 0;
+    cases.push_back(c);
+  }
+  {
+    // the Y row falls three symbols behind while the signal is lost, so the detection with a
+    // numbered count requests the map and places the frame with it
+    Case c{"dp_rows3_reacquire_qpsk", 562, 3400, 0.2, {}, {}};
+    c.source.mode = Mode::dp_qpsk;
+    c.source.sigma = 30.0;
+    c.source.skip = 300;
+    c.source.eq_rows = true;
+    c.source.signal_until = 800;
+    c.source.signal_back = 1600;
+    c.source.y_delay_from = 1000;
+    c.source.y_delay_later = 3;
+    c.eq_lead = 48;
+    c.want_handovers = 2;
+    c.want_maps = 1;
+    c.want_map = {true, false, 3, 0};
+    c.want_degenerate = 0;
+    cases.push_back(c);
+  }
+  {
+    // stream X three symbols early with a window of 3, so the hit after the request finds the
+    // delayed preamble and steps the position
+    Case c{"dp_rows3_x_early_qpsk_w3", 559, 3000, 0.2, {}, {}};
+    c.source.mode = Mode::dp_qpsk;
+    c.source.sigma = 30.0;
+    c.source.skip = 300;
+    c.source.y_delay = 3;
+    c.source.eq_rows = true;
+    c.cfg.verify_win = 3;
+    c.eq_lead = 48;
+    c.want_streams = true;
+    c.want_handovers = 1;
+    c.want_maps = 1;
+    c.want_map = {true, false, 3, 0};
+    c.want_degenerate = 0;
+    cases.push_back(c);
+  }
+  {
+    // a Y row reload mark in lock and pattern B missed at the next hit: the reload flag outlasts
+    // the unpaired hit, and the hit after it hands over
+    Case c{"dp_reload_mark_b_absent_qpsk", 560, 3000, 0.2, {}, {}};
+    c.source.mode = Mode::dp_qpsk;
+    c.source.sigma = 20.0;
+    c.source.skip = 300;
+    c.source.pilots_on = true;
+    c.source.pilot_spacing = 16;
+    c.source.eq_rows = true;
+    c.source.b_absent_from = 13;
+    c.source.b_absent_to = 14;
+    c.cfg.pilots_on = true;
+    c.cfg.pilot_spacing = 16;
+    c.reload_mark_at = 1530;
+    c.want_streams = true;
+    c.want_reports = true;
+    c.want_handovers = 2;
+    c.want_maps = 0;
+    c.want_degenerate = 0;
+    cases.push_back(c);
+  }
+  {
+    // a pair on X three symbols apart after lock, then the reload, and a pair on Y three
+    // symbols apart from cold without one
+    Case c{"dp_pair_x_apart3_lock", 557, 3400, 0.2, {}, {}};
+    c.source.mode = Mode::dp_bpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 300;
+    c.source.same_on_y = true;
+    c.source.y_delay = 3;
+    c.source.pair_from = 1200;
+    c.source.eq_rows = true;
+    c.eq_lead = 48;
+    c.reload_lead = 50;
+    c.want_degenerate = 1;
+    cases.push_back(c);
+  }
+  {
+    Case c{"dp_pair_y_apart3_cold", 558, 2600, 0.2, {}, {}};
+    c.source.mode = Mode::dp_qpsk;
+    c.source.sigma = 40.0;
+    c.source.skip = 800;
+    c.source.same_on_x = true;
+    c.source.y_delay = 3;
+    c.want_degenerate = 1;
+    cases.push_back(c);
+  }
+
   {
     // two frames without signal hold the flywheel, which locks again on its return
     Case c{"signal_gap_hold", 513, 3000, 0.2, {}, {}};
@@ -1418,8 +1715,9 @@ int main(int argc, char** argv) {
                       std::to_string(test.want_degenerate) + ", set at the end " +
                       std::to_string(result.degenerate_final));
     if (test.reload_mark_at != UINT64_MAX) {
-      // the next preamble after the mark lies within one frame of it
-      const uint64_t frame_beats = test.cfg.frame_len / SYM_PER_BEAT + 16;
+      // the next preamble with pattern B after the mark lies within one frame of it
+      const uint64_t frame_beats =
+          (test.cfg.frame_len / SYM_PER_BEAT) * (1 + test.source.b_absent_to - test.source.b_absent_from) + 16;
       std::printf("     %s: reload mark at beat %llu, hand-over at step %llu, model reports %llu before it, "
                   "%llu after it with %llu of the transmitted sign\n",
                   test.name.c_str(), static_cast<unsigned long long>(test.reload_mark_at),
@@ -1451,6 +1749,48 @@ int main(int argc, char** argv) {
                         std::to_string(result.reports_resolved) + " with " +
                         std::to_string(result.reports_resolved_right) + " of the transmitted sign");
     }
+    if (test.want_handovers >= 0 || test.want_maps >= 0) {
+      std::string frames;
+      for (uint32_t frame : result.handover_frames) frames += " " + std::to_string(frame);
+      frames += ", map requests in frames";
+      for (uint32_t frame : result.map_frames) frames += " " + std::to_string(frame);
+      std::printf("     %s: hand-overs in transmitted frames%s, last map %d %u %u\n", test.name.c_str(), frames.c_str(),
+                  result.last_map.swap, result.last_map.delay_x, result.last_map.delay_y);
+    }
+    if (test.want_handovers >= 0)
+      tally.check(static_cast<int>(result.handovers) == test.want_handovers,
+                  label + " model hand-overs " + std::to_string(result.handovers) + ", expected " +
+                      std::to_string(test.want_handovers));
+    if (test.want_maps >= 0)
+      tally.check(static_cast<int>(result.map_frames.size()) == test.want_maps &&
+                      (test.want_maps == 0 || (result.last_map.swap == test.want_map.swap &&
+                                               result.last_map.delay_x == test.want_map.delay_x &&
+                                               result.last_map.delay_y == test.want_map.delay_y)),
+                  label + " model map requests " + std::to_string(result.map_frames.size()) + ", last " +
+                      std::to_string(result.last_map.swap) + " " + std::to_string(result.last_map.delay_x) + " " +
+                      std::to_string(result.last_map.delay_y) + ", expected " + std::to_string(test.want_maps) +
+                      " ending with " + std::to_string(test.want_map.swap) + " " +
+                      std::to_string(test.want_map.delay_x) + " " + std::to_string(test.want_map.delay_y));
+    if (test.source.b_absent_to > test.source.b_absent_from) {
+      // nothing resolved from a preamble without B, and a hand-over at the first one with it
+      const uint32_t from = test.source.b_absent_from;
+      const uint32_t to = test.source.b_absent_to;
+      bool resolved_absent = false;
+      for (uint32_t frame : result.handover_frames) resolved_absent |= frame >= from && frame < to;
+      for (uint32_t frame : result.map_frames) resolved_absent |= frame >= from && frame < to;
+      const bool returned =
+          std::find(result.handover_frames.begin(), result.handover_frames.end(), to) != result.handover_frames.end();
+      tally.check(!resolved_absent && returned,
+                  label + " model hand-over or map request in a frame without pattern B, or none in frame " +
+                      std::to_string(to));
+      tally.check(result.reports_absent == 0,
+                  label + " model pilot reports while the last hit had no pattern B: " +
+                      std::to_string(result.reports_absent));
+    }
+    if (test.erase_until_resolved)
+      tally.check(result.handovers > 0 && result.unerased_early == 0,
+                  label + " unit beats before the first hand-over without every erase bit: " +
+                      std::to_string(result.unerased_early));
     if (test.want_final != FsyState::search)
       tally.check(result.truth.empty() && result.truth_checked > 0,
                   label + " model against the transmitted frame: " +
