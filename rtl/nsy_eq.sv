@@ -299,8 +299,8 @@ module nsy_eq
   end
 
   // output stream and position of each row's lane symbol
-  assign map_delay_x = (map_now.delay_x > 2'd2) ? 2'd2 : map_now.delay_x;
-  assign map_delay_y = (map_now.delay_y > 2'd2) ? 2'd2 : map_now.delay_y;
+  assign map_delay_x = map_now.delay_x;
+  assign map_delay_y = map_now.delay_y;
 
   always_comb begin
     ctl_next.valid = valid_b1;

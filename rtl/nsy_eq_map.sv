@@ -19,7 +19,7 @@ module nsy_eq_map
     output logic                         map_cfe_exchange
 );
 
-  localparam int unsigned KEEP = 2;
+  localparam int unsigned KEEP = 3;
   localparam int unsigned EXT_LEN = KEEP + SYM_PER_BEAT;
 
   localparam int unsigned LOOK_BACK = 3;
@@ -87,7 +87,7 @@ module nsy_eq_map
     end
   end
 
-  // raw streams with two symbols of history
+  // raw streams with three symbols of history
   assign raw_b = win_map_dp_r ? sym_map_y_r : '0;
   assign ext_a = {sym_map_x_r, hist_a_q};
   assign ext_b = {raw_b, hist_b_q};
@@ -109,10 +109,8 @@ module nsy_eq_map
   function automatic cplx_t [SYM_PER_BEAT-1:0] delay_stream(input cplx_t [EXT_LEN-1:0] ext,
                                                             input logic [1:0] delay);
     cplx_t [SYM_PER_BEAT-1:0] stream;
-    logic [1:0] shift;
-    shift = (delay > 2'd2) ? 2'd2 : delay;
     for (int k = 0; k < SYM_PER_BEAT; k++) begin
-      stream[k] = ext[k+KEEP-int'(shift)];
+      stream[k] = ext[k+KEEP-int'(delay)];
     end
     return stream;
   endfunction

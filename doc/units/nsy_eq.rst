@@ -520,8 +520,8 @@ way and pulse k carries the causal estimates C_k[0] (stream X) and C_k[1]
 
 where P and S come from cfe pulse j-15 and ψ is the residual phase of the
 row as it is in the cycle beat j+4 is accepted. m is the symbol position that
-y takes in the output beat after the stream map: m = L + min(swap ? delay_y :
-delay_x, 2) for the X row and m = L + min(swap ? delay_x : delay_y, 2) for the
+y takes in the output beat after the stream map: m = L + (swap ? delay_y :
+delay_x) for the X row and m = L + (swap ? delay_x : delay_y) for the
 Y row, with the map as it is in the cycle beat j+1 is accepted. In SP windows
 m = L. The output stream r that y becomes is swap for the X row and 1 - swap
 for the Y row (0 in SP windows).
@@ -888,15 +888,16 @@ gives a value close to 0.
 Stream map
 ----------
 
-The map works on the raw outputs A and B of windows, with the last two
+The map works on the raw outputs A and B of windows, with the last three
 symbols of the previous window (zero after flush) kept per raw stream::
 
-  extA = { Aprev[6], Aprev[7], A[0], ..., A[7] }
-  extB = { Bprev[6], Bprev[7], B[0], ..., B[7] }
-  X[k] = ext(swap ? B : A)[k + 2 - dx]
-  Y[k] = ext(swap ? A : B)[k + 2 - dy]
+  extA = { Aprev[5], Aprev[6], Aprev[7], A[0], ..., A[7] }
+  extB = { Bprev[5], Bprev[6], Bprev[7], B[0], ..., B[7] }
+  X[k] = ext(swap ? B : A)[k + 3 - delay_x]
+  Y[k] = ext(swap ? A : B)[k + 3 - delay_y]
 
-with dx = min(delay_x, 2) and dy = min(delay_y, 2). Delaying a raw stream
+The delays of 0 to 3 symbols cover every offset between the rows that 7
+taps at T/2 allow. Delaying a raw stream
 keeps its symbols contiguous, so a change in delay repeats or drops symbols
 once. In SP windows the map is the identity and Y is zero.
 

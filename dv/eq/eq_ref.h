@@ -374,8 +374,8 @@ class Model {
       c.ya_before = before_a;
       c.yb_before = before_b;
       c.dual_bpsk = dual_bpsk;
-      const int ddx = map_dx_ > 2 ? 2 : map_dx_;
-      const int ddy = map_dy_ > 2 ? 2 : map_dy_;
+      const int ddx = map_dx_;
+      const int ddy = map_dy_;
       c.swap = ctl.dp && map_swap_;
       c.pos_a = lane + (ctl.dp ? (map_swap_ ? ddy : ddx) : 0);
       c.pos_b = lane + (ctl.dp ? (map_swap_ ? ddx : ddy) : 0);
@@ -453,29 +453,27 @@ class Model {
       windows_.pop_front();
       BeatOut o;
       o.side = w.side;
-      std::array<Cplx, 10> ext_a, ext_b;
-      ext_a[0] = hist_a_[0];
-      ext_a[1] = hist_a_[1];
-      ext_b[0] = hist_b_[0];
-      ext_b[1] = hist_b_[1];
+      std::array<Cplx, 11> ext_a, ext_b;
+      for (int k = 0; k < 3; k++) {
+        ext_a[k] = hist_a_[k];
+        ext_b[k] = hist_b_[k];
+      }
       for (int k = 0; k < kSym; k++) {
-        ext_a[2 + k] = w.a[k];
-        ext_b[2 + k] = w.b[k];
+        ext_a[3 + k] = w.a[k];
+        ext_b[3 + k] = w.b[k];
       }
       if (!w.dp) {
         o.x = w.a;
       } else {
-        const int dx = map_dx_ > 2 ? 2 : map_dx_;
-        const int dy = map_dy_ > 2 ? 2 : map_dy_;
         const auto& sx = map_swap_ ? ext_b : ext_a;
         const auto& sy = map_swap_ ? ext_a : ext_b;
         for (int k = 0; k < kSym; k++) {
-          o.x[k] = sx[k + 2 - dx];
-          o.y[k] = sy[k + 2 - dy];
+          o.x[k] = sx[k + 3 - map_dx_];
+          o.y[k] = sy[k + 3 - map_dy_];
         }
       }
-      hist_a_ = {w.a[6], w.a[7]};
-      hist_b_ = {w.b[6], w.b[7]};
+      hist_a_ = {w.a[5], w.a[6], w.a[7]};
+      hist_b_ = {w.b[5], w.b[6], w.b[7]};
       while (!reload_windows_.empty() && reload_windows_.front() < n - 6) reload_windows_.pop_front();
       o.reload = w.dp && !reload_windows_.empty() && reload_windows_.front() == n - 6;
       out = o;
@@ -753,7 +751,7 @@ class Model {
   bool map_next_swap_ = false;
   int map_next_dx_ = 0;
   int map_next_dy_ = 0;
-  std::array<Cplx, 2> hist_a_{}, hist_b_{};
+  std::array<Cplx, 3> hist_a_{}, hist_b_{};
   int64_t disp_state_ = 0;
   int disp_count_ = 0;
   long tap_saturations_ = 0;

@@ -504,8 +504,8 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     } else {
       adapt.step = cfg.dd_step & 31u;
     }
-    const unsigned dx = std::min<unsigned>(map_.delay_x, 2);
-    const unsigned dy = std::min<unsigned>(map_.delay_y, 2);
+    const unsigned dx = map_.delay_x;
+    const unsigned dy = map_.delay_y;
     adapt.position[0] = dp ? lane + (map_.swap ? dy : dx) : lane;
     adapt.position[1] = dp ? lane + (map_.swap ? dx : dy) : lane;
     adapt.stream[0] = dp && map_.swap ? 1 : 0;
@@ -708,34 +708,34 @@ bool Eq::step(const T2Beat& in, Mode mode, const EqCfg& cfg, const EqCtl& ctl, c
     windows_.pop_front();
     const Flags& source = flags_[flags_.size() - 1 - OUTPUT_LATENCY];
 
-    std::array<Cplx, SYM_PER_BEAT + 2> ext_a{};
-    std::array<Cplx, SYM_PER_BEAT + 2> ext_b{};
-    ext_a[0] = a_prev_[0];
-    ext_a[1] = a_prev_[1];
-    ext_b[0] = b_prev_[0];
-    ext_b[1] = b_prev_[1];
+    std::array<Cplx, SYM_PER_BEAT + 3> ext_a{};
+    std::array<Cplx, SYM_PER_BEAT + 3> ext_b{};
+    for (unsigned k = 0; k < 3; ++k) {
+      ext_a[k] = a_prev_[k];
+      ext_b[k] = b_prev_[k];
+    }
     for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
-      ext_a[k + 2] = window.a[k];
-      ext_b[k + 2] = window.b[k];
+      ext_a[k + 3] = window.a[k];
+      ext_b[k + 3] = window.b[k];
     }
 
     out = SymBeat{};
     out.side = source.side;
     out.side.fade = source.fade;
     if (window.dp) {
-      const unsigned dx = std::min<unsigned>(map_.delay_x, 2);
-      const unsigned dy = std::min<unsigned>(map_.delay_y, 2);
+      const unsigned dx = map_.delay_x;
+      const unsigned dy = map_.delay_y;
       const auto& to_x = map_.swap ? ext_b : ext_a;
       const auto& to_y = map_.swap ? ext_a : ext_b;
       for (unsigned k = 0; k < SYM_PER_BEAT; ++k) {
-        out.x[k] = to_x[k + 2 - dx];
-        out.y[k] = to_y[k + 2 - dy];
+        out.x[k] = to_x[k + 3 - dx];
+        out.y[k] = to_y[k + 3 - dy];
       }
     } else {
       for (unsigned k = 0; k < SYM_PER_BEAT; ++k) out.x[k] = window.a[k];
     }
-    a_prev_ = {window.a[6], window.a[7]};
-    b_prev_ = {window.b[6], window.b[7]};
+    a_prev_ = {window.a[5], window.a[6], window.a[7]};
+    b_prev_ = {window.b[5], window.b[6], window.b[7]};
 
     // an SP window counts as swap clear
     const bool swap = window.dp && map_.swap;

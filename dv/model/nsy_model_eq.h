@@ -244,8 +244,8 @@ class Eq {
   std::deque<Update> updates_;
   std::deque<Sample> samples_;
   std::deque<Window> windows_;
-  std::array<Cplx, 2> a_prev_{};
-  std::array<Cplx, 2> b_prev_{};
+  std::array<Cplx, 3> a_prev_{};
+  std::array<Cplx, 3> b_prev_{};
   EqMap map_{};
   bool swap_before_ = false;
   bool exchange_ = false;
