@@ -325,9 +325,10 @@ the other stream ``o`` at ``e + d``. The offsets are tried in the order 0,
 *found* when that metric is at least ``M_min``. The quadrant of stream ``o``
 is the quadrant of that B correlation. When B is not found the quadrant of
 stream ``o`` is reported as 0. The check is the same for a pattern B
-candidate, whose B is always found. The 7 T/2-spaced taps of ``nsy_eq`` let
-its rows converge up to three symbols apart, so the offsets cover every
-relative delay of the rows.
+candidate, whose B is always found. The 7 T/2-spaced taps of ``nsy_eq``
+mostly leave its rows within three symbols of each other, which the offsets
+cover. Rows that end further apart give unpaired preambles, and their
+streams stay erased (known issues).
 
 A chosen candidate in a DP mode is *unpaired* when it is not degenerate and
 its B is not found. The unit then knows the polarization, timing and rotation
