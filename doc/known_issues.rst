@@ -359,29 +359,20 @@ Missed targets and failing tests
        words above the read rate, as a slip does. The margin of the write
        buffer was worked out by hand from the cycle rules, and no run with
        pilots off, F = 262,144 and +50 ppm was made.
-   * - DP stream delivered exchanged when pattern B is not found
-     - In DP modes ``nsy_fsy`` looks for pattern B on the other stream only
-       at offsets -2 to +2. When the equalizer rows converge more than two
-       symbols apart, or B is missed in noise, no map is requested and the
-       hand-over reports quadrant 0 for the other stream, which ``nsy_cpe``
-       then treats as resolved. That stream is delivered with the exchange,
-       delay and rotation that the equalizer left, in every frame and
-       without erasure. Seen in DP-BPSK at 3.6 GBaud after a holdover
-       expiry in a 50 µs loss, with the rows three symbols apart and stream
-       X carrying the transmitted Y stream 3 symbols late and inverted.
-       ``test-top-return-dp-pair`` reproduces it on 388b0b3 with seeds 41,
-       44 and 60. In seed 41 output X carries the transmitted Y stream 3
-       symbols early and inverted, and output Y carries X aligned. In seed
-       44 output X carries Y 4 symbols late and inverted, and in seed 60
-       output Y carries Y 3 symbols late while X is right. The tap
-       snapshot peaks at tap 1 in the X row and at tap 5 in the Y row in
-       all three. Every codeword in SUP_TRACK after the reacquisition
-       carries wrong LLRs, and no good frame arrives within the limit of
-       acceptance 3. Seeds 1 to 40 of the same scenario pass these checks.
-       Seed 41 also delivers codewords in ``SUP_TRACK`` before the loss
-       with both streams one symbol late (frame 36 on), so 60 of its 173
-       misframed codewords come before the loss. That shift was not traced.
-       Not mended.
+   * - ``test-top-return-dp-pair``
+     - After a holdover expiry in a 50 µs loss at 3.6 GBaud in DP-BPSK the
+       rows of ``nsy_eq`` come back four symbols apart in seed 44 (X row
+       peak at tap 1, Y row at tap 5), beyond the pattern B check of
+       ``nsy_fsy`` (-3 to +3) and the largest map delay of ``nsy_eq`` (3).
+       Every preamble is then unpaired, so both streams stay erased and no
+       good frame arrives within the limit of acceptance 3, though no wrong
+       LLR is delivered. A Y row reload after an unpaired detection was
+       tried and left out, because the reload rebuilt the same two rows.
+       Seeds 41 and 60, with the rows three symbols apart, reacquire with
+       both streams in order (first good frame 34,480 and 31,824 symbols
+       after the return). Seed 41 also delivers codewords in ``SUP_TRACK``
+       before the loss with both streams one symbol late (frame 36 on),
+       which the test counts as misframed. That shift was not traced.
    * - Late DP-BPSK reacquisition after a holdover expiry
      - In the scenario of ``test-top-return-dp-pair`` on 388b0b3, seeds 43,
        47 and 56 of 1 to 60 reach ``SUP_FRAME`` 2,145 to 4,337 clocks after
@@ -393,21 +384,15 @@ Missed targets and failing tests
        is reached. Seed 58 takes two step timeouts after the return and
        delivers its first good frame after 74,504 symbols. The cause was not
        traced, and no make target runs these seeds.
-   * - False QPSK carrier lock after a restart in a complete loss
-     - After a holdover expiry inside a complete loss the sequence restarts
-       on noise, and its sweep can end on a filtered-noise estimate. With
-       the residual outside ±Rs/8 the QPSK carrier loop locks a quarter of
-       the symbol rate off with the frequency and VV flags set, and frame
-       search waits for the frame step timeout. The sweep check of nsy_sup
-       (nsy_sup chapter, Sweep check) now restarts such an acquisition
-       within two blocks of 16 lag estimates of the return. test-sup covers
-       the check, and ``test-top-holdover-expiry`` and
-       ``test-top-outage-frame-end`` reacquire with it, the check restarting
-       acquisitions that ran on noise in the loss. The nsy_sup model does
-       not have the check yet, so those two tests fail on the model
-       comparison from the first such restart (``ev_timeout``) while every
-       check on the block's own outputs passes. No test of the project
-       reproduces the false lock yet, so the mend has not been run on it.
+   * - Sweep check latency at 2 samples per symbol and with long lag windows
+     - The sweep check of ``nsy_sup`` decides on disjoint blocks of 16 lag
+       windows, so a carrier loop locked on an alias is restarted up to
+       16,384 / S symbols after the flags set, plus the flush. At S = 2
+       this exceeds the 8,192 symbols of margin in the acquisition budget
+       by up to 2,048 symbols, and a larger ``POL.ACC_LOG2`` lengthens the
+       blocks in proportion. A sliding sum over the last 16 windows would
+       halve the wait and was not built. ``test-top-return-false-lock``
+       runs at S = 2.88 only.
 
 Features not built
 ------------------
