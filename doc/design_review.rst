@@ -2731,3 +2731,128 @@ symbols, were reviewed from the specification alone.
      - Reworded.
      - Wording.
 
+Sweep check
+-----------
+
+The ``nsy_sup`` chapter for the sweep check, which averages 16 lag estimates
+after the sweep and restarts an acquisition whose carrier loop has locked on
+an alias, was reviewed from the specification alone. The check first tested
+the averaged residual against the range of the carrier loop. Rows S1 and S2
+led to the test against the frequency of the locked loop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S1
+     - SP-QPSK at 28.125 MBaud under the largest Doppler ramp. After
+       ``cfe.track`` rises the loop follows the residual past Rs/8, and a
+       test against the range restarts an acquisition that tracks
+       correctly, about 9,000 symbols before its frame lock.
+     - medium
+     - The block is compared with ``cfe.freq`` while the frequency and VV
+       flags are set, so a loop that follows the carrier passes at any
+       residual.
+     - ``test-sup`` loop locked beyond Rs/8 on the residual, ``cmp-sup``.
+       Pass.
+   * - S2
+     - The false lock of the defect lies 0.006 Rs outside Rs/8, about one
+       standard deviation of a block, so a test against the range passes it
+       in about one block of eight, and a residual 2 standard deviations
+       inside the range fails in one block of 40.
+     - medium
+     - As S1. A correct lock and an alias now lie about 25 standard
+       deviations apart.
+     - ``test-top-return-false-lock`` (seeds 1 and 3) and ``test-sup``
+       alias cases in SP-QPSK and SP-BPSK. Pass.
+   * - S3
+     - At S = 2 the wait for two blocks and the flush exceed the margin of
+       the acquisition budget, by more than the chapter stated.
+     - medium
+     - Not fixed. A sliding sum over the last 16 windows would halve the
+       wait. Listed in the known issues.
+     - None at S = 2.
+   * - S4
+     - A block spans 16 windows of ``POL.ACC_LOG2``, so a larger window
+       lengthens the wait in proportion.
+     - low
+     - Stated in the chapter and the known issues.
+     - None.
+   * - S5
+     - At D = 1 the lag angle of noise is uniform, so blocks of noise in a
+       complete loss would fail the range test and restart the sequence
+       every block.
+     - low
+     - With the frequency and VV flags required, blocks of noise decide
+       nothing.
+     - ``test-sup`` block with the carrier flags clear,
+       ``test-top-holdover-expiry``. Pass.
+   * - S6
+     - The statistics and registers named only the step timeout as the
+       source of ``ev_timeout``.
+     - low
+     - The counter, statistic and interrupt rows name the failed check.
+     - Wording.
+
+DP stream pairing
+-----------------
+
+The ``nsy_fsy``, ``nsy_eq`` and interface chapters for the pattern B check
+over -3 to +3, the unpaired preamble, the map step of the frame count and
+map delays of 0 to 3 in ``nsy_eq`` were reviewed from the specification
+alone, with one run of ``test-top-return-dp-pair`` seed 44.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - P1
+     - DP-BPSK at 3.6 GBaud after a reacquisition, rows four symbols apart
+       (seed 44). Every preamble is unpaired, both streams stay erased, and
+       a Y row reload rebuilds the same two rows.
+     - high
+     - Not fixed. The reload after an unpaired detection was tried and left
+       out. Wider offsets and map delays, or a reload that centres the X
+       row first, are the candidates. Listed in the known issues.
+     - ``test-top-return-dp-pair`` seed 44, listed known failure.
+   * - P2
+     - A hit that pairs against a map that is not the identity, after a Y
+       row reload, composes a map whose common delay moves both streams,
+       while the map step assumes the pattern A stream moves by ``d``.
+       Tags can then lie up to 3 symbols off for up to four frames.
+     - high
+     - Not fixed. Listed in the known issues with the proposed fix (a map
+       step from the change of the A stream's delay in the composed map).
+     - None.
+   * - P3
+     - At a hit with a map step, beat ``s - 1`` keeps its old tags while
+       the hand-over cleared its erase bits, so stream ``a`` of that beat
+       left σ symbols off its tags with nonzero LLRs.
+     - medium
+     - That beat leaves with every erase bit set.
+     - ``cmp-fsy`` and ``test-fsy`` DP cases with rows three symbols apart.
+   * - P4
+     - Pilots off, streams resolved, a slip inverts stream ``a`` and B is
+       missed at the next hit. The unpaired hit hands nothing over, so the
+       inverted stream leaves for one more frame.
+     - low
+     - Not fixed. Listed in the known issues.
+     - None.
+   * - P5
+     - The ``nsy_eq`` and ``nsy_cpe`` chapters still said pairs are found
+       up to two symbols apart and that a delay change repeats or drops up
+       to two symbols.
+     - low
+     - Reworded.
+     - Wording.
+

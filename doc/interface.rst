@@ -314,7 +314,7 @@ is pending when the capture reaches done is discarded. The entries of a
 capture are therefore consecutive ``nsy_cpe`` output symbols, except across a
 flush. Two events inside the chain are not marked in the capture: a slip
 drop of ``nsy_tr`` (8 symbols missing between two beats) and a change of the
-``nsy_eq`` stream map (an exchange of the streams, or up to two symbols
+``nsy_eq`` stream map (an exchange of the streams, or up to three symbols
 repeated or dropped).
 
 At taps 0 to 3 ``STREAM`` selects polarization X or Y, and Y carries zeros

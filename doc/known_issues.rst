@@ -373,6 +373,23 @@ Missed targets and failing tests
        after the return). Seed 41 also delivers codewords in ``SUP_TRACK``
        before the loss with both streams one symbol late (frame 36 on),
        which the test counts as misframed. That shift was not traced.
+   * - DP map step against a map that is not the identity
+     - The map step of ``nsy_fsy`` moves the frame count by the offset
+       ``d`` of a hit that delays the pattern A stream, but the composed map
+       takes the common delay off both streams. When a hit pairs against a
+       map that is not the identity, which takes a Y row reload after an
+       earlier map, both streams can move where the count does not, and
+       the tags then lie up to 3 symbols off, with nonzero LLRs, until the
+       window finds the frame again (up to four frames at a window of 2).
+       Found by reasoning in the design review, no test reproduces it. The
+       fix is a map step equal to the change of the pattern A stream's
+       delay in the composed map.
+   * - Slip of a resolved DP stream at an unpaired hit
+     - With pilots off and the streams resolved, a preamble hit whose
+       pattern B is missed in noise is unpaired and hands nothing over, so
+       a quadrant that it measures on stream ``a`` (a slip in a fade) is not
+       applied and that stream leaves inverted until the next hit. Found by
+       reasoning in the design review, no test reproduces it.
    * - Late DP-BPSK reacquisition after a holdover expiry
      - In the scenario of ``test-top-return-dp-pair`` on 388b0b3, seeds 43,
        47 and 56 of 1 to 60 reach ``SUP_FRAME`` 2,145 to 4,337 clocks after

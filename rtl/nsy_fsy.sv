@@ -247,6 +247,7 @@ module nsy_fsy
   logic out_rep_map_on;
   sym_beat_t out_rep_beat;
   logic fly_out_rot_on;
+  logic fly_out_keep_erased;
   logic [STREAMS-1:0][1:0] fly_out_rot_quadrant;
   logic fly_out_map_on;
   logic fly_out_map_swap;
@@ -312,6 +313,7 @@ module nsy_fsy
       .fly_rep_realign      (fly_rep_realign),
       .fsy_tr_defer         (fsy_tr_defer),
       .fly_out_rot_on       (fly_out_rot_on),
+      .fly_out_keep_erased  (fly_out_keep_erased),
       .fly_out_rot_quadrant (fly_out_rot_quadrant),
       .fly_out_map_on       (fly_out_map_on),
       .fly_out_map_swap     (fly_out_map_swap),
@@ -335,6 +337,7 @@ module nsy_fsy
       .fly_out_frm         (fly_out_frm),
       .fly_out_realign     (fly_rep_realign),
       .fly_out_rot_on      (fly_out_rot_on),
+      .fly_out_keep_erased (fly_out_keep_erased),
       .fly_out_rot_quadrant(fly_out_rot_quadrant),
       .fly_out_map_on      (fly_out_map_on),
       .fly_out_map_start   (fsy_eq_map.valid),

@@ -66,6 +66,7 @@ module nsy_fsy_fly
     output logic                           fly_rep_realign,
     output logic                           fsy_tr_defer,
     output logic                           fly_out_rot_on,
+    output logic                           fly_out_keep_erased,
     output logic        [STREAMS-1:0][1:0] fly_out_rot_quadrant,
     output logic                           fly_out_map_on,
     output logic                           fly_out_map_swap,
@@ -1026,11 +1027,14 @@ module nsy_fsy_fly
 
   // output correction windows, counted in output beats
   logic [3:0] rot_left_q;
+  // beat s - 1 of a hit that steps by its map keeps the old tags, so it stays erased
+  logic keep_first_q;
   logic [6:0] map_left_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rot_left_q <= '0;
+      keep_first_q <= 1'b0;
       map_left_q <= '0;
       fly_out_rot_quadrant <= '0;
       fly_out_map_swap <= 1'b0;
@@ -1042,6 +1046,7 @@ module nsy_fsy_fly
       fsy_eq_map <= '0;
     end else if (flush) begin
       rot_left_q <= '0;
+      keep_first_q <= 1'b0;
       map_left_q <= '0;
       fly_out_rot_quadrant <= '0;
       fly_out_map_swap <= 1'b0;
@@ -1062,6 +1067,7 @@ module nsy_fsy_fly
       end
       if (step_en && handover_rot) begin
         rot_left_q <= 4'd9;
+        keep_first_q <= !detect && (hit_shift != 2'd0);
         fly_out_rot_quadrant <= handover_quadrant;
         fsy_cpe_amb.valid <= 1'b1;
         fsy_cpe_amb.quadrant <= handover_quadrant;
@@ -1116,6 +1122,7 @@ module nsy_fsy_fly
   end
 
   assign fly_out_rot_on = (rot_left_q != '0);
+  assign fly_out_keep_erased = (rot_left_q == 4'd9) && keep_first_q;
   assign fly_out_map_on = (map_left_q != '0);
 
   // status

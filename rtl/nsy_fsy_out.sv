@@ -12,6 +12,7 @@ module nsy_fsy_out
     input  frm_side_t                           fly_out_frm,
     input  logic                                fly_out_realign,
     input  logic                                fly_out_rot_on,
+    input  logic                                fly_out_keep_erased,
     input  logic        [     STREAMS-1:0][1:0] fly_out_rot_quadrant,
     input  logic                                fly_out_map_on,
     input  logic                                fly_out_map_start,
@@ -190,6 +191,9 @@ module nsy_fsy_out
     // symbols corrected here were left unresolved upstream
     if (fly_out_rot_on && !rot_marked) begin
       corrected.side.erase = '0;
+    end
+    if (fly_out_keep_erased) begin
+      corrected.side.erase = '1;
     end
   end
 

@@ -167,7 +167,7 @@ reloaded lane can flag a slip on the beats after the mark. Such a flag counts
 in ``slip_count`` like any other, and the beats carry no LLRs because they are
 unresolved.
 
-A change of ``delay_x`` or ``delay_y`` in nsy_eq repeats or drops up to two
+A change of ``delay_x`` or ``delay_y`` in nsy_eq repeats or drops up to three
 symbols of a stream. The lane takes them like any other symbols, so its
 unwrap stays continuous within the phase walk of two symbols and no
 realignment is needed.

@@ -11,7 +11,7 @@ taken on symbols derotated by the carrier phase that nsy_cfe and nsy_cpe feed
 back, and with a step that scales with the SNR estimate of
 nsy_llr. Both updates share one gradient, step and accumulation datapath. In SP
 modes only the hxx filter runs. A stream map behind the butterfly exchanges the
-two output streams and delays either by up to two symbols on request from
+two output streams and delays either by up to three symbols on request from
 nsy_fsy. The unit reports a smoothed CMA dispersion to the lock detector in
 nsy_sup, and the taps can be read through a snapshot and loaded through a
 staging buffer.
@@ -392,7 +392,7 @@ A pair is found in one of two ways:
 
 - In the CMA setting this detector finds a pair on either polarization at the
   same symbol or one symbol apart.
-- nsy_fsy finds a pair on either polarization up to two symbols apart from
+- nsy_fsy finds a pair on either polarization up to three symbols apart from
   the preambles, at its detection in search and at every preamble check, in
   every setting, and nsy_sup answers its degenerate report with ``ortho``
   (nsy_fsy chapter). A pair that forms in a tracking setting, or that this

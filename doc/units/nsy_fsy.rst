@@ -816,7 +816,8 @@ degenerate and the relative map is not the identity:
 * This unit applies the relative map to its output beats from ``s - 1`` on.
   At a hit with a map step ``σ`` the beat ``s - 1`` keeps the tags from
   before the step, so its lanes of stream ``a`` are ``σ`` symbols late
-  against them.
+  against them. That beat therefore leaves with every ``side.erase`` bit
+  set, whatever the hand-over clears.
   When ``swap`` is set in the relative map the last corrected beat is the one
   before the first beat from ``s - 1`` on that arrived with
   ``cpe_fsy_exchange``, and at the latest beat ``s + 68``, the end for the

@@ -64,6 +64,7 @@ module nsy_fsy_fly_formal
   logic fly_rep_realign;
   logic fsy_tr_defer;
   logic fly_out_rot_on;
+  logic fly_out_keep_erased;
   logic [STREAMS-1:0][1:0] fly_out_rot_quadrant;
   logic fly_out_map_on;
   logic fly_out_map_swap;
@@ -130,6 +131,7 @@ module nsy_fsy_fly_formal
       .fly_rep_realign      (fly_rep_realign),
       .fsy_tr_defer         (fsy_tr_defer),
       .fly_out_rot_on       (fly_out_rot_on),
+      .fly_out_keep_erased  (fly_out_keep_erased),
       .fly_out_rot_quadrant (fly_out_rot_quadrant),
       .fly_out_map_on       (fly_out_map_on),
       .fly_out_map_swap     (fly_out_map_swap),

@@ -258,7 +258,7 @@ void Fsy::advance(uint32_t amount, const FsyCfg& cfg) {
 }
 
 void Fsy::handover(uint64_t s, const Candidate& cand, bool quadrant_pulse, Mode mode, const FsyCfg& cfg,
-                   Step& result) {
+                   Step& result, bool hit) {
   // an unpaired preamble resolves nothing, so the faded and reload flags stay set
   if (cand.unpaired) return;
   std::array<uint8_t, STREAMS> quadrant = cand.quadrant;
@@ -273,6 +273,7 @@ void Fsy::handover(uint64_t s, const Candidate& cand, bool quadrant_pulse, Mode 
     correction.last = s + 7;
     correction.map = false;
     correction.quadrant = quadrant;
+    correction.keep_first = hit && cand.map_step != 0;
     corrections_.push_back(correction);
   }
   const bool swap = cand.stream == 1;
@@ -406,6 +407,7 @@ FrmBeat Fsy::output(uint64_t b, const FrmSide& tags, bool erase_all) const {
     }
   }
   if (erase_all && (!quad || marked)) erase = 0xff;
+  if (quad && quad->keep_first && b == quad->first) erase = 0xff;
   out.sym.side.erase = erase;
   return out;
 }
@@ -740,7 +742,7 @@ Fsy::Step Fsy::run_step(const SymBeat& in, Mode mode, const FsyCfg& cfg, const F
         // after a y row reload, a degenerate report or an unpaired preamble the next hit resolves
         // the streams that nsy_cpe erased
         handover(s, it->best, faded_since_handover_ || reload_since_handover_ || degenerate_ || unpaired_, mode,
-                 cfg, result);
+                 cfg, result, true);
         degenerate_ = it->best.degenerate;
         unpaired_ = it->best.unpaired;
       } else if (!it->blind) {

@@ -125,6 +125,8 @@ class Fsy {
     std::array<uint8_t, STREAMS> quadrant{};
     bool swap = false;
     int d = 0;
+    // beat first of a hit that steps by its map keeps its erase bits
+    bool keep_first = false;
   };
   struct PilotCheck {
     bool active = false;
@@ -186,7 +188,7 @@ class Fsy {
   uint32_t corr_metric(unsigned stream, int64_t end, uint64_t pattern, bool qpsk, uint8_t& quadrant) const;
   void advance(uint32_t amount, const FsyCfg& cfg);
   void handover(uint64_t s, const Candidate& cand, bool quadrant_pulse, Mode mode, const FsyCfg& cfg,
-                Step& result);
+                Step& result, bool hit = false);
   FrmBeat output(uint64_t b, const FrmSide& tags, bool erase_all) const;
   const Correction* map_correction(uint64_t b) const;
   void shift_prbs();
