@@ -412,13 +412,16 @@ Test targets
        SUP_FRAME is reached, the peak tap of each equalizer branch at the end,
        and for the first failing codeword the transmitted stream, delay and
        rotation that fit each output stream best. Seeds 41, 44 and 60 run in
-       turn. It is a listed known failure.
+       turn. It is a listed known failure for seed 44 (rows four symbols
+       apart) and for the codewords that seed 41 misframes before the loss.
    * - ``test-top-return-false-lock``
      - CI
      - As ``test-top-return-dp-pair`` in DP-QPSK at 2.5 GBaud, -50 ppm,
        carrier +10.65 MHz, Es/N0 16 dB, F = 1,654 and a = 1.287 rad, with
        the loss target of 1.5 dB (5.5·10^-8, k = 1). Seeds 1 and 3 run in
-       turn. It is a listed known failure.
+       turn. On the block before the sweep check their carrier loops locked
+       a quarter of the symbol rate off and the first good frames came after
+       the frame step timeout.
    * - ``test-top-dp-qpsk``, ``test-top-dp-bpsk``
      - CI
      - Dual polarization from cold at 2.5 GBaud, +50 ppm, Rs/8, random
