@@ -88,6 +88,7 @@ module nsy_fsy
   logic [3:0] warm_pipe_q;
   logic step_en;
   logic step_first;
+  logic gap_take;
   logic out_en;
 
   assign run_next = in_quiet ? 4'd0 : ((run_q == 4'd15) ? run_q : run_q + 4'd1);
@@ -95,6 +96,8 @@ module nsy_fsy
       warm_count_q + 7'd1 : warm_count_q;
   assign step_en = beat_en && (count_q >= 4'd6);
   assign step_first = (count_q == 4'd6);
+  // the beat of step 1 waits in stage 4 while five beats are in, whatever the input does
+  assign gap_take = (count_q == 4'd5);
   assign out_en = (count_q >= 4'd8);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -267,6 +270,7 @@ module nsy_fsy
       .beat_en              (beat_en),
       .step_en              (step_en),
       .fsy_fly_step_first   (step_first),
+      .fsy_fly_gap_take     (gap_take),
       .qpsk                 (qpsk),
       .dual                 (dual),
       .frame_len            (csr_fsy_cfg_q.frame_len),

@@ -14,6 +14,7 @@ module nsy_fsy_fly
     input logic              beat_en,
     input logic              step_en,
     input logic              fsy_fly_step_first,
+    input logic              fsy_fly_gap_take,
     input logic              qpsk,
     input logic              dual,
     input logic [FLEN_W-1:0] frame_len,
@@ -727,12 +728,14 @@ module nsy_fsy_fly
 
   // The gap of the first step is taken a beat early from the beat behind the next one, which is
   // the next beat of the first step. No step runs before it, so the last time is already final.
+  // It is taken in every clock with five beats in rather than on the input valid, which keeps
+  // the valid port off the subtraction.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dly_product_gap_q <= '0;
     end else if (flush) begin
       dly_product_gap_q <= '0;
-    end else if (beat_en && !step_en) begin
+    end else if (fsy_fly_gap_take) begin
       dly_product_gap_q <= time_ahead - last_time_q;
     end
   end
