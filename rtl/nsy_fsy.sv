@@ -89,6 +89,7 @@ module nsy_fsy
   logic step_en;
   logic step_first;
   logic gap_take;
+  logic free_open;
   logic out_en;
 
   assign run_next = in_quiet ? 4'd0 : ((run_q == 4'd15) ? run_q : run_q + 4'd1);
@@ -98,6 +99,8 @@ module nsy_fsy
   assign step_first = (count_q == 4'd6);
   // the beat of step 1 waits in stage 4 while five beats are in, whatever the input does
   assign gap_take = (count_q == 4'd5);
+  // free coast steps only before any step can run, so the input valid never selects between them
+  assign free_open = (count_q < 4'd6);
   assign out_en = (count_q >= 4'd8);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -271,6 +274,7 @@ module nsy_fsy
       .step_en              (step_en),
       .fsy_fly_step_first   (step_first),
       .fsy_fly_gap_take     (gap_take),
+      .fsy_fly_free_open    (free_open),
       .qpsk                 (qpsk),
       .dual                 (dual),
       .frame_len            (csr_fsy_cfg_q.frame_len),

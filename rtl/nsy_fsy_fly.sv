@@ -15,6 +15,7 @@ module nsy_fsy_fly
     input logic              step_en,
     input logic              fsy_fly_step_first,
     input logic              fsy_fly_gap_take,
+    input logic              fsy_fly_free_open,
     input logic              qpsk,
     input logic              dual,
     input logic [FLEN_W-1:0] frame_len,
@@ -169,7 +170,7 @@ module nsy_fsy_fly
   assign resume_keep = flush && sup_fly_keep && kept_q.numbered;
   assign resume_load = resume_keep && !free_q;
   assign count_clear = flush && !resume_keep;
-  assign free_step = free_q && (state_q == FSY_SEARCH) && !count_clear && !step_en &&
+  assign free_step = free_q && (state_q == FSY_SEARCH) && !count_clear && fsy_fly_free_open &&
       (free_acc_q >= FREE_STEP);
   assign step_any = step_en || free_step;
 

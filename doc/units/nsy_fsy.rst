@@ -468,8 +468,9 @@ An accumulator ``Q`` (34 bits, in units of 2^-28 symbols) is set to
 32 x 2^28 in the first clock of the free coast. In each later clock of the free coast, with
 ``Q`` as it stood before the clock:
 
-* A *free step* is made when ``Q >= 8 x 2^28`` and the clock is not that of
-  step 0. It tags one beat as a coast beat at ``P`` and advances the count
+* A *free step* is made when ``Q >= 8 x 2^28`` and fewer than six input
+  beats were accepted since the flush before the clock, so no step can run
+  in it. It tags one beat as a coast beat at ``P`` and advances the count
   as a coast step without a slip, without catch-up and without changing
   ``Λ`` or ``C`` (the advance is exactly 8).
 * ``Q`` becomes ``Q - 8 x 2^28`` after a free step, and ``R`` is added when

@@ -13,6 +13,7 @@ module nsy_fsy_fly_formal
     input logic              step_en,
     input logic              step_first,
     input logic              gap_take,
+    input logic              free_open,
     input logic              qpsk,
     input logic              dual,
     input logic [FLEN_W-1:0] frame_len,
@@ -87,6 +88,7 @@ module nsy_fsy_fly_formal
       .step_en              (step_en),
       .fsy_fly_step_first   (step_first),
       .fsy_fly_gap_take     (gap_take),
+      .fsy_fly_free_open    (free_open),
       .qpsk                 (qpsk),
       .dual                 (dual),
       .frame_len            (frame_len),
@@ -158,6 +160,7 @@ module nsy_fsy_fly_formal
     if (!started) assume (!rst_n);
     assume (frame_len >= FLEN_W'(FRAME_LEN_MIN) && frame_len <= FLEN_W'(FRAME_LEN_MAX));
     if (step_en) assume (beat_en);
+    if (step_en) assume (!free_open);
     if (flush) assume (!beat_en);
     if (started && rst_n && (!flush || keep)) begin
       assume (frame_len == frame_len_q);

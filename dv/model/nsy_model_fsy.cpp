@@ -180,6 +180,9 @@ std::vector<Fsy::Step> Fsy::step(const SymBeat& in, Mode mode, const FsyCfg& cfg
 }
 
 std::optional<FrmBeat> Fsy::clock(bool ain_valid, const FsyCfg& cfg, const FsyCtl& ctl) {
+  // beats accepted before this clock, as the unit's count stands in it
+  const uint64_t before = accepted_before_clock_;
+  accepted_before_clock_ = accepted_;
   if (!free_coast_) return std::nullopt;
   if (free_first_) {
     free_first_ = false;
@@ -188,7 +191,8 @@ std::optional<FrmBeat> Fsy::clock(bool ain_valid, const FsyCfg& cfg, const FsyCt
   }
   constexpr uint64_t beat_symbols = uint64_t{8} << 28;
   std::optional<FrmBeat> out;
-  if (free_acc_ >= beat_symbols) {
+  // free steps stop once six beats are in, before any step can run
+  if (free_acc_ >= beat_symbols && before < STEP_LATENCY) {
     free_acc_ -= beat_symbols;
     out = free_step(cfg);
   }

@@ -246,6 +246,7 @@ class Fsy {
   unsigned realign_left_ = 0;
 
   uint64_t accepted_ = 0;
+  uint64_t accepted_before_clock_ = 0;
   // free coast through a kept flush, its first clock and the accumulator Q in 2^-28 symbols
   bool free_coast_ = false;
   bool free_first_ = false;
