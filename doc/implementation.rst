@@ -112,7 +112,7 @@ Unit              RTL          Cells     Macros                  Worst slack  Wo
 ================  ===========  ========  ======================  ===========  ==============================================
 nsy_csr           703208f      19,775    9 fakeram7_2048x39      +577.2       +1,206.5 ps, capture state to the
                                                                               capture tiles
-nsy_sup           ec6f1d0      35,512    2 fakeregfile_128x64    +118.0       +311.8 ps, hold timer to the timeout
+nsy_sup           b7d9f03      44,036    2 fakeregfile_128x64    +27.3        +359.2 ps, hold timer to the loss
                                                                               count
 nsy_ain           703208f      230,719   12 fakeregfile_128x64   +292.8       +387.2 ps, AGC lock run to the AGC gain
 nsy_pol           bd12ecd      288,934   none                    +98.2        +98.2 ps, ``cordic_q`` through two
@@ -128,24 +128,26 @@ nsy_eq_err        5318ed3      8,597     none                    +148.3       +9
 (in nsy_eq)                                                                   ``err_tap_err_e2``
 nsy_eq_phase      5318ed3      10,673    none                    -24.5        +903.1 ps, ``cfe_count_q`` to
 (in nsy_eq)                                                                   ``ext_y_t1``
+nsy_eq_map        82a6dd4      5,417     none                    +649.5       +1,662.7 ps, wait count of a
+(in nsy_eq)                                                                   pending map request
 nsy_cfe           bd12ecd      427,560   none                    +118.2       +118.2 ps, registered window length
                                                                               through the rate rescale to the
                                                                               frequency update
 nsy_cpe           earlier      466,028   30 fakeregfile_128x64   -352.4       +499.5 ps, inside the CORDIC
-nsy_fsy           7497dbf      106,361   none                    +86.8        +652.7 ps, best lane of the detector to
-                                                                              the drift sum of the flywheel
+nsy_fsy           5c1cb0a      119,650   none                    +389.5       +528.0 ps, gap product of the
+                                                                              flywheel to its lag
 nsy_llr           7be19bc      114,335   16 fakeregfile_128x64   +155.9       +225.8 ps, quotient register of the
                                                                               codeword division to the FIFO tiles
 ================  ===========  ========  ======================  ===========  ==============================================
 
-The rows of ``nsy_sup`` (the synthesis step of its layout), ``nsy_ain``,
-``nsy_csr``, ``nsy_fsy`` and ``nsy_llr`` were taken with the constraints of
+The rows of ``nsy_sup``, ``nsy_ain``, ``nsy_csr``, ``nsy_fsy``,
+``nsy_eq_map`` and ``nsy_llr`` were taken with the constraints of
 this release, that is with
 the driving cell, the output load and the timed reset port of the unit
-(see the start of this chapter), and their RTL is that of this release except
-for ``nsy_fsy`` (listed below). The
-worst path of ``nsy_fsy`` is the port path from ``cpe_fsy_valid`` into the
-gap register of the flywheel, that of ``nsy_llr`` the port path from
+(see the start of this chapter), and their RTL is that of this release. The
+worst path of ``nsy_fsy`` is the port path from the sideband of
+``cpe_fsy_beat`` into the warm-up count, that of ``nsy_sup`` the port path
+from ``step_recip`` through the multiplier of the sweep check, that of ``nsy_llr`` the port path from
 ``fsy_llr_valid`` to the write enable of a FIFO tile, that of ``nsy_ain``
 the port path from ``sup_ain_fade`` into the restore history tiles, and that
 of ``nsy_csr`` the APB read path from ``pwrite`` to ``prdata``. The other rows were
@@ -165,8 +167,6 @@ units changed after their run:
 - ``nsy_ddc``, ``nsy_pol``, ``nsy_tr``, ``nsy_eq``, ``nsy_cfe`` and
   ``nsy_cpe`` register their flush at the unit input, and ``nsy_cpe``
   passes the Y row reload mark on to ``nsy_fsy``.
-- ``nsy_fsy`` gained the real-time coast through a kept flush after its run
-  at 7497dbf.
 
 ``nsy_pol`` and ``nsy_cfe`` were synthesized at bd12ecd and have no path
 with negative slack. The worst path of
@@ -495,16 +495,16 @@ inputs clocked from the tile tree.
 
 Units of more than about 60,000 cells are not laid out here. OpenROAD on
 ASAP7 needs about 18 GB for a layout of 60,000 cells, and the machine used
-has 23 GB shared with other work, so every unit from ``nsy_fsy`` (96,073 cells) up
+has 23 GB shared with other work, so every unit from ``nsy_fsy`` (119,650 cells) up
 needs more memory than is available. ``nsy_sup`` (41,530 cells after layout) took at
 most 1.3 GB in any step up to global routing and 12.5 GB in detailed
 routing, which agrees with that figure. Routing also takes about an hour per 30,000
-cells, so even ``nsy_fsy`` would take about three hours.
+cells, so even ``nsy_fsy`` would take about four hours.
 
 ==========  ===========  =====================================================
 Unit        Cells        What stops the layout
 ==========  ===========  =====================================================
-nsy_fsy     96,073       memory (about 29 GB at 18 GB per 60,000 cells)
+nsy_fsy     119,650      memory (about 36 GB at 18 GB per 60,000 cells)
 nsy_llr     104,413      memory (about 31 GB)
 nsy_ain     230,323      memory (about 69 GB)
 nsy_pol     288,934      memory (about 87 GB)

@@ -355,8 +355,9 @@ Missed targets and failing tests
    * - Budget of the ``nsy_llr`` FIFO at a restart with pilots off
      - At 3.6 GBaud in DP-QPSK with ``N_cw`` of 16,384 and pilots off the
        reader has a spare clock only at preambles, and the catch-up or lead
-       that a restart leaves (-16 to +8 symbols at D = 1) adds up to two
-       words above the read rate, as a slip does. The margin of the write
+       that a restart leaves (-16 to +8 symbols at D = 1, measured before the
+       free steps stopped at the sixth beat, which moves it by one beat at
+       most) adds up to three words above the read rate, as a slip does. The margin of the write
        buffer was worked out by hand from the cycle rules, and no run with
        pilots off, F = 262,144 and +50 ppm was made.
    * - ``test-top-return-dp-pair``

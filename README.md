@@ -93,6 +93,9 @@ measured it. Targets are those of the requirements.
 | Slip-gate drops at 3.6 GBaud, -50 ppm | none | none | `make test-top-range-slip-slow` |
 | Halfband passband loss and stopband rejection | 0.005 dB, 51.4 dB | | `make test-ddc` |
 | Frame numbering through a holdover expiry, 30 µs complete loss with `holdover_max` of 2,000 ticks (4.4 µs), F = 1,024 | frames 12 to 121 delivered once and in order, 219 of 219 codewords of the loss erased, 0 errors in 4,073 LLRs after reacquisition | numbering continuous | `make test-top-holdover-expiry` |
+| Coast through a restart that keeps the frame count, DP-QPSK at the reset `N_cw` of 16,384, F = 65,536, pilots at 64, 15 µs complete loss, `m_axis_tready` high | no codeword dropped at 2.5 and 3.6 GBaud (`LLR_DROP_COUNT` 0), frames 2 to 11 and 2 to 10 delivered once and in order (5c1cb0a) | no drop with `m_axis_tready` high | `make test-top-outage-dp-qpsk-reset-ncw`, `make test-top-outage-dp-qpsk-reset-ncw-fast` |
+| First good frame after a holdover expiry in a 50 µs complete loss, DP-QPSK at 2.5 GBaud, sweep of the restart on noise | 28,394 and 18,283 symbols after the signal's return, seeds 1 and 3 (5c1cb0a) | two frame periods plus 65,536 symbols (68,844) | `make test-top-return-false-lock` |
+| Same in DP-BPSK at 3.6 GBaud, rows of `nsy_eq` three symbols apart after the reacquisition | 34,480 and 31,824 symbols with both streams in order, seeds 41 and 60; missed with seed 44, whose rows come back four symbols apart and whose streams stay erased (5c1cb0a) | two frame periods plus 65,536 symbols (67,838) | `make test-top-return-dp-pair` |
 | Timing holdover drift over 200 µs at +50 ppm, noise-free | -0.001 symbol | a quarter symbol | `make test-tr` |
 | Frame stamps at D = 64 (28.125 MBaud, 3,375 Hz per laser) against the channel | -0.014 to +0.004 symbols, every stamp equal to the model stamp | a quarter symbol | `make test-top-stamp-d64-narrow` |
 | Repacker lossless and in order at 4 lanes | proved, k-induction depth 8 | | `make formal` |
@@ -101,10 +104,10 @@ measured it. Targets are those of the requirements.
 | `make formal` run time, three proofs | about 10 s | | `make formal` in `bash .ci/run` |
 | Line and branch coverage per unit, every unit, model-comparison and top-level test, with the exclusions of `dv/cover/exclude.txt` | 94.5 % (`nsy_ddc`) to 100 % (`nsy_csr`), every cover point hit; toggle 71.3 % (`nsy_sup`) to 99.5 % (`nsy_eq`) from the unit tests and model comparisons only; taken on a376333 of this release before the `nsy_fsy` changes, not run again as a whole. The unit tests, model comparisons and `test-top-slip-in-fade` alone on 9e1d651, with the returning arms counted: 95.4 % (`nsy_ddc`) to 100 % | 90 % | `make cover` (run in four parts of `dv/cover/run_cover.py`, merged) |
 | Combined power at α = 0.5, φ = 0° to 180°, against ideal MRC | within 0.000 dB | 0.25 dB | `make test-pol` |
-| Tests | 102 of 107 targets pass and 5 are listed known failures, each failing only the checks of its entry (a3f2838) | | `make test` in `bash .ci/run` |
-| Mutants killed | 39 of 39 run, 53 rows (a3f2838). M04, M17, M19, M25, M26, M31, M33, M43, M45, M51, M53, M56 and M57 proved equivalent (M25, M31, M33, M45, M51 and M56 on d7aa857, the others on 29d5d01 and 9c4ac14 with the same modules), M54 waived | at most two waived | `make mutants` in `bash .ci/run`, `make prove-mutants` |
+| Tests | 103 of 109 targets pass and 6 are listed known failures, each failing only the checks of its entry (5c1cb0a) | | `make test` in `bash .ci/run` |
+| Mutants killed | 39 of 39 run, 53 rows (5c1cb0a). M04, M17, M19, M25, M26, M31, M33, M43, M45, M51, M53, M56 and M57 proved equivalent (M25, M31, M33, M45, M51 and M56 on d7aa857, the others on 29d5d01 and 9c4ac14 with the same modules), M54 waived | at most two waived | `make mutants` in `bash .ci/run`, `make prove-mutants` |
 | `bash .ci/run` wall time (lint, elab, test, formal, mutants) on 8 cores, clean clone, empty home folder | 7 min 42 s measured on d85d7aa with a layout and unit syntheses running beside it: make test 222 s, make mutants 224 s | ten minutes | `bash .ci/run` |
-| Unit synthesis on ASAP7, slow corner, before placement | With the constraints of this release and at its RTL: `nsy_sup` +118.0 ps (ec6f1d0), `nsy_ain` +292.8 ps and `nsy_csr` +577.2 ps (703208f), `nsy_fsy` +86.8 ps (7497dbf, before the real-time coast, which changed `nsy_fsy_fly` and `nsy_fsy`), `nsy_llr` +155.9 ps (7be19bc). Earlier, without driving cells, loads and reset timing, at RTL that has changed since: `nsy_pol` +98.2 ps and `nsy_cfe` +118.2 ps (bd12ecd). The anti-alias filter alone misses its output port budget by 161.6 ps (130,506 cells). `nsy_ddc`, `nsy_tr` and `nsy_cpe` not synthesized since their last change, `nsy_eq` not finished | 2,222 ps | `make synth DESIGN=<unit>` |
+| Unit synthesis on ASAP7, slow corner, before placement | With the constraints of this release and at its RTL: `nsy_sup` +27.3 ps (b7d9f03), `nsy_ain` +292.8 ps and `nsy_csr` +577.2 ps (703208f), `nsy_fsy` +389.5 ps (5c1cb0a), `nsy_llr` +155.9 ps (7be19bc). Earlier, without driving cells, loads and reset timing, at RTL that has changed since: `nsy_pol` +98.2 ps and `nsy_cfe` +118.2 ps (bd12ecd). The anti-alias filter alone misses its output port budget by 161.6 ps (130,506 cells). `nsy_ddc`, `nsy_tr` and `nsy_cpe` not synthesized since their last change, `nsy_eq` not finished, its stream map `nsy_eq_map` alone +649.5 ps (82a6dd4) | 2,222 ps | `make synth DESIGN=<unit>` |
 | Layout on ASAP7, routed, slow and fast corners | `nsy_sup` (RTL of this release, ec6f1d0): setup +42.1 ps (slow) and +860.4 ps (fast), hold +50.0 ps and +26.9 ps, recovery +1,329.0 ps and +1,705.0 ps, removal +81.7 ps and +49.3 ps, 0 DRC, 0 antenna, gate passed; `nsy_csr` stops in clock tree synthesis at the hold buffer limit (-275.1 ps after repair) in every layout tried (bd12ecd, not run again with the constraints of this release); larger units not laid out for memory | every net routed, no router DRC violation, no negative setup or hold slack at either corner | `make pnr DESIGN=nsy_sup`, `make pnr DESIGN=nsy_csr` |
 
 The synthesis figures per unit, with the RTL revision each was taken from,
