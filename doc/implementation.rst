@@ -430,21 +430,21 @@ timing arcs of the fast cells (XOR and XNOR among them) have no match in the
 slow cells (STA-1111). Their effect on the fast-corner figures has not been
 examined.
 
-``nsy_sup`` was laid out from its RTL of ec6f1d0, which is that of this
+``nsy_sup`` was laid out from its RTL of b7d9f03, which is that of this
 release, with the constraints above, a
 setup repair margin of 5 ps and a hold repair margin of 30 ps
-(``syn/config.mk``). Clock tree synthesis found 627 endpoints with hold
-violations and inserted 1,079 hold buffers. After global routing the setup
-repair left +4.1 ps and the hold repair four more buffers. Detailed routing
-took 40 minutes and 12.1 GB and ended with no DRC violation.
-``make pnr-report`` on the routed unit gives:
+(``syn/config.mk``). Clock tree synthesis was followed by 614 hold buffers.
+Detailed routing took 61 minutes and 14.8 GB and ended with no DRC
+violation. The worst slow-corner setup path is the port path from
+``step_recip`` through the multiplier of the sweep check, the same path as
+in synthesis. ``make pnr-report`` on the routed unit gives:
 
 =======  ========  =======  ==========  =========  ========  =======  ==========  =========  =========  ======  ==========  =====  ===  =========
 Unit     WC setup  WC hold  WC          WC         BC setup  BC hold  BC          BC         Standard   Macros  Area (µm²)  Util.  DRC  Antenna
          (ps)      (ps)     recovery    removal    (ps)      (ps)     recovery    removal    cells                          (%)         nets/pins
                             (ps)        (ps)                          (ps)        (ps)
 =======  ========  =======  ==========  =========  ========  =======  ==========  =========  =========  ======  ==========  =====  ===  =========
-nsy_sup  +42.1     +50.0    +1,329.0    +81.7      +860.4    +26.9    +1,705.0    +49.3      41,856     2       5,858       43.4   0    0/0
+nsy_sup  +3.5      +40.0    +1,280.3    +117.0     +830.1    +12.4    +1,742.1    +69.6      50,380     2       6,938       42.8   0    0/0
 =======  ========  =======  ==========  =========  ========  =======  ==========  =========  =========  ======  ==========  =====  ===  =========
 
 Every slack is positive at both corners, so the unit passes the layout
@@ -496,8 +496,8 @@ inputs clocked from the tile tree.
 Units of more than about 60,000 cells are not laid out here. OpenROAD on
 ASAP7 needs about 18 GB for a layout of 60,000 cells, and the machine used
 has 23 GB shared with other work, so every unit from ``nsy_fsy`` (119,650 cells) up
-needs more memory than is available. ``nsy_sup`` (41,530 cells after layout) took at
-most 1.3 GB in any step up to global routing and 12.5 GB in detailed
+needs more memory than is available. ``nsy_sup`` (50,380 cells after layout) took at
+most 1.7 GB in any step up to global routing and 14.8 GB in detailed
 routing, which agrees with that figure. Routing also takes about an hour per 30,000
 cells, so even ``nsy_fsy`` would take about four hours.
 

@@ -108,7 +108,7 @@ measured it. Targets are those of the requirements.
 | Mutants killed | 39 of 39 run, 53 rows (5c1cb0a). M04, M17, M19, M25, M26, M31, M33, M43, M45, M51, M53, M56 and M57 proved equivalent (M25, M31, M33, M45, M51 and M56 on d7aa857, the others on 29d5d01 and 9c4ac14 with the same modules), M54 waived | at most two waived | `make mutants` in `bash .ci/run`, `make prove-mutants` |
 | `bash .ci/run` wall time (lint, elab, test, formal, mutants) on 8 cores, clean clone, empty home folder | 7 min 42 s measured on d85d7aa with a layout and unit syntheses running beside it: make test 222 s, make mutants 224 s | ten minutes | `bash .ci/run` |
 | Unit synthesis on ASAP7, slow corner, before placement | With the constraints of this release and at its RTL: `nsy_sup` +27.3 ps (b7d9f03), `nsy_ain` +292.8 ps and `nsy_csr` +577.2 ps (703208f), `nsy_fsy` +389.5 ps (5c1cb0a), `nsy_llr` +155.9 ps (7be19bc). Earlier, without driving cells, loads and reset timing, at RTL that has changed since: `nsy_pol` +98.2 ps and `nsy_cfe` +118.2 ps (bd12ecd). The anti-alias filter alone misses its output port budget by 161.6 ps (130,506 cells). `nsy_ddc`, `nsy_tr` and `nsy_cpe` not synthesized since their last change, `nsy_eq` not finished, its stream map `nsy_eq_map` alone +649.5 ps (82a6dd4) | 2,222 ps | `make synth DESIGN=<unit>` |
-| Layout on ASAP7, routed, slow and fast corners | `nsy_sup` (RTL of this release, ec6f1d0): setup +42.1 ps (slow) and +860.4 ps (fast), hold +50.0 ps and +26.9 ps, recovery +1,329.0 ps and +1,705.0 ps, removal +81.7 ps and +49.3 ps, 0 DRC, 0 antenna, gate passed; `nsy_csr` stops in clock tree synthesis at the hold buffer limit (-275.1 ps after repair) in every layout tried (bd12ecd, not run again with the constraints of this release); larger units not laid out for memory | every net routed, no router DRC violation, no negative setup or hold slack at either corner | `make pnr DESIGN=nsy_sup`, `make pnr DESIGN=nsy_csr` |
+| Layout on ASAP7, routed, slow and fast corners | `nsy_sup` (RTL of this release, b7d9f03): setup +3.5 ps (slow) and +830.1 ps (fast), hold +40.0 ps and +12.4 ps, recovery +1,280.3 ps and +1,742.1 ps, removal +117.0 ps and +69.6 ps, 0 DRC, 0 antenna, gate passed; `nsy_csr` stops in clock tree synthesis at the hold buffer limit (-275.1 ps after repair) in every layout tried (bd12ecd, not run again with the constraints of this release); larger units not laid out for memory | every net routed, no router DRC violation, no negative setup or hold slack at either corner | `make pnr DESIGN=nsy_sup`, `make pnr DESIGN=nsy_csr` |
 
 The synthesis figures per unit, with the RTL revision each was taken from,
 are in the implementation chapter of `doc/`. `make accept` counts RTL errors
