@@ -159,7 +159,7 @@ module nsy_fsy_fly
   logic resume_load;
   logic count_clear;
 
-  // free coast through a kept flush, up to step 1 after it
+  // free coast through a kept flush, until the beats behind it are in
   logic free_q;
   logic [FREE_W-1:0] free_acc_q;
   logic [LAG_W-1:0] free_symbols_q;
