@@ -466,9 +466,9 @@ int run_outage_dp_qpsk(uint64_t seed) {
   return run_outage(seed, outage);
 }
 
-// DP-QPSK at the reset N_cw of 16,384 with F 65,536, where the open codeword alone can fill the
-// FIFO array while the catch-up of the restart places 64 LLRs a beat
-int run_outage_dp_qpsk_reset_ncw(uint64_t seed, double symbol_rate) {
+// DP-QPSK at the reset N_cw of 16,384 with F 65,536, where the open codeword fills the whole
+// FIFO array and any catch-up left by a restart must fit in the write buffer
+Outage reset_ncw_outage(uint64_t seed, double symbol_rate) {
   Outage outage;
   outage.setup = fade_setup(seed);
   outage.setup.mode = nsy_env::Mode::DpQpsk;
@@ -480,31 +480,24 @@ int run_outage_dp_qpsk_reset_ncw(uint64_t seed, double symbol_rate) {
   outage.setup.ready = 1.0;
   outage.length_s = 15e-6;
   outage.lead_s = 4e-6 + outage.setup.frame_len / symbol_rate;
-  return run_outage(seed, outage);
+  return outage;
 }
 
-// DP-QPSK at the reset N_cw with F 65,536 behind a slow sink, ready in 90 % of clocks at
-// random, or behind a sink that holds m_axis_tready low for 100 us from the restart and is
-// then always ready. Both keep the FIFO full through the restart and the reacquisition. At
-// 3.6 GBaud the slow sink takes fewer words than the block delivers. The run at 3.6 GBaud and
-// the one at 2.5 GBaud add up to one result.
+int run_outage_dp_qpsk_reset_ncw(uint64_t seed, double symbol_rate) {
+  return run_outage(seed, reset_ncw_outage(seed, symbol_rate));
+}
+
+// The same behind a slow sink, ready in 90 % of clocks at random, or behind a sink that holds
+// m_axis_tready low for 100 us from the restart and is then always ready. Both keep the FIFO
+// full through the restart and the reacquisition. At 3.6 GBaud the slow sink takes fewer words
+// than the block delivers. The run at 3.6 GBaud and the one at 2.5 GBaud add up to one result.
 int run_outage_sink(uint64_t seed, bool stalled) {
   Score score;
   nsy_cmp::Tally tally;
   for (double symbol_rate : {3.6e9, 2.5e9}) {
-    Outage outage;
-    outage.setup = fade_setup(seed);
-    outage.setup.mode = nsy_env::Mode::DpQpsk;
-    outage.setup.symbol_rate = symbol_rate;
-    outage.setup.carrier_hz = symbol_rate / 16.0;
-    outage.setup.esn0_db = 25.0;
-    outage.setup.frame_len = 65536;
-    outage.setup.codeword_len = 16384;
-    outage.setup.ready = 1.0;
+    Outage outage = reset_ncw_outage(seed, symbol_rate);
     outage.sink_ready = stalled ? 1.0 : 0.9;
     outage.stall_s = stalled ? 100e-6 : 0.0;
-    outage.length_s = 15e-6;
-    outage.lead_s = 4e-6 + outage.setup.frame_len / symbol_rate;
     outage_case(seed, outage, score, tally);
   }
   return finish(score, tally);
